@@ -1,0 +1,335 @@
+Ermine-HN architecture
+======================
+
+Ermine-HN is a directory-based coherent home node. It serializes every request to a cache
+line, keeps an inclusive snoop filter of the lines its coherent clients hold, decides each
+request's actions from one protocol rule table, and moves data directly from memory or from an
+owning client to the requester. This page fixes the units, their boundaries and the interfaces
+between them; each unit has a microarchitecture page of its own (``doc/units/``).
+
+Block diagram
+-------------
+
+::
+
+   coherent ports (N_CCP)                                    memory ports (N_MEM)
+   REQ  ->+-----------+   +-----------+   +--------------+   +-----------+
+   DAT  ->|  ingress  |-->|  tracker  |-->| snoop filter |-->| protocol  |
+          |  (queues, |   | (CAM, wait|   | (SRAM, ECC,  |   |  engine   |
+          |  WRR arb, |   |  chains,  |   |  RMW bypass, |   | (rule     |
+          |  wr-data  |   |  entry    |<--|  PLRU)       |<--|  table)   |
+          |  slots)   |   |  state)   |   +--------------+   +-----+-----+
+          +-----^-----+   +--+--+--+--+                            | actions
+   I/O ports    |            |  |  |  memory read/write requests   v
+   AXI4 ->[I/O bridge]       |  |  +------------------------->+-----------+ AXI4
+                             |  |                             |  memory   |<===> AR/R/AW/W/B
+   RSP  <-[rsp out]<---------+  |       memory read data      | interface |
+   RSP  ->[rsp in]--comp-->tracker  +-----------------------<-| (queues,  |
+   DAT  <-----------------------[direct transfer]<------------|  WB buf)  |
+   SNP  <-----------------------[snoop issue]   (not yet)     +-----------+
+   APB  ->[register block]--configuration--> all units        [safety manager] (not yet)
+
+Units
+-----
+
+====================  ==========================  ========================================
+Unit                  RTL folder                  Boundary
+====================  ==========================  ========================================
+Ingress and retry     ``rtl/ingress``             Coherent REQ and client-to-home DAT in;
+                                                  one admitted request per cycle out;
+                                                  write-data slots read by the memory
+                                                  interface; client-to-home RSP in
+                                                  (completions) and home-to-client RSP out.
+Transaction tracker   ``rtl/tracker``             Admitted requests in; lookups to the snoop
+                                                  filter; actions from the protocol engine;
+                                                  memory requests; responses; events in.
+Snoop filter          ``rtl/snoop_filter``        Lookup in, result out, update in.
+Protocol engine       ``rtl/protocol``            Snoop-filter result in; snoop-filter update
+                                                  and one action per cycle out.
+Snoop issue and       ``rtl/snoop``               Actions in; SNP channels out; Inv-Ack and
+collection                                        snoop data matched to entries (not yet
+                                                  implemented).
+Direct transfer       ``rtl/dtx``                 Memory read data (and later snoop data) in;
+                                                  home-to-client DAT out; read-done events.
+Atomic unit           ``rtl/atomic``              Not yet implemented.
+I/O coherence bridge  ``rtl/iobridge``            Not yet implemented; the ingress has its
+                                                  request input.
+Memory interface      ``rtl/memif``               Read and write requests in; AXI4 masters;
+                                                  memory read data out.
+Safety manager        ``rtl/safety``              Not yet implemented; fault events are
+                                                  collected as sticky status in the register
+                                                  block.
+Register block        ``rtl/regs``                APB4 in its own clock domain; configuration
+                                                  out; status and fault events in.
+Common cells          ``rtl/common``              FIFOs, pipeline registers, arbiters,
+                                                  encoders, RAM wrappers, synchronizers,
+                                                  clock gate, parity, SECDED.
+Top level             ``rtl/top``                 ``ehn_top``.
+====================  ==========================  ========================================
+
+Clocks and resets
+-----------------
+
+- ``clk`` (core, 500 MHz) and ``rst_n`` (active-low, asynchronous assertion). ``ehn_top``
+  synchronizes the release of ``rst_n`` with ``ehn_rst_sync``; every core flop sees the
+  synchronized reset ``core_rst_n``.
+- ``apb_pclk`` (100 MHz) and ``apb_presetn``, likewise synchronized to ``apb_rst_n``. The two
+  clocks are asynchronous. The only crossing is inside the register block: APB accesses cross
+  to the core domain through ``ehn_cdc_hs`` (request/acknowledge handshake with a held
+  payload); nothing else crosses.
+- Control state is reset; datapath registers have enables and no reset; nothing relies on
+  initial values.
+
+Top-level parameters
+--------------------
+
+All are checked at elaboration (``ehn_top`` stops elaboration with ``$error`` in a generate
+block when a value is out of range). Derived widths are localparams.
+
+==============  ===========  ==============================================================
+Parameter       Legal range  Meaning
+==============  ===========  ==============================================================
+N_CCP           1 to 16      coherent ports
+N_IOP           1 to 8       I/O-coherent AXI4 slave ports
+N_MEM           1, 2 or 4    AXI4 memory master ports, interleaved by line address
+TRK_DEPTH       8 to 128,    tracker entries
+                power of 2
+SF_SETS         16 to 4096,  snoop-filter sets
+                power of 2
+SF_WAYS         2 to 16,     snoop-filter ways
+                power of 2
+IOP_DATA_W      64 or 128    I/O port data width
+IOP_ID_W        1 to 8       I/O port AXI ID width
+PA_W            32 to 52     physical address width
+CCP_RC_MASK     N_CCP bits   reset value of HN_PORTCFGn.CLASS (bit n set: port n is RC)
+==============  ===========  ==============================================================
+
+Shipped configurations
+----------------------
+
+=============  =====  =====  =====  =========  =======  =======  ==========  ===========
+Configuration  N_CCP  N_IOP  N_MEM  TRK_DEPTH  SF_SETS  SF_WAYS  IOP_DATA_W  CCP_RC_MASK
+=============  =====  =====  =====  =========  =======  =======  ==========  ===========
+soc-cluster    8      4      2      128        2048     16       128         0
+edge-pair      2      1      1      16         64       4        64          2'b10
+=============  =====  =====  =====  =========  =======  =======  ==========  ===========
+
+soc-cluster is the main configuration; its snoop filter sits in SRAM macros. edge-pair has one
+MESI-class port (port 0) and one release-consistency port (port 1). Both use PA_W = 40 and
+IOP_ID_W = 4. The configurations are kept in ``rtl/top/configs/<name>.f`` as ``-G`` lines
+read by every make target.
+
+Derived widths used below: ``TRK_W = clog2(TRK_DEPTH)``, ``LINE_W = PA_W - 6`` (line
+address), ``WAY_W = clog2(SF_WAYS)``, ``MEM_SEL_W = clog2(N_MEM)``.
+
+Pipeline of a request
+---------------------
+
+Cycle numbers count from the cycle in which a request's REQ valid and ready are both high at its
+coherent port (cycle 0). A request into an idle home:
+
+=====  ======================================================================================
+Cycle  What happens
+=====  ======================================================================================
+0      REQ handshake; the request is written into its port's request queue.
+1      Queue head visible; parity checked; the weighted round-robin arbiter grants one port;
+       the admitted request is registered (``ing_req_*``).
+2      Tracker T1: free entry chosen from the registered free vector; the line address is
+       compared with every valid entry (CAM) and the result registered. Snoop filter L0: the
+       set is read speculatively, in parallel with the CAM.
+3      Tracker T2: hazard resolved; the entry is written (or parked in its line's wait
+       chain and the speculative lookup killed); for a request that reads memory the
+       speculative memory read is registered toward the memory interface.
+4      Memory interface: read queue (bypassed when empty), address interleave, AR register.
+5      ARVALID. Budget: 6 cycles (``ar_latency_idle``).
+2+L    Snoop filter result (``L`` = snoop-filter latency, at most 4) to the protocol engine.
+3+L    Protocol engine action and snoop-filter update registered.
+4+L    Snoop issue registers the forward; Fwd-GetS valid at cycle ``4+L``, budget 8
+       (``fwd_gets_latency_idle``).
+=====  ======================================================================================
+
+The speculative memory read is dropped by direct transfer when the protocol engine decides that
+the data comes from an owner or that no data is sent. A tracker entry is not freed before its
+memory read has returned (the AXI read ID is the entry index).
+
+Ordering and serialization
+--------------------------
+
+- The tracker is the point of serialization. A request that finds a valid entry for the same
+  line is parked in that line's wait chain, in arrival order; only the chain head is active.
+  When the head frees, the next entry is woken and looked up again (non-speculatively).
+- An entry holds its line until its transaction is complete: for a read, data delivered and the
+  requester's COMP_ACK received; for a write-back, the data accepted into the memory
+  interface's write-back buffer and the Put-Ack queued.
+- The memory interface forwards from its write-back buffer to later reads of a line whose
+  write has not yet received its B response; from the moment a write is accepted, a later read
+  of the line sees its data.
+- Same-set updates of the snoop filter that are still in its pipeline are forwarded to later
+  lookups of the set (read-modify-write bypass).
+
+Interfaces between units
+------------------------
+
+Signals are listed without the unit prefix that the instance connection gives them in
+``ehn_top``; widths use the derived names above. Valid/ready channels follow one rule
+everywhere: valid does not depend on ready, and valid and payload are held until ready.
+Event ports (no ready) carry single-cycle pulses that the receiver always takes.
+
+Ingress to tracker: admitted request (``ehn_ingress`` out, ``ehn_trk`` in)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+====================  ==============  ===============================================
+Signal                Width           Meaning
+====================  ==============  ===============================================
+req_valid / ready     1 / 1           valid/ready; ingress output is a register
+req_src               SRC_W           requester: coherent port or I/O port
+req_class             CLASS_W         the port's HN_PORTCFGn.CLASS (I/O: CLASS_RC)
+req_opcode            CCP_REQ_OPC_W   request opcode
+req_txnid             CCP_TXN_W       requester's transaction ID
+req_addr              PA_W            byte address (line requests ignore bits [5:0])
+req_aop / req_asize   4 / 1           far-atomic operation and size
+req_wslot             CCP_WD_SLOT_W   write-data slot holding this request's data
+                                      (PutM, PutO, PutV, Atomic)
+====================  ==============  ===============================================
+
+A request that carries data is admitted only after all its data beats are in the port's
+write-data slot. The tracker's ready is low when it has no free entry, when a woken entry
+takes the lookup slot, or when the snoop filter cannot accept a lookup.
+
+Tracker to snoop filter: lookup (``ehn_trk`` out, ``ehn_sf`` in)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+====================  ==============  ===============================================
+lk_valid / lk_ready   1 / 1           one lookup per cycle
+lk_line               LINE_W          line address
+lk_side               SIDE_W          sideband carried unchanged to the result:
+                                      {trk, src, class, opcode, txnid, spec_rd}
+lk_kill               1               cancels the lookup accepted in the previous
+                                      cycle (it found a hazard): no result, no update
+====================  ==============  ===============================================
+
+Snoop filter to protocol engine: result (``ehn_sf`` out, ``ehn_pe`` in)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Exactly ``SF_LAT`` cycles after the lookup was accepted (``SF_LAT`` at most 4).
+
+====================  ==============  ===============================================
+rs_valid              1               a result (not killed)
+rs_side               SIDE_W          the lookup's sideband
+rs_hit                1               a valid way holds the line
+rs_way                WAY_W           hit way; on a miss the way to allocate
+rs_alloc_ok           1               on a miss: an empty way exists (``rs_way``)
+rs_state              DIR_ST_W        directory state of the hit way (DIR_I on miss)
+rs_owner              CCP_PORT_W      owner (DIR_EM, DIR_O) or forwarder (DIR_F)
+rs_sharers            N_CCP           holders of the line, owner included
+rs_uncorr             1               the set read had an uncorrectable error
+====================  ==============  ===============================================
+
+Protocol engine to snoop filter: update (``ehn_pe`` out, ``ehn_sf`` in)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Exactly one cycle after the result it answers; the set and tag are those of that result.
+
+====================  ==============  ===============================================
+up_valid              1               write the way
+up_way                WAY_W           way to write
+up_state              DIR_ST_W        new state; DIR_I empties the way
+up_owner              CCP_PORT_W      new owner or forwarder
+up_sharers            N_CCP           new holders
+====================  ==============  ===============================================
+
+Protocol engine action (``ehn_pe`` out to tracker, direct transfer, snoop issue)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+One action per cycle, registered, in the same cycle as the update. No ready: every consumer
+takes it.
+
+====================  ==============  ===============================================
+act_valid             1
+act_trk               TRK_W           tracker entry
+act_src / act_txnid   SRC_W / 6       requester and its transaction ID
+act_data_src          2               DSRC_NONE, DSRC_MEM, DSRC_OWNER
+act_spec_rd           1               a speculative memory read was issued for this
+                                      lookup (its data arrives and is routed or dropped)
+act_mem_rd            1               a memory read is still needed (no speculative
+                                      read was issued for this lookup)
+act_mem_wr            1               write the request's data to memory
+act_wd_drop           1               release the request's write-data slot unwritten
+                                      (stale Put)
+act_rsp               3               RSPK_NONE, RSPK_DATA, RSPK_GRANT, RSPK_PUT_ACK,
+                                      RSPK_COMP: what the requester receives
+act_grant             CCP_GRANT_W     state granted with DATA or GRANT
+act_ack_cnt           CCP_ACK_W       Inv-Acks the requester waits for
+act_expect_comp       1               the requester sends COMP_ACK
+act_fwd               2               SNPK_NONE, SNPK_FWD_GETS, SNPK_FWD_GETM
+act_fwd_port          CCP_PORT_W      owner or forwarder that receives the forward
+act_inv_mask          N_CCP           clients that receive Inv
+act_snp_wb            1               write forwarded data to memory when it is dirty
+act_err               1               request illegal in this state (FLT_CCP_ILLEGAL)
+act_uncorr            1               the lookup had an uncorrectable directory error
+act_sf_full           1               miss in a full set: back-invalidation needed
+====================  ==============  ===============================================
+
+Encodings of ``act_data_src``, ``act_rsp`` and ``act_fwd`` are in ``rtl/include/ehn_defs.vh``.
+
+Tracker to memory interface
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+====================  ==============  ===============================================
+mr_valid / mr_ready   1 / 1           read request
+mr_trk                TRK_W           becomes ARID
+mr_line               LINE_W
+mw_valid / mw_ready   1 / 1           write request; the memory interface copies the
+                                      data from the write-data slot in the cycle of the
+                                      handshake
+mw_trk                TRK_W
+mw_line               LINE_W
+mw_port / mw_slot     CCP_PORT_W / 1  write-data slot holding the data
+mw_done_valid         1               (memory interface out) the write is in the
+mw_done_trk           TRK_W           write-back buffer and visible to later reads
+====================  ==============  ===============================================
+
+Write-data slot read port (``ehn_memif`` out, ``ehn_ingress`` in and back):
+``wd_rd_port`` (CCP_PORT_W), ``wd_rd_slot`` (1) select a slot combinationally; the ingress
+returns ``wd_rd_data`` (512), ``wd_rd_be`` (64), ``wd_rd_poison`` (1). ``wd_rel_valid``,
+``wd_rel_port``, ``wd_rel_slot`` free a slot; the ingress has two such release inputs, one from
+the memory interface (data copied) and one from the tracker (stale Put, ``act_wd_drop``).
+
+Memory interface to direct transfer: read data, one stream per memory port m
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+====================  ==============  ===============================================
+md_valid / md_ready   1 / 1           one beat
+md_trk                TRK_W           entry (from RID, or the forwarding request)
+md_beat               1               beat index (beat 0 first)
+md_data               256
+md_poison             1               RRESP was SLVERR or DECERR, or forwarded data
+                                      was poisoned
+====================  ==============  ===============================================
+
+Direct transfer to tracker: ``rd_done_valid`` [N_MEM] and ``rd_done_trk`` [N_MEM*TRK_W],
+one pulse per memory read when its last beat has been delivered or dropped.
+
+Completion intake to tracker: ``comp_valid`` [N_CCP], ``comp_trk`` [N_CCP*TRK_W], one pulse
+per COMP_ACK received on a port's client-to-home RSP channel.
+
+Tracker to response output: ``rsp_valid``/``rsp_ready``, ``rsp_port`` (CCP_PORT_W),
+``rsp_opcode`` (CCP_RSP_OPC_W), ``rsp_txnid`` (6), ``rsp_hid`` (CCP_HID_W), ``rsp_grant``,
+``rsp_ack_cnt``. ``rsp_ready`` is the addressed port's queue having space; it may depend on
+``rsp_port``.
+
+Configuration (``ehn_regs`` out, core domain, registered)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``cfg_en`` (HN_CTRL.EN: with 0 the ingress admits nothing), ``cfg_proto`` (PROTO_W),
+``cfg_port_class`` [N_CCP], ``cfg_port_weight`` [N_CCP*4], ``cfg_tmo_snp``, ``cfg_tmo_req``,
+``cfg_tmo_mem`` (32 each), ``cfg_flt_en`` [FLT_N]. Inputs: ``sts_idle`` (tracker empty) and
+``flt_event`` [FLT_N] pulses.
+
+Clients' rules that the home relies on
+--------------------------------------
+
+They are stated in ``doc/coherent_port.rst``; the ones that shape the microarchitecture:
+at most ``CCP_WD_SLOTS`` (2) requests with data outstanding per port; a request's data beats
+follow on DAT in the order of the requests; the client always accepts SNP and RSP and sinks
+DAT within a bounded time; responses and snoop data never wait for a request to be taken.

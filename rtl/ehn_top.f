@@ -1,0 +1,10 @@
++incdir+rtl/include
+-f rtl/common/common.f
+-f rtl/ingress/ingress.f
+-f rtl/tracker/tracker.f
+-f rtl/snoop_filter/snoop_filter.f
+-f rtl/protocol/protocol.f
+-f rtl/dtx/dtx.f
+-f rtl/memif/memif.f
+-f rtl/regs/regs.f
+rtl/top/ehn_top.v

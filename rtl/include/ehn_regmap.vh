@@ -1,0 +1,58 @@
+// ehn_regmap.vh: Ermine-HN register map (APB4, 32-bit registers, byte addresses
+// within a 4 KiB window). Included inside a module body; localparams only, no
+// include guard. sw/ehn_regs.h carries the same map for software.
+// Specification: doc/registers.rst.
+
+localparam REG_ADDR_W = 12;
+localparam REG_DATA_W = 32;
+
+// Identification and build configuration (read-only)
+localparam [REG_ADDR_W-1:0] HN_ID         = 12'h000;
+localparam [REG_ADDR_W-1:0] HN_CFG_INFO0  = 12'h004;
+localparam [REG_ADDR_W-1:0] HN_CFG_INFO1  = 12'h008;
+// Control and mode
+localparam [REG_ADDR_W-1:0] HN_CTRL       = 12'h010;
+localparam [REG_ADDR_W-1:0] HN_MODE       = 12'h014;
+localparam [REG_ADDR_W-1:0] HN_STATUS     = 12'h018;
+// Timeouts, in core clock cycles; 0 disables the timer
+localparam [REG_ADDR_W-1:0] HN_TMO_SNP    = 12'h020;
+localparam [REG_ADDR_W-1:0] HN_TMO_REQ    = 12'h024;
+localparam [REG_ADDR_W-1:0] HN_TMO_MEM    = 12'h028;
+// Faults
+localparam [REG_ADDR_W-1:0] HN_FLT_EN     = 12'h030;
+localparam [REG_ADDR_W-1:0] HN_FLT_STATUS = 12'h034;
+localparam [REG_ADDR_W-1:0] HN_FLT_FATAL  = 12'h038;
+localparam [REG_ADDR_W-1:0] HN_FLT_LOG0   = 12'h040;
+localparam [REG_ADDR_W-1:0] HN_FLT_LOG1   = 12'h044;
+localparam [REG_ADDR_W-1:0] HN_FLT_LOG2   = 12'h048;
+localparam [REG_ADDR_W-1:0] HN_FLT_OVF    = 12'h04C;
+localparam [REG_ADDR_W-1:0] HN_ERRINJ     = 12'h050;
+localparam [REG_ADDR_W-1:0] HN_ISO        = 12'h060;
+// Per coherent port n: HN_PORTCFG0 + 4*n, n < N_CCP
+localparam [REG_ADDR_W-1:0] HN_PORTCFG0   = 12'h100;
+
+// Identification value: "EH" and the register-map revision
+localparam [REG_DATA_W-1:0] HN_ID_VALUE   = 32'h4548_0100;
+
+// HN_CTRL fields
+localparam HN_CTRL_EN_B      = 0;
+// HN_MODE fields
+localparam HN_MODE_PROTO_LSB = 0;   // [1:0] PROTO_MESI, PROTO_MOESI, PROTO_MESIF
+// HN_STATUS fields
+localparam HN_STATUS_IDLE_B  = 0;   // no tracker entry in use
+// HN_PORTCFGn fields
+localparam HN_PORTCFG_CLASS_B     = 0;   // CLASS_MESI or CLASS_RC
+localparam HN_PORTCFG_WEIGHT_LSB  = 4;   // [7:4] arbitration weight, 0 behaves as 1
+localparam PORT_WEIGHT_W          = 4;
+// HN_ERRINJ.SEL values
+localparam ERRINJ_SEL_W      = 4;
+localparam [ERRINJ_SEL_W-1:0] ERRINJ_NONE    = 4'd0;
+localparam [ERRINJ_SEL_W-1:0] ERRINJ_SF_SGL  = 4'd1;
+localparam [ERRINJ_SEL_W-1:0] ERRINJ_SF_DBL  = 4'd2;
+localparam [ERRINJ_SEL_W-1:0] ERRINJ_CCP_PAR = 4'd3;
+
+// Reset values
+localparam [REG_DATA_W-1:0] HN_TMO_SNP_RST = 32'd4096;
+localparam [REG_DATA_W-1:0] HN_TMO_REQ_RST = 32'd65536;
+localparam [REG_DATA_W-1:0] HN_TMO_MEM_RST = 32'd4096;
+localparam [PORT_WEIGHT_W-1:0] PORT_WEIGHT_RST = 4'd1;
