@@ -1,0 +1,48 @@
+// ehn_hs_chk: properties of one valid/ready channel, bound to every channel of the common
+// cells (ehn_common_bind.sv). Checked: the producer holds valid until ready; the payload is
+// stable while the channel stalls; valid is never unknown out of reset.
+// Concurrent SVA for simulation (Verilator --assert); with FORMAL defined the same properties
+// are immediate assertions in a clocked block, the form that Yosys/sby proves.
+
+module ehn_hs_chk #(
+  parameter WIDTH = 1
+) (
+  input wire             clk,
+  input wire             rst_n,
+  input wire             valid_i,
+  input wire             ready_i,
+  input wire [WIDTH-1:0] data_i
+);
+
+`ifndef FORMAL
+  hs_valid_held :
+  assert property (@(posedge clk) disable iff (!rst_n) valid_i && !ready_i |=> valid_i)
+  else $error("ehn_hs_chk: valid dropped before ready");
+
+  hs_data_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) valid_i && !ready_i |=> $stable(data_i))
+  else $error("ehn_hs_chk: payload changed while stalled");
+
+  hs_valid_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(valid_i))
+  else $error("ehn_hs_chk: valid unknown out of reset");
+`else
+  reg             f_past_valid = 1'b0;
+  reg             f_stall_q = 1'b0;
+  reg [WIDTH-1:0] f_data_q;
+
+  always @(posedge clk) begin
+    f_past_valid <= 1'b1;
+    f_stall_q    <= rst_n && valid_i && !ready_i;
+    f_data_q     <= data_i;
+  end
+
+  always @(posedge clk) begin
+    if (f_past_valid && rst_n && f_stall_q) begin
+      hs_valid_held_f : assert (valid_i);
+      hs_data_stable_f : assert (data_i == f_data_q);
+    end
+  end
+`endif
+
+endmodule
