@@ -1,0 +1,323 @@
+// ehn_ing_wdata: client-to-home DAT intake of one coherent port.
+// WR_DATA beats fill one of CCP_WD_SLOTS line slots (data, byte enables, poison): beat 0
+// claims the lowest free slot, beat 1 completes it and pushes the slot index into the
+// completed-slot queue, which the port's requests with data take in order. A slot is busy
+// from its claim until a release input frees it. DATC_SNP_CLEAN / DATC_SNP_DIRTY beats leave
+// unchanged on the snoop-data stream through one register stage (ehn_pipe_reg). A beat with
+// bad data or control parity is kept, marked poisoned and pulses flt_parity_o; opcode 3, a
+// WR_DATA beat out of order and beat 0 with no free slot are dropped and pulse flt_illegal_o.
+// Latency: a slot completed by beat 1 in cycle t is at the completed-slot head in t+1; a
+// snoop-data beat taken in t is on snp_dat_valid_o in t+1.
+// Handshakes: DAT and snoop data are valid/ready; cdat ready is always high for WR_DATA and
+// opcode 3 and follows the snoop-data register for SNP data. rel_i is an event (no ready).
+
+module ehn_ing_wdata (
+  clk,
+  rst_n,
+  ccp_cdat_valid_i,
+  ccp_cdat_ready_o,
+  ccp_cdat_opcode_i,
+  ccp_cdat_id_i,
+  ccp_cdat_beat_i,
+  ccp_cdat_data_i,
+  ccp_cdat_be_i,
+  ccp_cdat_poison_i,
+  ccp_cdat_dpar_i,
+  ccp_cdat_cpar_i,
+  snp_dat_valid_o,
+  snp_dat_ready_i,
+  snp_dat_opcode_o,
+  snp_dat_hid_o,
+  snp_dat_beat_o,
+  snp_dat_data_o,
+  snp_dat_poison_o,
+  cslot_valid_o,
+  cslot_pop_i,
+  cslot_idx_o,
+  rd_slot_i,
+  rd_data_o,
+  rd_be_o,
+  rd_poison_o,
+  rel_i,
+  flt_parity_o,
+  flt_illegal_o
+);
+
+  `include "ehn_defs.vh"
+
+  localparam HALF_W = EHN_BEAT_W;  // data bits written per beat
+  localparam HALF_BE_W = EHN_BEAT_BE_W;  // byte enables written per beat
+  // Fields covered by cpar
+  localparam CPAR_W = CCP_DAT_OPC_W + CCP_HID_W + EHN_BEAT_IDX_W + EHN_BEAT_BE_W + 1;
+  // Snoop-data register: {opcode, hid, beat, data, poison}
+  localparam SNP_W = CCP_DAT_OPC_W + CCP_HID_W + EHN_BEAT_IDX_W + EHN_BEAT_W + 1;
+  localparam CS_CNT_W = $clog2(CCP_WD_SLOTS + 1);
+  localparam [CCP_DAT_OPC_W-1:0] DATC_ILLEGAL = 2'd3;
+
+  // Core clock and reset
+  input wire clk;
+  input wire rst_n;
+  // DAT link of this port, client to home
+  input wire ccp_cdat_valid_i;
+  output wire ccp_cdat_ready_o;
+  input wire [CCP_DAT_OPC_W-1:0] ccp_cdat_opcode_i;
+  input wire [CCP_HID_W-1:0] ccp_cdat_id_i;
+  input wire [EHN_BEAT_IDX_W-1:0] ccp_cdat_beat_i;
+  input wire [EHN_BEAT_W-1:0] ccp_cdat_data_i;
+  input wire [EHN_BEAT_BE_W-1:0] ccp_cdat_be_i;
+  input wire ccp_cdat_poison_i;
+  input wire [EHN_DAT_PAR_W-1:0] ccp_cdat_dpar_i;
+  input wire ccp_cdat_cpar_i;
+  // Snoop data out (to snoop collection)
+  output wire snp_dat_valid_o;
+  input wire snp_dat_ready_i;
+  output wire [CCP_DAT_OPC_W-1:0] snp_dat_opcode_o;
+  output wire [CCP_HID_W-1:0] snp_dat_hid_o;
+  output wire [EHN_BEAT_IDX_W-1:0] snp_dat_beat_o;
+  output wire [EHN_BEAT_W-1:0] snp_dat_data_o;
+  output wire snp_dat_poison_o;
+  // Completed slots, in WR_DATA order, to the requests with data
+  output wire cslot_valid_o;
+  input wire cslot_pop_i;
+  output wire [CCP_WD_SLOT_W-1:0] cslot_idx_o;
+  // Slot read port (combinational) and release (one bit per slot)
+  input wire [CCP_WD_SLOT_W-1:0] rd_slot_i;
+  output wire [EHN_LINE_W-1:0] rd_data_o;
+  output wire [EHN_LINE_BE_W-1:0] rd_be_o;
+  output wire rd_poison_o;
+  input wire [CCP_WD_SLOTS-1:0] rel_i;
+  // Fault events of the handshake cycle
+  output wire flt_parity_o;
+  output wire flt_illegal_o;
+
+  // -------------------------------------------------------------------------
+  // Cycle 0: decode and parity of the beat on the link
+  // -------------------------------------------------------------------------
+  wire                     wd_snp_in_ready;
+  wire                     wd_is_wr_s0;
+  wire                     wd_is_snp_s0;
+  wire                     wd_is_bad_opc_s0;
+  wire                     wd_take_s0;
+  wire [EHN_DAT_PAR_W-1:0] wd_dpar_calc_s0;
+  wire                     wd_cpar_calc_s0;
+  wire                     wd_par_err_s0;
+  wire                     wd_poison_s0;
+
+  assign wd_is_wr_s0 = ccp_cdat_opcode_i == DATC_WR_DATA;
+  assign wd_is_snp_s0     = (ccp_cdat_opcode_i == DATC_SNP_CLEAN) ||
+                            (ccp_cdat_opcode_i == DATC_SNP_DIRTY);
+  assign wd_is_bad_opc_s0 = ccp_cdat_opcode_i == DATC_ILLEGAL;
+
+  // WR_DATA and opcode 3 are always taken (snoop data shares the link and must not wait
+  // behind them); SNP data waits for the snoop-data register.
+  assign ccp_cdat_ready_o = !wd_is_snp_s0 || wd_snp_in_ready;
+  assign wd_take_s0 = ccp_cdat_valid_i && ccp_cdat_ready_o;
+
+  genvar lane;
+  generate
+    for (lane = 0; lane < EHN_DAT_PAR_W; lane = lane + 1) begin : g_dpar
+      ehn_parity #(
+        .WIDTH(EHN_DAT_LANE_W)
+      ) u_dpar (
+        .data_i(ccp_cdat_data_i[lane*EHN_DAT_LANE_W+:EHN_DAT_LANE_W]),
+        .par_o (wd_dpar_calc_s0[lane])
+      );
+    end
+  endgenerate
+
+  ehn_parity #(
+    .WIDTH(CPAR_W)
+  ) u_cpar (
+    .data_i({ccp_cdat_opcode_i, ccp_cdat_id_i, ccp_cdat_beat_i, ccp_cdat_be_i, ccp_cdat_poison_i}),
+    .par_o (wd_cpar_calc_s0)
+  );
+
+  assign wd_par_err_s0 = (wd_dpar_calc_s0 != ccp_cdat_dpar_i) ||
+                         (wd_cpar_calc_s0 != ccp_cdat_cpar_i);
+  assign wd_poison_s0 = ccp_cdat_poison_i || wd_par_err_s0;
+
+  // -------------------------------------------------------------------------
+  // WR_DATA beat order and slot claim
+  // -------------------------------------------------------------------------
+  // The fill state says beat 1 of a line is expected next; fill_drop says that line found no
+  // free slot at beat 0 and its beat 1 is dropped too.
+  reg                      wd_fill_act_q;
+  reg                      wd_fill_act_d;
+  reg                      wd_fill_drop_q;
+  reg                      wd_fill_drop_d;
+  reg  [CCP_WD_SLOT_W-1:0] wd_fill_slot_q;
+  reg  [CCP_WD_SLOT_W-1:0] wd_fill_slot_d;
+  reg  [ CCP_WD_SLOTS-1:0] wd_busy_q;
+  reg  [ CCP_WD_SLOTS-1:0] wd_busy_d;
+  wire                     wd_beat0_s0;
+  wire                     wd_beat1_s0;
+  wire                     wd_order_err_s0;
+  wire                     wd_free_any_s0;
+  wire [CCP_WD_SLOT_W-1:0] wd_free_idx_s0;
+  wire                     wd_claim_s0;
+  wire                     wd_no_slot_s0;
+  wire                     wd_complete_s0;
+  wire                     wd_cs_in_ready;
+  wire [     CS_CNT_W-1:0] wd_cs_count;
+
+  assign wd_beat0_s0     = wd_take_s0 && wd_is_wr_s0 && !ccp_cdat_beat_i[0];
+  assign wd_beat1_s0     = wd_take_s0 && wd_is_wr_s0 && ccp_cdat_beat_i[0];
+  // Beat 0 while beat 1 is expected, or beat 1 with no line open: dropped, state kept.
+  assign wd_order_err_s0 = (wd_beat0_s0 && wd_fill_act_q) || (wd_beat1_s0 && !wd_fill_act_q);
+
+  // Lowest free slot. A slot released in this cycle is free from the next cycle on: a
+  // legal client cannot send the line that needs it before the answer that follows the
+  // release has reached it.
+  ehn_prio_enc #(
+    .N(CCP_WD_SLOTS)
+  ) u_free_enc (
+    .req_i  (~wd_busy_q),
+    .valid_o(wd_free_any_s0),
+    .idx_o  (wd_free_idx_s0)
+  );
+
+  assign wd_claim_s0    = wd_beat0_s0 && !wd_fill_act_q && wd_free_any_s0;
+  assign wd_no_slot_s0  = wd_beat0_s0 && !wd_fill_act_q && !wd_free_any_s0;
+  assign wd_complete_s0 = wd_beat1_s0 && wd_fill_act_q && !wd_fill_drop_q;
+
+  always @* begin
+    wd_fill_act_d  = wd_fill_act_q;
+    wd_fill_drop_d = wd_fill_drop_q;
+    wd_fill_slot_d = wd_fill_slot_q;
+    if (wd_beat0_s0 && !wd_fill_act_q) begin
+      wd_fill_act_d  = 1'b1;
+      wd_fill_drop_d = !wd_free_any_s0;
+      wd_fill_slot_d = wd_free_idx_s0;
+    end else if (wd_beat1_s0 && wd_fill_act_q) begin
+      wd_fill_act_d  = 1'b0;
+      wd_fill_drop_d = 1'b0;
+    end
+  end
+
+  // Busy from the claim at beat 0 to the release; the claimed slot was free, so a claim and
+  // a release never name the same slot in one cycle.
+  integer slot_b;
+
+  always @* begin
+    wd_busy_d = wd_busy_q & ~rel_i;
+    for (slot_b = 0; slot_b < CCP_WD_SLOTS; slot_b = slot_b + 1) begin
+      if (wd_claim_s0 && (wd_free_idx_s0 == slot_b[CCP_WD_SLOT_W-1:0])) begin
+        wd_busy_d[slot_b] = 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wd_fill_act_q  <= 1'b0;
+      wd_fill_drop_q <= 1'b0;
+      wd_fill_slot_q <= {CCP_WD_SLOT_W{1'b0}};
+      wd_busy_q      <= {CCP_WD_SLOTS{1'b0}};
+    end else begin
+      wd_fill_act_q  <= wd_fill_act_d;
+      wd_fill_drop_q <= wd_fill_drop_d;
+      wd_fill_slot_q <= wd_fill_slot_d;
+      wd_busy_q      <= wd_busy_d;
+    end
+  end
+
+  // Completed slots in WR_DATA order. An index is in the queue only while its slot is busy,
+  // so the queue (CCP_WD_SLOTS deep) is never full when a slot completes.
+  ehn_fifo #(
+    .WIDTH(CCP_WD_SLOT_W),
+    .DEPTH(CCP_WD_SLOTS)
+  ) u_cslot_q (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .in_valid_i (wd_complete_s0),
+    .in_ready_o (wd_cs_in_ready),
+    .in_data_i  (wd_fill_slot_q),
+    .out_valid_o(cslot_valid_o),
+    .out_ready_i(cslot_pop_i),
+    .out_data_o (cslot_idx_o),
+    .count_o    (wd_cs_count)
+  );
+
+  wire wd_unused_cs;
+  assign wd_unused_cs = wd_cs_in_ready ^ (^wd_cs_count);
+
+  // -------------------------------------------------------------------------
+  // Slot storage: datapath registers with enables, no reset
+  // -------------------------------------------------------------------------
+  wire [   CCP_WD_SLOTS*EHN_LINE_W-1:0] wd_slot_data;
+  wire [CCP_WD_SLOTS*EHN_LINE_BE_W-1:0] wd_slot_be;
+  wire [              CCP_WD_SLOTS-1:0] wd_slot_poison;
+
+  genvar slot;
+  generate
+    for (slot = 0; slot < CCP_WD_SLOTS; slot = slot + 1) begin : g_slot
+      reg  [   HALF_W-1:0] lo_data_q;
+      reg  [   HALF_W-1:0] hi_data_q;
+      reg  [HALF_BE_W-1:0] lo_be_q;
+      reg  [HALF_BE_W-1:0] hi_be_q;
+      reg                  lo_poison_q;
+      reg                  hi_poison_q;
+      wire                 wr_lo;
+      wire                 wr_hi;
+
+      assign wr_lo = wd_claim_s0 && (wd_free_idx_s0 == slot);
+      assign wr_hi = wd_complete_s0 && (wd_fill_slot_q == slot);
+
+      always @(posedge clk) begin
+        if (wr_lo) begin
+          lo_data_q   <= ccp_cdat_data_i;
+          lo_be_q     <= ccp_cdat_be_i;
+          lo_poison_q <= wd_poison_s0;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (wr_hi) begin
+          hi_data_q   <= ccp_cdat_data_i;
+          hi_be_q     <= ccp_cdat_be_i;
+          hi_poison_q <= wd_poison_s0;
+        end
+      end
+
+      assign wd_slot_data[slot*EHN_LINE_W+:EHN_LINE_W]     = {hi_data_q, lo_data_q};
+      assign wd_slot_be[slot*EHN_LINE_BE_W+:EHN_LINE_BE_W] = {hi_be_q, lo_be_q};
+      assign wd_slot_poison[slot]                          = lo_poison_q || hi_poison_q;
+    end
+  endgenerate
+
+  assign rd_data_o   = wd_slot_data[rd_slot_i*EHN_LINE_W+:EHN_LINE_W];
+  assign rd_be_o     = wd_slot_be[rd_slot_i*EHN_LINE_BE_W+:EHN_LINE_BE_W];
+  assign rd_poison_o = wd_slot_poison[rd_slot_i];
+
+  // -------------------------------------------------------------------------
+  // Snoop data: one register stage, payload unchanged apart from poison
+  // -------------------------------------------------------------------------
+  wire [SNP_W-1:0] wd_snp_out;
+
+  ehn_pipe_reg #(
+    .WIDTH(SNP_W)
+  ) u_snp_reg (
+    .clk(clk),
+    .rst_n(rst_n),
+    .in_valid_i(ccp_cdat_valid_i && wd_is_snp_s0),
+    .in_ready_o(wd_snp_in_ready),
+    .in_data_i({ccp_cdat_opcode_i, ccp_cdat_id_i, ccp_cdat_beat_i, ccp_cdat_data_i, wd_poison_s0}),
+    .out_valid_o(snp_dat_valid_o),
+    .out_ready_i(snp_dat_ready_i),
+    .out_data_o(wd_snp_out)
+  );
+
+  assign {snp_dat_opcode_o, snp_dat_hid_o, snp_dat_beat_o, snp_dat_data_o,
+          snp_dat_poison_o} = wd_snp_out;
+
+  // -------------------------------------------------------------------------
+  // Fault events. A rule break counts as illegal only when the control parity is good;
+  // with bad parity the fields cannot be trusted and the beat reports a parity fault.
+  // -------------------------------------------------------------------------
+  wire wd_rule_err_s0;
+
+  assign wd_rule_err_s0 = (wd_take_s0 && wd_is_bad_opc_s0) || wd_order_err_s0 || wd_no_slot_s0;
+  assign flt_parity_o   = wd_take_s0 && wd_par_err_s0;
+  assign flt_illegal_o  = wd_rule_err_s0 && (wd_cpar_calc_s0 == ccp_cdat_cpar_i);
+
+endmodule

@@ -1,0 +1,408 @@
+// ehn_ingress: coherent request intake and admission (doc/units/ingress.rst).
+// Per coherent port a checked four-entry request queue (ehn_ing_req_q) and a DAT intake
+// with CCP_WD_SLOTS write-data slots (ehn_ing_wdata). A weighted round-robin arbiter over
+// the N_CCP queue heads and the I/O bridge request admits one request per cycle into a
+// registered output. A request with data is eligible only when its port has a completed
+// slot; it takes the oldest one and leaves with req_wslot_o naming it.
+// Latency: REQ handshake in cycle 0, queue head and arbitration in cycle 1, req_valid_o in
+// cycle 2. One request per cycle while req_ready_i stays high.
+// Handshakes: REQ, DAT, snoop data, the I/O bridge request and the admitted request are
+// valid/ready (req_valid_o and its payload are held while req_ready_i is low); the slot
+// read port is combinational; slot releases and fault outputs are one-cycle events.
+
+module ehn_ingress (
+  clk,
+  rst_n,
+  ccp_req_valid_i,
+  ccp_req_ready_o,
+  ccp_req_opcode_i,
+  ccp_req_txnid_i,
+  ccp_req_addr_i,
+  ccp_req_aop_i,
+  ccp_req_asize_i,
+  ccp_req_par_i,
+  ccp_cdat_valid_i,
+  ccp_cdat_ready_o,
+  ccp_cdat_opcode_i,
+  ccp_cdat_id_i,
+  ccp_cdat_beat_i,
+  ccp_cdat_data_i,
+  ccp_cdat_be_i,
+  ccp_cdat_poison_i,
+  ccp_cdat_dpar_i,
+  ccp_cdat_cpar_i,
+  snp_dat_valid_o,
+  snp_dat_ready_i,
+  snp_dat_opcode_o,
+  snp_dat_hid_o,
+  snp_dat_beat_o,
+  snp_dat_data_o,
+  snp_dat_poison_o,
+  iob_req_valid_i,
+  iob_req_ready_o,
+  iob_req_src_i,
+  iob_req_opcode_i,
+  iob_req_txnid_i,
+  iob_req_addr_i,
+  req_valid_o,
+  req_ready_i,
+  req_src_o,
+  req_class_o,
+  req_opcode_o,
+  req_txnid_o,
+  req_addr_o,
+  req_aop_o,
+  req_asize_o,
+  req_wslot_o,
+  wd_rd_port_i,
+  wd_rd_slot_i,
+  wd_rd_data_o,
+  wd_rd_be_o,
+  wd_rd_poison_o,
+  wd_rel_mi_valid_i,
+  wd_rel_mi_port_i,
+  wd_rel_mi_slot_i,
+  wd_rel_trk_valid_i,
+  wd_rel_trk_port_i,
+  wd_rel_trk_slot_i,
+  cfg_en_i,
+  cfg_port_class_i,
+  cfg_port_weight_i,
+  flt_parity_o,
+  flt_illegal_o
+);
+
+  parameter N_CCP = 8;  // coherent ports, 1 to 16
+  parameter PA_W = 40;  // physical address width, 32 to 52
+
+  `include "ehn_defs.vh"
+  `include "ehn_regmap.vh"
+
+  // Requesters of the arbiter: the coherent ports, then the I/O bridge.
+  localparam N_REQ = N_CCP + 1;
+  localparam IOB_IDX = N_CCP;
+  localparam REQ_IDXW = $clog2(N_REQ);
+  localparam [PORT_WEIGHT_W-1:0] IOB_WEIGHT = 1;
+  // Admitted request: {src, class, opcode, txnid, addr, aop, asize, wslot}
+  localparam OUT_W    = SRC_W + CLASS_W + CCP_REQ_OPC_W + CCP_TXN_W + PA_W + CCP_AOP_W +
+                        CCP_ASIZE_W + CCP_WD_SLOT_W;
+  localparam SRC_PAD_W = SRC_W - CCP_PORT_W;
+
+  // Core clock and reset
+  input wire clk;
+  input wire rst_n;
+  // Coherent ports: REQ, client to home
+  input wire [N_CCP-1:0] ccp_req_valid_i;
+  output wire [N_CCP-1:0] ccp_req_ready_o;
+  input wire [N_CCP*CCP_REQ_OPC_W-1:0] ccp_req_opcode_i;
+  input wire [N_CCP*CCP_TXN_W-1:0] ccp_req_txnid_i;
+  input wire [N_CCP*PA_W-1:0] ccp_req_addr_i;
+  input wire [N_CCP*CCP_AOP_W-1:0] ccp_req_aop_i;
+  input wire [N_CCP*CCP_ASIZE_W-1:0] ccp_req_asize_i;
+  input wire [N_CCP-1:0] ccp_req_par_i;
+  // Coherent ports: DAT, client to home
+  input wire [N_CCP-1:0] ccp_cdat_valid_i;
+  output wire [N_CCP-1:0] ccp_cdat_ready_o;
+  input wire [N_CCP*CCP_DAT_OPC_W-1:0] ccp_cdat_opcode_i;
+  input wire [N_CCP*CCP_HID_W-1:0] ccp_cdat_id_i;
+  input wire [N_CCP*EHN_BEAT_IDX_W-1:0] ccp_cdat_beat_i;
+  input wire [N_CCP*EHN_BEAT_W-1:0] ccp_cdat_data_i;
+  input wire [N_CCP*EHN_BEAT_BE_W-1:0] ccp_cdat_be_i;
+  input wire [N_CCP-1:0] ccp_cdat_poison_i;
+  input wire [N_CCP*EHN_DAT_PAR_W-1:0] ccp_cdat_dpar_i;
+  input wire [N_CCP-1:0] ccp_cdat_cpar_i;
+  // Snoop data per port, to snoop collection
+  output wire [N_CCP-1:0] snp_dat_valid_o;
+  input wire [N_CCP-1:0] snp_dat_ready_i;
+  output wire [N_CCP*CCP_DAT_OPC_W-1:0] snp_dat_opcode_o;
+  output wire [N_CCP*CCP_HID_W-1:0] snp_dat_hid_o;
+  output wire [N_CCP-1:0] snp_dat_beat_o;
+  output wire [N_CCP*EHN_BEAT_W-1:0] snp_dat_data_o;
+  output wire [N_CCP-1:0] snp_dat_poison_o;
+  // I/O bridge request (one more requester, weight 1, class RC)
+  input wire iob_req_valid_i;
+  output wire iob_req_ready_o;
+  input wire [SRC_W-1:0] iob_req_src_i;
+  input wire [CCP_REQ_OPC_W-1:0] iob_req_opcode_i;
+  input wire [CCP_TXN_W-1:0] iob_req_txnid_i;
+  input wire [PA_W-1:0] iob_req_addr_i;
+  // Admitted request, to the tracker (registered)
+  output wire req_valid_o;
+  input wire req_ready_i;
+  output wire [SRC_W-1:0] req_src_o;
+  output wire [CLASS_W-1:0] req_class_o;
+  output wire [CCP_REQ_OPC_W-1:0] req_opcode_o;
+  output wire [CCP_TXN_W-1:0] req_txnid_o;
+  output wire [PA_W-1:0] req_addr_o;
+  output wire [CCP_AOP_W-1:0] req_aop_o;
+  output wire [CCP_ASIZE_W-1:0] req_asize_o;
+  output wire [CCP_WD_SLOT_W-1:0] req_wslot_o;
+  // Write-data slot read port (memory interface), combinational
+  input wire [CCP_PORT_W-1:0] wd_rd_port_i;
+  input wire [CCP_WD_SLOT_W-1:0] wd_rd_slot_i;
+  output reg [EHN_LINE_W-1:0] wd_rd_data_o;
+  output reg [EHN_LINE_BE_W-1:0] wd_rd_be_o;
+  output reg wd_rd_poison_o;
+  // Slot release from the memory interface (data copied)
+  input wire wd_rel_mi_valid_i;
+  input wire [CCP_PORT_W-1:0] wd_rel_mi_port_i;
+  input wire [CCP_WD_SLOT_W-1:0] wd_rel_mi_slot_i;
+  // Slot release from the tracker (stale Put)
+  input wire wd_rel_trk_valid_i;
+  input wire [CCP_PORT_W-1:0] wd_rel_trk_port_i;
+  input wire [CCP_WD_SLOT_W-1:0] wd_rel_trk_slot_i;
+  // Configuration (registered in the register block)
+  input wire cfg_en_i;
+  input wire [N_CCP-1:0] cfg_port_class_i;
+  input wire [N_CCP*PORT_WEIGHT_W-1:0] cfg_port_weight_i;
+  // Fault events: registered one-cycle pulses, OR over ports
+  output wire flt_parity_o;
+  output wire flt_illegal_o;
+
+  generate
+    if (N_CCP < 1 || N_CCP > 16) begin : g_bad_n_ccp
+      $error("ehn_ingress: N_CCP must be 1 to 16");
+    end
+    if (PA_W < 32 || PA_W > 52) begin : g_bad_pa_w
+      $error("ehn_ingress: PA_W must be 32 to 52");
+    end
+  endgenerate
+
+  // -------------------------------------------------------------------------
+  // Per-port front ends
+  // -------------------------------------------------------------------------
+  wire [              N_CCP-1:0] ing_head_valid_s1;
+  wire [              N_CCP-1:0] ing_head_pop_s1;
+  wire [N_CCP*CCP_REQ_OPC_W-1:0] ing_head_opcode_s1;
+  wire [    N_CCP*CCP_TXN_W-1:0] ing_head_txnid_s1;
+  wire [         N_CCP*PA_W-1:0] ing_head_addr_s1;
+  wire [    N_CCP*CCP_AOP_W-1:0] ing_head_aop_s1;
+  wire [  N_CCP*CCP_ASIZE_W-1:0] ing_head_asize_s1;
+  wire [              N_CCP-1:0] ing_head_has_data_s1;
+  wire [              N_CCP-1:0] ing_cslot_valid_s1;
+  wire [              N_CCP-1:0] ing_cslot_pop_s1;
+  wire [N_CCP*CCP_WD_SLOT_W-1:0] ing_cslot_idx_s1;
+  wire [   N_CCP*EHN_LINE_W-1:0] ing_port_rd_data;
+  wire [N_CCP*EHN_LINE_BE_W-1:0] ing_port_rd_be;
+  wire [              N_CCP-1:0] ing_port_rd_poison;
+  wire [ N_CCP*CCP_WD_SLOTS-1:0] ing_rel;
+  wire [              N_CCP-1:0] ing_req_flt_par_s0;
+  wire [              N_CCP-1:0] ing_req_flt_ill_s0;
+  wire [              N_CCP-1:0] ing_dat_flt_par_s0;
+  wire [              N_CCP-1:0] ing_dat_flt_ill_s0;
+
+  genvar port;
+  genvar slot;
+  generate
+    for (port = 0; port < N_CCP; port = port + 1) begin : g_port
+      ehn_ing_req_q #(
+        .PA_W(PA_W)
+      ) u_req_q (
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .cfg_en_i        (cfg_en_i),
+        .ccp_req_valid_i (ccp_req_valid_i[port]),
+        .ccp_req_ready_o (ccp_req_ready_o[port]),
+        .ccp_req_opcode_i(ccp_req_opcode_i[port*CCP_REQ_OPC_W+:CCP_REQ_OPC_W]),
+        .ccp_req_txnid_i (ccp_req_txnid_i[port*CCP_TXN_W+:CCP_TXN_W]),
+        .ccp_req_addr_i  (ccp_req_addr_i[port*PA_W+:PA_W]),
+        .ccp_req_aop_i   (ccp_req_aop_i[port*CCP_AOP_W+:CCP_AOP_W]),
+        .ccp_req_asize_i (ccp_req_asize_i[port*CCP_ASIZE_W+:CCP_ASIZE_W]),
+        .ccp_req_par_i   (ccp_req_par_i[port]),
+        .head_valid_o    (ing_head_valid_s1[port]),
+        .head_pop_i      (ing_head_pop_s1[port]),
+        .head_opcode_o   (ing_head_opcode_s1[port*CCP_REQ_OPC_W+:CCP_REQ_OPC_W]),
+        .head_txnid_o    (ing_head_txnid_s1[port*CCP_TXN_W+:CCP_TXN_W]),
+        .head_addr_o     (ing_head_addr_s1[port*PA_W+:PA_W]),
+        .head_aop_o      (ing_head_aop_s1[port*CCP_AOP_W+:CCP_AOP_W]),
+        .head_asize_o    (ing_head_asize_s1[port*CCP_ASIZE_W+:CCP_ASIZE_W]),
+        .head_has_data_o (ing_head_has_data_s1[port]),
+        .flt_parity_o    (ing_req_flt_par_s0[port]),
+        .flt_illegal_o   (ing_req_flt_ill_s0[port])
+      );
+
+      ehn_ing_wdata u_wdata (
+        .clk              (clk),
+        .rst_n            (rst_n),
+        .ccp_cdat_valid_i (ccp_cdat_valid_i[port]),
+        .ccp_cdat_ready_o (ccp_cdat_ready_o[port]),
+        .ccp_cdat_opcode_i(ccp_cdat_opcode_i[port*CCP_DAT_OPC_W+:CCP_DAT_OPC_W]),
+        .ccp_cdat_id_i    (ccp_cdat_id_i[port*CCP_HID_W+:CCP_HID_W]),
+        .ccp_cdat_beat_i  (ccp_cdat_beat_i[port*EHN_BEAT_IDX_W+:EHN_BEAT_IDX_W]),
+        .ccp_cdat_data_i  (ccp_cdat_data_i[port*EHN_BEAT_W+:EHN_BEAT_W]),
+        .ccp_cdat_be_i    (ccp_cdat_be_i[port*EHN_BEAT_BE_W+:EHN_BEAT_BE_W]),
+        .ccp_cdat_poison_i(ccp_cdat_poison_i[port]),
+        .ccp_cdat_dpar_i  (ccp_cdat_dpar_i[port*EHN_DAT_PAR_W+:EHN_DAT_PAR_W]),
+        .ccp_cdat_cpar_i  (ccp_cdat_cpar_i[port]),
+        .snp_dat_valid_o  (snp_dat_valid_o[port]),
+        .snp_dat_ready_i  (snp_dat_ready_i[port]),
+        .snp_dat_opcode_o (snp_dat_opcode_o[port*CCP_DAT_OPC_W+:CCP_DAT_OPC_W]),
+        .snp_dat_hid_o    (snp_dat_hid_o[port*CCP_HID_W+:CCP_HID_W]),
+        .snp_dat_beat_o   (snp_dat_beat_o[port]),
+        .snp_dat_data_o   (snp_dat_data_o[port*EHN_BEAT_W+:EHN_BEAT_W]),
+        .snp_dat_poison_o (snp_dat_poison_o[port]),
+        .cslot_valid_o    (ing_cslot_valid_s1[port]),
+        .cslot_pop_i      (ing_cslot_pop_s1[port]),
+        .cslot_idx_o      (ing_cslot_idx_s1[port*CCP_WD_SLOT_W+:CCP_WD_SLOT_W]),
+        .rd_slot_i        (wd_rd_slot_i),
+        .rd_data_o        (ing_port_rd_data[port*EHN_LINE_W+:EHN_LINE_W]),
+        .rd_be_o          (ing_port_rd_be[port*EHN_LINE_BE_W+:EHN_LINE_BE_W]),
+        .rd_poison_o      (ing_port_rd_poison[port]),
+        .rel_i            (ing_rel[port*CCP_WD_SLOTS+:CCP_WD_SLOTS]),
+        .flt_parity_o     (ing_dat_flt_par_s0[port]),
+        .flt_illegal_o    (ing_dat_flt_ill_s0[port])
+      );
+
+      // Slot releases, decoded per port and slot. The two sources may name different slots
+      // in one cycle; they never name the same slot (a slot is released once).
+      for (slot = 0; slot < CCP_WD_SLOTS; slot = slot + 1) begin : g_rel
+        assign ing_rel[port*CCP_WD_SLOTS + slot] =
+            (wd_rel_mi_valid_i && (wd_rel_mi_port_i == port) &&
+             (wd_rel_mi_slot_i == slot)) ||
+            (wd_rel_trk_valid_i && (wd_rel_trk_port_i == port) &&
+             (wd_rel_trk_slot_i == slot));
+      end
+    end
+  endgenerate
+
+  // -------------------------------------------------------------------------
+  // Cycle 1: eligibility and weighted round-robin arbitration
+  // -------------------------------------------------------------------------
+  // A head with data is eligible only with a completed slot; the slot queue and the request
+  // queue keep the client's order, so the oldest completed slot belongs to this head.
+  wire [              N_REQ-1:0] arb_req_s1;
+  wire [N_REQ*PORT_WEIGHT_W-1:0] arb_weight;
+  wire [              N_REQ-1:0] arb_gnt_s1;
+  wire [           REQ_IDXW-1:0] arb_gnt_idx_s1;
+  wire                           arb_any_s1;
+  wire                           arb_take_s1;
+  wire                           out_in_ready;
+
+  // HN_CTRL.EN = 0 stops new requests: the ports' queues take none and the I/O bridge
+  // request (which has no queue here) is not granted; queued requests still drain.
+  assign arb_req_s1 = {
+    iob_req_valid_i && cfg_en_i, ing_head_valid_s1 & (~ing_head_has_data_s1 | ing_cslot_valid_s1)
+  };
+  // HN_PORTCFGn.WEIGHT of 0 acts as 1 inside the arbiter.
+  assign arb_weight = {IOB_WEIGHT, cfg_port_weight_i};
+  assign arb_any_s1 = |arb_req_s1;
+  // The output register takes a request when it is empty or its request leaves now.
+  assign arb_take_s1 = arb_any_s1 && out_in_ready;
+
+  ehn_wrr_arb #(
+    .N       (N_REQ),
+    .WEIGHT_W(PORT_WEIGHT_W)
+  ) u_arb (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .req_i    (arb_req_s1),
+    .weight_i (arb_weight),
+    .take_i   (arb_take_s1),
+    .gnt_o    (arb_gnt_s1),
+    .gnt_idx_o(arb_gnt_idx_s1)
+  );
+
+  wire arb_unused_idx;
+  assign arb_unused_idx   = ^arb_gnt_idx_s1;
+
+  // Pops: the granted head leaves, with its completed slot when it carries data. A later
+  // RETRY retires a head through the same pop without a grant.
+  assign ing_head_pop_s1  = {N_CCP{arb_take_s1}} & arb_gnt_s1[N_CCP-1:0];
+  assign ing_cslot_pop_s1 = ing_head_pop_s1 & ing_head_has_data_s1;
+  assign iob_req_ready_o  = out_in_ready && arb_gnt_s1[IOB_IDX];
+
+  // Payload select: AND-OR over the one-hot grant.
+  reg     [OUT_W-1:0] arb_sel_s1;
+  integer             sel_p;
+
+  always @* begin
+    arb_sel_s1 = {OUT_W{1'b0}};
+    for (sel_p = 0; sel_p < N_CCP; sel_p = sel_p + 1) begin
+      arb_sel_s1 = arb_sel_s1 | ({OUT_W{arb_gnt_s1[sel_p]}} &
+                   {{SRC_PAD_W{1'b0}}, sel_p[CCP_PORT_W-1:0],
+                    cfg_port_class_i[sel_p],
+                    ing_head_opcode_s1[sel_p*CCP_REQ_OPC_W +: CCP_REQ_OPC_W],
+                    ing_head_txnid_s1[sel_p*CCP_TXN_W +: CCP_TXN_W],
+                    ing_head_addr_s1[sel_p*PA_W +: PA_W],
+                    ing_head_aop_s1[sel_p*CCP_AOP_W +: CCP_AOP_W],
+                    ing_head_asize_s1[sel_p*CCP_ASIZE_W +: CCP_ASIZE_W],
+                    ing_cslot_idx_s1[sel_p*CCP_WD_SLOT_W +: CCP_WD_SLOT_W]});
+    end
+    arb_sel_s1 = arb_sel_s1 | ({OUT_W{arb_gnt_s1[IOB_IDX]}} &
+                 {iob_req_src_i, CLASS_RC, iob_req_opcode_i, iob_req_txnid_i, iob_req_addr_i,
+                  {CCP_AOP_W{1'b0}}, {CCP_ASIZE_W{1'b0}}, {CCP_WD_SLOT_W{1'b0}}});
+  end
+
+  // -------------------------------------------------------------------------
+  // Cycle 2: admitted-request register
+  // -------------------------------------------------------------------------
+  wire [OUT_W-1:0] out_data;
+
+  ehn_pipe_reg #(
+    .WIDTH(OUT_W)
+  ) u_out_reg (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .in_valid_i (arb_any_s1),
+    .in_ready_o (out_in_ready),
+    .in_data_i  (arb_sel_s1),
+    .out_valid_o(req_valid_o),
+    .out_ready_i(req_ready_i),
+    .out_data_o (out_data)
+  );
+
+  assign {req_src_o, req_class_o, req_opcode_o, req_txnid_o, req_addr_o, req_aop_o,
+          req_asize_o, req_wslot_o} = out_data;
+
+  // -------------------------------------------------------------------------
+  // Write-data slot read port: port select as an AND-OR over a decoded port index (each
+  // port already selected its slot). A port index >= N_CCP reads zeros.
+  // -------------------------------------------------------------------------
+  wire    [N_CCP-1:0] ing_rd_port_sel;
+  integer             rd_p;
+
+  genvar sel_port;
+  generate
+    for (sel_port = 0; sel_port < N_CCP; sel_port = sel_port + 1) begin : g_rd_sel
+      assign ing_rd_port_sel[sel_port] = wd_rd_port_i == sel_port;
+    end
+  endgenerate
+
+  always @* begin
+    wd_rd_data_o   = {EHN_LINE_W{1'b0}};
+    wd_rd_be_o     = {EHN_LINE_BE_W{1'b0}};
+    wd_rd_poison_o = 1'b0;
+    for (rd_p = 0; rd_p < N_CCP; rd_p = rd_p + 1) begin
+      wd_rd_data_o   = wd_rd_data_o | ({EHN_LINE_W{ing_rd_port_sel[rd_p]}} &
+                       ing_port_rd_data[rd_p*EHN_LINE_W +: EHN_LINE_W]);
+      wd_rd_be_o     = wd_rd_be_o | ({EHN_LINE_BE_W{ing_rd_port_sel[rd_p]}} &
+                       ing_port_rd_be[rd_p*EHN_LINE_BE_W +: EHN_LINE_BE_W]);
+      wd_rd_poison_o = wd_rd_poison_o | (ing_rd_port_sel[rd_p] && ing_port_rd_poison[rd_p]);
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // Fault events: OR over ports, registered (control state, reset)
+  // -------------------------------------------------------------------------
+  wire flt_parity_d;
+  wire flt_illegal_d;
+  reg  flt_parity_q;
+  reg  flt_illegal_q;
+
+  assign flt_parity_d  = |(ing_req_flt_par_s0 | ing_dat_flt_par_s0);
+  assign flt_illegal_d = |(ing_req_flt_ill_s0 | ing_dat_flt_ill_s0);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flt_parity_q  <= 1'b0;
+      flt_illegal_q <= 1'b0;
+    end else begin
+      flt_parity_q  <= flt_parity_d;
+      flt_illegal_q <= flt_illegal_d;
+    end
+  end
+
+  assign flt_parity_o  = flt_parity_q;
+  assign flt_illegal_o = flt_illegal_q;
+
+endmodule

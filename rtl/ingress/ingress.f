@@ -1,0 +1,5 @@
+rtl/ingress/ehn_ing_req_q.v
+rtl/ingress/ehn_ing_wdata.v
+rtl/ingress/ehn_ingress.v
+rtl/ingress/ehn_ccp_rsp_in.v
+rtl/ingress/ehn_ccp_rsp_out.v
