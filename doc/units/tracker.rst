@@ -1,0 +1,339 @@
+Transaction tracker
+===================
+
+The transaction tracker (``rtl/tracker``) is the home node's point of serialization. It holds
+every admitted request in an entry until its transaction is complete, detects requests to a
+line that already has an entry (address CAM) and parks them in that line's wait chain, launches
+each chain head's snoop-filter lookup, issues memory reads and writes, sends the responses that
+go on the home-to-client RSP link, and frees entries out of order. Boundaries and interface
+signals are fixed in ``doc/architecture.rst``; field widths and encodings in
+``rtl/include/ehn_defs.vh``; the ordering it enforces in ``doc/coherent_port.rst`` (ordering
+rules).
+
+=======================  ================================================================
+Module                   Function
+=======================  ================================================================
+``ehn_trk``              Top: request decode, parameter checks, interconnect, ``idle_o``.
+``ehn_trk_alloc``        Registered free-entry choice, CAM compare (T1), hazard reduction
+                         and chain-tail select (T2), ``in_ready_o``, ``lk_kill_o``.
+``ehn_trk_entry``        Entry fields, per-entry progress flags, event decode, completion
+                         and free, next pointers and the wake of a freed head's successor.
+``ehn_trk_age``          Age matrix: which of every two entries was allocated first.
+``ehn_trk_sel``          Oldest-first selection of one entry into a registered select
+                         stage; four instances (woken lookups, reads, writes, responses).
+``ehn_trk_out``          Output registers: woken-lookup register and the lookup slot
+                         multiplexer, ``mr_*``, ``mw_*``, ``rsp_*``, ``wd_rel_*``.
+``ehn_trk_dec``          Enabled index-to-one-hot decoder used for every event.
+=======================  ================================================================
+
+Signal names carry the function of their block (``alloc_``, ``cam_``, ``hz_``, ``t2_``,
+``wake_``, ``wk_``, ``rd_``, ``wr_``, ``rsp_``, ``ent_``, ``age_``, ``sel_``); ``_t1`` marks
+logic of the allocation cycle, ``t2_`` the cycle after it, ``_q`` / ``_d`` a register and its
+next value.
+
+Configuration
+-------------
+
+================  =========================================================================
+Parameter         Meaning
+================  =========================================================================
+``N_CCP``         coherent ports, 1 to 16: number of completion inputs (``comp_*``)
+``N_MEM``         memory ports, 1, 2 or 4: number of read-done inputs (``rd_done_*``)
+``TRK_DEPTH``     entries, power of 2 from 8 to 128 (16 in edge-pair, 128 in soc-cluster)
+``PA_W``          physical address width, 32 to 52
+================  =========================================================================
+
+``ehn_trk`` checks every parameter at elaboration. Derived: ``TRK_W = clog2(TRK_DEPTH)``,
+``LINE_W = PA_W - 6``. The tracker has no run-time configuration.
+
+Ports
+-----
+
+All ports are those of the ``u_trk`` instance in ``ehn_top``; the signal meanings are in
+``doc/architecture.rst`` (interfaces between units).
+
+=========================================  ====  ============================================
+Port                                       Dir   Interface
+=========================================  ====  ============================================
+``in_valid_i``, ``in_ready_o``,            in    admitted request from the ingress
+``in_src_i`` .. ``in_wslot_i``                   (valid/ready); ``in_addr_i[5:0]`` ignored
+``lk_valid_o``, ``lk_ready_i``,            out   snoop-filter lookup (valid/ready) and its
+``lk_line_o`` .. ``lk_spec_rd_o``                sideband fields
+``lk_kill_o``                              out   cancels the lookup taken in the previous
+                                                 cycle (it found a hazard)
+``act_*_i``                                in    protocol engine action (pulse, one per
+                                                 cycle); ``act_data_src_i`` is not used
+``mr_*``                                   out   memory read request (valid/ready)
+``mw_*``                                   out   memory write request (valid/ready)
+``mw_done_valid_i``, ``mw_done_trk_i``     in    write accepted into the write-back buffer
+``rd_done_valid_i``, ``rd_done_trk_i``     in    N_MEM read-done pulses (direct transfer)
+``comp_valid_i``, ``comp_trk_i``           in    N_CCP COMP_ACK pulses (completion intake)
+``wd_rel_*_o``                             out   stale-Put write-data release (pulse)
+``rsp_*``                                  out   response to the response output
+                                                 (valid/ready)
+``idle_o``                                 out   no valid entry (HN_STATUS.IDLE)
+=========================================  ====  ============================================
+
+Pipelining and Latency
+----------------------
+
+Cycle numbers are those of ``doc/architecture.rst`` (pipeline of a request): cycle 0 is the
+REQ handshake at the coherent port, the ingress registers the admitted request in cycle 1.
+
+=====  ====  ==============================================================================
+Cycle  Step  What the tracker does
+=====  ====  ==============================================================================
+2      T1    ``in_valid_i & in_ready_o``. The request takes the registered free entry
+             (lowest free index); its fields and line are written at the end of the cycle.
+             Its line is compared with every valid entry and the match vector is
+             registered. Its snoop-filter lookup is offered in the same cycle
+             (``lk_spec_rd_o`` = 1 for GetS, GetM, GetV and ATOMIC). The next free entry is
+             chosen from the entries that stay free, without the one just taken.
+3      T2    Hazard = registered matches that are still valid and not freeing now. With a
+             hazard: the entry is linked behind its line's chain tail, ``lk_kill_o`` is
+             high, no memory read. Without: the entry is the chain head; a memory-reading
+             request's read is loaded into the ``mr_*`` register when it is free and the
+             read selector holds nothing, else the entry is marked as needing a read.
+4            ``mr_valid_o`` (the memory interface registers AR; ARVALID in cycle 5, within
+             the 6-cycle budget ``ar_latency_idle``).
+=====  ====  ==============================================================================
+
+Other latencies (cycle a = the cycle an action or event is on the tracker's inputs):
+
+- action with ``act_mem_wr_i``: ``mw_valid_o`` from a+3 (flag in a, oldest-first select in
+  a+1, field multiplexer into ``mw_*`` in a+2);
+- action with ``act_mem_rd_i``: ``mr_valid_o`` from a+3;
+- action with RSPK_GRANT (or PUT_ACK / COMP without a write): ``rsp_valid_o`` from a+3;
+  PUT_ACK / COMP after a write: ``rsp_valid_o`` from d+3, d the ``mw_done_valid_i`` cycle;
+- action with ``act_wd_drop_i``: ``wd_rel_valid_o`` pulses in a+1;
+- free: the cycle after the last condition clears (for example a+1 after the COMP_ACK
+  pulse in cycle a); the entry is allocatable in the cycle after it frees;
+- wake: a successor woken when its head frees in cycle f offers its re-lookup in f+3 (wake
+  flag in f, wake select in f+1, field multiplexer into the woken-lookup register in f+2).
+
+Throughput: one allocation, one lookup, one action, one read, one write and one response per
+cycle; any number of frees and wakes per cycle; one woken lookup per cycle.
+
+Ordering and Stalls
+-------------------
+
+- ``in_ready_o`` = a free entry exists, no woken lookup is waiting, and ``lk_ready_i``. The
+  lookup for a new request, ``lk_valid_o`` = ``in_valid_i`` & free entry & no woken lookup
+  waiting, does not depend on ``lk_ready_i``. A woken lookup is held in a register and takes
+  the lookup slot before new requests (``in_ready_o`` is low while it waits); its
+  ``lk_spec_rd_o`` is 0.
+- One request per line is active: the chain head. Later requests to the line wait in the chain
+  in arrival order and are looked up only after their predecessor frees, so the snoop filter
+  and protocol engine see the requests to one line in serialization order.
+- An entry holds its line until its transaction is complete (``doc/coherent_port.rst``,
+  ordering rule 7): for GetS, GetM, GetV and ATOMIC until COMP_ACK (and the memory read has
+  returned); for PutM, PutO and PutV until the write is in the write-back buffer and the
+  PUT_ACK or COMP is in the ``rsp_*`` register; for PutS and PutE until the PUT_ACK is in the
+  ``rsp_*`` register.
+- PUT_ACK and COMP that follow a write wait for ``mw_done_valid_i`` of that entry; GRANT is
+  sent as soon as it is selected. DATA is sent by direct transfer, not here.
+- An entry never frees while its memory read is outstanding (the AXI read ID is the entry
+  index; ``rd_done_valid_i`` clears it).
+- ``mr_*``, ``mw_*`` and ``rsp_*`` are output registers loaded only when empty or taken, so
+  valid and payload hold while ready is low; ``rsp_ready_i`` may depend on ``rsp_port_o``.
+- A lookup offered and not yet taken holds its payload: while a new request's lookup waits
+  for ``lk_ready_i`` the free-entry choice (``lk_trk_o``) is held and no woken entry is loaded
+  into the woken-lookup register.
+- In T2 the read selector goes before a new speculative read (it holds older reads); the new
+  read then waits in the read selector, so a stream of new reads cannot starve older ones.
+- Selection among entries (woken lookups, reads, writes, responses) is oldest-first by
+  allocation order.
+- Stalls: ``lk_ready_i`` low stalls new requests; ``mr_ready_i``, ``mw_ready_i`` and
+  ``rsp_ready_i`` low stall only their own output; no tracker output waits for another.
+
+Entry fields and flags
+----------------------
+
+Fields (datapath flops with a write enable, no reset):
+
+===============  ============  ====================================================
+Field            Bits          Written
+===============  ============  ====================================================
+``src``          5             allocation
+``class``        1             allocation
+``opcode``       4             allocation
+``txnid``        6             allocation
+``line``         LINE_W (34)   allocation; also the CAM key
+``aop``          4             allocation (for the atomic unit; not read yet)
+``asize``        1             allocation (for the atomic unit; not read yet)
+``wslot``        1             allocation
+``next``         TRK_W         in the successor's T2 (valid with ``has_next``)
+``rsp_opc``      3             action (RSPH_GRANT, RSPH_PUT_ACK or RSPH_COMP)
+``rsp_grant``    3             action (GRANT only, else 0)
+``rsp_ack_cnt``  5             action (GRANT only, else 0)
+===============  ============  ====================================================
+
+Flags (control, reset), one bit per entry each, kept as vectors over the entries:
+
+===============  ========================================================================
+Flag             Set / cleared
+===============  ========================================================================
+``valid``        allocation / free
+``tail``         allocation    (every new entry is its line's tail) / a successor is linked
+``has_next``     a             successor is linked / allocation
+``wake``         its predecessor frees / taken by the wake selector
+``act_done``     action        received / allocation
+``rd_need``      T2 read not loaded into ``mr_*``, or ``act_mem_rd_i`` / read selected
+``rd_out``       T2 read loaded, or read selected / ``rd_done_valid_i``
+``wr_need``      ``act_mem_wr_i`` / write selected
+``wr_out``       write selected / ``mw_done_valid_i``
+``comp_wait``    ``act_expect_comp_i`` / ``comp_valid_i``
+``rsp_pend``     action with GRANT, PUT_ACK or COMP / response selected
+``rsp_wait_wr``  PUT_ACK or COMP with ``act_mem_wr_i`` / ``mw_done_valid_i``
+``rsp_sel``      response selected / payload copied into ``rsp_*``
+===============  ========================================================================
+
+Complete = ``valid & act_done`` and none of ``rd_need``, ``rd_out``, ``wr_need``, ``wr_out``,
+``comp_wait``, ``rsp_pend``, ``rsp_sel``. A complete entry frees in that cycle. With
+``act_err_i`` the action records no read, write, response or completion: the entry completes
+as soon as any outstanding speculative read has returned (the safety manager will answer the
+request later). ``act_wd_drop_i`` is honoured with or without ``act_err_i``.
+
+Every event port is decoded to a one-hot vector and all are applied in the same cycle, so
+events for one entry in one cycle (for example ``comp_valid_i`` and ``rd_done_valid_i``, or a
+COMP_ACK in the cycle of the action that expects it) are never lost.
+
+Cost per entry: 56 bits of request, TRK_W of next pointer, 11 of response, 13 flags: 87 flops
+for 128 entries (11,136 in all) and 84 for 16 (1,344). Around the entries: the age matrix
+(below), the CAM match register (TRK_DEPTH), the T2 register (about LINE_W + TRK_W + 2), the
+free choice (TRK_W + 1), four select stages (TRK_W + 1 each) and the output registers (about
+190 flops).
+
+Wait chains and hazards
+-----------------------
+
+Each line with an entry has one chain: the entries of that line in arrival order, linked by
+``next``, with ``tail`` on the last. Only the head is active (looked up, answered); the others
+are parked and receive no action.
+
+- T1 compares the new request's line with every valid entry, including an entry allocated in
+  the previous cycle (its line is written at the end of its T1).
+- T2 masks the registered matches with the entries still valid and not freeing in this cycle.
+  An entry that freed in between no longer counts. An entry freeing in T2 is not linked to,
+  because it would not see the link; only a chain head can free, so a freeing match is a chain
+  of one (or its successor is woken in this cycle and is itself a valid match), and no request
+  is lost. Exactly one masked match carries ``tail``; it gets ``next`` = the new entry and
+  loses ``tail``. The tail flag of an entry allocated in T1 is set at the end of T1 and its
+  predecessor's is cleared at the end of its T2, so a request's T2 never sees two tails.
+- The hazard cancels the speculative lookup (``lk_kill_o`` in T2, the cycle after the lookup
+  was taken) and no memory read is issued for it.
+- When a head frees with ``has_next``, its ``next`` is decoded and that entry's ``wake`` is set
+  (several heads can free and wake in one cycle). The wake selector takes one woken entry per
+  cycle, oldest first; its fields go into the woken-lookup register and its re-lookup has
+  ``lk_spec_rd_o`` = 0. The protocol engine then asks for a read with ``act_mem_rd_i`` if one
+  is needed.
+
+Worked example, three requests to line L in consecutive cycles into an idle tracker (the first
+admitted in cycle 2):
+
+=====  ======================================================================================
+Cycle  What happens
+=====  ======================================================================================
+2      A (GetS) T1: entry 0, lookup offered (spec read), no match.
+3      A T2: no hazard, A is head and tail; read loaded into ``mr_*``. B (GetS) T1: entry 1;
+       matches entry 0 (written at the end of cycle 2); lookup offered.
+4      A's ``mr_valid_o``. B T2: hazard, tail = A: A.next = 1, A.tail = 0, B.tail = 1,
+       ``lk_kill_o``. C (GetM) T1: entry 2; matches entries 0 and 1.
+5      C T2: hazard; of the matches only B carries ``tail``: B.next = 2, ``lk_kill_o``.
+f      A complete (action, read done, COMP_ACK): A frees, B.wake set.
+f+3    B's re-lookup offered (``lk_spec_rd_o`` = 0); its action asks for a memory read.
+g      B frees, C.wake set; C's re-lookup in g+3. C frees with no successor: line L has no
+       entry.
+=====  ======================================================================================
+
+The smoke run listed under Verification shows this sequence on a 16-entry tracker.
+
+Age order
+---------
+
+The tracker keeps the allocation order of its entries in an age matrix (``ehn_trk_age``): one
+flop per unordered pair of entries, set when the pair's later entry is allocated. An allocation
+rewrites the TRK_DEPTH - 1 bits of the new entry (it becomes the youngest); a free changes
+nothing. A pair bit is read only while both entries are valid, and the later of the two
+allocations wrote it, so these flops have no reset.
+
+Cost: TRK_DEPTH x (TRK_DEPTH - 1) / 2 flops: 8,128 at 128 entries, 120 at 16.
+
+Selection (``ehn_trk_sel``): an entry is the oldest requester when it requests and no entry
+older than it requests: per entry an AND of the request vector with the entry's age row and a
+TRK_DEPTH-input NOR, about 5 gate levels plus the fan-out buffering of the request vector
+(under 12 levels at 128 entries), then the one-hot encoder into a registered index. The index
+drives the field multiplexer in the next cycle, so the 128-wide select and the 128:1
+multiplexer are never in one stage. The granted entry's request flag is cleared in the same
+cycle, so it is not selected twice.
+
+Why this structure:
+
+- A rotating-priority arbiter (``ehn_rr_arb``) or the lowest-index encoder (``ehn_prio_enc``)
+  does not give age order: entries are allocated at the lowest free index and free out of
+  order, so index order is not allocation order.
+- Allocation sequence numbers (TRK_W + 1 bits per entry, about 1,000 flops at 128) need a
+  minimum search: a tree of 7 levels of magnitude compare and select, each about 8 gate levels,
+  about 55 levels, which is three pipeline stages per selector at 500 MHz; it delays every
+  selection by several cycles, needs the selected flag cleared before the result is known, and
+  a long-lived entry breaks modulo-wrapped numbers unless they are renormalized.
+- The age matrix is the cheapest structure found that selects the oldest requester in one
+  stage at 500 MHz; its cost is flops (8,128 at 128) plus per selector TRK_DEPTH x
+  (TRK_DEPTH - 1) two-input ANDs and TRK_DEPTH NOR trees (about 20,000 gates per selector at
+  128, four selectors).
+
+Timing
+------
+
+Estimates in gate levels against the 15-20 levels of a 2 ns stage at the ASAP7 slow corner:
+
+- CAM (T1): ``in_addr_i`` (an ingress register) fans out to TRK_DEPTH x LINE_W XNORs, a
+  34-input AND per entry, AND with ``valid``, into the match register: about 10 levels plus
+  the fan-out tree of 128 loads per address bit.
+- T2: match register, mask with ``valid`` and not complete (a 9-input AND of flag flops), a
+  TRK_DEPTH-input OR (hazard) and the tail AND (one-hot, written directly as the tail's
+  ``next`` write enable, no encoder): ``lk_kill_o``, then the ``mr_*`` load decision and the
+  entry's ``rd_need`` / ``rd_out`` update. This is the longest path (see Verification).
+- Events: N_CCP + N_MEM + 2 one-hot decodes of TRK_W bits, OR, then flag update: about 8
+  levels.
+- Wake scatter: complete & ``has_next`` gate TRK_DEPTH decoders of ``next``; each target ORs
+  TRK_DEPTH decoder outputs: about 10 levels, TRK_DEPTH x TRK_DEPTH AND gates.
+- Free choice: complete flags into ``ehn_prio_enc`` (15 levels at 128) into the registered
+  choice; ``lk_ready_i`` enters through the exclusion of the entry taken in this cycle.
+- Selectors: see Age order; field multiplexers: a registered index into a 128:1 multiplexer
+  (7 levels plus index fan-out) into an output register.
+
+Not built yet
+-------------
+
+- Retry with per-port reserved entries: a full tracker holds ``in_ready_o`` low; the ingress
+  holds requests instead of answering RETRY and CREDIT.
+- Back-invalidation: ``act_sf_full`` (a miss in a full snoop-filter set) is not an input of the
+  tracker; such a miss is not handled yet.
+- Snoop issue and collection: forwards and Inv-Acks are not tracked by the tracker; an entry
+  does not wait for snoop answers.
+- Timeouts (per-entry request, snoop and memory timeouts of the safety manager) and answering
+  an illegal request (``act_err_i``) with an error.
+- The atomic unit: ``aop`` and ``asize`` are stored but not read.
+- Bound checkers for the tracker's interfaces (``dv/assertions/``) are not written yet.
+
+Verification
+------------
+
+Run on this unit so far (no unit testbench exists yet; tests are written by others from this
+page and ``doc/architecture.rst``):
+
+- Verilator 5.052 ``--lint-only -Wall`` and slang for TRK_DEPTH = 128, N_CCP = 8, N_MEM = 2 and
+  for TRK_DEPTH = 16, N_CCP = 2, N_MEM = 1: no warning apart from UNUSEDPARAM on the shared
+  include file's localparams, which the project's lint waiver file covers.
+- Yosys 0.69 ``read_slang``, ``hierarchy``, ``proc``, ``check -assert``, no ``$dlatch``,
+  ``scc`` finds no combinational loop, in both configurations.
+- A smoke run (Icarus, 16 entries) of an allocation with its speculative read at T1+2, a
+  parked GetM woken and looked up again without a speculative read, a PutM completing after
+  its write-done with PUT_ACK, a stale PutM releasing its write-data slot, and the three-request
+  chain above.
+- A generic gate-level depth estimate (Yosys ``synth``, ABC to two-input gates, ``ltp``): 17
+  levels at 16 entries, on the path from the entry flags through completion, the T2 hazard and
+  ``lk_kill_o`` into the ``mr_*`` load and ``rd_out``. The same estimate at 128 entries did not
+  finish in the time given to it and was stopped: the depth at 128 entries is not measured.
+  No ASAP7 synthesis or timing of the unit has been run.

@@ -1,0 +1,497 @@
+// ehn_trk: transaction tracker, the home node's point of serialization.
+// TRK_DEPTH entries, each holding one admitted request and its progress. T1: the request takes
+// the registered free entry, its line is compared with every valid entry (CAM) and its snoop-
+// filter lookup is launched speculatively. T2: with a same-line hazard the entry is parked at
+// the tail of the line's wait chain and lk_kill_o cancels the lookup; without one it is the
+// chain head and a memory-reading request's speculative read goes to mr_* (mr_valid_o in the
+// cycle after T2). Entries complete out of order (action done, reads and writes done,
+// COMP_ACK received, response sent) and free; a freed head wakes its successor, which takes
+// the lookup slot before new requests. Woken lookups, reads, writes and responses are
+// selected oldest-first (age matrix), one each per cycle. Submodules: ehn_trk_alloc (free
+// choice, CAM, hazards), ehn_trk_entry (fields, flags, chains), ehn_trk_age (age matrix),
+// ehn_trk_sel (selectors), ehn_trk_out (output registers). Page: doc/units/tracker.rst.
+// Handshakes: valid/ready on in, lk, mr, mw, rsp (valid never depends on ready; lk_valid_o
+// does not depend on lk_ready_i, in_ready_o does); act, done, comp and wd_rel are pulses.
+
+module ehn_trk (
+  clk,
+  rst_n,
+  in_valid_i,
+  in_ready_o,
+  in_src_i,
+  in_class_i,
+  in_opcode_i,
+  in_txnid_i,
+  in_addr_i,
+  in_aop_i,
+  in_asize_i,
+  in_wslot_i,
+  lk_valid_o,
+  lk_ready_i,
+  lk_line_o,
+  lk_trk_o,
+  lk_src_o,
+  lk_class_o,
+  lk_opcode_o,
+  lk_txnid_o,
+  lk_spec_rd_o,
+  lk_kill_o,
+  act_valid_i,
+  act_trk_i,
+  act_data_src_i,
+  act_mem_rd_i,
+  act_mem_wr_i,
+  act_wd_drop_i,
+  act_rsp_i,
+  act_grant_i,
+  act_ack_cnt_i,
+  act_expect_comp_i,
+  act_err_i,
+  act_sf_full_i,
+  mr_valid_o,
+  mr_ready_i,
+  mr_trk_o,
+  mr_line_o,
+  mw_valid_o,
+  mw_ready_i,
+  mw_trk_o,
+  mw_line_o,
+  mw_port_o,
+  mw_slot_o,
+  mw_done_valid_i,
+  mw_done_trk_i,
+  rd_done_valid_i,
+  rd_done_trk_i,
+  comp_valid_i,
+  comp_trk_i,
+  wd_rel_valid_o,
+  wd_rel_port_o,
+  wd_rel_slot_o,
+  rsp_valid_o,
+  rsp_ready_i,
+  rsp_port_o,
+  rsp_opcode_o,
+  rsp_txnid_o,
+  rsp_hid_o,
+  rsp_grant_o,
+  rsp_ack_cnt_o,
+  idle_o
+);
+
+  parameter N_CCP = 8;  // coherent ports, 1 to 16
+  parameter N_MEM = 2;  // memory ports, 1, 2 or 4
+  parameter TRK_DEPTH = 128;  // tracker entries, power of 2, 8 to 128
+  parameter PA_W = 40;  // physical address width, 32 to 52
+
+  `include "ehn_defs.vh"
+
+  localparam TRK_W = $clog2(TRK_DEPTH);
+  localparam LINE_W = PA_W - EHN_LINE_OFF_W;
+
+  // -------------------------------------------------------------------------
+  // Ports
+  // -------------------------------------------------------------------------
+  input wire clk;
+  input wire rst_n;
+  // Admitted request from the ingress
+  input wire in_valid_i;
+  output wire in_ready_o;
+  input wire [SRC_W-1:0] in_src_i;
+  input wire [CLASS_W-1:0] in_class_i;
+  input wire [CCP_REQ_OPC_W-1:0] in_opcode_i;
+  input wire [CCP_TXN_W-1:0] in_txnid_i;
+  // Byte address; bits [5:0] are ignored (line requests)
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [PA_W-1:0] in_addr_i;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [CCP_AOP_W-1:0] in_aop_i;
+  input wire [CCP_ASIZE_W-1:0] in_asize_i;
+  input wire [CCP_WD_SLOT_W-1:0] in_wslot_i;
+  // Lookup to the snoop filter
+  output wire lk_valid_o;
+  input wire lk_ready_i;
+  output wire [LINE_W-1:0] lk_line_o;
+  output wire [TRK_W-1:0] lk_trk_o;
+  output wire [SRC_W-1:0] lk_src_o;
+  output wire [CLASS_W-1:0] lk_class_o;
+  output wire [CCP_REQ_OPC_W-1:0] lk_opcode_o;
+  output wire [CCP_TXN_W-1:0] lk_txnid_o;
+  output wire lk_spec_rd_o;
+  output wire lk_kill_o;
+  // Protocol engine action
+  input wire act_valid_i;
+  input wire [TRK_W-1:0] act_trk_i;
+  // Data source: used by direct transfer, not by the tracker
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [DSRC_W-1:0] act_data_src_i;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire act_mem_rd_i;
+  input wire act_mem_wr_i;
+  input wire act_wd_drop_i;
+  input wire [RSPK_W-1:0] act_rsp_i;
+  input wire [CCP_GRANT_W-1:0] act_grant_i;
+  input wire [CCP_ACK_W-1:0] act_ack_cnt_i;
+  input wire act_expect_comp_i;
+  input wire act_err_i;
+  input wire act_sf_full_i;  // miss in a full set: look up again later
+  // Memory read request
+  output wire mr_valid_o;
+  input wire mr_ready_i;
+  output wire [TRK_W-1:0] mr_trk_o;
+  output wire [LINE_W-1:0] mr_line_o;
+  // Memory write request and its completion
+  output wire mw_valid_o;
+  input wire mw_ready_i;
+  output wire [TRK_W-1:0] mw_trk_o;
+  output wire [LINE_W-1:0] mw_line_o;
+  output wire [CCP_PORT_W-1:0] mw_port_o;
+  output wire [CCP_WD_SLOT_W-1:0] mw_slot_o;
+  input wire mw_done_valid_i;
+  input wire [TRK_W-1:0] mw_done_trk_i;
+  // Read done from direct transfer, one per memory port
+  input wire [N_MEM-1:0] rd_done_valid_i;
+  input wire [N_MEM*TRK_W-1:0] rd_done_trk_i;
+  // COMP_ACK from the completion intake, one per coherent port
+  input wire [N_CCP-1:0] comp_valid_i;
+  input wire [N_CCP*TRK_W-1:0] comp_trk_i;
+  // Stale-Put write-data release to the ingress
+  output wire wd_rel_valid_o;
+  output wire [CCP_PORT_W-1:0] wd_rel_port_o;
+  output wire [CCP_WD_SLOT_W-1:0] wd_rel_slot_o;
+  // Response to the response output
+  output wire rsp_valid_o;
+  input wire rsp_ready_i;
+  output wire [CCP_PORT_W-1:0] rsp_port_o;
+  output wire [CCP_RSP_OPC_W-1:0] rsp_opcode_o;
+  output wire [CCP_TXN_W-1:0] rsp_txnid_o;
+  output wire [CCP_HID_W-1:0] rsp_hid_o;
+  output wire [CCP_GRANT_W-1:0] rsp_grant_o;
+  output wire [CCP_ACK_W-1:0] rsp_ack_cnt_o;
+  // Status
+  output wire idle_o;
+
+  // -------------------------------------------------------------------------
+  // Parameter checks
+  // -------------------------------------------------------------------------
+  generate
+    if (TRK_DEPTH < 8 || TRK_DEPTH > 128 || (1 << TRK_W) != TRK_DEPTH) begin : g_bad_depth
+      $error("ehn_trk: TRK_DEPTH must be a power of 2 from 8 to 128");
+    end
+    if (N_CCP < 1 || N_CCP > 16) begin : g_bad_ccp
+      $error("ehn_trk: N_CCP must be 1 to 16");
+    end
+    if (N_MEM != 1 && N_MEM != 2 && N_MEM != 4) begin : g_bad_mem
+      $error("ehn_trk: N_MEM must be 1, 2 or 4");
+    end
+    if (PA_W < 32 || PA_W > 52) begin : g_bad_pa
+      $error("ehn_trk: PA_W must be 32 to 52");
+    end
+  endgenerate
+
+  // -------------------------------------------------------------------------
+  // Request decode (T1)
+  // -------------------------------------------------------------------------
+  wire [LINE_W-1:0] in_line;
+  wire              in_rd;  // the request reads memory: speculative read on its first lookup
+
+  assign in_line = in_addr_i[PA_W-1:EHN_LINE_OFF_W];
+  assign in_rd   = (in_opcode_i == REQ_GETS) | (in_opcode_i == REQ_GETM) |
+                   (in_opcode_i == REQ_GETV) | (in_opcode_i == REQ_ATOMIC);
+
+  // -------------------------------------------------------------------------
+  // Interconnect
+  // -------------------------------------------------------------------------
+  wire                               lk_new_valid;
+  wire                               wake_busy;
+  wire                               alloc;
+  wire [                  TRK_W-1:0] alloc_idx;
+  wire [              TRK_DEPTH-1:0] alloc_vec;
+  wire                               t2_valid;
+  wire [                  TRK_W-1:0] t2_idx;
+  wire [                 LINE_W-1:0] t2_line;
+  wire                               t2_rd;
+  wire                               t2_hazard;
+  wire [              TRK_DEPTH-1:0] t2_tail_vec;
+  wire                               t2_spec_ld;
+  wire [              TRK_DEPTH-1:0] ent_valid;
+  wire [              TRK_DEPTH-1:0] ent_free;
+  wire [              TRK_DEPTH-1:0] ent_tail;
+  wire [              TRK_DEPTH-1:0] wake_req;
+  wire [              TRK_DEPTH-1:0] rd_req;
+  wire [              TRK_DEPTH-1:0] wr_req;
+  wire [              TRK_DEPTH-1:0] rsp_req;
+  wire [       TRK_DEPTH*LINE_W-1:0] ent_line;
+  wire [        TRK_DEPTH*SRC_W-1:0] ent_src;
+  wire [      TRK_DEPTH*CLASS_W-1:0] ent_class;
+  wire [TRK_DEPTH*CCP_REQ_OPC_W-1:0] ent_opcode;
+  wire [    TRK_DEPTH*CCP_TXN_W-1:0] ent_txnid;
+  wire [TRK_DEPTH*CCP_WD_SLOT_W-1:0] ent_wslot;
+  wire [TRK_DEPTH*CCP_RSP_OPC_W-1:0] ent_rsp_opc;
+  wire [  TRK_DEPTH*CCP_GRANT_W-1:0] ent_rsp_grant;
+  wire [    TRK_DEPTH*CCP_ACK_W-1:0] ent_rsp_ack_cnt;
+  wire [    TRK_DEPTH*TRK_DEPTH-1:0] age_older;
+  wire [              TRK_DEPTH-1:0] wake_gnt;
+  wire                               wake_sel_valid;
+  wire [                  TRK_W-1:0] wake_sel_idx;
+  wire                               wake_take;
+  wire [              TRK_DEPTH-1:0] rd_gnt;
+  wire                               rd_sel_valid;
+  wire [                  TRK_W-1:0] rd_sel_idx;
+  wire                               rd_take;
+  wire [              TRK_DEPTH-1:0] wr_gnt;
+  wire                               wr_sel_valid;
+  wire [                  TRK_W-1:0] wr_sel_idx;
+  wire                               wr_take;
+  wire [              TRK_DEPTH-1:0] rsp_gnt;
+  wire                               rsp_sel_valid;
+  wire [                  TRK_W-1:0] rsp_sel_idx;
+  wire                               rsp_take;
+
+  // -------------------------------------------------------------------------
+  // Allocation, CAM and hazard resolution
+  // -------------------------------------------------------------------------
+  ehn_trk_alloc #(
+    .DEPTH (TRK_DEPTH),
+    .LINE_W(LINE_W)
+  ) u_alloc (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .in_valid_i    (in_valid_i),
+    .in_ready_o    (in_ready_o),
+    .in_line_i     (in_line),
+    .in_rd_i       (in_rd),
+    .lk_ready_i    (lk_ready_i),
+    .lk_new_valid_o(lk_new_valid),
+    .lk_kill_o     (lk_kill_o),
+    .wake_busy_i   (wake_busy),
+    .ent_valid_i   (ent_valid),
+    .ent_free_i    (ent_free),
+    .ent_tail_i    (ent_tail),
+    .ent_line_i    (ent_line),
+    .alloc_o       (alloc),
+    .alloc_idx_o   (alloc_idx),
+    .alloc_vec_o   (alloc_vec),
+    .t2_valid_o    (t2_valid),
+    .t2_idx_o      (t2_idx),
+    .t2_line_o     (t2_line),
+    .t2_rd_o       (t2_rd),
+    .t2_hazard_o   (t2_hazard),
+    .t2_tail_vec_o (t2_tail_vec)
+  );
+
+  // -------------------------------------------------------------------------
+  // Entries, flags and wait chains
+  // -------------------------------------------------------------------------
+  ehn_trk_entry #(
+    .N_CCP    (N_CCP),
+    .N_MEM    (N_MEM),
+    .TRK_DEPTH(TRK_DEPTH),
+    .PA_W     (PA_W)
+  ) u_entry (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .alloc_vec_i      (alloc_vec),
+    .in_src_i         (in_src_i),
+    .in_class_i       (in_class_i),
+    .in_opcode_i      (in_opcode_i),
+    .in_txnid_i       (in_txnid_i),
+    .in_line_i        (in_line),
+    .in_aop_i         (in_aop_i),
+    .in_asize_i       (in_asize_i),
+    .in_wslot_i       (in_wslot_i),
+    .t2_valid_i       (t2_valid),
+    .t2_idx_i         (t2_idx),
+    .t2_hazard_i      (t2_hazard),
+    .t2_rd_i          (t2_rd),
+    .t2_spec_ld_i     (t2_spec_ld),
+    .t2_tail_vec_i    (t2_tail_vec),
+    .act_valid_i      (act_valid_i),
+    .act_trk_i        (act_trk_i),
+    .act_mem_rd_i     (act_mem_rd_i),
+    .act_mem_wr_i     (act_mem_wr_i),
+    .act_rsp_i        (act_rsp_i),
+    .act_grant_i      (act_grant_i),
+    .act_ack_cnt_i    (act_ack_cnt_i),
+    .act_expect_comp_i(act_expect_comp_i),
+    .act_err_i        (act_err_i),
+    .act_sf_full_i    (act_sf_full_i),
+    .rd_done_valid_i  (rd_done_valid_i),
+    .rd_done_trk_i    (rd_done_trk_i),
+    .mw_done_valid_i  (mw_done_valid_i),
+    .mw_done_trk_i    (mw_done_trk_i),
+    .comp_valid_i     (comp_valid_i),
+    .comp_trk_i       (comp_trk_i),
+    .wake_gnt_i       (wake_gnt),
+    .rd_gnt_i         (rd_gnt),
+    .wr_gnt_i         (wr_gnt),
+    .rsp_gnt_i        (rsp_gnt),
+    .rsp_load_i       (rsp_take),
+    .rsp_load_idx_i   (rsp_sel_idx),
+    .ent_valid_o      (ent_valid),
+    .ent_free_o       (ent_free),
+    .ent_tail_o       (ent_tail),
+    .wake_req_o       (wake_req),
+    .rd_req_o         (rd_req),
+    .wr_req_o         (wr_req),
+    .rsp_req_o        (rsp_req),
+    .ent_line_o       (ent_line),
+    .ent_src_o        (ent_src),
+    .ent_class_o      (ent_class),
+    .ent_opcode_o     (ent_opcode),
+    .ent_txnid_o      (ent_txnid),
+    .ent_wslot_o      (ent_wslot),
+    .ent_rsp_opc_o    (ent_rsp_opc),
+    .ent_rsp_grant_o  (ent_rsp_grant),
+    .ent_rsp_ack_cnt_o(ent_rsp_ack_cnt)
+  );
+
+  // -------------------------------------------------------------------------
+  // Age order and oldest-first selectors
+  // -------------------------------------------------------------------------
+  ehn_trk_age #(
+    .DEPTH(TRK_DEPTH)
+  ) u_age (
+    .clk        (clk),
+    .alloc_i    (alloc),
+    .alloc_idx_i(alloc_idx),
+    .older_o    (age_older)
+  );
+
+  ehn_trk_sel #(
+    .DEPTH(TRK_DEPTH)
+  ) u_wake_sel (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .req_i      (wake_req),
+    .older_i    (age_older),
+    .take_i     (wake_take),
+    .gnt_o      (wake_gnt),
+    .sel_valid_o(wake_sel_valid),
+    .sel_idx_o  (wake_sel_idx)
+  );
+
+  ehn_trk_sel #(
+    .DEPTH(TRK_DEPTH)
+  ) u_rd_sel (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .req_i      (rd_req),
+    .older_i    (age_older),
+    .take_i     (rd_take),
+    .gnt_o      (rd_gnt),
+    .sel_valid_o(rd_sel_valid),
+    .sel_idx_o  (rd_sel_idx)
+  );
+
+  ehn_trk_sel #(
+    .DEPTH(TRK_DEPTH)
+  ) u_wr_sel (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .req_i      (wr_req),
+    .older_i    (age_older),
+    .take_i     (wr_take),
+    .gnt_o      (wr_gnt),
+    .sel_valid_o(wr_sel_valid),
+    .sel_idx_o  (wr_sel_idx)
+  );
+
+  ehn_trk_sel #(
+    .DEPTH(TRK_DEPTH)
+  ) u_rsp_sel (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .req_i      (rsp_req),
+    .older_i    (age_older),
+    .take_i     (rsp_take),
+    .gnt_o      (rsp_gnt),
+    .sel_valid_o(rsp_sel_valid),
+    .sel_idx_o  (rsp_sel_idx)
+  );
+
+  // -------------------------------------------------------------------------
+  // Output registers
+  // -------------------------------------------------------------------------
+  ehn_trk_out #(
+    .TRK_DEPTH(TRK_DEPTH),
+    .PA_W     (PA_W)
+  ) u_out (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .lk_new_valid_i   (lk_new_valid),
+    .in_line_i        (in_line),
+    .in_rd_i          (in_rd),
+    .in_src_i         (in_src_i),
+    .in_class_i       (in_class_i),
+    .in_opcode_i      (in_opcode_i),
+    .in_txnid_i       (in_txnid_i),
+    .alloc_idx_i      (alloc_idx),
+    .wake_sel_valid_i (wake_sel_valid),
+    .wake_sel_idx_i   (wake_sel_idx),
+    .wake_take_o      (wake_take),
+    .wake_busy_o      (wake_busy),
+    .lk_valid_o       (lk_valid_o),
+    .lk_ready_i       (lk_ready_i),
+    .lk_line_o        (lk_line_o),
+    .lk_trk_o         (lk_trk_o),
+    .lk_src_o         (lk_src_o),
+    .lk_class_o       (lk_class_o),
+    .lk_opcode_o      (lk_opcode_o),
+    .lk_txnid_o       (lk_txnid_o),
+    .lk_spec_rd_o     (lk_spec_rd_o),
+    .t2_valid_i       (t2_valid),
+    .t2_idx_i         (t2_idx),
+    .t2_line_i        (t2_line),
+    .t2_rd_i          (t2_rd),
+    .t2_hazard_i      (t2_hazard),
+    .t2_spec_ld_o     (t2_spec_ld),
+    .rd_sel_valid_i   (rd_sel_valid),
+    .rd_sel_idx_i     (rd_sel_idx),
+    .rd_take_o        (rd_take),
+    .mr_valid_o       (mr_valid_o),
+    .mr_ready_i       (mr_ready_i),
+    .mr_trk_o         (mr_trk_o),
+    .mr_line_o        (mr_line_o),
+    .wr_sel_valid_i   (wr_sel_valid),
+    .wr_sel_idx_i     (wr_sel_idx),
+    .wr_take_o        (wr_take),
+    .mw_valid_o       (mw_valid_o),
+    .mw_ready_i       (mw_ready_i),
+    .mw_trk_o         (mw_trk_o),
+    .mw_line_o        (mw_line_o),
+    .mw_port_o        (mw_port_o),
+    .mw_slot_o        (mw_slot_o),
+    .rsp_sel_valid_i  (rsp_sel_valid),
+    .rsp_sel_idx_i    (rsp_sel_idx),
+    .rsp_take_o       (rsp_take),
+    .rsp_valid_o      (rsp_valid_o),
+    .rsp_ready_i      (rsp_ready_i),
+    .rsp_port_o       (rsp_port_o),
+    .rsp_opcode_o     (rsp_opcode_o),
+    .rsp_txnid_o      (rsp_txnid_o),
+    .rsp_hid_o        (rsp_hid_o),
+    .rsp_grant_o      (rsp_grant_o),
+    .rsp_ack_cnt_o    (rsp_ack_cnt_o),
+    .act_valid_i      (act_valid_i),
+    .act_trk_i        (act_trk_i),
+    .act_wd_drop_i    (act_wd_drop_i),
+    .wd_rel_valid_o   (wd_rel_valid_o),
+    .wd_rel_port_o    (wd_rel_port_o),
+    .wd_rel_slot_o    (wd_rel_slot_o),
+    .ent_line_i       (ent_line),
+    .ent_src_i        (ent_src),
+    .ent_class_i      (ent_class),
+    .ent_opcode_i     (ent_opcode),
+    .ent_txnid_i      (ent_txnid),
+    .ent_wslot_i      (ent_wslot),
+    .ent_rsp_opc_i    (ent_rsp_opc),
+    .ent_rsp_grant_i  (ent_rsp_grant),
+    .ent_rsp_ack_cnt_i(ent_rsp_ack_cnt)
+  );
+
+  // -------------------------------------------------------------------------
+  // Status
+  // -------------------------------------------------------------------------
+  assign idle_o = ~|ent_valid;
+
+endmodule

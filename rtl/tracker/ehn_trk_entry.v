@@ -1,0 +1,505 @@
+// ehn_trk_entry: tracker entry storage, per-entry progress flags and line wait chains.
+// Each entry holds its request (written at allocation, end of T1), its response payload
+// (written by the protocol engine action) and a next pointer (written in the successor's T2).
+// Flags are bit vectors over the entries; every event that names an entry is decoded to a
+// one-hot vector, so several events for one entry in one cycle (action, read done, write done,
+// completions, selections) all apply and none is lost. An entry frees when complete: action
+// received, no read needed or outstanding, no write needed or outstanding, no completion
+// awaited and no response pending or selected. A freeing entry with a successor wakes it
+// (the successor becomes the head and needs a re-lookup); several may free and wake at once.
+// Timing: event decode, then flag update, in one stage; completion is a 9-input AND of flops;
+// the wake scatter decodes every entry's next pointer (DEPTH decoders) and ORs per target.
+// Latency: flags set in cycle t are visible in cycle t+1; an entry whose last condition
+// clears in cycle t frees in cycle t+1 (ent_free_o) and is allocatable from cycle t+2.
+// Handshakes: none; all inputs are single-cycle strobes or one-hot grants.
+
+module ehn_trk_entry (
+  clk,
+  rst_n,
+  alloc_vec_i,
+  in_src_i,
+  in_class_i,
+  in_opcode_i,
+  in_txnid_i,
+  in_line_i,
+  in_aop_i,
+  in_asize_i,
+  in_wslot_i,
+  t2_valid_i,
+  t2_idx_i,
+  t2_hazard_i,
+  t2_rd_i,
+  t2_spec_ld_i,
+  t2_tail_vec_i,
+  act_valid_i,
+  act_trk_i,
+  act_mem_rd_i,
+  act_mem_wr_i,
+  act_rsp_i,
+  act_grant_i,
+  act_ack_cnt_i,
+  act_expect_comp_i,
+  act_err_i,
+  act_sf_full_i,
+  rd_done_valid_i,
+  rd_done_trk_i,
+  mw_done_valid_i,
+  mw_done_trk_i,
+  comp_valid_i,
+  comp_trk_i,
+  wake_gnt_i,
+  rd_gnt_i,
+  wr_gnt_i,
+  rsp_gnt_i,
+  rsp_load_i,
+  rsp_load_idx_i,
+  ent_valid_o,
+  ent_free_o,
+  ent_tail_o,
+  wake_req_o,
+  rd_req_o,
+  wr_req_o,
+  rsp_req_o,
+  ent_line_o,
+  ent_src_o,
+  ent_class_o,
+  ent_opcode_o,
+  ent_txnid_o,
+  ent_wslot_o,
+  ent_rsp_opc_o,
+  ent_rsp_grant_o,
+  ent_rsp_ack_cnt_o
+);
+
+  parameter N_CCP = 8;  // coherent ports (completion inputs)
+  parameter N_MEM = 2;  // memory ports (read-done inputs)
+  parameter TRK_DEPTH = 128;  // entries, power of 2
+  parameter PA_W = 40;  // physical address width
+
+  `include "ehn_defs.vh"
+
+  localparam TRK_W = $clog2(TRK_DEPTH);
+  localparam LINE_W = PA_W - EHN_LINE_OFF_W;
+
+  input wire clk;
+  input wire rst_n;
+  // Allocation (T1): one-hot entry and the request fields
+  input wire [TRK_DEPTH-1:0] alloc_vec_i;
+  input wire [SRC_W-1:0] in_src_i;
+  input wire [CLASS_W-1:0] in_class_i;
+  input wire [CCP_REQ_OPC_W-1:0] in_opcode_i;
+  input wire [CCP_TXN_W-1:0] in_txnid_i;
+  input wire [LINE_W-1:0] in_line_i;
+  input wire [CCP_AOP_W-1:0] in_aop_i;
+  input wire [CCP_ASIZE_W-1:0] in_asize_i;
+  input wire [CCP_WD_SLOT_W-1:0] in_wslot_i;
+  // Hazard resolution (T2)
+  input wire t2_valid_i;  // an entry is in T2
+  input wire [TRK_W-1:0] t2_idx_i;  // that entry
+  input wire t2_hazard_i;  // it is parked in a chain
+  input wire t2_rd_i;  // it reads memory
+  input wire t2_spec_ld_i;  // its read went to mr_* now
+  input wire [TRK_DEPTH-1:0] t2_tail_vec_i;  // the tail it is linked behind
+  // Protocol engine action
+  input wire act_valid_i;
+  input wire [TRK_W-1:0] act_trk_i;
+  input wire act_mem_rd_i;
+  input wire act_mem_wr_i;
+  input wire [RSPK_W-1:0] act_rsp_i;
+  input wire [CCP_GRANT_W-1:0] act_grant_i;
+  input wire [CCP_ACK_W-1:0] act_ack_cnt_i;
+  input wire act_expect_comp_i;
+  input wire act_err_i;
+  input wire act_sf_full_i;
+  // Events
+  input wire [N_MEM-1:0] rd_done_valid_i;  // memory read delivered or dropped
+  input wire [N_MEM*TRK_W-1:0] rd_done_trk_i;
+  input wire mw_done_valid_i;  // write in the write-back buffer
+  input wire [TRK_W-1:0] mw_done_trk_i;
+  input wire [N_CCP-1:0] comp_valid_i;  // COMP_ACK received
+  input wire [N_CCP*TRK_W-1:0] comp_trk_i;
+  // Selector grants (one-hot) and response output load
+  input wire [TRK_DEPTH-1:0] wake_gnt_i;
+  input wire [TRK_DEPTH-1:0] rd_gnt_i;
+  input wire [TRK_DEPTH-1:0] wr_gnt_i;
+  input wire [TRK_DEPTH-1:0] rsp_gnt_i;
+  input wire rsp_load_i;  // rsp_* register loads ...
+  input wire [TRK_W-1:0] rsp_load_idx_i;  // ... this entry's response
+  // Entry state
+  output wire [TRK_DEPTH-1:0] ent_valid_o;
+  output wire [TRK_DEPTH-1:0] ent_free_o;  // complete: frees this cycle
+  output wire [TRK_DEPTH-1:0] ent_tail_o;
+  output wire [TRK_DEPTH-1:0] wake_req_o;  // woken, re-lookup needed
+  output wire [TRK_DEPTH-1:0] rd_req_o;  // memory read needed
+  output wire [TRK_DEPTH-1:0] wr_req_o;  // memory write needed
+  output wire [TRK_DEPTH-1:0] rsp_req_o;  // response ready to send
+  // Entry fields, entry i at [i*W +: W]
+  output wire [TRK_DEPTH*LINE_W-1:0] ent_line_o;
+  output wire [TRK_DEPTH*SRC_W-1:0] ent_src_o;
+  output wire [TRK_DEPTH*CLASS_W-1:0] ent_class_o;
+  output wire [TRK_DEPTH*CCP_REQ_OPC_W-1:0] ent_opcode_o;
+  output wire [TRK_DEPTH*CCP_TXN_W-1:0] ent_txnid_o;
+  output wire [TRK_DEPTH*CCP_WD_SLOT_W-1:0] ent_wslot_o;
+  output wire [TRK_DEPTH*CCP_RSP_OPC_W-1:0] ent_rsp_opc_o;
+  output wire [TRK_DEPTH*CCP_GRANT_W-1:0] ent_rsp_grant_o;
+  output wire [TRK_DEPTH*CCP_ACK_W-1:0] ent_rsp_ack_cnt_o;
+
+  // -------------------------------------------------------------------------
+  // Event decode
+  // -------------------------------------------------------------------------
+  wire [      TRK_DEPTH-1:0] t2_vec;
+  wire [      TRK_DEPTH-1:0] act_vec;
+  wire [      TRK_DEPTH-1:0] mw_done_vec;
+  wire [      TRK_DEPTH-1:0] rsp_load_vec;
+  wire [N_MEM*TRK_DEPTH-1:0] rd_done_dec;
+  wire [N_CCP*TRK_DEPTH-1:0] comp_dec;
+  reg  [      TRK_DEPTH-1:0] rd_done_vec;
+  reg  [      TRK_DEPTH-1:0] comp_vec;
+
+  ehn_trk_dec #(
+    .DEPTH(TRK_DEPTH)
+  ) u_t2_dec (
+    .en_i (t2_valid_i),
+    .idx_i(t2_idx_i),
+    .oh_o (t2_vec)
+  );
+
+  ehn_trk_dec #(
+    .DEPTH(TRK_DEPTH)
+  ) u_act_dec (
+    .en_i (act_valid_i),
+    .idx_i(act_trk_i),
+    .oh_o (act_vec)
+  );
+
+  ehn_trk_dec #(
+    .DEPTH(TRK_DEPTH)
+  ) u_mw_done_dec (
+    .en_i (mw_done_valid_i),
+    .idx_i(mw_done_trk_i),
+    .oh_o (mw_done_vec)
+  );
+
+  ehn_trk_dec #(
+    .DEPTH(TRK_DEPTH)
+  ) u_rsp_load_dec (
+    .en_i (rsp_load_i),
+    .idx_i(rsp_load_idx_i),
+    .oh_o (rsp_load_vec)
+  );
+
+  genvar mem_g;
+  generate
+    for (mem_g = 0; mem_g < N_MEM; mem_g = mem_g + 1) begin : g_rd_done
+      ehn_trk_dec #(
+        .DEPTH(TRK_DEPTH)
+      ) u_dec (
+        .en_i (rd_done_valid_i[mem_g]),
+        .idx_i(rd_done_trk_i[mem_g*TRK_W+:TRK_W]),
+        .oh_o (rd_done_dec[mem_g*TRK_DEPTH+:TRK_DEPTH])
+      );
+    end
+  endgenerate
+
+  genvar ccp_g;
+  generate
+    for (ccp_g = 0; ccp_g < N_CCP; ccp_g = ccp_g + 1) begin : g_comp
+      ehn_trk_dec #(
+        .DEPTH(TRK_DEPTH)
+      ) u_dec (
+        .en_i (comp_valid_i[ccp_g]),
+        .idx_i(comp_trk_i[ccp_g*TRK_W+:TRK_W]),
+        .oh_o (comp_dec[ccp_g*TRK_DEPTH+:TRK_DEPTH])
+      );
+    end
+  endgenerate
+
+  // Ports are ORed: any number of events per entry per cycle.
+  integer mem_i;
+  always @* begin
+    rd_done_vec = {TRK_DEPTH{1'b0}};
+    for (mem_i = 0; mem_i < N_MEM; mem_i = mem_i + 1) begin
+      rd_done_vec = rd_done_vec | rd_done_dec[mem_i*TRK_DEPTH+:TRK_DEPTH];
+    end
+  end
+
+  integer ccp_i;
+  always @* begin
+    comp_vec = {TRK_DEPTH{1'b0}};
+    for (ccp_i = 0; ccp_i < N_CCP; ccp_i = ccp_i + 1) begin
+      comp_vec = comp_vec | comp_dec[ccp_i*TRK_DEPTH+:TRK_DEPTH];
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // Action decode
+  // -------------------------------------------------------------------------
+  // An illegal request (act_err_i) is answered by nobody here: no read, write, response or
+  // completion is recorded and the entry completes on the action alone.
+  // A miss in a full snoop-filter set (act_sf_full_i) records nothing either: the entry is
+  // woken again and repeats its lookup (without a speculative read) until a way is free.
+  // Back-invalidation, which will free a way itself, is not built yet.
+  wire                     act_ok;
+  wire                     act_rsp_grant;
+  wire                     act_rsp_ack;
+  wire                     act_rsp_any;
+  reg  [CCP_RSP_OPC_W-1:0] act_rsp_opc;
+  wire [  CCP_GRANT_W-1:0] act_rsp_grant_val;
+  wire [    CCP_ACK_W-1:0] act_rsp_ack_val;
+
+  assign act_ok        = ~act_err_i & ~act_sf_full_i;
+  assign act_rsp_grant = act_ok & (act_rsp_i == RSPK_GRANT);
+  assign act_rsp_ack   = act_ok & ((act_rsp_i == RSPK_PUT_ACK) | (act_rsp_i == RSPK_COMP));
+  assign act_rsp_any   = act_rsp_grant | act_rsp_ack;
+
+  always @* begin
+    act_rsp_opc = RSPH_GRANT;
+    if (act_rsp_i == RSPK_PUT_ACK) begin
+      act_rsp_opc = RSPH_PUT_ACK;
+    end
+    if (act_rsp_i == RSPK_COMP) begin
+      act_rsp_opc = RSPH_COMP;
+    end
+  end
+
+  // Grant and ack count are carried by GRANT only and are zero in other responses.
+  assign act_rsp_grant_val = act_rsp_grant ? act_grant_i : {CCP_GRANT_W{1'b0}};
+  assign act_rsp_ack_val   = act_rsp_grant ? act_ack_cnt_i : {CCP_ACK_W{1'b0}};
+
+  wire [TRK_DEPTH-1:0] act_relook_vec;  // full set: repeat the lookup
+  wire [TRK_DEPTH-1:0] act_rd_vec;  // a read is still needed
+  wire [TRK_DEPTH-1:0] act_wr_vec;  // a write is needed
+  wire [TRK_DEPTH-1:0] act_comp_vec;  // COMP_ACK awaited
+  wire [TRK_DEPTH-1:0] act_rsp_vec;  // a response to send
+  wire [TRK_DEPTH-1:0] act_rsp_wr_vec;  // ... after the write is done
+
+  assign act_relook_vec = act_vec & {TRK_DEPTH{act_sf_full_i}};
+  assign act_rd_vec     = act_vec & {TRK_DEPTH{act_ok & act_mem_rd_i}};
+  assign act_wr_vec     = act_vec & {TRK_DEPTH{act_ok & act_mem_wr_i}};
+  assign act_comp_vec   = act_vec & {TRK_DEPTH{act_ok & act_expect_comp_i}};
+  assign act_rsp_vec    = act_vec & {TRK_DEPTH{act_rsp_any}};
+  assign act_rsp_wr_vec = act_vec & {TRK_DEPTH{act_rsp_ack & act_mem_wr_i}};
+
+  // T2: a chain head that reads memory has its speculative read either loaded into the
+  // mr_* register now (outstanding) or left to the read selector (needed).
+  wire                 t2_head_rd;
+  wire [TRK_DEPTH-1:0] t2_rd_out_vec;
+  wire [TRK_DEPTH-1:0] t2_rd_need_vec;
+
+  assign t2_head_rd     = ~t2_hazard_i & t2_rd_i;
+  assign t2_rd_out_vec  = t2_vec & {TRK_DEPTH{t2_head_rd & t2_spec_ld_i}};
+  assign t2_rd_need_vec = t2_vec & {TRK_DEPTH{t2_head_rd & ~t2_spec_ld_i}};
+
+  // -------------------------------------------------------------------------
+  // Flags
+  // -------------------------------------------------------------------------
+  reg  [TRK_DEPTH-1:0] valid_q;  // entry allocated
+  reg  [TRK_DEPTH-1:0] tail_q;  // last entry of its line's chain
+  reg  [TRK_DEPTH-1:0] has_next_q;  // a successor is linked (next_q valid)
+  reg  [TRK_DEPTH-1:0] wake_q;  // woken chain head waiting for its re-lookup
+  reg  [TRK_DEPTH-1:0] act_done_q;  // protocol engine action received
+  reg  [TRK_DEPTH-1:0] rd_need_q;  // memory read to issue
+  reg  [TRK_DEPTH-1:0] rd_out_q;  // memory read issued, read done not yet seen
+  reg  [TRK_DEPTH-1:0] wr_need_q;  // memory write to issue
+  reg  [TRK_DEPTH-1:0] wr_out_q;  // memory write issued, write done not yet seen
+  reg  [TRK_DEPTH-1:0] comp_wait_q;  // COMP_ACK awaited
+  reg  [TRK_DEPTH-1:0] rsp_pend_q;  // response to send
+  reg  [TRK_DEPTH-1:0] rsp_wait_wr_q;  // ... held until the write is done
+  reg  [TRK_DEPTH-1:0] rsp_sel_q;  // response selected, not yet in the rsp_* register
+
+  reg  [TRK_DEPTH-1:0] valid_d;
+  reg  [TRK_DEPTH-1:0] tail_d;
+  reg  [TRK_DEPTH-1:0] has_next_d;
+  reg  [TRK_DEPTH-1:0] wake_d;
+  reg  [TRK_DEPTH-1:0] act_done_d;
+  reg  [TRK_DEPTH-1:0] rd_need_d;
+  reg  [TRK_DEPTH-1:0] rd_out_d;
+  reg  [TRK_DEPTH-1:0] wr_need_d;
+  reg  [TRK_DEPTH-1:0] wr_out_d;
+  reg  [TRK_DEPTH-1:0] comp_wait_d;
+  reg  [TRK_DEPTH-1:0] rsp_pend_d;
+  reg  [TRK_DEPTH-1:0] rsp_wait_wr_d;
+  reg  [TRK_DEPTH-1:0] rsp_sel_d;
+
+  wire [TRK_DEPTH-1:0] ent_complete;
+  wire [TRK_DEPTH-1:0] wake_set;
+
+  assign ent_complete = valid_q & act_done_q & ~rd_need_q & ~rd_out_q & ~wr_need_q &
+                        ~wr_out_q & ~comp_wait_q & ~rsp_pend_q & ~rsp_sel_q;
+
+  // Allocation: valid, the new tail of its line, nothing else set.
+  always @* begin
+    valid_d = (valid_q & ~ent_complete) | alloc_vec_i;
+  end
+
+  // Chain links: the tail found in a successor's T2 stops being the tail and gets a next.
+  always @* begin
+    tail_d     = (tail_q & ~t2_tail_vec_i) | alloc_vec_i;
+    has_next_d = (has_next_q | t2_tail_vec_i) & ~alloc_vec_i;
+  end
+
+  // Wake: set by a freeing predecessor, cleared when the wake selector takes the entry.
+  always @* begin
+    wake_d = ((wake_q & ~wake_gnt_i) | wake_set | act_relook_vec) & ~alloc_vec_i;
+  end
+
+  always @* begin
+    act_done_d = (act_done_q | (act_vec & ~act_relook_vec)) & ~alloc_vec_i;
+  end
+
+  // Reads: needed (T2 without the mr_* register, or the action) until selected, then
+  // outstanding until read done.
+  always @* begin
+    rd_need_d = ((rd_need_q & ~rd_gnt_i) | t2_rd_need_vec | act_rd_vec) & ~alloc_vec_i;
+    rd_out_d  = ((rd_out_q & ~rd_done_vec) | rd_gnt_i | t2_rd_out_vec) & ~alloc_vec_i;
+  end
+
+  // Writes: needed until selected, then outstanding until write done.
+  always @* begin
+    wr_need_d = ((wr_need_q & ~wr_gnt_i) | act_wr_vec) & ~alloc_vec_i;
+    wr_out_d  = ((wr_out_q & ~mw_done_vec) | wr_gnt_i) & ~alloc_vec_i;
+  end
+
+  // Completion: a COMP_ACK in the same cycle as the action that expects it still counts.
+  always @* begin
+    comp_wait_d = (comp_wait_q | act_comp_vec) & ~comp_vec & ~alloc_vec_i;
+  end
+
+  // Responses: pending (and for PUT_ACK or COMP after a write, held until write done) until
+  // selected, then selected until the rsp_* register has copied the payload.
+  always @* begin
+    rsp_pend_d    = ((rsp_pend_q & ~rsp_gnt_i) | act_rsp_vec) & ~alloc_vec_i;
+    rsp_wait_wr_d = (rsp_wait_wr_q | act_rsp_wr_vec) & ~mw_done_vec & ~alloc_vec_i;
+    rsp_sel_d     = ((rsp_sel_q & ~rsp_load_vec) | rsp_gnt_i) & ~alloc_vec_i;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q       <= {TRK_DEPTH{1'b0}};
+      tail_q        <= {TRK_DEPTH{1'b0}};
+      has_next_q    <= {TRK_DEPTH{1'b0}};
+      wake_q        <= {TRK_DEPTH{1'b0}};
+      act_done_q    <= {TRK_DEPTH{1'b0}};
+      rd_need_q     <= {TRK_DEPTH{1'b0}};
+      rd_out_q      <= {TRK_DEPTH{1'b0}};
+      wr_need_q     <= {TRK_DEPTH{1'b0}};
+      wr_out_q      <= {TRK_DEPTH{1'b0}};
+      comp_wait_q   <= {TRK_DEPTH{1'b0}};
+      rsp_pend_q    <= {TRK_DEPTH{1'b0}};
+      rsp_wait_wr_q <= {TRK_DEPTH{1'b0}};
+      rsp_sel_q     <= {TRK_DEPTH{1'b0}};
+    end else begin
+      valid_q       <= valid_d;
+      tail_q        <= tail_d;
+      has_next_q    <= has_next_d;
+      wake_q        <= wake_d;
+      act_done_q    <= act_done_d;
+      rd_need_q     <= rd_need_d;
+      rd_out_q      <= rd_out_d;
+      wr_need_q     <= wr_need_d;
+      wr_out_q      <= wr_out_d;
+      comp_wait_q   <= comp_wait_d;
+      rsp_pend_q    <= rsp_pend_d;
+      rsp_wait_wr_q <= rsp_wait_wr_d;
+      rsp_sel_q     <= rsp_sel_d;
+    end
+  end
+
+  assign ent_valid_o = valid_q;
+  assign ent_free_o  = ent_complete;
+  assign ent_tail_o  = tail_q;
+  assign wake_req_o  = wake_q;
+  assign rd_req_o    = rd_need_q;
+  assign wr_req_o    = wr_need_q;
+  assign rsp_req_o   = rsp_pend_q & ~rsp_wait_wr_q;
+
+  // -------------------------------------------------------------------------
+  // Entry fields (datapath: written with an enable, no reset)
+  // -------------------------------------------------------------------------
+  wire [          TRK_DEPTH-1:0] wake_src;
+  wire [TRK_DEPTH*TRK_DEPTH-1:0] wake_dec;  // [f*TRK_DEPTH+j]: f frees and wakes j
+
+  // A freeing entry with a successor wakes it.
+  assign wake_src = ent_complete & has_next_q;
+
+  genvar ent_g;
+  generate
+    for (ent_g = 0; ent_g < TRK_DEPTH; ent_g = ent_g + 1) begin : g_ent
+      reg [        SRC_W-1:0] src_q;
+      reg [      CLASS_W-1:0] class_q;
+      reg [CCP_REQ_OPC_W-1:0] opcode_q;
+      reg [    CCP_TXN_W-1:0] txnid_q;
+      reg [       LINE_W-1:0] line_q;
+      reg [CCP_WD_SLOT_W-1:0] wslot_q;
+      // Far-atomic operation and size: held for the atomic unit, not read by the tracker.
+      /* verilator lint_off UNUSEDSIGNAL */
+      reg [    CCP_AOP_W-1:0] aop_q;
+      reg [  CCP_ASIZE_W-1:0] asize_q;
+      /* verilator lint_on UNUSEDSIGNAL */
+      reg [        TRK_W-1:0] next_q;
+      reg [CCP_RSP_OPC_W-1:0] rsp_opc_q;
+      reg [  CCP_GRANT_W-1:0] rsp_grant_q;
+      reg [    CCP_ACK_W-1:0] rsp_ack_cnt_q;
+
+      always @(posedge clk) begin
+        if (alloc_vec_i[ent_g]) begin
+          src_q    <= in_src_i;
+          class_q  <= in_class_i;
+          opcode_q <= in_opcode_i;
+          txnid_q  <= in_txnid_i;
+          line_q   <= in_line_i;
+          wslot_q  <= in_wslot_i;
+          aop_q    <= in_aop_i;
+          asize_q  <= in_asize_i;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (t2_tail_vec_i[ent_g]) begin
+          next_q <= t2_idx_i;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (act_vec[ent_g] & act_rsp_any) begin
+          rsp_opc_q     <= act_rsp_opc;
+          rsp_grant_q   <= act_rsp_grant_val;
+          rsp_ack_cnt_q <= act_rsp_ack_val;
+        end
+      end
+
+      assign ent_line_o[ent_g*LINE_W+:LINE_W]                  = line_q;
+      assign ent_src_o[ent_g*SRC_W+:SRC_W]                     = src_q;
+      assign ent_class_o[ent_g*CLASS_W+:CLASS_W]               = class_q;
+      assign ent_opcode_o[ent_g*CCP_REQ_OPC_W+:CCP_REQ_OPC_W]  = opcode_q;
+      assign ent_txnid_o[ent_g*CCP_TXN_W+:CCP_TXN_W]           = txnid_q;
+      assign ent_wslot_o[ent_g*CCP_WD_SLOT_W+:CCP_WD_SLOT_W]   = wslot_q;
+      assign ent_rsp_opc_o[ent_g*CCP_RSP_OPC_W+:CCP_RSP_OPC_W] = rsp_opc_q;
+      assign ent_rsp_grant_o[ent_g*CCP_GRANT_W+:CCP_GRANT_W]   = rsp_grant_q;
+      assign ent_rsp_ack_cnt_o[ent_g*CCP_ACK_W+:CCP_ACK_W]     = rsp_ack_cnt_q;
+
+      // Wake scatter, source side: decode this entry's next pointer when it frees.
+      ehn_trk_dec #(
+        .DEPTH(TRK_DEPTH)
+      ) u_wake_dec (
+        .en_i (wake_src[ent_g]),
+        .idx_i(next_q),
+        .oh_o (wake_dec[ent_g*TRK_DEPTH+:TRK_DEPTH])
+      );
+    end
+  endgenerate
+
+  // Wake scatter, target side: an entry is woken when any freeing entry points at it.
+  genvar tgt_g;
+  genvar src_g;
+  generate
+    for (tgt_g = 0; tgt_g < TRK_DEPTH; tgt_g = tgt_g + 1) begin : g_wake
+      wire [TRK_DEPTH-1:0] wake_col;
+      for (src_g = 0; src_g < TRK_DEPTH; src_g = src_g + 1) begin : g_src
+        assign wake_col[src_g] = wake_dec[src_g*TRK_DEPTH+tgt_g];
+      end
+      assign wake_set[tgt_g] = |wake_col;
+    end
+  endgenerate
+
+endmodule

@@ -1,0 +1,429 @@
+// ehn_trk_out: tracker output registers: lookup of a woken entry, memory read, memory write,
+// response and write-data release.
+// Each selector's registered index (ehn_trk_sel) drives a DEPTH:1 field multiplexer into an
+// output register, so the wide select and the wide multiplexer are in different cycles.
+// Lookup: a woken entry's fields are loaded into a held register and take the lookup slot
+// before new requests (lk_* is a 2:1 multiplexer of that register and the admitted request).
+// Read: in T2 a chain head's speculative read loads mr_* directly when the register is free and
+// the read selector holds nothing (the selector, holding older reads, goes first).
+// Latency: T2 read in cycle t: mr_valid_o from cycle t+1. Selected entry in cycle t: output
+// valid from cycle t+1 when the register is free. Stale-Put release: wd_rel_* one cycle after
+// the action.
+// Handshakes: valid/ready on lk, mr, mw, rsp; valid and payload are held until ready. wd_rel
+// is an event pulse.
+
+module ehn_trk_out (
+  clk,
+  rst_n,
+  lk_new_valid_i,
+  in_line_i,
+  in_rd_i,
+  in_src_i,
+  in_class_i,
+  in_opcode_i,
+  in_txnid_i,
+  alloc_idx_i,
+  wake_sel_valid_i,
+  wake_sel_idx_i,
+  wake_take_o,
+  wake_busy_o,
+  lk_valid_o,
+  lk_ready_i,
+  lk_line_o,
+  lk_trk_o,
+  lk_src_o,
+  lk_class_o,
+  lk_opcode_o,
+  lk_txnid_o,
+  lk_spec_rd_o,
+  t2_valid_i,
+  t2_idx_i,
+  t2_line_i,
+  t2_rd_i,
+  t2_hazard_i,
+  t2_spec_ld_o,
+  rd_sel_valid_i,
+  rd_sel_idx_i,
+  rd_take_o,
+  mr_valid_o,
+  mr_ready_i,
+  mr_trk_o,
+  mr_line_o,
+  wr_sel_valid_i,
+  wr_sel_idx_i,
+  wr_take_o,
+  mw_valid_o,
+  mw_ready_i,
+  mw_trk_o,
+  mw_line_o,
+  mw_port_o,
+  mw_slot_o,
+  rsp_sel_valid_i,
+  rsp_sel_idx_i,
+  rsp_take_o,
+  rsp_valid_o,
+  rsp_ready_i,
+  rsp_port_o,
+  rsp_opcode_o,
+  rsp_txnid_o,
+  rsp_hid_o,
+  rsp_grant_o,
+  rsp_ack_cnt_o,
+  act_valid_i,
+  act_trk_i,
+  act_wd_drop_i,
+  wd_rel_valid_o,
+  wd_rel_port_o,
+  wd_rel_slot_o,
+  ent_line_i,
+  ent_src_i,
+  ent_class_i,
+  ent_opcode_i,
+  ent_txnid_i,
+  ent_wslot_i,
+  ent_rsp_opc_i,
+  ent_rsp_grant_i,
+  ent_rsp_ack_cnt_i
+);
+
+  parameter TRK_DEPTH = 128;  // entries, power of 2
+  parameter PA_W = 40;  // physical address width
+
+  `include "ehn_defs.vh"
+
+  localparam TRK_W = $clog2(TRK_DEPTH);
+  localparam LINE_W = PA_W - EHN_LINE_OFF_W;
+
+  input wire clk;
+  input wire rst_n;
+  // Admitted request (T1), for its lookup
+  input wire lk_new_valid_i;
+  input wire [LINE_W-1:0] in_line_i;
+  input wire in_rd_i;
+  input wire [SRC_W-1:0] in_src_i;
+  input wire [CLASS_W-1:0] in_class_i;
+  input wire [CCP_REQ_OPC_W-1:0] in_opcode_i;
+  input wire [CCP_TXN_W-1:0] in_txnid_i;
+  input wire [TRK_W-1:0] alloc_idx_i;
+  // Wake selection
+  input wire wake_sel_valid_i;
+  input wire [TRK_W-1:0] wake_sel_idx_i;
+  output wire wake_take_o;
+  output wire wake_busy_o;  // a woken lookup holds the slot
+  // Lookup to the snoop filter
+  output wire lk_valid_o;
+  input wire lk_ready_i;
+  output wire [LINE_W-1:0] lk_line_o;
+  output wire [TRK_W-1:0] lk_trk_o;
+  output wire [SRC_W-1:0] lk_src_o;
+  output wire [CLASS_W-1:0] lk_class_o;
+  output wire [CCP_REQ_OPC_W-1:0] lk_opcode_o;
+  output wire [CCP_TXN_W-1:0] lk_txnid_o;
+  output wire lk_spec_rd_o;
+  // Hazard resolution (T2)
+  input wire t2_valid_i;
+  input wire [TRK_W-1:0] t2_idx_i;
+  input wire [LINE_W-1:0] t2_line_i;
+  input wire t2_rd_i;
+  input wire t2_hazard_i;
+  output wire t2_spec_ld_o;  // T2 read loaded into mr_*
+  // Read selection and memory read request
+  input wire rd_sel_valid_i;
+  input wire [TRK_W-1:0] rd_sel_idx_i;
+  output wire rd_take_o;
+  output wire mr_valid_o;
+  input wire mr_ready_i;
+  output wire [TRK_W-1:0] mr_trk_o;
+  output wire [LINE_W-1:0] mr_line_o;
+  // Write selection and memory write request
+  input wire wr_sel_valid_i;
+  input wire [TRK_W-1:0] wr_sel_idx_i;
+  output wire wr_take_o;
+  output wire mw_valid_o;
+  input wire mw_ready_i;
+  output wire [TRK_W-1:0] mw_trk_o;
+  output wire [LINE_W-1:0] mw_line_o;
+  output wire [CCP_PORT_W-1:0] mw_port_o;
+  output wire [CCP_WD_SLOT_W-1:0] mw_slot_o;
+  // Response selection and response output
+  input wire rsp_sel_valid_i;
+  input wire [TRK_W-1:0] rsp_sel_idx_i;
+  output wire rsp_take_o;
+  output wire rsp_valid_o;
+  input wire rsp_ready_i;
+  output wire [CCP_PORT_W-1:0] rsp_port_o;
+  output wire [CCP_RSP_OPC_W-1:0] rsp_opcode_o;
+  output wire [CCP_TXN_W-1:0] rsp_txnid_o;
+  output wire [CCP_HID_W-1:0] rsp_hid_o;
+  output wire [CCP_GRANT_W-1:0] rsp_grant_o;
+  output wire [CCP_ACK_W-1:0] rsp_ack_cnt_o;
+  // Stale-Put write-data release
+  input wire act_valid_i;
+  input wire [TRK_W-1:0] act_trk_i;
+  input wire act_wd_drop_i;
+  output wire wd_rel_valid_o;
+  output wire [CCP_PORT_W-1:0] wd_rel_port_o;
+  output wire [CCP_WD_SLOT_W-1:0] wd_rel_slot_o;
+  // Entry fields, entry i at [i*W +: W]
+  input wire [TRK_DEPTH*LINE_W-1:0] ent_line_i;
+  input wire [TRK_DEPTH*SRC_W-1:0] ent_src_i;
+  input wire [TRK_DEPTH*CLASS_W-1:0] ent_class_i;
+  input wire [TRK_DEPTH*CCP_REQ_OPC_W-1:0] ent_opcode_i;
+  input wire [TRK_DEPTH*CCP_TXN_W-1:0] ent_txnid_i;
+  input wire [TRK_DEPTH*CCP_WD_SLOT_W-1:0] ent_wslot_i;
+  input wire [TRK_DEPTH*CCP_RSP_OPC_W-1:0] ent_rsp_opc_i;
+  input wire [TRK_DEPTH*CCP_GRANT_W-1:0] ent_rsp_grant_i;
+  input wire [TRK_DEPTH*CCP_ACK_W-1:0] ent_rsp_ack_cnt_i;
+
+  // -------------------------------------------------------------------------
+  // Lookup: woken entry register, then the lookup slot multiplexer
+  // -------------------------------------------------------------------------
+  reg                      wk_valid_q;
+  reg                      wk_valid_d;
+  reg  [        TRK_W-1:0] wk_idx_q;
+  reg  [       LINE_W-1:0] wk_line_q;
+  reg  [        SRC_W-1:0] wk_src_q;
+  reg  [      CLASS_W-1:0] wk_class_q;
+  reg  [CCP_REQ_OPC_W-1:0] wk_opcode_q;
+  reg  [    CCP_TXN_W-1:0] wk_txnid_q;
+  wire                     wk_fire;
+  wire [        SRC_W-1:0] wk_src_sel;
+
+  assign wk_fire     = wk_valid_q & lk_ready_i;
+  // The woken-lookup register loads when its lookup is taken or it is empty, but never while
+  // a new request's lookup is offered and not yet taken (its payload must hold until ready).
+  assign wake_take_o = wake_sel_valid_i & (lk_ready_i | (~wk_valid_q & ~lk_new_valid_i));
+  assign wake_busy_o = wk_valid_q;
+  assign wk_src_sel  = ent_src_i[wake_sel_idx_i*SRC_W+:SRC_W];
+
+  always @* begin
+    wk_valid_d = wk_valid_q;
+    if (wk_fire) begin
+      wk_valid_d = 1'b0;
+    end
+    if (wake_take_o) begin
+      wk_valid_d = 1'b1;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wk_valid_q <= 1'b0;
+    end else begin
+      wk_valid_q <= wk_valid_d;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (wake_take_o) begin
+      wk_idx_q    <= wake_sel_idx_i;
+      wk_line_q   <= ent_line_i[wake_sel_idx_i*LINE_W+:LINE_W];
+      wk_src_q    <= wk_src_sel;
+      wk_class_q  <= ent_class_i[wake_sel_idx_i*CLASS_W+:CLASS_W];
+      wk_opcode_q <= ent_opcode_i[wake_sel_idx_i*CCP_REQ_OPC_W+:CCP_REQ_OPC_W];
+      wk_txnid_q  <= ent_txnid_i[wake_sel_idx_i*CCP_TXN_W+:CCP_TXN_W];
+    end
+  end
+
+  // A woken entry's lookup is a re-lookup: it never carries a speculative read.
+  assign lk_valid_o   = wk_valid_q | lk_new_valid_i;
+  assign lk_line_o    = wk_valid_q ? wk_line_q : in_line_i;
+  assign lk_trk_o     = wk_valid_q ? wk_idx_q : alloc_idx_i;
+  assign lk_src_o     = wk_valid_q ? wk_src_q : in_src_i;
+  assign lk_class_o   = wk_valid_q ? wk_class_q : in_class_i;
+  assign lk_opcode_o  = wk_valid_q ? wk_opcode_q : in_opcode_i;
+  assign lk_txnid_o   = wk_valid_q ? wk_txnid_q : in_txnid_i;
+  assign lk_spec_rd_o = ~wk_valid_q & in_rd_i;
+
+  // -------------------------------------------------------------------------
+  // Memory read request
+  // -------------------------------------------------------------------------
+  reg               mr_valid_q;
+  reg               mr_valid_d;
+  reg  [ TRK_W-1:0] mr_trk_q;
+  reg  [LINE_W-1:0] mr_line_q;
+  wire              mr_free;
+  wire              mr_load;
+
+  assign mr_free      = ~mr_valid_q | mr_ready_i;
+  assign rd_take_o    = rd_sel_valid_i & mr_free;
+  assign t2_spec_ld_o = t2_valid_i & ~t2_hazard_i & t2_rd_i & mr_free & ~rd_sel_valid_i;
+  assign mr_load      = rd_take_o | t2_spec_ld_o;
+
+  always @* begin
+    mr_valid_d = mr_valid_q;
+    if (mr_ready_i) begin
+      mr_valid_d = 1'b0;
+    end
+    if (mr_load) begin
+      mr_valid_d = 1'b1;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mr_valid_q <= 1'b0;
+    end else begin
+      mr_valid_q <= mr_valid_d;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (mr_load) begin
+      mr_trk_q  <= t2_spec_ld_o ? t2_idx_i : rd_sel_idx_i;
+      mr_line_q <= t2_spec_ld_o ? t2_line_i : ent_line_i[rd_sel_idx_i*LINE_W+:LINE_W];
+    end
+  end
+
+  assign mr_valid_o = mr_valid_q;
+  assign mr_trk_o   = mr_trk_q;
+  assign mr_line_o  = mr_line_q;
+
+  // -------------------------------------------------------------------------
+  // Memory write request
+  // -------------------------------------------------------------------------
+  reg                      mw_valid_q;
+  reg                      mw_valid_d;
+  reg  [        TRK_W-1:0] mw_trk_q;
+  reg  [       LINE_W-1:0] mw_line_q;
+  reg  [   CCP_PORT_W-1:0] mw_port_q;
+  reg  [CCP_WD_SLOT_W-1:0] mw_slot_q;
+  wire                     mw_free;
+  wire [   CCP_PORT_W-1:0] mw_port_sel;  // src[3:0]: the coherent port
+
+  assign mw_free     = ~mw_valid_q | mw_ready_i;
+  assign wr_take_o   = wr_sel_valid_i & mw_free;
+  assign mw_port_sel = ent_src_i[wr_sel_idx_i*SRC_W+:CCP_PORT_W];
+
+  always @* begin
+    mw_valid_d = mw_valid_q;
+    if (mw_ready_i) begin
+      mw_valid_d = 1'b0;
+    end
+    if (wr_take_o) begin
+      mw_valid_d = 1'b1;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mw_valid_q <= 1'b0;
+    end else begin
+      mw_valid_q <= mw_valid_d;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (wr_take_o) begin
+      mw_trk_q  <= wr_sel_idx_i;
+      mw_line_q <= ent_line_i[wr_sel_idx_i*LINE_W+:LINE_W];
+      mw_port_q <= mw_port_sel;
+      mw_slot_q <= ent_wslot_i[wr_sel_idx_i*CCP_WD_SLOT_W+:CCP_WD_SLOT_W];
+    end
+  end
+
+  assign mw_valid_o = mw_valid_q;
+  assign mw_trk_o   = mw_trk_q;
+  assign mw_line_o  = mw_line_q;
+  assign mw_port_o  = mw_port_q;
+  assign mw_slot_o  = mw_slot_q;
+
+  // -------------------------------------------------------------------------
+  // Response output
+  // -------------------------------------------------------------------------
+  // rsp_ready_i may depend on rsp_port_o: the payload changes only when the register loads,
+  // which is when it is empty or its response is taken.
+  reg                      rsp_valid_q;
+  reg                      rsp_valid_d;
+  reg  [   CCP_PORT_W-1:0] rsp_port_q;
+  reg  [CCP_RSP_OPC_W-1:0] rsp_opcode_q;
+  reg  [    CCP_TXN_W-1:0] rsp_txnid_q;
+  reg  [    CCP_HID_W-1:0] rsp_hid_q;
+  reg  [  CCP_GRANT_W-1:0] rsp_grant_q;
+  reg  [    CCP_ACK_W-1:0] rsp_ack_cnt_q;
+  wire                     rsp_free;
+  wire [   CCP_PORT_W-1:0] rsp_port_sel;  // src[3:0]: the coherent port
+  wire [    CCP_HID_W-1:0] rsp_hid_sel;
+
+  assign rsp_free     = ~rsp_valid_q | rsp_ready_i;
+  assign rsp_take_o   = rsp_sel_valid_i & rsp_free;
+  assign rsp_port_sel = ent_src_i[rsp_sel_idx_i*SRC_W+:CCP_PORT_W];
+
+  // The home ID is the entry index, zero-extended to the port's field.
+  generate
+    if (TRK_W < CCP_HID_W) begin : g_hid_ext
+      assign rsp_hid_sel = {{(CCP_HID_W - TRK_W) {1'b0}}, rsp_sel_idx_i};
+    end else begin : g_hid_full
+      assign rsp_hid_sel = rsp_sel_idx_i;
+    end
+  endgenerate
+
+  always @* begin
+    rsp_valid_d = rsp_valid_q;
+    if (rsp_ready_i) begin
+      rsp_valid_d = 1'b0;
+    end
+    if (rsp_take_o) begin
+      rsp_valid_d = 1'b1;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsp_valid_q <= 1'b0;
+    end else begin
+      rsp_valid_q <= rsp_valid_d;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rsp_take_o) begin
+      rsp_port_q    <= rsp_port_sel;
+      rsp_opcode_q  <= ent_rsp_opc_i[rsp_sel_idx_i*CCP_RSP_OPC_W+:CCP_RSP_OPC_W];
+      rsp_txnid_q   <= ent_txnid_i[rsp_sel_idx_i*CCP_TXN_W+:CCP_TXN_W];
+      rsp_hid_q     <= rsp_hid_sel;
+      rsp_grant_q   <= ent_rsp_grant_i[rsp_sel_idx_i*CCP_GRANT_W+:CCP_GRANT_W];
+      rsp_ack_cnt_q <= ent_rsp_ack_cnt_i[rsp_sel_idx_i*CCP_ACK_W+:CCP_ACK_W];
+    end
+  end
+
+  assign rsp_valid_o   = rsp_valid_q;
+  assign rsp_port_o    = rsp_port_q;
+  assign rsp_opcode_o  = rsp_opcode_q;
+  assign rsp_txnid_o   = rsp_txnid_q;
+  assign rsp_hid_o     = rsp_hid_q;
+  assign rsp_grant_o   = rsp_grant_q;
+  assign rsp_ack_cnt_o = rsp_ack_cnt_q;
+
+  // -------------------------------------------------------------------------
+  // Stale-Put write-data release (registered pulse)
+  // -------------------------------------------------------------------------
+  reg                      wd_rel_valid_q;
+  reg  [   CCP_PORT_W-1:0] wd_rel_port_q;
+  reg  [CCP_WD_SLOT_W-1:0] wd_rel_slot_q;
+  wire                     wd_rel_load;
+  wire [   CCP_PORT_W-1:0] wd_rel_port_sel;  // src[3:0]: the coherent port
+
+  assign wd_rel_load     = act_valid_i & act_wd_drop_i;
+  assign wd_rel_port_sel = ent_src_i[act_trk_i*SRC_W+:CCP_PORT_W];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wd_rel_valid_q <= 1'b0;
+    end else begin
+      wd_rel_valid_q <= wd_rel_load;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (wd_rel_load) begin
+      wd_rel_port_q <= wd_rel_port_sel;
+      wd_rel_slot_q <= ent_wslot_i[act_trk_i*CCP_WD_SLOT_W+:CCP_WD_SLOT_W];
+    end
+  end
+
+  assign wd_rel_valid_o = wd_rel_valid_q;
+  assign wd_rel_port_o  = wd_rel_port_q;
+  assign wd_rel_slot_o  = wd_rel_slot_q;
+
+endmodule
