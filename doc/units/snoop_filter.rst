@@ -1,0 +1,305 @@
+Snoop filter (``ehn_sf``)
+=========================
+
+The snoop filter is the home's inclusive directory: for every line that a coherent client may
+hold it keeps the directory state, the owner (or forwarder) and the sharer vector. It takes
+one lookup per cycle from the tracker, returns a result to the protocol engine a fixed
+``SF_LAT`` = 3 cycles later, and takes that result's update one cycle after the result. The
+set rows sit in banked one-port SRAM with SECDED per way; a read-modify-write bypass keeps
+back-to-back lookups of one set correct at full rate. Interfaces and the cycle numbering of a
+request are in ``doc/architecture.rst``; directory states in ``doc/protocol.rst``.
+
+RTL (``rtl/snoop_filter``, list in ``snoop_filter.f``):
+
+========================  ==================================================================
+Module                    Function
+========================  ==================================================================
+``ehn_sf``                ports, pipeline registers L1 to W, forwarding, update merge
+``ehn_sf_store``          eight RAM banks (``ehn_ram_1p``), write buffer, reset sweep
+``ehn_sf_row_dec``        SECDED decode of a row (all ways and the PLRU field in parallel)
+``ehn_sf_row_enc``        SECDED encode of a row, poison marking of uncorrectable ways
+``ehn_sf_match``          stage L2: tag compare, hit select, empty-way choice, victim
+``ehn_sf_plru_victim``    tree pseudo-LRU victim
+``ehn_sf_plru_touch``     tree pseudo-LRU update for one way
+========================  ==================================================================
+
+Configuration
+-------------
+
+==========  ===========================================  ===============  ==============
+Parameter   Meaning                                      soc-cluster      edge-pair
+==========  ===========================================  ===============  ==============
+N_CCP       coherent ports: sharer-vector width, 1-16    8                2
+SF_SETS     sets, power of 2, 16-4096                    2048             64
+SF_WAYS     ways, power of 2, 2-16                       16               4
+PA_W        physical address width, 32-52                40               40
+SIDE_W      sideband carried from lookup to result       24               21
+==========  ===========================================  ===============  ==============
+
+All are checked at elaboration (``$error`` in a generate block). Derived localparams:
+``LINE_W = PA_W - 6``, ``SET_W = clog2(SF_SETS)``, ``TAG_W = LINE_W - SET_W``,
+``WAY_W = clog2(SF_WAYS)``, ``SF_BANKS = 8``, ``SF_WB_DEPTH = 4`` (write-buffer entries).
+The set index is ``line[SET_W-1:0]``, the tag ``line[LINE_W-1:SET_W]``; the bank is
+``line[2:0]`` and the row within the bank ``line[SET_W-1:3]``.
+
+Ports
+-----
+
+``ehn_sf`` has non-ANSI ports (widths from ``ehn_defs.vh``) and matches the ``u_sf``
+instance of ``ehn_top``.
+
+==================  =====  ==============  =================================================
+Signal              Dir    Width           Meaning
+==================  =====  ==============  =================================================
+clk, rst_n          in     1, 1            core clock, active-low asynchronous reset
+lk_valid_i          in     1               lookup request
+lk_ready_o          out    1               lookup taken when high with lk_valid_i
+lk_line_i           in     LINE_W          line address
+lk_side_i           in     SIDE_W          sideband, returned unchanged on rs_side_o
+lk_kill_i           in     1               cancels the lookup accepted in the previous cycle
+rs_valid_o          out    1               result (3 cycles after acceptance), no ready
+rs_side_o           out    SIDE_W          the lookup's sideband
+rs_hit_o            out    1               a valid way holds the line
+rs_way_o            out    WAY_W           hit way; on a miss the way to allocate
+rs_alloc_ok_o       out    1               miss, and rs_way_o is an empty way
+rs_state_o          out    DIR_ST_W        state of the hit way; DIR_I on a miss
+rs_owner_o          out    CCP_PORT_W      owner (DIR_EM, DIR_O) or forwarder (DIR_F); 0 on
+                                           a miss
+rs_sharers_o        out    N_CCP           holders, owner included; 0 on a miss
+rs_uncorr_o         out    1               some way of the set has an uncorrectable error
+up_valid_i          in     1               update, one cycle after the result it answers
+up_way_i            in     WAY_W           way to write: the result's rs_way_o
+up_state_i          in     DIR_ST_W        new state; DIR_I empties the way
+up_owner_i          in     CCP_PORT_W      new owner or forwarder
+up_sharers_i        in     N_CCP           new holders
+flt_corr_o          out    1               pulse with rs_valid_o: the read had a corrected
+                                           error
+flt_uncorr_o        out    1               pulse with rs_valid_o: the read had an
+                                           uncorrectable error
+==================  =====  ==============  =================================================
+
+What the protocol engine must do (the bypass relies on it): ``up_way_i`` is the ``rs_way_o``
+of the result it answers, and an update writes a way with a non-DIR_I state only when that
+result was a hit or had ``rs_alloc_ok_o`` set. A miss without ``rs_alloc_ok_o`` needs a
+back-invalidation of the victim first (``act_sf_full``), which is not yet implemented; until
+then the victim way must not be written. An ``up_valid_i`` in a cycle that follows no result
+is ignored.
+
+Pipelining and Latency
+----------------------
+
+Cycle numbers count from the lookup's acceptance (cycle 0), which is cycle 2 of a request in
+the architecture's pipeline table; the result is at cycle 3 (request cycle 5), the update
+and the protocol engine's action at cycle 4 (request cycle 6), and Fwd-GetS at request cycle
+7, inside its budget of 8.
+
+=====  =====  =================================================================================
+Cycle  Stage  Work
+=====  =====  =================================================================================
+0      L0     lk_valid_i & lk_ready_o: read the set's row in its bank; line and sideband
+              registered.
+1      L1     RAM data (or the write buffer's row of the set), bank select, SECDED decode of
+              every way and of the PLRU field; lk_kill_i drops the lookup; forwarding of the
+              two newest updates (table below); decoded row registered.
+2      L2     tag compare of every way, hit select, lowest empty way, PLRU victim; rs_* and
+              the fault pulses registered; the row is kept for the update.
+3      L3     rs_valid_o and the result are out; the kept row moves on.
+4      U      up_valid_i: the update is merged into the kept row (way up_way_i replaced, PLRU
+              touched, the way's poison mark cleared) and registered.
+5      W      the merged row is encoded (every way and the PLRU field) and written to its bank,
+              or to the write buffer when its bank is read in this cycle.
+=====  =====  =================================================================================
+
+Timing at 500 MHz, ASAP7 slow corner (by construction; no synthesis or timing run has been
+made of this unit yet):
+
+- L1: macro clock-to-output, a 9-input AND-OR (eight banks and the write buffer, select
+  registered), the 38-bit SECDED decode of each way (syndrome tree about 5 levels, column
+  compare 3, correcting XOR 1) and a 3-input forwarding multiplexer whose selects come from
+  registers and ``up_valid_i``. The decoders of the 16 ways run in parallel.
+- L2: tag XOR and a 23-input AND, a 16-input AND-OR of the hit fields and the result
+  multiplexer (about 12 levels). The empty-way priority encoder, the PLRU walk (6
+  multiplexer levels) and the exclusion masks (same-set compares registered one stage
+  earlier) run in parallel.
+- The update's merge (U) and its re-encode (W) are off the lookup path: the merged row
+  reaches the lookup stages only through 2- or 3-input multiplexers in front of registers.
+
+Ordering and Stalls
+-------------------
+
+- Results come out in lookup order, exactly 3 cycles after acceptance; killed lookups
+  leave a bubble. There is no back-pressure after L0.
+- ``lk_ready_o`` is low only during the reset sweep and while all ``SF_WB_DEPTH`` (4)
+  write-buffer entries are in use. It is a function of registers only and never depends on
+  ``lk_valid_i``. In a cycle with ``lk_ready_o`` low no bank is read, so the buffer drains.
+- An update always completes: it is written directly when its bank is free, otherwise
+  buffered. The direct write has priority over buffered rows; buffered rows drain one per
+  bank and cycle into banks that are neither read nor written directly.
+- Rates: random lookups with updates run at one lookup per cycle (only a write whose bank is
+  read in the same cycle is buffered, 1 in 8 on average). Back-to-back lookups of one set run
+  at one per cycle: its buffered writes replace each other in one entry. Lookups of
+  different sets in one bank run at one per cycle for a burst that the buffer absorbs (about
+  four writes); sustained, one bank does one read and one write per lookup with updates, so
+  such a stream settles at about one lookup every two cycles (the one-port limit).
+
+Entry and row layout
+--------------------
+
+Entry, low bits first: ``{tag, state, owner, sharers}``; protected by SECDED
+(``ehn_secded_enc``/``ehn_secded_dec``, check-bit count from ``ehn_secded_ecc_w``), code
+word ``{check, data}``. The PLRU node bits of the set (``SF_WAYS - 1``, zero-extended to the
+SECDED minimum of 8 data bits) have a code word of their own. Row, low bits first: way 0,
+way 1, ..., way ``SF_WAYS-1``, PLRU.
+
+================================  ========================  ========================
+Field                             soc-cluster               edge-pair
+================================  ========================  ========================
+sharers                           [7:0]                     [1:0]
+owner                             [11:8]                    [5:2]
+state                             [14:12]                   [8:6]
+tag                               [37:15] (23 bits)         [36:9] (28 bits)
+entry data bits                   38                        37
+entry check bits                  7                         7
+way code word                     45                        44
+PLRU node bits / padded           15 / 15                   3 / 8
+PLRU check bits / code word       6 / 21                    5 / 13
+way w in the row                  [45w+44 : 45w]            [44w+43 : 44w]
+PLRU code word in the row         [740:720]                 [188:176]
+row width                         741                       189
+================================  ========================  ========================
+
+Banking and macro mapping
+-------------------------
+
+Eight banks, each an ``ehn_ram_1p`` of ``SF_SETS/8`` rows of the full row width.
+
+- soc-cluster: 8 banks x 256 rows x 741 bits. The RAM wrapper tiles each bank from ASAP7
+  ``fakeram7_256x256`` macros: 3 macros side by side (768 bits, the top 27 unused), 24
+  macros in all (counted in the Yosys hierarchy of ``ehn_sf``).
+- edge-pair: 8 banks x 8 rows x 189 bits (1,512 bits per bank), under the wrapper's 4,096-bit
+  limit, so each bank is a flop array.
+
+One lookup reads one bank; one update writes one row of one bank. A row write writes the
+whole row (no write mask): the update's row is the kept, decoded row of its lookup with the
+changed way, re-encoded whole.
+
+Read-modify-write bypass
+------------------------
+
+Every write is a whole row made from the kept row of its lookup, and every kept row is
+brought up to date with every earlier update of its set, so the newest write of a set is the
+whole set. Forwarding therefore replaces the consumer's row by the producer's row; it never
+merges single ways. "Merged row" below is the update being merged in stage U in this cycle
+(``up_valid_i`` high); "W row" is the merged row registered in stage W.
+
+Producer P: a lookup whose update arrives at P's cycle 4. Consumer C: a later live lookup of
+the same set, accepted d cycles after P. Two lookups of one line are never both live (the
+tracker kills the later one), so C's line differs from P's.
+
+====  ==================  =====================================================================
+d     C's stage at P's    Mechanism
+      update
+====  ==================  =====================================================================
+1     L3 (its result is   Result: at C's L2, P was in L3; the way P's result offered for
+      out)                allocation (a miss with rs_alloc_ok_o) is not offered to C.
+                          Kept row: the merged row replaces C's row on its way from L3 to U.
+2     L2                  Result: at C's L2, P is in U; P's offered way is not offered to C.
+                          Kept row: the merged row replaces C's row on its way from L2 to L3.
+3     L1                  The merged row replaces the decoded row on its way into L2, before
+                          the tag compare: C's result and kept row are complete.
+4     L0 (read)           At C's L1 the W row replaces the decoded row into L2.
+5     before L0           P's W row meets C's read of the same bank and is buffered; at C's
+                          L1 the store returns the buffered row instead of the RAM row.
+>=6   before L0           P's row is in the bank (written before C's read) or in the write
+                          buffer (returned at C's L1 as for d = 5).
+====  ==================  =====================================================================
+
+Priority where several apply at L1: merged row, then W row, then write buffer, then RAM (the
+newer first). Only d = 1 and d = 2 leave C's result computed from a row without P's update.
+That is correct for the hit and its fields, because P writes only its own way: its hit way
+(another line), or its offered empty way, which C is not offered. What C may see out of date
+in those two cases, all on the safe side: a way P empties is still seen as full, P's PLRU touch
+is missing from C's victim choice, and an uncorrectable way that P overwrites still sets
+``rs_uncorr_o``. The same-set compares for d = 1, 2 and the L2 and L3 forwarding selects are
+registered one stage ahead (``sf_same1_*``, ``sf_same2_*``).
+
+Write buffer (``ehn_sf_store``): at most one entry per set. A buffered write of a set that is
+already buffered replaces that entry; a direct write of a buffered set empties the entry (it
+is older). Such an entry shares the write's bank and so never drains in that cycle. The
+lowest free entry takes a new set; one is always free when a write is buffered, because the
+write is buffered only when its bank is read, and no read is issued while the buffer is full.
+
+Reset sweep
+-----------
+
+Reset makes the directory empty without relying on RAM contents: from the release of reset
+``ehn_sf_store`` writes every row of all eight banks in parallel, one row per cycle, with the
+encoded empty row (every way ``{tag 0, DIR_I, owner 0, sharers 0}`` with its check bits, PLRU
+field 0 with its check bits; built by an ``ehn_sf_row_enc`` on constant inputs).
+The sweep takes ``SF_SETS/8`` cycles: 256 in soc-cluster, 8 in edge-pair; ``lk_ready_o`` is
+low during the sweep and rises in the next cycle.
+
+ECC handling
+------------
+
+- Every way and the PLRU field are decoded at L1. A single-bit error is corrected in the
+  decoded row; the result uses the corrected values.
+- ``flt_corr_o`` / ``flt_uncorr_o``: one pulse, with ``rs_valid_o``, per lookup (not killed)
+  whose read (RAM or write-buffer row) had a corrected / an uncorrectable error in any way or
+  in the PLRU field. They report what the read found, also when a forwarded row replaced it.
+- Correctable errors are written back with the next update of that set: the update writes
+  the whole row, re-encoded from the corrected decoded row. A lookup without an update writes
+  nothing, so the error stays in the RAM (and is corrected again) until then.
+- Uncorrectable errors: the way is marked poisoned in the pipeline row. A poisoned way never
+  hits and is never offered as empty. ``rs_uncorr_o`` is set when any way of the set is
+  poisoned (chosen over "the hit way only": with a tag unknown, any way may hold the line).
+  The protocol engine treats such a lookup as illegal (``act_uncorr``). When an update
+  writes the row, a poisoned way other than the written one is written back with two code
+  bits inverted, so it reads back uncorrectable again instead of becoming good-looking data;
+  writing the way itself clears it. A PLRU field with an uncorrectable error is used as read
+  (any value is a legal PLRU state) and written back clean with the next update; it sets
+  ``flt_uncorr_o`` but not ``rs_uncorr_o``.
+
+PLRU
+----
+
+Tree pseudo-LRU over the set's ways, ``SF_WAYS - 1`` node bits in heap order (node n has
+children 2n+1 and 2n+2; bit 0 points at the lower half of the node's ways, 1 at the upper
+half), stored in the row with their own SECDED code word. The victim is the leaf the bits
+lead to from the root. Only updates touch the tree: every node on the path to ``up_way_i`` is
+set to point away from it (also when the update empties the way). Lookups without an update
+do not touch it. The empty-way choice is the lowest empty way and does not use the tree.
+
+Slots kept for features not yet implemented
+-------------------------------------------
+
+- Background scrubber (not yet implemented). Slot: a cycle in which no lookup is accepted
+  (``lk_valid_i`` low or not taken) would issue a scrub read of the next set in L0 through
+  the same pipeline, marked as a scrub so that it gives no ``rs_valid_o``; at U, in a cycle
+  with no update (``up_valid_i`` low), its corrected row would go to W as an update that
+  changes no way, so that the forwarding table above applies to it unchanged. Its
+  same-bank conflicts follow the write-buffer rules.
+- Back-invalidation on eviction (not yet implemented). A miss in a set with no empty way
+  returns the PLRU victim with ``rs_alloc_ok_o`` low. Slot: the protocol engine raises
+  ``act_sf_full``; the victim's holders (its sharer vector) are to be invalidated by the
+  snoop unit before the way is reused, after which a later lookup of the set updates the
+  victim way. Until it is built the victim way is not to be written.
+- Error injection (not yet implemented). HN_ERRINJ.SEL = SF_SGL / SF_DBL is to flip one /
+  two bits of the row read for the next accepted lookup. Slot: an XOR mask on the store's
+  read data in front of the L1 decoder, armed by the register block and cleared when used.
+  ``ehn_sf`` has no injection input yet; the ``u_sf`` instance of ``ehn_top`` needs one
+  when this is built.
+
+Verification status
+-------------------
+
+Run: Verilator 5.052 ``--lint-only -Wall`` and slang with both configurations' parameters
+(clean, with UNUSEDPARAM off for the constants of the shared include files); Yosys
+``read_slang``, ``hierarchy``, ``proc``, ``check -assert`` and no ``$dlatch`` cells in both
+configurations; Verible format check. A smoke driver outside the repository (random lookups,
+kills and updates against a sequential directory model, with same-set, same-bank and
+full-rate runs, and single- and double-bit errors flipped in the edge-pair flop banks)
+passed in both configurations; the full-rate random run took 20,000 lookups in 20,001
+cycles. It is no test of the project: the unit's tests, the reference model and the bound
+checkers of the lookup, result and update interfaces are not yet written. No synthesis or
+timing run has been made.

@@ -1,0 +1,445 @@
+// ehn_sf: inclusive snoop filter: SF_SETS x SF_WAYS set-associative directory in banked
+// one-port SRAM, SECDED per way, tree pseudo-LRU per set, read-modify-write bypass.
+// Lookup (lk_*): one per cycle while lk_ready_o is high; lk_ready_o is low during the reset
+// sweep and while the write buffer is full, and never depends on lk_valid_i. lk_kill_i in
+// the cycle after acceptance cancels that lookup (no result, no update).
+// Result (rs_*): rs_valid_o exactly SF_LAT = 3 cycles after acceptance; no ready.
+// Update (up_*): exactly one cycle after the rs_valid_o it answers, for that result's set and
+// tag; up_way_i is the result's rs_way_o. Always taken.
+// Stages: L0 accept, RAM read; L1 RAM data, SECDED decode, forwarding; L2 tag compare,
+// allocation choice, rs_* registered; L3 result out; U update merged into the kept row;
+// W row encoded and written (or buffered). Every forwarding case: doc/units/snoop_filter.rst.
+// Faults: flt_corr_o / flt_uncorr_o pulse with rs_valid_o for a lookup whose read saw a
+// corrected / an uncorrectable error.
+
+module ehn_sf (
+  clk,
+  rst_n,
+  lk_valid_i,
+  lk_ready_o,
+  lk_line_i,
+  lk_side_i,
+  lk_kill_i,
+  rs_valid_o,
+  rs_side_o,
+  rs_hit_o,
+  rs_way_o,
+  rs_alloc_ok_o,
+  rs_state_o,
+  rs_owner_o,
+  rs_sharers_o,
+  rs_uncorr_o,
+  up_valid_i,
+  up_way_i,
+  up_state_i,
+  up_owner_i,
+  up_sharers_i,
+  flt_corr_o,
+  flt_uncorr_o
+);
+
+  parameter N_CCP = 8;  // coherent ports: sharer-vector width, 1 to 16
+  parameter SF_SETS = 2048;  // sets, power of 2, 16 to 4096
+  parameter SF_WAYS = 16;  // ways, power of 2, 2 to 16
+  parameter PA_W = 40;  // physical address width, 32 to 52
+  parameter SIDE_W = 24;  // lookup sideband carried to the result
+
+  `include "ehn_defs.vh"
+  `include "ehn_secded.vh"
+
+  localparam LINE_W = PA_W - EHN_LINE_OFF_W;
+  localparam WAY_W = $clog2(SF_WAYS);
+  localparam SET_W = $clog2(SF_SETS);
+  localparam TAG_W = LINE_W - SET_W;
+  // Entry {tag, state, owner, sharers}; PLRU node bits per set.
+  localparam ENT_W = TAG_W + DIR_ST_W + CCP_PORT_W + N_CCP;
+  localparam PLRU_W = SF_WAYS - 1;
+  localparam PLRU_DW = (PLRU_W < EHN_SECDED_MIN_K) ? EHN_SECDED_MIN_K : PLRU_W;
+  localparam ENT_CW = ENT_W + ehn_secded_ecc_w(ENT_W);
+  localparam PLRU_CW = PLRU_DW + ehn_secded_ecc_w(PLRU_DW);
+  localparam ROW_W = SF_WAYS * ENT_CW + PLRU_CW;  // stored row
+  localparam ENTS_W = SF_WAYS * ENT_W;  // decoded entries of a row
+  localparam SF_BANKS = 8;
+  localparam SF_WB_DEPTH = 4;
+
+  // -------------------------------------------------------------------------
+  // Ports
+  // -------------------------------------------------------------------------
+  input wire clk;
+  input wire rst_n;
+  // Lookup from the tracker
+  input wire lk_valid_i;
+  output wire lk_ready_o;
+  input wire [LINE_W-1:0] lk_line_i;  // line address
+  input wire [SIDE_W-1:0] lk_side_i;  // carried unchanged to rs_side_o
+  input wire lk_kill_i;  // cancels the lookup accepted last cycle
+  // Result to the protocol engine
+  output reg rs_valid_o;
+  output reg [SIDE_W-1:0] rs_side_o;
+  output reg rs_hit_o;  // a valid way holds the line
+  output reg [WAY_W-1:0] rs_way_o;  // hit way; on a miss the way to allocate
+  output reg rs_alloc_ok_o;  // miss with an empty way
+  output reg [DIR_ST_W-1:0] rs_state_o;  // DIR_I on a miss
+  output reg [CCP_PORT_W-1:0] rs_owner_o;  // owner (DIR_EM, DIR_O) or forwarder (DIR_F)
+  output reg [N_CCP-1:0] rs_sharers_o;  // holders, owner included
+  output reg rs_uncorr_o;  // some way of the set is uncorrectable
+  // Update from the protocol engine
+  input wire up_valid_i;
+  input wire [WAY_W-1:0] up_way_i;
+  input wire [DIR_ST_W-1:0] up_state_i;  // DIR_I empties the way
+  input wire [CCP_PORT_W-1:0] up_owner_i;
+  input wire [N_CCP-1:0] up_sharers_i;
+  // Fault events, one-cycle pulses
+  output reg flt_corr_o;  // a lookup's read had a corrected error
+  output reg flt_uncorr_o;  // a lookup's read had an uncorrectable error
+
+  // -------------------------------------------------------------------------
+  // Parameter checks
+  // -------------------------------------------------------------------------
+  generate
+    if (N_CCP < 1 || N_CCP > 16) begin : g_bad_n_ccp
+      $error("ehn_sf: N_CCP must be 1 to 16");
+    end
+    if (SF_SETS < 16 || SF_SETS > 4096 || (1 << SET_W) != SF_SETS) begin : g_bad_sets
+      $error("ehn_sf: SF_SETS must be a power of 2 from 16 to 4096");
+    end
+    if (SF_WAYS < 2 || SF_WAYS > 16 || (1 << WAY_W) != SF_WAYS) begin : g_bad_ways
+      $error("ehn_sf: SF_WAYS must be a power of 2 from 2 to 16");
+    end
+    if (PA_W < 32 || PA_W > 52) begin : g_bad_pa_w
+      $error("ehn_sf: PA_W must be 32 to 52");
+    end
+    if (SIDE_W < 1) begin : g_bad_side_w
+      $error("ehn_sf: SIDE_W must be at least 1");
+    end
+  endgenerate
+
+  // -------------------------------------------------------------------------
+  // Stage registers (declared first: forwarding reads later stages)
+  // -------------------------------------------------------------------------
+  // L1: lookup accepted last cycle, RAM data arriving
+  reg                sf_valid_l1_q;
+  reg  [ LINE_W-1:0] sf_line_l1_q;
+  reg  [ SIDE_W-1:0] sf_side_l1_q;
+  // L2: decoded row (forwarded where needed), tag compare
+  reg                sf_valid_l2_q;
+  reg  [ LINE_W-1:0] sf_line_l2_q;
+  reg  [ SIDE_W-1:0] sf_side_l2_q;
+  reg  [ ENTS_W-1:0] sf_ent_l2_q;
+  reg  [ PLRU_W-1:0] sf_plru_l2_q;
+  reg  [SF_WAYS-1:0] sf_poison_l2_q;
+  reg                sf_corr_l2_q;
+  reg                sf_uncorr_l2_q;
+  reg                sf_same1_l2_q;  // same set as the lookup one stage ahead (now L3)
+  reg                sf_same2_l2_q;  // same set as the lookup two stages ahead (now U)
+  // L3: result presented (rs_* registers), row kept for the update
+  reg  [ LINE_W-1:0] sf_line_l3_q;
+  reg  [ ENTS_W-1:0] sf_ent_l3_q;
+  reg  [ PLRU_W-1:0] sf_plru_l3_q;
+  reg  [SF_WAYS-1:0] sf_poison_l3_q;
+  reg                sf_same1_l3_q;  // same set as the lookup one stage ahead (now U)
+  // U: update arriving
+  reg                sf_valid_u_q;
+  reg  [ LINE_W-1:0] sf_line_u_q;
+  reg  [ ENTS_W-1:0] sf_ent_u_q;
+  reg  [ PLRU_W-1:0] sf_plru_u_q;
+  reg  [SF_WAYS-1:0] sf_poison_u_q;
+  reg                sf_alloc_u_q;  // its result offered an empty way (sf_way_u_q)
+  reg  [  WAY_W-1:0] sf_way_u_q;
+  // W: updated row, encoded and written
+  reg                sf_valid_w_q;
+  reg  [  SET_W-1:0] sf_set_w_q;
+  reg  [ ENTS_W-1:0] sf_ent_w_q;
+  reg  [ PLRU_W-1:0] sf_plru_w_q;
+  reg  [SF_WAYS-1:0] sf_poison_w_q;
+
+  // Row storage
+  wire               st_busy;
+  wire               st_full;
+  wire [  ROW_W-1:0] st_rd_row;
+  wire [  ROW_W-1:0] st_wr_row;
+  wire [  ROW_W-1:0] st_empty_row;
+
+  // Update merged in stage U (the newest row of its set), forwarded to earlier stages
+  wire               up_wr_u;
+  reg  [ ENTS_W-1:0] up_ent_u;
+  reg  [SF_WAYS-1:0] up_poison_u;
+  wire [ PLRU_W-1:0] up_plru_u;
+
+  // -------------------------------------------------------------------------
+  // L0: accept and read
+  // -------------------------------------------------------------------------
+  assign lk_ready_o = !st_busy && !st_full;
+
+  wire lk_fire = lk_valid_i && lk_ready_o;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sf_valid_l1_q <= 1'b0;
+    end else begin
+      sf_valid_l1_q <= lk_fire;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (lk_fire) begin
+      sf_line_l1_q <= lk_line_i;
+      sf_side_l1_q <= lk_side_i;
+    end
+  end
+
+  ehn_sf_store #(
+    .SETS    (SF_SETS),
+    .BANKS   (SF_BANKS),
+    .ROW_W   (ROW_W),
+    .WB_DEPTH(SF_WB_DEPTH)
+  ) u_store (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .empty_row_i(st_empty_row),
+    .busy_o     (st_busy),
+    .rd_valid_i (lk_fire),
+    .rd_set_i   (lk_line_i[SET_W-1:0]),
+    .rd_row_o   (st_rd_row),
+    .wr_valid_i (sf_valid_w_q),
+    .wr_set_i   (sf_set_w_q),
+    .wr_row_i   (st_wr_row),
+    .full_o     (st_full)
+  );
+
+  // Row written by the reset sweep: every way {tag 0, DIR_I, owner 0, no sharers}, PLRU 0.
+  ehn_sf_row_enc #(
+    .WAYS  (SF_WAYS),
+    .ENT_W (ENT_W),
+    .PLRU_W(PLRU_W)
+  ) u_empty_enc (
+    .ent_i   ({ENTS_W{1'b0}}),
+    .plru_i  ({PLRU_W{1'b0}}),
+    .poison_i({SF_WAYS{1'b0}}),
+    .row_o   (st_empty_row)
+  );
+
+  // -------------------------------------------------------------------------
+  // L1: decode, forwarding of updates newer than the row read
+  // -------------------------------------------------------------------------
+  wire [  SET_W-1:0] set_l1 = sf_line_l1_q[SET_W-1:0];
+  wire [ ENTS_W-1:0] dec_ent_l1;
+  wire [ PLRU_W-1:0] dec_plru_l1;
+  wire [SF_WAYS-1:0] dec_poison_l1;
+  wire               dec_corr_l1;
+  wire               dec_uncorr_l1;
+
+  ehn_sf_row_dec #(
+    .WAYS  (SF_WAYS),
+    .ENT_W (ENT_W),
+    .PLRU_W(PLRU_W)
+  ) u_dec (
+    .row_i   (st_rd_row),
+    .ent_o   (dec_ent_l1),
+    .plru_o  (dec_plru_l1),
+    .poison_o(dec_poison_l1),
+    .corr_o  (dec_corr_l1),
+    .uncorr_o(dec_uncorr_l1)
+  );
+
+  // The update being merged in U (lookup 3 ahead) is newer than the row in W (4 ahead),
+  // which is newer than the RAM or write-buffer row read in L0 (5 or more ahead).
+  wire               fwd_up_l1 = up_wr_u && (sf_line_u_q[SET_W-1:0] == set_l1);
+  wire               fwd_w_l1 = sf_valid_w_q && (sf_set_w_q == set_l1);
+
+  reg  [ ENTS_W-1:0] row_ent_l1;
+  reg  [ PLRU_W-1:0] row_plru_l1;
+  reg  [SF_WAYS-1:0] row_poison_l1;
+
+  always @* begin
+    row_ent_l1    = dec_ent_l1;
+    row_plru_l1   = dec_plru_l1;
+    row_poison_l1 = dec_poison_l1;
+    if (fwd_up_l1) begin
+      row_ent_l1    = up_ent_u;
+      row_plru_l1   = up_plru_u;
+      row_poison_l1 = up_poison_u;
+    end else if (fwd_w_l1) begin
+      row_ent_l1    = sf_ent_w_q;
+      row_plru_l1   = sf_plru_w_q;
+      row_poison_l1 = sf_poison_w_q;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sf_valid_l2_q <= 1'b0;
+    end else begin
+      sf_valid_l2_q <= sf_valid_l1_q && !lk_kill_i;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (sf_valid_l1_q) begin
+      sf_line_l2_q   <= sf_line_l1_q;
+      sf_side_l2_q   <= sf_side_l1_q;
+      sf_ent_l2_q    <= row_ent_l1;
+      sf_plru_l2_q   <= row_plru_l1;
+      sf_poison_l2_q <= row_poison_l1;
+      sf_corr_l2_q   <= dec_corr_l1;
+      sf_uncorr_l2_q <= dec_uncorr_l1;
+      sf_same1_l2_q  <= (set_l1 == sf_line_l2_q[SET_W-1:0]);
+      sf_same2_l2_q  <= (set_l1 == sf_line_l3_q[SET_W-1:0]);
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // L2: tag compare, allocation choice
+  // -------------------------------------------------------------------------
+  // The two lookups ahead (in L3 and U) have results but their updates are not in this row.
+  // A way either may allocate is not offered; their updates reach the kept row below.
+  wire [SF_WAYS-1:0] excl_l3_l2 = ({{(SF_WAYS - 1) {1'b0}}, 1'b1} << rs_way_o)
+                                  & {SF_WAYS{sf_same1_l2_q && rs_valid_o && rs_alloc_ok_o}};
+  wire [SF_WAYS-1:0] excl_u_l2  = ({{(SF_WAYS - 1) {1'b0}}, 1'b1} << sf_way_u_q)
+                                  & {SF_WAYS{sf_same2_l2_q && sf_valid_u_q && sf_alloc_u_q}};
+
+  wire mt_hit;
+  wire [WAY_W-1:0] mt_way;
+  wire mt_alloc_ok;
+  wire [DIR_ST_W-1:0] mt_state;
+  wire [CCP_PORT_W-1:0] mt_owner;
+  wire [N_CCP-1:0] mt_sharers;
+  wire mt_uncorr;
+
+  ehn_sf_match #(
+    .N_CCP(N_CCP),
+    .WAYS (SF_WAYS),
+    .TAG_W(TAG_W)
+  ) u_match (
+    .ent_i     (sf_ent_l2_q),
+    .poison_i  (sf_poison_l2_q),
+    .excl_i    (excl_l3_l2 | excl_u_l2),
+    .plru_i    (sf_plru_l2_q),
+    .tag_i     (sf_line_l2_q[LINE_W-1:SET_W]),
+    .hit_o     (mt_hit),
+    .way_o     (mt_way),
+    .alloc_ok_o(mt_alloc_ok),
+    .state_o   (mt_state),
+    .owner_o   (mt_owner),
+    .sharers_o (mt_sharers),
+    .uncorr_o  (mt_uncorr)
+  );
+
+  // Kept row: the update being merged now (lookup 2 ahead, same set) replaces it.
+  wire fwd_up_l2 = up_wr_u && sf_same2_l2_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rs_valid_o   <= 1'b0;
+      flt_corr_o   <= 1'b0;
+      flt_uncorr_o <= 1'b0;
+    end else begin
+      rs_valid_o   <= sf_valid_l2_q;
+      flt_corr_o   <= sf_valid_l2_q && sf_corr_l2_q;
+      flt_uncorr_o <= sf_valid_l2_q && sf_uncorr_l2_q;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (sf_valid_l2_q) begin
+      rs_side_o      <= sf_side_l2_q;
+      rs_hit_o       <= mt_hit;
+      rs_way_o       <= mt_way;
+      rs_alloc_ok_o  <= mt_alloc_ok;
+      rs_state_o     <= mt_state;
+      rs_owner_o     <= mt_owner;
+      rs_sharers_o   <= mt_sharers;
+      rs_uncorr_o    <= mt_uncorr;
+      sf_line_l3_q   <= sf_line_l2_q;
+      sf_ent_l3_q    <= fwd_up_l2 ? up_ent_u : sf_ent_l2_q;
+      sf_plru_l3_q   <= fwd_up_l2 ? up_plru_u : sf_plru_l2_q;
+      sf_poison_l3_q <= fwd_up_l2 ? up_poison_u : sf_poison_l2_q;
+      sf_same1_l3_q  <= sf_same1_l2_q;
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // L3: result out; kept row moves to U
+  // -------------------------------------------------------------------------
+  // The update being merged now (lookup 1 ahead, same set) replaces the kept row.
+  wire fwd_up_l3 = up_wr_u && sf_same1_l3_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sf_valid_u_q <= 1'b0;
+    end else begin
+      sf_valid_u_q <= rs_valid_o;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rs_valid_o) begin
+      sf_line_u_q   <= sf_line_l3_q;
+      sf_ent_u_q    <= fwd_up_l3 ? up_ent_u : sf_ent_l3_q;
+      sf_plru_u_q   <= fwd_up_l3 ? up_plru_u : sf_plru_l3_q;
+      sf_poison_u_q <= fwd_up_l3 ? up_poison_u : sf_poison_l3_q;
+      sf_alloc_u_q  <= rs_alloc_ok_o;
+      sf_way_u_q    <= rs_way_o;
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // U: merge the update into the kept row
+  // -------------------------------------------------------------------------
+  assign up_wr_u = sf_valid_u_q && up_valid_i;
+
+  wire [SF_WAYS-1:0] up_way_oh = {{(SF_WAYS - 1) {1'b0}}, 1'b1} << up_way_i;
+  wire [ENT_W-1:0] up_ent = {sf_line_u_q[LINE_W-1:SET_W], up_state_i, up_owner_i, up_sharers_i};
+
+  integer way_i;
+
+  always @* begin
+    up_ent_u    = sf_ent_u_q;
+    up_poison_u = sf_poison_u_q & ~up_way_oh;
+    for (way_i = 0; way_i < SF_WAYS; way_i = way_i + 1) begin
+      if (up_way_oh[way_i]) begin
+        up_ent_u[way_i*ENT_W+:ENT_W] = up_ent;
+      end
+    end
+  end
+
+  ehn_sf_plru_touch #(
+    .WAYS(SF_WAYS)
+  ) u_touch (
+    .plru_i(sf_plru_u_q),
+    .way_i (up_way_i),
+    .plru_o(up_plru_u)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sf_valid_w_q <= 1'b0;
+    end else begin
+      sf_valid_w_q <= up_wr_u;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (up_wr_u) begin
+      sf_set_w_q    <= sf_line_u_q[SET_W-1:0];
+      sf_ent_w_q    <= up_ent_u;
+      sf_plru_w_q   <= up_plru_u;
+      sf_poison_w_q <= up_poison_u;
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // W: encode the whole row (corrected ways are rewritten clean) and write it
+  // -------------------------------------------------------------------------
+  ehn_sf_row_enc #(
+    .WAYS  (SF_WAYS),
+    .ENT_W (ENT_W),
+    .PLRU_W(PLRU_W)
+  ) u_enc (
+    .ent_i   (sf_ent_w_q),
+    .plru_i  (sf_plru_w_q),
+    .poison_i(sf_poison_w_q),
+    .row_o   (st_wr_row)
+  );
+
+endmodule

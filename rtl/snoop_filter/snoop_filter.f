@@ -1,0 +1,7 @@
+rtl/snoop_filter/ehn_sf_plru_victim.v
+rtl/snoop_filter/ehn_sf_plru_touch.v
+rtl/snoop_filter/ehn_sf_row_enc.v
+rtl/snoop_filter/ehn_sf_row_dec.v
+rtl/snoop_filter/ehn_sf_match.v
+rtl/snoop_filter/ehn_sf_store.v
+rtl/snoop_filter/ehn_sf.v
