@@ -1,0 +1,241 @@
+Protocol engine
+===============
+
+The protocol engine (``rtl/protocol``) turns each snoop-filter result into one snoop-filter
+update and one action, from one constant rule table shared by the MESI, MOESI and MESIF
+directory modes and by MESI-class and release-consistency (RC) requesters. The table is the
+rule table of ``doc/protocol.rst``; interfaces are fixed in ``doc/architecture.rst``.
+
+=========================  ==============================================================
+File                       Content
+=========================  ==============================================================
+``ehn_pe.v``               The engine: key, parallel match, priority select, update and
+                           action, output registers.
+``ehn_pe_popcnt.v``        Popcount of a holder mask (balanced adder tree).
+``ehn_pe_rules.txt``       The rule table, typed in from ``doc/protocol.rst`` (rows in match
+                           order, abstract tuples of every state and message).
+``gen_pe_rules.py``        Generator (Python 3 standard library only).
+``ehn_pe_rules.vh``        Generated constant table; committed; not edited by hand.
+``protocol.f``             File list (adds ``rtl/protocol`` to the include path).
+=========================  ==============================================================
+
+Signal names carry the prefix ``pe_``; ``_s0`` is logic of the result cycle, ``_q`` a register,
+``pe_a_*_s0`` a field of the selected table row.
+
+Configuration
+-------------
+
+=============  ===============================================================================
+Parameter      Meaning
+=============  ===============================================================================
+``N_CCP``      coherent ports, 1 to 16: width of the sharer vector and of ``act_inv_mask``
+``SF_WAYS``    snoop-filter ways, power of 2 from 2 to 16: width of ``rs_way`` / ``up_way``
+``TRK_DEPTH``  tracker entries, power of 2 from 8 to 128: width of ``rs_trk`` / ``act_trk``
+=============  ===============================================================================
+
+All three are checked at elaboration, and so is the agreement of the generated key layout with
+``ehn_defs.vh``. Run-time configuration: ``cfg_proto_i`` (HN_MODE.PROTO). The value 3 is
+reserved and is matched as MESI. The register block registers it; it is changed only while
+HN_CTRL.EN is 0 and no client holds a line (``doc/protocol.rst``).
+
+Ports
+-----
+
+============================  =====  ===========================================================
+Signal                        Dir    Meaning
+============================  =====  ===========================================================
+``clk``, ``rst_n``            in     core clock, active-low asynchronous reset
+``cfg_proto_i``               in     directory mode
+``rs_valid_i``                in     a snoop-filter result (taken in its cycle, no ready)
+``rs_hit_i``, ``rs_way_i``,   in     hit, way (hit way or way to allocate), an empty way exists
+``rs_alloc_ok_i``
+``rs_state_i``,               in     entry of the hit way; ignored on a miss (the engine uses
+``rs_owner_i``,                      DIR_I, no owner, no holders)
+``rs_sharers_i``
+``rs_uncorr_i``               in     the set read had an uncorrectable error
+``rs_trk_i`` ..               in     sideband: entry, requester, class, opcode, txnid, a
+``rs_spec_rd_i``                     speculative memory read was issued
+``up_*``                      out    snoop-filter update, registered (``doc/architecture.rst``)
+``act_*``                     out    action, registered (``doc/architecture.rst``)
+============================  =====  ===========================================================
+
+``act_valid``, ``act_err``, ``act_uncorr``, ``act_sf_full`` and ``up_valid`` are reset and are
+one-cycle pulses, zero in every cycle without a result (the top level ORs ``act_err`` and
+``act_uncorr`` into fault events unqualified). The other fields are loaded with every result
+and hold their value otherwise; they have no reset and are meaningful only with ``act_valid``
+(``up_way`` .. ``up_sharers``: with ``up_valid``).
+
+Rule table encoding
+-------------------
+
+``ehn_pe_rules.txt`` holds the rows of ``doc/protocol.rst`` in the doc's own notation, one row
+per line (a line starting with a blank continues the row), preceded by the class and opcode
+checks as three rows (``CK_CLASS``: an RC requester with GetS, GetM, PutS, PutE, PutM or PutO;
+``CK_OPC``: opcode 9 to 15; ``CK_STATE``: directory state 5 to 7), all ``illegal``. Where the
+doc writes the mode "other", the file lists the modes (GS3: MESI,MOESI; GV3: MESI,MESIF).
+The file also lists the abstract tuple of every directory state, request message, snoop (and
+answer) and client state; state and opcode encodings are taken from ``ehn_defs.vh`` by name.
+
+Key, 13 bits, most significant first: mode (2, HN_MODE.PROTO with 3 matched as MESI), class
+(1), directory state (3, DIR_I on a miss), message (4, the request opcode), H, W, X (1 each):
+
+- H: the requester is in the sharer vector;
+- W: the state is DIR_EM, DIR_O or DIR_F and its owner field names the requester;
+- X: a holder other than the requester exists.
+
+A requester with ``SRC_IO_B`` set is never a holder and never the owner (H = W = 0).
+
+Each source row becomes one or more table rows of {key, mask, action}: a field that matches a
+set of values (``S,F,O``, ``Put*``, a mode list, a range) is covered by value/mask cubes, and the
+cross product of the fields' cubes gives the table rows, in source order. ``Put*`` rows with
+``drop`` are split so that ``DROP`` is set only for PutM and PutO, which carry data. The table
+has **52 source rows** (49 rows of ``doc/protocol.rst`` and the 3 checks) and **66 table
+rows**; the action word is **29 bits**:
+
+========  =====  ======================================================================
+Field     Bits   Meaning
+========  =====  ======================================================================
+ERR       1      illegal: ``act_err``; every other field of such a row is zero
+NS_KEEP   1      next state is the current state; else NS
+NS        3      next directory state
+OWN       2      next owner: keep, the requester, none
+SH        3      next sharers: keep, +r, -r, =r (only r), clr
+UPD       1      on a hit the way is written (the row changes state, owner or sharers)
+ALLOC     1      next state is not DIR_I: on a miss a way is allocated
+DSRC      2      data source (``DSRC_*``)
+FWD       2      forward to the owner or forwarder (``SNPK_*``)
+INV       2      Inv to: none, holders other than r, holders other than r and the
+                 forwarded owner (a row with both Inv and a forward), all holders
+                 (``Inv others and r``)
+RSP       3      what the requester receives (``RSPK_*``)
+GRANT     3      grant with DATA or GRANT (``GRANT_*``; ``DATA none`` is GRANT_NONE)
+ACK       1      the requester is given the number of Inv sent: DATA or GRANT, not ATOMIC
+WR        1      ``wr``
+DROP      1      ``drop`` (PutM and PutO only)
+WB        1      ``wb``
+CMP       1      ``cmp``
+========  =====  ======================================================================
+
+The generated include declares, per table row, ``PE_Rnnn_KEY``, ``_MASK``, ``_ACT`` (binary
+literals with an underscore between fields) and ``_RULE`` (the source row), each under a
+comment that names the source row, its mode, class, the messages and states it covers with
+their abstract tuples, and its actions; then the flattened tables ``PE_ROW_KEY``,
+``PE_ROW_MASK``, ``PE_ROW_ACT`` and ``PE_ROW_RULE``, and ``PE_RULE_<name>`` for every source
+row. For checkers it also declares the tuples ``PE_ABS_DIR_*``, ``PE_ABS_MSG_*``,
+``PE_ABS_SNP_*`` and ``PE_ABS_CLI_*`` (``ABS_W`` bits, {op, data, coh} with the ``ABS_*``
+encodings of ``ehn_defs.vh``) and the constant functions ``pe_dir_abs(state)`` and
+``pe_msg_abs(opcode)``, which give the tuple of the current directory state and message
+(illegal encodings give <None, NP, nco>). A checker bound to ``ehn_pe`` includes
+``ehn_defs.vh`` and ``ehn_pe_rules.vh`` and applies them to ``rs_state_i`` and
+``rs_opcode_i`` (and to ``up_state_o``). Like ``ehn_defs.vh``, the include turns the
+unused-parameter lint off inside itself only.
+
+Generator: ``python3 rtl/protocol/gen_pe_rules.py`` rewrites ``ehn_pe_rules.vh`` and prints the
+row counts and widths; ``--check`` writes nothing and fails when the committed include differs
+from what it would write. Before writing, the generator enumerates every key (modes 0 to 2,
+both classes, all 8 states, all 16 opcodes, all relations): each must match a source row, and
+the expanded table must pick the same source row as the source order for every key. It also
+checks the actions (a forward only from a state with an owner, DATA with a data source, a grant
+with DATA and GRANT, owner ``r`` only for MESI-class rows, no ``wr`` with ``drop``). The
+reference model implements the rule table independently from ``doc/protocol.rst``; it does not
+read ``ehn_pe_rules.txt`` or the generated include.
+
+Operation
+---------
+
+In the result cycle, in parallel:
+
+1. Entry and requester: on a miss the state is DIR_I and owner and holders are zero. The
+   requester's one-hot vector (zero for an I/O requester) and the owner's one-hot vector are
+   decoded; H, W and X are formed, and the key.
+2. Match: every table row compares ``(key ^ KEY) & MASK`` with zero. Row ``r`` is the first
+   match when it matches and no earlier row whose cube intersects its own matches. The set of
+   such earlier rows is a constant computed at elaboration from the table (a row disjoint from
+   row ``r`` can never match together with it, so it needs no priority term). The first-match
+   vector is one-hot or zero, so each action bit is one reduction OR over the rows whose table
+   bit is 1. No row matching (not reachable with the shipped table) counts as illegal.
+3. Holder masks, in parallel with the match: holders other than the requester, holders other
+   than the requester and the owner, all holders, and a popcount of each (``ehn_pe_popcnt``).
+   The row's INV field selects the mask and its count after the match.
+
+Then the outcome, in this order:
+
+- ``rs_uncorr_i``: ``act_uncorr``; no update, nothing sent (``act_err`` stays 0: the fault is
+  reported as FLT_SF_UNCORR).
+- An illegal row or no match: ``act_err``; no update, nothing sent.
+- A miss whose row allocates (ALLOC, next state not DIR_I) with ``rs_alloc_ok_i`` low:
+  ``act_sf_full``; no update, nothing sent (back-invalidation is not built yet).
+- Otherwise the row applies. ``up_valid`` on a hit when UPD is set; on a miss when ALLOC is
+  set (the way ``rs_way`` is allocated). The next state, owner and sharers follow NS/NS_KEEP,
+  OWN and SH. ``act_fwd_port`` is the current owner or forwarder when FWD is set, else 0.
+  ``act_inv_mask`` is the selected holder mask; ``act_ack_cnt`` is its popcount when ACK is
+  set, else 0. ``act_mem_rd`` = (DSRC is memory) and not ``rs_spec_rd_i``.
+
+"Nothing sent" means ``act_data_src``, ``act_rsp``, ``act_grant``, ``act_ack_cnt``,
+``act_fwd``, ``act_fwd_port``, ``act_inv_mask``, ``act_mem_rd``, ``act_mem_wr``,
+``act_wd_drop``, ``act_snp_wb`` and ``act_expect_comp`` are zero. ``act_spec_rd`` always
+follows ``rs_spec_rd_i`` (and ``act_trk``, ``act_src``, ``act_txnid`` the sideband), so that
+direct transfer drops the data of a speculative read whose action sends nothing.
+
+Pipelining and Latency
+----------------------
+
+One stage: a result in cycle ``r`` gives the update and the action in cycle ``r+1``
+(cycle ``3+L`` of the pipeline table of ``doc/architecture.rst``). One result per cycle, no
+stall. The ``rs_*`` inputs come from the snoop filter's result registers (``ehn_sf``), so the
+whole cycle is available to the engine.
+
+Depth, as measured: Yosys ``synth -flatten`` then ``abc -g`` with a generic gate set
+(AND, NAND, OR, NOR, XOR, XNOR, ANDNOT, ORNOT, MUX, AOI3, OAI3, AOI4, OAI4) and ``ltp -noff``
+on soc-cluster (N_CCP 8, SF_WAYS 16, TRK_DEPTH 128) gives a longest path of 16 cells, from
+``rs_hit_i`` (owner gating, the W compare, the row match, the priority term, the select of
+ALLOC, the full-set outcome) to ``up_valid``; 612 cells, 75 flops. This is a logic depth, not
+a timing result: the engine has not been through the ASAP7 flow. With N_CCP = 16 the H/X
+reductions and the popcounts each add about one level.
+
+If the stage misses 500 MHz at the ASAP7 slow corner, the path to cut is
+``rs_hit_i``/``rs_owner_i``/``rs_sharers_i`` -> relations H, W, X -> row match -> priority
+select -> ALLOC/ERR -> outcome gating -> ``up_valid`` and the gated action fields. The proposed
+split keeps the update one cycle after the result: the snoop filter's result stage computes H,
+W, X and the three holder masks per way from the sideband's requester (in parallel with its
+way select) and registers them as result fields, so that the engine starts at the row match;
+this removes about five levels from the engine and needs new ``rs_*`` ports (an interface
+change of the snoop filter and of ``ehn_top``).
+
+Ordering and Stalls
+-------------------
+
+The engine has no state beyond its output registers: results are answered in order, one per
+cycle, each from its own result only. Ordering between results for the same set (a later
+lookup of a set whose update is still in flight) is the snoop filter's read-modify-write
+bypass. ``cfg_proto_i`` is read every cycle; changing it with lines held gives results of the
+new mode on entries made under the old one (excluded by ``doc/protocol.rst``).
+
+Not built yet
+-------------
+
+- What the rest of the block does with snoop actions (forwards, Inv, ``act_snp_wb``):
+  the table rows are all present and the engine sets these fields; snoop issue and collection
+  do not exist yet.
+- Back-invalidation (``act_sf_full`` is reported; nothing acts on it).
+- An illegal request that carries data (an RC PutM or PutO, PV4, AT4) sends nothing, so
+  ``act_wd_drop`` stays 0 and its write-data slot is not released by this action; the tracker
+  or the safety manager has to release it.
+- Bound checkers for the result, update and action interfaces (``dv/assertions/``).
+
+Verification
+------------
+
+Run on this unit so far (no unit testbench exists yet; tests are written by others from the
+specification):
+
+- ``gen_pe_rules.py``: the exhaustive key check above passes (every key matched, the expanded
+  table agrees with the source order); ``--check`` passes on the committed include.
+- Verilator 5.052 ``--lint-only -Wall`` and slang, soc-cluster and edge-pair parameters
+  (and N_CCP 1 and 16): no warnings.
+- Yosys 0.69 ``read_slang``, ``hierarchy``, ``proc``, ``check -assert``, no ``$dlatch``: passes
+  for both configurations.
+- Verible format check with ``lint/verible_format.flags``: passes on ``ehn_pe.v``,
+  ``ehn_pe_popcnt.v`` and the generated include.
+- A smoke run (Verilator, not committed) of GS1, PM1, GM2, GS7 (MOESI), ST3, AT2, a full set,
+  an uncorrectable lookup and an RC GetS, checked against values read off the rule table.

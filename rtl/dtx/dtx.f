@@ -1,0 +1,3 @@
+rtl/dtx/ehn_dtx_tbl.v
+rtl/dtx/ehn_dtx_port.v
+rtl/dtx/ehn_dtx.v

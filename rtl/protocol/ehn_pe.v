@@ -1,0 +1,574 @@
+// ehn_pe: protocol engine (doc/units/protocol_engine.rst). One decision per snoop-filter result.
+// The key {mode, class, directory state, message, H, W, X} is built from the result and its
+// sideband and matched against every row of the constant table in ehn_pe_rules.vh (generated
+// from the rule table of doc/protocol.rst) in parallel; a priority select takes the first
+// match. The holder masks that an Inv can go to and their popcounts are computed in parallel
+// with the match and chosen by the row's Inv field afterwards.
+// Latency: up_* and act_* are registered, one cycle after rs_valid_i; one result per cycle.
+// Handshakes: none. A result is taken in the cycle it is valid; the update and the action have
+// no ready. act_valid, act_err, act_uncorr, act_sf_full and up_valid are one-cycle pulses
+// (zero between results); the other fields are meaningful only with act_valid or up_valid.
+// Outcome order: an uncorrectable lookup (act_uncorr), then an illegal request (act_err), then
+// a miss that needs a way in a full set (act_sf_full); each of them sends nothing and leaves
+// the directory unchanged. act_spec_rd always follows rs_spec_rd so that the speculative read
+// data is dropped by direct transfer.
+
+module ehn_pe (
+  clk,
+  rst_n,
+  cfg_proto_i,
+  rs_valid_i,
+  rs_hit_i,
+  rs_way_i,
+  rs_alloc_ok_i,
+  rs_state_i,
+  rs_owner_i,
+  rs_sharers_i,
+  rs_uncorr_i,
+  rs_trk_i,
+  rs_src_i,
+  rs_class_i,
+  rs_opcode_i,
+  rs_txnid_i,
+  rs_spec_rd_i,
+  up_valid_o,
+  up_way_o,
+  up_state_o,
+  up_owner_o,
+  up_sharers_o,
+  act_valid_o,
+  act_trk_o,
+  act_src_o,
+  act_txnid_o,
+  act_data_src_o,
+  act_spec_rd_o,
+  act_mem_rd_o,
+  act_mem_wr_o,
+  act_wd_drop_o,
+  act_rsp_o,
+  act_grant_o,
+  act_ack_cnt_o,
+  act_expect_comp_o,
+  act_fwd_o,
+  act_fwd_port_o,
+  act_inv_mask_o,
+  act_snp_wb_o,
+  act_err_o,
+  act_uncorr_o,
+  act_sf_full_o
+);
+
+  parameter N_CCP = 8;  // coherent ports, 1 to 16
+  parameter SF_WAYS = 16;  // snoop-filter ways, power of 2, 2 to 16
+  parameter TRK_DEPTH = 128;  // tracker entries, power of 2, 8 to 128
+
+  `include "ehn_defs.vh"
+  `include "ehn_pe_rules.vh"
+
+  localparam TRK_W = $clog2(TRK_DEPTH);
+  localparam WAY_W = $clog2(SF_WAYS);
+
+  // Core clock and reset
+  input wire clk;
+  input wire rst_n;
+  // Configuration: HN_MODE.PROTO (registered in the register block, static while enabled)
+  input wire [PROTO_W-1:0] cfg_proto_i;
+  // Snoop-filter result with the request fields of its sideband
+  input wire rs_valid_i;
+  input wire rs_hit_i;
+  input wire [WAY_W-1:0] rs_way_i;
+  input wire rs_alloc_ok_i;
+  input wire [DIR_ST_W-1:0] rs_state_i;
+  input wire [CCP_PORT_W-1:0] rs_owner_i;
+  input wire [N_CCP-1:0] rs_sharers_i;
+  input wire rs_uncorr_i;
+  input wire [TRK_W-1:0] rs_trk_i;
+  input wire [SRC_W-1:0] rs_src_i;
+  input wire [CLASS_W-1:0] rs_class_i;
+  input wire [CCP_REQ_OPC_W-1:0] rs_opcode_i;
+  input wire [CCP_TXN_W-1:0] rs_txnid_i;
+  input wire rs_spec_rd_i;
+  // Snoop-filter update (set and tag of the result answered)
+  output wire up_valid_o;
+  output wire [WAY_W-1:0] up_way_o;
+  output wire [DIR_ST_W-1:0] up_state_o;
+  output wire [CCP_PORT_W-1:0] up_owner_o;
+  output wire [N_CCP-1:0] up_sharers_o;
+  // Action, to the tracker, direct transfer and snoop issue
+  output wire act_valid_o;
+  output wire [TRK_W-1:0] act_trk_o;
+  output wire [SRC_W-1:0] act_src_o;
+  output wire [CCP_TXN_W-1:0] act_txnid_o;
+  output wire [DSRC_W-1:0] act_data_src_o;
+  output wire act_spec_rd_o;
+  output wire act_mem_rd_o;
+  output wire act_mem_wr_o;
+  output wire act_wd_drop_o;
+  output wire [RSPK_W-1:0] act_rsp_o;
+  output wire [CCP_GRANT_W-1:0] act_grant_o;
+  output wire [CCP_ACK_W-1:0] act_ack_cnt_o;
+  output wire act_expect_comp_o;
+  output wire [SNPK_W-1:0] act_fwd_o;
+  output wire [CCP_PORT_W-1:0] act_fwd_port_o;
+  output wire [N_CCP-1:0] act_inv_mask_o;
+  output wire act_snp_wb_o;
+  output wire act_err_o;
+  output wire act_uncorr_o;
+  output wire act_sf_full_o;
+
+  generate
+    if (N_CCP < 1 || N_CCP > 16) begin : g_bad_n_ccp
+      $error("ehn_pe: N_CCP must be 1 to 16");
+    end
+    if (SF_WAYS < 2 || SF_WAYS > 16 || (1 << WAY_W) != SF_WAYS) begin : g_bad_ways
+      $error("ehn_pe: SF_WAYS must be a power of 2 from 2 to 16");
+    end
+    if (TRK_DEPTH < 8 || TRK_DEPTH > 128 || (1 << TRK_W) != TRK_DEPTH) begin : g_bad_trk
+      $error("ehn_pe: TRK_DEPTH must be a power of 2 from 8 to 128");
+    end
+    if (PE_K_MODE_W != PROTO_W || PE_K_CLASS_W != CLASS_W || PE_K_STATE_W != DIR_ST_W ||
+        PE_K_MSG_W != CCP_REQ_OPC_W) begin : g_bad_key
+      $error("ehn_pe: ehn_pe_rules.vh does not match ehn_defs.vh; regenerate it");
+    end
+  endgenerate
+
+  // -------------------------------------------------------------------------
+  // Constant functions over the table (elaboration only)
+  // -------------------------------------------------------------------------
+  // Earlier rows whose key/mask cube intersects the cube of row `row`. Only these can take
+  // priority over it; a row disjoint from row `row` never matches together with it, so the
+  // priority select needs no term for it.
+  function [PE_ROWS-1:0] pe_prior_rows;
+    input integer row;
+    integer                j;
+    reg     [PE_KEY_W-1:0] key_r;
+    reg     [PE_KEY_W-1:0] mask_r;
+    reg     [PE_KEY_W-1:0] key_j;
+    reg     [PE_KEY_W-1:0] mask_j;
+    begin
+      pe_prior_rows = {PE_ROWS{1'b0}};
+      key_r         = PE_ROW_KEY[row*PE_KEY_W+:PE_KEY_W];
+      mask_r        = PE_ROW_MASK[row*PE_KEY_W+:PE_KEY_W];
+      for (j = 0; j < row; j = j + 1) begin
+        key_j  = PE_ROW_KEY[j*PE_KEY_W+:PE_KEY_W];
+        mask_j = PE_ROW_MASK[j*PE_KEY_W+:PE_KEY_W];
+        if (((key_r ^ key_j) & mask_r & mask_j) == {PE_KEY_W{1'b0}}) begin
+          pe_prior_rows[j] = 1'b1;
+        end
+      end
+    end
+  endfunction
+
+  // Bit `abit` of every row's action word, as a vector over rows.
+  function [PE_ROWS-1:0] pe_act_column;
+    input integer abit;
+    integer r;
+    begin
+      pe_act_column = {PE_ROWS{1'b0}};
+      for (r = 0; r < PE_ROWS; r = r + 1) begin
+        pe_act_column[r] = PE_ROW_ACT[r*PE_ACT_W+abit];
+      end
+    end
+  endfunction
+
+  // -------------------------------------------------------------------------
+  // Result cycle (s0): requester, entry and relations
+  // -------------------------------------------------------------------------
+  // A miss is DIR_I with no owner and no holders whatever the result fields carry.
+  wire [  DIR_ST_W-1:0] pe_state_s0;
+  wire [CCP_PORT_W-1:0] pe_owner_s0;
+  wire [     N_CCP-1:0] pe_sh_s0;
+  wire                  pe_req_ccp_s0;
+  wire [CCP_PORT_W-1:0] pe_req_port_s0;
+  wire [     N_CCP-1:0] pe_req_bit_s0;
+  wire [     N_CCP-1:0] pe_own_bit_s0;
+  wire                  pe_has_owner_s0;
+  wire                  pe_rel_h_s0;
+  wire                  pe_rel_w_s0;
+  wire                  pe_rel_x_s0;
+  reg  [   PROTO_W-1:0] pe_mode_s0;
+  reg  [  PE_KEY_W-1:0] pe_key_s0;
+
+  assign pe_state_s0    = rs_hit_i ? rs_state_i : DIR_I;
+  assign pe_owner_s0    = rs_hit_i ? rs_owner_i : {CCP_PORT_W{1'b0}};
+  assign pe_sh_s0       = rs_hit_i ? rs_sharers_i : {N_CCP{1'b0}};
+  // A requester with SRC_IO_B set is an I/O port: never a holder, never the owner.
+  assign pe_req_ccp_s0  = ~rs_src_i[SRC_IO_B];
+  assign pe_req_port_s0 = rs_src_i[CCP_PORT_W-1:0];
+
+  genvar port;
+  generate
+    for (port = 0; port < N_CCP; port = port + 1) begin : g_port
+      localparam [CCP_PORT_W-1:0] PORT_IDX = port;
+      assign pe_req_bit_s0[port] = pe_req_ccp_s0 & (pe_req_port_s0 == PORT_IDX);
+      assign pe_own_bit_s0[port] = (pe_owner_s0 == PORT_IDX);
+    end
+  endgenerate
+
+  assign pe_has_owner_s0 = (pe_state_s0 == DIR_EM) | (pe_state_s0 == DIR_O) |
+                           (pe_state_s0 == DIR_F);
+  assign pe_rel_h_s0 = |(pe_sh_s0 & pe_req_bit_s0);
+  assign pe_rel_w_s0 = pe_has_owner_s0 & pe_req_ccp_s0 & (pe_owner_s0 == pe_req_port_s0);
+  assign pe_rel_x_s0 = |(pe_sh_s0 & ~pe_req_bit_s0);
+
+  // HN_MODE.PROTO 3 is reserved and behaves as MESI.
+  always @* begin
+    pe_mode_s0 = PROTO_MESI;
+    if (cfg_proto_i == PROTO_MOESI || cfg_proto_i == PROTO_MESIF) begin
+      pe_mode_s0 = cfg_proto_i;
+    end
+  end
+
+  always @* begin
+    pe_key_s0                               = {PE_KEY_W{1'b0}};
+    pe_key_s0[PE_K_MODE_LSB+:PE_K_MODE_W]   = pe_mode_s0;
+    pe_key_s0[PE_K_CLASS_LSB+:PE_K_CLASS_W] = rs_class_i;
+    pe_key_s0[PE_K_STATE_LSB+:PE_K_STATE_W] = pe_state_s0;
+    pe_key_s0[PE_K_MSG_LSB+:PE_K_MSG_W]     = rs_opcode_i;
+    pe_key_s0[PE_K_H_LSB]                   = pe_rel_h_s0;
+    pe_key_s0[PE_K_W_LSB]                   = pe_rel_w_s0;
+    pe_key_s0[PE_K_X_LSB]                   = pe_rel_x_s0;
+  end
+
+  // -------------------------------------------------------------------------
+  // Rule match: every row in parallel, first match by a priority select
+  // -------------------------------------------------------------------------
+  // pe_first_s0 is one-hot or zero, so the action is an AND-OR over the rows: one reduction
+  // OR per action bit over the rows whose table bit is 1.
+  wire [ PE_ROWS-1:0] pe_match_s0;
+  wire [ PE_ROWS-1:0] pe_first_s0;
+  wire [PE_ACT_W-1:0] pe_act_s0;
+  wire                pe_any_s0;
+
+  genvar row;
+  genvar abit;
+  generate
+    for (row = 0; row < PE_ROWS; row = row + 1) begin : g_row
+      localparam [PE_KEY_W-1:0] ROW_KEY = PE_ROW_KEY[row*PE_KEY_W+:PE_KEY_W];
+      localparam [PE_KEY_W-1:0] ROW_MASK = PE_ROW_MASK[row*PE_KEY_W+:PE_KEY_W];
+      localparam [PE_ROWS-1:0] PRIOR = pe_prior_rows(row);
+      assign pe_match_s0[row] = ((pe_key_s0 ^ ROW_KEY) & ROW_MASK) == {PE_KEY_W{1'b0}};
+      assign pe_first_s0[row] = pe_match_s0[row] & ~|(pe_match_s0 & PRIOR);
+    end
+    for (abit = 0; abit < PE_ACT_W; abit = abit + 1) begin : g_act
+      localparam [PE_ROWS-1:0] COLUMN = pe_act_column(abit);
+      assign pe_act_s0[abit] = |(pe_first_s0 & COLUMN);
+    end
+  endgenerate
+
+  assign pe_any_s0 = |pe_match_s0;
+
+  // Fields of the selected row (all zero when no row matches).
+  wire                   pe_a_err_s0 = pe_act_s0[PE_A_ERR_LSB];
+  wire                   pe_a_ns_keep_s0 = pe_act_s0[PE_A_NS_KEEP_LSB];
+  wire [   DIR_ST_W-1:0] pe_a_ns_s0 = pe_act_s0[PE_A_NS_LSB+:PE_A_NS_W];
+  wire [            1:0] pe_a_own_s0 = pe_act_s0[PE_A_OWN_LSB+:PE_A_OWN_W];
+  wire [            2:0] pe_a_sh_s0 = pe_act_s0[PE_A_SH_LSB+:PE_A_SH_W];
+  wire                   pe_a_upd_s0 = pe_act_s0[PE_A_UPD_LSB];
+  wire                   pe_a_alloc_s0 = pe_act_s0[PE_A_ALLOC_LSB];
+  wire [     DSRC_W-1:0] pe_a_dsrc_s0 = pe_act_s0[PE_A_DSRC_LSB+:PE_A_DSRC_W];
+  wire [     SNPK_W-1:0] pe_a_fwd_s0 = pe_act_s0[PE_A_FWD_LSB+:PE_A_FWD_W];
+  wire [            1:0] pe_a_inv_s0 = pe_act_s0[PE_A_INV_LSB+:PE_A_INV_W];
+  wire [     RSPK_W-1:0] pe_a_rsp_s0 = pe_act_s0[PE_A_RSP_LSB+:PE_A_RSP_W];
+  wire [CCP_GRANT_W-1:0] pe_a_grant_s0 = pe_act_s0[PE_A_GRANT_LSB+:PE_A_GRANT_W];
+  wire                   pe_a_ack_s0 = pe_act_s0[PE_A_ACK_LSB];
+  wire                   pe_a_wr_s0 = pe_act_s0[PE_A_WR_LSB];
+  wire                   pe_a_drop_s0 = pe_act_s0[PE_A_DROP_LSB];
+  wire                   pe_a_wb_s0 = pe_act_s0[PE_A_WB_LSB];
+  wire                   pe_a_cmp_s0 = pe_act_s0[PE_A_CMP_LSB];
+
+  // -------------------------------------------------------------------------
+  // Holder masks and counts, in parallel with the match
+  // -------------------------------------------------------------------------
+  wire [      N_CCP-1:0] pe_oth_s0;  // holders other than the requester
+  wire [      N_CCP-1:0] pe_othf_s0;  // ... and other than the owner (forward rows)
+  wire [  CCP_ACK_W-1:0] pe_oth_cnt_s0;
+  wire [  CCP_ACK_W-1:0] pe_othf_cnt_s0;
+  wire [  CCP_ACK_W-1:0] pe_all_cnt_s0;
+
+  assign pe_oth_s0  = pe_sh_s0 & ~pe_req_bit_s0;
+  assign pe_othf_s0 = pe_oth_s0 & ~pe_own_bit_s0;
+
+  ehn_pe_popcnt #(
+    .N    (N_CCP),
+    .OUT_W(CCP_ACK_W)
+  ) u_cnt_oth (
+    .vec_i(pe_oth_s0),
+    .cnt_o(pe_oth_cnt_s0)
+  );
+
+  ehn_pe_popcnt #(
+    .N    (N_CCP),
+    .OUT_W(CCP_ACK_W)
+  ) u_cnt_othf (
+    .vec_i(pe_othf_s0),
+    .cnt_o(pe_othf_cnt_s0)
+  );
+
+  ehn_pe_popcnt #(
+    .N    (N_CCP),
+    .OUT_W(CCP_ACK_W)
+  ) u_cnt_all (
+    .vec_i(pe_sh_s0),
+    .cnt_o(pe_all_cnt_s0)
+  );
+
+  // -------------------------------------------------------------------------
+  // Outcome
+  // -------------------------------------------------------------------------
+  // Illegal rows and a key that matches no row carry an all-zero action apart from ERR, so
+  // only the uncorrectable and full-set outcomes need to gate the action fields.
+  wire pe_illegal_s0;
+  wire pe_alloc_s0;
+  wire pe_no_way_s0;
+  wire pe_err_s0;
+  wire pe_full_s0;
+  wire pe_send_s0;
+  wire pe_upd_s0;
+
+  assign pe_illegal_s0 = pe_a_err_s0 | ~pe_any_s0;
+  assign pe_alloc_s0   = ~rs_hit_i & pe_a_alloc_s0;
+  assign pe_no_way_s0  = pe_alloc_s0 & ~rs_alloc_ok_i;
+  assign pe_err_s0     = ~rs_uncorr_i & pe_illegal_s0;
+  assign pe_full_s0    = ~rs_uncorr_i & ~pe_illegal_s0 & pe_no_way_s0;
+  assign pe_send_s0    = ~rs_uncorr_i & ~pe_no_way_s0;
+  assign pe_upd_s0     = pe_send_s0 & ~pe_illegal_s0 & (rs_hit_i ? pe_a_upd_s0 : pe_a_alloc_s0);
+
+  // -------------------------------------------------------------------------
+  // Next directory entry
+  // -------------------------------------------------------------------------
+  reg [  DIR_ST_W-1:0] pe_nstate_s0;
+  reg [CCP_PORT_W-1:0] pe_nowner_s0;
+  reg [     N_CCP-1:0] pe_nsh_s0;
+
+  always @* begin
+    pe_nstate_s0 = pe_state_s0;
+    if (!pe_a_ns_keep_s0) begin
+      pe_nstate_s0 = pe_a_ns_s0;
+    end
+  end
+
+  always @* begin
+    pe_nowner_s0 = pe_owner_s0;
+    case (pe_a_own_s0)
+      PE_OWN_REQ:  pe_nowner_s0 = pe_req_port_s0;
+      PE_OWN_NONE: pe_nowner_s0 = {CCP_PORT_W{1'b0}};
+      default:     pe_nowner_s0 = pe_owner_s0;
+    endcase
+  end
+
+  always @* begin
+    pe_nsh_s0 = pe_sh_s0;
+    case (pe_a_sh_s0)
+      PE_SH_ADD:  pe_nsh_s0 = pe_sh_s0 | pe_req_bit_s0;
+      PE_SH_DEL:  pe_nsh_s0 = pe_sh_s0 & ~pe_req_bit_s0;
+      PE_SH_ONLY: pe_nsh_s0 = pe_req_bit_s0;
+      PE_SH_CLR:  pe_nsh_s0 = {N_CCP{1'b0}};
+      default:    pe_nsh_s0 = pe_sh_s0;
+    endcase
+  end
+
+  // -------------------------------------------------------------------------
+  // Action fields
+  // -------------------------------------------------------------------------
+  reg [      N_CCP-1:0] pe_inv_sel_s0;
+  reg [  CCP_ACK_W-1:0] pe_inv_cnt_s0;
+  reg [      N_CCP-1:0] pe_inv_mask_s0;
+  reg [  CCP_ACK_W-1:0] pe_ack_cnt_s0;
+  reg [     DSRC_W-1:0] pe_dsrc_s0;
+  reg [     RSPK_W-1:0] pe_rsp_s0;
+  reg [CCP_GRANT_W-1:0] pe_grant_s0;
+  reg [     SNPK_W-1:0] pe_fwd_s0;
+  reg [ CCP_PORT_W-1:0] pe_fwd_port_s0;
+  reg                   pe_mem_rd_s0;
+  reg                   pe_mem_wr_s0;
+  reg                   pe_wd_drop_s0;
+  reg                   pe_snp_wb_s0;
+  reg                   pe_cmp_s0;
+
+  // Inv targets: the row picks one of the masks computed in parallel with the match.
+  always @* begin
+    pe_inv_sel_s0 = {N_CCP{1'b0}};
+    pe_inv_cnt_s0 = {CCP_ACK_W{1'b0}};
+    case (pe_a_inv_s0)
+      PE_INV_OTHERS: begin
+        pe_inv_sel_s0 = pe_oth_s0;
+        pe_inv_cnt_s0 = pe_oth_cnt_s0;
+      end
+      PE_INV_OTHERS_FWD: begin
+        pe_inv_sel_s0 = pe_othf_s0;
+        pe_inv_cnt_s0 = pe_othf_cnt_s0;
+      end
+      PE_INV_ALL: begin
+        pe_inv_sel_s0 = pe_sh_s0;
+        pe_inv_cnt_s0 = pe_all_cnt_s0;
+      end
+      default: begin
+        pe_inv_sel_s0 = {N_CCP{1'b0}};
+        pe_inv_cnt_s0 = {CCP_ACK_W{1'b0}};
+      end
+    endcase
+  end
+
+  always @* begin
+    pe_inv_mask_s0 = {N_CCP{1'b0}};
+    pe_ack_cnt_s0  = {CCP_ACK_W{1'b0}};
+    if (pe_send_s0) begin
+      pe_inv_mask_s0 = pe_inv_sel_s0;
+      // DATA and GRANT carry the count; COMP and ATOMIC rows have ACK clear (the home collects).
+      if (pe_a_ack_s0) begin
+        pe_ack_cnt_s0 = pe_inv_cnt_s0;
+      end
+    end
+  end
+
+  always @* begin
+    pe_dsrc_s0   = DSRC_NONE;
+    pe_rsp_s0    = RSPK_NONE;
+    pe_grant_s0  = {CCP_GRANT_W{1'b0}};
+    pe_mem_rd_s0 = 1'b0;
+    pe_cmp_s0    = 1'b0;
+    if (pe_send_s0) begin
+      pe_dsrc_s0   = pe_a_dsrc_s0;
+      pe_rsp_s0    = pe_a_rsp_s0;
+      pe_grant_s0  = pe_a_grant_s0;
+      pe_mem_rd_s0 = (pe_a_dsrc_s0 == DSRC_MEM) & ~rs_spec_rd_i;
+      pe_cmp_s0    = pe_a_cmp_s0;
+    end
+  end
+
+  always @* begin
+    pe_fwd_s0      = SNPK_NONE;
+    pe_fwd_port_s0 = {CCP_PORT_W{1'b0}};
+    pe_snp_wb_s0   = 1'b0;
+    if (pe_send_s0) begin
+      pe_fwd_s0    = pe_a_fwd_s0;
+      pe_snp_wb_s0 = pe_a_wb_s0;
+      if (pe_a_fwd_s0 != SNPK_NONE) begin
+        pe_fwd_port_s0 = pe_owner_s0;
+      end
+    end
+  end
+
+  // A request that carries data and is not served (illegal, or its lookup uncorrectable)
+  // still releases its write-data slot, or the port would lose the slot for good.
+  wire pe_has_data_s0;
+
+  assign pe_has_data_s0 = (rs_opcode_i == REQ_PUTM) | (rs_opcode_i == REQ_PUTO) |
+                          (rs_opcode_i == REQ_PUTV) | (rs_opcode_i == REQ_ATOMIC);
+
+  always @* begin
+    pe_mem_wr_s0  = 1'b0;
+    pe_wd_drop_s0 = 1'b0;
+    if (pe_send_s0) begin
+      pe_mem_wr_s0  = pe_a_wr_s0;
+      pe_wd_drop_s0 = pe_a_drop_s0;
+    end
+    if ((rs_uncorr_i | pe_err_s0) & pe_has_data_s0) begin
+      pe_wd_drop_s0 = 1'b1;
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // Registers
+  // -------------------------------------------------------------------------
+  // Pulses: reset, zero in cycles without a result.
+  reg pe_up_valid_q;
+  reg pe_act_valid_q;
+  reg pe_act_err_q;
+  reg pe_act_uncorr_q;
+  reg pe_act_sf_full_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pe_up_valid_q    <= 1'b0;
+      pe_act_valid_q   <= 1'b0;
+      pe_act_err_q     <= 1'b0;
+      pe_act_uncorr_q  <= 1'b0;
+      pe_act_sf_full_q <= 1'b0;
+    end else begin
+      pe_up_valid_q    <= rs_valid_i & pe_upd_s0;
+      pe_act_valid_q   <= rs_valid_i;
+      pe_act_err_q     <= rs_valid_i & pe_err_s0;
+      pe_act_uncorr_q  <= rs_valid_i & rs_uncorr_i;
+      pe_act_sf_full_q <= rs_valid_i & pe_full_s0;
+    end
+  end
+
+  // Payload: loaded with each result, no reset.
+  reg [      WAY_W-1:0] pe_up_way_q;
+  reg [   DIR_ST_W-1:0] pe_up_state_q;
+  reg [ CCP_PORT_W-1:0] pe_up_owner_q;
+  reg [      N_CCP-1:0] pe_up_sharers_q;
+  reg [      TRK_W-1:0] pe_act_trk_q;
+  reg [      SRC_W-1:0] pe_act_src_q;
+  reg [  CCP_TXN_W-1:0] pe_act_txnid_q;
+  reg [     DSRC_W-1:0] pe_act_data_src_q;
+  reg                   pe_act_spec_rd_q;
+  reg                   pe_act_mem_rd_q;
+  reg                   pe_act_mem_wr_q;
+  reg                   pe_act_wd_drop_q;
+  reg [     RSPK_W-1:0] pe_act_rsp_q;
+  reg [CCP_GRANT_W-1:0] pe_act_grant_q;
+  reg [  CCP_ACK_W-1:0] pe_act_ack_cnt_q;
+  reg                   pe_act_expect_comp_q;
+  reg [     SNPK_W-1:0] pe_act_fwd_q;
+  reg [ CCP_PORT_W-1:0] pe_act_fwd_port_q;
+  reg [      N_CCP-1:0] pe_act_inv_mask_q;
+  reg                   pe_act_snp_wb_q;
+
+  always @(posedge clk) begin
+    if (rs_valid_i) begin
+      pe_up_way_q          <= rs_way_i;
+      pe_up_state_q        <= pe_nstate_s0;
+      pe_up_owner_q        <= pe_nowner_s0;
+      pe_up_sharers_q      <= pe_nsh_s0;
+      pe_act_trk_q         <= rs_trk_i;
+      pe_act_src_q         <= rs_src_i;
+      pe_act_txnid_q       <= rs_txnid_i;
+      pe_act_data_src_q    <= pe_dsrc_s0;
+      pe_act_spec_rd_q     <= rs_spec_rd_i;
+      pe_act_mem_rd_q      <= pe_mem_rd_s0;
+      pe_act_mem_wr_q      <= pe_mem_wr_s0;
+      pe_act_wd_drop_q     <= pe_wd_drop_s0;
+      pe_act_rsp_q         <= pe_rsp_s0;
+      pe_act_grant_q       <= pe_grant_s0;
+      pe_act_ack_cnt_q     <= pe_ack_cnt_s0;
+      pe_act_expect_comp_q <= pe_cmp_s0;
+      pe_act_fwd_q         <= pe_fwd_s0;
+      pe_act_fwd_port_q    <= pe_fwd_port_s0;
+      pe_act_inv_mask_q    <= pe_inv_mask_s0;
+      pe_act_snp_wb_q      <= pe_snp_wb_s0;
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // Outputs
+  // -------------------------------------------------------------------------
+  assign up_valid_o        = pe_up_valid_q;
+  assign up_way_o          = pe_up_way_q;
+  assign up_state_o        = pe_up_state_q;
+  assign up_owner_o        = pe_up_owner_q;
+  assign up_sharers_o      = pe_up_sharers_q;
+  assign act_valid_o       = pe_act_valid_q;
+  assign act_trk_o         = pe_act_trk_q;
+  assign act_src_o         = pe_act_src_q;
+  assign act_txnid_o       = pe_act_txnid_q;
+  assign act_data_src_o    = pe_act_data_src_q;
+  assign act_spec_rd_o     = pe_act_spec_rd_q;
+  assign act_mem_rd_o      = pe_act_mem_rd_q;
+  assign act_mem_wr_o      = pe_act_mem_wr_q;
+  assign act_wd_drop_o     = pe_act_wd_drop_q;
+  assign act_rsp_o         = pe_act_rsp_q;
+  assign act_grant_o       = pe_act_grant_q;
+  assign act_ack_cnt_o     = pe_act_ack_cnt_q;
+  assign act_expect_comp_o = pe_act_expect_comp_q;
+  assign act_fwd_o         = pe_act_fwd_q;
+  assign act_fwd_port_o    = pe_act_fwd_port_q;
+  assign act_inv_mask_o    = pe_act_inv_mask_q;
+  assign act_snp_wb_o      = pe_act_snp_wb_q;
+  assign act_err_o         = pe_act_err_q;
+  assign act_uncorr_o      = pe_act_uncorr_q;
+  assign act_sf_full_o     = pe_act_sf_full_q;
+
+endmodule

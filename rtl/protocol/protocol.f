@@ -1,0 +1,3 @@
++incdir+rtl/protocol
+rtl/protocol/ehn_pe_popcnt.v
+rtl/protocol/ehn_pe.v
