@@ -1,0 +1,5 @@
+rtl/memif/ehn_memif_wbb.v
+rtl/memif/ehn_memif_rdq.v
+rtl/memif/ehn_memif_wch.v
+rtl/memif/ehn_memif_rret.v
+rtl/memif/ehn_memif.v

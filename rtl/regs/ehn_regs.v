@@ -1,0 +1,230 @@
+// ehn_regs: register block, APB4 slave on apb_pclk with the register file on clk.
+// Each APB access is captured in the APB domain (ehn_regs_apb), crosses to the core domain
+// through ehn_cdc_hs as {write, addr, wdata, strb}, is executed by the core-side register
+// file (ehn_regs_core), and its response {err, rdata} crosses back through a second
+// ehn_cdc_hs; PREADY rises once the response is back. These two crossings are the only
+// signals between the domains; everything the core sees (cfg_*, irq_fault_o, fault_n_o) is
+// a core-domain register. Register map: doc/registers.rst, rtl/include/ehn_regmap.vh.
+// Latency: three APB cycles, three core cycles and the two crossings (two to three edges of
+// the receiving clock each): 7 APB cycles at 100/500 MHz (doc/units/register_block.rst).
+// Handshakes: APB4; one access at a time.
+
+module ehn_regs (
+  apb_pclk,
+  apb_rst_n,
+  apb_psel_i,
+  apb_penable_i,
+  apb_pwrite_i,
+  apb_paddr_i,
+  apb_pwdata_i,
+  apb_pstrb_i,
+  apb_pprot_i,
+  apb_prdata_o,
+  apb_pready_o,
+  apb_pslverr_o,
+  clk,
+  rst_n,
+  cfg_en_o,
+  cfg_proto_o,
+  cfg_port_class_o,
+  cfg_port_weight_o,
+  cfg_tmo_snp_o,
+  cfg_tmo_req_o,
+  cfg_tmo_mem_o,
+  cfg_flt_en_o,
+  sts_idle_i,
+  flt_event_i,
+  irq_fault_o,
+  fault_n_o
+);
+
+  parameter N_CCP = 8;  // coherent ports, 1 to 16
+  parameter N_IOP = 4;  // I/O ports, 1 to 8
+  parameter N_MEM = 2;  // memory ports, 1, 2 or 4
+  parameter TRK_DEPTH = 128;  // tracker entries
+  parameter SF_SETS = 2048;  // snoop-filter sets
+  parameter SF_WAYS = 16;  // snoop-filter ways
+  parameter IOP_DATA_W = 128;  // I/O port data width, 64 or 128
+  parameter PA_W = 40;  // physical address width, 32 to 52
+  parameter [N_CCP-1:0] CCP_RC_MASK = {N_CCP{1'b0}};  // reset CLASS of each port
+
+  // The shared includes declare every project constant; a module uses a few of them.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "ehn_defs.vh"
+  `include "ehn_regmap.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam STRB_W = REG_DATA_W / 8;
+  localparam REQ_W = 1 + REG_ADDR_W + REG_DATA_W + STRB_W;  // {write, addr, wdata, strb}
+  localparam RSP_W = 1 + REG_DATA_W;  // {err, rdata}
+
+  // APB clock and reset (reset released synchronously to apb_pclk)
+  input wire apb_pclk;
+  input wire apb_rst_n;
+  // APB4 slave
+  input wire apb_psel_i;
+  input wire apb_penable_i;
+  input wire apb_pwrite_i;
+  input wire [REG_ADDR_W-1:0] apb_paddr_i;
+  input wire [REG_DATA_W-1:0] apb_pwdata_i;
+  input wire [STRB_W-1:0] apb_pstrb_i;
+  input wire [2:0] apb_pprot_i;
+  output wire [REG_DATA_W-1:0] apb_prdata_o;
+  output wire apb_pready_o;
+  output wire apb_pslverr_o;
+  // Core clock and reset
+  input wire clk;
+  input wire rst_n;
+  // Configuration (core domain, registered)
+  output wire cfg_en_o;
+  output wire [PROTO_W-1:0] cfg_proto_o;
+  output wire [N_CCP-1:0] cfg_port_class_o;
+  output wire [N_CCP*PORT_WEIGHT_W-1:0] cfg_port_weight_o;
+  output wire [REG_DATA_W-1:0] cfg_tmo_snp_o;
+  output wire [REG_DATA_W-1:0] cfg_tmo_req_o;
+  output wire [REG_DATA_W-1:0] cfg_tmo_mem_o;
+  output wire [FLT_N-1:0] cfg_flt_en_o;
+  // Status and fault events (core domain)
+  input wire sts_idle_i;
+  input wire [FLT_N-1:0] flt_event_i;
+  output wire irq_fault_o;
+  output wire fault_n_o;
+
+  // -------------------------------------------------------------------------
+  // Parameter checks
+  // -------------------------------------------------------------------------
+  generate
+    if (N_CCP < 1 || N_CCP > 16) begin : g_bad_n_ccp
+      $error("ehn_regs: N_CCP must be 1 to 16");
+    end
+    if (N_IOP < 1 || N_IOP > 8) begin : g_bad_n_iop
+      $error("ehn_regs: N_IOP must be 1 to 8");
+    end
+    if (N_MEM != 1 && N_MEM != 2 && N_MEM != 4) begin : g_bad_n_mem
+      $error("ehn_regs: N_MEM must be 1, 2 or 4");
+    end
+    if (TRK_DEPTH < 8 || TRK_DEPTH > 128 || (1 << $clog2(TRK_DEPTH)) != TRK_DEPTH) begin : g_bad_trk
+      $error("ehn_regs: TRK_DEPTH must be a power of 2 from 8 to 128");
+    end
+    if (SF_SETS < 16 || SF_SETS > 4096 || (1 << $clog2(SF_SETS)) != SF_SETS) begin : g_bad_sets
+      $error("ehn_regs: SF_SETS must be a power of 2 from 16 to 4096");
+    end
+    if (SF_WAYS < 2 || SF_WAYS > 16 || (1 << $clog2(SF_WAYS)) != SF_WAYS) begin : g_bad_ways
+      $error("ehn_regs: SF_WAYS must be a power of 2 from 2 to 16");
+    end
+    if (IOP_DATA_W != 64 && IOP_DATA_W != 128) begin : g_bad_iop_w
+      $error("ehn_regs: IOP_DATA_W must be 64 or 128");
+    end
+    if (PA_W < 32 || PA_W > 52) begin : g_bad_pa_w
+      $error("ehn_regs: PA_W must be 32 to 52");
+    end
+  endgenerate
+
+  // -------------------------------------------------------------------------
+  // APB side
+  // -------------------------------------------------------------------------
+  wire             rg_apb_req_valid;
+  wire             rg_apb_req_ready;
+  wire [REQ_W-1:0] rg_apb_req_data;
+  wire             rg_apb_rsp_valid;
+  wire             rg_apb_rsp_ready;
+  wire [RSP_W-1:0] rg_apb_rsp_data;
+
+  ehn_regs_apb u_apb (
+    .apb_pclk     (apb_pclk),
+    .apb_rst_n    (apb_rst_n),
+    .apb_psel_i   (apb_psel_i),
+    .apb_penable_i(apb_penable_i),
+    .apb_pwrite_i (apb_pwrite_i),
+    .apb_paddr_i  (apb_paddr_i),
+    .apb_pwdata_i (apb_pwdata_i),
+    .apb_pstrb_i  (apb_pstrb_i),
+    .apb_pprot_i  (apb_pprot_i),
+    .apb_prdata_o (apb_prdata_o),
+    .apb_pready_o (apb_pready_o),
+    .apb_pslverr_o(apb_pslverr_o),
+    .req_valid_o  (rg_apb_req_valid),
+    .req_ready_i  (rg_apb_req_ready),
+    .req_data_o   (rg_apb_req_data),
+    .rsp_valid_i  (rg_apb_rsp_valid),
+    .rsp_ready_o  (rg_apb_rsp_ready),
+    .rsp_data_i   (rg_apb_rsp_data)
+  );
+
+  // -------------------------------------------------------------------------
+  // Crossings: request APB to core, response core to APB
+  // -------------------------------------------------------------------------
+  wire             rg_core_req_valid;
+  wire             rg_core_req_ready;
+  wire [REQ_W-1:0] rg_core_req_data;
+  wire             rg_core_rsp_valid;
+  wire             rg_core_rsp_ready;
+  wire [RSP_W-1:0] rg_core_rsp_data;
+
+  ehn_cdc_hs #(
+    .WIDTH(REQ_W)
+  ) u_req_cdc (
+    .src_clk    (apb_pclk),
+    .src_rst_n  (apb_rst_n),
+    .src_valid_i(rg_apb_req_valid),
+    .src_ready_o(rg_apb_req_ready),
+    .src_data_i (rg_apb_req_data),
+    .dst_clk    (clk),
+    .dst_rst_n  (rst_n),
+    .dst_valid_o(rg_core_req_valid),
+    .dst_ready_i(rg_core_req_ready),
+    .dst_data_o (rg_core_req_data)
+  );
+
+  ehn_cdc_hs #(
+    .WIDTH(RSP_W)
+  ) u_rsp_cdc (
+    .src_clk    (clk),
+    .src_rst_n  (rst_n),
+    .src_valid_i(rg_core_rsp_valid),
+    .src_ready_o(rg_core_rsp_ready),
+    .src_data_i (rg_core_rsp_data),
+    .dst_clk    (apb_pclk),
+    .dst_rst_n  (apb_rst_n),
+    .dst_valid_o(rg_apb_rsp_valid),
+    .dst_ready_i(rg_apb_rsp_ready),
+    .dst_data_o (rg_apb_rsp_data)
+  );
+
+  // -------------------------------------------------------------------------
+  // Core-side register file
+  // -------------------------------------------------------------------------
+  ehn_regs_core #(
+    .N_CCP      (N_CCP),
+    .N_IOP      (N_IOP),
+    .N_MEM      (N_MEM),
+    .TRK_DEPTH  (TRK_DEPTH),
+    .SF_SETS    (SF_SETS),
+    .SF_WAYS    (SF_WAYS),
+    .IOP_DATA_W (IOP_DATA_W),
+    .PA_W       (PA_W),
+    .CCP_RC_MASK(CCP_RC_MASK)
+  ) u_core (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .req_valid_i      (rg_core_req_valid),
+    .req_ready_o      (rg_core_req_ready),
+    .req_data_i       (rg_core_req_data),
+    .rsp_valid_o      (rg_core_rsp_valid),
+    .rsp_ready_i      (rg_core_rsp_ready),
+    .rsp_data_o       (rg_core_rsp_data),
+    .cfg_en_o         (cfg_en_o),
+    .cfg_proto_o      (cfg_proto_o),
+    .cfg_port_class_o (cfg_port_class_o),
+    .cfg_port_weight_o(cfg_port_weight_o),
+    .cfg_tmo_snp_o    (cfg_tmo_snp_o),
+    .cfg_tmo_req_o    (cfg_tmo_req_o),
+    .cfg_tmo_mem_o    (cfg_tmo_mem_o),
+    .cfg_flt_en_o     (cfg_flt_en_o),
+    .sts_idle_i       (sts_idle_i),
+    .flt_event_i      (flt_event_i),
+    .irq_fault_o      (irq_fault_o),
+    .fault_n_o        (fault_n_o)
+  );
+
+endmodule

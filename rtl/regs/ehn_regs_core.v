@@ -1,0 +1,462 @@
+// ehn_regs_core: register file of the register block (core clock domain).
+// An access arrives on req_* (from the request crossing): cycle 1 captures it, cycle 2
+// decodes it, applies a write (PSTRB per byte) and registers the read data and the error
+// flag, cycle 3 onward offers the response on rsp_* (to the response crossing) until taken.
+// Error (nothing changes): an address not in the map, a register not built, HN_PORTCFGn with
+// n >= N_CCP, or a write to a read-only register.
+// HN_FLT_STATUS bit k is set by flt_event_i[k] while HN_FLT_EN[k] is set and cleared by
+// writing 1 (an event in the clearing cycle wins). irq_fault_o and fault_n_o are registered
+// one cycle after the status. cfg_* are the configuration registers themselves.
+// Handshakes: valid/ready on req_* and rsp_*; one access at a time.
+
+module ehn_regs_core (
+  clk,
+  rst_n,
+  req_valid_i,
+  req_ready_o,
+  req_data_i,
+  rsp_valid_o,
+  rsp_ready_i,
+  rsp_data_o,
+  cfg_en_o,
+  cfg_proto_o,
+  cfg_port_class_o,
+  cfg_port_weight_o,
+  cfg_tmo_snp_o,
+  cfg_tmo_req_o,
+  cfg_tmo_mem_o,
+  cfg_flt_en_o,
+  sts_idle_i,
+  flt_event_i,
+  irq_fault_o,
+  fault_n_o
+);
+
+  parameter N_CCP = 8;  // coherent ports
+  parameter N_IOP = 4;  // I/O ports
+  parameter N_MEM = 2;  // memory ports
+  parameter TRK_DEPTH = 128;  // tracker entries
+  parameter SF_SETS = 2048;  // snoop-filter sets
+  parameter SF_WAYS = 16;  // snoop-filter ways
+  parameter IOP_DATA_W = 128;  // I/O port data width
+  parameter PA_W = 40;  // physical address width
+  parameter [N_CCP-1:0] CCP_RC_MASK = {N_CCP{1'b0}};  // reset CLASS of each port
+
+  // The shared includes declare every project constant; a module uses a few of them.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "ehn_defs.vh"
+  `include "ehn_regmap.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam STRB_W = REG_DATA_W / 8;
+  localparam REQ_W = 1 + REG_ADDR_W + REG_DATA_W + STRB_W;  // {write, addr, wdata, strb}
+  localparam RSP_W = 1 + REG_DATA_W;  // {err, rdata}
+  localparam NIDX_W = 4;  // HN_PORTCFGn index, n < 16
+  localparam integer N_CCP_I = N_CCP;
+  localparam [NIDX_W:0] N_CCP_C = N_CCP_I[NIDX_W:0];
+
+  // Read-only identification values from the parameters
+  localparam integer INFO0_INT = N_CCP + (N_IOP << 8) + (N_MEM << 16) + ($clog2(TRK_DEPTH) << 24);
+  localparam integer INFO1_INT = $clog2(
+      SF_SETS
+  ) + (SF_WAYS << 8) + ((IOP_DATA_W / 8) << 16) + (PA_W << 24);
+  localparam [REG_DATA_W-1:0] HN_CFG_INFO0_VALUE = INFO0_INT[REG_DATA_W-1:0];
+  localparam [REG_DATA_W-1:0] HN_CFG_INFO1_VALUE = INFO1_INT[REG_DATA_W-1:0];
+  // HN_FLT_FATAL reset: SF_UNCORR and DIR_STATE (0x208, doc/registers.rst)
+  localparam integer FATAL_RST_INT = (1 << FLT_SF_UNCORR) + (1 << FLT_DIR_STATE);
+  localparam [FLT_N-1:0] FLT_FATAL_RST = FATAL_RST_INT[FLT_N-1:0];
+  // HN_PORTCFGn window: 0x100 to 0x13C, PADDR[11:6] = 6'b000100
+  localparam [REG_ADDR_W-7:0] PORTCFG_WIN = HN_PORTCFG0[REG_ADDR_W-1:6];
+
+  // Access states
+  localparam CR_ST_W = 2;
+  localparam [CR_ST_W-1:0] CR_IDLE = 2'd0;  // ready for a request
+  localparam [CR_ST_W-1:0] CR_EXEC = 2'd1;  // decode, write, read data
+  localparam [CR_ST_W-1:0] CR_RSP = 2'd2;  // response offered to the response crossing
+
+  // Core clock and reset
+  input wire clk;
+  input wire rst_n;
+  // Request from the APB domain
+  input wire req_valid_i;
+  output wire req_ready_o;
+  input wire [REQ_W-1:0] req_data_i;
+  // Response to the APB domain
+  output wire rsp_valid_o;
+  input wire rsp_ready_i;
+  output wire [RSP_W-1:0] rsp_data_o;
+  // Configuration outputs (registers)
+  output wire cfg_en_o;
+  output wire [PROTO_W-1:0] cfg_proto_o;
+  output wire [N_CCP-1:0] cfg_port_class_o;
+  output wire [N_CCP*PORT_WEIGHT_W-1:0] cfg_port_weight_o;
+  output wire [REG_DATA_W-1:0] cfg_tmo_snp_o;
+  output wire [REG_DATA_W-1:0] cfg_tmo_req_o;
+  output wire [REG_DATA_W-1:0] cfg_tmo_mem_o;
+  output wire [FLT_N-1:0] cfg_flt_en_o;
+  // Status and fault events
+  input wire sts_idle_i;
+  input wire [FLT_N-1:0] flt_event_i;
+  output wire irq_fault_o;
+  output wire fault_n_o;
+
+  // -------------------------------------------------------------------------
+  // Access sequencing
+  // -------------------------------------------------------------------------
+  reg  [CR_ST_W-1:0] cr_state_q;
+  reg  [CR_ST_W-1:0] cr_state_d;
+  reg  [  REQ_W-1:0] cr_req_q;
+  reg  [  RSP_W-1:0] cr_rsp_q;
+  wire               cr_req_take;
+  wire               cr_exec;
+
+  assign req_ready_o = (cr_state_q == CR_IDLE);
+  assign cr_req_take = req_valid_i && req_ready_o;
+  assign cr_exec     = (cr_state_q == CR_EXEC);
+  assign rsp_valid_o = (cr_state_q == CR_RSP);
+  assign rsp_data_o  = cr_rsp_q;
+
+  always @* begin
+    cr_state_d = cr_state_q;
+    case (cr_state_q)
+      CR_IDLE: begin
+        if (req_valid_i) begin
+          cr_state_d = CR_EXEC;
+        end
+      end
+      CR_EXEC: begin
+        cr_state_d = CR_RSP;
+      end
+      default: begin
+        // CR_RSP
+        if (rsp_ready_i) begin
+          cr_state_d = CR_IDLE;
+        end
+      end
+    endcase
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cr_state_q <= CR_IDLE;
+    end else begin
+      cr_state_q <= cr_state_d;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (cr_req_take) begin
+      cr_req_q <= req_data_i;
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // Decode of the captured access
+  // -------------------------------------------------------------------------
+  wire                  rq_write;
+  wire [REG_ADDR_W-1:0] rq_addr;
+  wire [REG_DATA_W-1:0] rq_wdata;
+  wire [    STRB_W-1:0] rq_strb;
+  wire [REG_DATA_W-1:0] rq_bmask;  // PSTRB expanded to bits
+  wire [    NIDX_W-1:0] rq_port;  // HN_PORTCFGn index
+  wire                  a_id;
+  wire                  a_info0;
+  wire                  a_info1;
+  wire                  a_ctrl;
+  wire                  a_mode;
+  wire                  a_status;
+  wire                  a_tmo_snp;
+  wire                  a_tmo_req;
+  wire                  a_tmo_mem;
+  wire                  a_flt_en;
+  wire                  a_flt_status;
+  wire                  a_flt_fatal;
+  wire                  a_portcfg;
+  wire                  a_known;
+  wire                  a_ro;
+  wire                  rq_err;
+  wire                  rq_we;
+
+  assign {rq_write, rq_addr, rq_wdata, rq_strb} = cr_req_q;
+  assign rq_bmask = {{8{rq_strb[3]}}, {8{rq_strb[2]}}, {8{rq_strb[1]}}, {8{rq_strb[0]}}};
+  assign rq_port = rq_addr[NIDX_W+1:2];
+
+  assign a_id = (rq_addr == HN_ID);
+  assign a_info0 = (rq_addr == HN_CFG_INFO0);
+  assign a_info1 = (rq_addr == HN_CFG_INFO1);
+  assign a_ctrl = (rq_addr == HN_CTRL);
+  assign a_mode = (rq_addr == HN_MODE);
+  assign a_status = (rq_addr == HN_STATUS);
+  assign a_tmo_snp = (rq_addr == HN_TMO_SNP);
+  assign a_tmo_req = (rq_addr == HN_TMO_REQ);
+  assign a_tmo_mem = (rq_addr == HN_TMO_MEM);
+  assign a_flt_en = (rq_addr == HN_FLT_EN);
+  assign a_flt_status = (rq_addr == HN_FLT_STATUS);
+  assign a_flt_fatal = (rq_addr == HN_FLT_FATAL);
+  assign a_portcfg    = (rq_addr[REG_ADDR_W-1:6] == PORTCFG_WIN) && (rq_addr[1:0] == 2'b00) &&
+                        ({1'b0, rq_port} < N_CCP_C);
+  // HN_FLT_LOG0..2, HN_FLT_OVF, HN_ERRINJ and HN_ISO are not built: they are left out of the
+  // decode on purpose, so an access to them completes with PSLVERR.
+  assign a_known = a_id | a_info0 | a_info1 | a_ctrl | a_mode | a_status | a_tmo_snp |
+                   a_tmo_req | a_tmo_mem | a_flt_en | a_flt_status | a_flt_fatal | a_portcfg;
+  assign a_ro = a_id | a_info0 | a_info1 | a_status;
+  assign rq_err = !a_known || (rq_write && a_ro);
+  assign rq_we = cr_exec && rq_write && !rq_err;
+
+  // -------------------------------------------------------------------------
+  // Registers
+  // -------------------------------------------------------------------------
+  reg                   ctrl_en_q;
+  reg                   ctrl_en_d;
+  reg  [   PROTO_W-1:0] mode_proto_q;
+  reg  [   PROTO_W-1:0] mode_proto_d;
+  reg  [REG_DATA_W-1:0] tmo_snp_q;
+  reg  [REG_DATA_W-1:0] tmo_snp_d;
+  reg  [REG_DATA_W-1:0] tmo_req_q;
+  reg  [REG_DATA_W-1:0] tmo_req_d;
+  reg  [REG_DATA_W-1:0] tmo_mem_q;
+  reg  [REG_DATA_W-1:0] tmo_mem_d;
+  reg  [     FLT_N-1:0] flt_en_q;
+  reg  [     FLT_N-1:0] flt_en_d;
+  reg  [     FLT_N-1:0] flt_fatal_q;
+  reg  [     FLT_N-1:0] flt_fatal_d;
+  reg  [     FLT_N-1:0] flt_status_q;
+  reg  [     FLT_N-1:0] flt_status_d;
+  reg  [REG_DATA_W-1:0] view_ctrl;
+  reg  [REG_DATA_W-1:0] view_mode;
+  reg  [REG_DATA_W-1:0] view_flt_en;
+  reg  [REG_DATA_W-1:0] view_flt_status;
+  reg  [REG_DATA_W-1:0] view_flt_fatal;
+  wire [     FLT_N-1:0] flt_clr_bits;
+
+  // 32-bit views of the narrow registers (unused bits read as zero)
+  always @* begin
+    view_ctrl                             = {REG_DATA_W{1'b0}};
+    view_mode                             = {REG_DATA_W{1'b0}};
+    view_flt_en                           = {REG_DATA_W{1'b0}};
+    view_flt_status                       = {REG_DATA_W{1'b0}};
+    view_flt_fatal                        = {REG_DATA_W{1'b0}};
+    view_ctrl[HN_CTRL_EN_B]               = ctrl_en_q;
+    view_mode[HN_MODE_PROTO_LSB+:PROTO_W] = mode_proto_q;
+    view_flt_en[FLT_N-1:0]                = flt_en_q;
+    view_flt_status[FLT_N-1:0]            = flt_status_q;
+    view_flt_fatal[FLT_N-1:0]             = flt_fatal_q;
+  end
+
+  // Byte-masked writes go field by field: bits outside a field are never stored.
+
+  always @* begin
+    ctrl_en_d = ctrl_en_q;
+    if (rq_we && a_ctrl) begin
+      ctrl_en_d = rq_bmask[HN_CTRL_EN_B] ? rq_wdata[HN_CTRL_EN_B] : ctrl_en_q;
+    end
+  end
+
+  always @* begin
+    mode_proto_d = mode_proto_q;
+    if (rq_we && a_mode) begin
+      mode_proto_d = (mode_proto_q & ~rq_bmask[HN_MODE_PROTO_LSB +: PROTO_W]) |
+                     (rq_wdata[HN_MODE_PROTO_LSB +: PROTO_W] &
+                      rq_bmask[HN_MODE_PROTO_LSB +: PROTO_W]);
+    end
+  end
+
+  always @* begin
+    tmo_snp_d = tmo_snp_q;
+    tmo_req_d = tmo_req_q;
+    tmo_mem_d = tmo_mem_q;
+    if (rq_we && a_tmo_snp) begin
+      tmo_snp_d = (tmo_snp_q & ~rq_bmask) | (rq_wdata & rq_bmask);
+    end
+    if (rq_we && a_tmo_req) begin
+      tmo_req_d = (tmo_req_q & ~rq_bmask) | (rq_wdata & rq_bmask);
+    end
+    if (rq_we && a_tmo_mem) begin
+      tmo_mem_d = (tmo_mem_q & ~rq_bmask) | (rq_wdata & rq_bmask);
+    end
+  end
+
+  always @* begin
+    flt_en_d    = flt_en_q;
+    flt_fatal_d = flt_fatal_q;
+    if (rq_we && a_flt_en) begin
+      flt_en_d = (flt_en_q & ~rq_bmask[FLT_N-1:0]) | (rq_wdata[FLT_N-1:0] & rq_bmask[FLT_N-1:0]);
+    end
+    if (rq_we && a_flt_fatal) begin
+      flt_fatal_d = (flt_fatal_q & ~rq_bmask[FLT_N-1:0]) |
+                    (rq_wdata[FLT_N-1:0] & rq_bmask[FLT_N-1:0]);
+    end
+  end
+
+  // Sticky status: an enabled event sets its bit; writing 1 clears it; set wins.
+  assign flt_clr_bits = (rq_we && a_flt_status) ? (rq_wdata[FLT_N-1:0] & rq_bmask[FLT_N-1:0])
+                                                : {FLT_N{1'b0}};
+
+  always @* begin
+    flt_status_d = (flt_status_q & ~flt_clr_bits) | (flt_event_i & flt_en_q);
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctrl_en_q    <= 1'b0;
+      mode_proto_q <= PROTO_MESI;
+      tmo_snp_q    <= HN_TMO_SNP_RST;
+      tmo_req_q    <= HN_TMO_REQ_RST;
+      tmo_mem_q    <= HN_TMO_MEM_RST;
+      flt_en_q     <= {FLT_N{1'b0}};
+      flt_fatal_q  <= FLT_FATAL_RST;
+      flt_status_q <= {FLT_N{1'b0}};
+    end else begin
+      ctrl_en_q    <= ctrl_en_d;
+      mode_proto_q <= mode_proto_d;
+      tmo_snp_q    <= tmo_snp_d;
+      tmo_req_q    <= tmo_req_d;
+      tmo_mem_q    <= tmo_mem_d;
+      flt_en_q     <= flt_en_d;
+      flt_fatal_q  <= flt_fatal_d;
+      flt_status_q <= flt_status_d;
+    end
+  end
+
+  // HN_PORTCFGn, one register per coherent port
+  wire [N_CCP*REG_DATA_W-1:0] pc_view;
+
+  genvar port;
+  generate
+    for (port = 0; port < N_CCP; port = port + 1) begin : g_portcfg
+      localparam [NIDX_W-1:0] PORT_IDX = port;
+      reg                      class_q;
+      reg                      class_d;
+      reg  [PORT_WEIGHT_W-1:0] weight_q;
+      reg  [PORT_WEIGHT_W-1:0] weight_d;
+      reg  [   REG_DATA_W-1:0] view;
+      wire                     sel;
+
+      assign sel = rq_we && a_portcfg && (rq_port == PORT_IDX);
+
+      always @* begin
+        view                                       = {REG_DATA_W{1'b0}};
+        view[HN_PORTCFG_CLASS_B]                   = class_q;
+        view[HN_PORTCFG_WEIGHT_LSB+:PORT_WEIGHT_W] = weight_q;
+      end
+
+      always @* begin
+        class_d  = class_q;
+        weight_d = weight_q;
+        if (sel && rq_bmask[HN_PORTCFG_CLASS_B]) begin
+          class_d = rq_wdata[HN_PORTCFG_CLASS_B];
+        end
+        if (sel && rq_bmask[HN_PORTCFG_WEIGHT_LSB]) begin
+          weight_d = rq_wdata[HN_PORTCFG_WEIGHT_LSB+:PORT_WEIGHT_W];
+        end
+      end
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          class_q  <= CCP_RC_MASK[port];
+          weight_q <= PORT_WEIGHT_RST;
+        end else begin
+          class_q  <= class_d;
+          weight_q <= weight_d;
+        end
+      end
+
+      assign pc_view[port*REG_DATA_W+:REG_DATA_W]                 = view;
+      assign cfg_port_class_o[port]                               = class_q;
+      assign cfg_port_weight_o[port*PORT_WEIGHT_W+:PORT_WEIGHT_W] = weight_q;
+    end
+  endgenerate
+
+  // -------------------------------------------------------------------------
+  // Read data and response register (written in the decode cycle)
+  // -------------------------------------------------------------------------
+  reg     [REG_DATA_W-1:0] rd_data;
+  reg     [REG_DATA_W-1:0] rd_status;
+  integer                  port_m;
+
+  always @* begin
+    rd_status                   = {REG_DATA_W{1'b0}};
+    rd_status[HN_STATUS_IDLE_B] = sts_idle_i;
+  end
+
+  always @* begin
+    rd_data = {REG_DATA_W{1'b0}};
+    if (a_id) begin
+      rd_data = rd_data | HN_ID_VALUE;
+    end
+    if (a_info0) begin
+      rd_data = rd_data | HN_CFG_INFO0_VALUE;
+    end
+    if (a_info1) begin
+      rd_data = rd_data | HN_CFG_INFO1_VALUE;
+    end
+    if (a_ctrl) begin
+      rd_data = rd_data | view_ctrl;
+    end
+    if (a_mode) begin
+      rd_data = rd_data | view_mode;
+    end
+    if (a_status) begin
+      rd_data = rd_data | rd_status;
+    end
+    if (a_tmo_snp) begin
+      rd_data = rd_data | tmo_snp_q;
+    end
+    if (a_tmo_req) begin
+      rd_data = rd_data | tmo_req_q;
+    end
+    if (a_tmo_mem) begin
+      rd_data = rd_data | tmo_mem_q;
+    end
+    if (a_flt_en) begin
+      rd_data = rd_data | view_flt_en;
+    end
+    if (a_flt_status) begin
+      rd_data = rd_data | view_flt_status;
+    end
+    if (a_flt_fatal) begin
+      rd_data = rd_data | view_flt_fatal;
+    end
+    for (port_m = 0; port_m < N_CCP; port_m = port_m + 1) begin
+      if (a_portcfg && (rq_port == port_m[NIDX_W-1:0])) begin
+        rd_data = rd_data | pc_view[port_m*REG_DATA_W+:REG_DATA_W];
+      end
+    end
+    // Writes and errors return zero.
+    if (rq_write || rq_err) begin
+      rd_data = {REG_DATA_W{1'b0}};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (cr_exec) begin
+      cr_rsp_q <= {rq_err, rd_data};
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // Fault outputs, registered from the status
+  // -------------------------------------------------------------------------
+  reg irq_q;
+  reg fault_n_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq_q     <= 1'b0;
+      fault_n_q <= 1'b1;
+    end else begin
+      irq_q     <= |flt_status_q;
+      fault_n_q <= ~|(flt_status_q & flt_fatal_q);
+    end
+  end
+
+  assign irq_fault_o   = irq_q;
+  assign fault_n_o     = fault_n_q;
+  assign cfg_en_o      = ctrl_en_q;
+  assign cfg_proto_o   = mode_proto_q;
+  assign cfg_tmo_snp_o = tmo_snp_q;
+  assign cfg_tmo_req_o = tmo_req_q;
+  assign cfg_tmo_mem_o = tmo_mem_q;
+  assign cfg_flt_en_o  = flt_en_q;
+
+endmodule
