@@ -5,6 +5,10 @@
 // The testbench reads the same names from this file (dv/env/ehn_defs.py parses it).
 // Specification: doc/coherent_port.rst and doc/protocol.rst.
 
+// Every module includes the whole file and uses a few of its names, so the
+// unused-parameter lint is off inside this file only (waiver listed in lint/).
+/* verilator lint_off UNUSEDPARAM */
+
 // ---------------------------------------------------------------------------
 // Cache line and coherent-port data beat
 // ---------------------------------------------------------------------------
@@ -209,3 +213,5 @@ localparam SNPK_W = 2;
 localparam [SNPK_W-1:0] SNPK_NONE     = 2'd0;
 localparam [SNPK_W-1:0] SNPK_FWD_GETS = 2'd1;
 localparam [SNPK_W-1:0] SNPK_FWD_GETM = 2'd2;
+
+/* verilator lint_on UNUSEDPARAM */

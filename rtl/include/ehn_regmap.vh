@@ -3,6 +3,10 @@
 // include guard. sw/ehn_regs.h carries the same map for software.
 // Specification: doc/registers.rst.
 
+// Every module includes the whole file and uses a few of its names, so the
+// unused-parameter lint is off inside this file only (waiver listed in lint/).
+/* verilator lint_off UNUSEDPARAM */
+
 localparam REG_ADDR_W = 12;
 localparam REG_DATA_W = 32;
 
@@ -56,3 +60,5 @@ localparam [REG_DATA_W-1:0] HN_TMO_SNP_RST = 32'd4096;
 localparam [REG_DATA_W-1:0] HN_TMO_REQ_RST = 32'd65536;
 localparam [REG_DATA_W-1:0] HN_TMO_MEM_RST = 32'd4096;
 localparam [PORT_WEIGHT_W-1:0] PORT_WEIGHT_RST = 4'd1;
+
+/* verilator lint_on UNUSEDPARAM */

@@ -154,187 +154,187 @@ module ehn_top (
   // -------------------------------------------------------------------------
   // Parameters (doc/architecture.rst, top-level parameters)
   // -------------------------------------------------------------------------
-  parameter N_CCP       = 8;        // coherent ports, 1 to 16
-  parameter N_IOP       = 4;        // I/O ports, 1 to 8
-  parameter N_MEM       = 2;        // memory ports, 1, 2 or 4
-  parameter TRK_DEPTH   = 128;      // tracker entries, power of 2, 8 to 128
-  parameter SF_SETS     = 2048;     // snoop-filter sets, power of 2, 16 to 4096
-  parameter SF_WAYS     = 16;       // snoop-filter ways, power of 2, 2 to 16
-  parameter IOP_DATA_W  = 128;      // I/O port data width, 64 or 128
-  parameter IOP_ID_W    = 4;        // I/O port AXI ID width, 1 to 8
-  parameter PA_W        = 40;       // physical address width, 32 to 52
+  parameter N_CCP = 8;  // coherent ports, 1 to 16
+  parameter N_IOP = 4;  // I/O ports, 1 to 8
+  parameter N_MEM = 2;  // memory ports, 1, 2 or 4
+  parameter TRK_DEPTH = 128;  // tracker entries, power of 2, 8 to 128
+  parameter SF_SETS = 2048;  // snoop-filter sets, power of 2, 16 to 4096
+  parameter SF_WAYS = 16;  // snoop-filter ways, power of 2, 2 to 16
+  parameter IOP_DATA_W = 128;  // I/O port data width, 64 or 128
+  parameter IOP_ID_W = 4;  // I/O port AXI ID width, 1 to 8
+  parameter PA_W = 40;  // physical address width, 32 to 52
   parameter [N_CCP-1:0] CCP_RC_MASK = {N_CCP{1'b0}};  // reset CLASS of each port
 
   `include "ehn_defs.vh"
   `include "ehn_regmap.vh"
 
-  localparam TRK_W      = $clog2(TRK_DEPTH);
-  localparam LINE_W     = PA_W - EHN_LINE_OFF_W;
-  localparam WAY_W      = $clog2(SF_WAYS);
+  localparam TRK_W = $clog2(TRK_DEPTH);
+  localparam LINE_W = PA_W - EHN_LINE_OFF_W;
+  localparam WAY_W = $clog2(SF_WAYS);
   localparam IOP_STRB_W = IOP_DATA_W / 8;
   // Sideband carried through the snoop-filter pipeline: {trk, src, class, opcode, txnid, spec}
-  localparam SIDE_W     = TRK_W + SRC_W + CLASS_W + CCP_REQ_OPC_W + CCP_TXN_W + 1;
+  localparam SIDE_W = TRK_W + SRC_W + CLASS_W + CCP_REQ_OPC_W + CCP_TXN_W + 1;
 
   // -------------------------------------------------------------------------
   // Ports
   // -------------------------------------------------------------------------
   // Core clock and reset (active low, asynchronous assertion)
-  input  wire                          clk;
-  input  wire                          rst_n;
+  input wire clk;
+  input wire rst_n;
 
   // Coherent ports: REQ, client to home
-  input  wire [N_CCP-1:0]              ccp_req_valid_i;
-  output wire [N_CCP-1:0]              ccp_req_ready_o;
-  input  wire [N_CCP*CCP_REQ_OPC_W-1:0] ccp_req_opcode_i;
-  input  wire [N_CCP*CCP_TXN_W-1:0]    ccp_req_txnid_i;
-  input  wire [N_CCP*PA_W-1:0]         ccp_req_addr_i;
-  input  wire [N_CCP*CCP_AOP_W-1:0]    ccp_req_aop_i;
-  input  wire [N_CCP*CCP_ASIZE_W-1:0]  ccp_req_asize_i;
-  input  wire [N_CCP-1:0]              ccp_req_par_i;
+  input wire [N_CCP-1:0] ccp_req_valid_i;
+  output wire [N_CCP-1:0] ccp_req_ready_o;
+  input wire [N_CCP*CCP_REQ_OPC_W-1:0] ccp_req_opcode_i;
+  input wire [N_CCP*CCP_TXN_W-1:0] ccp_req_txnid_i;
+  input wire [N_CCP*PA_W-1:0] ccp_req_addr_i;
+  input wire [N_CCP*CCP_AOP_W-1:0] ccp_req_aop_i;
+  input wire [N_CCP*CCP_ASIZE_W-1:0] ccp_req_asize_i;
+  input wire [N_CCP-1:0] ccp_req_par_i;
   // Coherent ports: SNP, home to client
-  output wire [N_CCP-1:0]              ccp_snp_valid_o;
-  input  wire [N_CCP-1:0]              ccp_snp_ready_i;
+  output wire [N_CCP-1:0] ccp_snp_valid_o;
+  input wire [N_CCP-1:0] ccp_snp_ready_i;
   output wire [N_CCP*CCP_SNP_OPC_W-1:0] ccp_snp_opcode_o;
-  output wire [N_CCP*CCP_HID_W-1:0]    ccp_snp_hid_o;
-  output wire [N_CCP*PA_W-1:0]         ccp_snp_addr_o;
-  output wire [N_CCP-1:0]              ccp_snp_par_o;
+  output wire [N_CCP*CCP_HID_W-1:0] ccp_snp_hid_o;
+  output wire [N_CCP*PA_W-1:0] ccp_snp_addr_o;
+  output wire [N_CCP-1:0] ccp_snp_par_o;
   // Coherent ports: RSP, home to client
-  output wire [N_CCP-1:0]              ccp_hrsp_valid_o;
-  input  wire [N_CCP-1:0]              ccp_hrsp_ready_i;
+  output wire [N_CCP-1:0] ccp_hrsp_valid_o;
+  input wire [N_CCP-1:0] ccp_hrsp_ready_i;
   output wire [N_CCP*CCP_RSP_OPC_W-1:0] ccp_hrsp_opcode_o;
-  output wire [N_CCP*CCP_TXN_W-1:0]    ccp_hrsp_txnid_o;
-  output wire [N_CCP*CCP_HID_W-1:0]    ccp_hrsp_hid_o;
-  output wire [N_CCP*CCP_GRANT_W-1:0]  ccp_hrsp_grant_o;
-  output wire [N_CCP*CCP_ACK_W-1:0]    ccp_hrsp_ack_cnt_o;
-  output wire [N_CCP-1:0]              ccp_hrsp_par_o;
+  output wire [N_CCP*CCP_TXN_W-1:0] ccp_hrsp_txnid_o;
+  output wire [N_CCP*CCP_HID_W-1:0] ccp_hrsp_hid_o;
+  output wire [N_CCP*CCP_GRANT_W-1:0] ccp_hrsp_grant_o;
+  output wire [N_CCP*CCP_ACK_W-1:0] ccp_hrsp_ack_cnt_o;
+  output wire [N_CCP-1:0] ccp_hrsp_par_o;
   // Coherent ports: RSP, client to home
-  input  wire [N_CCP-1:0]              ccp_crsp_valid_i;
-  output wire [N_CCP-1:0]              ccp_crsp_ready_o;
-  input  wire [N_CCP*CCP_RSP_OPC_W-1:0] ccp_crsp_opcode_i;
-  input  wire [N_CCP*CCP_HID_W-1:0]    ccp_crsp_hid_i;
-  input  wire [N_CCP-1:0]              ccp_crsp_par_i;
+  input wire [N_CCP-1:0] ccp_crsp_valid_i;
+  output wire [N_CCP-1:0] ccp_crsp_ready_o;
+  input wire [N_CCP*CCP_RSP_OPC_W-1:0] ccp_crsp_opcode_i;
+  input wire [N_CCP*CCP_HID_W-1:0] ccp_crsp_hid_i;
+  input wire [N_CCP-1:0] ccp_crsp_par_i;
   // Coherent ports: DAT, home to client
-  output wire [N_CCP-1:0]              ccp_hdat_valid_o;
-  input  wire [N_CCP-1:0]              ccp_hdat_ready_i;
+  output wire [N_CCP-1:0] ccp_hdat_valid_o;
+  input wire [N_CCP-1:0] ccp_hdat_ready_i;
   output wire [N_CCP*CCP_DAT_OPC_W-1:0] ccp_hdat_opcode_o;
-  output wire [N_CCP*CCP_TXN_W-1:0]    ccp_hdat_txnid_o;
-  output wire [N_CCP*CCP_HID_W-1:0]    ccp_hdat_hid_o;
-  output wire [N_CCP*CCP_GRANT_W-1:0]  ccp_hdat_grant_o;
-  output wire [N_CCP*CCP_ACK_W-1:0]    ccp_hdat_ack_cnt_o;
+  output wire [N_CCP*CCP_TXN_W-1:0] ccp_hdat_txnid_o;
+  output wire [N_CCP*CCP_HID_W-1:0] ccp_hdat_hid_o;
+  output wire [N_CCP*CCP_GRANT_W-1:0] ccp_hdat_grant_o;
+  output wire [N_CCP*CCP_ACK_W-1:0] ccp_hdat_ack_cnt_o;
   output wire [N_CCP*EHN_BEAT_IDX_W-1:0] ccp_hdat_beat_o;
-  output wire [N_CCP*EHN_BEAT_W-1:0]   ccp_hdat_data_o;
-  output wire [N_CCP-1:0]              ccp_hdat_poison_o;
-  output wire [N_CCP-1:0]              ccp_hdat_err_o;
+  output wire [N_CCP*EHN_BEAT_W-1:0] ccp_hdat_data_o;
+  output wire [N_CCP-1:0] ccp_hdat_poison_o;
+  output wire [N_CCP-1:0] ccp_hdat_err_o;
   output wire [N_CCP*EHN_DAT_PAR_W-1:0] ccp_hdat_dpar_o;
-  output wire [N_CCP-1:0]              ccp_hdat_cpar_o;
+  output wire [N_CCP-1:0] ccp_hdat_cpar_o;
   // Coherent ports: DAT, client to home
-  input  wire [N_CCP-1:0]              ccp_cdat_valid_i;
-  output wire [N_CCP-1:0]              ccp_cdat_ready_o;
-  input  wire [N_CCP*CCP_DAT_OPC_W-1:0] ccp_cdat_opcode_i;
-  input  wire [N_CCP*CCP_HID_W-1:0]    ccp_cdat_id_i;
-  input  wire [N_CCP*EHN_BEAT_IDX_W-1:0] ccp_cdat_beat_i;
-  input  wire [N_CCP*EHN_BEAT_W-1:0]   ccp_cdat_data_i;
-  input  wire [N_CCP*EHN_BEAT_BE_W-1:0] ccp_cdat_be_i;
-  input  wire [N_CCP-1:0]              ccp_cdat_poison_i;
-  input  wire [N_CCP*EHN_DAT_PAR_W-1:0] ccp_cdat_dpar_i;
-  input  wire [N_CCP-1:0]              ccp_cdat_cpar_i;
+  input wire [N_CCP-1:0] ccp_cdat_valid_i;
+  output wire [N_CCP-1:0] ccp_cdat_ready_o;
+  input wire [N_CCP*CCP_DAT_OPC_W-1:0] ccp_cdat_opcode_i;
+  input wire [N_CCP*CCP_HID_W-1:0] ccp_cdat_id_i;
+  input wire [N_CCP*EHN_BEAT_IDX_W-1:0] ccp_cdat_beat_i;
+  input wire [N_CCP*EHN_BEAT_W-1:0] ccp_cdat_data_i;
+  input wire [N_CCP*EHN_BEAT_BE_W-1:0] ccp_cdat_be_i;
+  input wire [N_CCP-1:0] ccp_cdat_poison_i;
+  input wire [N_CCP*EHN_DAT_PAR_W-1:0] ccp_cdat_dpar_i;
+  input wire [N_CCP-1:0] ccp_cdat_cpar_i;
 
   // I/O ports: AXI4 slaves
-  input  wire [N_IOP*IOP_ID_W-1:0]     iop_awid_i;
-  input  wire [N_IOP*PA_W-1:0]         iop_awaddr_i;
-  input  wire [N_IOP*AXI_LEN_W-1:0]    iop_awlen_i;
-  input  wire [N_IOP*AXI_SIZE_W-1:0]   iop_awsize_i;
-  input  wire [N_IOP*AXI_BURST_W-1:0]  iop_awburst_i;
-  input  wire [N_IOP-1:0]              iop_awlock_i;
-  input  wire [N_IOP*AXI_CACHE_W-1:0]  iop_awcache_i;
-  input  wire [N_IOP*AXI_PROT_W-1:0]   iop_awprot_i;
-  input  wire [N_IOP*AXI_QOS_W-1:0]    iop_awqos_i;
-  input  wire [N_IOP-1:0]              iop_awvalid_i;
-  output wire [N_IOP-1:0]              iop_awready_o;
-  input  wire [N_IOP*IOP_DATA_W-1:0]   iop_wdata_i;
-  input  wire [N_IOP*IOP_STRB_W-1:0]   iop_wstrb_i;
-  input  wire [N_IOP-1:0]              iop_wlast_i;
-  input  wire [N_IOP-1:0]              iop_wvalid_i;
-  output wire [N_IOP-1:0]              iop_wready_o;
-  output wire [N_IOP*IOP_ID_W-1:0]     iop_bid_o;
-  output wire [N_IOP*AXI_RESP_W-1:0]   iop_bresp_o;
-  output wire [N_IOP-1:0]              iop_bvalid_o;
-  input  wire [N_IOP-1:0]              iop_bready_i;
-  input  wire [N_IOP*IOP_ID_W-1:0]     iop_arid_i;
-  input  wire [N_IOP*PA_W-1:0]         iop_araddr_i;
-  input  wire [N_IOP*AXI_LEN_W-1:0]    iop_arlen_i;
-  input  wire [N_IOP*AXI_SIZE_W-1:0]   iop_arsize_i;
-  input  wire [N_IOP*AXI_BURST_W-1:0]  iop_arburst_i;
-  input  wire [N_IOP-1:0]              iop_arlock_i;
-  input  wire [N_IOP*AXI_CACHE_W-1:0]  iop_arcache_i;
-  input  wire [N_IOP*AXI_PROT_W-1:0]   iop_arprot_i;
-  input  wire [N_IOP*AXI_QOS_W-1:0]    iop_arqos_i;
-  input  wire [N_IOP-1:0]              iop_arvalid_i;
-  output wire [N_IOP-1:0]              iop_arready_o;
-  output wire [N_IOP*IOP_ID_W-1:0]     iop_rid_o;
-  output wire [N_IOP*IOP_DATA_W-1:0]   iop_rdata_o;
-  output wire [N_IOP*AXI_RESP_W-1:0]   iop_rresp_o;
-  output wire [N_IOP-1:0]              iop_rlast_o;
-  output wire [N_IOP-1:0]              iop_rvalid_o;
-  input  wire [N_IOP-1:0]              iop_rready_i;
+  input wire [N_IOP*IOP_ID_W-1:0] iop_awid_i;
+  input wire [N_IOP*PA_W-1:0] iop_awaddr_i;
+  input wire [N_IOP*AXI_LEN_W-1:0] iop_awlen_i;
+  input wire [N_IOP*AXI_SIZE_W-1:0] iop_awsize_i;
+  input wire [N_IOP*AXI_BURST_W-1:0] iop_awburst_i;
+  input wire [N_IOP-1:0] iop_awlock_i;
+  input wire [N_IOP*AXI_CACHE_W-1:0] iop_awcache_i;
+  input wire [N_IOP*AXI_PROT_W-1:0] iop_awprot_i;
+  input wire [N_IOP*AXI_QOS_W-1:0] iop_awqos_i;
+  input wire [N_IOP-1:0] iop_awvalid_i;
+  output wire [N_IOP-1:0] iop_awready_o;
+  input wire [N_IOP*IOP_DATA_W-1:0] iop_wdata_i;
+  input wire [N_IOP*IOP_STRB_W-1:0] iop_wstrb_i;
+  input wire [N_IOP-1:0] iop_wlast_i;
+  input wire [N_IOP-1:0] iop_wvalid_i;
+  output wire [N_IOP-1:0] iop_wready_o;
+  output wire [N_IOP*IOP_ID_W-1:0] iop_bid_o;
+  output wire [N_IOP*AXI_RESP_W-1:0] iop_bresp_o;
+  output wire [N_IOP-1:0] iop_bvalid_o;
+  input wire [N_IOP-1:0] iop_bready_i;
+  input wire [N_IOP*IOP_ID_W-1:0] iop_arid_i;
+  input wire [N_IOP*PA_W-1:0] iop_araddr_i;
+  input wire [N_IOP*AXI_LEN_W-1:0] iop_arlen_i;
+  input wire [N_IOP*AXI_SIZE_W-1:0] iop_arsize_i;
+  input wire [N_IOP*AXI_BURST_W-1:0] iop_arburst_i;
+  input wire [N_IOP-1:0] iop_arlock_i;
+  input wire [N_IOP*AXI_CACHE_W-1:0] iop_arcache_i;
+  input wire [N_IOP*AXI_PROT_W-1:0] iop_arprot_i;
+  input wire [N_IOP*AXI_QOS_W-1:0] iop_arqos_i;
+  input wire [N_IOP-1:0] iop_arvalid_i;
+  output wire [N_IOP-1:0] iop_arready_o;
+  output wire [N_IOP*IOP_ID_W-1:0] iop_rid_o;
+  output wire [N_IOP*IOP_DATA_W-1:0] iop_rdata_o;
+  output wire [N_IOP*AXI_RESP_W-1:0] iop_rresp_o;
+  output wire [N_IOP-1:0] iop_rlast_o;
+  output wire [N_IOP-1:0] iop_rvalid_o;
+  input wire [N_IOP-1:0] iop_rready_i;
 
   // Memory ports: AXI4 masters, 256-bit data, poison on AWUSER
-  output wire [N_MEM*MEM_ID_W-1:0]     mem_awid_o;
-  output wire [N_MEM*PA_W-1:0]         mem_awaddr_o;
-  output wire [N_MEM*AXI_LEN_W-1:0]    mem_awlen_o;
-  output wire [N_MEM*AXI_SIZE_W-1:0]   mem_awsize_o;
-  output wire [N_MEM*AXI_BURST_W-1:0]  mem_awburst_o;
-  output wire [N_MEM-1:0]              mem_awlock_o;
-  output wire [N_MEM*AXI_CACHE_W-1:0]  mem_awcache_o;
-  output wire [N_MEM*AXI_PROT_W-1:0]   mem_awprot_o;
-  output wire [N_MEM*AXI_QOS_W-1:0]    mem_awqos_o;
+  output wire [N_MEM*MEM_ID_W-1:0] mem_awid_o;
+  output wire [N_MEM*PA_W-1:0] mem_awaddr_o;
+  output wire [N_MEM*AXI_LEN_W-1:0] mem_awlen_o;
+  output wire [N_MEM*AXI_SIZE_W-1:0] mem_awsize_o;
+  output wire [N_MEM*AXI_BURST_W-1:0] mem_awburst_o;
+  output wire [N_MEM-1:0] mem_awlock_o;
+  output wire [N_MEM*AXI_CACHE_W-1:0] mem_awcache_o;
+  output wire [N_MEM*AXI_PROT_W-1:0] mem_awprot_o;
+  output wire [N_MEM*AXI_QOS_W-1:0] mem_awqos_o;
   output wire [N_MEM*MEM_AWUSER_W-1:0] mem_awuser_o;
-  output wire [N_MEM-1:0]              mem_awvalid_o;
-  input  wire [N_MEM-1:0]              mem_awready_i;
-  output wire [N_MEM*EHN_BEAT_W-1:0]   mem_wdata_o;
+  output wire [N_MEM-1:0] mem_awvalid_o;
+  input wire [N_MEM-1:0] mem_awready_i;
+  output wire [N_MEM*EHN_BEAT_W-1:0] mem_wdata_o;
   output wire [N_MEM*EHN_BEAT_BE_W-1:0] mem_wstrb_o;
-  output wire [N_MEM-1:0]              mem_wlast_o;
-  output wire [N_MEM-1:0]              mem_wvalid_o;
-  input  wire [N_MEM-1:0]              mem_wready_i;
-  input  wire [N_MEM*MEM_ID_W-1:0]     mem_bid_i;
-  input  wire [N_MEM*AXI_RESP_W-1:0]   mem_bresp_i;
-  input  wire [N_MEM-1:0]              mem_bvalid_i;
-  output wire [N_MEM-1:0]              mem_bready_o;
-  output wire [N_MEM*MEM_ID_W-1:0]     mem_arid_o;
-  output wire [N_MEM*PA_W-1:0]         mem_araddr_o;
-  output wire [N_MEM*AXI_LEN_W-1:0]    mem_arlen_o;
-  output wire [N_MEM*AXI_SIZE_W-1:0]   mem_arsize_o;
-  output wire [N_MEM*AXI_BURST_W-1:0]  mem_arburst_o;
-  output wire [N_MEM-1:0]              mem_arlock_o;
-  output wire [N_MEM*AXI_CACHE_W-1:0]  mem_arcache_o;
-  output wire [N_MEM*AXI_PROT_W-1:0]   mem_arprot_o;
-  output wire [N_MEM*AXI_QOS_W-1:0]    mem_arqos_o;
-  output wire [N_MEM-1:0]              mem_arvalid_o;
-  input  wire [N_MEM-1:0]              mem_arready_i;
-  input  wire [N_MEM*MEM_ID_W-1:0]     mem_rid_i;
-  input  wire [N_MEM*EHN_BEAT_W-1:0]   mem_rdata_i;
-  input  wire [N_MEM*AXI_RESP_W-1:0]   mem_rresp_i;
-  input  wire [N_MEM-1:0]              mem_rlast_i;
-  input  wire [N_MEM-1:0]              mem_rvalid_i;
-  output wire [N_MEM-1:0]              mem_rready_o;
+  output wire [N_MEM-1:0] mem_wlast_o;
+  output wire [N_MEM-1:0] mem_wvalid_o;
+  input wire [N_MEM-1:0] mem_wready_i;
+  input wire [N_MEM*MEM_ID_W-1:0] mem_bid_i;
+  input wire [N_MEM*AXI_RESP_W-1:0] mem_bresp_i;
+  input wire [N_MEM-1:0] mem_bvalid_i;
+  output wire [N_MEM-1:0] mem_bready_o;
+  output wire [N_MEM*MEM_ID_W-1:0] mem_arid_o;
+  output wire [N_MEM*PA_W-1:0] mem_araddr_o;
+  output wire [N_MEM*AXI_LEN_W-1:0] mem_arlen_o;
+  output wire [N_MEM*AXI_SIZE_W-1:0] mem_arsize_o;
+  output wire [N_MEM*AXI_BURST_W-1:0] mem_arburst_o;
+  output wire [N_MEM-1:0] mem_arlock_o;
+  output wire [N_MEM*AXI_CACHE_W-1:0] mem_arcache_o;
+  output wire [N_MEM*AXI_PROT_W-1:0] mem_arprot_o;
+  output wire [N_MEM*AXI_QOS_W-1:0] mem_arqos_o;
+  output wire [N_MEM-1:0] mem_arvalid_o;
+  input wire [N_MEM-1:0] mem_arready_i;
+  input wire [N_MEM*MEM_ID_W-1:0] mem_rid_i;
+  input wire [N_MEM*EHN_BEAT_W-1:0] mem_rdata_i;
+  input wire [N_MEM*AXI_RESP_W-1:0] mem_rresp_i;
+  input wire [N_MEM-1:0] mem_rlast_i;
+  input wire [N_MEM-1:0] mem_rvalid_i;
+  output wire [N_MEM-1:0] mem_rready_o;
 
   // APB4 register port, own clock and reset
-  input  wire                          apb_pclk;
-  input  wire                          apb_presetn;
-  input  wire                          apb_psel_i;
-  input  wire                          apb_penable_i;
-  input  wire                          apb_pwrite_i;
-  input  wire [REG_ADDR_W-1:0]         apb_paddr_i;
-  input  wire [REG_DATA_W-1:0]         apb_pwdata_i;
-  input  wire [REG_DATA_W/8-1:0]       apb_pstrb_i;
-  input  wire [2:0]                    apb_pprot_i;
-  output wire [REG_DATA_W-1:0]         apb_prdata_o;
-  output wire                          apb_pready_o;
-  output wire                          apb_pslverr_o;
+  input wire apb_pclk;
+  input wire apb_presetn;
+  input wire apb_psel_i;
+  input wire apb_penable_i;
+  input wire apb_pwrite_i;
+  input wire [REG_ADDR_W-1:0] apb_paddr_i;
+  input wire [REG_DATA_W-1:0] apb_pwdata_i;
+  input wire [REG_DATA_W/8-1:0] apb_pstrb_i;
+  input wire [2:0] apb_pprot_i;
+  output wire [REG_DATA_W-1:0] apb_prdata_o;
+  output wire apb_pready_o;
+  output wire apb_pslverr_o;
 
   // Fault reporting (core clock domain)
-  output wire                          irq_fault_o;   // any enabled fault status set
-  output wire                          fault_n_o;     // low: a fatal fault is set
+  output wire irq_fault_o;  // any enabled fault status set
+  output wire fault_n_o;  // low: a fatal fault is set
 
   // -------------------------------------------------------------------------
   // Parameter checks
@@ -376,216 +376,219 @@ module ehn_top (
   wire apb_rst_n;
 
   ehn_rst_sync u_core_rst_sync (
-    .clk        (clk),
-    .rst_n_i    (rst_n),
-    .rst_n_o    (core_rst_n)
+    .clk    (clk),
+    .rst_n_i(rst_n),
+    .rst_n_o(core_rst_n)
   );
 
   ehn_rst_sync u_apb_rst_sync (
-    .clk        (apb_pclk),
-    .rst_n_i    (apb_presetn),
-    .rst_n_o    (apb_rst_n)
+    .clk    (apb_pclk),
+    .rst_n_i(apb_presetn),
+    .rst_n_o(apb_rst_n)
   );
 
   // -------------------------------------------------------------------------
   // Internal signals, grouped by the interface they form
   // -------------------------------------------------------------------------
   // Configuration and status
-  wire                          cfg_en;
-  wire [PROTO_W-1:0]            cfg_proto;
-  wire [N_CCP-1:0]              cfg_port_class;
+  wire                           cfg_en;
+  wire [            PROTO_W-1:0] cfg_proto;
+  wire [              N_CCP-1:0] cfg_port_class;
   wire [N_CCP*PORT_WEIGHT_W-1:0] cfg_port_weight;
-  wire [REG_DATA_W-1:0]         cfg_tmo_snp;
-  wire [REG_DATA_W-1:0]         cfg_tmo_req;
-  wire [REG_DATA_W-1:0]         cfg_tmo_mem;
-  wire [FLT_N-1:0]              cfg_flt_en;
-  wire                          trk_idle;
-  wire [FLT_N-1:0]              flt_event;
+  wire [         REG_DATA_W-1:0] cfg_tmo_snp;
+  wire [         REG_DATA_W-1:0] cfg_tmo_req;
+  wire [         REG_DATA_W-1:0] cfg_tmo_mem;
+  wire [              FLT_N-1:0] cfg_flt_en;
+  wire                           trk_idle;
+  wire [              FLT_N-1:0] flt_event;
 
   // Ingress to tracker: admitted request
-  wire                          ing_req_valid;
-  wire                          ing_req_ready;
-  wire [SRC_W-1:0]              ing_req_src;
-  wire [CLASS_W-1:0]            ing_req_class;
-  wire [CCP_REQ_OPC_W-1:0]      ing_req_opcode;
-  wire [CCP_TXN_W-1:0]          ing_req_txnid;
-  wire [PA_W-1:0]               ing_req_addr;
-  wire [CCP_AOP_W-1:0]          ing_req_aop;
-  wire [CCP_ASIZE_W-1:0]        ing_req_asize;
-  wire [CCP_WD_SLOT_W-1:0]      ing_req_wslot;
+  wire                           ing_req_valid;
+  wire                           ing_req_ready;
+  wire [              SRC_W-1:0] ing_req_src;
+  wire [            CLASS_W-1:0] ing_req_class;
+  wire [      CCP_REQ_OPC_W-1:0] ing_req_opcode;
+  wire [          CCP_TXN_W-1:0] ing_req_txnid;
+  wire [               PA_W-1:0] ing_req_addr;
+  wire [          CCP_AOP_W-1:0] ing_req_aop;
+  wire [        CCP_ASIZE_W-1:0] ing_req_asize;
+  wire [      CCP_WD_SLOT_W-1:0] ing_req_wslot;
+
+  // Ingress input of the I/O bridge (not yet implemented)
+  wire                           ing_iob_req_ready;
 
   // Ingress faults
-  wire                          ing_flt_parity;
-  wire                          ing_flt_illegal;
-  wire                          crsp_flt_parity;
-  wire                          crsp_flt_illegal;
+  wire                           ing_flt_parity;
+  wire                           ing_flt_illegal;
+  wire                           crsp_flt_parity;
+  wire                           crsp_flt_illegal;
 
   // Snoop data from the ingress (consumed by snoop collection, not yet implemented)
-  wire [N_CCP-1:0]              ing_snp_dat_valid;
+  wire [              N_CCP-1:0] ing_snp_dat_valid;
   wire [N_CCP*CCP_DAT_OPC_W-1:0] ing_snp_dat_opcode;
-  wire [N_CCP*CCP_HID_W-1:0]    ing_snp_dat_hid;
-  wire [N_CCP-1:0]              ing_snp_dat_beat;
-  wire [N_CCP*EHN_BEAT_W-1:0]   ing_snp_dat_data;
-  wire [N_CCP-1:0]              ing_snp_dat_poison;
+  wire [    N_CCP*CCP_HID_W-1:0] ing_snp_dat_hid;
+  wire [              N_CCP-1:0] ing_snp_dat_beat;
+  wire [   N_CCP*EHN_BEAT_W-1:0] ing_snp_dat_data;
+  wire [              N_CCP-1:0] ing_snp_dat_poison;
 
   // Write-data slots: read by the memory interface, released by it or by the tracker
-  wire [CCP_PORT_W-1:0]         mi_wd_rd_port;
-  wire [CCP_WD_SLOT_W-1:0]      mi_wd_rd_slot;
-  wire [EHN_LINE_W-1:0]         ing_wd_rd_data;
-  wire [EHN_LINE_BE_W-1:0]      ing_wd_rd_be;
-  wire                          ing_wd_rd_poison;
-  wire                          mi_wd_rel_valid;
-  wire [CCP_PORT_W-1:0]         mi_wd_rel_port;
-  wire [CCP_WD_SLOT_W-1:0]      mi_wd_rel_slot;
-  wire                          trk_wd_rel_valid;
-  wire [CCP_PORT_W-1:0]         trk_wd_rel_port;
-  wire [CCP_WD_SLOT_W-1:0]      trk_wd_rel_slot;
+  wire [         CCP_PORT_W-1:0] mi_wd_rd_port;
+  wire [      CCP_WD_SLOT_W-1:0] mi_wd_rd_slot;
+  wire [         EHN_LINE_W-1:0] ing_wd_rd_data;
+  wire [      EHN_LINE_BE_W-1:0] ing_wd_rd_be;
+  wire                           ing_wd_rd_poison;
+  wire                           mi_wd_rel_valid;
+  wire [         CCP_PORT_W-1:0] mi_wd_rel_port;
+  wire [      CCP_WD_SLOT_W-1:0] mi_wd_rel_slot;
+  wire                           trk_wd_rel_valid;
+  wire [         CCP_PORT_W-1:0] trk_wd_rel_port;
+  wire [      CCP_WD_SLOT_W-1:0] trk_wd_rel_slot;
 
   // Client completions and snoop answers (client-to-home RSP intake)
-  wire [N_CCP-1:0]              crsp_comp_valid;
-  wire [N_CCP*TRK_W-1:0]        crsp_comp_trk;
-  wire [N_CCP-1:0]              crsp_snp_valid;
+  wire [              N_CCP-1:0] crsp_comp_valid;
+  wire [        N_CCP*TRK_W-1:0] crsp_comp_trk;
+  wire [              N_CCP-1:0] crsp_snp_valid;
   wire [N_CCP*CCP_RSP_OPC_W-1:0] crsp_snp_opcode;
-  wire [N_CCP*TRK_W-1:0]        crsp_snp_trk;
+  wire [        N_CCP*TRK_W-1:0] crsp_snp_trk;
 
   // Tracker to snoop filter: lookup
-  wire                          trk_lk_valid;
-  wire                          sf_lk_ready;
-  wire [LINE_W-1:0]             trk_lk_line;
-  wire [TRK_W-1:0]              trk_lk_trk;
-  wire [SRC_W-1:0]              trk_lk_src;
-  wire [CLASS_W-1:0]            trk_lk_class;
-  wire [CCP_REQ_OPC_W-1:0]      trk_lk_opcode;
-  wire [CCP_TXN_W-1:0]          trk_lk_txnid;
-  wire                          trk_lk_spec_rd;
-  wire                          trk_lk_kill;
-  wire [SIDE_W-1:0]             trk_lk_side;
+  wire                           trk_lk_valid;
+  wire                           sf_lk_ready;
+  wire [             LINE_W-1:0] trk_lk_line;
+  wire [              TRK_W-1:0] trk_lk_trk;
+  wire [              SRC_W-1:0] trk_lk_src;
+  wire [            CLASS_W-1:0] trk_lk_class;
+  wire [      CCP_REQ_OPC_W-1:0] trk_lk_opcode;
+  wire [          CCP_TXN_W-1:0] trk_lk_txnid;
+  wire                           trk_lk_spec_rd;
+  wire                           trk_lk_kill;
+  wire [             SIDE_W-1:0] trk_lk_side;
 
   // Snoop filter to protocol engine: result
-  wire                          sf_rs_valid;
-  wire [SIDE_W-1:0]             sf_rs_side;
-  wire                          sf_rs_hit;
-  wire [WAY_W-1:0]              sf_rs_way;
-  wire                          sf_rs_alloc_ok;
-  wire [DIR_ST_W-1:0]           sf_rs_state;
-  wire [CCP_PORT_W-1:0]         sf_rs_owner;
-  wire [N_CCP-1:0]              sf_rs_sharers;
-  wire                          sf_rs_uncorr;
-  wire [TRK_W-1:0]              sf_rs_trk;
-  wire [SRC_W-1:0]              sf_rs_src;
-  wire [CLASS_W-1:0]            sf_rs_class;
-  wire [CCP_REQ_OPC_W-1:0]      sf_rs_opcode;
-  wire [CCP_TXN_W-1:0]          sf_rs_txnid;
-  wire                          sf_rs_spec_rd;
-  wire                          sf_flt_corr;
-  wire                          sf_flt_uncorr;
+  wire                           sf_rs_valid;
+  wire [             SIDE_W-1:0] sf_rs_side;
+  wire                           sf_rs_hit;
+  wire [              WAY_W-1:0] sf_rs_way;
+  wire                           sf_rs_alloc_ok;
+  wire [           DIR_ST_W-1:0] sf_rs_state;
+  wire [         CCP_PORT_W-1:0] sf_rs_owner;
+  wire [              N_CCP-1:0] sf_rs_sharers;
+  wire                           sf_rs_uncorr;
+  wire [              TRK_W-1:0] sf_rs_trk;
+  wire [              SRC_W-1:0] sf_rs_src;
+  wire [            CLASS_W-1:0] sf_rs_class;
+  wire [      CCP_REQ_OPC_W-1:0] sf_rs_opcode;
+  wire [          CCP_TXN_W-1:0] sf_rs_txnid;
+  wire                           sf_rs_spec_rd;
+  wire                           sf_flt_corr;
+  wire                           sf_flt_uncorr;
 
   // Protocol engine to snoop filter: update
-  wire                          pe_up_valid;
-  wire [WAY_W-1:0]              pe_up_way;
-  wire [DIR_ST_W-1:0]           pe_up_state;
-  wire [CCP_PORT_W-1:0]         pe_up_owner;
-  wire [N_CCP-1:0]              pe_up_sharers;
+  wire                           pe_up_valid;
+  wire [              WAY_W-1:0] pe_up_way;
+  wire [           DIR_ST_W-1:0] pe_up_state;
+  wire [         CCP_PORT_W-1:0] pe_up_owner;
+  wire [              N_CCP-1:0] pe_up_sharers;
 
   // Protocol engine action
-  wire                          pe_act_valid;
-  wire [TRK_W-1:0]              pe_act_trk;
-  wire [SRC_W-1:0]              pe_act_src;
-  wire [CCP_TXN_W-1:0]          pe_act_txnid;
-  wire [DSRC_W-1:0]             pe_act_data_src;
-  wire                          pe_act_spec_rd;
-  wire                          pe_act_mem_rd;
-  wire                          pe_act_mem_wr;
-  wire                          pe_act_wd_drop;
-  wire [RSPK_W-1:0]             pe_act_rsp;
-  wire [CCP_GRANT_W-1:0]        pe_act_grant;
-  wire [CCP_ACK_W-1:0]          pe_act_ack_cnt;
-  wire                          pe_act_expect_comp;
-  wire [SNPK_W-1:0]             pe_act_fwd;
-  wire [CCP_PORT_W-1:0]         pe_act_fwd_port;
-  wire [N_CCP-1:0]              pe_act_inv_mask;
-  wire                          pe_act_snp_wb;
-  wire                          pe_act_err;
-  wire                          pe_act_uncorr;
-  wire                          pe_act_sf_full;
+  wire                           pe_act_valid;
+  wire [              TRK_W-1:0] pe_act_trk;
+  wire [              SRC_W-1:0] pe_act_src;
+  wire [          CCP_TXN_W-1:0] pe_act_txnid;
+  wire [             DSRC_W-1:0] pe_act_data_src;
+  wire                           pe_act_spec_rd;
+  wire                           pe_act_mem_rd;
+  wire                           pe_act_mem_wr;
+  wire                           pe_act_wd_drop;
+  wire [             RSPK_W-1:0] pe_act_rsp;
+  wire [        CCP_GRANT_W-1:0] pe_act_grant;
+  wire [          CCP_ACK_W-1:0] pe_act_ack_cnt;
+  wire                           pe_act_expect_comp;
+  wire [             SNPK_W-1:0] pe_act_fwd;
+  wire [         CCP_PORT_W-1:0] pe_act_fwd_port;
+  wire [              N_CCP-1:0] pe_act_inv_mask;
+  wire                           pe_act_snp_wb;
+  wire                           pe_act_err;
+  wire                           pe_act_uncorr;
+  wire                           pe_act_sf_full;
 
   // Tracker to memory interface
-  wire                          trk_mr_valid;
-  wire                          mi_mr_ready;
-  wire [TRK_W-1:0]              trk_mr_trk;
-  wire [LINE_W-1:0]             trk_mr_line;
-  wire                          trk_mw_valid;
-  wire                          mi_mw_ready;
-  wire [TRK_W-1:0]              trk_mw_trk;
-  wire [LINE_W-1:0]             trk_mw_line;
-  wire [CCP_PORT_W-1:0]         trk_mw_port;
-  wire [CCP_WD_SLOT_W-1:0]      trk_mw_slot;
-  wire                          mi_mw_done_valid;
-  wire [TRK_W-1:0]              mi_mw_done_trk;
+  wire                           trk_mr_valid;
+  wire                           mi_mr_ready;
+  wire [              TRK_W-1:0] trk_mr_trk;
+  wire [             LINE_W-1:0] trk_mr_line;
+  wire                           trk_mw_valid;
+  wire                           mi_mw_ready;
+  wire [              TRK_W-1:0] trk_mw_trk;
+  wire [             LINE_W-1:0] trk_mw_line;
+  wire [         CCP_PORT_W-1:0] trk_mw_port;
+  wire [      CCP_WD_SLOT_W-1:0] trk_mw_slot;
+  wire                           mi_mw_done_valid;
+  wire [              TRK_W-1:0] mi_mw_done_trk;
 
   // Memory interface to direct transfer: read data per memory port
-  wire [N_MEM-1:0]              mi_md_valid;
-  wire [N_MEM-1:0]              dtx_md_ready;
-  wire [N_MEM*TRK_W-1:0]        mi_md_trk;
-  wire [N_MEM-1:0]              mi_md_beat;
-  wire [N_MEM*EHN_BEAT_W-1:0]   mi_md_data;
-  wire [N_MEM-1:0]              mi_md_poison;
-  wire                          mi_flt_mem_resp;
+  wire [              N_MEM-1:0] mi_md_valid;
+  wire [              N_MEM-1:0] dtx_md_ready;
+  wire [        N_MEM*TRK_W-1:0] mi_md_trk;
+  wire [              N_MEM-1:0] mi_md_beat;
+  wire [   N_MEM*EHN_BEAT_W-1:0] mi_md_data;
+  wire [              N_MEM-1:0] mi_md_poison;
+  wire                           mi_flt_mem_resp;
 
   // Direct transfer to tracker: memory reads finished
-  wire [N_MEM-1:0]              dtx_rd_done_valid;
-  wire [N_MEM*TRK_W-1:0]        dtx_rd_done_trk;
+  wire [              N_MEM-1:0] dtx_rd_done_valid;
+  wire [        N_MEM*TRK_W-1:0] dtx_rd_done_trk;
 
   // Tracker to response output
-  wire                          trk_rsp_valid;
-  wire                          rspo_rsp_ready;
-  wire [CCP_PORT_W-1:0]         trk_rsp_port;
-  wire [CCP_RSP_OPC_W-1:0]      trk_rsp_opcode;
-  wire [CCP_TXN_W-1:0]          trk_rsp_txnid;
-  wire [CCP_HID_W-1:0]          trk_rsp_hid;
-  wire [CCP_GRANT_W-1:0]        trk_rsp_grant;
-  wire [CCP_ACK_W-1:0]          trk_rsp_ack_cnt;
+  wire                           trk_rsp_valid;
+  wire                           rspo_rsp_ready;
+  wire [         CCP_PORT_W-1:0] trk_rsp_port;
+  wire [      CCP_RSP_OPC_W-1:0] trk_rsp_opcode;
+  wire [          CCP_TXN_W-1:0] trk_rsp_txnid;
+  wire [          CCP_HID_W-1:0] trk_rsp_hid;
+  wire [        CCP_GRANT_W-1:0] trk_rsp_grant;
+  wire [          CCP_ACK_W-1:0] trk_rsp_ack_cnt;
 
   // -------------------------------------------------------------------------
   // Register block
   // -------------------------------------------------------------------------
   ehn_regs #(
-    .N_CCP        (N_CCP),
-    .N_IOP        (N_IOP),
-    .N_MEM        (N_MEM),
-    .TRK_DEPTH    (TRK_DEPTH),
-    .SF_SETS      (SF_SETS),
-    .SF_WAYS      (SF_WAYS),
-    .IOP_DATA_W   (IOP_DATA_W),
-    .PA_W         (PA_W),
-    .CCP_RC_MASK  (CCP_RC_MASK)
+    .N_CCP      (N_CCP),
+    .N_IOP      (N_IOP),
+    .N_MEM      (N_MEM),
+    .TRK_DEPTH  (TRK_DEPTH),
+    .SF_SETS    (SF_SETS),
+    .SF_WAYS    (SF_WAYS),
+    .IOP_DATA_W (IOP_DATA_W),
+    .PA_W       (PA_W),
+    .CCP_RC_MASK(CCP_RC_MASK)
   ) u_regs (
-    .apb_pclk          (apb_pclk),
-    .apb_rst_n         (apb_rst_n),
-    .apb_psel_i        (apb_psel_i),
-    .apb_penable_i     (apb_penable_i),
-    .apb_pwrite_i      (apb_pwrite_i),
-    .apb_paddr_i       (apb_paddr_i),
-    .apb_pwdata_i      (apb_pwdata_i),
-    .apb_pstrb_i       (apb_pstrb_i),
-    .apb_pprot_i       (apb_pprot_i),
-    .apb_prdata_o      (apb_prdata_o),
-    .apb_pready_o      (apb_pready_o),
-    .apb_pslverr_o     (apb_pslverr_o),
-    .clk               (clk),
-    .rst_n             (core_rst_n),
-    .cfg_en_o          (cfg_en),
-    .cfg_proto_o       (cfg_proto),
-    .cfg_port_class_o  (cfg_port_class),
-    .cfg_port_weight_o (cfg_port_weight),
-    .cfg_tmo_snp_o     (cfg_tmo_snp),
-    .cfg_tmo_req_o     (cfg_tmo_req),
-    .cfg_tmo_mem_o     (cfg_tmo_mem),
-    .cfg_flt_en_o      (cfg_flt_en),
-    .sts_idle_i        (trk_idle),
-    .flt_event_i       (flt_event),
-    .irq_fault_o       (irq_fault_o),
-    .fault_n_o         (fault_n_o)
+    .apb_pclk         (apb_pclk),
+    .apb_rst_n        (apb_rst_n),
+    .apb_psel_i       (apb_psel_i),
+    .apb_penable_i    (apb_penable_i),
+    .apb_pwrite_i     (apb_pwrite_i),
+    .apb_paddr_i      (apb_paddr_i),
+    .apb_pwdata_i     (apb_pwdata_i),
+    .apb_pstrb_i      (apb_pstrb_i),
+    .apb_pprot_i      (apb_pprot_i),
+    .apb_prdata_o     (apb_prdata_o),
+    .apb_pready_o     (apb_pready_o),
+    .apb_pslverr_o    (apb_pslverr_o),
+    .clk              (clk),
+    .rst_n            (core_rst_n),
+    .cfg_en_o         (cfg_en),
+    .cfg_proto_o      (cfg_proto),
+    .cfg_port_class_o (cfg_port_class),
+    .cfg_port_weight_o(cfg_port_weight),
+    .cfg_tmo_snp_o    (cfg_tmo_snp),
+    .cfg_tmo_req_o    (cfg_tmo_req),
+    .cfg_tmo_mem_o    (cfg_tmo_mem),
+    .cfg_flt_en_o     (cfg_flt_en),
+    .sts_idle_i       (trk_idle),
+    .flt_event_i      (flt_event),
+    .irq_fault_o      (irq_fault_o),
+    .fault_n_o        (fault_n_o)
   );
 
   // Fault events collected as sticky status until the safety manager exists.
@@ -604,396 +607,397 @@ module ehn_top (
   // Ingress: request queues, arbitration, write-data slots
   // -------------------------------------------------------------------------
   ehn_ingress #(
-    .N_CCP  (N_CCP),
-    .PA_W   (PA_W)
+    .N_CCP(N_CCP),
+    .PA_W (PA_W)
   ) u_ingress (
-    .clk                 (clk),
-    .rst_n               (core_rst_n),
-    .ccp_req_valid_i     (ccp_req_valid_i),
-    .ccp_req_ready_o     (ccp_req_ready_o),
-    .ccp_req_opcode_i    (ccp_req_opcode_i),
-    .ccp_req_txnid_i     (ccp_req_txnid_i),
-    .ccp_req_addr_i      (ccp_req_addr_i),
-    .ccp_req_aop_i       (ccp_req_aop_i),
-    .ccp_req_asize_i     (ccp_req_asize_i),
-    .ccp_req_par_i       (ccp_req_par_i),
-    .ccp_cdat_valid_i    (ccp_cdat_valid_i),
-    .ccp_cdat_ready_o    (ccp_cdat_ready_o),
-    .ccp_cdat_opcode_i   (ccp_cdat_opcode_i),
-    .ccp_cdat_id_i       (ccp_cdat_id_i),
-    .ccp_cdat_beat_i     (ccp_cdat_beat_i),
-    .ccp_cdat_data_i     (ccp_cdat_data_i),
-    .ccp_cdat_be_i       (ccp_cdat_be_i),
-    .ccp_cdat_poison_i   (ccp_cdat_poison_i),
-    .ccp_cdat_dpar_i     (ccp_cdat_dpar_i),
-    .ccp_cdat_cpar_i     (ccp_cdat_cpar_i),
-    .snp_dat_valid_o     (ing_snp_dat_valid),
-    .snp_dat_ready_i     ({N_CCP{1'b0}}),
-    .snp_dat_opcode_o    (ing_snp_dat_opcode),
-    .snp_dat_hid_o       (ing_snp_dat_hid),
-    .snp_dat_beat_o      (ing_snp_dat_beat),
-    .snp_dat_data_o      (ing_snp_dat_data),
-    .snp_dat_poison_o    (ing_snp_dat_poison),
-    .iob_req_valid_i     (1'b0),
-    .iob_req_ready_o     (),
-    .iob_req_src_i       ({SRC_W{1'b0}}),
-    .iob_req_opcode_i    ({CCP_REQ_OPC_W{1'b0}}),
-    .iob_req_txnid_i     ({CCP_TXN_W{1'b0}}),
-    .iob_req_addr_i      ({PA_W{1'b0}}),
-    .req_valid_o         (ing_req_valid),
-    .req_ready_i         (ing_req_ready),
-    .req_src_o           (ing_req_src),
-    .req_class_o         (ing_req_class),
-    .req_opcode_o        (ing_req_opcode),
-    .req_txnid_o         (ing_req_txnid),
-    .req_addr_o          (ing_req_addr),
-    .req_aop_o           (ing_req_aop),
-    .req_asize_o         (ing_req_asize),
-    .req_wslot_o         (ing_req_wslot),
-    .wd_rd_port_i        (mi_wd_rd_port),
-    .wd_rd_slot_i        (mi_wd_rd_slot),
-    .wd_rd_data_o        (ing_wd_rd_data),
-    .wd_rd_be_o          (ing_wd_rd_be),
-    .wd_rd_poison_o      (ing_wd_rd_poison),
-    .wd_rel_mi_valid_i   (mi_wd_rel_valid),
-    .wd_rel_mi_port_i    (mi_wd_rel_port),
-    .wd_rel_mi_slot_i    (mi_wd_rel_slot),
-    .wd_rel_trk_valid_i  (trk_wd_rel_valid),
-    .wd_rel_trk_port_i   (trk_wd_rel_port),
-    .wd_rel_trk_slot_i   (trk_wd_rel_slot),
-    .cfg_en_i            (cfg_en),
-    .cfg_port_class_i    (cfg_port_class),
-    .cfg_port_weight_i   (cfg_port_weight),
-    .flt_parity_o        (ing_flt_parity),
-    .flt_illegal_o       (ing_flt_illegal)
+    .clk               (clk),
+    .rst_n             (core_rst_n),
+    .ccp_req_valid_i   (ccp_req_valid_i),
+    .ccp_req_ready_o   (ccp_req_ready_o),
+    .ccp_req_opcode_i  (ccp_req_opcode_i),
+    .ccp_req_txnid_i   (ccp_req_txnid_i),
+    .ccp_req_addr_i    (ccp_req_addr_i),
+    .ccp_req_aop_i     (ccp_req_aop_i),
+    .ccp_req_asize_i   (ccp_req_asize_i),
+    .ccp_req_par_i     (ccp_req_par_i),
+    .ccp_cdat_valid_i  (ccp_cdat_valid_i),
+    .ccp_cdat_ready_o  (ccp_cdat_ready_o),
+    .ccp_cdat_opcode_i (ccp_cdat_opcode_i),
+    .ccp_cdat_id_i     (ccp_cdat_id_i),
+    .ccp_cdat_beat_i   (ccp_cdat_beat_i),
+    .ccp_cdat_data_i   (ccp_cdat_data_i),
+    .ccp_cdat_be_i     (ccp_cdat_be_i),
+    .ccp_cdat_poison_i (ccp_cdat_poison_i),
+    .ccp_cdat_dpar_i   (ccp_cdat_dpar_i),
+    .ccp_cdat_cpar_i   (ccp_cdat_cpar_i),
+    .snp_dat_valid_o   (ing_snp_dat_valid),
+    .snp_dat_ready_i   ({N_CCP{1'b0}}),
+    .snp_dat_opcode_o  (ing_snp_dat_opcode),
+    .snp_dat_hid_o     (ing_snp_dat_hid),
+    .snp_dat_beat_o    (ing_snp_dat_beat),
+    .snp_dat_data_o    (ing_snp_dat_data),
+    .snp_dat_poison_o  (ing_snp_dat_poison),
+    .iob_req_valid_i   (1'b0),
+    .iob_req_ready_o   (ing_iob_req_ready),
+    .iob_req_src_i     ({SRC_W{1'b0}}),
+    .iob_req_opcode_i  ({CCP_REQ_OPC_W{1'b0}}),
+    .iob_req_txnid_i   ({CCP_TXN_W{1'b0}}),
+    .iob_req_addr_i    ({PA_W{1'b0}}),
+    .req_valid_o       (ing_req_valid),
+    .req_ready_i       (ing_req_ready),
+    .req_src_o         (ing_req_src),
+    .req_class_o       (ing_req_class),
+    .req_opcode_o      (ing_req_opcode),
+    .req_txnid_o       (ing_req_txnid),
+    .req_addr_o        (ing_req_addr),
+    .req_aop_o         (ing_req_aop),
+    .req_asize_o       (ing_req_asize),
+    .req_wslot_o       (ing_req_wslot),
+    .wd_rd_port_i      (mi_wd_rd_port),
+    .wd_rd_slot_i      (mi_wd_rd_slot),
+    .wd_rd_data_o      (ing_wd_rd_data),
+    .wd_rd_be_o        (ing_wd_rd_be),
+    .wd_rd_poison_o    (ing_wd_rd_poison),
+    .wd_rel_mi_valid_i (mi_wd_rel_valid),
+    .wd_rel_mi_port_i  (mi_wd_rel_port),
+    .wd_rel_mi_slot_i  (mi_wd_rel_slot),
+    .wd_rel_trk_valid_i(trk_wd_rel_valid),
+    .wd_rel_trk_port_i (trk_wd_rel_port),
+    .wd_rel_trk_slot_i (trk_wd_rel_slot),
+    .cfg_en_i          (cfg_en),
+    .cfg_port_class_i  (cfg_port_class),
+    .cfg_port_weight_i (cfg_port_weight),
+    .flt_parity_o      (ing_flt_parity),
+    .flt_illegal_o     (ing_flt_illegal)
   );
 
   // Client-to-home RSP intake: completions to the tracker, snoop answers (later) to
   // snoop collection.
   ehn_ccp_rsp_in #(
-    .N_CCP      (N_CCP),
-    .TRK_DEPTH  (TRK_DEPTH)
+    .N_CCP    (N_CCP),
+    .TRK_DEPTH(TRK_DEPTH)
   ) u_ccp_rsp_in (
-    .clk                 (clk),
-    .rst_n               (core_rst_n),
-    .ccp_crsp_valid_i    (ccp_crsp_valid_i),
-    .ccp_crsp_ready_o    (ccp_crsp_ready_o),
-    .ccp_crsp_opcode_i   (ccp_crsp_opcode_i),
-    .ccp_crsp_hid_i      (ccp_crsp_hid_i),
-    .ccp_crsp_par_i      (ccp_crsp_par_i),
-    .comp_valid_o        (crsp_comp_valid),
-    .comp_trk_o          (crsp_comp_trk),
-    .snp_rsp_valid_o     (crsp_snp_valid),
-    .snp_rsp_opcode_o    (crsp_snp_opcode),
-    .snp_rsp_trk_o       (crsp_snp_trk),
-    .flt_parity_o        (crsp_flt_parity),
-    .flt_illegal_o       (crsp_flt_illegal)
+    .clk              (clk),
+    .rst_n            (core_rst_n),
+    .ccp_crsp_valid_i (ccp_crsp_valid_i),
+    .ccp_crsp_ready_o (ccp_crsp_ready_o),
+    .ccp_crsp_opcode_i(ccp_crsp_opcode_i),
+    .ccp_crsp_hid_i   (ccp_crsp_hid_i),
+    .ccp_crsp_par_i   (ccp_crsp_par_i),
+    .comp_valid_o     (crsp_comp_valid),
+    .comp_trk_o       (crsp_comp_trk),
+    .snp_rsp_valid_o  (crsp_snp_valid),
+    .snp_rsp_opcode_o (crsp_snp_opcode),
+    .snp_rsp_trk_o    (crsp_snp_trk),
+    .flt_parity_o     (crsp_flt_parity),
+    .flt_illegal_o    (crsp_flt_illegal)
   );
 
   // Home-to-client RSP output: per-port queues and parity
   ehn_ccp_rsp_out #(
-    .N_CCP  (N_CCP)
+    .N_CCP(N_CCP)
   ) u_ccp_rsp_out (
-    .clk                 (clk),
-    .rst_n               (core_rst_n),
-    .rsp_valid_i         (trk_rsp_valid),
-    .rsp_ready_o         (rspo_rsp_ready),
-    .rsp_port_i          (trk_rsp_port),
-    .rsp_opcode_i        (trk_rsp_opcode),
-    .rsp_txnid_i         (trk_rsp_txnid),
-    .rsp_hid_i           (trk_rsp_hid),
-    .rsp_grant_i         (trk_rsp_grant),
-    .rsp_ack_cnt_i       (trk_rsp_ack_cnt),
-    .ccp_hrsp_valid_o    (ccp_hrsp_valid_o),
-    .ccp_hrsp_ready_i    (ccp_hrsp_ready_i),
-    .ccp_hrsp_opcode_o   (ccp_hrsp_opcode_o),
-    .ccp_hrsp_txnid_o    (ccp_hrsp_txnid_o),
-    .ccp_hrsp_hid_o      (ccp_hrsp_hid_o),
-    .ccp_hrsp_grant_o    (ccp_hrsp_grant_o),
-    .ccp_hrsp_ack_cnt_o  (ccp_hrsp_ack_cnt_o),
-    .ccp_hrsp_par_o      (ccp_hrsp_par_o)
+    .clk               (clk),
+    .rst_n             (core_rst_n),
+    .rsp_valid_i       (trk_rsp_valid),
+    .rsp_ready_o       (rspo_rsp_ready),
+    .rsp_port_i        (trk_rsp_port),
+    .rsp_opcode_i      (trk_rsp_opcode),
+    .rsp_txnid_i       (trk_rsp_txnid),
+    .rsp_hid_i         (trk_rsp_hid),
+    .rsp_grant_i       (trk_rsp_grant),
+    .rsp_ack_cnt_i     (trk_rsp_ack_cnt),
+    .ccp_hrsp_valid_o  (ccp_hrsp_valid_o),
+    .ccp_hrsp_ready_i  (ccp_hrsp_ready_i),
+    .ccp_hrsp_opcode_o (ccp_hrsp_opcode_o),
+    .ccp_hrsp_txnid_o  (ccp_hrsp_txnid_o),
+    .ccp_hrsp_hid_o    (ccp_hrsp_hid_o),
+    .ccp_hrsp_grant_o  (ccp_hrsp_grant_o),
+    .ccp_hrsp_ack_cnt_o(ccp_hrsp_ack_cnt_o),
+    .ccp_hrsp_par_o    (ccp_hrsp_par_o)
   );
 
   // -------------------------------------------------------------------------
   // Transaction tracker
   // -------------------------------------------------------------------------
   ehn_trk #(
-    .N_CCP      (N_CCP),
-    .N_MEM      (N_MEM),
-    .TRK_DEPTH  (TRK_DEPTH),
-    .PA_W       (PA_W)
+    .N_CCP    (N_CCP),
+    .N_MEM    (N_MEM),
+    .TRK_DEPTH(TRK_DEPTH),
+    .PA_W     (PA_W)
   ) u_trk (
-    .clk                 (clk),
-    .rst_n               (core_rst_n),
-    .in_valid_i          (ing_req_valid),
-    .in_ready_o          (ing_req_ready),
-    .in_src_i            (ing_req_src),
-    .in_class_i          (ing_req_class),
-    .in_opcode_i         (ing_req_opcode),
-    .in_txnid_i          (ing_req_txnid),
-    .in_addr_i           (ing_req_addr),
-    .in_aop_i            (ing_req_aop),
-    .in_asize_i          (ing_req_asize),
-    .in_wslot_i          (ing_req_wslot),
-    .lk_valid_o          (trk_lk_valid),
-    .lk_ready_i          (sf_lk_ready),
-    .lk_line_o           (trk_lk_line),
-    .lk_trk_o            (trk_lk_trk),
-    .lk_src_o            (trk_lk_src),
-    .lk_class_o          (trk_lk_class),
-    .lk_opcode_o         (trk_lk_opcode),
-    .lk_txnid_o          (trk_lk_txnid),
-    .lk_spec_rd_o        (trk_lk_spec_rd),
-    .lk_kill_o           (trk_lk_kill),
-    .act_valid_i         (pe_act_valid),
-    .act_trk_i           (pe_act_trk),
-    .act_data_src_i      (pe_act_data_src),
-    .act_mem_rd_i        (pe_act_mem_rd),
-    .act_mem_wr_i        (pe_act_mem_wr),
-    .act_wd_drop_i       (pe_act_wd_drop),
-    .act_rsp_i           (pe_act_rsp),
-    .act_grant_i         (pe_act_grant),
-    .act_ack_cnt_i       (pe_act_ack_cnt),
-    .act_expect_comp_i   (pe_act_expect_comp),
-    .act_err_i           (pe_act_err),
-    .mr_valid_o          (trk_mr_valid),
-    .mr_ready_i          (mi_mr_ready),
-    .mr_trk_o            (trk_mr_trk),
-    .mr_line_o           (trk_mr_line),
-    .mw_valid_o          (trk_mw_valid),
-    .mw_ready_i          (mi_mw_ready),
-    .mw_trk_o            (trk_mw_trk),
-    .mw_line_o           (trk_mw_line),
-    .mw_port_o           (trk_mw_port),
-    .mw_slot_o           (trk_mw_slot),
-    .mw_done_valid_i     (mi_mw_done_valid),
-    .mw_done_trk_i       (mi_mw_done_trk),
-    .rd_done_valid_i     (dtx_rd_done_valid),
-    .rd_done_trk_i       (dtx_rd_done_trk),
-    .comp_valid_i        (crsp_comp_valid),
-    .comp_trk_i          (crsp_comp_trk),
-    .wd_rel_valid_o      (trk_wd_rel_valid),
-    .wd_rel_port_o       (trk_wd_rel_port),
-    .wd_rel_slot_o       (trk_wd_rel_slot),
-    .rsp_valid_o         (trk_rsp_valid),
-    .rsp_ready_i         (rspo_rsp_ready),
-    .rsp_port_o          (trk_rsp_port),
-    .rsp_opcode_o        (trk_rsp_opcode),
-    .rsp_txnid_o         (trk_rsp_txnid),
-    .rsp_hid_o           (trk_rsp_hid),
-    .rsp_grant_o         (trk_rsp_grant),
-    .rsp_ack_cnt_o       (trk_rsp_ack_cnt),
-    .idle_o              (trk_idle)
+    .clk              (clk),
+    .rst_n            (core_rst_n),
+    .in_valid_i       (ing_req_valid),
+    .in_ready_o       (ing_req_ready),
+    .in_src_i         (ing_req_src),
+    .in_class_i       (ing_req_class),
+    .in_opcode_i      (ing_req_opcode),
+    .in_txnid_i       (ing_req_txnid),
+    .in_addr_i        (ing_req_addr),
+    .in_aop_i         (ing_req_aop),
+    .in_asize_i       (ing_req_asize),
+    .in_wslot_i       (ing_req_wslot),
+    .lk_valid_o       (trk_lk_valid),
+    .lk_ready_i       (sf_lk_ready),
+    .lk_line_o        (trk_lk_line),
+    .lk_trk_o         (trk_lk_trk),
+    .lk_src_o         (trk_lk_src),
+    .lk_class_o       (trk_lk_class),
+    .lk_opcode_o      (trk_lk_opcode),
+    .lk_txnid_o       (trk_lk_txnid),
+    .lk_spec_rd_o     (trk_lk_spec_rd),
+    .lk_kill_o        (trk_lk_kill),
+    .act_valid_i      (pe_act_valid),
+    .act_trk_i        (pe_act_trk),
+    .act_data_src_i   (pe_act_data_src),
+    .act_mem_rd_i     (pe_act_mem_rd),
+    .act_mem_wr_i     (pe_act_mem_wr),
+    .act_wd_drop_i    (pe_act_wd_drop),
+    .act_rsp_i        (pe_act_rsp),
+    .act_grant_i      (pe_act_grant),
+    .act_ack_cnt_i    (pe_act_ack_cnt),
+    .act_expect_comp_i(pe_act_expect_comp),
+    .act_err_i        (pe_act_err),
+    .act_sf_full_i    (pe_act_sf_full),
+    .mr_valid_o       (trk_mr_valid),
+    .mr_ready_i       (mi_mr_ready),
+    .mr_trk_o         (trk_mr_trk),
+    .mr_line_o        (trk_mr_line),
+    .mw_valid_o       (trk_mw_valid),
+    .mw_ready_i       (mi_mw_ready),
+    .mw_trk_o         (trk_mw_trk),
+    .mw_line_o        (trk_mw_line),
+    .mw_port_o        (trk_mw_port),
+    .mw_slot_o        (trk_mw_slot),
+    .mw_done_valid_i  (mi_mw_done_valid),
+    .mw_done_trk_i    (mi_mw_done_trk),
+    .rd_done_valid_i  (dtx_rd_done_valid),
+    .rd_done_trk_i    (dtx_rd_done_trk),
+    .comp_valid_i     (crsp_comp_valid),
+    .comp_trk_i       (crsp_comp_trk),
+    .wd_rel_valid_o   (trk_wd_rel_valid),
+    .wd_rel_port_o    (trk_wd_rel_port),
+    .wd_rel_slot_o    (trk_wd_rel_slot),
+    .rsp_valid_o      (trk_rsp_valid),
+    .rsp_ready_i      (rspo_rsp_ready),
+    .rsp_port_o       (trk_rsp_port),
+    .rsp_opcode_o     (trk_rsp_opcode),
+    .rsp_txnid_o      (trk_rsp_txnid),
+    .rsp_hid_o        (trk_rsp_hid),
+    .rsp_grant_o      (trk_rsp_grant),
+    .rsp_ack_cnt_o    (trk_rsp_ack_cnt),
+    .idle_o           (trk_idle)
   );
 
   // -------------------------------------------------------------------------
   // Snoop filter and protocol engine
   // -------------------------------------------------------------------------
-  assign trk_lk_side = {trk_lk_trk, trk_lk_src, trk_lk_class, trk_lk_opcode, trk_lk_txnid,
-                        trk_lk_spec_rd};
-  assign {sf_rs_trk, sf_rs_src, sf_rs_class, sf_rs_opcode, sf_rs_txnid,
-          sf_rs_spec_rd} = sf_rs_side;
+  assign trk_lk_side = {
+    trk_lk_trk, trk_lk_src, trk_lk_class, trk_lk_opcode, trk_lk_txnid, trk_lk_spec_rd
+  };
+  assign {sf_rs_trk, sf_rs_src, sf_rs_class, sf_rs_opcode, sf_rs_txnid, sf_rs_spec_rd} = sf_rs_side;
 
   ehn_sf #(
-    .N_CCP    (N_CCP),
-    .SF_SETS  (SF_SETS),
-    .SF_WAYS  (SF_WAYS),
-    .PA_W     (PA_W),
-    .SIDE_W   (SIDE_W)
+    .N_CCP  (N_CCP),
+    .SF_SETS(SF_SETS),
+    .SF_WAYS(SF_WAYS),
+    .PA_W   (PA_W),
+    .SIDE_W (SIDE_W)
   ) u_sf (
-    .clk            (clk),
-    .rst_n          (core_rst_n),
-    .lk_valid_i     (trk_lk_valid),
-    .lk_ready_o     (sf_lk_ready),
-    .lk_line_i      (trk_lk_line),
-    .lk_side_i      (trk_lk_side),
-    .lk_kill_i      (trk_lk_kill),
-    .rs_valid_o     (sf_rs_valid),
-    .rs_side_o      (sf_rs_side),
-    .rs_hit_o       (sf_rs_hit),
-    .rs_way_o       (sf_rs_way),
-    .rs_alloc_ok_o  (sf_rs_alloc_ok),
-    .rs_state_o     (sf_rs_state),
-    .rs_owner_o     (sf_rs_owner),
-    .rs_sharers_o   (sf_rs_sharers),
-    .rs_uncorr_o    (sf_rs_uncorr),
-    .up_valid_i     (pe_up_valid),
-    .up_way_i       (pe_up_way),
-    .up_state_i     (pe_up_state),
-    .up_owner_i     (pe_up_owner),
-    .up_sharers_i   (pe_up_sharers),
-    .flt_corr_o     (sf_flt_corr),
-    .flt_uncorr_o   (sf_flt_uncorr)
+    .clk          (clk),
+    .rst_n        (core_rst_n),
+    .lk_valid_i   (trk_lk_valid),
+    .lk_ready_o   (sf_lk_ready),
+    .lk_line_i    (trk_lk_line),
+    .lk_side_i    (trk_lk_side),
+    .lk_kill_i    (trk_lk_kill),
+    .rs_valid_o   (sf_rs_valid),
+    .rs_side_o    (sf_rs_side),
+    .rs_hit_o     (sf_rs_hit),
+    .rs_way_o     (sf_rs_way),
+    .rs_alloc_ok_o(sf_rs_alloc_ok),
+    .rs_state_o   (sf_rs_state),
+    .rs_owner_o   (sf_rs_owner),
+    .rs_sharers_o (sf_rs_sharers),
+    .rs_uncorr_o  (sf_rs_uncorr),
+    .up_valid_i   (pe_up_valid),
+    .up_way_i     (pe_up_way),
+    .up_state_i   (pe_up_state),
+    .up_owner_i   (pe_up_owner),
+    .up_sharers_i (pe_up_sharers),
+    .flt_corr_o   (sf_flt_corr),
+    .flt_uncorr_o (sf_flt_uncorr)
   );
 
   ehn_pe #(
-    .N_CCP      (N_CCP),
-    .SF_WAYS    (SF_WAYS),
-    .TRK_DEPTH  (TRK_DEPTH)
+    .N_CCP    (N_CCP),
+    .SF_WAYS  (SF_WAYS),
+    .TRK_DEPTH(TRK_DEPTH)
   ) u_pe (
-    .clk                 (clk),
-    .rst_n               (core_rst_n),
-    .cfg_proto_i         (cfg_proto),
-    .rs_valid_i          (sf_rs_valid),
-    .rs_hit_i            (sf_rs_hit),
-    .rs_way_i            (sf_rs_way),
-    .rs_alloc_ok_i       (sf_rs_alloc_ok),
-    .rs_state_i          (sf_rs_state),
-    .rs_owner_i          (sf_rs_owner),
-    .rs_sharers_i        (sf_rs_sharers),
-    .rs_uncorr_i         (sf_rs_uncorr),
-    .rs_trk_i            (sf_rs_trk),
-    .rs_src_i            (sf_rs_src),
-    .rs_class_i          (sf_rs_class),
-    .rs_opcode_i         (sf_rs_opcode),
-    .rs_txnid_i          (sf_rs_txnid),
-    .rs_spec_rd_i        (sf_rs_spec_rd),
-    .up_valid_o          (pe_up_valid),
-    .up_way_o            (pe_up_way),
-    .up_state_o          (pe_up_state),
-    .up_owner_o          (pe_up_owner),
-    .up_sharers_o        (pe_up_sharers),
-    .act_valid_o         (pe_act_valid),
-    .act_trk_o           (pe_act_trk),
-    .act_src_o           (pe_act_src),
-    .act_txnid_o         (pe_act_txnid),
-    .act_data_src_o      (pe_act_data_src),
-    .act_spec_rd_o       (pe_act_spec_rd),
-    .act_mem_rd_o        (pe_act_mem_rd),
-    .act_mem_wr_o        (pe_act_mem_wr),
-    .act_wd_drop_o       (pe_act_wd_drop),
-    .act_rsp_o           (pe_act_rsp),
-    .act_grant_o         (pe_act_grant),
-    .act_ack_cnt_o       (pe_act_ack_cnt),
-    .act_expect_comp_o   (pe_act_expect_comp),
-    .act_fwd_o           (pe_act_fwd),
-    .act_fwd_port_o      (pe_act_fwd_port),
-    .act_inv_mask_o      (pe_act_inv_mask),
-    .act_snp_wb_o        (pe_act_snp_wb),
-    .act_err_o           (pe_act_err),
-    .act_uncorr_o        (pe_act_uncorr),
-    .act_sf_full_o       (pe_act_sf_full)
+    .clk              (clk),
+    .rst_n            (core_rst_n),
+    .cfg_proto_i      (cfg_proto),
+    .rs_valid_i       (sf_rs_valid),
+    .rs_hit_i         (sf_rs_hit),
+    .rs_way_i         (sf_rs_way),
+    .rs_alloc_ok_i    (sf_rs_alloc_ok),
+    .rs_state_i       (sf_rs_state),
+    .rs_owner_i       (sf_rs_owner),
+    .rs_sharers_i     (sf_rs_sharers),
+    .rs_uncorr_i      (sf_rs_uncorr),
+    .rs_trk_i         (sf_rs_trk),
+    .rs_src_i         (sf_rs_src),
+    .rs_class_i       (sf_rs_class),
+    .rs_opcode_i      (sf_rs_opcode),
+    .rs_txnid_i       (sf_rs_txnid),
+    .rs_spec_rd_i     (sf_rs_spec_rd),
+    .up_valid_o       (pe_up_valid),
+    .up_way_o         (pe_up_way),
+    .up_state_o       (pe_up_state),
+    .up_owner_o       (pe_up_owner),
+    .up_sharers_o     (pe_up_sharers),
+    .act_valid_o      (pe_act_valid),
+    .act_trk_o        (pe_act_trk),
+    .act_src_o        (pe_act_src),
+    .act_txnid_o      (pe_act_txnid),
+    .act_data_src_o   (pe_act_data_src),
+    .act_spec_rd_o    (pe_act_spec_rd),
+    .act_mem_rd_o     (pe_act_mem_rd),
+    .act_mem_wr_o     (pe_act_mem_wr),
+    .act_wd_drop_o    (pe_act_wd_drop),
+    .act_rsp_o        (pe_act_rsp),
+    .act_grant_o      (pe_act_grant),
+    .act_ack_cnt_o    (pe_act_ack_cnt),
+    .act_expect_comp_o(pe_act_expect_comp),
+    .act_fwd_o        (pe_act_fwd),
+    .act_fwd_port_o   (pe_act_fwd_port),
+    .act_inv_mask_o   (pe_act_inv_mask),
+    .act_snp_wb_o     (pe_act_snp_wb),
+    .act_err_o        (pe_act_err),
+    .act_uncorr_o     (pe_act_uncorr),
+    .act_sf_full_o    (pe_act_sf_full)
   );
 
   // -------------------------------------------------------------------------
   // Memory interface
   // -------------------------------------------------------------------------
   ehn_memif #(
-    .N_CCP      (N_CCP),
-    .N_MEM      (N_MEM),
-    .TRK_DEPTH  (TRK_DEPTH),
-    .PA_W       (PA_W)
+    .N_CCP    (N_CCP),
+    .N_MEM    (N_MEM),
+    .TRK_DEPTH(TRK_DEPTH),
+    .PA_W     (PA_W)
   ) u_memif (
-    .clk                 (clk),
-    .rst_n               (core_rst_n),
-    .rd_valid_i          (trk_mr_valid),
-    .rd_ready_o          (mi_mr_ready),
-    .rd_trk_i            (trk_mr_trk),
-    .rd_line_i           (trk_mr_line),
-    .wr_valid_i          (trk_mw_valid),
-    .wr_ready_o          (mi_mw_ready),
-    .wr_trk_i            (trk_mw_trk),
-    .wr_line_i           (trk_mw_line),
-    .wr_port_i           (trk_mw_port),
-    .wr_slot_i           (trk_mw_slot),
-    .wd_rd_port_o        (mi_wd_rd_port),
-    .wd_rd_slot_o        (mi_wd_rd_slot),
-    .wd_rd_data_i        (ing_wd_rd_data),
-    .wd_rd_be_i          (ing_wd_rd_be),
-    .wd_rd_poison_i      (ing_wd_rd_poison),
-    .wd_rel_valid_o      (mi_wd_rel_valid),
-    .wd_rel_port_o       (mi_wd_rel_port),
-    .wd_rel_slot_o       (mi_wd_rel_slot),
-    .wr_done_valid_o     (mi_mw_done_valid),
-    .wr_done_trk_o       (mi_mw_done_trk),
-    .md_valid_o          (mi_md_valid),
-    .md_ready_i          (dtx_md_ready),
-    .md_trk_o            (mi_md_trk),
-    .md_beat_o           (mi_md_beat),
-    .md_data_o           (mi_md_data),
-    .md_poison_o         (mi_md_poison),
-    .mem_awid_o          (mem_awid_o),
-    .mem_awaddr_o        (mem_awaddr_o),
-    .mem_awlen_o         (mem_awlen_o),
-    .mem_awsize_o        (mem_awsize_o),
-    .mem_awburst_o       (mem_awburst_o),
-    .mem_awlock_o        (mem_awlock_o),
-    .mem_awcache_o       (mem_awcache_o),
-    .mem_awprot_o        (mem_awprot_o),
-    .mem_awqos_o         (mem_awqos_o),
-    .mem_awuser_o        (mem_awuser_o),
-    .mem_awvalid_o       (mem_awvalid_o),
-    .mem_awready_i       (mem_awready_i),
-    .mem_wdata_o         (mem_wdata_o),
-    .mem_wstrb_o         (mem_wstrb_o),
-    .mem_wlast_o         (mem_wlast_o),
-    .mem_wvalid_o        (mem_wvalid_o),
-    .mem_wready_i        (mem_wready_i),
-    .mem_bid_i           (mem_bid_i),
-    .mem_bresp_i         (mem_bresp_i),
-    .mem_bvalid_i        (mem_bvalid_i),
-    .mem_bready_o        (mem_bready_o),
-    .mem_arid_o          (mem_arid_o),
-    .mem_araddr_o        (mem_araddr_o),
-    .mem_arlen_o         (mem_arlen_o),
-    .mem_arsize_o        (mem_arsize_o),
-    .mem_arburst_o       (mem_arburst_o),
-    .mem_arlock_o        (mem_arlock_o),
-    .mem_arcache_o       (mem_arcache_o),
-    .mem_arprot_o        (mem_arprot_o),
-    .mem_arqos_o         (mem_arqos_o),
-    .mem_arvalid_o       (mem_arvalid_o),
-    .mem_arready_i       (mem_arready_i),
-    .mem_rid_i           (mem_rid_i),
-    .mem_rdata_i         (mem_rdata_i),
-    .mem_rresp_i         (mem_rresp_i),
-    .mem_rlast_i         (mem_rlast_i),
-    .mem_rvalid_i        (mem_rvalid_i),
-    .mem_rready_o        (mem_rready_o),
-    .flt_mem_resp_o      (mi_flt_mem_resp)
+    .clk            (clk),
+    .rst_n          (core_rst_n),
+    .rd_valid_i     (trk_mr_valid),
+    .rd_ready_o     (mi_mr_ready),
+    .rd_trk_i       (trk_mr_trk),
+    .rd_line_i      (trk_mr_line),
+    .wr_valid_i     (trk_mw_valid),
+    .wr_ready_o     (mi_mw_ready),
+    .wr_trk_i       (trk_mw_trk),
+    .wr_line_i      (trk_mw_line),
+    .wr_port_i      (trk_mw_port),
+    .wr_slot_i      (trk_mw_slot),
+    .wd_rd_port_o   (mi_wd_rd_port),
+    .wd_rd_slot_o   (mi_wd_rd_slot),
+    .wd_rd_data_i   (ing_wd_rd_data),
+    .wd_rd_be_i     (ing_wd_rd_be),
+    .wd_rd_poison_i (ing_wd_rd_poison),
+    .wd_rel_valid_o (mi_wd_rel_valid),
+    .wd_rel_port_o  (mi_wd_rel_port),
+    .wd_rel_slot_o  (mi_wd_rel_slot),
+    .wr_done_valid_o(mi_mw_done_valid),
+    .wr_done_trk_o  (mi_mw_done_trk),
+    .md_valid_o     (mi_md_valid),
+    .md_ready_i     (dtx_md_ready),
+    .md_trk_o       (mi_md_trk),
+    .md_beat_o      (mi_md_beat),
+    .md_data_o      (mi_md_data),
+    .md_poison_o    (mi_md_poison),
+    .mem_awid_o     (mem_awid_o),
+    .mem_awaddr_o   (mem_awaddr_o),
+    .mem_awlen_o    (mem_awlen_o),
+    .mem_awsize_o   (mem_awsize_o),
+    .mem_awburst_o  (mem_awburst_o),
+    .mem_awlock_o   (mem_awlock_o),
+    .mem_awcache_o  (mem_awcache_o),
+    .mem_awprot_o   (mem_awprot_o),
+    .mem_awqos_o    (mem_awqos_o),
+    .mem_awuser_o   (mem_awuser_o),
+    .mem_awvalid_o  (mem_awvalid_o),
+    .mem_awready_i  (mem_awready_i),
+    .mem_wdata_o    (mem_wdata_o),
+    .mem_wstrb_o    (mem_wstrb_o),
+    .mem_wlast_o    (mem_wlast_o),
+    .mem_wvalid_o   (mem_wvalid_o),
+    .mem_wready_i   (mem_wready_i),
+    .mem_bid_i      (mem_bid_i),
+    .mem_bresp_i    (mem_bresp_i),
+    .mem_bvalid_i   (mem_bvalid_i),
+    .mem_bready_o   (mem_bready_o),
+    .mem_arid_o     (mem_arid_o),
+    .mem_araddr_o   (mem_araddr_o),
+    .mem_arlen_o    (mem_arlen_o),
+    .mem_arsize_o   (mem_arsize_o),
+    .mem_arburst_o  (mem_arburst_o),
+    .mem_arlock_o   (mem_arlock_o),
+    .mem_arcache_o  (mem_arcache_o),
+    .mem_arprot_o   (mem_arprot_o),
+    .mem_arqos_o    (mem_arqos_o),
+    .mem_arvalid_o  (mem_arvalid_o),
+    .mem_arready_i  (mem_arready_i),
+    .mem_rid_i      (mem_rid_i),
+    .mem_rdata_i    (mem_rdata_i),
+    .mem_rresp_i    (mem_rresp_i),
+    .mem_rlast_i    (mem_rlast_i),
+    .mem_rvalid_i   (mem_rvalid_i),
+    .mem_rready_o   (mem_rready_o),
+    .flt_mem_resp_o (mi_flt_mem_resp)
   );
 
   // -------------------------------------------------------------------------
   // Direct transfer: memory data to the requester's DAT link
   // -------------------------------------------------------------------------
   ehn_dtx #(
-    .N_CCP      (N_CCP),
-    .N_MEM      (N_MEM),
-    .TRK_DEPTH  (TRK_DEPTH)
+    .N_CCP    (N_CCP),
+    .N_MEM    (N_MEM),
+    .TRK_DEPTH(TRK_DEPTH)
   ) u_dtx (
-    .clk                 (clk),
-    .rst_n               (core_rst_n),
-    .act_valid_i         (pe_act_valid),
-    .act_trk_i           (pe_act_trk),
-    .act_src_i           (pe_act_src),
-    .act_txnid_i         (pe_act_txnid),
-    .act_data_src_i      (pe_act_data_src),
-    .act_spec_rd_i       (pe_act_spec_rd),
-    .act_mem_rd_i        (pe_act_mem_rd),
-    .act_rsp_i           (pe_act_rsp),
-    .act_grant_i         (pe_act_grant),
-    .act_ack_cnt_i       (pe_act_ack_cnt),
-    .md_valid_i          (mi_md_valid),
-    .md_ready_o          (dtx_md_ready),
-    .md_trk_i            (mi_md_trk),
-    .md_beat_i           (mi_md_beat),
-    .md_data_i           (mi_md_data),
-    .md_poison_i         (mi_md_poison),
-    .rd_done_valid_o     (dtx_rd_done_valid),
-    .rd_done_trk_o       (dtx_rd_done_trk),
-    .ccp_hdat_valid_o    (ccp_hdat_valid_o),
-    .ccp_hdat_ready_i    (ccp_hdat_ready_i),
-    .ccp_hdat_opcode_o   (ccp_hdat_opcode_o),
-    .ccp_hdat_txnid_o    (ccp_hdat_txnid_o),
-    .ccp_hdat_hid_o      (ccp_hdat_hid_o),
-    .ccp_hdat_grant_o    (ccp_hdat_grant_o),
-    .ccp_hdat_ack_cnt_o  (ccp_hdat_ack_cnt_o),
-    .ccp_hdat_beat_o     (ccp_hdat_beat_o),
-    .ccp_hdat_data_o     (ccp_hdat_data_o),
-    .ccp_hdat_poison_o   (ccp_hdat_poison_o),
-    .ccp_hdat_err_o      (ccp_hdat_err_o),
-    .ccp_hdat_dpar_o     (ccp_hdat_dpar_o),
-    .ccp_hdat_cpar_o     (ccp_hdat_cpar_o)
+    .clk               (clk),
+    .rst_n             (core_rst_n),
+    .act_valid_i       (pe_act_valid),
+    .act_trk_i         (pe_act_trk),
+    .act_src_i         (pe_act_src),
+    .act_txnid_i       (pe_act_txnid),
+    .act_data_src_i    (pe_act_data_src),
+    .act_spec_rd_i     (pe_act_spec_rd),
+    .act_mem_rd_i      (pe_act_mem_rd),
+    .act_rsp_i         (pe_act_rsp),
+    .act_grant_i       (pe_act_grant),
+    .act_ack_cnt_i     (pe_act_ack_cnt),
+    .md_valid_i        (mi_md_valid),
+    .md_ready_o        (dtx_md_ready),
+    .md_trk_i          (mi_md_trk),
+    .md_beat_i         (mi_md_beat),
+    .md_data_i         (mi_md_data),
+    .md_poison_i       (mi_md_poison),
+    .rd_done_valid_o   (dtx_rd_done_valid),
+    .rd_done_trk_o     (dtx_rd_done_trk),
+    .ccp_hdat_valid_o  (ccp_hdat_valid_o),
+    .ccp_hdat_ready_i  (ccp_hdat_ready_i),
+    .ccp_hdat_opcode_o (ccp_hdat_opcode_o),
+    .ccp_hdat_txnid_o  (ccp_hdat_txnid_o),
+    .ccp_hdat_hid_o    (ccp_hdat_hid_o),
+    .ccp_hdat_grant_o  (ccp_hdat_grant_o),
+    .ccp_hdat_ack_cnt_o(ccp_hdat_ack_cnt_o),
+    .ccp_hdat_beat_o   (ccp_hdat_beat_o),
+    .ccp_hdat_data_o   (ccp_hdat_data_o),
+    .ccp_hdat_poison_o (ccp_hdat_poison_o),
+    .ccp_hdat_err_o    (ccp_hdat_err_o),
+    .ccp_hdat_dpar_o   (ccp_hdat_dpar_o),
+    .ccp_hdat_cpar_o   (ccp_hdat_cpar_o)
   );
 
   // -------------------------------------------------------------------------
@@ -1001,21 +1005,38 @@ module ehn_top (
   // accept nothing and answer nothing). Listed in the README's known issues.
   // -------------------------------------------------------------------------
   assign ccp_snp_valid_o  = {N_CCP{1'b0}};
-  assign ccp_snp_opcode_o = {N_CCP*CCP_SNP_OPC_W{1'b0}};
-  assign ccp_snp_hid_o    = {N_CCP*CCP_HID_W{1'b0}};
-  assign ccp_snp_addr_o   = {N_CCP*PA_W{1'b0}};
+  assign ccp_snp_opcode_o = {N_CCP * CCP_SNP_OPC_W{1'b0}};
+  assign ccp_snp_hid_o    = {N_CCP * CCP_HID_W{1'b0}};
+  assign ccp_snp_addr_o   = {N_CCP * PA_W{1'b0}};
   assign ccp_snp_par_o    = {N_CCP{1'b0}};
 
-  assign iop_awready_o = {N_IOP{1'b0}};
-  assign iop_wready_o  = {N_IOP{1'b0}};
-  assign iop_bid_o     = {N_IOP*IOP_ID_W{1'b0}};
-  assign iop_bresp_o   = {N_IOP*AXI_RESP_W{1'b0}};
-  assign iop_bvalid_o  = {N_IOP{1'b0}};
-  assign iop_arready_o = {N_IOP{1'b0}};
-  assign iop_rid_o     = {N_IOP*IOP_ID_W{1'b0}};
-  assign iop_rdata_o   = {N_IOP*IOP_DATA_W{1'b0}};
-  assign iop_rresp_o   = {N_IOP*AXI_RESP_W{1'b0}};
-  assign iop_rlast_o   = {N_IOP{1'b0}};
-  assign iop_rvalid_o  = {N_IOP{1'b0}};
+  assign iop_awready_o    = {N_IOP{1'b0}};
+  assign iop_wready_o     = {N_IOP{1'b0}};
+  assign iop_bid_o        = {N_IOP * IOP_ID_W{1'b0}};
+  assign iop_bresp_o      = {N_IOP * AXI_RESP_W{1'b0}};
+  assign iop_bvalid_o     = {N_IOP{1'b0}};
+  assign iop_arready_o    = {N_IOP{1'b0}};
+  assign iop_rid_o        = {N_IOP * IOP_ID_W{1'b0}};
+  assign iop_rdata_o      = {N_IOP * IOP_DATA_W{1'b0}};
+  assign iop_rresp_o      = {N_IOP * AXI_RESP_W{1'b0}};
+  assign iop_rlast_o      = {N_IOP{1'b0}};
+  assign iop_rvalid_o     = {N_IOP{1'b0}};
+
+  // Signals whose consumers are not built yet: the snoop issue and collection unit (actions'
+  // snoop fields, snoop answers and data), the I/O bridge (I/O inputs), the safety manager
+  // (timeout values). Collected here so that lint reports every other unused signal.
+  wire top_unused_not_built;
+  assign top_unused_not_built = ^{ccp_snp_ready_i, iop_awid_i, iop_awaddr_i, iop_awlen_i,
+                                  iop_awsize_i, iop_awburst_i, iop_awlock_i, iop_awcache_i,
+                                  iop_awprot_i, iop_awqos_i, iop_awvalid_i, iop_wdata_i,
+                                  iop_wstrb_i, iop_wlast_i, iop_wvalid_i, iop_bready_i,
+                                  iop_arid_i, iop_araddr_i, iop_arlen_i, iop_arsize_i,
+                                  iop_arburst_i, iop_arlock_i, iop_arcache_i, iop_arprot_i,
+                                  iop_arqos_i, iop_arvalid_i, iop_rready_i, cfg_tmo_snp,
+                                  cfg_tmo_req, cfg_tmo_mem, cfg_flt_en, ing_snp_dat_valid,
+                                  ing_snp_dat_opcode, ing_snp_dat_hid, ing_snp_dat_beat,
+                                  ing_snp_dat_data, ing_snp_dat_poison, ing_iob_req_ready,
+                                  crsp_snp_valid, crsp_snp_opcode, crsp_snp_trk, pe_act_fwd,
+                                  pe_act_fwd_port, pe_act_inv_mask, pe_act_snp_wb};
 
 endmodule

@@ -7,4 +7,4 @@
 -GIOP_DATA_W=64
 -GIOP_ID_W=4
 -GPA_W=40
--GCCP_RC_MASK=2'b10
+-GCCP_RC_MASK="2'b10"

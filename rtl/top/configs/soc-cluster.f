@@ -7,4 +7,4 @@
 -GIOP_DATA_W=128
 -GIOP_ID_W=4
 -GPA_W=40
--GCCP_RC_MASK=8'b00000000
+-GCCP_RC_MASK="8'b00000000"
