@@ -1,0 +1,7 @@
++incdir+rtl/include
+-f dv/assertions/common/common_chk.f
+dv/assertions/ports/ehn_ccp_link_chk.sv
+dv/assertions/ports/ehn_ccp_port_chk.sv
+dv/assertions/ports/ehn_axi4_chk.sv
+dv/assertions/ports/ehn_apb4_chk.sv
+dv/assertions/ehn_top_bind.sv

@@ -1,0 +1,83 @@
+"""Scoreboard of Ermine-HN: feeds the reference model and fails the test on any mismatch.
+
+Interface (the env and the monitors use nothing else):
+
+- ``setup(n_ccp, proto, port_classes, seed, client_views)`` once before the run phase;
+  ``proto`` is HN_MODE.PROTO, ``port_classes`` the HN_PORTCFGn.CLASS values, ``seed`` the
+  seed of dv.env.ehn_mem_pattern.line_pattern, ``client_views`` a list, one per coherent
+  port, of objects with ``.port``, ``.line_state(line_addr)`` ('I', 'S', 'E', 'M', 'O', 'F'
+  or 'V') and ``.line_data(line_addr)`` (64 bytes or None); ``line_addr`` is the line's byte
+  address. A client reports the state it may use: a Get still waiting for its data or
+  Inv-Acks reports the state held before it.
+- ``ccp_export``: analysis export taking dv.env.ehn_txn.CcpMsg (one per handshake on req,
+  snp, hrsp and crsp; one per completed line on hdat and cdat), in the order observed.
+- ``mem_export``: analysis export taking dv.env.ehn_txn.MemMsg (one per completed burst).
+
+check_phase runs the model's end-of-test checks (every request answered exactly once, every
+snoop answered, every memory write seen, SWMR and directory agreement on every line touched)
+and raises if any check failed; the env must let memory writes drain before it ends the run
+phase. report_phase logs the counts. The checks themselves are in dv/model/ehn_model.py.
+"""
+
+import pyuvm
+from pyuvm import uvm_component, uvm_subscriber
+
+from dv.model.ehn_model import EhnModel
+
+MAX_LOGGED = 50
+
+
+class EhnScoreboard(uvm_component):
+    def __init__(self, name, parent):
+        super().__init__(name, parent)
+        self.model = None
+        self.ccp_export = uvm_subscriber.uvm_AnalysisImp("ccp_export", self, self.write_ccp)
+        self.mem_export = uvm_subscriber.uvm_AnalysisImp("mem_export", self, self.write_mem)
+        self._reported = 0
+
+    def setup(self, n_ccp, proto, port_classes, seed, client_views):
+        self.model = EhnModel(n_ccp, proto, port_classes, seed, client_views=client_views)
+
+    def _need_model(self):
+        if self.model is None:
+            raise pyuvm.UVMError(f"{self.get_full_name()}: setup() was not called")
+
+    def _log_new_errors(self):
+        errs = self.model.errors
+        while self._reported < len(errs) and self._reported < MAX_LOGGED:
+            self.logger.error(errs[self._reported])
+            self._reported += 1
+
+    def write_ccp(self, msg):
+        self._need_model()
+        self.model.ccp(msg)
+        self._log_new_errors()
+
+    def write_mem(self, msg):
+        self._need_model()
+        self.model.mem(msg)
+        self._log_new_errors()
+
+    def check_phase(self):
+        self._need_model()
+        self.model.finish()
+        self._log_new_errors()
+        for note in self.model.notes:
+            self.logger.info(note)
+        errs = self.model.errors
+        if errs:
+            raise pyuvm.UVMError(f"{self.get_full_name()}: {len(errs)} reference-model "
+                                 f"check(s) failed; first: {errs[0]}")
+
+    def report_phase(self):
+        if self.model is None:
+            return
+        s = self.model.stats
+        self.logger.info(
+            f"requests {s['requests']}, grants {s['grants']}, grant checks "
+            f"{s['grant_checks']}, data checks {s['data_checks']}, SWMR checks "
+            f"{s['swmr_checks']}, coherence checks {s['coherence_checks']}, memory write "
+            f"checks {s['mem_write_checks']}, poison checks {s['poison_checks']}, errors "
+            f"{len(self.model.errors)}")
+        rows = sorted((k[4:], v) for k, v in s.items() if k.startswith("row."))
+        self.logger.info("rows applied: " + ", ".join(f"{k} {v}" for k, v in rows))

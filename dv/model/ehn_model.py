@@ -1,0 +1,833 @@
+"""Transaction-level reference model of Ermine-HN: directory, memory image and line data.
+
+Written from doc/protocol.rst (rule table, client behaviour on snoops) and
+doc/coherent_port.rst (messages, flows, ordering rules); it never reads the RTL.
+
+API
+---
+::
+
+    m = EhnModel(n_ccp, proto, port_classes, seed, client_views=None, allow_err=False)
+    m.ccp(msg)     # dv.env.ehn_txn.CcpMsg: one per handshake on req/snp/hrsp/crsp and one per
+                   # completed line on hdat/cdat, in the order the monitors publish them
+    m.mem(msg)     # dv.env.ehn_txn.MemMsg: one per memory-port burst once it has completed
+    m.finish()     # end-of-test checks; returns m.errors
+    m.errors       # failure messages: port, txnid, line, row, expected and observed values
+    m.notes        # information that is not a failure (e.g. illegal requests left unanswered)
+    m.stats        # collections.Counter: grants, grant_checks, data_checks, swmr_checks,
+                   # coherence_checks, mem_write_checks, poison_checks, row.<name> ...
+
+``proto`` is an HN_MODE.PROTO value, ``port_classes`` a list of HN_PORTCFGn.CLASS values,
+``seed`` the seed of dv.env.ehn_mem_pattern.line_pattern (the initial memory contents).
+``client_views`` (optional): objects with ``.port``, ``.line_state(line_addr)`` returning one
+of 'I', 'S', 'E', 'M', 'O', 'F', 'V' and ``.line_data(line_addr)`` returning 64 bytes or None,
+``line_addr`` being the line's byte address. line_state must report the state the client
+may use: a line whose Get waits for data or Inv-Acks reports the state held before the Get.
+
+Serialization order
+-------------------
+The home blocks a line from a request's serialization until its transaction completes
+(doc/coherent_port.rst, ordering rule 7), so the model applies the rule of a request when its
+answer is seen at the port: DATA or GRANT for GetS, GetM, GetV and ATOMIC; PUT_ACK or COMP for
+the Puts and PutV. A Put's answer may reach the port after a later transaction on the same
+line has been granted (the line is released when the write reaches the write-back buffer);
+so at a Get's answer the model also tries the Puts of that line that are seen but not yet
+answered, as serialized before it (at most three, in REQ order), and takes the first order
+that explains the answer (grant, ack count, forwards sent). A Put so placed is checked again
+when its answer arrives.
+
+Checks
+------
+At every answer: the row's answer kind, grant and ack count; the data delivered equals the
+model's value (memory image, or the data the owner forwarded for this transaction); poison
+(a memory read with SLVERR or DECERR, or poisoned source data, arrives poisoned); a Put or
+PutV is answered only after its WR_DATA arrived; the forwards and Invs seen are those of the
+row; SWMR across the client views. At COMP_ACK: all Inv-Acks relayed, every expected snoop
+seen and answered, directory, the model's client states and the client views agree. Memory
+writes seen on the AXI ports match the model's writes per line in order (data under the
+strobes, the bytes the row writes covered, poison on AWUSER). At finish: every request
+answered exactly once, every snoop explained and answered, every write seen.
+"""
+
+import itertools
+from collections import Counter, deque
+
+from dv.env.ehn_defs import D
+from dv.env.ehn_mem_pattern import line_pattern
+from dv.model.ehn_atomic import atomic_apply
+from dv.model.ehn_model_line import ModelLine
+from dv.model.ehn_model_req import ModelReq
+from dv.model.ehn_model_snoop import ModelSnoop
+from dv.model import ehn_rules as R
+
+LINE_BYTES = D.EHN_LINE_BYTES
+FULL_BE = (1 << D.EHN_LINE_BE_W) - 1
+GET_OPS = frozenset(("GetS", "GetM", "GetV", "ATOMIC"))
+PUT_OPS = frozenset(("PutS", "PutE", "PutM", "PutO", "PutV"))
+MAX_PUT_REORDER = 3
+
+
+def _merge(base, data, be):
+    out = bytearray(base)
+    for i in range(LINE_BYTES):
+        if (be >> i) & 1:
+            out[i] = data[i]
+    return bytes(out)
+
+
+def _hx(b):
+    return b.hex() if b is not None else "None"
+
+
+def _fmt_dir(st):
+    state, owner, sharers = st
+    return f"{state} owner {owner} sharers {sorted(sharers)}"
+
+
+def _diff(exp, obs):
+    """Expected and observed lines, with the first byte that differs."""
+    if exp is None or obs is None or len(exp) != len(obs):
+        return _hx(exp), _hx(obs)
+    i = next((k for k in range(len(exp)) if exp[k] != obs[k]), None)
+    if i is None:
+        return _hx(exp), _hx(obs)
+    return f"byte {i} = 0x{exp[i]:02x} (line {_hx(exp)})", f"0x{obs[i]:02x} (line {_hx(obs)})"
+
+
+def _next_dir(st, rule, r):
+    """Directory entry after a row's next state, owner and sharers actions."""
+    state, owner, sharers = st
+    if rule.illegal:
+        return st
+    ns = state if rule.nxt == "keep" else rule.nxt
+    no = {"keep": owner, "r": r, "none": None}[rule.owner]
+    sh = set(sharers)
+    if rule.sharers == "+r":
+        sh.add(r)
+    elif rule.sharers == "-r":
+        sh.discard(r)
+    elif rule.sharers == "=r":
+        sh = {r}
+    elif rule.sharers == "clr":
+        sh = set()
+    if ns == "I":
+        no, sh = None, set()
+    elif ns == "S":
+        no = None
+    return ns, no, frozenset(sh)
+
+
+def _dir_ok(st):
+    state, owner, sharers = st
+    if state == "I":
+        return not sharers and owner is None
+    if state == "S":
+        return bool(sharers) and owner is None
+    if state == "EM":
+        return owner is not None and sharers == frozenset((owner,))
+    return owner is not None and owner in sharers
+
+
+def _allowed(st, p):
+    """Client states consistent with the directory entry for port p."""
+    state, owner, sharers = st
+    if p not in sharers:
+        return frozenset("I")
+    if state == "EM":
+        return frozenset("EM")
+    if state in ("O", "F") and p == owner:
+        return frozenset(state)
+    return frozenset("S")
+
+
+class EhnModel:
+    def __init__(self, n_ccp, proto, port_classes, seed, client_views=None, allow_err=False):
+        self.n_ccp = n_ccp
+        self.mode = R.mode_of(proto)
+        self.classes = [R.class_of(c) for c in port_classes]
+        if len(self.classes) != n_ccp:
+            raise ValueError("port_classes needs one class per coherent port")
+        self.seed = seed
+        self.views = {v.port: v for v in (client_views or [])}
+        self.allow_err = allow_err
+        self.errors = []
+        self.notes = []
+        self.stats = Counter()
+        self.lines = {}
+        self.cst = {}                                   # (port, line) -> predicted state
+        self.active = [dict() for _ in range(n_ccp)]    # txnid -> ModelReq until closed
+        self.wd_reqs = [deque() for _ in range(n_ccp)]  # requests waiting for WR_DATA
+        self.wd_lines = [deque() for _ in range(n_ccp)]  # WR_DATA waiting for its request
+        self.snp_q = [list() for _ in range(n_ccp)]     # snoops not yet answered
+        self.reads = {}                                 # (arid, line) -> [MemMsg]
+        self.poison_wait = {}                           # (hid, line) -> (req, observed)
+        self.seq = 0
+
+    # ------------------------------------------------------------------ helpers
+    def _err(self, what, port=None, txnid=None, line=None, row=None, exp=None, obs=None):
+        loc = []
+        if port is not None:
+            loc.append(f"port {port}")
+        if txnid is not None:
+            loc.append(f"txnid {txnid}")
+        if line is not None:
+            loc.append(f"line 0x{line << 6:x}")
+        if row is not None:
+            loc.append(f"row {row}")
+        msg = f"{' '.join(loc)}: {what}"
+        if exp is not None or obs is not None:
+            msg += f": expected {exp}, observed {obs}"
+        self.errors.append(msg)
+
+    def _rerr(self, req, what, row=None, exp=None, obs=None):
+        self._err(what, req.port, req.txnid, req.line,
+                  row if row is not None else (req.rule.name if req.rule else None), exp, obs)
+
+    def _line(self, index):
+        ln = self.lines.get(index)
+        if ln is None:
+            ln = ModelLine(index=index, mem=line_pattern(self.seed, index << 6))
+            ln.latest = ln.mem
+            self.lines[index] = ln
+        return ln
+
+    def _rule(self, req, st):
+        state, owner, sharers = st
+        h, w, x = R.relations(state, owner, sharers, req.port)
+        return R.match(self.mode, self.classes[req.port], state, req.op, h, w, x)
+
+    def _pending_put_ports(self, ln):
+        return {q.port for q in ln.pending if q.op in PUT_OPS}
+
+    # ------------------------------------------------------------------ inputs
+    def ccp(self, msg):
+        handler = {"req": self._on_req, "snp": self._on_snp, "hrsp": self._on_hrsp,
+                   "crsp": self._on_crsp, "hdat": self._on_hdat, "cdat": self._on_cdat}
+        if msg.link not in handler:
+            self._err(f"unknown link {msg.link!r}", msg.port)
+            return
+        if not 0 <= msg.port < self.n_ccp:
+            self._err(f"message on port {msg.port} outside 0..{self.n_ccp - 1}")
+            return
+        handler[msg.link](msg)
+
+    def mem(self, msg):
+        index = msg.addr >> 6
+        if msg.kind == "read":
+            key = (msg.axi_id, index)
+            wait = self.poison_wait.pop(key, None)
+            if wait is not None:
+                self._resolve_poison(wait, msg)
+            else:
+                self.reads.setdefault(key, []).append(msg)
+        elif msg.kind == "write":
+            ln = self._line(index)
+            ln.obs_writes.append(msg)
+            self._pair_writes(ln)
+        else:
+            self._err(f"memory port {msg.port}: unknown burst kind {msg.kind!r}")
+
+    # ------------------------------------------------------------------ REQ and WR_DATA
+    def _on_req(self, msg):
+        op = R.REQ_NAMES.get(msg.opcode)
+        req = ModelReq(port=msg.port, txnid=msg.txnid, op=op, opcode=msg.opcode, addr=msg.addr,
+                       line=msg.addr >> 6, aop=msg.aop, asize=msg.asize, cycle=msg.cycle,
+                       seq=self.seq)
+        self.seq += 1
+        self.stats["requests"] += 1
+        if msg.txnid in self.active[msg.port]:
+            self._err("REQ reuses a txnid that is still outstanding", msg.port, msg.txnid,
+                      req.line)
+        if op is None or (self.classes[msg.port] == "RC" and op in R.RC_ILLEGAL):
+            req.expect_drop = True
+        self.active[msg.port][msg.txnid] = req
+        self._line(req.line).pending.append(req)
+        if op in R.DATA_MSGS:
+            self.wd_reqs[msg.port].append(req)
+            self._pair_wr_data(msg.port)
+
+    def _pair_wr_data(self, port):
+        while self.wd_reqs[port] and self.wd_lines[port]:
+            req = self.wd_reqs[port].popleft()
+            dat = self.wd_lines[port].popleft()
+            if dat.txnid != req.txnid:
+                self._err("WR_DATA out of request order (doc/coherent_port.rst rule 5)",
+                          port, req.txnid, req.line, exp=f"id {req.txnid}", obs=f"id {dat.txnid}")
+            req.data, req.be, req.dpoison, req.data_cycle = dat.data, dat.be, dat.poison, dat.cycle
+            if req.op in ("PutM", "PutO") and dat.be != FULL_BE:
+                self._rerr(req, "WR_DATA byte enables of a PutM or PutO are not all ones",
+                           exp=f"0x{FULL_BE:x}", obs=f"0x{dat.be:x}")
+
+    def _on_cdat(self, msg):
+        kind = R.CDAT_NAMES.get(msg.opcode)
+        if kind == "WR_DATA":
+            self.wd_lines[msg.port].append(msg)
+            self._pair_wr_data(msg.port)
+        elif kind in ("SNP_CLEAN", "SNP_DIRTY"):
+            self._snoop_answer(msg.port, msg.hid, kind, msg)
+        else:
+            self._err(f"cdat opcode {msg.opcode} is not defined", msg.port)
+
+    # ------------------------------------------------------------------ snoops
+    def _on_snp(self, msg):
+        kind = R.SNP_NAMES.get(msg.opcode)
+        index = msg.addr >> 6
+        if kind is None:
+            self._err(f"SNP opcode {msg.opcode} is not defined", msg.port, line=index)
+            return
+        if msg.addr & (LINE_BYTES - 1):
+            self._err("SNP address is not line aligned", msg.port, line=index,
+                      exp="addr[5:0] = 0", obs=f"0x{msg.addr:x}")
+        sn = ModelSnoop(port=msg.port, kind=kind, hid=msg.hid, line=index, cycle=msg.cycle)
+        self.snp_q[msg.port].append(sn)
+        self.stats["snoops"] += 1
+        ln = self._line(index)
+        for txn in ln.open:
+            if txn.hid == msg.hid and txn.answer in ("DATA", "GRANT"):
+                self._attach(txn, sn)
+                return
+        for txn in ln.open:
+            if txn.op == "PutV" and self._wanted(txn, sn):
+                self._attach(txn, sn)
+                return
+        ln.snoops.append(sn)
+
+    def _wanted(self, txn, sn):
+        """Is sn a snoop the transaction's row asks for and has not been seen yet?"""
+        have = [s for s in txn.snoops if s.port == sn.port and s.kind == sn.kind]
+        if have:
+            return False
+        if sn.kind == "INV":
+            return sn.port in txn.exp_inv
+        return txn.exp_fwd == (sn.port, sn.kind)
+
+    def _attach(self, txn, sn):
+        sn.txn = txn
+        if not self._wanted(txn, sn):
+            self._rerr(txn, f"snoop {sn.kind} to port {sn.port} hid {sn.hid} is not one the row "
+                       "sends", exp=f"fwd {txn.exp_fwd}, Inv to {sorted(txn.exp_inv)}",
+                       obs=f"{sn.kind} to port {sn.port}")
+        txn.snoops.append(sn)
+
+    def _snoop_answer(self, port, hid, kind, msg):
+        q = self.snp_q[port]
+        sn = next((s for s in q if s.hid == hid), None)
+        if sn is None:
+            self._err(f"{kind} for hid {hid} answers no snoop sent to this port", port)
+            return
+        q.remove(sn)
+        sn.answer, sn.ans_cycle = kind, msg.cycle
+        if kind in ("SNP_CLEAN", "SNP_DIRTY"):
+            sn.data, sn.poison = msg.data, msg.poison
+        if self.classes[port] == "RC":
+            self._err(f"snoop {sn.kind} sent to a release-consistency port", port, line=sn.line)
+            return
+        pre = self.cst.get((port, sn.line), "I")
+        beh = R.client_on_snoop(self.mode, pre, sn.kind)
+        if kind == "SNP_ACK":
+            if sn.kind == "INV":
+                self._err("SNP_ACK answers an Inv (expected INV_ACK)", port, line=sn.line)
+            self.cst[(port, sn.line)] = "I"
+            return
+        if beh is None:
+            self._err(f"{sn.kind} sent to a client the model holds in {pre}: the client "
+                      "behaviour table has no entry", port, line=sn.line)
+            return
+        nxt, answers = beh
+        if kind not in answers:
+            self._err(f"answer to {sn.kind} from a client in {pre}", port, line=sn.line,
+                      exp=" or ".join(answers), obs=kind)
+        self.cst[(port, sn.line)] = nxt
+
+    # ------------------------------------------------------------------ responses
+    def _on_crsp(self, msg):
+        kind = R.CRSP_NAMES.get(msg.opcode)
+        if kind in ("INV_ACK", "SNP_ACK"):
+            self._snoop_answer(msg.port, msg.hid, kind, msg)
+        elif kind == "COMP_ACK":
+            self._comp_ack(msg)
+        else:
+            self._err(f"crsp opcode {msg.opcode} is not defined", msg.port)
+
+    def _on_hdat(self, msg):
+        if msg.opcode != D.DATH_DATA:
+            self._err(f"hdat opcode {msg.opcode} is not DATA", msg.port, msg.txnid)
+            return
+        self._answer(msg, "DATA")
+
+    def _on_hrsp(self, msg):
+        kind = R.HRSP_NAMES.get(msg.opcode)
+        if kind == "INV_ACK":
+            req = self.active[msg.port].get(msg.txnid)
+            if req is None or req.op not in ("GetM",):
+                self._err("relayed INV_ACK for no outstanding GetM", msg.port, msg.txnid)
+                return
+            req.relayed += 1
+            self.stats["inv_acks_relayed"] += 1
+        elif kind in ("PUT_ACK", "COMP", "GRANT"):
+            self._answer(msg, kind)
+        elif kind in ("RETRY", "CREDIT"):
+            self._err(f"{kind}: not built (doc/coherent_port.rst, messages); the model has "
+                      "no rule for it", msg.port, msg.txnid)
+        else:
+            self._err(f"hrsp opcode {msg.opcode} is not defined", msg.port, msg.txnid)
+
+    def _answer(self, msg, kind):
+        req = self.active[msg.port].get(msg.txnid)
+        if req is None or req.answered:
+            self._err(f"{kind} answers no outstanding request (unknown or answered twice)",
+                      msg.port, msg.txnid)
+            return
+        req.answered, req.answer = True, kind
+        self.stats["grants"] += 1
+        ln = self._line(req.line)
+        ln.pending.remove(req)
+        if req.expect_drop:
+            self._rerr(req, f"answered a request that is illegal by class or opcode",
+                       row="CLASS/OPCODE", exp="no answer", obs=kind)
+            self._close(req)
+            return
+        if kind == "DATA" and msg.err:
+            if not self.allow_err:
+                self._rerr(req, "DATA with err set (request failed)", exp="err 0", obs="err 1")
+            self._close(req)
+            return
+        if req.rule is not None:       # a Put placed before a later Get's answer
+            self._check_kind(req, req.rule, kind, msg)
+            self._put_done(req, msg)
+            return
+        if req.op in GET_OPS:
+            self._serialize_get(req, ln, kind, msg)
+        else:
+            rule = self._rule(req, ln.dir())
+            self._check_kind(req, rule, kind, msg)
+            self._apply(req, ln, rule, kind, msg)
+            self._put_done(req, msg)
+        self._swmr(ln)
+
+    def _put_done(self, req, msg):
+        """A Put or PutV answered: data taken first; the client has given up the line."""
+        if req.op in R.DATA_MSGS:
+            if req.data_cycle is None:
+                self._rerr(req, "answered before its WR_DATA arrived", exp="WR_DATA first",
+                           obs=f"answer at cycle {msg.cycle}, no data")
+            elif req.data_cycle >= msg.cycle:
+                self._rerr(req, "answered before its data was taken",
+                           exp=f"cycle > {req.data_cycle}", obs=f"cycle {msg.cycle}")
+        if self.classes[req.port] == "MESI" and req.op != "PutV":
+            self.cst[(req.port, req.line)] = "I"
+        self._close(req)
+
+    def _close(self, req):
+        self.active[req.port].pop(req.txnid, None)
+
+    # ------------------------------------------------------------------ serialization
+    def _serialize_get(self, req, ln, kind, msg):
+        cands = [q for q in ln.pending if q.rule is None and q.op in PUT_OPS
+                 and not q.expect_drop and (q.op not in R.DATA_MSGS or q.data is not None)]
+        first = None
+        chosen = ()
+        for n in range(0, min(len(cands), MAX_PUT_REORDER) + 1):
+            for subset in itertools.combinations(cands, n):
+                st = ln.dir()
+                ok = True
+                for q in subset:
+                    qr = self._rule(q, st)
+                    if qr.illegal:
+                        ok = False
+                        break
+                    st = _next_dir(st, qr, q.port)
+                if not ok:
+                    continue
+                rule = self._rule(req, st)
+                probs = self._structural(req, rule, st, kind, msg, ln)
+                if first is None:
+                    first = (rule, probs)
+                if not probs:
+                    chosen = subset
+                    break
+            else:
+                continue
+            break
+        else:
+            rule, probs = first
+            for p in probs:
+                self._rerr(req, p, row=rule.name)
+            chosen = ()
+        self.stats["grant_checks"] += 1
+        for q in chosen:
+            self.stats["puts_placed_early"] += 1
+            self._apply(q, ln, self._rule(q, ln.dir()), None, None)
+        rule = self._rule(req, ln.dir())
+        self._apply(req, ln, rule, kind, msg)
+
+    def _exp_snoops(self, rule, st, r):
+        state, owner, sharers = st
+        fwd = (owner, rule.fwd) if rule.fwd else None
+        inv = set()
+        if rule.inv:
+            inv = {p for p in sharers if p != r and not (fwd and p == owner)}
+            if rule.inv == "others_r" and r in sharers:
+                inv.add(r)
+        return fwd, frozenset(inv)
+
+    def _exp_ack(self, req, rule, inv):
+        if rule.rsp == "COMP" or req.op == "ATOMIC":
+            return 0
+        return len(inv)
+
+    def _structural(self, req, rule, st, kind, msg, ln):
+        """Problems with explaining the answer by `rule` on entry `st` (empty: consistent)."""
+        probs = []
+        if rule.illegal:
+            return [f"the row makes the request illegal (no answer), but it was answered {kind}"]
+        if rule.rsp != kind:
+            probs.append(f"answer kind: expected {rule.rsp}, observed {kind}")
+        fwd, inv = self._exp_snoops(rule, st, req.port)
+        if kind in ("DATA", "GRANT"):
+            exp_g = R.GRANT_CODES[rule.grant] if rule.grant else None
+            if exp_g is not None and msg.grant != exp_g:
+                probs.append(f"grant: expected {rule.grant}, observed "
+                             f"{R.GRANT_NAMES.get(msg.grant, msg.grant)}")
+            exp_a = self._exp_ack(req, rule, inv)
+            if msg.ack_cnt != exp_a:
+                probs.append(f"ack count: expected {exp_a}, observed {msg.ack_cnt}")
+            seen = [s for s in ln.snoops if s.hid == msg.hid]
+            fw_seen = [s for s in seen if s.kind in ("FGS", "FGM")]
+            if fwd and not any((s.port, s.kind) == fwd for s in fw_seen):
+                probs.append(f"forward: expected {fwd[1]} to port {fwd[0]} before the answer, "
+                             f"observed {[(s.kind, s.port) for s in fw_seen] or 'none'}")
+            for s in fw_seen:
+                if fwd != (s.port, s.kind):
+                    probs.append(f"forward: expected {fwd}, observed {s.kind} to port {s.port}")
+            for s in seen:
+                if s.kind == "INV" and s.port not in inv:
+                    probs.append(f"Inv: expected to {sorted(inv)}, observed to port {s.port}")
+        return probs
+
+    def _check_kind(self, req, rule, kind, msg):
+        self.stats["grant_checks"] += 1
+        if rule.illegal:
+            self._rerr(req, "the row makes the request illegal (no answer)", row=rule.name,
+                       exp="no answer", obs=kind)
+        elif rule.rsp != kind:
+            self._rerr(req, "answer kind", row=rule.name, exp=rule.rsp, obs=kind)
+
+    def _claim_snoops(self, req, ln, msg, kind):
+        """Attach the snoops already seen that belong to this transaction."""
+        if kind in ("DATA", "GRANT"):
+            mine = [s for s in ln.snoops if s.hid == msg.hid]
+        elif req.op == "PutV":
+            mine = []
+            for s in list(ln.snoops):
+                if self._wanted_exp(req, s, mine):
+                    mine.append(s)
+        else:
+            mine = []
+        for s in mine:
+            ln.snoops.remove(s)
+            self._attach(req, s)
+
+    def _wanted_exp(self, req, s, already):
+        if any(a.port == s.port and a.kind == s.kind for a in already):
+            return False
+        if s.kind == "INV":
+            return s.port in req.exp_inv
+        return req.exp_fwd == (s.port, s.kind)
+
+    def _apply(self, req, ln, rule, kind, msg):
+        """Serialize req with `rule` on the line's current entry and check its answer."""
+        st = ln.dir()
+        req.rule, req.dir_before = rule, st
+        self.stats[f"row.{rule.name}"] += 1
+        if rule.illegal:
+            return
+        r = req.port
+        req.exp_fwd, req.exp_inv = self._exp_snoops(rule, st, r)
+        if kind is not None:
+            req.hid = msg.hid if kind in ("DATA", "GRANT") else None
+        self._claim_snoops(req, ln, msg, kind)
+        if kind in ("DATA", "GRANT"):
+            req.ack_cnt = msg.ack_cnt
+        fwd = next((s for s in req.snoops if req.exp_fwd == (s.port, s.kind)), None)
+
+        # value the row starts from
+        base, base_poison, base_dirty = None, False, False
+        if rule.data == "mem":
+            base, base_poison = ln.mem, ln.mem_poison
+        elif rule.data == "owner":
+            if fwd is None or fwd.answer not in ("SNP_CLEAN", "SNP_DIRTY"):
+                self._rerr(req, "no forwarded data from the owner before the answer",
+                           exp=f"SNP_CLEAN or SNP_DIRTY from port {st[1]}",
+                           obs=fwd.answer if fwd and fwd.answer else "none")
+            else:
+                base, base_poison = fwd.data, fwd.poison
+                base_dirty = fwd.answer == "SNP_DIRTY"
+                if not base_dirty and not base_poison and not ln.mem_poison and base != ln.mem:
+                    self._rerr(req, f"forwarded clean data from port {fwd.port} differs from the "
+                               "memory image", exp=_hx(ln.mem), obs=_hx(base))
+        if kind == "DATA" and rule.rsp == "DATA":
+            self._check_data(req, ln, rule, msg, base, base_poison)
+
+        # memory writes and the line's value
+        if rule.wr:
+            self._write_request_data(req, ln, rule, base, base_poison, base_dirty)
+        elif req.op == "ATOMIC" and base is not None:
+            if req.data is None:
+                self._rerr(req, "ATOMIC without WR_DATA")
+            else:
+                new, mask = atomic_apply(base, req.data, req.addr, req.aop, req.asize)
+                self._mem_write(ln, new, mask | (FULL_BE if base_dirty else 0), base_poison,
+                                f"{req.desc()} row {rule.name} atomic result")
+        if rule.wb and fwd is not None and fwd.answer == "SNP_DIRTY":
+            self._mem_write(ln, fwd.data, FULL_BE, fwd.poison,
+                            f"{req.desc()} row {rule.name} forwarded dirty data")
+
+        new_st = _next_dir(st, rule, r)
+        if not _dir_ok(new_st):
+            self._rerr(req, "directory entry inconsistent after the row (table hole)",
+                       exp="I empty, S without owner, EM one owner, O/F owner a holder",
+                       obs=_fmt_dir(new_st))
+        ln.state, ln.owner, ln.sharers = new_st
+        self._update_latest(req, ln, rule, base)
+        if rule.cmp and kind is not None:
+            ln.open.append(req)
+        elif rule.fwd or rule.inv:
+            ln.open.append(req)
+        if self.classes[r] == "MESI" and kind in ("DATA", "GRANT") and rule.grant in "ESMF":
+            self.cst[(r, req.line)] = rule.grant
+
+    def _update_latest(self, req, ln, rule, base):
+        if ln.state == "EM":
+            ln.latest = None
+            return
+        if rule.data == "owner" and base is not None and not rule.wr and req.op != "ATOMIC":
+            ln.latest = base
+        elif rule.wr or req.op == "ATOMIC":
+            ln.latest = ln.mem
+        elif ln.latest is None:
+            ln.latest = ln.mem       # a clean E owner gave the line up (PutE)
+        if ln.state in ("I", "S", "F") and ln.latest != ln.mem and not ln.mem_poison:
+            self._rerr(req, f"memory image stale in directory state {ln.state} (table hole)",
+                       exp=_hx(ln.latest), obs=_hx(ln.mem))
+            ln.latest = ln.mem
+
+    def _write_request_data(self, req, ln, rule, base, base_poison, base_dirty):
+        if req.data is None:
+            self._rerr(req, "the row writes the request's data, but no WR_DATA arrived")
+            return
+        if req.op == "PutV":
+            src = base if base is not None else ln.mem
+            new = _merge(src, req.data, req.be)
+            strb = req.be | (FULL_BE if base_dirty else 0)
+            poison = req.dpoison or (base_poison and rule.data == "owner")
+        else:
+            if ln.state == "O" and ln.latest is not None and req.data != ln.latest:
+                self._rerr(req, "PutM/PutO data from the O owner differs from its last value",
+                           exp=_hx(ln.latest), obs=_hx(req.data))
+            new, strb, poison = req.data, FULL_BE, req.dpoison
+        self._mem_write(ln, new, strb, poison, f"{req.desc()} row {rule.name}")
+
+    def _mem_write(self, ln, data, strb, poison, what):
+        ln.mem, ln.mem_poison = data, poison
+        ln.exp_writes.append((data, strb, poison, what))
+        self._pair_writes(ln)
+
+    def _pair_writes(self, ln):
+        while ln.exp_writes and ln.obs_writes:
+            data, strb, poison, what = ln.exp_writes.popleft()
+            obs = ln.obs_writes.popleft()
+            self.stats["mem_write_checks"] += 1
+            where = f"memory port {obs.port} AWID {obs.axi_id} ({what})"
+            if len(obs.data) != LINE_BYTES:
+                self._err(f"{where}: write burst is not one line", line=ln.index,
+                          exp=f"{LINE_BYTES} bytes", obs=f"{len(obs.data)} bytes")
+                continue
+            if strb & ~obs.strb:
+                self._err(f"{where}: write strobes miss bytes the row writes", line=ln.index,
+                          exp=f"0x{strb:x} covered", obs=f"0x{obs.strb:x}")
+            if bool(obs.poison) != bool(poison):
+                self._err(f"{where}: AWUSER poison", line=ln.index, exp=poison, obs=obs.poison)
+            if not poison:
+                bad = [i for i in range(LINE_BYTES)
+                       if (obs.strb >> i) & 1 and obs.data[i] != data[i]]
+                if bad:
+                    self._err(f"{where}: written data differs at bytes {bad[:8]}",
+                              line=ln.index, exp=_hx(data), obs=_hx(obs.data))
+
+    def _check_data(self, req, ln, rule, msg, base, base_poison):
+        self.stats["data_checks"] += 1
+        exp_poison = base_poison
+        if rule.data == "mem":
+            rds = self.reads.pop((msg.hid, ln.index), None)
+            if rds:
+                exp_poison = exp_poison or rds[-1].resp in (D.AXI_RESP_SLVERR, D.AXI_RESP_DECERR)
+            else:
+                # the read may be published after the line it fed; a poisoned delivery
+                # without a poisoned source is decided when the read arrives or at finish
+                self.poison_wait[(msg.hid, ln.index)] = (req, msg.poison, exp_poison)
+                exp_poison = exp_poison or bool(msg.poison)
+        else:
+            self.reads.pop((msg.hid, ln.index), None)   # speculative read, dropped
+        self.stats["poison_checks"] += 1
+        if bool(msg.poison) != bool(exp_poison):
+            self._rerr(req, "poison of the delivered line", exp=exp_poison, obs=msg.poison)
+        if base is not None and not exp_poison and msg.data != base:
+            src = "memory image" if rule.data == "mem" else "owner's forwarded data"
+            exp, obs = _diff(base, msg.data)
+            self._rerr(req, f"data delivered differs from the {src}", exp=exp, obs=obs)
+
+    def _resolve_poison(self, wait, rd):
+        req, observed, base = wait
+        exp = base or rd.resp in (D.AXI_RESP_SLVERR, D.AXI_RESP_DECERR)
+        if bool(observed) != bool(exp):
+            self._rerr(req, "poison of the delivered line (memory read RRESP "
+                       f"{rd.resp})", exp=exp, obs=observed)
+
+    # ------------------------------------------------------------------ completion
+    def _comp_ack(self, msg):
+        req = next((q for q in self.active[msg.port].values()
+                    if q.answered and q.hid == msg.hid and q.rule is not None and q.rule.cmp),
+                   None)
+        if req is None:
+            self._err(f"COMP_ACK hid {msg.hid} matches no DATA or GRANT awaiting it", msg.port)
+            return
+        self._close(req)
+        self.stats["comp_acks"] += 1
+        ln = self._line(req.line)
+        if req.op != "ATOMIC":
+            if req.relayed != req.ack_cnt:
+                self._rerr(req, "INV_ACKs relayed before COMP_ACK", exp=req.ack_cnt,
+                           obs=req.relayed)
+            self._snoops_complete(req)
+            if req in ln.open:
+                ln.open.remove(req)
+        elif not req.exp_inv and not req.exp_fwd and req in ln.open:
+            ln.open.remove(req)
+        self._swmr(ln)
+        self._coherence(ln)
+
+    def _snoops_complete(self, req):
+        want = set()
+        if req.exp_fwd:
+            want.add(req.exp_fwd)
+        want |= {(p, "INV") for p in req.exp_inv}
+        got = {(s.port, s.kind) for s in req.snoops}
+        if want - got:
+            self._rerr(req, "snoops the row sends were not seen", exp=sorted(want),
+                       obs=sorted(got))
+            return False
+        for s in req.snoops:
+            if not s.answer:
+                self._rerr(req, f"{s.kind} to port {s.port} not answered", exp="an answer",
+                           obs="none")
+                return False
+        return True
+
+    # ------------------------------------------------------------------ client views
+    def _view(self, p, ln):
+        v = self.views.get(p)
+        return v.line_state(ln.addr()) if v is not None else None
+
+    def _swmr(self, ln):
+        if not self.views:
+            return
+        self.stats["swmr_checks"] += 1
+        skip = self._pending_put_ports(ln)
+        held = {}
+        for p in self.views:
+            if p in skip:
+                continue
+            s = self._view(p, ln)
+            if s not in ("I", "V", None):
+                held[p] = s
+        writers = [p for p, s in held.items() if s in ("E", "M")]
+        bad = None
+        if writers and len(held) > 1:
+            bad = "a client with write permission while another holds the line"
+        elif sum(1 for s in held.values() if s == "O") > 1:
+            bad = "more than one O"
+        elif sum(1 for s in held.values() if s == "F") > 1:
+            bad = "more than one F"
+        if bad:
+            self._err(f"SWMR: {bad}", line=ln.index,
+                      exp="one writer and no other holder, or readers only", obs=held)
+
+    def _coherence(self, ln, at_end=False):
+        """Directory, the model's client states and the client views agree on the line."""
+        self.stats["coherence_checks"] += 1
+        skip = self._pending_put_ports(ln)
+        skip |= {s.port for q in self.snp_q for s in q if s.line == ln.index}
+        st = ln.dir()
+        for p in range(self.n_ccp):
+            if p in skip:
+                continue
+            if self.classes[p] == "RC":
+                s = self._view(p, ln)
+                if s not in (None, "I", "V"):
+                    self._err("release-consistency client holds a tracked state", p,
+                              line=ln.index, exp="I or V", obs=s)
+                continue
+            allowed = _allowed(st, p)
+            pred = self.cst.get((p, ln.index), "I")
+            pred_n = "E" if pred == "M" else pred
+            if pred not in allowed and pred_n not in allowed:
+                self._err("directory and the model's client state disagree", p, line=ln.index,
+                          exp=f"{sorted(allowed)} for directory {_fmt_dir(st)}", obs=pred)
+            s = self._view(p, ln)
+            if s is None:
+                continue
+            if s == "V":
+                s = "I"
+            if s not in allowed:
+                self._err("client view disagrees with the directory", p, line=ln.index,
+                          exp=f"{sorted(allowed)} for directory {_fmt_dir(st)}", obs=s)
+            elif at_end and s in ("S", "F", "O") and ln.latest is not None \
+                    and not ln.mem_poison:
+                data = self.views[p].line_data(ln.addr())
+                self.stats["data_checks"] += 1
+                if data is not None and data != ln.latest:
+                    self._err(f"client's {s} copy differs from the line's value", p,
+                              line=ln.index, exp=_hx(ln.latest), obs=_hx(data))
+
+    # ------------------------------------------------------------------ end of test
+    def finish(self):
+        for port in range(self.n_ccp):
+            for req in list(self.active[port].values()):
+                if req.answered:
+                    self._rerr(req, "COMP_ACK never seen", exp="COMP_ACK", obs="none")
+                    continue
+                ln = self._line(req.line)
+                rule = R.RULE_OPCODE if req.op is None else self._rule(req, ln.dir())
+                if req.expect_drop or rule.illegal:
+                    self.stats["illegal_unanswered"] += 1
+                    self.notes.append(f"{req.desc()} line 0x{req.line << 6:x}: illegal "
+                                      f"({'class/opcode' if req.expect_drop else rule.name}), "
+                                      "left unanswered as the table says")
+                else:
+                    self._rerr(req, "request never answered", row=rule.name,
+                               exp=rule.rsp, obs="none")
+            for dat in self.wd_lines[port]:
+                self._err("WR_DATA with no request", port, dat.txnid)
+            for sn in self.snp_q[port]:
+                self._err(f"{sn.kind} hid {sn.hid} never answered", port, line=sn.line)
+        for (hid, index), (req, observed, base) in self.poison_wait.items():
+            if observed and not base:
+                self._rerr(req, "delivered poisoned, but no memory error or poisoned source",
+                           exp=False, obs=True)
+        for ln in self.lines.values():
+            for sn in ln.snoops:
+                self._err(f"{sn.kind} to port {sn.port} hid {sn.hid} belongs to no "
+                          "transaction on the line", sn.port, line=ln.index)
+            for req in ln.open:
+                self._snoops_complete(req)
+            for data, strb, poison, what in ln.exp_writes:
+                self._err(f"memory write never seen ({what})", line=ln.index, exp=_hx(data),
+                          obs="none")
+            for obs in ln.obs_writes:
+                self._err(f"memory write the model does not make (port {obs.port} AWID "
+                          f"{obs.axi_id})", line=ln.index, exp="none", obs=_hx(obs.data))
+            self._swmr(ln)
+            self._coherence(ln, at_end=True)
+        return self.errors
+
