@@ -18,7 +18,8 @@ HDL      := $(shell find rtl dv/assertions dv/tb -name '*.v' -o -name '*.sv' 2>/
 FMT      := --flagfile=lint/verible_format.flags
 
 .PHONY: all lint elab test synth format venv clean $(addprefix lint-,$(CONFIGS)) \
-        $(addprefix elab-,$(CONFIGS)) $(addprefix test-,$(CONFIGS)) lint-format lint-sw
+        $(addprefix elab-,$(CONFIGS)) $(addprefix test-,$(CONFIGS)) lint-format lint-sw \
+        lint-tables
 
 all: lint elab test
 
@@ -27,7 +28,7 @@ build/venv/.done: dv/requirements.txt
 	bash .ci/venv.sh build/venv dv/requirements.txt
 	touch $@
 
-lint: $(addprefix lint-,$(SEL)) lint-format lint-sw
+lint: $(addprefix lint-,$(SEL)) lint-format lint-sw lint-tables
 
 $(addprefix lint-,$(CONFIGS)): lint-%:
 	@echo "== lint $*: verilator"
@@ -35,6 +36,10 @@ $(addprefix lint-,$(CONFIGS)): lint-%:
 	  -f $(RTL_F) -f $(SIM_F) -f rtl/top/configs/$*.f
 	@echo "== lint $*: slang"
 	slang --quiet --top $(TOP) -Irtl/include -f $(RTL_F) -f $(SIM_F) -f rtl/top/configs/$*.f
+
+lint-tables:
+	@echo "== lint: generated protocol table is up to date"
+	python3 rtl/protocol/gen_pe_rules.py --check
 
 lint-format:
 	@echo "== lint: verible format check"

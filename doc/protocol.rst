@@ -137,6 +137,8 @@ PS4   any     PutS     F       1 1 1  S, owner none, -r; PUT_ACK
 PS5   any     PutS     F       1 1 0  I; PUT_ACK
 PS6   any     PutS     O       1 0 -  O, -r; PUT_ACK
 PE1   any     PutE     EM      - 1 -  I; PUT_ACK
+PE2   any     PutE     O       - 1 1  S, owner none, -r; PUT_ACK
+PE3   any     PutE     O       - 1 0  I; PUT_ACK
 PM1   any     PutM     EM      - 1 -  I; wr; PUT_ACK
 PM2   any     PutM     O       - 1 1  S, owner none, -r; wr; PUT_ACK
 PM3   any     PutM     O       - 1 0  I; wr; PUT_ACK
@@ -149,7 +151,8 @@ ST3   any     Put*     -       - - -  keep; drop; PUT_ACK  (stale Put from a non
 ====  ======  =======  ======  =====  ======================================================
 
 ``Put*`` is any of PutS, PutE, PutM, PutO not matched above; ``drop`` applies to PutM and PutO,
-which carry data. ST1 and ST2 cover a Put that crossed a Fwd-GetS in MESI or MESIF (the
+which carry data. PE2 and PE3 cover a PutE that crossed a Fwd-GetS in MOESI (the owner moved
+from E to O with clean data, so memory is current). ST1 and ST2 cover a Put that crossed a Fwd-GetS in MESI or MESIF (the
 former owner is now a sharer); ST3 covers a Put that crossed a Fwd-GetM or an Inv.
 
 GetV, PutV and ATOMIC (any class; RC clients and the I/O bridge use only these)

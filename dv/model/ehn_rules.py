@@ -115,6 +115,8 @@ RULES = (
     _r("PS5", "PutS", "any", "F", "1 1 0", nxt="I", rsp="PUT_ACK"),
     _r("PS6", "PutS", "any", "O", "1 0 -", nxt="O", sharers="-r", rsp="PUT_ACK"),
     _r("PE1", "PutE", "any", "EM", "- 1 -", nxt="I", rsp="PUT_ACK"),
+    _r("PE2", "PutE", "any", "O", "- 1 1", nxt="S", owner="none", sharers="-r", rsp="PUT_ACK"),
+    _r("PE3", "PutE", "any", "O", "- 1 0", nxt="I", rsp="PUT_ACK"),
     _r("PM1", "PutM", "any", "EM", "- 1 -", nxt="I", wr=True, rsp="PUT_ACK"),
     _r("PM2", "PutM", "any", "O", "- 1 1", nxt="S", owner="none", sharers="-r", wr=True,
        rsp="PUT_ACK"),

@@ -198,7 +198,7 @@ endfunction
 // ---------------------------------------------------------------------------------------------
 // Source rows (doc/protocol.rst names), in match order
 // ---------------------------------------------------------------------------------------------
-localparam PE_RULES = 52;
+localparam PE_RULES = 54;
 localparam PE_RULE_IDX_W = 6;
 localparam [PE_RULE_IDX_W-1:0] PE_RULE_CK_CLASS = 0;
 localparam [PE_RULE_IDX_W-1:0] PE_RULE_CK_OPC = 1;
@@ -230,34 +230,36 @@ localparam [PE_RULE_IDX_W-1:0] PE_RULE_PS4 = 26;
 localparam [PE_RULE_IDX_W-1:0] PE_RULE_PS5 = 27;
 localparam [PE_RULE_IDX_W-1:0] PE_RULE_PS6 = 28;
 localparam [PE_RULE_IDX_W-1:0] PE_RULE_PE1 = 29;
-localparam [PE_RULE_IDX_W-1:0] PE_RULE_PM1 = 30;
-localparam [PE_RULE_IDX_W-1:0] PE_RULE_PM2 = 31;
-localparam [PE_RULE_IDX_W-1:0] PE_RULE_PM3 = 32;
-localparam [PE_RULE_IDX_W-1:0] PE_RULE_PO1 = 33;
-localparam [PE_RULE_IDX_W-1:0] PE_RULE_PO2 = 34;
-localparam [PE_RULE_IDX_W-1:0] PE_RULE_PO3 = 35;
-localparam [PE_RULE_IDX_W-1:0] PE_RULE_ST1 = 36;
-localparam [PE_RULE_IDX_W-1:0] PE_RULE_ST2 = 37;
-localparam [PE_RULE_IDX_W-1:0] PE_RULE_ST3 = 38;
-localparam [PE_RULE_IDX_W-1:0] PE_RULE_GV1 = 39;
-localparam [PE_RULE_IDX_W-1:0] PE_RULE_GV2 = 40;
-localparam [PE_RULE_IDX_W-1:0] PE_RULE_GV3 = 41;
-localparam [PE_RULE_IDX_W-1:0] PE_RULE_GV4 = 42;
-localparam [PE_RULE_IDX_W-1:0] PE_RULE_GV5 = 43;
-localparam [PE_RULE_IDX_W-1:0] PE_RULE_PV1 = 44;
-localparam [PE_RULE_IDX_W-1:0] PE_RULE_PV2 = 45;
-localparam [PE_RULE_IDX_W-1:0] PE_RULE_PV3 = 46;
-localparam [PE_RULE_IDX_W-1:0] PE_RULE_PV4 = 47;
-localparam [PE_RULE_IDX_W-1:0] PE_RULE_AT1 = 48;
-localparam [PE_RULE_IDX_W-1:0] PE_RULE_AT2 = 49;
-localparam [PE_RULE_IDX_W-1:0] PE_RULE_AT3 = 50;
-localparam [PE_RULE_IDX_W-1:0] PE_RULE_AT4 = 51;
+localparam [PE_RULE_IDX_W-1:0] PE_RULE_PE2 = 30;
+localparam [PE_RULE_IDX_W-1:0] PE_RULE_PE3 = 31;
+localparam [PE_RULE_IDX_W-1:0] PE_RULE_PM1 = 32;
+localparam [PE_RULE_IDX_W-1:0] PE_RULE_PM2 = 33;
+localparam [PE_RULE_IDX_W-1:0] PE_RULE_PM3 = 34;
+localparam [PE_RULE_IDX_W-1:0] PE_RULE_PO1 = 35;
+localparam [PE_RULE_IDX_W-1:0] PE_RULE_PO2 = 36;
+localparam [PE_RULE_IDX_W-1:0] PE_RULE_PO3 = 37;
+localparam [PE_RULE_IDX_W-1:0] PE_RULE_ST1 = 38;
+localparam [PE_RULE_IDX_W-1:0] PE_RULE_ST2 = 39;
+localparam [PE_RULE_IDX_W-1:0] PE_RULE_ST3 = 40;
+localparam [PE_RULE_IDX_W-1:0] PE_RULE_GV1 = 41;
+localparam [PE_RULE_IDX_W-1:0] PE_RULE_GV2 = 42;
+localparam [PE_RULE_IDX_W-1:0] PE_RULE_GV3 = 43;
+localparam [PE_RULE_IDX_W-1:0] PE_RULE_GV4 = 44;
+localparam [PE_RULE_IDX_W-1:0] PE_RULE_GV5 = 45;
+localparam [PE_RULE_IDX_W-1:0] PE_RULE_PV1 = 46;
+localparam [PE_RULE_IDX_W-1:0] PE_RULE_PV2 = 47;
+localparam [PE_RULE_IDX_W-1:0] PE_RULE_PV3 = 48;
+localparam [PE_RULE_IDX_W-1:0] PE_RULE_PV4 = 49;
+localparam [PE_RULE_IDX_W-1:0] PE_RULE_AT1 = 50;
+localparam [PE_RULE_IDX_W-1:0] PE_RULE_AT2 = 51;
+localparam [PE_RULE_IDX_W-1:0] PE_RULE_AT3 = 52;
+localparam [PE_RULE_IDX_W-1:0] PE_RULE_AT4 = 53;
 
 // ---------------------------------------------------------------------------------------------
 // Table rows. Key fields: mode_class_state_msg_h_w_x. Action fields from the most
 // significant: CMP_WB_DROP_WR_ACK_GRANT_RSP_INV_FWD_DSRC_ALLOC_UPD_SH_OWN_NS_NS_KEEP_ERR.
 // ---------------------------------------------------------------------------------------------
-localparam PE_ROWS = 66;
+localparam PE_ROWS = 68;
 
 // [0] CK_CLASS: mode MESI,MOESI,MESIF; class RC; message GetS <Rd, NP, co>, GetM <RdWr, NP, co>,
 //   PutM <Wr, dirty, co>, PutO <Rd, dirty, co>; state any; H- W- X-.
@@ -496,233 +498,249 @@ localparam [PE_KEY_W-1:0] PE_R033_KEY = 13'b00_0_010_0011_0_1_0;
 localparam [PE_KEY_W-1:0] PE_R033_MASK = 13'b00_1_111_1111_0_1_0;
 localparam [PE_ACT_W-1:0] PE_R033_ACT = 29'b0_0_0_0_0_000_011_00_00_00_0_1_100_10_000_0_0;
 localparam [PE_RULE_IDX_W-1:0] PE_R033_RULE = PE_RULE_PE1;
-// [34] PM1: mode MESI,MOESI,MESIF; class MESI; message PutM <Wr, dirty, co>; state EM <RdWr,
+// [34] PE2: mode MESI,MOESI,MESIF; class MESI; message PutE <RdWr, clean, co>; state O <Rd, dirty,
+//   co>; H- W1 X1.
+//   -> S, owner none, -r; PUT_ACK
+localparam [PE_KEY_W-1:0] PE_R034_KEY = 13'b00_0_011_0011_0_1_1;
+localparam [PE_KEY_W-1:0] PE_R034_MASK = 13'b00_1_111_1111_0_1_1;
+localparam [PE_ACT_W-1:0] PE_R034_ACT = 29'b0_0_0_0_0_000_011_00_00_00_1_1_010_10_001_0_0;
+localparam [PE_RULE_IDX_W-1:0] PE_R034_RULE = PE_RULE_PE2;
+// [35] PE3: mode MESI,MOESI,MESIF; class MESI; message PutE <RdWr, clean, co>; state O <Rd, dirty,
+//   co>; H- W1 X0.
+//   -> I; PUT_ACK
+localparam [PE_KEY_W-1:0] PE_R035_KEY = 13'b00_0_011_0011_0_1_0;
+localparam [PE_KEY_W-1:0] PE_R035_MASK = 13'b00_1_111_1111_0_1_1;
+localparam [PE_ACT_W-1:0] PE_R035_ACT = 29'b0_0_0_0_0_000_011_00_00_00_0_1_100_10_000_0_0;
+localparam [PE_RULE_IDX_W-1:0] PE_R035_RULE = PE_RULE_PE3;
+// [36] PM1: mode MESI,MOESI,MESIF; class MESI; message PutM <Wr, dirty, co>; state EM <RdWr,
 //   dirty, co>; H- W1 X-.
 //   -> I; wr; PUT_ACK
-localparam [PE_KEY_W-1:0] PE_R034_KEY = 13'b00_0_010_0100_0_1_0;
-localparam [PE_KEY_W-1:0] PE_R034_MASK = 13'b00_1_111_1111_0_1_0;
-localparam [PE_ACT_W-1:0] PE_R034_ACT = 29'b0_0_0_1_0_000_011_00_00_00_0_1_100_10_000_0_0;
-localparam [PE_RULE_IDX_W-1:0] PE_R034_RULE = PE_RULE_PM1;
-// [35] PM2: mode MESI,MOESI,MESIF; class MESI; message PutM <Wr, dirty, co>; state O <Rd, dirty,
-//   co>; H- W1 X1.
-//   -> S, owner none, -r; wr; PUT_ACK
-localparam [PE_KEY_W-1:0] PE_R035_KEY = 13'b00_0_011_0100_0_1_1;
-localparam [PE_KEY_W-1:0] PE_R035_MASK = 13'b00_1_111_1111_0_1_1;
-localparam [PE_ACT_W-1:0] PE_R035_ACT = 29'b0_0_0_1_0_000_011_00_00_00_1_1_010_10_001_0_0;
-localparam [PE_RULE_IDX_W-1:0] PE_R035_RULE = PE_RULE_PM2;
-// [36] PM3: mode MESI,MOESI,MESIF; class MESI; message PutM <Wr, dirty, co>; state O <Rd, dirty,
-//   co>; H- W1 X0.
-//   -> I; wr; PUT_ACK
-localparam [PE_KEY_W-1:0] PE_R036_KEY = 13'b00_0_011_0100_0_1_0;
-localparam [PE_KEY_W-1:0] PE_R036_MASK = 13'b00_1_111_1111_0_1_1;
+localparam [PE_KEY_W-1:0] PE_R036_KEY = 13'b00_0_010_0100_0_1_0;
+localparam [PE_KEY_W-1:0] PE_R036_MASK = 13'b00_1_111_1111_0_1_0;
 localparam [PE_ACT_W-1:0] PE_R036_ACT = 29'b0_0_0_1_0_000_011_00_00_00_0_1_100_10_000_0_0;
-localparam [PE_RULE_IDX_W-1:0] PE_R036_RULE = PE_RULE_PM3;
-// [37] PO1: mode MESI,MOESI,MESIF; class MESI; message PutO <Rd, dirty, co>; state O <Rd, dirty,
+localparam [PE_RULE_IDX_W-1:0] PE_R036_RULE = PE_RULE_PM1;
+// [37] PM2: mode MESI,MOESI,MESIF; class MESI; message PutM <Wr, dirty, co>; state O <Rd, dirty,
 //   co>; H- W1 X1.
 //   -> S, owner none, -r; wr; PUT_ACK
-localparam [PE_KEY_W-1:0] PE_R037_KEY = 13'b00_0_011_0101_0_1_1;
+localparam [PE_KEY_W-1:0] PE_R037_KEY = 13'b00_0_011_0100_0_1_1;
 localparam [PE_KEY_W-1:0] PE_R037_MASK = 13'b00_1_111_1111_0_1_1;
 localparam [PE_ACT_W-1:0] PE_R037_ACT = 29'b0_0_0_1_0_000_011_00_00_00_1_1_010_10_001_0_0;
-localparam [PE_RULE_IDX_W-1:0] PE_R037_RULE = PE_RULE_PO1;
-// [38] PO2: mode MESI,MOESI,MESIF; class MESI; message PutO <Rd, dirty, co>; state O <Rd, dirty,
+localparam [PE_RULE_IDX_W-1:0] PE_R037_RULE = PE_RULE_PM2;
+// [38] PM3: mode MESI,MOESI,MESIF; class MESI; message PutM <Wr, dirty, co>; state O <Rd, dirty,
 //   co>; H- W1 X0.
 //   -> I; wr; PUT_ACK
-localparam [PE_KEY_W-1:0] PE_R038_KEY = 13'b00_0_011_0101_0_1_0;
+localparam [PE_KEY_W-1:0] PE_R038_KEY = 13'b00_0_011_0100_0_1_0;
 localparam [PE_KEY_W-1:0] PE_R038_MASK = 13'b00_1_111_1111_0_1_1;
 localparam [PE_ACT_W-1:0] PE_R038_ACT = 29'b0_0_0_1_0_000_011_00_00_00_0_1_100_10_000_0_0;
-localparam [PE_RULE_IDX_W-1:0] PE_R038_RULE = PE_RULE_PO2;
-// [39] PO3: mode MESI,MOESI,MESIF; class MESI; message PutO <Rd, dirty, co>; state EM <RdWr,
+localparam [PE_RULE_IDX_W-1:0] PE_R038_RULE = PE_RULE_PM3;
+// [39] PO1: mode MESI,MOESI,MESIF; class MESI; message PutO <Rd, dirty, co>; state O <Rd, dirty,
+//   co>; H- W1 X1.
+//   -> S, owner none, -r; wr; PUT_ACK
+localparam [PE_KEY_W-1:0] PE_R039_KEY = 13'b00_0_011_0101_0_1_1;
+localparam [PE_KEY_W-1:0] PE_R039_MASK = 13'b00_1_111_1111_0_1_1;
+localparam [PE_ACT_W-1:0] PE_R039_ACT = 29'b0_0_0_1_0_000_011_00_00_00_1_1_010_10_001_0_0;
+localparam [PE_RULE_IDX_W-1:0] PE_R039_RULE = PE_RULE_PO1;
+// [40] PO2: mode MESI,MOESI,MESIF; class MESI; message PutO <Rd, dirty, co>; state O <Rd, dirty,
+//   co>; H- W1 X0.
+//   -> I; wr; PUT_ACK
+localparam [PE_KEY_W-1:0] PE_R040_KEY = 13'b00_0_011_0101_0_1_0;
+localparam [PE_KEY_W-1:0] PE_R040_MASK = 13'b00_1_111_1111_0_1_1;
+localparam [PE_ACT_W-1:0] PE_R040_ACT = 29'b0_0_0_1_0_000_011_00_00_00_0_1_100_10_000_0_0;
+localparam [PE_RULE_IDX_W-1:0] PE_R040_RULE = PE_RULE_PO2;
+// [41] PO3: mode MESI,MOESI,MESIF; class MESI; message PutO <Rd, dirty, co>; state EM <RdWr,
 //   dirty, co>; H- W1 X-.
 //   -> I; wr; PUT_ACK
-localparam [PE_KEY_W-1:0] PE_R039_KEY = 13'b00_0_010_0101_0_1_0;
-localparam [PE_KEY_W-1:0] PE_R039_MASK = 13'b00_1_111_1111_0_1_0;
-localparam [PE_ACT_W-1:0] PE_R039_ACT = 29'b0_0_0_1_0_000_011_00_00_00_0_1_100_10_000_0_0;
-localparam [PE_RULE_IDX_W-1:0] PE_R039_RULE = PE_RULE_PO3;
-// [40] ST1: mode MESI,MOESI,MESIF; class MESI; message PutS <Rd, NP, co>, PutE <RdWr, clean, co>;
+localparam [PE_KEY_W-1:0] PE_R041_KEY = 13'b00_0_010_0101_0_1_0;
+localparam [PE_KEY_W-1:0] PE_R041_MASK = 13'b00_1_111_1111_0_1_0;
+localparam [PE_ACT_W-1:0] PE_R041_ACT = 29'b0_0_0_1_0_000_011_00_00_00_0_1_100_10_000_0_0;
+localparam [PE_RULE_IDX_W-1:0] PE_R041_RULE = PE_RULE_PO3;
+// [42] ST1: mode MESI,MOESI,MESIF; class MESI; message PutS <Rd, NP, co>, PutE <RdWr, clean, co>;
 //   state S <Rd, clean, co>, O <Rd, dirty, co>; H1 W0 X1.
 //   -> keep, -r; drop; PUT_ACK (drop not applied: no data)
-localparam [PE_KEY_W-1:0] PE_R040_KEY = 13'b00_0_001_0010_1_0_1;
-localparam [PE_KEY_W-1:0] PE_R040_MASK = 13'b00_1_101_1110_1_1_1;
-localparam [PE_ACT_W-1:0] PE_R040_ACT = 29'b0_0_0_0_0_000_011_00_00_00_0_1_010_00_000_1_0;
-localparam [PE_RULE_IDX_W-1:0] PE_R040_RULE = PE_RULE_ST1;
-// [41] ST1: mode MESI,MOESI,MESIF; class MESI; message PutS <Rd, NP, co>, PutE <RdWr, clean, co>;
-//   state F <Rd, clean, co>; H1 W0 X1.
-//   -> keep, -r; drop; PUT_ACK (drop not applied: no data)
-localparam [PE_KEY_W-1:0] PE_R041_KEY = 13'b00_0_100_0010_1_0_1;
-localparam [PE_KEY_W-1:0] PE_R041_MASK = 13'b00_1_111_1110_1_1_1;
-localparam [PE_ACT_W-1:0] PE_R041_ACT = 29'b0_0_0_0_0_000_011_00_00_00_0_1_010_00_000_1_0;
-localparam [PE_RULE_IDX_W-1:0] PE_R041_RULE = PE_RULE_ST1;
-// [42] ST1: mode MESI,MOESI,MESIF; class MESI; message PutM <Wr, dirty, co>, PutO <Rd, dirty, co>;
-//   state S <Rd, clean, co>, O <Rd, dirty, co>; H1 W0 X1.
-//   -> keep, -r; drop; PUT_ACK
-localparam [PE_KEY_W-1:0] PE_R042_KEY = 13'b00_0_001_0100_1_0_1;
+localparam [PE_KEY_W-1:0] PE_R042_KEY = 13'b00_0_001_0010_1_0_1;
 localparam [PE_KEY_W-1:0] PE_R042_MASK = 13'b00_1_101_1110_1_1_1;
-localparam [PE_ACT_W-1:0] PE_R042_ACT = 29'b0_0_1_0_0_000_011_00_00_00_0_1_010_00_000_1_0;
+localparam [PE_ACT_W-1:0] PE_R042_ACT = 29'b0_0_0_0_0_000_011_00_00_00_0_1_010_00_000_1_0;
 localparam [PE_RULE_IDX_W-1:0] PE_R042_RULE = PE_RULE_ST1;
-// [43] ST1: mode MESI,MOESI,MESIF; class MESI; message PutM <Wr, dirty, co>, PutO <Rd, dirty, co>;
+// [43] ST1: mode MESI,MOESI,MESIF; class MESI; message PutS <Rd, NP, co>, PutE <RdWr, clean, co>;
+//   state F <Rd, clean, co>; H1 W0 X1.
+//   -> keep, -r; drop; PUT_ACK (drop not applied: no data)
+localparam [PE_KEY_W-1:0] PE_R043_KEY = 13'b00_0_100_0010_1_0_1;
+localparam [PE_KEY_W-1:0] PE_R043_MASK = 13'b00_1_111_1110_1_1_1;
+localparam [PE_ACT_W-1:0] PE_R043_ACT = 29'b0_0_0_0_0_000_011_00_00_00_0_1_010_00_000_1_0;
+localparam [PE_RULE_IDX_W-1:0] PE_R043_RULE = PE_RULE_ST1;
+// [44] ST1: mode MESI,MOESI,MESIF; class MESI; message PutM <Wr, dirty, co>, PutO <Rd, dirty, co>;
+//   state S <Rd, clean, co>, O <Rd, dirty, co>; H1 W0 X1.
+//   -> keep, -r; drop; PUT_ACK
+localparam [PE_KEY_W-1:0] PE_R044_KEY = 13'b00_0_001_0100_1_0_1;
+localparam [PE_KEY_W-1:0] PE_R044_MASK = 13'b00_1_101_1110_1_1_1;
+localparam [PE_ACT_W-1:0] PE_R044_ACT = 29'b0_0_1_0_0_000_011_00_00_00_0_1_010_00_000_1_0;
+localparam [PE_RULE_IDX_W-1:0] PE_R044_RULE = PE_RULE_ST1;
+// [45] ST1: mode MESI,MOESI,MESIF; class MESI; message PutM <Wr, dirty, co>, PutO <Rd, dirty, co>;
 //   state F <Rd, clean, co>; H1 W0 X1.
 //   -> keep, -r; drop; PUT_ACK
-localparam [PE_KEY_W-1:0] PE_R043_KEY = 13'b00_0_100_0100_1_0_1;
-localparam [PE_KEY_W-1:0] PE_R043_MASK = 13'b00_1_111_1110_1_1_1;
-localparam [PE_ACT_W-1:0] PE_R043_ACT = 29'b0_0_1_0_0_000_011_00_00_00_0_1_010_00_000_1_0;
-localparam [PE_RULE_IDX_W-1:0] PE_R043_RULE = PE_RULE_ST1;
-// [44] ST2: mode MESI,MOESI,MESIF; class MESI; message PutS <Rd, NP, co>, PutE <RdWr, clean, co>;
-//   state S <Rd, clean, co>, O <Rd, dirty, co>; H1 W0 X0.
-//   -> I; drop; PUT_ACK (drop not applied: no data)
-localparam [PE_KEY_W-1:0] PE_R044_KEY = 13'b00_0_001_0010_1_0_0;
-localparam [PE_KEY_W-1:0] PE_R044_MASK = 13'b00_1_101_1110_1_1_1;
-localparam [PE_ACT_W-1:0] PE_R044_ACT = 29'b0_0_0_0_0_000_011_00_00_00_0_1_100_10_000_0_0;
-localparam [PE_RULE_IDX_W-1:0] PE_R044_RULE = PE_RULE_ST2;
-// [45] ST2: mode MESI,MOESI,MESIF; class MESI; message PutS <Rd, NP, co>, PutE <RdWr, clean, co>;
-//   state F <Rd, clean, co>; H1 W0 X0.
-//   -> I; drop; PUT_ACK (drop not applied: no data)
-localparam [PE_KEY_W-1:0] PE_R045_KEY = 13'b00_0_100_0010_1_0_0;
+localparam [PE_KEY_W-1:0] PE_R045_KEY = 13'b00_0_100_0100_1_0_1;
 localparam [PE_KEY_W-1:0] PE_R045_MASK = 13'b00_1_111_1110_1_1_1;
-localparam [PE_ACT_W-1:0] PE_R045_ACT = 29'b0_0_0_0_0_000_011_00_00_00_0_1_100_10_000_0_0;
-localparam [PE_RULE_IDX_W-1:0] PE_R045_RULE = PE_RULE_ST2;
-// [46] ST2: mode MESI,MOESI,MESIF; class MESI; message PutM <Wr, dirty, co>, PutO <Rd, dirty, co>;
+localparam [PE_ACT_W-1:0] PE_R045_ACT = 29'b0_0_1_0_0_000_011_00_00_00_0_1_010_00_000_1_0;
+localparam [PE_RULE_IDX_W-1:0] PE_R045_RULE = PE_RULE_ST1;
+// [46] ST2: mode MESI,MOESI,MESIF; class MESI; message PutS <Rd, NP, co>, PutE <RdWr, clean, co>;
+//   state S <Rd, clean, co>, O <Rd, dirty, co>; H1 W0 X0.
+//   -> I; drop; PUT_ACK (drop not applied: no data)
+localparam [PE_KEY_W-1:0] PE_R046_KEY = 13'b00_0_001_0010_1_0_0;
+localparam [PE_KEY_W-1:0] PE_R046_MASK = 13'b00_1_101_1110_1_1_1;
+localparam [PE_ACT_W-1:0] PE_R046_ACT = 29'b0_0_0_0_0_000_011_00_00_00_0_1_100_10_000_0_0;
+localparam [PE_RULE_IDX_W-1:0] PE_R046_RULE = PE_RULE_ST2;
+// [47] ST2: mode MESI,MOESI,MESIF; class MESI; message PutS <Rd, NP, co>, PutE <RdWr, clean, co>;
+//   state F <Rd, clean, co>; H1 W0 X0.
+//   -> I; drop; PUT_ACK (drop not applied: no data)
+localparam [PE_KEY_W-1:0] PE_R047_KEY = 13'b00_0_100_0010_1_0_0;
+localparam [PE_KEY_W-1:0] PE_R047_MASK = 13'b00_1_111_1110_1_1_1;
+localparam [PE_ACT_W-1:0] PE_R047_ACT = 29'b0_0_0_0_0_000_011_00_00_00_0_1_100_10_000_0_0;
+localparam [PE_RULE_IDX_W-1:0] PE_R047_RULE = PE_RULE_ST2;
+// [48] ST2: mode MESI,MOESI,MESIF; class MESI; message PutM <Wr, dirty, co>, PutO <Rd, dirty, co>;
 //   state S <Rd, clean, co>, O <Rd, dirty, co>; H1 W0 X0.
 //   -> I; drop; PUT_ACK
-localparam [PE_KEY_W-1:0] PE_R046_KEY = 13'b00_0_001_0100_1_0_0;
-localparam [PE_KEY_W-1:0] PE_R046_MASK = 13'b00_1_101_1110_1_1_1;
-localparam [PE_ACT_W-1:0] PE_R046_ACT = 29'b0_0_1_0_0_000_011_00_00_00_0_1_100_10_000_0_0;
-localparam [PE_RULE_IDX_W-1:0] PE_R046_RULE = PE_RULE_ST2;
-// [47] ST2: mode MESI,MOESI,MESIF; class MESI; message PutM <Wr, dirty, co>, PutO <Rd, dirty, co>;
+localparam [PE_KEY_W-1:0] PE_R048_KEY = 13'b00_0_001_0100_1_0_0;
+localparam [PE_KEY_W-1:0] PE_R048_MASK = 13'b00_1_101_1110_1_1_1;
+localparam [PE_ACT_W-1:0] PE_R048_ACT = 29'b0_0_1_0_0_000_011_00_00_00_0_1_100_10_000_0_0;
+localparam [PE_RULE_IDX_W-1:0] PE_R048_RULE = PE_RULE_ST2;
+// [49] ST2: mode MESI,MOESI,MESIF; class MESI; message PutM <Wr, dirty, co>, PutO <Rd, dirty, co>;
 //   state F <Rd, clean, co>; H1 W0 X0.
 //   -> I; drop; PUT_ACK
-localparam [PE_KEY_W-1:0] PE_R047_KEY = 13'b00_0_100_0100_1_0_0;
-localparam [PE_KEY_W-1:0] PE_R047_MASK = 13'b00_1_111_1110_1_1_1;
-localparam [PE_ACT_W-1:0] PE_R047_ACT = 29'b0_0_1_0_0_000_011_00_00_00_0_1_100_10_000_0_0;
-localparam [PE_RULE_IDX_W-1:0] PE_R047_RULE = PE_RULE_ST2;
-// [48] ST3: mode MESI,MOESI,MESIF; class MESI; message PutS <Rd, NP, co>, PutE <RdWr, clean, co>;
+localparam [PE_KEY_W-1:0] PE_R049_KEY = 13'b00_0_100_0100_1_0_0;
+localparam [PE_KEY_W-1:0] PE_R049_MASK = 13'b00_1_111_1110_1_1_1;
+localparam [PE_ACT_W-1:0] PE_R049_ACT = 29'b0_0_1_0_0_000_011_00_00_00_0_1_100_10_000_0_0;
+localparam [PE_RULE_IDX_W-1:0] PE_R049_RULE = PE_RULE_ST2;
+// [50] ST3: mode MESI,MOESI,MESIF; class MESI; message PutS <Rd, NP, co>, PutE <RdWr, clean, co>;
 //   state any; H- W- X-.
 //   -> keep; drop; PUT_ACK (drop not applied: no data)
-localparam [PE_KEY_W-1:0] PE_R048_KEY = 13'b00_0_000_0010_0_0_0;
-localparam [PE_KEY_W-1:0] PE_R048_MASK = 13'b00_1_000_1110_0_0_0;
-localparam [PE_ACT_W-1:0] PE_R048_ACT = 29'b0_0_0_0_0_000_011_00_00_00_0_0_000_00_000_1_0;
-localparam [PE_RULE_IDX_W-1:0] PE_R048_RULE = PE_RULE_ST3;
-// [49] ST3: mode MESI,MOESI,MESIF; class MESI; message PutM <Wr, dirty, co>, PutO <Rd, dirty, co>;
+localparam [PE_KEY_W-1:0] PE_R050_KEY = 13'b00_0_000_0010_0_0_0;
+localparam [PE_KEY_W-1:0] PE_R050_MASK = 13'b00_1_000_1110_0_0_0;
+localparam [PE_ACT_W-1:0] PE_R050_ACT = 29'b0_0_0_0_0_000_011_00_00_00_0_0_000_00_000_1_0;
+localparam [PE_RULE_IDX_W-1:0] PE_R050_RULE = PE_RULE_ST3;
+// [51] ST3: mode MESI,MOESI,MESIF; class MESI; message PutM <Wr, dirty, co>, PutO <Rd, dirty, co>;
 //   state any; H- W- X-.
 //   -> keep; drop; PUT_ACK
-localparam [PE_KEY_W-1:0] PE_R049_KEY = 13'b00_0_000_0100_0_0_0;
-localparam [PE_KEY_W-1:0] PE_R049_MASK = 13'b00_1_000_1110_0_0_0;
-localparam [PE_ACT_W-1:0] PE_R049_ACT = 29'b0_0_1_0_0_000_011_00_00_00_0_0_000_00_000_1_0;
-localparam [PE_RULE_IDX_W-1:0] PE_R049_RULE = PE_RULE_ST3;
-// [50] GV1: mode MESI,MOESI,MESIF; class MESI,RC; message GetV <Rd, NP, nco>; state I <None, NP,
+localparam [PE_KEY_W-1:0] PE_R051_KEY = 13'b00_0_000_0100_0_0_0;
+localparam [PE_KEY_W-1:0] PE_R051_MASK = 13'b00_1_000_1110_0_0_0;
+localparam [PE_ACT_W-1:0] PE_R051_ACT = 29'b0_0_1_0_0_000_011_00_00_00_0_0_000_00_000_1_0;
+localparam [PE_RULE_IDX_W-1:0] PE_R051_RULE = PE_RULE_ST3;
+// [52] GV1: mode MESI,MOESI,MESIF; class MESI,RC; message GetV <Rd, NP, nco>; state I <None, NP,
 //   co>, F <Rd, clean, co>; H- W- X-.
 //   -> keep; mem; DATA V; cmp
-localparam [PE_KEY_W-1:0] PE_R050_KEY = 13'b00_0_000_0110_0_0_0;
-localparam [PE_KEY_W-1:0] PE_R050_MASK = 13'b00_0_011_1111_0_0_0;
-localparam [PE_ACT_W-1:0] PE_R050_ACT = 29'b1_0_0_0_1_100_001_00_00_01_0_0_000_00_000_1_0;
-localparam [PE_RULE_IDX_W-1:0] PE_R050_RULE = PE_RULE_GV1;
-// [51] GV1: mode MESI,MOESI,MESIF; class MESI,RC; message GetV <Rd, NP, nco>; state I <None, NP,
+localparam [PE_KEY_W-1:0] PE_R052_KEY = 13'b00_0_000_0110_0_0_0;
+localparam [PE_KEY_W-1:0] PE_R052_MASK = 13'b00_0_011_1111_0_0_0;
+localparam [PE_ACT_W-1:0] PE_R052_ACT = 29'b1_0_0_0_1_100_001_00_00_01_0_0_000_00_000_1_0;
+localparam [PE_RULE_IDX_W-1:0] PE_R052_RULE = PE_RULE_GV1;
+// [53] GV1: mode MESI,MOESI,MESIF; class MESI,RC; message GetV <Rd, NP, nco>; state I <None, NP,
 //   co>, S <Rd, clean, co>; H- W- X-.
 //   -> keep; mem; DATA V; cmp
-localparam [PE_KEY_W-1:0] PE_R051_KEY = 13'b00_0_000_0110_0_0_0;
-localparam [PE_KEY_W-1:0] PE_R051_MASK = 13'b00_0_110_1111_0_0_0;
-localparam [PE_ACT_W-1:0] PE_R051_ACT = 29'b1_0_0_0_1_100_001_00_00_01_0_0_000_00_000_1_0;
-localparam [PE_RULE_IDX_W-1:0] PE_R051_RULE = PE_RULE_GV1;
-// [52] GV2: mode MOESI; class MESI,RC; message GetV <Rd, NP, nco>; state EM <RdWr, dirty, co>; H-
+localparam [PE_KEY_W-1:0] PE_R053_KEY = 13'b00_0_000_0110_0_0_0;
+localparam [PE_KEY_W-1:0] PE_R053_MASK = 13'b00_0_110_1111_0_0_0;
+localparam [PE_ACT_W-1:0] PE_R053_ACT = 29'b1_0_0_0_1_100_001_00_00_01_0_0_000_00_000_1_0;
+localparam [PE_RULE_IDX_W-1:0] PE_R053_RULE = PE_RULE_GV1;
+// [54] GV2: mode MOESI; class MESI,RC; message GetV <Rd, NP, nco>; state EM <RdWr, dirty, co>; H-
 //   W0 X-.
 //   -> O, owner keep, keep; FGS; owner; DATA V; cmp
-localparam [PE_KEY_W-1:0] PE_R052_KEY = 13'b01_0_010_0110_0_0_0;
-localparam [PE_KEY_W-1:0] PE_R052_MASK = 13'b01_0_111_1111_0_1_0;
-localparam [PE_ACT_W-1:0] PE_R052_ACT = 29'b1_0_0_0_1_100_001_00_01_10_1_1_000_00_011_0_0;
-localparam [PE_RULE_IDX_W-1:0] PE_R052_RULE = PE_RULE_GV2;
-// [53] GV3: mode MESI,MESIF; class MESI,RC; message GetV <Rd, NP, nco>; state EM <RdWr, dirty,
+localparam [PE_KEY_W-1:0] PE_R054_KEY = 13'b01_0_010_0110_0_0_0;
+localparam [PE_KEY_W-1:0] PE_R054_MASK = 13'b01_0_111_1111_0_1_0;
+localparam [PE_ACT_W-1:0] PE_R054_ACT = 29'b1_0_0_0_1_100_001_00_01_10_1_1_000_00_011_0_0;
+localparam [PE_RULE_IDX_W-1:0] PE_R054_RULE = PE_RULE_GV2;
+// [55] GV3: mode MESI,MESIF; class MESI,RC; message GetV <Rd, NP, nco>; state EM <RdWr, dirty,
 //   co>; H- W0 X-.
 //   -> S, owner none, keep; FGS; owner; DATA V; wb; cmp
-localparam [PE_KEY_W-1:0] PE_R053_KEY = 13'b00_0_010_0110_0_0_0;
-localparam [PE_KEY_W-1:0] PE_R053_MASK = 13'b01_0_111_1111_0_1_0;
-localparam [PE_ACT_W-1:0] PE_R053_ACT = 29'b1_1_0_0_1_100_001_00_01_10_1_1_000_10_001_0_0;
-localparam [PE_RULE_IDX_W-1:0] PE_R053_RULE = PE_RULE_GV3;
-// [54] GV4: mode MESI,MOESI,MESIF; class MESI,RC; message GetV <Rd, NP, nco>; state O <Rd, dirty,
+localparam [PE_KEY_W-1:0] PE_R055_KEY = 13'b00_0_010_0110_0_0_0;
+localparam [PE_KEY_W-1:0] PE_R055_MASK = 13'b01_0_111_1111_0_1_0;
+localparam [PE_ACT_W-1:0] PE_R055_ACT = 29'b1_1_0_0_1_100_001_00_01_10_1_1_000_10_001_0_0;
+localparam [PE_RULE_IDX_W-1:0] PE_R055_RULE = PE_RULE_GV3;
+// [56] GV4: mode MESI,MOESI,MESIF; class MESI,RC; message GetV <Rd, NP, nco>; state O <Rd, dirty,
 //   co>; H- W0 X-.
 //   -> keep; FGS; owner; DATA V; cmp
-localparam [PE_KEY_W-1:0] PE_R054_KEY = 13'b00_0_011_0110_0_0_0;
-localparam [PE_KEY_W-1:0] PE_R054_MASK = 13'b00_0_111_1111_0_1_0;
-localparam [PE_ACT_W-1:0] PE_R054_ACT = 29'b1_0_0_0_1_100_001_00_01_10_0_0_000_00_000_1_0;
-localparam [PE_RULE_IDX_W-1:0] PE_R054_RULE = PE_RULE_GV4;
-// [55] GV5: mode MESI,MOESI,MESIF; class MESI,RC; message GetV <Rd, NP, nco>; state EM <RdWr,
+localparam [PE_KEY_W-1:0] PE_R056_KEY = 13'b00_0_011_0110_0_0_0;
+localparam [PE_KEY_W-1:0] PE_R056_MASK = 13'b00_0_111_1111_0_1_0;
+localparam [PE_ACT_W-1:0] PE_R056_ACT = 29'b1_0_0_0_1_100_001_00_01_10_0_0_000_00_000_1_0;
+localparam [PE_RULE_IDX_W-1:0] PE_R056_RULE = PE_RULE_GV4;
+// [57] GV5: mode MESI,MOESI,MESIF; class MESI,RC; message GetV <Rd, NP, nco>; state EM <RdWr,
 //   dirty, co>, O <Rd, dirty, co>; H- W1 X-.
 //   -> illegal
-localparam [PE_KEY_W-1:0] PE_R055_KEY = 13'b00_0_010_0110_0_1_0;
-localparam [PE_KEY_W-1:0] PE_R055_MASK = 13'b00_0_110_1111_0_1_0;
-localparam [PE_ACT_W-1:0] PE_R055_ACT = 29'b0_0_0_0_0_000_000_00_00_00_0_0_000_00_000_1_1;
-localparam [PE_RULE_IDX_W-1:0] PE_R055_RULE = PE_RULE_GV5;
-// [56] PV1: mode MESI,MOESI,MESIF; class MESI,RC; message PutV <Wr, dirty, co>; state I <None, NP,
+localparam [PE_KEY_W-1:0] PE_R057_KEY = 13'b00_0_010_0110_0_1_0;
+localparam [PE_KEY_W-1:0] PE_R057_MASK = 13'b00_0_110_1111_0_1_0;
+localparam [PE_ACT_W-1:0] PE_R057_ACT = 29'b0_0_0_0_0_000_000_00_00_00_0_0_000_00_000_1_1;
+localparam [PE_RULE_IDX_W-1:0] PE_R057_RULE = PE_RULE_GV5;
+// [58] PV1: mode MESI,MOESI,MESIF; class MESI,RC; message PutV <Wr, dirty, co>; state I <None, NP,
 //   co>; H- W- X-.
 //   -> I; wr; COMP
-localparam [PE_KEY_W-1:0] PE_R056_KEY = 13'b00_0_000_0111_0_0_0;
-localparam [PE_KEY_W-1:0] PE_R056_MASK = 13'b00_0_111_1111_0_0_0;
-localparam [PE_ACT_W-1:0] PE_R056_ACT = 29'b0_0_0_1_0_000_100_00_00_00_0_1_100_10_000_0_0;
-localparam [PE_RULE_IDX_W-1:0] PE_R056_RULE = PE_RULE_PV1;
-// [57] PV2: mode MESI,MOESI,MESIF; class MESI,RC; message PutV <Wr, dirty, co>; state S <Rd,
-//   clean, co>; H- W- X-.
-//   -> I, owner none, clr; Inv others; wr; COMP
-localparam [PE_KEY_W-1:0] PE_R057_KEY = 13'b00_0_001_0111_0_0_0;
-localparam [PE_KEY_W-1:0] PE_R057_MASK = 13'b00_0_111_1111_0_0_0;
-localparam [PE_ACT_W-1:0] PE_R057_ACT = 29'b0_0_0_1_0_000_100_01_00_00_0_1_100_10_000_0_0;
-localparam [PE_RULE_IDX_W-1:0] PE_R057_RULE = PE_RULE_PV2;
-// [58] PV2: mode MESI,MOESI,MESIF; class MESI,RC; message PutV <Wr, dirty, co>; state F <Rd,
-//   clean, co>; H- W- X-.
-//   -> I, owner none, clr; Inv others; wr; COMP
-localparam [PE_KEY_W-1:0] PE_R058_KEY = 13'b00_0_100_0111_0_0_0;
+localparam [PE_KEY_W-1:0] PE_R058_KEY = 13'b00_0_000_0111_0_0_0;
 localparam [PE_KEY_W-1:0] PE_R058_MASK = 13'b00_0_111_1111_0_0_0;
-localparam [PE_ACT_W-1:0] PE_R058_ACT = 29'b0_0_0_1_0_000_100_01_00_00_0_1_100_10_000_0_0;
-localparam [PE_RULE_IDX_W-1:0] PE_R058_RULE = PE_RULE_PV2;
-// [59] PV3: mode MESI,MOESI,MESIF; class MESI,RC; message PutV <Wr, dirty, co>; state EM <RdWr,
+localparam [PE_ACT_W-1:0] PE_R058_ACT = 29'b0_0_0_1_0_000_100_00_00_00_0_1_100_10_000_0_0;
+localparam [PE_RULE_IDX_W-1:0] PE_R058_RULE = PE_RULE_PV1;
+// [59] PV2: mode MESI,MOESI,MESIF; class MESI,RC; message PutV <Wr, dirty, co>; state S <Rd,
+//   clean, co>; H- W- X-.
+//   -> I, owner none, clr; Inv others; wr; COMP
+localparam [PE_KEY_W-1:0] PE_R059_KEY = 13'b00_0_001_0111_0_0_0;
+localparam [PE_KEY_W-1:0] PE_R059_MASK = 13'b00_0_111_1111_0_0_0;
+localparam [PE_ACT_W-1:0] PE_R059_ACT = 29'b0_0_0_1_0_000_100_01_00_00_0_1_100_10_000_0_0;
+localparam [PE_RULE_IDX_W-1:0] PE_R059_RULE = PE_RULE_PV2;
+// [60] PV2: mode MESI,MOESI,MESIF; class MESI,RC; message PutV <Wr, dirty, co>; state F <Rd,
+//   clean, co>; H- W- X-.
+//   -> I, owner none, clr; Inv others; wr; COMP
+localparam [PE_KEY_W-1:0] PE_R060_KEY = 13'b00_0_100_0111_0_0_0;
+localparam [PE_KEY_W-1:0] PE_R060_MASK = 13'b00_0_111_1111_0_0_0;
+localparam [PE_ACT_W-1:0] PE_R060_ACT = 29'b0_0_0_1_0_000_100_01_00_00_0_1_100_10_000_0_0;
+localparam [PE_RULE_IDX_W-1:0] PE_R060_RULE = PE_RULE_PV2;
+// [61] PV3: mode MESI,MOESI,MESIF; class MESI,RC; message PutV <Wr, dirty, co>; state EM <RdWr,
 //   dirty, co>, O <Rd, dirty, co>; H- W0 X-.
 //   -> I, owner none, clr; FGM; Inv others; owner; wr; COMP
-localparam [PE_KEY_W-1:0] PE_R059_KEY = 13'b00_0_010_0111_0_0_0;
-localparam [PE_KEY_W-1:0] PE_R059_MASK = 13'b00_0_110_1111_0_1_0;
-localparam [PE_ACT_W-1:0] PE_R059_ACT = 29'b0_0_0_1_0_000_100_10_10_10_0_1_100_10_000_0_0;
-localparam [PE_RULE_IDX_W-1:0] PE_R059_RULE = PE_RULE_PV3;
-// [60] PV4: mode MESI,MOESI,MESIF; class MESI,RC; message PutV <Wr, dirty, co>; state EM <RdWr,
+localparam [PE_KEY_W-1:0] PE_R061_KEY = 13'b00_0_010_0111_0_0_0;
+localparam [PE_KEY_W-1:0] PE_R061_MASK = 13'b00_0_110_1111_0_1_0;
+localparam [PE_ACT_W-1:0] PE_R061_ACT = 29'b0_0_0_1_0_000_100_10_10_10_0_1_100_10_000_0_0;
+localparam [PE_RULE_IDX_W-1:0] PE_R061_RULE = PE_RULE_PV3;
+// [62] PV4: mode MESI,MOESI,MESIF; class MESI,RC; message PutV <Wr, dirty, co>; state EM <RdWr,
 //   dirty, co>, O <Rd, dirty, co>; H- W1 X-.
 //   -> illegal
-localparam [PE_KEY_W-1:0] PE_R060_KEY = 13'b00_0_010_0111_0_1_0;
-localparam [PE_KEY_W-1:0] PE_R060_MASK = 13'b00_0_110_1111_0_1_0;
-localparam [PE_ACT_W-1:0] PE_R060_ACT = 29'b0_0_0_0_0_000_000_00_00_00_0_0_000_00_000_1_1;
-localparam [PE_RULE_IDX_W-1:0] PE_R060_RULE = PE_RULE_PV4;
-// [61] AT1: mode MESI,MOESI,MESIF; class MESI,RC; message ATOMIC <RdWr, NP, nco>; state I <None,
+localparam [PE_KEY_W-1:0] PE_R062_KEY = 13'b00_0_010_0111_0_1_0;
+localparam [PE_KEY_W-1:0] PE_R062_MASK = 13'b00_0_110_1111_0_1_0;
+localparam [PE_ACT_W-1:0] PE_R062_ACT = 29'b0_0_0_0_0_000_000_00_00_00_0_0_000_00_000_1_1;
+localparam [PE_RULE_IDX_W-1:0] PE_R062_RULE = PE_RULE_PV4;
+// [63] AT1: mode MESI,MOESI,MESIF; class MESI,RC; message ATOMIC <RdWr, NP, nco>; state I <None,
 //   NP, co>; H- W- X-.
 //   -> I; mem; DATA none; cmp
-localparam [PE_KEY_W-1:0] PE_R061_KEY = 13'b00_0_000_1000_0_0_0;
-localparam [PE_KEY_W-1:0] PE_R061_MASK = 13'b00_0_111_1111_0_0_0;
-localparam [PE_ACT_W-1:0] PE_R061_ACT = 29'b1_0_0_0_0_101_001_00_00_01_0_1_100_10_000_0_0;
-localparam [PE_RULE_IDX_W-1:0] PE_R061_RULE = PE_RULE_AT1;
-// [62] AT2: mode MESI,MOESI,MESIF; class MESI,RC; message ATOMIC <RdWr, NP, nco>; state S <Rd,
-//   clean, co>; H- W- X-.
-//   -> I, owner none, clr; Inv others and r; mem; DATA none; cmp
-localparam [PE_KEY_W-1:0] PE_R062_KEY = 13'b00_0_001_1000_0_0_0;
-localparam [PE_KEY_W-1:0] PE_R062_MASK = 13'b00_0_111_1111_0_0_0;
-localparam [PE_ACT_W-1:0] PE_R062_ACT = 29'b1_0_0_0_0_101_001_11_00_01_0_1_100_10_000_0_0;
-localparam [PE_RULE_IDX_W-1:0] PE_R062_RULE = PE_RULE_AT2;
-// [63] AT2: mode MESI,MOESI,MESIF; class MESI,RC; message ATOMIC <RdWr, NP, nco>; state F <Rd,
-//   clean, co>; H- W- X-.
-//   -> I, owner none, clr; Inv others and r; mem; DATA none; cmp
-localparam [PE_KEY_W-1:0] PE_R063_KEY = 13'b00_0_100_1000_0_0_0;
+localparam [PE_KEY_W-1:0] PE_R063_KEY = 13'b00_0_000_1000_0_0_0;
 localparam [PE_KEY_W-1:0] PE_R063_MASK = 13'b00_0_111_1111_0_0_0;
-localparam [PE_ACT_W-1:0] PE_R063_ACT = 29'b1_0_0_0_0_101_001_11_00_01_0_1_100_10_000_0_0;
-localparam [PE_RULE_IDX_W-1:0] PE_R063_RULE = PE_RULE_AT2;
-// [64] AT3: mode MESI,MOESI,MESIF; class MESI,RC; message ATOMIC <RdWr, NP, nco>; state EM <RdWr,
+localparam [PE_ACT_W-1:0] PE_R063_ACT = 29'b1_0_0_0_0_101_001_00_00_01_0_1_100_10_000_0_0;
+localparam [PE_RULE_IDX_W-1:0] PE_R063_RULE = PE_RULE_AT1;
+// [64] AT2: mode MESI,MOESI,MESIF; class MESI,RC; message ATOMIC <RdWr, NP, nco>; state S <Rd,
+//   clean, co>; H- W- X-.
+//   -> I, owner none, clr; Inv others and r; mem; DATA none; cmp
+localparam [PE_KEY_W-1:0] PE_R064_KEY = 13'b00_0_001_1000_0_0_0;
+localparam [PE_KEY_W-1:0] PE_R064_MASK = 13'b00_0_111_1111_0_0_0;
+localparam [PE_ACT_W-1:0] PE_R064_ACT = 29'b1_0_0_0_0_101_001_11_00_01_0_1_100_10_000_0_0;
+localparam [PE_RULE_IDX_W-1:0] PE_R064_RULE = PE_RULE_AT2;
+// [65] AT2: mode MESI,MOESI,MESIF; class MESI,RC; message ATOMIC <RdWr, NP, nco>; state F <Rd,
+//   clean, co>; H- W- X-.
+//   -> I, owner none, clr; Inv others and r; mem; DATA none; cmp
+localparam [PE_KEY_W-1:0] PE_R065_KEY = 13'b00_0_100_1000_0_0_0;
+localparam [PE_KEY_W-1:0] PE_R065_MASK = 13'b00_0_111_1111_0_0_0;
+localparam [PE_ACT_W-1:0] PE_R065_ACT = 29'b1_0_0_0_0_101_001_11_00_01_0_1_100_10_000_0_0;
+localparam [PE_RULE_IDX_W-1:0] PE_R065_RULE = PE_RULE_AT2;
+// [66] AT3: mode MESI,MOESI,MESIF; class MESI,RC; message ATOMIC <RdWr, NP, nco>; state EM <RdWr,
 //   dirty, co>, O <Rd, dirty, co>; H- W0 X-.
 //   -> I, owner none, clr; FGM; Inv others; owner; DATA none; cmp
-localparam [PE_KEY_W-1:0] PE_R064_KEY = 13'b00_0_010_1000_0_0_0;
-localparam [PE_KEY_W-1:0] PE_R064_MASK = 13'b00_0_110_1111_0_1_0;
-localparam [PE_ACT_W-1:0] PE_R064_ACT = 29'b1_0_0_0_0_101_001_10_10_10_0_1_100_10_000_0_0;
-localparam [PE_RULE_IDX_W-1:0] PE_R064_RULE = PE_RULE_AT3;
-// [65] AT4: mode MESI,MOESI,MESIF; class MESI,RC; message ATOMIC <RdWr, NP, nco>; state EM <RdWr,
+localparam [PE_KEY_W-1:0] PE_R066_KEY = 13'b00_0_010_1000_0_0_0;
+localparam [PE_KEY_W-1:0] PE_R066_MASK = 13'b00_0_110_1111_0_1_0;
+localparam [PE_ACT_W-1:0] PE_R066_ACT = 29'b1_0_0_0_0_101_001_10_10_10_0_1_100_10_000_0_0;
+localparam [PE_RULE_IDX_W-1:0] PE_R066_RULE = PE_RULE_AT3;
+// [67] AT4: mode MESI,MOESI,MESIF; class MESI,RC; message ATOMIC <RdWr, NP, nco>; state EM <RdWr,
 //   dirty, co>, O <Rd, dirty, co>; H- W1 X-.
 //   -> illegal
-localparam [PE_KEY_W-1:0] PE_R065_KEY = 13'b00_0_010_1000_0_1_0;
-localparam [PE_KEY_W-1:0] PE_R065_MASK = 13'b00_0_110_1111_0_1_0;
-localparam [PE_ACT_W-1:0] PE_R065_ACT = 29'b0_0_0_0_0_000_000_00_00_00_0_0_000_00_000_1_1;
-localparam [PE_RULE_IDX_W-1:0] PE_R065_RULE = PE_RULE_AT4;
+localparam [PE_KEY_W-1:0] PE_R067_KEY = 13'b00_0_010_1000_0_1_0;
+localparam [PE_KEY_W-1:0] PE_R067_MASK = 13'b00_0_110_1111_0_1_0;
+localparam [PE_ACT_W-1:0] PE_R067_ACT = 29'b0_0_0_0_0_000_000_00_00_00_0_0_000_00_000_1_1;
+localparam [PE_RULE_IDX_W-1:0] PE_R067_RULE = PE_RULE_AT4;
 
 // Flattened tables: row r at [r*W +: W].
 localparam [PE_ROWS*PE_KEY_W-1:0] PE_ROW_KEY = {
+  PE_R067_KEY,
+  PE_R066_KEY,
   PE_R065_KEY,
   PE_R064_KEY,
   PE_R063_KEY,
@@ -791,6 +809,8 @@ localparam [PE_ROWS*PE_KEY_W-1:0] PE_ROW_KEY = {
   PE_R000_KEY
 };
 localparam [PE_ROWS*PE_KEY_W-1:0] PE_ROW_MASK = {
+  PE_R067_MASK,
+  PE_R066_MASK,
   PE_R065_MASK,
   PE_R064_MASK,
   PE_R063_MASK,
@@ -859,6 +879,8 @@ localparam [PE_ROWS*PE_KEY_W-1:0] PE_ROW_MASK = {
   PE_R000_MASK
 };
 localparam [PE_ROWS*PE_ACT_W-1:0] PE_ROW_ACT = {
+  PE_R067_ACT,
+  PE_R066_ACT,
   PE_R065_ACT,
   PE_R064_ACT,
   PE_R063_ACT,
@@ -927,6 +949,8 @@ localparam [PE_ROWS*PE_ACT_W-1:0] PE_ROW_ACT = {
   PE_R000_ACT
 };
 localparam [PE_ROWS*PE_RULE_IDX_W-1:0] PE_ROW_RULE = {
+  PE_R067_RULE,
+  PE_R066_RULE,
   PE_R065_RULE,
   PE_R064_RULE,
   PE_R063_RULE,
