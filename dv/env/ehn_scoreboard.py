@@ -12,6 +12,7 @@ Interface (the env and the monitors use nothing else):
 - ``ccp_export``: analysis export taking dv.env.ehn_txn.CcpMsg (one per handshake on req,
   snp, hrsp and crsp; one per completed line on hdat and cdat), in the order observed.
 - ``mem_export``: analysis export taking dv.env.ehn_txn.MemMsg (one per completed burst).
+- ``on_reset(mem_line=None)`` when the test asserts the resets (see its docstring).
 
 check_phase runs the model's end-of-test checks (every request answered exactly once, every
 snoop answered, every memory write seen, SWMR and directory agreement on every line touched)
@@ -37,6 +38,29 @@ class EhnScoreboard(uvm_component):
 
     def setup(self, n_ccp, proto, port_classes, seed, client_views):
         self.model = EhnModel(n_ccp, proto, port_classes, seed, client_views=client_views)
+
+    def on_reset(self, mem_line=None):
+        """The home is being reset: the model starts again (EhnModel.after_reset).
+
+        Call it when both resets are asserted, before the simulation moves on, with the
+        clients and memory agents dropping everything in flight (the env's reset() does).
+        Dropped: every request, WR_DATA, snoop and memory read in flight, the directory (all
+        lines I) and the model's expectations of the client states; the fresh model has the
+        same parameters, seed and client views. Kept: the errors, notes and counts so far.
+
+        Memory: a write the home accepted before the reset may or may not have reached
+        memory. Without ``mem_line`` the model assumes memory holds its image for every line
+        with no write in flight, and reports an error if a line with a write in flight is
+        used after the reset (the traffic after the reset must keep off those lines, as
+        test_reset_traffic does: its lines after the reset are disjoint from those before).
+        ``mem_line(line_addr)``, e.g. the memory store's ``line``, gives the memory agent's
+        actual contents (64 bytes) at the reset; the model then takes every cut line from it
+        and reports a settled line whose contents differ from its image.
+        """
+        self._need_model()
+        self.model = self.model.after_reset(mem_line)
+        self._log_new_errors()
+        self.logger.info(self.model.notes[-1])
 
     def _need_model(self):
         if self.model is None:
@@ -77,7 +101,7 @@ class EhnScoreboard(uvm_component):
             f"requests {s['requests']}, grants {s['grants']}, grant checks "
             f"{s['grant_checks']}, data checks {s['data_checks']}, SWMR checks "
             f"{s['swmr_checks']}, coherence checks {s['coherence_checks']}, memory write "
-            f"checks {s['mem_write_checks']}, poison checks {s['poison_checks']}, errors "
-            f"{len(self.model.errors)}")
+            f"checks {s['mem_write_checks']}, poison checks {s['poison_checks']}, resets "
+            f"{s['resets']}, errors {len(self.model.errors)}")
         rows = sorted((k[4:], v) for k, v in s.items() if k.startswith("row."))
         self.logger.info("rows applied: " + ", ".join(f"{k} {v}" for k, v in rows))

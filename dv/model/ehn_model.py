@@ -12,6 +12,7 @@ API
                    # completed line on hdat/cdat, in the order the monitors publish them
     m.mem(msg)     # dv.env.ehn_txn.MemMsg: one per memory-port burst once it has completed
     m.finish()     # end-of-test checks; returns m.errors
+    m2 = m.after_reset(mem_line=None)   # the model for the traffic after a reset of the home
     m.errors       # failure messages: port, txnid, line, row, expected and observed values
     m.notes        # information that is not a failure (e.g. illegal requests left unanswered)
     m.stats        # collections.Counter: grants, grant_checks, data_checks, swmr_checks,
@@ -35,6 +36,21 @@ so at a Get's answer the model also tries the Puts of that line that are seen bu
 answered, as serialized before it (at most three, in REQ order), and takes the first order
 that explains the answer (grant, ack count, forwards sent). A Put so placed is checked again
 when its answer arrives.
+
+Reset
+-----
+``after_reset`` returns a fresh model (same parameters, seed and client views) and keeps the
+errors, notes and counts found so far. Everything in flight is dropped: requests, WR_DATA,
+snoops, memory reads, the directory (all lines I) and the predicted client states. A line's
+memory image after the reset: where every write the model made or saw on it had been seen
+and paired, and no request that may write it was open, the old image (memory holds it);
+where a write may have been in flight (an open request on the line that carries data or
+whose row writes memory, forwarded dirty data included; a write expected or seen but not
+paired), memory may or may not hold it, so the image comes from ``mem_line(line_addr)`` (the
+memory agent's contents at the reset, 64 bytes; no poison, as memory keeps none) when given;
+without it the line is unknown, and a request or memory write on it after the reset is an
+error (the traffic after the reset has to keep off such lines). With ``mem_line`` given, a
+settled line whose contents differ from the old image is an error too.
 
 Checks
 ------
@@ -143,6 +159,8 @@ def _allowed(st, p):
 class EhnModel:
     def __init__(self, n_ccp, proto, port_classes, seed, client_views=None, allow_err=False):
         self.n_ccp = n_ccp
+        self.proto = proto
+        self.port_classes = list(port_classes)
         self.mode = R.mode_of(proto)
         self.classes = [R.class_of(c) for c in port_classes]
         if len(self.classes) != n_ccp:
@@ -162,6 +180,8 @@ class EhnModel:
         self.reads = {}                                 # (arid, line) -> [MemMsg]
         self.poison_wait = {}                           # (hid, line) -> (req, observed)
         self.seq = 0
+        self.mem_image = {}     # line -> (bytes, poison): image left by a reset
+        self.mem_unknown = set()  # lines whose contents a reset left unknown
 
     # ------------------------------------------------------------------ helpers
     def _err(self, what, port=None, txnid=None, line=None, row=None, exp=None, obs=None):
@@ -186,7 +206,13 @@ class EhnModel:
     def _line(self, index):
         ln = self.lines.get(index)
         if ln is None:
-            ln = ModelLine(index=index, mem=line_pattern(self.seed, index << 6))
+            if index in self.mem_unknown:
+                self._err("line used after a reset with a write to it in flight: its memory "
+                          "contents are unknown to the model (the reset gave no memory "
+                          "contents)", line=index)
+            mem, poison = self.mem_image.get(index, (None, False))
+            ln = ModelLine(index=index, mem=mem if mem is not None
+                           else line_pattern(self.seed, index << 6), mem_poison=poison)
             ln.latest = ln.mem
             self.lines[index] = ln
         return ln
@@ -789,6 +815,59 @@ class EhnModel:
                 if data is not None and data != ln.latest:
                     self._err(f"client's {s} copy differs from the line's value", p,
                               line=ln.index, exp=_hx(ln.latest), obs=_hx(data))
+
+    # ------------------------------------------------------------------ reset
+    def after_reset(self, mem_line=None):
+        """The model for the traffic after a reset of the home (see Reset above).
+
+        Call it when the resets are asserted, before the simulation moves on: the memory
+        agents must have dropped their in-flight bursts (they keep their contents), the
+        clients their lines and requests. ``mem_line(line_addr)``, when given, returns the
+        memory agent's 64 bytes of a line as they are at the reset.
+        """
+        new = EhnModel(self.n_ccp, self.proto, self.port_classes, self.seed,
+                       client_views=list(self.views.values()), allow_err=self.allow_err)
+        new.errors, new.notes, new.stats = self.errors, self.notes, self.stats
+        new.seq = self.seq
+        # lines a request in flight may write: its own data, or a row that writes
+        # (forwarded dirty data included), applied or matched on the entry at the reset
+        open_lines = {q.line for act in self.active for q in act.values()
+                      if self._may_write(q)}
+        cut_writes = 0
+        unknown = set(self.mem_unknown - set(self.lines))
+        image = {k: v for k, v in self.mem_image.items() if k not in self.lines}
+        for index, ln in self.lines.items():
+            settled = not (index in open_lines or ln.exp_writes or ln.obs_writes)
+            cut_writes += len(ln.exp_writes) + len(ln.obs_writes)
+            if settled:
+                image[index] = (ln.mem, ln.mem_poison)
+                if mem_line is not None and not ln.mem_poison:
+                    got = bytes(mem_line(index << 6))
+                    if got != ln.mem:
+                        exp, obs = _diff(ln.mem, got)
+                        self._err("memory contents at the reset differ from the model's "
+                                  "image of a line with no write in flight", line=index,
+                                  exp=exp, obs=obs)
+            elif mem_line is not None:
+                image[index] = (bytes(mem_line(index << 6)), False)
+            else:
+                unknown.add(index)
+        new.mem_image, new.mem_unknown = image, unknown
+        self.stats["resets"] += 1
+        reqs = sum(len(act) for act in self.active)
+        snoops = sum(len(q) for q in self.snp_q)
+        self.notes.append(f"reset: dropped {reqs} requests, {snoops} snoops and {cut_writes} "
+                          f"memory writes in flight; {len(unknown)} lines left with unknown "
+                          "contents")
+        return new
+
+    def _may_write(self, req):
+        if req.op in R.DATA_MSGS:
+            return True
+        if req.op is None or req.expect_drop:
+            return False
+        rule = req.rule if req.rule is not None else self._rule(req, self._line(req.line).dir())
+        return rule.wr or rule.wb
 
     # ------------------------------------------------------------------ end of test
     def finish(self):

@@ -3,6 +3,8 @@
 // stable while the channel stalls; valid is never unknown out of reset.
 // Concurrent SVA for simulation (Verilator --assert); with FORMAL defined the same properties
 // are immediate assertions in a clocked block, the form that Yosys/sby proves.
+// Checks start at the first rising clk that samples rst_n low (chk_rst_seen_q): before it,
+// under random initial state, rst_n and the cell's registers hold arbitrary values.
 
 module ehn_hs_chk #(
   parameter WIDTH = 1
@@ -14,17 +16,29 @@ module ehn_hs_chk #(
   input wire [WIDTH-1:0] data_i
 );
 
+  // Set at the first rising clk that samples rst_n low, never cleared. Testbench code: the
+  // initial value is what keeps the checker quiet before the first reset.
+  reg  chk_rst_seen_q;
+  wire chk_off = !rst_n || !chk_rst_seen_q;
+
+  initial chk_rst_seen_q = 1'b0;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      chk_rst_seen_q <= 1'b1;
+    end
+  end
+
 `ifndef FORMAL
   hs_valid_held :
-  assert property (@(posedge clk) disable iff (!rst_n) valid_i && !ready_i |=> valid_i)
+  assert property (@(posedge clk) disable iff (chk_off) valid_i && !ready_i |=> valid_i)
   else $error("ehn_hs_chk: valid dropped before ready");
 
   hs_data_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) valid_i && !ready_i |=> $stable(data_i))
+  assert property (@(posedge clk) disable iff (chk_off) valid_i && !ready_i |=> $stable(data_i))
   else $error("ehn_hs_chk: payload changed while stalled");
 
   hs_valid_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(valid_i))
+  assert property (@(posedge clk) disable iff (chk_off) !$isunknown(valid_i))
   else $error("ehn_hs_chk: valid unknown out of reset");
 `else
   reg             f_past_valid = 1'b0;
@@ -33,12 +47,12 @@ module ehn_hs_chk #(
 
   always @(posedge clk) begin
     f_past_valid <= 1'b1;
-    f_stall_q    <= rst_n && valid_i && !ready_i;
+    f_stall_q    <= !chk_off && valid_i && !ready_i;
     f_data_q     <= data_i;
   end
 
   always @(posedge clk) begin
-    if (f_past_valid && rst_n && f_stall_q) begin
+    if (f_past_valid && !chk_off && f_stall_q) begin
       hs_valid_held_f : assert (valid_i);
       hs_data_stable_f : assert (data_i == f_data_q);
     end

@@ -8,6 +8,8 @@
 // Tracking limits (checker only): AW_DEPTH writes between AW and their last W beat, RD_DEPTH
 // reads outstanding per ID; exceeding one fires ax_chk_depth. W beats that arrive before
 // their AW are counted for B but their WLAST is not checked against AWLEN.
+// Checks start at the first rising clk that samples rst_n low (chk_rst_seen_q): before it,
+// under random initial state, rst_n and the checker's registers hold arbitrary values.
 // Latency: none (checker only). Handshakes: observes the five channels.
 
 module ehn_axi4_chk #(
@@ -102,19 +104,32 @@ module ehn_axi4_chk #(
   wire ar_xfer = arvalid && arready;
   wire r_xfer = rvalid && rready;
 
+  // Set at the first rising clk that samples rst_n low, never cleared. Testbench code: the
+  // initial value is what keeps the checker quiet before the first reset, while the
+  // checker's own registers below still hold arbitrary values.
+  reg chk_rst_seen_q;
+  wire chk_off = !rst_n || !chk_rst_seen_q;
+
+  initial chk_rst_seen_q = 1'b0;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      chk_rst_seen_q <= 1'b1;
+    end
+  end
+
   // -------------------------------------------------------------------------
   // Handshake stability on all five channels
   // -------------------------------------------------------------------------
-  reg aw_stall_q;
-  reg w_stall_q;
-  reg b_stall_q;
-  reg ar_stall_q;
-  reg r_stall_q;
+  reg                aw_stall_q;
+  reg                w_stall_q;
+  reg                b_stall_q;
+  reg                ar_stall_q;
+  reg                r_stall_q;
   reg [AW_PAY_W-1:0] aw_pay_q;
-  reg [W_PAY_W-1:0] w_pay_q;
-  reg [B_PAY_W-1:0] b_pay_q;
+  reg [ W_PAY_W-1:0] w_pay_q;
+  reg [ B_PAY_W-1:0] b_pay_q;
   reg [AR_PAY_W-1:0] ar_pay_q;
-  reg [R_PAY_W-1:0] r_pay_q;
+  reg [ R_PAY_W-1:0] r_pay_q;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -141,19 +156,19 @@ module ehn_axi4_chk #(
   end
 
   axi_aw_stable :
-  assert property (@(posedge clk) !rst_n || !aw_stall_q || (awvalid && aw_pay == aw_pay_q))
+  assert property (@(posedge clk) chk_off || !aw_stall_q || (awvalid && aw_pay == aw_pay_q))
   else $error("%m: AWVALID dropped or AW payload changed before AWREADY");
   axi_w_stable :
-  assert property (@(posedge clk) !rst_n || !w_stall_q || (wvalid && w_pay == w_pay_q))
+  assert property (@(posedge clk) chk_off || !w_stall_q || (wvalid && w_pay == w_pay_q))
   else $error("%m: WVALID dropped or W payload changed before WREADY");
   axi_b_stable :
-  assert property (@(posedge clk) !rst_n || !b_stall_q || (bvalid && b_pay == b_pay_q))
+  assert property (@(posedge clk) chk_off || !b_stall_q || (bvalid && b_pay == b_pay_q))
   else $error("%m: BVALID dropped or B payload changed before BREADY");
   axi_ar_stable :
-  assert property (@(posedge clk) !rst_n || !ar_stall_q || (arvalid && ar_pay == ar_pay_q))
+  assert property (@(posedge clk) chk_off || !ar_stall_q || (arvalid && ar_pay == ar_pay_q))
   else $error("%m: ARVALID dropped or AR payload changed before ARREADY");
   axi_r_stable :
-  assert property (@(posedge clk) !rst_n || !r_stall_q || (rvalid && r_pay == r_pay_q))
+  assert property (@(posedge clk) chk_off || !r_stall_q || (rvalid && r_pay == r_pay_q))
   else $error("%m: RVALID dropped or R payload changed before RREADY");
 
   // -------------------------------------------------------------------------
@@ -181,13 +196,13 @@ module ehn_axi4_chk #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   axi_aw_burst_legal :
-  assert property (@(posedge clk) !rst_n || !awvalid || burst_ok(awaddr, awlen, awsize, awburst))
+  assert property (@(posedge clk) chk_off || !awvalid || burst_ok(awaddr, awlen, awsize, awburst))
   else
     $error(
         "%m: illegal AW burst addr 0x%0h len %0d size %0d burst %0d", awaddr, awlen, awsize, awburst
     );
   axi_ar_burst_legal :
-  assert property (@(posedge clk) !rst_n || !arvalid || burst_ok(araddr, arlen, arsize, arburst))
+  assert property (@(posedge clk) chk_off || !arvalid || burst_ok(araddr, arlen, arsize, arburst))
   else
     $error(
         "%m: illegal AR burst addr 0x%0h len %0d size %0d burst %0d", araddr, arlen, arsize, arburst
@@ -249,11 +264,11 @@ module ehn_axi4_chk #(
   end
 
   axi_wlast_len :
-  assert property (@(posedge clk) !rst_n || !wvalid || !w_has_aw || wlast == (w_beat_q == w_len))
+  assert property (@(posedge clk) chk_off || !wvalid || !w_has_aw || wlast == (w_beat_q == w_len))
   else $error("%m: WLAST %0d on beat %0d of a burst of AWLEN %0d", wlast, w_beat_q, w_len);
 
   axi_b_after_write :
-  assert property (@(posedge clk) !rst_n || !bvalid || b_cred_bid != {CNT_W{1'b0}})
+  assert property (@(posedge clk) chk_off || !bvalid || b_cred_bid != {CNT_W{1'b0}})
   else $error("%m: B for ID %0d before the write's address and last data beat", bid);
 
   // -------------------------------------------------------------------------
@@ -299,18 +314,18 @@ module ehn_axi4_chk #(
   end
 
   axi_r_outstanding :
-  assert property (@(posedge clk) !rst_n || !rvalid || rd_cnt_rid != {(RDP_W + 1) {1'b0}})
+  assert property (@(posedge clk) chk_off || !rvalid || rd_cnt_rid != {(RDP_W + 1) {1'b0}})
   else $error("%m: R for ID %0d with no read outstanding", rid);
 
   axi_rlast_len :
   assert property (@(posedge clk)
-      !rst_n || !rvalid || rd_cnt_rid == {(RDP_W + 1){1'b0}}
+      chk_off || !rvalid || rd_cnt_rid == {(RDP_W + 1){1'b0}}
       || rlast == (rd_beat_rid == r_len))
   else $error("%m: RLAST %0d on beat %0d of ID %0d, ARLEN %0d", rlast, rd_beat_rid, rid, r_len);
 
   ax_chk_depth :
   assert property (@(posedge clk)
-      !rst_n || !((ar_xfer && rd_cnt_arid == RD_FULL)
+      chk_off || !((ar_xfer && rd_cnt_arid == RD_FULL)
                   || (aw_xfer && aw_cnt_q - wl_cnt_q == AW_FULL)))
   else $error("%m: checker tracking depth exceeded (raise RD_DEPTH or AW_DEPTH)");
 

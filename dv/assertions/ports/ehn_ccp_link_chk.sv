@@ -8,6 +8,8 @@
 // Each property is a clocked assertion of one expression over the signals and registered
 // copies of them (reset synchronously), so Verilator (--assert) and Yosys/sby read the same
 // text.
+// Checks start at the first rising clk that samples rst_n low (chk_rst_seen_q): before it,
+// under random initial state, rst_n and the checker's registers hold arbitrary values.
 // Latency: none (checker only). Handshakes: observes one link.
 
 module ehn_ccp_link_chk #(
@@ -50,8 +52,21 @@ module ehn_ccp_link_chk #(
   endgenerate
 
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [         3:0] opc_idx = {{(4 - OPC_W) {1'b0}}, opcode};
+  wire [3:0] opc_idx = {{(4 - OPC_W) {1'b0}}, opcode};
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // Set at the first rising clk that samples rst_n low, never cleared. Testbench code: the
+  // initial value is what keeps the checker quiet before the first reset, while the
+  // checker's own registers below still hold arbitrary values.
+  reg        chk_rst_seen_q;
+  wire       chk_off = !rst_n || !chk_rst_seen_q;
+
+  initial chk_rst_seen_q = 1'b0;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      chk_rst_seen_q <= 1'b1;
+    end
+  end
 
   // -------------------------------------------------------------------------
   // Registered copies: the stall of the previous cycle and its payload
@@ -104,25 +119,25 @@ module ehn_ccp_link_chk #(
   // Handshake (both directions)
   // -------------------------------------------------------------------------
   ccp_valid_held :
-  assert property (@(posedge clk) !rst_n || !stall_q || valid)
+  assert property (@(posedge clk) chk_off || !stall_q || valid)
   else $error("%m: valid dropped before ready");
 
   ccp_ctrl_stable :
-  assert property (@(posedge clk) !rst_n || !stall_q || (ctrl == ctrl_q && par == par_q))
+  assert property (@(posedge clk) chk_off || !stall_q || (ctrl == ctrl_q && par == par_q))
   else $error("%m: control fields or parity changed while stalled");
 
   generate
     if (HAS_DATA != 0) begin : g_data
       ccp_data_stable :
-      assert property (@(posedge clk) !rst_n || !stall_q || (data == data_q && dpar == dpar_q))
+      assert property (@(posedge clk) chk_off || !stall_q || (data == data_q && dpar == dpar_q))
       else $error("%m: data or data parity changed while stalled");
 
       ccp_beat_order :
-      assert property (@(posedge clk) !rst_n || !valid || beat == in_msg_q)
+      assert property (@(posedge clk) chk_off || !valid || beat == in_msg_q)
       else $error("%m: beat %0d where beat %0d is due", beat, in_msg_q);
 
       ccp_beat_same_msg :
-      assert property (@(posedge clk) !rst_n || !valid || !in_msg_q || msg_id == msg_id_q)
+      assert property (@(posedge clk) chk_off || !valid || !in_msg_q || msg_id == msg_id_q)
       else $error("%m: beat 1 belongs to another message than beat 0");
     end
   endgenerate
@@ -133,22 +148,22 @@ module ehn_ccp_link_chk #(
   generate
     if (HOME_OUT != 0) begin : g_home
       ccp_ctrl_parity :
-      assert property (@(posedge clk) !rst_n || !valid || !(^{ctrl, par}))
+      assert property (@(posedge clk) chk_off || !valid || !(^{ctrl, par}))
       else $error("%m: control parity error");
 
       ccp_opcode_legal :
-      assert property (@(posedge clk) !rst_n || !valid || OPC_LEGAL[opc_idx])
+      assert property (@(posedge clk) chk_off || !valid || OPC_LEGAL[opc_idx])
       else $error("%m: opcode %0d is not legal on this link", opcode);
 
       if (HAS_DATA != 0) begin : g_dpar
         ccp_data_parity :
-        assert property (@(posedge clk) !rst_n || !valid || dpar == dpar_calc)
+        assert property (@(posedge clk) chk_off || !valid || dpar == dpar_calc)
         else $error("%m: data parity error, dpar %b expected %b", dpar, dpar_calc);
       end
 
       if (HAS_HID != 0) begin : g_hid
         ccp_hid_range :
-        assert property (@(posedge clk) !rst_n || !valid || {1'b0, hid} < HID_LIM)
+        assert property (@(posedge clk) chk_off || !valid || {1'b0, hid} < HID_LIM)
         else $error("%m: hid %0d not below TRK_DEPTH %0d", hid, HID_LIMIT);
       end
     end

@@ -4,6 +4,8 @@
 // the link checker cannot state: SNP addresses are line aligned; a home RSP other than GRANT
 // carries grant and ack count 0; DATA grants are GRANT_S .. GRANT_NONE; an ack count counts
 // Invs to clients other than the requester, so it is below N_CCP.
+// Checks start at the first rising clk that samples rst_n low (chk_rst_seen_q): before it,
+// under random initial state, rst_n and the design's outputs hold arbitrary values.
 // Latency: none (checker only). Handshakes: observes six valid/ready links.
 
 module ehn_ccp_port_chk (
@@ -145,6 +147,19 @@ module ehn_ccp_port_chk (
   input wire [EHN_DAT_PAR_W-1:0] cdat_dpar;
   input wire cdat_cpar;
 
+  // Set at the first rising clk that samples rst_n low, never cleared. Testbench code: the
+  // initial value is what keeps the checker quiet before the first reset. The
+  // link checkers below keep flags of their own.
+  reg  chk_rst_seen_q;
+  wire chk_off = !rst_n || !chk_rst_seen_q;
+
+  initial chk_rst_seen_q = 1'b0;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      chk_rst_seen_q <= 1'b1;
+    end
+  end
+
   ehn_ccp_link_chk #(
     .CTRL_W  (REQ_CTRL_W),
     .OPC_W   (CCP_REQ_OPC_W),
@@ -282,22 +297,22 @@ module ehn_ccp_port_chk (
   // -------------------------------------------------------------------------
   ccp_snp_line_aligned :
   assert property (@(posedge clk)
-      !rst_n || !snp_valid || snp_addr[EHN_LINE_OFF_W-1:0] == {EHN_LINE_OFF_W{1'b0}})
+      chk_off || !snp_valid || snp_addr[EHN_LINE_OFF_W-1:0] == {EHN_LINE_OFF_W{1'b0}})
   else $error("%m: SNP address 0x%0h is not line aligned", snp_addr);
 
   ccp_hrsp_fields_zero :
   assert property (@(posedge clk)
-      !rst_n || !hrsp_valid || hrsp_opcode == RSPH_GRANT
+      chk_off || !hrsp_valid || hrsp_opcode == RSPH_GRANT
       || (hrsp_grant == {CCP_GRANT_W{1'b0}} && hrsp_ack_cnt == {CCP_ACK_W{1'b0}}))
   else $error("%m: RSP opcode %0d carries a grant or ack count", hrsp_opcode);
 
   ccp_hdat_grant_legal :
-  assert property (@(posedge clk) !rst_n || !hdat_valid || hdat_grant <= GRANT_NONE)
+  assert property (@(posedge clk) chk_off || !hdat_valid || hdat_grant <= GRANT_NONE)
   else $error("%m: DATA grant %0d is not defined", hdat_grant);
 
   ccp_ack_cnt_range :
   assert property (@(posedge clk)
-      !rst_n || !((hdat_valid && hdat_ack_cnt >= ACK_LIM)
+      chk_off || !((hdat_valid && hdat_ack_cnt >= ACK_LIM)
                   || (hrsp_valid && hrsp_ack_cnt >= ACK_LIM)))
   else $error("%m: ack count not below N_CCP");
 
