@@ -1,0 +1,352 @@
+Test plan
+=========
+
+The block is verified at the top level with pyuvm on cocotb 2.1 and Verilator 5.052, from the
+specification pages (``doc/architecture.rst``, ``doc/coherent_port.rst``,
+``doc/protocol.rst``, ``doc/registers.rst``, ``doc/integration.rst``) and the include files;
+expected values come from the reference model (``dv/model``, through the scoreboard) or from
+an independent computation in the test (the initial memory pattern and the test's own
+stores), never from the design.
+
+Running
+-------
+
+``make test`` runs ``build/venv/bin/python dv/run.py --config $(CONFIG)`` for each shipped
+configuration (soc-cluster, edge-pair). One test or seed::
+
+   build/venv/bin/python dv/run.py --config edge-pair --test read_miss [--seed 7]
+   build/venv/bin/python dv/run.py --list
+
+The runner builds each configuration's simulator once (``build/sim/<config>/``) from
+``rtl/ehn_top.f``, ``rtl/common/common_sim.f``, ``dv/assertions/assertions.f`` (every file it
+lists must exist) and the wrapper ``dv/tb/ehn_tb.v``, with ``--assert``, ``--x-assign
+unique``, ``--x-initial unique`` and the configuration's ``-G`` lines, then runs every test
+in its own simulation with ``+verilator+rand+reset+2`` and the test's fixed seed (``SEED`` in
+the test file, printed; ``--seed`` overrides it). It runs under pytest: a failing test, a
+build error, a crash, a missing results file or zero tests makes the exit status non-zero.
+A failure is tolerated only for a test listed under "## Known issues" in ``README.md`` as
+``- test `<config>::<name>`: <reason>``; a listed test that passes prints a notice. Every
+``METRIC`` line a test emits is printed at the end. The build uses ``-Wno-fatal`` so that a
+default Verilator warning in any compiled file does not stop every test; each warning is
+printed after the build (the lint target is where warnings fail).
+
+Testbench structure
+-------------------
+
+=======================  ==================================================================
+Part                     Function
+=======================  ==================================================================
+``dv/tb/ehn_tb.v``       Wrapper of ``ehn_top``: every per-port vector split into per-port
+                         signals in generate blocks (``g_ccp[n]``, ``g_mem[m]``,
+                         ``g_iop[i]``), because writing a part of a shared packed vector
+                         from several Python agents is awkward in cocotb 2.1 with
+                         Verilator; plus ``ccp_fire``, the valid-and-ready flags of all
+                         coherent-port links, read once per clock. No logic is added.
+``dv/agents/ccp``        Coherent client agent per port: driver, monitor (six analysis
+                         ports and a combined one, ``CcpMsg``), Python client cache
+                         (MESI-class I/S/E/M with silent E-to-M upgrade, the O and F
+                         states and the snoop answers of "Client behaviour on snoops";
+                         release-consistency V/I with GetV and PutV with byte enables),
+                         even parity on everything driven, checked on everything received;
+                         one shared per-clock loop (``CcpLinkEngine``).
+``dv/agents/mem``        Memory agent per memory port on cocotbext-axi's channel classes
+                         with its own latency queue: first R beat 100 cycles after the AR
+                         handshake, an AR accepted every cycle, W stored at its last beat,
+                         B 20 cycles later (settable), optional random backpressure on all
+                         five channels, injected SLVERR/DECERR per address range;
+                         initial contents from ``ehn_mem_pattern.line_pattern``; ``MemMsg``.
+``dv/agents/apb``        cocotbext-apb ``ApbHost`` (APB4: PSTRB, PPROT, PSLVERR) on
+                         ``apb_pclk``.
+``dv/env``               ``EhnEnv`` (agents, cocotbext-axi ``AxiMaster`` on the I/O ports,
+                         created and unused, scoreboard, watchdog), ``EhnBringup`` (register
+                         sequences), ``EhnWatchdog``, ``EhnTbCfg``.
+``dv/tests/top``         One top-level test per file; ``ehn_base_test.py`` (reset, bring-up,
+                         drain) and ``ehn_traffic.py`` (random traffic with a data shadow).
+``dv/tests/selftest``    Pure-Python tests run in every ``make test``: the agent's
+                         encode/decode and parity loopback; the runner's known-issue,
+                         zero-test and file-list handling.
+=======================  ==================================================================
+
+Clocks: ``clk`` 2 ns, ``apb_pclk`` 10 ns started 3.141 ns after it (asynchronous). Reset:
+both resets low together for 8 APB cycles (the integration guide asks for at least 4 of the
+slower clock), released at a core falling edge.
+
+Every test has a cycle watchdog (``EhnWatchdog``): it fails the test when no transaction
+completes (a client request, a memory burst or an APB access) for ``watchdog_cycles``
+(20,000 by default; the snoop filter's clearing sweep after reset stalls requests for up to
+SF_SETS cycles).
+
+Client agent rules
+------------------
+
+Per port: distinct txnids among outstanding requests, at most one request per line, at most
+``CCP_WD_SLOTS`` requests with data outstanding, WR_DATA lines in request order, snoop
+answers before queued WR_DATA lines (never splitting a line), COMP_ACK after DATA or GRANT
+and all relayed Inv-Acks (the grant is installed only then), PutS/PutE/PutM/PutO on
+replacement. Backpressure (random tests): valid gaps of 1 to 4 cycles after 30 % of the
+transfers on REQ, crsp and cdat (none between the two beats of a line), and ready on SNP,
+hrsp and hdat in random runs of 1 to 4 cycles, high with probability 0.7. Checked by the
+monitor: parity on all six links, beat order and identical control fields on both beats of
+a line. Checked by the client cache: every DATA, GRANT, PUT_ACK, COMP and INV_ACK belongs to
+an outstanding request of the right kind, the grant is one the request may receive
+(GetS: S, E, F; GetM: M; GetV: V; ATOMIC: none), no more Inv-Acks than the ack count,
+snoops only to states that can answer them, no RETRY/CREDIT (not built).
+
+Restrictions while snoops and back-invalidation are not built
+--------------------------------------------------------------
+
+The random tests keep each port's lines disjoint from every other port's lines, so that no
+request needs a snoop, and keep the footprint within the snoop filter's ways per set: the
+lines of all ports together place at most one line in any set, taking the set index as the
+low log2(SF_SETS) bits of the line address (the specification does not fix the index
+function; with another function the bound of SF_WAYS lines per set is not guaranteed).
+Atomics and the I/O ports are not tested (the atomic unit and the I/O bridge are not built).
+MOESI and MESIF are only programmed and read back, never run with traffic.
+
+Tests
+-----
+
+All tests run in both configurations (``make test``) from random initial state, with the
+protocol checkers of ``dv/assertions`` bound and the scoreboard connected.
+
+=========================  =====  ===========================================================
+Test                       Seed   What it checks
+=========================  =====  ===========================================================
+read_miss                  1101   GetS to a line no one holds: DATA with grant E and the
+                                  initial pattern, client in E, exactly one memory read
+                                  (flow "Read miss", rule GS1).
+write_back                 1202   GetM, a store, PutM: PUT_ACK, client in I, memory holds
+                                  the stored bytes after B, exactly one memory write (rules
+                                  GM1, PM1).
+read_after_write_back      1303   With B delayed 400 cycles, a GetS right after a PutM returns
+                                  the written line from the write-back buffer; again after B.
+random_mix                 1404   400 random loads, stores and replacements per port (four
+                                  threads per port, several lines outstanding) with
+                                  backpressure on every link and memory channel; every load
+                                  against the data shadow, memory after a final flush, and
+                                  the scoreboard. The edge-pair RC port issues GetV/PutV.
+reset_traffic              1505   Both resets asserted at a random cycle of random traffic
+                                  with backpressure; after the MESI bring-up, traffic on
+                                  disjoint lines runs to completion and is checked as above.
+                                  The scoreboard is told through ``on_reset()``.
+reg_bringup                1909   Reset values of doc/registers.rst, HN_ID and HN_CFG_INFO0/1
+                                  from the configuration; the requirements' bring-up
+                                  (HN_MODE.PROTO=MOESI; HN_PORTCFG5.CLASS=RC, port 1 in
+                                  edge-pair; HN_TMO_SNP=4096; HN_TMO_REQ=65536;
+                                  HN_FLT_EN=all; HN_CTRL.EN=1) and every value read back.
+                                  MOESI is only programmed and read back.
+reg_access                 2010   PSTRB (bytes 0 and 2 only), PSLVERR on unlisted addresses
+                                  (0x00C, HN_PORTCFGn for n = N_CCP) and on writes to HN_ID
+                                  and HN_STATUS, HN_ID unchanged.
+ar_latency_idle            1606   After the snoop filter's sweep, GetS misses one at a time
+                                  from the first and last MESI port: cycles from REQ
+                                  valid-and-ready to ARVALID. Metric below; the test fails
+                                  when the target is missed.
+rc_getv_putv               1707   RC port (edge-pair port 1; soc-cluster port 5 programmed
+                                  RC): GetV (GRANT_V, initial data), stores, release with
+                                  PutV carrying exactly the dirty byte enables, COMP, merged
+                                  line in memory, acquire self-invalidates, GetV returns the
+                                  merged line; a store to a line not held refills by GetV.
+mem_read_error             1808   SLVERR and DECERR on reads of chosen lines: DATA poisoned,
+                                  HN_FLT_STATUS.MEM_RESP set, irq_fault_o high, fault_n_o high
+                                  (MEM_RESP not fatal at reset), cleared by writing 1.
+=========================  =====  ===========================================================
+
+Metrics
+-------
+
+=================  ==========================================  =========  ================
+Metric             Definition                                  Target     Test
+=================  ==========================================  =========  ================
+ar_latency_idle    cycles from REQ valid-and-ready at a port   <= 6       ar_latency_idle
+                   of an idle home to ARVALID (largest of
+                   the samples)
+=================  ==========================================  =========  ================
+
+The other performance targets of the requirements (0.9 lines per cycle of read misses,
+Fwd-GetS within 8 cycles, one snoop-filter lookup per cycle) have no test yet.
+
+Cover points
+------------
+
+Counted by the agents and reported in each test's log, not yet merged into a coverage
+report: requests per opcode and port (client cache ``latencies``), messages per link
+(monitor ``counts``), memory reads and writes per port, injected error responses, resets
+under traffic, backpressure on each link, and PutV byte-enable patterns. Functional coverage
+collection and the coverage target are not built yet.
+
+Known weaknesses of the environment
+-----------------------------------
+
+- Snoop answers, the O and F states and GRANT handling in the client cache have run only
+  as far as the pure-Python checks reach; no test sends a snoop (none are built).
+- The memory agent publishes a read's MemMsg at its AR handshake (with the data and response
+  it will return) and a write's when its data is stored, not when the burst ends.
+- The hold rules of valid and payload on the links the home drives are left to the protocol
+  checkers in ``dv/assertions``; the monitor does not check them.
+- Valid gaps never fall between the two beats of a line on cdat.
+
+Reference model and protocol checkers
+-------------------------------------
+
+Reference model (``dv/model/``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+One transaction-level model of directory, memory image and line data, written from
+``doc/protocol.rst`` and ``doc/coherent_port.rst``. ``ehn_rules.py`` holds the rule table as
+typed in from the document (key: mode, class, directory state, message, H/W/X; first matching
+row; class and opcode checks first) and the client behaviour on snoops; encodings come from
+``dv.env.ehn_defs.D``. ``ehn_model.py`` (class ``EhnModel``) takes the monitors' ``CcpMsg`` and
+``MemMsg`` objects; ``ehn_atomic.py`` computes far atomics. Initial line contents come from
+``dv.env.ehn_mem_pattern.line_pattern(seed, addr)``.
+
+Serialization order: the rule of a request is applied when its answer is seen at the port
+(DATA or GRANT for GetS, GetM, GetV and ATOMIC; PUT_ACK or COMP for the Puts and PutV). A Put
+answered after a later Get on the same line may have been serialized before it; at a Get's
+answer the model tries up to three such Puts first, in REQ order, and keeps the first order
+that explains the answer (grant, ack count, forwards).
+
+Checks, each naming port, txnid, line, row, expected and observed values:
+
+============================  ===============================================================
+Check                         When
+============================  ===============================================================
+answer kind, grant, ack       every answer: the row's DATA/GRANT/PUT_ACK/COMP, grant state
+count                         and ack count (Invs sent; 0 for COMP and ATOMIC)
+data value                    every DATA: equals the memory image (last value written in
+                              serialization order) or the data the owner forwarded for this
+                              transaction; forwarded clean data equals the memory image
+poison                        every DATA from memory: poisoned exactly when the memory read
+                              (ARID = hid) returned SLVERR or DECERR or the source was
+                              poisoned; forwarded poison passes through
+snoops                        forwards seen before the answer, Invs only to the row's targets;
+                              at COMP_ACK every expected snoop seen and answered, INV_ACKs
+                              relayed equal to the ack count; snoop answers as the client
+                              behaviour table allows
+Put data                      PUT_ACK and COMP only after the request's WR_DATA (paired in
+                              order per port, txnid checked)
+memory writes                 AXI writes per line match the model's writes in order (data
+                              under the strobes, the row's bytes covered, AWUSER poison); a
+                              stale Put's data is never written
+SWMR                          every answer and COMP_ACK, on the client views: a holder of E
+                              or M is the only holder; at most one O and one F
+directory agreement           every COMP_ACK and at the end: directory entry, the model's
+                              client states and the client views agree (E and M alike);
+                              at the end, S/F/O copies hold the line's value
+completion                    at the end: every request answered exactly once (illegal ones
+                              by class, opcode or row are noted, not answered), no COMP_ACK
+                              missing, every snoop explained and answered, every write seen
+============================  ===============================================================
+
+Scoreboard: ``dv/env/ehn_scoreboard.py`` (``EhnScoreboard``, pyuvm) with ``ccp_export`` and
+``mem_export``; check_phase runs the end-of-test checks and raises on any failure;
+report_phase logs the counts and the rows applied (row coverage).
+
+Model tests: ``dv/tests/model/`` (pytest, pure Python, under a second) replay hand-worked
+flows with values typed in from the documents: read miss (GS1 grants E), write-back (PM1) and
+read of the written data, a stale PutM crossing a Fwd-GetM (ST3, data not written), GetM on a
+line with two sharers (GM2, ack count 2), MOESI GS7 then PO1, MESIF GS8 then GS13, RC GetV and
+PutV (GV1, PV1), a PutM answered after a later read, poison from a memory error; negative
+tests show that a wrong grant, wrong data, a second writer, a missing Inv and wrong ack count,
+a double answer, PUT_ACK before data, a stale write and an unanswered request each fire.
+
+Protocol checkers (``dv/assertions/``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+One checker module per interface kind, bound to every port of ``ehn_top`` by
+``dv/assertions/ehn_top_bind.sv`` (module ``ehn_top_bind`` with generate loops over the ports,
+attached with ``bind ehn_top``); ``dv/assertions/assertions.f`` lists them with the common-cell
+checkers. Each property is a clocked assertion of one expression over the signals and
+registered copies, so that Verilator (``--assert``) and sby read the same text; none uses the
+sequence operators ``or``, ``within`` or ``[->N]``.
+
+=====================  ======================================================================
+Checker                Properties
+=====================  ======================================================================
+ehn_ccp_link_chk       valid held until ready; payload and parity stable while stalled; DATA
+                       beats in order (beat 0 then beat 1 of the same message); on the
+                       home's links: control and lane parity even, opcode legal, hid below
+                       TRK_DEPTH
+ehn_ccp_port_chk       the six links of a port; SNP line aligned; RSP grant and ack count 0
+                       unless GRANT; DATA grant defined; ack count below N_CCP
+ehn_axi4_chk           five channels stable while stalled; AxSIZE, burst type, FIXED length,
+                       WRAP length and alignment, INCR within 4 KiB; WLAST on beat AWLEN+1;
+                       B only after the write's address and last data beat; R only for an ID
+                       with a read outstanding, RLAST on beat ARLEN+1 per ID
+ehn_apb4_chk           PENABLE only with PSEL; setup then access; access held until PREADY
+                       with address, control and data stable; PENABLE drops after completion;
+                       PSTRB zero on reads; PREADY, PSLVERR, PRDATA known when sampled
+=====================  ======================================================================
+
+Parity and opcodes on the links the clients drive are not asserted: the home checks them
+itself and tests inject such faults.
+
+Litmus tests
+------------
+
+The memory-model litmus shapes of the reference document (SYNAPSE: Decoupling Protocol,
+Topology, and Policy for Automated Synthesis of Coherence Controllers, Section VIII-B), MP,
+SB, R, S and 2_2W, and the variant SB+mfences, are written by the project in the herd litmus
+format, X86 dialect (``MOV`` for stores and loads, ``MFENCE``), in ``dv/tests/cases/litmus/``.
+Each file's description states the final state that sequential consistency (SC) forbids;
+its ``exists`` clause names that state. herd7 is not used: the expected verdict comes from
+the test's own condition checked against the package's SC enumeration.
+
+=========================  ==================================================================
+Part                       Function
+=========================  ==================================================================
+``dv/litmus`` parser       Header ``X86 <name>``, one-line quoted description, herd
+                           ``Key=Value`` lines, initial state (``x=0``, ``[x]=0``,
+                           ``0:EAX=0``; a value not given is 0), the thread table
+                           (``MOV [x],$imm``, ``MOV [x],REG``, ``MOV REG,[x]``,
+                           ``MOV REG,$imm``, ``MFENCE``), ``locations [...]``, and
+                           ``exists``, ``~exists`` or ``forall`` with ``/\``, ``\/``,
+                           ``not``, ``~``, parentheses and location atoms. Any other
+                           construct is an error naming the file and line.
+SC enumerator              Every interleaving of the threads in program order over one
+                           memory (a load returns the latest store; MFENCE does nothing),
+                           explored once per distinct state; the set of final states over
+                           the keys asked for and the condition's verdict under SC.
+Runner                     Per repetition, from its own seed: threads placed on coherent
+                           ports at random (distinct ports when there are enough), each
+                           location's initial value stored by a random agent and fenced,
+                           the threads started after 0 to 32 cycles and each instruction
+                           delayed 0 to 8 cycles (settable), every agent fenced, each
+                           location loaded by a random agent. Each location is its own
+                           64-byte line in a range the caller gives, the value 64 bits at
+                           offset 0. The final state over every register and location must
+                           be an SC outcome; otherwise the run fails after its last
+                           repetition, listing each forbidden state with the repetition's
+                           seed and placement.
+``CcpLitmusPort``          The runner's agent interface (``load``, ``store``, ``fence``) on
+                           the client cache of ``dv/agents/ccp``. MESI-class: loads and
+                           stores complete in the cache before returning, fence does
+                           nothing. Release-consistency: a release after each store and an
+                           acquire before each load, so each access is SC by construction.
+``CocotbSim``              Delays in cycles of ``clk`` and the threads as cocotb tasks.
+=========================  ==================================================================
+
+Pure-Python tests in ``dv/tests/litmus`` (``build/venv/bin/python -m pytest -q
+dv/tests/litmus``): every project file parses; each accepted form and 50 malformed inputs,
+each an error naming its line; the SC outcome sets of MP, SB and 2_2W (and R, S, SB+mfences)
+equal sets worked out by hand from the six interleavings; every file's ``exists`` state is
+unreachable under SC; ``~exists`` and ``forall`` verdicts on SB. The runner on an SC memory
+model passes every file and reaches every SC outcome in 400 repetitions. The control of the
+reference document's cross validation: a store-buffer model (a port's stores leave its
+buffer in any order across locations and are invisible to other ports until then) makes the
+runner fail on MP, SB, R, S and 2_2W, each with its ``exists`` state observed, and pass on
+SB+mfences.
+
+Not run yet: the litmus files on the design. Threads on different ports share lines, so
+every shape needs snoops (Fwd-GetS, Fwd-GetM, Inv), which are not built (see the restrictions
+above). The planned top-level test runs each file on the client agents through
+``CcpLitmusPort`` and ``CocotbSim``, with random placement across the client classes of the
+configuration. The pure-Python litmus tests (parser, enumerator, runner on the fakes) run
+in ``make test``.
+
+Known weaknesses: the enumerator is checked against hand-worked sets for two-thread,
+two-instruction shapes only; the runner checks final states only; the release-consistency
+mapping makes every access SC and does not test the ordering of unfenced RC accesses;
+``CocotbSim`` and ``CcpLitmusPort`` have not run against the design (``CcpLitmusPort`` only
+against a stand-in cache); the store-buffer model shows S in 3 of 400 repetitions at the
+test's seed.

@@ -1,0 +1,366 @@
+"""Python client cache: the client side of doc/coherent_port.rst and doc/protocol.rst.
+
+One per coherent port. A MESI-class client holds I, S, E, M (and O, F when the directory
+mode grants them: the snoop answers below already follow doc/protocol.rst "Client behaviour
+on snoops" for MESI, MOESI and MESIF); a release-consistency (RC) client holds V and I only
+and uses GetV and PutV with byte enables.
+
+Tests call the coroutines read(), write(), evict() and, for RC, release() and acquire().
+Each waits until the line has no outstanding request (ordering rule 6: one request per
+line), then hits locally or issues a request; several lines may be outstanding at once
+(distinct txnids; at most CCP_WD_SLOTS requests with data, rule 5).
+
+Completion: a Get (GetS, GetM, GetV) is complete when DATA (or GRANT) and all ack_cnt
+relayed INV_ACKs have arrived; the client then sends COMP_ACK with the DATA's hid and
+frees the line and the txnid once COMP_ACK has transferred. A Put completes at PUT_ACK,
+a PutV at COMP; the line's data is kept until then (a snoop may still need it).
+
+Views for the scoreboard: line_state(line_addr) is the state the client may use now: the
+pre-Put state while a Put is outstanding, the state held before a Get while the Get waits
+for its data or Inv-Acks (the grant is installed when the last of them arrives, just before
+COMP_ACK is queued); line_data(line_addr) is its 64 bytes, or None when the state is I.
+"""
+
+from collections import deque
+
+from cocotb.triggers import Event
+
+from dv.agents.ccp.ccp_line import CcpLine
+from dv.agents.ccp.ccp_txn import CcpClientTxn
+from dv.env.ehn_defs import D
+
+LINE_MASK = ~(D.EHN_LINE_BYTES - 1)
+GRANT_STATE = {D.GRANT_S: "S", D.GRANT_E: "E", D.GRANT_M: "M", D.GRANT_F: "F",
+               D.GRANT_V: "V"}
+# Grants a request may receive (doc/coherent_port.rst, Messages).
+LEGAL_GRANT = {D.REQ_GETS: (D.GRANT_S, D.GRANT_E, D.GRANT_F), D.REQ_GETM: (D.GRANT_M,),
+               D.REQ_GETV: (D.GRANT_V,), D.REQ_ATOMIC: (D.GRANT_NONE,)}
+GETS = (D.REQ_GETS, D.REQ_GETM, D.REQ_GETV, D.REQ_ATOMIC)
+PUTS = (D.REQ_PUTS, D.REQ_PUTE, D.REQ_PUTM, D.REQ_PUTO)
+WITH_DATA = (D.REQ_PUTM, D.REQ_PUTO, D.REQ_PUTV, D.REQ_ATOMIC)
+OPC_NAME = {v: k[4:] for k, v in D.names("REQ_").items()}
+
+
+class CcpClientCache:
+    def __init__(self, port, rc, proto, driver, errors, progress, cycle):
+        self.port = port
+        self.rc = rc                      # True: release-consistency client
+        self.proto = proto                # HN_MODE.PROTO the home was programmed with
+        self.drv = driver
+        self.errors = errors              # callable(str)
+        self.progress = progress          # callable(): a transaction completed
+        self.cycle = cycle                # callable() -> current cycle
+        self.drv.on_sent["crsp"] = self._crsp_sent
+        self.completed = 0
+        self.latencies = []               # (opcode, cycles from issue to completion)
+        self.reset()
+
+    # -- state -------------------------------------------------------------------
+    def reset(self):
+        """Everything is lost at reset: lines, outstanding requests."""
+        self.lines = {}
+        self.txns = {}                    # txnid -> CcpClientTxn
+        self.busy = {}                    # line -> CcpClientTxn (one request per line)
+        self.free_ids = deque(range(1 << D.CCP_TXN_W))
+        self.wd_out = 0
+        self.changed = Event()
+
+    def _line(self, line):
+        ln = self.lines.get(line)
+        if ln is None:
+            ln = CcpLine()
+            self.lines[line] = ln
+        return ln
+
+    def _err(self, text):
+        self.errors(f"port {self.port} client: {text}")
+
+    def line_state(self, line_addr):
+        ln = self.lines.get(line_addr & LINE_MASK)
+        return ln.state if ln is not None else "I"
+
+    def line_data(self, line_addr):
+        ln = self.lines.get(line_addr & LINE_MASK)
+        if ln is None or ln.state == "I":
+            return None
+        return bytes(ln.data)
+
+    def outstanding(self):
+        return len(self.busy)
+
+    async def wait_idle(self):
+        while self.busy:
+            self.changed.clear()
+            await self.changed.wait()
+
+    # -- request issue ----------------------------------------------------------------
+    async def _wait_line(self, line):
+        while line in self.busy:
+            self.changed.clear()
+            await self.changed.wait()
+
+    async def _request(self, opcode, line, data=None, be=None):
+        """Issue one request for a line that the caller has checked is not busy."""
+        txn = CcpClientTxn(opcode, line, with_data=opcode in WITH_DATA)
+        self.busy[line] = txn
+        while not self.free_ids or (txn.with_data and self.wd_out >= D.CCP_WD_SLOTS):
+            self.changed.clear()
+            await self.changed.wait()
+        txn.txnid = self.free_ids.popleft()
+        txn.issue_cycle = self.cycle()
+        self.txns[txn.txnid] = txn
+        self.drv.send_req(opcode, txn.txnid, line)
+        if txn.with_data:
+            self.wd_out += 1
+            txn.be = be if be is not None else (1 << D.EHN_LINE_BE_W) - 1
+            self.drv.send_line(D.DATC_WR_DATA, txn.txnid, bytes(data), be=txn.be)
+        await txn.done.wait()
+        return txn
+
+    def _finish(self, txn):
+        self.txns.pop(txn.txnid, None)
+        self.free_ids.append(txn.txnid)
+        if self.busy.get(txn.line) is txn:
+            del self.busy[txn.line]
+        self.completed += 1
+        self.latencies.append((txn.opcode, self.cycle() - txn.issue_cycle))
+        self.progress()
+        txn.done.set()
+        self.changed.set()
+
+    # -- operations for tests ---------------------------------------------------------
+    async def read(self, addr):
+        """Load a line: (64 bytes, poisoned)."""
+        line = addr & LINE_MASK
+        await self._wait_line(line)
+        ln = self.lines.get(line)
+        if ln is None or ln.state == "I":
+            await self._request(D.REQ_GETV if self.rc else D.REQ_GETS, line)
+            ln = self._line(line)
+        return bytes(ln.data), ln.poison
+
+    async def write(self, addr, data):
+        """Store bytes at addr (within one line)."""
+        line = addr & LINE_MASK
+        off = addr - line
+        if off + len(data) > D.EHN_LINE_BYTES:
+            raise ValueError("a store stays within one line")
+        await self._wait_line(line)
+        ln = self.lines.get(line)
+        st = ln.state if ln is not None else "I"
+        if self.rc:
+            if st != "V":
+                await self._request(D.REQ_GETV, line)
+        elif st == "E":
+            ln.state = "M"               # silent upgrade
+        elif st != "M":
+            await self._request(D.REQ_GETM, line)
+        ln = self._line(line)
+        if ln.state not in ("M", "V"):
+            self._err(f"store to line {line:#x} found state {ln.state} after its request")
+            return
+        ln.data[off:off + len(data)] = data
+        ln.poison = False
+        if self.rc:
+            ln.dirty_be |= ((1 << len(data)) - 1) << off
+
+    async def evict(self, addr):
+        """Replace a line: PutS, PutE, PutM or PutO (RC: PutV of dirty bytes, or drop)."""
+        line = addr & LINE_MASK
+        await self._wait_line(line)
+        ln = self.lines.get(line)
+        st = ln.state if ln is not None else "I"
+        if st == "I":
+            return
+        if self.rc:
+            if ln.dirty_be:
+                await self._request(D.REQ_PUTV, line, ln.data, ln.dirty_be)
+            ln.state = "I"
+            ln.dirty_be = 0
+            return
+        opc = {"S": D.REQ_PUTS, "F": D.REQ_PUTS, "E": D.REQ_PUTE, "M": D.REQ_PUTM,
+               "O": D.REQ_PUTO}[st]
+        await self._request(opc, line, ln.data if opc in WITH_DATA else None)
+
+    async def release(self):
+        """RC release: write every dirty line back with PutV (lines stay V, clean)."""
+        pending = []
+        for line, ln in list(self.lines.items()):
+            if ln.state == "V" and ln.dirty_be:
+                pending.append(line)
+        for line in pending:
+            await self._wait_line(line)
+            ln = self.lines[line]
+            if ln.state == "V" and ln.dirty_be:
+                await self._request(D.REQ_PUTV, line, ln.data, ln.dirty_be)
+
+    async def acquire(self):
+        """RC acquire: self-invalidate the clean V lines."""
+        for line, ln in self.lines.items():
+            if ln.state == "V" and not ln.dirty_be and line not in self.busy:
+                ln.state = "I"
+
+    # -- message intake (monitor listener) ---------------------------------------------
+    def on_msg(self, msg):
+        if msg.link == "hdat":
+            self._on_data(msg)
+        elif msg.link == "hrsp":
+            self._on_rsp(msg)
+        elif msg.link == "snp":
+            self._on_snoop(msg)
+
+    def _txn(self, msg, what):
+        txn = self.txns.get(msg.txnid)
+        if txn is None:
+            self._err(f"{what} at cycle {msg.cycle} for txnid {msg.txnid}, which has no "
+                      f"outstanding request")
+        return txn
+
+    def _on_data(self, msg):
+        txn = self._txn(msg, "DATA")
+        if txn is None:
+            return
+        name = OPC_NAME.get(txn.opcode, txn.opcode)
+        if msg.opcode != D.DATH_DATA:
+            self._err(f"hdat opcode {msg.opcode} at cycle {msg.cycle} (txnid {msg.txnid})")
+        if txn.opcode not in GETS or txn.answered:
+            self._err(f"DATA at cycle {msg.cycle} for {name} txnid {msg.txnid} "
+                      f"({'already answered' if txn.answered else 'not a read'})")
+            return
+        if msg.grant not in LEGAL_GRANT[txn.opcode]:
+            self._err(f"DATA at cycle {msg.cycle} for {name} txnid {msg.txnid} line "
+                      f"{txn.line:#x} grants {msg.grant}")
+        txn.answered = True
+        txn.hid = msg.hid
+        txn.acks_need = msg.ack_cnt
+        txn.grant = msg.grant
+        txn.data = msg.data
+        txn.poison = msg.poison
+        if msg.err:
+            self._err(f"DATA with err at cycle {msg.cycle} for {name} line {txn.line:#x}")
+            txn.failed = True
+        self._try_complete(txn)
+
+    def _on_rsp(self, msg):
+        opc = msg.opcode
+        if opc in (D.RSPH_RETRY, D.RSPH_CREDIT):
+            self._err(f"RETRY/CREDIT (opcode {opc}) at cycle {msg.cycle}: the home does not "
+                      f"send them (the ingress holds requests instead)")
+            return
+        txn = self._txn(msg, f"RSP opcode {opc}")
+        if txn is None:
+            return
+        name = OPC_NAME.get(txn.opcode, txn.opcode)
+        if opc == D.RSPH_INV_ACK:
+            txn.acks_got += 1
+            self._try_complete(txn)
+        elif opc == D.RSPH_GRANT:
+            if txn.opcode != D.REQ_GETM or txn.answered or msg.grant != D.GRANT_M:
+                self._err(f"GRANT {msg.grant} at cycle {msg.cycle} for {name} txnid "
+                          f"{msg.txnid}")
+                return
+            ln = self.lines.get(txn.line)
+            if ln is None or ln.state not in ("O", "S", "F", "M", "E"):
+                self._err(f"GRANT without data at cycle {msg.cycle} for line {txn.line:#x} "
+                          f"that the client does not hold")
+            txn.answered = True
+            txn.hid = msg.hid
+            txn.acks_need = msg.ack_cnt
+            txn.grant = msg.grant
+            self._try_complete(txn)
+        elif opc == D.RSPH_PUT_ACK:
+            if txn.opcode not in PUTS or txn.answered:
+                self._err(f"PUT_ACK at cycle {msg.cycle} for {name} txnid {msg.txnid}")
+                return
+            txn.answered = True
+            self._line(txn.line).state = "I"
+            self._release_slot(txn)
+            self._finish(txn)
+        elif opc == D.RSPH_COMP:
+            if txn.opcode not in (D.REQ_PUTV, D.REQ_ATOMIC) or txn.answered:
+                self._err(f"COMP at cycle {msg.cycle} for {name} txnid {msg.txnid}")
+                return
+            txn.answered = True
+            ln = self._line(txn.line)
+            ln.dirty_be &= ~txn.be
+            self._release_slot(txn)
+            self._finish(txn)
+        else:
+            self._err(f"illegal home-to-client RSP opcode {opc} at cycle {msg.cycle}")
+
+    def _release_slot(self, txn):
+        if txn.with_data:
+            self.wd_out -= 1
+            txn.with_data = False
+
+    def _try_complete(self, txn):
+        if not txn.answered or txn.acks_need < 0:
+            return
+        if txn.acks_got > txn.acks_need:
+            self._err(f"{txn.acks_got} INV_ACKs for txnid {txn.txnid} line {txn.line:#x}, "
+                      f"ack count {txn.acks_need}")
+        if txn.acks_got < txn.acks_need:
+            return
+        # The state is installed only now: until every Inv-Ack has arrived the client may
+        # use only the state it held before the Get.
+        if not txn.failed and txn.grant in GRANT_STATE:
+            ln = self._line(txn.line)
+            ln.state = GRANT_STATE[txn.grant]
+            if txn.data:
+                ln.data = bytearray(txn.data)
+                ln.poison = txn.poison
+            ln.dirty_be = 0
+        # a DATA for ATOMIC also frees its write-data slot (rule 5)
+        self._release_slot(txn)
+        self.drv.send_crsp(D.RSPC_COMP_ACK, txn.hid, token=txn)
+
+    def _crsp_sent(self, token):
+        if isinstance(token, CcpClientTxn):
+            self._finish(token)
+
+    # -- snoops (doc/protocol.rst, Client behaviour on snoops) ---------------------------
+    def _on_snoop(self, msg):
+        line = msg.addr & LINE_MASK
+        if msg.addr & ~LINE_MASK:
+            self._err(f"snoop address {msg.addr:#x} not line aligned at cycle {msg.cycle}")
+        ln = self.lines.get(line)
+        st = ln.state if ln is not None else "I"
+        moesi = self.proto == D.PROTO_MOESI
+        if self.rc:
+            self._err(f"snoop opcode {msg.opcode} to an RC client at cycle {msg.cycle}")
+            return
+        if msg.opcode == D.SNP_FWD_GETS:
+            if st in ("M", "E"):
+                dirty = st == "M"
+                ln.state = "O" if moesi else "S"
+            elif st == "O":
+                dirty = True
+            elif st == "F":
+                dirty = False
+                ln.state = "S"
+            else:
+                self.drv.send_crsp(D.RSPC_SNP_ACK, msg.hid)
+                return
+            self.drv.send_line(D.DATC_SNP_DIRTY if dirty else D.DATC_SNP_CLEAN, msg.hid,
+                               bytes(ln.data), poison=ln.poison)
+        elif msg.opcode == D.SNP_FWD_GETM:
+            if st in ("M", "O", "E"):
+                ln.state = "I"
+                self.drv.send_line(D.DATC_SNP_CLEAN if st == "E" else D.DATC_SNP_DIRTY,
+                                   msg.hid, bytes(ln.data), poison=ln.poison)
+            elif st == "I":
+                self.drv.send_crsp(D.RSPC_SNP_ACK, msg.hid)
+            else:
+                self._err(f"Fwd-GetM to a client in {st} for line {line:#x} at cycle "
+                          f"{msg.cycle}")
+                ln.state = "I"
+                self.drv.send_crsp(D.RSPC_SNP_ACK, msg.hid)
+        elif msg.opcode == D.SNP_INV:
+            if st in ("M", "E", "O"):
+                self._err(f"Inv to an owner in {st} for line {line:#x} at cycle {msg.cycle}")
+            if ln is not None:
+                ln.state = "I"
+            # a GetM from S now continues as from I: the DATA that follows is the whole line
+            self.drv.send_crsp(D.RSPC_INV_ACK, msg.hid)
+        else:
+            self._err(f"illegal snoop opcode {msg.opcode} at cycle {msg.cycle}")

@@ -1,0 +1,170 @@
+"""Pin driver of one coherent port (client side of doc/coherent_port.rst).
+
+It drives valid and payload of REQ, client-to-home RSP (crsp) and client-to-home DAT (cdat),
+and ready of SNP, home-to-client RSP (hrsp) and home-to-client DAT (hdat). It does no waiting
+of its own: the environment's CcpLinkEngine calls step() once per clock while the driver has
+work, right after the rising edge, with the transfer flags sampled at that edge. Values
+written then are seen by the design at the next edge, so valid and payload stay unchanged
+until the transfer, as the handshake rules require.
+
+Stimulus options (per driver): valid gaps on REQ, crsp and cdat (a random number of idle
+cycles after a transfer) and random ready on SNP, hrsp and hdat (runs of ready low are
+bounded, as ordering rule 3 allows the client only a bounded stall).
+cdat carries whole lines (two contiguous beats); snoop answers go before queued WR_DATA
+lines (ordering rule 2: answers never wait for requests) but never split a line.
+"""
+
+import random
+from collections import deque
+
+from pyuvm import uvm_component
+
+from dv.agents.ccp import ccp_codec as codec
+from dv.env.ehn_defs import D
+
+
+class CcpDriver(uvm_component):
+    def __init__(self, name, parent, port=0):
+        super().__init__(name, parent)
+        self.port = port
+        self.engine = None          # CcpLinkEngine, set by the environment
+        self.rng = random.Random()
+        self.sig = {}
+        self.gap_max = 0            # valid gaps: 0..gap_max idle cycles, with gap_prob
+        self.gap_prob = 0.0
+        self.ready_prob = 1.0       # probability that a ready run is high
+        self.ready_run_max = 1      # length of a ready run, 1..ready_run_max cycles
+        self.on_sent = {}           # link -> callback(token) after a transfer
+        self._reset_state()
+
+    # -- configuration --------------------------------------------------------
+    def bind(self, scope, engine, seed):
+        """Attach to g_ccp[port] of the wrapper and to the engine."""
+        self.engine = engine
+        self.rng = random.Random(seed)
+        for link, names in codec.FIELDS.items():
+            for nm in names:
+                self.sig[nm] = getattr(scope, nm)
+            self.sig[f"{link}_valid"] = getattr(scope, f"{link}_valid")
+            self.sig[f"{link}_ready"] = getattr(scope, f"{link}_ready")
+
+    def set_backpressure(self, gap_prob=0.0, gap_max=0, ready_prob=1.0, ready_run_max=1):
+        self.gap_prob = gap_prob
+        self.gap_max = gap_max
+        self.ready_prob = ready_prob
+        self.ready_run_max = max(1, ready_run_max)
+
+    def _reset_state(self):
+        self.queue = {"req": deque(), "crsp": deque()}
+        self.cdat_snp = deque()     # lines answering snoops (two beats each)
+        self.cdat_wr = deque()      # WR_DATA lines, in request order
+        self.cur = {"req": None, "crsp": None, "cdat": None}
+        self.cdat_line = None       # beats of the line being sent
+        self.hold_until = {"req": 0, "crsp": 0, "cdat": 0}
+        self.valid = {"req": 0, "crsp": 0, "cdat": 0}
+        self.ready = {"snp": 0, "hrsp": 0, "hdat": 0}
+
+    # -- pins at reset ----------------------------------------------------------
+    def drive_idle(self):
+        """Valid low and payload zero on every link the client drives; ready low."""
+        self._reset_state()
+        for link in codec.LINKS_OUT:
+            self.sig[f"{link}_valid"].value = 0
+            for nm in codec.FIELDS[link]:
+                self.sig[nm].value = 0
+        for link in codec.LINKS_IN:
+            self.sig[f"{link}_ready"].value = 0
+
+    def start_ready(self):
+        """After reset: ready high, or random runs when backpressure is set."""
+        for link in codec.LINKS_IN:
+            self._ready_run(link)
+
+    def _ready_run(self, link):
+        if self.engine is None:
+            return
+        if self.ready_prob >= 1.0:
+            val = 1
+        else:
+            val = 1 if self.rng.random() < self.ready_prob else 0
+        if val != self.ready[link]:
+            self.sig[f"{link}_ready"].value = val
+            self.ready[link] = val
+        if self.ready_prob < 1.0:
+            run = self.rng.randint(1, self.ready_run_max)
+            self.engine.at(self.engine.cycle + run, self._ready_run, link)
+
+    # -- queueing (called by the client cache) --------------------------------
+    # Each queued item is (fields, token); on_sent[link](token) runs after its transfer
+    # (for a line: after its last beat).
+    def send_req(self, opcode, txnid, addr, aop=0, asize=0, token=None):
+        self.queue["req"].append((codec.enc_req(opcode, txnid, addr, aop, asize), token))
+        self.engine.activate(self)
+
+    def send_crsp(self, opcode, hid, token=None):
+        self.queue["crsp"].append((codec.enc_crsp(opcode, hid), token))
+        self.engine.activate(self)
+
+    def send_line(self, opcode, ident, data, be=codec.LINE_BE_ALL, poison=False, token=None):
+        beats = codec.line_to_beats(data)
+        bes = codec.line_be_to_beats(be)
+        last = D.EHN_BEATS - 1
+        line = deque((codec.enc_cdat(opcode, ident, b, beats[b], bes[b], poison),
+                      token if b == last else None)
+                     for b in range(D.EHN_BEATS))
+        if opcode == D.DATC_WR_DATA:
+            self.cdat_wr.append(line)
+        else:
+            self.cdat_snp.append(line)
+        self.engine.activate(self)
+
+    # -- per-cycle work -----------------------------------------------------------
+    def busy(self):
+        return (any(self.cur.values()) or self.queue["req"] or self.queue["crsp"]
+                or self.cdat_snp or self.cdat_wr or self.cdat_line)
+
+    def _gap(self, cycle):
+        if self.gap_max and self.rng.random() < self.gap_prob:
+            return cycle + 1 + self.rng.randint(0, self.gap_max)
+        return cycle
+
+    def _next_item(self, link):
+        if link != "cdat":
+            q = self.queue[link]
+            return q.popleft() if q else None
+        if not self.cdat_line:
+            if self.cdat_snp:
+                self.cdat_line = self.cdat_snp.popleft()
+            elif self.cdat_wr:
+                self.cdat_line = self.cdat_wr.popleft()
+            else:
+                return None
+        return self.cdat_line.popleft()
+
+    def step(self, cycle, fire):
+        """fire: this port's transfer flags sampled at this edge (codec.FIRE_BIT)."""
+        for link in codec.LINKS_OUT:
+            cur = self.cur[link]
+            if cur is not None and (fire >> codec.FIRE_BIT[link]) & 1:
+                self.cur[link] = None
+                cb = self.on_sent.get(link)
+                if cb is not None and cur[1] is not None:
+                    cb(cur[1])
+                # no gap inside a line: the second beat follows the first
+                if link == "cdat" and self.cdat_line:
+                    self.hold_until[link] = cycle
+                else:
+                    self.hold_until[link] = self._gap(cycle)
+            if self.cur[link] is None:
+                item = self._next_item(link) if cycle >= self.hold_until[link] else None
+                if item is not None:
+                    for nm, val in item[0].items():
+                        self.sig[nm].value = val
+                    if not self.valid[link]:
+                        self.sig[f"{link}_valid"].value = 1
+                        self.valid[link] = 1
+                    self.cur[link] = item
+                elif self.valid[link]:
+                    self.sig[f"{link}_valid"].value = 0
+                    self.valid[link] = 0
+        return self.busy() or any(self.valid.values())

@@ -1,0 +1,144 @@
+"""Monitor of one coherent port: one CcpMsg per transfer on each of the six links.
+
+The environment's CcpLinkEngine calls sample() at each rising edge at which a transfer
+flag of this port is set (values read there are those the design sampled at that edge).
+req, snp, hrsp and crsp publish one message per transfer; hdat and cdat publish one
+message per line, at its last beat, with both beats' data (beat 0 is bytes 0-31).
+
+Checks here (each a test error): even parity on every received link (snp, hrsp, hdat:
+the client's check on everything it receives) and on what the client drove; on DAT, beats
+of a line in order (beat 0 then beat 1) and the same opcode and IDs on both beats.
+
+Each message goes to the link's analysis port ap_<link> and to the combined port ap, and
+then to the listener (the client cache). Subscribers therefore see a message before the
+client cache acts on it.
+"""
+
+from pyuvm import uvm_analysis_port, uvm_monitor
+
+from dv.agents.ccp import ccp_codec as codec
+from dv.env.ehn_defs import D
+from dv.env.ehn_txn import LINKS, CcpMsg
+
+
+class CcpMonitor(uvm_monitor):
+    def __init__(self, name, parent, port=0):
+        super().__init__(name, parent)
+        self.port = port
+        self.sig = {}
+        self.listener = None        # callable(CcpMsg), the client cache
+        self.errors = None          # callable(str), the environment's error sink
+        self.counts = {link: 0 for link in LINKS}
+        self._beats = {"hdat": [], "cdat": []}
+
+    def build_phase(self):
+        self.ap = uvm_analysis_port("ap", self)
+        for link in LINKS:
+            setattr(self, f"ap_{link}", uvm_analysis_port(f"ap_{link}", self))
+
+    def bind(self, scope):
+        for names in codec.FIELDS.values():
+            for nm in names:
+                self.sig[nm] = getattr(scope, nm)
+
+    def reset(self):
+        self._beats = {"hdat": [], "cdat": []}
+
+    def _err(self, text):
+        msg = f"port {self.port}: {text}"
+        self.logger.error(msg)
+        if self.errors is not None:
+            self.errors(msg)
+
+    def _read(self, link):
+        return {nm: int(self.sig[nm].value) for nm in codec.FIELDS[link]}
+
+    def _publish(self, msg):
+        self.counts[msg.link] += 1
+        self.ap.write(msg)
+        getattr(self, f"ap_{msg.link}").write(msg)
+        if self.listener is not None:
+            self.listener(msg)
+
+    def sample(self, cycle, fire):
+        # Outgoing links first: a COMP_ACK and the DATA it answers never share an edge,
+        # and the order within one edge does not matter to the home.
+        if fire & 1:
+            f = self._read("req")
+            if not codec.chk_req(f):
+                self._err(f"REQ parity error (driven by the client) {f}")
+            self._publish(CcpMsg(self.port, "req", cycle, f["req_opcode"],
+                                 txnid=f["req_txnid"], addr=f["req_addr"],
+                                 aop=f["req_aop"], asize=f["req_asize"]))
+        if fire & 2:
+            f = self._read("snp")
+            if not codec.chk_snp(f):
+                self._err(f"SNP parity error at cycle {cycle}: {f}")
+            self._publish(CcpMsg(self.port, "snp", cycle, f["snp_opcode"],
+                                 hid=f["snp_hid"], addr=f["snp_addr"]))
+        if fire & 4:
+            f = self._read("hrsp")
+            if not codec.chk_hrsp(f):
+                self._err(f"home-to-client RSP parity error at cycle {cycle}: {f}")
+            self._publish(CcpMsg(self.port, "hrsp", cycle, f["hrsp_opcode"],
+                                 txnid=f["hrsp_txnid"], hid=f["hrsp_hid"],
+                                 grant=f["hrsp_grant"], ack_cnt=f["hrsp_ack_cnt"]))
+        if fire & 8:
+            f = self._read("crsp")
+            if not codec.chk_crsp(f):
+                self._err(f"client-to-home RSP parity error (driven by the client) {f}")
+            self._publish(CcpMsg(self.port, "crsp", cycle, f["crsp_opcode"],
+                                 hid=f["crsp_hid"]))
+        if fire & 16:
+            self._beat("hdat", cycle)
+        if fire & 32:
+            self._beat("cdat", cycle)
+
+    def _beat(self, link, cycle):
+        f = self._read(link)
+        cpar_ok, dpar_ok = codec.chk_hdat(f) if link == "hdat" else codec.chk_cdat(f)
+        if not cpar_ok:
+            self._err(f"{link} control parity error at cycle {cycle}: "
+                      f"{ {k: v for k, v in f.items() if not k.endswith('data')} }")
+        if not dpar_ok:
+            self._err(f"{link} data parity error at cycle {cycle}")
+        beats = self._beats[link]
+        beat = f[f"{link}_beat"]
+        if beat != len(beats):
+            self._err(f"{link} beat {beat} out of order at cycle {cycle} "
+                      f"(expected beat {len(beats)})")
+            beats.clear()
+            if beat != 0:
+                return
+        if beats:
+            first = beats[0]
+            keys = ([f"{link}_opcode", f"{link}_txnid", f"{link}_hid", f"{link}_grant",
+                     f"{link}_ack_cnt", f"{link}_err"] if link == "hdat"
+                    else [f"{link}_opcode", f"{link}_id"])
+            for k in keys:
+                if first[k] != f[k]:
+                    self._err(f"{link} {k} differs between the beats of a line at "
+                              f"cycle {cycle}: {first[k]} then {f[k]}")
+        beats.append(f)
+        if len(beats) < D.EHN_BEATS:
+            return
+        data = codec.beats_to_line([b[f"{link}_data"] for b in beats])
+        poison = any(b[f"{link}_poison"] for b in beats)
+        first = beats[0]
+        if link == "hdat":
+            msg = CcpMsg(self.port, "hdat", cycle, first["hdat_opcode"],
+                         txnid=first["hdat_txnid"], hid=first["hdat_hid"],
+                         grant=first["hdat_grant"], ack_cnt=first["hdat_ack_cnt"],
+                         data=data, poison=poison,
+                         err=any(b["hdat_err"] for b in beats))
+        else:
+            ident = first["cdat_id"]
+            be = 0
+            for b, bf in enumerate(beats):
+                be |= bf["cdat_be"] << (D.EHN_BEAT_BE_W * b)
+            wr = first["cdat_opcode"] == D.DATC_WR_DATA
+            msg = CcpMsg(self.port, "cdat", cycle, first["cdat_opcode"],
+                         txnid=(ident & ((1 << D.CCP_TXN_W) - 1)) if wr else 0,
+                         hid=0 if wr else ident, data=data, be=be, poison=poison)
+        beats.clear()
+        self._publish(msg)

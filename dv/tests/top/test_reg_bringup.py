@@ -1,0 +1,34 @@
+"""reg_bringup: the requirements' bring-up example over APB, every register read back.
+
+First the reset values of doc/registers.rst and the identification registers (HN_CFG_INFO0/1
+from the configuration's parameters); then exactly: HN_MODE.PROTO=MOESI; HN_PORTCFG5.CLASS=RC
+(edge-pair has ports 0 and 1 only, so there port 1); HN_TMO_SNP=4096; HN_TMO_REQ=65536;
+HN_FLT_EN=all; HN_CTRL.EN=1; and each value read back. PROTO=MOESI is only programmed and
+read back: no coherent traffic runs in MOESI (its flows need snoops, not built yet).
+"""
+
+import pyuvm
+
+from dv.env.ehn_bringup import EhnBringup
+from dv.env.ehn_defs import D
+from dv.tests.top.ehn_base_test import EhnBaseTest
+
+SEED = 1909
+
+
+@pyuvm.test()
+class RegBringup(EhnBaseTest):
+    SEED = SEED
+
+    def configure(self, cfg):
+        cfg.proto = D.PROTO_MOESI
+
+    async def bringup(self):
+        pass
+
+    async def body(self):
+        b = EhnBringup(self.env)
+        await b.identify()
+        await b.reset_values()
+        port = await b.requirements()
+        self.logger.info(f"requirements' bring-up done, RC port programmed: {port}")

@@ -1,0 +1,97 @@
+# Ermine-HN
+
+A directory-based coherent home node in Verilog-2005: coherent clients on a four-channel
+valid/ready port, AXI4 memory ports, a transaction tracker that serializes every line, an
+ECC-protected inclusive snoop filter, one table-driven protocol engine for MESI, MOESI and
+MESIF directories and release-consistency clients, and an APB4 register block on its own
+clock. The specification is in `doc/` (start with `doc/architecture.rst`).
+
+```
+ coherent ports (N_CCP)                                     memory ports (N_MEM)
+ REQ  ->+----------+   +----------+   +-------------+   +----------+
+ DAT  ->| ingress  |-->| tracker  |-->| snoop filter|-->| protocol |
+        | queues,  |   | CAM, wait|   | SRAM, ECC,  |   | engine   |
+        | WRR arb, |   | chains,  |<--| RMW bypass, |<--| (rule    |
+        | wr slots |   | age order|   | PLRU        |   |  table)  |
+        +----------+   +--+--+----+   +-------------+   +----+-----+
+                          |  |  memory read/write requests     | actions
+ RSP  <-[rsp out]<--------+  +---------------------------->+----------+  AXI4
+ RSP  ->[rsp in]--completions--> tracker                   |  memory  |<=====> AR/R/AW/W/B
+ DAT  <---------------[direct transfer]<-------------------| interface|
+ SNP  <-- (snoop issue: not yet implemented)               | (WB buf) |
+ APB  ->[register block]-- configuration --> all units     +----------+
+ I/O ports (AXI4 slaves): I/O bridge not yet implemented
+```
+
+## Features that work
+
+- Coherent ports with parity on every link; requests admitted one per cycle by a weighted
+  round-robin arbiter (HN_PORTCFGn.WEIGHT); write-back data carried in per-port slots.
+- Transaction tracker (up to 128 entries): address CAM, per-line wait chains in arrival order,
+  age order, out-of-order free; speculative memory read issued before the directory answers.
+- Snoop filter: set-associative, SECDED per way, pseudo-LRU, eight one-port banks (ASAP7 SRAM
+  macros in soc-cluster), read-modify-write bypass, one lookup per cycle, cleared at reset.
+- Protocol engine: the full rule table of `doc/protocol.rst` for MESI, MOESI and MESIF and for
+  MESI-class and RC requesters. Exercised so far: reads and write-backs that need no snoop
+  (GetS/GetM to an untracked line, PutS/PutE/PutM from the holder, stale Puts, GetV and PutV
+  to untracked lines).
+- Direct transfer of memory data to the requester (streamed, not staged); poison on
+  SLVERR/DECERR.
+- Memory interface: per-port read queues, address interleave, a write-back buffer that answers
+  later reads of its lines and orders writes of one line.
+- Register block: APB4 with a handshake crossing; HN_CTRL, HN_MODE, HN_PORTCFGn, timeouts
+  (stored), HN_FLT_EN/STATUS/FATAL with irq_fault and fault_n.
+
+## Configurations
+
+| Configuration | N_CCP | N_IOP | N_MEM | TRK_DEPTH | Snoop filter | I/O width |
+|---|---|---|---|---|---|---|
+| soc-cluster (main) | 8 | 4 | 2 | 128 | 2048 sets x 16 ways (SRAM) | 128 |
+| edge-pair | 2 (port 1 RC) | 1 | 1 | 16 | 64 sets x 4 ways | 64 |
+
+## Set-up on a fresh machine
+
+The machine needs Verilator 5.052, slang, Yosys 0.69 with read_slang, Verible and gcc on PATH;
+Python packages are installed into `build/venv` from `dv/requirements.txt`.
+
+- The main configuration's top-level simulation, printing its METRIC lines:
+  `make venv && make test CONFIG=soc-cluster`
+- All checks, as CI runs them: `bash .ci/run` (that is `make venv` and `make lint elab test`).
+
+One test or seed: `build/venv/bin/python dv/run.py --config edge-pair --test read_miss --seed 3`.
+
+## Measured results
+
+| Figure | Value | Target | Measured by |
+|---|---|---|---|
+| ar_latency_idle (soc-cluster, edge-pair) | 5 cycles | <= 6 | make test |
+
+Not yet measured: read-miss stream bandwidth (>= 0.9 lines/cycle), Fwd-GetS latency (<= 8
+cycles; needs snoop issue), snoop-filter lookup rate at the top level (>= 1.0), synthesis
+timing (make synth).
+
+## Known issues
+
+Each line is a failing test, a missed target or a feature not yet built. A failing test listed
+here as "test `<config>::<name>`" does not fail `make test`; any other failure does.
+
+Features not yet built:
+- Snoop issue and collection (Fwd-GetS, Fwd-GetM, Inv, ack counting and relay): the SNP links
+  stay idle, so any request whose rule needs a snoop (a line held by another client) is not
+  served. Tests keep each port's lines disjoint.
+- Owner-to-requester data forwarding, back-invalidation on snoop-filter eviction (a miss in a
+  full set repeats its lookup until a client frees a way), the background scrubber, snoop-filter
+  error injection.
+- Retry and credit grant with per-port reserved tracker entries: a full tracker stalls REQ.
+- Atomic unit, I/O coherence bridge (I/O ports accept nothing), safety manager (timeouts, fault
+  classes and logs, isolation): fault events only set HN_FLT_STATUS.
+
+Weaknesses:
+- The memory slave must not interleave read data of different IDs.
+- An 8-entry write-back buffer limits sustained writes to about 8 lines per write round trip.
+- A request with data dropped for bad parity leaves its data to pair with the port's next
+  request with data (contained only once isolation exists).
+- An illegal request (act_err) is not answered; the requester waits until the safety manager
+  answers it with an error.
+- Snoop-filter lookups one or two behind a same-set update may report no empty way when one
+  exists (the tracker repeats the lookup).
