@@ -333,3 +333,63 @@ They are stated in ``doc/coherent_port.rst``; the ones that shape the microarchi
 at most ``CCP_WD_SLOTS`` (2) requests with data outstanding per port; a request's data beats
 follow on DAT in the order of the requests; the client always accepts SNP and RSP and sinks
 DAT within a bounded time; responses and snoop data never wait for a request to be taken.
+
+Snoop path interfaces
+---------------------
+
+The lookup sideband also carries the line (``{trk, src, class, opcode, txnid, spec_rd,
+line}``); the protocol engine passes it on as ``act_line`` (LINE_W).
+
+Snoop issue and collection (``ehn_snp``): action in; SNP links out; answers in
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An action with a forward (``act_fwd`` not SNPK_NONE) or invalidations (``act_inv_mask`` not
+zero) writes, in its own cycle, an entry into the snoop queue of every target port: Inv for each
+port of ``act_inv_mask``, Fwd-GetS or Fwd-GetM for ``act_fwd_port``, each carrying
+hid = ``act_trk`` and the line. Each port's queue is a FIFO in action order, so a client sees its
+snoops in serialization order (an Inv before any later forward). The queue output is the SNP link
+register: an action in cycle ``t`` has its snoop valid in cycle ``t+1``.
+
+``space_ok`` (registered) is high when every port's snoop queue has room for one snoop per
+action that can still come out of the lookup pipeline; the tracker takes a lookup only while
+``sf_lk_ready & space_ok``.
+
+Collection, per tracker entry: the number of Inv-Acks still expected, whether a forward's data
+is still expected, and, when the requester receives DATA or GRANT from the home
+(``act_rsp`` RSPK_DATA or RSPK_GRANT), the requester's port and txnid for relaying. Each
+INV_ACK (``snp_rsp_*``, from the client-to-home RSP intake, up to N_CCP per cycle) decrements
+the count and, for a relaying entry, queues one relayed INV_ACK (``rly_*``: valid/ready, port,
+txnid, hid) toward the requester's home-to-client RSP link. ``fwd_done_valid[n]`` /
+``fwd_done_trk`` from direct transfer clear the forward. When nothing is expected and every
+relay is sent, ``done[k]`` pulses once (a TRK_DEPTH-wide vector) and the tracker's entry may
+complete. An answer that matches nothing expected, and SNP_ACK (which no client behaviour of
+``doc/protocol.rst`` produces), pulse ``flt_illegal``.
+
+Direct transfer of forwarded data
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The ingress passes each port's SNP_CLEAN / SNP_DIRTY beats (``sd_*``: valid/ready, opcode,
+hid, beat, data, poison) to direct transfer. For a tracker entry whose action had a forward,
+direct transfer records (with ``act_line``, ``act_fwd``, ``act_snp_wb``, and the fields it
+records for memory data): the requester's DATA if ``act_data_src`` is DSRC_OWNER and
+``act_rsp`` is RSPK_DATA (grant, ack count, txnid as from memory), and a memory write of the
+forwarded line if the data is SNP_DIRTY and either ``act_snp_wb`` is set or the requester gets
+no DATA (a PutV's forward: the owner's dirty line is written before the PutV's bytes). The
+memory write leaves on ``swb_*`` (valid/ready; trk, line, 512 data bits, poison) to the memory
+interface, which takes it into its write-back buffer like a tracker write (visible to later
+reads from the next cycle). ``fwd_done_valid[n]`` / ``fwd_done_trk`` (n = the answering port)
+pulse when the forwarded line has been delivered and, where needed, taken by the memory
+interface.
+
+Tracker
+~~~~~~~
+
+An action with a forward or invalidations sets the entry's snoop wait, cleared by
+``snp_done[k]``. An entry does not complete while its snoop wait is set; its memory write
+(``act_mem_wr``, a PutV after its owner's line) and its PUT_ACK or COMP wait for it too.
+
+Home-to-client RSP output
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Two inputs: the tracker's responses and the snoop unit's relayed INV_ACKs (``rly_*``), taken
+alternately when both wait; each input's ready is the addressed port's queue having room.

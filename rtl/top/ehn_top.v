@@ -172,8 +172,9 @@ module ehn_top (
   localparam LINE_W = PA_W - EHN_LINE_OFF_W;
   localparam WAY_W = $clog2(SF_WAYS);
   localparam IOP_STRB_W = IOP_DATA_W / 8;
-  // Sideband carried through the snoop-filter pipeline: {trk, src, class, opcode, txnid, spec}
-  localparam SIDE_W = TRK_W + SRC_W + CLASS_W + CCP_REQ_OPC_W + CCP_TXN_W + 1;
+  // Sideband carried through the snoop-filter pipeline:
+  // {trk, src, class, opcode, txnid, spec, line}
+  localparam SIDE_W = TRK_W + SRC_W + CLASS_W + CCP_REQ_OPC_W + CCP_TXN_W + 1 + LINE_W;
 
   // -------------------------------------------------------------------------
   // Ports
@@ -480,6 +481,7 @@ module ehn_top (
   wire [      CCP_REQ_OPC_W-1:0] sf_rs_opcode;
   wire [          CCP_TXN_W-1:0] sf_rs_txnid;
   wire                           sf_rs_spec_rd;
+  wire [             LINE_W-1:0] sf_rs_line;
   wire                           sf_flt_corr;
   wire                           sf_flt_uncorr;
 
@@ -498,6 +500,7 @@ module ehn_top (
   wire [             DSRC_W-1:0] pe_act_data_src;
   wire                           pe_act_spec_rd;
   wire                           pe_act_mem_rd;
+  wire [             LINE_W-1:0] pe_act_line;
   wire                           pe_act_mem_wr;
   wire                           pe_act_wd_drop;
   wire [             RSPK_W-1:0] pe_act_rsp;
@@ -538,6 +541,28 @@ module ehn_top (
   // Direct transfer to tracker: memory reads finished
   wire [              N_MEM-1:0] dtx_rd_done_valid;
   wire [        N_MEM*TRK_W-1:0] dtx_rd_done_trk;
+
+  // Snoop issue and collection
+  wire                           snp_space_ok;
+  wire                           trk_lk_ready;
+  wire [          TRK_DEPTH-1:0] snp_done;
+  wire                           snp_flt_illegal;
+  wire                           snp_rly_valid;
+  wire                           rspo_rly_ready;
+  wire [         CCP_PORT_W-1:0] snp_rly_port;
+  wire [          CCP_TXN_W-1:0] snp_rly_txnid;
+  wire [          CCP_HID_W-1:0] snp_rly_hid;
+
+  // Forwarded snoop data: direct transfer to the snoop unit and to the memory interface
+  wire [              N_CCP-1:0] dtx_sd_ready;
+  wire [              N_CCP-1:0] dtx_fwd_done_valid;
+  wire [        N_CCP*TRK_W-1:0] dtx_fwd_done_trk;
+  wire                           dtx_swb_valid;
+  wire                           mi_swb_ready;
+  wire [              TRK_W-1:0] dtx_swb_trk;
+  wire [             LINE_W-1:0] dtx_swb_line;
+  wire [         EHN_LINE_W-1:0] dtx_swb_data;
+  wire                           dtx_swb_poison;
 
   // Tracker to response output
   wire                           trk_rsp_valid;
@@ -592,16 +617,17 @@ module ehn_top (
   );
 
   // Fault events collected as sticky status until the safety manager exists.
-  assign flt_event[FLT_CCP_PARITY]  = ing_flt_parity | crsp_flt_parity;
-  assign flt_event[FLT_CCP_ILLEGAL] = ing_flt_illegal | crsp_flt_illegal | pe_act_err;
-  assign flt_event[FLT_SF_CORR]     = sf_flt_corr;
-  assign flt_event[FLT_SF_UNCORR]   = sf_flt_uncorr | pe_act_uncorr;
-  assign flt_event[FLT_REQ_TMO]     = 1'b0;
-  assign flt_event[FLT_SNP_TMO]     = 1'b0;
-  assign flt_event[FLT_MEM_TMO]     = 1'b0;
-  assign flt_event[FLT_MEM_RESP]    = mi_flt_mem_resp;
-  assign flt_event[FLT_IOP_PROTO]   = 1'b0;
-  assign flt_event[FLT_DIR_STATE]   = 1'b0;
+  assign flt_event[FLT_CCP_PARITY] = ing_flt_parity | crsp_flt_parity;
+  assign flt_event[FLT_CCP_ILLEGAL] = ing_flt_illegal | crsp_flt_illegal | pe_act_err |
+                                      snp_flt_illegal;
+  assign flt_event[FLT_SF_CORR] = sf_flt_corr;
+  assign flt_event[FLT_SF_UNCORR] = sf_flt_uncorr | pe_act_uncorr;
+  assign flt_event[FLT_REQ_TMO] = 1'b0;
+  assign flt_event[FLT_SNP_TMO] = 1'b0;
+  assign flt_event[FLT_MEM_TMO] = 1'b0;
+  assign flt_event[FLT_MEM_RESP] = mi_flt_mem_resp;
+  assign flt_event[FLT_IOP_PROTO] = 1'b0;
+  assign flt_event[FLT_DIR_STATE] = 1'b0;
 
   // -------------------------------------------------------------------------
   // Ingress: request queues, arbitration, write-data slots
@@ -631,7 +657,7 @@ module ehn_top (
     .ccp_cdat_dpar_i   (ccp_cdat_dpar_i),
     .ccp_cdat_cpar_i   (ccp_cdat_cpar_i),
     .snp_dat_valid_o   (ing_snp_dat_valid),
-    .snp_dat_ready_i   ({N_CCP{1'b0}}),
+    .snp_dat_ready_i   (dtx_sd_ready),
     .snp_dat_opcode_o  (ing_snp_dat_opcode),
     .snp_dat_hid_o     (ing_snp_dat_hid),
     .snp_dat_beat_o    (ing_snp_dat_beat),
@@ -707,6 +733,11 @@ module ehn_top (
     .rsp_hid_i         (trk_rsp_hid),
     .rsp_grant_i       (trk_rsp_grant),
     .rsp_ack_cnt_i     (trk_rsp_ack_cnt),
+    .rly_valid_i       (snp_rly_valid),
+    .rly_ready_o       (rspo_rly_ready),
+    .rly_port_i        (snp_rly_port),
+    .rly_txnid_i       (snp_rly_txnid),
+    .rly_hid_i         (snp_rly_hid),
     .ccp_hrsp_valid_o  (ccp_hrsp_valid_o),
     .ccp_hrsp_ready_i  (ccp_hrsp_ready_i),
     .ccp_hrsp_opcode_o (ccp_hrsp_opcode_o),
@@ -739,7 +770,7 @@ module ehn_top (
     .in_asize_i       (ing_req_asize),
     .in_wslot_i       (ing_req_wslot),
     .lk_valid_o       (trk_lk_valid),
-    .lk_ready_i       (sf_lk_ready),
+    .lk_ready_i       (trk_lk_ready),
     .lk_line_o        (trk_lk_line),
     .lk_trk_o         (trk_lk_trk),
     .lk_src_o         (trk_lk_src),
@@ -759,6 +790,9 @@ module ehn_top (
     .act_ack_cnt_i    (pe_act_ack_cnt),
     .act_expect_comp_i(pe_act_expect_comp),
     .act_err_i        (pe_act_err),
+    .act_fwd_i        (pe_act_fwd),
+    .act_inv_mask_i   (pe_act_inv_mask),
+    .snp_done_i       (snp_done),
     .act_sf_full_i    (pe_act_sf_full),
     .mr_valid_o       (trk_mr_valid),
     .mr_ready_i       (mi_mr_ready),
@@ -794,9 +828,10 @@ module ehn_top (
   // Snoop filter and protocol engine
   // -------------------------------------------------------------------------
   assign trk_lk_side = {
-    trk_lk_trk, trk_lk_src, trk_lk_class, trk_lk_opcode, trk_lk_txnid, trk_lk_spec_rd
+    trk_lk_trk, trk_lk_src, trk_lk_class, trk_lk_opcode, trk_lk_txnid, trk_lk_spec_rd, trk_lk_line
   };
-  assign {sf_rs_trk, sf_rs_src, sf_rs_class, sf_rs_opcode, sf_rs_txnid, sf_rs_spec_rd} = sf_rs_side;
+  assign {sf_rs_trk, sf_rs_src, sf_rs_class, sf_rs_opcode, sf_rs_txnid, sf_rs_spec_rd,
+          sf_rs_line} = sf_rs_side;
 
   ehn_sf #(
     .N_CCP  (N_CCP),
@@ -852,6 +887,7 @@ module ehn_top (
     .rs_opcode_i      (sf_rs_opcode),
     .rs_txnid_i       (sf_rs_txnid),
     .rs_spec_rd_i     (sf_rs_spec_rd),
+    .rs_line_i        (sf_rs_line),
     .up_valid_o       (pe_up_valid),
     .up_way_o         (pe_up_way),
     .up_state_o       (pe_up_state),
@@ -863,6 +899,7 @@ module ehn_top (
     .act_txnid_o      (pe_act_txnid),
     .act_data_src_o   (pe_act_data_src),
     .act_spec_rd_o    (pe_act_spec_rd),
+    .act_line_o       (pe_act_line),
     .act_mem_rd_o     (pe_act_mem_rd),
     .act_mem_wr_o     (pe_act_mem_wr),
     .act_wd_drop_o    (pe_act_wd_drop),
@@ -954,6 +991,12 @@ module ehn_top (
     .mem_rlast_i    (mem_rlast_i),
     .mem_rvalid_i   (mem_rvalid_i),
     .mem_rready_o   (mem_rready_o),
+    .swb_valid_i    (dtx_swb_valid),
+    .swb_ready_o    (mi_swb_ready),
+    .swb_trk_i      (dtx_swb_trk),
+    .swb_line_i     (dtx_swb_line),
+    .swb_data_i     (dtx_swb_data),
+    .swb_poison_i   (dtx_swb_poison),
     .flt_mem_resp_o (mi_flt_mem_resp)
   );
 
@@ -973,6 +1016,9 @@ module ehn_top (
     .act_txnid_i       (pe_act_txnid),
     .act_data_src_i    (pe_act_data_src),
     .act_spec_rd_i     (pe_act_spec_rd),
+    .act_line_i        (pe_act_line),
+    .act_fwd_i         (pe_act_fwd),
+    .act_snp_wb_i      (pe_act_snp_wb),
     .act_mem_rd_i      (pe_act_mem_rd),
     .act_rsp_i         (pe_act_rsp),
     .act_grant_i       (pe_act_grant),
@@ -983,6 +1029,21 @@ module ehn_top (
     .md_beat_i         (mi_md_beat),
     .md_data_i         (mi_md_data),
     .md_poison_i       (mi_md_poison),
+    .sd_valid_i        (ing_snp_dat_valid),
+    .sd_ready_o        (dtx_sd_ready),
+    .sd_opcode_i       (ing_snp_dat_opcode),
+    .sd_hid_i          (ing_snp_dat_hid),
+    .sd_beat_i         (ing_snp_dat_beat),
+    .sd_data_i         (ing_snp_dat_data),
+    .sd_poison_i       (ing_snp_dat_poison),
+    .swb_valid_o       (dtx_swb_valid),
+    .swb_ready_i       (mi_swb_ready),
+    .swb_trk_o         (dtx_swb_trk),
+    .swb_line_o        (dtx_swb_line),
+    .swb_data_o        (dtx_swb_data),
+    .swb_poison_o      (dtx_swb_poison),
+    .fwd_done_valid_o  (dtx_fwd_done_valid),
+    .fwd_done_trk_o    (dtx_fwd_done_trk),
     .rd_done_valid_o   (dtx_rd_done_valid),
     .rd_done_trk_o     (dtx_rd_done_trk),
     .ccp_hdat_valid_o  (ccp_hdat_valid_o),
@@ -1001,42 +1062,76 @@ module ehn_top (
   );
 
   // -------------------------------------------------------------------------
-  // Not yet implemented: snoop issue (SNP links idle) and the I/O bridge (I/O ports
-  // accept nothing and answer nothing). Listed in the README's known issues.
+  // Snoop issue and collection
   // -------------------------------------------------------------------------
-  assign ccp_snp_valid_o  = {N_CCP{1'b0}};
-  assign ccp_snp_opcode_o = {N_CCP * CCP_SNP_OPC_W{1'b0}};
-  assign ccp_snp_hid_o    = {N_CCP * CCP_HID_W{1'b0}};
-  assign ccp_snp_addr_o   = {N_CCP * PA_W{1'b0}};
-  assign ccp_snp_par_o    = {N_CCP{1'b0}};
+  ehn_snp #(
+    .N_CCP    (N_CCP),
+    .TRK_DEPTH(TRK_DEPTH),
+    .PA_W     (PA_W)
+  ) u_snp (
+    .clk             (clk),
+    .rst_n           (core_rst_n),
+    .act_valid_i     (pe_act_valid),
+    .act_trk_i       (pe_act_trk),
+    .act_src_i       (pe_act_src),
+    .act_txnid_i     (pe_act_txnid),
+    .act_line_i      (pe_act_line),
+    .act_fwd_i       (pe_act_fwd),
+    .act_fwd_port_i  (pe_act_fwd_port),
+    .act_inv_mask_i  (pe_act_inv_mask),
+    .act_rsp_i       (pe_act_rsp),
+    .ccp_snp_valid_o (ccp_snp_valid_o),
+    .ccp_snp_ready_i (ccp_snp_ready_i),
+    .ccp_snp_opcode_o(ccp_snp_opcode_o),
+    .ccp_snp_hid_o   (ccp_snp_hid_o),
+    .ccp_snp_addr_o  (ccp_snp_addr_o),
+    .ccp_snp_par_o   (ccp_snp_par_o),
+    .space_ok_o      (snp_space_ok),
+    .snp_rsp_valid_i (crsp_snp_valid),
+    .snp_rsp_opcode_i(crsp_snp_opcode),
+    .snp_rsp_trk_i   (crsp_snp_trk),
+    .fwd_done_valid_i(dtx_fwd_done_valid),
+    .fwd_done_trk_i  (dtx_fwd_done_trk),
+    .rly_valid_o     (snp_rly_valid),
+    .rly_ready_i     (rspo_rly_ready),
+    .rly_port_o      (snp_rly_port),
+    .rly_txnid_o     (snp_rly_txnid),
+    .rly_hid_o       (snp_rly_hid),
+    .done_o          (snp_done),
+    .flt_illegal_o   (snp_flt_illegal)
+  );
 
-  assign iop_awready_o    = {N_IOP{1'b0}};
-  assign iop_wready_o     = {N_IOP{1'b0}};
-  assign iop_bid_o        = {N_IOP * IOP_ID_W{1'b0}};
-  assign iop_bresp_o      = {N_IOP * AXI_RESP_W{1'b0}};
-  assign iop_bvalid_o     = {N_IOP{1'b0}};
-  assign iop_arready_o    = {N_IOP{1'b0}};
-  assign iop_rid_o        = {N_IOP * IOP_ID_W{1'b0}};
-  assign iop_rdata_o      = {N_IOP * IOP_DATA_W{1'b0}};
-  assign iop_rresp_o      = {N_IOP * AXI_RESP_W{1'b0}};
-  assign iop_rlast_o      = {N_IOP{1'b0}};
-  assign iop_rvalid_o     = {N_IOP{1'b0}};
+  // A lookup is taken only while every port's snoop queue can hold the snoops of the
+  // actions that may still come out of the lookup pipeline.
+  assign trk_lk_ready  = sf_lk_ready & snp_space_ok;
 
-  // Signals whose consumers are not built yet: the snoop issue and collection unit (actions'
-  // snoop fields, snoop answers and data), the I/O bridge (I/O inputs), the safety manager
-  // (timeout values). Collected here so that lint reports every other unused signal.
+  // -------------------------------------------------------------------------
+  // Not yet implemented: the I/O bridge (I/O ports accept nothing and answer nothing).
+  // Listed in the README's known issues.
+  // -------------------------------------------------------------------------
+
+  assign iop_awready_o = {N_IOP{1'b0}};
+  assign iop_wready_o  = {N_IOP{1'b0}};
+  assign iop_bid_o     = {N_IOP * IOP_ID_W{1'b0}};
+  assign iop_bresp_o   = {N_IOP * AXI_RESP_W{1'b0}};
+  assign iop_bvalid_o  = {N_IOP{1'b0}};
+  assign iop_arready_o = {N_IOP{1'b0}};
+  assign iop_rid_o     = {N_IOP * IOP_ID_W{1'b0}};
+  assign iop_rdata_o   = {N_IOP * IOP_DATA_W{1'b0}};
+  assign iop_rresp_o   = {N_IOP * AXI_RESP_W{1'b0}};
+  assign iop_rlast_o   = {N_IOP{1'b0}};
+  assign iop_rvalid_o  = {N_IOP{1'b0}};
+
+  // Signals whose consumers are not built yet: the I/O bridge (I/O inputs), the safety
+  // manager (timeout values). Collected here so that lint reports every other unused signal.
   wire top_unused_not_built;
-  assign top_unused_not_built = ^{ccp_snp_ready_i, iop_awid_i, iop_awaddr_i, iop_awlen_i,
+  assign top_unused_not_built = ^{iop_awid_i, iop_awaddr_i, iop_awlen_i,
                                   iop_awsize_i, iop_awburst_i, iop_awlock_i, iop_awcache_i,
                                   iop_awprot_i, iop_awqos_i, iop_awvalid_i, iop_wdata_i,
                                   iop_wstrb_i, iop_wlast_i, iop_wvalid_i, iop_bready_i,
                                   iop_arid_i, iop_araddr_i, iop_arlen_i, iop_arsize_i,
                                   iop_arburst_i, iop_arlock_i, iop_arcache_i, iop_arprot_i,
                                   iop_arqos_i, iop_arvalid_i, iop_rready_i, cfg_tmo_snp,
-                                  cfg_tmo_req, cfg_tmo_mem, cfg_flt_en, ing_snp_dat_valid,
-                                  ing_snp_dat_opcode, ing_snp_dat_hid, ing_snp_dat_beat,
-                                  ing_snp_dat_data, ing_snp_dat_poison, ing_iob_req_ready,
-                                  crsp_snp_valid, crsp_snp_opcode, crsp_snp_trk, pe_act_fwd,
-                                  pe_act_fwd_port, pe_act_inv_mask, pe_act_snp_wb};
+                                  cfg_tmo_req, cfg_tmo_mem, cfg_flt_en, ing_iob_req_ready};
 
 endmodule
