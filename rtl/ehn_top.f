@@ -4,6 +4,7 @@
 -f rtl/tracker/tracker.f
 -f rtl/snoop_filter/snoop_filter.f
 -f rtl/protocol/protocol.f
+-f rtl/snoop/snoop.f
 -f rtl/dtx/dtx.f
 -f rtl/memif/memif.f
 -f rtl/regs/regs.f

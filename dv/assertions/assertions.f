@@ -5,3 +5,4 @@ dv/assertions/ports/ehn_ccp_port_chk.sv
 dv/assertions/ports/ehn_axi4_chk.sv
 dv/assertions/ports/ehn_apb4_chk.sv
 dv/assertions/ehn_top_bind.sv
+-f dv/assertions/snoop/snoop_chk.f

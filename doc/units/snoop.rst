@@ -1,0 +1,350 @@
+Snoop issue and collection
+==========================
+
+The snoop unit (``rtl/snoop``) turns each protocol-engine action's forward and invalidations
+into snoops on the SNP links of the target ports, matches the Inv-Acks and forwarded-data
+completions to their tracker entries, relays Inv-Acks to requesters that count them, and
+tells the tracker when an entry's snoops are all answered. Interfaces are fixed in
+``doc/architecture.rst`` (section Snoop path interfaces); the SNP link and the ordering rules
+in ``doc/coherent_port.rst``; the client behaviour on snoops in ``doc/protocol.rst``.
+
+=====================  ===================================================================
+Module                 Function
+=====================  ===================================================================
+``ehn_snp``            Issue (one snoop per target port), ``space_ok``, instances.
+``ehn_snp_q``          One port's snoop queue (``ehn_fifo``) and SNP link, parity.
+``ehn_snp_col``        Collection state of every tracker entry, event decode, ``done``,
+                       illegal-answer detection.
+``ehn_snp_rly``        Relay selection (round robin over the entries), relay pipeline and
+                       the ``rly_*`` output register.
+``snoop.f``            File list.
+=====================  ===================================================================
+
+Signal prefixes: ``snp_`` (unit), ``sq_`` (queue), ``col_`` (collection), ``rsel_`` (relay
+selection); ``_q`` / ``_d`` a register and its next value; ``_s1`` / ``_s2`` the relay stages.
+
+Configuration
+-------------
+
+=============  ===============================================================================
+Parameter      Meaning
+=============  ===============================================================================
+``N_CCP``      coherent ports, 1 to 16: one snoop queue and SNP link each
+``TRK_DEPTH``  tracker entries, power of 2 from 8 to 128: collection entries; the hid sent is
+               the entry index, zero-extended to ``CCP_HID_W``
+``PA_W``       physical address width, 32 to 52
+=============  ===============================================================================
+
+All are checked at elaboration. Localparams of ``ehn_snp``:
+
+================  =====  =========================================================================
+Name              Value  Meaning
+================  =====  =========================================================================
+``SF_LAT``        3      snoop-filter latency, lookup accepted to result (``ehn_sf``)
+``SNPQ_RESERVE``  5      free entries each queue keeps while ``space_ok`` is high (see below)
+``SNPQ_DEPTH``    16     entries per snoop queue
+================  =====  =========================================================================
+
+No run-time configuration.
+
+Ports
+-----
+
+==========================  ======  ==========================================================
+Signal                      Dir     Meaning
+==========================  ======  ==========================================================
+``clk``, ``rst_n``          in      core clock, active-low asynchronous reset
+``act_valid_i``,            in      protocol-engine action (event, no ready): entry,
+``act_trk_i`` ..                    requester, txnid, line, forward kind and port,
+``act_rsp_i``                       invalidation mask, response kind
+``ccp_snp_*``               out/in  SNP link of every port: valid/ready, opcode, hid, addr,
+                                    par
+``space_ok_o``              out     registered: every queue keeps ``SNPQ_RESERVE`` free
+                                    entries; the tracker takes a lookup only while it is high
+``snp_rsp_valid_i``,        in      per port, INV_ACK or SNP_ACK from the client-to-home RSP
+``snp_rsp_opcode_i``,               intake (event, registered there), with the entry
+``snp_rsp_trk_i``
+``fwd_done_valid_i``,       in      per answering port, a forwarded line delivered (and, where
+``fwd_done_trk_i``                  needed, taken by the memory interface), from direct
+                                    transfer (event)
+``rly_*``                   out/in  relayed Inv-Ack: valid/ready, requester's port and txnid,
+                                    hid; registered; ``rly_ready_i`` may depend on
+                                    ``rly_port_o``
+``done_o``                  out     TRK_DEPTH registered pulses: entry k's collection is
+                                    finished
+``flt_illegal_o``           out     registered event: an answer that matches nothing
+                                    expected, or SNP_ACK (``FLT_CCP_ILLEGAL``)
+==========================  ======  ==========================================================
+
+Issue
+-----
+
+An action with ``act_fwd_i`` SNPK_FWD_GETS or SNPK_FWD_GETM, or a non-zero ``act_inv_mask_i``,
+pushes in its own cycle one snoop into the queue of every target port: Fwd-GetS or Fwd-GetM
+into the queue of ``act_fwd_port_i``, Inv into the queue of every port of the mask. Each snoop
+stores its opcode, the entry (``TRK_W`` bits) and the line (``LINE_W`` bits); the hid is the
+entry zero-extended to ``CCP_HID_W`` and the address ``{line, 6'b0}``, both formed at the queue
+output. A port takes one snoop per cycle: the rule table never sends an Inv to the port that it
+forwards to (``Inv others`` excludes the forwarded owner); if an action did, the port gets the
+forward only and the collection does not expect an Inv-Ack from it, and the bound checker fires.
+
+Parity: ``ccp_snp_par_o`` is the even parity of {opcode, hid, addr}, one XOR tree per port
+at the queue output, computed from the fields that are sent.
+
+Pipelining and Latency
+----------------------
+
+- Snoop issue: the action in cycle ``t`` (the protocol engine's output register) writes the
+  queue at the end of ``t``; the snoop is valid on an idle SNP link in ``t+1``. Counted from a
+  read's REQ handshake into an idle home, the action is registered in cycle ``3+L`` = 6 and
+  Fwd-GetS is valid in cycle ``4+L`` = 7 (``L`` = ``SF_LAT`` = 3), inside the budget of 8
+  (``fwd_gets_latency_idle``). Between the action register and the link there is the queue's
+  write (decode of the target ports, 2 levels, and the entry write enable) and, on the output
+  side, the queue's read select (AND-OR of ``clog2(16)`` = 4 levels) followed by the parity
+  tree (6 XOR levels for 49 bits at PA_W = 40).
+- ``space_ok_o`` is a register: the AND over the ports of "count plus this cycle's push is at
+  most ``SNPQ_DEPTH - SNPQ_RESERVE``" (a 5-bit compare per port).
+- Collection: an answer event in cycle ``e`` (``snp_rsp_valid_i`` or ``fwd_done_valid_i``)
+  updates its entry at the end of ``e``: one TRK_W-bit decoder per port and event kind (``2 *
+  N_CCP`` decoders of 7 bits for soc-cluster; 3 levels each) and a clear of one state bit, about
+  6 levels. No counter, adder or popcount is in the path (see Collection state).
+- ``done_o[k]`` pulses in ``e+2`` after the last answer of an entry without relays: the state
+  is clear at ``e+1``, where the "finished" AND is registered into ``done_o``.
+- Relays: an INV_ACK event in ``e`` sets the entry's relay bit at the end of ``e``; the round-
+  robin arbiter takes it in ``e+1`` (S1 register loaded at the end of ``e+1``); the destination
+  is selected in ``e+2`` and registered; ``rly_valid_o`` is high in ``e+3`` when nothing waits
+  ahead of it. One relay per cycle. The last relay's handshake in cycle ``h`` frees its entry's
+  relay pipeline slot at the end of ``h``; ``done_o`` pulses in ``h+2``.
+- ``flt_illegal_o`` pulses in ``e+1`` for an illegal answer in ``e``: the unexpected-answer
+  bits of every entry and port (``TRK_DEPTH * N_CCP`` = 1,024 for soc-cluster) are OR-reduced
+  (10 levels of 2-input OR) and registered.
+
+Depth, as measured: Yosys ``synth -flatten`` and ``ltp -noff`` on soc-cluster parameters
+(Yosys's internal gate cells, inverters included; a relative measure, not ASAP7 timing): the
+longest path of ``ehn_snp`` is 34 cells, from a relay bit through the round-robin arbiter over
+128 entries into the S1 register; the arbiter alone (``ehn_rr_arb``, N = 128, priority mask to
+grant) measures 28 on the same scale. ``ehn_snp_col`` alone: 18 (answer opcode to the
+``flt_illegal_o`` register); ``ehn_snp_q`` alone: 11. The unit has 10,445
+flops in all. Not timed in the ASAP7 flow.
+
+Ordering and Stalls
+-------------------
+
+- Per port, snoops leave in action order: one FIFO per port, written in the action's cycle.
+  Actions leave the protocol engine in serialization order (the tracker serializes requests
+  per line; the engine produces one action per cycle in lookup order), so an Inv sent for an
+  earlier transaction is always ahead of a forward sent for a later one on the same link, as
+  the SNP ordering rule of ``doc/coherent_port.rst`` requires. No queue is bypassed and no
+  port's queue waits for another's, so a stalled client delays only its own snoops.
+- A stalled SNP link holds its snoop (valid and payload stable; the FIFO's read pointer does
+  not move) and its queue fills. Answers, forward completions and relays never wait for a
+  snoop queue.
+- ``space_ok`` never loses an action. An action is the answer to a lookup that the tracker took
+  ``SF_LAT + 1`` = 4 cycles earlier (``SF_LAT`` in the snoop filter, one cycle in the protocol
+  engine), and the tracker takes a lookup in cycle ``t`` only while ``space_ok_o`` is high in
+  ``t``. ``space_ok_o`` in ``t`` is computed in ``t-1`` from the queue count and the push of
+  ``t-1``, so it is high only if the count at the start of ``t`` is at most ``SNPQ_DEPTH -
+  SNPQ_RESERVE`` (pops only lower it). The lookup taken in ``t`` produces its action in
+  ``t+4``; in between, at most four actions (those of the lookups taken in ``t-4`` to ``t-1``,
+  arriving in ``t`` to ``t+3``) each push at most one snoop into a queue. At the start of ``t+4``
+  the count is therefore at most ``SNPQ_DEPTH - SNPQ_RESERVE + 4``, which leaves a free entry
+  when ``SNPQ_RESERVE`` >= 5 = ``SF_LAT + 2``: the lookups in the snoop filter (3), the one in
+  the protocol-engine stage (1) and the one taken while the registered ``space_ok_o`` still
+  showed the previous cycle (1). Killed lookups (``lk_kill``) produce no action and only make
+  the bound slack. A push into a full queue is a design error: the bound checker fires
+  (``snp_push_not_full``), and it also checks the premise, that every action with snoops
+  comes ``SF_LAT + 1`` cycles after a cycle with ``space_ok_o`` high (``snp_act_after_space_ok``).
+  The smoke runs reach a full queue (16 stored) without a push being refused; with
+  ``SNPQ_RESERVE`` = 4 (a copy, see Verification) the checker fires.
+- With ``SNPQ_DEPTH`` = 16 a port can hold 11 snoops before lookups stop; a client that stalls
+  its SNP link longer stops all lookups (and so all new requests) until it drains.
+- Relays: one per cycle, round robin over the entries with a relay to send, so an entry with
+  many Inv-Acks does not hold the others back (one entry alone: one relay every other cycle).
+  ``rly_ready_i`` low holds the output register and, one cycle later, S1; entries keep their
+  relay bits meanwhile.
+
+Storage
+-------
+
+Per entry of the collection state, ``N_CCP`` is ``n``:
+
+=================  ==========  ==================================================================
+Field              Bits        Meaning
+=================  ==========  ==================================================================
+active             1           snoops were issued and the collection is not finished
+inv                n           port i's Inv-Ack is still expected
+fwd                1           the forward's data is still expected
+rly_en             1           Inv-Acks are relayed to the requester
+rly                n           port i's Inv-Ack was received and its relay not yet taken
+fwd_port           4           port the forward was sent to (datapath, no reset)
+rly port, txnid    4 + 6       relay destination (datapath, no reset)
+=================  ==========  ==================================================================
+
+Flop counts (control flops reset; datapath flops with enables and no reset), as counted by
+Yosys (``proc; flatten; techmap``) for ``ehn_snp`` alone:
+
+===================================================  ===========  =========
+Storage                                              soc-cluster  edge-pair
+===================================================  ===========  =========
+Snoop queues, data: 16 x (2 + TRK_W + 34) per port   5,504        1,280
+Snoop queues, pointers, count, flags: 39 per port    312          78
+Collection, control: 3 + 2 N_CCP per entry           2,432        112
+Collection, datapath: 14 per entry                   1,792        224
+``done_o`` and ``flt_illegal_o`` registers           129          17
+Relay: arbiter priority mask, S1, S2                 275          48
+``space_ok_o``                                       1            1
+Total                                                10,445       1,760
+===================================================  ===========  =========
+
+Collection state
+----------------
+
+The collection state of an entry is a set of independent bits, one per expected answer, rather
+than counters. An action with snoops loads it: ``active`` set, ``inv`` = the ports sent an Inv,
+``fwd`` = a forward was sent (with its port), ``rly_en`` = the requester counts the Inv-Acks
+itself, ``rly`` clear. Then, in any cycle:
+
+- INV_ACK from port i for entry k: clears ``inv[i]``; when ``rly_en`` is set it sets
+  ``rly[i]`` (an Inv-Ack to relay). One with ``inv[i]`` already clear changes nothing and is
+  illegal.
+- Forward done from port i for entry k: clears ``fwd`` when ``fwd`` is set and i is the port
+  the forward was sent to; any other is illegal and changes nothing.
+- Relay taken for entry k: clears the lowest set bit of ``rly``.
+- Finished: ``active`` with ``inv``, ``fwd`` and ``rly`` all clear and no relay of k in the relay
+  pipeline (S1 or the output register): ``active`` and ``rly_en`` clear and ``done_o[k]``
+  pulses in the next cycle. The entry is then free for the next action.
+
+States of an entry (``done`` is the one cycle in which the finished condition holds):
+
+=============  ===================================================  ==========================
+State          Bits                                                 Leaves on
+=============  ===================================================  ==========================
+idle           active clear, everything clear                       action with snoops
+collecting     active; ``inv`` or ``fwd`` non-zero                  last expected answer
+relaying       active; ``inv``, ``fwd`` clear; ``rly`` non-zero or  last relay leaves
+               a relay of the entry in S1 or S2
+done           active; all clear, no relay in flight                next cycle: idle,
+                                                                    ``done_o[k]`` pulse
+=============  ===================================================  ==========================
+
+Because each port's answer to an entry has its own bit, the up to ``N_CCP`` INV_ACKs, the up to
+``N_CCP`` forward completions and the relay take of one cycle never update the same bit, so none
+is lost even when all target one entry, and no popcount or adder is needed: the number of
+Inv-Acks still expected is the number of set bits of ``inv``. The per-port bits also detect an
+INV_ACK from a port that was not sent an Inv, and they tell the later snoop timeout which port
+has not answered (see Not built).
+
+Relaying: ``rly_en`` is set when ``act_rsp_i`` is RSPK_DATA or RSPK_GRANT and the requester is
+a coherent port (``act_src_i`` with SRC_IO_B clear and port below N_CCP); the relay destination
+is ``{act_src_i[3:0], act_txnid_i}``. For RSPK_COMP and RSPK_PUT_ACK and for I/O requesters the
+home only collects.
+
+An action for an entry that is still active is a design error (the tracker holds an entry with
+a snoop wait until its ``done``): the load overwrites the state, and the bound checker fires
+(``col_load_inactive``).
+
+Relays
+------
+
+``ehn_snp_rly``: an ``ehn_rr_arb`` over the TRK_DEPTH entries whose ``rly`` is non-zero grants
+one per cycle, and the one-hot grant is registered (S1, TRK_DEPTH flops), so neither the
+arbiter's index encoder nor the collection state is behind the arbiter in that cycle. In the
+next cycle the new S1 one-hot (``take``) clears the entry's lowest relay bit, from registers
+only; in that cycle the entry is left out of the arbitration, because its request still shows
+the bit being cleared. An entry with several Inv-Acks to relay is therefore taken at most every
+other cycle; with two or more entries relaying, one relay leaves per cycle.
+
+In S2 the registered one-hot selects the entry's destination and index (one AND-OR over the
+entries: one AND level and a 7-level OR tree for 128 entries, 17 bits; the index is a constant
+per entry, so the same tree encodes the one-hot); they are registered into the output register:
+``rly_port_o``, ``rly_txnid_o``, ``rly_hid_o`` (the index zero-extended). S1 moves to S2 when
+S2 is empty or its relay leaves; the arbiter takes when S1 is empty or moves, so
+``rly_ready_i`` reaches the arbiter's take and the S1 and S2 enables through about three gates.
+``busy`` (S1's one-hot and a decoder of S2's index) keeps an entry from finishing while its
+relay is in flight, so ``done_o`` follows the last relay.
+
+Faults
+------
+
+``flt_illegal_o`` (to ``FLT_CCP_ILLEGAL``) pulses once for a cycle with any of:
+
+- an INV_ACK for an entry that expects none from that port (an idle entry, a port that was not
+  sent an Inv, or a second INV_ACK from the same port);
+- a forward done for an entry that expects none, or from a port other than the forwarded one;
+- any SNP_ACK (no client behaviour of ``doc/protocol.rst`` produces it: a client with a Put
+  outstanding answers from the state it had before the Put), or any opcode on ``snp_rsp``
+  other than INV_ACK.
+
+None of them changes any state. An SNP_ACK therefore leaves its forward expected and the entry
+active: until the snoop timeout exists, such an entry never finishes.
+
+Design errors (checked by the bound checkers, not reported in hardware): a push into a full
+queue, an action into an active entry, an Inv and a forward to one port, a forward to a port
+at or above N_CCP, forward kind 3.
+
+Bound checkers
+--------------
+
+``dv/assertions/snoop/`` (listed in ``snoop_chk.f``; bound by module type in
+``ehn_snp_bind.sv``):
+
+- ``ehn_snp_chk`` on ``ehn_snp``: ``snp_push_not_full``, ``snp_act_after_space_ok``,
+  ``snp_act_fwd_legal``, ``snp_act_fwd_port``, ``snp_act_fwd_no_inv``, ``snp_rly_take_onehot``,
+  ``snp_rly_take_req``.
+- ``ehn_snp_col_chk`` on ``ehn_snp_col``: ``col_load_inactive``, ``col_load_expects``,
+  ``col_inactive_clear``, ``col_rly_only_relaying``, ``col_inv_rly_exclusive``,
+  ``col_done_pulse``, ``col_done_inactive``.
+- ``ehn_hs_chk`` on the ``rly_*`` channel and ``ehn_onehot_chk`` (one-hot or zero) on the S1
+  grant register, at ``ehn_snp_rly``.
+
+The queue FIFOs and the arbiter carry the common-cell checkers (``dv/assertions/common``); the
+SNP links are checked at the ports of ``ehn_top``. Every property is a clocked assertion of one
+expression, the form that Verilator checks and that Yosys/sby can prove; none has been run
+under sby.
+
+Not built
+---------
+
+- Snoop timeouts for the safety manager (``HN_TMO_SNP``, ``FLT_SNP_TMO``). The timer sits with
+  the per-entry collection state: one timer per active entry, or one shared free-running
+  counter with a per-entry start stamp. The per-port ``inv`` bits and the forwarded port give
+  the port that has not answered, which the fault log records, and port isolation can clear a
+  failed port's bits in every entry to complete its waiters.
+- ATOMIC requesters: the rule table gives an ATOMIC requester DATA with ack count 0 (the home
+  collects the Inv-Acks itself), but ``act_rsp`` is RSPK_DATA, so with the relaying condition
+  of ``doc/architecture.rst`` its Inv-Acks are relayed to a client that expects none. The
+  condition that matches the rule table is ``act_ack_cnt`` not zero, which needs
+  ``act_ack_cnt`` at the ``ehn_snp`` instance. Listed as a known issue; the atomic unit is not
+  built yet.
+- Back-invalidation (``act_sf_full``) snoops.
+
+Verification
+------------
+
+Run on this unit (a smoke driver in the build folder, not committed; tests of the unit are
+written by others from the specification):
+
+- Verilator 5.052 ``--lint-only -Wall`` and slang on ``ehn_snp`` with (N_CCP, TRK_DEPTH, PA_W)
+  = (8, 128, 40), (2, 16, 40), (1, 8, 32), (16, 128, 52), (3, 32, 40): no warnings.
+- Yosys ``read_slang``, ``hierarchy``, ``proc``, ``flatten``, ``check -assert``, no latch
+  cells, for soc-cluster and edge-pair parameters.
+- Verible format check with ``lint/verible_format.flags`` on every file of ``rtl/snoop`` and
+  ``dv/assertions/snoop``.
+- Smoke driver (Verilator ``--assert``, random initial state, all checkers of this page and the
+  common-cell checkers bound): random actions from a tracker model that takes lookups only while
+  ``space_ok`` is high, with forwards, invalidation masks and response kinds at random; clients
+  that stall their SNP links in bursts and answer in order after random delays; random
+  ``rly_ready``. Checked against the driver's own expectations: payload, parity and per-port
+  order of every snoop, the number and destination of relays per entry, ``done`` only after the
+  last answer and relay, every entry finished after the drain; then, directed, the idle latency
+  (action in ``t``, snoop valid in ``t+1``), the three illegal-answer kinds (each pulses
+  ``flt_illegal_o`` once; the legal INV_ACK that follows does not) and one relay (INV_ACK event
+  in ``e``, ``rly_valid`` in ``e+3``; relay handshake in ``h``, ``done_o`` in ``h+2``). 19 runs of
+  40,000 cycles per configuration (7 seeds, 3 load and stall mixes): all pass, no assertion
+  fired; the most heavily stalled runs fill a queue to 16 without a refused push.
+- The same driver on a copy with ``SNPQ_RESERVE`` = 4, soc-cluster parameters, heaviest load:
+  ``snp_push_not_full`` fires in each of 4 seeds. (On edge-pair parameters the driver's tracker
+  model, limited by 16 entries, did not reach the worst case in 3 seeds: the reserve bound is
+  tight only for back-to-back actions to one stalled port.)
+- Not run: sby proofs of the checker properties, the unit inside ``ehn_top`` under the
+  top-level tests, ASAP7 synthesis and timing.

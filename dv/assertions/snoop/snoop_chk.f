@@ -1,0 +1,3 @@
+dv/assertions/snoop/ehn_snp_chk.sv
+dv/assertions/snoop/ehn_snp_col_chk.sv
+dv/assertions/snoop/ehn_snp_bind.sv
