@@ -60,6 +60,10 @@ Signal                 Dir     Meaning
                                handshake
 ``wr_done_*``          out     write-done pulse (trk), one cycle after the write handshake: the
                                line is in the buffer and visible to later reads
+``swb_*``              in/out  write-back of a forwarded line from direct transfer
+                               (valid/ready): ``swb_trk_i``, ``swb_line_i``, ``swb_data_i``
+                               (512, beat 0 in bits 255:0, all bytes enabled),
+                               ``swb_poison_i``; no pulse comes back for it
 ``md_*``               out/in  read-data stream per memory port (N_MEM side by side):
                                ``md_valid_o``, ``md_ready_i``, ``md_trk_o``, ``md_beat_o``,
                                ``md_data_o`` (256), ``md_poison_o``
@@ -109,12 +113,22 @@ Writes and the write-back buffer
 
 .. _Write-back buffer:
 
-Intake (``ehn_memif_wbb``). ``wr_ready_o`` = some entry free (an OR of the registered valid
-flags). In the write handshake cycle the line and its byte enables are read from the ingress
-slot (``wd_rd_*``), merged over the newest buffered entry of the same line (if any), and
-written into the lowest free entry. ``wd_rel_*`` and ``wr_done_*`` pulse in the next cycle; from
-that cycle the entry answers read lookups. The entry's index is pushed into the write channel
-of the line's port.
+Intake (``ehn_memif_wbb``). Two write inputs share it, one write accepted per cycle: the
+tracker's ``wr_*`` (data from an ingress write-data slot) and direct transfer's ``swb_*`` (a
+forwarded dirty line, all 64 byte enables set). A two-way ``ehn_rr_arb`` picks one when both
+are valid and alternates while both wait; ``wr_ready_o`` = some entry free (an OR of the
+registered valid flags) and the forwarded line not granted, ``swb_ready_o`` likewise. Each
+ready therefore depends on the other input's valid (a register in the tracker and in direct
+transfer). In the handshake cycle the accepted line and its byte enables (from the ingress
+slot for ``wr_*``, all ones for ``swb_*``) are merged over the newest buffered entry of the same
+line (if any) and written into the lowest free entry; both inputs' lines are compared with the
+entries in parallel and the grant selects the match vector after the compare. From the next
+cycle the entry answers read lookups. The entry's index is pushed into the write channel of
+the line's port. ``wd_rel_*`` and ``wr_done_*`` pulse in the next cycle for a tracker write
+only: a forwarded line holds no slot, and its completion is reported by direct transfer
+(``fwd_done``, after the ``swb`` handshake). ``swb_trk_i`` is not used by the logic; it names
+the entry for checkers and waveforms. A forwarded line is ordered with the older writes of its
+line, forwarded to later reads and written to memory exactly like a tracker write.
 
 Two writes to one line. Both may be in the buffer at once. The newer entry is built as the
 older entry's line with the newer write's enabled bytes on top, its byte enables the OR of
@@ -182,12 +196,13 @@ read handshake, full-line hit    forward queue head in t+1; beat 0 on ``md_valid
 R beat accepted                  on ``md_valid`` in t+1 (the stream register)
 write handshake                  ``wd_rel``, ``wr_done`` in t+1; the entry answers reads from
                                  t+1; AWVALID and WVALID (beat 0) in t+1 when not blocked
+swb handshake                    as a write handshake, without ``wd_rel`` and ``wr_done``
 B response                       entry free in t+1 (no pins); ``wr_ready`` can rise in t+1
 R or B error                     ``flt_mem_resp_o`` in t+1
 ===============================  ==============================================================
 
 Throughput per port: one AR per cycle; one W beat per cycle (a line per two cycles); one md
-beat per cycle. Write intake: one line per cycle while entries are free.
+beat per cycle. Write intake: one line per cycle (from either input) while entries are free.
 
 Logic depth, estimated from the structure (not timed in the ASAP7 flow): the write handshake
 cycle holds the ingress slot select, then the byte merge with an 8:1 select of the newest
@@ -208,7 +223,11 @@ Ordering and Stalls
   stream in acceptance order. R data order is the memory's.
 - Writes of one port issue in acceptance order; a head blocked behind an older write of its
   line stalls the later writes of its port until that B response (head of line).
-- Writes of one line reach memory in acceptance order; reads see the newest.
+- Writes of one line reach memory in acceptance order; reads see the newest. This holds for
+  forwarded lines (``swb_*``) as for tracker writes: a PutV's bytes accepted after its owner's
+  forwarded line are merged over that line.
+- ``wr_*`` and ``swb_*`` alternate when both wait; neither waits more than one accepted write
+  of the other while entries are free.
 - ``rd_ready_o`` is low while the addressed port's read FIFO or forward queue is full (also for
   a read that would not use the full one). ``wr_ready_o`` is low while all ``WBB_DEPTH`` entries
   are in use (waiting for B or pinned).
@@ -243,6 +262,7 @@ Write-back buffer data              8 entries x (34 line + 512 data + 64 byte en
 Write-back buffer control           8 x (valid, newest, B done, full + 8 blocking bits +
                                     8-bit pin count) = 160, reset
 Release / write-done pulse          1 reset + 12 data
+Intake arbiter                      2 reset (priority mask)
 Overlay table                       128 valid (reset) + 128 x 3 entry index = 512
 Read queue and AR, per port         4 x 41 FIFO + 41 AR register + 14 control
 Write channel, per port             8 x 3 index FIFO + 26 control
@@ -262,7 +282,7 @@ Not built yet
 
 - Timeouts (HN_TMO_MEM) and the atomic unit's requests (ARID bit ``TRK_W`` is reserved for
   them); no ports beyond the ``ehn_top`` instance.
-- Bound checkers for the rd, wr, md and AXI channels (``dv/assertions/``).
+- Bound checkers for the rd, wr, swb, md and AXI channels (``dv/assertions/``).
 
 Known weaknesses
 ----------------
@@ -276,6 +296,10 @@ Known weaknesses
 - After each forwarded line the stream gives R one cycle of priority; with no R beat waiting
   that cycle is idle.
 - Error events of several ports in one cycle are merged into one ``flt_mem_resp_o`` pulse.
+- ``wr_ready_o`` depends on ``swb_valid_i`` and ``swb_ready_o`` on ``wr_valid_i`` (the intake
+  arbiter); the two select muxes in front of the merge add about two levels to the write
+  handshake cycle's estimate below.
+- The memory interface does not check ``swb_trk_i`` or report anything for a forwarded line.
 - An RID or BID that names no outstanding transaction corrupts the buffer or stream state; it is
   not detected.
 - The logic depth estimates above are not timed.
@@ -292,8 +316,10 @@ Run on this unit so far (the unit's tests are written by others from the specifi
 - Yosys 0.69 ``read_slang``, ``hierarchy -check``, ``proc``, ``check -assert``, no ``$dlatch``:
   passes for both configurations. ``ehn_top`` elaborates in slang with this unit in both
   configurations. Flop count after Yosys ``proc``, ``flatten``, ``techmap``: 7,286 in
-  soc-cluster (404 with reset), 5,922 in edge-pair (211 with reset); not synthesized for area
-  or timed.
+  soc-cluster (404 with reset), 5,922 in edge-pair (211 with reset), counted before the
+  ``swb_*`` input (its intake arbiter adds 2 reset flops; not recounted); not synthesized for
+  area or timed. The elaboration check was repeated with the ``swb_*`` input for both
+  configurations (``hierarchy -check``, ``proc``, ``check -assert``, no latch cells): passes.
 - A smoke run (Verilator, not committed; N_MEM 2 and 1 with TRK_DEPTH 16 on seven and five
   seeds, N_MEM 2 with TRK_DEPTH 128 and 30,000 requests on two seeds; built with
   ``--x-assign unique --x-initial unique`` and run with random initial state on the later seeds):
@@ -309,3 +335,15 @@ Run on this unit so far (the unit's tests are written by others from the specifi
   idle AR latency were not measured by the smoke run. Five deliberate faults applied to
   copies of the RTL (no overlay, no merge, no same-line blocking, freeing a pinned entry, a
   forward starting inside an R burst) each made it fail.
+- The ``swb_*`` input, added later, was run on its own (Verilator, not committed; N_MEM 2 and
+  1, N_CCP 2, TRK_DEPTH 16, three seeds each, random initial state): random reads, partial and
+  full tracker writes and ``swb`` lines over six lines sharing both ports, never writing a line
+  while a read of it is outstanding (the tracker's serialization), an in-order AXI memory model
+  with random B and R delays, random AW, W, AR and md backpressure. Checked: never two writes
+  accepted in one cycle, every read's data against a byte-level reference updated at
+  acceptance, one ``wd_rel`` and one ``wr_done`` per tracker write and none for ``swb``
+  writes, every memory line equal to the reference and the buffer empty at the end; about
+  2,100 to 2,400 reads, 800 to 950 tracker writes and 780 to 960 ``swb`` writes per run, with
+  1,700 to 3,400 cycles in which both inputs were valid; all passed. A deliberate fault (the
+  tracker line's match vector used for ``swb`` writes) applied to a copy made it fail. The
+  earlier random run above was not repeated with the arbiter in place.

@@ -31,9 +31,14 @@ Parameter      Meaning
 ``N_CCP``      coherent ports, 1 to 16: width of the sharer vector and of ``act_inv_mask``
 ``SF_WAYS``    snoop-filter ways, power of 2 from 2 to 16: width of ``rs_way`` / ``up_way``
 ``TRK_DEPTH``  tracker entries, power of 2 from 8 to 128: width of ``rs_trk`` / ``act_trk``
+``PA_W``       physical address width, 32 to 52: ``rs_line`` / ``act_line`` are
+               ``LINE_W = PA_W - 6`` bits
 =============  ===============================================================================
 
-All three are checked at elaboration, and so is the agreement of the generated key layout with
+The ``u_pe`` instance in ``ehn_top`` does not pass ``PA_W`` yet, so the default (40, the value
+of both shipped configurations) applies; another ``PA_W`` needs ``.PA_W(PA_W)`` there.
+
+All four are checked at elaboration, and so is the agreement of the generated key layout with
 ``ehn_defs.vh``. Run-time configuration: ``cfg_proto_i`` (HN_MODE.PROTO). The value 3 is
 reserved and is matched as MESI. The register block registers it; it is changed only while
 HN_CTRL.EN is 0 and no client holds a line (``doc/protocol.rst``).
@@ -54,7 +59,8 @@ Signal                        Dir    Meaning
 ``rs_sharers_i``
 ``rs_uncorr_i``               in     the set read had an uncorrectable error
 ``rs_trk_i`` ..               in     sideband: entry, requester, class, opcode, txnid, a
-``rs_spec_rd_i``                     speculative memory read was issued
+``rs_spec_rd_i``,                    speculative memory read was issued, the line address
+``rs_line_i``
 ``up_*``                      out    snoop-filter update, registered (``doc/architecture.rst``)
 ``act_*``                     out    action, registered (``doc/architecture.rst``)
 ============================  =====  ===========================================================
@@ -176,6 +182,8 @@ Then the outcome, in this order:
 ``act_wd_drop``, ``act_snp_wb`` and ``act_expect_comp`` are zero. ``act_spec_rd`` always
 follows ``rs_spec_rd_i`` (and ``act_trk``, ``act_src``, ``act_txnid`` the sideband), so that
 direct transfer drops the data of a speculative read whose action sends nothing.
+``act_line`` always follows ``rs_line_i`` (the address of the snoops and of a forwarded
+line's write-back); it is a payload register like ``act_trk``.
 
 Pipelining and Latency
 ----------------------
@@ -189,9 +197,10 @@ Depth, as measured: Yosys ``synth -flatten`` then ``abc -g`` with a generic gate
 (AND, NAND, OR, NOR, XOR, XNOR, ANDNOT, ORNOT, MUX, AOI3, OAI3, AOI4, OAI4) and ``ltp -noff``
 on soc-cluster (N_CCP 8, SF_WAYS 16, TRK_DEPTH 128) gives a longest path of 16 cells, from
 ``rs_hit_i`` (owner gating, the W compare, the row match, the priority term, the select of
-ALLOC, the full-set outcome) to ``up_valid``; 612 cells, 75 flops. This is a logic depth, not
-a timing result: the engine has not been through the ASAP7 flow. With N_CCP = 16 the H/X
-reductions and the popcounts each add about one level.
+ALLOC, the full-set outcome) to ``up_valid``; 612 cells, 75 flops (measured before
+``act_line``, which adds ``LINE_W`` payload flops and no logic; not re-measured). This is a
+logic depth, not a timing result: the engine has not been through the ASAP7 flow. With
+N_CCP = 16 the H/X reductions and the popcounts each add about one level.
 
 If the stage misses 500 MHz at the ASAP7 slow corner, the path to cut is
 ``rs_hit_i``/``rs_owner_i``/``rs_sharers_i`` -> relations H, W, X -> row match -> priority
@@ -214,9 +223,6 @@ new mode on entries made under the old one (excluded by ``doc/protocol.rst``).
 Not built yet
 -------------
 
-- What the rest of the block does with snoop actions (forwards, Inv, ``act_snp_wb``):
-  the table rows are all present and the engine sets these fields; snoop issue and collection
-  do not exist yet.
 - Back-invalidation (``act_sf_full`` is reported; nothing acts on it).
 - An illegal request that carries data (an RC PutM or PutO, PV4, AT4) sends nothing, so
   ``act_wd_drop`` stays 0 and its write-data slot is not released by this action; the tracker
@@ -239,3 +245,7 @@ specification):
   ``ehn_pe_popcnt.v`` and the generated include.
 - A smoke run (Verilator, not committed) of GS1, PM1, GM2, GS7 (MOESI), ST3, AT2, a full set,
   an uncorrectable lookup and an RC GetS, checked against values read off the rule table.
+- With ``rs_line_i`` / ``act_line_o`` added: Verilator ``-Wall`` and slang (soc-cluster and
+  edge-pair parameters), Yosys elaboration (both) and the Verible check were repeated and pass;
+  the rule table and its include are unchanged (``gen_pe_rules.py --check``). The smoke run
+  was not repeated; ``act_line`` is exercised only by the top-level tests.

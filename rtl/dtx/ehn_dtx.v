@@ -1,17 +1,19 @@
-// ehn_dtx: direct transfer, memory read data to the requester (doc/units/direct_transfer.rst).
-// A routing table (ehn_dtx_tbl) holds, per tracker entry, the decision of the protocol-engine
-// action on its memory read: ROUTE (destination port, txnid, grant, ack count) or DROP. Each
-// of the N_MEM read-data streams looks its beat's entry up; an undecided beat waits with
-// md_ready_o low, a DROP beat is consumed, a ROUTE beat is offered to its port's arbiter and
-// registered output stage (ehn_dtx_port). Lines are streamed beat by beat, never staged whole.
-// Latency: a beat taken from md in cycle c is in the stream register in c+1 and valid on its
-// DAT link in c+2 when the link is free. rd_done_valid_o pulses in the cycle after the last
-// beat of a read left the stream register (into an output stage, or dropped).
-// Handshakes: md_* and ccp_hdat_* are valid/ready; md_ready_o depends on md_trk_i (the table
-// lookup) and on the link's ready through the arbiter. The action and rd_done are events.
-// Later sources (snoop data from an owner, atomic results) become further requesters of each
-// port's arbiter; data for I/O requesters (SRC_IO_B) goes to the I/O bridge. Until the bridge
-// exists such reads are recorded as DROP.
+// ehn_dtx: direct transfer (doc/units/direct_transfer.rst). Memory read data (md_*, one
+// stream per memory port) and forwarded snoop data (sd_*, one stream per coherent port) go to
+// the requester's home-to-client DAT link beat by beat, without staging the line. The routing
+// table (ehn_dtx_tbl) holds, per tracker entry, the action's memory record (ROUTE or DROP) and
+// forward record (route, write back if dirty). A beat whose record is not written yet waits
+// with its ready low. Each stream (ehn_dtx_strm) offers routed beats to its port's arbiter
+// (ehn_dtx_port: N_MEM + N_CCP requesters, lines contiguous); dirty forwarded lines to be
+// written are collected and handed to the memory interface (ehn_dtx_swb, swb_*).
+// Latency: md beat taken in c: DAT valid in c+2; sd beat taken in c: DAT valid in c+2 (the
+// ingress adds one: client-to-home DAT beat in t, DATA valid in t+3), with free links.
+// rd_done pulses (registered) after a read's last beat left its stream register; fwd_done[n]
+// after port n's answer was delivered and, for a write-back, taken on swb.
+// Handshakes: md_*, sd_*, swb_*, ccp_hdat_* valid/ready; md_ready_o and sd_ready_o are a
+// registered "room" flag ANDed with a table lookup by the head's entry (no path from the DAT
+// links or swb_ready_i). Actions, rd_done and fwd_done are events.
+// Data for I/O requesters (SRC_IO_B) is dropped until the I/O bridge exists.
 
 module ehn_dtx (
   clk,
@@ -22,6 +24,9 @@ module ehn_dtx (
   act_txnid_i,
   act_data_src_i,
   act_spec_rd_i,
+  act_line_i,
+  act_fwd_i,
+  act_snp_wb_i,
   act_mem_rd_i,
   act_rsp_i,
   act_grant_i,
@@ -32,6 +37,21 @@ module ehn_dtx (
   md_beat_i,
   md_data_i,
   md_poison_i,
+  sd_valid_i,
+  sd_ready_o,
+  sd_opcode_i,
+  sd_hid_i,
+  sd_beat_i,
+  sd_data_i,
+  sd_poison_i,
+  swb_valid_o,
+  swb_ready_i,
+  swb_trk_o,
+  swb_line_o,
+  swb_data_o,
+  swb_poison_o,
+  fwd_done_valid_o,
+  fwd_done_trk_o,
   rd_done_valid_o,
   rd_done_trk_o,
   ccp_hdat_valid_o,
@@ -52,34 +72,14 @@ module ehn_dtx (
   parameter N_CCP = 8;  // coherent ports, 1 to 16
   parameter N_MEM = 2;  // memory read-data streams, 1, 2 or 4
   parameter TRK_DEPTH = 128;  // tracker entries, power of 2, 8 to 128
+  parameter PA_W = 40;  // physical address width, 32 to 52
 
   `include "ehn_defs.vh"
+  `include "ehn_dtx_fields.vh"
 
   localparam TRK_W = $clog2(TRK_DEPTH);
-  localparam HID_PAD_W = CCP_HID_W - TRK_W;
-  // Routing-table entry fields, least significant first: {port, txnid, grant, ack_cnt}
-  localparam INFO_ACK_LSB = 0;
-  localparam INFO_GRANT_LSB = INFO_ACK_LSB + CCP_ACK_W;
-  localparam INFO_TXN_LSB = INFO_GRANT_LSB + CCP_GRANT_W;
-  localparam INFO_PORT_LSB = INFO_TXN_LSB + CCP_TXN_W;
-  localparam INFO_W = INFO_PORT_LSB + CCP_PORT_W;
-  // Beat payload towards a port, least significant first:
-  // {txnid, hid, grant, ack_cnt, beat, poison, dpar, cpar, data}
-  localparam DAT_DATA_LSB = 0;
-  localparam DAT_CPAR_LSB = DAT_DATA_LSB + EHN_BEAT_W;
-  localparam DAT_DPAR_LSB = DAT_CPAR_LSB + 1;
-  localparam DAT_POISON_LSB = DAT_DPAR_LSB + EHN_DAT_PAR_W;
-  localparam DAT_BEAT_LSB = DAT_POISON_LSB + 1;
-  localparam DAT_ACK_LSB = DAT_BEAT_LSB + EHN_BEAT_IDX_W;
-  localparam DAT_GRANT_LSB = DAT_ACK_LSB + CCP_ACK_W;
-  localparam DAT_HID_LSB = DAT_GRANT_LSB + CCP_GRANT_W;
-  localparam DAT_TXN_LSB = DAT_HID_LSB + CCP_HID_W;
-  localparam DAT_W = DAT_TXN_LSB + CCP_TXN_W;
-  // Bits covered by cpar: {opcode, txnid, hid, grant, ack_cnt, beat, poison, err}
-  localparam CPAR_W = CCP_DAT_OPC_W + CCP_TXN_W + CCP_HID_W + CCP_GRANT_W + CCP_ACK_W +
-                      EHN_BEAT_IDX_W + 2;
-  localparam integer LAST_BEAT_I = EHN_BEATS - 1;
-  localparam [EHN_BEAT_IDX_W-1:0] LAST_BEAT = LAST_BEAT_I[EHN_BEAT_IDX_W-1:0];
+  localparam LINE_W = PA_W - EHN_LINE_OFF_W;
+  localparam N_SRC = N_MEM + N_CCP;  // requesters of each DAT link
   localparam [CCP_PORT_W:0] N_CCP_PORTS = N_CCP[CCP_PORT_W:0];
 
   // Core clock and reset
@@ -92,6 +92,9 @@ module ehn_dtx (
   input wire [CCP_TXN_W-1:0] act_txnid_i;
   input wire [DSRC_W-1:0] act_data_src_i;
   input wire act_spec_rd_i;
+  input wire [LINE_W-1:0] act_line_i;
+  input wire [SNPK_W-1:0] act_fwd_i;
+  input wire act_snp_wb_i;
   input wire act_mem_rd_i;
   input wire [RSPK_W-1:0] act_rsp_i;
   input wire [CCP_GRANT_W-1:0] act_grant_i;
@@ -103,6 +106,24 @@ module ehn_dtx (
   input wire [N_MEM-1:0] md_beat_i;
   input wire [N_MEM*EHN_BEAT_W-1:0] md_data_i;
   input wire [N_MEM-1:0] md_poison_i;
+  // Forwarded snoop data (SNP_CLEAN / SNP_DIRTY beats), one stream per coherent port
+  input wire [N_CCP-1:0] sd_valid_i;
+  output wire [N_CCP-1:0] sd_ready_o;
+  input wire [N_CCP*CCP_DAT_OPC_W-1:0] sd_opcode_i;
+  input wire [N_CCP*CCP_HID_W-1:0] sd_hid_i;
+  input wire [N_CCP-1:0] sd_beat_i;
+  input wire [N_CCP*EHN_BEAT_W-1:0] sd_data_i;
+  input wire [N_CCP-1:0] sd_poison_i;
+  // Memory write-back of forwarded dirty lines (registered)
+  output wire swb_valid_o;
+  input wire swb_ready_i;
+  output wire [TRK_W-1:0] swb_trk_o;
+  output wire [LINE_W-1:0] swb_line_o;
+  output wire [EHN_LINE_W-1:0] swb_data_o;
+  output wire swb_poison_o;
+  // Forwards finished, per answering port, to snoop collection (events, registered)
+  output wire [N_CCP-1:0] fwd_done_valid_o;
+  output wire [N_CCP*TRK_W-1:0] fwd_done_trk_o;
   // Memory reads finished, to the tracker (events, registered)
   output wire [N_MEM-1:0] rd_done_valid_o;
   output wire [N_MEM*TRK_W-1:0] rd_done_trk_o;
@@ -131,226 +152,297 @@ module ehn_dtx (
     if (TRK_DEPTH < 8 || TRK_DEPTH > 128 || (1 << TRK_W) != TRK_DEPTH) begin : g_bad_trk
       $error("ehn_dtx: TRK_DEPTH must be a power of 2 from 8 to 128");
     end
+    if (PA_W < 32 || PA_W > 52) begin : g_bad_pa_w
+      $error("ehn_dtx: PA_W must be 32 to 52");
+    end
   endgenerate
 
   // -------------------------------------------------------------------------
   // Routing-table write from the action
   // -------------------------------------------------------------------------
-  // Only actions whose lookup has memory data coming (a speculative read, or a read still to
-  // be issued) write the table. The data is routed when it is what the requester receives;
-  // otherwise (owner data, no data, an error outcome) it is dropped when it arrives.
-  wire              dtx_wr_valid;
-  wire              dtx_wr_route;
-  wire [INFO_W-1:0] dtx_wr_info;
+  // Memory record: written when memory data is coming (a speculative read, or a read still
+  // to be issued); ROUTE when it is what the requester receives, else DROP (owner data, no
+  // data, an error outcome). Forward record: written by an action with a forward; route when
+  // the requester receives DATA from the owner; write back a dirty answer when the row says
+  // so (wb) or when no DATA goes to the requester (the owner's line would be lost).
+  wire                  dtx_ccp_ok;
+  wire                  dtx_wr_mem;
+  wire                  dtx_wr_mem_route;
+  wire                  dtx_wr_fwd;
+  wire                  dtx_fwd_data;
+  wire                  dtx_wr_fwd_route;
+  wire                  dtx_wr_fwd_wb;
+  wire [DTX_INFO_W-1:0] dtx_wr_info;
 
-  assign dtx_wr_valid = act_valid_i & (act_spec_rd_i | act_mem_rd_i);
-  assign dtx_wr_route = (act_data_src_i == DSRC_MEM) & (act_rsp_i == RSPK_DATA) &
-                        ~act_src_i[SRC_IO_B] &
-                        ({1'b0, act_src_i[CCP_PORT_W-1:0]} < N_CCP_PORTS);
+  assign dtx_ccp_ok = ~act_src_i[SRC_IO_B] & ({1'b0, act_src_i[CCP_PORT_W-1:0]} < N_CCP_PORTS);
+  assign dtx_wr_mem = act_spec_rd_i | act_mem_rd_i;
+  assign dtx_wr_mem_route = (act_data_src_i == DSRC_MEM) & (act_rsp_i == RSPK_DATA) & dtx_ccp_ok;
+  assign dtx_wr_fwd = (act_fwd_i != SNPK_NONE);
+  assign dtx_fwd_data = (act_data_src_i == DSRC_OWNER) & (act_rsp_i == RSPK_DATA);
+  assign dtx_wr_fwd_route = dtx_fwd_data & dtx_ccp_ok;
+  assign dtx_wr_fwd_wb = act_snp_wb_i | ~dtx_fwd_data;
   assign dtx_wr_info = {act_src_i[CCP_PORT_W-1:0], act_txnid_i, act_grant_i, act_ack_cnt_i};
 
-  wire [       N_MEM-1:0] dtx_clr_valid;
-  wire [ N_MEM*TRK_W-1:0] dtx_clr_trk;
-  wire [       N_MEM-1:0] dtx_rd_decided;
-  wire [       N_MEM-1:0] dtx_rd_route;
-  wire [N_MEM*INFO_W-1:0] dtx_rd_info;
+  reg  [           N_MEM-1:0] dtx_rd_done_q;
+  reg  [     N_MEM*TRK_W-1:0] dtx_rd_done_trk_q;
+  reg  [           N_CCP-1:0] dtx_fwd_done_q;
+  reg  [     N_CCP*TRK_W-1:0] dtx_fwd_done_trk_q;
+  wire [           N_MEM-1:0] dtx_m_decided;
+  wire [           N_MEM-1:0] dtx_m_route;
+  wire [N_MEM*DTX_INFO_W-1:0] dtx_m_info;
+  wire [     N_CCP*TRK_W-1:0] dtx_f_trk;
+  wire [           N_CCP-1:0] dtx_f_pending;
+  wire [           N_CCP-1:0] dtx_f_route;
+  wire [           N_CCP-1:0] dtx_f_wb;
+  wire [N_CCP*DTX_INFO_W-1:0] dtx_f_info;
+  wire [           TRK_W-1:0] dtx_ln_trk;
+  wire [          LINE_W-1:0] dtx_ln_line;
 
   ehn_dtx_tbl #(
     .TRK_DEPTH(TRK_DEPTH),
     .N_MEM    (N_MEM),
-    .INFO_W   (INFO_W)
+    .N_FWD    (N_CCP),
+    .INFO_W   (DTX_INFO_W),
+    .LINE_W   (LINE_W)
   ) u_tbl (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .wr_valid_i  (dtx_wr_valid),
-    .wr_trk_i    (act_trk_i),
-    .wr_route_i  (dtx_wr_route),
-    .wr_info_i   (dtx_wr_info),
-    .clr_valid_i (dtx_clr_valid),
-    .clr_trk_i   (dtx_clr_trk),
-    .rd_trk_i    (md_trk_i),
-    .rd_decided_o(dtx_rd_decided),
-    .rd_route_o  (dtx_rd_route),
-    .rd_info_o   (dtx_rd_info)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .wr_valid_i    (act_valid_i & (dtx_wr_mem | dtx_wr_fwd)),
+    .wr_trk_i      (act_trk_i),
+    .wr_mem_i      (dtx_wr_mem),
+    .wr_mem_route_i(dtx_wr_mem_route),
+    .wr_fwd_i      (dtx_wr_fwd),
+    .wr_fwd_route_i(dtx_wr_fwd_route),
+    .wr_fwd_wb_i   (dtx_wr_fwd_wb),
+    .wr_info_i     (dtx_wr_info),
+    .wr_line_i     (act_line_i),
+    .mclr_valid_i  (dtx_rd_done_q),
+    .mclr_trk_i    (dtx_rd_done_trk_q),
+    .fclr_valid_i  (dtx_fwd_done_q),
+    .fclr_trk_i    (dtx_fwd_done_trk_q),
+    .mrd_trk_i     (md_trk_i),
+    .mrd_decided_o (dtx_m_decided),
+    .mrd_route_o   (dtx_m_route),
+    .mrd_info_o    (dtx_m_info),
+    .frd_trk_i     (dtx_f_trk),
+    .frd_pending_o (dtx_f_pending),
+    .frd_route_o   (dtx_f_route),
+    .frd_wb_o      (dtx_f_wb),
+    .frd_info_o    (dtx_f_info),
+    .lrd_trk_i     (dtx_ln_trk),
+    .lrd_line_o    (dtx_ln_line)
   );
 
   // -------------------------------------------------------------------------
-  // Stream registers (s1): one beat per memory stream, with its decision
+  // Streams: memory streams are requesters 0 .. N_MEM-1 of every port, forwarded-data
+  // streams N_MEM .. N_SRC-1.
   // -------------------------------------------------------------------------
-  wire [N_CCP*N_MEM-1:0] dtx_req;  // [p*N_MEM + m]: stream m offers a beat to port p
-  wire [N_CCP*N_MEM-1:0] dtx_take;  // [p*N_MEM + m]: port p takes stream m's beat
-  wire [      N_MEM-1:0] dtx_last;  // stream m's beat is the last of its line
-  wire [N_MEM*DAT_W-1:0] dtx_dat;  // stream m's beat payload
-
-  reg  [      N_MEM-1:0] dtx_done_valid_q;
-  reg  [N_MEM*TRK_W-1:0] dtx_done_trk_q;
+  wire [     N_CCP*N_SRC-1:0] dtx_req;  // [s*N_CCP + p]: stream s offers a beat to port p
+  wire [     N_CCP*N_SRC-1:0] dtx_take;  // [s*N_CCP + p]: port p takes stream s's beat
+  wire [           N_SRC-1:0] dtx_last;  // stream s's head is the last beat of its line
+  wire [ N_SRC*DTX_DAT_W-1:0] dtx_dat;  // stream s's head payload
+  wire [           N_MEM-1:0] dtx_m_done;
+  wire [     N_MEM*TRK_W-1:0] dtx_m_done_trk;
+  wire [           N_CCP-1:0] dtx_f_done;
+  wire [     N_CCP*TRK_W-1:0] dtx_f_done_trk;
+  wire [           N_CCP-1:0] dtx_f_hold;
+  wire [           N_CCP-1:0] dtx_f_hd_valid;
+  wire [           N_CCP-1:0] dtx_f_hd_beat;
+  wire [           N_CCP-1:0] dtx_f_hd_wb;
+  wire [           N_CCP-1:0] dtx_f_hd_dat_ok;
+  wire [           N_CCP-1:0] dtx_f_hd_go;
+  wire [     N_CCP*TRK_W-1:0] dtx_f_hd_trk;
+  wire [N_CCP*EHN_BEAT_W-1:0] dtx_f_hd_data;
+  wire [           N_CCP-1:0] dtx_f_hd_poison;
 
   genvar strm;
-  genvar port;
-  genvar lane;
   generate
-    for (strm = 0; strm < N_MEM; strm = strm + 1) begin : g_strm
-      wire [    EHN_BEAT_W-1:0] md_data = md_data_i[strm*EHN_BEAT_W+:EHN_BEAT_W];
-      wire [        INFO_W-1:0] md_info = dtx_rd_info[strm*INFO_W+:INFO_W];
-      wire [    CCP_PORT_W-1:0] md_port = md_info[INFO_PORT_LSB+:CCP_PORT_W];
-      wire [ EHN_DAT_PAR_W-1:0] md_dpar;
-      wire [         N_CCP-1:0] md_port_oh;
-      wire                      md_take;
-
-      reg                       s1_valid_q;
-      reg                       s1_valid_d;
-      reg  [         TRK_W-1:0] s1_trk_q;
-      reg  [EHN_BEAT_IDX_W-1:0] s1_beat_q;
-      reg  [    EHN_BEAT_W-1:0] s1_data_q;
-      reg                       s1_poison_q;
-      reg  [ EHN_DAT_PAR_W-1:0] s1_dpar_q;
-      reg                       s1_route_q;
-      reg  [         N_CCP-1:0] s1_port_oh_q;
-      reg  [ INFO_PORT_LSB-1:0] s1_info_q;  // txnid, grant, ack_cnt (port: s1_port_oh_q)
-      wire [     CCP_HID_W-1:0] s1_hid;
-      wire                      s1_cpar;
-      wire [         N_CCP-1:0] s1_taken_by;
-      wire                      s1_go;
-      wire                      s1_last;
-
-      // Data parity is computed on the way in, in parallel with the table lookup.
-      for (lane = 0; lane < EHN_DAT_PAR_W; lane = lane + 1) begin : g_dpar
-        ehn_parity #(
-          .WIDTH(EHN_DAT_LANE_W)
-        ) u_dpar (
-          .data_i(md_data[lane*EHN_DAT_LANE_W+:EHN_DAT_LANE_W]),
-          .par_o (md_dpar[lane])
-        );
-      end
-
-      for (port = 0; port < N_CCP; port = port + 1) begin : g_oh
-        localparam [CCP_PORT_W-1:0] PORT_IDX = port;
-        assign md_port_oh[port] = (md_port == PORT_IDX);
-      end
-
-      // An undecided beat waits in the memory interface; the stream register accepts a beat
-      // when it is empty or its beat leaves in this cycle.
-      assign md_ready_o[strm] = (~s1_valid_q | s1_go) & dtx_rd_decided[strm];
-      assign md_take          = md_valid_i[strm] & md_ready_o[strm];
-
-      always @* begin
-        s1_valid_d = s1_valid_q;
-        if (md_take) begin
-          s1_valid_d = 1'b1;
-        end else if (s1_go) begin
-          s1_valid_d = 1'b0;
-        end
-      end
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          s1_valid_q <= 1'b0;
-        end else begin
-          s1_valid_q <= s1_valid_d;
-        end
-      end
-
-      always @(posedge clk) begin
-        if (md_take) begin
-          s1_trk_q     <= md_trk_i[strm*TRK_W+:TRK_W];
-          s1_beat_q    <= md_beat_i[strm];
-          s1_data_q    <= md_data;
-          s1_poison_q  <= md_poison_i[strm];
-          s1_dpar_q    <= md_dpar;
-          s1_route_q   <= dtx_rd_route[strm];
-          s1_port_oh_q <= md_port_oh;
-          s1_info_q    <= md_info[INFO_PORT_LSB-1:0];
-        end
-      end
-
-      if (HID_PAD_W > 0) begin : g_hid_pad
-        assign s1_hid = {{HID_PAD_W{1'b0}}, s1_trk_q};
-      end else begin : g_hid
-        assign s1_hid = s1_trk_q;
-      end
-
-      // Control parity of the beat as it will appear on the link (opcode DATA, err 0).
-      ehn_parity #(
-        .WIDTH(CPAR_W)
-      ) u_cpar (
-        .data_i({
-          DATH_DATA,
-          s1_info_q[INFO_TXN_LSB+:CCP_TXN_W],
-          s1_hid,
-          s1_info_q[INFO_GRANT_LSB+:CCP_GRANT_W],
-          s1_info_q[INFO_ACK_LSB+:CCP_ACK_W],
-          s1_beat_q,
-          s1_poison_q,
-          1'b0
-        }),
-        .par_o(s1_cpar)
+    for (strm = 0; strm < N_MEM; strm = strm + 1) begin : g_mstrm
+      /* verilator lint_off PINCONNECTEMPTY */
+      ehn_dtx_strm #(
+        .N_CCP    (N_CCP),
+        .TRK_DEPTH(TRK_DEPTH)
+      ) u_strm (
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .in_valid_i  (md_valid_i[strm]),
+        .in_ready_o  (md_ready_o[strm]),
+        .in_trk_i    (md_trk_i[strm*TRK_W+:TRK_W]),
+        .in_beat_i   (md_beat_i[strm]),
+        .in_data_i   (md_data_i[strm*EHN_BEAT_W+:EHN_BEAT_W]),
+        .in_poison_i (md_poison_i[strm]),
+        .in_wb_i     (1'b0),
+        .lk_decided_i(dtx_m_decided[strm]),
+        .lk_route_i  (dtx_m_route[strm]),
+        .lk_info_i   (dtx_m_info[strm*DTX_INFO_W+:DTX_INFO_W]),
+        .req_o       (dtx_req[strm*N_CCP+:N_CCP]),
+        .take_i      (dtx_take[strm*N_CCP+:N_CCP]),
+        .last_o      (dtx_last[strm]),
+        .dat_o       (dtx_dat[strm*DTX_DAT_W+:DTX_DAT_W]),
+        .hold_i      (1'b0),
+        // Memory data is never written back: the head outputs of the write-back side are
+        // left open on purpose.
+        .hd_valid_o  (),
+        .hd_beat_o   (),
+        .hd_wb_o     (),
+        .hd_dat_ok_o (),
+        .hd_go_o     (),
+        .hd_trk_o    (),
+        .hd_data_o   (),
+        .hd_poison_o (),
+        .done_valid_o(dtx_m_done[strm]),
+        .done_trk_o  (dtx_m_done_trk[strm*TRK_W+:TRK_W])
       );
+      /* verilator lint_on PINCONNECTEMPTY */
+    end
 
-      assign dtx_dat[strm*DAT_W+:DAT_W] = {
-        s1_info_q[INFO_TXN_LSB+:CCP_TXN_W],
-        s1_hid,
-        s1_info_q[INFO_GRANT_LSB+:CCP_GRANT_W],
-        s1_info_q[INFO_ACK_LSB+:CCP_ACK_W],
-        s1_beat_q,
-        s1_poison_q,
-        s1_dpar_q,
-        s1_cpar,
-        s1_data_q
-      };
-      assign s1_last = (s1_beat_q == LAST_BEAT);
-      assign dtx_last[strm] = s1_last;
+    for (strm = 0; strm < N_CCP; strm = strm + 1) begin : g_fstrm
+      localparam SRC = N_MEM + strm;
+      wire [TRK_W-1:0] trk = sd_hid_i[strm*CCP_HID_W+:TRK_W];
+      wire             dirty = (sd_opcode_i[strm*CCP_DAT_OPC_W+:CCP_DAT_OPC_W] == DATC_SNP_DIRTY);
 
-      for (port = 0; port < N_CCP; port = port + 1) begin : g_req
-        assign dtx_req[port*N_MEM+strm] = s1_valid_q & s1_route_q & s1_port_oh_q[port];
-        assign s1_taken_by[port]        = dtx_take[port*N_MEM+strm];
-      end
+      assign dtx_f_trk[strm*TRK_W+:TRK_W] = trk;
 
-      // A DROP beat leaves at once; a ROUTE beat when its port takes it.
-      assign s1_go                          = s1_valid_q & (~s1_route_q | |s1_taken_by);
-
-      // The entry is cleared and the read reported done when its last beat leaves.
-      assign dtx_clr_valid[strm]            = s1_go & s1_last;
-      assign dtx_clr_trk[strm*TRK_W+:TRK_W] = s1_trk_q;
+      ehn_dtx_strm #(
+        .N_CCP    (N_CCP),
+        .TRK_DEPTH(TRK_DEPTH)
+      ) u_strm (
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .in_valid_i  (sd_valid_i[strm]),
+        .in_ready_o  (sd_ready_o[strm]),
+        .in_trk_i    (trk),
+        .in_beat_i   (sd_beat_i[strm]),
+        .in_data_i   (sd_data_i[strm*EHN_BEAT_W+:EHN_BEAT_W]),
+        .in_poison_i (sd_poison_i[strm]),
+        .in_wb_i     (dtx_f_wb[strm] & dirty),
+        .lk_decided_i(dtx_f_pending[strm]),
+        .lk_route_i  (dtx_f_route[strm]),
+        .lk_info_i   (dtx_f_info[strm*DTX_INFO_W+:DTX_INFO_W]),
+        .req_o       (dtx_req[SRC*N_CCP+:N_CCP]),
+        .take_i      (dtx_take[SRC*N_CCP+:N_CCP]),
+        .last_o      (dtx_last[SRC]),
+        .dat_o       (dtx_dat[SRC*DTX_DAT_W+:DTX_DAT_W]),
+        .hold_i      (dtx_f_hold[strm]),
+        .hd_valid_o  (dtx_f_hd_valid[strm]),
+        .hd_beat_o   (dtx_f_hd_beat[strm]),
+        .hd_wb_o     (dtx_f_hd_wb[strm]),
+        .hd_dat_ok_o (dtx_f_hd_dat_ok[strm]),
+        .hd_go_o     (dtx_f_hd_go[strm]),
+        .hd_trk_o    (dtx_f_hd_trk[strm*TRK_W+:TRK_W]),
+        .hd_data_o   (dtx_f_hd_data[strm*EHN_BEAT_W+:EHN_BEAT_W]),
+        .hd_poison_o (dtx_f_hd_poison[strm]),
+        .done_valid_o(dtx_f_done[strm]),
+        .done_trk_o  (dtx_f_done_trk[strm*TRK_W+:TRK_W])
+      );
     end
   endgenerate
 
+  // The hid bits above the entry index carry nothing (hid is the zero-extended entry).
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire             dtx_unused_hid = ^sd_hid_i;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // -------------------------------------------------------------------------
-  // Read-done events (registered)
+  // Write-back of dirty forwarded lines
   // -------------------------------------------------------------------------
+  wire [N_CCP-1:0] dtx_wb_done;
+  wire [TRK_W-1:0] dtx_wb_done_trk;
+
+  ehn_dtx_swb #(
+    .N_CCP    (N_CCP),
+    .TRK_DEPTH(TRK_DEPTH),
+    .PA_W     (PA_W)
+  ) u_swb (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .hd_valid_i     (dtx_f_hd_valid),
+    .hd_beat_i      (dtx_f_hd_beat),
+    .hd_wb_i        (dtx_f_hd_wb),
+    .hd_dat_ok_i    (dtx_f_hd_dat_ok),
+    .hd_go_i        (dtx_f_hd_go),
+    .hd_trk_i       (dtx_f_hd_trk),
+    .hd_data_i      (dtx_f_hd_data),
+    .hd_poison_i    (dtx_f_hd_poison),
+    .hold_o         (dtx_f_hold),
+    .ln_trk_o       (dtx_ln_trk),
+    .ln_line_i      (dtx_ln_line),
+    .swb_valid_o    (swb_valid_o),
+    .swb_ready_i    (swb_ready_i),
+    .swb_trk_o      (swb_trk_o),
+    .swb_line_o     (swb_line_o),
+    .swb_data_o     (swb_data_o),
+    .swb_poison_o   (swb_poison_o),
+    .wb_done_valid_o(dtx_wb_done),
+    .wb_done_trk_o  (dtx_wb_done_trk)
+  );
+
+  // -------------------------------------------------------------------------
+  // Done events (registered); the table records are cleared from the registered events
+  // -------------------------------------------------------------------------
+  // Per forwarded-data stream, a line without write-back finishes at its last beat and a
+  // line with write-back at its swb handshake; ehn_dtx_swb holds a stream's last beats while
+  // its line is in the write-back path, so the two never coincide for one stream.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      dtx_done_valid_q <= {N_MEM{1'b0}};
+      dtx_rd_done_q  <= {N_MEM{1'b0}};
+      dtx_fwd_done_q <= {N_CCP{1'b0}};
     end else begin
-      dtx_done_valid_q <= dtx_clr_valid;
+      dtx_rd_done_q  <= dtx_m_done;
+      dtx_fwd_done_q <= dtx_f_done | dtx_wb_done;
     end
   end
 
-  always @(posedge clk) begin
-    if (|dtx_clr_valid) begin
-      dtx_done_trk_q <= dtx_clr_trk;
+  generate
+    for (strm = 0; strm < N_MEM; strm = strm + 1) begin : g_mdone
+      always @(posedge clk) begin
+        if (dtx_m_done[strm]) begin
+          dtx_rd_done_trk_q[strm*TRK_W+:TRK_W] <= dtx_m_done_trk[strm*TRK_W+:TRK_W];
+        end
+      end
     end
-  end
+    for (strm = 0; strm < N_CCP; strm = strm + 1) begin : g_fdone
+      always @(posedge clk) begin
+        if (dtx_wb_done[strm]) begin
+          dtx_fwd_done_trk_q[strm*TRK_W+:TRK_W] <= dtx_wb_done_trk;
+        end else if (dtx_f_done[strm]) begin
+          dtx_fwd_done_trk_q[strm*TRK_W+:TRK_W] <= dtx_f_done_trk[strm*TRK_W+:TRK_W];
+        end
+      end
+    end
+  endgenerate
 
-  assign rd_done_valid_o = dtx_done_valid_q;
-  assign rd_done_trk_o   = dtx_done_trk_q;
+  assign rd_done_valid_o  = dtx_rd_done_q;
+  assign rd_done_trk_o    = dtx_rd_done_trk_q;
+  assign fwd_done_valid_o = dtx_fwd_done_q;
+  assign fwd_done_trk_o   = dtx_fwd_done_trk_q;
 
   // -------------------------------------------------------------------------
   // Per destination port: arbiter over the streams and output register
   // -------------------------------------------------------------------------
+  genvar port;
+  genvar src;
   generate
     for (port = 0; port < N_CCP; port = port + 1) begin : g_port
-      wire [DAT_W-1:0] out_dat;
+      wire [    N_SRC-1:0] req;
+      wire [    N_SRC-1:0] take;
+      wire [DTX_DAT_W-1:0] out_dat;
+
+      for (src = 0; src < N_SRC; src = src + 1) begin : g_src
+        assign req[src]                 = dtx_req[src*N_CCP+port];
+        assign dtx_take[src*N_CCP+port] = take[src];
+      end
 
       ehn_dtx_port #(
-        .N_MEM(N_MEM),
-        .DAT_W(DAT_W)
+        .N_SRC(N_SRC),
+        .DAT_W(DTX_DAT_W)
       ) u_port (
         .clk        (clk),
         .rst_n      (rst_n),
-        .req_i      (dtx_req[port*N_MEM+:N_MEM]),
+        .req_i      (req),
         .last_i     (dtx_last),
         .dat_i      (dtx_dat),
-        .take_o     (dtx_take[port*N_MEM+:N_MEM]),
+        .take_o     (take),
         .out_valid_o(ccp_hdat_valid_o[port]),
         .out_ready_i(ccp_hdat_ready_i[port]),
         .out_dat_o  (out_dat)
@@ -358,17 +450,18 @@ module ehn_dtx (
 
       assign ccp_hdat_opcode_o[port*CCP_DAT_OPC_W+:CCP_DAT_OPC_W] = DATH_DATA;
       assign ccp_hdat_err_o[port] = 1'b0;
-      assign ccp_hdat_txnid_o[port*CCP_TXN_W+:CCP_TXN_W] = out_dat[DAT_TXN_LSB+:CCP_TXN_W];
-      assign ccp_hdat_hid_o[port*CCP_HID_W+:CCP_HID_W] = out_dat[DAT_HID_LSB+:CCP_HID_W];
-      assign ccp_hdat_grant_o[port*CCP_GRANT_W+:CCP_GRANT_W] = out_dat[DAT_GRANT_LSB+:CCP_GRANT_W];
-      assign ccp_hdat_ack_cnt_o[port*CCP_ACK_W+:CCP_ACK_W] = out_dat[DAT_ACK_LSB+:CCP_ACK_W];
-      assign ccp_hdat_beat_o[port*EHN_BEAT_IDX_W +: EHN_BEAT_IDX_W] =
-        out_dat[DAT_BEAT_LSB +: EHN_BEAT_IDX_W];
-      assign ccp_hdat_data_o[port*EHN_BEAT_W+:EHN_BEAT_W] = out_dat[DAT_DATA_LSB+:EHN_BEAT_W];
-      assign ccp_hdat_poison_o[port] = out_dat[DAT_POISON_LSB];
-      assign ccp_hdat_dpar_o[port*EHN_DAT_PAR_W +: EHN_DAT_PAR_W] =
-        out_dat[DAT_DPAR_LSB +: EHN_DAT_PAR_W];
-      assign ccp_hdat_cpar_o[port] = out_dat[DAT_CPAR_LSB];
+      assign ccp_hdat_txnid_o[port*CCP_TXN_W+:CCP_TXN_W] = out_dat[DTX_DAT_TXN_LSB+:CCP_TXN_W];
+      assign ccp_hdat_hid_o[port*CCP_HID_W+:CCP_HID_W] = out_dat[DTX_DAT_HID_LSB+:CCP_HID_W];
+      assign ccp_hdat_grant_o[port*CCP_GRANT_W+:CCP_GRANT_W] =
+        out_dat[DTX_DAT_GRANT_LSB+:CCP_GRANT_W];
+      assign ccp_hdat_ack_cnt_o[port*CCP_ACK_W+:CCP_ACK_W] = out_dat[DTX_DAT_ACK_LSB+:CCP_ACK_W];
+      assign ccp_hdat_beat_o[port*EHN_BEAT_IDX_W+:EHN_BEAT_IDX_W] =
+        out_dat[DTX_DAT_BEAT_LSB+:EHN_BEAT_IDX_W];
+      assign ccp_hdat_data_o[port*EHN_BEAT_W+:EHN_BEAT_W] = out_dat[DTX_DAT_DATA_LSB+:EHN_BEAT_W];
+      assign ccp_hdat_poison_o[port] = out_dat[DTX_DAT_POISON_LSB];
+      assign ccp_hdat_dpar_o[port*EHN_DAT_PAR_W+:EHN_DAT_PAR_W] =
+        out_dat[DTX_DAT_DPAR_LSB+:EHN_DAT_PAR_W];
+      assign ccp_hdat_cpar_o[port] = out_dat[DTX_DAT_CPAR_LSB];
     end
   endgenerate
 

@@ -4,14 +4,16 @@
 // answers it directly (forward queue), a partial entry overlays its bytes on the AXI data.
 // Writes (wr_*): the line is copied from the ingress write-data slot in the handshake cycle
 // (ehn_memif_wbb); wd_rel_* and wr_done_* pulse in the next cycle, from which the line is
-// visible to later reads. Each port's write channel (ehn_memif_wch) issues AW/W from the
-// buffer; an entry is freed on its B response once no read still uses it.
+// visible to later reads. Forwarded lines (swb_*, from direct transfer, all bytes enabled)
+// enter the buffer the same way, one write of either input per cycle, with no pulses back.
+// Each port's write channel (ehn_memif_wch) issues AW/W from the buffer; an entry is freed
+// on its B response once no read still uses it.
 // Read data: each port's R beats and forwarded lines form its md_* stream, one whole line at a
 // time (ehn_memif_rret); md_* are registers, RREADY is registered.
 // flt_mem_resp_o pulses (registered) for an RRESP or BRESP of SLVERR or DECERR.
 // Requirement on the memory: R beats of different IDs are not interleaved.
-// Handshakes: valid/ready; wr_ready_o is low while the buffer is full, rd_ready_o while the
-// addressed port's read queue or forward queue is full.
+// Handshakes: valid/ready; wr_ready_o / swb_ready_o are low while the buffer is full or the
+// other input wins the cycle, rd_ready_o while the port's read or forward queue is full.
 
 module ehn_memif (
   clk,
@@ -80,6 +82,12 @@ module ehn_memif (
   mem_rlast_i,
   mem_rvalid_i,
   mem_rready_o,
+  swb_valid_i,
+  swb_ready_o,
+  swb_trk_i,
+  swb_line_i,
+  swb_data_i,
+  swb_poison_i,
   flt_mem_resp_o
 );
 
@@ -180,6 +188,16 @@ module ehn_memif (
   input wire [N_MEM-1:0] mem_rlast_i;
   input wire [N_MEM-1:0] mem_rvalid_i;
   output wire [N_MEM-1:0] mem_rready_o;
+  // Write-back of forwarded dirty lines from direct transfer. swb_trk_i names the tracker
+  // entry for checkers only: nothing is reported back (direct transfer's fwd_done covers it).
+  input wire swb_valid_i;
+  output wire swb_ready_o;
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [TRK_W-1:0] swb_trk_i;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [LINE_W-1:0] swb_line_i;
+  input wire [EHN_LINE_W-1:0] swb_data_i;
+  input wire swb_poison_i;
   // Fault event
   output wire flt_mem_resp_o;  // RRESP/BRESP SLVERR or DECERR
 
@@ -206,6 +224,10 @@ module ehn_memif (
   // -------------------------------------------------------------------------
   wire                               mi_alloc_valid;
   wire [              WBB_IDX_W-1:0] mi_alloc_idx;
+  // Only the interleave bits of the accepted write's line select its write channel.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [                 LINE_W-1:0] mi_alloc_line;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire                               mi_rd_hit;
   wire [              WBB_IDX_W-1:0] mi_rd_hit_idx;
   wire                               mi_rd_hit_full;
@@ -232,6 +254,11 @@ module ehn_memif (
     .wr_line_i      (wr_line_i),
     .wr_port_i      (wr_port_i),
     .wr_slot_i      (wr_slot_i),
+    .swb_valid_i    (swb_valid_i),
+    .swb_ready_o    (swb_ready_o),
+    .swb_line_i     (swb_line_i),
+    .swb_data_i     (swb_data_i),
+    .swb_poison_i   (swb_poison_i),
     .wd_rd_port_o   (wd_rd_port_o),
     .wd_rd_slot_o   (wd_rd_slot_o),
     .wd_rd_data_i   (wd_rd_data_i),
@@ -244,6 +271,7 @@ module ehn_memif (
     .wr_done_trk_o  (wr_done_trk_o),
     .alloc_valid_o  (mi_alloc_valid),
     .alloc_idx_o    (mi_alloc_idx),
+    .alloc_line_o   (mi_alloc_line),
     .rd_line_i      (rd_line_i),
     .rd_hit_o       (mi_rd_hit),
     .rd_hit_idx_o   (mi_rd_hit_idx),
@@ -273,7 +301,7 @@ module ehn_memif (
   generate
     if (N_MEM > 1) begin : g_psel
       assign mi_rd_port = rd_line_i[MEM_SEL_W-1:0];
-      assign mi_wr_port = wr_line_i[MEM_SEL_W-1:0];
+      assign mi_wr_port = mi_alloc_line[MEM_SEL_W-1:0];
     end else begin : g_psel_one
       assign mi_rd_port = 1'b0;
       assign mi_wr_port = 1'b0;

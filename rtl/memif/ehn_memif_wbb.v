@@ -1,8 +1,10 @@
 // ehn_memif_wbb: write-back buffer of the memory interface, WBB_DEPTH line entries in flops.
-// Write intake: in the cycle of the wr handshake the line is read from the ingress write-data
-// slot (wd_rd_* select it combinationally), merged over the newest entry of the same line
-// and stored in the lowest free entry. wd_rel_* and wr_done_* pulse one cycle later; from that
-// cycle the entry is visible to read lookups. wr_ready_o is low when every entry is in use.
+// Write intake, one write per cycle from two inputs arbitrated round robin (ehn_rr_arb): the
+// tracker's wr_* (line read from the ingress write-data slot, wd_rd_* select it
+// combinationally) and direct transfer's swb_* (a whole forwarded line, all bytes enabled).
+// In the handshake cycle the line is merged over the newest entry of the same line and stored
+// in the lowest free entry; from the next cycle it is visible to read lookups. For wr_* only,
+// wd_rel_* and wr_done_* pulse one cycle later. Both readies are low when every entry is used.
 // Read lookup: rd_line_i is compared with every entry (combinational); the hit is the newest
 // entry of that line. A hit pins the entry until its forwarded beats or overlaid read data
 // have been delivered; an entry is freed once its B response is in and it has no pins.
@@ -19,6 +21,11 @@ module ehn_memif_wbb (
   wr_line_i,
   wr_port_i,
   wr_slot_i,
+  swb_valid_i,
+  swb_ready_o,
+  swb_line_i,
+  swb_data_i,
+  swb_poison_i,
   wd_rd_port_o,
   wd_rd_slot_o,
   wd_rd_data_i,
@@ -31,6 +38,7 @@ module ehn_memif_wbb (
   wr_done_trk_o,
   alloc_valid_o,
   alloc_idx_o,
+  alloc_line_o,
   rd_line_i,
   rd_hit_o,
   rd_hit_idx_o,
@@ -73,6 +81,12 @@ module ehn_memif_wbb (
   input wire [LINE_W-1:0] wr_line_i;
   input wire [CCP_PORT_W-1:0] wr_port_i;
   input wire [CCP_WD_SLOT_W-1:0] wr_slot_i;
+  // Write-back of a forwarded line from direct transfer (all bytes enabled)
+  input wire swb_valid_i;
+  output wire swb_ready_o;
+  input wire [LINE_W-1:0] swb_line_i;
+  input wire [EHN_LINE_W-1:0] swb_data_i;
+  input wire swb_poison_i;
   // Write-data slot read port (combinational select, data in the same cycle)
   output wire [CCP_PORT_W-1:0] wd_rd_port_o;
   output wire [CCP_WD_SLOT_W-1:0] wd_rd_slot_o;
@@ -88,6 +102,7 @@ module ehn_memif_wbb (
   // Entry allocated in this cycle (to the write channel of the line's memory port)
   output wire alloc_valid_o;
   output wire [IDX_W-1:0] alloc_idx_o;
+  output wire [LINE_W-1:0] alloc_line_o;  // line of the accepted write
   // Read lookup
   input wire [LINE_W-1:0] rd_line_i;
   output wire rd_hit_o;
@@ -121,15 +136,43 @@ module ehn_memif_wbb (
   wire [WBB_DEPTH-1:0] wbb_free;
   wire [WBB_DEPTH-1:0] wbb_alloc_oh;
   wire                 wbb_any_free;
-  wire                 wbb_wr_fire;
+  wire                 wbb_wr_fire;  // a write (either input) is accepted
+  wire                 wbb_trk_fire;  // the tracker's write is accepted
   wire [WBB_DEPTH-1:0] wbb_wr_match;  // valid entries of the written line
+  wire [WBB_DEPTH-1:0] wbb_match_trk;  // valid entries of wr_line_i
+  wire [WBB_DEPTH-1:0] wbb_match_swb;  // valid entries of swb_line_i
   wire [WBB_DEPTH-1:0] wbb_wr_prev;  // the newest of them (one-hot or zero)
   wire [WBB_DEPTH-1:0] wbb_rd_sel;  // newest entry of the looked-up line
   wire [WBB_DEPTH-1:0] wbb_wr_blk;  // older same-line entries still waiting for B
 
-  assign wbb_free    = ~wbb_valid_q;
-  assign wr_ready_o  = wbb_any_free;
-  assign wbb_wr_fire = wr_valid_i && wbb_any_free;
+  assign wbb_free = ~wbb_valid_q;
+
+  // -------------------------------------------------------------------------
+  // Intake arbitration: one write per cycle; when both inputs wait they alternate. A ready
+  // depends on the other input's valid (both come from registers of their units).
+  // -------------------------------------------------------------------------
+  wire [1:0] wbb_in_gnt;  // [0]: tracker write, [1]: forwarded line
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire       wbb_in_gnt_idx;  // the one-hot grant is used
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire       wbb_sel_swb;
+
+  ehn_rr_arb #(
+    .N(2)
+  ) u_in_arb (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .req_i    ({swb_valid_i, wr_valid_i}),
+    .take_i   (wbb_any_free),
+    .gnt_o    (wbb_in_gnt),
+    .gnt_idx_o(wbb_in_gnt_idx)
+  );
+
+  assign wr_ready_o   = wbb_any_free && !wbb_in_gnt[1];
+  assign swb_ready_o  = wbb_any_free && !wbb_in_gnt[0];
+  assign wbb_trk_fire = wr_valid_i && wr_ready_o;
+  assign wbb_sel_swb  = wbb_in_gnt[1];
+  assign wbb_wr_fire  = wbb_any_free && |wbb_in_gnt;
 
   // Lowest free entry. The free vector is registered, so wr_ready_o is an OR of flops.
   ehn_first_one #(
@@ -151,6 +194,20 @@ module ehn_memif_wbb (
   );
 
   assign alloc_valid_o = wbb_wr_fire;
+
+  // The accepted write's fields. Both lines are compared with the entries in parallel and the
+  // match vector is selected after, so the grant is not in front of the compare.
+  wire [       LINE_W-1:0] wbb_in_line;
+  wire [   EHN_LINE_W-1:0] wbb_in_data;
+  wire [EHN_LINE_BE_W-1:0] wbb_in_be;
+  wire                     wbb_in_poison;
+
+  assign wbb_in_line   = wbb_sel_swb ? swb_line_i : wr_line_i;
+  assign wbb_in_data   = wbb_sel_swb ? swb_data_i : wd_rd_data_i;
+  assign wbb_in_be     = wbb_sel_swb ? {EHN_LINE_BE_W{1'b1}} : wd_rd_be_i;
+  assign wbb_in_poison = wbb_sel_swb ? swb_poison_i : wd_rd_poison_i;
+  assign wbb_wr_match  = wbb_sel_swb ? wbb_match_swb : wbb_match_trk;
+  assign alloc_line_o  = wbb_in_line;
 
   // The slot select is the tracker's registered request, passed straight to the ingress.
   assign wd_rd_port_o  = wr_port_i;
@@ -186,18 +243,18 @@ module ehn_memif_wbb (
   end
 
   always @* begin
-    wbb_new_data = wd_rd_data_i;
+    wbb_new_data = wbb_in_data;
     for (byte_m = 0; byte_m < EHN_LINE_BE_W; byte_m = byte_m + 1) begin
-      if (!wd_rd_be_i[byte_m]) begin
+      if (!wbb_in_be[byte_m]) begin
         wbb_new_data[byte_m*8+:8] = wbb_prev_data[byte_m*8+:8];
       end
     end
   end
 
-  assign wbb_new_be     = wd_rd_be_i | wbb_prev_be;
+  assign wbb_new_be     = wbb_in_be | wbb_prev_be;
   assign wbb_new_full   = &wbb_new_be;
   // Older poisoned bytes stay in the merged line unless the new write covers every byte.
-  assign wbb_new_poison = wd_rd_poison_i | (wbb_prev_poison & ~(&wd_rd_be_i));
+  assign wbb_new_poison = wbb_in_poison | (wbb_prev_poison & ~(&wbb_in_be));
   assign wbb_wr_prev    = wbb_wr_match & wbb_newest_q;
   // An older entry whose B arrives in this cycle no longer blocks the new one.
   assign wbb_wr_blk     = wbb_wr_match & ~wbb_bdone_q & ~b_done_i;
@@ -223,11 +280,12 @@ module ehn_memif_wbb (
       wire                     alloc;
       wire                     pin_inc;
 
-      assign alloc             = wbb_wr_fire && wbb_alloc_oh[ent];
-      assign pin_inc           = pin_inc_i && wbb_rd_sel[ent];
+      assign alloc              = wbb_wr_fire && wbb_alloc_oh[ent];
+      assign pin_inc            = pin_inc_i && wbb_rd_sel[ent];
 
-      assign wbb_wr_match[ent] = wbb_valid_q[ent] && (line_q == wr_line_i);
-      assign wbb_rd_sel[ent]   = wbb_valid_q[ent] && wbb_newest_q[ent] && (line_q == rd_line_i);
+      assign wbb_match_trk[ent] = wbb_valid_q[ent] && (line_q == wr_line_i);
+      assign wbb_match_swb[ent] = wbb_valid_q[ent] && (line_q == swb_line_i);
+      assign wbb_rd_sel[ent]    = wbb_valid_q[ent] && wbb_newest_q[ent] && (line_q == rd_line_i);
 
       // Pins: one per accepted read that was given this entry, released on delivery.
       always @* begin
@@ -304,7 +362,7 @@ module ehn_memif_wbb (
       // Datapath: written once, at allocation.
       always @(posedge clk) begin
         if (alloc) begin
-          line_q   <= wr_line_i;
+          line_q   <= wbb_in_line;
           data_q   <= wbb_new_data;
           be_q     <= wbb_new_be;
           poison_q <= wbb_new_poison;
@@ -333,7 +391,8 @@ module ehn_memif_wbb (
   );
 
   // -------------------------------------------------------------------------
-  // Slot release and write-done pulses, registered
+  // Slot release and write-done pulses, registered: tracker writes only (a forwarded line
+  // holds no slot; direct transfer reports its write-back itself)
   // -------------------------------------------------------------------------
   reg                     wbb_rel_valid_q;
   reg [   CCP_PORT_W-1:0] wbb_rel_port_q;
@@ -344,12 +403,12 @@ module ehn_memif_wbb (
     if (!rst_n) begin
       wbb_rel_valid_q <= 1'b0;
     end else begin
-      wbb_rel_valid_q <= wbb_wr_fire;
+      wbb_rel_valid_q <= wbb_trk_fire;
     end
   end
 
   always @(posedge clk) begin
-    if (wbb_wr_fire) begin
+    if (wbb_trk_fire) begin
       wbb_rel_port_q <= wr_port_i;
       wbb_rel_slot_q <= wr_slot_i;
       wbb_done_trk_q <= wr_trk_i;

@@ -11,7 +11,7 @@
 // Outcome order: an uncorrectable lookup (act_uncorr), then an illegal request (act_err), then
 // a miss that needs a way in a full set (act_sf_full); each of them sends nothing and leaves
 // the directory unchanged. act_spec_rd always follows rs_spec_rd so that the speculative read
-// data is dropped by direct transfer.
+// data is dropped by direct transfer; act_line always follows rs_line (snoop address, write-back).
 
 module ehn_pe (
   clk,
@@ -31,6 +31,7 @@ module ehn_pe (
   rs_opcode_i,
   rs_txnid_i,
   rs_spec_rd_i,
+  rs_line_i,
   up_valid_o,
   up_way_o,
   up_state_o,
@@ -42,6 +43,7 @@ module ehn_pe (
   act_txnid_o,
   act_data_src_o,
   act_spec_rd_o,
+  act_line_o,
   act_mem_rd_o,
   act_mem_wr_o,
   act_wd_drop_o,
@@ -61,12 +63,14 @@ module ehn_pe (
   parameter N_CCP = 8;  // coherent ports, 1 to 16
   parameter SF_WAYS = 16;  // snoop-filter ways, power of 2, 2 to 16
   parameter TRK_DEPTH = 128;  // tracker entries, power of 2, 8 to 128
+  parameter PA_W = 40;  // physical address width, 32 to 52 (width of the line field)
 
   `include "ehn_defs.vh"
   `include "ehn_pe_rules.vh"
 
   localparam TRK_W = $clog2(TRK_DEPTH);
   localparam WAY_W = $clog2(SF_WAYS);
+  localparam LINE_W = PA_W - EHN_LINE_OFF_W;
 
   // Core clock and reset
   input wire clk;
@@ -88,6 +92,7 @@ module ehn_pe (
   input wire [CCP_REQ_OPC_W-1:0] rs_opcode_i;
   input wire [CCP_TXN_W-1:0] rs_txnid_i;
   input wire rs_spec_rd_i;
+  input wire [LINE_W-1:0] rs_line_i;  // line address, passed on to act_line_o
   // Snoop-filter update (set and tag of the result answered)
   output wire up_valid_o;
   output wire [WAY_W-1:0] up_way_o;
@@ -101,6 +106,7 @@ module ehn_pe (
   output wire [CCP_TXN_W-1:0] act_txnid_o;
   output wire [DSRC_W-1:0] act_data_src_o;
   output wire act_spec_rd_o;
+  output wire [LINE_W-1:0] act_line_o;
   output wire act_mem_rd_o;
   output wire act_mem_wr_o;
   output wire act_wd_drop_o;
@@ -125,6 +131,9 @@ module ehn_pe (
     end
     if (TRK_DEPTH < 8 || TRK_DEPTH > 128 || (1 << TRK_W) != TRK_DEPTH) begin : g_bad_trk
       $error("ehn_pe: TRK_DEPTH must be a power of 2 from 8 to 128");
+    end
+    if (PA_W < 32 || PA_W > 52) begin : g_bad_pa_w
+      $error("ehn_pe: PA_W must be 32 to 52");
     end
     if (PE_K_MODE_W != PROTO_W || PE_K_CLASS_W != CLASS_W || PE_K_STATE_W != DIR_ST_W ||
         PE_K_MSG_W != CCP_REQ_OPC_W) begin : g_bad_key
@@ -505,6 +514,7 @@ module ehn_pe (
   reg [  CCP_TXN_W-1:0] pe_act_txnid_q;
   reg [     DSRC_W-1:0] pe_act_data_src_q;
   reg                   pe_act_spec_rd_q;
+  reg [     LINE_W-1:0] pe_act_line_q;
   reg                   pe_act_mem_rd_q;
   reg                   pe_act_mem_wr_q;
   reg                   pe_act_wd_drop_q;
@@ -528,6 +538,7 @@ module ehn_pe (
       pe_act_txnid_q       <= rs_txnid_i;
       pe_act_data_src_q    <= pe_dsrc_s0;
       pe_act_spec_rd_q     <= rs_spec_rd_i;
+      pe_act_line_q        <= rs_line_i;
       pe_act_mem_rd_q      <= pe_mem_rd_s0;
       pe_act_mem_wr_q      <= pe_mem_wr_s0;
       pe_act_wd_drop_q     <= pe_wd_drop_s0;
@@ -556,6 +567,7 @@ module ehn_pe (
   assign act_txnid_o       = pe_act_txnid_q;
   assign act_data_src_o    = pe_act_data_src_q;
   assign act_spec_rd_o     = pe_act_spec_rd_q;
+  assign act_line_o        = pe_act_line_q;
   assign act_mem_rd_o      = pe_act_mem_rd_q;
   assign act_mem_wr_o      = pe_act_mem_wr_q;
   assign act_wd_drop_o     = pe_act_wd_drop_q;
