@@ -18,7 +18,9 @@ Module                   Function
 ``ehn_ing_wdata``        One port's client-to-home DAT intake: two write-data slots, the
                          completed-slot queue, the snoop-data register.
 ``ehn_ccp_rsp_in``       Client-to-home RSP intake (completions, snoop answers).
-``ehn_ccp_rsp_out``      Home-to-client RSP output: a queue per port, parity at the output.
+``ehn_ccp_rsp_out``      Home-to-client RSP output: the tracker's responses and the snoop
+                         unit's relayed Inv-Acks into a queue per port, parity at the
+                         output.
 =======================  ================================================================
 
 Signal names carry the unit prefix of their block (``ing_``, ``wd_``, ``arb_``, ``crsp_``,
@@ -89,7 +91,9 @@ Group                        Dir       Meaning
 ``flt_illegal_o``. Every output but the ready is a registered one-cycle event.
 
 ``ehn_ccp_rsp_out``: ``rsp_*`` in from the tracker (valid/ready; ``rsp_port_i`` names the
-port); ``ccp_hrsp_*`` out to every port.
+port; opcode, txnid, hid, grant, ack count); ``rly_*`` in from snoop collection (valid/ready;
+``rly_port_i``, ``rly_txnid_i``, ``rly_hid_i``: a relayed Inv-Ack, sent as RSPH_INV_ACK with
+that txnid and hid, grant 0 and ack count 0); ``ccp_hrsp_*`` out to every port.
 
 Pipelining and Latency
 ----------------------
@@ -111,6 +115,12 @@ Cycle  Admitted-request path
        completed slot if it has data, are popped.
 2      ``req_valid_o`` is high with the payload; it stays, unchanged, until ``req_ready_i``.
 =====  =====================================================================================
+
+When the output register is full and its request is not taken, the request offered to it is
+held: a registered hold flag and grant make the held requester the arbiter's only requester
+until it is taken, so the offer (valid and payload) does not change while stalled and the
+arbiter's turn stays with it (a higher-priority head arriving meanwhile waits). The held head
+cannot leave its queue, so it stays eligible.
 
 Parity is checked in cycle 0, before the queue write, rather than at the queue head; the
 latency is the same and a bad request never takes a queue entry or an arbitration slot.
@@ -134,8 +144,10 @@ Other latencies:
   2:1 per port). The memory interface registers the select.
 - Slot release: a release in cycle t frees the slot for a beat 0 from cycle t+1.
 - ``ehn_ccp_rsp_in``: handshake in t, ``comp_valid_o`` / ``snp_rsp_valid_o`` in t+1.
-- ``ehn_ccp_rsp_out``: a response taken in t is on ``ccp_hrsp_valid_o`` in t+1; its parity
-  bit is computed from the queue output (an XOR tree of 24 bits after the read select).
+- ``ehn_ccp_rsp_out``: a response or relay taken in t is on ``ccp_hrsp_valid_o`` in t+1 (when
+  the port's queue was empty); its parity bit is computed from the queue output (an XOR tree
+  of 24 bits after the read select). Throughput: one write per port queue per cycle; the two
+  inputs are both taken in one cycle when they name different ports whose queues have room.
 - Fault outputs: one cycle after the handshake of the offending transfer.
 
 Timing: the longest stage is cycle 1 (queue-head read select, eligibility, the arbiter's
@@ -167,8 +179,28 @@ Ordering and Stalls
   beat a port's SNP data stalls, its WR_DATA still flows.
 - crsp is never stalled: ``ccp_crsp_ready_o`` is a register that is low in reset and high
   from the first cycle after it.
-- hrsp: each port's queue drains at its client's pace; ``rsp_ready_o`` is the addressed
-  port's registered "not full", so a stalled client holds up only responses to itself.
+- hrsp: each port's queue drains at its client's pace; a stalled client holds up only
+  responses and relays to itself.
+- The RSP output's two inputs share the port queues. For different ports both are taken in
+  the same cycle (each needs only its own port's queue to have room). For the same port one is
+  taken per cycle, alternately: a single round-robin bit for the whole output (not one per
+  port) names the input that wins the next collision and moves to the other input whenever the
+  winner is taken. Because each input holds one port until it is taken, the loser of a
+  collision is at the same port at the next collision, so the single bit alternates at every
+  port: with both inputs waiting for one port, they are taken one each, in turn.
+- ``rsp_ready_o`` = the queue of ``rsp_port_i`` is not full (registered) and not (``rly_valid_i``
+  and ``rly_port_i`` = ``rsp_port_i`` and the relay has the turn); ``rly_ready_o`` likewise with
+  the roles swapped. Of its own input each ready uses only the port field (never the valid or
+  another payload field); it does use the other input's valid and port field, for the
+  collision. Both producers' valids are registers that do not depend on either ready, so
+  there is no combinational loop between the tracker and snoop collection through this unit.
+- A write is offered to a port queue only while the queue has room, so the queue's input never
+  stalls with a payload that could change (the other input winning a later collision); the
+  stall is held at ``rsp_*`` / ``rly_*``, whose producers hold valid and payload.
+- A response and a relay for the same requester are ordered here only by their order of
+  entry, so a relayed Inv-Ack can reach the requester before its GRANT (or its DATA, which
+  comes on DAT). ``doc/coherent_port.rst`` (ordering rule 6) has the requester wait for DATA
+  or GRANT and all ``ack_cnt`` INV_ACKs before COMP_ACK, without ordering the two.
 
 Storage
 -------
@@ -199,7 +231,8 @@ is 16 + PA_W bits.
 
 ``ehn_ccp_rsp_in``: per port 2 event flops, 2 x TRK_W entry bits and 3 opcode bits, plus one
 ready flop and two fault flops. ``ehn_ccp_rsp_out``: per port 4 x 24 entry bits and 13
-control bits. The slots are flops, not RAM, because the read port is combinational.
+control bits, and one round-robin flop for the two inputs. The slots are flops, not RAM,
+because the read port is combinational.
 
 Parity and illegal messages
 ---------------------------
@@ -248,8 +281,9 @@ Hazards
   reported; the safety manager (not yet implemented) isolates the port.
 - A beat 0 of a line that found no slot drops the whole line; the request it belongs to
   later takes the next completed slot, with the same pairing error as above.
-- ``wd_rd_port_i`` >= N_CCP reads zeros; a response to ``rsp_port_i`` >= N_CCP is taken and
-  dropped (no unit sends either).
+- ``wd_rd_port_i`` >= N_CCP reads zeros; a response to ``rsp_port_i`` >= N_CCP, or a relay to
+  ``rly_port_i`` >= N_CCP, is taken and dropped (no unit sends any of these). A response and a
+  relay both to the same such index still take turns.
 
 Cycle budget
 ------------
@@ -294,11 +328,27 @@ checker bound to ``ehn_ingress`` / ``ehn_ing_wdata`` / ``ehn_ccp_rsp_out``:
 - a release names a busy slot whose index is not in the completed-slot queue, and the two
   release inputs never name the same port and slot in one cycle;
 - the arbiter grant used by the payload select is one-hot or zero;
-- ``rsp_port_i`` < N_CCP while ``rsp_valid_i``, and ``wd_rd_port_i`` < N_CCP when read;
+- ``rsp_port_i`` < N_CCP while ``rsp_valid_i``, ``rly_port_i`` < N_CCP while ``rly_valid_i``,
+  and ``wd_rd_port_i`` < N_CCP when read;
+- the RSP output never takes both inputs for one port in one cycle, and when both wait for one
+  port whose queue has room exactly one is taken; ``rsp_*`` and ``rly_*`` hold valid and
+  payload until ready;
 - ``ccp_crsp_ready_o`` stays high once it has risen.
 
-None of these checkers exists yet. What was run: Verilator -Wall and slang lint, Yosys
-elaboration for N_CCP = 8 and 2, and a smoke simulation of one request, one PutM with its
-data, a poisoned beat, a bad-parity and an illegal request, eight queued requests draining
-one per cycle, and the two response modules; the unit's tests are written from this page
-and ``doc/coherent_port.rst``.
+None of these checkers is in ``dv/assertions/`` yet; the RSP-output properties above have
+been written as a checker and run in the RSP-output smoke run below. What was run: Verilator
+-Wall and slang lint, Yosys elaboration for N_CCP = 8 and 2, and a smoke simulation of one
+request, one PutM with its data, a poisoned beat, a bad-parity and an illegal request, eight
+queued requests draining one per cycle, and the two response modules (that run was before
+``ehn_ccp_rsp_out`` had its relay input and was not repeated). For the two-input
+``ehn_ccp_rsp_out``: Verilator -Wall and slang lint and Yosys elaboration (no latch, no
+combinational loop) for N_CCP = 8 and 2, and a smoke run (Verilator ``--assert``, N_CCP = 2,
+with the common FIFO checkers and the checker above bound) of 4,000 cycles of random
+responses and relays to ports 0, 1 and the missing port 2 with random client backpressure,
+every beat and its parity compared with a per-port record of the handshakes, collisions
+checked to alternate (823 collisions, 871 cycles with both inputs taken for different
+ports), then one input alone at one response per cycle, and both inputs on one port taking
+turns at one per cycle in total. A generic gate-level depth estimate of the module (Yosys
+``synth``, ABC to two-input gates, ``ltp``) gives 11 levels for N_CCP = 8 and 16, from
+``rsp_port_i`` to a queue's count. The unit's tests are written from this page and
+``doc/coherent_port.rst``.

@@ -5,10 +5,10 @@ The transaction tracker (``rtl/tracker``) is the home node's point of serializat
 every admitted request in an entry until its transaction is complete, detects requests to a
 line that already has an entry (address CAM) and parks them in that line's wait chain, launches
 each chain head's snoop-filter lookup, issues memory reads and writes, sends the responses that
-go on the home-to-client RSP link, and frees entries out of order. Boundaries and interface
-signals are fixed in ``doc/architecture.rst``; field widths and encodings in
-``rtl/include/ehn_defs.vh``; the ordering it enforces in ``doc/coherent_port.rst`` (ordering
-rules).
+go on the home-to-client RSP link, waits for the snoop unit to finish an entry's snoops, and
+frees entries out of order. Boundaries and interface signals are fixed in
+``doc/architecture.rst``; field widths and encodings in ``rtl/include/ehn_defs.vh``; the
+ordering it enforces in ``doc/coherent_port.rst`` (ordering rules).
 
 =======================  ================================================================
 Module                   Function
@@ -16,8 +16,9 @@ Module                   Function
 ``ehn_trk``              Top: request decode, parameter checks, interconnect, ``idle_o``.
 ``ehn_trk_alloc``        Registered free-entry choice, CAM compare (T1), hazard reduction
                          and chain-tail select (T2), ``in_ready_o``, ``lk_kill_o``.
-``ehn_trk_entry``        Entry fields, per-entry progress flags, event decode, completion
-                         and free, next pointers and the wake of a freed head's successor.
+``ehn_trk_entry``        Entry fields, per-entry progress flags (snoop wait included), event
+                         decode, completion and free, next pointers and the wake of a freed
+                         head's successor.
 ``ehn_trk_age``          Age matrix: which of every two entries was allocated first.
 ``ehn_trk_sel``          Oldest-first selection of one entry into a registered select
                          stage; four instances (woken lookups, reads, writes, responses).
@@ -58,11 +59,18 @@ Port                                       Dir   Interface
 ``in_valid_i``, ``in_ready_o``,            in    admitted request from the ingress
 ``in_src_i`` .. ``in_wslot_i``                   (valid/ready); ``in_addr_i[5:0]`` ignored
 ``lk_valid_o``, ``lk_ready_i``,            out   snoop-filter lookup (valid/ready) and its
-``lk_line_o`` .. ``lk_spec_rd_o``                sideband fields
+``lk_line_o`` .. ``lk_spec_rd_o``                sideband fields; ``ehn_top`` drives
+                                                 ``lk_ready_i`` with the snoop filter's ready
+                                                 ANDed with the snoop unit's ``space_ok``
 ``lk_kill_o``                              out   cancels the lookup taken in the previous
                                                  cycle (it found a hazard)
 ``act_*_i``                                in    protocol engine action (pulse, one per
-                                                 cycle); ``act_data_src_i`` is not used
+                                                 cycle); ``act_data_src_i`` is not used;
+                                                 of ``act_fwd_i`` and ``act_inv_mask_i``
+                                                 only "any snoop sent" is used
+``snp_done_i``                             in    TRK_DEPTH one-cycle pulses from snoop
+                                                 collection, any number per cycle: entry
+                                                 k's snoop answers are in and relayed
 ``mr_*``                                   out   memory read request (valid/ready)
 ``mw_*``                                   out   memory write request (valid/ready)
 ``mw_done_valid_i``, ``mw_done_trk_i``     in    write accepted into the write-back buffer
@@ -103,11 +111,17 @@ Other latencies (cycle a = the cycle an action or event is on the tracker's inpu
 - action with ``act_mem_wr_i``: ``mw_valid_o`` from a+3 (flag in a, oldest-first select in
   a+1, field multiplexer into ``mw_*`` in a+2);
 - action with ``act_mem_rd_i``: ``mr_valid_o`` from a+3;
-- action with RSPK_GRANT (or PUT_ACK / COMP without a write): ``rsp_valid_o`` from a+3;
-  PUT_ACK / COMP after a write: ``rsp_valid_o`` from d+3, d the ``mw_done_valid_i`` cycle;
+- action with RSPK_GRANT (or PUT_ACK / COMP without a write or snoop): ``rsp_valid_o`` from
+  a+3; a GRANT is not delayed by the action's snoops. PUT_ACK / COMP after a write:
+  ``rsp_valid_o`` from d+3, d the ``mw_done_valid_i`` cycle;
+- action with a forward or invalidations (snoop wait), s the ``snp_done_i`` cycle of the entry
+  (s > a): its ``act_mem_wr_i`` write has ``mw_valid_o`` from s+3 (instead of a+3); its
+  PUT_ACK / COMP without a write has ``rsp_valid_o`` from s+3, with a write from d+3 as above
+  (the write, and so d, is after s);
 - action with ``act_wd_drop_i``: ``wd_rel_valid_o`` pulses in a+1;
 - free: the cycle after the last condition clears (for example a+1 after the COMP_ACK
-  pulse in cycle a); the entry is allocatable in the cycle after it frees;
+  pulse in cycle a, or s+1 after the ``snp_done_i`` pulse in cycle s); the entry is
+  allocatable in the cycle after it frees;
 - wake: a successor woken when its head frees in cycle f offers its re-lookup in f+3 (wake
   flag in f, wake select in f+1, field multiplexer into the woken-lookup register in f+2).
 
@@ -129,9 +143,19 @@ Ordering and Stalls
   ordering rule 7): for GetS, GetM, GetV and ATOMIC until COMP_ACK (and the memory read has
   returned); for PutM, PutO and PutV until the write is in the write-back buffer and the
   PUT_ACK or COMP is in the ``rsp_*`` register; for PutS and PutE until the PUT_ACK is in the
-  ``rsp_*`` register.
-- PUT_ACK and COMP that follow a write wait for ``mw_done_valid_i`` of that entry; GRANT is
-  sent as soon as it is selected. DATA is sent by direct transfer, not here.
+  ``rsp_*`` register; and in every case, when the action sent snoops, until ``snp_done_i``.
+- Snoop wait: an action with ``act_fwd_i`` not SNPK_NONE or ``act_inv_mask_i`` not zero (and
+  neither ``act_err_i`` nor ``act_sf_full_i``) sets the entry's ``snp_wait``; the entry's
+  ``snp_done_i`` pulse clears it. While it is set the entry does not complete, its memory
+  write is not offered to the write selector (a PutV whose owner's dirty line the snoop path
+  writes first: the PutV's bytes must land on top of it), and a PUT_ACK or COMP is held.
+  A GRANT is sent at once (the requester counts the relayed Inv-Acks itself), and memory reads
+  are not delayed. ``snp_done_i`` never comes in the cycle of the action that sets the wait
+  (the snoop unit registers the action first) and never for an entry without it; both are
+  properties of the snoop unit that a bound checker should hold (see Not built yet).
+- PUT_ACK and COMP that follow a write wait for ``mw_done_valid_i`` of that entry, and for
+  ``snp_done_i`` when the action sent snoops; GRANT is sent as soon as it is selected. DATA is
+  sent by direct transfer, not here.
 - An entry never frees while its memory read is outstanding (the AXI read ID is the entry
   index; ``rd_done_valid_i`` clears it).
 - ``mr_*``, ``mw_*`` and ``rsp_*`` are output registers loaded only when empty or taken, so
@@ -183,23 +207,31 @@ Flag             Set / cleared
 ``wr_need``      ``act_mem_wr_i`` / write selected
 ``wr_out``       write selected / ``mw_done_valid_i``
 ``comp_wait``    ``act_expect_comp_i`` / ``comp_valid_i``
+``snp_wait``     action with a forward or invalidations / ``snp_done_i``
 ``rsp_pend``     action with GRANT, PUT_ACK or COMP / response selected
-``rsp_wait_wr``  PUT_ACK or COMP with ``act_mem_wr_i`` / ``mw_done_valid_i``
+``rsp_wait``     PUT_ACK or COMP with ``act_mem_wr_i`` or a snoop wait / ``mw_done_valid_i``,
+                 or ``snp_done_i`` of an entry with no write (``wr_need`` clear: a write
+                 cannot be selected before the snoop wait clears, so with a write the hold
+                 lasts until its ``mw_done_valid_i``)
 ``rsp_sel``      response selected / payload copied into ``rsp_*``
 ===============  ========================================================================
 
 Complete = ``valid & act_done`` and none of ``rd_need``, ``rd_out``, ``wr_need``, ``wr_out``,
-``comp_wait``, ``rsp_pend``, ``rsp_sel``. A complete entry frees in that cycle. With
-``act_err_i`` the action records no read, write, response or completion: the entry completes
-as soon as any outstanding speculative read has returned (the safety manager will answer the
-request later). ``act_wd_drop_i`` is honoured with or without ``act_err_i``.
+``comp_wait``, ``snp_wait``, ``rsp_pend``, ``rsp_sel``. A complete entry frees in that cycle.
+The write selector's request is ``wr_need & ~snp_wait``; the response selector's is
+``rsp_pend & ~rsp_wait``. With ``act_err_i`` the action records no read, write, response,
+completion or snoop wait: the entry completes as soon as any outstanding speculative read has
+returned (the safety manager will answer the request later). ``act_wd_drop_i`` is honoured
+with or without ``act_err_i``.
 
 Every event port is decoded to a one-hot vector and all are applied in the same cycle, so
 events for one entry in one cycle (for example ``comp_valid_i`` and ``rd_done_valid_i``, or a
 COMP_ACK in the cycle of the action that expects it) are never lost.
 
-Cost per entry: 56 bits of request, TRK_W of next pointer, 11 of response, 13 flags: 87 flops
-for 128 entries (11,136 in all) and 84 for 16 (1,344). Around the entries: the age matrix
+Cost per entry: 56 bits of request, TRK_W of next pointer, 11 of response, 14 flags: 88 flops
+for 128 entries (11,264 in all) and 85 for 16 (1,360). The snoop wait is the 14th flag (one
+reset flop per entry: 128 or 16); the response hold for snoops reuses ``rsp_wait``, so it
+costs no flop of its own. Around the entries: the age matrix
 (below), the CAM match register (TRK_DEPTH), the T2 register (about LINE_W + TRK_W + 2), the
 free choice (TRK_W + 1), four select stages (TRK_W + 1 each) and the output registers (about
 190 flops).
@@ -290,12 +322,17 @@ Estimates in gate levels against the 15-20 levels of a 2 ns stage at the ASAP7 s
 - CAM (T1): ``in_addr_i`` (an ingress register) fans out to TRK_DEPTH x LINE_W XNORs, a
   34-input AND per entry, AND with ``valid``, into the match register: about 10 levels plus
   the fan-out tree of 128 loads per address bit.
-- T2: match register, mask with ``valid`` and not complete (a 9-input AND of flag flops), a
+- T2: match register, mask with ``valid`` and not complete (a 10-input AND of flag flops,
+  ``snp_wait`` being the tenth term; 9 and 10 inputs both take 4 levels of two-input gates), a
   TRK_DEPTH-input OR (hazard) and the tail AND (one-hot, written directly as the tail's
   ``next`` write enable, no encoder): ``lk_kill_o``, then the ``mr_*`` load decision and the
   entry's ``rd_need`` / ``rd_out`` update. This is the longest path (see Verification).
 - Events: N_CCP + N_MEM + 2 one-hot decodes of TRK_W bits, OR, then flag update: about 8
-  levels.
+  levels. ``snp_done_i`` is already a vector over the entries and enters the ``snp_wait`` and
+  ``rsp_wait`` updates without a decode; the action's "any snoop sent" is an OR over
+  ``act_inv_mask_i`` (4 levels at 16 ports) beside the action decode.
+- Write selector request: ``wr_need & ~snp_wait``, one gate in front of the selector (the
+  response selector already had one, ``rsp_pend & ~rsp_wait``).
 - Wake scatter: complete & ``has_next`` gate TRK_DEPTH decoders of ``next``; each target ORs
   TRK_DEPTH decoder outputs: about 10 levels, TRK_DEPTH x TRK_DEPTH AND gates.
 - Free choice: complete flags into ``ehn_prio_enc`` (15 levels at 128) into the registered
@@ -308,14 +345,21 @@ Not built yet
 
 - Retry with per-port reserved entries: a full tracker holds ``in_ready_o`` low; the ingress
   holds requests instead of answering RETRY and CREDIT.
-- Back-invalidation: ``act_sf_full`` (a miss in a full snoop-filter set) is not an input of the
-  tracker; such a miss is not handled yet.
-- Snoop issue and collection: forwards and Inv-Acks are not tracked by the tracker; an entry
-  does not wait for snoop answers.
+- Back-invalidation: an action with ``act_sf_full_i`` (a miss in a full snoop-filter set)
+  records nothing and the entry repeats its lookup; nothing frees a way for it yet.
+- The counting of Inv-Acks and forwarded data is in the snoop unit; the tracker keeps one
+  flag per entry and relies on ``snp_done_i`` coming once per action that sent snoops, at
+  least a cycle after the action. A ``snp_done_i`` that breaks this (early, twice, or for an
+  entry that sent none) clears or misses a wait silently; the tracker has no fault output for
+  it.
 - Timeouts (per-entry request, snoop and memory timeouts of the safety manager) and answering
   an illegal request (``act_err_i``) with an error.
 - The atomic unit: ``aop`` and ``asize`` are stored but not read.
-- Bound checkers for the tracker's interfaces (``dv/assertions/``) are not written yet.
+- Bound checkers for the tracker's interfaces (``dv/assertions/``) are not written yet. The
+  snoop-wait properties (a ``snp_done_i`` only for an entry whose wait is set, never in the
+  cycle of the action that sets it; no write selected, no held response selected and no free
+  while the wait is set) have been written as a checker and run in the smoke run below, but
+  are not in ``dv/assertions/``.
 
 Verification
 ------------
@@ -324,16 +368,27 @@ Run on this unit so far (no unit testbench exists yet; tests are written by othe
 page and ``doc/architecture.rst``):
 
 - Verilator 5.052 ``--lint-only -Wall`` and slang for TRK_DEPTH = 128, N_CCP = 8, N_MEM = 2 and
-  for TRK_DEPTH = 16, N_CCP = 2, N_MEM = 1: no warning apart from UNUSEDPARAM on the shared
-  include file's localparams, which the project's lint waiver file covers.
+  for TRK_DEPTH = 16, N_CCP = 2, N_MEM = 1: no warning (the shared include file's
+  UNUSEDPARAM is waived inside that file). Run again with the snoop wait.
 - Yosys 0.69 ``read_slang``, ``hierarchy``, ``proc``, ``check -assert``, no ``$dlatch``,
-  ``scc`` finds no combinational loop, in both configurations.
-- A smoke run (Icarus, 16 entries) of an allocation with its speculative read at T1+2, a
-  parked GetM woken and looked up again without a speculative read, a PutM completing after
-  its write-done with PUT_ACK, a stale PutM releasing its write-data slot, and the three-request
-  chain above.
+  ``scc`` finds no combinational loop, in both configurations. Run again with the snoop wait.
+- A smoke run (Icarus, 16 entries), before the snoop wait was added and not repeated since, of
+  an allocation with its speculative read at T1+2, a parked GetM woken and looked up again
+  without a speculative read, a PutM completing after its write-done with PUT_ACK, a stale
+  PutM releasing its write-data slot, and the three-request chain above.
+- A smoke run of the snoop wait (Verilator ``--binary --assert``, 16 entries, 2 ports, with the
+  snoop-wait checker of Not built yet bound): a GetM upgrade with an Inv whose GRANT leaves at
+  a+3 and whose entry stays after its COMP_ACK until ``snp_done_i``, then frees; a PutV with a
+  forward, a write and COMP, and a PutS with an Inv and PUT_ACK, both done in one cycle s:
+  no write or response before s, the PutV's ``mw_valid_o`` at s+3, the PutS's PUT_ACK at
+  s+3, the PutV's COMP at d+3 after its write-done; an illegal action with a forward and
+  invalidations that frees without ``snp_done_i``; a PutE's PUT_ACK at a+3 without snoops. All
+  expected cycles are those of this page. A second run with a ``snp_done_i`` in the cycle of
+  its action makes the checker fail, as it should.
 - A generic gate-level depth estimate (Yosys ``synth``, ABC to two-input gates, ``ltp``): 17
-  levels at 16 entries, on the path from the entry flags through completion, the T2 hazard and
-  ``lk_kill_o`` into the ``mr_*`` load and ``rd_out``. The same estimate at 128 entries did not
-  finish in the time given to it and was stopped: the depth at 128 entries is not measured.
-  No ASAP7 synthesis or timing of the unit has been run.
+  levels at 16 entries, both before and after the snoop wait was added. Before it the longest
+  path reported ran from the entry flags through completion, the T2 hazard and ``lk_kill_o``
+  into the ``mr_*`` load and ``rd_out``; after it, from the free-entry register through the
+  allocation decode and the entries' ``valid`` update into the free choice (equal length). The
+  estimate at 128 entries was not run again (it did not finish before): the depth at 128
+  entries is not measured. No ASAP7 synthesis or timing of the unit has been run.

@@ -280,9 +280,18 @@ module ehn_ingress (
 
   // HN_CTRL.EN = 0 stops new requests: the ports' queues take none and the I/O bridge
   // request (which has no queue here) is not granted; queued requests still drain.
-  assign arb_req_s1 = {
+  wire [              N_REQ-1:0] arb_elig_s1;
+  reg                            arb_hold_q;
+  reg  [              N_REQ-1:0] arb_hold_gnt_q;
+
+  assign arb_elig_s1 = {
     iob_req_valid_i && cfg_en_i, ing_head_valid_s1 & (~ing_head_has_data_s1 | ing_cslot_valid_s1)
   };
+  // A request offered to the output register and not taken stays offered unchanged (the
+  // valid/ready rule on that register's input): while held, only the held requester competes,
+  // so the grant, the payload and the arbiter's turn all stay with it. A held head cannot
+  // leave its queue, so the held requester is still eligible.
+  assign arb_req_s1 = arb_hold_q ? arb_hold_gnt_q : arb_elig_s1;
   // HN_PORTCFGn.WEIGHT of 0 acts as 1 inside the arbiter.
   assign arb_weight = {IOB_WEIGHT, cfg_port_weight_i};
   assign arb_any_s1 = |arb_req_s1;
@@ -301,6 +310,20 @@ module ehn_ingress (
     .gnt_o    (arb_gnt_s1),
     .gnt_idx_o(arb_gnt_idx_s1)
   );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arb_hold_q <= 1'b0;
+    end else begin
+      arb_hold_q <= arb_any_s1 && !out_in_ready;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (arb_any_s1 && !out_in_ready) begin
+      arb_hold_gnt_q <= arb_gnt_s1;
+    end
+  end
 
   wire arb_unused_idx;
   assign arb_unused_idx   = ^arb_gnt_idx_s1;

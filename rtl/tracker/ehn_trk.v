@@ -5,13 +5,16 @@
 // the tail of the line's wait chain and lk_kill_o cancels the lookup; without one it is the
 // chain head and a memory-reading request's speculative read goes to mr_* (mr_valid_o in the
 // cycle after T2). Entries complete out of order (action done, reads and writes done,
-// COMP_ACK received, response sent) and free; a freed head wakes its successor, which takes
-// the lookup slot before new requests. Woken lookups, reads, writes and responses are
-// selected oldest-first (age matrix), one each per cycle. Submodules: ehn_trk_alloc (free
-// choice, CAM, hazards), ehn_trk_entry (fields, flags, chains), ehn_trk_age (age matrix),
-// ehn_trk_sel (selectors), ehn_trk_out (output registers). Page: doc/units/tracker.rst.
+// COMP_ACK received, snoop answers collected, response sent) and free; a freed head wakes its
+// successor, which takes the lookup slot before new requests. An action with a forward or
+// invalidations holds the entry (and its write and PUT_ACK / COMP, not GRANT) until its
+// snp_done_i pulse. Woken lookups, reads, writes and responses are selected oldest-first
+// (age matrix), one each per cycle. Submodules: ehn_trk_alloc (free choice, CAM, hazards),
+// ehn_trk_entry (fields, flags, chains), ehn_trk_age (age matrix), ehn_trk_sel (selectors),
+// ehn_trk_out (output registers). Page: doc/units/tracker.rst.
 // Handshakes: valid/ready on in, lk, mr, mw, rsp (valid never depends on ready; lk_valid_o
-// does not depend on lk_ready_i, in_ready_o does); act, done, comp and wd_rel are pulses.
+// does not depend on lk_ready_i, in_ready_o does); act, done, comp, snp_done and wd_rel are
+// pulses.
 
 module ehn_trk (
   clk,
@@ -47,6 +50,9 @@ module ehn_trk (
   act_ack_cnt_i,
   act_expect_comp_i,
   act_err_i,
+  act_fwd_i,
+  act_inv_mask_i,
+  snp_done_i,
   act_sf_full_i,
   mr_valid_o,
   mr_ready_i,
@@ -133,7 +139,11 @@ module ehn_trk (
   input wire [CCP_ACK_W-1:0] act_ack_cnt_i;
   input wire act_expect_comp_i;
   input wire act_err_i;
+  input wire [SNPK_W-1:0] act_fwd_i;  // forward sent: wait for snp_done_i
+  input wire [N_CCP-1:0] act_inv_mask_i;  // invalidations sent: wait for snp_done_i
   input wire act_sf_full_i;  // miss in a full set: look up again later
+  // Snoop answers of an entry collected and relayed (snoop unit), one pulse per entry
+  input wire [TRK_DEPTH-1:0] snp_done_i;
   // Memory read request
   output wire mr_valid_o;
   input wire mr_ready_i;
@@ -314,7 +324,10 @@ module ehn_trk (
     .act_ack_cnt_i    (act_ack_cnt_i),
     .act_expect_comp_i(act_expect_comp_i),
     .act_err_i        (act_err_i),
+    .act_fwd_i        (act_fwd_i),
+    .act_inv_mask_i   (act_inv_mask_i),
     .act_sf_full_i    (act_sf_full_i),
+    .snp_done_i       (snp_done_i),
     .rd_done_valid_i  (rd_done_valid_i),
     .rd_done_trk_i    (rd_done_trk_i),
     .mw_done_valid_i  (mw_done_valid_i),

@@ -3,11 +3,12 @@
 // (written by the protocol engine action) and a next pointer (written in the successor's T2).
 // Flags are bit vectors over the entries; every event that names an entry is decoded to a
 // one-hot vector, so several events for one entry in one cycle (action, read done, write done,
-// completions, selections) all apply and none is lost. An entry frees when complete: action
-// received, no read needed or outstanding, no write needed or outstanding, no completion
-// awaited and no response pending or selected. A freeing entry with a successor wakes it
-// (the successor becomes the head and needs a re-lookup); several may free and wake at once.
-// Timing: event decode, then flag update, in one stage; completion is a 9-input AND of flops;
+// completions, snoop done, selections) all apply and none is lost. An entry frees when
+// complete: action received, no read needed or outstanding, no write needed or outstanding, no
+// completion awaited, no snoop answer awaited and no response pending or selected. While the
+// snoop wait is set the write is not requested and a PUT_ACK or COMP is held (GRANT is not).
+// A freeing entry with a successor wakes it; several may free and wake at once.
+// Timing: event decode, then flag update, in one stage; completion is a 10-input AND of flops;
 // the wake scatter decodes every entry's next pointer (DEPTH decoders) and ORs per target.
 // Latency: flags set in cycle t are visible in cycle t+1; an entry whose last condition
 // clears in cycle t frees in cycle t+1 (ent_free_o) and is allocatable from cycle t+2.
@@ -40,7 +41,10 @@ module ehn_trk_entry (
   act_ack_cnt_i,
   act_expect_comp_i,
   act_err_i,
+  act_fwd_i,
+  act_inv_mask_i,
   act_sf_full_i,
+  snp_done_i,
   rd_done_valid_i,
   rd_done_trk_i,
   mw_done_valid_i,
@@ -110,8 +114,11 @@ module ehn_trk_entry (
   input wire [CCP_ACK_W-1:0] act_ack_cnt_i;
   input wire act_expect_comp_i;
   input wire act_err_i;
+  input wire [SNPK_W-1:0] act_fwd_i;  // forward to the owner or forwarder
+  input wire [N_CCP-1:0] act_inv_mask_i;  // Inv to these clients
   input wire act_sf_full_i;
   // Events
+  input wire [TRK_DEPTH-1:0] snp_done_i;  // snoop answers collected (snoop unit), any number
   input wire [N_MEM-1:0] rd_done_valid_i;  // memory read delivered or dropped
   input wire [N_MEM*TRK_W-1:0] rd_done_trk_i;
   input wire mw_done_valid_i;  // write in the write-back buffer
@@ -271,14 +278,21 @@ module ehn_trk_entry (
   wire [TRK_DEPTH-1:0] act_wr_vec;  // a write is needed
   wire [TRK_DEPTH-1:0] act_comp_vec;  // COMP_ACK awaited
   wire [TRK_DEPTH-1:0] act_rsp_vec;  // a response to send
-  wire [TRK_DEPTH-1:0] act_rsp_wr_vec;  // ... after the write is done
+  wire [TRK_DEPTH-1:0] act_rsp_wait_vec;  // ... after the snoop answers and the write
+  wire [TRK_DEPTH-1:0] act_snp_vec;  // snoop answers awaited
+  wire                 act_snp;
 
-  assign act_relook_vec = act_vec & {TRK_DEPTH{act_sf_full_i}};
-  assign act_rd_vec     = act_vec & {TRK_DEPTH{act_ok & act_mem_rd_i}};
-  assign act_wr_vec     = act_vec & {TRK_DEPTH{act_ok & act_mem_wr_i}};
-  assign act_comp_vec   = act_vec & {TRK_DEPTH{act_ok & act_expect_comp_i}};
-  assign act_rsp_vec    = act_vec & {TRK_DEPTH{act_rsp_any}};
-  assign act_rsp_wr_vec = act_vec & {TRK_DEPTH{act_rsp_ack & act_mem_wr_i}};
+  // The snoop unit issues a forward or invalidations for this action and pulses snp_done_i
+  // for the entry once every answer is collected and every relay sent.
+  assign act_snp          = act_ok & ((act_fwd_i != SNPK_NONE) | (|act_inv_mask_i));
+
+  assign act_relook_vec   = act_vec & {TRK_DEPTH{act_sf_full_i}};
+  assign act_rd_vec       = act_vec & {TRK_DEPTH{act_ok & act_mem_rd_i}};
+  assign act_wr_vec       = act_vec & {TRK_DEPTH{act_ok & act_mem_wr_i}};
+  assign act_comp_vec     = act_vec & {TRK_DEPTH{act_ok & act_expect_comp_i}};
+  assign act_rsp_vec      = act_vec & {TRK_DEPTH{act_rsp_any}};
+  assign act_rsp_wait_vec = act_vec & {TRK_DEPTH{act_rsp_ack & (act_mem_wr_i | act_snp)}};
+  assign act_snp_vec      = act_vec & {TRK_DEPTH{act_snp}};
 
   // T2: a chain head that reads memory has its speculative read either loaded into the
   // mr_* register now (outstanding) or left to the read selector (needed).
@@ -303,8 +317,9 @@ module ehn_trk_entry (
   reg  [TRK_DEPTH-1:0] wr_need_q;  // memory write to issue
   reg  [TRK_DEPTH-1:0] wr_out_q;  // memory write issued, write done not yet seen
   reg  [TRK_DEPTH-1:0] comp_wait_q;  // COMP_ACK awaited
+  reg  [TRK_DEPTH-1:0] snp_wait_q;  // snoop answers awaited (snp_done_i not yet seen)
   reg  [TRK_DEPTH-1:0] rsp_pend_q;  // response to send
-  reg  [TRK_DEPTH-1:0] rsp_wait_wr_q;  // ... held until the write is done
+  reg  [TRK_DEPTH-1:0] rsp_wait_q;  // ... held until snoop done and write done
   reg  [TRK_DEPTH-1:0] rsp_sel_q;  // response selected, not yet in the rsp_* register
 
   reg  [TRK_DEPTH-1:0] valid_d;
@@ -317,15 +332,16 @@ module ehn_trk_entry (
   reg  [TRK_DEPTH-1:0] wr_need_d;
   reg  [TRK_DEPTH-1:0] wr_out_d;
   reg  [TRK_DEPTH-1:0] comp_wait_d;
+  reg  [TRK_DEPTH-1:0] snp_wait_d;
   reg  [TRK_DEPTH-1:0] rsp_pend_d;
-  reg  [TRK_DEPTH-1:0] rsp_wait_wr_d;
+  reg  [TRK_DEPTH-1:0] rsp_wait_d;
   reg  [TRK_DEPTH-1:0] rsp_sel_d;
 
   wire [TRK_DEPTH-1:0] ent_complete;
   wire [TRK_DEPTH-1:0] wake_set;
 
   assign ent_complete = valid_q & act_done_q & ~rd_need_q & ~rd_out_q & ~wr_need_q &
-                        ~wr_out_q & ~comp_wait_q & ~rsp_pend_q & ~rsp_sel_q;
+                        ~wr_out_q & ~comp_wait_q & ~snp_wait_q & ~rsp_pend_q & ~rsp_sel_q;
 
   // Allocation: valid, the new tail of its line, nothing else set.
   always @* begin
@@ -365,43 +381,56 @@ module ehn_trk_entry (
     comp_wait_d = (comp_wait_q | act_comp_vec) & ~comp_vec & ~alloc_vec_i;
   end
 
-  // Responses: pending (and for PUT_ACK or COMP after a write, held until write done) until
-  // selected, then selected until the rsp_* register has copied the payload.
+  // Snoop wait: set by an action with a forward or invalidations, cleared by snp_done_i. The
+  // snoop unit answers at least one cycle after the action (its snoop queues register the
+  // action), so a done never meets the action that sets the wait.
   always @* begin
-    rsp_pend_d    = ((rsp_pend_q & ~rsp_gnt_i) | act_rsp_vec) & ~alloc_vec_i;
-    rsp_wait_wr_d = (rsp_wait_wr_q | act_rsp_wr_vec) & ~mw_done_vec & ~alloc_vec_i;
-    rsp_sel_d     = ((rsp_sel_q & ~rsp_load_vec) | rsp_gnt_i) & ~alloc_vec_i;
+    snp_wait_d = (snp_wait_q | act_snp_vec) & ~snp_done_i & ~alloc_vec_i;
+  end
+
+  // Responses: pending until selected, then selected until the rsp_* register has copied the
+  // payload. A PUT_ACK or COMP is held (rsp_wait) until the snoop wait and the write are both
+  // done. The write cannot be requested before the snoop wait clears, so with a write the
+  // hold ends at mw_done_valid_i; without one it ends at snp_done_i (wr_need_q is still set
+  // in the snp_done_i cycle when there is a write). GRANT is never held.
+  always @* begin
+    rsp_pend_d = ((rsp_pend_q & ~rsp_gnt_i) | act_rsp_vec) & ~alloc_vec_i;
+    rsp_wait_d = (rsp_wait_q | act_rsp_wait_vec) & ~mw_done_vec & ~(snp_done_i & ~wr_need_q) &
+                 ~alloc_vec_i;
+    rsp_sel_d = ((rsp_sel_q & ~rsp_load_vec) | rsp_gnt_i) & ~alloc_vec_i;
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_q       <= {TRK_DEPTH{1'b0}};
-      tail_q        <= {TRK_DEPTH{1'b0}};
-      has_next_q    <= {TRK_DEPTH{1'b0}};
-      wake_q        <= {TRK_DEPTH{1'b0}};
-      act_done_q    <= {TRK_DEPTH{1'b0}};
-      rd_need_q     <= {TRK_DEPTH{1'b0}};
-      rd_out_q      <= {TRK_DEPTH{1'b0}};
-      wr_need_q     <= {TRK_DEPTH{1'b0}};
-      wr_out_q      <= {TRK_DEPTH{1'b0}};
-      comp_wait_q   <= {TRK_DEPTH{1'b0}};
-      rsp_pend_q    <= {TRK_DEPTH{1'b0}};
-      rsp_wait_wr_q <= {TRK_DEPTH{1'b0}};
-      rsp_sel_q     <= {TRK_DEPTH{1'b0}};
+      valid_q     <= {TRK_DEPTH{1'b0}};
+      tail_q      <= {TRK_DEPTH{1'b0}};
+      has_next_q  <= {TRK_DEPTH{1'b0}};
+      wake_q      <= {TRK_DEPTH{1'b0}};
+      act_done_q  <= {TRK_DEPTH{1'b0}};
+      rd_need_q   <= {TRK_DEPTH{1'b0}};
+      rd_out_q    <= {TRK_DEPTH{1'b0}};
+      wr_need_q   <= {TRK_DEPTH{1'b0}};
+      wr_out_q    <= {TRK_DEPTH{1'b0}};
+      comp_wait_q <= {TRK_DEPTH{1'b0}};
+      snp_wait_q  <= {TRK_DEPTH{1'b0}};
+      rsp_pend_q  <= {TRK_DEPTH{1'b0}};
+      rsp_wait_q  <= {TRK_DEPTH{1'b0}};
+      rsp_sel_q   <= {TRK_DEPTH{1'b0}};
     end else begin
-      valid_q       <= valid_d;
-      tail_q        <= tail_d;
-      has_next_q    <= has_next_d;
-      wake_q        <= wake_d;
-      act_done_q    <= act_done_d;
-      rd_need_q     <= rd_need_d;
-      rd_out_q      <= rd_out_d;
-      wr_need_q     <= wr_need_d;
-      wr_out_q      <= wr_out_d;
-      comp_wait_q   <= comp_wait_d;
-      rsp_pend_q    <= rsp_pend_d;
-      rsp_wait_wr_q <= rsp_wait_wr_d;
-      rsp_sel_q     <= rsp_sel_d;
+      valid_q     <= valid_d;
+      tail_q      <= tail_d;
+      has_next_q  <= has_next_d;
+      wake_q      <= wake_d;
+      act_done_q  <= act_done_d;
+      rd_need_q   <= rd_need_d;
+      rd_out_q    <= rd_out_d;
+      wr_need_q   <= wr_need_d;
+      wr_out_q    <= wr_out_d;
+      comp_wait_q <= comp_wait_d;
+      snp_wait_q  <= snp_wait_d;
+      rsp_pend_q  <= rsp_pend_d;
+      rsp_wait_q  <= rsp_wait_d;
+      rsp_sel_q   <= rsp_sel_d;
     end
   end
 
@@ -410,8 +439,10 @@ module ehn_trk_entry (
   assign ent_tail_o  = tail_q;
   assign wake_req_o  = wake_q;
   assign rd_req_o    = rd_need_q;
-  assign wr_req_o    = wr_need_q;
-  assign rsp_req_o   = rsp_pend_q & ~rsp_wait_wr_q;
+  // A write waits for the snoop answers (a PutV's owner line is written first by the snoop
+  // path); one AND in front of the write selector, as the response selector has.
+  assign wr_req_o    = wr_need_q & ~snp_wait_q;
+  assign rsp_req_o   = rsp_pend_q & ~rsp_wait_q;
 
   // -------------------------------------------------------------------------
   // Entry fields (datapath: written with an enable, no reset)
