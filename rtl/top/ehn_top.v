@@ -866,6 +866,7 @@ module ehn_top (
   );
 
   ehn_pe #(
+    .PA_W     (PA_W),
     .N_CCP    (N_CCP),
     .SF_WAYS  (SF_WAYS),
     .TRK_DEPTH(TRK_DEPTH)
@@ -1004,6 +1005,7 @@ module ehn_top (
   // Direct transfer: memory data to the requester's DAT link
   // -------------------------------------------------------------------------
   ehn_dtx #(
+    .PA_W     (PA_W),
     .N_CCP    (N_CCP),
     .N_MEM    (N_MEM),
     .TRK_DEPTH(TRK_DEPTH)
@@ -1080,6 +1082,7 @@ module ehn_top (
     .act_fwd_port_i  (pe_act_fwd_port),
     .act_inv_mask_i  (pe_act_inv_mask),
     .act_rsp_i       (pe_act_rsp),
+    .act_ack_cnt_i   (pe_act_ack_cnt),
     .ccp_snp_valid_o (ccp_snp_valid_o),
     .ccp_snp_ready_i (ccp_snp_ready_i),
     .ccp_snp_opcode_o(ccp_snp_opcode_o),
