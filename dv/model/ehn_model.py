@@ -30,12 +30,27 @@ Serialization order
 The home blocks a line from a request's serialization until its transaction completes
 (doc/coherent_port.rst, ordering rule 7), so the model applies the rule of a request when its
 answer is seen at the port: DATA or GRANT for GetS, GetM, GetV and ATOMIC; PUT_ACK or COMP for
-the Puts and PutV. A Put's answer may reach the port after a later transaction on the same
-line has been granted (the line is released when the write reaches the write-back buffer);
-so at a Get's answer the model also tries the Puts of that line that are seen but not yet
-answered, as serialized before it (at most three, in REQ order), and takes the first order
-that explains the answer (grant, ack count, forwards sent). A Put so placed is checked again
-when its answer arrives.
+the Puts and PutV. A Put's or PutV's answer may reach its port after a later transaction on
+the same line has been serialized, and answers to different ports may arrive in either order
+(the line is released when the write reaches the write-back buffer). So at any answer the
+model also tries the Puts and PutVs of that line that are seen (with their WR_DATA where they
+carry data) but not yet answered, as serialized before it (at most three, in REQ order,
+fewest first), and takes the first order that explains everything seen:
+
+- a request placed before must have a legal row, and every snoop that row sends must have
+  been seen and answered (its transaction released the line only then);
+- at a Get's answer: the grant, ack count and the forwards and Invs seen with the answer's
+  hid are those of the Get's row;
+- at a Put's answer: the answer kind is the row's; a PutV's forwards and Invs were seen and
+  answered (its COMP waits for them); and every snoop seen on the line that no transaction
+  has claimed is sent by a row of a request still waiting, taken in REQ order after it (a
+  Fwd-GetM to a Put's requester seen before its PUT_ACK is so evidence that a PutV was
+  serialized first, and the Put then meets ST3).
+
+When no order explains the answer, the REQ order (nothing placed) applies and the checks
+report it. A request so placed is checked again when its answer arrives. A Get is never
+placed before another request's answer: its transaction holds the line until its COMP_ACK,
+which the requester sends only after its DATA or GRANT.
 
 Reset
 -----
@@ -61,8 +76,13 @@ PutV is answered only after its WR_DATA arrived; the forwards and Invs seen are 
 row; SWMR across the client views. At COMP_ACK: all Inv-Acks relayed, every expected snoop
 seen and answered, directory, the model's client states and the client views agree. Memory
 writes seen on the AXI ports match the model's writes per line in order (data under the
-strobes, the bytes the row writes covered, poison on AWUSER). At finish: every request
-answered exactly once, every snoop explained and answered, every write seen.
+strobes, the bytes the row writes covered, poison on AWUSER). A PutV whose forward is
+answered SNP_DIRTY expects two writes, the owner's line (all strobes, the forwarded poison)
+and then the PutV's bytes; with SNP_CLEAN only the PutV's bytes (doc/architecture.rst,
+"Direct transfer of forwarded data"). A write that the memory interface merged over a
+buffered entry of its line carries that entry's strobes too and its poison by the merge rule
+of doc/units/memory_interface.rst. At finish: every request answered exactly once, every
+snoop explained and answered, every write seen.
 """
 
 import itertools
@@ -425,9 +445,7 @@ class EhnModel:
         if req.op in GET_OPS:
             self._serialize_get(req, ln, kind, msg)
         else:
-            rule = self._rule(req, ln.dir())
-            self._check_kind(req, rule, kind, msg)
-            self._apply(req, ln, rule, kind, msg)
+            self._serialize_put(req, ln, kind, msg)
             self._put_done(req, msg)
         self._swmr(ln)
 
@@ -449,43 +467,120 @@ class EhnModel:
 
     # ------------------------------------------------------------------ serialization
     def _serialize_get(self, req, ln, kind, msg):
-        cands = [q for q in ln.pending if q.rule is None and q.op in PUT_OPS
+        def check(rule, st, pool, placed):
+            return self._structural(req, rule, st, kind, msg, pool)
+        chosen, rule, probs = self._search_order(req, ln, check)
+        for p in probs:
+            self._rerr(req, p, row=rule.name)
+        self.stats["grant_checks"] += 1
+        self._place(ln, chosen)
+        rule = self._rule(req, ln.dir())
+        self._apply(req, ln, rule, kind, msg)
+
+    def _serialize_put(self, req, ln, kind, msg):
+        """A Put or PutV answered: place the line's Puts answered later before it if the
+        snoops seen say so (a forward or Inv that only an earlier Put's row explains)."""
+        def check(rule, st, pool, placed):
+            probs = []
+            if rule.illegal:
+                probs.append("the row makes the request illegal")
+            elif rule.rsp != kind:
+                probs.append(f"answer kind: expected {rule.rsp}, observed {kind}")
+            # a PutV's COMP waits for its forward's data and its Inv-Acks
+            fwd, inv = self._exp_snoops(rule, st, req.port)
+            if not self._take_snoops(pool, fwd, inv):
+                probs.append("snoops of the row not all seen and answered")
+            rest = [q for q in ln.pending
+                    if q is not req and q.rule is None and q not in placed]
+            left = self._unexplained(pool, rest, _next_dir(st, rule, req.port))
+            if left:
+                probs.append("snoops explained by no request: "
+                             f"{[(s.kind, s.port, s.hid) for s in left]}")
+            return probs
+        chosen, rule, probs = self._search_order(req, ln, check)
+        if probs:
+            chosen = ()     # nothing explains it better: REQ order, and the checks report
+        self._place(ln, chosen)
+        rule = self._rule(req, ln.dir())
+        self._check_kind(req, rule, kind, msg)
+        self._apply(req, ln, rule, kind, msg)
+
+    def _search_order(self, req, ln, check):
+        """The first order that explains the answer of req: (placed, rule, problems).
+
+        Candidates are the line's Puts and PutVs seen (with their WR_DATA where they carry
+        data) but not yet answered; subsets of up to MAX_PUT_REORDER of them, in REQ order,
+        fewest first, are placed before req. A placed request's row must be legal and every
+        snoop it sends must have been seen and answered (its transaction released the line
+        before req was serialized). check(rule, state, pool, placed) gives the problems of
+        explaining the answer by req's row on the entry left by the placed ones, `pool`
+        being the snoops seen and not yet attributed that the placed ones did not take.
+        With no consistent order the problems of the REQ order (nothing placed) are returned.
+        """
+        cands = [q for q in ln.pending if q is not req and q.rule is None and q.op in PUT_OPS
                  and not q.expect_drop and (q.op not in R.DATA_MSGS or q.data is not None)]
         first = None
-        chosen = ()
         for n in range(0, min(len(cands), MAX_PUT_REORDER) + 1):
             for subset in itertools.combinations(cands, n):
-                st = ln.dir()
-                ok = True
-                for q in subset:
-                    qr = self._rule(q, st)
-                    if qr.illegal:
-                        ok = False
-                        break
-                    st = _next_dir(st, qr, q.port)
-                if not ok:
+                placed = self._try_order(subset, ln)
+                if placed is None:
                     continue
+                st, pool = placed
                 rule = self._rule(req, st)
-                probs = self._structural(req, rule, st, kind, msg, ln)
+                probs = check(rule, st, pool, subset)
                 if first is None:
                     first = (rule, probs)
                 if not probs:
-                    chosen = subset
-                    break
-            else:
+                    return subset, rule, []
+        return (), first[0], first[1]
+
+    def _try_order(self, subset, ln):
+        """Entry and snoop pool after placing subset in order, or None if it cannot be."""
+        st = ln.dir()
+        pool = list(ln.snoops)
+        for q in subset:
+            qr = self._rule(q, st)
+            if qr.illegal:
+                return None
+            fwd, inv = self._exp_snoops(qr, st, q.port)
+            if not self._take_snoops(pool, fwd, inv):
+                return None
+            st = _next_dir(st, qr, q.port)
+        return st, pool
+
+    @staticmethod
+    def _take_snoops(pool, fwd, inv):
+        """Take from pool the earliest seen snoop of each (port, kind) a row sends; False if
+        one is missing or not yet answered."""
+        for key in ([fwd] if fwd else []) + [(p, "INV") for p in sorted(inv)]:
+            s = next((s for s in pool if (s.port, s.kind) == key), None)
+            if s is None or not s.answer:
+                return False
+            pool.remove(s)
+        return True
+
+    def _unexplained(self, pool, rest, st):
+        """Snoops of pool that none of the requests `rest` (serialized later, taken in REQ
+        order from entry st) sends."""
+        left = list(pool)
+        for q in rest:
+            if q.op is None or q.expect_drop:
                 continue
-            break
-        else:
-            rule, probs = first
-            for p in probs:
-                self._rerr(req, p, row=rule.name)
-            chosen = ()
-        self.stats["grant_checks"] += 1
+            qr = self._rule(q, st)
+            if qr.illegal:
+                continue
+            fwd, inv = self._exp_snoops(qr, st, q.port)
+            for key in ([fwd] if fwd else []) + [(p, "INV") for p in sorted(inv)]:
+                s = next((s for s in left if (s.port, s.kind) == key), None)
+                if s is not None:
+                    left.remove(s)
+            st = _next_dir(st, qr, q.port)
+        return left
+
+    def _place(self, ln, chosen):
         for q in chosen:
             self.stats["puts_placed_early"] += 1
             self._apply(q, ln, self._rule(q, ln.dir()), None, None)
-        rule = self._rule(req, ln.dir())
-        self._apply(req, ln, rule, kind, msg)
 
     def _exp_snoops(self, rule, st, r):
         state, owner, sharers = st
@@ -502,7 +597,7 @@ class EhnModel:
             return 0
         return len(inv)
 
-    def _structural(self, req, rule, st, kind, msg, ln):
+    def _structural(self, req, rule, st, kind, msg, pool):
         """Problems with explaining the answer by `rule` on entry `st` (empty: consistent)."""
         probs = []
         if rule.illegal:
@@ -518,7 +613,7 @@ class EhnModel:
             exp_a = self._exp_ack(req, rule, inv)
             if msg.ack_cnt != exp_a:
                 probs.append(f"ack count: expected {exp_a}, observed {msg.ack_cnt}")
-            seen = [s for s in ln.snoops if s.hid == msg.hid]
+            seen = [s for s in pool if s.hid == msg.hid]
             fw_seen = [s for s in seen if s.kind in ("FGS", "FGM")]
             if fwd and not any((s.port, s.kind) == fwd for s in fw_seen):
                 probs.append(f"forward: expected {fwd[1]} to port {fwd[0]} before the answer, "
@@ -642,26 +737,42 @@ class EhnModel:
         if req.data is None:
             self._rerr(req, "the row writes the request's data, but no WR_DATA arrived")
             return
+        what = f"{req.desc()} row {rule.name}"
         if req.op == "PutV":
-            src = base if base is not None else ln.mem
-            new = _merge(src, req.data, req.be)
-            strb = req.be | (FULL_BE if base_dirty else 0)
-            poison = req.dpoison or (base_poison and rule.data == "owner")
+            # doc/architecture.rst, "Direct transfer of forwarded data": the requester of a
+            # PutV gets no DATA, so a SNP_DIRTY answer to its forward is written to memory
+            # first (all strobes, the forwarded poison) and the PutV's bytes after it as a
+            # second write; with SNP_CLEAN memory already holds the owner's line and only
+            # the PutV's bytes are written. Memory ends with the merged line either way.
+            if base_dirty:
+                self._mem_write(ln, base, FULL_BE, base_poison, f"{what} forwarded dirty data")
+            else:
+                base = ln.mem
+            new, strb, poison = _merge(base, req.data, req.be), req.be, req.dpoison
         else:
             if ln.state == "O" and ln.latest is not None and req.data != ln.latest:
                 self._rerr(req, "PutM/PutO data from the O owner differs from its last value",
                            exp=_hx(ln.latest), obs=_hx(req.data))
             new, strb, poison = req.data, FULL_BE, req.dpoison
-        self._mem_write(ln, new, strb, poison, f"{req.desc()} row {rule.name}")
+        self._mem_write(ln, new, strb, poison, what)
 
     def _mem_write(self, ln, data, strb, poison, what):
-        ln.mem, ln.mem_poison = data, poison
-        ln.exp_writes.append((data, strb, poison, what))
+        """Expect one memory write of the line (data under strb, AWUSER poison).
+
+        The memory interface merges a write over the newest buffered entry of its line
+        (doc/units/memory_interface.rst, "Two writes to one line"): the burst then has the
+        older entry's strobes too and is poisoned when the new write is, or when the older
+        entry was and the new write leaves bytes uncovered. So a burst with strobes beyond
+        strb is checked against the merged poison, one without them against `poison`.
+        """
+        merged = bool(poison) or (ln.mem_poison and strb != FULL_BE)
+        ln.mem, ln.mem_poison = data, merged
+        ln.exp_writes.append((data, strb, bool(poison), merged, what))
         self._pair_writes(ln)
 
     def _pair_writes(self, ln):
         while ln.exp_writes and ln.obs_writes:
-            data, strb, poison, what = ln.exp_writes.popleft()
+            data, strb, poison, merged, what = ln.exp_writes.popleft()
             obs = ln.obs_writes.popleft()
             self.stats["mem_write_checks"] += 1
             where = f"memory port {obs.port} AWID {obs.axi_id} ({what})"
@@ -672,9 +783,11 @@ class EhnModel:
             if strb & ~obs.strb:
                 self._err(f"{where}: write strobes miss bytes the row writes", line=ln.index,
                           exp=f"0x{strb:x} covered", obs=f"0x{obs.strb:x}")
-            if bool(obs.poison) != bool(poison):
-                self._err(f"{where}: AWUSER poison", line=ln.index, exp=poison, obs=obs.poison)
-            if not poison:
+            exp_poison = merged if obs.strb & ~strb else poison
+            if bool(obs.poison) != exp_poison:
+                self._err(f"{where}: AWUSER poison", line=ln.index, exp=exp_poison,
+                          obs=obs.poison)
+            if not exp_poison:
                 bad = [i for i in range(LINE_BYTES)
                        if (obs.strb >> i) & 1 and obs.data[i] != data[i]]
                 if bad:
@@ -900,7 +1013,7 @@ class EhnModel:
                           "transaction on the line", sn.port, line=ln.index)
             for req in ln.open:
                 self._snoops_complete(req)
-            for data, strb, poison, what in ln.exp_writes:
+            for data, strb, poison, merged, what in ln.exp_writes:
                 self._err(f"memory write never seen ({what})", line=ln.index, exp=_hx(data),
                           obs="none")
             for obs in ln.obs_writes:

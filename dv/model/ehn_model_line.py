@@ -17,7 +17,8 @@ class ModelLine:
     pending: list = field(default_factory=list)     # requests seen, not answered, REQ order
     open: list = field(default_factory=list)        # answered, awaiting COMP_ACK or snoops
     snoops: list = field(default_factory=list)      # snoops not yet attributed
-    exp_writes: deque = field(default_factory=deque)  # (data, strb, poison, what)
+    exp_writes: deque = field(default_factory=deque)  # (data, strb, poison,
+    #                                                   merged poison, what)
     obs_writes: deque = field(default_factory=deque)  # MemMsg
 
     def dir(self):
