@@ -58,10 +58,18 @@ Part                     Function
 ``dv/agents/apb``        cocotbext-apb ``ApbHost`` (APB4: PSTRB, PPROT, PSLVERR) on
                          ``apb_pclk``.
 ``dv/env``               ``EhnEnv`` (agents, cocotbext-axi ``AxiMaster`` on the I/O ports,
-                         created and unused, scoreboard, watchdog), ``EhnBringup`` (register
-                         sequences), ``EhnWatchdog``, ``EhnTbCfg``.
-``dv/tests/top``         One top-level test per file; ``ehn_base_test.py`` (reset, bring-up,
-                         drain) and ``ehn_traffic.py`` (random traffic with a data shadow).
+                         created and unused, scoreboard, message log, watchdog),
+                         ``EhnBringup`` (register sequences; ``coherent(proto)`` programs
+                         HN_MODE.PROTO = MESI, MOESI or MESIF with the configuration's
+                         classes), ``EhnMsgLog`` (every coherent-port message, for the race
+                         and metric tests; with ``EHN_MSG_TRACE=<file>`` also a trace file),
+                         ``EhnWatchdog``, ``EhnTbCfg``.
+``dv/tests/top``         One top-level test per file; ``ehn_base_test.py`` (reset, bring-up
+                         in the test's mode, drain), ``ehn_traffic.py`` (random traffic on
+                         disjoint lines with a data shadow), ``ehn_share_traffic.py``
+                         (random traffic on a shared pool with per-port slices),
+                         ``ehn_race.py`` (the race tests, run per mode by their files),
+                         ``ehn_litmus_top.py`` (the litmus files on the design).
 ``dv/tests/selftest``    Pure-Python tests run in every ``make test``: the agent's
                          encode/decode and parity loopback; the runner's known-issue,
                          zero-test and file-list handling.
@@ -89,26 +97,51 @@ hrsp and hdat in random runs of 1 to 4 cycles, high with probability 0.7. Checke
 monitor: parity on all six links, beat order and identical control fields on both beats of
 a line. Checked by the client cache: every DATA, GRANT, PUT_ACK, COMP and INV_ACK belongs to
 an outstanding request of the right kind, the grant is one the request may receive
-(GetS: S, E, F; GetM: M; GetV: V; ATOMIC: none), no more Inv-Acks than the ack count,
-snoops only to states that can answer them, no RETRY/CREDIT (not built).
+(GetS: S, E, F; GetM: M; GetV: V; ATOMIC: none), relayed INV_ACKs only to a GetM and never
+more than its ack count, GRANT only to a client still holding the line in O (rule GM6), no
+RETRY/CREDIT (not built).
 
-Restrictions while snoops and back-invalidation are not built
---------------------------------------------------------------
+Snoops, as ``doc/protocol.rst`` "Client behaviour on snoops" gives them, in every mode:
+Fwd-GetS to M or E moves to S (MESI, MESIF) or O (MOESI) with SNP_DIRTY from M and
+SNP_CLEAN from E; O stays O with SNP_DIRTY; F moves to S with SNP_CLEAN; Fwd-GetM to M or O
+answers SNP_DIRTY, to E SNP_CLEAN, and ends in I; Inv to S, F or I answers INV_ACK and ends
+in I. A snoop is answered in the cycle it is received, in the order received, never
+waiting for the client's own requests. While a Put is outstanding the line keeps its
+pre-Put state and data until PUT_ACK and the snoop is answered from that state; an Inv to a
+line whose GetM from S or F is outstanding moves it to I and the DATA that follows is
+installed as the whole line. Any other snoop (a forward to I or S, Inv to E, M or O, a
+snoop to an RC client) is a test error; the client still answers it (SNP_ACK for a
+forward, INV_ACK for an Inv) so that the run reaches its end-of-test checks. The client
+view given to the scoreboard is the state the client may use: the pre-Put state while a Put
+is outstanding (as changed by the snoops it answers), the state held before a Get until its
+DATA or GRANT and all Inv-Acks have arrived.
 
-The random tests keep each port's lines disjoint from every other port's lines, so that no
-request needs a snoop, and keep the footprint within the snoop filter's ways per set: the
-lines of all ports together place at most one line in any set, taking the set index as the
-low log2(SF_SETS) bits of the line address (the specification does not fix the index
-function; with another function the bound of SF_WAYS lines per set is not guaranteed).
+Directed timing (race tests only): the driver can hold ready low on SNP, hrsp or hdat and
+hold WR_DATA lines back (snoop answers still go); each hold is released after a fixed
+number of cycles, never on the client's own request.
+
+Restrictions while back-invalidation is not built
+-------------------------------------------------
+
+Every test keeps the lines held at once within the snoop filter's ways per set. The
+disjoint-line tests (random_mix, reset_traffic) place at most one line in any set, taking
+the set index as the low log2(SF_SETS) bits of the line address (the specification does not
+fix the index function; with another function the bound of SF_WAYS lines per set is not
+guaranteed there). The shared-pool tests use at most SF_WAYS lines in all (4 in edge-pair, 8
+in soc-cluster), which fits whatever the index function; the litmus tests hold at most four
+lines at once. The snoop-filter back-invalidation race of the requirements (a
+back-invalidation racing a new request from the evicted sharer) cannot run and has no test.
 Atomics and the I/O ports are not tested (the atomic unit and the I/O bridge are not built).
-MOESI and MESIF are only programmed and read back, never run with traffic.
+The upgrade race is not run in MOESI: in edge-pair the only MESI-class port cannot reach S
+in MOESI (the RC port's GetV moves its E line to O), and the soc-cluster variant of that
+race in MOESI is not written.
 
 Tests
 -----
 
 All tests run in both configurations (``make test``) from random initial state, with the
-protocol checkers of ``dv/assertions`` bound and the scoreboard connected.
-
+protocol checkers of ``dv/assertions`` bound and the scoreboard connected. The mode is MESI
+unless the test names another.
 =========================  =====  ===========================================================
 Test                       Seed   What it checks
 =========================  =====  ===========================================================
@@ -150,21 +183,89 @@ rc_getv_putv               1707   RC port (edge-pair port 1; soc-cluster port 5 
 mem_read_error             1808   SLVERR and DECERR on reads of chosen lines: DATA poisoned,
                                   HN_FLT_STATUS.MEM_RESP set, irq_fault_o high, fault_n_o high
                                   (MEM_RESP not fatal at reset), cleared by writing 1.
+share_mesi                 2111   Random loads, stores and replacements from every coherent
+share_moesi                2112   port (two threads per port, 2400 operations over all
+share_mesif                2113   ports) on one shared pool of min(8, SF_WAYS) lines, in
+                                  MESI, MOESI and MESIF, with backpressure on every link and
+                                  memory channel.
+                                  Each port stores only to its own slice of a line (64/N_CCP
+                                  bytes), each store a value naming port, line and sequence
+                                  number: a load returns the port's own last store and, in
+                                  every other slice, a value that port stored, no older than
+                                  the one this port saw last and no newer than that port's
+                                  last store; memory after a final flush is the
+                                  concatenation of the last stores; the scoreboard checks
+                                  every grant. Lines move through Fwd-GetS, Fwd-GetM, Inv,
+                                  relayed INV_ACKs and (MOESI) GRANT; in edge-pair the
+                                  sharing is between port 0 and the RC port's GetV and PutV
+                                  (with acquire before half its loads and release after half
+                                  its stores).
+race_putm_fwd_getm         2211   A PutM crossing a Fwd-GetM (flow "Write-back crossing a
+race_putm_fwd_getm_moesi   2212   forward"), in MESI, MOESI and MESIF, two timings: (a) the
+race_putm_fwd_getm_mesif   2213   owner's SNP ready held low while the Fwd-GetM is valid and
+                                  the owner sends PutM, released 40 cycles later; (b) the
+                                  owner's PutM sent with its WR_DATA held, the requester's
+                                  request sent once the PutM REQ has been taken, WR_DATA
+                                  released 40 cycles later. Requester: a second MESI port's
+                                  GetM (rule GM5), in edge-pair the RC port's PutV (PV3).
+                                  Fails unless the messages show the race: the PutM REQ
+                                  before the Fwd-GetM at the owner, the Fwd-GetM before the
+                                  PUT_ACK, SNP_DIRTY answering it, (b) the PutM REQ before
+                                  the requester's request and the Fwd-GetM before the
+                                  WR_DATA, the requester's DATA carrying the forward's hid,
+                                  and the model explaining the PUT_ACK by row ST3. Then the
+                                  requester's line, memory after it gives the line up.
+race_inv_upgrade           2311   Inv arriving before data on an S-to-M upgrade (flow
+race_inv_upgrade_mesif     2313   "Upgrade with an earlier invalidation"), in MESI and MESIF:
+                                  two holders, the upgrader in S; the upgrader's SNP ready is
+                                  held low; the other holder's GetM (GM2 or GM3; edge-pair:
+                                  the RC port's PutV, PV2) sends Inv; once the Inv is valid
+                                  the upgrader sends GetM; 40 cycles later SNP ready is
+                                  released. Fails unless the upgrader's GetM REQ comes before
+                                  the Inv, the Inv (of the other transaction) before its
+                                  DATA, no GRANT, DATA with grant M installed as the whole
+                                  line (the client saw the Inv with its GetM outstanding).
+                                  Then the upgrader's line and memory after both give the
+                                  line up.
+fwd_gets_latency_idle      2411   After the snoop filter's sweep, the first MESI port takes a
+                                  fresh line in M; 50 idle cycles; a read from another port
+                                  (the second and last MESI port: GetS, GS6; the RC port:
+                                  GetV, GV3): cycles from its REQ valid-and-ready to Fwd-GetS
+                                  valid on the owner's SNP link. Metric below; the test
+                                  fails when the target is missed or the first snoop is not
+                                  Fwd-GetS.
+litmus_mesi                2511   Every file of ``dv/tests/cases/litmus`` (2_2W, MP, R, S,
+litmus_moesi               2512   SB, SB+mfences) on the design through the litmus runner in
+litmus_mesif               2513   each of MESI, MOESI and MESIF, 60 repetitions per file in
+                                  edge-pair and 20 in soc-cluster (about 30 times slower per
+                                  cycle), with random timing, random placement over every
+                                  coherent port
+                                  (edge-pair: ports 0 MESI and 1 RC; soc-cluster: port 5
+                                  programmed RC, the others MESI) and backpressure on every
+                                  link; fails on any final state SC forbids (listing file,
+                                  state, repetition seed and placement); the scoreboard
+                                  checks every message. After each file every port gives its
+                                  lines up.
 =========================  =====  ===========================================================
 
 Metrics
 -------
 
-=================  ==========================================  =========  ================
-Metric             Definition                                  Target     Test
-=================  ==========================================  =========  ================
-ar_latency_idle    cycles from REQ valid-and-ready at a port   <= 6       ar_latency_idle
-                   of an idle home to ARVALID (largest of
-                   the samples)
-=================  ==========================================  =========  ================
+=====================  ==========================================  ======  =====================
+Metric                 Definition                                  Target  Test
+=====================  ==========================================  ======  =====================
+ar_latency_idle        cycles from REQ valid-and-ready at a port   <= 6    ar_latency_idle
+                       of an idle home to ARVALID (largest of
+                       the samples)
+fwd_gets_latency_idle  cycles from a read's REQ valid-and-ready    <= 8    fwd_gets_latency_idle
+                       at a port of an idle home to Fwd-GetS
+                       valid on the SNP link of the client that
+                       owns the line in M (largest of the
+                       samples)
+=====================  ==========================================  ======  =====================
 
-The other performance targets of the requirements (0.9 lines per cycle of read misses,
-Fwd-GetS within 8 cycles, one snoop-filter lookup per cycle) have no test yet.
+The other performance targets of the requirements (0.9 lines per cycle of read misses, one
+snoop-filter lookup per cycle) have no test yet.
 
 Cover points
 ------------
@@ -172,14 +273,28 @@ Cover points
 Counted by the agents and reported in each test's log, not yet merged into a coverage
 report: requests per opcode and port (client cache ``latencies``), messages per link
 (monitor ``counts``), memory reads and writes per port, injected error responses, resets
-under traffic, backpressure on each link, and PutV byte-enable patterns. Functional coverage
-collection and the coverage target are not built yet.
+under traffic, backpressure on each link, PutV byte-enable patterns; snoops per kind,
+client state and what the line had outstanding (none, a Get, a Put: client cache
+``snoop_cover``), GRANT by the state it found and DATA after an Inv in SM_AD (client cache
+``grant_cover``); the rows the reference model applied (scoreboard report). The race tests
+fail when their race is not reached, so those two points are checked rather than counted.
+Functional coverage collection and the coverage target are not built yet.
 
 Known weaknesses of the environment
 -----------------------------------
 
-- Snoop answers, the O and F states and GRANT handling in the client cache have run only
-  as far as the pure-Python checks reach; no test sends a snoop (none are built).
+- The snoop-filter back-invalidation race is not tested (back-invalidation is not built).
+- The race tests reach each race with one arranged timing per variant (held ready or held
+  WR_DATA); the random shared-pool tests reach races only as far as their random timing does,
+  and the counts of each race in them are logged, not required.
+- No test answers a snoop with SNP_ACK: no client behaviour of ``doc/protocol.rst`` produces
+  it, and the agents send it only after reporting an error.
+- The reference model expects a PutV whose forward returns dirty data (row PV3) to make one
+  memory write, the owner's line merged with the PutV's bytes; ``doc/architecture.rst``
+  ("Direct transfer of forwarded data") has the home write the owner's line and then the
+  PutV's bytes. Every test in which an RC port's PutV meets a dirty MESI owner (the
+  edge-pair shared-pool, litmus and PutM race tests, the soc-cluster litmus tests) fails on
+  the model's write-by-write check until the model accepts the two writes.
 - The memory agent publishes a read's MemMsg at its AR handshake (with the data and response
   it will return) and a write's when its data is stored, not when the burst ends.
 - The hold rules of valid and payload on the links the home drives are left to the protocol
@@ -337,16 +452,15 @@ buffer in any order across locations and are invisible to other ports until then
 runner fail on MP, SB, R, S and 2_2W, each with its ``exists`` state observed, and pass on
 SB+mfences.
 
-Not run yet: the litmus files on the design. Threads on different ports share lines, so
-every shape needs snoops (Fwd-GetS, Fwd-GetM, Inv), which are not built (see the restrictions
-above). The planned top-level test runs each file on the client agents through
-``CcpLitmusPort`` and ``CocotbSim``, with random placement across the client classes of the
-configuration. The pure-Python litmus tests (parser, enumerator, runner on the fakes) run
-in ``make test``.
+On the design: the top-level tests litmus_mesi, litmus_moesi and litmus_mesif (see Tests)
+run every file through ``CcpLitmusPort`` and ``CocotbSim``, 60 repetitions per file and
+mode in edge-pair and 20 in soc-cluster, with random placement across the client classes
+of the configuration. The pure-Python litmus tests (parser, enumerator, runner on the
+fakes) run in ``make test`` as well.
 
 Known weaknesses: the enumerator is checked against hand-worked sets for two-thread,
 two-instruction shapes only; the runner checks final states only; the release-consistency
 mapping makes every access SC and does not test the ordering of unfenced RC accesses;
-``CocotbSim`` and ``CcpLitmusPort`` have not run against the design (``CcpLitmusPort`` only
-against a stand-in cache); the store-buffer model shows S in 3 of 400 repetitions at the
-test's seed.
+a MESI-class agent completes each access before the next, so the design is checked for
+coherence and SC of such clients, not for weaker client orderings; the store-buffer model
+shows S in 3 of 400 repetitions at the test's seed.

@@ -35,6 +35,8 @@ TOP_TESTS = ROOT / "dv" / "tests" / "top"
 PY_TESTS = [ROOT / "dv" / "tests" / d for d in ("selftest", "model", "litmus")]
 CONFIG_DIR = ROOT / "rtl" / "top" / "configs"
 SIM_DIR = ROOT / "build" / "sim"
+# One results summary per invocation, so that runs of different configurations can go on
+# at the same time (main() names it; run_case() appends to it).
 SUMMARY = SIM_DIR / "summary.jsonl"
 HDL_TOP = "ehn_tb"
 WRAPPER = ROOT / "dv" / "tb" / "ehn_tb.v"
@@ -220,8 +222,12 @@ def _build(config):
     return _BUILT[config]
 
 
+def _summary_path():
+    return Path(os.environ.get("EHN_SUMMARY", str(SUMMARY)))
+
+
 def _record(case, result, seed, metrics):
-    with open(SUMMARY, "a") as fh:
+    with open(_summary_path(), "a") as fh:
         fh.write(json.dumps({"case": case, "result": result, "seed": seed,
                              "metrics": metrics}) + "\n")
 
@@ -332,8 +338,10 @@ def main(argv=None):
         print("FAIL: zero tests selected")
         return 1
     SIM_DIR.mkdir(parents=True, exist_ok=True)
-    if SUMMARY.exists():
-        SUMMARY.unlink()
+    summary = SIM_DIR / f"summary-{'-'.join(configs)}-{os.getpid()}.jsonl"
+    os.environ["EHN_SUMMARY"] = str(summary)
+    if summary.exists():
+        summary.unlink()
     os.environ["EHN_RUN_CASES"] = ",".join(cases)
     os.environ["EHN_RUN_SEEDS"] = json.dumps(seeds)
     sys.path.insert(0, str(ROOT))
@@ -343,8 +351,8 @@ def main(argv=None):
     rc = pytest.main(args + ["-v", "-rfEXx", "-p", "no:cacheprovider", f"--rootdir={ROOT}",
                              "-W", "ignore::DeprecationWarning"])
     results, metrics = {}, []
-    if SUMMARY.exists():
-        for line in SUMMARY.read_text().splitlines():
+    if summary.exists():
+        for line in summary.read_text().splitlines():
             rec = json.loads(line)
             results[rec["case"]] = rec["result"]
             metrics += rec["metrics"]

@@ -3,11 +3,12 @@
 requirements(): exactly the requirements' bring-up example, then every register read
 back: HN_MODE.PROTO=MOESI; HN_PORTCFG5.CLASS=RC (port 5 clipped to the configuration:
 edge-pair has ports 0 and 1, so there port 1); HN_TMO_SNP=4096; HN_TMO_REQ=65536;
-HN_FLT_EN=all; HN_CTRL.EN=1. PROTO=MOESI is only programmed and read back: no traffic
-runs in that mode (MOESI flows need snoops, which are not built).
+HN_FLT_EN=all; HN_CTRL.EN=1.
 
-mesi(): the bring-up of the traffic tests: PROTO=MESI, every HN_PORTCFGn.CLASS as the
-configuration (and the test) says with WEIGHT 1, HN_FLT_EN all, EN=1.
+coherent(proto): the bring-up of the traffic tests in a directory mode: HN_MODE.PROTO =
+proto (MESI, MOESI or MESIF; written while HN_CTRL.EN is 0 and no client holds a line, as
+doc/protocol.rst requires), every HN_PORTCFGn.CLASS as the configuration (and the test)
+says with WEIGHT 1, HN_FLT_EN all, EN=1; HN_MODE is read back. mesi() is coherent(MESI).
 
 Expected values come from doc/registers.rst and the configuration's parameters.
 """
@@ -80,11 +81,17 @@ class EhnBringup:
         return port
 
     async def mesi(self):
+        await self.coherent(D.PROTO_MESI)
+
+    async def coherent(self, proto):
+        if proto not in (D.PROTO_MESI, D.PROTO_MOESI, D.PROTO_MESIF):
+            raise ValueError(f"HN_MODE.PROTO {proto} is not MESI, MOESI or MESIF")
         a = self.apb
-        await a.write(D.HN_MODE, D.PROTO_MESI << D.HN_MODE_PROTO_LSB)
+        await a.write(D.HN_MODE, proto << D.HN_MODE_PROTO_LSB)
         for p in range(self.cfg.n_ccp):
             cls = D.CLASS_RC if self.cfg.port_rc(p) else D.CLASS_MESI
             await a.write(self.portcfg(p), cls | (1 << D.HN_PORTCFG_WEIGHT_LSB))
         await a.write(D.HN_FLT_EN, FLT_ALL)
         await a.write(D.HN_CTRL, 1 << D.HN_CTRL_EN_B)
+        await a.expect(D.HN_MODE, proto, "HN_MODE")
         await a.expect(D.HN_CTRL, 1, "HN_CTRL")

@@ -1,13 +1,15 @@
 """Top-level pyuvm environment of ehn_top (through the wrapper dv/tb/ehn_tb.v).
 
-Components: one CcpAgent per coherent port (class from the configuration's CCP_RC_MASK),
+Components: one CcpAgent per coherent port (class from the configuration's CCP_RC_MASK and
+the test's rc_extra; the agents answer snoops as the directory mode the test programs),
 one MemAgent per memory port, cocotbext-axi AxiMaster objects on the I/O ports (created,
 never used: the I/O bridge is not built), an ApbAgent, the scoreboard EhnScoreboard
-(dv/env/ehn_scoreboard.py) fed by every monitor, and the cycle watchdog.
+(dv/env/ehn_scoreboard.py) fed by every monitor, a message log (EhnMsgLog) of every
+coherent-port message, and the cycle watchdog.
 
 Clocks: clk 2 ns (500 MHz) from time 0, first rising edge at 1 ns (after a falling edge
-on both resets at 0.1 ns); apb_pclk 10 ns (100 MHz) started 3.141 ns later, so the two clocks keep no
-fixed phase relation.
+on both resets at 0.1 ns); apb_pclk 10 ns (100 MHz) started 3.141 ns later, so the two
+clocks keep no fixed phase relation.
 Errors found by any agent go to error(); check_phase fails the test if there is any.
 """
 
@@ -24,6 +26,7 @@ from dv.agents.ccp.ccp_agent import CcpAgent
 from dv.agents.ccp.ccp_link_engine import CcpLinkEngine
 from dv.agents.mem.mem_agent import MemAgent
 from dv.agents.mem.mem_store import MemStore
+from dv.env.ehn_msg_log import EhnMsgLog
 from dv.env.ehn_watchdog import EhnWatchdog
 
 
@@ -37,6 +40,7 @@ class EhnEnv(uvm_env):
                     for p in range(cfg.n_ccp)]
         self.mem = [MemAgent(f"mem{m}", self, port=m) for m in range(cfg.n_mem)]
         self.apb = ApbAgent("apb", self)
+        self.msg_log = EhnMsgLog("msg_log", self)
         self.scoreboard = None
         self.scoreboard_missing = None
         try:
@@ -68,6 +72,8 @@ class EhnEnv(uvm_env):
             master.write_if.log.setLevel("WARNING")
             master.read_if.log.setLevel("WARNING")
         self.apb.bind(dut, dut.apb_pclk, self.error, self.watchdog.kick)
+        for agent in self.ccp:
+            agent.monitor.ap.connect(self.msg_log.analysis_export)
         if self.scoreboard is not None:
             for agent in self.ccp:
                 agent.monitor.ap.connect(self.scoreboard.ccp_export)
@@ -94,10 +100,28 @@ class EhnEnv(uvm_env):
                 parts.append(f"port {a.port}: {len(a.cache.busy)} [{txns}]")
             counts = ", ".join(f"{k} {v}" for k, v in a.monitor.counts.items() if v)
             parts.append(f"port {a.port} transfers: {counts or 'none'}")
+        snoops = [m for m in self.msg_log.msgs[-2000:] if m.link == "snp"]
+        if snoops:
+            parts.append("last snoop: " + self.msg_log.text(snoops[-1]))
         for m in self.mem:
             parts.append(f"mem{m.port}: reads {m.reads}, writes {m.writes}, R pending "
                          f"{len(m.r_pending)}, B pending {len(m.b_pending)}")
         return "; ".join(parts) or "nothing"
+
+    def report_phase(self):
+        """Cover points of the client agents: snoops by (kind, state, outstanding request),
+        GRANT and DATA-after-Inv answers, messages per link."""
+        for a in self.ccp:
+            cov = a.cache.snoop_cover
+            if cov:
+                text = ", ".join(f"{k}/{s}/{o} {n}" for (k, s, o), n in sorted(cov.items()))
+                self.logger.info(f"port {a.port} snoops (kind/state/outstanding): {text}")
+            if a.cache.grant_cover:
+                text = ", ".join(f"{k} {g} {n}" for (k, g), n in
+                                 sorted(a.cache.grant_cover.items(), key=str))
+                self.logger.info(f"port {a.port} answers: {text}")
+            counts = ", ".join(f"{k} {v}" for k, v in a.monitor.counts.items())
+            self.logger.info(f"port {a.port} transfers: {counts}")
 
     def check_phase(self):
         if self.scoreboard_missing:

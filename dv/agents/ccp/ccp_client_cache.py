@@ -15,13 +15,26 @@ relayed INV_ACKs have arrived; the client then sends COMP_ACK with the DATA's hi
 frees the line and the txnid once COMP_ACK has transferred. A Put completes at PUT_ACK,
 a PutV at COMP; the line's data is kept until then (a snoop may still need it).
 
+Snoops (doc/protocol.rst, "Client behaviour on snoops"): each is answered at once, in the
+order received, from the line's current state: SNP data goes on cdat ahead of any WR_DATA
+line not yet started, INV_ACK on crsp; neither waits for the client's own requests. While a
+Put is outstanding the line keeps its pre-Put state and data until PUT_ACK, so a snoop is
+answered from that state (Fwd-GetS as from the state, Fwd-GetM and Inv end in I). An Inv to
+a line whose GetM from S or F is outstanding moves it to I (SM_AD to IM_AD): the DATA that
+follows is installed as the whole line. A snoop that the table does not allow for the
+line's state (a forward to I or S, Inv to E, M or O, any snoop to an RC client) is a test
+error; the client still answers (SNP_ACK for a forward, INV_ACK for an Inv) so that the
+run goes on to the end-of-test checks. ``snoop_cover`` counts (snoop, state, what is
+outstanding on the line) for the cover points.
+
 Views for the scoreboard: line_state(line_addr) is the state the client may use now: the
-pre-Put state while a Put is outstanding, the state held before a Get while the Get waits
-for its data or Inv-Acks (the grant is installed when the last of them arrives, just before
-COMP_ACK is queued); line_data(line_addr) is its 64 bytes, or None when the state is I.
+pre-Put state while a Put is outstanding (changed only by the snoops it answers), the state
+held before a Get while the Get waits for its data or Inv-Acks (the grant is installed when
+the last of them arrives, just before COMP_ACK is queued; a GetM whose line was invalidated
+reports I); line_data(line_addr) is its 64 bytes, or None when the state is I.
 """
 
-from collections import deque
+from collections import Counter, deque
 
 from cocotb.triggers import Event
 
@@ -53,6 +66,8 @@ class CcpClientCache:
         self.drv.on_sent["crsp"] = self._crsp_sent
         self.completed = 0
         self.latencies = []               # (opcode, cycles from issue to completion)
+        self.snoop_cover = Counter()      # (snoop, state, outstanding) -> count
+        self.grant_cover = Counter()      # ('GRANT', state) and ('DATA after Inv', grant)
         self.reset()
 
     # -- state -------------------------------------------------------------------
@@ -230,6 +245,8 @@ class CcpClientCache:
         if msg.grant not in LEGAL_GRANT[txn.opcode]:
             self._err(f"DATA at cycle {msg.cycle} for {name} txnid {msg.txnid} line "
                       f"{txn.line:#x} grants {msg.grant}")
+        if txn.lost_line:
+            self.grant_cover[("DATA after Inv", msg.grant)] += 1
         txn.answered = True
         txn.hid = msg.hid
         txn.acks_need = msg.ack_cnt
@@ -252,17 +269,32 @@ class CcpClientCache:
             return
         name = OPC_NAME.get(txn.opcode, txn.opcode)
         if opc == D.RSPH_INV_ACK:
+            # Only a GetM's DATA or GRANT carries an ack count that the requester collects
+            # (for COMP and ATOMIC the home collects the Inv-Acks itself).
+            if txn.opcode != D.REQ_GETM:
+                self._err(f"relayed INV_ACK at cycle {msg.cycle} for {name} txnid "
+                          f"{msg.txnid} line {txn.line:#x}: only a GetM receives them")
+                return
             txn.acks_got += 1
+            if txn.acks_need >= 0 and txn.acks_got > txn.acks_need:
+                self._err(f"relayed INV_ACK {txn.acks_got} at cycle {msg.cycle} for txnid "
+                          f"{msg.txnid} line {txn.line:#x}, ack count {txn.acks_need}")
+                return
             self._try_complete(txn)
         elif opc == D.RSPH_GRANT:
             if txn.opcode != D.REQ_GETM or txn.answered or msg.grant != D.GRANT_M:
                 self._err(f"GRANT {msg.grant} at cycle {msg.cycle} for {name} txnid "
                           f"{msg.txnid}")
                 return
+            # GRANT is the owner upgrade of rule GM6: the requester must still hold the line
+            # in O (a Fwd-GetM crossing its GetM would have left it in I, and then the home
+            # has to send the whole line).
             ln = self.lines.get(txn.line)
-            if ln is None or ln.state not in ("O", "S", "F", "M", "E"):
+            st = ln.state if ln is not None else "I"
+            self.grant_cover[("GRANT", st)] += 1
+            if st != "O":
                 self._err(f"GRANT without data at cycle {msg.cycle} for line {txn.line:#x} "
-                          f"that the client does not hold")
+                          f"held in {st} (only an O owner upgrades without data)")
             txn.answered = True
             txn.hid = msg.hid
             txn.acks_need = msg.ack_cnt
@@ -294,7 +326,7 @@ class CcpClientCache:
             txn.with_data = False
 
     def _try_complete(self, txn):
-        if not txn.answered or txn.acks_need < 0:
+        if not txn.answered or txn.acks_need < 0 or txn.comp_queued:
             return
         if txn.acks_got > txn.acks_need:
             self._err(f"{txn.acks_got} INV_ACKs for txnid {txn.txnid} line {txn.line:#x}, "
@@ -312,6 +344,7 @@ class CcpClientCache:
             ln.dirty_be = 0
         # a DATA for ATOMIC also frees its write-data slot (rule 5)
         self._release_slot(txn)
+        txn.comp_queued = True
         self.drv.send_crsp(D.RSPC_COMP_ACK, txn.hid, token=txn)
 
     def _crsp_sent(self, token):
@@ -319,48 +352,86 @@ class CcpClientCache:
             self._finish(token)
 
     # -- snoops (doc/protocol.rst, Client behaviour on snoops) ---------------------------
+    def _outstanding_kind(self, line):
+        txn = self.busy.get(line)
+        if txn is None:
+            return "none"
+        if txn.opcode in PUTS or txn.opcode == D.REQ_PUTV:
+            return "put"
+        return "get"
+
     def _on_snoop(self, msg):
         line = msg.addr & LINE_MASK
         if msg.addr & ~LINE_MASK:
             self._err(f"snoop address {msg.addr:#x} not line aligned at cycle {msg.cycle}")
         ln = self.lines.get(line)
         st = ln.state if ln is not None else "I"
-        moesi = self.proto == D.PROTO_MOESI
+        kind = {D.SNP_FWD_GETS: "FGS", D.SNP_FWD_GETM: "FGM", D.SNP_INV: "INV"}.get(
+            msg.opcode)
+        pending = self._outstanding_kind(line)
+        self.snoop_cover[(kind, st, pending)] += 1
         if self.rc:
-            self._err(f"snoop opcode {msg.opcode} to an RC client at cycle {msg.cycle}")
+            self._err(f"snoop opcode {msg.opcode} to an RC client at cycle {msg.cycle} "
+                      f"(line {line:#x}): RC lines are not tracked")
+            self._answer_unexpected(kind, msg.hid)
             return
-        if msg.opcode == D.SNP_FWD_GETS:
-            if st in ("M", "E"):
-                dirty = st == "M"
-                ln.state = "O" if moesi else "S"
-            elif st == "O":
-                dirty = True
-            elif st == "F":
-                dirty = False
-                ln.state = "S"
-            else:
-                self.drv.send_crsp(D.RSPC_SNP_ACK, msg.hid)
-                return
-            self.drv.send_line(D.DATC_SNP_DIRTY if dirty else D.DATC_SNP_CLEAN, msg.hid,
-                               bytes(ln.data), poison=ln.poison)
-        elif msg.opcode == D.SNP_FWD_GETM:
-            if st in ("M", "O", "E"):
-                ln.state = "I"
-                self.drv.send_line(D.DATC_SNP_CLEAN if st == "E" else D.DATC_SNP_DIRTY,
-                                   msg.hid, bytes(ln.data), poison=ln.poison)
-            elif st == "I":
-                self.drv.send_crsp(D.RSPC_SNP_ACK, msg.hid)
-            else:
-                self._err(f"Fwd-GetM to a client in {st} for line {line:#x} at cycle "
-                          f"{msg.cycle}")
-                ln.state = "I"
-                self.drv.send_crsp(D.RSPC_SNP_ACK, msg.hid)
-        elif msg.opcode == D.SNP_INV:
-            if st in ("M", "E", "O"):
-                self._err(f"Inv to an owner in {st} for line {line:#x} at cycle {msg.cycle}")
-            if ln is not None:
-                ln.state = "I"
-            # a GetM from S now continues as from I: the DATA that follows is the whole line
-            self.drv.send_crsp(D.RSPC_INV_ACK, msg.hid)
+        if kind == "FGS":
+            self._fwd_gets(msg, line, ln, st)
+        elif kind == "FGM":
+            self._fwd_getm(msg, line, ln, st)
+        elif kind == "INV":
+            self._inv(msg, line, ln, st)
         else:
             self._err(f"illegal snoop opcode {msg.opcode} at cycle {msg.cycle}")
+
+    def _answer_unexpected(self, kind, hid):
+        """Answer a snoop the table does not allow, after the error, so the run goes on."""
+        if kind == "INV":
+            self.drv.send_crsp(D.RSPC_INV_ACK, hid)
+        elif kind is not None:
+            self.drv.send_crsp(D.RSPC_SNP_ACK, hid)
+
+    def _send_snp_data(self, hid, ln, dirty):
+        self.drv.send_line(D.DATC_SNP_DIRTY if dirty else D.DATC_SNP_CLEAN, hid,
+                           bytes(ln.data), poison=ln.poison)
+
+    def _fwd_gets(self, msg, line, ln, st):
+        """M, E: MESI and MESIF to S, MOESI to O; O stays O; F to S. Data always sent."""
+        moesi = self.proto == D.PROTO_MOESI
+        if st in ("M", "E"):
+            dirty = st == "M"
+            ln.state = "O" if moesi else "S"
+        elif st == "O":
+            dirty = True
+        elif st == "F":
+            dirty = False
+            ln.state = "S"
+        else:
+            self._err(f"Fwd-GetS to a client in {st} for line {line:#x} at cycle "
+                      f"{msg.cycle}: only E, M, O and F answer it")
+            self._answer_unexpected("FGS", msg.hid)
+            return
+        self._send_snp_data(msg.hid, ln, dirty)
+
+    def _fwd_getm(self, msg, line, ln, st):
+        """M, O: to I with dirty data; E: to I with clean data."""
+        if st in ("M", "O", "E"):
+            ln.state = "I"
+            self._send_snp_data(msg.hid, ln, st != "E")
+        else:
+            self._err(f"Fwd-GetM to a client in {st} for line {line:#x} at cycle "
+                      f"{msg.cycle}: only E, M and O answer it")
+            if ln is not None:
+                ln.state = "I"
+            self._answer_unexpected("FGM", msg.hid)
+
+    def _inv(self, msg, line, ln, st):
+        """S, F, I: to I, INV_ACK. A GetM outstanding from S or F continues as from I."""
+        if st in ("M", "E", "O"):
+            self._err(f"Inv to an owner in {st} for line {line:#x} at cycle {msg.cycle}")
+        txn = self.busy.get(line)
+        if txn is not None and txn.opcode == D.REQ_GETM and st in ("S", "F"):
+            txn.lost_line = True
+        if ln is not None:
+            ln.state = "I"
+        self.drv.send_crsp(D.RSPC_INV_ACK, msg.hid)

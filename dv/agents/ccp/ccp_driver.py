@@ -12,6 +12,11 @@ cycles after a transfer) and random ready on SNP, hrsp and hdat (runs of ready l
 bounded, as ordering rule 3 allows the client only a bounded stall).
 cdat carries whole lines (two contiguous beats); snoop answers go before queued WR_DATA
 lines (ordering rule 2: answers never wait for requests) but never split a line.
+
+Directed timing (race tests): hold_ready(link, True) keeps ready low on snp, hrsp or hdat
+until hold_ready(link, False); hold_wr_data(True) keeps WR_DATA lines not yet started
+from starting (snoop answers still go). A test releases a hold after a bounded number of
+cycles: the client may stall the home's links only for a bounded time (ordering rule 3).
 """
 
 import random
@@ -55,6 +60,8 @@ class CcpDriver(uvm_component):
         self.ready_run_max = max(1, ready_run_max)
 
     def _reset_state(self):
+        self.ready_hold = set()     # links whose ready a test holds low
+        self.wr_hold = False        # WR_DATA lines held back by a test
         self.queue = {"req": deque(), "crsp": deque()}
         self.cdat_snp = deque()     # lines answering snoops (two beats each)
         self.cdat_wr = deque()      # WR_DATA lines, in request order
@@ -80,13 +87,36 @@ class CcpDriver(uvm_component):
         for link in codec.LINKS_IN:
             self._ready_run(link)
 
+    def _ready_value(self, link):
+        if link in self.ready_hold:
+            return 0
+        if self.ready_prob >= 1.0:
+            return 1
+        return 1 if self.rng.random() < self.ready_prob else 0
+
+    def hold_ready(self, link, on):
+        """Hold ready of snp, hrsp or hdat low (on) or let it follow its setting again."""
+        if link not in codec.LINKS_IN:
+            raise ValueError(f"{link} is not a link whose ready the client drives")
+        if on:
+            self.ready_hold.add(link)
+        else:
+            self.ready_hold.discard(link)
+        val = self._ready_value(link)
+        if val != self.ready[link]:
+            self.sig[f"{link}_ready"].value = val
+            self.ready[link] = val
+
+    def hold_wr_data(self, on):
+        """Keep WR_DATA lines not yet started from starting (on), or let them go."""
+        self.wr_hold = on
+        if not on and self.engine is not None and self.cdat_wr:
+            self.engine.activate(self)
+
     def _ready_run(self, link):
         if self.engine is None:
             return
-        if self.ready_prob >= 1.0:
-            val = 1
-        else:
-            val = 1 if self.rng.random() < self.ready_prob else 0
+        val = self._ready_value(link)
         if val != self.ready[link]:
             self.sig[f"{link}_ready"].value = val
             self.ready[link] = val
@@ -135,7 +165,7 @@ class CcpDriver(uvm_component):
         if not self.cdat_line:
             if self.cdat_snp:
                 self.cdat_line = self.cdat_snp.popleft()
-            elif self.cdat_wr:
+            elif self.cdat_wr and not self.wr_hold:
                 self.cdat_line = self.cdat_wr.popleft()
             else:
                 return None

@@ -18,6 +18,8 @@ class CcpClientTxn:
     be: int = 0                        # PutV: the byte enables sent
     issue_cycle: int = 0
     failed: bool = False               # DATA with err: the home failed the request
+    lost_line: bool = False            # GetM from S or F invalidated before its answer
+    comp_queued: bool = False          # COMP_ACK queued: the request is complete
     grant: int = -1                    # grant of DATA or GRANT, installed at completion
     data: bytes = b""                  # DATA's line (empty for GRANT)
     poison: bool = False

@@ -2,7 +2,8 @@
 
 A test file holds one test: a subclass that sets SEED (the fixed seed, which dv/run.py reads
 from the file and passes to the simulation) and overrides body(); optional hooks configure()
-(options before the environment is built) and bringup() (default: the MESI bring-up).
+(options before the environment is built: set cfg.proto there to run in MOESI or MESIF) and
+bringup() (default: EhnBringup.coherent(cfg.proto), MESI unless configure() changed it).
 """
 
 import os
@@ -34,7 +35,7 @@ class EhnBaseTest(uvm_test):
         self.logger.info(f"configuration {self.cfg.name}, seed {seed}")
 
     async def bringup(self):
-        await EhnBringup(self.env).mesi()
+        await EhnBringup(self.env).coherent(self.cfg.proto)
 
     async def body(self):
         raise NotImplementedError
