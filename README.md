@@ -83,8 +83,10 @@ Features not yet built:
   full set repeats its lookup until a client frees a way), the background scrubber, snoop-filter
   error injection.
 - Retry and credit grant with per-port reserved tracker entries: a full tracker stalls REQ.
-- Atomic unit, I/O coherence bridge (I/O ports accept nothing), safety manager (timeouts, fault
-  classes and logs, isolation): fault events only set HN_FLT_STATUS.
+- Atomic unit: an ATOMIC request returns the old line but no operation is computed or written;
+  clients must not issue ATOMIC.
+- I/O coherence bridge (I/O ports accept nothing), safety manager (timeouts, fault classes and
+  logs, error injection, isolation): fault events only set HN_FLT_STATUS.
 
 Weaknesses:
 - The memory slave must not interleave read data of different IDs.
