@@ -38,7 +38,7 @@ SIDE_W      sideband carried from lookup to result       24               21
 
 All are checked at elaboration (``$error`` in a generate block). Derived localparams:
 ``LINE_W = PA_W - 6``, ``SET_W = clog2(SF_SETS)``, ``TAG_W = LINE_W - SET_W``,
-``WAY_W = clog2(SF_WAYS)``, ``SF_BANKS = 8``, ``SF_WB_DEPTH = 4`` (write-buffer entries).
+``WAY_W = clog2(SF_WAYS)``, ``SF_BANKS = 8``, ``SF_WB_DEPTH = 8`` (write-buffer entries).
 The set index is ``line[SET_W-1:0]``, the tag ``line[LINE_W-1:SET_W]``; the bank is
 ``line[2:0]`` and the row within the bank ``line[SET_W-1:3]``.
 
@@ -129,7 +129,7 @@ Ordering and Stalls
 
 - Results come out in lookup order, exactly 3 cycles after acceptance; killed lookups
   leave a bubble. There is no back-pressure after L0.
-- ``lk_ready_o`` is low only during the reset sweep and while all ``SF_WB_DEPTH`` (4)
+- ``lk_ready_o`` is low only during the reset sweep and while all ``SF_WB_DEPTH`` (8)
   write-buffer entries are in use. It is a function of registers only and never depends on
   ``lk_valid_i``. In a cycle with ``lk_ready_o`` low no bank is read, so the buffer drains.
 - An update always completes: it is written directly when its bank is free, otherwise
@@ -139,7 +139,8 @@ Ordering and Stalls
   read in the same cycle is buffered, 1 in 8 on average). Back-to-back lookups of one set run
   at one per cycle: its buffered writes replace each other in one entry. Lookups of
   different sets in one bank run at one per cycle for a burst that the buffer absorbs (about
-  four writes); sustained, one bank does one read and one write per lookup with updates, so
+  eight writes; with four entries a run of six lookups in one bank among seven, which random
+  traffic produces, stalled the input once in 12,000 cycles); sustained, one bank does one read and one write per lookup with updates, so
   such a stream settles at about one lookup every two cycles (the one-port limit).
 
 Entry and row layout

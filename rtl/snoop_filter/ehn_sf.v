@@ -60,7 +60,7 @@ module ehn_sf (
   localparam ROW_W = SF_WAYS * ENT_CW + PLRU_CW;  // stored row
   localparam ENTS_W = SF_WAYS * ENT_W;  // decoded entries of a row
   localparam SF_BANKS = 8;
-  localparam SF_WB_DEPTH = 4;
+  localparam SF_WB_DEPTH = 8;
 
   // -------------------------------------------------------------------------
   // Ports
