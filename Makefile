@@ -19,7 +19,7 @@ FMT      := --flagfile=lint/verible_format.flags
 
 .PHONY: all lint elab test synth format venv clean $(addprefix lint-,$(CONFIGS)) \
         $(addprefix elab-,$(CONFIGS)) $(addprefix test-,$(CONFIGS)) lint-format lint-sw \
-        lint-tables
+        lint-tables test-unit
 
 all: lint elab test
 
@@ -64,7 +64,11 @@ $(addprefix elab-,$(CONFIGS)): elab-%:
 	  hierarchy -check -top $(TOP); proc; flatten; opt_clean; check -assert; \
 	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr"
 
-test: venv $(addprefix test-,$(SEL))
+test: venv $(addprefix test-,$(SEL)) test-unit
+
+# Unit testbenches of the tracker and the snoop filter (each builds both shipped sizes).
+test-unit: venv
+	$(PY) -m pytest -q -s -p no:cacheprovider dv/tests/unit
 
 $(addprefix test-,$(CONFIGS)): test-%: venv
 	$(PY) dv/run.py --config $*

@@ -208,6 +208,11 @@ lk_kill               1               cancels the lookup accepted in the previou
                                       cycle (it found a hazard): no result, no update
 ====================  ==============  ===============================================
 
+``spec_rd`` in the sideband is 1 on a request's first lookup when it reads memory (GetS,
+GetM, GetV, ATOMIC) and a speculative read is issued for it; 0 on a woken chain head's lookup;
+on the re-lookup after a full-set action, 1 when the first lookup's speculative read was
+issued or queued (the same read is routed or dropped by the re-lookup's action; no second read).
+
 Snoop filter to protocol engine: result (``ehn_sf`` out, ``ehn_pe`` in)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -250,7 +255,8 @@ act_trk               TRK_W           tracker entry
 act_src / act_txnid   SRC_W / 6       requester and its transaction ID
 act_data_src          2               DSRC_NONE, DSRC_MEM, DSRC_OWNER
 act_spec_rd           1               a speculative memory read was issued for this
-                                      lookup (its data arrives and is routed or dropped)
+                                      lookup (its data arrives and is routed or dropped);
+                                      0 in a full-set action, whose re-lookup decides
 act_mem_rd            1               a memory read is still needed (no speculative
                                       read was issued for this lookup)
 act_mem_wr            1               write the request's data to memory

@@ -120,8 +120,9 @@ Ordering and Stalls
 - ``in_ready_o`` = a free entry exists, no woken lookup is waiting, and ``lk_ready_i``. The
   lookup for a new request, ``lk_valid_o`` = ``in_valid_i`` & free entry & no woken lookup
   waiting, does not depend on ``lk_ready_i``. A woken lookup is held in a register and takes
-  the lookup slot before new requests (``in_ready_o`` is low while it waits); its
-  ``lk_spec_rd_o`` is 0.
+  the lookup slot before new requests (``in_ready_o`` is low while it waits). A woken chain
+  head's ``lk_spec_rd_o`` is 0 (it had no read); a full-set re-lookup's (below) is 1 when the
+  entry's speculative read was issued or queued, so the engine does not ask for a second read.
 - One request per line is active: the chain head. Later requests to the line wait in the chain
   in arrival order and are looked up only after their predecessor frees, so the snoop filter
   and protocol engine see the requests to one line in serialization order.
@@ -308,8 +309,11 @@ Not built yet
 
 - Retry with per-port reserved entries: a full tracker holds ``in_ready_o`` low; the ingress
   holds requests instead of answering RETRY and CREDIT.
-- Back-invalidation: ``act_sf_full`` (a miss in a full snoop-filter set) is not an input of the
-  tracker; such a miss is not handled yet.
+- Back-invalidation: a miss in a full snoop-filter set (``act_sf_full_i``) records nothing and
+  makes the entry look up again (a woken lookup, without a new speculative read: the
+  re-lookup's ``lk_spec_rd_o`` announces the read already issued, flag ``spec_live``, one flop
+  per entry, set in T2 and cleared by any other action), until a client's Put frees a way.
+  The way is not freed by the home: back-invalidation is not built.
 - Snoop issue and collection: forwards and Inv-Acks are not tracked by the tracker; an entry
   does not wait for snoop answers.
 - Timeouts (per-entry request, snoop and memory timeouts of the safety manager) and answering

@@ -10,8 +10,8 @@
 // (zero between results); the other fields are meaningful only with act_valid or up_valid.
 // Outcome order: an uncorrectable lookup (act_uncorr), then an illegal request (act_err), then
 // a miss that needs a way in a full set (act_sf_full); each of them sends nothing and leaves
-// the directory unchanged. act_spec_rd always follows rs_spec_rd so that the speculative read
-// data is dropped by direct transfer.
+// the directory unchanged. act_spec_rd follows rs_spec_rd (direct transfer then routes or
+// drops the speculative data), except for a full-set miss: its re-lookup announces the read.
 
 module ehn_pe (
   clk,
@@ -527,7 +527,7 @@ module ehn_pe (
       pe_act_src_q         <= rs_src_i;
       pe_act_txnid_q       <= rs_txnid_i;
       pe_act_data_src_q    <= pe_dsrc_s0;
-      pe_act_spec_rd_q     <= rs_spec_rd_i;
+      pe_act_spec_rd_q     <= rs_spec_rd_i & ~pe_full_s0;
       pe_act_mem_rd_q      <= pe_mem_rd_s0;
       pe_act_mem_wr_q      <= pe_mem_wr_s0;
       pe_act_wd_drop_q     <= pe_wd_drop_s0;

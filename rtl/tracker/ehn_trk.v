@@ -216,6 +216,7 @@ module ehn_trk (
   wire [              TRK_DEPTH-1:0] ent_valid;
   wire [              TRK_DEPTH-1:0] ent_free;
   wire [              TRK_DEPTH-1:0] ent_tail;
+  wire [              TRK_DEPTH-1:0] ent_spec_live;
   wire [              TRK_DEPTH-1:0] wake_req;
   wire [              TRK_DEPTH-1:0] rd_req;
   wire [              TRK_DEPTH-1:0] wr_req;
@@ -330,6 +331,7 @@ module ehn_trk (
     .ent_valid_o      (ent_valid),
     .ent_free_o       (ent_free),
     .ent_tail_o       (ent_tail),
+    .ent_spec_live_o  (ent_spec_live),
     .wake_req_o       (wake_req),
     .rd_req_o         (rd_req),
     .wr_req_o         (wr_req),
@@ -479,6 +481,7 @@ module ehn_trk (
     .wd_rel_port_o    (wd_rel_port_o),
     .wd_rel_slot_o    (wd_rel_slot_o),
     .ent_line_i       (ent_line),
+    .ent_spec_live_i  (ent_spec_live),
     .ent_src_i        (ent_src),
     .ent_class_i      (ent_class),
     .ent_opcode_i     (ent_opcode),

@@ -56,6 +56,7 @@ module ehn_trk_entry (
   ent_valid_o,
   ent_free_o,
   ent_tail_o,
+  ent_spec_live_o,
   wake_req_o,
   rd_req_o,
   wr_req_o,
@@ -129,6 +130,7 @@ module ehn_trk_entry (
   output wire [TRK_DEPTH-1:0] ent_valid_o;
   output wire [TRK_DEPTH-1:0] ent_free_o;  // complete: frees this cycle
   output wire [TRK_DEPTH-1:0] ent_tail_o;
+  output wire [TRK_DEPTH-1:0] ent_spec_live_o;  // speculative read not yet decided
   output wire [TRK_DEPTH-1:0] wake_req_o;  // woken, re-lookup needed
   output wire [TRK_DEPTH-1:0] rd_req_o;  // memory read needed
   output wire [TRK_DEPTH-1:0] wr_req_o;  // memory write needed
@@ -306,6 +308,7 @@ module ehn_trk_entry (
   reg  [TRK_DEPTH-1:0] rsp_pend_q;  // response to send
   reg  [TRK_DEPTH-1:0] rsp_wait_wr_q;  // ... held until the write is done
   reg  [TRK_DEPTH-1:0] rsp_sel_q;  // response selected, not yet in the rsp_* register
+  reg  [TRK_DEPTH-1:0] spec_live_q;  // speculative read issued or queued, no action used it
 
   reg  [TRK_DEPTH-1:0] valid_d;
   reg  [TRK_DEPTH-1:0] tail_d;
@@ -320,6 +323,7 @@ module ehn_trk_entry (
   reg  [TRK_DEPTH-1:0] rsp_pend_d;
   reg  [TRK_DEPTH-1:0] rsp_wait_wr_d;
   reg  [TRK_DEPTH-1:0] rsp_sel_d;
+  reg  [TRK_DEPTH-1:0] spec_live_d;
 
   wire [TRK_DEPTH-1:0] ent_complete;
   wire [TRK_DEPTH-1:0] wake_set;
@@ -352,6 +356,14 @@ module ehn_trk_entry (
   always @* begin
     rd_need_d = ((rd_need_q & ~rd_gnt_i) | t2_rd_need_vec | act_rd_vec) & ~alloc_vec_i;
     rd_out_d  = ((rd_out_q & ~rd_done_vec) | rd_gnt_i | t2_rd_out_vec) & ~alloc_vec_i;
+  end
+
+  // Speculative read of a chain head: set in T2; an action decides its data (route or drop)
+  // and clears it, except a full-set action, after which the entry looks up again and the
+  // re-lookup announces the same read (lk_spec_rd) instead of asking for a second one.
+  always @* begin
+    spec_live_d = ((spec_live_q & ~(act_vec & ~act_relook_vec)) | t2_rd_out_vec | t2_rd_need_vec)
+                  & ~alloc_vec_i;
   end
 
   // Writes: needed until selected, then outstanding until write done.
@@ -388,6 +400,7 @@ module ehn_trk_entry (
       rsp_pend_q    <= {TRK_DEPTH{1'b0}};
       rsp_wait_wr_q <= {TRK_DEPTH{1'b0}};
       rsp_sel_q     <= {TRK_DEPTH{1'b0}};
+      spec_live_q   <= {TRK_DEPTH{1'b0}};
     end else begin
       valid_q       <= valid_d;
       tail_q        <= tail_d;
@@ -402,16 +415,18 @@ module ehn_trk_entry (
       rsp_pend_q    <= rsp_pend_d;
       rsp_wait_wr_q <= rsp_wait_wr_d;
       rsp_sel_q     <= rsp_sel_d;
+      spec_live_q   <= spec_live_d;
     end
   end
 
-  assign ent_valid_o = valid_q;
-  assign ent_free_o  = ent_complete;
-  assign ent_tail_o  = tail_q;
-  assign wake_req_o  = wake_q;
-  assign rd_req_o    = rd_need_q;
-  assign wr_req_o    = wr_need_q;
-  assign rsp_req_o   = rsp_pend_q & ~rsp_wait_wr_q;
+  assign ent_valid_o     = valid_q;
+  assign ent_free_o      = ent_complete;
+  assign ent_tail_o      = tail_q;
+  assign ent_spec_live_o = spec_live_q;
+  assign wake_req_o      = wake_q;
+  assign rd_req_o        = rd_need_q;
+  assign wr_req_o        = wr_need_q;
+  assign rsp_req_o       = rsp_pend_q & ~rsp_wait_wr_q;
 
   // -------------------------------------------------------------------------
   // Entry fields (datapath: written with an enable, no reset)

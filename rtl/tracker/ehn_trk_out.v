@@ -76,6 +76,7 @@ module ehn_trk_out (
   wd_rel_port_o,
   wd_rel_slot_o,
   ent_line_i,
+  ent_spec_live_i,
   ent_src_i,
   ent_class_i,
   ent_opcode_i,
@@ -166,6 +167,7 @@ module ehn_trk_out (
   output wire [CCP_WD_SLOT_W-1:0] wd_rel_slot_o;
   // Entry fields, entry i at [i*W +: W]
   input wire [TRK_DEPTH*LINE_W-1:0] ent_line_i;
+  input wire [TRK_DEPTH-1:0] ent_spec_live_i;  // a re-lookup's read is already issued
   input wire [TRK_DEPTH*SRC_W-1:0] ent_src_i;
   input wire [TRK_DEPTH*CLASS_W-1:0] ent_class_i;
   input wire [TRK_DEPTH*CCP_REQ_OPC_W-1:0] ent_opcode_i;
@@ -186,6 +188,7 @@ module ehn_trk_out (
   reg  [      CLASS_W-1:0] wk_class_q;
   reg  [CCP_REQ_OPC_W-1:0] wk_opcode_q;
   reg  [    CCP_TXN_W-1:0] wk_txnid_q;
+  reg                      wk_spec_q;
   wire                     wk_fire;
   wire [        SRC_W-1:0] wk_src_sel;
 
@@ -222,6 +225,7 @@ module ehn_trk_out (
       wk_class_q  <= ent_class_i[wake_sel_idx_i*CLASS_W+:CLASS_W];
       wk_opcode_q <= ent_opcode_i[wake_sel_idx_i*CCP_REQ_OPC_W+:CCP_REQ_OPC_W];
       wk_txnid_q  <= ent_txnid_i[wake_sel_idx_i*CCP_TXN_W+:CCP_TXN_W];
+      wk_spec_q   <= ent_spec_live_i[wake_sel_idx_i];
     end
   end
 
@@ -233,7 +237,8 @@ module ehn_trk_out (
   assign lk_class_o   = wk_valid_q ? wk_class_q : in_class_i;
   assign lk_opcode_o  = wk_valid_q ? wk_opcode_q : in_opcode_i;
   assign lk_txnid_o   = wk_valid_q ? wk_txnid_q : in_txnid_i;
-  assign lk_spec_rd_o = ~wk_valid_q & in_rd_i;
+  // A woken chain head has had no read; a full-set re-lookup announces its speculative read.
+  assign lk_spec_rd_o = wk_valid_q ? wk_spec_q : in_rd_i;
 
   // -------------------------------------------------------------------------
   // Memory read request
