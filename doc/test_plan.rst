@@ -350,3 +350,159 @@ mapping makes every access SC and does not test the ordering of unfenced RC acce
 ``CocotbSim`` and ``CcpLitmusPort`` have not run against the design (``CcpLitmusPort`` only
 against a stand-in cache); the store-buffer model shows S in 3 of 400 repetitions at the
 test's seed.
+
+Tracker unit testbench
+----------------------
+
+The transaction tracker has a unit testbench of its own (``dv/tests/unit/tracker/``), written
+from ``doc/units/tracker.rst``, ``doc/architecture.rst`` and ``doc/coherent_port.rst`` (ordering
+rules) and the port declarations of ``ehn_trk``, never from the tracker's logic. Run::
+
+   build/venv/bin/python -m pytest -q dv/tests/unit/tracker
+
+``test_tracker_unit.py`` builds ``ehn_trk`` with Verilator through ``cocotb_tools.runner`` for
+two parameter sets, TRK_DEPTH 16 / N_CCP 2 / N_MEM 1 and TRK_DEPTH 128 / N_CCP 8 / N_MEM 2
+(PA_W 40), in ``build/sim/unit_tracker_16/`` and ``build/sim/unit_tracker_128/``, from
+``rtl/tracker/tracker.f`` and ``rtl/common/common.f`` with ``--assert``, random initial state
+and the checkers of ``dv/assertions/common/common_chk.f``; ``ehn_trk_unit_bind.sv`` binds
+``ehn_hs_chk`` to the tracker's in, lk, mr, mw and rsp channels. Each ``tb_<name>.py`` runs in
+its own simulation with its fixed seed (``SEED``); a missing results file, zero test cases or
+a non-zero simulator exit (a failed assertion) fails the test.
+
+The test plays the rest of the block: ingress (a held request register), snoop filter
+(``lk_ready_i`` with backpressure; an action SF_LAT + 1 cycles after each lookup that was not
+killed, SF_LAT 1 to 4), protocol engine (``trk_pe.py``: a MOESI directory per line and the rule
+rows of ``doc/protocol.rst`` give each action's fields), memory interface (``mr_ready_i``,
+``mw_ready_i`` with random and burst backpressure, ``mw_done`` 1 to 20 cycles after a write),
+direct transfer (``rd_done`` 3 to 40 cycles after a read, on the line's memory port), clients
+(COMP_ACK after DATA or GRANT) and the response output (``rsp_ready_i`` per addressed port).
+``trk_model.py`` checks every cycle: allocation of the lowest free entry, never of a valid
+one; ``in_ready_o`` and ``lk_valid_o`` as specified (free entry, woken lookup waiting,
+``lk_ready_i``); ``lk_kill_o`` exactly in T2 of a request whose line has an earlier entry still
+valid and not freeing; chains in arrival order; re-lookups only after the predecessor frees,
+with ``lk_spec_rd_o`` = 0; reads only for chain heads and exactly those due (speculative read
+of a head, ``act_mem_rd_i``); writes and their fields; responses and their fields, PUT_ACK and
+COMP only after ``mw_done``; ``wd_rel`` in the cycle after ``act_wd_drop_i``; valid held and
+payload stable on lk, mr, mw and rsp while stalled; ``idle_o``; free only when complete.
+
+=======================  ====================================================================
+Test                     What it shows
+=======================  ====================================================================
+``read_idle``            GetS into an idle tracker: lookup in T1 in entry 0, no kill, read on
+                         mr_* at T1+2, free the cycle after COMP_ACK, entry reusable after
+``parallel``             12 different lines in consecutive cycles: no kill, reads at T1+2 in
+                         consecutive cycles, all valid at once, frees out of order
+``chain``                the page's worked example: kills in T2, B behind A and C behind B,
+                         re-lookups at f+3 with spec 0, B's read after A frees
+``writeback``            PutM (mw at a+3, PUT_ACK at d+3), stale PutM (wd_rel at a+1,
+                         PUT_ACK at a+3), PutS, GRANT at a+3 then COMP_ACK, PutV COMP at d+3
+``full``                 every entry valid: in_ready_o low for 60 cycles, the waiting request
+                         takes the freed entry the cycle after it frees, none lost
+``same_cycle``           COMP_ACK in the action's cycle; COMP_ACK and read done together; two
+                         heads freeing together: re-lookups at f+3 (older) and f+4
+``error``                act_err: free at a+1, or after the speculative read; no response
+``sf_full``              act_sf_full: the entry looks up again and is answered; a same-line
+                         request stays parked, another line proceeds
+``sf_full_rd_need``      act_sf_full while the speculative read still waits in the read
+                         selector: the second action's act_mem_rd read must be issued
+``sf_full_rd_out``       act_sf_full while the speculative read is outstanding
+``random_many``          4,000 requests, 8 lines per entry, backpressure everywhere
+``random_few``           4,000 requests to 4 lines: long chains, kills, wakes, full tracker
+``random_fast``          4,000 requests, no backpressure, slow clients (tracker full)
+``random_sf_full``       as random_many with act_sf_full on 5% of allocating misses
+``reset_traffic``        three resets under traffic, then 1,500 requests from a clean state
+=======================  ====================================================================
+
+Not covered by the unit testbench: I/O-port sources (``in_src_i`` bit 4; the response port of
+an I/O request is not specified), the age order of selections other than the wake selector
+(only checked in ``same_cycle``), and the exact cycle of re-lookups and responses under load
+(the random tests check only that each follows its cause).
+
+Snoop-filter unit tests
+-----------------------
+
+``dv/tests/unit/snoop_filter/`` tests ``ehn_sf`` by itself, written from
+``doc/architecture.rst`` (lookup, result, update), ``doc/protocol.rst`` (directory states) and
+``doc/units/snoop_filter.rst``. Run::
+
+   build/venv/bin/python -m pytest -q dv/tests/unit/snoop_filter
+
+``test_sf_unit.py`` builds ``ehn_sf`` with Verilator through ``cocotb_tools.runner`` for two
+parameter sets: 1 (N_CCP 2, SF_SETS 64, SF_WAYS 4, PA_W 40, SIDE_W 21) and 2 (N_CCP 8,
+SF_SETS 2048, SF_WAYS 16, PA_W 40, SIDE_W 24). Each set is built once in
+``build/sim/unit_sf_<n>/`` from ``snoop_filter.f``, ``common.f``, ``common_sim.f`` and
+``dv/assertions/common/common_chk.f``, with ``--assert``, ``--x-assign unique``,
+``--x-initial unique`` and ``--public-flat-rw``. Every ``tb_sf_*.py`` runs against each build
+with ``+verilator+rand+reset+2`` and its fixed seed (``SEED``). A missing results file, no
+test or a failure fails it.
+
+The bench (``sf_bench.py``) acts as the tracker and the protocol engine. It drives lookups and
+``lk_kill_i`` one cycle after some of them. It kills every lookup of a line that a live lookup
+of the previous 4 cycles holds. It sends an update exactly one cycle after each result: it
+allocates the offered way, changes or empties a hit way, or sends nothing. Every result is
+checked against the model (``sf_model.py``): a sequential directory with updates in result
+order, a tree PLRU and SECDED, all written from the page. Checks on each result:
+
+- It comes exactly SF_LAT = 3 cycles after acceptance, with the sideband unchanged. A result
+  that is missing or extra is an error.
+- Hit, way, state, owner and sharers are exact. On a miss the state, owner and sharers are
+  DIR_I/0/0.
+- When ``rs_alloc_ok_o`` is high, ``rs_way_o`` is empty in the model and is no way a
+  same-set lookup 1 or 2 cycles earlier was offered. No lower way is empty in the view
+  without those lookups' updates.
+- When ``rs_alloc_ok_o`` is low, that view has no empty way, and the way is the tree-PLRU
+  victim with or without those updates.
+- The fault outputs are as expected.
+
+Every test has a cycle watchdog.
+
+====================  ================================================================
+Test                  What it checks
+====================  ================================================================
+sf_latency            results exactly 3 cycles after acceptance at spacings 0 to 5,
+                      in order, with the sideband; 10% kills
+sf_reset_sweep        ``lk_ready_o`` low for SF_SETS/8 - 1 or SF_SETS/8 cycles after the
+                      first edge out of reset (the page does not say whether the release
+                      cycle counts), with a lookup held on ``lk_valid_i`` and not taken
+                      early; ``lk_ready_o`` probed against ``lk_valid_i`` in every sweep
+                      cycle; after reset (at start, under traffic with a filled directory,
+                      and right after a sweep) every set's tag-0 line and every line held
+                      before the reset misses and is offered way 0
+sf_ready_indep        ``lk_ready_o`` unchanged when ``lk_valid_i`` is toggled inside the
+                      cycle, in a third of 8,000 cycles, with the write buffer filling
+sf_rate               METRIC ``sf_lookup_rate`` (target >= 1.0) over 12,000 cycles:
+                      valid every cycle; each line differs from the previous 8; sets
+                      uniformly random; half re-look up held lines (changed or
+                      emptied), half look up new lines (allocated)
+sf_random_mix         40,000 cycles of mixed streams: a few sets with heavy reuse, one
+                      bank, distinct lines, idle gaps, 10% kills, ignored updates,
+                      ``lk_ready_o`` probes
+sf_same_set           lookups of one set every d = 1 to 7 cycles with updates (every
+                      row of the bypass table), then 2 and 3 sets interleaved
+sf_bank_conflict      bursts and sustained traffic to one bank, and two banks in turn:
+                      write buffer full, ``lk_ready_o`` low, buffered rows seen by later
+                      lookups; the sustained one-bank rate is logged (no target)
+sf_kill               all, half or alternate lookups killed: no result; random
+                      ``up_valid_i`` in every cycle after no result, which must be
+                      ignored; the directory still matches at the end
+sf_plru               directed victims (no update in flight), lookups without updates
+                      that must not move the tree, DIR_I updates, then victims at full
+                      rate
+sf_ecc_single         one stored bit flipped through the hierarchy (per bank, a way and
+                      the PLRU field): ``flt_corr_o`` and a correct result; the error
+                      stays until the next update writes the corrected row back
+sf_ecc_double         two bits of a way: miss, ``rs_uncorr_o`` and ``flt_uncorr_o``; the
+                      way stays uncorrectable when another way is written. Two PLRU check
+                      bits: ``flt_uncorr_o`` without ``rs_uncorr_o``; the next update
+                      writes the field back clean
+====================  ================================================================
+
+The ECC tests reach the bank RAMs through the simulator, because the unit has no
+error-injection port yet. The page does not name the RAM instances, so ``sf_ram.py`` finds
+each bank's arrays by their contents: the model's encoding of a filled set must appear in
+exactly one array word, or in consecutive macro slices. This also checks the page's row layout
+and SECDED code. Not tested:
+
+- that writing a poisoned way clears its poison: a legal engine cannot write that way;
+- errors in a row held in the write buffer;
+- ``lk_kill_i`` in a cycle that follows no acceptance (the page does not define it).
