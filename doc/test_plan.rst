@@ -506,3 +506,146 @@ and SECDED code. Not tested:
 - that writing a poisoned way clears its poison: a legal engine cannot write that way;
 - errors in a row held in the write buffer;
 - ``lk_kill_i`` in a cycle that follows no acceptance (the page does not define it).
+
+Deliberate test bugs
+--------------------
+
+The rows below are deliberate test bugs (mutants): each is a one-line change applied to a copy
+of the repository (``rsync -a --exclude build --exclude .git`` of the tree into a scratch
+folder, then the line edited), never committed as RTL and never a switch in the product. Each
+copy ran ``build/venv/bin/python dv/run.py --config edge-pair --test <test>`` for the most
+relevant test (the test named first in its row's result), then the whole edge-pair suite
+(``build/venv/bin/python dv/run.py --config edge-pair``), from inside the copy, with every
+test's fixed seed; an unchanged copy passed all ten edge-pair tests with the suite command.
+A build error or a wall-clock time-out would not count as a kill (none occurred); the
+testbench's cycle watchdog does. soc-cluster was not run with these bugs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 3 12 16 22 22 7 30
+
+   * - #
+     - Unit
+     - File and line
+     - Old text
+     - New text
+     - Kind
+     - Result (edge-pair)
+   * - 1
+     - memory interface, W channel (beats 0 and 1 exchanged)
+     - ``rtl/memif/ehn_memif_wch.v:220``
+     - ``wch_w_beat_q ? wch_data[EHN_LINE_W-1:EHN_BEAT_W] : wch_data[EHN_BEAT_W-1:0];``
+       (right-hand side of ``mem_wdata_o``)
+     - ``wch_w_beat_q ? wch_data[EHN_BEAT_W-1:0] : wch_data[EHN_LINE_W-1:EHN_BEAT_W];``
+     - datapath
+     - Caught by write_back: scoreboard "memory port 0 AWID 0 (PutM port 0 txnid 1 row PM1):
+       written data differs". Also random_mix, rc_getv_putv, read_after_write_back,
+       reset_traffic.
+   * - 2
+     - memory interface, read return (forwarded line: beats 0 and 1 exchanged)
+     - ``rtl/memif/ehn_memif_rret.v:194``
+     - ``rr_ent_beat = rr_f_go ? rr_f_mid_q : rr_r_mid_q;``
+     - ``rr_ent_beat = rr_f_go ? !rr_f_mid_q : rr_r_mid_q;``
+     - datapath
+     - Caught by read_after_write_back: scoreboard "row GS1: data delivered differs from the
+       memory image". Also random_mix, reset_traffic.
+   * - 3
+     - tracker entries (COMP_ACK of port 0 ignored)
+     - ``rtl/tracker/ehn_trk_entry.v:229``
+     - ``for (ccp_i = 0; ccp_i < N_CCP; ccp_i = ccp_i + 1) begin``
+     - ``for (ccp_i = 1; ccp_i < N_CCP; ccp_i = ccp_i + 1) begin``
+     - control
+     - read_miss passed. Caught by write_back: watchdog (no transaction completed for 22,161
+       cycles; the PutM waits behind the GetM entry that never frees). Also
+       mem_read_error, random_mix, read_after_write_back, reset_traffic (watchdog).
+   * - 4
+     - protocol engine, directory update (owner off by one)
+     - ``rtl/protocol/ehn_pe.v:354``
+     - ``PE_OWN_REQ:  pe_nowner_s0 = pe_req_port_s0;``
+     - ``PE_OWN_REQ:  pe_nowner_s0 = pe_req_port_s0 + 1'b1;``
+     - control
+     - Caught by write_back: scoreboard "memory write never seen (PutM port 0 txnid 1 row
+       PM1)" (the PutM was taken as stale). Also read_after_write_back, random_mix,
+       reset_traffic (watchdog: a later request of the line is never answered).
+   * - 5
+     - protocol engine, action (GRANT_E given as GRANT_S)
+     - ``rtl/protocol/ehn_pe.v:434``
+     - ``pe_grant_s0  = pe_a_grant_s0;``
+     - ``pe_grant_s0  = (pe_a_grant_s0 == GRANT_E) ? GRANT_S : pe_a_grant_s0;``
+     - control
+     - Caught by read_miss: scoreboard "row GS1: grant: expected E, observed S". Also
+       ar_latency_idle, mem_read_error, random_mix, read_after_write_back, reset_traffic.
+   * - 6
+     - memory interface, write-back buffer (a read does not see a buffered write before its
+       B)
+     - ``rtl/memif/ehn_memif_wbb.v:230``
+     - ``wbb_valid_q[ent] && wbb_newest_q[ent] && (line_q == rd_line_i);``
+     - ``wbb_valid_q[ent] && wbb_newest_q[ent] && wbb_bdone_q[ent] && (line_q == rd_line_i);``
+     - control
+     - read_after_write_back passed: the memory agent stores a write at its last W beat,
+       long before its B, so a read that misses the buffer still gets the written data
+       unless it overtakes the W beats (reasoned, not traced). Caught by random_mix:
+       scoreboard "row GM1: data delivered differs from the memory image"; also
+       reset_traffic (row GV1).
+   * - 7
+     - direct transfer (DAT control parity without the beat index)
+     - ``rtl/dtx/ehn_dtx.v:282``
+     - ``s1_beat_q,``
+     - ``1'b0,``
+     - datapath
+     - Caught by read_miss: assertion ``ccp_ctrl_parity`` of ``ehn_ccp_link_chk`` on
+       ``g_ccp[0].u_hdat`` ("control parity error"). Every test with DATA fails (8 of 10).
+   * - 8
+     - tracker allocation (same-line request not parked)
+     - ``rtl/tracker/ehn_trk_alloc.v:189``
+     - ``hz_vec        = cam_match_q & ent_valid_i & ~ent_free_i;``
+     - ``hz_vec        = cam_match_q & ent_valid_i & ent_free_i;``
+     - control
+     - Survived: random_mix passed, and so did the other nine tests. A measurement copy
+       (a ``$display`` on the T2 match) found that no request of the edge-pair suite meets
+       a valid entry of its own line in T2 after reset (agent rules: one request per line
+       per port, ports on disjoint lines). Needs a test with two requests to one line in
+       the tracker at once.
+   * - 9
+     - snoop filter, tag compare (tag bit 0 ignored)
+     - ``rtl/snoop_filter/ehn_sf_match.v:70``
+     - ``(ent_tag == tag_i);``
+     - ``(ent_tag[TAG_W-1:1] == tag_i[TAG_W-1:1]);``
+     - datapath
+     - Survived: random_mix passed, and so did the other nine tests. The random tests
+       place at most one line in any set, and the same measurement copy found no lookup
+       after reset that meets another line's entry in its set. Needs a test with two or
+       more lines (up to SF_WAYS) in one set.
+   * - 10
+     - register block (write to a read-only register not refused)
+     - ``rtl/regs/ehn_regs_core.v:203``
+     - ``rq_err = !a_known || (rq_write && a_ro);``
+     - ``rq_err = !a_known;``
+     - control
+     - Caught by reg_access: the APB host's "PSLVERR expected not detected!" on the write to
+       HN_ID. The other nine tests pass.
+   * - 11
+     - ingress write-data slots (beat 1 byte enables taken from beat 0)
+     - ``rtl/ingress/ehn_ing_wdata.v:283``
+     - ``= {hi_be_q, lo_be_q};``
+     - ``= {lo_be_q, lo_be_q};``
+     - datapath
+     - Caught by rc_getv_putv: scoreboard "(PutV port 1 txnid 1 row PV1): write strobes miss
+       bytes the row writes". Also random_mix, reset_traffic. PutM (all bytes enabled) is
+       not affected.
+   * - 12
+     - ingress RSP output (parity over the queue input, not its head)
+     - ``rtl/ingress/ehn_ccp_rsp_out.v:105``
+     - ``.data_i(q_out),``
+     - ``.data_i(rspo_in_data),``
+     - datapath
+     - read_miss passed (its answer is on DAT; no RSP message). Caught by random_mix:
+       assertion ``ccp_ctrl_parity`` on ``g_ccp[1].u_hrsp`` ("control parity error");
+       also reset_traffic.
+
+Survivors: rows 8 and 9. Both are caught below the top level (the tracker and snoop-filter
+unit tests in ``dv/tests/unit``: ``tb_chain`` reports "no lk_kill_o in T2" for row 8,
+``tb_sf_plru`` reports "rs_hit_o 1, model miss" for row 9; both pass on the unchanged
+copy), but no top-level test reaches them. Directed tests that missed the bug they aim at:
+read_miss (rows 3 and 12: it does not check that the entry frees after COMP_ACK, and no RSP
+message is sent in it) and read_after_write_back (row 6: see its row).
