@@ -1,0 +1,218 @@
+Synthesis and timing before placement
+=====================================
+
+``make synth`` synthesizes the main configuration (soc-cluster) in ASAP7 with the stock
+OpenROAD flow and times the netlist at the slow and fast corners before placement. It is not
+part of the per-landing CI. The requirements it checks: ASAP7, a 500 MHz core clock (``clk``)
+and a 100 MHz APB clock (``apb_pclk``); a failing path is fixed in the RTL, never by relaxing a
+clock; every timing exception has a reason.
+
+What is run
+-----------
+
+``bash syn/run_synth.sh CONFIG`` (``make synth`` passes ``soc-cluster``); everything goes to
+``build/syn/CONFIG/``:
+
+1. ``make -f $FLOW_HOME/Makefile DESIGN_CONFIG=syn/config.mk WORK_HOME=build/syn/CONFIG
+   FLOW_VARIANT=base clean_synth synth``: the stock flow's Yosys synthesis with the slang front
+   end (``1_1_yosys_canonicalize``, ``1_2_yosys``) and its OpenROAD database step
+   (``1_synth``). Always from scratch, so the figures belong to the tree as it is.
+2. ``syn/sta.tcl`` at WC and at BC, each in its own OpenROAD run through the flow's ``run``
+   target (which exports the flow's settings): the corner's liberty files, the LEFs, the
+   netlist ``1_2_yosys.v`` and ``syn/constraints.sdc`` with the pre-placement exception below.
+3. ``syn/report.py``: the METRIC lines, cell count, area, worst paths and the per-unit table.
+
+Settings (``syn/config.mk``): ``DESIGN_NAME`` ``ehn_top``; ``VERILOG_FILES`` are the files of
+``rtl/ehn_top.f`` read recursively, and ``VERILOG_INCLUDE_DIRS`` ``rtl/include`` plus every
+``+incdir+`` of those lists; ``rtl/common/common_sim.f`` is never read, so the SRAM macros are
+black boxes from their liberty and LEF files; ``VERILOG_TOP_PARAMS`` are the ``-G`` lines of
+``rtl/top/configs/CONFIG.f``; ``SYNTH_HDL_FRONTEND = slang``, ``SYNTH_ARGS = -noabc``
+(Yosys' generic ABC pass is skipped; the flow still maps with ABC against the liberty files,
+with the core period as its delay target), an empty ``ADDER_MAP_FILE``, ``VERILOG_DEFINES =
+-D EHN_ASAP7`` (the technology wrappers select ASAP7 cells); ``CORNER = WC``, ``CORNERS = WC
+BC`` with the macro liberty files added to both corners; ``ADDITIONAL_LEFS`` and
+``ADDITIONAL_LIBS`` list every macro that the RAM tile wrappers in ``rtl/common/tech/asap7/``
+can instantiate (found in those files); ``MACRO_PLACE_HALO = 2 2``; ``NUM_CORES`` from
+``nproc``; ``SYNTH_MEMORY_MAX_BITS = 4096``.
+
+The flow refuses an inferred memory of more than 4,096 bits. ``ehn_ram_1p`` and ``ehn_ram_2p``
+map larger arrays onto macros, so a refusal names an array written outside the RAM wrappers:
+that is a design error to fix in the RTL, and the limit is not raised.
+
+One unit can be synthesized as the top from the same settings and SDC, for example::
+
+   EHN_TOP=ehn_ingress EHN_PARAMS_F=params.f bash syn/run_synth.sh ingress
+
+where ``params.f`` holds the unit's ``-G`` lines (``EHN_FLIST`` selects another file list).
+
+Constraints
+-----------
+
+``syn/constraints.sdc`` is the one SDC, for every stage and every top. Times are in ps and
+loads in fF, the units of the ASAP7 standard-cell libraries.
+
+Clocks
+   ``clk`` 2,000 ps on port ``clk``; ``apb_pclk`` 10,000 ps on port ``apb_pclk`` (when the top
+   has it). Ideal clocks: no clock tree exists before clock-tree synthesis, and no uncertainty
+   is added.
+
+Exception: asynchronous clock groups
+   ``set_clock_groups -asynchronous`` between ``clk`` and ``apb_pclk``: no path between them
+   is timed. Reason: every crossing goes through ``ehn_cdc_hs`` in the register block (APB
+   request to the core register file, response back). Its request and acknowledge bits cross
+   through two-flop synchronizers (``ehn_sync``), whose first flop is the only flop on those
+   bits that samples the other clock. The payload register of the source side is held from
+   before its request toggles until the acknowledge has returned, so it is stable for at least
+   one destination cycle before the destination uses it. ``ehn_cdc_hs`` asks for a bound of one
+   destination period on the payload paths; the clock groups cut those paths too, so
+   ``syn/sta.tcl`` removes the groups after the main results and reports every crossing path
+   against that bound (``cdc payload`` lines below).
+
+Input and output delays
+   Every port except the two clocks has an input or output delay on its own clock: ``apb_*``
+   ports on ``apb_pclk``, every other port on ``clk``. The maximum delay is 30 percent of the
+   period (600 ps on ``clk``, 3,000 ps on ``apb_pclk``): each port is taken as one end of a
+   link to a neighbouring block on the same clock that registers its own end, and the
+   neighbour's side (clock-to-output and wire for an input, wire and setup for an output) is
+   given 30 percent, leaving 70 percent to the home node's logic between the port and its
+   first or last register. The minimum delay is 0, so that hold at the inputs and outputs is
+   checked as if the neighbour had no hold margin of its own. Inputs are driven by
+   ``BUFx2_ASAP7_75t_R``; each output drives 3.898 fF (four X2 buffer inputs, the flow's own
+   synthesis load for ASAP7).
+
+Resets
+   ``rst_n`` and ``apb_presetn`` assert asynchronously and are released through
+   ``ehn_rst_sync`` in each domain; every other flop's asynchronous clear or set is on a
+   synchronized reset. Their recovery and removal checks belong to the layout flow, after
+   placement, when the reset nets have been buffered and have wires; ``make synth`` does not
+   run placement, so they are not checked here.
+
+Exception before placement only: asynchronous set and clear pins
+   ``set_false_path -to [all_registers -async_pins]``, applied only when ``syn/sta.tcl`` sets
+   ``ehn_pre_place`` before reading the SDC; the flow's own stages never see it. Reason:
+   before placement each reset net is one unbuffered net driving every flop of its domain
+   (thousands of pins), so its recovery and removal figures are those of an unbuffered net,
+   not of the design. Paths to data pins are still timed, including any that passes through a
+   reset net.
+
+There is no other exception: no multicycle path, no false path between flops, no relaxed clock.
+
+How to read the output
+----------------------
+
+``syn/report.py`` prints, in this order:
+
+METRIC lines, each with the requirement it checks:
+
+=====================  ==========  ===========================================================
+METRIC                 Target      What
+=====================  ==========  ===========================================================
+``synth_wns_wc``       >= 0 ps     worst setup slack at WC (SS, 0.63 V, 100 C), all clocks
+``synth_tns_wc``       >= 0 ps     total negative setup slack at WC
+``synth_wns_bc``       >= 0 ps     worst setup slack at BC (FF, 0.77 V, 25 C)
+``synth_tns_bc``       >= 0 ps     total negative setup slack at BC
+``synth_hold_wns_bc``  >= 0 ps     worst hold slack at BC
+``apb_wns_wc``         >= 0 ps     worst setup slack at WC of paths captured by ``apb_pclk``
+=====================  ==========  ===========================================================
+
+Then plain lines without a target: the cell count (macros included) and the Yosys area; hold at
+WC and TNS of hold at BC; the ten worst setup paths at WC and the ten worst hold paths at BC,
+one per endpoint, each with slack, the number of combinational cells on it (``levels``), start
+point, end point and the top-level instances they sit in (buffers count as levels); setup at WC
+by unit (registers grouped by the top-level instance their flattened name starts with,
+``(ports)`` for the output ports): register count, failing endpoints, worst slack and its path;
+and the ``cdc payload`` lines: for each direction the worst margin of a crossing path to one
+destination period, marked ``met`` or ``UNMET``; last, ``check_setup`` at each corner
+(unclocked flops, unconstrained endpoints, ports without delays, combinational loops), clean
+or with the number of findings (listed in ``sta_WC.rpt.check`` and ``sta_BC.rpt.check``).
+
+The exit status is 0 when every target and the crossing bound are met and ``check_setup`` is
+clean, 1 when one of them is not, and 2 when a step fails or a report, a section or a value is
+missing or a line cannot be parsed. The full path reports (with fanout, load and slew) are in
+``build/syn/CONFIG/sta_WC.rpt.txt`` and ``sta_BC.rpt.txt``, the flow's logs in
+``build/syn/CONFIG/logs/``.
+
+Latest figures
+--------------
+
+Run of 2026-12-18, soc-cluster, on the tree read at 23:08 UTC: commit ``c7d1877`` with
+uncommitted changes. Synthesis took 2,280 s on one core (Yosys ``abc`` 1,221 s, ``share``
+798 s); timing about one minute per corner.
+
+=====================  ==========  ==========  ======
+METRIC                 Value (ps)  Target      Result
+=====================  ==========  ==========  ======
+``synth_wns_wc``       352.5       >= 0        met
+``synth_tns_wc``       0.0         >= 0        met
+``synth_wns_bc``       718.8       >= 0        met
+``synth_tns_bc``       0.0         >= 0        met
+``synth_hold_wns_bc``  4.0         >= 0        met
+``apb_wns_wc``         6,772.4     >= 0        met
+=====================  ==========  ==========  ======
+
+Cells: 434,001, of which 24 macros (``fakeram7_256x256``, the snoop-filter store), 52,318 flops
+(3,090 with an asynchronous clear or set) and 54,750 ``BUFx2``. Area (Yosys, before placement):
+123,312 um^2, of which 66,045 um^2 are the macros (24 x 2,751.9). Hold at WC: 10.9 ps.
+``check_setup`` is clean at both corners (every endpoint clocked and constrained); 6,180
+asynchronous set and clear pins are not timed (the pre-placement exception). Clock crossings:
+worst payload margin to one destination period 1,831.1 ps from ``apb_pclk`` to ``clk`` (51
+endpoints) and 9,831.0 ps from ``clk`` to ``apb_pclk`` (35 endpoints).
+
+Worst setup path at WC by unit (registers by top-level instance; levels are the combinational
+cells on the path, buffers included):
+
+===================  =========  ======  ============================================================
+Unit                 Slack ps   Levels  Start point -> end point
+===================  =========  ======  ============================================================
+``u_memif``          352.5      23      ``mem_rid_i[8]`` (input) -> ``g_port[1].u_rret.u_md_skid``
+                                        data register
+``u_sf``             579.2      26      ``u_store.wb_valid_q[4]`` -> ``addr_in[7]`` of a
+                                        ``fakeram7_256x256`` of ``u_store`` (bank 3)
+``u_trk``            710.4      20      ``u_out.wake_busy_o`` -> ``u_alloc.alloc_idx_o[0]``
+``u_ingress``        757.5      14      ``ccp_req_opcode_i[15]`` (input) -> ``g_port[3]`` request
+                                        queue entry
+``u_dtx``            763.1      17      ``ccp_hdat_ready_i[6]`` (input) -> ``u_tbl`` entry
+                                        ``ent_route_q``
+``u_ccp_rsp_in``     971.5      10      ``ccp_crsp_opcode_i[16]`` (input) -> ``comp_trk_q``
+``u_pe``             1,175.0    18      ``u_sf.rs_hit_o`` -> ``up_sharers_o[4]``
+``u_ccp_rsp_out``    1,190.9    4       ``ccp_hrsp_ready_i[0]`` (input) -> response queue count
+``u_regs``           6,772.4    5       ``apb_psel_i`` (input) -> ``u_apb.req_data_o[38]``
+===================  =========  ======  ============================================================
+
+The ten worst setup endpoints at WC are all bits of the ``u_memif`` path above (input
+``mem_rid_i`` through the read-return logic into the read-data skid buffer). The worst hold
+paths at BC (4.0 to about 9 ps) are inputs with one or two cells into a flop:
+``ccp_cdat_beat_i``, ``mem_rresp_i``, ``ccp_cdat_valid_i``.
+
+Every path meets the clocks, but only as gate delays with pin loads: ``u_sf`` (26) and
+``u_memif`` (23) are past the 15 to 20 levels per stage that the coding rules plan for and
+``u_trk`` is at 20, and the ``u_sf`` path ends on a macro whose timing is that of its single
+(typical) corner. These are the paths to pipeline first.
+
+What is not run
+---------------
+
+- Placement, routing and clock-tree synthesis. The figures are gate delays with pin loads only:
+  no wire load, no buffering of high-fanout nets, ideal clocks with no skew or uncertainty.
+  Placement adds wire delay, so the slacks here are an upper bound.
+- Recovery and removal of the resets (excluded before placement, see above).
+- Hold after clock-tree synthesis. Hold here is checked with ideal clocks only.
+- Design-rule limits (slew, capacitance, fanout) are listed in the full reports but are not
+  targets: before placement the unbuffered reset and high-fanout nets exceed them, and the
+  flow's repair steps after synthesis fix them.
+- The edge-pair configuration (``make pnr`` takes the smallest configuration through layout;
+  ``bash syn/run_synth.sh edge-pair`` runs the same steps on it).
+
+Known limits
+------------
+
+- The macro liberty files have one (typical) corner, so paths into and out of the SRAM macros
+  use typical macro timing at WC and at BC.
+- Synthesis is flat (the flow's default): unit names in the reports are the prefixes of the
+  flattened instance names, and a path is attributed to the unit of its end point.
+- The crossing bound is checked by rebasing the analyser's tightest edge pair (the greatest
+  common divisor of the two periods) to one destination period; it assumes both clocks rise at
+  0 and every crossing flop is rising-edge triggered, as in ``ehn_cdc_hs``.
+- Yosys' ``share`` pass takes 13 to 16 minutes on soc-cluster (it tries every pair of
+  the shift-based decoders, mostly the tracker's ``ehn_trk_dec`` instances) and ABC about as
+  long or longer; the whole run takes 36 to 38 minutes on one core.
