@@ -65,10 +65,15 @@ One test or seed: `build/venv/bin/python dv/run.py --config edge-pair --test rea
 | Figure | Value | Target | Measured by |
 |---|---|---|---|
 | ar_latency_idle (soc-cluster, edge-pair) | 5 cycles | <= 6 | make test |
+| sf_lookup_rate (snoop-filter unit, both sizes, random distinct lines) | 1.0 lookups/cycle | >= 1.0 | make test |
+| synth_wns_wc (soc-cluster, before placement) | +352.5 ps | >= 0 | make synth |
+| synth_wns_bc / synth_hold_wns_bc (soc-cluster) | +718.8 / +4.0 ps | >= 0 | make synth |
+| apb_wns_wc (soc-cluster) | +6772.4 ps | >= 0 | make synth |
 
-Not yet measured: read-miss stream bandwidth (>= 0.9 lines/cycle), Fwd-GetS latency (<= 8
-cycles; needs snoop issue), snoop-filter lookup rate at the top level (>= 1.0), synthesis
-timing (make synth).
+soc-cluster synthesizes to 434,001 cells (123,312 um^2 before placement, 24 fakeram7_256x256
+macros). The timing is before placement: no wire load, ideal clocks; layout (make pnr) is not
+built yet. Not yet measured: read-miss stream bandwidth (>= 0.9 lines/cycle) and Fwd-GetS
+latency (<= 8 cycles; needs snoop issue).
 
 ## Known issues
 
