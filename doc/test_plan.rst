@@ -125,9 +125,9 @@ Restrictions while back-invalidation is not built
 
 Every test keeps the lines held at once within the snoop filter's ways per set. The
 disjoint-line tests (random_mix, reset_traffic) place at most one line in any set, taking
-the set index as the low log2(SF_SETS) bits of the line address (the specification does not
-fix the index function; with another function the bound of SF_WAYS lines per set is not
-guaranteed there). The shared-pool tests use at most SF_WAYS lines in all (4 in edge-pair, 8
+the set index as the low log2(SF_SETS) bits of the line address (doc/units/snoop_filter.rst).
+set_pressure puts exactly SF_WAYS lines in each of its sets, RC lines included although the
+directory does not track them. The shared-pool tests use at most SF_WAYS lines in all (4 in edge-pair, 8
 in soc-cluster), which fits whatever the index function; the litmus tests hold at most four
 lines at once. The snoop-filter back-invalidation race of the requirements (a
 back-invalidation racing a new request from the evicted sharer) cannot run and has no test.
@@ -246,6 +246,35 @@ litmus_mesif               2513   each of MESI, MOESI and MESIF, 60 repetitions 
                                   state, repetition seed and placement); the scoreboard
                                   checks every message. After each file every port gives its
                                   lines up.
+set_pressure               2611   SF_WAYS lines in each of a few snoop-filter sets (sets 0, 8,
+                                  SF_SETS-1, SF_SETS/2+5, in soc-cluster also SF_SETS/3 and
+                                  2*SF_SETS/3+2), set index the low log2(SF_SETS) bits of the
+                                  line address (doc/units/snoop_filter.rst); per set, tags
+                                  T0+k and (T0^TOP)+k, so that lines 2j and 2j+1 differ only
+                                  in tag bit 0 and lines k and k+SF_WAYS/2 only in the top tag
+                                  bit; MESI, backpressure on every link and memory channel.
+                                  With an RC port (edge-pair port 1) the third set's odd lines
+                                  and the fourth set's last line are its own lines (GetV,
+                                  PutV), counted within the set's SF_WAYS. Phase A: each set's
+                                  operations one at a time, the sets at once: every line taken
+                                  in order, random loads, stores and replacements from random
+                                  MESI ports (GetS, GetM, silent upgrades, PutS, PutE, PutM;
+                                  Fwd-GetS, Fwd-GetM and Inv in soc-cluster), then every
+                                  holder gives every line up. The test places lines in ways by
+                                  the page's rule (lowest empty way; DIR_I empties) and counts,
+                                  from the REQ messages seen, hits per way, misses into a set
+                                  holding other lines, full sets, RC lookups of a set holding
+                                  lines and lookups of one line of each one-bit tag pair while
+                                  the other is held; it fails unless each way above 0 that the
+                                  set's MESI lines fill was hit, each set had at least (MESI
+                                  lines - 1) such misses, each all-MESI set was full, and
+                                  every pair was looked up; every miss must come with no snoop
+                                  of the line and the grant of GS1 (E), GM1 (M), GV1 (V) or
+                                  PV1 (COMP). Phase B: the lines split among the ports, four
+                                  threads per port (lookups of one set from several ports at
+                                  once; REQs of a set within 2 cycles of the previous one are
+                                  counted and logged). Every load against the data shadow,
+                                  memory after a final flush, the scoreboard at every grant.
 =========================  =====  ===========================================================
 
 Metrics
@@ -726,10 +755,13 @@ testbench's cycle watchdog does. soc-cluster was not run with these bugs.
      - ``(ent_tag == tag_i);``
      - ``(ent_tag[TAG_W-1:1] == tag_i[TAG_W-1:1]);``
      - datapath
-     - Survived: random_mix passed, and so did the other nine tests. The random tests
-       place at most one line in any set, and the same measurement copy found no lookup
-       after reset that meets another line's entry in its set. Needs a test with two or
-       more lines (up to SF_WAYS) in one set.
+     - Survived the first suite (at most one line in any set). Caught by set_pressure
+       (added for it; edge-pair, seed 2611): port 0's client reports "Fwd-GetS to a client
+       in I for line 0x500001fc0 at cycle 453" (the RC port's GetV of line 1 of set 63 met
+       the way of line 0, held by port 0), then the cycle watchdog (no completion for 21,948
+       cycles). In soc-cluster (same seed): Fwd-GetM or Fwd-GetS to a client in I for line 1
+       of sets 0, 1367, 1029, 2047 and 682, then the watchdog. Only set_pressure was run
+       with this bug.
    * - 10
      - register block (write to a read-only register not refused)
      - ``rtl/regs/ehn_regs_core.v:203``
@@ -757,7 +789,7 @@ testbench's cycle watchdog does. soc-cluster was not run with these bugs.
        assertion ``ccp_ctrl_parity`` on ``g_ccp[1].u_hrsp`` ("control parity error");
        also reset_traffic.
 
-Survivors: rows 8 and 9. Both are caught below the top level (the tracker and snoop-filter
+Survivors of the first suite: rows 8 and 9 (row 9 is now caught by set_pressure). Both are caught below the top level (the tracker and snoop-filter
 unit tests in ``dv/tests/unit``: ``tb_chain`` reports "no lk_kill_o in T2" for row 8,
 ``tb_sf_plru`` reports "rs_hit_o 1, model miss" for row 9; both pass on the unchanged
 copy), but no top-level test reaches them. Directed tests that missed the bug they aim at:

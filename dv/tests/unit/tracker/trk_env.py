@@ -118,6 +118,10 @@ class TrkEnv:
             self._w[handle] = value
 
     def _idle_inputs(self):
+        # The stand-in engine sends no snoops: the snoop fields of the action and the snoop
+        # unit's done vector stay 0 (the snoop wait is tested at the top level).
+        for hd in (self.dut.act_fwd_i, self.dut.act_inv_mask_i, self.dut.snp_done_i):
+            self._wr(hd, 0)
         self._wr(self.h_in_valid, 0)
         for hd in self.h_in:
             self._wr(hd, 0)

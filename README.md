@@ -31,12 +31,13 @@ clock. The specification is in `doc/` (start with `doc/architecture.rst`).
   age order, out-of-order free; speculative memory read issued before the directory answers.
 - Snoop filter: set-associative, SECDED per way, pseudo-LRU, eight one-port banks (ASAP7 SRAM
   macros in soc-cluster), read-modify-write bypass, one lookup per cycle, cleared at reset.
-- Protocol engine: the full rule table of `doc/protocol.rst` for MESI, MOESI and MESIF and for
-  MESI-class and RC requesters. Exercised so far: reads and write-backs that need no snoop
-  (GetS/GetM to an untracked line, PutS/PutE/PutM from the holder, stale Puts, GetV and PutV
-  to untracked lines).
-- Direct transfer of memory data to the requester (streamed, not staged); poison on
-  SLVERR/DECERR.
+- Protocol engine: the full rule table of `doc/protocol.rst` for MESI, MOESI and MESIF
+  (HN_MODE.PROTO) and for MESI-class and RC requesters: E on an unshared read with silent
+  upgrade, O supplying dirty data without a memory write, the MESIF forwarder, stale Puts.
+- Snoop issue and collection: multicast Inv, Fwd-GetS and Fwd-GetM, per-client ordered snoop
+  queues (an Inv before any later forward), Inv-Ack counting and relay to the requester.
+- Direct transfer: memory data and an owner's forwarded data streamed to the requester's DAT
+  link; forwarded dirty data written back where the rule says; poison on SLVERR/DECERR.
 - Memory interface: per-port read queues, address interleave, a write-back buffer that answers
   later reads of its lines and orders writes of one line.
 - Register block: APB4 with a handshake crossing; HN_CTRL, HN_MODE, HN_PORTCFGn, timeouts
@@ -65,6 +66,7 @@ One test or seed: `build/venv/bin/python dv/run.py --config edge-pair --test rea
 | Figure | Value | Target | Measured by |
 |---|---|---|---|
 | ar_latency_idle (soc-cluster, edge-pair) | 5 cycles | <= 6 | make test |
+| fwd_gets_latency_idle (soc-cluster, edge-pair) | 7 cycles | <= 8 | make test |
 | sf_lookup_rate (snoop-filter unit, both sizes, random distinct lines) | 1.0 lookups/cycle | >= 1.0 | make test |
 | synth_wns_wc (soc-cluster, before placement) | +352.5 ps | >= 0 | make synth |
 | synth_wns_bc / synth_hold_wns_bc (soc-cluster) | +718.8 / +4.0 ps | >= 0 | make synth |
@@ -72,8 +74,8 @@ One test or seed: `build/venv/bin/python dv/run.py --config edge-pair --test rea
 
 soc-cluster synthesizes to 434,001 cells (123,312 um^2 before placement, 24 fakeram7_256x256
 macros). The timing is before placement: no wire load, ideal clocks; layout (make pnr) is not
-built yet. Not yet measured: read-miss stream bandwidth (>= 0.9 lines/cycle) and Fwd-GetS
-latency (<= 8 cycles; needs snoop issue).
+built yet; the synthesis figures predate the snoop unit (run make synth again). Not yet
+measured: read-miss stream bandwidth (>= 0.9 lines/cycle).
 
 ## Known issues
 
@@ -81,12 +83,10 @@ Each line is a failing test, a missed target or a feature not yet built. A faili
 here as "test `<config>::<name>`" does not fail `make test`; any other failure does.
 
 Features not yet built:
-- Snoop issue and collection (Fwd-GetS, Fwd-GetM, Inv, ack counting and relay): the SNP links
-  stay idle, so any request whose rule needs a snoop (a line held by another client) is not
-  served. Tests keep each port's lines disjoint.
-- Owner-to-requester data forwarding, back-invalidation on snoop-filter eviction (a miss in a
-  full set repeats its lookup until a client frees a way), the background scrubber, snoop-filter
-  error injection.
+- Back-invalidation on snoop-filter eviction: a miss in a full set repeats its lookup until a
+  client frees a way, so a footprint larger than a set's ways stalls; tests keep their lines
+  within the ways of each set, and the back-invalidation race test does not exist.
+- The background scrubber and snoop-filter error injection.
 - Retry and credit grant with per-port reserved tracker entries: a full tracker stalls REQ.
 - Atomic unit: an ATOMIC request returns the old line but no operation is computed or written;
   clients must not issue ATOMIC.
@@ -102,3 +102,9 @@ Weaknesses:
   answers it with an error.
 - Snoop-filter lookups one or two behind a same-set update may report no empty way when one
   exists (the tracker repeats the lookup).
+- A forward answered with SNP_ACK, or an answer that matches no snoop, is reported as illegal
+  and leaves its entry waiting until the safety manager's snoop timeout exists.
+- A client that stalls its SNP link long enough stops all lookups (every port's snoop queue
+  must keep room for the snoops still in the lookup pipeline).
+- The release-consistency litmus mapping fences every access, so unfenced RC orderings are not
+  tested; the Inv-before-data upgrade race is not run in MOESI.
