@@ -27,7 +27,9 @@ import random
 import cocotb
 from cocotb.triggers import Combine
 
+from dv.env.ehn_defs import D
 from dv.env.ehn_mem_pattern import line_pattern
+from dv.tests.top.ehn_base_test import EhnBaseTest
 
 LINE = 64
 
@@ -166,3 +168,24 @@ class EhnShareTraffic:
     def summary(self):
         counts = ", ".join(f"{k} {v}" for k, v in self.count.items())
         return f"{self.ops} operations ({counts}), {self.loads_checked} loads checked"
+
+
+class EhnShareTest(EhnBaseTest):
+    """The sharing test body; a test file names its SEED and directory mode (PROTO)."""
+
+    PROTO = D.PROTO_MESI
+    OPS_TOTAL = 2400    # operations over all ports: 1200 per port in edge-pair, 300 in soc-cluster
+
+    def configure(self, cfg):
+        cfg.proto = self.PROTO
+        cfg.backpressure = True
+
+    async def body(self):
+        n_lines = min(8, self.cfg.sf_ways)
+        traffic = EhnShareTraffic(self, self.cfg.seed, n_lines)
+        await traffic.run(self.OPS_TOTAL // self.cfg.n_ccp)
+        await traffic.flush()
+        await self.drain()
+        traffic.check_memory()
+        self.logger.info(traffic.summary())
+        self.check(traffic.loads_checked > 0, "no load was checked")

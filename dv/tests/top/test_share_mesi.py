@@ -12,27 +12,12 @@ a final flush, and every message by the scoreboard.
 import pyuvm
 
 from dv.env.ehn_defs import D
-from dv.tests.top.ehn_base_test import EhnBaseTest
-from dv.tests.top.ehn_share_traffic import EhnShareTraffic
+from dv.tests.top.ehn_share_traffic import EhnShareTest
 
 SEED = 2111
-OPS_TOTAL = 2400        # operations over all ports: 1200 per port in edge-pair, 300 in soc-cluster
 
 
 @pyuvm.test()
-class ShareMesi(EhnBaseTest):
+class ShareMesi(EhnShareTest):
     SEED = SEED
-
-    def configure(self, cfg):
-        cfg.proto = D.PROTO_MESI
-        cfg.backpressure = True
-
-    async def body(self):
-        n_lines = min(8, self.cfg.sf_ways)
-        traffic = EhnShareTraffic(self, self.cfg.seed, n_lines)
-        await traffic.run(OPS_TOTAL // self.cfg.n_ccp)
-        await traffic.flush()
-        await self.drain()
-        traffic.check_memory()
-        self.logger.info(traffic.summary())
-        self.check(traffic.loads_checked > 0, "no load was checked")
+    PROTO = D.PROTO_MESI
