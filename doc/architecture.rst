@@ -26,7 +26,7 @@ Block diagram
    RSP  <-[rsp out]<---------+  |       memory read data      | interface |
    RSP  ->[rsp in]--comp-->tracker  +-----------------------<-| (queues,  |
    DAT  <-----------------------[direct transfer]<------------|  WB buf)  |
-   SNP  <-----------------------[snoop issue]   (not yet)     +-----------+
+   SNP  <-----------------------[snoop issue]<-- actions      +-----------+
    APB  ->[register block]--configuration--> all units        [safety manager] (not yet)
 
 Units
@@ -46,11 +46,12 @@ Transaction tracker   ``rtl/tracker``             Admitted requests in; lookups 
 Snoop filter          ``rtl/snoop_filter``        Lookup in, result out, update in.
 Protocol engine       ``rtl/protocol``            Snoop-filter result in; snoop-filter update
                                                   and one action per cycle out.
-Snoop issue and       ``rtl/snoop``               Actions in; SNP channels out; Inv-Ack and
-collection                                        snoop data matched to entries (not yet
-                                                  implemented).
-Direct transfer       ``rtl/dtx``                 Memory read data (and later snoop data) in;
-                                                  home-to-client DAT out; read-done events.
+Snoop issue and       ``rtl/snoop``               Actions in; SNP channels out; Inv-Acks
+collection                                        counted and relayed; snoop phase done
+                                                  to the tracker.
+Direct transfer       ``rtl/dtx``                 Memory read data and forwarded snoop data
+                                                  in; home-to-client DAT out; forwarded
+                                                  dirty lines to memory; done events.
 Atomic unit           ``rtl/atomic``              Not yet implemented.
 I/O coherence bridge  ``rtl/iobridge``            Not yet implemented; the ingress has its
                                                   request input.

@@ -15,6 +15,7 @@ Ermine-HN
    units/ingress
    units/tracker
    units/snoop_filter
+   units/snoop
    units/protocol_engine
    units/direct_transfer
    units/memory_interface

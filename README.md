@@ -18,8 +18,9 @@ clock. The specification is in `doc/` (start with `doc/architecture.rst`).
  RSP  <-[rsp out]<--------+  +---------------------------->+----------+  AXI4
  RSP  ->[rsp in]--completions--> tracker                   |  memory  |<=====> AR/R/AW/W/B
  DAT  <---------------[direct transfer]<-------------------| interface|
- SNP  <-- (snoop issue: not yet implemented)               | (WB buf) |
- APB  ->[register block]-- configuration --> all units     +----------+
+ SNP  <----[snoop issue and collection]<-- actions         | (WB buf) |
+ RSP  ->Inv-Acks--^   relayed Inv-Acks --> rsp out         +----------+
+ APB  ->[register block]-- configuration --> all units
  I/O ports (AXI4 slaves): I/O bridge not yet implemented
 ```
 
@@ -42,6 +43,11 @@ clock. The specification is in `doc/` (start with `doc/architecture.rst`).
   later reads of its lines and orders writes of one line.
 - Register block: APB4 with a handshake crossing; HN_CTRL, HN_MODE, HN_PORTCFGn, timeouts
   (stored), HN_FLT_EN/STATUS/FATAL with irq_fault and fault_n.
+- Verification (`doc/test_plan.rst`): pyuvm on cocotb with client agents for both classes,
+  cocotbext-axi memory agents with a 100-cycle latency, a reference model checking every grant
+  (SWMR, data value), protocol checkers bound on every port; sharing, race, set-pressure and
+  litmus (MP, SB, R, S, 2_2W) tests in MESI, MOESI and MESIF; unit testbenches of the tracker
+  and the snoop filter.
 
 ## Configurations
 
@@ -88,8 +94,9 @@ Features not yet built:
   within the ways of each set, and the back-invalidation race test does not exist.
 - The background scrubber and snoop-filter error injection.
 - Retry and credit grant with per-port reserved tracker entries: a full tracker stalls REQ.
-- Atomic unit: an ATOMIC request returns the old line but no operation is computed or written;
-  clients must not issue ATOMIC.
+- Atomic unit: an ATOMIC request returns the old line but no operation is computed or written
+  (and a dirty owner's line recalled for it is not written back); clients must not issue
+  ATOMIC.
 - I/O coherence bridge (I/O ports accept nothing), safety manager (timeouts, fault classes and
   logs, error injection, isolation): fault events only set HN_FLT_STATUS.
 
