@@ -1,0 +1,199 @@
+"""Shared harness of the unit-level cocotb tests (dv/tests/unit/<unit>/test_*_unit.py).
+
+A unit's pytest entry describes its build (file lists, include folders, HDL top, Verilator
+arguments, parameter sets) in a UnitBench and runs each of its cocotb test modules through it:
+
+- read_filelist flattens a .f file list into source paths;
+- tb_modules and read_seed find the test modules tb_*.py of a folder and the fixed seed each one
+  states on a line 'SEED = N';
+- UnitBench.build makes the Verilator simulator of one parameter set once per pytest session,
+  in build/sim/<prefix>_<key>/, prints every %Warning line of its log and keeps a build error,
+  so that every test of that set fails with it;
+- UnitBench.run runs one test module in its own simulation, in <build dir>/<module>/, and returns
+  an Outcome: whether results.xml was written, its test and failure counts, the first failure
+  message, and the exception of a simulator or runner that stopped with an error.
+
+The pass/fail decision and its message stay in each entry: a test fails when the results file is
+missing, holds no test, holds a failure, or the simulation ended with an error.
+"""
+
+import os
+import re
+import xml.etree.ElementTree as ET
+from dataclasses import dataclass
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[3]
+SIM_DIR = ROOT / "build" / "sim"
+SEED_RE = re.compile(r"^SEED = (\d+)\s*$", re.M)
+
+
+def read_filelist(path, skip_incdir=False):
+    """Source paths of the .f file `path` (absolute, or relative to the repository root).
+
+    Lines are repository-relative source paths with // comments; '-f <list>' nests another list.
+    Any other option raises, as does a missing list or source, except that '+incdir+' lines are
+    skipped when skip_incdir is set (the include folders are then given to the build directly).
+    """
+    path = ROOT / path
+    if not path.is_file():
+        raise FileNotFoundError(f"file list {path} is missing")
+    out = []
+    for line in path.read_text().splitlines():
+        text = line.split("//")[0].strip()
+        if not text or (skip_incdir and text.startswith("+incdir+")):
+            continue
+        if text.startswith("-f "):
+            out += read_filelist(text[3:].strip(), skip_incdir)
+        elif text.startswith("-"):
+            raise ValueError(f"{path}: option {text!r} is not a source or -f")
+        else:
+            src = ROOT / text
+            if not src.is_file():
+                raise FileNotFoundError(f"{path}: {text} is missing")
+            out.append(str(src))
+    return out
+
+
+def tb_modules(folder, pattern="tb_*.py"):
+    """Sorted module names of the test files matching `pattern` in `folder`; none raises."""
+    names = sorted(p.stem for p in Path(folder).glob(pattern))
+    if not names:
+        raise FileNotFoundError(f"no {pattern} test module in {folder}")
+    return names
+
+
+def read_seed(path):
+    """The fixed seed of a test module: its line 'SEED = N'; a file without one raises."""
+    m = SEED_RE.search(Path(path).read_text())
+    if not m:
+        raise ValueError(f"{path} has no 'SEED = N' line")
+    return int(m.group(1))
+
+
+def results_of(xml_path):
+    """(tests, failures, first failure message) of a cocotb results file."""
+    tests = fails = 0
+    msg = ""
+    for tc in ET.parse(xml_path).iter("testcase"):
+        tests += 1
+        bad = tc.find("failure")
+        if bad is None:
+            bad = tc.find("error")
+        if bad is not None:
+            fails += 1
+            if not msg:
+                msg = (bad.get("message") or "") + "\n" + (bad.text or "")
+    return tests, fails, msg
+
+
+def tail(path, n=30):
+    """The last n lines of a log file, or '' when it cannot be read."""
+    try:
+        return "\n".join(Path(path).read_text(errors="replace").splitlines()[-n:])
+    except OSError:
+        return ""
+
+
+@dataclass
+class Outcome:
+    """What one simulation left: see UnitBench.run."""
+
+    xml: Path
+    log: Path
+    found: bool  # results.xml was written
+    tests: int
+    fails: int
+    msg: str  # first failure message, "" when none
+    error: BaseException | None  # SystemExit or exception of the runner or simulator
+
+
+class UnitBench:
+    """Verilator builds of one HDL top, one per parameter set, and the runs of its tests.
+
+    prefix names the build folders (build/sim/<prefix>_<key>/); param_sets maps each key to
+    the HDL parameters of that build. Sources are the file lists in order (a source already
+    listed is not repeated), then extra_sources.
+    """
+
+    def __init__(self, prefix, hdl_top, filelists, includes, build_args, param_sets,
+                 extra_sources=(), skip_incdir=False):
+        self.prefix = prefix
+        self.hdl_top = hdl_top
+        self.filelists = list(filelists)
+        self.includes = [str(i) for i in includes]
+        self.build_args = list(build_args)
+        self.param_sets = param_sets
+        self.extra_sources = [str(s) for s in extra_sources]
+        self.skip_incdir = skip_incdir
+        self._built = {}
+
+    def build_dir(self, key):
+        return SIM_DIR / f"{self.prefix}_{key}"
+
+    def test_dir(self, key, module):
+        """The folder of one test module's run (created)."""
+        path = self.build_dir(key) / module
+        path.mkdir(parents=True, exist_ok=True)
+        return path
+
+    def build(self, key):
+        """The runner of parameter set `key`, built once; a kept build error is raised again."""
+        if key in self._built:
+            if isinstance(self._built[key], Exception):
+                raise self._built[key]
+            return self._built[key]
+        from cocotb_tools.runner import get_runner
+
+        name = f"{self.prefix}_{key}"
+        build_dir = self.build_dir(key)
+        try:
+            build_dir.mkdir(parents=True, exist_ok=True)
+            srcs = []
+            for fl in self.filelists:
+                srcs += [s for s in read_filelist(fl, self.skip_incdir) if s not in srcs]
+            srcs += self.extra_sources
+            runner = get_runner("verilator")
+            runner.build(sources=srcs, includes=self.includes, hdl_toplevel=self.hdl_top,
+                         parameters=self.param_sets[key], build_args=self.build_args,
+                         build_dir=build_dir, timescale=("1ns", "1ps"),
+                         log_file=build_dir / "build.log")
+            for ln in (build_dir / "build.log").read_text(errors="replace").splitlines():
+                if ln.startswith("%Warning"):
+                    print(f"WARNING (build {name}): {ln}", flush=True)
+        except BaseException as exc:  # a build error fails every test of the parameter set
+            err = RuntimeError(f"build of {name} failed: {exc!r}; see {build_dir}/build.log")
+            self._built[key] = err
+            raise err from None
+        self._built[key] = runner
+        return runner
+
+    def run(self, key, module, seed, plusargs, extra_env):
+        """Run test module `module` on build `key` with `seed`; returns its Outcome.
+
+        A results.xml left by an earlier run is removed first. PYTEST_CURRENT_TEST is hidden
+        from the runner during the run, so that the runner does not judge the results itself:
+        the caller judges the Outcome, which covers a missing file and a crash as well.
+        """
+        runner = self.build(key)
+        test_dir = self.test_dir(key, module)
+        xml = test_dir / "results.xml"
+        if xml.exists():
+            xml.unlink()
+        log = test_dir / "sim.log"
+        saved = os.environ.pop("PYTEST_CURRENT_TEST", None)
+        error = None
+        try:
+            runner.test(test_module=module, hdl_toplevel=self.hdl_top,
+                        build_dir=self.build_dir(key), test_dir=test_dir,
+                        results_xml=str(xml), seed=seed, plusargs=list(plusargs),
+                        extra_env=dict(extra_env), log_file=log)
+        except (Exception, SystemExit) as exc:  # the simulator exited non-zero, or the runner
+            error = exc
+        finally:
+            if saved is not None:
+                os.environ["PYTEST_CURRENT_TEST"] = saved
+        if not xml.exists():
+            return Outcome(xml, log, False, 0, 0, "", error)
+        tests, fails, msg = results_of(xml)
+        return Outcome(xml, log, True, tests, fails, msg, error)
