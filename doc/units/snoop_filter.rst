@@ -14,7 +14,7 @@ RTL (``rtl/snoop_filter``, list in ``snoop_filter.f``):
 ========================  ==================================================================
 Module                    Function
 ========================  ==================================================================
-``ehn_sf``                ports, pipeline registers L1 to W, forwarding, update merge
+``ehn_sf``                ports, pipeline registers L1 to W, forwarding, update merge, scrubber
 ``ehn_sf_store``          eight RAM banks (``ehn_ram_1p``), write buffer, reset sweep
 ``ehn_sf_row_dec``        SECDED decode of a row (all ways and the PLRU field in parallel)
 ``ehn_sf_row_enc``        SECDED encode of a row, poison marking of uncorrectable ways
@@ -72,10 +72,12 @@ up_way_i            in     WAY_W           way to write: the result's rs_way_o
 up_state_i          in     DIR_ST_W        new state; DIR_I empties the way
 up_owner_i          in     CCP_PORT_W      new owner or forwarder
 up_sharers_i        in     N_CCP           new holders
-flt_corr_o          out    1               pulse with rs_valid_o: the read had a corrected
-                                           error
-flt_uncorr_o        out    1               pulse with rs_valid_o: the read had an
-                                           uncorrectable error
+flt_corr_o          out    1               pulse: with rs_valid_o, the lookup's read had a
+                                           corrected error; without it, a scrub corrected
+                                           a row
+flt_uncorr_o        out    1               pulse: with rs_valid_o, the lookup's read had an
+                                           uncorrectable error; without it, a scrub found
+                                           one
 ==================  =====  ==============  =================================================
 
 What the protocol engine must do (the bypass relies on it): ``up_way_i`` is the ``rs_way_o``
@@ -131,7 +133,8 @@ Ordering and Stalls
   leave a bubble. There is no back-pressure after L0.
 - ``lk_ready_o`` is low only during the reset sweep and while all ``SF_WB_DEPTH`` (8)
   write-buffer entries are in use. It is a function of registers only and never depends on
-  ``lk_valid_i``. In a cycle with ``lk_ready_o`` low no bank is read, so the buffer drains.
+  ``lk_valid_i``. In a cycle with ``lk_ready_o`` low no bank is read (no lookup, no scrub),
+  so the buffer drains. The scrubber never lowers ``lk_ready_o``.
 - An update always completes: it is written directly when its bank is free, otherwise
   buffered. The direct write has priority over buffered rows; buffered rows drain one per
   bank and cycle into banks that are neither read nor written directly.
@@ -140,8 +143,9 @@ Ordering and Stalls
   at one per cycle: its buffered writes replace each other in one entry. Lookups of
   different sets in one bank run at one per cycle for a burst that the buffer absorbs (about
   eight writes; with four entries a run of six lookups in one bank among seven, which random
-  traffic produces, stalled the input once in 12,000 cycles); sustained, one bank does one read and one write per lookup with updates, so
-  such a stream settles at about one lookup every two cycles (the one-port limit).
+  traffic produces, stalled the input once in 12,000 cycles); sustained, one bank does one
+  read and one write per lookup with updates, so such a stream settles at about one lookup
+  every two cycles (the one-port limit).
 
 Entry and row layout
 --------------------
@@ -248,9 +252,10 @@ ECC handling
 - ``flt_corr_o`` / ``flt_uncorr_o``: one pulse, with ``rs_valid_o``, per lookup (not killed)
   whose read (RAM or write-buffer row) had a corrected / an uncorrectable error in any way or
   in the PLRU field. They report what the read found, also when a forwarded row replaced it.
-- Correctable errors are written back with the next update of that set: the update writes
-  the whole row, re-encoded from the corrected decoded row. A lookup without an update writes
-  nothing, so the error stays in the RAM (and is corrected again) until then.
+  The scrubber's reports come only in cycles without a result (Background scrubber).
+- Correctable errors are written back with the next update of that set (the update writes
+  the whole row, re-encoded from the corrected decoded row) or by the background scrubber
+  (below), whichever comes first. A lookup without an update writes nothing.
 - Uncorrectable errors: the way is marked poisoned in the pipeline row. A poisoned way never
   hits and is never offered as empty. ``rs_uncorr_o`` is set when any way of the set is
   poisoned (chosen over "the hit way only": with a tag unknown, any way may hold the line).
@@ -271,15 +276,60 @@ lead to from the root. Only updates touch the tree: every node on the path to ``
 set to point away from it (also when the update empties the way). Lookups without an update
 do not touch it. The empty-way choice is the lowest empty way and does not use the tree.
 
+Background scrubber
+-------------------
+
+The scrubber reads every set in turn in the lookup slots that no lookup takes, and writes a
+row with a correctable error back corrected; an uncorrectable error is reported and left.
+
+- Slot: in a cycle with ``lk_ready_o`` high and ``lk_valid_i`` low, L0 reads the set of the
+  scrub counter (``SET_W`` bits, reset to 0, plus one for every scrub read, wrapping from
+  ``SF_SETS - 1`` to 0). The bank read enable is ``lk_ready_o``; ``lk_valid_i`` selects the
+  read address (the lookup's set or the counter), so a lookup always has the slot and is never
+  delayed. No scrub is issued during the reset sweep or while the write buffer is full
+  (``lk_ready_o`` low); the first scrub read is in the first cycle with ``lk_ready_o`` high and
+  no lookup.
+- Pipeline: the scrub goes through L1 (RAM or write-buffer row, SECDED decode of every way and
+  the PLRU field, as for a lookup), L2, L3 and U in the lookup stage registers, marked as a
+  scrub: it gives no ``rs_valid_o``, touches no PLRU bit and takes no update (the slot has no
+  result, so ``up_valid_i`` cannot apply to it). At U its decoded row, unchanged, goes to W
+  when the read had a corrected error in any way or in the PLRU field and the scrub is not
+  abandoned. W re-encodes the whole row and writes it like an update's row: directly into a
+  free bank, otherwise into the write buffer. An uncorrectable way is written back still
+  uncorrectable (two code bits inverted, as for an update); a row whose errors are all
+  uncorrectable is not written.
+- Abandonment (read-modify-write rules). The scrub's row must not be older than an update of
+  its set, and its write must not overtake one. It is abandoned, writing and reporting
+  nothing, when (a) at its L1 a live lookup of its set is in L2, L3 or U (its update may be
+  missing from the row read), or W writes a row of its set; or (b) a lookup of its set is
+  accepted in cycles 1 to 4 after the scrub read (seen in L1 while the scrub is in L2, L3 or
+  U, and in L0 while it is in U; a lookup killed later counts too). An update written in the
+  cycle of the scrub read or earlier is in the row read (the bank, or the write-buffer row
+  that the store returns instead). An abandoned set is scrubbed again on the next pass. With
+  (a) and (b) no update of the set is written between the scrub's read and its write, and no
+  lookup reads the set in that time, so the forwarding table needs no scrub case.
+- Reporting: a completed scrub (not abandoned) that corrected an error pulses ``flt_corr_o``
+  once, and one that found an uncorrectable error pulses ``flt_uncorr_o`` (on every pass
+  while the error stays). A cycle with ``rs_valid_o`` high carries that result's report only,
+  so a scrub's pulse goes out in the first cycle without a result from the scrub's W cycle
+  (cycle 5 after its read) on; until then it waits in a one-bit register per kind, where a
+  second scrub report of the same kind merges with it (one pulse for both).
+- Period: at zero load a full pass over the sets takes ``SF_SETS`` cycles: 2,048 in
+  soc-cluster, 64 in edge-pair. Under load the pass stretches by the cycles that lookups
+  take; at one lookup per cycle no scrub runs. An error flipped in an idle directory is thus
+  corrected and reported within ``SF_SETS + 5`` cycles.
+- Bank use: a scrub read uses its bank like a lookup read, so an update written in the same
+  cycle to that bank goes to the write buffer, and buffered rows of that bank wait a cycle.
+  A scrub write happens only for a row with a correctable error.
+- Timing: the scrub adds a 2-input multiplexer on the bank read address (select
+  ``lk_valid_i``), an ``SET_W``-bit increment on the counter, and 2-input multiplexers in front
+  of the W registers; the per-way correction flags are those the decoder already produces.
+  The abandonment compares are the forwarding compares and feed only scrub registers and the
+  W valid bit; nothing is added to L1 or L2 of a lookup.
+
 Slots kept for features not yet implemented
 -------------------------------------------
 
-- Background scrubber (not yet implemented). Slot: a cycle in which no lookup is accepted
-  (``lk_valid_i`` low or not taken) would issue a scrub read of the next set in L0 through
-  the same pipeline, marked as a scrub so that it gives no ``rs_valid_o``; at U, in a cycle
-  with no update (``up_valid_i`` low), its corrected row would go to W as an update that
-  changes no way, so that the forwarding table above applies to it unchanged. Its
-  same-bank conflicts follow the write-buffer rules.
 - Back-invalidation on eviction (not yet implemented). A miss in a set with no empty way
   returns the PLRU victim with ``rs_alloc_ok_o`` low. Slot: the protocol engine raises
   ``act_sf_full``; the victim's holders (its sharer vector) are to be invalidated by the
@@ -295,12 +345,13 @@ Verification status
 -------------------
 
 Run: Verilator 5.052 ``--lint-only -Wall`` and slang with both configurations' parameters
-(clean, with UNUSEDPARAM off for the constants of the shared include files); Yosys
-``read_slang``, ``hierarchy``, ``proc``, ``check -assert`` and no ``$dlatch`` cells in both
-configurations; Verible format check. A smoke driver outside the repository (random lookups,
-kills and updates against a sequential directory model, with same-set, same-bank and
-full-rate runs, and single- and double-bit errors flipped in the edge-pair flop banks)
-passed in both configurations; the full-rate random run took 20,000 lookups in 20,001
-cycles. It is no test of the project: the unit's tests, the reference model and the bound
-checkers of the lookup, result and update interfaces are not yet written. No synthesis or
-timing run has been made.
+(clean, with UNUSEDPARAM off for the constants of the shared include files); ``make
+lint-edge-pair lint-soc-cluster elab-edge-pair`` (Verilator, slang, Yosys ``read_slang`` with
+``check -assert`` and no latch cells); Verible format check. The unit testbench
+(``dv/tests/unit/snoop_filter``) in both parameter sets: every test passes; its bench models the
+scrubber from this page (scrub slots, abandonment, repair, reports) and checks the fault outputs
+against that model in every cycle, so ``tb_sf_ecc_single`` and ``tb_sf_ecc_double`` accept a
+scrub report only when the model has one due. ``tb_sf_scrub`` checks the scrubber (single and
+double errors at zero load against the period, and random traffic). Abandonment is reached only
+by chance (mainly a lookup of the flipped set right after a scrub read); no test targets each
+abandonment case on purpose. No synthesis or timing run has been made.

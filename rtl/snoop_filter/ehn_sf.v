@@ -10,7 +10,11 @@
 // allocation choice, rs_* registered; L3 result out; U update merged into the kept row;
 // W row encoded and written (or buffered). Every forwarding case: doc/units/snoop_filter.rst.
 // Faults: flt_corr_o / flt_uncorr_o pulse with rs_valid_o for a lookup whose read saw a
-// corrected / an uncorrectable error.
+// corrected / an uncorrectable error; for a completed scrub that found one, in the first
+// cycle without a result from the scrub's write (cycle 5 after its read) on.
+// Scrubber: in a cycle with lk_ready_o high and no lookup, the next set (wrapping counter) is
+// read through L0-U as a scrub (no rs_valid_o); a corrected row is written back at W unless a
+// same-set lookup was ahead of it (L2-W at its L1) or was accepted in its cycles 1 to 4.
 
 module ehn_sf (
   clk,
@@ -160,6 +164,24 @@ module ehn_sf (
   wire [  ROW_W-1:0] st_wr_row;
   wire [  ROW_W-1:0] st_empty_row;
 
+  // Scrub slot: a read issued in L0 in a cycle without a lookup, carried to U
+  reg  [  SET_W-1:0] sc_set_q;  // next set to scrub
+  reg                sc_l1_q;
+  reg                sc_l2_q;
+  reg                sc_l3_q;
+  reg                sc_u_q;
+  reg                sc_abort_l2_q;  // a same-set lookup is ahead of it or accepted behind it
+  reg                sc_abort_l3_q;
+  reg                sc_abort_u_q;
+  reg                sc_corr_l3_q;  // its read had a corrected / uncorrectable error
+  reg                sc_uncorr_l3_q;
+  reg                sc_corr_u_q;
+  reg                sc_uncorr_u_q;
+  reg                sc_pend_corr_q;  // a scrub report waiting for a cycle with no result
+  reg                sc_pend_uncorr_q;
+  wire               sc_wr_u;  // the scrub in U writes its corrected row back
+  wire               sc_rep_uncorr_u;  // the scrub in U reports an uncorrectable error
+
   // Update merged in stage U (the newest row of its set), forwarded to earlier stages
   wire               up_wr_u;
   reg  [ ENTS_W-1:0] up_ent_u;
@@ -171,19 +193,31 @@ module ehn_sf (
   // -------------------------------------------------------------------------
   assign lk_ready_o = !st_busy && !st_full;
 
-  wire lk_fire = lk_valid_i && lk_ready_o;
+  wire             lk_fire = lk_valid_i && lk_ready_o;
+  // A scrub read takes every slot that lk_ready_o offers and no lookup takes; it never
+  // delays a lookup. The bank read enable is lk_ready_o (registers only); lk_valid_i selects
+  // the read address, a 2-input multiplexer in front of the bank address.
+  wire             sc_fire = lk_ready_o && !lk_valid_i;
+  wire [SET_W-1:0] rd_set_l0 = lk_valid_i ? lk_line_i[SET_W-1:0] : sc_set_q;
+  // Scrub counter: the next set in order, wrapping from SF_SETS - 1 to 0.
+  wire [SET_W-1:0] sc_set_d = sc_set_q + {{(SET_W - 1) {1'b0}}, sc_fire};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sf_valid_l1_q <= 1'b0;
+      sc_l1_q       <= 1'b0;
+      sc_set_q      <= {SET_W{1'b0}};
     end else begin
       sf_valid_l1_q <= lk_fire;
+      sc_l1_q       <= sc_fire;
+      sc_set_q      <= sc_set_d;
     end
   end
 
   always @(posedge clk) begin
-    if (lk_fire) begin
-      sf_line_l1_q <= lk_line_i;
+    // A scrub's line is its set; the tag bits and sideband of a scrub are never used.
+    if (lk_ready_o) begin
+      sf_line_l1_q <= {lk_line_i[LINE_W-1:SET_W], rd_set_l0};
       sf_side_l1_q <= lk_side_i;
     end
   end
@@ -198,8 +232,8 @@ module ehn_sf (
     .rst_n      (rst_n),
     .empty_row_i(st_empty_row),
     .busy_o     (st_busy),
-    .rd_valid_i (lk_fire),
-    .rd_set_i   (lk_line_i[SET_W-1:0]),
+    .rd_valid_i (lk_ready_o),
+    .rd_set_i   (rd_set_l0),
     .rd_row_o   (st_rd_row),
     .wr_valid_i (sf_valid_w_q),
     .wr_set_i   (sf_set_w_q),
@@ -266,16 +300,38 @@ module ehn_sf (
     end
   end
 
+  // Scrub hazards. Ahead of the scrub in L1: a live lookup of its set in L2, L3 or U (its
+  // update may be missing from the row read) or a write of its set in W (issued after the
+  // read). Behind it: a lookup of its set accepted after its read, seen in L1 while the scrub
+  // is in L2, L3 or U, or in L0 while the scrub is in U. Either abandons the scrub; the
+  // compares are those of the forwarding and reach only scrub registers and the W enable.
+  wire same_l2_l1 = (set_l1 == sf_line_l2_q[SET_W-1:0]);
+  wire same_l3_l1 = (set_l1 == sf_line_l3_q[SET_W-1:0]);
+  wire same_u_l1 = (set_l1 == sf_line_u_q[SET_W-1:0]);
+  wire sc_ahead_l1 = (sf_valid_l2_q && same_l2_l1) || (rs_valid_o && same_l3_l1)
+                     || (sf_valid_u_q && same_u_l1) || fwd_w_l1;
+  wire sc_behind_l2 = sf_valid_l1_q && same_l2_l1;
+  wire sc_behind_l3 = sf_valid_l1_q && same_l3_l1;
+  wire sc_behind_u = (sf_valid_l1_q && same_u_l1)
+                     || (lk_fire && (lk_line_i[SET_W-1:0] == sf_line_u_q[SET_W-1:0]));
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sf_valid_l2_q <= 1'b0;
+      sc_l2_q       <= 1'b0;
     end else begin
       sf_valid_l2_q <= sf_valid_l1_q && !lk_kill_i;
+      sc_l2_q       <= sc_l1_q;
     end
   end
 
+  // A scrub occupies a slot no lookup has, so it shares the lookup stage registers; every use
+  // of a same-set compare is gated by the lookup valid bit of the stage it compares with.
   always @(posedge clk) begin
-    if (sf_valid_l1_q) begin
+    if (sc_l1_q) begin
+      sc_abort_l2_q <= sc_ahead_l1;
+    end
+    if (sf_valid_l1_q || sc_l1_q) begin
       sf_line_l2_q   <= sf_line_l1_q;
       sf_side_l2_q   <= sf_side_l1_q;
       sf_ent_l2_q    <= row_ent_l1;
@@ -283,8 +339,8 @@ module ehn_sf (
       sf_poison_l2_q <= row_poison_l1;
       sf_corr_l2_q   <= dec_corr_l1;
       sf_uncorr_l2_q <= dec_uncorr_l1;
-      sf_same1_l2_q  <= (set_l1 == sf_line_l2_q[SET_W-1:0]);
-      sf_same2_l2_q  <= (set_l1 == sf_line_l3_q[SET_W-1:0]);
+      sf_same1_l2_q  <= same_l2_l1;
+      sf_same2_l2_q  <= same_l3_l1;
     end
   end
 
@@ -328,28 +384,47 @@ module ehn_sf (
   // Kept row: the update being merged now (lookup 2 ahead, same set) replaces it.
   wire fwd_up_l2 = up_wr_u && sf_same2_l2_q;
 
+  // Fault pulses. A cycle with a result carries that lookup's report only. A scrub's report
+  // (decided in its U) goes out in the first cycle with no result, from its write on; until
+  // then it waits in sc_pend_*_q, where a second scrub report of the same kind merges with it.
+  wire sc_corr_any = sc_wr_u || sc_pend_corr_q;
+  wire sc_uncorr_any = sc_rep_uncorr_u || sc_pend_uncorr_q;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rs_valid_o   <= 1'b0;
-      flt_corr_o   <= 1'b0;
-      flt_uncorr_o <= 1'b0;
+      rs_valid_o       <= 1'b0;
+      flt_corr_o       <= 1'b0;
+      flt_uncorr_o     <= 1'b0;
+      sc_pend_corr_q   <= 1'b0;
+      sc_pend_uncorr_q <= 1'b0;
+      sc_l3_q          <= 1'b0;
     end else begin
-      rs_valid_o   <= sf_valid_l2_q;
-      flt_corr_o   <= sf_valid_l2_q && sf_corr_l2_q;
-      flt_uncorr_o <= sf_valid_l2_q && sf_uncorr_l2_q;
+      rs_valid_o       <= sf_valid_l2_q;
+      flt_corr_o       <= sf_valid_l2_q ? sf_corr_l2_q : sc_corr_any;
+      flt_uncorr_o     <= sf_valid_l2_q ? sf_uncorr_l2_q : sc_uncorr_any;
+      sc_pend_corr_q   <= sf_valid_l2_q && sc_corr_any;
+      sc_pend_uncorr_q <= sf_valid_l2_q && sc_uncorr_any;
+      sc_l3_q          <= sc_l2_q;
     end
   end
 
   always @(posedge clk) begin
+    if (sc_l2_q) begin
+      sc_abort_l3_q  <= sc_abort_l2_q || sc_behind_l2;
+      sc_corr_l3_q   <= sf_corr_l2_q;
+      sc_uncorr_l3_q <= sf_uncorr_l2_q;
+    end
     if (sf_valid_l2_q) begin
-      rs_side_o      <= sf_side_l2_q;
-      rs_hit_o       <= mt_hit;
-      rs_way_o       <= mt_way;
-      rs_alloc_ok_o  <= mt_alloc_ok;
-      rs_state_o     <= mt_state;
-      rs_owner_o     <= mt_owner;
-      rs_sharers_o   <= mt_sharers;
-      rs_uncorr_o    <= mt_uncorr;
+      rs_side_o     <= sf_side_l2_q;
+      rs_hit_o      <= mt_hit;
+      rs_way_o      <= mt_way;
+      rs_alloc_ok_o <= mt_alloc_ok;
+      rs_state_o    <= mt_state;
+      rs_owner_o    <= mt_owner;
+      rs_sharers_o  <= mt_sharers;
+      rs_uncorr_o   <= mt_uncorr;
+    end
+    if (sf_valid_l2_q || sc_l2_q) begin
       sf_line_l3_q   <= sf_line_l2_q;
       sf_ent_l3_q    <= fwd_up_l2 ? up_ent_u : sf_ent_l2_q;
       sf_plru_l3_q   <= fwd_up_l2 ? up_plru_u : sf_plru_l2_q;
@@ -367,19 +442,28 @@ module ehn_sf (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sf_valid_u_q <= 1'b0;
+      sc_u_q       <= 1'b0;
     end else begin
       sf_valid_u_q <= rs_valid_o;
+      sc_u_q       <= sc_l3_q;
     end
   end
 
   always @(posedge clk) begin
-    if (rs_valid_o) begin
+    if (sc_l3_q) begin
+      sc_abort_u_q  <= sc_abort_l3_q || sc_behind_l3;
+      sc_corr_u_q   <= sc_corr_l3_q;
+      sc_uncorr_u_q <= sc_uncorr_l3_q;
+    end
+    if (rs_valid_o || sc_l3_q) begin
       sf_line_u_q   <= sf_line_l3_q;
       sf_ent_u_q    <= fwd_up_l3 ? up_ent_u : sf_ent_l3_q;
       sf_plru_u_q   <= fwd_up_l3 ? up_plru_u : sf_plru_l3_q;
       sf_poison_u_q <= fwd_up_l3 ? up_poison_u : sf_poison_l3_q;
-      sf_alloc_u_q  <= rs_alloc_ok_o;
-      sf_way_u_q    <= rs_way_o;
+    end
+    if (rs_valid_o) begin
+      sf_alloc_u_q <= rs_alloc_ok_o;
+      sf_way_u_q   <= rs_way_o;
     end
   end
 
@@ -411,20 +495,27 @@ module ehn_sf (
     .plru_o(up_plru_u)
   );
 
+  // Scrub in U: the slot has no lookup, so up_wr_u is low and W is free. Its row (corrected
+  // by the decode, uncorrectable ways kept poisoned) is written back when the read had a
+  // corrected error and no hazard abandoned it; an abandoned scrub reports nothing.
+  wire sc_go_u = sc_u_q && !sc_abort_u_q && !sc_behind_u;
+  assign sc_wr_u         = sc_go_u && sc_corr_u_q;
+  assign sc_rep_uncorr_u = sc_go_u && sc_uncorr_u_q;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sf_valid_w_q <= 1'b0;
     end else begin
-      sf_valid_w_q <= up_wr_u;
+      sf_valid_w_q <= up_wr_u || sc_wr_u;
     end
   end
 
   always @(posedge clk) begin
-    if (up_wr_u) begin
+    if (up_wr_u || sc_wr_u) begin
       sf_set_w_q    <= sf_line_u_q[SET_W-1:0];
-      sf_ent_w_q    <= up_ent_u;
-      sf_plru_w_q   <= up_plru_u;
-      sf_poison_w_q <= up_poison_u;
+      sf_ent_w_q    <= sc_u_q ? sf_ent_u_q : up_ent_u;
+      sf_plru_w_q   <= sc_u_q ? sf_plru_u_q : up_plru_u;
+      sf_poison_w_q <= sc_u_q ? sf_poison_u_q : up_poison_u;
     end
   end
 
