@@ -13,6 +13,13 @@ sideband; hit, way, state, owner and sharers equal the model's directory with ev
 update applied; a miss's rs_alloc_ok_o / rs_way_o follow the page's rules (below, check_miss);
 the fault outputs are those the test expects (none unless it flipped a stored bit). A result
 in a cycle with no live lookup due, or a missing result, is an error.
+
+With check_flt_idle set (the ECC tests), the fault outputs are checked against the scrubber
+and planted-error model (sf_scrub_model.py, from the page's ECC handling and Background
+scrubber): every result's flt_corr_o / flt_uncorr_o / rs_uncorr_o is what its read finds, and
+in every cycle without a result flt_corr_o / flt_uncorr_o equal the model's scrub reports due
+in that cycle, so no pulse is left unexplained by a planted error. The model follows the scrub
+counter in every run; only check_flt_idle turns the checks on.
 """
 
 import os
@@ -24,6 +31,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, Timer
 
 from sf_model import DIR_EM, DIR_F, DIR_I, DIR_O, DIR_S, SF_LAT, SfModel, SfParams, plru_victim
+from sf_scrub_model import ScrubModel
 
 MAX_ERRORS = 10
 
@@ -52,6 +60,7 @@ class SfBench:
         self.p = SfParams.from_string(os.environ["EHN_SF_PARAMS"])
         self.rng = random.Random(seed)
         self.model = SfModel(self.p)
+        self.scrub = ScrubModel(self.p.sf_sets)
         self.watchdog_cycles = watchdog_cycles
         self.cycle = 0
         self.errors = []
@@ -66,7 +75,10 @@ class SfBench:
         self.results_prev = False  # a result was out in the previous cycle
         self.next_flt = (0, 0, 0)
         self.on_result = None  # optional hook(lookup, hit, way, res_way, res_alloc)
-        self.check_flt_idle = False  # ECC tests: fault pulses only with rs_valid_o
+        # ECC tests: fault outputs from the scrubber and planted-error model (self.scrub),
+        # in result cycles and in cycles without a result
+        self.check_flt_idle = False
+        self.last_lookup = None  # the last accepted lookup
         self.engine = self.engine_default
         self.p_alloc, self.p_change, self.p_empty = 0.9, 0.4, 0.3
         # statistics
@@ -101,7 +113,7 @@ class SfBench:
             f"results {self.n_results} hits {self.n_hits} miss-alloc {self.n_miss_alloc} "
             f"miss-no-empty {self.n_miss_full} updates {self.n_updates} ignored-updates "
             f"{self.n_bogus} stale-view results {self.n_stale_view} ready probes "
-            f"{self.n_ready_probe} ready-low cycles {self.n_ready_low}")
+            f"{self.n_ready_probe} ready-low cycles {self.n_ready_low}; {self.scrub.stats()}")
         if self.errors:
             raise AssertionError(f"{len(self.errors)} errors; first: {self.errors[0]}")
 
@@ -161,6 +173,7 @@ class SfBench:
         self.pending_req = None
         self.pending_up = None
         self.model.reset()
+        self.scrub.reset()
         for _ in range(low_cycles):
             await FallingEdge(d.clk)
             self.cycle += 1
@@ -183,6 +196,8 @@ class SfBench:
                 d.lk_line_i.value = hold[0]
                 d.lk_side_i.value = hold[1]
             if ready:
+                if hold is None:
+                    self.scrub.read(self.cycle)  # first cycle with lk_ready_o and no lookup
                 break
             low += 1
             if low > limit:
@@ -194,6 +209,9 @@ class SfBench:
             # lk_valid_i is high with lk_ready_o in this cycle: the held lookup is taken
             # at this cycle's closing edge.
             lk = Lookup(self.cycle, hold[0], hold[1], self.p.set_of(hold[0]), [])
+            self.set_expect_flt(lk)
+            self.scrub.accept(self.cycle, lk.set, lk)
+            self.last_lookup = lk
             self.inflight.append(lk)
             self.acc_hist.append((self.cycle, lk))
             self.last_acc = lk
@@ -373,14 +391,22 @@ class SfBench:
                     if up is not None:
                         due.before = m.update(due.line, *up)
                         self.n_updates += 1
+                        # driven in c + 1 (U), written by W in c + 2
+                        self.scrub.update_written(due.set, c + 2)
             else:
                 if due is not None:
                     self.inflight.popleft()
                     self.error(f"no result for line {due.line:#x} accepted in cycle "
                                f"{due.cycle}")
-                if self.check_flt_idle and (int(d.flt_corr_o.value) or
-                                            int(d.flt_uncorr_o.value)):
-                    self.error("flt_corr_o or flt_uncorr_o high in a cycle with no result")
+                # doc/units/snoop_filter.rst, Background scrubber: scrub reports go out only
+                # in cycles without a result, in the first one from the scrub's W cycle on.
+                e_fc, e_fu = self.scrub.pulse(c)
+                if self.check_flt_idle:
+                    r_fc = int(d.flt_corr_o.value)
+                    r_fu = int(d.flt_uncorr_o.value)
+                    if (r_fc, r_fu) != (e_fc, e_fu):
+                        self.error(f"flt_corr_o/flt_uncorr_o {r_fc}/{r_fu} in a cycle with no "
+                                   f"result; scrub reports due (model): {e_fc}/{e_fu}")
             # --- update answering last cycle's result (or an ignored one)
             if self.pending_up is not None:
                 w, st, ow, sh = self.pending_up
@@ -444,7 +470,9 @@ class SfBench:
                 if ready:
                     lk = Lookup(c, req[0], req[1], m.p.set_of(req[0]),
                                 [q for (cy, q) in self.acc_hist if cy >= c - 2])
-                    lk.expect_flt = self.next_flt
+                    self.set_expect_flt(lk)
+                    self.scrub.accept(c, lk.set, lk)
+                    self.last_lookup = lk
                     self.inflight.append(lk)
                     self.acc_hist.append((c, lk))
                     self.last_acc = lk
@@ -457,7 +485,19 @@ class SfBench:
             elif self.valid_driven:
                 d.lk_valid_i.value = 0
                 self.valid_driven = False
+            if ready and req is None:
+                self.scrub.read(c)  # lk_ready_o high, lk_valid_i low: a scrub slot
+            self.scrub.tick(c)
         return acc_in_window
+
+    def set_expect_flt(self, lk):
+        """Expected fault outputs of a lookup accepted in lk.cycle: from the planted-error
+        model when check_flt_idle is set, else what the test set in next_flt."""
+        if self.check_flt_idle:
+            lk.expect_flt = self.scrub.expect(lk.set, lk.cycle,
+                                              bool(self.model.poisoned.get(lk.set)))
+        else:
+            lk.expect_flt = self.next_flt
 
     async def probe_ready(self, ready):
         """lk_ready_o must not depend on lk_valid_i: drive both values of lk_valid_i for 1 ns

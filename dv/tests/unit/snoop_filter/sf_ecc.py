@@ -1,6 +1,8 @@
 """Shared steps of the ECC tests: fill one set of every bank with valid entries, find the
 stored rows (sf_ram.RowStore, which also checks the page's row layout and SECDED encoding),
-and issue single lookups with a chosen engine answer and expected fault outputs."""
+and issue single lookups with a chosen engine answer. The ECC tests check the fault outputs
+against the bench's scrubber and planted-error model (SfBench.check_flt_idle, set here): a
+test flips stored bits with the plant_* helpers, which also tell the model."""
 
 from sf_bench import SfBench
 from sf_model import SF_LAT
@@ -28,14 +30,45 @@ def make_alloc(bench):
 
 
 async def one(b, line, flt=(0, 0, 0), engine=no_update):
-    """One lookup with nothing else in flight; waits until its update is written."""
+    """One lookup with nothing else in flight; waits until its update is written. flt is the
+    expected (flt_corr_o, flt_uncorr_o, rs_uncorr_o) when check_flt_idle is off; with it on
+    the bench's model gives them. Returns the lookup (None if it was not taken)."""
     b.next_flt = flt
+    b.last_lookup = None
     it = iter([line])
     await b.run(1, lambda bb: next(it, None), engine=engine)
+    lk = b.last_lookup
     b.next_flt = (0, 0, 0)
     await b.run(SF_LAT + 6, lambda bb: None, engine=engine)
     if b.pending_req is not None:
         b.error("a single lookup was not taken (lk_ready_o low)")
+    return lk
+
+
+def expect(b, lk, flt, what):
+    """A lookup whose fault outputs the test knows whatever the scrubber did (the first after
+    a flip: a scrub read of the set in the flip cycle is abandoned by that lookup): the
+    model's expectation, which the bench checked against the result, must be flt."""
+    if lk is None or lk.expect_flt != flt:
+        b.error(f"{what}: expected fault outputs {flt}, model gives "
+                f"{None if lk is None else lk.expect_flt}")
+
+
+def plant_corr(b, store, s, bits):
+    """Flip bits (one code word, one bit) of set s: a correctable error from this cycle."""
+    store.flip(s, bits)
+    b.scrub.plant_corr(s, b.cycle)
+
+
+def plant_way_uncorr(b, store, s, way, bits):
+    store.flip(s, bits)
+    b.model.poisoned.setdefault(s, set()).add(way)
+    b.scrub.plant_way_uncorr(s)
+
+
+def plant_plru_uncorr(b, store, s, bits):
+    store.flip(s, bits)
+    b.scrub.plant_plru_uncorr(s, b.cycle)
 
 
 async def setup(dut, seed, name):
@@ -80,4 +113,5 @@ def fresh_line(b, s):
 
 
 __all__ = ["one", "setup", "no_update", "make_change", "make_alloc", "way_bits",
-           "plru_bits", "fresh_line"]
+           "plru_bits", "fresh_line", "expect", "plant_corr", "plant_way_uncorr",
+           "plant_plru_uncorr"]
