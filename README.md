@@ -31,7 +31,8 @@ clock. The specification is in `doc/` (start with `doc/architecture.rst`).
 - Transaction tracker (up to 128 entries): address CAM, per-line wait chains in arrival order,
   age order, out-of-order free; speculative memory read issued before the directory answers.
 - Snoop filter: set-associative, SECDED per way, pseudo-LRU, eight one-port banks (ASAP7 SRAM
-  macros in soc-cluster), read-modify-write bypass, one lookup per cycle, cleared at reset.
+  macros in soc-cluster), read-modify-write bypass, one lookup per cycle, cleared at reset; a
+  background scrubber corrects single-bit errors in idle cycles and reports them.
 - Protocol engine: the full rule table of `doc/protocol.rst` for MESI, MOESI and MESIF
   (HN_MODE.PROTO) and for MESI-class and RC requesters: E on an unshared read with silent
   upgrade, O supplying dirty data without a memory write, the MESIF forwarder, stale Puts.
@@ -92,7 +93,7 @@ Features not yet built:
 - Back-invalidation on snoop-filter eviction: a miss in a full set repeats its lookup until a
   client frees a way, so a footprint larger than a set's ways stalls; tests keep their lines
   within the ways of each set, and the back-invalidation race test does not exist.
-- The background scrubber and snoop-filter error injection.
+- Snoop-filter error injection (HN_ERRINJ).
 - Retry and credit grant with per-port reserved tracker entries: a full tracker stalls REQ.
 - Atomic unit: an ATOMIC request returns the old line but no operation is computed or written
   (and a dirty owner's line recalled for it is not written back); clients must not issue
