@@ -135,28 +135,25 @@ missing or a line cannot be parsed. The full path reports (with fanout, load and
 Latest figures
 --------------
 
-Run of 2026-12-18, soc-cluster, on the tree read at 23:08 UTC: commit ``c7d1877`` with
-uncommitted changes. Synthesis took 2,280 s on one core (Yosys ``abc`` 1,221 s, ``share``
-798 s); timing about one minute per corner.
+Run of 2026-12-19, soc-cluster, on commit ``c33d31b`` (the design with snoop issue and
+collection and owner forwarding, before the snoop filter's scrubber was added). Synthesis
+took about 45 minutes on this machine; timing about one minute per corner.
 
 =====================  ==========  ==========  ======
 METRIC                 Value (ps)  Target      Result
 =====================  ==========  ==========  ======
-``synth_wns_wc``       352.5       >= 0        met
+``synth_wns_wc``       355.5       >= 0        met
 ``synth_tns_wc``       0.0         >= 0        met
-``synth_wns_bc``       718.8       >= 0        met
+``synth_wns_bc``       736.5       >= 0        met
 ``synth_tns_bc``       0.0         >= 0        met
-``synth_hold_wns_bc``  4.0         >= 0        met
+``synth_hold_wns_bc``  6.2         >= 0        met
 ``apb_wns_wc``         6,772.4     >= 0        met
 =====================  ==========  ==========  ======
 
-Cells: 434,001, of which 24 macros (``fakeram7_256x256``, the snoop-filter store), 52,318 flops
-(3,090 with an asynchronous clear or set) and 54,750 ``BUFx2``. Area (Yosys, before placement):
-123,312 um^2, of which 66,045 um^2 are the macros (24 x 2,751.9). Hold at WC: 10.9 ps.
-``check_setup`` is clean at both corners (every endpoint clocked and constrained); 6,180
-asynchronous set and clear pins are not timed (the pre-placement exception). Clock crossings:
-worst payload margin to one destination period 1,831.1 ps from ``apb_pclk`` to ``clk`` (51
-endpoints) and 9,831.0 ps from ``clk`` to ``apb_pclk`` (35 endpoints).
+Cells: 609,394, of which 24 macros (``fakeram7_256x256``, the snoop-filter store). Area (Yosys,
+before placement): 146,688 um^2. ``check_setup`` is clean at both corners. Clock crossings:
+worst payload margin to one destination period 1,831.1 ps from ``apb_pclk`` to ``clk`` and
+9,831.0 ps from ``clk`` to ``apb_pclk``.
 
 Worst setup path at WC by unit (registers by top-level instance; levels are the combinational
 cells on the path, buffers included):
@@ -164,30 +161,29 @@ cells on the path, buffers included):
 ===================  =========  ======  ============================================================
 Unit                 Slack ps   Levels  Start point -> end point
 ===================  =========  ======  ============================================================
-``u_memif``          352.5      23      ``mem_rid_i[8]`` (input) -> ``g_port[1].u_rret.u_md_skid``
+``u_memif``          355.5      23      ``mem_rid_i[2]`` (input) -> ``g_port[0].u_rret.u_md_skid``
                                         data register
-``u_sf``             579.2      26      ``u_store.wb_valid_q[4]`` -> ``addr_in[7]`` of a
-                                        ``fakeram7_256x256`` of ``u_store`` (bank 3)
-``u_trk``            710.4      20      ``u_out.wake_busy_o`` -> ``u_alloc.alloc_idx_o[0]``
-``u_ingress``        757.5      14      ``ccp_req_opcode_i[15]`` (input) -> ``g_port[3]`` request
-                                        queue entry
-``u_dtx``            763.1      17      ``ccp_hdat_ready_i[6]`` (input) -> ``u_tbl`` entry
-                                        ``ent_route_q``
-``u_ccp_rsp_in``     971.5      10      ``ccp_crsp_opcode_i[16]`` (input) -> ``comp_trk_q``
-``u_pe``             1,175.0    18      ``u_sf.rs_hit_o`` -> ``up_sharers_o[4]``
-``u_ccp_rsp_out``    1,190.9    4       ``ccp_hrsp_ready_i[0]`` (input) -> response queue count
+``u_sf``             631.6      20      ``u_store.wb_valid_q[0]`` -> ``ce_in`` of a
+                                        ``fakeram7_256x256`` of ``u_store`` (bank 6)
+``u_ingress``        749.4      14      ``ccp_req_opcode_i[27]`` (input) -> ``g_port[6]`` request
+                                        queue count
+``u_trk``            835.2      22      ``u_sf.u_store.wb_valid_q[0]`` -> ``u_alloc.alloc_idx_o[0]``
+``u_dtx``            838.9      12      ``ccp_hdat_ready_i[7]`` (input) -> forwarded-stream skid
+``u_snp``            887.1      19      ``u_col.col_rly_q[681]`` -> ``u_rly.rsel_oh_s1_q[121]``
+``u_ccp_rsp_in``     896.6      11      ``ccp_crsp_opcode_i[4]`` (input) -> ``comp_trk_q``
+``u_pe``             1,143.1    19      ``u_sf.rs_side_o[47]`` -> ``up_sharers_o[0]``
+``u_ccp_rsp_out``    1,188.6    4       ``ccp_hrsp_ready_i[3]`` (input) -> response queue count
 ``u_regs``           6,772.4    5       ``apb_psel_i`` (input) -> ``u_apb.req_data_o[38]``
 ===================  =========  ======  ============================================================
 
-The ten worst setup endpoints at WC are all bits of the ``u_memif`` path above (input
-``mem_rid_i`` through the read-return logic into the read-data skid buffer). The worst hold
-paths at BC (4.0 to about 9 ps) are inputs with one or two cells into a flop:
-``ccp_cdat_beat_i``, ``mem_rresp_i``, ``ccp_cdat_valid_i``.
+The run before the snoop unit (commit ``c7d1877`` with uncommitted changes, 434,001 cells)
+gave ``synth_wns_wc`` 352.5 ps; the snoop path added about 175,000 cells, most of them in
+direct transfer (per-stream routing-table lookups for N_MEM + N_CCP streams).
 
-Every path meets the clocks, but only as gate delays with pin loads: ``u_sf`` (26) and
-``u_memif`` (23) are past the 15 to 20 levels per stage that the coding rules plan for and
-``u_trk`` is at 20, and the ``u_sf`` path ends on a macro whose timing is that of its single
-(typical) corner. These are the paths to pipeline first.
+Every path meets the clocks, but only as gate delays with pin loads: ``u_memif`` (23) and
+``u_trk`` (22) are past the 15 to 20 levels per stage that the coding rules plan for, and the
+``u_sf`` path ends on a macro whose timing is that of its single (typical) corner. These are
+the paths to pipeline first. The scrubber added after this run is not in these figures.
 
 What is not run
 ---------------

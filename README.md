@@ -75,14 +75,14 @@ One test or seed: `build/venv/bin/python dv/run.py --config edge-pair --test rea
 | ar_latency_idle (soc-cluster, edge-pair) | 5 cycles | <= 6 | make test |
 | fwd_gets_latency_idle (soc-cluster, edge-pair) | 7 cycles | <= 8 | make test |
 | sf_lookup_rate (snoop-filter unit, both sizes, random distinct lines) | 1.0 lookups/cycle | >= 1.0 | make test |
-| synth_wns_wc (soc-cluster, before placement) | +352.5 ps | >= 0 | make synth |
-| synth_wns_bc / synth_hold_wns_bc (soc-cluster) | +718.8 / +4.0 ps | >= 0 | make synth |
+| synth_wns_wc (soc-cluster, before placement) | +355.5 ps | >= 0 | make synth |
+| synth_wns_bc / synth_hold_wns_bc (soc-cluster) | +736.5 / +6.2 ps | >= 0 | make synth |
 | apb_wns_wc (soc-cluster) | +6772.4 ps | >= 0 | make synth |
 
-soc-cluster synthesizes to 434,001 cells (123,312 um^2 before placement, 24 fakeram7_256x256
-macros). The timing is before placement: no wire load, ideal clocks; layout (make pnr) is not
-built yet; the synthesis figures predate the snoop unit (run make synth again). Not yet
-measured: read-miss stream bandwidth (>= 0.9 lines/cycle).
+soc-cluster synthesizes to 609,394 cells (146,688 um^2 before placement, 24 fakeram7_256x256
+macros), measured before the scrubber was added (doc/synthesis.rst). The timing is before
+placement: no wire load, ideal clocks; layout (make pnr) is not built yet. Not yet measured:
+read-miss stream bandwidth (>= 0.9 lines/cycle).
 
 ## Known issues
 
