@@ -11,7 +11,7 @@ seed (SEED = N in the file). A test fails here when its results file is missing,
 holds a failure, or the simulator or runner stopped with an error. METRIC lines a test prints
 are repeated in the pytest output. The build and run mechanics are in ../unit_harness.py.
 
-  cd /work/main && build/venv/bin/python -m pytest -q dv/tests/unit/snoop_filter
+  build/venv/bin/python -m pytest -q dv/tests/unit/snoop_filter   (from the repository root)
 """
 
 import sys
