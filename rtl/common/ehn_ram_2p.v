@@ -64,48 +64,7 @@ module ehn_ram_2p #(
     end
   endfunction
 
-  function integer ceil_div;
-    input integer num;
-    input integer den;
-    begin
-      ceil_div = (num + den - 1) / den;
-    end
-  endfunction
-
-  // Macro kind with the least total footprint; a tie goes to the fewer tiles.
-  function integer best_macro;
-    input integer words;
-    input integer bits;
-    integer idx;
-    integer tiles;
-    integer cost;
-    integer best_cost;
-    integer best_tiles;
-    begin
-      best_macro = 0;
-      best_cost  = 0;
-      best_tiles = 0;
-      for (idx = 0; idx < N_MACRO; idx = idx + 1) begin
-        tiles = ceil_div(words, macro_words(idx)) * ceil_div(bits, macro_bits(idx));
-        cost  = tiles * macro_footprint(idx);
-        if (idx == 0 || cost < best_cost || (cost == best_cost && tiles < best_tiles)) begin
-          best_macro = idx;
-          best_cost  = cost;
-          best_tiles = tiles;
-        end
-      end
-    end
-  endfunction
-
-  localparam USE_MACRO = (DEPTH * WIDTH > MAX_FLOPS) ? 1 : 0;
-  localparam MACRO = best_macro(DEPTH, WIDTH);
-  localparam M_WORDS = macro_words(MACRO);
-  localparam M_BITS = macro_bits(MACRO);
-  localparam M_ADDR_W = $clog2(M_WORDS);
-  localparam ROWS = ceil_div(DEPTH, M_WORDS);
-  localparam COLS = ceil_div(WIDTH, M_BITS);
-  localparam ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
-  localparam PAD_WIDTH = COLS * M_BITS;
+  `include "ehn_ram_macro_sel.vh"
 
   generate
     if (DEPTH < 2 || DEPTH > 65536) begin : g_bad_depth
