@@ -5,6 +5,7 @@
 #   make test    cocotb/pyuvm tests per configuration (builds the simulator once per configuration)
 #   make synth   synthesis and pre-placement timing of soc-cluster in ASAP7 (not in CI)
 #   make format  rewrite the RTL with Verible's formatter
+#   make regs    rewrite the files derived from the register description (rtl/regs/*.rdl)
 
 CONFIGS  := soc-cluster edge-pair
 CONFIG   ?=
@@ -19,7 +20,7 @@ FMT      := --flagfile=lint/verible_format.flags
 
 .PHONY: all lint elab test synth format venv clean $(addprefix lint-,$(CONFIGS)) \
         $(addprefix elab-,$(CONFIGS)) $(addprefix test-,$(CONFIGS)) lint-format lint-sw \
-        lint-tables test-unit
+        lint-tables lint-regs test-unit regs
 
 all: lint elab test
 
@@ -28,7 +29,7 @@ build/venv/.done: dv/requirements.txt
 	bash .ci/venv.sh build/venv dv/requirements.txt
 	touch $@
 
-lint: $(addprefix lint-,$(SEL)) lint-format lint-sw lint-tables
+lint: $(addprefix lint-,$(SEL)) lint-format lint-sw lint-tables lint-regs
 
 $(addprefix lint-,$(CONFIGS)): lint-%:
 	@echo "== lint $*: verilator"
@@ -49,7 +50,15 @@ lint-format:
 
 lint-sw:
 	@echo "== lint: software header and driver"
-	gcc -std=c99 -Wall -Wextra -Werror -fsyntax-only -Isw sw/ehn_drv.c
+	gcc -std=c11 -Wall -Wextra -Werror -fsyntax-only -Isw sw/ehn_drv.c
+
+lint-regs: venv
+	@echo "== lint: files derived from the register description are up to date"
+	$(PY) rtl/regs/gen_regmap.py --check
+
+# Rewrite the files derived from rtl/regs/ehn_regmap.rdl (C headers, IP-XACT, doc tables).
+regs: venv
+	$(PY) rtl/regs/gen_regmap.py
 
 format:
 	verible-verilog-format $(FMT) --inplace $(HDL)

@@ -49,8 +49,10 @@ Bring-up
    HN_PORTCFGn.WEIGHT; HN_TMO_*; HN_FLT_EN and HN_FLT_FATAL.
 3. HN_CTRL.EN = 1. Requests are admitted from then on.
 
-HN_MODE is changed only while HN_CTRL.EN = 0 and no client holds a line. ``sw/ehn_drv.c`` holds
-a bring-up routine with these steps.
+HN_MODE is changed only while HN_CTRL.EN = 0 and no client holds a line (the register block
+refuses a change with PSLVERR while EN is 1 or a tracker entry is in use). ``sw/ehn_drv.c``
+holds a bring-up routine with these steps, and fault-log, error-injection and isolation calls
+for the registers of the safety manager (not yet built).
 
 Requirements on the connected agents
 ------------------------------------

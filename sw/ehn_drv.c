@@ -3,7 +3,12 @@
  * Every access goes through the integrator's hooks; the first failing access ends the call.
  */
 #include "ehn_drv.h"
-#include "ehn_regs.h"
+
+/* Short names for the generated offsets and fields used below */
+#define R(name)            EHN_REGMAP__##name##_OFFSET
+#define F_BM(reg, field)   EHN_REGMAP__##reg##__##field##_bm
+#define F_BP(reg, field)   EHN_REGMAP__##reg##__##field##_bp
+#define PORTCFG(n)         EHN_REGMAP__HN_PORTCFG_N_OFFSET(n)
 
 static int ehn_rd(const ehn_dev_t *dev, uint32_t offset, uint32_t *value)
 {
@@ -26,32 +31,32 @@ int ehn_read_info(const ehn_dev_t *dev, ehn_info_t *info)
     uint32_t info1;
     int rc;
 
-    rc = ehn_rd(dev, HN_ID, &info->id);
+    rc = ehn_rd(dev, R(HN_ID), &info->id);
     if (rc != EHN_OK) {
         return rc;
     }
-    if (info->id != HN_ID_VALUE) {
+    if (info->id != EHN_REGMAP__HN_ID__VALUE_reset) {
         return EHN_ERR_ID;
     }
-    rc = ehn_rd(dev, HN_CFG_INFO0, &info0);
+    rc = ehn_rd(dev, R(HN_CFG_INFO0), &info0);
     if (rc != EHN_OK) {
         return rc;
     }
-    rc = ehn_rd(dev, HN_CFG_INFO1, &info1);
+    rc = ehn_rd(dev, R(HN_CFG_INFO1), &info1);
     if (rc != EHN_OK) {
         return rc;
     }
-    info->n_ccp = ehn_field(info0, HN_CFG_INFO0_N_CCP_MASK, HN_CFG_INFO0_N_CCP_LSB);
-    info->n_iop = ehn_field(info0, HN_CFG_INFO0_N_IOP_MASK, HN_CFG_INFO0_N_IOP_LSB);
-    info->n_mem = ehn_field(info0, HN_CFG_INFO0_N_MEM_MASK, HN_CFG_INFO0_N_MEM_LSB);
-    info->trk_depth = 1u << ehn_field(info0, HN_CFG_INFO0_TRK_LOG2_MASK,
-                                      HN_CFG_INFO0_TRK_LOG2_LSB);
-    info->sf_sets = 1u << ehn_field(info1, HN_CFG_INFO1_SETS_LOG2_MASK,
-                                    HN_CFG_INFO1_SETS_LOG2_LSB);
-    info->sf_ways = ehn_field(info1, HN_CFG_INFO1_WAYS_MASK, HN_CFG_INFO1_WAYS_LSB);
-    info->iop_data_w = 8u * ehn_field(info1, HN_CFG_INFO1_IOP_BYTES_MASK,
-                                      HN_CFG_INFO1_IOP_BYTES_LSB);
-    info->pa_w = ehn_field(info1, HN_CFG_INFO1_PA_W_MASK, HN_CFG_INFO1_PA_W_LSB);
+    info->n_ccp = ehn_field(info0, F_BM(HN_CFG_INFO0, N_CCP), F_BP(HN_CFG_INFO0, N_CCP));
+    info->n_iop = ehn_field(info0, F_BM(HN_CFG_INFO0, N_IOP), F_BP(HN_CFG_INFO0, N_IOP));
+    info->n_mem = ehn_field(info0, F_BM(HN_CFG_INFO0, N_MEM), F_BP(HN_CFG_INFO0, N_MEM));
+    info->trk_depth = 1u << ehn_field(info0, F_BM(HN_CFG_INFO0, TRK_LOG2),
+                                      F_BP(HN_CFG_INFO0, TRK_LOG2));
+    info->sf_sets = 1u << ehn_field(info1, F_BM(HN_CFG_INFO1, SETS_LOG2),
+                                    F_BP(HN_CFG_INFO1, SETS_LOG2));
+    info->sf_ways = ehn_field(info1, F_BM(HN_CFG_INFO1, WAYS), F_BP(HN_CFG_INFO1, WAYS));
+    info->iop_data_w = 8u * ehn_field(info1, F_BM(HN_CFG_INFO1, IOP_BYTES),
+                                      F_BP(HN_CFG_INFO1, IOP_BYTES));
+    info->pa_w = ehn_field(info1, F_BM(HN_CFG_INFO1, PA_W), F_BP(HN_CFG_INFO1, PA_W));
     return EHN_OK;
 }
 
@@ -66,52 +71,173 @@ int ehn_bringup(const ehn_dev_t *dev, const ehn_bringup_t *cfg)
     if (rc != EHN_OK) {
         return rc;
     }
-    if (cfg->proto > PROTO_MESIF || (cfg->flt_en & ~HN_FLT_ALL_MASK) != 0u) {
+    if (cfg->proto > EHN_PROTO_MESIF || (cfg->flt_en & ~EHN_FLT_ALL_MASK) != 0u) {
         return EHN_ERR_ARG;
     }
     if (info.n_ccp < 32u && (cfg->rc_ports >> info.n_ccp) != 0u) {
         return EHN_ERR_ARG;
     }
-    /* Requests are admitted only after HN_CTRL.EN is set, so the order below is free. */
-    rc = ehn_wr(dev, HN_MODE, (uint32_t)cfg->proto << HN_MODE_PROTO_LSB);
+    /* HN_MODE and the classes are written while HN_CTRL.EN is still 0 (PSLVERR otherwise). */
+    rc = ehn_wr(dev, R(HN_MODE), (uint32_t)cfg->proto << F_BP(HN_MODE, PROTO));
     if (rc != EHN_OK) {
         return rc;
     }
     for (n = 0u; n < info.n_ccp; n++) {
-        rc = ehn_rd(dev, HN_PORTCFG(n), &portcfg);
+        rc = ehn_rd(dev, PORTCFG(n), &portcfg);
         if (rc != EHN_OK) {
             return rc;
         }
-        portcfg &= ~HN_PORTCFG_CLASS_MASK;
+        portcfg &= ~F_BM(HN_PORTCFG, CLASS);
         if (((cfg->rc_ports >> n) & 1u) != 0u) {
-            portcfg |= CLASS_RC << HN_PORTCFG_CLASS_B;
+            portcfg |= EHN_CLASS_RC << F_BP(HN_PORTCFG, CLASS);
         }
-        rc = ehn_wr(dev, HN_PORTCFG(n), portcfg);
+        rc = ehn_wr(dev, PORTCFG(n), portcfg);
         if (rc != EHN_OK) {
             return rc;
         }
     }
-    rc = ehn_wr(dev, HN_TMO_SNP, cfg->tmo_snp);
+    rc = ehn_wr(dev, R(HN_TMO_SNP), cfg->tmo_snp);
     if (rc != EHN_OK) {
         return rc;
     }
-    rc = ehn_wr(dev, HN_TMO_REQ, cfg->tmo_req);
+    rc = ehn_wr(dev, R(HN_TMO_REQ), cfg->tmo_req);
     if (rc != EHN_OK) {
         return rc;
     }
-    rc = ehn_wr(dev, HN_FLT_EN, cfg->flt_en);
+    rc = ehn_wr(dev, R(HN_FLT_EN), cfg->flt_en);
     if (rc != EHN_OK) {
         return rc;
     }
-    return ehn_wr(dev, HN_CTRL, HN_CTRL_EN_MASK);
+    return ehn_wr(dev, R(HN_CTRL), F_BM(HN_CTRL, EN));
 }
 
 int ehn_fault_status(const ehn_dev_t *dev, uint32_t *status)
 {
-    return ehn_rd(dev, HN_FLT_STATUS, status);
+    return ehn_rd(dev, R(HN_FLT_STATUS), status);
 }
 
 int ehn_fault_clear(const ehn_dev_t *dev, uint32_t mask)
 {
-    return ehn_wr(dev, HN_FLT_STATUS, mask & HN_FLT_ALL_MASK);
+    return ehn_wr(dev, R(HN_FLT_STATUS), mask & EHN_FLT_ALL_MASK);
+}
+
+int ehn_fault_log_read(const ehn_dev_t *dev, ehn_fault_log_t *log)
+{
+    uint32_t log0;
+    uint32_t log1;
+    uint32_t log2;
+    uint32_t ovf;
+    int rc;
+
+    rc = ehn_rd(dev, R(HN_FLT_LOG0), &log0);
+    if (rc == EHN_OK) {
+        rc = ehn_rd(dev, R(HN_FLT_LOG1), &log1);
+    }
+    if (rc == EHN_OK) {
+        rc = ehn_rd(dev, R(HN_FLT_LOG2), &log2);
+    }
+    if (rc == EHN_OK) {
+        rc = ehn_rd(dev, R(HN_FLT_OVF), &ovf);
+    }
+    if (rc != EHN_OK) {
+        return rc;
+    }
+    log->valid = ehn_field(log0, F_BM(HN_FLT_LOG0, VALID), F_BP(HN_FLT_LOG0, VALID));
+    log->cls = ehn_field(log0, F_BM(HN_FLT_LOG0, CLASS), F_BP(HN_FLT_LOG0, CLASS));
+    log->src = ehn_field(log0, F_BM(HN_FLT_LOG0, SRC), F_BP(HN_FLT_LOG0, SRC));
+    log->port = ehn_field(log0, F_BM(HN_FLT_LOG0, PORT), F_BP(HN_FLT_LOG0, PORT));
+    log->trk = ehn_field(log0, F_BM(HN_FLT_LOG0, TRK), F_BP(HN_FLT_LOG0, TRK));
+    log->addr = ((uint64_t)(log2 & F_BM(HN_FLT_LOG2, ADDR_HI)) << 32) | log1;
+    log->overflow = ehn_field(ovf, F_BM(HN_FLT_OVF, OVF), F_BP(HN_FLT_OVF, OVF));
+    return EHN_OK;
+}
+
+int ehn_fault_log_clear(const ehn_dev_t *dev)
+{
+    return ehn_wr(dev, R(HN_FLT_OVF), F_BM(HN_FLT_OVF, OVF) | F_BM(HN_FLT_OVF, CLR_LOG));
+}
+
+int ehn_inject(const ehn_dev_t *dev, unsigned sel, unsigned port, unsigned max_polls)
+{
+    uint32_t errinj;
+    unsigned poll;
+    int rc;
+
+    if (sel == EHN_ERRINJ_SEL_NONE || sel > EHN_ERRINJ_SEL_TMO ||
+        port > (F_BM(HN_ERRINJ, PORT) >> F_BP(HN_ERRINJ, PORT))) {
+        return EHN_ERR_ARG;
+    }
+    errinj = ((uint32_t)sel << F_BP(HN_ERRINJ, SEL)) | ((uint32_t)port << F_BP(HN_ERRINJ, PORT));
+    rc = ehn_wr(dev, R(HN_ERRINJ), errinj);
+    for (poll = 0u; rc == EHN_OK && poll < max_polls; poll++) {
+        rc = ehn_rd(dev, R(HN_ERRINJ), &errinj);
+        if (rc == EHN_OK &&
+            ehn_field(errinj, F_BM(HN_ERRINJ, SEL), F_BP(HN_ERRINJ, SEL)) ==
+                EHN_ERRINJ_SEL_NONE) {
+            return EHN_OK;
+        }
+    }
+    return (rc != EHN_OK) ? rc : EHN_ERR_TIMEOUT;
+}
+
+/* One self-test step: inject, then expect the source's status bit and its log entry. */
+static int ehn_selftest_one(const ehn_dev_t *dev, unsigned sel, unsigned port, unsigned src,
+                            unsigned max_polls)
+{
+    ehn_fault_log_t log;
+    uint32_t status;
+    int rc;
+
+    rc = ehn_fault_log_clear(dev);
+    if (rc == EHN_OK) {
+        rc = ehn_fault_clear(dev, EHN_FLT_ALL_MASK);
+    }
+    if (rc == EHN_OK) {
+        rc = ehn_inject(dev, sel, port, max_polls);
+    }
+    if (rc == EHN_OK) {
+        rc = ehn_fault_status(dev, &status);
+    }
+    if (rc == EHN_OK) {
+        rc = ehn_fault_log_read(dev, &log);
+    }
+    if (rc != EHN_OK) {
+        return rc;
+    }
+    if (((status >> src) & 1u) == 0u || log.valid == 0u || log.src != src) {
+        return EHN_ERR_DETECT;
+    }
+    rc = ehn_fault_clear(dev, 1u << src);
+    return (rc == EHN_OK) ? ehn_fault_log_clear(dev) : rc;
+}
+
+int ehn_inject_selftest(const ehn_dev_t *dev, unsigned port, unsigned max_polls)
+{
+    int rc;
+
+    rc = ehn_selftest_one(dev, EHN_ERRINJ_SEL_SF_DBL, 0u, EHN_FLT_SRC_SF_UNCORR, max_polls);
+    if (rc != EHN_OK) {
+        return rc;
+    }
+    return ehn_selftest_one(dev, EHN_ERRINJ_SEL_CCP_PAR, port, EHN_FLT_SRC_CCP_PARITY,
+                            max_polls);
+}
+
+int ehn_isolate(const ehn_dev_t *dev, unsigned port, unsigned on)
+{
+    uint32_t iso;
+    int rc;
+
+    if (port >= EHN_REGMAP__HN_ISO__PORTS_bw) {
+        return EHN_ERR_ARG;
+    }
+    rc = ehn_rd(dev, R(HN_ISO), &iso);
+    if (rc != EHN_OK) {
+        return rc;
+    }
+    iso &= ~(1u << port);
+    if (on != 0u) {
+        iso |= 1u << port;
+    }
+    return ehn_wr(dev, R(HN_ISO), iso);
 }

@@ -4,8 +4,10 @@ Register block
 The register block (``rtl/regs``) is the block's APB4 slave. It runs its APB side on
 ``apb_pclk`` and keeps every register in the core clock domain, so that configuration outputs,
 status inputs and fault events need no crossing of their own. The register map is
-``doc/registers.rst``; addresses and fields are in ``rtl/include/ehn_regmap.vh`` and, for
-software, ``sw/ehn_regs.h``.
+``doc/registers.rst``, described in SystemRDL in ``rtl/regs/ehn_regmap.rdl``; the RTL takes
+addresses and fields from the hand-written ``rtl/include/ehn_regmap.vh``, which ``make lint``
+checks against the description; software uses the generated ``sw/ehn_regs.h`` and
+``sw/ehn_regs_enc.h``.
 
 =================  ===========================================================================
 Module             Function
@@ -217,5 +219,11 @@ Run on this unit so far (the unit's tests are written by others from the specifi
   unchanged; the bring-up sequence of the requirements and its ``cfg_*`` outputs; PSTRB on
   HN_TMO_MEM and HN_FLT_EN; fault event, HN_FLT_STATUS, write-one-to-clear, ``irq_fault_o``
   and ``fault_n_o`` for a fatal and a non-fatal source; a disabled source ignored. All passed.
-- ``sw/ehn_drv.c`` compiles with ``gcc -std=c99 -Wall -Wextra -Werror -fsyntax-only`` (and
-  ``-pedantic``); a throwaway harness against a fake register file ran the bring-up sequence.
+- ``sw/ehn_drv.c`` compiles with ``gcc -std=c11 -Wall -Wextra -Werror -fsyntax-only``
+  (``make lint-sw``; the generated header needs C11 for its ``static_assert``). The driver's
+  fault-log, injection self-test and isolation calls address registers that are not built yet
+  (PSLVERR): they have not been run against the RTL.
+- The refusal of HN_MODE and HN_PORTCFGn.CLASS changes while HN_CTRL.EN is 1 or the tracker
+  is not idle, and of PROTO 3, was added after the smoke run above; it passes lint and elab and
+  the top-level register tests (reg_access, reg_bringup) in edge-pair; no test exercises the
+  refusal yet.

@@ -3,7 +3,8 @@
 // decodes it, applies a write (PSTRB per byte) and registers the read data and the error
 // flag, cycle 3 onward offers the response on rsp_* (to the response crossing) until taken.
 // Error (nothing changes): an address not in the map, a register not built, HN_PORTCFGn with
-// n >= N_CCP, or a write to a read-only register.
+// n >= N_CCP, a write to a read-only register, a write of PROTO 3, and a write that would
+// change HN_MODE.PROTO or an HN_PORTCFGn.CLASS while HN_CTRL.EN is 1 or the home is not idle.
 // HN_FLT_STATUS bit k is set by flt_event_i[k] while HN_FLT_EN[k] is set and cleared by
 // writing 1 (an event in the clearing cycle wins). irq_fault_o and fault_n_o are registered
 // one cycle after the status. cfg_* are the configuration registers themselves.
@@ -52,6 +53,7 @@ module ehn_regs_core (
   localparam REQ_W = 1 + REG_ADDR_W + REG_DATA_W + STRB_W;  // {write, addr, wdata, strb}
   localparam RSP_W = 1 + REG_DATA_W;  // {err, rdata}
   localparam NIDX_W = 4;  // HN_PORTCFGn index, n < 16
+  localparam [PROTO_W-1:0] PROTO_RSVD = 2'd3;  // reserved HN_MODE.PROTO code, refused
   localparam integer N_CCP_I = N_CCP;
   localparam [NIDX_W:0] N_CCP_C = N_CCP_I[NIDX_W:0];
 
@@ -176,6 +178,7 @@ module ehn_regs_core (
   wire                  a_ro;
   wire                  rq_err;
   wire                  rq_we;
+  wire                  rq_refused;  // a write the mode and class rules refuse
 
   assign {rq_write, rq_addr, rq_wdata, rq_strb} = cr_req_q;
   assign rq_bmask = {{8{rq_strb[3]}}, {8{rq_strb[2]}}, {8{rq_strb[1]}}, {8{rq_strb[0]}}};
@@ -200,7 +203,7 @@ module ehn_regs_core (
   assign a_known = a_id | a_info0 | a_info1 | a_ctrl | a_mode | a_status | a_tmo_snp |
                    a_tmo_req | a_tmo_mem | a_flt_en | a_flt_status | a_flt_fatal | a_portcfg;
   assign a_ro = a_id | a_info0 | a_info1 | a_status;
-  assign rq_err = !a_known || (rq_write && a_ro);
+  assign rq_err = !a_known || (rq_write && a_ro) || rq_refused;
   assign rq_we = cr_exec && rq_write && !rq_err;
 
   // -------------------------------------------------------------------------
@@ -243,6 +246,26 @@ module ehn_regs_core (
     view_flt_fatal[FLT_N-1:0]             = flt_fatal_q;
   end
 
+  // Mode and class are fixed while requests may be in flight: a write that would change
+  // PROTO or a port's CLASS while HN_CTRL.EN is 1 or the tracker holds an entry is refused,
+  // and so is PROTO 3 (reserved). A write that leaves them unchanged (e.g. a WEIGHT update)
+  // is taken.
+  wire               cfg_locked;
+  wire [PROTO_W-1:0] mode_wr_proto;  // PROTO after the byte-masked write
+  wire               mode_refused;
+  wire               class_refused;
+  wire [  N_CCP-1:0] pc_class_change;  // per port: the write would change CLASS
+
+  assign cfg_locked = ctrl_en_q || !sts_idle_i;
+  assign mode_wr_proto = (mode_proto_q & ~rq_bmask[HN_MODE_PROTO_LSB+:PROTO_W]) |
+                         (rq_wdata[HN_MODE_PROTO_LSB+:PROTO_W] &
+                          rq_bmask[HN_MODE_PROTO_LSB+:PROTO_W]);
+  assign mode_refused = a_mode &&
+                        ((mode_wr_proto == PROTO_RSVD) ||
+                         (cfg_locked && (mode_wr_proto != mode_proto_q)));
+  assign class_refused = a_portcfg && cfg_locked && |pc_class_change;
+  assign rq_refused = rq_write && (mode_refused || class_refused);
+
   // Byte-masked writes go field by field: bits outside a field are never stored.
 
   always @* begin
@@ -255,9 +278,7 @@ module ehn_regs_core (
   always @* begin
     mode_proto_d = mode_proto_q;
     if (rq_we && a_mode) begin
-      mode_proto_d = (mode_proto_q & ~rq_bmask[HN_MODE_PROTO_LSB +: PROTO_W]) |
-                     (rq_wdata[HN_MODE_PROTO_LSB +: PROTO_W] &
-                      rq_bmask[HN_MODE_PROTO_LSB +: PROTO_W]);
+      mode_proto_d = mode_wr_proto;
     end
   end
 
@@ -333,6 +354,8 @@ module ehn_regs_core (
       wire                     sel;
 
       assign sel = rq_we && a_portcfg && (rq_port == PORT_IDX);
+      assign pc_class_change[port] = (rq_port == PORT_IDX) && rq_bmask[HN_PORTCFG_CLASS_B] &&
+                                     (rq_wdata[HN_PORTCFG_CLASS_B] != class_q);
 
       always @* begin
         view                                       = {REG_DATA_W{1'b0}};

@@ -1,0 +1,187 @@
+// ehn_regmap.rdl: the Ermine-HN register map in SystemRDL 2.0, the one source of the map.
+// From it rtl/regs/gen_regmap.py writes the C header sw/ehn_regs.h, the IP-XACT description
+// doc/regs/ehn_regmap.xml and the register tables doc/regs/ehn_regmap_tables.rst; the
+// testbench reads its register model from this file. The register block (rtl/regs) and
+// rtl/include/ehn_regmap.vh are hand-written and checked against it by the tests.
+// Registers are 32 bits at byte offsets in a 4 KiB APB4 window. An access to an offset not
+// listed, a write to a read-only register, or a write that the register's description refuses
+// completes with PSLVERR = 1 and changes nothing.
+
+enum ehn_proto_e {
+  MESI  = 2'd0 { desc = "MESI directory"; };
+  MOESI = 2'd1 { desc = "MOESI directory"; };
+  MESIF = 2'd2 { desc = "MESIF directory"; };
+};
+
+enum ehn_class_e {
+  MESI = 1'd0 { desc = "MESI-class client: states follow HN_MODE.PROTO"; };
+  RC   = 1'd1 { desc = "release-consistency client: V and I only, not tracked"; };
+};
+
+enum ehn_flt_class_e {
+  CORR   = 2'd0 { desc = "correctable: corrected, nothing lost"; };
+  UNCORR = 2'd1 { desc = "uncorrectable: a request failed or a line was lost"; };
+  FATAL  = 2'd2 { desc = "fatal: the home may be inconsistent"; };
+};
+
+enum ehn_flt_src_e {
+  CCP_PARITY  = 4'd0 { desc = "parity error on a coherent-port channel"; };
+  CCP_ILLEGAL = 4'd1 { desc = "illegal opcode, ID or message for the port's state"; };
+  SF_CORR     = 4'd2 { desc = "snoop-filter single-bit error, corrected"; };
+  SF_UNCORR   = 4'd3 { desc = "snoop-filter double-bit error"; };
+  REQ_TMO     = 4'd4 { desc = "transaction exceeded HN_TMO_REQ"; };
+  SNP_TMO     = 4'd5 { desc = "snoop answer exceeded HN_TMO_SNP"; };
+  MEM_TMO     = 4'd6 { desc = "memory response exceeded HN_TMO_MEM"; };
+  MEM_RESP    = 4'd7 { desc = "SLVERR or DECERR on a memory port"; };
+  IOP_PROTO   = 4'd8 { desc = "I/O-port request the bridge cannot serve"; };
+  DIR_STATE   = 4'd9 { desc = "illegal directory state read"; };
+};
+
+enum ehn_errinj_sel_e {
+  NONE    = 4'd0 { desc = "no injection"; };
+  SF_SGL  = 4'd1 { desc = "single-bit error on the next snoop-filter lookup's read"; };
+  SF_DBL  = 4'd2 { desc = "double-bit error on the next snoop-filter lookup's read"; };
+  CCP_PAR = 4'd3 { desc = "parity error on the next message received on port PORT"; };
+  TMO     = 4'd4 { desc = "the next timer check of a waiting entry fires"; };
+};
+
+addrmap ehn_regmap {
+  name = "Ermine-HN registers";
+  desc = "APB4 register block of the Ermine-HN coherent home node.";
+  default regwidth = 32;
+  default accesswidth = 32;
+
+  // Fault-source vector shared by HN_FLT_EN, HN_FLT_STATUS and HN_FLT_FATAL: bit n is
+  // source n of ehn_flt_src_e.
+  reg {
+    name = "Identification";
+    field { sw = r; hw = na; desc = "\"EH\" and the register-map revision 1.0"; }
+      VALUE[31:0] = 32'h4548_0100;
+  } HN_ID @ 0x000;
+
+  reg {
+    name = "Build configuration 0";
+    desc = "Values of the ehn_top parameters the block was built with.";
+    field { sw = r; hw = w; desc = "N_CCP, coherent ports"; } N_CCP[4:0];
+    field { sw = r; hw = w; desc = "N_IOP, I/O ports"; } N_IOP[11:8];
+    field { sw = r; hw = w; desc = "N_MEM, memory ports"; } N_MEM[18:16];
+    field { sw = r; hw = w; desc = "log2(TRK_DEPTH)"; } TRK_LOG2[27:24];
+  } HN_CFG_INFO0 @ 0x004;
+
+  reg {
+    name = "Build configuration 1";
+    field { sw = r; hw = w; desc = "log2(SF_SETS)"; } SETS_LOG2[3:0];
+    field { sw = r; hw = w; desc = "SF_WAYS"; } WAYS[12:8];
+    field { sw = r; hw = w; desc = "IOP_DATA_W / 8"; } IOP_BYTES[23:16];
+    field { sw = r; hw = w; desc = "PA_W"; } PA_W[29:24];
+  } HN_CFG_INFO1 @ 0x008;
+
+  reg {
+    name = "Control";
+    field { sw = rw; hw = r; desc = "1: the ingress admits requests"; } EN[0:0] = 1'b0;
+  } HN_CTRL @ 0x010;
+
+  reg {
+    name = "Directory mode";
+    desc = "Written only while HN_CTRL.EN is 0 and HN_STATUS.IDLE is 1; a write at another
+            time, or of PROTO 3, completes with PSLVERR and changes nothing.";
+    field { sw = rw; hw = r; encode = ehn_proto_e; desc = "directory protocol"; }
+      PROTO[1:0] = 2'd0;
+  } HN_MODE @ 0x014;
+
+  reg {
+    name = "Status";
+    field { sw = r; hw = w; desc = "no tracker entry in use"; } IDLE[0:0];
+  } HN_STATUS @ 0x018;
+
+  reg {
+    name = "Snoop timeout";
+    field { sw = rw; hw = r; desc = "core cycles from a snoop's issue to its answer; 0 off"; }
+      CYCLES[31:0] = 32'd4096;
+  } HN_TMO_SNP @ 0x020;
+
+  reg {
+    name = "Request timeout";
+    field { sw = rw; hw = r; desc = "core cycles from allocation to completion; 0 off"; }
+      CYCLES[31:0] = 32'd65536;
+  } HN_TMO_REQ @ 0x024;
+
+  reg {
+    name = "Memory timeout";
+    field { sw = rw; hw = r; desc = "core cycles from AR or AW to the last R beat or B; 0 off"; }
+      CYCLES[31:0] = 32'd4096;
+  } HN_TMO_MEM @ 0x028;
+
+  reg {
+    name = "Fault enables";
+    field { sw = rw; hw = r; desc = "bit n enables fault source n (ehn_flt_src_e)"; }
+      SRC[9:0] = 10'h000;
+  } HN_FLT_EN @ 0x030;
+
+  reg {
+    name = "Fault status";
+    field { sw = rw; onwrite = woclr; hw = w; hwset; desc = "bit n: source n reported an enabled
+            fault; write 1 to clear"; } SRC[9:0] = 10'h000;
+  } HN_FLT_STATUS @ 0x034;
+
+  reg {
+    name = "Fatal fault sources";
+    field { sw = rw; hw = r; desc = "bit n: source n drives fault_n while its status is set"; }
+      SRC[9:0] = 10'h208;
+  } HN_FLT_FATAL @ 0x038;
+
+  reg {
+    name = "First fault log 0";
+    desc = "The first enabled fault since VALID was last cleared (by a write of 1 to
+            HN_FLT_OVF.CLR_LOG or a reset).";
+    field { sw = r; hw = w; encode = ehn_flt_class_e; desc = "fault class"; } CLASS[1:0];
+    field { sw = r; hw = w; encode = ehn_flt_src_e; desc = "fault source"; } SRC[7:4];
+    field { sw = r; hw = w; desc = "requester: bit 4 clear for coherent port [3:0], set for
+            I/O port [2:0]"; } PORT[12:8];
+    field { sw = r; hw = w; desc = "tracker entry"; } TRK[22:16];
+    field { sw = r; hw = w; desc = "the log holds a fault"; } VALID[31:31];
+  } HN_FLT_LOG0 @ 0x040;
+
+  reg {
+    name = "First fault log 1";
+    field { sw = r; hw = w; desc = "fault address [31:0]"; } ADDR_LO[31:0];
+  } HN_FLT_LOG1 @ 0x044;
+
+  reg {
+    name = "First fault log 2";
+    field { sw = r; hw = w; desc = "fault address [PA_W-1:32]"; } ADDR_HI[19:0];
+  } HN_FLT_LOG2 @ 0x048;
+
+  reg {
+    name = "Fault log overflow";
+    field { sw = rw; onwrite = woclr; hw = w; hwset; desc = "a fault arrived while
+            HN_FLT_LOG0.VALID was set; write 1 to clear"; } OVF[0:0] = 1'b0;
+    field { sw = w; hw = r; singlepulse; desc = "write 1: clear HN_FLT_LOG0.VALID so that the
+            next fault is logged"; } CLR_LOG[1:1] = 1'b0;
+  } HN_FLT_OVF @ 0x04C;
+
+  reg {
+    name = "Error injection";
+    desc = "One-shot: SEL returns to NONE in the cycle the injection is applied.";
+    field { sw = rw; hw = rw; encode = ehn_errinj_sel_e; desc = "what to inject"; }
+      SEL[3:0] = 4'd0;
+    field { sw = rw; hw = r; desc = "coherent port for CCP_PAR"; } PORT[11:8] = 4'd0;
+  } HN_ERRINJ @ 0x050;
+
+  reg {
+    name = "Port isolation";
+    desc = "Bit n set: coherent port n is isolated (its requests answered with an error, its
+            snoops completed by the home). Set by software, or by a fatal fault of the port
+            while HN_CTRL.ISO_AUTO is 1; cleared only by software, after the port's reset.";
+    field { sw = rw; hw = rw; desc = "isolated coherent ports"; } PORTS[15:0] = 16'h0000;
+  } HN_ISO @ 0x060;
+
+  reg {
+    name = "Port configuration";
+    desc = "One per coherent port n < N_CCP at 0x100 + 4n; other offsets answer PSLVERR.
+            CLASS is written only while HN_CTRL.EN is 0 and HN_STATUS.IDLE is 1 (PSLVERR
+            otherwise). CLASS resets to bit n of the CCP_RC_MASK parameter.";
+    field { sw = rw; hw = r; encode = ehn_class_e; desc = "client class"; } CLASS[0:0] = 1'b0;
+    field { sw = rw; hw = r; desc = "arbitration weight; 0 behaves as 1"; } WEIGHT[7:4] = 4'd1;
+  } HN_PORTCFG[16] @ 0x100 += 4;
+};
