@@ -308,14 +308,20 @@ Memory interface to direct transfer: read data, one stream per memory port m
 ====================  ==============  ===============================================
 md_valid / md_ready   1 / 1           one beat
 md_trk                TRK_W           entry (from RID, or the forwarding request)
-md_beat               1               beat index (beat 0 first)
+md_beat               1               beat index: the entry's own beat count (beat 0
+                                      first)
+md_last               1               RLAST (not used for routing: a line is two beats)
 md_data               256
 md_poison             1               RRESP was SLVERR or DECERR, or forwarded data
                                       was poisoned
 ====================  ==============  ===============================================
 
+Beats of different entries may interleave beat by beat on one stream; direct transfer routes
+every beat by ``md_trk`` and ``md_beat`` alone and takes beat 0 in every cycle.
+
 Direct transfer to tracker: ``rd_done_valid`` [N_MEM] and ``rd_done_trk`` [N_MEM*TRK_W],
-one pulse per memory read when its last beat has been delivered or dropped.
+one pulse per memory read when its line has been written into the requester's DAT queue or
+dropped.
 
 Completion intake to tracker: ``comp_valid`` [N_CCP], ``comp_trk`` [N_CCP*TRK_W], one pulse
 per COMP_ACK received on a port's client-to-home RSP channel.
@@ -385,8 +391,17 @@ no DATA (a PutV's forward: the owner's dirty line is written before the PutV's b
 memory write leaves on ``swb_*`` (valid/ready; trk, line, 512 data bits, poison) to the memory
 interface, which takes it into its write-back buffer like a tracker write (visible to later
 reads from the next cycle). ``fwd_done_valid[n]`` / ``fwd_done_trk`` (n = the answering port)
-pulse when the forwarded line has been delivered and, where needed, taken by the memory
-interface.
+pulse when the forwarded line has been written into the requester's DAT queue (or dropped) and,
+where needed, taken by the memory interface.
+
+Back-invalidation recalls write a forward record of their own (``vic_valid``, ``vic_trk``,
+``vic_line``, ``vic_fwd_port``, an event from the tracker's victim flow): the owner's answer to
+the snoop with hid ``vic_trk`` is written to memory at ``vic_line`` if SNP_DIRTY, dropped if
+SNP_CLEAN, delivered to no requester; ``fwd_done`` pulses as for other forwards. A forwarded line
+whose hid names an entry with no pending forward record is dropped and reported
+(``stray_valid``, ``stray_port``; FLT_CCP_ILLEGAL). Each coherent port has its own DAT queue in
+direct transfer; the forwarded data of all ports is merged into one lane, line by line, before
+the queues.
 
 Tracker
 ~~~~~~~

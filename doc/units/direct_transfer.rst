@@ -1,31 +1,42 @@
 Direct transfer
 ===============
 
-Direct transfer (``rtl/dtx``) sends memory read data and data forwarded by an owning client
-straight to the requester's home-to-client DAT link, beat by beat, without staging the line;
-it drops the data of speculative reads that the protocol engine did not use, and hands dirty
-forwarded lines that must reach memory to the memory interface (``swb_*``). Interfaces are
-fixed in ``doc/architecture.rst`` (sections "Interfaces between units" and "Snoop path
-interfaces"); the DAT links in ``doc/coherent_port.rst``.
+Direct transfer (``rtl/dtx``) sends memory read data and data forwarded by an owning client to
+the requester's home-to-client DAT link, drops the data of speculative reads that the protocol
+engine did not use, and hands dirty forwarded lines that must reach memory to the memory
+interface (``swb_*``). Data routes itself: a memory beat carries its tracker entry (the AXI read
+ID), a forwarded beat the hid of the snoop it answers, and the entry's routing record, written
+by the protocol-engine action (or by a back-invalidation recall, ``vic_*``), names the
+destination. Every line is assembled before it is routed, so beats of different entries may
+interleave on any input, and every destination port has its own queue. Interfaces are fixed in
+``doc/architecture.rst`` (sections "Interfaces between units" and "Snoop path interfaces"); the
+DAT links in ``doc/coherent_port.rst``.
 
 =====================  ===================================================================
 Module                 Function
 =====================  ===================================================================
-``ehn_dtx``            Routing-table write from the action, N_MEM memory streams and N_CCP
-                       forwarded-data streams, done events, one DAT stage per port.
-``ehn_dtx_tbl``        Routing table: per tracker entry a memory record, a forward record,
-                       shared destination fields and the line address.
-``ehn_dtx_strm``       One stream: decided-beat intake, two-entry stream register
-                       (``ehn_skid``), parity, offer to the destination port.
-``ehn_dtx_swb``        Write-back of dirty forwarded lines: beat-0 registers, arbiter,
-                       reservation and ``swb_*`` output register.
-``ehn_dtx_port``       One DAT link: round-robin arbiter over N_MEM + N_CCP streams with a
-                       per-line lock, registered output stage.
-``ehn_dtx_fields.vh``  Field layouts shared by ``ehn_dtx`` and ``ehn_dtx_strm``.
+``ehn_dtx``            Record writes from the action and the recall input, N_MEM memory
+                       streams, the forwarded-data lane, N_CCP destination queues, done
+                       events.
+``ehn_dtx_tbl``        Routing table: per tracker entry a memory record, a forward record and
+                       the destination fields (flops); the forwarded line's address in two
+                       1R1W RAMs (one written by actions, one by recalls).
+``ehn_dtx_mstrm``      One memory stream: beat-0 park RAM indexed by entry, beat-1 register,
+                       two-line queue, record lookup and decided-line register.
+``ehn_dtx_fwd``        Forwarded data: per answering port a beat-0 register, one lane merged
+                       from all ports (round-robin, whole lines), record lookup, decided-line
+                       register, ``swb_*`` output register, done and stray events.
+``ehn_dtx_dec``        Decided-line register (used by every memory stream and by the lane):
+                       the line with its record, formatted as it will appear on the link
+                       (parities computed), destination one-hot.
+``ehn_dtx_dq``         One destination queue: round-robin arbiter over the N_MEM + 1
+                       decided-line registers, two-line queue, DAT link beat select.
+``ehn_dtx_fields.vh``  Field layouts shared by the modules.
 =====================  ===================================================================
 
-Signal prefixes: ``dtx_`` (``ehn_dtx``), ``ent_`` (table entry), ``st_`` (stream), ``wb_``
-(write-back), ``prt_`` (port stage); ``_q`` / ``_d`` a register and its next value.
+Signal prefixes: ``dtx_`` (``ehn_dtx``), ``ent_`` (table entry), ``ms_`` (memory stream), ``fw_``
+(forwarded data), ``dc_`` (decided-line register), ``dq_`` (destination queue); ``_q`` / ``_d`` a
+register and its next value.
 
 Configuration
 -------------
@@ -33,18 +44,28 @@ Configuration
 =============  ===============================================================================
 Parameter      Meaning
 =============  ===============================================================================
-``N_CCP``      coherent ports, 1 to 16: one DAT link, output stage and forwarded-data stream
-               each
+``N_CCP``      coherent ports, 1 to 16: one DAT link and destination queue each, one
+               forwarded-data input each
 ``N_MEM``      memory read-data streams, 1, 2 or 4
-``TRK_DEPTH``  tracker entries, power of 2 from 8 to 128: routing-table entries; the hid sent
-               is the entry index, zero-extended to ``CCP_HID_W``
-``PA_W``       physical address width, 32 to 52: ``act_line`` and ``swb_line`` are
-               ``LINE_W = PA_W - 6`` bits
+``TRK_DEPTH``  tracker entries, power of 2 from 8 to 128: routing-table entries and the depth
+               of each memory stream's park RAM; the hid sent is the entry index, zero-extended
+               to ``CCP_HID_W``
+``PA_W``       physical address width, 32 to 52: ``act_line``, ``vic_line`` and ``swb_line``
+               are ``LINE_W = PA_W - 6`` bits
 =============  ===============================================================================
 
-All are checked at elaboration. No run-time configuration. The ``u_dtx`` instance in
-``ehn_top`` does not pass ``PA_W`` yet, so the default (40, the value of both shipped
-configurations) applies; another ``PA_W`` needs ``.PA_W(PA_W)`` on that instance.
+All are checked at elaboration. No run-time configuration. The destination queues hold two
+lines each (``DQ_LINES``, a localparam).
+
+Storage per configuration (RAMs behind ``ehn_ram_1p`` / ``ehn_ram_2p``, which map an array of
+more than 4,096 bits to ASAP7 macros and keep smaller ones in flops):
+
+============================  ================================  ============================
+Array                         soc-cluster                       edge-pair
+============================  ================================  ============================
+park RAM per memory stream    128 x 257 (macros), 2 streams     16 x 257 (macros), 1 stream
+line RAMs (action, recall)    2 x 128 x 34 (macros)             2 x 16 x 34 (flops)
+============================  ================================  ============================
 
 Ports
 -----
@@ -57,44 +78,55 @@ Signal                     Dir     Meaning
 ``act_trk_i`` ..                   txnid, data source, speculative read issued, memory read
 ``act_ack_cnt_i``                  needed, line (``act_line_i``), forward kind (``act_fwd_i``),
                                    ``act_snp_wb_i``, response kind, grant, ack count
+``vic_valid_i``,           in      back-invalidation recall (event): the owner's answer to the
+``vic_trk_i``,                     snoop with hid ``vic_trk`` is written to memory at line
+``vic_line_i``,                    ``vic_line`` if SNP_DIRTY, dropped if SNP_CLEAN, delivered to
+``vic_fwd_port_i``                 no requester; ``vic_fwd_port`` is not used (the answering
+                                   port is the input the answer arrives on)
 ``md_*``                   in/out  memory read data, one valid/ready stream per memory port:
-                                   entry, beat, 256 data bits, poison
+                                   entry (``md_trk``), beat (``md_beat``, the entry's own beat
+                                   count), ``md_last``, 256 data bits, poison; beats of
+                                   different entries may interleave beat by beat
 ``sd_*``                   in/out  forwarded data, one valid/ready stream per coherent port n
                                    (the answering port): opcode (DATC_SNP_CLEAN or
-                                   DATC_SNP_DIRTY), hid (entry in the low ``TRK_W`` bits),
-                                   beat, 256 data bits, poison; beats of one answer contiguous,
-                                   beat 0 first
+                                   DATC_SNP_DIRTY), hid (entry in the low ``TRK_W`` bits), beat,
+                                   256 data bits, poison; beats of one answer contiguous, beat 0
+                                   first
 ``swb_*``                  out/in  memory write-back, valid/ready, registered: entry, line, 512
                                    data bits (beat 0 in bits 255:0), poison
 ``fwd_done_valid_o``,      out     per answering port n, a registered pulse when port n's
-``fwd_done_trk_o``                 answer has been delivered and, where needed, taken on
-                                   ``swb_*``
-``rd_done_valid_o``,       out     per memory stream, a registered pulse when a read's last
-``rd_done_trk_o``                  beat has left the stream register (routed or dropped)
-``ccp_hdat_*``             out/in  home-to-client DAT link of every port, registered
+``fwd_done_trk_o``                 answer has been delivered (or dropped) and, where needed,
+                                   taken on ``swb_*``
+``rd_done_valid_o``,       out     per memory stream, a registered pulse when a read's line has
+``rd_done_trk_o``                  been written into its destination queue or dropped
+``stray_valid_o``,         out     a registered pulse when a forwarded line names an entry with
+``stray_port_o``                   no pending forward record (the line is dropped); the
+                                   answering port. ``ehn_top`` ORs it into FLT_CCP_ILLEGAL
+``ccp_hdat_*``             out/in  home-to-client DAT link of every port
 =========================  ======  =============================================================
 
 Routing table
 -------------
 
-One entry per tracker entry (``ehn_dtx_tbl``), with two records that the same action writes:
+One entry per tracker entry (``ehn_dtx_tbl``), with two records:
 
 ==================  ===========================================================================
-Record              Written by an action with ...
+Record              Written by ...
 ==================  ===========================================================================
-memory record       ``act_spec_rd`` or ``act_mem_rd`` (memory data is coming). ROUTE when
-                    ``act_data_src`` is DSRC_MEM, ``act_rsp`` is RSPK_DATA and the requester is
-                    a coherent port (``SRC_IO_B`` clear, ``act_src[3:0]`` < N_CCP); DROP
-                    otherwise (owner data, no data, an error, uncorrectable or full-set
-                    outcome: the speculative read's data is consumed and discarded).
-forward record      ``act_fwd`` not SNPK_NONE. Pending, with two flags: *route* when
+memory record       an action with ``act_spec_rd`` or ``act_mem_rd`` (memory data is coming).
+                    ROUTE when ``act_data_src`` is DSRC_MEM, ``act_rsp`` is RSPK_DATA and the
+                    requester is a coherent port (``SRC_IO_B`` clear, ``act_src[3:0]`` <
+                    N_CCP); DROP otherwise (owner data, no data, an error, uncorrectable or
+                    full-set outcome: the speculative read's data is consumed and discarded).
+forward record      an action with ``act_fwd`` not SNPK_NONE: pending, with flags *route* when
                     ``act_data_src`` is DSRC_OWNER, ``act_rsp`` is RSPK_DATA and the requester
                     is a coherent port; *write back if dirty* when ``act_snp_wb`` is set or no
-                    DATA goes to the requester (``act_data_src`` not DSRC_OWNER or ``act_rsp``
-                    not RSPK_DATA).
-destination fields  either record: requester port, txnid, grant, ack count (shared: an entry
-                    has one action per allocation)
-line                a forward record with *write back if dirty*: ``act_line``
+                    DATA goes to the requester; the line (``act_line``) into the action line
+                    RAM.
+                    A recall (``vic_valid``): pending, *route* clear, *write back if dirty*
+                    set, *recall* set; ``vic_line`` into the recall line RAM.
+destination fields  an action that writes either record: requester port, txnid, grant, ack
+                    count (an entry has one action per allocation)
 ==================  ===========================================================================
 
 Forwarded-data routing, as the rule table of ``doc/protocol.rst`` makes it (every forward row
@@ -107,194 +139,191 @@ GS6, GS8, GV3 (``wb``) DATA                     DATA                       DATA 
 GS7, GS10, GS13, GM5,  DATA                     DATA                       DATA
 GM7, GV2, GV4, AT3
 PV3                    COMP (no DATA)           dropped                    memory
+recall (``vic_*``)     nothing                  dropped                    memory
 =====================  =======================  =========================  ===================
 
-The write-back rule: a SNP_DIRTY answer is written to memory when the record's *write back if
-dirty* flag is set; the flag of the answer's last beat decides (the client sends one opcode
-for both beats). For PV3 this writes the owner's dirty line before the PutV's bytes (the
-tracker issues the PutV's write only after the snoop unit's done, which waits for
-``fwd_done``).
+A SNP_DIRTY answer is written to memory when the record's *write back if dirty* flag is set;
+the opcode of the answer's last beat decides (the client sends one opcode for both beats).
+For PV3 this writes the owner's dirty line before the PutV's bytes (the tracker issues the
+PutV's write only after the snoop unit's done, which waits for ``fwd_done``, which waits for the
+``swb`` handshake).
 
-Bit cost per entry: memory record 2 reset flops (decided, route); forward record 3 reset flops
-(pending, route, write back if dirty); destination fields 18 flops (port 4, txnid 6, grant 3,
-ack count 5) with a write enable; line ``LINE_W`` flops (34), written only with the forward
-record when the flag is set. soc-cluster (128 entries): 640 reset flops and 6,656 data flops,
-7,296 in all; edge-pair (16 entries): 912. A record returns to empty one cycle after its done
-pulse (the clear ports take the registered ``rd_done`` / ``fwd_done``); a write and a clear of
-one record in the same cycle leave it written. A write is visible to lookups from the next
-cycle.
+Bits per entry: memory record 2 reset flops (decided, route); forward record 4 reset flops
+(pending, route, write back if dirty, recall); destination fields 18 flops (port 4, txnid 6,
+grant 3, ack count 5) with a write enable; line 2 x 34 RAM bits. A record returns to empty one
+cycle after its done pulse (the clear ports take the registered ``rd_done`` and the two
+registered forward-done channels); a write and a clear of one record in the same cycle leave it
+written; a write is visible to lookups from the next cycle. An action and a recall may arrive in
+the same cycle (for different entries). Entry write enables are ``valid & (trk == i)`` compares;
+no indexed part-select or shift decoder.
 
-Lookup ports, each a TRK_DEPTH:1 select of flops (7 mux levels for 128 entries): one per
-memory stream (decided, route, 18 destination bits), one per forwarded-data stream (pending,
-route, write back if dirty, 18 destination bits) and one line port for the write-back.
+Lookup ports: one per memory stream (decided, route, 18 destination bits) and one for the
+forwarded-data lane (pending, route, write back if dirty, recall, 18 destination bits), each a
+TRK_DEPTH:1 one-hot AND-OR select of flops, the one-hot decoded from a registered index (the
+stream's queue head or the lane register). The line RAMs are read by the lane register's entry
+in the cycle the lane register moves on; the word arrives with the decided-line register.
 
 The tracker guarantees that an entry has at most one memory read and one forward outstanding
-and is reallocated (and so written again) only after its ``rd_done`` and its snoop unit's
-done. A write to an entry whose data is still arriving would reroute that data; it is not
-detected here.
+and is written again only after its ``rd_done`` and its snoop unit's done. A write to an entry
+whose data is still arriving would reroute that data; it is not detected here.
 
-Streams
+Memory streams
+--------------
+
+Per memory port (``ehn_dtx_mstrm``), routed by ``md_trk`` and ``md_beat`` only:
+
+- Beat 0 is written at the handshake into the stream's park RAM at address ``md_trk`` (256
+  data bits and poison). ``md_ready`` is always high for beat 0: the entry's word is its own.
+- Beat 1: at the handshake the park RAM reads ``md_trk``; the beat is registered (its data
+  parity computed on the way). In the next cycle the line (parked beat 0 and registered beat 1)
+  is written into the stream's two-line queue. ``md_ready`` for beat 1 is high when the queue
+  has room for this line and for the one in the beat-1 register (registered count and valid
+  only; no path from the table, the DAT links or ``swb_ready``).
+- ``md_last`` is not used for routing (a line is two beats; ``md_beat`` names the beat).
+- At the queue head the entry's memory record is looked up. Undecided (the action has not been
+  written yet): the head waits. Decided: the line moves into the stream's decided-line register,
+  which leaves in the next cycle when DROP, or when its destination queue takes it when ROUTE.
+  ``rd_done`` pulses (registered) the cycle after it leaves.
+
+Forwarded data
+--------------
+
+``ehn_dtx_fwd``: per answering port n a beat-0 register (data, poison, entry from the hid).
+``sd_ready[n]`` for beat 0 is the registered "beat-0 register empty"; for beat 1 it is port n's
+grant on the lane. A port requests the lane when its beat-0 register is full, beat 1 is on its
+input and the lane register is empty; a round-robin arbiter (``ehn_rr_arb``, N_CCP requesters,
+registered requests) grants one, and the whole line (beat 0 from the register, beat 1 from the
+input) is written into the lane register. A port whose client pauses between its two beats
+holds only its own beat-0 register; no other port waits for it.
+
+At the lane register the entry's forward record is looked up:
+
+- not pending: the line is a stray answer (no forward of this entry is outstanding); it is
+  dropped and ``stray_valid_o`` pulses with the port. Nothing else waits for it.
+- pending: the line moves into the lane's decided-line register with its flags (route,
+  write back = dirty and *write back if dirty*, recall) and the answering port; the line RAMs are
+  read in the same cycle and their word is kept with it.
+
+The decided-line register leaves when its DAT side and its memory side are both done in one
+cycle: the destination queue takes it (when routed) and, when it is written back, the ``swb``
+output register is empty (a registered condition) and is loaded with it (line, entry, line
+address from the action or recall line RAM, 512 data bits, the OR of both beats' poison). A line
+that is not written back does not leave while the ``swb`` register holds a line of the same
+answering port (so that port's two done events never fall in one cycle).
+
+Done events: a forward without write-back is done when its decided-line register leaves; with
+write-back at the ``swb`` handshake. Both are registered into ``fwd_done`` (n = the answering
+port) and into the table's two forward clear ports.
+
+Destination queues
+------------------
+
+Per port (``ehn_dtx_dq``): a round-robin arbiter over the N_MEM + 1 decided-line registers that
+request the port (registered valid and destination one-hot; the lane's request also needs its
+registered write-back condition), a two-line queue (``ehn_fifo``, registered "not full"), and the
+DAT link: valid is the queue head's valid; the fields come from the head line with a registered
+beat index selecting beat 0, then beat 1. The link is driven from the queue's flops through a
+4:1 AND-OR select with registered controls. A line's two beats are always contiguous on the
+link. Per cycle each queue takes at most one line; a line's beats leave at one per cycle.
+
+Parity is even: ``dpar[i]`` = XOR of ``data[64i+63:64i]``; ``cpar`` = XOR of {opcode
+(DATH_DATA), txnid, hid, grant, ack_cnt, beat, poison, err (0)}; both computed for both beats
+when a line enters a decided-line register. The poison of a forwarded beat is the ingress's
+(the client's poison ORed with its parity check); of a memory beat the memory interface's
+(SLVERR or DECERR).
+
+Latency
 -------
 
-Every stream (``ehn_dtx_strm``) has the same structure. A beat at the input looks its entry's
-record up; when the record is decided (memory) or pending (forward), the beat is written with
-its decision, one-hot destination port, destination fields and data parity into a two-entry
-stream register (``ehn_skid``). ``md_ready_o`` / ``sd_ready_o`` = the skid's registered
-"room" flag AND the record flag of the entry at the head of the input stream: the readiness
-depends on the stream's head (its entry index, through the table select) and on registered
-state only, never on a DAT link's ready or on ``swb_ready_i``. The ingress's snoop-data stage
-forwards this readiness to ``ccp_cdat_ready_o`` combinationally (``doc/units/ingress.rst``); the
-path there is the 7-level table select and an AND.
-
-At the head, a beat whose record routes it requests its destination port's arbiter until a
-port takes it; a beat that is not routed needs no port. The head leaves when its DAT side is
-done and the write-back side does not hold it:
-
-- beat 0 of a line to be written leaves as soon as its DAT side is done; its data and poison
-  are kept in the stream's beat-0 register (``ehn_dtx_swb``);
-- beat 1 of a line to be written requests the write-back path only once its DAT side is done
-  (a registered flag): DATA first, then memory; it leaves when the path loads it;
-- beat 1 of any other line waits while a line of the same stream is in the write-back path,
-  so that a stream never finishes two lines in one cycle (one ``fwd_done`` pulse per port per
-  cycle).
-
-Done events: a memory read is done when its last beat leaves the stream register; a forward is
-done when its last beat leaves (no write-back) or at the ``swb`` handshake of its line
-(write-back). Both are registered into ``rd_done`` / ``fwd_done``. "Delivered" means the last
-beat was loaded into the requester's DAT output register; the link handshake may come later.
-
-Write-back path
----------------
-
-``ehn_dtx_swb``: a round-robin arbiter (``ehn_rr_arb``, N_CCP requesters) over the streams whose
-beat 1 requests the path, from registered conditions only. The winner's stream and entry are
-registered (reservation); in the next cycle in which the output register is free, the line
-(beat 1 from the stream head, beat 0 from the stream's beat-0 register), the OR of both beats'
-poison and the line address (table line port, selected by the registered entry) are loaded
-into the ``swb_*`` output register, and beat 1 leaves its stream. ``fwd_done`` for the line's
-port pulses the cycle after the ``swb`` handshake. Throughput: one line per cycle while
-``swb_ready_i`` is high.
-
-Arbitration of a DAT link
--------------------------
-
-Per destination port (``ehn_dtx_port``), an ``ehn_rr_arb`` over N_MEM + N_CCP requesters: the
-memory streams first (0 .. N_MEM-1), then the forwarded-data streams (N_MEM .. N_MEM+N_CCP-1).
-Its two parallel-prefix selects give about ``clog2(N_MEM+N_CCP)+3`` levels from the requests to
-the grant. When a line's first beat is taken, the port locks to that stream until the line's
-last beat is taken, so the beats of a line are contiguous on the link; the arbiter's priority
-moves past a stream after its last beat (fairness per line). One beat per cycle per link; all
-links run in parallel. The granted beat is selected by a one-hot AND-OR and loaded into the
-port's output register; the next beat is loaded in the cycle the current one is taken.
-
-Parity is even and generated here: ``dpar[i]`` = XOR of ``data[64i+63:64i]``, computed at the
-stream input; ``cpar`` = XOR of {opcode (DATH_DATA), txnid, hid, grant, ack_cnt, beat, poison,
-err (0)}, computed from the stream register. The poison of a forwarded beat is the ingress's
-(the client's poison ORed with its parity check).
-
-Pipelining and Latency
-----------------------
-
-With free links and ready streams:
+With free queues and links:
 
 ====================================================  ===========================================
 Event                                                 Result
 ====================================================  ===========================================
-md beat handshake in cycle c                          stream head in c+1; DAT valid in c+2;
-                                                      ``rd_done`` in c+2 after the last beat
-sd beat handshake in cycle c                          stream head in c+1; DAT valid in c+2
-SNP_CLEAN/DIRTY beat 0 taken on the client-to-home    ``sd_valid`` in t+1 (the ingress registers
-DAT link in cycle t                                   snoop data once); DATA beat 0 valid at the
-                                                      requester in **t+3**, beat 1 in t+4 when
-                                                      the client sent it in t+1
-forward without write-back, answer beats in t, t+1    ``fwd_done`` in t+4
-forward with DATA and write-back                      beat 1 on DAT in t+4; reservation in t+5;
-                                                      ``swb_valid`` in t+6; ``fwd_done`` in t+7
-                                                      after a handshake in t+6
-forward with write-back and no DATA (PV3)             ``swb_valid`` in t+5; ``fwd_done`` in t+6
+md beat 1 handshake in cycle c (beat 0 before it)     line in the stream queue in c+2, decided
+                                                      register c+3, DATA beat 0 valid in **c+4**,
+                                                      beat 1 in c+5; ``rd_done`` in c+4
+sd beat 1 on the input in cycle t (beat 0 in its      lane register t+1, decided register t+2,
+register)                                             DATA beat 0 valid in **t+3**, beat 1 t+4
+SNP_CLEAN/DIRTY beats taken on the client-to-home     DATA beat 0 valid at the requester in
+DAT link in cycles u, u+1                             u+5 (the ingress registers snoop data once)
+forward without write-back (sd beat 1 in t)           ``fwd_done`` in t+3
+forward with write-back                               ``swb_valid`` in t+3; ``fwd_done`` in t+4
+                                                      after a handshake in t+3
 ====================================================  ===========================================
 
 The R beat to md handshake count is the memory interface's (see its page) and adds to the
-memory row. Throughput: one beat per cycle per stream and per link; one write-back line per
-cycle.
-
-Depth, as measured: see Verification (20 generic cells on the take path in soc-cluster).
+memory row. Throughput: per memory stream one line per two cycles (one beat per cycle), any
+interleaving; the lane one line per two cycles; per destination queue one line per cycle in,
+one beat per cycle out; one write-back line per two cycles.
 
 Ordering and Stalls
 -------------------
 
-- Undecided data waits: ``md_ready_o[m]`` is low while the entry at the head of stream ``m``
-  has no memory record (its action has not arrived yet) or the stream register is full;
-  ``sd_ready_o[n]`` likewise for the forward record. The sender holds the beat.
-- A DROP beat, and a forwarded beat that is neither routed nor written back, leave the stream
-  register without waiting for a port.
-- A stream register whose head waits for a busy port or for the write-back path holds its
-  stream (head of line); other streams and other ports go on.
-- Beats of a line stay contiguous on a link (per-line lock); the memory interface and the
-  ingress deliver a line's beats in order, beat 0 first.
-- Forwarded data reaches memory only after the line's DATA has been loaded into the
-  requester's link: ``fwd_done`` (and so the end of the transaction) follows both.
+- Lines of one memory stream enter its queue in the order of their beat 1; lines of one
+  answering port in answer order. A destination queue sends lines in the order it took them.
+- The memory stream never waits for beat 0. It waits for beat 1 only when its queue is full:
+  that happens when the queue head waits for its action (undecided) or when the stream's
+  decided-line register waits for a destination queue that is full.
+- A forwarded beat 0 waits only for its own port's beat-0 register; a beat 1 for the lane
+  (round-robin over the ports, so every port gets it within N_CCP grants while the lane
+  moves).
+- The lane waits only when its decided-line register waits: for a full destination queue, or
+  for the ``swb`` register.
+- A full destination queue stops only the decided-line registers whose line is for that port;
+  other ports' queues and links go on.
+- Forwarded data reaches memory in the cycle its DATA enters the requester's queue or later;
+  ``fwd_done`` (and so the end of the transaction) follows both.
 
 Not built yet
 -------------
 
-- Atomic results: one more requester of the arbiters, fed by the atomic unit; until it exists
-  memory or owner data for an ATOMIC goes to the requester as DATA (GRANT_NONE).
+- Atomic results: one more requester of the destination arbiters, fed by the atomic unit; until
+  it exists memory or owner data for an ATOMIC goes to the requester as DATA (GRANT_NONE).
 - Data for requesters with ``SRC_IO_B`` set (the I/O bridge's read-data input): recorded as
   DROP / not routed.
-- Bound checkers for the md, sd and swb streams, the DAT links, the done events and the
-  one-hot grants (``dv/assertions/``, not part of this unit).
+- Bound checkers for the md, sd and swb streams, the DAT links, the done events and the one-hot
+  grants, including "the beat-1 register never finds its queue full" (``dv/assertions/``, not
+  part of this unit).
 
 Known weaknesses
 ----------------
 
-- A forwarded beat whose hid names an entry with no pending forward record waits for ever:
-  its stream (and, through the ingress, that port's client-to-home DAT link for snoop data)
-  stalls; no fault event is raised here. hid bits above ``TRK_W`` are ignored.
+- A requester that stops taking DAT is contained only as far as its queue reaches: once its
+  destination queue (two lines) is full, the next line for it waits in a memory stream's
+  decided-line register (or the lane's), and that stream then stops taking beat 1 (and so the
+  memory interface's R channel) or the lane stops taking forwarded beat 1 from every port. Full
+  containment needs queue space reserved for a read before it is issued (per-destination
+  credit at the tracker's read issue) or an entry-indexed data buffer from which lines leave
+  per destination; neither is built. The coherent port's rule that a client stalls DAT only
+  for a bounded time, and the coming timeouts and isolation, bound the stall.
+- A memory line whose action has not arrived holds its stream's queue head (it waits; it is
+  not parked). The tracker writes the memory record of every read it issues within a few
+  cycles of the lookup; a read whose decision waits longer (a full-set re-lookup) stops the
+  stream for that time.
 - A forward answered with SNP_ACK instead of data leaves its forward record pending until the
-  entry is written again; the snoop unit reports it.
-- AT3 (ATOMIC meeting a dirty owner): the owner's line goes to the requester and no row asks
-  for a write-back, so with the directory going to I the dirty line is not written to memory
-  until the atomic unit exists.
-- Beat 1 of a line to be written waits one cycle after its DAT take before it requests the
-  write-back path; a stream holds its next last beat while its previous line is in that path.
-- The readiness of a stream depends on its head's entry (a TRK_DEPTH:1 select), and each of
-  the N_MEM + N_CCP lookup ports is such a select of about 21 bits: most of the unit's logic in
-  soc-cluster.
-- The logic depth below is not a timing result.
+  entry is written again; the snoop unit reports it. hid bits above ``TRK_W`` are ignored.
+- A beat 1 that arrives on a port with no beat 0 in its register, or a second beat 0, waits on
+  that port (a protocol error of that client; only its own link stops).
+- AT3 (ATOMIC meeting a dirty owner): the owner's line goes to the requester and no row asks for
+  a write-back, so with the directory going to I the dirty line is not written to memory until
+  the atomic unit exists.
+- Memory data reaches the link three cycles later than when beats were streamed without
+  assembly (beat 0 now waits for beat 1, and the line passes the queue and the decided-line
+  register).
 
 Verification
 ------------
 
-Run on this unit so far (no unit testbench exists yet; tests are written by others from the
-specification):
+See the section "Measured" at the end of this page for what was run on the present RTL.
 
-- Verilator 5.052 ``--lint-only -Wall`` and slang, soc-cluster and edge-pair parameters (and
-  N_CCP 16, N_MEM 4, TRK_DEPTH 8, PA_W 52; N_CCP 1, N_MEM 1, PA_W 32 in slang): no warnings.
-  Waivers are in the source with their reasons (open write-back outputs of the memory streams,
-  hid bits above the entry index, the unused grant index of the write-back arbiter).
-- Yosys 0.69 ``read_slang``, ``hierarchy -check``, ``proc``, ``check -assert``, no latch
-  cells: passes for both configurations.
-- Verible format check with ``lint/verible_format.flags``: passes on the five files and the
-  include.
-- Depth: Yosys ``synth -flatten -noabc`` then ``abc -g`` with a generic gate set (AND, NAND,
-  OR, NOR, XOR, XNOR, ANDNOT, ORNOT, MUX, AOI3, OAI3, AOI4, OAI4) and ``ltp -noff`` on
-  soc-cluster (N_CCP 8, N_MEM 2, TRK_DEPTH 128): longest path 20 cells, from a stream
-  register's head (route and destination bits) through the request, the port arbiter over 10
-  requesters, the take, the stream's leave condition and the skid's load enable; about
-  101,000 cells and 18,345 flops. This is at the upper end of the unit's budget of about 20
-  levels and has not been timed in the ASAP7 flow. If it misses 500 MHz, the cut is to
-  register each port's grant (the stream leaves one cycle after its grant, the port keeping
-  the granted beat in its output stage), at the cost of one cycle of latency.
-- A random smoke run (Verilator, not committed; N_CCP/N_MEM/TRK_DEPTH 4/2/16, 2/1/16, 16/4/32
-  with 3,000 transactions and 8/2/128 with 20,000, five seeds each, built with
-  ``--x-assign unique --x-initial unique`` and run with random initial state): memory reads
-  routed and dropped, forwards with and without DATA, clean and dirty answers with and without
-  ``act_snp_wb``, data arriving before its action, random DAT-link and ``swb_ready``
-  backpressure. Checked: every DATA beat's data, txnid, hid, grant, ack count, poison, both
-  parities and line contiguity per link; every ``swb`` line's entry, address, data and poison;
-  one ``rd_done`` and one ``fwd_done`` (on the answering port) per read and forward, after the
-  DATA and the ``swb`` handshake; no beat taken before its action; all passed. The smallest
-  measured latency from a beat's handshake to DAT valid was 2 cycles for md and for sd. Three
-  deliberate faults applied to copies of the RTL (write-back beats swapped, the per-stream
-  last-beat hold removed, readiness without the record check) each made it fail.
+Measured
+--------
+
+Cell count: a unit synthesis with Yosys 0.69 at soc-cluster parameters (N_CCP 8, N_MEM 2,
+TRK_DEPTH 128, PA_W 40), RAMs as their ASAP7 macro tiles (black boxes, not counted)::
+
+   yosys -p 'read_slang -I rtl/include -I rtl/dtx -f <files> --top ehn_dtx \
+             -G N_CCP=8 -G N_MEM=2 -G TRK_DEPTH=128 -G PA_W=40; synth -flatten -top ehn_dtx; stat'
+
+Figures: to be filled in from the run.
