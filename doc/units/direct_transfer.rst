@@ -63,7 +63,7 @@ more than 4,096 bits to ASAP7 macros and keep smaller ones in flops):
 ============================  ================================  ============================
 Array                         soc-cluster                       edge-pair
 ============================  ================================  ============================
-park RAM per memory stream    128 x 257 (macros), 2 streams     16 x 257 (macros), 1 stream
+park RAM per memory stream    128 x 256 (macros), 2 streams     16 x 256 (flops), 1 stream
 line RAMs (action, recall)    2 x 128 x 34 (macros)             2 x 16 x 34 (flops)
 ============================  ================================  ============================
 
@@ -173,9 +173,11 @@ Memory streams
 Per memory port (``ehn_dtx_mstrm``), routed by ``md_trk`` and ``md_beat`` only:
 
 - Beat 0 is written at the handshake into the stream's park RAM at address ``md_trk`` (256
-  data bits and poison). ``md_ready`` is always high for beat 0: the entry's word is its own.
-- Beat 1: at the handshake the park RAM reads ``md_trk``; the beat is registered (its data
-  parity computed on the way). In the next cycle the line (parked beat 0 and registered beat 1)
+  data bits; its poison into a flop of the entry, ``TRK_DEPTH`` flops per stream). ``md_ready``
+  is always high for beat 0: the entry's word is its own.
+- Beat 1: at the handshake the park RAM reads ``md_trk`` and the entry's poison flop is
+  selected (``TRK_DEPTH``:1 from ``md_trk``, the memory interface's register); the beat is
+  registered. In the next cycle the line (parked beat 0 and registered beat 1)
   is written into the stream's two-line queue. ``md_ready`` for beat 1 is high when the queue
   has room for this line and for the one in the beat-1 register (registered count and valid
   only; no path from the table, the DAT links or ``swb_ready``).

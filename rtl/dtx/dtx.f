@@ -1,6 +1,7 @@
 +incdir+rtl/dtx
 rtl/dtx/ehn_dtx_tbl.v
-rtl/dtx/ehn_dtx_strm.v
-rtl/dtx/ehn_dtx_swb.v
-rtl/dtx/ehn_dtx_port.v
+rtl/dtx/ehn_dtx_dec.v
+rtl/dtx/ehn_dtx_mstrm.v
+rtl/dtx/ehn_dtx_fwd.v
+rtl/dtx/ehn_dtx_dq.v
 rtl/dtx/ehn_dtx.v

@@ -1,19 +1,20 @@
 // ehn_dtx: direct transfer (doc/units/direct_transfer.rst). Memory read data (md_*, one
-// stream per memory port) and forwarded snoop data (sd_*, one stream per coherent port) go to
-// the requester's home-to-client DAT link beat by beat, without staging the line. The routing
-// table (ehn_dtx_tbl) holds, per tracker entry, the action's memory record (ROUTE or DROP) and
-// forward record (route, write back if dirty). A beat whose record is not written yet waits
-// with its ready low. Each stream (ehn_dtx_strm) offers routed beats to its port's arbiter
-// (ehn_dtx_port: N_MEM + N_CCP requesters, lines contiguous); dirty forwarded lines to be
-// written are collected and handed to the memory interface (ehn_dtx_swb, swb_*).
-// Latency: md beat taken in c: DAT valid in c+2; sd beat taken in c: DAT valid in c+2 (the
-// ingress adds one: client-to-home DAT beat in t, DATA valid in t+3), with free links.
-// rd_done pulses (registered) after a read's last beat left its stream register; fwd_done[n]
-// after port n's answer was delivered and, for a write-back, taken on swb.
-// Handshakes: md_*, sd_*, swb_*, ccp_hdat_* valid/ready; md_ready_o and sd_ready_o are a
-// registered "room" flag ANDed with a table lookup by the head's entry (no path from the DAT
-// links or swb_ready_i). Actions, rd_done and fwd_done are events.
-// Data for I/O requesters (SRC_IO_B) is dropped until the I/O bridge exists.
+// stream per memory port) and forwarded snoop data (sd_*, one stream per coherent port) route
+// themselves to the requester's home-to-client DAT link: every line is assembled first
+// (memory beat 0 parked by entry in ehn_dtx_mstrm; forwarded beat 0 held per port in
+// ehn_dtx_fwd, whose lane merges all ports line by line), then looked up in the routing table
+// (ehn_dtx_tbl: per tracker entry a memory record and a forward record, written by the action
+// or by a back-invalidation recall) and offered to its destination's own two-line queue
+// (ehn_dtx_dq), so a stalled link stops only the lines for it. Dirty forwarded lines to be
+// written leave on swb_*.
+// Latency: DATA beat 0 on the link 4 cycles after md beat 1 and 3 cycles after sd beat 1,
+// with free queues. rd_done / fwd_done are registered pulses one cycle after the line entered
+// its queue or was dropped (fwd_done for a write-back one cycle after the swb handshake).
+// Handshakes: md_*, sd_*, swb_*, ccp_hdat_* valid/ready; md_ready_o is 1 for beat 0 and a
+// registered room flag for beat 1; sd_ready_o is a registered flag for beat 0 and the port's
+// lane grant for beat 1 (no path from the DAT links or swb_ready_i). Actions, recalls and the
+// done and stray outputs are events. Data for I/O requesters (SRC_IO_B) is dropped until the
+// I/O bridge exists.
 
 module ehn_dtx (
   clk,
@@ -31,10 +32,15 @@ module ehn_dtx (
   act_rsp_i,
   act_grant_i,
   act_ack_cnt_i,
+  vic_valid_i,
+  vic_trk_i,
+  vic_line_i,
+  vic_fwd_port_i,
   md_valid_i,
   md_ready_o,
   md_trk_i,
   md_beat_i,
+  md_last_i,
   md_data_i,
   md_poison_i,
   sd_valid_i,
@@ -54,6 +60,8 @@ module ehn_dtx (
   fwd_done_trk_o,
   rd_done_valid_o,
   rd_done_trk_o,
+  stray_valid_o,
+  stray_port_o,
   ccp_hdat_valid_o,
   ccp_hdat_ready_i,
   ccp_hdat_opcode_o,
@@ -79,7 +87,8 @@ module ehn_dtx (
 
   localparam TRK_W = $clog2(TRK_DEPTH);
   localparam LINE_W = PA_W - EHN_LINE_OFF_W;
-  localparam N_SRC = N_MEM + N_CCP;  // requesters of each DAT link
+  localparam N_SRC = N_MEM + 1;  // requesters of each destination queue: streams, then lane
+  localparam LANE = N_MEM;  // the forwarded-data lane's requester index
   localparam [CCP_PORT_W:0] N_CCP_PORTS = N_CCP[CCP_PORT_W:0];
 
   // Core clock and reset
@@ -99,11 +108,17 @@ module ehn_dtx (
   input wire [RSPK_W-1:0] act_rsp_i;
   input wire [CCP_GRANT_W-1:0] act_grant_i;
   input wire [CCP_ACK_W-1:0] act_ack_cnt_i;
+  // Back-invalidation recall (event): the answer to hid vic_trk goes to memory if dirty
+  input wire vic_valid_i;
+  input wire [TRK_W-1:0] vic_trk_i;
+  input wire [LINE_W-1:0] vic_line_i;
+  input wire [CCP_PORT_W-1:0] vic_fwd_port_i;
   // Memory read data, one stream per memory port
   input wire [N_MEM-1:0] md_valid_i;
   output wire [N_MEM-1:0] md_ready_o;
   input wire [N_MEM*TRK_W-1:0] md_trk_i;
   input wire [N_MEM-1:0] md_beat_i;
+  input wire [N_MEM-1:0] md_last_i;
   input wire [N_MEM*EHN_BEAT_W-1:0] md_data_i;
   input wire [N_MEM-1:0] md_poison_i;
   // Forwarded snoop data (SNP_CLEAN / SNP_DIRTY beats), one stream per coherent port
@@ -127,7 +142,10 @@ module ehn_dtx (
   // Memory reads finished, to the tracker (events, registered)
   output wire [N_MEM-1:0] rd_done_valid_o;
   output wire [N_MEM*TRK_W-1:0] rd_done_trk_o;
-  // Coherent ports: DAT, home to client (registered)
+  // A forwarded line named no pending forward and was dropped (event, registered)
+  output wire stray_valid_o;
+  output wire [CCP_PORT_W-1:0] stray_port_o;
+  // Coherent ports: DAT, home to client
   output wire [N_CCP-1:0] ccp_hdat_valid_o;
   input wire [N_CCP-1:0] ccp_hdat_ready_i;
   output wire [N_CCP*CCP_DAT_OPC_W-1:0] ccp_hdat_opcode_o;
@@ -157,6 +175,12 @@ module ehn_dtx (
     end
   endgenerate
 
+  // md_last is RLAST: a line is two beats and md_beat names the beat, so routing uses md_beat
+  // only. The recall's answering port is the sd input its answer arrives on.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                  dtx_unused_in = ^{md_last_i, vic_fwd_port_i};
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // -------------------------------------------------------------------------
   // Routing-table write from the action
   // -------------------------------------------------------------------------
@@ -185,23 +209,27 @@ module ehn_dtx (
 
   reg  [           N_MEM-1:0] dtx_rd_done_q;
   reg  [     N_MEM*TRK_W-1:0] dtx_rd_done_trk_q;
-  reg  [           N_CCP-1:0] dtx_fwd_done_q;
-  reg  [     N_CCP*TRK_W-1:0] dtx_fwd_done_trk_q;
+  reg  [           N_CCP-1:0] dtx_fa_port_q;
+  reg  [           TRK_W-1:0] dtx_fa_trk_q;
+  reg  [           N_CCP-1:0] dtx_fb_port_q;
+  reg  [           TRK_W-1:0] dtx_fb_trk_q;
+  wire [     N_MEM*TRK_W-1:0] dtx_m_trk;
   wire [           N_MEM-1:0] dtx_m_decided;
   wire [           N_MEM-1:0] dtx_m_route;
   wire [N_MEM*DTX_INFO_W-1:0] dtx_m_info;
-  wire [     N_CCP*TRK_W-1:0] dtx_f_trk;
-  wire [           N_CCP-1:0] dtx_f_pending;
-  wire [           N_CCP-1:0] dtx_f_route;
-  wire [           N_CCP-1:0] dtx_f_wb;
-  wire [N_CCP*DTX_INFO_W-1:0] dtx_f_info;
-  wire [           TRK_W-1:0] dtx_ln_trk;
-  wire [          LINE_W-1:0] dtx_ln_line;
+  wire [           TRK_W-1:0] dtx_f_trk;
+  wire                        dtx_f_pending;
+  wire                        dtx_f_route;
+  wire                        dtx_f_wb;
+  wire                        dtx_f_vic;
+  wire [      DTX_INFO_W-1:0] dtx_f_info;
+  wire                        dtx_ln_rd;
+  wire [          LINE_W-1:0] dtx_ln_act;
+  wire [          LINE_W-1:0] dtx_ln_vic;
 
   ehn_dtx_tbl #(
     .TRK_DEPTH(TRK_DEPTH),
     .N_MEM    (N_MEM),
-    .N_FWD    (N_CCP),
     .INFO_W   (DTX_INFO_W),
     .LINE_W   (LINE_W)
   ) u_tbl (
@@ -216,11 +244,14 @@ module ehn_dtx (
     .wr_fwd_wb_i   (dtx_wr_fwd_wb),
     .wr_info_i     (dtx_wr_info),
     .wr_line_i     (act_line_i),
+    .vic_valid_i   (vic_valid_i),
+    .vic_trk_i     (vic_trk_i),
+    .vic_line_i    (vic_line_i),
     .mclr_valid_i  (dtx_rd_done_q),
     .mclr_trk_i    (dtx_rd_done_trk_q),
-    .fclr_valid_i  (dtx_fwd_done_q),
-    .fclr_trk_i    (dtx_fwd_done_trk_q),
-    .mrd_trk_i     (md_trk_i),
+    .fclr_valid_i  ({|dtx_fb_port_q, |dtx_fa_port_q}),
+    .fclr_trk_i    ({dtx_fb_trk_q, dtx_fa_trk_q}),
+    .mrd_trk_i     (dtx_m_trk),
     .mrd_decided_o (dtx_m_decided),
     .mrd_route_o   (dtx_m_route),
     .mrd_info_o    (dtx_m_info),
@@ -228,169 +259,130 @@ module ehn_dtx (
     .frd_pending_o (dtx_f_pending),
     .frd_route_o   (dtx_f_route),
     .frd_wb_o      (dtx_f_wb),
+    .frd_vic_o     (dtx_f_vic),
     .frd_info_o    (dtx_f_info),
-    .lrd_trk_i     (dtx_ln_trk),
-    .lrd_line_o    (dtx_ln_line)
+    .lrd_en_i      (dtx_ln_rd),
+    .lrd_act_line_o(dtx_ln_act),
+    .lrd_vic_line_o(dtx_ln_vic)
   );
 
   // -------------------------------------------------------------------------
-  // Streams: memory streams are requesters 0 .. N_MEM-1 of every port, forwarded-data
-  // streams N_MEM .. N_SRC-1.
+  // Line sources: memory streams are requesters 0 .. N_MEM-1 of every destination queue,
+  // the forwarded-data lane requester N_MEM.
   // -------------------------------------------------------------------------
-  wire [     N_CCP*N_SRC-1:0] dtx_req;  // [s*N_CCP + p]: stream s offers a beat to port p
-  wire [     N_CCP*N_SRC-1:0] dtx_take;  // [s*N_CCP + p]: port p takes stream s's beat
-  wire [           N_SRC-1:0] dtx_last;  // stream s's head is the last beat of its line
-  wire [ N_SRC*DTX_DAT_W-1:0] dtx_dat;  // stream s's head payload
-  wire [           N_MEM-1:0] dtx_m_done;
-  wire [     N_MEM*TRK_W-1:0] dtx_m_done_trk;
-  wire [           N_CCP-1:0] dtx_f_done;
-  wire [     N_CCP*TRK_W-1:0] dtx_f_done_trk;
-  wire [           N_CCP-1:0] dtx_f_hold;
-  wire [           N_CCP-1:0] dtx_f_hd_valid;
-  wire [           N_CCP-1:0] dtx_f_hd_beat;
-  wire [           N_CCP-1:0] dtx_f_hd_wb;
-  wire [           N_CCP-1:0] dtx_f_hd_dat_ok;
-  wire [           N_CCP-1:0] dtx_f_hd_go;
-  wire [     N_CCP*TRK_W-1:0] dtx_f_hd_trk;
-  wire [N_CCP*EHN_BEAT_W-1:0] dtx_f_hd_data;
-  wire [           N_CCP-1:0] dtx_f_hd_poison;
+  wire [  N_SRC*N_CCP-1:0] dtx_req;  // [s*N_CCP + p]: source s offers a line to port p
+  wire [  N_SRC*N_CCP-1:0] dtx_take_by;  // [s*N_CCP + p]: port p takes source s's line
+  wire [        N_SRC-1:0] dtx_take;
+  wire [N_SRC*DTX_Q_W-1:0] dtx_word;
+  wire [        N_MEM-1:0] dtx_m_done;
+  wire [  N_MEM*TRK_W-1:0] dtx_m_done_trk;
 
   genvar strm;
+  genvar port;
   generate
+    for (strm = 0; strm < N_SRC; strm = strm + 1) begin : g_take
+      assign dtx_take[strm] = |dtx_take_by[strm*N_CCP+:N_CCP];
+    end
+
     for (strm = 0; strm < N_MEM; strm = strm + 1) begin : g_mstrm
-      /* verilator lint_off PINCONNECTEMPTY */
-      ehn_dtx_strm #(
+      ehn_dtx_mstrm #(
         .N_CCP    (N_CCP),
         .TRK_DEPTH(TRK_DEPTH)
-      ) u_strm (
+      ) u_mstrm (
         .clk         (clk),
         .rst_n       (rst_n),
-        .in_valid_i  (md_valid_i[strm]),
-        .in_ready_o  (md_ready_o[strm]),
-        .in_trk_i    (md_trk_i[strm*TRK_W+:TRK_W]),
-        .in_beat_i   (md_beat_i[strm]),
-        .in_data_i   (md_data_i[strm*EHN_BEAT_W+:EHN_BEAT_W]),
-        .in_poison_i (md_poison_i[strm]),
-        .in_wb_i     (1'b0),
+        .md_valid_i  (md_valid_i[strm]),
+        .md_ready_o  (md_ready_o[strm]),
+        .md_trk_i    (md_trk_i[strm*TRK_W+:TRK_W]),
+        .md_beat_i   (md_beat_i[strm]),
+        .md_data_i   (md_data_i[strm*EHN_BEAT_W+:EHN_BEAT_W]),
+        .md_poison_i (md_poison_i[strm]),
+        .lk_trk_o    (dtx_m_trk[strm*TRK_W+:TRK_W]),
         .lk_decided_i(dtx_m_decided[strm]),
         .lk_route_i  (dtx_m_route[strm]),
         .lk_info_i   (dtx_m_info[strm*DTX_INFO_W+:DTX_INFO_W]),
         .req_o       (dtx_req[strm*N_CCP+:N_CCP]),
-        .take_i      (dtx_take[strm*N_CCP+:N_CCP]),
-        .last_o      (dtx_last[strm]),
-        .dat_o       (dtx_dat[strm*DTX_DAT_W+:DTX_DAT_W]),
-        .hold_i      (1'b0),
-        // Memory data is never written back: the head outputs of the write-back side are
-        // left open on purpose.
-        .hd_valid_o  (),
-        .hd_beat_o   (),
-        .hd_wb_o     (),
-        .hd_dat_ok_o (),
-        .hd_go_o     (),
-        .hd_trk_o    (),
-        .hd_data_o   (),
-        .hd_poison_o (),
+        .word_o      (dtx_word[strm*DTX_Q_W+:DTX_Q_W]),
+        .take_i      (dtx_take[strm]),
         .done_valid_o(dtx_m_done[strm]),
         .done_trk_o  (dtx_m_done_trk[strm*TRK_W+:TRK_W])
-      );
-      /* verilator lint_on PINCONNECTEMPTY */
-    end
-
-    for (strm = 0; strm < N_CCP; strm = strm + 1) begin : g_fstrm
-      localparam SRC = N_MEM + strm;
-      wire [TRK_W-1:0] trk = sd_hid_i[strm*CCP_HID_W+:TRK_W];
-      wire             dirty = (sd_opcode_i[strm*CCP_DAT_OPC_W+:CCP_DAT_OPC_W] == DATC_SNP_DIRTY);
-
-      assign dtx_f_trk[strm*TRK_W+:TRK_W] = trk;
-
-      ehn_dtx_strm #(
-        .N_CCP    (N_CCP),
-        .TRK_DEPTH(TRK_DEPTH)
-      ) u_strm (
-        .clk         (clk),
-        .rst_n       (rst_n),
-        .in_valid_i  (sd_valid_i[strm]),
-        .in_ready_o  (sd_ready_o[strm]),
-        .in_trk_i    (trk),
-        .in_beat_i   (sd_beat_i[strm]),
-        .in_data_i   (sd_data_i[strm*EHN_BEAT_W+:EHN_BEAT_W]),
-        .in_poison_i (sd_poison_i[strm]),
-        .in_wb_i     (dtx_f_wb[strm] & dirty),
-        .lk_decided_i(dtx_f_pending[strm]),
-        .lk_route_i  (dtx_f_route[strm]),
-        .lk_info_i   (dtx_f_info[strm*DTX_INFO_W+:DTX_INFO_W]),
-        .req_o       (dtx_req[SRC*N_CCP+:N_CCP]),
-        .take_i      (dtx_take[SRC*N_CCP+:N_CCP]),
-        .last_o      (dtx_last[SRC]),
-        .dat_o       (dtx_dat[SRC*DTX_DAT_W+:DTX_DAT_W]),
-        .hold_i      (dtx_f_hold[strm]),
-        .hd_valid_o  (dtx_f_hd_valid[strm]),
-        .hd_beat_o   (dtx_f_hd_beat[strm]),
-        .hd_wb_o     (dtx_f_hd_wb[strm]),
-        .hd_dat_ok_o (dtx_f_hd_dat_ok[strm]),
-        .hd_go_o     (dtx_f_hd_go[strm]),
-        .hd_trk_o    (dtx_f_hd_trk[strm*TRK_W+:TRK_W]),
-        .hd_data_o   (dtx_f_hd_data[strm*EHN_BEAT_W+:EHN_BEAT_W]),
-        .hd_poison_o (dtx_f_hd_poison[strm]),
-        .done_valid_o(dtx_f_done[strm]),
-        .done_trk_o  (dtx_f_done_trk[strm*TRK_W+:TRK_W])
       );
     end
   endgenerate
 
-  // The hid bits above the entry index carry nothing (hid is the zero-extended entry).
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire             dtx_unused_hid = ^sd_hid_i;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire [     N_CCP-1:0] dtx_fa_port;
+  wire [     TRK_W-1:0] dtx_fa_trk;
+  wire [     N_CCP-1:0] dtx_fb_port;
+  wire [     TRK_W-1:0] dtx_fb_trk;
+  wire                  dtx_stray;
+  wire [CCP_PORT_W-1:0] dtx_stray_port;
 
-  // -------------------------------------------------------------------------
-  // Write-back of dirty forwarded lines
-  // -------------------------------------------------------------------------
-  wire [N_CCP-1:0] dtx_wb_done;
-  wire [TRK_W-1:0] dtx_wb_done_trk;
-
-  ehn_dtx_swb #(
+  ehn_dtx_fwd #(
     .N_CCP    (N_CCP),
     .TRK_DEPTH(TRK_DEPTH),
     .PA_W     (PA_W)
-  ) u_swb (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .hd_valid_i     (dtx_f_hd_valid),
-    .hd_beat_i      (dtx_f_hd_beat),
-    .hd_wb_i        (dtx_f_hd_wb),
-    .hd_dat_ok_i    (dtx_f_hd_dat_ok),
-    .hd_go_i        (dtx_f_hd_go),
-    .hd_trk_i       (dtx_f_hd_trk),
-    .hd_data_i      (dtx_f_hd_data),
-    .hd_poison_i    (dtx_f_hd_poison),
-    .hold_o         (dtx_f_hold),
-    .ln_trk_o       (dtx_ln_trk),
-    .ln_line_i      (dtx_ln_line),
-    .swb_valid_o    (swb_valid_o),
-    .swb_ready_i    (swb_ready_i),
-    .swb_trk_o      (swb_trk_o),
-    .swb_line_o     (swb_line_o),
-    .swb_data_o     (swb_data_o),
-    .swb_poison_o   (swb_poison_o),
-    .wb_done_valid_o(dtx_wb_done),
-    .wb_done_trk_o  (dtx_wb_done_trk)
+  ) u_fwd (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .sd_valid_i   (sd_valid_i),
+    .sd_ready_o   (sd_ready_o),
+    .sd_opcode_i  (sd_opcode_i),
+    .sd_hid_i     (sd_hid_i),
+    .sd_beat_i    (sd_beat_i),
+    .sd_data_i    (sd_data_i),
+    .sd_poison_i  (sd_poison_i),
+    .lk_trk_o     (dtx_f_trk),
+    .lk_pending_i (dtx_f_pending),
+    .lk_route_i   (dtx_f_route),
+    .lk_wb_i      (dtx_f_wb),
+    .lk_vic_i     (dtx_f_vic),
+    .lk_info_i    (dtx_f_info),
+    .ln_rd_o      (dtx_ln_rd),
+    .ln_act_i     (dtx_ln_act),
+    .ln_vic_i     (dtx_ln_vic),
+    .req_o        (dtx_req[LANE*N_CCP+:N_CCP]),
+    .word_o       (dtx_word[LANE*DTX_Q_W+:DTX_Q_W]),
+    .take_i       (dtx_take[LANE]),
+    .swb_valid_o  (swb_valid_o),
+    .swb_ready_i  (swb_ready_i),
+    .swb_trk_o    (swb_trk_o),
+    .swb_line_o   (swb_line_o),
+    .swb_data_o   (swb_data_o),
+    .swb_poison_o (swb_poison_o),
+    .done_a_port_o(dtx_fa_port),
+    .done_a_trk_o (dtx_fa_trk),
+    .done_b_port_o(dtx_fb_port),
+    .done_b_trk_o (dtx_fb_trk),
+    .stray_valid_o(dtx_stray),
+    .stray_port_o (dtx_stray_port)
   );
 
   // -------------------------------------------------------------------------
-  // Done events (registered); the table records are cleared from the registered events
+  // Done and stray events (registered); the table records are cleared from them
   // -------------------------------------------------------------------------
-  // Per forwarded-data stream, a line without write-back finishes at its last beat and a
-  // line with write-back at its swb handshake; ehn_dtx_swb holds a stream's last beats while
-  // its line is in the write-back path, so the two never coincide for one stream.
+  // Per answering port at most one of the two forward-done channels fires in a cycle
+  // (ehn_dtx_fwd holds a line of a port whose written-back line waits on swb).
+  reg                  dtx_stray_q;
+  reg [CCP_PORT_W-1:0] dtx_stray_port_q;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      dtx_rd_done_q  <= {N_MEM{1'b0}};
-      dtx_fwd_done_q <= {N_CCP{1'b0}};
+      dtx_rd_done_q <= {N_MEM{1'b0}};
+      dtx_fa_port_q <= {N_CCP{1'b0}};
+      dtx_fb_port_q <= {N_CCP{1'b0}};
+      dtx_stray_q   <= 1'b0;
     end else begin
-      dtx_rd_done_q  <= dtx_m_done;
-      dtx_fwd_done_q <= dtx_f_done | dtx_wb_done;
+      dtx_rd_done_q <= dtx_m_done;
+      dtx_fa_port_q <= dtx_fa_port;
+      dtx_fb_port_q <= dtx_fb_port;
+      dtx_stray_q   <= dtx_stray;
     end
+  end
+
+  always @(posedge clk) begin
+    dtx_fa_trk_q     <= dtx_fa_trk;
+    dtx_fb_trk_q     <= dtx_fb_trk;
+    dtx_stray_port_q <= dtx_stray_port;
   end
 
   generate
@@ -401,67 +393,54 @@ module ehn_dtx (
         end
       end
     end
-    for (strm = 0; strm < N_CCP; strm = strm + 1) begin : g_fdone
-      always @(posedge clk) begin
-        if (dtx_wb_done[strm]) begin
-          dtx_fwd_done_trk_q[strm*TRK_W+:TRK_W] <= dtx_wb_done_trk;
-        end else if (dtx_f_done[strm]) begin
-          dtx_fwd_done_trk_q[strm*TRK_W+:TRK_W] <= dtx_f_done_trk[strm*TRK_W+:TRK_W];
-        end
-      end
+    for (port = 0; port < N_CCP; port = port + 1) begin : g_fdone
+      assign fwd_done_valid_o[port]            = dtx_fa_port_q[port] | dtx_fb_port_q[port];
+      assign fwd_done_trk_o[port*TRK_W+:TRK_W] = dtx_fa_port_q[port] ? dtx_fa_trk_q : dtx_fb_trk_q;
     end
   endgenerate
 
-  assign rd_done_valid_o  = dtx_rd_done_q;
-  assign rd_done_trk_o    = dtx_rd_done_trk_q;
-  assign fwd_done_valid_o = dtx_fwd_done_q;
-  assign fwd_done_trk_o   = dtx_fwd_done_trk_q;
+  assign rd_done_valid_o = dtx_rd_done_q;
+  assign rd_done_trk_o   = dtx_rd_done_trk_q;
+  assign stray_valid_o   = dtx_stray_q;
+  assign stray_port_o    = dtx_stray_port_q;
 
   // -------------------------------------------------------------------------
-  // Per destination port: arbiter over the streams and output register
+  // Per destination port: queue and DAT link
   // -------------------------------------------------------------------------
-  genvar port;
   genvar src;
   generate
     for (port = 0; port < N_CCP; port = port + 1) begin : g_port
-      wire [    N_SRC-1:0] req;
-      wire [    N_SRC-1:0] take;
-      wire [DTX_DAT_W-1:0] out_dat;
+      wire [N_SRC-1:0] req;
+      wire [N_SRC-1:0] take;
 
       for (src = 0; src < N_SRC; src = src + 1) begin : g_src
-        assign req[src]                 = dtx_req[src*N_CCP+port];
-        assign dtx_take[src*N_CCP+port] = take[src];
+        assign req[src]                    = dtx_req[src*N_CCP+port];
+        assign dtx_take_by[src*N_CCP+port] = take[src];
       end
 
-      ehn_dtx_port #(
-        .N_SRC(N_SRC),
-        .DAT_W(DTX_DAT_W)
-      ) u_port (
-        .clk        (clk),
-        .rst_n      (rst_n),
-        .req_i      (req),
-        .last_i     (dtx_last),
-        .dat_i      (dtx_dat),
-        .take_o     (take),
-        .out_valid_o(ccp_hdat_valid_o[port]),
-        .out_ready_i(ccp_hdat_ready_i[port]),
-        .out_dat_o  (out_dat)
+      ehn_dtx_dq #(
+        .N_SRC(N_SRC)
+      ) u_dq (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .req_i        (req),
+        .word_i       (dtx_word),
+        .take_o       (take),
+        .out_valid_o  (ccp_hdat_valid_o[port]),
+        .out_ready_i  (ccp_hdat_ready_i[port]),
+        .out_txnid_o  (ccp_hdat_txnid_o[port*CCP_TXN_W+:CCP_TXN_W]),
+        .out_hid_o    (ccp_hdat_hid_o[port*CCP_HID_W+:CCP_HID_W]),
+        .out_grant_o  (ccp_hdat_grant_o[port*CCP_GRANT_W+:CCP_GRANT_W]),
+        .out_ack_cnt_o(ccp_hdat_ack_cnt_o[port*CCP_ACK_W+:CCP_ACK_W]),
+        .out_beat_o   (ccp_hdat_beat_o[port*EHN_BEAT_IDX_W+:EHN_BEAT_IDX_W]),
+        .out_data_o   (ccp_hdat_data_o[port*EHN_BEAT_W+:EHN_BEAT_W]),
+        .out_poison_o (ccp_hdat_poison_o[port]),
+        .out_dpar_o   (ccp_hdat_dpar_o[port*EHN_DAT_PAR_W+:EHN_DAT_PAR_W]),
+        .out_cpar_o   (ccp_hdat_cpar_o[port])
       );
 
       assign ccp_hdat_opcode_o[port*CCP_DAT_OPC_W+:CCP_DAT_OPC_W] = DATH_DATA;
-      assign ccp_hdat_err_o[port] = 1'b0;
-      assign ccp_hdat_txnid_o[port*CCP_TXN_W+:CCP_TXN_W] = out_dat[DTX_DAT_TXN_LSB+:CCP_TXN_W];
-      assign ccp_hdat_hid_o[port*CCP_HID_W+:CCP_HID_W] = out_dat[DTX_DAT_HID_LSB+:CCP_HID_W];
-      assign ccp_hdat_grant_o[port*CCP_GRANT_W+:CCP_GRANT_W] =
-        out_dat[DTX_DAT_GRANT_LSB+:CCP_GRANT_W];
-      assign ccp_hdat_ack_cnt_o[port*CCP_ACK_W+:CCP_ACK_W] = out_dat[DTX_DAT_ACK_LSB+:CCP_ACK_W];
-      assign ccp_hdat_beat_o[port*EHN_BEAT_IDX_W+:EHN_BEAT_IDX_W] =
-        out_dat[DTX_DAT_BEAT_LSB+:EHN_BEAT_IDX_W];
-      assign ccp_hdat_data_o[port*EHN_BEAT_W+:EHN_BEAT_W] = out_dat[DTX_DAT_DATA_LSB+:EHN_BEAT_W];
-      assign ccp_hdat_poison_o[port] = out_dat[DTX_DAT_POISON_LSB];
-      assign ccp_hdat_dpar_o[port*EHN_DAT_PAR_W+:EHN_DAT_PAR_W] =
-        out_dat[DTX_DAT_DPAR_LSB+:EHN_DAT_PAR_W];
-      assign ccp_hdat_cpar_o[port] = out_dat[DTX_DAT_CPAR_LSB];
+      assign ccp_hdat_err_o[port]                                 = 1'b0;
     end
   endgenerate
 

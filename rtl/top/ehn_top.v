@@ -563,6 +563,10 @@ module ehn_top (
   wire [             LINE_W-1:0] dtx_swb_line;
   wire [         EHN_LINE_W-1:0] dtx_swb_data;
   wire                           dtx_swb_poison;
+  wire                           dtx_stray_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [         CCP_PORT_W-1:0] dtx_stray_port;  // for the coming safety manager's log
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Tracker to response output
   wire                           trk_rsp_valid;
@@ -619,7 +623,7 @@ module ehn_top (
   // Fault events collected as sticky status until the safety manager exists.
   assign flt_event[FLT_CCP_PARITY] = ing_flt_parity | crsp_flt_parity;
   assign flt_event[FLT_CCP_ILLEGAL] = ing_flt_illegal | crsp_flt_illegal | pe_act_err |
-                                      snp_flt_illegal;
+                                      snp_flt_illegal | dtx_stray_valid;
   assign flt_event[FLT_SF_CORR] = sf_flt_corr;
   assign flt_event[FLT_SF_UNCORR] = sf_flt_uncorr | pe_act_uncorr;
   assign flt_event[FLT_REQ_TMO] = 1'b0;
@@ -1025,10 +1029,17 @@ module ehn_top (
     .act_rsp_i         (pe_act_rsp),
     .act_grant_i       (pe_act_grant),
     .act_ack_cnt_i     (pe_act_ack_cnt),
+    // Back-invalidation recalls: not issued until the tracker's victim flow drives them
+    .vic_valid_i       (1'b0),
+    .vic_trk_i         ({TRK_W{1'b0}}),
+    .vic_line_i        ({LINE_W{1'b0}}),
+    .vic_fwd_port_i    ({CCP_PORT_W{1'b0}}),
     .md_valid_i        (mi_md_valid),
     .md_ready_o        (dtx_md_ready),
     .md_trk_i          (mi_md_trk),
     .md_beat_i         (mi_md_beat),
+    // This memory interface sends whole two-beat bursts: its last beat is beat 1.
+    .md_last_i         (mi_md_beat),
     .md_data_i         (mi_md_data),
     .md_poison_i       (mi_md_poison),
     .sd_valid_i        (ing_snp_dat_valid),
@@ -1048,6 +1059,8 @@ module ehn_top (
     .fwd_done_trk_o    (dtx_fwd_done_trk),
     .rd_done_valid_o   (dtx_rd_done_valid),
     .rd_done_trk_o     (dtx_rd_done_trk),
+    .stray_valid_o     (dtx_stray_valid),
+    .stray_port_o      (dtx_stray_port),
     .ccp_hdat_valid_o  (ccp_hdat_valid_o),
     .ccp_hdat_ready_i  (ccp_hdat_ready_i),
     .ccp_hdat_opcode_o (ccp_hdat_opcode_o),

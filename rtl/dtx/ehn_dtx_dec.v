@@ -1,0 +1,179 @@
+// ehn_dtx_dec: decided-line register of direct transfer. Takes an assembled line with its
+// entry, its routing decision (route, destination fields) and a caller-defined side field,
+// and holds it formatted as its two beats will appear on the DAT link: data parity per beat,
+// control parity per beat (opcode DATH_DATA, err 0), hid = the entry index zero-extended.
+// The destination port is held one-hot (all zeros when the line is not routed).
+// Latency: a line taken in cycle c is at the output in c+1.
+// Handshakes: in_valid_i/in_ready_o; in_ready_o = register empty or leave_i (the owner's
+// combinational "the held line leaves in this cycle"). No reset on the datapath.
+
+module ehn_dtx_dec (
+  clk,
+  rst_n,
+  in_valid_i,
+  in_ready_o,
+  in_trk_i,
+  in_line_i,
+  in_route_i,
+  in_info_i,
+  in_side_i,
+  out_valid_o,
+  out_route_o,
+  out_dest_o,
+  out_trk_o,
+  out_word_o,
+  out_side_o,
+  leave_i
+);
+
+  parameter N_CCP = 8;  // coherent ports, 1 to 16
+  parameter TRK_DEPTH = 128;  // tracker entries, power of 2, 8 to 128
+  parameter SIDE_W = 1;  // caller's side field, carried unchanged
+
+  `include "ehn_defs.vh"
+  `include "ehn_dtx_fields.vh"
+
+  // Core clock and reset
+  input wire clk;
+  input wire rst_n;
+  // Line and its decision
+  input wire in_valid_i;
+  output wire in_ready_o;
+  input wire [$clog2(TRK_DEPTH)-1:0] in_trk_i;
+  input wire [DTX_RL_W-1:0] in_line_i;
+  input wire in_route_i;
+  input wire [DTX_INFO_W-1:0] in_info_i;
+  input wire [SIDE_W-1:0] in_side_i;
+  // Held line
+  output wire out_valid_o;
+  output wire out_route_o;
+  output wire [N_CCP-1:0] out_dest_o;  // one-hot destination, zero if not routed
+  output wire [$clog2(TRK_DEPTH)-1:0] out_trk_o;
+  output wire [DTX_Q_W-1:0] out_word_o;  // the queue word
+  output wire [SIDE_W-1:0] out_side_o;
+  input wire leave_i;
+
+  localparam TRK_W = $clog2(TRK_DEPTH);
+  localparam HID_PAD_W = CCP_HID_W - TRK_W;
+
+  generate
+    if (N_CCP < 1 || N_CCP > 16) begin : g_bad_n_ccp
+      $error("ehn_dtx_dec: N_CCP must be 1 to 16");
+    end
+    if (TRK_DEPTH < 8 || TRK_DEPTH > 128 || (1 << TRK_W) != TRK_DEPTH) begin : g_bad_trk
+      $error("ehn_dtx_dec: TRK_DEPTH must be a power of 2 from 8 to 128");
+    end
+  endgenerate
+
+  // -------------------------------------------------------------------------
+  // Formatting: destination one-hot and parities, in parallel with the caller's lookup
+  // -------------------------------------------------------------------------
+  wire [ CCP_PORT_W-1:0] dc_in_port = in_info_i[DTX_INFO_PORT_LSB+:CCP_PORT_W];
+  wire [  CCP_TXN_W-1:0] dc_in_txn = in_info_i[DTX_INFO_TXN_LSB+:CCP_TXN_W];
+  wire [CCP_GRANT_W-1:0] dc_in_grant = in_info_i[DTX_INFO_GRANT_LSB+:CCP_GRANT_W];
+  wire [  CCP_ACK_W-1:0] dc_in_ack = in_info_i[DTX_INFO_ACK_LSB+:CCP_ACK_W];
+  wire [  CCP_HID_W-1:0] dc_in_hid;
+  wire [      N_CCP-1:0] dc_in_dest;
+  wire [    DTX_Q_W-1:0] dc_in_word;
+
+  generate
+    if (HID_PAD_W > 0) begin : g_hid_pad
+      assign dc_in_hid = {{HID_PAD_W{1'b0}}, in_trk_i};
+    end else begin : g_hid
+      assign dc_in_hid = in_trk_i;
+    end
+  endgenerate
+
+  genvar port;
+  genvar beat;
+  genvar lane;
+  generate
+    for (port = 0; port < N_CCP; port = port + 1) begin : g_dest
+      localparam [CCP_PORT_W-1:0] PORT_IDX = port;
+      assign dc_in_dest[port] = in_route_i & (dc_in_port == PORT_IDX);
+    end
+
+    for (beat = 0; beat < EHN_BEATS; beat = beat + 1) begin : g_beat
+      localparam [EHN_BEAT_IDX_W-1:0] BEAT_IDX = beat;
+      localparam D_LSB = (beat == 0) ? DTX_RL_D0_LSB : DTX_RL_D1_LSB;
+      localparam P_B = (beat == 0) ? DTX_RL_P0_B : DTX_RL_P1_B;
+      wire [   EHN_BEAT_W-1:0] data = in_line_i[D_LSB+:EHN_BEAT_W];
+      wire                     poison = in_line_i[P_B];
+      wire [EHN_DAT_PAR_W-1:0] dpar;
+      wire                     cpar;
+
+      for (lane = 0; lane < EHN_DAT_PAR_W; lane = lane + 1) begin : g_dpar
+        ehn_parity #(
+          .WIDTH(EHN_DAT_LANE_W)
+        ) u_dpar (
+          .data_i(data[lane*EHN_DAT_LANE_W+:EHN_DAT_LANE_W]),
+          .par_o (dpar[lane])
+        );
+      end
+
+      ehn_parity #(
+        .WIDTH(DTX_CPAR_W)
+      ) u_cpar (
+        .data_i({DATH_DATA, dc_in_txn, dc_in_hid, dc_in_grant, dc_in_ack, BEAT_IDX, poison, 1'b0}),
+        .par_o (cpar)
+      );
+
+      assign dc_in_word[beat*DTX_QB_W+:DTX_QB_W] = {cpar, poison, dpar, data};
+    end
+  endgenerate
+
+  assign dc_in_word[DTX_Q_ACK_LSB+:CCP_ACK_W]     = dc_in_ack;
+  assign dc_in_word[DTX_Q_GRANT_LSB+:CCP_GRANT_W] = dc_in_grant;
+  assign dc_in_word[DTX_Q_HID_LSB+:CCP_HID_W]     = dc_in_hid;
+  assign dc_in_word[DTX_Q_TXN_LSB+:CCP_TXN_W]     = dc_in_txn;
+
+  // -------------------------------------------------------------------------
+  // Register
+  // -------------------------------------------------------------------------
+  reg                valid_q;
+  reg                valid_d;
+  reg                route_q;
+  reg  [  N_CCP-1:0] dest_q;
+  reg  [  TRK_W-1:0] trk_q;
+  reg  [DTX_Q_W-1:0] word_q;
+  reg  [ SIDE_W-1:0] side_q;
+  wire               dc_load;
+
+  assign in_ready_o = ~valid_q | leave_i;
+  assign dc_load    = in_valid_i & in_ready_o;
+
+  always @* begin
+    valid_d = valid_q;
+    if (dc_load) begin
+      valid_d = 1'b1;
+    end else if (leave_i) begin
+      valid_d = 1'b0;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q <= 1'b0;
+    end else begin
+      valid_q <= valid_d;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (dc_load) begin
+      route_q <= in_route_i;
+      dest_q  <= dc_in_dest;
+      trk_q   <= in_trk_i;
+      word_q  <= dc_in_word;
+      side_q  <= in_side_i;
+    end
+  end
+
+  assign out_valid_o = valid_q;
+  assign out_route_o = route_q;
+  assign out_dest_o  = dest_q;
+  assign out_trk_o   = trk_q;
+  assign out_word_o  = word_q;
+  assign out_side_o  = side_q;
+
+endmodule

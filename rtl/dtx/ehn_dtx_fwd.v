@@ -1,0 +1,387 @@
+// ehn_dtx_fwd: forwarded-data lane of direct transfer. Per answering port, beat 0 of an
+// answer waits in its own register; when beat 1 is on the port's input, the port requests
+// the lane, a round-robin arbiter (ehn_rr_arb) grants one port per cycle and the whole line
+// enters the lane register. There the entry's forward record is looked up (outside): a line
+// with no pending record is dropped as a stray; otherwise it moves into the decided-line
+// register (ehn_dtx_dec) with its flags, and the line address RAMs are read. The decided line
+// leaves when its destination queue takes it (when routed) and, when it is written back, the
+// swb output register is loaded with it in the same cycle.
+// Latency: beat 1 on the input in cycle t: lane register t+1, decided-line register t+2
+// (offered in t+2), swb_valid_o t+3.
+// Handshakes: sd valid/ready: beat 0 ready = registered "beat-0 register empty", beat 1 ready
+// = the port's lane grant (from registered requests and sd_valid/sd_beat). swb valid/ready,
+// registered. Events (combinational, the owner registers them): done_a (a line without
+// write-back left), done_b (swb handshake), stray.
+
+module ehn_dtx_fwd (
+  clk,
+  rst_n,
+  sd_valid_i,
+  sd_ready_o,
+  sd_opcode_i,
+  sd_hid_i,
+  sd_beat_i,
+  sd_data_i,
+  sd_poison_i,
+  lk_trk_o,
+  lk_pending_i,
+  lk_route_i,
+  lk_wb_i,
+  lk_vic_i,
+  lk_info_i,
+  ln_rd_o,
+  ln_act_i,
+  ln_vic_i,
+  req_o,
+  word_o,
+  take_i,
+  swb_valid_o,
+  swb_ready_i,
+  swb_trk_o,
+  swb_line_o,
+  swb_data_o,
+  swb_poison_o,
+  done_a_port_o,
+  done_a_trk_o,
+  done_b_port_o,
+  done_b_trk_o,
+  stray_valid_o,
+  stray_port_o
+);
+
+  parameter N_CCP = 8;  // coherent ports, 1 to 16
+  parameter TRK_DEPTH = 128;  // tracker entries, power of 2, 8 to 128
+  parameter PA_W = 40;  // physical address width, 32 to 52
+
+  `include "ehn_defs.vh"
+  `include "ehn_dtx_fields.vh"
+
+  localparam TRK_W = $clog2(TRK_DEPTH);
+  localparam LINE_W = PA_W - EHN_LINE_OFF_W;
+  localparam IDX_W = (N_CCP > 1) ? $clog2(N_CCP) : 1;
+  localparam SIDE_W = N_CCP + 2;  // decided-line side field: {recall, write back, port one-hot}
+  localparam SIDE_WB_B = N_CCP;
+  localparam SIDE_VIC_B = N_CCP + 1;
+
+  // Core clock and reset
+  input wire clk;
+  input wire rst_n;
+  // Forwarded data (SNP_CLEAN / SNP_DIRTY beats), one stream per answering port
+  input wire [N_CCP-1:0] sd_valid_i;
+  output wire [N_CCP-1:0] sd_ready_o;
+  input wire [N_CCP*CCP_DAT_OPC_W-1:0] sd_opcode_i;
+  input wire [N_CCP*CCP_HID_W-1:0] sd_hid_i;
+  input wire [N_CCP-1:0] sd_beat_i;
+  input wire [N_CCP*EHN_BEAT_W-1:0] sd_data_i;
+  input wire [N_CCP-1:0] sd_poison_i;
+  // Forward-record lookup of the lane register's entry (combinational, outside)
+  output wire [TRK_W-1:0] lk_trk_o;
+  input wire lk_pending_i;
+  input wire lk_route_i;
+  input wire lk_wb_i;
+  input wire lk_vic_i;
+  input wire [DTX_INFO_W-1:0] lk_info_i;
+  // Line address RAM read at lk_trk_o; both words in the next cycle
+  output wire ln_rd_o;
+  input wire [LINE_W-1:0] ln_act_i;
+  input wire [LINE_W-1:0] ln_vic_i;
+  // Offer to the destination queues
+  output wire [N_CCP-1:0] req_o;
+  output wire [DTX_Q_W-1:0] word_o;
+  input wire take_i;
+  // Memory write-back (registered)
+  output wire swb_valid_o;
+  input wire swb_ready_i;
+  output wire [TRK_W-1:0] swb_trk_o;
+  output wire [LINE_W-1:0] swb_line_o;
+  output wire [EHN_LINE_W-1:0] swb_data_o;
+  output wire swb_poison_o;
+  // Done events, one-hot answering port (all zeros: none): a line without write-back left the
+  // decided-line register (a); a written-back line was taken on swb (b)
+  output wire [N_CCP-1:0] done_a_port_o;
+  output wire [TRK_W-1:0] done_a_trk_o;
+  output wire [N_CCP-1:0] done_b_port_o;
+  output wire [TRK_W-1:0] done_b_trk_o;
+  // A stray answer was dropped
+  output wire stray_valid_o;
+  output wire [CCP_PORT_W-1:0] stray_port_o;
+
+  generate
+    if (N_CCP < 1 || N_CCP > 16) begin : g_bad_n_ccp
+      $error("ehn_dtx_fwd: N_CCP must be 1 to 16");
+    end
+    if (TRK_DEPTH < 8 || TRK_DEPTH > 128 || (1 << TRK_W) != TRK_DEPTH) begin : g_bad_trk
+      $error("ehn_dtx_fwd: TRK_DEPTH must be a power of 2 from 8 to 128");
+    end
+    if (PA_W < 32 || PA_W > 52) begin : g_bad_pa_w
+      $error("ehn_dtx_fwd: PA_W must be 32 to 52");
+    end
+  endgenerate
+
+  // -------------------------------------------------------------------------
+  // Per answering port: beat-0 register and lane request
+  // -------------------------------------------------------------------------
+  reg  [           N_CCP-1:0] fw_lo_valid_q;
+  reg  [           N_CCP-1:0] fw_lo_valid_d;
+  wire [           N_CCP-1:0] fw_lo_load;
+  wire [           N_CCP-1:0] fw_req;
+  wire [           N_CCP-1:0] fw_gnt;
+  wire [           IDX_W-1:0] fw_gnt_idx;
+  wire [N_CCP*EHN_BEAT_W-1:0] fw_lo_data;
+  wire [           N_CCP-1:0] fw_lo_poison;
+  wire [     N_CCP*TRK_W-1:0] fw_lo_trk;
+  reg                         fw_ln_valid_q;
+
+  genvar port;
+  generate
+    for (port = 0; port < N_CCP; port = port + 1) begin : g_port
+      reg  [EHN_BEAT_W-1:0] lo_data_q;
+      reg                   lo_poison_q;
+      reg  [     TRK_W-1:0] lo_trk_q;
+      wire                  beat1 = sd_beat_i[port];
+
+      assign fw_lo_load[port] = sd_valid_i[port] & ~beat1 & ~fw_lo_valid_q[port];
+      // Registered state and the ingress's registered beat only: no path from a DAT link.
+      assign fw_req[port]     = fw_lo_valid_q[port] & sd_valid_i[port] & beat1 & ~fw_ln_valid_q;
+      assign sd_ready_o[port] = beat1 ? fw_gnt[port] : ~fw_lo_valid_q[port];
+
+      always @(posedge clk) begin
+        if (fw_lo_load[port]) begin
+          lo_data_q   <= sd_data_i[port*EHN_BEAT_W+:EHN_BEAT_W];
+          lo_poison_q <= sd_poison_i[port];
+          lo_trk_q    <= sd_hid_i[port*CCP_HID_W+:TRK_W];
+        end
+      end
+
+      assign fw_lo_data[port*EHN_BEAT_W+:EHN_BEAT_W] = lo_data_q;
+      assign fw_lo_poison[port]                      = lo_poison_q;
+      assign fw_lo_trk[port*TRK_W+:TRK_W]            = lo_trk_q;
+    end
+  endgenerate
+
+  // The hid bits above the entry index carry nothing (hid is the zero-extended entry).
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire fw_unused_hid = ^sd_hid_i;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @* begin
+    fw_lo_valid_d = (fw_lo_valid_q | fw_lo_load) & ~fw_gnt;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fw_lo_valid_q <= {N_CCP{1'b0}};
+    end else begin
+      fw_lo_valid_q <= fw_lo_valid_d;
+    end
+  end
+
+  // A request implies an empty lane register: every grant is taken.
+  ehn_rr_arb #(
+    .N(N_CCP)
+  ) u_arb (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .req_i    (fw_req),
+    .take_i   (|fw_req),
+    .gnt_o    (fw_gnt),
+    .gnt_idx_o(fw_gnt_idx)
+  );
+
+  // -------------------------------------------------------------------------
+  // Lane register: the granted port's line, one-hot AND-OR selects
+  // -------------------------------------------------------------------------
+  reg     [   TRK_W-1:0] fw_sel_trk;
+  reg                    fw_sel_dirty;
+  reg     [DTX_RL_W-1:0] fw_sel_line;
+  integer                sel;
+
+  always @* begin
+    fw_sel_trk   = {TRK_W{1'b0}};
+    fw_sel_dirty = 1'b0;
+    fw_sel_line  = {DTX_RL_W{1'b0}};
+    for (sel = 0; sel < N_CCP; sel = sel + 1) begin
+      fw_sel_trk = fw_sel_trk | ({TRK_W{fw_gnt[sel]}} & fw_lo_trk[sel*TRK_W+:TRK_W]);
+      // The opcode of the answer's last beat decides clean or dirty.
+      fw_sel_dirty = fw_sel_dirty | (fw_gnt[sel] &
+                     (sd_opcode_i[sel*CCP_DAT_OPC_W+:CCP_DAT_OPC_W] == DATC_SNP_DIRTY));
+      fw_sel_line = fw_sel_line | ({DTX_RL_W{fw_gnt[sel]}} & {
+        sd_poison_i[sel],
+        sd_data_i[sel*EHN_BEAT_W+:EHN_BEAT_W],
+        fw_lo_poison[sel],
+        fw_lo_data[sel*EHN_BEAT_W+:EHN_BEAT_W]
+      });
+    end
+  end
+
+  reg                 fw_ln_valid_d;
+  reg  [   N_CCP-1:0] fw_ln_port_q;
+  reg  [   IDX_W-1:0] fw_ln_idx_q;
+  reg  [   TRK_W-1:0] fw_ln_trk_q;
+  reg                 fw_ln_dirty_q;
+  reg  [DTX_RL_W-1:0] fw_ln_line_q;
+  wire                fw_ln_load;
+  wire                fw_ln_stray;
+  wire                fw_ln_move;
+  wire                fw_dc_ready;
+
+  assign fw_ln_load  = |fw_req;
+  assign fw_ln_stray = fw_ln_valid_q & ~lk_pending_i;
+  assign fw_ln_move  = fw_ln_valid_q & lk_pending_i & fw_dc_ready;
+
+  always @* begin
+    fw_ln_valid_d = fw_ln_valid_q;
+    if (fw_ln_load) begin
+      fw_ln_valid_d = 1'b1;
+    end else if (fw_ln_stray | fw_ln_move) begin
+      fw_ln_valid_d = 1'b0;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fw_ln_valid_q <= 1'b0;
+    end else begin
+      fw_ln_valid_q <= fw_ln_valid_d;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (fw_ln_load) begin
+      fw_ln_port_q  <= fw_gnt;
+      fw_ln_idx_q   <= fw_gnt_idx;
+      fw_ln_trk_q   <= fw_sel_trk;
+      fw_ln_dirty_q <= fw_sel_dirty;
+      fw_ln_line_q  <= fw_sel_line;
+    end
+  end
+
+  assign lk_trk_o      = fw_ln_trk_q;
+  assign ln_rd_o       = fw_ln_move;
+  assign stray_valid_o = fw_ln_stray;
+  assign stray_port_o  = {{(CCP_PORT_W - IDX_W) {1'b0}}, fw_ln_idx_q};
+
+  // -------------------------------------------------------------------------
+  // Decided-line register; the line address arrives from the RAMs in its first cycle
+  // -------------------------------------------------------------------------
+  wire              fw_dc_valid;
+  wire              fw_dc_route;
+  wire [ N_CCP-1:0] fw_dc_dest;
+  wire [ TRK_W-1:0] fw_dc_trk;
+  wire [SIDE_W-1:0] fw_dc_side;
+  wire              fw_dc_leave;
+  wire [ N_CCP-1:0] fw_dc_port = fw_dc_side[N_CCP-1:0];
+  wire              fw_dc_wb = fw_dc_side[SIDE_WB_B];
+  wire              fw_dc_vic = fw_dc_side[SIDE_VIC_B];
+  reg               fw_first_q;
+  reg  [LINE_W-1:0] fw_addr_q;
+  wire [LINE_W-1:0] fw_addr;
+
+  ehn_dtx_dec #(
+    .N_CCP    (N_CCP),
+    .TRK_DEPTH(TRK_DEPTH),
+    .SIDE_W   (SIDE_W)
+  ) u_dec (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .in_valid_i (fw_ln_valid_q & lk_pending_i),
+    .in_ready_o (fw_dc_ready),
+    .in_trk_i   (fw_ln_trk_q),
+    .in_line_i  (fw_ln_line_q),
+    .in_route_i (lk_route_i),
+    .in_info_i  (lk_info_i),
+    .in_side_i  ({lk_vic_i, fw_ln_dirty_q & lk_wb_i, fw_ln_port_q}),
+    .out_valid_o(fw_dc_valid),
+    .out_route_o(fw_dc_route),
+    .out_dest_o (fw_dc_dest),
+    .out_trk_o  (fw_dc_trk),
+    .out_word_o (word_o),
+    .out_side_o (fw_dc_side),
+    .leave_i    (fw_dc_leave)
+  );
+
+  // The RAM words are valid only in the decided line's first cycle: keep the address.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fw_first_q <= 1'b0;
+    end else begin
+      fw_first_q <= fw_ln_move;
+    end
+  end
+
+  assign fw_addr = fw_first_q ? (fw_dc_vic ? ln_vic_i : ln_act_i) : fw_addr_q;
+
+  always @(posedge clk) begin
+    if (fw_first_q) begin
+      fw_addr_q <= fw_addr;
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // Leave condition and swb output register
+  // -------------------------------------------------------------------------
+  reg                   wb_valid_q;
+  reg                   wb_valid_d;
+  reg  [     N_CCP-1:0] wb_port_q;
+  reg  [     TRK_W-1:0] wb_trk_q;
+  reg  [    LINE_W-1:0] wb_line_q;
+  reg  [EHN_LINE_W-1:0] wb_data_q;
+  reg                   wb_poison_q;
+  wire                  fw_dc_ok;
+  wire                  wb_load;
+  wire                  wb_hs;
+
+  // Registered conditions only: a written-back line needs the empty swb register; any other
+  // line waits while the swb register holds a line of its port (one done per port per cycle).
+  assign fw_dc_ok    = fw_dc_wb ? ~wb_valid_q : ~(wb_valid_q & |(wb_port_q & fw_dc_port));
+  assign req_o       = {N_CCP{fw_dc_valid & fw_dc_ok}} & fw_dc_dest;
+  assign fw_dc_leave = fw_dc_valid & fw_dc_ok & (~fw_dc_route | take_i);
+  assign wb_load     = fw_dc_leave & fw_dc_wb;
+  assign wb_hs       = wb_valid_q & swb_ready_i;
+
+  always @* begin
+    wb_valid_d = wb_valid_q;
+    if (wb_load) begin
+      wb_valid_d = 1'b1;
+    end else if (swb_ready_i) begin
+      wb_valid_d = 1'b0;
+    end
+  end
+
+  // The port one-hot qualifies the holds above: control state, reset.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wb_valid_q <= 1'b0;
+      wb_port_q  <= {N_CCP{1'b0}};
+    end else begin
+      wb_valid_q <= wb_valid_d;
+      if (wb_load) begin
+        wb_port_q <= fw_dc_port;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (wb_load) begin
+      wb_trk_q <= fw_dc_trk;
+      wb_line_q <= fw_addr;
+      wb_data_q <= {
+        word_o[DTX_Q_B1_LSB+DTX_QB_DATA_LSB+:EHN_BEAT_W],
+        word_o[DTX_Q_B0_LSB+DTX_QB_DATA_LSB+:EHN_BEAT_W]
+      };
+      wb_poison_q <= word_o[DTX_Q_B1_LSB+DTX_QB_POISON_B] | word_o[DTX_Q_B0_LSB+DTX_QB_POISON_B];
+    end
+  end
+
+  assign swb_valid_o   = wb_valid_q;
+  assign swb_trk_o     = wb_trk_q;
+  assign swb_line_o    = wb_line_q;
+  assign swb_data_o    = wb_data_q;
+  assign swb_poison_o  = wb_poison_q;
+
+  assign done_a_port_o = {N_CCP{fw_dc_leave & ~fw_dc_wb}} & fw_dc_port;
+  assign done_a_trk_o  = fw_dc_trk;
+  assign done_b_port_o = {N_CCP{wb_hs}} & wb_port_q;
+  assign done_b_trk_o  = wb_trk_q;
+
+endmodule
