@@ -320,7 +320,7 @@ Beats of different entries may interleave beat by beat on one stream; direct tra
 every beat by ``md_trk`` and ``md_beat`` alone and takes beat 0 in every cycle.
 
 Direct transfer to tracker: ``rd_done_valid`` [N_MEM] and ``rd_done_trk`` [N_MEM*TRK_W],
-one pulse per memory read when its line has been written into the requester's DAT queue or
+one pulse per memory read when its line has been written into the requester's DAT slot or
 dropped.
 
 Completion intake to tracker: ``comp_valid`` [N_CCP], ``comp_trk`` [N_CCP*TRK_W], one pulse
@@ -391,7 +391,7 @@ no DATA (a PutV's forward: the owner's dirty line is written before the PutV's b
 memory write leaves on ``swb_*`` (valid/ready; trk, line, 512 data bits, poison) to the memory
 interface, which takes it into its write-back buffer like a tracker write (visible to later
 reads from the next cycle). ``fwd_done_valid[n]`` / ``fwd_done_trk`` (n = the answering port)
-pulse when the forwarded line has been written into the requester's DAT queue (or dropped) and,
+pulse when the forwarded line has been written into the requester's DAT slot (or dropped) and,
 where needed, taken by the memory interface.
 
 Back-invalidation recalls write a forward record of their own (``vic_valid``, ``vic_trk``,
@@ -399,7 +399,7 @@ Back-invalidation recalls write a forward record of their own (``vic_valid``, ``
 the snoop with hid ``vic_trk`` is written to memory at ``vic_line`` if SNP_DIRTY, dropped if
 SNP_CLEAN, delivered to no requester; ``fwd_done`` pulses as for other forwards. A forwarded line
 whose hid names an entry with no pending forward record is dropped and reported
-(``stray_valid``, ``stray_port``; FLT_CCP_ILLEGAL). Each coherent port has its own DAT queue in
+(``stray_valid``, ``stray_port``; FLT_CCP_ILLEGAL). Each coherent port has its own DAT line slot in
 direct transfer; the forwarded data of all ports is merged into one lane, line by line, before
 the queues.
 

@@ -8,7 +8,7 @@ interface (``swb_*``). Data routes itself: a memory beat carries its tracker ent
 ID), a forwarded beat the hid of the snoop it answers, and the entry's routing record, written
 by the protocol-engine action (or by a back-invalidation recall, ``vic_*``), names the
 destination. Every line is assembled before it is routed, so beats of different entries may
-interleave on any input, and every destination port has its own queue. Interfaces are fixed in
+interleave on any input, and every destination port has its own line slot. Interfaces are fixed in
 ``doc/architecture.rst`` (sections "Interfaces between units" and "Snoop path interfaces"); the
 DAT links in ``doc/coherent_port.rst``.
 
@@ -16,27 +16,28 @@ DAT links in ``doc/coherent_port.rst``.
 Module                 Function
 =====================  ===================================================================
 ``ehn_dtx``            Record writes from the action and the recall input, N_MEM memory
-                       streams, the forwarded-data lane, N_CCP destination queues, done
+                       streams, the forwarded-data lane, N_CCP destination slots, done
                        events.
 ``ehn_dtx_tbl``        Routing table: per tracker entry a memory record, a forward record and
                        the destination fields (flops); the forwarded line's address in two
                        1R1W RAMs (one written by actions, one by recalls).
-``ehn_dtx_mstrm``      One memory stream: beat-0 park RAM indexed by entry, beat-1 register,
-                       two-line queue, record lookup and decided-line register.
+``ehn_dtx_mstrm``      One memory stream: beat-0 park RAM indexed by entry, line register,
+                       record lookup and decision register.
 ``ehn_dtx_fwd``        Forwarded data: per answering port a beat-0 register, one lane merged
                        from all ports (round-robin, whole lines), record lookup, decided-line
-                       register, ``swb_*`` output register, done and stray events.
-``ehn_dtx_dec``        Decided-line register (used by every memory stream and by the lane):
-                       the line with its record, formatted as it will appear on the link
-                       (parities computed), destination one-hot.
-``ehn_dtx_dq``         One destination queue: round-robin arbiter over the N_MEM + 1
-                       decided-line registers, two-line queue, DAT link beat select.
+                       register that also drives ``swb_*``, done and stray events.
+``ehn_dtx_dec``        Decided-line register of the lane: the line with its record,
+                       formatted as it will appear on the link (parities computed).
+``ehn_dtx_fmt``        Formatting of a decision (combinational): destination one-hot, hid,
+                       control parity of both beats; used by the streams and the lane.
+``ehn_dtx_dq``         One destination: round-robin arbiter over the N_MEM + 1 line sources,
+                       one line slot, DAT link beat select.
 ``ehn_dtx_fields.vh``  Field layouts shared by the modules.
 =====================  ===================================================================
 
 Signal prefixes: ``dtx_`` (``ehn_dtx``), ``ent_`` (table entry), ``ms_`` (memory stream), ``fw_``
-(forwarded data), ``dc_`` (decided-line register), ``dq_`` (destination queue); ``_q`` / ``_d`` a
-register and its next value.
+(forwarded data), ``dc_`` (decided-line register), ``fmt_`` (formatting), ``dq_`` (destination
+slot); ``_q`` / ``_d`` a register and its next value.
 
 Configuration
 -------------
@@ -44,7 +45,7 @@ Configuration
 =============  ===============================================================================
 Parameter      Meaning
 =============  ===============================================================================
-``N_CCP``      coherent ports, 1 to 16: one DAT link and destination queue each, one
+``N_CCP``      coherent ports, 1 to 16: one DAT link and destination slot each, one
                forwarded-data input each
 ``N_MEM``      memory read-data streams, 1, 2 or 4
 ``TRK_DEPTH``  tracker entries, power of 2 from 8 to 128: routing-table entries and the depth
@@ -54,8 +55,8 @@ Parameter      Meaning
                are ``LINE_W = PA_W - 6`` bits
 =============  ===============================================================================
 
-All are checked at elaboration. No run-time configuration. The destination queues hold two
-lines each (``DQ_LINES``, a localparam).
+All are checked at elaboration. No run-time configuration. Each destination holds one line
+in its slot; each line source holds one more.
 
 Storage per configuration (RAMs behind ``ehn_ram_1p`` / ``ehn_ram_2p``, which map an array of
 more than 4,096 bits to ASAP7 macros and keep smaller ones in flops):
@@ -92,13 +93,15 @@ Signal                     Dir     Meaning
                                    DATC_SNP_DIRTY), hid (entry in the low ``TRK_W`` bits), beat,
                                    256 data bits, poison; beats of one answer contiguous, beat 0
                                    first
-``swb_*``                  out/in  memory write-back, valid/ready, registered: entry, line, 512
-                                   data bits (beat 0 in bits 255:0), poison
+``swb_*``                  out/in  memory write-back, valid/ready, driven from the lane's
+                                   decided-line register (the line address from the line RAM's
+                                   output register in its first cycle): entry, line, 512 data
+                                   bits (beat 0 in bits 255:0), poison
 ``fwd_done_valid_o``,      out     per answering port n, a registered pulse when port n's
 ``fwd_done_trk_o``                 answer has been delivered (or dropped) and, where needed,
                                    taken on ``swb_*``
 ``rd_done_valid_o``,       out     per memory stream, a registered pulse when a read's line has
-``rd_done_trk_o``                  been written into its destination queue or dropped
+``rd_done_trk_o``                  been written into its destination slot or dropped
 ``stray_valid_o``,         out     a registered pulse when a forwarded line names an entry with
 ``stray_port_o``                   no pending forward record (the line is dropped); the
                                    answering port. ``ehn_top`` ORs it into FLT_CCP_ILLEGAL
@@ -151,8 +154,8 @@ PutV's write only after the snoop unit's done, which waits for ``fwd_done``, whi
 Bits per entry: memory record 2 reset flops (decided, route); forward record 4 reset flops
 (pending, route, write back if dirty, recall); destination fields 18 flops (port 4, txnid 6,
 grant 3, ack count 5) with a write enable; line 2 x 34 RAM bits. A record returns to empty one
-cycle after its done pulse (the clear ports take the registered ``rd_done`` and the two
-registered forward-done channels); a write and a clear of one record in the same cycle leave it
+cycle after its done pulse (the clear ports take the registered ``rd_done`` of every stream and
+the registered forward done); a write and a clear of one record in the same cycle leave it
 written; a write is visible to lookups from the next cycle. An action and a recall may arrive in
 the same cycle (for different entries). Entry write enables are ``valid & (trk == i)`` compares;
 no indexed part-select or shift decoder.
@@ -160,7 +163,7 @@ no indexed part-select or shift decoder.
 Lookup ports: one per memory stream (decided, route, 18 destination bits) and one for the
 forwarded-data lane (pending, route, write back if dirty, recall, 18 destination bits), each a
 TRK_DEPTH:1 one-hot AND-OR select of flops, the one-hot decoded from a registered index (the
-stream's queue head or the lane register). The line RAMs are read by the lane register's entry
+memory interface's ``md_trk`` register or the stream's line register; the lane register). The line RAMs are read by the lane register's entry
 in the cycle the lane register moves on; the word arrives with the decided-line register.
 
 The tracker guarantees that an entry has at most one memory read and one forward outstanding
@@ -175,17 +178,18 @@ Per memory port (``ehn_dtx_mstrm``), routed by ``md_trk`` and ``md_beat`` only:
 - Beat 0 is written at the handshake into the stream's park RAM at address ``md_trk`` (256
   data bits; its poison into a flop of the entry, ``TRK_DEPTH`` flops per stream). ``md_ready``
   is always high for beat 0: the entry's word is its own.
-- Beat 1: at the handshake the park RAM reads ``md_trk`` and the entry's poison flop is
-  selected (``TRK_DEPTH``:1 from ``md_trk``, the memory interface's register); the beat is
-  registered. In the next cycle the line (parked beat 0 and registered beat 1)
-  is written into the stream's two-line queue. ``md_ready`` for beat 1 is high when the queue
-  has room for this line and for the one in the beat-1 register (registered count and valid
-  only; no path from the table, the DAT links or ``swb_ready``).
+- Beat 1 is taken when the stream's line register is empty (``md_ready`` for beat 1 is that
+  registered flag). At the handshake the park RAM reads ``md_trk``, the entry's poison flop is
+  selected, the beat (with its data parity) is registered, and the entry's memory record is
+  looked up by ``md_trk``; a decided record is registered in the decision register (route,
+  destination one-hot, txnid, grant, ack count, both beats' control parity). An undecided
+  record (the action has not been written yet) is looked up again by the line register's entry
+  in every following cycle and registered when the action has written it.
+- In the line register's first cycle beat 0 is the RAM's output (with its data parity computed
+  there); it is kept in the register from then on.
 - ``md_last`` is not used for routing (a line is two beats; ``md_beat`` names the beat).
-- At the queue head the entry's memory record is looked up. Undecided (the action has not been
-  written yet): the head waits. Decided: the line moves into the stream's decided-line register,
-  which leaves in the next cycle when DROP, or when its destination queue takes it when ROUTE.
-  ``rd_done`` pulses (registered) the cycle after it leaves.
+- With a decision registered, a ROUTE line requests its destination slot and leaves when
+  taken; a DROP line leaves at once. ``rd_done`` pulses (registered) the cycle after it leaves.
 
 Forwarded data
 --------------
@@ -206,76 +210,72 @@ At the lane register the entry's forward record is looked up:
   write back = dirty and *write back if dirty*, recall) and the answering port; the line RAMs are
   read in the same cycle and their word is kept with it.
 
-The decided-line register leaves when its DAT side and its memory side are both done in one
-cycle: the destination queue takes it (when routed) and, when it is written back, the ``swb``
-output register is empty (a registered condition) and is loaded with it (line, entry, line
-address from the action or recall line RAM, 512 data bits, the OR of both beats' poison). A line
-that is not written back does not leave while the ``swb`` register holds a line of the same
-answering port (so that port's two done events never fall in one cycle).
+The decided-line register requests its destination slot (when routed) and offers the line on
+``swb_*`` (when written back: entry, line address from the action or recall line RAM, 512 data
+bits, the OR of both beats' poison) at the same time; each side's "done" is a registered flag,
+and the register leaves when both are done. ``fwd_done`` (n = the answering port) and the
+table's forward clear take the registered leave event: a forward is done when its line has
+entered the requester's slot (or needs no DAT) and, when written back, the memory interface
+has taken it.
 
-Done events: a forward without write-back is done when its decided-line register leaves; with
-write-back at the ``swb`` handshake. Both are registered into ``fwd_done`` (n = the answering
-port) and into the table's two forward clear ports.
+Destination slots
+-----------------
 
-Destination queues
-------------------
+Per port (``ehn_dtx_dq``): a round-robin arbiter over the N_MEM + 1 line sources that request
+the port (registered requests: the sources' valid and destination one-hot), one line slot, and
+the DAT link: valid is the slot's valid; the fields come from the slot with a registered beat
+index selecting beat 0, then beat 1. The slot takes a new line when it is empty or in the
+cycle its beat 1 is taken, so the link runs at one beat per cycle; ``take`` thus depends
+combinationally on ``ccp_hdat_ready`` (through the arbiter's grant into the sources' leave
+logic), never on ``md_ready`` or ``sd_ready``. A line's two beats are always contiguous on the
+link.
 
-Per port (``ehn_dtx_dq``): a round-robin arbiter over the N_MEM + 1 decided-line registers that
-request the port (registered valid and destination one-hot; the lane's request also needs its
-registered write-back condition), a two-line queue (``ehn_fifo``, registered "not full"), and the
-DAT link: valid is the queue head's valid; the fields come from the head line with a registered
-beat index selecting beat 0, then beat 1. The link is driven from the queue's flops through a
-4:1 AND-OR select with registered controls. A line's two beats are always contiguous on the
-link. Per cycle each queue takes at most one line; a line's beats leave at one per cycle.
-
-Parity is even: ``dpar[i]`` = XOR of ``data[64i+63:64i]``; ``cpar`` = XOR of {opcode
-(DATH_DATA), txnid, hid, grant, ack_cnt, beat, poison, err (0)}; both computed for both beats
-when a line enters a decided-line register. The poison of a forwarded beat is the ingress's
+Parity is even: ``dpar[i]`` = XOR of ``data[64i+63:64i]``, computed where a beat enters
+(memory beat 1 at the input, memory beat 0 at the park RAM's output, forwarded beats at the
+lane's decided-line register); ``cpar`` = XOR of {opcode (DATH_DATA), txnid, hid, grant,
+ack_cnt, beat, poison, err (0)}, computed for both beats with the decision (``ehn_dtx_fmt``). The poison of a forwarded beat is the ingress's
 (the client's poison ORed with its parity check); of a memory beat the memory interface's
 (SLVERR or DECERR).
 
 Latency
 -------
 
-With free queues and links:
+With free slots and links:
 
 ====================================================  ===========================================
 Event                                                 Result
 ====================================================  ===========================================
-md beat 1 handshake in cycle c (beat 0 before it)     line in the stream queue in c+2, decided
-                                                      register c+3, DATA beat 0 valid in **c+4**,
-                                                      beat 1 in c+5; ``rd_done`` in c+4
+md beat 1 handshake in cycle c (beat 0 before it),    line offered in c+1, DATA beat 0 valid in
+action written before c                               **c+2**, beat 1 in c+3; ``rd_done`` in c+2
 sd beat 1 on the input in cycle t (beat 0 in its      lane register t+1, decided register t+2,
 register)                                             DATA beat 0 valid in **t+3**, beat 1 t+4
 SNP_CLEAN/DIRTY beats taken on the client-to-home     DATA beat 0 valid at the requester in
 DAT link in cycles u, u+1                             u+5 (the ingress registers snoop data once)
-forward without write-back (sd beat 1 in t)           ``fwd_done`` in t+3
-forward with write-back                               ``swb_valid`` in t+3; ``fwd_done`` in t+4
-                                                      after a handshake in t+3
+forward (sd beat 1 in t), no write-back               ``fwd_done`` in t+3
+forward with write-back, ``swb_ready`` high           ``swb_valid`` in t+2; ``fwd_done`` in t+3
 ====================================================  ===========================================
 
 The R beat to md handshake count is the memory interface's (see its page) and adds to the
-memory row. Throughput: per memory stream one line per two cycles (one beat per cycle), any
-interleaving; the lane one line per two cycles; per destination queue one line per cycle in,
-one beat per cycle out; one write-back line per two cycles.
+memory row. Throughput: per memory stream one line per two cycles (one beat per cycle) when
+each line's beats follow each other; two beat 1s in consecutive cycles (interleaved lines) cost
+one cycle. The lane takes one line per two cycles; each link sends one beat per cycle.
 
 Ordering and Stalls
 -------------------
 
-- Lines of one memory stream enter its queue in the order of their beat 1; lines of one
-  answering port in answer order. A destination queue sends lines in the order it took them.
-- The memory stream never waits for beat 0. It waits for beat 1 only when its queue is full:
-  that happens when the queue head waits for its action (undecided) or when the stream's
-  decided-line register waits for a destination queue that is full.
+- Lines of one memory stream leave in the order of their beat 1; lines of one answering port
+  in answer order. A destination sends lines in the order its slot took them.
+- The memory stream never waits for beat 0. It waits for beat 1 only while its line register
+  is full: its line waits for its action (undecided), or for its destination slot.
 - A forwarded beat 0 waits only for its own port's beat-0 register; a beat 1 for the lane
   (round-robin over the ports, so every port gets it within N_CCP grants while the lane
   moves).
-- The lane waits only when its decided-line register waits: for a full destination queue, or
-  for the ``swb`` register.
-- A full destination queue stops only the decided-line registers whose line is for that port;
-  other ports' queues and links go on.
-- Forwarded data reaches memory in the cycle its DATA enters the requester's queue or later;
-  ``fwd_done`` (and so the end of the transaction) follows both.
+- The lane waits only when its decided-line register waits: for a full destination slot, or
+  for ``swb_ready``.
+- A full destination slot stops only the line sources whose line is for that port; other
+  ports' slots and links go on.
+- ``fwd_done`` (and so the end of the transaction) follows both the DATA entering the
+  requester's slot and the ``swb`` handshake.
 
 Not built yet
 -------------
@@ -285,21 +285,21 @@ Not built yet
 - Data for requesters with ``SRC_IO_B`` set (the I/O bridge's read-data input): recorded as
   DROP / not routed.
 - Bound checkers for the md, sd and swb streams, the DAT links, the done events and the one-hot
-  grants, including "the beat-1 register never finds its queue full" (``dv/assertions/``, not
-  part of this unit).
+  grants (``dv/assertions/``, not part of this unit).
 
 Known weaknesses
 ----------------
 
-- A requester that stops taking DAT is contained only as far as its queue reaches: once its
-  destination queue (two lines) is full, the next line for it waits in a memory stream's
-  decided-line register (or the lane's), and that stream then stops taking beat 1 (and so the
-  memory interface's R channel) or the lane stops taking forwarded beat 1 from every port. Full
+- A requester that stops taking DAT is contained only as far as its slot reaches: once its
+  destination slot (one line) is full, the next line for it waits in a memory stream's line
+  register (or the lane's decided-line register), and that stream then stops taking beat 1
+  (and so the memory interface's R channel) or the lane stops taking forwarded beat 1 from
+  every port. Full
   containment needs queue space reserved for a read before it is issued (per-destination
   credit at the tracker's read issue) or an entry-indexed data buffer from which lines leave
   per destination; neither is built. The coherent port's rule that a client stalls DAT only
   for a bounded time, and the coming timeouts and isolation, bound the stall.
-- A memory line whose action has not arrived holds its stream's queue head (it waits; it is
+- A memory line whose action has not arrived holds its stream's line register (it waits; it is
   not parked). The tracker writes the memory record of every read it issues within a few
   cycles of the lookup; a read whose decision waits longer (a full-set re-lookup) stops the
   stream for that time.
@@ -310,9 +310,9 @@ Known weaknesses
 - AT3 (ATOMIC meeting a dirty owner): the owner's line goes to the requester and no row asks for
   a write-back, so with the directory going to I the dirty line is not written to memory until
   the atomic unit exists.
-- Memory data reaches the link three cycles later than when beats were streamed without
-  assembly (beat 0 now waits for beat 1, and the line passes the queue and the decided-line
-  register).
+- Memory beat 0 waits for beat 1 before it is sent (one cycle when the beats follow each
+  other); forwarded data is two cycles later than when beats were streamed without assembly.
+- A written-back forwarded line holds the lane until the memory interface takes it.
 
 Verification
 ------------

@@ -209,10 +209,8 @@ module ehn_dtx (
 
   reg  [           N_MEM-1:0] dtx_rd_done_q;
   reg  [     N_MEM*TRK_W-1:0] dtx_rd_done_trk_q;
-  reg  [           N_CCP-1:0] dtx_fa_port_q;
-  reg  [           TRK_W-1:0] dtx_fa_trk_q;
-  reg  [           N_CCP-1:0] dtx_fb_port_q;
-  reg  [           TRK_W-1:0] dtx_fb_trk_q;
+  reg  [           N_CCP-1:0] dtx_fd_port_q;
+  reg  [           TRK_W-1:0] dtx_fd_trk_q;
   wire [     N_MEM*TRK_W-1:0] dtx_m_trk;
   wire [           N_MEM-1:0] dtx_m_decided;
   wire [           N_MEM-1:0] dtx_m_route;
@@ -249,8 +247,8 @@ module ehn_dtx (
     .vic_line_i    (vic_line_i),
     .mclr_valid_i  (dtx_rd_done_q),
     .mclr_trk_i    (dtx_rd_done_trk_q),
-    .fclr_valid_i  ({|dtx_fb_port_q, |dtx_fa_port_q}),
-    .fclr_trk_i    ({dtx_fb_trk_q, dtx_fa_trk_q}),
+    .fclr_valid_i  (|dtx_fd_port_q),
+    .fclr_trk_i    (dtx_fd_trk_q),
     .mrd_trk_i     (dtx_m_trk),
     .mrd_decided_o (dtx_m_decided),
     .mrd_route_o   (dtx_m_route),
@@ -310,10 +308,8 @@ module ehn_dtx (
     end
   endgenerate
 
-  wire [     N_CCP-1:0] dtx_fa_port;
-  wire [     TRK_W-1:0] dtx_fa_trk;
-  wire [     N_CCP-1:0] dtx_fb_port;
-  wire [     TRK_W-1:0] dtx_fb_trk;
+  wire [     N_CCP-1:0] dtx_fd_port;
+  wire [     TRK_W-1:0] dtx_fd_trk;
   wire                  dtx_stray;
   wire [CCP_PORT_W-1:0] dtx_stray_port;
 
@@ -349,10 +345,8 @@ module ehn_dtx (
     .swb_line_o   (swb_line_o),
     .swb_data_o   (swb_data_o),
     .swb_poison_o (swb_poison_o),
-    .done_a_port_o(dtx_fa_port),
-    .done_a_trk_o (dtx_fa_trk),
-    .done_b_port_o(dtx_fb_port),
-    .done_b_trk_o (dtx_fb_trk),
+    .done_port_o  (dtx_fd_port),
+    .done_trk_o   (dtx_fd_trk),
     .stray_valid_o(dtx_stray),
     .stray_port_o (dtx_stray_port)
   );
@@ -360,28 +354,23 @@ module ehn_dtx (
   // -------------------------------------------------------------------------
   // Done and stray events (registered); the table records are cleared from them
   // -------------------------------------------------------------------------
-  // Per answering port at most one of the two forward-done channels fires in a cycle
-  // (ehn_dtx_fwd holds a line of a port whose written-back line waits on swb).
   reg                  dtx_stray_q;
   reg [CCP_PORT_W-1:0] dtx_stray_port_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dtx_rd_done_q <= {N_MEM{1'b0}};
-      dtx_fa_port_q <= {N_CCP{1'b0}};
-      dtx_fb_port_q <= {N_CCP{1'b0}};
+      dtx_fd_port_q <= {N_CCP{1'b0}};
       dtx_stray_q   <= 1'b0;
     end else begin
       dtx_rd_done_q <= dtx_m_done;
-      dtx_fa_port_q <= dtx_fa_port;
-      dtx_fb_port_q <= dtx_fb_port;
+      dtx_fd_port_q <= dtx_fd_port;
       dtx_stray_q   <= dtx_stray;
     end
   end
 
   always @(posedge clk) begin
-    dtx_fa_trk_q     <= dtx_fa_trk;
-    dtx_fb_trk_q     <= dtx_fb_trk;
+    dtx_fd_trk_q     <= dtx_fd_trk;
     dtx_stray_port_q <= dtx_stray_port;
   end
 
@@ -394,8 +383,8 @@ module ehn_dtx (
       end
     end
     for (port = 0; port < N_CCP; port = port + 1) begin : g_fdone
-      assign fwd_done_valid_o[port]            = dtx_fa_port_q[port] | dtx_fb_port_q[port];
-      assign fwd_done_trk_o[port*TRK_W+:TRK_W] = dtx_fa_port_q[port] ? dtx_fa_trk_q : dtx_fb_trk_q;
+      assign fwd_done_valid_o[port]            = dtx_fd_port_q[port];
+      assign fwd_done_trk_o[port*TRK_W+:TRK_W] = dtx_fd_trk_q;
     end
   endgenerate
 

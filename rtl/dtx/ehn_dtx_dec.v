@@ -1,7 +1,7 @@
-// ehn_dtx_dec: decided-line register of direct transfer. Takes an assembled line with its
-// entry, its routing decision (route, destination fields) and a caller-defined side field,
-// and holds it formatted as its two beats will appear on the DAT link: data parity per beat,
-// control parity per beat (opcode DATH_DATA, err 0), hid = the entry index zero-extended.
+// ehn_dtx_dec: decided-line register of the forwarded-data lane in direct transfer. Takes an
+// assembled line with its entry, its routing decision (route, destination fields) and a
+// caller-defined side field, and holds it formatted as its two beats will appear on the DAT
+// link: data parity per beat, control parity and hid from ehn_dtx_fmt.
 // The destination port is held one-hot (all zeros when the line is not routed).
 // Latency: a line taken in cycle c is at the output in c+1.
 // Handshakes: in_valid_i/in_ready_o; in_ready_o = register empty or leave_i (the owner's
@@ -54,7 +54,6 @@ module ehn_dtx_dec (
   input wire leave_i;
 
   localparam TRK_W = $clog2(TRK_DEPTH);
-  localparam HID_PAD_W = CCP_HID_W - TRK_W;
 
   generate
     if (N_CCP < 1 || N_CCP > 16) begin : g_bad_n_ccp
@@ -68,39 +67,32 @@ module ehn_dtx_dec (
   // -------------------------------------------------------------------------
   // Formatting: destination one-hot and parities, in parallel with the caller's lookup
   // -------------------------------------------------------------------------
-  wire [ CCP_PORT_W-1:0] dc_in_port = in_info_i[DTX_INFO_PORT_LSB+:CCP_PORT_W];
-  wire [  CCP_TXN_W-1:0] dc_in_txn = in_info_i[DTX_INFO_TXN_LSB+:CCP_TXN_W];
-  wire [CCP_GRANT_W-1:0] dc_in_grant = in_info_i[DTX_INFO_GRANT_LSB+:CCP_GRANT_W];
-  wire [  CCP_ACK_W-1:0] dc_in_ack = in_info_i[DTX_INFO_ACK_LSB+:CCP_ACK_W];
-  wire [  CCP_HID_W-1:0] dc_in_hid;
-  wire [      N_CCP-1:0] dc_in_dest;
-  wire [    DTX_Q_W-1:0] dc_in_word;
+  wire [    N_CCP-1:0] dc_in_dest;
+  wire [CCP_HID_W-1:0] dc_in_hid;
+  wire [EHN_BEATS-1:0] dc_in_cpar;
+  wire [  DTX_Q_W-1:0] dc_in_word;
 
-  generate
-    if (HID_PAD_W > 0) begin : g_hid_pad
-      assign dc_in_hid = {{HID_PAD_W{1'b0}}, in_trk_i};
-    end else begin : g_hid
-      assign dc_in_hid = in_trk_i;
-    end
-  endgenerate
+  ehn_dtx_fmt #(
+    .N_CCP    (N_CCP),
+    .TRK_DEPTH(TRK_DEPTH)
+  ) u_fmt (
+    .trk_i   (in_trk_i),
+    .route_i (in_route_i),
+    .info_i  (in_info_i),
+    .poison_i({in_line_i[DTX_RL_P1_B], in_line_i[DTX_RL_P0_B]}),
+    .dest_o  (dc_in_dest),
+    .hid_o   (dc_in_hid),
+    .cpar_o  (dc_in_cpar)
+  );
 
-  genvar port;
   genvar beat;
   genvar lane;
   generate
-    for (port = 0; port < N_CCP; port = port + 1) begin : g_dest
-      localparam [CCP_PORT_W-1:0] PORT_IDX = port;
-      assign dc_in_dest[port] = in_route_i & (dc_in_port == PORT_IDX);
-    end
-
     for (beat = 0; beat < EHN_BEATS; beat = beat + 1) begin : g_beat
-      localparam [EHN_BEAT_IDX_W-1:0] BEAT_IDX = beat;
       localparam D_LSB = (beat == 0) ? DTX_RL_D0_LSB : DTX_RL_D1_LSB;
       localparam P_B = (beat == 0) ? DTX_RL_P0_B : DTX_RL_P1_B;
       wire [   EHN_BEAT_W-1:0] data = in_line_i[D_LSB+:EHN_BEAT_W];
-      wire                     poison = in_line_i[P_B];
       wire [EHN_DAT_PAR_W-1:0] dpar;
-      wire                     cpar;
 
       for (lane = 0; lane < EHN_DAT_PAR_W; lane = lane + 1) begin : g_dpar
         ehn_parity #(
@@ -111,21 +103,14 @@ module ehn_dtx_dec (
         );
       end
 
-      ehn_parity #(
-        .WIDTH(DTX_CPAR_W)
-      ) u_cpar (
-        .data_i({DATH_DATA, dc_in_txn, dc_in_hid, dc_in_grant, dc_in_ack, BEAT_IDX, poison, 1'b0}),
-        .par_o (cpar)
-      );
-
-      assign dc_in_word[beat*DTX_QB_W+:DTX_QB_W] = {cpar, poison, dpar, data};
+      assign dc_in_word[beat*DTX_QB_W+:DTX_QB_W] = {dc_in_cpar[beat], in_line_i[P_B], dpar, data};
     end
   endgenerate
 
-  assign dc_in_word[DTX_Q_ACK_LSB+:CCP_ACK_W]     = dc_in_ack;
-  assign dc_in_word[DTX_Q_GRANT_LSB+:CCP_GRANT_W] = dc_in_grant;
+  assign dc_in_word[DTX_Q_ACK_LSB+:CCP_ACK_W]     = in_info_i[DTX_INFO_ACK_LSB+:CCP_ACK_W];
+  assign dc_in_word[DTX_Q_GRANT_LSB+:CCP_GRANT_W] = in_info_i[DTX_INFO_GRANT_LSB+:CCP_GRANT_W];
   assign dc_in_word[DTX_Q_HID_LSB+:CCP_HID_W]     = dc_in_hid;
-  assign dc_in_word[DTX_Q_TXN_LSB+:CCP_TXN_W]     = dc_in_txn;
+  assign dc_in_word[DTX_Q_TXN_LSB+:CCP_TXN_W]     = in_info_i[DTX_INFO_TXN_LSB+:CCP_TXN_W];
 
   // -------------------------------------------------------------------------
   // Register

@@ -1,12 +1,13 @@
-// ehn_dtx_dq: destination queue and home-to-client DAT link of one coherent port.
-// N_SRC decided-line registers (the memory streams, then the forwarded-data lane) request the
-// port with registered requests; a round-robin arbiter (ehn_rr_arb) grants one while the
-// two-line queue (ehn_fifo) has room, and the granted line is written through a one-hot
-// AND-OR select. The link sends the head line's beat 0, then beat 1 (a registered beat
-// index), so a line's beats are contiguous; the head leaves after its beat 1.
+// ehn_dtx_dq: destination line slot and home-to-client DAT link of one coherent port.
+// N_SRC line sources (the memory streams, then the forwarded-data lane) request the port with
+// registered requests; a round-robin arbiter (ehn_rr_arb) grants one while the slot has room
+// (empty, or its beat 1 is taken in this cycle), and the granted line is written through a
+// one-hot AND-OR select. The link sends the slot's beat 0, then beat 1 (a registered beat
+// index), so a line's beats are contiguous and the link runs at one beat per cycle.
 // Latency: a line taken in cycle c (take_o) has its beat 0 on the link in c+1.
-// Handshakes: req_i/take_o (take_o is a subset of req_i, at most one bit); the link is
-// valid/ready, driven from the queue's flops through a 4:1 select with registered controls.
+// Handshakes: req_i/take_o (take_o is a subset of req_i, at most one bit, and depends on
+// out_ready_i); the link is valid/ready, driven from the slot's flops through a 2:1 select
+// with a registered control.
 
 module ehn_dtx_dq (
   clk,
@@ -32,7 +33,6 @@ module ehn_dtx_dq (
   `include "ehn_defs.vh"
   `include "ehn_dtx_fields.vh"
 
-  localparam DQ_LINES = 2;  // lines held per port
   localparam IDX_W = $clog2(N_SRC);
 
   // Core clock and reset
@@ -94,36 +94,30 @@ module ehn_dtx_dq (
     end
   end
 
-  wire               dq_hd_valid;
+  // -------------------------------------------------------------------------
+  // Line slot and DAT link: beat 0, then beat 1; a new line is written in the cycle the
+  // held line's beat 1 is taken
+  // -------------------------------------------------------------------------
+  reg                dq_valid_q;
+  reg                dq_valid_d;
+  reg  [DTX_Q_W-1:0] dq_hd;
+  reg                dq_beat_q;
+  reg                dq_beat_d;
+  wire               dq_hs;
   wire               dq_pop;
-  wire [DTX_Q_W-1:0] dq_hd;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [        1:0] dq_count;  // the registered room flag is used
-  /* verilator lint_on UNUSEDSIGNAL */
 
-  ehn_fifo #(
-    .WIDTH(DTX_Q_W),
-    .DEPTH(DQ_LINES)
-  ) u_queue (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .in_valid_i (dq_push),
-    .in_ready_o (dq_room),
-    .in_data_i  (dq_sel_word),
-    .out_valid_o(dq_hd_valid),
-    .out_ready_i(dq_pop),
-    .out_data_o (dq_hd),
-    .count_o    (dq_count)
-  );
+  assign dq_hs   = dq_valid_q & out_ready_i;
+  assign dq_pop  = dq_hs & dq_beat_q;
+  assign dq_room = ~dq_valid_q | dq_pop;
 
-  // -------------------------------------------------------------------------
-  // DAT link: beat 0, then beat 1 of the head line
-  // -------------------------------------------------------------------------
-  reg  dq_beat_q;
-  reg  dq_beat_d;
-  wire dq_hs = dq_hd_valid & out_ready_i;
-
-  assign dq_pop = dq_hs & dq_beat_q;
+  always @* begin
+    dq_valid_d = dq_valid_q;
+    if (dq_push) begin
+      dq_valid_d = 1'b1;
+    end else if (dq_pop) begin
+      dq_valid_d = 1'b0;
+    end
+  end
 
   always @* begin
     dq_beat_d = dq_beat_q;
@@ -134,16 +128,24 @@ module ehn_dtx_dq (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      dq_beat_q <= 1'b0;
+      dq_valid_q <= 1'b0;
+      dq_beat_q  <= 1'b0;
     end else begin
-      dq_beat_q <= dq_beat_d;
+      dq_valid_q <= dq_valid_d;
+      dq_beat_q  <= dq_beat_d;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (dq_push) begin
+      dq_hd <= dq_sel_word;
     end
   end
 
   wire [DTX_QB_W-1:0] dq_beat_word = dq_beat_q ? dq_hd[DTX_Q_B1_LSB+:DTX_QB_W] :
                                                  dq_hd[DTX_Q_B0_LSB+:DTX_QB_W];
 
-  assign out_valid_o   = dq_hd_valid;
+  assign out_valid_o   = dq_valid_q;
   assign out_txnid_o   = dq_hd[DTX_Q_TXN_LSB+:CCP_TXN_W];
   assign out_hid_o     = dq_hd[DTX_Q_HID_LSB+:CCP_HID_W];
   assign out_grant_o   = dq_hd[DTX_Q_GRANT_LSB+:CCP_GRANT_W];

@@ -4,14 +4,14 @@
 // enters the lane register. There the entry's forward record is looked up (outside): a line
 // with no pending record is dropped as a stray; otherwise it moves into the decided-line
 // register (ehn_dtx_dec) with its flags, and the line address RAMs are read. The decided line
-// leaves when its destination queue takes it (when routed) and, when it is written back, the
-// swb output register is loaded with it in the same cycle.
+// is offered to its destination queue (when routed) and on swb (when written back) and leaves
+// when both are done.
 // Latency: beat 1 on the input in cycle t: lane register t+1, decided-line register t+2
-// (offered in t+2), swb_valid_o t+3.
+// (offered to the queue and on swb in t+2).
 // Handshakes: sd valid/ready: beat 0 ready = registered "beat-0 register empty", beat 1 ready
-// = the port's lane grant (from registered requests and sd_valid/sd_beat). swb valid/ready,
-// registered. Events (combinational, the owner registers them): done_a (a line without
-// write-back left), done_b (swb handshake), stray.
+// = the port's lane grant (from registered requests and sd_valid/sd_beat). swb valid/ready
+// from the decided-line register and the line RAM's output. Events (combinational, the owner
+// registers them): done (a line left), stray.
 
 module ehn_dtx_fwd (
   clk,
@@ -41,10 +41,8 @@ module ehn_dtx_fwd (
   swb_line_o,
   swb_data_o,
   swb_poison_o,
-  done_a_port_o,
-  done_a_trk_o,
-  done_b_port_o,
-  done_b_trk_o,
+  done_port_o,
+  done_trk_o,
   stray_valid_o,
   stray_port_o
 );
@@ -89,19 +87,17 @@ module ehn_dtx_fwd (
   output wire [N_CCP-1:0] req_o;
   output wire [DTX_Q_W-1:0] word_o;
   input wire take_i;
-  // Memory write-back (registered)
+  // Memory write-back (from the decided-line register)
   output wire swb_valid_o;
   input wire swb_ready_i;
   output wire [TRK_W-1:0] swb_trk_o;
   output wire [LINE_W-1:0] swb_line_o;
   output wire [EHN_LINE_W-1:0] swb_data_o;
   output wire swb_poison_o;
-  // Done events, one-hot answering port (all zeros: none): a line without write-back left the
-  // decided-line register (a); a written-back line was taken on swb (b)
-  output wire [N_CCP-1:0] done_a_port_o;
-  output wire [TRK_W-1:0] done_a_trk_o;
-  output wire [N_CCP-1:0] done_b_port_o;
-  output wire [TRK_W-1:0] done_b_trk_o;
+  // Done event, one-hot answering port (all zeros: none): a line left the decided-line
+  // register (delivered or dropped, and taken on swb when written back)
+  output wire [N_CCP-1:0] done_port_o;
+  output wire [TRK_W-1:0] done_trk_o;
   // A stray answer was dropped
   output wire stray_valid_o;
   output wire [CCP_PORT_W-1:0] stray_port_o;
@@ -318,70 +314,60 @@ module ehn_dtx_fwd (
   end
 
   // -------------------------------------------------------------------------
-  // Leave condition and swb output register
+  // Leave condition; swb is driven from the decided-line register
   // -------------------------------------------------------------------------
-  reg                   wb_valid_q;
-  reg                   wb_valid_d;
-  reg  [     N_CCP-1:0] wb_port_q;
-  reg  [     TRK_W-1:0] wb_trk_q;
-  reg  [    LINE_W-1:0] wb_line_q;
-  reg  [EHN_LINE_W-1:0] wb_data_q;
-  reg                   wb_poison_q;
-  wire                  fw_dc_ok;
-  wire                  wb_load;
-  wire                  wb_hs;
+  // A line leaves when its DAT side (taken, or not routed) and its memory side (swb
+  // handshake, or not written back) are both done; each side's done flag is registered.
+  reg  fw_dat_done_q;
+  reg  fw_dat_done_d;
+  reg  fw_wb_done_q;
+  reg  fw_wb_done_d;
+  wire fw_dat_ok;
+  wire fw_wb_ok;
+  wire fw_swb_hs;
 
-  // Registered conditions only: a written-back line needs the empty swb register; any other
-  // line waits while the swb register holds a line of its port (one done per port per cycle).
-  assign fw_dc_ok    = fw_dc_wb ? ~wb_valid_q : ~(wb_valid_q & |(wb_port_q & fw_dc_port));
-  assign req_o       = {N_CCP{fw_dc_valid & fw_dc_ok}} & fw_dc_dest;
-  assign fw_dc_leave = fw_dc_valid & fw_dc_ok & (~fw_dc_route | take_i);
-  assign wb_load     = fw_dc_leave & fw_dc_wb;
-  assign wb_hs       = wb_valid_q & swb_ready_i;
+  assign req_o       = {N_CCP{fw_dc_valid & ~fw_dat_done_q}} & fw_dc_dest;
+  assign swb_valid_o = fw_dc_valid & fw_dc_wb & ~fw_wb_done_q;
+  assign fw_swb_hs   = swb_valid_o & swb_ready_i;
+  assign fw_dat_ok   = ~fw_dc_route | fw_dat_done_q | take_i;
+  assign fw_wb_ok    = ~fw_dc_wb | fw_wb_done_q | fw_swb_hs;
+  assign fw_dc_leave = fw_dc_valid & fw_dat_ok & fw_wb_ok;
 
   always @* begin
-    wb_valid_d = wb_valid_q;
-    if (wb_load) begin
-      wb_valid_d = 1'b1;
-    end else if (swb_ready_i) begin
-      wb_valid_d = 1'b0;
-    end
-  end
-
-  // The port one-hot qualifies the holds above: control state, reset.
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wb_valid_q <= 1'b0;
-      wb_port_q  <= {N_CCP{1'b0}};
+    fw_dat_done_d = fw_dat_done_q;
+    fw_wb_done_d  = fw_wb_done_q;
+    if (fw_dc_leave) begin
+      fw_dat_done_d = 1'b0;
+      fw_wb_done_d  = 1'b0;
     end else begin
-      wb_valid_q <= wb_valid_d;
-      if (wb_load) begin
-        wb_port_q <= fw_dc_port;
+      if (take_i) begin
+        fw_dat_done_d = 1'b1;
+      end
+      if (fw_swb_hs) begin
+        fw_wb_done_d = 1'b1;
       end
     end
   end
 
-  always @(posedge clk) begin
-    if (wb_load) begin
-      wb_trk_q <= fw_dc_trk;
-      wb_line_q <= fw_addr;
-      wb_data_q <= {
-        word_o[DTX_Q_B1_LSB+DTX_QB_DATA_LSB+:EHN_BEAT_W],
-        word_o[DTX_Q_B0_LSB+DTX_QB_DATA_LSB+:EHN_BEAT_W]
-      };
-      wb_poison_q <= word_o[DTX_Q_B1_LSB+DTX_QB_POISON_B] | word_o[DTX_Q_B0_LSB+DTX_QB_POISON_B];
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fw_dat_done_q <= 1'b0;
+      fw_wb_done_q  <= 1'b0;
+    end else begin
+      fw_dat_done_q <= fw_dat_done_d;
+      fw_wb_done_q  <= fw_wb_done_d;
     end
   end
 
-  assign swb_valid_o   = wb_valid_q;
-  assign swb_trk_o     = wb_trk_q;
-  assign swb_line_o    = wb_line_q;
-  assign swb_data_o    = wb_data_q;
-  assign swb_poison_o  = wb_poison_q;
+  assign swb_trk_o = fw_dc_trk;
+  assign swb_line_o = fw_addr;
+  assign swb_data_o = {
+    word_o[DTX_Q_B1_LSB+DTX_QB_DATA_LSB+:EHN_BEAT_W],
+    word_o[DTX_Q_B0_LSB+DTX_QB_DATA_LSB+:EHN_BEAT_W]
+  };
+  assign swb_poison_o = word_o[DTX_Q_B1_LSB+DTX_QB_POISON_B] | word_o[DTX_Q_B0_LSB+DTX_QB_POISON_B];
 
-  assign done_a_port_o = {N_CCP{fw_dc_leave & ~fw_dc_wb}} & fw_dc_port;
-  assign done_a_trk_o  = fw_dc_trk;
-  assign done_b_port_o = {N_CCP{wb_hs}} & wb_port_q;
-  assign done_b_trk_o  = wb_trk_q;
+  assign done_port_o = {N_CCP{fw_dc_leave}} & fw_dc_port;
+  assign done_trk_o = fw_dc_trk;
 
 endmodule

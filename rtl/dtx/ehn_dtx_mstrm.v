@@ -1,15 +1,16 @@
 // ehn_dtx_mstrm: one memory read-data stream of direct transfer. Beats are routed by their
 // entry (md_trk, from RID) and their beat index only, so beats of different entries may
 // interleave. Beat 0 is parked in a one-port RAM at its entry's address (its poison in a flop
-// per entry); at beat 1 both are read and, one cycle later, the line enters a two-line queue. The queue head looks its
-// entry's memory record up in the routing table (outside) and, once decided, moves into the
-// decided-line register (ehn_dtx_dec), which offers a ROUTE line to its destination queue and
-// lets a DROP line go in the next cycle.
-// Latency: beat 1 taken in cycle c: line in the queue in c+1, at its head in c+2, in the
-// decided-line register in c+3 (with a decided record), offered in c+3.
-// Handshakes: md valid/ready; md_ready_o is 1 for beat 0 and, for beat 1, "the queue has room
-// for this line and the one in the beat-1 register" (registered state only). req_o/take_i as
-// in ehn_dtx_dq; done_valid_o (combinational) when a line leaves the decided-line register.
+// per entry). Beat 1 is taken into the line register while the RAM reads its beat 0, and the
+// entry's memory record is looked up (outside) by md_trk in the same cycle; a decided record
+// is registered with the line (decision register), an undecided one is looked up again by the
+// line register's entry every cycle until the action has written it. A ROUTE line is offered
+// to its destination queue; a DROP line leaves at once.
+// Latency: beat 1 taken in cycle c with a decided record: offered in c+1 (beat 0 straight from
+// the RAM's output), so a destination queue with room takes the line in c+1.
+// Handshakes: md valid/ready; md_ready_o is 1 for beat 0 and, for beat 1, the registered "line
+// register empty". req_o/take_i as in ehn_dtx_dq; done_valid_o (combinational) when the line
+// leaves (taken or dropped).
 
 module ehn_dtx_mstrm (
   clk,
@@ -38,8 +39,6 @@ module ehn_dtx_mstrm (
   `include "ehn_dtx_fields.vh"
 
   localparam TRK_W = $clog2(TRK_DEPTH);
-  localparam PARK_W = EHN_BEAT_W + 1;  // beat 0 data and poison
-  localparam LQ_W = TRK_W + DTX_RL_W;  // stream queue word: {entry, line}
 
   // Core clock and reset
   input wire clk;
@@ -51,7 +50,7 @@ module ehn_dtx_mstrm (
   input wire [EHN_BEAT_IDX_W-1:0] md_beat_i;
   input wire [EHN_BEAT_W-1:0] md_data_i;
   input wire md_poison_i;
-  // Memory-record lookup of the queue head's entry (combinational, outside)
+  // Memory-record lookup (combinational, outside)
   output wire [TRK_W-1:0] lk_trk_o;
   input wire lk_decided_i;
   input wire lk_route_i;
@@ -74,25 +73,19 @@ module ehn_dtx_mstrm (
   endgenerate
 
   // -------------------------------------------------------------------------
-  // Input: beat 0 parked by entry, beat 1 registered while its beat 0 is read
+  // Input: beat 0 parked by entry; beat 1 into the line register
   // -------------------------------------------------------------------------
+  reg                   ms_ln_valid_q;
+  reg                   ms_ln_valid_d;
   wire                  ms_hs;
-  wire                  ms_room;
-  wire [    PARK_W-1:0] ms_park_rd;
+  wire                  ms_hi_hs;
+  wire                  ms_leave;
   wire [EHN_BEAT_W-1:0] ms_park_data;
-  reg                   ms_hi_valid_q;
-  reg                   ms_hi_valid_d;
-  reg  [     TRK_W-1:0] ms_hi_trk_q;
-  reg  [EHN_BEAT_W-1:0] ms_hi_data_q;
-  reg                   ms_hi_poison_q;
-  wire                  ms_lq_room;
-  wire [           1:0] ms_lq_count;
 
-  // The stream queue takes the beat-1 register's line in the cycle after it is loaded; a
-  // beat 1 is taken only when the queue will have room for it then.
-  assign ms_room    = (ms_lq_count == 2'd0) | ((ms_lq_count == 2'd1) & ~ms_hi_valid_q);
-  assign md_ready_o = (md_beat_i == 1'b0) | ms_room;
+  // A beat 1 is taken only into an empty line register (registered state only).
+  assign md_ready_o = (md_beat_i == 1'b0) | ~ms_ln_valid_q;
   assign ms_hs      = md_valid_i & md_ready_o;
+  assign ms_hi_hs   = ms_hs & (md_beat_i != 1'b0);
 
   // Beat 0 writes its entry's word; beat 1 reads it. One beat per cycle: never both.
   ehn_ram_1p #(
@@ -107,10 +100,8 @@ module ehn_dtx_mstrm (
     .rdata_o(ms_park_data)
   );
 
-  // Beat 0's poison per entry in flops (the RAM word is exactly one beat); read with the
-  // RAM word, in the cycle after beat 1's handshake.
+  // Beat 0's poison per entry in flops (the RAM word is exactly one beat).
   reg     [TRK_DEPTH-1:0] ms_park_poison_q;
-  reg                     ms_park_poison_rd_q;
   reg                     ms_park_poison_sel;
   integer                 ent;
 
@@ -130,105 +121,177 @@ module ehn_dtx_mstrm (
     end
   end
 
-  always @(posedge clk) begin
-    if (ms_hi_valid_d) begin
-      ms_park_poison_rd_q <= ms_park_poison_sel;
-    end
-  end
+  // Data parity of beat 1 on the way in, of beat 0 at the RAM's output.
+  wire [EHN_DAT_PAR_W-1:0] ms_in_dpar;
+  wire [EHN_DAT_PAR_W-1:0] ms_park_dpar;
 
-  assign ms_park_rd = {ms_park_poison_rd_q, ms_park_data};
+  genvar lane;
+  generate
+    for (lane = 0; lane < EHN_DAT_PAR_W; lane = lane + 1) begin : g_dpar
+      ehn_parity #(
+        .WIDTH(EHN_DAT_LANE_W)
+      ) u_in_dpar (
+        .data_i(md_data_i[lane*EHN_DAT_LANE_W+:EHN_DAT_LANE_W]),
+        .par_o (ms_in_dpar[lane])
+      );
+      ehn_parity #(
+        .WIDTH(EHN_DAT_LANE_W)
+      ) u_park_dpar (
+        .data_i(ms_park_data[lane*EHN_DAT_LANE_W+:EHN_DAT_LANE_W]),
+        .par_o (ms_park_dpar[lane])
+      );
+    end
+  endgenerate
+
+  // Line register: beat 1 from the input; beat 0 is the RAM's output in the register's first
+  // cycle and is kept from then on.
+  reg  [        TRK_W-1:0] ms_ln_trk_q;
+  reg  [   EHN_BEAT_W-1:0] ms_ln_hi_data_q;
+  reg  [EHN_DAT_PAR_W-1:0] ms_ln_hi_dpar_q;
+  reg                      ms_ln_hi_poison_q;
+  reg                      ms_ln_lo_poison_q;
+  reg                      ms_ln_first_q;
+  reg  [   EHN_BEAT_W-1:0] ms_ln_lo_data_q;
+  reg  [EHN_DAT_PAR_W-1:0] ms_ln_lo_dpar_q;
+  wire [   EHN_BEAT_W-1:0] ms_ln_lo_data;
+  wire [EHN_DAT_PAR_W-1:0] ms_ln_lo_dpar;
 
   always @* begin
-    ms_hi_valid_d = ms_hs & (md_beat_i != 1'b0);
+    ms_ln_valid_d = ms_ln_valid_q;
+    if (ms_hi_hs) begin
+      ms_ln_valid_d = 1'b1;
+    end else if (ms_leave) begin
+      ms_ln_valid_d = 1'b0;
+    end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ms_hi_valid_q <= 1'b0;
+      ms_ln_valid_q <= 1'b0;
+      ms_ln_first_q <= 1'b0;
     end else begin
-      ms_hi_valid_q <= ms_hi_valid_d;
+      ms_ln_valid_q <= ms_ln_valid_d;
+      ms_ln_first_q <= ms_hi_hs;
     end
   end
 
   always @(posedge clk) begin
-    if (ms_hi_valid_d) begin
-      ms_hi_trk_q    <= md_trk_i;
-      ms_hi_data_q   <= md_data_i;
-      ms_hi_poison_q <= md_poison_i;
+    if (ms_hi_hs) begin
+      ms_ln_trk_q       <= md_trk_i;
+      ms_ln_hi_data_q   <= md_data_i;
+      ms_ln_hi_dpar_q   <= ms_in_dpar;
+      ms_ln_hi_poison_q <= md_poison_i;
+      ms_ln_lo_poison_q <= ms_park_poison_sel;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ms_ln_first_q) begin
+      ms_ln_lo_data_q <= ms_park_data;
+      ms_ln_lo_dpar_q <= ms_park_dpar;
+    end
+  end
+
+  assign ms_ln_lo_data = ms_ln_first_q ? ms_park_data : ms_ln_lo_data_q;
+  assign ms_ln_lo_dpar = ms_ln_first_q ? ms_park_dpar : ms_ln_lo_dpar_q;
+
+  // -------------------------------------------------------------------------
+  // Decision register: looked up with the beat-1 handshake (md_trk) or, while the record is
+  // undecided, by the line register's entry
+  // -------------------------------------------------------------------------
+  reg                          ms_dc_valid_q;
+  reg                          ms_dc_valid_d;
+  reg                          ms_dc_route_q;
+  reg  [            N_CCP-1:0] ms_dc_dest_q;
+  reg  [        EHN_BEATS-1:0] ms_dc_cpar_q;
+  reg  [DTX_INFO_PORT_LSB-1:0] ms_dc_info_q;  // txnid, grant, ack_cnt
+  wire                         ms_dc_load;
+  wire [            N_CCP-1:0] ms_fmt_dest;
+  wire [        CCP_HID_W-1:0] ms_fmt_hid;
+  wire [        EHN_BEATS-1:0] ms_fmt_cpar;
+  wire [        CCP_HID_W-1:0] ms_ln_hid;
+  wire [            TRK_W-1:0] ms_lk_trk;
+  wire [        EHN_BEATS-1:0] ms_lk_poison;
+
+  assign ms_lk_trk = ms_ln_valid_q ? ms_ln_trk_q : md_trk_i;
+  assign ms_lk_poison = ms_ln_valid_q ? {ms_ln_hi_poison_q, ms_ln_lo_poison_q} :
+                                        {md_poison_i, ms_park_poison_sel};
+  assign lk_trk_o = ms_lk_trk;
+  assign ms_dc_load = lk_decided_i & (ms_ln_valid_q ? ~ms_dc_valid_q : ms_hi_hs);
+
+  ehn_dtx_fmt #(
+    .N_CCP    (N_CCP),
+    .TRK_DEPTH(TRK_DEPTH)
+  ) u_fmt (
+    .trk_i   (ms_lk_trk),
+    .route_i (lk_route_i),
+    .info_i  (lk_info_i),
+    .poison_i(ms_lk_poison),
+    .dest_o  (ms_fmt_dest),
+    .hid_o   (ms_fmt_hid),
+    .cpar_o  (ms_fmt_cpar)
+  );
+
+  // The hid is rebuilt from the line register's entry.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire ms_unused_hid = ^ms_fmt_hid;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @* begin
+    ms_dc_valid_d = ms_dc_valid_q;
+    if (ms_dc_load) begin
+      ms_dc_valid_d = 1'b1;
+    end else if (ms_leave) begin
+      ms_dc_valid_d = 1'b0;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ms_dc_valid_q <= 1'b0;
+    end else begin
+      ms_dc_valid_q <= ms_dc_valid_d;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ms_dc_load) begin
+      ms_dc_route_q <= lk_route_i;
+      ms_dc_dest_q  <= ms_fmt_dest;
+      ms_dc_cpar_q  <= ms_fmt_cpar;
+      ms_dc_info_q  <= lk_info_i[DTX_INFO_PORT_LSB-1:0];
     end
   end
 
   // -------------------------------------------------------------------------
-  // Stream queue of assembled lines
+  // Offer, leave and the queue word
   // -------------------------------------------------------------------------
-  wire            ms_hd_valid;
-  wire            ms_hd_pop;
-  wire [LQ_W-1:0] ms_hd;
-  wire            ms_dc_ready;
-
-  ehn_fifo #(
-    .WIDTH(LQ_W),
-    .DEPTH(2)
-  ) u_lq (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .in_valid_i (ms_hi_valid_q),
-    .in_ready_o (ms_lq_room),
-    .in_data_i  ({ms_hi_trk_q, ms_hi_poison_q, ms_hi_data_q, ms_park_rd}),
-    .out_valid_o(ms_hd_valid),
-    .out_ready_i(ms_hd_pop),
-    .out_data_o (ms_hd),
-    .count_o    (ms_lq_count)
-  );
-
-  // ms_lq_room is high whenever the beat-1 register holds a line (see ms_room); a bound
-  // checker asserts it.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire ms_unused_room = ms_lq_room;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign lk_trk_o  = ms_hd[DTX_RL_W+:TRK_W];
-  assign ms_hd_pop = ms_hd_valid & lk_decided_i & ms_dc_ready;
-
-  // -------------------------------------------------------------------------
-  // Decided-line register
-  // -------------------------------------------------------------------------
-  wire             ms_dc_valid;
-  wire             ms_dc_route;
-  wire [N_CCP-1:0] ms_dc_dest;
-  wire [TRK_W-1:0] ms_dc_trk;
-  wire             ms_dc_leave;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire             ms_dc_side;  // a memory line carries no side field
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  ehn_dtx_dec #(
-    .N_CCP    (N_CCP),
-    .TRK_DEPTH(TRK_DEPTH),
-    .SIDE_W   (1)
-  ) u_dec (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .in_valid_i (ms_hd_valid & lk_decided_i),
-    .in_ready_o (ms_dc_ready),
-    .in_trk_i   (lk_trk_o),
-    .in_line_i  (ms_hd[DTX_RL_W-1:0]),
-    .in_route_i (lk_route_i),
-    .in_info_i  (lk_info_i),
-    .in_side_i  (1'b0),
-    .out_valid_o(ms_dc_valid),
-    .out_route_o(ms_dc_route),
-    .out_dest_o (ms_dc_dest),
-    .out_trk_o  (ms_dc_trk),
-    .out_word_o (word_o),
-    .out_side_o (ms_dc_side),
-    .leave_i    (ms_dc_leave)
-  );
+  wire ms_ready = ms_ln_valid_q & ms_dc_valid_q;
 
   // take_i is a subset of req_o: only a routed line is taken.
-  assign req_o        = {N_CCP{ms_dc_valid}} & ms_dc_dest;
-  assign ms_dc_leave  = ms_dc_valid & (~ms_dc_route | take_i);
-  assign done_valid_o = ms_dc_leave;
-  assign done_trk_o   = ms_dc_trk;
+  assign req_o    = {N_CCP{ms_ready}} & ms_dc_dest_q;
+  assign ms_leave = ms_ready & (~ms_dc_route_q | take_i);
+
+  generate
+    if (CCP_HID_W > TRK_W) begin : g_hid_pad
+      assign ms_ln_hid = {{(CCP_HID_W - TRK_W) {1'b0}}, ms_ln_trk_q};
+    end else begin : g_hid
+      assign ms_ln_hid = ms_ln_trk_q;
+    end
+  endgenerate
+
+  assign word_o[DTX_Q_B0_LSB+:DTX_QB_W] = {
+    ms_dc_cpar_q[0], ms_ln_lo_poison_q, ms_ln_lo_dpar, ms_ln_lo_data
+  };
+  assign word_o[DTX_Q_B1_LSB+:DTX_QB_W] = {
+    ms_dc_cpar_q[1], ms_ln_hi_poison_q, ms_ln_hi_dpar_q, ms_ln_hi_data_q
+  };
+  assign word_o[DTX_Q_ACK_LSB+:CCP_ACK_W] = ms_dc_info_q[DTX_INFO_ACK_LSB+:CCP_ACK_W];
+  assign word_o[DTX_Q_GRANT_LSB+:CCP_GRANT_W] = ms_dc_info_q[DTX_INFO_GRANT_LSB+:CCP_GRANT_W];
+  assign word_o[DTX_Q_HID_LSB+:CCP_HID_W] = ms_ln_hid;
+  assign word_o[DTX_Q_TXN_LSB+:CCP_TXN_W] = ms_dc_info_q[DTX_INFO_TXN_LSB+:CCP_TXN_W];
+
+  assign done_valid_o = ms_leave;
+  assign done_trk_o = ms_ln_trk_q;
 
 endmodule

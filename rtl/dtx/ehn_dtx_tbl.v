@@ -4,7 +4,7 @@
 // forward's answer, and the destination fields (INFO_W bits) that an action writes. The
 // forwarded line's address sits in two 1R1W RAMs: one written by actions, one by recalls.
 // Writes: one action and one recall per cycle (different entries). Clears: N_MEM memory and
-// two forward clear ports (registered done events) empty a record.
+// one forward clear port (registered done events) empty a record.
 // Lookups: N_MEM memory ports and one forward port, each a TRK_DEPTH:1 one-hot AND-OR select
 // of flops decoded from the caller's (registered) index; a line read by the forward port's
 // index returns both RAM words in the next cycle.
@@ -36,8 +36,8 @@ module ehn_dtx_tbl #(
   // Clears (registered done events)
   input  wire [                  N_MEM-1:0] mclr_valid_i,
   input  wire [N_MEM*$clog2(TRK_DEPTH)-1:0] mclr_trk_i,
-  input  wire [                        1:0] fclr_valid_i,
-  input  wire [    2*$clog2(TRK_DEPTH)-1:0] fclr_trk_i,
+  input  wire                               fclr_valid_i,
+  input  wire [      $clog2(TRK_DEPTH)-1:0] fclr_trk_i,
   // Memory-record lookup per memory stream
   input  wire [N_MEM*$clog2(TRK_DEPTH)-1:0] mrd_trk_i,
   output reg  [                  N_MEM-1:0] mrd_decided_o,
@@ -83,7 +83,6 @@ module ehn_dtx_tbl #(
       wire              ent_wr;
       wire              ent_vwr;
       wire [ N_MEM-1:0] ent_mclr_by;
-      wire [       1:0] ent_fclr_by;
       wire              ent_mclr;
       wire              ent_fclr;
       reg               ent_m_dec_q;
@@ -105,11 +104,8 @@ module ehn_dtx_tbl #(
       for (prt = 0; prt < N_MEM; prt = prt + 1) begin : g_mclr
         assign ent_mclr_by[prt] = mclr_valid_i[prt] & (mclr_trk_i[prt*TRK_W+:TRK_W] == ENT_IDX);
       end
-      for (prt = 0; prt < 2; prt = prt + 1) begin : g_fclr
-        assign ent_fclr_by[prt] = fclr_valid_i[prt] & (fclr_trk_i[prt*TRK_W+:TRK_W] == ENT_IDX);
-      end
       assign ent_mclr = |ent_mclr_by;
-      assign ent_fclr = |ent_fclr_by;
+      assign ent_fclr = fclr_valid_i & (fclr_trk_i == ENT_IDX);
 
       always @* begin
         ent_m_dec_d   = ent_m_dec_q;
