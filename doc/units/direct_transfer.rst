@@ -317,15 +317,54 @@ Known weaknesses
 Verification
 ------------
 
-See the section "Measured" at the end of this page for what was run on the present RTL.
+Run on this unit (the unit's own tests are written by others from this page; none is in the
+repository yet):
+
+- Verilator 5.052 ``--lint-only -Wall`` and slang on ``ehn_top`` in soc-cluster and edge-pair:
+  no warnings. Waivers are in the source with their reasons (``md_last`` and ``vic_fwd_port``
+  not used, hid bits above the entry index, the unused grant index of the arbiters, the
+  formatter's hid in the memory stream, ``stray_port`` in ``ehn_top`` until the safety manager
+  takes it).
+- ``make elab`` (Yosys 0.69 ``read_slang``, ``check -assert``, no latch cells): edge-pair and
+  soc-cluster.
+- Top-level tests in edge-pair (``build/venv/bin/python dv/run.py --config edge-pair --test
+  NAME``): read_miss, write_back, random_mix, share_mesi, share_moesi, share_mesif,
+  race_putm_fwd_getm, race_inv_upgrade, mem_read_error, fwd_gets_latency_idle (7 cycles, limit
+  8) and ar_latency_idle (5 cycles, limit 6) passed. The memory agent of these tests sends whole
+  bursts, so they do not interleave lines; in this tree ``md_last`` is connected to ``md_beat``
+  (the memory interface here has no RLAST output).
+- A development smoke bench (cocotb on ``ehn_dtx`` alone, not committed; N_CCP / N_MEM /
+  TRK_DEPTH 3/2/16, 2/1/16, 4/4/32 and 8/2/128, five seeds each, 60 rounds of one action or
+  recall per entry; random initial state): memory lines interleaved beat by beat across entries
+  on every stream, routed and dropped, data arriving before its action; forwards with and
+  without DATA, clean and dirty, with and without ``act_snp_wb``, PV3 and recalls; stray
+  answers; random DAT-link and ``swb_ready`` backpressure; in every third round one port stops
+  taking DAT with at most one line for it and every other port's lines must arrive while it is
+  stopped. Checked: every DATA line's data, txnid, hid, grant, ack count, poison, both parities
+  and beat contiguity; every ``swb`` line's entry, address, data and poison; one ``rd_done`` and
+  one ``fwd_done`` (on the answering port) per read and forward; the number of stray events.
+  All passed. Three deliberate faults applied to copies of the RTL (beats swapped at the link,
+  ``md_ready`` ignoring the full line register, write-back without the dirty check) each made it
+  fail.
+- Not run: the interleaving and reordering memory agent at the top level, the containment
+  and bandwidth benchmarks (written by others from this page), soc-cluster simulation.
 
 Measured
 --------
 
-Cell count: a unit synthesis with Yosys 0.69 at soc-cluster parameters (N_CCP 8, N_MEM 2,
-TRK_DEPTH 128, PA_W 40), RAMs as their ASAP7 macro tiles (black boxes, not counted)::
+Cells: the project's synthesis flow (``syn/run_synth.sh``, the stock OpenROAD flow in ASAP7)
+with ``ehn_dtx`` as the top at soc-cluster parameters (N_CCP 8, N_MEM 2, TRK_DEPTH 128,
+PA_W 40), file list ``syn/units/dtx.f`` and parameters ``syn/units/dtx_soc-cluster.f``::
 
-   yosys -p 'read_slang -I rtl/include -I rtl/dtx -f <files> --top ehn_dtx \
-             -G N_CCP=8 -G N_MEM=2 -G TRK_DEPTH=128 -G PA_W=40; synth -flatten -top ehn_dtx; stat'
+   EHN_TOP=ehn_dtx EHN_FLIST=syn/units/dtx.f EHN_PARAMS_F=$PWD/syn/units/dtx_soc-cluster.f \
+     bash syn/run_synth.sh dtx-soc-cluster
 
-Figures: to be filled in from the run.
+Result: **64,950 cells** (10 of them macros: 8 x fakeram7_128x64 for the two park RAMs, 2 x
+fakeregfile_128x64 for the line RAMs), 13,085.5 um^2 before placement. The target is at most
+half of 147,490 (73,745): met. Timing of the same run before placement: WNS +161.0 ps at WC
+(worst: ``sd_beat`` to ``sd_ready``, port to port, 16 levels; worst register endpoint
++486.5 ps, ``md_trk`` through the memory-record lookup into the decision register), +491.5 ps
+at BC. Hold at BC before placement: -42.8 ps, on paths from the unit's input ports straight to
+the line RAMs' write pins (in ``ehn_top`` these inputs come from the protocol engine's action
+register); hold is not fixed before placement, and this figure is the flow's report, not a
+signed-off result.
