@@ -320,8 +320,9 @@ Verification
 Run on this unit (the unit's own tests are written by others from this page; none is in the
 repository yet):
 
-- Verilator 5.052 ``--lint-only -Wall`` and slang on ``ehn_top`` in soc-cluster and edge-pair:
-  no warnings. Waivers are in the source with their reasons (``md_last`` and ``vic_fwd_port``
+- Verilator 5.052 ``--lint-only -Wall`` and slang on ``ehn_top`` in soc-cluster and edge-pair,
+  and on ``ehn_dtx`` alone at N_CCP / N_MEM / TRK_DEPTH / PA_W 16/4/8/52, 1/1/16/32 and
+  8/2/128/40: no warnings. Waivers are in the source with their reasons (``md_last`` and ``vic_fwd_port``
   not used, hid bits above the entry index, the unused grant index of the arbiters, the
   formatter's hid in the memory stream, ``stray_port`` in ``ehn_top`` until the safety manager
   takes it).

@@ -255,7 +255,13 @@ module ehn_dtx_fwd (
   assign lk_trk_o      = fw_ln_trk_q;
   assign ln_rd_o       = fw_ln_move;
   assign stray_valid_o = fw_ln_stray;
-  assign stray_port_o  = {{(CCP_PORT_W - IDX_W) {1'b0}}, fw_ln_idx_q};
+  generate
+    if (CCP_PORT_W > IDX_W) begin : g_stray_pad
+      assign stray_port_o = {{(CCP_PORT_W - IDX_W) {1'b0}}, fw_ln_idx_q};
+    end else begin : g_stray
+      assign stray_port_o = fw_ln_idx_q;
+    end
+  endgenerate
 
   // -------------------------------------------------------------------------
   // Decided-line register; the line address arrives from the RAMs in its first cycle
