@@ -163,8 +163,9 @@ no indexed part-select or shift decoder.
 Lookup ports: one per memory stream (decided, route, 18 destination bits) and one for the
 forwarded-data lane (pending, route, write back if dirty, recall, 18 destination bits), each a
 TRK_DEPTH:1 one-hot AND-OR select of flops, the one-hot decoded from a registered index (the
-memory interface's ``md_trk`` register or the stream's line register; the lane register). The line RAMs are read by the lane register's entry
-in the cycle the lane register moves on; the word arrives with the decided-line register.
+memory interface's ``md_trk`` register or the stream's line register; the lane register). The
+line RAMs are read by the lane register's entry in the cycle the lane register moves on; the
+word arrives with the decided-line register.
 
 The tracker guarantees that an entry has at most one memory read and one forward outstanding
 and is written again only after its ``rd_done`` and its snoop unit's done. A write to an entry
@@ -233,9 +234,9 @@ link.
 Parity is even: ``dpar[i]`` = XOR of ``data[64i+63:64i]``, computed where a beat enters
 (memory beat 1 at the input, memory beat 0 at the park RAM's output, forwarded beats at the
 lane's decided-line register); ``cpar`` = XOR of {opcode (DATH_DATA), txnid, hid, grant,
-ack_cnt, beat, poison, err (0)}, computed for both beats with the decision (``ehn_dtx_fmt``). The poison of a forwarded beat is the ingress's
-(the client's poison ORed with its parity check); of a memory beat the memory interface's
-(SLVERR or DECERR).
+ack_cnt, beat, poison, err (0)}, computed for both beats with the decision (``ehn_dtx_fmt``).
+The poison of a forwarded beat is the ingress's (the client's poison ORed with its parity
+check); of a memory beat the memory interface's (SLVERR or DECERR).
 
 Latency
 -------
@@ -290,7 +291,8 @@ Not built yet
 Known weaknesses
 ----------------
 
-- A requester that stops taking DAT is contained only as far as its slot reaches: once its
+- A requester that stops taking DAT is contained only as far as its slot reaches (measured:
+  dat_stall_stream and stalled_client rate ratio 0.0 in the trial above): once its
   destination slot (one line) is full, the next line for it waits in a memory stream's line
   register (or the lane's decided-line register), and that stream then stops taking beat 1
   (and so the memory interface's R channel) or the lane stops taking forwarded beat 1 from
@@ -322,10 +324,10 @@ repository yet):
 
 - Verilator 5.052 ``--lint-only -Wall`` and slang on ``ehn_top`` in soc-cluster and edge-pair,
   and on ``ehn_dtx`` alone at N_CCP / N_MEM / TRK_DEPTH / PA_W 16/4/8/52, 1/1/16/32 and
-  8/2/128/40: no warnings. Waivers are in the source with their reasons (``md_last`` and ``vic_fwd_port``
-  not used, hid bits above the entry index, the unused grant index of the arbiters, the
-  formatter's hid in the memory stream, ``stray_port`` in ``ehn_top`` until the safety manager
-  takes it).
+  8/2/128/40: no warnings. Waivers are in the source with their reasons (``md_last`` and
+  ``vic_fwd_port`` not used, hid bits above the entry index, the unused grant index of the
+  arbiters, the formatter's hid in the memory stream, ``stray_port`` in ``ehn_top`` until the
+  safety manager takes it).
 - ``make elab`` (Yosys 0.69 ``read_slang``, ``check -assert``, no latch cells): edge-pair and
   soc-cluster.
 - Top-level tests in edge-pair (``build/venv/bin/python dv/run.py --config edge-pair --test
@@ -347,8 +349,16 @@ repository yet):
   All passed. Three deliberate faults applied to copies of the RTL (beats swapped at the link,
   ``md_ready`` ignoring the full line register, write-back without the dirty check) each made it
   fail.
-- Not run: the interleaving and reordering memory agent at the top level, the containment
-  and bandwidth benchmarks (written by others from this page), soc-cluster simulation.
+- A trial, not part of this tree: this unit merged in a scratch copy with the memory
+  interface that sends interleaved beats with RLAST (``md_last`` connected) and with the
+  memory agent and tests that interleave and reorder read data and stop a requester's DAT
+  link, edge-pair: read_miss, mem_read_reorder, random_mix, share_mesi and mem_read_error
+  passed; mem_read_interleave found no data or protocol error in 800 operations but failed its
+  own evidence check (12 interleaved beats, it asks for 20); dat_stall_stream and
+  stalled_client failed with a rate ratio of 0.0 for DAT (target at least 0.9): the stopped
+  requester's second line waits in a memory stream's line register and stops that stream, the
+  first known weakness below.
+- Not run: soc-cluster simulation.
 
 Measured
 --------
