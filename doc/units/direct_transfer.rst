@@ -357,8 +357,11 @@ repository yet):
   own evidence check (12 interleaved beats, it asks for 20); dat_stall_stream and
   stalled_client failed with a rate ratio of 0.0 for DAT (target at least 0.9): the stopped
   requester's second line waits in a memory stream's line register and stops that stream, the
-  first known weakness below.
-- Not run: soc-cluster simulation.
+  first known weakness below. read_miss_throughput, read_miss_throughput_random and
+  write_back_throughput passed in edge-pair and printed 0.147, 0.147 and 0.233 lines per cycle
+  against the soc-cluster target of 0.9 (by reasoning, not measured: 16 tracker entries over a
+  read of about 100 cycles allow about 0.15 lines per cycle in edge-pair).
+- Not run: soc-cluster simulation (the throughput target's configuration).
 
 Measured
 --------
