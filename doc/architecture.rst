@@ -210,9 +210,10 @@ lk_kill               1               cancels the lookup accepted in the previou
 ====================  ==============  ===============================================
 
 ``spec_rd`` in the sideband is 1 on a request's first lookup when it reads memory (GetS,
-GetM, GetV, ATOMIC) and a speculative read is issued for it; 0 on a woken chain head's lookup;
-on the re-lookup after a full-set action, 1 when the first lookup's speculative read was
-issued or queued (the same read is routed or dropped by the re-lookup's action; no second read).
+GetM, GetV, ATOMIC) and a speculative read is issued for it; 0 on a woken chain head's lookup
+and on the re-lookup after a full-set action (the first read's data was dropped by that
+action, so the engine asks for a read with ``act_mem_rd``). The EVICT lookup of a victim
+entry has ``spec_rd`` 0, ``src`` with SRC_IO_B set (never a holder), opcode REQ_EVICT.
 
 Snoop filter to protocol engine: result (``ehn_sf`` out, ``ehn_pe`` in)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -229,6 +230,9 @@ rs_state              DIR_ST_W        directory state of the hit way (DIR_I on m
 rs_owner              CCP_PORT_W      owner (DIR_EM, DIR_O) or forwarder (DIR_F)
 rs_sharers            N_CCP           holders of the line, owner included
 rs_uncorr             1               the set read had an uncorrectable error
+rs_vic_ok             1               on a miss without an empty way: ``rs_way`` is an
+                                      eligible back-invalidation victim
+rs_busy_any           1               some way of the set is busy (being evicted)
 ====================  ==============  ===============================================
 
 Protocol engine to snoop filter: update (``ehn_pe`` out, ``ehn_sf`` in)
@@ -242,6 +246,16 @@ up_way                WAY_W           way to write
 up_state              DIR_ST_W        new state; DIR_I empties the way
 up_owner              CCP_PORT_W      new owner or forwarder
 up_sharers            N_CCP           new holders
+up_evict              1               mark the way busy instead (its state becomes the
+                                      busy form of its current state; tag, owner and
+                                      sharers kept); state, owner, sharers ignored
+====================  ==============  ===============================================
+
+Snoop filter to tracker: evicted line (``ehn_sf`` out, ``ehn_trk`` in), event
+
+====================  ==============  ===============================================
+ev_valid              1               one cycle after an ``up_evict`` update
+ev_line               LINE_W          the victim line (the busy way's tag and the set)
 ====================  ==============  ===============================================
 
 Protocol engine action (``ehn_pe`` out to tracker, direct transfer, snoop issue)
@@ -256,15 +270,15 @@ act_trk               TRK_W           tracker entry
 act_src / act_txnid   SRC_W / 6       requester and its transaction ID
 act_data_src          2               DSRC_NONE, DSRC_MEM, DSRC_OWNER
 act_spec_rd           1               a speculative memory read was issued for this
-                                      lookup (its data arrives and is routed or dropped);
-                                      0 in a full-set action, whose re-lookup decides
+                                      lookup (its data arrives and is routed or dropped,
+                                      also in a full-set action: its re-lookup reads again)
 act_mem_rd            1               a memory read is still needed (no speculative
                                       read was issued for this lookup)
 act_mem_wr            1               write the request's data to memory
 act_wd_drop           1               release the request's write-data slot unwritten
                                       (stale Put)
 act_rsp               3               RSPK_NONE, RSPK_DATA, RSPK_GRANT, RSPK_PUT_ACK,
-                                      RSPK_COMP: what the requester receives
+                                      RSPK_COMP, RSPK_ERR: what the requester receives
 act_grant             CCP_GRANT_W     state granted with DATA or GRANT
 act_ack_cnt           CCP_ACK_W       Inv-Acks the requester waits for
 act_expect_comp       1               the requester sends COMP_ACK
@@ -272,10 +286,26 @@ act_fwd               2               SNPK_NONE, SNPK_FWD_GETS, SNPK_FWD_GETM
 act_fwd_port          CCP_PORT_W      owner or forwarder that receives the forward
 act_inv_mask          N_CCP           clients that receive Inv
 act_snp_wb            1               write forwarded data to memory when it is dirty
-act_err               1               request illegal in this state (FLT_CCP_ILLEGAL)
+act_err               1               request illegal in this state (FLT_CCP_ILLEGAL);
+                                      ``act_rsp`` is RSPK_ERR
 act_uncorr            1               the lookup had an uncorrectable directory error
-act_sf_full           1               miss in a full set: back-invalidation needed
+act_sf_full           1               miss in a set with no empty way: the row is not
+                                      applied, the requester waits (``act_wait``)
+act_wait              2               with ``act_sf_full``: WAIT_NOW, WAIT_SET or
+                                      WAIT_VIC (doc/protocol.rst, Back-invalidation)
+act_evict             1               with ``act_sf_full``: a victim way was marked busy;
+                                      a victim entry is taken
+act_set_free          1               the update empties a valid way of the set of
+                                      ``act_line`` (a way-free event)
 ====================  ==============  ===============================================
+
+Tracker to protocol engine: ``vic_room1`` and ``vic_room2`` (registered): at least one / two
+victim entries are neither in use nor claimed by an ``act_evict`` already sent. The engine
+evicts only with ``vic_room1``, or ``vic_room2`` when its previous action evicted.
+
+Tracker free event (``ehn_trk`` out, for the ingress's credit accounting):
+``trk_free_valid`` (1), ``trk_free_src`` (SRC_W): one pulse per freed request entry (victim
+entries excluded), at most one per cycle; an entry is allocated again only after its pulse.
 
 Encodings of ``act_data_src``, ``act_rsp`` and ``act_fwd`` are in ``rtl/include/ehn_defs.vh``.
 
@@ -321,8 +351,8 @@ Completion intake to tracker: ``comp_valid`` [N_CCP], ``comp_trk`` [N_CCP*TRK_W]
 per COMP_ACK received on a port's client-to-home RSP channel.
 
 Tracker to response output: ``rsp_valid``/``rsp_ready``, ``rsp_port`` (CCP_PORT_W),
-``rsp_opcode`` (CCP_RSP_OPC_W), ``rsp_txnid`` (6), ``rsp_hid`` (CCP_HID_W), ``rsp_grant``,
-``rsp_ack_cnt``. ``rsp_ready`` is the addressed port's queue having space; it may depend on
+``rsp_opcode`` (CCP_RSP_OPC_W; RSPH_ERR for an action with RSPK_ERR, with hid, grant and ack
+count zero), ``rsp_txnid`` (6), ``rsp_hid`` (CCP_HID_W), ``rsp_grant``, ``rsp_ack_cnt``. ``rsp_ready`` is the addressed port's queue having space; it may depend on
 ``rsp_port``.
 
 Configuration (``ehn_regs`` out, core domain, registered)
@@ -359,7 +389,11 @@ register: an action in cycle ``t`` has its snoop valid in cycle ``t+1``.
 
 ``space_ok`` (registered) is high when every port's snoop queue has room for one snoop per
 action that can still come out of the lookup pipeline; the tracker takes a lookup only while
-``sf_lk_ready & space_ok``.
+``sf_lk_ready & space_ok``, and the lookup valid that reaches the snoop filter (and decides its
+scrub slots) is the tracker's ``lk_valid`` ANDed with ``space_ok``, so the filter takes exactly
+the lookups the tracker counts as taken. An evicting action sends no snoop of its own; its
+victim's snoops leave with the later EVICT action, so one action still carries at most one
+snoop per port and the reservation is unchanged.
 
 Collection, per tracker entry: the number of Inv-Acks still expected, whether a forward's data
 is still expected, and, when the requester receives DATA or GRANT from the home

@@ -43,7 +43,17 @@ DIR_S    <Rd, clean, co>              sharers only; memory is current
 DIR_EM   <RdWr, dirty, co>            one owner in E or M; memory may be stale
 DIR_O    <Rd, dirty, co>              owner (``owner``) with dirty data, and sharers
 DIR_F    <Rd, clean, co>              sharers; ``owner`` is the forwarder
+DIR_BS   <Rd, clean, co>              busy: chosen as a back-invalidation victim, was
+                                      DIR_S or DIR_F; ``sharers`` are the holders
+DIR_BE   <RdWr, dirty, co>            busy: victim, was DIR_EM; ``owner`` is the owner
+DIR_BO   <Rd, dirty, co>              busy: victim, was DIR_O; ``owner`` and ``sharers``
 =======  ===========================  ==============================================
+
+The three busy states (codes 5, 6 and 7) mark a way whose line is being evicted
+(Back-invalidation below). A busy way keeps the victim's tag, owner and sharers; it hits like
+any valid way, it is never offered as empty and never chosen as a victim again. All eight
+state codes are used, so no state code is corrupt by itself; a way whose code word does not
+decode is handled as Directory errors says.
 
 Messages (requests as received at the home; snoops as received at a client):
 
@@ -59,6 +69,8 @@ PutO        <Rd, dirty, co>              gives up O with its data
 GetV        <Rd, NP, nco>                untracked read
 PutV        <Wr, dirty, co>              RC release, as the reference's PutR
 ATOMIC      <RdWr, NP, nco>              performed at the home
+EVICT       <None, NP, co>               home-internal: back-invalidation of a
+                                         victim line (never on the REQ link)
 Fwd-GetS    <Rd, NP, co>                 owner keeps read permission
 Fwd-GetM    <RdWr, NP, co>               owner gives up all
 Inv         <None, NP, co>               sharer gives up all
@@ -87,9 +99,18 @@ when dirty; ``cmp`` the requester sends COMP_ACK. The ack count given to a reque
 GRANT is the number of Inv sent; the home relays each Inv-Ack. For COMP and for ATOMIC the home
 collects the Inv-Acks itself and the count given is 0.
 
-A miss that must allocate a way (next state not DIR_I) in a set with no empty way needs a
-back-invalidation first (``act_sf_full``; not yet implemented). The illegal rows set ``act_err``,
-leave the directory unchanged and send nothing.
+A miss that must allocate a way (next state not DIR_I) in a set with no empty way does not
+apply its row: it starts a back-invalidation or waits (Back-invalidation below). The illegal
+rows set ``act_err``, leave the directory unchanged, send no snoop and answer the requester
+with the error response RSPH_ERR (carrying its txnid; hid, grant and ack count zero; no
+COMP_ACK follows); the data of a PutM, PutO, PutV or ATOMIC that is answered so is released
+unwritten (``act_wd_drop``).
+
+A busy way (DIR_BS, DIR_BE, DIR_BO) is seen by every message other than EVICT as the state it
+was made from (DIR_BS as DIR_S, DIR_BE as DIR_EM, DIR_BO as DIR_O); the matching row applies,
+and a next state other than DIR_I is stored as its busy form (DIR_S and DIR_F as DIR_BS,
+DIR_EM as DIR_BE, DIR_O as DIR_BO), so the way stays busy until the EVICT of its line. Only the
+EVICT rows match a busy state directly.
 
 GetS (MESI-class)
 
@@ -142,18 +163,29 @@ PE3   any     PutE     O       - 1 0  I; PUT_ACK
 PM1   any     PutM     EM      - 1 -  I; wr; PUT_ACK
 PM2   any     PutM     O       - 1 1  S, owner none, -r; wr; PUT_ACK
 PM3   any     PutM     O       - 1 0  I; wr; PUT_ACK
-PO1   any     PutO     O       - 1 1  S, owner none, -r; wr; PUT_ACK
-PO2   any     PutO     O       - 1 0  I; wr; PUT_ACK
-PO3   any     PutO     EM      - 1 -  I; wr; PUT_ACK
+PO1   MOESI   PutO     O       - 1 1  S, owner none, -r; wr; PUT_ACK
+PO2   MOESI   PutO     O       - 1 0  I; wr; PUT_ACK
+PI1   other   PutO     -       - - -  illegal  (no O state in MESI and MESIF)
+PI2   any     PutS     EM,O    - 1 -  illegal  (the owner gives up with PutE, PutM, PutO)
+PI3   any     PutE,    F       - 1 -  illegal  (the forwarder holds a clean shared copy)
+              PutM,
+              PutO
+PI4   any     PutO     EM      - 1 -  illegal  (the owner of EM gives up with PutE or PutM)
 ST1   any     Put*     S,F,O   1 0 1  keep, -r; drop; PUT_ACK  (stale Put from a holder)
 ST2   any     Put*     S,F,O   1 0 0  I; drop; PUT_ACK
-ST3   any     Put*     -       - - -  keep; drop; PUT_ACK  (stale Put from a non-holder)
+ST3   any     Put*     -       0 - -  keep; drop; PUT_ACK  (stale Put from a non-holder)
+PI5   any     Put*     -       1 - -  illegal  (a holder's Put that no row above allows)
 ====  ======  =======  ======  =====  ======================================================
 
 ``Put*`` is any of PutS, PutE, PutM, PutO not matched above; ``drop`` applies to PutM and PutO,
-which carry data. PE2 and PE3 cover a PutE that crossed a Fwd-GetS in MOESI (the owner moved
-from E to O with clean data, so memory is current). ST1 and ST2 cover a Put that crossed a Fwd-GetS in MESI or MESIF (the
-former owner is now a sharer); ST3 covers a Put that crossed a Fwd-GetM or an Inv.
+which carry data. PI1 "other" is MESI and MESIF. PE2 and PE3 cover a PutE that crossed a
+Fwd-GetS in MOESI (the owner moved from E to O with clean data, so memory is current). ST1 and
+ST2 cover a Put that crossed a Fwd-GetS in MESI or MESIF (the former owner is now a sharer);
+ST3 covers a Put that crossed a Fwd-GetM, an Inv or a back-invalidation (the sender is no
+longer a holder). A Put from a client that the directory still records as a holder, in a form
+that client cannot legally send from the state the directory records, is illegal (PI1 to PI5):
+it is answered with RSPH_ERR and the directory keeps the client as a holder, so no line that
+the directory says is owned is dropped on a PUT_ACK.
 
 GetV, PutV and ATOMIC (any class; RC clients and the I/O bridge use only these)
 
@@ -177,9 +209,111 @@ AT3   any     ATOMIC   EM,O    - 0 -  I, owner none, clr; FGM; Inv others; owner
 AT4   any     ATOMIC   EM,O    - 1 -  illegal
 ====  ======  =======  ======  =====  ======================================================
 
+EVICT (home-internal; the requester is the victim entry, never a holder, so H = W = 0)
+
+====  ======  =======  ======  =====  ======================================================
+Row   Mode    Message  State   H W X  Actions
+====  ======  =======  ======  =====  ======================================================
+EV1   any     EVICT    BS      - - -  I; Inv others and r; none
+EV2   any     EVICT    BE      - - -  I; FGM; none; wb
+EV3   any     EVICT    BO      - - -  I; FGM; Inv others; none; wb
+EV4   any     EVICT    I,S,EM, - - -  keep; none  (the way was emptied or refilled by a request
+                       O,F            ahead of the EVICT: nothing to invalidate)
+====  ======  =======  ======  =====  ======================================================
+
+The EVICT rows send no response (the home collects the Inv-Acks and the recalled line itself):
+``FGM`` with no DATA to a requester is a recall, the owner's SNP_DIRTY line is written to
+memory (``wb``) and a SNP_CLEAN line dropped. EV1 to EV3 empty the way in the same update.
+
 Class and opcode checks, applied before the rows: an RC-class requester sending GetS, GetM,
-PutS, PutE, PutM or PutO, an opcode 9 to 15, a directory state 5 to 7 and a lookup with an
-uncorrectable error are illegal (``act_err``; ``act_uncorr`` for the last).
+PutS, PutE, PutM or PutO, an opcode 9 to 14 and a lookup with an uncorrectable error are
+illegal (``act_err``; ``act_uncorr`` for the last, Directory errors below). The opcode of EVICT
+(15) is illegal on the REQ link and dropped by the ingress; inside the home it is issued only
+by the tracker's victim entries. A busy state met by a message other than EVICT never reaches
+the table (it is matched as the state it was made from); the generator's exhaustive key check
+covers those keys with an illegal row (BSY).
+
+Back-invalidation
+-----------------
+
+The snoop filter is inclusive: a line that no way can take must push another line of its set
+out first, and that line's holders must give it up before the directory forgets them.
+
+1. Victim choice. A lookup that misses in a set with no empty way gets the set's victim way in
+   ``rs_way`` with ``rs_vic_ok``: the tree pseudo-LRU way if it is eligible, otherwise the
+   lowest eligible way. Eligible: valid (state not DIR_I), not busy, not poisoned, not the way
+   of a same-set result one or two lookups ahead (its update is not yet in this row), and not
+   holding the line of a same-set lookup one or two lookups behind (accepted in the two cycles
+   after this one). ``rs_busy_any`` reports a busy way in the set.
+2. Eviction. A miss whose row allocates, with no empty way, ``rs_vic_ok`` and a free victim
+   entry: the update marks the victim way busy (DIR_S and DIR_F become DIR_BS, DIR_EM DIR_BE,
+   DIR_O DIR_BO; tag, owner and sharers kept) and the action carries ``act_evict``. The
+   requester's row is not applied: it waits for a way of its set to become empty
+   (``act_wait`` = WAIT_SET) and its speculative memory read is dropped (direct transfer
+   routes the data nowhere; the re-lookup asks for a new read).
+3. Victim entry. The tracker keeps ``TRK_VIC_RES`` entries for victims only
+   (``doc/units/tracker.rst``). The snoop filter reports the evicted line (``ev_line``) one
+   cycle after the update; the tracker enters an EVICT request for it into a victim entry
+   through the normal allocation path, ahead of new requests: its line is compared with every
+   entry (address CAM), so it waits in the line's chain behind any older entry of the line, and
+   every later request for the line waits behind it.
+4. EVICT lookup. When the victim entry is its chain's head, its lookup meets rows EV1 to EV4:
+   the way is emptied (a way-free event of its set) and Inv goes to every holder and a recall
+   (Fwd-GetM, no requester) to a DIR_BE or DIR_BO owner, all with the victim entry as hid. The
+   entry frees when the snoop unit has every Inv-Ack and the recalled line is written to memory
+   (or dropped if clean); requests waiting in its chain are then looked up and miss.
+5. Waiting. A miss that cannot evict records one of three waits: WAIT_SET (the set has a busy
+   way, or this lookup started an eviction) until an update empties a way of the same set;
+   WAIT_VIC (an eligible victim but no free victim entry) until a victim entry frees; WAIT_NOW
+   (no eligible way only because of the one- or two-ahead/behind exclusions, or a way of the set
+   was emptied by one of the two previous updates, which this lookup's row does not show) looks
+   up again at once. A waiting entry issues no lookup and does not outrank new requests; when
+   its event comes it is woken like a chain successor and looks up again once.
+
+Ordering and the cycle-exact window. Cycle 0 is the acceptance of the evicting lookup P in the
+snoop filter, so its result is in cycle 3 and its update and action in cycle 4, and the
+evicted line V is reported to the tracker in cycle 5; the EVICT request's T1 is in cycle 6 at
+the earliest. A lookup C of V accepted in cycle 1 or 2 reads the row before P's update: V is
+then not eligible as P's victim (rule 1), so no such C exists for an evicted V. A lookup of V
+accepted in cycles 3 to T1 - 1 reads the busy way (forwarded from P's update or read from the
+row) and is in the CAM before the EVICT's T1, so it is ahead of the EVICT in V's chain: it is
+served from the busy way as from the state the way was made from, and the EVICT that follows
+invalidates whatever holders it leaves. A lookup of V accepted after the EVICT's T1 finds the
+EVICT in the CAM and waits in its chain. No two active entries of V exist at any time.
+
+Races with the evicted holders (every crossing is one of these rows):
+
+=============================================  ===================================================
+Crossing                                       What happens
+=============================================  ===================================================
+PutS, PutE or PutM arrives before the EVICT's  ahead of it in the chain: PS*, PE*, PM* on the busy
+T1                                             way as on its former state (the way may become
+                                               DIR_I; the EVICT then meets EV4)
+PutS, PutE or PutM crossing the EVICT's Inv    the client answers the Inv or recall from the state
+or recall                                      it had before the Put (``SNP_DIRTY`` for M);
+                                               the Put waits behind the EVICT, then misses: ST3
+                                               (PUT_ACK, data dropped; memory has the recalled
+                                               line)
+GetM upgrade from S, the S copy invalidated    the client answers INV_ACK in SM_AD and continues
+by the EVICT                                   as IM_AD; the GetM waits behind the EVICT, misses
+                                               and meets GM1: DATA M with the whole line
+GetS from the evicted sharer while its Inv     the GetS waits behind the EVICT (the client sent it
+(or another holder's) is in flight             from I after its INV_ACK), misses and meets GS1
+=============================================  ===================================================
+
+Directory errors
+----------------
+
+A lookup whose set has a way with an uncorrectable error (``rs_uncorr``) is answered with
+RSPH_ERR (``act_uncorr``, reported as FLT_SF_UNCORR) and its data, if any, is released
+unwritten. The recovery below is specified and not built yet: the poisoned way is treated as
+holding the request's line with unknown holders; a victim entry is started for the line as for
+an eviction with Inv to every MESI-class port and a recall to every one that may own it; the
+way is rewritten as DIR_I with a clean code word; dirty data carried by the request is written
+to memory with poison; and a directory fault event carries the port, the tracker entry, the set
+and the way (``flt_dir_*``, for the safety manager) beside the existing fault pulse. A poisoned
+way that held another line than the request's leaves that line's holders unknown to the
+directory: this is reported as uncorrectable and is not recovered.
 
 Client behaviour on snoops
 --------------------------
@@ -202,7 +336,18 @@ any         Put outstanding answers from the state it had before the Put (the li
                             in I (the Put later meets ST3).
 Inv         I, or a GetM    INV_ACK; a GetM from S continues as from I (SM_AD to
             outstanding     IM_AD): the DATA that follows is the whole line.
+Fwd-GetM    M, O, E, with   a recall of a victim (no requester): answered as every
+(recall)    or without a    Fwd-GetM (M, O: SNP_DIRTY; E: SNP_CLEAN; to I); the
+            Put outstanding home writes a SNP_DIRTY line to memory. The client does
+                            not need to tell a recall from a forward.
+Inv         S, F, with or   a back-invalidation: as every Inv (to I, INV_ACK).
+(victim)    without a Put
+            outstanding
 ==========  ==============  ======================================================
+
+A client never receives a snoop for a line on which it has a GetS outstanding: the home sends
+snoops for a line only from the line's serialized chain head, and a GetS's entry stays active
+until its COMP_ACK.
 
 In MOESI an owner in E that receives Fwd-GetS moves to O although its data is clean; it then
 replaces the line with PutO and its data.

@@ -58,15 +58,20 @@ Signal                        Dir    Meaning
 ``rs_owner_i``,                      DIR_I, no owner, no holders)
 ``rs_sharers_i``
 ``rs_uncorr_i``               in     the set read had an uncorrectable error
+``rs_vic_ok_i``,              in     an eligible victim in ``rs_way_i``; a busy way in the set
+``rs_busy_any_i``
+``vic_room1_i``,              in     victim entries free (tracker, registered)
+``vic_room2_i``
 ``rs_trk_i`` ..               in     sideband: entry, requester, class, opcode, txnid, a
 ``rs_spec_rd_i``,                    speculative memory read was issued, the line address
 ``rs_line_i``
 ``up_*``                      out    snoop-filter update, registered (``doc/architecture.rst``)
-``act_*``                     out    action, registered (``doc/architecture.rst``)
+``act_*``                     out    action, registered (``doc/architecture.rst``), with
+                                     ``act_wait``, ``act_evict``, ``act_set_free``
 ============================  =====  ===========================================================
 
-``act_valid``, ``act_err``, ``act_uncorr``, ``act_sf_full`` and ``up_valid`` are reset and are
-one-cycle pulses, zero in every cycle without a result (the top level ORs ``act_err`` and
+``act_valid``, ``act_err``, ``act_uncorr``, ``act_sf_full``, ``act_evict``, ``act_set_free``
+and ``up_valid`` are reset and are one-cycle pulses, zero in every cycle without a result (the top level ORs ``act_err`` and
 ``act_uncorr`` into fault events unqualified). The other fields are loaded with every result
 and hold their value otherwise; they have no reset and are meaningful only with ``act_valid``
 (``up_way`` .. ``up_sharers``: with ``up_valid``).
@@ -164,13 +169,25 @@ In the result cycle, in parallel:
    than the requester and the owner, all holders, and a popcount of each (``ehn_pe_popcnt``).
    The row's INV field selects the mask and its count after the match.
 
+Busy states: for every message other than REQ_EVICT the key's state is the state the busy
+way was made from (DIR_BS as DIR_S, DIR_BE as DIR_EM, DIR_BO as DIR_O), and owner relations
+follow that state; a next state written to a busy way is stored as its busy form (DIR_S and
+DIR_F as DIR_BS, DIR_EM as DIR_BE, DIR_O as DIR_BO; DIR_I stays DIR_I). REQ_EVICT sees the
+stored state.
+
 Then the outcome, in this order:
 
-- ``rs_uncorr_i``: ``act_uncorr``; no update, nothing sent (``act_err`` stays 0: the fault is
-  reported as FLT_SF_UNCORR).
-- An illegal row or no match: ``act_err``; no update, nothing sent.
+- ``rs_uncorr_i``: ``act_uncorr``; no update, no snoop; ``act_rsp`` = RSPK_ERR (``act_err``
+  stays 0: the fault is reported as FLT_SF_UNCORR).
+- An illegal row or no match: ``act_err``; no update, no snoop; ``act_rsp`` = RSPK_ERR.
 - A miss whose row allocates (ALLOC, next state not DIR_I) with ``rs_alloc_ok_i`` low:
-  ``act_sf_full``; no update, nothing sent (back-invalidation is not built yet).
+  ``act_sf_full``; the row is not applied, nothing is sent to the requester, ``act_spec_rd``
+  follows ``rs_spec_rd_i`` with DSRC_NONE (direct transfer drops the speculative data), and
+  ``act_wait`` is chosen: WAIT_NOW when one of the two previous actions emptied a way of this
+  set (``act_set_free``), or when ``rs_vic_ok_i`` and ``rs_busy_any_i`` are both low; else, when
+  ``rs_vic_ok_i`` and victim room (``vic_room1_i``, or ``vic_room2_i`` when the previous action
+  evicted): eviction: ``up_valid`` with ``up_evict`` on ``rs_way_i``, ``act_evict``, WAIT_SET;
+  else with ``rs_vic_ok_i``: WAIT_VIC; else WAIT_SET.
 - Otherwise the row applies. ``up_valid`` on a hit when UPD is set; on a miss when ALLOC is
   set (the way ``rs_way`` is allocated). The next state, owner and sharers follow NS/NS_KEEP,
   OWN and SH. ``act_fwd_port`` is the current owner or forwarder when FWD is set, else 0.
@@ -223,10 +240,8 @@ new mode on entries made under the old one (excluded by ``doc/protocol.rst``).
 Not built yet
 -------------
 
-- Back-invalidation (``act_sf_full`` is reported; nothing acts on it).
-- An illegal request that carries data (an RC PutM or PutO, PV4, AT4) sends nothing, so
-  ``act_wd_drop`` stays 0 and its write-data slot is not released by this action; the tracker
-  or the safety manager has to release it.
+- Directory-error recovery beyond the error response (``doc/protocol.rst``, Directory
+  errors).
 - Bound checkers for the result, update and action interfaces (``dv/assertions/``).
 
 Verification

@@ -316,7 +316,9 @@ Not built
   condition that matches the rule table is ``act_ack_cnt`` not zero, which needs
   ``act_ack_cnt`` at the ``ehn_snp`` instance. Listed as a known issue; the atomic unit is not
   built yet.
-- Back-invalidation (``act_sf_full``) snoops.
+- Nothing: back-invalidation snoops are the EVICT action's Inv and recall (Fwd-GetM), issued
+  and collected like any action's, with the victim entry as hid; a recall has ``act_rsp``
+  RSPK_NONE, so nothing is relayed and the home collects.
 
 Verification
 ------------

@@ -67,11 +67,21 @@ rs_owner_o          out    CCP_PORT_W      owner (DIR_EM, DIR_O) or forwarder (D
                                            a miss
 rs_sharers_o        out    N_CCP           holders, owner included; 0 on a miss
 rs_uncorr_o         out    1               some way of the set has an uncorrectable error
+rs_vic_ok_o         out    1               miss without an empty way: rs_way_o is an
+                                           eligible victim (Back-invalidation victim)
+rs_busy_any_o       out    1               some way of the set is busy (DIR_BS, DIR_BE,
+                                           DIR_BO)
 up_valid_i          in     1               update, one cycle after the result it answers
 up_way_i            in     WAY_W           way to write: the result's rs_way_o
 up_state_i          in     DIR_ST_W        new state; DIR_I empties the way
 up_owner_i          in     CCP_PORT_W      new owner or forwarder
 up_sharers_i        in     N_CCP           new holders
+up_evict_i          in     1               mark way up_way_i busy: its state becomes the
+                                           busy form of its current state, its tag, owner
+                                           and sharers are kept; up_state_i, up_owner_i,
+                                           up_sharers_i are ignored
+ev_valid_o          out    1               pulse, the cycle after an up_evict_i update
+ev_line_o           out    LINE_W          the evicted line: the busy way's tag and the set
 flt_corr_o          out    1               pulse: with rs_valid_o, the lookup's read had a
                                            corrected error; without it, a scrub corrected
                                            a row
@@ -82,9 +92,8 @@ flt_uncorr_o        out    1               pulse: with rs_valid_o, the lookup's 
 
 What the protocol engine must do (the bypass relies on it): ``up_way_i`` is the ``rs_way_o``
 of the result it answers, and an update writes a way with a non-DIR_I state only when that
-result was a hit or had ``rs_alloc_ok_o`` set. A miss without ``rs_alloc_ok_o`` needs a
-back-invalidation of the victim first (``act_sf_full``), which is not yet implemented; until
-then the victim way must not be written. An ``up_valid_i`` in a cycle that follows no result
+result was a hit or had ``rs_alloc_ok_o`` set; an update with ``up_evict_i`` only when that
+result was a miss with ``rs_vic_ok_o`` set. An ``up_valid_i`` in a cycle that follows no result
 is ignored.
 
 Pipelining and Latency
@@ -327,14 +336,38 @@ row with a correctable error back corrected; an uncorrectable error is reported 
   The abandonment compares are the forwarding compares and feed only scrub registers and the
   W valid bit; nothing is added to L1 or L2 of a lookup.
 
+Back-invalidation victim
+------------------------
+
+The flow is in ``doc/protocol.rst`` (Back-invalidation); the filter's part:
+
+- Stage L2, in parallel with the hit compare: a way is eligible when its state is DIR_S,
+  DIR_EM, DIR_O or DIR_F (valid, not busy), it is not poisoned, it is not the ``rs_way`` of a
+  same-set lookup one or two ahead (in L3 or U, hit or miss: its update is not in this row),
+  and its tag differs from the tag of every same-set lookup one or two behind (in L1, and the
+  lookup accepted in L0 in this cycle). The victim is the PLRU leaf when eligible, else the
+  lowest eligible way; ``rs_vic_ok_o`` = miss, no empty way, some eligible way. On such a miss
+  ``rs_way_o`` is the victim (else, as before, the PLRU leaf).
+- The empty-way choice excludes the ``rs_way`` of a same-set lookup one or two ahead, hit or
+  miss (it used to exclude only an offered empty way).
+- Stage U, ``up_evict_i``: the kept row's way ``up_way_i`` gets state DIR_BS (from DIR_S or
+  DIR_F), DIR_BE (from DIR_EM) or DIR_BO (from DIR_O), tag, owner and sharers unchanged; the
+  PLRU is touched as for any update. The kept row is current (the victim is never a way with
+  an update in flight), so the busy way holds the holders as they are. ``ev_valid_o`` and
+  ``ev_line_o`` (the way's tag and the set) are registered in the same cycle and are out in
+  the W cycle.
+- A busy way hits, is not empty and is never a victim. It is emptied by the EVICT lookup's
+  update (rows EV1 to EV3) like any way written DIR_I.
+- Timing: the behind-tag compares are ``SF_WAYS`` x ``TAG_W`` XORs against a register (L1) and
+  against ``lk_line_i`` (L0, a 2:1 multiplexer of tracker registers) with a ``TAG_W``-input
+  AND, beside the hit compare; the eligible mask enters a ``SF_WAYS``-input priority encoder
+  and a 2:1 multiplexer after the PLRU walk (about 4 levels more than the PLRU path, which
+  was not the longest). The busy-form and tag select of ``up_evict_i`` are in U, off the
+  lookup path.
+
 Slots kept for features not yet implemented
 -------------------------------------------
 
-- Back-invalidation on eviction (not yet implemented). A miss in a set with no empty way
-  returns the PLRU victim with ``rs_alloc_ok_o`` low. Slot: the protocol engine raises
-  ``act_sf_full``; the victim's holders (its sharer vector) are to be invalidated by the
-  snoop unit before the way is reused, after which a later lookup of the set updates the
-  victim way. Until it is built the victim way is not to be written.
 - Error injection (not yet implemented). HN_ERRINJ.SEL = SF_SGL / SF_DBL is to flip one /
   two bits of the row read for the next accepted lookup. Slot: an XOR mask on the store's
   read data in front of the L1 decoder, armed by the register block and cleared when used.

@@ -42,10 +42,18 @@ Parameter         Meaning
 ``N_MEM``         memory ports, 1, 2 or 4: number of read-done inputs (``rd_done_*``)
 ``TRK_DEPTH``     entries, power of 2 from 8 to 128 (16 in edge-pair, 128 in soc-cluster)
 ``PA_W``          physical address width, 32 to 52
+
+``SF_SETS``       snoop-filter sets (the set of a line is ``line[clog2(SF_SETS)-1:0]``,
+                  compared for way-free events)
 ================  =========================================================================
 
 ``ehn_trk`` checks every parameter at elaboration. Derived: ``TRK_W = clog2(TRK_DEPTH)``,
-``LINE_W = PA_W - 6``. The tracker has no run-time configuration.
+``LINE_W = PA_W - 6``, ``TRK_VIC_RES`` = the larger of 2 and ``TRK_DEPTH / 8`` (victim
+entries: 2 in edge-pair, 16 in soc-cluster), ``TRK_REQ_ENTRIES = TRK_DEPTH - TRK_VIC_RES``
+(request entries: 14 in edge-pair, 112 in soc-cluster). Entries ``TRK_REQ_ENTRIES`` to
+``TRK_DEPTH - 1`` are victim entries: only EVICT requests take them, and requests from the
+ingress take only the others, so the ingress admits at most ``TRK_REQ_ENTRIES`` requests and a
+tracker full of requests can always take a victim. The tracker has no run-time configuration.
 
 Ports
 -----
@@ -79,6 +87,14 @@ Port                                       Dir   Interface
 ``wd_rel_*_o``                             out   stale-Put write-data release (pulse)
 ``rsp_*``                                  out   response to the response output
                                                  (valid/ready)
+``act_evict_i``, ``act_wait_i``,           in    full-set outcome: a victim was marked busy;
+``act_set_free_i``, ``act_line_i``                which wait; the update emptied a way of
+                                                 the set of ``act_line_i``
+``ev_valid_i``, ``ev_line_i``              in    evicted line from the snoop filter (event)
+``vic_room1_o``, ``vic_room2_o``           out   registered: at least 1 / 2 victim entries
+                                                 neither used nor claimed
+``trk_free_valid_o``, ``trk_free_src_o``   out   freed request entry and its requester
+                                                 (pulse, at most one per cycle)
 ``idle_o``                                 out   no valid entry (HN_STATUS.IDLE)
 =========================================  ====  ============================================
 
@@ -131,7 +147,8 @@ cycle; any number of frees and wakes per cycle; one woken lookup per cycle.
 Ordering and Stalls
 -------------------
 
-- ``in_ready_o`` = a free entry exists, no woken lookup is waiting, and ``lk_ready_i``. The
+- ``in_ready_o`` = a free request entry exists, no woken lookup is waiting, no EVICT request
+  is waiting in the victim FIFO, and ``lk_ready_i``. The
   lookup for a new request, ``lk_valid_o`` = ``in_valid_i`` & free entry & no woken lookup
   waiting, does not depend on ``lk_ready_i``. A woken lookup is held in a register and takes
   the lookup slot before new requests (``in_ready_o`` is low while it waits). A woken chain
@@ -220,10 +237,12 @@ Flag             Set / cleared
 Complete = ``valid & act_done`` and none of ``rd_need``, ``rd_out``, ``wr_need``, ``wr_out``,
 ``comp_wait``, ``snp_wait``, ``rsp_pend``, ``rsp_sel``. A complete entry frees in that cycle.
 The write selector's request is ``wr_need & ~snp_wait``; the response selector's is
-``rsp_pend & ~rsp_wait``. With ``act_err_i`` the action records no read, write, response,
-completion or snoop wait: the entry completes as soon as any outstanding speculative read has
-returned (the safety manager will answer the request later). ``act_wd_drop_i`` is honoured
-with or without ``act_err_i``.
+``rsp_pend & ~rsp_wait``. With ``act_err_i`` (or ``act_uncorr_i``) the action records no read,
+write, completion or snoop wait, only its RSPK_ERR response: the entry completes when the
+RSPH_ERR is in the ``rsp_*`` register and any outstanding speculative read has returned.
+``act_wd_drop_i`` is honoured with or without ``act_err_i``. Two flags are added by
+back-invalidation: ``set_wait`` and ``vic_wait`` (Victim entries and waits), and one by the
+free event: ``free_rep``.
 
 Every event port is decoded to a one-hot vector and all are applied in the same cycle, so
 events for one entry in one cycle (for example ``comp_valid_i`` and ``rd_done_valid_i``, or a
@@ -280,6 +299,56 @@ g      B frees, C.wake set; C's re-lookup in g+3. C frees with no successor: lin
 =====  ======================================================================================
 
 The smoke run listed under Verification shows this sequence on a 16-entry tracker.
+
+Victim entries and waits
+------------------------
+
+Back-invalidation (``doc/protocol.rst``) uses the tracker in three ways.
+
+- Claims. ``vic_cnt`` counts victim entries in use or claimed: plus one for each action with
+  ``act_evict_i``, minus the number of victim entries freeing in the cycle. ``vic_room1_o`` /
+  ``vic_room2_o`` are registered from ``TRK_VIC_RES - vic_cnt`` >= 1 / >= 2 as it stands after
+  the cycle's changes. The engine evicts only with room, so a victim entry is free whenever an
+  EVICT request is allocated.
+- EVICT requests. ``ev_valid_i`` pushes ``ev_line_i`` into the victim FIFO (``TRK_VIC_RES``
+  entries, never full: each entry holds a claim). While the FIFO is not empty its head is the
+  tracker's request in T1 instead of the ingress's (``in_ready_o`` low): opcode REQ_EVICT,
+  ``src`` = SRC_IO_B set (not a holder), class MESI, txnid 0, no data, no speculative read;
+  it takes the registered lowest free victim entry and goes through T1 and T2 like any
+  request (CAM compare, chain link, ``lk_kill_o``). A lookup offered from the ingress and not
+  yet taken keeps the slot; the EVICT takes the slot from the next cycle with no ingress
+  lookup pending. The woken-lookup register keeps its priority over both.
+- An EVICT entry completes like a Put without a response: action received and, when the
+  action sent snoops, ``snp_done_i``. Its free wakes its chain successor as for any entry and
+  is a victim-free event.
+- Waits. An action with ``act_sf_full_i`` records the wait in the entry: WAIT_NOW sets
+  ``wake`` at once (as before); WAIT_SET sets ``set_wait``; WAIT_VIC sets ``vic_wait``. A
+  ``set_wait`` entry is woken (``wake`` set, ``set_wait`` cleared) by an action with
+  ``act_set_free_i`` whose line has the entry's set; a ``vic_wait`` entry by any victim entry
+  freeing. An event in the cycle of the action that records the wait also wakes it, and a
+  WAIT_VIC recorded while ``vic_room1_o`` is high wakes at once, so no event is lost. A
+  waiting entry does not request the lookup slot. The full-set action cleared
+  ``spec_live`` (the engine dropped the speculative data), so the re-lookup has
+  ``lk_spec_rd_o`` = 0 and its action asks for the read.
+
+Free event
+----------
+
+``trk_free_valid_o`` / ``trk_free_src_o`` report each freed request entry once (victim
+entries are not reported). A freeing request entry sets its ``free_rep`` flag; the lowest
+flagged entry is selected into a registered index each cycle, and its ``src`` is registered
+into ``trk_free_src_o`` in the next cycle with ``trk_free_valid_o``. An entry with
+``free_rep`` set is not allocatable, so its ``src`` field is still the freed request's when it
+is read. Latency: free in cycle f, pulse in f+2 when no other report waits; the entry is
+allocatable from f+2.
+
+Answers with the error response
+-------------------------------
+
+An action with ``act_err_i`` or ``act_uncorr_i`` has ``act_rsp_i`` = RSPK_ERR (set by the
+engine): the tracker sends RSPH_ERR with the entry's txnid (hid, grant and ack count zero),
+records no read, write, completion or snoop wait, and frees the entry after the response is
+in the ``rsp_*`` register and any outstanding speculative read has returned.
 
 Age order
 ---------
@@ -346,18 +415,12 @@ Not built yet
 
 - Retry with per-port reserved entries: a full tracker holds ``in_ready_o`` low; the ingress
   holds requests instead of answering RETRY and CREDIT.
-- Back-invalidation: a miss in a full snoop-filter set (``act_sf_full_i``) records nothing and
-  makes the entry look up again (a woken lookup, without a new speculative read: the
-  re-lookup's ``lk_spec_rd_o`` announces the read already issued, flag ``spec_live``, one flop
-  per entry, set in T2 and cleared by any other action), until a client's Put frees a way.
-  The way is not freed by the home: back-invalidation is not built.
 - The counting of Inv-Acks and forwarded data is in the snoop unit; the tracker keeps one
   flag per entry and relies on ``snp_done_i`` coming once per action that sent snoops, at
   least a cycle after the action. A ``snp_done_i`` that breaks this (early, twice, or for an
   entry that sent none) clears or misses a wait silently; the tracker has no fault output for
   it.
-- Timeouts (per-entry request, snoop and memory timeouts of the safety manager) and answering
-  an illegal request (``act_err_i``) with an error.
+- Timeouts (per-entry request, snoop and memory timeouts of the safety manager).
 - The atomic unit: ``aop`` and ``asize`` are stored but not read.
 - Bound checkers for the tracker's interfaces (``dv/assertions/``) are not written yet. The
   snoop-wait properties (a ``snp_done_i`` only for an entry whose wait is set, never in the
