@@ -52,7 +52,9 @@ localparam [CCP_REQ_OPC_W-1:0] REQ_PUTO   = 4'd5;  // replacement of O, with dat
 localparam [CCP_REQ_OPC_W-1:0] REQ_GETV   = 4'd6;  // untracked read (RC acquire, I/O read-once)
 localparam [CCP_REQ_OPC_W-1:0] REQ_PUTV   = 4'd7;  // masked write (RC release, I/O write-unique)
 localparam [CCP_REQ_OPC_W-1:0] REQ_ATOMIC = 4'd8;  // far atomic, operand on the data channel
-// 4'd9 to 4'd15 are illegal.
+// 4'd9 to 4'd15 are illegal on the REQ link.
+// Home-internal: back-invalidation of a snoop-filter victim (tracker victim entries only).
+localparam [CCP_REQ_OPC_W-1:0] REQ_EVICT  = 4'd15;
 
 // ---------------------------------------------------------------------------
 // Snoop channel opcodes (home to client)
@@ -71,7 +73,8 @@ localparam [CCP_RSP_OPC_W-1:0] RSPH_RETRY   = 3'd2;  // request not taken, wait 
 localparam [CCP_RSP_OPC_W-1:0] RSPH_CREDIT  = 3'd3;  // credit grant: resend one retried request
 localparam [CCP_RSP_OPC_W-1:0] RSPH_COMP    = 3'd4;  // masked write or dataless atomic done
 localparam [CCP_RSP_OPC_W-1:0] RSPH_GRANT   = 3'd5;  // permission without data, with ack count
-// 3'd6 and 3'd7 are illegal.
+localparam [CCP_RSP_OPC_W-1:0] RSPH_ERR     = 3'd6;  // request failed, closes it
+// 3'd7 is illegal.
 
 // ---------------------------------------------------------------------------
 // Response channel opcodes, client to home
@@ -142,7 +145,10 @@ localparam [DIR_ST_W-1:0] DIR_S  = 3'd1;  // one or more clean sharers, memory c
 localparam [DIR_ST_W-1:0] DIR_EM = 3'd2;  // one owner in E or M (silent E-to-M upgrade)
 localparam [DIR_ST_W-1:0] DIR_O  = 3'd3;  // MOESI: dirty owner, possibly sharers
 localparam [DIR_ST_W-1:0] DIR_F  = 3'd4;  // MESIF: clean sharers, owner field is the forwarder
-// 3'd5 to 3'd7 are illegal and reported as a directory error.
+// Busy: the way's line is a back-invalidation victim; tag, owner and sharers are kept.
+localparam [DIR_ST_W-1:0] DIR_BS = 3'd5;  // busy, was DIR_S or DIR_F: Inv every holder
+localparam [DIR_ST_W-1:0] DIR_BE = 3'd6;  // busy, was DIR_EM: recall from the owner
+localparam [DIR_ST_W-1:0] DIR_BO = 3'd7;  // busy, was DIR_O: recall, Inv the other holders
 
 // ---------------------------------------------------------------------------
 // Abstract tuple <permission, data state, coherence> (SYNAPSE, Section V-A)
@@ -209,6 +215,12 @@ localparam [RSPK_W-1:0] RSPK_DATA    = 3'd1;  // DATA on the DAT channel, with g
 localparam [RSPK_W-1:0] RSPK_GRANT   = 3'd2;  // GRANT on the RSP channel, no data
 localparam [RSPK_W-1:0] RSPK_PUT_ACK = 3'd3;  // PUT_ACK (after the write is accepted)
 localparam [RSPK_W-1:0] RSPK_COMP    = 3'd4;  // COMP (after the write is accepted)
+localparam [RSPK_W-1:0] RSPK_ERR     = 3'd5;  // RSPH_ERR: request failed
+// Wait of a miss that found no empty way (act_wait, with act_sf_full)
+localparam WAIT_W = 2;
+localparam [WAIT_W-1:0] WAIT_NOW = 2'd0;  // look up again at once
+localparam [WAIT_W-1:0] WAIT_SET = 2'd1;  // until an update empties a way of the set
+localparam [WAIT_W-1:0] WAIT_VIC = 2'd2;  // until a victim entry frees
 localparam SNPK_W = 2;
 localparam [SNPK_W-1:0] SNPK_NONE     = 2'd0;
 localparam [SNPK_W-1:0] SNPK_FWD_GETS = 2'd1;

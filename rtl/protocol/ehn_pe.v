@@ -185,6 +185,10 @@ module ehn_pe (
   // Result cycle (s0): requester, entry and relations
   // -------------------------------------------------------------------------
   // A miss is DIR_I with no owner and no holders whatever the result fields carry.
+  wire [  DIR_ST_W-1:0] pe_stored_s0;
+  wire                  pe_evict_msg_s0;
+  wire                  pe_busy_s0;
+  reg  [  DIR_ST_W-1:0] pe_base_s0;
   wire [  DIR_ST_W-1:0] pe_state_s0;
   wire [CCP_PORT_W-1:0] pe_owner_s0;
   wire [     N_CCP-1:0] pe_sh_s0;
@@ -199,7 +203,21 @@ module ehn_pe (
   reg  [   PROTO_W-1:0] pe_mode_s0;
   reg  [  PE_KEY_W-1:0] pe_key_s0;
 
-  assign pe_state_s0    = rs_hit_i ? rs_state_i : DIR_I;
+  assign pe_stored_s0 = rs_hit_i ? rs_state_i : DIR_I;
+  // A busy way (a back-invalidation victim) is seen by every message but EVICT as the state
+  // it was made from; EVICT sees the stored state.
+  assign pe_evict_msg_s0 = (rs_opcode_i == REQ_EVICT);
+  assign pe_busy_s0 = (pe_stored_s0 == DIR_BS) | (pe_stored_s0 == DIR_BE) |
+                      (pe_stored_s0 == DIR_BO);
+  always @* begin
+    case (pe_stored_s0)
+      DIR_BS:  pe_base_s0 = DIR_S;
+      DIR_BE:  pe_base_s0 = DIR_EM;
+      DIR_BO:  pe_base_s0 = DIR_O;
+      default: pe_base_s0 = pe_stored_s0;
+    endcase
+  end
+  assign pe_state_s0    = pe_evict_msg_s0 ? pe_stored_s0 : pe_base_s0;
   assign pe_owner_s0    = rs_hit_i ? rs_owner_i : {CCP_PORT_W{1'b0}};
   assign pe_sh_s0       = rs_hit_i ? rs_sharers_i : {N_CCP{1'b0}};
   // A requester with SRC_IO_B set is an I/O port: never a holder, never the owner.
@@ -351,10 +369,25 @@ module ehn_pe (
   reg [CCP_PORT_W-1:0] pe_nowner_s0;
   reg [     N_CCP-1:0] pe_nsh_s0;
 
+  reg [  DIR_ST_W-1:0] pe_rstate_s0;
+  // Next state of the row; a request on a busy way leaves it busy (its busy form) unless the
+  // row empties it, so the way stays a victim until its EVICT.
   always @* begin
-    pe_nstate_s0 = pe_state_s0;
+    pe_rstate_s0 = pe_state_s0;
     if (!pe_a_ns_keep_s0) begin
-      pe_nstate_s0 = pe_a_ns_s0;
+      pe_rstate_s0 = pe_a_ns_s0;
+    end
+  end
+  always @* begin
+    pe_nstate_s0 = pe_rstate_s0;
+    if (pe_busy_s0 && !pe_evict_msg_s0) begin
+      case (pe_rstate_s0)
+        DIR_S:   pe_nstate_s0 = DIR_BS;
+        DIR_F:   pe_nstate_s0 = DIR_BS;
+        DIR_EM:  pe_nstate_s0 = DIR_BE;
+        DIR_O:   pe_nstate_s0 = DIR_BO;
+        default: pe_nstate_s0 = pe_rstate_s0;
+      endcase
     end
   end
 
@@ -444,6 +477,11 @@ module ehn_pe (
       pe_grant_s0  = pe_a_grant_s0;
       pe_mem_rd_s0 = (pe_a_dsrc_s0 == DSRC_MEM) & ~rs_spec_rd_i;
       pe_cmp_s0    = pe_a_cmp_s0;
+    end
+    // An illegal request and one whose lookup is uncorrectable are answered with the error
+    // response; an I/O requester (and a victim entry) is not answered here.
+    if ((pe_err_s0 | rs_uncorr_i) & pe_req_ccp_s0) begin
+      pe_rsp_s0 = RSPK_ERR;
     end
   end
 

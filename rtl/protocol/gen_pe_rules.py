@@ -42,7 +42,7 @@ GRANTS = {"S": "GRANT_S", "E": "GRANT_E", "M": "GRANT_M", "F": "GRANT_F", "V": "
           "none": "GRANT_NONE"}
 PUT_ALL = ["PutS", "PutE", "PutM", "PutO"]
 PUT_DATA = ["PutM", "PutO"]           # Puts that carry data (drop applies to these)
-OWNER_STATES = ["EM", "O", "F"]       # states with an owner (or forwarder) field
+OWNER_STATES = ["EM", "O", "F", "BE", "BO"]  # states with an owner (or forwarder) field
 
 # Action encodings that exist only inside the engine.
 OWN = {"keep": 0, "r": 1, "none": 2}

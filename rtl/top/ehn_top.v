@@ -454,6 +454,7 @@ module ehn_top (
 
   // Tracker to snoop filter: lookup
   wire                           trk_lk_valid;
+  wire                           sf_lk_valid;
   wire                           sf_lk_ready;
   wire [             LINE_W-1:0] trk_lk_line;
   wire [              TRK_W-1:0] trk_lk_trk;
@@ -463,6 +464,10 @@ module ehn_top (
   wire [          CCP_TXN_W-1:0] trk_lk_txnid;
   wire                           trk_lk_spec_rd;
   wire                           trk_lk_kill;
+
+  // Tracker free event (for the ingress's credit accounting; not connected yet)
+  wire                           trk_free_valid;
+  wire [              SRC_W-1:0] trk_free_src;
   wire [             SIDE_W-1:0] trk_lk_side;
 
   // Snoop filter to protocol engine: result
@@ -821,6 +826,8 @@ module ehn_top (
     .rsp_hid_o        (trk_rsp_hid),
     .rsp_grant_o      (trk_rsp_grant),
     .rsp_ack_cnt_o    (trk_rsp_ack_cnt),
+    .free_valid_o     (trk_free_valid),
+    .free_src_o       (trk_free_src),
     .idle_o           (trk_idle)
   );
 
@@ -842,7 +849,7 @@ module ehn_top (
   ) u_sf (
     .clk          (clk),
     .rst_n        (core_rst_n),
-    .lk_valid_i   (trk_lk_valid),
+    .lk_valid_i   (sf_lk_valid),
     .lk_ready_o   (sf_lk_ready),
     .lk_line_i    (trk_lk_line),
     .lk_side_i    (trk_lk_side),
@@ -1107,6 +1114,10 @@ module ehn_top (
   // A lookup is taken only while every port's snoop queue can hold the snoops of the
   // actions that may still come out of the lookup pipeline.
   assign trk_lk_ready  = sf_lk_ready & snp_space_ok;
+  // The filter (and its scrubber, which takes the slots without a lookup) sees only the
+  // lookups the tracker counts as taken: its valid carries the same space condition as the
+  // tracker's ready. space_ok is a register, so the valid stays independent of sf_lk_ready.
+  assign sf_lk_valid   = trk_lk_valid & snp_space_ok;
 
   // -------------------------------------------------------------------------
   // Not yet implemented: the I/O bridge (I/O ports accept nothing and answer nothing).
@@ -1135,6 +1146,7 @@ module ehn_top (
                                   iop_arid_i, iop_araddr_i, iop_arlen_i, iop_arsize_i,
                                   iop_arburst_i, iop_arlock_i, iop_arcache_i, iop_arprot_i,
                                   iop_arqos_i, iop_arvalid_i, iop_rready_i, cfg_tmo_snp,
-                                  cfg_tmo_req, cfg_tmo_mem, cfg_flt_en, ing_iob_req_ready};
+                                  cfg_tmo_req, cfg_tmo_mem, cfg_flt_en, ing_iob_req_ready,
+                                  trk_free_valid, trk_free_src};
 
 endmodule

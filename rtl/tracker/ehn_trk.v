@@ -81,6 +81,8 @@ module ehn_trk (
   rsp_hid_o,
   rsp_grant_o,
   rsp_ack_cnt_o,
+  free_valid_o,
+  free_src_o,
   idle_o
 );
 
@@ -93,6 +95,11 @@ module ehn_trk (
 
   localparam TRK_W = $clog2(TRK_DEPTH);
   localparam LINE_W = PA_W - EHN_LINE_OFF_W;
+  // Victim entries (the top TRK_VIC_RES indices) are kept for back-invalidation victims; the
+  // ingress admits at most TRK_REQ_ENTRIES requests.
+  localparam TRK_VIC_RES = (TRK_DEPTH / 8 < 2) ? 2 : TRK_DEPTH / 8;
+  localparam TRK_REQ_ENTRIES = TRK_DEPTH - TRK_VIC_RES;
+  localparam [TRK_DEPTH-1:0] TRK_REQ_MASK = {TRK_DEPTH{1'b1}} >> TRK_VIC_RES;
 
   // -------------------------------------------------------------------------
   // Ports
@@ -177,6 +184,9 @@ module ehn_trk (
   output wire [CCP_HID_W-1:0] rsp_hid_o;
   output wire [CCP_GRANT_W-1:0] rsp_grant_o;
   output wire [CCP_ACK_W-1:0] rsp_ack_cnt_o;
+  // Free event for the ingress's credit accounting: one pulse per freed request entry
+  output wire free_valid_o;
+  output wire [SRC_W-1:0] free_src_o;
   // Status
   output wire idle_o;
 
@@ -195,6 +205,9 @@ module ehn_trk (
     end
     if (PA_W < 32 || PA_W > 52) begin : g_bad_pa
       $error("ehn_trk: PA_W must be 32 to 52");
+    end
+    if (TRK_REQ_ENTRIES < TRK_VIC_RES) begin : g_bad_res
+      $error("ehn_trk: the victim reserve must leave at least as many request entries");
     end
   endgenerate
 
@@ -257,13 +270,15 @@ module ehn_trk (
   wire                               rsp_sel_valid;
   wire [                  TRK_W-1:0] rsp_sel_idx;
   wire                               rsp_take;
+  wire [              TRK_DEPTH-1:0] rep_pend;
 
   // -------------------------------------------------------------------------
   // Allocation, CAM and hazard resolution
   // -------------------------------------------------------------------------
   ehn_trk_alloc #(
-    .DEPTH (TRK_DEPTH),
-    .LINE_W(LINE_W)
+    .DEPTH   (TRK_DEPTH),
+    .LINE_W  (LINE_W),
+    .REQ_MASK(TRK_REQ_MASK)
   ) u_alloc (
     .clk           (clk),
     .rst_n         (rst_n),
@@ -279,6 +294,7 @@ module ehn_trk (
     .ent_free_i    (ent_free),
     .ent_tail_i    (ent_tail),
     .ent_line_i    (ent_line),
+    .rep_pend_i    (rep_pend),
     .alloc_o       (alloc),
     .alloc_idx_o   (alloc_idx),
     .alloc_vec_o   (alloc_vec),
@@ -503,6 +519,23 @@ module ehn_trk (
     .ent_rsp_opc_i    (ent_rsp_opc),
     .ent_rsp_grant_i  (ent_rsp_grant),
     .ent_rsp_ack_cnt_i(ent_rsp_ack_cnt)
+  );
+
+  // -------------------------------------------------------------------------
+  // Free event
+  // -------------------------------------------------------------------------
+  ehn_trk_frep #(
+    .TRK_DEPTH(TRK_DEPTH),
+    .SRC_W    (SRC_W)
+  ) u_frep (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .ent_free_i  (ent_free),
+    .req_mask_i  (TRK_REQ_MASK),
+    .ent_src_i   (ent_src),
+    .rep_pend_o  (rep_pend),
+    .free_valid_o(free_valid_o),
+    .free_src_o  (free_src_o)
   );
 
   // -------------------------------------------------------------------------

@@ -25,6 +25,7 @@ module ehn_trk_alloc (
   ent_free_i,
   ent_tail_i,
   ent_line_i,
+  rep_pend_i,
   alloc_o,
   alloc_idx_o,
   alloc_vec_o,
@@ -38,6 +39,7 @@ module ehn_trk_alloc (
 
   parameter DEPTH = 16;  // entries, power of 2
   parameter LINE_W = 34;  // line address width
+  parameter [DEPTH-1:0] REQ_MASK = {DEPTH{1'b1}};  // entries that requests may take
 
   localparam IDX_W = $clog2(DEPTH);
 
@@ -58,6 +60,7 @@ module ehn_trk_alloc (
   input wire [DEPTH-1:0] ent_free_i;  // entries freeing this cycle
   input wire [DEPTH-1:0] ent_tail_i;  // entries that are their chain's tail
   input wire [DEPTH*LINE_W-1:0] ent_line_i;  // line of every entry
+  input wire [DEPTH-1:0] rep_pend_i;  // freed entries whose free report is still pending
   // Allocation (T1)
   output wire alloc_o;  // an entry is allocated this cycle
   output wire [IDX_W-1:0] alloc_idx_o;  // the allocated entry
@@ -95,8 +98,9 @@ module ehn_trk_alloc (
     .oh_o (alloc_vec)
   );
 
-  // Entries free next cycle: free now or freeing now, minus the one allocated now.
-  assign free_next = (~ent_valid_i | ent_free_i) & ~alloc_vec;
+  // Request entries free next cycle: free now or freeing now, minus the one allocated now and
+  // minus those whose free report is still pending (their src field is read by the report).
+  assign free_next = (~ent_valid_i | ent_free_i) & ~alloc_vec & ~rep_pend_i & REQ_MASK;
 
   ehn_prio_enc #(
     .N(DEPTH)

@@ -243,14 +243,16 @@ module ehn_trk_entry (
   // -------------------------------------------------------------------------
   // Action decode
   // -------------------------------------------------------------------------
-  // An illegal request (act_err_i) is answered by nobody here: no read, write, response or
-  // completion is recorded and the entry completes on the action alone.
+  // An illegal request (act_err_i), and one whose lookup was uncorrectable, gets only its
+  // error response (act_rsp_i = RSPK_ERR): no read, write, completion or snoop wait is
+  // recorded, and the entry completes once RSPH_ERR is in the rsp_* register.
   // A miss in a full snoop-filter set (act_sf_full_i) records nothing either: the entry is
   // woken again and repeats its lookup (without a speculative read) until a way is free.
   // Back-invalidation, which will free a way itself, is not built yet.
   wire                     act_ok;
   wire                     act_rsp_grant;
   wire                     act_rsp_ack;
+  wire                     act_rsp_err;
   wire                     act_rsp_any;
   reg  [CCP_RSP_OPC_W-1:0] act_rsp_opc;
   wire [  CCP_GRANT_W-1:0] act_rsp_grant_val;
@@ -259,7 +261,8 @@ module ehn_trk_entry (
   assign act_ok        = ~act_err_i & ~act_sf_full_i;
   assign act_rsp_grant = act_ok & (act_rsp_i == RSPK_GRANT);
   assign act_rsp_ack   = act_ok & ((act_rsp_i == RSPK_PUT_ACK) | (act_rsp_i == RSPK_COMP));
-  assign act_rsp_any   = act_rsp_grant | act_rsp_ack;
+  assign act_rsp_err   = (act_rsp_i == RSPK_ERR);
+  assign act_rsp_any   = act_rsp_grant | act_rsp_ack | act_rsp_err;
 
   always @* begin
     act_rsp_opc = RSPH_GRANT;
@@ -268,6 +271,9 @@ module ehn_trk_entry (
     end
     if (act_rsp_i == RSPK_COMP) begin
       act_rsp_opc = RSPH_COMP;
+    end
+    if (act_rsp_i == RSPK_ERR) begin
+      act_rsp_opc = RSPH_ERR;
     end
   end
 

@@ -349,6 +349,8 @@ module ehn_trk_out (
   wire                     rsp_free;
   wire [   CCP_PORT_W-1:0] rsp_port_sel;  // src[3:0]: the coherent port
   wire [    CCP_HID_W-1:0] rsp_hid_sel;
+  wire [CCP_RSP_OPC_W-1:0] rsp_opc_sel;
+  wire [    CCP_HID_W-1:0] rsp_hid_out;
 
   assign rsp_free     = ~rsp_valid_q | rsp_ready_i;
   assign rsp_take_o   = rsp_sel_valid_i & rsp_free;
@@ -362,6 +364,11 @@ module ehn_trk_out (
       assign rsp_hid_sel = rsp_sel_idx_i;
     end
   endgenerate
+
+  // RSPH_ERR (an illegal or uncorrectable request, mapped from RSPK_ERR by the entry) carries
+  // hid zero; its grant and ack count are already zero.
+  assign rsp_opc_sel = ent_rsp_opc_i[rsp_sel_idx_i*CCP_RSP_OPC_W+:CCP_RSP_OPC_W];
+  assign rsp_hid_out = (rsp_opc_sel == RSPH_ERR) ? {CCP_HID_W{1'b0}} : rsp_hid_sel;
 
   always @* begin
     rsp_valid_d = rsp_valid_q;
@@ -384,9 +391,9 @@ module ehn_trk_out (
   always @(posedge clk) begin
     if (rsp_take_o) begin
       rsp_port_q    <= rsp_port_sel;
-      rsp_opcode_q  <= ent_rsp_opc_i[rsp_sel_idx_i*CCP_RSP_OPC_W+:CCP_RSP_OPC_W];
+      rsp_opcode_q  <= rsp_opc_sel;
       rsp_txnid_q   <= ent_txnid_i[rsp_sel_idx_i*CCP_TXN_W+:CCP_TXN_W];
-      rsp_hid_q     <= rsp_hid_sel;
+      rsp_hid_q     <= rsp_hid_out;
       rsp_grant_q   <= ent_rsp_grant_i[rsp_sel_idx_i*CCP_GRANT_W+:CCP_GRANT_W];
       rsp_ack_cnt_q <= ent_rsp_ack_cnt_i[rsp_sel_idx_i*CCP_ACK_W+:CCP_ACK_W];
     end

@@ -4,4 +4,5 @@ rtl/tracker/ehn_trk_sel.v
 rtl/tracker/ehn_trk_alloc.v
 rtl/tracker/ehn_trk_entry.v
 rtl/tracker/ehn_trk_out.v
+rtl/tracker/ehn_trk_frep.v
 rtl/tracker/ehn_trk.v
