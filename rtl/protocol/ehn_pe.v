@@ -58,13 +58,22 @@ module ehn_pe (
   act_snp_wb_o,
   act_err_o,
   act_uncorr_o,
-  act_sf_full_o
+  act_sf_full_o,
+  act_wait_o,
+  act_evict_o,
+  act_set_free_o,
+  up_evict_o,
+  rs_vic_ok_i,
+  rs_busy_any_i,
+  vic_room1_i,
+  vic_room2_i
 );
 
   parameter N_CCP = 8;  // coherent ports, 1 to 16
   parameter SF_WAYS = 16;  // snoop-filter ways, power of 2, 2 to 16
   parameter TRK_DEPTH = 128;  // tracker entries, power of 2, 8 to 128
   parameter PA_W = 40;  // physical address width, 32 to 52 (width of the line field)
+  parameter SF_SETS = 2048;  // snoop-filter sets, power of 2 (the set of a line)
 
   `include "ehn_defs.vh"
   `include "ehn_pe_rules.vh"
@@ -72,6 +81,7 @@ module ehn_pe (
   localparam TRK_W = $clog2(TRK_DEPTH);
   localparam WAY_W = $clog2(SF_WAYS);
   localparam LINE_W = PA_W - EHN_LINE_OFF_W;
+  localparam SET_W = $clog2(SF_SETS);
 
   // Core clock and reset
   input wire clk;
@@ -122,6 +132,16 @@ module ehn_pe (
   output wire act_err_o;
   output wire act_uncorr_o;
   output wire act_sf_full_o;
+  // Full-set outcome: the wait (WAIT_*), a victim marked busy, and the way-free event
+  output wire [WAIT_W-1:0] act_wait_o;
+  output wire act_evict_o;
+  output wire act_set_free_o;  // the update empties a valid way of act_line_o's set
+  output wire up_evict_o;  // the update marks way up_way_o busy (a victim)
+  // Back-invalidation inputs: victim of the result, and victim entries free in the tracker
+  input wire rs_vic_ok_i;
+  input wire rs_busy_any_i;
+  input wire vic_room1_i;  // at least one victim entry neither used nor claimed
+  input wire vic_room2_i;  // at least two
 
   generate
     if (N_CCP < 1 || N_CCP > 16) begin : g_bad_n_ccp
@@ -135,6 +155,9 @@ module ehn_pe (
     end
     if (PA_W < 32 || PA_W > 52) begin : g_bad_pa_w
       $error("ehn_pe: PA_W must be 32 to 52");
+    end
+    if (SF_SETS < 16 || SF_SETS > 4096 || (1 << SET_W) != SF_SETS) begin : g_bad_sets
+      $error("ehn_pe: SF_SETS must be a power of 2 from 16 to 4096");
     end
     if (PE_K_MODE_W != PROTO_W || PE_K_CLASS_W != CLASS_W || PE_K_STATE_W != DIR_ST_W ||
         PE_K_MSG_W != CCP_REQ_OPC_W) begin : g_bad_key
@@ -363,6 +386,44 @@ module ehn_pe (
   assign pe_upd_s0     = pe_send_s0 & ~pe_illegal_s0 & (rs_hit_i ? pe_a_upd_s0 : pe_a_alloc_s0);
 
   // -------------------------------------------------------------------------
+  // Full set: eviction or wait (doc/protocol.rst, Back-invalidation)
+  // -------------------------------------------------------------------------
+  // The two previous actions' way-free events are not in this result's row (lookups one and
+  // two ahead): a full set that one of them just emptied looks up again instead of evicting.
+  reg               pe_free1_q;  // the action now in the output registers emptied a way
+  reg  [ SET_W-1:0] pe_free1_set_q;
+  reg               pe_free2_q;  // the action before it
+  reg  [ SET_W-1:0] pe_free2_set_q;
+  reg               pe_act_evict_q;
+  wire [ SET_W-1:0] pe_set_s0;
+  wire              pe_freed_s0;
+  wire              pe_room_s0;
+  wire              pe_evict_s0;
+  reg  [WAIT_W-1:0] pe_wait_s0;
+  wire              pe_set_free_s0;
+
+  assign pe_set_s0 = rs_line_i[SET_W-1:0];
+  assign pe_freed_s0 = (pe_free1_q & (pe_free1_set_q == pe_set_s0)) |
+                       (pe_free2_q & (pe_free2_set_q == pe_set_s0));
+  // A victim entry is claimed by the action that evicts; the tracker's room does not yet count
+  // the previous action's claim.
+  assign pe_room_s0 = pe_act_evict_q ? vic_room2_i : vic_room1_i;
+  assign pe_evict_s0 = pe_full_s0 & ~pe_freed_s0 & rs_vic_ok_i & pe_room_s0;
+
+  always @* begin
+    pe_wait_s0 = WAIT_NOW;
+    if (!pe_freed_s0) begin
+      if (pe_evict_s0) begin
+        pe_wait_s0 = WAIT_SET;
+      end else if (rs_vic_ok_i) begin
+        pe_wait_s0 = WAIT_VIC;
+      end else if (rs_busy_any_i) begin
+        pe_wait_s0 = WAIT_SET;
+      end
+    end
+  end
+
+  // -------------------------------------------------------------------------
   // Next directory entry
   // -------------------------------------------------------------------------
   reg [  DIR_ST_W-1:0] pe_nstate_s0;
@@ -410,6 +471,9 @@ module ehn_pe (
       default:    pe_nsh_s0 = pe_sh_s0;
     endcase
   end
+
+  // A way-free event: the update empties a way that was valid (a hit written DIR_I).
+  assign pe_set_free_s0 = pe_upd_s0 & rs_hit_i & (pe_nstate_s0 == DIR_I);
 
   // -------------------------------------------------------------------------
   // Action fields
@@ -526,20 +590,32 @@ module ehn_pe (
   reg pe_act_err_q;
   reg pe_act_uncorr_q;
   reg pe_act_sf_full_q;
+  reg pe_act_set_free_q;
+  reg pe_up_evict_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pe_up_valid_q    <= 1'b0;
-      pe_act_valid_q   <= 1'b0;
-      pe_act_err_q     <= 1'b0;
-      pe_act_uncorr_q  <= 1'b0;
-      pe_act_sf_full_q <= 1'b0;
+      pe_up_valid_q     <= 1'b0;
+      pe_act_valid_q    <= 1'b0;
+      pe_act_err_q      <= 1'b0;
+      pe_act_uncorr_q   <= 1'b0;
+      pe_act_sf_full_q  <= 1'b0;
+      pe_act_evict_q    <= 1'b0;
+      pe_act_set_free_q <= 1'b0;
+      pe_up_evict_q     <= 1'b0;
+      pe_free1_q        <= 1'b0;
+      pe_free2_q        <= 1'b0;
     end else begin
-      pe_up_valid_q    <= rs_valid_i & pe_upd_s0;
-      pe_act_valid_q   <= rs_valid_i;
-      pe_act_err_q     <= rs_valid_i & pe_err_s0;
-      pe_act_uncorr_q  <= rs_valid_i & rs_uncorr_i;
-      pe_act_sf_full_q <= rs_valid_i & pe_full_s0;
+      pe_up_valid_q     <= rs_valid_i & (pe_upd_s0 | pe_evict_s0);
+      pe_up_evict_q     <= rs_valid_i & pe_evict_s0;
+      pe_act_evict_q    <= rs_valid_i & pe_evict_s0;
+      pe_act_set_free_q <= rs_valid_i & pe_set_free_s0;
+      pe_free1_q        <= rs_valid_i & pe_set_free_s0;
+      pe_free2_q        <= pe_free1_q;
+      pe_act_valid_q    <= rs_valid_i;
+      pe_act_err_q      <= rs_valid_i & pe_err_s0;
+      pe_act_uncorr_q   <= rs_valid_i & rs_uncorr_i;
+      pe_act_sf_full_q  <= rs_valid_i & pe_full_s0;
     end
   end
 
@@ -565,7 +641,13 @@ module ehn_pe (
   reg [ CCP_PORT_W-1:0] pe_act_fwd_port_q;
   reg [      N_CCP-1:0] pe_act_inv_mask_q;
   reg                   pe_act_snp_wb_q;
+  reg [     WAIT_W-1:0] pe_act_wait_q;
 
+  // Sets of the two previous way-free events (read only with pe_free1_q / pe_free2_q).
+  always @(posedge clk) begin
+    pe_free1_set_q <= pe_set_s0;
+    pe_free2_set_q <= pe_free1_set_q;
+  end
   always @(posedge clk) begin
     if (rs_valid_i) begin
       pe_up_way_q          <= rs_way_i;
@@ -576,7 +658,8 @@ module ehn_pe (
       pe_act_src_q         <= rs_src_i;
       pe_act_txnid_q       <= rs_txnid_i;
       pe_act_data_src_q    <= pe_dsrc_s0;
-      pe_act_spec_rd_q     <= rs_spec_rd_i & ~pe_full_s0;
+      pe_act_spec_rd_q     <= rs_spec_rd_i;
+      pe_act_wait_q        <= pe_wait_s0;
       pe_act_line_q        <= rs_line_i;
       pe_act_mem_rd_q      <= pe_mem_rd_s0;
       pe_act_mem_wr_q      <= pe_mem_wr_s0;
@@ -621,5 +704,9 @@ module ehn_pe (
   assign act_err_o         = pe_act_err_q;
   assign act_uncorr_o      = pe_act_uncorr_q;
   assign act_sf_full_o     = pe_act_sf_full_q;
+  assign act_wait_o        = pe_act_wait_q;
+  assign act_evict_o       = pe_act_evict_q;
+  assign act_set_free_o    = pe_act_set_free_q;
+  assign up_evict_o        = pe_up_evict_q;
 
 endmodule

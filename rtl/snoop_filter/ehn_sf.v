@@ -33,11 +33,16 @@ module ehn_sf (
   rs_owner_o,
   rs_sharers_o,
   rs_uncorr_o,
+  rs_vic_ok_o,
+  rs_busy_any_o,
   up_valid_i,
   up_way_i,
   up_state_i,
   up_owner_i,
   up_sharers_i,
+  up_evict_i,
+  ev_valid_o,
+  ev_line_o,
   flt_corr_o,
   flt_uncorr_o
 );
@@ -87,12 +92,18 @@ module ehn_sf (
   output reg [CCP_PORT_W-1:0] rs_owner_o;  // owner (DIR_EM, DIR_O) or forwarder (DIR_F)
   output reg [N_CCP-1:0] rs_sharers_o;  // holders, owner included
   output reg rs_uncorr_o;  // some way of the set is uncorrectable
+  output reg rs_vic_ok_o;  // miss without an empty way: rs_way_o is an eligible victim
+  output reg rs_busy_any_o;  // some way of the set is busy (being evicted)
   // Update from the protocol engine
   input wire up_valid_i;
   input wire [WAY_W-1:0] up_way_i;
   input wire [DIR_ST_W-1:0] up_state_i;  // DIR_I empties the way
   input wire [CCP_PORT_W-1:0] up_owner_i;
   input wire [N_CCP-1:0] up_sharers_i;
+  input wire up_evict_i;  // mark way up_way_i busy (victim); state, owner, sharers ignored
+  // Evicted line, the cycle after an up_evict_i update (to the tracker's victim entries)
+  output reg ev_valid_o;
+  output reg [LINE_W-1:0] ev_line_o;
   // Fault events, one-cycle pulses
   output reg flt_corr_o;  // a lookup's read had a corrected error
   output reg flt_uncorr_o;  // a lookup's read had an uncorrectable error
@@ -148,8 +159,7 @@ module ehn_sf (
   reg  [ ENTS_W-1:0] sf_ent_u_q;
   reg  [ PLRU_W-1:0] sf_plru_u_q;
   reg  [SF_WAYS-1:0] sf_poison_u_q;
-  reg                sf_alloc_u_q;  // its result offered an empty way (sf_way_u_q)
-  reg  [  WAY_W-1:0] sf_way_u_q;
+  reg  [  WAY_W-1:0] sf_way_u_q;  // its result's way (hit, offered empty way or victim)
   // W: updated row, encoded and written
   reg                sf_valid_w_q;
   reg  [  SET_W-1:0] sf_set_w_q;
@@ -348,15 +358,23 @@ module ehn_sf (
   // L2: tag compare, allocation choice
   // -------------------------------------------------------------------------
   // The two lookups ahead (in L3 and U) have results but their updates are not in this row.
-  // A way either may allocate is not offered; their updates reach the kept row below.
+  // The way each of them hit, allocates or evicts is neither offered as empty nor chosen as a
+  // victim; their updates reach the kept row below.
   wire [SF_WAYS-1:0] excl_l3_l2 = ({{(SF_WAYS - 1) {1'b0}}, 1'b1} << rs_way_o)
-                                  & {SF_WAYS{sf_same1_l2_q && rs_valid_o && rs_alloc_ok_o}};
+                                  & {SF_WAYS{sf_same1_l2_q && rs_valid_o}};
   wire [SF_WAYS-1:0] excl_u_l2  = ({{(SF_WAYS - 1) {1'b0}}, 1'b1} << sf_way_u_q)
-                                  & {SF_WAYS{sf_same2_l2_q && sf_valid_u_q && sf_alloc_u_q}};
+                                  & {SF_WAYS{sf_same2_l2_q && sf_valid_u_q}};
+
+  // The two lookups behind (in L1, and accepted in L0 now) read the row before this lookup's
+  // update: their lines are not chosen as this lookup's victim.
+  wire bh1_l2 = sf_valid_l1_q && same_l2_l1;
+  wire bh0_l2 = lk_fire && (lk_line_i[SET_W-1:0] == sf_line_l2_q[SET_W-1:0]);
 
   wire mt_hit;
   wire [WAY_W-1:0] mt_way;
   wire mt_alloc_ok;
+  wire mt_vic_ok;
+  wire mt_busy_any;
   wire [DIR_ST_W-1:0] mt_state;
   wire [CCP_PORT_W-1:0] mt_owner;
   wire [N_CCP-1:0] mt_sharers;
@@ -367,18 +385,24 @@ module ehn_sf (
     .WAYS (SF_WAYS),
     .TAG_W(TAG_W)
   ) u_match (
-    .ent_i     (sf_ent_l2_q),
-    .poison_i  (sf_poison_l2_q),
-    .excl_i    (excl_l3_l2 | excl_u_l2),
-    .plru_i    (sf_plru_l2_q),
-    .tag_i     (sf_line_l2_q[LINE_W-1:SET_W]),
-    .hit_o     (mt_hit),
-    .way_o     (mt_way),
-    .alloc_ok_o(mt_alloc_ok),
-    .state_o   (mt_state),
-    .owner_o   (mt_owner),
-    .sharers_o (mt_sharers),
-    .uncorr_o  (mt_uncorr)
+    .ent_i      (sf_ent_l2_q),
+    .poison_i   (sf_poison_l2_q),
+    .excl_i     (excl_l3_l2 | excl_u_l2),
+    .plru_i     (sf_plru_l2_q),
+    .tag_i      (sf_line_l2_q[LINE_W-1:SET_W]),
+    .bh1_valid_i(bh1_l2),
+    .bh1_tag_i  (sf_line_l1_q[LINE_W-1:SET_W]),
+    .bh0_valid_i(bh0_l2),
+    .bh0_tag_i  (lk_line_i[LINE_W-1:SET_W]),
+    .hit_o      (mt_hit),
+    .way_o      (mt_way),
+    .alloc_ok_o (mt_alloc_ok),
+    .vic_ok_o   (mt_vic_ok),
+    .busy_any_o (mt_busy_any),
+    .state_o    (mt_state),
+    .owner_o    (mt_owner),
+    .sharers_o  (mt_sharers),
+    .uncorr_o   (mt_uncorr)
   );
 
   // Kept row: the update being merged now (lookup 2 ahead, same set) replaces it.
@@ -423,6 +447,8 @@ module ehn_sf (
       rs_owner_o    <= mt_owner;
       rs_sharers_o  <= mt_sharers;
       rs_uncorr_o   <= mt_uncorr;
+      rs_vic_ok_o   <= mt_vic_ok;
+      rs_busy_any_o <= mt_busy_any;
     end
     if (sf_valid_l2_q || sc_l2_q) begin
       sf_line_l3_q   <= sf_line_l2_q;
@@ -462,8 +488,7 @@ module ehn_sf (
       sf_poison_u_q <= fwd_up_l3 ? up_poison_u : sf_poison_l3_q;
     end
     if (rs_valid_o) begin
-      sf_alloc_u_q <= rs_alloc_ok_o;
-      sf_way_u_q   <= rs_way_o;
+      sf_way_u_q <= rs_way_o;
     end
   end
 
@@ -472,8 +497,37 @@ module ehn_sf (
   // -------------------------------------------------------------------------
   assign up_wr_u = sf_valid_u_q && up_valid_i;
 
-  wire [SF_WAYS-1:0] up_way_oh = {{(SF_WAYS - 1) {1'b0}}, 1'b1} << up_way_i;
-  wire [ENT_W-1:0] up_ent = {sf_line_u_q[LINE_W-1:SET_W], up_state_i, up_owner_i, up_sharers_i};
+  wire    [SF_WAYS-1:0] up_way_oh = {{(SF_WAYS - 1) {1'b0}}, 1'b1} << up_way_i;
+
+  // Kept entry of the updated way (AND-OR over the ways), for an eviction: the victim keeps
+  // its tag, owner and sharers and its state becomes the busy form of its current state.
+  reg     [  ENT_W-1:0] up_old_ent;
+  integer               vw_i;
+
+  always @* begin
+    up_old_ent = {ENT_W{1'b0}};
+    for (vw_i = 0; vw_i < SF_WAYS; vw_i = vw_i + 1) begin
+      up_old_ent = up_old_ent | (sf_ent_u_q[vw_i*ENT_W+:ENT_W] & {ENT_W{up_way_oh[vw_i]}});
+    end
+  end
+
+  localparam ENT_ST_LSB = N_CCP + CCP_PORT_W;
+  wire [DIR_ST_W-1:0] up_old_state = up_old_ent[ENT_ST_LSB+:DIR_ST_W];
+  reg  [DIR_ST_W-1:0] up_busy_state;
+
+  always @* begin
+    case (up_old_state)
+      DIR_S:   up_busy_state = DIR_BS;
+      DIR_F:   up_busy_state = DIR_BS;
+      DIR_EM:  up_busy_state = DIR_BE;
+      DIR_O:   up_busy_state = DIR_BO;
+      default: up_busy_state = up_old_state;
+    endcase
+  end
+
+  wire [ENT_W-1:0] up_ent = up_evict_i ?
+      {up_old_ent[ENT_W-1:ENT_ST_LSB+DIR_ST_W], up_busy_state, up_old_ent[ENT_ST_LSB-1:0]} :
+      {sf_line_u_q[LINE_W-1:SET_W], up_state_i, up_owner_i, up_sharers_i};
 
   integer way_i;
 
@@ -505,8 +559,17 @@ module ehn_sf (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sf_valid_w_q <= 1'b0;
+      ev_valid_o   <= 1'b0;
     end else begin
       sf_valid_w_q <= up_wr_u || sc_wr_u;
+      ev_valid_o   <= up_wr_u && up_evict_i;
+    end
+  end
+
+  // Evicted line: the victim way's tag and the set.
+  always @(posedge clk) begin
+    if (up_wr_u && up_evict_i) begin
+      ev_line_o <= {up_old_ent[ENT_W-1:ENT_ST_LSB+DIR_ST_W], sf_line_u_q[SET_W-1:0]};
     end
   end
 

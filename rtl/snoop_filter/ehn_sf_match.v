@@ -1,14 +1,19 @@
-// ehn_sf_match: snoop-filter lookup stage L2 logic: tag compare, hit select, allocation choice.
+// ehn_sf_match: snoop-filter lookup stage L2 logic: tag compare, hit select, allocation and
+// back-invalidation victim choice.
 // A way hits when its state is not DIR_I, it decoded without an uncorrectable error and its
-// tag equals tag_i. On a hit the way's state, owner and sharers are returned. On a miss the
-// state is DIR_I and way_o is the lowest empty way (state DIR_I, no uncorrectable error, not
-// in excl_i) with alloc_ok_o set, or the PLRU victim with alloc_ok_o clear. excl_i holds the
-// ways that earlier lookups of the same set, whose updates are not yet in this row, may be
-// allocating (see the forwarding table in doc/units/snoop_filter.rst).
-// uncorr_o: some way of the set has an uncorrectable error.
+// tag equals tag_i (a busy way hits too). On a hit the way's state, owner and sharers are
+// returned. On a miss the state is DIR_I and way_o is the lowest empty way (state DIR_I, no
+// uncorrectable error, not in excl_i) with alloc_ok_o set; else the victim with vic_ok_o set
+// when one is eligible; else the PLRU leaf. A victim is eligible when its state is DIR_S,
+// DIR_EM, DIR_O or DIR_F (valid and not busy), it is not poisoned, not in excl_i (ways that
+// the two same-set lookups ahead, whose updates are not in this row, hit or allocate) and its
+// tag differs from the tag of each same-set lookup one or two behind (bh1, bh0). The victim
+// is the PLRU leaf when eligible, else the lowest eligible way.
+// uncorr_o: some way of the set has an uncorrectable error; busy_any_o: some way is busy.
 // Depth: tag XOR, a TAG_W-input AND and a WAYS-input AND-OR for the hit fields (about 12
-// levels for 16 ways and 23 tag bits); the empty-way priority encoder and the PLRU walk run in
-// parallel. Latency: combinational; the caller registers the outputs. Handshakes: none.
+// levels for 16 ways and 23 tag bits); the behind-tag compares run beside the hit compare and
+// feed the eligible mask, a WAYS-input priority encoder and a 2:1 multiplexer after the PLRU
+// walk. Latency: combinational; the caller registers the outputs. Handshakes: none.
 
 module ehn_sf_match (
   ent_i,
@@ -16,9 +21,15 @@ module ehn_sf_match (
   excl_i,
   plru_i,
   tag_i,
+  bh1_valid_i,
+  bh1_tag_i,
+  bh0_valid_i,
+  bh0_tag_i,
   hit_o,
   way_o,
   alloc_ok_o,
+  vic_ok_o,
+  busy_any_o,
   state_o,
   owner_o,
   sharers_o,
@@ -42,13 +53,20 @@ module ehn_sf_match (
   // Decoded set row and the lookup's tag
   input wire [WAYS*ENT_W-1:0] ent_i;  // way w at [w*ENT_W +: ENT_W]
   input wire [WAYS-1:0] poison_i;  // ways with an uncorrectable error
-  input wire [WAYS-1:0] excl_i;  // ways not to offer for allocation
+  input wire [WAYS-1:0] excl_i;  // ways not to offer for allocation or as victim
   input wire [WAYS-2:0] plru_i;  // tree PLRU node bits
   input wire [TAG_W-1:0] tag_i;  // tag of the looked-up line
+  // Same-set lookups one (bh1) and two (bh0) behind: their lines must not be the victim
+  input wire bh1_valid_i;
+  input wire [TAG_W-1:0] bh1_tag_i;
+  input wire bh0_valid_i;
+  input wire [TAG_W-1:0] bh0_tag_i;
   // Result
   output wire hit_o;  // a valid way holds the line
-  output wire [WAY_W-1:0] way_o;  // hit way; on a miss the way to allocate
+  output wire [WAY_W-1:0] way_o;  // hit way; on a miss the way to allocate or the victim
   output wire alloc_ok_o;  // miss with an empty way (way_o)
+  output wire vic_ok_o;  // miss, no empty way, way_o is an eligible victim
+  output wire busy_any_o;  // some way is busy (a victim being evicted)
   output wire [DIR_ST_W-1:0] state_o;  // state of the hit way, DIR_I on a miss
   output wire [CCP_PORT_W-1:0] owner_o;  // owner or forwarder of the hit way, 0 on a miss
   output wire [N_CCP-1:0] sharers_o;  // holders of the hit way, 0 on a miss
@@ -56,6 +74,8 @@ module ehn_sf_match (
 
   wire [WAYS-1:0] mt_hit_vec;
   wire [WAYS-1:0] mt_empty_vec;
+  wire [WAYS-1:0] mt_busy_vec;
+  wire [WAYS-1:0] mt_elig_vec;
 
   genvar way_g;
   generate
@@ -63,12 +83,22 @@ module ehn_sf_match (
       wire [DIR_ST_W-1:0] ent_state;
       wire [   TAG_W-1:0] ent_tag;
       wire                ent_empty;
+      wire                ent_busy;
+      wire                ent_behind;
 
-      assign ent_state           = ent_i[way_g*ENT_W+ENT_ST_LSB+:DIR_ST_W];
-      assign ent_tag             = ent_i[way_g*ENT_W+ENT_TG_LSB+:TAG_W];
-      assign ent_empty           = (ent_state == DIR_I);
-      assign mt_hit_vec[way_g]   = !ent_empty && !poison_i[way_g] && (ent_tag == tag_i);
+      assign ent_state = ent_i[way_g*ENT_W+ENT_ST_LSB+:DIR_ST_W];
+      assign ent_tag = ent_i[way_g*ENT_W+ENT_TG_LSB+:TAG_W];
+      assign ent_empty = (ent_state == DIR_I);
+      assign ent_busy = (ent_state == DIR_BS) || (ent_state == DIR_BE) || (ent_state == DIR_BO);
+      // The line of a lookup accepted one or two cycles later is not evicted: that lookup
+      // read the row before this lookup's update and would not see the way busy.
+      assign ent_behind = (bh1_valid_i && (ent_tag == bh1_tag_i)) ||
+                          (bh0_valid_i && (ent_tag == bh0_tag_i));
+      assign mt_hit_vec[way_g] = !ent_empty && !poison_i[way_g] && (ent_tag == tag_i);
       assign mt_empty_vec[way_g] = ent_empty && !poison_i[way_g] && !excl_i[way_g];
+      assign mt_busy_vec[way_g] = ent_busy && !poison_i[way_g];
+      assign mt_elig_vec[way_g] = !ent_empty && !ent_busy && !poison_i[way_g] &&
+                                  !excl_i[way_g] && !ent_behind;
     end
   endgenerate
 
@@ -88,6 +118,10 @@ module ehn_sf_match (
   wire [WAY_W-1:0] mt_hit_way;
   wire [WAY_W-1:0] mt_empty_way;
   wire             mt_empty_any;
+  wire [WAY_W-1:0] mt_plru_way;
+  wire [WAY_W-1:0] mt_elig_way;
+  wire             mt_elig_any;
+  reg              mt_plru_elig;
   wire [WAY_W-1:0] mt_victim_way;
 
   ehn_onehot_enc #(
@@ -109,15 +143,37 @@ module ehn_sf_match (
     .WAYS(WAYS)
   ) u_victim (
     .plru_i  (plru_i),
-    .victim_o(mt_victim_way)
+    .victim_o(mt_plru_way)
   );
 
-  assign hit_o      = |mt_hit_vec;
-  assign way_o      = hit_o ? mt_hit_way : (mt_empty_any ? mt_empty_way : mt_victim_way);
-  assign alloc_ok_o = !hit_o && mt_empty_any;
-  assign state_o    = hit_o ? mt_hit_ent[ENT_ST_LSB+:DIR_ST_W] : DIR_I;
-  assign owner_o    = mt_hit_ent[ENT_OW_LSB+:CCP_PORT_W];
-  assign sharers_o  = mt_hit_ent[ENT_SH_LSB+:N_CCP];
-  assign uncorr_o   = |poison_i;
+  ehn_prio_enc #(
+    .N(WAYS)
+  ) u_elig_enc (
+    .req_i  (mt_elig_vec),
+    .valid_o(mt_elig_any),
+    .idx_o  (mt_elig_way)
+  );
+
+  // Eligibility of the PLRU leaf: a WAYS:1 select of the eligible mask by the walk's result.
+  always @* begin
+    mt_plru_elig = 1'b0;
+    for (way_i = 0; way_i < WAYS; way_i = way_i + 1) begin
+      if (mt_plru_way == way_i[WAY_W-1:0]) begin
+        mt_plru_elig = mt_elig_vec[way_i];
+      end
+    end
+  end
+
+  assign mt_victim_way = (mt_plru_elig || !mt_elig_any) ? mt_plru_way : mt_elig_way;
+
+  assign hit_o         = |mt_hit_vec;
+  assign way_o         = hit_o ? mt_hit_way : (mt_empty_any ? mt_empty_way : mt_victim_way);
+  assign alloc_ok_o    = !hit_o && mt_empty_any;
+  assign vic_ok_o      = !hit_o && !mt_empty_any && mt_elig_any;
+  assign busy_any_o    = |mt_busy_vec;
+  assign state_o       = hit_o ? mt_hit_ent[ENT_ST_LSB+:DIR_ST_W] : DIR_I;
+  assign owner_o       = mt_hit_ent[ENT_OW_LSB+:CCP_PORT_W];
+  assign sharers_o     = mt_hit_ent[ENT_SH_LSB+:N_CCP];
+  assign uncorr_o      = |poison_i;
 
 endmodule

@@ -170,6 +170,7 @@ module ehn_top (
 
   localparam TRK_W = $clog2(TRK_DEPTH);
   localparam LINE_W = PA_W - EHN_LINE_OFF_W;
+  localparam SET_W = $clog2(SF_SETS);
   localparam WAY_W = $clog2(SF_WAYS);
   localparam IOP_STRB_W = IOP_DATA_W / 8;
   // Sideband carried through the snoop-filter pipeline:
@@ -519,6 +520,18 @@ module ehn_top (
   wire                           pe_act_err;
   wire                           pe_act_uncorr;
   wire                           pe_act_sf_full;
+  wire [             WAIT_W-1:0] pe_act_wait;
+  wire                           pe_act_evict;
+  wire                           pe_act_set_free;
+  wire                           pe_up_evict;
+
+  // Back-invalidation: victim of a result, evicted line, victim entries free
+  wire                           sf_rs_vic_ok;
+  wire                           sf_rs_busy_any;
+  wire                           sf_ev_valid;
+  wire [             LINE_W-1:0] sf_ev_line;
+  wire                           trk_vic_room1;
+  wire                           trk_vic_room2;
 
   // Tracker to memory interface
   wire                           trk_mr_valid;
@@ -760,7 +773,8 @@ module ehn_top (
     .N_CCP    (N_CCP),
     .N_MEM    (N_MEM),
     .TRK_DEPTH(TRK_DEPTH),
-    .PA_W     (PA_W)
+    .PA_W     (PA_W),
+    .SF_SETS  (SF_SETS)
   ) u_trk (
     .clk              (clk),
     .rst_n            (core_rst_n),
@@ -799,6 +813,14 @@ module ehn_top (
     .act_inv_mask_i   (pe_act_inv_mask),
     .snp_done_i       (snp_done),
     .act_sf_full_i    (pe_act_sf_full),
+    .act_wait_i       (pe_act_wait),
+    .act_evict_i      (pe_act_evict),
+    .act_set_free_i   (pe_act_set_free),
+    .act_set_i        (pe_act_line[SET_W-1:0]),
+    .ev_valid_i       (sf_ev_valid),
+    .ev_line_i        (sf_ev_line),
+    .vic_room1_o      (trk_vic_room1),
+    .vic_room2_o      (trk_vic_room2),
     .mr_valid_o       (trk_mr_valid),
     .mr_ready_i       (mi_mr_ready),
     .mr_trk_o         (trk_mr_trk),
@@ -863,11 +885,16 @@ module ehn_top (
     .rs_owner_o   (sf_rs_owner),
     .rs_sharers_o (sf_rs_sharers),
     .rs_uncorr_o  (sf_rs_uncorr),
+    .rs_vic_ok_o  (sf_rs_vic_ok),
+    .rs_busy_any_o(sf_rs_busy_any),
     .up_valid_i   (pe_up_valid),
     .up_way_i     (pe_up_way),
     .up_state_i   (pe_up_state),
     .up_owner_i   (pe_up_owner),
     .up_sharers_i (pe_up_sharers),
+    .up_evict_i   (pe_up_evict),
+    .ev_valid_o   (sf_ev_valid),
+    .ev_line_o    (sf_ev_line),
     .flt_corr_o   (sf_flt_corr),
     .flt_uncorr_o (sf_flt_uncorr)
   );
@@ -876,7 +903,8 @@ module ehn_top (
     .PA_W     (PA_W),
     .N_CCP    (N_CCP),
     .SF_WAYS  (SF_WAYS),
-    .TRK_DEPTH(TRK_DEPTH)
+    .TRK_DEPTH(TRK_DEPTH),
+    .SF_SETS  (SF_SETS)
   ) u_pe (
     .clk              (clk),
     .rst_n            (core_rst_n),
@@ -921,7 +949,15 @@ module ehn_top (
     .act_snp_wb_o     (pe_act_snp_wb),
     .act_err_o        (pe_act_err),
     .act_uncorr_o     (pe_act_uncorr),
-    .act_sf_full_o    (pe_act_sf_full)
+    .act_sf_full_o    (pe_act_sf_full),
+    .act_wait_o       (pe_act_wait),
+    .act_evict_o      (pe_act_evict),
+    .act_set_free_o   (pe_act_set_free),
+    .up_evict_o       (pe_up_evict),
+    .rs_vic_ok_i      (sf_rs_vic_ok),
+    .rs_busy_any_i    (sf_rs_busy_any),
+    .vic_room1_i      (trk_vic_room1),
+    .vic_room2_i      (trk_vic_room2)
   );
 
   // -------------------------------------------------------------------------

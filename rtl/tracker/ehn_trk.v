@@ -54,6 +54,14 @@ module ehn_trk (
   act_inv_mask_i,
   snp_done_i,
   act_sf_full_i,
+  act_wait_i,
+  act_evict_i,
+  act_set_free_i,
+  act_set_i,
+  ev_valid_i,
+  ev_line_i,
+  vic_room1_o,
+  vic_room2_o,
   mr_valid_o,
   mr_ready_i,
   mr_trk_o,
@@ -90,6 +98,7 @@ module ehn_trk (
   parameter N_MEM = 2;  // memory ports, 1, 2 or 4
   parameter TRK_DEPTH = 128;  // tracker entries, power of 2, 8 to 128
   parameter PA_W = 40;  // physical address width, 32 to 52
+  parameter SF_SETS = 2048;  // snoop-filter sets, power of 2 (way-free events name a set)
 
   `include "ehn_defs.vh"
 
@@ -100,6 +109,9 @@ module ehn_trk (
   localparam TRK_VIC_RES = (TRK_DEPTH / 8 < 2) ? 2 : TRK_DEPTH / 8;
   localparam TRK_REQ_ENTRIES = TRK_DEPTH - TRK_VIC_RES;
   localparam [TRK_DEPTH-1:0] TRK_REQ_MASK = {TRK_DEPTH{1'b1}} >> TRK_VIC_RES;
+  localparam [TRK_DEPTH-1:0] TRK_VIC_MASK = ~TRK_REQ_MASK;
+  localparam VIC_CNT_W = $clog2(TRK_VIC_RES + 1);
+  localparam SET_W = $clog2(SF_SETS);
 
   // -------------------------------------------------------------------------
   // Ports
@@ -149,6 +161,16 @@ module ehn_trk (
   input wire [SNPK_W-1:0] act_fwd_i;  // forward sent: wait for snp_done_i
   input wire [N_CCP-1:0] act_inv_mask_i;  // invalidations sent: wait for snp_done_i
   input wire act_sf_full_i;  // miss in a full set: look up again later
+  input wire [WAIT_W-1:0] act_wait_i;  // ... after this event (WAIT_NOW, WAIT_SET, WAIT_VIC)
+  input wire act_evict_i;  // ... and a victim was marked busy: a victim entry is claimed
+  input wire act_set_free_i;  // the action's update emptied a way of the set act_set_i
+  input wire [SET_W-1:0] act_set_i;  // set of the action's line
+  // Evicted line from the snoop filter (event): an EVICT request for a victim entry
+  input wire ev_valid_i;
+  input wire [LINE_W-1:0] ev_line_i;
+  // Victim entries neither in use nor claimed (registered): at least one / at least two
+  output reg vic_room1_o;
+  output reg vic_room2_o;
   // Snoop answers of an entry collected and relayed (snoop unit), one pulse per entry
   input wire [TRK_DEPTH-1:0] snp_done_i;
   // Memory read request
@@ -222,6 +244,86 @@ module ehn_trk (
                    (in_opcode_i == REQ_GETV) | (in_opcode_i == REQ_ATOMIC);
 
   // -------------------------------------------------------------------------
+  // Victim entries: claims and EVICT requests
+  // -------------------------------------------------------------------------
+  // vic_cnt counts victim entries in use or claimed by an evicting action; the engine evicts
+  // only with room, so the FIFO of evicted lines never overflows and an EVICT request always
+  // finds a free victim entry.
+  wire    [            TRK_DEPTH-1:0] ent_free_w;
+  reg     [            VIC_CNT_W-1:0] vic_cnt_q;
+  reg     [            VIC_CNT_W-1:0] vic_frees;
+  wire    [            VIC_CNT_W-1:0] vic_cnt_d;
+  wire    [            VIC_CNT_W-1:0] vic_left_d;
+  wire                                inj_valid;
+  wire                                inj_sel;
+  wire                                inj_fire;
+  wire    [               LINE_W-1:0] inj_line;
+  wire    [$clog2(TRK_VIC_RES+1)-1:0] inj_count;
+  wire                                vic_fifo_ready;
+  integer                             vic_i;
+
+  always @* begin
+    vic_frees = {VIC_CNT_W{1'b0}};
+    for (vic_i = TRK_REQ_ENTRIES; vic_i < TRK_DEPTH; vic_i = vic_i + 1) begin
+      vic_frees = vic_frees + {{(VIC_CNT_W - 1) {1'b0}}, ent_free_w[vic_i]};
+    end
+  end
+
+  assign vic_cnt_d  = vic_cnt_q + {{(VIC_CNT_W - 1) {1'b0}}, act_valid_i & act_evict_i} - vic_frees;
+  assign vic_left_d = TRK_VIC_RES[VIC_CNT_W-1:0] - vic_cnt_d;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      vic_cnt_q   <= {VIC_CNT_W{1'b0}};
+      vic_room1_o <= 1'b0;
+      vic_room2_o <= 1'b0;
+    end else begin
+      vic_cnt_q   <= vic_cnt_d;
+      vic_room1_o <= (vic_left_d >= 1);
+      vic_room2_o <= (vic_left_d >= 2);
+    end
+  end
+
+  ehn_fifo #(
+    .WIDTH(LINE_W),
+    .DEPTH(TRK_VIC_RES)
+  ) u_vic_fifo (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .in_valid_i (ev_valid_i),
+    .in_ready_o (vic_fifo_ready),
+    .in_data_i  (ev_line_i),
+    .out_valid_o(inj_valid),
+    .out_ready_i(inj_fire),
+    .out_data_o (inj_line),
+    .count_o    (inj_count)
+  );
+
+  // T1 request: the EVICT request when selected, else the ingress's. An EVICT request is
+  // never a holder (SRC_IO_B set), carries no data and reads no memory.
+  wire [        SRC_W-1:0] t1_src;
+  wire [      CLASS_W-1:0] t1_class;
+  wire [CCP_REQ_OPC_W-1:0] t1_opcode;
+  wire [    CCP_TXN_W-1:0] t1_txnid;
+  wire [       LINE_W-1:0] t1_line;
+  wire [    CCP_AOP_W-1:0] t1_aop;
+  wire [  CCP_ASIZE_W-1:0] t1_asize;
+  wire [CCP_WD_SLOT_W-1:0] t1_wslot;
+  wire                     t1_rd;
+
+  localparam [SRC_W-1:0] EVICT_SRC = 1 << SRC_IO_B;
+
+  assign t1_src    = inj_sel ? EVICT_SRC : in_src_i;
+  assign t1_class  = inj_sel ? CLASS_MESI : in_class_i;
+  assign t1_opcode = inj_sel ? REQ_EVICT : in_opcode_i;
+  assign t1_txnid  = inj_sel ? {CCP_TXN_W{1'b0}} : in_txnid_i;
+  assign t1_line   = inj_sel ? inj_line : in_line;
+  assign t1_aop    = inj_sel ? {CCP_AOP_W{1'b0}} : in_aop_i;
+  assign t1_asize  = inj_sel ? {CCP_ASIZE_W{1'b0}} : in_asize_i;
+  assign t1_wslot  = inj_sel ? {CCP_WD_SLOT_W{1'b0}} : in_wslot_i;
+  assign t1_rd     = inj_sel ? 1'b0 : in_rd;
+
+  // -------------------------------------------------------------------------
   // Interconnect
   // -------------------------------------------------------------------------
   wire                               lk_new_valid;
@@ -284,8 +386,10 @@ module ehn_trk (
     .rst_n         (rst_n),
     .in_valid_i    (in_valid_i),
     .in_ready_o    (in_ready_o),
-    .in_line_i     (in_line),
-    .in_rd_i       (in_rd),
+    .in_line_i     (t1_line),
+    .in_rd_i       (t1_rd),
+    .inj_valid_i   (inj_valid),
+    .inj_sel_o     (inj_sel),
     .lk_ready_i    (lk_ready_i),
     .lk_new_valid_o(lk_new_valid),
     .lk_kill_o     (lk_kill_o),
@@ -313,19 +417,21 @@ module ehn_trk (
     .N_CCP    (N_CCP),
     .N_MEM    (N_MEM),
     .TRK_DEPTH(TRK_DEPTH),
-    .PA_W     (PA_W)
+    .PA_W     (PA_W),
+    .SF_SETS  (SF_SETS),
+    .VIC_MASK (TRK_VIC_MASK)
   ) u_entry (
     .clk              (clk),
     .rst_n            (rst_n),
     .alloc_vec_i      (alloc_vec),
-    .in_src_i         (in_src_i),
-    .in_class_i       (in_class_i),
-    .in_opcode_i      (in_opcode_i),
-    .in_txnid_i       (in_txnid_i),
-    .in_line_i        (in_line),
-    .in_aop_i         (in_aop_i),
-    .in_asize_i       (in_asize_i),
-    .in_wslot_i       (in_wslot_i),
+    .in_src_i         (t1_src),
+    .in_class_i       (t1_class),
+    .in_opcode_i      (t1_opcode),
+    .in_txnid_i       (t1_txnid),
+    .in_line_i        (t1_line),
+    .in_aop_i         (t1_aop),
+    .in_asize_i       (t1_asize),
+    .in_wslot_i       (t1_wslot),
     .t2_valid_i       (t2_valid),
     .t2_idx_i         (t2_idx),
     .t2_hazard_i      (t2_hazard),
@@ -344,6 +450,10 @@ module ehn_trk (
     .act_fwd_i        (act_fwd_i),
     .act_inv_mask_i   (act_inv_mask_i),
     .act_sf_full_i    (act_sf_full_i),
+    .act_wait_i       (act_wait_i),
+    .act_set_free_i   (act_set_free_i),
+    .act_set_i        (act_set_i),
+    .vic_room1_i      (vic_room1_o),
     .snp_done_i       (snp_done_i),
     .rd_done_valid_i  (rd_done_valid_i),
     .rd_done_trk_i    (rd_done_trk_i),
@@ -450,12 +560,12 @@ module ehn_trk (
     .clk              (clk),
     .rst_n            (rst_n),
     .lk_new_valid_i   (lk_new_valid),
-    .in_line_i        (in_line),
-    .in_rd_i          (in_rd),
-    .in_src_i         (in_src_i),
-    .in_class_i       (in_class_i),
-    .in_opcode_i      (in_opcode_i),
-    .in_txnid_i       (in_txnid_i),
+    .in_line_i        (t1_line),
+    .in_rd_i          (t1_rd),
+    .in_src_i         (t1_src),
+    .in_class_i       (t1_class),
+    .in_opcode_i      (t1_opcode),
+    .in_txnid_i       (t1_txnid),
     .alloc_idx_i      (alloc_idx),
     .wake_sel_valid_i (wake_sel_valid),
     .wake_sel_idx_i   (wake_sel_idx),
@@ -520,6 +630,13 @@ module ehn_trk (
     .ent_rsp_grant_i  (ent_rsp_grant),
     .ent_rsp_ack_cnt_i(ent_rsp_ack_cnt)
   );
+
+  assign ent_free_w = ent_free;
+  assign inj_fire   = alloc & inj_sel;
+
+  // The FIFO never fills (one entry per claim) and its count is not used.
+  wire vic_fifo_unused;
+  assign vic_fifo_unused = ^{inj_count, vic_fifo_ready};
 
   // -------------------------------------------------------------------------
   // Free event

@@ -7,8 +7,11 @@
 // hazard the entry that is its line's chain tail is returned (t2_tail_vec_o) to be linked and
 // lk_kill_o cancels the speculative lookup. No stage does both the DEPTH x LINE_W compare and
 // a DEPTH-wide reduction.
-// Handshakes: in_ready_o = free entry & no woken lookup waiting & lk_ready_i; the new lookup's
-// valid (lk_new_valid_o) does not depend on lk_ready_i.
+// A waiting EVICT request (inj_valid_i, a back-invalidation victim) takes T1 instead of the
+// ingress's request and a victim entry (registered choice of its own); it waits while an
+// ingress lookup offered in the previous cycle has not been taken (inj_sel_o low).
+// Handshakes: in_ready_o = free request entry & no woken lookup waiting & no EVICT selected &
+// lk_ready_i; the new lookup's valid (lk_new_valid_o) does not depend on lk_ready_i.
 
 module ehn_trk_alloc (
   clk,
@@ -17,6 +20,8 @@ module ehn_trk_alloc (
   in_ready_o,
   in_line_i,
   in_rd_i,
+  inj_valid_i,
+  inj_sel_o,
   lk_ready_i,
   lk_new_valid_o,
   lk_kill_o,
@@ -50,6 +55,9 @@ module ehn_trk_alloc (
   output wire in_ready_o;  // the request is taken
   input wire [LINE_W-1:0] in_line_i;  // its line address
   input wire in_rd_i;  // it reads memory
+  // EVICT request of a back-invalidation victim (its fields are muxed in by the caller)
+  input wire inj_valid_i;  // an EVICT request waits
+  output wire inj_sel_o;  // the T1 request is the EVICT request (in_line_i, in_rd_i are its)
   // Lookup slot
   input wire lk_ready_i;  // the snoop filter takes a lookup
   output wire lk_new_valid_o;  // the new request's lookup is offered
@@ -86,21 +94,43 @@ module ehn_trk_alloc (
   wire             alloc_fire;
   wire [DEPTH-1:0] alloc_vec;
 
-  assign in_ready_o     = free_avail_q & ~wake_busy_i & lk_ready_i;
-  assign lk_new_valid_o = in_valid_i & free_avail_q & ~wake_busy_i;
-  assign alloc_fire     = in_valid_i & in_ready_o;
+  // Victim-entry choice (registered), for EVICT requests only.
+  reg              vfree_avail_q;
+  reg  [IDX_W-1:0] vfree_idx_q;
+  reg              vfree_avail_d;
+  reg  [IDX_W-1:0] vfree_idx_d;
+  wire             vfree_avail_enc;
+  wire [IDX_W-1:0] vfree_idx_enc;
+  wire [DEPTH-1:0] vfree_next;
+  // An ingress lookup offered and not taken keeps the slot (its payload is held).
+  reg              ing_hold_q;
+  wire             ing_hold_d;
+  wire             inj_sel;
+  wire             sel_avail;
+  wire [IDX_W-1:0] sel_idx;
+
+  assign inj_sel        = inj_valid_i & ~ing_hold_q;
+  assign sel_avail      = inj_sel ? vfree_avail_q : free_avail_q;
+  assign sel_idx        = inj_sel ? vfree_idx_q : free_idx_q;
+  assign in_ready_o     = free_avail_q & ~wake_busy_i & lk_ready_i & ~inj_sel;
+  assign lk_new_valid_o = (inj_sel | in_valid_i) & sel_avail & ~wake_busy_i;
+  assign alloc_fire     = lk_new_valid_o & lk_ready_i;
+  assign ing_hold_d     = ~inj_sel & lk_new_valid_o & ~lk_ready_i;
+  assign inj_sel_o      = inj_sel;
 
   ehn_trk_dec #(
     .DEPTH(DEPTH)
   ) u_alloc_dec (
     .en_i (alloc_fire),
-    .idx_i(free_idx_q),
+    .idx_i(sel_idx),
     .oh_o (alloc_vec)
   );
 
   // Request entries free next cycle: free now or freeing now, minus the one allocated now and
   // minus those whose free report is still pending (their src field is read by the report).
-  assign free_next = (~ent_valid_i | ent_free_i) & ~alloc_vec & ~rep_pend_i & REQ_MASK;
+  assign free_next  = (~ent_valid_i | ent_free_i) & ~alloc_vec & ~rep_pend_i & REQ_MASK;
+  // Victim entries free next cycle (they have no free report).
+  assign vfree_next = (~ent_valid_i | ent_free_i) & ~alloc_vec & ~REQ_MASK;
 
   ehn_prio_enc #(
     .N(DEPTH)
@@ -110,31 +140,55 @@ module ehn_trk_alloc (
     .idx_o  (free_idx_enc)
   );
 
+  ehn_prio_enc #(
+    .N(DEPTH)
+  ) u_vfree_enc (
+    .req_i  (vfree_next),
+    .valid_o(vfree_avail_enc),
+    .idx_o  (vfree_idx_enc)
+  );
+
   // The entry offered with a lookup that the snoop filter has not taken yet is held, so that
   // lk_trk_o does not change while lk_valid_o waits for lk_ready_i (it stays free: nothing
   // else allocates).
   always @* begin
     free_avail_d = free_avail_enc;
     free_idx_d   = free_idx_enc;
-    if (lk_new_valid_o & ~lk_ready_i) begin
+    if (~inj_sel & lk_new_valid_o & ~lk_ready_i) begin
       free_avail_d = free_avail_q;
       free_idx_d   = free_idx_q;
     end
   end
 
-  // After reset every entry is free and entry 0 is the lowest.
+  always @* begin
+    vfree_avail_d = vfree_avail_enc;
+    vfree_idx_d   = vfree_idx_enc;
+    if (inj_sel & lk_new_valid_o & ~lk_ready_i) begin
+      vfree_avail_d = vfree_avail_q;
+      vfree_idx_d   = vfree_idx_q;
+    end
+  end
+
+  // After reset every entry is free and entry 0 is the lowest; the victim choice is made in
+  // the first cycle after reset.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      free_avail_q <= 1'b1;
-      free_idx_q   <= {IDX_W{1'b0}};
+      free_avail_q  <= 1'b1;
+      free_idx_q    <= {IDX_W{1'b0}};
+      vfree_avail_q <= 1'b0;
+      vfree_idx_q   <= {IDX_W{1'b0}};
+      ing_hold_q    <= 1'b0;
     end else begin
-      free_avail_q <= free_avail_d;
-      free_idx_q   <= free_idx_d;
+      free_avail_q  <= free_avail_d;
+      free_idx_q    <= free_idx_d;
+      vfree_avail_q <= vfree_avail_d;
+      vfree_idx_q   <= vfree_idx_d;
+      ing_hold_q    <= ing_hold_d;
     end
   end
 
   assign alloc_o     = alloc_fire;
-  assign alloc_idx_o = free_idx_q;
+  assign alloc_idx_o = sel_idx;
   assign alloc_vec_o = alloc_vec;
 
   // -------------------------------------------------------------------------
@@ -174,7 +228,7 @@ module ehn_trk_alloc (
 
   always @(posedge clk) begin
     if (alloc_fire) begin
-      t2_idx_q  <= free_idx_q;
+      t2_idx_q  <= sel_idx;
       t2_line_q <= in_line_i;
       t2_rd_q   <= in_rd_i;
     end

@@ -44,6 +44,10 @@ module ehn_trk_entry (
   act_fwd_i,
   act_inv_mask_i,
   act_sf_full_i,
+  act_wait_i,
+  act_set_free_i,
+  act_set_i,
+  vic_room1_i,
   snp_done_i,
   rd_done_valid_i,
   rd_done_trk_i,
@@ -80,11 +84,14 @@ module ehn_trk_entry (
   parameter N_MEM = 2;  // memory ports (read-done inputs)
   parameter TRK_DEPTH = 128;  // entries, power of 2
   parameter PA_W = 40;  // physical address width
+  parameter SF_SETS = 2048;  // snoop-filter sets (way-free events name a set)
+  parameter [TRK_DEPTH-1:0] VIC_MASK = {TRK_DEPTH{1'b0}};  // victim entries
 
   `include "ehn_defs.vh"
 
   localparam TRK_W = $clog2(TRK_DEPTH);
   localparam LINE_W = PA_W - EHN_LINE_OFF_W;
+  localparam SET_W = $clog2(SF_SETS);
 
   input wire clk;
   input wire rst_n;
@@ -118,6 +125,10 @@ module ehn_trk_entry (
   input wire [SNPK_W-1:0] act_fwd_i;  // forward to the owner or forwarder
   input wire [N_CCP-1:0] act_inv_mask_i;  // Inv to these clients
   input wire act_sf_full_i;
+  input wire [WAIT_W-1:0] act_wait_i;  // with act_sf_full_i: which event the entry waits for
+  input wire act_set_free_i;  // the action's update emptied a way of the set act_set_i
+  input wire [SET_W-1:0] act_set_i;
+  input wire vic_room1_i;  // a victim entry is free now (WAIT_VIC is woken at once)
   // Events
   input wire [TRK_DEPTH-1:0] snp_done_i;  // snoop answers collected (snoop unit), any number
   input wire [N_MEM-1:0] rd_done_valid_i;  // memory read delivered or dropped
@@ -246,9 +257,9 @@ module ehn_trk_entry (
   // An illegal request (act_err_i), and one whose lookup was uncorrectable, gets only its
   // error response (act_rsp_i = RSPK_ERR): no read, write, completion or snoop wait is
   // recorded, and the entry completes once RSPH_ERR is in the rsp_* register.
-  // A miss in a full snoop-filter set (act_sf_full_i) records nothing either: the entry is
-  // woken again and repeats its lookup (without a speculative read) until a way is free.
-  // Back-invalidation, which will free a way itself, is not built yet.
+  // A miss in a full snoop-filter set (act_sf_full_i) records nothing either: the entry waits
+  // for the event its act_wait_i names (WAIT_NOW: none) and then looks up again, without a
+  // speculative read (the engine dropped the first one's data).
   wire                     act_ok;
   wire                     act_rsp_grant;
   wire                     act_rsp_ack;
@@ -292,9 +303,16 @@ module ehn_trk_entry (
 
   // The snoop unit issues a forward or invalidations for this action and pulses snp_done_i
   // for the entry once every answer is collected and every relay sent.
-  assign act_snp          = act_ok & ((act_fwd_i != SNPK_NONE) | (|act_inv_mask_i));
+  assign act_snp = act_ok & ((act_fwd_i != SNPK_NONE) | (|act_inv_mask_i));
 
-  assign act_relook_vec   = act_vec & {TRK_DEPTH{act_sf_full_i}};
+  wire [TRK_DEPTH-1:0] act_full_vec;  // full set: no row applied
+  wire [TRK_DEPTH-1:0] act_setw_vec;  // ... wait for a way-free event of the set
+  wire [TRK_DEPTH-1:0] act_vicw_vec;  // ... wait for a victim entry to free
+
+  assign act_full_vec     = act_vec & {TRK_DEPTH{act_sf_full_i}};
+  assign act_relook_vec   = act_full_vec & {TRK_DEPTH{act_wait_i == WAIT_NOW}};
+  assign act_setw_vec     = act_full_vec & {TRK_DEPTH{act_wait_i == WAIT_SET}};
+  assign act_vicw_vec     = act_full_vec & {TRK_DEPTH{act_wait_i == WAIT_VIC}};
   assign act_rd_vec       = act_vec & {TRK_DEPTH{act_ok & act_mem_rd_i}};
   assign act_wr_vec       = act_vec & {TRK_DEPTH{act_ok & act_mem_wr_i}};
   assign act_comp_vec     = act_vec & {TRK_DEPTH{act_ok & act_expect_comp_i}};
@@ -330,6 +348,8 @@ module ehn_trk_entry (
   reg  [TRK_DEPTH-1:0] rsp_wait_q;  // ... held until snoop done and write done
   reg  [TRK_DEPTH-1:0] rsp_sel_q;  // response selected, not yet in the rsp_* register
   reg  [TRK_DEPTH-1:0] spec_live_q;  // speculative read issued or queued, no action used it
+  reg  [TRK_DEPTH-1:0] set_wait_q;  // full set: waits for a way-free event of its set
+  reg  [TRK_DEPTH-1:0] vic_wait_q;  // full set: waits for a victim entry to free
 
   reg  [TRK_DEPTH-1:0] valid_d;
   reg  [TRK_DEPTH-1:0] tail_d;
@@ -346,6 +366,12 @@ module ehn_trk_entry (
   reg  [TRK_DEPTH-1:0] rsp_wait_d;
   reg  [TRK_DEPTH-1:0] rsp_sel_d;
   reg  [TRK_DEPTH-1:0] spec_live_d;
+  reg  [TRK_DEPTH-1:0] set_wait_d;
+  reg  [TRK_DEPTH-1:0] vic_wait_d;
+  wire [TRK_DEPTH-1:0] set_match;  // entry's line is in the set act_set_i
+  wire [TRK_DEPTH-1:0] set_wake;
+  wire [TRK_DEPTH-1:0] vic_wake;
+  wire                 vic_free_any;  // a victim entry frees this cycle
 
   wire [TRK_DEPTH-1:0] ent_complete;
   wire [TRK_DEPTH-1:0] wake_set;
@@ -364,13 +390,29 @@ module ehn_trk_entry (
     has_next_d = (has_next_q | t2_tail_vec_i) & ~alloc_vec_i;
   end
 
-  // Wake: set by a freeing predecessor, cleared when the wake selector takes the entry.
+  // Full-set waits. A way-free event of the entry's set, or a victim entry freeing, wakes the
+  // entries waiting for it; an event in the cycle that records the wait wakes it too, and a
+  // victim wait recorded while a victim entry is free wakes at once, so no event is missed
+  // (events of the two previous actions are the engine's: it answers WAIT_NOW).
+  assign vic_free_any = |(ent_complete & VIC_MASK);
+  assign set_wake = (set_wait_q | act_setw_vec) & set_match & {TRK_DEPTH{act_set_free_i}};
+  assign vic_wake     = (vic_wait_q & {TRK_DEPTH{vic_free_any}}) |
+                        (act_vicw_vec & {TRK_DEPTH{vic_free_any | vic_room1_i}});
+
   always @* begin
-    wake_d = ((wake_q & ~wake_gnt_i) | wake_set | act_relook_vec) & ~alloc_vec_i;
+    set_wait_d = (set_wait_q | act_setw_vec) & ~set_wake & ~alloc_vec_i;
+    vic_wait_d = (vic_wait_q | act_vicw_vec) & ~vic_wake & ~alloc_vec_i;
+  end
+
+  // Wake: set by a freeing predecessor or a full-set wait's event, cleared when the wake
+  // selector takes the entry.
+  always @* begin
+    wake_d = ((wake_q & ~wake_gnt_i) | wake_set | act_relook_vec | set_wake | vic_wake) &
+             ~alloc_vec_i;
   end
 
   always @* begin
-    act_done_d = (act_done_q | (act_vec & ~act_relook_vec)) & ~alloc_vec_i;
+    act_done_d = (act_done_q | (act_vec & ~act_full_vec)) & ~alloc_vec_i;
   end
 
   // Reads: needed (T2 without the mr_* register, or the action) until selected, then
@@ -380,12 +422,10 @@ module ehn_trk_entry (
     rd_out_d  = ((rd_out_q & ~rd_done_vec) | rd_gnt_i | t2_rd_out_vec) & ~alloc_vec_i;
   end
 
-  // Speculative read of a chain head: set in T2; an action decides its data (route or drop)
-  // and clears it, except a full-set action, after which the entry looks up again and the
-  // re-lookup announces the same read (lk_spec_rd) instead of asking for a second one.
+  // Speculative read of a chain head: set in T2; any action decides its data (route or drop)
+  // and clears it. A full-set action drops it; the re-lookup asks for a new read.
   always @* begin
-    spec_live_d = ((spec_live_q & ~(act_vec & ~act_relook_vec)) | t2_rd_out_vec | t2_rd_need_vec)
-                  & ~alloc_vec_i;
+    spec_live_d = ((spec_live_q & ~act_vec) | t2_rd_out_vec | t2_rd_need_vec) & ~alloc_vec_i;
   end
 
   // Writes: needed until selected, then outstanding until write done.
@@ -435,6 +475,8 @@ module ehn_trk_entry (
       rsp_wait_q  <= {TRK_DEPTH{1'b0}};
       rsp_sel_q   <= {TRK_DEPTH{1'b0}};
       spec_live_q <= {TRK_DEPTH{1'b0}};
+      set_wait_q  <= {TRK_DEPTH{1'b0}};
+      vic_wait_q  <= {TRK_DEPTH{1'b0}};
     end else begin
       valid_q     <= valid_d;
       tail_q      <= tail_d;
@@ -451,6 +493,8 @@ module ehn_trk_entry (
       rsp_wait_q  <= rsp_wait_d;
       rsp_sel_q   <= rsp_sel_d;
       spec_live_q <= spec_live_d;
+      set_wait_q  <= set_wait_d;
+      vic_wait_q  <= vic_wait_d;
     end
   end
 
@@ -458,7 +502,9 @@ module ehn_trk_entry (
   assign ent_free_o      = ent_complete;
   assign ent_tail_o      = tail_q;
   assign ent_spec_live_o = spec_live_q;
-  assign wake_req_o      = wake_q;
+  // A woken entry looks up again only once no memory read of it is needed or outstanding (a
+  // full-set action dropped its speculative read; the re-lookup may ask for a new one).
+  assign wake_req_o      = wake_q & ~rd_need_q & ~rd_out_q;
   assign rd_req_o        = rd_need_q;
   // A write waits for the snoop answers (a PutV's owner line is written first by the snoop
   // path); one AND in front of the write selector, as the response selector has.
@@ -529,6 +575,7 @@ module ehn_trk_entry (
       assign ent_rsp_opc_o[ent_g*CCP_RSP_OPC_W+:CCP_RSP_OPC_W] = rsp_opc_q;
       assign ent_rsp_grant_o[ent_g*CCP_GRANT_W+:CCP_GRANT_W]   = rsp_grant_q;
       assign ent_rsp_ack_cnt_o[ent_g*CCP_ACK_W+:CCP_ACK_W]     = rsp_ack_cnt_q;
+      assign set_match[ent_g]                                  = (line_q[SET_W-1:0] == act_set_i);
 
       // Wake scatter, source side: decode this entry's next pointer when it frees.
       ehn_trk_dec #(
