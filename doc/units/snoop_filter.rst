@@ -214,10 +214,11 @@ tracker kills the later one), so C's line differs from P's.
 d     C's stage at P's    Mechanism
       update
 ====  ==================  =====================================================================
-1     L3 (its result is   Result: at C's L2, P was in L3; the way P's result offered for
-      out)                allocation (a miss with rs_alloc_ok_o) is not offered to C.
+1     L3 (its result is   Result: at C's L2, P was in L3; the way of P's result (hit, offered
+      out)                empty way or victim) is neither offered to C nor C's victim.
                           Kept row: the merged row replaces C's row on its way from L3 to U.
-2     L2                  Result: at C's L2, P is in U; P's offered way is not offered to C.
+2     L2                  Result: at C's L2, P is in U; P's way is neither offered to C nor
+                          C's victim.
                           Kept row: the merged row replaces C's row on its way from L2 to L3.
 3     L1                  The merged row replaces the decoded row on its way into L2, before
                           the tag compare: C's result and kept row are complete.

@@ -93,8 +93,11 @@ Port                                       Dir   Interface
 ``ev_valid_i``, ``ev_line_i``              in    evicted line from the snoop filter (event)
 ``vic_room1_o``, ``vic_room2_o``           out   registered: at least 1 / 2 victim entries
                                                  neither used nor claimed
-``trk_free_valid_o``, ``trk_free_src_o``   out   freed request entry and its requester
+``free_valid_o``, ``free_src_o``           out   freed request entry and its requester
                                                  (pulse, at most one per cycle)
+``flt_comp_o``                             out   N_CCP registered pulses: port p sent a
+                                                 COMP_ACK for an entry whose requester is
+                                                 not port p (FLT_CCP_ILLEGAL)
 ``idle_o``                                 out   no valid entry (HN_STATUS.IDLE)
 =========================================  ====  ============================================
 
@@ -334,13 +337,23 @@ Back-invalidation (``doc/protocol.rst``) uses the tracker in three ways.
 Free event
 ----------
 
-``trk_free_valid_o`` / ``trk_free_src_o`` report each freed request entry once (victim
+``free_valid_o`` / ``free_src_o`` report each freed request entry once (victim
 entries are not reported). A freeing request entry sets its ``free_rep`` flag; the lowest
 flagged entry is selected into a registered index each cycle, and its ``src`` is registered
-into ``trk_free_src_o`` in the next cycle with ``trk_free_valid_o``. An entry with
+into ``free_src_o`` in the next cycle with ``free_valid_o``. An entry with
 ``free_rep`` set is not allocatable, so its ``src`` field is still the freed request's when it
 is read. Latency: free in cycle f, pulse in f+2 when no other report waits; the entry is
 allocatable from f+2.
+
+Completion check
+----------------
+
+A COMP_ACK from port p (``comp_valid_i[p]``, ``comp_trk_i``) clears ``comp_wait`` only of an
+entry whose requester is coherent port p (``src`` with SRC_IO_B clear and ``src[3:0]`` = p).
+One that names an entry of another requester changes no entry and pulses ``flt_comp_o[p]``
+in the next cycle, so one client cannot complete another's transaction. Per entry this is an
+N_CCP-bit one-hot of its requester port from the ``src`` field (a 4-bit compare per port),
+ANDed with each port's decoded COMP_ACK; the check adds one AND level to the completion path.
 
 Answers with the error response
 -------------------------------

@@ -8,12 +8,13 @@
 // Handshakes: none. A result is taken in the cycle it is valid; the update and the action have
 // no ready. act_valid, act_err, act_uncorr, act_sf_full and up_valid are one-cycle pulses
 // (zero between results); the other fields are meaningful only with act_valid or up_valid.
-// Outcome order: an uncorrectable lookup (act_uncorr), then an illegal request (act_err), then
-// a miss that needs a way in a full set (act_sf_full); each of them sends nothing and leaves
-// the directory unchanged. act_spec_rd follows rs_spec_rd (direct transfer then routes or
-// drops the speculative data), except for a full-set miss: its re-lookup announces the read.
-// act_line always follows rs_line (snoop address, write-back).
-
+// Outcome order: an uncorrectable lookup (act_uncorr), then an illegal request (act_err), both
+// answered with RSPK_ERR and no update or snoop; then a miss that needs a way in a set with no
+// empty way (act_sf_full): the row is not applied; with an eligible victim and a free victim
+// entry the victim way is marked busy (up_evict, act_evict), and act_wait names what the
+// requester waits for. A busy way is matched as the state it was made from, except by EVICT.
+// act_spec_rd follows rs_spec_rd (direct transfer routes or drops the speculative data);
+// act_line always follows rs_line (snoop address, write-back, way-free event set).
 module ehn_pe (
   clk,
   rst_n,

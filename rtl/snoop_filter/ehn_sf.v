@@ -15,6 +15,8 @@
 // Scrubber: in a cycle with lk_ready_o high and no lookup, the next set (wrapping counter) is
 // read through L0-U as a scrub (no rs_valid_o); a corrected row is written back at W unless a
 // same-set lookup was ahead of it (L2-W at its L1) or was accepted in its cycles 1 to 4.
+// Back-invalidation: a miss without an empty way gets the victim in rs_way_o (rs_vic_ok_o);
+// up_evict_i marks that way busy and ev_valid_o / ev_line_o report its line in the W cycle.
 
 module ehn_sf (
   clk,

@@ -469,6 +469,8 @@ module ehn_top (
   // Tracker free event (for the ingress's credit accounting; not connected yet)
   wire                           trk_free_valid;
   wire [              SRC_W-1:0] trk_free_src;
+  // COMP_ACK naming another client's entry, per port (illegal message)
+  wire [              N_CCP-1:0] trk_flt_comp;
   wire [             SIDE_W-1:0] trk_lk_side;
 
   // Snoop filter to protocol engine: result
@@ -637,7 +639,7 @@ module ehn_top (
   // Fault events collected as sticky status until the safety manager exists.
   assign flt_event[FLT_CCP_PARITY] = ing_flt_parity | crsp_flt_parity;
   assign flt_event[FLT_CCP_ILLEGAL] = ing_flt_illegal | crsp_flt_illegal | pe_act_err |
-                                      snp_flt_illegal;
+                                      snp_flt_illegal | (|trk_flt_comp);
   assign flt_event[FLT_SF_CORR] = sf_flt_corr;
   assign flt_event[FLT_SF_UNCORR] = sf_flt_uncorr | pe_act_uncorr;
   assign flt_event[FLT_REQ_TMO] = 1'b0;
@@ -850,6 +852,7 @@ module ehn_top (
     .rsp_ack_cnt_o    (trk_rsp_ack_cnt),
     .free_valid_o     (trk_free_valid),
     .free_src_o       (trk_free_src),
+    .flt_comp_o       (trk_flt_comp),
     .idle_o           (trk_idle)
   );
 

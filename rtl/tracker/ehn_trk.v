@@ -11,7 +11,9 @@
 // snp_done_i pulse. Woken lookups, reads, writes and responses are selected oldest-first
 // (age matrix), one each per cycle. Submodules: ehn_trk_alloc (free choice, CAM, hazards),
 // ehn_trk_entry (fields, flags, chains), ehn_trk_age (age matrix), ehn_trk_sel (selectors),
-// ehn_trk_out (output registers). Page: doc/units/tracker.rst.
+// ehn_trk_out (output registers), ehn_trk_frep (free event). Page: doc/units/tracker.rst.
+// Victim entries (the top TRK_VIC_RES) take only EVICT requests of evicted lines (ev_*),
+// which enter T1 ahead of the ingress's; a full-set miss waits for the event act_wait names.
 // Handshakes: valid/ready on in, lk, mr, mw, rsp (valid never depends on ready; lk_valid_o
 // does not depend on lk_ready_i, in_ready_o does); act, done, comp, snp_done and wd_rel are
 // pulses.
@@ -91,6 +93,7 @@ module ehn_trk (
   rsp_ack_cnt_o,
   free_valid_o,
   free_src_o,
+  flt_comp_o,
   idle_o
 );
 
@@ -209,6 +212,8 @@ module ehn_trk (
   // Free event for the ingress's credit accounting: one pulse per freed request entry
   output wire free_valid_o;
   output wire [SRC_W-1:0] free_src_o;
+  // COMP_ACK from a port that is not the entry's requester (registered pulse per port)
+  output wire [N_CCP-1:0] flt_comp_o;
   // Status
   output wire idle_o;
 
@@ -483,7 +488,8 @@ module ehn_trk (
     .ent_wslot_o      (ent_wslot),
     .ent_rsp_opc_o    (ent_rsp_opc),
     .ent_rsp_grant_o  (ent_rsp_grant),
-    .ent_rsp_ack_cnt_o(ent_rsp_ack_cnt)
+    .ent_rsp_ack_cnt_o(ent_rsp_ack_cnt),
+    .flt_comp_o       (flt_comp_o)
   );
 
   // -------------------------------------------------------------------------

@@ -77,7 +77,8 @@ module ehn_trk_entry (
   ent_wslot_o,
   ent_rsp_opc_o,
   ent_rsp_grant_o,
-  ent_rsp_ack_cnt_o
+  ent_rsp_ack_cnt_o,
+  flt_comp_o
 );
 
   parameter N_CCP = 8;  // coherent ports (completion inputs)
@@ -163,6 +164,8 @@ module ehn_trk_entry (
   output wire [TRK_DEPTH*CCP_RSP_OPC_W-1:0] ent_rsp_opc_o;
   output wire [TRK_DEPTH*CCP_GRANT_W-1:0] ent_rsp_grant_o;
   output wire [TRK_DEPTH*CCP_ACK_W-1:0] ent_rsp_ack_cnt_o;
+  // COMP_ACK from a port that is not the entry's requester (registered pulse per port)
+  output reg [N_CCP-1:0] flt_comp_o;
 
   // -------------------------------------------------------------------------
   // Event decode
@@ -243,11 +246,28 @@ module ehn_trk_entry (
     end
   end
 
-  integer ccp_i;
+  // A COMP_ACK of port p counts only for an entry whose requester is coherent port p. One that
+  // names another client's entry changes nothing and is reported as an illegal message of p.
+  wire    [N_CCP*TRK_DEPTH-1:0] comp_own;  // [p*TRK_DEPTH+k]: entry k's requester is port p
+  reg     [          N_CCP-1:0] comp_bad;
+
+  integer                       ccp_i;
   always @* begin
     comp_vec = {TRK_DEPTH{1'b0}};
+    comp_bad = {N_CCP{1'b0}};
     for (ccp_i = 0; ccp_i < N_CCP; ccp_i = ccp_i + 1) begin
-      comp_vec = comp_vec | comp_dec[ccp_i*TRK_DEPTH+:TRK_DEPTH];
+      comp_vec = comp_vec | (comp_dec[ccp_i*TRK_DEPTH+:TRK_DEPTH] &
+                             comp_own[ccp_i*TRK_DEPTH+:TRK_DEPTH]);
+      comp_bad[ccp_i] = |(comp_dec[ccp_i*TRK_DEPTH+:TRK_DEPTH] &
+                          ~comp_own[ccp_i*TRK_DEPTH+:TRK_DEPTH]);
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flt_comp_o <= {N_CCP{1'b0}};
+    end else begin
+      flt_comp_o <= comp_bad;
     end
   end
 
@@ -521,6 +541,7 @@ module ehn_trk_entry (
   assign wake_src = ent_complete & has_next_q;
 
   genvar ent_g;
+  genvar own_g;
   generate
     for (ent_g = 0; ent_g < TRK_DEPTH; ent_g = ent_g + 1) begin : g_ent
       reg [        SRC_W-1:0] src_q;
@@ -576,6 +597,13 @@ module ehn_trk_entry (
       assign ent_rsp_grant_o[ent_g*CCP_GRANT_W+:CCP_GRANT_W]   = rsp_grant_q;
       assign ent_rsp_ack_cnt_o[ent_g*CCP_ACK_W+:CCP_ACK_W]     = rsp_ack_cnt_q;
       assign set_match[ent_g]                                  = (line_q[SET_W-1:0] == act_set_i);
+
+      // Requester port of the entry, one-hot over the coherent ports (none for I/O).
+      for (own_g = 0; own_g < N_CCP; own_g = own_g + 1) begin : g_own
+        localparam [CCP_PORT_W-1:0] PORT_IDX = own_g;
+        assign comp_own[own_g*TRK_DEPTH+ent_g] = ~src_q[SRC_IO_B] &
+                                                 (src_q[CCP_PORT_W-1:0] == PORT_IDX);
+      end
 
       // Wake scatter, source side: decode this entry's next pointer when it frees.
       ehn_trk_dec #(

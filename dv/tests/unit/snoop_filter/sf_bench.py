@@ -149,6 +149,7 @@ class SfBench:
         d.up_state_i.value = 0
         d.up_owner_i.value = 0
         d.up_sharers_i.value = 0
+        d.up_evict_i.value = 0  # no evictions from this bench's engine
         self.valid_driven = self.up_driven = self.kill_driven = False
 
     async def reset_holding(self, line, low_cycles=4):
