@@ -233,6 +233,7 @@ rs_uncorr             1               the set read had an uncorrectable error
 rs_vic_ok             1               on a miss without an empty way: ``rs_way`` is an
                                       eligible back-invalidation victim
 rs_busy_any           1               some way of the set is busy (being evicted)
+rs_uncorr_way         WAY_W           with ``rs_uncorr``: the lowest uncorrectable way
 ====================  ==============  ===============================================
 
 Protocol engine to snoop filter: update (``ehn_pe`` out, ``ehn_sf`` in)
@@ -297,6 +298,7 @@ act_evict             1               with ``act_sf_full``: a victim way was mar
                                       a victim entry is taken
 act_set_free          1               the update empties a valid way of the set of
                                       ``act_line`` (a way-free event)
+act_uncorr_way        WAY_W           with ``act_uncorr``: ``rs_uncorr_way`` (fault report)
 ====================  ==============  ===============================================
 
 Tracker to protocol engine: ``vic_room1`` and ``vic_room2`` (registered): at least one / two

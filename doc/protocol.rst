@@ -306,7 +306,13 @@ Directory errors
 
 A lookup whose set has a way with an uncorrectable error (``rs_uncorr``) is answered with
 RSPH_ERR (``act_uncorr``, reported as FLT_SF_UNCORR) and its data, if any, is released
-unwritten. The recovery below is specified and not built yet: the poisoned way is treated as
+unwritten. The same action raises the directory fault event for the safety manager:
+``flt_dir_valid`` with ``flt_dir_port`` (the requester's port), ``flt_dir_trk`` (its tracker
+entry), ``flt_dir_set`` and ``flt_dir_way`` (the lowest uncorrectable way of the set), beside
+the FLT_SF_UNCORR pulse. The recovery below is specified and not built yet; until it is, the
+poisoned way is never rewritten, so every later lookup of that set is answered with RSPH_ERR
+(the set is out of use until reset), and the data of a PutM or PutO that meets the error is
+released unwritten: the poisoned way is treated as
 holding the request's line with unknown holders; a victim entry is started for the line as for
 an eviction with Inv to every MESI-class port and a recall to every one that may own it; the
 way is rewritten as DIR_I with a clean code word; dirty data carried by the request is written

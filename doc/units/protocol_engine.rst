@@ -264,3 +264,21 @@ specification):
   edge-pair parameters), Yosys elaboration (both) and the Verible check were repeated and pass;
   the rule table and its include are unchanged (``gen_pe_rules.py --check``). The smoke run
   was not repeated; ``act_line`` is exercised only by the top-level tests.
+
+Back-invalidation, error answers and free event (this revision)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Run: ``make lint`` (Verilator ``-Wall`` and slang, both shipped configurations; Verible;
+``gen_pe_rules.py --check``) and ``make elab`` (both configurations): pass. Edge-pair top-level
+tests read_miss, write_back, random_mix, share_mesi, share_moesi, share_mesif, set_pressure,
+fwd_gets_latency_idle (7 cycles) and ar_latency_idle (5 cycles): pass. A scratch eviction run
+(not committed: 7 lines in each of 2 sets of 4 ways from the MESI port, the RC port on its own
+lines of the same sets, loads checked against the test's values, memory after a flush, home
+idle at the end) passed in MESI, MOESI and MESIF with 150 evictions in 1,195 actions; a scratch
+sharing run on 12 lines in 2 sets passed in MESI and MESIF and failed in MOESI on a client-agent
+race (by reading the agent code: an RC store's line self-invalidated by the same port's
+acquire before the store applies), not on the home. The
+unit benches of the tracker and the snoop filter, written for the previous revision, fail on
+the behaviour this revision changes (victim reserve, free-report delay, victim choice over
+eligible ways); their models are not updated yet. Not run: soc-cluster simulation, ASAP7
+synthesis and timing of the changed units, sby proofs.

@@ -67,6 +67,7 @@ rs_owner_o          out    CCP_PORT_W      owner (DIR_EM, DIR_O) or forwarder (D
                                            a miss
 rs_sharers_o        out    N_CCP           holders, owner included; 0 on a miss
 rs_uncorr_o         out    1               some way of the set has an uncorrectable error
+rs_uncorr_way_o     out    WAY_W           with rs_uncorr_o: the lowest uncorrectable way
 rs_vic_ok_o         out    1               miss without an empty way: rs_way_o is an
                                            eligible victim (Back-invalidation victim)
 rs_busy_any_o       out    1               some way of the set is busy (DIR_BS, DIR_BE,
@@ -389,3 +390,21 @@ scrub report only when the model has one due. ``tb_sf_scrub`` checks the scrubbe
 double errors at zero load against the period, and random traffic). Abandonment is reached only
 by chance (mainly a lookup of the flipped set right after a scrub read); no test targets each
 abandonment case on purpose. No synthesis or timing run has been made.
+
+Back-invalidation, error answers and free event (this revision)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Run: ``make lint`` (Verilator ``-Wall`` and slang, both shipped configurations; Verible;
+``gen_pe_rules.py --check``) and ``make elab`` (both configurations): pass. Edge-pair top-level
+tests read_miss, write_back, random_mix, share_mesi, share_moesi, share_mesif, set_pressure,
+fwd_gets_latency_idle (7 cycles) and ar_latency_idle (5 cycles): pass. A scratch eviction run
+(not committed: 7 lines in each of 2 sets of 4 ways from the MESI port, the RC port on its own
+lines of the same sets, loads checked against the test's values, memory after a flush, home
+idle at the end) passed in MESI, MOESI and MESIF with 150 evictions in 1,195 actions; a scratch
+sharing run on 12 lines in 2 sets passed in MESI and MESIF and failed in MOESI on a client-agent
+race (by reading the agent code: an RC store's line self-invalidated by the same port's
+acquire before the store applies), not on the home. The
+unit benches of the tracker and the snoop filter, written for the previous revision, fail on
+the behaviour this revision changes (victim reserve, free-report delay, victim choice over
+eligible ways); their models are not updated yet. Not run: soc-cluster simulation, ASAP7
+synthesis and timing of the changed units, sby proofs.

@@ -66,6 +66,8 @@ module ehn_pe (
   up_evict_o,
   rs_vic_ok_i,
   rs_busy_any_i,
+  rs_uncorr_way_i,
+  act_uncorr_way_o,
   vic_room1_i,
   vic_room2_i
 );
@@ -141,6 +143,9 @@ module ehn_pe (
   // Back-invalidation inputs: victim of the result, and victim entries free in the tracker
   input wire rs_vic_ok_i;
   input wire rs_busy_any_i;
+  // Directory fault report: the uncorrectable way of an act_uncorr action
+  input wire [WAY_W-1:0] rs_uncorr_way_i;
+  output wire [WAY_W-1:0] act_uncorr_way_o;
   input wire vic_room1_i;  // at least one victim entry neither used nor claimed
   input wire vic_room2_i;  // at least two
 
@@ -643,6 +648,7 @@ module ehn_pe (
   reg [      N_CCP-1:0] pe_act_inv_mask_q;
   reg                   pe_act_snp_wb_q;
   reg [     WAIT_W-1:0] pe_act_wait_q;
+  reg [      WAY_W-1:0] pe_act_uncorr_way_q;
 
   // Sets of the two previous way-free events (read only with pe_free1_q / pe_free2_q).
   always @(posedge clk) begin
@@ -661,6 +667,7 @@ module ehn_pe (
       pe_act_data_src_q    <= pe_dsrc_s0;
       pe_act_spec_rd_q     <= rs_spec_rd_i;
       pe_act_wait_q        <= pe_wait_s0;
+      pe_act_uncorr_way_q  <= rs_uncorr_way_i;
       pe_act_line_q        <= rs_line_i;
       pe_act_mem_rd_q      <= pe_mem_rd_s0;
       pe_act_mem_wr_q      <= pe_mem_wr_s0;
@@ -706,6 +713,7 @@ module ehn_pe (
   assign act_uncorr_o      = pe_act_uncorr_q;
   assign act_sf_full_o     = pe_act_sf_full_q;
   assign act_wait_o        = pe_act_wait_q;
+  assign act_uncorr_way_o  = pe_act_uncorr_way_q;
   assign act_evict_o       = pe_act_evict_q;
   assign act_set_free_o    = pe_act_set_free_q;
   assign up_evict_o        = pe_up_evict_q;

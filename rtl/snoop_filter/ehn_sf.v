@@ -35,6 +35,7 @@ module ehn_sf (
   rs_owner_o,
   rs_sharers_o,
   rs_uncorr_o,
+  rs_uncorr_way_o,
   rs_vic_ok_o,
   rs_busy_any_o,
   up_valid_i,
@@ -94,6 +95,7 @@ module ehn_sf (
   output reg [CCP_PORT_W-1:0] rs_owner_o;  // owner (DIR_EM, DIR_O) or forwarder (DIR_F)
   output reg [N_CCP-1:0] rs_sharers_o;  // holders, owner included
   output reg rs_uncorr_o;  // some way of the set is uncorrectable
+  output reg [WAY_W-1:0] rs_uncorr_way_o;  // the lowest uncorrectable way (with rs_uncorr_o)
   output reg rs_vic_ok_o;  // miss without an empty way: rs_way_o is an eligible victim
   output reg rs_busy_any_o;  // some way of the set is busy (being evicted)
   // Update from the protocol engine
@@ -381,30 +383,32 @@ module ehn_sf (
   wire [CCP_PORT_W-1:0] mt_owner;
   wire [N_CCP-1:0] mt_sharers;
   wire mt_uncorr;
+  wire [WAY_W-1:0] mt_uncorr_way;
 
   ehn_sf_match #(
     .N_CCP(N_CCP),
     .WAYS (SF_WAYS),
     .TAG_W(TAG_W)
   ) u_match (
-    .ent_i      (sf_ent_l2_q),
-    .poison_i   (sf_poison_l2_q),
-    .excl_i     (excl_l3_l2 | excl_u_l2),
-    .plru_i     (sf_plru_l2_q),
-    .tag_i      (sf_line_l2_q[LINE_W-1:SET_W]),
-    .bh1_valid_i(bh1_l2),
-    .bh1_tag_i  (sf_line_l1_q[LINE_W-1:SET_W]),
-    .bh0_valid_i(bh0_l2),
-    .bh0_tag_i  (lk_line_i[LINE_W-1:SET_W]),
-    .hit_o      (mt_hit),
-    .way_o      (mt_way),
-    .alloc_ok_o (mt_alloc_ok),
-    .vic_ok_o   (mt_vic_ok),
-    .busy_any_o (mt_busy_any),
-    .state_o    (mt_state),
-    .owner_o    (mt_owner),
-    .sharers_o  (mt_sharers),
-    .uncorr_o   (mt_uncorr)
+    .ent_i       (sf_ent_l2_q),
+    .poison_i    (sf_poison_l2_q),
+    .excl_i      (excl_l3_l2 | excl_u_l2),
+    .plru_i      (sf_plru_l2_q),
+    .tag_i       (sf_line_l2_q[LINE_W-1:SET_W]),
+    .bh1_valid_i (bh1_l2),
+    .bh1_tag_i   (sf_line_l1_q[LINE_W-1:SET_W]),
+    .bh0_valid_i (bh0_l2),
+    .bh0_tag_i   (lk_line_i[LINE_W-1:SET_W]),
+    .hit_o       (mt_hit),
+    .way_o       (mt_way),
+    .alloc_ok_o  (mt_alloc_ok),
+    .vic_ok_o    (mt_vic_ok),
+    .busy_any_o  (mt_busy_any),
+    .state_o     (mt_state),
+    .owner_o     (mt_owner),
+    .sharers_o   (mt_sharers),
+    .uncorr_o    (mt_uncorr),
+    .uncorr_way_o(mt_uncorr_way)
   );
 
   // Kept row: the update being merged now (lookup 2 ahead, same set) replaces it.
@@ -441,16 +445,17 @@ module ehn_sf (
       sc_uncorr_l3_q <= sf_uncorr_l2_q;
     end
     if (sf_valid_l2_q) begin
-      rs_side_o     <= sf_side_l2_q;
-      rs_hit_o      <= mt_hit;
-      rs_way_o      <= mt_way;
-      rs_alloc_ok_o <= mt_alloc_ok;
-      rs_state_o    <= mt_state;
-      rs_owner_o    <= mt_owner;
-      rs_sharers_o  <= mt_sharers;
-      rs_uncorr_o   <= mt_uncorr;
-      rs_vic_ok_o   <= mt_vic_ok;
-      rs_busy_any_o <= mt_busy_any;
+      rs_side_o       <= sf_side_l2_q;
+      rs_hit_o        <= mt_hit;
+      rs_way_o        <= mt_way;
+      rs_alloc_ok_o   <= mt_alloc_ok;
+      rs_state_o      <= mt_state;
+      rs_owner_o      <= mt_owner;
+      rs_sharers_o    <= mt_sharers;
+      rs_uncorr_o     <= mt_uncorr;
+      rs_uncorr_way_o <= mt_uncorr_way;
+      rs_vic_ok_o     <= mt_vic_ok;
+      rs_busy_any_o   <= mt_busy_any;
     end
     if (sf_valid_l2_q || sc_l2_q) begin
       sf_line_l3_q   <= sf_line_l2_q;

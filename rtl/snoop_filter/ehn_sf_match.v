@@ -33,7 +33,8 @@ module ehn_sf_match (
   state_o,
   owner_o,
   sharers_o,
-  uncorr_o
+  uncorr_o,
+  uncorr_way_o
 );
 
   parameter N_CCP = 8;  // coherent ports: sharer-vector width
@@ -71,6 +72,7 @@ module ehn_sf_match (
   output wire [CCP_PORT_W-1:0] owner_o;  // owner or forwarder of the hit way, 0 on a miss
   output wire [N_CCP-1:0] sharers_o;  // holders of the hit way, 0 on a miss
   output wire uncorr_o;  // some way has an uncorrectable error
+  output wire [WAY_W-1:0] uncorr_way_o;  // the lowest such way (for the fault report)
 
   wire [WAYS-1:0] mt_hit_vec;
   wire [WAYS-1:0] mt_empty_vec;
@@ -175,5 +177,18 @@ module ehn_sf_match (
   assign owner_o       = mt_hit_ent[ENT_OW_LSB+:CCP_PORT_W];
   assign sharers_o     = mt_hit_ent[ENT_SH_LSB+:N_CCP];
   assign uncorr_o      = |poison_i;
+
+  // Lowest uncorrectable way, reported with uncorr_o (whose OR is computed above).
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire mt_poison_any;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  ehn_prio_enc #(
+    .N(WAYS)
+  ) u_poison_enc (
+    .req_i  (poison_i),
+    .valid_o(mt_poison_any),
+    .idx_o  (uncorr_way_o)
+  );
 
 endmodule

@@ -535,6 +535,16 @@ module ehn_top (
   wire                           trk_vic_room1;
   wire                           trk_vic_room2;
 
+  // Directory fault event (for the safety manager): the requester's port, its tracker entry,
+  // the set and the uncorrectable way of a lookup answered with act_uncorr
+  wire [              WAY_W-1:0] sf_rs_uncorr_way;
+  wire [              WAY_W-1:0] pe_act_uncorr_way;
+  wire                           flt_dir_valid;
+  wire [         CCP_PORT_W-1:0] flt_dir_port;
+  wire [              TRK_W-1:0] flt_dir_trk;
+  wire [              SET_W-1:0] flt_dir_set;
+  wire [              WAY_W-1:0] flt_dir_way;
+
   // Tracker to memory interface
   wire                           trk_mr_valid;
   wire                           mi_mr_ready;
@@ -642,6 +652,12 @@ module ehn_top (
                                       snp_flt_illegal | (|trk_flt_comp);
   assign flt_event[FLT_SF_CORR] = sf_flt_corr;
   assign flt_event[FLT_SF_UNCORR] = sf_flt_uncorr | pe_act_uncorr;
+
+  assign flt_dir_valid = pe_act_uncorr;
+  assign flt_dir_port = pe_act_src[CCP_PORT_W-1:0];
+  assign flt_dir_trk = pe_act_trk;
+  assign flt_dir_set = pe_act_line[SET_W-1:0];
+  assign flt_dir_way = pe_act_uncorr_way;
   assign flt_event[FLT_REQ_TMO] = 1'b0;
   assign flt_event[FLT_SNP_TMO] = 1'b0;
   assign flt_event[FLT_MEM_TMO] = 1'b0;
@@ -872,34 +888,35 @@ module ehn_top (
     .PA_W   (PA_W),
     .SIDE_W (SIDE_W)
   ) u_sf (
-    .clk          (clk),
-    .rst_n        (core_rst_n),
-    .lk_valid_i   (sf_lk_valid),
-    .lk_ready_o   (sf_lk_ready),
-    .lk_line_i    (trk_lk_line),
-    .lk_side_i    (trk_lk_side),
-    .lk_kill_i    (trk_lk_kill),
-    .rs_valid_o   (sf_rs_valid),
-    .rs_side_o    (sf_rs_side),
-    .rs_hit_o     (sf_rs_hit),
-    .rs_way_o     (sf_rs_way),
-    .rs_alloc_ok_o(sf_rs_alloc_ok),
-    .rs_state_o   (sf_rs_state),
-    .rs_owner_o   (sf_rs_owner),
-    .rs_sharers_o (sf_rs_sharers),
-    .rs_uncorr_o  (sf_rs_uncorr),
-    .rs_vic_ok_o  (sf_rs_vic_ok),
-    .rs_busy_any_o(sf_rs_busy_any),
-    .up_valid_i   (pe_up_valid),
-    .up_way_i     (pe_up_way),
-    .up_state_i   (pe_up_state),
-    .up_owner_i   (pe_up_owner),
-    .up_sharers_i (pe_up_sharers),
-    .up_evict_i   (pe_up_evict),
-    .ev_valid_o   (sf_ev_valid),
-    .ev_line_o    (sf_ev_line),
-    .flt_corr_o   (sf_flt_corr),
-    .flt_uncorr_o (sf_flt_uncorr)
+    .clk            (clk),
+    .rst_n          (core_rst_n),
+    .lk_valid_i     (sf_lk_valid),
+    .lk_ready_o     (sf_lk_ready),
+    .lk_line_i      (trk_lk_line),
+    .lk_side_i      (trk_lk_side),
+    .lk_kill_i      (trk_lk_kill),
+    .rs_valid_o     (sf_rs_valid),
+    .rs_side_o      (sf_rs_side),
+    .rs_hit_o       (sf_rs_hit),
+    .rs_way_o       (sf_rs_way),
+    .rs_alloc_ok_o  (sf_rs_alloc_ok),
+    .rs_state_o     (sf_rs_state),
+    .rs_owner_o     (sf_rs_owner),
+    .rs_sharers_o   (sf_rs_sharers),
+    .rs_uncorr_o    (sf_rs_uncorr),
+    .rs_uncorr_way_o(sf_rs_uncorr_way),
+    .rs_vic_ok_o    (sf_rs_vic_ok),
+    .rs_busy_any_o  (sf_rs_busy_any),
+    .up_valid_i     (pe_up_valid),
+    .up_way_i       (pe_up_way),
+    .up_state_i     (pe_up_state),
+    .up_owner_i     (pe_up_owner),
+    .up_sharers_i   (pe_up_sharers),
+    .up_evict_i     (pe_up_evict),
+    .ev_valid_o     (sf_ev_valid),
+    .ev_line_o      (sf_ev_line),
+    .flt_corr_o     (sf_flt_corr),
+    .flt_uncorr_o   (sf_flt_uncorr)
   );
 
   ehn_pe #(
@@ -959,6 +976,8 @@ module ehn_top (
     .up_evict_o       (pe_up_evict),
     .rs_vic_ok_i      (sf_rs_vic_ok),
     .rs_busy_any_i    (sf_rs_busy_any),
+    .rs_uncorr_way_i  (sf_rs_uncorr_way),
+    .act_uncorr_way_o (pe_act_uncorr_way),
     .vic_room1_i      (trk_vic_room1),
     .vic_room2_i      (trk_vic_room2)
   );
@@ -1186,6 +1205,7 @@ module ehn_top (
                                   iop_arburst_i, iop_arlock_i, iop_arcache_i, iop_arprot_i,
                                   iop_arqos_i, iop_arvalid_i, iop_rready_i, cfg_tmo_snp,
                                   cfg_tmo_req, cfg_tmo_mem, cfg_flt_en, ing_iob_req_ready,
-                                  trk_free_valid, trk_free_src};
+                                  trk_free_valid, trk_free_src, flt_dir_valid, flt_dir_port,
+                                  flt_dir_trk, flt_dir_set, flt_dir_way};
 
 endmodule
