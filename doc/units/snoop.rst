@@ -316,9 +316,13 @@ Not built
   condition that matches the rule table is ``act_ack_cnt`` not zero, which needs
   ``act_ack_cnt`` at the ``ehn_snp`` instance. Listed as a known issue; the atomic unit is not
   built yet.
-- Nothing: back-invalidation snoops are the EVICT action's Inv and recall (Fwd-GetM), issued
-  and collected like any action's, with the victim entry as hid; a recall has ``act_rsp``
-  RSPK_NONE, so nothing is relayed and the home collects.
+- Per-port naming of an illegal answer (``flt_illegal_o`` is one bit for all ports), and a
+  snoop-space check limited to the ports an action snoops (``space_ok_o`` needs room in every
+  queue).
+
+Back-invalidation needs nothing of its own here: its snoops are the EVICT action's Inv and
+recall (Fwd-GetM), issued and collected like any action's with the victim entry as hid; a
+recall has ``act_rsp`` RSPK_NONE, so nothing is relayed and the home collects.
 
 Verification
 ------------
