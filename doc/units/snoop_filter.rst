@@ -67,11 +67,22 @@ rs_owner_o          out    CCP_PORT_W      owner (DIR_EM, DIR_O) or forwarder (D
                                            a miss
 rs_sharers_o        out    N_CCP           holders, owner included; 0 on a miss
 rs_uncorr_o         out    1               some way of the set has an uncorrectable error
+rs_uncorr_way_o     out    WAY_W           with rs_uncorr_o: the lowest uncorrectable way
+rs_vic_ok_o         out    1               miss without an empty way: rs_way_o is an
+                                           eligible victim (Back-invalidation victim)
+rs_busy_any_o       out    1               some way of the set is busy (DIR_BS, DIR_BE,
+                                           DIR_BO)
 up_valid_i          in     1               update, one cycle after the result it answers
 up_way_i            in     WAY_W           way to write: the result's rs_way_o
 up_state_i          in     DIR_ST_W        new state; DIR_I empties the way
 up_owner_i          in     CCP_PORT_W      new owner or forwarder
 up_sharers_i        in     N_CCP           new holders
+up_evict_i          in     1               mark way up_way_i busy: its state becomes the
+                                           busy form of its current state, its tag, owner
+                                           and sharers are kept; up_state_i, up_owner_i,
+                                           up_sharers_i are ignored
+ev_valid_o          out    1               pulse, the cycle after an up_evict_i update
+ev_line_o           out    LINE_W          the evicted line: the busy way's tag and the set
 flt_corr_o          out    1               pulse: with rs_valid_o, the lookup's read had a
                                            corrected error; without it, a scrub corrected
                                            a row
@@ -82,9 +93,8 @@ flt_uncorr_o        out    1               pulse: with rs_valid_o, the lookup's 
 
 What the protocol engine must do (the bypass relies on it): ``up_way_i`` is the ``rs_way_o``
 of the result it answers, and an update writes a way with a non-DIR_I state only when that
-result was a hit or had ``rs_alloc_ok_o`` set. A miss without ``rs_alloc_ok_o`` needs a
-back-invalidation of the victim first (``act_sf_full``), which is not yet implemented; until
-then the victim way must not be written. An ``up_valid_i`` in a cycle that follows no result
+result was a hit or had ``rs_alloc_ok_o`` set; an update with ``up_evict_i`` only when that
+result was a miss with ``rs_vic_ok_o`` set. An ``up_valid_i`` in a cycle that follows no result
 is ignored.
 
 Pipelining and Latency
@@ -205,10 +215,11 @@ tracker kills the later one), so C's line differs from P's.
 d     C's stage at P's    Mechanism
       update
 ====  ==================  =====================================================================
-1     L3 (its result is   Result: at C's L2, P was in L3; the way P's result offered for
-      out)                allocation (a miss with rs_alloc_ok_o) is not offered to C.
+1     L3 (its result is   Result: at C's L2, P was in L3; the way of P's result (hit, offered
+      out)                empty way or victim) is neither offered to C nor C's victim.
                           Kept row: the merged row replaces C's row on its way from L3 to U.
-2     L2                  Result: at C's L2, P is in U; P's offered way is not offered to C.
+2     L2                  Result: at C's L2, P is in U; P's way is neither offered to C nor
+                          C's victim.
                           Kept row: the merged row replaces C's row on its way from L2 to L3.
 3     L1                  The merged row replaces the decoded row on its way into L2, before
                           the tag compare: C's result and kept row are complete.
@@ -327,14 +338,38 @@ row with a correctable error back corrected; an uncorrectable error is reported 
   The abandonment compares are the forwarding compares and feed only scrub registers and the
   W valid bit; nothing is added to L1 or L2 of a lookup.
 
+Back-invalidation victim
+------------------------
+
+The flow is in ``doc/protocol.rst`` (Back-invalidation); the filter's part:
+
+- Stage L2, in parallel with the hit compare: a way is eligible when its state is DIR_S,
+  DIR_EM, DIR_O or DIR_F (valid, not busy), it is not poisoned, it is not the ``rs_way`` of a
+  same-set lookup one or two ahead (in L3 or U, hit or miss: its update is not in this row),
+  and its tag differs from the tag of every same-set lookup one or two behind (in L1, and the
+  lookup accepted in L0 in this cycle). The victim is the PLRU leaf when eligible, else the
+  lowest eligible way; ``rs_vic_ok_o`` = miss, no empty way, some eligible way. On such a miss
+  ``rs_way_o`` is the victim (else, as before, the PLRU leaf).
+- The empty-way choice excludes the ``rs_way`` of a same-set lookup one or two ahead, hit or
+  miss (it used to exclude only an offered empty way).
+- Stage U, ``up_evict_i``: the kept row's way ``up_way_i`` gets state DIR_BS (from DIR_S or
+  DIR_F), DIR_BE (from DIR_EM) or DIR_BO (from DIR_O), tag, owner and sharers unchanged; the
+  PLRU is touched as for any update. The kept row is current (the victim is never a way with
+  an update in flight), so the busy way holds the holders as they are. ``ev_valid_o`` and
+  ``ev_line_o`` (the way's tag and the set) are registered in the same cycle and are out in
+  the W cycle.
+- A busy way hits, is not empty and is never a victim. It is emptied by the EVICT lookup's
+  update (rows EV1 to EV3) like any way written DIR_I.
+- Timing: the behind-tag compares are ``SF_WAYS`` x ``TAG_W`` XORs against a register (L1) and
+  against ``lk_line_i`` (L0, a 2:1 multiplexer of tracker registers) with a ``TAG_W``-input
+  AND, beside the hit compare; the eligible mask enters a ``SF_WAYS``-input priority encoder
+  and a 2:1 multiplexer after the PLRU walk (about 4 levels more than the PLRU path, which
+  was not the longest). The busy-form and tag select of ``up_evict_i`` are in U, off the
+  lookup path.
+
 Slots kept for features not yet implemented
 -------------------------------------------
 
-- Back-invalidation on eviction (not yet implemented). A miss in a set with no empty way
-  returns the PLRU victim with ``rs_alloc_ok_o`` low. Slot: the protocol engine raises
-  ``act_sf_full``; the victim's holders (its sharer vector) are to be invalidated by the
-  snoop unit before the way is reused, after which a later lookup of the set updates the
-  victim way. Until it is built the victim way is not to be written.
 - Error injection (not yet implemented). HN_ERRINJ.SEL = SF_SGL / SF_DBL is to flip one /
   two bits of the row read for the next accepted lookup. Slot: an XOR mask on the store's
   read data in front of the L1 decoder, armed by the register block and cleared when used.
@@ -355,3 +390,21 @@ scrub report only when the model has one due. ``tb_sf_scrub`` checks the scrubbe
 double errors at zero load against the period, and random traffic). Abandonment is reached only
 by chance (mainly a lookup of the flipped set right after a scrub read); no test targets each
 abandonment case on purpose. No synthesis or timing run has been made.
+
+Back-invalidation, error answers and free event (this revision)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Run: ``make lint`` (Verilator ``-Wall`` and slang, both shipped configurations; Verible;
+``gen_pe_rules.py --check``) and ``make elab`` (both configurations): pass. Edge-pair top-level
+tests read_miss, write_back, random_mix, share_mesi, share_moesi, share_mesif, set_pressure,
+fwd_gets_latency_idle (7 cycles) and ar_latency_idle (5 cycles): pass. A scratch eviction run
+(not committed: 7 lines in each of 2 sets of 4 ways from the MESI port, the RC port on its own
+lines of the same sets, loads checked against the test's values, memory after a flush, home
+idle at the end) passed in MESI, MOESI and MESIF with 150 evictions in 1,195 actions; a scratch
+sharing run on 12 lines in 2 sets passed in MESI and MESIF and failed in MOESI on a client-agent
+race (by reading the agent code: an RC store's line self-invalidated by the same port's
+acquire before the store applies), not on the home. The
+unit benches of the tracker and the snoop filter, written for the previous revision, fail on
+the behaviour this revision changes (victim reserve, free-report delay, victim choice over
+eligible ways); their models are not updated yet. Not run: soc-cluster simulation, ASAP7
+synthesis and timing of the changed units, sby proofs.

@@ -170,6 +170,7 @@ module ehn_top (
 
   localparam TRK_W = $clog2(TRK_DEPTH);
   localparam LINE_W = PA_W - EHN_LINE_OFF_W;
+  localparam SET_W = $clog2(SF_SETS);
   localparam WAY_W = $clog2(SF_WAYS);
   localparam IOP_STRB_W = IOP_DATA_W / 8;
   // Sideband carried through the snoop-filter pipeline:
@@ -454,6 +455,7 @@ module ehn_top (
 
   // Tracker to snoop filter: lookup
   wire                           trk_lk_valid;
+  wire                           sf_lk_valid;
   wire                           sf_lk_ready;
   wire [             LINE_W-1:0] trk_lk_line;
   wire [              TRK_W-1:0] trk_lk_trk;
@@ -463,6 +465,12 @@ module ehn_top (
   wire [          CCP_TXN_W-1:0] trk_lk_txnid;
   wire                           trk_lk_spec_rd;
   wire                           trk_lk_kill;
+
+  // Tracker free event (for the ingress's credit accounting; not connected yet)
+  wire                           trk_free_valid;
+  wire [              SRC_W-1:0] trk_free_src;
+  // COMP_ACK naming another client's entry, per port (illegal message)
+  wire [              N_CCP-1:0] trk_flt_comp;
   wire [             SIDE_W-1:0] trk_lk_side;
 
   // Snoop filter to protocol engine: result
@@ -514,6 +522,28 @@ module ehn_top (
   wire                           pe_act_err;
   wire                           pe_act_uncorr;
   wire                           pe_act_sf_full;
+  wire [             WAIT_W-1:0] pe_act_wait;
+  wire                           pe_act_evict;
+  wire                           pe_act_set_free;
+  wire                           pe_up_evict;
+
+  // Back-invalidation: victim of a result, evicted line, victim entries free
+  wire                           sf_rs_vic_ok;
+  wire                           sf_rs_busy_any;
+  wire                           sf_ev_valid;
+  wire [             LINE_W-1:0] sf_ev_line;
+  wire                           trk_vic_room1;
+  wire                           trk_vic_room2;
+
+  // Directory fault event (for the safety manager): the requester's port, its tracker entry,
+  // the set and the uncorrectable way of a lookup answered with act_uncorr
+  wire [              WAY_W-1:0] sf_rs_uncorr_way;
+  wire [              WAY_W-1:0] pe_act_uncorr_way;
+  wire                           flt_dir_valid;
+  wire [         CCP_PORT_W-1:0] flt_dir_port;
+  wire [              TRK_W-1:0] flt_dir_trk;
+  wire [              SET_W-1:0] flt_dir_set;
+  wire [              WAY_W-1:0] flt_dir_way;
 
   // Tracker to memory interface
   wire                           trk_mr_valid;
@@ -623,9 +653,15 @@ module ehn_top (
   // Fault events collected as sticky status until the safety manager exists.
   assign flt_event[FLT_CCP_PARITY] = ing_flt_parity | crsp_flt_parity;
   assign flt_event[FLT_CCP_ILLEGAL] = ing_flt_illegal | crsp_flt_illegal | pe_act_err |
-                                      snp_flt_illegal | dtx_stray_valid;
+                                      snp_flt_illegal | dtx_stray_valid | (|trk_flt_comp);
   assign flt_event[FLT_SF_CORR] = sf_flt_corr;
   assign flt_event[FLT_SF_UNCORR] = sf_flt_uncorr | pe_act_uncorr;
+
+  assign flt_dir_valid = pe_act_uncorr;
+  assign flt_dir_port = pe_act_src[CCP_PORT_W-1:0];
+  assign flt_dir_trk = pe_act_trk;
+  assign flt_dir_set = pe_act_line[SET_W-1:0];
+  assign flt_dir_way = pe_act_uncorr_way;
   assign flt_event[FLT_REQ_TMO] = 1'b0;
   assign flt_event[FLT_SNP_TMO] = 1'b0;
   assign flt_event[FLT_MEM_TMO] = 1'b0;
@@ -759,7 +795,8 @@ module ehn_top (
     .N_CCP    (N_CCP),
     .N_MEM    (N_MEM),
     .TRK_DEPTH(TRK_DEPTH),
-    .PA_W     (PA_W)
+    .PA_W     (PA_W),
+    .SF_SETS  (SF_SETS)
   ) u_trk (
     .clk              (clk),
     .rst_n            (core_rst_n),
@@ -798,6 +835,14 @@ module ehn_top (
     .act_inv_mask_i   (pe_act_inv_mask),
     .snp_done_i       (snp_done),
     .act_sf_full_i    (pe_act_sf_full),
+    .act_wait_i       (pe_act_wait),
+    .act_evict_i      (pe_act_evict),
+    .act_set_free_i   (pe_act_set_free),
+    .act_set_i        (pe_act_line[SET_W-1:0]),
+    .ev_valid_i       (sf_ev_valid),
+    .ev_line_i        (sf_ev_line),
+    .vic_room1_o      (trk_vic_room1),
+    .vic_room2_o      (trk_vic_room2),
     .mr_valid_o       (trk_mr_valid),
     .mr_ready_i       (mi_mr_ready),
     .mr_trk_o         (trk_mr_trk),
@@ -825,6 +870,9 @@ module ehn_top (
     .rsp_hid_o        (trk_rsp_hid),
     .rsp_grant_o      (trk_rsp_grant),
     .rsp_ack_cnt_o    (trk_rsp_ack_cnt),
+    .free_valid_o     (trk_free_valid),
+    .free_src_o       (trk_free_src),
+    .flt_comp_o       (trk_flt_comp),
     .idle_o           (trk_idle)
   );
 
@@ -844,36 +892,43 @@ module ehn_top (
     .PA_W   (PA_W),
     .SIDE_W (SIDE_W)
   ) u_sf (
-    .clk          (clk),
-    .rst_n        (core_rst_n),
-    .lk_valid_i   (trk_lk_valid),
-    .lk_ready_o   (sf_lk_ready),
-    .lk_line_i    (trk_lk_line),
-    .lk_side_i    (trk_lk_side),
-    .lk_kill_i    (trk_lk_kill),
-    .rs_valid_o   (sf_rs_valid),
-    .rs_side_o    (sf_rs_side),
-    .rs_hit_o     (sf_rs_hit),
-    .rs_way_o     (sf_rs_way),
-    .rs_alloc_ok_o(sf_rs_alloc_ok),
-    .rs_state_o   (sf_rs_state),
-    .rs_owner_o   (sf_rs_owner),
-    .rs_sharers_o (sf_rs_sharers),
-    .rs_uncorr_o  (sf_rs_uncorr),
-    .up_valid_i   (pe_up_valid),
-    .up_way_i     (pe_up_way),
-    .up_state_i   (pe_up_state),
-    .up_owner_i   (pe_up_owner),
-    .up_sharers_i (pe_up_sharers),
-    .flt_corr_o   (sf_flt_corr),
-    .flt_uncorr_o (sf_flt_uncorr)
+    .clk            (clk),
+    .rst_n          (core_rst_n),
+    .lk_valid_i     (sf_lk_valid),
+    .lk_ready_o     (sf_lk_ready),
+    .lk_line_i      (trk_lk_line),
+    .lk_side_i      (trk_lk_side),
+    .lk_kill_i      (trk_lk_kill),
+    .rs_valid_o     (sf_rs_valid),
+    .rs_side_o      (sf_rs_side),
+    .rs_hit_o       (sf_rs_hit),
+    .rs_way_o       (sf_rs_way),
+    .rs_alloc_ok_o  (sf_rs_alloc_ok),
+    .rs_state_o     (sf_rs_state),
+    .rs_owner_o     (sf_rs_owner),
+    .rs_sharers_o   (sf_rs_sharers),
+    .rs_uncorr_o    (sf_rs_uncorr),
+    .rs_uncorr_way_o(sf_rs_uncorr_way),
+    .rs_vic_ok_o    (sf_rs_vic_ok),
+    .rs_busy_any_o  (sf_rs_busy_any),
+    .up_valid_i     (pe_up_valid),
+    .up_way_i       (pe_up_way),
+    .up_state_i     (pe_up_state),
+    .up_owner_i     (pe_up_owner),
+    .up_sharers_i   (pe_up_sharers),
+    .up_evict_i     (pe_up_evict),
+    .ev_valid_o     (sf_ev_valid),
+    .ev_line_o      (sf_ev_line),
+    .flt_corr_o     (sf_flt_corr),
+    .flt_uncorr_o   (sf_flt_uncorr)
   );
 
   ehn_pe #(
     .PA_W     (PA_W),
     .N_CCP    (N_CCP),
     .SF_WAYS  (SF_WAYS),
-    .TRK_DEPTH(TRK_DEPTH)
+    .TRK_DEPTH(TRK_DEPTH),
+    .SF_SETS  (SF_SETS)
   ) u_pe (
     .clk              (clk),
     .rst_n            (core_rst_n),
@@ -918,7 +973,17 @@ module ehn_top (
     .act_snp_wb_o     (pe_act_snp_wb),
     .act_err_o        (pe_act_err),
     .act_uncorr_o     (pe_act_uncorr),
-    .act_sf_full_o    (pe_act_sf_full)
+    .act_sf_full_o    (pe_act_sf_full),
+    .act_wait_o       (pe_act_wait),
+    .act_evict_o      (pe_act_evict),
+    .act_set_free_o   (pe_act_set_free),
+    .up_evict_o       (pe_up_evict),
+    .rs_vic_ok_i      (sf_rs_vic_ok),
+    .rs_busy_any_i    (sf_rs_busy_any),
+    .rs_uncorr_way_i  (sf_rs_uncorr_way),
+    .act_uncorr_way_o (pe_act_uncorr_way),
+    .vic_room1_i      (trk_vic_room1),
+    .vic_room2_i      (trk_vic_room2)
   );
 
   // -------------------------------------------------------------------------
@@ -1120,6 +1185,10 @@ module ehn_top (
   // A lookup is taken only while every port's snoop queue can hold the snoops of the
   // actions that may still come out of the lookup pipeline.
   assign trk_lk_ready  = sf_lk_ready & snp_space_ok;
+  // The filter (and its scrubber, which takes the slots without a lookup) sees only the
+  // lookups the tracker counts as taken: its valid carries the same space condition as the
+  // tracker's ready. space_ok is a register, so the valid stays independent of sf_lk_ready.
+  assign sf_lk_valid   = trk_lk_valid & snp_space_ok;
 
   // -------------------------------------------------------------------------
   // Not yet implemented: the I/O bridge (I/O ports accept nothing and answer nothing).
@@ -1148,6 +1217,8 @@ module ehn_top (
                                   iop_arid_i, iop_araddr_i, iop_arlen_i, iop_arsize_i,
                                   iop_arburst_i, iop_arlock_i, iop_arcache_i, iop_arprot_i,
                                   iop_arqos_i, iop_arvalid_i, iop_rready_i, cfg_tmo_snp,
-                                  cfg_tmo_req, cfg_tmo_mem, cfg_flt_en, ing_iob_req_ready};
+                                  cfg_tmo_req, cfg_tmo_mem, cfg_flt_en, ing_iob_req_ready,
+                                  trk_free_valid, trk_free_src, flt_dir_valid, flt_dir_port,
+                                  flt_dir_trk, flt_dir_set, flt_dir_way};
 
 endmodule

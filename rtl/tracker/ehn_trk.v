@@ -11,7 +11,9 @@
 // snp_done_i pulse. Woken lookups, reads, writes and responses are selected oldest-first
 // (age matrix), one each per cycle. Submodules: ehn_trk_alloc (free choice, CAM, hazards),
 // ehn_trk_entry (fields, flags, chains), ehn_trk_age (age matrix), ehn_trk_sel (selectors),
-// ehn_trk_out (output registers). Page: doc/units/tracker.rst.
+// ehn_trk_out (output registers), ehn_trk_frep (free event). Page: doc/units/tracker.rst.
+// Victim entries (the top TRK_VIC_RES) take only EVICT requests of evicted lines (ev_*),
+// which enter T1 ahead of the ingress's; a full-set miss waits for the event act_wait names.
 // Handshakes: valid/ready on in, lk, mr, mw, rsp (valid never depends on ready; lk_valid_o
 // does not depend on lk_ready_i, in_ready_o does); act, done, comp, snp_done and wd_rel are
 // pulses.
@@ -54,6 +56,14 @@ module ehn_trk (
   act_inv_mask_i,
   snp_done_i,
   act_sf_full_i,
+  act_wait_i,
+  act_evict_i,
+  act_set_free_i,
+  act_set_i,
+  ev_valid_i,
+  ev_line_i,
+  vic_room1_o,
+  vic_room2_o,
   mr_valid_o,
   mr_ready_i,
   mr_trk_o,
@@ -81,6 +91,9 @@ module ehn_trk (
   rsp_hid_o,
   rsp_grant_o,
   rsp_ack_cnt_o,
+  free_valid_o,
+  free_src_o,
+  flt_comp_o,
   idle_o
 );
 
@@ -88,11 +101,20 @@ module ehn_trk (
   parameter N_MEM = 2;  // memory ports, 1, 2 or 4
   parameter TRK_DEPTH = 128;  // tracker entries, power of 2, 8 to 128
   parameter PA_W = 40;  // physical address width, 32 to 52
+  parameter SF_SETS = 2048;  // snoop-filter sets, power of 2 (way-free events name a set)
 
   `include "ehn_defs.vh"
 
   localparam TRK_W = $clog2(TRK_DEPTH);
   localparam LINE_W = PA_W - EHN_LINE_OFF_W;
+  // Victim entries (the top TRK_VIC_RES indices) are kept for back-invalidation victims; the
+  // ingress admits at most TRK_REQ_ENTRIES requests.
+  localparam TRK_VIC_RES = (TRK_DEPTH / 8 < 2) ? 2 : TRK_DEPTH / 8;
+  localparam TRK_REQ_ENTRIES = TRK_DEPTH - TRK_VIC_RES;
+  localparam [TRK_DEPTH-1:0] TRK_REQ_MASK = {TRK_DEPTH{1'b1}} >> TRK_VIC_RES;
+  localparam [TRK_DEPTH-1:0] TRK_VIC_MASK = ~TRK_REQ_MASK;
+  localparam VIC_CNT_W = $clog2(TRK_VIC_RES + 1);
+  localparam SET_W = $clog2(SF_SETS);
 
   // -------------------------------------------------------------------------
   // Ports
@@ -142,6 +164,16 @@ module ehn_trk (
   input wire [SNPK_W-1:0] act_fwd_i;  // forward sent: wait for snp_done_i
   input wire [N_CCP-1:0] act_inv_mask_i;  // invalidations sent: wait for snp_done_i
   input wire act_sf_full_i;  // miss in a full set: look up again later
+  input wire [WAIT_W-1:0] act_wait_i;  // ... after this event (WAIT_NOW, WAIT_SET, WAIT_VIC)
+  input wire act_evict_i;  // ... and a victim was marked busy: a victim entry is claimed
+  input wire act_set_free_i;  // the action's update emptied a way of the set act_set_i
+  input wire [SET_W-1:0] act_set_i;  // set of the action's line
+  // Evicted line from the snoop filter (event): an EVICT request for a victim entry
+  input wire ev_valid_i;
+  input wire [LINE_W-1:0] ev_line_i;
+  // Victim entries neither in use nor claimed (registered): at least one / at least two
+  output reg vic_room1_o;
+  output reg vic_room2_o;
   // Snoop answers of an entry collected and relayed (snoop unit), one pulse per entry
   input wire [TRK_DEPTH-1:0] snp_done_i;
   // Memory read request
@@ -177,6 +209,11 @@ module ehn_trk (
   output wire [CCP_HID_W-1:0] rsp_hid_o;
   output wire [CCP_GRANT_W-1:0] rsp_grant_o;
   output wire [CCP_ACK_W-1:0] rsp_ack_cnt_o;
+  // Free event for the ingress's credit accounting: one pulse per freed request entry
+  output wire free_valid_o;
+  output wire [SRC_W-1:0] free_src_o;
+  // COMP_ACK from a port that is not the entry's requester (registered pulse per port)
+  output wire [N_CCP-1:0] flt_comp_o;
   // Status
   output wire idle_o;
 
@@ -196,6 +233,9 @@ module ehn_trk (
     if (PA_W < 32 || PA_W > 52) begin : g_bad_pa
       $error("ehn_trk: PA_W must be 32 to 52");
     end
+    if (TRK_REQ_ENTRIES < TRK_VIC_RES) begin : g_bad_res
+      $error("ehn_trk: the victim reserve must leave at least as many request entries");
+    end
   endgenerate
 
   // -------------------------------------------------------------------------
@@ -207,6 +247,86 @@ module ehn_trk (
   assign in_line = in_addr_i[PA_W-1:EHN_LINE_OFF_W];
   assign in_rd   = (in_opcode_i == REQ_GETS) | (in_opcode_i == REQ_GETM) |
                    (in_opcode_i == REQ_GETV) | (in_opcode_i == REQ_ATOMIC);
+
+  // -------------------------------------------------------------------------
+  // Victim entries: claims and EVICT requests
+  // -------------------------------------------------------------------------
+  // vic_cnt counts victim entries in use or claimed by an evicting action; the engine evicts
+  // only with room, so the FIFO of evicted lines never overflows and an EVICT request always
+  // finds a free victim entry.
+  wire    [            TRK_DEPTH-1:0] ent_free_w;
+  reg     [            VIC_CNT_W-1:0] vic_cnt_q;
+  reg     [            VIC_CNT_W-1:0] vic_frees;
+  wire    [            VIC_CNT_W-1:0] vic_cnt_d;
+  wire    [            VIC_CNT_W-1:0] vic_left_d;
+  wire                                inj_valid;
+  wire                                inj_sel;
+  wire                                inj_fire;
+  wire    [               LINE_W-1:0] inj_line;
+  wire    [$clog2(TRK_VIC_RES+1)-1:0] inj_count;
+  wire                                vic_fifo_ready;
+  integer                             vic_i;
+
+  always @* begin
+    vic_frees = {VIC_CNT_W{1'b0}};
+    for (vic_i = TRK_REQ_ENTRIES; vic_i < TRK_DEPTH; vic_i = vic_i + 1) begin
+      vic_frees = vic_frees + {{(VIC_CNT_W - 1) {1'b0}}, ent_free_w[vic_i]};
+    end
+  end
+
+  assign vic_cnt_d  = vic_cnt_q + {{(VIC_CNT_W - 1) {1'b0}}, act_valid_i & act_evict_i} - vic_frees;
+  assign vic_left_d = TRK_VIC_RES[VIC_CNT_W-1:0] - vic_cnt_d;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      vic_cnt_q   <= {VIC_CNT_W{1'b0}};
+      vic_room1_o <= 1'b0;
+      vic_room2_o <= 1'b0;
+    end else begin
+      vic_cnt_q   <= vic_cnt_d;
+      vic_room1_o <= (vic_left_d >= 1);
+      vic_room2_o <= (vic_left_d >= 2);
+    end
+  end
+
+  ehn_fifo #(
+    .WIDTH(LINE_W),
+    .DEPTH(TRK_VIC_RES)
+  ) u_vic_fifo (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .in_valid_i (ev_valid_i),
+    .in_ready_o (vic_fifo_ready),
+    .in_data_i  (ev_line_i),
+    .out_valid_o(inj_valid),
+    .out_ready_i(inj_fire),
+    .out_data_o (inj_line),
+    .count_o    (inj_count)
+  );
+
+  // T1 request: the EVICT request when selected, else the ingress's. An EVICT request is
+  // never a holder (SRC_IO_B set), carries no data and reads no memory.
+  wire [        SRC_W-1:0] t1_src;
+  wire [      CLASS_W-1:0] t1_class;
+  wire [CCP_REQ_OPC_W-1:0] t1_opcode;
+  wire [    CCP_TXN_W-1:0] t1_txnid;
+  wire [       LINE_W-1:0] t1_line;
+  wire [    CCP_AOP_W-1:0] t1_aop;
+  wire [  CCP_ASIZE_W-1:0] t1_asize;
+  wire [CCP_WD_SLOT_W-1:0] t1_wslot;
+  wire                     t1_rd;
+
+  localparam [SRC_W-1:0] EVICT_SRC = 1 << SRC_IO_B;
+
+  assign t1_src    = inj_sel ? EVICT_SRC : in_src_i;
+  assign t1_class  = inj_sel ? CLASS_MESI : in_class_i;
+  assign t1_opcode = inj_sel ? REQ_EVICT : in_opcode_i;
+  assign t1_txnid  = inj_sel ? {CCP_TXN_W{1'b0}} : in_txnid_i;
+  assign t1_line   = inj_sel ? inj_line : in_line;
+  assign t1_aop    = inj_sel ? {CCP_AOP_W{1'b0}} : in_aop_i;
+  assign t1_asize  = inj_sel ? {CCP_ASIZE_W{1'b0}} : in_asize_i;
+  assign t1_wslot  = inj_sel ? {CCP_WD_SLOT_W{1'b0}} : in_wslot_i;
+  assign t1_rd     = inj_sel ? 1'b0 : in_rd;
 
   // -------------------------------------------------------------------------
   // Interconnect
@@ -257,20 +377,24 @@ module ehn_trk (
   wire                               rsp_sel_valid;
   wire [                  TRK_W-1:0] rsp_sel_idx;
   wire                               rsp_take;
+  wire [              TRK_DEPTH-1:0] rep_pend;
 
   // -------------------------------------------------------------------------
   // Allocation, CAM and hazard resolution
   // -------------------------------------------------------------------------
   ehn_trk_alloc #(
-    .DEPTH (TRK_DEPTH),
-    .LINE_W(LINE_W)
+    .DEPTH   (TRK_DEPTH),
+    .LINE_W  (LINE_W),
+    .REQ_MASK(TRK_REQ_MASK)
   ) u_alloc (
     .clk           (clk),
     .rst_n         (rst_n),
     .in_valid_i    (in_valid_i),
     .in_ready_o    (in_ready_o),
-    .in_line_i     (in_line),
-    .in_rd_i       (in_rd),
+    .in_line_i     (t1_line),
+    .in_rd_i       (t1_rd),
+    .inj_valid_i   (inj_valid),
+    .inj_sel_o     (inj_sel),
     .lk_ready_i    (lk_ready_i),
     .lk_new_valid_o(lk_new_valid),
     .lk_kill_o     (lk_kill_o),
@@ -279,6 +403,7 @@ module ehn_trk (
     .ent_free_i    (ent_free),
     .ent_tail_i    (ent_tail),
     .ent_line_i    (ent_line),
+    .rep_pend_i    (rep_pend),
     .alloc_o       (alloc),
     .alloc_idx_o   (alloc_idx),
     .alloc_vec_o   (alloc_vec),
@@ -297,19 +422,21 @@ module ehn_trk (
     .N_CCP    (N_CCP),
     .N_MEM    (N_MEM),
     .TRK_DEPTH(TRK_DEPTH),
-    .PA_W     (PA_W)
+    .PA_W     (PA_W),
+    .SF_SETS  (SF_SETS),
+    .VIC_MASK (TRK_VIC_MASK)
   ) u_entry (
     .clk              (clk),
     .rst_n            (rst_n),
     .alloc_vec_i      (alloc_vec),
-    .in_src_i         (in_src_i),
-    .in_class_i       (in_class_i),
-    .in_opcode_i      (in_opcode_i),
-    .in_txnid_i       (in_txnid_i),
-    .in_line_i        (in_line),
-    .in_aop_i         (in_aop_i),
-    .in_asize_i       (in_asize_i),
-    .in_wslot_i       (in_wslot_i),
+    .in_src_i         (t1_src),
+    .in_class_i       (t1_class),
+    .in_opcode_i      (t1_opcode),
+    .in_txnid_i       (t1_txnid),
+    .in_line_i        (t1_line),
+    .in_aop_i         (t1_aop),
+    .in_asize_i       (t1_asize),
+    .in_wslot_i       (t1_wslot),
     .t2_valid_i       (t2_valid),
     .t2_idx_i         (t2_idx),
     .t2_hazard_i      (t2_hazard),
@@ -328,6 +455,10 @@ module ehn_trk (
     .act_fwd_i        (act_fwd_i),
     .act_inv_mask_i   (act_inv_mask_i),
     .act_sf_full_i    (act_sf_full_i),
+    .act_wait_i       (act_wait_i),
+    .act_set_free_i   (act_set_free_i),
+    .act_set_i        (act_set_i),
+    .vic_room1_i      (vic_room1_o),
     .snp_done_i       (snp_done_i),
     .rd_done_valid_i  (rd_done_valid_i),
     .rd_done_trk_i    (rd_done_trk_i),
@@ -357,7 +488,8 @@ module ehn_trk (
     .ent_wslot_o      (ent_wslot),
     .ent_rsp_opc_o    (ent_rsp_opc),
     .ent_rsp_grant_o  (ent_rsp_grant),
-    .ent_rsp_ack_cnt_o(ent_rsp_ack_cnt)
+    .ent_rsp_ack_cnt_o(ent_rsp_ack_cnt),
+    .flt_comp_o       (flt_comp_o)
   );
 
   // -------------------------------------------------------------------------
@@ -434,12 +566,12 @@ module ehn_trk (
     .clk              (clk),
     .rst_n            (rst_n),
     .lk_new_valid_i   (lk_new_valid),
-    .in_line_i        (in_line),
-    .in_rd_i          (in_rd),
-    .in_src_i         (in_src_i),
-    .in_class_i       (in_class_i),
-    .in_opcode_i      (in_opcode_i),
-    .in_txnid_i       (in_txnid_i),
+    .in_line_i        (t1_line),
+    .in_rd_i          (t1_rd),
+    .in_src_i         (t1_src),
+    .in_class_i       (t1_class),
+    .in_opcode_i      (t1_opcode),
+    .in_txnid_i       (t1_txnid),
     .alloc_idx_i      (alloc_idx),
     .wake_sel_valid_i (wake_sel_valid),
     .wake_sel_idx_i   (wake_sel_idx),
@@ -503,6 +635,30 @@ module ehn_trk (
     .ent_rsp_opc_i    (ent_rsp_opc),
     .ent_rsp_grant_i  (ent_rsp_grant),
     .ent_rsp_ack_cnt_i(ent_rsp_ack_cnt)
+  );
+
+  assign ent_free_w = ent_free;
+  assign inj_fire   = alloc & inj_sel;
+
+  // The FIFO never fills (one entry per claim) and its count is not used.
+  wire vic_fifo_unused;
+  assign vic_fifo_unused = ^{inj_count, vic_fifo_ready};
+
+  // -------------------------------------------------------------------------
+  // Free event
+  // -------------------------------------------------------------------------
+  ehn_trk_frep #(
+    .TRK_DEPTH(TRK_DEPTH),
+    .SRC_W    (SRC_W)
+  ) u_frep (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .ent_free_i  (ent_free),
+    .req_mask_i  (TRK_REQ_MASK),
+    .ent_src_i   (ent_src),
+    .rep_pend_o  (rep_pend),
+    .free_valid_o(free_valid_o),
+    .free_src_o  (free_src_o)
   );
 
   // -------------------------------------------------------------------------
