@@ -93,8 +93,8 @@ Parameter       Legal range  Meaning
 N_CCP           1 to 16      coherent ports
 N_IOP           1 to 8       I/O-coherent AXI4 slave ports
 N_MEM           1, 2 or 4    AXI4 memory master ports, interleaved by line address
-TRK_DEPTH       8 to 128,    tracker entries
-                power of 2
+TRK_DEPTH       8 to 128,    tracker entries; at least N_CCP + 2 of them hold requests
+                power of 2   (``doc/units/ingress.rst``, admission)
 SF_SETS         16 to 4096,  snoop-filter sets
                 power of 2
 SF_WAYS         2 to 16,     snoop-filter ways
@@ -194,8 +194,17 @@ req_wslot             CCP_WD_SLOT_W   write-data slot holding this request's dat
 ====================  ==============  ===============================================
 
 A request that carries data is admitted only after all its data beats are in the port's
-write-data slot. The tracker's ready is low when it has no free entry, when a woken entry
-takes the lookup slot, or when the snoop filter cannot accept a lookup.
+write-data slot and their id has been matched with the request's txnid. The tracker's ready is
+low when it has no free entry, when a woken entry takes the lookup slot, or when the snoop
+filter cannot accept a lookup. The ingress admits at most REQ_ENTRIES requests (TRK_DEPTH
+minus the tracker's victim entries) and answers RETRY beyond them, so a full tracker stalls
+``req_ready`` only briefly (entries that are freeing); a request sent with a credit always
+finds an entry.
+
+Tracker free event (``ehn_trk`` out, ``ehn_ingress`` in): ``trk_free_valid`` (1),
+``trk_free_src`` (SRC_W): one pulse per freed request entry (victim entries excluded), at most
+one per cycle. The ingress's admission accounting counts an entry as the requester's from the
+admission until this event.
 
 Tracker to snoop filter: lookup (``ehn_trk`` out, ``ehn_sf`` in)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -322,8 +331,12 @@ per COMP_ACK received on a port's client-to-home RSP channel.
 
 Tracker to response output: ``rsp_valid``/``rsp_ready``, ``rsp_port`` (CCP_PORT_W),
 ``rsp_opcode`` (CCP_RSP_OPC_W), ``rsp_txnid`` (6), ``rsp_hid`` (CCP_HID_W), ``rsp_grant``,
-``rsp_ack_cnt``. ``rsp_ready`` is the addressed port's queue having space; it may depend on
-``rsp_port``.
+``rsp_ack_cnt``. ``rsp_ready`` is the addressed port's tracker queue having space; it may
+depend on ``rsp_port``. Response credits: ``rsp_crd_ret`` [N_CCP] (response output out,
+tracker in) pulses, registered, when a response leaves port n's tracker queue; the tracker
+counts ``CCP_HRSP_Q_DEPTH`` credits per port and selects a response only for a port with
+credits, so ``rsp_ready`` is high whenever ``rsp_valid`` is and the ``rsp_*`` register never
+waits for one port.
 
 Configuration (``ehn_regs`` out, core domain, registered)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -338,7 +351,8 @@ Clients' rules that the home relies on
 
 They are stated in ``doc/coherent_port.rst``; the ones that shape the microarchitecture:
 at most ``CCP_WD_SLOTS`` (2) requests with data outstanding per port; a request's data beats
-follow on DAT in the order of the requests; the client always accepts SNP and RSP and sinks
+follow on DAT in the order of the requests and carry its txnid; a retried request is resent,
+with its data, after a CREDIT; the client always accepts SNP and RSP and sinks
 DAT within a bounded time; responses and snoop data never wait for a request to be taken.
 
 Snoop path interfaces
@@ -398,5 +412,7 @@ An action with a forward or invalidations sets the entry's snoop wait, cleared b
 Home-to-client RSP output
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Two inputs: the tracker's responses and the snoop unit's relayed INV_ACKs (``rly_*``), taken
-alternately when both wait; each input's ready is the addressed port's queue having room.
+Three inputs, each with its own queue per port: the tracker's responses (``rsp_*``), the snoop
+unit's relayed INV_ACKs (``rly_*``; ready is the addressed port's relay queue having room) and
+the ingress's RETRY, CREDIT and ERR (``irsp_*``, per port). Each port's link takes the three
+queue heads in round-robin order; a client that stops taking RSP fills only its own queues.

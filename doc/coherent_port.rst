@@ -32,7 +32,11 @@ txnid         6              requester's transaction ID, unique among its outsta
 addr          PA_W           byte address; line requests use bits [PA_W-1:6]
 aop           4              far-atomic operation (ATOMIC only, else 0)
 asize         1              ASIZE_32 or ASIZE_64 (ATOMIC only, else 0)
-par           1              covers {opcode, txnid, addr, aop, asize}
+crd           1              ``ccp_req_crd_i``: the request is sent with a credit (a
+                             resend after RSPH_CREDIT, section "Retry and credit");
+                             0 otherwise
+par           1              covers {opcode, txnid, addr, aop, asize, crd}, crd the
+                             least significant bit of the covered vector
 ============  =============  =========================================================
 
 SNP, home to client: ``ccp_snp_*``
@@ -49,10 +53,11 @@ RSP, home to client: ``ccp_hrsp_*``
 
 ============  =============  =========================================================
 valid, ready  1, 1
-opcode        3              RSPH_PUT_ACK .. RSPH_GRANT
-txnid         6              the requester's transaction ID
-hid           7              home ID (GRANT: to return in COMP_ACK)
-grant         3              GRANT: state granted; else 0
+opcode        3              RSPH_PUT_ACK .. RSPH_ERR
+txnid         6              the requester's transaction ID (CREDIT: 0)
+hid           7              home ID (GRANT: to return in COMP_ACK); else 0
+grant         3              GRANT: state granted; RETRY and CREDIT: credit class
+                             (CRD_GET = 0, CRD_PUT = 1); else 0
 ack_cnt       5              GRANT: Inv-Acks to wait for; else 0
 par           1              covers {opcode, txnid, hid, grant, ack_cnt}
 ============  =============  =========================================================
@@ -90,8 +95,8 @@ DAT, client to home: ``ccp_cdat_*``
 ============  =============  =========================================================
 valid, ready  1, 1
 opcode        2              DATC_WR_DATA, DATC_SNP_CLEAN, DATC_SNP_DIRTY
-id            7              WR_DATA: the request's txnid in bits [5:0];
-                             SNP_*: the snoop's hid
+id            7              WR_DATA: the request's txnid in bits [5:0], bit 6 zero
+                             (section "Write data"); SNP_*: the snoop's hid
 beat          1              beat index, beat 0 first, beats contiguous
 data          256
 be            32             byte enables (WR_DATA of PUTV and ATOMIC; all ones
@@ -141,8 +146,13 @@ PUT_ACK            hrsp    replacement complete
 INV_ACK            hrsp    an Inv-Ack relayed to the requester (txnid), one per ack counted
 GRANT              hrsp    permission without data (owner upgrade), with ack count
 COMP               hrsp    PutV complete
-RETRY, CREDIT      hrsp    request not taken; later one credit to resend it (not yet
-                           implemented: the ingress holds requests instead)
+RETRY              hrsp    request not taken (no tracker entry for it); the client keeps it
+                           and resends it with a credit
+CREDIT             hrsp    one credit of a class: the client resends its oldest retried
+                           request of that class, with ``crd`` = 1
+ERR                hrsp    request failed (RSPH_ERR): dropped at ingress, illegal in the
+                           line's directory state, uncorrectable directory error, and later
+                           timeouts and isolation; closes the request, no COMP_ACK follows
 DATA               hdat    two beats for a request, with grant and ack count
 =================  ======  ===================================================================
 
@@ -217,6 +227,109 @@ Release-consistency client: GetV returns DATA with GRANT_V and needs COMP_ACK; P
 the dirty bytes with byte enables and is answered with COMP once the write is in the write-back
 buffer. The client self-invalidates its V lines on acquire; the home does not track them.
 
+Retry and credit (tracker entries taken)::
+
+   client P                        home
+     |--GetS A (txnid 5, crd 0)----->|   no entry for P's request: not admitted
+     |<--RETRY txnid 5, class GET----|   P keeps GetS A outstanding (retried)
+     |--PutE B (txnid 6, crd 0)----->|   P has a retried request waiting: retried too
+     |<--RETRY txnid 6, class PUT----|
+     |            ...                |   entries free
+     |<--CREDIT class PUT------------|   an entry is counted as P's
+     |--PutE B (txnid 6, crd 1)----->|   always admitted
+     |<--CREDIT class GET------------|
+     |--GetS A (txnid 5, crd 1)----->|   always admitted
+     |<--DATA E----------------------|
+     |--COMP_ACK-------------------->|
+
+Request dropped at ingress (bad REQ parity, illegal opcode, credit misuse)::
+
+   client            home
+     |--PutM (txnid 9, bad parity)-->|   taken, not admitted, fault reported for the port
+     |--WR_DATA id 9 x2------------->|   discarded when the request reaches the queue head
+     |<--ERR txnid 9-----------------|   closes txnid 9; its write-data count is returned
+
+Retry and credit
+----------------
+
+The home has TRK_DEPTH tracker entries; some are kept for victim lines (``doc/units/tracker.rst``)
+and the rest hold requests. When a request finds no entry it may take, the home answers RETRY
+instead of stalling REQ, so one port's requests never hold up another port's. The home's rules
+(the accounting is in ``doc/units/ingress.rst``):
+
+- Each port has a number of reserved entries that only its requests (or credits) take, so no
+  port starves. A shared pool serves every port; the last entries of the pool are kept for
+  Put-class requests (PutS, PutE, PutM, PutO, PutV), which complete without waiting for another
+  client, so a tracker full of Gets that wait for a silent client still takes Puts.
+- Credit classes: CRD_GET (0) covers a Get-class request (GetS, GetM, GetV, ATOMIC), CRD_PUT (1)
+  a Put-class request. RETRY carries the class of the request it retries in its ``grant``
+  field; CREDIT carries the class it grants.
+- A request is retried when its port's reserved entries are all taken and the pool has no entry
+  for its class, or when its port already has retried requests that have not yet received a
+  credit (so a port's retried requests are not overtaken by its own newer ones). The home
+  retries only at the head of the port's request queue, in arrival order.
+- When an entry can be counted for a port with retried requests, the home sends that port one
+  CREDIT (Put class first, then Get class; ports in weighted round-robin order with the
+  HN_PORTCFGn.WEIGHT weights). A credit granted and not yet used counts as a taken entry.
+- A request sent with ``crd`` = 1 and a credit of its class outstanding is always admitted; it
+  uses the credit. A request with ``crd`` = 1 and no credit of its class outstanding is
+  illegal: dropped, answered ERR, FLT_CCP_ILLEGAL for the port.
+
+The client's rules:
+
+- On RETRY the request stays outstanding (its txnid and its line stay in use, ordering rule 6).
+  A request with data is sent again with its data: the home discards the data of a retried
+  request, and the request no longer counts against the ``CCP_WD_SLOTS`` limit from the RETRY
+  until it is resent.
+- On CREDIT of class c, the client resends its oldest retried request of class c, unchanged
+  (opcode, txnid, address, atomic fields) and with ``crd`` = 1, followed by its data if it has
+  any (once ordering rule 5 allows it). A client that receives a CREDIT of a class with no
+  retried request of that class outstanding has a fault of the home; it reports it.
+- The client may send new requests at any time; they may be retried too.
+- Credits are never returned: every credit is used by one resend.
+
+A credited request dropped at ingress for bad parity or an illegal opcode still uses its
+credit when a credit of the class its received opcode names is outstanding; it is answered ERR
+like any dropped request and the entry counted for it is given back.
+
+Error response
+--------------
+
+RSPH_ERR (opcode 6) answers a request the home cannot serve, with the request's txnid (hid,
+grant and ack count zero), and closes it: the client sends no COMP_ACK, frees the txnid and
+the line, and counts a request with data as no longer outstanding (ordering rule 5). The home
+sends it for:
+
+- a request dropped at ingress: bad REQ parity (the txnid is the one received; when the
+  corrupt field was the txnid, the client receives an ERR for a txnid it does not expect and
+  reports it, and its own request is never answered: the parity fault has been logged for the
+  port and the safety manager isolates the port), an illegal opcode (9 to 15), or a credited
+  request without a credit;
+- a request illegal in the line's directory state or that met an uncorrectable directory error
+  (``doc/protocol.rst``; the tracker answers it, after the request's data if any was taken);
+- later, timeouts and port isolation (safety manager, not yet implemented).
+
+The home sends ERR for a request with data only after its data has been taken (and discarded).
+
+Write data
+----------
+
+WR_DATA pairs with its request by transaction, not by order alone:
+
+- Both beats of a line carry ``id`` = {0, txnid} of the request message they belong to.
+- The home pairs the request with data at the head of its port's request queue with the oldest
+  complete line of that port. Ordering rule 5 makes that line the request's own; the home
+  compares the line's id with the request's txnid. A line whose id differs belongs to no
+  request the home holds (its request, earlier in the client's order, was dropped or is
+  corrupt): it is discarded and FLT_CCP_ILLEGAL is reported for the port; the request waits
+  for its own line.
+- The line of a request dropped at ingress, or of a retried request, is discarded when the
+  request reaches the queue head (paired like any other, then released instead of written).
+- A WR_DATA beat 0 with id bit 6 set, a beat 1 whose id differs from its beat 0, a beat out of
+  order (beat 0 while beat 1 is due, beat 1 with no line open) or a beat 0 when both of the
+  port's line slots are busy is discarded and reported (FLT_CCP_ILLEGAL for the port); a line
+  that has begun keeps waiting for its own beat 1.
+
 Ordering rules
 --------------
 
@@ -225,20 +338,23 @@ Ordering rules
 2. A client answers snoops in the order received. Its answers (crsp, cdat SNP data) never wait
    for its own requests to be taken or answered; the home always accepts them.
 3. A client accepts hrsp and hdat without waiting for any of its own requests; it may stall
-   them only for a bounded time.
-4. REQ may be stalled by the home indefinitely (the tracker full, or HN_CTRL.EN = 0).
-5. WR_DATA beats are sent in the order of the requests they belong to. A client has at most
-   ``CCP_WD_SLOTS`` (2) requests with data (PutM, PutO, PutV, ATOMIC) outstanding; one counts
-   until its PUT_ACK, COMP or DATA has arrived.
-6. A client has at most one request per line outstanding and sends COMP_ACK only after DATA or
-   GRANT and all ``ack_cnt`` INV_ACKs.
+   them only for a bounded time. A client that stalls hrsp holds up only its own responses
+   (each port has its own response queues).
+4. The home stalls REQ only while the port's request queue is full or HN_CTRL.EN = 0; a request
+   for which the tracker has no entry is answered RETRY.
+5. WR_DATA beats are sent in the order of the request messages (first sends and credited
+   resends) they belong to. A client has at most ``CCP_WD_SLOTS`` (2) requests with data
+   (PutM, PutO, PutV, ATOMIC) outstanding; one counts from its REQ until its PUT_ACK, COMP,
+   DATA, RETRY or ERR has arrived.
+6. A client has at most one request per line outstanding (a retried request is outstanding)
+   and sends COMP_ACK only after DATA or GRANT and all ``ack_cnt`` INV_ACKs.
 7. The home blocks a line from the request's serialization until its transaction completes: the
    COMP_ACK for GetS, GetM, GetV and ATOMIC; the write reaching the write-back buffer for PutM,
    PutO and PutV; the PUT_ACK for PutS and PutE.
 8. A Put from a client that the directory does not list in the matching role is stale: it is
    acknowledged with PUT_ACK and its data, if any, is dropped.
-9. Every request is answered exactly once: DATA or GRANT, PUT_ACK, COMP, or (not yet
-   implemented) RETRY followed by CREDIT.
+9. Every request message is answered exactly once: DATA or GRANT, PUT_ACK, COMP, ERR, or RETRY.
+   A retried request is answered again when it is resent with its credit.
 
-Outstanding requests: up to 64 per client (``txnid``); the home holds at most TRK_DEPTH
-transactions in total and stalls REQ when full.
+Outstanding requests: up to 64 per client (``txnid``), retried ones included; the home holds at
+most the tracker's request entries in total and answers RETRY beyond them.

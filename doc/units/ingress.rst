@@ -2,30 +2,39 @@ Ingress and retry
 =================
 
 The ingress unit (``rtl/ingress``) takes the coherent ports' requests and write data, admits
-one request per cycle to the tracker, holds each request's write data until the memory
-interface has copied it, and carries the client-to-home and home-to-client response links.
-Boundaries and interface signals are fixed in ``doc/architecture.rst``; field widths,
-encodings and the client rules in ``doc/coherent_port.rst``.
+one request per cycle to the tracker, answers RETRY for a request that has no tracker entry and
+later grants the credit it is resent with, answers ERR for a request it drops, holds each
+request's write data until the memory interface has copied it, and carries the client-to-home
+and home-to-client response links. Boundaries and interface signals are fixed in
+``doc/architecture.rst``; field widths, encodings and the client rules (retry and credit, error
+response, write data) in ``doc/coherent_port.rst``.
 
 =======================  ================================================================
 Module                   Function
 =======================  ================================================================
-``ehn_ingress``          Per-port request queues and DAT intake, the weighted round-robin
-                         arbiter, the admitted-request register, the write-data slot read
-                         port and release decode.
-``ehn_ing_req_q``        One port's REQ front end: parity and opcode check, four-entry
-                         request queue.
-``ehn_ing_wdata``        One port's client-to-home DAT intake: two write-data slots, the
-                         completed-slot queue, the snoop-data register.
+``ehn_ingress``          Per-port front ends, the weighted round-robin arbiter, the
+                         admitted-request register, the write-data slot read port and
+                         release decode, the per-port ingress responses, fault outputs.
+``ehn_ing_req_q``        One port's REQ front end: parity, opcode and credit check, the
+                         four-entry request queue (dropped requests enter it marked).
+``ehn_ing_head``         One port's queue head: pairing with its write data by txnid,
+                         eligibility for admission, retirement with RETRY or ERR.
+``ehn_ing_crd``          Admission and credit accounting: per-port entry counts, reserved
+                         entries, the shared pool and its Put reserve, retried-request and
+                         credit counts, the credit grant.
+``ehn_ing_wdata``        One port's client-to-home DAT intake: two write-data slots with
+                         their txnid, the completed-slot queue, the snoop-data register.
 ``ehn_ccp_rsp_in``       Client-to-home RSP intake (completions, snoop answers).
-``ehn_ccp_rsp_out``      Home-to-client RSP output: the tracker's responses and the snoop
-                         unit's relayed Inv-Acks into a queue per port, parity at the
-                         output.
+``ehn_ccp_rsp_out``      Home-to-client RSP output: port decode of the tracker's responses
+                         and the snoop unit's relayed Inv-Acks, one ``ehn_ccp_rsp_port``
+                         per port, response credits returned to the tracker.
+``ehn_ccp_rsp_port``     One port's RSP output: a queue per source (tracker, relays,
+                         ingress), a round-robin merge held while the link stalls, parity.
 =======================  ================================================================
 
-Signal names carry the unit prefix of their block (``ing_``, ``wd_``, ``arb_``, ``crsp_``,
-``rspo_``); ``_s0`` marks logic of the REQ or DAT handshake cycle, ``_s1`` the queue-head and
-arbitration cycle, ``_q`` / ``_d`` a register and its next value.
+Signal names carry the unit prefix of their block (``ing_``, ``hd_``, ``crd_``, ``wd_``,
+``arb_``, ``crsp_``, ``rspo_``); ``_s0`` marks logic of the REQ or DAT handshake cycle, ``_s1``
+the queue-head and arbitration cycle, ``_q`` / ``_d`` a register and its next value.
 
 Configuration
 -------------
@@ -33,29 +42,48 @@ Configuration
 ================  =========================================================================
 Parameter         Meaning
 ================  =========================================================================
-``N_CCP``         coherent ports, 1 to 16 (``ehn_ingress``, ``ehn_ccp_rsp_in``,
-                  ``ehn_ccp_rsp_out``)
+``N_CCP``         coherent ports, 1 to 16 (``ehn_ingress``, ``ehn_ing_crd``,
+                  ``ehn_ccp_rsp_in``, ``ehn_ccp_rsp_out``)
 ``PA_W``          physical address width, 32 to 52 (``ehn_ingress``, ``ehn_ing_req_q``)
 ``TRK_DEPTH``     tracker entries, power of 2 from 8 to 128 (``ehn_ccp_rsp_in``)
+``REQ_ENTRIES``   tracker entries that hold requests: TRK_DEPTH minus the entries the tracker
+                  keeps for victim lines (``doc/units/tracker.rst``); ``ehn_top`` passes it
+                  (``ehn_ingress``, ``ehn_ing_crd``)
 ================  =========================================================================
 
-Each module checks its parameters at elaboration. Fixed sizes (localparams): request queue
-depth 4 per port, ``CCP_WD_SLOTS`` = 2 write-data slots per port, completed-slot queue depth 2,
-response output queue depth 4 per port.
+Derived sizes of the admission accounting (localparams of ``ehn_ing_crd``):
+
+=================  ===========================================  ===========  =========
+Name               Value                                        soc-cluster  edge-pair
+=================  ===========================================  ===========  =========
+``RSV_PORT``       max(1, REQ_ENTRIES / (4 * N_CCP)): entries     3 (at 120)   2 (at 16)
+                   reserved per port
+``SHR``            REQ_ENTRIES - N_CCP * RSV_PORT: shared pool    96           12
+``RSV_PUT``        max(1, REQ_ENTRIES / 8): last pool entries     15           2
+                   that only Put-class requests take
+=================  ===========================================  ===========  =========
+
+(soc-cluster figures for REQ_ENTRIES = 120, edge-pair for 16; the values follow
+REQ_ENTRIES.) Each module checks its parameters at elaboration; ``ehn_ing_crd`` requires
+``SHR >= RSV_PUT + 1``, so TRK_DEPTH must leave at least ``N_CCP + 2`` request entries. Fixed
+sizes (localparams): request queue depth 4 per port, ``CCP_WD_SLOTS`` = 2 write-data slots per
+port, completed-slot queue depth 2, response queues per port: ``CCP_HRSP_Q_DEPTH`` = 4 each for
+the tracker's responses, the relays and the ingress responses.
 
 Run-time configuration, from the register block (registered there):
 
 - ``cfg_en_i`` (HN_CTRL.EN): with 0, ``ccp_req_ready_o`` is low on every port and no new
-  request enters a queue; requests stay at the client. Requests already queued still drain to
-  the tracker. HN_STATUS.IDLE reflects the tracker only: a request still in an ingress queue
-  (for example a PutM waiting for its data) is not seen there, so IDLE read right after
-  clearing EN can be high while a queued request is still to be admitted.
-  The I/O bridge request, which has no queue in the ingress, is not granted while EN is 0.
-  DAT and RSP are not gated (responses and data must always drain).
+  request enters a queue; requests stay at the client. Requests already queued still drain
+  (admitted, retried or answered ERR). HN_STATUS.IDLE reflects the tracker only: a request
+  still in an ingress queue (for example a PutM waiting for its data) is not seen there, so
+  IDLE read right after clearing EN can be high while a queued request is still to be
+  admitted. The I/O bridge request, which has no queue in the ingress, is not granted while
+  EN is 0. DAT and RSP are not gated (responses and data must always drain). Credits are
+  still granted while EN is 0; the credited resends wait at the client until EN is 1.
 - ``cfg_port_class_i`` (HN_PORTCFGn.CLASS): sent as ``req_class_o`` with each request of
   port n. The I/O bridge's requests carry ``CLASS_RC``.
-- ``cfg_port_weight_i`` (HN_PORTCFGn.WEIGHT): arbitration weight of port n; 0 acts as 1. The
-  I/O bridge requester has weight 1.
+- ``cfg_port_weight_i`` (HN_PORTCFGn.WEIGHT): arbitration weight of port n, for admission and
+  for the credit grant; 0 acts as 1. The I/O bridge requester has weight 1.
 
 Ports
 -----
@@ -65,7 +93,8 @@ Ports
 ===========================  ========  =========================================================
 Group                        Dir       Meaning
 ===========================  ========  =========================================================
-``ccp_req_*``                in        REQ links of all ports (``doc/coherent_port.rst``)
+``ccp_req_*``                in        REQ links of all ports (``doc/coherent_port.rst``), with
+                                       ``ccp_req_crd_i``
 ``ccp_cdat_*``               in        client-to-home DAT links of all ports
 ``snp_dat_*``                out       per-port snoop data (SNP_CLEAN / SNP_DIRTY beats),
                                        valid/ready; fields opcode, hid (the cdat id), beat,
@@ -73,27 +102,43 @@ Group                        Dir       Meaning
 ``iob_req_*``                in        the I/O bridge request: src (bit SRC_IO_B set), opcode,
                                        txnid, addr; valid/ready
 ``req_*``                    out       the admitted request to the tracker, registered
+``trk_free_valid_i``,        in        the tracker's free event: one pulse per freed request
+``trk_free_src_i``                     entry (victim entries excluded), at most one per cycle
+``irsp_*``                   out       per-port ingress responses (RETRY, CREDIT, ERR) to
+                                       ``ehn_ccp_rsp_out``: ``irsp_valid_o`` [N_CCP],
+                                       ``irsp_ready_i`` [N_CCP] (registered "queue not full"),
+                                       ``irsp_room2_i`` [N_CCP] (at least two free entries),
+                                       ``irsp_opcode_o`` [N_CCP*3], ``irsp_txnid_o`` [N_CCP*6],
+                                       ``irsp_class_o`` [N_CCP] (credit class)
 ``wd_rd_port_i``,            in        write-data slot select (memory interface)
 ``wd_rd_slot_i``
 ``wd_rd_data_o``,            out       the selected slot: 512 data bits, 64 byte enables,
 ``wd_rd_be_o``,                        poison; combinational from the select
 ``wd_rd_poison_o``
 ``wd_rel_mi_*``              in        slot release from the memory interface (data copied)
-``wd_rel_trk_*``             in        slot release from the tracker (stale Put)
+``wd_rel_trk_*``             in        slot release from the tracker (stale Put, ERR)
 ``cfg_*``                    in        configuration, above
 ``flt_parity_o``,            out       one-cycle fault events, OR over ports, registered
-``flt_illegal_o``
+``flt_illegal_o``                      (HN_FLT_STATUS)
+``flt_req_parity_o``,        out       per-port fault events, registered, bit n = port n:
+``flt_req_illegal_o``,                 REQ parity; REQ illegal opcode or credit misuse; DAT
+``flt_dat_parity_o``,                  parity; DAT rule break or write data that matches no
+``flt_dat_illegal_o``                  request. For the safety manager.
 ===========================  ========  =========================================================
 
 ``ehn_ccp_rsp_in``: ``ccp_crsp_*`` in; ``comp_valid_o`` [N_CCP] and ``comp_trk_o``
 [N_CCP*TRK_W] to the tracker; ``snp_rsp_valid_o`` [N_CCP], ``snp_rsp_opcode_o``
 [N_CCP*3] and ``snp_rsp_trk_o`` [N_CCP*TRK_W] to snoop collection; ``flt_parity_o``,
-``flt_illegal_o``. Every output but the ready is a registered one-cycle event.
+``flt_illegal_o`` (OR over ports) and ``flt_crsp_parity_o`` [N_CCP], ``flt_crsp_illegal_o``
+[N_CCP] (per port). Every output but the ready is a registered one-cycle event.
 
 ``ehn_ccp_rsp_out``: ``rsp_*`` in from the tracker (valid/ready; ``rsp_port_i`` names the
-port; opcode, txnid, hid, grant, ack count); ``rly_*`` in from snoop collection (valid/ready;
-``rly_port_i``, ``rly_txnid_i``, ``rly_hid_i``: a relayed Inv-Ack, sent as RSPH_INV_ACK with
-that txnid and hid, grant 0 and ack count 0); ``ccp_hrsp_*`` out to every port.
+port; opcode, txnid, hid, grant, ack count) and ``rsp_crd_ret_o`` [N_CCP] back to it (a
+registered pulse per response that left port n's tracker queue); ``rly_*`` in from snoop
+collection (valid/ready; ``rly_port_i``, ``rly_txnid_i``, ``rly_hid_i``: a relayed Inv-Ack,
+sent as RSPH_INV_ACK with that txnid and hid, grant 0 and ack count 0); ``irsp_*`` in from
+``ehn_ingress`` (per port, above; sent with hid 0, ack count 0 and the class as ``grant``);
+``ccp_hrsp_*`` out to every port.
 
 Pipelining and Latency
 ----------------------
@@ -104,26 +149,33 @@ Cycle 0 is the cycle of a REQ handshake. The admitted-request path has exactly t
 =====  =====================================================================================
 Cycle  Admitted-request path
 =====  =====================================================================================
-0      REQ handshake. Parity over {opcode, txnid, addr, aop, asize} and the opcode are
-       checked on the link; a good request is written into the port's queue together with
-       its ``has_data`` bit (PutM, PutO, PutV, Atomic). A bad one is dropped here.
-1      The request is the queue head. Eligibility: the head is valid, and a head with
-       ``has_data`` also needs the port's completed-slot queue to be non-empty. The weighted
+0      REQ handshake. Parity over {opcode, txnid, addr, aop, asize, crd}, the opcode and a
+       credit (``crd`` = 1) against the port's outstanding credits are checked on the link.
+       The request is written into the port's queue with ``has_data`` (PutM, PutO, PutV,
+       Atomic), ``is_put`` (Put class), ``crd`` (a credit was used) and ``err`` (dropped:
+       bad parity, illegal opcode or no credit).
+1      The request is the queue head (``ehn_ing_head``). It is eligible when it is not
+       ``err``, its data is paired (requests with data, below) and it is credited or its
+       port may take an entry for its class (``ehn_ing_crd``, below). The weighted
        round-robin arbiter (``ehn_wrr_arb``) grants one of the N_CCP eligible heads and the
-       I/O bridge request; an AND-OR select over the one-hot grant forms the payload, which is
-       loaded into the output register (``ehn_pipe_reg``). The granted head, and its
-       completed slot if it has data, are popped.
+       I/O bridge request; an AND-OR select over the one-hot grant forms the payload, which
+       is loaded into the output register (``ehn_pipe_reg``). The granted head, and its
+       completed slot if it has data, are popped. A head that may not be admitted is retired
+       instead, beside the arbiter: RETRY (or ERR for an ``err`` head) is written into the
+       port's ingress response queue and the head is popped without a grant.
 2      ``req_valid_o`` is high with the payload; it stays, unchanged, until ``req_ready_i``.
 =====  =====================================================================================
 
 When the output register is full and its request is not taken, the request offered to it is
 held: a registered hold flag and grant make the held requester the arbiter's only requester
-until it is taken, so the offer (valid and payload) does not change while stalled and the
-arbiter's turn stays with it (a higher-priority head arriving meanwhile waits). The held head
-cannot leave its queue, so it stays eligible.
+until it is taken, so the offer (valid and every payload field, ``req_wslot`` included) does
+not change while stalled and the arbiter's turn stays with it (a higher-priority head arriving
+meanwhile waits). The held head cannot leave its queue and is not retired, so it stays
+eligible. ``req_wslot`` is the paired slot for a request with data and 0 for one without, so
+it does not follow the completed-slot queue while a request without data is held.
 
 Parity is checked in cycle 0, before the queue write, rather than at the queue head; the
-latency is the same and a bad request never takes a queue entry or an arbitration slot.
+latency is the same.
 
 Throughput: the output register loads in every cycle in which it is empty or its request
 leaves (``in_ready = !req_valid_o | req_ready_i``), so with ``req_ready_i`` high one request
@@ -131,76 +183,175 @@ is admitted per cycle while any port has an eligible head, with one port or seve
 Each port's queue takes one request per cycle while it is not full; its ``in_ready`` is the
 registered "not full", so a full queue takes nothing in the cycle its head leaves and takes
 the next request one cycle later (the queue then settles at three entries and still moves
-one request per cycle).
+one request per cycle). Each port retires at most one head per cycle (RETRY or ERR), in
+parallel with other ports and with the admission.
 
 Other latencies:
 
+- Write-data pairing: a request with data is eligible (or retired) from the cycle after both
+  it is the queue head and its line is the oldest completed one of the port (the id compare
+  is registered), so a PutM whose data is complete is admitted one cycle later than a request
+  without data (REQ in cycle 0, output register in cycle 3).
 - DAT: a WR_DATA beat 1 taken in cycle t completes its slot; the slot index is at the head of
-  the completed-slot queue in t+1, so a PutM whose data is already complete is admitted on
-  the same cycle budget as a request without data, and a PutM waiting for its data is
-  eligible in the cycle after its beat 1.
-- Snoop data: a beat taken in cycle t is on ``snp_dat_valid_o`` in t+1.
+  the completed-slot queue in t+1.
+- RETRY or ERR: retired in cycle 1, in the port's ingress queue at the end of it, on
+  ``ccp_hrsp_valid_o`` from cycle 2 when that port's output has nothing else to send.
+- CREDIT: decided in the cycle after the entry became countable (registered accounting), in
+  the ingress queue one cycle after the decision.
+- Snoop data: a beat taken in t is on ``snp_dat_valid_o`` in t+1.
 - Slot read: combinational from ``wd_rd_port_i`` / ``wd_rd_slot_i`` (AND-OR over the ports,
   2:1 per port). The memory interface registers the select.
 - Slot release: a release in cycle t frees the slot for a beat 0 from cycle t+1.
 - ``ehn_ccp_rsp_in``: handshake in t, ``comp_valid_o`` / ``snp_rsp_valid_o`` in t+1.
-- ``ehn_ccp_rsp_out``: a response or relay taken in t is on ``ccp_hrsp_valid_o`` in t+1 (when
-  the port's queue was empty); its parity bit is computed from the queue output (an XOR tree
-  of 24 bits after the read select). Throughput: one write per port queue per cycle; the two
-  inputs are both taken in one cycle when they name different ports whose queues have room.
-- Fault outputs: one cycle after the handshake of the offending transfer.
+- ``ehn_ccp_rsp_out``: a response, relay or ingress response written in t is on
+  ``ccp_hrsp_valid_o`` in t+1 when that port's output sends nothing else then; its parity bit
+  is computed after the merge (an XOR tree of 24 bits).
+- Fault outputs: one cycle after the handshake of the offending transfer (after the pairing
+  compare for write data that matches no request).
 
-Timing: the longest stage is cycle 1 (queue-head read select, eligibility, the arbiter's
-prefix select, the 62-bit AND-OR payload select over N_CCP + 1 requesters, the output
-register's load enable), and the ``req_ready_i`` path into the queue and arbiter pointer
-updates. Both are estimated at 18 to 20 gate levels for N_CCP = 16 and have not been timed.
+Timing: the longest stage is cycle 1 (queue-head read select, eligibility with the registered
+admission flags and pairing, the arbiter's prefix select, the 62-bit AND-OR payload select over
+N_CCP + 1 requesters, the output register's load enable), and the ``req_ready_i`` path into the
+queue and arbiter pointer updates. The eligibility adds about three gate levels to the 18 to 20
+estimated before retry; none of it has been timed. The accounting's own next-state logic (8-bit
+counters, compares with constants) runs from registers only.
+
+Admission, retry and credit
+---------------------------
+
+``ehn_ing_crd`` counts, per port, the entries ``cnt[n]`` the port holds: its requests in the
+tracker (from the admission to the tracker's free event), credits granted to it and not yet
+used, and entries of dropped credited requests not yet given back. The shared-pool use is
+``shr = sum over n of max(0, cnt[n] - RSV_PORT)``, kept as a counter updated by the same events.
+A request of port n may take an entry when
+
+- its port has no retried request still waiting for a credit (``rty_get[n]`` and
+  ``rty_put[n]`` zero), and
+- ``cnt[n] < RSV_PORT`` (one of its reserved entries), or the pool has an entry for its class
+  and no port has a retried request of that class waiting: ``shr < SHR`` for a Put-class
+  request, ``shr < SHR - RSV_PUT`` for a Get-class one.
+
+Gets therefore never take the last RSV_PUT pool entries: when every entry is held by Gets that
+wait (for example for a silent snoop target), the Put reserve is still free, and Puts, which
+complete on their own, keep flowing. Per-port reserves mean no port starves: a port below its
+reservation is always admitted or credited next.
+
+Events and their effect on the counters:
+
+==========================  ===============================================================
+Event                       Effect
+==========================  ===============================================================
+admission offer (the first  ``cnt[n]`` + 1 (not for a credited request: its credit was
+cycle a head of port n is   counted at the grant); the I/O bridge's requests are not
+offered to the output       counted (the bridge is not built)
+register)
+RETRY of a head             ``rty_get[n]`` or ``rty_put[n]`` + 1
+credit grant to port n      ``cnt[n]`` + 1, ``rty_<class>[n]`` - 1, ``crd_<class>[n]`` + 1
+credited request taken      ``crd_<class>[n]`` - 1
+(cycle 0)
+credited request dropped    ``crd_<class>[n]`` - 1 (the class its received opcode names)
+at ingress                  and the entry is given back: ``rel[n]`` + 1, later ``cnt[n]`` - 1
+tracker free event          ``cnt[src]`` - 1 (registered first); in a cycle without one, one
+                            port with ``rel[n]`` > 0 (lowest index) gives one entry back
+==========================  ===============================================================
+
+Credit grant: a port with retried requests of a class and an entry it may take for that class
+(its reservation, or the pool rule above) is a candidate; ``ehn_wrr_arb`` with the ports'
+HN_PORTCFGn.WEIGHT weights picks one per cycle, Put class before Get class within the port. A
+candidate also needs two free entries in its ingress response queue, and a port that was granted
+a credit in the previous cycle is not a candidate (its counts are not yet updated). The grant is
+registered; in the next cycle the CREDIT is written into the port's ingress queue (it takes
+priority over that port's retirement in that cycle) and the counters are updated.
+
+Registered accounting, exact admission. Every counter and every flag the eligibility reads is a
+register; the events of a cycle change the counters one cycle later (the admission offer and the
+credit grant are registered first, so the arbiter's grant does not run into the counters). In
+any cycle at most two consumptions are not yet in the counters: the offer and the credit of the
+previous cycle. The flags are registered in variants for zero, one and two such pending
+consumptions (``shr`` against ``LIMIT - 1 - k``; ``cnt[n]`` against ``RSV_PORT - 1`` and
+``RSV_PORT - 2``), and the pending registers select the variant. Two consumptions decided in one
+cycle never share a last entry: an offer and a credit never go to one port (an offer needs the
+port to have no retried request waiting, a credit needs one), and never take pool entries of
+one class (a pool admission of a class needs no port to wait for a credit of that class); a
+Get-class and a Put-class consumption together fit because ``RSV_PUT >= 1``. Frees are applied a
+cycle late, which only delays an admission. So the ingress never admits more than REQ_ENTRIES
+requests and a credited request is always admitted.
+
+A request sent with a credit is eligible without the admission check. A head that is neither
+eligible nor ``err`` (no entry for it) is retired with RETRY once its data, if any, is paired
+(the data is discarded), while the port's ingress response queue has room, the head is not
+held, and no CREDIT is written to that port in the cycle.
+
+Write-data pairing
+------------------
+
+``ehn_ing_wdata`` records the id of each line at its beat 0. The completed-slot queue keeps the
+completion order; its head's slot index and id are offered to ``ehn_ing_head``. In every cycle
+the head compares the id with the txnid of its queue head when that request has data, and
+registers the result (pair match or mismatch) when neither head moves in that cycle:
+
+- match: the request is eligible (or is retired: RETRY or ERR, the slot released unwritten);
+- mismatch: the completed line belongs to no request the port holds (ordering rule 5 of
+  ``doc/coherent_port.rst``); it is popped and released unwritten and the port's
+  ``flt_dat_illegal`` pulses. The request waits for its own line.
+
+The pairing is by the client's order and checked by id, so a dropped request's line (which
+reaches the queue head as an ``err`` entry and is paired like any other) is discarded by id,
+and a line whose request was lost is discarded when the next request with data reaches the
+head. A line that is never followed by a request with data keeps its slot until the port is
+reset or isolated.
+
+Response output
+---------------
+
+Each port has three queues in ``ehn_ccp_rsp_port``: the tracker's responses, the relayed
+Inv-Acks and the ingress responses (RETRY, CREDIT, ERR). A round-robin arbiter over their heads
+drives the link; while the link stalls the grant is held (a registered hold flag and grant, as
+at the ingress output), so valid and payload do not change until the transfer. Parity is
+generated over the merged payload.
+
+The tracker's response register never waits on one port: the tracker keeps a response credit
+count per port (``doc/units/tracker.rst``), initialised to ``CCP_HRSP_Q_DEPTH``, decremented
+when its ``rsp_*`` register loads a response for the port and incremented by ``rsp_crd_ret_o``;
+its response selector only takes entries whose port has at least two credits (one selection may
+be in flight between the selector and the count). So ``rsp_ready_o``, which stays "the tracker
+queue of ``rsp_port_i`` is not full", is high whenever ``rsp_valid_i`` is: a client that stops
+taking RSP holds only its own responses in the tracker's entries, whose response waits, and
+other ports' responses pass.
+
+``rly_ready_o`` is "the relay queue of ``rly_port_i`` is not full" (registered, selected by the
+port field only). The snoop unit's relay register is shared by all ports: a requester that stops
+taking RSP with four relays queued holds that register and, with it, relays to other ports (a
+known limitation until the snoop unit selects relays by port).
+
+The ingress response queue's ready is its registered "not full"; ``irsp_room2_i`` ("at least two
+free") lets the credit grant, registered one cycle before its write, never meet a full queue.
 
 Ordering and Stalls
 -------------------
 
-- Requests of one port leave in arrival order (one queue, one head). Requests of different
-  ports are ordered by the arbiter only; the tracker serializes same-line requests.
-- Requests with data pair with completed write-data slots in order. The client sends WR_DATA
-  in the order of its requests with data (ordering rule 5 of ``doc/coherent_port.rst``) and
-  the REQ and DAT links are independent, so the n-th request with data of a port takes the
-  n-th completed slot of that port, whichever link arrived first. Its slot index leaves as
-  ``req_wslot_o``.
-- A head with data whose slot is not yet complete blocks the requests behind it on the same
-  port (the specification admits a request with data only once its data is in the slot);
-  other ports are not affected.
-- REQ is stalled while the port's queue is full or HN_CTRL.EN is 0; the queue fills while
-  ``req_ready_i`` is low or while its head waits for data.
+- Requests of one port leave in arrival order (one queue, one head): admitted, retried or
+  answered ERR. Requests of different ports are ordered by the arbiter only; the tracker
+  serializes same-line requests.
+- A head with data whose line is not yet complete blocks the requests behind it on the same
+  port; other ports are not affected.
+- REQ is stalled only while the port's queue is full or HN_CTRL.EN is 0. The queue fills while
+  ``req_ready_i`` is low, while its head waits for data, or while the port's ingress response
+  queue is full (a client that stops taking RSP stops its own retirements).
 - DAT is never stalled for WR_DATA (nor for the illegal opcode 3): snoop data shares the
   link and must not wait behind a request's data. SNP_CLEAN / SNP_DIRTY beats wait for the
   port's snoop-data register, whose ready follows ``snp_dat_ready_i`` (``ehn_pipe_reg``:
   ``in_ready = !valid | snp_dat_ready_i``), so ``ccp_cdat_ready_o`` is combinational from
-  the cdat opcode and from ``snp_dat_ready_i``; the snoop collection unit should drive that
-  ready from a register. Until snoop collection exists ``ehn_top`` ties it low: after one SNP
-  beat a port's SNP data stalls, its WR_DATA still flows.
+  the cdat opcode and from ``snp_dat_ready_i``.
 - crsp is never stalled: ``ccp_crsp_ready_o`` is a register that is low in reset and high
   from the first cycle after it.
-- hrsp: each port's queue drains at its client's pace; a stalled client holds up only
-  responses and relays to itself.
-- The RSP output's two inputs share the port queues. For different ports both are taken in
-  the same cycle (each needs only its own port's queue to have room). For the same port one is
-  taken per cycle, alternately: a single round-robin bit for the whole output (not one per
-  port) names the input that wins the next collision and moves to the other input whenever the
-  winner is taken. Because each input holds one port until it is taken, the loser of a
-  collision is at the same port at the next collision, so the single bit alternates at every
-  port: with both inputs waiting for one port, they are taken one each, in turn.
-- ``rsp_ready_o`` = the queue of ``rsp_port_i`` is not full (registered) and not (``rly_valid_i``
-  and ``rly_port_i`` = ``rsp_port_i`` and the relay has the turn); ``rly_ready_o`` likewise with
-  the roles swapped. Of its own input each ready uses only the port field (never the valid or
-  another payload field); it does use the other input's valid and port field, for the
-  collision. Both producers' valids are registers that do not depend on either ready, so
-  there is no combinational loop between the tracker and snoop collection through this unit.
-- A write is offered to a port queue only while the queue has room, so the queue's input never
-  stalls with a payload that could change (the other input winning a later collision); the
-  stall is held at ``rsp_*`` / ``rly_*``, whose producers hold valid and payload.
-- A response and a relay for the same requester are ordered here only by their order of
-  entry, so a relayed Inv-Ack can reach the requester before its GRANT (or its DATA, which
-  comes on DAT). ``doc/coherent_port.rst`` (ordering rule 6) has the requester wait for DATA
-  or GRANT and all ``ack_cnt`` INV_ACKs before COMP_ACK, without ordering the two.
+- hrsp: each port's queues drain at its client's pace; a stalled client holds up only
+  responses to itself.
+- A response and a relay for the same requester are ordered only by the merge, so a relayed
+  Inv-Ack can reach the requester before its GRANT (or its DATA, which comes on DAT);
+  ordering rule 6 has the requester wait for both without ordering them. A port's RETRY and
+  the CREDIT that later answers it pass through the same ingress queue, a FIFO, and the credit
+  is decided only after the RETRY has been written, so the RETRY always arrives first.
 
 Storage
 -------
@@ -210,57 +361,70 @@ Flops per coherent port of ``ehn_ingress`` (PA_W = 40):
 ==============================  ================================  =========
 Item                            Bits                              Total
 ==============================  ================================  =========
-Request queue entries           4 x (opcode 4, txnid 6, addr 40,  224
-                                aop 4, asize 1, has_data 1)
+Request queue entries           4 x (opcode 4, txnid 6, addr 40,  236
+                                aop 4, asize 1, has_data 1,
+                                is_put 1, crd 1, err 1)
 Request queue control           one-hot pointers 4 + 4, count 3,  13
                                 full, not-empty
-Write-data slots                2 x (data 512, byte enables 64,   1156
-                                poison per beat 2)
-Slot control                    busy 2, fill active, fill drop,   5
-                                fill slot
+Write-data slots                2 x (data 512, byte enables 64,   1168
+                                poison per beat 2, id 6)
+Slot control                    busy 2, fill active, fill drop,   12
+                                fill slot, fill id 6
 Completed-slot queue            entries 2 x 1, control 8          10
+Pairing                         match, mismatch                   2
 Snoop-data register             opcode 2, hid 7, beat 1, data     268
                                 256, poison 1, valid 1
-Per port                                                          1676
+Accounting                      cnt 7 to 8, rty 2 x 7, crd 2 x 7, about 45
+                                rel 7, flags
 ==============================  ================================  =========
 
 Shared: the admitted-request register (62 data + 1 valid), the arbiter state
-(2 x (N_CCP + 1) + 4) and two fault flops. Totals counted by Yosys after ``proc`` and
-``flatten``: 13,495 flop bits for N_CCP = 8 and 3,427 for N_CCP = 2. The request entry width
-is 16 + PA_W bits.
+(2 x (N_CCP + 1) + 4), the pool count and its flags, the credit arbiter, the registered offer
+and credit, and the fault registers (two OR flops, four N_CCP-bit vectors).
 
 ``ehn_ccp_rsp_in``: per port 2 event flops, 2 x TRK_W entry bits and 3 opcode bits, plus one
-ready flop and two fault flops. ``ehn_ccp_rsp_out``: per port 4 x 24 entry bits and 13
-control bits, and one round-robin flop for the two inputs. The slots are flops, not RAM,
-because the read port is combinational.
+ready flop and 2 + 2 x N_CCP fault flops. ``ehn_ccp_rsp_out``: per port three queues of four
+entries (24, 13 and 10 bits), their control, the merge's hold flag and grant and round-robin
+state, and one credit-return flop. The slots are flops, not RAM, because the read port is
+combinational.
 
 Parity and illegal messages
 ---------------------------
 
-Every check runs on the transfer's handshake cycle. Faults are one-cycle pulses, ORed over
-ports and registered, on ``flt_parity_o`` (FLT_CCP_PARITY) and ``flt_illegal_o``
-(FLT_CCP_ILLEGAL). A rule break is reported as illegal only when the parity over its
-control fields is good; with bad parity the fields are not trusted and the transfer reports
-a parity fault only.
+Every check runs on the transfer's handshake cycle. Faults are one-cycle pulses, registered,
+both per port (``flt_req_*``, ``flt_dat_*``, ``flt_crsp_*``: the bit is the port number) and
+ORed over ports and sources (``flt_parity_o`` = FLT_CCP_PARITY, ``flt_illegal_o`` =
+FLT_CCP_ILLEGAL). A rule break is reported as illegal only when the parity over its control
+fields is good; with bad parity the fields are not trusted and the transfer reports a parity
+fault only.
 
 ========================================  ===================================================
 Case                                      Action
 ========================================  ===================================================
-REQ with bad parity                       taken, dropped, flt_parity
-REQ opcode 9 to 15                        taken, dropped, flt_illegal
-cdat beat with bad dpar or cpar           kept, marked poisoned, flt_parity
-cdat opcode 3                             taken, dropped, flt_illegal
-WR_DATA beat 0 with both slots busy       taken, dropped with its beat 1, flt_illegal
+REQ with bad parity                       taken, queued as ``err``, answered ERR with the
+                                          received txnid (after its data if the received
+                                          opcode has data), flt_req_parity
+REQ opcode 9 to 15                        taken, queued as ``err``, answered ERR, no data,
+                                          flt_req_illegal
+REQ with crd = 1 and no credit of its     taken, queued as ``err``, answered ERR (after its
+class outstanding                         data), flt_req_illegal
+cdat beat with bad dpar or cpar           kept, marked poisoned, flt_dat_parity
+cdat opcode 3                             taken, dropped, flt_dat_illegal
+WR_DATA beat 0 with id bit 6 set          taken, dropped with its beat 1, flt_dat_illegal
+WR_DATA beat 0 with both slots busy       taken, dropped with its beat 1, flt_dat_illegal
                                           (client broke ordering rule 5)
-WR_DATA beat 0 while beat 1 is expected,  taken, dropped, flt_illegal; the open line keeps
-or beat 1 with no line open               waiting for its beat 1
-crsp with bad parity over {opcode, hid}   taken, dropped, flt_parity
-crsp opcode 3 to 7, or hid >= TRK_DEPTH   taken, dropped, flt_illegal
+WR_DATA beat 0 while beat 1 is expected,  taken, dropped, flt_dat_illegal; the open line
+beat 1 with no line open, or beat 1 whose keeps waiting for its beat 1
+id differs from its beat 0
+completed line whose id is not the txnid  discarded (slot released), flt_dat_illegal
+of the port's head request with data
+crsp with bad parity over {opcode, hid}   taken, dropped, flt_crsp_parity
+crsp opcode 3 to 7, or hid >= TRK_DEPTH   taken, dropped, flt_crsp_illegal
 ========================================  ===================================================
 
-The home-to-client RSP parity bit is generated at the output of each port's queue, over
-{opcode, txnid, hid, grant, ack_cnt}. The snoop data stream carries the beat's poison ORed
-with its parity result, so a corrupt forwarded line reaches the requester poisoned.
+The home-to-client RSP parity bit is generated after each port's merge, over {opcode, txnid,
+hid, grant, ack_cnt}. The snoop data stream carries the beat's poison ORed with its parity
+result, so a corrupt forwarded line reaches the requester poisoned.
 
 Hazards
 -------
@@ -268,87 +432,52 @@ Hazards
 - Slot claim against release: a beat 0 claims only a slot that was free at the start of the
   cycle, so a claim and a release never meet on one slot. A slot released in cycle t is free
   from t+1. A legal client cannot need it sooner: it counts a request with data as
-  outstanding until the home's PUT_ACK, COMP or DATA arrives, and the releasing unit queues
-  that answer no earlier than the release, so the answer reaches the client at least one
-  cycle after the release. A unit that releases later than it queues the answer breaks this.
-- The two release inputs may pulse in one cycle for different slots (the same or different
-  ports); they must not name the same slot, and a slot is released only while busy and only
-  after its request has been admitted (its index has left the completed-slot queue).
+  outstanding until the home's PUT_ACK, COMP, DATA, RETRY or ERR arrives, and the releasing
+  unit queues that answer no earlier than the release (the ingress releases a retried or
+  dropped request's slot in the cycle it writes the RETRY or ERR).
+- The three release sources (memory interface, tracker, the port's own discard) may pulse in
+  one cycle for different slots; they never name the same slot: the discard names a slot
+  still in the completed-slot queue, the others slots whose request was admitted.
 - Completed-slot queue: an index is queued only while its slot is busy, so the two-entry
   queue is never full when a slot completes.
-- A request with data dropped for bad parity still has its WR_DATA arrive; that line then
-  pairs with the port's next request with data, which gets the wrong data. The fault has been
-  reported; the safety manager (not yet implemented) isolates the port.
-- A beat 0 of a line that found no slot drops the whole line; the request it belongs to
-  later takes the next completed slot, with the same pairing error as above.
+- A REQ with bad parity whose opcode field was the corrupt one: a request with data read as
+  one without leaves its line to be discarded by the next request with data; a request without
+  data read as one with makes the port's head wait for a line that never comes. Both follow a
+  reported parity fault; the safety manager (not yet implemented) isolates the port.
 - ``wd_rd_port_i`` >= N_CCP reads zeros; a response to ``rsp_port_i`` >= N_CCP, or a relay to
-  ``rly_port_i`` >= N_CCP, is taken and dropped (no unit sends any of these). A response and a
-  relay both to the same such index still take turns.
+  ``rly_port_i`` >= N_CCP, is taken and dropped (no unit sends any of these).
 
 Cycle budget
 ------------
 
 The idle-home budgets (``ar_latency_idle`` 6 cycles to ARVALID, ``fwd_gets_latency_idle`` 8
 cycles to Fwd-GetS) count from the REQ handshake; the ingress uses cycles 0 and 1 and presents
-the request in cycle 2, as the pipeline table of ``doc/architecture.rst`` allots. Nothing in
-the ingress may add a stage to this path: the retry logic described below sits beside the
-queue head, not in series with it.
-
-Retry and credit (not yet implemented)
----------------------------------------
-
-The requirements call for Retry with later credits when the tracker is full, with per-port
-reserved tracker entries so that no port starves. Until this is built, a full tracker holds
-``req_ready_i`` low and requests wait in the port queues and then at the clients (ordering
-rule 4). The intended shape, which the current structure keeps open:
-
-- The tracker reserves a number of entries per port and a shared pool. A request that finds
-  neither a reserved entry of its port nor a shared one is not stalled: the ingress retires
-  the head of its queue with a RETRY (RSPH_RETRY to that client with the request's txnid)
-  through the same head pop that a grant uses (``ing_head_pop_s1``). The arbiter then moves
-  on, so one port's retried stream does not block the others. Whether a retried request with
-  data keeps its write-data slot until its credit or frees it and has the client resend the
-  data depends on how the client counts that request against its two slots; that is fixed
-  with the retry design.
-- Each port keeps a count of retried requests. When an entry of the port's reservation (or of
-  the pool) frees, the home sends RSPH_CREDIT and the client resends one retried request; a
-  request sent with a credit is always accepted, so a port is never retried forever.
-- RETRY and CREDIT leave through ``ehn_ccp_rsp_out`` like any response; the response input
-  will then take a second source (the retry logic) beside the tracker.
+the request in cycle 2, as the pipeline table of ``doc/architecture.rst`` allots. At an idle
+home every port is below its reservation, so a request without data is eligible in cycle 1 from
+the registered flags; retirement and the credit grant sit beside the queue head, not in series
+with it.
 
 Assertions
 ----------
 
-The common cells (``ehn_fifo``, ``ehn_pipe_reg``, ``ehn_wrr_arb``, ``ehn_prio_enc``) carry
-their own bound checkers. The internal properties of this unit not covered by them, for a
-checker bound to ``ehn_ingress`` / ``ehn_ing_wdata`` / ``ehn_ccp_rsp_out``:
+The common cells (``ehn_fifo``, ``ehn_pipe_reg``, ``ehn_wrr_arb``, ``ehn_rr_arb``,
+``ehn_prio_enc``) carry their own bound checkers; the pipe register's input checker holds the
+whole admitted-request payload stable while it is offered and not taken. The internal
+properties of this unit not covered by them, for a checker bound to ``ehn_ingress`` /
+``ehn_ing_crd`` / ``ehn_ccp_rsp_out``:
 
 - the completed-slot queue is never full when a slot completes;
-- a completed slot is popped only while the queue is non-empty (eligibility);
-- a release names a busy slot whose index is not in the completed-slot queue, and the two
-  release inputs never name the same port and slot in one cycle;
-- the arbiter grant used by the payload select is one-hot or zero;
-- ``rsp_port_i`` < N_CCP while ``rsp_valid_i``, ``rly_port_i`` < N_CCP while ``rly_valid_i``,
-  and ``wd_rd_port_i`` < N_CCP when read;
-- the RSP output never takes both inputs for one port in one cycle, and when both wait for one
-  port whose queue has room exactly one is taken; ``rsp_*`` and ``rly_*`` hold valid and
-  payload until ready;
+- a release names a busy slot, and no two release sources name the same port and slot in one
+  cycle;
+- the arbiter grant used by the payload select is one-hot or zero; a port's head is never both
+  granted and retired;
+- the sum of ``cnt[n]`` never exceeds REQ_ENTRIES and ``shr`` never exceeds ``SHR``; no counter
+  wraps;
+- a credited request is never retired; an ingress response is written only while its queue has
+  room;
+- the tracker queue of a port is never full when ``rsp_valid_i`` names it;
 - ``ccp_crsp_ready_o`` stays high once it has risen.
 
-None of these checkers is in ``dv/assertions/`` yet; the RSP-output properties above have
-been written as a checker and run in the RSP-output smoke run below. What was run: Verilator
--Wall and slang lint, Yosys elaboration for N_CCP = 8 and 2, and a smoke simulation of one
-request, one PutM with its data, a poisoned beat, a bad-parity and an illegal request, eight
-queued requests draining one per cycle, and the two response modules (that run was before
-``ehn_ccp_rsp_out`` had its relay input and was not repeated). For the two-input
-``ehn_ccp_rsp_out``: Verilator -Wall and slang lint and Yosys elaboration (no latch, no
-combinational loop) for N_CCP = 8 and 2, and a smoke run (Verilator ``--assert``, N_CCP = 2,
-with the common FIFO checkers and the checker above bound) of 4,000 cycles of random
-responses and relays to ports 0, 1 and the missing port 2 with random client backpressure,
-every beat and its parity compared with a per-port record of the handshakes, collisions
-checked to alternate (823 collisions, 871 cycles with both inputs taken for different
-ports), then one input alone at one response per cycle, and both inputs on one port taking
-turns at one per cycle in total. A generic gate-level depth estimate of the module (Yosys
-``synth``, ABC to two-input gates, ``ltp``) gives 11 levels for N_CCP = 8 and 16, from
-``rsp_port_i`` to a queue's count. The unit's tests are written from this page and
-``doc/coherent_port.rst``.
+None of these checkers is in ``dv/assertions/`` yet. What was run for this version is listed
+in the commit that changes the RTL; the unit's tests are written from this page and
+``doc/coherent_port.rst`` by the verification engineers.
