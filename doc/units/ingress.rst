@@ -56,16 +56,18 @@ Derived sizes of the admission accounting (localparams of ``ehn_ing_crd``):
 =================  ===========================================  ===========  =========
 Name               Value                                        soc-cluster  edge-pair
 =================  ===========================================  ===========  =========
-``RSV_PORT``       max(1, REQ_ENTRIES / (4 * N_CCP)): entries     3 (at 120)   2 (at 16)
+``RSV_PORT``       max(1, REQ_ENTRIES / (4 * N_CCP)): entries     3            1
                    reserved per port
-``SHR``            REQ_ENTRIES - N_CCP * RSV_PORT: shared pool    96           12
-``RSV_PUT``        max(1, REQ_ENTRIES / 8): last pool entries     15           2
+``SHR``            REQ_ENTRIES - N_CCP * RSV_PORT: shared pool    88           12
+``RSV_PUT``        max(1, REQ_ENTRIES / 8): last pool entries     14           1
                    that only Put-class requests take
 =================  ===========================================  ===========  =========
 
-(soc-cluster figures for REQ_ENTRIES = 120, edge-pair for 16; the values follow
-REQ_ENTRIES.) Each module checks its parameters at elaboration; ``ehn_ing_crd`` requires
-``SHR >= RSV_PUT + 1``, so TRK_DEPTH must leave at least ``N_CCP + 2`` request entries. Fixed
+(REQ_ENTRIES = 112 in soc-cluster and 14 in edge-pair: the tracker keeps max(2, TRK_DEPTH / 8)
+entries for victim lines; ``ehn_top`` computes ``TRK_REQ_ENTRIES`` with the tracker's formula.
+The values follow REQ_ENTRIES.) Each module checks its parameters at elaboration;
+``ehn_ing_crd`` requires ``SHR >= RSV_PUT + 1``, so TRK_DEPTH must leave at least ``N_CCP + 2``
+request entries. Fixed
 sizes (localparams): request queue depth 4 per port, ``CCP_WD_SLOTS`` = 2 write-data slots per
 port, completed-slot queue depth 2, response queues per port: ``CCP_HRSP_Q_DEPTH`` = 4 each for
 the tracker's responses, the relays and the ingress responses.

@@ -18,6 +18,7 @@ module ehn_top_bind (
   ccp_req_addr_i,
   ccp_req_aop_i,
   ccp_req_asize_i,
+  ccp_req_crd_i,
   ccp_req_par_i,
   ccp_snp_valid_o,
   ccp_snp_ready_i,
@@ -174,6 +175,7 @@ module ehn_top_bind (
   input wire [N_CCP*PA_W-1:0] ccp_req_addr_i;
   input wire [N_CCP*CCP_AOP_W-1:0] ccp_req_aop_i;
   input wire [N_CCP*CCP_ASIZE_W-1:0] ccp_req_asize_i;
+  input wire [N_CCP-1:0] ccp_req_crd_i;
   input wire [N_CCP-1:0] ccp_req_par_i;
   // Coherent ports: SNP
   input wire [N_CCP-1:0] ccp_snp_valid_o;
@@ -332,6 +334,7 @@ module ehn_top_bind (
         .req_addr    (ccp_req_addr_i[n*PA_W+:PA_W]),
         .req_aop     (ccp_req_aop_i[n*CCP_AOP_W+:CCP_AOP_W]),
         .req_asize   (ccp_req_asize_i[n*CCP_ASIZE_W+:CCP_ASIZE_W]),
+        .req_crd     (ccp_req_crd_i[n]),
         .req_par     (ccp_req_par_i[n]),
         .snp_valid   (ccp_snp_valid_o[n]),
         .snp_ready   (ccp_snp_ready_i[n]),
@@ -538,6 +541,7 @@ bind ehn_top ehn_top_bind #(
   .ccp_req_addr_i    (ccp_req_addr_i),
   .ccp_req_aop_i     (ccp_req_aop_i),
   .ccp_req_asize_i   (ccp_req_asize_i),
+  .ccp_req_crd_i     (ccp_req_crd_i),
   .ccp_req_par_i     (ccp_req_par_i),
   .ccp_snp_valid_o   (ccp_snp_valid_o),
   .ccp_snp_ready_i   (ccp_snp_ready_i),

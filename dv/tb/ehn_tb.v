@@ -85,6 +85,7 @@ module ehn_tb (
   wire [          N_CCP*PA_W-1:0] ccp_req_addr;
   wire [     N_CCP*CCP_AOP_W-1:0] ccp_req_aop;
   wire [   N_CCP*CCP_ASIZE_W-1:0] ccp_req_asize;
+  wire [               N_CCP-1:0] ccp_req_crd;
   wire [               N_CCP-1:0] ccp_req_par;
   wire [               N_CCP-1:0] ccp_snp_valid;
   wire [               N_CCP-1:0] ccp_snp_ready;
@@ -220,6 +221,7 @@ module ehn_tb (
       reg  [          PA_W-1:0] req_addr;
       reg  [     CCP_AOP_W-1:0] req_aop;
       reg  [   CCP_ASIZE_W-1:0] req_asize;
+      reg                       req_crd;
       reg                       req_par;
       // SNP, home to client
       wire                      snp_valid;
@@ -269,13 +271,17 @@ module ehn_tb (
       reg  [ EHN_DAT_PAR_W-1:0] cdat_dpar;
       reg                       cdat_cpar;
 
-      assign ccp_req_valid[n] = req_valid;
-      assign req_ready = ccp_req_ready[n];
+      assign ccp_req_valid[n]                               = req_valid;
+      assign req_ready                                      = ccp_req_ready[n];
       assign ccp_req_opcode[n*CCP_REQ_OPC_W+:CCP_REQ_OPC_W] = req_opcode;
-      assign ccp_req_txnid[n*CCP_TXN_W+:CCP_TXN_W] = req_txnid;
-      assign ccp_req_addr[n*PA_W+:PA_W] = req_addr;
-      assign ccp_req_aop[n*CCP_AOP_W+:CCP_AOP_W] = req_aop;
-      assign ccp_req_asize[n*CCP_ASIZE_W+:CCP_ASIZE_W] = req_asize;
+      assign ccp_req_txnid[n*CCP_TXN_W+:CCP_TXN_W]          = req_txnid;
+      assign ccp_req_addr[n*PA_W+:PA_W]                     = req_addr;
+      assign ccp_req_aop[n*CCP_AOP_W+:CCP_AOP_W]            = req_aop;
+      assign ccp_req_asize[n*CCP_ASIZE_W+:CCP_ASIZE_W]      = req_asize;
+      // Sent-with-credit bit: 0 until a client driver that resends with credits drives it
+      // (a zero bit leaves the REQ parity unchanged).
+      initial req_crd = 1'b0;
+      assign ccp_req_crd[n] = req_crd;
       assign ccp_req_par[n] = req_par;
 
       assign snp_valid = ccp_snp_valid[n];
@@ -530,6 +536,7 @@ module ehn_tb (
     .ccp_req_addr_i    (ccp_req_addr),
     .ccp_req_aop_i     (ccp_req_aop),
     .ccp_req_asize_i   (ccp_req_asize),
+    .ccp_req_crd_i     (ccp_req_crd),
     .ccp_req_par_i     (ccp_req_par),
     .ccp_snp_valid_o   (ccp_snp_valid),
     .ccp_snp_ready_i   (ccp_snp_ready),

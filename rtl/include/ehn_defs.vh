@@ -39,6 +39,7 @@ localparam CCP_AOP_W          = 4;    // far-atomic operation
 localparam CCP_ASIZE_W        = 1;    // far-atomic operand size
 localparam CCP_WD_SLOTS       = 2;    // write-data slots per port (requests with data in flight)
 localparam CCP_WD_SLOT_W      = 1;
+localparam CCP_HRSP_Q_DEPTH   = 4;    // home-to-client RSP queue per port and source
 
 // ---------------------------------------------------------------------------
 // Request channel opcodes (client to home)
@@ -71,7 +72,11 @@ localparam [CCP_RSP_OPC_W-1:0] RSPH_RETRY   = 3'd2;  // request not taken, wait 
 localparam [CCP_RSP_OPC_W-1:0] RSPH_CREDIT  = 3'd3;  // credit grant: resend one retried request
 localparam [CCP_RSP_OPC_W-1:0] RSPH_COMP    = 3'd4;  // masked write or dataless atomic done
 localparam [CCP_RSP_OPC_W-1:0] RSPH_GRANT   = 3'd5;  // permission without data, with ack count
-// 3'd6 and 3'd7 are illegal.
+localparam [CCP_RSP_OPC_W-1:0] RSPH_ERR     = 3'd6;  // request failed, closes it
+// 3'd7 is illegal.
+// Credit class, in the grant field of RSPH_RETRY and RSPH_CREDIT
+localparam [CCP_GRANT_W-1:0] CRD_GET = 3'd0;  // GetS, GetM, GetV, ATOMIC
+localparam [CCP_GRANT_W-1:0] CRD_PUT = 3'd1;  // PutS, PutE, PutM, PutO, PutV
 
 // ---------------------------------------------------------------------------
 // Response channel opcodes, client to home
@@ -209,6 +214,7 @@ localparam [RSPK_W-1:0] RSPK_DATA    = 3'd1;  // DATA on the DAT channel, with g
 localparam [RSPK_W-1:0] RSPK_GRANT   = 3'd2;  // GRANT on the RSP channel, no data
 localparam [RSPK_W-1:0] RSPK_PUT_ACK = 3'd3;  // PUT_ACK (after the write is accepted)
 localparam [RSPK_W-1:0] RSPK_COMP    = 3'd4;  // COMP (after the write is accepted)
+localparam [RSPK_W-1:0] RSPK_ERR     = 3'd5;  // RSPH_ERR: request failed
 localparam SNPK_W = 2;
 localparam [SNPK_W-1:0] SNPK_NONE     = 2'd0;
 localparam [SNPK_W-1:0] SNPK_FWD_GETS = 2'd1;

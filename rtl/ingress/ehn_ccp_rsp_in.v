@@ -3,7 +3,8 @@
 // even parity over {opcode, hid}, a legal opcode and hid < TRK_DEPTH: RSPC_COMP_ACK becomes a
 // registered one-cycle comp_valid_o pulse with comp_trk_o, RSPC_INV_ACK and RSPC_SNP_ACK a
 // registered snp_rsp_valid_o pulse with opcode and entry. A message with bad parity, an
-// opcode 3 to 7 or a hid >= TRK_DEPTH is dropped and pulses flt_parity_o or flt_illegal_o.
+// opcode 3 to 7 or a hid >= TRK_DEPTH is dropped and pulses flt_parity_o or flt_illegal_o
+// (OR over ports) and the port's bit of flt_crsp_parity_o or flt_crsp_illegal_o.
 // Latency: handshake in cycle t, event pulse in cycle t+1. One message per port per cycle.
 // Handshakes: crsp is valid/ready with a registered ready; every output is an event.
 
@@ -21,7 +22,9 @@ module ehn_ccp_rsp_in (
   snp_rsp_opcode_o,
   snp_rsp_trk_o,
   flt_parity_o,
-  flt_illegal_o
+  flt_illegal_o,
+  flt_crsp_parity_o,
+  flt_crsp_illegal_o
 );
 
   parameter N_CCP = 8;  // coherent ports, 1 to 16
@@ -48,9 +51,11 @@ module ehn_ccp_rsp_in (
   output wire [N_CCP-1:0] snp_rsp_valid_o;
   output wire [N_CCP*CCP_RSP_OPC_W-1:0] snp_rsp_opcode_o;
   output wire [N_CCP*TRK_W-1:0] snp_rsp_trk_o;
-  // Fault events: registered one-cycle pulses, OR over ports
+  // Fault events: registered one-cycle pulses, OR over ports and per port (bit n = port n)
   output wire flt_parity_o;
   output wire flt_illegal_o;
+  output wire [N_CCP-1:0] flt_crsp_parity_o;
+  output wire [N_CCP-1:0] flt_crsp_illegal_o;
 
   generate
     if (N_CCP < 1 || N_CCP > 16) begin : g_bad_n_ccp
@@ -157,10 +162,12 @@ module ehn_ccp_rsp_in (
     end
   endgenerate
 
-  wire flt_parity_d;
-  wire flt_illegal_d;
-  reg  flt_parity_q;
-  reg  flt_illegal_q;
+  wire             flt_parity_d;
+  wire             flt_illegal_d;
+  reg              flt_parity_q;
+  reg              flt_illegal_q;
+  reg  [N_CCP-1:0] flt_par_vec_q;
+  reg  [N_CCP-1:0] flt_ill_vec_q;
 
   assign flt_parity_d  = |crsp_par_err;
   assign flt_illegal_d = |crsp_ill_err;
@@ -169,13 +176,19 @@ module ehn_ccp_rsp_in (
     if (!rst_n) begin
       flt_parity_q  <= 1'b0;
       flt_illegal_q <= 1'b0;
+      flt_par_vec_q <= {N_CCP{1'b0}};
+      flt_ill_vec_q <= {N_CCP{1'b0}};
     end else begin
       flt_parity_q  <= flt_parity_d;
       flt_illegal_q <= flt_illegal_d;
+      flt_par_vec_q <= crsp_par_err;
+      flt_ill_vec_q <= crsp_ill_err;
     end
   end
 
-  assign flt_parity_o  = flt_parity_q;
-  assign flt_illegal_o = flt_illegal_q;
+  assign flt_parity_o       = flt_parity_q;
+  assign flt_illegal_o      = flt_illegal_q;
+  assign flt_crsp_parity_o  = flt_par_vec_q;
+  assign flt_crsp_illegal_o = flt_ill_vec_q;
 
 endmodule

@@ -1,13 +1,15 @@
 // ehn_ing_req_q: request front end of one coherent port (REQ, client to home).
-// Checks even parity over {opcode, txnid, addr, aop, asize} and the opcode of every REQ
-// transfer in its handshake cycle and writes good requests into a four-entry request queue;
-// a request with bad parity or an illegal opcode (9 to 15) is taken and dropped, and pulses
-// flt_parity_o or flt_illegal_o (combinational, in the handshake cycle).
-// ccp_req_ready_o is low while the queue is full or cfg_en_i is 0, so a request then waits at
-// the client. Each queue entry also holds has_data (PutM, PutO, PutV, Atomic).
+// Checks even parity over {opcode, txnid, addr, aop, asize, crd}, the opcode and a credit
+// (crd = 1 needs an outstanding credit of the request's class) on every REQ transfer in its
+// handshake cycle and writes every request into a four-entry request queue with has_data
+// (PutM, PutO, PutV, Atomic), is_put (Put class), crd (a credit was used) and err (bad parity,
+// illegal opcode 9 to 15, or a credit without one outstanding: answered ERR at the head).
+// crd_use_o names a credit used by a good request; crd_rel_o a credit used by a dropped one
+// (its counted entry is given back). Faults pulse in the handshake cycle (combinational).
+// ccp_req_ready_o is low while the queue is full or cfg_en_i is 0.
 // Latency: a request taken in cycle 0 is at the queue head in cycle 1.
 // Handshakes: REQ is valid/ready; the head is valid/ready (head_pop_i is the ready and is
-// only acted on while head_valid_o is high).
+// only acted on while head_valid_o is high); crd_use_o, crd_rel_o and faults are events.
 
 module ehn_ing_req_q (
   clk,
@@ -20,7 +22,13 @@ module ehn_ing_req_q (
   ccp_req_addr_i,
   ccp_req_aop_i,
   ccp_req_asize_i,
+  ccp_req_crd_i,
   ccp_req_par_i,
+  crd_avail_get_i,
+  crd_avail_put_i,
+  crd_use_o,
+  crd_rel_o,
+  crd_class_o,
   head_valid_o,
   head_pop_i,
   head_opcode_o,
@@ -29,6 +37,9 @@ module ehn_ing_req_q (
   head_aop_o,
   head_asize_o,
   head_has_data_o,
+  head_is_put_o,
+  head_crd_o,
+  head_err_o,
   flt_parity_o,
   flt_illegal_o
 );
@@ -38,10 +49,10 @@ module ehn_ing_req_q (
   `include "ehn_defs.vh"
 
   localparam REQ_Q_DEPTH = 4;
-  // Fields covered by the REQ parity bit
-  localparam REQ_PAR_W = CCP_REQ_OPC_W + CCP_TXN_W + PA_W + CCP_AOP_W + CCP_ASIZE_W;
-  // Queue entry: the covered fields and has_data
-  localparam REQ_ENT_W = REQ_PAR_W + 1;
+  // Fields covered by the REQ parity bit, crd the least significant
+  localparam REQ_PAR_W = CCP_REQ_OPC_W + CCP_TXN_W + PA_W + CCP_AOP_W + CCP_ASIZE_W + 1;
+  // Queue entry: {opcode, txnid, addr, aop, asize, has_data, is_put, crd, err}
+  localparam REQ_ENT_W = REQ_PAR_W - 1 + 4;
   localparam REQ_CNT_W = $clog2(REQ_Q_DEPTH + 1);
 
   // Core clock and reset
@@ -57,8 +68,15 @@ module ehn_ing_req_q (
   input wire [PA_W-1:0] ccp_req_addr_i;
   input wire [CCP_AOP_W-1:0] ccp_req_aop_i;
   input wire [CCP_ASIZE_W-1:0] ccp_req_asize_i;
+  input wire ccp_req_crd_i;
   input wire ccp_req_par_i;
-  // Queue head, to the arbiter
+  // Credits of this port outstanding (registered in ehn_ing_crd), and their use
+  input wire crd_avail_get_i;
+  input wire crd_avail_put_i;
+  output wire crd_use_o;  // a good request used a credit of crd_class_o
+  output wire crd_rel_o;  // a dropped request used a credit of crd_class_o
+  output wire crd_class_o;  // 1: Put class
+  // Queue head, to ehn_ing_head
   output wire head_valid_o;
   input wire head_pop_i;
   output wire [CCP_REQ_OPC_W-1:0] head_opcode_o;
@@ -66,7 +84,10 @@ module ehn_ing_req_q (
   output wire [PA_W-1:0] head_addr_o;
   output wire [CCP_AOP_W-1:0] head_aop_o;
   output wire [CCP_ASIZE_W-1:0] head_asize_o;
-  output wire head_has_data_o;  // head request waits for a data slot
+  output wire head_has_data_o;  // the request has two WR_DATA beats
+  output wire head_is_put_o;  // Put class
+  output wire head_crd_o;  // sent with a credit, which it used
+  output wire head_err_o;  // dropped: answer ERR, admit nothing
   // Fault events of the handshake cycle
   output wire flt_parity_o;
   output wire flt_illegal_o;
@@ -78,7 +99,7 @@ module ehn_ing_req_q (
   endgenerate
 
   // -------------------------------------------------------------------------
-  // Cycle 0: REQ handshake, parity and opcode check
+  // Cycle 0: REQ handshake, parity, opcode and credit check
   // -------------------------------------------------------------------------
   wire                 ing_q_in_ready;
   wire                 ing_req_take_s0;
@@ -87,7 +108,10 @@ module ehn_ing_req_q (
   wire                 ing_req_par_err_s0;
   wire                 ing_req_opc_illegal_s0;
   reg                  ing_req_has_data_s0;
-  wire                 ing_req_push_s0;
+  reg                  ing_req_is_put_s0;
+  wire                 ing_req_crd_ok_s0;
+  wire                 ing_req_crd_bad_s0;
+  wire                 ing_req_err_s0;
   wire [REQ_ENT_W-1:0] ing_q_out_data;
   wire [REQ_CNT_W-1:0] ing_q_count;
 
@@ -96,7 +120,7 @@ module ehn_ing_req_q (
   assign ing_req_take_s0 = ccp_req_valid_i && ccp_req_ready_o;
 
   assign ing_req_fields_s0 = {
-    ccp_req_opcode_i, ccp_req_txnid_i, ccp_req_addr_i, ccp_req_aop_i, ccp_req_asize_i
+    ccp_req_opcode_i, ccp_req_txnid_i, ccp_req_addr_i, ccp_req_aop_i, ccp_req_asize_i, ccp_req_crd_i
   };
 
   ehn_parity #(
@@ -110,6 +134,8 @@ module ehn_ing_req_q (
   // Opcodes 9 to 15 are illegal: bit 3 set with any lower bit set.
   assign ing_req_opc_illegal_s0 = ccp_req_opcode_i[3] && (ccp_req_opcode_i[2:0] != 3'd0);
 
+  // Data and class follow the received opcode, also for a dropped request (its data, if the
+  // opcode names some, is discarded at the head). Illegal opcodes have no data, Get class.
   always @* begin
     ing_req_has_data_s0 = 1'b0;
     case (ccp_req_opcode_i)
@@ -121,31 +147,61 @@ module ehn_ing_req_q (
     endcase
   end
 
-  // A bad request is taken (ready does not depend on the check) and not written.
-  assign ing_req_push_s0 = ing_req_take_s0 && !ing_req_par_err_s0 && !ing_req_opc_illegal_s0;
-  assign flt_parity_o    = ing_req_take_s0 && ing_req_par_err_s0;
-  assign flt_illegal_o   = ing_req_take_s0 && !ing_req_par_err_s0 && ing_req_opc_illegal_s0;
+  always @* begin
+    ing_req_is_put_s0 = 1'b0;
+    case (ccp_req_opcode_i)
+      REQ_PUTS: ing_req_is_put_s0 = 1'b1;
+      REQ_PUTE: ing_req_is_put_s0 = 1'b1;
+      REQ_PUTM: ing_req_is_put_s0 = 1'b1;
+      REQ_PUTO: ing_req_is_put_s0 = 1'b1;
+      REQ_PUTV: ing_req_is_put_s0 = 1'b1;
+      default:  ing_req_is_put_s0 = 1'b0;
+    endcase
+  end
+
+  // A credit of the request's class is outstanding.
+  assign ing_req_crd_ok_s0 = ing_req_is_put_s0 ? crd_avail_put_i : crd_avail_get_i;
+  // crd = 1 without such a credit is illegal (only judged with good parity).
+  assign ing_req_crd_bad_s0 = ccp_req_crd_i && !ing_req_crd_ok_s0 && !ing_req_par_err_s0 &&
+                              !ing_req_opc_illegal_s0;
+  assign ing_req_err_s0 = ing_req_par_err_s0 || ing_req_opc_illegal_s0 || ing_req_crd_bad_s0;
+
+  // A request with crd = 1 and a credit of its (received) class uses it; if the request is
+  // dropped the entry counted for it is given back.
+  assign crd_use_o = ing_req_take_s0 && ccp_req_crd_i && ing_req_crd_ok_s0 && !ing_req_err_s0;
+  assign crd_rel_o = ing_req_take_s0 && ccp_req_crd_i && ing_req_crd_ok_s0 && ing_req_err_s0;
+  assign crd_class_o = ing_req_is_put_s0;
+
+  assign flt_parity_o = ing_req_take_s0 && ing_req_par_err_s0;
+  assign flt_illegal_o = ing_req_take_s0 && !ing_req_par_err_s0 &&
+                         (ing_req_opc_illegal_s0 || ing_req_crd_bad_s0);
 
   // -------------------------------------------------------------------------
-  // Request queue; its head is the cycle-1 arbitration input
+  // Request queue; its head is the cycle-1 input of ehn_ing_head
   // -------------------------------------------------------------------------
   ehn_fifo #(
     .WIDTH(REQ_ENT_W),
     .DEPTH(REQ_Q_DEPTH)
   ) u_req_q (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .in_valid_i (ing_req_push_s0),
-    .in_ready_o (ing_q_in_ready),
-    .in_data_i  ({ing_req_fields_s0, ing_req_has_data_s0}),
+    .clk(clk),
+    .rst_n(rst_n),
+    .in_valid_i(ing_req_take_s0),
+    .in_ready_o(ing_q_in_ready),
+    .in_data_i({
+      ing_req_fields_s0[REQ_PAR_W-1:1],
+      ing_req_has_data_s0,
+      ing_req_is_put_s0,
+      crd_use_o,
+      ing_req_err_s0
+    }),
     .out_valid_o(head_valid_o),
     .out_ready_i(head_pop_i),
-    .out_data_o (ing_q_out_data),
-    .count_o    (ing_q_count)
+    .out_data_o(ing_q_out_data),
+    .count_o(ing_q_count)
   );
 
-  assign {head_opcode_o, head_txnid_o, head_addr_o, head_aop_o, head_asize_o,
-          head_has_data_o} = ing_q_out_data;
+  assign {head_opcode_o, head_txnid_o, head_addr_o, head_aop_o, head_asize_o, head_has_data_o,
+          head_is_put_o, head_crd_o, head_err_o} = ing_q_out_data;
 
   // The occupancy is not used here (ready is the queue's own registered "not full").
   wire ing_unused_count;

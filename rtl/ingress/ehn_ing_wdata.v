@@ -1,11 +1,13 @@
 // ehn_ing_wdata: client-to-home DAT intake of one coherent port.
-// WR_DATA beats fill one of CCP_WD_SLOTS line slots (data, byte enables, poison): beat 0
-// claims the lowest free slot, beat 1 completes it and pushes the slot index into the
-// completed-slot queue, which the port's requests with data take in order. A slot is busy
-// from its claim until a release input frees it. DATC_SNP_CLEAN / DATC_SNP_DIRTY beats leave
-// unchanged on the snoop-data stream through one register stage (ehn_pipe_reg). A beat with
-// bad data or control parity is kept, marked poisoned and pulses flt_parity_o; opcode 3, a
-// WR_DATA beat out of order and beat 0 with no free slot are dropped and pulse flt_illegal_o.
+// WR_DATA beats fill one of CCP_WD_SLOTS line slots (data, byte enables, poison, txnid):
+// beat 0 claims the lowest free slot and records its id, beat 1 (same id) completes it and
+// pushes the slot index into the completed-slot queue, whose head (index and txnid) the port's
+// head request pairs with by txnid. A slot is busy from its claim until a release input frees
+// it. DATC_SNP_CLEAN / DATC_SNP_DIRTY beats leave unchanged on the snoop-data stream through
+// one register stage (ehn_pipe_reg). A beat with bad data or control parity is kept, marked
+// poisoned and pulses flt_parity_o; opcode 3, a WR_DATA beat out of order, a beat 0 with id
+// bit 6 set or no free slot, and a beat 1 whose id is not its beat 0's are dropped and pulse
+// flt_illegal_o.
 // Latency: a slot completed by beat 1 in cycle t is at the completed-slot head in t+1; a
 // snoop-data beat taken in t is on snp_dat_valid_o in t+1.
 // Handshakes: DAT and snoop data are valid/ready; cdat ready is always high for WR_DATA and
@@ -34,6 +36,7 @@ module ehn_ing_wdata (
   cslot_valid_o,
   cslot_pop_i,
   cslot_idx_o,
+  cslot_id_o,
   rd_slot_i,
   rd_data_o,
   rd_be_o,
@@ -80,6 +83,7 @@ module ehn_ing_wdata (
   output wire cslot_valid_o;
   input wire cslot_pop_i;
   output wire [CCP_WD_SLOT_W-1:0] cslot_idx_o;
+  output wire [CCP_TXN_W-1:0] cslot_id_o;  // txnid of the head slot's line
   // Slot read port (combinational) and release (one bit per slot)
   input wire [CCP_WD_SLOT_W-1:0] rd_slot_i;
   output wire [EHN_LINE_W-1:0] rd_data_o;
@@ -140,13 +144,18 @@ module ehn_ing_wdata (
   // WR_DATA beat order and slot claim
   // -------------------------------------------------------------------------
   // The fill state says beat 1 of a line is expected next; fill_drop says that line found no
-  // free slot at beat 0 and its beat 1 is dropped too.
+  // free slot (or had id bit 6 set) at beat 0 and its beat 1 is dropped too; fill_id is the
+  // id its beat 1 must carry.
   reg                      wd_fill_act_q;
   reg                      wd_fill_act_d;
   reg                      wd_fill_drop_q;
   reg                      wd_fill_drop_d;
   reg  [CCP_WD_SLOT_W-1:0] wd_fill_slot_q;
   reg  [CCP_WD_SLOT_W-1:0] wd_fill_slot_d;
+  reg  [    CCP_HID_W-1:0] wd_fill_id_q;
+  reg  [    CCP_HID_W-1:0] wd_fill_id_d;
+  wire                     wd_id_bad_s0;
+  wire                     wd_id_diff_s0;
   reg  [ CCP_WD_SLOTS-1:0] wd_busy_q;
   reg  [ CCP_WD_SLOTS-1:0] wd_busy_d;
   wire                     wd_beat0_s0;
@@ -160,10 +169,15 @@ module ehn_ing_wdata (
   wire                     wd_cs_in_ready;
   wire [     CS_CNT_W-1:0] wd_cs_count;
 
-  assign wd_beat0_s0     = wd_take_s0 && wd_is_wr_s0 && !ccp_cdat_beat_i[0];
-  assign wd_beat1_s0     = wd_take_s0 && wd_is_wr_s0 && ccp_cdat_beat_i[0];
-  // Beat 0 while beat 1 is expected, or beat 1 with no line open: dropped, state kept.
-  assign wd_order_err_s0 = (wd_beat0_s0 && wd_fill_act_q) || (wd_beat1_s0 && !wd_fill_act_q);
+  assign wd_beat0_s0 = wd_take_s0 && wd_is_wr_s0 && !ccp_cdat_beat_i[0];
+  assign wd_beat1_s0 = wd_take_s0 && wd_is_wr_s0 && ccp_cdat_beat_i[0];
+  // Beat 0 while beat 1 is expected, beat 1 with no line open, or beat 1 with another id than
+  // its beat 0: dropped, state kept (the open line keeps waiting for its own beat 1).
+  assign wd_id_diff_s0 = ccp_cdat_id_i != wd_fill_id_q;
+  assign wd_order_err_s0 = (wd_beat0_s0 && wd_fill_act_q) || (wd_beat1_s0 && !wd_fill_act_q) ||
+                           (wd_beat1_s0 && wd_fill_act_q && wd_id_diff_s0);
+  // WR_DATA carries {0, txnid}: a beat 0 with bit 6 set drops its line.
+  assign wd_id_bad_s0 = ccp_cdat_id_i[CCP_HID_W-1];
 
   // Lowest free slot. A slot released in this cycle is free from the next cycle on: a
   // legal client cannot send the line that needs it before the answer that follows the
@@ -176,19 +190,21 @@ module ehn_ing_wdata (
     .idx_o  (wd_free_idx_s0)
   );
 
-  assign wd_claim_s0    = wd_beat0_s0 && !wd_fill_act_q && wd_free_any_s0;
-  assign wd_no_slot_s0  = wd_beat0_s0 && !wd_fill_act_q && !wd_free_any_s0;
-  assign wd_complete_s0 = wd_beat1_s0 && wd_fill_act_q && !wd_fill_drop_q;
+  assign wd_claim_s0    = wd_beat0_s0 && !wd_fill_act_q && wd_free_any_s0 && !wd_id_bad_s0;
+  assign wd_no_slot_s0  = wd_beat0_s0 && !wd_fill_act_q && (!wd_free_any_s0 || wd_id_bad_s0);
+  assign wd_complete_s0 = wd_beat1_s0 && wd_fill_act_q && !wd_id_diff_s0 && !wd_fill_drop_q;
 
   always @* begin
     wd_fill_act_d  = wd_fill_act_q;
     wd_fill_drop_d = wd_fill_drop_q;
     wd_fill_slot_d = wd_fill_slot_q;
+    wd_fill_id_d   = wd_fill_id_q;
     if (wd_beat0_s0 && !wd_fill_act_q) begin
       wd_fill_act_d  = 1'b1;
-      wd_fill_drop_d = !wd_free_any_s0;
+      wd_fill_drop_d = !wd_free_any_s0 || wd_id_bad_s0;
       wd_fill_slot_d = wd_free_idx_s0;
-    end else if (wd_beat1_s0 && wd_fill_act_q) begin
+      wd_fill_id_d   = ccp_cdat_id_i;
+    end else if (wd_beat1_s0 && wd_fill_act_q && !wd_id_diff_s0) begin
       wd_fill_act_d  = 1'b0;
       wd_fill_drop_d = 1'b0;
     end
@@ -212,11 +228,13 @@ module ehn_ing_wdata (
       wd_fill_act_q  <= 1'b0;
       wd_fill_drop_q <= 1'b0;
       wd_fill_slot_q <= {CCP_WD_SLOT_W{1'b0}};
+      wd_fill_id_q   <= {CCP_HID_W{1'b0}};
       wd_busy_q      <= {CCP_WD_SLOTS{1'b0}};
     end else begin
       wd_fill_act_q  <= wd_fill_act_d;
       wd_fill_drop_q <= wd_fill_drop_d;
       wd_fill_slot_q <= wd_fill_slot_d;
+      wd_fill_id_q   <= wd_fill_id_d;
       wd_busy_q      <= wd_busy_d;
     end
   end
@@ -247,6 +265,7 @@ module ehn_ing_wdata (
   wire [   CCP_WD_SLOTS*EHN_LINE_W-1:0] wd_slot_data;
   wire [CCP_WD_SLOTS*EHN_LINE_BE_W-1:0] wd_slot_be;
   wire [              CCP_WD_SLOTS-1:0] wd_slot_poison;
+  wire [    CCP_WD_SLOTS*CCP_TXN_W-1:0] wd_slot_id;
 
   genvar slot;
   generate
@@ -257,6 +276,7 @@ module ehn_ing_wdata (
       reg  [HALF_BE_W-1:0] hi_be_q;
       reg                  lo_poison_q;
       reg                  hi_poison_q;
+      reg  [CCP_TXN_W-1:0] id_q;
       wire                 wr_lo;
       wire                 wr_hi;
 
@@ -268,6 +288,7 @@ module ehn_ing_wdata (
           lo_data_q   <= ccp_cdat_data_i;
           lo_be_q     <= ccp_cdat_be_i;
           lo_poison_q <= wd_poison_s0;
+          id_q        <= ccp_cdat_id_i[CCP_TXN_W-1:0];
         end
       end
 
@@ -282,12 +303,14 @@ module ehn_ing_wdata (
       assign wd_slot_data[slot*EHN_LINE_W+:EHN_LINE_W]     = {hi_data_q, lo_data_q};
       assign wd_slot_be[slot*EHN_LINE_BE_W+:EHN_LINE_BE_W] = {hi_be_q, lo_be_q};
       assign wd_slot_poison[slot]                          = lo_poison_q || hi_poison_q;
+      assign wd_slot_id[slot*CCP_TXN_W+:CCP_TXN_W]         = id_q;
     end
   endgenerate
 
   assign rd_data_o   = wd_slot_data[rd_slot_i*EHN_LINE_W+:EHN_LINE_W];
   assign rd_be_o     = wd_slot_be[rd_slot_i*EHN_LINE_BE_W+:EHN_LINE_BE_W];
   assign rd_poison_o = wd_slot_poison[rd_slot_i];
+  assign cslot_id_o  = wd_slot_id[cslot_idx_o*CCP_TXN_W+:CCP_TXN_W];
 
   // -------------------------------------------------------------------------
   // Snoop data: one register stage, payload unchanged apart from poison

@@ -1,14 +1,16 @@
-// ehn_ingress: coherent request intake and admission (doc/units/ingress.rst).
-// Per coherent port a checked four-entry request queue (ehn_ing_req_q) and a DAT intake
-// with CCP_WD_SLOTS write-data slots (ehn_ing_wdata). A weighted round-robin arbiter over
-// the N_CCP queue heads and the I/O bridge request admits one request per cycle into a
-// registered output. A request with data is eligible only when its port has a completed
-// slot; it takes the oldest one and leaves with req_wslot_o naming it.
+// ehn_ingress: coherent request intake, admission, retry and credit (doc/units/ingress.rst).
+// Per coherent port a checked four-entry request queue (ehn_ing_req_q), a DAT intake with
+// CCP_WD_SLOTS write-data slots (ehn_ing_wdata) and a queue-head stage (ehn_ing_head) that
+// pairs a request with its data by txnid and retires with RETRY or ERR a head that may not be
+// admitted. ehn_ing_crd counts the tracker entries each port holds and grants credits. A
+// weighted round-robin arbiter over the eligible heads and the I/O bridge request admits one
+// request per cycle into a registered output; a request with data leaves with req_wslot_o.
+// RETRY, CREDIT and ERR leave per port on irsp_* to the RSP output.
 // Latency: REQ handshake in cycle 0, queue head and arbitration in cycle 1, req_valid_o in
-// cycle 2. One request per cycle while req_ready_i stays high.
-// Handshakes: REQ, DAT, snoop data, the I/O bridge request and the admitted request are
+// cycle 2 (a request with data: cycle 3). One request per cycle while req_ready_i is high.
+// Handshakes: REQ, DAT, snoop data, the I/O bridge request, the admitted request and irsp are
 // valid/ready (req_valid_o and its payload are held while req_ready_i is low); the slot
-// read port is combinational; slot releases and fault outputs are one-cycle events.
+// read port is combinational; slot releases, free events and fault outputs are events.
 
 module ehn_ingress (
   clk,
@@ -20,6 +22,7 @@ module ehn_ingress (
   ccp_req_addr_i,
   ccp_req_aop_i,
   ccp_req_asize_i,
+  ccp_req_crd_i,
   ccp_req_par_i,
   ccp_cdat_valid_i,
   ccp_cdat_ready_o,
@@ -54,6 +57,14 @@ module ehn_ingress (
   req_aop_o,
   req_asize_o,
   req_wslot_o,
+  trk_free_valid_i,
+  trk_free_src_i,
+  irsp_valid_o,
+  irsp_ready_i,
+  irsp_room2_i,
+  irsp_opcode_o,
+  irsp_txnid_o,
+  irsp_class_o,
   wd_rd_port_i,
   wd_rd_slot_i,
   wd_rd_data_o,
@@ -69,11 +80,16 @@ module ehn_ingress (
   cfg_port_class_i,
   cfg_port_weight_i,
   flt_parity_o,
-  flt_illegal_o
+  flt_illegal_o,
+  flt_req_parity_o,
+  flt_req_illegal_o,
+  flt_dat_parity_o,
+  flt_dat_illegal_o
 );
 
   parameter N_CCP = 8;  // coherent ports, 1 to 16
   parameter PA_W = 40;  // physical address width, 32 to 52
+  parameter REQ_ENTRIES = 128;  // tracker entries that hold requests (victim entries excluded)
 
   `include "ehn_defs.vh"
   `include "ehn_regmap.vh"
@@ -99,6 +115,7 @@ module ehn_ingress (
   input wire [N_CCP*PA_W-1:0] ccp_req_addr_i;
   input wire [N_CCP*CCP_AOP_W-1:0] ccp_req_aop_i;
   input wire [N_CCP*CCP_ASIZE_W-1:0] ccp_req_asize_i;
+  input wire [N_CCP-1:0] ccp_req_crd_i;
   input wire [N_CCP-1:0] ccp_req_par_i;
   // Coherent ports: DAT, client to home
   input wire [N_CCP-1:0] ccp_cdat_valid_i;
@@ -137,6 +154,16 @@ module ehn_ingress (
   output wire [CCP_AOP_W-1:0] req_aop_o;
   output wire [CCP_ASIZE_W-1:0] req_asize_o;
   output wire [CCP_WD_SLOT_W-1:0] req_wslot_o;
+  // Tracker free event: one freed request entry of requester trk_free_src_i
+  input wire trk_free_valid_i;
+  input wire [SRC_W-1:0] trk_free_src_i;
+  // Ingress responses (RETRY, CREDIT, ERR) per port, to the RSP output
+  output wire [N_CCP-1:0] irsp_valid_o;
+  input wire [N_CCP-1:0] irsp_ready_i;  // registered: queue not full
+  input wire [N_CCP-1:0] irsp_room2_i;  // at least two entries free
+  output wire [N_CCP*CCP_RSP_OPC_W-1:0] irsp_opcode_o;
+  output wire [N_CCP*CCP_TXN_W-1:0] irsp_txnid_o;
+  output wire [N_CCP-1:0] irsp_class_o;  // RETRY and CREDIT: 1 for the Put class
   // Write-data slot read port (memory interface), combinational
   input wire [CCP_PORT_W-1:0] wd_rd_port_i;
   input wire [CCP_WD_SLOT_W-1:0] wd_rd_slot_i;
@@ -155,9 +182,13 @@ module ehn_ingress (
   input wire cfg_en_i;
   input wire [N_CCP-1:0] cfg_port_class_i;
   input wire [N_CCP*PORT_WEIGHT_W-1:0] cfg_port_weight_i;
-  // Fault events: registered one-cycle pulses, OR over ports
+  // Fault events: registered one-cycle pulses, OR over ports and per port (bit n = port n)
   output wire flt_parity_o;
   output wire flt_illegal_o;
+  output wire [N_CCP-1:0] flt_req_parity_o;
+  output wire [N_CCP-1:0] flt_req_illegal_o;
+  output wire [N_CCP-1:0] flt_dat_parity_o;
+  output wire [N_CCP-1:0] flt_dat_illegal_o;
 
   generate
     if (N_CCP < 1 || N_CCP > 16) begin : g_bad_n_ccp
@@ -179,9 +210,33 @@ module ehn_ingress (
   wire [    N_CCP*CCP_AOP_W-1:0] ing_head_aop_s1;
   wire [  N_CCP*CCP_ASIZE_W-1:0] ing_head_asize_s1;
   wire [              N_CCP-1:0] ing_head_has_data_s1;
+  wire [              N_CCP-1:0] ing_head_is_put_s1;
+  wire [              N_CCP-1:0] ing_head_crd_s1;
+  wire [              N_CCP-1:0] ing_head_err_s1;
   wire [              N_CCP-1:0] ing_cslot_valid_s1;
   wire [              N_CCP-1:0] ing_cslot_pop_s1;
   wire [N_CCP*CCP_WD_SLOT_W-1:0] ing_cslot_idx_s1;
+  wire [    N_CCP*CCP_TXN_W-1:0] ing_cslot_id_s1;
+  wire [ N_CCP*CCP_WD_SLOTS-1:0] ing_slot_drop_s1;
+  wire [N_CCP*CCP_WD_SLOT_W-1:0] ing_wslot_s1;
+  wire [              N_CCP-1:0] ing_elig_s1;
+  wire [              N_CCP-1:0] ing_held_s1;
+  wire [              N_CCP-1:0] ing_gnt_take_s1;
+  wire [              N_CCP-1:0] ing_hd_irsp_valid_s1;
+  wire [N_CCP*CCP_RSP_OPC_W-1:0] ing_hd_irsp_opcode_s1;
+  wire [              N_CCP-1:0] ing_hd_irsp_class_s1;
+  wire [              N_CCP-1:0] ing_rty_s1;
+  wire [              N_CCP-1:0] ing_orphan_s1;
+  wire [              N_CCP-1:0] ing_crd_use_s0;
+  wire [              N_CCP-1:0] ing_crd_rel_s0;
+  wire [              N_CCP-1:0] ing_crd_put_s0;
+  wire [              N_CCP-1:0] crd_adm_get_ok;
+  wire [              N_CCP-1:0] crd_adm_put_ok;
+  wire [              N_CCP-1:0] crd_avail_get;
+  wire [              N_CCP-1:0] crd_avail_put;
+  wire [              N_CCP-1:0] crd_wr;
+  wire                           crd_wr_put;
+  wire [              N_CCP-1:0] ing_offer_s1;
   wire [   N_CCP*EHN_LINE_W-1:0] ing_port_rd_data;
   wire [N_CCP*EHN_LINE_BE_W-1:0] ing_port_rd_be;
   wire [              N_CCP-1:0] ing_port_rd_poison;
@@ -208,7 +263,13 @@ module ehn_ingress (
         .ccp_req_addr_i  (ccp_req_addr_i[port*PA_W+:PA_W]),
         .ccp_req_aop_i   (ccp_req_aop_i[port*CCP_AOP_W+:CCP_AOP_W]),
         .ccp_req_asize_i (ccp_req_asize_i[port*CCP_ASIZE_W+:CCP_ASIZE_W]),
+        .ccp_req_crd_i   (ccp_req_crd_i[port]),
         .ccp_req_par_i   (ccp_req_par_i[port]),
+        .crd_avail_get_i (crd_avail_get[port]),
+        .crd_avail_put_i (crd_avail_put[port]),
+        .crd_use_o       (ing_crd_use_s0[port]),
+        .crd_rel_o       (ing_crd_rel_s0[port]),
+        .crd_class_o     (ing_crd_put_s0[port]),
         .head_valid_o    (ing_head_valid_s1[port]),
         .head_pop_i      (ing_head_pop_s1[port]),
         .head_opcode_o   (ing_head_opcode_s1[port*CCP_REQ_OPC_W+:CCP_REQ_OPC_W]),
@@ -217,6 +278,9 @@ module ehn_ingress (
         .head_aop_o      (ing_head_aop_s1[port*CCP_AOP_W+:CCP_AOP_W]),
         .head_asize_o    (ing_head_asize_s1[port*CCP_ASIZE_W+:CCP_ASIZE_W]),
         .head_has_data_o (ing_head_has_data_s1[port]),
+        .head_is_put_o   (ing_head_is_put_s1[port]),
+        .head_crd_o      (ing_head_crd_s1[port]),
+        .head_err_o      (ing_head_err_s1[port]),
         .flt_parity_o    (ing_req_flt_par_s0[port]),
         .flt_illegal_o   (ing_req_flt_ill_s0[port])
       );
@@ -244,6 +308,7 @@ module ehn_ingress (
         .cslot_valid_o    (ing_cslot_valid_s1[port]),
         .cslot_pop_i      (ing_cslot_pop_s1[port]),
         .cslot_idx_o      (ing_cslot_idx_s1[port*CCP_WD_SLOT_W+:CCP_WD_SLOT_W]),
+        .cslot_id_o       (ing_cslot_id_s1[port*CCP_TXN_W+:CCP_TXN_W]),
         .rd_slot_i        (wd_rd_slot_i),
         .rd_data_o        (ing_port_rd_data[port*EHN_LINE_W+:EHN_LINE_W]),
         .rd_be_o          (ing_port_rd_be[port*EHN_LINE_BE_W+:EHN_LINE_BE_W]),
@@ -253,15 +318,57 @@ module ehn_ingress (
         .flt_illegal_o    (ing_dat_flt_ill_s0[port])
       );
 
-      // Slot releases, decoded per port and slot. The two sources may name different slots
-      // in one cycle; they never name the same slot (a slot is released once).
+      ehn_ing_head u_head (
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .head_valid_i   (ing_head_valid_s1[port]),
+        .head_txnid_i   (ing_head_txnid_s1[port*CCP_TXN_W+:CCP_TXN_W]),
+        .head_has_data_i(ing_head_has_data_s1[port]),
+        .head_is_put_i  (ing_head_is_put_s1[port]),
+        .head_crd_i     (ing_head_crd_s1[port]),
+        .head_err_i     (ing_head_err_s1[port]),
+        .head_pop_o     (ing_head_pop_s1[port]),
+        .cslot_valid_i  (ing_cslot_valid_s1[port]),
+        .cslot_idx_i    (ing_cslot_idx_s1[port*CCP_WD_SLOT_W+:CCP_WD_SLOT_W]),
+        .cslot_id_i     (ing_cslot_id_s1[port*CCP_TXN_W+:CCP_TXN_W]),
+        .cslot_pop_o    (ing_cslot_pop_s1[port]),
+        .slot_drop_o    (ing_slot_drop_s1[port*CCP_WD_SLOTS+:CCP_WD_SLOTS]),
+        .wslot_o        (ing_wslot_s1[port*CCP_WD_SLOT_W+:CCP_WD_SLOT_W]),
+        .adm_get_ok_i   (crd_adm_get_ok[port]),
+        .adm_put_ok_i   (crd_adm_put_ok[port]),
+        .held_i         (ing_held_s1[port]),
+        .gnt_take_i     (ing_gnt_take_s1[port]),
+        .elig_o         (ing_elig_s1[port]),
+        .crd_wr_i       (crd_wr[port]),
+        .irsp_ready_i   (irsp_ready_i[port]),
+        .irsp_valid_o   (ing_hd_irsp_valid_s1[port]),
+        .irsp_opcode_o  (ing_hd_irsp_opcode_s1[port*CCP_RSP_OPC_W+:CCP_RSP_OPC_W]),
+        .irsp_class_o   (ing_hd_irsp_class_s1[port]),
+        .rty_o          (ing_rty_s1[port]),
+        .flt_orphan_o   (ing_orphan_s1[port])
+      );
+
+      // Slot releases, decoded per port and slot. The three sources may name different slots
+      // in one cycle; they never name the same slot (a slot is released once): the port's own
+      // discard names a slot still in its completed-slot queue, the others admitted slots.
       for (slot = 0; slot < CCP_WD_SLOTS; slot = slot + 1) begin : g_rel
         assign ing_rel[port*CCP_WD_SLOTS + slot] =
             (wd_rel_mi_valid_i && (wd_rel_mi_port_i == port) &&
              (wd_rel_mi_slot_i == slot)) ||
             (wd_rel_trk_valid_i && (wd_rel_trk_port_i == port) &&
-             (wd_rel_trk_slot_i == slot));
+             (wd_rel_trk_slot_i == slot)) ||
+            ing_slot_drop_s1[port*CCP_WD_SLOTS + slot];
       end
+
+      // Ingress response of the port: a CREDIT (registered grant) goes first; the head does
+      // not retire in that cycle. The grant was decided with two free entries, so the queue
+      // has room for it whatever the head wrote in the cycle before.
+      assign irsp_valid_o[port] = crd_wr[port] | ing_hd_irsp_valid_s1[port];
+      assign irsp_opcode_o[port*CCP_RSP_OPC_W+:CCP_RSP_OPC_W] =
+          crd_wr[port] ? RSPH_CREDIT : ing_hd_irsp_opcode_s1[port*CCP_RSP_OPC_W+:CCP_RSP_OPC_W];
+      assign irsp_txnid_o[port*CCP_TXN_W+:CCP_TXN_W] =
+          crd_wr[port] ? {CCP_TXN_W{1'b0}} : ing_head_txnid_s1[port*CCP_TXN_W+:CCP_TXN_W];
+      assign irsp_class_o[port] = crd_wr[port] ? crd_wr_put : ing_hd_irsp_class_s1[port];
     end
   endgenerate
 
@@ -284,17 +391,15 @@ module ehn_ingress (
   reg                            arb_hold_q;
   reg  [              N_REQ-1:0] arb_hold_gnt_q;
 
-  assign arb_elig_s1 = {
-    iob_req_valid_i && cfg_en_i, ing_head_valid_s1 & (~ing_head_has_data_s1 | ing_cslot_valid_s1)
-  };
+  assign arb_elig_s1 = {iob_req_valid_i && cfg_en_i, ing_elig_s1};
   // A request offered to the output register and not taken stays offered unchanged (the
   // valid/ready rule on that register's input): while held, only the held requester competes,
   // so the grant, the payload and the arbiter's turn all stay with it. A held head cannot
   // leave its queue, so the held requester is still eligible.
-  assign arb_req_s1 = arb_hold_q ? arb_hold_gnt_q : arb_elig_s1;
+  assign arb_req_s1  = arb_hold_q ? arb_hold_gnt_q : arb_elig_s1;
   // HN_PORTCFGn.WEIGHT of 0 acts as 1 inside the arbiter.
-  assign arb_weight = {IOB_WEIGHT, cfg_port_weight_i};
-  assign arb_any_s1 = |arb_req_s1;
+  assign arb_weight  = {IOB_WEIGHT, cfg_port_weight_i};
+  assign arb_any_s1  = |arb_req_s1;
   // The output register takes a request when it is empty or its request leaves now.
   assign arb_take_s1 = arb_any_s1 && out_in_ready;
 
@@ -326,13 +431,45 @@ module ehn_ingress (
   end
 
   wire arb_unused_idx;
-  assign arb_unused_idx   = ^arb_gnt_idx_s1;
+  assign arb_unused_idx = ^arb_gnt_idx_s1;
 
-  // Pops: the granted head leaves, with its completed slot when it carries data. A later
-  // RETRY retires a head through the same pop without a grant.
-  assign ing_head_pop_s1  = {N_CCP{arb_take_s1}} & arb_gnt_s1[N_CCP-1:0];
-  assign ing_cslot_pop_s1 = ing_head_pop_s1 & ing_head_has_data_s1;
-  assign iob_req_ready_o  = out_in_ready && arb_gnt_s1[IOB_IDX];
+  // Pops (in ehn_ing_head): the granted head leaves, with its paired slot when it carries
+  // data; a retired head leaves the same way without a grant. The held offer is not retired.
+  assign ing_gnt_take_s1 = {N_CCP{arb_take_s1}} & arb_gnt_s1[N_CCP-1:0];
+  assign ing_held_s1 = {N_CCP{arb_hold_q}} & arb_hold_gnt_q[N_CCP-1:0];
+  assign iob_req_ready_o = out_in_ready && arb_gnt_s1[IOB_IDX];
+
+  // Admission offer: the first cycle a head without credit is offered to the output register
+  // (a held offer is not counted again). It is counted as the port's entry from here on.
+  assign ing_offer_s1 = {N_CCP{arb_any_s1 & ~arb_hold_q}} & arb_gnt_s1[N_CCP-1:0] &
+                        ~ing_head_crd_s1;
+
+  // -------------------------------------------------------------------------
+  // Admission and credit accounting
+  // -------------------------------------------------------------------------
+  ehn_ing_crd #(
+    .N_CCP      (N_CCP),
+    .REQ_ENTRIES(REQ_ENTRIES)
+  ) u_crd (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .cfg_port_weight_i(cfg_port_weight_i),
+    .offer_i          (ing_offer_s1),
+    .rty_i            (ing_rty_s1),
+    .rty_put_i        (ing_head_is_put_s1),
+    .crd_use_i        (ing_crd_use_s0),
+    .crd_rel_i        (ing_crd_rel_s0),
+    .crd_put_i        (ing_crd_put_s0),
+    .trk_free_valid_i (trk_free_valid_i),
+    .trk_free_src_i   (trk_free_src_i),
+    .irsp_room2_i     (irsp_room2_i),
+    .adm_get_ok_o     (crd_adm_get_ok),
+    .adm_put_ok_o     (crd_adm_put_ok),
+    .crd_avail_get_o  (crd_avail_get),
+    .crd_avail_put_o  (crd_avail_put),
+    .crd_wr_o         (crd_wr),
+    .crd_wr_put_o     (crd_wr_put)
+  );
 
   // Payload select: AND-OR over the one-hot grant.
   reg     [OUT_W-1:0] arb_sel_s1;
@@ -349,7 +486,7 @@ module ehn_ingress (
                     ing_head_addr_s1[sel_p*PA_W +: PA_W],
                     ing_head_aop_s1[sel_p*CCP_AOP_W +: CCP_AOP_W],
                     ing_head_asize_s1[sel_p*CCP_ASIZE_W +: CCP_ASIZE_W],
-                    ing_cslot_idx_s1[sel_p*CCP_WD_SLOT_W +: CCP_WD_SLOT_W]});
+                    ing_wslot_s1[sel_p*CCP_WD_SLOT_W +: CCP_WD_SLOT_W]});
     end
     arb_sel_s1 = arb_sel_s1 | ({OUT_W{arb_gnt_s1[IOB_IDX]}} &
                  {iob_req_src_i, CLASS_RC, iob_req_opcode_i, iob_req_txnid_i, iob_req_addr_i,
@@ -405,27 +542,46 @@ module ehn_ingress (
   end
 
   // -------------------------------------------------------------------------
-  // Fault events: OR over ports, registered (control state, reset)
+  // Fault events: per port and OR over ports, registered (control state, reset)
   // -------------------------------------------------------------------------
-  wire flt_parity_d;
-  wire flt_illegal_d;
-  reg  flt_parity_q;
-  reg  flt_illegal_q;
+  wire             flt_parity_d;
+  wire             flt_illegal_d;
+  wire [N_CCP-1:0] flt_dat_ill_d;
+  reg              flt_parity_q;
+  reg              flt_illegal_q;
+  reg  [N_CCP-1:0] flt_req_par_q;
+  reg  [N_CCP-1:0] flt_req_ill_q;
+  reg  [N_CCP-1:0] flt_dat_par_q;
+  reg  [N_CCP-1:0] flt_dat_ill_q;
 
+  // Write data that matches no request is a DAT rule break of its port.
+  assign flt_dat_ill_d = ing_dat_flt_ill_s0 | ing_orphan_s1;
   assign flt_parity_d  = |(ing_req_flt_par_s0 | ing_dat_flt_par_s0);
-  assign flt_illegal_d = |(ing_req_flt_ill_s0 | ing_dat_flt_ill_s0);
+  assign flt_illegal_d = |(ing_req_flt_ill_s0 | flt_dat_ill_d);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       flt_parity_q  <= 1'b0;
       flt_illegal_q <= 1'b0;
+      flt_req_par_q <= {N_CCP{1'b0}};
+      flt_req_ill_q <= {N_CCP{1'b0}};
+      flt_dat_par_q <= {N_CCP{1'b0}};
+      flt_dat_ill_q <= {N_CCP{1'b0}};
     end else begin
       flt_parity_q  <= flt_parity_d;
       flt_illegal_q <= flt_illegal_d;
+      flt_req_par_q <= ing_req_flt_par_s0;
+      flt_req_ill_q <= ing_req_flt_ill_s0;
+      flt_dat_par_q <= ing_dat_flt_par_s0;
+      flt_dat_ill_q <= flt_dat_ill_d;
     end
   end
 
-  assign flt_parity_o  = flt_parity_q;
-  assign flt_illegal_o = flt_illegal_q;
+  assign flt_parity_o      = flt_parity_q;
+  assign flt_illegal_o     = flt_illegal_q;
+  assign flt_req_parity_o  = flt_req_par_q;
+  assign flt_req_illegal_o = flt_req_ill_q;
+  assign flt_dat_parity_o  = flt_dat_par_q;
+  assign flt_dat_illegal_o = flt_dat_ill_q;
 
 endmodule

@@ -17,6 +17,7 @@ module ehn_top (
   ccp_req_addr_i,
   ccp_req_aop_i,
   ccp_req_asize_i,
+  ccp_req_crd_i,
   ccp_req_par_i,
   ccp_snp_valid_o,
   ccp_snp_ready_i,
@@ -172,6 +173,9 @@ module ehn_top (
   localparam LINE_W = PA_W - EHN_LINE_OFF_W;
   localparam WAY_W = $clog2(SF_WAYS);
   localparam IOP_STRB_W = IOP_DATA_W / 8;
+  // Tracker entries that hold requests: the tracker keeps max(2, TRK_DEPTH / 8) for victims.
+  localparam TRK_VIC_RES = (TRK_DEPTH / 8 > 2) ? TRK_DEPTH / 8 : 2;
+  localparam TRK_REQ_ENTRIES = TRK_DEPTH - TRK_VIC_RES;
   // Sideband carried through the snoop-filter pipeline:
   // {trk, src, class, opcode, txnid, spec, line}
   localparam SIDE_W = TRK_W + SRC_W + CLASS_W + CCP_REQ_OPC_W + CCP_TXN_W + 1 + LINE_W;
@@ -191,6 +195,7 @@ module ehn_top (
   input wire [N_CCP*PA_W-1:0] ccp_req_addr_i;
   input wire [N_CCP*CCP_AOP_W-1:0] ccp_req_aop_i;
   input wire [N_CCP*CCP_ASIZE_W-1:0] ccp_req_asize_i;
+  input wire [N_CCP-1:0] ccp_req_crd_i;
   input wire [N_CCP-1:0] ccp_req_par_i;
   // Coherent ports: SNP, home to client
   output wire [N_CCP-1:0] ccp_snp_valid_o;
@@ -418,11 +423,30 @@ module ehn_top (
   // Ingress input of the I/O bridge (not yet implemented)
   wire                           ing_iob_req_ready;
 
-  // Ingress faults
+  // Ingress faults: OR over ports (HN_FLT_STATUS) and per port (for the safety manager)
   wire                           ing_flt_parity;
   wire                           ing_flt_illegal;
   wire                           crsp_flt_parity;
   wire                           crsp_flt_illegal;
+  wire [              N_CCP-1:0] ing_flt_req_parity;
+  wire [              N_CCP-1:0] ing_flt_req_illegal;
+  wire [              N_CCP-1:0] ing_flt_dat_parity;
+  wire [              N_CCP-1:0] ing_flt_dat_illegal;
+  wire [              N_CCP-1:0] crsp_flt_port_parity;
+  wire [              N_CCP-1:0] crsp_flt_port_illegal;
+
+  // Ingress responses (RETRY, CREDIT, ERR) to the RSP output
+  wire [              N_CCP-1:0] ing_irsp_valid;
+  wire [              N_CCP-1:0] rspo_irsp_ready;
+  wire [              N_CCP-1:0] rspo_irsp_room2;
+  wire [N_CCP*CCP_RSP_OPC_W-1:0] ing_irsp_opcode;
+  wire [    N_CCP*CCP_TXN_W-1:0] ing_irsp_txnid;
+  wire [              N_CCP-1:0] ing_irsp_class;
+
+  // Tracker free event (admission accounting) and response credits
+  wire                           trk_free_valid;
+  wire [              SRC_W-1:0] trk_free_src;
+  wire [              N_CCP-1:0] rspo_rsp_crd_ret;
 
   // Snoop data from the ingress (consumed by snoop collection, not yet implemented)
   wire [              N_CCP-1:0] ing_snp_dat_valid;
@@ -633,8 +657,9 @@ module ehn_top (
   // Ingress: request queues, arbitration, write-data slots
   // -------------------------------------------------------------------------
   ehn_ingress #(
-    .N_CCP(N_CCP),
-    .PA_W (PA_W)
+    .N_CCP      (N_CCP),
+    .PA_W       (PA_W),
+    .REQ_ENTRIES(TRK_REQ_ENTRIES)
   ) u_ingress (
     .clk               (clk),
     .rst_n             (core_rst_n),
@@ -645,6 +670,7 @@ module ehn_top (
     .ccp_req_addr_i    (ccp_req_addr_i),
     .ccp_req_aop_i     (ccp_req_aop_i),
     .ccp_req_asize_i   (ccp_req_asize_i),
+    .ccp_req_crd_i     (ccp_req_crd_i),
     .ccp_req_par_i     (ccp_req_par_i),
     .ccp_cdat_valid_i  (ccp_cdat_valid_i),
     .ccp_cdat_ready_o  (ccp_cdat_ready_o),
@@ -679,6 +705,14 @@ module ehn_top (
     .req_aop_o         (ing_req_aop),
     .req_asize_o       (ing_req_asize),
     .req_wslot_o       (ing_req_wslot),
+    .trk_free_valid_i  (trk_free_valid),
+    .trk_free_src_i    (trk_free_src),
+    .irsp_valid_o      (ing_irsp_valid),
+    .irsp_ready_i      (rspo_irsp_ready),
+    .irsp_room2_i      (rspo_irsp_room2),
+    .irsp_opcode_o     (ing_irsp_opcode),
+    .irsp_txnid_o      (ing_irsp_txnid),
+    .irsp_class_o      (ing_irsp_class),
     .wd_rd_port_i      (mi_wd_rd_port),
     .wd_rd_slot_i      (mi_wd_rd_slot),
     .wd_rd_data_o      (ing_wd_rd_data),
@@ -694,7 +728,11 @@ module ehn_top (
     .cfg_port_class_i  (cfg_port_class),
     .cfg_port_weight_i (cfg_port_weight),
     .flt_parity_o      (ing_flt_parity),
-    .flt_illegal_o     (ing_flt_illegal)
+    .flt_illegal_o     (ing_flt_illegal),
+    .flt_req_parity_o  (ing_flt_req_parity),
+    .flt_req_illegal_o (ing_flt_req_illegal),
+    .flt_dat_parity_o  (ing_flt_dat_parity),
+    .flt_dat_illegal_o (ing_flt_dat_illegal)
   );
 
   // Client-to-home RSP intake: completions to the tracker, snoop answers (later) to
@@ -703,20 +741,22 @@ module ehn_top (
     .N_CCP    (N_CCP),
     .TRK_DEPTH(TRK_DEPTH)
   ) u_ccp_rsp_in (
-    .clk              (clk),
-    .rst_n            (core_rst_n),
-    .ccp_crsp_valid_i (ccp_crsp_valid_i),
-    .ccp_crsp_ready_o (ccp_crsp_ready_o),
-    .ccp_crsp_opcode_i(ccp_crsp_opcode_i),
-    .ccp_crsp_hid_i   (ccp_crsp_hid_i),
-    .ccp_crsp_par_i   (ccp_crsp_par_i),
-    .comp_valid_o     (crsp_comp_valid),
-    .comp_trk_o       (crsp_comp_trk),
-    .snp_rsp_valid_o  (crsp_snp_valid),
-    .snp_rsp_opcode_o (crsp_snp_opcode),
-    .snp_rsp_trk_o    (crsp_snp_trk),
-    .flt_parity_o     (crsp_flt_parity),
-    .flt_illegal_o    (crsp_flt_illegal)
+    .clk               (clk),
+    .rst_n             (core_rst_n),
+    .ccp_crsp_valid_i  (ccp_crsp_valid_i),
+    .ccp_crsp_ready_o  (ccp_crsp_ready_o),
+    .ccp_crsp_opcode_i (ccp_crsp_opcode_i),
+    .ccp_crsp_hid_i    (ccp_crsp_hid_i),
+    .ccp_crsp_par_i    (ccp_crsp_par_i),
+    .comp_valid_o      (crsp_comp_valid),
+    .comp_trk_o        (crsp_comp_trk),
+    .snp_rsp_valid_o   (crsp_snp_valid),
+    .snp_rsp_opcode_o  (crsp_snp_opcode),
+    .snp_rsp_trk_o     (crsp_snp_trk),
+    .flt_parity_o      (crsp_flt_parity),
+    .flt_illegal_o     (crsp_flt_illegal),
+    .flt_crsp_parity_o (crsp_flt_port_parity),
+    .flt_crsp_illegal_o(crsp_flt_port_illegal)
   );
 
   // Home-to-client RSP output: per-port queues and parity
@@ -733,11 +773,18 @@ module ehn_top (
     .rsp_hid_i         (trk_rsp_hid),
     .rsp_grant_i       (trk_rsp_grant),
     .rsp_ack_cnt_i     (trk_rsp_ack_cnt),
+    .rsp_crd_ret_o     (rspo_rsp_crd_ret),
     .rly_valid_i       (snp_rly_valid),
     .rly_ready_o       (rspo_rly_ready),
     .rly_port_i        (snp_rly_port),
     .rly_txnid_i       (snp_rly_txnid),
     .rly_hid_i         (snp_rly_hid),
+    .irsp_valid_i      (ing_irsp_valid),
+    .irsp_ready_o      (rspo_irsp_ready),
+    .irsp_room2_o      (rspo_irsp_room2),
+    .irsp_opcode_i     (ing_irsp_opcode),
+    .irsp_txnid_i      (ing_irsp_txnid),
+    .irsp_class_i      (ing_irsp_class),
     .ccp_hrsp_valid_o  (ccp_hrsp_valid_o),
     .ccp_hrsp_ready_i  (ccp_hrsp_ready_i),
     .ccp_hrsp_opcode_o (ccp_hrsp_opcode_o),
@@ -821,6 +868,9 @@ module ehn_top (
     .rsp_hid_o        (trk_rsp_hid),
     .rsp_grant_o      (trk_rsp_grant),
     .rsp_ack_cnt_o    (trk_rsp_ack_cnt),
+    .rsp_crd_ret_i    (rspo_rsp_crd_ret),
+    .free_valid_o     (trk_free_valid),
+    .free_src_o       (trk_free_src),
     .idle_o           (trk_idle)
   );
 
@@ -1135,6 +1185,9 @@ module ehn_top (
                                   iop_arid_i, iop_araddr_i, iop_arlen_i, iop_arsize_i,
                                   iop_arburst_i, iop_arlock_i, iop_arcache_i, iop_arprot_i,
                                   iop_arqos_i, iop_arvalid_i, iop_rready_i, cfg_tmo_snp,
-                                  cfg_tmo_req, cfg_tmo_mem, cfg_flt_en, ing_iob_req_ready};
+                                  cfg_tmo_req, cfg_tmo_mem, cfg_flt_en, ing_iob_req_ready,
+                                  ing_flt_req_parity, ing_flt_req_illegal, ing_flt_dat_parity,
+                                  ing_flt_dat_illegal, crsp_flt_port_parity,
+                                  crsp_flt_port_illegal};
 
 endmodule

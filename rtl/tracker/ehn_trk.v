@@ -81,6 +81,9 @@ module ehn_trk (
   rsp_hid_o,
   rsp_grant_o,
   rsp_ack_cnt_o,
+  rsp_crd_ret_i,
+  free_valid_o,
+  free_src_o,
   idle_o
 );
 
@@ -177,6 +180,11 @@ module ehn_trk (
   output wire [CCP_HID_W-1:0] rsp_hid_o;
   output wire [CCP_GRANT_W-1:0] rsp_grant_o;
   output wire [CCP_ACK_W-1:0] rsp_ack_cnt_o;
+  // Response credits returned by the response output, one per response that left port n
+  input wire [N_CCP-1:0] rsp_crd_ret_i;
+  // Free event for the ingress's admission accounting: one pulse per freed request entry
+  output wire free_valid_o;
+  output wire [SRC_W-1:0] free_src_o;
   // Status
   output wire idle_o;
 
@@ -257,6 +265,7 @@ module ehn_trk (
   wire                               rsp_sel_valid;
   wire [                  TRK_W-1:0] rsp_sel_idx;
   wire                               rsp_take;
+  wire [              TRK_DEPTH-1:0] rsp_crd_ok;
 
   // -------------------------------------------------------------------------
   // Allocation, CAM and hazard resolution
@@ -416,7 +425,7 @@ module ehn_trk (
   ) u_rsp_sel (
     .clk        (clk),
     .rst_n      (rst_n),
-    .req_i      (rsp_req),
+    .req_i      (rsp_req & rsp_crd_ok),
     .older_i    (age_older),
     .take_i     (rsp_take),
     .gnt_o      (rsp_gnt),
@@ -428,6 +437,7 @@ module ehn_trk (
   // Output registers
   // -------------------------------------------------------------------------
   ehn_trk_out #(
+    .N_CCP    (N_CCP),
     .TRK_DEPTH(TRK_DEPTH),
     .PA_W     (PA_W)
   ) u_out (
@@ -487,6 +497,8 @@ module ehn_trk (
     .rsp_hid_o        (rsp_hid_o),
     .rsp_grant_o      (rsp_grant_o),
     .rsp_ack_cnt_o    (rsp_ack_cnt_o),
+    .rsp_crd_ret_i    (rsp_crd_ret_i),
+    .rsp_crd_ok_o     (rsp_crd_ok),
     .act_valid_i      (act_valid_i),
     .act_trk_i        (act_trk_i),
     .act_wd_drop_i    (act_wd_drop_i),
@@ -506,8 +518,71 @@ module ehn_trk (
   );
 
   // -------------------------------------------------------------------------
+  // Free event: every freeing entry's requester is copied into a report register of its
+  // entry; the lowest pending report is sent per cycle (registered), so every freed entry is
+  // reported exactly once, at most one per cycle, and the entry may be reallocated at once.
+  // -------------------------------------------------------------------------
+  reg     [      TRK_DEPTH-1:0] fe_pend_q;
+  wire    [      TRK_DEPTH-1:0] fe_first;
+  wire    [      TRK_DEPTH-1:0] fe_above;
+  wire    [TRK_DEPTH*SRC_W-1:0] fe_src;
+  reg     [          SRC_W-1:0] fe_src_sel;
+  reg                           fe_valid_q;
+  reg     [          SRC_W-1:0] fe_src_q;
+  integer                       fe_i;
+
+  ehn_first_one #(
+    .N(TRK_DEPTH)
+  ) u_fe_first (
+    .vec_i  (fe_pend_q),
+    .first_o(fe_first),
+    .above_o(fe_above)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fe_pend_q  <= {TRK_DEPTH{1'b0}};
+      fe_valid_q <= 1'b0;
+    end else begin
+      fe_pend_q  <= (fe_pend_q & ~fe_first) | ent_free;
+      fe_valid_q <= |fe_first;
+    end
+  end
+
+  genvar fe_g;
+  generate
+    for (fe_g = 0; fe_g < TRK_DEPTH; fe_g = fe_g + 1) begin : g_fe
+      reg [SRC_W-1:0] src_q;
+      always @(posedge clk) begin
+        if (ent_free[fe_g]) begin
+          src_q <= ent_src[fe_g*SRC_W+:SRC_W];
+        end
+      end
+      assign fe_src[fe_g*SRC_W+:SRC_W] = src_q;
+    end
+  endgenerate
+
+  always @* begin
+    fe_src_sel = {SRC_W{1'b0}};
+    for (fe_i = 0; fe_i < TRK_DEPTH; fe_i = fe_i + 1) begin
+      fe_src_sel = fe_src_sel | (fe_src[fe_i*SRC_W+:SRC_W] & {SRC_W{fe_first[fe_i]}});
+    end
+  end
+
+  always @(posedge clk) begin
+    if (|fe_first) begin
+      fe_src_q <= fe_src_sel;
+    end
+  end
+
+  wire fe_unused_above;
+  assign fe_unused_above = ^fe_above;
+  assign free_valid_o    = fe_valid_q;
+  assign free_src_o      = fe_src_q;
+
+  // -------------------------------------------------------------------------
   // Status
   // -------------------------------------------------------------------------
-  assign idle_o = ~|ent_valid;
+  assign idle_o          = ~|ent_valid;
 
 endmodule

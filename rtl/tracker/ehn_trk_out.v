@@ -6,6 +6,9 @@
 // before new requests (lk_* is a 2:1 multiplexer of that register and the admitted request).
 // Read: in T2 a chain head's speculative read loads mr_* directly when the register is free and
 // the read selector holds nothing (the selector, holding older reads, goes first).
+// Response credits: a count per port of free entries in the port's tracker response queue
+// (CCP_HRSP_Q_DEPTH at reset, - 1 when rsp_* loads a response for the port, + 1 per
+// rsp_crd_ret_i); rsp_crd_ok_o tells the response selector which entries' ports have two.
 // Latency: T2 read in cycle t: mr_valid_o from cycle t+1. Selected entry in cycle t: output
 // valid from cycle t+1 when the register is free. Stale-Put release: wd_rel_* one cycle after
 // the action.
@@ -69,6 +72,8 @@ module ehn_trk_out (
   rsp_hid_o,
   rsp_grant_o,
   rsp_ack_cnt_o,
+  rsp_crd_ret_i,
+  rsp_crd_ok_o,
   act_valid_i,
   act_trk_i,
   act_wd_drop_i,
@@ -87,6 +92,7 @@ module ehn_trk_out (
   ent_rsp_ack_cnt_i
 );
 
+  parameter N_CCP = 8;  // coherent ports (response credit counts)
   parameter TRK_DEPTH = 128;  // entries, power of 2
   parameter PA_W = 40;  // physical address width
 
@@ -158,6 +164,9 @@ module ehn_trk_out (
   output wire [CCP_HID_W-1:0] rsp_hid_o;
   output wire [CCP_GRANT_W-1:0] rsp_grant_o;
   output wire [CCP_ACK_W-1:0] rsp_ack_cnt_o;
+  // Response credits: returned per port; per entry, its port has a credit for the selector
+  input wire [N_CCP-1:0] rsp_crd_ret_i;
+  output wire [TRK_DEPTH-1:0] rsp_crd_ok_o;
   // Stale-Put write-data release
   input wire act_valid_i;
   input wire [TRK_W-1:0] act_trk_i;
@@ -391,6 +400,71 @@ module ehn_trk_out (
       rsp_ack_cnt_q <= ent_rsp_ack_cnt_i[rsp_sel_idx_i*CCP_ACK_W+:CCP_ACK_W];
     end
   end
+
+  // Response credits. The count is the port's free tracker-queue entries minus the response
+  // in rsp_*; the selection in flight (granted last cycle, loaded now) is not yet counted,
+  // so an entry is selectable only while its port has two credits. With that, rsp_ready_i
+  // is high for every response rsp_* holds, and no port's full queue stalls this register.
+  localparam RSP_CRD_W = $clog2(CCP_HRSP_Q_DEPTH + 1);
+  localparam [RSP_CRD_W-1:0] RSP_CRD_INIT = CCP_HRSP_Q_DEPTH;
+  localparam [RSP_CRD_W-1:0] RSP_CRD_MIN = 2;
+
+  wire [N_CCP-1:0] rsp_crd_ok;  // registered: the port has two credits or more
+
+  genvar crd_p;
+  generate
+    for (crd_p = 0; crd_p < N_CCP; crd_p = crd_p + 1) begin : g_rsp_crd
+      reg  [RSP_CRD_W-1:0] crd_q;
+      reg  [RSP_CRD_W-1:0] crd_d;
+      reg                  ok_q;
+      wire                 take;
+
+      assign take = rsp_take_o & (rsp_port_sel == crd_p);
+
+      always @* begin
+        crd_d = crd_q;
+        if (take & ~rsp_crd_ret_i[crd_p]) begin
+          crd_d = crd_q - 1'b1;
+        end
+        if (~take & rsp_crd_ret_i[crd_p]) begin
+          crd_d = crd_q + 1'b1;
+        end
+      end
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          crd_q <= RSP_CRD_INIT;
+          ok_q  <= 1'b1;
+        end else begin
+          crd_q <= crd_d;
+          ok_q  <= crd_d >= RSP_CRD_MIN;
+        end
+      end
+
+      assign rsp_crd_ok[crd_p] = ok_q;
+    end
+  endgenerate
+
+  // Per entry: the credit flag of its port (src[3:0]), a 16:1 bit select; a port index
+  // >= N_CCP has no queue (its response is dropped) and is always selectable.
+  localparam N_PORT_IDX = 1 << CCP_PORT_W;
+
+  wire [N_PORT_IDX-1:0] rsp_crd_ok_ext;
+
+  generate
+    if (N_CCP < N_PORT_IDX) begin : g_crd_ext
+      assign rsp_crd_ok_ext = {{(N_PORT_IDX - N_CCP) {1'b1}}, rsp_crd_ok};
+    end else begin : g_crd_full
+      assign rsp_crd_ok_ext = rsp_crd_ok;
+    end
+  endgenerate
+
+  genvar ent_c;
+  generate
+    for (ent_c = 0; ent_c < TRK_DEPTH; ent_c = ent_c + 1) begin : g_ent_crd
+      assign rsp_crd_ok_o[ent_c] = rsp_crd_ok_ext[ent_src_i[ent_c*SRC_W+:CCP_PORT_W]];
+    end
+  endgenerate
 
   assign rsp_valid_o   = rsp_valid_q;
   assign rsp_port_o    = rsp_port_q;

@@ -18,6 +18,7 @@ module ehn_ccp_port_chk (
   req_addr,
   req_aop,
   req_asize,
+  req_crd,
   req_par,
   snp_valid,
   snp_ready,
@@ -69,7 +70,7 @@ module ehn_ccp_port_chk (
 
   `include "ehn_defs.vh"
 
-  localparam REQ_CTRL_W = CCP_REQ_OPC_W + CCP_TXN_W + PA_W + CCP_AOP_W + CCP_ASIZE_W;
+  localparam REQ_CTRL_W = CCP_REQ_OPC_W + CCP_TXN_W + PA_W + CCP_AOP_W + CCP_ASIZE_W + 1;
   localparam SNP_CTRL_W = CCP_SNP_OPC_W + CCP_HID_W + PA_W;
   localparam HRSP_CTRL_W = CCP_RSP_OPC_W + CCP_TXN_W + CCP_HID_W + CCP_GRANT_W + CCP_ACK_W;
   localparam CRSP_CTRL_W = CCP_RSP_OPC_W + CCP_HID_W;
@@ -84,7 +85,8 @@ module ehn_ccp_port_chk (
                                  | (16'd1 << SNP_INV);
   localparam [15:0] HRSP_LEGAL = (16'd1 << RSPH_PUT_ACK) | (16'd1 << RSPH_INV_ACK)
                                  | (16'd1 << RSPH_RETRY) | (16'd1 << RSPH_CREDIT)
-                                 | (16'd1 << RSPH_COMP) | (16'd1 << RSPH_GRANT);
+                                 | (16'd1 << RSPH_COMP) | (16'd1 << RSPH_GRANT)
+                                 | (16'd1 << RSPH_ERR);
   localparam [15:0] HDAT_LEGAL = 16'd1 << DATH_DATA;
 
   // Clock and reset
@@ -98,6 +100,7 @@ module ehn_ccp_port_chk (
   input wire [PA_W-1:0] req_addr;
   input wire [CCP_AOP_W-1:0] req_aop;
   input wire [CCP_ASIZE_W-1:0] req_asize;
+  input wire req_crd;
   input wire req_par;
   // SNP, home to client
   input wire snp_valid;
@@ -169,7 +172,7 @@ module ehn_ccp_port_chk (
     .rst_n (rst_n),
     .valid (req_valid),
     .ready (req_ready),
-    .ctrl  ({req_opcode, req_txnid, req_addr, req_aop, req_asize}),
+    .ctrl  ({req_opcode, req_txnid, req_addr, req_aop, req_asize, req_crd}),
     .par   (req_par),
     .opcode(req_opcode),
     .hid   ({CCP_HID_W{1'b0}}),

@@ -1,0 +1,388 @@
+// ehn_ing_crd: admission and credit accounting of the coherent ports (doc/units/ingress.rst).
+// Per port: entries held (cnt: requests in the tracker, credits granted and unused, entries
+// of dropped credited requests not yet given back), retried requests waiting for a credit and
+// credits outstanding, each per class (Get, Put). Shared-pool use shr = sum of cnt above
+// RSV_PORT. Admission flags per port and class: no retried request waiting at the port, and a
+// reserved entry free or a pool entry for the class (the last RSV_PUT pool entries only for
+// Puts) with no port waiting for a credit of that class. Credit grant: one port per cycle by
+// weighted round robin over the ports with a retried request that may take an entry.
+// Timing: the admission offer, the credit grant and the tracker free event are registered
+// before they change the counters; the flags are registered from the next-state counts in
+// variants for up to two consumptions still pending, selected by the pending registers, so
+// the eligibility reads registers and a few gates and no admission is ever over-granted.
+// Latency: a free event in cycle t counts from t+2; a RETRY in t makes the port a credit
+// candidate in t+1; a grant decided in t is crd_wr_o in t+1.
+// Handshakes: none; all inputs are events, crd_wr_o is an event (the ingress writes CREDIT).
+
+module ehn_ing_crd (
+  clk,
+  rst_n,
+  cfg_port_weight_i,
+  offer_i,
+  rty_i,
+  rty_put_i,
+  crd_use_i,
+  crd_rel_i,
+  crd_put_i,
+  trk_free_valid_i,
+  trk_free_src_i,
+  irsp_room2_i,
+  adm_get_ok_o,
+  adm_put_ok_o,
+  crd_avail_get_o,
+  crd_avail_put_o,
+  crd_wr_o,
+  crd_wr_put_o
+);
+
+  parameter N_CCP = 8;  // coherent ports, 1 to 16
+  parameter REQ_ENTRIES = 128;  // tracker entries that hold requests
+
+  `include "ehn_defs.vh"
+  `include "ehn_regmap.vh"
+
+  localparam RSV_PORT = (REQ_ENTRIES / (4 * N_CCP) > 1) ? REQ_ENTRIES / (4 * N_CCP) : 1;
+  localparam SHR = REQ_ENTRIES - N_CCP * RSV_PORT;
+  localparam RSV_PUT = (REQ_ENTRIES / 8 > 1) ? REQ_ENTRIES / 8 : 1;
+  localparam CNT_W = $clog2(REQ_ENTRIES + 1);
+  localparam CMP_W = CNT_W + 2;  // compares of a count plus up to two pending
+  localparam TXN_CNT_W = CCP_TXN_W + 1;  // 0 to 64 retried requests or credits per class
+  localparam [CMP_W-1:0] LIM_RSV = RSV_PORT[CMP_W-1:0];
+  localparam [CMP_W-1:0] LIM_PUT = SHR[CMP_W-1:0];
+  localparam GET_POOL = SHR - RSV_PUT;
+  localparam [CMP_W-1:0] LIM_GET = GET_POOL[CMP_W-1:0];
+  localparam [CMP_W-1:0] PEND_TWO = 2;
+  // Flag values for zero counts (reset)
+  localparam RST_RSV2 = (RSV_PORT > 1) ? 1'b1 : 1'b0;
+  localparam [2:0] RST_PUT_OK = {SHR > 2, SHR > 1, SHR > 0};
+  localparam [2:0] RST_GET_OK = {SHR - RSV_PUT > 2, SHR - RSV_PUT > 1, SHR - RSV_PUT > 0};
+
+  // Core clock and reset
+  input wire clk;
+  input wire rst_n;
+  // Configuration: HN_PORTCFGn.WEIGHT
+  input wire [N_CCP*PORT_WEIGHT_W-1:0] cfg_port_weight_i;
+  // Events of the ports (bit n = port n)
+  input wire [N_CCP-1:0] offer_i;  // first offer of a head without credit (one-hot)
+  input wire [N_CCP-1:0] rty_i;  // a head was retired with RETRY ...
+  input wire [N_CCP-1:0] rty_put_i;  // ... of the Put class
+  input wire [N_CCP-1:0] crd_use_i;  // a good request used a credit ...
+  input wire [N_CCP-1:0] crd_rel_i;  // a dropped request used a credit ...
+  input wire [N_CCP-1:0] crd_put_i;  // ... of the Put class
+  // Tracker free event
+  input wire trk_free_valid_i;
+  input wire [SRC_W-1:0] trk_free_src_i;
+  // Ingress response queues: at least two entries free
+  input wire [N_CCP-1:0] irsp_room2_i;
+  // Admission flags per port and class, credits outstanding per port and class
+  output wire [N_CCP-1:0] adm_get_ok_o;
+  output wire [N_CCP-1:0] adm_put_ok_o;
+  output wire [N_CCP-1:0] crd_avail_get_o;
+  output wire [N_CCP-1:0] crd_avail_put_o;
+  // Credit grant, registered: write one CREDIT to port n now
+  output wire [N_CCP-1:0] crd_wr_o;
+  output wire crd_wr_put_o;
+
+  generate
+    if (N_CCP < 1 || N_CCP > 16) begin : g_bad_n_ccp
+      $error("ehn_ing_crd: N_CCP must be 1 to 16");
+    end
+    if (REQ_ENTRIES < 1 || REQ_ENTRIES > 128) begin : g_bad_entries
+      $error("ehn_ing_crd: REQ_ENTRIES must be 1 to 128");
+    end
+    if (SHR < RSV_PUT + 1) begin : g_bad_pool
+      $error("ehn_ing_crd: REQ_ENTRIES must leave a pool of RSV_PUT + 1 after the reserves");
+    end
+  endgenerate
+
+  // -------------------------------------------------------------------------
+  // Registered events
+  // -------------------------------------------------------------------------
+  reg  [N_CCP-1:0] crd_offer_q;  // admission offer of the previous cycle
+  reg  [N_CCP-1:0] crd_gnt_q;  // credit grant of the previous cycle
+  reg              crd_gnt_put_q;
+  reg  [N_CCP-1:0] crd_free_q;  // tracker free event of the previous cycle, decoded
+  wire [N_CCP-1:0] crd_gnt_d;
+  wire             crd_gnt_put_d;
+  wire [N_CCP-1:0] crd_free_d;
+
+  genvar port;
+  generate
+    for (port = 0; port < N_CCP; port = port + 1) begin : g_free_dec
+      // Only coherent-port requesters are counted (src bit SRC_IO_B clear).
+      assign crd_free_d[port] = trk_free_valid_i && !trk_free_src_i[SRC_IO_B] &&
+                                (trk_free_src_i[CCP_PORT_W-1:0] == port);
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      crd_offer_q   <= {N_CCP{1'b0}};
+      crd_gnt_q     <= {N_CCP{1'b0}};
+      crd_gnt_put_q <= 1'b0;
+      crd_free_q    <= {N_CCP{1'b0}};
+    end else begin
+      crd_offer_q   <= offer_i;
+      crd_gnt_q     <= crd_gnt_d;
+      crd_gnt_put_q <= crd_gnt_put_d;
+      crd_free_q    <= crd_free_d;
+    end
+  end
+
+  assign crd_wr_o     = crd_gnt_q;
+  assign crd_wr_put_o = crd_gnt_put_q;
+
+  // -------------------------------------------------------------------------
+  // Per-port counters and flags
+  // -------------------------------------------------------------------------
+  wire [N_CCP-1:0] crd_rel_nz;  // entries of dropped credited requests to give back
+  wire [N_CCP-1:0] crd_rel_first;
+  wire [N_CCP-1:0] crd_rel_above;
+  wire [N_CCP-1:0] crd_rel_take;
+  wire [N_CCP-1:0] crd_dec;  // cnt - 1 this cycle
+  wire [N_CCP-1:0] crd_inc;  // cnt + 1 this cycle (offer or credit, never both)
+  wire [N_CCP-1:0] crd_rsv1;  // registered: cnt < RSV_PORT
+  wire [N_CCP-1:0] crd_rsv2;  // registered: cnt + 1 < RSV_PORT
+  wire [N_CCP-1:0] crd_over;  // registered: cnt >= RSV_PORT (an increment uses the pool)
+  wire [N_CCP-1:0] crd_above;  // registered: cnt > RSV_PORT (a decrement frees the pool)
+  wire [N_CCP-1:0] crd_rty_get_nz;
+  wire [N_CCP-1:0] crd_rty_put_nz;
+
+  // A free event goes first; without one, the lowest port with an entry to give back does.
+  ehn_first_one #(
+    .N(N_CCP)
+  ) u_rel_first (
+    .vec_i  (crd_rel_nz),
+    .first_o(crd_rel_first),
+    .above_o(crd_rel_above)
+  );
+
+  assign crd_rel_take = crd_rel_first & {N_CCP{~|crd_free_q}};
+  assign crd_dec      = crd_free_q | crd_rel_take;
+  assign crd_inc      = crd_offer_q | crd_gnt_q;
+
+  generate
+    for (port = 0; port < N_CCP; port = port + 1) begin : g_port
+      reg  [    CNT_W-1:0] cnt_q;
+      reg  [    CNT_W-1:0] cnt_d;
+      reg  [TXN_CNT_W-1:0] rty_get_q;
+      reg  [TXN_CNT_W-1:0] rty_put_q;
+      reg  [TXN_CNT_W-1:0] crd_get_q;
+      reg  [TXN_CNT_W-1:0] crd_put_q;
+      reg  [TXN_CNT_W-1:0] rel_q;
+      reg  [TXN_CNT_W-1:0] rty_get_d;
+      reg  [TXN_CNT_W-1:0] rty_put_d;
+      reg  [TXN_CNT_W-1:0] crd_get_d;
+      reg  [TXN_CNT_W-1:0] crd_put_d;
+      reg  [TXN_CNT_W-1:0] rel_d;
+      reg                  rsv1_q;
+      reg                  rsv2_q;
+      reg                  over_q;
+      reg                  above_q;
+      wire [    CMP_W-1:0] cnt_ext_d;
+      wire                 gnt_get;
+      wire                 gnt_put;
+      wire                 use_get;
+      wire                 use_put;
+
+      assign gnt_get = crd_gnt_q[port] & ~crd_gnt_put_q;
+      assign gnt_put = crd_gnt_q[port] & crd_gnt_put_q;
+      assign use_get = (crd_use_i[port] | crd_rel_i[port]) & ~crd_put_i[port];
+      assign use_put = (crd_use_i[port] | crd_rel_i[port]) & crd_put_i[port];
+
+      always @* begin
+        cnt_d = cnt_q;
+        if (crd_inc[port] & ~crd_dec[port]) begin
+          cnt_d = cnt_q + 1'b1;
+        end
+        if (crd_dec[port] & ~crd_inc[port]) begin
+          cnt_d = cnt_q - 1'b1;
+        end
+      end
+
+      // Retried requests waiting: + RETRY, - credit granted, per class.
+      always @* begin
+        rty_get_d = rty_get_q + {{(TXN_CNT_W - 1) {1'b0}}, rty_i[port] & ~rty_put_i[port]} -
+                    {{(TXN_CNT_W - 1) {1'b0}}, gnt_get};
+        rty_put_d = rty_put_q + {{(TXN_CNT_W - 1) {1'b0}}, rty_i[port] & rty_put_i[port]} -
+                    {{(TXN_CNT_W - 1) {1'b0}}, gnt_put};
+      end
+
+      // Credits outstanding: + credit granted, - credit used (by a good or a dropped request).
+      always @* begin
+        crd_get_d = crd_get_q + {{(TXN_CNT_W - 1) {1'b0}}, gnt_get} -
+                    {{(TXN_CNT_W - 1) {1'b0}}, use_get};
+        crd_put_d = crd_put_q + {{(TXN_CNT_W - 1) {1'b0}}, gnt_put} -
+                    {{(TXN_CNT_W - 1) {1'b0}}, use_put};
+      end
+
+      // Entries to give back: + dropped credited request, - given back.
+      always @* begin
+        rel_d = rel_q + {{(TXN_CNT_W - 1) {1'b0}}, crd_rel_i[port]} -
+                {{(TXN_CNT_W - 1) {1'b0}}, crd_rel_take[port]};
+      end
+
+      assign cnt_ext_d = {{(CMP_W - CNT_W) {1'b0}}, cnt_d};
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          cnt_q     <= {CNT_W{1'b0}};
+          rty_get_q <= {TXN_CNT_W{1'b0}};
+          rty_put_q <= {TXN_CNT_W{1'b0}};
+          crd_get_q <= {TXN_CNT_W{1'b0}};
+          crd_put_q <= {TXN_CNT_W{1'b0}};
+          rel_q     <= {TXN_CNT_W{1'b0}};
+          rsv1_q    <= 1'b1;
+          rsv2_q    <= RST_RSV2;
+          over_q    <= 1'b0;
+          above_q   <= 1'b0;
+        end else begin
+          cnt_q     <= cnt_d;
+          rty_get_q <= rty_get_d;
+          rty_put_q <= rty_put_d;
+          crd_get_q <= crd_get_d;
+          crd_put_q <= crd_put_d;
+          rel_q     <= rel_d;
+          rsv1_q    <= cnt_ext_d < LIM_RSV;
+          rsv2_q    <= (cnt_ext_d + 1'b1) < LIM_RSV;
+          over_q    <= cnt_ext_d >= LIM_RSV;
+          above_q   <= cnt_ext_d > LIM_RSV;
+        end
+      end
+
+      assign crd_rsv1[port]        = rsv1_q;
+      assign crd_rsv2[port]        = rsv2_q;
+      assign crd_over[port]        = over_q;
+      assign crd_above[port]       = above_q;
+      assign crd_rel_nz[port]      = |rel_q;
+      assign crd_rty_get_nz[port]  = |rty_get_q;
+      assign crd_rty_put_nz[port]  = |rty_put_q;
+      assign crd_avail_get_o[port] = |crd_get_q;
+      assign crd_avail_put_o[port] = |crd_put_q;
+    end
+  endgenerate
+
+  wire crd_unused_above;
+  assign crd_unused_above = ^crd_rel_above;
+
+  // -------------------------------------------------------------------------
+  // Shared-pool use and its flags
+  // -------------------------------------------------------------------------
+  // An increment of a port at or above its reservation takes a pool entry; a decrement of a
+  // port above it gives one back; an increment and a decrement of one port cancel.
+  reg  [CNT_W-1:0] crd_shr_q;
+  reg  [CNT_W-1:0] crd_shr_d;
+  wire             crd_up_offer;
+  wire             crd_up_gnt;
+  wire             crd_down;
+  wire [CMP_W-1:0] crd_shr_ext_d;
+  reg  [      2:0] crd_put_ok_q;  // [k]: shr + k < SHR
+  reg  [      2:0] crd_get_ok_q;  // [k]: shr + k < SHR - RSV_PUT
+
+  assign crd_up_offer = |(crd_offer_q & crd_over & ~crd_dec);
+  assign crd_up_gnt   = |(crd_gnt_q & crd_over & ~crd_dec);
+  assign crd_down     = |(crd_dec & crd_above & ~crd_inc);
+
+  always @* begin
+    crd_shr_d = crd_shr_q + {{(CNT_W - 1) {1'b0}}, crd_up_offer} +
+                {{(CNT_W - 1) {1'b0}}, crd_up_gnt} - {{(CNT_W - 1) {1'b0}}, crd_down};
+  end
+
+  assign crd_shr_ext_d = {{(CMP_W - CNT_W) {1'b0}}, crd_shr_d};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      crd_shr_q    <= {CNT_W{1'b0}};
+      crd_put_ok_q <= RST_PUT_OK;
+      crd_get_ok_q <= RST_GET_OK;
+    end else begin
+      crd_shr_q       <= crd_shr_d;
+      crd_put_ok_q[0] <= crd_shr_ext_d < LIM_PUT;
+      crd_put_ok_q[1] <= (crd_shr_ext_d + 1'b1) < LIM_PUT;
+      crd_put_ok_q[2] <= (crd_shr_ext_d + PEND_TWO) < LIM_PUT;
+      crd_get_ok_q[0] <= crd_shr_ext_d < LIM_GET;
+      crd_get_ok_q[1] <= (crd_shr_ext_d + 1'b1) < LIM_GET;
+      crd_get_ok_q[2] <= (crd_shr_ext_d + PEND_TWO) < LIM_GET;
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // Flags corrected for the pending consumptions (registered offer and credit)
+  // -------------------------------------------------------------------------
+  wire             crd_pend_offer;  // the pending offer takes a pool entry
+  wire             crd_pend_gnt;  // the pending credit takes a pool entry
+  reg              crd_pool_put;  // a pool entry for a Put-class consumption
+  reg              crd_pool_get;
+  wire [N_CCP-1:0] crd_rsv_ok;  // a reserved entry of the port is free
+  wire [N_CCP-1:0] crd_rty_pend;  // the port has retried requests waiting
+  wire             crd_rty_any_get;
+  wire             crd_rty_any_put;
+
+  assign crd_pend_offer = |(crd_offer_q & crd_over);
+  assign crd_pend_gnt   = |(crd_gnt_q & crd_over);
+
+  always @* begin
+    case ({
+      crd_pend_offer, crd_pend_gnt
+    })
+      2'b00:   crd_pool_put = crd_put_ok_q[0];
+      2'b11:   crd_pool_put = crd_put_ok_q[2];
+      default: crd_pool_put = crd_put_ok_q[1];
+    endcase
+  end
+
+  always @* begin
+    case ({
+      crd_pend_offer, crd_pend_gnt
+    })
+      2'b00:   crd_pool_get = crd_get_ok_q[0];
+      2'b11:   crd_pool_get = crd_get_ok_q[2];
+      default: crd_pool_get = crd_get_ok_q[1];
+    endcase
+  end
+
+  // One pending consumption per port at most (an offer and a credit exclude each other).
+  assign crd_rsv_ok      = (crd_inc & crd_rsv2) | (~crd_inc & crd_rsv1);
+  assign crd_rty_pend    = crd_rty_get_nz | crd_rty_put_nz;
+  assign crd_rty_any_get = |crd_rty_get_nz;
+  assign crd_rty_any_put = |crd_rty_put_nz;
+
+  assign adm_get_ok_o    = ~crd_rty_pend & (crd_rsv_ok | {N_CCP{crd_pool_get & ~crd_rty_any_get}});
+  assign adm_put_ok_o    = ~crd_rty_pend & (crd_rsv_ok | {N_CCP{crd_pool_put & ~crd_rty_any_put}});
+
+  // -------------------------------------------------------------------------
+  // Credit grant: weighted round robin over the candidate ports, Put class first
+  // -------------------------------------------------------------------------
+  wire [                            N_CCP-1:0] crd_cand_put;
+  wire [                            N_CCP-1:0] crd_cand_get;
+  wire [                            N_CCP-1:0] crd_cand;
+  wire [                            N_CCP-1:0] crd_arb_gnt;
+  wire [((N_CCP > 1) ? $clog2(N_CCP) : 1)-1:0] crd_arb_idx;
+
+  // A port granted in the previous cycle waits one cycle: its counts are not updated yet.
+  assign crd_cand_put = crd_rty_put_nz & (crd_rsv_ok | {N_CCP{crd_pool_put}}) & irsp_room2_i &
+                        ~crd_gnt_q;
+  assign crd_cand_get = crd_rty_get_nz & (crd_rsv_ok | {N_CCP{crd_pool_get}}) & irsp_room2_i &
+                        ~crd_gnt_q;
+  assign crd_cand = crd_cand_put | crd_cand_get;
+
+  ehn_wrr_arb #(
+    .N       (N_CCP),
+    .WEIGHT_W(PORT_WEIGHT_W)
+  ) u_crd_arb (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .req_i    (crd_cand),
+    .weight_i (cfg_port_weight_i),
+    .take_i   (|crd_cand),
+    .gnt_o    (crd_arb_gnt),
+    .gnt_idx_o(crd_arb_idx)
+  );
+
+  wire crd_unused_idx;
+  assign crd_unused_idx = ^crd_arb_idx;
+
+  assign crd_gnt_d      = crd_arb_gnt;
+  assign crd_gnt_put_d  = |(crd_arb_gnt & crd_cand_put);
+
+endmodule
