@@ -214,9 +214,14 @@ Other latencies:
 Timing: the longest stage is cycle 1 (queue-head read select, eligibility with the registered
 admission flags and pairing, the arbiter's prefix select, the 62-bit AND-OR payload select over
 N_CCP + 1 requesters, the output register's load enable), and the ``req_ready_i`` path into the
-queue and arbiter pointer updates. The eligibility adds about three gate levels to the 18 to 20
-estimated before retry; none of it has been timed. The accounting's own next-state logic (8-bit
-counters, compares with constants) runs from registers only.
+queue and arbiter pointer updates. A generic gate-level depth count (Yosys ``synth``, ABC to
+two-input gates and multiplexers, ``ltp``; N_CCP = 16, REQ_ENTRIES = 112) gives 38 levels for
+the longest path of ``ehn_ingress``, from a pending-consumption register of ``ehn_ing_crd``
+through the eligibility and the weighted round-robin arbiter into the arbiter's turn counter;
+the same count gives 33 for the ingress before retry (from a queue read pointer, same end). The
+accounting's own next-state paths are shorter (the free event and the give-back are registers,
+the pool count changes through one adder with a delta of -1 to +2, its flags are compares with
+constants). None of it has been timed in ASAP7.
 
 Admission, retry and credit
 ---------------------------
@@ -480,6 +485,22 @@ properties of this unit not covered by them, for a checker bound to ``ehn_ingres
 - the tracker queue of a port is never full when ``rsp_valid_i`` names it;
 - ``ccp_crsp_ready_o`` stays high once it has risen.
 
-None of these checkers is in ``dv/assertions/`` yet. What was run for this version is listed
-in the commit that changes the RTL; the unit's tests are written from this page and
-``doc/coherent_port.rst`` by the verification engineers.
+None of these checkers is in ``dv/assertions/`` yet.
+
+What was run for this version: Verilator -Wall and slang lint and Yosys elaboration (no latch,
+no combinational loop) of both shipped configurations, and Verilator -Wall lint of
+``ehn_ingress`` alone for N_CCP = 1, 2 and 16; the edge-pair top-level tests read_miss, write_back, random_mix, share_mesi,
+rc_getv_putv, reset_traffic, reg_bringup, ar_latency_idle and fwd_gets_latency_idle (none of
+them reaches the point where the home retries). A smoke simulation of ``ehn_ingress`` with
+``ehn_ccp_rsp_out`` (Verilator ``--assert`` with the common FIFO, handshake and arbiter checkers
+bound; not part of the repository) ran N_CCP = 2 and 4, REQ_ENTRIES = 14, 600 requests per port
+(GetS, PutE, PutM with data) against a tracker model that frees entries after 3 to 30 cycles,
+or 200 to 400 in alternating phases, and a client model that resends retried requests with
+their credit: every request admitted once, at most 14 entries held at any time (the limit was
+reached), as many CREDITs as RETRYs, no credited request retried; and the same with 5% of the
+requests sent with bad REQ parity (credited ones included) or a credit the client does not
+hold: each answered ERR with its txnid, one fault each, no write-data fault, all other requests
+admitted. A scratch top-level probe in edge-pair (not part of the repository) held port 1's
+hrsp ready low while both ports ran traffic: port 0's 200 operations took 1.11 times as long as
+with port 1 idle. The unit's tests are written from this page and ``doc/coherent_port.rst`` by
+the verification engineers.

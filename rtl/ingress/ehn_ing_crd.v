@@ -51,7 +51,17 @@ module ehn_ing_crd (
   localparam [CMP_W-1:0] LIM_PUT = SHR[CMP_W-1:0];
   localparam GET_POOL = SHR - RSV_PUT;
   localparam [CMP_W-1:0] LIM_GET = GET_POOL[CMP_W-1:0];
-  localparam [CMP_W-1:0] PEND_TWO = 2;
+  // Pool limits with one or two consumptions pending: shr + k < LIMIT as shr < LIMIT - k
+  // (SHR >= 2 is checked below; the Get pool may be 1, then "two pending" never fits).
+  localparam PUT1 = SHR - 1;
+  localparam PUT2 = SHR - 2;
+  localparam GET1 = GET_POOL - 1;
+  localparam GET2 = (GET_POOL >= 2) ? GET_POOL - 2 : 0;
+  localparam [CMP_W-1:0] LIM_PUT1 = PUT1[CMP_W-1:0];
+  localparam [CMP_W-1:0] LIM_PUT2 = PUT2[CMP_W-1:0];
+  localparam [CMP_W-1:0] LIM_GET1 = GET1[CMP_W-1:0];
+  localparam [CMP_W-1:0] LIM_GET2 = GET2[CMP_W-1:0];
+  localparam GET2_FITS = (GET_POOL >= 2) ? 1'b1 : 1'b0;
   // Flag values for zero counts (reset)
   localparam RST_RSV2 = (RSV_PORT > 1) ? 1'b1 : 1'b0;
   localparam [2:0] RST_PUT_OK = {SHR > 2, SHR > 1, SHR > 0};
@@ -135,31 +145,46 @@ module ehn_ing_crd (
   // -------------------------------------------------------------------------
   // Per-port counters and flags
   // -------------------------------------------------------------------------
-  wire [N_CCP-1:0] crd_rel_nz;  // entries of dropped credited requests to give back
+  wire [N_CCP-1:0] crd_rel_nz_d;  // entries of dropped credited requests to give back
   wire [N_CCP-1:0] crd_rel_first;
   wire [N_CCP-1:0] crd_rel_above;
-  wire [N_CCP-1:0] crd_rel_take;
+  wire [N_CCP-1:0] crd_rel_take_d;
+  reg  [N_CCP-1:0] crd_rel_take_q;  // one entry given back now (no free event this cycle)
   wire [N_CCP-1:0] crd_dec;  // cnt - 1 this cycle
   wire [N_CCP-1:0] crd_inc;  // cnt + 1 this cycle (offer or credit, never both)
   wire [N_CCP-1:0] crd_rsv1;  // registered: cnt < RSV_PORT
   wire [N_CCP-1:0] crd_rsv2;  // registered: cnt + 1 < RSV_PORT
   wire [N_CCP-1:0] crd_over;  // registered: cnt >= RSV_PORT (an increment uses the pool)
   wire [N_CCP-1:0] crd_above;  // registered: cnt > RSV_PORT (a decrement frees the pool)
-  wire [N_CCP-1:0] crd_rty_get_nz;
-  wire [N_CCP-1:0] crd_rty_put_nz;
+  wire [N_CCP-1:0] crd_rty_get_nz;  // registered: retried Get-class requests wait
+  wire [N_CCP-1:0] crd_rty_put_nz;  // registered: retried Put-class requests wait
+  wire [N_CCP-1:0] crd_over_d;  // next-state cnt >= RSV_PORT
+  wire [N_CCP-1:0] crd_rty_get_nz_d;
+  wire [N_CCP-1:0] crd_rty_put_nz_d;
 
-  // A free event goes first; without one, the lowest port with an entry to give back does.
+  // A free event goes first; in a cycle without one, the lowest port with an entry to give
+  // back gives one. Chosen one cycle ahead from the next-state values, so the decrement is
+  // a register like the free event.
   ehn_first_one #(
     .N(N_CCP)
   ) u_rel_first (
-    .vec_i  (crd_rel_nz),
+    .vec_i  (crd_rel_nz_d),
     .first_o(crd_rel_first),
     .above_o(crd_rel_above)
   );
 
-  assign crd_rel_take = crd_rel_first & {N_CCP{~|crd_free_q}};
-  assign crd_dec      = crd_free_q | crd_rel_take;
-  assign crd_inc      = crd_offer_q | crd_gnt_q;
+  assign crd_rel_take_d = crd_rel_first & {N_CCP{~|crd_free_d}};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      crd_rel_take_q <= {N_CCP{1'b0}};
+    end else begin
+      crd_rel_take_q <= crd_rel_take_d;
+    end
+  end
+
+  assign crd_dec = crd_free_q | crd_rel_take_q;
+  assign crd_inc = crd_offer_q | crd_gnt_q;
 
   generate
     for (port = 0; port < N_CCP; port = port + 1) begin : g_port
@@ -178,6 +203,8 @@ module ehn_ing_crd (
       reg                  rsv1_q;
       reg                  rsv2_q;
       reg                  over_q;
+      reg                  rty_get_nz_q;
+      reg                  rty_put_nz_q;
       reg                  above_q;
       wire [    CMP_W-1:0] cnt_ext_d;
       wire                 gnt_get;
@@ -219,46 +246,53 @@ module ehn_ing_crd (
       // Entries to give back: + dropped credited request, - given back.
       always @* begin
         rel_d = rel_q + {{(TXN_CNT_W - 1) {1'b0}}, crd_rel_i[port]} -
-                {{(TXN_CNT_W - 1) {1'b0}}, crd_rel_take[port]};
+                {{(TXN_CNT_W - 1) {1'b0}}, crd_rel_take_q[port]};
       end
 
       assign cnt_ext_d = {{(CMP_W - CNT_W) {1'b0}}, cnt_d};
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          cnt_q     <= {CNT_W{1'b0}};
-          rty_get_q <= {TXN_CNT_W{1'b0}};
-          rty_put_q <= {TXN_CNT_W{1'b0}};
-          crd_get_q <= {TXN_CNT_W{1'b0}};
-          crd_put_q <= {TXN_CNT_W{1'b0}};
-          rel_q     <= {TXN_CNT_W{1'b0}};
-          rsv1_q    <= 1'b1;
-          rsv2_q    <= RST_RSV2;
-          over_q    <= 1'b0;
-          above_q   <= 1'b0;
+          cnt_q        <= {CNT_W{1'b0}};
+          rty_get_q    <= {TXN_CNT_W{1'b0}};
+          rty_put_q    <= {TXN_CNT_W{1'b0}};
+          crd_get_q    <= {TXN_CNT_W{1'b0}};
+          crd_put_q    <= {TXN_CNT_W{1'b0}};
+          rel_q        <= {TXN_CNT_W{1'b0}};
+          rsv1_q       <= 1'b1;
+          rsv2_q       <= RST_RSV2;
+          over_q       <= 1'b0;
+          rty_get_nz_q <= 1'b0;
+          rty_put_nz_q <= 1'b0;
+          above_q      <= 1'b0;
         end else begin
-          cnt_q     <= cnt_d;
-          rty_get_q <= rty_get_d;
-          rty_put_q <= rty_put_d;
-          crd_get_q <= crd_get_d;
-          crd_put_q <= crd_put_d;
-          rel_q     <= rel_d;
-          rsv1_q    <= cnt_ext_d < LIM_RSV;
-          rsv2_q    <= (cnt_ext_d + 1'b1) < LIM_RSV;
-          over_q    <= cnt_ext_d >= LIM_RSV;
-          above_q   <= cnt_ext_d > LIM_RSV;
+          cnt_q        <= cnt_d;
+          rty_get_q    <= rty_get_d;
+          rty_put_q    <= rty_put_d;
+          crd_get_q    <= crd_get_d;
+          crd_put_q    <= crd_put_d;
+          rel_q        <= rel_d;
+          rsv1_q       <= cnt_ext_d < LIM_RSV;
+          rsv2_q       <= (cnt_ext_d + 1'b1) < LIM_RSV;
+          over_q       <= crd_over_d[port];
+          rty_get_nz_q <= crd_rty_get_nz_d[port];
+          rty_put_nz_q <= crd_rty_put_nz_d[port];
+          above_q      <= cnt_ext_d > LIM_RSV;
         end
       end
 
-      assign crd_rsv1[port]        = rsv1_q;
-      assign crd_rsv2[port]        = rsv2_q;
-      assign crd_over[port]        = over_q;
-      assign crd_above[port]       = above_q;
-      assign crd_rel_nz[port]      = |rel_q;
-      assign crd_rty_get_nz[port]  = |rty_get_q;
-      assign crd_rty_put_nz[port]  = |rty_put_q;
-      assign crd_avail_get_o[port] = |crd_get_q;
-      assign crd_avail_put_o[port] = |crd_put_q;
+      assign crd_rsv1[port]         = rsv1_q;
+      assign crd_rsv2[port]         = rsv2_q;
+      assign crd_over[port]         = over_q;
+      assign crd_over_d[port]       = cnt_ext_d >= LIM_RSV;
+      assign crd_rty_get_nz_d[port] = |rty_get_d;
+      assign crd_rty_put_nz_d[port] = |rty_put_d;
+      assign crd_above[port]        = above_q;
+      assign crd_rel_nz_d[port]     = |rel_d;
+      assign crd_rty_get_nz[port]   = rty_get_nz_q;
+      assign crd_rty_put_nz[port]   = rty_put_nz_q;
+      assign crd_avail_get_o[port]  = |crd_get_q;
+      assign crd_avail_put_o[port]  = |crd_put_q;
     end
   endgenerate
 
@@ -272,6 +306,7 @@ module ehn_ing_crd (
   // port above it gives one back; an increment and a decrement of one port cancel.
   reg  [CNT_W-1:0] crd_shr_q;
   reg  [CNT_W-1:0] crd_shr_d;
+  reg  [CNT_W-1:0] crd_shr_delta;  // -1 to +2, two's complement
   wire             crd_up_offer;
   wire             crd_up_gnt;
   wire             crd_down;
@@ -283,9 +318,22 @@ module ehn_ing_crd (
   assign crd_up_gnt   = |(crd_gnt_q & crd_over & ~crd_dec);
   assign crd_down     = |(crd_dec & crd_above & ~crd_inc);
 
+  // One adder: the three events give a delta of -1 to +2.
   always @* begin
-    crd_shr_d = crd_shr_q + {{(CNT_W - 1) {1'b0}}, crd_up_offer} +
-                {{(CNT_W - 1) {1'b0}}, crd_up_gnt} - {{(CNT_W - 1) {1'b0}}, crd_down};
+    case ({
+      crd_up_offer, crd_up_gnt, crd_down
+    })
+      3'b001:  crd_shr_delta = {CNT_W{1'b1}};
+      3'b010:  crd_shr_delta = {{(CNT_W - 1) {1'b0}}, 1'b1};
+      3'b100:  crd_shr_delta = {{(CNT_W - 1) {1'b0}}, 1'b1};
+      3'b110:  crd_shr_delta = {{(CNT_W - 2) {1'b0}}, 2'd2};
+      3'b111:  crd_shr_delta = {{(CNT_W - 1) {1'b0}}, 1'b1};
+      default: crd_shr_delta = {CNT_W{1'b0}};
+    endcase
+  end
+
+  always @* begin
+    crd_shr_d = crd_shr_q + crd_shr_delta;
   end
 
   assign crd_shr_ext_d = {{(CMP_W - CNT_W) {1'b0}}, crd_shr_d};
@@ -298,32 +346,45 @@ module ehn_ing_crd (
     end else begin
       crd_shr_q       <= crd_shr_d;
       crd_put_ok_q[0] <= crd_shr_ext_d < LIM_PUT;
-      crd_put_ok_q[1] <= (crd_shr_ext_d + 1'b1) < LIM_PUT;
-      crd_put_ok_q[2] <= (crd_shr_ext_d + PEND_TWO) < LIM_PUT;
+      crd_put_ok_q[1] <= crd_shr_ext_d < LIM_PUT1;
+      crd_put_ok_q[2] <= crd_shr_ext_d < LIM_PUT2;
       crd_get_ok_q[0] <= crd_shr_ext_d < LIM_GET;
-      crd_get_ok_q[1] <= (crd_shr_ext_d + 1'b1) < LIM_GET;
-      crd_get_ok_q[2] <= (crd_shr_ext_d + PEND_TWO) < LIM_GET;
+      crd_get_ok_q[1] <= crd_shr_ext_d < LIM_GET1;
+      crd_get_ok_q[2] <= GET2_FITS & (crd_shr_ext_d < LIM_GET2);
     end
   end
 
   // -------------------------------------------------------------------------
   // Flags corrected for the pending consumptions (registered offer and credit)
   // -------------------------------------------------------------------------
-  wire             crd_pend_offer;  // the pending offer takes a pool entry
-  wire             crd_pend_gnt;  // the pending credit takes a pool entry
+  reg              crd_pend_offer_q;  // the pending offer takes a pool entry
+  reg              crd_pend_gnt_q;  // the pending credit takes a pool entry
+  reg              crd_rty_any_get_q;  // some port has retried Get-class requests waiting
+  reg              crd_rty_any_put_q;
   reg              crd_pool_put;  // a pool entry for a Put-class consumption
   reg              crd_pool_get;
   wire [N_CCP-1:0] crd_rsv_ok;  // a reserved entry of the port is free
   wire [N_CCP-1:0] crd_rty_pend;  // the port has retried requests waiting
-  wire             crd_rty_any_get;
-  wire             crd_rty_any_put;
 
-  assign crd_pend_offer = |(crd_offer_q & crd_over);
-  assign crd_pend_gnt   = |(crd_gnt_q & crd_over);
+  // Registered from the next-state values, so the flags below are a few gates from
+  // registers: the pending registers and the port counts they are checked against.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      crd_pend_offer_q  <= 1'b0;
+      crd_pend_gnt_q    <= 1'b0;
+      crd_rty_any_get_q <= 1'b0;
+      crd_rty_any_put_q <= 1'b0;
+    end else begin
+      crd_pend_offer_q  <= |(offer_i & crd_over_d);
+      crd_pend_gnt_q    <= |(crd_gnt_d & crd_over_d);
+      crd_rty_any_get_q <= |crd_rty_get_nz_d;
+      crd_rty_any_put_q <= |crd_rty_put_nz_d;
+    end
+  end
 
   always @* begin
     case ({
-      crd_pend_offer, crd_pend_gnt
+      crd_pend_offer_q, crd_pend_gnt_q
     })
       2'b00:   crd_pool_put = crd_put_ok_q[0];
       2'b11:   crd_pool_put = crd_put_ok_q[2];
@@ -333,7 +394,7 @@ module ehn_ing_crd (
 
   always @* begin
     case ({
-      crd_pend_offer, crd_pend_gnt
+      crd_pend_offer_q, crd_pend_gnt_q
     })
       2'b00:   crd_pool_get = crd_get_ok_q[0];
       2'b11:   crd_pool_get = crd_get_ok_q[2];
@@ -342,13 +403,11 @@ module ehn_ing_crd (
   end
 
   // One pending consumption per port at most (an offer and a credit exclude each other).
-  assign crd_rsv_ok      = (crd_inc & crd_rsv2) | (~crd_inc & crd_rsv1);
-  assign crd_rty_pend    = crd_rty_get_nz | crd_rty_put_nz;
-  assign crd_rty_any_get = |crd_rty_get_nz;
-  assign crd_rty_any_put = |crd_rty_put_nz;
+  assign crd_rsv_ok   = (crd_inc & crd_rsv2) | (~crd_inc & crd_rsv1);
+  assign crd_rty_pend = crd_rty_get_nz | crd_rty_put_nz;
 
-  assign adm_get_ok_o    = ~crd_rty_pend & (crd_rsv_ok | {N_CCP{crd_pool_get & ~crd_rty_any_get}});
-  assign adm_put_ok_o    = ~crd_rty_pend & (crd_rsv_ok | {N_CCP{crd_pool_put & ~crd_rty_any_put}});
+  assign adm_get_ok_o = ~crd_rty_pend & (crd_rsv_ok | {N_CCP{crd_pool_get & ~crd_rty_any_get_q}});
+  assign adm_put_ok_o = ~crd_rty_pend & (crd_rsv_ok | {N_CCP{crd_pool_put & ~crd_rty_any_put_q}});
 
   // -------------------------------------------------------------------------
   // Credit grant: weighted round robin over the candidate ports, Put class first
