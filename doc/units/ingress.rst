@@ -198,8 +198,11 @@ Other latencies:
   the completed-slot queue in t+1.
 - RETRY or ERR: retired in cycle 1, in the port's ingress queue at the end of it, on
   ``ccp_hrsp_valid_o`` from cycle 2 when that port's output has nothing else to send.
-- CREDIT: decided in the cycle after the entry became countable (registered accounting), in
-  the ingress queue one cycle after the decision.
+- CREDIT: a tracker free event in cycle f changes the counts at the end of f; the flags of
+  f+1 show the entry, the credit is decided in f+1, written into the ingress queue in f+2 and
+  on the link from f+3. A client that resends in the next cycle has its request in the
+  REQ queue in f+4 and in the tracker (T1) in f+6: the freed entry (free event two cycles after
+  the entry frees) is idle for about eight cycles.
 - Snoop data: a beat taken in t is on ``snp_dat_valid_o`` in t+1.
 - Slot read: combinational from ``wd_rd_port_i`` / ``wd_rd_slot_i`` (AND-OR over the ports,
   2:1 per port). The memory interface registers the select.
@@ -219,9 +222,9 @@ two-input gates and multiplexers, ``ltp``; N_CCP = 16, REQ_ENTRIES = 112) gives 
 the longest path of ``ehn_ingress``, from a pending-consumption register of ``ehn_ing_crd``
 through the eligibility and the weighted round-robin arbiter into the arbiter's turn counter;
 the same count gives 33 for the ingress before retry (from a queue read pointer, same end). The
-accounting's own next-state paths are shorter (the free event and the give-back are registers,
-the pool count changes through one adder with a delta of -1 to +2, its flags are compares with
-constants). None of it has been timed in ASAP7.
+accounting's own next-state paths are shorter (the free event arrives as a register, the
+give-back choice reads registers, the pool count changes through one adder with a delta of -1 to
++2, its flags are compares with constants). None of it has been timed in ASAP7.
 
 Admission, retry and credit
 ---------------------------
@@ -258,15 +261,18 @@ credited request taken      ``crd_<class>[n]`` - 1
 (cycle 0)
 credited request dropped    ``crd_<class>[n]`` - 1 (the class its received opcode names)
 at ingress                  and the entry is given back: ``rel[n]`` + 1, later ``cnt[n]`` - 1
-tracker free event          ``cnt[src]`` - 1 (registered first); in a cycle without one, one
-                            port with ``rel[n]`` > 0 (lowest index) gives one entry back
+tracker free event          ``cnt[src]`` - 1 in the cycle of the event (a register at the
+                            tracker); in a cycle without one, the lowest port with
+                            ``rel[n]`` > 0 gives one entry back
 ==========================  ===============================================================
 
 Credit grant: a port with retried requests of a class and an entry it may take for that class
 (its reservation, or the pool rule above) is a candidate; ``ehn_wrr_arb`` with the ports'
 HN_PORTCFGn.WEIGHT weights picks one per cycle, Put class before Get class within the port. A
-candidate also needs two free entries in its ingress response queue, and a port that was granted
-a credit in the previous cycle is not a candidate (its counts are not yet updated). The grant is
+candidate also needs two free entries in its ingress response queue and fewer than
+``CRD_OUT_MAX`` (4) credits granted and not yet used, and a port that was granted a credit in the
+previous cycle is not a candidate (its counts are not yet updated). The cap bounds what a client
+that stops resending can hold: its reservation and four credits, not the pool. The grant is
 registered; in the next cycle the CREDIT is written into the port's ingress queue (it takes
 priority over that port's retirement in that cycle) and the counters are updated.
 
@@ -469,38 +475,43 @@ Assertions
 
 The common cells (``ehn_fifo``, ``ehn_pipe_reg``, ``ehn_wrr_arb``, ``ehn_rr_arb``,
 ``ehn_prio_enc``) carry their own bound checkers; the pipe register's input checker holds the
-whole admitted-request payload stable while it is offered and not taken. The internal
-properties of this unit not covered by them, for a checker bound to ``ehn_ingress`` /
-``ehn_ing_crd`` / ``ehn_ccp_rsp_out``:
+whole admitted-request payload stable while it is offered and not taken. Bound checkers of
+this unit, in ``dv/assertions/ingress/`` (``ehn_ing_bind.sv``):
 
-- the completed-slot queue is never full when a slot completes;
-- a release names a busy slot, and no two release sources name the same port and slot in one
-  cycle;
-- the arbiter grant used by the payload select is one-hot or zero; a port's head is never both
-  granted and retired;
-- the sum of ``cnt[n]`` never exceeds REQ_ENTRIES and ``shr`` never exceeds ``SHR``; no counter
-  wraps;
-- a credited request is never retired; an ingress response is written only while its queue has
-  room;
-- the tracker queue of a port is never full when ``rsp_valid_i`` names it;
-- ``ccp_crsp_ready_o`` stays high once it has risen.
+- ``ehn_ing_crd_chk`` on ``ehn_ing_crd``: the sum of ``cnt[n]`` never exceeds REQ_ENTRIES; the
+  pool count equals the sum over ports of ``cnt[n]`` above RSV_PORT and never exceeds ``SHR``;
+  no port's count is decremented at zero and no retried-request or credit count leaves 0 to 64;
+  no port holds more than ``CRD_OUT_MAX`` unused credits; the admission offer and the credit
+  grant are one-hot or zero and never name one port (decided or pending); a credit names a port
+  with a retried request of its class;
+- ``ehn_ing_head_chk`` on ``ehn_ing_head``: a head is never both taken and retired; the held
+  offer is never retired; a credited request is never retried; a retirement is written only
+  with room and without a CREDIT to the same port; the pairing match and mismatch exclude
+  each other;
+- ``ehn_ing_rspo_chk`` on ``ehn_ccp_rsp_out``: a tracker response is never offered to a full
+  queue (``rsp_valid_i`` implies ``rsp_ready_o``).
 
-None of these checkers is in ``dv/assertions/`` yet.
+Not yet written as checkers: the completed-slot queue never full when a slot completes; a
+release names a busy slot and no two release sources name one slot; ``ccp_crsp_ready_o`` stays
+high once risen. The ``crd_pool_sum`` and ``crd_out_max`` properties were seen to fail in the
+smoke run when the checker was given a wrong reservation size or credit cap, so they are not
+vacuous.
 
 What was run for this version: Verilator -Wall and slang lint and Yosys elaboration (no latch,
 no combinational loop) of both shipped configurations, and Verilator -Wall lint of
-``ehn_ingress`` alone for N_CCP = 1, 2 and 16; the edge-pair top-level tests read_miss, write_back, random_mix, share_mesi,
-rc_getv_putv, reset_traffic, reg_bringup, ar_latency_idle and fwd_gets_latency_idle (none of
-them reaches the point where the home retries). A smoke simulation of ``ehn_ingress`` with
-``ehn_ccp_rsp_out`` (Verilator ``--assert`` with the common FIFO, handshake and arbiter checkers
-bound; not part of the repository) ran N_CCP = 2 and 4, REQ_ENTRIES = 14, 600 requests per port
-(GetS, PutE, PutM with data) against a tracker model that frees entries after 3 to 30 cycles,
-or 200 to 400 in alternating phases, and a client model that resends retried requests with
-their credit: every request admitted once, at most 14 entries held at any time (the limit was
-reached), as many CREDITs as RETRYs, no credited request retried; and the same with 5% of the
-requests sent with bad REQ parity (credited ones included) or a credit the client does not
-hold: each answered ERR with its txnid, one fault each, no write-data fault, all other requests
-admitted. A scratch top-level probe in edge-pair (not part of the repository) held port 1's
-hrsp ready low while both ports ran traffic: port 0's 200 operations took 1.11 times as long as
-with port 1 idle. The unit's tests are written from this page and ``doc/coherent_port.rst`` by
-the verification engineers.
+``ehn_ingress`` alone for N_CCP = 1, 2 and 16; the edge-pair top-level tests read_miss,
+write_back, random_mix, share_mesi, rc_getv_putv, reset_traffic, reg_bringup, ar_latency_idle
+and fwd_gets_latency_idle (none of them reaches the point where the home retries). A smoke
+simulation of ``ehn_ingress`` with ``ehn_ccp_rsp_out`` (Verilator ``--assert`` with the common
+FIFO, handshake and arbiter checkers and the three checkers above bound; not part of the
+repository) ran N_CCP = 2 and 4, REQ_ENTRIES = 14, 600 requests per port (GetS, PutE, PutM with
+data) against a tracker model that frees entries after 3 to 30 cycles, or 200 to 400 in
+alternating phases, and a client model that resends retried requests with their credit: every
+request admitted once, at most 14 entries held at any time (the limit was reached), as many
+CREDITs as RETRYs, no credited request retried; and the same with 5% of the requests sent with
+bad REQ parity (credited ones included) or a credit the client does not hold: each answered ERR
+with its txnid, one fault each, no write-data fault, all other requests admitted. A scratch
+top-level probe in edge-pair (not part of the repository) held port 1's hrsp ready low while
+both ports ran traffic: port 0's 200 operations took 1.11 times as long as with port 1 idle. The
+unit's tests are written from this page and ``doc/coherent_port.rst`` by the verification
+engineers.

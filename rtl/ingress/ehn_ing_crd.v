@@ -6,11 +6,11 @@
 // reserved entry free or a pool entry for the class (the last RSV_PUT pool entries only for
 // Puts) with no port waiting for a credit of that class. Credit grant: one port per cycle by
 // weighted round robin over the ports with a retried request that may take an entry.
-// Timing: the admission offer, the credit grant and the tracker free event are registered
-// before they change the counters; the flags are registered from the next-state counts in
-// variants for up to two consumptions still pending, selected by the pending registers, so
-// the eligibility reads registers and a few gates and no admission is ever over-granted.
-// Latency: a free event in cycle t counts from t+2; a RETRY in t makes the port a credit
+// Timing: the admission offer and the credit grant are registered before they change the
+// counters; the flags are registered from the next-state counts in variants for up to two
+// consumptions still pending, selected by the pending registers, so the eligibility reads
+// registers and a few gates and no admission is ever over-granted.
+// Latency: a free event in cycle t counts from t+1; a RETRY in t makes the port a credit
 // candidate in t+1; a grant decided in t is crd_wr_o in t+1.
 // Handshakes: none; all inputs are events, crd_wr_o is an event (the ingress writes CREDIT).
 
@@ -47,6 +47,10 @@ module ehn_ing_crd (
   localparam CNT_W = $clog2(REQ_ENTRIES + 1);
   localparam CMP_W = CNT_W + 2;  // compares of a count plus up to two pending
   localparam TXN_CNT_W = CCP_TXN_W + 1;  // 0 to 64 retried requests or credits per class
+  // Credits a port may hold unused (both classes): a client that stops resending cannot take
+  // more of the pool than its reservation and these.
+  localparam CRD_OUT_MAX = 4;
+  localparam [TXN_CNT_W:0] CRD_OUT_LIM = CRD_OUT_MAX;
   localparam [CMP_W-1:0] LIM_RSV = RSV_PORT[CMP_W-1:0];
   localparam [CMP_W-1:0] LIM_PUT = SHR[CMP_W-1:0];
   localparam GET_POOL = SHR - RSV_PUT;
@@ -106,21 +110,20 @@ module ehn_ing_crd (
   endgenerate
 
   // -------------------------------------------------------------------------
-  // Registered events
+  // Registered events (the tracker free event is a register at its source)
   // -------------------------------------------------------------------------
   reg  [N_CCP-1:0] crd_offer_q;  // admission offer of the previous cycle
   reg  [N_CCP-1:0] crd_gnt_q;  // credit grant of the previous cycle
   reg              crd_gnt_put_q;
-  reg  [N_CCP-1:0] crd_free_q;  // tracker free event of the previous cycle, decoded
   wire [N_CCP-1:0] crd_gnt_d;
   wire             crd_gnt_put_d;
-  wire [N_CCP-1:0] crd_free_d;
+  wire [N_CCP-1:0] crd_free;  // tracker free event, decoded to its port
 
   genvar port;
   generate
     for (port = 0; port < N_CCP; port = port + 1) begin : g_free_dec
       // Only coherent-port requesters are counted (src bit SRC_IO_B clear).
-      assign crd_free_d[port] = trk_free_valid_i && !trk_free_src_i[SRC_IO_B] &&
+      assign crd_free[port] = trk_free_valid_i && !trk_free_src_i[SRC_IO_B] &&
                                 (trk_free_src_i[CCP_PORT_W-1:0] == port);
     end
   endgenerate
@@ -130,12 +133,10 @@ module ehn_ing_crd (
       crd_offer_q   <= {N_CCP{1'b0}};
       crd_gnt_q     <= {N_CCP{1'b0}};
       crd_gnt_put_q <= 1'b0;
-      crd_free_q    <= {N_CCP{1'b0}};
     end else begin
       crd_offer_q   <= offer_i;
       crd_gnt_q     <= crd_gnt_d;
       crd_gnt_put_q <= crd_gnt_put_d;
-      crd_free_q    <= crd_free_d;
     end
   end
 
@@ -148,8 +149,8 @@ module ehn_ing_crd (
   wire [N_CCP-1:0] crd_rel_nz_d;  // entries of dropped credited requests to give back
   wire [N_CCP-1:0] crd_rel_first;
   wire [N_CCP-1:0] crd_rel_above;
-  wire [N_CCP-1:0] crd_rel_take_d;
-  reg  [N_CCP-1:0] crd_rel_take_q;  // one entry given back now (no free event this cycle)
+  reg [N_CCP-1:0] crd_rel_nz_q;  // registered: entries to give back
+  wire [N_CCP-1:0] crd_rel_take;  // one entry given back now (no free event this cycle)
   wire [N_CCP-1:0] crd_dec;  // cnt - 1 this cycle
   wire [N_CCP-1:0] crd_inc;  // cnt + 1 this cycle (offer or credit, never both)
   wire [N_CCP-1:0] crd_rsv1;  // registered: cnt < RSV_PORT
@@ -159,32 +160,36 @@ module ehn_ing_crd (
   wire [N_CCP-1:0] crd_rty_get_nz;  // registered: retried Get-class requests wait
   wire [N_CCP-1:0] crd_rty_put_nz;  // registered: retried Put-class requests wait
   wire [N_CCP-1:0] crd_over_d;  // next-state cnt >= RSV_PORT
+  wire [N_CCP-1:0] crd_room;  // registered: fewer than CRD_OUT_MAX credits outstanding
+  // Read only by the bound checker (dv/assertions/ingress)
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [N_CCP*CNT_W-1:0] crd_cnt_all;  // cnt of every port
+  wire [N_CCP*4*TXN_CNT_W-1:0] crd_txn_all;  // {rty_get, rty_put, crd_get, crd_put} per port
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [N_CCP-1:0] crd_rty_get_nz_d;
   wire [N_CCP-1:0] crd_rty_put_nz_d;
 
   // A free event goes first; in a cycle without one, the lowest port with an entry to give
-  // back gives one. Chosen one cycle ahead from the next-state values, so the decrement is
-  // a register like the free event.
+  // back gives one (from registers: the per-port flags and the tracker's event register).
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      crd_rel_nz_q <= {N_CCP{1'b0}};
+    end else begin
+      crd_rel_nz_q <= crd_rel_nz_d;
+    end
+  end
+
   ehn_first_one #(
     .N(N_CCP)
   ) u_rel_first (
-    .vec_i  (crd_rel_nz_d),
+    .vec_i  (crd_rel_nz_q),
     .first_o(crd_rel_first),
     .above_o(crd_rel_above)
   );
 
-  assign crd_rel_take_d = crd_rel_first & {N_CCP{~|crd_free_d}};
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      crd_rel_take_q <= {N_CCP{1'b0}};
-    end else begin
-      crd_rel_take_q <= crd_rel_take_d;
-    end
-  end
-
-  assign crd_dec = crd_free_q | crd_rel_take_q;
-  assign crd_inc = crd_offer_q | crd_gnt_q;
+  assign crd_rel_take = crd_rel_first & {N_CCP{~|crd_free}};
+  assign crd_dec      = crd_free | crd_rel_take;
+  assign crd_inc      = crd_offer_q | crd_gnt_q;
 
   generate
     for (port = 0; port < N_CCP; port = port + 1) begin : g_port
@@ -205,6 +210,7 @@ module ehn_ing_crd (
       reg                  over_q;
       reg                  rty_get_nz_q;
       reg                  rty_put_nz_q;
+      reg                  crd_room_q;  // fewer than CRD_OUT_MAX credits outstanding
       reg                  above_q;
       wire [    CMP_W-1:0] cnt_ext_d;
       wire                 gnt_get;
@@ -246,7 +252,7 @@ module ehn_ing_crd (
       // Entries to give back: + dropped credited request, - given back.
       always @* begin
         rel_d = rel_q + {{(TXN_CNT_W - 1) {1'b0}}, crd_rel_i[port]} -
-                {{(TXN_CNT_W - 1) {1'b0}}, crd_rel_take_q[port]};
+                {{(TXN_CNT_W - 1) {1'b0}}, crd_rel_take[port]};
       end
 
       assign cnt_ext_d = {{(CMP_W - CNT_W) {1'b0}}, cnt_d};
@@ -264,6 +270,7 @@ module ehn_ing_crd (
           over_q       <= 1'b0;
           rty_get_nz_q <= 1'b0;
           rty_put_nz_q <= 1'b0;
+          crd_room_q   <= 1'b1;
           above_q      <= 1'b0;
         end else begin
           cnt_q        <= cnt_d;
@@ -277,22 +284,29 @@ module ehn_ing_crd (
           over_q       <= crd_over_d[port];
           rty_get_nz_q <= crd_rty_get_nz_d[port];
           rty_put_nz_q <= crd_rty_put_nz_d[port];
+          crd_room_q   <= ({1'b0, crd_get_d} + {1'b0, crd_put_d}) < CRD_OUT_LIM;
           above_q      <= cnt_ext_d > LIM_RSV;
         end
       end
 
-      assign crd_rsv1[port]         = rsv1_q;
-      assign crd_rsv2[port]         = rsv2_q;
-      assign crd_over[port]         = over_q;
-      assign crd_over_d[port]       = cnt_ext_d >= LIM_RSV;
+      assign crd_rsv1[port] = rsv1_q;
+      assign crd_rsv2[port] = rsv2_q;
+      assign crd_over[port] = over_q;
+      assign crd_over_d[port] = cnt_ext_d >= LIM_RSV;
       assign crd_rty_get_nz_d[port] = |rty_get_d;
       assign crd_rty_put_nz_d[port] = |rty_put_d;
-      assign crd_above[port]        = above_q;
-      assign crd_rel_nz_d[port]     = |rel_d;
-      assign crd_rty_get_nz[port]   = rty_get_nz_q;
-      assign crd_rty_put_nz[port]   = rty_put_nz_q;
-      assign crd_avail_get_o[port]  = |crd_get_q;
-      assign crd_avail_put_o[port]  = |crd_put_q;
+      assign crd_above[port] = above_q;
+      assign crd_rel_nz_d[port] = |rel_d;
+      assign crd_rty_get_nz[port] = rty_get_nz_q;
+      assign crd_rty_put_nz[port] = rty_put_nz_q;
+      assign crd_room[port] = crd_room_q;
+      assign crd_avail_get_o[port] = |crd_get_q;
+      assign crd_avail_put_o[port] = |crd_put_q;
+      // Counts side by side, for the bound checker
+      assign crd_cnt_all[port*CNT_W+:CNT_W] = cnt_q;
+      assign crd_txn_all[port*4*TXN_CNT_W+:4*TXN_CNT_W] = {
+        rty_get_q, rty_put_q, crd_get_q, crd_put_q
+      };
     end
   endgenerate
 
@@ -418,11 +432,12 @@ module ehn_ing_crd (
   wire [                            N_CCP-1:0] crd_arb_gnt;
   wire [((N_CCP > 1) ? $clog2(N_CCP) : 1)-1:0] crd_arb_idx;
 
-  // A port granted in the previous cycle waits one cycle: its counts are not updated yet.
+  // A port granted in the previous cycle waits one cycle: its counts are not updated yet. A
+  // port holding CRD_OUT_MAX unused credits gets no more until it resends.
   assign crd_cand_put = crd_rty_put_nz & (crd_rsv_ok | {N_CCP{crd_pool_put}}) & irsp_room2_i &
-                        ~crd_gnt_q;
+                        crd_room & ~crd_gnt_q;
   assign crd_cand_get = crd_rty_get_nz & (crd_rsv_ok | {N_CCP{crd_pool_get}}) & irsp_room2_i &
-                        ~crd_gnt_q;
+                        crd_room & ~crd_gnt_q;
   assign crd_cand = crd_cand_put | crd_cand_get;
 
   ehn_wrr_arb #(

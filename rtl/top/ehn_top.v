@@ -443,9 +443,7 @@ module ehn_top (
   wire [    N_CCP*CCP_TXN_W-1:0] ing_irsp_txnid;
   wire [              N_CCP-1:0] ing_irsp_class;
 
-  // Tracker free event (admission accounting) and response credits
-  wire                           trk_free_valid;
-  wire [              SRC_W-1:0] trk_free_src;
+  // Response credits, RSP output to tracker
   wire [              N_CCP-1:0] rspo_rsp_crd_ret;
 
   // Snoop data from the ingress (consumed by snoop collection, not yet implemented)
@@ -487,6 +485,10 @@ module ehn_top (
   wire [          CCP_TXN_W-1:0] trk_lk_txnid;
   wire                           trk_lk_spec_rd;
   wire                           trk_lk_kill;
+
+  // Tracker free event (for the ingress's credit accounting)
+  wire                           trk_free_valid;
+  wire [              SRC_W-1:0] trk_free_src;
   wire [             SIDE_W-1:0] trk_lk_side;
 
   // Snoop filter to protocol engine: result
@@ -868,9 +870,9 @@ module ehn_top (
     .rsp_hid_o        (trk_rsp_hid),
     .rsp_grant_o      (trk_rsp_grant),
     .rsp_ack_cnt_o    (trk_rsp_ack_cnt),
-    .rsp_crd_ret_i    (rspo_rsp_crd_ret),
     .free_valid_o     (trk_free_valid),
     .free_src_o       (trk_free_src),
+    .rsp_crd_ret_i    (rspo_rsp_crd_ret),
     .idle_o           (trk_idle)
   );
 

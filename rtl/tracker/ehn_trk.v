@@ -81,9 +81,9 @@ module ehn_trk (
   rsp_hid_o,
   rsp_grant_o,
   rsp_ack_cnt_o,
-  rsp_crd_ret_i,
   free_valid_o,
   free_src_o,
+  rsp_crd_ret_i,
   idle_o
 );
 
@@ -180,11 +180,11 @@ module ehn_trk (
   output wire [CCP_HID_W-1:0] rsp_hid_o;
   output wire [CCP_GRANT_W-1:0] rsp_grant_o;
   output wire [CCP_ACK_W-1:0] rsp_ack_cnt_o;
-  // Response credits returned by the response output, one per response that left port n
-  input wire [N_CCP-1:0] rsp_crd_ret_i;
-  // Free event for the ingress's admission accounting: one pulse per freed request entry
+  // Free event for the ingress's credit accounting: one pulse per freed request entry
   output wire free_valid_o;
   output wire [SRC_W-1:0] free_src_o;
+  // Response credits returned by the response output, one per response that left port n
+  input wire [N_CCP-1:0] rsp_crd_ret_i;
   // Status
   output wire idle_o;
 
