@@ -190,7 +190,8 @@ req_txnid             CCP_TXN_W       requester's transaction ID
 req_addr              PA_W            byte address (line requests ignore bits [5:0])
 req_aop / req_asize   4 / 1           far-atomic operation and size
 req_wslot             CCP_WD_SLOT_W   write-data slot holding this request's data
-                                      (PutM, PutO, PutV, Atomic)
+                                      (PutM, PutO, PutV, Atomic); 0 for a request
+                                      without data
 ====================  ==============  ===============================================
 
 A request that carries data is admitted only after all its data beats are in the port's
