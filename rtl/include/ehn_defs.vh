@@ -39,6 +39,7 @@ localparam CCP_AOP_W          = 4;    // far-atomic operation
 localparam CCP_ASIZE_W        = 1;    // far-atomic operand size
 localparam CCP_WD_SLOTS       = 2;    // write-data slots per port (requests with data in flight)
 localparam CCP_WD_SLOT_W      = 1;
+localparam CCP_HRSP_Q_DEPTH   = 4;    // home-to-client RSP queue per port and source
 
 // ---------------------------------------------------------------------------
 // Request channel opcodes (client to home)
@@ -75,6 +76,9 @@ localparam [CCP_RSP_OPC_W-1:0] RSPH_COMP    = 3'd4;  // masked write or dataless
 localparam [CCP_RSP_OPC_W-1:0] RSPH_GRANT   = 3'd5;  // permission without data, with ack count
 localparam [CCP_RSP_OPC_W-1:0] RSPH_ERR     = 3'd6;  // request failed, closes it
 // 3'd7 is illegal.
+// Credit class, in the grant field of RSPH_RETRY and RSPH_CREDIT
+localparam [CCP_GRANT_W-1:0] CRD_GET = 3'd0;  // GetS, GetM, GetV, ATOMIC
+localparam [CCP_GRANT_W-1:0] CRD_PUT = 3'd1;  // PutS, PutE, PutM, PutO, PutV
 
 // ---------------------------------------------------------------------------
 // Response channel opcodes, client to home

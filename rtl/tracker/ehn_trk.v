@@ -94,6 +94,7 @@ module ehn_trk (
   free_valid_o,
   free_src_o,
   flt_comp_o,
+  rsp_crd_ret_i,
   idle_o
 );
 
@@ -214,6 +215,8 @@ module ehn_trk (
   output wire [SRC_W-1:0] free_src_o;
   // COMP_ACK from a port that is not the entry's requester (registered pulse per port)
   output wire [N_CCP-1:0] flt_comp_o;
+  // Response credits returned by the response output, one per response that left port n
+  input wire [N_CCP-1:0] rsp_crd_ret_i;
   // Status
   output wire idle_o;
 
@@ -378,6 +381,7 @@ module ehn_trk (
   wire [                  TRK_W-1:0] rsp_sel_idx;
   wire                               rsp_take;
   wire [              TRK_DEPTH-1:0] rep_pend;
+  wire [              TRK_DEPTH-1:0] rsp_crd_ok;
 
   // -------------------------------------------------------------------------
   // Allocation, CAM and hazard resolution
@@ -548,7 +552,7 @@ module ehn_trk (
   ) u_rsp_sel (
     .clk        (clk),
     .rst_n      (rst_n),
-    .req_i      (rsp_req),
+    .req_i      (rsp_req & rsp_crd_ok),
     .older_i    (age_older),
     .take_i     (rsp_take),
     .gnt_o      (rsp_gnt),
@@ -560,6 +564,7 @@ module ehn_trk (
   // Output registers
   // -------------------------------------------------------------------------
   ehn_trk_out #(
+    .N_CCP    (N_CCP),
     .TRK_DEPTH(TRK_DEPTH),
     .PA_W     (PA_W)
   ) u_out (
@@ -619,6 +624,8 @@ module ehn_trk (
     .rsp_hid_o        (rsp_hid_o),
     .rsp_grant_o      (rsp_grant_o),
     .rsp_ack_cnt_o    (rsp_ack_cnt_o),
+    .rsp_crd_ret_i    (rsp_crd_ret_i),
+    .rsp_crd_ok_o     (rsp_crd_ok),
     .act_valid_i      (act_valid_i),
     .act_trk_i        (act_trk_i),
     .act_wd_drop_i    (act_wd_drop_i),
@@ -664,6 +671,6 @@ module ehn_trk (
   // -------------------------------------------------------------------------
   // Status
   // -------------------------------------------------------------------------
-  assign idle_o = ~|ent_valid;
+  assign idle_o          = ~|ent_valid;
 
 endmodule
