@@ -4,6 +4,7 @@
 #   make elab    Yosys (read_slang) per configuration: no latch, loop, undriven or multi-driven net
 #   make test    cocotb/pyuvm tests per configuration (builds the simulator once per configuration)
 #   make synth   synthesis and pre-placement timing of soc-cluster in ASAP7 (not in CI)
+#   make formal  exhaustive SPIN check of the protocol rule table, MESI, MOESI and MESIF
 #   make format  rewrite the RTL with Verible's formatter
 
 CONFIGS  := soc-cluster edge-pair
@@ -17,7 +18,7 @@ VLT      := lint/verilator.vlt
 HDL      := $(shell find rtl dv/assertions dv/tb -name '*.v' -o -name '*.sv' 2>/dev/null | sort)
 FMT      := --flagfile=lint/verible_format.flags
 
-.PHONY: all lint elab test synth format venv clean $(addprefix lint-,$(CONFIGS)) \
+.PHONY: all lint elab test synth formal formal-protocol format venv clean $(addprefix lint-,$(CONFIGS)) \
         $(addprefix elab-,$(CONFIGS)) $(addprefix test-,$(CONFIGS)) lint-format lint-sw \
         lint-tables test-unit
 
@@ -76,5 +77,15 @@ $(addprefix test-,$(CONFIGS)): test-%: venv
 synth: venv
 	bash syn/run_synth.sh soc-cluster
 
+# The rule table is one for every configuration: the SPIN check runs once, per directory mode,
+# at the bound of doc/test_plan.rst (Protocol model check). It installs spin when missing.
+SPIN_BOUND := --mesi 2 --rc 1 --lines 2 --budget 3 --mesi-atomic
+
+formal: formal-protocol
+
+formal-protocol:
+	@command -v spin >/dev/null || { apt-get update -q && apt-get install -y -q spin; }
+	python3 dv/formal/protocol/run_spin.py $(SPIN_BOUND)
+
 clean:
-	rm -rf build/sim build/elab build/syn
+	rm -rf build/sim build/elab build/syn build/formal

@@ -1,0 +1,256 @@
+#!/usr/bin/env python3
+"""Exhaustive SPIN check of the rule table: generate, compile, search, judge.
+
+For each directory mode asked for, writes the Promela model (gen_promela.py) under
+build/formal/<run>/, runs spin -a, compiles pan (gcc, -O0 by default, never -march), with statement merging off (spin -o3)
+so that every row's match is a statement of its own,, runs a full search and
+reads every line pan prints. The run passes only on a completed search with no error: an
+assertion (SWMR, data value, unanswered request, deadlock, a client or table finding), an
+invalid end state, "max search depth too small", a memory limit, a tool that is missing or
+fails, and any line of output this script does not recognise each fail it. A failure prints
+the model's own message from the error trail and the command that replays it.
+
+Rows of the table that no run matched are listed (not a failure: a row may serve a race or
+client the bound does not produce).
+
+Usage: run_spin.py [--mode MESI|MOESI|MESIF ...] [--lines N] [--mesi N] [--rc N] [--budget N]
+                   [--mesi-atomic] [--memlim MB] [--depth N]
+Python 3 standard library only.
+"""
+
+import argparse
+import json
+import os
+import re
+import shutil
+import subprocess
+import sys
+import time
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+ROOT = os.path.dirname(os.path.dirname(os.path.dirname(HERE)))
+GEN = os.path.join(HERE, "gen_promela.py")
+
+# Every line pan may print on a run of this model; anything else fails the run.
+PAN_LINES = [
+    r"\(Spin Version .*\)",
+    r"\+ Partial Order Reduction",
+    r"\+ Compression",
+    r"Full statespace search for:",
+    r"never claim\s+- \(none specified\)",
+    r"assertion violations\s+\+",
+    r"cycle checks\s+- \(disabled by -DSAFETY\)",
+    r"invalid end states\s+\+",
+    r"State-vector \d+ byte, depth reached \d+, errors: \d+",
+    r"[\d.e+]+ states, stored",
+    r"[\d.e+]+ states, matched",
+    r"[\d.e+]+ transitions \(= stored\+matched\)",
+    r"[\d.e+]+ atomic steps",
+    r"Depth=\s*\d+ States=\s*[\d.e+]+ Transitions=\s*[\d.e+]+ Memory=\s*[\d.]+\s+"
+    r"t=\s*[\d.e+]+ R=\s*[\d.e+]+",
+    r"[\d.]+\s+memory lost to fragmentation",
+    r"hash conflicts:\s+\d+ \(resolved\)",
+    r"Stats on memory usage \(in Megabytes\):",
+    r"[\d.]+\s+equivalent memory usage for states \(stored\*\(State-vector \+ overhead\)\)",
+    r"[\d.]+\s+actual memory usage for states( \(compression: [\d.]+%\))?",
+    r"state-vector as stored = \d+ byte \+ \d+ byte overhead",
+    r"[\d.]+\s+memory used for hash table \(-w\d+\)",
+    r"[\d.]+\s+memory used for DFS stack \(-m\d+\)",
+    r"[\d.]+\s+total actual memory usage",
+    r"unreached in (proctype \w+|init)",
+    r"\S+\.pml:\d+, state \d+, \".*\"",
+    r"\(\d+ of \d+ states\)",
+    r"pan: elapsed time [\d.e+]+ seconds",
+    r"pan: rate [\d.e+]+ states/second",
+]
+# Lines that are recognised but mean the run failed.
+PAN_FAIL = [
+    r"Warning: Search not completed",
+    r"error: max search depth too small",
+    r"pan:\d+: .*",
+    r"pan: wrote .*\.trail",
+    r"pan: out of memory",
+    r"pan: reached -DMEMLIM bound",
+    r"pan: .*",
+    r"hint: .*",
+]
+
+
+def run(cmd, cwd, what):
+    try:
+        res = subprocess.run(cmd, cwd=cwd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                             universal_newlines=True)
+    except OSError as exc:
+        return None, "%s: cannot run %s: %s" % (what, cmd[0], exc)
+    return res, None
+
+
+def judge_pan(text, depth_limit):
+    """(ok, facts, problems) from pan's output."""
+    facts = {"unreached": []}
+    problems = []
+    proc = None
+    seen_full = False
+    for raw in text.splitlines():
+        line = raw.strip()
+        if not line:
+            continue
+        m = re.match(r"State-vector (\d+) byte, depth reached (\d+), errors: (\d+)", line)
+        if m:
+            facts["vector"], facts["depth"], facts["errors"] = (int(v) for v in m.groups())
+        m = re.match(r"([\d.e+]+) states, stored", line)
+        if m:
+            facts["stored"] = int(float(m.group(1)))
+        m = re.match(r"([\d.e+]+) transitions", line)
+        if m:
+            facts["transitions"] = int(float(m.group(1)))
+        m = re.match(r"([\d.]+)\s+total actual memory usage", line)
+        if m:
+            facts["memory_mb"] = float(m.group(1))
+        m = re.match(r"unreached in (proctype (\w+)|init)", line)
+        if m:
+            proc = m.group(2) or "init"
+        m = re.match(r"\S+\.pml:(\d+), state \d+, \"(.*)\"", line)
+        if m:
+            facts["unreached"].append((proc, int(m.group(1)), m.group(2)))
+        if line == "Full statespace search for:":
+            seen_full = True
+        if any(re.fullmatch(p, line) for p in PAN_LINES):
+            continue
+        if any(re.fullmatch(p, line) for p in PAN_FAIL):
+            problems.append("pan: %s" % line)
+            continue
+        problems.append("unparsed pan output: %s" % line)
+    for key in ("errors", "depth", "stored"):
+        if key not in facts:
+            problems.append("pan printed no %s figure" % key)
+    if not seen_full:
+        problems.append("pan did not report a full state-space search")
+    if facts.get("errors", 1) != 0:
+        problems.append("pan found %s error(s)" % facts.get("errors"))
+    if facts.get("depth", depth_limit) >= depth_limit:
+        problems.append("depth reached %s is the search limit %d" %
+                        (facts.get("depth"), depth_limit))
+    return not problems, facts, problems
+
+
+def trail_messages(pml_dir):
+    res, err = run(["spin", "-t", "ehn_protocol.pml"], pml_dir, "trail")
+    if err:
+        return [err]
+    out = []
+    for line in res.stdout.splitlines():
+        s = line.strip()
+        if re.match(r"^[A-Z][A-Z/-]+: ", s) or s.startswith("spin: "):
+            out.append(s)
+    return out
+
+
+def check_one(args, mode):
+    name = "%s-l%d-w%d-m%d-r%d-b%d%s" % (mode.lower(), args.lines, args.ways or args.lines,
+                                        args.mesi, args.rc, args.budget,
+                                        "-a" if args.mesi_atomic else "")
+    out_dir = os.path.join(ROOT, "build", "formal", name)
+    os.makedirs(out_dir, exist_ok=True)
+    for stale in ("ehn_protocol.pml.trail", "pan", "pan.c"):
+        if os.path.exists(os.path.join(out_dir, stale)):
+            os.remove(os.path.join(out_dir, stale))
+    pml = os.path.join(out_dir, "ehn_protocol.pml")
+    rmap_path = os.path.join(out_dir, "rows.json")
+    gen = [sys.executable, GEN, "--mode", mode, "--out", pml, "--map", rmap_path,
+           "--lines", str(args.lines), "--mesi", str(args.mesi), "--rc", str(args.rc),
+           "--budget", str(args.budget)]
+    if args.mesi_atomic:
+        gen.append("--mesi-atomic")
+    if args.ways:
+        gen += ["--ways", str(args.ways)]
+    if args.rules:
+        gen += ["--rules", args.rules]
+    if args.defs:
+        gen += ["--defs", args.defs]
+    t0 = time.time()
+    res, err = run(gen, ROOT, "generator")
+    if err or res.returncode != 0:
+        return False, name, [err or res.stdout.strip()], {}, 0.0
+    res, err = run(["spin", "-o3", "-a", "ehn_protocol.pml"], out_dir, "spin -a")
+    if err or res.returncode != 0 or res.stdout.strip():
+        return False, name, [err or "spin -a: " + res.stdout.strip()], {}, 0.0
+    cc = ["gcc", args.opt, "-DSAFETY", "-DMEMLIM=%d" % args.memlim, "-o", "pan", "pan.c"]
+    res, err = run(cc, out_dir, "gcc")
+    if err or res.returncode != 0:
+        return False, name, [err or "gcc: " + res.stdout.strip()], {}, 0.0
+    res, err = run(["./pan", "-m%d" % args.depth, "-w%d" % args.hash], out_dir, "pan")
+    elapsed = time.time() - t0
+    if err:
+        return False, name, [err], {}, elapsed
+    with open(os.path.join(out_dir, "pan.out"), "w") as f:
+        f.write(res.stdout)
+    ok, facts, problems = judge_pan(res.stdout, args.depth)
+    if res.returncode != 0:
+        ok = False
+        problems.append("pan exit status %d" % res.returncode)
+    if os.path.exists(os.path.join(out_dir, "ehn_protocol.pml.trail")):
+        ok = False
+        problems += trail_messages(out_dir)
+        problems.append("replay: cd %s && spin -t -p ehn_protocol.pml" %
+                        os.path.relpath(out_dir, ROOT))
+    with open(rmap_path) as f:
+        rmap = json.load(f)
+    # match_row assigns "row = <index>" once per row: an unreached assignment is a row that
+    # no state of the search matched.
+    names = rmap["rows"]
+    never = set()
+    for proc, ln, stmt in facts["unreached"]:
+        m = re.fullmatch(r"row = (\d+)", stmt)
+        if proc == "home" and m and int(m.group(1)) < len(names):
+            never.add(names[int(m.group(1))])
+    facts["never_matched"] = [n for n in rmap["rows_in_mode"] if n in never]
+    facts["other_modes"] = rmap["rows_other_modes"]
+    return ok, name, problems, facts, elapsed
+
+
+def main():
+    ap = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    ap.add_argument("--mode", action="append", choices=("MESI", "MOESI", "MESIF"))
+    ap.add_argument("--lines", type=int, default=1)
+    ap.add_argument("--mesi", type=int, default=2)
+    ap.add_argument("--rc", type=int, default=1)
+    ap.add_argument("--budget", type=int, default=3)
+    ap.add_argument("--mesi-atomic", action="store_true")
+    ap.add_argument("--memlim", type=int, default=4096, help="pan memory limit, MB")
+    ap.add_argument("--depth", type=int, default=1000000, help="pan search depth limit")
+    ap.add_argument("--hash", type=int, default=24, help="pan hash table size, log2")
+    ap.add_argument("--opt", default="-O0",
+                    help="gcc optimisation of pan (default -O0: the C of this model is large and "
+                    "its compile time dominates a small search)")
+    ap.add_argument("--ways", type=int, help="ways of the model's one set (default: one per line)")
+    ap.add_argument("--defs", help="other encodings (for checks of the checker)")
+    ap.add_argument("--rules", help="another rule table source (for checks of the checker)")
+    args = ap.parse_args()
+    for tool in ("spin", "gcc"):
+        if shutil.which(tool) is None:
+            print("formal: FAIL: %s is not installed" % tool)
+            return 1
+    failed = 0
+    for mode in args.mode or ["MESI", "MOESI", "MESIF"]:
+        ok, name, problems, facts, elapsed = check_one(args, mode)
+        bound = ("%d MESI-class and %d RC clients, %d line(s) in a set of %d way(s), "
+                 "%d requests per client" % (args.mesi, args.rc, args.lines,
+                                             args.ways or args.lines, args.budget))
+        if ok:
+            print("formal: PASS %s (%s): %d states stored, %d transitions, depth %d, "
+                  "%.0f MB, %.1f s" % (name, bound, facts["stored"], facts["transitions"],
+                                      facts["depth"], facts.get("memory_mb", 0), elapsed))
+        else:
+            failed += 1
+            print("formal: FAIL %s (%s), %.1f s" % (name, bound, elapsed))
+            for p in problems:
+                print("formal:   %s" % p)
+        if facts.get("never_matched"):
+            print("formal:   rows never matched in %s: %s" %
+                  (name, " ".join(facts["never_matched"])))
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
