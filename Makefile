@@ -77,15 +77,20 @@ $(addprefix test-,$(CONFIGS)): test-%: venv
 synth: venv
 	bash syn/run_synth.sh soc-cluster
 
-# The rule table is one for every configuration: the SPIN check runs once, per directory mode,
-# at the bound of doc/test_plan.rst (Protocol model check). It installs spin when missing.
-SPIN_BOUND := --mesi 2 --rc 1 --lines 2 --budget 3 --mesi-atomic
+# The rule table is one for every configuration: the SPIN check runs once per directory mode,
+# at the two bounds of doc/test_plan.rst (Protocol model check): one line, and two lines in a
+# set of one way (back-invalidation). It installs spin when missing.
+SPIN_ONE_LINE := --mesi 2 --rc 1 --lines 1 --budget 3 --mesi-atomic
+SPIN_EVICTION := --mesi 2 --rc 1 --lines 2 --ways 1 --budget 2
 
 formal: formal-protocol
 
 formal-protocol:
 	@command -v spin >/dev/null || { apt-get update -q && apt-get install -y -q spin; }
-	python3 dv/formal/protocol/run_spin.py $(SPIN_BOUND)
+	@rc=0; \
+	python3 dv/formal/protocol/run_spin.py $(SPIN_ONE_LINE) || rc=1; \
+	python3 dv/formal/protocol/run_spin.py $(SPIN_EVICTION) || rc=1; \
+	exit $$rc
 
 clean:
 	rm -rf build/sim build/elab build/syn build/formal

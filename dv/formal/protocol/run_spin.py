@@ -196,14 +196,16 @@ def check_one(args, mode):
                         os.path.relpath(out_dir, ROOT))
     with open(rmap_path) as f:
         rmap = json.load(f)
-    # match_row assigns "row = <index>" once per row: an unreached assignment is a row that
-    # no state of the search matched.
+    # match_row assigns "row = <index>" once per row and is expanded once per kind of lookup
+    # (client request, EVICT): a row no state matched is unreached in every expansion.
     names = rmap["rows"]
-    never = set()
+    count = {}
     for proc, ln, stmt in facts["unreached"]:
         m = re.fullmatch(r"row = (\d+)", stmt)
         if proc == "home" and m and int(m.group(1)) < len(names):
-            never.add(names[int(m.group(1))])
+            count[names[int(m.group(1))]] = count.get(names[int(m.group(1))], 0) + 1
+    expansions = max(count.values()) if count else 0
+    never = {n for n, k in count.items() if k == expansions}
     facts["never_matched"] = [n for n in rmap["rows_in_mode"] if n in never]
     facts["other_modes"] = rmap["rows_other_modes"]
     return ok, name, problems, facts, elapsed
