@@ -650,6 +650,153 @@ and SECDED code. Not tested:
 - errors in a row held in the write buffer;
 - ``lk_kill_i`` in a cycle that follows no acceptance (the page does not define it).
 
+Protocol model check (SPIN)
+---------------------------
+
+``make formal`` runs ``dv/formal/protocol/run_spin.py`` at two bounds, each in MESI, MOESI
+and MESIF mode (the rule table is the same in every configuration, so the check runs once).
+It installs SPIN (Debian package ``spin``) when it is missing. For each run,
+``gen_promela.py`` reads ``rtl/protocol/ehn_pe_rules.txt`` (the source the engine's table is
+generated from) and ``rtl/include/ehn_defs.vh`` and writes ``build/formal/<run>/
+ehn_protocol.pml``; spin (``-o3``, statement merging off) writes the verifier, gcc compiles it
+(``-O0 -DSAFETY``, no ``-march``) and ``pan`` searches the whole state space.
+
+The model:
+
+- Home: one transaction per line at a time; a request for a line in a transaction waits in
+  the request network (``doc/architecture.rst``, Ordering and serialization). The row
+  applied is the first matching row of the table, written into the model by the generator
+  from the table source (no row is written by hand); its actions are applied as
+  ``doc/protocol.rst`` (Rule table) defines them: directory update, forward to the owner,
+  Inv to others (or all), data from memory or the owner, DATA, GRANT, PUT_ACK or COMP,
+  relayed or collected Inv-Acks, ``wr``, ``drop``, ``wb``, ``cmp``. An ATOMIC reads the
+  line (memory or the owner's data), writes its result and returns the old line; a PutV's
+  bytes become the last write when its transaction ends. A table with the EVICT message and
+  the busy states gets back-invalidation as ``doc/protocol.rst`` (Back-invalidation) gives it:
+  a miss whose row allocates in a full set marks a valid, not busy way busy (any one of them),
+  enters an EVICT for its line into that line's chain (at most two victim entries, as
+  edge-pair's reserve) and waits for a way-free or victim-free event; every other message sees
+  a busy way as the state it was made from, EVICT sees its busy form; a row that empties the
+  way ends its busy state. The generator fails, naming the row, on a section, column or
+  action it does not know, and on a table without EVICT rows when a set of fewer ways than
+  lines is asked for.
+- Clients, from ``doc/protocol.rst`` (client states, Client behaviour on snoops) and the
+  ordering rules of ``doc/coherent_port.rst``, written without reference to the RTL:
+  MESI-class clients send GetS and GetM from I, GetM from S, F and O, PutS from S and F, PutE,
+  PutM and PutO from E, M and O, and ATOMIC from I, S and F; they store in E (silent upgrade to
+  M) and in M; a request outstanding sits beside the state the client still answers snoops
+  from (SM_AD to IM_AD on an Inv, a Put answered from its pre-Put state); a line with a Put
+  outstanding is not read. A snoop in a state the table of client behaviour does not list is
+  a finding. RC clients send GetV and ATOMIC from I and PutV from I or V, and drop V silently
+  (self-invalidation); the home does not track them. Each client sends at most a fixed number
+  of requests, so that every run ends.
+- Networks: the snoop network to each client is a FIFO (ordering rule 1; an Inv is never
+  overtaken by a later forward); requests, home-to-client responses, data and relayed
+  Inv-Acks, and client-to-home answers are unordered. One request per client and line
+  (rule 6).
+- Data: one bit per copy (memory, each client, each message carrying data), set on the copy
+  that holds the last write; a store or a performed PutV or ATOMIC clears every other copy.
+
+Checked after every step: single writer or multiple readers per line (a client in E or M
+with no request outstanding is the only one holding a readable state S, E, M, O or F), and
+every readable copy holds the last write; a GetV's data and an ATOMIC's old line hold it.
+Checked in every final state (no process can move): no request unanswered and no transaction
+open, no message or snoop in flight, no EVICT waiting and no way busy, the last write in
+memory or in a client, and the directory agreeing with the clients (sharer bits exactly the
+MESI-class holders, EM with the E or M client as owner, O or F with that client as owner).
+Also failures: a request matching no row or an illegal row, an action that cannot apply (a
+forward with no owner, DATA with no data source, ``wr`` for a request without data, an
+EVICT row that answers a requester), an unexpected message at either side, a network slot or
+snoop queue beyond the bound. pan's "errors: 0" after a full search is the pass; an assertion,
+an invalid end state, "max search depth too small", a memory limit, a missing tool, a tool
+error and any output line the script does not recognise fail the run. Rows that no state
+matched are listed after each run (not a failure: they need races or clients the bound does
+not produce).
+
+Bounds (``make formal``; the same in every mode):
+
+=============  ======================================================================
+Bound          Clients, lines, requests
+=============  ======================================================================
+one line       two MESI-class clients and one RC client; one line (no eviction); at
+               most 3 requests per client; MESI-class clients also send ATOMIC
+eviction       two MESI-class clients and one RC client; two lines in one set of one
+               way (a miss of one line while the other holds the way evicts it); at
+               most 2 requests per MESI-class client and 1 per RC client; two victim
+               entries
+=============  ======================================================================
+
+Message buffers in both: one request slot per client and line, one response slot and one
+relayed-Inv-Ack counter per client and line, one INV_ACK, forwarded-data and COMP_ACK slot
+per client and line (client to home), and a snoop FIFO of one entry per line for each client.
+A send into a full slot or FIFO fails the run (no run of an unchanged table did). pan's depth limit is 1,000,000
+steps, its memory limit 4,096 MB (6,000 MB for the eviction bound).
+
+Results (pan's figures; run times on the shared 8-core machine with a load of 30 to 40, so
+several times those of a quiet machine: the one-line bound in MESI took 23 s on a lighter
+load):
+
+=============  =====  ==============================  =========  =====  =====  =========
+Bound          Mode   Result                          States     Depth  MB     Time (s)
+=============  =====  ==============================  =========  =====  =====  =========
+one line       MESI   pass                            442,672    4,564  247    140
+one line       MOESI  FAIL: AT3 (below)               --         --     --     56
+one line       MESIF  pass                            496,663    4,564  255    120
+eviction       MESI   pass (table with EVICT rows)    941,623    5,261  399    378
+eviction       MOESI  pass (table with EVICT rows)    1,215,319  5,285  461    441
+eviction       MESIF  pass (table with EVICT rows)    990,059    5,261  410    383
+=============  =====  ==============================  =========  =====  =====  =========
+
+The eviction bound needs a table with the EVICT message and the busy states (rows EV1 to EV4,
+BSY, PI1 to PI5 and the directory states DIR_BS, DIR_BE, DIR_BO of ``doc/protocol.rst``,
+Back-invalidation); the figures above are of that table. On a table without them the run
+fails at once ("a set with fewer ways than lines cannot be modelled"). The same table was also
+searched once with 2 requests per RC client (not part of ``make formal``): MESI pass,
+7,004,925 states, depth 5,874, 1,829 s; MESIF pass, 7,327,357 states, depth 5,874, 1,841 s;
+MOESI was not finished when this page was written (over 9 CPU minutes and 2.2 GB of
+states); nothing is claimed for it.
+
+Finding: AT3 in MOESI. A MESI-class client that holds a DIR_O line in S and sends ATOMIC
+meets AT3 (``I, owner none, clr; FGM; Inv others; owner; DATA none; cmp``): ``Inv others``
+leaves out the requester, so its S copy survives the atomic's write while the directory goes
+to DIR_I. Trail: client 0 GetS (E) and a store (M); client 1 GetS (GS7: O, client 1 in S);
+client 1 ATOMIC (AT3). AT2 sends ``Inv others and r`` for the same case in DIR_S and DIR_F.
+The one-line MOESI run fails on it; it is listed as a known issue, and the model is unchanged.
+
+Rows no state matched, other than the class and opcode checks, the illegal rows and BSY:
+
+- one line, MESI: GS4, GS12 (GetS from a holder); GS10, GM6, GM7, PS6, PE2, PE3, PM2, PM3,
+  PO1 to PO3, GV4 (DIR_O); GS13, GM3, PS3 to PS5 (DIR_F).
+- one line, MESIF: GS4, GS12; GS10, GM6, GM7, PS6, PE2, PE3, PM2, PM3, PO1 to PO3, GV4
+  (DIR_O); PS1 (a PutS leaving two sharers in DIR_S needs three MESI-class clients here).
+- eviction, MESI: as one line, MESI (PO1 to PO3 there are MOESI rows), and EV3 (DIR_BO).
+- eviction, MESIF: GS4, GS12, GS13, GS10, GM6, GM7, PS1, PS6, PE2, PE3, PM2, PM3, GV4, EV3.
+- eviction, MOESI: GS3, GS4, GS12, GS13, GM3, PS1, PS3 to PS5, ST1, ST2 (in MOESI an owner
+  that answers Fwd-GetS moves to O, so its crossing Put meets PE2, PE3, PM2 or PM3).
+
+Deliberate faults of the checker (applied to a copy of the table, in MESI at the one-line
+bound; the committed table is unchanged): each one-row change below was caught.
+
+======================================================  ==========================================
+Change to a copy of the table                           Caught by
+======================================================  ==========================================
+GS6 without ``wb``                                      DATA-VALUE (stale copy read)
+PM1 ``drop`` instead of ``wr``                          DATA-VALUE (a GetV returns a stale line)
+GM2 without ``Inv others``                              SWMR (one writer and two readers)
+PS2 ``illegal``                                         TABLE (a legal PutS meets an illegal row)
+GS1 without ``cmp``                                     BOUND (a second COMP_ACK sent while the
+                                                        home takes none)
+AT2 ``Inv others`` instead of ``Inv others and r``      DATA-VALUE (stale copy read)
+======================================================  ==========================================
+
+Not modelled: partial writes (a PutV writes the whole line, so the merge of a PutV's bytes
+over a forwarded dirty line is not checked); poison, error responses to requests the clients
+do not send, RETRY and CREDIT; the I/O bridge; the cycle-level windows of the snoop-filter
+pipeline (a request is looked up against the directory as it is when the home takes it);
+the choice of victim (any valid way that is not busy is tried); directory errors. MESI-class
+clients send no GetV or PutV. A bound of three MESI-class clients (one line, 3 requests each)
+was started and stopped unfinished after 11 million states and 22 minutes on the shared
+machine: it is not part of ``make formal`` and nothing is claimed for it.
 Deliberate test bugs
 --------------------
 

@@ -17,8 +17,9 @@
  *   at every final state no request unanswered, no message in flight, the last write held by
  *   memory or a client, and the directory agreeing with the clients.
  * Data is one bit per copy: 1 for a copy holding the last write. A write clears every other
- *   copy (memory, clients, messages in flight). Each client issues at most BUDGET requests,
- *   so every run ends and a stuck request shows in its final state.
+ *   copy (memory, clients, messages in flight). Each MESI-class client issues at most BUDGET
+ *   requests and each RC client BUDGET_RC, so every run ends and a stuck request shows in its
+ *   final state.
  */
 
 #define MSG_NONE 255
@@ -914,8 +915,11 @@ init {
       c_req[ci] = MSG_NONE;
       c_st[ci] = CS_I
     };
-    for (ck : 0 .. NCLI - 1) {
+    for (ck : 0 .. NMESI - 1) {
       budget[ck] = BUDGET
+    };
+    for (ck : NMESI .. NCLI - 1) {
+      budget[ck] = BUDGET_RC
     };
     run home();
     for (ck : 0 .. NMESI - 1) {

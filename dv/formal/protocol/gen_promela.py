@@ -13,7 +13,7 @@ doc/protocol.rst. A section, a column or an action it does not know is an error 
 row: the model is not written and the check fails.
 
 Usage: gen_promela.py --mode MESI|MOESI|MESIF --out FILE [--lines N] [--mesi N] [--rc N]
-                      [--budget N] [--ways N] [--vic-res N] [--mesi-atomic] [--map FILE]
+                      [--budget N] [--rc-budget N] [--ways N] [--vic-res N] [--mesi-atomic] [--map FILE]
                       [--rules FILE] [--defs FILE]
 Python 3 standard library only.
 """
@@ -306,6 +306,7 @@ def render(sec, defs, rows, args):
     a("#define NMESI %d" % args.mesi)
     a("#define NCLI %d" % (args.mesi + args.rc))
     a("#define BUDGET %d" % args.budget)
+    a("#define BUDGET_RC %d" % (args.budget if args.rc_budget is None else args.rc_budget))
     a("#define MESI_ATOMIC %d" % (1 if args.mesi_atomic else 0))
     for name in ("PROTO_MESI", "PROTO_MOESI", "PROTO_MESIF", "CLASS_MESI", "CLASS_RC",
                  "SNP_FWD_GETS", "SNP_FWD_GETM", "SNP_INV", "GRANT_S", "GRANT_E", "GRANT_M",
@@ -432,6 +433,7 @@ def main():
     ap.add_argument("--mesi", type=int, default=2)
     ap.add_argument("--rc", type=int, default=1)
     ap.add_argument("--budget", type=int, default=3)
+    ap.add_argument("--rc-budget", type=int, help="requests per RC client (default --budget)")
     ap.add_argument("--ways", type=int, help="ways of the one set (default: one per line)")
     ap.add_argument("--vic-res", type=int, default=2, help="victim entries (edge-pair: 2)")
     ap.add_argument("--defs", default=DEFS_PATH,

@@ -147,9 +147,13 @@ def trail_messages(pml_dir):
 
 
 def check_one(args, mode):
-    name = "%s-l%d-w%d-m%d-r%d-b%d%s" % (mode.lower(), args.lines, args.ways or args.lines,
-                                        args.mesi, args.rc, args.budget,
-                                        "-a" if args.mesi_atomic else "")
+    rcb = args.budget if args.rc_budget is None else args.rc_budget
+    name = "%s-l%d-w%d-m%d-r%d-b%d-rb%d%s" % (mode.lower(), args.lines, args.ways or args.lines,
+                                             args.mesi, args.rc, args.budget, rcb,
+                                             "-a" if args.mesi_atomic else "")
+    if args.rules:
+        # another table (a check of the checker) never shares the build folder of the real one
+        name += "-" + os.path.splitext(os.path.basename(args.rules))[0]
     out_dir = os.path.join(ROOT, "build", "formal", name)
     os.makedirs(out_dir, exist_ok=True)
     for stale in ("ehn_protocol.pml.trail", "pan", "pan.c"):
@@ -160,6 +164,8 @@ def check_one(args, mode):
     gen = [sys.executable, GEN, "--mode", mode, "--out", pml, "--map", rmap_path,
            "--lines", str(args.lines), "--mesi", str(args.mesi), "--rc", str(args.rc),
            "--budget", str(args.budget)]
+    if args.rc_budget is not None:
+        gen += ["--rc-budget", str(args.rc_budget)]
     if args.mesi_atomic:
         gen.append("--mesi-atomic")
     if args.ways:
@@ -218,6 +224,7 @@ def main():
     ap.add_argument("--mesi", type=int, default=2)
     ap.add_argument("--rc", type=int, default=1)
     ap.add_argument("--budget", type=int, default=3)
+    ap.add_argument("--rc-budget", type=int, help="requests per RC client (default --budget)")
     ap.add_argument("--mesi-atomic", action="store_true")
     ap.add_argument("--memlim", type=int, default=4096, help="pan memory limit, MB")
     ap.add_argument("--depth", type=int, default=1000000, help="pan search depth limit")
@@ -237,8 +244,10 @@ def main():
     for mode in args.mode or ["MESI", "MOESI", "MESIF"]:
         ok, name, problems, facts, elapsed = check_one(args, mode)
         bound = ("%d MESI-class and %d RC clients, %d line(s) in a set of %d way(s), "
-                 "%d requests per client" % (args.mesi, args.rc, args.lines,
-                                             args.ways or args.lines, args.budget))
+                 "%d requests per MESI-class and %d per RC client%s" %
+                 (args.mesi, args.rc, args.lines, args.ways or args.lines, args.budget,
+                  args.budget if args.rc_budget is None else args.rc_budget,
+                  ", MESI-class ATOMIC" if args.mesi_atomic else ""))
         if ok:
             print("formal: PASS %s (%s): %d states stored, %d transitions, depth %d, "
                   "%.0f MB, %.1f s" % (name, bound, facts["stored"], facts["transitions"],
