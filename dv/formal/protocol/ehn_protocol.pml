@@ -9,7 +9,8 @@
  *   release-consistency clients (V and I, GetV, PutV, ATOMIC);
  * - the home: one transaction per line at a time, later requests wait in the request network
  *   (doc/architecture.rst, Ordering and serialization); the table's first matching row and its
- *   actions;
+ *   actions; with EVICT rows in the table, back-invalidation of a victim line when a miss
+ *   finds its set of NWAYS ways full (doc/protocol.rst, Back-invalidation);
  * - the networks: the snoop network to each client is a FIFO (ordering rule 1); requests,
  *   home-to-client responses and data, and client-to-home answers are unordered (one slot per
  *   client, line and kind; a client has one request per line outstanding, rule 6);

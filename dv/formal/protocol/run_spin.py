@@ -60,8 +60,8 @@ PAN_LINES = [
     r"unreached in (proctype \w+|init)",
     r"\S+\.pml:\d+, state \d+, \".*\"",
     r"\(\d+ of \d+ states\)",
-    r"pan: elapsed time [\d.e+]+ seconds",
-    r"pan: rate [\d.e+]+ states/second",
+    r"pan: elapsed time\s+[\d.e+]+ seconds",
+    r"pan: rate\s+[\d.e+]+ states/second",
 ]
 # Lines that are recognised but mean the run failed.
 PAN_FAIL = [
