@@ -753,8 +753,7 @@ Back-invalidation); the figures above are of that table. On a table without them
 fails at once ("a set with fewer ways than lines cannot be modelled"). The same table was also
 searched once with 2 requests per RC client (not part of ``make formal``): MESI pass,
 7,004,925 states, depth 5,874, 1,829 s; MESIF pass, 7,327,357 states, depth 5,874, 1,841 s;
-MOESI was not finished when this page was written (over 9 CPU minutes and 2.2 GB of
-states); nothing is claimed for it.
+MOESI pass, 9,097,271 states, depth 5,924, 2,268 MB, 1,958 s.
 
 Finding: AT3 in MOESI. A MESI-class client that holds a DIR_O line in S and sends ATOMIC
 meets AT3 (``I, owner none, clr; FGM; Inv others; owner; DATA none; cmp``): ``Inv others``
