@@ -81,7 +81,8 @@ synth: venv
 # at the two bounds of doc/test_plan.rst (Protocol model check): one line, and two lines in a
 # set of one way (back-invalidation). It installs spin when missing.
 SPIN_ONE_LINE := --mesi 2 --rc 1 --lines 1 --budget 3 --mesi-atomic
-SPIN_EVICTION := --mesi 2 --rc 1 --lines 2 --ways 1 --budget 2 --rc-budget 1 --memlim 6000
+SPIN_EVICTION := --mesi 2 --rc 1 --lines 2 --ways 1 --budget 2 --rc-budget 1 --mesi-atomic \
+                 --memlim 6000
 
 formal: formal-protocol
 

@@ -722,8 +722,8 @@ one line       two MESI-class clients and one RC client; one line (no eviction);
                most 3 requests per client; MESI-class clients also send ATOMIC
 eviction       two MESI-class clients and one RC client; two lines in one set of one
                way (a miss of one line while the other holds the way evicts it); at
-               most 2 requests per MESI-class client and 1 per RC client; two victim
-               entries
+               most 2 requests per MESI-class client and 1 per RC client; MESI-class
+               clients also send ATOMIC; two victim entries
 =============  ======================================================================
 
 Message buffers in both: one request slot per client and line, one response slot and one
@@ -732,9 +732,9 @@ per client and line (client to home), and a snoop FIFO of one entry per line for
 A send into a full slot or FIFO fails the run (no run of an unchanged table did). pan's depth limit is 1,000,000
 steps, its memory limit 4,096 MB (6,000 MB for the eviction bound).
 
-Results (pan's figures; run times on the shared 8-core machine with a load of 30 to 40, so
-several times those of a quiet machine: the one-line bound in MESI took 23 s on a lighter
-load):
+Results (pan's figures; run times on the shared 8-core machine under a load of 10 to 40 from
+other builds, so longer than on a quiet machine: the one-line bound in MESI took 140 s at the
+higher load and 23 s at the lower):
 
 =============  =====  ==============================  =========  =====  =====  =========
 Bound          Mode   Result                          States     Depth  MB     Time (s)
@@ -742,16 +742,19 @@ Bound          Mode   Result                          States     Depth  MB     T
 one line       MESI   pass                            442,672    4,564  247    140
 one line       MOESI  FAIL: AT3 (below)               --         --     --     56
 one line       MESIF  pass                            496,663    4,564  255    120
-eviction       MESI   pass (table with EVICT rows)    941,623    5,261  399    378
-eviction       MOESI  pass (table with EVICT rows)    1,215,319  5,285  461    441
-eviction       MESIF  pass (table with EVICT rows)    990,059    5,261  410    383
+eviction       MESI   pass (table with EVICT rows)    1,922,968  5,261  624    138
+eviction       MOESI  FAIL: AT3 (table with EVICT     --         --     --     12
+                      rows)
+eviction       MESIF  pass (table with EVICT rows)    2,001,652  5,261  642    141
 =============  =====  ==============================  =========  =====  =====  =========
 
 The eviction bound needs a table with the EVICT message and the busy states (rows EV1 to EV4,
 BSY, PI1 to PI5 and the directory states DIR_BS, DIR_BE, DIR_BO of ``doc/protocol.rst``,
 Back-invalidation); the figures above are of that table. On a table without them the run
 fails at once ("a set with fewer ways than lines cannot be modelled"). The same table was also
-searched once with 2 requests per RC client (not part of ``make formal``): MESI pass,
+searched at the eviction bound without MESI-class ATOMIC (not part of ``make formal``): MESI
+pass, 941,623 states, depth 5,261, 378 s; MOESI pass, 1,215,319 states, depth 5,285, 441 s;
+MESIF pass, 990,059 states, depth 5,261, 383 s; and so with 2 requests per RC client: MESI pass,
 7,004,925 states, depth 5,874, 1,829 s; MESIF pass, 7,327,357 states, depth 5,874, 1,841 s;
 MOESI pass, 9,097,271 states, depth 5,924, 2,268 MB, 1,958 s.
 
@@ -760,7 +763,8 @@ meets AT3 (``I, owner none, clr; FGM; Inv others; owner; DATA none; cmp``): ``In
 leaves out the requester, so its S copy survives the atomic's write while the directory goes
 to DIR_I. Trail: client 0 GetS (E) and a store (M); client 1 GetS (GS7: O, client 1 in S);
 client 1 ATOMIC (AT3). AT2 sends ``Inv others and r`` for the same case in DIR_S and DIR_F.
-The one-line MOESI run fails on it; it is listed as a known issue, and the model is unchanged.
+The one-line and eviction MOESI runs fail on it (the eviction run with the same trail); it is
+listed as a known issue, and the model is unchanged.
 
 Rows no state matched, other than the class and opcode checks, the illegal rows and BSY:
 
@@ -770,11 +774,12 @@ Rows no state matched, other than the class and opcode checks, the illegal rows 
   (DIR_O); PS1 (a PutS leaving two sharers in DIR_S needs three MESI-class clients here).
 - eviction, MESI: as one line, MESI (PO1 to PO3 there are MOESI rows), and EV3 (DIR_BO).
 - eviction, MESIF: GS4, GS12, GS13, GS10, GM6, GM7, PS1, PS6, PE2, PE3, PM2, PM3, GV4, EV3.
-- eviction, MOESI: GS3, GS4, GS12, GS13, GM3, PS1, PS3 to PS5, ST1, ST2 (in MOESI an owner
+- eviction without MESI-class ATOMIC, MOESI: GS3, GS4, GS12, GS13, GM3, PS1, PS3 to PS5, ST1, ST2 (in MOESI an owner
   that answers Fwd-GetS moves to O, so its crossing Put meets PE2, PE3, PM2 or PM3).
 
 Deliberate faults of the checker (applied to a copy of the table, in MESI at the one-line
-bound; the committed table is unchanged): each one-row change below was caught.
+bound, the last two at the eviction bound without MESI-class ATOMIC; the committed table is
+unchanged): each one-row change below was caught.
 
 ======================================================  ==========================================
 Change to a copy of the table                           Caught by
@@ -786,6 +791,9 @@ PS2 ``illegal``                                         TABLE (a legal PutS meet
 GS1 without ``cmp``                                     BOUND (a second COMP_ACK sent while the
                                                         home takes none)
 AT2 ``Inv others`` instead of ``Inv others and r``      DATA-VALUE (stale copy read)
+EV1 without ``Inv others and r``                        DIRECTORY (a client in S, its sharer bit
+                                                        clear, at rest)
+EV2 without ``wb``                                      DATA-VALUE (stale copy read)
 ======================================================  ==========================================
 
 Not modelled: partial writes (a PutV writes the whole line, so the merge of a PutV's bytes
