@@ -657,7 +657,7 @@ Protocol model check (SPIN)
 and MESIF mode (the rule table is the same in every configuration, so the check runs once).
 It installs SPIN (Debian package ``spin``) when it is missing. For each run,
 ``gen_promela.py`` reads ``rtl/protocol/ehn_pe_rules.txt`` (the source the engine's table is
-generated from) and ``rtl/include/ehn_defs.vh``, puts the table's rows in front of the
+generated from) and ``rtl/include/ehn_defs.vh``, inserts the table's rows into the
 hand-written model ``dv/formal/protocol/ehn_protocol.pml`` and writes the result under
 ``build/formal/``; spin (``-o3``, statement merging off) writes the verifier, gcc compiles it
 (``-O0 -DSAFETY``, no ``-march``) and ``pan`` searches the whole state space.
