@@ -204,8 +204,8 @@ PV4   any     PutV     EM,O    - 1 -  illegal
 AT1   any     ATOMIC   I       - - -  I; mem; DATA none; cmp
 AT2   any     ATOMIC   S,F     - - -  I, owner none, clr; Inv others and r; mem; DATA none;
                                       cmp
-AT3   any     ATOMIC   EM,O    - 0 -  I, owner none, clr; FGM; Inv others; owner; DATA none;
-                                      cmp
+AT3   any     ATOMIC   EM,O    - 0 -  I, owner none, clr; FGM; Inv others and r; owner;
+                                      DATA none; cmp
 AT4   any     ATOMIC   EM,O    - 1 -  illegal
 ====  ======  =======  ======  =====  ======================================================
 

@@ -827,10 +827,10 @@ localparam [PE_ACT_W-1:0] PE_R077_ACT = 29'b1_0_0_0_0_101_001_11_00_01_0_1_100_1
 localparam [PE_RULE_IDX_W-1:0] PE_R077_RULE = PE_RULE_AT2;
 // [78] AT3: mode MESI,MOESI,MESIF; class MESI,RC; message ATOMIC <RdWr, NP, nco>; state EM <RdWr,
 //   dirty, co>, O <Rd, dirty, co>; H- W0 X-.
-//   -> I, owner none, clr; FGM; Inv others; owner; DATA none; cmp
+//   -> I, owner none, clr; FGM; Inv others and r; owner; DATA none; cmp
 localparam [PE_KEY_W-1:0] PE_R078_KEY = 13'b00_0_010_1000_0_0_0;
 localparam [PE_KEY_W-1:0] PE_R078_MASK = 13'b00_0_110_1111_0_1_0;
-localparam [PE_ACT_W-1:0] PE_R078_ACT = 29'b1_0_0_0_0_101_001_10_10_10_0_1_100_10_000_0_0;
+localparam [PE_ACT_W-1:0] PE_R078_ACT = 29'b1_0_0_0_0_101_001_11_10_10_0_1_100_10_000_0_0;
 localparam [PE_RULE_IDX_W-1:0] PE_R078_RULE = PE_RULE_AT3;
 // [79] AT4: mode MESI,MOESI,MESIF; class MESI,RC; message ATOMIC <RdWr, NP, nco>; state EM <RdWr,
 //   dirty, co>, O <Rd, dirty, co>; H- W1 X-.
