@@ -92,7 +92,8 @@ Parameter       Legal range  Meaning
 ==============  ===========  ==============================================================
 N_CCP           1 to 16      coherent ports
 N_IOP           1 to 8       I/O-coherent AXI4 slave ports
-N_MEM           1, 2 or 4    AXI4 memory master ports, interleaved by line address
+N_MEM           1, 2 or 4    AXI4 memory master ports, interleaved by an XOR fold of the
+                             line address (``doc/units/memory_interface.rst``)
 TRK_DEPTH       8 to 128,    tracker entries
                 power of 2
 SF_SETS         16 to 4096,  snoop-filter sets
@@ -162,9 +163,9 @@ Ordering and serialization
 - An entry holds its line until its transaction is complete: for a read, data delivered and the
   requester's COMP_ACK received; for a write-back, the data accepted into the memory
   interface's write-back buffer and the Put-Ack queued.
-- The memory interface forwards from its write-back buffer to later reads of a line whose
-  write has not yet received its B response; from the moment a write is accepted, a later read
-  of the line sees its data.
+- The memory interface answers later reads of a line from its write-back buffer (the buffered
+  bytes over the memory data) while the line's write has not finished (OKAY B, or a failed
+  retry); from the moment a write is accepted, a later read of the line sees its data.
 - Same-set updates of the snoop filter that are still in its pipeline are forwarded to later
   lookups of the set (read-modify-write bypass).
 
@@ -283,7 +284,8 @@ Tracker to memory interface
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ====================  ==============  ===============================================
-mr_valid / mr_ready   1 / 1           read request
+mr_valid / mr_ready   1 / 1           read request; ``mr_ready`` is constant 1 (every
+                                      port's read queue holds TRK_DEPTH reads)
 mr_trk                TRK_W           becomes ARID
 mr_line               LINE_W
 mw_valid / mw_ready   1 / 1           write request; the memory interface copies the
@@ -308,11 +310,23 @@ Memory interface to direct transfer: read data, one stream per memory port m
 ====================  ==============  ===============================================
 md_valid / md_ready   1 / 1           one beat
 md_trk                TRK_W           entry (from RID, or the forwarding request)
-md_beat               1               beat index (beat 0 first)
+md_beat               1               beat index, from that ID's own beat count
+md_last               1               RLAST (the ID's last beat)
 md_data               256
-md_poison             1               RRESP was SLVERR or DECERR, or forwarded data
-                                      was poisoned
+md_poison             1               RRESP was SLVERR or DECERR (and some byte came
+                                      from memory), or buffered data was poisoned
 ====================  ==============  ===============================================
+
+Beats of different tracker entries may interleave beat by beat on one stream (as the memory
+interleaved them on R); the two beats of one entry come beat 0 first. Direct transfer routes
+every beat by ``md_trk`` and ``md_beat`` alone.
+
+Memory interface fault events (``ehn_memif`` out, for the safety manager; per memory port):
+``flt_r_valid`` / ``flt_r_kind`` (1) / ``flt_r_id`` (MEM_ID_W) for an R beat with an error
+response or a stray RID; ``flt_b_valid`` / ``flt_b_kind`` (2) / ``flt_b_id`` (MEM_ID_W) /
+``flt_b_line`` (LINE_W) for a B error (retried, or lost after the retry) or a stray BID. Kinds
+are ``MIF_FLT_*`` in ``rtl/include/ehn_defs.vh``. ``flt_mem_resp`` (one pulse for any of them)
+is the HN_FLT_STATUS source FLT_MEM_RESP.
 
 Direct transfer to tracker: ``rd_done_valid`` [N_MEM] and ``rd_done_trk`` [N_MEM*TRK_W],
 one pulse per memory read when its last beat has been delivered or dropped.

@@ -2,26 +2,32 @@ Memory interface
 ================
 
 The memory interface (``rtl/memif``) turns the tracker's line reads and writes into AXI4
-bursts on ``N_MEM`` memory master ports, interleaved by line address. It holds every written
-line in a write-back buffer until the memory has answered its B response, answers later reads
-of such a line from the buffer, and converts read response errors into poison on the read-data
-streams. Interfaces are fixed in ``doc/architecture.rst`` (tracker to memory interface,
-write-data slot read port, memory interface to direct transfer).
+bursts on ``N_MEM`` memory master ports, interleaved by a hash of the line address. Each port
+holds every written line in its own write-back buffer until the memory has answered the write
+with an OKAY B response, answers later reads of such a line from the buffer, converts read
+response errors into poison on the read-data streams, retries a write that receives an error
+response once, and reports every error response and every response with an ID that names no
+outstanding transaction as a fault event with its port, ID and (for writes) line address.
+Interfaces are fixed in ``doc/architecture.rst`` (tracker to memory interface, write-data slot
+read port, memory interface to direct transfer).
 
 ====================  ========================================================================
 Module                Function
 ====================  ========================================================================
-``ehn_memif``         Parameter checks, interleave, read routing at acceptance (AR, forward,
-                      or AR with overlay), overlay table, per-port instances, fault event.
-``ehn_memif_wbb``     Write-back buffer: slot copy and merge at write acceptance, entry state,
-                      line compare for writes and reads, pins, same-line ordering, freeing.
-``ehn_memif_rdq``     One port's read queue and AR register.
-``ehn_memif_wch``     One port's AW, W and B channels, fed from the buffer in acceptance order.
-``ehn_memif_rret``    One port's read-data return: forward queue, line-granular arbitration of
-                      R and forwarded lines, overlay of buffered bytes, the md stream register.
+``ehn_memif``         Parameter checks, address interleave, read acceptance, per-ID read
+                      state (outstanding, beat count, overlay entry), write intake arbiter,
+                      per-port instances, fault events.
+``ehn_memif_rdq``     One port's read queue (``TRK_DEPTH`` entries) and AR register.
+``ehn_memif_wbb``     One port's write-back buffer: line CAM and entry state in flops, line
+                      data in ``ehn_ram_2p``, merge at intake, read lookup, pins, same-line
+                      ordering, the RAM read port arbiter, freeing.
+``ehn_memif_wch``     One port's AW, W and B channels: write queue and retry queue, line
+                      register, B matching, retry.
+``ehn_memif_rret``    One port's read-data return: R input register, ID check, overlay read,
+                      byte merge, the md output queue.
 ====================  ========================================================================
 
-Signal prefixes: ``mi_`` (``ehn_memif``), ``wbb_``, ``rdq_``, ``wch_``, ``rr_`` (the
+Signal prefixes: ``mi_`` (``ehn_memif``), ``rdq_``, ``wbb_``, ``wch_``, ``rr_`` (the
 submodules); ``_q`` / ``_d`` a register and its next value.
 
 Configuration
@@ -36,11 +42,12 @@ Parameter      Meaning
 ``TRK_DEPTH``  tracker entries, power of 2 from 8 to 128; ``TRK_W = clog2(TRK_DEPTH)`` must be
                below ``MEM_ID_W`` (8) so that ARID bit ``TRK_W`` is clear
 ``PA_W``       physical address width, 32 to 52; ``LINE_W = PA_W - 6``
+``WBB_DEPTH``  write-back buffer entries per memory port, power of 2 from 4 to 128; default 64
+               (see `Sizing`_); ``WBB_IDX_W = clog2(WBB_DEPTH)`` must not exceed ``MEM_ID_W``
 =============  ===============================================================================
 
-Sizes are localparams of ``ehn_memif`` (not overridable): ``WBB_DEPTH`` = 8 buffer entries
-shared by all ports, ``RDQ_DEPTH`` = 4 read-queue entries per port behind the AR register,
-``FWDQ_DEPTH`` = 4 forward-queue entries per port. All parameters are checked at elaboration.
+Fixed sizes (localparams): the read queue of each port holds ``TRK_DEPTH`` reads; the md output
+queue of each port holds 3 beats. All parameters are checked at elaboration.
 
 Ports
 -----
@@ -50,7 +57,7 @@ Signal                 Dir     Meaning
 =====================  ======  =================================================================
 ``clk``, ``rst_n``     in      core clock, active-low asynchronous reset
 ``rd_*``               in/out  read request (valid/ready): ``rd_trk_i`` (becomes ARID),
-                               ``rd_line_i``
+                               ``rd_line_i``. ``rd_ready_o`` is constant 1 (see `Reads`_)
 ``wr_*``               in/out  write request (valid/ready): ``wr_trk_i``, ``wr_line_i``, and the
                                write-data slot ``wr_port_i`` / ``wr_slot_i``
 ``wd_rd_*``            out/in  slot read port: ``wd_rd_port_o`` / ``wd_rd_slot_o`` equal
@@ -66,120 +73,224 @@ Signal                 Dir     Meaning
                                ``swb_poison_i``; no pulse comes back for it
 ``md_*``               out/in  read-data stream per memory port (N_MEM side by side):
                                ``md_valid_o``, ``md_ready_i``, ``md_trk_o``, ``md_beat_o``,
-                               ``md_data_o`` (256), ``md_poison_o``
+                               ``md_last_o``, ``md_data_o`` (256), ``md_poison_o``
 ``mem_*``              out/in  AXI4 master per memory port (AW, W, B, AR, R; N_MEM side by side)
-``flt_mem_resp_o``     out     registered pulse: an RRESP or BRESP of SLVERR or DECERR
+``flt_mem_resp_o``     out     registered pulse: any port's fault event below (the
+                               HN_FLT_STATUS source FLT_MEM_RESP)
+``flt_r_*``            out     read-side fault event per port (N_MEM side by side), registered:
+                               ``flt_r_valid_o``, ``flt_r_kind_o`` (1), ``flt_r_id_o``
+                               (MEM_ID_W, the RID)
+``flt_b_*``            out     write-side fault event per port (N_MEM side by side),
+                               registered: ``flt_b_valid_o``, ``flt_b_kind_o`` (2),
+                               ``flt_b_id_o`` (MEM_ID_W, the BID), ``flt_b_line_o`` (LINE_W)
 =====================  ======  =================================================================
+
+Fault event kinds (``rtl/include/ehn_defs.vh``):
+
+=======================  =====  ==============================================================
+Name                     Value  Event
+=======================  =====  ==============================================================
+``MIF_FLT_R_RESP``       1'd0   an R beat with RRESP SLVERR or DECERR (delivered poisoned);
+                                ``flt_r_id`` is its RID
+``MIF_FLT_R_STRAY``      1'd1   an R beat whose RID names no read outstanding on this port, or
+                                whose RLAST does not match its ID's beat count (RLAST on beat
+                                0, or none on beat 1); ``flt_r_id`` is its RID
+``MIF_FLT_B_RETRY``      2'd0   a B response with BRESP SLVERR or DECERR to a write's first
+                                attempt; the write is issued once more; ``flt_b_line`` is its
+                                line
+``MIF_FLT_B_LOST``       2'd1   a B response with SLVERR or DECERR to a write's retry; the
+                                write is abandoned (see `B responses, errors and freeing`_);
+                                ``flt_b_line`` is its line
+``MIF_FLT_B_STRAY``      2'd2   a B response whose BID names no write of this port awaiting B;
+                                ``flt_b_line`` is zero
+=======================  =====  ==============================================================
+
+An R error event names the tracker entry by its RID; the line address of a read is held by the
+tracker entry (``rd_trk``) and is not repeated here. Each port has at most one R event and one B
+event per cycle (one R beat and one B response per cycle). ``flt_mem_resp_o`` pulses one cycle
+after any of them; events of several ports in one cycle give one pulse there and one event on
+each port's ``flt_r_*`` / ``flt_b_*``.
 
 Address interleave
 ------------------
 
-The memory port of a line is ``line[MEM_SEL_W-1:0]`` (port 0 when ``N_MEM`` is 1), for reads
-and writes alike. Every AXI address is the full line address ``{line, 6'b0}``: the
-interleave bits are not removed, so each memory sees the block's address map unchanged.
+The memory port of a line is an XOR fold of the whole line address ``line = addr[PA_W-1:6]``
+in groups of ``MEM_SEL_W`` bits, for reads and writes alike:
+
+::
+
+   N_MEM = 1:  port = 0
+   N_MEM > 1:  port = XOR over j = 0 .. G-1 of line[j*MEM_SEL_W +: MEM_SEL_W],
+               G = ceil(LINE_W / MEM_SEL_W); bits of the last group at or above LINE_W are 0.
+
+So with ``N_MEM`` = 2 the port is the parity of all ``LINE_W`` line bits; with ``N_MEM`` = 4
+(two-bit groups) it is ``line[1:0] ^ line[3:2] ^ ... ^ line[LINE_W-1:LINE_W-2]`` (``LINE_W``
+even) or, for odd ``LINE_W``, the last group is ``{1'b0, line[LINE_W-1]}``.
+Worked values (PA_W 40, ``LINE_W`` 34, byte addresses): with ``N_MEM`` = 2, address
+``0x0_0000_0000`` maps to port 0, ``0x40`` (line 1) to 1, ``0x80`` (line 2) to 1, ``0xC0``
+(line 3) to 0, ``0x1000`` (line 64) to 1, ``0x1040`` (line 65) to 0. With ``N_MEM`` = 4,
+lines 0, 1, 2, 3 map to ports 0, 1, 2, 3, lines 4, 5, 6, 7 to ports 1, 0, 3, 2, and line 8 to
+port 2.
+
+Any stride of ``2^k`` lines spreads evenly: write a line as ``h * 2^k + l`` with
+``l < 2^k``; the ``N_MEM`` lines with ``h`` = ``N_MEM * m`` to ``N_MEM * m + N_MEM - 1`` (any
+``m``, any ``l``) fall on ``N_MEM`` different ports, because they differ only in the two (or
+one) bits ``k`` and ``k+1`` (or ``k``), which enter the fold as distinct values (bit ``k``
+alone, or bits ``k`` and ``k+1`` in one group, or in two adjacent groups as the values 2 and
+1). So a stream of strided lines puts one line on each port in every aligned group of
+``N_MEM`` of them. Every AXI address is the full line address ``{line, 6'b0}``: no bits are
+removed, so each memory sees the block's address map unchanged. The fold is about five XOR
+levels (17 inputs per port bit in soc-cluster) on the tracker's registered line.
 
 Reads
 -----
 
-Read queue and AR (``ehn_memif_rdq``). Each port has an AR output register that drives the
-AXI AR channel directly (only constant fields are added) and a ``RDQ_DEPTH``-entry
-``ehn_fifo`` behind it. A read accepted while the port's FIFO is empty and its AR register is
-empty or leaving is written straight into the AR register; otherwise it enters the FIFO, whose
-head refills the AR register. So a new AR leaves every cycle while ARREADY is high, and a read
-never overtakes an older one of its port. Fields: ARID = ``rd_trk`` zero-extended to
-``MEM_ID_W`` (bit ``TRK_W`` clear, reserved for other requesters), ARLEN 1 (two beats),
-ARSIZE 5 (32 bytes), ARBURST INCR, ARCACHE 4'b0011, ARPROT 0, ARQOS 0, ARLOCK 0. The
-interface sets no limit on reads outstanding at the memory: the tracker's entries bound them.
+Acceptance (``ehn_memif``). ``rd_ready_o`` is constant 1: each port's read queue holds
+``TRK_DEPTH`` reads and a tracker entry has at most one memory read outstanding, so no queue is
+ever full and no port's AR backpressure stops a read for another port. In the handshake cycle
+the read's line is folded to its port, the port's read queue takes it, the read is marked
+outstanding for that port and its ID's beat count is set to beat 0, and the line is looked up in
+that port's write-back buffer (`Write-back buffer`_). On a hit (the newest entry of the line),
+the entry is pinned and the per-ID overlay record {valid, entry} is written for ``rd_trk``. A
+read accepted in the cycle its line is written is not seen by that write (see `Ordering and
+Stalls`_).
 
-Routing at acceptance (``ehn_memif``). In the read's handshake cycle its line is compared
-with every buffer entry (``ehn_memif_wbb``, `Write-back buffer`_); the hit is the newest entry
-of that line. Then:
+Read queue and AR (``ehn_memif_rdq``). Each port has an AR output register that drives the AXI
+AR channel directly (only constant fields are added) and a ``TRK_DEPTH``-entry ``ehn_fifo``
+behind it. A read accepted while the FIFO is empty and the AR register is empty or leaving is
+written straight into the AR register; otherwise it enters the FIFO, whose head refills the AR
+register. So a new AR leaves every cycle while ARREADY is high, and reads of one port reach AR
+in acceptance order. Fields: ARID = ``rd_trk`` zero-extended to ``MEM_ID_W`` (bit ``TRK_W``
+clear, reserved for other requesters), ARLEN 1 (two beats), ARSIZE 5 (32 bytes), ARBURST INCR,
+ARCACHE 4'b0011, ARPROT 0, ARQOS 0, ARLOCK 0.
 
-- no hit: the read goes to the port's read queue;
-- hit on an entry whose 64 byte enables are all set: the read goes to the port's forward queue
-  as {trk, entry} and never reaches AXI;
-- hit on a partially written entry: the read goes to the read queue and the overlay table
-  records {entry} for ``rd_trk``, so its R beats take that entry's enabled bytes.
+Every read goes to AXI, also one whose line is wholly in the buffer: the buffered bytes replace
+the memory bytes when the data returns (overlay). The memory's data is then unused.
 
-A hit pins the entry (a count per entry) until the forwarded line or the overlaid R beats have
-entered the md stream register; an entry is never freed or reused while pinned.
+Read-data return (``ehn_memif_rret``), three stages per port:
 
-``rd_ready_o`` = the addressed port's read FIFO not full and its forward queue not full, both
-registered flags, selected by ``rd_line_i[MEM_SEL_W-1:0]``; it does not depend on the buffer
-lookup.
+1. R input register. RREADY is the registered "free" flag of a two-entry ``ehn_skid`` that takes
+   RID, RDATA, RRESP and RLAST straight from the port; no logic sits in front of it and no path
+   runs from ``md_ready_i`` to RREADY.
+2. ID stage. The head beat's RID selects its ID's state (per-port outstanding bit, beat count,
+   overlay record; ``TRK_DEPTH``:1 selects of flops). A beat whose RID bits above ``TRK_W`` are
+   not zero, whose ID has no read outstanding on this port, or whose RLAST differs from
+   "beat count is 1" is dropped (taken from the skid, not delivered, the ID's state unchanged)
+   and reported (``MIF_FLT_R_STRAY``). Otherwise the beat's position is the ID's count; the
+   count advances (beat 1 after beat 0), and the last beat clears the outstanding bit and the
+   overlay record and releases the pin. A beat with an overlay record reads its entry's row from
+   the port's buffer RAM in this cycle (`RAM read port`_); it waits here while the RAM port is
+   given to another reader. A beat leaves this stage only when the md output queue will have
+   room for it in the next cycle (its occupancy plus the beat in stage 3 is below 3).
+3. Merge stage. The beat's data takes every byte enabled in the RAM row's half of its beat
+   (row bits 255:0 and enables 31:0 for beat 0, the upper halves for beat 1) over the memory
+   byte, and enters the md output queue.
+
+``md_poison`` is set for a beat with RRESP SLVERR or DECERR (RRESP[1]) unless its overlay
+entry enables all 64 bytes of the line (then no memory byte is used), and for a beat whose
+overlay entry is poisoned. The overlay is correct whatever the memory returns: a byte the
+buffered writes cover comes from the newest entry, which holds every buffered byte of the line,
+and a byte they do not cover is the same in memory before and after those writes.
+
+md output queue: an ``ehn_fifo`` of 3 beats; ``md_*`` are its registered entries through its
+one-hot output select. ``md_trk`` = ``RID[TRK_W-1:0]``, ``md_beat`` = the ID's beat count,
+``md_last`` = RLAST. Beats of different IDs leave in the order the memory returned them: they
+may interleave beat by beat, as the memory interleaved them. The two beats of one ID always
+leave beat 0 first.
 
 Writes and the write-back buffer
 --------------------------------
 
 .. _Write-back buffer:
 
-Intake (``ehn_memif_wbb``). Two write inputs share it, one write accepted per cycle: the
-tracker's ``wr_*`` (data from an ingress write-data slot) and direct transfer's ``swb_*`` (a
-forwarded dirty line, all 64 byte enables set). A two-way ``ehn_rr_arb`` picks one when both
-are valid and alternates while both wait; ``wr_ready_o`` = some entry free (an OR of the
-registered valid flags) and the forwarded line not granted, ``swb_ready_o`` likewise. Each
-ready therefore depends on the other input's valid (a register in the tracker and in direct
-transfer). In the handshake cycle the accepted line and its byte enables (from the ingress
-slot for ``wr_*``, all ones for ``swb_*``) are merged over the newest buffered entry of the same
-line (if any) and written into the lowest free entry; both inputs' lines are compared with the
-entries in parallel and the grant selects the match vector after the compare. From the next
-cycle the entry answers read lookups. The entry's index is pushed into the write channel of
-the line's port. ``wd_rel_*`` and ``wr_done_*`` pulse in the next cycle for a tracker write
-only: a forwarded line holds no slot, and its completion is reported by direct transfer
-(``fwd_done``, after the ``swb`` handshake). ``swb_trk_i`` is not used by the logic; it names
-the entry for checkers and waveforms. A forwarded line is ordered with the older writes of its
-line, forwarded to later reads and written to memory exactly like a tracker write.
+Each memory port has its own buffer of ``WBB_DEPTH`` entries. An entry holds one line: the line
+address, the entry state and the pin count in flops (the line CAM), and the 512 data bits, 64
+byte enables and the poison flag as one 577-bit row of an ``ehn_ram_2p`` (one read port, one
+write port; tiled from macros when over 4,096 bits).
+
+Intake (``ehn_memif``, ``ehn_memif_wbb``). Two write inputs share it, one write accepted per
+cycle for all ports together: the tracker's ``wr_*`` (data from an ingress write-data slot)
+and direct transfer's ``swb_*`` (a forwarded dirty line, all 64 byte enables set). A two-way
+``ehn_rr_arb`` picks one when both are valid and alternates while both wait. ``wr_ready_o`` is
+the addressed port's buffer having a free entry (its registered free flag, selected by the
+fold of ``wr_line_i``) and the forwarded line not granted; ``swb_ready_o`` likewise. In the
+handshake cycle (t) the accepted write's line is compared with the port's entries; the newest
+valid entry of the line (if any) is the previous entry, and the write takes the lowest free
+entry, which answers read lookups from cycle t+1. The line, byte enables, poison and the
+previous entry's index are registered. In t+1 the new row is written: the new write's enabled
+bytes over the previous entry's row (read from the RAM in t; the row written in t, if that is
+the previous entry, is taken from the intake register instead), byte enables the OR of both,
+poison set when the new write is poisoned, or when the previous entry was poisoned and the new
+write does not enable all 64 bytes. The entry's index is pushed into the port's write queue in
+t+1. ``wd_rel_*`` and ``wr_done_*`` pulse in t+1 for a tracker write only: a forwarded line holds
+no slot, and its completion is reported by direct transfer (``fwd_done``, after the ``swb``
+handshake). ``swb_trk_i`` is not used by the logic; it names the entry for checkers and
+waveforms.
 
 Two writes to one line. Both may be in the buffer at once. The newer entry is built as the
-older entry's line with the newer write's enabled bytes on top, its byte enables the OR of
-both, so the newest entry holds every buffered byte of the line and a read needs only that
-entry. Memory ordering is kept by waiting: at allocation an entry records the older entries of
-its line that have not yet had their B response, and its AW and W wait until all of them have
-(``ent_blocked``). Memory so receives the writes of one line in acceptance order and ends with
-the newest data (the newer write repeats the older write's bytes with the same values).
-Poison: the merged line is poisoned when the new write is poisoned, or when the older entry was
-poisoned and the new write does not cover all 64 bytes.
+previous entry's row with the newer write's enabled bytes on top, so the newest entry holds
+every buffered byte of the line and a read needs only that entry. Memory ordering is kept by
+waiting: at intake an entry records its previous entry when that entry has not yet finished
+(no final B, see below); the entry's AW and W wait until the previous one has finished. The
+previous entry itself waited for its own predecessor, so memory receives the writes of one line
+in acceptance order and ends with the newest data (a newer write repeats the older write's
+bytes with the same values).
 
 Write channel (``ehn_memif_wch``). Each port queues its entry indices in acceptance order
-(``ehn_fifo``, ``WBB_DEPTH`` deep, never full). The head, once not blocked, drives AWVALID and
+(``ehn_fifo``, ``WBB_DEPTH`` deep, never full) and has a retry queue of the same depth. The head
+is the retry queue's head if there is one, else the write queue's. When the head is not
+waiting for its previous entry, and the port's line register is empty or leaves in this cycle,
+the head's row is read from the RAM (`RAM read port`_); in the next cycle row, line and index
+fill the line register, and the head leaves its queue. The line register drives AWVALID and
 WVALID together: AWID = entry index (zero-extended), AWADDR = ``{line, 6'b0}``, AWLEN 1,
 AWSIZE 5, AWBURST INCR, AWCACHE 4'b0011, AWPROT 0, AWQOS 0, AWLOCK 0, AWUSER[0] = poison, W
-beat 0 (bytes 0-31) then beat 1 with WLAST, WSTRB = the line's byte enables of that beat. The
-head leaves when AW and both W beats are accepted; the next head drives in the next cycle, so W
-runs back to back across lines. AW and W fields come from the buffer flops through a
-``WBB_DEPTH``:1 select on the registered head index.
+beat 0 (bytes 0-31) then beat 1 with WLAST, WSTRB = the row's byte enables of that beat. The
+register is free when AW and both W beats are accepted; a row read in that cycle refills it for
+the next cycle, so W runs back to back across lines. From its AW handshake an entry awaits B.
 
-B and freeing. BREADY is always high. BID's low ``clog2(WBB_DEPTH)`` bits name the entry; the
-entry is freed at the end of the B cycle if it has no pins, else when its last pin is released.
-An entry stays visible to reads (and keeps answering them) until it is freed, so a read never
-misses data that is between its B response and the memory.
+B responses, errors and freeing
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Read-data return
-----------------
+BREADY is always high. A B response whose BID bits above ``WBB_IDX_W`` are zero and whose low
+bits name an entry of this port that awaits B is that entry's response; any other B is dropped
+and reported (``MIF_FLT_B_STRAY``).
 
-Per port (``ehn_memif_rret``) two sources share the md stream, a whole line at a time: the R
-channel and the forward queue. A forwarded line starts only at a line boundary (no R burst half
-delivered); after each forwarded line the R channel has priority for one cycle in which the
-stream register can take a beat; if an R beat arrives then, its line goes first. So under load
-the stream alternates between the two sources, and neither waits for more than one line of the
-other. The two beats of a line are always adjacent on the stream, beat 0 first; ``md_beat`` of
-R data is the beat count within the burst, ``md_trk`` is ``RID[TRK_W-1:0]``.
+- OKAY or EXOKAY: the write has finished; the entry no longer blocks later entries of its line.
+- SLVERR or DECERR to the first attempt: the entry is marked retried, its index enters the
+  port's retry queue (ahead of every write not yet issued), and ``MIF_FLT_B_RETRY`` is reported
+  with the line. The entry keeps its data, stays visible to reads and keeps blocking later
+  writes of its line; the retry issues AW and W again with the same row.
+- SLVERR or DECERR to the retry: the write is abandoned: ``MIF_FLT_B_LOST`` is reported with
+  the line (the address the fault log keeps), and the entry finishes as for OKAY. What memory
+  holds for that line is then unknown; the tracker and the clients are not told (no request
+  waits on a write's B). Reads already given the entry still take its bytes; a later read of the
+  line reads memory. Containment (poisoning the line, isolating the memory) is the coming safety
+  manager's decision on that event.
 
-Overlay: for an R beat whose ``RID`` has an overlay record, every byte enabled in the recorded
-entry replaces the memory byte. This is correct whatever the memory returns: a byte the
-buffered writes cover comes from the buffer, which holds the newest value, and a byte they do
-not cover is the same in memory before and after those writes. The record is cleared and the
-pin released when the burst's beat 1 is taken.
+A finished entry is freed at the end of the cycle in which it has no pins; until then it stays
+visible to reads and keeps answering them, so a read never misses data that is between its B
+response and the memory.
 
-The stream register is an ``ehn_skid`` (two entries): ``md_*`` are registers, and
-``mem_rready_o`` = the registered skid-empty flag, gated only by registered arbitration state.
-No path runs from ``md_ready_i`` or ``mem_rvalid_i`` to ``mem_rready_o``. The md stream is not
-staged any further here; direct transfer takes it.
+RAM read port
+~~~~~~~~~~~~~
 
-Error to poison: ``md_poison`` is set for an R beat with RRESP SLVERR or DECERR (RRESP[1]),
-for a forwarded beat of a poisoned entry, and for an overlaid beat of a poisoned entry.
-``flt_mem_resp_o`` pulses one cycle after any port's R beat or B response with RRESP[1] or
-BRESP[1]; errors of several ports in one cycle give one pulse.
+Each port's buffer RAM has one read port and three readers, granted by fixed priority in the
+cycle of the read: (1) the intake's previous-entry read (a write's handshake cannot wait),
+(2) the write channel's head read, (3) the read return's overlay read. A reader that is not
+granted retries in the next cycle; the write channel needs the port at most once per two cycles
+(one line per two W beats), so the overlay read gets at least every other cycle.
+
+Sizing
+~~~~~~
+
+An entry is held from intake to its B response and at least one cycle more; at a W rate of one
+line per two cycles a port writes at most 0.5 lines per cycle, and N_MEM ports together
+``N_MEM / 2``. With a write response ``L`` cycles after the last W beat, a port streaming at rate
+``r`` needs about ``r * (L + 6)`` entries (intake to AW, two W beats, B, free); for the
+requirement's 0.9 lines per cycle over two ports (0.45 each) with ``L`` = 100 that is 48
+entries per port. ``WBB_DEPTH`` = 64 per port gives 0.6 lines per cycle per port against
+``L`` = 100 by occupancy, so the W channel's 0.5 is the limit. edge-pair (one memory port) is
+limited to 0.5 lines per cycle by its W channel.
 
 Pipelining and Latency
 ----------------------
@@ -191,58 +302,59 @@ Event in cycle t                 Result
 ===============================  ==============================================================
 read handshake, port idle        ARVALID in t+1 (the architecture's cycle 4 to cycle 5)
 read handshake behind others     in order behind the port's waiting reads, one AR per cycle
-read handshake, full-line hit    forward queue head in t+1; beat 0 on ``md_valid`` in t+2 and
-                                 beat 1 in t+3 when the stream is free and ``md_ready`` high
-R beat accepted                  on ``md_valid`` in t+1 (the stream register)
-write handshake                  ``wd_rel``, ``wr_done`` in t+1; the entry answers reads from
-                                 t+1; AWVALID and WVALID (beat 0) in t+1 when not blocked
+R beat accepted (RVALID/RREADY)  ID stage in t+1 (sooner behind nothing: the skid's output
+                                 register), merge stage in t+2, on ``md_valid`` in t+3
+write handshake                  ``wd_rel``, ``wr_done`` in t+1; the entry answers read lookups
+                                 from t+1; its row is in the RAM at the end of t+1; head of
+                                 its write queue in t+2; row read in t+2 when not blocked and
+                                 the line register frees; AWVALID and WVALID (beat 0) in t+3
 swb handshake                    as a write handshake, without ``wd_rel`` and ``wr_done``
-B response                       entry free in t+1 (no pins); ``wr_ready`` can rise in t+1
-R or B error                     ``flt_mem_resp_o`` in t+1
+final B (OKAY, or retry error)   entry free in t+1 when unpinned; ``wr_ready`` can rise in t+1
+B error on the first attempt     index in the retry queue in t+1
+fault event                      ``flt_r_*`` / ``flt_b_*`` and ``flt_mem_resp_o`` in t+1
 ===============================  ==============================================================
 
-Throughput per port: one AR per cycle; one W beat per cycle (a line per two cycles); one md
-beat per cycle. Write intake: one line per cycle (from either input) while entries are free.
+Throughput per port: one AR per cycle; one W beat per cycle (a line per two cycles); one R beat
+per cycle through the return stages while overlay reads get the RAM port; one md beat per cycle.
+Write intake: one line per cycle over all ports while entries are free.
 
-Logic depth, estimated from the structure (not timed in the ASAP7 flow): the write handshake
-cycle holds the ingress slot select, then the byte merge with an 8:1 select of the newest
-entry, driven by a 34-bit compare against 8 entries (about 16 levels with buffering of the
-512-bit select); an R beat goes through the overlay-table select by RID (128:1, 7 levels), the
-8:1 entry select, the byte merge and the source select into the skid register (about 15
-levels).
+Logic depth, estimated from the structure (not timed in the ASAP7 flow): the fold is about 5
+XOR levels; the write handshake cycle holds the ingress slot select, the fold, a 34-bit compare
+against ``WBB_DEPTH`` entries and the newest-entry encode into the RAM read address (about 16
+levels), the merge is in the next cycle (RAM output, a 2:1 bypass and the byte select, about 4
+levels); the ID stage is a ``TRK_DEPTH``:1 select by the registered RID (about 8 levels) into
+the RAM read arbiter (about 3 more); the merge stage is a 2:1 half select and a byte select
+after the RAM output.
 
 Ordering and Stalls
 -------------------
 
-- A read sees every write whose handshake was in an earlier cycle (through forwarding or
-  overlay), whatever order the memory gives to AXI transactions with different IDs. A write
-  accepted in the same cycle as a read of its line is not seen by that read; the tracker
-  never issues such a pair for a read whose data is used (it serializes a line's
-  transactions, and a write-back releases the line only after ``wr_done``).
-- Reads of one port reach AR in acceptance order. Forwarded reads of one port reach the md
-  stream in acceptance order. R data order is the memory's.
-- Writes of one port issue in acceptance order; a head blocked behind an older write of its
-  line stalls the later writes of its port until that B response (head of line).
-- Writes of one line reach memory in acceptance order; reads see the newest. This holds for
-  forwarded lines (``swb_*``) as for tracker writes: a PutV's bytes accepted after its owner's
-  forwarded line are merged over that line.
-- ``wr_*`` and ``swb_*`` alternate when both wait; neither waits more than one accepted write
-  of the other while entries are free.
-- ``rd_ready_o`` is low while the addressed port's read FIFO or forward queue is full (also for
-  a read that would not use the full one). ``wr_ready_o`` is low while all ``WBB_DEPTH`` entries
-  are in use (waiting for B or pinned).
-- ``md_ready_i`` low holds the stream; after the skid entry fills, RREADY falls and forwarded
-  lines wait. Direct transfer holds ``md_ready`` low while the action for the head beat's entry
-  has not arrived; a forwarded line can get there first (it needs no memory), which then holds
-  that port's stream for those cycles.
+- A read sees every write whose handshake was in an earlier cycle (overlay), whatever order the
+  memory gives to AXI transactions with different IDs. A write accepted in the same cycle as a
+  read of its line is not seen by that read; the tracker never issues such a pair for a read
+  whose data is used (it serializes a line's transactions, and a write-back releases the line
+  only after ``wr_done``).
+- Reads of one port reach AR in acceptance order. R data order is the memory's; the md stream
+  keeps it, so beats of different IDs interleave on ``md_*`` as they did on R.
+- Writes of one port issue in acceptance order, retries first; a head that waits for its
+  previous entry stalls the later writes of its port until that entry finishes (head of line).
+- Writes of one line reach memory in acceptance order, a retry before any later write of the
+  line; reads see the newest. This holds for forwarded lines (``swb_*``) as for tracker
+  writes: a PutV's bytes accepted after its owner's forwarded line are merged over that line.
+- ``wr_*`` and ``swb_*`` alternate when both wait; neither waits more than one accepted write of
+  the other while entries are free.
+- ``rd_ready_o`` never falls. ``wr_ready_o`` is low while the addressed port's ``WBB_DEPTH``
+  entries are all in use (awaiting B, retrying or pinned), and in the cycle the forwarded line
+  wins the intake.
+- ``md_ready_i`` low holds that port's stream; when the md queue and the return stages are full,
+  RREADY falls. Nothing of one port waits for another port.
 
 Requirements on the memory
 --------------------------
 
-- The memory must not interleave R beats of different IDs: beats are counted per port (beat 0,
-  beat 1), not matched by ID, and RLAST is not used. Two beats per read are expected (ARLEN 1).
-- RID and BID must echo ARID and AWID. Only their low ``TRK_W`` and ``clog2(WBB_DEPTH)`` bits are
-  used.
+- RID and BID echo ARID and AWID. Two beats per read (ARLEN 1) with RLAST on the second.
+  Beats of different IDs may be interleaved and bursts of different IDs returned in any order;
+  B responses of different IDs in any order.
 - Poison written to memory travels on AWUSER[0]. A later read of that line returns it only if
   the memory answers it with SLVERR or DECERR (there is no RUSER); while the line is in the
   write-back buffer the buffer's poison flag is used.
@@ -251,99 +363,56 @@ Requirements on the memory
 Storage
 -------
 
-Counts for soc-cluster (N_MEM 2, TRK_DEPTH 128, LINE_W 34), from the RTL's declarations; the
-Yosys flop count of the whole unit is given under Verification.
+Counts for soc-cluster (N_MEM 2, TRK_DEPTH 128, LINE_W 34, WBB_DEPTH 64), from the RTL's
+declarations:
 
 ==================================  ============================================================
-Structure                           Flops
+Structure                           Bits
 ==================================  ============================================================
-Write-back buffer data              8 entries x (34 line + 512 data + 64 byte enables +
-                                    1 poison) = 4,888, no reset, written at allocation only
-Write-back buffer control           8 x (valid, newest, B done, full + 8 blocking bits +
-                                    8-bit pin count) = 160, reset
-Release / write-done pulse          1 reset + 12 data
-Intake arbiter                      2 reset (priority mask)
-Overlay table                       128 valid (reset) + 128 x 3 entry index = 512
-Read queue and AR, per port         4 x 41 FIFO + 41 AR register + 14 control
-Write channel, per port             8 x 3 index FIFO + 26 control
-Read-data return, per port          4 x 10 forward FIFO + 2 x 265 skid + 17 control
-Fault pulse                         1
+Write-back buffer rows, per port    64 x 577 = 36,928 in ``ehn_ram_2p`` (RAM macros)
+Buffer CAM and state, per port      64 x (34 line + valid, newest, awaiting B, retried,
+                                    finished, blocked + 6 previous index + 8 pin count),
+                                    flops
+Intake register, per port           577 row + 34 line + control, flops
+Write and retry queues, per port    2 x 64 x 6, flops
+Line register, per port             577 row + 34 line + 6 index + control, flops
+Read queue and AR, per port         128 x 41 FIFO + 41 AR register + control, flops
+R input skid, per port              2 x 267, flops
+Return stages, per port             267 + 3 x 266 md queue, flops
+Per-ID read state                   2 x 128 outstanding, 128 beat, 128 overlay valid,
+                                    128 x 6 overlay entry, flops
 ==================================  ============================================================
-
-The buffer entries are flops, not RAM: forwarding, merging and the write channels read any
-entry in the cycle they need it, and 8 entries of 611 bits is within the size the flow takes as
-logic. With ``WBB_DEPTH`` 8 shared by all ports the sustained write rate is 8 lines per write
-round trip (AW to B); a write-heavy stream against a memory with a 100-cycle write response is
-limited to about 0.08 lines per cycle. The performance targets name read streams only; the write
-rate has not been measured.
 
 Not built yet
 -------------
 
 - Timeouts (HN_TMO_MEM) and the atomic unit's requests (ARID bit ``TRK_W`` is reserved for
-  them); no ports beyond the ``ehn_top`` instance.
+  them).
 - Bound checkers for the rd, wr, swb, md and AXI channels (``dv/assertions/``).
+- The safety manager that takes ``flt_r_*`` and ``flt_b_*``; ``ehn_top`` leaves them open and
+  only ``flt_mem_resp_o`` reaches HN_FLT_STATUS.
 
 Known weaknesses
 ----------------
 
-- Requires a memory that does not interleave R data of different IDs; RLAST is ignored.
-- A blocked write head stalls the other writes of its port (head of line).
-- ``rd_ready_o`` depends on ``rd_line_i`` (the port select) and is low for every read of a port
-  whose forward queue is full.
-- A forwarded line that reaches direct transfer before its action holds that port's md stream
-  until the action arrives.
-- After each forwarded line the stream gives R one cycle of priority; with no R beat waiting
-  that cycle is idle.
-- Error events of several ports in one cycle are merged into one ``flt_mem_resp_o`` pulse.
-- ``wr_ready_o`` depends on ``swb_valid_i`` and ``swb_ready_o`` on ``wr_valid_i`` (the intake
-  arbiter); the two select muxes in front of the merge add about two levels to the write
-  handshake cycle's estimate below.
-- The memory interface does not check ``swb_trk_i`` or report anything for a forwarded line.
-- An RID or BID that names no outstanding transaction corrupts the buffer or stream state; it is
-  not detected.
+- Every read goes to memory, also one whose line is wholly in the write-back buffer: it spends
+  memory bandwidth and memory latency on data that is then replaced.
+- A write head waiting for its previous entry of the same line stalls the other writes of its
+  port (head of line).
+- The read queues are flop FIFOs of ``TRK_DEPTH`` entries (5,248 bits per port in soc-cluster),
+  not RAM.
+- The overlay read competes with the write channel for the buffer RAM's one read port: a port
+  that streams writes halves the rate of its overlaid read beats.
+- A write abandoned after its retry leaves memory's copy of the line unknown; nothing but the
+  fault event says so.
+- ``wr_ready_o`` depends on ``wr_line_i`` (the fold selects the port's free flag) and on
+  ``swb_valid_i``; ``swb_ready_o`` likewise.
+- A dropped stray R beat whose ID does have a read outstanding on another port is not delivered
+  there: the port's own read then waits for its real data.
 - The logic depth estimates above are not timed.
 
 Verification
 ------------
 
-Run on this unit so far (the unit's tests are written by others from the specification):
-
-- Verilator 5.052 ``--lint-only -Wall`` and slang on ``ehn_memif`` with the soc-cluster and
-  edge-pair parameters: no warnings. The waivers are in the source, each with its reason
-  (constants of the shared include not used by a module; output pins left open on purpose).
-- Verible format check (``lint/verible_format.flags``): passes.
-- Yosys 0.69 ``read_slang``, ``hierarchy -check``, ``proc``, ``check -assert``, no ``$dlatch``:
-  passes for both configurations. ``ehn_top`` elaborates in slang with this unit in both
-  configurations. Flop count after Yosys ``proc``, ``flatten``, ``techmap``: 7,286 in
-  soc-cluster (404 with reset), 5,922 in edge-pair (211 with reset), counted before the
-  ``swb_*`` input (its intake arbiter adds 2 reset flops; not recounted); not synthesized for
-  area or timed. The elaboration check was repeated with the ``swb_*`` input for both
-  configurations (``hierarchy -check``, ``proc``, ``check -assert``, no latch cells): passes.
-- A smoke run (Verilator, not committed; N_MEM 2 and 1 with TRK_DEPTH 16 on seven and five
-  seeds, N_MEM 2 with TRK_DEPTH 128 and 30,000 requests on two seeds; built with
-  ``--x-assign unique --x-initial unique`` and run with random initial state on the later seeds):
-  random reads and writes over 24 lines that share low address bits, full and partial byte
-  enables, a memory model with random latency that orders reads and writes of different IDs
-  freely, random AW, W, AR, R and md backpressure and 3% SLVERR read bursts. Checked: every
-  read's data against a byte-level reference updated in acceptance order, beat order and line
-  contiguity per stream, poison on error beats, one slot release and one write done per
-  write, an empty buffer at the end, and every memory line equal to the reference at the end;
-  ARVALID in the cycle after an idle read's handshake. About 2,200 reads (300 to 390 forwarded,
-  210 to 270 overlaid) and 1,800 writes per short run, about 18,000 reads and 12,000 writes per
-  long run; all passed. One AR per cycle per port and the stated cycle counts other than the
-  idle AR latency were not measured by the smoke run. Five deliberate faults applied to
-  copies of the RTL (no overlay, no merge, no same-line blocking, freeing a pinned entry, a
-  forward starting inside an R burst) each made it fail.
-- The ``swb_*`` input, added later, was run on its own (Verilator, not committed; N_MEM 2 and
-  1, N_CCP 2, TRK_DEPTH 16, three seeds each, random initial state): random reads, partial and
-  full tracker writes and ``swb`` lines over six lines sharing both ports, never writing a line
-  while a read of it is outstanding (the tracker's serialization), an in-order AXI memory model
-  with random B and R delays, random AW, W, AR and md backpressure. Checked: never two writes
-  accepted in one cycle, every read's data against a byte-level reference updated at
-  acceptance, one ``wd_rel`` and one ``wr_done`` per tracker write and none for ``swb``
-  writes, every memory line equal to the reference and the buffer empty at the end; about
-  2,100 to 2,400 reads, 800 to 950 tracker writes and 780 to 960 ``swb`` writes per run, with
-  1,700 to 3,400 cycles in which both inputs were valid; all passed. A deliberate fault (the
-  tracker line's match vector used for ``swb`` writes) applied to a copy made it fail. The
-  earlier random run above was not repeated with the arbiter in place.
+What has been run on this design is listed here; the unit's tests are written by others from
+this page.

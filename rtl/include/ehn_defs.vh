@@ -180,6 +180,14 @@ localparam [AXI_RESP_W-1:0]  AXI_RESP_OKAY   = 2'd0;
 localparam [AXI_RESP_W-1:0]  AXI_RESP_EXOKAY = 2'd1;
 localparam [AXI_RESP_W-1:0]  AXI_RESP_SLVERR = 2'd2;
 localparam [AXI_RESP_W-1:0]  AXI_RESP_DECERR = 2'd3;
+// Memory interface fault event kinds (flt_r_kind, flt_b_kind)
+localparam MIF_FLT_R_KIND_W = 1;
+localparam MIF_FLT_B_KIND_W = 2;
+localparam [MIF_FLT_R_KIND_W-1:0] MIF_FLT_R_RESP  = 1'd0;  // RRESP SLVERR or DECERR
+localparam [MIF_FLT_R_KIND_W-1:0] MIF_FLT_R_STRAY = 1'd1;  // RID not outstanding, or RLAST off
+localparam [MIF_FLT_B_KIND_W-1:0] MIF_FLT_B_RETRY = 2'd0;  // B error, write issued again
+localparam [MIF_FLT_B_KIND_W-1:0] MIF_FLT_B_LOST  = 2'd1;  // B error on the retry: abandoned
+localparam [MIF_FLT_B_KIND_W-1:0] MIF_FLT_B_STRAY = 2'd2;  // BID not awaiting B
 
 // ---------------------------------------------------------------------------
 // Fault sources (bit positions of HN_FLT_EN and HN_FLT_STATUS)
