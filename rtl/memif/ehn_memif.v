@@ -1,19 +1,20 @@
-// ehn_memif: memory interface, N_MEM AXI4 masters interleaved by line address.
-// Reads (rd_*): the port is line[MEM_SEL_W-1:0]. A read accepted in cycle t is on ARVALID in
-// cycle t+1 (ehn_memif_rdq), unless the write-back buffer holds its line: a full-line entry
-// answers it directly (forward queue), a partial entry overlays its bytes on the AXI data.
+// ehn_memif: memory interface, N_MEM AXI4 masters interleaved by an XOR fold of the line.
+// Reads (rd_*): always ready; the port is the fold of rd_line_i. A read accepted in cycle t
+// is on ARVALID in cycle t+1 behind an idle port (ehn_memif_rdq, TRK_DEPTH-entry queue). If
+// the port's write-back buffer holds the line, the read records the newest entry, whose bytes
+// replace the memory bytes when the data returns (overlay).
 // Writes (wr_*): the line is copied from the ingress write-data slot in the handshake cycle
-// (ehn_memif_wbb); wd_rel_* and wr_done_* pulse in the next cycle, from which the line is
-// visible to later reads. Forwarded lines (swb_*, from direct transfer, all bytes enabled)
-// enter the buffer the same way, one write of either input per cycle, with no pulses back.
-// Each port's write channel (ehn_memif_wch) issues AW/W from the buffer; an entry is freed
-// on its B response once no read still uses it.
-// Read data: each port's R beats and forwarded lines form its md_* stream, one whole line at a
-// time (ehn_memif_rret); md_* are registers, RREADY is registered.
-// flt_mem_resp_o pulses (registered) for an RRESP or BRESP of SLVERR or DECERR.
-// Requirement on the memory: R beats of different IDs are not interleaved.
-// Handshakes: valid/ready; wr_ready_o / swb_ready_o are low while the buffer is full or the
-// other input wins the cycle, rd_ready_o while the port's read or forward queue is full.
+// into the buffer of its port (ehn_memif_wbb); wd_rel_* and wr_done_* pulse in the next
+// cycle, from which the line is visible to later reads. Forwarded lines (swb_*, all bytes
+// enabled) enter the same way, one write of either input per cycle, with no pulses back.
+// Each port's write channel (ehn_memif_wch) issues AW/W from its buffer, retries a write once
+// on an error response, and frees the entry on its final B once no read still uses it.
+// Read data (ehn_memif_rret): R is registered first; beats are counted per ID and may
+// interleave across IDs on md_* as on R; md_last is RLAST.
+// Fault events per port (flt_r_*, flt_b_*; registered): error responses, stray IDs, writes
+// retried and abandoned; flt_mem_resp_o pulses for any of them.
+// Handshakes: valid/ready; wr_ready_o / swb_ready_o are low while the addressed port's buffer
+// is full or the other input wins the cycle.
 
 module ehn_memif (
   clk,
@@ -42,6 +43,7 @@ module ehn_memif (
   md_ready_i,
   md_trk_o,
   md_beat_o,
+  md_last_o,
   md_data_o,
   md_poison_o,
   mem_awid_o,
@@ -88,13 +90,21 @@ module ehn_memif (
   swb_line_i,
   swb_data_i,
   swb_poison_i,
-  flt_mem_resp_o
+  flt_mem_resp_o,
+  flt_r_valid_o,
+  flt_r_kind_o,
+  flt_r_id_o,
+  flt_b_valid_o,
+  flt_b_kind_o,
+  flt_b_id_o,
+  flt_b_line_o
 );
 
   parameter N_CCP = 8;  // coherent ports (write-data slot owners)
   parameter N_MEM = 2;  // memory ports, 1, 2 or 4
   parameter TRK_DEPTH = 128;  // tracker entries
   parameter PA_W = 40;  // physical address width
+  parameter WBB_DEPTH = 64;  // write-back buffer entries per memory port, power of 2
 
   // The shared include declares every project constant; a module uses a few of them.
   /* verilator lint_off UNUSEDPARAM */
@@ -105,16 +115,15 @@ module ehn_memif (
   localparam LINE_W = PA_W - EHN_LINE_OFF_W;
   localparam MEM_SEL_W = $clog2(N_MEM);
   localparam PSEL_W = (N_MEM > 1) ? MEM_SEL_W : 1;
-  // Sizes of the buffers (doc/units/memory_interface.rst, storage)
-  localparam WBB_DEPTH = 8;  // write-back buffer entries, shared by all ports
   localparam WBB_IDX_W = $clog2(WBB_DEPTH);
-  localparam RDQ_DEPTH = 4;  // per-port read FIFO behind the AR register
-  localparam FWDQ_DEPTH = 4;  // per-port forward queue
+  localparam ROW_W = LINE_W + 1 + EHN_LINE_BE_W + EHN_LINE_W;  // buffer RAM row
+  // Every tracker entry has at most one read, so a queue of TRK_DEPTH reads is never full.
+  localparam RDQ_DEPTH = TRK_DEPTH;
 
   // Clock and reset
   input wire clk;
   input wire rst_n;
-  // Read requests from the tracker
+  // Read requests from the tracker (always ready)
   input wire rd_valid_i;
   output wire rd_ready_o;
   input wire [TRK_W-1:0] rd_trk_i;
@@ -143,6 +152,7 @@ module ehn_memif (
   input wire [N_MEM-1:0] md_ready_i;
   output wire [N_MEM*TRK_W-1:0] md_trk_o;
   output wire [N_MEM-1:0] md_beat_o;
+  output wire [N_MEM-1:0] md_last_o;
   output wire [N_MEM*EHN_BEAT_W-1:0] md_data_o;
   output wire [N_MEM-1:0] md_poison_o;
   // AXI4 memory masters: AW
@@ -198,8 +208,15 @@ module ehn_memif (
   input wire [LINE_W-1:0] swb_line_i;
   input wire [EHN_LINE_W-1:0] swb_data_i;
   input wire swb_poison_i;
-  // Fault event
-  output wire flt_mem_resp_o;  // RRESP/BRESP SLVERR or DECERR
+  // Fault events: any of them, and per memory port the read side and the write side
+  output wire flt_mem_resp_o;
+  output wire [N_MEM-1:0] flt_r_valid_o;
+  output wire [N_MEM*MIF_FLT_R_KIND_W-1:0] flt_r_kind_o;
+  output wire [N_MEM*MEM_ID_W-1:0] flt_r_id_o;  // RID
+  output wire [N_MEM-1:0] flt_b_valid_o;
+  output wire [N_MEM*MIF_FLT_B_KIND_W-1:0] flt_b_kind_o;
+  output wire [N_MEM*MEM_ID_W-1:0] flt_b_id_o;  // BID
+  output wire [N_MEM*LINE_W-1:0] flt_b_line_o;  // line of the write (zero for a stray BID)
 
   // -------------------------------------------------------------------------
   // Parameter checks
@@ -217,200 +234,183 @@ module ehn_memif (
     if (PA_W < 32 || PA_W > 52) begin : g_bad_pa_w
       $error("ehn_memif: PA_W must be 32 to 52");
     end
-  endgenerate
-
-  // -------------------------------------------------------------------------
-  // Write-back buffer
-  // -------------------------------------------------------------------------
-  wire                               mi_alloc_valid;
-  wire [              WBB_IDX_W-1:0] mi_alloc_idx;
-  // Only the interleave bits of the accepted write's line select its write channel.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [                 LINE_W-1:0] mi_alloc_line;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire                               mi_rd_hit;
-  wire [              WBB_IDX_W-1:0] mi_rd_hit_idx;
-  wire                               mi_rd_hit_full;
-  wire                               mi_rd_fire;
-  reg  [              WBB_DEPTH-1:0] mi_pin_dec_fwd;
-  reg  [              WBB_DEPTH-1:0] mi_pin_dec_ovl;
-  reg  [              WBB_DEPTH-1:0] mi_b_done;
-  wire [       WBB_DEPTH*LINE_W-1:0] mi_ent_line;
-  wire [   WBB_DEPTH*EHN_LINE_W-1:0] mi_ent_data;
-  wire [WBB_DEPTH*EHN_LINE_BE_W-1:0] mi_ent_be;
-  wire [              WBB_DEPTH-1:0] mi_ent_poison;
-  wire [              WBB_DEPTH-1:0] mi_ent_blocked;
-
-  ehn_memif_wbb #(
-    .TRK_DEPTH(TRK_DEPTH),
-    .PA_W     (PA_W),
-    .WBB_DEPTH(WBB_DEPTH)
-  ) u_wbb (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .wr_valid_i     (wr_valid_i),
-    .wr_ready_o     (wr_ready_o),
-    .wr_trk_i       (wr_trk_i),
-    .wr_line_i      (wr_line_i),
-    .wr_port_i      (wr_port_i),
-    .wr_slot_i      (wr_slot_i),
-    .swb_valid_i    (swb_valid_i),
-    .swb_ready_o    (swb_ready_o),
-    .swb_line_i     (swb_line_i),
-    .swb_data_i     (swb_data_i),
-    .swb_poison_i   (swb_poison_i),
-    .wd_rd_port_o   (wd_rd_port_o),
-    .wd_rd_slot_o   (wd_rd_slot_o),
-    .wd_rd_data_i   (wd_rd_data_i),
-    .wd_rd_be_i     (wd_rd_be_i),
-    .wd_rd_poison_i (wd_rd_poison_i),
-    .wd_rel_valid_o (wd_rel_valid_o),
-    .wd_rel_port_o  (wd_rel_port_o),
-    .wd_rel_slot_o  (wd_rel_slot_o),
-    .wr_done_valid_o(wr_done_valid_o),
-    .wr_done_trk_o  (wr_done_trk_o),
-    .alloc_valid_o  (mi_alloc_valid),
-    .alloc_idx_o    (mi_alloc_idx),
-    .alloc_line_o   (mi_alloc_line),
-    .rd_line_i      (rd_line_i),
-    .rd_hit_o       (mi_rd_hit),
-    .rd_hit_idx_o   (mi_rd_hit_idx),
-    .rd_hit_full_o  (mi_rd_hit_full),
-    .pin_inc_i      (mi_rd_fire),
-    .pin_dec_fwd_i  (mi_pin_dec_fwd),
-    .pin_dec_ovl_i  (mi_pin_dec_ovl),
-    .b_done_i       (mi_b_done),
-    .ent_line_o     (mi_ent_line),
-    .ent_data_o     (mi_ent_data),
-    .ent_be_o       (mi_ent_be),
-    .ent_poison_o   (mi_ent_poison),
-    .ent_blocked_o  (mi_ent_blocked)
-  );
-
-  // -------------------------------------------------------------------------
-  // Read acceptance: interleave and routing (AR, forward, or AR with overlay)
-  // -------------------------------------------------------------------------
-  wire [PSEL_W-1:0] mi_rd_port;
-  wire [PSEL_W-1:0] mi_wr_port;
-  wire [ N_MEM-1:0] mi_rdq_ready;
-  wire [ N_MEM-1:0] mi_fwdq_ready;
-  wire              mi_rd_to_fwd;
-  wire              mi_rd_to_ar;
-  wire              mi_rd_ovl_set;
-
-  generate
-    if (N_MEM > 1) begin : g_psel
-      assign mi_rd_port = rd_line_i[MEM_SEL_W-1:0];
-      assign mi_wr_port = mi_alloc_line[MEM_SEL_W-1:0];
-    end else begin : g_psel_one
-      assign mi_rd_port = 1'b0;
-      assign mi_wr_port = 1'b0;
+    if (WBB_DEPTH < 4 || WBB_DEPTH > 128 || (1 << WBB_IDX_W) != WBB_DEPTH) begin : g_bad_wbb
+      $error("ehn_memif: WBB_DEPTH must be a power of 2 from 4 to 128");
     end
   endgenerate
 
-  // Ready from the addressed port's registered queue flags (never from the buffer lookup).
-  assign rd_ready_o    = mi_rdq_ready[mi_rd_port] && mi_fwdq_ready[mi_rd_port];
-  assign mi_rd_fire    = rd_valid_i && rd_ready_o;
-  assign mi_rd_to_fwd  = mi_rd_fire && mi_rd_hit && mi_rd_hit_full;
-  assign mi_rd_to_ar   = mi_rd_fire && !(mi_rd_hit && mi_rd_hit_full);
-  assign mi_rd_ovl_set = mi_rd_fire && mi_rd_hit && !mi_rd_hit_full;
-
   // -------------------------------------------------------------------------
-  // Overlay table: per tracker entry, the partial buffer entry its AXI read overlays.
-  // Set at read acceptance, cleared after the read's last R beat. A tracker entry has at
-  // most one memory read in flight, so a set and a clear never meet on one entry.
+  // Address interleave: XOR fold of the line in MEM_SEL_W-bit groups
+  // (doc/units/memory_interface.rst, address interleave)
   // -------------------------------------------------------------------------
-  reg     [      TRK_DEPTH-1:0] mi_ovl_valid_q;
-  reg     [      TRK_DEPTH-1:0] mi_ovl_valid_d;
-  wire    [    N_MEM*TRK_W-1:0] mi_ovl_trk;
-  wire    [          N_MEM-1:0] mi_ovl_clr;
-  wire    [          N_MEM-1:0] mi_ovl_hit;
-  wire    [N_MEM*WBB_IDX_W-1:0] mi_ovl_idx;
-  integer                       port_m;
+  localparam FOLD_GROUPS = (LINE_W + PSEL_W - 1) / PSEL_W;
+  localparam FOLD_W = FOLD_GROUPS * PSEL_W;
 
-  always @* begin
-    mi_ovl_valid_d = mi_ovl_valid_q;
-    for (port_m = 0; port_m < N_MEM; port_m = port_m + 1) begin
-      if (mi_ovl_clr[port_m]) begin
-        mi_ovl_valid_d[mi_ovl_trk[port_m*TRK_W+:TRK_W]] = 1'b0;
+  function [PSEL_W-1:0] mi_fold;
+    input [LINE_W-1:0] line;
+    reg     [FOLD_W-1:0] padded;
+    integer              grp;
+    begin
+      padded             = {FOLD_W{1'b0}};
+      padded[LINE_W-1:0] = line;
+      mi_fold            = {PSEL_W{1'b0}};
+      if (N_MEM > 1) begin
+        for (grp = 0; grp < FOLD_GROUPS; grp = grp + 1) begin
+          mi_fold = mi_fold ^ padded[grp*PSEL_W+:PSEL_W];
+        end
       end
     end
-    if (mi_rd_ovl_set) begin
-      mi_ovl_valid_d[rd_trk_i] = 1'b1;
-    end
-  end
+  endfunction
+
+  wire [PSEL_W-1:0] mi_rd_port;
+  wire [PSEL_W-1:0] mi_wr_port;
+  wire [PSEL_W-1:0] mi_swb_port;
+
+  assign mi_rd_port  = mi_fold(rd_line_i);
+  assign mi_wr_port  = mi_fold(wr_line_i);
+  assign mi_swb_port = mi_fold(swb_line_i);
+
+  // -------------------------------------------------------------------------
+  // Write intake: one write per cycle; the two inputs alternate while both can be taken.
+  // A ready depends on the other input's valid (both come from registers of their units).
+  // -------------------------------------------------------------------------
+  wire [        N_MEM-1:0] mi_free;
+  wire [              1:0] mi_in_req;  // [0]: tracker write, [1]: forwarded line
+  wire [              1:0] mi_in_gnt;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                     mi_in_gnt_idx;  // the one-hot grant is used
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire                     mi_in_fire;
+  wire                     mi_sel_swb;
+  wire [       PSEL_W-1:0] mi_in_port;
+  wire [       LINE_W-1:0] mi_in_line;
+  wire [   EHN_LINE_W-1:0] mi_in_data;
+  wire [EHN_LINE_BE_W-1:0] mi_in_be;
+  wire                     mi_in_poison;
+
+  assign mi_in_req = {swb_valid_i && mi_free[mi_swb_port], wr_valid_i && mi_free[mi_wr_port]};
+
+  ehn_rr_arb #(
+    .N(2)
+  ) u_in_arb (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .req_i    (mi_in_req),
+    .take_i   (1'b1),
+    .gnt_o    (mi_in_gnt),
+    .gnt_idx_o(mi_in_gnt_idx)
+  );
+
+  assign wr_ready_o   = mi_in_gnt[0];
+  assign swb_ready_o  = mi_in_gnt[1];
+  assign mi_in_fire   = |mi_in_gnt;
+  assign mi_sel_swb   = mi_in_gnt[1];
+  assign mi_in_port   = mi_sel_swb ? mi_swb_port : mi_wr_port;
+  assign mi_in_line   = mi_sel_swb ? swb_line_i : wr_line_i;
+  assign mi_in_data   = mi_sel_swb ? swb_data_i : wd_rd_data_i;
+  assign mi_in_be     = mi_sel_swb ? {EHN_LINE_BE_W{1'b1}} : wd_rd_be_i;
+  assign mi_in_poison = mi_sel_swb ? swb_poison_i : wd_rd_poison_i;
+
+  // The slot select is the tracker's registered request, passed straight to the ingress.
+  assign wd_rd_port_o = wr_port_i;
+  assign wd_rd_slot_o = wr_slot_i;
+
+  // Slot release and write-done pulses, registered: tracker writes only (a forwarded line
+  // holds no slot; direct transfer reports its write-back itself).
+  reg                     mi_rel_valid_q;
+  reg [   CCP_PORT_W-1:0] mi_rel_port_q;
+  reg [CCP_WD_SLOT_W-1:0] mi_rel_slot_q;
+  reg [        TRK_W-1:0] mi_done_trk_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mi_ovl_valid_q <= {TRK_DEPTH{1'b0}};
+      mi_rel_valid_q <= 1'b0;
     end else begin
-      mi_ovl_valid_q <= mi_ovl_valid_d;
+      mi_rel_valid_q <= mi_in_gnt[0];
     end
   end
 
-  wire [TRK_DEPTH*WBB_IDX_W-1:0] mi_ovl_tbl;
-
-  genvar trk;
-  generate
-    for (trk = 0; trk < TRK_DEPTH; trk = trk + 1) begin : g_ovl
-      reg [WBB_IDX_W-1:0] idx_q;
-
-      always @(posedge clk) begin
-        if (mi_rd_ovl_set && (rd_trk_i == trk)) begin
-          idx_q <= mi_rd_hit_idx;
-        end
-      end
-
-      assign mi_ovl_tbl[trk*WBB_IDX_W+:WBB_IDX_W] = idx_q;
+  always @(posedge clk) begin
+    if (mi_in_gnt[0]) begin
+      mi_rel_port_q <= wr_port_i;
+      mi_rel_slot_q <= wr_slot_i;
+      mi_done_trk_q <= wr_trk_i;
     end
-  endgenerate
+  end
+
+  assign wd_rel_valid_o  = mi_rel_valid_q;
+  assign wd_rel_port_o   = mi_rel_port_q;
+  assign wd_rel_slot_o   = mi_rel_slot_q;
+  assign wr_done_valid_o = mi_rel_valid_q;
+  assign wr_done_trk_o   = mi_done_trk_q;
+
+  // Reads are always taken: every port's queue holds TRK_DEPTH reads.
+  assign rd_ready_o      = 1'b1;
 
   // -------------------------------------------------------------------------
-  // Per memory port: read queue and AR, write channel, read-data return
+  // Per memory port: write-back buffer, write channel, read queue and AR, read return
   // -------------------------------------------------------------------------
-  wire [N_MEM*WBB_DEPTH-1:0] mi_port_dec_fwd;
-  wire [N_MEM*WBB_DEPTH-1:0] mi_port_dec_ovl;
-  wire [N_MEM*WBB_DEPTH-1:0] mi_port_b_done;
-  wire [          N_MEM-1:0] mi_port_b_err;
-  wire [          N_MEM-1:0] mi_port_r_err;
+  wire [N_MEM-1:0] mi_r_flt;
+  wire [N_MEM-1:0] mi_b_flt;
 
   genvar port;
   generate
     for (port = 0; port < N_MEM; port = port + 1) begin : g_port
-      wire             sel_rd;
-      wire             sel_wr;
-      wire [TRK_W-1:0] ovl_trk;
+      wire                        sel_rd;
+      wire                        sel_in;
+      wire                        rd_hit;
+      wire [       WBB_IDX_W-1:0] rd_hit_idx;
+      wire                        pin_dec_valid;
+      wire [       WBB_IDX_W-1:0] pin_dec_idx;
+      wire                        push_valid;
+      wire [       WBB_IDX_W-1:0] push_idx;
+      wire                        fin_valid;
+      wire [       WBB_IDX_W-1:0] fin_idx;
+      wire [       WBB_DEPTH-1:0] ent_blocked;
+      wire [WBB_DEPTH*LINE_W-1:0] ent_line;
+      wire                        wch_rd_req;
+      wire [       WBB_IDX_W-1:0] wch_rd_idx;
+      wire                        wch_rd_gnt;
+      wire                        ovl_rd_req;
+      wire [       WBB_IDX_W-1:0] ovl_rd_idx;
+      wire                        ovl_rd_gnt;
+      wire [           ROW_W-1:0] ram_rd_data;
 
-      assign sel_rd                                = (mi_rd_port == port);
-      assign sel_wr                                = (mi_wr_port == port);
-      assign ovl_trk                               = mi_ovl_trk[port*TRK_W+:TRK_W];
+      assign sel_rd = rd_valid_i && (mi_rd_port == port);
+      assign sel_in = mi_in_fire && (mi_in_port == port);
 
-      // Overlay table read for the R beat's tracker entry (RID).
-      assign mi_ovl_hit[port]                      = mi_ovl_valid_q[ovl_trk];
-      assign mi_ovl_idx[port*WBB_IDX_W+:WBB_IDX_W] = mi_ovl_tbl[ovl_trk*WBB_IDX_W+:WBB_IDX_W];
-
-      ehn_memif_rdq #(
+      ehn_memif_wbb #(
         .TRK_DEPTH(TRK_DEPTH),
         .PA_W     (PA_W),
-        .RDQ_DEPTH(RDQ_DEPTH)
-      ) u_rdq (
-        .clk          (clk),
-        .rst_n        (rst_n),
-        .in_valid_i   (mi_rd_to_ar && sel_rd),
-        .in_ready_o   (mi_rdq_ready[port]),
-        .in_trk_i     (rd_trk_i),
-        .in_line_i    (rd_line_i),
-        .mem_arid_o   (mem_arid_o[port*MEM_ID_W+:MEM_ID_W]),
-        .mem_araddr_o (mem_araddr_o[port*PA_W+:PA_W]),
-        .mem_arlen_o  (mem_arlen_o[port*AXI_LEN_W+:AXI_LEN_W]),
-        .mem_arsize_o (mem_arsize_o[port*AXI_SIZE_W+:AXI_SIZE_W]),
-        .mem_arburst_o(mem_arburst_o[port*AXI_BURST_W+:AXI_BURST_W]),
-        .mem_arlock_o (mem_arlock_o[port]),
-        .mem_arcache_o(mem_arcache_o[port*AXI_CACHE_W+:AXI_CACHE_W]),
-        .mem_arprot_o (mem_arprot_o[port*AXI_PROT_W+:AXI_PROT_W]),
-        .mem_arqos_o  (mem_arqos_o[port*AXI_QOS_W+:AXI_QOS_W]),
-        .mem_arvalid_o(mem_arvalid_o[port]),
-        .mem_arready_i(mem_arready_i[port])
+        .WBB_DEPTH(WBB_DEPTH)
+      ) u_wbb (
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .in_valid_i     (sel_in),
+        .in_line_i      (mi_in_line),
+        .in_data_i      (mi_in_data),
+        .in_be_i        (mi_in_be),
+        .in_poison_i    (mi_in_poison),
+        .free_o         (mi_free[port]),
+        .rd_valid_i     (sel_rd),
+        .rd_line_i      (rd_line_i),
+        .rd_hit_o       (rd_hit),
+        .rd_hit_idx_o   (rd_hit_idx),
+        .pin_dec_valid_i(pin_dec_valid),
+        .pin_dec_idx_i  (pin_dec_idx),
+        .push_valid_o   (push_valid),
+        .push_idx_o     (push_idx),
+        .fin_valid_i    (fin_valid),
+        .fin_idx_i      (fin_idx),
+        .ent_blocked_o  (ent_blocked),
+        .ent_line_o     (ent_line),
+        .wch_rd_req_i   (wch_rd_req),
+        .wch_rd_idx_i   (wch_rd_idx),
+        .wch_rd_gnt_o   (wch_rd_gnt),
+        .ovl_rd_req_i   (ovl_rd_req),
+        .ovl_rd_idx_i   (ovl_rd_idx),
+        .ovl_rd_gnt_o   (ovl_rd_gnt),
+        .ram_rd_data_o  (ram_rd_data)
       );
 
       ehn_memif_wch #(
@@ -419,15 +419,20 @@ module ehn_memif (
       ) u_wch (
         .clk          (clk),
         .rst_n        (rst_n),
-        .push_valid_i (mi_alloc_valid && sel_wr),
-        .push_idx_i   (mi_alloc_idx),
-        .ent_line_i   (mi_ent_line),
-        .ent_data_i   (mi_ent_data),
-        .ent_be_i     (mi_ent_be),
-        .ent_poison_i (mi_ent_poison),
-        .ent_blocked_i(mi_ent_blocked),
-        .b_done_o     (mi_port_b_done[port*WBB_DEPTH+:WBB_DEPTH]),
-        .b_err_o      (mi_port_b_err[port]),
+        .push_valid_i (push_valid),
+        .push_idx_i   (push_idx),
+        .ent_blocked_i(ent_blocked),
+        .ent_line_i   (ent_line),
+        .rd_req_o     (wch_rd_req),
+        .rd_idx_o     (wch_rd_idx),
+        .rd_gnt_i     (wch_rd_gnt),
+        .rd_data_i    (ram_rd_data),
+        .fin_valid_o  (fin_valid),
+        .fin_idx_o    (fin_idx),
+        .flt_valid_o  (mi_b_flt[port]),
+        .flt_kind_o   (flt_b_kind_o[port*MIF_FLT_B_KIND_W+:MIF_FLT_B_KIND_W]),
+        .flt_id_o     (flt_b_id_o[port*MEM_ID_W+:MEM_ID_W]),
+        .flt_line_o   (flt_b_line_o[port*LINE_W+:LINE_W]),
         .mem_awid_o   (mem_awid_o[port*MEM_ID_W+:MEM_ID_W]),
         .mem_awaddr_o (mem_awaddr_o[port*PA_W+:PA_W]),
         .mem_awlen_o  (mem_awlen_o[port*AXI_LEN_W+:AXI_LEN_W]),
@@ -451,71 +456,73 @@ module ehn_memif (
         .mem_bready_o (mem_bready_o[port])
       );
 
-      ehn_memif_rret #(
-        .TRK_DEPTH (TRK_DEPTH),
-        .WBB_DEPTH (WBB_DEPTH),
-        .FWDQ_DEPTH(FWDQ_DEPTH)
-      ) u_rret (
+      ehn_memif_rdq #(
+        .TRK_DEPTH(TRK_DEPTH),
+        .PA_W     (PA_W),
+        .RDQ_DEPTH(RDQ_DEPTH)
+      ) u_rdq (
         .clk          (clk),
         .rst_n        (rst_n),
-        .fwd_valid_i  (mi_rd_to_fwd && sel_rd),
-        .fwd_ready_o  (mi_fwdq_ready[port]),
-        .fwd_trk_i    (rd_trk_i),
-        .fwd_idx_i    (mi_rd_hit_idx),
-        .ent_data_i   (mi_ent_data),
-        .ent_be_i     (mi_ent_be),
-        .ent_poison_i (mi_ent_poison),
-        .ovl_trk_o    (mi_ovl_trk[port*TRK_W+:TRK_W]),
-        .ovl_hit_i    (mi_ovl_hit[port]),
-        .ovl_idx_i    (mi_ovl_idx[port*WBB_IDX_W+:WBB_IDX_W]),
-        .ovl_clr_o    (mi_ovl_clr[port]),
-        .pin_dec_fwd_o(mi_port_dec_fwd[port*WBB_DEPTH+:WBB_DEPTH]),
-        .pin_dec_ovl_o(mi_port_dec_ovl[port*WBB_DEPTH+:WBB_DEPTH]),
-        .r_err_o      (mi_port_r_err[port]),
-        .mem_rid_i    (mem_rid_i[port*MEM_ID_W+:MEM_ID_W]),
-        .mem_rdata_i  (mem_rdata_i[port*EHN_BEAT_W+:EHN_BEAT_W]),
-        .mem_rresp_i  (mem_rresp_i[port*AXI_RESP_W+:AXI_RESP_W]),
-        .mem_rlast_i  (mem_rlast_i[port]),
-        .mem_rvalid_i (mem_rvalid_i[port]),
-        .mem_rready_o (mem_rready_o[port]),
-        .md_valid_o   (md_valid_o[port]),
-        .md_ready_i   (md_ready_i[port]),
-        .md_trk_o     (md_trk_o[port*TRK_W+:TRK_W]),
-        .md_beat_o    (md_beat_o[port]),
-        .md_data_o    (md_data_o[port*EHN_BEAT_W+:EHN_BEAT_W]),
-        .md_poison_o  (md_poison_o[port])
+        .in_valid_i   (sel_rd),
+        /* verilator lint_off PINCONNECTEMPTY */
+        .in_ready_o   (),                                              // never full
+        /* verilator lint_on PINCONNECTEMPTY */
+        .in_trk_i     (rd_trk_i),
+        .in_line_i    (rd_line_i),
+        .mem_arid_o   (mem_arid_o[port*MEM_ID_W+:MEM_ID_W]),
+        .mem_araddr_o (mem_araddr_o[port*PA_W+:PA_W]),
+        .mem_arlen_o  (mem_arlen_o[port*AXI_LEN_W+:AXI_LEN_W]),
+        .mem_arsize_o (mem_arsize_o[port*AXI_SIZE_W+:AXI_SIZE_W]),
+        .mem_arburst_o(mem_arburst_o[port*AXI_BURST_W+:AXI_BURST_W]),
+        .mem_arlock_o (mem_arlock_o[port]),
+        .mem_arcache_o(mem_arcache_o[port*AXI_CACHE_W+:AXI_CACHE_W]),
+        .mem_arprot_o (mem_arprot_o[port*AXI_PROT_W+:AXI_PROT_W]),
+        .mem_arqos_o  (mem_arqos_o[port*AXI_QOS_W+:AXI_QOS_W]),
+        .mem_arvalid_o(mem_arvalid_o[port]),
+        .mem_arready_i(mem_arready_i[port])
+      );
+
+      ehn_memif_rret #(
+        .TRK_DEPTH(TRK_DEPTH),
+        .PA_W     (PA_W),
+        .WBB_DEPTH(WBB_DEPTH)
+      ) u_rret (
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .set_valid_i    (sel_rd),
+        .set_trk_i      (rd_trk_i),
+        .set_ovl_i      (rd_hit),
+        .set_ovl_idx_i  (rd_hit_idx),
+        .ovl_rd_req_o   (ovl_rd_req),
+        .ovl_rd_idx_o   (ovl_rd_idx),
+        .ovl_rd_gnt_i   (ovl_rd_gnt),
+        .ram_rd_data_i  (ram_rd_data),
+        .pin_dec_valid_o(pin_dec_valid),
+        .pin_dec_idx_o  (pin_dec_idx),
+        .flt_valid_o    (mi_r_flt[port]),
+        .flt_kind_o     (flt_r_kind_o[port*MIF_FLT_R_KIND_W+:MIF_FLT_R_KIND_W]),
+        .flt_id_o       (flt_r_id_o[port*MEM_ID_W+:MEM_ID_W]),
+        .mem_rid_i      (mem_rid_i[port*MEM_ID_W+:MEM_ID_W]),
+        .mem_rdata_i    (mem_rdata_i[port*EHN_BEAT_W+:EHN_BEAT_W]),
+        .mem_rresp_i    (mem_rresp_i[port*AXI_RESP_W+:AXI_RESP_W]),
+        .mem_rlast_i    (mem_rlast_i[port]),
+        .mem_rvalid_i   (mem_rvalid_i[port]),
+        .mem_rready_o   (mem_rready_o[port]),
+        .md_valid_o     (md_valid_o[port]),
+        .md_ready_i     (md_ready_i[port]),
+        .md_trk_o       (md_trk_o[port*TRK_W+:TRK_W]),
+        .md_beat_o      (md_beat_o[port]),
+        .md_last_o      (md_last_o[port]),
+        .md_data_o      (md_data_o[port*EHN_BEAT_W+:EHN_BEAT_W]),
+        .md_poison_o    (md_poison_o[port])
       );
     end
   endgenerate
 
-  integer port_n;
+  assign flt_r_valid_o  = mi_r_flt;
+  assign flt_b_valid_o  = mi_b_flt;
 
-  // An entry belongs to the one port its line maps to, so per-entry events from different
-  // ports never coincide: the OR over ports loses nothing.
-  always @* begin
-    mi_pin_dec_fwd = {WBB_DEPTH{1'b0}};
-    mi_pin_dec_ovl = {WBB_DEPTH{1'b0}};
-    mi_b_done      = {WBB_DEPTH{1'b0}};
-    for (port_n = 0; port_n < N_MEM; port_n = port_n + 1) begin
-      mi_pin_dec_fwd = mi_pin_dec_fwd | mi_port_dec_fwd[port_n*WBB_DEPTH+:WBB_DEPTH];
-      mi_pin_dec_ovl = mi_pin_dec_ovl | mi_port_dec_ovl[port_n*WBB_DEPTH+:WBB_DEPTH];
-      mi_b_done      = mi_b_done | mi_port_b_done[port_n*WBB_DEPTH+:WBB_DEPTH];
-    end
-  end
-
-  // -------------------------------------------------------------------------
-  // Memory response error event, registered
-  // -------------------------------------------------------------------------
-  reg mi_flt_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      mi_flt_q <= 1'b0;
-    end else begin
-      mi_flt_q <= |{mi_port_r_err, mi_port_b_err};
-    end
-  end
-
-  assign flt_mem_resp_o = mi_flt_q;
+  // Any fault event of any port: an OR of the registered events (HN_FLT_STATUS source)
+  assign flt_mem_resp_o = |{mi_r_flt, mi_b_flt};
 
 endmodule

@@ -1,32 +1,33 @@
-// ehn_memif_rret: read-data return of one memory port, AXI R and forwarded lines to md_*.
-// Two sources share the port's md stream, one whole line (two beats, beat 0 first) at a
-// time: R beats from AXI, and lines forwarded from the write-back buffer (queued as {trk,
-// entry} in FWDQ_DEPTH entries). A forward starts at a line boundary; after each forwarded
-// line R has priority for one cycle, so neither source starves the other. An R beat whose
-// read hit a partially written buffer entry (ovl_hit_i) takes that entry's enabled bytes
-// over the memory data. md_poison: RRESP SLVERR or DECERR, or poisoned buffer data.
-// The md stream register is a two-entry skid buffer: md_* are registers, RREADY is the
-// registered skid-entry-empty flag gated by state registers (no path from md_ready_i or
-// RVALID to RREADY). Latency: an R beat accepted in cycle t is on md_valid_o in t+1.
-// The slave must not interleave R beats of different IDs: beats are counted, not matched.
+// ehn_memif_rret: read-data return of one memory port, AXI R to the md_* stream.
+// R input register: a two-entry ehn_skid takes R straight from the port; RREADY is its
+// registered "free" flag. ID stage: the head beat's RID selects its ID's state (outstanding on
+// this port, beat count, overlay record), kept per tracker entry and set when a read is
+// accepted (set_*). A beat whose RID names no outstanding read, or whose RLAST differs from
+// its beat count, is dropped and reported (MIF_FLT_R_STRAY). A beat with an overlay record
+// reads its buffer entry's row (ovl_rd_*, waiting while another reader has the RAM port). The
+// last beat clears the ID's state and releases the pin (pin_dec_*). Merge stage: the row's
+// enabled bytes of the beat's half replace the memory bytes; the beat enters a three-beat md
+// queue, for which the ID stage reserves room. md_poison: RRESP SLVERR or DECERR unless the
+// row enables all 64 bytes, or a poisoned row. Beats of different IDs keep the R order.
+// Latency: an R beat accepted in cycle t is on md_valid_o in t+3 (t+2 when the skid output
+// register is empty). Handshakes: R and md valid/ready; no path from md_ready_i to RREADY.
 
 module ehn_memif_rret (
   clk,
   rst_n,
-  fwd_valid_i,
-  fwd_ready_o,
-  fwd_trk_i,
-  fwd_idx_i,
-  ent_data_i,
-  ent_be_i,
-  ent_poison_i,
-  ovl_trk_o,
-  ovl_hit_i,
-  ovl_idx_i,
-  ovl_clr_o,
-  pin_dec_fwd_o,
-  pin_dec_ovl_o,
-  r_err_o,
+  set_valid_i,
+  set_trk_i,
+  set_ovl_i,
+  set_ovl_idx_i,
+  ovl_rd_req_o,
+  ovl_rd_idx_o,
+  ovl_rd_gnt_i,
+  ram_rd_data_i,
+  pin_dec_valid_o,
+  pin_dec_idx_o,
+  flt_valid_o,
+  flt_kind_o,
+  flt_id_o,
   mem_rid_i,
   mem_rdata_i,
   mem_rresp_i,
@@ -37,13 +38,14 @@ module ehn_memif_rret (
   md_ready_i,
   md_trk_o,
   md_beat_o,
+  md_last_o,
   md_data_o,
   md_poison_o
 );
 
-  parameter TRK_DEPTH = 128;  // tracker entries
-  parameter WBB_DEPTH = 8;  // write-back buffer entries, power of 2
-  parameter FWDQ_DEPTH = 4;  // forward queue entries
+  parameter TRK_DEPTH = 128;  // tracker entries (read IDs)
+  parameter PA_W = 40;  // physical address width
+  parameter WBB_DEPTH = 64;  // write-back buffer entries of this port
 
   // The shared include declares every project constant; a module uses a few of them.
   /* verilator lint_off UNUSEDPARAM */
@@ -51,31 +53,35 @@ module ehn_memif_rret (
   /* verilator lint_on UNUSEDPARAM */
 
   localparam TRK_W = $clog2(TRK_DEPTH);
-  localparam IDX_W = (WBB_DEPTH > 1) ? $clog2(WBB_DEPTH) : 1;
-  localparam FQ_W = TRK_W + IDX_W;  // {trk, entry}
-  localparam MD_W = TRK_W + EHN_BEAT_IDX_W + EHN_BEAT_W + 1;  // {trk, beat, data, poison}
+  localparam LINE_W = PA_W - EHN_LINE_OFF_W;
+  localparam IDX_W = $clog2(WBB_DEPTH);
+  localparam ROW_W = LINE_W + 1 + EHN_LINE_BE_W + EHN_LINE_W;
+  localparam R_W = MEM_ID_W + EHN_BEAT_W + AXI_RESP_W + 1;  // {id, data, resp, last}
+  // md queue word: {trk, beat, last, data, poison}
+  localparam MD_W = TRK_W + EHN_BEAT_IDX_W + 1 + EHN_BEAT_W + 1;
+  localparam MDQ_DEPTH = 3;
+  localparam MDQ_CNT_W = $clog2(MDQ_DEPTH + 1);
 
   // Clock and reset
   input wire clk;
   input wire rst_n;
-  // Forward requests: read answered from buffer entry fwd_idx_i
-  input wire fwd_valid_i;
-  output wire fwd_ready_o;
-  input wire [TRK_W-1:0] fwd_trk_i;
-  input wire [IDX_W-1:0] fwd_idx_i;
-  // Write-back buffer contents
-  input wire [WBB_DEPTH*EHN_LINE_W-1:0] ent_data_i;
-  input wire [WBB_DEPTH*EHN_LINE_BE_W-1:0] ent_be_i;
-  input wire [WBB_DEPTH-1:0] ent_poison_i;
-  // Overlay table lookup by RID, and release after the read's last beat
-  output wire [TRK_W-1:0] ovl_trk_o;
-  input wire ovl_hit_i;
-  input wire [IDX_W-1:0] ovl_idx_i;
-  output wire ovl_clr_o;
-  // Pin releases (one-hot entry) and R error pulse
-  output wire [WBB_DEPTH-1:0] pin_dec_fwd_o;
-  output wire [WBB_DEPTH-1:0] pin_dec_ovl_o;
-  output wire r_err_o;
+  // Read accepted for this port: its ID's state
+  input wire set_valid_i;
+  input wire [TRK_W-1:0] set_trk_i;
+  input wire set_ovl_i;  // the line is in the write-back buffer
+  input wire [IDX_W-1:0] set_ovl_idx_i;  // its newest entry (pinned)
+  // Buffer RAM read for an overlaid beat (row in the cycle after a grant)
+  output wire ovl_rd_req_o;
+  output wire [IDX_W-1:0] ovl_rd_idx_o;
+  input wire ovl_rd_gnt_i;
+  input wire [ROW_W-1:0] ram_rd_data_i;
+  // Pin release of an overlaid read's entry (its last beat)
+  output wire pin_dec_valid_o;
+  output wire [IDX_W-1:0] pin_dec_idx_o;
+  // Read-side fault event, registered
+  output wire flt_valid_o;
+  output wire [MIF_FLT_R_KIND_W-1:0] flt_kind_o;
+  output wire [MEM_ID_W-1:0] flt_id_o;
   // AXI4 R channel
   input wire [MEM_ID_W-1:0] mem_rid_i;
   input wire [EHN_BEAT_W-1:0] mem_rdata_i;
@@ -88,167 +94,237 @@ module ehn_memif_rret (
   input wire md_ready_i;
   output wire [TRK_W-1:0] md_trk_o;
   output wire md_beat_o;
+  output wire md_last_o;
   output wire [EHN_BEAT_W-1:0] md_data_o;
   output wire md_poison_o;
 
   // -------------------------------------------------------------------------
-  // Forward queue
+  // R input register
   // -------------------------------------------------------------------------
-  wire             rr_fq_valid;
-  wire [ FQ_W-1:0] rr_fq_data;
-  wire [TRK_W-1:0] rr_fq_trk;
-  wire [IDX_W-1:0] rr_fq_idx;
-  wire             rr_fq_pop;
+  wire                  rr_r_valid;
+  wire                  rr_r_pop;
+  wire [       R_W-1:0] rr_r_data;
+  wire [  MEM_ID_W-1:0] rr_rid;
+  wire [EHN_BEAT_W-1:0] rr_rdata;
+  wire [AXI_RESP_W-1:0] rr_rresp;
+  wire                  rr_rlast;
 
-  ehn_fifo #(
-    .WIDTH(FQ_W),
-    .DEPTH(FWDQ_DEPTH)
-  ) u_fwd_q (
+  ehn_skid #(
+    .WIDTH(R_W)
+  ) u_r_skid (
     .clk        (clk),
     .rst_n      (rst_n),
-    .in_valid_i (fwd_valid_i),
-    .in_ready_o (fwd_ready_o),
-    .in_data_i  ({fwd_trk_i, fwd_idx_i}),
-    .out_valid_o(rr_fq_valid),
-    .out_ready_i(rr_fq_pop),
-    .out_data_o (rr_fq_data),
-    /* verilator lint_off PINCONNECTEMPTY */
-    .count_o    ()                         // occupancy not needed: in_ready_o is the full flag
-    /* verilator lint_on PINCONNECTEMPTY */
+    .in_valid_i (mem_rvalid_i),
+    .in_ready_o (mem_rready_o),
+    .in_data_i  ({mem_rid_i, mem_rdata_i, mem_rresp_i, mem_rlast_i}),
+    .out_valid_o(rr_r_valid),
+    .out_ready_i(rr_r_pop),
+    .out_data_o (rr_r_data)
   );
 
-  assign {rr_fq_trk, rr_fq_idx} = rr_fq_data;
+  assign {rr_rid, rr_rdata, rr_rresp, rr_rlast} = rr_r_data;
 
   // -------------------------------------------------------------------------
-  // Line-granular arbitration between R and forwarded lines
+  // Per-ID state
   // -------------------------------------------------------------------------
-  reg  rr_r_mid_q;  // R beat 0 passed, beat 1 pending
-  reg  rr_r_mid_d;
-  reg  rr_f_mid_q;  // forwarded beat 0 passed, beat 1 pending
-  reg  rr_f_mid_d;
-  reg  rr_r_turn_q;  // R has priority at this line boundary
-  reg  rr_r_turn_d;
-  wire rr_skid_ready;  // registered in the skid buffer
-  wire rr_f_start;
-  wire rr_f_go;
-  wire rr_r_fire;
+  reg  [      TRK_DEPTH-1:0] rr_out_q;  // a read of this ID is outstanding on this port
+  reg  [      TRK_DEPTH-1:0] rr_out_d;
+  reg  [      TRK_DEPTH-1:0] rr_beat_q;  // next beat of the ID is beat 1
+  reg  [      TRK_DEPTH-1:0] rr_beat_d;
+  reg  [      TRK_DEPTH-1:0] rr_ovl_q;  // the ID's read overlays a buffer entry
+  reg  [      TRK_DEPTH-1:0] rr_ovl_d;
+  wire [TRK_DEPTH*IDX_W-1:0] rr_ovl_tbl;
+  wire [          TRK_W-1:0] rr_trk;
+  wire                       rr_rid_high;  // RID bits above the tracker index set
+  wire                       rr_id_out;
+  wire                       rr_id_beat;
+  wire                       rr_id_ovl;
+  wire [          IDX_W-1:0] rr_id_ovl_idx;
+  wire                       rr_stray;
+  wire                       rr_room;
+  wire                       rr_go;  // the beat moves to the merge stage
+  wire                       rr_drop;  // the beat is dropped as stray
+  wire [      MDQ_CNT_W-1:0] rr_mdq_count;
+  reg                        rr_m_valid_q;
 
-  assign rr_f_start   = rr_fq_valid && !rr_f_mid_q && !rr_r_mid_q && !rr_r_turn_q;
-  assign rr_f_go      = rr_skid_ready && (rr_f_mid_q || rr_f_start);
-  assign mem_rready_o = rr_skid_ready && !rr_f_mid_q && !rr_f_start;
-  assign rr_r_fire    = mem_rvalid_i && mem_rready_o;
-  assign rr_fq_pop    = rr_f_go && rr_f_mid_q;
+  assign rr_trk          = rr_rid[TRK_W-1:0];
+  assign rr_rid_high     = |rr_rid[MEM_ID_W-1:TRK_W];
+  assign rr_id_out       = rr_out_q[rr_trk];
+  assign rr_id_beat      = rr_beat_q[rr_trk];
+  assign rr_id_ovl       = rr_ovl_q[rr_trk];
+  assign rr_id_ovl_idx   = rr_ovl_tbl[rr_trk*IDX_W+:IDX_W];
+  assign rr_stray        = rr_rid_high || !rr_id_out || (rr_rlast != rr_id_beat);
 
+  // The md queue has room a cycle later for this beat and the one in the merge stage.
+  assign rr_room         = ({1'b0, rr_mdq_count} + {{MDQ_CNT_W{1'b0}}, rr_m_valid_q}) < MDQ_DEPTH;
+  assign ovl_rd_req_o    = rr_r_valid && !rr_stray && rr_id_ovl && rr_room;
+  assign ovl_rd_idx_o    = rr_id_ovl_idx;
+  assign rr_go           = rr_r_valid && !rr_stray && rr_room && (!rr_id_ovl || ovl_rd_gnt_i);
+  assign rr_drop         = rr_r_valid && rr_stray;
+  assign rr_r_pop        = rr_go || rr_drop;
+  assign pin_dec_valid_o = rr_go && rr_rlast && rr_id_ovl;
+  assign pin_dec_idx_o   = rr_id_ovl_idx;
+
+  // A tracker entry has one read at a time: the set of a new read and the last beat of the
+  // previous one never meet on one ID; the set is applied last regardless.
   always @* begin
-    rr_r_mid_d = rr_r_mid_q;
-    if (rr_r_fire) begin
-      rr_r_mid_d = !rr_r_mid_q;
+    rr_out_d  = rr_out_q;
+    rr_beat_d = rr_beat_q;
+    rr_ovl_d  = rr_ovl_q;
+    if (rr_go) begin
+      rr_beat_d[rr_trk] = !rr_rlast;
+      if (rr_rlast) begin
+        rr_out_d[rr_trk] = 1'b0;
+        rr_ovl_d[rr_trk] = 1'b0;
+      end
     end
-  end
-
-  always @* begin
-    rr_f_mid_d = rr_f_mid_q;
-    if (rr_f_go) begin
-      rr_f_mid_d = !rr_f_mid_q;
-    end
-  end
-
-  // The R window opens after a forwarded line and closes after one cycle the skid could take
-  // a beat in: if R had a beat then, it holds the stream until its line is done.
-  always @* begin
-    rr_r_turn_d = rr_r_turn_q && !rr_skid_ready;
-    if (rr_fq_pop) begin
-      rr_r_turn_d = 1'b1;
+    if (set_valid_i) begin
+      rr_out_d[set_trk_i]  = 1'b1;
+      rr_beat_d[set_trk_i] = 1'b0;
+      rr_ovl_d[set_trk_i]  = set_ovl_i;
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rr_r_mid_q  <= 1'b0;
-      rr_f_mid_q  <= 1'b0;
-      rr_r_turn_q <= 1'b0;
+      rr_out_q  <= {TRK_DEPTH{1'b0}};
+      rr_beat_q <= {TRK_DEPTH{1'b0}};
+      rr_ovl_q  <= {TRK_DEPTH{1'b0}};
     end else begin
-      rr_r_mid_q  <= rr_r_mid_d;
-      rr_f_mid_q  <= rr_f_mid_d;
-      rr_r_turn_q <= rr_r_turn_d;
+      rr_out_q  <= rr_out_d;
+      rr_beat_q <= rr_beat_d;
+      rr_ovl_q  <= rr_ovl_d;
     end
   end
 
+  genvar trk;
+  generate
+    for (trk = 0; trk < TRK_DEPTH; trk = trk + 1) begin : g_ovl
+      reg [IDX_W-1:0] idx_q;
+
+      always @(posedge clk) begin
+        if (set_valid_i && set_ovl_i && (set_trk_i == trk)) begin
+          idx_q <= set_ovl_idx_i;
+        end
+      end
+
+      assign rr_ovl_tbl[trk*IDX_W+:IDX_W] = idx_q;
+    end
+  endgenerate
+
   // -------------------------------------------------------------------------
-  // Beat data: one buffer-entry select shared by forwarding and overlay
+  // Merge stage
   // -------------------------------------------------------------------------
-  wire    [        IDX_W-1:0] rr_ent_idx;
-  wire                        rr_ent_beat;
-  wire    [   EHN_LINE_W-1:0] rr_ent_line;
-  wire    [EHN_LINE_BE_W-1:0] rr_ent_line_be;
-  wire    [   EHN_BEAT_W-1:0] rr_ent_data;
-  wire    [EHN_BEAT_BE_W-1:0] rr_ent_be;
-  wire                        rr_ent_poison;
-  reg     [   EHN_BEAT_W-1:0] rr_r_data;
-  wire                        rr_r_poison;
-  wire    [         MD_W-1:0] rr_skid_in;
-  wire    [         MD_W-1:0] rr_skid_out;
+  reg     [        TRK_W-1:0] rr_m_trk_q;
+  reg                         rr_m_beat_q;
+  reg                         rr_m_last_q;
+  reg     [   EHN_BEAT_W-1:0] rr_m_data_q;
+  reg                         rr_m_err_q;
+  reg                         rr_m_ovl_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire    [       LINE_W-1:0] rr_row_line;  // the row's line is the read's line
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire                        rr_row_poison;
+  wire    [EHN_LINE_BE_W-1:0] rr_row_be;
+  wire    [   EHN_LINE_W-1:0] rr_row_data;
+  wire    [   EHN_BEAT_W-1:0] rr_half_data;
+  wire    [EHN_BEAT_BE_W-1:0] rr_half_be;
+  reg     [   EHN_BEAT_W-1:0] rr_md_data;
+  wire                        rr_md_poison;
   integer                     byte_m;
 
-  assign rr_ent_idx = rr_f_go ? rr_fq_idx : ovl_idx_i;
-  assign rr_ent_beat = rr_f_go ? rr_f_mid_q : rr_r_mid_q;
-  assign rr_ent_line = ent_data_i[rr_ent_idx*EHN_LINE_W+:EHN_LINE_W];
-  assign rr_ent_line_be = ent_be_i[rr_ent_idx*EHN_LINE_BE_W+:EHN_LINE_BE_W];
-  assign rr_ent_data    = rr_ent_beat ? rr_ent_line[EHN_LINE_W-1:EHN_BEAT_W]
-                                      : rr_ent_line[EHN_BEAT_W-1:0];
-  assign rr_ent_be      = rr_ent_beat ? rr_ent_line_be[EHN_LINE_BE_W-1:EHN_BEAT_BE_W]
-                                      : rr_ent_line_be[EHN_BEAT_BE_W-1:0];
-  assign rr_ent_poison = ent_poison_i[rr_ent_idx];
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rr_m_valid_q <= 1'b0;
+    end else begin
+      rr_m_valid_q <= rr_go;
+    end
+  end
 
-  // Overlay: bytes written by a buffered (partial) write replace the memory bytes. The
-  // memory bytes the write does not cover are the same before and after it.
+  always @(posedge clk) begin
+    if (rr_go) begin
+      rr_m_trk_q  <= rr_trk;
+      rr_m_beat_q <= rr_id_beat;
+      rr_m_last_q <= rr_rlast;
+      rr_m_data_q <= rr_rdata;
+      rr_m_err_q  <= rr_rresp[1];
+      rr_m_ovl_q  <= rr_id_ovl;
+    end
+  end
+
+  assign {rr_row_line, rr_row_poison, rr_row_be, rr_row_data} = ram_rd_data_i;
+  assign rr_half_data = rr_m_beat_q ? rr_row_data[EHN_LINE_W-1:EHN_BEAT_W] :
+      rr_row_data[EHN_BEAT_W-1:0];
+  assign rr_half_be = rr_m_beat_q ? rr_row_be[EHN_LINE_BE_W-1:EHN_BEAT_BE_W] :
+      rr_row_be[EHN_BEAT_BE_W-1:0];
+
+  // Overlay: bytes written by buffered writes replace the memory bytes. The memory bytes the
+  // writes do not cover are the same before and after them.
   always @* begin
-    rr_r_data = mem_rdata_i;
+    rr_md_data = rr_m_data_q;
     for (byte_m = 0; byte_m < EHN_BEAT_BE_W; byte_m = byte_m + 1) begin
-      if (ovl_hit_i && rr_ent_be[byte_m]) begin
-        rr_r_data[byte_m*8+:8] = rr_ent_data[byte_m*8+:8];
+      if (rr_m_ovl_q && rr_half_be[byte_m]) begin
+        rr_md_data[byte_m*8+:8] = rr_half_data[byte_m*8+:8];
       end
     end
   end
 
-  assign rr_r_poison = mem_rresp_i[1] || (ovl_hit_i && rr_ent_poison);
+  assign rr_md_poison = (rr_m_err_q && !(rr_m_ovl_q && (&rr_row_be))) ||
+      (rr_m_ovl_q && rr_row_poison);
 
-  assign rr_skid_in = rr_f_go ? {rr_fq_trk, rr_f_mid_q, rr_ent_data, rr_ent_poison}
-                              : {mem_rid_i[TRK_W-1:0], rr_r_mid_q, rr_r_data, rr_r_poison};
+  wire [MD_W-1:0] rr_mdq_out;
 
-  ehn_skid #(
-    .WIDTH(MD_W)
-  ) u_md_skid (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .in_valid_i (rr_f_go || rr_r_fire),
-    .in_ready_o (rr_skid_ready),
-    .in_data_i  (rr_skid_in),
+  // The ID stage's room check guarantees the queue is not full when the merge stage writes.
+  ehn_fifo #(
+    .WIDTH(MD_W),
+    .DEPTH(MDQ_DEPTH)
+  ) u_mdq (
+    .clk(clk),
+    .rst_n(rst_n),
+    .in_valid_i(rr_m_valid_q),
+    /* verilator lint_off PINCONNECTEMPTY */
+    .in_ready_o(),  // room reserved
+    /* verilator lint_on PINCONNECTEMPTY */
+    .in_data_i({rr_m_trk_q, rr_m_beat_q, rr_m_last_q, rr_md_data, rr_md_poison}),
     .out_valid_o(md_valid_o),
     .out_ready_i(md_ready_i),
-    .out_data_o (rr_skid_out)
+    .out_data_o(rr_mdq_out),
+    .count_o(rr_mdq_count)
   );
 
-  assign {md_trk_o, md_beat_o, md_data_o, md_poison_o} = rr_skid_out;
+  assign {md_trk_o, md_beat_o, md_last_o, md_data_o, md_poison_o} = rr_mdq_out;
 
   // -------------------------------------------------------------------------
-  // Overlay lookup and release, pin releases, error pulse
+  // Fault event register
   // -------------------------------------------------------------------------
-  assign ovl_trk_o                                     = mem_rid_i[TRK_W-1:0];
-  assign ovl_clr_o                                     = rr_r_fire && rr_r_mid_q && ovl_hit_i;
-  assign r_err_o                                       = rr_r_fire && mem_rresp_i[1];
+  reg                         rr_flt_valid_q;
+  reg  [MIF_FLT_R_KIND_W-1:0] rr_flt_kind_q;
+  reg  [        MEM_ID_W-1:0] rr_flt_id_q;
+  wire                        rr_flt_now;
 
-  genvar ent;
-  generate
-    for (ent = 0; ent < WBB_DEPTH; ent = ent + 1) begin : g_pin
-      assign pin_dec_fwd_o[ent] = rr_fq_pop && (rr_fq_idx == ent);
-      assign pin_dec_ovl_o[ent] = ovl_clr_o && (ovl_idx_i == ent);
+  assign rr_flt_now = rr_drop || (rr_go && rr_rresp[1]);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rr_flt_valid_q <= 1'b0;
+    end else begin
+      rr_flt_valid_q <= rr_flt_now;
     end
-  endgenerate
+  end
 
-  // Unused: RID bits above the tracker index (zero for tracker reads), RRESP[0] (OKAY and
-  // EXOKAY are both success), RLAST (beats are counted; ARLEN is always 1).
+  always @(posedge clk) begin
+    if (rr_flt_now) begin
+      rr_flt_kind_q <= rr_drop ? MIF_FLT_R_STRAY : MIF_FLT_R_RESP;
+      rr_flt_id_q   <= rr_rid;
+    end
+  end
+
+  assign flt_valid_o = rr_flt_valid_q;
+  assign flt_kind_o  = rr_flt_kind_q;
+  assign flt_id_o    = rr_flt_id_q;
+
+  // Unused: RRESP[0] (OKAY and EXOKAY are both success; SLVERR and DECERR both errors).
   wire rr_unused;
-  assign rr_unused = ^{mem_rid_i[MEM_ID_W-1:TRK_W], mem_rresp_i[0], mem_rlast_i};
+  assign rr_unused = rr_rresp[0];
 
 endmodule

@@ -1,62 +1,52 @@
-// ehn_memif_wbb: write-back buffer of the memory interface, WBB_DEPTH line entries in flops.
-// Write intake, one write per cycle from two inputs arbitrated round robin (ehn_rr_arb): the
-// tracker's wr_* (line read from the ingress write-data slot, wd_rd_* select it
-// combinationally) and direct transfer's swb_* (a whole forwarded line, all bytes enabled).
-// In the handshake cycle the line is merged over the newest entry of the same line and stored
-// in the lowest free entry; from the next cycle it is visible to read lookups. For wr_* only,
-// wd_rel_* and wr_done_* pulse one cycle later. Both readies are low when every entry is used.
-// Read lookup: rd_line_i is compared with every entry (combinational); the hit is the newest
-// entry of that line. A hit pins the entry until its forwarded beats or overlaid read data
-// have been delivered; an entry is freed once its B response is in and it has no pins.
-// Ordering: an entry waits (ent_blocked_o) until every older entry of its line has its B, so
-// memory receives writes of one line in acceptance order.
-// Latency: lookup combinational; a write is visible one cycle after its handshake.
+// ehn_memif_wbb: write-back buffer of one memory port, WBB_DEPTH line entries.
+// Line CAM, entry state and pin counts are flops; each entry's row {line, poison, byte
+// enables, data} is a word of an ehn_ram_2p. A write accepted for this port in cycle t
+// (in_valid_i) takes the lowest free entry, which answers read lookups from t+1; its row is
+// written in t+1: its enabled bytes over the row of the newest older entry of the same line
+// (read from the RAM in t, or taken from the row written in t), so the newest entry holds every
+// buffered byte of its line. The entry is pushed to the write channel in t+1 (push_*). It
+// waits (ent_blocked_o) until that older entry has finished (fin_*), and is freed once it has
+// finished and no read holds a pin on it.
+// Read lookup (rd_*): combinational compare with the newest entry of each line; an accepted
+// read that hits pins the entry until pin_dec_* releases it.
+// RAM read port: one reader per cycle by fixed priority: the intake's older-row read, the
+// write channel (wch_rd_*), the read return's overlay (ovl_rd_*); ram_rd_data_o holds the
+// granted reader's row in the next cycle.
+// Handshakes: in_valid_i only while free_o (registered valid flags, ORed); events elsewhere.
 
 module ehn_memif_wbb (
   clk,
   rst_n,
-  wr_valid_i,
-  wr_ready_o,
-  wr_trk_i,
-  wr_line_i,
-  wr_port_i,
-  wr_slot_i,
-  swb_valid_i,
-  swb_ready_o,
-  swb_line_i,
-  swb_data_i,
-  swb_poison_i,
-  wd_rd_port_o,
-  wd_rd_slot_o,
-  wd_rd_data_i,
-  wd_rd_be_i,
-  wd_rd_poison_i,
-  wd_rel_valid_o,
-  wd_rel_port_o,
-  wd_rel_slot_o,
-  wr_done_valid_o,
-  wr_done_trk_o,
-  alloc_valid_o,
-  alloc_idx_o,
-  alloc_line_o,
+  in_valid_i,
+  in_line_i,
+  in_data_i,
+  in_be_i,
+  in_poison_i,
+  free_o,
+  rd_valid_i,
   rd_line_i,
   rd_hit_o,
   rd_hit_idx_o,
-  rd_hit_full_o,
-  pin_inc_i,
-  pin_dec_fwd_i,
-  pin_dec_ovl_i,
-  b_done_i,
+  pin_dec_valid_i,
+  pin_dec_idx_i,
+  push_valid_o,
+  push_idx_o,
+  fin_valid_i,
+  fin_idx_i,
+  ent_blocked_o,
   ent_line_o,
-  ent_data_o,
-  ent_be_o,
-  ent_poison_o,
-  ent_blocked_o
+  wch_rd_req_i,
+  wch_rd_idx_i,
+  wch_rd_gnt_o,
+  ovl_rd_req_i,
+  ovl_rd_idx_i,
+  ovl_rd_gnt_o,
+  ram_rd_data_o
 );
 
-  parameter TRK_DEPTH = 128;  // tracker entries
+  parameter TRK_DEPTH = 128;  // tracker entries (bounds the pin count)
   parameter PA_W = 40;  // physical address width
-  parameter WBB_DEPTH = 8;  // buffer entries, power of 2
+  parameter WBB_DEPTH = 64;  // buffer entries, power of 2
 
   // The shared include declares every project constant; a module uses a few of them.
   /* verilator lint_off UNUSEDPARAM */
@@ -65,7 +55,9 @@ module ehn_memif_wbb (
 
   localparam TRK_W = $clog2(TRK_DEPTH);
   localparam LINE_W = PA_W - EHN_LINE_OFF_W;
-  localparam IDX_W = (WBB_DEPTH > 1) ? $clog2(WBB_DEPTH) : 1;
+  localparam IDX_W = $clog2(WBB_DEPTH);
+  // Row: {line, poison, byte enables, data}
+  localparam ROW_W = LINE_W + 1 + EHN_LINE_BE_W + EHN_LINE_W;
   // A pin count never exceeds the number of reads in flight, at most TRK_DEPTH.
   localparam PIN_W = TRK_W + 1;
   localparam [PIN_W-1:0] PIN_ZERO = {PIN_W{1'b0}};
@@ -74,246 +66,251 @@ module ehn_memif_wbb (
   // Clock and reset
   input wire clk;
   input wire rst_n;
-  // Write request from the tracker
-  input wire wr_valid_i;
-  output wire wr_ready_o;
-  input wire [TRK_W-1:0] wr_trk_i;
-  input wire [LINE_W-1:0] wr_line_i;
-  input wire [CCP_PORT_W-1:0] wr_port_i;
-  input wire [CCP_WD_SLOT_W-1:0] wr_slot_i;
-  // Write-back of a forwarded line from direct transfer (all bytes enabled)
-  input wire swb_valid_i;
-  output wire swb_ready_o;
-  input wire [LINE_W-1:0] swb_line_i;
-  input wire [EHN_LINE_W-1:0] swb_data_i;
-  input wire swb_poison_i;
-  // Write-data slot read port (combinational select, data in the same cycle)
-  output wire [CCP_PORT_W-1:0] wd_rd_port_o;
-  output wire [CCP_WD_SLOT_W-1:0] wd_rd_slot_o;
-  input wire [EHN_LINE_W-1:0] wd_rd_data_i;
-  input wire [EHN_LINE_BE_W-1:0] wd_rd_be_i;
-  input wire wd_rd_poison_i;
-  // Slot release and write done, one cycle after the handshake
-  output wire wd_rel_valid_o;
-  output wire [CCP_PORT_W-1:0] wd_rel_port_o;
-  output wire [CCP_WD_SLOT_W-1:0] wd_rel_slot_o;
-  output wire wr_done_valid_o;
-  output wire [TRK_W-1:0] wr_done_trk_o;
-  // Entry allocated in this cycle (to the write channel of the line's memory port)
-  output wire alloc_valid_o;
-  output wire [IDX_W-1:0] alloc_idx_o;
-  output wire [LINE_W-1:0] alloc_line_o;  // line of the accepted write
-  // Read lookup
+  // Write accepted for this port (handshake cycle)
+  input wire in_valid_i;
+  input wire [LINE_W-1:0] in_line_i;
+  input wire [EHN_LINE_W-1:0] in_data_i;
+  input wire [EHN_LINE_BE_W-1:0] in_be_i;
+  input wire in_poison_i;
+  output wire free_o;  // an entry is free
+  // Read lookup (rd_valid_i: the read is accepted for this port)
+  input wire rd_valid_i;
   input wire [LINE_W-1:0] rd_line_i;
   output wire rd_hit_o;
   output wire [IDX_W-1:0] rd_hit_idx_o;
-  output wire rd_hit_full_o;  // every byte enable set
-  input wire pin_inc_i;  // the looked-up read is accepted
-  input wire [WBB_DEPTH-1:0] pin_dec_fwd_i;  // forwarded line delivered
-  input wire [WBB_DEPTH-1:0] pin_dec_ovl_i;  // overlaid read delivered
-  // B responses received, one bit per entry
-  input wire [WBB_DEPTH-1:0] b_done_i;
-  // Entry contents for the write channels and the read-data return
+  // Pin release by the read return (the overlaid read's last beat)
+  input wire pin_dec_valid_i;
+  input wire [IDX_W-1:0] pin_dec_idx_i;
+  // Entry written, to the write channel (cycle after the handshake)
+  output wire push_valid_o;
+  output wire [IDX_W-1:0] push_idx_o;
+  // Entry finished (final B response) from the write channel
+  input wire fin_valid_i;
+  input wire [IDX_W-1:0] fin_idx_i;
+  // Entry state for the write channel
+  output wire [WBB_DEPTH-1:0] ent_blocked_o;  // waits for an older entry of its line
   output wire [WBB_DEPTH*LINE_W-1:0] ent_line_o;
-  output wire [WBB_DEPTH*EHN_LINE_W-1:0] ent_data_o;
-  output wire [WBB_DEPTH*EHN_LINE_BE_W-1:0] ent_be_o;
-  output wire [WBB_DEPTH-1:0] ent_poison_o;
-  output wire [WBB_DEPTH-1:0] ent_blocked_o;  // an older same-line write lacks B
+  // RAM read port requests and grants
+  input wire wch_rd_req_i;
+  input wire [IDX_W-1:0] wch_rd_idx_i;
+  output wire wch_rd_gnt_o;
+  input wire ovl_rd_req_i;
+  input wire [IDX_W-1:0] ovl_rd_idx_i;
+  output wire ovl_rd_gnt_o;
+  output wire [ROW_W-1:0] ram_rd_data_o;
 
   generate
-    if (WBB_DEPTH < 2 || (1 << IDX_W) != WBB_DEPTH) begin : g_bad_depth
-      $error("ehn_memif_wbb: WBB_DEPTH must be a power of 2, at least 2");
+    if (WBB_DEPTH < 4 || WBB_DEPTH > 128 || (1 << IDX_W) != WBB_DEPTH) begin : g_bad_depth
+      $error("ehn_memif_wbb: WBB_DEPTH must be a power of 2 from 4 to 128");
     end
   endgenerate
 
   // -------------------------------------------------------------------------
-  // Entry state
+  // Entry state vectors
   // -------------------------------------------------------------------------
   reg  [WBB_DEPTH-1:0] wbb_valid_q;  // entry in use
   reg  [WBB_DEPTH-1:0] wbb_newest_q;  // newest entry of its line
-  reg  [WBB_DEPTH-1:0] wbb_bdone_q;  // B response received
-  reg  [WBB_DEPTH-1:0] wbb_full_q;  // all 64 byte enables set
-  wire [WBB_DEPTH-1:0] wbb_free;
-  wire [WBB_DEPTH-1:0] wbb_alloc_oh;
+  reg  [WBB_DEPTH-1:0] wbb_fin_q;  // final B response received
+  wire [WBB_DEPTH-1:0] wbb_alloc_oh;  // lowest free entry
+  wire [    IDX_W-1:0] wbb_alloc_idx;
   wire                 wbb_any_free;
-  wire                 wbb_wr_fire;  // a write (either input) is accepted
-  wire                 wbb_trk_fire;  // the tracker's write is accepted
-  wire [WBB_DEPTH-1:0] wbb_wr_match;  // valid entries of the written line
-  wire [WBB_DEPTH-1:0] wbb_match_trk;  // valid entries of wr_line_i
-  wire [WBB_DEPTH-1:0] wbb_match_swb;  // valid entries of swb_line_i
-  wire [WBB_DEPTH-1:0] wbb_wr_prev;  // the newest of them (one-hot or zero)
+  wire [WBB_DEPTH-1:0] wbb_in_match;  // valid entries of the written line
+  wire [WBB_DEPTH-1:0] wbb_prev_oh;  // the newest of them (one-hot or zero)
+  wire [    IDX_W-1:0] wbb_prev_idx;
+  wire                 wbb_prev_hit;
+  wire [WBB_DEPTH-1:0] wbb_fin_now;  // finish event of this cycle, one-hot or zero
+  wire                 wbb_prev_done;  // the older entry has finished (or does now)
   wire [WBB_DEPTH-1:0] wbb_rd_sel;  // newest entry of the looked-up line
-  wire [WBB_DEPTH-1:0] wbb_wr_blk;  // older same-line entries still waiting for B
 
-  assign wbb_free = ~wbb_valid_q;
-
-  // -------------------------------------------------------------------------
-  // Intake arbitration: one write per cycle; when both inputs wait they alternate. A ready
-  // depends on the other input's valid (both come from registers of their units).
-  // -------------------------------------------------------------------------
-  wire [1:0] wbb_in_gnt;  // [0]: tracker write, [1]: forwarded line
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire       wbb_in_gnt_idx;  // the one-hot grant is used
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire       wbb_sel_swb;
-
-  ehn_rr_arb #(
-    .N(2)
-  ) u_in_arb (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .req_i    ({swb_valid_i, wr_valid_i}),
-    .take_i   (wbb_any_free),
-    .gnt_o    (wbb_in_gnt),
-    .gnt_idx_o(wbb_in_gnt_idx)
-  );
-
-  assign wr_ready_o   = wbb_any_free && !wbb_in_gnt[1];
-  assign swb_ready_o  = wbb_any_free && !wbb_in_gnt[0];
-  assign wbb_trk_fire = wr_valid_i && wr_ready_o;
-  assign wbb_sel_swb  = wbb_in_gnt[1];
-  assign wbb_wr_fire  = wbb_any_free && |wbb_in_gnt;
-
-  // Lowest free entry. The free vector is registered, so wr_ready_o is an OR of flops.
   ehn_first_one #(
     .N(WBB_DEPTH)
   ) u_alloc_first (
-    .vec_i  (wbb_free),
+    .vec_i  (~wbb_valid_q),
     .first_o(wbb_alloc_oh),
     /* verilator lint_off PINCONNECTEMPTY */
     .above_o()               // only the one-hot lowest bit is needed
     /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  ehn_prio_enc #(
+  ehn_onehot_enc #(
     .N(WBB_DEPTH)
   ) u_alloc_enc (
-    .req_i  (wbb_free),
-    .valid_o(wbb_any_free),
-    .idx_o  (alloc_idx_o)
+    .onehot_i(wbb_alloc_oh),
+    .idx_o   (wbb_alloc_idx)
   );
 
-  assign alloc_valid_o = wbb_wr_fire;
+  assign wbb_any_free  = ~&wbb_valid_q;
+  assign free_o        = wbb_any_free;
 
-  // The accepted write's fields. Both lines are compared with the entries in parallel and the
-  // match vector is selected after, so the grant is not in front of the compare.
-  wire [       LINE_W-1:0] wbb_in_line;
-  wire [   EHN_LINE_W-1:0] wbb_in_data;
-  wire [EHN_LINE_BE_W-1:0] wbb_in_be;
-  wire                     wbb_in_poison;
+  assign wbb_prev_oh   = wbb_in_match & wbb_newest_q;
+  assign wbb_prev_hit  = |wbb_prev_oh;
+  assign wbb_prev_done = |(wbb_prev_oh & (wbb_fin_q | wbb_fin_now));
 
-  assign wbb_in_line   = wbb_sel_swb ? swb_line_i : wr_line_i;
-  assign wbb_in_data   = wbb_sel_swb ? swb_data_i : wd_rd_data_i;
-  assign wbb_in_be     = wbb_sel_swb ? {EHN_LINE_BE_W{1'b1}} : wd_rd_be_i;
-  assign wbb_in_poison = wbb_sel_swb ? swb_poison_i : wd_rd_poison_i;
-  assign wbb_wr_match  = wbb_sel_swb ? wbb_match_swb : wbb_match_trk;
-  assign alloc_line_o  = wbb_in_line;
-
-  // The slot select is the tracker's registered request, passed straight to the ingress.
-  assign wd_rd_port_o  = wr_port_i;
-  assign wd_rd_slot_o  = wr_slot_i;
+  ehn_onehot_enc #(
+    .N(WBB_DEPTH)
+  ) u_prev_enc (
+    .onehot_i(wbb_prev_oh),
+    .idx_o   (wbb_prev_idx)
+  );
 
   // -------------------------------------------------------------------------
-  // Merge of the written line over the newest buffered entry of the same line, so the newest
-  // entry always holds every buffered byte of its line (forwarding needs only that entry).
+  // Intake register: the accepted write and its older row's source, for the row write in t+1
   // -------------------------------------------------------------------------
-  reg     [   EHN_LINE_W-1:0] wbb_prev_data;
-  reg     [EHN_LINE_BE_W-1:0] wbb_prev_be;
-  reg                         wbb_prev_poison;
-  reg     [   EHN_LINE_W-1:0] wbb_new_data;
-  wire    [EHN_LINE_BE_W-1:0] wbb_new_be;
-  wire                        wbb_new_poison;
-  wire                        wbb_new_full;
-  integer                     ent_m;
-  integer                     byte_m;
+  reg                      wbb_int_valid_q;
+  reg  [        IDX_W-1:0] wbb_int_idx_q;
+  reg  [       LINE_W-1:0] wbb_int_line_q;
+  reg  [   EHN_LINE_W-1:0] wbb_int_data_q;
+  reg  [EHN_LINE_BE_W-1:0] wbb_int_be_q;
+  reg                      wbb_int_poison_q;
+  reg                      wbb_int_prev_q;  // an older row is merged under the write
+  reg                      wbb_int_byp_q;  // that row is the one written in t (last_row)
+  reg  [        ROW_W-1:0] wbb_last_row_q;  // the row written in the previous cycle
+  wire                     wbb_byp_now;
+  wire                     wbb_int_rd;  // the intake reads the older row from the RAM
 
-  always @* begin
-    wbb_prev_data   = {EHN_LINE_W{1'b0}};
-    wbb_prev_be     = {EHN_LINE_BE_W{1'b0}};
-    wbb_prev_poison = 1'b0;
-    for (ent_m = 0; ent_m < WBB_DEPTH; ent_m = ent_m + 1) begin
-      wbb_prev_data   = wbb_prev_data |
-                        ({EHN_LINE_W{wbb_wr_prev[ent_m]}} &
-                         ent_data_o[ent_m*EHN_LINE_W +: EHN_LINE_W]);
-      wbb_prev_be     = wbb_prev_be |
-                        ({EHN_LINE_BE_W{wbb_wr_prev[ent_m]}} &
-                         ent_be_o[ent_m*EHN_LINE_BE_W +: EHN_LINE_BE_W]);
-      wbb_prev_poison = wbb_prev_poison | (wbb_wr_prev[ent_m] & ent_poison_o[ent_m]);
+  // The older row is being written in this very cycle: the RAM cannot return it, the intake
+  // register's merged row (captured as last_row) stands in for it.
+  assign wbb_byp_now = wbb_int_valid_q && (wbb_prev_idx == wbb_int_idx_q);
+  assign wbb_int_rd  = in_valid_i && wbb_prev_hit && !wbb_byp_now;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wbb_int_valid_q <= 1'b0;
+    end else begin
+      wbb_int_valid_q <= in_valid_i;
     end
   end
 
+  always @(posedge clk) begin
+    if (in_valid_i) begin
+      wbb_int_idx_q    <= wbb_alloc_idx;
+      wbb_int_line_q   <= in_line_i;
+      wbb_int_data_q   <= in_data_i;
+      wbb_int_be_q     <= in_be_i;
+      wbb_int_poison_q <= in_poison_i;
+      wbb_int_prev_q   <= wbb_prev_hit;
+      wbb_int_byp_q    <= wbb_prev_hit && wbb_byp_now;
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // Row merge (t+1): the new write's enabled bytes over the older row
+  // -------------------------------------------------------------------------
+  wire    [        ROW_W-1:0] wbb_old_row;
+  wire    [   EHN_LINE_W-1:0] wbb_old_data;
+  wire    [EHN_LINE_BE_W-1:0] wbb_old_be;
+  wire                        wbb_old_poison;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire    [       LINE_W-1:0] wbb_old_line;  // same line as the new write
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg     [   EHN_LINE_W-1:0] wbb_new_data;
+  wire    [EHN_LINE_BE_W-1:0] wbb_new_be;
+  wire                        wbb_new_poison;
+  wire    [        ROW_W-1:0] wbb_new_row;
+  integer                     byte_m;
+
+  assign wbb_old_row = wbb_int_byp_q ? wbb_last_row_q : ram_rd_data_o;
+  assign {wbb_old_line, wbb_old_poison, wbb_old_be, wbb_old_data} = wbb_old_row;
+
   always @* begin
-    wbb_new_data = wbb_in_data;
+    wbb_new_data = wbb_int_data_q;
     for (byte_m = 0; byte_m < EHN_LINE_BE_W; byte_m = byte_m + 1) begin
-      if (!wbb_in_be[byte_m]) begin
-        wbb_new_data[byte_m*8+:8] = wbb_prev_data[byte_m*8+:8];
+      if (wbb_int_prev_q && !wbb_int_be_q[byte_m]) begin
+        wbb_new_data[byte_m*8+:8] = wbb_old_data[byte_m*8+:8];
       end
     end
   end
 
-  assign wbb_new_be     = wbb_in_be | wbb_prev_be;
-  assign wbb_new_full   = &wbb_new_be;
+  assign wbb_new_be     = wbb_int_be_q | ({EHN_LINE_BE_W{wbb_int_prev_q}} & wbb_old_be);
   // Older poisoned bytes stay in the merged line unless the new write covers every byte.
-  assign wbb_new_poison = wbb_in_poison | (wbb_prev_poison & ~(&wbb_in_be));
-  assign wbb_wr_prev    = wbb_wr_match & wbb_newest_q;
-  // An older entry whose B arrives in this cycle no longer blocks the new one.
-  assign wbb_wr_blk     = wbb_wr_match & ~wbb_bdone_q & ~b_done_i;
+  assign wbb_new_poison = wbb_int_poison_q | (wbb_int_prev_q & wbb_old_poison & ~(&wbb_int_be_q));
+  assign wbb_new_row    = {wbb_int_line_q, wbb_new_poison, wbb_new_be, wbb_new_data};
+
+  always @(posedge clk) begin
+    if (wbb_int_valid_q) begin
+      wbb_last_row_q <= wbb_new_row;
+    end
+  end
+
+  assign push_valid_o = wbb_int_valid_q;
+  assign push_idx_o   = wbb_int_idx_q;
 
   // -------------------------------------------------------------------------
-  // Per-entry registers
+  // Row RAM and its read port (fixed priority: intake, write channel, overlay)
+  // -------------------------------------------------------------------------
+  wire             wbb_rd_en;
+  wire [IDX_W-1:0] wbb_rd_addr;
+
+  assign wch_rd_gnt_o = wch_rd_req_i && !wbb_int_rd;
+  assign ovl_rd_gnt_o = ovl_rd_req_i && !wbb_int_rd && !wch_rd_req_i;
+  assign wbb_rd_en    = wbb_int_rd || wch_rd_req_i || ovl_rd_req_i;
+  assign wbb_rd_addr  = wbb_int_rd ? wbb_prev_idx : (wch_rd_req_i ? wch_rd_idx_i : ovl_rd_idx_i);
+
+  ehn_ram_2p #(
+    .DEPTH(WBB_DEPTH),
+    .WIDTH(ROW_W)
+  ) u_ram (
+    .clk      (clk),
+    .rd_en_i  (wbb_rd_en),
+    .rd_addr_i(wbb_rd_addr),
+    .rd_data_o(ram_rd_data_o),
+    .wr_en_i  (wbb_int_valid_q),
+    .wr_addr_i(wbb_int_idx_q),
+    .wr_data_i(wbb_new_row)
+  );
+
+  // -------------------------------------------------------------------------
+  // Per-entry CAM and state
   // -------------------------------------------------------------------------
   genvar ent;
   generate
     for (ent = 0; ent < WBB_DEPTH; ent = ent + 1) begin : g_ent
-      reg  [       LINE_W-1:0] line_q;
-      reg  [   EHN_LINE_W-1:0] data_q;
-      reg  [EHN_LINE_BE_W-1:0] be_q;
-      reg                      poison_q;
-      reg  [    WBB_DEPTH-1:0] blk_q;
-      reg  [    WBB_DEPTH-1:0] blk_d;
-      reg  [        PIN_W-1:0] pin_q;
-      reg  [        PIN_W-1:0] pin_d;
-      reg                      valid_d;
-      reg                      newest_d;
-      reg                      bdone_d;
-      reg                      full_d;
-      wire                     alloc;
-      wire                     pin_inc;
+      reg  [LINE_W-1:0] line_q;
+      reg               blk_q;  // waits for entry prev_q to finish
+      reg               blk_d;
+      reg  [ IDX_W-1:0] prev_q;
+      reg  [ PIN_W-1:0] pin_q;
+      reg  [ PIN_W-1:0] pin_d;
+      reg               valid_d;
+      reg               newest_d;
+      reg               fin_d;
+      wire              alloc;
+      wire              pin_inc;
+      wire              pin_dec;
 
-      assign alloc              = wbb_wr_fire && wbb_alloc_oh[ent];
-      assign pin_inc            = pin_inc_i && wbb_rd_sel[ent];
+      assign alloc             = in_valid_i && wbb_alloc_oh[ent];
+      assign pin_inc           = rd_valid_i && wbb_rd_sel[ent];
+      assign pin_dec           = pin_dec_valid_i && (pin_dec_idx_i == ent);
+      assign wbb_fin_now[ent]  = fin_valid_i && (fin_idx_i == ent);
 
-      assign wbb_match_trk[ent] = wbb_valid_q[ent] && (line_q == wr_line_i);
-      assign wbb_match_swb[ent] = wbb_valid_q[ent] && (line_q == swb_line_i);
-      assign wbb_rd_sel[ent]    = wbb_valid_q[ent] && wbb_newest_q[ent] && (line_q == rd_line_i);
+      assign wbb_in_match[ent] = wbb_valid_q[ent] && (line_q == in_line_i);
+      assign wbb_rd_sel[ent]   = wbb_valid_q[ent] && wbb_newest_q[ent] && (line_q == rd_line_i);
 
-      // Pins: one per accepted read that was given this entry, released on delivery.
+      // Pins: one per accepted read that was given this entry, released at its last beat.
       always @* begin
         pin_d = pin_q;
         if (alloc) begin
           pin_d = PIN_ZERO;
         end else begin
-          pin_d = pin_q + (pin_inc ? PIN_ONE : PIN_ZERO)
-                        - (pin_dec_fwd_i[ent] ? PIN_ONE : PIN_ZERO)
-                        - (pin_dec_ovl_i[ent] ? PIN_ONE : PIN_ZERO);
+          pin_d = pin_q + (pin_inc ? PIN_ONE : PIN_ZERO) - (pin_dec ? PIN_ONE : PIN_ZERO);
         end
       end
 
       always @* begin
-        bdone_d = wbb_bdone_q[ent];
+        fin_d = wbb_fin_q[ent];
         if (alloc) begin
-          bdone_d = 1'b0;
-        end else if (b_done_i[ent]) begin
-          bdone_d = 1'b1;
+          fin_d = 1'b0;
+        end else if (wbb_fin_now[ent]) begin
+          fin_d = 1'b1;
         end
       end
 
-      // Freed when the write is complete in memory and no read still uses the data.
+      // Freed when the write has finished and no read still uses the data.
       always @* begin
         valid_d = wbb_valid_q[ent];
         if (alloc) begin
           valid_d = 1'b1;
-        end else if (bdone_d && (pin_d == PIN_ZERO)) begin
+        end else if (fin_d && (pin_d == PIN_ZERO)) begin
           valid_d = 1'b0;
         end
       end
@@ -322,22 +319,18 @@ module ehn_memif_wbb (
         newest_d = wbb_newest_q[ent];
         if (alloc) begin
           newest_d = 1'b1;
-        end else if (wbb_wr_fire && wbb_wr_match[ent]) begin
+        end else if (in_valid_i && wbb_prev_oh[ent]) begin
           newest_d = 1'b0;
         end
       end
 
+      // Blocking is set only at allocation and cleared by the older entry's finish.
       always @* begin
-        full_d = wbb_full_q[ent];
+        blk_d = blk_q;
         if (alloc) begin
-          full_d = wbb_new_full;
-        end
-      end
-
-      always @* begin
-        blk_d = blk_q & ~b_done_i;
-        if (alloc) begin
-          blk_d = wbb_wr_blk;
+          blk_d = wbb_prev_hit && !wbb_prev_done;
+        end else if (fin_valid_i && (fin_idx_i == prev_q)) begin
+          blk_d = 1'b0;
         end
       end
 
@@ -345,15 +338,13 @@ module ehn_memif_wbb (
         if (!rst_n) begin
           wbb_valid_q[ent]  <= 1'b0;
           wbb_newest_q[ent] <= 1'b0;
-          wbb_bdone_q[ent]  <= 1'b0;
-          wbb_full_q[ent]   <= 1'b0;
-          blk_q             <= {WBB_DEPTH{1'b0}};
+          wbb_fin_q[ent]    <= 1'b0;
+          blk_q             <= 1'b0;
           pin_q             <= PIN_ZERO;
         end else begin
           wbb_valid_q[ent]  <= valid_d;
           wbb_newest_q[ent] <= newest_d;
-          wbb_bdone_q[ent]  <= bdone_d;
-          wbb_full_q[ent]   <= full_d;
+          wbb_fin_q[ent]    <= fin_d;
           blk_q             <= blk_d;
           pin_q             <= pin_d;
         end
@@ -362,26 +353,20 @@ module ehn_memif_wbb (
       // Datapath: written once, at allocation.
       always @(posedge clk) begin
         if (alloc) begin
-          line_q   <= wbb_in_line;
-          data_q   <= wbb_new_data;
-          be_q     <= wbb_new_be;
-          poison_q <= wbb_new_poison;
+          line_q <= in_line_i;
+          prev_q <= wbb_prev_idx;
         end
       end
 
-      assign ent_line_o[ent*LINE_W+:LINE_W]             = line_q;
-      assign ent_data_o[ent*EHN_LINE_W+:EHN_LINE_W]     = data_q;
-      assign ent_be_o[ent*EHN_LINE_BE_W+:EHN_LINE_BE_W] = be_q;
-      assign ent_poison_o[ent]                          = poison_q;
-      assign ent_blocked_o[ent]                         = |blk_q;
+      assign ent_line_o[ent*LINE_W+:LINE_W] = line_q;
+      assign ent_blocked_o[ent]             = blk_q;
     end
   endgenerate
 
   // -------------------------------------------------------------------------
   // Read lookup result
   // -------------------------------------------------------------------------
-  assign rd_hit_o      = |wbb_rd_sel;
-  assign rd_hit_full_o = |(wbb_rd_sel & wbb_full_q);
+  assign rd_hit_o = |wbb_rd_sel;
 
   ehn_onehot_enc #(
     .N(WBB_DEPTH)
@@ -389,36 +374,5 @@ module ehn_memif_wbb (
     .onehot_i(wbb_rd_sel),
     .idx_o   (rd_hit_idx_o)
   );
-
-  // -------------------------------------------------------------------------
-  // Slot release and write-done pulses, registered: tracker writes only (a forwarded line
-  // holds no slot; direct transfer reports its write-back itself)
-  // -------------------------------------------------------------------------
-  reg                     wbb_rel_valid_q;
-  reg [   CCP_PORT_W-1:0] wbb_rel_port_q;
-  reg [CCP_WD_SLOT_W-1:0] wbb_rel_slot_q;
-  reg [        TRK_W-1:0] wbb_done_trk_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wbb_rel_valid_q <= 1'b0;
-    end else begin
-      wbb_rel_valid_q <= wbb_trk_fire;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (wbb_trk_fire) begin
-      wbb_rel_port_q <= wr_port_i;
-      wbb_rel_slot_q <= wr_slot_i;
-      wbb_done_trk_q <= wr_trk_i;
-    end
-  end
-
-  assign wd_rel_valid_o  = wbb_rel_valid_q;
-  assign wd_rel_port_o   = wbb_rel_port_q;
-  assign wd_rel_slot_o   = wbb_rel_slot_q;
-  assign wr_done_valid_o = wbb_rel_valid_q;
-  assign wr_done_trk_o   = wbb_done_trk_q;
 
 endmodule

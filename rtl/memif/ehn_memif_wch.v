@@ -1,26 +1,35 @@
 // ehn_memif_wch: AW, W and B channels of one memory port.
-// Entries of the write-back buffer that belong to this port are queued by index in
-// acceptance order. The head issues AW (AWID = entry index) and its two W beats (WSTRB = the
-// line's byte enables per beat, AWUSER[0] = poison) once no older write of the same line
-// lacks its B response (ent_blocked_i); W may be valid in the same cycle as AW. The head
-// leaves the queue when AW and both W beats are accepted; the next head follows in the next
-// cycle, so W runs back to back across lines. BREADY is always high; b_done_o marks the entry
-// whose B arrived (freed in the buffer), b_err_o pulses on SLVERR or DECERR.
-// AW and W fields come from the buffer flops through an entry select of registered indices.
-// Ordering: one port's writes leave in acceptance order; a blocked head stalls the port.
+// The port's buffer entries are queued by index in acceptance order (write queue); entries
+// whose first attempt got an error response wait in a retry queue that goes first. The head,
+// once not blocked by an older entry of its line, reads its row from the buffer RAM; the row
+// enters a two-line register queue one cycle after the read, whose head drives AWVALID and
+// WVALID together (AWID = entry index, AWUSER[0] = poison, WSTRB = the row's byte enables).
+// A row is read only while the line queue is sure to have room a cycle later, so W runs back
+// to back across lines.
+// B: BREADY is always high. A B response for an entry awaiting B: OKAY finishes it (fin_*);
+// SLVERR or DECERR on the first attempt queues the retry (event MIF_FLT_B_RETRY); on the
+// retry finishes it as abandoned (MIF_FLT_B_LOST). Any other BID is dropped
+// (MIF_FLT_B_STRAY). Fault events are registered (flt_*), the line from the entry's CAM.
+// Latency: row read in cycle c, AWVALID and WVALID from c+2.
+// Ordering: retries first, then acceptance order; a blocked head stalls the port.
 
 module ehn_memif_wch (
   clk,
   rst_n,
   push_valid_i,
   push_idx_i,
-  ent_line_i,
-  ent_data_i,
-  ent_be_i,
-  ent_poison_i,
   ent_blocked_i,
-  b_done_o,
-  b_err_o,
+  ent_line_i,
+  rd_req_o,
+  rd_idx_o,
+  rd_gnt_i,
+  rd_data_i,
+  fin_valid_o,
+  fin_idx_o,
+  flt_valid_o,
+  flt_kind_o,
+  flt_id_o,
+  flt_line_o,
   mem_awid_o,
   mem_awaddr_o,
   mem_awlen_o,
@@ -45,7 +54,7 @@ module ehn_memif_wch (
 );
 
   parameter PA_W = 40;  // physical address width
-  parameter WBB_DEPTH = 8;  // write-back buffer entries, power of 2
+  parameter WBB_DEPTH = 64;  // write-back buffer entries of this port, power of 2
 
   // The shared include declares every project constant; a module uses a few of them.
   /* verilator lint_off UNUSEDPARAM */
@@ -53,7 +62,10 @@ module ehn_memif_wch (
   /* verilator lint_on UNUSEDPARAM */
 
   localparam LINE_W = PA_W - EHN_LINE_OFF_W;
-  localparam IDX_W = (WBB_DEPTH > 1) ? $clog2(WBB_DEPTH) : 1;
+  localparam IDX_W = $clog2(WBB_DEPTH);
+  localparam ROW_W = LINE_W + 1 + EHN_LINE_BE_W + EHN_LINE_W;
+  localparam LQ_W = IDX_W + ROW_W;  // {entry, row}
+  localparam LQ_DEPTH = 2;
 
   // AW field values of a one-line write
   localparam [AXI_LEN_W-1:0] WCH_AXLEN = 8'd1;  // two beats
@@ -63,18 +75,25 @@ module ehn_memif_wch (
   // Clock and reset
   input wire clk;
   input wire rst_n;
-  // Entry allocated for this port
+  // Entry written into the buffer (to be issued)
   input wire push_valid_i;
   input wire [IDX_W-1:0] push_idx_i;
-  // Write-back buffer contents
-  input wire [WBB_DEPTH*LINE_W-1:0] ent_line_i;
-  input wire [WBB_DEPTH*EHN_LINE_W-1:0] ent_data_i;
-  input wire [WBB_DEPTH*EHN_LINE_BE_W-1:0] ent_be_i;
-  input wire [WBB_DEPTH-1:0] ent_poison_i;
+  // Entry state from the buffer
   input wire [WBB_DEPTH-1:0] ent_blocked_i;
-  // B received (entry bit) and error pulse
-  output wire [WBB_DEPTH-1:0] b_done_o;
-  output wire b_err_o;
+  input wire [WBB_DEPTH*LINE_W-1:0] ent_line_i;
+  // Buffer RAM read (row in the cycle after a grant)
+  output wire rd_req_o;
+  output wire [IDX_W-1:0] rd_idx_o;
+  input wire rd_gnt_i;
+  input wire [ROW_W-1:0] rd_data_i;
+  // Entry finished: OKAY, or error on the retry
+  output wire fin_valid_o;
+  output wire [IDX_W-1:0] fin_idx_o;
+  // Write-side fault event, registered
+  output wire flt_valid_o;
+  output wire [MIF_FLT_B_KIND_W-1:0] flt_kind_o;
+  output wire [MEM_ID_W-1:0] flt_id_o;
+  output wire [LINE_W-1:0] flt_line_o;
   // AXI4 AW channel
   output wire [MEM_ID_W-1:0] mem_awid_o;
   output wire [PA_W-1:0] mem_awaddr_o;
@@ -107,33 +126,117 @@ module ehn_memif_wch (
   endgenerate
 
   // -------------------------------------------------------------------------
-  // Index queue: never full when an entry is allocated (it holds at most the entries in use)
+  // Write queue and retry queue (never full: each holds at most the WBB_DEPTH entries)
   // -------------------------------------------------------------------------
-  wire             wch_head_valid;
-  wire [IDX_W-1:0] wch_head_idx;
-  wire             wch_pop;
+  wire             wch_wq_valid;
+  wire [IDX_W-1:0] wch_wq_idx;
+  wire             wch_wq_pop;
+  wire             wch_rq_push;
+  wire [IDX_W-1:0] wch_rq_push_idx;
+  wire             wch_rq_valid;
+  wire [IDX_W-1:0] wch_rq_idx;
+  wire             wch_rq_pop;
 
   ehn_fifo #(
     .WIDTH(IDX_W),
     .DEPTH(WBB_DEPTH)
-  ) u_idx_q (
+  ) u_wq (
     .clk        (clk),
     .rst_n      (rst_n),
     .in_valid_i (push_valid_i),
     /* verilator lint_off PINCONNECTEMPTY */
-    .in_ready_o (),                // never full: it holds at most the WBB_DEPTH entries in use
+    .in_ready_o (),              // never full: it holds at most the entries in use
     /* verilator lint_on PINCONNECTEMPTY */
     .in_data_i  (push_idx_i),
-    .out_valid_o(wch_head_valid),
-    .out_ready_i(wch_pop),
-    .out_data_o (wch_head_idx),
+    .out_valid_o(wch_wq_valid),
+    .out_ready_i(wch_wq_pop),
+    .out_data_o (wch_wq_idx),
     /* verilator lint_off PINCONNECTEMPTY */
-    .count_o    ()                 // occupancy not needed
+    .count_o    ()               // occupancy not needed
+    /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  ehn_fifo #(
+    .WIDTH(IDX_W),
+    .DEPTH(WBB_DEPTH)
+  ) u_rq (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .in_valid_i (wch_rq_push),
+    /* verilator lint_off PINCONNECTEMPTY */
+    .in_ready_o (),                 // never full: it holds at most the entries in use
+    /* verilator lint_on PINCONNECTEMPTY */
+    .in_data_i  (wch_rq_push_idx),
+    .out_valid_o(wch_rq_valid),
+    .out_ready_i(wch_rq_pop),
+    .out_data_o (wch_rq_idx),
+    /* verilator lint_off PINCONNECTEMPTY */
+    .count_o    ()                  // occupancy not needed
     /* verilator lint_on PINCONNECTEMPTY */
   );
 
   // -------------------------------------------------------------------------
-  // Head sequencing: AW once, W beat 0 then beat 1
+  // Head row read into the line queue
+  // -------------------------------------------------------------------------
+  wire                          wch_head_valid;
+  wire [             IDX_W-1:0] wch_head_idx;
+  wire                          wch_lq_pop;
+  wire [$clog2(LQ_DEPTH+1)-1:0] wch_lq_count;
+  wire [                   2:0] wch_lq_next;  // occupancy a cycle later, without new reads
+  wire                          wch_lq_room;
+  reg                           wch_ld_q;  // a row read was granted in the previous cycle
+  reg  [             IDX_W-1:0] wch_ld_idx_q;
+
+  assign wch_head_valid = wch_rq_valid || wch_wq_valid;
+  assign wch_head_idx   = wch_rq_valid ? wch_rq_idx : wch_wq_idx;
+  assign wch_lq_next    = {1'b0, wch_lq_count} + {2'b00, wch_ld_q} - {2'b00, wch_lq_pop};
+  assign wch_lq_room    = (wch_lq_next < LQ_DEPTH);
+  assign rd_req_o       = wch_head_valid && !ent_blocked_i[wch_head_idx] && wch_lq_room;
+  assign rd_idx_o       = wch_head_idx;
+  assign wch_rq_pop     = rd_req_o && rd_gnt_i && wch_rq_valid;
+  assign wch_wq_pop     = rd_req_o && rd_gnt_i && !wch_rq_valid;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wch_ld_q <= 1'b0;
+    end else begin
+      wch_ld_q <= rd_req_o && rd_gnt_i;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rd_req_o && rd_gnt_i) begin
+      wch_ld_idx_q <= wch_head_idx;
+    end
+  end
+
+  wire             wch_lq_valid;
+  wire [ LQ_W-1:0] wch_lq_data;
+  wire [IDX_W-1:0] wch_cur_idx;
+  wire [ROW_W-1:0] wch_cur_row;
+
+  // The room check above guarantees the queue is not full when the row arrives.
+  ehn_fifo #(
+    .WIDTH(LQ_W),
+    .DEPTH(LQ_DEPTH)
+  ) u_lq (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .in_valid_i (wch_ld_q),
+    /* verilator lint_off PINCONNECTEMPTY */
+    .in_ready_o (),                           // room checked before the read
+    /* verilator lint_on PINCONNECTEMPTY */
+    .in_data_i  ({wch_ld_idx_q, rd_data_i}),
+    .out_valid_o(wch_lq_valid),
+    .out_ready_i(wch_lq_pop),
+    .out_data_o (wch_lq_data),
+    .count_o    (wch_lq_count)
+  );
+
+  assign {wch_cur_idx, wch_cur_row} = wch_lq_data;
+
+  // -------------------------------------------------------------------------
+  // AW once, W beat 0 then beat 1, from the line queue head
   // -------------------------------------------------------------------------
   reg  wch_aw_done_q;
   reg  wch_aw_done_d;
@@ -141,26 +244,22 @@ module ehn_memif_wch (
   reg  wch_w_done_d;
   reg  wch_w_beat_q;
   reg  wch_w_beat_d;
-  wire wch_head_go;
   wire wch_aw_fire;
   wire wch_w_fire;
   wire wch_aw_fin;
   wire wch_w_fin;
 
-  // Blocking is set only when an entry is allocated, so an issued head never becomes blocked
-  // again and AWVALID/WVALID stay high until accepted.
-  assign wch_head_go   = wch_head_valid && !ent_blocked_i[wch_head_idx];
-  assign mem_awvalid_o = wch_head_go && !wch_aw_done_q;
-  assign mem_wvalid_o  = wch_head_go && !wch_w_done_q;
+  assign mem_awvalid_o = wch_lq_valid && !wch_aw_done_q;
+  assign mem_wvalid_o  = wch_lq_valid && !wch_w_done_q;
   assign wch_aw_fire   = mem_awvalid_o && mem_awready_i;
   assign wch_w_fire    = mem_wvalid_o && mem_wready_i;
   assign wch_aw_fin    = wch_aw_done_q || wch_aw_fire;
   assign wch_w_fin     = wch_w_done_q || (wch_w_fire && wch_w_beat_q);
-  assign wch_pop       = wch_head_valid && wch_aw_fin && wch_w_fin;
+  assign wch_lq_pop    = wch_lq_valid && wch_aw_fin && wch_w_fin;
 
   always @* begin
     wch_aw_done_d = wch_aw_done_q;
-    if (wch_pop) begin
+    if (wch_lq_pop) begin
       wch_aw_done_d = 1'b0;
     end else if (wch_aw_fire) begin
       wch_aw_done_d = 1'b1;
@@ -169,7 +268,7 @@ module ehn_memif_wch (
 
   always @* begin
     wch_w_done_d = wch_w_done_q;
-    if (wch_pop) begin
+    if (wch_lq_pop) begin
       wch_w_done_d = 1'b0;
     end else if (wch_w_fire && wch_w_beat_q) begin
       wch_w_done_d = 1'b1;
@@ -195,18 +294,14 @@ module ehn_memif_wch (
     end
   end
 
-  // -------------------------------------------------------------------------
-  // AW and W fields of the head entry
-  // -------------------------------------------------------------------------
   wire [       LINE_W-1:0] wch_line;
-  wire [   EHN_LINE_W-1:0] wch_data;
+  wire                     wch_poison;
   wire [EHN_LINE_BE_W-1:0] wch_be;
+  wire [   EHN_LINE_W-1:0] wch_data;
 
-  assign wch_line = ent_line_i[wch_head_idx*LINE_W+:LINE_W];
-  assign wch_data = ent_data_i[wch_head_idx*EHN_LINE_W+:EHN_LINE_W];
-  assign wch_be = ent_be_i[wch_head_idx*EHN_LINE_BE_W+:EHN_LINE_BE_W];
+  assign {wch_line, wch_poison, wch_be, wch_data} = wch_cur_row;
 
-  assign mem_awid_o = {{(MEM_ID_W - IDX_W) {1'b0}}, wch_head_idx};
+  assign mem_awid_o = {{(MEM_ID_W - IDX_W) {1'b0}}, wch_cur_idx};
   assign mem_awaddr_o = {wch_line, {EHN_LINE_OFF_W{1'b0}}};
   assign mem_awlen_o = WCH_AXLEN;
   assign mem_awsize_o = WCH_AXSIZE;
@@ -215,7 +310,7 @@ module ehn_memif_wch (
   assign mem_awcache_o = WCH_AXCACHE;
   assign mem_awprot_o = {AXI_PROT_W{1'b0}};
   assign mem_awqos_o = {AXI_QOS_W{1'b0}};
-  assign mem_awuser_o = {{(MEM_AWUSER_W - 1) {1'b0}}, ent_poison_i[wch_head_idx]};
+  assign mem_awuser_o = {{(MEM_AWUSER_W - 1) {1'b0}}, wch_poison};
 
   assign mem_wdata_o = wch_w_beat_q ? wch_data[EHN_LINE_W-1:EHN_BEAT_W] : wch_data[EHN_BEAT_W-1:0];
   assign mem_wstrb_o = wch_w_beat_q ? wch_be[EHN_LINE_BE_W-1:EHN_BEAT_BE_W] :
@@ -223,24 +318,109 @@ module ehn_memif_wch (
   assign mem_wlast_o = wch_w_beat_q;
 
   // -------------------------------------------------------------------------
-  // B: always accepted; BID's low bits are the entry index (upper bits are zero)
+  // B: matched against the entries awaiting B; retry once on an error response
   // -------------------------------------------------------------------------
-  wire [IDX_W-1:0] wch_bid_idx;
+  reg  [WBB_DEPTH-1:0] wch_await_q;  // AW sent, B not yet received
+  reg  [WBB_DEPTH-1:0] wch_await_d;
+  reg  [WBB_DEPTH-1:0] wch_retried_q;  // the current attempt is the retry
+  reg  [WBB_DEPTH-1:0] wch_retried_d;
+  wire [    IDX_W-1:0] wch_bid_idx;
+  wire                 wch_bid_high;  // BID bits above the entry index are not zero
+  wire                 wch_b_ok;  // the B names an entry awaiting B
+  wire                 wch_b_err;
+  wire                 wch_b_retry;
+  wire                 wch_b_fin;
 
-  assign wch_bid_idx  = mem_bid_i[IDX_W-1:0];
-  assign mem_bready_o = 1'b1;
-  assign b_err_o      = mem_bvalid_i && mem_bresp_i[1];
+  assign wch_bid_idx     = mem_bid_i[IDX_W-1:0];
+  assign mem_bready_o    = 1'b1;
+  assign wch_b_ok        = mem_bvalid_i && !wch_bid_high && wch_await_q[wch_bid_idx];
+  assign wch_b_err       = mem_bresp_i[1];
+  assign wch_b_retry     = wch_b_ok && wch_b_err && !wch_retried_q[wch_bid_idx];
+  assign wch_b_fin       = wch_b_ok && !wch_b_retry;
+  assign wch_rq_push     = wch_b_retry;
+  assign wch_rq_push_idx = wch_bid_idx;
+  assign fin_valid_o     = wch_b_fin;
+  assign fin_idx_o       = wch_bid_idx;
 
-  genvar ent;
   generate
-    for (ent = 0; ent < WBB_DEPTH; ent = ent + 1) begin : g_bdone
-      assign b_done_o[ent] = mem_bvalid_i && (wch_bid_idx == ent);
+    if (MEM_ID_W > IDX_W) begin : g_bid_high
+      assign wch_bid_high = |mem_bid_i[MEM_ID_W-1:IDX_W];
+    end else begin : g_bid_full
+      assign wch_bid_high = 1'b0;
     end
   endgenerate
 
-  // Unused: BID bits above the entry index and BRESP[0] (EXOKAY is not expected; OKAY and
-  // EXOKAY are both success).
+  genvar ent;
+  generate
+    for (ent = 0; ent < WBB_DEPTH; ent = ent + 1) begin : g_ent
+      always @* begin
+        wch_await_d[ent] = wch_await_q[ent];
+        if (wch_b_ok && (wch_bid_idx == ent)) begin
+          wch_await_d[ent] = 1'b0;
+        end
+        if (wch_aw_fire && (wch_cur_idx == ent)) begin
+          wch_await_d[ent] = 1'b1;
+        end
+      end
+
+      always @* begin
+        wch_retried_d[ent] = wch_retried_q[ent];
+        if (push_valid_i && (push_idx_i == ent)) begin
+          wch_retried_d[ent] = 1'b0;
+        end else if (wch_b_retry && (wch_bid_idx == ent)) begin
+          wch_retried_d[ent] = 1'b1;
+        end
+      end
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wch_await_q   <= {WBB_DEPTH{1'b0}};
+      wch_retried_q <= {WBB_DEPTH{1'b0}};
+    end else begin
+      wch_await_q   <= wch_await_d;
+      wch_retried_q <= wch_retried_d;
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // Fault event register
+  // -------------------------------------------------------------------------
+  reg                         wch_flt_valid_q;
+  reg  [MIF_FLT_B_KIND_W-1:0] wch_flt_kind_q;
+  reg  [        MEM_ID_W-1:0] wch_flt_id_q;
+  reg  [          LINE_W-1:0] wch_flt_line_q;
+  wire                        wch_flt_now;
+  wire [MIF_FLT_B_KIND_W-1:0] wch_flt_kind;
+
+  assign wch_flt_now = mem_bvalid_i && (!wch_b_ok || wch_b_err);
+  assign wch_flt_kind = !wch_b_ok ? MIF_FLT_B_STRAY :
+      (wch_b_retry ? MIF_FLT_B_RETRY : MIF_FLT_B_LOST);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wch_flt_valid_q <= 1'b0;
+    end else begin
+      wch_flt_valid_q <= wch_flt_now;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (wch_flt_now) begin
+      wch_flt_kind_q <= wch_flt_kind;
+      wch_flt_id_q   <= mem_bid_i;
+      wch_flt_line_q <= wch_b_ok ? ent_line_i[wch_bid_idx*LINE_W+:LINE_W] : {LINE_W{1'b0}};
+    end
+  end
+
+  assign flt_valid_o = wch_flt_valid_q;
+  assign flt_kind_o  = wch_flt_kind_q;
+  assign flt_id_o    = wch_flt_id_q;
+  assign flt_line_o  = wch_flt_line_q;
+
+  // Unused: BRESP[0] (OKAY and EXOKAY are both success; SLVERR and DECERR both errors).
   wire wch_unused;
-  assign wch_unused = ^{mem_bid_i[MEM_ID_W-1:IDX_W], mem_bresp_i[0]};
+  assign wch_unused = mem_bresp_i[0];
 
 endmodule

@@ -920,6 +920,21 @@ module ehn_top (
   // -------------------------------------------------------------------------
   // Memory interface
   // -------------------------------------------------------------------------
+  // md_last is for direct transfer's per-ID routing; the fault events are for the safety
+  // manager. Neither consumer takes them yet.
+  wire [                 N_MEM-1:0] mi_md_last;
+  wire [                 N_MEM-1:0] mi_flt_r_valid;
+  wire [N_MEM*MIF_FLT_R_KIND_W-1:0] mi_flt_r_kind;
+  wire [        N_MEM*MEM_ID_W-1:0] mi_flt_r_id;
+  wire [                 N_MEM-1:0] mi_flt_b_valid;
+  wire [N_MEM*MIF_FLT_B_KIND_W-1:0] mi_flt_b_kind;
+  wire [        N_MEM*MEM_ID_W-1:0] mi_flt_b_id;
+  wire [          N_MEM*LINE_W-1:0] mi_flt_b_line;
+  wire                              mi_top_unused_not_built;
+
+  assign mi_top_unused_not_built = ^{mi_md_last, mi_flt_r_valid, mi_flt_r_kind, mi_flt_r_id,
+                                     mi_flt_b_valid, mi_flt_b_kind, mi_flt_b_id, mi_flt_b_line};
+
   ehn_memif #(
     .N_CCP    (N_CCP),
     .N_MEM    (N_MEM),
@@ -952,6 +967,7 @@ module ehn_top (
     .md_ready_i     (dtx_md_ready),
     .md_trk_o       (mi_md_trk),
     .md_beat_o      (mi_md_beat),
+    .md_last_o      (mi_md_last),
     .md_data_o      (mi_md_data),
     .md_poison_o    (mi_md_poison),
     .mem_awid_o     (mem_awid_o),
@@ -998,7 +1014,14 @@ module ehn_top (
     .swb_line_i     (dtx_swb_line),
     .swb_data_i     (dtx_swb_data),
     .swb_poison_i   (dtx_swb_poison),
-    .flt_mem_resp_o (mi_flt_mem_resp)
+    .flt_mem_resp_o (mi_flt_mem_resp),
+    .flt_r_valid_o  (mi_flt_r_valid),
+    .flt_r_kind_o   (mi_flt_r_kind),
+    .flt_r_id_o     (mi_flt_r_id),
+    .flt_b_valid_o  (mi_flt_b_valid),
+    .flt_b_kind_o   (mi_flt_b_kind),
+    .flt_b_id_o     (mi_flt_b_id),
+    .flt_b_line_o   (mi_flt_b_line)
   );
 
   // -------------------------------------------------------------------------
