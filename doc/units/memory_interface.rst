@@ -46,8 +46,8 @@ Parameter      Meaning
                (see `Sizing`_); ``WBB_IDX_W = clog2(WBB_DEPTH)`` must not exceed ``MEM_ID_W``
 =============  ===============================================================================
 
-Fixed sizes (localparams): the read queue of each port holds ``TRK_DEPTH`` reads; the md output
-queue of each port holds 3 beats. All parameters are checked at elaboration.
+Fixed sizes (localparams): the read queue of each port holds ``TRK_DEPTH`` reads in RAM plus
+two in its AR queue; the md output queue of each port holds 3 beats. All parameters are checked at elaboration.
 
 Ports
 -----
@@ -155,12 +155,15 @@ the entry is pinned and the per-ID overlay record {valid, entry} is written for 
 read accepted in the cycle its line is written is not seen by that write (see `Ordering and
 Stalls`_).
 
-Read queue and AR (``ehn_memif_rdq``). Each port has an AR output register that drives the AXI
-AR channel directly (only constant fields are added) and a ``TRK_DEPTH``-entry ``ehn_fifo``
-behind it. A read accepted while the FIFO is empty and the AR register is empty or leaving is
-written straight into the AR register; otherwise it enters the FIFO, whose head refills the AR
-register. So a new AR leaves every cycle while ARREADY is high, and reads of one port reach AR
-in acceptance order. Fields: ARID = ``rd_trk`` zero-extended to ``MEM_ID_W`` (bit ``TRK_W``
+Read queue and AR (``ehn_memif_rdq``). Each port has a two-entry AR queue (``ehn_fifo``) that
+drives the AXI AR channel (only constant fields are added after its output select) and a
+``TRK_DEPTH``-word ``ehn_ram_2p`` behind it (41 bits a word in soc-cluster). A read accepted
+while the RAM holds no read and no RAM read is in flight goes straight into the AR queue if it
+has room (ARVALID in the next cycle); otherwise it is written into the RAM. The RAM's oldest
+read is read out while the AR queue is sure to have room for it a cycle later (its occupancy,
+plus the read in flight, minus the AR leaving in this cycle, is below two), and enters the AR
+queue in the next cycle. So a new AR leaves every cycle while ARREADY is high, also while the
+RAM drains, and reads of one port reach AR in acceptance order. Fields: ARID = ``rd_trk`` zero-extended to ``MEM_ID_W`` (bit ``TRK_W``
 clear, reserved for other requesters), ARLEN 1 (two beats), ARSIZE 5 (32 bytes), ARBURST INCR,
 ARCACHE 4'b0011, ARPROT 0, ARQOS 0, ARLOCK 0.
 
@@ -276,9 +279,15 @@ RAM read port
 
 Each port's buffer RAM has one read port and three readers, granted by fixed priority in the
 cycle of the read: (1) the intake's previous-entry read (a write's handshake cannot wait),
-(2) the write channel's head read, (3) the read return's overlay read. A reader that is not
-granted retries in the next cycle; the write channel needs the port at most once per two cycles
-(one line per two W beats), so the overlay read gets at least every other cycle.
+(2) the write channel's head read, (3) the read return's overlay read. The port is kept for the
+intake in every cycle in which a write for this port is offered (valid, and the port has a free
+entry) and its line hits the buffer, whether or not the intake arbiter takes that write in the
+cycle: so the arbiter is not in the other readers' grant path, and a write that waits for a free
+entry does not hold the port. Both offered lines (``wr_line_i``, ``swb_line_i``) are compared
+with the port's entries in parallel; the grant selects the match vector after the compare. A
+reader that is not granted retries in the next cycle; the write channel needs the port at most
+once per two cycles (one line per two W beats), so the overlay read gets at least every other
+cycle while no write is offered.
 
 Sizing
 ~~~~~~
@@ -376,7 +385,8 @@ Buffer CAM and state, per port      64 x (34 line + valid, newest, awaiting B, r
 Intake register, per port           577 row + 34 line + control, flops
 Write and retry queues, per port    2 x 64 x 6, flops
 Line register, per port             577 row + 34 line + 6 index + control, flops
-Read queue and AR, per port         128 x 41 FIFO + 41 AR register + control, flops
+Read queue RAM, per port            128 x 41 = 5,248 in ``ehn_ram_2p`` (RAM macros)
+AR queue, per port                  2 x 41 + control, flops
 R input skid, per port              2 x 267, flops
 Return stages, per port             267 + 3 x 266 md queue, flops
 Per-ID read state                   2 x 128 outstanding, 128 beat, 128 overlay valid,
@@ -399,8 +409,6 @@ Known weaknesses
   memory bandwidth and memory latency on data that is then replaced.
 - A write head waiting for its previous entry of the same line stalls the other writes of its
   port (head of line).
-- The read queues are flop FIFOs of ``TRK_DEPTH`` entries (5,248 bits per port in soc-cluster),
-  not RAM.
 - The overlay read competes with the write channel for the buffer RAM's one read port: a port
   that streams writes halves the rate of its overlaid read beats.
 - A write abandoned after its retry leaves memory's copy of the line unknown; nothing but the

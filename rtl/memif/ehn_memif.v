@@ -283,7 +283,6 @@ module ehn_memif (
   wire                     mi_in_fire;
   wire                     mi_sel_swb;
   wire [       PSEL_W-1:0] mi_in_port;
-  wire [       LINE_W-1:0] mi_in_line;
   wire [   EHN_LINE_W-1:0] mi_in_data;
   wire [EHN_LINE_BE_W-1:0] mi_in_be;
   wire                     mi_in_poison;
@@ -306,7 +305,6 @@ module ehn_memif (
   assign mi_in_fire   = |mi_in_gnt;
   assign mi_sel_swb   = mi_in_gnt[1];
   assign mi_in_port   = mi_sel_swb ? mi_swb_port : mi_wr_port;
-  assign mi_in_line   = mi_sel_swb ? swb_line_i : wr_line_i;
   assign mi_in_data   = mi_sel_swb ? swb_data_i : wd_rd_data_i;
   assign mi_in_be     = mi_sel_swb ? {EHN_LINE_BE_W{1'b1}} : wd_rd_be_i;
   assign mi_in_poison = mi_sel_swb ? swb_poison_i : wd_rd_poison_i;
@@ -386,8 +384,12 @@ module ehn_memif (
       ) u_wbb (
         .clk            (clk),
         .rst_n          (rst_n),
+        .cand_trk_i     (wr_valid_i && mi_free[port] && (mi_wr_port == port)),
+        .cand_swb_i     (swb_valid_i && mi_free[port] && (mi_swb_port == port)),
+        .trk_line_i     (wr_line_i),
+        .swb_line_i     (swb_line_i),
         .in_valid_i     (sel_in),
-        .in_line_i      (mi_in_line),
+        .in_sel_swb_i   (mi_sel_swb),
         .in_data_i      (mi_in_data),
         .in_be_i        (mi_in_be),
         .in_poison_i    (mi_in_poison),

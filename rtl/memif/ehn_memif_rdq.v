@@ -1,11 +1,14 @@
 // ehn_memif_rdq: read queue and AR channel of one memory port.
-// A read accepted in cycle t is on ARVALID in cycle t+1: with the queue empty it is written
-// straight into the AR output register, otherwise it waits in an RDQ_DEPTH-entry FIFO
-// behind older reads. The AR register drives the AXI AR channel directly (no logic after it
-// but constant fields), and a new AR leaves every cycle while ARREADY is high.
-// in_ready_o is the FIFO's registered "not full"; capacity is RDQ_DEPTH + 1 reads.
+// A read accepted in cycle t is on ARVALID in cycle t+1 behind an idle port. The AR channel is
+// driven by a two-entry AR queue (ehn_fifo; only constant fields are added after it). A read
+// goes straight into the AR queue when nothing waits in the RAM behind it and the queue has
+// room; otherwise it is written into a RDQ_DEPTH-word ehn_ram_2p, whose oldest word is read
+// into the AR queue while the queue is sure to have room a cycle later. So a new AR leaves
+// every cycle while ARREADY is high, and reads leave in acceptance order.
+// Capacity: RDQ_DEPTH + 2 reads; the caller never offers more than RDQ_DEPTH reads at once
+// (in_ready_o, the "RAM not full" flag, is for checkers).
 // ARID = tracker entry (zero-extended, bit TRK_W clear); ARLEN 1, ARSIZE 5, INCR: one line.
-// Ordering: reads leave in acceptance order. Handshakes: valid/ready in, AXI AR out.
+// Handshakes: valid/ready in, AXI AR out.
 
 module ehn_memif_rdq (
   clk,
@@ -29,7 +32,7 @@ module ehn_memif_rdq (
 
   parameter TRK_DEPTH = 128;  // tracker entries
   parameter PA_W = 40;  // physical address width
-  parameter RDQ_DEPTH = 4;  // FIFO entries behind the AR register
+  parameter RDQ_DEPTH = 128;  // RAM words behind the AR queue, power of 2
 
   // The shared include declares every project constant; a module uses a few of them.
   /* verilator lint_off UNUSEDPARAM */
@@ -70,66 +73,105 @@ module ehn_memif_rdq (
     if (TRK_W >= MEM_ID_W) begin : g_bad_id_w
       $error("ehn_memif_rdq: ARID must hold the tracker index and a clear top bit");
     end
+    if (RDQ_DEPTH < 2 || (1 << $clog2(RDQ_DEPTH)) != RDQ_DEPTH) begin : g_bad_depth
+      $error("ehn_memif_rdq: RDQ_DEPTH must be a power of 2, at least 2");
+    end
   endgenerate
 
-  wire              rdq_fifo_in_valid;
-  wire              rdq_fifo_in_ready;
-  wire              rdq_fifo_out_valid;
-  wire [   Q_W-1:0] rdq_fifo_out_data;
-  wire              rdq_ar_free;
-  wire              rdq_bypass;
-  reg               rdq_ar_valid_q;
-  reg               rdq_ar_valid_d;
-  reg  [   Q_W-1:0] rdq_ar_data_q;
+  localparam PTR_W = $clog2(RDQ_DEPTH);
+  localparam CNT_W = PTR_W + 1;
+  localparam [CNT_W-1:0] CNT_ONE = {{(CNT_W - 1) {1'b0}}, 1'b1};
+  localparam [PTR_W-1:0] PTR_ONE = {{(PTR_W - 1) {1'b0}}, 1'b1};
+  localparam [CNT_W-1:0] CNT_FULL = RDQ_DEPTH[CNT_W-1:0];
+  localparam ARQ_DEPTH = 2;
+
+  // -------------------------------------------------------------------------
+  // Backing RAM: write at the tail, read the head into the AR queue
+  // -------------------------------------------------------------------------
+  reg  [ PTR_W-1:0] rdq_wr_ptr_q;
+  reg  [ PTR_W-1:0] rdq_rd_ptr_q;
+  reg  [ CNT_W-1:0] rdq_ram_cnt_q;  // words in the RAM not yet read
+  reg  [ CNT_W-1:0] rdq_ram_cnt_d;
+  reg               rdq_ld_q;  // a RAM read was issued in the previous cycle
+  wire              rdq_bypass;  // the accepted read goes straight into the AR queue
+  wire              rdq_ram_wr;
+  wire              rdq_ram_rd;
+  wire [   Q_W-1:0] rdq_ram_data;
+  wire              rdq_arq_ready;
+  wire              rdq_arq_pop;
+  wire [       1:0] rdq_arq_count;
+  wire [       2:0] rdq_arq_next;  // AR queue occupancy a cycle later, without new words
+  wire [   Q_W-1:0] rdq_ar_data;
   wire [ TRK_W-1:0] rdq_ar_trk;
   wire [LINE_W-1:0] rdq_ar_line;
 
-  // The AR register takes a new read when it is empty or its read leaves this cycle.
-  assign rdq_ar_free       = !rdq_ar_valid_q || mem_arready_i;
-  // Bypass only with the FIFO empty, so a new read never overtakes a waiting one.
-  assign rdq_bypass        = rdq_ar_free && !rdq_fifo_out_valid;
-  assign rdq_fifo_in_valid = in_valid_i && !rdq_bypass;
-  assign in_ready_o        = rdq_fifo_in_ready;
-
-  ehn_fifo #(
-    .WIDTH(Q_W),
-    .DEPTH(RDQ_DEPTH)
-  ) u_fifo (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .in_valid_i (rdq_fifo_in_valid),
-    .in_ready_o (rdq_fifo_in_ready),
-    .in_data_i  ({in_trk_i, in_line_i}),
-    .out_valid_o(rdq_fifo_out_valid),
-    .out_ready_i(rdq_ar_free),
-    .out_data_o (rdq_fifo_out_data),
-    /* verilator lint_off PINCONNECTEMPTY */
-    .count_o    ()                        // occupancy not needed: in_ready_o is the full flag
-    /* verilator lint_on PINCONNECTEMPTY */
-  );
+  assign rdq_bypass = in_valid_i && (rdq_ram_cnt_q == {CNT_W{1'b0}}) && !rdq_ld_q && rdq_arq_ready;
+  assign rdq_ram_wr = in_valid_i && !rdq_bypass;
+  assign rdq_arq_next = {1'b0, rdq_arq_count} + {2'b00, rdq_ld_q} - {2'b00, rdq_arq_pop};
+  assign rdq_ram_rd = (rdq_ram_cnt_q != {CNT_W{1'b0}}) && (rdq_arq_next < ARQ_DEPTH);
+  assign in_ready_o = (rdq_ram_cnt_q != CNT_FULL);
 
   always @* begin
-    rdq_ar_valid_d = rdq_ar_valid_q;
-    if (rdq_ar_free) begin
-      rdq_ar_valid_d = rdq_fifo_out_valid || in_valid_i;
+    rdq_ram_cnt_d = rdq_ram_cnt_q;
+    if (rdq_ram_wr && !rdq_ram_rd) begin
+      rdq_ram_cnt_d = rdq_ram_cnt_q + CNT_ONE;
+    end else if (rdq_ram_rd && !rdq_ram_wr) begin
+      rdq_ram_cnt_d = rdq_ram_cnt_q - CNT_ONE;
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rdq_ar_valid_q <= 1'b0;
+      rdq_wr_ptr_q  <= {PTR_W{1'b0}};
+      rdq_rd_ptr_q  <= {PTR_W{1'b0}};
+      rdq_ram_cnt_q <= {CNT_W{1'b0}};
+      rdq_ld_q      <= 1'b0;
     end else begin
-      rdq_ar_valid_q <= rdq_ar_valid_d;
+      rdq_wr_ptr_q  <= rdq_ram_wr ? rdq_wr_ptr_q + PTR_ONE : rdq_wr_ptr_q;
+      rdq_rd_ptr_q  <= rdq_ram_rd ? rdq_rd_ptr_q + PTR_ONE : rdq_rd_ptr_q;
+      rdq_ram_cnt_q <= rdq_ram_cnt_d;
+      rdq_ld_q      <= rdq_ram_rd;
     end
   end
 
-  always @(posedge clk) begin
-    if (rdq_ar_free) begin
-      rdq_ar_data_q <= rdq_fifo_out_valid ? rdq_fifo_out_data : {in_trk_i, in_line_i};
-    end
-  end
+  // The head is read only when it was written in an earlier cycle (count above zero), so a
+  // read never meets the write of its own address.
+  ehn_ram_2p #(
+    .DEPTH(RDQ_DEPTH),
+    .WIDTH(Q_W)
+  ) u_ram (
+    .clk      (clk),
+    .rd_en_i  (rdq_ram_rd),
+    .rd_addr_i(rdq_rd_ptr_q),
+    .rd_data_o(rdq_ram_data),
+    .wr_en_i  (rdq_ram_wr),
+    .wr_addr_i(rdq_wr_ptr_q),
+    .wr_data_i({in_trk_i, in_line_i})
+  );
 
-  assign {rdq_ar_trk, rdq_ar_line} = rdq_ar_data_q;
+  // -------------------------------------------------------------------------
+  // AR queue: a bypassed read or the RAM word of the previous cycle's read (never both:
+  // a bypass needs an empty RAM and no read in flight)
+  // -------------------------------------------------------------------------
+  assign rdq_arq_pop = mem_arvalid_o && mem_arready_i;
+
+  // The RAM read is issued only while the AR queue has room for its word a cycle later.
+  ehn_fifo #(
+    .WIDTH(Q_W),
+    .DEPTH(ARQ_DEPTH)
+  ) u_arq (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .in_valid_i (rdq_bypass || rdq_ld_q),
+    .in_ready_o (rdq_arq_ready),
+    .in_data_i  (rdq_ld_q ? rdq_ram_data : {in_trk_i, in_line_i}),
+    .out_valid_o(mem_arvalid_o),
+    .out_ready_i(mem_arready_i),
+    .out_data_o (rdq_ar_data),
+    .count_o    (rdq_arq_count)
+  );
+
+  assign {rdq_ar_trk, rdq_ar_line} = rdq_ar_data;
 
   assign mem_arid_o                = {{(MEM_ID_W - TRK_W) {1'b0}}, rdq_ar_trk};
   assign mem_araddr_o              = {rdq_ar_line, {EHN_LINE_OFF_W{1'b0}}};
@@ -140,6 +182,5 @@ module ehn_memif_rdq (
   assign mem_arcache_o             = RDQ_AXCACHE;
   assign mem_arprot_o              = {AXI_PROT_W{1'b0}};
   assign mem_arqos_o               = {AXI_QOS_W{1'b0}};
-  assign mem_arvalid_o             = rdq_ar_valid_q;
 
 endmodule

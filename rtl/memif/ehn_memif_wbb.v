@@ -17,8 +17,12 @@
 module ehn_memif_wbb (
   clk,
   rst_n,
+  cand_trk_i,
+  cand_swb_i,
+  trk_line_i,
+  swb_line_i,
   in_valid_i,
-  in_line_i,
+  in_sel_swb_i,
   in_data_i,
   in_be_i,
   in_poison_i,
@@ -66,9 +70,14 @@ module ehn_memif_wbb (
   // Clock and reset
   input wire clk;
   input wire rst_n;
-  // Write accepted for this port (handshake cycle)
+  // Writes offered for this port: the intake may take one (a tracker write, a forwarded line)
+  input wire cand_trk_i;
+  input wire cand_swb_i;
+  input wire [LINE_W-1:0] trk_line_i;
+  input wire [LINE_W-1:0] swb_line_i;
+  // Write accepted for this port (handshake cycle): which input, and its data
   input wire in_valid_i;
-  input wire [LINE_W-1:0] in_line_i;
+  input wire in_sel_swb_i;
   input wire [EHN_LINE_W-1:0] in_data_i;
   input wire [EHN_LINE_BE_W-1:0] in_be_i;
   input wire in_poison_i;
@@ -114,7 +123,10 @@ module ehn_memif_wbb (
   wire [WBB_DEPTH-1:0] wbb_alloc_oh;  // lowest free entry
   wire [    IDX_W-1:0] wbb_alloc_idx;
   wire                 wbb_any_free;
-  wire [WBB_DEPTH-1:0] wbb_in_match;  // valid entries of the written line
+  wire [WBB_DEPTH-1:0] wbb_match_trk;  // valid entries of the tracker write's line
+  wire [WBB_DEPTH-1:0] wbb_match_swb;  // valid entries of the forwarded line
+  wire [WBB_DEPTH-1:0] wbb_in_match;  // valid entries of the accepted write's line
+  wire [   LINE_W-1:0] wbb_in_line;
   wire [WBB_DEPTH-1:0] wbb_prev_oh;  // the newest of them (one-hot or zero)
   wire [    IDX_W-1:0] wbb_prev_idx;
   wire                 wbb_prev_hit;
@@ -142,6 +154,10 @@ module ehn_memif_wbb (
   assign wbb_any_free  = ~&wbb_valid_q;
   assign free_o        = wbb_any_free;
 
+  // Both offered lines are compared with the entries in parallel; the grant selects the match
+  // vector after the compare, so the intake arbiter is not in front of the CAM.
+  assign wbb_in_line   = in_sel_swb_i ? swb_line_i : trk_line_i;
+  assign wbb_in_match  = in_sel_swb_i ? wbb_match_swb : wbb_match_trk;
   assign wbb_prev_oh   = wbb_in_match & wbb_newest_q;
   assign wbb_prev_hit  = |wbb_prev_oh;
   assign wbb_prev_done = |(wbb_prev_oh & (wbb_fin_q | wbb_fin_now));
@@ -158,6 +174,7 @@ module ehn_memif_wbb (
   // -------------------------------------------------------------------------
   reg                      wbb_int_valid_q;
   reg  [        IDX_W-1:0] wbb_int_idx_q;
+  reg  [    WBB_DEPTH-1:0] wbb_int_oh_q;
   reg  [       LINE_W-1:0] wbb_int_line_q;
   reg  [   EHN_LINE_W-1:0] wbb_int_data_q;
   reg  [EHN_LINE_BE_W-1:0] wbb_int_be_q;
@@ -167,11 +184,17 @@ module ehn_memif_wbb (
   reg  [        ROW_W-1:0] wbb_last_row_q;  // the row written in the previous cycle
   wire                     wbb_byp_now;
   wire                     wbb_int_rd;  // the intake reads the older row from the RAM
+  wire                     wbb_int_rsv;  // the RAM read port is kept for the intake
 
   // The older row is being written in this very cycle: the RAM cannot return it, the intake
   // register's merged row (captured as last_row) stands in for it.
-  assign wbb_byp_now = wbb_int_valid_q && (wbb_prev_idx == wbb_int_idx_q);
-  assign wbb_int_rd  = in_valid_i && wbb_prev_hit && !wbb_byp_now;
+  assign wbb_byp_now = wbb_int_valid_q && |(wbb_prev_oh & wbb_int_oh_q);
+  assign wbb_int_rd = in_valid_i && wbb_prev_hit && !wbb_byp_now;
+  // The other readers yield to an offered write that hits, whether or not the intake takes it
+  // in this cycle; this keeps the intake arbiter out of their grant path. The offer needs a
+  // free entry, so an offer that waits for one does not hold the RAM port.
+  assign wbb_int_rsv = (cand_trk_i && |(wbb_match_trk & wbb_newest_q)) ||
+      (cand_swb_i && |(wbb_match_swb & wbb_newest_q));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -184,7 +207,8 @@ module ehn_memif_wbb (
   always @(posedge clk) begin
     if (in_valid_i) begin
       wbb_int_idx_q    <= wbb_alloc_idx;
-      wbb_int_line_q   <= in_line_i;
+      wbb_int_oh_q     <= wbb_alloc_oh;
+      wbb_int_line_q   <= wbb_in_line;
       wbb_int_data_q   <= in_data_i;
       wbb_int_be_q     <= in_be_i;
       wbb_int_poison_q <= in_poison_i;
@@ -241,8 +265,8 @@ module ehn_memif_wbb (
   wire             wbb_rd_en;
   wire [IDX_W-1:0] wbb_rd_addr;
 
-  assign wch_rd_gnt_o = wch_rd_req_i && !wbb_int_rd;
-  assign ovl_rd_gnt_o = ovl_rd_req_i && !wbb_int_rd && !wch_rd_req_i;
+  assign wch_rd_gnt_o = wch_rd_req_i && !wbb_int_rsv;
+  assign ovl_rd_gnt_o = ovl_rd_req_i && !wbb_int_rsv && !wch_rd_req_i;
   assign wbb_rd_en    = wbb_int_rd || wch_rd_req_i || ovl_rd_req_i;
   assign wbb_rd_addr  = wbb_int_rd ? wbb_prev_idx : (wch_rd_req_i ? wch_rd_idx_i : ovl_rd_idx_i);
 
@@ -278,13 +302,14 @@ module ehn_memif_wbb (
       wire              pin_inc;
       wire              pin_dec;
 
-      assign alloc             = in_valid_i && wbb_alloc_oh[ent];
-      assign pin_inc           = rd_valid_i && wbb_rd_sel[ent];
-      assign pin_dec           = pin_dec_valid_i && (pin_dec_idx_i == ent);
-      assign wbb_fin_now[ent]  = fin_valid_i && (fin_idx_i == ent);
+      assign alloc              = in_valid_i && wbb_alloc_oh[ent];
+      assign pin_inc            = rd_valid_i && wbb_rd_sel[ent];
+      assign pin_dec            = pin_dec_valid_i && (pin_dec_idx_i == ent);
+      assign wbb_fin_now[ent]   = fin_valid_i && (fin_idx_i == ent);
 
-      assign wbb_in_match[ent] = wbb_valid_q[ent] && (line_q == in_line_i);
-      assign wbb_rd_sel[ent]   = wbb_valid_q[ent] && wbb_newest_q[ent] && (line_q == rd_line_i);
+      assign wbb_match_trk[ent] = wbb_valid_q[ent] && (line_q == trk_line_i);
+      assign wbb_match_swb[ent] = wbb_valid_q[ent] && (line_q == swb_line_i);
+      assign wbb_rd_sel[ent]    = wbb_valid_q[ent] && wbb_newest_q[ent] && (line_q == rd_line_i);
 
       // Pins: one per accepted read that was given this entry, released at its last beat.
       always @* begin
@@ -353,7 +378,7 @@ module ehn_memif_wbb (
       // Datapath: written once, at allocation.
       always @(posedge clk) begin
         if (alloc) begin
-          line_q <= in_line_i;
+          line_q <= wbb_in_line;
           prev_q <= wbb_prev_idx;
         end
       end
