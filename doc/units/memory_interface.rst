@@ -207,9 +207,10 @@ Writes and the write-back buffer
 .. _Write-back buffer:
 
 Each memory port has its own buffer of ``WBB_DEPTH`` entries. An entry holds one line: the line
-address, the entry state and the pin count in flops (the line CAM), and the 512 data bits, 64
-byte enables and the poison flag as one 577-bit row of an ``ehn_ram_2p`` (one read port, one
-write port; tiled from macros when over 4,096 bits).
+address, the entry state and the pin count in flops (the line CAM), and the line address, the
+poison flag, the 64 byte enables and the 512 data bits as one 611-bit row (``{line, poison,
+byte enables, data}``, soc-cluster widths) of an ``ehn_ram_2p`` (one read port, one write port;
+tiled from macros when over 4,096 bits). The write channel takes AWADDR from the row.
 
 Intake (``ehn_memif``, ``ehn_memif_wbb``). Two write inputs share it, one write accepted per
 cycle for all ports together: the tracker's ``wr_*`` (data from an ingress write-data slot)
@@ -242,14 +243,15 @@ bytes with the same values).
 Write channel (``ehn_memif_wch``). Each port queues its entry indices in acceptance order
 (``ehn_fifo``, ``WBB_DEPTH`` deep, never full) and has a retry queue of the same depth. The head
 is the retry queue's head if there is one, else the write queue's. When the head is not
-waiting for its previous entry, and the port's line register is empty or leaves in this cycle,
-the head's row is read from the RAM (`RAM read port`_); in the next cycle row, line and index
-fill the line register, and the head leaves its queue. The line register drives AWVALID and
-WVALID together: AWID = entry index (zero-extended), AWADDR = ``{line, 6'b0}``, AWLEN 1,
+waiting for its previous entry, the head's row is read from the RAM (`RAM read port`_) and the head leaves its queue; in the
+next cycle row and index enter the port's two-line queue (``ehn_fifo``). A row is read only
+while that queue is sure to have room for it a cycle later (its occupancy, plus the row in
+flight, minus the line leaving in this cycle, is below two). The line queue's head drives
+AWVALID and WVALID together: AWID = entry index (zero-extended), AWADDR = ``{line, 6'b0}``, AWLEN 1,
 AWSIZE 5, AWBURST INCR, AWCACHE 4'b0011, AWPROT 0, AWQOS 0, AWLOCK 0, AWUSER[0] = poison, W
 beat 0 (bytes 0-31) then beat 1 with WLAST, WSTRB = the row's byte enables of that beat. The
-register is free when AW and both W beats are accepted; a row read in that cycle refills it for
-the next cycle, so W runs back to back across lines. From its AW handshake an entry awaits B.
+head leaves when AW and both W beats are accepted; the next line is already in the queue, so W
+runs back to back across lines. From its AW handshake an entry awaits B.
 
 B responses, errors and freeing
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -292,14 +294,15 @@ cycle while no write is offered.
 Sizing
 ~~~~~~
 
-An entry is held from intake to its B response and at least one cycle more; at a W rate of one
+An entry is held from intake to its final B response and one cycle more; at a W rate of one
 line per two cycles a port writes at most 0.5 lines per cycle, and N_MEM ports together
-``N_MEM / 2``. With a write response ``L`` cycles after the last W beat, a port streaming at rate
-``r`` needs about ``r * (L + 6)`` entries (intake to AW, two W beats, B, free); for the
-requirement's 0.9 lines per cycle over two ports (0.45 each) with ``L`` = 100 that is 48
-entries per port. ``WBB_DEPTH`` = 64 per port gives 0.6 lines per cycle per port against
-``L`` = 100 by occupancy, so the W channel's 0.5 is the limit. edge-pair (one memory port) is
-limited to 0.5 lines per cycle by its W channel.
+``N_MEM / 2``. With a write response ``L`` cycles after the last W beat, an entry is held about
+``L + 7`` cycles (intake to AWVALID 4, two W beats, B, free), so a port streaming at rate ``r``
+needs about ``r * (L + 7)`` entries; for the requirement's 0.9 lines per cycle over two ports
+(0.45 each) with ``L`` = 100 that is 49 entries per port. ``WBB_DEPTH`` = 64 per port allows
+64 / 107 = 0.6 lines per cycle per port against ``L`` = 100, so the W channel's 0.5 is the limit.
+edge-pair (one memory port) is limited to 0.5 lines per cycle by its W channel. Reads that pin
+entries and retries hold entries longer. These figures are computed, not measured.
 
 Pipelining and Latency
 ----------------------
@@ -311,12 +314,12 @@ Event in cycle t                 Result
 ===============================  ==============================================================
 read handshake, port idle        ARVALID in t+1 (the architecture's cycle 4 to cycle 5)
 read handshake behind others     in order behind the port's waiting reads, one AR per cycle
-R beat accepted (RVALID/RREADY)  ID stage in t+1 (sooner behind nothing: the skid's output
-                                 register), merge stage in t+2, on ``md_valid`` in t+3
+R beat accepted (RVALID/RREADY)  ID stage in t+1, merge stage in t+2, on ``md_valid`` in t+3
+                                 (when no beat waits ahead of it)
 write handshake                  ``wd_rel``, ``wr_done`` in t+1; the entry answers read lookups
                                  from t+1; its row is in the RAM at the end of t+1; head of
                                  its write queue in t+2; row read in t+2 when not blocked and
-                                 the line register frees; AWVALID and WVALID (beat 0) in t+3
+                                 the line queue has room; AWVALID and WVALID (beat 0) in t+4
 swb handshake                    as a write handshake, without ``wd_rel`` and ``wr_done``
 final B (OKAY, or retry error)   entry free in t+1 when unpinned; ``wr_ready`` can rise in t+1
 B error on the first attempt     index in the retry queue in t+1
@@ -378,18 +381,20 @@ declarations:
 ==================================  ============================================================
 Structure                           Bits
 ==================================  ============================================================
-Write-back buffer rows, per port    64 x 577 = 36,928 in ``ehn_ram_2p`` (RAM macros)
+Write-back buffer rows, per port    64 x 611 = 39,104 in ``ehn_ram_2p`` (RAM macros)
 Buffer CAM and state, per port      64 x (34 line + valid, newest, awaiting B, retried,
                                     finished, blocked + 6 previous index + 8 pin count),
                                     flops
-Intake register, per port           577 row + 34 line + control, flops
+Intake register, per port           34 line + 512 data + 64 byte enables + poison + 6 index +
+                                    64 one-hot index + 2 control, flops
+Last written row, per port          611, flops (the merge's same-cycle bypass)
 Write and retry queues, per port    2 x 64 x 6, flops
-Line register, per port             577 row + 34 line + 6 index + control, flops
+Line queue, per port                2 x (611 row + 6 index) + control, flops
 Read queue RAM, per port            128 x 41 = 5,248 in ``ehn_ram_2p`` (RAM macros)
 AR queue, per port                  2 x 41 + control, flops
 R input skid, per port              2 x 267, flops
 Return stages, per port             267 + 3 x 266 md queue, flops
-Per-ID read state                   2 x 128 outstanding, 128 beat, 128 overlay valid,
+Per-ID read state, per port         128 outstanding, 128 beat, 128 overlay valid,
                                     128 x 6 overlay entry, flops
 ==================================  ============================================================
 
@@ -424,3 +429,41 @@ Verification
 
 What has been run on this design is listed here; the unit's tests are written by others from
 this page.
+
+- ``make lint`` (Verilator 5.052 ``-Wall`` and slang on both shipped configurations, Verible
+  format check) and ``make elab`` (Yosys 0.69 ``read_slang``, ``hierarchy -check``, ``proc``,
+  ``check -assert``, no latch cells) pass with this unit. The waivers are in the source, each
+  with its reason (constants of the shared include not used by a module; output pins left open
+  on purpose; a row field that is not needed by a reader).
+- Top-level tests in edge-pair (``dv/run.py --config edge-pair``) against the project's memory
+  agent, which returns whole bursts in AR order and B in order: see the results below.
+- A smoke run on ``ehn_memif`` alone (cocotb and Verilator, not committed; random initial state
+  with ``--x-assign unique --x-initial unique`` and ``+verilator+rand+reset+2``). Traffic:
+  random reads, partial and full tracker writes and ``swb`` lines over twelve lines on every
+  port, never a write of a line while a read of it is outstanding (the tracker's
+  serialization); random AR, AW, W and md backpressure. The memory model interleaves R beats of
+  different IDs beat by beat and returns bursts in any order, returns B responses in any order
+  with a random latency of 3 to 80 cycles, answers 3% of read bursts with SLVERR, 5% of first
+  write attempts and 30% of retries with SLVERR (the write not applied), and injects stray R
+  beats and B responses (IDs with nothing outstanding). Checked: ``rd_ready_o`` always high;
+  the port of every AR, AW and md beat against the fold of this page (computed in the bench);
+  every md beat's position, ``md_last`` and data against a byte image updated at write
+  acceptance (exact data for every beat without poison; a poisoned beat only on an error
+  burst); ``wr_done`` per tracker write; never both intake readies; WLAST; one
+  ``MIF_FLT_R_RESP`` per error beat, one ``*_STRAY`` per injected stray, one
+  ``MIF_FLT_B_RETRY`` per first-attempt error and one ``MIF_FLT_B_LOST`` per retry error;
+  every buffer entry free at the end; every memory line equal to the image at the end except the
+  lines of an abandoned write. About a third of the reads hit the buffer (overlay).
+  On the final RTL, all passed: N_MEM 2, TRK_DEPTH 16, WBB_DEPTH 8 (seeds 5 and 6, 6,000
+  cycles of traffic, about 1,800 reads each); N_MEM 1, TRK_DEPTH 16, WBB_DEPTH 4 (seeds 21 and
+  22, 10,000 cycles, about 2,950 reads each); N_MEM 4, TRK_DEPTH 32, WBB_DEPTH 8 (seed 31, 10,000
+  cycles). Earlier RTL (before the read queue moved into RAM and the intake's parallel compare)
+  also passed N_MEM 2 with TRK_DEPTH 128 and WBB_DEPTH 64 (seeds 11 and 12, 20,000 cycles, about
+  6,000 reads each) and N_MEM 2 / 16 / 8 seeds 1 to 3.
+- Five deliberate faults applied to copies of the RTL (not committed; N_MEM 2, TRK_DEPTH 16,
+  WBB_DEPTH 8, seeds 1 and 2) each made the smoke run fail: no overlay bytes, a beat count that
+  never reaches beat 1, no same-line blocking, no retry (error finishes the write), and the
+  merge of a same-line write without the bypass of the row written in the same cycle (caught on
+  seed 2 only).
+- Not run: soc-cluster at the top level; a memory agent that interleaves or reorders at the top
+  level; synthesis, area and timing of the unit (the logic depths above are estimates).

@@ -9,8 +9,8 @@
 // enabled bytes of the beat's half replace the memory bytes; the beat enters a three-beat md
 // queue, for which the ID stage reserves room. md_poison: RRESP SLVERR or DECERR unless the
 // row enables all 64 bytes, or a poisoned row. Beats of different IDs keep the R order.
-// Latency: an R beat accepted in cycle t is on md_valid_o in t+3 (t+2 when the skid output
-// register is empty). Handshakes: R and md valid/ready; no path from md_ready_i to RREADY.
+// Latency: an R beat accepted in cycle t is on md_valid_o in t+3 when no beat waits ahead.
+// Handshakes: R and md valid/ready; no path from md_ready_i to RREADY.
 
 module ehn_memif_rret (
   clk,
