@@ -422,6 +422,9 @@ Known weaknesses
   ``swb_valid_i``; ``swb_ready_o`` likewise.
 - A dropped stray R beat whose ID does have a read outstanding on another port is not delivered
   there: the port's own read then waits for its real data.
+- A read whose data never returns (a lost burst, or one whose beat was dropped for a wrong RLAST)
+  keeps its buffer entry pinned and its ID outstanding; nothing frees them until the memory
+  timeout of the safety manager exists.
 - The logic depth estimates above are not timed.
 
 Verification
