@@ -142,7 +142,7 @@ Cycle  What happens
 3      Tracker T2: hazard resolved; the entry is written (or parked in its line's wait
        chain and the speculative lookup killed); for a request that reads memory the
        speculative memory read is registered toward the memory interface.
-4      Memory interface: read queue (bypassed when empty), address interleave, AR register.
+4      Memory interface: address interleave, read queue (bypassed when empty), AR queue.
 5      ARVALID. Budget: 6 cycles (``ar_latency_idle``).
 2+L    Snoop filter result (``L`` = snoop-filter latency, at most 4) to the protocol engine.
 3+L    Protocol engine action and snoop-filter update registered.

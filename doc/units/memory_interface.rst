@@ -439,7 +439,14 @@ this page.
   with its reason (constants of the shared include not used by a module; output pins left open
   on purpose; a row field that is not needed by a reader).
 - Top-level tests in edge-pair (``dv/run.py --config edge-pair``) against the project's memory
-  agent, which returns whole bursts in AR order and B in order: see the results below.
+  agent, which returns whole bursts in AR order and B in order: all tests of the suite passed
+  but ``share_mesif`` (seed 2113), whose first error is the release-consistency client agent's
+  own check "store ... found state I after its request": the agent's ``acquire`` of another
+  thread self-invalidated the clean line between the GetV's completion and the store (the
+  agent leaves a line unprotected there); the later load errors follow from the dropped store.
+  The test passes with the earlier memory interface, whose shorter read path gives other thread
+  timing. ``ar_latency_idle`` 5 cycles (target at most 6), ``fwd_gets_latency_idle`` 7 (at
+  most 8).
 - A smoke run on ``ehn_memif`` alone (cocotb and Verilator, not committed; random initial state
   with ``--x-assign unique --x-initial unique`` and ``+verilator+rand+reset+2``). Traffic:
   random reads, partial and full tracker writes and ``swb`` lines over twelve lines on every
@@ -456,13 +463,17 @@ this page.
   ``MIF_FLT_R_RESP`` per error beat, one ``*_STRAY`` per injected stray, one
   ``MIF_FLT_B_RETRY`` per first-attempt error and one ``MIF_FLT_B_LOST`` per retry error;
   every buffer entry free at the end; every memory line equal to the image at the end except the
-  lines of an abandoned write. About a third of the reads hit the buffer (overlay).
+  lines of an abandoned write. Reads that hit the buffer (overlay): about a third with
+  WBB_DEPTH 4, 60 to 70% with WBB_DEPTH 8, nearly all with WBB_DEPTH 64.
   On the final RTL, all passed: N_MEM 2, TRK_DEPTH 16, WBB_DEPTH 8 (seeds 5 and 6, 6,000
   cycles of traffic, about 1,800 reads each); N_MEM 1, TRK_DEPTH 16, WBB_DEPTH 4 (seeds 21 and
   22, 10,000 cycles, about 2,950 reads each); N_MEM 4, TRK_DEPTH 32, WBB_DEPTH 8 (seed 31, 10,000
-  cycles). Earlier RTL (before the read queue moved into RAM and the intake's parallel compare)
-  also passed N_MEM 2 with TRK_DEPTH 128 and WBB_DEPTH 64 (seeds 11 and 12, 20,000 cycles, about
-  6,000 reads each) and N_MEM 2 / 16 / 8 seeds 1 to 3.
+  cycles); N_MEM 2, TRK_DEPTH 128, WBB_DEPTH 64 (seed 11, 20,000 cycles, about 6,000 reads).
+  Earlier RTL (before the read queue moved into RAM and the intake's parallel compare) also
+  passed N_MEM 2 / 128 / 64 seed 12, N_MEM 4 / 32 / 8 seed 32 and N_MEM 2 / 16 / 8 seeds 1 to 3.
+- The FIFOs whose room the unit reserves ahead (the AR queue, the line queue, the md queue)
+  and the write and retry queues carry the common cells' bound checkers (no write into a full
+  queue, valid held until ready); they were on in the top-level runs below.
 - Five deliberate faults applied to copies of the RTL (not committed; N_MEM 2, TRK_DEPTH 16,
   WBB_DEPTH 8, seeds 1 and 2) each made the smoke run fail: no overlay bytes, a beat count that
   never reaches beat 1, no same-line blocking, no retry (error finishes the write), and the
