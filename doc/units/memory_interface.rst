@@ -441,11 +441,11 @@ this page.
 - Top-level tests in edge-pair (``dv/run.py --config edge-pair``) against the project's memory
   agent, which returns whole bursts in AR order and B in order: all tests of the suite passed
   but ``share_mesif`` (seed 2113), whose first error is the release-consistency client agent's
-  own check "store ... found state I after its request": the agent's ``acquire`` of another
-  thread self-invalidated the clean line between the GetV's completion and the store (the
-  agent leaves a line unprotected there); the later load errors follow from the dropped store.
-  The test passes with the earlier memory interface, whose shorter read path gives other thread
-  timing. ``ar_latency_idle`` 5 cycles (target at most 6), ``fwd_gets_latency_idle`` 7 (at
+  own check "store ... found state I after its request". Read from the agent's code, not
+  traced: another thread's ``acquire`` may self-invalidate the clean line between the GetV's
+  completion and the store (the line is no longer marked busy there); the later load errors
+  follow from the dropped store. The test is not a known failure with the earlier memory
+  interface, whose read path is two cycles shorter; it was not re-run on that RTL here. ``ar_latency_idle`` 5 cycles (target at most 6), ``fwd_gets_latency_idle`` 7 (at
   most 8).
 - A smoke run on ``ehn_memif`` alone (cocotb and Verilator, not committed; random initial state
   with ``--x-assign unique --x-initial unique`` and ``+verilator+rand+reset+2``). Traffic:
