@@ -181,9 +181,9 @@ Read-data return (``ehn_memif_rret``), three stages per port:
    "beat count is 1" is dropped (taken from the skid, not delivered, the ID's state unchanged)
    and reported (``MIF_FLT_R_STRAY``). Otherwise the beat's position is the ID's count; the
    count advances (beat 1 after beat 0), and the last beat clears the outstanding bit and the
-   overlay record and releases the pin. A beat with an overlay record reads its entry's row from
-   the port's buffer RAM in this cycle (`RAM read port`_); it waits here while the RAM port is
-   given to another reader. A beat leaves this stage only when the md output queue will have
+   overlay record and, one cycle later, releases the pin. A beat with an overlay record reads its
+   entry's row from the port's buffer RAM in this cycle (`RAM read port`_); it waits here while
+   the RAM port is given to another reader. A beat leaves this stage only when the md output queue will have
    room for it in the next cycle (its occupancy plus the beat in stage 3 is below 3).
 3. Merge stage. The beat's data takes every byte enabled in the RAM row's half of its beat
    (row bits 255:0 and enables 31:0 for beat 0, the upper halves for beat 1) over the memory
@@ -218,15 +218,18 @@ and direct transfer's ``swb_*`` (a forwarded dirty line, all 64 byte enables set
 ``ehn_rr_arb`` picks one when both are valid and alternates while both wait. ``wr_ready_o`` is
 the addressed port's buffer having a free entry (its registered free flag, selected by the
 fold of ``wr_line_i``) and the forwarded line not granted; ``swb_ready_o`` likewise. In the
-handshake cycle (t) the accepted write's line is compared with the port's entries; the newest
-valid entry of the line (if any) is the previous entry, and the write takes the lowest free
-entry, which answers read lookups from cycle t+1. The line, byte enables, poison and the
-previous entry's index are registered. In t+1 the new row is written: the new write's enabled
-bytes over the previous entry's row (read from the RAM in t; the row written in t, if that is
-the previous entry, is taken from the intake register instead), byte enables the OR of both,
-poison set when the new write is poisoned, or when the previous entry was poisoned and the new
-write does not enable all 64 bytes. The entry's index is pushed into the port's write queue in
-t+1. ``wd_rel_*`` and ``wr_done_*`` pulse in t+1 for a tracker write only: a forwarded line holds
+handshake cycle (t) the accepted write's line is compared with the port's entries (both
+offered lines are compared in parallel and the grant selects the match vector after the
+compare); the newest valid entry of the line (if any) is the previous entry, and the write takes
+the lowest free entry, which answers read lookups from cycle t+1. The write is registered
+(stage A). In t+1 stage A reads the previous entry's row from the RAM (`RAM read port`_). In t+2
+stage B writes the new row: the new write's enabled bytes over the previous entry's row, byte
+enables the OR of both, poison set when the new write is poisoned, or when the previous entry
+was poisoned and the new write does not enable all 64 bytes. When the previous entry is the
+write one cycle ahead (in stage A at t, so its row is written in t+1, the cycle this write
+would read it), the RAM read is skipped and the row stage B wrote in t+1 (held in a register)
+is used instead. The entry's index is pushed into the port's write queue in t+2. ``wd_rel_*``
+and ``wr_done_*`` pulse in t+1 for a tracker write only: a forwarded line holds
 no slot, and its completion is reported by direct transfer (``fwd_done``, after the ``swb``
 handshake). ``swb_trk_i`` is not used by the logic; it names the entry for checkers and
 waveforms.
@@ -272,7 +275,8 @@ and reported (``MIF_FLT_B_STRAY``).
   line reads memory. Containment (poisoning the line, isolating the memory) is the coming safety
   manager's decision on that event.
 
-A finished entry is freed at the end of the cycle in which it has no pins; until then it stays
+A finished entry is freed one cycle after it has finished with no pins, and not while a read
+accepted in that cycle takes it (the free flag comes from registered state); until then it stays
 visible to reads and keeps answering them, so a read never misses data that is between its B
 response and the memory.
 
@@ -280,16 +284,12 @@ RAM read port
 ~~~~~~~~~~~~~
 
 Each port's buffer RAM has one read port and three readers, granted by fixed priority in the
-cycle of the read: (1) the intake's previous-entry read (a write's handshake cannot wait),
-(2) the write channel's head read, (3) the read return's overlay read. The port is kept for the
-intake in every cycle in which a write for this port is offered (valid, and the port has a free
-entry) and its line hits the buffer, whether or not the intake arbiter takes that write in the
-cycle: so the arbiter is not in the other readers' grant path, and a write that waits for a free
-entry does not hold the port. Both offered lines (``wr_line_i``, ``swb_line_i``) are compared
-with the port's entries in parallel; the grant selects the match vector after the compare. A
-reader that is not granted retries in the next cycle; the write channel needs the port at most
-once per two cycles (one line per two W beats), so the overlay read gets at least every other
-cycle while no write is offered.
+cycle of the read: (1) intake stage A's previous-entry read (an accepted write cannot wait),
+(2) the write channel's head read, (3) the read return's overlay read. Stage A's request is a
+register, so the grants of the other two depend on no compare of this cycle. A reader that is
+not granted retries in the next cycle; the write channel needs the port at most once per two
+cycles (one line per two W beats), so the overlay read gets at least every other cycle while no
+same-line write is taken.
 
 Sizing
 ~~~~~~
@@ -297,10 +297,11 @@ Sizing
 An entry is held from intake to its final B response and one cycle more; at a W rate of one
 line per two cycles a port writes at most 0.5 lines per cycle, and N_MEM ports together
 ``N_MEM / 2``. With a write response ``L`` cycles after the last W beat, an entry is held about
-``L + 7`` cycles (intake to AWVALID 4, two W beats, B, free), so a port streaming at rate ``r``
-needs about ``r * (L + 7)`` entries; for the requirement's 0.9 lines per cycle over two ports
-(0.45 each) with ``L`` = 100 that is 49 entries per port. ``WBB_DEPTH`` = 64 per port allows
-64 / 107 = 0.6 lines per cycle per port against ``L`` = 100, so the W channel's 0.5 is the limit.
+``L + 9`` cycles (intake to AWVALID 5, two W beats, B, finished, free), so a port streaming at
+rate ``r`` needs about ``r * (L + 9)`` entries; for the requirement's 0.9 lines per cycle over
+two ports (0.45 each) with ``L`` = 100 that is 50 entries per port. ``WBB_DEPTH`` = 64 per port
+allows 64 / 109 = 0.59 lines per cycle per port against ``L`` = 100, so the W channel's 0.5 is
+the limit.
 edge-pair (one memory port) is limited to 0.5 lines per cycle by its W channel. Reads that pin
 entries and retries hold entries longer. These figures are computed, not measured.
 
@@ -317,11 +318,12 @@ read handshake behind others     in order behind the port's waiting reads, one A
 R beat accepted (RVALID/RREADY)  ID stage in t+1, merge stage in t+2, on ``md_valid`` in t+3
                                  (when no beat waits ahead of it)
 write handshake                  ``wd_rel``, ``wr_done`` in t+1; the entry answers read lookups
-                                 from t+1; its row is in the RAM at the end of t+1; head of
-                                 its write queue in t+2; row read in t+2 when not blocked and
-                                 the line queue has room; AWVALID and WVALID (beat 0) in t+4
+                                 from t+1; its row is in the RAM at the end of t+2; head of
+                                 its write queue in t+3; row read in t+3 when not blocked and
+                                 the line queue has room; AWVALID and WVALID (beat 0) in t+5
 swb handshake                    as a write handshake, without ``wd_rel`` and ``wr_done``
-final B (OKAY, or retry error)   entry free in t+1 when unpinned; ``wr_ready`` can rise in t+1
+final B (OKAY, or retry error)   entry finished in t+1, free in t+2 when unpinned;
+                                 ``wr_ready`` can rise in t+2
 B error on the first attempt     index in the retry queue in t+1
 fault event                      ``flt_r_*`` / ``flt_b_*`` and ``flt_mem_resp_o`` in t+1
 ===============================  ==============================================================
@@ -331,10 +333,10 @@ per cycle through the return stages while overlay reads get the RAM port; one md
 Write intake: one line per cycle over all ports while entries are free.
 
 Logic depth, estimated from the structure (not timed in the ASAP7 flow): the fold is about 5
-XOR levels; the write handshake cycle holds the ingress slot select, the fold, a 34-bit compare
-against ``WBB_DEPTH`` entries and the newest-entry encode into the RAM read address (about 16
-levels), the merge is in the next cycle (RAM output, a 2:1 bypass and the byte select, about 4
-levels); the ID stage is a ``TRK_DEPTH``:1 select by the registered RID (about 8 levels) into
+XOR levels; the write handshake cycle holds the ingress slot select, the fold and the intake
+arbiter in parallel with a 34-bit compare against ``WBB_DEPTH`` entries, then the match select
+and the newest-entry encode into registers; the merge is two cycles later (RAM output, a 2:1
+bypass and the byte select); the ID stage is a ``TRK_DEPTH``:1 select by the registered RID (about 8 levels) into
 the RAM read arbiter (about 3 more); the merge stage is a 2:1 half select and a byte select
 after the RAM output.
 
@@ -385,9 +387,11 @@ Write-back buffer rows, per port    64 x 611 = 39,104 in ``ehn_ram_2p`` (RAM mac
 Buffer CAM and state, per port      64 x (34 line + valid, newest, awaiting B, retried,
                                     finished, blocked + 6 previous index + 8 pin count),
                                     flops
-Intake register, per port           34 line + 512 data + 64 byte enables + poison + 6 index +
-                                    64 one-hot index + 2 control, flops
-Last written row, per port          611, flops (the merge's same-cycle bypass)
+Intake stage A, per port            34 line + 512 data + 64 byte enables + poison + 2 x 6 index
+                                    + 64 one-hot index + 3 control, flops
+Intake stage B, per port            34 line + 512 data + 64 byte enables + poison + 6 index +
+                                    3 control, flops
+Last written row, per port          611, flops (the merge's bypass)
 Write and retry queues, per port    2 x 64 x 6, flops
 Line queue, per port                2 x (611 row + 6 index) + control, flops
 Read queue RAM, per port            128 x 41 = 5,248 in ``ehn_ram_2p`` (RAM macros)

@@ -384,8 +384,6 @@ module ehn_memif (
       ) u_wbb (
         .clk            (clk),
         .rst_n          (rst_n),
-        .cand_trk_i     (wr_valid_i && mi_free[port] && (mi_wr_port == port)),
-        .cand_swb_i     (swb_valid_i && mi_free[port] && (mi_swb_port == port)),
         .trk_line_i     (wr_line_i),
         .swb_line_i     (swb_line_i),
         .in_valid_i     (sel_in),

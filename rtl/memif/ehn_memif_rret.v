@@ -5,10 +5,11 @@
 // accepted (set_*). A beat whose RID names no outstanding read, or whose RLAST differs from
 // its beat count, is dropped and reported (MIF_FLT_R_STRAY). A beat with an overlay record
 // reads its buffer entry's row (ovl_rd_*, waiting while another reader has the RAM port). The
-// last beat clears the ID's state and releases the pin (pin_dec_*). Merge stage: the row's
-// enabled bytes of the beat's half replace the memory bytes; the beat enters a three-beat md
-// queue, for which the ID stage reserves room. md_poison: RRESP SLVERR or DECERR unless the
-// row enables all 64 bytes, or a poisoned row. Beats of different IDs keep the R order.
+// last beat clears the ID's state and, a cycle later, releases the pin (pin_dec_*). Merge
+// stage: the row's enabled bytes of the beat's half replace the memory bytes; the beat enters
+// a three-beat md queue, for which the ID stage reserves room. md_poison: RRESP SLVERR or
+// DECERR unless the row enables all 64 bytes, or a poisoned row. Beats of different IDs keep
+// the R order.
 // Latency: an R beat accepted in cycle t is on md_valid_o in t+3 when no beat waits ahead.
 // Handshakes: R and md valid/ready; no path from md_ready_i to RREADY.
 
@@ -147,23 +148,21 @@ module ehn_memif_rret (
   wire [      MDQ_CNT_W-1:0] rr_mdq_count;
   reg                        rr_m_valid_q;
 
-  assign rr_trk          = rr_rid[TRK_W-1:0];
-  assign rr_rid_high     = |rr_rid[MEM_ID_W-1:TRK_W];
-  assign rr_id_out       = rr_out_q[rr_trk];
-  assign rr_id_beat      = rr_beat_q[rr_trk];
-  assign rr_id_ovl       = rr_ovl_q[rr_trk];
-  assign rr_id_ovl_idx   = rr_ovl_tbl[rr_trk*IDX_W+:IDX_W];
-  assign rr_stray        = rr_rid_high || !rr_id_out || (rr_rlast != rr_id_beat);
+  assign rr_trk        = rr_rid[TRK_W-1:0];
+  assign rr_rid_high   = |rr_rid[MEM_ID_W-1:TRK_W];
+  assign rr_id_out     = rr_out_q[rr_trk];
+  assign rr_id_beat    = rr_beat_q[rr_trk];
+  assign rr_id_ovl     = rr_ovl_q[rr_trk];
+  assign rr_id_ovl_idx = rr_ovl_tbl[rr_trk*IDX_W+:IDX_W];
+  assign rr_stray      = rr_rid_high || !rr_id_out || (rr_rlast != rr_id_beat);
 
   // The md queue has room a cycle later for this beat and the one in the merge stage.
-  assign rr_room         = ({1'b0, rr_mdq_count} + {{MDQ_CNT_W{1'b0}}, rr_m_valid_q}) < MDQ_DEPTH;
-  assign ovl_rd_req_o    = rr_r_valid && !rr_stray && rr_id_ovl && rr_room;
-  assign ovl_rd_idx_o    = rr_id_ovl_idx;
-  assign rr_go           = rr_r_valid && !rr_stray && rr_room && (!rr_id_ovl || ovl_rd_gnt_i);
-  assign rr_drop         = rr_r_valid && rr_stray;
-  assign rr_r_pop        = rr_go || rr_drop;
-  assign pin_dec_valid_o = rr_go && rr_rlast && rr_id_ovl;
-  assign pin_dec_idx_o   = rr_id_ovl_idx;
+  assign rr_room       = ({1'b0, rr_mdq_count} + {{MDQ_CNT_W{1'b0}}, rr_m_valid_q}) < MDQ_DEPTH;
+  assign ovl_rd_req_o  = rr_r_valid && !rr_stray && rr_id_ovl && rr_room;
+  assign ovl_rd_idx_o  = rr_id_ovl_idx;
+  assign rr_go         = rr_r_valid && !rr_stray && rr_room && (!rr_id_ovl || ovl_rd_gnt_i);
+  assign rr_drop       = rr_r_valid && rr_stray;
+  assign rr_r_pop      = rr_go || rr_drop;
 
   // A tracker entry has one read at a time: the set of a new read and the last beat of the
   // previous one never meet on one ID; the set is applied last regardless.
@@ -233,13 +232,29 @@ module ehn_memif_rret (
   wire                        rr_md_poison;
   integer                     byte_m;
 
+  // The pin release is registered (one cycle after the last beat leaves the ID stage), so the
+  // RAM grant is not in front of the buffer's pin counters.
+  reg                         rr_pin_dec_q;
+  reg     [        IDX_W-1:0] rr_pin_idx_q;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rr_m_valid_q <= 1'b0;
+      rr_pin_dec_q <= 1'b0;
     end else begin
       rr_m_valid_q <= rr_go;
+      rr_pin_dec_q <= rr_go && rr_rlast && rr_id_ovl;
     end
   end
+
+  always @(posedge clk) begin
+    if (rr_go && rr_rlast && rr_id_ovl) begin
+      rr_pin_idx_q <= rr_id_ovl_idx;
+    end
+  end
+
+  assign pin_dec_valid_o = rr_pin_dec_q;
+  assign pin_dec_idx_o   = rr_pin_idx_q;
 
   always @(posedge clk) begin
     if (rr_go) begin

@@ -1,24 +1,22 @@
 // ehn_memif_wbb: write-back buffer of one memory port, WBB_DEPTH line entries.
 // Line CAM, entry state and pin counts are flops; each entry's row {line, poison, byte
 // enables, data} is a word of an ehn_ram_2p. A write accepted for this port in cycle t
-// (in_valid_i) takes the lowest free entry, which answers read lookups from t+1; its row is
-// written in t+1: its enabled bytes over the row of the newest older entry of the same line
-// (read from the RAM in t, or taken from the row written in t), so the newest entry holds every
-// buffered byte of its line. The entry is pushed to the write channel in t+1 (push_*). It
-// waits (ent_blocked_o) until that older entry has finished (fin_*), and is freed once it has
-// finished and no read holds a pin on it.
+// (in_valid_i) takes the lowest free entry, which answers read lookups from t+1; in t+1 the
+// row of the newest older entry of the same line is read from the RAM (stage A), in t+2 the
+// write's enabled bytes are merged over it and the row is written (stage B), so the newest
+// entry holds every buffered byte of its line. The entry is pushed to the write channel in t+2
+// (push_*). It waits (ent_blocked_o) until that older entry has finished (fin_*), and is freed
+// one cycle after it has finished with no read holding a pin on it.
 // Read lookup (rd_*): combinational compare with the newest entry of each line; an accepted
 // read that hits pins the entry until pin_dec_* releases it.
-// RAM read port: one reader per cycle by fixed priority: the intake's older-row read, the
+// RAM read port: one reader per cycle by fixed priority: stage A's older-row read, the
 // write channel (wch_rd_*), the read return's overlay (ovl_rd_*); ram_rd_data_o holds the
-// granted reader's row in the next cycle.
+// granted reader's row in the next cycle. Grants depend on stage A registers only.
 // Handshakes: in_valid_i only while free_o (registered valid flags, ORed); events elsewhere.
 
 module ehn_memif_wbb (
   clk,
   rst_n,
-  cand_trk_i,
-  cand_swb_i,
   trk_line_i,
   swb_line_i,
   in_valid_i,
@@ -70,9 +68,7 @@ module ehn_memif_wbb (
   // Clock and reset
   input wire clk;
   input wire rst_n;
-  // Writes offered for this port: the intake may take one (a tracker write, a forwarded line)
-  input wire cand_trk_i;
-  input wire cand_swb_i;
+  // Lines of both write inputs (compared in parallel; the grant selects the match)
   input wire [LINE_W-1:0] trk_line_i;
   input wire [LINE_W-1:0] swb_line_i;
   // Write accepted for this port (handshake cycle): which input, and its data
@@ -125,7 +121,6 @@ module ehn_memif_wbb (
   wire                 wbb_any_free;
   wire [WBB_DEPTH-1:0] wbb_match_trk;  // valid entries of the tracker write's line
   wire [WBB_DEPTH-1:0] wbb_match_swb;  // valid entries of the forwarded line
-  wire [WBB_DEPTH-1:0] wbb_in_match;  // valid entries of the accepted write's line
   wire [   LINE_W-1:0] wbb_in_line;
   wire [WBB_DEPTH-1:0] wbb_prev_oh;  // the newest of them (one-hot or zero)
   wire [    IDX_W-1:0] wbb_prev_idx;
@@ -151,75 +146,103 @@ module ehn_memif_wbb (
     .idx_o   (wbb_alloc_idx)
   );
 
-  assign wbb_any_free  = ~&wbb_valid_q;
-  assign free_o        = wbb_any_free;
+  assign wbb_any_free = ~&wbb_valid_q;
+  assign free_o       = wbb_any_free;
 
-  // Both offered lines are compared with the entries in parallel; the grant selects the match
-  // vector after the compare, so the intake arbiter is not in front of the CAM.
-  assign wbb_in_line   = in_sel_swb_i ? swb_line_i : trk_line_i;
-  assign wbb_in_match  = in_sel_swb_i ? wbb_match_swb : wbb_match_trk;
-  assign wbb_prev_oh   = wbb_in_match & wbb_newest_q;
-  assign wbb_prev_hit  = |wbb_prev_oh;
-  assign wbb_prev_done = |(wbb_prev_oh & (wbb_fin_q | wbb_fin_now));
+  // Both offered lines are compared with the entries in parallel and reduced (newest entry,
+  // hit, finished, index, bypass) for each input; the grant selects the results after, so
+  // the intake arbiter is not in front of the CAM or its reduction trees.
+  wire [WBB_DEPTH-1:0] wbb_prev_oh_trk;
+  wire [WBB_DEPTH-1:0] wbb_prev_oh_swb;
+  wire [    IDX_W-1:0] wbb_prev_idx_trk;
+  wire [    IDX_W-1:0] wbb_prev_idx_swb;
+  wire [WBB_DEPTH-1:0] wbb_done_vec;
+  wire                 wbb_byp_trk;
+  wire                 wbb_byp_swb;
+  wire                 wbb_byp_now;
+
+  assign wbb_done_vec    = wbb_fin_q | wbb_fin_now;
+  assign wbb_prev_oh_trk = wbb_match_trk & wbb_newest_q;
+  assign wbb_prev_oh_swb = wbb_match_swb & wbb_newest_q;
 
   ehn_onehot_enc #(
     .N(WBB_DEPTH)
-  ) u_prev_enc (
-    .onehot_i(wbb_prev_oh),
-    .idx_o   (wbb_prev_idx)
+  ) u_prev_enc_trk (
+    .onehot_i(wbb_prev_oh_trk),
+    .idx_o   (wbb_prev_idx_trk)
   );
 
-  // -------------------------------------------------------------------------
-  // Intake register: the accepted write and its older row's source, for the row write in t+1
-  // -------------------------------------------------------------------------
-  reg                      wbb_int_valid_q;
-  reg  [        IDX_W-1:0] wbb_int_idx_q;
-  reg  [    WBB_DEPTH-1:0] wbb_int_oh_q;
-  reg  [       LINE_W-1:0] wbb_int_line_q;
-  reg  [   EHN_LINE_W-1:0] wbb_int_data_q;
-  reg  [EHN_LINE_BE_W-1:0] wbb_int_be_q;
-  reg                      wbb_int_poison_q;
-  reg                      wbb_int_prev_q;  // an older row is merged under the write
-  reg                      wbb_int_byp_q;  // that row is the one written in t (last_row)
-  reg  [        ROW_W-1:0] wbb_last_row_q;  // the row written in the previous cycle
-  wire                     wbb_byp_now;
-  wire                     wbb_int_rd;  // the intake reads the older row from the RAM
-  wire                     wbb_int_rsv;  // the RAM read port is kept for the intake
+  ehn_onehot_enc #(
+    .N(WBB_DEPTH)
+  ) u_prev_enc_swb (
+    .onehot_i(wbb_prev_oh_swb),
+    .idx_o   (wbb_prev_idx_swb)
+  );
 
-  // The older row is being written in this very cycle: the RAM cannot return it, the intake
-  // register's merged row (captured as last_row) stands in for it.
-  assign wbb_byp_now = wbb_int_valid_q && |(wbb_prev_oh & wbb_int_oh_q);
-  assign wbb_int_rd = in_valid_i && wbb_prev_hit && !wbb_byp_now;
-  // The other readers yield to an offered write that hits, whether or not the intake takes it
-  // in this cycle; this keeps the intake arbiter out of their grant path. The offer needs a
-  // free entry, so an offer that waits for one does not hold the RAM port.
-  assign wbb_int_rsv = (cand_trk_i && |(wbb_match_trk & wbb_newest_q)) ||
-      (cand_swb_i && |(wbb_match_swb & wbb_newest_q));
+  assign wbb_in_line = in_sel_swb_i ? swb_line_i : trk_line_i;
+  assign wbb_prev_oh = in_sel_swb_i ? wbb_prev_oh_swb : wbb_prev_oh_trk;
+  assign wbb_prev_idx = in_sel_swb_i ? wbb_prev_idx_swb : wbb_prev_idx_trk;
+  assign wbb_prev_hit = in_sel_swb_i ? |wbb_prev_oh_swb : |wbb_prev_oh_trk;
+  assign wbb_prev_done = in_sel_swb_i ? |(wbb_prev_oh_swb & wbb_done_vec) :
+      |(wbb_prev_oh_trk & wbb_done_vec);
+
+  // -------------------------------------------------------------------------
+  // Intake stage A (t+1): the accepted write, and the RAM read of its older row
+  // -------------------------------------------------------------------------
+  reg                      wbb_a_valid_q;
+  reg  [        IDX_W-1:0] wbb_a_idx_q;
+  reg  [    WBB_DEPTH-1:0] wbb_a_oh_q;
+  reg  [        IDX_W-1:0] wbb_a_prev_idx_q;
+  reg  [       LINE_W-1:0] wbb_a_line_q;
+  reg  [   EHN_LINE_W-1:0] wbb_a_data_q;
+  reg  [EHN_LINE_BE_W-1:0] wbb_a_be_q;
+  reg                      wbb_a_poison_q;
+  reg                      wbb_a_prev_q;  // an older row is merged under the write
+  reg                      wbb_a_byp_q;  // that row is the one stage B writes now
+  wire                     wbb_a_rd;  // stage A reads the older row from the RAM
+
+  // The older row is in stage A now, so stage B writes it in the cycle this write would read
+  // it: the RAM cannot return it, and the row written then (last_row) stands in for it.
+  assign wbb_byp_trk = wbb_a_valid_q && |(wbb_prev_oh_trk & wbb_a_oh_q);
+  assign wbb_byp_swb = wbb_a_valid_q && |(wbb_prev_oh_swb & wbb_a_oh_q);
+  assign wbb_byp_now = in_sel_swb_i ? wbb_byp_swb : wbb_byp_trk;
+
+  assign wbb_a_rd    = wbb_a_valid_q && wbb_a_prev_q && !wbb_a_byp_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wbb_int_valid_q <= 1'b0;
+      wbb_a_valid_q <= 1'b0;
     end else begin
-      wbb_int_valid_q <= in_valid_i;
+      wbb_a_valid_q <= in_valid_i;
     end
   end
 
   always @(posedge clk) begin
     if (in_valid_i) begin
-      wbb_int_idx_q    <= wbb_alloc_idx;
-      wbb_int_oh_q     <= wbb_alloc_oh;
-      wbb_int_line_q   <= wbb_in_line;
-      wbb_int_data_q   <= in_data_i;
-      wbb_int_be_q     <= in_be_i;
-      wbb_int_poison_q <= in_poison_i;
-      wbb_int_prev_q   <= wbb_prev_hit;
-      wbb_int_byp_q    <= wbb_prev_hit && wbb_byp_now;
+      wbb_a_idx_q      <= wbb_alloc_idx;
+      wbb_a_oh_q       <= wbb_alloc_oh;
+      wbb_a_prev_idx_q <= wbb_prev_idx;
+      wbb_a_line_q     <= wbb_in_line;
+      wbb_a_data_q     <= in_data_i;
+      wbb_a_be_q       <= in_be_i;
+      wbb_a_poison_q   <= in_poison_i;
+      wbb_a_prev_q     <= wbb_prev_hit;
+      wbb_a_byp_q      <= wbb_prev_hit && wbb_byp_now;
     end
   end
 
   // -------------------------------------------------------------------------
-  // Row merge (t+1): the new write's enabled bytes over the older row
+  // Intake stage B (t+2): the new write's enabled bytes over the older row, row written
   // -------------------------------------------------------------------------
+  reg                         wbb_b_valid_q;
+  reg     [        IDX_W-1:0] wbb_b_idx_q;
+  reg     [       LINE_W-1:0] wbb_b_line_q;
+  reg     [   EHN_LINE_W-1:0] wbb_b_data_q;
+  reg     [EHN_LINE_BE_W-1:0] wbb_b_be_q;
+  reg                         wbb_b_poison_q;
+  reg                         wbb_b_prev_q;
+  reg                         wbb_b_byp_q;
+  reg     [        ROW_W-1:0] wbb_last_row_q;  // the row written in the previous cycle
   wire    [        ROW_W-1:0] wbb_old_row;
   wire    [   EHN_LINE_W-1:0] wbb_old_data;
   wire    [EHN_LINE_BE_W-1:0] wbb_old_be;
@@ -233,42 +256,63 @@ module ehn_memif_wbb (
   wire    [        ROW_W-1:0] wbb_new_row;
   integer                     byte_m;
 
-  assign wbb_old_row = wbb_int_byp_q ? wbb_last_row_q : ram_rd_data_o;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wbb_b_valid_q <= 1'b0;
+    end else begin
+      wbb_b_valid_q <= wbb_a_valid_q;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (wbb_a_valid_q) begin
+      wbb_b_idx_q    <= wbb_a_idx_q;
+      wbb_b_line_q   <= wbb_a_line_q;
+      wbb_b_data_q   <= wbb_a_data_q;
+      wbb_b_be_q     <= wbb_a_be_q;
+      wbb_b_poison_q <= wbb_a_poison_q;
+      wbb_b_prev_q   <= wbb_a_prev_q;
+      wbb_b_byp_q    <= wbb_a_byp_q;
+    end
+  end
+
+  assign wbb_old_row = wbb_b_byp_q ? wbb_last_row_q : ram_rd_data_o;
   assign {wbb_old_line, wbb_old_poison, wbb_old_be, wbb_old_data} = wbb_old_row;
 
   always @* begin
-    wbb_new_data = wbb_int_data_q;
+    wbb_new_data = wbb_b_data_q;
     for (byte_m = 0; byte_m < EHN_LINE_BE_W; byte_m = byte_m + 1) begin
-      if (wbb_int_prev_q && !wbb_int_be_q[byte_m]) begin
+      if (wbb_b_prev_q && !wbb_b_be_q[byte_m]) begin
         wbb_new_data[byte_m*8+:8] = wbb_old_data[byte_m*8+:8];
       end
     end
   end
 
-  assign wbb_new_be     = wbb_int_be_q | ({EHN_LINE_BE_W{wbb_int_prev_q}} & wbb_old_be);
+  assign wbb_new_be     = wbb_b_be_q | ({EHN_LINE_BE_W{wbb_b_prev_q}} & wbb_old_be);
   // Older poisoned bytes stay in the merged line unless the new write covers every byte.
-  assign wbb_new_poison = wbb_int_poison_q | (wbb_int_prev_q & wbb_old_poison & ~(&wbb_int_be_q));
-  assign wbb_new_row    = {wbb_int_line_q, wbb_new_poison, wbb_new_be, wbb_new_data};
+  assign wbb_new_poison = wbb_b_poison_q | (wbb_b_prev_q & wbb_old_poison & ~(&wbb_b_be_q));
+  assign wbb_new_row    = {wbb_b_line_q, wbb_new_poison, wbb_new_be, wbb_new_data};
 
   always @(posedge clk) begin
-    if (wbb_int_valid_q) begin
+    if (wbb_b_valid_q) begin
       wbb_last_row_q <= wbb_new_row;
     end
   end
 
-  assign push_valid_o = wbb_int_valid_q;
-  assign push_idx_o   = wbb_int_idx_q;
+  assign push_valid_o = wbb_b_valid_q;
+  assign push_idx_o   = wbb_b_idx_q;
 
   // -------------------------------------------------------------------------
-  // Row RAM and its read port (fixed priority: intake, write channel, overlay)
+  // Row RAM and its read port (fixed priority: intake stage A, write channel, overlay; the
+  // grants depend on registers of stage A only)
   // -------------------------------------------------------------------------
   wire             wbb_rd_en;
   wire [IDX_W-1:0] wbb_rd_addr;
 
-  assign wch_rd_gnt_o = wch_rd_req_i && !wbb_int_rsv;
-  assign ovl_rd_gnt_o = ovl_rd_req_i && !wbb_int_rsv && !wch_rd_req_i;
-  assign wbb_rd_en    = wbb_int_rd || wch_rd_req_i || ovl_rd_req_i;
-  assign wbb_rd_addr  = wbb_int_rd ? wbb_prev_idx : (wch_rd_req_i ? wch_rd_idx_i : ovl_rd_idx_i);
+  assign wch_rd_gnt_o = wch_rd_req_i && !wbb_a_rd;
+  assign ovl_rd_gnt_o = ovl_rd_req_i && !wbb_a_rd && !wch_rd_req_i;
+  assign wbb_rd_en    = wbb_a_rd || wch_rd_req_i || ovl_rd_req_i;
+  assign wbb_rd_addr  = wbb_a_rd ? wbb_a_prev_idx_q : (wch_rd_req_i ? wch_rd_idx_i : ovl_rd_idx_i);
 
   ehn_ram_2p #(
     .DEPTH(WBB_DEPTH),
@@ -278,8 +322,8 @@ module ehn_memif_wbb (
     .rd_en_i  (wbb_rd_en),
     .rd_addr_i(wbb_rd_addr),
     .rd_data_o(ram_rd_data_o),
-    .wr_en_i  (wbb_int_valid_q),
-    .wr_addr_i(wbb_int_idx_q),
+    .wr_en_i  (wbb_b_valid_q),
+    .wr_addr_i(wbb_b_idx_q),
     .wr_data_i(wbb_new_row)
   );
 
@@ -330,12 +374,13 @@ module ehn_memif_wbb (
         end
       end
 
-      // Freed when the write has finished and no read still uses the data.
+      // Freed when the write has finished and no read uses the data or takes it now; from
+      // registered state, so the pin count's adder is not in front of the free flag.
       always @* begin
         valid_d = wbb_valid_q[ent];
         if (alloc) begin
           valid_d = 1'b1;
-        end else if (fin_d && (pin_d == PIN_ZERO)) begin
+        end else if (wbb_fin_q[ent] && (pin_q == PIN_ZERO) && !pin_inc) begin
           valid_d = 1'b0;
         end
       end
