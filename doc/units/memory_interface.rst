@@ -47,7 +47,8 @@ Parameter      Meaning
 =============  ===============================================================================
 
 Fixed sizes (localparams): the read queue of each port holds ``TRK_DEPTH`` reads in RAM plus
-two in its AR queue; the md output queue of each port holds 3 beats. All parameters are checked at elaboration.
+two in its AR queue; the md output queue of each port holds 3 beats. All parameters are checked at
+elaboration.
 
 Ports
 -----
@@ -163,8 +164,9 @@ has room (ARVALID in the next cycle); otherwise it is written into the RAM. The 
 read is read out while the AR queue is sure to have room for it a cycle later (its occupancy,
 plus the read in flight, minus the AR leaving in this cycle, is below two), and enters the AR
 queue in the next cycle. So a new AR leaves every cycle while ARREADY is high, also while the
-RAM drains, and reads of one port reach AR in acceptance order. Fields: ARID = ``rd_trk`` zero-extended to ``MEM_ID_W`` (bit ``TRK_W``
-clear, reserved for other requesters), ARLEN 1 (two beats), ARSIZE 5 (32 bytes), ARBURST INCR,
+RAM drains, and reads of one port reach AR in acceptance order. Fields: ARID = ``rd_trk``
+zero-extended to ``MEM_ID_W`` (bit ``TRK_W`` clear, reserved for other requesters), ARLEN 1 (two
+beats), ARSIZE 5 (32 bytes), ARBURST INCR,
 ARCACHE 4'b0011, ARPROT 0, ARQOS 0, ARLOCK 0.
 
 Every read goes to AXI, also one whose line is wholly in the buffer: the buffered bytes replace
@@ -183,8 +185,8 @@ Read-data return (``ehn_memif_rret``), three stages per port:
    count advances (beat 1 after beat 0), and the last beat clears the outstanding bit and the
    overlay record and, one cycle later, releases the pin. A beat with an overlay record reads its
    entry's row from the port's buffer RAM in this cycle (`RAM read port`_); it waits here while
-   the RAM port is given to another reader. A beat leaves this stage only when the md output queue will have
-   room for it in the next cycle (its occupancy plus the beat in stage 3 is below 3).
+   the RAM port is given to another reader. A beat leaves this stage only when the md output queue
+   will have room for it in the next cycle (its occupancy plus the beat in stage 3 is below 3).
 3. Merge stage. The beat's data takes every byte enabled in the RAM row's half of its beat
    (row bits 255:0 and enables 31:0 for beat 0, the upper halves for beat 1) over the memory
    byte, and enters the md output queue.
@@ -246,8 +248,9 @@ bytes with the same values).
 Write channel (``ehn_memif_wch``). Each port queues its entry indices in acceptance order
 (``ehn_fifo``, ``WBB_DEPTH`` deep, never full) and has a retry queue of the same depth. The head
 is the retry queue's head if there is one, else the write queue's. When the head is not
-waiting for its previous entry, the head's row is read from the RAM (`RAM read port`_) and the head leaves its queue; in the
-next cycle row and index enter the port's two-line queue (``ehn_fifo``). A row is read only
+waiting for its previous entry, the head's row is read from the RAM (`RAM read port`_) and the head
+leaves its queue; in the next cycle row and index enter the port's two-line queue (``ehn_fifo``). A
+row is read only
 while that queue is sure to have room for it a cycle later (its occupancy, plus the row in
 flight, minus the line leaving in this cycle, is below two). The line queue's head drives
 AWVALID and WVALID together: AWID = entry index (zero-extended), AWADDR = ``{line, 6'b0}``, AWLEN 1,
@@ -332,12 +335,20 @@ Throughput per port: one AR per cycle; one W beat per cycle (a line per two cycl
 per cycle through the return stages while overlay reads get the RAM port; one md beat per cycle.
 Write intake: one line per cycle over all ports while entries are free.
 
-Logic depth, estimated from the structure (not timed in the ASAP7 flow): the fold is about 5
+Logic depth. A Yosys 0.69 generic synthesis of ``ehn_memif`` alone at soc-cluster parameters
+(``read_slang``, ``synth -flatten -run begin:fine``, ``techmap``, ``abc -g
+AND,NAND,OR,NOR,XOR,XNOR,MUX``, ``ltp -noff``; RAM macros' simulation models included, so the
+count is not an area figure) gives 121,702 cells and a longest topological path of 35 two-input
+gates: a buffer entry's valid flag, the free flag, the intake arbiter (``swb_ready_o``), the
+grant's select of the previous-entry hit and the new entry's blocking flag. Before the two-stage
+intake and the registered pin release that path was 51 gates (the RAM grant in front of the pin
+counters and the free flag). Not timed in the ASAP7 flow. From the structure: the fold is about 5
 XOR levels; the write handshake cycle holds the ingress slot select, the fold and the intake
 arbiter in parallel with a 34-bit compare against ``WBB_DEPTH`` entries, then the match select
 and the newest-entry encode into registers; the merge is two cycles later (RAM output, a 2:1
-bypass and the byte select); the ID stage is a ``TRK_DEPTH``:1 select by the registered RID (about 8 levels) into
-the RAM read arbiter (about 3 more); the merge stage is a 2:1 half select and a byte select
+bypass and the byte select); the ID stage is a ``TRK_DEPTH``:1 select by the registered RID (about 8
+levels) into the RAM read arbiter (about 3 more); the merge stage is a 2:1 half select and a byte
+select
 after the RAM output.
 
 Ordering and Stalls
@@ -443,14 +454,18 @@ this page.
   with its reason (constants of the shared include not used by a module; output pins left open
   on purpose; a row field that is not needed by a reader).
 - Top-level tests in edge-pair (``dv/run.py --config edge-pair``) against the project's memory
-  agent, which returns whole bursts in AR order and B in order: all tests of the suite passed
-  but ``share_mesif`` (seed 2113), whose first error is the release-consistency client agent's
-  own check "store ... found state I after its request". Read from the agent's code, not
-  traced: another thread's ``acquire`` may self-invalidate the clean line between the GetV's
-  completion and the store (the line is no longer marked busy there); the later load errors
-  follow from the dropped store. The test is not a known failure with the earlier memory
-  interface, whose read path is two cycles shorter; it was not re-run on that RTL here. ``ar_latency_idle`` 5 cycles (target at most 6), ``fwd_gets_latency_idle`` 7 (at
-  most 8).
+  agent, which returns whole bursts in AR order and B in order. On the final RTL: ar_latency_idle
+  (5 cycles, target at most 6), fwd_gets_latency_idle (7, at most 8), litmus_mesi,
+  mem_read_error, race_putm_fwd_getm, random_mix, rc_getv_putv, read_after_write_back,
+  read_miss, reset_traffic, share_mesif, share_moesi and write_back passed; ``share_mesi``
+  (seed 2111) failed. The whole suite ran on the RTL before the two-stage intake: all passed but
+  ``share_mesif`` (seed 2113). Each failure's first error is the release-consistency client
+  agent's own check "store ... found state I after its request" on port 1. Read from the agent's
+  code, not traced: another thread's ``acquire`` (or a drop of a clean line) may self-invalidate
+  the clean line between the GetV's completion and the store, as the line is no longer marked
+  busy there; later load errors follow from the dropped store. Which share test meets it depends
+  on the thread timing, which the read path's length changes. Neither test is a known failure
+  with the earlier memory interface; that RTL was not re-run here.
 - A smoke run on ``ehn_memif`` alone (cocotb and Verilator, not committed; random initial state
   with ``--x-assign unique --x-initial unique`` and ``+verilator+rand+reset+2``). Traffic:
   random reads, partial and full tracker writes and ``swb`` lines over twelve lines on every
@@ -469,12 +484,12 @@ this page.
   every buffer entry free at the end; every memory line equal to the image at the end except the
   lines of an abandoned write. Reads that hit the buffer (overlay): about a third with
   WBB_DEPTH 4, 60 to 70% with WBB_DEPTH 8, nearly all with WBB_DEPTH 64.
-  On the final RTL, all passed: N_MEM 2, TRK_DEPTH 16, WBB_DEPTH 8 (seeds 5 and 6, 6,000
-  cycles of traffic, about 1,800 reads each); N_MEM 1, TRK_DEPTH 16, WBB_DEPTH 4 (seeds 21 and
-  22, 10,000 cycles, about 2,950 reads each); N_MEM 4, TRK_DEPTH 32, WBB_DEPTH 8 (seed 31, 10,000
-  cycles); N_MEM 2, TRK_DEPTH 128, WBB_DEPTH 64 (seed 11, 20,000 cycles, about 6,000 reads).
-  Earlier RTL (before the read queue moved into RAM and the intake's parallel compare) also
-  passed N_MEM 2 / 128 / 64 seed 12, N_MEM 4 / 32 / 8 seed 32 and N_MEM 2 / 16 / 8 seeds 1 to 3.
+  On the final RTL: N_MEM 2, TRK_DEPTH 16, WBB_DEPTH 8, seeds 1, 2, 5 and 6 (6,000 cycles of
+  traffic, about 1,800 reads each), passed. On the RTL before the two-stage intake (same
+  checks): N_MEM 1, TRK_DEPTH 16, WBB_DEPTH 4 (seeds 21 and 22, 10,000 cycles, about 2,950 reads
+  each); N_MEM 4, TRK_DEPTH 32, WBB_DEPTH 8 (seed 31); N_MEM 2, TRK_DEPTH 128, WBB_DEPTH 64 (seed
+  11, 20,000 cycles, about 6,000 reads) passed; earlier still, N_MEM 2 / 128 / 64 seed 12 and
+  N_MEM 4 / 32 / 8 seed 32.
 - The FIFOs whose room the unit reserves ahead (the AR queue, the line queue, the md queue)
   and the write and retry queues carry the common cells' bound checkers (no write into a full
   queue, valid held until ready); they were on in the top-level runs below.
@@ -482,6 +497,7 @@ this page.
   WBB_DEPTH 8, seeds 1 and 2) each made the smoke run fail: no overlay bytes, a beat count that
   never reaches beat 1, no same-line blocking, no retry (error finishes the write), and the
   merge of a same-line write without the bypass of the row written in the same cycle (caught on
-  seed 2 only).
+  seed 2 only; the first four on the RTL before the read queue moved into RAM, the bypass fault
+  on that RTL and again on the final two-stage intake).
 - Not run: soc-cluster at the top level; a memory agent that interleaves or reorders at the top
   level; synthesis, area and timing of the unit (the logic depths above are estimates).
