@@ -454,18 +454,17 @@ this page.
   with its reason (constants of the shared include not used by a module; output pins left open
   on purpose; a row field that is not needed by a reader).
 - Top-level tests in edge-pair (``dv/run.py --config edge-pair``) against the project's memory
-  agent, which returns whole bursts in AR order and B in order. On the final RTL: ar_latency_idle
-  (5 cycles, target at most 6), fwd_gets_latency_idle (7, at most 8), litmus_mesi,
-  mem_read_error, race_putm_fwd_getm, random_mix, rc_getv_putv, read_after_write_back,
-  read_miss, reset_traffic, share_mesif, share_moesi and write_back passed; ``share_mesi``
-  (seed 2111) failed. The whole suite ran on the RTL before the two-stage intake: all passed but
+  agent, which returns whole bursts in AR order and B in order. On the final RTL every test of
+  the suite ran (in two invocations) and passed but ``share_mesi`` (seed 2111);
+  ``ar_latency_idle`` 5 cycles (target at most 6), ``fwd_gets_latency_idle`` 7 (at most 8).
+  The whole suite also ran on the RTL before the two-stage intake: all passed but
   ``share_mesif`` (seed 2113). Each failure's first error is the release-consistency client
-  agent's own check "store ... found state I after its request" on port 1. Read from the agent's
-  code, not traced: another thread's ``acquire`` (or a drop of a clean line) may self-invalidate
-  the clean line between the GetV's completion and the store, as the line is no longer marked
-  busy there; later load errors follow from the dropped store. Which share test meets it depends
-  on the thread timing, which the read path's length changes. Neither test is a known failure
-  with the earlier memory interface; that RTL was not re-run here.
+  agent's own check "store ... found state I after its request" on port 1. Read from the
+  agent's code, not traced: another thread's ``acquire`` (or a drop of a clean line) may
+  self-invalidate the clean line between the GetV's completion and the store, as the line is
+  no longer marked busy there; later load errors follow from the dropped store. Which share
+  test meets it depends on the thread timing, which the read path's length changes. Neither
+  test is a known failure with the earlier memory interface; that RTL was not re-run here.
 - A smoke run on ``ehn_memif`` alone (cocotb and Verilator, not committed; random initial state
   with ``--x-assign unique --x-initial unique`` and ``+verilator+rand+reset+2``). Traffic:
   random reads, partial and full tracker writes and ``swb`` lines over twelve lines on every
