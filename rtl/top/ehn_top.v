@@ -1035,6 +1035,20 @@ module ehn_top (
   // -------------------------------------------------------------------------
   // Memory interface
   // -------------------------------------------------------------------------
+  // The fault events are for the safety manager, which does not take them yet.
+  wire [                 N_MEM-1:0] mi_md_last;
+  wire [                 N_MEM-1:0] mi_flt_r_valid;
+  wire [N_MEM*MIF_FLT_R_KIND_W-1:0] mi_flt_r_kind;
+  wire [        N_MEM*MEM_ID_W-1:0] mi_flt_r_id;
+  wire [                 N_MEM-1:0] mi_flt_b_valid;
+  wire [N_MEM*MIF_FLT_B_KIND_W-1:0] mi_flt_b_kind;
+  wire [        N_MEM*MEM_ID_W-1:0] mi_flt_b_id;
+  wire [          N_MEM*LINE_W-1:0] mi_flt_b_line;
+  wire                              mi_top_unused_not_built;
+
+  assign mi_top_unused_not_built = ^{mi_flt_r_valid, mi_flt_r_kind, mi_flt_r_id, mi_flt_b_valid,
+                                     mi_flt_b_kind, mi_flt_b_id, mi_flt_b_line};
+
   ehn_memif #(
     .N_CCP    (N_CCP),
     .N_MEM    (N_MEM),
@@ -1067,6 +1081,7 @@ module ehn_top (
     .md_ready_i     (dtx_md_ready),
     .md_trk_o       (mi_md_trk),
     .md_beat_o      (mi_md_beat),
+    .md_last_o      (mi_md_last),
     .md_data_o      (mi_md_data),
     .md_poison_o    (mi_md_poison),
     .mem_awid_o     (mem_awid_o),
@@ -1113,7 +1128,14 @@ module ehn_top (
     .swb_line_i     (dtx_swb_line),
     .swb_data_i     (dtx_swb_data),
     .swb_poison_i   (dtx_swb_poison),
-    .flt_mem_resp_o (mi_flt_mem_resp)
+    .flt_mem_resp_o (mi_flt_mem_resp),
+    .flt_r_valid_o  (mi_flt_r_valid),
+    .flt_r_kind_o   (mi_flt_r_kind),
+    .flt_r_id_o     (mi_flt_r_id),
+    .flt_b_valid_o  (mi_flt_b_valid),
+    .flt_b_kind_o   (mi_flt_b_kind),
+    .flt_b_id_o     (mi_flt_b_id),
+    .flt_b_line_o   (mi_flt_b_line)
   );
 
   // -------------------------------------------------------------------------
@@ -1150,7 +1172,7 @@ module ehn_top (
     .md_trk_i          (mi_md_trk),
     .md_beat_i         (mi_md_beat),
     // This memory interface sends whole two-beat bursts: its last beat is beat 1.
-    .md_last_i         (mi_md_beat),
+    .md_last_i         (mi_md_last),
     .md_data_i         (mi_md_data),
     .md_poison_i       (mi_md_poison),
     .sd_valid_i        (ing_snp_dat_valid),
