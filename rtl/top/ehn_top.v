@@ -1171,7 +1171,6 @@ module ehn_top (
     .md_ready_o        (dtx_md_ready),
     .md_trk_i          (mi_md_trk),
     .md_beat_i         (mi_md_beat),
-    // This memory interface sends whole two-beat bursts: its last beat is beat 1.
     .md_last_i         (mi_md_last),
     .md_data_i         (mi_md_data),
     .md_poison_i       (mi_md_poison),
