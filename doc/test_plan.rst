@@ -104,8 +104,19 @@ monitor: parity on all six links, beat order and identical control fields on bot
 a line. Checked by the client cache: every DATA, GRANT, PUT_ACK, COMP and INV_ACK belongs to
 an outstanding request of the right kind, the grant is one the request may receive
 (GetS: S, E, F; GetM: M; GetV: V; ATOMIC: none), relayed INV_ACKs only to a GetM and never
-more than its ack count, GRANT only to a client still holding the line in O (rule GM6), no
-RETRY/CREDIT (not built).
+more than its ack count, GRANT only to a client still holding the line in O (rule GM6).
+
+Retry and credit (``dv/agents/ccp/ccp_retry.py``, from ``doc/coherent_port.rst`` "Retry and
+credit"): on RETRY the request stays outstanding and waits in its class (Get: GetS, GetM,
+GetV, ATOMIC; Put: PutS, PutE, PutM, PutO, PutV); a request with data leaves its write-data
+slot. On CREDIT of a class the oldest retried request of that class is resent unchanged with
+``crd`` = 1, followed by its WR_DATA line again, once a slot is free (resends in credit
+order, behind requests already queued, so WR_DATA keeps the order of the request messages).
+Checked: RETRY only for an outstanding, unanswered request not already retried and not sent
+with a credit, with the request's class; CREDIT with txnid, hid and ack count 0, of a known
+class, only while a retried request of that class waits. The REQ ``crd`` bit is covered by
+the REQ parity (least significant bit). A wrapper without the ``req_crd`` signal is accepted
+(no credited resend is then possible, and one raises).
 
 Snoops, as ``doc/protocol.rst`` "Client behaviour on snoops" gives them, in every mode:
 Fwd-GetS to M or E moves to S (MESI, MESIF) or O (MOESI) with SNP_DIRTY from M and
@@ -330,6 +341,19 @@ dat_stall_stream             3302   The other ports stream read misses (a load a
                                     idle are the baseline; then that port holds hdat ready low
                                     with B = max(2, TRK_DEPTH/(2 N_CCP)) read misses waiting,
                                     and the others' DATA rate is measured again. Metric below.
+deep_outstanding             3401   Every port keeps 40 reads outstanding (GetS, GetV on an RC
+                                    port; each followed by its PutE) for 5,000 cycles with
+                                    HN_PORTCFGn.WEIGHT 3, 1 (edge-pair) or 1, 2, 3, 4, 1, 2, 3,
+                                    4 (soc-cluster): tracker full, Retry and credits flowing.
+                                    Checks: every DATA against the pattern and the scoreboard;
+                                    at least 20 RETRYs, every credit used by one resend, none
+                                    left waiting; each port's share of the DATA lines in cycles
+                                    1,500 to 5,000 within 0.08 of the share the ingress page's
+                                    accounting gives all-Get traffic (RSV_PORT reserved entries
+                                    plus the weighted part of SHR - RSV_PUT, with REQ_ENTRIES =
+                                    TRK_DEPTH - max(2, TRK_DEPTH/8)); every read within
+                                    2 x 40 / E_n x 120 + 120 cycles (E_n: the port's expected
+                                    entries; no starvation).
 ===========================  =====  ===========================================================
 
 Metrics

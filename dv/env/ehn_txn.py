@@ -26,6 +26,7 @@ class CcpMsg:
     be: int = 0           # cdat: 64-bit byte enable of the line
     poison: bool = False  # hdat, cdat: any beat poisoned
     err: bool = False     # hdat: request failed
+    crd: int = 0          # req: sent with a credit (a resend after RETRY and CREDIT)
 
 
 @dataclass

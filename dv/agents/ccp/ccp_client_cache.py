@@ -39,6 +39,7 @@ from collections import Counter, deque
 from cocotb.triggers import Event
 
 from dv.agents.ccp.ccp_line import CcpLine
+from dv.agents.ccp.ccp_retry import CcpRetry
 from dv.agents.ccp.ccp_txn import CcpClientTxn
 from dv.env.ehn_defs import D
 
@@ -68,6 +69,7 @@ class CcpClientCache:
         self.latencies = []               # (opcode, cycles from issue to completion)
         self.snoop_cover = Counter()      # (snoop, state, outstanding) -> count
         self.grant_cover = Counter()      # ('GRANT', state) and ('DATA after Inv', grant)
+        self.retry = CcpRetry(self, driver)   # RETRY and CREDIT (ccp_retry.py)
         self.reset()
 
     # -- state -------------------------------------------------------------------
@@ -79,6 +81,7 @@ class CcpClientCache:
         self.free_ids = deque(range(1 << D.CCP_TXN_W))
         self.wd_out = 0
         self.changed = Event()
+        self.retry.reset()
 
     def _line(self, line):
         ln = self.lines.get(line)
@@ -261,8 +264,7 @@ class CcpClientCache:
     def _on_rsp(self, msg):
         opc = msg.opcode
         if opc in (D.RSPH_RETRY, D.RSPH_CREDIT):
-            self._err(f"RETRY/CREDIT (opcode {opc}) at cycle {msg.cycle}: the home does not "
-                      f"send them (the ingress holds requests instead)")
+            self.retry.on_rsp(msg)
             return
         txn = self._txn(msg, f"RSP opcode {opc}")
         if txn is None:

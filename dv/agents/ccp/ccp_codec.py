@@ -55,11 +55,12 @@ def line_be_to_beats(be):
 # ---------------------------------------------------------------------------
 # Encoders: what the client drives
 # ---------------------------------------------------------------------------
-def enc_req(opcode, txnid, addr, aop=0, asize=0):
+def enc_req(opcode, txnid, addr, aop=0, asize=0, crd=0):
+    """crd: the request is sent with a credit (Retry and credit)."""
     return {
         "req_opcode": opcode, "req_txnid": txnid, "req_addr": addr,
-        "req_aop": aop, "req_asize": asize,
-        "req_par": parity(opcode, txnid, addr, aop, asize),
+        "req_aop": aop, "req_asize": asize, "req_crd": crd,
+        "req_par": parity(opcode, txnid, addr, aop, asize, crd),
     }
 
 
@@ -80,7 +81,7 @@ def enc_cdat(opcode, ident, beat, data, be, poison=0):
 # ---------------------------------------------------------------------------
 def chk_req(f):
     return parity(f["req_opcode"], f["req_txnid"], f["req_addr"], f["req_aop"],
-                  f["req_asize"]) == f["req_par"]
+                  f["req_asize"], f.get("req_crd", 0)) == f["req_par"]
 
 
 def chk_snp(f):
@@ -112,7 +113,8 @@ def chk_cdat(f):
 
 # Payload signal names per link (valid and ready excluded), in the wrapper's naming.
 FIELDS = {
-    "req": ("req_opcode", "req_txnid", "req_addr", "req_aop", "req_asize", "req_par"),
+    "req": ("req_opcode", "req_txnid", "req_addr", "req_aop", "req_asize", "req_crd",
+            "req_par"),
     "snp": ("snp_opcode", "snp_hid", "snp_addr", "snp_par"),
     "hrsp": ("hrsp_opcode", "hrsp_txnid", "hrsp_hid", "hrsp_grant", "hrsp_ack_cnt",
              "hrsp_par"),
@@ -122,6 +124,10 @@ FIELDS = {
     "cdat": ("cdat_opcode", "cdat_id", "cdat_beat", "cdat_data", "cdat_be", "cdat_poison",
              "cdat_dpar", "cdat_cpar"),
 }
+
+# Signals a wrapper may lack: req_crd came with Retry and credit. Without it a client can
+# send no credited request; the agents read it as 0.
+OPTIONAL = ("req_crd",)
 
 # Bit of each link in the wrapper's ccp_fire[6*n +: 6].
 FIRE_BIT = {"req": 0, "snp": 1, "hrsp": 2, "crsp": 3, "hdat": 4, "cdat": 5}

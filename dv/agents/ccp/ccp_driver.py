@@ -13,6 +13,11 @@ bounded, as ordering rule 3 allows the client only a bounded stall).
 cdat carries whole lines (two contiguous beats); snoop answers go before queued WR_DATA
 lines (ordering rule 2: answers never wait for requests) but never split a line.
 
+Retry and credit: resend_req() sends a retried request again with crd = 1 and its data
+(ccp_retry.py decides when); the REQ fields and WR_DATA line last sent for each txnid are
+kept for it. A wrapper without the req_crd signal is accepted (crd reads as 0), but then a
+resend raises.
+
 Directed timing (race tests): hold_ready(link, True) keeps ready low on snp, hrsp or hdat
 until hold_ready(link, False); hold_wr_data(True) keeps WR_DATA lines not yet started
 from starting (snoop answers still go). A test releases a hold after a bounded number of
@@ -49,7 +54,8 @@ class CcpDriver(uvm_component):
         self.rng = random.Random(seed)
         for link, names in codec.FIELDS.items():
             for nm in names:
-                self.sig[nm] = getattr(scope, nm)
+                self.sig[nm] = getattr(scope, nm, None) if nm in codec.OPTIONAL else \
+                    getattr(scope, nm)
             self.sig[f"{link}_valid"] = getattr(scope, f"{link}_valid")
             self.sig[f"{link}_ready"] = getattr(scope, f"{link}_ready")
 
@@ -67,6 +73,8 @@ class CcpDriver(uvm_component):
         self.cdat_wr = deque()      # WR_DATA lines, in request order
         self.cur = {"req": None, "crsp": None, "cdat": None}
         self.cdat_line = None       # beats of the line being sent
+        self.req_info = {}          # txnid -> (opcode, addr, aop, asize) of its last REQ
+        self.wr_info = {}           # txnid -> (data, be, poison) of its last WR_DATA line
         self.hold_until = {"req": 0, "crsp": 0, "cdat": 0}
         self.valid = {"req": 0, "crsp": 0, "cdat": 0}
         self.ready = {"snp": 0, "hrsp": 0, "hdat": 0}
@@ -78,7 +86,8 @@ class CcpDriver(uvm_component):
         for link in codec.LINKS_OUT:
             self.sig[f"{link}_valid"].value = 0
             for nm in codec.FIELDS[link]:
-                self.sig[nm].value = 0
+                if self.sig[nm] is not None:
+                    self.sig[nm].value = 0
         for link in codec.LINKS_IN:
             self.sig[f"{link}_ready"].value = 0
 
@@ -127,15 +136,30 @@ class CcpDriver(uvm_component):
     # -- queueing (called by the client cache) --------------------------------
     # Each queued item is (fields, token); on_sent[link](token) runs after its transfer
     # (for a line: after its last beat).
-    def send_req(self, opcode, txnid, addr, aop=0, asize=0, token=None):
-        self.queue["req"].append((codec.enc_req(opcode, txnid, addr, aop, asize), token))
+    def send_req(self, opcode, txnid, addr, aop=0, asize=0, token=None, crd=0):
+        self.req_info[txnid] = (opcode, addr, aop, asize)
+        self.queue["req"].append((codec.enc_req(opcode, txnid, addr, aop, asize, crd), token))
         self.engine.activate(self)
+
+    def resend_req(self, txnid, with_data=False):
+        """Resend a retried request unchanged with crd = 1 (doc/coherent_port.rst, Retry and
+        credit), then its WR_DATA line again when it has data."""
+        if self.sig["req_crd"] is None:
+            raise RuntimeError(f"port {self.port}: a credited resend needs the REQ crd "
+                               f"signal, which the wrapper does not have")
+        opcode, addr, aop, asize = self.req_info[txnid]
+        self.send_req(opcode, txnid, addr, aop, asize, crd=1)
+        if with_data:
+            data, be, poison = self.wr_info[txnid]
+            self.send_line(D.DATC_WR_DATA, txnid, data, be=be, poison=poison)
 
     def send_crsp(self, opcode, hid, token=None):
         self.queue["crsp"].append((codec.enc_crsp(opcode, hid), token))
         self.engine.activate(self)
 
     def send_line(self, opcode, ident, data, be=codec.LINE_BE_ALL, poison=False, token=None):
+        if opcode == D.DATC_WR_DATA:
+            self.wr_info[ident] = (bytes(data), be, poison)
         beats = codec.line_to_beats(data)
         bes = codec.line_be_to_beats(be)
         last = D.EHN_BEATS - 1
@@ -189,7 +213,8 @@ class CcpDriver(uvm_component):
                 item = self._next_item(link) if cycle >= self.hold_until[link] else None
                 if item is not None:
                     for nm, val in item[0].items():
-                        self.sig[nm].value = val
+                        if self.sig[nm] is not None:
+                            self.sig[nm].value = val
                     if not self.valid[link]:
                         self.sig[f"{link}_valid"].value = 1
                         self.valid[link] = 1

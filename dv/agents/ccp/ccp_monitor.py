@@ -39,7 +39,8 @@ class CcpMonitor(uvm_monitor):
     def bind(self, scope):
         for names in codec.FIELDS.values():
             for nm in names:
-                self.sig[nm] = getattr(scope, nm)
+                self.sig[nm] = getattr(scope, nm, None) if nm in codec.OPTIONAL else \
+                    getattr(scope, nm)
 
     def reset(self):
         self._beats = {"hdat": [], "cdat": []}
@@ -51,7 +52,8 @@ class CcpMonitor(uvm_monitor):
             self.errors(msg)
 
     def _read(self, link):
-        return {nm: int(self.sig[nm].value) for nm in codec.FIELDS[link]}
+        return {nm: int(self.sig[nm].value) if self.sig[nm] is not None else 0
+                for nm in codec.FIELDS[link]}
 
     def _publish(self, msg):
         self.counts[msg.link] += 1
@@ -69,7 +71,8 @@ class CcpMonitor(uvm_monitor):
                 self._err(f"REQ parity error (driven by the client) {f}")
             self._publish(CcpMsg(self.port, "req", cycle, f["req_opcode"],
                                  txnid=f["req_txnid"], addr=f["req_addr"],
-                                 aop=f["req_aop"], asize=f["req_asize"]))
+                                 aop=f["req_aop"], asize=f["req_asize"],
+                                 crd=f["req_crd"]))
         if fire & 2:
             f = self._read("snp")
             if not codec.chk_snp(f):
