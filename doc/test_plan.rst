@@ -354,6 +354,23 @@ deep_outstanding             3401   Every port keeps 40 reads outstanding (GetS,
                                     TRK_DEPTH - max(2, TRK_DEPTH/8)); every read within
                                     2 x 40 / E_n x 120 + 120 cycles (E_n: the port's expected
                                     entries; no starvation).
+ingress_errors               3501   On every port in turn (doc/units/ingress.rst, "Parity and
+                                    illegal messages"; doc/coherent_port.rst, "Error response",
+                                    "Write data"), each case followed by loads, stores and
+                                    write-backs on the port's own lines: raw REQs (txnids 56 to
+                                    63 kept from the client cache) with each field flipped
+                                    (opcode, txnid, addr, aop, asize, crd, par), opcodes 9 and
+                                    15, crd = 1 without a credit, and a write-back with a
+                                    flipped address and its WR_DATA: one RSPH_ERR with the
+                                    received txnid, no DATA, the line unchanged in memory. A
+                                    COMP_ACK with opcode, hid or parity flipped: dropped (the
+                                    line's next request waits 300 cycles, then a correct
+                                    COMP_ACK lets it finish); crsp opcode 5 and hid TRK_DEPTH
+                                    dropped. WR_DATA with dpar, cpar or poison flipped: written
+                                    poisoned with the data sent; cdat opcode 3 and a WR_DATA id
+                                    with bit 6 set: dropped. Each case's fault output pulses
+                                    with exactly the port's bit (read through the hierarchy);
+                                    no other fault pulses; memory equals the shadow at the end.
 ===========================  =====  ===========================================================
 
 Metrics

@@ -27,6 +27,7 @@ class CcpMsg:
     poison: bool = False  # hdat, cdat: any beat poisoned
     err: bool = False     # hdat: request failed
     crd: int = 0          # req: sent with a credit (a resend after RETRY and CREDIT)
+    bad_par: bool = False  # req, crsp, cdat: a parity error the client made on purpose
 
 
 @dataclass

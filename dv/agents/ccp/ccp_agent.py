@@ -22,6 +22,7 @@ class CcpAgent(uvm_agent):
         """Attach to g_ccp[port] of the wrapper; create the client cache."""
         self.driver.bind(scope, engine, seed)
         self.monitor.bind(scope)
+        self.monitor.driver = self.driver
         self.monitor.errors = errors
         engine.add_port(self.port, self.monitor, self.driver)
         self.cache = CcpClientCache(self.port, self.rc, proto, self.driver, errors, progress,

@@ -18,6 +18,12 @@ Retry and credit: resend_req() sends a retried request again with crd = 1 and it
 kept for it. A wrapper without the req_crd signal is accepted (crd reads as 0), but then a
 resend raises.
 
+Deliberate errors (ingress-error tests): send_raw_req / send_raw_crsp / send_raw_line queue
+transfers the client cache does not know of, and corrupt() flips a field of the cache's next
+crsp or cdat transfer of an opcode; a flipped field keeps the parity of the original, so the
+home sees a parity error. sent_bad(link) tells the monitor that the transfer on a link was
+corrupted on purpose.
+
 Directed timing (race tests): hold_ready(link, True) keeps ready low on snp, hrsp or hdat
 until hold_ready(link, False); hold_wr_data(True) keeps WR_DATA lines not yet started
 from starting (snoop answers still go). A test releases a hold after a bounded number of
@@ -73,6 +79,8 @@ class CcpDriver(uvm_component):
         self.cdat_wr = deque()      # WR_DATA lines, in request order
         self.cur = {"req": None, "crsp": None, "cdat": None}
         self.cdat_line = None       # beats of the line being sent
+        self.bad_items = set()      # id() of payloads corrupted on purpose (tests)
+        self.corrupt_next = {}      # (link, opcode) -> (beat, field) to flip once
         self.req_info = {}          # txnid -> (opcode, addr, aop, asize) of its last REQ
         self.wr_info = {}           # txnid -> (data, be, poison) of its last WR_DATA line
         self.hold_until = {"req": 0, "crsp": 0, "cdat": 0}
@@ -154,23 +162,74 @@ class CcpDriver(uvm_component):
             self.send_line(D.DATC_WR_DATA, txnid, data, be=be, poison=poison)
 
     def send_crsp(self, opcode, hid, token=None):
-        self.queue["crsp"].append((codec.enc_crsp(opcode, hid), token))
+        fields = codec.enc_crsp(opcode, hid)
+        bad = self.corrupt_next.pop(("crsp", opcode), None)
+        if bad is not None:
+            fields = self._flip(fields, bad[1])
+        self.queue["crsp"].append((fields, token))
         self.engine.activate(self)
 
     def send_line(self, opcode, ident, data, be=codec.LINE_BE_ALL, poison=False, token=None):
         if opcode == D.DATC_WR_DATA:
             self.wr_info[ident] = (bytes(data), be, poison)
+        self._queue_line(opcode, ident, data, be, poison, token,
+                         self.corrupt_next.pop(("cdat", opcode), None))
+
+    def _queue_line(self, opcode, ident, data, be, poison, token, flip):
         beats = codec.line_to_beats(data)
         bes = codec.line_be_to_beats(be)
         last = D.EHN_BEATS - 1
-        line = deque((codec.enc_cdat(opcode, ident, b, beats[b], bes[b], poison),
-                      token if b == last else None)
-                     for b in range(D.EHN_BEATS))
+        line = deque()
+        for b in range(D.EHN_BEATS):
+            fields = codec.enc_cdat(opcode, ident, b, beats[b], bes[b], poison)
+            if flip is not None and flip[0] == b:
+                fields = self._flip(fields, flip[1])
+            line.append((fields, token if b == last else None))
         if opcode == D.DATC_WR_DATA:
             self.cdat_wr.append(line)
         else:
             self.cdat_snp.append(line)
         self.engine.activate(self)
+
+    # -- deliberate errors (test-only, never a design switch) ---------------------------
+    # A field named for corruption has its bit 0 flipped after the parity was computed, so
+    # the transfer carries a parity error (or, for a parity field, just a wrong parity bit).
+    # The payload is remembered as deliberate: the monitor then reports no error for it and
+    # marks its message bad_par.
+    def _flip(self, fields, name):
+        fields = dict(fields)
+        fields[name] ^= 1
+        self.bad_items.add(id(fields))
+        return fields
+
+    def sent_bad(self, link):
+        """The payload now on ``link`` was corrupted on purpose."""
+        cur = self.cur.get(link)
+        return cur is not None and id(cur[0]) in self.bad_items
+
+    def send_raw_req(self, opcode, txnid, addr, aop=0, asize=0, crd=0, flip=None):
+        """A REQ the client cache does not know of, optionally with one field flipped."""
+        fields = codec.enc_req(opcode, txnid, addr, aop, asize, crd)
+        if flip is not None:
+            fields = self._flip(fields, flip)
+        self.queue["req"].append((fields, None))
+        self.engine.activate(self)
+
+    def send_raw_crsp(self, opcode, hid, flip=None):
+        fields = codec.enc_crsp(opcode, hid)
+        if flip is not None:
+            fields = self._flip(fields, flip)
+        self.queue["crsp"].append((fields, None))
+        self.engine.activate(self)
+
+    def send_raw_line(self, opcode, ident, data, be=codec.LINE_BE_ALL, flip=None):
+        """Two cdat beats the cache does not know of; flip = (beat, field) or None."""
+        self._queue_line(opcode, ident, data, be, False, None, flip)
+
+    def corrupt(self, link, opcode, field, beat=0):
+        """Flip ``field`` (bit 0) of the next transfer the cache queues on ``link`` (crsp or
+        cdat) with ``opcode``; on cdat in beat ``beat``."""
+        self.corrupt_next[(link, opcode)] = (beat, field)
 
     # -- per-cycle work -----------------------------------------------------------
     def busy(self):
@@ -201,6 +260,7 @@ class CcpDriver(uvm_component):
             cur = self.cur[link]
             if cur is not None and (fire >> codec.FIRE_BIT[link]) & 1:
                 self.cur[link] = None
+                self.bad_items.discard(id(cur[0]))   # the monitor has seen it
                 cb = self.on_sent.get(link)
                 if cb is not None and cur[1] is not None:
                     cb(cur[1])

@@ -9,6 +9,9 @@ Checks here (each a test error): even parity on every received link (snp, hrsp, 
 the client's check on everything it receives) and on what the client drove; on DAT, beats
 of a line in order (beat 0 then beat 1) and the same opcode and IDs on both beats.
 
+A transfer the driver corrupted on purpose (ingress-error tests; driver.sent_bad()) raises
+no parity error here; its message (req, crsp, or the cdat line) has ``bad_par`` set.
+
 Each message goes to the link's analysis port ap_<link> and to the combined port ap, and
 then to the listener (the client cache). Subscribers therefore see a message before the
 client cache acts on it.
@@ -29,6 +32,8 @@ class CcpMonitor(uvm_monitor):
         self.listener = None        # callable(CcpMsg), the client cache
         self.errors = None          # callable(str), the environment's error sink
         self.counts = {link: 0 for link in LINKS}
+        self.driver = None          # the port's driver: tells deliberate parity errors
+        self._bad_line = False
         self._beats = {"hdat": [], "cdat": []}
 
     def build_phase(self):
@@ -44,6 +49,7 @@ class CcpMonitor(uvm_monitor):
 
     def reset(self):
         self._beats = {"hdat": [], "cdat": []}
+        self._bad_line = False
 
     def _err(self, text):
         msg = f"port {self.port}: {text}"
@@ -67,12 +73,13 @@ class CcpMonitor(uvm_monitor):
         # and the order within one edge does not matter to the home.
         if fire & 1:
             f = self._read("req")
-            if not codec.chk_req(f):
+            bad = self._deliberate("req")
+            if not codec.chk_req(f) and not bad:
                 self._err(f"REQ parity error (driven by the client) {f}")
             self._publish(CcpMsg(self.port, "req", cycle, f["req_opcode"],
                                  txnid=f["req_txnid"], addr=f["req_addr"],
                                  aop=f["req_aop"], asize=f["req_asize"],
-                                 crd=f["req_crd"]))
+                                 crd=f["req_crd"], bad_par=bad))
         if fire & 2:
             f = self._read("snp")
             if not codec.chk_snp(f):
@@ -88,18 +95,26 @@ class CcpMonitor(uvm_monitor):
                                  grant=f["hrsp_grant"], ack_cnt=f["hrsp_ack_cnt"]))
         if fire & 8:
             f = self._read("crsp")
-            if not codec.chk_crsp(f):
+            bad = self._deliberate("crsp")
+            if not codec.chk_crsp(f) and not bad:
                 self._err(f"client-to-home RSP parity error (driven by the client) {f}")
             self._publish(CcpMsg(self.port, "crsp", cycle, f["crsp_opcode"],
-                                 hid=f["crsp_hid"]))
+                                 hid=f["crsp_hid"], bad_par=bad))
         if fire & 16:
             self._beat("hdat", cycle)
         if fire & 32:
             self._beat("cdat", cycle)
 
+    def _deliberate(self, link):
+        """The client's driver corrupted this transfer on purpose (ingress-error tests)."""
+        return self.driver is not None and self.driver.sent_bad(link)
+
     def _beat(self, link, cycle):
         f = self._read(link)
         cpar_ok, dpar_ok = codec.chk_hdat(f) if link == "hdat" else codec.chk_cdat(f)
+        if link == "cdat" and self._deliberate("cdat"):
+            self._bad_line = True
+            cpar_ok = dpar_ok = True
         if not cpar_ok:
             self._err(f"{link} control parity error at cycle {cycle}: "
                       f"{ {k: v for k, v in f.items() if not k.endswith('data')} }")
@@ -142,6 +157,8 @@ class CcpMonitor(uvm_monitor):
             wr = first["cdat_opcode"] == D.DATC_WR_DATA
             msg = CcpMsg(self.port, "cdat", cycle, first["cdat_opcode"],
                          txnid=(ident & ((1 << D.CCP_TXN_W) - 1)) if wr else 0,
-                         hid=0 if wr else ident, data=data, be=be, poison=poison)
+                         hid=0 if wr else ident, data=data, be=be, poison=poison,
+                         bad_par=self._bad_line)
+            self._bad_line = False
         beats.clear()
         self._publish(msg)

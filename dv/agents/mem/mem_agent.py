@@ -32,6 +32,7 @@ Checks (test errors): bursts are two beats of 32 bytes, INCR, line aligned
 It publishes one MemMsg per burst on ``ap``: a read at its AR handshake (with the data and
 response it will return), a write when it becomes visible (with AWUSER[0] as poison).
 Counters for tests: ``reads``, ``writes``, ``ar_cycles`` / ``aw_cycles`` (cycle, ID, address),
+``write_log`` (address, poison) of each write as it becomes visible,
 ``r_order`` ((seq, ARID) in the order last beats were offered; seq counts requests of both
 directions in arrival order), ``interleaved`` (beats offered while another burst was half
 sent), ``b_order`` ((seq, AWID) in B order), ``read_lat`` / ``write_lat`` (latencies drawn).
@@ -101,6 +102,7 @@ class MemAgent(uvm_component):
         self.writes = 0
         self.ar_cycles = []            # (cycle of the AR handshake, ARID, address)
         self.aw_cycles = []            # (cycle of the AW handshake, AWID, address)
+        self.write_log = []            # (address, AWUSER[0] poison) of each visible write
         self.r_order = []              # (seq, ARID) in the order last R beats were offered
         self.interleaved = 0           # beats offered while another burst was half sent
         self.b_order = []              # (seq, AWID) in the order B responses were offered
@@ -346,6 +348,7 @@ class MemAgent(uvm_component):
             self.b_pending.remove(wr)
             # the write becomes visible with its B, not before
             self.store.write(wr.addr, wr.data, wr.strb)
+            self.write_log.append((wr.addr, wr.poison))
             self.writes += 1
             self.b_order.append((wr.seq, wr.awid))
             self.ap.write(MemMsg(self.port, "write", wr.aw_cycle, wr.awid, wr.addr,

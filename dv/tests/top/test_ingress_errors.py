@@ -1,0 +1,337 @@
+"""ingress_errors: bad parity on each field of REQ, client-to-home RSP and DAT, illegal
+opcodes and credit misuse, each followed by normal traffic on the same port.
+
+Expected behaviour from doc/coherent_port.rst ("Error response", "Write data") and
+doc/units/ingress.rst ("Parity and illegal messages"); the driver corrupts on purpose (a
+field's bit 0 flipped after the parity was computed; test-only, never a design switch):
+
+- REQ with one flipped field (opcode, txnid, addr, aop, asize, crd, par), an opcode 9 or 15
+  with good parity, or crd = 1 with no credit outstanding: answered RSPH_ERR with the
+  received txnid (for the txnid flip: the flipped one), after its data for a PutM, no DATA,
+  no memory access to its line; flt_req_parity (flt_req_illegal for the opcodes and the
+  credit) with exactly the port's bit. These REQs are raw: txnids 56 to 63 are kept out of
+  the client cache, and their lines are used by nothing else.
+- crsp: a COMP_ACK with its opcode, hid or parity bit flipped is dropped (flt_crsp_parity):
+  the line stays blocked, so the port's next request of that line does not complete within
+  BLOCKED cycles; the test then sends the correct COMP_ACK and that request completes. An
+  opcode 5 and a COMP_ACK with hid TRK_DEPTH are dropped (flt_crsp_illegal); hid TRK_DEPTH
+  does not fit the 7-bit hid when TRK_DEPTH is 128, and that case is skipped there.
+- cdat: a write-back whose WR_DATA has a flipped dpar bit (beat 1), cpar bit (beat 0) or
+  poison bit (beat 0) is kept and written poisoned (AWUSER[0]) with the data sent
+  (flt_dat_parity); two raw beats with cdat opcode 3, and a raw WR_DATA line whose id has
+  bit 6 set, are dropped (flt_dat_illegal) and the port's next write-back writes its own
+  data.
+
+After each case the port runs normal traffic (loads, stores, write-backs on its own lines,
+against a data shadow). At the end every line is given up and memory is compared with the
+shadow; the lines of the raw requests must still hold their initial pattern, and no fault
+event other than the expected ones may have pulsed. The fault outputs are read through the
+hierarchy (u_dut.u_ingress.flt_req_parity_o, flt_req_illegal_o, flt_dat_parity_o,
+flt_dat_illegal_o; u_dut.u_ccp_rsp_in.flt_crsp_parity_o, flt_crsp_illegal_o, bit n = port
+n): a build without them fails the test. Not tested: flips of the cdat id and beat fields
+(the page does not say how a beat with bad control parity is filed), and a WR_DATA line
+for a request that never comes.
+"""
+
+import random
+
+import cocotb
+import pyuvm
+from cocotb.triggers import RisingEdge
+
+from dv.env.ehn_defs import D
+from dv.env.ehn_mem_pattern import line_pattern
+from dv.tests.top.ehn_base_test import EhnBaseTest
+
+SEED = 3501
+INJ_TXNIDS = tuple(range(56, 64))
+INJ_REGION = 0x5_0000_0000
+NORMAL_REGION = 0x5_8000_0000
+LINE = 64
+ANSWER_WAIT = 1000
+BLOCKED = 300
+FAULT_WINDOW = 8
+FAULTS = {"u_ingress": ("flt_req_parity_o", "flt_req_illegal_o", "flt_dat_parity_o",
+                        "flt_dat_illegal_o"),
+          "u_ccp_rsp_in": ("flt_crsp_parity_o", "flt_crsp_illegal_o")}
+REQ_FLIPS = ("req_opcode", "req_txnid", "req_addr", "req_aop", "req_asize", "req_crd",
+             "req_par")
+
+
+@pyuvm.test()
+class IngressErrors(EhnBaseTest):
+    SEED = SEED
+
+    async def body(self):
+        self.rsph_err = getattr(D, "_names", {}).get("RSPH_ERR")
+        if not self.check(self.rsph_err is not None, "RSPH_ERR is not in ehn_defs.vh"):
+            return
+        await self.cycles(2 * self.cfg.sf_sets + 200)
+        if not self.setup():
+            return
+        for p in range(self.cfg.n_ccp):
+            await self.req_cases(p)
+            await self.crsp_cases(p)
+            await self.cdat_cases(p)
+        await self.finish()
+
+    # -- set-up -----------------------------------------------------------------------
+    def setup(self):
+        self.rng = random.Random(self.cfg.seed)
+        self.shadow = {}
+        self.inj_lines = []
+        self.inj_rsp = {}                     # (port, txnid) -> [(link, opcode, cycle)]
+        self.faults = []                      # (cycle, name, value)
+        self.expected_faults = []             # (cycle lo, cycle hi, name, port)
+        self.next_inj = {p: 0 for p in range(self.cfg.n_ccp)}
+        for a in self.env.ccp:
+            a.cache.free_ids = type(a.cache.free_ids)(
+                t for t in a.cache.free_ids if t not in INJ_TXNIDS)
+            a.monitor.listener = self.listener(a.port, a.cache.on_msg)
+        handles = []
+        for inst, names in FAULTS.items():
+            for nm in names:
+                try:
+                    handles.append((nm, getattr(getattr(self.env.dut.u_dut, inst), nm)))
+                except AttributeError:
+                    self.check(False, f"fault output u_dut.{inst}.{nm} not found: the "
+                                      f"per-port fault events cannot be checked")
+                    return False
+        cocotb.start_soon(self.fault_probe(handles))
+        return True
+
+    def listener(self, port, forward):
+        """Answers to the raw requests go to the test, everything else to the cache."""
+        def take(msg):
+            if msg.link in ("hrsp", "hdat") and msg.txnid in INJ_TXNIDS and not (
+                    msg.link == "hrsp" and msg.opcode == D.RSPH_CREDIT):
+                self.inj_rsp.setdefault((port, msg.txnid), []).append(
+                    (msg.link, msg.opcode, msg.cycle))
+                return
+            forward(msg)
+        return take
+
+    async def fault_probe(self, handles):
+        edge = RisingEdge(self.env.dut.clk)
+        while True:
+            await edge
+            for nm, h in handles:
+                v = int(h.value)
+                if v:
+                    self.faults.append((self.env.engine.cycle, nm, v))
+
+    def inj_line(self, port):
+        k = self.next_inj[port]
+        self.next_inj[port] = k + 1
+        line = INJ_REGION + (port * 64 + k) * LINE
+        self.inj_lines.append(line)
+        return line
+
+    def normal_lines(self, port):
+        return [NORMAL_REGION + (port * 16 + k) * LINE for k in range(4)]
+
+    # -- helpers ------------------------------------------------------------------------
+    def value(self, line):
+        v = self.shadow.get(line)
+        if v is None:
+            v = bytearray(line_pattern(self.cfg.seed, line))
+            self.shadow[line] = v
+        return v
+
+    async def load(self, port, line):
+        data, poison = await self.env.ccp[port].cache.read(line)
+        exp = bytes(self.value(line))
+        self.check(data == exp, f"port {port} load of {line:#x}: {data.hex()} expected "
+                                f"{exp.hex()}")
+        return poison
+
+    async def store(self, port, line):
+        off = self.rng.randrange(0, LINE, 8)
+        data = bytes(self.rng.getrandbits(8) for _ in range(8))
+        await self.env.ccp[port].cache.write(line + off, data)
+        self.value(line)[off:off + 8] = data
+
+    async def normal_traffic(self, port, what):
+        """Loads, stores and write-backs on the port's own lines after an injected error."""
+        cache = self.env.ccp[port].cache
+        c0 = cache.completed
+        for line in self.normal_lines(port):
+            await self.load(port, line)
+            await self.store(port, line)
+            await cache.evict(line)
+            if cache.rc:
+                await cache.acquire()
+        self.check(cache.completed > c0, f"port {port} after {what}: no request completed")
+
+    async def expect_fault(self, t0, name, port, what):
+        """name pulsed with exactly the port's bit within FAULT_WINDOW cycles of t0.."""
+        await self.cycles(FAULT_WINDOW)
+        now = self.env.engine.cycle
+        self.expected_faults.append((t0, now, name, port))
+        hits = [v for c, nm, v in self.faults if nm == name and t0 <= c <= now]
+        self.check(any(v == 1 << port for v in hits),
+                   f"port {port} {what}: {name} did not pulse with bit {port} only "
+                   f"(seen {[hex(v) for v in hits]})")
+
+    async def wait_answer(self, port, txnid, what):
+        for _ in range(ANSWER_WAIT // 10):
+            if (port, txnid) in self.inj_rsp:
+                break
+            await self.cycles(10)
+        got = self.inj_rsp.pop((port, txnid), [])
+        ok = got and got[0][:2] == ("hrsp", self.rsph_err) and len(got) == 1
+        self.check(ok, f"port {port} {what}: expected one RSPH_ERR for txnid {txnid} within "
+                       f"{ANSWER_WAIT} cycles, got {got}")
+
+    def take_txnid(self, port):
+        return INJ_TXNIDS[2 * (self.next_inj[port] % (len(INJ_TXNIDS) // 2))]
+
+    # -- REQ -------------------------------------------------------------------------------
+    async def req_cases(self, port):
+        drv = self.env.ccp[port].driver
+        for flip in REQ_FLIPS:
+            txnid = self.take_txnid(port)
+            line = self.inj_line(port)
+            t0 = self.env.engine.cycle
+            drv.send_raw_req(D.REQ_GETS, txnid, line, flip=flip)
+            got_id = txnid ^ 1 if flip == "req_txnid" else txnid
+            await self.wait_answer(port, got_id, f"GetS with {flip} flipped")
+            await self.expect_fault(t0, "flt_req_parity_o", port, f"GetS with {flip} flipped")
+            await self.normal_traffic(port, f"REQ {flip} flipped")
+        for opcode in (9, 15):
+            txnid = self.take_txnid(port)
+            t0 = self.env.engine.cycle
+            drv.send_raw_req(opcode, txnid, self.inj_line(port))
+            await self.wait_answer(port, txnid, f"REQ opcode {opcode}")
+            await self.expect_fault(t0, "flt_req_illegal_o", port, f"REQ opcode {opcode}")
+            await self.normal_traffic(port, f"REQ opcode {opcode}")
+        txnid = self.take_txnid(port)
+        t0 = self.env.engine.cycle
+        drv.send_raw_req(D.REQ_GETS, txnid, self.inj_line(port), crd=1)
+        await self.wait_answer(port, txnid, "GetS with crd = 1 and no credit")
+        await self.expect_fault(t0, "flt_req_illegal_o", port, "GetS with crd = 1")
+        await self.normal_traffic(port, "crd misuse")
+        # a request with data and bad parity: answered after its data, nothing written
+        txnid = self.take_txnid(port)
+        line = self.inj_line(port)
+        opcode = D.REQ_PUTV if self.env.ccp[port].cache.rc else D.REQ_PUTM
+        t0 = self.env.engine.cycle
+        drv.send_raw_req(opcode, txnid, line, flip="req_addr")
+        drv.send_raw_line(D.DATC_WR_DATA, txnid, bytes(range(LINE)))
+        await self.wait_answer(port, txnid, f"opcode {opcode} with addr flipped")
+        await self.expect_fault(t0, "flt_req_parity_o", port, "write-back with bad parity")
+        await self.normal_traffic(port, "write-back with bad parity")
+
+    # -- client-to-home RSP ------------------------------------------------------------------
+    async def crsp_cases(self, port):
+        cache = self.env.ccp[port].cache
+        drv = self.env.ccp[port].driver
+        for flip in ("crsp_opcode", "crsp_hid", "crsp_par"):
+            line = self.normal_lines(port)[0]
+            await cache.evict(line)
+            if cache.rc:
+                await cache.acquire()
+            drv.corrupt("crsp", D.RSPC_COMP_ACK, flip)
+            t0 = self.env.engine.cycle
+            await self.load(port, line)
+            dat = self.env.msg_log.find(port=port, link="hdat", since=t0)
+            if not self.check(dat, f"port {port}: no DATA for the load of {line:#x}"):
+                return
+            hid = dat[-1].hid
+            await self.expect_fault(t0, "flt_crsp_parity_o", port, f"COMP_ACK {flip} flipped")
+            # the entry still waits for its COMP_ACK, so the line stays blocked
+            if cache.rc:
+                await cache.acquire()
+                blocked = cocotb.start_soon(self.load(port, line))
+            else:
+                blocked = cocotb.start_soon(cache.evict(line))
+            await self.cycles(BLOCKED)
+            self.check(not blocked.done(), f"port {port}: COMP_ACK with {flip} flipped was "
+                                           f"taken (the line's next request completed)")
+            drv.send_raw_crsp(D.RSPC_COMP_ACK, hid)
+            await blocked
+            await self.normal_traffic(port, f"COMP_ACK {flip} flipped")
+        t0 = self.env.engine.cycle
+        drv.send_raw_crsp(5, 0)
+        await self.expect_fault(t0, "flt_crsp_illegal_o", port, "crsp opcode 5")
+        await self.normal_traffic(port, "crsp opcode 5")
+        if self.cfg.trk_depth < 1 << D.CCP_HID_W:
+            t0 = self.env.engine.cycle
+            drv.send_raw_crsp(D.RSPC_COMP_ACK, self.cfg.trk_depth)
+            await self.expect_fault(t0, "flt_crsp_illegal_o", port, "COMP_ACK hid TRK_DEPTH")
+            await self.normal_traffic(port, "COMP_ACK hid TRK_DEPTH")
+
+    # -- client-to-home DAT -------------------------------------------------------------------
+    async def cdat_cases(self, port):
+        cache = self.env.ccp[port].cache
+        drv = self.env.ccp[port].driver
+        mem = self.env.mem
+        for beat, field in ((1, "cdat_dpar"), (0, "cdat_cpar"), (0, "cdat_poison")):
+            line = self.inj_line(port)          # a line only this case uses
+            self.inj_lines.remove(line)
+            await self.store(port, line)
+            n0 = sum(len(m.aw_cycles) for m in mem)
+            drv.corrupt("cdat", D.DATC_WR_DATA, field, beat=beat)
+            t0 = self.env.engine.cycle
+            if cache.rc:
+                await cache.release()
+            else:
+                await cache.evict(line)
+            await self.expect_fault(t0, "flt_dat_parity_o", port, f"WR_DATA {field} flipped")
+            await self.wait_writes(n0 + 1)
+            self.check(self.written_poisoned(line), f"port {port}: the write-back with "
+                       f"{field} flipped did not reach memory poisoned")
+            if cache.rc:
+                await cache.acquire()
+            await self.normal_traffic(port, f"WR_DATA {field} flipped")
+        t0 = self.env.engine.cycle
+        drv.send_raw_line(3, 0, bytes(LINE))
+        await self.expect_fault(t0, "flt_dat_illegal_o", port, "cdat opcode 3")
+        await self.normal_traffic(port, "cdat opcode 3")
+        t0 = self.env.engine.cycle
+        drv.send_raw_line(D.DATC_WR_DATA, 0x40 | self.take_txnid(port), bytes(LINE))
+        await self.expect_fault(t0, "flt_dat_illegal_o", port, "WR_DATA id bit 6")
+        await self.normal_traffic(port, "WR_DATA id bit 6")
+
+    async def wait_writes(self, n):
+        for _ in range(200):
+            if sum(len(m.aw_cycles) for m in self.env.mem) >= n:
+                break
+            await self.cycles(5)
+        for _ in range(200):
+            if all(m.idle() for m in self.env.mem):
+                return
+            await self.cycles(5)
+
+    def written_poisoned(self, line):
+        return any(addr == line and poison for m in self.env.mem
+                   for addr, poison in m.write_log)
+
+    # -- end ----------------------------------------------------------------------------------
+    async def finish(self):
+        for p in range(self.cfg.n_ccp):
+            cache = self.env.ccp[p].cache
+            for line in list(self.shadow):
+                await cache.evict(line)
+        for agent in self.env.ccp:
+            await agent.cache.wait_idle()
+        for _ in range(200):
+            if all(m.idle() for m in self.env.mem):
+                break
+            await self.cycles(10)
+        await self.cycles(50)
+        for line, val in self.shadow.items():
+            got = self.env.store.line(line)
+            self.check(got == bytes(val), f"memory line {line:#x} holds {got.hex()}, "
+                                          f"expected {bytes(val).hex()}")
+        for line in self.inj_lines:
+            got = self.env.store.line(line)
+            exp = line_pattern(self.cfg.seed, line)
+            self.check(got == exp, f"memory line {line:#x} of a dropped request changed: "
+                                   f"{got.hex()}")
+        stray = [(c, nm, hex(v)) for c, nm, v in self.faults
+                 if not any(lo <= c <= hi and nm == enm and v == 1 << ep
+                            for lo, hi, enm, ep in self.expected_faults)]
+        self.check(not stray, f"fault events no case expects: {stray[:8]}")
+        self.check(not self.inj_rsp, f"answers to raw requests no case expects: "
+                                     f"{self.inj_rsp}")
