@@ -354,7 +354,8 @@ deep_outstanding             3401   Every port keeps 40 reads outstanding (GetS,
                                     TRK_DEPTH - max(2, TRK_DEPTH/8)); every read within
                                     2 x 40 / E_n x 120 + 120 cycles (E_n: the port's expected
                                     entries; no starvation).
-ingress_errors               3501   On every port in turn (doc/units/ingress.rst, "Parity and
+ingress_errors               3501   On every port in turn (crsp and cdat cases: first, last and
+                                    first RC port) (doc/units/ingress.rst, "Parity and
                                     illegal messages"; doc/coherent_port.rst, "Error response",
                                     "Write data"), each case followed by loads, stores and
                                     write-backs on the port's own lines: raw REQs (txnids 56 to

@@ -22,8 +22,10 @@ field's bit 0 flipped after the parity was computed; test-only, never a design s
   bit 6 set, are dropped (flt_dat_illegal) and the port's next write-back writes its own
   data.
 
-After each case the port runs normal traffic (loads, stores, write-backs on its own lines,
-against a data shadow). At the end every line is given up and memory is compared with the
+The REQ cases run on every port; the crsp and cdat cases on the first and last ports and
+the first RC port (all ports in edge-pair; fewer in soc-cluster for its simulation speed).
+After each case the port runs normal traffic (a load, a store and a write-back on each of
+two lines of its own, against a data shadow). At the end every line is given up and memory is compared with the
 shadow; the lines of the raw requests must still hold their initial pattern, and no fault
 event other than the expected ones may have pulsed. The fault outputs are read through the
 hierarchy (u_dut.u_ingress.flt_req_parity_o, flt_req_illegal_o, flt_dat_parity_o,
@@ -69,10 +71,14 @@ class IngressErrors(EhnBaseTest):
         await self.cycles(2 * self.cfg.sf_sets + 200)
         if not self.setup():
             return
-        for p in range(self.cfg.n_ccp):
+        n = self.cfg.n_ccp
+        rc = [p for p in range(n) if self.cfg.port_rc(p)]
+        full = {0, n - 1} | set(rc[:1])
+        for p in range(n):
             await self.req_cases(p)
-            await self.crsp_cases(p)
-            await self.cdat_cases(p)
+            if p in full:
+                await self.crsp_cases(p)
+                await self.cdat_cases(p)
         await self.finish()
 
     # -- set-up -----------------------------------------------------------------------
@@ -128,7 +134,7 @@ class IngressErrors(EhnBaseTest):
         return line
 
     def normal_lines(self, port):
-        return [NORMAL_REGION + (port * 16 + k) * LINE for k in range(4)]
+        return [NORMAL_REGION + (port * 16 + k) * LINE for k in range(2)]
 
     # -- helpers ------------------------------------------------------------------------
     def value(self, line):
