@@ -455,6 +455,20 @@ Known weaknesses of the environment
   the model's write-by-write check until the model accepts the two writes.
 - The memory agent publishes a read's MemMsg at its AR handshake (with the data and response
   it will return) and a write's when its B is offered (when it becomes visible).
+- The memory agent's interleaving, reordering and spread are random choices among the
+  responses due at a cycle; it never holds a due response back to force an order, so how
+  much reordering a test sees depends on the traffic (each memory test requires a count of
+  it). It returns no EXOKAY.
+- The rate ratios (stalled_client, dat_stall_stream) compare one window with one baseline
+  window of the same length on a fixed closed loop; the window-to-window variation of the
+  baseline has not been measured.
+- deep_outstanding's expected shares apply the ingress page's accounting to all-Get traffic;
+  the PutE of each MESI read (Put class) and the RC port's reads without a Put are not in
+  that computation, hence the 0.08 tolerance.
+- The Retry/credit agent, deep_outstanding, ingress_errors and the port-independence tests
+  were written from the ingress, memory-interface and direct-transfer pages before those
+  units' RTL was merged; on this revision's design they fail (no RETRY, no per-port queues,
+  no per-port fault outputs).
 - The hold rules of valid and payload on the links the home drives are left to the protocol
   checkers in ``dv/assertions``; the monitor does not check them.
 - Valid gaps never fall between the two beats of a line on cdat.
