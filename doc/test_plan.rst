@@ -159,220 +159,221 @@ Tests
 All tests run in both configurations (``make test``) from random initial state, with the
 protocol checkers of ``dv/assertions`` bound and the scoreboard connected. The mode is MESI
 unless the test names another.
-===========================  =====  ===========================================================
-Test                         Seed   What it checks
-===========================  =====  ===========================================================
-read_miss                    1101   GetS to a line no one holds: DATA with grant E and the
-                                    initial pattern, client in E, exactly one memory read
-                                    (flow "Read miss", rule GS1).
-write_back                   1202   GetM, a store, PutM: PUT_ACK, client in I, memory holds
-                                    the stored bytes after B, exactly one memory write (rules
-                                    GM1, PM1).
-read_after_write_back        1303   With B delayed 400 cycles, a GetS right after a PutM returns
-                                    the written line from the write-back buffer; again after B.
-                                    The memory agent makes a write visible only at its B, so
-                                    before the B memory still holds the old line and only the
-                                    buffer can answer with the new one.
-random_mix                   1404   400 random loads, stores and replacements per port (four
-                                    threads per port, several lines outstanding) with
-                                    backpressure on every link and memory channel; every load
-                                    against the data shadow, memory after a final flush, and
-                                    the scoreboard. The edge-pair RC port issues GetV/PutV.
-reset_traffic                1505   Both resets asserted at a random cycle of random traffic
-                                    with backpressure; after the MESI bring-up, traffic on
-                                    disjoint lines runs to completion and is checked as above.
-                                    The scoreboard is told through ``on_reset()``.
-reg_bringup                  1909   Reset values of doc/registers.rst, HN_ID and HN_CFG_INFO0/1
-                                    from the configuration; the requirements' bring-up
-                                    (HN_MODE.PROTO=MOESI; HN_PORTCFG5.CLASS=RC, port 1 in
-                                    edge-pair; HN_TMO_SNP=4096; HN_TMO_REQ=65536;
-                                    HN_FLT_EN=all; HN_CTRL.EN=1) and every value read back.
-                                    MOESI is only programmed and read back.
-reg_access                   2010   PSTRB (bytes 0 and 2 only), PSLVERR on unlisted addresses
-                                    (0x00C, HN_PORTCFGn for n = N_CCP) and on writes to HN_ID
-                                    and HN_STATUS, HN_ID unchanged.
-ar_latency_idle              1606   After the snoop filter's sweep, GetS misses one at a time
-                                    from the first and last MESI port: cycles from REQ
-                                    valid-and-ready to ARVALID. Metric below; the test fails
-                                    when the target is missed.
-rc_getv_putv                 1707   RC port (edge-pair port 1; soc-cluster port 5 programmed
-                                    RC): GetV (GRANT_V, initial data), stores, release with
-                                    PutV carrying exactly the dirty byte enables, COMP, merged
-                                    line in memory, acquire self-invalidates, GetV returns the
-                                    merged line; a store to a line not held refills by GetV.
-mem_read_error               1808   SLVERR and DECERR on reads of chosen lines: DATA poisoned,
-                                    HN_FLT_STATUS.MEM_RESP set, irq_fault_o high, fault_n_o high
-                                    (MEM_RESP not fatal at reset), cleared by writing 1.
-share_mesi                   2111   Random loads, stores and replacements from every coherent
-share_moesi                  2112   port (two threads per port, 2400 operations over all
-share_mesif                  2113   ports) on one shared pool of min(8, SF_WAYS) lines, in
-                                    MESI, MOESI and MESIF, with backpressure on every link and
-                                    memory channel.
-                                    Each port stores only to its own slice of a line (64/N_CCP
-                                    bytes), each store a value naming port, line and sequence
-                                    number: a load returns the port's own last store and, in
-                                    every other slice, a value that port stored, no older than
-                                    the one this port saw last and no newer than that port's
-                                    last store; memory after a final flush is the
-                                    concatenation of the last stores; the scoreboard checks
-                                    every grant. Lines move through Fwd-GetS, Fwd-GetM, Inv,
-                                    relayed INV_ACKs and (MOESI) GRANT; in edge-pair the
-                                    sharing is between port 0 and the RC port's GetV and PutV
-                                    (with acquire before half its loads and release after half
-                                    its stores).
-race_putm_fwd_getm           2211   A PutM crossing a Fwd-GetM (flow "Write-back crossing a
-race_putm_fwd_getm_moesi     2212   forward"), in MESI, MOESI and MESIF, two timings: (a) the
-race_putm_fwd_getm_mesif     2213   owner's SNP ready held low while the Fwd-GetM is valid and
-                                    the owner sends PutM, released 40 cycles later; (b) the
-                                    owner's PutM sent with its WR_DATA held, the requester's
-                                    request sent once the PutM REQ has been taken, WR_DATA
-                                    released 40 cycles later. Requester: a second MESI port's
-                                    GetM (rule GM5), in edge-pair the RC port's PutV (PV3).
-                                    Fails unless the messages show the race: the PutM REQ
-                                    before the Fwd-GetM at the owner, the Fwd-GetM before the
-                                    PUT_ACK, SNP_DIRTY answering it, (b) the PutM REQ before
-                                    the requester's request and the Fwd-GetM before the
-                                    WR_DATA, the requester's DATA carrying the forward's hid,
-                                    and the model explaining the PUT_ACK by row ST3. Then the
-                                    requester's line, memory after it gives the line up.
-race_inv_upgrade             2311   Inv arriving before data on an S-to-M upgrade (flow
-race_inv_upgrade_mesif       2313   "Upgrade with an earlier invalidation"), in MESI and MESIF:
-                                    two holders, the upgrader in S; the upgrader's SNP ready is
-                                    held low; the other holder's GetM (GM2 or GM3; edge-pair:
-                                    the RC port's PutV, PV2) sends Inv; once the Inv is valid
-                                    the upgrader sends GetM; 40 cycles later SNP ready is
-                                    released. Fails unless the upgrader's GetM REQ comes before
-                                    the Inv, the Inv (of the other transaction) before its
-                                    DATA, no GRANT, DATA with grant M installed as the whole
-                                    line (the client saw the Inv with its GetM outstanding).
-                                    Then the upgrader's line and memory after both give the
-                                    line up.
-fwd_gets_latency_idle        2411   After the snoop filter's sweep, the first MESI port takes a
-                                    fresh line in M; 50 idle cycles; a read from another port
-                                    (the second and last MESI port: GetS, GS6; the RC port:
-                                    GetV, GV3): cycles from its REQ valid-and-ready to Fwd-GetS
-                                    valid on the owner's SNP link. Metric below; the test
-                                    fails when the target is missed or the first snoop is not
-                                    Fwd-GetS.
-litmus_mesi                  2511   Every file of ``dv/tests/cases/litmus`` (2_2W, MP, R, S,
-litmus_moesi                 2512   SB, SB+mfences) on the design through the litmus runner in
-litmus_mesif                 2513   each of MESI, MOESI and MESIF, 60 repetitions per file in
-                                    edge-pair and 20 in soc-cluster (about 30 times slower per
-                                    cycle), with random timing, random placement over every
-                                    coherent port
-                                    (edge-pair: ports 0 MESI and 1 RC; soc-cluster: port 5
-                                    programmed RC, the others MESI) and backpressure on every
-                                    link; fails on any final state SC forbids (listing file,
-                                    state, repetition seed and placement); the scoreboard
-                                    checks every message. After each file every port gives its
-                                    lines up.
-set_pressure                 2611   SF_WAYS lines in each of a few snoop-filter sets (sets 0, 8,
-                                    SF_SETS-1, SF_SETS/2+5, in soc-cluster also SF_SETS/3 and
-                                    2*SF_SETS/3+2), set index the low log2(SF_SETS) bits of the
-                                    line address (doc/units/snoop_filter.rst); per set, tags
-                                    T0+k and (T0^TOP)+k, so that lines 2j and 2j+1 differ only
-                                    in tag bit 0 and lines k and k+SF_WAYS/2 only in the top tag
-                                    bit; MESI, backpressure on every link and memory channel.
-                                    With an RC port (edge-pair port 1) the third set's odd lines
-                                    and the fourth set's last line are its own lines (GetV,
-                                    PutV), counted within the set's SF_WAYS. Phase A: each set's
-                                    operations one at a time, the sets at once: every line taken
-                                    in order, random loads, stores and replacements from random
-                                    MESI ports (GetS, GetM, silent upgrades, PutS, PutE, PutM;
-                                    Fwd-GetS, Fwd-GetM and Inv in soc-cluster), then every
-                                    holder gives every line up. The test places lines in ways by
-                                    the page's rule (lowest empty way; DIR_I empties) and counts,
-                                    from the REQ messages seen, hits per way, misses into a set
-                                    holding other lines, full sets, RC lookups of a set holding
-                                    lines and lookups of one line of each one-bit tag pair while
-                                    the other is held; it fails unless each way above 0 that the
-                                    set's MESI lines fill was hit, each set had at least (MESI
-                                    lines - 1) such misses, each all-MESI set was full, and
-                                    every pair was looked up; every miss must come with no snoop
-                                    of the line and the grant of GS1 (E), GM1 (M), GV1 (V) or
-                                    PV1 (COMP). Phase B: the lines split among the ports, four
-                                    threads per port (lookups of one set from several ports at
-                                    once; REQs of a set within 2 cycles of the previous one are
-                                    counted and logged). Every load against the data shadow,
-                                    memory after a final flush, the scoreboard at every grant.
-mem_read_interleave          3101   Random traffic as random_mix (backpressure everywhere, data
-mem_read_reorder             3102   shadow, final flush, scoreboard) against a memory that uses
-mem_b_reorder                3103   an AXI4 slave's freedoms, one per test: R beats of different
-mem_latency_spread           3104   IDs interleaved beat by beat (latency 60 to 140 cycles);
-                                    whole R bursts out of order (20 to 220); B responses out of
-                                    order (20 to 300 cycles after the last W beat); read latency
-                                    30 to 250 and B latency 10 to 250 cycles with responses in
-                                    order. Each fails unless the agents counted at least 20
-                                    interleaved beats, reads overtaking older reads, B responses
-                                    overtaking older writes' or distinct read latencies.
-read_miss_throughput         3201   Every coherent port streams reads (GetS; GetV on an RC
-read_miss_throughput_random  3202   port) of its own distinct lines, all queued at once (the
-                                    client keeps up to 64 outstanding), against the fixed
-                                    100-cycle memory; each port's lines alternate memory ports
-                                    (k-th line of port p on memory port (p+k) mod N_MEM by the
-                                    memory interface's interleave), or (``_random``) are
-                                    shuffled. Footprint within the snoop filter (at most
-                                    SF_WAYS - 1 lines per set): 128 lines per port in
-                                    soc-cluster, 96 in edge-pair. Every DATA against the
-                                    initial pattern and the scoreboard. Metric below.
-write_back_throughput        3203   Every port first takes its lines dirty (full-line stores:
-                                    GetM, or GetV on an RC port); once memory is quiet, every
-                                    port queues the replacement of all its lines (PutM or PutV;
-                                    at most CCP_WD_SLOTS outstanding per port) with B 100 cycles
-                                    after the last W beat; memory checked line by line after the
-                                    last B. Metric below.
-stalled_client               3301   Port independence (doc/architecture.rst design rule: no
-                                    resource one client can stop is shared). The other ports
-                                    run a fixed closed loop (four threads per port, two lines
-                                    each: a load, then a store, each followed by the line's
-                                    replacement); their completions per cycle over 2,000 cycles
-                                    with the first MESI port idle are the baseline. Then that
-                                    port holds, in turn, hrsp ready low with N PutE waiting for
-                                    PUT_ACK, SNP ready low with N snoops from the other ports'
-                                    requests for lines it holds in M, and hdat ready low with N
-                                    GetS misses waiting for DATA (N = min(12, TRK_DEPTH/2));
-                                    after 150 cycles the others' completions are counted over
-                                    2,000 cycles, and none of the held port's N requests may
-                                    complete; then the hold is released and every result is
-                                    checked. Metric below (worst of the three ratios).
-dat_stall_stream             3302   The other ports stream read misses (a load and the line's
-                                    replacement in a loop, (TRK_DEPTH - B)/ports - 2 threads
-                                    per port); DATA lines per cycle with the first MESI port
-                                    idle are the baseline; then that port holds hdat ready low
-                                    with B = max(2, TRK_DEPTH/(2 N_CCP)) read misses waiting,
-                                    and the others' DATA rate is measured again. Metric below.
-deep_outstanding             3401   Every port keeps 40 reads outstanding (GetS, GetV on an RC
-                                    port; each followed by its PutE) for 5,000 cycles with
-                                    HN_PORTCFGn.WEIGHT 3, 1 (edge-pair) or 1, 2, 3, 4, 1, 2, 3,
-                                    4 (soc-cluster): tracker full, Retry and credits flowing.
-                                    Checks: every DATA against the pattern and the scoreboard;
-                                    at least 20 RETRYs, every credit used by one resend, none
-                                    left waiting; each port's share of the DATA lines in cycles
-                                    1,500 to 5,000 within 0.08 of the share the ingress page's
-                                    accounting gives all-Get traffic (RSV_PORT reserved entries
-                                    plus the weighted part of SHR - RSV_PUT, with REQ_ENTRIES =
-                                    TRK_DEPTH - max(2, TRK_DEPTH/8)); every read within
-                                    2 x 40 / E_n x 120 + 120 cycles (E_n: the port's expected
-                                    entries; no starvation).
-ingress_errors               3501   On every port in turn (crsp and cdat cases: first, last and
-                                    first RC port) (doc/units/ingress.rst, "Parity and
-                                    illegal messages"; doc/coherent_port.rst, "Error response",
-                                    "Write data"), each case followed by loads, stores and
-                                    write-backs on the port's own lines: raw REQs (txnids 56 to
-                                    63 kept from the client cache) with each field flipped
-                                    (opcode, txnid, addr, aop, asize, crd, par), opcodes 9 and
-                                    15, crd = 1 without a credit, and a write-back with a
-                                    flipped address and its WR_DATA: one RSPH_ERR with the
-                                    received txnid, no DATA, the line unchanged in memory. A
-                                    COMP_ACK with opcode, hid or parity flipped: dropped (the
-                                    line's next request waits 300 cycles, then a correct
-                                    COMP_ACK lets it finish); crsp opcode 5 and hid TRK_DEPTH
-                                    dropped. WR_DATA with dpar, cpar or poison flipped: written
-                                    poisoned with the data sent; cdat opcode 3 and a WR_DATA id
-                                    with bit 6 set: dropped. Each case's fault output pulses
-                                    with exactly the port's bit (read through the hierarchy);
-                                    no other fault pulses; memory equals the shadow at the end.
-===========================  =====  ===========================================================
+=========================  =====  ===========================================================
+Test                       Seed   What it checks
+=========================  =====  ===========================================================
+read_miss                  1101   GetS to a line no one holds: DATA with grant E and the
+                                  initial pattern, client in E, exactly one memory read
+                                  (flow "Read miss", rule GS1).
+write_back                 1202   GetM, a store, PutM: PUT_ACK, client in I, memory holds
+                                  the stored bytes after B, exactly one memory write (rules
+                                  GM1, PM1).
+read_after_write_back      1303   With B delayed 400 cycles, a GetS right after a PutM returns
+                                  the written line from the write-back buffer; again after B.
+                                  The memory agent makes a write visible only at its B, so
+                                  before the B memory still holds the old line and only the
+                                  buffer can answer with the new one.
+random_mix                 1404   400 random loads, stores and replacements per port (four
+                                  threads per port, several lines outstanding) with
+                                  backpressure on every link and memory channel; every load
+                                  against the data shadow, memory after a final flush, and
+                                  the scoreboard. The edge-pair RC port issues GetV/PutV.
+reset_traffic              1505   Both resets asserted at a random cycle of random traffic
+                                  with backpressure; after the MESI bring-up, traffic on
+                                  disjoint lines runs to completion and is checked as above.
+                                  The scoreboard is told through ``on_reset()``.
+reg_bringup                1909   Reset values of doc/registers.rst, HN_ID and HN_CFG_INFO0/1
+                                  from the configuration; the requirements' bring-up
+                                  (HN_MODE.PROTO=MOESI; HN_PORTCFG5.CLASS=RC, port 1 in
+                                  edge-pair; HN_TMO_SNP=4096; HN_TMO_REQ=65536;
+                                  HN_FLT_EN=all; HN_CTRL.EN=1) and every value read back.
+                                  MOESI is only programmed and read back.
+reg_access                 2010   PSTRB (bytes 0 and 2 only), PSLVERR on unlisted addresses
+                                  (0x00C, HN_PORTCFGn for n = N_CCP) and on writes to HN_ID
+                                  and HN_STATUS, HN_ID unchanged.
+ar_latency_idle            1606   After the snoop filter's sweep, GetS misses one at a time
+                                  from the first and last MESI port: cycles from REQ
+                                  valid-and-ready to ARVALID. Metric below; the test fails
+                                  when the target is missed.
+rc_getv_putv               1707   RC port (edge-pair port 1; soc-cluster port 5 programmed
+                                  RC): GetV (GRANT_V, initial data), stores, release with
+                                  PutV carrying exactly the dirty byte enables, COMP, merged
+                                  line in memory, acquire self-invalidates, GetV returns the
+                                  merged line; a store to a line not held refills by GetV.
+mem_read_error             1808   SLVERR and DECERR on reads of chosen lines: DATA poisoned,
+                                  HN_FLT_STATUS.MEM_RESP set, irq_fault_o high, fault_n_o high
+                                  (MEM_RESP not fatal at reset), cleared by writing 1.
+share_mesi                 2111   Random loads, stores and replacements from every coherent
+share_moesi                2112   port (two threads per port, 2400 operations over all
+share_mesif                2113   ports) on one shared pool of min(8, SF_WAYS) lines, in
+                                  MESI, MOESI and MESIF, with backpressure on every link and
+                                  memory channel.
+                                  Each port stores only to its own slice of a line (64/N_CCP
+                                  bytes), each store a value naming port, line and sequence
+                                  number: a load returns the port's own last store and, in
+                                  every other slice, a value that port stored, no older than
+                                  the one this port saw last and no newer than that port's
+                                  last store; memory after a final flush is the
+                                  concatenation of the last stores; the scoreboard checks
+                                  every grant. Lines move through Fwd-GetS, Fwd-GetM, Inv,
+                                  relayed INV_ACKs and (MOESI) GRANT; in edge-pair the
+                                  sharing is between port 0 and the RC port's GetV and PutV
+                                  (with acquire before half its loads and release after half
+                                  its stores).
+race_putm_fwd_getm         2211   A PutM crossing a Fwd-GetM (flow "Write-back crossing a
+race_putm_fwd_getm_moesi   2212   forward"), in MESI, MOESI and MESIF, two timings: (a) the
+race_putm_fwd_getm_mesif   2213   owner's SNP ready held low while the Fwd-GetM is valid and
+                                  the owner sends PutM, released 40 cycles later; (b) the
+                                  owner's PutM sent with its WR_DATA held, the requester's
+                                  request sent once the PutM REQ has been taken, WR_DATA
+                                  released 40 cycles later. Requester: a second MESI port's
+                                  GetM (rule GM5), in edge-pair the RC port's PutV (PV3).
+                                  Fails unless the messages show the race: the PutM REQ
+                                  before the Fwd-GetM at the owner, the Fwd-GetM before the
+                                  PUT_ACK, SNP_DIRTY answering it, (b) the PutM REQ before
+                                  the requester's request and the Fwd-GetM before the
+                                  WR_DATA, the requester's DATA carrying the forward's hid,
+                                  and the model explaining the PUT_ACK by row ST3. Then the
+                                  requester's line, memory after it gives the line up.
+race_inv_upgrade           2311   Inv arriving before data on an S-to-M upgrade (flow
+race_inv_upgrade_mesif     2313   "Upgrade with an earlier invalidation"), in MESI and MESIF:
+                                  two holders, the upgrader in S; the upgrader's SNP ready is
+                                  held low; the other holder's GetM (GM2 or GM3; edge-pair:
+                                  the RC port's PutV, PV2) sends Inv; once the Inv is valid
+                                  the upgrader sends GetM; 40 cycles later SNP ready is
+                                  released. Fails unless the upgrader's GetM REQ comes before
+                                  the Inv, the Inv (of the other transaction) before its
+                                  DATA, no GRANT, DATA with grant M installed as the whole
+                                  line (the client saw the Inv with its GetM outstanding).
+                                  Then the upgrader's line and memory after both give the
+                                  line up.
+fwd_gets_latency_idle      2411   After the snoop filter's sweep, the first MESI port takes a
+                                  fresh line in M; 50 idle cycles; a read from another port
+                                  (the second and last MESI port: GetS, GS6; the RC port:
+                                  GetV, GV3): cycles from its REQ valid-and-ready to Fwd-GetS
+                                  valid on the owner's SNP link. Metric below; the test
+                                  fails when the target is missed or the first snoop is not
+                                  Fwd-GetS.
+litmus_mesi                2511   Every file of ``dv/tests/cases/litmus`` (2_2W, MP, R, S,
+litmus_moesi               2512   SB, SB+mfences) on the design through the litmus runner in
+litmus_mesif               2513   each of MESI, MOESI and MESIF, 60 repetitions per file in
+                                  edge-pair and 20 in soc-cluster (about 30 times slower per
+                                  cycle), with random timing, random placement over every
+                                  coherent port
+                                  (edge-pair: ports 0 MESI and 1 RC; soc-cluster: port 5
+                                  programmed RC, the others MESI) and backpressure on every
+                                  link; fails on any final state SC forbids (listing file,
+                                  state, repetition seed and placement); the scoreboard
+                                  checks every message. After each file every port gives its
+                                  lines up.
+set_pressure               2611   SF_WAYS lines in each of a few snoop-filter sets (sets 0, 8,
+                                  SF_SETS-1, SF_SETS/2+5, in soc-cluster also SF_SETS/3 and
+                                  2*SF_SETS/3+2), set index the low log2(SF_SETS) bits of the
+                                  line address (doc/units/snoop_filter.rst); per set, tags
+                                  T0+k and (T0^TOP)+k, so that lines 2j and 2j+1 differ only
+                                  in tag bit 0 and lines k and k+SF_WAYS/2 only in the top tag
+                                  bit; MESI, backpressure on every link and memory channel.
+                                  With an RC port (edge-pair port 1) the third set's odd lines
+                                  and the fourth set's last line are its own lines (GetV,
+                                  PutV), counted within the set's SF_WAYS. Phase A: each set's
+                                  operations one at a time, the sets at once: every line taken
+                                  in order, random loads, stores and replacements from random
+                                  MESI ports (GetS, GetM, silent upgrades, PutS, PutE, PutM;
+                                  Fwd-GetS, Fwd-GetM and Inv in soc-cluster), then every
+                                  holder gives every line up. The test places lines in ways by
+                                  the page's rule (lowest empty way; DIR_I empties) and counts,
+                                  from the REQ messages seen, hits per way, misses into a set
+                                  holding other lines, full sets, RC lookups of a set holding
+                                  lines and lookups of one line of each one-bit tag pair while
+                                  the other is held; it fails unless each way above 0 that the
+                                  set's MESI lines fill was hit, each set had at least (MESI
+                                  lines - 1) such misses, each all-MESI set was full, and
+                                  every pair was looked up; every miss must come with no snoop
+                                  of the line and the grant of GS1 (E), GM1 (M), GV1 (V) or
+                                  PV1 (COMP). Phase B: the lines split among the ports, four
+                                  threads per port (lookups of one set from several ports at
+                                  once; REQs of a set within 2 cycles of the previous one are
+                                  counted and logged). Every load against the data shadow,
+                                  memory after a final flush, the scoreboard at every grant.
+mem_read_interleave        3101   Random traffic as random_mix (backpressure everywhere, data
+mem_read_reorder           3102   shadow, final flush, scoreboard) against a memory that uses
+mem_b_reorder              3103   an AXI4 slave's freedoms, one per test: R beats of different
+mem_latency_spread         3104   IDs interleaved beat by beat (latency 60 to 140 cycles);
+                                  whole R bursts out of order (20 to 220); B responses out of
+                                  order (20 to 300 cycles after the last W beat); read latency
+                                  30 to 250 and B latency 10 to 250 cycles with responses in
+                                  order. Each fails unless the agents counted at least 20
+                                  interleaved beats, reads overtaking older reads, B responses
+                                  overtaking older writes' or distinct read latencies.
+read_miss_throughput       3201   Every coherent port streams reads (GetS; GetV on an RC
+                                  port) of its own distinct lines, all queued at once (the
+                                  client keeps up to 64 outstanding), against the fixed
+                                  100-cycle memory; each port's lines alternate memory ports
+                                  (k-th line of port p on memory port (p+k) mod N_MEM by the
+                                  memory interface's interleave). Footprint within the snoop
+                                  filter (at most SF_WAYS - 1 lines per set): 128 lines per
+                                  port in soc-cluster, 96 in edge-pair. Every DATA against
+                                  the initial pattern and the scoreboard. Metric below.
+                                  read_miss_throughput_random (seed 3202) is the same with
+                                  each port's lines shuffled.
+write_back_throughput      3203   Every port first takes its lines dirty (full-line stores:
+                                  GetM, or GetV on an RC port); once memory is quiet, every
+                                  port queues the replacement of all its lines (PutM or PutV;
+                                  at most CCP_WD_SLOTS outstanding per port) with B 100 cycles
+                                  after the last W beat; memory checked line by line after the
+                                  last B. Metric below.
+stalled_client             3301   Port independence (doc/architecture.rst design rule: no
+                                  resource one client can stop is shared). The other ports
+                                  run a fixed closed loop (four threads per port, two lines
+                                  each: a load, then a store, each followed by the line's
+                                  replacement); their completions per cycle over 2,000 cycles
+                                  with the first MESI port idle are the baseline. Then that
+                                  port holds, in turn, hrsp ready low with N PutE waiting for
+                                  PUT_ACK, SNP ready low with N snoops from the other ports'
+                                  requests for lines it holds in M, and hdat ready low with N
+                                  GetS misses waiting for DATA (N = min(12, TRK_DEPTH/2));
+                                  after 150 cycles the others' completions are counted over
+                                  2,000 cycles, and none of the held port's N requests may
+                                  complete; then the hold is released and every result is
+                                  checked. Metric below (worst of the three ratios).
+dat_stall_stream           3302   The other ports stream read misses (a load and the line's
+                                  replacement in a loop, (TRK_DEPTH - B)/ports - 2 threads
+                                  per port); DATA lines per cycle with the first MESI port
+                                  idle are the baseline; then that port holds hdat ready low
+                                  with B = max(2, TRK_DEPTH/(2 N_CCP)) read misses waiting,
+                                  and the others' DATA rate is measured again. Metric below.
+deep_outstanding           3401   Every port keeps 40 reads outstanding (GetS, GetV on an RC
+                                  port; each followed by its PutE) for 5,000 cycles with
+                                  HN_PORTCFGn.WEIGHT 3, 1 (edge-pair) or 1, 2, 3, 4, 1, 2, 3,
+                                  4 (soc-cluster): tracker full, Retry and credits flowing.
+                                  Checks: every DATA against the pattern and the scoreboard;
+                                  at least 20 RETRYs, every credit used by one resend, none
+                                  left waiting; each port's share of the DATA lines in cycles
+                                  1,500 to 5,000 within 0.08 of the share the ingress page's
+                                  accounting gives all-Get traffic (RSV_PORT reserved entries
+                                  plus the weighted part of SHR - RSV_PUT, with REQ_ENTRIES =
+                                  TRK_DEPTH - max(2, TRK_DEPTH/8)); every read within
+                                  2 x 40 / E_n x 120 + 120 cycles (E_n: the port's expected
+                                  entries; no starvation).
+ingress_errors             3501   On every port in turn (crsp and cdat cases: first, last and
+                                  first RC port) (doc/units/ingress.rst, "Parity and
+                                  illegal messages"; doc/coherent_port.rst, "Error response",
+                                  "Write data"), each case followed by loads, stores and
+                                  write-backs on the port's own lines: raw REQs (txnids 56 to
+                                  63 kept from the client cache) with each field flipped
+                                  (opcode, txnid, addr, aop, asize, crd, par), opcodes 9 and
+                                  15, crd = 1 without a credit, and a write-back with a
+                                  flipped address and its WR_DATA: one RSPH_ERR with the
+                                  received txnid, no DATA, the line unchanged in memory. A
+                                  COMP_ACK with opcode, hid or parity flipped: dropped (the
+                                  line's next request waits 300 cycles, then a correct
+                                  COMP_ACK lets it finish); crsp opcode 5 and hid TRK_DEPTH
+                                  dropped. WR_DATA with dpar, cpar or poison flipped: written
+                                  poisoned with the data sent; cdat opcode 3 and a WR_DATA id
+                                  with bit 6 set: dropped. Each case's fault output pulses
+                                  with exactly the port's bit (read through the hierarchy);
+                                  no other fault pulses; memory equals the shadow at the end.
+=========================  =====  ===========================================================
 
 Metrics
 -------
