@@ -23,6 +23,8 @@ that no resource one client can stop is shared). Fails when missed, on a stopped
 request completing during its hold, and on any data or scoreboard error.
 """
 
+import random
+
 import cocotb
 import pyuvm
 from cocotb.triggers import Combine
@@ -92,14 +94,14 @@ class StalledClient(EhnContainmentTest):
         self.check(done == 0, f"{link} held at port {v}: {done} of its requests completed "
                               f"while the link was held")
         drv.hold_ready(link, False)
-        await Combine(*(held + helpers)) if held + helpers else None
+        if held or helpers:
+            await Combine(*(held + helpers))
         if link == "hrsp":
             bad = [ln for ln in lines if cache.line_state(ln) != "I"]
             self.check(not bad, f"lines still held after their PutE: {bad[:4]}")
         return rate
 
     def rng_for(self, what):
-        import random
         return random.Random(f"{self.cfg.seed}-{what}")
 
     async def flush_victim(self):
