@@ -24,10 +24,10 @@ import cocotb
 
 from dv.env.ehn_defs import D
 
-# Credit classes (doc/coherent_port.rst, RSP home to client: grant field of RETRY and
-# CREDIT). Read from ehn_defs.vh when the include has them.
-CRD_GET = getattr(D, "_names", {}).get("CRD_GET", 0)
-CRD_PUT = getattr(D, "_names", {}).get("CRD_PUT", 1)
+# Credit classes (doc/coherent_port.rst, RSP home to client: the grant field of RETRY and
+# CREDIT), from ehn_defs.vh; the page's values where the include does not have them yet.
+CRD_GET = D.names("CRD_").get("CRD_GET", 0)
+CRD_PUT = D.names("CRD_").get("CRD_PUT", 1)
 GET_CLASS = (D.REQ_GETS, D.REQ_GETM, D.REQ_GETV, D.REQ_ATOMIC)
 PUT_CLASS = (D.REQ_PUTS, D.REQ_PUTE, D.REQ_PUTM, D.REQ_PUTO, D.REQ_PUTV)
 WITH_DATA = (D.REQ_PUTM, D.REQ_PUTO, D.REQ_PUTV, D.REQ_ATOMIC)

@@ -65,7 +65,7 @@ class IngressErrors(EhnBaseTest):
     SEED = SEED
 
     async def body(self):
-        self.rsph_err = getattr(D, "_names", {}).get("RSPH_ERR")
+        self.rsph_err = D.names("RSPH_").get("RSPH_ERR")
         if not self.check(self.rsph_err is not None, "RSPH_ERR is not in ehn_defs.vh"):
             return
         await self.cycles(2 * self.cfg.sf_sets + 200)
