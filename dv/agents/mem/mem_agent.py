@@ -42,7 +42,7 @@ import random
 from dataclasses import dataclass
 
 import cocotb
-from cocotb.triggers import Event, FallingEdge, First, Timer
+from cocotb.triggers import ClockCycles, Event, FallingEdge, First, Timer
 from cocotb.utils import get_sim_time
 from cocotbext.axi import AxiBus
 from cocotbext.axi.axi_channels import (AxiARSink, AxiAWSink, AxiBSource, AxiBTransaction,
@@ -79,6 +79,29 @@ class _Write:
     poison: bool
     aw_cycle: int
     due_ps: int
+
+
+async def wait_quiet(mems, clk, quiet=100, limit=200000):
+    """Wait until no agent has a response pending and no new burst has arrived for ``quiet``
+    cycles (a write the home holds back behind an older write's B arrives a few cycles after
+    that B). True when reached within ``limit`` cycles."""
+    def activity():
+        return sum(len(m.ar_cycles) + len(m.aw_cycles) for m in mems)
+    waited = 0
+    still = 0
+    last = activity()
+    while waited < limit:
+        await ClockCycles(clk, 10)
+        waited += 10
+        now = activity()
+        if now == last and all(m.idle() for m in mems):
+            still += 10
+            if still >= quiet:
+                return True
+        else:
+            still = 0
+        last = now
+    return False
 
 
 class MemAgent(uvm_component):
@@ -161,6 +184,7 @@ class MemAgent(uvm_component):
         return self.write_latency + self.write_spread
 
     def idle(self):
+        """No response pending here (the home may still hold writes back: see wait_quiet)."""
         return not self.r_pending and not self.b_pending
 
     def _resp(self, addr):

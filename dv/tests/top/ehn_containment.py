@@ -24,6 +24,7 @@ import random
 import cocotb
 from cocotb.triggers import Combine
 
+from dv.agents.mem.mem_agent import wait_quiet
 from dv.env.ehn_mem_pattern import line_pattern
 from dv.tests.top.ehn_base_test import EhnBaseTest
 
@@ -124,6 +125,10 @@ class EhnContainmentTest(EhnBaseTest):
         c0 = count()
         await self.cycles(WINDOW)
         return (count() - c0) / WINDOW
+
+    async def memory_quiet(self):
+        self.check(await wait_quiet(self.env.mem, self.env.dut.clk),
+                   "memory agents still busy after 200,000 cycles")
 
     def check_memory(self):
         for line, val in self.shadow.items():

@@ -15,6 +15,7 @@ A test fails unless the memory really used its freedom, counted by the agents:
 - "read_lat_spread": distinct read latencies drawn.
 """
 
+from dv.agents.mem.mem_agent import wait_quiet
 from dv.tests.top.ehn_base_test import EhnBaseTest
 from dv.tests.top.ehn_traffic import EhnTraffic
 
@@ -54,11 +55,8 @@ class EhnMemModeTest(EhnBaseTest):
         raise ValueError(f"unknown evidence {self.EVIDENCE!r}")
 
     async def wait_memory_idle(self):
-        for _ in range(10000):
-            if all(m.idle() for m in self.env.mem):
-                return
-            await self.cycles(10)
-        self.check(False, "memory agents still have responses pending after 100,000 cycles")
+        ok = await wait_quiet(self.env.mem, self.env.dut.clk)
+        self.check(ok, "memory agents still busy after 200,000 cycles")
 
     async def body(self):
         for m in self.env.mem:
@@ -70,7 +68,6 @@ class EhnMemModeTest(EhnBaseTest):
         for agent in self.env.ccp:
             await agent.cache.wait_idle()
         await self.wait_memory_idle()
-        await self.cycles(50)
         traffic.check_memory()
         seen = self.evidence()
         self.logger.info(f"{traffic.ops} operations, {traffic.loads_checked} loads checked; "

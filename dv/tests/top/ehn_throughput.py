@@ -43,6 +43,7 @@ import random
 import cocotb
 from cocotb.triggers import Combine
 
+from dv.agents.mem.mem_agent import wait_quiet
 from dv.env.ehn_mem_pattern import line_pattern
 from dv.tests.top.ehn_base_test import EhnBaseTest
 
@@ -184,10 +185,5 @@ class EhnThroughputTest(EhnBaseTest):
         return writes
 
     async def wait_memory_idle(self):
-        for _ in range(20000):
-            if all(m.idle() for m in self.env.mem):
-                await self.cycles(20)
-                if all(m.idle() for m in self.env.mem):
-                    return
-            await self.cycles(10)
-        self.check(False, "memory agents still have responses pending after 200,000 cycles")
+        ok = await wait_quiet(self.env.mem, self.env.dut.clk)
+        self.check(ok, "memory agents still busy after 200,000 cycles")

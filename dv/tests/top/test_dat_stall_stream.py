@@ -57,6 +57,6 @@ class DatStallStream(EhnContainmentTest):
             await cache.evict(ln)
         for agent in self.env.ccp:
             await agent.cache.wait_idle()
-        await self.cycles(200)
+        await self.memory_quiet()
         self.check_memory()
         self.ratio_metric("dat_stall_stream_rate_ratio", {"hdat": rate / base if base else 0})

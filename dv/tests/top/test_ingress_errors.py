@@ -41,6 +41,7 @@ import cocotb
 import pyuvm
 from cocotb.triggers import RisingEdge
 
+from dv.agents.mem.mem_agent import wait_quiet
 from dv.env.ehn_defs import D
 from dv.env.ehn_mem_pattern import line_pattern
 from dv.tests.top.ehn_base_test import EhnBaseTest
@@ -304,10 +305,7 @@ class IngressErrors(EhnBaseTest):
             if sum(len(m.aw_cycles) for m in self.env.mem) >= n:
                 break
             await self.cycles(5)
-        for _ in range(200):
-            if all(m.idle() for m in self.env.mem):
-                return
-            await self.cycles(5)
+        await wait_quiet(self.env.mem, self.env.dut.clk, quiet=40)
 
     def written_poisoned(self, line):
         return any(addr == line and poison for m in self.env.mem
@@ -321,11 +319,8 @@ class IngressErrors(EhnBaseTest):
                 await cache.evict(line)
         for agent in self.env.ccp:
             await agent.cache.wait_idle()
-        for _ in range(200):
-            if all(m.idle() for m in self.env.mem):
-                break
-            await self.cycles(10)
-        await self.cycles(50)
+        self.check(await wait_quiet(self.env.mem, self.env.dut.clk),
+                   "memory agents still busy after 200,000 cycles")
         for line, val in self.shadow.items():
             got = self.env.store.line(line)
             self.check(got == bytes(val), f"memory line {line:#x} holds {got.hex()}, "

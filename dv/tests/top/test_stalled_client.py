@@ -55,7 +55,7 @@ class StalledClient(EhnContainmentTest):
         await self.flush_victim()
         for agent in self.env.ccp:
             await agent.cache.wait_idle()
-        await self.cycles(200)
+        await self.memory_quiet()
         self.check_memory()
         self.ratio_metric("stalled_client_rate_ratio", ratios)
 
