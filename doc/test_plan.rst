@@ -203,6 +203,84 @@ rc_getv_putv               1707   RC port (edge-pair port 1; soc-cluster port 5 
 mem_read_error             1808   SLVERR and DECERR on reads of chosen lines: DATA poisoned,
                                   HN_FLT_STATUS.MEM_RESP set, irq_fault_o high, fault_n_o high
                                   (MEM_RESP not fatal at reset), cleared by writing 1.
+mem_read_interleave        3101   Random traffic as random_mix (backpressure everywhere, data
+mem_read_reorder           3102   shadow, final flush, scoreboard) against a memory that uses
+mem_b_reorder              3103   an AXI4 slave's freedoms, one per test: R beats of different
+mem_latency_spread         3104   IDs interleaved beat by beat (latency 60 to 140 cycles);
+                                  whole R bursts out of order (20 to 220); B responses out of
+                                  order (20 to 300 cycles after the last W beat); read latency
+                                  30 to 250 and B latency 10 to 250 cycles with responses in
+                                  order. Each fails unless the agents counted at least 20
+                                  interleaved beats, reads overtaking older reads, B responses
+                                  overtaking older writes' or distinct read latencies.
+read_miss_throughput       3201   Every coherent port streams reads (GetS; GetV on an RC
+                                  port) of its own distinct lines, all queued at once (the
+                                  client keeps up to 64 outstanding), against the fixed
+                                  100-cycle memory; each port's lines alternate memory ports
+                                  (k-th line of port p on memory port (p+k) mod N_MEM by the
+                                  memory interface's interleave). Footprint within the snoop
+                                  filter (at most SF_WAYS - 1 lines per set): 128 lines per
+                                  port in soc-cluster, 96 in edge-pair. Every DATA against
+                                  the initial pattern and the scoreboard. Metric below.
+                                  read_miss_throughput_random (seed 3202) is the same with
+                                  each port's lines shuffled.
+write_back_throughput      3203   Every port first takes its lines dirty (full-line stores:
+                                  GetM, or GetV on an RC port); once memory is quiet, every
+                                  port queues the replacement of all its lines (PutM or PutV;
+                                  at most CCP_WD_SLOTS outstanding per port) with B 100 cycles
+                                  after the last W beat; memory checked line by line after the
+                                  last B. Metric below.
+stalled_client             3301   Port independence (doc/architecture.rst design rule: no
+                                  resource one client can stop is shared). The other ports
+                                  run a fixed closed loop (four threads per port, two lines
+                                  each: a load, then a store, each followed by the line's
+                                  replacement); their completions per cycle over 2,000 cycles
+                                  with the first MESI port idle are the baseline. Then that
+                                  port holds, in turn, hrsp ready low with N PutE waiting for
+                                  PUT_ACK, SNP ready low with N snoops from the other ports'
+                                  requests for lines it holds in M, and hdat ready low with N
+                                  GetS misses waiting for DATA (N = min(12, TRK_DEPTH/2));
+                                  after 150 cycles the others' completions are counted over
+                                  2,000 cycles, and none of the held port's N requests may
+                                  complete; then the hold is released and every result is
+                                  checked. Metric below (worst of the three ratios).
+dat_stall_stream           3302   The other ports stream read misses (a load and the line's
+                                  replacement in a loop, (TRK_DEPTH - B)/ports - 2 threads
+                                  per port); DATA lines per cycle with the first MESI port
+                                  idle are the baseline; then that port holds hdat ready low
+                                  with B = max(2, TRK_DEPTH/(2 N_CCP)) read misses waiting,
+                                  and the others' DATA rate is measured again. Metric below.
+deep_outstanding           3401   Every port keeps 40 reads outstanding (GetS, GetV on an RC
+                                  port; each followed by its PutE) for 5,000 cycles with
+                                  HN_PORTCFGn.WEIGHT 3, 1 (edge-pair) or 1, 2, 3, 4, 1, 2, 3,
+                                  4 (soc-cluster): tracker full, Retry and credits flowing.
+                                  Checks: every DATA against the pattern and the scoreboard;
+                                  at least 20 RETRYs, every credit used by one resend, none
+                                  left waiting; each port's share of the DATA lines in cycles
+                                  1,500 to 5,000 within 0.08 of the share the ingress page's
+                                  accounting gives all-Get traffic (RSV_PORT reserved entries
+                                  plus the weighted part of SHR - RSV_PUT, with REQ_ENTRIES =
+                                  TRK_DEPTH - max(2, TRK_DEPTH/8)); every read within
+                                  2 x 40 / E_n x 120 + 120 cycles (E_n: the port's expected
+                                  entries; no starvation).
+ingress_errors             3501   On every port in turn (crsp and cdat cases: first, last and
+                                  first RC port) (doc/units/ingress.rst, "Parity and
+                                  illegal messages"; doc/coherent_port.rst, "Error response",
+                                  "Write data"), each case followed by loads, stores and
+                                  write-backs on the port's own lines: raw REQs (txnids 56 to
+                                  63 kept from the client cache) with each field flipped
+                                  (opcode, txnid, addr, aop, asize, crd, par), opcodes 9 and
+                                  15, crd = 1 without a credit, and a write-back with a
+                                  flipped address and its WR_DATA: one RSPH_ERR with the
+                                  received txnid, no DATA, the line unchanged in memory. A
+                                  COMP_ACK with opcode, hid or parity flipped: dropped (the
+                                  line's next request waits 300 cycles, then a correct
+                                  COMP_ACK lets it finish); crsp opcode 5 and hid TRK_DEPTH
+                                  dropped. WR_DATA with dpar, cpar or poison flipped: written
+                                  poisoned with the data sent; cdat opcode 3 and a WR_DATA id
+                                  with bit 6 set: dropped. Each case's fault output pulses
+                                  with exactly the port's bit (read through the hierarchy);
+                                  no other fault pulses; memory equals the shadow at the end.
 share_mesi                 2111   Random loads, stores and replacements from every coherent
 share_moesi                2112   port (two threads per port, 2400 operations over all
 share_mesif                2113   ports) on one shared pool of min(8, SF_WAYS) lines, in
@@ -295,84 +373,6 @@ set_pressure               2611   SF_WAYS lines in each of a few snoop-filter se
                                   once; REQs of a set within 2 cycles of the previous one are
                                   counted and logged). Every load against the data shadow,
                                   memory after a final flush, the scoreboard at every grant.
-mem_read_interleave        3101   Random traffic as random_mix (backpressure everywhere, data
-mem_read_reorder           3102   shadow, final flush, scoreboard) against a memory that uses
-mem_b_reorder              3103   an AXI4 slave's freedoms, one per test: R beats of different
-mem_latency_spread         3104   IDs interleaved beat by beat (latency 60 to 140 cycles);
-                                  whole R bursts out of order (20 to 220); B responses out of
-                                  order (20 to 300 cycles after the last W beat); read latency
-                                  30 to 250 and B latency 10 to 250 cycles with responses in
-                                  order. Each fails unless the agents counted at least 20
-                                  interleaved beats, reads overtaking older reads, B responses
-                                  overtaking older writes' or distinct read latencies.
-read_miss_throughput       3201   Every coherent port streams reads (GetS; GetV on an RC
-                                  port) of its own distinct lines, all queued at once (the
-                                  client keeps up to 64 outstanding), against the fixed
-                                  100-cycle memory; each port's lines alternate memory ports
-                                  (k-th line of port p on memory port (p+k) mod N_MEM by the
-                                  memory interface's interleave). Footprint within the snoop
-                                  filter (at most SF_WAYS - 1 lines per set): 128 lines per
-                                  port in soc-cluster, 96 in edge-pair. Every DATA against
-                                  the initial pattern and the scoreboard. Metric below.
-                                  read_miss_throughput_random (seed 3202) is the same with
-                                  each port's lines shuffled.
-write_back_throughput      3203   Every port first takes its lines dirty (full-line stores:
-                                  GetM, or GetV on an RC port); once memory is quiet, every
-                                  port queues the replacement of all its lines (PutM or PutV;
-                                  at most CCP_WD_SLOTS outstanding per port) with B 100 cycles
-                                  after the last W beat; memory checked line by line after the
-                                  last B. Metric below.
-stalled_client             3301   Port independence (doc/architecture.rst design rule: no
-                                  resource one client can stop is shared). The other ports
-                                  run a fixed closed loop (four threads per port, two lines
-                                  each: a load, then a store, each followed by the line's
-                                  replacement); their completions per cycle over 2,000 cycles
-                                  with the first MESI port idle are the baseline. Then that
-                                  port holds, in turn, hrsp ready low with N PutE waiting for
-                                  PUT_ACK, SNP ready low with N snoops from the other ports'
-                                  requests for lines it holds in M, and hdat ready low with N
-                                  GetS misses waiting for DATA (N = min(12, TRK_DEPTH/2));
-                                  after 150 cycles the others' completions are counted over
-                                  2,000 cycles, and none of the held port's N requests may
-                                  complete; then the hold is released and every result is
-                                  checked. Metric below (worst of the three ratios).
-dat_stall_stream           3302   The other ports stream read misses (a load and the line's
-                                  replacement in a loop, (TRK_DEPTH - B)/ports - 2 threads
-                                  per port); DATA lines per cycle with the first MESI port
-                                  idle are the baseline; then that port holds hdat ready low
-                                  with B = max(2, TRK_DEPTH/(2 N_CCP)) read misses waiting,
-                                  and the others' DATA rate is measured again. Metric below.
-deep_outstanding           3401   Every port keeps 40 reads outstanding (GetS, GetV on an RC
-                                  port; each followed by its PutE) for 5,000 cycles with
-                                  HN_PORTCFGn.WEIGHT 3, 1 (edge-pair) or 1, 2, 3, 4, 1, 2, 3,
-                                  4 (soc-cluster): tracker full, Retry and credits flowing.
-                                  Checks: every DATA against the pattern and the scoreboard;
-                                  at least 20 RETRYs, every credit used by one resend, none
-                                  left waiting; each port's share of the DATA lines in cycles
-                                  1,500 to 5,000 within 0.08 of the share the ingress page's
-                                  accounting gives all-Get traffic (RSV_PORT reserved entries
-                                  plus the weighted part of SHR - RSV_PUT, with REQ_ENTRIES =
-                                  TRK_DEPTH - max(2, TRK_DEPTH/8)); every read within
-                                  2 x 40 / E_n x 120 + 120 cycles (E_n: the port's expected
-                                  entries; no starvation).
-ingress_errors             3501   On every port in turn (crsp and cdat cases: first, last and
-                                  first RC port) (doc/units/ingress.rst, "Parity and
-                                  illegal messages"; doc/coherent_port.rst, "Error response",
-                                  "Write data"), each case followed by loads, stores and
-                                  write-backs on the port's own lines: raw REQs (txnids 56 to
-                                  63 kept from the client cache) with each field flipped
-                                  (opcode, txnid, addr, aop, asize, crd, par), opcodes 9 and
-                                  15, crd = 1 without a credit, and a write-back with a
-                                  flipped address and its WR_DATA: one RSPH_ERR with the
-                                  received txnid, no DATA, the line unchanged in memory. A
-                                  COMP_ACK with opcode, hid or parity flipped: dropped (the
-                                  line's next request waits 300 cycles, then a correct
-                                  COMP_ACK lets it finish); crsp opcode 5 and hid TRK_DEPTH
-                                  dropped. WR_DATA with dpar, cpar or poison flipped: written
-                                  poisoned with the data sent; cdat opcode 3 and a WR_DATA id
-                                  with bit 6 set: dropped. Each case's fault output pulses
-                                  with exactly the port's bit (read through the hierarchy);
-                                  no other fault pulses; memory equals the shadow at the end.
 =========================  =====  ===========================================================
 
 Metrics
@@ -384,11 +384,6 @@ Metric                 Definition                                  Target  Test
 ar_latency_idle        cycles from REQ valid-and-ready at a port   <= 6    ar_latency_idle
                        of an idle home to ARVALID (largest of
                        the samples)
-fwd_gets_latency_idle  cycles from a read's REQ valid-and-ready    <= 8    fwd_gets_latency_idle
-                       at a port of an idle home to Fwd-GetS
-                       valid on the SNP link of the client that
-                       owns the line in M (largest of the
-                       samples)
 read_miss_throughput   lines per cycle of DATA from read misses    >= 0.9  read_miss_throughput
                        of every port, lines alternating memory
                        ports, steady-state window (soc-cluster)
@@ -402,6 +397,11 @@ ratio                  with one client's hrsp, SNP or hdat held,
 dat_stall_stream_      the other ports' DATA lines per cycle with  >= 0.9  dat_stall_stream
 rate_ratio             one requester's hdat held, over the rate
                        with it idle
+fwd_gets_latency_idle  cycles from a read's REQ valid-and-ready    <= 8    fwd_gets_latency_idle
+                       at a port of an idle home to Fwd-GetS
+                       valid on the SNP link of the client that
+                       owns the line in M (largest of the
+                       samples)
 =====================  ==========================================  ======  =====================
 
 ``read_miss_throughput``, ``read_miss_throughput_random`` and ``write_back_throughput`` are
