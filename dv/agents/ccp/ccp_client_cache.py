@@ -65,11 +65,11 @@ class CcpClientCache:
         self.progress = progress          # callable(): a transaction completed
         self.cycle = cycle                # callable() -> current cycle
         self.drv.on_sent["crsp"] = self._crsp_sent
+        self.retry = CcpRetry(self, driver)   # RETRY and CREDIT (ccp_retry.py)
         self.completed = 0
         self.latencies = []               # (opcode, cycles from issue to completion)
         self.snoop_cover = Counter()      # (snoop, state, outstanding) -> count
         self.grant_cover = Counter()      # ('GRANT', state) and ('DATA after Inv', grant)
-        self.retry = CcpRetry(self, driver)   # RETRY and CREDIT (ccp_retry.py)
         self.reset()
 
     # -- state -------------------------------------------------------------------
