@@ -8,10 +8,11 @@ tests are written for any configuration and print the same METRIC line in each.
 Lines. Every port streams its own lines, distinct from all others, so no request needs a
 snoop and every read is a miss. The lines are consecutive line addresses from a base aligned
 to SF_SETS lines, so with the snoop filter's set index (the low log2(SF_SETS) bits of the
-line address, doc/units/snoop_filter.rst) no set holds more than SF_WAYS - 1 of them:
-back-invalidation is not built, so the footprint stays within the snoop filter.
-The memory port of a line is the memory interface's address interleave, the XOR fold of
-the line address (doc/units/memory_interface.rst, "Address interleave", in ``mem_port_of``). In the order
+line address, doc/units/snoop_filter.rst) no set holds more than SF_WAYS - 1 of them: the
+footprint stays within the snoop filter, so no back-invalidation is needed (none was built
+when the test was written). The memory port of a line is the memory interface's address
+interleave, the XOR fold of the line address (doc/units/memory_interface.rst, "Address
+interleave", in ``mem_port_of``). In the order
 "alternate" the k-th line of port p goes to memory port (p + k) mod N_MEM; in the order
 "random" each port's lines are shuffled (fixed seed), so both memory streams often carry
 lines for the same client at once.
