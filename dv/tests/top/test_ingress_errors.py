@@ -25,14 +25,14 @@ field's bit 0 flipped after the parity was computed; test-only, never a design s
 The REQ cases run on every port; the crsp and cdat cases on the first and last ports and
 the first RC port (all ports in edge-pair; fewer in soc-cluster for its simulation speed).
 After each case the port runs normal traffic (a load, a store and a write-back on each of
-two lines of its own, against a data shadow). At the end every line is given up and memory
-is compared with the shadow; the lines of the raw requests must still hold their initial
-pattern, and no fault event other than the expected ones may have pulsed. The fault outputs are read through the
-hierarchy (u_dut.u_ingress.flt_req_parity_o, flt_req_illegal_o, flt_dat_parity_o,
-flt_dat_illegal_o; u_dut.u_ccp_rsp_in.flt_crsp_parity_o, flt_crsp_illegal_o, bit n = port
-n): a build without them fails the test. Not tested: flips of the cdat id and beat fields
-(the page does not say how a beat with bad control parity is filed), and a WR_DATA line
-for a request that never comes.
+two lines of its own, against a data shadow). At the end every line is given up and
+memory is compared with the shadow; the lines of the raw requests must still hold their
+initial pattern, and no fault event other than the expected ones may have pulsed. The
+fault outputs are read through the hierarchy (u_dut.u_ingress.flt_req_parity_o,
+flt_req_illegal_o, flt_dat_parity_o, flt_dat_illegal_o; u_dut.u_ccp_rsp_in.
+flt_crsp_parity_o, flt_crsp_illegal_o; bit n = port n): a build without them fails the
+test. Not tested: flips of the cdat id and beat fields (the page does not say how a beat
+with bad control parity is filed), and a WR_DATA line for a request that never comes.
 """
 
 import random
