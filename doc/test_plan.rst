@@ -203,10 +203,12 @@ rc_getv_putv               1707   RC port (edge-pair port 1; soc-cluster port 5 
 mem_read_error             1808   SLVERR and DECERR on reads of chosen lines: DATA poisoned,
                                   HN_FLT_STATUS.MEM_RESP set, irq_fault_o high, fault_n_o high
                                   (MEM_RESP not fatal at reset), cleared by writing 1.
-mem_read_interleave        3101   Random traffic as random_mix (backpressure everywhere, data
-mem_read_reorder           3102   shadow, final flush, scoreboard) against a memory that uses
-mem_b_reorder              3103   an AXI4 slave's freedoms, one per test: R beats of different
-mem_latency_spread         3104   IDs interleaved beat by beat (latency 60 to 140 cycles);
+mem_read_interleave        3101   Random traffic as random_mix on 16 lines per port
+mem_read_reorder           3102   (backpressure everywhere, data shadow, final flush,
+mem_b_reorder              3103   scoreboard) against a memory that uses an AXI4 slave's
+mem_latency_spread         3104   freedoms, one per test: R beats of different IDs
+                                  interleaved beat by beat, switching bursts whenever another
+                                  read is due (latency 60 to 140 cycles);
                                   whole R bursts out of order (20 to 220); B responses out of
                                   order (20 to 300 cycles after the last W beat); read latency
                                   30 to 250 and B latency 10 to 250 cycles with responses in

@@ -11,8 +11,9 @@ sends next, once per cycle, one beat ahead of the R channel:
 
 - default: the oldest read, whole bursts in AR order (the benchmarks' 100-cycle memory);
 - ``read_reorder``: a random due read, whole bursts (bursts of different IDs out of order);
-- ``read_interleave``: a random due read for every beat, so beats of different IDs
-  interleave beat by beat (AMBA AXI4 specification, section A5.3 "Read data interleaving").
+- ``read_interleave``: for every beat a random due read other than the last beat's (when
+  another is due), so beats of different IDs interleave beat by beat (AMBA AXI4
+  specification, section A5.3 "Read data interleaving").
 
 Whatever the mode, reads with the same ARID return in AR order and each burst's beats are in
 order with RLAST on its last beat.
@@ -133,6 +134,7 @@ class MemAgent(uvm_component):
         self.write_lat = []            # latency drawn for each write, in cycles
         self.r_pending = []
         self.b_pending = []
+        self._last_rd = None
         self._seq = 0
         self._tasks = []
 
@@ -213,6 +215,7 @@ class MemAgent(uvm_component):
             ch.assert_reset(True)
             ch.clear()
         self.r_pending = []
+        self._last_rd = None
         self.r_event = Event()
         self.aw_pending = []
         self.aw_event = Event()
@@ -290,9 +293,13 @@ class MemAgent(uvm_component):
                 continue
             started = [rd for rd in self.r_pending if rd.beat]
             if self.read_interleave:
-                rd = self.rng.choice(due)
+                # another burst than the last beat's whenever one is due: interleave as much
+                # as the due reads allow
+                others = [rd for rd in due if rd is not self._last_rd]
+                rd = self.rng.choice(others or due)
                 if any(s is not rd for s in started):
                     self.interleaved += 1
+                self._last_rd = rd
                 self._send_beat(rd)
             else:
                 rd = started[0] if started else (self.rng.choice(due) if self.read_reorder

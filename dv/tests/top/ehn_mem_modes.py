@@ -3,7 +3,8 @@
 Shared body of the memory-behaviour tests (mem_read_interleave, mem_read_reorder,
 mem_b_reorder, mem_latency_spread): each sets the memory agents' read and write timing
 (``MEM_READ`` and ``MEM_WRITE``, the keyword arguments of MemAgent.set_read_timing and
-set_write_timing) and runs the random disjoint-line traffic of random_mix (ehn_traffic.py:
+set_write_timing) and runs the random disjoint-line traffic of random_mix (ehn_traffic.py,
+16 lines per port instead of 8, so that more loads miss:
 loads against the data shadow, memory against it after a flush, the scoreboard at every
 grant), with random backpressure on every coherent link and memory channel.
 
@@ -20,6 +21,7 @@ from dv.tests.top.ehn_base_test import EhnBaseTest
 from dv.tests.top.ehn_traffic import EhnTraffic
 
 OPS_PER_PORT = 400
+LINES_PER_PORT = 16       # twice random_mix's, so that more loads miss and reads overlap
 
 
 def overtakes(order):
@@ -62,7 +64,7 @@ class EhnMemModeTest(EhnBaseTest):
         for m in self.env.mem:
             m.set_read_timing(**self.MEM_READ)
             m.set_write_timing(**self.MEM_WRITE)
-        traffic = EhnTraffic(self, self.cfg.seed, lines_per_port=8)
+        traffic = EhnTraffic(self, self.cfg.seed, lines_per_port=LINES_PER_PORT)
         await traffic.run(OPS_PER_PORT)
         await traffic.flush()
         for agent in self.env.ccp:
