@@ -300,10 +300,14 @@ module ehn_ccp_port_chk (
       chk_off || !snp_valid || snp_addr[EHN_LINE_OFF_W-1:0] == {EHN_LINE_OFF_W{1'b0}})
   else $error("%m: SNP address 0x%0h is not line aligned", snp_addr);
 
+  // RETRY and CREDIT carry their credit class (Get or Put, one bit) in the grant field
+  // (doc/coherent_port.rst, RSP home to client); the other responses but GRANT carry none.
   ccp_hrsp_fields_zero :
   assert property (@(posedge clk)
       chk_off || !hrsp_valid || hrsp_opcode == RSPH_GRANT
-      || (hrsp_grant == {CCP_GRANT_W{1'b0}} && hrsp_ack_cnt == {CCP_ACK_W{1'b0}}))
+      || (hrsp_ack_cnt == {CCP_ACK_W{1'b0}}
+          && hrsp_grant[CCP_GRANT_W-1:1] == {(CCP_GRANT_W - 1) {1'b0}}
+          && (!hrsp_grant[0] || hrsp_opcode == RSPH_RETRY || hrsp_opcode == RSPH_CREDIT)))
   else $error("%m: RSP opcode %0d carries a grant or ack count", hrsp_opcode);
 
   ccp_hdat_grant_legal :
