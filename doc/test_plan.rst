@@ -50,11 +50,17 @@ Part                     Function
                          even parity on everything driven, checked on everything received;
                          one shared per-clock loop (``CcpLinkEngine``).
 ``dv/agents/mem``        Memory agent per memory port on cocotbext-axi's channel classes
-                         with its own latency queue: first R beat 100 cycles after the AR
-                         handshake, an AR accepted every cycle, W stored at its last beat,
-                         B 20 cycles later (settable), optional random backpressure on all
-                         five channels, injected SLVERR/DECERR per address range;
-                         initial contents from ``ehn_mem_pattern.line_pattern``; ``MemMsg``.
+                         with its own latency queues: an AR accepted every cycle, first R
+                         beat 100 cycles after the AR handshake, B 20 cycles after the
+                         last W beat (both settable, with a random spread per burst); R
+                         bursts in AR order, or of different IDs out of order
+                         (``read_reorder``) or interleaved beat by beat
+                         (``read_interleave``); B in write order or out of order
+                         (``write_reorder``); one ID's responses always in order; a write
+                         becomes visible in the store only when its B is offered; optional
+                         random backpressure on all five channels, injected SLVERR/DECERR
+                         per address range; initial contents from
+                         ``ehn_mem_pattern.line_pattern``; ``MemMsg``.
 ``dv/agents/apb``        cocotbext-apb ``ApbHost`` (APB4: PSTRB, PPROT, PSLVERR) on
                          ``apb_pclk``.
 ``dv/env``               ``EhnEnv`` (agents, cocotbext-axi ``AxiMaster`` on the I/O ports,
@@ -98,8 +104,19 @@ monitor: parity on all six links, beat order and identical control fields on bot
 a line. Checked by the client cache: every DATA, GRANT, PUT_ACK, COMP and INV_ACK belongs to
 an outstanding request of the right kind, the grant is one the request may receive
 (GetS: S, E, F; GetM: M; GetV: V; ATOMIC: none), relayed INV_ACKs only to a GetM and never
-more than its ack count, GRANT only to a client still holding the line in O (rule GM6), no
-RETRY/CREDIT (not built).
+more than its ack count, GRANT only to a client still holding the line in O (rule GM6).
+
+Retry and credit (``dv/agents/ccp/ccp_retry.py``, from ``doc/coherent_port.rst`` "Retry and
+credit"): on RETRY the request stays outstanding and waits in its class (Get: GetS, GetM,
+GetV, ATOMIC; Put: PutS, PutE, PutM, PutO, PutV); a request with data leaves its write-data
+slot. On CREDIT of a class the oldest retried request of that class is resent unchanged with
+``crd`` = 1, followed by its WR_DATA line again, once a slot is free (resends in credit
+order, behind requests already queued, so WR_DATA keeps the order of the request messages).
+Checked: RETRY only for an outstanding, unanswered request not already retried and not sent
+with a credit, with the request's class; CREDIT with txnid, hid and ack count 0, of a known
+class, only while a retried request of that class waits. The REQ ``crd`` bit is covered by
+the REQ parity (least significant bit). A wrapper without the ``req_crd`` signal is accepted
+(no credited resend is then possible, and one raises).
 
 Snoops, as ``doc/protocol.rst`` "Client behaviour on snoops" gives them, in every mode:
 Fwd-GetS to M or E moves to S (MESI, MESIF) or O (MOESI) with SNP_DIRTY from M and
@@ -153,6 +170,9 @@ write_back                 1202   GetM, a store, PutM: PUT_ACK, client in I, mem
                                   GM1, PM1).
 read_after_write_back      1303   With B delayed 400 cycles, a GetS right after a PutM returns
                                   the written line from the write-back buffer; again after B.
+                                  The memory agent makes a write visible only at its B, so
+                                  before the B memory still holds the old line and only the
+                                  buffer can answer with the new one.
 random_mix                 1404   400 random loads, stores and replacements per port (four
                                   threads per port, several lines outstanding) with
                                   backpressure on every link and memory channel; every load
@@ -183,6 +203,86 @@ rc_getv_putv               1707   RC port (edge-pair port 1; soc-cluster port 5 
 mem_read_error             1808   SLVERR and DECERR on reads of chosen lines: DATA poisoned,
                                   HN_FLT_STATUS.MEM_RESP set, irq_fault_o high, fault_n_o high
                                   (MEM_RESP not fatal at reset), cleared by writing 1.
+mem_read_interleave        3101   Random traffic as random_mix on 16 lines per port
+mem_read_reorder           3102   (backpressure everywhere, data shadow, final flush,
+mem_b_reorder              3103   scoreboard) against a memory that uses an AXI4 slave's
+mem_latency_spread         3104   freedoms, one per test: R beats of different IDs
+                                  interleaved beat by beat, switching bursts whenever another
+                                  read is due (latency 60 to 140 cycles);
+                                  whole R bursts out of order (20 to 220); B responses out of
+                                  order (20 to 300 cycles after the last W beat); read latency
+                                  30 to 250 and B latency 10 to 250 cycles with responses in
+                                  order. Each fails unless the agents counted at least 20
+                                  interleaved beats, reads overtaking older reads, B responses
+                                  overtaking older writes' or distinct read latencies.
+read_miss_throughput       3201   Every coherent port streams reads (GetS; GetV on an RC
+                                  port) of its own distinct lines, all queued at once (the
+                                  client keeps up to 64 outstanding), against the fixed
+                                  100-cycle memory; each port's lines alternate memory ports
+                                  (k-th line of port p on memory port (p+k) mod N_MEM by the
+                                  memory interface's interleave). Footprint within the snoop
+                                  filter (at most SF_WAYS - 1 lines per set): 128 lines per
+                                  port in soc-cluster, 96 in edge-pair. Every DATA against
+                                  the initial pattern and the scoreboard. Metric below.
+                                  read_miss_throughput_random (seed 3202) is the same with
+                                  each port's lines shuffled.
+write_back_throughput      3203   Every port first takes its lines dirty (full-line stores:
+                                  GetM, or GetV on an RC port); once memory is quiet, every
+                                  port queues the replacement of all its lines (PutM or PutV;
+                                  at most CCP_WD_SLOTS outstanding per port) with B 100 cycles
+                                  after the last W beat; memory checked line by line after the
+                                  last B. Metric below.
+stalled_client             3301   Port independence (doc/architecture.rst design rule: no
+                                  resource one client can stop is shared). The other ports
+                                  run a fixed closed loop (four threads per port, two lines
+                                  each: a load, then a store, each followed by the line's
+                                  replacement); their completions per cycle over 2,000 cycles
+                                  with the first MESI port idle are the baseline. Then that
+                                  port holds, in turn, hrsp ready low with N PutE waiting for
+                                  PUT_ACK, SNP ready low with N snoops from the other ports'
+                                  requests for lines it holds in M, and hdat ready low with N
+                                  GetS misses waiting for DATA (N = min(12, TRK_DEPTH/2));
+                                  after 150 cycles the others' completions are counted over
+                                  2,000 cycles, and none of the held port's N requests may
+                                  complete; then the hold is released and every result is
+                                  checked. Metric below (worst of the three ratios).
+dat_stall_stream           3302   The other ports stream read misses (a load and the line's
+                                  replacement in a loop, (TRK_DEPTH - B)/ports - 2 threads
+                                  per port); DATA lines per cycle with the first MESI port
+                                  idle are the baseline; then that port holds hdat ready low
+                                  with B = max(2, TRK_DEPTH/(2 N_CCP)) read misses waiting,
+                                  and the others' DATA rate is measured again. Metric below.
+deep_outstanding           3401   Every port keeps 40 reads outstanding (GetS, GetV on an RC
+                                  port; each followed by its PutE) for 5,000 cycles with
+                                  HN_PORTCFGn.WEIGHT 3, 1 (edge-pair) or 1, 2, 3, 4, 1, 2, 3,
+                                  4 (soc-cluster): tracker full, Retry and credits flowing.
+                                  Checks: every DATA against the pattern and the scoreboard;
+                                  at least 20 RETRYs, every credit used by one resend, none
+                                  left waiting; each port's share of the DATA lines in cycles
+                                  1,500 to 5,000 within 0.08 of the share the ingress page's
+                                  accounting gives all-Get traffic (RSV_PORT reserved entries
+                                  plus the weighted part of SHR - RSV_PUT, with REQ_ENTRIES =
+                                  TRK_DEPTH - max(2, TRK_DEPTH/8)); every read within
+                                  2 x 40 / E_n x 120 + 120 cycles (E_n: the port's expected
+                                  entries; no starvation).
+ingress_errors             3501   On every port in turn (crsp and cdat cases: first, last and
+                                  first RC port) (doc/units/ingress.rst, "Parity and
+                                  illegal messages"; doc/coherent_port.rst, "Error response",
+                                  "Write data"), each case followed by loads, stores and
+                                  write-backs on the port's own lines: raw REQs (txnids 56 to
+                                  63 kept from the client cache) with each field flipped
+                                  (opcode, txnid, addr, aop, asize, crd, par), opcodes 9 and
+                                  15, crd = 1 without a credit, and a write-back with a
+                                  flipped address and its WR_DATA: one RSPH_ERR with the
+                                  received txnid, no DATA, the line unchanged in memory. A
+                                  COMP_ACK with opcode, hid or parity flipped: dropped (the
+                                  line's next request waits 300 cycles, then a correct
+                                  COMP_ACK lets it finish); crsp opcode 5 and hid TRK_DEPTH
+                                  dropped. WR_DATA with dpar, cpar or poison flipped: written
+                                  poisoned with the data sent; cdat opcode 3 and a WR_DATA id
+                                  with bit 6 set: dropped. Each case's fault output pulses
+                                  with exactly the port's bit (read through the hierarchy);
+                                  no other fault pulses; memory equals the shadow at the end.
 share_mesi                 2111   Random loads, stores and replacements from every coherent
 share_moesi                2112   port (two threads per port, 2400 operations over all
 share_mesif                2113   ports) on one shared pool of min(8, SF_WAYS) lines, in
@@ -286,6 +386,19 @@ Metric                 Definition                                  Target  Test
 ar_latency_idle        cycles from REQ valid-and-ready at a port   <= 6    ar_latency_idle
                        of an idle home to ARVALID (largest of
                        the samples)
+read_miss_throughput   lines per cycle of DATA from read misses    >= 0.9  read_miss_throughput
+                       of every port, lines alternating memory
+                       ports, steady-state window (soc-cluster)
+read_miss_throughput_  as above, each port's lines in random       >= 0.9  read_miss_throughput_
+random                 order                                               random
+write_back_throughput  lines per cycle written to memory by        >= 0.9  write_back_throughput
+                       write-backs of every port, B at 100 cycles
+stalled_client_rate_   the other ports' completions per cycle      >= 0.9  stalled_client
+ratio                  with one client's hrsp, SNP or hdat held,
+                       over the rate with it idle (worst link)
+dat_stall_stream_      the other ports' DATA lines per cycle with  >= 0.9  dat_stall_stream
+rate_ratio             one requester's hdat held, over the rate
+                       with it idle
 fwd_gets_latency_idle  cycles from a read's REQ valid-and-ready    <= 8    fwd_gets_latency_idle
                        at a port of an idle home to Fwd-GetS
                        valid on the SNP link of the client that
@@ -293,8 +406,27 @@ fwd_gets_latency_idle  cycles from a read's REQ valid-and-ready    <= 8    fwd_g
                        samples)
 =====================  ==========================================  ======  =====================
 
-The other performance targets of the requirements (0.9 lines per cycle of read misses, one
-snoop-filter lookup per cycle) have no test yet.
+``read_miss_throughput``, ``read_miss_throughput_random`` and ``write_back_throughput`` are
+lines per cycle over a steady-state window: the last-beat cycles of the DATA lines (reads)
+or the AW handshake cycles of the memory writes (write-backs) at all ports, sorted; the
+window runs from the first tenth of the lines to the last tenth, and the rate is the lines
+in it divided by its cycles. The requirements state the 0.9 lines per cycle for read-miss
+streams in soc-cluster; the write-back target (0.9) is the project's, not the
+requirements'. The tests fail on a missed target in soc-cluster only; edge-pair prints its
+figure against the same target without failing, since its one memory port carries at most
+0.5 lines per cycle on R or W and its 16 tracker entries hold about 16 reads per 100-cycle
+round trip. Measured in edge-pair with the design of this revision: 0.15 lines per cycle
+for both read orders and 0.078 for write-backs (the 8-entry write-back buffer);
+soc-cluster was not run here.
+
+The two ratio targets (0.9) are the project's aim for port independence, not figures of
+the requirements. Measured in edge-pair with the design of this revision:
+stalled_client 0.040 with hrsp held, 0.960 with SNP held, 0.000 with hdat held (the worst,
+0.000, is printed); dat_stall_stream 0.000. Both tests fail there (the per-port response
+queues and per-destination data queues are not built); soc-cluster was not run here.
+
+The remaining performance target of the requirements (one snoop-filter lookup per cycle at
+the top level) has no top-level test yet.
 
 Cover points
 ------------
@@ -325,7 +457,21 @@ Known weaknesses of the environment
   edge-pair shared-pool, litmus and PutM race tests, the soc-cluster litmus tests) fails on
   the model's write-by-write check until the model accepts the two writes.
 - The memory agent publishes a read's MemMsg at its AR handshake (with the data and response
-  it will return) and a write's when its data is stored, not when the burst ends.
+  it will return) and a write's when its B is offered (when it becomes visible).
+- The memory agent's interleaving, reordering and spread are random choices among the
+  responses due at a cycle; it never holds a due response back to force an order, so how
+  much reordering a test sees depends on the traffic (each memory test requires a count of
+  it). It returns no EXOKAY.
+- The rate ratios (stalled_client, dat_stall_stream) compare one window with one baseline
+  window of the same length on a fixed closed loop; the window-to-window variation of the
+  baseline has not been measured.
+- deep_outstanding's expected shares apply the ingress page's accounting to all-Get traffic;
+  the PutE of each MESI read (Put class) and the RC port's reads without a Put are not in
+  that computation, hence the 0.08 tolerance.
+- The Retry/credit agent, deep_outstanding, ingress_errors and the port-independence tests
+  were written from the ingress, memory-interface and direct-transfer pages before those
+  units' RTL was merged; on this revision's design they fail (no RETRY, no per-port queues,
+  no per-port fault outputs).
 - The hold rules of valid and payload on the links the home drives are left to the protocol
   checkers in ``dv/assertions``; the monitor does not check them.
 - Valid gaps never fall between the two beats of a line on cdat.
@@ -943,6 +1089,11 @@ testbench's cycle watchdog does. soc-cluster was not run with these bugs.
      - read_miss passed (its answer is on DAT; no RSP message). Caught by random_mix:
        assertion ``ccp_ctrl_parity`` on ``g_ccp[1].u_hrsp`` ("control parity error");
        also reset_traffic.
+
+Row 6 again, with the memory agent that makes a write visible only at its B (same copy
+procedure, edge-pair, ``--test read_after_write_back``): caught by read_after_write_back,
+scoreboard "row GS1: data delivered differs from the memory image" for both lines read
+before their B. The other rows were not re-run with that agent.
 
 Survivors of the first suite: rows 8 and 9 (row 9 is now caught by set_pressure). Both are caught below the top level (the tracker and snoop-filter
 unit tests in ``dv/tests/unit``: ``tb_chain`` reports "no lk_kill_o in T2" for row 8,

@@ -39,6 +39,7 @@ from collections import Counter, deque
 from cocotb.triggers import Event
 
 from dv.agents.ccp.ccp_line import CcpLine
+from dv.agents.ccp.ccp_retry import CcpRetry
 from dv.agents.ccp.ccp_txn import CcpClientTxn
 from dv.env.ehn_defs import D
 
@@ -64,6 +65,7 @@ class CcpClientCache:
         self.progress = progress          # callable(): a transaction completed
         self.cycle = cycle                # callable() -> current cycle
         self.drv.on_sent["crsp"] = self._crsp_sent
+        self.retry = CcpRetry(self, driver)   # RETRY and CREDIT (ccp_retry.py)
         self.completed = 0
         self.latencies = []               # (opcode, cycles from issue to completion)
         self.snoop_cover = Counter()      # (snoop, state, outstanding) -> count
@@ -79,6 +81,7 @@ class CcpClientCache:
         self.free_ids = deque(range(1 << D.CCP_TXN_W))
         self.wd_out = 0
         self.changed = Event()
+        self.retry.reset()
 
     def _line(self, line):
         ln = self.lines.get(line)
@@ -261,8 +264,7 @@ class CcpClientCache:
     def _on_rsp(self, msg):
         opc = msg.opcode
         if opc in (D.RSPH_RETRY, D.RSPH_CREDIT):
-            self._err(f"RETRY/CREDIT (opcode {opc}) at cycle {msg.cycle}: the home does not "
-                      f"send them (the ingress holds requests instead)")
+            self.retry.on_rsp(msg)
             return
         txn = self._txn(msg, f"RSP opcode {opc}")
         if txn is None:
