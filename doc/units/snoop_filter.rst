@@ -5,8 +5,8 @@ The snoop filter is the home's inclusive directory: for every line that a cohere
 hold it keeps the directory state, the owner (or forwarder) and the sharer vector. It takes
 one lookup per cycle from the tracker, returns a result to the protocol engine a fixed
 ``SF_LAT`` = 3 cycles later, and takes that result's update one cycle after the result. The
-set rows sit in banked one-port SRAM with SECDED per way; a read-modify-write bypass keeps
-back-to-back lookups of one set correct at full rate. Interfaces and the cycle numbering of a
+set rows sit in SRAM (a register file or one-port banks, by size) with SECDED per way; a
+read-modify-write bypass keeps back-to-back lookups of one set correct at full rate. Interfaces and the cycle numbering of a
 request are in ``doc/architecture.rst``; directory states in ``doc/protocol.rst``.
 
 RTL (``rtl/snoop_filter``, list in ``snoop_filter.f``):
@@ -15,7 +15,9 @@ RTL (``rtl/snoop_filter``, list in ``snoop_filter.f``):
 Module                    Function
 ========================  ==================================================================
 ``ehn_sf``                ports, pipeline registers L1 to W, forwarding, update merge, scrubber
-``ehn_sf_store``          eight RAM banks (``ehn_ram_1p``), write buffer, reset sweep
+``ehn_sf_store``          row storage: RAM kind and bank count from the size, reset sweep
+``ehn_sf_store_rf``       register-file storage (``ehn_ram_2p``), same-cycle write bypass
+``ehn_sf_store_bank``     one-port banks (``ehn_ram_1p``), write buffer, shared drain select
 ``ehn_sf_row_dec``        SECDED decode of a row (all ways and the PLRU field in parallel)
 ``ehn_sf_row_enc``        SECDED encode of a row, poison marking of uncorrectable ways
 ``ehn_sf_match``          stage L2: tag compare, hit select, empty-way choice, victim
@@ -38,9 +40,9 @@ SIDE_W      sideband carried from lookup to result       24               21
 
 All are checked at elaboration (``$error`` in a generate block). Derived localparams:
 ``LINE_W = PA_W - 6``, ``SET_W = clog2(SF_SETS)``, ``TAG_W = LINE_W - SET_W``,
-``WAY_W = clog2(SF_WAYS)``, ``SF_BANKS = 8``, ``SF_WB_DEPTH = 8`` (write-buffer entries).
-The set index is ``line[SET_W-1:0]``, the tag ``line[LINE_W-1:SET_W]``; the bank is
-``line[2:0]`` and the row within the bank ``line[SET_W-1:3]``.
+``WAY_W = clog2(SF_WAYS)``, ``SF_WB_DEPTH = 8`` (write-buffer entries of one-port banks).
+The set index is ``line[SET_W-1:0]``, the tag ``line[LINE_W-1:SET_W]``. The RAM kind and
+the bank count follow from ``SF_SETS`` (Storage, below).
 
 Ports
 -----
@@ -131,14 +133,16 @@ Ordering and Stalls
 
 - Results come out in lookup order, exactly 3 cycles after acceptance; killed lookups
   leave a bubble. There is no back-pressure after L0.
-- ``lk_ready_o`` is low only during the reset sweep and while all ``SF_WB_DEPTH`` (8)
-  write-buffer entries are in use. It is a function of registers only and never depends on
-  ``lk_valid_i``. In a cycle with ``lk_ready_o`` low no bank is read (no lookup, no scrub),
-  so the buffer drains. The scrubber never lowers ``lk_ready_o``.
-- An update always completes: it is written directly when its bank is free, otherwise
-  buffered. The direct write has priority over buffered rows; buffered rows drain one per
-  bank and cycle into banks that are neither read nor written directly.
-- Rates: random lookups with updates run at one lookup per cycle (only a write whose bank is
+- ``lk_ready_o`` is low only during the reset sweep and, with one-port banks, while all
+  ``SF_WB_DEPTH`` (8) write-buffer entries are in use (a register file has no write buffer).
+  It is a function of registers only and never depends on ``lk_valid_i``. In a cycle with
+  ``lk_ready_o`` low no bank is read (no lookup, no scrub), so the buffer drains. The
+  scrubber never lowers ``lk_ready_o``.
+- An update always completes. A register file writes it in its cycle. With one-port banks it
+  is written directly when its bank is not read, otherwise buffered; one buffered row per
+  cycle drains into a bank that is neither read nor written directly.
+- Rates (one-port banks; a register file takes a lookup every cycle whatever the sets):
+  random lookups with updates run at one lookup per cycle (only a write whose bank is
   read in the same cycle is buffered, 1 in 8 on average). Back-to-back lookups of one set run
   at one per cycle: its buffered writes replace each other in one entry. Lookups of
   different sets in one bank run at one per cycle for a burst that the buffer absorbs (about
@@ -173,16 +177,48 @@ PLRU code word in the row         [740:720]                 [188:176]
 row width                         741                       189
 ================================  ========================  ========================
 
-Banking and macro mapping
--------------------------
+Storage
+-------
 
-Eight banks, each an ``ehn_ram_1p`` of ``SF_SETS/8`` rows of the full row width.
+``ehn_sf_store`` chooses the RAM kind and the bank count from ``SF_SETS`` at elaboration.
+Both kinds return at L1 the newest row of the set read at L0, a write of that set in the
+read's cycle included, and take every write in its cycle.
 
-- soc-cluster: 8 banks x 256 rows x 741 bits. The RAM wrapper tiles each bank from ASAP7
-  ``fakeram7_256x256`` macros: 3 macros side by side (768 bits, the top 27 unused), 24
-  macros in all (counted in the Yosys hierarchy of ``ehn_sf``).
-- edge-pair: 8 banks x 8 rows x 189 bits (1,512 bits per bank), under the wrapper's 4,096-bit
-  limit, so each bank is a flop array.
+Register file, ``SF_SETS`` <= 256 (``ehn_sf_store_rf``)
+   One ``ehn_ram_2p`` (one read and one write port) of ``SF_SETS`` rows: a read and a write
+   in every cycle, no banks, no write buffer, so ``lk_ready_o`` is low only during the reset
+   sweep. The RAM's read data is undefined when the row read is written in the same cycle
+   (the d = 5 case of the bypass table): the store then registers the written row and
+   returns it in place of the RAM's.
+
+One-port banks, ``SF_SETS`` > 256 (``ehn_sf_store_bank``)
+   ``SF_BANKS = SF_SETS/256`` banks, at least 4 and at most 8, each an ``ehn_ram_1p`` of
+   ``SF_SETS/SF_BANKS`` rows; the bank is ``line[BANK_W-1:0]`` (``BANK_W = clog2(SF_BANKS)``)
+   and the row within the bank ``line[SET_W-1:BANK_W]``. A write whose bank is read in the
+   same cycle goes to the write buffer (``SF_WB_DEPTH`` = 8 rows, below). The buffer drains
+   one row per cycle through one shared select: the lowest-numbered entry whose bank is
+   neither read nor written directly. Each bank takes its write data from the update's row
+   or from that one drained row (one 2-input multiplexer per bank), and its address from an
+   AND-OR of the read, write, drain and sweep addresses.
+
+Why these limits. The register-file macros of the platform are at most 128 words deep; up to
+two depth tiles, a register file costs no write buffer and no bank multiplexers, and beyond
+that the 256-word one-port macros take less area per bit. One-port banks need at least four:
+with a read and a write in most cycles, a buffered row must find a third bank free to drain
+into. More than eight banks would add write-data multiplexers of a full row each for little
+gain (random traffic buffers one write in ``SF_BANKS``).
+
+Macros of the shipped configurations (the RAM wrappers choose the macro kind of least
+footprint, doc/units/common.rst):
+
+- edge-pair: register file of 64 rows x 189 bits. ``ehn_ram_2p`` tiles it from 3
+  ``fakeregfile_64x64`` side by side (192 bits, the top 3 unused). Fewer are not possible: a
+  row is read whole in one cycle and the widest register-file macro has 64 bits.
+- soc-cluster: 8 one-port banks x 256 rows x 741 bits. ``ehn_ram_1p`` tiles each bank from
+  3 ``fakeram7_256x256`` side by side (768 bits, the top 27 unused): 24 macros.
+
+Cost: the cells of ``u_sf`` and of its store in each configuration are in the per-unit
+table of doc/synthesis.rst (``make synth``'s hierarchical count).
 
 One lookup reads one bank; one update writes one row of one bank. A row write writes the
 whole row (no write mask): the update's row is the kept, decoded row of its lookup with the
@@ -214,7 +250,8 @@ d     C's stage at P's    Mechanism
                           the tag compare: C's result and kept row are complete.
 4     L0 (read)           At C's L1 the W row replaces the decoded row into L2.
 5     before L0           P's W row meets C's read of the same bank and is buffered; at C's
-                          L1 the store returns the buffered row instead of the RAM row.
+                          L1 the store returns the buffered row instead of the RAM row. A
+                          register file writes it and returns the registered written row.
 >=6   before L0           P's row is in the bank (written before C's read) or in the write
                           buffer (returned at C's L1 as for d = 5).
 ====  ==================  =====================================================================
@@ -238,11 +275,12 @@ Reset sweep
 -----------
 
 Reset makes the directory empty without relying on RAM contents: from the release of reset
-``ehn_sf_store`` writes every row of all eight banks in parallel, one row per cycle, with the
-encoded empty row (every way ``{tag 0, DIR_I, owner 0, sharers 0}`` with its check bits, PLRU
-field 0 with its check bits; built by an ``ehn_sf_row_enc`` on constant inputs).
-The sweep takes ``SF_SETS/8`` cycles: 256 in soc-cluster, 8 in edge-pair; ``lk_ready_o`` is
-low during the sweep and rises in the next cycle.
+``ehn_sf_store`` writes every row, one row of every bank per cycle (all banks in parallel),
+with the encoded empty row (every way ``{tag 0, DIR_I, owner 0, sharers 0}`` with its check
+bits, PLRU field 0 with its check bits; built by an ``ehn_sf_row_enc`` on constant inputs).
+The sweep takes ``SF_SETS/SF_BANKS`` cycles for one-port banks and ``SF_SETS`` for a register
+file: 256 in soc-cluster, 64 in edge-pair; ``lk_ready_o`` is low during the sweep and rises
+in the next cycle.
 
 ECC handling
 ------------

@@ -3,5 +3,7 @@ rtl/snoop_filter/ehn_sf_plru_touch.v
 rtl/snoop_filter/ehn_sf_row_enc.v
 rtl/snoop_filter/ehn_sf_row_dec.v
 rtl/snoop_filter/ehn_sf_match.v
+rtl/snoop_filter/ehn_sf_store_rf.v
+rtl/snoop_filter/ehn_sf_store_bank.v
 rtl/snoop_filter/ehn_sf_store.v
 rtl/snoop_filter/ehn_sf.v

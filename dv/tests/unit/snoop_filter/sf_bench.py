@@ -161,7 +161,7 @@ class SfBench:
         """Assert rst_n (asynchronously, mid-cycle), drop every lookup in flight, release it
         at a falling edge. Returns the number of cycles, counted from the first rising edge
         with rst_n high, in which lk_ready_o is low (doc/units/snoop_filter.rst, Reset
-        sweep: the sweep takes SF_SETS/8 cycles, lk_ready_o low during it)."""
+        sweep: the sweep takes SF_SETS/banks cycles, lk_ready_o low during it)."""
         d = self.dut
         await FallingEdge(d.clk)
         await Timer(2, unit="ns")
@@ -452,7 +452,7 @@ class SfBench:
                     self.ready_low_cycles.append(c)
                     if len(self.ready_low_cycles) <= 3:
                         self.ready_low_trace.append(
-                            (c, [(q.cycle, q.set & 7, q.set, q.before is not None)
+                            (c, [(q.cycle, self.p.bank_of(q.set), q.set, q.before is not None)
                                  for q in self.trace]))
             if probe_ready_p and rng.random() < probe_ready_p:
                 await self.probe_ready(ready)

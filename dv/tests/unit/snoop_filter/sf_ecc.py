@@ -77,8 +77,8 @@ async def setup(dut, seed, name):
     await b.start()
     await b.reset()
     p, rng = b.p, b.rng
-    row = rng.randrange(p.rows_per_bank)
-    sets = [(row << 3) | bank for bank in range(8)]
+    base = 8 * rng.randrange(p.sf_sets // 8)
+    sets = [base + k for k in range(8)]
     alloc = make_alloc(b)
     tags = {}
     for s in sets:
@@ -91,7 +91,7 @@ async def setup(dut, seed, name):
     await b.idle(20)  # the write buffer drains in cycles without reads
     store = RowStore(dut, b.model, sets)
     dut._log.info(f"bank rows found at: {store.paths}")
-    empty_set = ((row + 1) % p.rows_per_bank) << 3
+    empty_set = (base + 8) % p.sf_sets
     if store.read(empty_set) != 0:
         b.error(f"set {empty_set}, never written after the sweep, holds "
                 f"{store.read(empty_set):#x}; the encoded empty row is 0")

@@ -13,8 +13,9 @@ DIR_I, DIR_S, DIR_EM, DIR_O, DIR_F = 0, 1, 2, 3, 4
 DIR_ST_W = 3
 CCP_PORT_W = 4
 LINE_OFF_W = 6
-SF_BANKS = 8
-SF_WB_DEPTH = 4
+# doc/units/snoop_filter.rst, Storage: up to RF_MAX_SETS sets one register file (one bank, no
+# write buffer); more sets one-port banks, one per 256 sets, at least 4 and at most 8.
+RF_MAX_SETS = 256
 SF_LAT = 3  # doc/units/snoop_filter.rst: result a fixed SF_LAT = 3 cycles after acceptance
 
 
@@ -41,8 +42,12 @@ class SfParams:
         self.plru_dw = max(self.plru_w, 8)
         self.plru_cw = self.plru_dw + secded_ecc_w(self.plru_dw)
         self.row_w = sf_ways * self.ent_cw + self.plru_cw
-        self.rows_per_bank = sf_sets // SF_BANKS
-        self.sweep_cycles = sf_sets // SF_BANKS
+        self.store_rf = sf_sets <= RF_MAX_SETS
+        self.banks = 1 if self.store_rf else min(8, max(4, sf_sets // 256))
+        self.bank_w = clog2(self.banks)
+        self.has_wb = not self.store_rf  # write buffer; lk_ready_o low when it is full
+        self.rows_per_bank = sf_sets // self.banks
+        self.sweep_cycles = sf_sets // self.banks
 
     @classmethod
     def from_string(cls, text):
@@ -57,10 +62,13 @@ class SfParams:
         return line >> self.set_w
 
     def bank_of(self, line):
-        return line & (SF_BANKS - 1)
+        return line & (self.banks - 1)
 
     def row_of(self, line):
-        return (line & (self.sf_sets - 1)) >> 3
+        return (line & (self.sf_sets - 1)) >> self.bank_w
+
+    def set_at(self, bank, row):
+        return (row << self.bank_w) | bank
 
     def line_of(self, tag, set_idx):
         return (tag << self.set_w) | set_idx

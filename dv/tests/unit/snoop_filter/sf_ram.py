@@ -2,10 +2,11 @@
 --public-flat-rw), for the ECC tests: the unit has no error-injection port yet
 (doc/units/snoop_filter.rst, Slots kept for features not yet implemented).
 
-The page gives the banking (eight banks of SF_SETS/8 rows; bank line[2:0], row
-line[SET_W-1:3]) and the row layout, but not the instance names of the bank RAMs, and the RAM
-wrapper may tile a bank from several macros. So the arrays are found without names: every
-unpacked array under the unit with SF_SETS/8 words is a candidate, and each is identified by
+The page gives the storage layout (Storage: a register file of SF_SETS rows, or banks of
+SF_SETS/banks rows, bank line[bank_w-1:0], row line[SET_W-1:bank_w]) and the row layout, but
+not the instance names of the RAMs, and the RAM wrapper may tile a bank from several macros.
+So the arrays are found without names: every unpacked array under the unit with as many words
+as a bank has rows is a candidate, and each is identified by
 its contents. The test first fills one set of every bank with valid entries; the model's
 encoding of those rows (sf_model.SfModel.encoded_row) must then be found in exactly one array
 word (or, for a tiled bank, in consecutive slices of the row, one per macro). A bank or slice
@@ -13,8 +14,6 @@ not found means the stored layout differs from the page's, and the test fails.
 """
 
 from cocotb.handle import ArrayObject, HierarchyArrayObject, HierarchyObject
-
-SF_BANKS = 8
 
 
 def _walk(h, depth, out):
@@ -37,7 +36,7 @@ class RowStore:
     """Bank b, row r <-> list of (array, bit offset in the row, width)."""
 
     def __init__(self, dut, model, probe_sets):
-        """probe_sets: one fully valid set per bank (model holds every way)."""
+        """probe_sets: fully valid sets (model holds every way), at least one per bank."""
         p = model.p
         self.p = p
         cands = find_arrays(dut, p.rows_per_bank)
@@ -46,7 +45,7 @@ class RowStore:
         self.banks = {}
         problems = []
         for s in probe_sets:
-            b, r = s & (SF_BANKS - 1), s >> 3
+            b, r = p.bank_of(s), p.row_of(s)
             want = model.encoded_row(s)
             parts = []
             off = 0
@@ -75,14 +74,14 @@ class RowStore:
         self.paths = {b: [pt[0]._path for pt in parts] for b, parts in self.banks.items()}
 
     def read(self, set_idx):
-        b, r = set_idx & (SF_BANKS - 1), set_idx >> 3
+        b, r = self.p.bank_of(set_idx), self.p.row_of(set_idx)
         val = 0
         for a, off, w in self.banks[b]:
             val |= (int(a[r].value) & ((1 << w) - 1)) << off
         return val & ((1 << self.p.row_w) - 1)
 
     def write(self, set_idx, val):
-        b, r = set_idx & (SF_BANKS - 1), set_idx >> 3
+        b, r = self.p.bank_of(set_idx), self.p.row_of(set_idx)
         for a, off, w in self.banks[b]:
             old = int(a[r].value)
             keep = old & ~((1 << w) - 1)

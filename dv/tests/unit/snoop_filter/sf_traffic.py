@@ -3,7 +3,6 @@ called once per cycle in which no lookup is waiting for lk_ready_o."""
 
 from collections import deque
 
-from sf_model import SF_BANKS
 
 
 class DistinctLines:
@@ -69,7 +68,7 @@ class SetPool:
 
 
 class SameBank:
-    """Bank conflicts: every lookup goes to one bank (line[2:0] fixed), to `n_sets` sets of
+    """Bank conflicts: every lookup goes to one bank (line[bank_w-1:0] fixed), to `n_sets` sets of
     that bank, with a pool of tags per set. With `like`, the sets and tags are the first
     n_sets of another SameBank's (so that the directory's contents keep hitting)."""
 
@@ -79,7 +78,7 @@ class SameBank:
             tags = {s: like.pool.tags[s] for s in sets}
         else:
             rows = rng.sample(range(p.rows_per_bank), min(n_sets, p.rows_per_bank))
-            sets = [(r << 3) | bank for r in rows]
+            sets = [p.set_at(bank, r) for r in rows]
             tags = None
         self.pool = SetPool(rng, p, sets, tags_per_set, valid_p, tags=tags)
 
@@ -105,7 +104,7 @@ class Mixed:
 
 
 def one_bank_sets(p, bank):
-    return [(r << 3) | bank for r in range(p.rows_per_bank)]
+    return [p.set_at(bank, r) for r in range(p.rows_per_bank)]
 
 
-__all__ = ["DistinctLines", "SetPool", "SameBank", "Mixed", "one_bank_sets", "SF_BANKS"]
+__all__ = ["DistinctLines", "SetPool", "SameBank", "Mixed", "one_bank_sets"]

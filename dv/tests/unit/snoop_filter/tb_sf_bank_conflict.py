@@ -6,7 +6,9 @@ bursts to 2, 4 and 8 sets of one bank with idle gaps, sustained one-bank traffic
 two-bank alternation. Every result is checked against the model (a lookup must see a row
 that is still in the write buffer). The sustained one-bank rate is logged (the page expects
 about one lookup every two cycles; the requirement's target is for non-conflicting traffic
-and is measured in tb_sf_rate)."""
+and is measured in tb_sf_rate). A register-file store (Storage: one bank, a read and a write
+every cycle, no write buffer) gets the same streams to sets of its one bank, and lk_ready_o
+must then stay high after the sweep."""
 
 import cocotb
 
@@ -37,7 +39,7 @@ async def sf_bank_conflict(dut):
     await b.start()
     await b.reset()
     p, rng = b.p, b.rng
-    bank = rng.randrange(8)
+    bank = rng.randrange(p.banks)
     master = SameBank(rng, p, bank, 8, p.sf_ways)
     for n_sets in (2, 4, 8):
         for burst, gap in ((4, 4), (6, 3), (12, 12)):
@@ -52,10 +54,13 @@ async def sf_bank_conflict(dut):
                   f"lk_ready_o low in {b.n_ready_low - low0} of 6000 cycles")
     await b.drain()
     two = Mixed(rng, [SameBank(rng, p, bank, 4, p.sf_ways, like=master),
-                      SameBank(rng, p, (bank + 1) % 8, 4, p.sf_ways)], phase=2)
+                      SameBank(rng, p, (bank + 1) % p.banks, 4, p.sf_ways)], phase=2)
     await b.run(6000, two, kill_p=0.05, bogus_up_p=0.3, p_alloc=1.0, p_change=0.7,
                 p_empty=0.3)
     await b.drain()
-    if b.n_ready_low == 0:
+    if p.has_wb and b.n_ready_low == 0:
         b.error("lk_ready_o never low: the write buffer never filled")
+    if not p.has_wb and b.n_ready_low:
+        b.error(f"lk_ready_o low in {b.n_ready_low} cycles after the sweep; a register-file "
+                f"store has no write buffer and never lowers it")
     b.finish()

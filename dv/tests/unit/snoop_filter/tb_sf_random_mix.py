@@ -23,8 +23,8 @@ async def sf_random_mix(dut):
         SetPool(rng, p, rng.sample(range(p.sf_sets), 1), p.sf_ways + 2, valid_p=1.0),
         SetPool(rng, p, rng.sample(range(p.sf_sets), 2), p.sf_ways + 3, valid_p=0.9),
         SetPool(rng, p, rng.sample(range(p.sf_sets), 4), p.sf_ways + 1, valid_p=0.8),
-        SameBank(rng, p, rng.randrange(8), 8, p.sf_ways + 2, valid_p=1.0),
-        SameBank(rng, p, rng.randrange(8), 3, p.sf_ways, valid_p=0.7),
+        SameBank(rng, p, rng.randrange(p.banks), 8, p.sf_ways + 2, valid_p=1.0),
+        SameBank(rng, p, rng.randrange(p.banks), 3, p.sf_ways, valid_p=0.7),
         DistinctLines(rng, p, valid_p=0.6, reuse_p=0.6),
     ]
     gen = Mixed(rng, gens, phase=300)
@@ -32,7 +32,7 @@ async def sf_random_mix(dut):
                 p_alloc=0.8, p_change=0.4, p_empty=0.3)
     await b.drain()
     if b.n_results < 20000 or b.n_miss_full == 0 or b.n_stale_view == 0 \
-            or b.n_ready_low == 0:
+            or (p.has_wb and b.n_ready_low == 0) or (not p.has_wb and b.n_ready_low):
         b.error(f"traffic did not reach its cases: results {b.n_results}, full-set misses "
                 f"{b.n_miss_full}, same-set producers in flight {b.n_stale_view}, "
                 f"lk_ready_o low {b.n_ready_low}")

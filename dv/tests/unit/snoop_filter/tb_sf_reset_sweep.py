@@ -1,10 +1,11 @@
 """Reset sweep (doc/units/snoop_filter.rst, Reset sweep): from the release of reset every row
-is written with the encoded empty row, one row per bank per cycle, SF_SETS/8 cycles;
-lk_ready_o is low during the sweep and rises in the next cycle; afterwards every lookup misses.
+is written with the encoded empty row, one row per bank per cycle, SF_SETS/banks cycles
+(Storage: banks is 1 for a register-file store); lk_ready_o is low during the sweep and rises
+in the next cycle; afterwards every lookup misses.
 
 Counted: cycles with lk_ready_o low after the first rising edge with rst_n high. Accepted:
-SF_SETS/8 - 1 or SF_SETS/8 (the page does not say whether the cycle that ends with the first
-edge out of reset is the sweep's first cycle). While the sweep runs a lookup is held on
+SF_SETS/banks - 1 or SF_SETS/banks (the page does not say whether the cycle that ends with
+the first edge out of reset is the sweep's first cycle). While the sweep runs a lookup is held on
 lk_valid_i (it must not be taken before lk_ready_o rises), and lk_ready_o is probed for any
 dependence on lk_valid_i. The simulation starts from random flop and RAM contents.
 
@@ -25,10 +26,10 @@ async def sweep_and_check(b, held):
     p = b.p
     n = p.sweep_cycles
     low = await b.reset_holding(b.p.line_of(5, 3))
-    b.dut._log.info(f"lk_ready_o low for {low} cycles after reset (SF_SETS/8 = {n})")
+    b.dut._log.info(f"lk_ready_o low for {low} cycles after reset (SF_SETS/banks = {n})")
     if low not in (n - 1, n):
         b.error(f"lk_ready_o low for {low} cycles after reset; the sweep takes "
-                f"SF_SETS/8 = {n} cycles")
+                f"SF_SETS/banks = {n} cycles")
     lines = [p.line_of(0, s) for s in range(p.sf_sets)] + sorted(held)
     it = iter(lines)
     none = lambda lk, hit, way, rw, ra: None

@@ -158,7 +158,7 @@ async def sf_scrub(dut):
     gens = [
         SetPool(rng, p, rng.sample(range(p.sf_sets), 2), p.sf_ways + 2, valid_p=0.7),
         SetPool(rng, p, rng.sample(range(p.sf_sets), 4), p.sf_ways + 1, valid_p=0.5),
-        SameBank(rng, p, rng.randrange(8), 4, p.sf_ways + 1, valid_p=0.6),
+        SameBank(rng, p, rng.randrange(p.banks), 4, p.sf_ways + 1, valid_p=0.6),
         DistinctLines(rng, p, valid_p=0.5, reuse_p=0.6),
     ]
     await b.run(6000, Mixed(rng, gens, phase=300), kill_p=0.1, bogus_up_p=0.2,

@@ -2,10 +2,11 @@
 
 Builds ehn_sf with Verilator through cocotb_tools.runner once per parameter set (edge-pair and
 soc-cluster shapes, below) in build/sim/unit_sf_<n>/, from rtl/snoop_filter/snoop_filter.f,
-rtl/common/common.f, rtl/common/common_sim.f (the RAM macro models) and
-dv/assertions/common/common_chk.f, with include folder rtl/include, --assert, random initial
-state (--x-assign unique --x-initial unique) and --public-flat-rw (the ECC tests reach the bank
-RAMs through the simulator's hierarchy). Every cocotb test module tb_sf_*.py in this folder then
+rtl/common/common.f, rtl/common/common_sim.f (the RAM macro models),
+dv/assertions/common/common_chk.f and dv/assertions/snoop_filter/sf_chk.f (the store's
+checker), with include folder rtl/include, --assert, random initial state (--x-assign unique
+--x-initial unique) and --public-flat-rw (the ECC tests reach the bank RAMs through the
+simulator's hierarchy). Every cocotb test module tb_sf_*.py in this folder then
 runs against each build, in its own simulation, with +verilator+rand+reset+2 and the test's fixed
 seed (SEED = N in the file). A test fails here when its results file is missing, holds no test,
 holds a failure, or the simulator or runner stopped with an error. METRIC lines a test prints
@@ -31,6 +32,7 @@ FILELISTS = [
     ROOT / "rtl" / "common" / "common.f",
     ROOT / "rtl" / "common" / "common_sim.f",
     ROOT / "dv" / "assertions" / "common" / "common_chk.f",
+    ROOT / "dv" / "assertions" / "snoop_filter" / "sf_chk.f",
 ]
 INCLUDES = [ROOT / "rtl" / "include"]
 HDL_TOP = "ehn_sf"

@@ -1,0 +1,2 @@
+dv/assertions/snoop_filter/ehn_sf_store_chk.sv
+dv/assertions/snoop_filter/ehn_sf_bind.sv
