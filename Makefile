@@ -3,7 +3,7 @@
 #   make lint    Verilator -Wall and slang per configuration, Verible format check, C check
 #   make elab    Yosys (read_slang) per configuration: no latch, loop, undriven or multi-driven net
 #   make test    cocotb/pyuvm tests per configuration (builds the simulator once per configuration)
-#   make synth   synthesis and pre-placement timing of soc-cluster in ASAP7 (not in CI)
+#   make synth   ASAP7 synthesis, per-unit cell count and pre-placement timing (not in CI)
 #   make format  rewrite the RTL with Verible's formatter
 
 CONFIGS  := soc-cluster edge-pair
@@ -19,6 +19,7 @@ FMT      := --flagfile=lint/verible_format.flags
 
 .PHONY: all lint elab test synth format venv clean $(addprefix lint-,$(CONFIGS)) \
         $(addprefix elab-,$(CONFIGS)) $(addprefix test-,$(CONFIGS)) lint-format lint-sw \
+        $(addprefix synth-,$(CONFIGS)) \
         lint-tables test-unit
 
 all: lint elab test
@@ -73,8 +74,11 @@ test-unit: venv
 $(addprefix test-,$(CONFIGS)): test-%: venv
 	$(PY) dv/run.py --config $*
 
-synth: venv
-	bash syn/run_synth.sh soc-cluster
+# Each configuration in turn; NUM_CORES in the environment limits the flow's threads.
+synth: $(addprefix synth-,$(SEL))
+
+$(addprefix synth-,$(CONFIGS)): synth-%: venv
+	bash syn/run_synth.sh $*
 
 clean:
 	rm -rf build/sim build/elab build/syn

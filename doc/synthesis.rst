@@ -1,26 +1,39 @@
 Synthesis and timing before placement
 =====================================
 
-``make synth`` synthesizes the main configuration (soc-cluster) in ASAP7 with the stock
-OpenROAD flow and times the netlist at the slow and fast corners before placement. It is not
-part of the per-landing CI. The requirements it checks: ASAP7, a 500 MHz core clock (``clk``)
-and a 100 MHz APB clock (``apb_pclk``); a failing path is fixed in the RTL, never by relaxing a
-clock; every timing exception has a reason.
+``make synth`` synthesizes a configuration in ASAP7 with the stock OpenROAD flow, counts its
+cells and area per unit, and times the netlist at the slow and fast corners before placement:
+``make synth CONFIG=soc-cluster`` (the main configuration), ``make synth CONFIG=edge-pair``, or
+``make synth`` for both in turn. It is not part of the per-landing CI. The requirements it
+checks: ASAP7, a 500 MHz core clock (``clk``) and a 100 MHz APB clock (``apb_pclk``); a failing
+path is fixed in the RTL, never by relaxing a clock; every timing exception has a reason.
 
 What is run
 -----------
 
-``bash syn/run_synth.sh CONFIG`` (``make synth`` passes ``soc-cluster``); everything goes to
-``build/syn/CONFIG/``:
+``bash syn/run_synth.sh CONFIG`` (``make synth-CONFIG`` runs it; ``NUM_CORES`` in the
+environment is passed to the flow); everything goes to ``build/syn/CONFIG/``:
 
-1. ``make -f $FLOW_HOME/Makefile DESIGN_CONFIG=syn/config.mk WORK_HOME=build/syn/CONFIG
-   FLOW_VARIANT=base clean_synth synth``: the stock flow's Yosys synthesis with the slang front
-   end (``1_1_yosys_canonicalize``, ``1_2_yosys``) and its OpenROAD database step
-   (``1_synth``). Always from scratch, so the figures belong to the tree as it is.
-2. ``syn/sta.tcl`` at WC and at BC, each in its own OpenROAD run through the flow's ``run``
-   target (which exports the flow's settings): the corner's liberty files, the LEFs, the
-   netlist ``1_2_yosys.v`` and ``syn/constraints.sdc`` with the pre-placement exception below.
-3. ``syn/report.py``: the METRIC lines, cell count, area, worst paths and the per-unit table.
+1. Two synthesis runs of the same tree, side by side, each ``make -f $FLOW_HOME/Makefile
+   DESIGN_CONFIG=syn/config.mk WORK_HOME=build/syn/CONFIG FLOW_VARIANT=... clean_synth
+   synth``: the stock flow's Yosys synthesis with the slang front end
+   (``1_1_yosys_canonicalize``, ``1_2_yosys``) and its OpenROAD database step (``1_synth``).
+   Always from scratch, so the figures belong to the tree as it is.
+
+   - ``FLOW_VARIANT=base``: the flow's flat synthesis. Its netlist is the one timed, and its
+     statistics give the totals (cells, macros, area).
+   - ``FLOW_VARIANT=hier``: the hierarchical count. ``SYNTH_CANONICALIZE_TCL`` runs
+     ``syn/keep_units.tcl`` in the canonicalize step, which marks every instance of the top
+     (``u_ingress``, ``u_trk``, ``u_sf``, ...) and the snoop filter's row store
+     (``u_sf.u_store``) ``keep_hierarchy``, so the flow's flatten leaves them as modules and
+     its statistics (``reports/asap7/ehn_top/hier/synth_stat.txt``) give cells and area per
+     unit. Everything inside a unit is flattened into it as in the flat run.
+2. ``syn/sta.tcl`` at WC and at BC on the flat netlist, each in its own OpenROAD run through
+   the flow's ``run`` target (which exports the flow's settings): the corner's liberty files,
+   the LEFs, the netlist ``1_2_yosys.v`` and ``syn/constraints.sdc`` with the pre-placement
+   exception below.
+3. ``syn/report.py``: the METRIC lines, cell count, area, worst paths, the per-unit timing
+   table and the per-unit cell table.
 
 Settings (``syn/config.mk``): ``DESIGN_NAME`` ``ehn_top``; ``VERILOG_FILES`` are the files of
 ``rtl/ehn_top.f`` read recursively, and ``VERILOG_INCLUDE_DIRS`` ``rtl/include`` plus every
@@ -126,6 +139,13 @@ destination period, marked ``met`` or ``UNMET``; last, ``check_setup`` at each c
 (unclocked flops, unconstrained endpoints, ports without delays, combinational loops), clean
 or with the number of findings (listed in ``sta_WC.rpt.check`` and ``sta_BC.rpt.check``).
 
+Then the cells and area by unit, from the hierarchical run: one line per unit (instance path,
+module definition, cells, macros among them, area in um^2 and share of the hierarchical
+total), a sub-unit's line under its unit's and counted inside it, ``(top)`` for the cells of
+the top itself; then the hierarchical total and, beside it, the flat run's total. A unit
+missing from the statistics, a section that cannot be read, or a unit total that does not add
+up to the hierarchical total is an error (exit status 2).
+
 The exit status is 0 when every target and the crossing bound are met and ``check_setup`` is
 clean, 1 when one of them is not, and 2 when a step fails or a report, a section or a value is
 missing or a line cannot be parsed. The full path reports (with fanout, load and slew) are in
@@ -135,7 +155,87 @@ missing or a line cannot be parsed. The full path reports (with fanout, load and
 Latest figures
 --------------
 
-Run of 2026-12-19, soc-cluster, on commit ``c33d31b`` (the design with snoop issue and
+Each figure below names the configuration and the commit of the RTL it is from.
+
+edge-pair
+~~~~~~~~~
+
+Run of 2026-12-19, edge-pair, RTL of commit ``ab3fdb3`` (the snoop-filter store as a register
+file for small filters), with this page's scripts: ``NUM_CORES=2 nice bash syn/run_synth.sh
+edge-pair`` (what ``make synth CONFIG=edge-pair`` runs). Both synthesis runs took 873 s side
+by side, on a machine shared with other builds (load 30 to 50 on 8 cores); timing about one
+minute per corner.
+
+=====================  ==========  ==========  ======
+METRIC                 Value (ps)  Target      Result
+=====================  ==========  ==========  ======
+``synth_wns_wc``       593.8       >= 0        met
+``synth_tns_wc``       0.0         >= 0        met
+``synth_wns_bc``       735.3       >= 0        met
+``synth_tns_bc``       0.0         >= 0        met
+``synth_hold_wns_bc``  9.2         >= 0        met
+``apb_wns_wc``         6,772.4     >= 0        met
+=====================  ==========  ==========  ======
+
+Cells (flat run): 111,451, of which 3 macros (``fakeregfile_64x64``, the snoop-filter
+register file). Area (Yosys, before placement): 16,090.0 um^2. ``check_setup`` is clean at
+both corners. Clock crossings: worst payload margin to one destination period 1,831.1 ps
+from ``apb_pclk`` to ``clk`` and 9,831.0 ps from ``clk`` to ``apb_pclk``.
+
+Cells and area by unit (hierarchical count; ``u_sf.u_store``, marked -, is counted inside
+``u_sf``):
+
+========================  ==========  ======  ===========  ======
+Unit                      Cells       Macros  Area um^2    Share
+========================  ==========  ======  ===========  ======
+``u_memif``               44,491      0       5,712.4      39.5%
+``u_dtx``                 20,526      0       3,125.7      18.2%
+``u_ingress``             15,867      0       2,421.7      14.1%
+``u_trk``                 12,670      0       1,638.5      11.2%
+``u_sf``                  7,850       3       1,798.2      7.0%
+- ``u_sf.u_store``        1,520       3       874.9        1.3%
+``u_snp``                 7,750       0       1,206.8      6.9%
+``u_regs``                1,704       0       263.3        1.5%
+``u_ccp_rsp_out``         1,040       0       160.2        0.9%
+``u_pe``                  587         0       80.7         0.5%
+``u_ccp_rsp_in``          130         0       21.2         0.1%
+two ``ehn_rst_sync``      10          0       1.9          0.0%
+(top)                     87          0       6.4          0.1%
+Total (hierarchical)      112,712     3       16,437.0
+Total (flat run)          111,451     3       16,090.0
+========================  ==========  ======  ===========  ======
+
+The store holds the register file's same-cycle write bypass (a 189-bit register and
+multiplexer), the write-port multiplexers of the reset sweep and the sweep counter; its area
+includes the 3 macros. No breakdown of its 1,520 cells was made. The rest of ``u_sf`` (6,330
+cells) is the lookup pipeline, SECDED, match and scrubber.
+
+Worst setup path at WC by unit (levels are the combinational cells on the path, buffers
+included):
+
+===================  =========  ======  ============================================================
+Unit                 Slack ps   Levels  Start point -> end point
+===================  =========  ======  ============================================================
+``u_memif``          593.8      20      ``mem_rid_i[0]`` (input) -> ``g_port[0].u_rret.u_md_skid``
+                                        data register
+``u_ingress``        782.4      13      ``ccp_req_opcode_i[7]`` (input) -> ``g_port[1]`` request
+                                        queue entry
+``u_ccp_rsp_in``     942.9      11      ``ccp_crsp_opcode_i[4]`` (input) -> ``snp_trk_q``
+``u_dtx``            950.4      11      ``ccp_hdat_ready_i[1]`` (input) -> forwarded-stream skid
+``u_sf``             1,030.4    17      ``rdata_out`` of a ``fakeregfile_64x64`` of ``u_store``
+                                        -> ``sf_poison_l2_q``
+``u_trk``            1,126.9    16      ``u_sf.u_store.busy_o`` -> ``u_alloc.alloc_idx_o[0]``
+``u_snp``            1,135.5    6       ``ccp_snp_ready_i[0]`` (input) -> snoop queue count
+``u_ccp_rsp_out``    1,179.5    5       ``ccp_hrsp_ready_i[0]`` (input) -> response queue count
+``u_pe``             1,223.6    15      ``u_sf.rs_state_o[1]`` -> ``act_mem_rd_o``
+``u_regs``           6,772.4    5       ``apb_psel_i`` (input) -> ``u_apb.req_data_o[38]``
+===================  =========  ======  ============================================================
+
+soc-cluster
+~~~~~~~~~~~
+
+Not yet re-run after the snoop-filter store change. The last run: 2026-12-19, soc-cluster,
+on commit ``c33d31b`` (the design with snoop issue and
 collection and owner forwarding, before the snoop filter's scrubber was added). Synthesis
 took about 45 minutes on this machine; timing about one minute per corner.
 
@@ -196,16 +296,18 @@ What is not run
 - Design-rule limits (slew, capacitance, fanout) are listed in the full reports but are not
   targets: before placement the unbuffered reset and high-fanout nets exceed them, and the
   flow's repair steps after synthesis fix them.
-- The edge-pair configuration (``make pnr`` takes the smallest configuration through layout;
-  ``bash syn/run_synth.sh edge-pair`` runs the same steps on it).
 
 Known limits
 ------------
 
 - The macro liberty files have one (typical) corner, so paths into and out of the SRAM macros
   use typical macro timing at WC and at BC.
-- Synthesis is flat (the flow's default): unit names in the reports are the prefixes of the
-  flattened instance names, and a path is attributed to the unit of its end point.
+- The timed synthesis is flat (the flow's default): unit names in the timing reports are the
+  prefixes of the flattened instance names, and a path is attributed to the unit of its end
+  point.
+- The per-unit cell table comes from the second, hierarchical run. Its units are optimized
+  on their own (no constant or logic crosses a unit boundary), so its total differs a little
+  from the flat run's; the report prints both totals.
 - The crossing bound is checked by rebasing the analyser's tightest edge pair (the greatest
   common divisor of the two periods) to one destination period; it assumes both clocks rise at
   0 and every crossing flop is rising-edge triggered, as in ``ehn_cdc_hs``.

@@ -604,7 +604,8 @@ Test                  What it checks
 ====================  ================================================================
 sf_latency            results exactly 3 cycles after acceptance at spacings 0 to 5,
                       in order, with the sideband; 10% kills
-sf_reset_sweep        ``lk_ready_o`` low for SF_SETS/8 - 1 or SF_SETS/8 cycles after the
+sf_reset_sweep        ``lk_ready_o`` low for SF_SETS/banks - 1 or SF_SETS/banks cycles (one
+                      bank for a register-file store) after the
                       first edge out of reset (the page does not say whether the release
                       cycle counts), with a lookup held on ``lk_valid_i`` and not taken
                       early; ``lk_ready_o`` probed against ``lk_valid_i`` in every sweep
@@ -613,6 +614,7 @@ sf_reset_sweep        ``lk_ready_o`` low for SF_SETS/8 - 1 or SF_SETS/8 cycles a
                       before the reset misses and is offered way 0
 sf_ready_indep        ``lk_ready_o`` unchanged when ``lk_valid_i`` is toggled inside the
                       cycle, in a third of 8,000 cycles, with the write buffer filling
+                      (a register-file store: ``lk_ready_o`` never low after the sweep)
 sf_rate               METRIC ``sf_lookup_rate`` (target >= 1.0) over 12,000 cycles:
                       valid every cycle; each line differs from the previous 8; sets
                       uniformly random; half re-look up held lines (changed or
@@ -624,7 +626,9 @@ sf_same_set           lookups of one set every d = 1 to 7 cycles with updates (e
                       row of the bypass table), then 2 and 3 sets interleaved
 sf_bank_conflict      bursts and sustained traffic to one bank, and two banks in turn:
                       write buffer full, ``lk_ready_o`` low, buffered rows seen by later
-                      lookups; the sustained one-bank rate is logged (no target)
+                      lookups; the sustained one-bank rate is logged (no target). A
+                      register-file store gets the same streams and must keep
+                      ``lk_ready_o`` high after the sweep
 sf_kill               all, half or alternate lookups killed: no result; random
                       ``up_valid_i`` in every cycle after no result, which must be
                       ignored; the directory still matches at the end

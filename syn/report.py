@@ -1,8 +1,9 @@
 #!/usr/bin/env python3
-"""Summary of make synth: METRIC lines, cell count, area and worst paths.
+"""Summary of make synth: METRIC lines, cell count, area, worst paths and cells per unit.
 
-Reads the Yosys statistics of the stock flow (synth_stat.txt) and the two timing reports that
-syn/sta.tcl writes (WC and BC). Exit status: 0 when every target is met, 1 when one is missed,
+Reads the Yosys statistics of the stock flow's flat run (synth_stat.txt) and of its
+hierarchical count (the units kept as modules by syn/keep_units.tcl), and the two timing
+reports that syn/sta.tcl writes (WC and BC). Exit status: 0 when every target is met, 1 when one is missed,
 2 when a report, a section or a value is missing or a line cannot be parsed.
 """
 
@@ -78,6 +79,69 @@ def read_stat(path, top):
     return int(cells.group(1)), float(area.group(1)), macros
 
 
+def read_hier_stat(path, top):
+    """Cells, macros and area of every module of the hierarchical statistics.
+
+    Returns {module: (cells, macros, area)}, local counts (kept submodules excluded), and the
+    design-hierarchy totals (cells, area). Every module section must have a cell count and a
+    chip area, and the statistics must end with the totals.
+    """
+    try:
+        with open(path, encoding="utf-8") as handle:
+            text = handle.read()
+    except OSError as err:
+        raise ReportError(f"missing hierarchical statistics {path}: {err}") from err
+    heads = list(re.finditer(r"^=== (\S+|design hierarchy) ===$", text, re.M))
+    modules = {}
+    for at, head in enumerate(heads):
+        name = head.group(1).lstrip("\\")
+        body = text[head.end():heads[at + 1].start() if at + 1 < len(heads) else len(text)]
+        if name == "design hierarchy":
+            continue
+        cells = re.search(r"^\s*(\d+)\s+\S+\s+cells$", body, re.M)
+        area = re.search(r"Chip area for module '\\?" + re.escape(name) + r"': " + NUM, body)
+        if cells is None or area is None:
+            raise ReportError(f"{path}: no cell count or chip area for module {name}")
+        macros = sum(int(m.group(1)) for m in
+                     re.finditer(r"^\s*(\d+)\s+\S+\s+fake\w+$", body, re.M))
+        modules[name] = (int(cells.group(1)), macros, float(area.group(1)))
+    if top not in modules:
+        raise ReportError(f"{path}: no section for the top {top}")
+    total = text[heads[-1].end():] if heads and heads[-1].group(1) == "design hierarchy" else ""
+    cells = re.search(r"^\s*(\d+)\s+\S+\s+cells$", total, re.M)
+    area = re.search(r"Chip area for top module '\\?" + re.escape(top) + r"': " + NUM, total)
+    if cells is None or area is None:
+        raise ReportError(f"{path}: no design-hierarchy totals for {top}")
+    return modules, (int(cells.group(1)), float(area.group(1)))
+
+
+def unit_rows(modules, top):
+    """Per-unit rows (path, definition, cells, macros, area), sub-units after their unit and
+    counted inside it, and the top's own cells as "(top)". Module names are yosys-slang's
+    "definition$top.path"."""
+    prefix = f"${top}."
+    units = {}
+    for name, counts in modules.items():
+        if name == top:
+            continue
+        if prefix not in name:
+            raise ReportError(f"module {name} is not a unit of {top} (name without {prefix})")
+        definition, path = name.split(prefix, 1)
+        units[path] = (definition, counts)
+    rows = [("(top)", top, *modules[top])]
+    for path in sorted(p for p in units if "." not in p.replace("].", "]")):
+        definition, (cells, macros, area) = units[path]
+        subs = sorted(p for p in units if p.startswith(path + "."))
+        for sub in subs:
+            cells += units[sub][1][0]
+            macros += units[sub][1][1]
+            area += units[sub][1][2]
+        rows.append((path, definition, cells, macros, area))
+        for sub in subs:
+            rows.append(("  " + sub, units[sub][0], *units[sub][1]))
+    return rows
+
+
 def single(report, kind):
     """The value of a section that occurs exactly once."""
     values = report[kind]
@@ -93,7 +157,9 @@ def unit_of(name):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--stat", required=True, help="Yosys synth_stat.txt")
+    parser.add_argument("--stat", required=True, help="Yosys synth_stat.txt (flat run)")
+    parser.add_argument("--hier-stat", required=True,
+                        help="Yosys synth_stat.txt of the hierarchical count")
     parser.add_argument("--wc", required=True, help="sta.tcl report at WC")
     parser.add_argument("--bc", required=True, help="sta.tcl report at BC")
     parser.add_argument("--need-apb", action="store_true",
@@ -105,6 +171,15 @@ def main():
         bc = read_sta(args.bc)
         top = single(wc, "design")
         cells, area, macros = read_stat(args.stat, top)
+        modules, (hier_cells, hier_area) = read_hier_stat(args.hier_stat, top)
+        rows = unit_rows(modules, top)
+        hier_macros = sum(r[3] for r in rows if not r[0].startswith(" "))
+        sum_cells = sum(r[2] for r in rows if not r[0].startswith(" "))
+        sum_area = sum(r[4] for r in rows if not r[0].startswith(" "))
+        if sum_cells != hier_cells or abs(sum_area - hier_area) > 1e-3 * hier_area:
+            raise ReportError(f"{args.hier_stat}: units add up to {sum_cells} cells, "
+                              f"{sum_area:.1f} um^2; the totals are {hier_cells}, "
+                              f"{hier_area:.1f}")
         apb = {name: value for name, value, _ in wc["clock_setup_wns"]}
         if args.need_apb and "apb_pclk" not in apb:
             raise ReportError(f"{args.wc}: no apb_pclk clock in {top}")
@@ -173,6 +248,14 @@ def main():
                   f"loops; see the .check file next to the report): timing incomplete")
         else:
             print(f"check_setup at {label}: clean (every endpoint clocked and constrained)")
+
+    print("cells and area by unit (hierarchical count; a sub-unit is counted in its unit): "
+          "unit definition cells macros area_um2 share")
+    for path, definition, ucells, umacros, uarea in rows:
+        print(f"  {path:<16} {definition:<16} {ucells:>8} {umacros:>3} {uarea:>11.1f} "
+              f"{100.0 * ucells / hier_cells:5.1f}%")
+    print(f"  total hierarchical {hier_cells} cells ({hier_macros} macros), {hier_area:.1f} um^2;"
+          f" flat run {cells} cells ({sum(macros.values())} macros), {area:.1f} um^2")
 
     if missed:
         print(f"synth report: {missed} target(s) missed")

@@ -198,6 +198,9 @@ ehn_ram_1p  256 x 700 to 256 x 768       179k+  SF     fakeram7_256x256 (1 x 3) 
             (soc-cluster snoop-filter
             bank, eight banks)
 ehn_ram_1p  256 x 769 to 256 x 800       197k+  SF     fakeram_256x64 (1 x 13)         13
+ehn_ram_2p  64 x 189                     12k    SF     fakeregfile_64x64 (1 x 3)       3
+            (edge-pair snoop-filter
+            register file)
 ehn_ram_2p  128 x 512                    64k    --     fakeregfile_128x64 (1 x 8)      8
 ehn_ram_1p  2048 x 39                    80k    --     fakeram7_2048x39                1
 ehn_ram_1p  100 x 100                    10k    --     fakeram7_128x64 (1 x 2)         2

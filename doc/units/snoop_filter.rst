@@ -2,12 +2,13 @@ Snoop filter (``ehn_sf``)
 =========================
 
 The snoop filter is the home's inclusive directory: for every line that a coherent client may
-hold it keeps the directory state, the owner (or forwarder) and the sharer vector. It takes
-one lookup per cycle from the tracker, returns a result to the protocol engine a fixed
-``SF_LAT`` = 3 cycles later, and takes that result's update one cycle after the result. The
-set rows sit in SRAM (a register file or one-port banks, by size) with SECDED per way; a
-read-modify-write bypass keeps back-to-back lookups of one set correct at full rate. Interfaces and the cycle numbering of a
-request are in ``doc/architecture.rst``; directory states in ``doc/protocol.rst``.
+hold it keeps the directory state, the owner (or forwarder) and the sharer vector. It takes one
+lookup per cycle from the tracker, returns a result to the protocol engine a fixed ``SF_LAT`` =
+3 cycles later, and takes that result's update one cycle after the result. The set rows sit in
+SRAM (a register file or one-port banks, by size) with SECDED per way; a read-modify-write
+bypass keeps back-to-back lookups of one set correct at full rate. Interfaces and the cycle
+numbering of a request are in ``doc/architecture.rst``; directory states in
+``doc/protocol.rst``.
 
 RTL (``rtl/snoop_filter``, list in ``snoop_filter.f``):
 
@@ -217,8 +218,17 @@ footprint, doc/units/common.rst):
 - soc-cluster: 8 one-port banks x 256 rows x 741 bits. ``ehn_ram_1p`` tiles each bank from
   3 ``fakeram7_256x256`` side by side (768 bits, the top 27 unused): 24 macros.
 
-Cost: the cells of ``u_sf`` and of its store in each configuration are in the per-unit
-table of doc/synthesis.rst (``make synth``'s hierarchical count).
+Cost, measured by ``NUM_CORES=2 nice bash syn/run_synth.sh CONFIG`` (what ``make synth
+CONFIG=...`` runs; its hierarchical count keeps ``u_sf`` and ``u_sf.u_store`` as modules), in
+standard cells outside the macros; doc/synthesis.rst has the run and the whole table:
+
+===========  ========================  ==============  ===============  ====================
+Config       RTL                       ``u_sf`` cells  of which store   Macros
+===========  ========================  ==============  ===============  ====================
+edge-pair    commit ``ab3fdb3``        7,850           1,520            3 fakeregfile_64x64
+soc-cluster  not yet measured          --              --               (24 fakeram7_256x256
+                                                                        by construction)
+===========  ========================  ==============  ===============  ====================
 
 One lookup reads one bank; one update writes one row of one bank. A row write writes the
 whole row (no write mask): the update's row is the kept, decoded row of its lookup with the
