@@ -193,7 +193,8 @@ Register file, ``SF_SETS`` <= 256 (``ehn_sf_store_rf``)
    returns it in place of the RAM's.
 
 One-port banks, ``SF_SETS`` > 256 (``ehn_sf_store_bank``)
-   ``SF_BANKS = SF_SETS/256`` banks, at least 4 and at most 8, each an ``ehn_ram_1p`` of
+   ``SF_BANKS = SF_SETS/256`` banks, at least 4 and at most 8 (and at most the store's
+   parameter ``BANKS``, which ``ehn_sf`` sets to 8), each an ``ehn_ram_1p`` of
    ``SF_SETS/SF_BANKS`` rows; the bank is ``line[BANK_W-1:0]`` (``BANK_W = clog2(SF_BANKS)``)
    and the row within the bank ``line[SET_W-1:BANK_W]``. A write whose bank is read in the
    same cycle goes to the write buffer (``SF_WB_DEPTH`` = 8 rows, below). The buffer drains

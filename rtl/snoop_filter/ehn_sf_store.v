@@ -1,8 +1,8 @@
 // ehn_sf_store: set-row storage of the snoop filter, with its reset sweep. The RAM kind is
 // chosen from SETS at elaboration: up to RF_MAX_SETS (256) sets one 1R1W register file
 // (ehn_sf_store_rf: a read and a write every cycle, no write buffer, full_o always low);
-// more sets one-port banks with a write buffer (ehn_sf_store_bank). The bank count is BANKS,
-// or with BANKS = 0 one bank per 256 sets, at least 4 and at most 8.
+// more sets one-port banks with a write buffer (ehn_sf_store_bank): one bank per 256 sets,
+// at least 4 and at most 8, and never more than BANKS.
 // Read: rd_valid_i reads the row of rd_set_i; rd_row_o has it in the next cycle. The row
 // returned is the newest one, including a write of the same set in the read's cycle.
 // Write: wr_valid_i writes the whole row wr_row_i of wr_set_i; it is always taken.
@@ -14,7 +14,7 @@
 
 module ehn_sf_store #(
   parameter SETS     = 2048,  // sets, power of 2, at least 2 (one-port: at least 2*banks)
-  parameter BANKS    = 0,     // one-port banks (power of 2, at least 2); 0 derives them
+  parameter BANKS    = 8,     // most one-port banks, power of 2, at least 2
   parameter ROW_W    = 741,   // bits of one stored row
   parameter WB_DEPTH = 4      // write-buffer entries of one-port banks, at least 1
 ) (
@@ -38,11 +38,12 @@ module ehn_sf_store #(
   // Register file up to two depth tiles of the deepest ASAP7 register-file macro (128 words).
   localparam RF_MAX_SETS = 256;
   localparam USE_RF = (SETS <= RF_MAX_SETS) ? 1 : 0;
-  // Derived bank count: one bank per 256 sets (the depth of the widest one-port macro), at
-  // least 4 so that a buffered row finds a bank that is neither read nor written, at most 8.
+  // Bank count: one bank per 256 sets (the depth of the widest one-port macro), at least 4
+  // so that a buffered row finds a bank that is neither read nor written, at most 8, and at
+  // most BANKS.
   localparam BANKS_PER_256 = SETS / 256;
-  localparam BANKS_AUTO = (BANKS_PER_256 < 4) ? 4 : (BANKS_PER_256 > 8) ? 8 : BANKS_PER_256;
-  localparam N_BANKS = USE_RF ? 1 : (BANKS != 0) ? BANKS : BANKS_AUTO;
+  localparam BANKS_SIZE = (BANKS_PER_256 < 4) ? 4 : (BANKS_PER_256 > 8) ? 8 : BANKS_PER_256;
+  localparam N_BANKS = USE_RF ? 1 : (BANKS_SIZE > BANKS) ? BANKS : BANKS_SIZE;
   localparam SWEEP_ROWS = SETS / N_BANKS;
   localparam SWEEP_W = (SWEEP_ROWS > 1) ? $clog2(SWEEP_ROWS) : 1;
 
@@ -50,8 +51,8 @@ module ehn_sf_store #(
     if (SETS < 2 || (1 << SET_W) != SETS) begin : g_bad_sets
       $error("ehn_sf_store: SETS must be a power of 2, at least 2");
     end
-    if (!USE_RF && (N_BANKS < 2 || (N_BANKS & (N_BANKS - 1)) != 0)) begin : g_bad_banks
-      $error("ehn_sf_store: BANKS must be 0 or a power of 2, at least 2");
+    if (BANKS < 2 || (BANKS & (BANKS - 1)) != 0) begin : g_bad_banks
+      $error("ehn_sf_store: BANKS must be a power of 2, at least 2");
     end
     if (!USE_RF && SWEEP_ROWS < 2) begin : g_bad_rows
       $error("ehn_sf_store: a one-port store needs SETS of at least twice its bank count");
