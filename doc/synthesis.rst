@@ -155,7 +155,9 @@ missing or a line cannot be parsed. The full path reports (with fanout, load and
 Latest figures
 --------------
 
-Each figure below names the configuration and the commit of the RTL it is from.
+Each figure below names the configuration and the commit of the RTL it is from. Commit
+``fb6a719`` (the store's bank count capped by its ``BANKS`` parameter) changes no shipped
+configuration: both elaborate as at ``ab3fdb3``.
 
 edge-pair
 ~~~~~~~~~
@@ -210,6 +212,12 @@ multiplexer), the write-port multiplexers of the reset sweep and the sweep count
 includes the 3 macros. No breakdown of its 1,520 cells was made. The rest of ``u_sf`` (6,330
 cells) is the lookup pipeline, SECDED, match and scrubber.
 
+Before the store change (commit ``947b56e``, eight one-port banks of 8 rows, each a flop
+array under the wrappers' 4,096-bit limit), the same hierarchical count of edge-pair gave
+``u_sf`` 86,793 cells and 12,783.5 um^2, of which the store 80,463 cells, and a total of
+191,551 cells (16,437.0 um^2 after the change against 27,487.6 um^2 before). That run used
+this page's scripts on the older tree (hierarchical run only, no timing).
+
 Worst setup path at WC by unit (levels are the combinational cells on the path, buffers
 included):
 
@@ -234,9 +242,45 @@ Unit                 Slack ps   Levels  Start point -> end point
 soc-cluster
 ~~~~~~~~~~~
 
-Not yet re-run after the snoop-filter store change. The last run: 2026-12-19, soc-cluster,
-on commit ``c33d31b`` (the design with snoop issue and
-collection and owner forwarding, before the snoop filter's scrubber was added). Synthesis
+The whole block has not been re-synthesized after the snoop-filter store change: a run of
+``make synth CONFIG=soc-cluster`` on the RTL of commit ``ab3fdb3`` (``NUM_CORES=2 nice``) was
+stopped after 69 minutes, still in Yosys' ``share`` pass of both runs, on a machine shared
+with other builds (load 30 to 50 on 8 cores). No whole-block soc-cluster figure after the
+change exists.
+
+The snoop filter alone at soc-cluster parameters was run through the same script, settings
+and SDC with ``ehn_sf`` as the top: ``EHN_TOP=ehn_sf EHN_FLIST=LIST EHN_PARAMS_F=PARAMS
+EHN_HIER_SUBUNITS=u_store NUM_CORES=2 nice bash syn/run_synth.sh sf-soc``, where ``LIST``
+holds ``+incdir+rtl/include``, ``-f rtl/common/common.f`` and ``-f
+rtl/snoop_filter/snoop_filter.f`` and ``PARAMS`` holds ``-GN_CCP=8 -GSF_SETS=2048
+-GSF_WAYS=16 -GPA_W=40 -GSIDE_W=24`` (the unit bench's soc-cluster shape), RTL of commit
+``ab3fdb3``:
+
+- Flat run: 77,457 cells, of which 24 macros (``fakeram7_256x256``); area 76,126.4 um^2
+  (the macros are most of it).
+- Hierarchical count: ``ehn_sf`` 74,181 cells, of which the store ``u_store`` 48,788 (with
+  the 24 macros): about 6,000 write-buffer flops (8 rows of 741 bits and their sets) with
+  their load multiplexers, the shared drain select, the eight per-bank write-data
+  multiplexers, the bank and write-buffer read selects and about 6,400 buffers on the
+  selects' fan-out (cell kinds read from the statistics, not traced one by one). The rest:
+  the lookup pipeline and scrubber 16,445, SECDED decode 4,174, two row encoders 1,944 each
+  (the reset sweep's on constant inputs folds away in the flat run), match 844.
+- Timing: ``synth_wns_wc`` +197.6 ps (met), ``synth_wns_bc`` +810.5 ps, TNS 0 at both
+  corners; ``synth_hold_wns_bc`` -1.1 ps (MISSED) on ``lk_kill_i`` (input) to
+  ``sf_valid_l2_q``, one cell deep: with the unit as the top its inputs have a minimum input
+  delay of 0 with an ideal clock, while in ``ehn_top`` ``lk_kill_i`` is driven by the
+  tracker's logic (not checked in this run); it stands here as missed.
+  The worst setup path, 23 levels, runs from ``lk_valid_i`` (input, 600 ps budget) through
+  the read-set select, the bank compare, the drain eligibility, the drain priority pick and
+  the per-bank enable to ``ce_in`` of a bank's macros: the path to pipeline first (for
+  example by choosing the drain candidates from registers one cycle ahead). ``check_setup``
+  is clean at both corners.
+
+No figure of the soc-cluster store before the change was measured here.
+
+The last whole-block run: 2026-12-19, soc-cluster, on commit ``c33d31b`` (the design with
+snoop issue and collection and owner forwarding, before the snoop filter's scrubber was
+added and before the store change). Synthesis
 took about 45 minutes on this machine; timing about one minute per corner.
 
 =====================  ==========  ==========  ======

@@ -219,17 +219,21 @@ footprint, doc/units/common.rst):
 - soc-cluster: 8 one-port banks x 256 rows x 741 bits. ``ehn_ram_1p`` tiles each bank from
   3 ``fakeram7_256x256`` side by side (768 bits, the top 27 unused): 24 macros.
 
-Cost, measured by ``NUM_CORES=2 nice bash syn/run_synth.sh CONFIG`` (what ``make synth
-CONFIG=...`` runs; its hierarchical count keeps ``u_sf`` and ``u_sf.u_store`` as modules), in
-standard cells outside the macros; doc/synthesis.rst has the run and the whole table:
+Cost, measured with ``make synth``'s scripts (``NUM_CORES=2 nice bash syn/run_synth.sh
+CONFIG``; its hierarchical count keeps ``u_sf`` and ``u_sf.u_store`` as modules), in cells
+including the macros; doc/synthesis.rst has the runs, the whole tables and the timing:
 
-===========  ========================  ==============  ===============  ====================
-Config       RTL                       ``u_sf`` cells  of which store   Macros
-===========  ========================  ==============  ===============  ====================
-edge-pair    commit ``ab3fdb3``        7,850           1,520            3 fakeregfile_64x64
-soc-cluster  not yet measured          --              --               (24 fakeram7_256x256
-                                                                        by construction)
-===========  ========================  ==============  ===============  ====================
+======================================  ============  ===========  ===========================
+Configuration and RTL                   Filter cells  Store cells  Macros
+======================================  ============  ===========  ===========================
+edge-pair, ``ab3fdb3``                  7,850         1,520        3 ``fakeregfile_64x64``
+edge-pair, ``947b56e`` (before)         86,793        80,463       none (8 flop-array banks)
+soc-cluster, ``ab3fdb3``, ``ehn_sf``    74,181        48,788       24 ``fakeram7_256x256``
+======================================  ============  ===========  ===========================
+
+The soc-cluster row is ``ehn_sf`` synthesized alone as the top at soc-cluster parameters;
+the whole soc-cluster block has not been synthesized with this storage yet (doc/synthesis.rst
+says why).
 
 One lookup reads one bank; one update writes one row of one bank. A row write writes the
 whole row (no write mask): the update's row is the kept, decoded row of its lookup with the
