@@ -199,7 +199,10 @@ One-port banks, ``SF_SETS`` > 256 (``ehn_sf_store_bank``)
    and the row within the bank ``line[SET_W-1:BANK_W]``. A write whose bank is read in the
    same cycle goes to the write buffer (``SF_WB_DEPTH`` = 8 rows, below). The buffer drains
    one row per cycle through one shared select: the lowest-numbered entry whose bank is
-   neither read nor written directly. Each bank takes its write data from the update's row
+   neither read nor written directly. Because the read set arrives late (from the lookup
+   input), two candidates are chosen from registers: A, the lowest valid entry whose bank the
+   update does not write, and B, the lowest such entry of another bank; the read then picks
+   A unless A's bank is read, else B. Each bank takes its write data from the update's row
    or from that one drained row (one 2-input multiplexer per bank), and its address from an
    AND-OR of the read, write, drain and sweep addresses.
 

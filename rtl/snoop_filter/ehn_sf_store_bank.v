@@ -8,7 +8,8 @@
 // per set: a newer write of a set replaces the buffered row, a direct write drops it).
 // Drain: one buffered row per cycle, the lowest-numbered entry whose bank is neither read nor
 // written directly, through one shared select; every bank takes its write data from the
-// update's row or from that one drained row.
+// update's row or from that one drained row. Two drain candidates are chosen from registers
+// (the read set arrives late, from the lookup input); the read only picks between them.
 // full_o: every buffer entry is in use; the caller issues no read while it is high, so that a
 // write that meets a read always finds a free entry.
 // Reset sweep: while sweep_i is high every bank writes empty_row_i at sweep_addr_i.
@@ -86,49 +87,91 @@ module ehn_sf_store_bank #(
   reg [WB_DEPTH*SET_W-1:0] wb_set_q;
   reg [WB_DEPTH*ROW_W-1:0] wb_row_q;
 
-  // Each entry's bank, one-hot (from registers only).
+  // Each entry's bank, one-hot, and the update write's bank (from registers only).
   reg [WB_DEPTH*BANKS-1:0] wb_bank_oh;
-  reg [      WB_DEPTH-1:0] wb_elig;
+  reg [         BANKS-1:0] wr_bank_oh;
 
   always @* begin
-    for (ent_i = 0; ent_i < WB_DEPTH; ent_i = ent_i + 1) begin
-      for (bnk_i = 0; bnk_i < BANKS; bnk_i = bnk_i + 1) begin
+    for (bnk_i = 0; bnk_i < BANKS; bnk_i = bnk_i + 1) begin
+      wr_bank_oh[bnk_i] = wr_valid_i && (wr_bank == bnk_i[BANK_W-1:0]);
+      for (ent_i = 0; ent_i < WB_DEPTH; ent_i = ent_i + 1) begin
         wb_bank_oh[ent_i*BANKS+bnk_i] = (wb_set_q[ent_i*SET_W+:BANK_W] == bnk_i[BANK_W-1:0]);
       end
-      // An entry may drain when its bank is neither read nor written directly.
-      wb_elig[ent_i] = wb_valid_q[ent_i]
-                     && !(|(wb_bank_oh[ent_i*BANKS+:BANKS] & (bank_rd | bank_wd)));
     end
   end
 
-  // One drained entry per cycle: the lowest-numbered eligible one.
-  wire [WB_DEPTH-1:0] drain_oh;
+  // Drain candidates. A: the lowest valid entry whose bank the update does not write. B: the
+  // lowest such entry of a bank other than A's. A buffered update has the read's bank, so
+  // excluding the update's bank here excludes nothing the read does not. The drained entry
+  // is A unless A's bank is read, else B (never read then: its bank differs from A's): that
+  // is the lowest valid entry whose bank is neither read nor written directly.
+  reg  [WB_DEPTH-1:0] cand_a_elig;
+  reg  [WB_DEPTH-1:0] cand_b_elig;
+  wire [WB_DEPTH-1:0] cand_a_oh;
+  wire [WB_DEPTH-1:0] cand_b_oh;
+  reg  [   BANKS-1:0] cand_a_bank;
+  reg  [   BANKS-1:0] cand_b_bank;
+
+  always @* begin
+    for (ent_i = 0; ent_i < WB_DEPTH; ent_i = ent_i + 1) begin
+      cand_a_elig[ent_i] = wb_valid_q[ent_i] && !(|(wb_bank_oh[ent_i*BANKS+:BANKS] & wr_bank_oh));
+    end
+  end
+
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [WB_DEPTH-1:0] drain_above;  // prefix OR output, not needed here
+  wire [WB_DEPTH-1:0] cand_a_above;  // prefix OR outputs, not needed here
+  wire [WB_DEPTH-1:0] cand_b_above;
   /* verilator lint_on UNUSEDSIGNAL */
 
   ehn_first_one #(
     .N(WB_DEPTH)
-  ) u_drain (
-    .vec_i  (wb_elig),
-    .first_o(drain_oh),
-    .above_o(drain_above)
+  ) u_cand_a (
+    .vec_i  (cand_a_elig),
+    .first_o(cand_a_oh),
+    .above_o(cand_a_above)
   );
 
-  // The shared drain select: the drained entry's row address, row and bank. In the reset
-  // sweep the buffer is empty and the drain row is the empty row.
-  reg [ADDR_W-1:0] drain_addr;
-  reg [ ROW_W-1:0] drain_row;
-  reg [ BANKS-1:0] bank_dr;  // bank written with the drained row in this cycle
+  always @* begin
+    cand_a_bank = {BANKS{1'b0}};
+    for (ent_i = 0; ent_i < WB_DEPTH; ent_i = ent_i + 1) begin
+      cand_a_bank = cand_a_bank | (wb_bank_oh[ent_i*BANKS+:BANKS] & {BANKS{cand_a_oh[ent_i]}});
+    end
+    for (ent_i = 0; ent_i < WB_DEPTH; ent_i = ent_i + 1) begin
+      cand_b_elig[ent_i] = cand_a_elig[ent_i] && !(|(wb_bank_oh[ent_i*BANKS+:BANKS] & cand_a_bank));
+    end
+  end
+
+  ehn_first_one #(
+    .N(WB_DEPTH)
+  ) u_cand_b (
+    .vec_i  (cand_b_elig),
+    .first_o(cand_b_oh),
+    .above_o(cand_b_above)
+  );
+
+  always @* begin
+    cand_b_bank = {BANKS{1'b0}};
+    for (ent_i = 0; ent_i < WB_DEPTH; ent_i = ent_i + 1) begin
+      cand_b_bank = cand_b_bank | (wb_bank_oh[ent_i*BANKS+:BANKS] & {BANKS{cand_b_oh[ent_i]}});
+    end
+  end
+
+  // The late pick: A's bank read or not.
+  wire                cand_a_read = |(cand_a_bank & bank_rd);
+  wire [WB_DEPTH-1:0] drain_oh = cand_a_read ? cand_b_oh : cand_a_oh;
+  wire [   BANKS-1:0] bank_dr = cand_a_read ? cand_b_bank : cand_a_bank;  // drained-row bank
+
+  // The shared drain select: the drained entry's row address and row. In the reset sweep the
+  // buffer is empty and the drain row is the empty row.
+  reg  [  ADDR_W-1:0] drain_addr;
+  reg  [   ROW_W-1:0] drain_row;
 
   always @* begin
     drain_addr = {ADDR_W{1'b0}};
     drain_row  = empty_row_i & {ROW_W{sweep_i}};
-    bank_dr    = {BANKS{1'b0}};
     for (ent_i = 0; ent_i < WB_DEPTH; ent_i = ent_i + 1) begin
       drain_addr = drain_addr | (wb_set_q[ent_i*SET_W+BANK_W+:ADDR_W] & {ADDR_W{drain_oh[ent_i]}});
       drain_row  = drain_row | (wb_row_q[ent_i*ROW_W+:ROW_W] & {ROW_W{drain_oh[ent_i]}});
-      bank_dr    = bank_dr | (wb_bank_oh[ent_i*BANKS+:BANKS] & {BANKS{drain_oh[ent_i]}});
     end
   end
 
