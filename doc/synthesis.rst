@@ -157,7 +157,8 @@ Latest figures
 
 Each figure below names the configuration and the commit of the RTL it is from. Commit
 ``fb6a719`` (the store's bank count capped by its ``BANKS`` parameter) changes no shipped
-configuration: both elaborate as at ``ab3fdb3``.
+configuration: both elaborate as at ``ab3fdb3``. ``8bf2c55`` changes only the one-port bank
+store, which edge-pair does not have, so the edge-pair figures stand for it too (not re-run).
 
 edge-pair
 ~~~~~~~~~
@@ -253,28 +254,43 @@ and SDC with ``ehn_sf`` as the top: ``EHN_TOP=ehn_sf EHN_FLIST=LIST EHN_PARAMS_F
 EHN_HIER_SUBUNITS=u_store NUM_CORES=2 nice bash syn/run_synth.sh sf-soc``, where ``LIST``
 holds ``+incdir+rtl/include``, ``-f rtl/common/common.f`` and ``-f
 rtl/snoop_filter/snoop_filter.f`` and ``PARAMS`` holds ``-GN_CCP=8 -GSF_SETS=2048
--GSF_WAYS=16 -GPA_W=40 -GSIDE_W=24`` (the unit bench's soc-cluster shape), RTL of commit
-``ab3fdb3``:
+-GSF_WAYS=16 -GPA_W=40 -GSIDE_W=24`` (the unit bench's soc-cluster shape). Two runs, RTL of
+commit ``8bf2c55`` (drain candidates chosen from registers) and, before it, ``ab3fdb3``:
 
-- Flat run: 77,457 cells, of which 24 macros (``fakeram7_256x256``); area 76,126.4 um^2
-  (the macros are most of it).
-- Hierarchical count: ``ehn_sf`` 74,181 cells, of which the store ``u_store`` 48,788 (with
-  the 24 macros): about 6,000 write-buffer flops (8 rows of 741 bits and their sets) with
-  their load multiplexers, the shared drain select, the eight per-bank write-data
-  multiplexers, the bank and write-buffer read selects and about 6,400 buffers on the
-  selects' fan-out (cell kinds read from the statistics, not traced one by one). The rest:
-  the lookup pipeline and scrubber 16,445, SECDED decode 4,174, two row encoders 1,944 each
-  (the reset sweep's on constant inputs folds away in the flat run), match 844.
-- Timing: ``synth_wns_wc`` +197.6 ps (met), ``synth_wns_bc`` +810.5 ps, TNS 0 at both
-  corners; ``synth_hold_wns_bc`` -1.1 ps (MISSED) on ``lk_kill_i`` (input) to
-  ``sf_valid_l2_q``, one cell deep: with the unit as the top its inputs have a minimum input
-  delay of 0 with an ideal clock, while in ``ehn_top`` ``lk_kill_i`` is driven by the
-  tracker's logic (not checked in this run); it stands here as missed.
-  The worst setup path, 23 levels, runs from ``lk_valid_i`` (input, 600 ps budget) through
-  the read-set select, the bank compare, the drain eligibility, the drain priority pick and
-  the per-bank enable to ``ce_in`` of a bank's macros: the path to pipeline first (for
-  example by choosing the drain candidates from registers one cycle ahead). ``check_setup``
-  is clean at both corners.
+========================  ===================  ===================
+Figure                    ``8bf2c55``          ``ab3fdb3``
+========================  ===================  ===================
+``synth_wns_wc``          +535.2 ps (met)      +197.6 ps (met)
+``synth_wns_bc``          +952.6 ps (met)      +810.5 ps (met)
+TNS at WC and BC          0.0 (met)            0.0 (met)
+``synth_hold_wns_bc``     -1.1 ps (MISSED)     -1.1 ps (MISSED)
+cells, flat run           75,710               77,457
+area, flat run            76,009.2 um^2        76,126.4 um^2
+``ehn_sf``, hierarchical  76,067               74,181
+store ``u_store``         50,625               48,788
+========================  ===================  ===================
+
+Both have 24 macros (``fakeram7_256x256``), which are most of the area, and a clean
+``check_setup`` at both corners.
+
+- The store's cells (cell kinds read from the statistics, not traced one by one): about
+  6,000 write-buffer flops (8 rows of 741 bits and their sets) with their load
+  multiplexers, the shared drain select, the eight per-bank write-data multiplexers, the
+  bank and write-buffer read selects and about 6,400 buffers on the selects' fan-out. The
+  rest of ``ehn_sf`` at ``8bf2c55``: the lookup pipeline and scrubber 16,445, SECDED decode
+  4,223, two row encoders 1,944 each (the reset sweep's, on constant inputs, folds away in
+  the flat run), match 844.
+- Setup: at ``ab3fdb3`` the worst path (23 levels) ran from ``lk_valid_i`` (input, 600 ps
+  budget) through the read-set select, the bank compare, the drain eligibility and priority
+  pick and the per-bank enable to ``ce_in`` of a bank's macros. ``8bf2c55`` picks the drain
+  candidates from registers: the store's worst path is 16 levels (``lk_valid_i`` to
+  ``addr_in`` of a bank's macros), and the filter's worst path is now at L1, 25 levels, from
+  a write-buffer set register through the read-data select and the SECDED decode to
+  ``sf_poison_l2_q`` (+689.3 ps).
+- Hold: ``synth_hold_wns_bc`` -1.1 ps on ``lk_kill_i`` (input) to ``sf_valid_l2_q``, one cell
+  deep: with the unit as the top its inputs have a minimum input delay of 0 with an ideal
+  clock, while in ``ehn_top`` ``lk_kill_i`` is driven by the tracker's logic (not checked in
+  these runs); it stands here as missed.
 
 No figure of the soc-cluster store before the change was measured here.
 

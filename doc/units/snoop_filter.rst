@@ -231,7 +231,7 @@ Configuration and RTL                   Filter cells  Store cells  Macros
 ======================================  ============  ===========  ===========================
 edge-pair, ``ab3fdb3``                  7,850         1,520        3 ``fakeregfile_64x64``
 edge-pair, ``947b56e`` (before)         86,793        80,463       none (8 flop-array banks)
-soc-cluster, ``ab3fdb3``, ``ehn_sf``    74,181        48,788       24 ``fakeram7_256x256``
+soc-cluster, ``8bf2c55``, ``ehn_sf``    76,067        50,625       24 ``fakeram7_256x256``
 ======================================  ============  ===========  ===========================
 
 The soc-cluster row is ``ehn_sf`` synthesized alone as the top at soc-cluster parameters;
