@@ -3,7 +3,7 @@
 #   make lint    Verilator -Wall and slang per configuration, Verible format check, C check
 #   make elab    Yosys (read_slang) per configuration: no latch, loop, undriven or multi-driven net
 #   make test    cocotb/pyuvm tests per configuration (builds the simulator once per configuration)
-#   make synth   synthesis and pre-placement timing of soc-cluster in ASAP7 (not in CI)
+#   make synth   ASAP7 synthesis, per-unit cell count and pre-placement timing (not in CI)
 #   make formal  exhaustive SPIN check of the protocol rule table, MESI, MOESI and MESIF
 #   make format  rewrite the RTL with Verible's formatter
 #   make regs    rewrite the files derived from the register description (rtl/regs/*.rdl)
@@ -21,6 +21,7 @@ FMT      := --flagfile=lint/verible_format.flags
 
 .PHONY: all lint elab test synth formal formal-protocol format venv clean $(addprefix lint-,$(CONFIGS)) \
         $(addprefix elab-,$(CONFIGS)) $(addprefix test-,$(CONFIGS)) lint-format lint-sw \
+        $(addprefix synth-,$(CONFIGS)) \
         lint-tables lint-regs test-unit regs
 
 all: lint elab test
@@ -83,8 +84,11 @@ test-unit: venv
 $(addprefix test-,$(CONFIGS)): test-%: venv
 	$(PY) dv/run.py --config $*
 
-synth: venv
-	bash syn/run_synth.sh soc-cluster
+# Each configuration in turn; NUM_CORES in the environment limits the flow's threads.
+synth: $(addprefix synth-,$(SEL))
+
+$(addprefix synth-,$(CONFIGS)): synth-%: venv
+	bash syn/run_synth.sh $*
 
 # The rule table is one for every configuration: the SPIN check runs once per directory mode,
 # at the two bounds of doc/test_plan.rst (Protocol model check): one line, and two lines in a
