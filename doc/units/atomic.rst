@@ -1,33 +1,353 @@
 Atomic unit
 ===========
 
-Not yet implemented. This page is its specification.
+The atomic unit (``rtl/atomic``) performs far atomics at the home. An ATOMIC request carries an
+operation ``aop`` (ADD, AND, OR, XOR, SWAP, CAS, SMIN, SMAX, UMIN, UMAX) and a size ``asize``
+(32 or 64 bits); its operand arrives on DAT as two WR_DATA beats (``doc/coherent_port.rst``,
+messages). The protocol engine's rows AT1 to AT3 (``doc/protocol.rst``) empty the directory
+entry: an owner is sent Fwd-GetM, every other holder (the requester included) Inv, and the
+directory goes to I, so the home holds the only copy of the line. The unit then computes on the
+freshest line (memory's, or the owner's forwarded data), writes the result line to the memory
+interface's write-back buffer, and returns the whole old line to the requester as DATA with
+GRANT_NONE and ack count 0; the requester answers COMP_ACK.
 
-Function
---------
+Status: the unit is built and linted and elaborated on its own; it is **not yet wired into**
+``ehn_top``. Until it is, an ATOMIC's data goes to the requester as DATA (GRANT_NONE), no
+operation is computed and nothing is written back (see `Not built yet`_).
 
-Far atomics arrive on the REQ link as ATOMIC with ``aop`` (ADD, AND, OR, XOR, SWAP, CAS, SMIN,
-SMAX, UMIN, UMAX) and ``asize`` (32 or 64 bits); the operand (for CAS the compare value, and the
-swap value in the other beat) follows on DAT as WR_DATA, at the byte lanes of ``addr``. The
-protocol engine's AT rows recall the line (Fwd-GetM to an owner, Inv to every holder, the
-requester included), so the home holds the only copy; the atomic unit then computes on the
-line (memory data or the owner's forwarded data), writes the result line back through the
-memory interface's write-back buffer, and returns the old line to the requester as DATA with
-GRANT_NONE; the requester answers COMP_ACK.
+Where it sits::
 
-Ordering: atomics to one line are serialized by the tracker like every request (wait chain);
-the home collects the Inv-Acks itself (ack count 0 in the DATA).
+   ingress write-data slot --(op_wd_*)--+
+   tracker (admission) ----(op_*)-------+--> record store (per entry)
+                                                 |
+   direct transfer ------(ln_*: line)-------> operand stage -> ALU (2) -> output buffer
+   (memory data, AT1 and AT2; owner data, AT3)                            |          |
+                                             memory interface <--(wb_*)--+          |
+                                             (write-back buffer)                     |
+                                             direct transfer <--(rt_*: old line)----+
+                                             (requester's DAT link, DATA GRANT_NONE)
+                                             tracker <--(done_*)
 
-Pipelining and latency (planned)
---------------------------------
+====================  ========================================================================
+Module                Function
+====================  ========================================================================
+``ehn_atomic``        Line input, operand stage (old-word select, operand formatting, byte
+                      mask), pipeline control, output buffer, write-back and return outputs,
+                      done event.
+``ehn_atomic_rec``    Record store: operand capture from the write-data slot, the per-entry
+                      record RAM, the hold register of the record read.
+``ehn_atomic_alu``    The ALU: input register, add / compare / logic stage, output register,
+                      result select.
+``ehn_atomic_wsel``   One-hot select of one 64-bit word of a line (combinational); used for
+                      the operand, the swap value and the old value.
+====================  ========================================================================
 
-One ALU stage per operand size after the line is present (32-bit and 64-bit add and compare,
-about 1.1 ns at the ASAP7 slow corner, so one 2 ns stage), a second stage to merge the result
-into the line; throughput one atomic per cycle per line held.
+Signal prefixes: ``at_`` (``ehn_atomic``), ``rec_`` (record store), ``alu_`` (ALU); ``_q`` /
+``_d`` a register and its next value; stage suffixes ``_p1`` (operand stage), ``_p2`` (ALU input
+register), ``_p3`` (ALU output register).
 
-Until it exists
----------------
+Operations
+----------
 
-An ATOMIC request is matched by the AT rows and its memory data is returned as DATA with
-GRANT_NONE, but no operation is computed and nothing is written back: clients must not issue
-ATOMIC (listed in the README's known issues).
+Bytes are little-endian: byte ``k`` of the line is ``data[8k+7:8k]``, beat 0 holds bytes 0-31.
+The word is the naturally aligned 4 bytes (ASIZE_32) or 8 bytes (ASIZE_64) that hold ``addr``:
+bytes ``addr[5:2]*4`` to ``+3``, or ``addr[5:3]*8`` to ``+7``. Address bits below the size
+(``addr[1:0]``, or ``addr[2:0]``) are ignored: the home does not check alignment.
+
+Operand layout on WR_DATA (as the coherent port fixes it): the operand ``B`` is at the word's
+byte lanes of beat ``addr[5]``; for CAS that is the compare value, and the swap value ``C`` is at
+the same lanes of the other beat. Byte enables of WR_DATA are not used by the unit.
+
+With ``A`` the old word of the line, the result ``R`` written at the word's bytes is:
+
+==========  ==================================================================================
+aop         R
+==========  ==================================================================================
+ADD         ``A + B`` modulo 2^32 or 2^64
+AND         ``A & B``
+OR          ``A | B``
+XOR         ``A ^ B``
+SWAP        ``B``
+CAS         ``C`` when ``A == B``; otherwise no change (``R = A``)
+SMIN        the smaller of ``A`` and ``B`` as two's-complement numbers of the size
+SMAX        the larger, signed
+UMIN        the smaller, unsigned
+UMAX        the larger, unsigned
+10 to 15    no change; the returned line is poisoned (below)
+==========  ==================================================================================
+
+Every other byte of the line is unchanged. The unit always writes the whole line (all 64
+bytes) back, also when the word did not change (a CAS that did not match, or an illegal aop):
+after AT3 the line the unit holds may be the owner's dirty copy, which exists nowhere else, and
+the unit does not know whether its line is clean (the line input carries no dirty flag).
+
+The requester receives the whole old line (before the operation), both beats, with GRANT_NONE
+and ack count 0. It learns whether a CAS matched by comparing the old word with its compare
+value.
+
+Poison
+~~~~~~
+
+A line beat arriving poisoned (memory error, or a poisoned forward), or an operand slot marked
+poisoned (the client's poison or a parity error at the ingress), makes the result unknown. The
+unit then computes nothing: the line is written back unchanged with poison set (AWUSER[0] on the
+memory port), and the old line is returned with ``poison`` set on both beats. A poisoned result
+is never written without the poison flag, and no operation is applied to poisoned data.
+
+An illegal aop (10 to 15) is not the data's fault: the line is written back unchanged and
+without poison, and the old line is returned poisoned so that the requester does not take it as
+a completed atomic. (The ingress or protocol engine is to answer such requests with RSPH_ERR
+instead; not built yet, see below.)
+
+Configuration
+-------------
+
+=============  ===============================================================================
+Parameter      Meaning
+=============  ===============================================================================
+``TRK_DEPTH``  tracker entries, power of 2 from 8 to 128: record-store depth; ``TRK_W =
+               clog2(TRK_DEPTH)``
+``PA_W``       physical address width, 32 to 52; ``LINE_W = PA_W - 6``
+=============  ===============================================================================
+
+Both are checked at elaboration. No run-time configuration.
+
+Storage (``ehn_ram_2p`` maps an array of more than 4,096 bits to ASAP7 macros and keeps smaller
+ones in flops):
+
+===========================  ==========================================  =================
+Structure                    soc-cluster (TRK_DEPTH 128, PA_W 40)        edge-pair (16)
+===========================  ==========================================  =================
+record RAM                   128 x 182 (macros)                          16 x 182 (flops)
+capture and hold registers   2 x 182 flops                               same
+operand stage (P1)           512 line + poison + entry, flops            same
+ALU stages (P2, P3)          each 512 line and output fields beside the  same
+                             ALU's own registers
+output buffer                2 entries of 512 + 64 + 64 + fields, flops  same
+===========================  ==========================================  =================
+
+The record (182 bits at PA_W 40): line address (LINE_W), word position ``addr[5:2]`` (4),
+aop (4), asize (1), requester port (CCP_PORT_W), txnid (CCP_TXN_W), operand ``B`` word (64),
+swap ``C`` word (64), operand poison (1). Operand and swap are kept as the 64-bit lanes
+``addr[4:3]`` of their beats; the 32-bit half is chosen in the operand stage.
+
+Ports
+-----
+
+Clock and reset: ``clk`` (core clock), ``rst_n`` (active-low asynchronous reset).
+
+Operand capture, from the tracker at the ATOMIC's admission (an event, no ready):
+
+=========================  ======  =============================================================
+Signal                     Dir     Meaning
+=========================  ======  =============================================================
+``op_valid_i``             in      capture the operand of the ATOMIC in entry ``op_trk_i``
+``op_trk_i``               in      TRK_W: the tracker entry allocated to it
+``op_port_i``              in      CCP_PORT_W: requester (ATOMIC comes only from coherent ports)
+``op_txnid_i``             in      CCP_TXN_W: requester's transaction ID
+``op_addr_i``              in      PA_W: byte address of the request
+``op_aop_i``               in      CCP_AOP_W: operation
+``op_asize_i``             in      CCP_ASIZE_W: operand size
+``op_slot_i``              in      CCP_WD_SLOT_W: the port's write-data slot with the operand
+=========================  ======  =============================================================
+
+Write-data slot read and release, to the ingress (as the memory interface's ``wd_rd_*`` and
+``wd_rel_*``):
+
+=========================  ======  =============================================================
+Signal                     Dir     Meaning
+=========================  ======  =============================================================
+``op_wd_port_o``           out     equal to ``op_port_i`` (combinational)
+``op_wd_slot_o``           out     equal to ``op_slot_i`` (combinational)
+``op_wd_data_i``           in      512: the slot's line, in the same cycle
+``op_wd_poison_i``         in      1: the slot's poison flag
+``op_rel_valid_o``         out     registered pulse one cycle after ``op_valid_i``: release the
+                                   slot; the operand is in the record
+``op_rel_port_o``          out     CCP_PORT_W: the slot's port
+``op_rel_slot_o``          out     CCP_WD_SLOT_W: the slot
+=========================  ======  =============================================================
+
+Line input, from direct transfer (valid/ready, one whole line per handshake: the ATOMIC's line
+after every holder was invalidated; memory data for AT1 and AT2, the owner's SNP_CLEAN or
+SNP_DIRTY answer for AT3):
+
+=========================  ======  =============================================================
+Signal                     Dir     Meaning
+=========================  ======  =============================================================
+``ln_valid_i``             in      a line
+``ln_ready_o``             out     the unit takes it (the pipeline advances)
+``ln_trk_i``               in      TRK_W: the entry (the ARID, or the snoop's hid)
+``ln_data_i``              in      512, beat 0 in bits 255:0
+``ln_poison_i``            in      1: the OR of both beats' poison
+=========================  ======  =============================================================
+
+Write-back, to the memory interface (valid/ready; the form of direct transfer's ``swb_*``, all 64
+bytes written):
+
+=========================  ======  =============================================================
+Signal                     Dir     Meaning
+=========================  ======  =============================================================
+``wb_valid_o``             out     the result line
+``wb_ready_i``             in      the memory interface takes it
+``wb_trk_o``               out     TRK_W: the entry
+``wb_line_o``              out     LINE_W: line address
+``wb_data_o``              out     512, beat 0 in bits 255:0
+``wb_poison_o``            out     1: write the line poisoned
+=========================  ======  =============================================================
+
+Old-line return, to direct transfer (valid/ready; direct transfer sends it on the requester's
+DAT link as DATA with GRANT_NONE and ack count 0, computing the parities):
+
+=========================  ======  =============================================================
+Signal                     Dir     Meaning
+=========================  ======  =============================================================
+``rt_valid_o``             out     the old line
+``rt_ready_i``             in      the requester's destination slot takes it
+``rt_trk_o``               out     TRK_W: the entry (the DATA's hid)
+``rt_port_o``              out     CCP_PORT_W: requester port
+``rt_txnid_o``             out     CCP_TXN_W: requester's txnid
+``rt_data_o``              out     512, beat 0 in bits 255:0
+``rt_poison_o``            out     1: set ``poison`` on both beats
+=========================  ======  =============================================================
+
+Done, to the tracker:
+
+=========================  ======  =============================================================
+Signal                     Dir     Meaning
+=========================  ======  =============================================================
+``done_valid_o``           out     registered pulse one cycle after the ``wb`` handshake: the
+                                   result is in the write-back buffer and visible to later reads
+``done_trk_o``             out     TRK_W: the entry
+=========================  ======  =============================================================
+
+Output timing: ``op_rel_*``, ``done_*``, ``wb_*`` and ``rt_*`` come from registers, except
+``wb_data_o`` (the output buffer's old line with the result word merged at its bytes: a 2:1
+byte select of registers) and ``wb_valid_o`` / ``rt_valid_o`` (the head's valid and its
+registered "taken" flag of that side). ``ln_ready_o`` is a gate of two registers.
+``op_wd_port_o`` / ``op_wd_slot_o`` are ``op_port_i`` / ``op_slot_i``.
+
+What the other units do for it (not built; to be done when it is wired):
+
+- Tracker: at the ATOMIC's admission, ``op_*`` with the entry, requester, address, aop, asize and
+  write-data slot. The entry is done when both the requester's COMP_ACK and ``done_*`` have
+  arrived (and, as for every request, its read's ``rd_done`` or forward's done); only then is the
+  line released to a waiting request.
+- Ingress: a second write-data slot read port (``op_wd_*``) and a third slot release input
+  (``op_rel_*``).
+- Direct transfer: a record whose response is DATA with grant GRANT_NONE (an ATOMIC) routes its
+  line to ``ln_*`` instead of the requester's slot: one more destination, with its own
+  round-robin arbiter over the memory streams and the forwarded-data lane, handing over a whole
+  line per handshake (AT3's owner line, clean or dirty, is no longer written back by direct
+  transfer: the unit writes it). ``rd_done`` / ``fwd_done`` pulse when ``ln_*`` takes the line.
+  ``rt_*`` is one more line source of the destination arbiters (destination ``rt_port_o``).
+- Memory interface: ``wb_*`` enters the write intake like ``swb_*`` (a third input of its intake
+  arbiter, or an arbiter in front of ``swb_*`` in ``ehn_top``): all bytes enabled, the write
+  visible to reads from the cycle after the handshake, as a tracker write.
+
+Pipelining and Latency
+----------------------
+
+Operand capture. In the cycle of ``op_valid_i`` (t) the ingress returns the slot's line; the
+unit selects the operand word (beat ``addr[5]``, 64-bit lane ``addr[4:3]``) and the swap word
+(the other beat, same lane) with one-hot AND-OR selects (one-hot from ``op_addr_i``) and
+registers them with the record fields (capture register). In t+1 the record is written into
+the record RAM at ``op_trk`` and ``op_rel`` pulses. A capture takes one cycle; one capture per
+cycle.
+
+Line path, cycle t the ``ln_*`` handshake:
+
+=========  ===================================================================================
+Cycle      Stage
+=========  ===================================================================================
+t          ``ln_*`` handshake; the record RAM reads ``ln_trk_i``
+t+1        operand stage (P1): line register; record from the RAM output (or from the hold
+           register, when P1 waited). The old word is selected from the line (one-hot AND-OR of
+           the eight 64-bit lanes by ``addr[5:3]``, then the 32-bit half by ``addr[2]``);
+           ``A`` and ``B`` are sign-extended (SMIN, SMAX) or zero-extended (others) to 64 bits
+           for ASIZE_32; the aop is decoded one-hot; the 64-bit byte mask of the word is
+           formed by constant compares; poison is the line's OR the operand's
+t+2        ALU input register (P2): 64-bit add, one 64-bit unsigned compare (signed operations
+           compare with bit 63 inverted), equality, AND / OR / XOR / SWAP; the two candidates of
+           the compare-selected operations (CAS: ``C`` or ``A``; min / max: the value taken when
+           ``A < B`` and the other one)
+t+3        ALU output register (P3): result select (2:1 by the compare or the equality, then a
+           one-hot AND-OR of three groups: sum, logic, compare-selected), the write flag (clear
+           for a CAS that did not match, an illegal aop or poison), the result word replicated
+           to 64 bits for ASIZE_32; into the output buffer
+t+4        output buffer (``ehn_skid``, 2 entries): ``wb_valid_o`` and ``rt_valid_o``
+t+5        ``done_valid_o`` when ``wb_ready_i`` was high in t+4
+=========  ===================================================================================
+
+So **4 cycles** from the line handshake to ``wb_valid`` and ``rt_valid``; with direct transfer's
+latency this adds to the ATOMIC's end-to-end time (not measured: the unit is not wired).
+
+Throughput: one line per cycle into the unit and one operation per cycle through it, on
+different lines (entries), while both outputs are taken in the cycle they are offered. Up to
+five lines are in the unit at once (P1, P2, P3 and the two output buffer entries). There is no
+per-operation state machine: every stage takes a new line each cycle.
+
+Timing. The 64-bit add and the compare sit alone in their stage between the ALU's input and
+output registers (about two thirds of the 2 ns cycle at the ASAP7 slow corner). The operand
+stage is the RAM's output (or the hold register) through a 2:1 select, the 8:1 lane select (4
+levels) and the half select and extension (2 levels). The result select is about 4 levels from
+the ALU's output register into the output buffer. The record RAM is read by ``ln_trk_i`` (a
+register in direct transfer): no TRK_DEPTH:1 select of flops sits in the line path. Not timed in
+the ASAP7 flow yet.
+
+Ordering and Stalls
+-------------------
+
+- Atomics to one line are serialized by the tracker: the next request to the line (atomic or
+  not) is looked up only after this one's entry is done (COMP_ACK and ``done``), so it sees the
+  result in the write-back buffer. The unit relies on this and does not compare lines.
+- Atomics to different lines are pipelined and leave the unit in the order their lines arrived.
+- A record is written (t+1 after ``op_valid_i``) before the entry's lookup, so before any data
+  of the entry can arrive; the tracker sends ``op_*`` in the admission cycle. A record is
+  rewritten only by the entry's next ATOMIC.
+- ``wb_*`` and ``rt_*`` of the head are offered together and taken independently: each has a
+  registered "taken" flag, and the head leaves the output buffer in the cycle its second side is
+  taken (then the next head is offered in the next cycle). The DATA may thus reach the requester
+  before the write is in the buffer; the tracker keeps the line until ``done``.
+- The pipeline moves as one: P1 to P3 advance in a cycle unless P3 holds a line and the output
+  buffer's registered "room" flag is low. ``ln_ready_o`` is that advance signal, so nothing
+  combinational runs from ``wb_ready_i`` or ``rt_ready_i`` to ``ln_ready_o`` or the stage
+  enables. While P1 waits its record is kept in the hold register; the RAM is not read again.
+- ``op_*`` is never stalled (an event; the record RAM's write port is the capture's own).
+- The unit waits only for the memory interface's intake (``wb_ready``) and for the requester's
+  destination slot in direct transfer (``rt_ready``).
+
+Not built yet
+-------------
+
+- Wiring into ``ehn_top``: the tracker, ingress, direct-transfer and memory-interface parts
+  listed under `Ports`_. Until then an ATOMIC returns the unchanged line as DATA (GRANT_NONE),
+  and after AT3 an owner's dirty line is not written to memory.
+- RSPH_ERR for an ATOMIC with an illegal aop (the ingress or protocol engine); the unit's
+  handling above is the fallback.
+- Bound checkers (``dv/assertions/``) for ``ln_*``, ``wb_*``, ``rt_*`` (valid held until ready,
+  payload stable), the done and release pulses, and the one-hot selects.
+- The unit's tests (written by others from this page): every aop x asize x word position
+  against the model's own ALU, poison cases, backpressure on both outputs, throughput of one
+  line per cycle.
+
+Known weaknesses
+----------------
+
+- A requester that stops taking DAT stops the unit once its old line is at the head of the
+  output buffer: the buffer then fills and ``ln_ready_o`` falls, which holds direct transfer's
+  line source for the unit. Contained only by the coherent port's rule that a client stalls DAT
+  for a bounded time (and the coming timeouts and isolation), as for direct transfer's own
+  slots.
+- A CAS that did not match, and an illegal aop, still write the line back (the line input does
+  not say whether the line is clean): one memory write that a clean line does not need.
+- Poison is per line: a poisoned 8-byte operand poisons the whole written line.
+- No check that a line arrives only for an entry with a record: a line for an entry without
+  an ATOMIC (a routing error elsewhere) is computed with that entry's last record.
+- Alignment is not checked; the low address bits below the size are ignored.
+
+Verification
+------------
+
+Run on this unit (no tests of it are in the repository; they are written by others from this
+page): see the commit that adds the RTL. Not run: simulation at the top level (not wired), ASAP7
+synthesis and timing.
