@@ -1,13 +1,15 @@
 // ehn_atomic_alu: the far-atomic ALU, two register ranks.
 // Input register (loaded with ld_in_i): old word a, operand b, swap value c (64 bits; 32-bit
 // operands arrive sign- or zero-extended) and the operation decoded one-hot over AOP_ADD to
-// AOP_UMAX (all zero for an illegal aop). Stage A computes from the input register alone: the
-// 64-bit sum, one 64-bit unsigned compare a < b (signed operations invert bit 63 of both),
-// equality, the AND / OR / XOR / SWAP result, and the two candidates of the compare-selected
-// operations (CAS: c on a match, else a; min / max: the value taken when a < b, and the
-// other one). Output register (loaded with ld_out_i): those results. Stage B (combinational,
-// about four levels after the output register): the result word and the write flag (clear for
-// a CAS that did not match and for an illegal aop).
+// AOP_UMAX (all zero for an illegal aop). Stage A computes from the input register alone, in
+// 32-bit halves side by side (no carry chain over 33 bits): the low sum and its carry, the
+// high sum with carry-in 0 and 1, the high (signed operations: bit 63 inverted) and low
+// unsigned compares and equalities; the AND / OR / XOR / SWAP result; the two candidates of
+// the compare-selected operations (CAS: c on a match, else a; min / max: the value taken when
+// a < b, and the other one). Output register (loaded with ld_out_i): those results. Stage B
+// (combinational, about seven levels after the output register): the halves joined (carry
+// select, compare and equality), the result word and the write flag (clear for a CAS that
+// did not match and for an illegal aop).
 // Latency: res_o and write_o are valid in the cycle after the output register is loaded, two
 // cycles after the input register is loaded. Handshakes: none (the caller's stage enables).
 
@@ -26,7 +28,8 @@ module ehn_atomic_alu (
   `include "ehn_defs.vh"
 
   localparam N_AOP = 10;  // AOP_ADD to AOP_UMAX
-  localparam W = 64;
+  localparam W = 64;  // word
+  localparam H = 32;  // half word
 
   // Core clock (datapath registers only: no reset)
   input wire clk;
@@ -59,7 +62,7 @@ module ehn_atomic_alu (
   end
 
   // -------------------------------------------------------------------------
-  // Stage A: arithmetic, compare, logic, candidates
+  // Stage A: arithmetic in halves, compare, logic, candidates
   // -------------------------------------------------------------------------
   wire         alu_add;
   wire         alu_and;
@@ -70,10 +73,18 @@ module ehn_atomic_alu (
   wire         alu_min;
   wire         alu_max;
   wire         alu_signed;
-  wire [W-1:0] alu_flip;
-  wire [W-1:0] alu_sum;
-  wire         alu_lt;
-  wire         alu_eq;
+  wire [H-1:0] alu_flip;
+  wire         alu_carry_lo;
+  wire [H-1:0] alu_sum_lo;
+  wire [H-1:0] alu_sum_hi0;
+  wire [H-1:0] alu_sum_hi1;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire         alu_cin_unused;  // bit 0 of the carry-in add: always 0
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire         alu_lt_hi;
+  wire         alu_lt_lo;
+  wire         alu_eq_hi;
+  wire         alu_eq_lo;
   wire [W-1:0] alu_logic;
   wire [W-1:0] alu_cand_t;
   wire [W-1:0] alu_cand_f;
@@ -88,11 +99,18 @@ module ehn_atomic_alu (
   assign alu_max = alu_op_q[AOP_SMAX] | alu_op_q[AOP_UMAX];
   assign alu_signed = alu_op_q[AOP_SMIN] | alu_op_q[AOP_SMAX];
 
-  assign alu_sum = alu_a_q + alu_b_q;
-  // A signed compare is the unsigned compare of both values with the sign bit inverted.
-  assign alu_flip = {alu_signed, {(W - 1) {1'b0}}};
-  assign alu_lt = (alu_a_q ^ alu_flip) < (alu_b_q ^ alu_flip);
-  assign alu_eq = (alu_a_q == alu_b_q);
+  // Carry select: the high half is added for both carries; stage B picks one.
+  assign {alu_carry_lo, alu_sum_lo} = {1'b0, alu_a_q[H-1:0]} + {1'b0, alu_b_q[H-1:0]};
+  assign alu_sum_hi0 = alu_a_q[W-1:H] + alu_b_q[W-1:H];
+  // a + b + 1 as one 33-bit add: a carry-in bit below both operands.
+  assign {alu_sum_hi1, alu_cin_unused} = {alu_a_q[W-1:H], 1'b1} + {alu_b_q[W-1:H], 1'b1};
+
+  // A signed compare is the unsigned compare with the sign bit (bit 63) inverted.
+  assign alu_flip = {alu_signed, {(H - 1) {1'b0}}};
+  assign alu_lt_hi = (alu_a_q[W-1:H] ^ alu_flip) < (alu_b_q[W-1:H] ^ alu_flip);
+  assign alu_lt_lo = (alu_a_q[H-1:0] < alu_b_q[H-1:0]);
+  assign alu_eq_hi = (alu_a_q[W-1:H] == alu_b_q[W-1:H]);
+  assign alu_eq_lo = (alu_a_q[H-1:0] == alu_b_q[H-1:0]);
 
   assign alu_logic = ({W{alu_and}} & (alu_a_q & alu_b_q)) |
                      ({W{alu_or}} & (alu_a_q | alu_b_q)) |
@@ -110,12 +128,17 @@ module ehn_atomic_alu (
   // -------------------------------------------------------------------------
   // Output register
   // -------------------------------------------------------------------------
-  reg [W-1:0] alu_sum_q;
+  reg         alu_carry_lo_q;
+  reg [H-1:0] alu_sum_lo_q;
+  reg [H-1:0] alu_sum_hi0_q;
+  reg [H-1:0] alu_sum_hi1_q;
+  reg         alu_lt_hi_q;
+  reg         alu_lt_lo_q;
+  reg         alu_eq_hi_q;
+  reg         alu_eq_lo_q;
   reg [W-1:0] alu_logic_q;
   reg [W-1:0] alu_cand_t_q;
   reg [W-1:0] alu_cand_f_q;
-  reg         alu_lt_q;
-  reg         alu_eq_q;
   reg         alu_add_q;
   reg         alu_logic_sel_q;
   reg         alu_cmp_sel_q;
@@ -123,12 +146,17 @@ module ehn_atomic_alu (
 
   always @(posedge clk) begin
     if (ld_out_i) begin
-      alu_sum_q       <= alu_sum;
+      alu_carry_lo_q  <= alu_carry_lo;
+      alu_sum_lo_q    <= alu_sum_lo;
+      alu_sum_hi0_q   <= alu_sum_hi0;
+      alu_sum_hi1_q   <= alu_sum_hi1;
+      alu_lt_hi_q     <= alu_lt_hi;
+      alu_lt_lo_q     <= alu_lt_lo;
+      alu_eq_hi_q     <= alu_eq_hi;
+      alu_eq_lo_q     <= alu_eq_lo;
       alu_logic_q     <= alu_logic;
       alu_cand_t_q    <= alu_cand_t;
       alu_cand_f_q    <= alu_cand_f;
-      alu_lt_q        <= alu_lt;
-      alu_eq_q        <= alu_eq;
       alu_add_q       <= alu_add;
       alu_logic_sel_q <= alu_and | alu_or | alu_xor | alu_swap;
       alu_cmp_sel_q   <= alu_cas | alu_min | alu_max;
@@ -137,19 +165,26 @@ module ehn_atomic_alu (
   end
 
   // -------------------------------------------------------------------------
-  // Stage B: result select and write flag
+  // Stage B: halves joined, result select, write flag
   // -------------------------------------------------------------------------
+  wire [W-1:0] alu_sum;
+  wire         alu_lt;
+  wire         alu_eq;
   wire         alu_test;
   wire [W-1:0] alu_cmp_res;
 
-  assign alu_test = alu_cas_q ? alu_eq_q : alu_lt_q;
+  assign alu_sum = {alu_carry_lo_q ? alu_sum_hi1_q : alu_sum_hi0_q, alu_sum_lo_q};
+  assign alu_lt = alu_lt_hi_q | (alu_eq_hi_q & alu_lt_lo_q);
+  assign alu_eq = alu_eq_hi_q & alu_eq_lo_q;
+  assign alu_test = alu_cas_q ? alu_eq : alu_lt;
   assign alu_cmp_res = alu_test ? alu_cand_t_q : alu_cand_f_q;
 
-  assign res_o = ({W{alu_add_q}} & alu_sum_q) |
+  assign res_o = ({W{alu_add_q}} & alu_sum) |
                  ({W{alu_logic_sel_q}} & alu_logic_q) |
                  ({W{alu_cmp_sel_q}} & alu_cmp_res);
 
-  // An illegal aop selects no group: no write.
-  assign write_o = (alu_add_q | alu_logic_sel_q | alu_cmp_sel_q) & !(alu_cas_q & !alu_eq_q);
+  // An illegal aop selects no group: no write. A CAS without a match writes nothing (its
+  // result is the old word, so the flag only saves the merge).
+  assign write_o = (alu_add_q | alu_logic_sel_q | alu_cmp_sel_q) & !(alu_cas_q & !alu_eq);
 
 endmodule
