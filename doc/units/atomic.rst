@@ -115,16 +115,25 @@ Both are checked at elaboration. No run-time configuration.
 Storage (``ehn_ram_2p`` maps an array of more than 4,096 bits to ASAP7 macros and keeps smaller
 ones in flops):
 
-===========================  ==========================================  =================
-Structure                    soc-cluster (TRK_DEPTH 128, PA_W 40)        edge-pair (16)
-===========================  ==========================================  =================
-record RAM                   128 x 182 (macros)                          16 x 182 (flops)
-capture and hold registers   2 x 182 flops                               same
-operand stage (P1)           512 line + poison + entry, flops            same
-ALU stages (P2, P3)          each 512 line and output fields beside the  same
-                             ALU's own registers
-output buffer                2 entries of 512 + 64 + 64 + fields, flops  same
-===========================  ==========================================  =================
+Flops per structure (soc-cluster, TRK_DEPTH 128, PA_W 40; edge-pair differs only in the
+entry fields, TRK_W 4 instead of 7, and in the record RAM, which is 16 x 182 = 2,912 bits and so
+kept in flops):
+
+============================  ================================================================
+Structure                     Bits
+============================  ================================================================
+record RAM                    128 x 182 = 23,296 in ``ehn_ram_2p`` (RAM macros)
+capture register              182 record + 7 entry + 4 port + 1 slot, and 1 valid
+record hold register          182
+operand stage (P1)            512 line + 1 poison + 7 entry, and 1 valid
+side fields (P2, P3)          2 x (512 line + 118 fields), and 2 valid; fields: byte mask 64,
+                              asize, two poison flags, txnid 6, port 4, entry 7, line 34
+ALU input register            3 x 64 + 10 operation
+ALU output register           32 + 1 + 2 x 32 sums, 4 compare bits, 3 x 64 logic and
+                              candidates, 4 select flags
+output buffer (``ehn_skid``)  2 x (512 old line + 64 result + 118 fields), and 2 valid
+output flags, done event      2 taken flags, 1 + 7 done
+============================  ================================================================
 
 The record (182 bits at PA_W 40): line address (LINE_W), word position ``addr[5:2]`` (4),
 aop (4), asize (1), requester port (CCP_PORT_W), txnid (CCP_TXN_W), operand ``B`` word (64),
@@ -266,14 +275,16 @@ t+1        operand stage (P1): line register; record from the RAM output (or fro
            ``A`` and ``B`` are sign-extended (SMIN, SMAX) or zero-extended (others) to 64 bits
            for ASIZE_32; the aop is decoded one-hot; the 64-bit byte mask of the word is
            formed by constant compares; poison is the line's OR the operand's
-t+2        ALU input register (P2): 64-bit add, one 64-bit unsigned compare (signed operations
-           compare with bit 63 inverted), equality, AND / OR / XOR / SWAP; the two candidates of
-           the compare-selected operations (CAS: ``C`` or ``A``; min / max: the value taken when
-           ``A < B`` and the other one)
-t+3        ALU output register (P3): result select (2:1 by the compare or the equality, then a
-           one-hot AND-OR of three groups: sum, logic, compare-selected), the write flag (clear
-           for a CAS that did not match, an illegal aop or poison), the result word replicated
-           to 64 bits for ASIZE_32; into the output buffer
+t+2        ALU input register (P2): the add and the compare in 32-bit halves side by side: low
+           sum and carry, high sum with carry-in 0 and with carry-in 1, high compare (signed
+           operations: bit 63 inverted) and low unsigned compare, both halves' equality; AND /
+           OR / XOR / SWAP; the two candidates of the compare-selected operations (CAS: ``C``
+           or ``A``; min / max: the value taken when ``A < B`` and the other one)
+t+3        ALU output register (P3): halves joined (carry select; ``lt = lt_hi | eq_hi &
+           lt_lo``; ``eq = eq_hi & eq_lo``), result select (2:1 by the compare or the
+           equality, then a one-hot AND-OR of three groups: sum, logic, compare-selected), the
+           write flag (clear for a CAS that did not match, an illegal aop or poison), the result
+           word replicated to 64 bits for ASIZE_32; into the output buffer
 t+4        output buffer (``ehn_skid``, 2 entries): ``wb_valid_o`` and ``rt_valid_o``
 t+5        ``done_valid_o`` when ``wb_ready_i`` was high in t+4
 =========  ===================================================================================
@@ -286,11 +297,13 @@ different lines (entries), while both outputs are taken in the cycle they are of
 five lines are in the unit at once (P1, P2, P3 and the two output buffer entries). There is no
 per-operation state machine: every stage takes a new line each cycle.
 
-Timing. The 64-bit add and the compare sit alone in their stage between the ALU's input and
-output registers (about two thirds of the 2 ns cycle at the ASAP7 slow corner). The operand
+Timing. The add and the compare sit alone in their stage between the ALU's input and output
+registers, as 32-bit halves: no carry chain there is longer than 33 bits. A 32-bit add stage
+takes about 1.1 ns at the ASAP7 slow corner; a 64-bit chain mapped as ripple carry would take
+about twice that, more than the 2 ns cycle. The operand
 stage is the RAM's output (or the hold register) through a 2:1 select, the 8:1 lane select (4
-levels) and the half select and extension (2 levels). The result select is about 4 levels from
-the ALU's output register into the output buffer. The record RAM is read by ``ln_trk_i`` (a
+levels) and the half select and extension (2 levels). The join and result select are about 7 levels
+from the ALU's output register into the output buffer. The record RAM is read by ``ln_trk_i`` (a
 register in direct transfer): no TRK_DEPTH:1 select of flops sits in the line path. Not timed in
 the ASAP7 flow yet.
 
@@ -349,5 +362,50 @@ Verification
 ------------
 
 Run on this unit (no tests of it are in the repository; they are written by others from this
-page): see the commit that adds the RTL. Not run: simulation at the top level (not wired), ASAP7
-synthesis and timing.
+page):
+
+- Lint of the unit alone at the soc-cluster (TRK_DEPTH 128, PA_W 40) and edge-pair (16, 40)
+  parameters and at 8 / 32 and 64 / 52: no warnings::
+
+     verilator --lint-only -Wall --top-module ehn_atomic -Irtl/include lint/verilator.vlt \
+       -f rtl/common/common.f -f rtl/common/common_sim.f -f rtl/atomic/atomic.f \
+       -GTRK_DEPTH=128 -GPA_W=40
+     slang --quiet --top ehn_atomic -Irtl/include -f rtl/common/common.f \
+       -f rtl/common/common_sim.f -f rtl/atomic/atomic.f -GTRK_DEPTH=128 -GPA_W=40
+
+  The waivers are in the source with their reasons (address bits below the word; bit 0 of the
+  carry-in add). A TRK_DEPTH of 100 stops slang with the parameter check's message.
+- Elaboration of the unit alone at both parameter sets: Yosys 0.69 ``read_slang`` (same
+  files and parameters, ``--top ehn_atomic``), ``hierarchy -check``, ``proc``, ``flatten``,
+  ``opt_clean``, ``check -assert``, no ``$dlatch`` / ``$adlatch`` / ``$dlatchsr`` cells: passed.
+- Verible format check of ``rtl/atomic``, and ``make lint`` (both configurations; the unit is
+  not in ``ehn_top``'s file list, so only the format check covers it there): passed.
+- Logic depth: Yosys generic synthesis at soc-cluster parameters (``synth -flatten -run
+  begin:fine``, ``techmap``, ``abc -g AND,NAND,OR,NOR,XOR,XNOR,MUX``, ``ltp -noff``; the
+  record RAM as the simulation model): 10,695 cells; longest path 63 two-input gates, the
+  low half's 32-bit carry in ALU stage A, mapped as ripple carry. With the 64-bit add in one
+  piece it was 110. Not timed in the ASAP7 flow.
+- A development bench (cocotb 2.1 and Verilator on ``ehn_atomic`` alone, not committed; a
+  Python model of this page's operation and poison tables, written for the bench; random
+  initial state with ``--x-assign unique --x-initial unique`` and ``+verilator+rand+reset+2``):
+  per round a random set of entries gets an operand capture each (every aop, 8% of them drawn
+  from 0 to 15, both sizes, random addresses, corner operand values 0, all ones, the sign bit
+  alone, the largest positive), then their lines in random order with random gaps, with the
+  operand copied into the line's word in 30% of them (CAS matches, equal compares) and 5%
+  poisoned lines and operands; random ``wb_ready`` and ``rt_ready`` backpressure per round (0,
+  30 or 70%). Checked: every ``wb_*`` (entry, line, data, poison) and ``rt_*`` (entry, port,
+  txnid, data, poison) in line order against the model; payload held while waiting; one
+  ``done`` per write-back in order; ``op_wd_*`` and ``op_rel_*``. A second test takes
+  TRK_DEPTH lines back to back with both outputs ready: one line per cycle, each on ``wb_valid``
+  4 cycles after its handshake. TRK_DEPTH 16 seeds 1 to 5 (60 rounds, about 500 operations
+  each) and TRK_DEPTH 128 seeds 7 and 8 (8 rounds, about 450 to 550 operations): passed.
+- Deliberate faults applied to copies of the RTL (not committed), TRK_DEPTH 16, seed 1: no
+  sign-bit inversion in the signed compare; swap value from the operand's beat; the high
+  half's carry select ignored; the low half's compare ignoring the high half's equality;
+  32-bit old value zero-extended for signed operations; the write-back "taken" flag never
+  set (double offer); poison not clearing the merge: each made the bench fail. The write
+  flag forced to 1 for a CAS that did not match did not: the unit's result for such a CAS is
+  the old word, so the fault does not change any output (equivalent by reasoning, not proved
+  with eqy).
+- Not run: simulation at the top level (not wired), ASAP7 synthesis and timing, bound
+  checkers (none exist for the unit's interfaces yet).
