@@ -1,16 +1,15 @@
 """reg_bringup: the requirements' bring-up example over APB, every register read back.
 
-First the reset values of doc/registers.rst and the identification registers (HN_CFG_INFO0/1
-from the configuration's parameters); then exactly: HN_MODE.PROTO=MOESI; HN_PORTCFG5.CLASS=RC
-(edge-pair has ports 0 and 1 only, so there port 1); HN_TMO_SNP=4096; HN_TMO_REQ=65536;
-HN_FLT_EN=all; HN_CTRL.EN=1; and each value read back. PROTO=MOESI is only programmed and
-read back: no coherent traffic runs in MOESI (its flows need snoops, not built yet).
+First the reset values and the identification registers (HN_CFG_INFO0/1 from the
+configuration's parameters), expected values from the register model read from the register
+description; then exactly: HN_MODE.PROTO=MOESI; HN_PORTCFG5.CLASS=RC (edge-pair has ports 0
+and 1 only, so there port 1); HN_TMO_SNP=4096; HN_TMO_REQ=65536; HN_FLT_EN=all;
+HN_CTRL.EN=1; and each value read back. PROTO=MOESI is only programmed and read back.
 """
 
 import pyuvm
 
-from dv.env.ehn_bringup import EhnBringup
-from dv.env.ehn_defs import D
+from dv.env.ehn_bringup import PROTO, EhnBringup
 from dv.tests.top.ehn_base_test import EhnBaseTest
 
 SEED = 1909
@@ -21,7 +20,7 @@ class RegBringup(EhnBaseTest):
     SEED = SEED
 
     def configure(self, cfg):
-        cfg.proto = D.PROTO_MOESI
+        cfg.proto = PROTO["MOESI"]
 
     async def bringup(self):
         pass

@@ -1,0 +1,283 @@
+"""Register model of the testbench, read from the register description (SystemRDL).
+
+The map (names, offsets, fields, software access, write-one-to-clear, reset values and
+encodings) is compiled from rtl/regs/ehn_regmap.rdl with systemrdl-compiler at import time;
+nothing here comes from the RTL or rtl/include/ehn_regmap.vh. What the description cannot
+say is typed in below from doc/registers.rst, each item naming its section:
+
+- which registers are not built yet ("Built registers"): every access answers PSLVERR;
+- the identification values of HN_CFG_INFO0/1 per configuration parameter (the register
+  table's field descriptions: N_CCP, log2(TRK_DEPTH), IOP_DATA_W / 8, ...);
+- the reset value of HN_PORTCFGn.CLASS, bit n of CCP_RC_MASK (the description's text);
+- the refusals of "Errors": PROTO 3, a change of HN_MODE.PROTO or HN_PORTCFGn.CLASS while
+  HN_CTRL.EN is 1 or HN_STATUS.IDLE is 0, HN_PORTCFGn with n >= N_CCP.
+
+RegMap is the map; RegMirror predicts, per configuration, what every access returns
+(PRDATA and PSLVERR) and holds the value each register must read back. A test applies each
+access it makes to the mirror and compares what the block returned with the prediction.
+Use: ``from dv.env.ehn_regmodel import MAP``; ``MAP.addr("HN_PORTCFG1")``,
+``MAP.field("HN_MODE", "PROTO").lsb``, ``MAP.enum("ehn_proto_e")["MOESI"]``.
+"""
+
+from dataclasses import dataclass
+from pathlib import Path
+
+from systemrdl import RDLCompiler
+from systemrdl.node import RegNode
+from systemrdl.rdltypes import AccessType, OnWriteType
+
+ROOT = Path(__file__).resolve().parents[2]
+RDL = ROOT / "rtl" / "regs" / "ehn_regmap.rdl"
+WINDOW = 4096                   # doc/registers.rst: a 4 KiB window (PADDR[11:0])
+WORD = 4
+
+# doc/registers.rst "Built registers": the safety manager's registers are not built yet
+NOT_BUILT = ("HN_FLT_LOG0", "HN_FLT_LOG1", "HN_FLT_LOG2", "HN_FLT_OVF", "HN_ERRINJ", "HN_ISO")
+
+
+def _log2(v):
+    return v.bit_length() - 1
+
+
+# doc/registers.rst register table: the identification fields from the build parameters
+CFG_FIELDS = {
+    ("HN_CFG_INFO0", "N_CCP"): lambda p: p["N_CCP"],
+    ("HN_CFG_INFO0", "N_IOP"): lambda p: p["N_IOP"],
+    ("HN_CFG_INFO0", "N_MEM"): lambda p: p["N_MEM"],
+    ("HN_CFG_INFO0", "TRK_LOG2"): lambda p: _log2(p["TRK_DEPTH"]),
+    ("HN_CFG_INFO1", "SETS_LOG2"): lambda p: _log2(p["SF_SETS"]),
+    ("HN_CFG_INFO1", "WAYS"): lambda p: p["SF_WAYS"],
+    ("HN_CFG_INFO1", "IOP_BYTES"): lambda p: p["IOP_DATA_W"] // 8,
+    ("HN_CFG_INFO1", "PA_W"): lambda p: p["PA_W"],
+}
+
+
+@dataclass(frozen=True)
+class Field:
+    name: str
+    lsb: int
+    width: int
+    readable: bool              # software reads the field (sw = r or rw)
+    writable: bool              # software writes the field (sw = w or rw)
+    w1c: bool                   # onwrite = woclr
+    pulse: bool                 # singlepulse: reads as zero
+    reset: object               # int, or None (a value the hardware drives)
+    encode: str                 # enumeration name, or None
+
+    @property
+    def mask(self):
+        return ((1 << self.width) - 1) << self.lsb
+
+    def get(self, value):
+        return (value & self.mask) >> self.lsb
+
+    def put(self, value, fval):
+        return (value & ~self.mask) | ((fval << self.lsb) & self.mask)
+
+
+@dataclass(frozen=True)
+class Reg:
+    name: str                   # HN_PORTCFG array elements are HN_PORTCFG0, HN_PORTCFG1, ...
+    offset: int
+    fields: tuple
+    array: str                  # array name (HN_PORTCFG) or None
+    index: int                  # array index or None
+
+    @property
+    def writable(self):
+        return any(f.writable for f in self.fields)
+
+    @property
+    def read_mask(self):
+        m = 0
+        for f in self.fields:
+            if f.readable and not f.pulse:
+                m |= f.mask
+        return m
+
+    def field(self, name):
+        for f in self.fields:
+            if f.name == name:
+                return f
+        raise KeyError(f"{self.name} has no field {name}")
+
+
+class RegMap:
+    """The compiled register description."""
+
+    def __init__(self, path=RDL):
+        rdlc = RDLCompiler()
+        rdlc.compile_file(str(path))
+        top = rdlc.elaborate("ehn_regmap").top
+        self.regs = {}
+        self.enums = {}
+        self.arrays = {}
+        for node in top.descendants(unroll=True):
+            if not isinstance(node, RegNode):
+                continue
+            index = node.current_idx[0] if node.is_array else None
+            name = node.inst_name if index is None else f"{node.inst_name}{index}"
+            fields = tuple(self._field(f) for f in node.fields())
+            reg = Reg(name, node.absolute_address, fields,
+                      node.inst_name if node.is_array else None, index)
+            self.regs[name] = reg
+            if node.is_array:
+                self.arrays.setdefault(node.inst_name, []).append(reg)
+        self.by_offset = {r.offset: r for r in self.regs.values()}
+
+    def _field(self, f):
+        sw = f.get_property("sw")
+        enc = f.get_property("encode")
+        if enc is not None:
+            self.enums[enc.type_name] = {m.name: m.value for m in enc}
+        return Field(f.inst_name, f.lsb, f.width,
+                     readable=sw in (AccessType.r, AccessType.rw),
+                     writable=sw in (AccessType.w, AccessType.rw),
+                     w1c=f.get_property("onwrite") == OnWriteType.woclr,
+                     pulse=bool(f.get_property("singlepulse")),
+                     reset=f.get_property("reset"),
+                     encode=None if enc is None else enc.type_name)
+
+    def reg(self, name):
+        return self.regs[name]
+
+    def addr(self, name):
+        return self.regs[name].offset
+
+    def field(self, reg, field):
+        return self.regs[reg].field(field)
+
+    def enum(self, name):
+        return self.enums[name]
+
+    def portcfg(self, n):
+        return self.regs[f"HN_PORTCFG{n}"]
+
+
+MAP = RegMap()
+
+
+def strobe_mask(strb):
+    """PSTRB -> bit mask of the bytes written."""
+    m = 0
+    for b in range(WORD):
+        if (strb >> b) & 1:
+            m |= 0xFF << (8 * b)
+    return m
+
+
+class RegMirror:
+    """Expected contents and answers of the register block for one configuration."""
+
+    def __init__(self, params, regmap=MAP):
+        self.map = regmap
+        self.params = params
+        self.n_ccp = params["N_CCP"]
+        self.idle = True
+        self.values = {}
+        self.reset()
+
+    # -- what the map holds in this configuration ------------------------------------------
+    def built(self, reg):
+        if reg.name in NOT_BUILT:
+            return False
+        if reg.array == "HN_PORTCFG" and reg.index >= self.n_ccp:
+            return False
+        return True
+
+    def lookup(self, addr):
+        """Register at a byte address, or None (not in the map, or not word-aligned)."""
+        if addr % WORD:
+            return None
+        return self.map.by_offset.get(addr)
+
+    def live_regs(self):
+        return [r for r in self.map.regs.values() if self.built(r)]
+
+    # -- reset -----------------------------------------------------------------------------
+    def reset_value(self, reg):
+        value = 0
+        for f in reg.fields:
+            if (reg.name, f.name) in CFG_FIELDS:
+                fval = CFG_FIELDS[(reg.name, f.name)](self.params)
+            elif reg.array == "HN_PORTCFG" and f.name == "CLASS":
+                fval = (self.params.get("CCP_RC_MASK", 0) >> reg.index) & 1
+            elif reg.name == "HN_STATUS" and f.name == "IDLE":
+                fval = 1                # no tracker entry in use after reset
+            elif f.reset is None:
+                raise ValueError(f"{reg.name}.{f.name} has no reset value in the model")
+            else:
+                fval = f.reset
+            value = f.put(value, fval)
+        return value
+
+    def reset(self):
+        self.idle = True
+        self.values = {r.name: self.reset_value(r) for r in self.live_regs()}
+
+    # -- hardware-side inputs --------------------------------------------------------------
+    def set_idle(self, idle):
+        self.idle = bool(idle)
+        reg = self.map.reg("HN_STATUS")
+        self.values["HN_STATUS"] = reg.field("IDLE").put(self.values["HN_STATUS"], int(idle))
+
+    def hw_set(self, reg_name, bits):
+        """Status bits set by the hardware (a fault event of an enabled source)."""
+        self.values[reg_name] |= bits & self.map.reg(reg_name).read_mask
+
+    def value(self, name):
+        return self.values[name]
+
+    # -- software accesses -----------------------------------------------------------------
+    def read(self, addr):
+        """-> (pslverr, prdata)."""
+        reg = self.lookup(addr)
+        if reg is None or not self.built(reg):
+            return True, 0
+        return False, self.values[reg.name] & reg.read_mask
+
+    def write_value(self, reg, data, strb):
+        """The value a write would leave (before the refusals of "Errors")."""
+        old = self.values[reg.name]
+        bytes_m = strobe_mask(strb)
+        new = old
+        for f in reg.fields:
+            if not f.writable or f.pulse:
+                continue
+            if f.w1c:
+                new &= ~(data & bytes_m & f.mask)
+            else:
+                new = (new & ~(f.mask & bytes_m)) | (data & f.mask & bytes_m)
+        return new
+
+    def refused(self, reg, new):
+        """Reason a write of a built, writable register is refused, or None."""
+        old = self.values[reg.name]
+        locked = self.map.field("HN_CTRL", "EN").get(self.values["HN_CTRL"]) == 1 or not self.idle
+        if reg.name == "HN_MODE":
+            proto = reg.field("PROTO")
+            if proto.get(new) not in self.map.enum("ehn_proto_e").values():
+                return "HN_MODE.PROTO reserved value"
+            if proto.get(new) != proto.get(old) and locked:
+                return "HN_MODE.PROTO change while enabled or not idle"
+        if reg.array == "HN_PORTCFG":
+            cls = reg.field("CLASS")
+            if cls.get(new) != cls.get(old) and locked:
+                return f"{reg.name}.CLASS change while enabled or not idle"
+        return None
+
+    def write(self, addr, data, strb=0xF):
+        """-> (pslverr, reason). Applies the write when it is taken."""
+        reg = self.lookup(addr)
+        if reg is None:
+            return True, "address not in the map"
+        if not self.built(reg):
+            return True, f"{reg.name} not built"
+        if not reg.writable:
+            return True, f"{reg.name} read-only"
+        new = self.write_value(reg, data, strb)
+        why = self.refused(reg, new)
+        if why:
+            return True, why
+        self.values[reg.name] = new
+        return False, None
