@@ -162,7 +162,7 @@ reset_traffic              1505   Both resets asserted at a random cycle of rand
                                   with backpressure; after the MESI bring-up, traffic on
                                   disjoint lines runs to completion and is checked as above.
                                   The scoreboard is told through ``on_reset()``.
-reg_bringup                1909   Reset values of doc/registers.rst, HN_ID and HN_CFG_INFO0/1
+reg_bringup                1909   Reset values (register model), HN_ID and HN_CFG_INFO0/1
                                   from the configuration; the requirements' bring-up
                                   (HN_MODE.PROTO=MOESI; HN_PORTCFG5.CLASS=RC, port 1 in
                                   edge-pair; HN_TMO_SNP=4096; HN_TMO_REQ=65536;
@@ -170,7 +170,8 @@ reg_bringup                1909   Reset values of doc/registers.rst, HN_ID and H
                                   MOESI is only programmed and read back.
 reg_access                 2010   PSTRB (bytes 0 and 2 only), PSLVERR on unlisted addresses
                                   (0x00C, HN_PORTCFGn for n = N_CCP) and on writes to HN_ID
-                                  and HN_STATUS, HN_ID unchanged.
+                                  and HN_STATUS, HN_ID unchanged. The other register
+                                  tests are under "Register block and driver tests".
 ar_latency_idle            1606   After the snoop filter's sweep, GetS misses one at a time
                                   from the first and last MESI port: cycles from REQ
                                   valid-and-ready to ARVALID. Metric below; the test fails
@@ -276,6 +277,117 @@ set_pressure               2611   SF_WAYS lines in each of a few snoop-filter se
                                   counted and logged). Every load against the data shadow,
                                   memory after a final flush, the scoreboard at every grant.
 =========================  =====  ===========================================================
+
+Register block and driver tests
+-------------------------------
+
+Written from the register description ``rtl/regs/ehn_regmap.rdl``, ``doc/registers.rst`` and
+the crossing and "Register table as built" sections of ``doc/units/register_block.rst``,
+never from the RTL or ``rtl/include/ehn_regmap.vh``.
+
+The register model (``dv/env/ehn_regmodel.py``) compiles the description with
+systemrdl-compiler when it is imported: names, offsets, fields, software access,
+write-one-to-clear, single-pulse fields, reset values and the encodings (``ehn_proto_e``,
+``ehn_class_e``, ...). Typed in from ``doc/registers.rst``, each with its section named in the
+file: the registers not built yet ("Built registers"), the HN_CFG_INFO0/1 fields as functions
+of the configuration's parameters, HN_PORTCFGn.CLASS reset from ``CCP_RC_MASK``, and the
+refusals of "Errors". ``RegMirror`` predicts PSLVERR and PRDATA of every access in one
+configuration and holds the value each register must read back; the refusal rule it applies
+to a write is: PROTO 3 in the value the write would leave, or a change of PROTO or a CLASS
+while HN_CTRL.EN is 1 or the home is not idle (a write whose strobes leave PROTO unwritten
+is taken whatever its data). ``dv/env/ehn_regbus.py`` (``RegBus``) makes each access with the
+cocotbext-apb host and takes PSLVERR and PRDATA from its own recorder of completed transfers
+(falling edge of ``apb_pclk``), so an access that completes twice or a completion for another
+address is an error. ``EhnBringup`` (``dv/env/ehn_bringup.py``) and the register tests take
+their addresses, fields and reset values from the model; the other tests still use the names
+of ``dv/env/ehn_defs.py``.
+
+=========================  =====  ===========================================================
+Test                       Seed   What it checks
+=========================  =====  ===========================================================
+reg_map                    2720   Every register of the description out of reset (built ones
+                                  at their reset values, HN_CFG_INFO0/1 from the parameters;
+                                  PSLVERR for HN_FLT_LOG0-2, HN_FLT_OVF, HN_ERRINJ, HN_ISO and
+                                  HN_PORTCFGn, n >= N_CCP); every writable register with all
+                                  ones, all zeros and each PSTRB value 0-15, read back; 300
+                                  random writes over all of them with HN_CTRL.EN changing at
+                                  random; every word of the 4 KiB window not in the map,
+                                  offsets +1/+2/+3 of every register, writes to read-only and
+                                  not-built registers: PSLVERR, PRDATA 0, map unchanged;
+                                  HN_FLT_STATUS write-one-to-clear with bit MEM_RESP set by a
+                                  memory read answered SLVERR (kept by a write of 0, of the
+                                  bit without its byte's strobe and of every other bit;
+                                  cleared by the bit with its strobe).
+reg_mode_lock              2730   HN_MODE.PROTO and HN_PORTCFGn.CLASS changes: taken with EN 0
+                                  and idle; refused with EN 1 (alone and with a WEIGHT change
+                                  in the same write); refused while a GetS waits for a
+                                  3,000-cycle memory read, with EN 1 and with EN 0
+                                  (HN_STATUS.IDLE read 0 before and after them); taken again
+                                  once IDLE reads 1. PROTO 3 refused; a write of the current
+                                  PROTO taken with EN 1; WEIGHT-only updates taken with EN 1
+                                  and while busy.
+reg_apb_reset              2740   apb_presetn alone (core reset released), 96 rounds: between
+                                  accesses, and 0 to 93 ns (3 ns steps) into a write of
+                                  HN_TMO_SNP or a read of HN_ID. Afterwards: registers kept
+                                  (they are in the core domain), each access completes once,
+                                  HN_TMO_REQ reads its value (no stale read word), HN_TMO_SNP
+                                  reads the old or the interrupted value, then a new write
+                                  sticks (no replay).
+reg_driver                 2750   ``sw/ehn_drv.c`` against the RTL (route below): ehn_read_info;
+                                  ehn_bringup with the requirements' values (write order,
+                                  resulting registers against a model given those values by
+                                  the test); ehn_bringup refused with EN 1 (EHN_ERR_BUS) and
+                                  for a port the build lacks (EHN_ERR_ARG, no write);
+                                  ehn_fault_status, ehn_fault_clear; ehn_fault_log_read,
+                                  ehn_fault_log_clear, ehn_inject (SF_DBL),
+                                  ehn_inject_selftest, ehn_isolate: EHN_ERR_BUS, nothing
+                                  changed (registers not built).
+=========================  =====  ===========================================================
+
+Route of the driver test: ``sw/ehn_drv.c`` is compiled by the test with
+``gcc -std=c11 -O2 -Wall -Wextra -Werror -shared -fPIC`` into ``build/sw/libehn_drv.so`` and
+loaded with ctypes. Each driver call runs in a thread started by cocotb's ``bridge``; its
+``read32``/``write32`` hooks are Python callbacks that run one APB access in the simulation
+through cocotb's ``resume`` and return nonzero on PSLVERR. A build error of the driver fails
+the test. The driver's fault-log, injection and isolation calls are expected to return
+EHN_ERR_BUS until the safety manager exists; the injection self-test's detection path has
+not run.
+
+Run so far (edge-pair only, ``build/venv/bin/python dv/run.py --config edge-pair --test
+NAME``): reg_map, reg_mode_lock and reg_driver pass; reg_apb_reset fails. From the second
+round on (an APB reset after an odd number of accesses) every access returns the answer of
+the access before it, whether the reset fell between accesses or into one. The answers fit
+the two sides of the crossing coming out of the APB-only reset out of step (inferred from
+the answers, not traced in the RTL; ``doc/units/register_block.rst`` lists a one-sided reset
+as a known weakness). soc-cluster was not run.
+
+Deliberate test bugs for these tests, each a one-line change to ``rtl/regs/ehn_regs_core.v``
+applied to a copy of the tree (never committed), run with the named tests in edge-pair:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Old text
+     - New text
+     - Result (edge-pair)
+   * - ``assign cfg_locked = ctrl_en_q || !sts_idle_i;``
+     - ``assign cfg_locked = ctrl_en_q;``
+     - Caught by reg_mode_lock: "write HN_MODE = 0x00000001 strb 0xf (EN 0 busy: PROTO):
+       PSLVERR 0, expected 1". reg_map passed (it never writes while the home is busy).
+   * - ``{8{rq_strb[1]}}, {8{rq_strb[0]}}};`` (end of ``rq_bmask``)
+     - ``{8{rq_strb[0]}}, {8{rq_strb[1]}}};``
+     - Caught by reg_map: "read HN_MODE (after a write with PSTRB 0x1): PRDATA 0x00000000,
+       expected 0x00000001". reg_driver passed (the driver writes whole words).
+   * - ``(rq_wdata[FLT_N-1:0] & rq_bmask[FLT_N-1:0])`` (``flt_clr_bits``)
+     - ``rq_wdata[FLT_N-1:0]``
+     - Caught by reg_map: "read HN_FLT_STATUS (after the bit without its strobe): PRDATA
+       0x00000000, expected 0x00000080". mem_read_error passed (it clears with every strobe).
+
+Not covered by these tests: the fault-event path into HN_FLT_STATUS for sources other than
+MEM_RESP (the testbench raises no other source at the top level), ``irq_fault`` and ``fault_n``
+(checked by mem_read_error for MEM_RESP only), PPROT (not decoded), an APB master that drops
+PSEL before PREADY, and the register tests in soc-cluster.
 
 Metrics
 -------

@@ -9,7 +9,7 @@ requirement that the APB reset alone leaves the crossing consistent).
 Each round k (first the resets between accesses, then those during a write, then during
 a read): HN_TMO_SNP = S_k and HN_TMO_REQ = R_k are written and read back; then one access
 is started at a falling edge of apb_pclk (none, a write HN_TMO_SNP = V_k, or a read of
-HN_ID) and apb_presetn is asserted d_k ns later (d_k from 0 to 95 ns in 3 ns steps, about
+HN_ID) and apb_presetn is asserted d_k ns later (d_k from 0 to 93 ns in 3 ns steps, about
 9.5 APB cycles, over every phase of the access and the crossing; PSEL and PENABLE are
 dropped with it, as the APB master is reset too), held 4 APB cycles and released; 5 APB
 cycles later:
