@@ -310,8 +310,10 @@ reg_map                    2720   Every register of the description out of reset
                                   PSLVERR for HN_FLT_LOG0-2, HN_FLT_OVF, HN_ERRINJ, HN_ISO and
                                   HN_PORTCFGn, n >= N_CCP); every writable register with all
                                   ones, all zeros and each PSTRB value 0-15, read back; 300
-                                  random writes over all of them with HN_CTRL.EN changing at
-                                  random; every word of the 4 KiB window not in the map,
+                                  random writes (100 in soc-cluster) over all of them with
+                                  HN_CTRL.EN changing at random; every word of the 4 KiB
+                                  window not in the map (soc-cluster: every word below 0x200,
+                                  every 16th above),
                                   offsets +1/+2/+3 of every register, writes to read-only and
                                   not-built registers: PSLVERR, PRDATA 0, map unchanged;
                                   HN_FLT_STATUS write-one-to-clear with bit MEM_RESP set by a
@@ -326,8 +328,9 @@ reg_mode_lock              2730   HN_MODE.PROTO and HN_PORTCFGn.CLASS changes: t
                                   once IDLE reads 1. PROTO 3 refused; a write of the current
                                   PROTO taken with EN 1; WEIGHT-only updates taken with EN 1
                                   and while busy.
-reg_apb_reset              2740   apb_presetn alone (core reset released), 96 rounds: between
-                                  accesses, and 0 to 93 ns (3 ns steps) into a write of
+reg_apb_reset              2740   apb_presetn alone (core reset released), 96 rounds (48 in
+                                  soc-cluster): between accesses, and 0 to 93 ns (3 ns steps;
+                                  6 ns in soc-cluster) into a write of
                                   HN_TMO_SNP or a read of HN_ID. Afterwards: registers kept
                                   (they are in the core domain), each access completes once,
                                   HN_TMO_REQ reads its value (no stale read word), HN_TMO_SNP
@@ -345,8 +348,8 @@ reg_driver                 2750   ``sw/ehn_drv.c`` against the RTL (route below)
 =========================  =====  ===========================================================
 
 Route of the driver test: ``sw/ehn_drv.c`` is compiled by the test with
-``gcc -std=c11 -O2 -Wall -Wextra -Werror -shared -fPIC`` into ``build/sw/libehn_drv.so`` and
-loaded with ctypes. Each driver call runs in a thread started by cocotb's ``bridge``; its
+``gcc -std=c11 -O2 -Wall -Wextra -Werror -shared -fPIC`` into ``build/sw/<config>/libehn_drv.so``
+and loaded with ctypes. Each driver call runs in a thread started by cocotb's ``bridge``; its
 ``read32``/``write32`` hooks are Python callbacks that run one APB access in the simulation
 through cocotb's ``resume`` and return nonzero on PSLVERR. A build error of the driver fails
 the test. The driver's fault-log, injection and isolation calls are expected to return

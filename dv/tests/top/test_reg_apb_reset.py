@@ -9,10 +9,10 @@ requirement that the APB reset alone leaves the crossing consistent).
 Each round k (first the resets between accesses, then those during a write, then during
 a read): HN_TMO_SNP = S_k and HN_TMO_REQ = R_k are written and read back; then one access
 is started at a falling edge of apb_pclk (none, a write HN_TMO_SNP = V_k, or a read of
-HN_ID) and apb_presetn is asserted d_k ns later (d_k from 0 to 93 ns in 3 ns steps, about
-9.5 APB cycles, over every phase of the access and the crossing; PSEL and PENABLE are
-dropped with it, as the APB master is reset too), held 4 APB cycles and released; 5 APB
-cycles later:
+HN_ID) and apb_presetn is asserted d_k ns later (d_k from 0 to 93 ns in 3 ns steps, 6 ns
+in soc-cluster: about 9.5 APB cycles, over every phase of the access and the crossing;
+PSEL and PENABLE are dropped with it, as the APB master is reset too), held 4 APB cycles
+and released; 5 APB cycles later:
 
 - read HN_TMO_REQ: R_k (a stale read word would return HN_ID or the write's answer);
 - read HN_TMO_SNP: S_k, or V_k when the interrupted write had been taken (both allowed);
@@ -33,7 +33,10 @@ from dv.env.ehn_regmodel import MAP
 from dv.tests.top.ehn_base_test import EhnBaseTest
 
 SEED = 2740
-DELAYS_NS = range(0, 96, 3)
+# Delays from the start of the access to the reset, by configuration: 3 ns steps in
+# edge-pair, 6 ns in soc-cluster (about 30 times slower per cycle).
+DELAY_STEP_NS = {"edge-pair": 3, "soc-cluster": 6}
+DELAY_END_NS = 96
 HOLD_APB_CYCLES = 4
 AFTER_APB_CYCLES = 5
 
@@ -55,8 +58,9 @@ class RegApbReset(EhnBaseTest):
         self.taken = 0
         self.interrupted = 0
         k = 0
+        step = DELAY_STEP_NS.get(self.cfg.name, max(DELAY_STEP_NS.values()))
         for kind in ("none", "write", "read"):
-            for d in DELAYS_NS:
+            for d in range(0, DELAY_END_NS, step):
                 await self.round(k, kind, d)
                 k += 1
         await self.bus.check_map("after every APB reset")

@@ -1,6 +1,6 @@
 """reg_driver: the C driver (sw/ehn_drv.c) run against the RTL.
 
-Route: the driver is compiled with gcc into a shared library (build/sw/) and loaded with
+Route: the driver is compiled with gcc into a shared library (build/sw/<config>/), loaded with
 ctypes; its read32/write32 hooks are Python callbacks that run each access on the APB port
 through cocotb's bridge (cocotb.task.bridge runs the driver call in a thread, and
 cocotb.task.resume runs one APB access in the simulation from that thread, blocking it).
@@ -36,7 +36,6 @@ from dv.tests.top.ehn_base_test import EhnBaseTest
 
 SEED = 2750
 SW = ROOT / "sw"
-LIB = ROOT / "build" / "sw" / "libehn_drv.so"
 CFLAGS = ["-std=c11", "-O2", "-Wall", "-Wextra", "-Werror", "-shared", "-fPIC"]
 MAX_POLLS = 8
 
@@ -75,13 +74,16 @@ def return_codes():
     return codes
 
 
-def build_driver():
-    LIB.parent.mkdir(parents=True, exist_ok=True)
-    cmd = ["gcc", *CFLAGS, "-I", str(SW), str(SW / "ehn_drv.c"), "-o", str(LIB)]
+def build_driver(config):
+    """Compile the driver into build/sw/<config>/ (one folder per configuration, so that
+    the configurations' runs can go on at the same time)."""
+    lib_path = ROOT / "build" / "sw" / config / "libehn_drv.so"
+    lib_path.parent.mkdir(parents=True, exist_ok=True)
+    cmd = ["gcc", *CFLAGS, "-I", str(SW), str(SW / "ehn_drv.c"), "-o", str(lib_path)]
     res = subprocess.run(cmd, capture_output=True, text=True)
     if res.returncode != 0:
         raise RuntimeError(f"driver build failed: {' '.join(cmd)}\n{res.stderr}")
-    lib = ctypes.CDLL(str(LIB))
+    lib = ctypes.CDLL(str(lib_path))
     for fn in ("ehn_read_info", "ehn_bringup", "ehn_fault_status", "ehn_fault_clear",
                "ehn_fault_log_read", "ehn_fault_log_clear", "ehn_inject",
                "ehn_inject_selftest", "ehn_isolate"):
@@ -104,7 +106,7 @@ class RegDriver(EhnBaseTest):
 
     async def body(self):
         self.rc = return_codes()
-        self.lib = build_driver()
+        self.lib = build_driver(self.cfg.name)
         self.bus = RegBus(self.env)
         self.trace = []
         self.hook_errors = []

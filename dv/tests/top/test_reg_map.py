@@ -11,10 +11,12 @@ and PRDATA against the model (PRDATA 0 for a write and for a refused read):
 2. Every writable built register with HN_CTRL.EN 0: all ones and all zeros, then every PSTRB
    value 0 to 15 with a random word, each read back (a field bit changes only when its
    byte's strobe is set; bits outside the fields read zero; HN_MODE.PROTO 3 is refused).
-   Then 300 random writes over all of them, HN_CTRL included, so that PROTO and CLASS
-   changes meet EN = 1 at random (refused) and EN = 0 (taken); each read back.
-3. Every word of the 4 KiB window not in the map read and written (all ones), every
-   register's offset + 1, 2 and 3 read and written, every read-only register written, every
+   Then 300 random writes (100 in soc-cluster) over all of them, HN_CTRL included, so that
+   PROTO and CLASS changes meet EN = 1 at random (refused) and EN = 0 (taken); each read
+   back.
+3. Every word of the 4 KiB window not in the map read and written (all ones; in
+   soc-cluster every word below 0x200 and every 16th word above), every register's
+   offset + 1, 2 and 3 read and written, every read-only register written, every
    register not built and HN_PORTCFGn with n >= N_CCP written: PSLVERR each; then the whole
    map read back unchanged.
 4. HN_FLT_STATUS write-one-to-clear: after the coherent bring-up (through the model), writes
@@ -33,7 +35,12 @@ from dv.env.ehn_regmodel import MAP, NOT_BUILT, WINDOW, WORD
 from dv.tests.top.ehn_base_test import EhnBaseTest
 
 SEED = 2720
-RANDOM_WRITES = 300
+# By configuration: soc-cluster simulates about 30 times slower per cycle than edge-pair and
+# every APB access takes about 35 core cycles, so there the random writes are fewer and the
+# window sweep takes every word up to SWEEP_DENSE_END and every 16th word above it.
+RANDOM_WRITES = {"edge-pair": 300, "soc-cluster": 100}
+SWEEP_STRIDE = {"edge-pair": 1, "soc-cluster": 16}
+SWEEP_DENSE_END = 0x200         # the map, the HN_PORTCFG array and the words after it
 
 
 @pyuvm.test()
@@ -73,7 +80,7 @@ class RegMap(EhnBaseTest):
     async def random_writes(self):
         bus = self.bus
         regs = self.writable()
-        for _ in range(RANDOM_WRITES):
+        for _ in range(RANDOM_WRITES.get(self.cfg.name, min(RANDOM_WRITES.values()))):
             reg = self.rng.choice(regs)
             strb = self.rng.choice((0xF, 0xF, self.rng.randrange(16)))
             await bus.check_write(reg.offset, self.rng.getrandbits(32), strb, "random")
@@ -84,7 +91,10 @@ class RegMap(EhnBaseTest):
     async def unmapped(self):
         bus = self.bus
         mirror = bus.mirror
-        for addr in range(0, WINDOW, WORD):
+        stride = WORD * SWEEP_STRIDE.get(self.cfg.name, max(SWEEP_STRIDE.values()))
+        addrs = list(range(0, SWEEP_DENSE_END, WORD)) + list(range(SWEEP_DENSE_END, WINDOW,
+                                                                    stride))
+        for addr in addrs:
             if mirror.lookup(addr) is None:
                 await bus.check_read(addr, "not in the map")
                 await bus.check_write(addr, 0xFFFF_FFFF, 0xF, "not in the map")
@@ -96,7 +106,8 @@ class RegMap(EhnBaseTest):
                 await bus.check_write(reg.offset, 0xFFFF_FFFF, 0xF, "read-only or not built")
                 await bus.check_write(reg.offset, 0, 0xF, "read-only or not built")
         checked = sum(1 for r in MAP.regs.values() if r.name in NOT_BUILT)
-        self.logger.info(f"unmapped: {checked} registers not built, window swept")
+        self.logger.info(f"unmapped: {checked} registers not built; {len(addrs)} words of "
+                         f"the window swept")
         await bus.check_map("after the refused accesses")
 
     async def w1c(self):
