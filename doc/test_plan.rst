@@ -300,7 +300,9 @@ cocotbext-apb host and takes PSLVERR and PRDATA from its own recorder of complet
 (falling edge of ``apb_pclk``), so an access that completes twice or a completion for another
 address is an error. ``EhnBringup`` (``dv/env/ehn_bringup.py``) and the register tests take
 their addresses, fields and reset values from the model; the other tests still use the names
-of ``dv/env/ehn_defs.py``.
+of ``dv/env/ehn_defs.py``. ``dv/tests/selftest/test_regmodel.py`` (pure Python, in every
+``make test``) compares the model with figures typed from the register pages (offsets, reset
+values, HN_CFG_INFO0/1 of both configurations) and tries the mirror on the access rules.
 
 =========================  =====  ===========================================================
 Test                       Seed   What it checks

@@ -1,0 +1,92 @@
+"""The testbench's register model (dv/env/ehn_regmodel.py) without a simulator.
+
+Figures typed from doc/registers.rst and the "Register table as built" of
+doc/units/register_block.rst (identification values per configuration, offsets, reset
+values) are compared with what the model reads from the register description, and the
+mirror's answers are tried on the access rules of doc/registers.rst ("Errors"), so that a
+register test cannot pass on a model that predicts nothing.
+"""
+
+from dv.env.ehn_regmodel import MAP, NOT_BUILT, RegMirror
+from dv.env.ehn_tb_cfg import read_config
+
+# doc/units/register_block.rst, "Register table as built"
+OFFSETS = {"HN_ID": 0x000, "HN_CFG_INFO0": 0x004, "HN_CFG_INFO1": 0x008, "HN_CTRL": 0x010,
+           "HN_MODE": 0x014, "HN_STATUS": 0x018, "HN_TMO_SNP": 0x020, "HN_TMO_REQ": 0x024,
+           "HN_TMO_MEM": 0x028, "HN_FLT_EN": 0x030, "HN_FLT_STATUS": 0x034,
+           "HN_FLT_FATAL": 0x038, "HN_FLT_LOG0": 0x040, "HN_FLT_LOG1": 0x044,
+           "HN_FLT_LOG2": 0x048, "HN_FLT_OVF": 0x04C, "HN_ERRINJ": 0x050, "HN_ISO": 0x060,
+           "HN_PORTCFG0": 0x100, "HN_PORTCFG1": 0x104}
+RESETS = {"HN_ID": 0x45480100, "HN_CTRL": 0, "HN_MODE": 0, "HN_STATUS": 1,
+          "HN_TMO_SNP": 4096, "HN_TMO_REQ": 65536, "HN_TMO_MEM": 4096, "HN_FLT_EN": 0,
+          "HN_FLT_STATUS": 0, "HN_FLT_FATAL": 0x208}
+INFO = {"soc-cluster": (0x07020408, 0x2810100B), "edge-pair": (0x04010102, 0x28080406)}
+
+
+def mirror(config="edge-pair"):
+    return RegMirror(read_config(config))
+
+
+def test_offsets_and_not_built():
+    for name, off in OFFSETS.items():
+        assert MAP.addr(name) == off, name
+    assert set(NOT_BUILT) == {"HN_FLT_LOG0", "HN_FLT_LOG1", "HN_FLT_LOG2", "HN_FLT_OVF",
+                              "HN_ERRINJ", "HN_ISO"}
+
+
+def test_reset_values_per_configuration():
+    for config, (info0, info1) in INFO.items():
+        m = mirror(config)
+        n_ccp = read_config(config)["N_CCP"]
+        assert m.read(MAP.addr("HN_CFG_INFO0")) == (False, info0), config
+        assert m.read(MAP.addr("HN_CFG_INFO1")) == (False, info1), config
+        for name, val in RESETS.items():
+            assert m.read(MAP.addr(name)) == (False, val), (config, name)
+        for n in range(16):
+            err, _ = m.read(MAP.addr("HN_PORTCFG0") + 4 * n)
+            assert err == (n >= n_ccp), (config, n)
+    # edge-pair: CCP_RC_MASK 2'b10, so port 1 resets to RC; WEIGHT resets to 1
+    m = mirror()
+    assert m.read(0x100) == (False, 0x10) and m.read(0x104) == (False, 0x11)
+
+
+def test_refused_accesses():
+    m = mirror()
+    for addr in (0x00C, 0x001, 0x016, 0x0FC, 0x108, 0xFFC):
+        assert m.read(addr) == (True, 0), hex(addr)
+        assert m.write(addr, 0xFFFF_FFFF)[0], hex(addr)
+    for name in ("HN_ID", "HN_CFG_INFO0", "HN_STATUS") + NOT_BUILT:
+        assert m.write(MAP.addr(name), 0)[0], name
+    assert m.write(0x014, 3)[0]                          # PROTO 3
+    assert not m.write(0x014, 3, strb=0x2)[0]            # PROTO's byte not written
+    assert m.read(0x014) == (False, 0)
+
+
+def test_strobes_and_w1c():
+    m = mirror()
+    assert not m.write(0x028, 0x12345678, strb=0b0101)[0]
+    assert m.read(0x028) == (False, 0x00341078)          # 4096 = 0x00001000
+    assert not m.write(0x030, 0xFFFF_FFFF)[0]
+    assert m.read(0x030) == (False, 0x3FF)               # bits outside SRC read zero
+    m.hw_set("HN_FLT_STATUS", 0x80)
+    assert not m.write(0x034, 0x80, strb=0xE)[0]
+    assert m.read(0x034) == (False, 0x80)
+    assert not m.write(0x034, 0x80, strb=0x1)[0]
+    assert m.read(0x034) == (False, 0)
+
+
+def test_mode_and_class_lock():
+    m = mirror()
+    assert not m.write(0x010, 1)[0]                      # EN 1
+    assert m.write(0x014, 1)[0]                          # PROTO change refused
+    assert not m.write(0x014, 0)[0]                      # unchanged PROTO taken
+    assert m.write(0x100, 0x11)[0]                       # CLASS change refused
+    assert not m.write(0x100, 0x50)[0]                   # WEIGHT only taken
+    assert m.read(0x100) == (False, 0x50)
+    assert not m.write(0x010, 0)[0]                      # EN 0
+    m.set_idle(False)
+    assert m.write(0x014, 1)[0] and m.write(0x104, 0x10)[0]
+    assert not m.write(0x104, 0x21)[0]
+    m.set_idle(True)
+    assert not m.write(0x014, 1)[0] and not m.write(0x104, 0x20)[0]
+    assert m.read(0x014) == (False, 1) and m.read(0x104) == (False, 0x20)
