@@ -127,6 +127,18 @@ class RegBus:
             self.error(f"{where}: PRDATA {val} during a write, expected 0")
         return err
 
+    async def wait_idle(self, polls=50):
+        """Read HN_STATUS until IDLE is 1 (at most polls reads); the mirror is told. An
+        entry may free a few cycles after the last message of its request."""
+        idle = MAP.field("HN_STATUS", "IDLE")
+        for _ in range(polls):
+            err, val = await self.read(MAP.addr("HN_STATUS"))
+            if not err and val is not None and idle.get(val) == 1:
+                self.mirror.set_idle(True)
+                return True
+        self.error(f"HN_STATUS.IDLE not 1 in {polls} reads with no request outstanding")
+        return False
+
     async def check_map(self, what=""):
         """Read every register of the description (built or not) and compare."""
         for reg in MAP.regs.values():

@@ -148,4 +148,5 @@ class RegMap(EhnBaseTest):
         await bus.check_write(status, bit, 0x1, "the bit with its strobe")
         await bus.check_read(status, "after the clearing write")
         await cache.evict(line)
+        await bus.wait_idle()
         await bus.check_map("end")

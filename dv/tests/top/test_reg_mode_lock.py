@@ -144,11 +144,7 @@ class RegModeLock(EhnBaseTest):
                    "EN 0 busy case is not shown; raise SLOW_READ")
         await task
         mem.read_latency = 100
-        for _ in range(IDLE_POLLS):
-            err, val = await self.bus.read(STATUS)
-            if not err and val is not None and F_IDLE.get(val) == 1:
-                break
-        self.m.set_idle(True)
+        await self.bus.wait_idle(IDLE_POLLS)
         await self.bus.check_read(STATUS, "after the read completed")
         await self.wr(MODE, F_PROTO.put(0, PROTO["MOESI"]), "EN 0 idle again: PROTO", False)
         await self.wr(MODE, F_PROTO.put(0, PROTO["MESI"]), "EN 0 idle again: PROTO back", False)
