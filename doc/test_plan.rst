@@ -361,10 +361,12 @@ not run.
 Run so far (edge-pair only, ``build/venv/bin/python dv/run.py --config edge-pair --test
 NAME``): reg_map, reg_mode_lock and reg_driver pass; reg_apb_reset fails. From the second
 round on (an APB reset after an odd number of accesses) every access returns the answer of
-the access before it, whether the reset fell between accesses or into one. The answers fit
-the two sides of the crossing coming out of the APB-only reset out of step (inferred from
-the answers, not traced in the RTL; ``doc/units/register_block.rst`` lists a one-sided reset
-as a known weakness). soc-cluster was not run.
+the access before it, whether the reset fell between accesses or into one. This fits the
+header of ``ehn_cdc_hs`` (read, not traced in a waveform): each side's handshake toggle
+resets with its own side's reset only, so an APB-only reset after an odd number of accesses
+leaves the request and acknowledge toggles of both crossings unequal, which each crossing
+takes for a word in flight (``doc/units/register_block.rst`` lists a one-sided reset as a
+known weakness). soc-cluster was not run.
 
 Deliberate test bugs for these tests, each a one-line change to ``rtl/regs/ehn_regs_core.v``
 applied to a copy of the tree (never committed), run with the named tests in edge-pair:
