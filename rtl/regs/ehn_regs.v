@@ -154,6 +154,18 @@ module ehn_regs (
   // -------------------------------------------------------------------------
   // Crossings: request APB to core, response core to APB
   // -------------------------------------------------------------------------
+  // The core side of both crossings and the core-side access sequencing reset with the core
+  // reset and also with the APB reset, synchronized to clk: an APB reset alone then leaves
+  // both sides of each handshake in the matched reset state (no replayed access, no stale
+  // response). The APB side resets with the APB reset only.
+  wire rg_xing_rst_n;
+
+  ehn_rst_sync u_xing_rst (
+    .clk    (clk),
+    .rst_n_i(rst_n & apb_rst_n),
+    .rst_n_o(rg_xing_rst_n)
+  );
+
   wire             rg_core_req_valid;
   wire             rg_core_req_ready;
   wire [REQ_W-1:0] rg_core_req_data;
@@ -170,7 +182,7 @@ module ehn_regs (
     .src_ready_o(rg_apb_req_ready),
     .src_data_i (rg_apb_req_data),
     .dst_clk    (clk),
-    .dst_rst_n  (rst_n),
+    .dst_rst_n  (rg_xing_rst_n),
     .dst_valid_o(rg_core_req_valid),
     .dst_ready_i(rg_core_req_ready),
     .dst_data_o (rg_core_req_data)
@@ -180,7 +192,7 @@ module ehn_regs (
     .WIDTH(RSP_W)
   ) u_rsp_cdc (
     .src_clk    (clk),
-    .src_rst_n  (rst_n),
+    .src_rst_n  (rg_xing_rst_n),
     .src_valid_i(rg_core_rsp_valid),
     .src_ready_o(rg_core_rsp_ready),
     .src_data_i (rg_core_rsp_data),
@@ -207,6 +219,7 @@ module ehn_regs (
   ) u_core (
     .clk              (clk),
     .rst_n            (rst_n),
+    .xing_rst_n       (rg_xing_rst_n),
     .req_valid_i      (rg_core_req_valid),
     .req_ready_o      (rg_core_req_ready),
     .req_data_i       (rg_core_req_data),

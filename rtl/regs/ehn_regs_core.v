@@ -8,11 +8,13 @@
 // HN_FLT_STATUS bit k is set by flt_event_i[k] while HN_FLT_EN[k] is set and cleared by
 // writing 1 (an event in the clearing cycle wins). irq_fault_o and fault_n_o are registered
 // one cycle after the status. cfg_* are the configuration registers themselves.
-// Handshakes: valid/ready on req_* and rsp_*; one access at a time.
+// Handshakes: valid/ready on req_* and rsp_*; one access at a time. The access sequencing
+// resets with xing_rst_n (core or APB reset), the registers with rst_n (core reset) only.
 
 module ehn_regs_core (
   clk,
   rst_n,
+  xing_rst_n,
   req_valid_i,
   req_ready_o,
   req_data_i,
@@ -79,6 +81,9 @@ module ehn_regs_core (
   // Core clock and reset
   input wire clk;
   input wire rst_n;
+  // Reset of the access sequencing: the core reset or the APB reset (synchronized), so that
+  // the core side of the crossings and the access in progress reset with either side
+  input wire xing_rst_n;
   // Request from the APB domain
   input wire req_valid_i;
   output wire req_ready_o;
@@ -138,8 +143,8 @@ module ehn_regs_core (
     endcase
   end
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk or negedge xing_rst_n) begin
+    if (!xing_rst_n) begin
       cr_state_q <= CR_IDLE;
     end else begin
       cr_state_q <= cr_state_d;
