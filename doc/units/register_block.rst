@@ -110,8 +110,8 @@ HN_CFG_INFO0          0x004  RO      [4:0] N_CCP, [11:8] N_IOP, [18:16] N_MEM, [
 HN_CFG_INFO1          0x008  RO      [3:0] log2(SF_SETS), [12:8] SF_WAYS, [23:16] IOP_DATA_W/8,
                                      [29:24] PA_W; soc-cluster 0x2810100B, edge-pair 0x28080406
 HN_CTRL               0x010  RW      [0] EN, reset 0 (``cfg_en_o``)
-HN_MODE               0x014  RW      [1:0] PROTO, reset 0 (``cfg_proto_o``); value 3 is stored
-                                     and behaves as MESI in the protocol engine
+HN_MODE               0x014  RW      [1:0] PROTO, reset 0 (``cfg_proto_o``); a write of 3, or a
+                                     change while EN is 1 or the tracker is busy, is refused
 HN_STATUS             0x018  RO      [0] IDLE = ``sts_idle_i`` in the decode cycle
 HN_TMO_SNP            0x020  RW      [31:0], reset 4096 (``cfg_tmo_snp_o``), stored only
 HN_TMO_REQ            0x024  RW      [31:0], reset 65536 (``cfg_tmo_req_o``), stored only
@@ -161,8 +161,13 @@ Ordering and Stalls
 - One access at a time, completed in order. PREADY is low until the response is back.
 - The core side never stalls an access on core traffic: configuration and status are plain
   registers and inputs.
-- Both domains must be reset together: a reset of one side alone during an access can lose or
-  repeat the word in the crossing (``ehn_cdc_hs``).
+- The core side of both crossings and the core-side access sequencing reset with the core reset
+  and with the APB reset synchronized to ``clk`` (``u_xing_rst``), so an APB reset alone
+  returns both sides of each handshake to their matched reset state: no access is replayed and
+  no stale response is returned. The registers keep the core reset only. A core reset alone
+  during an access resets only the core side: the access in flight is then executed once more
+  on the reset register file (the APB side is not reset by the core reset, so that an APB
+  transfer in progress is still completed).
 
 Storage
 -------
@@ -225,5 +230,5 @@ Run on this unit so far (the unit's tests are written by others from the specifi
   (PSLVERR): they have not been run against the RTL.
 - The refusal of HN_MODE and HN_PORTCFGn.CLASS changes while HN_CTRL.EN is 1 or the tracker
   is not idle, and of PROTO 3, was added after the smoke run above; it passes lint and elab and
-  the top-level register tests (reg_access, reg_bringup) in edge-pair; no test exercises the
-  refusal yet.
+  the top-level register tests (reg_access, reg_bringup) in edge-pair; the refusal is
+  exercised by reg_mode_lock.
