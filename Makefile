@@ -19,7 +19,7 @@ FMT      := --flagfile=lint/verible_format.flags
 
 .PHONY: all lint elab test synth format venv clean $(addprefix lint-,$(CONFIGS)) \
         $(addprefix elab-,$(CONFIGS)) $(addprefix test-,$(CONFIGS)) lint-format lint-sw \
-        lint-tables test-unit
+        lint-tables test-unit test-top
 
 all: lint elab test
 
@@ -64,7 +64,12 @@ $(addprefix elab-,$(CONFIGS)): elab-%:
 	  hierarchy -check -top $(TOP); proc; flatten; opt_clean; check -assert; \
 	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr"
 
-test: venv $(addprefix test-,$(SEL)) test-unit
+# Top-level tests of every selected configuration in one runner: the configurations build at
+# the same time and all their simulations share one pool of os.cpu_count() processes.
+test: venv test-top test-unit
+
+test-top: venv
+	$(PY) dv/run.py $(addprefix --config ,$(SEL))
 
 # Unit testbenches of the tracker and the snoop filter (each builds both shipped sizes).
 test-unit: venv

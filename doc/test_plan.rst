@@ -11,24 +11,47 @@ stores), never from the design.
 Running
 -------
 
-``make test`` runs ``build/venv/bin/python dv/run.py --config $(CONFIG)`` for each shipped
-configuration (soc-cluster, edge-pair). One test or seed::
+``make test`` runs the top-level tests of every selected configuration with one call,
+``build/venv/bin/python dv/run.py --config soc-cluster --config edge-pair`` (``CONFIG=``
+selects one), then the unit testbenches. One test or seed::
 
-   build/venv/bin/python dv/run.py --config edge-pair --test read_miss [--seed 7]
+   build/venv/bin/python dv/run.py --config edge-pair --test read_miss [--seed 7] [--jobs 2]
    build/venv/bin/python dv/run.py --list
 
-The runner builds each configuration's simulator once (``build/sim/<config>/``) from
-``rtl/ehn_top.f``, ``rtl/common/common_sim.f``, ``dv/assertions/assertions.f`` (every file it
-lists must exist) and the wrapper ``dv/tb/ehn_tb.v``, with ``--assert``, ``--x-assign
-unique``, ``--x-initial unique`` and the configuration's ``-G`` lines, then runs every test
-in its own simulation with ``+verilator+rand+reset+2`` and the test's fixed seed (``SEED`` in
-the test file, printed; ``--seed`` overrides it). It runs under pytest: a failing test, a
-build error, a crash, a missing results file or zero tests makes the exit status non-zero.
-A failure is tolerated only for a test listed under "## Known issues" in ``README.md`` as
+The runner builds each configuration's simulator once (``build/sim/<config>/``), all
+configurations at the same time, from ``rtl/ehn_top.f``, ``rtl/common/common_sim.f``,
+``dv/assertions/assertions.f`` (every file it lists must exist) and the wrapper
+``dv/tb/ehn_tb.v``, with ``--assert``, ``--x-assign unique``, ``--x-initial unique`` and the
+configuration's ``-G`` lines. As soon as a configuration is built its tests start, each in its
+own simulator process with ``+verilator+rand+reset+2`` and the test's fixed seed (``SEED`` in
+the test file, printed; ``--seed`` overrides it), ``--jobs`` processes at a time (default
+``os.cpu_count()``), longest first by the durations of the previous run
+(``build/sim/<config>/durations.json``). The pure-Python tests (``dv/tests/selftest``,
+``dv/tests/model``, ``dv/tests/litmus``) run under pytest in one more process beside them
+(log ``build/sim/python_tests.log``). A failing test, a build error, a crash, a missing
+results file, a failing pure-Python test or zero tests makes the exit status non-zero. A
+failure is tolerated only for a test listed under "## Known issues" in ``README.md`` as
 ``- test `<config>::<name>`: <reason>``; a listed test that passes prints a notice. Every
-``METRIC`` line a test emits is printed at the end. The build uses ``-Wno-fatal`` so that a
-default Verilator warning in any compiled file does not stop every test; each warning is
-printed after the build (the lint target is where warnings fail).
+``METRIC`` line a test emits is printed at the end, and so is the run's wall-clock time. The
+build uses ``-Wno-fatal`` so that a default Verilator warning in any compiled file does not
+stop every test; each warning is printed after the build (the lint target is where warnings
+fail).
+
+Measured: the edge-pair suite (23 simulations) took 97 s of wall-clock time with ``--jobs 4``
+on the 8-core machine shared with other builds, the simulator already built (an edge-pair
+build takes about 100 s more there). soc-cluster was not run.
+
+End of every top-level test (``EhnBaseTest.drain``): every client request complete; the
+memory write latency plus 50 cycles; the memory agents polled until no burst is in flight;
+then ``check_home_idle``: HN_STATUS.IDLE (doc/registers.rst: no tracker entry in use) read
+over APB must read 1 within 10 reads 100 cycles apart, no valid on the SNP, RSP and DAT links
+the home drives on any coherent port, no ARVALID or AWVALID, no memory burst outstanding. A
+leaked tracker entry, a queued snoop or response or a memory request left behind fails the
+test. The write-back buffer and the snoop unit's entries have no status bit of their own and
+are seen only through these links. Tests that need the snoop filter's clearing sweep over
+(the latency, race and set-pressure tests) watch the filter's ``lk_ready_o`` through the
+hierarchy (``EhnBaseTest.wait_sweep``; a sweep longer than SF_SETS cycles fails the test)
+instead of waiting a fixed time.
 
 Testbench structure
 -------------------
@@ -159,9 +182,13 @@ random_mix                 1404   400 random loads, stores and replacements per 
                                   against the data shadow, memory after a final flush, and
                                   the scoreboard. The edge-pair RC port issues GetV/PutV.
 reset_traffic              1505   Both resets asserted at a random cycle of random traffic
-                                  with backpressure; after the MESI bring-up, traffic on
-                                  disjoint lines runs to completion and is checked as above.
-                                  The scoreboard is told through ``on_reset()``.
+                                  with backpressure (the test fails unless lines are held
+                                  and requests outstanding then); after the MESI bring-up,
+                                  traffic on the same lines, port p on the lines port p+1
+                                  used before, runs to completion and is checked as above,
+                                  each line's expected value starting from the memory
+                                  agent's contents at the reset. The scoreboard is told
+                                  through ``on_reset(mem_line)``.
 reg_bringup                1909   Reset values of doc/registers.rst, HN_ID and HN_CFG_INFO0/1
                                   from the configuration; the requirements' bring-up
                                   (HN_MODE.PROTO=MOESI; HN_PORTCFG5.CLASS=RC, port 1 in

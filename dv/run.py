@@ -1,43 +1,49 @@
 #!/usr/bin/env python3
-"""Ermine-HN top-level test runner (cocotb + pyuvm on Verilator, under pytest).
+"""Ermine-HN top-level test runner (cocotb + pyuvm on Verilator).
 
-  build/venv/bin/python dv/run.py [--config NAME]... [--test NAME]... [--seed N] [--list]
+  build/venv/bin/python dv/run.py [--config NAME]... [--test NAME]... [--seed N] [--jobs N]
+                                  [--list]
 
 With no --config every shipped configuration runs (rtl/top/configs/*.f). Each
 configuration's simulator is built once, in build/sim/<config>/, from rtl/ehn_top.f,
 rtl/common/common_sim.f, dv/assertions/assertions.f (when present; a file it lists that is
 missing fails the build) and the wrapper dv/tb/ehn_tb.v, with --assert, --x-assign unique
-and --x-initial unique; every test then runs against that build in its own simulation,
-with +verilator+rand+reset+2 and its fixed seed (SEED = N in the test file; --seed N
-overrides it for the tests selected). The pure-Python tests in dv/tests/selftest, dv/tests/model
-and dv/tests/litmus run in the same pytest session.
+and --x-initial unique; the configurations build at the same time. Every test then runs
+against its configuration's build in its own simulation process, with
++verilator+rand+reset+2 and its fixed seed (SEED = N in the test file; --seed N overrides it
+for the tests selected). The simulations run in parallel, --jobs at a time (default
+os.cpu_count()), longest first by the durations of the last run (build/sim/<config>/
+durations.json). The pure-Python tests in dv/tests/selftest, dv/tests/model and
+dv/tests/litmus run under pytest in one more process beside them.
 
 A test is a file dv/tests/top/test_<name>.py; its name in reports is <config>::<name>.
 Known failures: lines "- test `<config>::<name>`: <reason>" under the heading
 "## Known issues" of README.md. A listed test that fails is reported as known and does not
 fail the run; a listed test that passes prints a notice; any other failure, a build error,
-a crash, a missing results file or zero tests run makes the exit status non-zero.
-Every METRIC line a test emits is printed at the end, one per line.
+a crash, a missing results file, a failing pure-Python test or zero tests run makes the exit
+status non-zero. Every METRIC line a test emits is printed at the end, one per line, and so
+is the run's wall-clock time.
 """
 
 import argparse
+import copy
 import json
 import os
 import re
+import subprocess
 import sys
+import time
 import xml.etree.ElementTree as ET
+from concurrent.futures import ThreadPoolExecutor, as_completed
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[1]
 TOP_TESTS = ROOT / "dv" / "tests" / "top"
-# Pure-Python tests run in the same pytest session: runner and agent self-tests, the
-# reference model's tests, the litmus parser, enumerator and runner.
+# Pure-Python tests: runner and agent self-tests, the reference model's tests, the litmus
+# parser, enumerator and runner.
 PY_TESTS = [ROOT / "dv" / "tests" / d for d in ("selftest", "model", "litmus")]
 CONFIG_DIR = ROOT / "rtl" / "top" / "configs"
 SIM_DIR = ROOT / "build" / "sim"
-# One results summary per invocation, so that runs of different configurations can go on
-# at the same time (main() names it; run_case() appends to it).
-SUMMARY = SIM_DIR / "summary.jsonl"
 HDL_TOP = "ehn_tb"
 WRAPPER = ROOT / "dv" / "tb" / "ehn_tb.v"
 RTL_F = ROOT / "rtl" / "ehn_top.f"
@@ -64,16 +70,12 @@ def read_filelist(path, root=ROOT, seen=None):
         raise FileNotFoundError(f"file list {path} is missing")
     seen = set() if seen is None else seen
     sources, incs = [], []
-    lines = path.read_text().splitlines()
-    i = 0
-    while i < len(lines):
-        text = lines[i].split("//")[0].strip()
-        i += 1
+    for line in path.read_text().splitlines():
+        text = line.split("//")[0].strip()
         if not text:
             continue
         if text.startswith("-f "):
-            sub = root / text[3:].strip()
-            s, n = read_filelist(sub, root, seen)
+            s, n = read_filelist(root / text[3:].strip(), root, seen)
             sources += s
             incs += n
         elif text.startswith("+incdir+"):
@@ -172,69 +174,56 @@ def results_of(xml_path):
     return tests, fails, msg
 
 
+def schedule(cases, durations):
+    """Cases longest first by their last recorded duration (unknown ones first of all)."""
+    return sorted(cases, key=lambda c: -durations.get(c, float("inf")))
+
+
 # ---------------------------------------------------------------------------
-# pytest side: one test per (configuration, test)
+# Build and run
 # ---------------------------------------------------------------------------
-class SimFailure(Exception):
-    """A top-level test failed in simulation (the only failure a known issue tolerates)."""
-
-
-_BUILT = {}
-
-
-def _build(config):
-    if config in _BUILT:
-        if isinstance(_BUILT[config], Exception):
-            raise _BUILT[config]
-        return _BUILT[config]
+def build(config):
+    """Build one configuration's simulator in build/sim/<config>/; raises on a build error."""
     from cocotb_tools.runner import get_runner
 
+    build_dir = SIM_DIR / config
+    build_dir.mkdir(parents=True, exist_ok=True)
+    srcs, incs = read_filelist(RTL_F)
+    s2, i2 = read_filelist(SIM_F)
+    srcs += [s for s in s2 if s not in srcs]
+    incs += i2
+    if ASSERT_F.is_file():
+        s3, i3 = read_filelist(ASSERT_F)
+        srcs += [s for s in s3 if s not in srcs]
+        incs += i3
+    else:
+        print(f"NOTICE: {ASSERT_F.relative_to(ROOT)} is absent: this build has no bound "
+              f"protocol checkers", flush=True)
+    srcs.append(str(WRAPPER))
+    runner = get_runner("verilator")
     try:
-        build_dir = SIM_DIR / config
-        build_dir.mkdir(parents=True, exist_ok=True)
-        srcs, incs = read_filelist(RTL_F)
-        s2, i2 = read_filelist(SIM_F)
-        srcs += [s for s in s2 if s not in srcs]
-        incs += i2
-        if ASSERT_F.is_file():
-            s3, i3 = read_filelist(ASSERT_F)
-            srcs += [s for s in s3 if s not in srcs]
-            incs += i3
-        else:
-            print(f"NOTICE: {ASSERT_F.relative_to(ROOT)} is absent: this build has no bound "
-                  f"protocol checkers", flush=True)
-        srcs.append(str(WRAPPER))
-        runner = get_runner("verilator")
         runner.build(sources=srcs, includes=sorted(set(incs)), hdl_toplevel=HDL_TOP,
                      build_args=BUILD_ARGS + ["-f", str(CONFIG_DIR / f"{config}.f")],
-                     build_dir=build_dir,
-                     timescale=("1ns", "1ps"), log_file=build_dir / "build.log")
-        warnings = [ln for ln in (build_dir / "build.log").read_text(errors="replace")
-                    .splitlines() if ln.startswith("%Warning")]
-        for ln in warnings:
+                     build_dir=build_dir, timescale=("1ns", "1ps"),
+                     log_file=build_dir / "build.log")
+    except BaseException as exc:  # SystemExit from the runner, CalledProcessError, ...
+        raise RuntimeError(f"build of {config} failed: {exc!r}; see "
+                           f"build/sim/{config}/build.log\n{_tail(build_dir / 'build.log')}")
+    for ln in (build_dir / "build.log").read_text(errors="replace").splitlines():
+        if ln.startswith("%Warning"):
             print(f"WARNING (build {config}): {ln}", flush=True)
-    except BaseException as exc:  # a build error fails every test of the configuration
-        err = RuntimeError(f"build of {config} failed: {exc!r}; see "
-                           f"build/sim/{config}/build.log")
-        _BUILT[config] = err
-        raise err from None
-    _BUILT[config] = (runner, build_dir)
-    return _BUILT[config]
+    return runner
 
 
-def _summary_path():
-    return Path(os.environ.get("EHN_SUMMARY", str(SUMMARY)))
+def run_case(runner, case, seed):
+    """One test in its own simulation: {'result', 'metrics', 'why', 'secs'}.
 
-
-def _record(case, result, seed, metrics):
-    with open(_summary_path(), "a") as fh:
-        fh.write(json.dumps({"case": case, "result": result, "seed": seed,
-                             "metrics": metrics}) + "\n")
-
-
-def run_case(case, seed):
+    `runner` is the configuration's built runner. Each call runs a shallow copy of it (the
+    runner keeps per-run state in its attributes, and test() needs what build() left), so
+    that calls from several threads share none; the simulator is a child process.
+    """
     config, name = case.split("::")
-    runner, build_dir = _build(config)
+    build_dir = SIM_DIR / config
     test_dir = build_dir / name
     test_dir.mkdir(parents=True, exist_ok=True)
     xml = test_dir / "results.xml"
@@ -243,37 +232,35 @@ def run_case(case, seed):
     for f in (xml, metrics_file):
         if f.exists():
             f.unlink()
-    print(f"\n== {case} seed {seed}", flush=True)
-    saved = os.environ.pop("PYTEST_CURRENT_TEST", None)
+    t0 = time.monotonic()
     exit_code = 0
     try:
-        runner.test(test_module=f"dv.tests.top.test_{name}", hdl_toplevel=HDL_TOP,
-                    build_dir=build_dir, test_dir=test_dir, results_xml=str(xml), seed=seed,
-                    plusargs=PLUSARGS + [f"+verilator+seed+{seed}"],
-                    extra_env={"EHN_CONFIG": config, "EHN_METRICS_FILE": str(metrics_file),
-                               "EHN_SEED": str(seed), "PYTHONPATH": str(ROOT)},
-                    log_file=log)
+        copy.copy(runner).test(
+            test_module=f"dv.tests.top.test_{name}", hdl_toplevel=HDL_TOP,
+            build_dir=build_dir, test_dir=test_dir, results_xml=str(xml), seed=seed,
+            plusargs=PLUSARGS + [f"+verilator+seed+{seed}"],
+            extra_env={"EHN_CONFIG": config, "EHN_METRICS_FILE": str(metrics_file),
+                       "EHN_SEED": str(seed), "PYTHONPATH": str(ROOT)},
+            log_file=log)
     except SystemExit as exc:
         exit_code = exc.code or 1
-    except RuntimeError as exc:     # the simulator exited non-zero (e.g. an HDL $stop)
-        print(f"simulator: {exc}", flush=True)
-        exit_code = 1
-    finally:
-        if saved is not None:
-            os.environ["PYTEST_CURRENT_TEST"] = saved
+    except Exception as exc:     # the simulator or the runner stopped with an error
+        exit_code = f"{exc!r}"
+    secs = time.monotonic() - t0
     metrics = metrics_file.read_text().splitlines() if metrics_file.exists() else []
-    for m in metrics:
-        print(m, flush=True)
+    out = {"result": "fail", "metrics": metrics, "why": "", "secs": secs}
     if not xml.exists():
-        _record(case, "fail", seed, metrics)
-        raise SimFailure(f"{case} (seed {seed}): no results file, simulator exit {exit_code}; "
-                         f"log {log}\n{_tail(log)}")
+        out["why"] = (f"no results file, simulator exit {exit_code}; log {log}\n"
+                      f"{_tail(log)}")
+        return out
     tests, fails, msg = results_of(xml)
     if tests == 0 or fails or exit_code:
-        _record(case, "fail", seed, metrics)
-        why = "zero tests ran" if tests == 0 else msg.strip()[:3000]
-        raise SimFailure(f"{case} (seed {seed}) failed: {why}\nlog {log}")
-    _record(case, "pass", seed, metrics)
+        why = "zero tests ran" if tests == 0 else (msg.strip()[:3000] or
+                                                    f"simulator exit {exit_code}")
+        out["why"] = f"{why}\nlog {log}"
+        return out
+    out["result"] = "pass"
+    return out
 
 
 def _tail(path, n=40):
@@ -283,29 +270,30 @@ def _tail(path, n=40):
         return ""
 
 
-def _cases():
-    raw = os.environ.get("EHN_RUN_CASES", "")
-    seeds = json.loads(os.environ.get("EHN_RUN_SEEDS", "{}"))
-    return [(c, seeds[c]) for c in raw.split(",") if c]
+def _durations(config):
+    path = SIM_DIR / config / "durations.json"
+    try:
+        return {f"{config}::{k}": v for k, v in json.loads(path.read_text()).items()}
+    except (OSError, ValueError):
+        return {}
 
 
-def pytest_generate_tests(metafunc):
-    if "case" in metafunc.fixturenames:
-        import pytest
-
-        known = read_known_issues()
-        params = []
-        for case, seed in _cases():
-            marks = []
-            if case in known:
-                marks.append(pytest.mark.xfail(raises=SimFailure, strict=False,
-                                               reason=known[case]))
-            params.append(pytest.param(case, seed, id=case, marks=marks))
-        metafunc.parametrize("case,seed", params)
+def _save_durations(config, done):
+    path = SIM_DIR / config / "durations.json"
+    old = {k.split("::")[1]: v for k, v in _durations(config).items()}
+    old.update({c.split("::")[1]: r["secs"] for c, r in done.items()
+                if c.startswith(f"{config}::")})
+    path.write_text(json.dumps(old, indent=1, sort_keys=True) + "\n")
 
 
-def test_top(case, seed):
-    run_case(case, seed)
+def _start_python_tests():
+    log = SIM_DIR / "python_tests.log"
+    cmd = [sys.executable, "-m", "pytest", "-q", "-p", "no:cacheprovider", f"--rootdir={ROOT}",
+           "-W", "ignore::DeprecationWarning"] + [str(d) for d in PY_TESTS]
+    fh = open(log, "w")
+    proc = subprocess.Popen(cmd, cwd=ROOT, stdout=fh, stderr=subprocess.STDOUT,
+                            env=dict(os.environ, PYTHONPATH=str(ROOT)))
+    return proc, fh, log
 
 
 # ---------------------------------------------------------------------------
@@ -316,8 +304,11 @@ def main(argv=None):
     ap.add_argument("--config", action="append", help="configuration (repeatable)")
     ap.add_argument("--test", action="append", help="test name (repeatable)")
     ap.add_argument("--seed", type=int, help="seed for the selected tests")
+    ap.add_argument("--jobs", type=int, default=os.cpu_count() or 1,
+                    help="simulations at a time (default: os.cpu_count())")
     ap.add_argument("--list", action="store_true", help="list the tests and exit")
     args = ap.parse_args(argv)
+    t_start = time.monotonic()
     configs = args.config or shipped_configs()
     tests = top_tests()
     if args.list:
@@ -328,52 +319,75 @@ def main(argv=None):
         if name not in tests:
             print(f"FAIL: no test {name!r} (tests: {', '.join(tests)})")
             return 1
-    selected = args.test or list(tests)
-    cases = [f"{c}::{t}" for c in configs for t in selected]
     for c in configs:
         config_args(c)
-    seeds = {case: (args.seed if args.seed is not None else tests[case.split("::")[1]])
-             for case in cases}
+    selected = args.test or list(tests)
+    cases = [f"{c}::{t}" for c in configs for t in selected]
     if not cases:
         print("FAIL: zero tests selected")
         return 1
+    seeds = {case: (args.seed if args.seed is not None else tests[case.split("::")[1]])
+             for case in cases}
+    jobs = max(1, args.jobs)
+    # the runner passes sys.path to each simulation as its PYTHONPATH: the test modules are
+    # imported as dv.tests.top.test_<name>
+    if str(ROOT) not in sys.path:
+        sys.path.insert(0, str(ROOT))
     SIM_DIR.mkdir(parents=True, exist_ok=True)
-    summary = SIM_DIR / f"summary-{'-'.join(configs)}-{os.getpid()}.jsonl"
-    os.environ["EHN_SUMMARY"] = str(summary)
-    if summary.exists():
-        summary.unlink()
-    os.environ["EHN_RUN_CASES"] = ",".join(cases)
-    os.environ["EHN_RUN_SEEDS"] = json.dumps(seeds)
-    sys.path.insert(0, str(ROOT))
-    import pytest
-
-    args = [str(Path(__file__).resolve())] + [str(d) for d in PY_TESTS]
-    rc = pytest.main(args + ["-v", "-rfEXx", "-p", "no:cacheprovider", f"--rootdir={ROOT}",
-                             "-W", "ignore::DeprecationWarning"])
-    results, metrics = {}, []
-    if summary.exists():
-        for line in summary.read_text().splitlines():
-            rec = json.loads(line)
-            results[rec["case"]] = rec["result"]
-            metrics += rec["metrics"]
-    for case in cases:
-        results.setdefault(case, "fail")   # never ran (build error, crash): a failure
+    py_proc, py_fh, py_log = _start_python_tests()
+    done = {}
+    build_err = {}
+    with ThreadPoolExecutor(max_workers=len(configs)) as builders, \
+            ThreadPoolExecutor(max_workers=jobs) as sims:
+        pending = {builders.submit(build, c): c for c in configs}
+        running = {}
+        for fut in as_completed(pending):
+            config = pending[fut]
+            try:
+                runner = fut.result()
+            except Exception as exc:
+                build_err[config] = str(exc)
+                print(f"BUILD FAILED {config}: {exc}", flush=True)
+                continue
+            print(f"== built {config} ({time.monotonic() - t_start:.0f} s); running its "
+                  f"tests, {jobs} at a time", flush=True)
+            mine = [c for c in cases if c.startswith(f"{config}::")]
+            for case in schedule(mine, _durations(config)):
+                running[sims.submit(run_case, runner, case, seeds[case])] = case
+        for fut in as_completed(running):
+            case = running[fut]
+            try:
+                res = fut.result()
+            except Exception as exc:     # a fault of this script: the case fails
+                res = {"result": "fail", "metrics": [], "why": f"runner: {exc!r}",
+                       "secs": 0.0}
+            done[case] = res
+            print(f"{'PASS' if res['result'] == 'pass' else 'FAIL'}  {case} seed "
+                  f"{seeds[case]} ({res['secs']:.0f} s)", flush=True)
+            if res["result"] != "pass":
+                print(f"  {res['why']}", flush=True)
+    for config in configs:
+        if config not in build_err:
+            _save_durations(config, done)
+    py_rc = py_proc.wait()
+    py_fh.close()
+    results = {case: done.get(case, {"result": "fail"})["result"] for case in cases}
     status, report = verdict(results, read_known_issues())
+    print("\n== pure-Python tests (dv/tests/selftest, model, litmus): "
+          f"{'passed' if py_rc == 0 else 'FAILED'}; log {py_log.relative_to(ROOT)}")
+    if py_rc != 0:
+        print(_tail(py_log, 60))
+        status = 1
     print("\n== summary")
+    for config, err in build_err.items():
+        print(f"FAIL  build of {config}: every test of it fails")
     for line in report:
         print(line)
-    for m in metrics:
-        print(m)
-    if rc == 5:
-        print("FAIL: pytest collected no tests")
-        status = 1
-    elif rc not in (0, 1):
-        print(f"FAIL: pytest exit status {rc}")
-        status = 1
-    elif rc == 1 and status == 0:
-        # a self-test or an error outside the listed known failures
-        status = 1
-        print("FAIL: pytest reported failures outside the known issues")
+    for case in cases:
+        for m in done.get(case, {"metrics": []})["metrics"]:
+            print(m)
+    print(f"run.py wall-clock time {time.monotonic() - t_start:.0f} s for {len(cases)} "
+          f"simulations, {jobs} at a time, configurations {' '.join(configs)}")
     return status
 
 

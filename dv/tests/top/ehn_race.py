@@ -109,7 +109,8 @@ class PutmFwdGetmRace(EhnRaceBase):
     forward (doc/coherent_port.rst, "Write-back crossing a forward"; rows GM5 or PV3, ST3)."""
 
     async def body(self):
-        await self.cycles(2 * self.cfg.sf_sets + 100)
+        await self.wait_sweep()
+        await self.cycles(20)
         for k, variant in enumerate(("snp_hold", "wr_hold")):
             await self.one(0x3_0000_0000 + k * 0x40, variant)
 
@@ -196,7 +197,8 @@ class InvUpgradeRace(EhnRaceBase):
     the whole line (doc/coherent_port.rst, "Upgrade with an earlier invalidation")."""
 
     async def body(self):
-        await self.cycles(2 * self.cfg.sf_sets + 100)
+        await self.wait_sweep()
+        await self.cycles(20)
         await self.one(0x3_1000_0000)
 
     async def setup_sharers(self, line):

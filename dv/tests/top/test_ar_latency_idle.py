@@ -2,7 +2,7 @@
 idle home to ARVALID on the memory port (requirements: within 6 cycles of arrival at an
 idle home; doc/architecture.rst, pipeline of a request: ARVALID at cycle 5).
 
-The test first waits 2*SF_SETS + 200 cycles after the bring-up so that the snoop filter's
+The test first waits until the snoop filter's
 clearing sweep after reset has ended; then, one at a time with the home idle in between,
 GetS misses from the first and the last MESI-class port. A probe samples REQ valid & ready
 and every ARVALID at each rising edge; the metric is the largest of the samples.
@@ -39,7 +39,8 @@ class ArLatencyIdle(EhnBaseTest):
                 return
 
     async def body(self):
-        await self.cycles(2 * self.cfg.sf_sets + 200)
+        await self.wait_sweep()
+        await self.cycles(20)
         mesi = [p for p in range(self.cfg.n_ccp) if not self.cfg.port_rc(p)]
         ports = sorted({mesi[0], mesi[-1]})
         samples = []

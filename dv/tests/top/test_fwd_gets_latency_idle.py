@@ -3,7 +3,7 @@ Fwd-GetS valid on the owner's SNP link, on an idle home (requirements: a read to
 owned by another client issues Fwd-GetS within 8 cycles; doc/architecture.rst, pipeline of a
 request: Fwd-GetS valid at cycle 4+L, L the snoop-filter latency, at most 4).
 
-After the snoop filter's clearing sweep (2*SF_SETS + 200 cycles), for each requester: the
+After the snoop filter's clearing sweep (EhnBaseTest.wait_sweep), for each requester: the
 first MESI-class port takes a fresh line in M (GetM done, COMP_ACK sent), the home is left
 idle for 50 cycles, then the requester reads the line: GetS from a MESI-class port (row GS6),
 GetV from an RC port (row GV3). Requesters: the second and the last MESI-class port and the
@@ -45,7 +45,8 @@ class FwdGetsLatencyIdle(EhnBaseTest):
                 return
 
     async def body(self):
-        await self.cycles(2 * self.cfg.sf_sets + 200)
+        await self.wait_sweep()
+        await self.cycles(20)
         mesi = [p for p in range(self.cfg.n_ccp) if not self.cfg.port_rc(p)]
         rc = [p for p in range(self.cfg.n_ccp) if self.cfg.port_rc(p)]
         owner = mesi[0]

@@ -50,9 +50,10 @@ class SetPressure(EhnBaseTest):
 
     async def body(self):
         cfg = self.cfg
-        # the reset sweep of the snoop filter first (SF_SETS/8 cycles), so that phase A's
+        # the reset sweep of the snoop filter first, so that phase A's
         # first lookups are not all held behind it
-        await self.cycles(cfg.sf_sets // 8 + 50)
+        await self.wait_sweep()
+        await self.cycles(20)
         sets = chosen_sets(cfg.sf_sets)
         rc_k = {}
         if any(cfg.port_rc(p) for p in range(cfg.n_ccp)):
