@@ -302,6 +302,16 @@ set_pressure               2611   SF_WAYS lines in each of a few snoop-filter se
                                   once; REQs of a set within 2 cycles of the previous one are
                                   counted and logged). Every load against the data shadow,
                                   memory after a final flush, the scoreboard at every grant.
+sf_lookup_rate_top         2711   Random non-conflicting lookups at the top level: per round
+                                  fresh lines in random sets, at most SF_WAYS of a round in a
+                                  set (no eviction); every MESI-class port reads its lines
+                                  (GS1, E), then gives all of them up at once with PutE (PE1,
+                                  a request offered every cycle) while the RC ports read fresh
+                                  lines with GetV (GV1, at most 4 outstanding). The filter's
+                                  accepted lookups are counted through the hierarchy; fails
+                                  when the metric misses its target or a round has fewer
+                                  lookups than PutEs. Four rounds of 128 lines in edge-pair,
+                                  two of 7 x 48 in soc-cluster.
 =========================  =====  ===========================================================
 
 Metrics
@@ -318,10 +328,14 @@ fwd_gets_latency_idle  cycles from a read's REQ valid-and-ready    <= 8    fwd_g
                        valid on the SNP link of the client that
                        owns the line in M (largest of the
                        samples)
+sf_lookup_rate_top     snoop-filter lookups accepted per cycle     >= 1.0  sf_lookup_rate_top
+                       (lk_valid_i and lk_ready_o of ``u_sf``)
+                       from a round's first accepted lookup until
+                       its last PutE is answered, summed over the
+                       rounds
 =====================  ==========================================  ======  =====================
 
-The other performance targets of the requirements (0.9 lines per cycle of read misses, one
-snoop-filter lookup per cycle) have no test yet.
+The read-miss throughput target of the requirements (0.9 lines per cycle) has no test here.
 
 Cover points
 ------------
