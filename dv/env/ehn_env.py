@@ -84,7 +84,7 @@ class EhnEnv(uvm_env):
         if self.scoreboard is not None:
             cfg = self.cfg
             self.scoreboard.setup(cfg.n_ccp, cfg.proto, cfg.port_classes, cfg.seed,
-                                  [a.cache for a in self.ccp])
+                                  [a.cache for a in self.ccp], trk_depth=cfg.trk_depth)
 
     # -- errors ----------------------------------------------------------------------------
     def error(self, text):

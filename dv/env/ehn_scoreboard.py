@@ -2,7 +2,8 @@
 
 Interface (the env and the monitors use nothing else):
 
-- ``setup(n_ccp, proto, port_classes, seed, client_views)`` once before the run phase;
+- ``setup(n_ccp, proto, port_classes, seed, client_views, trk_depth)`` once before the run
+  phase (``trk_depth`` tells the model which hids are victim entries);
   ``proto`` is HN_MODE.PROTO, ``port_classes`` the HN_PORTCFGn.CLASS values, ``seed`` the
   seed of dv.env.ehn_mem_pattern.line_pattern, ``client_views`` a list, one per coherent
   port, of objects with ``.port``, ``.line_state(line_addr)`` ('I', 'S', 'E', 'M', 'O', 'F'
@@ -36,8 +37,14 @@ class EhnScoreboard(uvm_component):
         self.mem_export = uvm_subscriber.uvm_AnalysisImp("mem_export", self, self.write_mem)
         self._reported = 0
 
-    def setup(self, n_ccp, proto, port_classes, seed, client_views):
-        self.model = EhnModel(n_ccp, proto, port_classes, seed, client_views=client_views)
+    def setup(self, n_ccp, proto, port_classes, seed, client_views, trk_depth=None):
+        self.model = EhnModel(n_ccp, proto, port_classes, seed, client_views=client_views,
+                              trk_depth=trk_depth)
+
+    def expect_dir_error(self, line_addr):
+        """The test made the line's directory way uncorrectable (EhnModel.expect_dir_error)."""
+        self._need_model()
+        self.model.expect_dir_error(line_addr)
 
     def on_reset(self, mem_line=None):
         """The home is being reset: the model starts again (EhnModel.after_reset).

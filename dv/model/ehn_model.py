@@ -177,8 +177,14 @@ def _allowed(st, p):
 
 
 class EhnModel:
-    def __init__(self, n_ccp, proto, port_classes, seed, client_views=None, allow_err=False):
+    def __init__(self, n_ccp, proto, port_classes, seed, client_views=None, allow_err=False,
+                 trk_depth=None):
         self.n_ccp = n_ccp
+        self.trk_depth = trk_depth
+        # victim entries: the top TRK_VIC_RES = max(2, TRK_DEPTH/8) tracker entries
+        # (doc/units/tracker.rst); a snoop with such a hid is a back-invalidation
+        self.vic_base = (trk_depth - max(2, trk_depth // 8)) if trk_depth else None
+        self.dir_err_lines = set()    # lines a test gave an uncorrectable directory error
         self.proto = proto
         self.port_classes = list(port_classes)
         self.mode = R.mode_of(proto)
@@ -236,6 +242,16 @@ class EhnModel:
             ln.latest = ln.mem
             self.lines[index] = ln
         return ln
+
+    def expect_dir_error(self, line_addr):
+        """A test has made the directory way of this line uncorrectable (doc/protocol.rst,
+        Directory errors): a request of the line may be answered RSPH_ERR, its data is
+        written to memory poisoned, and a back-invalidation of the line may snoop any
+        MESI-class port (the holders are unknown)."""
+        self.dir_err_lines.add(line_addr >> 6)
+
+    def _is_victim(self, hid):
+        return self.vic_base is not None and hid >= self.vic_base
 
     def _rule(self, req, st):
         state, owner, sharers = st
@@ -328,6 +344,9 @@ class EhnModel:
         self.snp_q[msg.port].append(sn)
         self.stats["snoops"] += 1
         ln = self._line(index)
+        if self._is_victim(msg.hid):
+            self._evict_snoop(ln, sn)
+            return
         for txn in ln.open:
             if txn.hid == msg.hid and txn.answer in ("DATA", "GRANT"):
                 self._attach(txn, sn)
@@ -337,6 +356,95 @@ class EhnModel:
                 self._attach(txn, sn)
                 return
         ln.snoops.append(sn)
+
+    def _evict_snoop(self, ln, sn):
+        """A snoop of a victim entry: part of the back-invalidation of the line by that
+        entry (doc/protocol.rst, Back-invalidation: Inv to holders, a recall Fwd-GetM to a
+        BE or BO owner). Applied once all its snoops are answered (_try_evicts)."""
+        self.stats["evict_snoops"] += 1
+        ev = next((e for e in ln.evicts if e.txnid == sn.hid), None)
+        if ev is None:
+            ev = ModelReq(port=-1, txnid=sn.hid, op="EVICT", opcode=-1, addr=ln.addr(),
+                          line=ln.index, aop=0, asize=0, cycle=sn.cycle, seq=self.seq)
+            self.seq += 1
+            ln.evicts.append(ev)
+        if sn.kind == "FGS":
+            self._err(f"Fwd-GetS from victim entry {sn.hid}: a back-invalidation sends only "
+                      "Inv and recall Fwd-GetM", sn.port, line=ln.index)
+        if any(s.port == sn.port for s in ev.snoops):
+            self._err(f"victim entry {sn.hid} snoops port {sn.port} twice for one line",
+                      sn.port, line=ln.index)
+        sn.txn = ev
+        ev.snoops.append(sn)
+
+    def _evict_explains(self, ev, st, ln):
+        """Do the snoops seen of ev equal those of its EVICT row on entry st?"""
+        got = [(s.port, s.kind) for s in ev.snoops]
+        if ln.index in self.dir_err_lines:
+            return all(k in ("INV", "FGM") and self.classes[p] == "MESI" for p, k in got)
+        rule = self._evict_rule(st)
+        fwd, inv = self._exp_snoops(rule, st, -1)
+        want = ({fwd} if fwd else set()) | {(p, "INV") for p in inv}
+        return want == set(got) and len(got) == len(want)
+
+    def _evict_rule(self, st):
+        state, owner, sharers = st
+        h, w, x = R.relations(state, owner, sharers, -1)
+        return R.match(self.mode, "MESI", state, "EVICT", h, w, x)
+
+    def _try_evicts(self, ln, final=False):
+        """Apply every back-invalidation of the line whose snoops are all answered, on the
+        entry left by the Puts seen and not yet answered that must come first: a Put ahead
+        of the EVICT in the line's chain may be answered after the EVICT's snoops. The first
+        order (fewest Puts, REQ order) whose EVICT row sends exactly the snoops seen is
+        taken; with final set, an EVICT no order explains is reported."""
+        for ev in list(ln.evicts):
+            if not all(s.answer for s in ev.snoops):
+                if final:
+                    self._rerr(ev, "back-invalidation with snoops never answered")
+                    ln.evicts.remove(ev)
+                continue
+            cands = [q for q in ln.pending if q.rule is None and q.op in PUT_OPS
+                     and not q.expect_drop and (q.op not in R.DATA_MSGS or q.data is not None)]
+            done = False
+            for n in range(0, min(len(cands), MAX_PUT_REORDER) + 1):
+                for subset in itertools.combinations(cands, n):
+                    placed = self._try_order(subset, ln)
+                    if placed is not None and self._evict_explains(ev, placed[0], ln):
+                        self._place(ln, subset)
+                        self._apply_evict(ev, ln)
+                        done = True
+                        break
+                if done:
+                    break
+            if not done and final:
+                self._rerr(ev, "back-invalidation snoops explained by no directory entry",
+                           exp=f"the EVICT row's snoops on {_fmt_dir(ln.dir())}",
+                           obs=sorted((s.port, s.kind) for s in ev.snoops))
+                ln.evicts.remove(ev)
+
+    def _apply_evict(self, ev, ln):
+        st = ln.dir()
+        lost = ln.index in self.dir_err_lines
+        rule = R.Rule("EVICT-DIRERR", frozenset(), R.ANY_MODE, R.ALL_STATES, nxt="I",
+                      wb=True) if lost else self._evict_rule(st)
+        ev.rule, ev.dir_before = rule, st
+        ln.evicts.remove(ev)
+        self.stats["evicts"] += 1
+        self.stats[f"row.{rule.name}"] += 1
+        self.stats[f"evict.{st[0]}"] += 1
+        for sn in ev.snoops:
+            if sn.kind != "FGM":
+                continue
+            what = f"EVICT victim entry {ev.txnid} row {rule.name}"
+            if sn.answer == "SNP_DIRTY":
+                self._mem_write(ln, sn.data, FULL_BE, sn.poison, f"{what} recalled dirty data")
+            elif sn.answer == "SNP_CLEAN" and not sn.poison and not ln.mem_poison \
+                    and sn.data != ln.mem:
+                self._rerr(ev, f"recalled clean data from port {sn.port} differs from the "
+                           "memory image", exp=_hx(ln.mem), obs=_hx(sn.data))
+        ln.state, ln.owner, ln.sharers = "I", None, frozenset()
+        ln.latest = ln.mem
 
     def _wanted(self, txn, sn):
         """Is sn a snoop the transaction's row asks for and has not been seen yet?"""
@@ -356,34 +464,46 @@ class EhnModel:
         txn.snoops.append(sn)
 
     def _snoop_answer(self, port, hid, kind, msg):
+        sn = self._snoop_answer_to(port, hid, kind, msg)
+        if sn is not None and sn.txn is not None and sn.txn.op == "EVICT":
+            self._try_evicts(self._line(sn.line))
+
+    def _snoop_answer_to(self, port, hid, kind, msg):
+        """Record a client's answer to a snoop; returns the snoop (None if it answers none)."""
         q = self.snp_q[port]
         sn = next((s for s in q if s.hid == hid), None)
         if sn is None:
             self._err(f"{kind} for hid {hid} answers no snoop sent to this port", port)
-            return
+            return None
         q.remove(sn)
         sn.answer, sn.ans_cycle = kind, msg.cycle
         if kind in ("SNP_CLEAN", "SNP_DIRTY"):
             sn.data, sn.poison = msg.data, msg.poison
         if self.classes[port] == "RC":
             self._err(f"snoop {sn.kind} sent to a release-consistency port", port, line=sn.line)
-            return
+            return sn
         pre = self.cst.get((port, sn.line), "I")
         beh = R.client_on_snoop(self.mode, pre, sn.kind)
         if kind == "SNP_ACK":
             if sn.kind == "INV":
                 self._err("SNP_ACK answers an Inv (expected INV_ACK)", port, line=sn.line)
             self.cst[(port, sn.line)] = "I"
-            return
+            return sn
+        if beh is None and sn.line in self.dir_err_lines and sn.txn is not None \
+                and sn.txn.op == "EVICT":
+            # the recovery of a directory error snoops every port that may hold the line
+            self.cst[(port, sn.line)] = "I"
+            return sn
         if beh is None:
             self._err(f"{sn.kind} sent to a client the model holds in {pre}: the client "
                       "behaviour table has no entry", port, line=sn.line)
-            return
+            return sn
         nxt, answers = beh
         if kind not in answers:
             self._err(f"answer to {sn.kind} from a client in {pre}", port, line=sn.line,
                       exp=" or ".join(answers), obs=kind)
         self.cst[(port, sn.line)] = nxt
+        return sn
 
     # ------------------------------------------------------------------ responses
     def _on_crsp(self, msg):
@@ -410,7 +530,7 @@ class EhnModel:
                 return
             req.relayed += 1
             self.stats["inv_acks_relayed"] += 1
-        elif kind in ("PUT_ACK", "COMP", "GRANT"):
+        elif kind in ("PUT_ACK", "COMP", "GRANT", "ERR"):
             self._answer(msg, kind)
         elif kind in ("RETRY", "CREDIT"):
             self._err(f"{kind}: not built (doc/coherent_port.rst, messages); the model has "
@@ -427,10 +547,14 @@ class EhnModel:
         req.answered, req.answer = True, kind
         self.stats["grants"] += 1
         ln = self._line(req.line)
+        self._try_evicts(ln)
         ln.pending.remove(req)
+        if kind == "ERR":
+            self._err_answer(req, ln, msg)
+            return
         if req.expect_drop:
             self._rerr(req, f"answered a request that is illegal by class or opcode",
-                       row="CLASS/OPCODE", exp="no answer", obs=kind)
+                       row="CLASS/OPCODE", exp="RSPH_ERR", obs=kind)
             self._close(req)
             return
         if kind == "DATA" and msg.err:
@@ -448,6 +572,39 @@ class EhnModel:
             self._serialize_put(req, ln, kind, msg)
             self._put_done(req, msg)
         self._swmr(ln)
+
+    def _err_answer(self, req, ln, msg):
+        """RSPH_ERR: the request failed and is closed (no COMP_ACK; a Put's data released).
+
+        Expected for a request illegal by class or opcode or by its row (in an order of the
+        line's Puts that explains it, as for any answer), and for any request of a line the
+        test gave an uncorrectable directory error; there the data of a PutM, PutO or PutV
+        is written to memory poisoned (doc/protocol.rst, Directory errors)."""
+        self.stats["err_answers"] += 1
+        if msg.hid or msg.grant or msg.ack_cnt:
+            self._rerr(req, "RSPH_ERR fields", exp="hid 0, grant 0, ack count 0",
+                       obs=f"hid {msg.hid} grant {msg.grant} ack {msg.ack_cnt}")
+        if req.expect_drop:
+            self.stats["row.CLASS/OPCODE"] += 1
+        elif ln.index in self.dir_err_lines:
+            self.stats["row.DIRERR"] += 1
+            if req.op in ("PutM", "PutO", "PutV") and req.data is not None:
+                new = _merge(ln.mem, req.data, req.be)
+                self._mem_write(ln, new, req.be, True,
+                                f"{req.desc()} data written poisoned after a directory error")
+        else:
+            def check(rule, st, pool, placed):
+                return [] if rule.illegal else [
+                    f"RSPH_ERR for a request its row {rule.name} serves"]
+            chosen, rule, probs = self._search_order(req, ln, check)
+            for p in probs:
+                self._rerr(req, p, row=rule.name, exp=rule.rsp, obs="ERR")
+            self._place(ln, chosen)
+            req.rule = rule
+            self.stats[f"row.{rule.name}"] += 1
+        # the client keeps what it held: the directory keeps it as a holder (illegal rows),
+        # or the recovery of a directory error snoops it like every port
+        self._close(req)
 
     def _put_done(self, req, msg):
         """A Put or PutV answered: data taken first; the client has given up the line."""
@@ -939,7 +1096,9 @@ class EhnModel:
         memory agent's 64 bytes of a line as they are at the reset.
         """
         new = EhnModel(self.n_ccp, self.proto, self.port_classes, self.seed,
-                       client_views=list(self.views.values()), allow_err=self.allow_err)
+                       client_views=list(self.views.values()), allow_err=self.allow_err,
+                       trk_depth=self.trk_depth)
+        new.dir_err_lines = set(self.dir_err_lines)
         new.errors, new.notes, new.stats = self.errors, self.notes, self.stats
         new.seq = self.seq
         # lines a request in flight may write: its own data, or a row that writes
@@ -984,6 +1143,8 @@ class EhnModel:
 
     # ------------------------------------------------------------------ end of test
     def finish(self):
+        for ln in list(self.lines.values()):
+            self._try_evicts(ln, final=True)
         for port in range(self.n_ccp):
             for req in list(self.active[port].values()):
                 if req.answered:
@@ -993,9 +1154,9 @@ class EhnModel:
                 rule = R.RULE_OPCODE if req.op is None else self._rule(req, ln.dir())
                 if req.expect_drop or rule.illegal:
                     self.stats["illegal_unanswered"] += 1
-                    self.notes.append(f"{req.desc()} line 0x{req.line << 6:x}: illegal "
-                                      f"({'class/opcode' if req.expect_drop else rule.name}), "
-                                      "left unanswered as the table says")
+                    self._rerr(req, "illegal request never answered",
+                               row="CLASS/OPCODE" if req.expect_drop else rule.name,
+                               exp="RSPH_ERR", obs="none")
                 else:
                     self._rerr(req, "request never answered", row=rule.name,
                                exp=rule.rsp, obs="none")

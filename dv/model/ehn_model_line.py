@@ -17,6 +17,7 @@ class ModelLine:
     pending: list = field(default_factory=list)     # requests seen, not answered, REQ order
     open: list = field(default_factory=list)        # answered, awaiting COMP_ACK or snoops
     snoops: list = field(default_factory=list)      # snoops not yet attributed
+    evicts: list = field(default_factory=list)      # back-invalidations seen, not applied
     exp_writes: deque = field(default_factory=deque)  # (data, strb, poison,
     #                                                   merged poison, what)
     obs_writes: deque = field(default_factory=deque)  # MemMsg

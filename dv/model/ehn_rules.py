@@ -7,7 +7,9 @@ The class and opcode checks of the same section are applied before the rows.
 
 Names used here are the document's: modes 'MESI', 'MOESI', 'MESIF'; directory states
 'I', 'S', 'EM', 'O', 'F'; messages 'GetS', 'GetM', 'PutS', 'PutE', 'PutM', 'PutO', 'GetV',
-'PutV', 'ATOMIC'. Conversion from and to the encodings of dv.env.ehn_defs.D is at the end.
+'PutV', 'ATOMIC' and the home-internal 'EVICT' (back-invalidation of a victim line). An
+illegal row is answered with the error response RSPH_ERR (the model's answer kind 'ERR'),
+and so is a request illegal by class or opcode. Conversion from and to the encodings of dv.env.ehn_defs.D is at the end.
 Client behaviour on snoops (same page, "Client behaviour on snoops") is client_on_snoop().
 """
 
@@ -37,7 +39,7 @@ class Rule:
     data: str = "none"        # 'mem', 'owner', 'none'
     fwd: str = ""             # '', 'FGS', 'FGM'
     inv: str = ""             # '', 'others', 'others_r' (others and r)
-    rsp: str = ""             # 'DATA', 'GRANT', 'PUT_ACK', 'COMP'
+    rsp: str = ""             # 'DATA', 'GRANT', 'PUT_ACK', 'COMP' ('ERR' when illegal)
     grant: str = ""           # with DATA or GRANT: 'E', 'S', 'M', 'F', 'V', 'NONE'
     wr: bool = False          # the request's data is written to memory
     drop: bool = False        # the request's data is dropped
@@ -121,13 +123,17 @@ RULES = (
     _r("PM2", "PutM", "any", "O", "- 1 1", nxt="S", owner="none", sharers="-r", wr=True,
        rsp="PUT_ACK"),
     _r("PM3", "PutM", "any", "O", "- 1 0", nxt="I", wr=True, rsp="PUT_ACK"),
-    _r("PO1", "PutO", "any", "O", "- 1 1", nxt="S", owner="none", sharers="-r", wr=True,
+    _r("PO1", "PutO", "MOESI", "O", "- 1 1", nxt="S", owner="none", sharers="-r", wr=True,
        rsp="PUT_ACK"),
-    _r("PO2", "PutO", "any", "O", "- 1 0", nxt="I", wr=True, rsp="PUT_ACK"),
-    _r("PO3", "PutO", "any", "EM", "- 1 -", nxt="I", wr=True, rsp="PUT_ACK"),
+    _r("PO2", "PutO", "MOESI", "O", "- 1 0", nxt="I", wr=True, rsp="PUT_ACK"),
+    _r("PI1", "PutO", _NOT_MOESI, "-", "- - -", **_ILL),
+    _r("PI2", "PutS", "any", "EM O", "- 1 -", **_ILL),
+    _r("PI3", "PutE PutM PutO", "any", "F", "- 1 -", **_ILL),
+    _r("PI4", "PutO", "any", "EM", "- 1 -", **_ILL),
     _r("ST1", "Put*", "any", "S F O", "1 0 1", sharers="-r", drop=True, rsp="PUT_ACK"),
     _r("ST2", "Put*", "any", "S F O", "1 0 0", nxt="I", drop=True, rsp="PUT_ACK"),
-    _r("ST3", "Put*", "any", "-", "- - -", drop=True, rsp="PUT_ACK"),
+    _r("ST3", "Put*", "any", "-", "0 - -", drop=True, rsp="PUT_ACK"),
+    _r("PI5", "Put*", "any", "-", "1 - -", **_ILL),
     # GetV, PutV and ATOMIC (any class)
     _r("GV1", "GetV", "any", "I S F", "- - -", data="mem", rsp="DATA", grant="V", cmp=True),
     _r("GV2", "GetV", "MOESI", "EM", "- 0 -", nxt="O", owner="keep", fwd="FGS", data="owner",
@@ -150,6 +156,18 @@ RULES = (
     _r("AT3", "ATOMIC", "any", "EM O", "- 0 -", nxt="I", owner="none", sharers="clr",
        fwd="FGM", inv="others", data="owner", rsp="DATA", grant="NONE", cmp=True),
     _r("AT4", "ATOMIC", "any", "EM O", "- 1 -", **_ILL),
+    # EVICT (home-internal: the requester is a victim entry, never a holder). The document
+    # keys EV1 to EV3 on the busy states DIR_BS, DIR_BE and DIR_BO; a busy way keeps the
+    # state it was made from, which is what the model's directory holds, so here they are
+    # keyed on S and F, EM and O. EV4 (nothing to invalidate) sends no snoop at all, so the
+    # model sees only the EVICTs of EV1 to EV3; on a line in I it applies EV4.
+    _r("EV1", "EVICT", "any", "S F", "- - -", nxt="I", owner="none", sharers="clr",
+       inv="others_r"),
+    _r("EV2", "EVICT", "any", "EM", "- - -", nxt="I", owner="none", sharers="clr", fwd="FGM",
+       data="owner", wb=True),
+    _r("EV3", "EVICT", "any", "O", "- - -", nxt="I", owner="none", sharers="clr", fwd="FGM",
+       inv="others", data="owner", wb=True),
+    _r("EV4", "EVICT", "any", "I", "- - -"),
 )
 
 # Class and opcode checks applied before the rows.
@@ -221,7 +239,8 @@ CRSP_NAMES = {D.RSPC_INV_ACK: "INV_ACK", D.RSPC_SNP_ACK: "SNP_ACK",
 CDAT_NAMES = {D.DATC_WR_DATA: "WR_DATA", D.DATC_SNP_CLEAN: "SNP_CLEAN",
               D.DATC_SNP_DIRTY: "SNP_DIRTY"}
 HRSP_NAMES = {D.RSPH_PUT_ACK: "PUT_ACK", D.RSPH_INV_ACK: "INV_ACK", D.RSPH_RETRY: "RETRY",
-              D.RSPH_CREDIT: "CREDIT", D.RSPH_COMP: "COMP", D.RSPH_GRANT: "GRANT"}
+              D.RSPH_CREDIT: "CREDIT", D.RSPH_COMP: "COMP", D.RSPH_GRANT: "GRANT",
+              D.RSPH_ERR: "ERR"}
 DATA_MSGS = frozenset(("PutM", "PutO", "PutV", "ATOMIC"))
 
 

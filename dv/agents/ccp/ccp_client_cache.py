@@ -27,6 +27,13 @@ error; the client still answers (SNP_ACK for a forward, INV_ACK for an Inv) so t
 run goes on to the end-of-test checks. ``snoop_cover`` counts (snoop, state, what is
 outstanding on the line) for the cover points.
 
+Error response: RSPH_ERR closes the request it names (no COMP_ACK, its write-data slot
+free); the line keeps what the client held. It is a test error unless the test's
+``expect_err(line)`` says the request may fail; ``err_answers`` lists them. On a line in
+``lost_lines`` (a test corrupted its directory entry) a recall Fwd-GetM to a client in I is
+answered SNP_ACK and an Inv to E INV_ACK without an error: the recovery snoops every port
+that may hold the line.
+
 Views for the scoreboard: line_state(line_addr) is the state the client may use now: the
 pre-Put state while a Put is outstanding (changed only by the snoops it answers), the state
 held before a Get while the Get waits for its data or Inv-Acks (the grant is installed when
@@ -68,6 +75,9 @@ class CcpClientCache:
         self.latencies = []               # (opcode, cycles from issue to completion)
         self.snoop_cover = Counter()      # (snoop, state, outstanding) -> count
         self.grant_cover = Counter()      # ('GRANT', state) and ('DATA after Inv', grant)
+        self.err_answers = []             # (request, line, cycle) of every RSPH_ERR
+        self.expect_err = lambda line: False   # a test sets it: lines whose requests may fail
+        self.lost_lines = set()           # lines whose directory entry a test corrupted
         self.reset()
 
     # -- state -------------------------------------------------------------------
@@ -308,6 +318,8 @@ class CcpClientCache:
             self._line(txn.line).state = "I"
             self._release_slot(txn)
             self._finish(txn)
+        elif opc == D.RSPH_ERR:
+            self._on_err(msg, txn, name)
         elif opc == D.RSPH_COMP:
             if txn.opcode not in (D.REQ_PUTV, D.REQ_ATOMIC) or txn.answered:
                 self._err(f"COMP at cycle {msg.cycle} for {name} txnid {msg.txnid}")
@@ -319,6 +331,25 @@ class CcpClientCache:
             self._finish(txn)
         else:
             self._err(f"illegal home-to-client RSP opcode {opc} at cycle {msg.cycle}")
+
+    def _on_err(self, msg, txn, name):
+        """RSPH_ERR: the request failed and is closed (no COMP_ACK; its data slot is free).
+
+        The line keeps what the client held before the request (the directory keeps an
+        illegal Put's sender as a holder; snoops change it as usual). Expected only where
+        the test said so (expect_err): any other is a test error."""
+        if txn.answered:
+            self._err(f"RSPH_ERR at cycle {msg.cycle} for {name} txnid {msg.txnid}, already "
+                      f"answered")
+            return
+        self.err_answers.append((name, txn.line, msg.cycle))
+        if not self.expect_err(txn.line):
+            self._err(f"RSPH_ERR at cycle {msg.cycle} for {name} txnid {msg.txnid} line "
+                      f"{txn.line:#x}: the request failed")
+        txn.answered = True
+        txn.failed = True
+        self._release_slot(txn)
+        self._finish(txn)
 
     def _release_slot(self, txn):
         if txn.with_data:
@@ -418,6 +449,10 @@ class CcpClientCache:
         if st in ("M", "O", "E"):
             ln.state = "I"
             self._send_snp_data(msg.hid, ln, st != "E")
+        elif st == "I" and line in self.lost_lines:
+            # the recovery of a directory error recalls from every port that may own the
+            # line (doc/protocol.rst, Directory errors): a client holding nothing says so
+            self.drv.send_crsp(D.RSPC_SNP_ACK, msg.hid)
         else:
             self._err(f"Fwd-GetM to a client in {st} for line {line:#x} at cycle "
                       f"{msg.cycle}: only E, M and O answer it")
@@ -427,7 +462,7 @@ class CcpClientCache:
 
     def _inv(self, msg, line, ln, st):
         """S, F, I: to I, INV_ACK. A GetM outstanding from S or F continues as from I."""
-        if st in ("M", "E", "O"):
+        if st in ("M", "O") or (st == "E" and line not in self.lost_lines):
             self._err(f"Inv to an owner in {st} for line {line:#x} at cycle {msg.cycle}")
         txn = self.busy.get(line)
         if txn is not None and txn.opcode == D.REQ_GETM and st in ("S", "F"):

@@ -32,11 +32,12 @@ class FakeView:
 
 
 class Trace:
-    def __init__(self, n_ccp=4, proto=None, classes=None, seed=7, views=False):
+    def __init__(self, n_ccp=4, proto=None, classes=None, seed=7, views=False, trk_depth=16):
         proto = D.PROTO_MESI if proto is None else proto
         classes = classes or [D.CLASS_MESI] * n_ccp
         self.views = [FakeView(p) for p in range(n_ccp)] if views else None
-        self.m = EhnModel(n_ccp, proto, classes, seed, client_views=self.views)
+        self.m = EhnModel(n_ccp, proto, classes, seed, client_views=self.views,
+                          trk_depth=trk_depth)
         self.seed = seed
         self.cyc = 0
 
@@ -82,6 +83,9 @@ class Trace:
 
     def comp(self, port, txnid):
         self._c(port=port, link="hrsp", opcode=D.RSPH_COMP, txnid=txnid)
+
+    def err(self, port, txnid):
+        self._c(port=port, link="hrsp", opcode=D.RSPH_ERR, txnid=txnid)
 
     def relay_inv_ack(self, port, txnid):
         self._c(port=port, link="hrsp", opcode=D.RSPH_INV_ACK, txnid=txnid)

@@ -95,8 +95,16 @@ def test_missing_inv_and_wrong_ack_count_fire():
     assert t.errors_with("row GM6", "snoops the row sends were not seen")
 
 
-def test_illegal_opcode_is_left_unanswered_and_noted():
+def test_illegal_opcode_answered_with_err():
     t = Trace()
     t.req(0, 1, 9, A)
+    t.err(0, 1)
     assert t.finish() == []
-    assert t.m.stats["illegal_unanswered"] == 1 and t.m.notes
+    assert t.m.stats["row.CLASS/OPCODE"] == 1
+
+
+def test_illegal_opcode_left_unanswered_fires():
+    t = Trace()
+    t.req(0, 1, 9, A)
+    t.finish()
+    assert t.errors_with("port 0", "txnid 1", "illegal request never answered", "RSPH_ERR")
