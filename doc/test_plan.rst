@@ -143,17 +143,15 @@ Directed timing (race tests only): the driver can hold ready low on SNP, hrsp or
 hold WR_DATA lines back (snoop answers still go); each hold is released after a fixed
 number of cycles, never on the client's own request.
 
-Restrictions while back-invalidation is not built
--------------------------------------------------
+Line placement
+--------------
 
-Every test keeps the lines held at once within the snoop filter's ways per set. The
-disjoint-line tests (random_mix, reset_traffic) place at most one line in any set, taking
-the set index as the low log2(SF_SETS) bits of the line address (doc/units/snoop_filter.rst).
+The disjoint-line tests (random_mix, reset_traffic) place at most one line in any set, taking
+the set index as the low log2(SF_SETS) bits of the line address (doc/units/snoop_filter.rst);
 set_pressure puts exactly SF_WAYS lines in each of its sets, RC lines included although the
-directory does not track them. The shared-pool tests use at most SF_WAYS lines in all (4 in edge-pair, 8
-in soc-cluster), which fits whatever the index function; the litmus tests hold at most four
-lines at once. The snoop-filter back-invalidation race of the requirements (a
-back-invalidation racing a new request from the evicted sharer) cannot run and has no test.
+directory does not track them; the shared-pool tests use at most SF_WAYS lines in all; the
+litmus tests hold at most four lines at once. These tests need no eviction. The many-line,
+back-invalidation race and directory-error tests (below) need it and fill sets on purpose.
 Atomics and the I/O ports are not tested (the atomic unit and the I/O bridge are not built).
 The upgrade race is not run in MOESI: in edge-pair the only MESI-class port cannot reach S
 in MOESI (the RC port's GetV moves its E line to O), and the soc-cluster variant of that
@@ -302,6 +300,52 @@ set_pressure               2611   SF_WAYS lines in each of a few snoop-filter se
                                   once; REQs of a set within 2 cycles of the previous one are
                                   counted and logged). Every load against the data shadow,
                                   memory after a final flush, the scoreboard at every grant.
+race_evict_mesi            2811   A snoop-filter back-invalidation racing a new request from
+race_evict_moesi           2812   the evicted sharer (doc/protocol.rst, Back-invalidation), in
+race_evict_mesif           2813   MESI, MOESI and MESIF. Per variant a fresh set is filled by
+                                  the first MESI-class port E (L0 first, shared right after
+                                  it by another client: a second MESI port's GetS, edge-pair
+                                  the RC port's GetV), so that by the page's PLRU rule L0's
+                                  way is the victim (the test computes it; any other victim
+                                  fails the test); E's read of one more line of the set
+                                  evicts L0. Variants: before (E's store to L0, a GetM
+                                  upgrade, sent 6 cycles after the trigger's REQ: its REQ
+                                  before the back-invalidation snoop), flight_upgrade (E's
+                                  SNP ready held; once the snoop is valid E sends the GetM
+                                  upgrade; released 40 cycles later; GM1 must follow),
+                                  flight_put (L0 in M, no sharing: the recall Fwd-GetM held,
+                                  E's PutM sent; SNP_DIRTY, then ST3), after (E's GetS once
+                                  it has answered the snoop; GS1). Each fails unless its
+                                  order is seen in the messages. Then another client reads
+                                  L0 (the test's own stores), every holder gives the set up
+                                  and memory is compared; the scoreboard applies the EVICT
+                                  rows at every step.
+many_lines_mesi            2911   The sharing traffic (per-port slices, values named by port
+many_lines_moesi           2912   and sequence) on a pool far larger than the filter:
+many_lines_mesif           2913   edge-pair 4 x SF_SETS x SF_WAYS = 1,024 consecutive lines
+                                  (16 per set), soc-cluster 4 sets of 64 lines; four threads
+                                  per port, 6,000 operations in edge-pair and 1,600 in
+                                  soc-cluster over all ports, backpressure everywhere. Fails
+                                  unless the scoreboard's model applied at least 1,000
+                                  (edge-pair) or 400 (soc-cluster) back-invalidations and one
+                                  of every directory state the mode and the clients can
+                                  make (EM; S in MESI and MESIF or with two MESI ports; O in
+                                  MOESI; F in MESIF with two MESI ports); the counts per
+                                  state are logged. Edge-pair has one MESI-class port, so F
+                                  (and S in MOESI) is never evicted there.
+dir_error_mesi             3011   A double-bit error forced on the way of a held line in the
+dir_error_moesi            3012   RAM model's storage (through the hierarchy; the way found
+dir_error_mesif            3013   by its code word from the page's row layout), in each
+                                  state: EM and S (MESI), EM and O (MOESI), EM, S and (three
+                                  MESI ports) F (MESIF). EM and O: the owner's PutM or PutO
+                                  with its dirty data; S and F: a read by a client that does
+                                  not hold the line. Checked: exactly one RSPH_ERR to the
+                                  requester; the dirty data in memory, written poisoned;
+                                  HN_FLT_STATUS.SF_UNCORR and irq_fault; the directory fault
+                                  event ``flt_dir_*`` of ehn_top with the requester's port,
+                                  the set and the way; afterwards a second held line of the
+                                  set given up normally, a new line of the set read, and (S,
+                                  F) the damaged line read again from memory.
 sf_lookup_rate_top         2711   Random non-conflicting lookups at the top level: per round
                                   fresh lines in random sets, at most SF_WAYS of a round in a
                                   set (no eviction); every MESI-class port reads its lines
@@ -353,7 +397,21 @@ Functional coverage collection and the coverage target are not built yet.
 Known weaknesses of the environment
 -----------------------------------
 
-- The snoop-filter back-invalidation race is not tested (back-invalidation is not built).
+- The back-invalidation race test reaches "before the snoop" with one fixed delay after
+  the trigger; whether that request is served ahead of the EVICT (from the busy way) or
+  behind it depends on the home's pipeline, and the test accepts either (the scoreboard
+  checks both).
+- The reference model applies a back-invalidation only from the snoops it sees: an EVICT
+  that sends none (row EV4) is invisible to it, and it never checks that a set was full
+  when an eviction happened or that the victim was the PLRU way (only the race test checks
+  the victim, in its own sets).
+- The directory-error tests rely on parts of doc/protocol.rst "Directory errors" that the
+  page marks as not built (recovery by a victim entry, poisoned write, ``flt_dir_*``); the
+  names ``flt_dir_valid``, ``flt_dir_port``, ``flt_dir_trk``, ``flt_dir_set`` and
+  ``flt_dir_way`` at ehn_top are the test's reading of the page's ``flt_dir_*``. The page
+  gives no client row for a recall that finds the line in I: the client agents answer it
+  SNP_ACK on a line whose directory entry the test corrupted.
+- The memory agent keeps no poison: a line written poisoned is not read back.
 - The race tests reach each race with one arranged timing per variant (held ready or held
   WR_DATA); the random shared-pool tests reach races only as far as their random timing does,
   and the counts of each race in them are logged, not required.
@@ -418,14 +476,36 @@ SWMR                          every answer and COMP_ACK, on the client views: a 
 directory agreement           every COMP_ACK and at the end: directory entry, the model's
                               client states and the client views agree (E and M alike);
                               at the end, S/F/O copies hold the line's value
-completion                    at the end: every request answered exactly once (illegal ones
-                              by class, opcode or row are noted, not answered), no COMP_ACK
-                              missing, every snoop explained and answered, every write seen
+error answers                 an illegal request (class, opcode or row, PI1 to PI5 included)
+                              is answered RSPH_ERR with hid, grant and ack count 0, its data
+                              not written; an RSPH_ERR to a request its row serves is an
+                              error, except on a line the test gave a directory error
+                              (``expect_dir_error``): there the data of a PutM, PutO or
+                              PutV is expected in memory, poisoned
+back-invalidation             snoops with a victim entry's hid (the top max(2, TRK_DEPTH/8)
+                              entries, doc/units/tracker.rst) form one EVICT per hid and
+                              line; once all are answered the EVICT row of the line's
+                              entry (EV1 S and F: Inv every sharer; EV2 EM: recall Fwd-GetM
+                              to the owner; EV3 O: both) must send exactly them, with the
+                              line's Puts seen and not yet answered placed before it where
+                              the snoops say so; a SNP_DIRTY recall is one full memory
+                              write, a SNP_CLEAN one equals memory; the entry becomes I
+completion                    at the end: every request answered exactly once (an illegal
+                              one with RSPH_ERR), no COMP_ACK missing, every snoop
+                              explained and answered, every back-invalidation applied,
+                              every write seen
 ============================  ===============================================================
 
 Scoreboard: ``dv/env/ehn_scoreboard.py`` (``EhnScoreboard``, pyuvm) with ``ccp_export`` and
 ``mem_export``; check_phase runs the end-of-test checks and raises on any failure;
 report_phase logs the counts and the rows applied (row coverage).
+
+``test_model_evict.py`` replays the back-invalidation flows (EV1 with two sharers, EV2 with a
+dirty recall written and with a clean one, a PutM crossing the recall meeting ST3, a PutS
+ahead of the EVICT answered after its snoops, a GetM upgrade behind the EVICT meeting GM1),
+illegal Puts answered RSPH_ERR (PI1, PI2) and a directory error's poisoned write, and shows
+that a missing sharer, a snoop to a non-holder, an unwritten recall, an RSPH_ERR for a legal
+request and an unpoisoned write after a directory error each fire.
 
 Model tests: ``dv/tests/model/`` (pytest, pure Python, under a second) replay hand-worked
 flows with values typed in from the documents: read miss (GS1 grants E), write-back (PM1) and

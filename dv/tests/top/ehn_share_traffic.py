@@ -3,9 +3,10 @@ lines: heavy sharing and ownership migration, with the answers checked from the 
 values (and by the scoreboard at every grant).
 
 Pool: ``n_lines`` consecutive lines, at most SF_WAYS of them, so that the pool fits in the
-snoop filter's ways of any one set whatever the set index function (back-invalidation is
-not built); with the set index taken as the low log2(SF_SETS) bits of the line address the
-lines fall in distinct sets as well.
+snoop filter's ways of any one set whatever the set index function; with the set index taken
+as the low log2(SF_SETS) bits of the line address the lines fall in distinct sets as well.
+Or a list of lines the caller gives, of any size (the many-line tests: a pool far larger
+than the filter, so that lookups evict).
 
 Values: each line is cut into N_CCP slices of 64 / N_CCP bytes; port q stores only to its
 own slice, each store writing the whole slice with a value that names (q, line, sequence
@@ -35,19 +36,22 @@ LINE = 64
 
 
 class EhnShareTraffic:
-    def __init__(self, test, seed, n_lines, region=0x2_0000_0000, threads=2):
+    def __init__(self, test, seed, n_lines, region=0x2_0000_0000, threads=2, lines=None):
+        """n_lines consecutive lines from region, or the given list of line addresses
+        (lines: a pool larger than the snoop filter, which evicts)."""
         self.test = test
         self.env = test.env
         self.cfg = test.env.cfg
         self.rng = random.Random(seed)
         self.threads = threads
         n = self.cfg.n_ccp
-        if n_lines > self.cfg.sf_ways:
+        if lines is None and n_lines > self.cfg.sf_ways:
             raise ValueError(f"pool of {n_lines} lines exceeds SF_WAYS {self.cfg.sf_ways}")
         if LINE % n or LINE // n < 4:
             raise ValueError(f"{n} ports do not cut a line into slices of 4 bytes or more")
         self.width = LINE // n
-        self.lines = [region + j * LINE for j in range(n_lines)]
+        self.lines = (list(lines) if lines is not None
+                      else [region + j * LINE for j in range(n_lines)])
         self.last = {}          # (port, line) -> last sequence number stored
         self.seen = {}          # (reader, line, writer) -> last sequence number seen
         self.codes = {}         # (writer, line) -> {slice bytes: sequence number}

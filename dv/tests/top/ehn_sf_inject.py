@@ -1,0 +1,115 @@
+"""Test-only double-bit error in one snoop-filter way, forced on the RAM model's storage
+through the simulator's hierarchy (never a switch in the product).
+
+The stored layout is the page's (doc/units/snoop_filter.rst, Entry and row layout, Storage):
+way w's code word {check, data} at row bits [ENT_CW*w +: ENT_CW], entry data {tag, state,
+owner, sharers} with the sharers lowest, SECDED as in the snoop-filter unit model
+(dv/tests/unit/snoop_filter/sf_model.py, loaded from its file); a set's row is one word of
+the register file, or of its bank, and the RAM wrapper may tile the row from several macros
+side by side whose order the page does not name. So the way is found by its contents: among
+the arrays under the filter with as many words as a bank has rows, the ordered tiles whose
+concatenated word of the set's row holds the way's expected code word at a way position.
+Two bits of that code word are then inverted, which SECDED detects as uncorrectable.
+"""
+
+import importlib.util
+import itertools
+from pathlib import Path
+
+from cocotb.handle import ArrayObject, HierarchyArrayObject, HierarchyObject
+
+from dv.model import ehn_rules as R
+
+_SF_MODEL = Path(__file__).resolve().parents[1] / "unit" / "snoop_filter" / "sf_model.py"
+MAX_TILES = 4
+
+
+def _load_sf_model():
+    spec = importlib.util.spec_from_file_location("ehn_top_sf_model", _SF_MODEL)
+    mod = importlib.util.module_from_spec(spec)
+    spec.loader.exec_module(mod)
+    return mod
+
+
+def _walk(h, depth, out):
+    if depth > 24:
+        return
+    for k in h:
+        if isinstance(k, ArrayObject):
+            out.append(k)
+        elif isinstance(k, (HierarchyObject, HierarchyArrayObject)):
+            _walk(k, depth + 1, out)
+
+
+class SfInject:
+    def __init__(self, dut, cfg):
+        self.sfm = _load_sf_model()
+        p = cfg.params
+        self.p = self.sfm.SfParams(p["N_CCP"], p["SF_SETS"], p["SF_WAYS"], p["PA_W"], 24)
+        self.sf = dut.u_dut.u_sf
+        arrays = []
+        _walk(self.sf, 0, arrays)
+        self.arrays = arrays
+
+    def code_word(self, line_index, state, owner, sharers):
+        p = self.p
+        data = (sum(1 << s for s in sharers) | (owner << p.n_ccp)
+                | (state << (p.n_ccp + self.sfm.CCP_PORT_W))
+                | ((line_index >> p.set_w) << (p.n_ccp + self.sfm.CCP_PORT_W
+                                               + self.sfm.DIR_ST_W)))
+        return self.sfm.secded_encode(data, p.ent_w)
+
+    def find(self, line_index, state, owner, sharers):
+        """(tiles, row, way): the ordered tiles [(array, width)] of the line's set row and
+        the way holding the line; raises when not exactly one placement matches."""
+        p = self.p
+        s = line_index & (p.sf_sets - 1)
+        row = p.row_of(line_index)
+        cands = [a for a in self.arrays if len(a) == p.rows_per_bank]
+        words = []
+        for a in cands:
+            w = len(a[row])
+            words.append((a, w, int(a[row].value)))
+        # the owner field of a state without an owner is not specified: any port matches
+        owners = [owner] if owner is not None else range(p.n_ccp)
+        wants = {self.code_word(line_index, state, o, sharers) for o in owners}
+        mask = (1 << p.ent_cw) - 1
+        found = []
+        for n in range(1, MAX_TILES + 1):
+            for combo in itertools.permutations(words, n):
+                width = sum(c[1] for c in combo)
+                if width < p.row_w or width - combo[-1][1] >= p.row_w:
+                    continue
+                val, off = 0, 0
+                for _, w, v in combo:
+                    val |= v << off
+                    off += w
+                for way in range(p.sf_ways):
+                    if (val >> (way * p.ent_cw)) & mask in wants:
+                        found.append(([(c[0], c[1]) for c in combo], row, way))
+            if found:
+                break
+        if len(found) != 1:
+            raise AssertionError(f"set {s}: the way of line {line_index << 6:#x} (state "
+                                 f"{state}, owner {owner}, sharers {sorted(sharers)}) found "
+                                 f"{len(found)} times in the stored rows (expected once)")
+        return found[0]
+
+    def flip_two(self, line_index, dir_state, owner, sharers):
+        """Invert two bits of the line's way code word; returns (set, way)."""
+        code = R.DIR_CODES[dir_state]
+        tiles, row, way = self.find(line_index, code, owner, sharers)
+        base = way * self.p.ent_cw
+        flips = {}
+        for bit in (base + 1, base + self.p.ent_cw // 2):
+            off = 0
+            for k, (a, w) in enumerate(tiles):
+                if off <= bit < off + w:
+                    flips[k] = flips.get(k, 0) | (1 << (bit - off))
+                    break
+                off += w
+        # one write per word: a value written through the simulator reads back only later
+        for k, mask in flips.items():
+            a = tiles[k][0]
+            a[row].value = int(a[row].value) ^ mask
+        return line_index & (self.p.sf_sets - 1), way
