@@ -532,11 +532,27 @@ class EhnModel:
             self.stats["inv_acks_relayed"] += 1
         elif kind in ("PUT_ACK", "COMP", "GRANT", "ERR"):
             self._answer(msg, kind)
-        elif kind in ("RETRY", "CREDIT"):
-            self._err(f"{kind}: not built (doc/coherent_port.rst, messages); the model has "
-                      "no rule for it", msg.port, msg.txnid)
+        elif kind == "RETRY":
+            self._retry(msg)
+        elif kind == "CREDIT":
+            self.stats["credits"] += 1
         else:
             self._err(f"hrsp opcode {msg.opcode} is not defined", msg.port, msg.txnid)
+
+    def _retry(self, msg):
+        """RETRY (doc/coherent_port.rst, Retry and credit): the request was not admitted and
+        will be sent again, unchanged, with a credit; its data, sent after it in any case, is
+        discarded. The model forgets it (a WR_DATA line still due pairs with it and is
+        dropped); the resend is a new REQ."""
+        req = self.active[msg.port].get(msg.txnid)
+        if req is None or req.answered:
+            self._err("RETRY for no outstanding request", msg.port, msg.txnid)
+            return
+        self.stats["retries"] += 1
+        self._close(req)
+        ln = self._line(req.line)
+        if req in ln.pending:
+            ln.pending.remove(req)
 
     def _answer(self, msg, kind):
         req = self.active[msg.port].get(msg.txnid)

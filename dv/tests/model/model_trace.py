@@ -84,6 +84,12 @@ class Trace:
     def comp(self, port, txnid):
         self._c(port=port, link="hrsp", opcode=D.RSPH_COMP, txnid=txnid)
 
+    def retry(self, port, txnid, cls):
+        self._c(port=port, link="hrsp", opcode=D.RSPH_RETRY, txnid=txnid, grant=cls)
+
+    def credit(self, port, cls):
+        self._c(port=port, link="hrsp", opcode=D.RSPH_CREDIT, txnid=0, grant=cls)
+
     def err(self, port, txnid):
         self._c(port=port, link="hrsp", opcode=D.RSPH_ERR, txnid=txnid)
 

@@ -193,3 +193,27 @@ def test_directory_error_write_without_poison_fires():
     t.mem_write(3, A, D1, poison=False)
     t.finish()
     assert t.errors_with("AWUSER poison")
+
+
+def test_retried_requests_resent_with_credit():
+    # doc/coherent_port.rst, Retry and credit: RETRY (grant field = class, GET 0, PUT 1),
+    # later CREDIT, the same request sent again; a retried request's data is discarded
+    t = Trace()
+    getm(t, 0, 1, 2)
+    t.req(0, 5, D.REQ_GETS, A + 64)
+    t.retry(0, 5, 0)
+    t.req(0, 6, D.REQ_PUTM, A)
+    t.wr_data(0, 6, D1)
+    t.retry(0, 6, 1)
+    t.credit(0, 1)
+    t.req(0, 6, D.REQ_PUTM, A)
+    t.wr_data(0, 6, D1)
+    t.mem_write(3, A, D1)
+    t.put_ack(0, 6)
+    t.credit(0, 0)
+    t.req(0, 5, D.REQ_GETS, A + 64)
+    t.mem_read(4, A + 64)
+    t.data(0, 5, 4, D.GRANT_E, 0, t.pattern(A + 64))
+    t.comp_ack(0, 4)
+    assert t.finish() == []
+    assert t.m.stats["retries"] == 2 and t.m.stats["mem_write_checks"] == 1
