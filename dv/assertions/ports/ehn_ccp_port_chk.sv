@@ -84,7 +84,8 @@ module ehn_ccp_port_chk (
                                  | (16'd1 << SNP_INV);
   localparam [15:0] HRSP_LEGAL = (16'd1 << RSPH_PUT_ACK) | (16'd1 << RSPH_INV_ACK)
                                  | (16'd1 << RSPH_RETRY) | (16'd1 << RSPH_CREDIT)
-                                 | (16'd1 << RSPH_COMP) | (16'd1 << RSPH_GRANT);
+                                 | (16'd1 << RSPH_COMP) | (16'd1 << RSPH_GRANT)
+                                 | (16'd1 << RSPH_ERR);
   localparam [15:0] HDAT_LEGAL = 16'd1 << DATH_DATA;
 
   // Clock and reset
