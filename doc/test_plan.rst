@@ -631,7 +631,10 @@ two parameter sets, TRK_DEPTH 16 / N_CCP 2 / N_MEM 1 and TRK_DEPTH 128 / N_CCP 8
 and the checkers of ``dv/assertions/common/common_chk.f``; ``ehn_trk_unit_bind.sv`` binds
 ``ehn_hs_chk`` to the tracker's in, lk, mr, mw and rsp channels. Each ``tb_<name>.py`` runs in
 its own simulation with its fixed seed (``SEED``); a missing results file, zero test cases or
-a non-zero simulator exit (a failed assertion) fails the test.
+a non-zero simulator exit (a failed assertion) fails the test. Both unit entries run their
+simulations in parallel (``unit_harness.UnitBench.prefetch``): at an entry's first test its
+parameter sets are built at the same time, then every selected test of the entry starts,
+``os.cpu_count()`` (or ``EHN_JOBS``) at a time, each in its own simulator process.
 
 The test plays the rest of the block: ingress (a held request register), snoop filter
 (``lk_ready_i`` with backpressure; an action SF_LAT + 1 cycles after each lookup that was not
@@ -640,8 +643,10 @@ rows of ``doc/protocol.rst`` give each action's fields), memory interface (``mr_
 ``mw_ready_i`` with random and burst backpressure, ``mw_done`` 1 to 20 cycles after a write),
 direct transfer (``rd_done`` 3 to 40 cycles after a read, on the line's memory port), clients
 (COMP_ACK after DATA or GRANT) and the response output (``rsp_ready_i`` per addressed port).
-``trk_model.py`` checks every cycle: allocation of the lowest free entry, never of a valid
-one; ``in_ready_o`` and ``lk_valid_o`` as specified (free entry, woken lookup waiting,
+``trk_model.py`` checks every cycle: allocation of the lowest free request entry, never of a
+valid one, never of a victim entry (the top max(2, TRK_DEPTH/8), doc/units/tracker.rst) and
+never of a freed entry before its free event is reported (one report per cycle, lowest entry
+first: allocatable from two cycles after it frees at the earliest); ``in_ready_o`` and ``lk_valid_o`` as specified (free entry, woken lookup waiting,
 ``lk_ready_i``); ``lk_kill_o`` exactly in T2 of a request whose line has an earlier entry still
 valid and not freeing; chains in arrival order; re-lookups only after the predecessor frees,
 with ``lk_spec_rd_o`` = 0; reads only for chain heads and exactly those due (speculative read
@@ -660,12 +665,14 @@ Test                     What it shows
                          re-lookups at f+3 with spec 0, B's read after A frees
 ``writeback``            PutM (mw at a+3, PUT_ACK at d+3), stale PutM (wd_rel at a+1,
                          PUT_ACK at a+3), PutS, GRANT at a+3 then COMP_ACK, PutV COMP at d+3
-``full``                 every entry valid: in_ready_o low for 60 cycles, the waiting request
-                         takes the freed entry the cycle after it frees, none lost
+``full``                 every request entry valid: in_ready_o low for 60 cycles, the waiting
+                         request takes the freed entry two cycles after it frees, none lost
 ``same_cycle``           COMP_ACK in the action's cycle; COMP_ACK and read done together; two
                          heads freeing together: re-lookups at f+3 (older) and f+4
-``error``                act_err: free at a+1, or after the speculative read; no response
-``sf_full``              act_sf_full: the entry looks up again and is answered; a same-line
+``error``                act_err: RSPH_ERR on rsp_*, free once it is loaded (and after the
+                         speculative read)
+``sf_full``              act_sf_full (WAIT_NOW): the entry looks up again (spec 0, two reads)
+                         and is answered; a same-line
                          request stays parked, another line proceeds
 ``sf_full_rd_need``      act_sf_full while the speculative read still waits in the read
                          selector: the second action's act_mem_rd read must be issued

@@ -59,6 +59,7 @@ GETS = (D.REQ_GETS, D.REQ_GETM, D.REQ_GETV, D.REQ_ATOMIC)
 PUTS = (D.REQ_PUTS, D.REQ_PUTE, D.REQ_PUTM, D.REQ_PUTO)
 WITH_DATA = (D.REQ_PUTM, D.REQ_PUTO, D.REQ_PUTV, D.REQ_ATOMIC)
 OPC_NAME = {v: k[4:] for k, v in D.names("REQ_").items()}
+STORE_TRIES = 4     # requests a store makes for its line before it reports an error
 
 
 class CcpClientCache:
@@ -170,19 +171,26 @@ class CcpClientCache:
         off = addr - line
         if off + len(data) > D.EHN_LINE_BYTES:
             raise ValueError("a store stays within one line")
-        await self._wait_line(line)
-        ln = self.lines.get(line)
-        st = ln.state if ln is not None else "I"
-        if self.rc:
-            if st != "V":
-                await self._request(D.REQ_GETV, line)
-        elif st == "E":
-            ln.state = "M"               # silent upgrade
-        elif st != "M":
-            await self._request(D.REQ_GETM, line)
-        ln = self._line(line)
-        if ln.state not in ("M", "V"):
-            self._err(f"store to line {line:#x} found state {ln.state} after its request")
+        for _ in range(STORE_TRIES):
+            await self._wait_line(line)
+            ln = self.lines.get(line)
+            st = ln.state if ln is not None else "I"
+            if self.rc:
+                if st != "V":
+                    await self._request(D.REQ_GETV, line)
+            elif st == "E":
+                ln.state = "M"               # silent upgrade
+            elif st != "M":
+                await self._request(D.REQ_GETM, line)
+            ln = self._line(line)
+            # Between the request's completion and this task running again, another task of
+            # the same client may have invalidated the line (an RC acquire drops clean V
+            # lines): the store then asks for the line again.
+            if ln.state in ("M", "V"):
+                break
+        else:
+            self._err(f"store to line {line:#x} found state {ln.state} after {STORE_TRIES} "
+                      f"requests")
             return
         ln.data[off:off + len(data)] = data
         ln.poison = False

@@ -140,7 +140,10 @@ class EhnDirErrorTest(EhnBaseTest):
             await ec.evict(line)
         else:
             requester = reader
-            await self.env.ccp[reader].cache.read(line)
+            rcache = self.env.ccp[reader].cache
+            if rcache.rc:
+                await rcache.acquire()      # an RC reader drops the V copies it holds
+            await rcache.read(line)
         errs = [x for x in self.env.ccp[requester].cache.err_answers if x[1] == line]
         self.check(len(errs) == 1, f"case {state}: port {requester} got {len(errs)} RSPH_ERR "
                                    f"for line {line:#x} (expected 1)")
@@ -167,7 +170,10 @@ class EhnDirErrorTest(EhnBaseTest):
         if state not in ("EM", "O"):
             # a clean line: memory holds it unpoisoned (a poisoned line is not read back:
             # the memory agent keeps no poison)
-            data, _ = await self.env.ccp[other].cache.read(line)
+            ocache = self.env.ccp[other].cache
+            if ocache.rc:
+                await ocache.acquire()
+            data, _ = await ocache.read(line)
             exp = self.env.store.line(line)
             self.check(data == exp, f"case {state}: line {line:#x} read again after the "
                                     f"error: {data.hex()}, memory {exp.hex()}")

@@ -205,7 +205,10 @@ class EvictRace(EhnRaceBase):
         # the line's value from another client, then every line given up and memory
         reader = sharer if sharer is not None else e
         if reader != e:
-            data, _ = await self.env.ccp[reader].cache.read(l0)
+            rcache = self.env.ccp[reader].cache
+            if rcache.rc:
+                await rcache.acquire()      # drop the V copy taken at the fill
+            data, _ = await rcache.read(l0)
             self.check(data == bytes(exp), f"{variant}: port {reader} read {data.hex()}, "
                                            f"expected {bytes(exp).hex()}")
         for p in range(cfg.n_ccp):

@@ -9,17 +9,23 @@ arguments, parameter sets) in a UnitBench and runs each of its cocotb test modul
 - UnitBench.build makes the Verilator simulator of one parameter set once per pytest session,
   in build/sim/<prefix>_<key>/, prints every %Warning line of its log and keeps a build error,
   so that every test of that set fails with it;
-- UnitBench.run runs one test module in its own simulation, in <build dir>/<module>/, and returns
+- UnitBench._run_now runs one test module in its own simulation, in <build dir>/<module>/, and returns
   an Outcome: whether results.xml was written, its test and failure counts, the first failure
-  message, and the exception of a simulator or runner that stopped with an error.
+  message, and the exception of a simulator or runner that stopped with an error;
+- UnitBench.prefetch, called by an entry's first test with every case pytest selected, builds
+  the parameter sets at the same time and then runs all those simulations in parallel
+  processes, os.cpu_count() at a time (EHN_JOBS overrides it); outcome() returns a case's
+  Outcome once its run has ended.
 
 The pass/fail decision and its message stay in each entry: a test fails when the results file is
 missing, holds no test, holds a failure, or the simulation ended with an error.
 """
 
+import copy
 import os
 import re
 import xml.etree.ElementTree as ET
+from concurrent.futures import ThreadPoolExecutor
 from dataclasses import dataclass
 from pathlib import Path
 
@@ -127,6 +133,7 @@ class UnitBench:
         self.extra_sources = [str(s) for s in extra_sources]
         self.skip_incdir = skip_incdir
         self._built = {}
+        self._prefetched = None
 
     def build_dir(self, key):
         return SIM_DIR / f"{self.prefix}_{key}"
@@ -168,20 +175,48 @@ class UnitBench:
         self._built[key] = runner
         return runner
 
-    def run(self, key, module, seed, plusargs, extra_env):
+    def prefetch(self, cases):
+        """Run every case ((key, module, seed, plusargs, extra_env)) in parallel, once per
+        session: the parameter sets are built first, all at once (a build error is kept and
+        fails that set's cases), then the simulations go to a pool of EHN_JOBS or
+        os.cpu_count() threads, each waiting on its own simulator process."""
+        if self._prefetched is not None:
+            return
+        keys = sorted({c[0] for c in cases})
+        with ThreadPoolExecutor(max_workers=max(1, len(keys))) as builders:
+            list(builders.map(self._build_kept, keys))
+        jobs = int(os.environ.get("EHN_JOBS", 0)) or os.cpu_count() or 1
+        pool = ThreadPoolExecutor(max_workers=jobs)
+        self._prefetched = {(c[0], c[1]): pool.submit(self._run_now, *c) for c in cases}
+
+    def _build_kept(self, key):
+        try:
+            self.build(key)
+        except Exception:  # kept in self._built; every case of the set fails with it
+            pass
+
+    def outcome(self, key, module):
+        """Outcome of the prefetched run of test module `module` on build `key`."""
+        fut = (self._prefetched or {}).get((key, module))
+        if fut is None:
+            raise RuntimeError(f"{self.prefix}_{key} {module} was not prefetched")
+        return fut.result()
+
+    def _run_now(self, key, module, seed, plusargs, extra_env):
         """Run test module `module` on build `key` with `seed`; returns its Outcome.
 
-        A results.xml left by an earlier run is removed first. PYTEST_CURRENT_TEST is hidden
-        from the runner during the run, so that the runner does not judge the results itself:
-        the caller judges the Outcome, which covers a missing file and a crash as well.
+        A results.xml left by an earlier run is removed first. Under pytest the runner also
+        judges the results itself and stops with SystemExit on a failure or a missing file;
+        that exception is kept in the Outcome, which the caller judges (it covers a missing
+        file and a crash as well). os.environ is not changed: runs may be concurrent.
         """
-        runner = self.build(key)
+        # a shallow copy per run: the runner keeps per-run state, and runs may be concurrent
+        runner = copy.copy(self.build(key))
         test_dir = self.test_dir(key, module)
         xml = test_dir / "results.xml"
         if xml.exists():
             xml.unlink()
         log = test_dir / "sim.log"
-        saved = os.environ.pop("PYTEST_CURRENT_TEST", None)
         error = None
         try:
             runner.test(test_module=module, hdl_toplevel=self.hdl_top,
@@ -190,9 +225,6 @@ class UnitBench:
                         extra_env=dict(extra_env), log_file=log)
         except (Exception, SystemExit) as exc:  # the simulator exited non-zero, or the runner
             error = exc
-        finally:
-            if saved is not None:
-                os.environ["PYTEST_CURRENT_TEST"] = saved
         if not xml.exists():
             return Outcome(xml, log, False, 0, 0, "", error)
         tests, fails, msg = results_of(xml)

@@ -38,7 +38,7 @@ MAX_ERRORS = 10
 
 class Lookup:
     __slots__ = ("cycle", "line", "side", "set", "killed", "prev", "offered", "before",
-                 "expect_flt")
+                 "expect_flt", "res_way")
 
     def __init__(self, cycle, line, side, set_idx, prev):
         self.cycle = cycle
@@ -48,6 +48,7 @@ class Lookup:
         self.killed = False
         self.prev = prev  # live lookups accepted in cycles cycle-2 and cycle-1, oldest first
         self.offered = None  # way offered for allocation (miss with rs_alloc_ok_o)
+        self.res_way = None  # rs_way_o of its result (hit way, offered way or victim)
         self.before = None  # the set's model row before this lookup's update
         self.expect_flt = (0, 0, 0)  # (flt_corr_o, flt_uncorr_o, rs_uncorr_o)
 
@@ -146,6 +147,7 @@ class SfBench:
         d.lk_kill_i.value = 0
         d.up_valid_i.value = 0
         d.up_way_i.value = 0
+        d.up_evict_i.value = 0    # the bench never marks a victim busy
         d.up_state_i.value = 0
         d.up_owner_i.value = 0
         d.up_sharers_i.value = 0
@@ -258,16 +260,23 @@ class SfBench:
         return hit, way, st, ow, sh
 
     def check_miss(self, lk, res_way, res_alloc):
-        """doc/units/snoop_filter.rst: L2 chooses the lowest empty way; a same-set producer P
-        accepted 1 or 2 cycles earlier may be missing from the row the result is computed
-        from (P's offered way is not offered; a way P empties may still be seen as full; P's
-        PLRU touch may be missing from the victim). rs_alloc_ok_o high: rs_way_o is empty in
-        the model, is not a way a producer was offered, and no lower way is empty in the
-        view without the producers' updates (other than one a producer was offered).
-        rs_alloc_ok_o low: that view has no such empty way, and rs_way_o is the tree-PLRU
-        victim of the set with or without the producers' updates. Poisoned ways are neither
-        empty nor hit."""
+        """doc/units/snoop_filter.rst (Read-modify-write bypass, Back-invalidation victim): L2
+        chooses the lowest empty way; a same-set producer P accepted 1 or 2 cycles earlier may
+        be missing from the row the result is computed from (a way P empties may still be seen
+        as full; P's PLRU touch may be missing from the victim), and P's result way (hit,
+        offered or victim) is never offered nor chosen as victim. rs_alloc_ok_o high: rs_way_o
+        is empty in the model, is no producer's result way, and no lower way is empty in the
+        view without the producers' updates (other than a producer's way). rs_alloc_ok_o low:
+        that view has no such empty way; a way is an eligible victim when it is valid and not
+        busy (DIR_S, DIR_EM, DIR_O, DIR_F), not poisoned, no producer's result way, and its tag
+        differs from every same-set lookup accepted 1 or 2 cycles later; rs_vic_ok_o is high
+        exactly when one is eligible, and then rs_way_o is the PLRU leaf if eligible, else the
+        lowest eligible way; with rs_vic_ok_o low rs_way_o is the PLRU leaf. Poisoned ways are
+        neither empty nor hit. Either view (with or without the producers' updates) and, for
+        the later lookups, with or without those killed one cycle after acceptance, may
+        explain the result."""
         m = self.model
+        p = self.p
         cur = m.row(lk.set)
         prods = [q for q in lk.prev if q.set == lk.set and not q.killed]
         stale = None
@@ -279,7 +288,7 @@ class SfBench:
             stale = cur
         else:
             self.n_stale_view += 1
-        excluded = {q.offered for q in prods if q.offered is not None}
+        excluded = {q.res_way for q in prods if q.res_way is not None}
         poisoned = m.poisoned.get(lk.set, ())
         stale_empty = [w for w in stale.empty_ways() if w not in poisoned and w not in excluded]
         if res_alloc:
@@ -289,21 +298,35 @@ class SfBench:
                            f"the model holds occupied ({cur.ways[res_way]}"
                            f"{', poisoned' if res_way in poisoned else ''})")
             elif res_way in excluded:
-                self.error(f"line {lk.line:#x} set {lk.set}: miss offers way {res_way}, "
-                           f"already offered to a same-set lookup 1 or 2 cycles earlier")
+                self.error(f"line {lk.line:#x} set {lk.set}: miss offers way {res_way}, the "
+                           f"result way of a same-set lookup 1 or 2 cycles earlier")
             elif stale_empty and min(stale_empty) < res_way:
                 self.error(f"line {lk.line:#x} set {lk.set}: miss offers way {res_way}; the "
                            f"lowest empty way is {min(stale_empty)}")
-        else:
-            self.n_miss_full += 1
-            if stale_empty:
-                self.error(f"line {lk.line:#x} set {lk.set}: miss with rs_alloc_ok_o low but "
-                           f"ways {stale_empty} are empty (model)")
-            allowed = {plru_victim(cur.plru, self.p.sf_ways),
-                       plru_victim(stale.plru, self.p.sf_ways)}
-            if res_way not in allowed:
-                self.error(f"line {lk.line:#x} set {lk.set}: victim way {res_way}, tree PLRU "
-                           f"allows {sorted(allowed)} (node bits {cur.plru:#x})")
+            return
+        self.n_miss_full += 1
+        if stale_empty:
+            self.error(f"line {lk.line:#x} set {lk.set}: miss with rs_alloc_ok_o low but "
+                       f"ways {stale_empty} are empty (model)")
+        later = [q for (cy, q) in self.acc_hist
+                 if lk.cycle < cy <= lk.cycle + 2 and q.set == lk.set]
+        vic_ok = int(self.dut.rs_vic_ok_o.value)
+        allowed = set()
+        for row in (cur, stale):
+            leaf = plru_victim(row.plru, p.sf_ways)
+            for behind in (later, [q for q in later if not q.killed]):
+                tags = {p.tag_of(q.line) for q in behind}
+                elig = [w for w, (t, st, _, _) in enumerate(row.ways)
+                        if st in (DIR_S, DIR_EM, DIR_O, DIR_F) and w not in poisoned
+                        and w not in excluded and t not in tags]
+                if not elig:
+                    allowed.add((0, leaf))
+                else:
+                    allowed.add((1, leaf if leaf in elig else min(elig)))
+        if (vic_ok, res_way) not in allowed:
+            self.error(f"line {lk.line:#x} set {lk.set}: rs_vic_ok_o {vic_ok}, victim way "
+                       f"{res_way}; the page allows (rs_vic_ok_o, way) in {sorted(allowed)} "
+                       f"(node bits {cur.plru:#x})")
 
     # -----------------------------------------------------------------------
     def engine_default(self, lk, hit, way, res_way, res_alloc):
@@ -383,6 +406,7 @@ class SfBench:
                     res_way = int(d.rs_way_o.value)
                     res_alloc = int(d.rs_alloc_ok_o.value)
                     hit, way, _, _, _ = self.check_result(due, res_way, res_alloc)
+                    due.res_way = res_way
                     if not hit and res_alloc:
                         due.offered = res_way
                     up = engine(due, hit, way, res_way, res_alloc)

@@ -67,18 +67,29 @@ def _error_text(exc):
     return f"runner: {exc!r}"
 
 
-@pytest.mark.parametrize("n", sorted(PARAM_SETS))
-@pytest.mark.parametrize("name", TESTS)
-def test_sf(n, name):
-    BENCH.build(n)
+def _case(n, name):
+    """(key, module, seed, plusargs, extra_env) of one simulation; its old metrics go."""
     seed = unit_harness.read_seed(HERE / f"{name}.py")
     metrics_file = BENCH.test_dir(n, name) / "metrics.txt"
     if metrics_file.exists():
         metrics_file.unlink()
     params = ",".join(f"{k}={v}" for k, v in PARAM_SETS[n].items())
-    res = BENCH.run(n, name, seed, plusargs=PLUSARGS + [f"+verilator+seed+{seed}"],
-                    extra_env={"EHN_SF_PARAMS": params, "EHN_METRICS_FILE": str(metrics_file),
-                               "PYTHONPATH": str(HERE)})
+    return (n, name, seed, PLUSARGS + [f"+verilator+seed+{seed}"],
+            {"EHN_SF_PARAMS": params, "EHN_METRICS_FILE": str(metrics_file),
+             "PYTHONPATH": str(HERE)})
+
+
+@pytest.mark.parametrize("n", sorted(PARAM_SETS))
+@pytest.mark.parametrize("name", TESTS)
+def test_sf(n, name, request):
+    # every selected case of this entry starts at the first one, in parallel processes
+    BENCH.prefetch([_case(**it.callspec.params) for it in request.session.items
+                    if it.originalname == "test_sf"])
+    BENCH.build(n)
+    seed = unit_harness.read_seed(HERE / f"{name}.py")
+    metrics_file = BENCH.test_dir(n, name) / "metrics.txt"
+    params = ",".join(f"{k}={v}" for k, v in PARAM_SETS[n].items())
+    res = BENCH.outcome(n, name)
     sim_error = _error_text(res.error)
     log = res.log
     if metrics_file.exists():

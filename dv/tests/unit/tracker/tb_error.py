@@ -1,8 +1,9 @@
-"""act_err: an illegal request records no read, write, response or completion.
+"""act_err: an illegal request is answered with the error response and records no read, write
+or completion (doc/units/tracker.rst, Answers with the error response).
 
-An illegal opcode (no speculative read) frees in the cycle after its action. An illegal GetS
-(from the line's owner) frees only after its speculative read has returned. Neither gets a
-response on rsp_*.
+An illegal opcode (no speculative read) and an illegal GetS (from the line's owner; row GS5)
+each get RSPH_ERR on rsp_* (txnid; hid, grant and ack count 0; the model checks the payload)
+and free once it is loaded; the GetS only after its speculative read has returned too.
 """
 
 import cocotb
@@ -27,10 +28,11 @@ async def error(dut):
     await env.run_until(lambda: len(m.all_entries) == 3 and m.all_entries[2].free is not None,
                         300)
     e0, _, e2 = m.all_entries
-    assert e0.act.err and not e0.mr and e0.free == e0.acts[0] + 1
-    assert e2.act.err and e2.act.row == "GS5"
-    assert e2.mr and e2.rd_done[0] > e2.acts[0] and e2.free == e2.rd_done[0] + 1, (
+    assert e0.act.err and e0.act.rsp == D.RSPK_ERR and not e0.mr
+    assert e2.act.err and e2.act.row == "GS5" and e2.act.rsp == D.RSPK_ERR
+    assert e2.mr and e2.rd_done[0] > e2.acts[0] and e2.free > e2.rd_done[0], (
         f"illegal GetS freed in {e2.free}; its read returned in {e2.rd_done}")
-    assert not e0.rsp_hs and not e2.rsp_hs
+    assert len(e0.rsp_hs) == 1 and len(e2.rsp_hs) == 1, (
+        f"one RSPH_ERR each: {e0.rsp_hs}, {e2.rsp_hs}")
     await env.drain(500)
     env.log.info(env.stats())

@@ -1,10 +1,12 @@
 """act_sf_full: a miss in a full snoop-filter set makes the entry look up again.
 
 The engine answers the first lookup of A (GetS to an untracked line, its line's head, so its
-speculative read is on mr_* in T1+2) with act_sf_full and nothing else (act_spec_rd = 0). A must
-not free (it has no answer yet), must offer a second lookup of its own with lk_spec_rd_o = 1
-(the read already issued), and is then answered normally: DATA from memory without
-act_mem_rd, so A has exactly one read. B, a later request to A's line, stays parked until A
+speculative read is on mr_* in T1+2) with act_sf_full and nothing else (act_spec_rd = 0,
+act_wait_i = WAIT_NOW). A must not free (it has no answer yet), must offer a second lookup of
+its own with lk_spec_rd_o = 0 (the full-set action dropped the speculative data:
+doc/units/tracker.rst, Waits), and is then answered normally: DATA from memory with
+act_mem_rd, so A has two reads, the second after its second action, both returned before it
+frees. B, a later request to A's line, stays parked until A
 frees; C, to another line, proceeds at once (no kill, its read in T1+2, its action before
 A's second one).
 
@@ -46,13 +48,16 @@ async def sf_full(dut):
     full, final = ea.act_list
     assert full.sf_full and not full.spec_rd and not full.mem_rd, f"A's first action {full}"
     assert len(ea.lookups) == 2 and ea.lookups[1][0] > ea.acts[0]
-    assert ea.lookups[1][1] == 1, (
-        f"A's re-lookup {ea.lookups[1]}: lk_spec_rd_o must be 1, its speculative read was "
-        f"issued")
-    assert final.rsp == D.RSPK_DATA and final.spec_rd and not final.mem_rd, final
+    assert ea.lookups[1][1] == 0, (
+        f"A's re-lookup {ea.lookups[1]}: lk_spec_rd_o must be 0, the full-set action dropped "
+        f"the speculative data")
+    assert final.rsp == D.RSPK_DATA and not final.spec_rd and final.mem_rd, final
     assert ea.answers == 1
-    assert ea.mr == [ea.t1 + 2] and len(ea.rd_done) == 1 and ea.rd_done[0] < ea.free, (
-        f"A owes one read: reads {ea.mr}, returned {ea.rd_done}, free {ea.free}")
+    assert len(ea.mr) == 2 and ea.mr[0] == ea.t1 + 2 and ea.mr[1] > ea.acts[1], (
+        f"A's reads {ea.mr}: the speculative one in T1+2, one after its second action "
+        f"{ea.acts}")
+    assert len(ea.rd_done) == 2 and max(ea.rd_done) < ea.free, (
+        f"A's reads returned {ea.rd_done}, free {ea.free}")
     assert eb.kill is not None and eb.lookups[1][0] > ea.free, "B waits for A"
     assert ec.kill is None and len(ec.lookups) == 1 and ec.mr == [ec.t1 + 2], (
         f"C proceeds in parallel: kill {ec.kill}, lookups {ec.lookups}, reads {ec.mr}")

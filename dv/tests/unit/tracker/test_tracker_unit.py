@@ -52,17 +52,23 @@ _CASES = [(cfg, mod, unit_harness.read_seed(HERE / f"{mod}.py"))
           for cfg in CONFIGS for mod in unit_harness.tb_modules(HERE, "tb_*.py")]
 
 
-@pytest.mark.parametrize("cfg,module,seed", _CASES,
-                         ids=[f"trk{c}-{m}" for c, m, _ in _CASES])
-def test_tracker(cfg, module, seed):
+def _case(cfg, module, seed):
+    """(key, module, seed, plusargs, extra_env) of one simulation."""
     env = {
         "PYTHONPATH": os.pathsep.join([str(HERE), str(ROOT)]),
         "TRK_PARAMS": json.dumps(CONFIGS[cfg]),
         "TRK_SEED": str(seed),
     }
-    res = BENCH.run(cfg, module, seed,
-                    plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
-                    extra_env=env)
+    return cfg, module, seed, ["+verilator+rand+reset+2", f"+verilator+seed+{seed}"], env
+
+
+@pytest.mark.parametrize("cfg,module,seed", _CASES,
+                         ids=[f"trk{c}-{m}" for c, m, _ in _CASES])
+def test_tracker(cfg, module, seed, request):
+    # every selected case of this entry starts at the first one, in parallel processes
+    BENCH.prefetch([_case(**it.callspec.params) for it in request.session.items
+                    if it.originalname == "test_tracker"])
+    res = BENCH.outcome(cfg, module)
     log = res.log
     if not res.found:
         pytest.fail(f"trk{cfg} {module} (seed {seed}): no results file ({res.error!r}); "

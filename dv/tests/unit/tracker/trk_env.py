@@ -122,6 +122,13 @@ class TrkEnv:
         # unit's done vector stay 0 (the snoop wait is tested at the top level).
         for hd in (self.dut.act_fwd_i, self.dut.act_inv_mask_i, self.dut.snp_done_i):
             self._wr(hd, 0)
+        # Nor does it evict (doc/units/tracker.rst, victim entries and waits): no victim line
+        # is reported (ev_valid_i 0), no action claims a victim entry or empties a way, and a
+        # full-set action looks up again at once (act_wait_i = WAIT_NOW), as act_sf_full did.
+        for hd in (self.dut.act_evict_i, self.dut.act_set_free_i, self.dut.act_set_i,
+                   self.dut.ev_valid_i, self.dut.ev_line_i):
+            self._wr(hd, 0)
+        self._wr(self.dut.act_wait_i, D.WAIT_NOW)
         self._wr(self.h_in_valid, 0)
         for hd in self.h_in:
             self._wr(hd, 0)

@@ -8,7 +8,8 @@ the cycle and what the specification asks for.
 
 What the model holds for each entry (the page's flags, named after them):
 - allocation (T1, cycle t1): in_valid & in_ready; the entry is the registered free choice,
-  the lowest free index, held while the new request's lookup waits for lk_ready;
+  the lowest free request entry (below TRK_DEPTH - max(2, TRK_DEPTH/8): the top entries are
+  victim entries), held while the new request's lookup waits for lk_ready;
 - T2 (t1 + 1): hazard = a same-line entry allocated earlier that is still valid and not
   freeing in this cycle; with a hazard lk_kill_o is high and the entry is linked behind the
   youngest such entry (its line's tail); without one the entry is its line's head and a
@@ -16,17 +17,18 @@ What the model holds for each entry (the page's flags, named after them):
 - action (one per lookup, from the engine): act_done, reads (act_mem_rd), write (act_mem_wr),
   COMP_ACK wait (act_expect_comp), response (GRANT, PUT_ACK, COMP; PUT_ACK and COMP after a
   write wait for mw_done), write-data release (act_wd_drop, wd_rel pulse in the next cycle);
-  act_sf_full records nothing and the entry looks up again (doc/units/tracker.rst, not built
-  yet: back-invalidation). That re-lookup carries lk_spec_rd_o = 1 exactly when the entry's
-  speculative read was issued or queued in its T2 (spec_live: a memory-reading request that was
-  its line's head in T2), else 0 (an entry first looked up as a woken chain head); it is the
-  same read, never a second one: the read count of an entry is one for spec_live plus one per
-  act_mem_rd, and the engine gives act_mem_rd only to a lookup without lk_spec_rd_o;
+  act_sf_full with act_wait_i = WAIT_NOW (the only wait the bench gives) records nothing and the
+  entry looks up again at once (doc/units/tracker.rst, Waits). The full-set action dropped the
+  speculative data, so that re-lookup carries lk_spec_rd_o = 0 and its action asks for the
+  read: the read count of an entry is one for spec_live (a memory-reading request that was its
+  line's head in T2) plus one per act_mem_rd, and the engine gives act_mem_rd only to a lookup
+  without lk_spec_rd_o;
 - free: complete = action done, no read due or outstanding, no write due or outstanding, no
   COMP_ACK awaited, no response pending or selected. A condition cleared by an input event
   in cycle a frees the entry in a+1; a response loaded into rsp_* (first seen on rsp_valid_o
   in cycle r) frees it in r. The entry is valid up to and including its free cycle and is
-  allocatable from the next cycle. A freed head wakes its successor, which may then (and only
+  allocatable once its free event is reported (free in f: from f+2 at the earliest, one
+  report per cycle, lowest entry first; doc/units/tracker.rst, Free event). A freed head wakes its successor, which may then (and only
   then) offer its re-lookup, with lk_spec_rd_o = 0, before any new request. A memory read on
   mr_* for an entry that owes none (a second read after a full-set re-lookup, for example)
   is an error, and no entry frees before every read it owes is issued and has returned.
@@ -36,7 +38,7 @@ from dv.env.ehn_defs import D
 
 SPEC_OPS = (D.REQ_GETS, D.REQ_GETM, D.REQ_GETV, D.REQ_ATOMIC)
 RSP_OPC = {D.RSPK_GRANT: D.RSPH_GRANT, D.RSPK_PUT_ACK: D.RSPH_PUT_ACK,
-           D.RSPK_COMP: D.RSPH_COMP}
+           D.RSPK_COMP: D.RSPH_COMP, D.RSPK_ERR: D.RSPH_ERR}
 
 # entry states
 PARKED = "parked"      # behind its line's predecessor, which is still valid
@@ -134,6 +136,9 @@ class Drive:
 class TrkModel:
     def __init__(self, depth, n_ccp, n_mem, env=None):
         self.depth = depth
+        # victim entries (doc/units/tracker.rst, Configuration): the top TRK_VIC_RES =
+        # max(2, TRK_DEPTH/8) entries take only EVICT requests, never a request of the inputs
+        self.req_entries = depth - max(2, depth // 8)
         self.n_ccp = n_ccp
         self.n_mem = n_mem
         self.env = env
@@ -153,6 +158,7 @@ class TrkModel:
         self.by_line = {}
         self.n_live = 0
         self.choice = 0
+        self.free_rep = set()   # freed request entries whose free event is not yet reported
         self.new_wait = False
         self.alloc_prev = None
         self.alloc_now = None
@@ -203,6 +209,12 @@ class TrkModel:
             return
         port, opc, txnid, hid, grant, ack = o.rsp
         e = self.live[hid] if hid < self.depth else None
+        if opc == D.RSPH_ERR:
+            # the error response carries hid 0: its entry is the one of that port and txnid
+            # with an error response due
+            e = next((x for x in self.live if x is not None and x.rsp is not None
+                      and x.rsp[0] == D.RSPH_ERR and x.req.txnid == txnid
+                      and (x.req.src & 0xF) == port), None)
         if e is None or e.t1 >= t:
             self.fail(f"rsp_* loaded with hid {hid}, which is no valid entry: {o.rsp}")
         if e.rsp is None:
@@ -215,7 +227,8 @@ class TrkModel:
                           f"buffer (mw_done {e.mw_done}): it must follow mw_done_valid_i")
         elif e.acts[-1] >= t:
             self.fail(f"response for entry {e.idx} before its action")
-        exp = (e.req.src & 0xF, e.rsp[0], e.req.txnid, e.idx, e.rsp[1], e.rsp[2])
+        exp = (e.req.src & 0xF, e.rsp[0], e.req.txnid,
+               0 if e.rsp[0] == D.RSPH_ERR else e.idx, e.rsp[1], e.rsp[2])
         if o.rsp != exp:
             self.fail(f"response payload (port, opcode, txnid, hid, grant, ack_cnt) {o.rsp}, "
                       f"expected {exp} for {e.req} entry {e.idx} action {e.act}")
@@ -256,7 +269,14 @@ class TrkModel:
                 if a.mem_rd and e.lk_spec:
                     raise TrkError(f"cycle {t}: testbench: act_mem_rd for a lookup with "
                                    f"lk_spec_rd_o = 1 (entry {e.idx}): {a}")
-                if not a.err:
+                if a.err:
+                    # doc/units/tracker.rst, Answers with the error response: RSPH_ERR with the
+                    # entry's txnid (hid, grant, ack 0); no read, write, completion or wait
+                    if a.rsp != D.RSPK_ERR:
+                        raise TrkError(f"cycle {t}: testbench: act_err without RSPK_ERR: {a}")
+                    e.rsp = (D.RSPH_ERR, 0, 0)
+                    e.rsp_after_wr = False
+                else:
                     e.rd_need += a.mem_rd
                     e.reads_owed += a.mem_rd
                     e.wr_need = bool(a.mem_wr)
@@ -393,16 +413,13 @@ class TrkModel:
                 pay = (e.line, e.idx, e.req.src, e.req.cls, e.req.opc, e.req.txnid)
                 if (line, trk, src, cls, opc, txnid) != pay:
                     self.fail(f"re-lookup payload {o.lk[:6]} differs from the entry's {pay}")
-                exp_spec = int(e.retry and e.spec_live)
+                exp_spec = 0
                 if spec != exp_spec:
                     if e.retry:
-                        why = ("its speculative read was issued or queued in its T2 (cycle "
-                               f"{e.head_at}), so the re-lookup announces that read"
-                               if e.spec_live else
-                               "it had no speculative read (first looked up as a woken chain "
-                               "head, or not a memory-reading request)")
                         self.fail(f"re-lookup of entry {trk} ({e.req}) after act_sf_full with "
-                                  f"lk_spec_rd_o = {spec}, expected {exp_spec}: {why}")
+                                  f"lk_spec_rd_o = {spec}, expected 0: the full-set action "
+                                  f"dropped the speculative data, so the re-lookup's action "
+                                  f"asks for the read (doc/units/tracker.rst, Waits)")
                     self.fail(f"woken re-lookup of entry {trk} ({e.req}) with lk_spec_rd_o = "
                               f"{spec}, expected 0 (a woken chain head had no read)")
                 if o.in_ready:
@@ -536,6 +553,7 @@ class TrkModel:
         self.wd_exp = self.wd_exp_next
         self.wd_exp_next = None
         keep = []
+        freed = []
         for e in self.freeing:
             if e.free <= t:
                 if len(e.mr) != e.reads_owed or len(e.rd_done) != e.reads_owed:
@@ -548,10 +566,18 @@ class TrkModel:
                     del self.by_line[e.line]
                 self.n_live -= 1
                 self.finished.append(e)
+                freed.append(e.idx)
             else:
                 keep.append(e)
         self.freeing = keep
+        # free event (doc/units/tracker.rst, Free event): the lowest entry waiting for its
+        # report is selected in each cycle and is allocatable from the next one; an entry
+        # freed in f is so selected in f+1 at the earliest and allocatable from f+2
+        if self.free_rep:
+            self.free_rep.discard(min(self.free_rep))
+        self.free_rep.update(k for k in freed if k < self.req_entries)
         if not self.new_wait:
-            self.choice = next((k for k in range(self.depth) if self.live[k] is None), None)
+            self.choice = next((k for k in range(self.req_entries)
+                                if self.live[k] is None and k not in self.free_rep), None)
         self.alloc_prev = self.alloc_now
         self.alloc_now = None

@@ -86,6 +86,7 @@ class PeModel:
         if illegal:
             a.err = 1
             a.row = "illegal"
+            a.rsp = D.RSPK_ERR
             return a
         new = None      # next directory entry, None: unchanged
 
@@ -182,6 +183,7 @@ class PeModel:
                 new, a.row = [DIR_I, 0, set()], ("AT1" if st == DIR_I else "AT2")
                 data(D.GRANT_NONE, D.DSRC_MEM)
         if a.err:
+            a.rsp = D.RSPK_ERR     # an illegal row is answered with the error response
             return a
         if new is not None:
             if new[0] == DIR_I:
