@@ -37,9 +37,12 @@ build uses ``-Wno-fatal`` so that a default Verilator warning in any compiled fi
 stop every test; each warning is printed after the build (the lint target is where warnings
 fail).
 
-Measured: the edge-pair suite (23 simulations) took 97 s of wall-clock time with ``--jobs 4``
-on the 8-core machine shared with other builds, the simulator already built (an edge-pair
-build takes about 100 s more there). soc-cluster was not run.
+Measured (edge-pair only; soc-cluster was not built or run): the 23 tests of the previous
+suite took 97 s of wall-clock time with ``--jobs 4`` on the 8-core machine with the simulator
+already built (its build took about 100 s on a quiet machine). With the back-invalidation
+tests added (33 simulations) one run took 1,679 s with ``--jobs 4``, 636 s of it the build,
+while the machine's load average was 30 to 55 from other builds; ``make test`` as a whole
+(with soc-cluster and the unit benches) was not timed.
 
 End of every top-level test (``EhnBaseTest.drain``): every client request complete; the
 memory write latency plus 50 cycles; the memory agents polled until no burst is in flight;
@@ -412,6 +415,11 @@ Known weaknesses of the environment
   gives no client row for a recall that finds the line in I: the client agents answer it
   SNP_ACK on a line whose directory entry the test corrupted.
 - The memory agent keeps no poison: a line written poisoned is not read back.
+- doc/units/tracker.rst says in "Ordering and Stalls" that a full-set re-lookup has
+  ``lk_spec_rd_o`` = 1 when the speculative read was issued or queued, and in "Waits" that
+  it is 0 (the speculative data dropped, the action asks for the read). The tracker bench
+  follows "Waits"; tb_sf_full_rd_need still asserts the other reading, because the page does
+  not say what becomes of a read still queued when the full-set action arrives.
 - The race tests reach each race with one arranged timing per variant (held ready or held
   WR_DATA); the random shared-pool tests reach races only as far as their random timing does,
   and the counts of each race in them are logged, not required.
@@ -675,8 +683,11 @@ Test                     What it shows
                          and is answered; a same-line
                          request stays parked, another line proceeds
 ``sf_full_rd_need``      act_sf_full while the speculative read still waits in the read
-                         selector: the second action's act_mem_rd read must be issued
-``sf_full_rd_out``       act_sf_full while the speculative read is outstanding
+                         selector: re-lookup with spec 1, no second read (the expectation of
+                         the earlier page; the present page does not say what becomes of a
+                         queued read, see Known weaknesses)
+``sf_full_rd_out``       act_sf_full while the speculative read is outstanding: re-lookup with
+                         spec 0, a second read asked by the second action
 ``random_many``          4,000 requests, 8 lines per entry, backpressure everywhere
 ``random_few``           4,000 requests to 4 lines: long chains, kills, wakes, full tracker
 ``random_fast``          4,000 requests, no backpressure, slow clients (tracker full)

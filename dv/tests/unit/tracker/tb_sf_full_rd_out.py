@@ -1,12 +1,12 @@
 """act_sf_full while the entry's speculative read is outstanding at the memory.
 
 A (GetS to an untracked line) has its speculative read on mr_* in T1+2; memory answers only 60
-cycles later. The engine answers A's lookup with act_sf_full; A looks up again with
-lk_spec_rd_o = 1 (the read already issued) and the second action asks for no read (no
-act_mem_rd). Expected: A has exactly one read, still outstanding when the second action
-arrives; A frees in the cycle after the later of its read done and its COMP_ACK, and entry A is
-not reallocated while the read is outstanding (the AXI read ID is the entry index). A second
-read for A is an error.
+cycles later. The engine answers A's lookup with act_sf_full (WAIT_NOW); the full-set action
+dropped the speculative data (doc/units/tracker.rst, Waits), so A looks up again with
+lk_spec_rd_o = 0 and the second action asks for the read (act_mem_rd). Expected: A has two
+reads, the first still outstanding when the second action arrives; A frees in the cycle after
+the latest of its reads' returns and its COMP_ACK, and entry A is not reallocated while a read
+is outstanding (the AXI read ID is the entry index).
 """
 
 import cocotb
@@ -29,11 +29,12 @@ async def sf_full_rd_out(dut):
     await env.run_until(lambda: m.all_entries and m.all_entries[0].free is not None, 400)
     ea = m.all_entries[0]
     assert ea.full_rd == ["out"], f"A's read when act_sf_full arrived: {ea.full_rd}"
-    assert len(ea.lookups) == 2 and ea.lookups[1][1] == 1, (
-        f"A's re-lookup {ea.lookups[1:]}: lk_spec_rd_o must be 1, its read was issued")
-    assert len(ea.acts) == 2 and not ea.act.mem_rd and ea.act.rsp == D.RSPK_DATA, ea.act_list
-    assert ea.mr == [ea.t1 + 2] and len(ea.rd_done) == 1, ea.flags()
-    assert ea.rd_done[0] > ea.acts[1], "the read is still outstanding at the second action"
+    assert len(ea.lookups) == 2 and ea.lookups[1][1] == 0, (
+        f"A's re-lookup {ea.lookups[1:]}: lk_spec_rd_o must be 0, the full-set action dropped "
+        f"the speculative data")
+    assert len(ea.acts) == 2 and ea.act.mem_rd and ea.act.rsp == D.RSPK_DATA, ea.act_list
+    assert len(ea.mr) == 2 and ea.mr[0] == ea.t1 + 2 and len(ea.rd_done) == 2, ea.flags()
+    assert ea.rd_done[0] > ea.acts[1], "the first read is still outstanding at the 2nd action"
     assert ea.free == max(ea.rd_done + [ea.comp]) + 1, ea.flags()
     await env.drain(1000)
     env.log.info(env.stats())

@@ -450,7 +450,9 @@ class TrkEnv:
             if a is None:
                 bad.append(f"{e.req}: freed without an action")
                 continue
-            want = 0 if a.err or a.rsp == D.RSPK_NONE else 1
+            # one answer per request: DATA, GRANT, PUT_ACK, COMP or, for an illegal one, the
+            # error response (doc/units/tracker.rst, Answers with the error response)
+            want = 0 if a.rsp == D.RSPK_NONE else 1
             if e.answers != want:
                 bad.append(f"{e.req} entry {e.idx}: {e.answers} answers, expected {want} "
                            f"({a})")
