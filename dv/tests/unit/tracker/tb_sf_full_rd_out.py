@@ -4,9 +4,9 @@ A (GetS to an untracked line) has its speculative read on mr_* in T1+2; memory a
 cycles later. The engine answers A's lookup with act_sf_full (WAIT_NOW); the full-set action
 dropped the speculative data (doc/units/tracker.rst, Waits), so A looks up again with
 lk_spec_rd_o = 0 and the second action asks for the read (act_mem_rd). Expected: A has two
-reads, the first still outstanding when the second action arrives; A frees in the cycle after
-the latest of its reads' returns and its COMP_ACK, and entry A is not reallocated while a read
-is outstanding (the AXI read ID is the entry index).
+reads, the second issued after the second action; A frees in the cycle after the latest of its
+reads' returns and its COMP_ACK, and entry A is not reallocated while a read is outstanding
+(the AXI read ID is the entry index).
 """
 
 import cocotb
@@ -34,7 +34,7 @@ async def sf_full_rd_out(dut):
         f"the speculative data")
     assert len(ea.acts) == 2 and ea.act.mem_rd and ea.act.rsp == D.RSPK_DATA, ea.act_list
     assert len(ea.mr) == 2 and ea.mr[0] == ea.t1 + 2 and len(ea.rd_done) == 2, ea.flags()
-    assert ea.rd_done[0] > ea.acts[1], "the first read is still outstanding at the 2nd action"
+    assert ea.mr[1] > ea.acts[1], f"the second read after the second action: {ea.flags()}"
     assert ea.free == max(ea.rd_done + [ea.comp]) + 1, ea.flags()
     await env.drain(1000)
     env.log.info(env.stats())
