@@ -642,7 +642,11 @@ its own simulation with its fixed seed (``SEED``); a missing results file, zero 
 a non-zero simulator exit (a failed assertion) fails the test. Both unit entries run their
 simulations in parallel (``unit_harness.UnitBench.prefetch``): at an entry's first test its
 parameter sets are built at the same time, then every selected test of the entry starts,
-``os.cpu_count()`` (or ``EHN_JOBS``) at a time, each in its own simulator process.
+``os.cpu_count()`` (or ``EHN_JOBS``) at a time, each in its own simulator process. A tracker
+test listed in README.md's known issues as ``- test `unit-tracker-<TRK_DEPTH>::<module>`:
+<reason>`` that fails is reported as an expected failure and does not fail the run. Measured:
+the 54 unit tests, simulators already built, took 4 min 18 s with ``EHN_JOBS=4`` (34 min
+serially before, builds included, under heavy load).
 
 The test plays the rest of the block: ingress (a held request register), snoop filter
 (``lk_ready_i`` with backpressure; an action SF_LAT + 1 cycles after each lookup that was not

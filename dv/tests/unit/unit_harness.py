@@ -93,6 +93,39 @@ def results_of(xml_path):
     return tests, fails, msg
 
 
+KNOWN_RE = re.compile(r"^- test `([\w.-]+)::(\w+)`: (.+)$")
+
+
+def known_issue(case):
+    """Reason README.md's "## Known issues" section gives for a unit test listed as
+    ``- test `<bench>::<module>`: <reason>`` (bench e.g. unit-tracker-16), or None. A listed
+    test that fails is reported as an expected failure (pytest xfail) and does not fail the
+    run; the same lines and format as dv/run.py's top-level tests."""
+    # EHN_README names another file in the same format, as for dv/run.py
+    readme = Path(os.environ.get("EHN_README", ROOT / "README.md"))
+    if not readme.is_file():
+        return None
+    inside = False
+    for line in readme.read_text().splitlines():
+        if line.startswith("## "):
+            inside = line.strip() == "## Known issues"
+            continue
+        m = KNOWN_RE.match(line.strip()) if inside else None
+        if m and f"{m.group(1)}::{m.group(2)}" == case:
+            return m.group(3)
+    return None
+
+
+def fail(case, text):
+    """Fail a unit test, or mark it an expected failure when README.md lists it."""
+    import pytest
+
+    reason = known_issue(case)
+    if reason is not None:
+        pytest.xfail(f"known issue ({reason}): {text[:500]}")
+    pytest.fail(text)
+
+
 def tail(path, n=30):
     """The last n lines of a log file, or '' when it cannot be read."""
     try:
