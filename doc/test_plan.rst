@@ -645,8 +645,8 @@ parameter sets are built at the same time, then every selected test of the entry
 ``os.cpu_count()`` (or ``EHN_JOBS``) at a time, each in its own simulator process. A tracker
 test listed in README.md's known issues as ``- test `unit-tracker-<TRK_DEPTH>::<module>`:
 <reason>`` that fails is reported as an expected failure and does not fail the run. Measured:
-the 54 unit tests, simulators already built, took 4 min 18 s with ``EHN_JOBS=4`` (34 min
-serially before, builds included, under heavy load).
+the 54 unit tests, simulators already built, took 4 min 18 s with ``EHN_JOBS=4``; with the
+four builds and ``EHN_JOBS=2``, under a load average of 30 to 55 from other builds, 34 min.
 
 The test plays the rest of the block: ingress (a held request register), snoop filter
 (``lk_ready_i`` with backpressure; an action SF_LAT + 1 cycles after each lookup that was not
