@@ -8,12 +8,13 @@
 // Handshakes: none. A result is taken in the cycle it is valid; the update and the action have
 // no ready. act_valid, act_err, act_uncorr, act_sf_full and up_valid are one-cycle pulses
 // (zero between results); the other fields are meaningful only with act_valid or up_valid.
-// Outcome order: an uncorrectable lookup (act_uncorr), then an illegal request (act_err), then
-// a miss that needs a way in a full set (act_sf_full); each of them sends nothing and leaves
-// the directory unchanged. act_spec_rd follows rs_spec_rd (direct transfer then routes or
-// drops the speculative data), except for a full-set miss: its re-lookup announces the read.
-// act_line always follows rs_line (snoop address, write-back).
-
+// Outcome order: an uncorrectable lookup (act_uncorr), then an illegal request (act_err), both
+// answered with RSPK_ERR and no update or snoop; then a miss that needs a way in a set with no
+// empty way (act_sf_full): the row is not applied; with an eligible victim and a free victim
+// entry the victim way is marked busy (up_evict, act_evict), and act_wait names what the
+// requester waits for. A busy way is matched as the state it was made from, except by EVICT.
+// act_spec_rd follows rs_spec_rd (direct transfer routes or drops the speculative data);
+// act_line always follows rs_line (snoop address, write-back, way-free event set).
 module ehn_pe (
   clk,
   rst_n,
@@ -65,6 +66,8 @@ module ehn_pe (
   up_evict_o,
   rs_vic_ok_i,
   rs_busy_any_i,
+  rs_uncorr_way_i,
+  act_uncorr_way_o,
   vic_room1_i,
   vic_room2_i
 );
@@ -140,6 +143,9 @@ module ehn_pe (
   // Back-invalidation inputs: victim of the result, and victim entries free in the tracker
   input wire rs_vic_ok_i;
   input wire rs_busy_any_i;
+  // Directory fault report: the uncorrectable way of an act_uncorr action
+  input wire [WAY_W-1:0] rs_uncorr_way_i;
+  output wire [WAY_W-1:0] act_uncorr_way_o;
   input wire vic_room1_i;  // at least one victim entry neither used nor claimed
   input wire vic_room2_i;  // at least two
 
@@ -642,6 +648,7 @@ module ehn_pe (
   reg [      N_CCP-1:0] pe_act_inv_mask_q;
   reg                   pe_act_snp_wb_q;
   reg [     WAIT_W-1:0] pe_act_wait_q;
+  reg [      WAY_W-1:0] pe_act_uncorr_way_q;
 
   // Sets of the two previous way-free events (read only with pe_free1_q / pe_free2_q).
   always @(posedge clk) begin
@@ -660,6 +667,7 @@ module ehn_pe (
       pe_act_data_src_q    <= pe_dsrc_s0;
       pe_act_spec_rd_q     <= rs_spec_rd_i;
       pe_act_wait_q        <= pe_wait_s0;
+      pe_act_uncorr_way_q  <= rs_uncorr_way_i;
       pe_act_line_q        <= rs_line_i;
       pe_act_mem_rd_q      <= pe_mem_rd_s0;
       pe_act_mem_wr_q      <= pe_mem_wr_s0;
@@ -705,6 +713,7 @@ module ehn_pe (
   assign act_uncorr_o      = pe_act_uncorr_q;
   assign act_sf_full_o     = pe_act_sf_full_q;
   assign act_wait_o        = pe_act_wait_q;
+  assign act_uncorr_way_o  = pe_act_uncorr_way_q;
   assign act_evict_o       = pe_act_evict_q;
   assign act_set_free_o    = pe_act_set_free_q;
   assign up_evict_o        = pe_up_evict_q;
