@@ -41,8 +41,10 @@ Measured (edge-pair only; soc-cluster was not built or run): the 23 tests of the
 suite took 97 s of wall-clock time with ``--jobs 4`` on the 8-core machine with the simulator
 already built (its build took about 100 s on a quiet machine). With the back-invalidation
 tests added (33 simulations) one run took 1,679 s with ``--jobs 4``, 636 s of it the build,
-while the machine's load average was 30 to 55 from other builds; ``make test`` as a whole
-(with soc-cluster and the unit benches) was not timed.
+while the machine's load average was 30 to 55 from other builds; with ``--jobs 8`` and the
+simulator already built, at a load average near 13, 245 s (the litmus tests, about 4 minutes
+each, are the longest). ``make test`` as a whole (with soc-cluster and the unit benches) was
+not timed.
 
 End of every top-level test (``EhnBaseTest.drain``): every client request complete; the
 memory write latency plus 50 cycles; the memory agents polled until no burst is in flight;
