@@ -11,24 +11,52 @@ stores), never from the design.
 Running
 -------
 
-``make test`` runs ``build/venv/bin/python dv/run.py --config $(CONFIG)`` for each shipped
-configuration (soc-cluster, edge-pair). One test or seed::
+``make test`` runs the top-level tests of every selected configuration with one call,
+``build/venv/bin/python dv/run.py --config soc-cluster --config edge-pair`` (``CONFIG=``
+selects one), then the unit testbenches. One test or seed::
 
-   build/venv/bin/python dv/run.py --config edge-pair --test read_miss [--seed 7]
+   build/venv/bin/python dv/run.py --config edge-pair --test read_miss [--seed 7] [--jobs 2]
    build/venv/bin/python dv/run.py --list
 
-The runner builds each configuration's simulator once (``build/sim/<config>/``) from
-``rtl/ehn_top.f``, ``rtl/common/common_sim.f``, ``dv/assertions/assertions.f`` (every file it
-lists must exist) and the wrapper ``dv/tb/ehn_tb.v``, with ``--assert``, ``--x-assign
-unique``, ``--x-initial unique`` and the configuration's ``-G`` lines, then runs every test
-in its own simulation with ``+verilator+rand+reset+2`` and the test's fixed seed (``SEED`` in
-the test file, printed; ``--seed`` overrides it). It runs under pytest: a failing test, a
-build error, a crash, a missing results file or zero tests makes the exit status non-zero.
-A failure is tolerated only for a test listed under "## Known issues" in ``README.md`` as
+The runner builds each configuration's simulator once (``build/sim/<config>/``), all
+configurations at the same time, from ``rtl/ehn_top.f``, ``rtl/common/common_sim.f``,
+``dv/assertions/assertions.f`` (every file it lists must exist) and the wrapper
+``dv/tb/ehn_tb.v``, with ``--assert``, ``--x-assign unique``, ``--x-initial unique`` and the
+configuration's ``-G`` lines. As soon as a configuration is built its tests start, each in its
+own simulator process with ``+verilator+rand+reset+2`` and the test's fixed seed (``SEED`` in
+the test file, printed; ``--seed`` overrides it), ``--jobs`` processes at a time (default
+``os.cpu_count()``), longest first by the durations of the previous run
+(``build/sim/<config>/durations.json``). The pure-Python tests (``dv/tests/selftest``,
+``dv/tests/model``, ``dv/tests/litmus``) run under pytest in one more process beside them
+(log ``build/sim/python_tests.log``). A failing test, a build error, a crash, a missing
+results file, a failing pure-Python test or zero tests makes the exit status non-zero. A
+failure is tolerated only for a test listed under "## Known issues" in ``README.md`` as
 ``- test `<config>::<name>`: <reason>``; a listed test that passes prints a notice. Every
-``METRIC`` line a test emits is printed at the end. The build uses ``-Wno-fatal`` so that a
-default Verilator warning in any compiled file does not stop every test; each warning is
-printed after the build (the lint target is where warnings fail).
+``METRIC`` line a test emits is printed at the end, and so is the run's wall-clock time. The
+build uses ``-Wno-fatal`` so that a default Verilator warning in any compiled file does not
+stop every test; each warning is printed after the build (the lint target is where warnings
+fail).
+
+Measured (edge-pair only; soc-cluster was not built or run): the 23 tests of the previous
+suite took 97 s of wall-clock time with ``--jobs 4`` on the 8-core machine with the simulator
+already built (its build took about 100 s on a quiet machine). With the back-invalidation
+tests added (33 simulations) one run took 1,679 s with ``--jobs 4``, 636 s of it the build,
+while the machine's load average was 30 to 55 from other builds; with ``--jobs 8`` and the
+simulator already built, at a load average near 13, 245 s (the litmus tests, about 4 minutes
+each, are the longest). ``make test`` as a whole (with soc-cluster and the unit benches) was
+not timed.
+
+End of every top-level test (``EhnBaseTest.drain``): every client request complete; the
+memory write latency plus 50 cycles; the memory agents polled until no burst is in flight;
+then ``check_home_idle``: HN_STATUS.IDLE (doc/registers.rst: no tracker entry in use) read
+over APB must read 1 within 10 reads 100 cycles apart, no valid on the SNP, RSP and DAT links
+the home drives on any coherent port, no ARVALID or AWVALID, no memory burst outstanding. A
+leaked tracker entry, a queued snoop or response or a memory request left behind fails the
+test. The write-back buffer and the snoop unit's entries have no status bit of their own and
+are seen only through these links. Tests that need the snoop filter's clearing sweep over
+(the latency, race and set-pressure tests) watch the filter's ``lk_ready_o`` through the
+hierarchy (``EhnBaseTest.wait_sweep``; a sweep longer than SF_SETS cycles fails the test)
+instead of waiting a fixed time.
 
 Testbench structure
 -------------------
@@ -137,17 +165,15 @@ Directed timing (race tests only): the driver can hold ready low on SNP, hrsp or
 hold WR_DATA lines back (snoop answers still go); each hold is released after a fixed
 number of cycles, never on the client's own request.
 
-Restrictions while back-invalidation is not built
--------------------------------------------------
+Line placement
+--------------
 
-Every test keeps the lines held at once within the snoop filter's ways per set. The
-disjoint-line tests (random_mix, reset_traffic) place at most one line in any set, taking
-the set index as the low log2(SF_SETS) bits of the line address (doc/units/snoop_filter.rst).
+The disjoint-line tests (random_mix, reset_traffic) place at most one line in any set, taking
+the set index as the low log2(SF_SETS) bits of the line address (doc/units/snoop_filter.rst);
 set_pressure puts exactly SF_WAYS lines in each of its sets, RC lines included although the
-directory does not track them. The shared-pool tests use at most SF_WAYS lines in all (4 in edge-pair, 8
-in soc-cluster), which fits whatever the index function; the litmus tests hold at most four
-lines at once. The snoop-filter back-invalidation race of the requirements (a
-back-invalidation racing a new request from the evicted sharer) cannot run and has no test.
+directory does not track them; the shared-pool tests use at most SF_WAYS lines in all; the
+litmus tests hold at most four lines at once. These tests need no eviction. The many-line,
+back-invalidation race and directory-error tests (below) need it and fill sets on purpose.
 Atomics and the I/O ports are not tested (the atomic unit and the I/O bridge are not built).
 The upgrade race is not run in MOESI: in edge-pair the only MESI-class port cannot reach S
 in MOESI (the RC port's GetV moves its E line to O), and the soc-cluster variant of that
@@ -179,9 +205,13 @@ random_mix                 1404   400 random loads, stores and replacements per 
                                   against the data shadow, memory after a final flush, and
                                   the scoreboard. The edge-pair RC port issues GetV/PutV.
 reset_traffic              1505   Both resets asserted at a random cycle of random traffic
-                                  with backpressure; after the MESI bring-up, traffic on
-                                  disjoint lines runs to completion and is checked as above.
-                                  The scoreboard is told through ``on_reset()``.
+                                  with backpressure (the test fails unless lines are held
+                                  and requests outstanding then); after the MESI bring-up,
+                                  traffic on the same lines, port p on the lines port p+1
+                                  used before, runs to completion and is checked as above,
+                                  each line's expected value starting from the memory
+                                  agent's contents at the reset. The scoreboard is told
+                                  through ``on_reset(mem_line)``.
 reg_bringup                1909   Reset values (register model), HN_ID and HN_CFG_INFO0/1
                                   from the configuration; the requirements' bring-up
                                   (HN_MODE.PROTO=MOESI; HN_PORTCFG5.CLASS=RC, port 1 in
@@ -376,6 +406,62 @@ set_pressure               2611   SF_WAYS lines in each of a few snoop-filter se
                                   once; REQs of a set within 2 cycles of the previous one are
                                   counted and logged). Every load against the data shadow,
                                   memory after a final flush, the scoreboard at every grant.
+race_evict_mesi            2811   A snoop-filter back-invalidation racing a new request from
+race_evict_moesi           2812   the evicted sharer (doc/protocol.rst, Back-invalidation), in
+race_evict_mesif           2813   MESI, MOESI and MESIF. Per variant a fresh set is filled by
+                                  the first MESI-class port E (L0 first, shared right after
+                                  it by another client: a second MESI port's GetS, edge-pair
+                                  the RC port's GetV), so that by the page's PLRU rule L0's
+                                  way is the victim (the test computes it; any other victim
+                                  fails the test); E's read of one more line of the set
+                                  evicts L0. Variants: before (E's store to L0, a GetM
+                                  upgrade, sent 6 cycles after the trigger's REQ: its REQ
+                                  before the back-invalidation snoop), flight_upgrade (E's
+                                  SNP ready held; once the snoop is valid E sends the GetM
+                                  upgrade; released 40 cycles later; GM1 must follow),
+                                  flight_put (L0 in M, no sharing: the recall Fwd-GetM held,
+                                  E's PutM sent; SNP_DIRTY, then ST3), after (E's GetS once
+                                  it has answered the snoop; GS1). Each fails unless its
+                                  order is seen in the messages. Then another client reads
+                                  L0 (the test's own stores), every holder gives the set up
+                                  and memory is compared; the scoreboard applies the EVICT
+                                  rows at every step.
+many_lines_mesi            2911   The sharing traffic (per-port slices, values named by port
+many_lines_moesi           2912   and sequence) on a pool far larger than the filter:
+many_lines_mesif           2913   edge-pair 4 x SF_SETS x SF_WAYS = 1,024 consecutive lines
+                                  (16 per set), soc-cluster 4 sets of 64 lines; four threads
+                                  per port, 6,000 operations in edge-pair and 1,600 in
+                                  soc-cluster over all ports, backpressure everywhere. Fails
+                                  unless the scoreboard's model applied at least 1,000
+                                  (edge-pair) or 400 (soc-cluster) back-invalidations and one
+                                  of every directory state the mode and the clients can
+                                  make (EM; S in MESI and MESIF or with two MESI ports; O in
+                                  MOESI; F in MESIF with two MESI ports); the counts per
+                                  state are logged. Edge-pair has one MESI-class port, so F
+                                  (and S in MOESI) is never evicted there.
+dir_error_mesi             3011   A double-bit error forced on the way of a held line in the
+dir_error_moesi            3012   RAM model's storage (through the hierarchy; the way found
+dir_error_mesif            3013   by its code word from the page's row layout), in each
+                                  state: EM and S (MESI), EM and O (MOESI), EM, S and (three
+                                  MESI ports) F (MESIF). EM and O: the owner's PutM or PutO
+                                  with its dirty data; S and F: a read by a client that does
+                                  not hold the line. Checked: exactly one RSPH_ERR to the
+                                  requester; the dirty data in memory, written poisoned;
+                                  HN_FLT_STATUS.SF_UNCORR and irq_fault; the directory fault
+                                  event ``flt_dir_*`` of ehn_top with the requester's port,
+                                  the set and the way; afterwards a second held line of the
+                                  set given up normally, a new line of the set read, and (S,
+                                  F) the damaged line read again from memory.
+sf_lookup_rate_top         2711   Random non-conflicting lookups at the top level: per round
+                                  fresh lines in random sets, at most SF_WAYS of a round in a
+                                  set (no eviction); every MESI-class port reads its lines
+                                  (GS1, E), then gives all of them up at once with PutE (PE1,
+                                  a request offered every cycle) while the RC ports read fresh
+                                  lines with GetV (GV1, at most 4 outstanding). The filter's
+                                  accepted lookups are counted through the hierarchy; fails
+                                  when the metric misses its target or a round has fewer
+                                  lookups than PutEs. Four rounds of 128 lines in edge-pair,
+                                  two of 7 x 48 in soc-cluster.
 =========================  =====  ===========================================================
 
 Register block and driver tests
@@ -523,6 +609,11 @@ fwd_gets_latency_idle  cycles from a read's REQ valid-and-ready    <= 8    fwd_g
                        valid on the SNP link of the client that
                        owns the line in M (largest of the
                        samples)
+sf_lookup_rate_top     snoop-filter lookups accepted per cycle     >= 1.0  sf_lookup_rate_top
+                       (lk_valid_i and lk_ready_o of ``u_sf``)
+                       from a round's first accepted lookup until
+                       its last PutE is answered, summed over the
+                       rounds
 =====================  ==========================================  ======  =====================
 
 ``read_miss_throughput``, ``read_miss_throughput_random`` and ``write_back_throughput`` are
@@ -544,9 +635,6 @@ stalled_client 0.040 with hrsp held, 0.960 with SNP held, 0.000 with hdat held (
 0.000, is printed); dat_stall_stream 0.000. Both tests fail there (the per-port response
 queues and per-destination data queues are not built); soc-cluster was not run here.
 
-The remaining performance target of the requirements (one snoop-filter lookup per cycle at
-the top level) has no top-level test yet.
-
 Cover points
 ------------
 
@@ -563,7 +651,26 @@ Functional coverage collection and the coverage target are not built yet.
 Known weaknesses of the environment
 -----------------------------------
 
-- The snoop-filter back-invalidation race is not tested (back-invalidation is not built).
+- The back-invalidation race test reaches "before the snoop" with one fixed delay after
+  the trigger; whether that request is served ahead of the EVICT (from the busy way) or
+  behind it depends on the home's pipeline, and the test accepts either (the scoreboard
+  checks both).
+- The reference model applies a back-invalidation only from the snoops it sees: an EVICT
+  that sends none (row EV4) is invisible to it, and it never checks that a set was full
+  when an eviction happened or that the victim was the PLRU way (only the race test checks
+  the victim, in its own sets).
+- The directory-error tests rely on parts of doc/protocol.rst "Directory errors" that the
+  page marks as not built (recovery by a victim entry, poisoned write, ``flt_dir_*``); the
+  names ``flt_dir_valid``, ``flt_dir_port``, ``flt_dir_trk``, ``flt_dir_set`` and
+  ``flt_dir_way`` at ehn_top are the test's reading of the page's ``flt_dir_*``. The page
+  gives no client row for a recall that finds the line in I: the client agents answer it
+  SNP_ACK on a line whose directory entry the test corrupted.
+- The memory agent keeps no poison: a line written poisoned is not read back.
+- doc/units/tracker.rst says in "Ordering and Stalls" that a full-set re-lookup has
+  ``lk_spec_rd_o`` = 1 when the speculative read was issued or queued, and in "Waits" that
+  it is 0 (the speculative data dropped, the action asks for the read). The tracker bench
+  follows "Waits"; tb_sf_full_rd_need still asserts the other reading, because the page does
+  not say what becomes of a read still queued when the full-set action arrives.
 - The race tests reach each race with one arranged timing per variant (held ready or held
   WR_DATA); the random shared-pool tests reach races only as far as their random timing does,
   and the counts of each race in them are logged, not required.
@@ -642,14 +749,36 @@ SWMR                          every answer and COMP_ACK, on the client views: a 
 directory agreement           every COMP_ACK and at the end: directory entry, the model's
                               client states and the client views agree (E and M alike);
                               at the end, S/F/O copies hold the line's value
-completion                    at the end: every request answered exactly once (illegal ones
-                              by class, opcode or row are noted, not answered), no COMP_ACK
-                              missing, every snoop explained and answered, every write seen
+error answers                 an illegal request (class, opcode or row, PI1 to PI5 included)
+                              is answered RSPH_ERR with hid, grant and ack count 0, its data
+                              not written; an RSPH_ERR to a request its row serves is an
+                              error, except on a line the test gave a directory error
+                              (``expect_dir_error``): there the data of a PutM, PutO or
+                              PutV is expected in memory, poisoned
+back-invalidation             snoops with a victim entry's hid (the top max(2, TRK_DEPTH/8)
+                              entries, doc/units/tracker.rst) form one EVICT per hid and
+                              line; once all are answered the EVICT row of the line's
+                              entry (EV1 S and F: Inv every sharer; EV2 EM: recall Fwd-GetM
+                              to the owner; EV3 O: both) must send exactly them, with the
+                              line's Puts seen and not yet answered placed before it where
+                              the snoops say so; a SNP_DIRTY recall is one full memory
+                              write, a SNP_CLEAN one equals memory; the entry becomes I
+completion                    at the end: every request answered exactly once (an illegal
+                              one with RSPH_ERR), no COMP_ACK missing, every snoop
+                              explained and answered, every back-invalidation applied,
+                              every write seen
 ============================  ===============================================================
 
 Scoreboard: ``dv/env/ehn_scoreboard.py`` (``EhnScoreboard``, pyuvm) with ``ccp_export`` and
 ``mem_export``; check_phase runs the end-of-test checks and raises on any failure;
 report_phase logs the counts and the rows applied (row coverage).
+
+``test_model_evict.py`` replays the back-invalidation flows (EV1 with two sharers, EV2 with a
+dirty recall written and with a clean one, a PutM crossing the recall meeting ST3, a PutS
+ahead of the EVICT answered after its snoops, a GetM upgrade behind the EVICT meeting GM1),
+illegal Puts answered RSPH_ERR (PI1, PI2) and a directory error's poisoned write, and shows
+that a missing sharer, a snoop to a non-holder, an unwritten recall, an RSPH_ERR for a legal
+request and an unpoisoned write after a directory error each fire.
 
 Model tests: ``dv/tests/model/`` (pytest, pure Python, under a second) replay hand-worked
 flows with values typed in from the documents: read miss (GS1 grants E), write-back (PM1) and
@@ -775,7 +904,14 @@ two parameter sets, TRK_DEPTH 16 / N_CCP 2 / N_MEM 1 and TRK_DEPTH 128 / N_CCP 8
 and the checkers of ``dv/assertions/common/common_chk.f``; ``ehn_trk_unit_bind.sv`` binds
 ``ehn_hs_chk`` to the tracker's in, lk, mr, mw and rsp channels. Each ``tb_<name>.py`` runs in
 its own simulation with its fixed seed (``SEED``); a missing results file, zero test cases or
-a non-zero simulator exit (a failed assertion) fails the test.
+a non-zero simulator exit (a failed assertion) fails the test. Both unit entries run their
+simulations in parallel (``unit_harness.UnitBench.prefetch``): at an entry's first test its
+parameter sets are built at the same time, then every selected test of the entry starts,
+``os.cpu_count()`` (or ``EHN_JOBS``) at a time, each in its own simulator process. A tracker
+test listed in README.md's known issues as ``- test `unit-tracker-<TRK_DEPTH>::<module>`:
+<reason>`` that fails is reported as an expected failure and does not fail the run. Measured:
+the 54 unit tests, simulators already built, took 4 min 18 s with ``EHN_JOBS=4``; with the
+four builds and ``EHN_JOBS=2``, under a load average of 30 to 55 from other builds, 34 min.
 
 The test plays the rest of the block: ingress (a held request register), snoop filter
 (``lk_ready_i`` with backpressure; an action SF_LAT + 1 cycles after each lookup that was not
@@ -784,8 +920,10 @@ rows of ``doc/protocol.rst`` give each action's fields), memory interface (``mr_
 ``mw_ready_i`` with random and burst backpressure, ``mw_done`` 1 to 20 cycles after a write),
 direct transfer (``rd_done`` 3 to 40 cycles after a read, on the line's memory port), clients
 (COMP_ACK after DATA or GRANT) and the response output (``rsp_ready_i`` per addressed port).
-``trk_model.py`` checks every cycle: allocation of the lowest free entry, never of a valid
-one; ``in_ready_o`` and ``lk_valid_o`` as specified (free entry, woken lookup waiting,
+``trk_model.py`` checks every cycle: allocation of the lowest free request entry, never of a
+valid one, never of a victim entry (the top max(2, TRK_DEPTH/8), doc/units/tracker.rst) and
+never of a freed entry before its free event is reported (one report per cycle, lowest entry
+first: allocatable from two cycles after it frees at the earliest); ``in_ready_o`` and ``lk_valid_o`` as specified (free entry, woken lookup waiting,
 ``lk_ready_i``); ``lk_kill_o`` exactly in T2 of a request whose line has an earlier entry still
 valid and not freeing; chains in arrival order; re-lookups only after the predecessor frees,
 with ``lk_spec_rd_o`` = 0; reads only for chain heads and exactly those due (speculative read
@@ -804,16 +942,21 @@ Test                     What it shows
                          re-lookups at f+3 with spec 0, B's read after A frees
 ``writeback``            PutM (mw at a+3, PUT_ACK at d+3), stale PutM (wd_rel at a+1,
                          PUT_ACK at a+3), PutS, GRANT at a+3 then COMP_ACK, PutV COMP at d+3
-``full``                 every entry valid: in_ready_o low for 60 cycles, the waiting request
-                         takes the freed entry the cycle after it frees, none lost
+``full``                 every request entry valid: in_ready_o low for 60 cycles, the waiting
+                         request takes the freed entry two cycles after it frees, none lost
 ``same_cycle``           COMP_ACK in the action's cycle; COMP_ACK and read done together; two
                          heads freeing together: re-lookups at f+3 (older) and f+4
-``error``                act_err: free at a+1, or after the speculative read; no response
-``sf_full``              act_sf_full: the entry looks up again and is answered; a same-line
+``error``                act_err: RSPH_ERR on rsp_*, free once it is loaded (and after the
+                         speculative read)
+``sf_full``              act_sf_full (WAIT_NOW): the entry looks up again (spec 0, two reads)
+                         and is answered; a same-line
                          request stays parked, another line proceeds
 ``sf_full_rd_need``      act_sf_full while the speculative read still waits in the read
-                         selector: the second action's act_mem_rd read must be issued
-``sf_full_rd_out``       act_sf_full while the speculative read is outstanding
+                         selector: re-lookup with spec 1, no second read (the expectation of
+                         the earlier page; the present page does not say what becomes of a
+                         queued read, see Known weaknesses)
+``sf_full_rd_out``       act_sf_full while the speculative read is outstanding: re-lookup with
+                         spec 0, a second read asked by the second action
 ``random_many``          4,000 requests, 8 lines per entry, backpressure everywhere
 ``random_few``           4,000 requests to 4 lines: long chains, kills, wakes, full tracker
 ``random_fast``          4,000 requests, no backpressure, slow clients (tracker full)
