@@ -68,7 +68,7 @@ class EhnBaseTest(uvm_test):
         check_idle is False, the home must be idle (check_home_idle)."""
         for agent in self.env.ccp:
             await agent.cache.wait_idle()
-        extra = max(m.write_latency for m in self.env.mem) + 50
+        extra = max(m.max_write_latency() for m in self.env.mem) + 50
         await ClockCycles(self.env.dut.clk, extra)
         # memory bursts still in flight (a write issued late, a B with a longer latency)
         for _ in range(MEM_POLLS):
