@@ -52,8 +52,10 @@ collection                                        counted and relayed; snoop pha
 Direct transfer       ``rtl/dtx``                 Memory read data and forwarded snoop data
                                                   in; home-to-client DAT out; forwarded
                                                   dirty lines to memory; done events.
-Atomic unit           ``rtl/atomic``              Not yet implemented.
-I/O coherence bridge  ``rtl/iobridge``            Not yet implemented; the ingress has its
+Atomic unit           ``rtl/atomic``              Built, not yet wired into ``ehn_top``
+                                                  (``doc/units/atomic.rst`` states the
+                                                  interfaces it expects).
+I/O coherence bridge  ``rtl/iob``                 Not yet wired; the ingress has its
                                                   request input.
 Memory interface      ``rtl/memif``               Read and write requests in; AXI4 masters;
                                                   memory read data out.
