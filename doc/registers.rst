@@ -32,6 +32,8 @@ These accesses complete with PSLVERR = 1 and change nothing:
 - an address not in the map, an HN_PORTCFGn with n >= N_CCP, a write to a read-only register;
 - an access to a register that is not built yet (below);
 - a write of HN_MODE.PROTO = 3 (reserved);
+- a write of HN_ERRINJ.SEL with a value not in the map (5 to 15), or of SEL = CCP_PAR with
+  PORT >= N_CCP;
 - a write that would change HN_MODE.PROTO or an HN_PORTCFGn.CLASS while HN_CTRL.EN is 1 or
   HN_STATUS.IDLE is 0. A write that leaves them unchanged (for example an HN_PORTCFGn.WEIGHT
   update) is taken. The hardware checks EN and the tracker; that no client still holds a line
@@ -43,13 +45,45 @@ Built registers
 All registers of the map are built except HN_FLT_LOG0, HN_FLT_LOG1, HN_FLT_LOG2, HN_FLT_OVF,
 HN_ERRINJ and HN_ISO, which belong to the safety manager (not yet implemented) and answer every
 access with PSLVERR. HN_TMO_SNP, HN_TMO_REQ and HN_TMO_MEM are stored and read back; the timers
-that use them are not yet implemented.
+that use them are not yet implemented. HN_CTRL.ISO_AUTO is not built yet: it reads 0 and
+ignores writes.
 
-Fault sources (bit positions of HN_FLT_EN, HN_FLT_STATUS, HN_FLT_FATAL): 0 CCP_PARITY,
-1 CCP_ILLEGAL, 2 SF_CORR, 3 SF_UNCORR, 4 REQ_TMO, 5 SNP_TMO, 6 MEM_TMO, 7 MEM_RESP,
-8 IOP_PROTO, 9 DIR_STATE. Until the safety manager exists a fault event from a unit sets its
-HN_FLT_STATUS bit when enabled in HN_FLT_EN. ``irq_fault`` is high while any HN_FLT_STATUS bit
-is set; ``fault_n`` is low while any bit that is also set in HN_FLT_FATAL is set.
+Fault sources and classes
+-------------------------
+
+Fault sources (bit positions of HN_FLT_EN, HN_FLT_STATUS, HN_FLT_FATAL, and HN_FLT_LOG0.SRC)
+and their base class (HN_FLT_LOG0.CLASS):
+
+==  ===========  ======
+#   Source       Class
+==  ===========  ======
+0   CCP_PARITY   UNCORR
+1   CCP_ILLEGAL  UNCORR
+2   SF_CORR      CORR
+3   SF_UNCORR    UNCORR
+4   REQ_TMO      UNCORR
+5   SNP_TMO      UNCORR
+6   MEM_TMO      UNCORR
+7   MEM_RESP     UNCORR
+8   IOP_PROTO    UNCORR
+9   DIR_STATE    UNCORR
+==  ===========  ======
+
+HN_FLT_FATAL can raise every source to class FATAL (reset: SF_UNCORR and DIR_STATE): a fault of
+a source whose HN_FLT_FATAL bit is set is logged with CLASS = FATAL and drives ``fault_n`` low
+while its HN_FLT_STATUS bit is set. ``irq_fault`` is high while any HN_FLT_STATUS bit is set.
+Which log fields (PORT, TRK, ADDR) each source supplies, the first-error and overflow rules, the
+timeouts, error injection and isolation: ``doc/units/safety.rst``.
+
+- HN_FLT_STATUS bit k is set when source k raises a fault while HN_FLT_EN[k] is set; write 1 to
+  clear (a set in the same cycle wins).
+- HN_FLT_LOG0-2 hold the first such fault while HN_FLT_LOG0.VALID is set; when several sources
+  raise one in the same cycle the lowest-numbered is logged. HN_FLT_OVF.OVF is set by any
+  further fault (including the others of that cycle); HN_FLT_OVF.CLR_LOG = 1 clears VALID.
+  ADDR is the byte address of the line (HN_FLT_LOG1 bits [5:0] read zero); a field that the
+  source does not supply reads as zero.
+- HN_CTRL.ISO_AUTO = 1: an enabled fault of a source whose HN_FLT_FATAL bit is set and that
+  names coherent port n sets HN_ISO bit n.
 
 Register map
 ------------

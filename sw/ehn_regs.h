@@ -50,6 +50,10 @@ extern "C" {
 #define EHN_REGMAP__HN_CTRL__EN_bp 0
 #define EHN_REGMAP__HN_CTRL__EN_bw 1
 #define EHN_REGMAP__HN_CTRL__EN_reset 0x0
+#define EHN_REGMAP__HN_CTRL__ISO_AUTO_bm 0x2
+#define EHN_REGMAP__HN_CTRL__ISO_AUTO_bp 1
+#define EHN_REGMAP__HN_CTRL__ISO_AUTO_bw 1
+#define EHN_REGMAP__HN_CTRL__ISO_AUTO_reset 0x0
 
 // reg - ehn_regmap::HN_MODE
 #define EHN_REGMAP__HN_MODE__PROTO_bm 0x3

@@ -1,30 +1,283 @@
 Safety manager
 ==============
 
-Not yet implemented, apart from the sticky fault status in the register block. This page is
-its specification.
+The safety manager (``rtl/safety``) collects the fault events of every unit into classes, keeps
+the first-error and overflow logs, drives ``irq_fault`` and ``fault_n``, times every tracker
+entry's request, snoop and memory phase, and holds the error-injection and port-isolation
+controls. Its registers (HN_FLT_STATUS, HN_FLT_LOG0-2, HN_FLT_OVF, HN_ERRINJ, HN_ISO) are
+decoded by the register block (``doc/units/register_block.rst``) and stored here; the map is
+``doc/registers.rst``. Everything runs on the core clock ``clk``.
 
-Function
+==================  ===========================================================================
+Module              Function
+==================  ===========================================================================
+``ehn_sm``          Parameter checks; the collector, the timeout unit and the controls.
+``ehn_sm_flt``      Fault collector: HN_FLT_STATUS, first-error log, overflow, ``irq_fault``,
+                    ``fault_n``, automatic isolation requests.
+``ehn_sm_tmo``      Timeout unit: three time bases, per-entry age bits, the registered pick and
+                    the timeout report.
+``ehn_sm_ctl``      HN_ERRINJ one-shot control and HN_ISO.
+==================  ===========================================================================
+
+Signal prefixes: ``sm_`` (``ehn_sm``), ``fc_`` (collector), ``to_`` (timeout unit), ``ct_``
+(controls); ``_q`` / ``_d`` a register and its next value, ``_s1`` / ``_s2`` the timeout pick
+stages.
+
+Configuration
+-------------
+
+``N_CCP`` (1 to 16), ``TRK_DEPTH`` (power of 2, 8 to 128) and ``PA_W`` (32 to 52), as in
+``doc/architecture.rst``, checked at elaboration by ``ehn_sm``. ``TRK_W`` = log2(TRK_DEPTH),
+``LINE_W`` = PA_W - 6.
+
+Run-time configuration, from the register block: HN_FLT_EN, HN_FLT_FATAL, HN_CTRL.ISO_AUTO,
+HN_TMO_REQ, HN_TMO_SNP, HN_TMO_MEM.
+
+Fault sources and classes
+-------------------------
+
+Every fault event names one source (the bit positions of HN_FLT_EN, HN_FLT_STATUS and
+HN_FLT_FATAL). Each source has a base class; a source whose HN_FLT_FATAL bit is set is of class
+FATAL instead (HN_FLT_FATAL can raise every source, SF_CORR included, for a safety concept that
+treats any directory error as fatal). Reset value of HN_FLT_FATAL: SF_UNCORR and DIR_STATE.
+
+==  ===========  ======  ==================================  ======  =====  =======
+#   Source       Base    Raised by                           PORT    TRK    ADDR
+==  ===========  ======  ==================================  ======  =====  =======
+0   CCP_PARITY   UNCORR  REQ, DAT or RSP parity error at      yes     --     --
+                         the ingress (message dropped)
+1   CCP_ILLEGAL  UNCORR  illegal opcode or ID, a COMP_ACK     yes     --     --
+                         from the wrong port, a message
+                         illegal for the line's state, a
+                         late answer after a timeout
+2   SF_CORR      CORR    snoop-filter single-bit error,       --      --     --
+                         corrected
+3   SF_UNCORR    UNCORR  snoop-filter double-bit error        yes     yes    yes
+4   REQ_TMO      UNCORR  request timeout (below)              yes     yes    yes
+5   SNP_TMO      UNCORR  snoop timeout (below)                yes     yes    yes
+6   MEM_TMO      UNCORR  memory timeout (below)               yes     yes    yes
+7   MEM_RESP     UNCORR  SLVERR or DECERR on R or B, a        --      yes    yes
+                         stray RID or BID
+8   IOP_PROTO    UNCORR  I/O-port request the bridge cannot   yes     --     yes
+                         serve
+9   DIR_STATE    UNCORR  illegal directory state read         --      yes    yes
+==  ===========  ======  ==================================  ======  =====  =======
+
+PORT, TRK and ADDR say which log fields the source supplies; a field a source does not supply
+is logged as zero. PORT is the requester (SRC_W = 5 bits: bit 4 clear for coherent port [3:0],
+set for I/O port [2:0]); for SNP_TMO it is the silent snoop target, for SF_UNCORR the
+requester of the lookup. ADDR is the line address (bits [5:0] zero).
+
+As connected in ``ehn_top`` today (the per-port fault vectors of the ingress, the memory
+interface's fault records and the directory fault event are not yet on this branch): every
+source arrives as the OR pulse of its units with PORT, TRK and ADDR zero, except the three
+timeout sources, which come from the timeout unit with all three fields. The timeout unit's
+start and stop events and per-entry records are tied to zero until the tracker and the snoop
+unit drive them (below), so no timeout fires yet.
+
+Ports
+-----
+
+``ehn_sm``
+
+===========================  ======  =============================================================
+Signal                       Dir     Meaning
+===========================  ======  =============================================================
+``clk``, ``rst_n``           in      core clock and reset
+**Fault events**
+``flt_valid_i``              in      [10] one pulse per source and cycle (registered in the unit
+                                     that raises it)
+``flt_port_i``               in      [10 x SRC_W] port of each source's event
+``flt_trk_i``                in      [10 x TRK_W] tracker entry of each source's event
+``flt_line_i``               in      [10 x LINE_W] line address of each source's event
+**Configuration** (from the register block)
+``cfg_flt_en_i``             in      HN_FLT_EN
+``cfg_flt_fatal_i``          in      HN_FLT_FATAL
+``cfg_iso_auto_i``           in      HN_CTRL.ISO_AUTO
+``cfg_tmo_req_i`` .. mem     in      HN_TMO_REQ, HN_TMO_SNP, HN_TMO_MEM (32 bits each)
+**Register writes** (from the register block; one-cycle pulses, values already byte-masked)
+``rg_status_clr_i``          in      [10] HN_FLT_STATUS bits to clear (write of 1)
+``rg_ovf_clr_i``             in      HN_FLT_OVF.OVF written with 1
+``rg_log_clr_i``             in      HN_FLT_OVF.CLR_LOG written with 1
+``rg_errinj_wr_i``           in      HN_ERRINJ written; new SEL and PORT in ``rg_errinj_sel_i``
+                                     (4) and ``rg_errinj_port_i`` (4)
+``rg_iso_wr_i``              in      HN_ISO written; new value in ``rg_iso_data_i`` [N_CCP]
+**Register views** (to the register block's read mux)
+``sm_status_o``              out     [10] HN_FLT_STATUS
+``sm_log0_o`` .. ``log2_o``  out     HN_FLT_LOG0, HN_FLT_LOG1, HN_FLT_LOG2 (32 bits each, as read)
+``sm_ovf_o``                 out     HN_FLT_OVF.OVF
+``sm_errinj_sel_o``,         out     HN_ERRINJ.SEL and PORT
+``sm_errinj_port_o``
+``sm_iso_o``                 out     [N_CCP] HN_ISO.PORTS, also the isolation output to the
+                                     ingress and snoop unit (not connected this round)
+**Fault outputs**
+``irq_fault_o``              out     high while any HN_FLT_STATUS bit is set (registered)
+``fault_n_o``                out     low while a bit set in both HN_FLT_STATUS and HN_FLT_FATAL is
+                                     set (registered, high out of reset)
+**Timeout events** (from the tracker and snoop unit; not connected this round)
+``tmo_req_start_i``,         in      [TRK_DEPTH] per entry: the entry is allocated / freed
+``tmo_req_stop_i``
+``tmo_snp_start_i``,         in      [TRK_DEPTH] per entry: its snoops are issued / its last
+``tmo_snp_stop_i``                   snoop answer is counted
+``tmo_mem_start_i``,         in      [TRK_DEPTH] per entry: its AR or AW is issued / its last R
+``tmo_mem_stop_i``                   beat or B is received
+``ent_src_i``                in      [TRK_DEPTH x SRC_W] per entry: the requester
+``ent_line_i``               in      [TRK_DEPTH x LINE_W] per entry: the line address
+``ent_snp_port_i``           in      [TRK_DEPTH x SRC_W] per entry: the lowest coherent port
+                                     whose snoop answer the entry still waits for
+**Timeout actions** (to the tracker; not connected this round)
+``tmo_err_valid_o``          out     pulse: complete entry ``tmo_err_trk_o`` with error for the
+                                     timeout ``tmo_err_kind_o`` (SNP or MEM); no ready, the
+                                     tracker takes one per cycle
+``tmo_err_kind_o``           out     2 bits: TMO_REQ 0, TMO_SNP 1, TMO_MEM 2
+``tmo_err_trk_o``            out     [TRK_W] tracker entry
+**Error injection** (levels, held until the unit reports the injection applied)
+``inj_sf_sgl_o``,            out     flip one / two bits of the next snoop-filter lookup's read
+``inj_sf_dbl_o``
+``inj_sf_done_i``            in      pulse: the snoop filter applied the injection
+``inj_ccp_par_o``            out     [N_CCP] one-hot: a parity error on the next message
+                                     received on that port
+``inj_ccp_done_i``           in      [N_CCP] pulse: the ingress applied it on that port
+===========================  ======  =============================================================
+
+In ``ehn_top`` this round ``inj_sf_done_i`` and ``inj_ccp_done_i`` are tied to zero (the snoop
+filter and the ingress do not take the injection yet), so an SF_SGL, SF_DBL or CCP_PAR
+injection stays armed and reads back in HN_ERRINJ.SEL until software writes NONE.
+
+Fault collector
+---------------
+
+In each cycle ``fc_hit`` = ``flt_valid_i`` AND HN_FLT_EN.
+
+- HN_FLT_STATUS: bit k is set in the cycle after ``fc_hit[k]``; a write of 1 clears it; when a
+  set and a clear meet in one cycle the set wins.
+- First-error log: when HN_FLT_LOG0.VALID is clear (or cleared by CLR_LOG in this cycle) and
+  ``fc_hit`` is not zero, the lowest-numbered source of ``fc_hit`` is logged: CLASS (FATAL if
+  its HN_FLT_FATAL bit is set, otherwise its base class), SRC, PORT, TRK, ADDR, VALID = 1. The
+  log does not change again until software writes HN_FLT_OVF.CLR_LOG = 1.
+- Overflow: HN_FLT_OVF.OVF is set by a cycle in which ``fc_hit`` is not zero while the log
+  already holds a fault, or in which more than one source hits while it does not (the others
+  are not logged); a write of 1 clears it, set wins.
+- ``irq_fault_o`` = OR of HN_FLT_STATUS, ``fault_n_o`` = NOR of HN_FLT_STATUS AND
+  HN_FLT_FATAL, both registered from the status register.
+- Automatic isolation: with HN_CTRL.ISO_AUTO = 1, a hit of a source whose HN_FLT_FATAL bit is
+  set and whose PORT is a coherent port p (bit 4 clear) sets HN_ISO bit p in the next cycle.
+  Sources that supply no PORT never isolate port 0 by their zero field: the collector uses only
+  the sources marked "yes" in the PORT column above.
+
+A single source may carry one event per cycle; a unit that can raise several in one cycle (for
+example the per-port vectors of the ingress) is reduced to one record (lowest port) before the
+collector, and the HN_FLT_OVF bit is not set for those merged events.
+
+Timeouts
 --------
 
-- Timeouts per tracker entry: request (HN_TMO_REQ, from allocation to completion), snoop
-  (HN_TMO_SNP, from a snoop's issue to its answer) and memory (HN_TMO_MEM, from AR/AW to the
-  last R beat or B). A value of 0 disables a timer. A timeout completes the entry with an error
-  (DATA with ``err`` set, or an error completion) so that no client or memory hang spreads.
-- Checks: parity on every coherent link (already in the ingress and RSP intake), illegal
-  messages (opcode, ID, message for the state), directory errors (snoop-filter double-bit
-  errors, illegal states).
-- Fault collector: every event has a class (correctable, uncorrectable, fatal) and a source;
-  HN_FLT_LOG0..2 keep the first error ({class, source, port, tracker entry, address}),
-  HN_FLT_OVF the overflow; ``irq_fault`` for every enabled class, ``fault_n`` for fatal ones.
-  Example from the requirements: a dead snoop target reads back as
-  HN_FLT_LOG0 = {class=UNCORR, src=SNP_TMO, port=3, trk=41, addr}.
-- Error injection: HN_ERRINJ.SEL = SF_SGL or SF_DBL flips one or two bits of the next
-  snoop-filter lookup's read, CCP_PAR the parity of the next home output, so software can prove
-  the detectors work.
-- Port isolation (HN_ISO): a failed client is fenced (its REQ is no longer admitted and its
-  snoops are answered by the home), its waiters complete with error, and the lines it owned are
-  poisoned in memory.
+Each tracker entry has three timers: request (``tmo_req_start_i`` to ``tmo_req_stop_i``), snoop
+and memory. A timer counts in steps of a time base shared by all entries, one per kind:
 
-Detection-to-report latency: at most the programmed timeout plus a fixed number of cycles of
-the collector (to be stated when built).
+- Time base of kind k: step P_k = ceil(HN_TMO_k / 4) cycles (a shift and an add, no divide), a
+  down-counter that ticks once every P_k cycles. HN_TMO_k = 0 stops the time base: no timer of
+  that kind advances or fires. A write to HN_TMO_k takes effect at the time base's next reload.
+- Per entry and kind, 3 age bits: 0 idle; a start event sets 1; every tick advances 1 to 6; at
+  6 the timer is due; a due timer that is picked goes to 7 (fired) and stays there until its
+  stop event. A stop event sets 0 in every state; a start in the same cycle as a stop wins.
+- Detection bound: the fifth tick after the start, so a timer is due between HN_TMO_k + 1 and
+  HN_TMO_k + P_k + 3 cycles after its start event (the first tick comes 1 to P_k cycles after
+  it, then four steps of P_k, and 4 P_k <= HN_TMO_k + 3). For the requirements' HN_TMO_SNP =
+  4096: P = 1024, due between 4097 and 5120 cycles after the snoops were issued.
+- Report latency: a due timer is picked into the kind's one-hot register in the next cycle
+  (``_s1``), and the report is registered one cycle later (``_s2``: ``tmo_err_*`` to the
+  tracker and the collector's REQ_TMO / SNP_TMO / MEM_TMO event); HN_FLT_STATUS and the log
+  follow one cycle later and ``irq_fault_o`` / ``fault_n_o`` one more. Due timer in cycle t:
+  report in t+2, status and log in t+3, ``irq_fault_o`` and ``fault_n_o`` in t+4, when no other
+  timer is waiting (each kind picks one entry per cycle, the report stage takes one kind per
+  cycle in the order SNP, MEM, REQ, so in the worst case every entry of every kind is due at
+  once and the last is reported 3 x TRK_DEPTH cycles late).
+- The pick: ``ehn_first_one`` over the kind's due vector (a log-depth prefix OR) feeds only the
+  one-hot register; the report stage selects the entry's record by AND-OR with that register.
+  No priority chain over the entries feeds other logic in the same cycle.
+
+What a timeout does:
+
+- Request timeout (REQ_TMO): reported only (the entry never completed); the entry's snoop and
+  memory timers act on it. Not sent to the tracker.
+- Snoop timeout (SNP_TMO, PORT = the silent target): ``tmo_err`` with kind SNP. The tracker and
+  snoop unit complete the entry as if the silent target had answered without data (Inv-Ack
+  relayed for a missing Inv-Ack, SNP_CLEAN for a missing forward answer); the line is treated as
+  lost: the requester is answered with RSPH_ERR, and when the silent target was the line's owner
+  the line is written to memory poisoned.
+- Memory timeout (MEM_TMO, PORT = the requester): ``tmo_err`` with kind MEM. The requester is
+  answered with RSPH_ERR. The AXI ID is the tracker entry, so the entry may not take a new
+  memory access before the late R (last beat) or B has arrived and been dropped; the tracker
+  keeps it until then.
+- A late answer: the decision is taken in the report stage. A stop event up to and including
+  the cycle in which the report is registered cancels the pick (no report, no log). Once
+  ``tmo_err_valid_o`` is high, the tracker must carry out the error completion; an answer to that
+  entry and kind arriving in the same cycle or later is the late answer: dropped by the unit
+  that receives it and reported as CCP_ILLEGAL (snoop answer) or MEM_RESP (stray R or B). So
+  exactly one outcome is applied and no data is delivered twice.
+- The tracker sends the stop event of a timed-out kind when it completes the error.
+
+Error injection (HN_ERRINJ)
+---------------------------
+
+A write sets SEL and PORT (a write of SEL 5 to 15, or of CCP_PAR with PORT >= N_CCP, is refused
+with PSLVERR by the register block). Each selection is one-shot: SEL returns to NONE in the
+cycle after the injection is applied; a write in that cycle wins.
+
+- SF_SGL / SF_DBL: ``inj_sf_sgl_o`` / ``inj_sf_dbl_o`` high until ``inj_sf_done_i``.
+- CCP_PAR: ``inj_ccp_par_o[PORT]`` high until ``inj_ccp_done_i[PORT]``.
+- TMO: the request timer's next pick takes the lowest armed entry (age 1 to 6) as if its
+  request timeout had expired; applied in the cycle of that pick (REQ_TMO with that entry's
+  port, entry and address follows). With no entry allocated the injection stays armed.
+
+Port isolation (HN_ISO)
+-----------------------
+
+Bit p set: coherent port p is isolated. Set by a software write, or by the collector's
+automatic isolation (above); a software write sets the whole field, and an automatic set in
+the same cycle is added to it. Cleared only by software; the port is left isolated until its
+client has been reset, then software clears the bit. Bits p >= N_CCP read as zero. What
+isolation does (``sm_iso_o``): the port's REQ is answered with RSPH_ERR at the ingress, its
+snoops are completed by the home as if answered, its waiting entries are completed with error,
+and the lines it owned are poisoned in memory. Those actions belong to the ingress, snoop unit
+and tracker and are not built this round: today HN_ISO is stored and read back only.
+
+Latency
+-------
+
+- A fault event in cycle t: HN_FLT_STATUS, HN_FLT_LOG0-2, HN_FLT_OVF and an automatic HN_ISO
+  bit in t+1; ``irq_fault_o`` and ``fault_n_o`` in t+2.
+- A timer due in cycle t: report and ``tmo_err_valid_o`` in t+2, status and log t+3, outputs
+  t+4 (see Timeouts for the waiting case).
+- A register write (pulse from the register block in its decode cycle d): the register changes
+  in d+1, before the access's PREADY.
+
+Ordering and Stalls
+-------------------
+
+- The collector never stalls: it takes every event in the cycle it arrives.
+- The timeout report has no ready: the tracker takes one ``tmo_err`` per cycle.
+- Error-injection outputs are levels; the receiving unit applies an injection at its own next
+  lookup or message.
+
+Storage
+-------
+
+Per configuration: 3 x 3 x TRK_DEPTH age bits (1152 in soc-cluster, 144 in edge-pair), three
+32-bit time-base counters, three TRK_DEPTH-bit pick registers, the report register, the log
+(about 80 bits), status, overflow, HN_ERRINJ and HN_ISO.
+
+Known weaknesses
+----------------
+
+- MEM_RESP has one class: a BRESP error that the memory interface's retry then recovers is
+  logged as UNCORR like a lost write.
+- The timeout actions, isolation's actions and the injection receivers (snoop filter, ingress)
+  are not connected this round; the interface above is the one they take.
+
+Verification
+------------
+
+Run on this unit so far (its tests are written by others from this page): see the register
+block page; the unit has no bench of its own yet.

@@ -79,6 +79,8 @@ addrmap ehn_regmap {
   reg {
     name = "Control";
     field { sw = rw; hw = r; desc = "1: the ingress admits requests"; } EN[0:0] = 1'b0;
+    field { sw = rw; hw = r; desc = "1: an enabled fatal fault that names coherent port n sets
+            HN_ISO bit n"; } ISO_AUTO[1:1] = 1'b0;
   } HN_CTRL @ 0x010;
 
   reg {
@@ -162,7 +164,9 @@ addrmap ehn_regmap {
 
   reg {
     name = "Error injection";
-    desc = "One-shot: SEL returns to NONE in the cycle the injection is applied.";
+    desc = "One-shot: SEL returns to NONE in the cycle after the injection is applied. A
+            write of a SEL value not listed, or of CCP_PAR with PORT >= N_CCP, completes with
+            PSLVERR and changes nothing.";
     field { sw = rw; hw = rw; encode = ehn_errinj_sel_e; desc = "what to inject"; }
       SEL[3:0] = 4'd0;
     field { sw = rw; hw = r; desc = "coherent port for CCP_PAR"; } PORT[11:8] = 4'd0;
