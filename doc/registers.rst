@@ -30,7 +30,6 @@ Errors
 These accesses complete with PSLVERR = 1 and change nothing:
 
 - an address not in the map, an HN_PORTCFGn with n >= N_CCP, a write to a read-only register;
-- an access to a register that is not built yet (below);
 - a write of HN_MODE.PROTO = 3 (reserved);
 - a write of HN_ERRINJ.SEL with a value not in the map (5 to 15), or of SEL = CCP_PAR with
   PORT >= N_CCP;
@@ -42,11 +41,18 @@ These accesses complete with PSLVERR = 1 and change nothing:
 Built registers
 ---------------
 
-All registers of the map are built except HN_FLT_LOG0, HN_FLT_LOG1, HN_FLT_LOG2, HN_FLT_OVF,
-HN_ERRINJ and HN_ISO, which belong to the safety manager (not yet implemented) and answer every
-access with PSLVERR. HN_TMO_SNP, HN_TMO_REQ and HN_TMO_MEM are stored and read back; the timers
-that use them are not yet implemented. HN_CTRL.ISO_AUTO is not built yet: it reads 0 and
-ignores writes.
+All registers of the map are built. HN_FLT_STATUS, HN_FLT_LOG0-2, HN_FLT_OVF, HN_ERRINJ and
+HN_ISO are kept by the safety manager and read and written through the register block. What is
+not built yet behind them (``doc/units/safety.rst``):
+
+- HN_TMO_SNP, HN_TMO_REQ and HN_TMO_MEM drive the safety manager's timers, but the tracker and
+  snoop unit do not yet send the timers' start and stop events, so no timeout fires.
+- HN_ERRINJ: TMO works (it forces the request timer of the next allocated entry, which needs
+  the start events above); SF_SGL, SF_DBL and CCP_PAR are stored and offered to the snoop filter
+  and the ingress, which do not take them yet, so they stay armed until software writes NONE.
+- HN_ISO is stored and read back, and set by automatic isolation; the ingress, snoop unit and
+  tracker do not act on it yet.
+- HN_FLT_LOG0 PORT, TRK and ADDR are zero for the sources whose units do not give them yet.
 
 Fault sources and classes
 -------------------------

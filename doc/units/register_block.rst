@@ -15,7 +15,8 @@ Module             Function
 ``ehn_regs``       Parameter checks; the APB side, two ``ehn_cdc_hs`` crossings and the
                    core-side register file.
 ``ehn_regs_apb``   APB4 transfer sequencing in the ``apb_pclk`` domain.
-``ehn_regs_core``  Register file, decode, read data and fault outputs in the ``clk`` domain.
+``ehn_regs_core``  Register file, decode, read data and the write pulses to the safety
+                   manager in the ``clk`` domain.
 =================  ===========================================================================
 
 Signal prefixes: ``rg_`` (``ehn_regs``), ``ap_`` (APB side), ``cr_`` and ``rq_`` (core side
@@ -41,14 +42,16 @@ Signal                       Dir     Meaning
                                      PSTRB, PPROT (not decoded)
 ``apb_prdata_o`` ..          out     APB4 response: PRDATA, PREADY, PSLVERR
 ``clk``, ``rst_n``           in      core clock and reset
-``cfg_*``                    out     configuration registers (core domain): HN_CTRL.EN,
-                                     HN_MODE.PROTO, HN_PORTCFGn.CLASS and WEIGHT, the three
-                                     timeouts, HN_FLT_EN
+``cfg_*``                    out     configuration registers (core domain): HN_CTRL.EN and
+                                     ISO_AUTO, HN_MODE.PROTO, HN_PORTCFGn.CLASS and WEIGHT,
+                                     the three timeouts, HN_FLT_EN, HN_FLT_FATAL
 ``sts_idle_i``               in      tracker empty (HN_STATUS.IDLE)
-``flt_event_i``              in      FLT_N fault event pulses, one bit per source
-``irq_fault_o``              out     high while any HN_FLT_STATUS bit is set (registered)
-``fault_n_o``                out     low while a bit set in both HN_FLT_STATUS and
-                                     HN_FLT_FATAL is set (registered, high out of reset)
+``rg_*_o``                   out     writes to the safety manager's registers, decode-cycle
+                                     pulses with the byte-masked new value: HN_FLT_STATUS
+                                     bits to clear, HN_FLT_OVF.OVF clear, CLR_LOG, HN_ERRINJ
+                                     SEL and PORT, HN_ISO (``doc/units/safety.rst``)
+``sm_*_i``                   in      the safety manager's register views: HN_FLT_STATUS,
+                                     HN_FLT_LOG0-2, HN_FLT_OVF.OVF, HN_ERRINJ, HN_ISO
 ===========================  ======  ===========================================================
 
 The crossing
@@ -109,7 +112,8 @@ HN_CFG_INFO0          0x004  RO      [4:0] N_CCP, [11:8] N_IOP, [18:16] N_MEM, [
                                      0x04010102
 HN_CFG_INFO1          0x008  RO      [3:0] log2(SF_SETS), [12:8] SF_WAYS, [23:16] IOP_DATA_W/8,
                                      [29:24] PA_W; soc-cluster 0x2810100B, edge-pair 0x28080406
-HN_CTRL               0x010  RW      [0] EN, reset 0 (``cfg_en_o``)
+HN_CTRL               0x010  RW      [0] EN, reset 0 (``cfg_en_o``); [1] ISO_AUTO, reset 0
+                                     (``cfg_iso_auto_o``)
 HN_MODE               0x014  RW      [1:0] PROTO, reset 0 (``cfg_proto_o``); value 3 is stored
                                      and behaves as MESI in the protocol engine
 HN_STATUS             0x018  RO      [0] IDLE = ``sts_idle_i`` in the decode cycle
@@ -117,14 +121,17 @@ HN_TMO_SNP            0x020  RW      [31:0], reset 4096 (``cfg_tmo_snp_o``), sto
 HN_TMO_REQ            0x024  RW      [31:0], reset 65536 (``cfg_tmo_req_o``), stored only
 HN_TMO_MEM            0x028  RW      [31:0], reset 4096 (``cfg_tmo_mem_o``), stored only
 HN_FLT_EN             0x030  RW      [9:0], reset 0 (``cfg_flt_en_o``)
-HN_FLT_STATUS         0x034  W1C     [9:0] sticky, reset 0
+HN_FLT_STATUS         0x034  W1C     [9:0] sticky, reset 0, kept in the safety manager
 HN_FLT_FATAL          0x038  RW      [9:0], reset 0x208 (SF_UNCORR, DIR_STATE)
-HN_FLT_LOG0           0x040  --      not built: every access completes with PSLVERR
-HN_FLT_LOG1           0x044  --      not built: PSLVERR
-HN_FLT_LOG2           0x048  --      not built: PSLVERR
-HN_FLT_OVF            0x04C  --      not built: PSLVERR
-HN_ERRINJ             0x050  --      not built: PSLVERR
-HN_ISO                0x060  --      not built: PSLVERR
+                                     (``cfg_flt_fatal_o``)
+HN_FLT_LOG0           0x040  RO      [1:0] CLASS, [7:4] SRC, [12:8] PORT, [22:16] TRK,
+                                     [31] VALID; reset 0 (safety manager)
+HN_FLT_LOG1           0x044  RO      address [31:0], reset 0
+HN_FLT_LOG2           0x048  RO      [19:0] address [51:32], reset 0
+HN_FLT_OVF            0x04C  RW      [0] OVF W1C, [1] CLR_LOG write 1 (reads 0)
+HN_ERRINJ             0x050  RW      [3:0] SEL, [11:8] PORT, reset 0; SEL 5 to 15, or
+                                     CCP_PAR with PORT >= N_CCP: PSLVERR
+HN_ISO                0x060  RW      [N_CCP-1:0] PORTS, reset 0; bits above N_CCP read 0
 HN_PORTCFGn           0x100  RW      n < N_CCP, at 0x100 + 4n: [0] CLASS, reset
                                      ``CCP_RC_MASK[n]``; [7:4] WEIGHT, reset 1
                                      (``cfg_port_class_o``, ``cfg_port_weight_o``); n >= N_CCP:
@@ -136,14 +143,16 @@ writable register (a field bit changes only when the strobe of its byte is set);
 a status bit is cleared when its write-data bit and its byte's strobe are both set.
 
 PSLVERR (and nothing changes) for: an address that is not in the map, including any address
-with PADDR[1:0] not zero; the registers that are not built (software must not mistake them for
-working ones that read zero); HN_PORTCFGn with n >= N_CCP; a write to HN_ID, HN_CFG_INFO0,
-HN_CFG_INFO1 or HN_STATUS. A read that completes with PSLVERR and every write return PRDATA 0.
+with PADDR[1:0] not zero; HN_PORTCFGn with n >= N_CCP; a write to HN_ID, HN_CFG_INFO0,
+HN_CFG_INFO1, HN_STATUS or HN_FLT_LOG0-2; the refused HN_MODE, HN_PORTCFGn and HN_ERRINJ
+writes (``doc/registers.rst``, Errors). A read that completes with PSLVERR and every write
+return PRDATA 0.
 
-HN_FLT_STATUS: bit k is set in a cycle in which ``flt_event_i[k]`` and HN_FLT_EN[k] are both
-high, and cleared by a write of 1; when a set and a clear meet in one cycle the set wins, so no
-event is lost. ``irq_fault_o`` and ``fault_n_o`` are registered from the status register and
-follow it one cycle later (an event in cycle t shows on them in t+2).
+HN_FLT_STATUS, the logs, HN_FLT_OVF, HN_ERRINJ and HN_ISO are registers of the safety manager
+(``doc/units/safety.rst``): a read takes its view in the decode cycle; a write sends it the
+byte-masked new value (or the bits to clear) as a pulse in the decode cycle, so the register
+changes in the next cycle, like this block's own registers. ``irq_fault`` and ``fault_n`` are
+driven by the safety manager.
 
 Pipelining and Latency
 ----------------------
@@ -152,8 +161,8 @@ Pipelining and Latency
 - A write takes effect on ``cfg_*`` in the core cycle after the decode cycle; the write's PREADY
   comes after that, so software that has seen its write complete knows the core sees the new
   value.
-- A fault event in core cycle t: HN_FLT_STATUS set at t+1, ``irq_fault_o`` / ``fault_n_o`` at
-  t+2.
+- A fault event in core cycle t: HN_FLT_STATUS set at t+1, ``irq_fault`` / ``fault_n`` at
+  t+2 (safety manager).
 
 Ordering and Stalls
 -------------------
@@ -176,13 +185,12 @@ APB side                            2 state (reset) + 49 request + 33 response
 Request crossing                    49 payload + toggles and synchronizers
 Response crossing                   33 payload + toggles and synchronizers
 Core sequencing                     2 state (reset) + 49 request + 33 response
-Registers                           1 EN + 2 PROTO + 96 timeouts + 10 FLT_EN + 10 FLT_FATAL +
-                                    10 FLT_STATUS + 8 x 5 HN_PORTCFGn (reset)
-Fault outputs                       2 (reset)
+Registers                           1 EN + 1 ISO_AUTO + 2 PROTO + 96 timeouts + 10 FLT_EN +
+                                    10 FLT_FATAL + 8 x 5 HN_PORTCFGn (reset)
 ==================================  ============================================================
 
-Yosys (``proc``, ``flatten``, ``techmap``) counts 433 flops in soc-cluster and 403 in
-edge-pair.
+Before the safety manager's registers moved out, Yosys (``proc``, ``flatten``, ``techmap``)
+counted 433 flops in soc-cluster and 403 in edge-pair; not recounted since.
 
 Known weaknesses
 ----------------
@@ -192,14 +200,11 @@ Known weaknesses
   the next transfer's access phase then completes at once with the old response.
 - The reset value 0x208 of HN_FLT_FATAL is a local constant of ``ehn_regs_core`` built from the
   fault-source positions; the shared register-map include has no name for it.
-- Fault events from several units are ORed per source before they reach the block; the block
-  keeps one sticky bit per source and no count.
+- The safety manager keeps one sticky bit per source and no count.
 
 Not built yet
 -------------
 
-- Fault logs, overflow, error injection and port isolation (HN_FLT_LOG0 to HN_ISO): they wait
-  for the safety manager and answer PSLVERR until then.
 - Bound checkers for the APB port and the crossings (``dv/assertions/``).
 
 Verification
@@ -227,3 +232,8 @@ Run on this unit so far (the unit's tests are written by others from the specifi
   is not idle, and of PROTO 3, was added after the smoke run above; it passes lint and elab and
   the top-level register tests (reg_access, reg_bringup) in edge-pair; no test exercises the
   refusal yet.
+- With the safety manager's registers moved out (HN_FLT_STATUS, HN_FLT_LOG0-2, HN_FLT_OVF,
+  HN_ERRINJ, HN_ISO decoded here, kept in ``ehn_sm``) and HN_CTRL.ISO_AUTO added: lint (both
+  configurations, format, C check, generated-file checks), elab (both), and the edge-pair
+  top-level tests reg_access, reg_bringup, read_miss and random_mix pass. No test yet reads or
+  writes the new registers through APB.

@@ -69,11 +69,22 @@ set for I/O port [2:0]); for SNP_TMO it is the silent snoop target, for SF_UNCOR
 requester of the lookup. ADDR is the line address (bits [5:0] zero).
 
 As connected in ``ehn_top`` today (the per-port fault vectors of the ingress, the memory
-interface's fault records and the directory fault event are not yet on this branch): every
-source arrives as the OR pulse of its units with PORT, TRK and ADDR zero, except the three
-timeout sources, which come from the timeout unit with all three fields. The timeout unit's
-start and stop events and per-entry records are tied to zero until the tracker and the snoop
-unit drive them (below), so no timeout fires yet.
+interface's fault records and the directory fault event with set and way are not yet on this
+branch):
+
+- SF_CORR and SF_UNCORR: the snoop filter's event, with the lookup's requester, entry and line
+  when it comes with a lookup result; zero fields for a background-scrub report. The protocol
+  engine's ``act_uncorr`` is the same lookup one cycle later and is not counted again.
+- CCP_ILLEGAL: the protocol engine's illegal-row event with the request's port, entry and line;
+  the ingress, RSP intake and snoop unit OR pulses with zero fields.
+- CCP_PARITY, MEM_RESP: OR pulses of their units, zero fields. IOP_PROTO and DIR_STATE: no unit
+  raises them yet.
+- REQ_TMO, SNP_TMO, MEM_TMO: the timeout unit, with all fields. Its start and stop events and
+  per-entry records are tied to zero until the tracker and the snoop unit drive them (below),
+  so no timeout fires yet.
+- ``FLT_PORT_OK`` (parameter of ``ehn_sm``): the sources whose records carry a valid port. In
+  ``ehn_top`` none of the connected sources does yet (the timeout sources always do), so only
+  SNP_TMO can isolate a port automatically today.
 
 Ports
 -----
@@ -160,10 +171,11 @@ In each cycle ``fc_hit`` = ``flt_valid_i`` AND HN_FLT_EN.
   are not logged); a write of 1 clears it, set wins.
 - ``irq_fault_o`` = OR of HN_FLT_STATUS, ``fault_n_o`` = NOR of HN_FLT_STATUS AND
   HN_FLT_FATAL, both registered from the status register.
-- Automatic isolation: with HN_CTRL.ISO_AUTO = 1, a hit of a source whose HN_FLT_FATAL bit is
-  set and whose PORT is a coherent port p (bit 4 clear) sets HN_ISO bit p in the next cycle.
-  Sources that supply no PORT never isolate port 0 by their zero field: the collector uses only
-  the sources marked "yes" in the PORT column above.
+- Automatic isolation: with HN_CTRL.ISO_AUTO = 1, a hit of CCP_PARITY, CCP_ILLEGAL or SNP_TMO
+  (the sources whose port names the faulty client; the others name the requester of a request
+  that failed elsewhere) whose HN_FLT_FATAL bit is set and whose PORT is a coherent port p
+  (bit 4 clear) sets HN_ISO bit p in the next cycle, provided that source's records carry a
+  valid port (``FLT_PORT_OK``), so that a zero field never isolates port 0.
 
 A single source may carry one event per cycle; a unit that can raise several in one cycle (for
 example the per-port vectors of the ingress) is reduced to one record (lowest port) before the
@@ -181,10 +193,12 @@ and memory. A timer counts in steps of a time base shared by all entries, one pe
 - Per entry and kind, 3 age bits: 0 idle; a start event sets 1; every tick advances 1 to 6; at
   6 the timer is due; a due timer that is picked goes to 7 (fired) and stays there until its
   stop event. A stop event sets 0 in every state; a start in the same cycle as a stop wins.
-- Detection bound: the fifth tick after the start, so a timer is due between HN_TMO_k + 1 and
-  HN_TMO_k + P_k + 3 cycles after its start event (the first tick comes 1 to P_k cycles after
-  it, then four steps of P_k, and 4 P_k <= HN_TMO_k + 3). For the requirements' HN_TMO_SNP =
-  4096: P = 1024, due between 4097 and 5120 cycles after the snoops were issued.
+- Detection bound: a timer is due (age 6 in its register) in the cycle after its fifth tick.
+  Counted from the cycle of the start event, that is between HN_TMO_k + 2 and
+  HN_TMO_k + P_k + 4 cycles (the first tick comes 1 to P_k cycles after the start, then four
+  steps of P_k, one cycle for the register, and HN_TMO_k <= 4 P_k <= HN_TMO_k + 3). For the
+  requirements' HN_TMO_SNP = 4096: P = 1024, due 4098 to 5121 cycles after the snoops were
+  issued. A start in a cycle with a tick does not count that tick.
 - Report latency: a due timer is picked into the kind's one-hot register in the next cycle
   (``_s1``), and the report is registered one cycle later (``_s2``: ``tmo_err_*`` to the
   tracker and the collector's REQ_TMO / SNP_TMO / MEM_TMO event); HN_FLT_STATUS and the log
@@ -217,6 +231,9 @@ What a timeout does:
   that receives it and reported as CCP_ILLEGAL (snoop answer) or MEM_RESP (stray R or B). So
   exactly one outcome is applied and no data is delivered twice.
 - The tracker sends the stop event of a timed-out kind when it completes the error.
+- Timing: the start and stop events and the per-entry records should come from registers of
+  the tracker and snoop unit; the s1 pick and the s2 select each take about 15 gate levels
+  after them (a log-depth first-one or OR tree and one AND-OR level).
 
 Error injection (HN_ERRINJ)
 ---------------------------
@@ -279,5 +296,19 @@ Known weaknesses
 Verification
 ------------
 
-Run on this unit so far (its tests are written by others from this page): see the register
-block page; the unit has no bench of its own yet.
+Run on this unit so far (its tests are written by others from this page):
+
+- ``make lint-soc-cluster lint-edge-pair lint-format lint-sw lint-tables``, the register
+  description check (``gen_regmap.py --check``) and ``make elab-edge-pair elab-soc-cluster``
+  (results in the commit that added the unit).
+- A development check (Verilator, not committed) of ``ehn_sm`` at 4 ports and 16 entries: a
+  snoop timeout with HN_TMO_SNP = 4096 reported 5101 cycles after the start event (inside the
+  4098 to 5121 bound) with kind SNP, entry and the silent target's port, logged as
+  {UNCORR, SNP_TMO, port 3, trk 9, address} with ``irq_fault`` high and ``fault_n`` high; two
+  sources in one cycle (lowest logged, overflow); overflow while the log is full; CLR_LOG and
+  OVF clear; automatic isolation by a fatal CCP_PARITY with a valid port and none for
+  non-fatal sources; ``fault_n`` low for a fatal class; the TMO injection (SEL back to NONE,
+  REQ_TMO status); a stop in the due cycle cancels the report. One run, all checks passed;
+  not committed (the unit's tests are written by others from this page).
+- Not run: every timer kind's bound, many due timers at once, a start in a tick cycle, PA_W 32
+  and 52, the same-cycle race at the tracker (its side is not built).

@@ -39,7 +39,8 @@ localparam [REG_ADDR_W-1:0] HN_PORTCFG0   = 12'h100;
 localparam [REG_DATA_W-1:0] HN_ID_VALUE   = 32'h4548_0100;
 
 // HN_CTRL fields
-localparam HN_CTRL_EN_B      = 0;
+localparam HN_CTRL_EN_B       = 0;
+localparam HN_CTRL_ISO_AUTO_B = 1;   // a fatal fault of coherent port n sets HN_ISO bit n
 // HN_MODE fields
 localparam HN_MODE_PROTO_LSB = 0;   // [1:0] PROTO_MESI, PROTO_MOESI, PROTO_MESIF
 // HN_STATUS fields
@@ -48,12 +49,34 @@ localparam HN_STATUS_IDLE_B  = 0;   // no tracker entry in use
 localparam HN_PORTCFG_CLASS_B     = 0;   // CLASS_MESI or CLASS_RC
 localparam HN_PORTCFG_WEIGHT_LSB  = 4;   // [7:4] arbitration weight, 0 behaves as 1
 localparam PORT_WEIGHT_W          = 4;
+// HN_FLT_LOG0 fields
+localparam FLT_CLASS_W           = 2;
+localparam [FLT_CLASS_W-1:0] FLT_CLASS_CORR   = 2'd0;  // corrected, nothing lost
+localparam [FLT_CLASS_W-1:0] FLT_CLASS_UNCORR = 2'd1;  // a request failed or a line was lost
+localparam [FLT_CLASS_W-1:0] FLT_CLASS_FATAL  = 2'd2;  // the source's HN_FLT_FATAL bit is set
+localparam FLT_SRC_W             = 4;
+localparam HN_FLT_LOG0_CLASS_LSB = 0;
+localparam HN_FLT_LOG0_SRC_LSB   = 4;
+localparam HN_FLT_LOG0_PORT_LSB  = 8;    // [12:8] requester, SRC_W bits
+localparam HN_FLT_LOG0_TRK_LSB   = 16;   // [22:16] tracker entry
+localparam HN_FLT_LOG0_VALID_B   = 31;
+localparam HN_FLT_LOG2_ADDR_W    = 20;   // address bits [51:32]
+// HN_FLT_OVF fields
+localparam HN_FLT_OVF_OVF_B      = 0;
+localparam HN_FLT_OVF_CLR_LOG_B  = 1;
+// HN_ERRINJ fields
+localparam HN_ERRINJ_SEL_LSB     = 0;
+localparam HN_ERRINJ_PORT_LSB    = 8;
+localparam ERRINJ_PORT_W         = 4;
 // HN_ERRINJ.SEL values
 localparam ERRINJ_SEL_W      = 4;
 localparam [ERRINJ_SEL_W-1:0] ERRINJ_NONE    = 4'd0;
 localparam [ERRINJ_SEL_W-1:0] ERRINJ_SF_SGL  = 4'd1;
 localparam [ERRINJ_SEL_W-1:0] ERRINJ_SF_DBL  = 4'd2;
 localparam [ERRINJ_SEL_W-1:0] ERRINJ_CCP_PAR = 4'd3;
+localparam [ERRINJ_SEL_W-1:0] ERRINJ_TMO     = 4'd4;
+// HN_ISO fields
+localparam HN_ISO_PORTS_W    = 16;
 
 // Reset values
 localparam [REG_DATA_W-1:0] HN_TMO_SNP_RST = 32'd4096;

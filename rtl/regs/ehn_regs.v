@@ -3,8 +3,9 @@
 // through ehn_cdc_hs as {write, addr, wdata, strb}, is executed by the core-side register
 // file (ehn_regs_core), and its response {err, rdata} crosses back through a second
 // ehn_cdc_hs; PREADY rises once the response is back. These two crossings are the only
-// signals between the domains; everything the core sees (cfg_*, irq_fault_o, fault_n_o) is
-// a core-domain register. Register map: doc/registers.rst, rtl/include/ehn_regmap.vh.
+// signals between the domains; everything the core sees (cfg_*, the rg_* write pulses to the
+// safety manager) is core-domain logic. The safety manager's registers are read through its
+// views (sm_*_i). Register map: doc/registers.rst, rtl/include/ehn_regmap.vh.
 // Latency: three APB cycles, three core cycles and the two crossings (two to three edges of
 // the receiving clock each): 7 APB cycles at 100/500 MHz (doc/units/register_block.rst).
 // Handshakes: APB4; one access at a time.
@@ -32,10 +33,25 @@ module ehn_regs (
   cfg_tmo_req_o,
   cfg_tmo_mem_o,
   cfg_flt_en_o,
+  cfg_flt_fatal_o,
+  cfg_iso_auto_o,
   sts_idle_i,
-  flt_event_i,
-  irq_fault_o,
-  fault_n_o
+  rg_status_clr_o,
+  rg_ovf_clr_o,
+  rg_log_clr_o,
+  rg_errinj_wr_o,
+  rg_errinj_sel_o,
+  rg_errinj_port_o,
+  rg_iso_wr_o,
+  rg_iso_data_o,
+  sm_status_i,
+  sm_log0_i,
+  sm_log1_i,
+  sm_log2_i,
+  sm_ovf_i,
+  sm_errinj_sel_i,
+  sm_errinj_port_i,
+  sm_iso_i
 );
 
   parameter N_CCP = 8;  // coherent ports, 1 to 16
@@ -84,11 +100,28 @@ module ehn_regs (
   output wire [REG_DATA_W-1:0] cfg_tmo_req_o;
   output wire [REG_DATA_W-1:0] cfg_tmo_mem_o;
   output wire [FLT_N-1:0] cfg_flt_en_o;
-  // Status and fault events (core domain)
+  output wire [FLT_N-1:0] cfg_flt_fatal_o;
+  output wire cfg_iso_auto_o;
+  // Status (core domain)
   input wire sts_idle_i;
-  input wire [FLT_N-1:0] flt_event_i;
-  output wire irq_fault_o;
-  output wire fault_n_o;
+  // Writes to the safety manager's registers (core domain, decode-cycle pulses)
+  output wire [FLT_N-1:0] rg_status_clr_o;
+  output wire rg_ovf_clr_o;
+  output wire rg_log_clr_o;
+  output wire rg_errinj_wr_o;
+  output wire [ERRINJ_SEL_W-1:0] rg_errinj_sel_o;
+  output wire [ERRINJ_PORT_W-1:0] rg_errinj_port_o;
+  output wire rg_iso_wr_o;
+  output wire [N_CCP-1:0] rg_iso_data_o;
+  // Views of the safety manager's registers (core domain)
+  input wire [FLT_N-1:0] sm_status_i;
+  input wire [REG_DATA_W-1:0] sm_log0_i;
+  input wire [REG_DATA_W-1:0] sm_log1_i;
+  input wire [REG_DATA_W-1:0] sm_log2_i;
+  input wire sm_ovf_i;
+  input wire [ERRINJ_SEL_W-1:0] sm_errinj_sel_i;
+  input wire [ERRINJ_PORT_W-1:0] sm_errinj_port_i;
+  input wire [N_CCP-1:0] sm_iso_i;
 
   // -------------------------------------------------------------------------
   // Parameter checks
@@ -221,10 +254,25 @@ module ehn_regs (
     .cfg_tmo_req_o    (cfg_tmo_req_o),
     .cfg_tmo_mem_o    (cfg_tmo_mem_o),
     .cfg_flt_en_o     (cfg_flt_en_o),
+    .cfg_flt_fatal_o  (cfg_flt_fatal_o),
+    .cfg_iso_auto_o   (cfg_iso_auto_o),
     .sts_idle_i       (sts_idle_i),
-    .flt_event_i      (flt_event_i),
-    .irq_fault_o      (irq_fault_o),
-    .fault_n_o        (fault_n_o)
+    .rg_status_clr_o  (rg_status_clr_o),
+    .rg_ovf_clr_o     (rg_ovf_clr_o),
+    .rg_log_clr_o     (rg_log_clr_o),
+    .rg_errinj_wr_o   (rg_errinj_wr_o),
+    .rg_errinj_sel_o  (rg_errinj_sel_o),
+    .rg_errinj_port_o (rg_errinj_port_o),
+    .rg_iso_wr_o      (rg_iso_wr_o),
+    .rg_iso_data_o    (rg_iso_data_o),
+    .sm_status_i      (sm_status_i),
+    .sm_log0_i        (sm_log0_i),
+    .sm_log1_i        (sm_log1_i),
+    .sm_log2_i        (sm_log2_i),
+    .sm_ovf_i         (sm_ovf_i),
+    .sm_errinj_sel_i  (sm_errinj_sel_i),
+    .sm_errinj_port_i (sm_errinj_port_i),
+    .sm_iso_i         (sm_iso_i)
   );
 
 endmodule

@@ -5,9 +5,10 @@
 // Error (nothing changes): an address not in the map, a register not built, HN_PORTCFGn with
 // n >= N_CCP, a write to a read-only register, a write of PROTO 3, and a write that would
 // change HN_MODE.PROTO or an HN_PORTCFGn.CLASS while HN_CTRL.EN is 1 or the home is not idle.
-// HN_FLT_STATUS bit k is set by flt_event_i[k] while HN_FLT_EN[k] is set and cleared by
-// writing 1 (an event in the clearing cycle wins). irq_fault_o and fault_n_o are registered
-// one cycle after the status. cfg_* are the configuration registers themselves.
+// and a write of an HN_ERRINJ.SEL not in the map or of CCP_PAR with PORT >= N_CCP.
+// HN_FLT_STATUS, HN_FLT_LOG0-2, HN_FLT_OVF, HN_ERRINJ and HN_ISO are kept by the safety
+// manager: reads take its views (sm_*_i), writes go to it as decode-cycle pulses with
+// byte-masked values (rg_*_o). cfg_* are the configuration registers themselves.
 // Handshakes: valid/ready on req_* and rsp_*; one access at a time.
 
 module ehn_regs_core (
@@ -27,10 +28,25 @@ module ehn_regs_core (
   cfg_tmo_req_o,
   cfg_tmo_mem_o,
   cfg_flt_en_o,
+  cfg_flt_fatal_o,
+  cfg_iso_auto_o,
   sts_idle_i,
-  flt_event_i,
-  irq_fault_o,
-  fault_n_o
+  rg_status_clr_o,
+  rg_ovf_clr_o,
+  rg_log_clr_o,
+  rg_errinj_wr_o,
+  rg_errinj_sel_o,
+  rg_errinj_port_o,
+  rg_iso_wr_o,
+  rg_iso_data_o,
+  sm_status_i,
+  sm_log0_i,
+  sm_log1_i,
+  sm_log2_i,
+  sm_ovf_i,
+  sm_errinj_sel_i,
+  sm_errinj_port_i,
+  sm_iso_i
 );
 
   parameter N_CCP = 8;  // coherent ports
@@ -96,11 +112,28 @@ module ehn_regs_core (
   output wire [REG_DATA_W-1:0] cfg_tmo_req_o;
   output wire [REG_DATA_W-1:0] cfg_tmo_mem_o;
   output wire [FLT_N-1:0] cfg_flt_en_o;
-  // Status and fault events
+  output wire [FLT_N-1:0] cfg_flt_fatal_o;
+  output wire cfg_iso_auto_o;
+  // Status
   input wire sts_idle_i;
-  input wire [FLT_N-1:0] flt_event_i;
-  output wire irq_fault_o;
-  output wire fault_n_o;
+  // Writes to the safety manager's registers (decode-cycle pulses)
+  output wire [FLT_N-1:0] rg_status_clr_o;  // HN_FLT_STATUS bits written with 1
+  output wire rg_ovf_clr_o;  // HN_FLT_OVF.OVF written with 1
+  output wire rg_log_clr_o;  // HN_FLT_OVF.CLR_LOG written with 1
+  output wire rg_errinj_wr_o;  // HN_ERRINJ written: new SEL and PORT
+  output wire [ERRINJ_SEL_W-1:0] rg_errinj_sel_o;
+  output wire [ERRINJ_PORT_W-1:0] rg_errinj_port_o;
+  output wire rg_iso_wr_o;  // HN_ISO written: new PORTS
+  output wire [N_CCP-1:0] rg_iso_data_o;
+  // Views of the safety manager's registers
+  input wire [FLT_N-1:0] sm_status_i;
+  input wire [REG_DATA_W-1:0] sm_log0_i;
+  input wire [REG_DATA_W-1:0] sm_log1_i;
+  input wire [REG_DATA_W-1:0] sm_log2_i;
+  input wire sm_ovf_i;
+  input wire [ERRINJ_SEL_W-1:0] sm_errinj_sel_i;
+  input wire [ERRINJ_PORT_W-1:0] sm_errinj_port_i;
+  input wire [N_CCP-1:0] sm_iso_i;
 
   // -------------------------------------------------------------------------
   // Access sequencing
@@ -173,6 +206,12 @@ module ehn_regs_core (
   wire                  a_flt_en;
   wire                  a_flt_status;
   wire                  a_flt_fatal;
+  wire                  a_log0;
+  wire                  a_log1;
+  wire                  a_log2;
+  wire                  a_ovf;
+  wire                  a_errinj;
+  wire                  a_iso;
   wire                  a_portcfg;
   wire                  a_known;
   wire                  a_ro;
@@ -198,52 +237,67 @@ module ehn_regs_core (
   assign a_flt_fatal = (rq_addr == HN_FLT_FATAL);
   assign a_portcfg    = (rq_addr[REG_ADDR_W-1:6] == PORTCFG_WIN) && (rq_addr[1:0] == 2'b00) &&
                         ({1'b0, rq_port} < N_CCP_C);
-  // HN_FLT_LOG0..2, HN_FLT_OVF, HN_ERRINJ and HN_ISO are not built: they are left out of the
-  // decode on purpose, so an access to them completes with PSLVERR.
+  assign a_log0 = (rq_addr == HN_FLT_LOG0);
+  assign a_log1 = (rq_addr == HN_FLT_LOG1);
+  assign a_log2 = (rq_addr == HN_FLT_LOG2);
+  assign a_ovf = (rq_addr == HN_FLT_OVF);
+  assign a_errinj = (rq_addr == HN_ERRINJ);
+  assign a_iso = (rq_addr == HN_ISO);
   assign a_known = a_id | a_info0 | a_info1 | a_ctrl | a_mode | a_status | a_tmo_snp |
-                   a_tmo_req | a_tmo_mem | a_flt_en | a_flt_status | a_flt_fatal | a_portcfg;
-  assign a_ro = a_id | a_info0 | a_info1 | a_status;
+                   a_tmo_req | a_tmo_mem | a_flt_en | a_flt_status | a_flt_fatal | a_log0 |
+                   a_log1 | a_log2 | a_ovf | a_errinj | a_iso | a_portcfg;
+  assign a_ro = a_id | a_info0 | a_info1 | a_status | a_log0 | a_log1 | a_log2;
   assign rq_err = !a_known || (rq_write && a_ro) || rq_refused;
   assign rq_we = cr_exec && rq_write && !rq_err;
 
   // -------------------------------------------------------------------------
   // Registers
   // -------------------------------------------------------------------------
-  reg                   ctrl_en_q;
-  reg                   ctrl_en_d;
-  reg  [   PROTO_W-1:0] mode_proto_q;
-  reg  [   PROTO_W-1:0] mode_proto_d;
-  reg  [REG_DATA_W-1:0] tmo_snp_q;
-  reg  [REG_DATA_W-1:0] tmo_snp_d;
-  reg  [REG_DATA_W-1:0] tmo_req_q;
-  reg  [REG_DATA_W-1:0] tmo_req_d;
-  reg  [REG_DATA_W-1:0] tmo_mem_q;
-  reg  [REG_DATA_W-1:0] tmo_mem_d;
-  reg  [     FLT_N-1:0] flt_en_q;
-  reg  [     FLT_N-1:0] flt_en_d;
-  reg  [     FLT_N-1:0] flt_fatal_q;
-  reg  [     FLT_N-1:0] flt_fatal_d;
-  reg  [     FLT_N-1:0] flt_status_q;
-  reg  [     FLT_N-1:0] flt_status_d;
-  reg  [REG_DATA_W-1:0] view_ctrl;
-  reg  [REG_DATA_W-1:0] view_mode;
-  reg  [REG_DATA_W-1:0] view_flt_en;
-  reg  [REG_DATA_W-1:0] view_flt_status;
-  reg  [REG_DATA_W-1:0] view_flt_fatal;
-  wire [     FLT_N-1:0] flt_clr_bits;
+  reg                  ctrl_en_q;
+  reg                  ctrl_en_d;
+  reg                  ctrl_iso_auto_q;
+  reg                  ctrl_iso_auto_d;
+  reg [   PROTO_W-1:0] mode_proto_q;
+  reg [   PROTO_W-1:0] mode_proto_d;
+  reg [REG_DATA_W-1:0] tmo_snp_q;
+  reg [REG_DATA_W-1:0] tmo_snp_d;
+  reg [REG_DATA_W-1:0] tmo_req_q;
+  reg [REG_DATA_W-1:0] tmo_req_d;
+  reg [REG_DATA_W-1:0] tmo_mem_q;
+  reg [REG_DATA_W-1:0] tmo_mem_d;
+  reg [     FLT_N-1:0] flt_en_q;
+  reg [     FLT_N-1:0] flt_en_d;
+  reg [     FLT_N-1:0] flt_fatal_q;
+  reg [     FLT_N-1:0] flt_fatal_d;
+  reg [REG_DATA_W-1:0] view_ctrl;
+  reg [REG_DATA_W-1:0] view_mode;
+  reg [REG_DATA_W-1:0] view_flt_en;
+  reg [REG_DATA_W-1:0] view_flt_status;
+  reg [REG_DATA_W-1:0] view_flt_fatal;
+  reg [REG_DATA_W-1:0] view_ovf;
+  reg [REG_DATA_W-1:0] view_errinj;
+  reg [REG_DATA_W-1:0] view_iso;
 
   // 32-bit views of the narrow registers (unused bits read as zero)
   always @* begin
-    view_ctrl                             = {REG_DATA_W{1'b0}};
-    view_mode                             = {REG_DATA_W{1'b0}};
-    view_flt_en                           = {REG_DATA_W{1'b0}};
-    view_flt_status                       = {REG_DATA_W{1'b0}};
-    view_flt_fatal                        = {REG_DATA_W{1'b0}};
-    view_ctrl[HN_CTRL_EN_B]               = ctrl_en_q;
-    view_mode[HN_MODE_PROTO_LSB+:PROTO_W] = mode_proto_q;
-    view_flt_en[FLT_N-1:0]                = flt_en_q;
-    view_flt_status[FLT_N-1:0]            = flt_status_q;
-    view_flt_fatal[FLT_N-1:0]             = flt_fatal_q;
+    view_ctrl                                      = {REG_DATA_W{1'b0}};
+    view_mode                                      = {REG_DATA_W{1'b0}};
+    view_flt_en                                    = {REG_DATA_W{1'b0}};
+    view_flt_status                                = {REG_DATA_W{1'b0}};
+    view_flt_fatal                                 = {REG_DATA_W{1'b0}};
+    view_ovf                                       = {REG_DATA_W{1'b0}};
+    view_errinj                                    = {REG_DATA_W{1'b0}};
+    view_iso                                       = {REG_DATA_W{1'b0}};
+    view_ctrl[HN_CTRL_EN_B]                        = ctrl_en_q;
+    view_ctrl[HN_CTRL_ISO_AUTO_B]                  = ctrl_iso_auto_q;
+    view_mode[HN_MODE_PROTO_LSB+:PROTO_W]          = mode_proto_q;
+    view_flt_en[FLT_N-1:0]                         = flt_en_q;
+    view_flt_status[FLT_N-1:0]                     = sm_status_i;
+    view_flt_fatal[FLT_N-1:0]                      = flt_fatal_q;
+    view_ovf[HN_FLT_OVF_OVF_B]                     = sm_ovf_i;
+    view_errinj[HN_ERRINJ_SEL_LSB+:ERRINJ_SEL_W]   = sm_errinj_sel_i;
+    view_errinj[HN_ERRINJ_PORT_LSB+:ERRINJ_PORT_W] = sm_errinj_port_i;
+    view_iso[N_CCP-1:0]                            = sm_iso_i;
   end
 
   // Mode and class are fixed while requests may be in flight: a write that would change
@@ -264,7 +318,23 @@ module ehn_regs_core (
                         ((mode_wr_proto == PROTO_RSVD) ||
                          (cfg_locked && (mode_wr_proto != mode_proto_q)));
   assign class_refused = a_portcfg && cfg_locked && |pc_class_change;
-  assign rq_refused = rq_write && (mode_refused || class_refused);
+
+  // HN_ERRINJ: SEL must name an injection of the map, and CCP_PAR a built port.
+  wire [ ERRINJ_SEL_W-1:0] errinj_wr_sel;  // SEL after the byte-masked write
+  wire [ERRINJ_PORT_W-1:0] errinj_wr_port;  // PORT after the byte-masked write
+  wire                     errinj_refused;
+
+  assign errinj_wr_sel = (sm_errinj_sel_i & ~rq_bmask[HN_ERRINJ_SEL_LSB+:ERRINJ_SEL_W]) |
+                         (rq_wdata[HN_ERRINJ_SEL_LSB+:ERRINJ_SEL_W] &
+                          rq_bmask[HN_ERRINJ_SEL_LSB+:ERRINJ_SEL_W]);
+  assign errinj_wr_port = (sm_errinj_port_i & ~rq_bmask[HN_ERRINJ_PORT_LSB+:ERRINJ_PORT_W]) |
+                          (rq_wdata[HN_ERRINJ_PORT_LSB+:ERRINJ_PORT_W] &
+                           rq_bmask[HN_ERRINJ_PORT_LSB+:ERRINJ_PORT_W]);
+  assign errinj_refused = a_errinj &&
+                          ((errinj_wr_sel > ERRINJ_TMO) ||
+                           ((errinj_wr_sel == ERRINJ_CCP_PAR) &&
+                            ({1'b0, errinj_wr_port} >= N_CCP_C)));
+  assign rq_refused = rq_write && (mode_refused || class_refused || errinj_refused);
 
   // Byte-masked writes go field by field: bits outside a field are never stored.
 
@@ -272,6 +342,13 @@ module ehn_regs_core (
     ctrl_en_d = ctrl_en_q;
     if (rq_we && a_ctrl) begin
       ctrl_en_d = rq_bmask[HN_CTRL_EN_B] ? rq_wdata[HN_CTRL_EN_B] : ctrl_en_q;
+    end
+  end
+
+  always @* begin
+    ctrl_iso_auto_d = ctrl_iso_auto_q;
+    if (rq_we && a_ctrl && rq_bmask[HN_CTRL_ISO_AUTO_B]) begin
+      ctrl_iso_auto_d = rq_wdata[HN_CTRL_ISO_AUTO_B];
     end
   end
 
@@ -309,33 +386,41 @@ module ehn_regs_core (
     end
   end
 
-  // Sticky status: an enabled event sets its bit; writing 1 clears it; set wins.
-  assign flt_clr_bits = (rq_we && a_flt_status) ? (rq_wdata[FLT_N-1:0] & rq_bmask[FLT_N-1:0])
-                                                : {FLT_N{1'b0}};
+  // Writes to the safety manager's registers: pulses in the decode cycle, so the register
+  // there changes in the next cycle, like the registers of this block.
+  wire we_ovf;
 
-  always @* begin
-    flt_status_d = (flt_status_q & ~flt_clr_bits) | (flt_event_i & flt_en_q);
-  end
+  assign we_ovf = rq_we && a_ovf && rq_bmask[HN_FLT_OVF_OVF_B];
+  assign rg_status_clr_o = (rq_we && a_flt_status) ? (rq_wdata[FLT_N-1:0] & rq_bmask[FLT_N-1:0])
+                                                   : {FLT_N{1'b0}};
+  assign rg_ovf_clr_o = we_ovf && rq_wdata[HN_FLT_OVF_OVF_B];
+  assign rg_log_clr_o = we_ovf && rq_wdata[HN_FLT_OVF_CLR_LOG_B];
+  assign rg_errinj_wr_o = rq_we && a_errinj;
+  assign rg_errinj_sel_o = errinj_wr_sel;
+  assign rg_errinj_port_o = errinj_wr_port;
+  assign rg_iso_wr_o = rq_we && a_iso;
+  assign rg_iso_data_o = (sm_iso_i & ~rq_bmask[N_CCP-1:0]) |
+                         (rq_wdata[N_CCP-1:0] & rq_bmask[N_CCP-1:0]);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ctrl_en_q    <= 1'b0;
-      mode_proto_q <= PROTO_MESI;
-      tmo_snp_q    <= HN_TMO_SNP_RST;
-      tmo_req_q    <= HN_TMO_REQ_RST;
-      tmo_mem_q    <= HN_TMO_MEM_RST;
-      flt_en_q     <= {FLT_N{1'b0}};
-      flt_fatal_q  <= FLT_FATAL_RST;
-      flt_status_q <= {FLT_N{1'b0}};
+      ctrl_en_q       <= 1'b0;
+      ctrl_iso_auto_q <= 1'b0;
+      mode_proto_q    <= PROTO_MESI;
+      tmo_snp_q       <= HN_TMO_SNP_RST;
+      tmo_req_q       <= HN_TMO_REQ_RST;
+      tmo_mem_q       <= HN_TMO_MEM_RST;
+      flt_en_q        <= {FLT_N{1'b0}};
+      flt_fatal_q     <= FLT_FATAL_RST;
     end else begin
-      ctrl_en_q    <= ctrl_en_d;
-      mode_proto_q <= mode_proto_d;
-      tmo_snp_q    <= tmo_snp_d;
-      tmo_req_q    <= tmo_req_d;
-      tmo_mem_q    <= tmo_mem_d;
-      flt_en_q     <= flt_en_d;
-      flt_fatal_q  <= flt_fatal_d;
-      flt_status_q <= flt_status_d;
+      ctrl_en_q       <= ctrl_en_d;
+      ctrl_iso_auto_q <= ctrl_iso_auto_d;
+      mode_proto_q    <= mode_proto_d;
+      tmo_snp_q       <= tmo_snp_d;
+      tmo_req_q       <= tmo_req_d;
+      tmo_mem_q       <= tmo_mem_d;
+      flt_en_q        <= flt_en_d;
+      flt_fatal_q     <= flt_fatal_d;
     end
   end
 
@@ -440,6 +525,24 @@ module ehn_regs_core (
     if (a_flt_fatal) begin
       rd_data = rd_data | view_flt_fatal;
     end
+    if (a_log0) begin
+      rd_data = rd_data | sm_log0_i;
+    end
+    if (a_log1) begin
+      rd_data = rd_data | sm_log1_i;
+    end
+    if (a_log2) begin
+      rd_data = rd_data | sm_log2_i;
+    end
+    if (a_ovf) begin
+      rd_data = rd_data | view_ovf;
+    end
+    if (a_errinj) begin
+      rd_data = rd_data | view_errinj;
+    end
+    if (a_iso) begin
+      rd_data = rd_data | view_iso;
+    end
     for (port_m = 0; port_m < N_CCP; port_m = port_m + 1) begin
       if (a_portcfg && (rq_port == port_m[NIDX_W-1:0])) begin
         rd_data = rd_data | pc_view[port_m*REG_DATA_W+:REG_DATA_W];
@@ -457,29 +560,13 @@ module ehn_regs_core (
     end
   end
 
-  // -------------------------------------------------------------------------
-  // Fault outputs, registered from the status
-  // -------------------------------------------------------------------------
-  reg irq_q;
-  reg fault_n_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      irq_q     <= 1'b0;
-      fault_n_q <= 1'b1;
-    end else begin
-      irq_q     <= |flt_status_q;
-      fault_n_q <= ~|(flt_status_q & flt_fatal_q);
-    end
-  end
-
-  assign irq_fault_o   = irq_q;
-  assign fault_n_o     = fault_n_q;
-  assign cfg_en_o      = ctrl_en_q;
-  assign cfg_proto_o   = mode_proto_q;
-  assign cfg_tmo_snp_o = tmo_snp_q;
-  assign cfg_tmo_req_o = tmo_req_q;
-  assign cfg_tmo_mem_o = tmo_mem_q;
-  assign cfg_flt_en_o  = flt_en_q;
+  assign cfg_en_o        = ctrl_en_q;
+  assign cfg_proto_o     = mode_proto_q;
+  assign cfg_tmo_snp_o   = tmo_snp_q;
+  assign cfg_tmo_req_o   = tmo_req_q;
+  assign cfg_tmo_mem_o   = tmo_mem_q;
+  assign cfg_flt_en_o    = flt_en_q;
+  assign cfg_flt_fatal_o = flt_fatal_q;
+  assign cfg_iso_auto_o  = ctrl_iso_auto_q;
 
 endmodule

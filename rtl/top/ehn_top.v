@@ -167,6 +167,7 @@ module ehn_top (
 
   `include "ehn_defs.vh"
   `include "ehn_regmap.vh"
+  `include "ehn_sm_defs.vh"
 
   localparam TRK_W = $clog2(TRK_DEPTH);
   localparam LINE_W = PA_W - EHN_LINE_OFF_W;
@@ -400,8 +401,41 @@ module ehn_top (
   wire [         REG_DATA_W-1:0] cfg_tmo_req;
   wire [         REG_DATA_W-1:0] cfg_tmo_mem;
   wire [              FLT_N-1:0] cfg_flt_en;
+  wire [              FLT_N-1:0] cfg_flt_fatal;
+  wire                           cfg_iso_auto;
   wire                           trk_idle;
-  wire [              FLT_N-1:0] flt_event;
+
+  // Register block to and from the safety manager
+  wire [              FLT_N-1:0] rg_status_clr;
+  wire                           rg_ovf_clr;
+  wire                           rg_log_clr;
+  wire                           rg_errinj_wr;
+  wire [       ERRINJ_SEL_W-1:0] rg_errinj_sel;
+  wire [      ERRINJ_PORT_W-1:0] rg_errinj_port;
+  wire                           rg_iso_wr;
+  wire [              N_CCP-1:0] rg_iso_data;
+  wire [              FLT_N-1:0] sm_status;
+  wire [         REG_DATA_W-1:0] sm_log0;
+  wire [         REG_DATA_W-1:0] sm_log1;
+  wire [         REG_DATA_W-1:0] sm_log2;
+  wire                           sm_ovf;
+  wire [       ERRINJ_SEL_W-1:0] sm_errinj_sel;
+  wire [      ERRINJ_PORT_W-1:0] sm_errinj_port;
+  wire [              N_CCP-1:0] sm_iso;
+
+  // Fault records into the safety manager, one per source
+  wire [              FLT_N-1:0] flt_valid;
+  wire [        FLT_N*SRC_W-1:0] flt_port;
+  wire [        FLT_N*TRK_W-1:0] flt_trk;
+  wire [       FLT_N*LINE_W-1:0] flt_line;
+
+  // Safety manager outputs whose receivers are not built yet
+  wire                           sm_tmo_err_valid;
+  wire [         TMO_KIND_W-1:0] sm_tmo_err_kind;
+  wire [              TRK_W-1:0] sm_tmo_err_trk;
+  wire                           sm_inj_sf_sgl;
+  wire                           sm_inj_sf_dbl;
+  wire [              N_CCP-1:0] sm_inj_ccp_par;
 
   // Ingress to tracker: admitted request
   wire                           ing_req_valid;
@@ -610,24 +644,159 @@ module ehn_top (
     .cfg_tmo_req_o    (cfg_tmo_req),
     .cfg_tmo_mem_o    (cfg_tmo_mem),
     .cfg_flt_en_o     (cfg_flt_en),
+    .cfg_flt_fatal_o  (cfg_flt_fatal),
+    .cfg_iso_auto_o   (cfg_iso_auto),
     .sts_idle_i       (trk_idle),
-    .flt_event_i      (flt_event),
-    .irq_fault_o      (irq_fault_o),
-    .fault_n_o        (fault_n_o)
+    .rg_status_clr_o  (rg_status_clr),
+    .rg_ovf_clr_o     (rg_ovf_clr),
+    .rg_log_clr_o     (rg_log_clr),
+    .rg_errinj_wr_o   (rg_errinj_wr),
+    .rg_errinj_sel_o  (rg_errinj_sel),
+    .rg_errinj_port_o (rg_errinj_port),
+    .rg_iso_wr_o      (rg_iso_wr),
+    .rg_iso_data_o    (rg_iso_data),
+    .sm_status_i      (sm_status),
+    .sm_log0_i        (sm_log0),
+    .sm_log1_i        (sm_log1),
+    .sm_log2_i        (sm_log2),
+    .sm_ovf_i         (sm_ovf),
+    .sm_errinj_sel_i  (sm_errinj_sel),
+    .sm_errinj_port_i (sm_errinj_port),
+    .sm_iso_i         (sm_iso)
   );
 
-  // Fault events collected as sticky status until the safety manager exists.
-  assign flt_event[FLT_CCP_PARITY] = ing_flt_parity | crsp_flt_parity;
-  assign flt_event[FLT_CCP_ILLEGAL] = ing_flt_illegal | crsp_flt_illegal | pe_act_err |
+  // -------------------------------------------------------------------------
+  // Safety manager: fault collector, timeouts, injection and isolation
+  // -------------------------------------------------------------------------
+  // Fault records as the units on this branch provide them. A record's port, entry and line
+  // are zero where its unit gives none yet (the ingress, snoop unit and memory interface
+  // give OR pulses only); FLT_PORT_OK below lists the sources whose port is valid.
+  // SF_CORR / SF_UNCORR: the snoop filter's event, with the lookup's requester, entry and
+  // line when it comes with a lookup result (zero for a scrub report). The protocol engine's
+  // act_uncorr is the same lookup one cycle later and is not counted again.
+  // CCP_ILLEGAL: the protocol engine's illegal-row record, or zero for the other units.
+  // REQ_TMO, SNP_TMO, MEM_TMO come from the safety manager's own timeout unit.
+  localparam [FLT_N-1:0] SM_FLT_PORT_OK = {FLT_N{1'b0}};
+
+  wire              sm_sf_rec;  // the snoop-filter event comes with a lookup result
+  wire              sm_pe_rec;  // the illegal event comes from the protocol engine
+  wire [ SRC_W-1:0] sm_zero_src;
+  wire [ TRK_W-1:0] sm_zero_trk;
+  wire [LINE_W-1:0] sm_zero_line;
+
+  assign sm_sf_rec = sf_rs_valid;
+  assign sm_pe_rec = pe_act_err;
+  assign sm_zero_src = {SRC_W{1'b0}};
+  assign sm_zero_trk = {TRK_W{1'b0}};
+  assign sm_zero_line = {LINE_W{1'b0}};
+
+  assign flt_valid[FLT_CCP_PARITY] = ing_flt_parity | crsp_flt_parity;
+  assign flt_valid[FLT_CCP_ILLEGAL] = ing_flt_illegal | crsp_flt_illegal | pe_act_err |
                                       snp_flt_illegal;
-  assign flt_event[FLT_SF_CORR] = sf_flt_corr;
-  assign flt_event[FLT_SF_UNCORR] = sf_flt_uncorr | pe_act_uncorr;
-  assign flt_event[FLT_REQ_TMO] = 1'b0;
-  assign flt_event[FLT_SNP_TMO] = 1'b0;
-  assign flt_event[FLT_MEM_TMO] = 1'b0;
-  assign flt_event[FLT_MEM_RESP] = mi_flt_mem_resp;
-  assign flt_event[FLT_IOP_PROTO] = 1'b0;
-  assign flt_event[FLT_DIR_STATE] = 1'b0;
+  assign flt_valid[FLT_SF_CORR] = sf_flt_corr;
+  assign flt_valid[FLT_SF_UNCORR] = sf_flt_uncorr;
+  assign flt_valid[FLT_REQ_TMO] = 1'b0;
+  assign flt_valid[FLT_SNP_TMO] = 1'b0;
+  assign flt_valid[FLT_MEM_TMO] = 1'b0;
+  assign flt_valid[FLT_MEM_RESP] = mi_flt_mem_resp;
+  assign flt_valid[FLT_IOP_PROTO] = 1'b0;
+  assign flt_valid[FLT_DIR_STATE] = 1'b0;
+
+  assign flt_port = {
+    sm_zero_src,
+    sm_zero_src,
+    sm_zero_src,
+    sm_zero_src,
+    sm_zero_src,
+    sm_zero_src,
+    sm_sf_rec ? sf_rs_src : sm_zero_src,
+    sm_sf_rec ? sf_rs_src : sm_zero_src,
+    sm_pe_rec ? pe_act_src : sm_zero_src,
+    sm_zero_src
+  };
+  assign flt_trk = {
+    sm_zero_trk,
+    sm_zero_trk,
+    sm_zero_trk,
+    sm_zero_trk,
+    sm_zero_trk,
+    sm_zero_trk,
+    sm_sf_rec ? sf_rs_trk : sm_zero_trk,
+    sm_sf_rec ? sf_rs_trk : sm_zero_trk,
+    sm_pe_rec ? pe_act_trk : sm_zero_trk,
+    sm_zero_trk
+  };
+  assign flt_line = {
+    sm_zero_line,
+    sm_zero_line,
+    sm_zero_line,
+    sm_zero_line,
+    sm_zero_line,
+    sm_zero_line,
+    sm_sf_rec ? sf_rs_line : sm_zero_line,
+    sm_sf_rec ? sf_rs_line : sm_zero_line,
+    sm_pe_rec ? pe_act_line : sm_zero_line,
+    sm_zero_line
+  };
+
+  // The tracker, snoop unit, snoop filter and ingress do not yet drive the timeout events,
+  // the per-entry records or the injection reports, nor take the timeout and injection
+  // requests (doc/units/safety.rst, Ports): tied off here.
+  ehn_sm #(
+    .N_CCP      (N_CCP),
+    .TRK_DEPTH  (TRK_DEPTH),
+    .PA_W       (PA_W),
+    .FLT_PORT_OK(SM_FLT_PORT_OK)
+  ) u_sm (
+    .clk             (clk),
+    .rst_n           (core_rst_n),
+    .flt_valid_i     (flt_valid),
+    .flt_port_i      (flt_port),
+    .flt_trk_i       (flt_trk),
+    .flt_line_i      (flt_line),
+    .cfg_flt_en_i    (cfg_flt_en),
+    .cfg_flt_fatal_i (cfg_flt_fatal),
+    .cfg_iso_auto_i  (cfg_iso_auto),
+    .cfg_tmo_req_i   (cfg_tmo_req),
+    .cfg_tmo_snp_i   (cfg_tmo_snp),
+    .cfg_tmo_mem_i   (cfg_tmo_mem),
+    .rg_status_clr_i (rg_status_clr),
+    .rg_ovf_clr_i    (rg_ovf_clr),
+    .rg_log_clr_i    (rg_log_clr),
+    .rg_errinj_wr_i  (rg_errinj_wr),
+    .rg_errinj_sel_i (rg_errinj_sel),
+    .rg_errinj_port_i(rg_errinj_port),
+    .rg_iso_wr_i     (rg_iso_wr),
+    .rg_iso_data_i   (rg_iso_data),
+    .sm_status_o     (sm_status),
+    .sm_log0_o       (sm_log0),
+    .sm_log1_o       (sm_log1),
+    .sm_log2_o       (sm_log2),
+    .sm_ovf_o        (sm_ovf),
+    .sm_errinj_sel_o (sm_errinj_sel),
+    .sm_errinj_port_o(sm_errinj_port),
+    .sm_iso_o        (sm_iso),
+    .irq_fault_o     (irq_fault_o),
+    .fault_n_o       (fault_n_o),
+    .tmo_req_start_i ({TRK_DEPTH{1'b0}}),
+    .tmo_req_stop_i  ({TRK_DEPTH{1'b0}}),
+    .tmo_snp_start_i ({TRK_DEPTH{1'b0}}),
+    .tmo_snp_stop_i  ({TRK_DEPTH{1'b0}}),
+    .tmo_mem_start_i ({TRK_DEPTH{1'b0}}),
+    .tmo_mem_stop_i  ({TRK_DEPTH{1'b0}}),
+    .ent_src_i       ({TRK_DEPTH * SRC_W{1'b0}}),
+    .ent_line_i      ({TRK_DEPTH * LINE_W{1'b0}}),
+    .ent_snp_port_i  ({TRK_DEPTH * SRC_W{1'b0}}),
+    .tmo_err_valid_o (sm_tmo_err_valid),
+    .tmo_err_kind_o  (sm_tmo_err_kind),
+    .tmo_err_trk_o   (sm_tmo_err_trk),
+    .inj_sf_sgl_o    (sm_inj_sf_sgl),
+    .inj_sf_dbl_o    (sm_inj_sf_dbl),
+    .inj_sf_done_i   (1'b0),
+    .inj_ccp_par_o   (sm_inj_ccp_par),
+    .inj_ccp_done_i  ({N_CCP{1'b0}})
+  );
+
 
   // -------------------------------------------------------------------------
   // Ingress: request queues, arbitration, write-data slots
@@ -1125,8 +1294,10 @@ module ehn_top (
   assign iop_rlast_o   = {N_IOP{1'b0}};
   assign iop_rvalid_o  = {N_IOP{1'b0}};
 
-  // Signals whose consumers are not built yet: the I/O bridge (I/O inputs), the safety
-  // manager (timeout values). Collected here so that lint reports every other unused signal.
+  // Signals whose consumers are not built yet: the I/O bridge (I/O inputs), the receivers of
+  // the safety manager's timeout, injection and isolation requests, and the directory-error
+  // recovery (the protocol engine's act_uncorr). Collected here so that lint reports every
+  // other unused signal.
   wire top_unused_not_built;
   assign top_unused_not_built = ^{iop_awid_i, iop_awaddr_i, iop_awlen_i,
                                   iop_awsize_i, iop_awburst_i, iop_awlock_i, iop_awcache_i,
@@ -1134,7 +1305,9 @@ module ehn_top (
                                   iop_wstrb_i, iop_wlast_i, iop_wvalid_i, iop_bready_i,
                                   iop_arid_i, iop_araddr_i, iop_arlen_i, iop_arsize_i,
                                   iop_arburst_i, iop_arlock_i, iop_arcache_i, iop_arprot_i,
-                                  iop_arqos_i, iop_arvalid_i, iop_rready_i, cfg_tmo_snp,
-                                  cfg_tmo_req, cfg_tmo_mem, cfg_flt_en, ing_iob_req_ready};
+                                  iop_arqos_i, iop_arvalid_i, iop_rready_i, ing_iob_req_ready,
+                                  sm_tmo_err_valid, sm_tmo_err_kind, sm_tmo_err_trk,
+                                  sm_inj_sf_sgl, sm_inj_sf_dbl, sm_inj_ccp_par, sm_iso,
+                                  pe_act_uncorr};
 
 endmodule
