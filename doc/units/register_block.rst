@@ -235,5 +235,11 @@ Run on this unit so far (the unit's tests are written by others from the specifi
 - With the safety manager's registers moved out (HN_FLT_STATUS, HN_FLT_LOG0-2, HN_FLT_OVF,
   HN_ERRINJ, HN_ISO decoded here, kept in ``ehn_sm``) and HN_CTRL.ISO_AUTO added: lint (both
   configurations, format, C check, generated-file checks), elab (both), and the edge-pair
-  top-level tests reg_access, reg_bringup, read_miss and random_mix pass. No test yet reads or
-  writes the new registers through APB.
+  top-level tests reg_access, reg_bringup, read_miss and random_mix pass. A development smoke
+  run over APB in edge-pair (not committed; the register tests are written by others from
+  ``doc/registers.rst``) read 0 from HN_FLT_LOG0-2, HN_FLT_OVF, HN_ERRINJ and HN_ISO after
+  reset, saw PSLVERR for a write to HN_FLT_LOG0, for HN_ERRINJ SEL 7 and for CCP_PAR with
+  PORT 2 (N_CCP 2) with the value unchanged, read back HN_ERRINJ SF_DBL and CCP_PAR port 1,
+  HN_ISO 0x3 after a write of 0xFFFF, HN_CTRL.ISO_AUTO, and HN_FLT_OVF 0 after a write of 3.
+  All passed. No fault was raised in that run (logs with content were checked only in the
+  safety manager's own development check, ``doc/units/safety.rst``).
