@@ -310,5 +310,11 @@ Run on this unit so far (its tests are written by others from this page):
   non-fatal sources; ``fault_n`` low for a fatal class; the TMO injection (SEL back to NONE,
   REQ_TMO status); a stop in the due cycle cancels the report. One run, all checks passed;
   not committed (the unit's tests are written by others from this page).
+- Bound checker ``dv/assertions/safety/ehn_sm_tmo_chk.sv`` on every ``ehn_sm_tmo``: each
+  kind's pick register one-hot or zero and equal in OR to its valid bit, the s2 take one-hot or
+  zero and only of a kind that holds a pick. It compiled and stayed quiet in the development
+  check above and in the edge-pair top-level tests named in the commit; no planted fault has
+  been run against it yet (only SNP and REQ timers fired in the development check, so the
+  SNP-over-MEM priority was not exercised).
 - Not run: every timer kind's bound, many due timers at once, a start in a tick cycle, PA_W 32
   and 52, the same-cycle race at the tracker (its side is not built).

@@ -6,3 +6,4 @@ dv/assertions/ports/ehn_axi4_chk.sv
 dv/assertions/ports/ehn_apb4_chk.sv
 dv/assertions/ehn_top_bind.sv
 -f dv/assertions/snoop/snoop_chk.f
+-f dv/assertions/safety/safety_chk.f

@@ -1,0 +1,2 @@
+dv/assertions/safety/ehn_sm_tmo_chk.sv
+dv/assertions/safety/ehn_sm_bind.sv
