@@ -312,9 +312,10 @@ Run on this unit so far (its tests are written by others from this page):
   not committed (the unit's tests are written by others from this page).
 - Bound checker ``dv/assertions/safety/ehn_sm_tmo_chk.sv`` on every ``ehn_sm_tmo``: each
   kind's pick register one-hot or zero and equal in OR to its valid bit, the s2 take one-hot or
-  zero and only of a kind that holds a pick. It compiled and stayed quiet in the development
-  check above and in the edge-pair top-level tests named in the commit; no planted fault has
-  been run against it yet (only SNP and REQ timers fired in the development check, so the
-  SNP-over-MEM priority was not exercised).
+  zero and only of a kind that holds a pick. It stayed quiet in the development check above
+  and in the edge-pair top-level tests named in the commit. In the development check, snoop
+  and memory timers due in the same cycle were reported SNP first and MEM in the next cycle;
+  a planted fault applied to a copy of ``ehn_sm_tmo.v`` (a deliberate test bug: the MEM take
+  no longer yields to SNP) stopped that run on the checker's ``take_onehot`` property.
 - Not run: every timer kind's bound, many due timers at once, a start in a tick cycle, PA_W 32
   and 52, the same-cycle race at the tracker (its side is not built).
