@@ -300,7 +300,8 @@ Run on this unit so far (its tests are written by others from this page):
 
 - ``make lint-soc-cluster lint-edge-pair lint-format lint-sw lint-tables``, the register
   description check (``gen_regmap.py --check``) and ``make elab-edge-pair elab-soc-cluster``
-  (results in the commit that added the unit).
+  passed on the RTL as committed, and so did the edge-pair top-level tests reg_access,
+  reg_bringup, read_miss and random_mix (the safety manager is built in, its timers idle).
 - A development check (Verilator, not committed) of ``ehn_sm`` at 4 ports and 16 entries: a
   snoop timeout with HN_TMO_SNP = 4096 reported 5101 cycles after the start event (inside the
   4098 to 5121 bound) with kind SNP, entry and the silent target's port, logged as
@@ -313,9 +314,10 @@ Run on this unit so far (its tests are written by others from this page):
 - Bound checker ``dv/assertions/safety/ehn_sm_tmo_chk.sv`` on every ``ehn_sm_tmo``: each
   kind's pick register one-hot or zero and equal in OR to its valid bit, the s2 take one-hot or
   zero and only of a kind that holds a pick. It stayed quiet in the development check above
-  and in the edge-pair top-level tests named in the commit. In the development check, snoop
+  and in those four edge-pair top-level tests. In the development check, snoop
   and memory timers due in the same cycle were reported SNP first and MEM in the next cycle;
   a planted fault applied to a copy of ``ehn_sm_tmo.v`` (a deliberate test bug: the MEM take
   no longer yields to SNP) stopped that run on the checker's ``take_onehot`` property.
-- Not run: every timer kind's bound, many due timers at once, a start in a tick cycle, PA_W 32
+- Not run: the request and memory timers' bounds (the memory timer fired once, at a short
+  HN_TMO_MEM), many due timers at once, a start in a tick cycle, PA_W 32
   and 52, the same-cycle race at the tracker (its side is not built).
