@@ -27,7 +27,7 @@ Block diagram
    RSP  ->[rsp in]--comp-->tracker  +-----------------------<-| (queues,  |
    DAT  <-----------------------[direct transfer]<------------|  WB buf)  |
    SNP  <-----------------------[snoop issue]<-- actions      +-----------+
-   APB  ->[register block]--configuration--> all units        [safety manager] (not yet)
+   APB  ->[register block]--configuration--> all units   fault events->[safety manager]
 
 Units
 -----
@@ -57,11 +57,14 @@ I/O coherence bridge  ``rtl/iobridge``            Not yet implemented; the ingre
                                                   request input.
 Memory interface      ``rtl/memif``               Read and write requests in; AXI4 masters;
                                                   memory read data out.
-Safety manager        ``rtl/safety``              Not yet implemented; fault events are
-                                                  collected as sticky status in the register
-                                                  block.
+Safety manager        ``rtl/safety``              Fault collector (status, first-error and
+                                                  overflow logs, irq_fault, fault_n),
+                                                  per-entry timeouts, injection and isolation
+                                                  controls; the timeout, injection and
+                                                  isolation receivers are not built yet.
 Register block        ``rtl/regs``                APB4 in its own clock domain; configuration
-                                                  out; status and fault events in.
+                                                  out; status in; the safety manager's
+                                                  registers read and written through it.
 Common cells          ``rtl/common``              FIFOs, pipeline registers, arbiters,
                                                   encoders, RAM wrappers, synchronizers,
                                                   clock gate, parity, SECDED.
@@ -330,8 +333,18 @@ Configuration (``ehn_regs`` out, core domain, registered)
 
 ``cfg_en`` (HN_CTRL.EN: with 0 the ingress admits nothing), ``cfg_proto`` (PROTO_W),
 ``cfg_port_class`` [N_CCP], ``cfg_port_weight`` [N_CCP*4], ``cfg_tmo_snp``, ``cfg_tmo_req``,
-``cfg_tmo_mem`` (32 each), ``cfg_flt_en`` [FLT_N]. Inputs: ``sts_idle`` (tracker empty) and
-``flt_event`` [FLT_N] pulses.
+``cfg_tmo_mem`` (32 each), ``cfg_flt_en`` and ``cfg_flt_fatal`` [FLT_N], ``cfg_iso_auto``.
+Input: ``sts_idle`` (tracker empty). To and from the safety manager: ``rg_*`` write pulses and
+``sm_*`` register views (``doc/units/register_block.rst``).
+
+Fault records into the safety manager (``ehn_sm``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+One record per fault source and cycle: ``flt_valid`` [FLT_N], ``flt_port`` [FLT_N*SRC_W],
+``flt_trk`` [FLT_N*TRK_W], ``flt_line`` [FLT_N*LINE_W]; a unit with per-port fault vectors is
+reduced to its lowest port first. Timeout interface to the tracker and snoop unit (start and
+stop events per entry and kind, per-entry records, ``tmo_err_valid`` / ``tmo_err_kind`` /
+``tmo_err_trk``) and the injection outputs: ``doc/units/safety.rst``, Ports.
 
 Clients' rules that the home relies on
 --------------------------------------
