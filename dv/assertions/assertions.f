@@ -8,3 +8,4 @@ dv/assertions/ehn_top_bind.sv
 -f dv/assertions/snoop/snoop_chk.f
 -f dv/assertions/ingress/ingress_chk.f
 -f dv/assertions/snoop_filter/sf_chk.f
+-f dv/assertions/safety/safety_chk.f
