@@ -106,28 +106,35 @@ extern "C" {
 #define EHN_REGMAP__HN_FLT_LOG0__CLASS_bm 0x3
 #define EHN_REGMAP__HN_FLT_LOG0__CLASS_bp 0
 #define EHN_REGMAP__HN_FLT_LOG0__CLASS_bw 2
+#define EHN_REGMAP__HN_FLT_LOG0__CLASS_reset 0x0
 #define EHN_REGMAP__HN_FLT_LOG0__SRC_bm 0xf0
 #define EHN_REGMAP__HN_FLT_LOG0__SRC_bp 4
 #define EHN_REGMAP__HN_FLT_LOG0__SRC_bw 4
+#define EHN_REGMAP__HN_FLT_LOG0__SRC_reset 0x0
 #define EHN_REGMAP__HN_FLT_LOG0__PORT_bm 0x1f00
 #define EHN_REGMAP__HN_FLT_LOG0__PORT_bp 8
 #define EHN_REGMAP__HN_FLT_LOG0__PORT_bw 5
+#define EHN_REGMAP__HN_FLT_LOG0__PORT_reset 0x0
 #define EHN_REGMAP__HN_FLT_LOG0__TRK_bm 0x7f0000
 #define EHN_REGMAP__HN_FLT_LOG0__TRK_bp 16
 #define EHN_REGMAP__HN_FLT_LOG0__TRK_bw 7
+#define EHN_REGMAP__HN_FLT_LOG0__TRK_reset 0x0
 #define EHN_REGMAP__HN_FLT_LOG0__VALID_bm 0x80000000
 #define EHN_REGMAP__HN_FLT_LOG0__VALID_bp 31
 #define EHN_REGMAP__HN_FLT_LOG0__VALID_bw 1
+#define EHN_REGMAP__HN_FLT_LOG0__VALID_reset 0x0
 
 // reg - ehn_regmap::HN_FLT_LOG1
 #define EHN_REGMAP__HN_FLT_LOG1__ADDR_LO_bm 0xffffffff
 #define EHN_REGMAP__HN_FLT_LOG1__ADDR_LO_bp 0
 #define EHN_REGMAP__HN_FLT_LOG1__ADDR_LO_bw 32
+#define EHN_REGMAP__HN_FLT_LOG1__ADDR_LO_reset 0x0
 
 // reg - ehn_regmap::HN_FLT_LOG2
 #define EHN_REGMAP__HN_FLT_LOG2__ADDR_HI_bm 0xfffff
 #define EHN_REGMAP__HN_FLT_LOG2__ADDR_HI_bp 0
 #define EHN_REGMAP__HN_FLT_LOG2__ADDR_HI_bw 20
+#define EHN_REGMAP__HN_FLT_LOG2__ADDR_HI_reset 0x0
 
 // reg - ehn_regmap::HN_FLT_OVF
 #define EHN_REGMAP__HN_FLT_OVF__OVF_bm 0x1

@@ -32,7 +32,7 @@ WINDOW = 4096                   # doc/registers.rst: a 4 KiB window (PADDR[11:0]
 WORD = 4
 
 # doc/registers.rst "Built registers": the safety manager's registers are not built yet
-NOT_BUILT = ("HN_FLT_LOG0", "HN_FLT_LOG1", "HN_FLT_LOG2", "HN_FLT_OVF", "HN_ERRINJ", "HN_ISO")
+NOT_BUILT = ()
 
 
 def _log2(v):
@@ -264,6 +264,13 @@ class RegMirror:
             cls = reg.field("CLASS")
             if cls.get(new) != cls.get(old) and locked:
                 return f"{reg.name}.CLASS change while enabled or not idle"
+        if reg.name == "HN_ERRINJ":
+            sel = reg.field("SEL").get(new)
+            sels = self.map.enum("ehn_errinj_sel_e")
+            if sel not in sels.values():
+                return "HN_ERRINJ.SEL value not in the map"
+            if sel == sels["CCP_PAR"] and reg.field("PORT").get(new) >= self.n_ccp:
+                return "HN_ERRINJ CCP_PAR for a port the build lacks"
         return None
 
     def write(self, addr, data, strb=0xF):
@@ -279,5 +286,8 @@ class RegMirror:
         why = self.refused(reg, new)
         if why:
             return True, why
+        if reg.name == "HN_ISO":
+            # HN_ISO.PORTS: bits n >= N_CCP read 0 and ignore writes (the field's description)
+            new &= (1 << self.n_ccp) - 1
         self.values[reg.name] = new
         return False, None

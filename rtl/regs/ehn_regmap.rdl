@@ -136,22 +136,22 @@ addrmap ehn_regmap {
     name = "First fault log 0";
     desc = "The first enabled fault since VALID was last cleared (by a write of 1 to
             HN_FLT_OVF.CLR_LOG or a reset).";
-    field { sw = r; hw = w; encode = ehn_flt_class_e; desc = "fault class"; } CLASS[1:0];
-    field { sw = r; hw = w; encode = ehn_flt_src_e; desc = "fault source"; } SRC[7:4];
+    field { sw = r; hw = w; encode = ehn_flt_class_e; desc = "fault class"; } CLASS[1:0] = 2'd0;
+    field { sw = r; hw = w; encode = ehn_flt_src_e; desc = "fault source"; } SRC[7:4] = 4'd0;
     field { sw = r; hw = w; desc = "requester: bit 4 clear for coherent port [3:0], set for
-            I/O port [2:0]"; } PORT[12:8];
-    field { sw = r; hw = w; desc = "tracker entry"; } TRK[22:16];
-    field { sw = r; hw = w; desc = "the log holds a fault"; } VALID[31:31];
+            I/O port [2:0]"; } PORT[12:8] = 5'd0;
+    field { sw = r; hw = w; desc = "tracker entry"; } TRK[22:16] = 7'd0;
+    field { sw = r; hw = w; desc = "the log holds a fault"; } VALID[31:31] = 1'b0;
   } HN_FLT_LOG0 @ 0x040;
 
   reg {
     name = "First fault log 1";
-    field { sw = r; hw = w; desc = "fault address [31:0]"; } ADDR_LO[31:0];
+    field { sw = r; hw = w; desc = "fault address [31:0]"; } ADDR_LO[31:0] = 32'd0;
   } HN_FLT_LOG1 @ 0x044;
 
   reg {
     name = "First fault log 2";
-    field { sw = r; hw = w; desc = "fault address [PA_W-1:32]"; } ADDR_HI[19:0];
+    field { sw = r; hw = w; desc = "fault address [PA_W-1:32]"; } ADDR_HI[19:0] = 20'd0;
   } HN_FLT_LOG2 @ 0x048;
 
   reg {
@@ -177,7 +177,8 @@ addrmap ehn_regmap {
     desc = "Bit n set: coherent port n is isolated (its requests answered with an error, its
             snoops completed by the home). Set by software, or by a fatal fault of the port
             while HN_CTRL.ISO_AUTO is 1; cleared only by software, after the port's reset.";
-    field { sw = rw; hw = rw; desc = "isolated coherent ports"; } PORTS[15:0] = 16'h0000;
+    field { sw = rw; hw = rw; desc = "isolated coherent ports; bits n >= N_CCP read 0 and
+            ignore writes"; } PORTS[15:0] = 16'h0000;
   } HN_ISO @ 0x060;
 
   reg {

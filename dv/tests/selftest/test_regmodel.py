@@ -30,8 +30,8 @@ def mirror(config="edge-pair"):
 def test_offsets_and_not_built():
     for name, off in OFFSETS.items():
         assert MAP.addr(name) == off, name
-    assert set(NOT_BUILT) == {"HN_FLT_LOG0", "HN_FLT_LOG1", "HN_FLT_LOG2", "HN_FLT_OVF",
-                              "HN_ERRINJ", "HN_ISO"}
+    # doc/registers.rst, Built registers: every register of the map is built
+    assert set(NOT_BUILT) == set()
 
 
 def test_reset_values_per_configuration():
@@ -55,8 +55,14 @@ def test_refused_accesses():
     for addr in (0x00C, 0x001, 0x016, 0x0FC, 0x108, 0xFFC):
         assert m.read(addr) == (True, 0), hex(addr)
         assert m.write(addr, 0xFFFF_FFFF)[0], hex(addr)
-    for name in ("HN_ID", "HN_CFG_INFO0", "HN_STATUS") + NOT_BUILT:
+    for name in ("HN_ID", "HN_CFG_INFO0", "HN_STATUS", "HN_FLT_LOG0", "HN_FLT_LOG1",
+                 "HN_FLT_LOG2") + NOT_BUILT:
         assert m.write(MAP.addr(name), 0)[0], name
+    assert m.write(0x050, 5)[0]                          # HN_ERRINJ.SEL not in the map
+    assert m.write(0x050, 0x0203)[0]                     # CCP_PAR for port 2 (N_CCP 2)
+    assert not m.write(0x050, 0x0103)[0]                 # CCP_PAR for port 1
+    assert not m.write(0x060, 0xFFFF)[0]                 # HN_ISO: bits >= N_CCP read 0
+    assert m.read(0x060) == (False, 0x3)
     assert m.write(0x014, 3)[0]                          # PROTO 3
     assert not m.write(0x014, 3, strb=0x2)[0]            # PROTO's byte not written
     assert m.read(0x014) == (False, 0)

@@ -16,10 +16,11 @@ happens; a hook returns nonzero when the access completed with PSLVERR.
 3. ehn_bringup again with another mode while HN_CTRL.EN is 1: EHN_ERR_BUS (the HN_MODE write
    is refused) and nothing changed; with an RC port the build lacks: EHN_ERR_ARG, no write.
 4. ehn_fault_status (0) and ehn_fault_clear: EHN_OK.
-5. The calls on registers not built yet (doc/registers.rst "Built registers"):
-   ehn_fault_log_read, ehn_fault_log_clear, ehn_inject (SF_DBL), ehn_inject_selftest and
-   ehn_isolate (on and off) each return EHN_ERR_BUS, and nothing changes. When the safety
-   manager is built these expectations must change to the register page's behaviour.
+5. The safety manager's calls (doc/registers.rst "Built registers", doc/units/safety.rst):
+   ehn_fault_log_read EHN_OK with no fault logged, ehn_fault_log_clear EHN_OK; ehn_inject
+   (SF_DBL) and ehn_inject_selftest EHN_ERR_TIMEOUT, because the snoop filter does not take
+   the injection yet (HN_ERRINJ.SEL stays armed); ehn_isolate on and off EHN_OK. Every access
+   is checked against the register model.
 """
 
 import ctypes
@@ -68,7 +69,7 @@ def return_codes():
     text = (SW / "ehn_drv.h").read_text()
     codes = {m.group(1): int(m.group(2)) for m in
              re.finditer(r"#define\s+(EHN_OK|EHN_ERR_\w+)\s+\(?(-?\d+)\)?", text)}
-    for name in ("EHN_OK", "EHN_ERR_BUS", "EHN_ERR_ARG"):
+    for name in ("EHN_OK", "EHN_ERR_BUS", "EHN_ERR_ARG", "EHN_ERR_TIMEOUT"):
         if name not in codes:
             raise RuntimeError(f"{name} not found in sw/ehn_drv.h")
     return codes
@@ -223,16 +224,20 @@ class RegDriver(EhnBaseTest):
         self.expect_rc("ehn_fault_clear", rc, "EHN_OK")
 
     async def not_built(self):
+        """The safety manager's calls; the injection is not applied yet (no receiver)."""
         sel = MAP.enum("ehn_errinj_sel_e")
         log = FaultLog()
-        calls = [("ehn_fault_log_read", (byref(log),)),
-                 ("ehn_fault_log_clear", ()),
-                 ("ehn_inject", (c_uint(sel["SF_DBL"]), c_uint(0), c_uint(MAX_POLLS))),
-                 ("ehn_inject_selftest", (c_uint(0), c_uint(MAX_POLLS))),
-                 ("ehn_isolate", (c_uint(0), c_uint(1))),
-                 ("ehn_isolate", (c_uint(0), c_uint(0)))]
-        for name, args in calls:
+        rc, _ = await self.drv("ehn_fault_log_read", byref(log))
+        self.expect_rc("ehn_fault_log_read", rc, "EHN_OK")
+        self.check(log.valid == 0, f"ehn_fault_log_read: a fault is logged ({log.src})")
+        calls = [("ehn_fault_log_clear", (), "EHN_OK"),
+                 ("ehn_inject", (c_uint(sel["SF_DBL"]), c_uint(0), c_uint(MAX_POLLS)),
+                  "EHN_ERR_TIMEOUT"),
+                 ("ehn_inject_selftest", (c_uint(0), c_uint(MAX_POLLS)), "EHN_ERR_TIMEOUT"),
+                 ("ehn_isolate", (c_uint(0), c_uint(1)), "EHN_OK"),
+                 ("ehn_isolate", (c_uint(0), c_uint(0)), "EHN_OK")]
+        for name, args, expect in calls:
             rc, acc = await self.drv(name, *args)
-            self.expect_rc(f"{name} (register not built)", rc, "EHN_ERR_BUS")
+            self.expect_rc(name, rc, expect)
             self.logger.info(f"{name}: {len(acc)} accesses made")
-        await self.bus.check_map("after the calls on registers not built")
+        await self.bus.check_map("after the safety manager's calls")
