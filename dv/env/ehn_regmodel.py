@@ -225,6 +225,41 @@ class RegMirror:
         """Status bits set by the hardware (a fault event of an enabled source)."""
         self.values[reg_name] |= bits & self.map.reg(reg_name).read_mask
 
+    def hw_fault(self, src, events=1, port=0, trk=0, addr=0):
+        """`events` fault events of source `src` in consecutive cycles (doc/units/safety.rst,
+        Fault collector): the HN_FLT_STATUS bit when the source is enabled; the first-error
+        log when it holds no fault (class FATAL when the source's HN_FLT_FATAL bit is set,
+        else its base class: CORR for SF_CORR, UNCORR for every other source); HN_FLT_OVF
+        for every enabled event that finds the log full."""
+        srcs = self.map.enum("ehn_flt_src_e")
+        classes = self.map.enum("ehn_flt_class_e")
+        if not (self.values["HN_FLT_EN"] >> src) & 1:
+            return
+        self.hw_set("HN_FLT_STATUS", 1 << src)
+        log0 = self.map.reg("HN_FLT_LOG0")
+        for _ in range(events):
+            if log0.field("VALID").get(self.values["HN_FLT_LOG0"]):
+                ovf = self.map.reg("HN_FLT_OVF").field("OVF")
+                self.values["HN_FLT_OVF"] = ovf.put(self.values["HN_FLT_OVF"], 1)
+                continue
+            if (self.values["HN_FLT_FATAL"] >> src) & 1:
+                cls = classes["FATAL"]
+            else:
+                cls = classes["CORR"] if src == srcs["SF_CORR"] else classes["UNCORR"]
+            v = 0
+            for name, val in (("CLASS", cls), ("SRC", src), ("PORT", port), ("TRK", trk),
+                              ("VALID", 1)):
+                v = log0.field(name).put(v, val)
+            self.values["HN_FLT_LOG0"] = v
+            self.values["HN_FLT_LOG1"] = addr & 0xFFFF_FFFF
+            self.values["HN_FLT_LOG2"] = (addr >> 32) & self.map.reg("HN_FLT_LOG2").read_mask
+
+    def clear_log(self):
+        """HN_FLT_OVF.CLR_LOG written with 1: HN_FLT_LOG0.VALID cleared (the description's
+        field text), so that the next fault is logged."""
+        valid = self.map.reg("HN_FLT_LOG0").field("VALID")
+        self.values["HN_FLT_LOG0"] = valid.put(self.values["HN_FLT_LOG0"], 0)
+
     def value(self, name):
         return self.values[name]
 
@@ -286,6 +321,10 @@ class RegMirror:
         why = self.refused(reg, new)
         if why:
             return True, why
+        if reg.name == "HN_FLT_OVF":
+            clr = reg.field("CLR_LOG")
+            if clr.get(data & strobe_mask(strb)):
+                self.clear_log()
         if reg.name == "HN_ISO":
             # HN_ISO.PORTS: bits n >= N_CCP read 0 and ignore writes (the field's description)
             new &= (1 << self.n_ccp) - 1

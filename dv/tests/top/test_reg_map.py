@@ -138,7 +138,11 @@ class RegMap(EhnBaseTest):
         _, poison = await cache.read(line)
         self.check(poison, f"read of {line:#x} answered SLVERR: DATA not poisoned")
         await self.cycles(20)
-        mirror.hw_set("HN_FLT_STATUS", bit)
+        # The read's two beats both answer SLVERR: two MEM_RESP events (doc/units/
+        # memory_interface.rst, fault events: one per R beat with an error response), so the
+        # first is logged and the second sets HN_FLT_OVF; MEM_RESP carries no port, entry or
+        # address yet (doc/units/safety.rst).
+        mirror.hw_fault(MAP.enum("ehn_flt_src_e")["MEM_RESP"], events=2)
         await bus.check_read(status, "after a memory read error")
         keep = [(0, 0xF, "write of 0"), (bit, 0xF & ~0x1, "the bit without its strobe"),
                 (src_mask & ~bit, 0xF, "every other bit")]
