@@ -1153,11 +1153,13 @@ higher load and 23 s at the lower):
 Bound          Mode   Result                          States     Depth  MB     Time (s)
 =============  =====  ==============================  =========  =====  =====  =========
 one line       MESI   pass                            442,672    4,564  247    140
-one line       MOESI  FAIL: AT3 (below)               --         --     --     56
+one line       MOESI  FAIL: AT3 (below), before the   --         --     --     56
+                      fix; pass after it              574,285    4,901  266    100
 one line       MESIF  pass                            496,663    4,564  255    120
 eviction       MESI   pass (table with EVICT rows)    1,922,968  5,261  624    138
 eviction       MOESI  FAIL: AT3 (table with EVICT     --         --     --     12
-                      rows)
+                      rows), before the fix; pass
+                      after it                        2,290,594  --     --     --
 eviction       MESIF  pass (table with EVICT rows)    2,001,652  5,261  642    141
 =============  =====  ==============================  =========  =====  =====  =========
 
@@ -1176,8 +1178,10 @@ meets AT3 (``I, owner none, clr; FGM; Inv others; owner; DATA none; cmp``): ``In
 leaves out the requester, so its S copy survives the atomic's write while the directory goes
 to DIR_I. Trail: client 0 GetS (E) and a store (M); client 1 GetS (GS7: O, client 1 in S);
 client 1 ATOMIC (AT3). AT2 sends ``Inv others and r`` for the same case in DIR_S and DIR_F.
-The one-line and eviction MOESI runs fail on it (the eviction run with the same trail); it is
-listed as a known issue, and the model is unchanged.
+The one-line and eviction MOESI runs failed on it (the eviction run with the same trail).
+AT3 was then changed in the table source to ``Inv others and r``; with the model unchanged,
+``make formal`` passes in all three modes at both bounds (the pass figures in the table above,
+depth and memory of the eviction run not copied out).
 
 Rows no state matched, other than the class and opcode checks, the illegal rows and BSY:
 
