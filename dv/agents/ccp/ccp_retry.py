@@ -147,4 +147,7 @@ class CcpRetry:
         while cache.wd_out >= D.CCP_WD_SLOTS:
             cache.changed.clear()
             await cache.changed.wait()
+        # This task ends after the pump: a resend that again finds no free slot must start
+        # a new waiter, so the pump may not take this task for a live one.
+        self.resender = None
         self._pump()
