@@ -137,9 +137,6 @@ Failing tests:
 - test `soc-cluster::dir_error_mesi`: same reason
 - test `soc-cluster::dir_error_moesi`: same reason
 - test `soc-cluster::dir_error_mesif`: same reason
-- test `edge-pair::many_lines_mesi`: two PutM of port 0 are never answered (watchdog) when evictions, Retry admission and the write-back path meet; cause not found yet
-- test `edge-pair::many_lines_moesi`: same hang
-- test `edge-pair::many_lines_mesif`: same hang
 - test `edge-pair::stalled_client`: direct transfer holds one line per requester; a stopped requester's next line stops a memory stream or the forwarded-data lane (no per-destination space reserved at read issue)
 - test `soc-cluster::stalled_client`: same reason
 - test `edge-pair::dat_stall_stream`: same reason
