@@ -1,33 +1,272 @@
 I/O coherence bridge
 ====================
 
-Not yet implemented. This page is its specification.
+The I/O coherence bridge (``rtl/iob``) makes each of the N_IOP I/O ports an AXI4 slave and turns
+its bursts into line requests of the home: a read becomes one GetV per line piece (read-once:
+the home does not track the I/O master), a write one PutV per line piece with the write strobes
+as byte enables (write-unique: holders are invalidated and a dirty owner's line is forwarded and
+merged under the I/O bytes before the write, rows PV1 to PV3 of ``doc/protocol.rst``). Requests
+leave toward the ingress's I/O input; line data, completions and errors come back from direct
+transfer and the tracker's response output. Read and write data are buffered in the bridge, so
+the coherent pipeline never waits for an AXI master, and the bursts of one AXI ID never wait for
+another ID's memory latency.
 
-Function
---------
+Status: the unit is built in part and is not yet wired into ``ehn_top``; the I/O ports of
+``ehn_top`` still tie AWREADY, WREADY and ARREADY low and never answer. What is in RTL is listed
+under "Built so far" at the end of this page; the rest of this page is the specification the
+remaining modules are built to.
 
-Each of the N_IOP AXI4 slave ports (IOP_DATA_W 64 or 128, IOP_ID_W ID bits, INCR and WRAP
-bursts, byte strobes, SLVERR/DECERR) becomes a source of line requests on the ingress's I/O
-input (``iob_req_*``): a read becomes one GetV per line touched (read-once: the home does not
-track the I/O master); a write becomes one PutV per line touched with the strobes as byte
-enables (write-unique: holders are invalidated and a dirty owner's line is forwarded and merged
-under the I/O bytes before the write, the partial-write merge against dirty snooped data).
+=======================  ================================================================
+Module                   Function
+=======================  ================================================================
+``ehn_iob``              N_IOP ports, the round-robin merge of their line requests toward
+                         the ingress, the decode of responses and line data by port, the
+                         write-data read port, fault outputs.
+``ehn_iob_port``         One I/O port: the read side and the write side.
+``ehn_iob_dec``          One address channel (AR or AW): skid buffer, burst checks, the
+                         decoded-burst register. Shared by both sides.
+``ehn_iob_split``        Burst-to-line splitting: one line piece per cycle from the decoded
+                         burst. Shared by both sides.
+``ehn_iob_ord``          Per-ID ordering table of one side: burst entries, same-ID
+                         dependency matrix, completion, the response choice.
+``ehn_iob_rd``           Read side: read slots, the read-line RAM, GetV requests, line-data
+                         intake, COMP_ACK events, the R sender.
+``ehn_iob_wr``           Write side: write slots, W assembly, the write-line RAM, PutV
+                         requests, COMP and ERR intake, the B sender.
+=======================  ================================================================
+
+Signal names carry the block prefix (``dec_``, ``spl_``, ``ord_``, ``rd_``, ``wr_``, ``mrg_``);
+``_q`` / ``_d`` mark a register and its next value.
+
+Terms
+-----
+
+- *Burst*: one AXI4 transaction (one AR or AW handshake, ARLEN/AWLEN + 1 beats).
+- *Line piece*: the largest run of consecutive beats of one burst whose addresses increase
+  linearly within one 64-byte line. A piece is one line request (GetV or PutV) and occupies one
+  *slot* (a line-sized buffer entry) of its side from its split until its beats have been sent
+  on R (read) or its COMP or ERR has arrived (write).
+- Beat address: AXI4's (the first beat at AxADDR, later beats aligned to the transfer size,
+  WRAP beats wrapping at the wrap boundary). A beat uses the IOP_DATA_W-bit chunk of the line
+  that holds its address, ``chunk = addr[5:log2(IOP_DATA_W/8)]``.
+
+Configuration
+-------------
+
+==================  ==============  ===========================================================
+Parameter           Legal range     Meaning
+==================  ==============  ===========================================================
+``N_IOP``           1 to 8          I/O ports
+``IOP_DATA_W``      64 or 128       AXI data width (soc-cluster 128, edge-pair 64)
+``IOP_ID_W``        1 to 8          AXI ID width (4 in both shipped configurations)
+``IOP_ADDR_W``      PA_W to 64      AXI address width; ``ehn_top`` uses PA_W
+``PA_W``            32 to 52        physical address width
+``TRK_DEPTH``       8 to 128, pow2  tracker entries (``TRK_W`` hid bits in COMP_ACK events)
+``IOB_RD_SLOTS``    4 to 32, pow2   read slots per port (default 32)
+``IOB_WR_SLOTS``    2 to 32, pow2   write slots per port (default 8)
+``IOB_RD_BURSTS``   2 to 16, pow2   read bursts outstanding per port (default 8)
+``IOB_WR_BURSTS``   2 to 16, pow2   write bursts outstanding per port (default 8)
+==================  ==============  ===========================================================
+
+Every module checks its parameters at elaboration (``$error`` in a generate block).
+
+Sizes: read slots need 32 to cover about 120 cycles of GetV latency at the port's R rate of one
+line per four (128-bit) or eight (64-bit) cycles; a PutV completes without memory latency (COMP
+follows the write-back buffer's acceptance), so eight write slots cover the write path. The
+read-line RAM is IOB_RD_SLOTS x 512 bits and the write-line RAM IOB_WR_SLOTS x 576 bits (data and
+byte enables) per port, each behind ``ehn_ram_2p``.
+
+Transaction ID of a line request (CCP_TXN_W = 6 bits): bit 5 is 0 for GetV and 1 for PutV,
+bits [4:0] are the slot index. The source is ``{1'b1, port}`` (``SRC_IO_B`` set, the port index
+in the low bits); the class is CLASS_RC (set by the ingress).
+
+Ports
+-----
+
+``ehn_iob`` (vectors over ports, port ``p`` at bits ``[p*W +: W]``):
+
+========================  ====  ==================================================================
+Group                     Dir   Meaning
+========================  ====  ==================================================================
+``iop_aw*``, ``iop_w*``,  in/   AXI4 slave write channels: AWID, AWADDR (IOP_ADDR_W), AWLEN,
+``iop_b*``                out   AWSIZE, AWBURST, AWLOCK, AWCACHE, AWPROT, AWQOS, AWVALID/AWREADY;
+                                WDATA, WSTRB, WLAST, WVALID/WREADY; BID, BRESP, BVALID/BREADY
+``iop_ar*``, ``iop_r*``   in/   AXI4 slave read channels: ARID, ARADDR, ARLEN, ARSIZE, ARBURST,
+                          out   ARLOCK, ARCACHE, ARPROT, ARQOS, ARVALID/ARREADY; RID, RDATA,
+                                RRESP, RLAST, RVALID/RREADY
+``iob_req_*``             out   line request to the ingress, valid/ready, registered: ``src``
+                                (SRC_W), ``opcode`` (REQ_GETV or REQ_PUTV), ``txnid`` (6),
+                                ``addr`` (PA_W, bits [5:0] zero); ``iob_req_full_o``: a PutV
+                                with all 64 byte enables set (not yet taken by the ingress)
+``dat_*``                 in    line data for GetV, one stream per port from direct transfer:
+                                ``dat_valid_i`` [N_IOP], ``dat_ready_o`` [N_IOP] (constant 1:
+                                every line has its slot), ``dat_txnid_i`` (6), ``dat_hid_i``
+                                (CCP_HID_W), ``dat_beat_i`` (1), ``dat_data_i`` (256),
+                                ``dat_poison_i`` (1), ``dat_err_i`` (1); two beats per line,
+                                beat 0 first, the beats of one line contiguous
+``cack_*``                out   COMP_ACK events to the tracker: ``cack_valid_o`` [N_IOP],
+                                ``cack_trk_o`` [N_IOP*TRK_W] (from the DATA's hid), one
+                                registered pulse per GetV line received whole
+``hrsp_*``                in    home-to-requester responses for the I/O source from the tracker's
+                                response output: ``hrsp_valid_i``, ``hrsp_ready_o`` (constant
+                                1), ``hrsp_port_i`` (CCP_PORT_W: the source's low bits),
+                                ``hrsp_opcode_i`` (RSPH_COMP or RSPH_ERR), ``hrsp_txnid_i`` (6)
+``wd_rd_*``               in/   write-data read port for the memory interface (a PutV of an
+                          out   I/O source): ``wd_rd_valid_i``, ``wd_rd_port_i`` (CCP_PORT_W),
+                                ``wd_rd_txnid_i`` (6) in cycle t; ``wd_rd_data_o`` (512) and
+                                ``wd_rd_be_o`` (64) valid in t+1 (synchronous RAM read)
+``flt_proto_o``           out   [N_IOP] registered pulse per burst answered with an error for a
+                                protocol violation or DECERR, and per WLAST disagreement
+``flt_excl_o``            out   [N_IOP] registered pulse per exclusive access (AxLOCK = 1)
+========================  ====  ==================================================================
+
+AWCACHE, AWPROT, AWQOS, ARCACHE, ARPROT and ARQOS are accepted and not used: every I/O access is
+coherent and the merge is round-robin.
+
+Interfaces expected of other units (not yet present; the wiring into ``ehn_top`` comes with
+them):
+
+- Ingress: the existing ``iob_req_*`` input (src, opcode, txnid, addr; valid/ready) as built.
+  ``iob_req_full_o`` is not taken yet, so a full-line PutV is merged like a partial one (the
+  memory bytes are the same; the owner's line is still forwarded and written first).
+- Direct transfer: a DAT stream per I/O port for requesters with ``SRC_IO_B`` set (today such
+  data is recorded as DROP). The bridge never stalls it.
+- Tracker: its response output delivers RSPH_COMP and RSPH_ERR of I/O sources on ``hrsp_*`` (the
+  bridge never stalls it), and its completion intake takes ``cack_*`` beside the coherent ports'
+  ``comp_*``.
+- Memory interface: a PutV of an I/O source reads its data through ``wd_rd_*`` (port from the
+  source, slot from the txnid) with one cycle of read latency, instead of the coherent ports'
+  combinational write-data slot read; the bridge frees the slot at COMP or ERR, so no release
+  input is needed.
+
+Burst handling
+--------------
+
+Checks, in the decode stage, in this order; the first that applies decides the answer:
+
+=========================================================  =========  ===========  ==========
+Condition                                                  Answer     Line reqs    Fault
+=========================================================  =========  ===========  ==========
+AxBURST = 3 (reserved)                                     SLVERR     none         flt_proto
+AxSIZE above log2(IOP_DATA_W / 8)                          SLVERR     none         flt_proto
+FIXED with AxLEN > 0 (repeated access to one address is    SLVERR     none         flt_proto
+not served; FIXED with AxLEN = 0 is served as INCR)
+WRAP with AxLEN not 1, 3, 7 or 15, or AxADDR not aligned   SLVERR     none         flt_proto
+to the transfer size
+INCR crossing a 4 KiB boundary                             SLVERR     none         flt_proto
+AxADDR bits at or above PA_W not zero (only possible       DECERR     none         flt_proto
+with IOP_ADDR_W > PA_W)
+exclusive access (AxLOCK = 1)                              OKAY, as   as normal    flt_excl
+                                                           a normal
+                                                           access
+otherwise                                                  below      per piece    none
+=========================================================  =========  ===========  ==========
+
+EXOKAY is never returned: the bridge has no exclusive monitor, and AXI4 lets a slave without one
+answer OKAY, which tells the master that the exclusive access failed. An exclusive write is
+performed as a normal write. A burst answered with an error returns AxLEN + 1 R beats with that
+response (RDATA zero), or takes all AxLEN + 1 W beats and discards them before its B, in its ID's
+order like every other burst; it occupies one slot and sends no line request.
+
+Splitting: a burst becomes line pieces in address order. INCR: a new piece starts at each line
+boundary (at most 65 pieces for a 4 KiB burst). WRAP: a new piece starts at each line boundary
+and at the wrap point, so a wrap region within one line gives two pieces of that line (one when
+the start is the region's start), and a 128- or 256-byte region gives up to five, the start's
+line twice. Each piece carries its line address, the offset of its first beat in the line, the
+transfer size, its beat count (1 to 64; an error burst's single piece 1 to 256) and whether it
+is the burst's last piece.
+
+Narrow transfers and unaligned starts: a beat's bytes are those of its address range within the
+chunk (the first beat of an unaligned INCR from AxADDR to the next size boundary). R returns the
+whole chunk; the lanes outside the beat's bytes carry other bytes of the same line, which AXI4
+allows. W strobes outside the beat's bytes are ignored (masked).
+
+Read flow: each piece is one GetV. The line arrives on ``dat_*`` into the piece's slot (RAM
+rows ``{slot, beat}``, 256 bits); a COMP_ACK event follows beat 1. Its beats go out on R from
+the RAM, RRESP OKAY, or SLVERR when the DATA was poisoned (``dat_poison_i`` on either beat) or
+the request was answered RSPH_ERR (``dat_err_i`` or ``hrsp_*``; no COMP_ACK then).
+
+Write flow: W beats are assembled into a line register (512 data bits and 64 byte enables,
+cleared per piece); with the piece's last beat the line is written into the piece's slot of the
+write-line RAM and its PutV is queued. A PutV is thus requested only when its data is complete:
+the tracker never waits for an AXI master. COMP frees the slot; ERR frees it and makes the
+burst's BRESP SLVERR. A burst's B is sent when all its pieces are answered. W beats are framed
+by AWLEN (AXI4 has no write interleaving): a WLAST that disagrees pulses ``flt_proto_o`` and
+makes that burst's BRESP SLVERR; its data is still written. The bridge takes W beats only for a
+burst whose AW has been decoded.
 
 Ordering
 --------
 
-AXI ID ordering: responses for one ID return in request order; different IDs complete out of
-order. Per port a reorder table indexed by ID keeps the per-ID order while line requests of
-different IDs proceed in parallel.
+- Same ID, one direction: R bursts and B responses leave in request order. Each side's ordering
+  table holds a row per outstanding burst; at allocation a row records, as a bit vector, the
+  valid rows of the same ID (a register compare of IOB_*_BURSTS IDs). A row may answer when its
+  vector, masked with the valid rows, is zero; a leaving row clears its column in every row.
+- Different IDs: answered in any order; the R sender and the B sender each choose round-robin
+  (``ehn_rr_arb``) among the rows that may answer and whose data or completion is ready, so one
+  ID never waits for another ID's memory latency.
+- R interleaving: read data of different IDs may interleave at piece boundaries (AXI4 allows
+  read data of different IDs to interleave); the beats of one piece are contiguous, and the
+  beats of one burst leave in order. A master that cannot take interleaved read data must not keep
+  reads with different IDs outstanding together.
+- Line requests of one side leave in burst and piece order. Reads and writes of one port are
+  not ordered against each other (AXI4 does not order the read and write channels); the
+  tracker serializes requests to one line in admission order, so a read issued after a write's
+  B observes the write.
+- Between ports: the merge toward the ingress is round-robin over the 2 x N_IOP request queues
+  (read and write of each port), one request per cycle.
 
-Errors
+Latency
+-------
+
+Design figures with no stalls, counted in core cycles (to be measured by the unit's tests):
+
+==========================================  =================================================
+Event in cycle 0                            Result
+==========================================  =================================================
+AR handshake                                skid register cycle 1, decoded burst cycle 2,
+                                            first piece cycle 3, ``iob_req_valid_o`` cycle 4
+W beat that completes a piece (AW split)    W skid cycle 1, line assembled cycle 2 (RAM write,
+                                            PutV queued), ``iob_req_valid_o`` cycle 4
+``dat_*`` beat 1 of a GetV line             ``cack_valid_o`` cycle 1; RVALID of its first
+                                            beat cycle 4 when its row may answer
+``hrsp_*`` COMP of a burst's last piece     BVALID cycle 3 when its row may answer
+``wd_rd_valid_i``                           ``wd_rd_data_o`` cycle 1
+==========================================  =================================================
+
+Throughput per port: one piece per cycle from the splitter, one R beat and one W beat per
+cycle, one B per cycle; the merge sends one request per cycle over all ports.
+
+Stalls
 ------
 
-A request the bridge cannot serve (an address outside the physical address width, an exclusive
-access) answers SLVERR or DECERR as the AXI4 specification defines, and pulses the
-FLT_IOP_PROTO fault.
+- ARREADY / AWREADY are low while the decoded-burst register still holds a burst being split,
+  or the side's ordering table is full. The splitter waits for a free slot and for room in the
+  side's request queue. A burst larger than the free slots is split as slots free up; later
+  bursts of that side wait behind it (in-order splitting; the burst being split is always the
+  youngest holding slots, so the pieces ahead of it drain and it cannot deadlock).
+- WREADY is low until the burst the next W beat belongs to is split up to the beat's piece, and
+  while the assembly register's line waits for its slot write.
+- RVALID waits for the answering row's piece data; BVALID for all of a burst's answers. A master
+  that holds RREADY or BREADY low stops only its own port: its slots and rows stay occupied, and
+  no other port, no tracker entry and no direct-transfer stream waits for it (GetV completes when
+  the line is in the slot, PutV when the data is in the write-back buffer).
+- ``dat_ready_o`` and ``hrsp_ready_o`` are constant 1 and the write-data read port always
+  answers: the home never waits for the bridge.
+- ``iob_req_ready_i`` low holds the merge register; each port's request queues then fill and
+  its splitters stop; AR, AW and W stall at that port only as their own resources fill.
 
-Until it exists
----------------
+Errors and faults
+-----------------
 
-The I/O ports tie AWREADY, WREADY and ARREADY low and never answer.
+Answers: SLVERR for poisoned GetV data and for an RSPH_ERR answer; SLVERR or DECERR for the
+bursts of the table above. Fault events (registered one-cycle pulses per port, ORed into
+FLT_IOP_PROTO in ``ehn_top``): ``flt_proto_o`` for the table's protocol errors and DECERR and
+for a WLAST disagreement; ``flt_excl_o`` for exclusive accesses. A COMP, ERR or DATA whose txnid
+names a slot without an outstanding request of that kind is ignored (the home does not send
+one); it is not yet reported.
+
+Built so far
+------------
+
+Nothing in RTL yet.
