@@ -269,4 +269,25 @@ one); it is not yet reported.
 Built so far
 ------------
 
-Nothing in RTL yet.
+In RTL (``rtl/iob``, file list ``rtl/iob/iob.f``): ``ehn_iob_dec`` (address channel: skid
+buffer, the checks of the burst-handling table, the decoded-burst register, the fault events)
+and ``ehn_iob_split`` (burst-to-line splitting). Not yet built: ``ehn_iob``, ``ehn_iob_port``,
+``ehn_iob_ord``, ``ehn_iob_rd``, ``ehn_iob_wr`` (slots, line RAMs, per-ID ordering, R and B
+senders, W assembly, request merge); until they exist no AXI burst is answered.
+
+Run on the built modules (no test of this unit is in the repository; the unit's tests are to be
+written by others from this page):
+
+- Verilator 5.052 ``--lint-only -Wall`` and slang with each module as the top, at IOP_DATA_W 128
+  and 64 (``ehn_iob_dec``, also IOP_ADDR_W 64) and PA_W 40, 32 and 52 with IOP_ID_W 4, 1 and 8
+  (``ehn_iob_split``): no warnings.
+- Yosys 0.69 ``read_slang`` of ``rtl/common/common.f`` and ``rtl/iob/iob.f`` with each module
+  as the top, ``check -assert``, no latch cells: clean.
+- A development check, not committed: cocotb on the decoder and splitter in series, 3,000 random
+  bursts per run (every burst type including the reserved one, sizes up to 7, lengths 0 to 255,
+  unaligned starts, 4 KiB crossings, addresses above PA_W with IOP_ADDR_W 44, exclusive
+  accesses; random AxVALID and piece-ready pauses), IOP_DATA_W 128 and 64, compared with a
+  model written from AXI4's beat-address rules and this page's check table: every piece's ID,
+  answer, line, offset, beat count, first and last flags, and the fault-event counts. Passed;
+  two deliberate faults applied to copies (the wrap compare made strict, a WRAP length of 16
+  beats refused) each made it fail.

@@ -1,0 +1,2 @@
+rtl/iob/ehn_iob_dec.v
+rtl/iob/ehn_iob_split.v
