@@ -271,8 +271,8 @@ Built so far
 
 In RTL (``rtl/iob``, file list ``rtl/iob/iob.f``): ``ehn_iob_dec`` (address channel: skid
 buffer, the checks of the burst-handling table, the decoded-burst register, the fault events)
-and ``ehn_iob_split`` (burst-to-line splitting). Not yet built: ``ehn_iob``, ``ehn_iob_port``,
-``ehn_iob_ord``, ``ehn_iob_rd``, ``ehn_iob_wr`` (slots, line RAMs, per-ID ordering, R and B
+``ehn_iob_split`` (burst-to-line splitting) and ``ehn_iob_ord`` (per-ID ordering table). Not yet
+built: ``ehn_iob``, ``ehn_iob_port``, ``ehn_iob_rd``, ``ehn_iob_wr`` (slots, line RAMs, per-ID ordering, R and B
 senders, W assembly, request merge); until they exist no AXI burst is answered.
 
 Run on the built modules (no test of this unit is in the repository; the unit's tests are to be
@@ -280,7 +280,8 @@ written by others from this page):
 
 - Verilator 5.052 ``--lint-only -Wall`` and slang with each module as the top, at IOP_DATA_W 128
   and 64 (``ehn_iob_dec``, also IOP_ADDR_W 64) and PA_W 40, 32 and 52 with IOP_ID_W 4, 1 and 8
-  (``ehn_iob_split``): no warnings.
+  (``ehn_iob_split``), N_ROWS 8, 2 and 16 with IOP_ID_W 4, 1 and 8 (``ehn_iob_ord``): no
+  warnings.
 - Yosys 0.69 ``read_slang`` of ``rtl/common/common.f`` and ``rtl/iob/iob.f`` with each module
   as the top, ``check -assert``, no latch cells: clean.
 - A development check, not committed: cocotb on the decoder and splitter in series, 3,000 random
@@ -291,3 +292,8 @@ written by others from this page):
   answer, line, offset, beat count, first and last flags, and the fault-event counts. Passed;
   two deliberate faults applied to copies (the wrap compare made strict, a WRAP length of 16
   beats refused) each made it fail.
+- A development check, not committed: cocotb on ``ehn_iob_ord`` at N_ROWS 8, 2 and 16, 20,000
+  cycles of random allocation (four IDs), answer requests and takes, against a model that keeps
+  the rows in allocation order: valid rows, ID heads, the free-row flag, and every grant being
+  one-hot, requested and an ID head. Passed; a deliberate fault applied to a copy (a row freed
+  in the cycle of an allocation kept in the new row's vector) made it fail.

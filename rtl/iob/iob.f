@@ -1,2 +1,3 @@
 rtl/iob/ehn_iob_dec.v
 rtl/iob/ehn_iob_split.v
+rtl/iob/ehn_iob_ord.v
