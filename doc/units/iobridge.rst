@@ -270,10 +270,16 @@ Built so far
 ------------
 
 In RTL (``rtl/iob``, file list ``rtl/iob/iob.f``): ``ehn_iob_dec`` (address channel: skid
-buffer, the checks of the burst-handling table, the decoded-burst register, the fault events)
-``ehn_iob_split`` (burst-to-line splitting) and ``ehn_iob_ord`` (per-ID ordering table). Not yet
-built: ``ehn_iob``, ``ehn_iob_port``, ``ehn_iob_rd``, ``ehn_iob_wr`` (slots, line RAMs, per-ID ordering, R and B
-senders, W assembly, request merge); until they exist no AXI burst is answered.
+buffer, the checks of the burst-handling table, the decoded-burst register, the fault events),
+``ehn_iob_split`` (burst-to-line splitting), ``ehn_iob_ord`` (per-ID ordering table, not yet
+instantiated), ``ehn_iob_port`` (one port: decoder and splitter on AR and on AW) and ``ehn_iob``
+(the N_IOP ports and the full port list of this page). Not yet built: ``ehn_iob_rd`` and
+``ehn_iob_wr`` (slots, line RAMs, GetV and PutV requests, W assembly, R and B senders), the
+request merge toward the ingress, the line-data and response intake, the write-data read port
+and the COMP_ACK events. Until they exist each channel's splitter holds its first piece (the
+decoder then holds the burst behind it and its skid buffer one more), no burst is answered,
+WREADY, BVALID, RVALID, ``iob_req_valid_o`` and ``cack_valid_o`` are low and ``wd_rd_*`` returns
+zero; ``dat_ready_o`` and ``hrsp_ready_o`` are high, and the fault events are live.
 
 Run on the built modules (no test of this unit is in the repository; the unit's tests are to be
 written by others from this page):
@@ -282,8 +288,24 @@ written by others from this page):
   and 64 (``ehn_iob_dec``, also IOP_ADDR_W 64) and PA_W 40, 32 and 52 with IOP_ID_W 4, 1 and 8
   (``ehn_iob_split``), N_ROWS 8, 2 and 16 with IOP_ID_W 4, 1 and 8 (``ehn_iob_ord``): no
   warnings.
-- Yosys 0.69 ``read_slang`` of ``rtl/common/common.f`` and ``rtl/iob/iob.f`` with each module
-  as the top, ``check -assert``, no latch cells: clean.
+- ``ehn_iob`` as the top at both shipped configurations' parameters (soc-cluster: N_IOP 4,
+  IOP_DATA_W 128, TRK_DEPTH 128; edge-pair: N_IOP 1, IOP_DATA_W 64, TRK_DEPTH 16; IOP_ID_W 4,
+  PA_W and IOP_ADDR_W 40 in both), from the repository root::
+
+     verilator --lint-only -Wall --top-module ehn_iob -Irtl/include \
+       -GN_IOP=4 -GIOP_DATA_W=128 -GIOP_ID_W=4 -GPA_W=40 -GIOP_ADDR_W=40 -GTRK_DEPTH=128 \
+       -f rtl/common/common.f -f rtl/common/common_sim.f -f rtl/iob/iob.f
+     slang --quiet --top ehn_iob -Irtl/include (same -G and -f arguments)
+     yosys -p "read_slang -Irtl/include -f rtl/common/common.f -f rtl/common/common_sim.f \
+       -f rtl/iob/iob.f -G N_IOP=4 -G IOP_DATA_W=128 -G TRK_DEPTH=128 --top ehn_iob; \
+       hierarchy -check -top ehn_iob; proc; flatten; opt_clean; check -assert; \
+       select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr"
+
+  and the same with edge-pair's values: no warnings, no latch cells. The unit is not in
+  ``rtl/ehn_top.f``, so ``make lint`` and ``make elab`` do not cover it beyond Verible's format
+  check of every RTL file.
+- Yosys 0.69 ``read_slang`` with ``ehn_iob_dec`` (IOP_DATA_W 128 and 64), ``ehn_iob_split`` and
+  ``ehn_iob_ord`` (N_ROWS 8; 16 with IOP_ID_W 8) as the top: clean.
 - A development check, not committed: cocotb on the decoder and splitter in series, 3,000 random
   bursts per run (every burst type including the reserved one, sizes up to 7, lengths 0 to 255,
   unaligned starts, 4 KiB crossings, addresses above PA_W with IOP_ADDR_W 44, exclusive

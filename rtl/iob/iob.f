@@ -1,3 +1,5 @@
 rtl/iob/ehn_iob_dec.v
 rtl/iob/ehn_iob_split.v
 rtl/iob/ehn_iob_ord.v
+rtl/iob/ehn_iob_port.v
+rtl/iob/ehn_iob.v

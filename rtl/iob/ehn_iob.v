@@ -1,0 +1,262 @@
+// ehn_iob: the I/O coherence bridge, N_IOP AXI4 slave ports (doc/units/iobridge.rst). Each port
+// (ehn_iob_port) decodes and checks its AR and AW bursts and splits them into line pieces.
+// Not yet built: the read and write sides of the ports, the round-robin merge of the ports'
+// line requests toward the ingress, the decode of line data and responses by port, the
+// write-data read port and the COMP_ACK events. Until they exist no burst is answered,
+// iob_req_valid_o, cack_valid_o, BVALID and RVALID stay low, WREADY is low, wd_rd_data_o and
+// wd_rd_be_o are zero, and dat_ready_o and hrsp_ready_o are high (as specified: the home never
+// waits for the bridge). The unit is not instantiated in ehn_top yet.
+// Latency: as ehn_iob_port; fault events one cycle after the burst's decode.
+// Handshakes: AXI4 valid/ready on the I/O ports; valid/ready on iob_req_*; dat_*, hrsp_* and
+// wd_rd_* are never stalled.
+
+module ehn_iob (
+  clk,
+  rst_n,
+  // AXI4 slave ports (vectors over ports)
+  iop_awid_i,
+  iop_awaddr_i,
+  iop_awlen_i,
+  iop_awsize_i,
+  iop_awburst_i,
+  iop_awlock_i,
+  iop_awcache_i,
+  iop_awprot_i,
+  iop_awqos_i,
+  iop_awvalid_i,
+  iop_awready_o,
+  iop_wdata_i,
+  iop_wstrb_i,
+  iop_wlast_i,
+  iop_wvalid_i,
+  iop_wready_o,
+  iop_bid_o,
+  iop_bresp_o,
+  iop_bvalid_o,
+  iop_bready_i,
+  iop_arid_i,
+  iop_araddr_i,
+  iop_arlen_i,
+  iop_arsize_i,
+  iop_arburst_i,
+  iop_arlock_i,
+  iop_arcache_i,
+  iop_arprot_i,
+  iop_arqos_i,
+  iop_arvalid_i,
+  iop_arready_o,
+  iop_rid_o,
+  iop_rdata_o,
+  iop_rresp_o,
+  iop_rlast_o,
+  iop_rvalid_o,
+  iop_rready_i,
+  // Line requests to the ingress
+  iob_req_valid_o,
+  iob_req_ready_i,
+  iob_req_src_o,
+  iob_req_opcode_o,
+  iob_req_txnid_o,
+  iob_req_addr_o,
+  iob_req_full_o,
+  // GetV line data from direct transfer, per port
+  dat_valid_i,
+  dat_ready_o,
+  dat_txnid_i,
+  dat_hid_i,
+  dat_beat_i,
+  dat_data_i,
+  dat_poison_i,
+  dat_err_i,
+  // COMP_ACK events to the tracker, per port
+  cack_valid_o,
+  cack_trk_o,
+  // Responses (COMP, ERR) from the tracker's response output
+  hrsp_valid_i,
+  hrsp_ready_o,
+  hrsp_port_i,
+  hrsp_opcode_i,
+  hrsp_txnid_i,
+  // Write-data read port for the memory interface
+  wd_rd_valid_i,
+  wd_rd_port_i,
+  wd_rd_txnid_i,
+  wd_rd_data_o,
+  wd_rd_be_o,
+  // Fault events, per port
+  flt_proto_o,
+  flt_excl_o
+);
+
+  parameter N_IOP = 4;  // I/O ports, 1 to 8
+  parameter IOP_DATA_W = 128;  // AXI data width, 64 or 128
+  parameter IOP_ID_W = 4;  // AXI ID width, 1 to 8
+  parameter IOP_ADDR_W = 40;  // AXI address width, PA_W to 64
+  parameter PA_W = 40;  // physical address width, 32 to 52
+  parameter TRK_DEPTH = 128;  // tracker entries, power of 2 from 8 to 128
+
+  // The shared include declares every project constant; a module uses a few of them.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "ehn_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam IOP_STRB_W = IOP_DATA_W / 8;
+  localparam TRK_W = $clog2(TRK_DEPTH);
+
+  input wire clk;
+  input wire rst_n;
+  input wire [N_IOP*IOP_ID_W-1:0] iop_awid_i;
+  input wire [N_IOP*IOP_ADDR_W-1:0] iop_awaddr_i;
+  input wire [N_IOP*AXI_LEN_W-1:0] iop_awlen_i;
+  input wire [N_IOP*AXI_SIZE_W-1:0] iop_awsize_i;
+  input wire [N_IOP*AXI_BURST_W-1:0] iop_awburst_i;
+  input wire [N_IOP-1:0] iop_awlock_i;
+  input wire [N_IOP*AXI_CACHE_W-1:0] iop_awcache_i;
+  input wire [N_IOP*AXI_PROT_W-1:0] iop_awprot_i;
+  input wire [N_IOP*AXI_QOS_W-1:0] iop_awqos_i;
+  input wire [N_IOP-1:0] iop_awvalid_i;
+  output wire [N_IOP-1:0] iop_awready_o;
+  input wire [N_IOP*IOP_DATA_W-1:0] iop_wdata_i;
+  input wire [N_IOP*IOP_STRB_W-1:0] iop_wstrb_i;
+  input wire [N_IOP-1:0] iop_wlast_i;
+  input wire [N_IOP-1:0] iop_wvalid_i;
+  output wire [N_IOP-1:0] iop_wready_o;
+  output wire [N_IOP*IOP_ID_W-1:0] iop_bid_o;
+  output wire [N_IOP*AXI_RESP_W-1:0] iop_bresp_o;
+  output wire [N_IOP-1:0] iop_bvalid_o;
+  input wire [N_IOP-1:0] iop_bready_i;
+  input wire [N_IOP*IOP_ID_W-1:0] iop_arid_i;
+  input wire [N_IOP*IOP_ADDR_W-1:0] iop_araddr_i;
+  input wire [N_IOP*AXI_LEN_W-1:0] iop_arlen_i;
+  input wire [N_IOP*AXI_SIZE_W-1:0] iop_arsize_i;
+  input wire [N_IOP*AXI_BURST_W-1:0] iop_arburst_i;
+  input wire [N_IOP-1:0] iop_arlock_i;
+  input wire [N_IOP*AXI_CACHE_W-1:0] iop_arcache_i;
+  input wire [N_IOP*AXI_PROT_W-1:0] iop_arprot_i;
+  input wire [N_IOP*AXI_QOS_W-1:0] iop_arqos_i;
+  input wire [N_IOP-1:0] iop_arvalid_i;
+  output wire [N_IOP-1:0] iop_arready_o;
+  output wire [N_IOP*IOP_ID_W-1:0] iop_rid_o;
+  output wire [N_IOP*IOP_DATA_W-1:0] iop_rdata_o;
+  output wire [N_IOP*AXI_RESP_W-1:0] iop_rresp_o;
+  output wire [N_IOP-1:0] iop_rlast_o;
+  output wire [N_IOP-1:0] iop_rvalid_o;
+  input wire [N_IOP-1:0] iop_rready_i;
+  output wire iob_req_valid_o;
+  input wire iob_req_ready_i;
+  output wire [SRC_W-1:0] iob_req_src_o;  // {1'b1, port}
+  output wire [CCP_REQ_OPC_W-1:0] iob_req_opcode_o;  // REQ_GETV or REQ_PUTV
+  output wire [CCP_TXN_W-1:0] iob_req_txnid_o;  // {PutV, slot}
+  output wire [PA_W-1:0] iob_req_addr_o;  // line address, bits [5:0] zero
+  output wire iob_req_full_o;  // PutV with all byte enables set
+  input wire [N_IOP-1:0] dat_valid_i;
+  output wire [N_IOP-1:0] dat_ready_o;  // constant 1
+  input wire [N_IOP*CCP_TXN_W-1:0] dat_txnid_i;
+  input wire [N_IOP*CCP_HID_W-1:0] dat_hid_i;
+  input wire [N_IOP-1:0] dat_beat_i;
+  input wire [N_IOP*EHN_BEAT_W-1:0] dat_data_i;
+  input wire [N_IOP-1:0] dat_poison_i;
+  input wire [N_IOP-1:0] dat_err_i;
+  output wire [N_IOP-1:0] cack_valid_o;
+  output wire [N_IOP*TRK_W-1:0] cack_trk_o;
+  input wire hrsp_valid_i;
+  output wire hrsp_ready_o;  // constant 1
+  input wire [CCP_PORT_W-1:0] hrsp_port_i;
+  input wire [CCP_RSP_OPC_W-1:0] hrsp_opcode_i;
+  input wire [CCP_TXN_W-1:0] hrsp_txnid_i;
+  input wire wd_rd_valid_i;
+  input wire [CCP_PORT_W-1:0] wd_rd_port_i;
+  input wire [CCP_TXN_W-1:0] wd_rd_txnid_i;
+  output wire [EHN_LINE_W-1:0] wd_rd_data_o;  // one cycle after wd_rd_valid_i
+  output wire [EHN_LINE_BE_W-1:0] wd_rd_be_o;
+  output wire [N_IOP-1:0] flt_proto_o;
+  output wire [N_IOP-1:0] flt_excl_o;
+
+  generate
+    if (N_IOP < 1 || N_IOP > 8) begin : g_bad_n_iop
+      $error("ehn_iob: N_IOP must be 1 to 8");
+    end
+    if (TRK_DEPTH < 8 || TRK_DEPTH > 128 || (TRK_DEPTH & (TRK_DEPTH - 1)) != 0) begin : g_bad_trk
+      $error("ehn_iob: TRK_DEPTH must be a power of 2 from 8 to 128");
+    end
+  endgenerate
+
+  // -------------------------------------------------------------------------
+  // Ports
+  // -------------------------------------------------------------------------
+  genvar p;
+  generate
+    for (p = 0; p < N_IOP; p = p + 1) begin : g_port
+      ehn_iob_port #(
+        .IOP_DATA_W(IOP_DATA_W),
+        .IOP_ID_W  (IOP_ID_W),
+        .IOP_ADDR_W(IOP_ADDR_W),
+        .PA_W      (PA_W)
+      ) u_port (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .awid_i     (iop_awid_i[p*IOP_ID_W+:IOP_ID_W]),
+        .awaddr_i   (iop_awaddr_i[p*IOP_ADDR_W+:IOP_ADDR_W]),
+        .awlen_i    (iop_awlen_i[p*AXI_LEN_W+:AXI_LEN_W]),
+        .awsize_i   (iop_awsize_i[p*AXI_SIZE_W+:AXI_SIZE_W]),
+        .awburst_i  (iop_awburst_i[p*AXI_BURST_W+:AXI_BURST_W]),
+        .awlock_i   (iop_awlock_i[p]),
+        .awvalid_i  (iop_awvalid_i[p]),
+        .awready_o  (iop_awready_o[p]),
+        .wdata_i    (iop_wdata_i[p*IOP_DATA_W+:IOP_DATA_W]),
+        .wstrb_i    (iop_wstrb_i[p*IOP_STRB_W+:IOP_STRB_W]),
+        .wlast_i    (iop_wlast_i[p]),
+        .wvalid_i   (iop_wvalid_i[p]),
+        .wready_o   (iop_wready_o[p]),
+        .bid_o      (iop_bid_o[p*IOP_ID_W+:IOP_ID_W]),
+        .bresp_o    (iop_bresp_o[p*AXI_RESP_W+:AXI_RESP_W]),
+        .bvalid_o   (iop_bvalid_o[p]),
+        .bready_i   (iop_bready_i[p]),
+        .arid_i     (iop_arid_i[p*IOP_ID_W+:IOP_ID_W]),
+        .araddr_i   (iop_araddr_i[p*IOP_ADDR_W+:IOP_ADDR_W]),
+        .arlen_i    (iop_arlen_i[p*AXI_LEN_W+:AXI_LEN_W]),
+        .arsize_i   (iop_arsize_i[p*AXI_SIZE_W+:AXI_SIZE_W]),
+        .arburst_i  (iop_arburst_i[p*AXI_BURST_W+:AXI_BURST_W]),
+        .arlock_i   (iop_arlock_i[p]),
+        .arvalid_i  (iop_arvalid_i[p]),
+        .arready_o  (iop_arready_o[p]),
+        .rid_o      (iop_rid_o[p*IOP_ID_W+:IOP_ID_W]),
+        .rdata_o    (iop_rdata_o[p*IOP_DATA_W+:IOP_DATA_W]),
+        .rresp_o    (iop_rresp_o[p*AXI_RESP_W+:AXI_RESP_W]),
+        .rlast_o    (iop_rlast_o[p]),
+        .rvalid_o   (iop_rvalid_o[p]),
+        .rready_i   (iop_rready_i[p]),
+        .flt_proto_o(flt_proto_o[p]),
+        .flt_excl_o (flt_excl_o[p])
+      );
+    end
+  endgenerate
+
+  // -------------------------------------------------------------------------
+  // Request merge, line-data and response intake, write-data read port: not yet built
+  // -------------------------------------------------------------------------
+  assign iob_req_valid_o  = 1'b0;
+  assign iob_req_src_o    = {SRC_W{1'b0}};
+  assign iob_req_opcode_o = REQ_GETV;
+  assign iob_req_txnid_o  = {CCP_TXN_W{1'b0}};
+  assign iob_req_addr_o   = {PA_W{1'b0}};
+  assign iob_req_full_o   = 1'b0;
+  assign dat_ready_o      = {N_IOP{1'b1}};
+  assign cack_valid_o     = {N_IOP{1'b0}};
+  assign cack_trk_o       = {(N_IOP * TRK_W) {1'b0}};
+  assign hrsp_ready_o     = 1'b1;
+  assign wd_rd_data_o     = {EHN_LINE_W{1'b0}};
+  assign wd_rd_be_o       = {EHN_LINE_BE_W{1'b0}};
+
+  // AxCACHE, AxPROT and AxQOS are not used (every I/O access is coherent; the merge is
+  // round-robin). The other inputs here are read only by the parts still to be built.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire iob_unused;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign iob_unused = ^{iop_awcache_i, iop_awprot_i, iop_awqos_i, iop_arcache_i, iop_arprot_i,
+                        iop_arqos_i, iob_req_ready_i, dat_valid_i, dat_txnid_i, dat_hid_i,
+                        dat_beat_i, dat_data_i, dat_poison_i, dat_err_i, hrsp_valid_i,
+                        hrsp_port_i, hrsp_opcode_i, hrsp_txnid_i, wd_rd_valid_i, wd_rd_port_i,
+                        wd_rd_txnid_i};
+
+endmodule
