@@ -256,6 +256,15 @@ Stalls
 - ``iob_req_ready_i`` low holds the merge register; each port's request queues then fill and
   its splitters stop; AR, AW and W stall at that port only as their own resources fill.
 
+Known weaknesses of the built part
+----------------------------------
+
+- Timing, by gate count only (not synthesized): the R sender's grant path (answer requests from
+  the head one-hots, the ordering table's arbiter, the row and slot AND-OR selects, the slot
+  index encoder) is about 28 gate levels, above the 20 to 25 that 500 MHz allows; registering
+  the answer requests is the planned fix.
+- One piece per row is sent at a time; two pieces of one burst are a cycle apart on R.
+
 Errors and faults
 -----------------
 
@@ -271,10 +280,12 @@ Built so far
 
 In RTL (``rtl/iob``, file list ``rtl/iob/iob.f``): ``ehn_iob_dec`` (address channel: skid
 buffer, the checks of the burst-handling table, the decoded-burst register, the fault events),
-``ehn_iob_split`` (burst-to-line splitting), ``ehn_iob_ord`` (per-ID ordering table, not yet
-instantiated), ``ehn_iob_port`` (one port: decoder and splitter on AR and on AW) and ``ehn_iob``
-(the N_IOP ports and the full port list of this page). Not yet built: ``ehn_iob_rd`` and
-``ehn_iob_wr`` (slots, line RAMs, GetV and PutV requests, W assembly, R and B senders), the
+``ehn_iob_split`` (burst-to-line splitting), ``ehn_iob_ord`` (per-ID ordering table),
+``ehn_iob_rd`` (the read side: slots, read-line RAM, GetV request queue, line-data and ERR
+intake, COMP_ACK events, the R sender; not yet instantiated in ``ehn_iob_port``),
+``ehn_iob_port`` (one port: decoder and splitter on AR and on AW) and ``ehn_iob``
+(the N_IOP ports and the full port list of this page). Not yet built: ``ehn_iob_wr`` (write
+slots, write-line RAM, W assembly, PutV requests, COMP and ERR intake, the B sender), the
 request merge toward the ingress, the line-data and response intake, the write-data read port
 and the COMP_ACK events. Until they exist each channel's splitter holds its first piece (the
 decoder then holds the burst behind it and its skid buffer one more), no burst is answered,
@@ -314,6 +325,20 @@ written by others from this page):
   answer, line, offset, beat count, first and last flags, and the fault-event counts. Passed;
   two deliberate faults applied to copies (the wrap compare made strict, a WRAP length of 16
   beats refused) each made it fail.
+- A development check, not committed: cocotb on ``ehn_iob_dec``, ``ehn_iob_split`` and
+  ``ehn_iob_rd`` in series (IOP_DATA_W / RD_SLOTS / RD_BURSTS 128/32/8, 64/32/8, 64/4/2 and
+  128/8/4; 1,500 random bursts each as in the check above, lengths mostly up to 16 beats; GetV
+  answered after 3 to 60 cycles in random order, 2% poisoned, 2% answered ERR; random request
+  and RREADY backpressure) against a model from AXI4's beat-address rules and a per-ID queue of
+  expected bursts: every R beat's ID order, the bytes of its address range, RRESP (SLVERR or
+  DECERR for refused bursts with zero data; OKAY or SLVERR for bursts with a poisoned or failed
+  piece), RLAST; no slot txnid reused while outstanding; one COMP_ACK per GetV line; every burst
+  answered within the cycle limit. About 1,280 of 1,500 bursts completed before an older burst
+  of another ID. Passed. Deliberate faults applied to copies: the sending row not masked from
+  the answer requests, and error beats carrying RAM data, each made it fail; linking a piece to
+  a row whose pieces were all sent survived, and by reasoning is equivalent here (in-order
+  splitting gives a freed tail slot only to the same burst's next piece, whose allocation clears
+  the link), not proved.
 - A development check, not committed: cocotb on ``ehn_iob_ord`` at N_ROWS 8, 2 and 16, 20,000
   cycles of random allocation (four IDs), answer requests and takes, against a model that keeps
   the rows in allocation order: valid rows, ID heads, the free-row flag, and every grant being
