@@ -259,6 +259,7 @@ Stalls
 Known weaknesses of the built part
 ----------------------------------
 
+- No bound AXI checker and no committed test of this unit exist yet.
 - Timing, by gate count only (not synthesized): the R sender's grant path (answer requests from
   the head one-hots, the ordering table's arbiter, the row and slot AND-OR selects, the slot
   index encoder) is about 28 gate levels, above the 20 to 25 that 500 MHz allows; registering
@@ -281,16 +282,20 @@ Built so far
 In RTL (``rtl/iob``, file list ``rtl/iob/iob.f``): ``ehn_iob_dec`` (address channel: skid
 buffer, the checks of the burst-handling table, the decoded-burst register, the fault events),
 ``ehn_iob_split`` (burst-to-line splitting), ``ehn_iob_ord`` (per-ID ordering table),
-``ehn_iob_rd`` (the read side: slots, read-line RAM, GetV request queue, line-data and ERR
-intake, COMP_ACK events, the R sender; not yet instantiated in ``ehn_iob_port``),
-``ehn_iob_port`` (one port: decoder and splitter on AR and on AW) and ``ehn_iob``
-(the N_IOP ports and the full port list of this page). Not yet built: ``ehn_iob_wr`` (write
-slots, write-line RAM, W assembly, PutV requests, COMP and ERR intake, the B sender), the
-request merge toward the ingress, the line-data and response intake, the write-data read port
-and the COMP_ACK events. Until they exist each channel's splitter holds its first piece (the
-decoder then holds the burst behind it and its skid buffer one more), no burst is answered,
-WREADY, BVALID, RVALID, ``iob_req_valid_o`` and ``cack_valid_o`` are low and ``wd_rd_*`` returns
-zero; ``dat_ready_o`` and ``hrsp_ready_o`` are high, and the fault events are live.
+``ehn_iob_rd`` (the read side: read slots, read-line RAM, GetV request queue, line-data and ERR
+intake, COMP_ACK events, the R sender), ``ehn_iob_port`` (one port: decoder and splitter on AR
+and AW, the read side) and ``ehn_iob`` (the N_IOP ports, the round-robin merge of their GetV
+requests into the registered ``iob_req_*`` output, the RSPH_ERR decode by port and txnid, the
+full port list of this page). The read flow is thus built end to end inside the unit.
+
+Not yet built: ``ehn_iob_wr`` (write slots, write-line RAM, W assembly, PutV requests, COMP and
+ERR intake, the B sender) and the write-data read port. Until it exists each port's AW splitter
+holds its first piece (the decoder then holds the burst behind it and its skid buffer one more),
+no write is answered, WREADY and BVALID are low, no PutV leaves, ``iob_req_full_o`` is 0 and
+``wd_rd_*`` returns zero. ``dat_ready_o`` and ``hrsp_ready_o`` are high and the fault events of
+both channels are live. The unit is not instantiated in ``ehn_top``: its I/O ports still tie
+AWREADY, WREADY and ARREADY low; wiring needs the interfaces listed under Ports from the ingress,
+direct transfer, the tracker and the memory interface.
 
 Run on the built modules (no test of this unit is in the repository; the unit's tests are to be
 written by others from this page):
@@ -315,6 +320,17 @@ written by others from this page):
   and the same with edge-pair's values: no warnings, no latch cells. The unit is not in
   ``rtl/ehn_top.f``, so ``make lint`` and ``make elab`` do not cover it beyond Verible's format
   check of every RTL file.
+- A development check, not committed: cocotb on ``ehn_iob`` with N_IOP 2 at soc-cluster widths
+  (IOP_DATA_W 128), cocotbext-axi ``AxiMasterRead`` on each port with four threads each, 480
+  INCR reads per run (sizes 1 to 16 bytes, 1 to 16 beats, unaligned starts, random ARID), a
+  home model answering each ``iob_req`` GetV after 5 to 80 cycles on that port's ``dat_*``
+  stream by ``iob_req_src_o``, request-ready backpressure; the read data compared with the
+  model's line image; seeds 1 and 2 passed. WRAP reads were left out of this run:
+  cocotbext-axi's master assembles read data and splits bursts at 4 KiB as if the addresses
+  were linear, so its WRAP results do not follow AXI4's wrap addresses (seen here: a two-beat
+  byte WRAP returned the bytes of the linear addresses, and a WRAP that it split at a 4 KiB
+  boundary became a seven-beat WRAP, which the bridge answers SLVERR as specified). WRAP reads
+  are covered only by the read-side check above, with its own model.
 - Yosys 0.69 ``read_slang`` with ``ehn_iob_dec`` (IOP_DATA_W 128 and 64), ``ehn_iob_split`` and
   ``ehn_iob_ord`` (N_ROWS 8; 16 with IOP_ID_W 8) as the top: clean.
 - A development check, not committed: cocotb on the decoder and splitter in series, 3,000 random
@@ -327,7 +343,7 @@ written by others from this page):
   beats refused) each made it fail.
 - A development check, not committed: cocotb on ``ehn_iob_dec``, ``ehn_iob_split`` and
   ``ehn_iob_rd`` in series (IOP_DATA_W / RD_SLOTS / RD_BURSTS 128/32/8, 64/32/8, 64/4/2 and
-  128/8/4; 1,500 random bursts each as in the check above, lengths mostly up to 16 beats; GetV
+  128/8/4; 1,500 random bursts each as in the check above, half of them capped at 16 beats; GetV
   answered after 3 to 60 cycles in random order, 2% poisoned, 2% answered ERR; random request
   and RREADY backpressure) against a model from AXI4's beat-address rules and a per-ID queue of
   expected bursts: every R beat's ID order, the bytes of its address range, RRESP (SLVERR or

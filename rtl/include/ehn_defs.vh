@@ -71,7 +71,8 @@ localparam [CCP_RSP_OPC_W-1:0] RSPH_RETRY   = 3'd2;  // request not taken, wait 
 localparam [CCP_RSP_OPC_W-1:0] RSPH_CREDIT  = 3'd3;  // credit grant: resend one retried request
 localparam [CCP_RSP_OPC_W-1:0] RSPH_COMP    = 3'd4;  // masked write or dataless atomic done
 localparam [CCP_RSP_OPC_W-1:0] RSPH_GRANT   = 3'd5;  // permission without data, with ack count
-// 3'd6 and 3'd7 are illegal.
+localparam [CCP_RSP_OPC_W-1:0] RSPH_ERR     = 3'd6;  // request failed, closes it
+// 3'd7 is illegal.
 
 // ---------------------------------------------------------------------------
 // Response channel opcodes, client to home

@@ -1,12 +1,11 @@
 // ehn_iob: the I/O coherence bridge, N_IOP AXI4 slave ports (doc/units/iobridge.rst). Each port
-// (ehn_iob_port) decodes and checks its AR and AW bursts and splits them into line pieces.
-// Not yet built: the read and write sides of the ports, the round-robin merge of the ports'
-// line requests toward the ingress, the decode of line data and responses by port, the
-// write-data read port and the COMP_ACK events. Until they exist no burst is answered,
-// iob_req_valid_o, cack_valid_o, BVALID and RVALID stay low, WREADY is low, wd_rd_data_o and
-// wd_rd_be_o are zero, and dat_ready_o and hrsp_ready_o are high (as specified: the home never
-// waits for the bridge). The unit is not instantiated in ehn_top yet.
-// Latency: as ehn_iob_port; fault events one cycle after the burst's decode.
+// (ehn_iob_port) decodes and checks its AR and AW bursts, splits them into line pieces and
+// serves reads (GetV). The ports' GetV requests are merged round-robin (ehn_rr_arb) into one
+// registered request toward the ingress; line data arrives per port; RSPH_ERR answers are
+// decoded by port and txnid. Not yet built: the write side (WREADY and BVALID low, no PutV,
+// wd_rd_data_o and wd_rd_be_o zero, RSPH_COMP not used). dat_ready_o and hrsp_ready_o are
+// constant 1 (the home never waits for the bridge). Not instantiated in ehn_top yet.
+// Latency: a port's GetV on its request output in cycle t is on iob_req_valid_o in t+1.
 // Handshakes: AXI4 valid/ready on the I/O ports; valid/ready on iob_req_*; dat_*, hrsp_* and
 // wd_rd_* are never stalled.
 
@@ -94,6 +93,8 @@ module ehn_iob (
   parameter IOP_ADDR_W = 40;  // AXI address width, PA_W to 64
   parameter PA_W = 40;  // physical address width, 32 to 52
   parameter TRK_DEPTH = 128;  // tracker entries, power of 2 from 8 to 128
+  parameter IOB_RD_SLOTS = 32;  // read slots per port, power of 2 from 4 to 32
+  parameter IOB_RD_BURSTS = 8;  // outstanding read bursts per port, power of 2 from 2 to 16
 
   // The shared include declares every project constant; a module uses a few of them.
   /* verilator lint_off UNUSEDPARAM */
@@ -102,6 +103,7 @@ module ehn_iob (
 
   localparam IOP_STRB_W = IOP_DATA_W / 8;
   localparam TRK_W = $clog2(TRK_DEPTH);
+  localparam LINE_W = PA_W - EHN_LINE_OFF_W;
 
   input wire clk;
   input wire rst_n;
@@ -184,79 +186,159 @@ module ehn_iob (
   // -------------------------------------------------------------------------
   // Ports
   // -------------------------------------------------------------------------
+  wire [          N_IOP-1:0] iob_rq_valid;
+  wire [          N_IOP-1:0] iob_rq_ready;
+  wire [N_IOP*CCP_TXN_W-1:0] iob_rq_txnid;
+  wire [   N_IOP*LINE_W-1:0] iob_rq_line;
+  wire [          N_IOP-1:0] iob_err_valid;
+
+  // A GetV (txnid bit 5 clear) answered RSPH_ERR; the read side takes it as an event.
   genvar p;
+  generate
+    for (p = 0; p < N_IOP; p = p + 1) begin : g_err
+      assign iob_err_valid[p] = hrsp_valid_i && (hrsp_port_i == p) &&
+          (hrsp_opcode_i == RSPH_ERR) && !hrsp_txnid_i[CCP_TXN_W-1];
+    end
+  endgenerate
+
   generate
     for (p = 0; p < N_IOP; p = p + 1) begin : g_port
       ehn_iob_port #(
         .IOP_DATA_W(IOP_DATA_W),
         .IOP_ID_W  (IOP_ID_W),
         .IOP_ADDR_W(IOP_ADDR_W),
-        .PA_W      (PA_W)
+        .PA_W      (PA_W),
+        .TRK_DEPTH (TRK_DEPTH),
+        .RD_SLOTS  (IOB_RD_SLOTS),
+        .RD_BURSTS (IOB_RD_BURSTS)
       ) u_port (
-        .clk        (clk),
-        .rst_n      (rst_n),
-        .awid_i     (iop_awid_i[p*IOP_ID_W+:IOP_ID_W]),
-        .awaddr_i   (iop_awaddr_i[p*IOP_ADDR_W+:IOP_ADDR_W]),
-        .awlen_i    (iop_awlen_i[p*AXI_LEN_W+:AXI_LEN_W]),
-        .awsize_i   (iop_awsize_i[p*AXI_SIZE_W+:AXI_SIZE_W]),
-        .awburst_i  (iop_awburst_i[p*AXI_BURST_W+:AXI_BURST_W]),
-        .awlock_i   (iop_awlock_i[p]),
-        .awvalid_i  (iop_awvalid_i[p]),
-        .awready_o  (iop_awready_o[p]),
-        .wdata_i    (iop_wdata_i[p*IOP_DATA_W+:IOP_DATA_W]),
-        .wstrb_i    (iop_wstrb_i[p*IOP_STRB_W+:IOP_STRB_W]),
-        .wlast_i    (iop_wlast_i[p]),
-        .wvalid_i   (iop_wvalid_i[p]),
-        .wready_o   (iop_wready_o[p]),
-        .bid_o      (iop_bid_o[p*IOP_ID_W+:IOP_ID_W]),
-        .bresp_o    (iop_bresp_o[p*AXI_RESP_W+:AXI_RESP_W]),
-        .bvalid_o   (iop_bvalid_o[p]),
-        .bready_i   (iop_bready_i[p]),
-        .arid_i     (iop_arid_i[p*IOP_ID_W+:IOP_ID_W]),
-        .araddr_i   (iop_araddr_i[p*IOP_ADDR_W+:IOP_ADDR_W]),
-        .arlen_i    (iop_arlen_i[p*AXI_LEN_W+:AXI_LEN_W]),
-        .arsize_i   (iop_arsize_i[p*AXI_SIZE_W+:AXI_SIZE_W]),
-        .arburst_i  (iop_arburst_i[p*AXI_BURST_W+:AXI_BURST_W]),
-        .arlock_i   (iop_arlock_i[p]),
-        .arvalid_i  (iop_arvalid_i[p]),
-        .arready_o  (iop_arready_o[p]),
-        .rid_o      (iop_rid_o[p*IOP_ID_W+:IOP_ID_W]),
-        .rdata_o    (iop_rdata_o[p*IOP_DATA_W+:IOP_DATA_W]),
-        .rresp_o    (iop_rresp_o[p*AXI_RESP_W+:AXI_RESP_W]),
-        .rlast_o    (iop_rlast_o[p]),
-        .rvalid_o   (iop_rvalid_o[p]),
-        .rready_i   (iop_rready_i[p]),
-        .flt_proto_o(flt_proto_o[p]),
-        .flt_excl_o (flt_excl_o[p])
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .awid_i        (iop_awid_i[p*IOP_ID_W+:IOP_ID_W]),
+        .awaddr_i      (iop_awaddr_i[p*IOP_ADDR_W+:IOP_ADDR_W]),
+        .awlen_i       (iop_awlen_i[p*AXI_LEN_W+:AXI_LEN_W]),
+        .awsize_i      (iop_awsize_i[p*AXI_SIZE_W+:AXI_SIZE_W]),
+        .awburst_i     (iop_awburst_i[p*AXI_BURST_W+:AXI_BURST_W]),
+        .awlock_i      (iop_awlock_i[p]),
+        .awvalid_i     (iop_awvalid_i[p]),
+        .awready_o     (iop_awready_o[p]),
+        .wdata_i       (iop_wdata_i[p*IOP_DATA_W+:IOP_DATA_W]),
+        .wstrb_i       (iop_wstrb_i[p*IOP_STRB_W+:IOP_STRB_W]),
+        .wlast_i       (iop_wlast_i[p]),
+        .wvalid_i      (iop_wvalid_i[p]),
+        .wready_o      (iop_wready_o[p]),
+        .bid_o         (iop_bid_o[p*IOP_ID_W+:IOP_ID_W]),
+        .bresp_o       (iop_bresp_o[p*AXI_RESP_W+:AXI_RESP_W]),
+        .bvalid_o      (iop_bvalid_o[p]),
+        .bready_i      (iop_bready_i[p]),
+        .arid_i        (iop_arid_i[p*IOP_ID_W+:IOP_ID_W]),
+        .araddr_i      (iop_araddr_i[p*IOP_ADDR_W+:IOP_ADDR_W]),
+        .arlen_i       (iop_arlen_i[p*AXI_LEN_W+:AXI_LEN_W]),
+        .arsize_i      (iop_arsize_i[p*AXI_SIZE_W+:AXI_SIZE_W]),
+        .arburst_i     (iop_arburst_i[p*AXI_BURST_W+:AXI_BURST_W]),
+        .arlock_i      (iop_arlock_i[p]),
+        .arvalid_i     (iop_arvalid_i[p]),
+        .arready_o     (iop_arready_o[p]),
+        .rid_o         (iop_rid_o[p*IOP_ID_W+:IOP_ID_W]),
+        .rdata_o       (iop_rdata_o[p*IOP_DATA_W+:IOP_DATA_W]),
+        .rresp_o       (iop_rresp_o[p*AXI_RESP_W+:AXI_RESP_W]),
+        .rlast_o       (iop_rlast_o[p]),
+        .rvalid_o      (iop_rvalid_o[p]),
+        .rready_i      (iop_rready_i[p]),
+        .rd_req_valid_o(iob_rq_valid[p]),
+        .rd_req_ready_i(iob_rq_ready[p]),
+        .rd_req_txnid_o(iob_rq_txnid[p*CCP_TXN_W+:CCP_TXN_W]),
+        .rd_req_line_o (iob_rq_line[p*LINE_W+:LINE_W]),
+        .dat_valid_i   (dat_valid_i[p]),
+        .dat_txnid_i   (dat_txnid_i[p*CCP_TXN_W+:CCP_TXN_W]),
+        .dat_hid_i     (dat_hid_i[p*CCP_HID_W+:CCP_HID_W]),
+        .dat_beat_i    (dat_beat_i[p]),
+        .dat_data_i    (dat_data_i[p*EHN_BEAT_W+:EHN_BEAT_W]),
+        .dat_poison_i  (dat_poison_i[p]),
+        .dat_err_i     (dat_err_i[p]),
+        .err_valid_i   (iob_err_valid[p]),
+        .err_txnid_i   (hrsp_txnid_i),
+        .cack_valid_o  (cack_valid_o[p]),
+        .cack_trk_o    (cack_trk_o[p*TRK_W+:TRK_W]),
+        .flt_proto_o   (flt_proto_o[p]),
+        .flt_excl_o    (flt_excl_o[p])
       );
     end
   endgenerate
 
   // -------------------------------------------------------------------------
-  // Request merge, line-data and response intake, write-data read port: not yet built
+  // Request merge: round-robin over the ports, one registered request
   // -------------------------------------------------------------------------
-  assign iob_req_valid_o  = 1'b0;
-  assign iob_req_src_o    = {SRC_W{1'b0}};
-  assign iob_req_opcode_o = REQ_GETV;
-  assign iob_req_txnid_o  = {CCP_TXN_W{1'b0}};
-  assign iob_req_addr_o   = {PA_W{1'b0}};
-  assign iob_req_full_o   = 1'b0;
-  assign dat_ready_o      = {N_IOP{1'b1}};
-  assign cack_valid_o     = {N_IOP{1'b0}};
-  assign cack_trk_o       = {(N_IOP * TRK_W) {1'b0}};
-  assign hrsp_ready_o     = 1'b1;
-  assign wd_rd_data_o     = {EHN_LINE_W{1'b0}};
-  assign wd_rd_be_o       = {EHN_LINE_BE_W{1'b0}};
+  localparam PORT_IDX_W = (N_IOP > 1) ? $clog2(N_IOP) : 1;
+  localparam MRG_W = SRC_W + CCP_TXN_W + LINE_W;
+
+  wire    [     N_IOP-1:0] mrg_gnt;
+  wire    [PORT_IDX_W-1:0] mrg_gnt_idx;
+  wire                     mrg_in_ready;
+  reg     [     MRG_W-1:0] mrg_sel;
+  wire    [     MRG_W-1:0] mrg_out;
+  wire    [     SRC_W-1:0] mrg_src;
+  wire    [    LINE_W-1:0] mrg_line;
+  integer                  mrg_p;
+
+  ehn_rr_arb #(
+    .N(N_IOP)
+  ) u_mrg_arb (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .req_i    (iob_rq_valid),
+    .take_i   (mrg_in_ready),
+    .gnt_o    (mrg_gnt),
+    .gnt_idx_o(mrg_gnt_idx)
+  );
+
+  assign iob_rq_ready = mrg_gnt & {N_IOP{mrg_in_ready}};
+
+  // The source is {SRC_IO_B, port}; the payload is an AND-OR select over the one-hot grant.
+  always @* begin
+    mrg_sel = {MRG_W{1'b0}};
+    for (mrg_p = 0; mrg_p < N_IOP; mrg_p = mrg_p + 1) begin
+      mrg_sel = mrg_sel | ({MRG_W{mrg_gnt[mrg_p]}} &
+                           {{SRC_W{1'b0}},
+                            iob_rq_txnid[mrg_p*CCP_TXN_W+:CCP_TXN_W],
+                            iob_rq_line[mrg_p*LINE_W+:LINE_W]});
+    end
+    mrg_sel[MRG_W-1:MRG_W-SRC_W] = {1'b1, {(SRC_W - 1 - PORT_IDX_W) {1'b0}}, mrg_gnt_idx};
+  end
+
+  ehn_pipe_reg #(
+    .WIDTH(MRG_W)
+  ) u_mrg_reg (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .in_valid_i (|iob_rq_valid),
+    .in_ready_o (mrg_in_ready),
+    .in_data_i  (mrg_sel),
+    .out_valid_o(iob_req_valid_o),
+    .out_ready_i(iob_req_ready_i),
+    .out_data_o (mrg_out)
+  );
+
+  assign {mrg_src, iob_req_txnid_o, mrg_line} = mrg_out;
+  assign iob_req_src_o                        = mrg_src;
+  assign iob_req_addr_o                       = {mrg_line, {EHN_LINE_OFF_W{1'b0}}};
+  assign iob_req_opcode_o                     = REQ_GETV;
+  assign iob_req_full_o                       = 1'b0;
+
+  // -------------------------------------------------------------------------
+  // Always-ready inputs; write-data read port not yet built
+  // -------------------------------------------------------------------------
+  assign dat_ready_o                          = {N_IOP{1'b1}};
+  assign hrsp_ready_o                         = 1'b1;
+  assign wd_rd_data_o                         = {EHN_LINE_W{1'b0}};
+  assign wd_rd_be_o                           = {EHN_LINE_BE_W{1'b0}};
 
   // AxCACHE, AxPROT and AxQOS are not used (every I/O access is coherent; the merge is
-  // round-robin). The other inputs here are read only by the parts still to be built.
+  // round-robin). The write-data read port is read only by the write side still to be built.
   /* verilator lint_off UNUSEDSIGNAL */
   wire iob_unused;
   /* verilator lint_on UNUSEDSIGNAL */
   assign iob_unused = ^{iop_awcache_i, iop_awprot_i, iop_awqos_i, iop_arcache_i, iop_arprot_i,
-                        iop_arqos_i, iob_req_ready_i, dat_valid_i, dat_txnid_i, dat_hid_i,
-                        dat_beat_i, dat_data_i, dat_poison_i, dat_err_i, hrsp_valid_i,
-                        hrsp_port_i, hrsp_opcode_i, hrsp_txnid_i, wd_rd_valid_i, wd_rd_port_i,
-                        wd_rd_txnid_i};
+                        iop_arqos_i, wd_rd_valid_i, wd_rd_port_i, wd_rd_txnid_i};
 
 endmodule

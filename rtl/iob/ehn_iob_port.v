@@ -1,11 +1,13 @@
 // ehn_iob_port: one AXI4 slave port of the I/O coherence bridge. The AR and AW channels each
-// pass an address-channel decoder (ehn_iob_dec) and a burst-to-line splitter (ehn_iob_split).
-// Not yet built: the read side (ehn_iob_rd) and the write side (ehn_iob_wr) that take the line
-// pieces, so the piece outputs are not taken (each splitter holds its first piece, each decoder
-// then its burst and a skid word), W, B and R are idle and no line request leaves. The fault
-// events of the decoders are live.
-// Latency: AR or AW handshake in cycle 0, decoded burst in cycle 2, first piece in cycle 3.
-// Handshakes: AXI4 valid/ready on every channel (AWREADY and ARREADY registered).
+// pass an address-channel decoder (ehn_iob_dec) and a burst-to-line splitter (ehn_iob_split);
+// the read pieces go to the read side (ehn_iob_rd: GetV requests, line data, R).
+// Not yet built: the write side (ehn_iob_wr), so the AW pieces are not taken (the splitter holds
+// its first piece, the decoder then its burst and a skid word), W and B are idle and no PutV
+// leaves. The fault events of both decoders are live.
+// Latency: AR or AW handshake in cycle 0, decoded burst in cycle 2, first piece in cycle 3,
+// GetV on rd_req_valid_o in cycle 4.
+// Handshakes: AXI4 valid/ready on every channel (AWREADY and ARREADY registered); valid/ready
+// on rd_req_*; dat_* and err_* are events.
 
 module ehn_iob_port (
   clk,
@@ -46,6 +48,22 @@ module ehn_iob_port (
   rlast_o,
   rvalid_o,
   rready_i,
+  // GetV requests, line data, ERR answers, COMP_ACK events
+  rd_req_valid_o,
+  rd_req_ready_i,
+  rd_req_txnid_o,
+  rd_req_line_o,
+  dat_valid_i,
+  dat_txnid_i,
+  dat_hid_i,
+  dat_beat_i,
+  dat_data_i,
+  dat_poison_i,
+  dat_err_i,
+  err_valid_i,
+  err_txnid_i,
+  cack_valid_o,
+  cack_trk_o,
   // Fault events
   flt_proto_o,
   flt_excl_o
@@ -55,6 +73,9 @@ module ehn_iob_port (
   parameter IOP_ID_W = 4;  // AXI ID width, 1 to 8
   parameter IOP_ADDR_W = 40;  // AXI address width, PA_W to 64
   parameter PA_W = 40;  // physical address width, 32 to 52
+  parameter TRK_DEPTH = 128;  // tracker entries
+  parameter RD_SLOTS = 32;  // read slots
+  parameter RD_BURSTS = 8;  // outstanding read bursts
 
   // The shared include declares every project constant; a module uses a few of them.
   /* verilator lint_off UNUSEDPARAM */
@@ -66,6 +87,7 @@ module ehn_iob_port (
   localparam PAGE_W = 12;
   localparam BYTES_W = PAGE_W + 1;
   localparam BEATS_W = AXI_LEN_W + 1;
+  localparam TRK_W = $clog2(TRK_DEPTH);
 
   input wire clk;
   input wire rst_n;
@@ -100,6 +122,21 @@ module ehn_iob_port (
   output wire rlast_o;
   output wire rvalid_o;
   input wire rready_i;
+  output wire rd_req_valid_o;
+  input wire rd_req_ready_i;
+  output wire [CCP_TXN_W-1:0] rd_req_txnid_o;
+  output wire [LINE_W-1:0] rd_req_line_o;
+  input wire dat_valid_i;
+  input wire [CCP_TXN_W-1:0] dat_txnid_i;
+  input wire [CCP_HID_W-1:0] dat_hid_i;
+  input wire dat_beat_i;
+  input wire [EHN_BEAT_W-1:0] dat_data_i;
+  input wire dat_poison_i;
+  input wire dat_err_i;
+  input wire err_valid_i;
+  input wire [CCP_TXN_W-1:0] err_txnid_i;
+  output wire cack_valid_o;
+  output wire [TRK_W-1:0] cack_trk_o;
   output wire flt_proto_o;  // protocol-error or DECERR burst, either channel
   output wire flt_excl_o;  // exclusive access, either channel
 
@@ -218,28 +255,73 @@ module ehn_iob_port (
   endgenerate
 
   // -------------------------------------------------------------------------
-  // Read and write sides: not yet built
+  // Read side
   // -------------------------------------------------------------------------
-  // The line pieces are not taken and the data and response channels are idle until the read
-  // side (slots, line RAM, GetV requests, R sender) and the write side (W assembly, PutV
-  // requests, B sender) exist. The signals they will consume are collected here.
-  assign prt_pc_ready = 2'b00;
-  assign wready_o     = 1'b0;
-  assign bid_o        = {IOP_ID_W{1'b0}};
-  assign bresp_o      = AXI_RESP_OKAY;
-  assign bvalid_o     = 1'b0;
-  assign rid_o        = {IOP_ID_W{1'b0}};
-  assign rdata_o      = {IOP_DATA_W{1'b0}};
-  assign rresp_o      = AXI_RESP_OKAY;
-  assign rlast_o      = 1'b0;
-  assign rvalid_o     = 1'b0;
+  ehn_iob_rd #(
+    .IOP_DATA_W(IOP_DATA_W),
+    .IOP_ID_W  (IOP_ID_W),
+    .PA_W      (PA_W),
+    .TRK_DEPTH (TRK_DEPTH),
+    .RD_SLOTS  (RD_SLOTS),
+    .RD_BURSTS (RD_BURSTS)
+  ) u_rd (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .pc_valid_i  (prt_pc_valid[0]),
+    .pc_ready_o  (prt_pc_ready[0]),
+    .pc_id_i     (prt_pc_id[0+:IOP_ID_W]),
+    .pc_line_i   (prt_pc_line[0+:LINE_W]),
+    .pc_off_i    (prt_pc_off[0+:EHN_LINE_OFF_W]),
+    .pc_size_i   (prt_pc_size[0+:AXI_SIZE_W]),
+    .pc_beats_i  (prt_pc_beats[0+:BEATS_W]),
+    .pc_first_i  (prt_pc_first[0]),
+    .pc_last_i   (prt_pc_last[0]),
+    .pc_resp_i   (prt_pc_resp[0+:AXI_RESP_W]),
+    .req_valid_o (rd_req_valid_o),
+    .req_ready_i (rd_req_ready_i),
+    .req_txnid_o (rd_req_txnid_o),
+    .req_line_o  (rd_req_line_o),
+    .dat_valid_i (dat_valid_i),
+    .dat_txnid_i (dat_txnid_i),
+    .dat_hid_i   (dat_hid_i),
+    .dat_beat_i  (dat_beat_i),
+    .dat_data_i  (dat_data_i),
+    .dat_poison_i(dat_poison_i),
+    .dat_err_i   (dat_err_i),
+    .err_valid_i (err_valid_i),
+    .err_txnid_i (err_txnid_i),
+    .cack_valid_o(cack_valid_o),
+    .cack_trk_o  (cack_trk_o),
+    .rid_o       (rid_o),
+    .rdata_o     (rdata_o),
+    .rresp_o     (rresp_o),
+    .rlast_o     (rlast_o),
+    .rvalid_o    (rvalid_o),
+    .rready_i    (rready_i)
+  );
 
-  // Read only by the sides still to be built.
+  // -------------------------------------------------------------------------
+  // Write side: not yet built
+  // -------------------------------------------------------------------------
+  // The AW pieces are not taken and W and B are idle until the write side (W assembly, write
+  // slots and RAM, PutV requests, B sender) exists. The signals it will consume are collected
+  // here.
+  assign prt_pc_ready[1] = 1'b0;
+  assign wready_o        = 1'b0;
+  assign bid_o           = {IOP_ID_W{1'b0}};
+  assign bresp_o         = AXI_RESP_OKAY;
+  assign bvalid_o        = 1'b0;
+
+  // Read only by the write side still to be built.
   /* verilator lint_off UNUSEDSIGNAL */
   wire prt_unused_not_built;
   /* verilator lint_on UNUSEDSIGNAL */
-  assign prt_unused_not_built = ^{prt_pc_valid, prt_pc_id, prt_pc_line, prt_pc_off, prt_pc_size,
-                                  prt_pc_beats, prt_pc_first, prt_pc_last, prt_pc_resp, wdata_i,
-                                  wstrb_i, wlast_i, wvalid_i, bready_i, rready_i};
+  assign prt_unused_not_built = ^{prt_pc_valid[1], prt_pc_id[IOP_ID_W+:IOP_ID_W],
+                                  prt_pc_line[LINE_W+:LINE_W],
+                                  prt_pc_off[EHN_LINE_OFF_W+:EHN_LINE_OFF_W],
+                                  prt_pc_size[AXI_SIZE_W+:AXI_SIZE_W],
+                                  prt_pc_beats[BEATS_W+:BEATS_W], prt_pc_first[1],
+                                  prt_pc_last[1], prt_pc_resp[AXI_RESP_W+:AXI_RESP_W], wdata_i,
+                                  wstrb_i, wlast_i, wvalid_i, bready_i};
 
 endmodule
