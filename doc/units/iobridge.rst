@@ -265,6 +265,13 @@ Known weaknesses of the built part
   index encoder) is about 28 gate levels, above the 20 to 25 that 500 MHz allows; registering
   the answer requests is the planned fix.
 - One piece per row is sent at a time; two pieces of one burst are a cycle apart on R.
+- The write side assembles one piece at a time per port; a PutV whose request queue is full
+  holds W at the piece's last beat.
+- ``ehn_ram_2p`` maps arrays above 4,096 bits to macros of at least 32 rows, so the write-line
+  RAM below 32 slots is cut in width into flop-array tiles of at most 4,096 bits (eight slots:
+  4,608 flops per port).
+- Not run: the write path through ``ehn_iob`` with an AXI master (the write side was checked
+  alone), synthesis and timing of any module.
 
 Errors and faults
 -----------------
@@ -283,19 +290,19 @@ In RTL (``rtl/iob``, file list ``rtl/iob/iob.f``): ``ehn_iob_dec`` (address chan
 buffer, the checks of the burst-handling table, the decoded-burst register, the fault events),
 ``ehn_iob_split`` (burst-to-line splitting), ``ehn_iob_ord`` (per-ID ordering table),
 ``ehn_iob_rd`` (the read side: read slots, read-line RAM, GetV request queue, line-data and ERR
-intake, COMP_ACK events, the R sender), ``ehn_iob_port`` (one port: decoder and splitter on AR
-and AW, the read side) and ``ehn_iob`` (the N_IOP ports, the round-robin merge of their GetV
-requests into the registered ``iob_req_*`` output, the RSPH_ERR decode by port and txnid, the
-full port list of this page). The read flow is thus built end to end inside the unit.
+intake, COMP_ACK events, the R sender), ``ehn_iob_wr`` (the write side: the piece in assembly,
+W framing and strobe merge into the line register, write slots and write-line RAM, PutV request
+queue with the full-line flag, COMP and ERR intake, per-burst completion counts, the B sender,
+the slot read port), ``ehn_iob_port`` (one port: decoders and splitters on AR and AW, both
+sides) and ``ehn_iob`` (the N_IOP ports, the round-robin merge of their 2 x N_IOP request queues
+into the registered ``iob_req_*`` output, the decode of COMP and ERR by port and txnid, the
+write-data read port with its registered port select). Every function of this page is in RTL
+except the items below.
 
-Not yet built: ``ehn_iob_wr`` (write slots, write-line RAM, W assembly, PutV requests, COMP and
-ERR intake, the B sender) and the write-data read port. Until it exists each port's AW splitter
-holds its first piece (the decoder then holds the burst behind it and its skid buffer one more),
-no write is answered, WREADY and BVALID are low, no PutV leaves, ``iob_req_full_o`` is 0 and
-``wd_rd_*`` returns zero. ``dat_ready_o`` and ``hrsp_ready_o`` are high and the fault events of
-both channels are live. The unit is not instantiated in ``ehn_top``: its I/O ports still tie
-AWREADY, WREADY and ARREADY low; wiring needs the interfaces listed under Ports from the ingress,
-direct transfer, the tracker and the memory interface.
+Not yet done: the unit is not instantiated in ``ehn_top`` (its I/O ports still tie AWREADY,
+WREADY and ARREADY low); wiring needs the interfaces listed under Ports from the ingress, direct
+transfer, the tracker and the memory interface. A stray COMP, ERR or DATA is ignored and not
+reported.
 
 Run on the built modules (no test of this unit is in the repository; the unit's tests are to be
 written by others from this page):
@@ -304,6 +311,8 @@ written by others from this page):
   and 64 (``ehn_iob_dec``, also IOP_ADDR_W 64) and PA_W 40, 32 and 52 with IOP_ID_W 4, 1 and 8
   (``ehn_iob_split``), N_ROWS 8, 2 and 16 with IOP_ID_W 4, 1 and 8 (``ehn_iob_ord``): no
   warnings.
+- ``ehn_iob_wr`` as the top at WR_SLOTS / WR_BURSTS 8/8, 2/2 (IOP_DATA_W 64), 16/8 and 32/16
+  (IOP_ID_W 8), Verilator and slang: no warnings.
 - ``ehn_iob`` as the top at both shipped configurations' parameters (soc-cluster: N_IOP 4,
   IOP_DATA_W 128, TRK_DEPTH 128; edge-pair: N_IOP 1, IOP_DATA_W 64, TRK_DEPTH 16; IOP_ID_W 4,
   PA_W and IOP_ADDR_W 40 in both), from the repository root::
@@ -331,6 +340,20 @@ written by others from this page):
   byte WRAP returned the bytes of the linear addresses, and a WRAP that it split at a 4 KiB
   boundary became a seven-beat WRAP, which the bridge answers SLVERR as specified). WRAP reads
   are covered only by the read-side check above, with its own model.
+- A development check, not committed: cocotb on ``ehn_iob_dec``, ``ehn_iob_split`` and
+  ``ehn_iob_wr`` in series (IOP_DATA_W / WR_SLOTS / WR_BURSTS 128/8/8, 64/8/8, 64/2/2 and
+  128/32/16; 800 bursts each, every burst in its own 4 KiB page: INCR up to 81 beats, WRAP,
+  FIXED, illegal sizes; random strobes including lanes outside the beat's bytes; 1% of WLASTs
+  flipped; random AW, W, request and BREADY pauses) with a home model that reads each PutV's
+  slot through the read port 2 to 40 cycles later, writes the enabled bytes into its memory
+  image and answers COMP (2% ERR). Checked: BID order per ID and BRESP (the decoder's answer,
+  SLVERR after an ERR or a flipped WLAST, else OKAY), the full-line flag against the byte
+  enables, no slot txnid reused while outstanding, no byte written that no beat enabled, and
+  every enabled byte equal to the model's image outside the lines answered ERR (38,050 and
+  23,256 bytes compared in two of the runs). Passed. A deliberate fault applied to a copy
+  (strobes not masked to the beat's lanes) made it fail. The first runs failed on two faults
+  of the check itself (a W beat driven during the answer cycle and not counted; the answer's
+  ERR flag taken from the wrong request), both fixed in the check.
 - Yosys 0.69 ``read_slang`` with ``ehn_iob_dec`` (IOP_DATA_W 128 and 64), ``ehn_iob_split`` and
   ``ehn_iob_ord`` (N_ROWS 8; 16 with IOP_ID_W 8) as the top: clean.
 - A development check, not committed: cocotb on the decoder and splitter in series, 3,000 random

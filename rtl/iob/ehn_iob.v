@@ -1,11 +1,12 @@
 // ehn_iob: the I/O coherence bridge, N_IOP AXI4 slave ports (doc/units/iobridge.rst). Each port
 // (ehn_iob_port) decodes and checks its AR and AW bursts, splits them into line pieces and
-// serves reads (GetV). The ports' GetV requests are merged round-robin (ehn_rr_arb) into one
-// registered request toward the ingress; line data arrives per port; RSPH_ERR answers are
-// decoded by port and txnid. Not yet built: the write side (WREADY and BVALID low, no PutV,
-// wd_rd_data_o and wd_rd_be_o zero, RSPH_COMP not used). dat_ready_o and hrsp_ready_o are
-// constant 1 (the home never waits for the bridge). Not instantiated in ehn_top yet.
-// Latency: a port's GetV on its request output in cycle t is on iob_req_valid_o in t+1.
+// serves reads (GetV) and writes (PutV). The ports' GetV and PutV queues are merged round-robin
+// (ehn_rr_arb over 2 x N_IOP) into one registered request toward the ingress; line data arrives
+// per port; COMP and ERR answers are decoded by port and txnid; the write-data read port
+// selects the port by a registered one-hot. dat_ready_o and hrsp_ready_o are constant 1 (the
+// home never waits for the bridge). Not instantiated in ehn_top yet.
+// Latency: a port's request in cycle t is on iob_req_valid_o in t+1; wd_rd_data_o one cycle
+// after wd_rd_valid_i.
 // Handshakes: AXI4 valid/ready on the I/O ports; valid/ready on iob_req_*; dat_*, hrsp_* and
 // wd_rd_* are never stalled.
 
@@ -95,6 +96,8 @@ module ehn_iob (
   parameter TRK_DEPTH = 128;  // tracker entries, power of 2 from 8 to 128
   parameter IOB_RD_SLOTS = 32;  // read slots per port, power of 2 from 4 to 32
   parameter IOB_RD_BURSTS = 8;  // outstanding read bursts per port, power of 2 from 2 to 16
+  parameter IOB_WR_SLOTS = 8;  // write slots per port, power of 2 from 2 to 32
+  parameter IOB_WR_BURSTS = 8;  // outstanding write bursts per port, power of 2 from 2 to 16
 
   // The shared include declares every project constant; a module uses a few of them.
   /* verilator lint_off UNUSEDPARAM */
@@ -186,18 +189,32 @@ module ehn_iob (
   // -------------------------------------------------------------------------
   // Ports
   // -------------------------------------------------------------------------
-  wire [          N_IOP-1:0] iob_rq_valid;
-  wire [          N_IOP-1:0] iob_rq_ready;
-  wire [N_IOP*CCP_TXN_W-1:0] iob_rq_txnid;
-  wire [   N_IOP*LINE_W-1:0] iob_rq_line;
-  wire [          N_IOP-1:0] iob_err_valid;
+  wire [              N_IOP-1:0] iob_rq_valid;
+  wire [              N_IOP-1:0] iob_rq_ready;
+  wire [    N_IOP*CCP_TXN_W-1:0] iob_rq_txnid;
+  wire [       N_IOP*LINE_W-1:0] iob_rq_line;
+  wire [              N_IOP-1:0] iob_err_valid;
+  wire [              N_IOP-1:0] iob_wq_valid;
+  wire [              N_IOP-1:0] iob_wq_ready;
+  wire [    N_IOP*CCP_TXN_W-1:0] iob_wq_txnid;
+  wire [       N_IOP*LINE_W-1:0] iob_wq_line;
+  wire [              N_IOP-1:0] iob_wq_full;
+  wire [              N_IOP-1:0] iob_cmp_valid;
+  wire [              N_IOP-1:0] iob_wd_sel;
+  wire [   N_IOP*EHN_LINE_W-1:0] iob_wd_data;
+  wire [N_IOP*EHN_LINE_BE_W-1:0] iob_wd_be;
 
-  // A GetV (txnid bit 5 clear) answered RSPH_ERR; the read side takes it as an event.
+  // A GetV (txnid bit 5 clear) answered RSPH_ERR goes to the read side; a PutV (bit 5 set)
+  // answered RSPH_COMP or RSPH_ERR to the write side. Both take it as an event.
   genvar p;
   generate
-    for (p = 0; p < N_IOP; p = p + 1) begin : g_err
+    for (p = 0; p < N_IOP; p = p + 1) begin : g_dec
       assign iob_err_valid[p] = hrsp_valid_i && (hrsp_port_i == p) &&
           (hrsp_opcode_i == RSPH_ERR) && !hrsp_txnid_i[CCP_TXN_W-1];
+      assign iob_cmp_valid[p] = hrsp_valid_i && (hrsp_port_i == p) &&
+          ((hrsp_opcode_i == RSPH_COMP) || (hrsp_opcode_i == RSPH_ERR)) &&
+          hrsp_txnid_i[CCP_TXN_W-1];
+      assign iob_wd_sel[p] = wd_rd_port_i == p;
     end
   endgenerate
 
@@ -210,7 +227,9 @@ module ehn_iob (
         .PA_W      (PA_W),
         .TRK_DEPTH (TRK_DEPTH),
         .RD_SLOTS  (IOB_RD_SLOTS),
-        .RD_BURSTS (IOB_RD_BURSTS)
+        .RD_BURSTS (IOB_RD_BURSTS),
+        .WR_SLOTS  (IOB_WR_SLOTS),
+        .WR_BURSTS (IOB_WR_BURSTS)
       ) u_port (
         .clk           (clk),
         .rst_n         (rst_n),
@@ -260,6 +279,18 @@ module ehn_iob (
         .err_txnid_i   (hrsp_txnid_i),
         .cack_valid_o  (cack_valid_o[p]),
         .cack_trk_o    (cack_trk_o[p*TRK_W+:TRK_W]),
+        .wr_req_valid_o(iob_wq_valid[p]),
+        .wr_req_ready_i(iob_wq_ready[p]),
+        .wr_req_txnid_o(iob_wq_txnid[p*CCP_TXN_W+:CCP_TXN_W]),
+        .wr_req_line_o (iob_wq_line[p*LINE_W+:LINE_W]),
+        .wr_req_full_o (iob_wq_full[p]),
+        .cmp_valid_i   (iob_cmp_valid[p]),
+        .cmp_err_i     (hrsp_opcode_i == RSPH_ERR),
+        .cmp_txnid_i   (hrsp_txnid_i),
+        .wd_rd_valid_i (wd_rd_valid_i && iob_wd_sel[p]),
+        .wd_rd_txnid_i (wd_rd_txnid_i),
+        .wd_rd_data_o  (iob_wd_data[p*EHN_LINE_W+:EHN_LINE_W]),
+        .wd_rd_be_o    (iob_wd_be[p*EHN_LINE_BE_W+:EHN_LINE_BE_W]),
         .flt_proto_o   (flt_proto_o[p]),
         .flt_excl_o    (flt_excl_o[p])
       );
@@ -267,43 +298,69 @@ module ehn_iob (
   endgenerate
 
   // -------------------------------------------------------------------------
-  // Request merge: round-robin over the ports, one registered request
+  // Request merge: round-robin over the ports' read and write queues, one registered request
   // -------------------------------------------------------------------------
+  localparam N_RQ = 2 * N_IOP;  // requester 2p: port p's GetV queue, 2p+1: its PutV queue
+  localparam RQ_IDX_W = $clog2(N_RQ);
   localparam PORT_IDX_W = (N_IOP > 1) ? $clog2(N_IOP) : 1;
-  localparam MRG_W = SRC_W + CCP_TXN_W + LINE_W;
+  localparam MRG_W = SRC_W + CCP_REQ_OPC_W + CCP_TXN_W + LINE_W + 1;
 
-  wire    [     N_IOP-1:0] mrg_gnt;
-  wire    [PORT_IDX_W-1:0] mrg_gnt_idx;
+  wire    [      N_RQ-1:0] mrg_req;
+  wire    [      N_RQ-1:0] mrg_gnt;
+  wire    [  RQ_IDX_W-1:0] mrg_gnt_idx;
   wire                     mrg_in_ready;
   reg     [     MRG_W-1:0] mrg_sel;
   wire    [     MRG_W-1:0] mrg_out;
-  wire    [     SRC_W-1:0] mrg_src;
+  wire    [PORT_IDX_W-1:0] mrg_port;
   wire    [    LINE_W-1:0] mrg_line;
   integer                  mrg_p;
 
+  generate
+    for (p = 0; p < N_IOP; p = p + 1) begin : g_mrg_req
+      assign mrg_req[2*p]    = iob_rq_valid[p];
+      assign mrg_req[2*p+1]  = iob_wq_valid[p];
+      assign iob_rq_ready[p] = mrg_gnt[2*p] && mrg_in_ready;
+      assign iob_wq_ready[p] = mrg_gnt[2*p+1] && mrg_in_ready;
+    end
+  endgenerate
+
   ehn_rr_arb #(
-    .N(N_IOP)
+    .N(N_RQ)
   ) u_mrg_arb (
     .clk      (clk),
     .rst_n    (rst_n),
-    .req_i    (iob_rq_valid),
+    .req_i    (mrg_req),
     .take_i   (mrg_in_ready),
     .gnt_o    (mrg_gnt),
     .gnt_idx_o(mrg_gnt_idx)
   );
 
-  assign iob_rq_ready = mrg_gnt & {N_IOP{mrg_in_ready}};
-
   // The source is {SRC_IO_B, port}; the payload is an AND-OR select over the one-hot grant.
+  generate
+    if (N_IOP > 1) begin : g_mrg_port
+      assign mrg_port = mrg_gnt_idx[RQ_IDX_W-1:1];
+    end else begin : g_mrg_port0
+      assign mrg_port = 1'b0;
+    end
+  endgenerate
+
   always @* begin
     mrg_sel = {MRG_W{1'b0}};
     for (mrg_p = 0; mrg_p < N_IOP; mrg_p = mrg_p + 1) begin
-      mrg_sel = mrg_sel | ({MRG_W{mrg_gnt[mrg_p]}} &
+      mrg_sel = mrg_sel | ({MRG_W{mrg_gnt[2*mrg_p]}} &
                            {{SRC_W{1'b0}},
+                            REQ_GETV,
                             iob_rq_txnid[mrg_p*CCP_TXN_W+:CCP_TXN_W],
-                            iob_rq_line[mrg_p*LINE_W+:LINE_W]});
+                            iob_rq_line[mrg_p*LINE_W+:LINE_W],
+                            1'b0});
+      mrg_sel = mrg_sel | ({MRG_W{mrg_gnt[2*mrg_p+1]}} &
+                           {{SRC_W{1'b0}},
+                            REQ_PUTV,
+                            iob_wq_txnid[mrg_p*CCP_TXN_W+:CCP_TXN_W],
+                            iob_wq_line[mrg_p*LINE_W+:LINE_W],
+                            iob_wq_full[mrg_p]});
     end
-    mrg_sel[MRG_W-1:MRG_W-SRC_W] = {1'b1, {(SRC_W - 1 - PORT_IDX_W) {1'b0}}, mrg_gnt_idx};
+    mrg_sel[MRG_W-1:MRG_W-SRC_W] = {1'b1, {(SRC_W - 1 - PORT_IDX_W) {1'b0}}, mrg_port};
   end
 
   ehn_pipe_reg #(
@@ -311,7 +368,7 @@ module ehn_iob (
   ) u_mrg_reg (
     .clk        (clk),
     .rst_n      (rst_n),
-    .in_valid_i (|iob_rq_valid),
+    .in_valid_i (|mrg_req),
     .in_ready_o (mrg_in_ready),
     .in_data_i  (mrg_sel),
     .out_valid_o(iob_req_valid_o),
@@ -319,26 +376,50 @@ module ehn_iob (
     .out_data_o (mrg_out)
   );
 
-  assign {mrg_src, iob_req_txnid_o, mrg_line} = mrg_out;
-  assign iob_req_src_o                        = mrg_src;
-  assign iob_req_addr_o                       = {mrg_line, {EHN_LINE_OFF_W{1'b0}}};
-  assign iob_req_opcode_o                     = REQ_GETV;
-  assign iob_req_full_o                       = 1'b0;
+  assign {iob_req_src_o, iob_req_opcode_o, iob_req_txnid_o, mrg_line, iob_req_full_o} = mrg_out;
+  assign iob_req_addr_o = {mrg_line, {EHN_LINE_OFF_W{1'b0}}};
 
   // -------------------------------------------------------------------------
-  // Always-ready inputs; write-data read port not yet built
+  // Write-data read port: the port's RAM output, selected by a registered one-hot
   // -------------------------------------------------------------------------
-  assign dat_ready_o                          = {N_IOP{1'b1}};
-  assign hrsp_ready_o                         = 1'b1;
-  assign wd_rd_data_o                         = {EHN_LINE_W{1'b0}};
-  assign wd_rd_be_o                           = {EHN_LINE_BE_W{1'b0}};
+  reg     [        N_IOP-1:0] wd_sel_q;
+  reg     [   EHN_LINE_W-1:0] wd_data;
+  reg     [EHN_LINE_BE_W-1:0] wd_be;
+  integer                     wd_p;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wd_sel_q <= {N_IOP{1'b0}};
+    end else if (wd_rd_valid_i) begin
+      wd_sel_q <= iob_wd_sel;
+    end
+  end
+
+  always @* begin
+    wd_data = {EHN_LINE_W{1'b0}};
+    wd_be   = {EHN_LINE_BE_W{1'b0}};
+    for (wd_p = 0; wd_p < N_IOP; wd_p = wd_p + 1) begin
+      wd_data = wd_data | ({EHN_LINE_W{wd_sel_q[wd_p]}} & iob_wd_data[wd_p*EHN_LINE_W+:EHN_LINE_W]);
+      wd_be   = wd_be | ({EHN_LINE_BE_W{wd_sel_q[wd_p]}} &
+                         iob_wd_be[wd_p*EHN_LINE_BE_W+:EHN_LINE_BE_W]);
+    end
+  end
+
+  assign wd_rd_data_o = wd_data;
+  assign wd_rd_be_o   = wd_be;
+
+  // -------------------------------------------------------------------------
+  // Always-ready inputs
+  // -------------------------------------------------------------------------
+  assign dat_ready_o  = {N_IOP{1'b1}};
+  assign hrsp_ready_o = 1'b1;
 
   // AxCACHE, AxPROT and AxQOS are not used (every I/O access is coherent; the merge is
-  // round-robin). The write-data read port is read only by the write side still to be built.
+  // round-robin); the grant index's low bit (read or write) is carried by the opcode.
   /* verilator lint_off UNUSEDSIGNAL */
   wire iob_unused;
   /* verilator lint_on UNUSEDSIGNAL */
   assign iob_unused = ^{iop_awcache_i, iop_awprot_i, iop_awqos_i, iop_arcache_i, iop_arprot_i,
-                        iop_arqos_i, wd_rd_valid_i, wd_rd_port_i, wd_rd_txnid_i};
+                        iop_arqos_i, mrg_gnt_idx[0]};
 
 endmodule

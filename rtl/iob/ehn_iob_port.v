@@ -1,13 +1,11 @@
 // ehn_iob_port: one AXI4 slave port of the I/O coherence bridge. The AR and AW channels each
 // pass an address-channel decoder (ehn_iob_dec) and a burst-to-line splitter (ehn_iob_split);
-// the read pieces go to the read side (ehn_iob_rd: GetV requests, line data, R).
-// Not yet built: the write side (ehn_iob_wr), so the AW pieces are not taken (the splitter holds
-// its first piece, the decoder then its burst and a skid word), W and B are idle and no PutV
-// leaves. The fault events of both decoders are live.
+// the read pieces go to the read side (ehn_iob_rd: GetV requests, line data, R), the write
+// pieces to the write side (ehn_iob_wr: W assembly, PutV requests, write-data read port, B).
 // Latency: AR or AW handshake in cycle 0, decoded burst in cycle 2, first piece in cycle 3,
-// GetV on rd_req_valid_o in cycle 4.
+// GetV on rd_req_valid_o in cycle 4; a PutV the cycle after its piece's last W beat.
 // Handshakes: AXI4 valid/ready on every channel (AWREADY and ARREADY registered); valid/ready
-// on rd_req_*; dat_* and err_* are events.
+// on rd_req_* and wr_req_*; dat_*, err_*, cmp_* and wd_rd_* are never stalled.
 
 module ehn_iob_port (
   clk,
@@ -64,6 +62,19 @@ module ehn_iob_port (
   err_txnid_i,
   cack_valid_o,
   cack_trk_o,
+  // PutV requests, COMP and ERR answers, write-data read port
+  wr_req_valid_o,
+  wr_req_ready_i,
+  wr_req_txnid_o,
+  wr_req_line_o,
+  wr_req_full_o,
+  cmp_valid_i,
+  cmp_err_i,
+  cmp_txnid_i,
+  wd_rd_valid_i,
+  wd_rd_txnid_i,
+  wd_rd_data_o,
+  wd_rd_be_o,
   // Fault events
   flt_proto_o,
   flt_excl_o
@@ -76,6 +87,8 @@ module ehn_iob_port (
   parameter TRK_DEPTH = 128;  // tracker entries
   parameter RD_SLOTS = 32;  // read slots
   parameter RD_BURSTS = 8;  // outstanding read bursts
+  parameter WR_SLOTS = 8;  // write slots
+  parameter WR_BURSTS = 8;  // outstanding write bursts
 
   // The shared include declares every project constant; a module uses a few of them.
   /* verilator lint_off UNUSEDPARAM */
@@ -137,7 +150,19 @@ module ehn_iob_port (
   input wire [CCP_TXN_W-1:0] err_txnid_i;
   output wire cack_valid_o;
   output wire [TRK_W-1:0] cack_trk_o;
-  output wire flt_proto_o;  // protocol-error or DECERR burst, either channel
+  output wire wr_req_valid_o;
+  input wire wr_req_ready_i;
+  output wire [CCP_TXN_W-1:0] wr_req_txnid_o;
+  output wire [LINE_W-1:0] wr_req_line_o;
+  output wire wr_req_full_o;
+  input wire cmp_valid_i;
+  input wire cmp_err_i;
+  input wire [CCP_TXN_W-1:0] cmp_txnid_i;
+  input wire wd_rd_valid_i;
+  input wire [CCP_TXN_W-1:0] wd_rd_txnid_i;
+  output wire [EHN_LINE_W-1:0] wd_rd_data_o;
+  output wire [EHN_LINE_BE_W-1:0] wd_rd_be_o;
+  output wire flt_proto_o;  // protocol-error or DECERR burst, WLAST disagreement
   output wire flt_excl_o;  // exclusive access, either channel
 
   // -------------------------------------------------------------------------
@@ -152,6 +177,7 @@ module ehn_iob_port (
   wire [   2*AXI_BURST_W-1:0] prt_ax_burst;
   wire [                 1:0] prt_ax_lock;
   wire [                 1:0] prt_flt_proto;
+  wire                        prt_flt_wlast;
   wire [                 1:0] prt_flt_excl;
   // Line pieces of each channel
   wire [                 1:0] prt_pc_valid;
@@ -174,7 +200,7 @@ module ehn_iob_port (
   assign prt_ax_lock  = {awlock_i, arlock_i};
   assign arready_o    = prt_ax_ready[0];
   assign awready_o    = prt_ax_ready[1];
-  assign flt_proto_o  = |prt_flt_proto;
+  assign flt_proto_o  = |{prt_flt_proto, prt_flt_wlast};
   assign flt_excl_o   = |prt_flt_excl;
 
   genvar ch;
@@ -301,27 +327,49 @@ module ehn_iob_port (
   );
 
   // -------------------------------------------------------------------------
-  // Write side: not yet built
+  // Write side
   // -------------------------------------------------------------------------
-  // The AW pieces are not taken and W and B are idle until the write side (W assembly, write
-  // slots and RAM, PutV requests, B sender) exists. The signals it will consume are collected
-  // here.
-  assign prt_pc_ready[1] = 1'b0;
-  assign wready_o        = 1'b0;
-  assign bid_o           = {IOP_ID_W{1'b0}};
-  assign bresp_o         = AXI_RESP_OKAY;
-  assign bvalid_o        = 1'b0;
-
-  // Read only by the write side still to be built.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire prt_unused_not_built;
-  /* verilator lint_on UNUSEDSIGNAL */
-  assign prt_unused_not_built = ^{prt_pc_valid[1], prt_pc_id[IOP_ID_W+:IOP_ID_W],
-                                  prt_pc_line[LINE_W+:LINE_W],
-                                  prt_pc_off[EHN_LINE_OFF_W+:EHN_LINE_OFF_W],
-                                  prt_pc_size[AXI_SIZE_W+:AXI_SIZE_W],
-                                  prt_pc_beats[BEATS_W+:BEATS_W], prt_pc_first[1],
-                                  prt_pc_last[1], prt_pc_resp[AXI_RESP_W+:AXI_RESP_W], wdata_i,
-                                  wstrb_i, wlast_i, wvalid_i, bready_i};
+  ehn_iob_wr #(
+    .IOP_DATA_W(IOP_DATA_W),
+    .IOP_ID_W  (IOP_ID_W),
+    .PA_W      (PA_W),
+    .WR_SLOTS  (WR_SLOTS),
+    .WR_BURSTS (WR_BURSTS)
+  ) u_wr (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .pc_valid_i (prt_pc_valid[1]),
+    .pc_ready_o (prt_pc_ready[1]),
+    .pc_id_i    (prt_pc_id[IOP_ID_W+:IOP_ID_W]),
+    .pc_line_i  (prt_pc_line[LINE_W+:LINE_W]),
+    .pc_off_i   (prt_pc_off[EHN_LINE_OFF_W+:EHN_LINE_OFF_W]),
+    .pc_size_i  (prt_pc_size[AXI_SIZE_W+:AXI_SIZE_W]),
+    .pc_beats_i (prt_pc_beats[BEATS_W+:BEATS_W]),
+    .pc_first_i (prt_pc_first[1]),
+    .pc_last_i  (prt_pc_last[1]),
+    .pc_resp_i  (prt_pc_resp[AXI_RESP_W+:AXI_RESP_W]),
+    .wdata_i    (wdata_i),
+    .wstrb_i    (wstrb_i),
+    .wlast_i    (wlast_i),
+    .wvalid_i   (wvalid_i),
+    .wready_o   (wready_o),
+    .req_valid_o(wr_req_valid_o),
+    .req_ready_i(wr_req_ready_i),
+    .req_txnid_o(wr_req_txnid_o),
+    .req_line_o (wr_req_line_o),
+    .req_full_o (wr_req_full_o),
+    .cmp_valid_i(cmp_valid_i),
+    .cmp_err_i  (cmp_err_i),
+    .cmp_txnid_i(cmp_txnid_i),
+    .rd_valid_i (wd_rd_valid_i),
+    .rd_txnid_i (wd_rd_txnid_i),
+    .rd_data_o  (wd_rd_data_o),
+    .rd_be_o    (wd_rd_be_o),
+    .bid_o      (bid_o),
+    .bresp_o    (bresp_o),
+    .bvalid_o   (bvalid_o),
+    .bready_i   (bready_i),
+    .flt_wlast_o(prt_flt_wlast)
+  );
 
 endmodule
