@@ -11,10 +11,10 @@ transfer and the tracker's response output. Read and write data are buffered in 
 the coherent pipeline never waits for an AXI master, and the bursts of one AXI ID never wait for
 another ID's memory latency.
 
-Status: the unit is built in part and is not yet wired into ``ehn_top``; the I/O ports of
-``ehn_top`` still tie AWREADY, WREADY and ARREADY low and never answer. What is in RTL is listed
-under "Built so far" at the end of this page; the rest of this page is the specification the
-remaining modules are built to.
+Status: the unit is built (``rtl/iob``) and not yet wired into ``ehn_top``; the I/O ports of
+``ehn_top`` still tie AWREADY, WREADY and ARREADY low and never answer. Wiring needs the
+interfaces this page expects of the ingress, direct transfer, the tracker and the memory
+interface (below). What was run on the unit is listed under "Built so far" at the end.
 
 =======================  ================================================================
 Module                   Function
@@ -182,9 +182,10 @@ whole chunk; the lanes outside the beat's bytes carry other bytes of the same li
 allows. W strobes outside the beat's bytes are ignored (masked).
 
 Read flow: each piece is one GetV. The line arrives on ``dat_*`` into the piece's slot (RAM
-rows ``{slot, beat}``, 256 bits); a COMP_ACK event follows beat 1. Its beats go out on R from
-the RAM, RRESP OKAY, or SLVERR when the DATA was poisoned (``dat_poison_i`` on either beat) or
-the request was answered RSPH_ERR (``dat_err_i`` or ``hrsp_*``; no COMP_ACK then).
+rows ``{slot, beat}``, 256 bits); a COMP_ACK event follows beat 1 of every DATA line. Its beats
+go out on R from the RAM, RRESP OKAY, or SLVERR with zero data when the DATA was poisoned
+(``dat_poison_i`` on either beat) or failed (``dat_err_i``), or the request was answered
+RSPH_ERR on ``hrsp_*`` (no COMP_ACK follows RSPH_ERR).
 
 Write flow: W beats are assembled into a line register (512 data bits and 64 byte enables,
 cleared per piece); with the piece's last beat the line is written into the piece's slot of the
@@ -219,18 +220,20 @@ Ordering
 Latency
 -------
 
-Design figures with no stalls, counted in core cycles (to be measured by the unit's tests):
+Figures with no stalls, counted in core cycles, from the RTL's register stages (not yet
+measured by a test):
 
 ==========================================  =================================================
 Event in cycle 0                            Result
 ==========================================  =================================================
 AR handshake                                skid register cycle 1, decoded burst cycle 2,
-                                            first piece cycle 3, ``iob_req_valid_o`` cycle 4
-W beat that completes a piece (AW split)    W skid cycle 1, line assembled cycle 2 (RAM write,
-                                            PutV queued), ``iob_req_valid_o`` cycle 4
+                                            first piece cycle 3, GetV queued, ``iob_req_valid_o``
+                                            cycle 5
+W beat that completes a piece               line written to its slot and PutV queued in cycle
+                                            0, ``iob_req_valid_o`` cycle 2
 ``dat_*`` beat 1 of a GetV line             ``cack_valid_o`` cycle 1; RVALID of its first
                                             beat cycle 4 when its row may answer
-``hrsp_*`` COMP of a burst's last piece     BVALID cycle 3 when its row may answer
+``hrsp_*`` COMP of a burst's last piece     BVALID cycle 2 when its row may answer
 ``wd_rd_valid_i``                           ``wd_rd_data_o`` cycle 1
 ==========================================  =================================================
 
@@ -245,8 +248,8 @@ Stalls
   side's request queue. A burst larger than the free slots is split as slots free up; later
   bursts of that side wait behind it (in-order splitting; the burst being split is always the
   youngest holding slots, so the pieces ahead of it drain and it cannot deadlock).
-- WREADY is low until the burst the next W beat belongs to is split up to the beat's piece, and
-  while the assembly register's line waits for its slot write.
+- WREADY is low while no piece is in assembly (the AW of the next beat's burst not yet split,
+  or no write slot free), and at a piece's last beat while the port's PutV queue is full.
 - RVALID waits for the answering row's piece data; BVALID for all of a burst's answers. A master
   that holds RREADY or BREADY low stops only its own port: its slots and rows stay occupied, and
   no other port, no tracker entry and no direct-transfer stream waits for it (GetV completes when
@@ -270,8 +273,8 @@ Known weaknesses of the built part
 - ``ehn_ram_2p`` maps arrays above 4,096 bits to macros of at least 32 rows, so the write-line
   RAM below 32 slots is cut in width into flop-array tiles of at most 4,096 bits (eight slots:
   4,608 flops per port).
-- Not run: the write path through ``ehn_iob`` with an AXI master (the write side was checked
-  alone), synthesis and timing of any module.
+- Not run: synthesis and timing of any module; WRAP writes and reads through an AXI master;
+  error, poison and ERR answers through ``ehn_iob`` (checked only at the side modules).
 
 Errors and faults
 -----------------
@@ -354,6 +357,13 @@ written by others from this page):
   (strobes not masked to the beat's lanes) made it fail. The first runs failed on two faults
   of the check itself (a W beat driven during the answer cycle and not counted; the answer's
   ERR flag taken from the wrong request), both fixed in the check.
+- A development check, not committed: cocotb on ``ehn_iob`` with N_IOP 2 and IOP_DATA_W 128,
+  cocotbext-axi ``AxiMaster`` on each port with four threads each, 320 write-then-read pairs
+  per run (INCR, sizes 1 to 16 bytes, 1 to 20 beats, unaligned starts, random AWID and ARID, the
+  read at a random size), each thread in its own 64 KiB region, with a home model that serves
+  GetV from its memory image and, for each PutV, reads the slot through ``wd_rd_*``, writes the
+  enabled bytes and answers RSPH_COMP on ``hrsp_*``; every read returned the bytes just
+  written; seeds 1 and 2 passed.
 - Yosys 0.69 ``read_slang`` with ``ehn_iob_dec`` (IOP_DATA_W 128 and 64), ``ehn_iob_split`` and
   ``ehn_iob_ord`` (N_ROWS 8; 16 with IOP_ID_W 8) as the top: clean.
 - A development check, not committed: cocotb on the decoder and splitter in series, 3,000 random
