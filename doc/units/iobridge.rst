@@ -232,7 +232,7 @@ AR handshake                                skid register cycle 1, decoded burst
 W beat that completes a piece               line written to its slot and PutV queued in cycle
                                             0, ``iob_req_valid_o`` cycle 2
 ``dat_*`` beat 1 of a GetV line             ``cack_valid_o`` cycle 1; RVALID of its first
-                                            beat cycle 4 when its row may answer
+                                            beat cycle 5 when its row may answer
 ``hrsp_*`` COMP of a burst's last piece     BVALID cycle 2 when its row may answer
 ``wd_rd_valid_i``                           ``wd_rd_data_o`` cycle 1
 ==========================================  =================================================
@@ -263,10 +263,9 @@ Known weaknesses of the built part
 ----------------------------------
 
 - No bound AXI checker and no committed test of this unit exist yet.
-- Timing, by gate count only (not synthesized): the R sender's grant path (answer requests from
-  the head one-hots, the ordering table's arbiter, the row and slot AND-OR selects, the slot
-  index encoder) is about 28 gate levels, above the 20 to 25 that 500 MHz allows; registering
-  the answer requests is the planned fix.
+- Timing, by gate count only (not synthesized): the R sender's grant path (the registered
+  answer requests and their masks, the ordering table's arbiter, the row and slot AND-OR
+  selects, the slot index encoder) is about 24 gate levels, at the edge of what 500 MHz allows.
 - One piece per row is sent at a time; two pieces of one burst are a cycle apart on R.
 - The write side assembles one piece at a time per port; a PutV whose request queue is full
   holds W at the piece's last beat.
@@ -384,7 +383,8 @@ written by others from this page):
   piece), RLAST; no slot txnid reused while outstanding; one COMP_ACK per GetV line; every burst
   answered within the cycle limit. About 1,280 of 1,500 bursts completed before an older burst
   of another ID. Passed. Deliberate faults applied to copies: the sending row not masked from
-  the answer requests, and error beats carrying RAM data, each made it fail; linking a piece to
+  the answer requests, the row whose piece finished in the previous cycle not masked from the
+  registered answer requests, and error beats carrying RAM data, each made it fail; linking a piece to
   a row whose pieces were all sent survived, and by reasoning is equivalent here (in-order
   splitting gives a freed tail slot only to the same burst's next piece, whose allocation clears
   the link), not proved.

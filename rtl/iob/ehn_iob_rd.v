@@ -9,8 +9,8 @@
 // beat's chunk into a four-entry R queue (a beat is read only when the queue has room for it).
 // The slot is freed with the piece's last beat read, the row with the burst's last beat.
 // Latency: piece taken in cycle t: GetV on req_valid_o from t+1. dat beat 1 in cycle d:
-// cack_valid_o in d+1, the slot complete from d+1, granted in d+1, stage A d+2, stage B d+3,
-// RVALID d+4.
+// cack_valid_o in d+1, the slot complete from d+1, its row asking (registered) and granted in
+// d+2, stage A d+3, stage B d+4, RVALID d+5.
 // Handshakes: valid/ready on pieces, requests and R; dat_* and err_* are events (never
 // stalled: every line has its slot). pc_ready_o depends on pc_first_i and pc_resp_i.
 
@@ -375,12 +375,26 @@ module ehn_iob_rd (
   wire [RD_BURSTS-1:0] rd_ord_head;  // applied inside the table
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // A row asks when its head piece is complete; the row being sent does not ask.
-  always @* begin
-    for (i = 0; i < RD_BURSTS; i = i + 1) begin
-      rd_ans_req[i] = rw_head_ok_q[i] && |(rw_head_q[i*RD_SLOTS+:RD_SLOTS] & sl_done_q) &&
-          !(snd_busy_q && snd_row_q[i]);
+  reg  [RD_BURSTS-1:0] rd_ans_ready_q;  // head piece complete, registered
+  reg  [RD_BURSTS-1:0] rd_fin_row_q;  // row whose piece finished in the previous cycle
+
+  // A row asks when its head piece is complete. The flag is registered to keep the head and
+  // slot selects out of the grant path, so it is one cycle old: the row being sent and the row
+  // whose piece finished in the previous cycle (its head has moved on since) do not ask.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_ans_ready_q <= {RD_BURSTS{1'b0}};
+      rd_fin_row_q   <= {RD_BURSTS{1'b0}};
+    end else begin
+      for (i = 0; i < RD_BURSTS; i = i + 1) begin
+        rd_ans_ready_q[i] <= rw_head_ok_q[i] && |(rw_head_q[i*RD_SLOTS+:RD_SLOTS] & sl_done_q);
+      end
+      rd_fin_row_q <= snd_row_q & {RD_BURSTS{snd_finish}};
     end
+  end
+
+  always @* begin
+    rd_ans_req = rd_ans_ready_q & ~rd_fin_row_q & ~(snd_row_q &{RD_BURSTS{snd_busy_q}});
   end
 
   ehn_iob_ord #(
