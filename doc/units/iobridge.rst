@@ -382,8 +382,9 @@ written by others from this page):
   DECERR for refused bursts with zero data; OKAY or SLVERR for bursts with a poisoned or failed
   piece), RLAST; no slot txnid reused while outstanding; one COMP_ACK per GetV line; every burst
   answered within the cycle limit. About 1,280 of 1,500 bursts completed before an older burst
-  of another ID. Passed. Deliberate faults applied to copies: the sending row not masked from
-  the answer requests, the row whose piece finished in the previous cycle not masked from the
+  of another ID. Passed (rerun on the final revision with its registered answer requests).
+  Deliberate faults applied to copies: the sending row not masked from the answer requests (on
+  the revision before the requests were registered), the row whose piece finished in the previous cycle not masked from the
   registered answer requests, and error beats carrying RAM data, each made it fail; linking a piece to
   a row whose pieces were all sent survived, and by reasoning is equivalent here (in-order
   splitting gives a freed tail slot only to the same burst's next piece, whose allocation clears
