@@ -55,8 +55,9 @@ Direct transfer       ``rtl/dtx``                 Memory read data and forwarded
 Atomic unit           ``rtl/atomic``              Built, not yet wired into ``ehn_top``
                                                   (``doc/units/atomic.rst`` states the
                                                   interfaces it expects).
-I/O coherence bridge  ``rtl/iob``                 Not yet wired; the ingress has its
-                                                  request input.
+I/O coherence bridge  ``rtl/iob``                 Built, not yet wired into ``ehn_top``
+                                                  (``doc/units/iobridge.rst``); the ingress
+                                                  has its request input.
 Memory interface      ``rtl/memif``               Read and write requests in; AXI4 masters;
                                                   memory read data out.
 Safety manager        ``rtl/safety``              Fault collector (status, first-error and

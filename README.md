@@ -22,7 +22,7 @@ with `doc/architecture.rst`).
  SNP  <----[snoop issue and collection]<-- actions         | (WB buf) |
  RSP  ->Inv-Acks--^   relayed Inv-Acks --> rsp out         +----------+
  APB  ->[register block]-- configuration --> all units
- I/O ports (AXI4 slaves): I/O bridge not yet wired; atomic unit built, not yet wired
+ I/O ports (AXI4 slaves): I/O bridge and atomic unit built, not yet wired
 ```
 
 ## Features that work
@@ -164,7 +164,11 @@ Features not yet built:
   an ATOMIC returns the unchanged line (GRANT_NONE), nothing is computed or written back, and
   a dirty owner's line recalled for it is not written to memory; clients must not issue ATOMIC.
   An illegal atomic operation (10 to 15) is not answered with RSPH_ERR.
-- I/O coherence bridge: not wired (I/O ports accept nothing).
+- I/O coherence bridge: built (`rtl/iob`: AXI4 slave per I/O port, burst checks and
+  splitting into line requests, per-ID ordering, read-once and write-unique flows; linted and
+  elaborated alone) but not wired into ehn_top: the I/O ports still accept nothing. It has no
+  bound AXI checker and no committed test; its full-line PutV flag is not taken by the
+  ingress; a COMP, ERR or DATA for an I/O slot with no outstanding request is ignored.
 - Safety manager: the fault collector, classes, first-error log, overflow, irq_fault and
   fault_n are built; its timeouts have no start/stop events from the tracker and snoop unit
   and no error completion, so no timeout fires; HN_ERRINJ SF_SGL, SF_DBL and CCP_PAR are not
