@@ -106,6 +106,10 @@ class TrkEnv:
     def _clear_queues(self):
         self.act_q = {}
         self.ev = []          # heap of (cycle, order, kind, port, entry)
+        # Response credits (doc/architecture.rst, tracker to response output): the bench's
+        # response output drains every response it takes, so the credit of a response taken
+        # in cycle t returns in t+1 (rsp_crd_ret_i, one bit per port).
+        self.crd_due = {}
         self.ev_n = 0
         self.await_mem = set()
         self.held = {}
@@ -136,7 +140,7 @@ class TrkEnv:
             self._wr(hd, 0)
         for n in ("lk_ready_i", "mr_ready_i", "mw_ready_i", "rsp_ready_i", "mw_done_valid_i",
                   "mw_done_trk_i", "rd_done_valid_i", "rd_done_trk_i", "comp_valid_i",
-                  "comp_trk_i"):
+                  "comp_trk_i", "rsp_crd_ret_i"):
             self._wr(getattr(self.dut, n), 0)
 
     async def start(self):
@@ -160,6 +164,7 @@ class TrkEnv:
         self.in_reset = False
         self.reset_count += 1
         self.cur = None
+        self.crd_due = {}
         self._clear_queues()
         self.stall_until = {}
         self.pe.reset()
@@ -374,6 +379,7 @@ class TrkEnv:
             rr = self._ready(("rsp", port), self.p_rsp, t)
         i.rsp_ready = rr
         self._wr(dut.rsp_ready_i, rr)
+        self._wr(dut.rsp_crd_ret_i, self.crd_due.pop(t, 0))
         return i
 
     def _sample(self):
@@ -400,6 +406,8 @@ class TrkEnv:
         await ReadOnly()
         o = self._sample()
         self.last = o
+        if o.rsp_valid and i.rsp_ready:
+            self.crd_due[t + 1] = self.crd_due.get(t + 1, 0) | (1 << o.rsp[0])
         try:
             self.model.cycle(t, i, o)
         except TrkError as exc:
