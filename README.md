@@ -65,13 +65,18 @@ with `doc/architecture.rst`).
   RAM) that answers later reads of its lines and orders writes of one line, a BRESP error
   retried once and reported with the line address.
 - Register block: APB4 with a handshake crossing whose core side also resets with the APB
-  reset; HN_CTRL, HN_MODE, HN_PORTCFGn (mode and class changes refused with PSLVERR while
+  reset (between accesses); HN_CTRL, HN_MODE, HN_PORTCFGn (mode and class changes refused with PSLVERR while
   enabled or busy, PROTO 3 refused), timeouts (stored), HN_FLT_EN/STATUS/FATAL with irq_fault
   and fault_n. The map is described once in SystemRDL (`rtl/regs/ehn_regmap.rdl`); the C
   header, encodings, IP-XACT and the doc tables are generated from it (`make regs`) and
   checked by `make lint`.
-- Software (`sw/`): driver with the requirements' bring-up, run against the RTL by the
-  reg_driver test (ctypes library, hooks served by the cocotb APB agent).
+- Safety manager, fault collector part: every fault source with its class (correctable,
+  uncorrectable, fatal by HN_FLT_FATAL), the first-error log HN_FLT_LOG0-2 and HN_FLT_OVF,
+  irq_fault and fault_n; HN_CTRL.ISO_AUTO, HN_ERRINJ and HN_ISO are stored (what they are to
+  trigger is not built yet, see Known issues).
+- Software (`sw/`): driver with the requirements' bring-up, fault-log, injection and isolation
+  calls; the bring-up and the register calls are run against the RTL by the reg_driver test
+  (ctypes library, hooks served by the cocotb APB agent).
 - Verification (`doc/test_plan.rst`): pyuvm on cocotb with client agents for both classes
   (Retry and credit, deliberate parity errors), cocotbext-axi memory agents with a 100-cycle
   latency that can interleave and reorder R beats, reorder B and spread latencies and make a
