@@ -217,6 +217,10 @@ Weaknesses:
 - The SPIN bound is two MESI-class clients and one RC client with one or two lines; a search
   with three MESI-class clients did not finish; partial-line writes, poison, error responses,
   Retry and the I/O bridge are not modelled.
+- The table of deliberate test bugs in doc/test_plan.rst quotes RTL lines that this revision
+  rewrote (memory interface rows among them); those rows are not re-drawn or re-run.
+- The client agent's credited resend with data was lost when the last credit arrived while
+  both data slots were in use (fixed); no self-test covers that path.
 - The release-consistency litmus mapping fences every access, so unfenced RC orderings are not
   tested; the Inv-before-data upgrade race is not run in MOESI.
 - Timing of this revision's new logic (snoop-filter victim choice, ingress admission at about
