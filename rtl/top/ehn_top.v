@@ -175,9 +175,8 @@ module ehn_top (
   localparam SET_W = $clog2(SF_SETS);
   localparam WAY_W = $clog2(SF_WAYS);
   localparam IOP_STRB_W = IOP_DATA_W / 8;
-  // Tracker entries that hold requests: the tracker keeps max(2, TRK_DEPTH / 8) for victims.
-  localparam TRK_VIC_RES = (TRK_DEPTH / 8 > 2) ? TRK_DEPTH / 8 : 2;
-  localparam TRK_REQ_ENTRIES = TRK_DEPTH - TRK_VIC_RES;
+  // Tracker entries that hold requests (TRK_REQ_ENTRIES), as the tracker reserves them
+  `include "ehn_trk_res.vh"
   // Sideband carried through the snoop-filter pipeline:
   // {trk, src, class, opcode, txnid, spec, line}
   localparam SIDE_W = TRK_W + SRC_W + CLASS_W + CCP_REQ_OPC_W + CCP_TXN_W + 1 + LINE_W;

@@ -110,8 +110,7 @@ module ehn_trk (
   localparam LINE_W = PA_W - EHN_LINE_OFF_W;
   // Victim entries (the top TRK_VIC_RES indices) are kept for back-invalidation victims; the
   // ingress admits at most TRK_REQ_ENTRIES requests.
-  localparam TRK_VIC_RES = (TRK_DEPTH / 8 < 2) ? 2 : TRK_DEPTH / 8;
-  localparam TRK_REQ_ENTRIES = TRK_DEPTH - TRK_VIC_RES;
+  `include "ehn_trk_res.vh"
   localparam [TRK_DEPTH-1:0] TRK_REQ_MASK = {TRK_DEPTH{1'b1}} >> TRK_VIC_RES;
   localparam [TRK_DEPTH-1:0] TRK_VIC_MASK = ~TRK_REQ_MASK;
   localparam VIC_CNT_W = $clog2(TRK_VIC_RES + 1);
