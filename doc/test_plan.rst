@@ -293,7 +293,7 @@ deep_outstanding           3401   Every port keeps 40 reads outstanding (GetS, G
                                   1,500 to 5,000 within 0.08 of the share the ingress page's
                                   accounting gives all-Get traffic (RSV_PORT reserved entries
                                   plus the weighted part of SHR - RSV_PUT, with REQ_ENTRIES =
-                                  TRK_DEPTH - max(2, TRK_DEPTH/8)); every read within
+                                  TRK_DEPTH - max(2, TRK_DEPTH/32)); every read within
                                   2 x 40 / E_n x 120 + 120 cycles (E_n: the port's expected
                                   entries; no starvation).
 ingress_errors             3501   On every port in turn (crsp and cdat cases: first, last and
@@ -755,7 +755,7 @@ error answers                 an illegal request (class, opcode or row, PI1 to P
                               error, except on a line the test gave a directory error
                               (``expect_dir_error``): there the data of a PutM, PutO or
                               PutV is expected in memory, poisoned
-back-invalidation             snoops with a victim entry's hid (the top max(2, TRK_DEPTH/8)
+back-invalidation             snoops with a victim entry's hid (the top max(2, TRK_DEPTH/32)
                               entries, doc/units/tracker.rst) form one EVICT per hid and
                               line; once all are answered the EVICT row of the line's
                               entry (EV1 S and F: Inv every sharer; EV2 EM: recall Fwd-GetM
@@ -921,7 +921,7 @@ rows of ``doc/protocol.rst`` give each action's fields), memory interface (``mr_
 direct transfer (``rd_done`` 3 to 40 cycles after a read, on the line's memory port), clients
 (COMP_ACK after DATA or GRANT) and the response output (``rsp_ready_i`` per addressed port).
 ``trk_model.py`` checks every cycle: allocation of the lowest free request entry, never of a
-valid one, never of a victim entry (the top max(2, TRK_DEPTH/8), doc/units/tracker.rst) and
+valid one, never of a victim entry (the top max(2, TRK_DEPTH/32), doc/units/tracker.rst) and
 never of a freed entry before its free event is reported (one report per cycle, lowest entry
 first: allocatable from two cycles after it frees at the earliest); ``in_ready_o`` and ``lk_valid_o`` as specified (free entry, woken lookup waiting,
 ``lk_ready_i``); ``lk_kill_o`` exactly in T2 of a request whose line has an earlier entry still

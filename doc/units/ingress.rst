@@ -58,12 +58,12 @@ Name               Value                                        soc-cluster  edg
 =================  ===========================================  ===========  =========
 ``RSV_PORT``       max(1, REQ_ENTRIES / (4 * N_CCP)): entries     3            1
                    reserved per port
-``SHR``            REQ_ENTRIES - N_CCP * RSV_PORT: shared pool    88           12
-``RSV_PUT``        max(1, REQ_ENTRIES / 8): last pool entries     14           1
+``SHR``            REQ_ENTRIES - N_CCP * RSV_PORT: shared pool    100          12
+``RSV_PUT``        max(1, REQ_ENTRIES / 32): last pool entries    3            1
                    that only Put-class requests take
 =================  ===========================================  ===========  =========
 
-(REQ_ENTRIES = 112 in soc-cluster and 14 in edge-pair: the tracker keeps max(2, TRK_DEPTH / 8)
+(REQ_ENTRIES = 124 in soc-cluster and 14 in edge-pair: the tracker keeps max(2, TRK_DEPTH / 32)
 entries for victim lines; ``ehn_top`` computes ``TRK_REQ_ENTRIES`` with the tracker's formula.
 The values follow REQ_ENTRIES.) Each module checks its parameters at elaboration;
 ``ehn_ing_crd`` requires ``SHR >= RSV_PUT + 1``, so TRK_DEPTH must leave at least ``N_CCP + 2``

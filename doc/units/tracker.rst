@@ -48,12 +48,17 @@ Parameter         Meaning
 ================  =========================================================================
 
 ``ehn_trk`` checks every parameter at elaboration. Derived: ``TRK_W = clog2(TRK_DEPTH)``,
-``LINE_W = PA_W - 6``, ``TRK_VIC_RES`` = the larger of 2 and ``TRK_DEPTH / 8`` (victim
-entries: 2 in edge-pair, 16 in soc-cluster), ``TRK_REQ_ENTRIES = TRK_DEPTH - TRK_VIC_RES``
-(request entries: 14 in edge-pair, 112 in soc-cluster). Entries ``TRK_REQ_ENTRIES`` to
+``LINE_W = PA_W - 6``, ``TRK_VIC_RES`` = the larger of 2 and ``TRK_DEPTH / 32`` (victim
+entries: 2 in edge-pair, 4 in soc-cluster), ``TRK_REQ_ENTRIES = TRK_DEPTH - TRK_VIC_RES``
+(request entries: 14 in edge-pair, 124 in soc-cluster). Entries ``TRK_REQ_ENTRIES`` to
 ``TRK_DEPTH - 1`` are victim entries: only EVICT requests take them, and requests from the
 ingress take only the others, so the ingress admits at most ``TRK_REQ_ENTRIES`` requests and a
-tracker full of requests can always take a victim. The tracker has no run-time configuration.
+tracker full of requests can always take a victim. The reserve is sized for progress, not
+for eviction bandwidth: every entry kept from requests lowers the read-miss bandwidth, since a
+read miss holds its entry for about 115 cycles against the 100-cycle memory (from REQ to
+COMP_ACK) and the Retry and credit round trip idles a freed entry for a few cycles more; with 16
+victim entries and the ingress's Put reserve of 14, Gets could hold only 98 of 128 entries, which
+limited a read-miss stream to 0.80 lines per cycle. The tracker has no run-time configuration.
 
 Ports
 -----

@@ -181,9 +181,9 @@ class EhnModel:
                  trk_depth=None):
         self.n_ccp = n_ccp
         self.trk_depth = trk_depth
-        # victim entries: the top TRK_VIC_RES = max(2, TRK_DEPTH/8) tracker entries
+        # victim entries: the top TRK_VIC_RES = max(2, TRK_DEPTH/32) tracker entries
         # (doc/units/tracker.rst); a snoop with such a hid is a back-invalidation
-        self.vic_base = (trk_depth - max(2, trk_depth // 8)) if trk_depth else None
+        self.vic_base = (trk_depth - max(2, trk_depth // 32)) if trk_depth else None
         self.dir_err_lines = set()    # lines a test gave an uncorrectable directory error
         self.proto = proto
         self.port_classes = list(port_classes)

@@ -3,7 +3,7 @@
 // TRK_VIC_RES entries for back-invalidation victims, and ehn_top, which tells the ingress
 // how many requests it may admit); localparams only, no include guard.
 
-// Victim entries: the larger of 2 and TRK_DEPTH / 8 (2 in edge-pair, 16 in soc-cluster)
-localparam TRK_VIC_RES = (TRK_DEPTH / 8 < 2) ? 2 : TRK_DEPTH / 8;
+// Victim entries: the larger of 2 and TRK_DEPTH / 32 (2 in edge-pair, 4 in soc-cluster)
+localparam TRK_VIC_RES = (TRK_DEPTH / 32 < 2) ? 2 : TRK_DEPTH / 32;
 // Entries that hold requests: the most the ingress admits
 localparam TRK_REQ_ENTRIES = TRK_DEPTH - TRK_VIC_RES;

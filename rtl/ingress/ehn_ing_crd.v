@@ -43,7 +43,7 @@ module ehn_ing_crd (
 
   localparam RSV_PORT = (REQ_ENTRIES / (4 * N_CCP) > 1) ? REQ_ENTRIES / (4 * N_CCP) : 1;
   localparam SHR = REQ_ENTRIES - N_CCP * RSV_PORT;
-  localparam RSV_PUT = (REQ_ENTRIES / 8 > 1) ? REQ_ENTRIES / 8 : 1;
+  localparam RSV_PUT = (REQ_ENTRIES / 32 > 1) ? REQ_ENTRIES / 32 : 1;
   localparam CNT_W = $clog2(REQ_ENTRIES + 1);
   localparam CMP_W = CNT_W + 2;  // compares of a count plus up to two pending
   localparam TXN_CNT_W = CCP_TXN_W + 1;  // 0 to 64 retried requests or credits per class

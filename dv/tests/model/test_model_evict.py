@@ -2,7 +2,7 @@
 
 Flows of doc/protocol.rst ("Back-invalidation", "Directory errors", rows EV1 to EV4, PI1 to
 PI5) worked by hand: a victim entry's hid is one of the top TRK_VIC_RES = max(2,
-TRK_DEPTH/8) tracker entries (doc/units/tracker.rst), here 14 and 15 of TRK_DEPTH 16.
+TRK_DEPTH/32) tracker entries (doc/units/tracker.rst), here 14 and 15 of TRK_DEPTH 16.
 Values are typed in from the documents; line contents come from the memory pattern or the
 test's own data.
 """

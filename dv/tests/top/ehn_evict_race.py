@@ -77,7 +77,7 @@ class EvictRace(EhnRaceBase):
 
     def vic_base(self):
         depth = self.cfg.trk_depth
-        return depth - max(2, depth // 8)
+        return depth - max(2, depth // 32)
 
     def set_lines(self, s, n):
         cfg = self.cfg

@@ -17,7 +17,7 @@ Checks:
   are all Gets and always waiting: RSV_PORT reserved entries plus the weighted part of the
   pool Gets may use (SHR - RSV_PUT), so expected_n = (RSV_PORT + (SHR - RSV_PUT) * w_n /
   sum(w)) / (N_CCP * RSV_PORT + SHR - RSV_PUT), with REQ_ENTRIES = TRK_DEPTH - max(2,
-  TRK_DEPTH/8) (doc/units/tracker.rst, victim entries) and RSV_PORT, SHR, RSV_PUT as the
+  TRK_DEPTH/32) (doc/units/tracker.rst, victim entries) and RSV_PORT, SHR, RSV_PUT as the
   ingress page defines them; each port's share must be within 0.08 of it;
 - no starvation: every read of port n completes within 2 * QUEUE / E_n * RTT + RTT cycles of
   its issue, E_n the expected entries of port n above and RTT = 120 cycles (the 100-cycle
@@ -46,10 +46,10 @@ LINE = 64
 
 def admission_sizes(trk_depth, n_ccp):
     """RSV_PORT, SHR, RSV_PUT of the ingress page for the tracker page's request entries."""
-    req_entries = trk_depth - max(2, trk_depth // 8)
+    req_entries = trk_depth - max(2, trk_depth // 32)
     rsv_port = max(1, req_entries // (4 * n_ccp))
     shr = req_entries - n_ccp * rsv_port
-    rsv_put = max(1, req_entries // 8)
+    rsv_put = max(1, req_entries // 32)
     return rsv_port, shr, rsv_put
 
 

@@ -1,6 +1,6 @@
 """Full tracker: in_ready_o low while every request entry is in use, and no request lost.
 
-Every request entry (all but the top max(2, TRK_DEPTH/8) victim entries, doc/units/tracker.rst,
+Every request entry (all but the top max(2, TRK_DEPTH/32) victim entries, doc/units/tracker.rst,
 Configuration) gets a GetS to its own line and the clients hold their COMP_ACKs, so no entry
 can free. The next request is offered and must wait: in_ready_o and lk_valid_o stay low (the
 model checks both every cycle). One COMP_ACK in the middle is released: that entry frees and

@@ -8,7 +8,7 @@ the cycle and what the specification asks for.
 
 What the model holds for each entry (the page's flags, named after them):
 - allocation (T1, cycle t1): in_valid & in_ready; the entry is the registered free choice,
-  the lowest free request entry (below TRK_DEPTH - max(2, TRK_DEPTH/8): the top entries are
+  the lowest free request entry (below TRK_DEPTH - max(2, TRK_DEPTH/32): the top entries are
   victim entries), held while the new request's lookup waits for lk_ready;
 - T2 (t1 + 1): hazard = a same-line entry allocated earlier that is still valid and not
   freeing in this cycle; with a hazard lk_kill_o is high and the entry is linked behind the
@@ -137,8 +137,8 @@ class TrkModel:
     def __init__(self, depth, n_ccp, n_mem, env=None):
         self.depth = depth
         # victim entries (doc/units/tracker.rst, Configuration): the top TRK_VIC_RES =
-        # max(2, TRK_DEPTH/8) entries take only EVICT requests, never a request of the inputs
-        self.req_entries = depth - max(2, depth // 8)
+        # max(2, TRK_DEPTH/32) entries take only EVICT requests, never a request of the inputs
+        self.req_entries = depth - max(2, depth // 32)
         self.n_ccp = n_ccp
         self.n_mem = n_mem
         self.env = env

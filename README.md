@@ -37,7 +37,7 @@ with `doc/architecture.rst`).
   response credits in the tracker so one client that stops taking RSP holds only its own.
 - Transaction tracker (up to 128 entries): address CAM, per-line wait chains in arrival order,
   age order, out-of-order free; speculative memory read issued before the directory answers;
-  reserved victim entries (max(2, TRK_DEPTH/8)); COMP_ACK checked against the requester port.
+  reserved victim entries (max(2, TRK_DEPTH/32)); COMP_ACK checked against the requester port.
 - Snoop filter: set-associative, SECDED per way, pseudo-LRU, read-modify-write bypass, one
   lookup per cycle, cleared at reset, background scrubber. Storage chosen from its size: a
   1R1W register file up to 256 sets (edge-pair: three fakeregfile_64x64), one-port banks with
