@@ -6,6 +6,8 @@
 // illegal opcode 9 to 15, or a credit without one outstanding: answered ERR at the head).
 // crd_use_o names a credit used by a good request; crd_rel_o a credit used by a dropped one
 // (its counted entry is given back). Faults pulse in the handshake cycle (combinational).
+// Safety: with inj_par_i the request taken is treated as a parity error (inj_used_o pulses);
+// while fence_i (the port is isolated) every request is answered ERR and raises no fault.
 // ccp_req_ready_o is low while the queue is full or cfg_en_i is 0.
 // Latency: a request taken in cycle 0 is at the queue head in cycle 1.
 // Handshakes: REQ is valid/ready; the head is valid/ready (head_pop_i is the ready and is
@@ -24,6 +26,9 @@ module ehn_ing_req_q (
   ccp_req_asize_i,
   ccp_req_crd_i,
   ccp_req_par_i,
+  inj_par_i,
+  inj_used_o,
+  fence_i,
   crd_avail_get_i,
   crd_avail_put_i,
   crd_use_o,
@@ -70,6 +75,10 @@ module ehn_ing_req_q (
   input wire [CCP_ASIZE_W-1:0] ccp_req_asize_i;
   input wire ccp_req_crd_i;
   input wire ccp_req_par_i;
+  // Safety manager: parity error injection (level) and its use, isolation fence (level)
+  input wire inj_par_i;
+  output wire inj_used_o;  // a request was taken as a parity error by the injection
+  input wire fence_i;
   // Credits of this port outstanding (registered in ehn_ing_crd), and their use
   input wire crd_avail_get_i;
   input wire crd_avail_put_i;
@@ -130,7 +139,8 @@ module ehn_ing_req_q (
     .par_o (ing_req_par_calc_s0)
   );
 
-  assign ing_req_par_err_s0     = ing_req_par_calc_s0 != ccp_req_par_i;
+  // An injected error is applied to a request that the fence does not answer anyway.
+  assign ing_req_par_err_s0     = (ing_req_par_calc_s0 != ccp_req_par_i) || (inj_par_i && !fence_i);
   // Opcodes 9 to 15 are illegal: bit 3 set with any lower bit set.
   assign ing_req_opc_illegal_s0 = ccp_req_opcode_i[3] && (ccp_req_opcode_i[2:0] != 3'd0);
 
@@ -164,7 +174,8 @@ module ehn_ing_req_q (
   // crd = 1 without such a credit is illegal (only judged with good parity).
   assign ing_req_crd_bad_s0 = ccp_req_crd_i && !ing_req_crd_ok_s0 && !ing_req_par_err_s0 &&
                               !ing_req_opc_illegal_s0;
-  assign ing_req_err_s0 = ing_req_par_err_s0 || ing_req_opc_illegal_s0 || ing_req_crd_bad_s0;
+  assign ing_req_err_s0 = ing_req_par_err_s0 || ing_req_opc_illegal_s0 || ing_req_crd_bad_s0 ||
+                          fence_i;
 
   // A request with crd = 1 and a credit of its (received) class uses it; if the request is
   // dropped the entry counted for it is given back.
@@ -172,9 +183,11 @@ module ehn_ing_req_q (
   assign crd_rel_o = ing_req_take_s0 && ccp_req_crd_i && ing_req_crd_ok_s0 && ing_req_err_s0;
   assign crd_class_o = ing_req_is_put_s0;
 
-  assign flt_parity_o = ing_req_take_s0 && ing_req_par_err_s0;
-  assign flt_illegal_o = ing_req_take_s0 && !ing_req_par_err_s0 &&
+  // A fenced request is answered ERR as a consequence of the isolation, not as a new fault.
+  assign flt_parity_o = ing_req_take_s0 && ing_req_par_err_s0 && !fence_i;
+  assign flt_illegal_o = ing_req_take_s0 && !ing_req_par_err_s0 && !fence_i &&
                          (ing_req_opc_illegal_s0 || ing_req_crd_bad_s0);
+  assign inj_used_o = ing_req_take_s0 && inj_par_i && !fence_i;
 
   // -------------------------------------------------------------------------
   // Request queue; its head is the cycle-1 input of ehn_ing_head

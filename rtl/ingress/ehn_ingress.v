@@ -5,7 +5,9 @@
 // admitted. ehn_ing_crd counts the tracker entries each port holds and grants credits. A
 // weighted round-robin arbiter over the eligible heads and the I/O bridge request admits one
 // request per cycle into a registered output; a request with data leaves with req_wslot_o.
-// RETRY, CREDIT and ERR leave per port on irsp_* to the RSP output.
+// RETRY, CREDIT and ERR leave per port on irsp_* to the RSP output. Safety: an isolated port's
+// requests (iso_i) are answered ERR; inj_ccp_par_i makes the port's next request a parity
+// error (inj_done_o pulses one cycle after that request's handshake).
 // Latency: REQ handshake in cycle 0, queue head and arbitration in cycle 1, req_valid_o in
 // cycle 2 (a request with data: cycle 3). One request per cycle while req_ready_i is high.
 // Handshakes: REQ, DAT, snoop data, the I/O bridge request, the admitted request and irsp are
@@ -84,7 +86,10 @@ module ehn_ingress (
   flt_req_parity_o,
   flt_req_illegal_o,
   flt_dat_parity_o,
-  flt_dat_illegal_o
+  flt_dat_illegal_o,
+  iso_i,
+  inj_ccp_par_i,
+  inj_done_o
 );
 
   parameter N_CCP = 8;  // coherent ports, 1 to 16
@@ -189,6 +194,11 @@ module ehn_ingress (
   output wire [N_CCP-1:0] flt_req_illegal_o;
   output wire [N_CCP-1:0] flt_dat_parity_o;
   output wire [N_CCP-1:0] flt_dat_illegal_o;
+  // Safety manager: isolated ports (HN_ISO, level), parity-error injection (level per port)
+  // and its application (registered pulse per port)
+  input wire [N_CCP-1:0] iso_i;
+  input wire [N_CCP-1:0] inj_ccp_par_i;
+  output wire [N_CCP-1:0] inj_done_o;
 
   generate
     if (N_CCP < 1 || N_CCP > 16) begin : g_bad_n_ccp
@@ -245,6 +255,26 @@ module ehn_ingress (
   wire [              N_CCP-1:0] ing_req_flt_ill_s0;
   wire [              N_CCP-1:0] ing_dat_flt_par_s0;
   wire [              N_CCP-1:0] ing_dat_flt_ill_s0;
+  wire [              N_CCP-1:0] ing_inj_par_s0;  // injection armed and not yet applied
+  wire [              N_CCP-1:0] ing_inj_used_s0;
+  reg  [              N_CCP-1:0] ing_inj_done_q;  // applied; held off until the level drops
+  reg  [              N_CCP-1:0] ing_inj_wait_q;
+
+  // The safety manager drops its level in the cycle after inj_done_o: the wait register keeps
+  // a second request from being taken as an error in between.
+  assign ing_inj_par_s0 = inj_ccp_par_i & ~ing_inj_wait_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ing_inj_done_q <= {N_CCP{1'b0}};
+      ing_inj_wait_q <= {N_CCP{1'b0}};
+    end else begin
+      ing_inj_done_q <= ing_inj_used_s0;
+      ing_inj_wait_q <= (ing_inj_wait_q | ing_inj_used_s0) & inj_ccp_par_i;
+    end
+  end
+
+  assign inj_done_o = ing_inj_done_q;
 
   genvar port;
   genvar slot;
@@ -265,6 +295,9 @@ module ehn_ingress (
         .ccp_req_asize_i (ccp_req_asize_i[port*CCP_ASIZE_W+:CCP_ASIZE_W]),
         .ccp_req_crd_i   (ccp_req_crd_i[port]),
         .ccp_req_par_i   (ccp_req_par_i[port]),
+        .inj_par_i       (ing_inj_par_s0[port]),
+        .inj_used_o      (ing_inj_used_s0[port]),
+        .fence_i         (iso_i[port]),
         .crd_avail_get_i (crd_avail_get[port]),
         .crd_avail_put_i (crd_avail_put[port]),
         .crd_use_o       (ing_crd_use_s0[port]),

@@ -46,6 +46,7 @@ module ehn_sm (
   tmo_snp_stop_i,
   tmo_mem_start_i,
   tmo_mem_stop_i,
+  tmo_snp_now_i,
   ent_src_i,
   ent_line_i,
   ent_snp_port_i,
@@ -122,6 +123,7 @@ module ehn_sm (
   input wire [TRK_DEPTH-1:0] tmo_snp_stop_i;
   input wire [TRK_DEPTH-1:0] tmo_mem_start_i;
   input wire [TRK_DEPTH-1:0] tmo_mem_stop_i;
+  input wire [TRK_DEPTH-1:0] tmo_snp_now_i;  // level: snoop timer due at once (isolated target)
   input wire [TRK_DEPTH*SRC_W-1:0] ent_src_i;
   input wire [TRK_DEPTH*LINE_W-1:0] ent_line_i;
   input wire [TRK_DEPTH*SRC_W-1:0] ent_snp_port_i;
@@ -177,6 +179,7 @@ module ehn_sm (
     .tmo_snp_stop_i (tmo_snp_stop_i),
     .tmo_mem_start_i(tmo_mem_start_i),
     .tmo_mem_stop_i (tmo_mem_stop_i),
+    .tmo_snp_now_i  (tmo_snp_now_i),
     .ent_src_i      (ent_src_i),
     .ent_line_i     (ent_line_i),
     .ent_snp_port_i (ent_snp_port_i),

@@ -2,6 +2,7 @@
 // Each kind has one time base that ticks every P = ceil(HN_TMO / 4) cycles (none when the
 // timeout is 0) and three age bits per tracker entry: a start event arms the timer, each tick
 // advances it, five ticks make it due, a pick marks it fired, a stop event clears it.
+// A snoop timer whose entry waits for an isolated port (tmo_snp_now_i) is due at once.
 // Stage s1: each kind picks one due timer per cycle (ehn_first_one) into a one-hot register
 // and its encoded index.
 // Stage s2: one kind per cycle (SNP, MEM, REQ) is taken; the entry's record is selected by
@@ -22,6 +23,7 @@ module ehn_sm_tmo (
   tmo_snp_stop_i,
   tmo_mem_start_i,
   tmo_mem_stop_i,
+  tmo_snp_now_i,
   ent_src_i,
   ent_line_i,
   ent_snp_port_i,
@@ -62,6 +64,7 @@ module ehn_sm_tmo (
   input wire [TRK_DEPTH-1:0] tmo_snp_stop_i;  // the entry's last snoop answer counted
   input wire [TRK_DEPTH-1:0] tmo_mem_start_i;  // the entry's AR or AW issued
   input wire [TRK_DEPTH-1:0] tmo_mem_stop_i;  // the entry's last R beat or B received
+  input wire [TRK_DEPTH-1:0] tmo_snp_now_i;  // level: an armed snoop timer is due at once
   // Per-entry records for the report
   input wire [TRK_DEPTH*SRC_W-1:0] ent_src_i;  // requester
   input wire [TRK_DEPTH*LINE_W-1:0] ent_line_i;  // line address
@@ -79,6 +82,7 @@ module ehn_sm_tmo (
   // Per-kind vectors, kind k at [k*TRK_DEPTH +: TRK_DEPTH] (TMO_REQ, TMO_SNP, TMO_MEM)
   wire [ TMO_KINDS*TRK_DEPTH-1:0] to_start;
   wire [ TMO_KINDS*TRK_DEPTH-1:0] to_stop;
+  wire [ TMO_KINDS*TRK_DEPTH-1:0] to_now;  // due at once (an isolated snoop target)
   wire [TMO_KINDS*REG_DATA_W-1:0] to_cfg;
   wire [ TMO_KINDS*TRK_DEPTH-1:0] to_pick_q;  // s1 one-hot picks
   wire [     TMO_KINDS*TRK_W-1:0] to_pick_idx_q;  // s1 picks as entry indices
@@ -90,6 +94,7 @@ module ehn_sm_tmo (
 
   assign to_start       = {tmo_mem_start_i, tmo_snp_start_i, tmo_req_start_i};
   assign to_stop        = {tmo_mem_stop_i, tmo_snp_stop_i, tmo_req_stop_i};
+  assign to_now         = {{TRK_DEPTH{1'b0}}, tmo_snp_now_i, {TRK_DEPTH{1'b0}}};
   assign to_cfg         = {cfg_tmo_mem_i, cfg_tmo_snp_i, cfg_tmo_req_i};
   assign to_inj         = {1'b0, 1'b0, inj_tmo_i};
   assign inj_tmo_done_o = inj_tmo_i && to_load[TMO_REQ] && to_any_cand[TMO_REQ];
@@ -141,6 +146,7 @@ module ehn_sm_tmo (
       // ---------------------------------------------------------------------
       wire [TRK_DEPTH-1:0] start;
       wire [TRK_DEPTH-1:0] stop;
+      wire [TRK_DEPTH-1:0] now;
       wire [TRK_DEPTH-1:0] clear;  // start or stop: any pick of the entry is void
       wire [TRK_DEPTH-1:0] due;
       wire [TRK_DEPTH-1:0] armed;  // age 1 to 6
@@ -155,6 +161,7 @@ module ehn_sm_tmo (
 
       assign start = to_start[kind*TRK_DEPTH+:TRK_DEPTH];
       assign stop  = to_stop[kind*TRK_DEPTH+:TRK_DEPTH];
+      assign now   = to_now[kind*TRK_DEPTH+:TRK_DEPTH];
       assign clear = start | stop;
 
       for (ent = 0; ent < TRK_DEPTH; ent = ent + 1) begin : g_ent
@@ -173,6 +180,8 @@ module ehn_sm_tmo (
             age_d = TMO_AGE_IDLE;
           end else if (set_fired[ent]) begin
             age_d = TMO_AGE_FIRED;
+          end else if (now[ent] && armed[ent]) begin
+            age_d = TMO_AGE_DUE;
           end else if (tick && armed[ent] && !due[ent]) begin
             age_d = age_q + {{(TMO_AGE_W - 1) {1'b0}}, 1'b1};
           end

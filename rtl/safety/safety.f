@@ -1,3 +1,4 @@
+rtl/safety/ehn_sm_src.v
 rtl/safety/ehn_sm_flt.v
 rtl/safety/ehn_sm_tmo.v
 rtl/safety/ehn_sm_ctl.v

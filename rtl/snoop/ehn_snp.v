@@ -9,6 +9,9 @@
 // Collection (ehn_snp_col): per tracker entry, the Inv-Acks and forward data still expected,
 // and the Inv-Acks to relay to the requester; relays (ehn_snp_rly) leave one per cycle on
 // rly_*; done_o[k] pulses once when entry k's collection is finished.
+// Safety: snoops to an isolated port (iso_i) are not sent and count as answered; a relay to
+// an isolated requester is dropped; the snoop timer's events go to the safety manager and its
+// SNP timeout (tmo_err_*) counts the missing answers as given.
 // Latency: action in cycle t, snoop valid on an idle SNP link in t+1; an INV_ACK event in t,
 // its relay valid on rly_* in t+3 at the earliest; last answer in t, done_o in t+2.
 // Handshakes: actions and answers are events (no ready); SNP links and rly_* are valid/ready
@@ -45,14 +48,28 @@ module ehn_snp (
   rly_txnid_o,
   rly_hid_o,
   done_o,
-  flt_illegal_o
+  iso_i,
+  tmo_err_valid_i,
+  tmo_err_kind_i,
+  tmo_err_trk_i,
+  tmo_start_o,
+  tmo_stop_o,
+  tmo_now_o,
+  ent_port_o,
+  flt_illegal_o,
+  flt_illegal_port_o,
+  flt_illegal_trk_o
 );
 
   parameter N_CCP = 8;  // coherent ports, 1 to 16
   parameter TRK_DEPTH = 128;  // tracker entries, power of 2, 8 to 128
   parameter PA_W = 40;  // physical address width, 32 to 52
 
+  // The shared includes declare every project constant; a module uses a few of them.
+  /* verilator lint_off UNUSEDPARAM */
   `include "ehn_defs.vh"
+  `include "ehn_sm_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
   localparam TRK_W = $clog2(TRK_DEPTH);
   localparam LINE_W = PA_W - EHN_LINE_OFF_W;
@@ -105,8 +122,21 @@ module ehn_snp (
   output wire [CCP_HID_W-1:0] rly_hid_o;
   // Collection finished, per tracker entry (registered pulses)
   output wire [TRK_DEPTH-1:0] done_o;
-  // Answer that matches nothing expected, or SNP_ACK (registered event, FLT_CCP_ILLEGAL)
+  // Safety manager: isolated ports (HN_ISO) and the timeout report
+  input wire [N_CCP-1:0] iso_i;
+  input wire tmo_err_valid_i;
+  input wire [TMO_KIND_W-1:0] tmo_err_kind_i;
+  input wire [TRK_W-1:0] tmo_err_trk_i;
+  // Snoop timer events and records, per tracker entry (doc/units/safety.rst, Timeouts)
+  output wire [TRK_DEPTH-1:0] tmo_start_o;  // registered pulse: the entry waits for answers
+  output wire [TRK_DEPTH-1:0] tmo_stop_o;  // registered pulse: its last answer was counted
+  output wire [TRK_DEPTH-1:0] tmo_now_o;  // level: it waits for an isolated port's forward
+  output wire [TRK_DEPTH*SRC_W-1:0] ent_port_o;  // registered: lowest port still to answer
+  // Answer that matches nothing expected, a late one, or SNP_ACK (registered record,
+  // FLT_CCP_ILLEGAL): lowest such port and the entry its answer named
   output wire flt_illegal_o;
+  output wire [CCP_PORT_W-1:0] flt_illegal_port_o;
+  output wire [TRK_W-1:0] flt_illegal_trk_o;
 
   generate
     if (N_CCP < 1 || N_CCP > 16) begin : g_bad_n_ccp
@@ -125,10 +155,13 @@ module ehn_snp (
   // -------------------------------------------------------------------------
   // A forwarded port gets only its forward: the rule table never sends an Inv to the owner
   // it forwards to (the bound checker asserts it), and a port takes one snoop per cycle.
+  // An isolated port gets nothing: the collection counts its Inv as answered and times its
+  // forward out at once.
   wire                     snp_fwd_valid;
   wire [CCP_SNP_OPC_W-1:0] snp_fwd_opc;
   wire [        N_CCP-1:0] snp_fwd_oh;  // port that receives the forward
-  wire [        N_CCP-1:0] snp_inv;  // ports that receive an Inv
+  wire [        N_CCP-1:0] snp_inv;  // ports the action invalidates, isolated ones included
+  wire [        N_CCP-1:0] snp_target;  // ports the action snoops, isolated ones included
   wire [        N_CCP-1:0] snp_push;  // ports written in this cycle
   /* verilator lint_off UNUSEDSIGNAL */
   wire [        N_CCP-1:0] snp_push_ready;  // queue not full: read by the bound checker only
@@ -150,7 +183,8 @@ module ehn_snp (
 
       assign snp_fwd_oh[port] = snp_fwd_valid & (act_fwd_port_i == PORT_IDX);
       assign snp_inv[port]    = act_valid_i & act_inv_mask_i[port] & ~snp_fwd_oh[port];
-      assign snp_push[port]   = snp_fwd_oh[port] | snp_inv[port];
+      assign snp_target[port] = snp_fwd_oh[port] | snp_inv[port];
+      assign snp_push[port]   = snp_target[port] & ~iso_i[port];
       assign push_opc         = snp_fwd_oh[port] ? snp_fwd_opc : SNP_INV;
 
       ehn_snp_q #(
@@ -178,12 +212,13 @@ module ehn_snp (
   endgenerate
 
   // Registered: from the queue counts and this cycle's pushes, so it never overstates the
-  // room of the next cycle (pops are not counted).
+  // room of the next cycle (pops are not counted). An isolated port's queue takes no pushes,
+  // so it does not count.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       snp_space_ok_q <= 1'b0;
     end else begin
-      snp_space_ok_q <= &snp_room;
+      snp_space_ok_q <= &(snp_room | iso_i);
     end
   end
 
@@ -195,7 +230,7 @@ module ehn_snp (
   // Inv-Acks are relayed when the requester, a coherent port, receives DATA or GRANT from the
   // home with a non-zero ack count and counts them itself; otherwise (COMP, ATOMIC's DATA with
   // count 0, an I/O requester) the home only collects.
-  assign snp_act_snoops = |snp_push;
+  assign snp_act_snoops = |snp_target;
   assign snp_rly = ((act_rsp_i == RSPK_DATA) | (act_rsp_i == RSPK_GRANT)) &
                    (act_ack_cnt_i != {CCP_ACK_W{1'b0}}) &
                    ~act_src_i[SRC_IO_B] & ({1'b0, act_src_i[CCP_PORT_W-1:0]} < N_CCP_PORTS);
@@ -204,36 +239,66 @@ module ehn_snp (
   wire [TRK_DEPTH*INFO_W-1:0] snp_rly_info;
   wire [       TRK_DEPTH-1:0] snp_rly_take;
   wire [       TRK_DEPTH-1:0] snp_rly_busy;
+  wire [           N_CCP-1:0] snp_rsp_live;  // answers of ports that are not isolated
+
+  assign snp_rsp_live = snp_rsp_valid_i & ~iso_i;
 
   ehn_snp_col #(
     .N_CCP    (N_CCP),
     .TRK_DEPTH(TRK_DEPTH)
   ) u_col (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .ld_valid_i      (snp_act_snoops),
-    .ld_trk_i        (act_trk_i),
-    .ld_inv_i        (snp_inv),
-    .ld_fwd_i        (snp_fwd_valid),
-    .ld_fwd_port_i   (act_fwd_port_i),
-    .ld_rly_i        (snp_rly),
-    .ld_rly_info_i   ({act_src_i[CCP_PORT_W-1:0], act_txnid_i}),
-    .snp_rsp_valid_i (snp_rsp_valid_i),
-    .snp_rsp_opcode_i(snp_rsp_opcode_i),
-    .snp_rsp_trk_i   (snp_rsp_trk_i),
-    .fwd_done_valid_i(fwd_done_valid_i),
-    .fwd_done_trk_i  (fwd_done_trk_i),
-    .rly_req_o       (snp_rly_req),
-    .rly_info_o      (snp_rly_info),
-    .rly_take_i      (snp_rly_take),
-    .rly_busy_i      (snp_rly_busy),
-    .done_o          (done_o),
-    .flt_illegal_o   (flt_illegal_o)
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .ld_valid_i        (snp_act_snoops),
+    .ld_trk_i          (act_trk_i),
+    .ld_inv_i          (snp_inv),
+    .ld_fwd_i          (snp_fwd_valid),
+    .ld_fwd_port_i     (act_fwd_port_i),
+    .ld_rly_i          (snp_rly),
+    .ld_rly_info_i     ({act_src_i[CCP_PORT_W-1:0], act_txnid_i}),
+    .snp_rsp_valid_i   (snp_rsp_live),
+    .snp_rsp_opcode_i  (snp_rsp_opcode_i),
+    .snp_rsp_trk_i     (snp_rsp_trk_i),
+    .fwd_done_valid_i  (fwd_done_valid_i),
+    .fwd_done_trk_i    (fwd_done_trk_i),
+    .iso_i             (iso_i),
+    .tmo_err_valid_i   (tmo_err_valid_i),
+    .tmo_err_kind_i    (tmo_err_kind_i),
+    .tmo_err_trk_i     (tmo_err_trk_i),
+    .rly_req_o         (snp_rly_req),
+    .rly_info_o        (snp_rly_info),
+    .rly_take_i        (snp_rly_take),
+    .rly_busy_i        (snp_rly_busy),
+    .done_o            (done_o),
+    .tmo_start_o       (tmo_start_o),
+    .tmo_stop_o        (tmo_stop_o),
+    .tmo_now_o         (tmo_now_o),
+    .ent_port_o        (ent_port_o),
+    .flt_illegal_o     (flt_illegal_o),
+    .flt_illegal_port_o(flt_illegal_port_o),
+    .flt_illegal_trk_o (flt_illegal_trk_o)
   );
 
   // -------------------------------------------------------------------------
   // Relays
   // -------------------------------------------------------------------------
+  // A relay to an isolated requester leaves without being sent, so that a client that is
+  // fenced never holds up the relays of the others.
+  wire    snp_rly_valid;
+  wire    snp_rly_ready;
+  reg     snp_rly_iso;
+  integer port_m;
+
+  always @* begin
+    snp_rly_iso = 1'b0;
+    for (port_m = 0; port_m < N_CCP; port_m = port_m + 1) begin
+      snp_rly_iso = snp_rly_iso | (iso_i[port_m] & (rly_port_o == port_m[CCP_PORT_W-1:0]));
+    end
+  end
+
+  assign rly_valid_o   = snp_rly_valid & ~snp_rly_iso;
+  assign snp_rly_ready = rly_ready_i | snp_rly_iso;
+
   ehn_snp_rly #(
     .TRK_DEPTH(TRK_DEPTH)
   ) u_rly (
@@ -243,8 +308,8 @@ module ehn_snp (
     .info_i     (snp_rly_info),
     .take_o     (snp_rly_take),
     .busy_o     (snp_rly_busy),
-    .rly_valid_o(rly_valid_o),
-    .rly_ready_i(rly_ready_i),
+    .rly_valid_o(snp_rly_valid),
+    .rly_ready_i(snp_rly_ready),
     .rly_port_o (rly_port_o),
     .rly_txnid_o(rly_txnid_o),
     .rly_hid_o  (rly_hid_o)

@@ -3,14 +3,17 @@
 // bit per port), forward data still expected (with the forwarded port), relaying (with the
 // requester's port and txnid) and acks received but not yet relayed (one bit per port).
 // ld_* (the action's snoops) loads one entry. Events of one cycle: per port an INV_ACK
-// (snp_rsp_*) and a forward done (fwd_done_*), and one relay taken (rly_take_i, one-hot).
-// Each event has its own state bit, so events to one entry in one cycle never collide.
+// (snp_rsp_*) and a forward done (fwd_done_*), one relay taken (rly_take_i, one-hot) and one
+// snoop timeout (tmo_err_*): each event has its own state bit, so none is lost.
+// Isolated ports (iso_i): their Inv-Acks count as given at once. A snoop timeout counts every
+// missing answer as given (no data); an answer in that cycle or later is late and illegal.
 // done_o[k] pulses once when entry k is active and nothing is expected, left to relay or in
-// the relay pipeline (rly_busy_i); the entry is then inactive and may be loaded again.
-// An INV_ACK or forward done that is not expected, and any other opcode on snp_rsp, change
-// nothing and pulse flt_illegal_o.
-// Latency: an event in cycle t updates the state at the end of t; done_o and flt_illegal_o
-// are registers (done_o[k] in t+2 after the last answer in t). Handshakes: events only.
+// the relay pipeline (rly_busy_i). tmo_start_o / tmo_stop_o / ent_port_o / tmo_now_o feed
+// the safety manager's snoop timer. Unexpected answers change nothing and raise
+// flt_illegal_o with the lowest such port and its entry.
+// Latency: an event in cycle t updates the state at the end of t; done_o, tmo_start_o and
+// tmo_stop_o are registers (done_o[k] in t+2 after the last answer in t); flt_illegal_o two
+// cycles after the answer. Handshakes: events only.
 
 module ehn_snp_col (
   clk,
@@ -27,18 +30,32 @@ module ehn_snp_col (
   snp_rsp_trk_i,
   fwd_done_valid_i,
   fwd_done_trk_i,
+  iso_i,
+  tmo_err_valid_i,
+  tmo_err_kind_i,
+  tmo_err_trk_i,
   rly_req_o,
   rly_info_o,
   rly_take_i,
   rly_busy_i,
   done_o,
-  flt_illegal_o
+  tmo_start_o,
+  tmo_stop_o,
+  tmo_now_o,
+  ent_port_o,
+  flt_illegal_o,
+  flt_illegal_port_o,
+  flt_illegal_trk_o
 );
 
   parameter N_CCP = 8;  // coherent ports, 1 to 16
   parameter TRK_DEPTH = 128;  // tracker entries, power of 2, 8 to 128
 
+  // The shared includes declare every project constant; a module uses a few of them.
+  /* verilator lint_off UNUSEDPARAM */
   `include "ehn_defs.vh"
+  `include "ehn_sm_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
   localparam TRK_W = $clog2(TRK_DEPTH);
   localparam INFO_W = CCP_PORT_W + CCP_TXN_W;  // relay destination: {port, txnid}
@@ -49,26 +66,39 @@ module ehn_snp_col (
   // Load of one entry by an action with snoops (event)
   input wire ld_valid_i;
   input wire [TRK_W-1:0] ld_trk_i;
-  input wire [N_CCP-1:0] ld_inv_i;  // ports sent an Inv
-  input wire ld_fwd_i;  // a forward was sent
-  input wire [CCP_PORT_W-1:0] ld_fwd_port_i;  // port sent the forward
+  input wire [N_CCP-1:0] ld_inv_i;  // ports the action invalidates, isolated ones included
+  input wire ld_fwd_i;  // a forward was sent (or is due to an isolated port)
+  input wire [CCP_PORT_W-1:0] ld_fwd_port_i;  // port of the forward
   input wire ld_rly_i;  // relay each Inv-Ack to the requester
   input wire [INFO_W-1:0] ld_rly_info_i;  // requester's {port, txnid}
-  // Answers from the client-to-home RSP intake, one per port (events)
+  // Answers from the client-to-home RSP intake, one per port (events; isolated ports masked)
   input wire [N_CCP-1:0] snp_rsp_valid_i;
   input wire [N_CCP*CCP_RSP_OPC_W-1:0] snp_rsp_opcode_i;
   input wire [N_CCP*TRK_W-1:0] snp_rsp_trk_i;
   // Forwarded line delivered, from direct transfer, per answering port (events)
   input wire [N_CCP-1:0] fwd_done_valid_i;
   input wire [N_CCP*TRK_W-1:0] fwd_done_trk_i;
+  // Isolated ports (HN_ISO) and the safety manager's timeout report
+  input wire [N_CCP-1:0] iso_i;
+  input wire tmo_err_valid_i;
+  input wire [TMO_KIND_W-1:0] tmo_err_kind_i;
+  input wire [TRK_W-1:0] tmo_err_trk_i;
   // Relay selection
   output wire [TRK_DEPTH-1:0] rly_req_o;  // entry has an Inv-Ack to relay
   output wire [TRK_DEPTH*INFO_W-1:0] rly_info_o;  // entry's relay destination
   input wire [TRK_DEPTH-1:0] rly_take_i;  // one-hot or zero: clear one relay of the entry
   input wire [TRK_DEPTH-1:0] rly_busy_i;  // entry has a relay in the relay pipeline
-  // Collection finished (registered pulses) and illegal answers (registered event)
+  // Collection finished (registered pulses)
   output wire [TRK_DEPTH-1:0] done_o;
+  // Snoop timer of the safety manager (registered pulses, registered records, a level)
+  output wire [TRK_DEPTH-1:0] tmo_start_o;  // the entry waits for answers from now
+  output wire [TRK_DEPTH-1:0] tmo_stop_o;  // the entry's last expected answer was counted
+  output wire [TRK_DEPTH-1:0] tmo_now_o;  // the entry waits for an isolated port's forward
+  output wire [TRK_DEPTH*SRC_W-1:0] ent_port_o;  // lowest port still to answer
+  // Illegal answers (registered record: lowest port and the entry its answer named)
   output wire flt_illegal_o;
+  output wire [CCP_PORT_W-1:0] flt_illegal_port_o;
+  output wire [TRK_W-1:0] flt_illegal_trk_o;
 
   generate
     if (N_CCP < 1 || N_CCP > 16) begin : g_bad_n_ccp
@@ -87,6 +117,9 @@ module ehn_snp_col (
   wire [N_CCP*TRK_DEPTH-1:0] col_fwd_dec;
   wire [          N_CCP-1:0] col_inv_ack;  // port n: a valid INV_ACK
   wire [          N_CCP-1:0] col_opc_bad;  // port n: a valid answer that is not INV_ACK
+  wire                       col_tmo_snp;  // a snoop timeout in this cycle
+
+  assign col_tmo_snp = tmo_err_valid_i & (tmo_err_kind_i == TMO_SNP);
 
   genvar port;
   genvar ent;
@@ -120,26 +153,33 @@ module ehn_snp_col (
   wire [TRK_DEPTH*N_CCP-1:0] col_inv_d;
   reg  [      TRK_DEPTH-1:0] col_fwd_q;  // forward data still expected
   wire [      TRK_DEPTH-1:0] col_fwd_d;
+  reg  [      TRK_DEPTH-1:0] col_fwd_tmo_q;  // forward given up by a timeout, done not seen
+  wire [      TRK_DEPTH-1:0] col_fwd_tmo_d;
   reg  [      TRK_DEPTH-1:0] col_rly_en_q;  // Inv-Acks are relayed to the requester
   wire [      TRK_DEPTH-1:0] col_rly_en_d;
   reg  [TRK_DEPTH*N_CCP-1:0] col_rly_q;  // port n's Inv-Ack received, relay not yet taken
   wire [TRK_DEPTH*N_CCP-1:0] col_rly_d;
   wire [      TRK_DEPTH-1:0] col_done_d;
-  wire [TRK_DEPTH*N_CCP-1:0] col_bad;  // port n's answer to entry k was not expected
+  wire [      TRK_DEPTH-1:0] col_start_d;
+  wire [      TRK_DEPTH-1:0] col_stop_d;
+  wire [TRK_DEPTH*N_CCP-1:0] col_inv_bad;  // port n's INV_ACK to entry k was not expected
+  wire [TRK_DEPTH*N_CCP-1:0] col_fwd_bad;  // port n's forward done to entry k: not expected
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      col_active_q <= {TRK_DEPTH{1'b0}};
-      col_inv_q    <= {(TRK_DEPTH * N_CCP) {1'b0}};
-      col_fwd_q    <= {TRK_DEPTH{1'b0}};
-      col_rly_en_q <= {TRK_DEPTH{1'b0}};
-      col_rly_q    <= {(TRK_DEPTH * N_CCP) {1'b0}};
+      col_active_q  <= {TRK_DEPTH{1'b0}};
+      col_inv_q     <= {(TRK_DEPTH * N_CCP) {1'b0}};
+      col_fwd_q     <= {TRK_DEPTH{1'b0}};
+      col_fwd_tmo_q <= {TRK_DEPTH{1'b0}};
+      col_rly_en_q  <= {TRK_DEPTH{1'b0}};
+      col_rly_q     <= {(TRK_DEPTH * N_CCP) {1'b0}};
     end else begin
-      col_active_q <= col_active_d;
-      col_inv_q    <= col_inv_d;
-      col_fwd_q    <= col_fwd_d;
-      col_rly_en_q <= col_rly_en_d;
-      col_rly_q    <= col_rly_d;
+      col_active_q  <= col_active_d;
+      col_inv_q     <= col_inv_d;
+      col_fwd_q     <= col_fwd_d;
+      col_fwd_tmo_q <= col_fwd_tmo_d;
+      col_rly_en_q  <= col_rly_en_d;
+      col_rly_q     <= col_rly_d;
     end
   end
 
@@ -147,40 +187,65 @@ module ehn_snp_col (
     for (ent = 0; ent < TRK_DEPTH; ent = ent + 1) begin : g_ent
       localparam [TRK_W-1:0] ENT_IDX = ent;
 
-      wire                  active_q = col_active_q[ent];
-      wire [     N_CCP-1:0] inv_q = col_inv_q[ent*N_CCP+:N_CCP];
-      wire                  fwd_q = col_fwd_q[ent];
-      wire                  rly_en_q = col_rly_en_q[ent];
-      wire [     N_CCP-1:0] rly_q = col_rly_q[ent*N_CCP+:N_CCP];
-      reg                   active_d;
-      reg  [     N_CCP-1:0] inv_d;
-      reg                   fwd_d;
-      reg                   rly_en_d;
-      reg  [     N_CCP-1:0] rly_d;
-      reg  [CCP_PORT_W-1:0] fwd_port_q;
-      reg  [    INFO_W-1:0] info_q;
-      wire [     N_CCP-1:0] inv_hit;
-      wire [     N_CCP-1:0] fwd_hit;
-      wire [     N_CCP-1:0] fwd_exp;
-      wire [     N_CCP-1:0] rly_first;
+      wire                     active_q = col_active_q[ent];
+      wire    [     N_CCP-1:0] inv_q = col_inv_q[ent*N_CCP+:N_CCP];
+      wire                     fwd_q = col_fwd_q[ent];
+      wire                     fwd_tmo_q = col_fwd_tmo_q[ent];
+      wire                     rly_en_q = col_rly_en_q[ent];
+      wire    [     N_CCP-1:0] rly_q = col_rly_q[ent*N_CCP+:N_CCP];
+      reg                      active_d;
+      reg     [     N_CCP-1:0] inv_d;
+      reg                      fwd_d;
+      reg                      fwd_tmo_d;
+      reg                      rly_en_d;
+      reg     [     N_CCP-1:0] rly_d;
+      reg     [CCP_PORT_W-1:0] fwd_port_q;
+      reg     [    INFO_W-1:0] info_q;
+      reg     [     SRC_W-1:0] ent_port_q;
+      wire    [     N_CCP-1:0] inv_hit;
+      wire    [     N_CCP-1:0] inv_given;  // Inv-Acks counted in this cycle
+      wire    [     N_CCP-1:0] fwd_hit;
+      wire    [     N_CCP-1:0] fwd_port_oh;  // stored forward port, decoded
+      wire    [     N_CCP-1:0] fwd_exp;
+      wire    [     N_CCP-1:0] fwd_tmo_exp;
+      wire    [     N_CCP-1:0] rly_first;
+      wire    [     N_CCP-1:0] wait_first;
+      reg     [CCP_PORT_W-1:0] wait_port;
+      integer                  wait_m;
       /* verilator lint_off UNUSEDSIGNAL */
-      wire [     N_CCP-1:0] rly_above;  // the one-hot lowest bit is used
+      wire    [     N_CCP-1:0] rly_above;  // the one-hot lowest bit is used
+      wire    [     N_CCP-1:0] wait_above;
       /* verilator lint_on UNUSEDSIGNAL */
-      wire                  fwd_ok;
-      wire                  load;
-      wire                  done_now;
+      wire                     fwd_ok;
+      wire                     fwd_absorb;
+      wire                     load;
+      wire                     tmo;
+      wire                     waiting_q;
+      wire                     waiting_d;
+      wire                     done_now;
 
       assign load = ld_valid_i & (ld_trk_i == ENT_IDX);
+      // A timeout of an entry that no longer waits (its last answer came in the cycle
+      // before) changes nothing here.
+      assign tmo  = col_tmo_snp & (tmo_err_trk_i == ENT_IDX);
 
       for (port = 0; port < N_CCP; port = port + 1) begin : g_port
         localparam [CCP_PORT_W-1:0] PORT_IDX = port;
-        assign inv_hit[port] = col_inv_dec[port*TRK_DEPTH+ent];
-        assign fwd_hit[port] = col_fwd_dec[port*TRK_DEPTH+ent];
-        // The one port whose forward done is expected, decoded from the stored port.
-        assign fwd_exp[port] = fwd_q & (fwd_port_q == PORT_IDX);
+        assign inv_hit[port]     = col_inv_dec[port*TRK_DEPTH+ent];
+        assign fwd_hit[port]     = col_fwd_dec[port*TRK_DEPTH+ent];
+        assign fwd_port_oh[port] = (fwd_port_q == PORT_IDX);
       end
 
-      assign fwd_ok = |(fwd_hit & fwd_exp);
+      // The one port whose forward done is expected, and the one whose forward was given up
+      // by a timeout: direct transfer completes that forward's record with one more done.
+      assign fwd_exp     = {N_CCP{fwd_q}} & fwd_port_oh;
+      assign fwd_tmo_exp = {N_CCP{fwd_tmo_q}} & fwd_port_oh;
+      assign fwd_ok      = |(fwd_hit & fwd_exp) & ~tmo;
+      assign fwd_absorb  = |(fwd_hit & fwd_tmo_exp);
+
+      // Counted as given: an expected INV_ACK, every expected one of an isolated port, and on
+      // a timeout every one still expected.
+      assign inv_given   = inv_q & (inv_hit | iso_i | {N_CCP{tmo}});
 
       // Lowest port with an ack to relay: the one a relay take clears.
       ehn_first_one #(
@@ -193,7 +258,9 @@ module ehn_snp_col (
 
       // Collection is finished when nothing is expected, nothing is left to relay and no
       // relay of this entry is still in the relay pipeline.
-      assign done_now = active_q & ~|inv_q & ~fwd_q & ~|rly_q & ~rly_busy_i[ent];
+      assign done_now  = active_q & ~|inv_q & ~fwd_q & ~|rly_q & ~rly_busy_i[ent];
+      assign waiting_q = |inv_q | fwd_q;
+      assign waiting_d = |inv_d | fwd_d;
 
       always @* begin
         active_d = active_q;
@@ -204,18 +271,26 @@ module ehn_snp_col (
         end
       end
 
-      // An INV_ACK clears its port's bit; one that finds the bit clear changes nothing.
+      // An INV_ACK clears its port's bit; one that finds the bit clear changes nothing. At
+      // the load an isolated port's Inv is answered by the home at once.
       always @* begin
-        inv_d = inv_q & ~inv_hit;
+        inv_d = inv_q & ~inv_given;
         if (load) begin
-          inv_d = ld_inv_i;
+          inv_d = ld_inv_i & ~iso_i;
         end
       end
 
       always @* begin
-        fwd_d = fwd_q & ~fwd_ok;
+        fwd_d = fwd_q & ~fwd_ok & ~tmo;
         if (load) begin
           fwd_d = ld_fwd_i;
+        end
+      end
+
+      always @* begin
+        fwd_tmo_d = (fwd_tmo_q & ~fwd_absorb) | (fwd_q & tmo);
+        if (load) begin
+          fwd_tmo_d = 1'b0;
         end
       end
 
@@ -228,15 +303,32 @@ module ehn_snp_col (
         end
       end
 
-      // A port's relay bit is set by its accepted INV_ACK and cleared when that relay is
+      // A port's relay bit is set by its counted Inv-Ack and cleared when that relay is
       // taken; both never meet on one port (the ack bit is clear once the relay bit is set).
       always @* begin
-        rly_d = rly_q | (inv_hit & inv_q & {N_CCP{rly_en_q}});
+        rly_d = rly_q | (inv_given & {N_CCP{rly_en_q}});
         if (rly_take_i[ent]) begin
           rly_d = rly_d & ~rly_first;
         end
         if (load) begin
-          rly_d = {N_CCP{1'b0}};
+          rly_d = ld_inv_i & iso_i & {N_CCP{ld_rly_i}};
+        end
+      end
+
+      // Lowest port still to answer, for the snoop timeout's log (registered from the
+      // state registers: one cycle behind them).
+      ehn_first_one #(
+        .N(N_CCP)
+      ) u_wait_first (
+        .vec_i  (inv_q | fwd_exp),
+        .first_o(wait_first),
+        .above_o(wait_above)
+      );
+
+      always @* begin
+        wait_port = {CCP_PORT_W{1'b0}};
+        for (wait_m = 0; wait_m < N_CCP; wait_m = wait_m + 1) begin
+          wait_port = wait_port | ({CCP_PORT_W{wait_first[wait_m]}} & wait_m[CCP_PORT_W-1:0]);
         end
       end
 
@@ -248,40 +340,140 @@ module ehn_snp_col (
         end
       end
 
+      always @(posedge clk) begin
+        if (active_q) begin
+          ent_port_q <= {1'b0, wait_port};
+        end
+      end
+
       assign col_active_d[ent]              = active_d;
       assign col_inv_d[ent*N_CCP+:N_CCP]    = inv_d;
       assign col_fwd_d[ent]                 = fwd_d;
+      assign col_fwd_tmo_d[ent]             = fwd_tmo_d;
       assign col_rly_en_d[ent]              = rly_en_d;
       assign col_rly_d[ent*N_CCP+:N_CCP]    = rly_d;
       assign col_done_d[ent]                = done_now;
-      assign col_bad[ent*N_CCP+:N_CCP]      = (inv_hit & ~inv_q) | (fwd_hit & ~fwd_exp);
+      assign col_start_d[ent]               = load & waiting_d;
+      assign col_stop_d[ent]                = waiting_q & ~waiting_d;
+      // Late: any answer in the timeout's cycle. An answer the entry never expected.
+      assign col_inv_bad[ent*N_CCP+:N_CCP]  = inv_hit & (~inv_q | {N_CCP{tmo}});
+      assign col_fwd_bad[ent*N_CCP+:N_CCP]  = fwd_hit & ~((fwd_exp &{N_CCP{~tmo}}) | fwd_tmo_exp);
       assign rly_req_o[ent]                 = |rly_q;
       assign rly_info_o[ent*INFO_W+:INFO_W] = info_q;
+      assign ent_port_o[ent*SRC_W+:SRC_W]   = ent_port_q;
+      assign tmo_now_o[ent]                 = |(fwd_exp & iso_i);
     end
   endgenerate
 
   // -------------------------------------------------------------------------
   // Registered outputs
   // -------------------------------------------------------------------------
-  reg  [TRK_DEPTH-1:0] col_done_q;
-  reg                  col_flt_q;
-  wire                 col_flt_d;
-
-  // The OR over every entry and port is a balanced tree of clog2(TRK_DEPTH*N_CCP) levels
-  // after the decode; the register cuts it from the fault collector.
-  assign col_flt_d = |col_bad | |col_opc_bad;
+  reg [TRK_DEPTH-1:0] col_done_q;
+  reg [TRK_DEPTH-1:0] col_start_q;
+  reg [TRK_DEPTH-1:0] col_stop_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      col_done_q <= {TRK_DEPTH{1'b0}};
-      col_flt_q  <= 1'b0;
+      col_done_q  <= {TRK_DEPTH{1'b0}};
+      col_start_q <= {TRK_DEPTH{1'b0}};
+      col_stop_q  <= {TRK_DEPTH{1'b0}};
     end else begin
-      col_done_q <= col_done_d;
-      col_flt_q  <= col_flt_d;
+      col_done_q  <= col_done_d;
+      col_start_q <= col_start_d;
+      col_stop_q  <= col_stop_d;
     end
   end
 
-  assign done_o        = col_done_q;
-  assign flt_illegal_o = col_flt_q;
+  assign done_o      = col_done_q;
+  assign tmo_start_o = col_start_q;
+  assign tmo_stop_o  = col_stop_q;
+
+  // -------------------------------------------------------------------------
+  // Illegal answers: per port in the first register, the lowest port in the second
+  // -------------------------------------------------------------------------
+  // The OR over the entries of one port is a balanced tree of clog2(TRK_DEPTH) levels after
+  // the decode; the first register cuts it from the port pick.
+  wire [      N_CCP-1:0] ill_port_d;
+  wire [N_CCP*TRK_W-1:0] ill_trk_d;
+  reg  [      N_CCP-1:0] ill_port_q;
+  reg  [N_CCP*TRK_W-1:0] ill_trk_q;
+
+  generate
+    for (port = 0; port < N_CCP; port = port + 1) begin : g_ill
+      wire [TRK_DEPTH-1:0] inv_bad;
+      wire [TRK_DEPTH-1:0] fwd_bad;
+      wire                 rsp_bad;
+
+      for (ent = 0; ent < TRK_DEPTH; ent = ent + 1) begin : g_ent
+        assign inv_bad[ent] = col_inv_bad[ent*N_CCP+port];
+        assign fwd_bad[ent] = col_fwd_bad[ent*N_CCP+port];
+      end
+
+      assign rsp_bad = |inv_bad | col_opc_bad[port];
+      assign ill_port_d[port] = rsp_bad | |fwd_bad;
+      // The entry the bad answer named: the RSP answer's, else the forward done's.
+      assign ill_trk_d[port*TRK_W+:TRK_W] = rsp_bad ? snp_rsp_trk_i[port*TRK_W+:TRK_W] :
+                                                       fwd_done_trk_i[port*TRK_W+:TRK_W];
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ill_port_q <= {N_CCP{1'b0}};
+    end else begin
+      ill_port_q <= ill_port_d;
+    end
+  end
+
+  always @(posedge clk) begin
+    ill_trk_q <= ill_trk_d;
+  end
+
+  wire    [     N_CCP-1:0] ill_first;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire    [     N_CCP-1:0] ill_above;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg     [     TRK_W-1:0] ill_sel_trk;
+  reg                      flt_q;
+  reg     [CCP_PORT_W-1:0] flt_port_q;
+  reg     [     TRK_W-1:0] flt_trk_q;
+  reg     [CCP_PORT_W-1:0] ill_port;
+  integer                  port_m;
+
+  ehn_first_one #(
+    .N(N_CCP)
+  ) u_ill_first (
+    .vec_i  (ill_port_q),
+    .first_o(ill_first),
+    .above_o(ill_above)
+  );
+
+  always @* begin
+    ill_sel_trk = {TRK_W{1'b0}};
+    ill_port    = {CCP_PORT_W{1'b0}};
+    for (port_m = 0; port_m < N_CCP; port_m = port_m + 1) begin
+      ill_sel_trk = ill_sel_trk | ({TRK_W{ill_first[port_m]}} & ill_trk_q[port_m*TRK_W+:TRK_W]);
+      ill_port    = ill_port | ({CCP_PORT_W{ill_first[port_m]}} & port_m[CCP_PORT_W-1:0]);
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flt_q <= 1'b0;
+    end else begin
+      flt_q <= |ill_port_q;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (|ill_port_q) begin
+      flt_port_q <= ill_port;
+      flt_trk_q  <= ill_sel_trk;
+    end
+  end
+
+  assign flt_illegal_o      = flt_q;
+  assign flt_illegal_port_o = flt_port_q;
+  assign flt_illegal_trk_o  = flt_trk_q;
 
 endmodule

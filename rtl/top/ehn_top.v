@@ -649,9 +649,7 @@ module ehn_top (
   wire [         EHN_LINE_W-1:0] dtx_swb_data;
   wire                           dtx_swb_poison;
   wire                           dtx_stray_valid;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [         CCP_PORT_W-1:0] dtx_stray_port;  // for the coming safety manager's log
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire [         CCP_PORT_W-1:0] dtx_stray_port;
 
   // Tracker to response output
   wire                           trk_rsp_valid;
@@ -723,87 +721,89 @@ module ehn_top (
   // -------------------------------------------------------------------------
   // Safety manager: fault collector, timeouts, injection and isolation
   // -------------------------------------------------------------------------
-  // Fault records as the units on this branch provide them. A record's port, entry and line
-  // are zero where its unit gives none yet (the ingress, snoop unit and memory interface
-  // give OR pulses only); FLT_PORT_OK below lists the sources whose port is valid.
-  // SF_CORR / SF_UNCORR: the snoop filter's event, with the lookup's requester, entry and
-  // line when it comes with a lookup result (zero for a scrub report). The protocol engine's
-  // act_uncorr is the same lookup one cycle later and is not counted again.
-  // CCP_ILLEGAL: the protocol engine's illegal-row record, or zero for the other units.
-  // REQ_TMO, SNP_TMO, MEM_TMO come from the safety manager's own timeout unit.
-  localparam [FLT_N-1:0] SM_FLT_PORT_OK = {FLT_N{1'b0}};
+  // Fault records of every unit, one per source (ehn_sm_src; doc/units/safety.rst, Fault
+  // sources and classes). SF_CORR / SF_UNCORR: the snoop filter's event, with the lookup's
+  // requester, entry and line when it comes with a lookup result (zero for a scrub report);
+  // the protocol engine's act_uncorr is the same lookup one cycle later and is not counted
+  // again. REQ_TMO, SNP_TMO, MEM_TMO come from the safety manager's own timeout unit.
+  // CCP_PARITY and CCP_ILLEGAL records name the port of the faulty client.
+  localparam [FLT_N-1:0] SM_FLT_PORT_OK = (10'd1 << FLT_CCP_PARITY) | (10'd1 << FLT_CCP_ILLEGAL);
 
-  wire              sm_sf_rec;  // the snoop-filter event comes with a lookup result
-  wire              sm_pe_rec;  // the illegal event comes from the protocol engine
-  wire [ SRC_W-1:0] sm_zero_src;
-  wire [ TRK_W-1:0] sm_zero_trk;
-  wire [LINE_W-1:0] sm_zero_line;
+  // Memory interface fault events per memory port
+  wire [                 N_MEM-1:0] mi_flt_r_valid;
+  wire [N_MEM*MIF_FLT_R_KIND_W-1:0] mi_flt_r_kind;
+  wire [        N_MEM*MEM_ID_W-1:0] mi_flt_r_id;
+  wire [                 N_MEM-1:0] mi_flt_b_valid;
+  wire [N_MEM*MIF_FLT_B_KIND_W-1:0] mi_flt_b_kind;
+  wire [          N_MEM*LINE_W-1:0] mi_flt_b_line;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [        N_MEM*MEM_ID_W-1:0] mi_flt_b_id;  // a write-back buffer index, not logged
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  assign sm_sf_rec = sf_rs_valid;
-  assign sm_pe_rec = pe_act_err;
-  assign sm_zero_src = {SRC_W{1'b0}};
-  assign sm_zero_trk = {TRK_W{1'b0}};
-  assign sm_zero_line = {LINE_W{1'b0}};
+  // Snoop unit to safety manager: snoop timer events, records, illegal-answer record
+  wire [             TRK_DEPTH-1:0] snp_tmo_start;
+  wire [             TRK_DEPTH-1:0] snp_tmo_stop;
+  wire [             TRK_DEPTH-1:0] snp_tmo_now;
+  wire [       TRK_DEPTH*SRC_W-1:0] snp_ent_port;
+  wire [            CCP_PORT_W-1:0] snp_flt_illegal_port;
+  wire [                 TRK_W-1:0] snp_flt_illegal_trk;
+  // Ingress: parity-error injection applied, per port
+  wire [                 N_CCP-1:0] ing_inj_done;
 
-  assign flt_valid[FLT_CCP_PARITY] = ing_flt_parity | crsp_flt_parity;
-  assign flt_valid[FLT_CCP_ILLEGAL] = ing_flt_illegal | crsp_flt_illegal | pe_act_err |
-                                      snp_flt_illegal | dtx_stray_valid | (|trk_flt_comp);
-  assign flt_valid[FLT_SF_CORR] = sf_flt_corr;
-  assign flt_valid[FLT_SF_UNCORR] = sf_flt_uncorr;
+  ehn_sm_src #(
+    .N_CCP    (N_CCP),
+    .N_MEM    (N_MEM),
+    .TRK_DEPTH(TRK_DEPTH),
+    .PA_W     (PA_W)
+  ) u_sm_src (
+    .clk               (clk),
+    .rst_n             (core_rst_n),
+    .ing_req_parity_i  (ing_flt_req_parity),
+    .ing_dat_parity_i  (ing_flt_dat_parity),
+    .crsp_parity_i     (crsp_flt_port_parity),
+    .pe_err_valid_i    (pe_act_err),
+    .pe_err_src_i      (pe_act_src),
+    .pe_err_trk_i      (pe_act_trk),
+    .pe_err_line_i     (pe_act_line),
+    .snp_illegal_i     (snp_flt_illegal),
+    .snp_illegal_port_i(snp_flt_illegal_port),
+    .snp_illegal_trk_i (snp_flt_illegal_trk),
+    .ing_req_illegal_i (ing_flt_req_illegal),
+    .ing_dat_illegal_i (ing_flt_dat_illegal),
+    .crsp_illegal_i    (crsp_flt_port_illegal),
+    .trk_comp_illegal_i(trk_flt_comp),
+    .dtx_stray_i       (dtx_stray_valid),
+    .dtx_stray_port_i  (dtx_stray_port),
+    .sf_corr_i         (sf_flt_corr),
+    .sf_uncorr_i       (sf_flt_uncorr),
+    .sf_rec_i          (sf_rs_valid),
+    .sf_rec_src_i      (sf_rs_src),
+    .sf_rec_trk_i      (sf_rs_trk),
+    .sf_rec_line_i     (sf_rs_line),
+    .mi_r_valid_i      (mi_flt_r_valid),
+    .mi_r_kind_i       (mi_flt_r_kind),
+    .mi_r_id_i         (mi_flt_r_id),
+    .mi_b_valid_i      (mi_flt_b_valid),
+    .mi_b_kind_i       (mi_flt_b_kind),
+    .mi_b_line_i       (mi_flt_b_line),
+    .ent_line_i        ({TRK_DEPTH * LINE_W{1'b0}}),
+    .iop_proto_i       (1'b0),
+    .dir_state_i       (1'b0),
+    .flt_valid_o       (flt_valid),
+    .flt_port_o        (flt_port),
+    .flt_trk_o         (flt_trk),
+    .flt_line_o        (flt_line)
+  );
 
   // Directory fault event of an uncorrectable lookup (doc/protocol.rst, Directory errors)
   assign flt_dir_valid = pe_act_uncorr;
-  assign flt_dir_port = pe_act_src[CCP_PORT_W-1:0];
-  assign flt_dir_trk = pe_act_trk;
-  assign flt_dir_set = pe_act_line[SET_W-1:0];
-  assign flt_dir_way = pe_act_uncorr_way;
-  assign flt_valid[FLT_REQ_TMO] = 1'b0;
-  assign flt_valid[FLT_SNP_TMO] = 1'b0;
-  assign flt_valid[FLT_MEM_TMO] = 1'b0;
-  assign flt_valid[FLT_MEM_RESP] = mi_flt_mem_resp;
-  assign flt_valid[FLT_IOP_PROTO] = 1'b0;
-  assign flt_valid[FLT_DIR_STATE] = 1'b0;
+  assign flt_dir_port  = pe_act_src[CCP_PORT_W-1:0];
+  assign flt_dir_trk   = pe_act_trk;
+  assign flt_dir_set   = pe_act_line[SET_W-1:0];
+  assign flt_dir_way   = pe_act_uncorr_way;
 
-  assign flt_port = {
-    sm_zero_src,
-    sm_zero_src,
-    sm_zero_src,
-    sm_zero_src,
-    sm_zero_src,
-    sm_zero_src,
-    sm_sf_rec ? sf_rs_src : sm_zero_src,
-    sm_sf_rec ? sf_rs_src : sm_zero_src,
-    sm_pe_rec ? pe_act_src : sm_zero_src,
-    sm_zero_src
-  };
-  assign flt_trk = {
-    sm_zero_trk,
-    sm_zero_trk,
-    sm_zero_trk,
-    sm_zero_trk,
-    sm_zero_trk,
-    sm_zero_trk,
-    sm_sf_rec ? sf_rs_trk : sm_zero_trk,
-    sm_sf_rec ? sf_rs_trk : sm_zero_trk,
-    sm_pe_rec ? pe_act_trk : sm_zero_trk,
-    sm_zero_trk
-  };
-  assign flt_line = {
-    sm_zero_line,
-    sm_zero_line,
-    sm_zero_line,
-    sm_zero_line,
-    sm_zero_line,
-    sm_zero_line,
-    sm_sf_rec ? sf_rs_line : sm_zero_line,
-    sm_sf_rec ? sf_rs_line : sm_zero_line,
-    sm_pe_rec ? pe_act_line : sm_zero_line,
-    sm_zero_line
-  };
-
-  // The tracker, snoop unit, snoop filter and ingress do not yet drive the timeout events,
-  // the per-entry records or the injection reports, nor take the timeout and injection
-  // requests (doc/units/safety.rst, Ports): tied off here.
+  // The tracker does not yet drive its timer events and entry records, nor the snoop filter
+  // its injection report: tied off here.
   ehn_sm #(
     .N_CCP      (N_CCP),
     .TRK_DEPTH  (TRK_DEPTH),
@@ -842,13 +842,14 @@ module ehn_top (
     .fault_n_o       (fault_n_o),
     .tmo_req_start_i ({TRK_DEPTH{1'b0}}),
     .tmo_req_stop_i  ({TRK_DEPTH{1'b0}}),
-    .tmo_snp_start_i ({TRK_DEPTH{1'b0}}),
-    .tmo_snp_stop_i  ({TRK_DEPTH{1'b0}}),
+    .tmo_snp_start_i (snp_tmo_start),
+    .tmo_snp_stop_i  (snp_tmo_stop),
     .tmo_mem_start_i ({TRK_DEPTH{1'b0}}),
     .tmo_mem_stop_i  ({TRK_DEPTH{1'b0}}),
+    .tmo_snp_now_i   (snp_tmo_now),
     .ent_src_i       ({TRK_DEPTH * SRC_W{1'b0}}),
     .ent_line_i      ({TRK_DEPTH * LINE_W{1'b0}}),
-    .ent_snp_port_i  ({TRK_DEPTH * SRC_W{1'b0}}),
+    .ent_snp_port_i  (snp_ent_port),
     .tmo_err_valid_o (sm_tmo_err_valid),
     .tmo_err_kind_o  (sm_tmo_err_kind),
     .tmo_err_trk_o   (sm_tmo_err_trk),
@@ -856,7 +857,7 @@ module ehn_top (
     .inj_sf_dbl_o    (sm_inj_sf_dbl),
     .inj_sf_done_i   (1'b0),
     .inj_ccp_par_o   (sm_inj_ccp_par),
-    .inj_ccp_done_i  ({N_CCP{1'b0}})
+    .inj_ccp_done_i  (ing_inj_done)
   );
 
 
@@ -939,7 +940,10 @@ module ehn_top (
     .flt_req_parity_o  (ing_flt_req_parity),
     .flt_req_illegal_o (ing_flt_req_illegal),
     .flt_dat_parity_o  (ing_flt_dat_parity),
-    .flt_dat_illegal_o (ing_flt_dat_illegal)
+    .flt_dat_illegal_o (ing_flt_dat_illegal),
+    .iso_i             (sm_iso),
+    .inj_ccp_par_i     (sm_inj_ccp_par),
+    .inj_done_o        (ing_inj_done)
   );
 
   // Client-to-home RSP intake: completions to the tracker, snoop answers (later) to
@@ -1204,19 +1208,9 @@ module ehn_top (
   // -------------------------------------------------------------------------
   // Memory interface
   // -------------------------------------------------------------------------
-  // The fault events are for the safety manager, which does not take them yet.
-  wire [                 N_MEM-1:0] mi_md_last;
-  wire [                 N_MEM-1:0] mi_flt_r_valid;
-  wire [N_MEM*MIF_FLT_R_KIND_W-1:0] mi_flt_r_kind;
-  wire [        N_MEM*MEM_ID_W-1:0] mi_flt_r_id;
-  wire [                 N_MEM-1:0] mi_flt_b_valid;
-  wire [N_MEM*MIF_FLT_B_KIND_W-1:0] mi_flt_b_kind;
-  wire [        N_MEM*MEM_ID_W-1:0] mi_flt_b_id;
-  wire [          N_MEM*LINE_W-1:0] mi_flt_b_line;
-  wire                              mi_top_unused_not_built;
-
-  assign mi_top_unused_not_built = ^{mi_flt_r_valid, mi_flt_r_kind, mi_flt_r_id, mi_flt_b_valid,
-                                     mi_flt_b_kind, mi_flt_b_id, mi_flt_b_line};
+  // The fault events (mi_flt_r_*, mi_flt_b_*, declared with the safety manager) go to the
+  // safety manager's record stage.
+  wire [N_MEM-1:0] mi_md_last;
 
   ehn_memif #(
     .N_CCP    (N_CCP),
@@ -1385,37 +1379,47 @@ module ehn_top (
     .TRK_DEPTH(TRK_DEPTH),
     .PA_W     (PA_W)
   ) u_snp (
-    .clk             (clk),
-    .rst_n           (core_rst_n),
-    .act_valid_i     (pe_act_valid),
-    .act_trk_i       (pe_act_trk),
-    .act_src_i       (pe_act_src),
-    .act_txnid_i     (pe_act_txnid),
-    .act_line_i      (pe_act_line),
-    .act_fwd_i       (pe_act_fwd),
-    .act_fwd_port_i  (pe_act_fwd_port),
-    .act_inv_mask_i  (pe_act_inv_mask),
-    .act_rsp_i       (pe_act_rsp),
-    .act_ack_cnt_i   (pe_act_ack_cnt),
-    .ccp_snp_valid_o (ccp_snp_valid_o),
-    .ccp_snp_ready_i (ccp_snp_ready_i),
-    .ccp_snp_opcode_o(ccp_snp_opcode_o),
-    .ccp_snp_hid_o   (ccp_snp_hid_o),
-    .ccp_snp_addr_o  (ccp_snp_addr_o),
-    .ccp_snp_par_o   (ccp_snp_par_o),
-    .space_ok_o      (snp_space_ok),
-    .snp_rsp_valid_i (crsp_snp_valid),
-    .snp_rsp_opcode_i(crsp_snp_opcode),
-    .snp_rsp_trk_i   (crsp_snp_trk),
-    .fwd_done_valid_i(dtx_fwd_done_valid),
-    .fwd_done_trk_i  (dtx_fwd_done_trk),
-    .rly_valid_o     (snp_rly_valid),
-    .rly_ready_i     (rspo_rly_ready),
-    .rly_port_o      (snp_rly_port),
-    .rly_txnid_o     (snp_rly_txnid),
-    .rly_hid_o       (snp_rly_hid),
-    .done_o          (snp_done),
-    .flt_illegal_o   (snp_flt_illegal)
+    .clk               (clk),
+    .rst_n             (core_rst_n),
+    .act_valid_i       (pe_act_valid),
+    .act_trk_i         (pe_act_trk),
+    .act_src_i         (pe_act_src),
+    .act_txnid_i       (pe_act_txnid),
+    .act_line_i        (pe_act_line),
+    .act_fwd_i         (pe_act_fwd),
+    .act_fwd_port_i    (pe_act_fwd_port),
+    .act_inv_mask_i    (pe_act_inv_mask),
+    .act_rsp_i         (pe_act_rsp),
+    .act_ack_cnt_i     (pe_act_ack_cnt),
+    .ccp_snp_valid_o   (ccp_snp_valid_o),
+    .ccp_snp_ready_i   (ccp_snp_ready_i),
+    .ccp_snp_opcode_o  (ccp_snp_opcode_o),
+    .ccp_snp_hid_o     (ccp_snp_hid_o),
+    .ccp_snp_addr_o    (ccp_snp_addr_o),
+    .ccp_snp_par_o     (ccp_snp_par_o),
+    .space_ok_o        (snp_space_ok),
+    .snp_rsp_valid_i   (crsp_snp_valid),
+    .snp_rsp_opcode_i  (crsp_snp_opcode),
+    .snp_rsp_trk_i     (crsp_snp_trk),
+    .fwd_done_valid_i  (dtx_fwd_done_valid),
+    .fwd_done_trk_i    (dtx_fwd_done_trk),
+    .rly_valid_o       (snp_rly_valid),
+    .rly_ready_i       (rspo_rly_ready),
+    .rly_port_o        (snp_rly_port),
+    .rly_txnid_o       (snp_rly_txnid),
+    .rly_hid_o         (snp_rly_hid),
+    .done_o            (snp_done),
+    .iso_i             (sm_iso),
+    .tmo_err_valid_i   (sm_tmo_err_valid),
+    .tmo_err_kind_i    (sm_tmo_err_kind),
+    .tmo_err_trk_i     (sm_tmo_err_trk),
+    .tmo_start_o       (snp_tmo_start),
+    .tmo_stop_o        (snp_tmo_stop),
+    .tmo_now_o         (snp_tmo_now),
+    .ent_port_o        (snp_ent_port),
+    .flt_illegal_o     (snp_flt_illegal),
+    .flt_illegal_port_o(snp_flt_illegal_port),
+    .flt_illegal_trk_o (snp_flt_illegal_trk)
   );
 
   // A lookup is taken only while every port's snoop queue can hold the snoops of the
@@ -1456,10 +1460,8 @@ module ehn_top (
                                   iop_arburst_i, iop_arlock_i, iop_arcache_i, iop_arprot_i,
                                   iop_arqos_i, iop_arvalid_i, iop_rready_i, ing_iob_req_ready,
                                   flt_dir_valid, flt_dir_port, flt_dir_trk, flt_dir_set,
-                                  flt_dir_way, ing_flt_req_parity, ing_flt_req_illegal,
-                                  ing_flt_dat_parity, ing_flt_dat_illegal, crsp_flt_port_parity,
-                                  crsp_flt_port_illegal, sm_tmo_err_valid, sm_tmo_err_kind,
-                                  sm_tmo_err_trk, sm_inj_sf_sgl, sm_inj_sf_dbl, sm_inj_ccp_par,
-                                  sm_iso};
+                                  flt_dir_way, ing_flt_parity, ing_flt_illegal,
+                                  crsp_flt_parity, crsp_flt_illegal, mi_flt_mem_resp,
+                                  sm_inj_sf_sgl, sm_inj_sf_dbl};
 
 endmodule

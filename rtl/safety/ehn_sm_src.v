@@ -1,0 +1,329 @@
+// ehn_sm_src: fault records of the units, reduced to one record per fault source.
+// Each source of doc/units/safety.rst (Fault sources and classes) gets at most one record
+// {port, tracker entry, line} per cycle: per-port event vectors give their lowest port; of
+// several units raising one source in one cycle the first in the order below is logged (the
+// others set the source's status bit only through the same valid). Timeout sources are not
+// taken here (the safety manager's timeout unit supplies them) and are zero.
+// CCP_PARITY: REQ, DAT and RSP parity per port. CCP_ILLEGAL: the protocol engine's illegal
+// row (port, entry, line), the snoop unit's unexpected answer (port, entry), then per port the
+// ingress (REQ, DAT), the RSP intake, a COMP_ACK of another port's entry and direct
+// transfer's stray forwarded line. SF_CORR / SF_UNCORR: the snoop filter's event with the
+// lookup's requester, entry and line when it comes with a result. MEM_RESP: per memory port
+// (lowest first) an R error (entry = RID, line from the entry record) before a B error
+// (line of the write, entry zero).
+// Latency: one register: a unit's event in cycle t is a record here in t+1.
+// Handshakes: none.
+
+module ehn_sm_src (
+  clk,
+  rst_n,
+  ing_req_parity_i,
+  ing_dat_parity_i,
+  crsp_parity_i,
+  pe_err_valid_i,
+  pe_err_src_i,
+  pe_err_trk_i,
+  pe_err_line_i,
+  snp_illegal_i,
+  snp_illegal_port_i,
+  snp_illegal_trk_i,
+  ing_req_illegal_i,
+  ing_dat_illegal_i,
+  crsp_illegal_i,
+  trk_comp_illegal_i,
+  dtx_stray_i,
+  dtx_stray_port_i,
+  sf_corr_i,
+  sf_uncorr_i,
+  sf_rec_i,
+  sf_rec_src_i,
+  sf_rec_trk_i,
+  sf_rec_line_i,
+  mi_r_valid_i,
+  mi_r_kind_i,
+  mi_r_id_i,
+  mi_b_valid_i,
+  mi_b_kind_i,
+  mi_b_line_i,
+  ent_line_i,
+  iop_proto_i,
+  dir_state_i,
+  flt_valid_o,
+  flt_port_o,
+  flt_trk_o,
+  flt_line_o
+);
+
+  parameter N_CCP = 8;  // coherent ports, 1 to 16
+  parameter N_MEM = 2;  // memory ports, 1 to 4
+  parameter TRK_DEPTH = 128;  // tracker entries, power of 2 from 8 to 128
+  parameter PA_W = 40;  // physical address width, 32 to 52
+
+  // The shared include declares every project constant; a module uses a few of them.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "ehn_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam TRK_W = $clog2(TRK_DEPTH);
+  localparam LINE_W = PA_W - EHN_LINE_OFF_W;
+
+  // Clock and reset
+  input wire clk;
+  input wire rst_n;
+  // CCP_PARITY events per coherent port (registered in their units)
+  input wire [N_CCP-1:0] ing_req_parity_i;
+  input wire [N_CCP-1:0] ing_dat_parity_i;
+  input wire [N_CCP-1:0] crsp_parity_i;
+  // CCP_ILLEGAL: protocol engine record, snoop unit record, per-port events
+  input wire pe_err_valid_i;
+  input wire [SRC_W-1:0] pe_err_src_i;
+  input wire [TRK_W-1:0] pe_err_trk_i;
+  input wire [LINE_W-1:0] pe_err_line_i;
+  input wire snp_illegal_i;
+  input wire [CCP_PORT_W-1:0] snp_illegal_port_i;
+  input wire [TRK_W-1:0] snp_illegal_trk_i;
+  input wire [N_CCP-1:0] ing_req_illegal_i;
+  input wire [N_CCP-1:0] ing_dat_illegal_i;
+  input wire [N_CCP-1:0] crsp_illegal_i;
+  input wire [N_CCP-1:0] trk_comp_illegal_i;
+  input wire dtx_stray_i;
+  input wire [CCP_PORT_W-1:0] dtx_stray_port_i;
+  // SF_CORR / SF_UNCORR and the lookup record when the event comes with a result
+  input wire sf_corr_i;
+  input wire sf_uncorr_i;
+  input wire sf_rec_i;
+  input wire [SRC_W-1:0] sf_rec_src_i;
+  input wire [TRK_W-1:0] sf_rec_trk_i;
+  input wire [LINE_W-1:0] sf_rec_line_i;
+  // MEM_RESP: memory interface fault events per memory port
+  input wire [N_MEM-1:0] mi_r_valid_i;
+  input wire [N_MEM*MIF_FLT_R_KIND_W-1:0] mi_r_kind_i;
+  input wire [N_MEM*MEM_ID_W-1:0] mi_r_id_i;
+  input wire [N_MEM-1:0] mi_b_valid_i;
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [N_MEM*MIF_FLT_B_KIND_W-1:0] mi_b_kind_i;  // every kind counts alike
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [N_MEM*LINE_W-1:0] mi_b_line_i;
+  // Per-entry line records of the tracker (for the line of an R error)
+  input wire [TRK_DEPTH*LINE_W-1:0] ent_line_i;
+  // Sources without a record yet
+  input wire iop_proto_i;
+  input wire dir_state_i;
+  // One record per source (registered)
+  output wire [FLT_N-1:0] flt_valid_o;
+  output wire [FLT_N*SRC_W-1:0] flt_port_o;
+  output wire [FLT_N*TRK_W-1:0] flt_trk_o;
+  output wire [FLT_N*LINE_W-1:0] flt_line_o;
+
+  generate
+    if (N_CCP < 1 || N_CCP > 16) begin : g_bad_n_ccp
+      $error("ehn_sm_src: N_CCP must be 1 to 16");
+    end
+    if (N_MEM < 1 || N_MEM > 4) begin : g_bad_n_mem
+      $error("ehn_sm_src: N_MEM must be 1 to 4");
+    end
+    if (TRK_DEPTH < 8 || TRK_DEPTH > 128 || (1 << TRK_W) != TRK_DEPTH) begin : g_bad_trk
+      $error("ehn_sm_src: TRK_DEPTH must be a power of 2 from 8 to 128");
+    end
+    if (PA_W < 32 || PA_W > 52) begin : g_bad_pa_w
+      $error("ehn_sm_src: PA_W must be 32 to 52");
+    end
+  endgenerate
+
+  // -------------------------------------------------------------------------
+  // CCP_PARITY: lowest port with a parity event
+  // -------------------------------------------------------------------------
+  wire    [N_CCP-1:0] src_par_vec;
+  wire    [N_CCP-1:0] src_par_first;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire    [N_CCP-1:0] src_par_above;
+  wire    [N_CCP-1:0] src_ill_above;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  reg     [SRC_W-1:0] src_par_port;
+  integer             par_m;
+
+  assign src_par_vec = ing_req_parity_i | ing_dat_parity_i | crsp_parity_i;
+
+  // Port number of the one-hot first port: an AND-OR with the constant indices.
+  always @* begin
+    src_par_port = {SRC_W{1'b0}};
+    for (par_m = 0; par_m < N_CCP; par_m = par_m + 1) begin
+      src_par_port = src_par_port | ({SRC_W{src_par_first[par_m]}} & par_m[SRC_W-1:0]);
+    end
+  end
+
+  ehn_first_one #(
+    .N(N_CCP)
+  ) u_par_first (
+    .vec_i  (src_par_vec),
+    .first_o(src_par_first),
+    .above_o(src_par_above)
+  );
+
+  // -------------------------------------------------------------------------
+  // CCP_ILLEGAL: engine record, snoop record, then the lowest port of the others
+  // -------------------------------------------------------------------------
+  wire    [ N_CCP-1:0] src_ill_vec;
+  wire    [ N_CCP-1:0] src_ill_first;
+  wire    [ N_CCP-1:0] src_stray_oh;
+  reg     [ SRC_W-1:0] src_ill_port;
+  reg     [ TRK_W-1:0] src_ill_trk;
+  reg     [LINE_W-1:0] src_ill_line;
+  wire                 src_ill_valid;
+  reg     [ SRC_W-1:0] src_ill_enc;
+  integer              ill_m;
+
+  genvar port;
+  generate
+    for (port = 0; port < N_CCP; port = port + 1) begin : g_stray
+      localparam [CCP_PORT_W-1:0] PORT_IDX = port;
+      assign src_stray_oh[port] = dtx_stray_i & (dtx_stray_port_i == PORT_IDX);
+    end
+  endgenerate
+
+  assign src_ill_vec = ing_req_illegal_i | ing_dat_illegal_i | crsp_illegal_i |
+                       trk_comp_illegal_i | src_stray_oh;
+  assign src_ill_valid = pe_err_valid_i | snp_illegal_i | (|src_ill_vec);
+
+  ehn_first_one #(
+    .N(N_CCP)
+  ) u_ill_first (
+    .vec_i  (src_ill_vec),
+    .first_o(src_ill_first),
+    .above_o(src_ill_above)
+  );
+
+  always @* begin
+    src_ill_enc = {SRC_W{1'b0}};
+    for (ill_m = 0; ill_m < N_CCP; ill_m = ill_m + 1) begin
+      src_ill_enc = src_ill_enc | ({SRC_W{src_ill_first[ill_m]}} & ill_m[SRC_W-1:0]);
+    end
+  end
+
+  always @* begin
+    src_ill_port = src_ill_enc;
+    src_ill_trk  = {TRK_W{1'b0}};
+    src_ill_line = {LINE_W{1'b0}};
+    if (pe_err_valid_i) begin
+      src_ill_port = pe_err_src_i;
+      src_ill_trk  = pe_err_trk_i;
+      src_ill_line = pe_err_line_i;
+    end else if (snp_illegal_i) begin
+      src_ill_port = {1'b0, snp_illegal_port_i};
+      src_ill_trk  = snp_illegal_trk_i;
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // MEM_RESP: lowest memory port, an R error before a B error
+  // -------------------------------------------------------------------------
+  reg                  src_mem_valid;
+  reg     [ TRK_W-1:0] src_mem_trk;
+  reg     [LINE_W-1:0] src_mem_line;
+  reg                  src_mem_found;
+  reg     [ TRK_W-1:0] src_r_trk;
+  reg                  src_r_resp;
+  integer              mem_m;
+  integer              ent_m;
+
+  always @* begin
+    src_mem_valid = |mi_r_valid_i | |mi_b_valid_i;
+    src_mem_found = 1'b0;
+    src_r_trk     = {TRK_W{1'b0}};
+    src_r_resp    = 1'b0;
+    src_mem_trk   = {TRK_W{1'b0}};
+    src_mem_line  = {LINE_W{1'b0}};
+    // R first: an error beat names its tracker entry by its RID (bit TRK_W clear); a stray
+    // RID names none, so its record stays zero.
+    for (mem_m = 0; mem_m < N_MEM; mem_m = mem_m + 1) begin
+      if (mi_r_valid_i[mem_m] && !src_mem_found) begin
+        src_mem_found = 1'b1;
+        src_r_resp    = (mi_r_kind_i[mem_m*MIF_FLT_R_KIND_W+:MIF_FLT_R_KIND_W] == MIF_FLT_R_RESP);
+        src_r_trk     = mi_r_id_i[mem_m*MEM_ID_W+:TRK_W];
+      end
+    end
+    for (mem_m = 0; mem_m < N_MEM; mem_m = mem_m + 1) begin
+      if (mi_b_valid_i[mem_m] && !src_mem_found) begin
+        src_mem_found = 1'b1;
+        src_mem_line  = mi_b_line_i[mem_m*LINE_W+:LINE_W];
+      end
+    end
+    if (src_r_resp) begin
+      src_mem_trk = src_r_trk;
+      // The entry's line: one AND-OR over the entry records with the decoded RID.
+      for (ent_m = 0; ent_m < TRK_DEPTH; ent_m = ent_m + 1) begin
+        src_mem_line = src_mem_line | ({LINE_W{src_r_trk == ent_m[TRK_W-1:0]}} &
+                                       ent_line_i[ent_m*LINE_W+:LINE_W]);
+      end
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // Records of every source, registered
+  // -------------------------------------------------------------------------
+  wire [       FLT_N-1:0] src_valid_d;
+  reg  [ FLT_N*SRC_W-1:0] src_port_d;
+  reg  [ FLT_N*TRK_W-1:0] src_trk_d;
+  reg  [FLT_N*LINE_W-1:0] src_line_d;
+  reg  [       FLT_N-1:0] src_valid_q;
+  reg  [ FLT_N*SRC_W-1:0] src_port_q;
+  reg  [ FLT_N*TRK_W-1:0] src_trk_q;
+  reg  [FLT_N*LINE_W-1:0] src_line_q;
+
+  assign src_valid_d[FLT_CCP_PARITY]  = |src_par_vec;
+  assign src_valid_d[FLT_CCP_ILLEGAL] = src_ill_valid;
+  assign src_valid_d[FLT_SF_CORR]     = sf_corr_i;
+  assign src_valid_d[FLT_SF_UNCORR]   = sf_uncorr_i;
+  assign src_valid_d[FLT_REQ_TMO]     = 1'b0;
+  assign src_valid_d[FLT_SNP_TMO]     = 1'b0;
+  assign src_valid_d[FLT_MEM_TMO]     = 1'b0;
+  assign src_valid_d[FLT_MEM_RESP]    = src_mem_valid;
+  assign src_valid_d[FLT_IOP_PROTO]   = iop_proto_i;
+  assign src_valid_d[FLT_DIR_STATE]   = dir_state_i;
+
+  always @* begin
+    src_port_d                                 = {(FLT_N * SRC_W) {1'b0}};
+    src_trk_d                                  = {(FLT_N * TRK_W) {1'b0}};
+    src_line_d                                 = {(FLT_N * LINE_W) {1'b0}};
+
+    src_port_d[FLT_CCP_PARITY*SRC_W+:SRC_W]    = src_par_port;
+
+    src_port_d[FLT_CCP_ILLEGAL*SRC_W+:SRC_W]   = src_ill_port;
+    src_trk_d[FLT_CCP_ILLEGAL*TRK_W+:TRK_W]    = src_ill_trk;
+    src_line_d[FLT_CCP_ILLEGAL*LINE_W+:LINE_W] = src_ill_line;
+
+    if (sf_rec_i) begin
+      src_port_d[FLT_SF_CORR*SRC_W+:SRC_W]     = sf_rec_src_i;
+      src_trk_d[FLT_SF_CORR*TRK_W+:TRK_W]      = sf_rec_trk_i;
+      src_line_d[FLT_SF_CORR*LINE_W+:LINE_W]   = sf_rec_line_i;
+      src_port_d[FLT_SF_UNCORR*SRC_W+:SRC_W]   = sf_rec_src_i;
+      src_trk_d[FLT_SF_UNCORR*TRK_W+:TRK_W]    = sf_rec_trk_i;
+      src_line_d[FLT_SF_UNCORR*LINE_W+:LINE_W] = sf_rec_line_i;
+    end
+
+    src_trk_d[FLT_MEM_RESP*TRK_W+:TRK_W]    = src_mem_trk;
+    src_line_d[FLT_MEM_RESP*LINE_W+:LINE_W] = src_mem_line;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      src_valid_q <= {FLT_N{1'b0}};
+    end else begin
+      src_valid_q <= src_valid_d;
+    end
+  end
+
+  // Datapath: the records are read only with their valid.
+  always @(posedge clk) begin
+    src_port_q <= src_port_d;
+    src_trk_q  <= src_trk_d;
+    src_line_q <= src_line_d;
+  end
+
+  assign flt_valid_o = src_valid_q;
+  assign flt_port_o  = src_port_q;
+  assign flt_trk_o   = src_trk_q;
+  assign flt_line_o  = src_line_q;
+
+endmodule
