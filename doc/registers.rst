@@ -45,14 +45,19 @@ All registers of the map are built. HN_FLT_STATUS, HN_FLT_LOG0-2, HN_FLT_OVF, HN
 HN_ISO are kept by the safety manager and read and written through the register block. What is
 not built yet behind them (``doc/units/safety.rst``):
 
-- HN_TMO_SNP, HN_TMO_REQ and HN_TMO_MEM drive the safety manager's timers, but the tracker and
-  snoop unit do not yet send the timers' start and stop events, so no timeout fires.
-- HN_ERRINJ: TMO works (it forces the request timer of the next allocated entry, which needs
-  the start events above); SF_SGL, SF_DBL and CCP_PAR are stored and offered to the snoop filter
-  and the ingress, which do not take them yet, so they stay armed until software writes NONE.
-- HN_ISO is stored and read back, and set by automatic isolation; the ingress, snoop unit and
-  tracker do not act on it yet.
-- HN_FLT_LOG0 PORT, TRK and ADDR are zero for the sources whose units do not give them yet.
+- HN_TMO_SNP drives the snoop timers (the snoop unit sends their start and stop events);
+  HN_TMO_REQ and HN_TMO_MEM drive the request and memory timers, whose start and stop events
+  the tracker does not send yet, so REQ_TMO and MEM_TMO do not fire.
+- HN_ERRINJ: CCP_PAR works (the next request of the chosen port is taken as a parity error);
+  TMO forces the request timer of the next allocated entry, which needs the tracker's start
+  events above; SF_SGL and SF_DBL are offered to the snoop filter, which does not take them
+  yet, so they stay armed until software writes NONE.
+- HN_ISO: the ingress fences the port's requests (RSPH_ERR) and the snoop unit answers its
+  snoops for it (a forward to it ends in a snoop timeout at once); the tracker's part and the
+  poisoning of the port's lines are not built yet.
+- HN_FLT_LOG0 PORT, TRK and ADDR are zero where a source does not supply them
+  (``doc/units/safety.rst``, Fault sources and classes); SNP_TMO's ADDR and MEM_RESP's ADDR of
+  an R error need the tracker's entry records and read zero until it sends them.
 
 Fault sources and classes
 -------------------------

@@ -126,6 +126,11 @@ Group                        Dir       Meaning
 ``flt_req_illegal_o``,                 REQ parity; REQ illegal opcode or credit misuse; DAT
 ``flt_dat_parity_o``,                  parity; DAT rule break or write data that matches no
 ``flt_dat_illegal_o``                  request. For the safety manager.
+``iso_i``                    in        [N_CCP] HN_ISO (level): the port's requests are fenced
+``inj_ccp_par_i``            in        [N_CCP] HN_ERRINJ CCP_PAR (level): the port's next
+                                       request is taken as a parity error
+``inj_done_o``               out       [N_CCP] registered pulse: the injection was applied to a
+                                       request of port n (in the cycle after its handshake)
 ===========================  ========  =========================================================
 
 ``ehn_ccp_rsp_in``: ``ccp_crsp_*`` in; ``comp_valid_o`` [N_CCP] and ``comp_trk_o``
@@ -438,6 +443,24 @@ crsp opcode 3 to 7, or hid >= TRK_DEPTH   taken, dropped, flt_crsp_illegal
 The home-to-client RSP parity bit is generated after each port's merge, over {opcode, txnid,
 hid, grant, ack_cnt}. The snoop data stream carries the beat's poison ORed with its parity
 result, so a corrupt forwarded line reaches the requester poisoned.
+
+Safety
+------
+
+The safety manager's controls act in cycle 0, on the REQ transfer's handshake
+(``doc/units/safety.rst``, Error injection and Port isolation):
+
+- Fence (``iso_i[n]``): every request taken on port n is marked err, as a request with bad
+  parity is: retired at the queue head with ERR (RSPH_ERR with its txnid), its data (by the
+  received opcode) discarded by txnid, a credit it used given back. It raises no fault event:
+  the port's fault has been reported already. Requests taken before the fence stay as they
+  are; the tracker answers those of an isolated port (``doc/units/tracker.rst``).
+- Injection (``inj_ccp_par_i[n]``): the next request taken on port n while the port is not
+  fenced is handled exactly as one with a REQ parity error (dropped, RSPH_ERR, ``flt_req_parity_o``
+  for port n), whatever its parity bit. ``inj_done_o[n]`` pulses in the cycle after that
+  handshake; a wait bit per port keeps a second request from taking the same injection until
+  the level falls (the safety manager clears it in the cycle after ``inj_done_o``). Only REQ
+  messages take the injection; DAT and RSP parity are not injected.
 
 Hazards
 -------

@@ -17,6 +17,8 @@ Module              Function
 ``ehn_sm_tmo``      Timeout unit: three time bases, per-entry age bits, the registered pick and
                     the timeout report.
 ``ehn_sm_ctl``      HN_ERRINJ one-shot control and HN_ISO.
+``ehn_sm_src``      Record stage in ``ehn_top``: the units' fault events reduced to one record
+                    per source (port, entry, line), registered.
 ==================  ===========================================================================
 
 Signal prefixes: ``sm_`` (``ehn_sm``), ``fc_`` (collector), ``to_`` (timeout unit), ``ct_``
@@ -46,7 +48,7 @@ treats any directory error as fatal). Reset value of HN_FLT_FATAL: SF_UNCORR and
 ==  ===========  ======  ==================================  ======  =====  =======
 0   CCP_PARITY   UNCORR  REQ, DAT or RSP parity error at      yes     --     --
                          the ingress (message dropped)
-1   CCP_ILLEGAL  UNCORR  illegal opcode or ID, a COMP_ACK     yes     --     --
+1   CCP_ILLEGAL  UNCORR  illegal opcode or ID, a COMP_ACK     yes     some   some
                          from the wrong port, a message
                          illegal for the line's state, a
                          late answer after a timeout
@@ -68,23 +70,30 @@ is logged as zero. PORT is the requester (SRC_W = 5 bits: bit 4 clear for cohere
 set for I/O port [2:0]); for SNP_TMO it is the silent snoop target, for SF_UNCORR the
 requester of the lookup. ADDR is the line address (bits [5:0] zero).
 
-As connected in ``ehn_top`` today (the per-port fault vectors of the ingress, the memory
-interface's fault records and the directory fault event with set and way are not yet on this
-branch):
+The records are built by ``ehn_sm_src`` (in ``ehn_top``, between the units and ``ehn_sm``),
+one register stage after the units' events; of several events of one source in one cycle the
+first of the order below is logged and the others only keep the status bit set (no HN_FLT_OVF
+for them, see Fault collector):
 
+- CCP_PARITY: the ingress's REQ and DAT and the RSP intake's per-port parity events; PORT = the
+  lowest port with an event in that cycle.
+- CCP_ILLEGAL, in this order: the protocol engine's illegal row (PORT = the requester, TRK,
+  ADDR); the snoop unit's unexpected or late answer (PORT = the answering port, TRK = the entry
+  the answer named, ADDR zero); then, lowest port first, the ingress's illegal REQ or DAT, the
+  RSP intake's illegal answer, a COMP_ACK naming another port's entry (tracker) and a stray
+  forwarded line (direct transfer), PORT only.
 - SF_CORR and SF_UNCORR: the snoop filter's event, with the lookup's requester, entry and line
   when it comes with a lookup result; zero fields for a background-scrub report. The protocol
   engine's ``act_uncorr`` is the same lookup one cycle later and is not counted again.
-- CCP_ILLEGAL: the protocol engine's illegal-row event with the request's port, entry and line;
-  the ingress, RSP intake and snoop unit OR pulses with zero fields.
-- CCP_PARITY, MEM_RESP: OR pulses of their units, zero fields. IOP_PROTO and DIR_STATE: no unit
-  raises them yet.
-- REQ_TMO, SNP_TMO, MEM_TMO: the timeout unit, with all fields. Its start and stop events and
-  per-entry records are tied to zero until the tracker and the snoop unit drive them (below),
-  so no timeout fires yet.
+- MEM_RESP: the memory interface's per-port events, lowest memory port first, an R event before
+  a B event: an R beat with SLVERR or DECERR gives TRK = its RID (the tracker entry) and ADDR =
+  that entry's line (``ent_line_i`` of ``ehn_sm_src``, the tracker's entry records); a stray RID
+  gives zero fields; a B event gives ADDR = the write's line (zero for a stray BID) and TRK zero
+  (the AWID is a write-back buffer index, not an entry).
+- IOP_PROTO and DIR_STATE: no unit raises them yet.
+- REQ_TMO, SNP_TMO, MEM_TMO: the timeout unit, with all fields.
 - ``FLT_PORT_OK`` (parameter of ``ehn_sm``): the sources whose records carry a valid port. In
-  ``ehn_top`` none of the connected sources does yet (the timeout sources always do), so only
-  SNP_TMO can isolate a port automatically today.
+  ``ehn_top``: CCP_PARITY and CCP_ILLEGAL (the timeout sources always do).
 
 Ports
 -----
@@ -136,7 +145,9 @@ Signal                       Dir     Meaning
 ``ent_line_i``               in      [TRK_DEPTH x LINE_W] per entry: the line address
 ``ent_snp_port_i``           in      [TRK_DEPTH x SRC_W] per entry: the lowest coherent port
                                      whose snoop answer the entry still waits for
-**Timeout actions** (to the tracker; not connected this round)
+``tmo_snp_now_i``            in      [TRK_DEPTH] level per entry: its armed snoop timer is due at
+                                     once (the entry waits for a port that cannot answer)
+**Timeout actions** (to the tracker, the snoop unit and direct transfer)
 ``tmo_err_valid_o``          out     pulse: complete entry ``tmo_err_trk_o`` with error for the
                                      timeout ``tmo_err_kind_o`` (SNP or MEM); no ready, the
                                      tracker takes one per cycle
@@ -151,9 +162,13 @@ Signal                       Dir     Meaning
 ``inj_ccp_done_i``           in      [N_CCP] pulse: the ingress applied it on that port
 ===========================  ======  =============================================================
 
-In ``ehn_top`` this round ``inj_sf_done_i`` and ``inj_ccp_done_i`` are tied to zero (the snoop
-filter and the ingress do not take the injection yet), so an SF_SGL, SF_DBL or CCP_PAR
-injection stays armed and reads back in HN_ERRINJ.SEL until software writes NONE.
+Connected in ``ehn_top``: the snoop timer's events, ``ent_snp_port_i`` and ``tmo_snp_now_i``
+from the snoop unit (``doc/units/snoop.rst``, Safety); ``inj_ccp_par_o`` / ``inj_ccp_done_i``
+to and from the ingress (``doc/units/ingress.rst``); ``sm_iso_o`` to the ingress and the snoop
+unit. Tied to zero until their units drive them: the request and memory timers' events and
+``ent_src_i`` / ``ent_line_i`` (tracker), so REQ_TMO and MEM_TMO do not fire and SNP_TMO logs
+ADDR zero; ``inj_sf_done_i`` (snoop filter), so an SF_SGL or SF_DBL injection stays armed and
+reads back in HN_ERRINJ.SEL until software writes NONE.
 
 Fault collector
 ---------------
@@ -199,6 +214,10 @@ and memory. A timer counts in steps of a time base shared by all entries, one pe
   steps of P_k, one cycle for the register, and HN_TMO_k <= 4 P_k <= HN_TMO_k + 3). For the
   requirements' HN_TMO_SNP = 4096: P = 1024, due 4098 to 5121 cycles after the snoops were
   issued. A start in a cycle with a tick does not count that tick.
+- Due at once: while ``tmo_snp_now_i[k]`` is high, an armed snoop timer of entry k (age 1 to 5)
+  goes to 6 (due) in the next cycle, whatever HN_TMO_SNP holds (0 included). The snoop unit
+  raises it for an entry that waits for a forward answer from an isolated port (Port
+  isolation), so that the entry gets the snoop timeout's error completion without waiting.
 - Report latency: a due timer is picked into the kind's one-hot register in the next cycle
   (``_s1``), and the report is registered one cycle later (``_s2``: ``tmo_err_*`` to the
   tracker and the collector's REQ_TMO / SNP_TMO / MEM_TMO event); HN_FLT_STATUS and the log
@@ -230,6 +249,14 @@ What a timeout does:
   entry and kind arriving in the same cycle or later is the late answer: dropped by the unit
   that receives it and reported as CCP_ILLEGAL (snoop answer) or MEM_RESP (stray R or B). So
   exactly one outcome is applied and no data is delivered twice.
+- The snoop timer's stop event is registered in the snoop unit, one cycle after the answer
+  that ends the wait. So for a snoop answer counted in cycle t: a report that would be
+  registered in t+1 or later is cancelled; a report registered in t (``tmo_err_valid_o`` in
+  t+1) is not, and the answer of t stays counted (it is relayed if it is an Inv-Ack, and not
+  reported) while the tracker still applies the error completion, answering the requester once,
+  with RSPH_ERR. An answer in the cycle of ``tmo_err_valid_o`` (t+1 here) or later is late. In
+  every case each expected answer is counted exactly once, by the client's message or by the
+  timeout, and each Inv-Ack is relayed once.
 - The tracker sends the stop event of a timed-out kind when it completes the error.
 - Timing: the start and stop events and the per-entry records should come from registers of
   the tracker and snoop unit; the s1 pick and the s2 select each take about 15 gate levels
@@ -243,7 +270,12 @@ with PSLVERR by the register block). Each selection is one-shot: SEL returns to 
 cycle after the injection is applied; a write in that cycle wins.
 
 - SF_SGL / SF_DBL: ``inj_sf_sgl_o`` / ``inj_sf_dbl_o`` high until ``inj_sf_done_i``.
-- CCP_PAR: ``inj_ccp_par_o[PORT]`` high until ``inj_ccp_done_i[PORT]``.
+- CCP_PAR: ``inj_ccp_par_o[PORT]`` high until ``inj_ccp_done_i[PORT]``. The ingress applies it
+  to the next REQ message taken on that port (``doc/units/ingress.rst``, Safety): that request
+  is handled as a REQ parity error (dropped, answered RSPH_ERR, CCP_PARITY with PORT), and
+  ``inj_ccp_done_i[PORT]`` pulses in the cycle after its REQ handshake, so SEL reads NONE from
+  the cycle after that. A request of an isolated port is fenced and does not take the
+  injection.
 - TMO: the request timer's next pick takes the lowest armed entry (age 1 to 6) as if its
   request timeout had expired; applied in the cycle of that pick (REQ_TMO with that entry's
   port, entry and address follows). With no entry allocated the injection stays armed.
@@ -255,16 +287,31 @@ Bit p set: coherent port p is isolated. Set by a software write, or by the colle
 automatic isolation (above); a software write sets the whole field, and an automatic set in
 the same cycle is added to it. Cleared only by software; the port is left isolated until its
 client has been reset, then software clears the bit. Bits p >= N_CCP read as zero. What
-isolation does (``sm_iso_o``): the port's REQ is answered with RSPH_ERR at the ingress, its
-snoops are completed by the home as if answered, its waiting entries are completed with error,
-and the lines it owned are poisoned in memory. Those actions belong to the ingress, snoop unit
-and tracker and are not built this round: today HN_ISO is stored and read back only.
+isolation does (``sm_iso_o``, a level, acted on from the cycle after the HN_ISO write or the
+automatic set):
+
+- Ingress: every REQ taken on the port is answered RSPH_ERR at the queue head (its data, if
+  any, discarded by txnid) and raises no fault event; requests taken before stay as they are.
+- Snoop unit: no new snoop is queued for the port. An Inv to it counts as answered at once (and
+  is relayed to a requester that counts Inv-Acks); every Inv-Ack an entry still expects from it
+  counts as answered in the cycle after the isolation starts; its Inv-Acks are ignored (not
+  counted, not reported). An entry that waits for a forward answer from it (new or already
+  queued) raises ``tmo_snp_now_i``: its snoop timeout fires at once (SNP_TMO, PORT = the
+  isolated port), so the line is treated as lost as for a silent owner (Timeouts). A relay to
+  an isolated requester is dropped. Snoops already queued for the port stay queued and are
+  still offered on its SNP link (the link's valid is never withdrawn).
+- Tracker (``sm_iso`` input, ``doc/units/tracker.rst``): the port's waiting entries completed
+  with error, as that page says.
+- The lines it owned, poisoned in memory: not built (the snoop filter's stretch); a later
+  request for such a line forwards to the isolated owner and so meets the snoop timeout above.
 
 Latency
 -------
 
-- A fault event in cycle t: HN_FLT_STATUS, HN_FLT_LOG0-2, HN_FLT_OVF and an automatic HN_ISO
-  bit in t+1; ``irq_fault_o`` and ``fault_n_o`` in t+2.
+- A fault event at ``flt_valid_i`` in cycle t: HN_FLT_STATUS, HN_FLT_LOG0-2, HN_FLT_OVF and an
+  automatic HN_ISO bit in t+1; ``irq_fault_o`` and ``fault_n_o`` in t+2. A unit's event passes
+  the record stage ``ehn_sm_src`` first: a unit's event register in cycle t is logged in t+2,
+  ``irq_fault_o`` / ``fault_n_o`` in t+3.
 - A timer due in cycle t: report and ``tmo_err_valid_o`` in t+2, status and log t+3, outputs
   t+4 (see Timeouts for the waiting case).
 - A register write (pulse from the register block in its decode cycle d): the register changes
@@ -290,8 +337,16 @@ Known weaknesses
 
 - MEM_RESP has one class: a BRESP error that the memory interface's retry then recovers is
   logged as UNCORR like a lost write.
-- The timeout actions, isolation's actions and the injection receivers (snoop filter, ingress)
-  are not connected this round; the interface above is the one they take.
+- Not connected yet: the tracker's timer events, entry records and error completion (so
+  REQ_TMO and MEM_TMO never fire and SNP_TMO logs ADDR zero), the snoop filter's injection
+  receiver (SF_SGL / SF_DBL stay armed), the poisoning of an isolated port's lines.
+- A snoop timeout or isolation completes an entry while its snoop may still wait in the silent
+  port's queue; when that snoop is later taken and answered, the answer names the entry's
+  index, which by then may belong to a new transaction that also snoops that port (the hid has
+  no generation tag). A port that has timed out should be isolated (HN_CTRL.ISO_AUTO with
+  SNP_TMO in HN_FLT_FATAL) and reset before it is trusted again.
+- Several units' events of one source in one cycle give one record (the first in the order of
+  Fault sources); the others set no HN_FLT_OVF.
 
 Verification
 ------------

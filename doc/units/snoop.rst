@@ -72,8 +72,21 @@ Signal                      Dir     Meaning
                                     ``rly_port_o``
 ``done_o``                  out     TRK_DEPTH registered pulses: entry k's collection is
                                     finished
-``flt_illegal_o``           out     registered event: an answer that matches nothing
-                                    expected, or SNP_ACK (``FLT_CCP_ILLEGAL``)
+``iso_i``                   in      [N_CCP] HN_ISO from the safety manager (level)
+``tmo_err_valid_i``,        in      the safety manager's timeout report (pulse): entry and kind;
+``tmo_err_kind_i``,                 only kind TMO_SNP acts here
+``tmo_err_trk_i``
+``tmo_start_o``             out     TRK_DEPTH registered pulses: the entry starts waiting for
+                                    snoop answers (the snoop timer's start)
+``tmo_stop_o``              out     TRK_DEPTH registered pulses: the entry's last expected
+                                    answer was counted (the snoop timer's stop)
+``tmo_now_o``               out     TRK_DEPTH levels: the entry waits for a forward answer
+                                    from an isolated port (its snoop timer is due at once)
+``ent_port_o``              out     TRK_DEPTH x SRC_W, registered: per entry the lowest port
+                                    it still waits for (the forwarded port included)
+``flt_illegal_o``,          out     registered record: an answer that matches nothing
+``flt_illegal_port_o``,             expected, a late one, or SNP_ACK (``FLT_CCP_ILLEGAL``);
+``flt_illegal_trk_o``               lowest such port and the entry its answer named
 ==========================  ======  ==========================================================
 
 Issue
@@ -263,20 +276,73 @@ S2 is empty or its relay leaves; the arbiter takes when S1 is empty or moves, so
 ``busy`` (S1's one-hot and a decoder of S2's index) keeps an entry from finishing while its
 relay is in flight, so ``done_o`` follows the last relay.
 
+Safety
+------
+
+Snoop timer (the safety manager's ``tmo_snp_*``, ``doc/units/safety.rst`` Timeouts), per entry:
+
+- ``tmo_start_o[k]`` pulses in the cycle after a load of entry k that leaves something to wait
+  for (an Inv-Ack from a port that is not isolated, or a forward answer). A load whose only
+  targets are isolated ports with Invs starts no timer.
+- ``tmo_stop_o[k]`` pulses in the cycle after the cycle in which entry k's last expected
+  answer is counted (``inv`` and ``fwd`` both become clear), whatever counted it: the clients'
+  answers, isolation or a snoop timeout. Relays still pending do not hold the timer.
+- ``ent_port_o[k]`` is registered every cycle the entry is active from its state registers: the
+  lowest port whose ``inv`` bit is set or that holds the expected forward, as {0, port}; so it
+  is one cycle behind the state.
+
+Snoop timeout (``tmo_err_valid_i`` with kind TMO_SNP for entry k), in that cycle:
+
+- Every Inv-Ack still expected (``inv``) counts as given: the bit clears and, when the entry
+  relays, the relay bit is set, so the requester gets every Inv-Ack it counts, once.
+- A forward answer still expected is given up without data: ``fwd`` clears and a flag
+  ``fwd_tmo`` is set, under which one forward done for the entry from the forwarded port (direct
+  transfer completing that forward's record after the timeout, ``doc/units/direct_transfer.rst``)
+  is taken without a report. The flag clears with it or at the entry's next load; ``done_o``
+  does not wait for it.
+- Any answer to entry k in the same cycle (INV_ACK or forward done) is late: it changes nothing
+  more and is reported (``flt_illegal_o``). So are answers after it, as the bits are clear.
+- A timeout for an entry that no longer waits (its last answer was counted in the cycle
+  before, see the safety page) changes nothing here.
+- The entry then finishes as any other (``done_o`` after its last relay); the tracker answers
+  the requester RSPH_ERR (``doc/units/tracker.rst``).
+
+Isolation (``iso_i[p]``):
+
+- An action's snoop to port p is not queued. An Inv to p counts as answered at the load (a
+  relay bit is set at once when the entry relays); a forward to p is loaded as expected.
+- Every cycle, every Inv-Ack still expected from p counts as answered (relayed when the entry
+  relays), so entries loaded before the isolation finish too.
+- ``tmo_now_o[k]`` is high while entry k expects a forward answer from an isolated port; the
+  safety manager makes its snoop timer due at once, and the snoop timeout above completes it.
+- INV_ACK and SNP_ACK from p are ignored (neither counted nor reported). Forward dones are not
+  masked (direct transfer decides on forwarded data).
+- A relay whose destination port is isolated leaves the relay register without being sent
+  (``rly_valid_o`` low, taken as if ready), so a fenced client never holds the relays of others.
+- p's queue takes no pushes and does not count for ``space_ok_o``. Snoops it held before the
+  isolation stay in it and are still offered on p's SNP link: the link's valid is never
+  withdrawn while a snoop is offered.
+
 Faults
 ------
 
-``flt_illegal_o`` (to ``FLT_CCP_ILLEGAL``) pulses once for a cycle with any of:
+``flt_illegal_o`` (to ``FLT_CCP_ILLEGAL``) pulses once for a cycle with any of the following,
+two cycles after the answer (a per-port register of "port n's answer was bad" and the entry it
+named, then the lowest such port and its entry into ``flt_illegal_port_o`` /
+``flt_illegal_trk_o``):
 
 - an INV_ACK for an entry that expects none from that port (an idle entry, a port that was not
-  sent an Inv, or a second INV_ACK from the same port);
-- a forward done for an entry that expects none, or from a port other than the forwarded one;
+  sent an Inv, or a second INV_ACK from the same port), or one in the cycle of the entry's
+  snoop timeout;
+- a forward done for an entry that expects none, or from a port other than the forwarded one,
+  or one in the cycle of the entry's snoop timeout (one after it, while ``fwd_tmo`` is set, is
+  taken silently);
 - any SNP_ACK (no client behaviour of ``doc/protocol.rst`` produces it: a client with a Put
   outstanding answers from the state it had before the Put), or any opcode on ``snp_rsp``
   other than INV_ACK.
 
 None of them changes any state. An SNP_ACK therefore leaves its forward expected and the entry
-active: until the snoop timeout exists, such an entry never finishes.
+active until the snoop timeout completes it.
 
 Design errors (checked by the bound checkers, not reported in hardware): a push into a full
 queue, an action into an active entry, an Inv and a forward to one port, a forward to a port
@@ -305,19 +371,13 @@ under sby.
 Not built
 ---------
 
-- Snoop timeouts for the safety manager (``HN_TMO_SNP``, ``FLT_SNP_TMO``). The timer sits with
-  the per-entry collection state: one timer per active entry, or one shared free-running
-  counter with a per-entry start stamp. The per-port ``inv`` bits and the forwarded port give
-  the port that has not answered, which the fault log records, and port isolation can clear a
-  failed port's bits in every entry to complete its waiters.
 - ATOMIC requesters: the rule table gives an ATOMIC requester DATA with ack count 0 (the home
   collects the Inv-Acks itself), but ``act_rsp`` is RSPK_DATA, so with the relaying condition
   of ``doc/architecture.rst`` its Inv-Acks are relayed to a client that expects none. The
   condition that matches the rule table is ``act_ack_cnt`` not zero, which needs
   ``act_ack_cnt`` at the ``ehn_snp`` instance. Listed as a known issue; the atomic unit is not
   built yet.
-- Per-port naming of an illegal answer (``flt_illegal_o`` is one bit for all ports), and a
-  snoop-space check limited to the ports an action snoops (``space_ok_o`` needs room in every
+- A snoop-space check limited to the ports an action snoops (``space_ok_o`` needs room in every
   queue).
 
 Back-invalidation needs nothing of its own here: its snoops are the EVICT action's Inv and
