@@ -438,13 +438,14 @@ hid = ``act_trk`` and the line. Each port's queue is a FIFO in action order, so 
 snoops in serialization order (an Inv before any later forward). The queue output is the SNP link
 register: an action in cycle ``t`` has its snoop valid in cycle ``t+1``.
 
-``space_ok`` (registered) is high when every port's snoop queue has room for one snoop per
-action that can still come out of the lookup pipeline; the tracker takes a lookup only while
-``sf_lk_ready & space_ok``, and the lookup valid that reaches the snoop filter (and decides its
-scrub slots) is the tracker's ``lk_valid`` ANDed with ``space_ok``, so the filter takes exactly
-the lookups the tracker counts as taken. An evicting action sends no snoop of its own; its
-victim's snoops leave with the later EVICT action, so one action still carries at most one
-snoop per port and the reservation is unchanged.
+Each port's queue holds TRK_DEPTH snoops, one per tracker entry (an entry has at most one
+snoop per port outstanding), so an action never meets a full queue and lookups never wait for
+snoop space: the tracker's lookup ready is ``sf_lk_ready`` and the snoop filter's lookup valid
+is the tracker's ``lk_valid``. A client that stalls its SNP link holds only its own snoops.
+(Stale snoops of entries completed by a snoop timeout can still fill a queue; the snoop that
+meets it is not queued and its entry is timed out at once: ``doc/units/snoop.rst``.) An
+evicting action sends no snoop of its own; its victim's snoops leave with the later EVICT
+action, so one action still carries at most one snoop per port.
 
 Collection, per tracker entry: the number of Inv-Acks still expected, whether a forward's data
 is still expected, and, when the requester receives DATA or GRANT from the home

@@ -11,8 +11,9 @@ in ``doc/coherent_port.rst``; the client behaviour on snoops in ``doc/protocol.r
 =====================  ===================================================================
 Module                 Function
 =====================  ===================================================================
-``ehn_snp``            Issue (one snoop per target port), ``space_ok``, instances.
-``ehn_snp_q``          One port's snoop queue (``ehn_fifo``) and SNP link, parity.
+``ehn_snp``            Issue (one snoop per target port), isolation masks, instances.
+``ehn_snp_q``          One port's snoop queue (TRK_DEPTH snoops: ``ehn_ram_2p`` behind a
+                       three-entry ``ehn_fifo``) and SNP link, parity.
 ``ehn_snp_col``        Collection state of every tracker entry, event decode, ``done``,
                        illegal-answer detection.
 ``ehn_snp_rly``        Relay selection (round robin over the entries), relay pipeline and
@@ -40,9 +41,9 @@ All are checked at elaboration. Localparams of ``ehn_snp``:
 ================  =====  =========================================================================
 Name              Value  Meaning
 ================  =====  =========================================================================
-``SF_LAT``        3      snoop-filter latency, lookup accepted to result (``ehn_sf``)
-``SNPQ_RESERVE``  5      free entries each queue keeps while ``space_ok`` is high (see below)
-``SNPQ_DEPTH``    16     entries per snoop queue
+``DEPTH``         TRK_   snoops per port's queue (``ehn_snp_q``): one per tracker entry
+                  DEPTH
+``OUTQ_DEPTH``    3      words of the queue's output FIFO (``ehn_snp_q``)
 ================  =====  =========================================================================
 
 No run-time configuration.
@@ -59,8 +60,6 @@ Signal                      Dir     Meaning
 ``act_rsp_i``                       invalidation mask, response kind
 ``ccp_snp_*``               out/in  SNP link of every port: valid/ready, opcode, hid, addr,
                                     par
-``space_ok_o``              out     registered: every queue keeps ``SNPQ_RESERVE`` free
-                                    entries; the tracker takes a lookup only while it is high
 ``snp_rsp_valid_i``,        in      per port, INV_ACK or SNP_ACK from the client-to-home RSP
 ``snp_rsp_opcode_i``,               intake (event, registered there), with the entry
 ``snp_rsp_trk_i``
@@ -112,11 +111,11 @@ Pipelining and Latency
   read's REQ handshake into an idle home, the action is registered in cycle ``3+L`` = 6 and
   Fwd-GetS is valid in cycle ``4+L`` = 7 (``L`` = ``SF_LAT`` = 3), inside the budget of 8
   (``fwd_gets_latency_idle``). Between the action register and the link there is the queue's
-  write (decode of the target ports, 2 levels, and the entry write enable) and, on the output
-  side, the queue's read select (AND-OR of ``clog2(16)`` = 4 levels) followed by the parity
-  tree (6 XOR levels for 49 bits at PA_W = 40).
-- ``space_ok_o`` is a register: the AND over the ports of "count plus this cycle's push is at
-  most ``SNPQ_DEPTH - SNPQ_RESERVE``" (a 5-bit compare per port).
+  write (decode of the target ports, 2 levels, the registered ``push_ready`` and the write
+  enable of the output FIFO) and, on the output side, the output FIFO's read select (AND-OR
+  over 3 words) followed by the parity tree (6 XOR levels for 49 bits at PA_W = 40). A snoop
+  that queues behind others goes through the RAM: pushed in ``t``, read in ``t+1`` at the
+  earliest, in the output FIFO in ``t+2``, valid on the link in ``t+3`` when it is the head.
 - Collection: an answer event in cycle ``e`` (``snp_rsp_valid_i`` or ``fwd_done_valid_i``)
   updates its entry at the end of ``e``: one TRK_W-bit decoder per port and event kind (``2 *
   N_CCP`` decoders of 7 bits for soc-cluster; 3 levels each) and a clear of one state bit, about
@@ -128,49 +127,49 @@ Pipelining and Latency
   is selected in ``e+2`` and registered; ``rly_valid_o`` is high in ``e+3`` when nothing waits
   ahead of it. One relay per cycle. The last relay's handshake in cycle ``h`` frees its entry's
   relay pipeline slot at the end of ``h``; ``done_o`` pulses in ``h+2``.
-- ``flt_illegal_o`` pulses in ``e+1`` for an illegal answer in ``e``: the unexpected-answer
-  bits of every entry and port (``TRK_DEPTH * N_CCP`` = 1,024 for soc-cluster) are OR-reduced
-  (10 levels of 2-input OR) and registered.
+- ``flt_illegal_o`` pulses in ``e+2`` for an illegal answer in ``e``: per port the
+  unexpected-answer bits of every entry (TRK_DEPTH = 128 for soc-cluster) are OR-reduced (7
+  levels) and registered with the entry the answer named; the lowest such port and its entry
+  are then picked (first-one over N_CCP and an AND-OR) into the record register.
 
 Depth, as measured: Yosys ``synth -flatten`` and ``ltp -noff`` on soc-cluster parameters
 (Yosys's internal gate cells, inverters included; a relative measure, not ASAP7 timing): the
 longest path of ``ehn_snp`` is 34 cells, from a relay bit through the round-robin arbiter over
 128 entries into the S1 register; the arbiter alone (``ehn_rr_arb``, N = 128, priority mask to
 grant) measures 28 on the same scale. ``ehn_snp_col`` alone: 18 (answer opcode to the
-``flt_illegal_o`` register); ``ehn_snp_q`` alone: 11. The unit has 10,445
-flops in all. Not timed in the ASAP7 flow.
+``flt_illegal_o`` register); ``ehn_snp_q`` alone: 11. These figures and the flop count
+(10,445) are of the revision before the TRK_DEPTH-deep queues and the safety additions and
+were not measured again. Not timed in the ASAP7 flow.
 
 Ordering and Stalls
 -------------------
 
-- Per port, snoops leave in action order: one FIFO per port, written in the action's cycle.
-  Actions leave the protocol engine in serialization order (the tracker serializes requests
-  per line; the engine produces one action per cycle in lookup order), so an Inv sent for an
-  earlier transaction is always ahead of a forward sent for a later one on the same link, as
-  the SNP ordering rule of ``doc/coherent_port.rst`` requires. No queue is bypassed and no
-  port's queue waits for another's, so a stalled client delays only its own snoops.
-- A stalled SNP link holds its snoop (valid and payload stable; the FIFO's read pointer does
-  not move) and its queue fills. Answers, forward completions and relays never wait for a
-  snoop queue.
-- ``space_ok`` never loses an action. An action is the answer to a lookup that the tracker took
-  ``SF_LAT + 1`` = 4 cycles earlier (``SF_LAT`` in the snoop filter, one cycle in the protocol
-  engine), and the tracker takes a lookup in cycle ``t`` only while ``space_ok_o`` is high in
-  ``t``. ``space_ok_o`` in ``t`` is computed in ``t-1`` from the queue count and the push of
-  ``t-1``, so it is high only if the count at the start of ``t`` is at most ``SNPQ_DEPTH -
-  SNPQ_RESERVE`` (pops only lower it). The lookup taken in ``t`` produces its action in
-  ``t+4``; in between, at most four actions (those of the lookups taken in ``t-4`` to ``t-1``,
-  arriving in ``t`` to ``t+3``) each push at most one snoop into a queue. At the start of ``t+4``
-  the count is therefore at most ``SNPQ_DEPTH - SNPQ_RESERVE + 4``, which leaves a free entry
-  when ``SNPQ_RESERVE`` >= 5 = ``SF_LAT + 2``: the lookups in the snoop filter (3), the one in
-  the protocol-engine stage (1) and the one taken while the registered ``space_ok_o`` still
-  showed the previous cycle (1). Killed lookups (``lk_kill``) produce no action and only make
-  the bound slack. A push into a full queue is a design error: the bound checker fires
-  (``snp_push_not_full``), and it also checks the premise, that every action with snoops
-  comes ``SF_LAT + 1`` cycles after a cycle with ``space_ok_o`` high (``snp_act_after_space_ok``).
-  The smoke runs reach a full queue (16 stored) without a push being refused; with
-  ``SNPQ_RESERVE`` = 4 (a copy, see Verification) the checker fires.
-- With ``SNPQ_DEPTH`` = 16 a port can hold 11 snoops before lookups stop; a client that stalls
-  its SNP link longer stops all lookups (and so all new requests) until it drains.
+- Per port, snoops leave in action order: one queue per port, written in the action's cycle;
+  a push goes straight to the output FIFO only when nothing older waits in the RAM or on its
+  way from it. Actions leave the protocol engine in serialization order (the tracker
+  serializes requests per line; the engine produces one action per cycle in lookup order), so
+  an Inv sent for an earlier transaction is always ahead of a forward sent for a later one on
+  the same link, as the SNP ordering rule of ``doc/coherent_port.rst`` requires. No port's
+  queue waits for another's.
+- Snoop space per port: each queue holds TRK_DEPTH snoops, and every snoop it holds belongs to
+  a different tracker entry while that entry's collection is active (an entry's collection
+  is loaded by one action at a time, with at most one snoop per port, and the tracker does
+  not reuse the entry before its ``done_o``). So an action never meets a full queue, the
+  tracker takes lookups without any snoop-space condition (``ehn_top``: the lookup ready is
+  the snoop filter's), and a client that stalls its SNP link holds only its own snoops: the
+  lookups, actions and snoops of every other port go on; the stalled port's own entries wait
+  for their answers (and for the snoop timeout).
+- The one exception: an entry completed by a snoop timeout or by isolation leaves its snoop in
+  the port's queue; after its reuse the port may hold more than one snoop of that entry. When
+  such stale snoops fill a queue, ``push_ready`` is low (the RAM holds TRK_DEPTH words): the
+  action's snoop for that port is not queued, its answer stays expected, and the entry's
+  snoop timer is made due at once (``tmo_now_o``), so the entry is completed by a snoop
+  timeout (SNP_TMO naming that port). Nothing else waits.
+- The queue's RAM is read ahead into the output FIFO while the FIFO holds at most two words
+  counting the one arriving from the RAM, so a word read always finds room
+  (``sq_outq_room``) and a link that takes a snoop every cycle gets one every cycle.
+- A stalled SNP link holds its snoop (valid and payload stable; the output FIFO does not move)
+  and its queue fills. Answers, forward completions and relays never wait for a snoop queue.
 - Relays: one per cycle, round robin over the entries with a relay to send, so an entry with
   many Inv-Acks does not hold the others back (one entry alone: one relay every other cycle).
   ``rly_ready_i`` low holds the output register and, one cycle later, S1; entries keep their
@@ -193,21 +192,20 @@ fwd_port           4           port the forward was sent to (datapath, no reset)
 rly port, txnid    4 + 6       relay destination (datapath, no reset)
 =================  ==========  ==================================================================
 
-Flop counts (control flops reset; datapath flops with enables and no reset), as counted by
-Yosys (``proc; flatten; techmap``) for ``ehn_snp`` alone:
+Queue storage (control flops reset; datapath without reset):
 
-===================================================  ===========  =========
-Storage                                              soc-cluster  edge-pair
-===================================================  ===========  =========
-Snoop queues, data: 16 x (2 + TRK_W + 34) per port   5,504        1,280
-Snoop queues, pointers, count, flags: 39 per port    312          78
-Collection, control: 3 + 2 N_CCP per entry           2,432        112
-Collection, datapath: 14 per entry                   1,792        224
-``done_o`` and ``flt_illegal_o`` registers           129          17
-Relay: arbiter priority mask, S1, S2                 275          48
-``space_ok_o``                                       1            1
-Total                                                10,445       1,760
-===================================================  ===========  =========
+==========================================  ==================================  ===========
+Storage per port                            soc-cluster                         edge-pair
+==========================================  ==================================  ===========
+Queue RAM: TRK_DEPTH x (2 + TRK_W + LINE_W)  128 x 43 (``ehn_ram_2p`` macro      16 x 41
+                                            tiles: above 4,096 bits)            (flops)
+Output FIFO: 3 x (2 + TRK_W + LINE_W)       129 flops                           123 flops
+Pointers, RAM count, read flag              23 flops                            14 flops
+==========================================  ==================================  ===========
+
+Collection, per entry: the fields above plus ``fwd_tmo`` and ``lost`` (1 each), the registered
+``ent_port`` (5, datapath) and the ``tmo_start`` / ``tmo_stop`` / ``done`` registers (1 each).
+The totals of this revision were not counted with Yosys.
 
 Collection state
 ----------------
@@ -319,8 +317,7 @@ Isolation (``iso_i[p]``):
   masked (direct transfer decides on forwarded data).
 - A relay whose destination port is isolated leaves the relay register without being sent
   (``rly_valid_o`` low, taken as if ready), so a fenced client never holds the relays of others.
-- p's queue takes no pushes and does not count for ``space_ok_o``. Snoops it held before the
-  isolation stay in it and are still offered on p's SNP link: the link's valid is never
+- p's queue takes no pushes. Snoops it held before the isolation stay in it and are still offered on p's SNP link: the link's valid is never
   withdrawn while a snoop is offered.
 
 Faults
@@ -354,9 +351,11 @@ Bound checkers
 ``dv/assertions/snoop/`` (listed in ``snoop_chk.f``; bound by module type in
 ``ehn_snp_bind.sv``):
 
-- ``ehn_snp_chk`` on ``ehn_snp``: ``snp_push_not_full``, ``snp_act_after_space_ok``,
-  ``snp_act_fwd_legal``, ``snp_act_fwd_port``, ``snp_act_fwd_no_inv``, ``snp_rly_take_onehot``,
+- ``ehn_snp_chk`` on ``ehn_snp``: ``snp_push_not_full`` (a push only while the queue can take
+  it), ``snp_act_fwd_legal``, ``snp_act_fwd_port``, ``snp_act_fwd_no_inv``, ``snp_rly_take_onehot``,
   ``snp_rly_take_req``.
+- ``ehn_snp_q_chk`` on ``ehn_snp_q``: ``sq_outq_room`` (a word written into the output FIFO
+  finds it not full: the read-ahead rule), ``sq_ram_room`` (no push into a full RAM).
 - ``ehn_snp_col_chk`` on ``ehn_snp_col``: ``col_load_inactive``, ``col_load_expects``,
   ``col_inactive_clear``, ``col_rly_only_relaying``, ``col_inv_rly_exclusive``,
   ``col_done_pulse``, ``col_done_inactive``.
@@ -371,14 +370,9 @@ under sby.
 Not built
 ---------
 
-- ATOMIC requesters: the rule table gives an ATOMIC requester DATA with ack count 0 (the home
-  collects the Inv-Acks itself), but ``act_rsp`` is RSPK_DATA, so with the relaying condition
-  of ``doc/architecture.rst`` its Inv-Acks are relayed to a client that expects none. The
-  condition that matches the rule table is ``act_ack_cnt`` not zero, which needs
-  ``act_ack_cnt`` at the ``ehn_snp`` instance. Listed as a known issue; the atomic unit is not
-  built yet.
-- A snoop-space check limited to the ports an action snoops (``space_ok_o`` needs room in every
-  queue).
+- The relay register is shared by all ports (``ehn_snp_rly``): a requester that is not isolated
+  and stops taking RSP holds the relay in the output register and so the relays to every
+  other port, until its RSP queue drains.
 
 Back-invalidation needs nothing of its own here: its snoops are the EVICT action's Inv and
 recall (Fwd-GetM), issued and collected like any action's with the victim entry as hid; a
@@ -387,8 +381,12 @@ recall has ``act_rsp`` RSPK_NONE, so nothing is relayed and the home collects.
 Verification
 ------------
 
-Run on this unit (a smoke driver in the build folder, not committed; tests of the unit are
-written by others from the specification):
+The runs below up to the ``SNPQ_RESERVE`` copy were made on the previous revision of the unit
+(16-entry queues behind a ``space_ok`` reserve, no safety ports) and were not repeated on this
+one; what was run on this revision is listed at the end.
+
+Run on the previous revision (a smoke driver in the build folder, not committed; tests of the
+unit are written by others from the specification):
 
 - Verilator 5.052 ``--lint-only -Wall`` and slang on ``ehn_snp`` with (N_CCP, TRK_DEPTH, PA_W)
   = (8, 128, 40), (2, 16, 40), (1, 8, 32), (16, 128, 52), (3, 32, 40): no warnings.

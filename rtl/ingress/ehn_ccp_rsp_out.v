@@ -7,11 +7,12 @@
 // its own queues. rsp_ready_o is the tracker queue of rsp_port_i not full (the tracker only
 // sends a response when the port has a response credit, so it is then always high);
 // rly_ready_o likewise for the relay queue of rly_port_i. Each ready uses only its own port
-// field. rsp_crd_ret_o returns one response credit per tracker response that left port n.
+// field. rsp_crd_ret_o returns one response credit per tracker response that left port n,
+// rly_crd_ret_o one relay credit per relayed Inv-Ack that left port n (to the snoop unit).
 // A response or relay to a port index >= N_CCP is taken and dropped.
 // Latency: a response, relay or ingress response written in cycle t is on ccp_hrsp_valid_o
 // in cycle t+1 when its port's merge picks it.
-// Handshakes: rsp, rly, irsp and ccp_hrsp are valid/ready; rsp_crd_ret_o is an event.
+// Handshakes: rsp, rly, irsp and ccp_hrsp are valid/ready; the credit returns are events.
 
 module ehn_ccp_rsp_out (
   clk,
@@ -25,6 +26,7 @@ module ehn_ccp_rsp_out (
   rsp_grant_i,
   rsp_ack_cnt_i,
   rsp_crd_ret_o,
+  rly_crd_ret_o,
   rly_valid_i,
   rly_ready_o,
   rly_port_i,
@@ -66,6 +68,7 @@ module ehn_ccp_rsp_out (
   input wire [CCP_GRANT_W-1:0] rsp_grant_i;
   input wire [CCP_ACK_W-1:0] rsp_ack_cnt_i;
   output wire [N_CCP-1:0] rsp_crd_ret_o;
+  output wire [N_CCP-1:0] rly_crd_ret_o;  // a relayed Inv-Ack left port n (event)
   // Relayed Inv-Acks from snoop collection
   input wire rly_valid_i;
   output wire rly_ready_o;
@@ -138,6 +141,7 @@ module ehn_ccp_rsp_out (
         .trk_ready_o (rspo_trk_ready[port]),
         .trk_data_i  (rspo_rsp_data),
         .trk_pop_o   (rsp_crd_ret_o[port]),
+        .rly_pop_o   (rly_crd_ret_o[port]),
         .rly_valid_i (rly_valid_i & rspo_rly_sel[port] & rspo_rly_ready[port]),
         .rly_ready_o (rspo_rly_ready[port]),
         .rly_data_i  (rspo_rly_data),

@@ -4,10 +4,11 @@
 // three queue heads drives the link; while the link stalls the grant is held (registered hold
 // flag and grant), so valid and payload do not change until the transfer. The even parity
 // bit over {opcode, txnid, hid, grant, ack_cnt} is generated after the merge.
-// trk_pop_o pulses, registered, when a tracker response leaves (a response credit returns).
+// trk_pop_o pulses, registered, when a tracker response leaves (a response credit returns);
+// rly_pop_o likewise for a relayed Inv-Ack (a relay credit returns to the snoop unit).
 // Each queue's ready is its registered "not full"; a writer offers only while it is high.
 // Latency: written in cycle t, on the link from t+1 when the merge picks it.
-// Handshakes: the three inputs and the link are valid/ready; trk_pop_o is an event.
+// Handshakes: the three inputs and the link are valid/ready; trk_pop_o, rly_pop_o are events.
 
 module ehn_ccp_rsp_port (
   clk,
@@ -16,6 +17,7 @@ module ehn_ccp_rsp_port (
   trk_ready_o,
   trk_data_i,
   trk_pop_o,
+  rly_pop_o,
   rly_valid_i,
   rly_ready_o,
   rly_data_i,
@@ -48,6 +50,7 @@ module ehn_ccp_rsp_port (
   output wire trk_ready_o;
   input wire [HRSP_W-1:0] trk_data_i;
   output wire trk_pop_o;  // registered: a tracker response left the queue
+  output wire rly_pop_o;  // registered: a relayed Inv-Ack left the queue
   // Relayed Inv-Ack to this port
   input wire rly_valid_i;
   output wire rly_ready_o;
@@ -186,18 +189,22 @@ module ehn_ccp_rsp_port (
   );
 
   // -------------------------------------------------------------------------
-  // Response credit return to the tracker (registered pulse)
+  // Credit returns: to the tracker and to the snoop unit's relays (registered pulses)
   // -------------------------------------------------------------------------
   reg rspp_trk_pop_q;
+  reg rspp_rly_pop_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rspp_trk_pop_q <= 1'b0;
+      rspp_rly_pop_q <= 1'b0;
     end else begin
       rspp_trk_pop_q <= rspp_head_pop[SRC_TRK];
+      rspp_rly_pop_q <= rspp_head_pop[SRC_RLY];
     end
   end
 
   assign trk_pop_o = rspp_trk_pop_q;
+  assign rly_pop_o = rspp_rly_pop_q;
 
 endmodule

@@ -2,13 +2,14 @@
 // Issue: a protocol-engine action with a forward or invalidations writes, in its own cycle,
 // one snoop into the queue (ehn_snp_q) of every target port: Inv for each port of
 // act_inv_mask_i, Fwd-GetS or Fwd-GetM for act_fwd_port_i, hid = act_trk_i, addr = the line.
-// Each port's queue is a FIFO in action order and its output is the port's SNP link.
-// space_ok_o (registered) is high while every queue has room for the snoops of every action
-// that can still leave the lookup pipeline (SNPQ_RESERVE); the tracker takes a lookup only
-// while it is high, so an action never meets a full queue.
+// Each port's queue is a FIFO in action order and its output is the port's SNP link. A
+// queue holds one snoop per tracker entry, so lookups never wait for snoop space and a
+// client that stalls its SNP link holds only its own snoops; a snoop that still finds its
+// queue full (stale snoops of timed-out entries) is not queued and times its entry out.
 // Collection (ehn_snp_col): per tracker entry, the Inv-Acks and forward data still expected,
 // and the Inv-Acks to relay to the requester; relays (ehn_snp_rly) leave one per cycle on
-// rly_*; done_o[k] pulses once when entry k's collection is finished.
+// rly_* (relay credits per port: rly_crd_ret_i); done_o[k] pulses once when entry k's
+// collection is finished.
 // Safety: snoops to an isolated port (iso_i) are not sent and count as answered; a relay to
 // an isolated requester is dropped; the snoop timer's events go to the safety manager and its
 // SNP timeout (tmo_err_*) counts the missing answers as given.
@@ -36,7 +37,6 @@ module ehn_snp (
   ccp_snp_hid_o,
   ccp_snp_addr_o,
   ccp_snp_par_o,
-  space_ok_o,
   snp_rsp_valid_i,
   snp_rsp_opcode_i,
   snp_rsp_trk_i,
@@ -44,6 +44,7 @@ module ehn_snp (
   fwd_done_trk_i,
   rly_valid_o,
   rly_ready_i,
+  rly_crd_ret_i,
   rly_port_o,
   rly_txnid_o,
   rly_hid_o,
@@ -74,14 +75,6 @@ module ehn_snp (
   localparam TRK_W = $clog2(TRK_DEPTH);
   localparam LINE_W = PA_W - EHN_LINE_OFF_W;
   localparam INFO_W = CCP_PORT_W + CCP_TXN_W;  // relay destination: {port, txnid}
-  // Snoop-filter latency, lookup accepted to result (doc/architecture.rst, snoop filter to
-  // protocol engine); the action follows one cycle later (protocol-engine output register).
-  localparam SF_LAT = 3;
-  // Actions that can still arrive at a queue after space_ok_o was last high: the lookups in
-  // the snoop filter (SF_LAT), the one in the protocol-engine stage, and the one accepted in
-  // the cycle in which the registered space_ok_o still shows the previous cycle.
-  localparam SNPQ_RESERVE = SF_LAT + 2;
-  localparam SNPQ_DEPTH = 16;  // entries per port's snoop queue
   localparam [CCP_PORT_W:0] N_CCP_PORTS = N_CCP[CCP_PORT_W:0];
 
   // Core clock and reset
@@ -105,8 +98,6 @@ module ehn_snp (
   output wire [N_CCP*CCP_HID_W-1:0] ccp_snp_hid_o;
   output wire [N_CCP*PA_W-1:0] ccp_snp_addr_o;
   output wire [N_CCP-1:0] ccp_snp_par_o;
-  // Room for the snoops of every lookup the tracker may still issue (registered)
-  output wire space_ok_o;
   // INV_ACK and SNP_ACK from the client-to-home RSP intake, one per port (events)
   input wire [N_CCP-1:0] snp_rsp_valid_i;
   input wire [N_CCP*CCP_RSP_OPC_W-1:0] snp_rsp_opcode_i;
@@ -117,6 +108,7 @@ module ehn_snp (
   // Relayed Inv-Acks toward the home-to-client RSP output (registered)
   output wire rly_valid_o;
   input wire rly_ready_i;
+  input wire [N_CCP-1:0] rly_crd_ret_i;  // a relay left port n's relay queue (event)
   output wire [CCP_PORT_W-1:0] rly_port_o;
   output wire [CCP_TXN_W-1:0] rly_txnid_o;
   output wire [CCP_HID_W-1:0] rly_hid_o;
@@ -163,13 +155,10 @@ module ehn_snp (
   wire [        N_CCP-1:0] snp_inv;  // ports the action invalidates, isolated ones included
   wire [        N_CCP-1:0] snp_target;  // ports the action snoops, isolated ones included
   wire [        N_CCP-1:0] snp_push;  // ports written in this cycle
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [        N_CCP-1:0] snp_push_ready;  // queue not full: read by the bound checker only
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [        N_CCP-1:0] snp_room;
+  wire [        N_CCP-1:0] snp_push_ready;  // the port's queue can take a snoop
+  wire [        N_CCP-1:0] snp_lost;  // target whose queue is full: the snoop is not queued
   wire                     snp_act_snoops;
   wire                     snp_rly;
-  reg                      snp_space_ok_q;
 
   assign snp_fwd_valid = act_valid_i & ((act_fwd_i == SNPK_FWD_GETS) |
                                         (act_fwd_i == SNPK_FWD_GETM));
@@ -184,14 +173,13 @@ module ehn_snp (
       assign snp_fwd_oh[port] = snp_fwd_valid & (act_fwd_port_i == PORT_IDX);
       assign snp_inv[port]    = act_valid_i & act_inv_mask_i[port] & ~snp_fwd_oh[port];
       assign snp_target[port] = snp_fwd_oh[port] | snp_inv[port];
-      assign snp_push[port]   = snp_target[port] & ~iso_i[port];
+      assign snp_push[port]   = snp_target[port] & ~iso_i[port] & snp_push_ready[port];
+      assign snp_lost[port]   = snp_target[port] & ~iso_i[port] & ~snp_push_ready[port];
       assign push_opc         = snp_fwd_oh[port] ? snp_fwd_opc : SNP_INV;
 
       ehn_snp_q #(
         .TRK_DEPTH(TRK_DEPTH),
-        .PA_W     (PA_W),
-        .DEPTH    (SNPQ_DEPTH),
-        .RESERVE  (SNPQ_RESERVE)
+        .PA_W     (PA_W)
       ) u_q (
         .clk          (clk),
         .rst_n        (rst_n),
@@ -200,7 +188,6 @@ module ehn_snp (
         .push_opcode_i(push_opc),
         .push_trk_i   (act_trk_i),
         .push_line_i  (act_line_i),
-        .room_o       (snp_room[port]),
         .snp_valid_o  (ccp_snp_valid_o[port]),
         .snp_ready_i  (ccp_snp_ready_i[port]),
         .snp_opcode_o (ccp_snp_opcode_o[port*CCP_SNP_OPC_W+:CCP_SNP_OPC_W]),
@@ -210,19 +197,6 @@ module ehn_snp (
       );
     end
   endgenerate
-
-  // Registered: from the queue counts and this cycle's pushes, so it never overstates the
-  // room of the next cycle (pops are not counted). An isolated port's queue takes no pushes,
-  // so it does not count.
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      snp_space_ok_q <= 1'b0;
-    end else begin
-      snp_space_ok_q <= &(snp_room | iso_i);
-    end
-  end
-
-  assign space_ok_o = snp_space_ok_q;
 
   // -------------------------------------------------------------------------
   // Collection
@@ -254,6 +228,7 @@ module ehn_snp (
     .ld_inv_i          (snp_inv),
     .ld_fwd_i          (snp_fwd_valid),
     .ld_fwd_port_i     (act_fwd_port_i),
+    .ld_lost_i         (snp_lost),
     .ld_rly_i          (snp_rly),
     .ld_rly_info_i     ({act_src_i[CCP_PORT_W-1:0], act_txnid_i}),
     .snp_rsp_valid_i   (snp_rsp_live),
@@ -283,23 +258,10 @@ module ehn_snp (
   // Relays
   // -------------------------------------------------------------------------
   // A relay to an isolated requester leaves without being sent, so that a client that is
-  // fenced never holds up the relays of the others.
-  wire    snp_rly_valid;
-  wire    snp_rly_ready;
-  reg     snp_rly_iso;
-  integer port_m;
-
-  always @* begin
-    snp_rly_iso = 1'b0;
-    for (port_m = 0; port_m < N_CCP; port_m = port_m + 1) begin
-      snp_rly_iso = snp_rly_iso | (iso_i[port_m] & (rly_port_o == port_m[CCP_PORT_W-1:0]));
-    end
-  end
-
-  assign rly_valid_o   = snp_rly_valid & ~snp_rly_iso;
-  assign snp_rly_ready = rly_ready_i | snp_rly_iso;
-
+  // fenced never holds up the relays of the others; relay credits keep a requester that
+  // stops taking RSP from holding them up either.
   ehn_snp_rly #(
+    .N_CCP    (N_CCP),
     .TRK_DEPTH(TRK_DEPTH)
   ) u_rly (
     .clk        (clk),
@@ -308,8 +270,10 @@ module ehn_snp (
     .info_i     (snp_rly_info),
     .take_o     (snp_rly_take),
     .busy_o     (snp_rly_busy),
-    .rly_valid_o(snp_rly_valid),
-    .rly_ready_i(snp_rly_ready),
+    .iso_i      (iso_i),
+    .crd_ret_i  (rly_crd_ret_i),
+    .rly_valid_o(rly_valid_o),
+    .rly_ready_i(rly_ready_i),
     .rly_port_o (rly_port_o),
     .rly_txnid_o(rly_txnid_o),
     .rly_hid_o  (rly_hid_o)

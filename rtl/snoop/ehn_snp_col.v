@@ -23,6 +23,7 @@ module ehn_snp_col (
   ld_inv_i,
   ld_fwd_i,
   ld_fwd_port_i,
+  ld_lost_i,
   ld_rly_i,
   ld_rly_info_i,
   snp_rsp_valid_i,
@@ -69,6 +70,7 @@ module ehn_snp_col (
   input wire [N_CCP-1:0] ld_inv_i;  // ports the action invalidates, isolated ones included
   input wire ld_fwd_i;  // a forward was sent (or is due to an isolated port)
   input wire [CCP_PORT_W-1:0] ld_fwd_port_i;  // port of the forward
+  input wire [N_CCP-1:0] ld_lost_i;  // targets whose snoop found its queue full (not sent)
   input wire ld_rly_i;  // relay each Inv-Ack to the requester
   input wire [INFO_W-1:0] ld_rly_info_i;  // requester's {port, txnid}
   // Answers from the client-to-home RSP intake, one per port (events; isolated ports masked)
@@ -153,6 +155,8 @@ module ehn_snp_col (
   wire [TRK_DEPTH*N_CCP-1:0] col_inv_d;
   reg  [      TRK_DEPTH-1:0] col_fwd_q;  // forward data still expected
   wire [      TRK_DEPTH-1:0] col_fwd_d;
+  reg  [      TRK_DEPTH-1:0] col_lost_q;  // a snoop was not sent: time the entry out now
+  wire [      TRK_DEPTH-1:0] col_lost_d;
   reg  [      TRK_DEPTH-1:0] col_fwd_tmo_q;  // forward given up by a timeout, done not seen
   wire [      TRK_DEPTH-1:0] col_fwd_tmo_d;
   reg  [      TRK_DEPTH-1:0] col_rly_en_q;  // Inv-Acks are relayed to the requester
@@ -171,6 +175,7 @@ module ehn_snp_col (
       col_inv_q     <= {(TRK_DEPTH * N_CCP) {1'b0}};
       col_fwd_q     <= {TRK_DEPTH{1'b0}};
       col_fwd_tmo_q <= {TRK_DEPTH{1'b0}};
+      col_lost_q    <= {TRK_DEPTH{1'b0}};
       col_rly_en_q  <= {TRK_DEPTH{1'b0}};
       col_rly_q     <= {(TRK_DEPTH * N_CCP) {1'b0}};
     end else begin
@@ -178,6 +183,7 @@ module ehn_snp_col (
       col_inv_q     <= col_inv_d;
       col_fwd_q     <= col_fwd_d;
       col_fwd_tmo_q <= col_fwd_tmo_d;
+      col_lost_q    <= col_lost_d;
       col_rly_en_q  <= col_rly_en_d;
       col_rly_q     <= col_rly_d;
     end
@@ -361,7 +367,10 @@ module ehn_snp_col (
       assign rly_req_o[ent]                 = |rly_q;
       assign rly_info_o[ent*INFO_W+:INFO_W] = info_q;
       assign ent_port_o[ent*SRC_W+:SRC_W]   = ent_port_q;
-      assign tmo_now_o[ent]                 = |(fwd_exp & iso_i);
+      // An entry with a snoop that was never sent keeps that answer expected; its timer is
+      // due at once, and the timeout completes it.
+      assign col_lost_d[ent]                = load ? |ld_lost_i : (col_lost_q[ent] & ~tmo);
+      assign tmo_now_o[ent]                 = |(fwd_exp & iso_i) | col_lost_q[ent];
     end
   endgenerate
 

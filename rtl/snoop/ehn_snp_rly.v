@@ -5,7 +5,11 @@
 // out that cycle's arbitration. S2: the entry's relay destination {port, txnid} and index are
 // selected by the registered one-hot (one AND-OR over the entries) into the rly_* register.
 // busy_o marks the entries whose relay sits in S1 or S2, so that their collection does not
-// finish before the relay has left.
+// finish before the relay has left. Relay credits: per port, the free entries of its relay
+// queue in the RSP output, less the relays on their way; an entry takes part in the
+// arbitration only while its port has two credits or more (registered), so a requester that
+// stops taking RSP holds only its own relays. A relay to an isolated port (iso_i) is dropped
+// at the output register (taken without rly_valid_o) and needs no credit.
 // Latency: a request seen in cycle t is taken in t, in S1 in t+1 and valid on rly_* in t+2
 // when nothing waits ahead of it. Throughput: one relay per cycle.
 // Handshakes: rly_* is valid/ready (valid and payload held until ready); rly_ready_i may
@@ -19,6 +23,8 @@ module ehn_snp_rly (
   info_i,
   take_o,
   busy_o,
+  iso_i,
+  crd_ret_i,
   rly_valid_o,
   rly_ready_i,
   rly_port_o,
@@ -26,6 +32,7 @@ module ehn_snp_rly (
   rly_hid_o
 );
 
+  parameter N_CCP = 8;  // coherent ports, 1 to 16
   parameter TRK_DEPTH = 128;  // tracker entries, power of 2, 8 to 128
 
   `include "ehn_defs.vh"
@@ -34,6 +41,11 @@ module ehn_snp_rly (
   localparam HID_PAD_W = CCP_HID_W - TRK_W;
   localparam INFO_W = CCP_PORT_W + CCP_TXN_W;  // relay destination: {port, txnid}
   localparam SEL_W = INFO_W + TRK_W;  // selected in S2: {destination, entry index}
+  localparam CRD_W = $clog2(CCP_HRSP_Q_DEPTH + 1);
+  localparam [CRD_W-1:0] CRD_INIT = CCP_HRSP_Q_DEPTH[CRD_W-1:0];
+  // A grant of this cycle and the one of the previous cycle (in S1, counted at the end of
+  // this cycle) are not yet counted when the registered eligibility is read.
+  localparam [CRD_W-1:0] CRD_MIN = 2;
 
   // Core clock and reset
   input wire clk;
@@ -43,6 +55,9 @@ module ehn_snp_rly (
   input wire [TRK_DEPTH*INFO_W-1:0] info_i;  // entry's relay destination
   output wire [TRK_DEPTH-1:0] take_o;  // one-hot or zero: the relay taken in the last cycle
   output wire [TRK_DEPTH-1:0] busy_o;  // entry has a relay in S1 or S2
+  // Isolated ports, and relay credits returned (a relay left port n's relay queue)
+  input wire [N_CCP-1:0] iso_i;
+  input wire [N_CCP-1:0] crd_ret_i;
   // Relayed Inv-Ack toward the requester's home-to-client RSP link (registered)
   output wire rly_valid_o;
   input wire rly_ready_i;
@@ -56,11 +71,16 @@ module ehn_snp_rly (
     end
   endgenerate
 
+  genvar ent;
+
   wire [TRK_DEPTH-1:0] rsel_gnt;
   /* verilator lint_off UNUSEDSIGNAL */
   wire [    TRK_W-1:0] rsel_gnt_idx;  // the one-hot grant is used
   /* verilator lint_on UNUSEDSIGNAL */
   wire [TRK_DEPTH-1:0] rsel_req;
+  wire [TRK_DEPTH-1:0] rsel_ent_ok;  // the entry's destination port may take a relay
+  wire [    N_CCP-1:0] rsel_port_ok;
+  reg  [    N_CCP-1:0] rsel_crd_ok_q;
   wire                 rsel_any;
   wire                 rsel_take;
   wire                 rsel_ready_s1;
@@ -76,6 +96,71 @@ module ehn_snp_rly (
   reg                  rsel_valid_s2_d;
   reg  [    TRK_W-1:0] rsel_idx_s2_q;
   reg  [   INFO_W-1:0] rsel_info_s2_q;
+  wire                 rsel_s2_ready;  // the output relay leaves (sent or dropped)
+  wire                 take_o_any;  // S1 holds a relay taken in the previous cycle
+
+  // -------------------------------------------------------------------------
+  // Relay credits per port
+  // -------------------------------------------------------------------------
+  // A relay is counted when it enters S1 (the cycle after its grant) unless its port is
+  // isolated then; a counted relay gives its credit back when it leaves the port's relay
+  // queue (crd_ret_i) or when it is dropped at the output because the port became isolated.
+  wire [    N_CCP-1:0] rsel_dec;  // a counted relay entered S1
+  wire [    N_CCP-1:0] rsel_drop_ret;  // a counted relay was dropped at the output
+  wire                 rsel_cnt_s1;  // S1's relay is counted
+  reg                  rsel_cnt_s2_q;
+  wire                 rsel_drop;  // the output relay goes to an isolated port
+  wire [    N_CCP-1:0] rsel_port_s1_oh;
+  wire [    N_CCP-1:0] rsel_port_s2_oh;
+
+  genvar port;
+  generate
+    for (port = 0; port < N_CCP; port = port + 1) begin : g_crd
+      localparam [CCP_PORT_W-1:0] PORT_IDX = port;
+      reg  [CRD_W-1:0] crd_q;
+      reg  [CRD_W-1:0] crd_d;
+      wire [CRD_W-1:0] crd_add;
+
+      assign rsel_port_s1_oh[port] = rsel_info_s1[CCP_TXN_W+:CCP_PORT_W] == PORT_IDX;
+      assign rsel_port_s2_oh[port] = rsel_info_s2_q[CCP_TXN_W+:CCP_PORT_W] == PORT_IDX;
+      assign rsel_dec[port] = take_o_any & rsel_cnt_s1 & rsel_port_s1_oh[port];
+      assign rsel_drop_ret[port] = rsel_drop & rsel_cnt_s2_q & rsel_port_s2_oh[port];
+      assign crd_add = {{(CRD_W - 1) {1'b0}}, crd_ret_i[port]} +
+                       {{(CRD_W - 1) {1'b0}}, rsel_drop_ret[port]};
+
+      always @* begin
+        crd_d = crd_q + crd_add;
+        if (rsel_dec[port]) begin
+          crd_d = crd_q + crd_add - {{(CRD_W - 1) {1'b0}}, 1'b1};
+        end
+      end
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          crd_q               <= CRD_INIT;
+          rsel_crd_ok_q[port] <= 1'b1;
+        end else begin
+          crd_q               <= crd_d;
+          rsel_crd_ok_q[port] <= crd_d >= CRD_MIN;
+        end
+      end
+    end
+  endgenerate
+
+  assign rsel_port_ok = rsel_crd_ok_q | iso_i;
+
+  // Per entry: the registered eligibility of its destination port (AND-OR over the ports
+  // with the entry's stored port decoded).
+  generate
+    for (ent = 0; ent < TRK_DEPTH; ent = ent + 1) begin : g_ent_ok
+      wire [N_CCP-1:0] dst_oh;
+      for (port = 0; port < N_CCP; port = port + 1) begin : g_port
+        localparam [CCP_PORT_W-1:0] PORT_IDX = port;
+        assign dst_oh[port] = info_i[ent*INFO_W+CCP_TXN_W+:CCP_PORT_W] == PORT_IDX;
+      end
+      assign rsel_ent_ok[ent] = |(dst_oh & rsel_port_ok);
+    end
+  endgenerate
 
   // -------------------------------------------------------------------------
   // S1: selection
@@ -84,7 +169,7 @@ module ehn_snp_rly (
   // so its request is still the old one: it is masked for this cycle. The clear is thereby
   // fed from registers only and the arbiter's grant ends in the S1 register and the
   // arbiter's priority, never in the collection state.
-  assign rsel_req = req_i & ~take_o;
+  assign rsel_req = req_i & ~take_o & rsel_ent_ok;
   assign rsel_any = |rsel_req;
 
   ehn_rr_arb #(
@@ -100,10 +185,11 @@ module ehn_snp_rly (
 
   // S2 takes S1's relay when S2 is empty or its relay leaves; S1 takes a new one when it is
   // empty or its relay moves on.
-  assign rsel_move_s1  = rsel_valid_s1_q & (~rsel_valid_s2_q | rly_ready_i);
+  assign rsel_move_s1  = rsel_valid_s1_q & (~rsel_valid_s2_q | rsel_s2_ready);
   assign rsel_ready_s1 = ~rsel_valid_s1_q | rsel_move_s1;
   assign rsel_take     = rsel_any & rsel_ready_s1;
   assign take_o        = rsel_oh_s1_q & {TRK_DEPTH{rsel_new_s1_q}};
+  assign take_o_any    = rsel_new_s1_q;
 
   always @* begin
     rsel_valid_s1_d = rsel_valid_s1_q;
@@ -126,7 +212,6 @@ module ehn_snp_rly (
   wire [TRK_DEPTH*SEL_W-1:0] rsel_sel_in;
   wire [          SEL_W-1:0] rsel_sel_s1;
 
-  genvar ent;
   genvar sel_b;
   generate
     for (ent = 0; ent < TRK_DEPTH; ent = ent + 1) begin : g_sel_in
@@ -149,7 +234,7 @@ module ehn_snp_rly (
     rsel_valid_s2_d = rsel_valid_s2_q;
     if (rsel_move_s1) begin
       rsel_valid_s2_d = 1'b1;
-    end else if (rly_ready_i) begin
+    end else if (rsel_s2_ready) begin
       rsel_valid_s2_d = 1'b0;
     end
   end
@@ -176,8 +261,21 @@ module ehn_snp_rly (
     if (rsel_move_s1) begin
       rsel_idx_s2_q  <= rsel_idx_s1;
       rsel_info_s2_q <= rsel_info_s1;
+      rsel_cnt_s2_q  <= rsel_cnt_s1;
     end
   end
+
+  // S1's relay is counted unless its port is isolated in the cycle it entered S1; the flag
+  // is registered with it so that the output knows whether a drop returns a credit.
+  reg rsel_cnt_s1_q;
+
+  always @(posedge clk) begin
+    if (take_o_any) begin
+      rsel_cnt_s1_q <= ~|(rsel_port_s1_oh & iso_i);
+    end
+  end
+
+  assign rsel_cnt_s1 = take_o_any ? ~|(rsel_port_s1_oh & iso_i) : rsel_cnt_s1_q;
 
   // -------------------------------------------------------------------------
   // Entries with a relay in flight
@@ -189,9 +287,11 @@ module ehn_snp_rly (
     end
   endgenerate
 
-  assign rly_valid_o = rsel_valid_s2_q;
-  assign rly_port_o  = rsel_info_s2_q[CCP_TXN_W+:CCP_PORT_W];
-  assign rly_txnid_o = rsel_info_s2_q[0+:CCP_TXN_W];
+  assign rsel_drop     = rsel_valid_s2_q & |(rsel_port_s2_oh & iso_i);
+  assign rsel_s2_ready = rly_ready_i | rsel_drop;
+  assign rly_valid_o   = rsel_valid_s2_q & ~rsel_drop;
+  assign rly_port_o    = rsel_info_s2_q[CCP_TXN_W+:CCP_PORT_W];
+  assign rly_txnid_o   = rsel_info_s2_q[0+:CCP_TXN_W];
 
   generate
     if (HID_PAD_W > 0) begin : g_hid_pad

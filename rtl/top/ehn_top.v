@@ -477,8 +477,9 @@ module ehn_top (
   wire [    N_CCP*CCP_TXN_W-1:0] ing_irsp_txnid;
   wire [              N_CCP-1:0] ing_irsp_class;
 
-  // Response credits, RSP output to tracker
+  // Response credits, RSP output to tracker; relay credits, RSP output to the snoop unit
   wire [              N_CCP-1:0] rspo_rsp_crd_ret;
+  wire [              N_CCP-1:0] rspo_rly_crd_ret;
 
   // Snoop data from the ingress (consumed by snoop collection, not yet implemented)
   wire [              N_CCP-1:0] ing_snp_dat_valid;
@@ -628,7 +629,6 @@ module ehn_top (
   wire [        N_MEM*TRK_W-1:0] dtx_rd_done_trk;
 
   // Snoop issue and collection
-  wire                           snp_space_ok;
   wire                           trk_lk_ready;
   wire [          TRK_DEPTH-1:0] snp_done;
   wire                           snp_flt_illegal;
@@ -985,6 +985,7 @@ module ehn_top (
     .rsp_grant_i       (trk_rsp_grant),
     .rsp_ack_cnt_i     (trk_rsp_ack_cnt),
     .rsp_crd_ret_o     (rspo_rsp_crd_ret),
+    .rly_crd_ret_o     (rspo_rly_crd_ret),
     .rly_valid_i       (snp_rly_valid),
     .rly_ready_o       (rspo_rly_ready),
     .rly_port_i        (snp_rly_port),
@@ -1397,7 +1398,6 @@ module ehn_top (
     .ccp_snp_hid_o     (ccp_snp_hid_o),
     .ccp_snp_addr_o    (ccp_snp_addr_o),
     .ccp_snp_par_o     (ccp_snp_par_o),
-    .space_ok_o        (snp_space_ok),
     .snp_rsp_valid_i   (crsp_snp_valid),
     .snp_rsp_opcode_i  (crsp_snp_opcode),
     .snp_rsp_trk_i     (crsp_snp_trk),
@@ -1405,6 +1405,7 @@ module ehn_top (
     .fwd_done_trk_i    (dtx_fwd_done_trk),
     .rly_valid_o       (snp_rly_valid),
     .rly_ready_i       (rspo_rly_ready),
+    .rly_crd_ret_i     (rspo_rly_crd_ret),
     .rly_port_o        (snp_rly_port),
     .rly_txnid_o       (snp_rly_txnid),
     .rly_hid_o         (snp_rly_hid),
@@ -1422,13 +1423,11 @@ module ehn_top (
     .flt_illegal_trk_o (snp_flt_illegal_trk)
   );
 
-  // A lookup is taken only while every port's snoop queue can hold the snoops of the
-  // actions that may still come out of the lookup pipeline.
-  assign trk_lk_ready  = sf_lk_ready & snp_space_ok;
-  // The filter (and its scrubber, which takes the slots without a lookup) sees only the
-  // lookups the tracker counts as taken: its valid carries the same space condition as the
-  // tracker's ready. space_ok is a register, so the valid stays independent of sf_lk_ready.
-  assign sf_lk_valid   = trk_lk_valid & snp_space_ok;
+  // Each port's snoop queue holds a snoop of every tracker entry, so a lookup never waits for
+  // snoop space (doc/units/snoop.rst). The filter (and its scrubber, which takes the slots
+  // without a lookup) sees exactly the lookups the tracker counts as taken.
+  assign trk_lk_ready  = sf_lk_ready;
+  assign sf_lk_valid   = trk_lk_valid;
 
   // -------------------------------------------------------------------------
   // Not yet implemented: the I/O bridge (I/O ports accept nothing and answer nothing).

@@ -6,7 +6,6 @@
 bind ehn_snp ehn_snp_chk #(
   .N_CCP    (N_CCP),
   .TRK_DEPTH(TRK_DEPTH),
-  .SF_LAT   (SF_LAT),
   .FWD_W    (SNPK_W),
   .PORT_W   (CCP_PORT_W)
 ) u_snp_chk (
@@ -18,9 +17,21 @@ bind ehn_snp ehn_snp_chk #(
   .act_inv_mask_i(act_inv_mask_i),
   .push_i        (snp_push),
   .push_ready_i  (snp_push_ready),
-  .space_ok_i    (space_ok_o),
   .rly_req_i     (snp_rly_req),
   .rly_take_i    (snp_rly_take)
+);
+
+bind ehn_snp_q ehn_snp_q_chk #(
+  .OUTQ_CNT_W(OUTQ_CNT_W),
+  .RAM_CNT_W (RAM_CNT_W)
+) u_q_chk (
+  .clk         (clk),
+  .rst_n       (rst_n),
+  .outq_valid_i(sq_outq_in_valid),
+  .outq_ready_i(sq_outq_in_ready),
+  .ram_push_i  (sq_push_ram),
+  .ram_cnt_i   (sq_ram_cnt_q),
+  .ram_full_i  (RAM_FULL)
 );
 
 bind ehn_snp_col ehn_snp_col_chk #(
