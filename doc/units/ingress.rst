@@ -143,7 +143,8 @@ Group                        Dir       Meaning
 port; opcode, txnid, hid, grant, ack count) and ``rsp_crd_ret_o`` [N_CCP] back to it (a
 registered pulse per response that left port n's tracker queue); ``rly_*`` in from snoop
 collection (valid/ready; ``rly_port_i``, ``rly_txnid_i``, ``rly_hid_i``: a relayed Inv-Ack,
-sent as RSPH_INV_ACK with that txnid and hid, grant 0 and ack count 0); ``irsp_*`` in from
+sent as RSPH_INV_ACK with that txnid and hid, grant 0 and ack count 0) and ``rly_crd_ret_o``
+[N_CCP] back to it (a registered pulse per relay that left port n's relay queue); ``irsp_*`` in from
 ``ehn_ingress`` (per port, above; sent with hid 0, ack count 0 and the class as ``grant``);
 ``ccp_hrsp_*`` out to every port.
 
@@ -338,9 +339,10 @@ taking RSP holds only its own responses in the tracker's entries, whose response
 other ports' responses pass.
 
 ``rly_ready_o`` is "the relay queue of ``rly_port_i`` is not full" (registered, selected by the
-port field only). The snoop unit's relay register is shared by all ports: a requester that stops
-taking RSP with four relays queued holds that register and, with it, relays to other ports (a
-known limitation until the snoop unit selects relays by port).
+port field only). ``rly_crd_ret_o[n]`` pulses (registered) for each relay that leaves port n's
+relay queue: the snoop unit keeps a relay credit count per port from it and selects only relays
+whose port has room (``doc/units/snoop.rst``, Relays), so its relay register never waits on one
+port.
 
 The ingress response queue's ready is its registered "not full"; ``irsp_room2_i`` ("at least two
 free") lets the credit grant, registered one cycle before its write, never meet a full queue.

@@ -69,6 +69,8 @@ Signal                      Dir     Meaning
 ``rly_*``                   out/in  relayed Inv-Ack: valid/ready, requester's port and txnid,
                                     hid; registered; ``rly_ready_i`` may depend on
                                     ``rly_port_o``
+``rly_crd_ret_i``           in      [N_CCP] event: a relayed Inv-Ack left port n's relay
+                                    queue in the RSP output (a relay credit returns)
 ``done_o``                  out     TRK_DEPTH registered pulses: entry k's collection is
                                     finished
 ``iso_i``                   in      [N_CCP] HN_ISO from the safety manager (level)
@@ -274,6 +276,19 @@ S2 is empty or its relay leaves; the arbiter takes when S1 is empty or moves, so
 ``busy`` (S1's one-hot and a decoder of S2's index) keeps an entry from finishing while its
 relay is in flight, so ``done_o`` follows the last relay.
 
+Relay credits, per port: a counter starts at ``CCP_HRSP_Q_DEPTH`` (4, the depth of the port's
+relay queue in ``ehn_ccp_rsp_port``), falls by one when a relay for the port enters S1 (the
+cycle after its grant, port from the S2 select of the S1 one-hot) and rises by one for each
+``rly_crd_ret_i`` pulse of the port. Its eligibility bit is registered: the counter's next
+value is at least 2, because when it is read the relay granted in the previous cycle (in S1,
+counted at the end of this cycle) and the one granted now are not yet counted. An entry takes
+part in the arbitration only while its destination port is eligible (an AND-OR of the
+eligibility bits with the entry's stored port decoded). So every relay that leaves the output
+register finds room in its port's relay queue, ``rly_ready_i`` stays high, and a requester that
+stops taking RSP holds only its own relays, in their entries' relay bits; the others' relays go
+on. (The relay queue takes 4; a port whose client keeps up gets a relay at least every other
+cycle.)
+
 Safety
 ------
 
@@ -317,6 +332,12 @@ Isolation (``iso_i[p]``):
   masked (direct transfer decides on forwarded data).
 - A relay whose destination port is isolated leaves the relay register without being sent
   (``rly_valid_o`` low, taken as if ready), so a fenced client never holds the relays of others.
+  An isolated port is always eligible for relays, and a relay that enters S1 while its port is
+  isolated takes no credit; a counted relay dropped at the output (the port became isolated
+  on its way) gives its credit back. One case is not exact: a relay that entered S1 uncounted while the port was isolated and reaches
+  the output after software cleared HN_ISO is queued without a credit; the port's count is
+  then one too high until the home's reset, so once its relay queue may be full when a relay
+  arrives and the output register waits for it (the relays of other ports wait meanwhile).
 - p's queue takes no pushes. Snoops it held before the isolation stay in it and are still offered on p's SNP link: the link's valid is never
   withdrawn while a snoop is offered.
 
@@ -370,9 +391,6 @@ under sby.
 Not built
 ---------
 
-- The relay register is shared by all ports (``ehn_snp_rly``): a requester that is not isolated
-  and stops taking RSP holds the relay in the output register and so the relays to every
-  other port, until its RSP queue drains.
 
 Back-invalidation needs nothing of its own here: its snoops are the EVICT action's Inv and
 recall (Fwd-GetM), issued and collected like any action's with the victim entry as hid; a
