@@ -90,7 +90,9 @@ for them, see Fault collector):
   that entry's line (``ent_line_i`` of ``ehn_sm_src``, the tracker's entry records); a stray RID
   gives zero fields; a B event gives ADDR = the write's line (zero for a stray BID) and TRK zero
   (the AWID is a write-back buffer index, not an entry).
-- IOP_PROTO and DIR_STATE: no unit raises them yet.
+- IOP_PROTO: ``iop_proto_i`` [N_IOP] of ``ehn_sm_src``, the I/O bridge's per-port fault events;
+  PORT = the lowest I/O port with an event, {1, port} (SRC_IO_B set). Tied to zero until the
+  bridge is wired. DIR_STATE: no unit raises it yet.
 - REQ_TMO, SNP_TMO, MEM_TMO: the timeout unit, with all fields.
 - ``FLT_PORT_OK`` (parameter of ``ehn_sm``): the sources whose records carry a valid port. In
   ``ehn_top``: CCP_PARITY and CCP_ILLEGAL (the timeout sources always do).

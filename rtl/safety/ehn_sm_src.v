@@ -55,6 +55,7 @@ module ehn_sm_src (
 );
 
   parameter N_CCP = 8;  // coherent ports, 1 to 16
+  parameter N_IOP = 4;  // I/O ports, 1 to 8
   parameter N_MEM = 2;  // memory ports, 1 to 4
   parameter TRK_DEPTH = 128;  // tracker entries, power of 2 from 8 to 128
   parameter PA_W = 40;  // physical address width, 32 to 52
@@ -106,8 +107,8 @@ module ehn_sm_src (
   input wire [N_MEM*LINE_W-1:0] mi_b_line_i;
   // Per-entry line records of the tracker (for the line of an R error)
   input wire [TRK_DEPTH*LINE_W-1:0] ent_line_i;
-  // Sources without a record yet
-  input wire iop_proto_i;
+  // IOP_PROTO: the I/O bridge's fault events per I/O port; DIR_STATE (no record yet)
+  input wire [N_IOP-1:0] iop_proto_i;
   input wire dir_state_i;
   // One record per source (registered)
   output wire [FLT_N-1:0] flt_valid_o;
@@ -118,6 +119,9 @@ module ehn_sm_src (
   generate
     if (N_CCP < 1 || N_CCP > 16) begin : g_bad_n_ccp
       $error("ehn_sm_src: N_CCP must be 1 to 16");
+    end
+    if (N_IOP < 1 || N_IOP > 8) begin : g_bad_n_iop
+      $error("ehn_sm_src: N_IOP must be 1 to 8");
     end
     if (N_MEM < 1 || N_MEM > 4) begin : g_bad_n_mem
       $error("ehn_sm_src: N_MEM must be 1 to 4");
@@ -216,6 +220,32 @@ module ehn_sm_src (
   end
 
   // -------------------------------------------------------------------------
+  // IOP_PROTO: lowest I/O port, named as a requester {1, port}
+  // -------------------------------------------------------------------------
+  wire    [N_IOP-1:0] src_iop_first;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire    [N_IOP-1:0] src_iop_above;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg     [SRC_W-1:0] src_iop_port;
+  integer             iop_m;
+
+  ehn_first_one #(
+    .N(N_IOP)
+  ) u_iop_first (
+    .vec_i  (iop_proto_i),
+    .first_o(src_iop_first),
+    .above_o(src_iop_above)
+  );
+
+  always @* begin
+    src_iop_port = {SRC_W{1'b0}};
+    for (iop_m = 0; iop_m < N_IOP; iop_m = iop_m + 1) begin
+      src_iop_port = src_iop_port | ({SRC_W{src_iop_first[iop_m]}} & iop_m[SRC_W-1:0]);
+    end
+    src_iop_port[SRC_IO_B] = 1'b1;
+  end
+
+  // -------------------------------------------------------------------------
   // MEM_RESP: lowest memory port, an R error before a B error
   // -------------------------------------------------------------------------
   reg                  src_mem_valid;
@@ -279,7 +309,7 @@ module ehn_sm_src (
   assign src_valid_d[FLT_SNP_TMO]     = 1'b0;
   assign src_valid_d[FLT_MEM_TMO]     = 1'b0;
   assign src_valid_d[FLT_MEM_RESP]    = src_mem_valid;
-  assign src_valid_d[FLT_IOP_PROTO]   = iop_proto_i;
+  assign src_valid_d[FLT_IOP_PROTO]   = |iop_proto_i;
   assign src_valid_d[FLT_DIR_STATE]   = dir_state_i;
 
   always @* begin
@@ -301,6 +331,8 @@ module ehn_sm_src (
       src_trk_d[FLT_SF_UNCORR*TRK_W+:TRK_W]    = sf_rec_trk_i;
       src_line_d[FLT_SF_UNCORR*LINE_W+:LINE_W] = sf_rec_line_i;
     end
+
+    src_port_d[FLT_IOP_PROTO*SRC_W+:SRC_W]  = src_iop_port;
 
     src_trk_d[FLT_MEM_RESP*TRK_W+:TRK_W]    = src_mem_trk;
     src_line_d[FLT_MEM_RESP*LINE_W+:LINE_W] = src_mem_line;

@@ -752,6 +752,7 @@ module ehn_top (
 
   ehn_sm_src #(
     .N_CCP    (N_CCP),
+    .N_IOP    (N_IOP),
     .N_MEM    (N_MEM),
     .TRK_DEPTH(TRK_DEPTH),
     .PA_W     (PA_W)
@@ -787,7 +788,7 @@ module ehn_top (
     .mi_b_kind_i       (mi_flt_b_kind),
     .mi_b_line_i       (mi_flt_b_line),
     .ent_line_i        ({TRK_DEPTH * LINE_W{1'b0}}),
-    .iop_proto_i       (1'b0),
+    .iop_proto_i       ({N_IOP{1'b0}}),
     .dir_state_i       (1'b0),
     .flt_valid_o       (flt_valid),
     .flt_port_o        (flt_port),
