@@ -314,6 +314,9 @@ ingress_errors             3501   On every port in turn (crsp and cdat cases: fi
                                   with bit 6 set: dropped. Each case's fault output pulses
                                   with exactly the port's bit (read through the hierarchy);
                                   no other fault pulses; memory equals the shadow at the end.
+                                  The scoreboard's model expects each of these answers and
+                                  drops (reference model, "ingress errors"). Passes in
+                                  edge-pair; soc-cluster not run here.
 share_mesi                 2111   Random loads, stores and replacements from every coherent
 share_moesi                2112   port (two threads per port, 2400 operations over all
 share_mesif                2113   ports) on one shared pool of min(8, SF_WAYS) lines, in
@@ -763,6 +766,19 @@ back-invalidation             snoops with a victim entry's hid (the top max(2, T
                               line's Puts seen and not yet answered placed before it where
                               the snoops say so; a SNP_DIRTY recall is one full memory
                               write, a SNP_CLEAN one equals memory; the entry becomes I
+ingress errors                (``ehn_model_ingress.py``, from ``doc/units/ingress.rst``,
+                              "Parity and illegal messages", and ``doc/coherent_port.rst``,
+                              "Retry and credit", "Error response", "Write data") a REQ the
+                              client corrupted on purpose (``bad_par``), an opcode 9 to 15
+                              or ``crd`` = 1 with no credit of its class outstanding
+                              (credits counted from the RSPH_CREDITs seen; a credited REQ
+                              with bad parity uses one when one is outstanding) is answered
+                              RSPH_ERR with the received txnid, after its data when the
+                              received opcode carries data, with no row applied and nothing
+                              written; a crsp with bad parity, opcode 3 to 7 or hid >=
+                              TRK_DEPTH changes nothing; a cdat line with bad parity is
+                              taken poisoned; cdat opcode 3 and a WR_DATA id with bit 6 set
+                              are discarded
 completion                    at the end: every request answered exactly once (an illegal
                               one with RSPH_ERR), no COMP_ACK missing, every snoop
                               explained and answered, every back-invalidation applied,
@@ -787,6 +803,13 @@ line with two sharers (GM2, ack count 2), MOESI GS7 then PO1, MESIF GS8 then GS1
 PutV (GV1, PV1), a PutM answered after a later read, poison from a memory error; negative
 tests show that a wrong grant, wrong data, a second writer, a missing Inv and wrong ack count,
 a double answer, PUT_ACK before data, a stale write and an unanswered request each fire.
+``test_model_ingress.py`` tries each ingress-error expectation both ways: the home doing what
+the pages say passes (bad-parity GetS and PutM answered ERR after the data, nothing written;
+credit misuse; a resend using its credit once; a PUT credit not covering a GetS; a credited
+bad-parity REQ using the credit; dropped crsp and cdat cases; a bad-parity WR_DATA written
+poisoned), and serving a dropped request, answering a PutM before its data, writing its
+data, closing an entry by a bad-parity COMP_ACK or writing a bad-parity line unpoisoned each
+fire.
 
 Protocol checkers (``dv/assertions/``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -28,6 +28,7 @@ class CcpMsg:
     err: bool = False     # hdat: request failed
     crd: int = 0          # req: sent with a credit (a resend after RETRY and CREDIT)
     bad_par: bool = False  # req, crsp, cdat: a parity error the client made on purpose
+    raw_id: object = None  # cdat: the whole id field of the line's beat 0 (None: not sampled)
 
 
 @dataclass

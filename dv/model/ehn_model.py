@@ -83,6 +83,13 @@ and then the PutV's bytes; with SNP_CLEAN only the PutV's bytes (doc/architectur
 buffered entry of its line carries that entry's strobes too and its poison by the merge rule
 of doc/units/memory_interface.rst. At finish: every request answered exactly once, every
 snoop explained and answered, every write seen.
+
+Ingress errors (dv/model/ehn_model_ingress.py): a REQ with a deliberate parity error, an
+illegal opcode or a credit it does not have is expected to be answered RSPH_ERR with the
+received txnid, after its data when the received opcode carries data, with no row applied
+and nothing written; a crsp with bad parity, an undefined opcode or a hid >= TRK_DEPTH
+changes nothing; a cdat line with a deliberate parity error is taken poisoned, one with
+opcode 3 or a WR_DATA id with bit 6 set is discarded.
 """
 
 import itertools
@@ -91,6 +98,7 @@ from collections import Counter, deque
 from dv.env.ehn_defs import D
 from dv.env.ehn_mem_pattern import line_pattern
 from dv.model.ehn_atomic import atomic_apply
+from dv.model.ehn_model_ingress import IngressRules
 from dv.model.ehn_model_line import ModelLine
 from dv.model.ehn_model_req import ModelReq
 from dv.model.ehn_model_snoop import ModelSnoop
@@ -197,6 +205,7 @@ class EhnModel:
         self.errors = []
         self.notes = []
         self.stats = Counter()
+        self.ingress = IngressRules(n_ccp, trk_depth, self.stats)
         self.lines = {}
         self.cst = {}                                   # (port, line) -> predicted state
         self.active = [dict() for _ in range(n_ccp)]    # txnid -> ModelReq until closed
@@ -300,8 +309,11 @@ class EhnModel:
         if msg.txnid in self.active[msg.port]:
             self._err("REQ reuses a txnid that is still outstanding", msg.port, msg.txnid,
                       req.line)
-        if op is None or (self.classes[msg.port] == "RC" and op in R.RC_ILLEGAL):
-            req.expect_drop = True
+        why = self.ingress.req_drop(msg, op)
+        if why is None and self.classes[msg.port] == "RC" and op in R.RC_ILLEGAL:
+            why = "class"
+        if why is not None:
+            req.expect_drop, req.drop_why = True, why
         self.active[msg.port][msg.txnid] = req
         self._line(req.line).pending.append(req)
         if op in R.DATA_MSGS:
@@ -321,6 +333,9 @@ class EhnModel:
                            exp=f"0x{FULL_BE:x}", obs=f"0x{dat.be:x}")
 
     def _on_cdat(self, msg):
+        msg, why = self.ingress.cdat_take(msg)
+        if msg is None:
+            return          # dropped at ingress (doc/units/ingress.rst)
         kind = R.CDAT_NAMES.get(msg.opcode)
         if kind == "WR_DATA":
             self.wd_lines[msg.port].append(msg)
@@ -507,6 +522,8 @@ class EhnModel:
 
     # ------------------------------------------------------------------ responses
     def _on_crsp(self, msg):
+        if self.ingress.crsp_drop(msg) is not None:
+            return          # taken and dropped at ingress: changes no entry
         kind = R.CRSP_NAMES.get(msg.opcode)
         if kind in ("INV_ACK", "SNP_ACK"):
             self._snoop_answer(msg.port, msg.hid, kind, msg)
@@ -536,6 +553,8 @@ class EhnModel:
             self._retry(msg)
         elif kind == "CREDIT":
             self.stats["credits"] += 1
+            if not self.ingress.credit_granted(msg):
+                self._err(f"CREDIT of unknown class {msg.grant}", msg.port, msg.txnid)
         else:
             self._err(f"hrsp opcode {msg.opcode} is not defined", msg.port, msg.txnid)
 
@@ -569,7 +588,7 @@ class EhnModel:
             self._err_answer(req, ln, msg)
             return
         if req.expect_drop:
-            self._rerr(req, f"answered a request that is illegal by class or opcode",
+            self._rerr(req, f"answered a request the home must drop ({req.drop_why})",
                        row="CLASS/OPCODE", exp="RSPH_ERR", obs=kind)
             self._close(req)
             return
@@ -601,7 +620,14 @@ class EhnModel:
             self._rerr(req, "RSPH_ERR fields", exp="hid 0, grant 0, ack count 0",
                        obs=f"hid {msg.hid} grant {msg.grant} ack {msg.ack_cnt}")
         if req.expect_drop:
-            self.stats["row.CLASS/OPCODE"] += 1
+            row = "CLASS/OPCODE" if req.drop_why in ("opcode", "class") else \
+                f"INGRESS/{req.drop_why.upper()}"
+            self.stats[f"row.{row}"] += 1
+            if req.op in R.DATA_MSGS and (req.data_cycle is None or
+                                          req.data_cycle >= msg.cycle):
+                self._rerr(req, "RSPH_ERR for a request with data before its data was "
+                           "taken (doc/coherent_port.rst, Error response)", row=row,
+                           exp="WR_DATA first", obs=f"ERR at cycle {msg.cycle}")
         elif ln.index in self.dir_err_lines:
             self.stats["row.DIRERR"] += 1
             if req.op in ("PutM", "PutO", "PutV") and req.data is not None:
@@ -1116,6 +1142,7 @@ class EhnModel:
                        trk_depth=self.trk_depth)
         new.dir_err_lines = set(self.dir_err_lines)
         new.errors, new.notes, new.stats = self.errors, self.notes, self.stats
+        new.ingress.stats = self.stats
         new.seq = self.seq
         # lines a request in flight may write: its own data, or a row that writes
         # (forwarded dirty data included), applied or matched on the entry at the reset
@@ -1170,7 +1197,9 @@ class EhnModel:
                 rule = R.RULE_OPCODE if req.op is None else self._rule(req, ln.dir())
                 if req.expect_drop or rule.illegal:
                     self.stats["illegal_unanswered"] += 1
-                    self._rerr(req, "illegal request never answered",
+                    self._rerr(req, "illegal request never answered" + (
+                               f" (dropped at ingress: {req.drop_why})"
+                               if req.expect_drop else ""),
                                row="CLASS/OPCODE" if req.expect_drop else rule.name,
                                exp="RSPH_ERR", obs="none")
                 else:

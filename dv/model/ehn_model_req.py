@@ -15,7 +15,8 @@ class ModelReq:
     asize: int
     cycle: int            # REQ handshake cycle
     seq: int              # global REQ order
-    expect_drop: bool = False   # illegal by class or opcode: the home answers nothing
+    expect_drop: bool = False   # dropped at ingress or illegal by class: answered RSPH_ERR
+    drop_why: str = ""          # with expect_drop: 'parity', 'opcode', 'credit' or 'class'
     # WR_DATA (PutM, PutO, PutV, ATOMIC), paired in order per port
     data: object = None
     be: int = 0

@@ -158,7 +158,7 @@ class CcpMonitor(uvm_monitor):
             msg = CcpMsg(self.port, "cdat", cycle, first["cdat_opcode"],
                          txnid=(ident & ((1 << D.CCP_TXN_W) - 1)) if wr else 0,
                          hid=0 if wr else ident, data=data, be=be, poison=poison,
-                         bad_par=self._bad_line)
+                         bad_par=self._bad_line, raw_id=ident)
             self._bad_line = False
         beats.clear()
         self._publish(msg)
