@@ -46,14 +46,25 @@ class EhnScoreboard(uvm_component):
         self._need_model()
         self.model.expect_dir_error(line_addr)
 
-    def on_reset(self, mem_line=None):
+    def expect_fault_line(self, line_addr):
+        """A fault test made the line lost (EhnModel.expect_fault_line)."""
+        self._need_model()
+        self.model.expect_fault_line(line_addr)
+
+    def expect_drop_next(self, port):
+        """The home drops the port's next REQ by an injection (EhnModel.expect_drop_next)."""
+        self._need_model()
+        self.model.expect_drop_next(port)
+
+    def on_reset(self, mem_line=None, proto=None):
         """The home is being reset: the model starts again (EhnModel.after_reset).
 
         Call it when both resets are asserted, before the simulation moves on, with the
         clients and memory agents dropping everything in flight (the env's reset() does).
         Dropped: every request, WR_DATA, snoop and memory read in flight, the directory (all
         lines I) and the model's expectations of the client states; the fresh model has the
-        same parameters, seed and client views. Kept: the errors, notes and counts so far.
+        same parameters, seed and client views (``proto``, when given, is the directory mode
+        of the bring-up after the reset). Kept: the errors, notes and counts so far.
 
         Memory: a write the home accepted before the reset may or may not have reached
         memory. Without ``mem_line`` the model assumes memory holds its image for every line
@@ -65,7 +76,7 @@ class EhnScoreboard(uvm_component):
         and reports a settled line whose contents differ from its image.
         """
         self._need_model()
-        self.model = self.model.after_reset(mem_line)
+        self.model = self.model.after_reset(mem_line, proto)
         self._log_new_errors()
         self.logger.info(self.model.notes[-1])
 

@@ -193,6 +193,9 @@ class EhnModel:
         # (doc/units/tracker.rst); a snoop with such a hid is a back-invalidation
         self.vic_base = (trk_depth - max(2, trk_depth // 8)) if trk_depth else None
         self.dir_err_lines = set()    # lines a test gave an uncorrectable directory error
+        self.fault_lines = set()      # lines a fault test made lost (expect_fault_line)
+        self.fault_notes = []         # what the checks found on those lines (not errors)
+        self.drop_next = [0] * n_ccp  # REQs the home must drop by an injection (per port)
         self.proto = proto
         self.port_classes = list(port_classes)
         self.mode = R.mode_of(proto)
@@ -219,7 +222,10 @@ class EhnModel:
         self.mem_unknown = set()  # lines whose contents a reset left unknown
 
     # ------------------------------------------------------------------ helpers
-    def _err(self, what, port=None, txnid=None, line=None, row=None, exp=None, obs=None):
+    def _err(self, what, port=None, txnid=None, line=None, row=None, exp=None, obs=None,
+             hang=False):
+        """Record a failed check. On a line of expect_fault_line the finding is a note
+        (fault_notes), unless it is a request never answered (hang)."""
         loc = []
         if port is not None:
             loc.append(f"port {port}")
@@ -232,7 +238,13 @@ class EhnModel:
         msg = f"{' '.join(loc)}: {what}"
         if exp is not None or obs is not None:
             msg += f": expected {exp}, observed {obs}"
+        if line in self.fault_lines and not hang:
+            self.fault_notes.append(msg)
+            return
         self.errors.append(msg)
+
+    def _err_hang(self, req, what, row=None, exp=None, obs=None):
+        self._err(what, req.port, req.txnid, req.line, row, exp, obs, hang=True)
 
     def _rerr(self, req, what, row=None, exp=None, obs=None):
         self._err(what, req.port, req.txnid, req.line,
@@ -258,6 +270,19 @@ class EhnModel:
         written to memory poisoned, and a back-invalidation of the line may snoop any
         MESI-class port (the holders are unknown)."""
         self.dir_err_lines.add(line_addr >> 6)
+
+    def expect_fault_line(self, line_addr):
+        """A fault test made this line lost (a silent snoop target, a memory timeout, an
+        isolated owner: doc/units/safety.rst, Timeouts and Port isolation): from now on any
+        answer of its requests is accepted (RSPH_ERR included) and the data, poison,
+        directory and snoop checks of the line are notes, not errors. A request of the
+        line never answered is still an error (a hang)."""
+        self.fault_lines.add(line_addr >> 6)
+
+    def expect_drop_next(self, port, why="inject"):
+        """The next REQ on the port is dropped by the home (HN_ERRINJ CCP_PAR: a parity
+        error forced on that port's next message) and answered RSPH_ERR."""
+        self.drop_next[port] += 1
 
     def _is_victim(self, hid):
         return self.vic_base is not None and hid >= self.vic_base
@@ -310,6 +335,9 @@ class EhnModel:
             self._err("REQ reuses a txnid that is still outstanding", msg.port, msg.txnid,
                       req.line)
         why = self.ingress.req_drop(msg, op)
+        if self.drop_next[msg.port]:
+            self.drop_next[msg.port] -= 1
+            why = "inject"
         if why is None and self.classes[msg.port] == "RC" and op in R.RC_ILLEGAL:
             why = "class"
         if why is not None:
@@ -628,6 +656,8 @@ class EhnModel:
                 self._rerr(req, "RSPH_ERR for a request with data before its data was "
                            "taken (doc/coherent_port.rst, Error response)", row=row,
                            exp="WR_DATA first", obs=f"ERR at cycle {msg.cycle}")
+        elif ln.index in self.fault_lines:
+            self.stats["row.FAULT"] += 1
         elif ln.index in self.dir_err_lines:
             self.stats["row.DIRERR"] += 1
             if req.op in ("PutM", "PutO", "PutV") and req.data is not None:
@@ -1129,7 +1159,7 @@ class EhnModel:
                               line=ln.index, exp=_hx(ln.latest), obs=_hx(data))
 
     # ------------------------------------------------------------------ reset
-    def after_reset(self, mem_line=None):
+    def after_reset(self, mem_line=None, proto=None):
         """The model for the traffic after a reset of the home (see Reset above).
 
         Call it when the resets are asserted, before the simulation moves on: the memory
@@ -1137,12 +1167,14 @@ class EhnModel:
         clients their lines and requests. ``mem_line(line_addr)``, when given, returns the
         memory agent's 64 bytes of a line as they are at the reset.
         """
-        new = EhnModel(self.n_ccp, self.proto, self.port_classes, self.seed,
+        new = EhnModel(self.n_ccp, self.proto if proto is None else proto,
+                       self.port_classes, self.seed,
                        client_views=list(self.views.values()), allow_err=self.allow_err,
                        trk_depth=self.trk_depth)
         new.dir_err_lines = set(self.dir_err_lines)
         new.errors, new.notes, new.stats = self.errors, self.notes, self.stats
         new.ingress.stats = self.stats
+        new.fault_notes = self.fault_notes
         new.seq = self.seq
         # lines a request in flight may write: its own data, or a row that writes
         # (forwarded dirty data included), applied or matched on the entry at the reset
@@ -1197,14 +1229,14 @@ class EhnModel:
                 rule = R.RULE_OPCODE if req.op is None else self._rule(req, ln.dir())
                 if req.expect_drop or rule.illegal:
                     self.stats["illegal_unanswered"] += 1
-                    self._rerr(req, "illegal request never answered" + (
+                    self._err_hang(req, "illegal request never answered" + (
                                f" (dropped at ingress: {req.drop_why})"
                                if req.expect_drop else ""),
                                row="CLASS/OPCODE" if req.expect_drop else rule.name,
                                exp="RSPH_ERR", obs="none")
                 else:
-                    self._rerr(req, "request never answered", row=rule.name,
-                               exp=rule.rsp, obs="none")
+                    self._err_hang(req, "request never answered", row=rule.name,
+                                   exp=rule.rsp, obs="none")
             for dat in self.wd_lines[port]:
                 self._err("WR_DATA with no request", port, dat.txnid)
             for sn in self.snp_q[port]:

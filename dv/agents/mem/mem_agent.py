@@ -26,7 +26,8 @@ from its own write-back buffer until it has seen the B. ``write_reorder`` picks 
 write for each B (same AWID in order), else B follows write order.
 
 Options: random backpressure on all five channels (ready low on AR, AW, W; valid gaps on R, B)
-and injected SLVERR or DECERR for chosen address ranges (inject_error()).
+injected SLVERR or DECERR for chosen address ranges (inject_error()) and a longer read
+latency for chosen address ranges (slow_reads()).
 Checks (test errors): bursts are two beats of 32 bytes, INCR, line aligned
 (doc/integration.rst, requirements on the memory slaves); WLAST on the last beat only.
 
@@ -117,6 +118,7 @@ class MemAgent(uvm_component):
         self.write_spread = 0
         self.write_reorder = False
         self.errors_ranges = []        # (lo, hi, resp): inject resp for lo <= addr < hi
+        self.slow_ranges = []          # (lo, hi, latency): read latency for lo <= addr < hi
         self.bp_prob = 0.0             # backpressure: probability that a run pauses
         self.bp_run_max = 4
         self.errors = None
@@ -163,6 +165,17 @@ class MemAgent(uvm_component):
     # -- options ----------------------------------------------------------------------
     def inject_error(self, lo, hi, resp):
         self.errors_ranges.append((lo, hi, resp))
+
+    def slow_reads(self, lo, hi, latency):
+        """Reads of lo <= addr < hi become due `latency` cycles after AR (memory-timeout
+        tests: a memory that answers later than HN_TMO_MEM)."""
+        self.slow_ranges.append((lo, hi, latency))
+
+    def _read_latency(self, addr):
+        for lo, hi, lat in self.slow_ranges:
+            if lo <= addr < hi:
+                return lat
+        return self.read_latency
 
     def set_backpressure(self, prob, run_max=4):
         self.bp_prob = prob
@@ -271,7 +284,7 @@ class MemAgent(uvm_component):
             self.ap.write(MemMsg(self.port, "read", cyc, arid, addr, data=data, resp=resp))
             self._seq += 1
             self.r_pending.append(_Read(self._seq, arid, addr, data, resp, length,
-                                        self._due(self.read_latency, self.read_spread,
+                                        self._due(self._read_latency(addr), self.read_spread,
                                                   self.read_lat)))
             self.r_event.set()
 

@@ -1,0 +1,175 @@
+"""The safety manager's registers and outputs as the fault tests see them.
+
+Written from doc/registers.rst and doc/units/safety.rst; addresses, fields and encodings
+come from the register description through the register model (dv/env/ehn_regmodel.py),
+never from the RTL include.
+
+- FaultRegs: APB reads and writes of HN_FLT_STATUS, HN_FLT_LOG0-2, HN_FLT_OVF, HN_ERRINJ,
+  HN_ISO, HN_FLT_FATAL, HN_CTRL and the timeout registers; read_log() decodes the first-fault
+  log into a FaultLog; expected_class() gives a source's class from HN_FLT_FATAL and the
+  base classes of doc/units/safety.rst ("Fault sources and classes").
+- FaultPins: watches irq_fault and fault_n of the wrapper every cycle and keeps the cycle of
+  every change, so a test measures when a fault was detected without an APB read.
+- SOURCES: which log fields each source supplies (the table's PORT, TRK and ADDR columns,
+  typed in from the page).
+"""
+
+from dataclasses import dataclass
+
+import cocotb
+from cocotb.triggers import RisingEdge
+
+from dv.env.ehn_regmodel import MAP
+
+SRC = MAP.enum("ehn_flt_src_e")
+CLS = MAP.enum("ehn_flt_class_e")
+SEL = MAP.enum("ehn_errinj_sel_e")
+SRC_NAME = {v: k for k, v in SRC.items()}
+CLS_NAME = {v: k for k, v in CLS.items()}
+FLT_ALL = MAP.field("HN_FLT_EN", "SRC").mask
+
+# doc/units/safety.rst, "Fault sources and classes": base class and the fields supplied
+# (PORT, TRK, ADDR). A field a source does not supply is logged as zero.
+SOURCES = {
+    "CCP_PARITY": ("UNCORR", True, False, False),
+    "CCP_ILLEGAL": ("UNCORR", True, False, False),
+    "SF_CORR": ("CORR", False, False, False),
+    "SF_UNCORR": ("UNCORR", True, True, True),
+    "REQ_TMO": ("UNCORR", True, True, True),
+    "SNP_TMO": ("UNCORR", True, True, True),
+    "MEM_TMO": ("UNCORR", True, True, True),
+    "MEM_RESP": ("UNCORR", False, True, True),
+    "IOP_PROTO": ("UNCORR", True, False, True),
+    "DIR_STATE": ("UNCORR", False, True, True),
+}
+
+
+@dataclass
+class FaultLog:
+    valid: int
+    cls: int
+    src: int
+    port: int
+    trk: int
+    addr: int
+
+    def text(self):
+        return (f"{{valid {self.valid}, class {CLS_NAME.get(self.cls, self.cls)}, src "
+                f"{SRC_NAME.get(self.src, self.src)}, port {self.port}, trk {self.trk}, "
+                f"addr {self.addr:#x}}}")
+
+
+class FaultRegs:
+    def __init__(self, env):
+        self.apb = env.apb
+        self.fatal = MAP.field("HN_FLT_FATAL", "SRC").reset   # as last written here
+
+    async def read(self, name):
+        val = await self.apb.read(MAP.addr(name))
+        return 0 if val is None else val
+
+    async def write(self, name, value):
+        await self.apb.write(MAP.addr(name), value)
+
+    async def status(self):
+        return MAP.field("HN_FLT_STATUS", "SRC").get(await self.read("HN_FLT_STATUS"))
+
+    async def read_log(self):
+        l0 = await self.read("HN_FLT_LOG0")
+        lo = await self.read("HN_FLT_LOG1")
+        hi = await self.read("HN_FLT_LOG2")
+        f = lambda reg, fld, v: MAP.field(reg, fld).get(v)  # noqa: E731
+        addr = (f("HN_FLT_LOG2", "ADDR_HI", hi) << 32) | f("HN_FLT_LOG1", "ADDR_LO", lo)
+        return FaultLog(f("HN_FLT_LOG0", "VALID", l0), f("HN_FLT_LOG0", "CLASS", l0),
+                        f("HN_FLT_LOG0", "SRC", l0), f("HN_FLT_LOG0", "PORT", l0),
+                        f("HN_FLT_LOG0", "TRK", l0), addr)
+
+    async def overflow(self):
+        return MAP.field("HN_FLT_OVF", "OVF").get(await self.read("HN_FLT_OVF"))
+
+    async def clear_status(self):
+        await self.write("HN_FLT_STATUS", FLT_ALL)
+
+    async def clear_log(self, ovf=True):
+        val = MAP.field("HN_FLT_OVF", "CLR_LOG").put(0, 1)
+        if ovf:
+            val = MAP.field("HN_FLT_OVF", "OVF").put(val, 1)
+        await self.write("HN_FLT_OVF", val)
+
+    async def clear_all(self):
+        await self.clear_status()
+        await self.clear_log()
+
+    async def set_fatal(self, mask):
+        self.fatal = mask
+        await self.write("HN_FLT_FATAL", MAP.field("HN_FLT_FATAL", "SRC").put(0, mask))
+
+    def expected_class(self, src_name):
+        if (self.fatal >> SRC[src_name]) & 1:
+            return CLS["FATAL"]
+        return CLS[SOURCES[src_name][0]]
+
+    async def inject(self, sel_name, port=0):
+        val = MAP.field("HN_ERRINJ", "SEL").put(0, SEL[sel_name])
+        val = MAP.field("HN_ERRINJ", "PORT").put(val, port)
+        await self.write("HN_ERRINJ", val)
+
+    async def inject_sel(self):
+        return MAP.field("HN_ERRINJ", "SEL").get(await self.read("HN_ERRINJ"))
+
+    async def set_tmo(self, snp=None, req=None, mem=None):
+        for name, val in (("HN_TMO_SNP", snp), ("HN_TMO_REQ", req), ("HN_TMO_MEM", mem)):
+            if val is not None:
+                await self.write(name, val)
+
+    async def set_iso(self, mask):
+        await self.write("HN_ISO", MAP.field("HN_ISO", "PORTS").put(0, mask))
+
+    async def iso(self):
+        return MAP.field("HN_ISO", "PORTS").get(await self.read("HN_ISO"))
+
+
+def tmo_step(tmo):
+    """Time-base step P = ceil(HN_TMO / 4) (doc/units/safety.rst, Timeouts)."""
+    return (tmo + 3) // 4
+
+
+def tmo_window(tmo):
+    """Cycles from a timer's start event to its due register: HN_TMO + 2 to
+    HN_TMO + P + 4 (doc/units/safety.rst, Timeouts, detection bound)."""
+    return tmo + 2, tmo + tmo_step(tmo) + 4
+
+
+class FaultPins:
+    """irq_fault and fault_n of the wrapper: (cycle, value) of every change."""
+
+    def __init__(self, dut, cycle):
+        self.dut = dut
+        self.cycle = cycle
+        self.irq = []
+        self.fault_n = []
+        self._task = None
+
+    def start(self):
+        self._task = cocotb.start_soon(self._run())
+
+    async def _run(self):
+        last_irq = last_fn = None
+        edge = RisingEdge(self.dut.clk)
+        while True:
+            await edge
+            irq = int(self.dut.irq_fault.value)
+            fn = int(self.dut.fault_n.value)
+            if irq != last_irq:
+                self.irq.append((self.cycle(), irq))
+                last_irq = irq
+            if fn != last_fn:
+                self.fault_n.append((self.cycle(), fn))
+                last_fn = fn
+
+    def first_rise(self, since):
+        """Cycle of the first rise of irq_fault at or after `since` (None if none)."""
+        return next((c for c, v in self.irq if c >= since and v), None)
+
+    def fault_n_low_since(self, since):
+        return next((c for c, v in self.fault_n if c >= since and not v), None)

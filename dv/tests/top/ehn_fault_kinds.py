@@ -1,0 +1,499 @@
+"""The fault kinds of the campaign (dv/tests/top/ehn_fault_campaign.py), one class each; a
+test file test_fault_<kind>.py runs one of them.
+
+Expected behaviour, per kind, from the pages named:
+
+- ccp_parity (CCP_PARITY; doc/units/ingress.rst, "Parity and illegal messages"): in turn a
+  raw REQ with one field flipped (each of opcode, txnid, addr, aop, asize, crd, par in turn)
+  answered one RSPH_ERR with the received txnid; a raw COMP_ACK with its opcode, hid or
+  parity flipped (hid TRK_DEPTH - 1, a victim entry no requester holds), dropped; a
+  write-back whose WR_DATA has dpar (beat 1), cpar or poison (beat 0) flipped, written
+  poisoned. Log: PORT the port, TRK and ADDR zero.
+- ccp_illegal (CCP_ILLEGAL; same page): a raw REQ with opcode 9 to 14, answered RSPH_ERR; a
+  raw crsp with opcode 5 to 7, dropped; a raw cdat line with opcode 3, dropped; a raw GetS
+  with crd = 1 while the port has no credit, answered RSPH_ERR. Log: PORT, TRK and ADDR zero.
+- mem_resp (MEM_RESP; doc/units/safety.rst, doc/coherent_port.rst DAT poison): a read of a
+  line that the memory answers SLVERR or DECERR (in turn): DATA poisoned; log TRK = the
+  read's ARID (the tracker entry), ADDR the line, PORT zero. Counted from the R last beat.
+- mem_tmo (MEM_TMO; safety.rst, Timeouts): a read of a line the memory answers SLOW_READ
+  cycles after AR, with HN_TMO_MEM = 400: the requester answered RSPH_ERR; log PORT the
+  requester, TRK the ARID, ADDR the line; counted from the AR handshake. The late R is
+  dropped and reported: afterwards HN_FLT_STATUS.MEM_RESP and HN_FLT_OVF.OVF are set.
+- snp_tmo (SNP_TMO; safety.rst, Timeouts): the first MESI-class port takes a fresh line and
+  is made silent for it (its snoops for that line never reach the client cache, so it never
+  answers them); another port asks for the line: a read (GetS, GetV: Fwd-GetS to the
+  owner), a GetM or, from an RC port holding the line V, a PutV (Fwd-GetM). HN_TMO_SNP = 64.
+  The requester is answered RSPH_ERR; the silent owner's line is written to memory
+  poisoned; log PORT the silent port, TRK the snoop's hid, ADDR the line; counted from the
+  snoop's handshake. The line is lost afterwards (the model's expect_fault_line).
+- req_tmo (REQ_TMO; safety.rst, Timeouts and Error injection): in turn HN_ERRINJ.SEL = TMO
+  with the background paused, then a read (the next pick takes the lowest armed entry,
+  which is that read's; counted from its REQ handshake, LOOKUP_BOUND), and a read that the
+  memory answers 1500 cycles after AR with HN_TMO_REQ = 1000 and HN_TMO_MEM = 0 (counted
+  from the REQ handshake). Report only: the read completes with its DATA; HN_ERRINJ.SEL
+  reads NONE after the injection. Log: PORT the requester, TRK the read's ARID, ADDR.
+- sf_corr (SF_CORR; safety.rst, Error injection): HN_ERRINJ.SEL = SF_SGL with the
+  background paused, then a read: it completes normally (the error is corrected); class
+  CORR; SEL reads NONE afterwards. PORT, TRK and ADDR are not checked: the page's table
+  marks them "--" (logged as zero) while its "As connected" list gives the lookup's
+  requester, entry and line for an event with a lookup result.
+- sf_uncorr (SF_UNCORR; safety.rst, Error injection; doc/protocol.rst, Directory errors): a
+  MESI-class port reads a fresh line (E); HN_ERRINJ.SEL = SF_DBL; then the port gives the line
+  up (PutE) or another port reads it: that request is answered RSPH_ERR (the model's
+  expect_dir_error); class FATAL by HN_FLT_FATAL's reset value, fault_n low; log PORT the
+  requester, ADDR the line (TRK not checked: no message names the entry).
+- inj_ccp_par (CCP_PARITY by HN_ERRINJ.SEL = CCP_PAR, PORT = p; safety.rst, Error
+  injection): with the background paused, a raw GetS with good parity on port p is taken
+  as a parity error: answered RSPH_ERR (the model's expect_drop_next), log PORT p; SEL
+  reads NONE afterwards.
+"""
+
+import cocotb
+
+from dv.env.ehn_defs import D
+from dv.env.ehn_fault_regs import SEL, SRC
+from dv.tests.top.ehn_fault_campaign import (LINE, LOOKUP_BOUND, MSG_BOUND, REQ_FLIPS,
+                                             SHORT_TMO, SLOW_READ, FaultCampaignTest,
+                                             tmo_bound)
+
+SRC_MEM_RESP = SRC["MEM_RESP"]
+
+
+def _err_answer(cache, line, since):
+    def check(_result):
+        hits = [x for x in cache.err_answers if x[1] == line and x[2] >= since]
+        return None if len(hits) == 1 else (f"expected one RSPH_ERR for line {line:#x}, "
+                                            f"got {len(hits)}")
+    return check
+
+
+def _normal_answer(cache, line, since):
+    def check(_result):
+        hits = [x for x in cache.err_answers if x[1] == line and x[2] >= since]
+        return None if not hits else f"RSPH_ERR for line {line:#x}: expected its normal answer"
+    return check
+
+
+def _ar_of(test, line, since):
+    for m in test.env.mem:
+        for cyc, arid, addr in m.ar_cycles:
+            if addr == line and cyc >= since:
+                return cyc, arid
+    return None
+
+
+async def _wait_ar(test, line, since, cycles=400):
+    for _ in range(cycles // 5):
+        got = _ar_of(test, line, since)
+        if got is not None:
+            return got
+        await test.cycles(5)
+    return None
+
+
+class CcpParity(FaultCampaignTest):
+    KIND = "ccp_parity"
+    SOURCE = "CCP_PARITY"
+
+    async def inject(self, port, k, res):
+        drv = self.env.ccp[port].driver
+        cache = self.env.ccp[port].cache
+        n = len(self.ports())
+        turn = k // n
+        v = turn % 3
+        t = self.now()
+        if v == 0:
+            flip = REQ_FLIPS[(turn // 3) % len(REQ_FLIPS)]
+            res.what = f"REQ with {flip} flipped"
+            txnid = self.take_txnid()
+            drv.send_raw_req(D.REQ_GETS, txnid, self.fresh_line(), flip=flip)
+            m = await self.handshake(port, "req", t, bad_par=True)
+            if m is None:
+                res.problems.append("the corrupt REQ was not taken")
+                return None
+            await self.raw_answer(port, m.txnid, res.what, res)
+            return {"start": m.cycle, "bound": (1, MSG_BOUND), "port": port}
+        if v == 1:
+            flip = ("crsp_opcode", "crsp_hid", "crsp_par")[(turn // 3) % 3]
+            res.what = f"COMP_ACK with {flip} flipped"
+            drv.send_raw_crsp(D.RSPC_COMP_ACK, self.cfg.trk_depth - 1, flip=flip)
+            m = await self.handshake(port, "crsp", t, bad_par=True)
+            if m is None:
+                res.problems.append("the corrupt crsp was not taken")
+                return None
+            return {"start": m.cycle, "bound": (1, MSG_BOUND), "port": port}
+        beat, field = ((1, "cdat_dpar"), (0, "cdat_cpar"), (0, "cdat_poison"))[(turn // 3) % 3]
+        res.what = f"WR_DATA with {field} flipped in beat {beat}"
+        await self.bg.pause([port])
+        if cache.rc:
+            await cache.release()      # the background's dirty lines first: only the
+        line = self.fresh_line()       # fault line's PutV may carry the corrupt line
+        await cache.write(line, bytes(range(8)))
+        drv.corrupt("cdat", D.DATC_WR_DATA, field, beat=beat)
+        t = self.now()
+        if cache.rc:
+            await cache.release()
+            await cache.acquire()
+        else:
+            await cache.evict(line)
+        m = await self.handshake(port, "cdat", t, bad_par=True)
+        if m is None:
+            res.problems.append("the corrupt WR_DATA was not taken")
+            return None
+        # the event may come from beat 0, one cycle before the line's last beat
+        return {"start": m.cycle - 1, "bound": (1, MSG_BOUND + 1), "port": port,
+                "after": self.written_poisoned(line, t)}
+
+    def written_poisoned(self, line, since):
+        async def after(res):
+            for _ in range(100):
+                if any(a == line and p for m in self.env.mem for a, p in m.write_log):
+                    return
+                await self.cycles(10)
+            res.problems.append(f"the write-back of {line:#x} with bad WR_DATA parity did "
+                                f"not reach memory poisoned")
+        return after
+
+
+class CcpIllegal(FaultCampaignTest):
+    KIND = "ccp_illegal"
+    SOURCE = "CCP_ILLEGAL"
+
+    async def inject(self, port, k, res):
+        drv = self.env.ccp[port].driver
+        n = len(self.ports())
+        turn = k // n
+        v = turn % 4
+        t = self.now()
+        sb = self.env.scoreboard
+        if v == 3 and sb is not None and any(sb.model.ingress.credits_left(port).values()):
+            v = 0                       # a credit is outstanding: crd = 1 would be legal
+        if v == 0:
+            opcode = 9 + (turn // 4) % 6
+            res.what = f"REQ opcode {opcode}"
+            txnid = self.take_txnid()
+            drv.send_raw_req(opcode, txnid, self.fresh_line())
+            m = await self.handshake(port, "req", t, txnid=txnid)
+            if m is None:
+                res.problems.append("the REQ was not taken")
+                return None
+            await self.raw_answer(port, txnid, res.what, res)
+            return {"start": m.cycle, "bound": (1, MSG_BOUND), "port": port}
+        if v == 1:
+            opcode = 5 + (turn // 4) % 3
+            res.what = f"crsp opcode {opcode}"
+            drv.send_raw_crsp(opcode, 0)
+            m = await self.handshake(port, "crsp", t, opcode=opcode)
+            if m is None:
+                res.problems.append("the crsp was not taken")
+                return None
+            return {"start": m.cycle, "bound": (1, MSG_BOUND), "port": port}
+        if v == 2:
+            res.what = "cdat opcode 3"
+            drv.send_raw_line(3, 0, bytes(LINE))
+            m = await self.handshake(port, "cdat", t, opcode=3)
+            if m is None:
+                res.problems.append("the cdat line was not taken")
+                return None
+            return {"start": m.cycle - 1, "bound": (1, MSG_BOUND + 1), "port": port}
+        res.what = "GetS with crd = 1 and no credit"
+        txnid = self.take_txnid()
+        drv.send_raw_req(D.REQ_GETS, txnid, self.fresh_line(), crd=1)
+        m = await self.handshake(port, "req", t, txnid=txnid)
+        if m is None:
+            res.problems.append("the REQ was not taken")
+            return None
+        await self.raw_answer(port, txnid, res.what, res)
+        return {"start": m.cycle, "bound": (1, MSG_BOUND), "port": port}
+
+
+class MemResp(FaultCampaignTest):
+    KIND = "mem_resp"
+    SOURCE = "MEM_RESP"
+
+    async def inject(self, port, k, res):
+        cache = self.env.ccp[port].cache
+        resp = D.AXI_RESP_SLVERR if (k // len(self.ports())) % 2 == 0 else D.AXI_RESP_DECERR
+        res.what = f"read answered RRESP {resp}"
+        line = self.fresh_line()
+        for m in self.env.mem:
+            m.inject_error(line, line + LINE, resp)
+        t = self.now()
+        n_err = len(self.rprobe.err_beats)
+        task = cocotb.start_soon(cache.read(line))
+        ar = await _wait_ar(self, line, t)
+        if ar is None:
+            res.problems.append("no AR for the line")
+            return None
+        for _ in range(200):
+            if len(self.rprobe.err_beats) > n_err:
+                break
+            await self.cycles(5)
+        beats = [b for b in self.rprobe.err_beats[n_err:] if b[1] == ar[1]]
+        if not beats:
+            res.problems.append("no R last beat with the error response seen")
+            return None
+
+        def poisoned(result):
+            return None if result[1] else "DATA of the failed read not poisoned"
+
+        return {"start": beats[0][0], "bound": (1, MSG_BOUND), "trk": ar[1], "addr": line,
+                "task": task, "answer": poisoned, "after": self.drop_line(port, line)}
+
+    def drop_line(self, port, line):
+        async def after(res):
+            cache = self.env.ccp[port].cache
+            if cache.rc:
+                await cache.acquire()
+            else:
+                await cache.evict(line)
+        return after
+
+
+class MemTmo(FaultCampaignTest):
+    KIND = "mem_tmo"
+    SOURCE = "MEM_TMO"
+
+    async def inject(self, port, k, res):
+        cache = self.env.ccp[port].cache
+        res.what = f"read answered {SLOW_READ['mem']} cycles after AR"
+        line = self.fresh_line()
+        for m in self.env.mem:
+            m.slow_reads(line, line + LINE, SLOW_READ["mem"])
+        self.err_lines.add(line)
+        self.env.scoreboard.expect_fault_line(line)
+        t = self.now()
+        task = cocotb.start_soon(cache.read(line))
+        ar = await _wait_ar(self, line, t)
+        if ar is None:
+            res.problems.append("no AR for the line")
+            return None
+        return {"start": ar[0], "bound": tmo_bound(self.TMO["mem"]), "port": port,
+                "trk": ar[1], "addr": line, "also": 1 << SRC_MEM_RESP, "task": task,
+                "answer": _err_answer(cache, line, t), "after": self.late_r(ar[0])}
+
+    def late_r(self, ar_cycle):
+        async def after(res):
+            wait = ar_cycle + SLOW_READ["mem"] + 60 - self.now()
+            if wait > 0:
+                await self.cycles(wait)
+            status = await self.regs.status()
+            if not (status >> SRC_MEM_RESP) & 1:
+                res.problems.append(f"the late R after the memory timeout was not reported "
+                                    f"(HN_FLT_STATUS {status:#x} without MEM_RESP)")
+            if not await self.regs.overflow():
+                res.problems.append("HN_FLT_OVF.OVF not set by the late R's MEM_RESP")
+        return after
+
+
+class SnpTmo(FaultCampaignTest):
+    KIND = "snp_tmo"
+    SOURCE = "SNP_TMO"
+
+    def target(self):
+        return self.mesi_ports()[0]
+
+    def ports(self):
+        return [p for p in range(self.cfg.n_ccp) if p != self.target()]
+
+    async def inject(self, port, k, res):
+        tgt = self.target()
+        tc = self.env.ccp[tgt].cache
+        rc = self.env.ccp[port].cache
+        line = self.fresh_line()
+        v = (k // len(self.ports())) % 2
+        self.err_lines.add(line)
+        if v == 1 and rc.rc:
+            await rc.read(line)              # V copy first (GetV of an I line: GV1)
+        await tc.write(line, bytes([0xA5] * 8))    # the owner: M
+        self.drop_snoops.setdefault(tgt, set()).add(line)
+        self.env.scoreboard.expect_fault_line(line)
+        t = self.now()
+        if v == 0:
+            res.what = "read of a line whose owner is silent (Fwd-GetS)"
+            task = cocotb.start_soon(rc.read(line))
+        elif rc.rc:
+            res.what = "PutV of a line whose owner is silent (Fwd-GetM)"
+            await rc.write(line, bytes([0x5A] * 8))
+            task = cocotb.start_soon(rc.release())
+        else:
+            res.what = "GetM of a line whose owner is silent (Fwd-GetM)"
+            task = cocotb.start_soon(rc.write(line, bytes([0x5A] * 8)))
+        snp = await self.handshake(tgt, "snp", t, addr=line)
+        if snp is None:
+            res.problems.append(f"no snoop to port {tgt} for the line")
+            return None
+        return {"start": snp.cycle, "bound": tmo_bound(self.TMO["snp"]), "port": tgt,
+                "trk": snp.hid, "addr": line, "task": task,
+                "answer": _err_answer(rc, line, t), "after": self.lost(tgt, line, t)}
+
+    def lost(self, tgt, line, since):
+        async def after(res):
+            for _ in range(60):
+                if any(a == line and p for m in self.env.mem for a, p in m.write_log):
+                    break
+                await self.cycles(10)
+            else:
+                res.problems.append(f"the silent owner's line {line:#x} was not written to "
+                                    f"memory poisoned")
+            self.drop_snoops[tgt].discard(line)
+            await self.env.ccp[tgt].cache.evict(line)
+        return after
+
+
+class ReqTmo(FaultCampaignTest):
+    KIND = "req_tmo"
+    SOURCE = "REQ_TMO"
+    TMO = dict(SHORT_TMO, mem=0)
+
+    async def inject(self, port, k, res):
+        cache = self.env.ccp[port].cache
+        line = self.fresh_line()
+        v = (k // len(self.ports())) % 2
+        if v == 0:
+            res.what = "HN_ERRINJ TMO, then a read"
+            await self.bg.pause()
+            await self.regs.inject("TMO")
+            for m in self.env.mem:
+                m.slow_reads(line, line + LINE, 300)
+            bound = (1, LOOKUP_BOUND)
+        else:
+            res.what = f"read answered {SLOW_READ['req']} cycles after AR"
+            for m in self.env.mem:
+                m.slow_reads(line, line + LINE, SLOW_READ["req"])
+            bound = tmo_bound(self.TMO["req"])
+        t = self.now()
+        task = cocotb.start_soon(cache.read(line))
+        req = await self.handshake(port, "req", t, addr=line)
+        ar = await _wait_ar(self, line, t)
+        if req is None or ar is None:
+            res.problems.append("no REQ or AR for the read")
+            return None
+        return {"start": req.cycle, "bound": bound, "port": port, "trk": ar[1], "addr": line,
+                "task": task, "answer": _normal_answer(cache, line, t),
+                "after": self.sel_none(port, line) if v == 0 else self.evict(port, line)}
+
+    def sel_none(self, port, line):
+        async def after(res):
+            sel = await self.regs.inject_sel()
+            if sel != SEL["NONE"]:
+                res.problems.append(f"HN_ERRINJ.SEL reads {sel} after the TMO injection fired")
+            await self.evict(port, line)(res)
+        return after
+
+    def evict(self, port, line):
+        async def after(res):
+            cache = self.env.ccp[port].cache
+            if cache.rc:
+                await cache.acquire()
+            else:
+                await cache.evict(line)
+        return after
+
+
+class SfCorr(FaultCampaignTest):
+    KIND = "sf_corr"
+    SOURCE = "SF_CORR"
+    INJECT = "SF_SGL"
+
+    async def inject(self, port, k, res):
+        cache = self.env.ccp[port].cache
+        line = self.fresh_line()
+        res.what = f"HN_ERRINJ {self.INJECT}, then a read"
+        await self.bg.pause()
+        await self.regs.inject(self.INJECT)
+        t = self.now()
+        task = cocotb.start_soon(cache.read(line))
+        req = await self.handshake(port, "req", t, addr=line)
+        if req is None:
+            res.problems.append("no REQ for the read")
+            return None
+        return {"start": req.cycle, "bound": (1, LOOKUP_BOUND),
+                "unchecked": ("port", "trk", "addr"), "task": task,
+                "answer": _normal_answer(cache, line, t), "after": self.sel_none(port, line)}
+
+    def sel_none(self, port, line):
+        async def after(res):
+            sel = await self.regs.inject_sel()
+            if sel != SEL["NONE"]:
+                res.problems.append(f"HN_ERRINJ.SEL reads {sel} after the injection")
+            cache = self.env.ccp[port].cache
+            if cache.rc:
+                await cache.acquire()
+            else:
+                await cache.evict(line)
+        return after
+
+
+class SfUncorr(FaultCampaignTest):
+    KIND = "sf_uncorr"
+    SOURCE = "SF_UNCORR"
+
+    async def inject(self, port, k, res):
+        holder = self.mesi_ports()[0]
+        hc = self.env.ccp[holder].cache
+        cache = self.env.ccp[port].cache
+        line = self.fresh_line()
+        await self.bg.pause()
+        await hc.read(line)                       # E at the holder
+        self.err_lines.add(line)
+        self.env.scoreboard.expect_dir_error(line)
+        for a in self.env.ccp:
+            a.cache.lost_lines.add(line)
+        await self.regs.inject("SF_DBL")
+        t = self.now()
+        if port == holder:
+            res.what = "HN_ERRINJ SF_DBL, then the holder's PutE"
+            task = cocotb.start_soon(cache.evict(line))
+        else:
+            res.what = "HN_ERRINJ SF_DBL, then a read of a held line"
+            task = cocotb.start_soon(cache.read(line))
+        req = await self.handshake(port, "req", t, addr=line)
+        if req is None:
+            res.problems.append("no REQ for the request")
+            return None
+        return {"start": req.cycle, "bound": (1, LOOKUP_BOUND), "port": port, "trk": None,
+                "addr": line, "task": task, "answer": _err_answer(cache, line, t),
+                "after": self.give_up(line)}
+
+    def give_up(self, line):
+        async def after(res):
+            sel = await self.regs.inject_sel()
+            if sel != SEL["NONE"]:
+                res.problems.append(f"HN_ERRINJ.SEL reads {sel} after the injection")
+            for a in self.env.ccp:
+                if a.cache.rc:
+                    await a.cache.acquire()
+                else:
+                    await a.cache.evict(line)
+        return after
+
+
+class InjCcpPar(FaultCampaignTest):
+    KIND = "inj_ccp_par"
+    SOURCE = "CCP_PARITY"
+
+    async def inject(self, port, k, res):
+        drv = self.env.ccp[port].driver
+        res.what = "HN_ERRINJ CCP_PAR, then a raw GetS"
+        await self.bg.pause()
+        await self.regs.inject("CCP_PAR", port)
+        self.env.scoreboard.expect_drop_next(port)
+        txnid = self.take_txnid()
+        t = self.now()
+        drv.send_raw_req(D.REQ_GETS, txnid, self.fresh_line())
+        m = await self.handshake(port, "req", t, txnid=txnid)
+        if m is None:
+            res.problems.append("the REQ was not taken")
+            return None
+        await self.raw_answer(port, txnid, res.what, res)
+        return {"start": m.cycle, "bound": (1, MSG_BOUND), "port": port,
+                "after": self.sel_none()}
+
+    def sel_none(self):
+        async def after(res):
+            sel = await self.regs.inject_sel()
+            if sel != SEL["NONE"]:
+                res.problems.append(f"HN_ERRINJ.SEL reads {sel} after the injection")
+        return after
+
