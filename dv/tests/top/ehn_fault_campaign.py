@@ -460,10 +460,9 @@ class FaultCampaignTest(EhnBaseTest):
         k = self.KIND
         want = self.PER_MODE * len(MODES)
         self.metric(f"fault_injections_{k}", n, "injections", ">=", want)
-        self.metric(f"fault_detected_frac_{k}", round(det / n, 3) if n else 0.0, "fraction", "==",
-                    1.0)
-        self.metric(f"fault_contained_frac_{k}", round(cont / n, 3) if n else 0.0, "fraction", "==",
-                    1.0)
+        frac = (lambda x: round(x / n, 3) if n else 0.0)  # noqa: E731
+        self.metric(f"fault_detected_frac_{k}", frac(det), "fraction", "==", 1.0)
+        self.metric(f"fault_contained_frac_{k}", frac(cont), "fraction", "==", 1.0)
         self.metric(f"fault_hangs_{k}", hangs, "injections", "==", 0)
         self.check(n >= want, f"{n} injections made, {want} planned")
 

@@ -1,5 +1,6 @@
-"""fault_ccp_illegal: the fault campaign for one kind (CcpIllegal in dv/tests/top/ehn_fault_kinds.py, which
-says what is injected and expected), in MESI, MOESI and MESIF under background traffic."""
+"""fault_ccp_illegal: the fault campaign for one kind (CcpIllegal in
+dv/tests/top/ehn_fault_kinds.py, which says what is injected and expected), in MESI,
+MOESI and MESIF under background traffic."""
 
 import pyuvm
 

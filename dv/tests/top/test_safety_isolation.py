@@ -9,11 +9,13 @@ Checked after the HN_ISO write (and HN_ISO read back):
 
 - every outstanding request of I is answered RSPH_ERR within ANSWER cycles (entries of an
   isolated requester not yet answered are answered RSPH_ERR);
-- a new request of I (a read of a fresh line) is answered RSPH_ERR at the ingress;
-- no snoop reaches I while it is isolated; another port's read of A and of B is answered
-  (its snoop completed by the home: RSPH_ERR, the page's error completion for a line the
-  isolated client owned) within ANSWER cycles, and A, the line I owned dirty, is written to
-  memory poisoned ("the lines it owned are poisoned in memory");
+- a new request of I (a read of a fresh line) is answered RSPH_ERR at the ingress and
+  raises no fault event (no CCP_PARITY or CCP_ILLEGAL in HN_FLT_STATUS);
+- no snoop reaches I while it is isolated (none is queued for it when HN_ISO is written);
+  another port's read of A and of B is answered (the forward to the isolated owner meets the
+  snoop timeout at once: RSPH_ERR) within ANSWER cycles, and A, the line I owned dirty, is
+  written to memory poisoned ("the lines it owned are poisoned in memory", here by the
+  snoop timeout's completion for a silent owner);
 - the other ports' background traffic keeps completing: at least BG_MIN operations per
   port in the BG_WINDOW cycles after the HN_ISO write;
 - leaving isolation (the page: the client is reset, then software clears the bit): I's
@@ -30,7 +32,7 @@ import random
 import cocotb
 import pyuvm
 
-from dv.env.ehn_fault_regs import FaultRegs
+from dv.env.ehn_fault_regs import SRC, FaultRegs
 from dv.tests.top.ehn_base_test import EhnBaseTest
 
 SEED = 4202
@@ -99,6 +101,10 @@ class SafetyIsolation(EhnBaseTest):
         await self.wait_tasks([t], ANSWER, "the isolated port's new read")
         n = len([x for x in ic.err_answers if x[1] == fresh])
         self.check(n == 1, f"new read of {fresh:#x} on isolated port {iso}: {n} RSPH_ERR")
+        status = await regs.status()
+        self.check(not status & ((1 << SRC["CCP_PARITY"]) | (1 << SRC["CCP_ILLEGAL"])),
+                   f"HN_FLT_STATUS {status:#x}: the fenced REQ of the isolated port raised a "
+                   f"fault event")
         # another port reads the lines the isolated client held
         rd = others[0]
         rc = env.ccp[rd].cache
