@@ -585,6 +585,148 @@ MEM_RESP (the testbench raises no other source at the top level), ``irq_fault`` 
 (checked by mem_read_error for MEM_RESP only), PPROT (not decoded), an APB master that drops
 PSEL before PREADY, and the register tests in soc-cluster.
 
+Safety and fault tests
+----------------------
+
+Written from ``doc/units/safety.rst`` (fault sources and classes, fault collector, timeouts,
+error injection, port isolation), ``doc/registers.rst``, ``doc/units/ingress.rst`` ("Parity
+and illegal messages", Safety) and ``doc/coherent_port.rst`` ("Error response"), never from
+the RTL of the safety manager, snoop unit or tracker. Registers are reached through the
+register model (``dv/env/ehn_fault_regs.py``: HN_FLT_STATUS, HN_FLT_LOG0-2 decoded,
+HN_FLT_OVF, HN_ERRINJ, HN_ISO, HN_FLT_FATAL, the timeouts; ``FaultPins`` keeps the cycle of
+every change of ``irq_fault`` and ``fault_n``). The scoreboard's model is told what a fault
+does to a line: ``expect_fault_line`` (a line a fault made lost: any answer of its requests is
+accepted, RSPH_ERR included, and its data, directory and snoop findings become notes; a
+request never answered is still an error), ``expect_drop_next`` (the next REQ of a port is
+dropped by an injection), ``expect_dir_error`` (as the directory-error tests).
+
+Fault campaign (``dv/tests/top/ehn_fault_campaign.py``, the kinds in
+``ehn_fault_kinds.py``): one test per fault kind, so that a kind whose RTL is not built fails
+alone. Each runs 20 injections in each of MESI, MOESI and MESIF (the home reset and brought up
+again between modes; the model restarts in the new mode), on the ports the kind applies to in
+turn, with HN_TMO_SNP = 64, HN_TMO_REQ = 1000, HN_TMO_MEM = 400 (req_tmo: HN_TMO_MEM = 0), and
+in MOESI the kind's source added to HN_FLT_FATAL (CLASS FATAL, ``fault_n`` low). Background
+traffic runs on every port throughout (loads, stores and replacements of four lines of its
+own against a data shadow; the memory answers reads out of order by ID so that a slow read
+holds only its own ID); kinds that act on "the next" lookup or REQ pause it around the
+injection. Per injection, on fresh lines:
+
+- detected: ``irq_fault`` rises within the kind's bound, counted from the event that starts
+  it (below);
+- logged: the source's HN_FLT_STATUS bit (and no bit the injection does not raise), HN_FLT_LOG0-2
+  {VALID, CLASS, SRC, PORT, TRK, ADDR} as the page's table says the source supplies them (a
+  "--" field reads zero), ``fault_n`` low exactly for class FATAL; every fourth injection
+  leaves the log uncleared and the next must find it unchanged with HN_FLT_OVF.OVF set;
+- contained: the faulted request has its one expected answer, every port completes two more
+  background operations within 4,000 cycles, and no test or model error appeared meanwhile;
+- hang: the faulted request unanswered after 20,000 cycles (the mode's injections stop; the
+  cycle watchdog then ends the test).
+
+Then HN_FLT_STATUS and the log are cleared and ``irq_fault`` must fall. Metric lines per kind:
+``fault_injections_<kind>`` (target >= 60: the issue's 500 injections over nine kinds),
+``fault_detected_frac_<kind>`` and ``fault_contained_frac_<kind>`` (== 1.0),
+``fault_hangs_<kind>`` (== 0); the campaign's figures are the sums over the kinds. The test
+fails unless all four are met.
+
+Bounds. Message faults (parity, illegal, CCP_PAR): 8 cycles from the message's handshake (9
+from a line's last beat): the unit's registered event, the record stage and the collector
+(event register in t, ``irq_fault`` in t+3: safety page, Latency), the rest for the ingress
+path, which its page does not count. MEM_RESP: 8 cycles from the R last beat with the error.
+Timeouts: HN_TMO to HN_TMO + P + 12 cycles from the start the test sees (the snoop's
+handshake, the AR, the REQ): the page's HN_TMO + 2 to HN_TMO + P + 4 to the due register,
+t+4 to ``irq_fault``, and 4 cycles of slack between the unit's start event and the port's
+handshake. SF and TMO injections: 24 cycles from the REQ handshake of the request that takes
+them (admission, allocation, lookup, collector).
+
+=================  =====  ================================================================
+Test               Seed   Kind (what is injected; what is expected)
+=================  =====  ================================================================
+fault_ccp_parity   4101   raw REQ with each field flipped (ERR, received txnid); raw
+                          COMP_ACK with opcode, hid or parity flipped (dropped); WR_DATA
+                          with dpar, cpar or poison flipped (written poisoned). CCP_PARITY,
+                          PORT
+fault_ccp_illegal  4102   raw REQ opcode 9-14 (ERR), crsp opcode 5-7 and cdat opcode 3
+                          (dropped), GetS with crd = 1 and no credit (ERR). CCP_ILLEGAL,
+                          PORT
+fault_mem_resp     4103   SLVERR / DECERR on a read: DATA poisoned. MEM_RESP, TRK = ARID,
+                          ADDR
+fault_mem_tmo      4104   a read answered 900 cycles after AR: RSPH_ERR; MEM_TMO with PORT,
+                          TRK = ARID, ADDR; the late R reported (MEM_RESP, OVF)
+fault_snp_tmo      4105   the first MESI-class port silent for a line it holds in M;
+                          another port reads it (Fwd-GetS), takes it (GetM) or writes it
+                          back (RC PutV, Fwd-GetM): RSPH_ERR, the line written to memory
+                          poisoned; SNP_TMO with PORT = the silent port, TRK = the snoop's
+                          hid, ADDR
+fault_req_tmo      4106   HN_ERRINJ TMO then a read, and a read answered 1500 cycles after
+                          AR (HN_TMO_REQ 1000): report only, the read gets its DATA; REQ_TMO
+                          with PORT, TRK = ARID, ADDR; SEL back to NONE
+fault_sf_corr      4107   HN_ERRINJ SF_SGL then a read: normal answer; SF_CORR, CLASS CORR
+                          (PORT, TRK and ADDR not checked: the page's table marks them
+                          "--" while its record list gives the lookup's fields)
+fault_sf_uncorr    4108   a line held E, HN_ERRINJ SF_DBL, then its PutE or another port's
+                          read: RSPH_ERR; SF_UNCORR, FATAL at reset, PORT, ADDR (TRK not
+                          checked)
+fault_inj_ccp_par  4109   HN_ERRINJ CCP_PAR for the port, then a raw GetS with good parity:
+                          RSPH_ERR; CCP_PARITY with PORT; SEL back to NONE
+=================  =====  ================================================================
+
+Other safety tests:
+
+=========================  =====  ===========================================================
+Test                       Seed   What it checks
+=========================  =====  ===========================================================
+safety_snp_tmo_example     4201   The requirements' example exactly: their bring-up (MOESI,
+                                  HN_PORTCFG5.CLASS RC, HN_TMO_SNP 4096, HN_TMO_REQ 65536,
+                                  HN_FLT_EN all, EN 1); entries 0 to 40 filled with reads
+                                  answered 3,000 cycles after AR (their ARIDs must be 0 to
+                                  40: the tracker takes the lowest free entry); port 3
+                                  holds a line in M and goes silent; port 0's read takes
+                                  entry 41 (Fwd-GetS hid 41); HN_FLT_LOG0-2 = {UNCORR,
+                                  SNP_TMO, port 3, trk 41, addr} within 4096 to 5132 cycles
+                                  of the snoop, irq_fault high, fault_n high, HN_FLT_STATUS
+                                  SNP_TMO only, RSPH_ERR to port 0, the line written
+                                  poisoned. edge-pair (two ports, 16 entries): the silent
+                                  port is 0 (its only MESI-class port), the requester the RC
+                                  port 1 (GetV, row GV2), the waiting entry 9 (41 mod 16)
+                                  after nine filler reads; the log must read {UNCORR,
+                                  SNP_TMO, port 0, trk 9, addr}
+safety_isolation           4202   HN_ISO written for the first MESI-class port while the
+                                  others run background traffic and it holds a line in M,
+                                  one in E and three slow reads: the reads answered
+                                  RSPH_ERR, a new request answered RSPH_ERR with no fault
+                                  event, no snoop reaches it, another port's reads of its
+                                  lines answered within 3,000 cycles and its dirty line
+                                  written poisoned, the others complete at least 5
+                                  operations each in 3,000 cycles; then its client is reset,
+                                  HN_ISO cleared, and it reads and writes back fresh lines
+safety_tmo_race            4203   A snoop timeout against the late answer: HN_TMO_SNP 64,
+                                  the owner's forward handed to its client 52 to 99 cycles
+                                  after the snoop (one trial each), the report watched on
+                                  ehn_top's ``sm_tmo_err_valid``/``_kind``/``_trk``: without
+                                  a report the read gets the owner's data and no fault; with
+                                  one, exactly one RSPH_ERR, SNP_TMO, CCP_ILLEGAL exactly for
+                                  an answer whose first beat came in the report's cycle or
+                                  later, and then the line written poisoned. Fails unless
+                                  some answer falls in the report's very cycle and trials
+                                  fall on both sides of it
+reg_driver_selftest        2751   ``ehn_inject_selftest`` of the C driver (route of
+                                  reg_driver) with reads running on port 0: EHN_OK,
+                                  HN_FLT_STATUS 0 afterwards; ``ehn_inject(SF_SGL)`` then
+                                  ``ehn_fault_log_read`` gives SF_CORR; log and status
+                                  cleared; ``ehn_isolate`` on and off read back in HN_ISO.
+                                  Reads of the hooks are not checked against the register
+                                  model (hardware changes SEL, status and log)
+=========================  =====  ===========================================================
+
+Not covered: IOP_PROTO (the I/O bridge is not wired) and DIR_STATE (no route to write a
+corrupt state code with good ECC: a test-only force of the RAM model, as the directory-error
+tests use, would be the way); B-channel errors (BRESP SLVERR, retried once by the memory
+interface) in fault_mem_resp; a silent Inv-Ack sharer in edge-pair (one MESI-class port
+cannot make a line S; soc-cluster's fault_snp_tmo has the ports but runs only reads, GetM
+and PutV); automatic isolation (HN_CTRL.ISO_AUTO); the I/O port kind (not wired).
+soc-cluster variants were not run here (the project does not build its simulator in this
+work).
+
 Metrics
 -------
 

@@ -7,8 +7,11 @@ a line A held in M (dirty), a line B held in E, and SLOW reads outstanding (thei
 answers come 2,000 cycles after AR, so they are not yet answered when HN_ISO is written).
 Checked after the HN_ISO write (and HN_ISO read back):
 
-- every outstanding request of I is answered RSPH_ERR within ANSWER cycles (entries of an
-  isolated requester not yet answered are answered RSPH_ERR);
+- every outstanding request of I has exactly one answer within ANSWER cycles: its DATA or
+  RSPH_ERR (doc/units/tracker.rst, Isolation: an entry whose lookup is done stops waiting
+  for its COMP_ACK and its memory line still comes; a pending response becomes RSPH_ERR;
+  an entry not yet looked up is answered RSPH_ERR), and the home is idle at the end (no
+  entry left waiting);
 - a new request of I (a read of a fresh line) is answered RSPH_ERR at the ingress and
   raises no fault event (no CCP_PARITY or CCP_ILLEGAL in HN_FLT_STATUS);
 - no snoop reaches I while it is isolated (none is queued for it when HN_ISO is written);
@@ -78,12 +81,16 @@ class SafetyIsolation(EhnBaseTest):
         for m in env.mem:
             for ln in slow:
                 m.slow_reads(ln, ln + LINE, SLOW)
+        t_pend = env.engine.cycle
         pend = [cocotb.start_soon(ic.read(ln)) for ln in slow]
         self.bg_done = {p: 0 for p in others}
         self.bg_stop = False
         self.shadow = {}
         bg = [cocotb.start_soon(self.background(p)) for p in others]
         await self.cycles(300)
+        self.txnids = {}
+        for m in env.msg_log.find(port=iso, link="req", since=t_pend):
+            self.txnids.setdefault(m.addr & ~(LINE - 1), set()).add(m.txnid)
         n0 = len(env.msg_log.find(port=iso, link="snp"))
         since = dict(self.bg_done)
         t_iso = env.engine.cycle
@@ -93,9 +100,13 @@ class SafetyIsolation(EhnBaseTest):
         # outstanding requests of the isolated port: RSPH_ERR
         await self.wait_tasks(pend, ANSWER, "the isolated port's outstanding reads")
         for ln in slow:
-            n = len([x for x in ic.err_answers if x[1] == ln and x[2] >= t_iso])
-            self.check(n == 1, f"outstanding read of {ln:#x} on isolated port {iso}: {n} "
-                               f"RSPH_ERR (expected 1)")
+            # one answer each: DATA (its lookup was done: the COMP_ACK wait just ends) or
+            # RSPH_ERR; never both, never none
+            n_err = len([x for x in ic.err_answers if x[1] == ln and x[2] >= t_iso])
+            n_dat = len([m for m in env.msg_log.find(port=iso, link="hdat", since=t_pend)
+                         if m.txnid in self.txnids.get(ln, ())])
+            self.check(n_err + n_dat == 1, f"outstanding read of {ln:#x} on isolated port "
+                       f"{iso}: {n_err} RSPH_ERR and {n_dat} DATA (expected one answer)")
         # a new request of the isolated port: RSPH_ERR at the ingress
         t = cocotb.start_soon(ic.read(fresh))
         await self.wait_tasks([t], ANSWER, "the isolated port's new read")
