@@ -126,6 +126,11 @@ Group                        Dir       Meaning
 ``flt_req_illegal_o``,                 REQ parity; REQ illegal opcode or credit misuse; DAT
 ``flt_dat_parity_o``,                  parity; DAT rule break or write data that matches no
 ``flt_dat_illegal_o``                  request. For the safety manager.
+``iso_i``                    in        [N_CCP] HN_ISO (level): the port's requests are fenced
+``inj_ccp_par_i``            in        [N_CCP] HN_ERRINJ CCP_PAR (level): the port's next
+                                       request is taken as a parity error
+``inj_done_o``               out       [N_CCP] registered pulse: the injection was applied to a
+                                       request of port n (in the cycle after its handshake)
 ===========================  ========  =========================================================
 
 ``ehn_ccp_rsp_in``: ``ccp_crsp_*`` in; ``comp_valid_o`` [N_CCP] and ``comp_trk_o``
@@ -138,7 +143,8 @@ Group                        Dir       Meaning
 port; opcode, txnid, hid, grant, ack count) and ``rsp_crd_ret_o`` [N_CCP] back to it (a
 registered pulse per response that left port n's tracker queue); ``rly_*`` in from snoop
 collection (valid/ready; ``rly_port_i``, ``rly_txnid_i``, ``rly_hid_i``: a relayed Inv-Ack,
-sent as RSPH_INV_ACK with that txnid and hid, grant 0 and ack count 0); ``irsp_*`` in from
+sent as RSPH_INV_ACK with that txnid and hid, grant 0 and ack count 0) and ``rly_crd_ret_o``
+[N_CCP] back to it (a registered pulse per relay that left port n's relay queue); ``irsp_*`` in from
 ``ehn_ingress`` (per port, above; sent with hid 0, ack count 0 and the class as ``grant``);
 ``ccp_hrsp_*`` out to every port.
 
@@ -333,9 +339,10 @@ taking RSP holds only its own responses in the tracker's entries, whose response
 other ports' responses pass.
 
 ``rly_ready_o`` is "the relay queue of ``rly_port_i`` is not full" (registered, selected by the
-port field only). The snoop unit's relay register is shared by all ports: a requester that stops
-taking RSP with four relays queued holds that register and, with it, relays to other ports (a
-known limitation until the snoop unit selects relays by port).
+port field only). ``rly_crd_ret_o[n]`` pulses (registered) for each relay that leaves port n's
+relay queue: the snoop unit keeps a relay credit count per port from it and selects only relays
+whose port has room (``doc/units/snoop.rst``, Relays), so its relay register never waits on one
+port.
 
 The ingress response queue's ready is its registered "not full"; ``irsp_room2_i`` ("at least two
 free") lets the credit grant, registered one cycle before its write, never meet a full queue.
@@ -438,6 +445,24 @@ crsp opcode 3 to 7, or hid >= TRK_DEPTH   taken, dropped, flt_crsp_illegal
 The home-to-client RSP parity bit is generated after each port's merge, over {opcode, txnid,
 hid, grant, ack_cnt}. The snoop data stream carries the beat's poison ORed with its parity
 result, so a corrupt forwarded line reaches the requester poisoned.
+
+Safety
+------
+
+The safety manager's controls act in cycle 0, on the REQ transfer's handshake
+(``doc/units/safety.rst``, Error injection and Port isolation):
+
+- Fence (``iso_i[n]``): every request taken on port n is marked err, as a request with bad
+  parity is: retired at the queue head with ERR (RSPH_ERR with its txnid), its data (by the
+  received opcode) discarded by txnid, a credit it used given back. It raises no fault event:
+  the port's fault has been reported already. Requests taken before the fence stay as they
+  are; the tracker answers those of an isolated port (``doc/units/tracker.rst``).
+- Injection (``inj_ccp_par_i[n]``): the next request taken on port n while the port is not
+  fenced is handled exactly as one with a REQ parity error (dropped, RSPH_ERR, ``flt_req_parity_o``
+  for port n), whatever its parity bit. ``inj_done_o[n]`` pulses in the cycle after that
+  handshake; a wait bit per port keeps a second request from taking the same injection until
+  the level falls (the safety manager clears it in the cycle after ``inj_done_o``). Only REQ
+  messages take the injection; DAT and RSP parity are not injected.
 
 Hazards
 -------

@@ -11,8 +11,9 @@ in ``doc/coherent_port.rst``; the client behaviour on snoops in ``doc/protocol.r
 =====================  ===================================================================
 Module                 Function
 =====================  ===================================================================
-``ehn_snp``            Issue (one snoop per target port), ``space_ok``, instances.
-``ehn_snp_q``          One port's snoop queue (``ehn_fifo``) and SNP link, parity.
+``ehn_snp``            Issue (one snoop per target port), isolation masks, instances.
+``ehn_snp_q``          One port's snoop queue (TRK_DEPTH snoops: ``ehn_ram_2p`` behind a
+                       three-entry ``ehn_fifo``) and SNP link, parity.
 ``ehn_snp_col``        Collection state of every tracker entry, event decode, ``done``,
                        illegal-answer detection.
 ``ehn_snp_rly``        Relay selection (round robin over the entries), relay pipeline and
@@ -40,9 +41,9 @@ All are checked at elaboration. Localparams of ``ehn_snp``:
 ================  =====  =========================================================================
 Name              Value  Meaning
 ================  =====  =========================================================================
-``SF_LAT``        3      snoop-filter latency, lookup accepted to result (``ehn_sf``)
-``SNPQ_RESERVE``  5      free entries each queue keeps while ``space_ok`` is high (see below)
-``SNPQ_DEPTH``    16     entries per snoop queue
+``DEPTH``         TRK_   snoops per port's queue (``ehn_snp_q``): one per tracker entry
+                  DEPTH
+``OUTQ_DEPTH``    3      words of the queue's output FIFO (``ehn_snp_q``)
 ================  =====  =========================================================================
 
 No run-time configuration.
@@ -59,8 +60,6 @@ Signal                      Dir     Meaning
 ``act_rsp_i``                       invalidation mask, response kind
 ``ccp_snp_*``               out/in  SNP link of every port: valid/ready, opcode, hid, addr,
                                     par
-``space_ok_o``              out     registered: every queue keeps ``SNPQ_RESERVE`` free
-                                    entries; the tracker takes a lookup only while it is high
 ``snp_rsp_valid_i``,        in      per port, INV_ACK or SNP_ACK from the client-to-home RSP
 ``snp_rsp_opcode_i``,               intake (event, registered there), with the entry
 ``snp_rsp_trk_i``
@@ -70,10 +69,25 @@ Signal                      Dir     Meaning
 ``rly_*``                   out/in  relayed Inv-Ack: valid/ready, requester's port and txnid,
                                     hid; registered; ``rly_ready_i`` may depend on
                                     ``rly_port_o``
+``rly_crd_ret_i``           in      [N_CCP] event: a relayed Inv-Ack left port n's relay
+                                    queue in the RSP output (a relay credit returns)
 ``done_o``                  out     TRK_DEPTH registered pulses: entry k's collection is
                                     finished
-``flt_illegal_o``           out     registered event: an answer that matches nothing
-                                    expected, or SNP_ACK (``FLT_CCP_ILLEGAL``)
+``iso_i``                   in      [N_CCP] HN_ISO from the safety manager (level)
+``tmo_err_valid_i``,        in      the safety manager's timeout report (pulse): entry and kind;
+``tmo_err_kind_i``,                 only kind TMO_SNP acts here
+``tmo_err_trk_i``
+``tmo_start_o``             out     TRK_DEPTH registered pulses: the entry starts waiting for
+                                    snoop answers (the snoop timer's start)
+``tmo_stop_o``              out     TRK_DEPTH registered pulses: the entry's last expected
+                                    answer was counted (the snoop timer's stop)
+``tmo_now_o``               out     TRK_DEPTH levels: the entry waits for a forward answer
+                                    from an isolated port (its snoop timer is due at once)
+``ent_port_o``              out     TRK_DEPTH x SRC_W, registered: per entry the lowest port
+                                    it still waits for (the forwarded port included)
+``flt_illegal_o``,          out     registered record: an answer that matches nothing
+``flt_illegal_port_o``,             expected, a late one, or SNP_ACK (``FLT_CCP_ILLEGAL``);
+``flt_illegal_trk_o``               lowest such port and the entry its answer named
 ==========================  ======  ==========================================================
 
 Issue
@@ -99,11 +113,11 @@ Pipelining and Latency
   read's REQ handshake into an idle home, the action is registered in cycle ``3+L`` = 6 and
   Fwd-GetS is valid in cycle ``4+L`` = 7 (``L`` = ``SF_LAT`` = 3), inside the budget of 8
   (``fwd_gets_latency_idle``). Between the action register and the link there is the queue's
-  write (decode of the target ports, 2 levels, and the entry write enable) and, on the output
-  side, the queue's read select (AND-OR of ``clog2(16)`` = 4 levels) followed by the parity
-  tree (6 XOR levels for 49 bits at PA_W = 40).
-- ``space_ok_o`` is a register: the AND over the ports of "count plus this cycle's push is at
-  most ``SNPQ_DEPTH - SNPQ_RESERVE``" (a 5-bit compare per port).
+  write (decode of the target ports, 2 levels, the registered ``push_ready`` and the write
+  enable of the output FIFO) and, on the output side, the output FIFO's read select (AND-OR
+  over 3 words) followed by the parity tree (6 XOR levels for 49 bits at PA_W = 40). A snoop
+  that queues behind others goes through the RAM: pushed in ``t``, read in ``t+1`` at the
+  earliest, in the output FIFO in ``t+2``, valid on the link in ``t+3`` when it is the head.
 - Collection: an answer event in cycle ``e`` (``snp_rsp_valid_i`` or ``fwd_done_valid_i``)
   updates its entry at the end of ``e``: one TRK_W-bit decoder per port and event kind (``2 *
   N_CCP`` decoders of 7 bits for soc-cluster; 3 levels each) and a clear of one state bit, about
@@ -115,49 +129,49 @@ Pipelining and Latency
   is selected in ``e+2`` and registered; ``rly_valid_o`` is high in ``e+3`` when nothing waits
   ahead of it. One relay per cycle. The last relay's handshake in cycle ``h`` frees its entry's
   relay pipeline slot at the end of ``h``; ``done_o`` pulses in ``h+2``.
-- ``flt_illegal_o`` pulses in ``e+1`` for an illegal answer in ``e``: the unexpected-answer
-  bits of every entry and port (``TRK_DEPTH * N_CCP`` = 1,024 for soc-cluster) are OR-reduced
-  (10 levels of 2-input OR) and registered.
+- ``flt_illegal_o`` pulses in ``e+2`` for an illegal answer in ``e``: per port the
+  unexpected-answer bits of every entry (TRK_DEPTH = 128 for soc-cluster) are OR-reduced (7
+  levels) and registered with the entry the answer named; the lowest such port and its entry
+  are then picked (first-one over N_CCP and an AND-OR) into the record register.
 
 Depth, as measured: Yosys ``synth -flatten`` and ``ltp -noff`` on soc-cluster parameters
 (Yosys's internal gate cells, inverters included; a relative measure, not ASAP7 timing): the
 longest path of ``ehn_snp`` is 34 cells, from a relay bit through the round-robin arbiter over
 128 entries into the S1 register; the arbiter alone (``ehn_rr_arb``, N = 128, priority mask to
 grant) measures 28 on the same scale. ``ehn_snp_col`` alone: 18 (answer opcode to the
-``flt_illegal_o`` register); ``ehn_snp_q`` alone: 11. The unit has 10,445
-flops in all. Not timed in the ASAP7 flow.
+``flt_illegal_o`` register); ``ehn_snp_q`` alone: 11. These figures and the flop count
+(10,445) are of the revision before the TRK_DEPTH-deep queues and the safety additions and
+were not measured again. Not timed in the ASAP7 flow.
 
 Ordering and Stalls
 -------------------
 
-- Per port, snoops leave in action order: one FIFO per port, written in the action's cycle.
-  Actions leave the protocol engine in serialization order (the tracker serializes requests
-  per line; the engine produces one action per cycle in lookup order), so an Inv sent for an
-  earlier transaction is always ahead of a forward sent for a later one on the same link, as
-  the SNP ordering rule of ``doc/coherent_port.rst`` requires. No queue is bypassed and no
-  port's queue waits for another's, so a stalled client delays only its own snoops.
-- A stalled SNP link holds its snoop (valid and payload stable; the FIFO's read pointer does
-  not move) and its queue fills. Answers, forward completions and relays never wait for a
-  snoop queue.
-- ``space_ok`` never loses an action. An action is the answer to a lookup that the tracker took
-  ``SF_LAT + 1`` = 4 cycles earlier (``SF_LAT`` in the snoop filter, one cycle in the protocol
-  engine), and the tracker takes a lookup in cycle ``t`` only while ``space_ok_o`` is high in
-  ``t``. ``space_ok_o`` in ``t`` is computed in ``t-1`` from the queue count and the push of
-  ``t-1``, so it is high only if the count at the start of ``t`` is at most ``SNPQ_DEPTH -
-  SNPQ_RESERVE`` (pops only lower it). The lookup taken in ``t`` produces its action in
-  ``t+4``; in between, at most four actions (those of the lookups taken in ``t-4`` to ``t-1``,
-  arriving in ``t`` to ``t+3``) each push at most one snoop into a queue. At the start of ``t+4``
-  the count is therefore at most ``SNPQ_DEPTH - SNPQ_RESERVE + 4``, which leaves a free entry
-  when ``SNPQ_RESERVE`` >= 5 = ``SF_LAT + 2``: the lookups in the snoop filter (3), the one in
-  the protocol-engine stage (1) and the one taken while the registered ``space_ok_o`` still
-  showed the previous cycle (1). Killed lookups (``lk_kill``) produce no action and only make
-  the bound slack. A push into a full queue is a design error: the bound checker fires
-  (``snp_push_not_full``), and it also checks the premise, that every action with snoops
-  comes ``SF_LAT + 1`` cycles after a cycle with ``space_ok_o`` high (``snp_act_after_space_ok``).
-  The smoke runs reach a full queue (16 stored) without a push being refused; with
-  ``SNPQ_RESERVE`` = 4 (a copy, see Verification) the checker fires.
-- With ``SNPQ_DEPTH`` = 16 a port can hold 11 snoops before lookups stop; a client that stalls
-  its SNP link longer stops all lookups (and so all new requests) until it drains.
+- Per port, snoops leave in action order: one queue per port, written in the action's cycle;
+  a push goes straight to the output FIFO only when nothing older waits in the RAM or on its
+  way from it. Actions leave the protocol engine in serialization order (the tracker
+  serializes requests per line; the engine produces one action per cycle in lookup order), so
+  an Inv sent for an earlier transaction is always ahead of a forward sent for a later one on
+  the same link, as the SNP ordering rule of ``doc/coherent_port.rst`` requires. No port's
+  queue waits for another's.
+- Snoop space per port: each queue holds TRK_DEPTH snoops, and every snoop it holds belongs to
+  a different tracker entry while that entry's collection is active (an entry's collection
+  is loaded by one action at a time, with at most one snoop per port, and the tracker does
+  not reuse the entry before its ``done_o``). So an action never meets a full queue, the
+  tracker takes lookups without any snoop-space condition (``ehn_top``: the lookup ready is
+  the snoop filter's), and a client that stalls its SNP link holds only its own snoops: the
+  lookups, actions and snoops of every other port go on; the stalled port's own entries wait
+  for their answers (and for the snoop timeout).
+- The one exception: an entry completed by a snoop timeout or by isolation leaves its snoop in
+  the port's queue; after its reuse the port may hold more than one snoop of that entry. When
+  such stale snoops fill a queue, ``push_ready`` is low (the RAM holds TRK_DEPTH words): the
+  action's snoop for that port is not queued, its answer stays expected, and the entry's
+  snoop timer is made due at once (``tmo_now_o``), so the entry is completed by a snoop
+  timeout (SNP_TMO naming that port). Nothing else waits.
+- The queue's RAM is read ahead into the output FIFO while the FIFO holds at most two words
+  counting the one arriving from the RAM, so a word read always finds room
+  (``sq_outq_room``) and a link that takes a snoop every cycle gets one every cycle.
+- A stalled SNP link holds its snoop (valid and payload stable; the output FIFO does not move)
+  and its queue fills. Answers, forward completions and relays never wait for a snoop queue.
 - Relays: one per cycle, round robin over the entries with a relay to send, so an entry with
   many Inv-Acks does not hold the others back (one entry alone: one relay every other cycle).
   ``rly_ready_i`` low holds the output register and, one cycle later, S1; entries keep their
@@ -180,21 +194,20 @@ fwd_port           4           port the forward was sent to (datapath, no reset)
 rly port, txnid    4 + 6       relay destination (datapath, no reset)
 =================  ==========  ==================================================================
 
-Flop counts (control flops reset; datapath flops with enables and no reset), as counted by
-Yosys (``proc; flatten; techmap``) for ``ehn_snp`` alone:
+Queue storage (control flops reset; datapath without reset):
 
-===================================================  ===========  =========
-Storage                                              soc-cluster  edge-pair
-===================================================  ===========  =========
-Snoop queues, data: 16 x (2 + TRK_W + 34) per port   5,504        1,280
-Snoop queues, pointers, count, flags: 39 per port    312          78
-Collection, control: 3 + 2 N_CCP per entry           2,432        112
-Collection, datapath: 14 per entry                   1,792        224
-``done_o`` and ``flt_illegal_o`` registers           129          17
-Relay: arbiter priority mask, S1, S2                 275          48
-``space_ok_o``                                       1            1
-Total                                                10,445       1,760
-===================================================  ===========  =========
+==========================================  ==================================  ===========
+Storage per port                            soc-cluster                         edge-pair
+==========================================  ==================================  ===========
+Queue RAM: TRK_DEPTH x (2 + TRK_W + LINE_W)  128 x 43 (``ehn_ram_2p`` macro      16 x 41
+                                            tiles: above 4,096 bits)            (flops)
+Output FIFO: 3 x (2 + TRK_W + LINE_W)       129 flops                           123 flops
+Pointers, RAM count, read flag              23 flops                            14 flops
+==========================================  ==================================  ===========
+
+Collection, per entry: the fields above plus ``fwd_tmo`` and ``lost`` (1 each), the registered
+``ent_port`` (5, datapath) and the ``tmo_start`` / ``tmo_stop`` / ``done`` registers (1 each).
+The totals of this revision were not counted with Yosys.
 
 Collection state
 ----------------
@@ -263,20 +276,91 @@ S2 is empty or its relay leaves; the arbiter takes when S1 is empty or moves, so
 ``busy`` (S1's one-hot and a decoder of S2's index) keeps an entry from finishing while its
 relay is in flight, so ``done_o`` follows the last relay.
 
+Relay credits, per port: a counter starts at ``CCP_HRSP_Q_DEPTH`` (4, the depth of the port's
+relay queue in ``ehn_ccp_rsp_port``), falls by one when a relay for the port enters S1 (the
+cycle after its grant, port from the S2 select of the S1 one-hot) and rises by one for each
+``rly_crd_ret_i`` pulse of the port. Its eligibility bit is registered: the counter's next
+value is at least 2, because when it is read the relay granted in the previous cycle (in S1,
+counted at the end of this cycle) and the one granted now are not yet counted. An entry takes
+part in the arbitration only while its destination port is eligible (an AND-OR of the
+eligibility bits with the entry's stored port decoded). So every relay that leaves the output
+register finds room in its port's relay queue, ``rly_ready_i`` stays high, and a requester that
+stops taking RSP holds only its own relays, in their entries' relay bits; the others' relays go
+on. (The relay queue takes 4; a port whose client keeps up gets a relay at least every other
+cycle.)
+
+Safety
+------
+
+Snoop timer (the safety manager's ``tmo_snp_*``, ``doc/units/safety.rst`` Timeouts), per entry:
+
+- ``tmo_start_o[k]`` pulses in the cycle after a load of entry k that leaves something to wait
+  for (an Inv-Ack from a port that is not isolated, or a forward answer). A load whose only
+  targets are isolated ports with Invs starts no timer.
+- ``tmo_stop_o[k]`` pulses in the cycle after the cycle in which entry k's last expected
+  answer is counted (``inv`` and ``fwd`` both become clear), whatever counted it: the clients'
+  answers, isolation or a snoop timeout. Relays still pending do not hold the timer.
+- ``ent_port_o[k]`` is registered every cycle the entry is active from its state registers: the
+  lowest port whose ``inv`` bit is set or that holds the expected forward, as {0, port}; so it
+  is one cycle behind the state.
+
+Snoop timeout (``tmo_err_valid_i`` with kind TMO_SNP for entry k), in that cycle:
+
+- Every Inv-Ack still expected (``inv``) counts as given: the bit clears and, when the entry
+  relays, the relay bit is set, so the requester gets every Inv-Ack it counts, once.
+- A forward answer still expected is given up without data: ``fwd`` clears and a flag
+  ``fwd_tmo`` is set, under which one forward done for the entry from the forwarded port (direct
+  transfer completing that forward's record after the timeout, ``doc/units/direct_transfer.rst``)
+  is taken without a report. The flag clears with it or at the entry's next load; ``done_o``
+  does not wait for it.
+- Any answer to entry k in the same cycle (INV_ACK or forward done) is late: it changes nothing
+  more and is reported (``flt_illegal_o``). So are answers after it, as the bits are clear.
+- A timeout for an entry that no longer waits (its last answer was counted in the cycle
+  before, see the safety page) changes nothing here.
+- The entry then finishes as any other (``done_o`` after its last relay); the tracker answers
+  the requester RSPH_ERR (``doc/units/tracker.rst``).
+
+Isolation (``iso_i[p]``):
+
+- An action's snoop to port p is not queued. An Inv to p counts as answered at the load (a
+  relay bit is set at once when the entry relays); a forward to p is loaded as expected.
+- Every cycle, every Inv-Ack still expected from p counts as answered (relayed when the entry
+  relays), so entries loaded before the isolation finish too.
+- ``tmo_now_o[k]`` is high while entry k expects a forward answer from an isolated port; the
+  safety manager makes its snoop timer due at once, and the snoop timeout above completes it.
+- INV_ACK and SNP_ACK from p are ignored (neither counted nor reported). Forward dones are not
+  masked (direct transfer decides on forwarded data).
+- A relay whose destination port is isolated leaves the relay register without being sent
+  (``rly_valid_o`` low, taken as if ready), so a fenced client never holds the relays of others.
+  An isolated port is always eligible for relays, and a relay that enters S1 while its port is
+  isolated takes no credit; a counted relay dropped at the output (the port became isolated
+  on its way) gives its credit back. One case is not exact: a relay that entered S1 uncounted while the port was isolated and reaches
+  the output after software cleared HN_ISO is queued without a credit; the port's count is
+  then one too high until the home's reset, so once its relay queue may be full when a relay
+  arrives and the output register waits for it (the relays of other ports wait meanwhile).
+- p's queue takes no pushes. Snoops it held before the isolation stay in it and are still offered on p's SNP link: the link's valid is never
+  withdrawn while a snoop is offered.
+
 Faults
 ------
 
-``flt_illegal_o`` (to ``FLT_CCP_ILLEGAL``) pulses once for a cycle with any of:
+``flt_illegal_o`` (to ``FLT_CCP_ILLEGAL``) pulses once for a cycle with any of the following,
+two cycles after the answer (a per-port register of "port n's answer was bad" and the entry it
+named, then the lowest such port and its entry into ``flt_illegal_port_o`` /
+``flt_illegal_trk_o``):
 
 - an INV_ACK for an entry that expects none from that port (an idle entry, a port that was not
-  sent an Inv, or a second INV_ACK from the same port);
-- a forward done for an entry that expects none, or from a port other than the forwarded one;
+  sent an Inv, or a second INV_ACK from the same port), or one in the cycle of the entry's
+  snoop timeout;
+- a forward done for an entry that expects none, or from a port other than the forwarded one,
+  or one in the cycle of the entry's snoop timeout (one after it, while ``fwd_tmo`` is set, is
+  taken silently);
 - any SNP_ACK (no client behaviour of ``doc/protocol.rst`` produces it: a client with a Put
   outstanding answers from the state it had before the Put), or any opcode on ``snp_rsp``
   other than INV_ACK.
 
 None of them changes any state. An SNP_ACK therefore leaves its forward expected and the entry
-active: until the snoop timeout exists, such an entry never finishes.
+active until the snoop timeout completes it.
 
 Design errors (checked by the bound checkers, not reported in hardware): a push into a full
 queue, an action into an active entry, an Inv and a forward to one port, a forward to a port
@@ -288,9 +372,11 @@ Bound checkers
 ``dv/assertions/snoop/`` (listed in ``snoop_chk.f``; bound by module type in
 ``ehn_snp_bind.sv``):
 
-- ``ehn_snp_chk`` on ``ehn_snp``: ``snp_push_not_full``, ``snp_act_after_space_ok``,
-  ``snp_act_fwd_legal``, ``snp_act_fwd_port``, ``snp_act_fwd_no_inv``, ``snp_rly_take_onehot``,
+- ``ehn_snp_chk`` on ``ehn_snp``: ``snp_push_not_full`` (a push only while the queue can take
+  it), ``snp_act_fwd_legal``, ``snp_act_fwd_port``, ``snp_act_fwd_no_inv``, ``snp_rly_take_onehot``,
   ``snp_rly_take_req``.
+- ``ehn_snp_q_chk`` on ``ehn_snp_q``: ``sq_outq_room`` (a word written into the output FIFO
+  finds it not full: the read-ahead rule), ``sq_ram_room`` (no push into a full RAM).
 - ``ehn_snp_col_chk`` on ``ehn_snp_col``: ``col_load_inactive``, ``col_load_expects``,
   ``col_inactive_clear``, ``col_rly_only_relaying``, ``col_inv_rly_exclusive``,
   ``col_done_pulse``, ``col_done_inactive``.
@@ -305,20 +391,6 @@ under sby.
 Not built
 ---------
 
-- Snoop timeouts for the safety manager (``HN_TMO_SNP``, ``FLT_SNP_TMO``). The timer sits with
-  the per-entry collection state: one timer per active entry, or one shared free-running
-  counter with a per-entry start stamp. The per-port ``inv`` bits and the forwarded port give
-  the port that has not answered, which the fault log records, and port isolation can clear a
-  failed port's bits in every entry to complete its waiters.
-- ATOMIC requesters: the rule table gives an ATOMIC requester DATA with ack count 0 (the home
-  collects the Inv-Acks itself), but ``act_rsp`` is RSPK_DATA, so with the relaying condition
-  of ``doc/architecture.rst`` its Inv-Acks are relayed to a client that expects none. The
-  condition that matches the rule table is ``act_ack_cnt`` not zero, which needs
-  ``act_ack_cnt`` at the ``ehn_snp`` instance. Listed as a known issue; the atomic unit is not
-  built yet.
-- Per-port naming of an illegal answer (``flt_illegal_o`` is one bit for all ports), and a
-  snoop-space check limited to the ports an action snoops (``space_ok_o`` needs room in every
-  queue).
 
 Back-invalidation needs nothing of its own here: its snoops are the EVICT action's Inv and
 recall (Fwd-GetM), issued and collected like any action's with the victim entry as hid; a
@@ -327,8 +399,12 @@ recall has ``act_rsp`` RSPK_NONE, so nothing is relayed and the home collects.
 Verification
 ------------
 
-Run on this unit (a smoke driver in the build folder, not committed; tests of the unit are
-written by others from the specification):
+The runs below up to the ``SNPQ_RESERVE`` copy were made on the previous revision of the unit
+(16-entry queues behind a ``space_ok`` reserve, no safety ports) and were not repeated on this
+one; what was run on this revision is listed at the end.
+
+Run on the previous revision (a smoke driver in the build folder, not committed; tests of the
+unit are written by others from the specification):
 
 - Verilator 5.052 ``--lint-only -Wall`` and slang on ``ehn_snp`` with (N_CCP, TRK_DEPTH, PA_W)
   = (8, 128, 40), (2, 16, 40), (1, 8, 32), (16, 128, 52), (3, 32, 40): no warnings.
