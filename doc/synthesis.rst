@@ -69,17 +69,37 @@ Clocks
    has it). Ideal clocks: no clock tree exists before clock-tree synthesis, and no uncertainty
    is added.
 
-Exception: asynchronous clock groups
-   ``set_clock_groups -asynchronous`` between ``clk`` and ``apb_pclk``: no path between them
-   is timed. Reason: every crossing goes through ``ehn_cdc_hs`` in the register block (APB
-   request to the core register file, response back). Its request and acknowledge bits cross
-   through two-flop synchronizers (``ehn_sync``), whose first flop is the only flop on those
-   bits that samples the other clock. The payload register of the source side is held from
-   before its request toggles until the acknowledge has returned, so it is stable for at least
-   one destination cycle before the destination uses it. ``ehn_cdc_hs`` asks for a bound of one
-   destination period on the payload paths; the clock groups cut those paths too, so
-   ``syn/sta.tcl`` removes the groups after the main results and reports every crossing path
-   against that bound (``cdc payload`` lines below).
+Clock-domain crossings (no clock groups)
+   ``clk`` and ``apb_pclk`` are asynchronous. No clock-group cut is set, so any path between
+   them that is not one of the crossings below stays timed at the clocks' tightest edge pair
+   and shows. The only crossings are the two ``ehn_cdc_hs`` of the register block (APB request
+   to the core register file, response back): a request and an acknowledge bit through
+   two-flop synchronizers (``ehn_sync``) and a payload register held from before its request
+   toggles until the acknowledge has returned.
+
+   Exception: no timing into each synchronizer's first flop (``sync_meta_q``) from the other
+   clock (``set_false_path -from`` the other clock ``-to`` those flops). Reason: that flop
+   samples an asynchronous level by design; the path from it to the second flop is on one
+   clock and stays timed.
+
+   Exception: each crossing's payload, from its source register to the destination clock's
+   flops, has ``set_max_delay`` of one destination period (2,000 ps into ``clk``, 10,000 ps
+   into ``apb_pclk``), instead of a cut. Reason: the word is stable for at least one
+   destination cycle before the destination reads it (``ehn_cdc_hs``), so it has to arrive
+   within that period whatever the phase between the clocks; the bound is what layout then
+   keeps. The cells are found by name below each crossing instance; the SDC stops with an
+   error when a group is empty, so a renamed register cannot silently drop a constraint.
+
+Exception: reset inputs (ehn_top only)
+   ``set_false_path -from`` the ports ``rst_n`` and ``apb_presetn`` when the top has
+   ``apb_presetn``. Reason: at ``ehn_top`` each reset input drives only the asynchronous clear
+   of its reset synchronizer (``ehn_rst_sync``): the assertion needs no clock and the release
+   reaches the domain only through the synchronizer's two flops, so a removal or recovery
+   check of the port against its clock and input delay times an event that the synchronizer
+   makes harmless (a layout probe found such a removal check into the APB reset synchronizer
+   failing by 25 ps at WC). The synchronizer outputs, which clear every other flop, stay timed
+   after placement. In a unit synthesized as the top, ``rst_n`` drives the unit's flops
+   directly and keeps its checks.
 
 Input and output delays
    Every port except the two clocks has an input or output delay on its own clock: ``apb_*``
@@ -108,7 +128,18 @@ Exception before placement only: asynchronous set and clear pins
    not of the design. Paths to data pins are still timed, including any that passes through a
    reset net.
 
-There is no other exception: no multicycle path, no false path between flops, no relaxed clock.
+There is no other exception: no multicycle path, no false path between flops other than the
+synchronizers' first stages, no relaxed clock.
+
+Run of the crossing constraints, 2026-12-19: the register block alone as the top
+(``EHN_TOP=ehn_regs EHN_FLIST=<list of rtl/common/common.f and rtl/regs/regs.f>
+NUM_CORES=2 bash syn/run_synth.sh edge-pair``), flat and hierarchical runs: every group of
+cells found in both netlists; ``cdc payload apb_pclk -> clk``: 49 timed paths (the 49 request
+payload bits), worst slack 1,831.1 ps against the 2,000 ps bound; ``clk -> apb_pclk``: 33 paths
+(the response payload), 9,830.8 ps against 10,000 ps; no other path between the clocks;
+``check_setup`` clean at both corners; WNS +441.4 ps at WC (ports to ports of the unit), hold
+WNS +6.1 ps at BC. The reset-input exception applies only to ``ehn_top`` and was not run: no
+``ehn_top`` synthesis or layout was made with this SDC.
 
 How to read the output
 ----------------------
@@ -134,8 +165,9 @@ one per endpoint, each with slack, the number of combinational cells on it (``le
 point, end point and the top-level instances they sit in (buffers count as levels); setup at WC
 by unit (registers grouped by the top-level instance their flattened name starts with,
 ``(ports)`` for the output ports): register count, failing endpoints, worst slack and its path;
-and the ``cdc payload`` lines: for each direction the worst margin of a crossing path to one
-destination period, marked ``met`` or ``UNMET``; last, ``check_setup`` at each corner
+and the ``cdc payload`` lines: for each direction the number of timed paths from the one clock
+to the other and the worst slack among them (against the one-period bound for a payload path),
+marked ``met`` or ``UNMET``; last, ``check_setup`` at each corner
 (unclocked flops, unconstrained endpoints, ports without delays, combinational loops), clean
 or with the number of findings (listed in ``sta_WC.rpt.check`` and ``sta_BC.rpt.check``).
 

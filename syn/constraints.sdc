@@ -18,18 +18,62 @@ if {$ehn_has_apb} {
   create_clock -name apb_pclk -period $apb_period [get_ports apb_pclk]
 }
 
-# Exception: clk and apb_pclk are asynchronous, so no path between them is timed.
-# Reason: every crossing goes through ehn_cdc_hs inside the register block (APB request to
-# the core register file, response back). Its request and acknowledge bits cross through
-# two-flop synchronizers (ehn_sync), whose first flop is the only flop on those bits that
-# samples the other clock; the payload register is held from before its request toggles until
-# the acknowledge has returned, so its value is stable for at least one destination cycle
-# before the destination uses it. ehn_cdc_hs asks for a bound of one destination period on
-# the payload paths: the clock groups cut those paths too, so syn/sta.tcl reports them with
-# the groups removed (not a METRIC; see doc/synthesis.rst).
+# Clock-domain crossings. clk and apb_pclk are asynchronous; the only paths between them are
+# the two ehn_cdc_hs crossings of the register block (APB request to the core register file,
+# response back), each a request and an acknowledge bit through a two-flop synchronizer
+# (ehn_sync) and a payload register (src_data_q) held from before its request toggles until the
+# acknowledge has returned. No clock-group cut is set, so that any other path between the
+# clocks stays timed (and fails) instead of being hidden.
+# Exception 1: no timing into the first flop of each synchronizer (sync_meta_q) from the other
+# clock. Reason: that flop samples an asynchronous level by design; only its metastability
+# settling into the second flop matters, which is a same-clock path and stays timed.
+# Exception 2: each crossing's payload, from its source register to the destination clock's
+# flops, is bounded by one destination period as a maximum delay (ehn_cdc_hs asks for it): the
+# word is stable for at least one destination cycle before the destination reads it, so the
+# layout must deliver it within that period, whatever the phase of the two clocks.
+# The cell patterns match the flattened names, of ehn_top (u_regs.u_req_cdc...) and of ehn_regs
+# synthesized as the top (u_req_cdc...), and the hierarchical ones of the per-unit count
+# (u_req_cdc/...).
+# ehn_cdc_cells: the cells of one crossing instance whose names, below that instance, match
+# one of the tails given. Synthesis flattens the crossing into names with '.' (the flat
+# netlist: u_regs.u_req_cdc.src_data_q...) or keeps it as a module holding such names (the
+# per-unit count: u_req_cdc/u_req_sync.sync_meta_q...); -hierarchical matches each level's
+# own names, so the candidates are taken by tail and kept by their full name.
+proc ehn_cdc_cells {xing tails} {
+  set cells {}
+  foreach tail $tails {
+    foreach cell [get_cells -quiet -hierarchical "*$tail*"] {
+      set name [get_full_name $cell]
+      if {[string match "*$xing.$tail*" $name] || [string match "*$xing/$tail*" $name]} {
+        lappend cells $cell
+      }
+    }
+  }
+  return $cells
+}
+
 if {$ehn_has_apb} {
-  set_clock_groups -asynchronous -name ehn_core_apb \
-    -group [get_clocks clk] -group [get_clocks apb_pclk]
+  set ehn_req_meta [ehn_cdc_cells u_req_cdc {u_req_sync.sync_meta_q}]
+  set ehn_req_ack_meta [ehn_cdc_cells u_req_cdc {u_ack_sync.sync_meta_q}]
+  set ehn_rsp_meta [ehn_cdc_cells u_rsp_cdc {u_req_sync.sync_meta_q}]
+  set ehn_rsp_ack_meta [ehn_cdc_cells u_rsp_cdc {u_ack_sync.sync_meta_q}]
+  # The payload flops keep the name of the register (src_data_q) or of the output it drives
+  # (dst_data_o), as synthesis names them.
+  set ehn_req_payload [ehn_cdc_cells u_req_cdc {src_data_q dst_data_o}]
+  set ehn_rsp_payload [ehn_cdc_cells u_rsp_cdc {src_data_q dst_data_o}]
+  foreach {name cells} [list req_sync $ehn_req_meta req_ack_sync $ehn_req_ack_meta \
+                          rsp_sync $ehn_rsp_meta rsp_ack_sync $ehn_rsp_ack_meta \
+                          req_payload $ehn_req_payload rsp_payload $ehn_rsp_payload] {
+    if {[llength $cells] == 0} {
+      error "constraints.sdc: no cells found for the crossing's $name"
+    }
+  }
+  set_false_path -from [get_clocks apb_pclk] -to $ehn_req_meta
+  set_false_path -from [get_clocks clk] -to $ehn_req_ack_meta
+  set_false_path -from [get_clocks clk] -to $ehn_rsp_meta
+  set_false_path -from [get_clocks apb_pclk] -to $ehn_rsp_ack_meta
+  set_max_delay $clk_period -from $ehn_req_payload -to [get_clocks clk]
+  set_max_delay $apb_period -from $ehn_rsp_payload -to [get_clocks apb_pclk]
 }
 
 # -----------------------------------------------------------------------------------------
@@ -99,4 +143,17 @@ set_load 3.898 [all_outputs]
 # still timed, including any through a reset net.
 if {[info exists ::ehn_pre_place] && $::ehn_pre_place} {
   set_false_path -to [all_registers -async_pins]
+}
+
+# Exception (every stage, ehn_top only): no timing from the reset inputs rst_n and apb_presetn.
+# Reason: at ehn_top each reset input drives only the asynchronous clear of its reset
+# synchronizer (ehn_rst_sync, u_core_rst_sync and u_apb_rst_sync): the assertion needs no
+# clock, and the release reaches the rest of the domain only through the synchronizer's two
+# flops, so a recovery or removal check of the port against its clock and input delay (a probe
+# of the layout found a failing removal check into the APB reset synchronizer) times an event
+# that the synchronizer makes harmless. The synchronizers' own outputs, which drive every other
+# flop's clear, stay timed after placement. In a unit synthesized as the top, rst_n drives the
+# unit's flops directly and keeps its checks.
+if {[llength [get_ports -quiet apb_presetn]]} {
+  set_false_path -from [get_ports {rst_n apb_presetn}]
 }

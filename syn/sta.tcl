@@ -162,33 +162,24 @@ foreach unit [lsort [dict keys $unit_cells]] {
   }
 }
 
-# Clock-domain crossings: ehn_cdc_hs bounds each payload path by one destination period.
-# The clock groups cut these paths, so they are removed here (after the results above) and
-# each crossing path is rebased from the analyser's tightest edge pair, which for two clocks
-# with rising edges at 0 is the greatest common divisor of the periods, to that bound:
-# margin = slack + destination period - gcd(source period, destination period).
+# Clock-domain crossings: the SDC bounds each ehn_cdc_hs payload path by one destination
+# period (set_max_delay) and cuts only the synchronizers' first flops, so every other path
+# between the clocks is timed at the clocks' tightest edge pair. Per direction: the number of
+# timed paths and the worst one (its slack is against the max-delay bound for a payload path).
 if {[llength $clock_names] == 2} {
-  unset_clock_groups -asynchronous -name ehn_core_apb
   foreach {src dst} {apb_pclk clk clk apb_pclk} {
-    set dst_period [expr {round([get_property [get_clocks $dst] period])}]
-    set relation [ehn_gcd [expr {round([get_property [get_clocks $src] period])}] $dst_period]
     set path_ends [find_timing_paths -from [get_clocks $src] -to [get_clocks $dst] \
-      -path_delay max -group_path_count 1000 -endpoint_path_count 1]
-    set worst ""
-    set worst_line "none"
-    foreach path_end $path_ends {
-      set margin [expr {[get_property $path_end slack] + $dst_period - $relation}]
-      if {$worst eq "" || $margin < $worst} {
-        set worst $margin
-        set worst_line "[format %.1f $margin] [ehn_levels $path_end]\
-          [get_full_name [get_property $path_end startpoint]]\
-          [get_full_name [get_property $path_end endpoint]]"
-      }
+      -path_delay max -group_path_count 1000 -endpoint_path_count 1 -sort_by_slack]
+    if {[llength $path_ends] == 0} {
+      puts $fh "cdc $src $dst 0 none"
+    } else {
+      set path_end [lindex $path_ends 0]
+      puts $fh "cdc $src $dst [llength $path_ends]\
+        [format %.1f [get_property $path_end slack]] [ehn_levels $path_end]\
+        [get_full_name [get_property $path_end startpoint]]\
+        [get_full_name [get_property $path_end endpoint]]"
     }
-    puts $fh "cdc $src $dst [llength $path_ends] $worst_line"
   }
-  set_clock_groups -asynchronous -name ehn_core_apb \
-    -group [get_clocks clk] -group [get_clocks apb_pclk]
 }
 
 report_checks -path_delay max -group_path_count $n_paths -endpoint_path_count 1 \
