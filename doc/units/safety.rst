@@ -206,7 +206,11 @@ and memory. A timer counts in steps of a time base shared by all entries, one pe
 
 - Time base of kind k: step P_k = ceil(HN_TMO_k / 4) cycles (a shift and an add, no divide), a
   down-counter that ticks once every P_k cycles. HN_TMO_k = 0 stops the time base: no timer of
-  that kind advances or fires. A write to HN_TMO_k takes effect at the time base's next reload.
+  that kind advances or fires. A change of HN_TMO_k (seen in core cycle w) restarts the time
+  base: the step register takes the new P_k at the end of w, the count restarts from it at the
+  end of w+1, and the next tick comes in w+1+P_k; so for a timer started after w the detection
+  bound below holds with the new value. Timers already running keep their age and count the
+  remaining ticks at the new step (their bound is then between the two values' bounds).
 - Per entry and kind, 3 age bits: 0 idle; a start event sets 1; every tick advances 1 to 6; at
   6 the timer is due; a due timer that is picked goes to 7 (fired) and stays there until its
   stop event. A stop event sets 0 in every state; a start in the same cycle as a stop wins.

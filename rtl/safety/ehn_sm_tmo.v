@@ -1,6 +1,6 @@
 // ehn_sm_tmo: per-entry request, snoop and memory timeouts of the safety manager.
 // Each kind has one time base that ticks every P = ceil(HN_TMO / 4) cycles (none when the
-// timeout is 0) and three age bits per tracker entry: a start event arms the timer, each tick
+// timeout is 0; restarted when HN_TMO changes) and three age bits per tracker entry: a start event arms the timer, each tick
 // advances it, five ticks make it due, a pick marks it fired, a stop event clears it.
 // A snoop timer whose entry waits for an isolated port (tmo_snp_now_i) is due at once.
 // Stage s1: each kind picks one due timer per cycle (ehn_first_one) into a one-hot register
@@ -111,6 +111,8 @@ module ehn_sm_tmo (
       reg  [    STEP_W-1:0] step_q;  // P, registered from the configuration
       reg  [    STEP_W-1:0] cnt_q;  // cycles to the next tick
       reg  [    STEP_W-1:0] cnt_d;
+      reg  [REG_DATA_W-1:0] cfg_q;  // the value the step was last taken from
+      reg                   reload_q;  // the value changed: restart the count from the new step
       wire                  base_on;
       wire                  tick;
 
@@ -119,12 +121,13 @@ module ehn_sm_tmo (
       assign base_on = (step_q != {STEP_W{1'b0}});
       assign tick    = base_on && (cnt_q == {STEP_W{1'b0}});
 
-      // A new step takes effect at the next reload.
+      // A new value restarts the count in the cycle after the step register takes it, so a
+      // timer started after the write sees the new step from its start.
       always @* begin
         cnt_d = cnt_q;
         if (!base_on) begin
           cnt_d = {STEP_W{1'b0}};
-        end else if (tick) begin
+        end else if (tick || reload_q) begin
           cnt_d = step_q - {{(STEP_W - 1) {1'b0}}, 1'b1};
         end else begin
           cnt_d = cnt_q - {{(STEP_W - 1) {1'b0}}, 1'b1};
@@ -133,11 +136,15 @@ module ehn_sm_tmo (
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          step_q <= {STEP_W{1'b0}};
-          cnt_q  <= {STEP_W{1'b0}};
+          step_q   <= {STEP_W{1'b0}};
+          cnt_q    <= {STEP_W{1'b0}};
+          cfg_q    <= {REG_DATA_W{1'b0}};
+          reload_q <= 1'b0;
         end else begin
-          step_q <= step_d;
-          cnt_q  <= cnt_d;
+          step_q   <= step_d;
+          cnt_q    <= cnt_d;
+          cfg_q    <= cfg;
+          reload_q <= (cfg != cfg_q);
         end
       end
 
