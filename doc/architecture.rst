@@ -260,20 +260,28 @@ Exactly one cycle after the result it answers; the set and tag are those of that
 
 ====================  ==============  ===============================================
 up_valid              1               write the way
-up_way                WAY_W           way to write
+up_way                WAY_W           way to write: the result's ``rs_way``, or its
+                                      ``rs_uncorr_way`` with ``up_recover`` and for an
+                                      uncorrectable way written empty
 up_state              DIR_ST_W        new state; DIR_I empties the way
 up_owner              CCP_PORT_W      new owner or forwarder
 up_sharers            N_CCP           new holders
 up_evict              1               mark the way busy instead (its state becomes the
                                       busy form of its current state; tag, owner and
                                       sharers kept); state, owner, sharers ignored
+up_recover            1               directory-error recovery: the uncorrectable way
+                                      is written as given (a busy victim of the
+                                      result's line) and that line is reported on
+                                      ``ev_*``
 ====================  ==============  ===============================================
 
 Snoop filter to tracker: evicted line (``ehn_sf`` out, ``ehn_trk`` in), event
 
 ====================  ==============  ===============================================
-ev_valid              1               one cycle after an ``up_evict`` update
-ev_line               LINE_W          the victim line (the busy way's tag and the set)
+ev_valid              1               one cycle after an ``up_evict`` or ``up_recover``
+                                      update
+ev_line               LINE_W          the victim line (the busy way's tag and the set;
+                                      for ``up_recover`` the result's line)
 ====================  ==============  ===============================================
 
 Protocol engine action (``ehn_pe`` out to tracker, direct transfer, snoop issue)
@@ -293,6 +301,8 @@ act_spec_rd           1               a speculative memory read was issued for t
 act_mem_rd            1               a memory read is still needed (no speculative
                                       read was issued for this lookup)
 act_mem_wr            1               write the request's data to memory
+act_wr_poison         1               with ``act_mem_wr``: the write is poisoned (data
+                                      of a PutM, PutO or PutV with ``act_uncorr``)
 act_wd_drop           1               release the request's write-data slot unwritten
                                       (stale Put)
 act_rsp               3               RSPK_NONE, RSPK_DATA, RSPK_GRANT, RSPK_PUT_ACK,
@@ -306,13 +316,17 @@ act_inv_mask          N_CCP           clients that receive Inv
 act_snp_wb            1               write forwarded data to memory when it is dirty
 act_err               1               request illegal in this state (FLT_CCP_ILLEGAL);
                                       ``act_rsp`` is RSPK_ERR
-act_uncorr            1               the lookup had an uncorrectable directory error
+act_uncorr            1               the lookup had an uncorrectable directory error;
+                                      ``act_rsp`` is RSPK_ERR (doc/protocol.rst,
+                                      Directory errors)
 act_sf_full           1               miss in a set with no empty way: the row is not
-                                      applied, the requester waits (``act_wait``)
+                                      applied, the requester waits (``act_wait``); also
+                                      a lookup that must look up again (WAIT_NOW)
 act_wait              2               with ``act_sf_full``: WAIT_NOW, WAIT_SET or
                                       WAIT_VIC (doc/protocol.rst, Back-invalidation)
 act_evict             1               with ``act_sf_full``: a victim way was marked busy;
-                                      a victim entry is taken
+                                      with ``act_uncorr``: an uncorrectable way was
+                                      written busy; either takes a victim entry
 act_set_free          1               the update empties a valid way of the set of
                                       ``act_line`` (a way-free event)
 act_uncorr_way        WAY_W           with ``act_uncorr``: ``rs_uncorr_way`` (fault report)

@@ -226,12 +226,12 @@ The EVICT rows send no response (the home collects the Inv-Acks and the recalled
 memory (``wb``) and a SNP_CLEAN line dropped. EV1 to EV3 empty the way in the same update.
 
 Class and opcode checks, applied before the rows: an RC-class requester sending GetS, GetM,
-PutS, PutE, PutM or PutO, an opcode 9 to 14 and a lookup with an uncorrectable error are
-illegal (``act_err``; ``act_uncorr`` for the last, Directory errors below). The opcode of EVICT
-(15) is illegal on the REQ link and dropped by the ingress; inside the home it is issued only
-by the tracker's victim entries. A busy state met by a message other than EVICT never reaches
-the table (it is matched as the state it was made from); the generator's exhaustive key check
-covers those keys with an illegal row (BSY).
+PutS, PutE, PutM or PutO and an opcode 9 to 14 are illegal (``act_err``). A lookup with an
+uncorrectable error is handled before all of them (``act_uncorr``, Directory errors below). The
+opcode of EVICT (15) is illegal on the REQ link and dropped by the ingress; inside the home it
+is issued only by the tracker's victim entries. A busy state met by a message other than EVICT
+never reaches the table (it is matched as the state it was made from); the generator's
+exhaustive key check covers those keys with an illegal row (BSY).
 
 Back-invalidation
 -----------------
@@ -304,22 +304,58 @@ GetS from the evicted sharer while its Inv     the GetS waits behind the EVICT (
 Directory errors
 ----------------
 
-A lookup whose set has a way with an uncorrectable error (``rs_uncorr``) is answered with
-RSPH_ERR (``act_uncorr``, reported as FLT_SF_UNCORR) and its data, if any, is released
-unwritten. The same action raises the directory fault event for the safety manager:
-``flt_dir_valid`` with ``flt_dir_port`` (the requester's port), ``flt_dir_trk`` (its tracker
-entry), ``flt_dir_set`` and ``flt_dir_way`` (the lowest uncorrectable way of the set), beside
-the FLT_SF_UNCORR pulse. The recovery below is specified and not built yet; until it is, the
-poisoned way is never rewritten, so every later lookup of that set is answered with RSPH_ERR
-(the set is out of use until reset), and the data of a PutM or PutO that meets the error is
-released unwritten: the poisoned way is treated as
-holding the request's line with unknown holders; a victim entry is started for the line as for
-an eviction with Inv to every MESI-class port and a recall to every one that may own it; the
-way is rewritten as DIR_I with a clean code word; dirty data carried by the request is written
-to memory with poison; and a directory fault event carries the port, the tracker entry, the set
-and the way (``flt_dir_*``, for the safety manager) beside the existing fault pulse. A poisoned
-way that held another line than the request's leaves that line's holders unknown to the
-directory: this is reported as uncorrectable and is not recovered.
+A way whose code word does not decode (an uncorrectable error) is poisoned in the lookup's row
+(doc/units/snoop_filter.rst, ECC handling); a lookup whose set has a poisoned way
+(``rs_uncorr``) no longer knows which line that way held nor who holds it. All eight state
+codes are used, so a state code is never corrupt by itself; a flipped state bit is a code-word
+error like any other. The protocol engine handles such a lookup before the rule table:
+
+1. Answer. The request is answered RSPH_ERR (``act_uncorr``; txnid, hid, grant and ack count
+   zero, no COMP_ACK follows), whatever its requester (I/O ports included); no row is applied.
+   A victim entry's EVICT is never answered, and an EVICT that hits its busy way applies its
+   row whatever else the set holds (the next request of the set recovers the poisoned way).
+2. Data. The line data carried by a PutM, PutO or PutV is written to memory with poison
+   (``act_mem_wr`` with ``act_wr_poison``), not dropped: the directory cannot tell whether
+   memory or a client holds the newer copy, and a poisoned copy tells a later reader so. The
+   RSPH_ERR waits for that write like a PUT_ACK. An ATOMIC's operand is released unwritten.
+3. Recovery. The lowest poisoned way of the set (``rs_uncorr_way``) is rewritten with a clean
+   code word in the same update:
+
+   - on a miss, as holding the request's line with unknown holders: a busy way of that line,
+     DIR_BO with the requester as owner when the request gives the line up as an owner (PutE,
+     PutM or PutO from a MESI-class port), otherwise DIR_BS, with every MESI-class port
+     (HN_PORTCFGn.CLASS) as a holder. A victim entry is claimed (``act_evict``) and the line
+     is reported to the tracker (``ev_line``) as for an eviction; the EVICT that follows meets
+     EV3 (Fwd-GetM recall to the owner, Inv to every other MESI-class port, a dirty answer
+     written to memory) or EV1 (Inv to every MESI-class port), collects every answer itself
+     and empties the way. With no victim entry free the way stays poisoned and the next
+     lookup of the set recovers it;
+   - on a hit (the request's line is in another, good way), as DIR_I: the poisoned way held
+     another line, whose holders stay unknown to the directory (reported, not recovered).
+     Writing it empty is a way-free event of the set.
+
+   Release-consistency ports hold no tracked line and are never snooped.
+4. Report. The same action raises the directory fault event for the safety manager:
+   ``flt_dir_valid`` with ``flt_dir_port`` (the requester's port; 0 for a victim entry),
+   ``flt_dir_trk`` (its tracker entry), ``flt_dir_set`` and ``flt_dir_way`` (the way
+   rewritten), beside the snoop filter's FLT_SF_UNCORR pulse.
+
+Ordering. The recovery's update is not in the rows of the same-set lookups one and two behind
+it (doc/units/snoop_filter.rst, Read-modify-write bypass), which still see the poisoned way: a
+lookup with ``rs_uncorr`` whose set was rewritten by one of the two previous actions looks up
+again at once (``act_sf_full`` with WAIT_NOW) instead of answering or recovering twice; its
+data stays in its slot. A later request of the recovered line that is accepted before the
+EVICT enters the tracker is served from the busy way as from DIR_O or DIR_S (Back-invalidation,
+Ordering), and the EVICT then invalidates the holders it leaves; one accepted after waits in
+the line's chain.
+
+What a client sees: the requester of a Put that is answered RSPH_ERR keeps the line as it held
+it (doc/coherent_port.rst, Error response); the recovery's recall or Inv then takes it from that
+state like any back-invalidation snoop (Client behaviour on snoops). A client that receives
+the recovery's Fwd-GetM while it holds nothing answers SNP_ACK; one that receives its Inv in E
+answers INV_ACK (its clean line is dropped). A dirty owner other than a Put's sender is
+invalidated, not recalled (one recall per action): its data is lost, which the fault event
+reports.
 
 Client behaviour on snoops
 --------------------------
@@ -349,6 +385,10 @@ Fwd-GetM    M, O, E, with   a recall of a victim (no requester): answered as eve
 Inv         S, F, with or   a back-invalidation: as every Inv (to I, INV_ACK).
 (victim)    without a Put
             outstanding
+Fwd-GetM    I               directory-error recovery (the holders were unknown):
+(recovery)                  SNP_ACK, no data.
+Inv         E, M, O         directory-error recovery: to I, INV_ACK; an M or O
+(recovery)                  line's data is lost (reported by the fault event).
 ==========  ==============  ======================================================
 
 A client never receives a snoop for a line on which it has a GetS outstanding: the home sends

@@ -57,7 +57,10 @@ Signal                        Dir    Meaning
 ``rs_state_i``,               in     entry of the hit way; ignored on a miss (the engine uses
 ``rs_owner_i``,                      DIR_I, no owner, no holders)
 ``rs_sharers_i``
-``rs_uncorr_i``               in     the set read had an uncorrectable error
+``rs_uncorr_i``,              in     the set read had an uncorrectable error, and the lowest
+``rs_uncorr_way_i``                  uncorrectable way
+``cfg_port_class_i``          in     HN_PORTCFGn.CLASS of every coherent port (``N_CCP`` x
+                                     ``CLASS_W``): the holders a recovered way is given
 ``rs_vic_ok_i``,              in     an eligible victim in ``rs_way_i``; a busy way in the set
 ``rs_busy_any_i``
 ``vic_room1_i``,              in     victim entries free (tracker, registered)
@@ -67,14 +70,19 @@ Signal                        Dir    Meaning
 ``rs_line_i``
 ``up_*``                      out    snoop-filter update, registered (``doc/architecture.rst``)
 ``act_*``                     out    action, registered (``doc/architecture.rst``), with
-                                     ``act_wait``, ``act_evict``, ``act_set_free``
+                                     ``act_wait``, ``act_evict``, ``act_set_free``,
+                                     ``act_uncorr_way`` and ``act_wr_poison``
+``up_recover_o``              out    with ``up_valid``: the update rewrites an uncorrectable
+                                     way as a busy victim of ``act_line`` (the snoop filter
+                                     reports the line on ``ev_*``)
 ============================  =====  ===========================================================
 
-``act_valid``, ``act_err``, ``act_uncorr``, ``act_sf_full``, ``act_evict``, ``act_set_free``
-and ``up_valid`` are reset and are one-cycle pulses, zero in every cycle without a result (the top level ORs ``act_err`` and
-``act_uncorr`` into fault events unqualified). The other fields are loaded with every result
-and hold their value otherwise; they have no reset and are meaningful only with ``act_valid``
-(``up_way`` .. ``up_sharers``: with ``up_valid``).
+``act_valid``, ``act_err``, ``act_uncorr``, ``act_sf_full``, ``act_evict``, ``act_set_free``,
+``up_valid``, ``up_evict`` and ``up_recover`` are reset and are one-cycle pulses, zero in every
+cycle without a result (the top level ORs ``act_err`` and ``act_uncorr`` into fault events
+unqualified). The other fields are loaded with every result and hold their value otherwise; they
+have no reset and are meaningful only with ``act_valid`` (``up_way`` .. ``up_sharers``: with
+``up_valid``).
 
 Rule table encoding
 -------------------
@@ -173,12 +181,24 @@ Busy states: for every message other than REQ_EVICT the key's state is the state
 way was made from (DIR_BS as DIR_S, DIR_BE as DIR_EM, DIR_BO as DIR_O), and owner relations
 follow that state; a next state written to a busy way is stored as its busy form (DIR_S and
 DIR_F as DIR_BS, DIR_EM as DIR_BE, DIR_O as DIR_BO; DIR_I stays DIR_I). REQ_EVICT sees the
-stored state.
+stored state. Both mappings are those of ``ehn_dir_busy`` (``rtl/snoop_filter``), which the
+snoop filter uses for its victim ways too, so they are defined once.
 
 Then the outcome, in this order:
 
-- ``rs_uncorr_i``: ``act_uncorr``; no update, no snoop; ``act_rsp`` = RSPK_ERR (``act_err``
-  stays 0: the fault is reported as FLT_SF_UNCORR).
+- ``rs_uncorr_i``, unless the message is REQ_EVICT and the lookup hit (an EVICT on its busy
+  way applies its row): the directory-error outcome of ``doc/protocol.rst`` (Directory
+  errors). When one of the two previous actions rewrote an uncorrectable way of this set
+  (``pe_rec1_q`` / ``pe_rec2_q`` with the registered sets ``pe_set1_q`` / ``pe_set2_q``), the
+  lookup looks up again: ``act_sf_full`` with WAIT_NOW, nothing sent, data kept. Otherwise
+  ``act_uncorr`` (``act_err`` stays 0: the fault is reported as FLT_SF_UNCORR and by the
+  directory fault event), ``act_rsp`` = RSPK_ERR unless the message is REQ_EVICT, no row
+  applied and no snoop; PutM, PutO and PutV get ``act_mem_wr`` with ``act_wr_poison``, ATOMIC
+  ``act_wd_drop``; and the update rewrites way ``rs_uncorr_way_i``: on a miss with victim room
+  (as for an eviction) ``up_recover`` with DIR_BO (owner the requester, for PutE, PutM or PutO
+  from a MESI-class port) or DIR_BS, sharers every port whose ``cfg_port_class_i`` is
+  CLASS_MESI, and ``act_evict`` (the victim entry is claimed); on a hit DIR_I, owner and
+  sharers 0, with ``act_set_free``; on a miss without room no update.
 - An illegal row or no match: ``act_err``; no update, no snoop; ``act_rsp`` = RSPK_ERR.
 - A miss whose row allocates (ALLOC, next state not DIR_I) with ``rs_alloc_ok_i`` low:
   ``act_sf_full``; the row is not applied, nothing is sent to the requester, ``act_spec_rd``
@@ -240,8 +260,9 @@ new mode on entries made under the old one (excluded by ``doc/protocol.rst``).
 Not built yet
 -------------
 
-- Directory-error recovery beyond the error response (``doc/protocol.rst``, Directory
-  errors).
+- The recovery's poisoned write needs the tracker to carry ``act_wr_poison`` to the memory
+  interface's write (``mw_*``); until it does, ``ehn_top`` leaves ``act_wr_poison`` unused and
+  the write goes out unpoisoned.
 - Bound checkers for the result, update and action interfaces (``dv/assertions/``).
 
 Verification

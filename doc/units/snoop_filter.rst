@@ -22,6 +22,8 @@ Module                    Function
 ``ehn_sf_row_dec``        SECDED decode of a row (all ways and the PLRU field in parallel)
 ``ehn_sf_row_enc``        SECDED encode of a row, poison marking of uncorrectable ways
 ``ehn_sf_match``          stage L2: tag compare, hit select, empty-way choice, victim
+``ehn_sf_inj``            error injection: XOR mask on the row read of one lookup
+``ehn_dir_busy``          busy forms of the directory states (shared with the protocol engine)
 ``ehn_sf_plru_victim``    tree pseudo-LRU victim
 ``ehn_sf_plru_touch``     tree pseudo-LRU update for one way
 ========================  ==================================================================
@@ -84,21 +86,38 @@ up_evict_i          in     1               mark way up_way_i busy: its state bec
                                            busy form of its current state, its tag, owner
                                            and sharers are kept; up_state_i, up_owner_i,
                                            up_sharers_i are ignored
-ev_valid_o          out    1               pulse, the cycle after an up_evict_i update
-ev_line_o           out    LINE_W          the evicted line: the busy way's tag and the set
+up_recover_i        in     1               directory-error recovery: way up_way_i (the
+                                           result's rs_uncorr_way_o) is written as given
+                                           under the result's tag, and the result's line
+                                           is reported on ev_*
+ev_valid_o          out    1               pulse, the cycle after an up_evict_i or
+                                           up_recover_i update
+ev_line_o           out    LINE_W          the evicted line: the busy way's tag and the set;
+                                           for up_recover_i the result's line
 flt_corr_o          out    1               pulse: with rs_valid_o, the lookup's read had a
                                            corrected error; without it, a scrub corrected
                                            a row
 flt_uncorr_o        out    1               pulse: with rs_valid_o, the lookup's read had an
                                            uncorrectable error; without it, a scrub found
                                            one
+inj_sf_sgl_i        in     1               level (HN_ERRINJ SF_SGL): flip one bit of the
+                                           next accepted lookup's read
+inj_sf_dbl_i        in     1               level (HN_ERRINJ SF_DBL): flip two bits; wins
+                                           over inj_sf_sgl_i
+sf_inj_done_o       out    1               pulse: the injection was applied; in the L2
+                                           cycle of the lookup that took it
 ==================  =====  ==============  =================================================
 
 What the protocol engine must do (the bypass relies on it): ``up_way_i`` is the ``rs_way_o``
 of the result it answers, and an update writes a way with a non-DIR_I state only when that
 result was a hit or had ``rs_alloc_ok_o`` set; an update with ``up_evict_i`` only when that
-result was a miss with ``rs_vic_ok_o`` set. An ``up_valid_i`` in a cycle that follows no result
-is ignored.
+result was a miss with ``rs_vic_ok_o`` set. The one exception is the directory-error
+recovery: with ``rs_uncorr_o`` set the update may write way ``rs_uncorr_way_o`` instead,
+DIR_I on a hit, or on a miss (with ``up_recover_i``) a busy state under the result's tag.
+Lookups one and two behind it read that way poisoned (so it is neither offered to them nor
+their victim), and the protocol engine makes such a lookup look up again when it sees
+``rs_uncorr_o`` for that set (``doc/protocol.rst``, Directory errors). An ``up_valid_i`` in a
+cycle that follows no result is ignored.
 
 Pipelining and Latency
 ----------------------
@@ -326,7 +345,8 @@ ECC handling
 - Uncorrectable errors: the way is marked poisoned in the pipeline row. A poisoned way never
   hits and is never offered as empty. ``rs_uncorr_o`` is set when any way of the set is
   poisoned (chosen over "the hit way only": with a tag unknown, any way may hold the line).
-  The protocol engine treats such a lookup as illegal (``act_uncorr``). When an update
+  The protocol engine answers such a lookup with the error response and rewrites the lowest
+  poisoned way (``act_uncorr``; ``doc/protocol.rst``, Directory errors). When an update
   writes the row, a poisoned way other than the written one is written back with two code
   bits inverted, so it reads back uncorrectable again instead of becoming good-looking data;
   writing the way itself clears it. A PLRU field with an uncorrectable error is used as read
@@ -423,14 +443,33 @@ The flow is in ``doc/protocol.rst`` (Back-invalidation); the filter's part:
   was not the longest). The busy-form and tag select of ``up_evict_i`` are in U, off the
   lookup path.
 
-Slots kept for features not yet implemented
--------------------------------------------
+Error injection
+---------------
 
-- Error injection (not yet implemented). HN_ERRINJ.SEL = SF_SGL / SF_DBL is to flip one /
-  two bits of the row read for the next accepted lookup. Slot: an XOR mask on the store's
-  read data in front of the L1 decoder, armed by the register block and cleared when used.
-  ``ehn_sf`` has no injection input yet; the ``u_sf`` instance of ``ehn_top`` needs one
-  when this is built.
+HN_ERRINJ.SEL = SF_SGL / SF_DBL (``doc/units/safety.rst``, Error injection) reaches the filter
+as the levels ``inj_sf_sgl_i`` / ``inj_sf_dbl_i``. ``ehn_sf_inj`` applies it behind the RAM
+read, in front of the L1 decoder:
+
+- The first lookup accepted (L0) while a level is high takes the injection. At its L1 the row
+  read (RAM, write buffer or the register file's bypass row) has data bit 0 of the PLRU code
+  word inverted, and for SF_DBL also bit 1. The stored row is not changed; scrub reads never
+  take an injection.
+- ``sf_inj_done_o`` pulses in that lookup's L2 cycle. No later lookup takes the injection until
+  both levels have been low for a cycle (the safety manager clears SEL in the cycle after the
+  pulse), so it is applied once. A lookup killed in L1 gives it back (no pulse); the next
+  accepted lookup takes it.
+- The decoder reports the flipped PLRU field as any field: SF_SGL gives ``flt_corr_o``, SF_DBL
+  ``flt_uncorr_o``, with that lookup's result (so the safety manager logs its requester,
+  entry and line). A corrupt PLRU field is used as read (any value is a legal PLRU state) and
+  no way is poisoned, so ``rs_uncorr_o`` stays low: the lookup is served normally.
+- Why the PLRU code word: an injected uncorrectable way would send the lookup into the
+  directory-error recovery, which rewrites that way and loses the holders of the line it
+  held (a good line, since the stored row is intact). The PLRU word runs through the same
+  SECDED decoder logic (``ehn_secded_dec``) as the ways, so the injection proves the detection
+  and the fault path without damaging the directory. The recovery itself is tested by a
+  test-only force on the RAM model, not by injection.
+- Timing: one XOR on two bits of the read data, mask from registers; the take and the done
+  pulse are registers of the lookup valid and kill.
 
 Verification status
 -------------------

@@ -8,11 +8,13 @@
 // Handshakes: none. A result is taken in the cycle it is valid; the update and the action have
 // no ready. act_valid, act_err, act_uncorr, act_sf_full and up_valid are one-cycle pulses
 // (zero between results); the other fields are meaningful only with act_valid or up_valid.
-// Outcome order: an uncorrectable lookup (act_uncorr), then an illegal request (act_err), both
-// answered with RSPK_ERR and no update or snoop; then a miss that needs a way in a set with no
-// empty way (act_sf_full): the row is not applied; with an eligible victim and a free victim
-// entry the victim way is marked busy (up_evict, act_evict), and act_wait names what the
-// requester waits for. A busy way is matched as the state it was made from, except by EVICT.
+// Outcome order: an uncorrectable lookup (act_uncorr: answered RSPK_ERR, no row applied, the
+// uncorrectable way rewritten by the directory-error recovery, data of PutM/PutO/PutV written
+// poisoned), then an illegal request (act_err: RSPK_ERR, no update or snoop); then a miss that
+// needs a way in a set with no empty way (act_sf_full): the row is not applied; with an
+// eligible victim and a free victim entry the victim way is marked busy (up_evict,
+// act_evict), and act_wait names what the requester waits for. A busy way is matched as the
+// state it was made from, except by EVICT.
 // act_spec_rd follows rs_spec_rd (direct transfer routes or drops the speculative data);
 // act_line always follows rs_line (snoop address, write-back, way-free event set).
 module ehn_pe (
@@ -69,7 +71,10 @@ module ehn_pe (
   rs_uncorr_way_i,
   act_uncorr_way_o,
   vic_room1_i,
-  vic_room2_i
+  vic_room2_i,
+  cfg_port_class_i,
+  act_wr_poison_o,
+  up_recover_o
 );
 
   parameter N_CCP = 8;  // coherent ports, 1 to 16
@@ -148,6 +153,11 @@ module ehn_pe (
   output wire [WAY_W-1:0] act_uncorr_way_o;
   input wire vic_room1_i;  // at least one victim entry neither used nor claimed
   input wire vic_room2_i;  // at least two
+  // Directory-error recovery: the class of every coherent port (HN_PORTCFGn.CLASS), the
+  // poisoned memory write, and the update that rewrites an uncorrectable way
+  input wire [N_CCP*CLASS_W-1:0] cfg_port_class_i;
+  output wire act_wr_poison_o;  // with act_mem_wr_o: the request's data is written poisoned
+  output wire up_recover_o;  // the update rewrites way up_way_o as a victim of act_line_o
 
   generate
     if (N_CCP < 1 || N_CCP > 16) begin : g_bad_n_ccp
@@ -217,7 +227,7 @@ module ehn_pe (
   wire [  DIR_ST_W-1:0] pe_stored_s0;
   wire                  pe_evict_msg_s0;
   wire                  pe_busy_s0;
-  reg  [  DIR_ST_W-1:0] pe_base_s0;
+  wire [  DIR_ST_W-1:0] pe_base_s0;
   wire [  DIR_ST_W-1:0] pe_state_s0;
   wire [CCP_PORT_W-1:0] pe_owner_s0;
   wire [     N_CCP-1:0] pe_sh_s0;
@@ -232,20 +242,21 @@ module ehn_pe (
   reg  [   PROTO_W-1:0] pe_mode_s0;
   reg  [  PE_KEY_W-1:0] pe_key_s0;
 
-  assign pe_stored_s0 = rs_hit_i ? rs_state_i : DIR_I;
+  assign pe_stored_s0    = rs_hit_i ? rs_state_i : DIR_I;
   // A busy way (a back-invalidation victim) is seen by every message but EVICT as the state
   // it was made from; EVICT sees the stored state.
   assign pe_evict_msg_s0 = (rs_opcode_i == REQ_EVICT);
-  assign pe_busy_s0 = (pe_stored_s0 == DIR_BS) | (pe_stored_s0 == DIR_BE) |
-                      (pe_stored_s0 == DIR_BO);
-  always @* begin
-    case (pe_stored_s0)
-      DIR_BS:  pe_base_s0 = DIR_S;
-      DIR_BE:  pe_base_s0 = DIR_EM;
-      DIR_BO:  pe_base_s0 = DIR_O;
-      default: pe_base_s0 = pe_stored_s0;
-    endcase
-  end
+  // The busy form of the stored state is not needed here (it is busy or DIR_I already).
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [DIR_ST_W-1:0] pe_stored_busy_s0;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  ehn_dir_busy u_stored_busy (
+    .state_i  (pe_stored_s0),
+    .busy_o   (pe_stored_busy_s0),
+    .base_o   (pe_base_s0),
+    .is_busy_o(pe_busy_s0)
+  );
   assign pe_state_s0    = pe_evict_msg_s0 ? pe_stored_s0 : pe_base_s0;
   assign pe_owner_s0    = rs_hit_i ? rs_owner_i : {CCP_PORT_W{1'b0}};
   assign pe_sh_s0       = rs_hit_i ? rs_sharers_i : {N_CCP{1'b0}};
@@ -371,6 +382,31 @@ module ehn_pe (
   );
 
   // -------------------------------------------------------------------------
+  // Directory errors (doc/protocol.rst, Directory errors)
+  // -------------------------------------------------------------------------
+  // An EVICT that hits its busy way applies its row whatever else the set holds; the next
+  // request of the set recovers the uncorrectable way. The recovery of a set by one of the
+  // two previous actions is not in this result's row (lookups one and two ahead), so an
+  // uncorrectable way seen then may be the one already rewritten: such a lookup looks up
+  // again (act_sf_full with WAIT_NOW) instead of answering or recovering twice.
+  reg              pe_rec1_q;  // the action now in the output registers rewrote a way
+  reg              pe_rec2_q;  // the action before it
+  reg  [SET_W-1:0] pe_set1_q;  // set of the result one cycle ago
+  reg  [SET_W-1:0] pe_set2_q;  // set of the result two cycles ago
+  wire [SET_W-1:0] pe_set_s0;
+  wire             pe_unc_s0;
+  wire             pe_rec_seen_s0;
+  wire             pe_unc_old_s0;
+  wire             pe_unc_new_s0;
+
+  assign pe_set_s0 = rs_line_i[SET_W-1:0];
+  assign pe_unc_s0 = rs_uncorr_i & ~(pe_evict_msg_s0 & rs_hit_i);
+  assign pe_rec_seen_s0 = (pe_rec1_q & (pe_set1_q == pe_set_s0)) |
+                          (pe_rec2_q & (pe_set2_q == pe_set_s0));
+  assign pe_unc_old_s0 = pe_unc_s0 & pe_rec_seen_s0;
+  assign pe_unc_new_s0 = pe_unc_s0 & ~pe_rec_seen_s0;
+
+  // -------------------------------------------------------------------------
   // Outcome
   // -------------------------------------------------------------------------
   // Illegal rows and a key that matches no row carry an all-zero action apart from ERR, so
@@ -386,9 +422,9 @@ module ehn_pe (
   assign pe_illegal_s0 = pe_a_err_s0 | ~pe_any_s0;
   assign pe_alloc_s0   = ~rs_hit_i & pe_a_alloc_s0;
   assign pe_no_way_s0  = pe_alloc_s0 & ~rs_alloc_ok_i;
-  assign pe_err_s0     = ~rs_uncorr_i & pe_illegal_s0;
-  assign pe_full_s0    = ~rs_uncorr_i & ~pe_illegal_s0 & pe_no_way_s0;
-  assign pe_send_s0    = ~rs_uncorr_i & ~pe_no_way_s0;
+  assign pe_err_s0     = ~pe_unc_s0 & pe_illegal_s0;
+  assign pe_full_s0    = ~pe_unc_s0 & ~pe_illegal_s0 & pe_no_way_s0;
+  assign pe_send_s0    = ~pe_unc_s0 & ~pe_no_way_s0;
   assign pe_upd_s0     = pe_send_s0 & ~pe_illegal_s0 & (rs_hit_i ? pe_a_upd_s0 : pe_a_alloc_s0);
 
   // -------------------------------------------------------------------------
@@ -397,28 +433,49 @@ module ehn_pe (
   // The two previous actions' way-free events are not in this result's row (lookups one and
   // two ahead): a full set that one of them just emptied looks up again instead of evicting.
   reg               pe_free1_q;  // the action now in the output registers emptied a way
-  reg  [ SET_W-1:0] pe_free1_set_q;
   reg               pe_free2_q;  // the action before it
-  reg  [ SET_W-1:0] pe_free2_set_q;
   reg               pe_act_evict_q;
-  wire [ SET_W-1:0] pe_set_s0;
   wire              pe_freed_s0;
   wire              pe_room_s0;
   wire              pe_evict_s0;
   reg  [WAIT_W-1:0] pe_wait_s0;
   wire              pe_set_free_s0;
 
-  assign pe_set_s0 = rs_line_i[SET_W-1:0];
-  assign pe_freed_s0 = (pe_free1_q & (pe_free1_set_q == pe_set_s0)) |
-                       (pe_free2_q & (pe_free2_set_q == pe_set_s0));
-  // A victim entry is claimed by the action that evicts; the tracker's room does not yet count
-  // the previous action's claim.
+  assign pe_freed_s0 = (pe_free1_q & (pe_set1_q == pe_set_s0)) |
+                       (pe_free2_q & (pe_set2_q == pe_set_s0));
+  // A victim entry is claimed by the action that evicts or recovers a way; the tracker's room
+  // does not yet count the previous action's claim.
   assign pe_room_s0 = pe_act_evict_q ? vic_room2_i : vic_room1_i;
   assign pe_evict_s0 = pe_full_s0 & ~pe_freed_s0 & rs_vic_ok_i & pe_room_s0;
 
+  // Recovery of the uncorrectable way (rs_uncorr_way_i) by an answered uncorrectable lookup:
+  // on a miss the way is treated as holding the lookup's line with unknown holders and is
+  // written as a busy victim of that line (a victim entry is claimed; with none free the way
+  // stays uncorrectable and a later lookup of the set recovers it); DIR_BO with the requester
+  // as owner when it gives the line up as an owner (PutE, PutM, PutO from a MESI-class port),
+  // else DIR_BS; every MESI-class port is a holder. The EVICT rows then recall from the owner
+  // and invalidate the others. On a hit the line is in another, good way: the uncorrectable way
+  // held another line, whose holders are lost; it is written empty.
+  wire             pe_rec_busy_s0;
+  wire             pe_rec_clr_s0;
+  wire             pe_rec_own_s0;
+  wire [N_CCP-1:0] pe_mesi_ports_s0;
+
+  assign pe_rec_busy_s0 = pe_unc_new_s0 & ~rs_hit_i & pe_room_s0;
+  assign pe_rec_clr_s0 = pe_unc_new_s0 & rs_hit_i;
+  assign pe_rec_own_s0  = pe_req_ccp_s0 & (rs_class_i == CLASS_MESI) &
+                          ((rs_opcode_i == REQ_PUTE) | (rs_opcode_i == REQ_PUTM) |
+                           (rs_opcode_i == REQ_PUTO));
+
+  generate
+    for (port = 0; port < N_CCP; port = port + 1) begin : g_mesi
+      assign pe_mesi_ports_s0[port] = (cfg_port_class_i[port*CLASS_W+:CLASS_W] == CLASS_MESI);
+    end
+  endgenerate
+
   always @* begin
     pe_wait_s0 = WAIT_NOW;
-    if (!pe_freed_s0) begin
+    if (!pe_freed_s0 && !pe_unc_old_s0) begin
       if (pe_evict_s0) begin
         pe_wait_s0 = WAIT_SET;
       end else if (rs_vic_ok_i) begin
@@ -445,16 +502,24 @@ module ehn_pe (
       pe_rstate_s0 = pe_a_ns_s0;
     end
   end
+  // Only the busy form of the row's next state is used here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [DIR_ST_W-1:0] pe_rstate_base_s0;
+  wire                pe_rstate_busy_s0;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [DIR_ST_W-1:0] pe_rstate_bform_s0;
+
+  ehn_dir_busy u_next_busy (
+    .state_i  (pe_rstate_s0),
+    .busy_o   (pe_rstate_bform_s0),
+    .base_o   (pe_rstate_base_s0),
+    .is_busy_o(pe_rstate_busy_s0)
+  );
+
   always @* begin
     pe_nstate_s0 = pe_rstate_s0;
     if (pe_busy_s0 && !pe_evict_msg_s0) begin
-      case (pe_rstate_s0)
-        DIR_S:   pe_nstate_s0 = DIR_BS;
-        DIR_F:   pe_nstate_s0 = DIR_BS;
-        DIR_EM:  pe_nstate_s0 = DIR_BE;
-        DIR_O:   pe_nstate_s0 = DIR_BO;
-        default: pe_nstate_s0 = pe_rstate_s0;
-      endcase
+      pe_nstate_s0 = pe_rstate_bform_s0;
     end
   end
 
@@ -478,8 +543,33 @@ module ehn_pe (
     endcase
   end
 
-  // A way-free event: the update empties a way that was valid (a hit written DIR_I).
-  assign pe_set_free_s0 = pe_upd_s0 & rs_hit_i & (pe_nstate_s0 == DIR_I);
+  // The update: the row's way and entry, or the recovered way.
+  reg [     WAY_W-1:0] pe_uway_s0;
+  reg [  DIR_ST_W-1:0] pe_ustate_s0;
+  reg [CCP_PORT_W-1:0] pe_uowner_s0;
+  reg [     N_CCP-1:0] pe_ush_s0;
+
+  always @* begin
+    pe_uway_s0   = rs_way_i;
+    pe_ustate_s0 = pe_nstate_s0;
+    pe_uowner_s0 = pe_nowner_s0;
+    pe_ush_s0    = pe_nsh_s0;
+    if (pe_rec_busy_s0 || pe_rec_clr_s0) begin
+      pe_uway_s0   = rs_uncorr_way_i;
+      pe_ustate_s0 = DIR_I;
+      pe_uowner_s0 = {CCP_PORT_W{1'b0}};
+      pe_ush_s0    = {N_CCP{1'b0}};
+    end
+    if (pe_rec_busy_s0) begin
+      pe_ustate_s0 = pe_rec_own_s0 ? DIR_BO : DIR_BS;
+      pe_uowner_s0 = pe_rec_own_s0 ? pe_req_port_s0 : {CCP_PORT_W{1'b0}};
+      pe_ush_s0    = pe_mesi_ports_s0;
+    end
+  end
+
+  // A way-free event: the update empties a way that was valid (a hit written DIR_I), or an
+  // uncorrectable way is written empty.
+  assign pe_set_free_s0 = (pe_upd_s0 & rs_hit_i & (pe_nstate_s0 == DIR_I)) | pe_rec_clr_s0;
 
   // -------------------------------------------------------------------------
   // Action fields
@@ -549,8 +639,8 @@ module ehn_pe (
       pe_cmp_s0    = pe_a_cmp_s0;
     end
     // An illegal request and one whose lookup is uncorrectable are answered with the error
-    // response; an I/O requester (and a victim entry) is not answered here.
-    if ((pe_err_s0 | rs_uncorr_i) & pe_req_ccp_s0) begin
+    // response, I/O requesters included; a victim entry (EVICT) is never answered.
+    if ((pe_err_s0 | pe_unc_new_s0) & ~pe_evict_msg_s0) begin
       pe_rsp_s0 = RSPK_ERR;
     end
   end
@@ -569,20 +659,31 @@ module ehn_pe (
   end
 
   // A request that carries data and is not served (illegal, or its lookup uncorrectable)
-  // still releases its write-data slot, or the port would lose the slot for good.
+  // still releases its write-data slot, or the port would lose the slot for good. The line
+  // data of a PutM, PutO or PutV whose lookup is uncorrectable is written to memory poisoned
+  // instead (the directory cannot say whether memory or a client holds the newer copy); an
+  // ATOMIC's operand is released. A lookup that looks up again keeps its data.
+  wire pe_has_line_s0;
   wire pe_has_data_s0;
+  reg  pe_wr_poison_s0;
 
-  assign pe_has_data_s0 = (rs_opcode_i == REQ_PUTM) | (rs_opcode_i == REQ_PUTO) |
-                          (rs_opcode_i == REQ_PUTV) | (rs_opcode_i == REQ_ATOMIC);
+  assign pe_has_line_s0 = (rs_opcode_i == REQ_PUTM) | (rs_opcode_i == REQ_PUTO) |
+                          (rs_opcode_i == REQ_PUTV);
+  assign pe_has_data_s0 = pe_has_line_s0 | (rs_opcode_i == REQ_ATOMIC);
 
   always @* begin
-    pe_mem_wr_s0  = 1'b0;
-    pe_wd_drop_s0 = 1'b0;
+    pe_mem_wr_s0    = 1'b0;
+    pe_wd_drop_s0   = 1'b0;
+    pe_wr_poison_s0 = 1'b0;
     if (pe_send_s0) begin
       pe_mem_wr_s0  = pe_a_wr_s0;
       pe_wd_drop_s0 = pe_a_drop_s0;
     end
-    if ((rs_uncorr_i | pe_err_s0) & pe_has_data_s0) begin
+    if (pe_unc_new_s0 & pe_has_line_s0) begin
+      pe_mem_wr_s0    = 1'b1;
+      pe_wr_poison_s0 = 1'b1;
+    end
+    if (((pe_unc_new_s0 & ~pe_has_line_s0) | pe_err_s0) & pe_has_data_s0) begin
       pe_wd_drop_s0 = 1'b1;
     end
   end
@@ -598,6 +699,7 @@ module ehn_pe (
   reg pe_act_sf_full_q;
   reg pe_act_set_free_q;
   reg pe_up_evict_q;
+  reg pe_up_recover_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -609,19 +711,25 @@ module ehn_pe (
       pe_act_evict_q    <= 1'b0;
       pe_act_set_free_q <= 1'b0;
       pe_up_evict_q     <= 1'b0;
+      pe_up_recover_q   <= 1'b0;
       pe_free1_q        <= 1'b0;
       pe_free2_q        <= 1'b0;
+      pe_rec1_q         <= 1'b0;
+      pe_rec2_q         <= 1'b0;
     end else begin
-      pe_up_valid_q     <= rs_valid_i & (pe_upd_s0 | pe_evict_s0);
+      pe_up_valid_q     <= rs_valid_i & (pe_upd_s0 | pe_evict_s0 | pe_rec_busy_s0 | pe_rec_clr_s0);
       pe_up_evict_q     <= rs_valid_i & pe_evict_s0;
-      pe_act_evict_q    <= rs_valid_i & pe_evict_s0;
+      pe_up_recover_q   <= rs_valid_i & pe_rec_busy_s0;
+      pe_act_evict_q    <= rs_valid_i & (pe_evict_s0 | pe_rec_busy_s0);
       pe_act_set_free_q <= rs_valid_i & pe_set_free_s0;
       pe_free1_q        <= rs_valid_i & pe_set_free_s0;
       pe_free2_q        <= pe_free1_q;
+      pe_rec1_q         <= rs_valid_i & (pe_rec_busy_s0 | pe_rec_clr_s0);
+      pe_rec2_q         <= pe_rec1_q;
       pe_act_valid_q    <= rs_valid_i;
       pe_act_err_q      <= rs_valid_i & pe_err_s0;
-      pe_act_uncorr_q   <= rs_valid_i & rs_uncorr_i;
-      pe_act_sf_full_q  <= rs_valid_i & pe_full_s0;
+      pe_act_uncorr_q   <= rs_valid_i & pe_unc_new_s0;
+      pe_act_sf_full_q  <= rs_valid_i & (pe_full_s0 | pe_unc_old_s0);
     end
   end
 
@@ -649,18 +757,19 @@ module ehn_pe (
   reg                   pe_act_snp_wb_q;
   reg [     WAIT_W-1:0] pe_act_wait_q;
   reg [      WAY_W-1:0] pe_act_uncorr_way_q;
+  reg                   pe_act_wr_poison_q;
 
-  // Sets of the two previous way-free events (read only with pe_free1_q / pe_free2_q).
+  // Sets of the two previous results (read only with pe_free*_q / pe_rec*_q).
   always @(posedge clk) begin
-    pe_free1_set_q <= pe_set_s0;
-    pe_free2_set_q <= pe_free1_set_q;
+    pe_set1_q <= pe_set_s0;
+    pe_set2_q <= pe_set1_q;
   end
   always @(posedge clk) begin
     if (rs_valid_i) begin
-      pe_up_way_q          <= rs_way_i;
-      pe_up_state_q        <= pe_nstate_s0;
-      pe_up_owner_q        <= pe_nowner_s0;
-      pe_up_sharers_q      <= pe_nsh_s0;
+      pe_up_way_q          <= pe_uway_s0;
+      pe_up_state_q        <= pe_ustate_s0;
+      pe_up_owner_q        <= pe_uowner_s0;
+      pe_up_sharers_q      <= pe_ush_s0;
       pe_act_trk_q         <= rs_trk_i;
       pe_act_src_q         <= rs_src_i;
       pe_act_txnid_q       <= rs_txnid_i;
@@ -671,6 +780,7 @@ module ehn_pe (
       pe_act_line_q        <= rs_line_i;
       pe_act_mem_rd_q      <= pe_mem_rd_s0;
       pe_act_mem_wr_q      <= pe_mem_wr_s0;
+      pe_act_wr_poison_q   <= pe_wr_poison_s0;
       pe_act_wd_drop_q     <= pe_wd_drop_s0;
       pe_act_rsp_q         <= pe_rsp_s0;
       pe_act_grant_q       <= pe_grant_s0;
@@ -717,5 +827,7 @@ module ehn_pe (
   assign act_evict_o       = pe_act_evict_q;
   assign act_set_free_o    = pe_act_set_free_q;
   assign up_evict_o        = pe_up_evict_q;
+  assign up_recover_o      = pe_up_recover_q;
+  assign act_wr_poison_o   = pe_act_wr_poison_q;
 
 endmodule

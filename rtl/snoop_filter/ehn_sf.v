@@ -17,6 +17,10 @@
 // same-set lookup was ahead of it (L2-W at its L1) or was accepted in its cycles 1 to 4.
 // Back-invalidation: a miss without an empty way gets the victim in rs_way_o (rs_vic_ok_o);
 // up_evict_i marks that way busy and ev_valid_o / ev_line_o report its line in the W cycle.
+// Directory errors: up_recover_i writes an uncorrectable way as given (a busy victim of the
+// lookup's line) and reports the lookup's line on ev_* like an eviction.
+// Injection: inj_sf_sgl_i / inj_sf_dbl_i flip one / two bits of the PLRU code word read for the
+// next accepted lookup; sf_inj_done_o pulses at that lookup's L2 (a killed one does not count).
 
 module ehn_sf (
   clk,
@@ -44,10 +48,14 @@ module ehn_sf (
   up_owner_i,
   up_sharers_i,
   up_evict_i,
+  up_recover_i,
   ev_valid_o,
   ev_line_o,
   flt_corr_o,
-  flt_uncorr_o
+  flt_uncorr_o,
+  inj_sf_sgl_i,
+  inj_sf_dbl_i,
+  sf_inj_done_o
 );
 
   parameter N_CCP = 8;  // coherent ports: sharer-vector width, 1 to 16
@@ -105,12 +113,17 @@ module ehn_sf (
   input wire [CCP_PORT_W-1:0] up_owner_i;
   input wire [N_CCP-1:0] up_sharers_i;
   input wire up_evict_i;  // mark way up_way_i busy (victim); state, owner, sharers ignored
-  // Evicted line, the cycle after an up_evict_i update (to the tracker's victim entries)
+  input wire up_recover_i;  // up_way_i was uncorrectable: written as given, line reported
+  // Evicted line, the cycle after an up_evict_i or up_recover_i update (to the victim entries)
   output reg ev_valid_o;
   output reg [LINE_W-1:0] ev_line_o;
   // Fault events, one-cycle pulses
   output reg flt_corr_o;  // a lookup's read had a corrected error
   output reg flt_uncorr_o;  // a lookup's read had an uncorrectable error
+  // Error injection (HN_ERRINJ SF_SGL / SF_DBL from the safety manager), levels in, pulse out
+  input wire inj_sf_sgl_i;  // flip one bit of the next lookup's read
+  input wire inj_sf_dbl_i;  // flip two bits of the next lookup's read (wins over inj_sf_sgl_i)
+  output wire sf_inj_done_o;  // the injection was applied to a lookup now in L2
 
   // -------------------------------------------------------------------------
   // Parameter checks
@@ -268,6 +281,26 @@ module ehn_sf (
   );
 
   // -------------------------------------------------------------------------
+  // Error injection: an XOR mask on the row read, in front of the L1 decoder
+  // -------------------------------------------------------------------------
+  wire [ROW_W-1:0] rd_row_l1;
+
+  ehn_sf_inj #(
+    .ROW_W   (ROW_W),
+    .FLIP_LSB(SF_WAYS * ENT_CW)
+  ) u_inj (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .lk_fire_i (lk_fire),
+    .lk_kill_i (lk_kill_i),
+    .inj_sgl_i (inj_sf_sgl_i),
+    .inj_dbl_i (inj_sf_dbl_i),
+    .row_i     (st_rd_row),
+    .row_o     (rd_row_l1),
+    .inj_done_o(sf_inj_done_o)
+  );
+
+  // -------------------------------------------------------------------------
   // L1: decode, forwarding of updates newer than the row read
   // -------------------------------------------------------------------------
   wire [  SET_W-1:0] set_l1 = sf_line_l1_q[SET_W-1:0];
@@ -282,7 +315,7 @@ module ehn_sf (
     .ENT_W (ENT_W),
     .PLRU_W(PLRU_W)
   ) u_dec (
-    .row_i   (st_rd_row),
+    .row_i   (rd_row_l1),
     .ent_o   (dec_ent_l1),
     .plru_o  (dec_plru_l1),
     .poison_o(dec_poison_l1),
@@ -520,17 +553,19 @@ module ehn_sf (
 
   localparam ENT_ST_LSB = N_CCP + CCP_PORT_W;
   wire [DIR_ST_W-1:0] up_old_state = up_old_ent[ENT_ST_LSB+:DIR_ST_W];
-  reg  [DIR_ST_W-1:0] up_busy_state;
+  wire [DIR_ST_W-1:0] up_busy_state;
+  // The base state and the busy flag of the victim are not needed here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [DIR_ST_W-1:0] up_old_base;
+  wire                up_old_busy;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  always @* begin
-    case (up_old_state)
-      DIR_S:   up_busy_state = DIR_BS;
-      DIR_F:   up_busy_state = DIR_BS;
-      DIR_EM:  up_busy_state = DIR_BE;
-      DIR_O:   up_busy_state = DIR_BO;
-      default: up_busy_state = up_old_state;
-    endcase
-  end
+  ehn_dir_busy u_busy (
+    .state_i  (up_old_state),
+    .busy_o   (up_busy_state),
+    .base_o   (up_old_base),
+    .is_busy_o(up_old_busy)
+  );
 
   wire [ENT_W-1:0] up_ent = up_evict_i ?
       {up_old_ent[ENT_W-1:ENT_ST_LSB+DIR_ST_W], up_busy_state, up_old_ent[ENT_ST_LSB-1:0]} :
@@ -569,14 +604,17 @@ module ehn_sf (
       ev_valid_o   <= 1'b0;
     end else begin
       sf_valid_w_q <= up_wr_u || sc_wr_u;
-      ev_valid_o   <= up_wr_u && up_evict_i;
+      ev_valid_o   <= up_wr_u && (up_evict_i || up_recover_i);
     end
   end
 
-  // Evicted line: the victim way's tag and the set.
+  // Evicted line: the victim way's tag and the set; for a recovered way the lookup's line
+  // (the way's own tag was not readable).
   always @(posedge clk) begin
     if (up_wr_u && up_evict_i) begin
       ev_line_o <= {up_old_ent[ENT_W-1:ENT_ST_LSB+DIR_ST_W], sf_line_u_q[SET_W-1:0]};
+    end else if (up_wr_u && up_recover_i) begin
+      ev_line_o <= sf_line_u_q;
     end
   end
 

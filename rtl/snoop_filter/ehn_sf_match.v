@@ -89,9 +89,21 @@ module ehn_sf_match (
       wire                ent_behind;
 
       assign ent_state = ent_i[way_g*ENT_W+ENT_ST_LSB+:DIR_ST_W];
-      assign ent_tag = ent_i[way_g*ENT_W+ENT_TG_LSB+:TAG_W];
+      assign ent_tag   = ent_i[way_g*ENT_W+ENT_TG_LSB+:TAG_W];
       assign ent_empty = (ent_state == DIR_I);
-      assign ent_busy = (ent_state == DIR_BS) || (ent_state == DIR_BE) || (ent_state == DIR_BO);
+      // Only the busy flag of the way's state is used here.
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [DIR_ST_W-1:0] ent_busy_form;
+      wire [DIR_ST_W-1:0] ent_base;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      ehn_dir_busy u_busy (
+        .state_i  (ent_state),
+        .busy_o   (ent_busy_form),
+        .base_o   (ent_base),
+        .is_busy_o(ent_busy)
+      );
+
       // The line of a lookup accepted one or two cycles later is not evicted: that lookup
       // read the row before this lookup's update and would not see the way busy.
       assign ent_behind = (bh1_valid_i && (ent_tag == bh1_tag_i)) ||

@@ -565,6 +565,10 @@ module ehn_top (
   wire                           pe_act_mem_rd;
   wire [             LINE_W-1:0] pe_act_line;
   wire                           pe_act_mem_wr;
+  // The tracker does not carry the poisoned write of a directory error to memory yet.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                           pe_act_wr_poison;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire                           pe_act_wd_drop;
   wire [             RSPK_W-1:0] pe_act_rsp;
   wire [        CCP_GRANT_W-1:0] pe_act_grant;
@@ -581,6 +585,7 @@ module ehn_top (
   wire                           pe_act_evict;
   wire                           pe_act_set_free;
   wire                           pe_up_evict;
+  wire                           pe_up_recover;
 
   // Back-invalidation: victim of a result, evicted line, victim entries free
   wire                           sf_rs_vic_ok;
@@ -1100,6 +1105,12 @@ module ehn_top (
   assign {sf_rs_trk, sf_rs_src, sf_rs_class, sf_rs_opcode, sf_rs_txnid, sf_rs_spec_rd,
           sf_rs_line} = sf_rs_side;
 
+  // Snoop-filter error injection report, for the safety manager, which does not take it yet
+  // (the injection inputs are tied off until it is wired).
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire sf_inj_done;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   ehn_sf #(
     .N_CCP  (N_CCP),
     .SF_SETS(SF_SETS),
@@ -1132,10 +1143,14 @@ module ehn_top (
     .up_owner_i     (pe_up_owner),
     .up_sharers_i   (pe_up_sharers),
     .up_evict_i     (pe_up_evict),
+    .up_recover_i   (pe_up_recover),
     .ev_valid_o     (sf_ev_valid),
     .ev_line_o      (sf_ev_line),
     .flt_corr_o     (sf_flt_corr),
-    .flt_uncorr_o   (sf_flt_uncorr)
+    .flt_uncorr_o   (sf_flt_uncorr),
+    .inj_sf_sgl_i   (1'b0),
+    .inj_sf_dbl_i   (1'b0),
+    .sf_inj_done_o  (sf_inj_done)
   );
 
   ehn_pe #(
@@ -1198,7 +1213,10 @@ module ehn_top (
     .rs_uncorr_way_i  (sf_rs_uncorr_way),
     .act_uncorr_way_o (pe_act_uncorr_way),
     .vic_room1_i      (trk_vic_room1),
-    .vic_room2_i      (trk_vic_room2)
+    .vic_room2_i      (trk_vic_room2),
+    .cfg_port_class_i (cfg_port_class),
+    .act_wr_poison_o  (pe_act_wr_poison),
+    .up_recover_o     (pe_up_recover)
   );
 
   // -------------------------------------------------------------------------

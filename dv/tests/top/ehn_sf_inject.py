@@ -89,11 +89,29 @@ class SfInject:
                         found.append(([(c[0], c[1]) for c in combo], row, way))
             if found:
                 break
+        # Tile orders that differ only in tiles the way does not touch place its code word on
+        # the same bits of the same arrays: they are one placement.
+        unique = {}
+        for tiles, r, way in found:
+            unique.setdefault(self._bits_of(tiles, way), (tiles, r, way))
+        found = list(unique.values())
         if len(found) != 1:
             raise AssertionError(f"set {s}: the way of line {line_index << 6:#x} (state "
                                  f"{state}, owner {owner}, sharers {sorted(sharers)}) found "
                                  f"{len(found)} times in the stored rows (expected once)")
         return found[0]
+
+    def _bits_of(self, tiles, way):
+        """The (array, bit) of every bit of the way's code word under a tile order."""
+        out = []
+        for bit in range(way * self.p.ent_cw, (way + 1) * self.p.ent_cw):
+            off = 0
+            for a, w in tiles:
+                if off <= bit < off + w:
+                    out.append((id(a), bit - off))
+                    break
+                off += w
+        return tuple(out)
 
     def flip_two(self, line_index, dir_state, owner, sharers):
         """Invert two bits of the line's way code word; returns (set, way)."""

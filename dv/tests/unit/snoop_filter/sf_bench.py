@@ -148,6 +148,9 @@ class SfBench:
         d.up_valid_i.value = 0
         d.up_way_i.value = 0
         d.up_evict_i.value = 0    # the bench never marks a victim busy
+        d.up_recover_i.value = 0  # ... nor rewrites an uncorrectable way
+        d.inj_sf_sgl_i.value = 0  # no error injection
+        d.inj_sf_dbl_i.value = 0
         d.up_state_i.value = 0
         d.up_owner_i.value = 0
         d.up_sharers_i.value = 0
