@@ -48,10 +48,10 @@ not built yet behind them (``doc/units/safety.rst``):
 - HN_TMO_SNP drives the snoop timers (the snoop unit sends their start and stop events);
   HN_TMO_REQ and HN_TMO_MEM drive the request and memory timers, whose start and stop events
   the tracker does not send yet, so REQ_TMO and MEM_TMO do not fire.
-- HN_ERRINJ: CCP_PAR works (the next request of the chosen port is taken as a parity error);
-  TMO forces the request timer of the next allocated entry, which needs the tracker's start
-  events above; SF_SGL and SF_DBL are offered to the snoop filter, which does not take them
-  yet, so they stay armed until software writes NONE.
+- HN_ERRINJ: CCP_PAR (the next request of the chosen port is taken as a parity error), SF_SGL
+  and SF_DBL (one or two bits of the next lookup's PLRU code word flipped: SF_CORR, SF_UNCORR)
+  work; TMO forces the request timer of the next allocated entry, which needs the tracker's
+  start events above.
 - HN_ISO: the ingress fences the port's requests (RSPH_ERR) and the snoop unit answers its
   snoops for it (a forward to it ends in a snoop timeout at once); the tracker's part and the
   poisoning of the port's lines are not built yet.

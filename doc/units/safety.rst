@@ -169,8 +169,8 @@ from the snoop unit (``doc/units/snoop.rst``, Safety); ``inj_ccp_par_o`` / ``inj
 to and from the ingress (``doc/units/ingress.rst``); ``sm_iso_o`` to the ingress and the snoop
 unit. Tied to zero until their units drive them: the request and memory timers' events and
 ``ent_src_i`` / ``ent_line_i`` (tracker), so REQ_TMO and MEM_TMO do not fire and SNP_TMO logs
-ADDR zero; ``inj_sf_done_i`` (snoop filter), so an SF_SGL or SF_DBL injection stays armed and
-reads back in HN_ERRINJ.SEL until software writes NONE.
+ADDR zero. ``inj_sf_sgl_o`` / ``inj_sf_dbl_o`` / ``inj_sf_done_i`` are connected to the snoop
+filter.
 
 Fault collector
 ---------------
@@ -275,7 +275,13 @@ A write sets SEL and PORT (a write of SEL 5 to 15, or of CCP_PAR with PORT >= N_
 with PSLVERR by the register block). Each selection is one-shot: SEL returns to NONE in the
 cycle after the injection is applied; a write in that cycle wins.
 
-- SF_SGL / SF_DBL: ``inj_sf_sgl_o`` / ``inj_sf_dbl_o`` high until ``inj_sf_done_i``.
+- SF_SGL / SF_DBL: ``inj_sf_sgl_o`` / ``inj_sf_dbl_o`` high until ``inj_sf_done_i``. The snoop
+  filter applies it to the next lookup it accepts (``doc/units/snoop_filter.rst``, Error
+  injection): one (SF_SGL) or two (SF_DBL) bits of that lookup's PLRU code word are flipped, so
+  SF_SGL raises SF_CORR and SF_DBL raises SF_UNCORR, each logged with the lookup's requester,
+  entry and line; the lookup itself is served normally (no RSPH_ERR, no directory-error
+  recovery). ``inj_sf_done_i`` pulses in that lookup's L2 cycle and SEL reads NONE from the
+  cycle after it.
 - CCP_PAR: ``inj_ccp_par_o[PORT]`` high until ``inj_ccp_done_i[PORT]``. The ingress applies it
   to the next REQ message taken on that port (``doc/units/ingress.rst``, Safety): that request
   is handled as a REQ parity error (dropped, answered RSPH_ERR, CCP_PARITY with PORT), and
@@ -344,8 +350,8 @@ Known weaknesses
 - MEM_RESP has one class: a BRESP error that the memory interface's retry then recovers is
   logged as UNCORR like a lost write.
 - Not connected yet: the tracker's timer events, entry records and error completion (so
-  REQ_TMO and MEM_TMO never fire and SNP_TMO logs ADDR zero), the snoop filter's injection
-  receiver (SF_SGL / SF_DBL stay armed), the poisoning of an isolated port's lines.
+  REQ_TMO and MEM_TMO never fire and SNP_TMO logs ADDR zero), the poisoning of an isolated
+  port's lines.
 - A snoop timeout or isolation completes an entry while its snoop may still wait in the silent
   port's queue; when that snoop is later taken and answered, the answer names the entry's
   index, which by then may belong to a new transaction that also snoops that port (the hid has

@@ -222,6 +222,10 @@ itself, ``rly`` clear. Then, in any cycle:
   illegal.
 - Forward done from port i for entry k: clears ``fwd`` when ``fwd`` is set and i is the port
   the forward was sent to; any other is illegal and changes nothing.
+- SNP_ACK from port i for entry k (``snp_rsp_*``): the forward's answer without data, from a
+  client that holds nothing when the directory-error recovery's Fwd-GetM reaches it
+  (``doc/protocol.rst``, Directory errors): clears ``fwd`` exactly as a forward done from i
+  does; any other SNP_ACK is illegal and changes nothing.
 - Relay taken for entry k: clears the lowest set bit of ``rly``.
 - Finished: ``active`` with ``inv``, ``fwd`` and ``rly`` all clear and no relay of k in the relay
   pipeline (S1 or the output register): ``active`` and ``rly_en`` clear and ``done_o[k]``
@@ -355,12 +359,11 @@ named, then the lowest such port and its entry into ``flt_illegal_port_o`` /
 - a forward done for an entry that expects none, or from a port other than the forwarded one,
   or one in the cycle of the entry's snoop timeout (one after it, while ``fwd_tmo`` is set, is
   taken silently);
-- any SNP_ACK (no client behaviour of ``doc/protocol.rst`` produces it: a client with a Put
-  outstanding answers from the state it had before the Put), or any opcode on ``snp_rsp``
-  other than INV_ACK.
+- an SNP_ACK for an entry that expects no forward answer from that port, or one in the cycle
+  of the entry's snoop timeout or after it; any opcode on ``snp_rsp`` other than INV_ACK and
+  SNP_ACK.
 
-None of them changes any state. An SNP_ACK therefore leaves its forward expected and the entry
-active until the snoop timeout completes it.
+None of them changes any state.
 
 Design errors (checked by the bound checkers, not reported in hardware): a push into a full
 queue, an action into an active entry, an Inv and a forward to one port, a forward to a port

@@ -3,7 +3,7 @@
 // bit per port), forward data still expected (with the forwarded port), relaying (with the
 // requester's port and txnid) and acks received but not yet relayed (one bit per port).
 // ld_* (the action's snoops) loads one entry. Events of one cycle: per port an INV_ACK
-// (snp_rsp_*) and a forward done (fwd_done_*), one relay taken (rly_take_i, one-hot) and one
+// or SNP_ACK (snp_rsp_*) and a forward done (fwd_done_*), one relay taken (rly_take_i) and one
 // snoop timeout (tmo_err_*): each event has its own state bit, so none is lost.
 // Isolated ports (iso_i): their Inv-Acks count as given at once. A snoop timeout counts every
 // missing answer as given (no data); an answer in that cycle or later is late and illegal.
@@ -115,10 +115,11 @@ module ehn_snp_col (
   // Event decode: one one-hot vector over the entries per port and event kind
   // -------------------------------------------------------------------------
   // Bit [n*TRK_DEPTH + k]: port n's event of this cycle names entry k.
-  wire [N_CCP*TRK_DEPTH-1:0] col_inv_dec;
+  wire [N_CCP*TRK_DEPTH-1:0] col_rsp_dec;  // an INV_ACK or SNP_ACK
   wire [N_CCP*TRK_DEPTH-1:0] col_fwd_dec;
   wire [          N_CCP-1:0] col_inv_ack;  // port n: a valid INV_ACK
-  wire [          N_CCP-1:0] col_opc_bad;  // port n: a valid answer that is not INV_ACK
+  wire [          N_CCP-1:0] col_snp_ack;  // port n: a valid SNP_ACK
+  wire [          N_CCP-1:0] col_opc_bad;  // port n: a valid answer of another opcode
   wire                       col_tmo_snp;  // a snoop timeout in this cycle
 
   assign col_tmo_snp = tmo_err_valid_i & (tmo_err_kind_i == TMO_SNP);
@@ -131,14 +132,15 @@ module ehn_snp_col (
       wire [        TRK_W-1:0] rsp_trk = snp_rsp_trk_i[port*TRK_W+:TRK_W];
       wire [        TRK_W-1:0] fwd_trk = fwd_done_trk_i[port*TRK_W+:TRK_W];
 
-      // SNP_ACK answers a forward that found no line; no client behaviour produces it, so it
-      // is reported and leaves the forward expected (the snoop timeout will catch the entry).
+      // SNP_ACK answers a forward without data: a client that holds nothing when the
+      // directory-error recovery's Fwd-GetM reaches it (doc/protocol.rst).
       assign col_inv_ack[port] = snp_rsp_valid_i[port] & (rsp_opc == RSPC_INV_ACK);
-      assign col_opc_bad[port] = snp_rsp_valid_i[port] & (rsp_opc != RSPC_INV_ACK);
+      assign col_snp_ack[port] = snp_rsp_valid_i[port] & (rsp_opc == RSPC_SNP_ACK);
+      assign col_opc_bad[port] = snp_rsp_valid_i[port] & ~col_inv_ack[port] & ~col_snp_ack[port];
 
       for (ent = 0; ent < TRK_DEPTH; ent = ent + 1) begin : g_ent
         localparam [TRK_W-1:0] ENT_IDX = ent;
-        assign col_inv_dec[port*TRK_DEPTH+ent] = col_inv_ack[port] & (rsp_trk == ENT_IDX);
+        assign col_rsp_dec[port*TRK_DEPTH+ent] = snp_rsp_valid_i[port] & (rsp_trk == ENT_IDX);
         assign col_fwd_dec[port*TRK_DEPTH+ent] = fwd_done_valid_i[port] & (fwd_trk == ENT_IDX);
       end
     end
@@ -168,6 +170,7 @@ module ehn_snp_col (
   wire [      TRK_DEPTH-1:0] col_stop_d;
   wire [TRK_DEPTH*N_CCP-1:0] col_inv_bad;  // port n's INV_ACK to entry k was not expected
   wire [TRK_DEPTH*N_CCP-1:0] col_fwd_bad;  // port n's forward done to entry k: not expected
+  wire [TRK_DEPTH*N_CCP-1:0] col_ack_bad;  // port n's SNP_ACK to entry k: not expected
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -211,6 +214,7 @@ module ehn_snp_col (
       wire    [     N_CCP-1:0] inv_hit;
       wire    [     N_CCP-1:0] inv_given;  // Inv-Acks counted in this cycle
       wire    [     N_CCP-1:0] fwd_hit;
+      wire    [     N_CCP-1:0] ack_hit;
       wire    [     N_CCP-1:0] fwd_port_oh;  // stored forward port, decoded
       wire    [     N_CCP-1:0] fwd_exp;
       wire    [     N_CCP-1:0] fwd_tmo_exp;
@@ -237,7 +241,8 @@ module ehn_snp_col (
 
       for (port = 0; port < N_CCP; port = port + 1) begin : g_port
         localparam [CCP_PORT_W-1:0] PORT_IDX = port;
-        assign inv_hit[port]     = col_inv_dec[port*TRK_DEPTH+ent];
+        assign inv_hit[port]     = col_rsp_dec[port*TRK_DEPTH+ent] & col_inv_ack[port];
+        assign ack_hit[port]     = col_rsp_dec[port*TRK_DEPTH+ent] & col_snp_ack[port];
         assign fwd_hit[port]     = col_fwd_dec[port*TRK_DEPTH+ent];
         assign fwd_port_oh[port] = (fwd_port_q == PORT_IDX);
       end
@@ -246,7 +251,8 @@ module ehn_snp_col (
       // by a timeout: direct transfer completes that forward's record with one more done.
       assign fwd_exp     = {N_CCP{fwd_q}} & fwd_port_oh;
       assign fwd_tmo_exp = {N_CCP{fwd_tmo_q}} & fwd_port_oh;
-      assign fwd_ok      = |(fwd_hit & fwd_exp) & ~tmo;
+      // The forward is answered by its line delivered (direct transfer) or by SNP_ACK.
+      assign fwd_ok      = |((fwd_hit | ack_hit) & fwd_exp) & ~tmo;
       assign fwd_absorb  = |(fwd_hit & fwd_tmo_exp);
 
       // Counted as given: an expected INV_ACK, every expected one of an isolated port, and on
@@ -364,6 +370,7 @@ module ehn_snp_col (
       // Late: any answer in the timeout's cycle. An answer the entry never expected.
       assign col_inv_bad[ent*N_CCP+:N_CCP]  = inv_hit & (~inv_q | {N_CCP{tmo}});
       assign col_fwd_bad[ent*N_CCP+:N_CCP]  = fwd_hit & ~((fwd_exp &{N_CCP{~tmo}}) | fwd_tmo_exp);
+      assign col_ack_bad[ent*N_CCP+:N_CCP]  = ack_hit & ~(fwd_exp &{N_CCP{~tmo}});
       assign rly_req_o[ent]                 = |rly_q;
       assign rly_info_o[ent*INFO_W+:INFO_W] = info_q;
       assign ent_port_o[ent*SRC_W+:SRC_W]   = ent_port_q;
@@ -411,14 +418,16 @@ module ehn_snp_col (
     for (port = 0; port < N_CCP; port = port + 1) begin : g_ill
       wire [TRK_DEPTH-1:0] inv_bad;
       wire [TRK_DEPTH-1:0] fwd_bad;
+      wire [TRK_DEPTH-1:0] ack_bad;
       wire                 rsp_bad;
 
       for (ent = 0; ent < TRK_DEPTH; ent = ent + 1) begin : g_ent
         assign inv_bad[ent] = col_inv_bad[ent*N_CCP+port];
         assign fwd_bad[ent] = col_fwd_bad[ent*N_CCP+port];
+        assign ack_bad[ent] = col_ack_bad[ent*N_CCP+port];
       end
 
-      assign rsp_bad = |inv_bad | col_opc_bad[port];
+      assign rsp_bad = |inv_bad | |ack_bad | col_opc_bad[port];
       assign ill_port_d[port] = rsp_bad | |fwd_bad;
       // The entry the bad answer named: the RSP answer's, else the forward done's.
       assign ill_trk_d[port*TRK_W+:TRK_W] = rsp_bad ? snp_rsp_trk_i[port*TRK_W+:TRK_W] :

@@ -752,8 +752,9 @@ module ehn_top (
   wire [       TRK_DEPTH*SRC_W-1:0] snp_ent_port;
   wire [            CCP_PORT_W-1:0] snp_flt_illegal_port;
   wire [                 TRK_W-1:0] snp_flt_illegal_trk;
-  // Ingress: parity-error injection applied, per port
+  // Ingress: parity-error injection applied, per port; snoop filter: its injection applied
   wire [                 N_CCP-1:0] ing_inj_done;
+  wire                              sf_inj_done;
 
   ehn_sm_src #(
     .N_CCP    (N_CCP),
@@ -861,7 +862,7 @@ module ehn_top (
     .tmo_err_trk_o   (sm_tmo_err_trk),
     .inj_sf_sgl_o    (sm_inj_sf_sgl),
     .inj_sf_dbl_o    (sm_inj_sf_dbl),
-    .inj_sf_done_i   (1'b0),
+    .inj_sf_done_i   (sf_inj_done),
     .inj_ccp_par_o   (sm_inj_ccp_par),
     .inj_ccp_done_i  (ing_inj_done)
   );
@@ -1111,12 +1112,6 @@ module ehn_top (
   assign {sf_rs_trk, sf_rs_src, sf_rs_class, sf_rs_opcode, sf_rs_txnid, sf_rs_spec_rd,
           sf_rs_line} = sf_rs_side;
 
-  // Snoop-filter error injection report, for the safety manager, which does not take it yet
-  // (the injection inputs are tied off until it is wired).
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire sf_inj_done;
-  /* verilator lint_on UNUSEDSIGNAL */
-
   ehn_sf #(
     .N_CCP  (N_CCP),
     .SF_SETS(SF_SETS),
@@ -1154,8 +1149,8 @@ module ehn_top (
     .ev_line_o      (sf_ev_line),
     .flt_corr_o     (sf_flt_corr),
     .flt_uncorr_o   (sf_flt_uncorr),
-    .inj_sf_sgl_i   (1'b0),
-    .inj_sf_dbl_i   (1'b0),
+    .inj_sf_sgl_i   (sm_inj_sf_sgl),
+    .inj_sf_dbl_i   (sm_inj_sf_dbl),
     .sf_inj_done_o  (sf_inj_done)
   );
 
@@ -1479,7 +1474,6 @@ module ehn_top (
                                   iop_arqos_i, iop_arvalid_i, iop_rready_i, ing_iob_req_ready,
                                   flt_dir_valid, flt_dir_port, flt_dir_trk, flt_dir_set,
                                   flt_dir_way, ing_flt_parity, ing_flt_illegal,
-                                  crsp_flt_parity, crsp_flt_illegal, mi_flt_mem_resp,
-                                  sm_inj_sf_sgl, sm_inj_sf_dbl};
+                                  crsp_flt_parity, crsp_flt_illegal, mi_flt_mem_resp};
 
 endmodule
