@@ -291,7 +291,9 @@ eligibility bits with the entry's stored port decoded). So every relay that leav
 register finds room in its port's relay queue, ``rly_ready_i`` stays high, and a requester that
 stops taking RSP holds only its own relays, in their entries' relay bits; the others' relays go
 on. (The relay queue takes 4; a port whose client keeps up gets a relay at least every other
-cycle.)
+cycle.) Timing: the eligibility adds, before the 128-entry arbiter that was already the unit's
+longest path, a decode of the entry's stored 4-bit port and a 16-input AND-OR of registered
+bits (about 6 levels, in parallel with the OR of the entry's relay bits); not measured.
 
 Safety
 ------
@@ -431,5 +433,21 @@ unit are written by others from the specification):
   ``snp_push_not_full`` fires in each of 4 seeds. (On edge-pair parameters the driver's tracker
   model, limited by 16 entries, did not reach the worst case in 3 seeds: the reserve bound is
   tight only for back-to-back actions to one stalled port.)
-- Not run: sby proofs of the checker properties, the unit inside ``ehn_top`` under the
-  top-level tests, ASAP7 synthesis and timing.
+- Not run on the previous revision: sby proofs of the checker properties, the unit inside
+  ``ehn_top`` under the top-level tests, ASAP7 synthesis and timing.
+
+Run on this revision (TRK_DEPTH-deep queues, relay credits, safety ports), all at the top
+level, edge-pair, with every bound checker of this page and the common cells:
+
+- ``make lint-edge-pair lint-soc-cluster`` (Verilator -Wall, slang), Verible format,
+  ``make elab-edge-pair elab-soc-cluster``: clean.
+- ``dv/run.py --config edge-pair``: read_miss, random_mix, write_back, share_mesi,
+  share_moesi, share_mesif, race_putm_fwd_getm, race_inv_upgrade, race_evict_mesi,
+  race_evict_moesi, set_pressure, many_lines_mesi, deep_outstanding, fwd_gets_latency_idle
+  (7 cycles), reg_driver: pass, no checker fired. stalled_client: the SNP case's ratio 0.969
+  and the RSP case's 1.010 meet 0.9 (the SNP case stopped all lookups before); the test fails
+  on the DAT case (0.000, direct transfer). The safety tests of ``doc/test_plan.rst`` that
+  need only this unit (fault_ccp_illegal) pass; those that need the tracker's error
+  completion fail until it is merged (see the safety page).
+- Not run: the unit bench smoke driver on this revision, soc-cluster simulation, sby, ASAP7
+  synthesis and timing of the unit.

@@ -1,7 +1,8 @@
 // ehn_sm_tmo: per-entry request, snoop and memory timeouts of the safety manager.
 // Each kind has one time base that ticks every P = ceil(HN_TMO / 4) cycles (none when the
-// timeout is 0; restarted when HN_TMO changes) and three age bits per tracker entry: a start event arms the timer, each tick
-// advances it, five ticks make it due, a pick marks it fired, a stop event clears it.
+// timeout is 0; restarted when HN_TMO changes) and three age bits per tracker entry: a start
+// event arms the timer, each tick advances it, five ticks make it due, a pick marks it fired,
+// a stop event clears it.
 // A snoop timer whose entry waits for an isolated port (tmo_snp_now_i) is due at once.
 // Stage s1: each kind picks one due timer per cycle (ehn_first_one) into a one-hot register
 // and its encoded index.
