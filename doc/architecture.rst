@@ -393,7 +393,19 @@ count zero), ``rsp_txnid`` (6), ``rsp_hid`` (CCP_HID_W), ``rsp_grant``, ``rsp_ac
 tracker in) pulses, registered, when a response leaves port n's tracker queue; the tracker
 counts ``CCP_HRSP_Q_DEPTH`` credits per port and selects a response only for a port with
 credits, so ``rsp_ready`` is high whenever ``rsp_valid`` is and the ``rsp_*`` register never
-waits for one port.
+waits for one port. ``rsp_io`` (1) marks a response to an I/O requester (``rsp_port`` is then
+its I/O port; no coherent credit is counted), and ``mw_io`` (1) a write of one.
+
+Tracker hooks (``doc/units/tracker.rst``): I/O bridge to tracker ``iob_cack_valid`` [N_IOP],
+``iob_cack_trk`` [N_IOP*TRK_W] (COMP_ACK of a GetV); direct transfer to tracker ``dtx_rd_ok``
+[N_CCP] (registered: port p has a line slot for one more memory line; the tracker masks its
+port-p reads with it); tracker to atomic unit ``trk_op_valid``, ``trk_op_trk``,
+``trk_op_port``, ``trk_op_txnid``, ``trk_op_addr`` (PA_W), ``trk_op_aop``, ``trk_op_asize``,
+``trk_op_slot`` (registered pulse per admitted ATOMIC); atomic unit to tracker ``at_done_valid``,
+``at_done_trk`` and the level ``at_en`` (1 when the atomic unit is wired); tracker to safety
+manager ``trk_tmo_req_start``, ``trk_tmo_req_stop``, ``trk_tmo_mem_start``,
+``trk_tmo_mem_stop`` [TRK_DEPTH] (registered pulses) and ``trk_ent_src``, ``trk_ent_line`` (the
+entry records); safety manager to tracker ``sm_tmo_err_*`` and ``sm_iso`` [N_CCP].
 
 Configuration (``ehn_regs`` out, core domain, registered)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -24,7 +24,11 @@ Module                   Function
                          stage; four instances (woken lookups, reads, writes, responses).
 ``ehn_trk_out``          Output registers: woken-lookup register and the lookup slot
                          multiplexer, ``mr_*``, ``mw_*``, ``rsp_*``, ``wd_rel_*``.
-``ehn_trk_dec``          Enabled index-to-one-hot decoder used for every event.
+``ehn_trk_evt``          Event decode: every event that names an entry becomes a vector over
+                         the entries; COMP_ACK requester check (coherent and I/O ports);
+                         timeout errors; isolation per entry.
+``ehn_trk_dec``          Enabled index-to-one-hot decoder (predecoded fields) used for every
+                         event.
 =======================  ================================================================
 
 Signal names carry the function of their block (``alloc_``, ``cam_``, ``hz_``, ``t2_``,
@@ -39,6 +43,7 @@ Configuration
 Parameter         Meaning
 ================  =========================================================================
 ``N_CCP``         coherent ports, 1 to 16: number of completion inputs (``comp_*``)
+``N_IOP``         I/O ports, 1 to 8: number of I/O completion inputs (``iob_cack_*``)
 ``N_MEM``         memory ports, 1, 2 or 4: number of read-done inputs (``rd_done_*``)
 ``TRK_DEPTH``     entries, power of 2 from 8 to 128 (16 in edge-pair, 128 in soc-cluster)
 ``PA_W``          physical address width, 32 to 52
@@ -98,6 +103,29 @@ Port                                       Dir   Interface
 ``flt_comp_o``                             out   N_CCP registered pulses: port p sent a
                                                  COMP_ACK for an entry whose requester is
                                                  not port p (FLT_CCP_ILLEGAL)
+``rsp_crd_ret_i``                          in    N_CCP: one response of port p left the
+                                                 response output's tracker queue
+``rsp_io_o``, ``mw_io_o``                  out   with ``rsp_*`` / ``mw_*``: the requester is
+                                                 an I/O port and ``rsp_port_o`` /
+                                                 ``mw_port_o`` is its I/O port index
+``iob_cack_valid_i``, ``iob_cack_trk_i``   in    N_IOP COMP_ACK pulses of the I/O bridge (a
+                                                 GetV line received whole)
+``dtx_rd_ok_i``                            in    N_CCP, registered in direct transfer: port
+                                                 p has a line slot for one more memory line
+                                                 (Memory-read mask)
+``op_valid_o`` .. ``op_slot_o``            out   admitted ATOMIC to the atomic unit
+                                                 (registered pulse; Atomic operations)
+``at_en_i``                                in    level, tied in ``ehn_top``: 1 when the
+                                                 atomic unit is wired
+``at_done_valid_i``, ``at_done_trk_i``     in    atomic result in the write-back buffer
+``sm_tmo_err_valid_i``, ``_kind_i``,       in    timeout error of the safety manager (one
+``_trk_i``                                       per cycle; Error completion)
+``sm_iso_i``                               in    N_CCP levels: coherent port p is isolated
+                                                 (HN_ISO; Isolation)
+``tmo_req_start_o``, ``tmo_req_stop_o``,   out   TRK_DEPTH registered pulses each, and the
+``tmo_mem_start_o``, ``tmo_mem_stop_o``,         entry records ``src`` and ``line`` of every
+``trk_ent_src_o``, ``trk_ent_line_o``            entry (flops), to the safety manager
+                                                 (Timeout events)
 ``idle_o``                                 out   no valid entry (HN_STATUS.IDLE)
 =========================================  ====  ============================================
 
@@ -154,9 +182,9 @@ Ordering and Stalls
   is waiting in the victim FIFO, and ``lk_ready_i``. The
   lookup for a new request, ``lk_valid_o`` = ``in_valid_i`` & free entry & no woken lookup
   waiting, does not depend on ``lk_ready_i``. A woken lookup is held in a register and takes
-  the lookup slot before new requests (``in_ready_o`` is low while it waits). A woken chain
-  head's ``lk_spec_rd_o`` is 0 (it had no read); a full-set re-lookup's (below) is 1 when the
-  entry's speculative read was issued or queued, so the engine does not ask for a second read.
+  the lookup slot before new requests (``in_ready_o`` is low while it waits). Every woken
+  lookup has ``lk_spec_rd_o`` = 0: a woken chain head had no read, and a full-set re-lookup's
+  speculative data was dropped by the full-set action (Victim entries and waits).
 - One request per line is active: the chain head. Later requests to the line wait in the chain
   in arrival order and are looked up only after their predecessor frees, so the snoop filter
   and protocol engine see the requests to one line in serialization order.
@@ -235,10 +263,18 @@ Flag             Set / cleared
                  cannot be selected before the snoop wait clears, so with a write the hold
                  lasts until its ``mw_done_valid_i``)
 ``rsp_sel``      response selected / payload copied into ``rsp_*``
+``at_wait``      ATOMIC action with ``at_en_i`` / ``at_done_valid_i`` or an error completion
+``mem_err``      memory timeout before the action / allocation
+``snp_err``      snoop timeout / applied when the entry's snoops are done
+``mem_src``      action with data source memory / allocation
+``fwd``          action with a forward / allocation
 ===============  ========================================================================
 
+Two more bits per entry are request fields written at allocation (no reset): ``atomic``
+(ATOMIC) and ``nodata`` (GetS, GetM, GetV, PutS or PutE).
+
 Complete = ``valid & act_done`` and none of ``rd_need``, ``rd_out``, ``wr_need``, ``wr_out``,
-``comp_wait``, ``snp_wait``, ``rsp_pend``, ``rsp_sel``. A complete entry frees in that cycle.
+``comp_wait``, ``snp_wait``, ``rsp_pend``, ``rsp_sel``, ``at_wait``. A complete entry frees in that cycle.
 The write selector's request is ``wr_need & ~snp_wait``; the response selector's is
 ``rsp_pend & ~rsp_wait``. With ``act_err_i`` (or ``act_uncorr_i``) the action records no read,
 write, completion or snoop wait, only its RSPK_ERR response: the entry completes when the
@@ -331,8 +367,14 @@ Back-invalidation (``doc/protocol.rst``) uses the tracker in three ways.
   freeing. An event in the cycle of the action that records the wait also wakes it, and a
   WAIT_VIC recorded while ``vic_room1_o`` is high wakes at once, so no event is lost. A
   waiting entry does not request the lookup slot. The full-set action cleared
-  ``spec_live`` (the engine dropped the speculative data), so the re-lookup has
-  ``lk_spec_rd_o`` = 0 and its action asks for the read.
+  ``spec_live`` (the engine dropped the speculative data: direct transfer routes it nowhere,
+  ``doc/protocol.rst``), so the re-lookup has ``lk_spec_rd_o`` = 0 and its action asks for
+  a new read with ``act_mem_rd_i``. A speculative read that is still queued when the
+  full-set action arrives (``rd_need``: the ``mr_*`` register and the read selector were
+  busy in T2) is not cancelled: it is issued like any needed read, its data is dropped, and
+  the entry requests its re-lookup only after that read's ``rd_done_valid_i`` (a woken
+  entry waits while ``rd_need`` or ``rd_out`` is set). Such an entry issues two memory reads
+  in all.
 
 Free event
 ----------
@@ -362,6 +404,131 @@ An action with ``act_err_i`` or ``act_uncorr_i`` has ``act_rsp_i`` = RSPK_ERR (s
 engine): the tracker sends RSPH_ERR with the entry's txnid (hid, grant and ack count zero),
 records no read, write, completion or snoop wait, and frees the entry after the response is
 in the ``rsp_*`` register and any outstanding speculative read has returned.
+
+Error completion (timeouts)
+---------------------------
+
+The safety manager (``doc/units/safety.rst``, Timeouts) reports at most one timeout error per
+cycle on ``sm_tmo_err_*``; the tracker decodes it (``ehn_trk_evt``) and acts on kinds MEM and
+SNP of a valid entry (kind REQ is reported only; an error naming a free entry changes
+nothing). "The requester is answered RSPH_ERR" below means: the entry's response fields become
+RSPH_ERR (txnid kept, hid, grant and ack count zero) and, when the entry has no response pending,
+one is made pending; a response already pending or selected in this cycle goes out as RSPH_ERR
+instead (a response loaded into ``rsp_*`` in this cycle is sent as it was, and then RSPH_ERR
+follows only when the entry owes the requester a line, below). Once the requester is answered
+RSPH_ERR the entry no longer waits for a COMP_ACK (none follows RSPH_ERR) nor for the atomic
+unit's done.
+
+- MEM kind, the entry's action already received: the requester is answered RSPH_ERR when a
+  response is pending or selected now, or when it waits for a COMP_ACK after DATA from memory
+  (the action's data source was memory: that line will not come); a PUT_ACK or COMP held for
+  the write (``rsp_wait``) is released at once as RSPH_ERR. Otherwise (for example a GetS
+  served by a forward whose speculative read is late) nothing is sent. The entry keeps its
+  outstanding read or write flag and frees only after the late ``rd_done_valid_i`` or
+  ``mw_done_valid_i`` (the AXI ID is the entry index, and direct transfer marks the read DROP).
+- MEM kind, action not yet received (a speculative read timed out before the lookup's action):
+  the entry records ``mem_err``. Its action is then answered RSPH_ERR when the action has a
+  response (GRANT, PUT_ACK, COMP, ERR) or is DATA from memory; a DATA from an owner (forward)
+  proceeds normally; no COMP_ACK is awaited.
+- SNP kind: the entry records ``snp_err`` and acts when its snoops are done (the
+  ``snp_done_i`` pulse that the snoop unit sends after counting the missing answers; at once
+  when the snoop wait is already clear): the requester is answered RSPH_ERR when a response is
+  pending (a PUT_ACK or COMP held for the snoops included) or when it waits for a COMP_ACK and
+  the action forwarded the request (the line was to come from the silent owner). When the
+  action sent only invalidations and its GRANT or DATA is already out, nothing more is sent:
+  the snoop unit has relayed the missing Inv-Acks and the requester completes with COMP_ACK.
+  A memory write of the entry (a PutV after a forward) still goes, and its RSPH_ERR follows the
+  write's ``mw_done_valid_i``.
+- The entry's memory timer is stopped by the late done (Timeout events); the snoop timer by
+  the snoop unit. A late answer after the error is dropped by the unit that receives it.
+
+Isolation
+---------
+
+``sm_iso_i[p]`` (HN_ISO, a level) is registered per entry (``ehn_trk_evt``: entry k's
+requester is coherent port p and bit p is set), one cycle after the bit or the entry's ``src``
+changes. While entry k's requester is isolated:
+
+- a COMP_ACK wait ends as if the COMP_ACK had arrived;
+- a response pending (not yet selected) becomes RSPH_ERR; a PUT_ACK or COMP held for a write
+  or snoops is still held until they are done (RSPH_ERR for a request with data only after its
+  data has been taken);
+- an action arriving for the entry has its response (GRANT, PUT_ACK, COMP) sent as RSPH_ERR
+  and records no COMP_ACK wait; its reads, writes and snoops are recorded as usual;
+- a request without data (GetS, GetM, GetV, PutS, PutE) that waits for its lookup or
+  re-lookup (a woken chain successor, a full-set wait of any kind) is not looked up: it is
+  answered RSPH_ERR and frees once the response is in ``rsp_*`` (and any read it still has
+  outstanding has returned), waking its chain successor. So the isolated port's waiting
+  requests leave the line chains in order and change no directory state. A request with data
+  (PutM, PutO, PutV, ATOMIC) is looked up as usual (its data reaches memory) and answered
+  RSPH_ERR.
+
+A request of the port already past T1 when the bit rises is processed as above; the ingress
+fences later requests of the port. RSPH_ERR responses of an isolated port use the port's
+response credits like any other (see Known weaknesses).
+
+Timeout events
+--------------
+
+Registered pulses per entry, one cycle after their cause: ``tmo_req_start_o`` (allocation,
+victim entries included), ``tmo_req_stop_o`` (free), ``tmo_mem_start_o`` (the entry's
+``mr_*`` or ``mw_*`` handshake: its AR, or its write into the memory interface's write
+intake, issued), ``tmo_mem_stop_o`` (a ``rd_done_valid_i`` or ``mw_done_valid_i`` of the entry
+after which no read or write of it is selected or outstanding). ``trk_ent_src_o`` and
+``trk_ent_line_o`` are the entries' ``src`` and ``line`` flops, valid while the entry is.
+
+Atomic operations
+-----------------
+
+- Operand capture: in the cycle after the T1 of an ATOMIC from the ingress, ``op_valid_o``
+  pulses with ``op_trk_o`` (the entry), ``op_port_o`` (``src[3:0]``), ``op_txnid_o``,
+  ``op_addr_o`` (the request's byte address, all PA_W bits), ``op_aop_o``, ``op_asize_o`` and
+  ``op_slot_o`` (its write-data slot), all registers. One per ATOMIC, never stalled; the
+  entry's lookup is taken in its T1, so the record is written (one cycle after ``op_valid_o``,
+  ``doc/units/atomic.rst``) before any line of the entry can arrive.
+- Done: with ``at_en_i`` = 1, an ATOMIC's action that is not an error or a full-set miss sets
+  the entry's ``at_wait``; ``at_done_valid_i`` / ``at_done_trk_i`` clears it, and the entry
+  frees only when COMP_ACK (and every other condition) and the done are both in, so a later
+  request of the line sees the result in the write-back buffer. A done in the cycle of the
+  action still counts. With ``at_en_i`` = 0 (``ehn_top`` ties it so until the atomic unit is
+  wired) an ATOMIC entry does not wait for a done, as before.
+- An ATOMIC's memory read is never masked (Memory-read mask).
+
+Memory-read mask
+----------------
+
+Direct transfer keeps per coherent port a line space for memory lines
+(``doc/units/direct_transfer.rst``) and drives ``dtx_rd_ok_i[p]`` (registered) while port p has room for one
+more; it takes the room at the ``mr_*`` handshake, so the flag falls one cycle after the
+handshake. The tracker therefore issues a read of coherent requester p (not an ATOMIC's, not
+an I/O or victim entry's, which are never masked) only while ``dtx_rd_ok_i[p]`` is 1 and no
+other read of port p is between its selection and its ``mr_*`` handshake:
+
+- ``rd_inflight[p]`` (registered) is set when the read selector grants a port-p read or T2
+  loads one into ``mr_*``, and cleared by the ``mr_*`` handshake of that read;
+- the read selector's request of a port-p entry is masked while ``dtx_rd_ok_i[p]`` is 0,
+  ``rd_inflight[p]`` is set, or a port-p request that reads memory is in T2;
+- a T2 read of port p loads ``mr_*`` only while ``dtx_rd_ok_i[p]`` is 1 and
+  ``rd_inflight[p]`` is clear; otherwise it is left to the read selector (``rd_need``).
+
+A masked entry does not stop other ports' reads (the selector picks among the others), so a
+requester whose data space is full holds only its own reads. Cost: at most one read per port
+every three cycles through the selector (grant, ``mr_*``, handshake), and one T2 read per port
+every two cycles, also with the flag tied to 1; reads of different ports are not limited.
+Direct transfer must let ``dtx_rd_ok_i[p]`` fall only through a port-p handshake (a flag that
+falls for another reason would let one read through without room).
+
+I/O requesters
+--------------
+
+A request whose ``src`` has SRC_IO_B set comes from I/O port ``src[3:0]`` (through the I/O
+bridge). Its COMP_ACK comes on ``iob_cack_*`` (I/O port q may complete only an entry whose
+requester is I/O port q; another is ignored and changes nothing); its response leaves
+``rsp_*`` with ``rsp_io_o`` = 1 and is always selectable (the bridge never stalls it; no
+coherent port's response credit is counted for it); its write leaves ``mw_*`` with
+``mw_io_o`` = 1; a stale Put's write-data release is not sent for it (the bridge frees its
+slot at COMP or ERR). EVICT requests also carry SRC_IO_B (port 0); they have no response or
+write data.
 
 Age order
 ---------
@@ -423,6 +590,24 @@ Estimates in gate levels against the 15-20 levels of a 2 ns stage at the ASAP7 s
 - Selectors: see Age order; field multiplexers: a registered index into a 128:1 multiplexer
   (7 levels plus index fan-out) into an output register.
 
+Known weaknesses
+----------------
+
+- RSPH_ERR answers of an isolated requester wait for the port's response credits like any
+  response: a client that has stopped taking RSP keeps those entries, and the lines they hold,
+  until the home is reset.
+- Snoop timeout of an action with both a forward and invalidations: the tracker does not know
+  which target was silent; when a sharer was silent and the owner's DATA reached the
+  requester, the requester still gets RSPH_ERR after it (while it has not yet sent COMP_ACK).
+- A memory timeout before the action, with the action's DATA then coming from an owner, is
+  not answered RSPH_ERR (the forward proceeds); after the action, only a requester waiting
+  for memory data is answered.
+- An I/O COMP_ACK naming another requester's entry is ignored without a fault event.
+- An atomic done that arrives after an error completion ended the wait for it, when the
+  entry has since been allocated to another ATOMIC, ends that ATOMIC's wait early.
+- The read mask limits each coherent port to one read every two or three cycles (above),
+  also while direct transfer does not drive ``dtx_rd_ok_i``.
+
 Not built yet
 -------------
 
@@ -433,8 +618,6 @@ Not built yet
   least a cycle after the action. A ``snp_done_i`` that breaks this (early, twice, or for an
   entry that sent none) clears or misses a wait silently; the tracker has no fault output for
   it.
-- Timeouts (per-entry request, snoop and memory timeouts of the safety manager).
-- The atomic unit: ``aop`` and ``asize`` are stored but not read.
 - Bound checkers for the tracker's interfaces (``dv/assertions/``) are not written yet. The
   snoop-wait properties (a ``snp_done_i`` only for an entry whose wait is set, never in the
   cycle of the action that sets it; no write selected, no held response selected and no free
@@ -490,3 +673,21 @@ unit benches of the tracker and the snoop filter, written for the previous revis
 the behaviour this revision changes (victim reserve, free-report delay, victim choice over
 eligible ways); their models are not updated yet. Not run: soc-cluster simulation, ASAP7
 synthesis and timing of the changed units, sby proofs.
+
+Timeout errors, isolation, atomic, read-mask and I/O hooks
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Run: Verilator ``--lint-only -Wall`` of ``ehn_trk`` alone at TRK_DEPTH 16 (N_CCP 2, N_MEM 1,
+N_IOP 1) and 128 (N_CCP 8, N_MEM 2, N_IOP 4), ``make lint-edge-pair lint-soc-cluster
+lint-format`` and ``make elab-edge-pair``: pass. A scratch development check (Verilator
+``--binary``, 16 entries, not committed; its expected values are those of the sections
+above, written by the designer, so it is no test of this page) passed six cases: a memory
+timeout after a memory-data action answered RSPH_ERR and kept the entry until the late
+``rd_done_valid_i``; a parked GetM of an isolated port answered RSPH_ERR without a lookup
+when its predecessor freed; a snoop timeout of a forwarding GetS answered RSPH_ERR only after
+``snp_done_i``; an ATOMIC with ``at_en_i`` = 1 gave ``op_valid_o`` one cycle after its T1 and
+freed only after ``at_done_valid_i``; a read of a port with ``dtx_rd_ok_i`` low waited while
+the other port's read went; a memory timeout before the action made the action's answer
+RSPH_ERR. The ``tmo_*`` pulses appeared one cycle after allocation, free, ``mr_*`` handshake
+and read done. Tests of this behaviour at the unit and the top level are the verification
+side's and are not written yet.

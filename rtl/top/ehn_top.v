@@ -1005,90 +1005,159 @@ module ehn_top (
   // -------------------------------------------------------------------------
   // Transaction tracker
   // -------------------------------------------------------------------------
+  // Tracker outputs to units that are wired later (safety manager timeouts and records, the
+  // atomic unit's operand capture, the I/O bridge's response and write routing) and their
+  // inputs tied so that the tracker behaves as before they are wired: no I/O COMP_ACK, every
+  // coherent port's memory reads allowed, ATOMIC entries not waiting for the atomic unit.
+  wire [       TRK_DEPTH-1:0] trk_tmo_req_start;
+  wire [       TRK_DEPTH-1:0] trk_tmo_req_stop;
+  wire [       TRK_DEPTH-1:0] trk_tmo_mem_start;
+  wire [       TRK_DEPTH-1:0] trk_tmo_mem_stop;
+  wire [ TRK_DEPTH*SRC_W-1:0] trk_ent_src;
+  wire [TRK_DEPTH*LINE_W-1:0] trk_ent_line;
+  wire                        trk_op_valid;
+  wire [           TRK_W-1:0] trk_op_trk;
+  wire [      CCP_PORT_W-1:0] trk_op_port;
+  wire [       CCP_TXN_W-1:0] trk_op_txnid;
+  wire [            PA_W-1:0] trk_op_addr;
+  wire [       CCP_AOP_W-1:0] trk_op_aop;
+  wire [     CCP_ASIZE_W-1:0] trk_op_asize;
+  wire [   CCP_WD_SLOT_W-1:0] trk_op_slot;
+  wire                        trk_rsp_io;
+  wire                        trk_mw_io;
+  wire [           N_IOP-1:0] iob_cack_valid;
+  wire [     N_IOP*TRK_W-1:0] iob_cack_trk;
+  wire [           N_CCP-1:0] dtx_rd_ok;
+  wire                        at_en;
+  wire                        at_done_valid;
+  wire [           TRK_W-1:0] at_done_trk;
+  wire                        trk_unused_tmo;
+  wire                        trk_unused_op;
+  wire                        trk_unused_io;
+
+  assign iob_cack_valid = {N_IOP{1'b0}};
+  assign iob_cack_trk = {N_IOP * TRK_W{1'b0}};
+  assign dtx_rd_ok = {N_CCP{1'b1}};
+  assign at_en = 1'b0;
+  assign at_done_valid = 1'b0;
+  assign at_done_trk = {TRK_W{1'b0}};
+  assign trk_unused_tmo = ^{trk_tmo_req_start, trk_tmo_req_stop, trk_tmo_mem_start,
+                            trk_tmo_mem_stop, trk_ent_src, trk_ent_line};
+  assign trk_unused_op  = ^{trk_op_valid, trk_op_trk, trk_op_port, trk_op_txnid, trk_op_addr,
+                            trk_op_aop, trk_op_asize, trk_op_slot};
+  assign trk_unused_io = ^{trk_rsp_io, trk_mw_io};
+
   ehn_trk #(
     .N_CCP    (N_CCP),
+    .N_IOP    (N_IOP),
     .N_MEM    (N_MEM),
     .TRK_DEPTH(TRK_DEPTH),
     .PA_W     (PA_W),
     .SF_SETS  (SF_SETS)
   ) u_trk (
-    .clk              (clk),
-    .rst_n            (core_rst_n),
-    .in_valid_i       (ing_req_valid),
-    .in_ready_o       (ing_req_ready),
-    .in_src_i         (ing_req_src),
-    .in_class_i       (ing_req_class),
-    .in_opcode_i      (ing_req_opcode),
-    .in_txnid_i       (ing_req_txnid),
-    .in_addr_i        (ing_req_addr),
-    .in_aop_i         (ing_req_aop),
-    .in_asize_i       (ing_req_asize),
-    .in_wslot_i       (ing_req_wslot),
-    .lk_valid_o       (trk_lk_valid),
-    .lk_ready_i       (trk_lk_ready),
-    .lk_line_o        (trk_lk_line),
-    .lk_trk_o         (trk_lk_trk),
-    .lk_src_o         (trk_lk_src),
-    .lk_class_o       (trk_lk_class),
-    .lk_opcode_o      (trk_lk_opcode),
-    .lk_txnid_o       (trk_lk_txnid),
-    .lk_spec_rd_o     (trk_lk_spec_rd),
-    .lk_kill_o        (trk_lk_kill),
-    .act_valid_i      (pe_act_valid),
-    .act_trk_i        (pe_act_trk),
-    .act_data_src_i   (pe_act_data_src),
-    .act_mem_rd_i     (pe_act_mem_rd),
-    .act_mem_wr_i     (pe_act_mem_wr),
-    .act_wd_drop_i    (pe_act_wd_drop),
-    .act_rsp_i        (pe_act_rsp),
-    .act_grant_i      (pe_act_grant),
-    .act_ack_cnt_i    (pe_act_ack_cnt),
-    .act_expect_comp_i(pe_act_expect_comp),
-    .act_err_i        (pe_act_err),
-    .act_fwd_i        (pe_act_fwd),
-    .act_inv_mask_i   (pe_act_inv_mask),
-    .snp_done_i       (snp_done),
-    .act_sf_full_i    (pe_act_sf_full),
-    .act_wait_i       (pe_act_wait),
-    .act_evict_i      (pe_act_evict),
-    .act_set_free_i   (pe_act_set_free),
-    .act_set_i        (pe_act_line[SET_W-1:0]),
-    .ev_valid_i       (sf_ev_valid),
-    .ev_line_i        (sf_ev_line),
-    .vic_room1_o      (trk_vic_room1),
-    .vic_room2_o      (trk_vic_room2),
-    .mr_valid_o       (trk_mr_valid),
-    .mr_ready_i       (mi_mr_ready),
-    .mr_trk_o         (trk_mr_trk),
-    .mr_line_o        (trk_mr_line),
-    .mw_valid_o       (trk_mw_valid),
-    .mw_ready_i       (mi_mw_ready),
-    .mw_trk_o         (trk_mw_trk),
-    .mw_line_o        (trk_mw_line),
-    .mw_port_o        (trk_mw_port),
-    .mw_slot_o        (trk_mw_slot),
-    .mw_done_valid_i  (mi_mw_done_valid),
-    .mw_done_trk_i    (mi_mw_done_trk),
-    .rd_done_valid_i  (dtx_rd_done_valid),
-    .rd_done_trk_i    (dtx_rd_done_trk),
-    .comp_valid_i     (crsp_comp_valid),
-    .comp_trk_i       (crsp_comp_trk),
-    .wd_rel_valid_o   (trk_wd_rel_valid),
-    .wd_rel_port_o    (trk_wd_rel_port),
-    .wd_rel_slot_o    (trk_wd_rel_slot),
-    .rsp_valid_o      (trk_rsp_valid),
-    .rsp_ready_i      (rspo_rsp_ready),
-    .rsp_port_o       (trk_rsp_port),
-    .rsp_opcode_o     (trk_rsp_opcode),
-    .rsp_txnid_o      (trk_rsp_txnid),
-    .rsp_hid_o        (trk_rsp_hid),
-    .rsp_grant_o      (trk_rsp_grant),
-    .rsp_ack_cnt_o    (trk_rsp_ack_cnt),
-    .free_valid_o     (trk_free_valid),
-    .free_src_o       (trk_free_src),
-    .flt_comp_o       (trk_flt_comp),
-    .rsp_crd_ret_i    (rspo_rsp_crd_ret),
-    .idle_o           (trk_idle)
+    .clk               (clk),
+    .rst_n             (core_rst_n),
+    .in_valid_i        (ing_req_valid),
+    .in_ready_o        (ing_req_ready),
+    .in_src_i          (ing_req_src),
+    .in_class_i        (ing_req_class),
+    .in_opcode_i       (ing_req_opcode),
+    .in_txnid_i        (ing_req_txnid),
+    .in_addr_i         (ing_req_addr),
+    .in_aop_i          (ing_req_aop),
+    .in_asize_i        (ing_req_asize),
+    .in_wslot_i        (ing_req_wslot),
+    .lk_valid_o        (trk_lk_valid),
+    .lk_ready_i        (trk_lk_ready),
+    .lk_line_o         (trk_lk_line),
+    .lk_trk_o          (trk_lk_trk),
+    .lk_src_o          (trk_lk_src),
+    .lk_class_o        (trk_lk_class),
+    .lk_opcode_o       (trk_lk_opcode),
+    .lk_txnid_o        (trk_lk_txnid),
+    .lk_spec_rd_o      (trk_lk_spec_rd),
+    .lk_kill_o         (trk_lk_kill),
+    .act_valid_i       (pe_act_valid),
+    .act_trk_i         (pe_act_trk),
+    .act_data_src_i    (pe_act_data_src),
+    .act_mem_rd_i      (pe_act_mem_rd),
+    .act_mem_wr_i      (pe_act_mem_wr),
+    .act_wd_drop_i     (pe_act_wd_drop),
+    .act_rsp_i         (pe_act_rsp),
+    .act_grant_i       (pe_act_grant),
+    .act_ack_cnt_i     (pe_act_ack_cnt),
+    .act_expect_comp_i (pe_act_expect_comp),
+    .act_err_i         (pe_act_err),
+    .act_fwd_i         (pe_act_fwd),
+    .act_inv_mask_i    (pe_act_inv_mask),
+    .snp_done_i        (snp_done),
+    .act_sf_full_i     (pe_act_sf_full),
+    .act_wait_i        (pe_act_wait),
+    .act_evict_i       (pe_act_evict),
+    .act_set_free_i    (pe_act_set_free),
+    .act_set_i         (pe_act_line[SET_W-1:0]),
+    .ev_valid_i        (sf_ev_valid),
+    .ev_line_i         (sf_ev_line),
+    .vic_room1_o       (trk_vic_room1),
+    .vic_room2_o       (trk_vic_room2),
+    .mr_valid_o        (trk_mr_valid),
+    .mr_ready_i        (mi_mr_ready),
+    .mr_trk_o          (trk_mr_trk),
+    .mr_line_o         (trk_mr_line),
+    .mw_valid_o        (trk_mw_valid),
+    .mw_ready_i        (mi_mw_ready),
+    .mw_trk_o          (trk_mw_trk),
+    .mw_line_o         (trk_mw_line),
+    .mw_port_o         (trk_mw_port),
+    .mw_slot_o         (trk_mw_slot),
+    .mw_done_valid_i   (mi_mw_done_valid),
+    .mw_done_trk_i     (mi_mw_done_trk),
+    .rd_done_valid_i   (dtx_rd_done_valid),
+    .rd_done_trk_i     (dtx_rd_done_trk),
+    .comp_valid_i      (crsp_comp_valid),
+    .comp_trk_i        (crsp_comp_trk),
+    .wd_rel_valid_o    (trk_wd_rel_valid),
+    .wd_rel_port_o     (trk_wd_rel_port),
+    .wd_rel_slot_o     (trk_wd_rel_slot),
+    .rsp_valid_o       (trk_rsp_valid),
+    .rsp_ready_i       (rspo_rsp_ready),
+    .rsp_port_o        (trk_rsp_port),
+    .rsp_opcode_o      (trk_rsp_opcode),
+    .rsp_txnid_o       (trk_rsp_txnid),
+    .rsp_hid_o         (trk_rsp_hid),
+    .rsp_grant_o       (trk_rsp_grant),
+    .rsp_ack_cnt_o     (trk_rsp_ack_cnt),
+    .free_valid_o      (trk_free_valid),
+    .free_src_o        (trk_free_src),
+    .flt_comp_o        (trk_flt_comp),
+    .rsp_crd_ret_i     (rspo_rsp_crd_ret),
+    .rsp_io_o          (trk_rsp_io),
+    .mw_io_o           (trk_mw_io),
+    .iob_cack_valid_i  (iob_cack_valid),
+    .iob_cack_trk_i    (iob_cack_trk),
+    .dtx_rd_ok_i       (dtx_rd_ok),
+    .op_valid_o        (trk_op_valid),
+    .op_trk_o          (trk_op_trk),
+    .op_port_o         (trk_op_port),
+    .op_txnid_o        (trk_op_txnid),
+    .op_addr_o         (trk_op_addr),
+    .op_aop_o          (trk_op_aop),
+    .op_asize_o        (trk_op_asize),
+    .op_slot_o         (trk_op_slot),
+    .at_en_i           (at_en),
+    .at_done_valid_i   (at_done_valid),
+    .at_done_trk_i     (at_done_trk),
+    .sm_tmo_err_valid_i(sm_tmo_err_valid),
+    .sm_tmo_err_kind_i (sm_tmo_err_kind),
+    .sm_tmo_err_trk_i  (sm_tmo_err_trk),
+    .sm_iso_i          (sm_iso),
+    .tmo_req_start_o   (trk_tmo_req_start),
+    .tmo_req_stop_o    (trk_tmo_req_stop),
+    .tmo_mem_start_o   (trk_tmo_mem_start),
+    .tmo_mem_stop_o    (trk_tmo_mem_stop),
+    .trk_ent_src_o     (trk_ent_src),
+    .trk_ent_line_o    (trk_ent_line),
+    .idle_o            (trk_idle)
   );
 
   // -------------------------------------------------------------------------

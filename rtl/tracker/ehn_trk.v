@@ -14,9 +14,11 @@
 // ehn_trk_out (output registers), ehn_trk_frep (free event). Page: doc/units/tracker.rst.
 // Victim entries (the top TRK_VIC_RES) take only EVICT requests of evicted lines (ev_*),
 // which enter T1 ahead of the ingress's; a full-set miss waits for the event act_wait names.
+// Safety: timeout events per entry to the safety manager, error completion of its MEM and SNP
+// timeouts, isolation of a requester (sm_iso_i). ATOMIC: op_* at admission, done awaited.
 // Handshakes: valid/ready on in, lk, mr, mw, rsp (valid never depends on ready; lk_valid_o
-// does not depend on lk_ready_i, in_ready_o does); act, done, comp, snp_done and wd_rel are
-// pulses.
+// does not depend on lk_ready_i, in_ready_o does); act, done, comp, cack, snp_done, tmo, op
+// and wd_rel are pulses.
 
 module ehn_trk (
   clk,
@@ -95,16 +97,44 @@ module ehn_trk (
   free_src_o,
   flt_comp_o,
   rsp_crd_ret_i,
+  rsp_io_o,
+  mw_io_o,
+  iob_cack_valid_i,
+  iob_cack_trk_i,
+  dtx_rd_ok_i,
+  op_valid_o,
+  op_trk_o,
+  op_port_o,
+  op_txnid_o,
+  op_addr_o,
+  op_aop_o,
+  op_asize_o,
+  op_slot_o,
+  at_en_i,
+  at_done_valid_i,
+  at_done_trk_i,
+  sm_tmo_err_valid_i,
+  sm_tmo_err_kind_i,
+  sm_tmo_err_trk_i,
+  sm_iso_i,
+  tmo_req_start_o,
+  tmo_req_stop_o,
+  tmo_mem_start_o,
+  tmo_mem_stop_o,
+  trk_ent_src_o,
+  trk_ent_line_o,
   idle_o
 );
 
   parameter N_CCP = 8;  // coherent ports, 1 to 16
+  parameter N_IOP = 4;  // I/O ports, 1 to 8 (COMP_ACK inputs of the I/O bridge)
   parameter N_MEM = 2;  // memory ports, 1, 2 or 4
   parameter TRK_DEPTH = 128;  // tracker entries, power of 2, 8 to 128
   parameter PA_W = 40;  // physical address width, 32 to 52
   parameter SF_SETS = 2048;  // snoop-filter sets, power of 2 (way-free events name a set)
 
   `include "ehn_defs.vh"
+  `include "ehn_sm_defs.vh"
 
   localparam TRK_W = $clog2(TRK_DEPTH);
   localparam LINE_W = PA_W - EHN_LINE_OFF_W;
@@ -128,10 +158,8 @@ module ehn_trk (
   input wire [CLASS_W-1:0] in_class_i;
   input wire [CCP_REQ_OPC_W-1:0] in_opcode_i;
   input wire [CCP_TXN_W-1:0] in_txnid_i;
-  // Byte address; bits [5:0] are ignored (line requests)
-  /* verilator lint_off UNUSEDSIGNAL */
+  // Byte address; bits [5:0] are ignored (line requests) but for an ATOMIC's op_addr_o
   input wire [PA_W-1:0] in_addr_i;
-  /* verilator lint_on UNUSEDSIGNAL */
   input wire [CCP_AOP_W-1:0] in_aop_i;
   input wire [CCP_ASIZE_W-1:0] in_asize_i;
   input wire [CCP_WD_SLOT_W-1:0] in_wslot_i;
@@ -149,10 +177,8 @@ module ehn_trk (
   // Protocol engine action
   input wire act_valid_i;
   input wire [TRK_W-1:0] act_trk_i;
-  // Data source: used by direct transfer, not by the tracker
-  /* verilator lint_off UNUSEDSIGNAL */
+  // Data source: memory data is answered RSPH_ERR after a memory timeout
   input wire [DSRC_W-1:0] act_data_src_i;
-  /* verilator lint_on UNUSEDSIGNAL */
   input wire act_mem_rd_i;
   input wire act_mem_wr_i;
   input wire act_wd_drop_i;
@@ -216,6 +242,39 @@ module ehn_trk (
   output wire [N_CCP-1:0] flt_comp_o;
   // Response credits returned by the response output, one per response that left port n
   input wire [N_CCP-1:0] rsp_crd_ret_i;
+  // rsp_* and mw_* requester is an I/O port (rsp_port_o, mw_port_o are its index)
+  output wire rsp_io_o;
+  output wire mw_io_o;
+  // COMP_ACK of the I/O bridge, one per I/O port (a GetV line received whole)
+  input wire [N_IOP-1:0] iob_cack_valid_i;
+  input wire [N_IOP*TRK_W-1:0] iob_cack_trk_i;
+  // Direct transfer has a line slot for one more memory line of coherent port p (registered)
+  input wire [N_CCP-1:0] dtx_rd_ok_i;
+  // Admitted ATOMIC to the atomic unit (registered pulse, one per ATOMIC)
+  output reg op_valid_o;
+  output reg [TRK_W-1:0] op_trk_o;
+  output reg [CCP_PORT_W-1:0] op_port_o;
+  output reg [CCP_TXN_W-1:0] op_txnid_o;
+  output reg [PA_W-1:0] op_addr_o;
+  output reg [CCP_AOP_W-1:0] op_aop_o;
+  output reg [CCP_ASIZE_W-1:0] op_asize_o;
+  output reg [CCP_WD_SLOT_W-1:0] op_slot_o;
+  // Atomic unit wired (level, tied in ehn_top): an ATOMIC entry waits for its done
+  input wire at_en_i;
+  input wire at_done_valid_i;
+  input wire [TRK_W-1:0] at_done_trk_i;
+  // Safety manager: timeout error (kinds MEM and SNP act here) and isolated coherent ports
+  input wire sm_tmo_err_valid_i;
+  input wire [TMO_KIND_W-1:0] sm_tmo_err_kind_i;
+  input wire [TRK_W-1:0] sm_tmo_err_trk_i;
+  input wire [N_CCP-1:0] sm_iso_i;
+  // Timeout events and entry records to the safety manager (registered)
+  output wire [TRK_DEPTH-1:0] tmo_req_start_o;  // entry allocated
+  output wire [TRK_DEPTH-1:0] tmo_req_stop_o;  // entry freed
+  output wire [TRK_DEPTH-1:0] tmo_mem_start_o;  // AR (mr_*) or AW (mw_*) handshake
+  output wire [TRK_DEPTH-1:0] tmo_mem_stop_o;  // read or write done, none left outstanding
+  output wire [TRK_DEPTH*SRC_W-1:0] trk_ent_src_o;  // requester of every entry
+  output wire [TRK_DEPTH*LINE_W-1:0] trk_ent_line_o;  // line of every entry
   // Status
   output wire idle_o;
 
@@ -228,6 +287,9 @@ module ehn_trk (
     end
     if (N_CCP < 1 || N_CCP > 16) begin : g_bad_ccp
       $error("ehn_trk: N_CCP must be 1 to 16");
+    end
+    if (N_IOP < 1 || N_IOP > 8) begin : g_bad_iop
+      $error("ehn_trk: N_IOP must be 1 to 8");
     end
     if (N_MEM != 1 && N_MEM != 2 && N_MEM != 4) begin : g_bad_mem
       $error("ehn_trk: N_MEM must be 1, 2 or 4");
@@ -381,6 +443,71 @@ module ehn_trk (
   wire                               rsp_take;
   wire [              TRK_DEPTH-1:0] rep_pend;
   wire [              TRK_DEPTH-1:0] rsp_crd_ok;
+  wire [              TRK_DEPTH-1:0] rd_blk;
+  wire [              TRK_DEPTH-1:0] ent_atomic;
+  wire [              TRK_DEPTH-1:0] t2_vec;
+  wire [              TRK_DEPTH-1:0] act_vec;
+  wire [              TRK_DEPTH-1:0] mw_done_vec;
+  wire [              TRK_DEPTH-1:0] rsp_load_vec;
+  wire [              TRK_DEPTH-1:0] rd_done_vec;
+  wire [              TRK_DEPTH-1:0] comp_vec;
+  wire [              TRK_DEPTH-1:0] at_done_vec;
+  wire [              TRK_DEPTH-1:0] tmo_mem_vec;
+  wire [              TRK_DEPTH-1:0] tmo_snp_vec;
+  wire [              TRK_DEPTH-1:0] mem_hs_vec;
+  wire [        N_CCP*TRK_DEPTH-1:0] ccp_own;
+  wire [              TRK_DEPTH-1:0] ent_iso;
+
+  // -------------------------------------------------------------------------
+  // Event decode
+  // -------------------------------------------------------------------------
+  ehn_trk_evt #(
+    .N_CCP    (N_CCP),
+    .N_IOP    (N_IOP),
+    .N_MEM    (N_MEM),
+    .TRK_DEPTH(TRK_DEPTH)
+  ) u_evt (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .t2_valid_i      (t2_valid),
+    .t2_idx_i        (t2_idx),
+    .act_valid_i     (act_valid_i),
+    .act_trk_i       (act_trk_i),
+    .mw_done_valid_i (mw_done_valid_i),
+    .mw_done_trk_i   (mw_done_trk_i),
+    .rsp_load_i      (rsp_take),
+    .rsp_load_idx_i  (rsp_sel_idx),
+    .rd_done_valid_i (rd_done_valid_i),
+    .rd_done_trk_i   (rd_done_trk_i),
+    .comp_valid_i    (comp_valid_i),
+    .comp_trk_i      (comp_trk_i),
+    .iob_cack_valid_i(iob_cack_valid_i),
+    .iob_cack_trk_i  (iob_cack_trk_i),
+    .at_done_valid_i (at_done_valid_i),
+    .at_done_trk_i   (at_done_trk_i),
+    .tmo_err_valid_i (sm_tmo_err_valid_i),
+    .tmo_err_kind_i  (sm_tmo_err_kind_i),
+    .tmo_err_trk_i   (sm_tmo_err_trk_i),
+    .mr_hs_i         (mr_valid_o & mr_ready_i),
+    .mr_hs_trk_i     (mr_trk_o),
+    .mw_hs_i         (mw_valid_o & mw_ready_i),
+    .mw_hs_trk_i     (mw_trk_o),
+    .sm_iso_i        (sm_iso_i),
+    .ent_src_i       (ent_src),
+    .t2_vec_o        (t2_vec),
+    .act_vec_o       (act_vec),
+    .mw_done_vec_o   (mw_done_vec),
+    .rsp_load_vec_o  (rsp_load_vec),
+    .rd_done_vec_o   (rd_done_vec),
+    .comp_vec_o      (comp_vec),
+    .at_done_vec_o   (at_done_vec),
+    .tmo_mem_vec_o   (tmo_mem_vec),
+    .tmo_snp_vec_o   (tmo_snp_vec),
+    .mem_hs_vec_o    (mem_hs_vec),
+    .ccp_own_o       (ccp_own),
+    .iso_o           (ent_iso),
+    .flt_comp_o      (flt_comp_o)
+  );
 
   // -------------------------------------------------------------------------
   // Allocation, CAM and hazard resolution
@@ -423,7 +550,6 @@ module ehn_trk (
   // -------------------------------------------------------------------------
   ehn_trk_entry #(
     .N_CCP    (N_CCP),
-    .N_MEM    (N_MEM),
     .TRK_DEPTH(TRK_DEPTH),
     .PA_W     (PA_W),
     .SF_SETS  (SF_SETS),
@@ -440,14 +566,14 @@ module ehn_trk (
     .in_aop_i         (t1_aop),
     .in_asize_i       (t1_asize),
     .in_wslot_i       (t1_wslot),
-    .t2_valid_i       (t2_valid),
+    .t2_vec_i         (t2_vec),
     .t2_idx_i         (t2_idx),
     .t2_hazard_i      (t2_hazard),
     .t2_rd_i          (t2_rd),
     .t2_spec_ld_i     (t2_spec_ld),
     .t2_tail_vec_i    (t2_tail_vec),
-    .act_valid_i      (act_valid_i),
-    .act_trk_i        (act_trk_i),
+    .act_vec_i        (act_vec),
+    .act_data_src_i   (act_data_src_i),
     .act_mem_rd_i     (act_mem_rd_i),
     .act_mem_wr_i     (act_mem_wr_i),
     .act_rsp_i        (act_rsp_i),
@@ -462,23 +588,26 @@ module ehn_trk (
     .act_set_free_i   (act_set_free_i),
     .act_set_i        (act_set_i),
     .vic_room1_i      (vic_room1_o),
+    .at_en_i          (at_en_i),
     .snp_done_i       (snp_done_i),
-    .rd_done_valid_i  (rd_done_valid_i),
-    .rd_done_trk_i    (rd_done_trk_i),
-    .mw_done_valid_i  (mw_done_valid_i),
-    .mw_done_trk_i    (mw_done_trk_i),
-    .comp_valid_i     (comp_valid_i),
-    .comp_trk_i       (comp_trk_i),
+    .rd_done_vec_i    (rd_done_vec),
+    .mw_done_vec_i    (mw_done_vec),
+    .comp_vec_i       (comp_vec),
+    .at_done_vec_i    (at_done_vec),
+    .tmo_mem_vec_i    (tmo_mem_vec),
+    .tmo_snp_vec_i    (tmo_snp_vec),
+    .mem_hs_vec_i     (mem_hs_vec),
+    .iso_i            (ent_iso),
     .wake_gnt_i       (wake_gnt),
     .rd_gnt_i         (rd_gnt),
     .wr_gnt_i         (wr_gnt),
     .rsp_gnt_i        (rsp_gnt),
-    .rsp_load_i       (rsp_take),
-    .rsp_load_idx_i   (rsp_sel_idx),
+    .rsp_load_vec_i   (rsp_load_vec),
     .ent_valid_o      (ent_valid),
     .ent_free_o       (ent_free),
     .ent_tail_o       (ent_tail),
     .ent_spec_live_o  (ent_spec_live),
+    .ent_atomic_o     (ent_atomic),
     .wake_req_o       (wake_req),
     .rd_req_o         (rd_req),
     .wr_req_o         (wr_req),
@@ -492,7 +621,10 @@ module ehn_trk (
     .ent_rsp_opc_o    (ent_rsp_opc),
     .ent_rsp_grant_o  (ent_rsp_grant),
     .ent_rsp_ack_cnt_o(ent_rsp_ack_cnt),
-    .flt_comp_o       (flt_comp_o)
+    .tmo_req_start_o  (tmo_req_start_o),
+    .tmo_req_stop_o   (tmo_req_stop_o),
+    .tmo_mem_start_o  (tmo_mem_start_o),
+    .tmo_mem_stop_o   (tmo_mem_stop_o)
   );
 
   // -------------------------------------------------------------------------
@@ -525,7 +657,7 @@ module ehn_trk (
   ) u_rd_sel (
     .clk        (clk),
     .rst_n      (rst_n),
-    .req_i      (rd_req),
+    .req_i      (rd_req & ~rd_blk),
     .older_i    (age_older),
     .take_i     (rd_take),
     .gnt_o      (rd_gnt),
@@ -576,6 +708,7 @@ module ehn_trk (
     .in_class_i       (t1_class),
     .in_opcode_i      (t1_opcode),
     .in_txnid_i       (t1_txnid),
+    .alloc_i          (alloc),
     .alloc_idx_i      (alloc_idx),
     .wake_sel_valid_i (wake_sel_valid),
     .wake_sel_idx_i   (wake_sel_idx),
@@ -599,6 +732,9 @@ module ehn_trk (
     .rd_sel_valid_i   (rd_sel_valid),
     .rd_sel_idx_i     (rd_sel_idx),
     .rd_take_o        (rd_take),
+    .rd_gnt_i         (rd_gnt),
+    .rd_blk_o         (rd_blk),
+    .dtx_rd_ok_i      (dtx_rd_ok_i),
     .mr_valid_o       (mr_valid_o),
     .mr_ready_i       (mr_ready_i),
     .mr_trk_o         (mr_trk_o),
@@ -612,6 +748,7 @@ module ehn_trk (
     .mw_line_o        (mw_line_o),
     .mw_port_o        (mw_port_o),
     .mw_slot_o        (mw_slot_o),
+    .mw_io_o          (mw_io_o),
     .rsp_sel_valid_i  (rsp_sel_valid),
     .rsp_sel_idx_i    (rsp_sel_idx),
     .rsp_take_o       (rsp_take),
@@ -623,6 +760,7 @@ module ehn_trk (
     .rsp_hid_o        (rsp_hid_o),
     .rsp_grant_o      (rsp_grant_o),
     .rsp_ack_cnt_o    (rsp_ack_cnt_o),
+    .rsp_io_o         (rsp_io_o),
     .rsp_crd_ret_i    (rsp_crd_ret_i),
     .rsp_crd_ok_o     (rsp_crd_ok),
     .act_valid_i      (act_valid_i),
@@ -633,6 +771,8 @@ module ehn_trk (
     .wd_rel_slot_o    (wd_rel_slot_o),
     .ent_line_i       (ent_line),
     .ent_spec_live_i  (ent_spec_live),
+    .ent_atomic_i     (ent_atomic),
+    .ccp_own_i        (ccp_own),
     .ent_src_i        (ent_src),
     .ent_class_i      (ent_class),
     .ent_opcode_i     (ent_opcode),
@@ -668,8 +808,38 @@ module ehn_trk (
   );
 
   // -------------------------------------------------------------------------
-  // Status
+  // Atomic operand capture (registered pulse from T1 of an ATOMIC)
   // -------------------------------------------------------------------------
-  assign idle_o = ~|ent_valid;
+  // Only the ingress sends ATOMIC (an EVICT request is never one), from a coherent port.
+  wire op_load;
+
+  assign op_load = alloc & ~inj_sel & (in_opcode_i == REQ_ATOMIC);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      op_valid_o <= 1'b0;
+    end else begin
+      op_valid_o <= op_load;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (op_load) begin
+      op_trk_o   <= alloc_idx;
+      op_port_o  <= in_src_i[CCP_PORT_W-1:0];
+      op_txnid_o <= in_txnid_i;
+      op_addr_o  <= in_addr_i;
+      op_aop_o   <= in_aop_i;
+      op_asize_o <= in_asize_i;
+      op_slot_o  <= in_wslot_i;
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // Status and entry records
+  // -------------------------------------------------------------------------
+  assign idle_o         = ~|ent_valid;
+  assign trk_ent_src_o  = ent_src;
+  assign trk_ent_line_o = ent_line;
 
 endmodule

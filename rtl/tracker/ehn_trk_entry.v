@@ -1,18 +1,19 @@
 // ehn_trk_entry: tracker entry storage, per-entry progress flags and line wait chains.
 // Each entry holds its request (written at allocation, end of T1), its response payload
-// (written by the protocol engine action) and a next pointer (written in the successor's T2).
-// Flags are bit vectors over the entries; every event that names an entry is decoded to a
-// one-hot vector, so several events for one entry in one cycle (action, read done, write done,
-// completions, snoop done, selections) all apply and none is lost. An entry frees when
-// complete: action received, no read needed or outstanding, no write needed or outstanding, no
-// completion awaited, no snoop answer awaited and no response pending or selected. While the
-// snoop wait is set the write is not requested and a PUT_ACK or COMP is held (GRANT is not).
-// A freeing entry with a successor wakes it; several may free and wake at once.
-// Timing: event decode, then flag update, in one stage; completion is a 10-input AND of flops;
-// the wake scatter decodes every entry's next pointer (DEPTH decoders) and ORs per target.
+// (written by the protocol engine action, or RSPH_ERR by an error completion) and a next
+// pointer (written in the successor's T2). Flags are bit vectors over the entries; every event
+// arrives decoded (ehn_trk_evt), so several events for one entry in one cycle all apply. An
+// entry frees when complete: action received, no read or write needed or outstanding, no
+// COMP_ACK, snoop answer or atomic done awaited and no response pending or selected. While
+// the snoop wait is set the write is not requested and a PUT_ACK or COMP is held (GRANT is
+// not). Timeout errors (kinds MEM and SNP) and isolation turn the requester's answer into
+// RSPH_ERR (doc/units/tracker.rst, Error completion and isolation). A freeing entry with a
+// successor wakes it; several may free and wake at once.
+// Timing: flag update from decoded vectors in one stage; completion is an AND of flops; the
+// wake scatter decodes every entry's next pointer (DEPTH decoders) and ORs per target.
 // Latency: flags set in cycle t are visible in cycle t+1; an entry whose last condition
-// clears in cycle t frees in cycle t+1 (ent_free_o) and is allocatable from cycle t+2.
-// Handshakes: none; all inputs are single-cycle strobes or one-hot grants.
+// clears in cycle t frees in cycle t+1 (ent_free_o). Timeout events are registered (t+1).
+// Handshakes: none; all inputs are single-cycle strobes, levels or one-hot grants.
 
 module ehn_trk_entry (
   clk,
@@ -26,14 +27,14 @@ module ehn_trk_entry (
   in_aop_i,
   in_asize_i,
   in_wslot_i,
-  t2_valid_i,
+  t2_vec_i,
   t2_idx_i,
   t2_hazard_i,
   t2_rd_i,
   t2_spec_ld_i,
   t2_tail_vec_i,
-  act_valid_i,
-  act_trk_i,
+  act_vec_i,
+  act_data_src_i,
   act_mem_rd_i,
   act_mem_wr_i,
   act_rsp_i,
@@ -48,23 +49,26 @@ module ehn_trk_entry (
   act_set_free_i,
   act_set_i,
   vic_room1_i,
+  at_en_i,
   snp_done_i,
-  rd_done_valid_i,
-  rd_done_trk_i,
-  mw_done_valid_i,
-  mw_done_trk_i,
-  comp_valid_i,
-  comp_trk_i,
+  rd_done_vec_i,
+  mw_done_vec_i,
+  comp_vec_i,
+  at_done_vec_i,
+  tmo_mem_vec_i,
+  tmo_snp_vec_i,
+  mem_hs_vec_i,
+  iso_i,
   wake_gnt_i,
   rd_gnt_i,
   wr_gnt_i,
   rsp_gnt_i,
-  rsp_load_i,
-  rsp_load_idx_i,
+  rsp_load_vec_i,
   ent_valid_o,
   ent_free_o,
   ent_tail_o,
   ent_spec_live_o,
+  ent_atomic_o,
   wake_req_o,
   rd_req_o,
   wr_req_o,
@@ -78,11 +82,13 @@ module ehn_trk_entry (
   ent_rsp_opc_o,
   ent_rsp_grant_o,
   ent_rsp_ack_cnt_o,
-  flt_comp_o
+  tmo_req_start_o,
+  tmo_req_stop_o,
+  tmo_mem_start_o,
+  tmo_mem_stop_o
 );
 
-  parameter N_CCP = 8;  // coherent ports (completion inputs)
-  parameter N_MEM = 2;  // memory ports (read-done inputs)
+  parameter N_CCP = 8;  // coherent ports (width of the invalidation mask)
   parameter TRK_DEPTH = 128;  // entries, power of 2
   parameter PA_W = 40;  // physical address width
   parameter SF_SETS = 2048;  // snoop-filter sets (way-free events name a set)
@@ -107,15 +113,15 @@ module ehn_trk_entry (
   input wire [CCP_ASIZE_W-1:0] in_asize_i;
   input wire [CCP_WD_SLOT_W-1:0] in_wslot_i;
   // Hazard resolution (T2)
-  input wire t2_valid_i;  // an entry is in T2
+  input wire [TRK_DEPTH-1:0] t2_vec_i;  // the entry in T2, one-hot (zero when none)
   input wire [TRK_W-1:0] t2_idx_i;  // that entry
   input wire t2_hazard_i;  // it is parked in a chain
   input wire t2_rd_i;  // it reads memory
   input wire t2_spec_ld_i;  // its read went to mr_* now
   input wire [TRK_DEPTH-1:0] t2_tail_vec_i;  // the tail it is linked behind
-  // Protocol engine action
-  input wire act_valid_i;
-  input wire [TRK_W-1:0] act_trk_i;
+  // Protocol engine action (entry one-hot in act_vec_i) and its fields
+  input wire [TRK_DEPTH-1:0] act_vec_i;
+  input wire [DSRC_W-1:0] act_data_src_i;
   input wire act_mem_rd_i;
   input wire act_mem_wr_i;
   input wire [RSPK_W-1:0] act_rsp_i;
@@ -130,26 +136,29 @@ module ehn_trk_entry (
   input wire act_set_free_i;  // the action's update emptied a way of the set act_set_i
   input wire [SET_W-1:0] act_set_i;
   input wire vic_room1_i;  // a victim entry is free now (WAIT_VIC is woken at once)
-  // Events
+  input wire at_en_i;  // the atomic unit is wired: an ATOMIC entry waits for its done
+  // Events, decoded over the entries
   input wire [TRK_DEPTH-1:0] snp_done_i;  // snoop answers collected (snoop unit), any number
-  input wire [N_MEM-1:0] rd_done_valid_i;  // memory read delivered or dropped
-  input wire [N_MEM*TRK_W-1:0] rd_done_trk_i;
-  input wire mw_done_valid_i;  // write in the write-back buffer
-  input wire [TRK_W-1:0] mw_done_trk_i;
-  input wire [N_CCP-1:0] comp_valid_i;  // COMP_ACK received
-  input wire [N_CCP*TRK_W-1:0] comp_trk_i;
+  input wire [TRK_DEPTH-1:0] rd_done_vec_i;  // memory read delivered or dropped
+  input wire [TRK_DEPTH-1:0] mw_done_vec_i;  // write in the write-back buffer
+  input wire [TRK_DEPTH-1:0] comp_vec_i;  // COMP_ACK of the entry's requester
+  input wire [TRK_DEPTH-1:0] at_done_vec_i;  // atomic result written
+  input wire [TRK_DEPTH-1:0] tmo_mem_vec_i;  // memory timeout error
+  input wire [TRK_DEPTH-1:0] tmo_snp_vec_i;  // snoop timeout error
+  input wire [TRK_DEPTH-1:0] mem_hs_vec_i;  // AR or AW issued
+  input wire [TRK_DEPTH-1:0] iso_i;  // the entry's requester is isolated (level)
   // Selector grants (one-hot) and response output load
   input wire [TRK_DEPTH-1:0] wake_gnt_i;
   input wire [TRK_DEPTH-1:0] rd_gnt_i;
   input wire [TRK_DEPTH-1:0] wr_gnt_i;
   input wire [TRK_DEPTH-1:0] rsp_gnt_i;
-  input wire rsp_load_i;  // rsp_* register loads ...
-  input wire [TRK_W-1:0] rsp_load_idx_i;  // ... this entry's response
+  input wire [TRK_DEPTH-1:0] rsp_load_vec_i;  // rsp_* register loads this entry's response
   // Entry state
   output wire [TRK_DEPTH-1:0] ent_valid_o;
   output wire [TRK_DEPTH-1:0] ent_free_o;  // complete: frees this cycle
   output wire [TRK_DEPTH-1:0] ent_tail_o;
   output wire [TRK_DEPTH-1:0] ent_spec_live_o;  // speculative read not yet decided
+  output wire [TRK_DEPTH-1:0] ent_atomic_o;  // the request is an ATOMIC
   output wire [TRK_DEPTH-1:0] wake_req_o;  // woken, re-lookup needed
   output wire [TRK_DEPTH-1:0] rd_req_o;  // memory read needed
   output wire [TRK_DEPTH-1:0] wr_req_o;  // memory write needed
@@ -164,112 +173,11 @@ module ehn_trk_entry (
   output wire [TRK_DEPTH*CCP_RSP_OPC_W-1:0] ent_rsp_opc_o;
   output wire [TRK_DEPTH*CCP_GRANT_W-1:0] ent_rsp_grant_o;
   output wire [TRK_DEPTH*CCP_ACK_W-1:0] ent_rsp_ack_cnt_o;
-  // COMP_ACK from a port that is not the entry's requester (registered pulse per port)
-  output reg [N_CCP-1:0] flt_comp_o;
-
-  // -------------------------------------------------------------------------
-  // Event decode
-  // -------------------------------------------------------------------------
-  wire [      TRK_DEPTH-1:0] t2_vec;
-  wire [      TRK_DEPTH-1:0] act_vec;
-  wire [      TRK_DEPTH-1:0] mw_done_vec;
-  wire [      TRK_DEPTH-1:0] rsp_load_vec;
-  wire [N_MEM*TRK_DEPTH-1:0] rd_done_dec;
-  wire [N_CCP*TRK_DEPTH-1:0] comp_dec;
-  reg  [      TRK_DEPTH-1:0] rd_done_vec;
-  reg  [      TRK_DEPTH-1:0] comp_vec;
-
-  ehn_trk_dec #(
-    .DEPTH(TRK_DEPTH)
-  ) u_t2_dec (
-    .en_i (t2_valid_i),
-    .idx_i(t2_idx_i),
-    .oh_o (t2_vec)
-  );
-
-  ehn_trk_dec #(
-    .DEPTH(TRK_DEPTH)
-  ) u_act_dec (
-    .en_i (act_valid_i),
-    .idx_i(act_trk_i),
-    .oh_o (act_vec)
-  );
-
-  ehn_trk_dec #(
-    .DEPTH(TRK_DEPTH)
-  ) u_mw_done_dec (
-    .en_i (mw_done_valid_i),
-    .idx_i(mw_done_trk_i),
-    .oh_o (mw_done_vec)
-  );
-
-  ehn_trk_dec #(
-    .DEPTH(TRK_DEPTH)
-  ) u_rsp_load_dec (
-    .en_i (rsp_load_i),
-    .idx_i(rsp_load_idx_i),
-    .oh_o (rsp_load_vec)
-  );
-
-  genvar mem_g;
-  generate
-    for (mem_g = 0; mem_g < N_MEM; mem_g = mem_g + 1) begin : g_rd_done
-      ehn_trk_dec #(
-        .DEPTH(TRK_DEPTH)
-      ) u_dec (
-        .en_i (rd_done_valid_i[mem_g]),
-        .idx_i(rd_done_trk_i[mem_g*TRK_W+:TRK_W]),
-        .oh_o (rd_done_dec[mem_g*TRK_DEPTH+:TRK_DEPTH])
-      );
-    end
-  endgenerate
-
-  genvar ccp_g;
-  generate
-    for (ccp_g = 0; ccp_g < N_CCP; ccp_g = ccp_g + 1) begin : g_comp
-      ehn_trk_dec #(
-        .DEPTH(TRK_DEPTH)
-      ) u_dec (
-        .en_i (comp_valid_i[ccp_g]),
-        .idx_i(comp_trk_i[ccp_g*TRK_W+:TRK_W]),
-        .oh_o (comp_dec[ccp_g*TRK_DEPTH+:TRK_DEPTH])
-      );
-    end
-  endgenerate
-
-  // Ports are ORed: any number of events per entry per cycle.
-  integer mem_i;
-  always @* begin
-    rd_done_vec = {TRK_DEPTH{1'b0}};
-    for (mem_i = 0; mem_i < N_MEM; mem_i = mem_i + 1) begin
-      rd_done_vec = rd_done_vec | rd_done_dec[mem_i*TRK_DEPTH+:TRK_DEPTH];
-    end
-  end
-
-  // A COMP_ACK of port p counts only for an entry whose requester is coherent port p. One that
-  // names another client's entry changes nothing and is reported as an illegal message of p.
-  wire    [N_CCP*TRK_DEPTH-1:0] comp_own;  // [p*TRK_DEPTH+k]: entry k's requester is port p
-  reg     [          N_CCP-1:0] comp_bad;
-
-  integer                       ccp_i;
-  always @* begin
-    comp_vec = {TRK_DEPTH{1'b0}};
-    comp_bad = {N_CCP{1'b0}};
-    for (ccp_i = 0; ccp_i < N_CCP; ccp_i = ccp_i + 1) begin
-      comp_vec = comp_vec | (comp_dec[ccp_i*TRK_DEPTH+:TRK_DEPTH] &
-                             comp_own[ccp_i*TRK_DEPTH+:TRK_DEPTH]);
-      comp_bad[ccp_i] = |(comp_dec[ccp_i*TRK_DEPTH+:TRK_DEPTH] &
-                          ~comp_own[ccp_i*TRK_DEPTH+:TRK_DEPTH]);
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      flt_comp_o <= {N_CCP{1'b0}};
-    end else begin
-      flt_comp_o <= comp_bad;
-    end
-  end
+  // Timeout events to the safety manager (registered pulses)
+  output reg [TRK_DEPTH-1:0] tmo_req_start_o;  // entry allocated
+  output reg [TRK_DEPTH-1:0] tmo_req_stop_o;  // entry freed
+  output reg [TRK_DEPTH-1:0] tmo_mem_start_o;  // AR or AW of the entry issued
+  output reg [TRK_DEPTH-1:0] tmo_mem_stop_o;  // its last memory access done
 
   // -------------------------------------------------------------------------
   // Action decode
@@ -285,6 +193,7 @@ module ehn_trk_entry (
   wire                     act_rsp_ack;
   wire                     act_rsp_err;
   wire                     act_rsp_any;
+  wire                     act_rsp_mem;
   reg  [CCP_RSP_OPC_W-1:0] act_rsp_opc;
   wire [  CCP_GRANT_W-1:0] act_rsp_grant_val;
   wire [    CCP_ACK_W-1:0] act_rsp_ack_val;
@@ -294,6 +203,8 @@ module ehn_trk_entry (
   assign act_rsp_ack   = act_ok & ((act_rsp_i == RSPK_PUT_ACK) | (act_rsp_i == RSPK_COMP));
   assign act_rsp_err   = (act_rsp_i == RSPK_ERR);
   assign act_rsp_any   = act_rsp_grant | act_rsp_ack | act_rsp_err;
+  // DATA from memory (sent by direct transfer): after a memory timeout it becomes RSPH_ERR.
+  assign act_rsp_mem   = act_ok & (act_rsp_i == RSPK_DATA) & (act_data_src_i == DSRC_MEM);
 
   always @* begin
     act_rsp_opc = RSPH_GRANT;
@@ -312,43 +223,13 @@ module ehn_trk_entry (
   assign act_rsp_grant_val = act_rsp_grant ? act_grant_i : {CCP_GRANT_W{1'b0}};
   assign act_rsp_ack_val   = act_rsp_grant ? act_ack_cnt_i : {CCP_ACK_W{1'b0}};
 
-  wire [TRK_DEPTH-1:0] act_relook_vec;  // full set: repeat the lookup
-  wire [TRK_DEPTH-1:0] act_rd_vec;  // a read is still needed
-  wire [TRK_DEPTH-1:0] act_wr_vec;  // a write is needed
-  wire [TRK_DEPTH-1:0] act_comp_vec;  // COMP_ACK awaited
-  wire [TRK_DEPTH-1:0] act_rsp_vec;  // a response to send
-  wire [TRK_DEPTH-1:0] act_rsp_wait_vec;  // ... after the snoop answers and the write
-  wire [TRK_DEPTH-1:0] act_snp_vec;  // snoop answers awaited
-  wire                 act_snp;
-
   // The snoop unit issues a forward or invalidations for this action and pulses snp_done_i
   // for the entry once every answer is collected and every relay sent.
-  assign act_snp = act_ok & ((act_fwd_i != SNPK_NONE) | (|act_inv_mask_i));
+  wire act_snp;
+  wire act_fwd;
 
-  wire [TRK_DEPTH-1:0] act_full_vec;  // full set: no row applied
-  wire [TRK_DEPTH-1:0] act_setw_vec;  // ... wait for a way-free event of the set
-  wire [TRK_DEPTH-1:0] act_vicw_vec;  // ... wait for a victim entry to free
-
-  assign act_full_vec     = act_vec & {TRK_DEPTH{act_sf_full_i}};
-  assign act_relook_vec   = act_full_vec & {TRK_DEPTH{act_wait_i == WAIT_NOW}};
-  assign act_setw_vec     = act_full_vec & {TRK_DEPTH{act_wait_i == WAIT_SET}};
-  assign act_vicw_vec     = act_full_vec & {TRK_DEPTH{act_wait_i == WAIT_VIC}};
-  assign act_rd_vec       = act_vec & {TRK_DEPTH{act_ok & act_mem_rd_i}};
-  assign act_wr_vec       = act_vec & {TRK_DEPTH{act_ok & act_mem_wr_i}};
-  assign act_comp_vec     = act_vec & {TRK_DEPTH{act_ok & act_expect_comp_i}};
-  assign act_rsp_vec      = act_vec & {TRK_DEPTH{act_rsp_any}};
-  assign act_rsp_wait_vec = act_vec & {TRK_DEPTH{act_rsp_ack & (act_mem_wr_i | act_snp)}};
-  assign act_snp_vec      = act_vec & {TRK_DEPTH{act_snp}};
-
-  // T2: a chain head that reads memory has its speculative read either loaded into the
-  // mr_* register now (outstanding) or left to the read selector (needed).
-  wire                 t2_head_rd;
-  wire [TRK_DEPTH-1:0] t2_rd_out_vec;
-  wire [TRK_DEPTH-1:0] t2_rd_need_vec;
-
-  assign t2_head_rd     = ~t2_hazard_i & t2_rd_i;
-  assign t2_rd_out_vec  = t2_vec & {TRK_DEPTH{t2_head_rd & t2_spec_ld_i}};
-  assign t2_rd_need_vec = t2_vec & {TRK_DEPTH{t2_head_rd & ~t2_spec_ld_i}};
+  assign act_fwd = act_ok & (act_fwd_i != SNPK_NONE);
+  assign act_snp = act_fwd | (act_ok & (|act_inv_mask_i));
 
   // -------------------------------------------------------------------------
   // Flags
@@ -370,6 +251,13 @@ module ehn_trk_entry (
   reg  [TRK_DEPTH-1:0] spec_live_q;  // speculative read issued or queued, no action used it
   reg  [TRK_DEPTH-1:0] set_wait_q;  // full set: waits for a way-free event of its set
   reg  [TRK_DEPTH-1:0] vic_wait_q;  // full set: waits for a victim entry to free
+  reg  [TRK_DEPTH-1:0] at_wait_q;  // ATOMIC: the atomic unit's done awaited
+  reg  [TRK_DEPTH-1:0] mem_err_q;  // memory timeout before the action: answer RSPH_ERR
+  reg  [TRK_DEPTH-1:0] snp_err_q;  // snoop timeout: RSPH_ERR once the snoops are done
+  reg  [TRK_DEPTH-1:0] mem_src_q;  // the action's data to the requester comes from memory
+  reg  [TRK_DEPTH-1:0] fwd_q;  // the action forwarded the request to an owner
+  wire [TRK_DEPTH-1:0] atomic_q;  // request field: the request is an ATOMIC
+  wire [TRK_DEPTH-1:0] nodata_q;  // request field: GetS, GetM, GetV, PutS or PutE
 
   reg  [TRK_DEPTH-1:0] valid_d;
   reg  [TRK_DEPTH-1:0] tail_d;
@@ -388,6 +276,11 @@ module ehn_trk_entry (
   reg  [TRK_DEPTH-1:0] spec_live_d;
   reg  [TRK_DEPTH-1:0] set_wait_d;
   reg  [TRK_DEPTH-1:0] vic_wait_d;
+  reg  [TRK_DEPTH-1:0] at_wait_d;
+  reg  [TRK_DEPTH-1:0] mem_err_d;
+  reg  [TRK_DEPTH-1:0] snp_err_d;
+  reg  [TRK_DEPTH-1:0] mem_src_d;
+  reg  [TRK_DEPTH-1:0] fwd_d;
   wire [TRK_DEPTH-1:0] set_match;  // entry's line is in the set act_set_i
   wire [TRK_DEPTH-1:0] set_wake;
   wire [TRK_DEPTH-1:0] vic_wake;
@@ -397,8 +290,89 @@ module ehn_trk_entry (
   wire [TRK_DEPTH-1:0] wake_set;
 
   assign ent_complete = valid_q & act_done_q & ~rd_need_q & ~rd_out_q & ~wr_need_q &
-                        ~wr_out_q & ~comp_wait_q & ~snp_wait_q & ~rsp_pend_q & ~rsp_sel_q;
+                        ~wr_out_q & ~comp_wait_q & ~snp_wait_q & ~rsp_pend_q & ~rsp_sel_q &
+                        ~at_wait_q;
 
+  // Action, per entry
+  wire [TRK_DEPTH-1:0] act_full_vec;  // full set: no row applied
+  wire [TRK_DEPTH-1:0] act_relook_vec;  // ... repeat the lookup at once
+  wire [TRK_DEPTH-1:0] act_setw_vec;  // ... wait for a way-free event of the set
+  wire [TRK_DEPTH-1:0] act_vicw_vec;  // ... wait for a victim entry to free
+  wire [TRK_DEPTH-1:0] act_rd_vec;  // a read is still needed
+  wire [TRK_DEPTH-1:0] act_wr_vec;  // a write is needed
+  wire [TRK_DEPTH-1:0] act_comp_vec;  // COMP_ACK awaited
+  wire [TRK_DEPTH-1:0] act_rsp_vec;  // a response to send
+  wire [TRK_DEPTH-1:0] act_rsp_wait_vec;  // ... after the snoop answers and the write
+  wire [TRK_DEPTH-1:0] act_snp_vec;  // snoop answers awaited
+  wire [TRK_DEPTH-1:0] act_at_vec;  // atomic done awaited
+  wire [TRK_DEPTH-1:0] act_err_ent;  // the entry's answer is RSPH_ERR (timeout, isolation)
+
+  assign act_err_ent = mem_err_q | iso_i;
+  assign act_full_vec = act_vec_i & {TRK_DEPTH{act_sf_full_i}};
+  assign act_relook_vec = act_full_vec & {TRK_DEPTH{act_wait_i == WAIT_NOW}};
+  assign act_setw_vec = act_full_vec & {TRK_DEPTH{act_wait_i == WAIT_SET}};
+  assign act_vicw_vec = act_full_vec & {TRK_DEPTH{act_wait_i == WAIT_VIC}};
+  assign act_rd_vec = act_vec_i & {TRK_DEPTH{act_ok & act_mem_rd_i}};
+  assign act_wr_vec = act_vec_i & {TRK_DEPTH{act_ok & act_mem_wr_i}};
+  assign act_comp_vec = act_vec_i & {TRK_DEPTH{act_ok & act_expect_comp_i}} & ~act_err_ent;
+  assign act_rsp_vec      = act_vec_i & ({TRK_DEPTH{act_rsp_any}} |
+                                         ({TRK_DEPTH{act_rsp_mem}} & mem_err_q));
+  assign act_rsp_wait_vec = act_vec_i & {TRK_DEPTH{act_rsp_ack & (act_mem_wr_i | act_snp)}};
+  assign act_snp_vec = act_vec_i & {TRK_DEPTH{act_snp}};
+  assign act_at_vec = act_vec_i & {TRK_DEPTH{act_ok & at_en_i}} & atomic_q;
+
+  // T2: a chain head that reads memory has its speculative read either loaded into the
+  // mr_* register now (outstanding) or left to the read selector (needed).
+  wire                 t2_head_rd;
+  wire [TRK_DEPTH-1:0] t2_rd_out_vec;
+  wire [TRK_DEPTH-1:0] t2_rd_need_vec;
+
+  assign t2_head_rd     = ~t2_hazard_i & t2_rd_i;
+  assign t2_rd_out_vec  = t2_vec_i & {TRK_DEPTH{t2_head_rd & t2_spec_ld_i}};
+  assign t2_rd_need_vec = t2_vec_i & {TRK_DEPTH{t2_head_rd & ~t2_spec_ld_i}};
+
+  // -------------------------------------------------------------------------
+  // Error completion and isolation (doc/units/tracker.rst)
+  // -------------------------------------------------------------------------
+  // Memory timeout after the action: the requester is answered RSPH_ERR now (a response
+  // still to send is replaced; DATA from memory that will not come is replaced by a new
+  // RSPH_ERR); before the action: mem_err_q makes the action's answer RSPH_ERR. The entry
+  // stays until its late read or write done. Snoop timeout: applied once the snoop unit has
+  // counted the missing answers (snp_done_i): a response still to send is replaced, and a
+  // requester that waits for a forwarded line gets a new RSPH_ERR. With a new or replaced
+  // RSPH_ERR no COMP_ACK is awaited any more.
+  wire [TRK_DEPTH-1:0] mem_apply;  // memory timeout of an entry whose action is done
+  wire [TRK_DEPTH-1:0] snp_due;  // snoop timeout recorded
+  wire [TRK_DEPTH-1:0] snp_apply;  // ... and the entry's snoops are done
+  wire [TRK_DEPTH-1:0] err_apply;
+  wire [TRK_DEPTH-1:0] err_owed;  // the requester waits for a line that will not come
+  wire [TRK_DEPTH-1:0] err_new;  // a new RSPH_ERR to send
+  wire [TRK_DEPTH-1:0] err_told;  // the requester gets RSPH_ERR: no COMP_ACK follows
+  wire [TRK_DEPTH-1:0] iso_close;  // isolated request not yet looked up: answered RSPH_ERR
+  wire [TRK_DEPTH-1:0] iso_rsp;  // isolated requester's response still to send
+  wire [TRK_DEPTH-1:0] rsp_err_wr;  // response fields become RSPH_ERR
+
+  assign mem_apply  = tmo_mem_vec_i & valid_q & act_done_q;
+  assign snp_due    = (snp_err_q | tmo_snp_vec_i) & valid_q;
+  assign snp_apply  = snp_due & (snp_done_i | ~snp_wait_q);
+  assign err_apply  = mem_apply | snp_apply;
+  assign err_owed   = comp_wait_q & ((mem_apply & mem_src_q) | (snp_apply & fwd_q));
+  assign err_new    = err_owed & ~rsp_pend_q & ~rsp_gnt_i;
+  assign err_told   = err_apply & (rsp_pend_q | rsp_gnt_i | err_new);
+  // Isolation: a request without data of an isolated requester that waits for its (re-)
+  // lookup is not looked up; it is answered RSPH_ERR and frees, waking its successor.
+  assign iso_close  = iso_i & nodata_q & valid_q & ~act_done_q & (wake_q | set_wait_q | vic_wait_q);
+  assign iso_rsp    = iso_i & rsp_pend_q;
+  assign rsp_err_wr = err_apply | iso_close | iso_rsp;
+
+  always @* begin
+    mem_err_d = (mem_err_q | (tmo_mem_vec_i & valid_q & ~act_done_q)) & ~alloc_vec_i;
+    snp_err_d = snp_due & ~snp_apply & ~alloc_vec_i;
+  end
+
+  // -------------------------------------------------------------------------
+  // Flag updates
+  // -------------------------------------------------------------------------
   // Allocation: valid, the new tail of its line, nothing else set.
   always @* begin
     valid_d = (valid_q & ~ent_complete) | alloc_vec_i;
@@ -420,43 +394,57 @@ module ehn_trk_entry (
                         (act_vicw_vec & {TRK_DEPTH{vic_free_any | vic_room1_i}});
 
   always @* begin
-    set_wait_d = (set_wait_q | act_setw_vec) & ~set_wake & ~alloc_vec_i;
-    vic_wait_d = (vic_wait_q | act_vicw_vec) & ~vic_wake & ~alloc_vec_i;
+    set_wait_d = (set_wait_q | act_setw_vec) & ~set_wake & ~iso_close & ~alloc_vec_i;
+    vic_wait_d = (vic_wait_q | act_vicw_vec) & ~vic_wake & ~iso_close & ~alloc_vec_i;
   end
 
   // Wake: set by a freeing predecessor or a full-set wait's event, cleared when the wake
-  // selector takes the entry.
+  // selector takes the entry or isolation closes it.
   always @* begin
     wake_d = ((wake_q & ~wake_gnt_i) | wake_set | act_relook_vec | set_wake | vic_wake) &
-             ~alloc_vec_i;
+             ~iso_close & ~alloc_vec_i;
   end
 
   always @* begin
-    act_done_d = (act_done_q | (act_vec & ~act_full_vec)) & ~alloc_vec_i;
+    act_done_d = (act_done_q | (act_vec_i & ~act_full_vec) | iso_close) & ~alloc_vec_i;
   end
 
   // Reads: needed (T2 without the mr_* register, or the action) until selected, then
   // outstanding until read done.
   always @* begin
     rd_need_d = ((rd_need_q & ~rd_gnt_i) | t2_rd_need_vec | act_rd_vec) & ~alloc_vec_i;
-    rd_out_d  = ((rd_out_q & ~rd_done_vec) | rd_gnt_i | t2_rd_out_vec) & ~alloc_vec_i;
+    rd_out_d  = ((rd_out_q & ~rd_done_vec_i) | rd_gnt_i | t2_rd_out_vec) & ~alloc_vec_i;
   end
 
   // Speculative read of a chain head: set in T2; any action decides its data (route or drop)
   // and clears it. A full-set action drops it; the re-lookup asks for a new read.
   always @* begin
-    spec_live_d = ((spec_live_q & ~act_vec) | t2_rd_out_vec | t2_rd_need_vec) & ~alloc_vec_i;
+    spec_live_d = ((spec_live_q & ~act_vec_i) | t2_rd_out_vec | t2_rd_need_vec) & ~alloc_vec_i;
   end
 
   // Writes: needed until selected, then outstanding until write done.
   always @* begin
     wr_need_d = ((wr_need_q & ~wr_gnt_i) | act_wr_vec) & ~alloc_vec_i;
-    wr_out_d  = ((wr_out_q & ~mw_done_vec) | wr_gnt_i) & ~alloc_vec_i;
+    wr_out_d  = ((wr_out_q & ~mw_done_vec_i) | wr_gnt_i) & ~alloc_vec_i;
   end
 
-  // Completion: a COMP_ACK in the same cycle as the action that expects it still counts.
+  // Completion: a COMP_ACK in the same cycle as the action that expects it still counts. An
+  // RSPH_ERR to the requester, or its isolation, ends the wait as if it had arrived.
   always @* begin
-    comp_wait_d = (comp_wait_q | act_comp_vec) & ~comp_vec & ~alloc_vec_i;
+    comp_wait_d = (comp_wait_q | act_comp_vec) & ~comp_vec_i & ~err_told & ~iso_i & ~alloc_vec_i;
+  end
+
+  // Atomic done: awaited from an ATOMIC's action when the atomic unit is wired; an error
+  // completion ends the wait (the unit gets no line for it).
+  always @* begin
+    at_wait_d = (at_wait_q | act_at_vec) & ~at_done_vec_i & ~err_apply & ~alloc_vec_i;
+  end
+
+  // What the action recorded about the requester's data.
+  always @* begin
+    mem_src_d = (mem_src_q | (act_vec_i & {TRK_DEPTH{act_ok & (act_data_src_i == DSRC_MEM)}})) &
+                ~alloc_vec_i;
+    fwd_d = (fwd_q | (act_vec_i & {TRK_DEPTH{act_fwd}})) & ~alloc_vec_i;
   end
 
   // Snoop wait: set by an action with a forward or invalidations, cleared by snp_done_i. The
@@ -469,13 +457,14 @@ module ehn_trk_entry (
   // Responses: pending until selected, then selected until the rsp_* register has copied the
   // payload. A PUT_ACK or COMP is held (rsp_wait) until the snoop wait and the write are both
   // done. The write cannot be requested before the snoop wait clears, so with a write the
-  // hold ends at mw_done_valid_i; without one it ends at snp_done_i (wr_need_q is still set
-  // in the snp_done_i cycle when there is a write). GRANT is never held.
+  // hold ends at mw_done_vec_i; without one it ends at snp_done_i (wr_need_q is still set
+  // in the snp_done_i cycle when there is a write). GRANT is never held. A memory timeout
+  // ends the hold: its RSPH_ERR does not wait for the write that timed out.
   always @* begin
-    rsp_pend_d = ((rsp_pend_q & ~rsp_gnt_i) | act_rsp_vec) & ~alloc_vec_i;
-    rsp_wait_d = (rsp_wait_q | act_rsp_wait_vec) & ~mw_done_vec & ~(snp_done_i & ~wr_need_q) &
-                 ~alloc_vec_i;
-    rsp_sel_d = ((rsp_sel_q & ~rsp_load_vec) | rsp_gnt_i) & ~alloc_vec_i;
+    rsp_pend_d = ((rsp_pend_q & ~rsp_gnt_i) | act_rsp_vec | err_new | iso_close) & ~alloc_vec_i;
+    rsp_wait_d = (rsp_wait_q | act_rsp_wait_vec) & ~mw_done_vec_i &
+                 ~(snp_done_i & ~wr_need_q) & ~mem_apply & ~alloc_vec_i;
+    rsp_sel_d = ((rsp_sel_q & ~rsp_load_vec_i) | rsp_gnt_i) & ~alloc_vec_i;
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -497,6 +486,11 @@ module ehn_trk_entry (
       spec_live_q <= {TRK_DEPTH{1'b0}};
       set_wait_q  <= {TRK_DEPTH{1'b0}};
       vic_wait_q  <= {TRK_DEPTH{1'b0}};
+      at_wait_q   <= {TRK_DEPTH{1'b0}};
+      mem_err_q   <= {TRK_DEPTH{1'b0}};
+      snp_err_q   <= {TRK_DEPTH{1'b0}};
+      mem_src_q   <= {TRK_DEPTH{1'b0}};
+      fwd_q       <= {TRK_DEPTH{1'b0}};
     end else begin
       valid_q     <= valid_d;
       tail_q      <= tail_d;
@@ -515,6 +509,30 @@ module ehn_trk_entry (
       spec_live_q <= spec_live_d;
       set_wait_q  <= set_wait_d;
       vic_wait_q  <= vic_wait_d;
+      at_wait_q   <= at_wait_d;
+      mem_err_q   <= mem_err_d;
+      snp_err_q   <= snp_err_d;
+      mem_src_q   <= mem_src_d;
+      fwd_q       <= fwd_d;
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // Timeout events to the safety manager (registered)
+  // -------------------------------------------------------------------------
+  // Request timer: allocation to free. Memory timer: each AR or AW issued (re)starts it; a
+  // read or write done stops it when no other access of the entry is outstanding after it.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tmo_req_start_o <= {TRK_DEPTH{1'b0}};
+      tmo_req_stop_o  <= {TRK_DEPTH{1'b0}};
+      tmo_mem_start_o <= {TRK_DEPTH{1'b0}};
+      tmo_mem_stop_o  <= {TRK_DEPTH{1'b0}};
+    end else begin
+      tmo_req_start_o <= alloc_vec_i;
+      tmo_req_stop_o  <= ent_complete;
+      tmo_mem_start_o <= mem_hs_vec_i;
+      tmo_mem_stop_o  <= (rd_done_vec_i | mw_done_vec_i) & ~rd_out_d & ~wr_out_d;
     end
   end
 
@@ -522,9 +540,11 @@ module ehn_trk_entry (
   assign ent_free_o      = ent_complete;
   assign ent_tail_o      = tail_q;
   assign ent_spec_live_o = spec_live_q;
+  assign ent_atomic_o    = atomic_q;
   // A woken entry looks up again only once no memory read of it is needed or outstanding (a
-  // full-set action dropped its speculative read; the re-lookup may ask for a new one).
-  assign wake_req_o      = wake_q & ~rd_need_q & ~rd_out_q;
+  // full-set action dropped its speculative read; the re-lookup may ask for a new one). An
+  // isolated request without data is closed instead (iso_close).
+  assign wake_req_o      = wake_q & ~rd_need_q & ~rd_out_q & ~(iso_i & nodata_q);
   assign rd_req_o        = rd_need_q;
   // A write waits for the snoop answers (a PutV's owner line is written first by the snoop
   // path); one AND in front of the write selector, as the response selector has.
@@ -536,40 +556,51 @@ module ehn_trk_entry (
   // -------------------------------------------------------------------------
   wire [          TRK_DEPTH-1:0] wake_src;
   wire [TRK_DEPTH*TRK_DEPTH-1:0] wake_dec;  // [f*TRK_DEPTH+j]: f frees and wakes j
+  wire                           in_atomic;
+  wire                           in_nodata;
 
   // A freeing entry with a successor wakes it.
   assign wake_src = ent_complete & has_next_q;
+  assign in_atomic = (in_opcode_i == REQ_ATOMIC);
+  assign in_nodata = (in_opcode_i == REQ_GETS) | (in_opcode_i == REQ_GETM) |
+                     (in_opcode_i == REQ_GETV) | (in_opcode_i == REQ_PUTS) |
+                     (in_opcode_i == REQ_PUTE);
 
   genvar ent_g;
-  genvar own_g;
   generate
     for (ent_g = 0; ent_g < TRK_DEPTH; ent_g = ent_g + 1) begin : g_ent
-      reg [        SRC_W-1:0] src_q;
-      reg [      CLASS_W-1:0] class_q;
-      reg [CCP_REQ_OPC_W-1:0] opcode_q;
-      reg [    CCP_TXN_W-1:0] txnid_q;
-      reg [       LINE_W-1:0] line_q;
-      reg [CCP_WD_SLOT_W-1:0] wslot_q;
-      // Far-atomic operation and size: held for the atomic unit, not read by the tracker.
+      reg  [        SRC_W-1:0] src_q;
+      reg  [      CLASS_W-1:0] class_q;
+      reg  [CCP_REQ_OPC_W-1:0] opcode_q;
+      reg  [    CCP_TXN_W-1:0] txnid_q;
+      reg  [       LINE_W-1:0] line_q;
+      reg  [CCP_WD_SLOT_W-1:0] wslot_q;
+      reg                      atomic_bit_q;
+      reg                      nodata_bit_q;
+      // Far-atomic operation and size: sent to the atomic unit at admission (op_*), kept
+      // for the entry's lifetime but not read here.
       /* verilator lint_off UNUSEDSIGNAL */
-      reg [    CCP_AOP_W-1:0] aop_q;
-      reg [  CCP_ASIZE_W-1:0] asize_q;
+      reg  [    CCP_AOP_W-1:0] aop_q;
+      reg  [  CCP_ASIZE_W-1:0] asize_q;
       /* verilator lint_on UNUSEDSIGNAL */
-      reg [        TRK_W-1:0] next_q;
-      reg [CCP_RSP_OPC_W-1:0] rsp_opc_q;
-      reg [  CCP_GRANT_W-1:0] rsp_grant_q;
-      reg [    CCP_ACK_W-1:0] rsp_ack_cnt_q;
+      reg  [        TRK_W-1:0] next_q;
+      reg  [CCP_RSP_OPC_W-1:0] rsp_opc_q;
+      reg  [  CCP_GRANT_W-1:0] rsp_grant_q;
+      reg  [    CCP_ACK_W-1:0] rsp_ack_cnt_q;
+      wire                     rsp_act_wr;
 
       always @(posedge clk) begin
         if (alloc_vec_i[ent_g]) begin
-          src_q    <= in_src_i;
-          class_q  <= in_class_i;
-          opcode_q <= in_opcode_i;
-          txnid_q  <= in_txnid_i;
-          line_q   <= in_line_i;
-          wslot_q  <= in_wslot_i;
-          aop_q    <= in_aop_i;
-          asize_q  <= in_asize_i;
+          src_q        <= in_src_i;
+          class_q      <= in_class_i;
+          opcode_q     <= in_opcode_i;
+          txnid_q      <= in_txnid_i;
+          line_q       <= in_line_i;
+          wslot_q      <= in_wslot_i;
+          aop_q        <= in_aop_i;
+          asize_q      <= in_asize_i;
+          atomic_bit_q <= in_atomic;
+          nodata_bit_q <= in_nodata;
         end
       end
 
@@ -579,11 +610,21 @@ module ehn_trk_entry (
         end
       end
 
+      // The action's response, or RSPH_ERR (grant and ack count zero) when the entry is to be
+      // answered with the error response.
+      assign rsp_act_wr = act_rsp_vec[ent_g];
+
       always @(posedge clk) begin
-        if (act_vec[ent_g] & act_rsp_any) begin
-          rsp_opc_q     <= act_rsp_opc;
-          rsp_grant_q   <= act_rsp_grant_val;
-          rsp_ack_cnt_q <= act_rsp_ack_val;
+        if (rsp_act_wr | rsp_err_wr[ent_g]) begin
+          if (rsp_err_wr[ent_g] | act_err_ent[ent_g]) begin
+            rsp_opc_q     <= RSPH_ERR;
+            rsp_grant_q   <= {CCP_GRANT_W{1'b0}};
+            rsp_ack_cnt_q <= {CCP_ACK_W{1'b0}};
+          end else begin
+            rsp_opc_q     <= act_rsp_opc;
+            rsp_grant_q   <= act_rsp_grant_val;
+            rsp_ack_cnt_q <= act_rsp_ack_val;
+          end
         end
       end
 
@@ -597,13 +638,8 @@ module ehn_trk_entry (
       assign ent_rsp_grant_o[ent_g*CCP_GRANT_W+:CCP_GRANT_W]   = rsp_grant_q;
       assign ent_rsp_ack_cnt_o[ent_g*CCP_ACK_W+:CCP_ACK_W]     = rsp_ack_cnt_q;
       assign set_match[ent_g]                                  = (line_q[SET_W-1:0] == act_set_i);
-
-      // Requester port of the entry, one-hot over the coherent ports (none for I/O).
-      for (own_g = 0; own_g < N_CCP; own_g = own_g + 1) begin : g_own
-        localparam [CCP_PORT_W-1:0] PORT_IDX = own_g;
-        assign comp_own[own_g*TRK_DEPTH+ent_g] = ~src_q[SRC_IO_B] &
-                                                 (src_q[CCP_PORT_W-1:0] == PORT_IDX);
-      end
+      assign atomic_q[ent_g]                                   = atomic_bit_q;
+      assign nodata_q[ent_g]                                   = nodata_bit_q;
 
       // Wake scatter, source side: decode this entry's next pointer when it frees.
       ehn_trk_dec #(

@@ -6,9 +6,13 @@
 // before new requests (lk_* is a 2:1 multiplexer of that register and the admitted request).
 // Read: in T2 a chain head's speculative read loads mr_* directly when the register is free and
 // the read selector holds nothing (the selector, holding older reads, goes first).
-// Response credits: a count per port of free entries in the port's tracker response queue
-// (CCP_HRSP_Q_DEPTH at reset, - 1 when rsp_* loads a response for the port, + 1 per
-// rsp_crd_ret_i); rsp_crd_ok_o tells the response selector which entries' ports have two.
+// Response credits: a count per coherent port of free entries in the port's tracker response
+// queue (CCP_HRSP_Q_DEPTH at reset, - 1 when rsp_* loads a response for the port, + 1 per
+// rsp_crd_ret_i); rsp_crd_ok_o tells the response selector which entries' ports have two
+// (an I/O requester's response goes to the I/O bridge, which never stalls: always selectable).
+// Read mask: a coherent requester's read (not an ATOMIC's) is selected only while direct
+// transfer has a line slot for its port (dtx_rd_ok_i) and no other read of that port is
+// between its selection and its mr_* handshake (rd_blk_o, and the T2 load).
 // Latency: T2 read in cycle t: mr_valid_o from cycle t+1. Selected entry in cycle t: output
 // valid from cycle t+1 when the register is free. Stale-Put release: wd_rel_* one cycle after
 // the action.
@@ -25,6 +29,7 @@ module ehn_trk_out (
   in_class_i,
   in_opcode_i,
   in_txnid_i,
+  alloc_i,
   alloc_idx_i,
   wake_sel_valid_i,
   wake_sel_idx_i,
@@ -48,6 +53,9 @@ module ehn_trk_out (
   rd_sel_valid_i,
   rd_sel_idx_i,
   rd_take_o,
+  rd_gnt_i,
+  rd_blk_o,
+  dtx_rd_ok_i,
   mr_valid_o,
   mr_ready_i,
   mr_trk_o,
@@ -61,6 +69,7 @@ module ehn_trk_out (
   mw_line_o,
   mw_port_o,
   mw_slot_o,
+  mw_io_o,
   rsp_sel_valid_i,
   rsp_sel_idx_i,
   rsp_take_o,
@@ -72,6 +81,7 @@ module ehn_trk_out (
   rsp_hid_o,
   rsp_grant_o,
   rsp_ack_cnt_o,
+  rsp_io_o,
   rsp_crd_ret_i,
   rsp_crd_ok_o,
   act_valid_i,
@@ -82,6 +92,8 @@ module ehn_trk_out (
   wd_rel_slot_o,
   ent_line_i,
   ent_spec_live_i,
+  ent_atomic_i,
+  ccp_own_i,
   ent_src_i,
   ent_class_i,
   ent_opcode_i,
@@ -111,6 +123,7 @@ module ehn_trk_out (
   input wire [CLASS_W-1:0] in_class_i;
   input wire [CCP_REQ_OPC_W-1:0] in_opcode_i;
   input wire [CCP_TXN_W-1:0] in_txnid_i;
+  input wire alloc_i;  // the request is allocated (T1)
   input wire [TRK_W-1:0] alloc_idx_i;
   // Wake selection
   input wire wake_sel_valid_i;
@@ -138,6 +151,9 @@ module ehn_trk_out (
   input wire rd_sel_valid_i;
   input wire [TRK_W-1:0] rd_sel_idx_i;
   output wire rd_take_o;
+  input wire [TRK_DEPTH-1:0] rd_gnt_i;  // read selector grant (one-hot)
+  output wire [TRK_DEPTH-1:0] rd_blk_o;  // entries whose read may not be selected now
+  input wire [N_CCP-1:0] dtx_rd_ok_i;  // direct transfer has a line slot for the port
   output wire mr_valid_o;
   input wire mr_ready_i;
   output wire [TRK_W-1:0] mr_trk_o;
@@ -152,6 +168,7 @@ module ehn_trk_out (
   output wire [LINE_W-1:0] mw_line_o;
   output wire [CCP_PORT_W-1:0] mw_port_o;
   output wire [CCP_WD_SLOT_W-1:0] mw_slot_o;
+  output wire mw_io_o;  // the requester is an I/O port (mw_port_o is its index)
   // Response selection and response output
   input wire rsp_sel_valid_i;
   input wire [TRK_W-1:0] rsp_sel_idx_i;
@@ -164,6 +181,7 @@ module ehn_trk_out (
   output wire [CCP_HID_W-1:0] rsp_hid_o;
   output wire [CCP_GRANT_W-1:0] rsp_grant_o;
   output wire [CCP_ACK_W-1:0] rsp_ack_cnt_o;
+  output wire rsp_io_o;  // the requester is an I/O port (rsp_port_o is its index)
   // Response credits: returned per port; per entry, its port has a credit for the selector
   input wire [N_CCP-1:0] rsp_crd_ret_i;
   output wire [TRK_DEPTH-1:0] rsp_crd_ok_o;
@@ -177,6 +195,8 @@ module ehn_trk_out (
   // Entry fields, entry i at [i*W +: W]
   input wire [TRK_DEPTH*LINE_W-1:0] ent_line_i;
   input wire [TRK_DEPTH-1:0] ent_spec_live_i;  // a re-lookup's read is already issued
+  input wire [TRK_DEPTH-1:0] ent_atomic_i;  // the request is an ATOMIC
+  input wire [N_CCP*TRK_DEPTH-1:0] ccp_own_i;  // [p*TRK_DEPTH+k]: k's requester is port p
   input wire [TRK_DEPTH*SRC_W-1:0] ent_src_i;
   input wire [TRK_DEPTH*CLASS_W-1:0] ent_class_i;
   input wire [TRK_DEPTH*CCP_REQ_OPC_W-1:0] ent_opcode_i;
@@ -252,16 +272,88 @@ module ehn_trk_out (
   // -------------------------------------------------------------------------
   // Memory read request
   // -------------------------------------------------------------------------
-  reg               mr_valid_q;
-  reg               mr_valid_d;
-  reg  [ TRK_W-1:0] mr_trk_q;
-  reg  [LINE_W-1:0] mr_line_q;
-  wire              mr_free;
-  wire              mr_load;
+  reg                           mr_valid_q;
+  reg                           mr_valid_d;
+  reg     [          TRK_W-1:0] mr_trk_q;
+  reg     [         LINE_W-1:0] mr_line_q;
+  wire                          mr_free;
+  wire                          mr_load;
+  wire                          t2_rd_ok;  // the T2 read may load mr_* (not masked)
+
+  // -------------------------------------------------------------------------
+  // Read mask by direct-transfer line slots
+  // -------------------------------------------------------------------------
+  // dtx_rd_ok_i[p] is registered in direct transfer and falls only by a mr_* handshake of a
+  // port-p read, one cycle late. A port-p read therefore goes only when no other port-p read
+  // is selected, in T2 or in mr_* and not yet taken (rd_inflight_q, t2_blk): each one sees
+  // the flag after the previous one's handshake.
+  reg     [     CCP_PORT_W-1:0] t2_port_q;  // T2 request's port
+  reg                           t2_mask_q;  // T2 request's read is masked (coherent, not ATOMIC)
+  reg     [     CCP_PORT_W-1:0] mr_port_q;  // mr_* read's port
+  reg                           mr_mask_q;  // mr_* read is masked
+  reg     [          N_CCP-1:0] rd_inflight_q;
+  wire    [          N_CCP-1:0] rd_inflight_d;
+  wire    [          N_CCP-1:0] t2_port_hit;  // the T2 read's own port: the flag, nothing in flight
+  reg     [      TRK_DEPTH-1:0] rd_blk;
+  wire    [     CCP_PORT_W-1:0] rd_sel_port;
+  wire                          rd_sel_mask;
+  wire    [N_CCP*TRK_DEPTH-1:0] rd_blk_port;  // per port: entries of the port it blocks
+  integer                       rdm_i;
+
+  always @(posedge clk) begin
+    if (alloc_i) begin
+      t2_port_q <= in_src_i[CCP_PORT_W-1:0];
+      t2_mask_q <= ~in_src_i[SRC_IO_B] & (in_opcode_i != REQ_ATOMIC);
+    end
+  end
+
+  genvar rdm_g;
+  generate
+    for (rdm_g = 0; rdm_g < N_CCP; rdm_g = rdm_g + 1) begin : g_rd_port
+      localparam [CCP_PORT_W-1:0] PORT_IDX = rdm_g;
+      wire                 own_t2;  // the T2 read is a masked read of this port
+      wire                 own_mr;  // the mr_* read is one
+      wire                 gnt;  // a masked read of this port is granted now
+      wire                 port_ok;  // a masked read of this port may be selected
+      wire [TRK_DEPTH-1:0] own;
+
+      assign own = ccp_own_i[rdm_g*TRK_DEPTH+:TRK_DEPTH] & ~ent_atomic_i;
+      assign own_t2 = t2_mask_q & (t2_port_q == PORT_IDX);
+      assign own_mr = mr_mask_q & (mr_port_q == PORT_IDX);
+      assign gnt = |(rd_gnt_i & own);
+      assign port_ok = dtx_rd_ok_i[rdm_g] & ~rd_inflight_q[rdm_g] & ~(t2_valid_i & t2_rd_i &
+                                                                      own_t2);
+      assign rd_blk_port[rdm_g*TRK_DEPTH+:TRK_DEPTH] = own & {TRK_DEPTH{~port_ok}};
+      assign t2_port_hit[rdm_g] = own_t2 & dtx_rd_ok_i[rdm_g] & ~rd_inflight_q[rdm_g];
+      assign rd_inflight_d[rdm_g] = (rd_inflight_q[rdm_g] & ~(mr_valid_q & mr_ready_i & own_mr)) |
+                                    gnt | (t2_spec_ld_o & own_t2);
+    end
+  endgenerate
+
+  always @* begin
+    rd_blk = {TRK_DEPTH{1'b0}};
+    for (rdm_i = 0; rdm_i < N_CCP; rdm_i = rdm_i + 1) begin
+      rd_blk = rd_blk | rd_blk_port[rdm_i*TRK_DEPTH+:TRK_DEPTH];
+    end
+  end
+
+  assign t2_rd_ok = ~t2_mask_q | (|t2_port_hit);
+  assign rd_blk_o = rd_blk;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_inflight_q <= {N_CCP{1'b0}};
+    end else begin
+      rd_inflight_q <= rd_inflight_d;
+    end
+  end
+
+  assign rd_sel_port  = ent_src_i[rd_sel_idx_i*SRC_W+:CCP_PORT_W];
+  assign rd_sel_mask  = ~ent_src_i[rd_sel_idx_i*SRC_W+SRC_IO_B] & ~ent_atomic_i[rd_sel_idx_i];
 
   assign mr_free      = ~mr_valid_q | mr_ready_i;
   assign rd_take_o    = rd_sel_valid_i & mr_free;
-  assign t2_spec_ld_o = t2_valid_i & ~t2_hazard_i & t2_rd_i & mr_free & ~rd_sel_valid_i;
+  assign t2_spec_ld_o = t2_valid_i & ~t2_hazard_i & t2_rd_i & mr_free & ~rd_sel_valid_i & t2_rd_ok;
   assign mr_load      = rd_take_o | t2_spec_ld_o;
 
   always @* begin
@@ -286,6 +378,8 @@ module ehn_trk_out (
     if (mr_load) begin
       mr_trk_q  <= t2_spec_ld_o ? t2_idx_i : rd_sel_idx_i;
       mr_line_q <= t2_spec_ld_o ? t2_line_i : ent_line_i[rd_sel_idx_i*LINE_W+:LINE_W];
+      mr_port_q <= t2_spec_ld_o ? t2_port_q : rd_sel_port;
+      mr_mask_q <= t2_spec_ld_o ? t2_mask_q : rd_sel_mask;
     end
   end
 
@@ -302,6 +396,7 @@ module ehn_trk_out (
   reg  [       LINE_W-1:0] mw_line_q;
   reg  [   CCP_PORT_W-1:0] mw_port_q;
   reg  [CCP_WD_SLOT_W-1:0] mw_slot_q;
+  reg                      mw_io_q;
   wire                     mw_free;
   wire [   CCP_PORT_W-1:0] mw_port_sel;  // src[3:0]: the coherent port
 
@@ -333,6 +428,7 @@ module ehn_trk_out (
       mw_line_q <= ent_line_i[wr_sel_idx_i*LINE_W+:LINE_W];
       mw_port_q <= mw_port_sel;
       mw_slot_q <= ent_wslot_i[wr_sel_idx_i*CCP_WD_SLOT_W+:CCP_WD_SLOT_W];
+      mw_io_q   <= ent_src_i[wr_sel_idx_i*SRC_W+SRC_IO_B];
     end
   end
 
@@ -341,6 +437,7 @@ module ehn_trk_out (
   assign mw_line_o  = mw_line_q;
   assign mw_port_o  = mw_port_q;
   assign mw_slot_o  = mw_slot_q;
+  assign mw_io_o    = mw_io_q;
 
   // -------------------------------------------------------------------------
   // Response output
@@ -355,7 +452,9 @@ module ehn_trk_out (
   reg  [    CCP_HID_W-1:0] rsp_hid_q;
   reg  [  CCP_GRANT_W-1:0] rsp_grant_q;
   reg  [    CCP_ACK_W-1:0] rsp_ack_cnt_q;
+  reg                      rsp_io_q;
   wire                     rsp_free;
+  wire                     rsp_io_sel;  // src[SRC_IO_B]: the requester is an I/O port
   wire [   CCP_PORT_W-1:0] rsp_port_sel;  // src[3:0]: the coherent port
   wire [    CCP_HID_W-1:0] rsp_hid_sel;
   wire [CCP_RSP_OPC_W-1:0] rsp_opc_sel;
@@ -364,6 +463,7 @@ module ehn_trk_out (
   assign rsp_free     = ~rsp_valid_q | rsp_ready_i;
   assign rsp_take_o   = rsp_sel_valid_i & rsp_free;
   assign rsp_port_sel = ent_src_i[rsp_sel_idx_i*SRC_W+:CCP_PORT_W];
+  assign rsp_io_sel   = ent_src_i[rsp_sel_idx_i*SRC_W+SRC_IO_B];
 
   // The home ID is the entry index, zero-extended to the port's field.
   generate
@@ -405,6 +505,7 @@ module ehn_trk_out (
       rsp_hid_q     <= rsp_hid_out;
       rsp_grant_q   <= ent_rsp_grant_i[rsp_sel_idx_i*CCP_GRANT_W+:CCP_GRANT_W];
       rsp_ack_cnt_q <= ent_rsp_ack_cnt_i[rsp_sel_idx_i*CCP_ACK_W+:CCP_ACK_W];
+      rsp_io_q      <= rsp_io_sel;
     end
   end
 
@@ -426,7 +527,7 @@ module ehn_trk_out (
       reg                  ok_q;
       wire                 take;
 
-      assign take = rsp_take_o & (rsp_port_sel == crd_p);
+      assign take = rsp_take_o & ~rsp_io_sel & (rsp_port_sel == crd_p);
 
       always @* begin
         crd_d = crd_q;
@@ -453,7 +554,8 @@ module ehn_trk_out (
   endgenerate
 
   // Per entry: the credit flag of its port (src[3:0]), a 16:1 bit select; a port index
-  // >= N_CCP has no queue (its response is dropped) and is always selectable.
+  // >= N_CCP has no queue (its response is dropped) and is always selectable, and so is an
+  // I/O requester's response (the I/O bridge never stalls it).
   localparam N_PORT_IDX = 1 << CCP_PORT_W;
 
   wire [N_PORT_IDX-1:0] rsp_crd_ok_ext;
@@ -469,7 +571,8 @@ module ehn_trk_out (
   genvar ent_c;
   generate
     for (ent_c = 0; ent_c < TRK_DEPTH; ent_c = ent_c + 1) begin : g_ent_crd
-      assign rsp_crd_ok_o[ent_c] = rsp_crd_ok_ext[ent_src_i[ent_c*SRC_W+:CCP_PORT_W]];
+      assign rsp_crd_ok_o[ent_c] = ent_src_i[ent_c*SRC_W+SRC_IO_B] |
+                                   rsp_crd_ok_ext[ent_src_i[ent_c*SRC_W+:CCP_PORT_W]];
     end
   endgenerate
 
@@ -480,6 +583,7 @@ module ehn_trk_out (
   assign rsp_hid_o     = rsp_hid_q;
   assign rsp_grant_o   = rsp_grant_q;
   assign rsp_ack_cnt_o = rsp_ack_cnt_q;
+  assign rsp_io_o      = rsp_io_q;
 
   // -------------------------------------------------------------------------
   // Stale-Put write-data release (registered pulse)
@@ -490,7 +594,9 @@ module ehn_trk_out (
   wire                     wd_rel_load;
   wire [   CCP_PORT_W-1:0] wd_rel_port_sel;  // src[3:0]: the coherent port
 
-  assign wd_rel_load     = act_valid_i & act_wd_drop_i;
+  // An I/O requester's write data is held by the I/O bridge, which frees it at COMP or ERR:
+  // no release for it (its port index is an I/O port's, not a coherent port's).
+  assign wd_rel_load     = act_valid_i & act_wd_drop_i & ~ent_src_i[act_trk_i*SRC_W+SRC_IO_B];
   assign wd_rel_port_sel = ent_src_i[act_trk_i*SRC_W+:CCP_PORT_W];
 
   always @(posedge clk or negedge rst_n) begin

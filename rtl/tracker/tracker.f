@@ -1,4 +1,5 @@
 rtl/tracker/ehn_trk_dec.v
+rtl/tracker/ehn_trk_evt.v
 rtl/tracker/ehn_trk_age.v
 rtl/tracker/ehn_trk_sel.v
 rtl/tracker/ehn_trk_alloc.v

@@ -133,6 +133,16 @@ class TrkEnv:
                    self.dut.ev_valid_i, self.dut.ev_line_i):
             self._wr(hd, 0)
         self._wr(self.dut.act_wait_i, D.WAIT_NOW)
+        # Inputs of the safety manager, the atomic unit, direct transfer's read mask and the
+        # I/O bridge, held where the tracker behaves as without them (doc/units/tracker.rst):
+        # no timeout error, no isolated port, every port's memory reads allowed, ATOMIC
+        # entries not waiting for the atomic unit, no I/O COMP_ACK.
+        for hd in (self.dut.sm_tmo_err_valid_i, self.dut.sm_tmo_err_kind_i,
+                   self.dut.sm_tmo_err_trk_i, self.dut.sm_iso_i, self.dut.at_en_i,
+                   self.dut.at_done_valid_i, self.dut.at_done_trk_i,
+                   self.dut.iob_cack_valid_i, self.dut.iob_cack_trk_i):
+            self._wr(hd, 0)
+        self._wr(self.dut.dtx_rd_ok_i, (1 << len(self.dut.dtx_rd_ok_i)) - 1)
         self._wr(self.h_in_valid, 0)
         for hd in self.h_in:
             self._wr(hd, 0)
