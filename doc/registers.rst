@@ -45,19 +45,17 @@ All registers of the map are built. HN_FLT_STATUS, HN_FLT_LOG0-2, HN_FLT_OVF, HN
 HN_ISO are kept by the safety manager and read and written through the register block. What is
 not built yet behind them (``doc/units/safety.rst``):
 
-- HN_TMO_SNP drives the snoop timers (the snoop unit sends their start and stop events);
-  HN_TMO_REQ and HN_TMO_MEM drive the request and memory timers, whose start and stop events
-  the tracker does not send yet, so REQ_TMO and MEM_TMO do not fire.
+- HN_TMO_SNP, HN_TMO_REQ and HN_TMO_MEM drive the snoop timers (events from the snoop unit)
+  and the request and memory timers (events from the tracker); a snoop or memory timeout is
+  completed with RSPH_ERR by the tracker (``doc/units/tracker.rst``).
 - HN_ERRINJ: CCP_PAR (the next request of the chosen port is taken as a parity error), SF_SGL
   and SF_DBL (one or two bits of the next lookup's PLRU code word flipped: SF_CORR, SF_UNCORR)
-  work; TMO forces the request timer of the next allocated entry, which needs the tracker's
-  start events above.
-- HN_ISO: the ingress fences the port's requests (RSPH_ERR) and the snoop unit answers its
-  snoops for it (a forward to it ends in a snoop timeout at once); the tracker's part and the
-  poisoning of the port's lines are not built yet.
+  work; TMO forces the request timer of the next allocated entry.
+- HN_ISO: the ingress fences the port's requests (RSPH_ERR), the snoop unit answers its
+  snoops for it (a forward to it ends in a snoop timeout at once) and the tracker completes
+  its waiting entries with error; the poisoning of the port's lines is not built.
 - HN_FLT_LOG0 PORT, TRK and ADDR are zero where a source does not supply them
-  (``doc/units/safety.rst``, Fault sources and classes); SNP_TMO's ADDR and MEM_RESP's ADDR of
-  an R error need the tracker's entry records and read zero until it sends them.
+  (``doc/units/safety.rst``, Fault sources and classes).
 
 Fault sources and classes
 -------------------------

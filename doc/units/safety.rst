@@ -167,9 +167,10 @@ Signal                       Dir     Meaning
 Connected in ``ehn_top``: the snoop timer's events, ``ent_snp_port_i`` and ``tmo_snp_now_i``
 from the snoop unit (``doc/units/snoop.rst``, Safety); ``inj_ccp_par_o`` / ``inj_ccp_done_i``
 to and from the ingress (``doc/units/ingress.rst``); ``sm_iso_o`` to the ingress and the snoop
-unit. Tied to zero until their units drive them: the request and memory timers' events and
-``ent_src_i`` / ``ent_line_i`` (tracker), so REQ_TMO and MEM_TMO do not fire and SNP_TMO logs
-ADDR zero. ``inj_sf_sgl_o`` / ``inj_sf_dbl_o`` / ``inj_sf_done_i`` are connected to the snoop
+unit and the tracker; the request and memory timers' events and ``ent_src_i`` /
+``ent_line_i`` from the tracker (``doc/units/tracker.rst``), which also takes ``tmo_err_*``
+and carries out the error completion; ``ent_line_i`` also gives the record stage the line of
+an R error (MEM_RESP). ``inj_sf_sgl_o`` / ``inj_sf_dbl_o`` / ``inj_sf_done_i`` are connected to the snoop
 filter.
 
 Fault collector
@@ -312,8 +313,8 @@ automatic set):
   isolated port), so the line is treated as lost as for a silent owner (Timeouts). A relay to
   an isolated requester is dropped. Snoops already queued for the port stay queued and are
   still offered on its SNP link (the link's valid is never withdrawn).
-- Tracker (``sm_iso`` input, ``doc/units/tracker.rst``): the port's waiting entries completed
-  with error, as that page says.
+- Tracker (``sm_iso`` input, ``doc/units/tracker.rst``, Isolation): the port's waiting entries
+  completed with error, as that page says.
 - The lines it owned, poisoned in memory: not built (the snoop filter's stretch); a later
   request for such a line forwards to the isolated owner and so meets the snoop timeout above.
 
@@ -349,9 +350,9 @@ Known weaknesses
 
 - MEM_RESP has one class: a BRESP error that the memory interface's retry then recovers is
   logged as UNCORR like a lost write.
-- Not connected yet: the tracker's timer events, entry records and error completion (so
-  REQ_TMO and MEM_TMO never fire and SNP_TMO logs ADDR zero), the poisoning of an isolated
-  port's lines.
+- Not built: the poisoning of an isolated port's lines. Direct transfer's part of the
+  timeouts (MEM: the late line dropped; SNP: the silent owner's forward record completed and,
+  for an owner, a poisoned write of the line) belongs to that unit and is not on this branch.
 - A snoop timeout or isolation completes an entry while its snoop may still wait in the silent
   port's queue; when that snoop is later taken and answered, the answer names the entry's
   index, which by then may belong to a new transaction that also snoops that port (the hid has

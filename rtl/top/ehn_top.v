@@ -745,6 +745,14 @@ module ehn_top (
   wire [        N_MEM*MEM_ID_W-1:0] mi_flt_b_id;  // a write-back buffer index, not logged
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Tracker to safety manager: request and memory timer events, entry records
+  wire [             TRK_DEPTH-1:0] trk_tmo_req_start;
+  wire [             TRK_DEPTH-1:0] trk_tmo_req_stop;
+  wire [             TRK_DEPTH-1:0] trk_tmo_mem_start;
+  wire [             TRK_DEPTH-1:0] trk_tmo_mem_stop;
+  wire [       TRK_DEPTH*SRC_W-1:0] trk_ent_src;
+  wire [      TRK_DEPTH*LINE_W-1:0] trk_ent_line;
+
   // Snoop unit to safety manager: snoop timer events, records, illegal-answer record
   wire [             TRK_DEPTH-1:0] snp_tmo_start;
   wire [             TRK_DEPTH-1:0] snp_tmo_stop;
@@ -793,7 +801,7 @@ module ehn_top (
     .mi_b_valid_i      (mi_flt_b_valid),
     .mi_b_kind_i       (mi_flt_b_kind),
     .mi_b_line_i       (mi_flt_b_line),
-    .ent_line_i        ({TRK_DEPTH * LINE_W{1'b0}}),
+    .ent_line_i        (trk_ent_line),
     .iop_proto_i       ({N_IOP{1'b0}}),
     .dir_state_i       (1'b0),
     .flt_valid_o       (flt_valid),
@@ -809,8 +817,6 @@ module ehn_top (
   assign flt_dir_set   = pe_act_line[SET_W-1:0];
   assign flt_dir_way   = pe_act_uncorr_way;
 
-  // The tracker does not yet drive its timer events and entry records, nor the snoop filter
-  // its injection report: tied off here.
   ehn_sm #(
     .N_CCP      (N_CCP),
     .TRK_DEPTH  (TRK_DEPTH),
@@ -847,15 +853,15 @@ module ehn_top (
     .sm_iso_o        (sm_iso),
     .irq_fault_o     (irq_fault_o),
     .fault_n_o       (fault_n_o),
-    .tmo_req_start_i ({TRK_DEPTH{1'b0}}),
-    .tmo_req_stop_i  ({TRK_DEPTH{1'b0}}),
+    .tmo_req_start_i (trk_tmo_req_start),
+    .tmo_req_stop_i  (trk_tmo_req_stop),
     .tmo_snp_start_i (snp_tmo_start),
     .tmo_snp_stop_i  (snp_tmo_stop),
-    .tmo_mem_start_i ({TRK_DEPTH{1'b0}}),
-    .tmo_mem_stop_i  ({TRK_DEPTH{1'b0}}),
+    .tmo_mem_start_i (trk_tmo_mem_start),
+    .tmo_mem_stop_i  (trk_tmo_mem_stop),
     .tmo_snp_now_i   (snp_tmo_now),
-    .ent_src_i       ({TRK_DEPTH * SRC_W{1'b0}}),
-    .ent_line_i      ({TRK_DEPTH * LINE_W{1'b0}}),
+    .ent_src_i       (trk_ent_src),
+    .ent_line_i      (trk_ent_line),
     .ent_snp_port_i  (snp_ent_port),
     .tmo_err_valid_o (sm_tmo_err_valid),
     .tmo_err_kind_o  (sm_tmo_err_kind),
@@ -1021,31 +1027,24 @@ module ehn_top (
   // atomic unit's operand capture, the I/O bridge's response and write routing) and their
   // inputs tied so that the tracker behaves as before they are wired: no I/O COMP_ACK, every
   // coherent port's memory reads allowed, ATOMIC entries not waiting for the atomic unit.
-  wire [       TRK_DEPTH-1:0] trk_tmo_req_start;
-  wire [       TRK_DEPTH-1:0] trk_tmo_req_stop;
-  wire [       TRK_DEPTH-1:0] trk_tmo_mem_start;
-  wire [       TRK_DEPTH-1:0] trk_tmo_mem_stop;
-  wire [ TRK_DEPTH*SRC_W-1:0] trk_ent_src;
-  wire [TRK_DEPTH*LINE_W-1:0] trk_ent_line;
-  wire                        trk_op_valid;
-  wire [           TRK_W-1:0] trk_op_trk;
-  wire [      CCP_PORT_W-1:0] trk_op_port;
-  wire [       CCP_TXN_W-1:0] trk_op_txnid;
-  wire [            PA_W-1:0] trk_op_addr;
-  wire [       CCP_AOP_W-1:0] trk_op_aop;
-  wire [     CCP_ASIZE_W-1:0] trk_op_asize;
-  wire [   CCP_WD_SLOT_W-1:0] trk_op_slot;
-  wire                        trk_rsp_io;
-  wire                        trk_mw_io;
-  wire [           N_IOP-1:0] iob_cack_valid;
-  wire [     N_IOP*TRK_W-1:0] iob_cack_trk;
-  wire [           N_CCP-1:0] dtx_rd_ok;
-  wire                        at_en;
-  wire                        at_done_valid;
-  wire [           TRK_W-1:0] at_done_trk;
-  wire                        trk_unused_tmo;
-  wire                        trk_unused_op;
-  wire                        trk_unused_io;
+  wire                     trk_op_valid;
+  wire [        TRK_W-1:0] trk_op_trk;
+  wire [   CCP_PORT_W-1:0] trk_op_port;
+  wire [    CCP_TXN_W-1:0] trk_op_txnid;
+  wire [         PA_W-1:0] trk_op_addr;
+  wire [    CCP_AOP_W-1:0] trk_op_aop;
+  wire [  CCP_ASIZE_W-1:0] trk_op_asize;
+  wire [CCP_WD_SLOT_W-1:0] trk_op_slot;
+  wire                     trk_rsp_io;
+  wire                     trk_mw_io;
+  wire [        N_IOP-1:0] iob_cack_valid;
+  wire [  N_IOP*TRK_W-1:0] iob_cack_trk;
+  wire [        N_CCP-1:0] dtx_rd_ok;
+  wire                     at_en;
+  wire                     at_done_valid;
+  wire [        TRK_W-1:0] at_done_trk;
+  wire                     trk_unused_op;
+  wire                     trk_unused_io;
 
   assign iob_cack_valid = {N_IOP{1'b0}};
   assign iob_cack_trk = {N_IOP * TRK_W{1'b0}};
@@ -1053,8 +1052,6 @@ module ehn_top (
   assign at_en = 1'b0;
   assign at_done_valid = 1'b0;
   assign at_done_trk = {TRK_W{1'b0}};
-  assign trk_unused_tmo = ^{trk_tmo_req_start, trk_tmo_req_stop, trk_tmo_mem_start,
-                            trk_tmo_mem_stop, trk_ent_src, trk_ent_line};
   assign trk_unused_op  = ^{trk_op_valid, trk_op_trk, trk_op_port, trk_op_txnid, trk_op_addr,
                             trk_op_aop, trk_op_asize, trk_op_slot};
   assign trk_unused_io = ^{trk_rsp_io, trk_mw_io};
