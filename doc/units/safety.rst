@@ -386,6 +386,29 @@ Run on this unit so far (its tests are written by others from this page):
   and memory timers due in the same cycle were reported SNP first and MEM in the next cycle;
   a planted fault applied to a copy of ``ehn_sm_tmo.v`` (a deliberate test bug: the MEM take
   no longer yields to SNP) stopped that run on the checker's ``take_onehot`` property.
-- Not run: the request and memory timers' bounds (the memory timer fired once, at a short
-  HN_TMO_MEM), many due timers at once, a start in a tick cycle, PA_W 32
-  and 52, the same-cycle race at the tracker (its side is not built).
+- Not run (the development check above): the request and memory timers' bounds (the memory
+  timer fired once, at a short HN_TMO_MEM), many due timers at once, a start in a tick cycle,
+  PA_W 32 and 52.
+
+Run on this revision (the snoop unit's timer events, isolation, CCP_PAR and SF injection, the
+record stage, the tracker's events and error completion merged; direct transfer's part of the
+timeouts not on the branch), edge-pair, ``dv/run.py --config edge-pair``, with every bound
+checker, tests written from this page by the verification side:
+
+- Pass: fault_ccp_parity, fault_ccp_illegal, fault_inj_ccp_par, fault_sf_corr,
+  fault_mem_resp, fault_req_tmo, reg_driver, reg_driver_selftest, ingress_errors, and the
+  regression tests read_miss, random_mix, write_back, share_mesi, share_moesi,
+  race_putm_fwd_getm, race_evict_mesi, deep_outstanding, many_lines_moesi,
+  fwd_gets_latency_idle.
+- Fail: safety_snp_tmo_example (the log reads {UNCORR, SNP_TMO, port, trk, addr} as expected
+  and the requester gets RSPH_ERR; the silent owner's line is not written to memory poisoned,
+  direct transfer's part); fault_snp_tmo (same poisoned write; and a PutV of the RC port
+  answered RSPH_ERR twice, cause not traced); safety_tmo_race (a forwarded line that arrives
+  after the report is still delivered by direct transfer, so the read completes with its DATA
+  and gets no RSPH_ERR: the late forward is to be dropped by direct transfer); fault_mem_tmo
+  (the late memory line is delivered after the RSPH_ERR: direct transfer's DROP);
+  safety_isolation (the lines the isolated port owned are not poisoned: not built);
+  fault_sf_uncorr (the test expects RSPH_ERR after SF_DBL; Error injection above says the
+  lookup is served normally).
+- Not run: soc-cluster, the fault campaign's remaining kinds (fault_iop_proto, dir_state),
+  sby proofs, ASAP7 timing of the new logic (record stage, time-base restart compare).
