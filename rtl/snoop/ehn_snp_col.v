@@ -6,7 +6,8 @@
 // or SNP_ACK (snp_rsp_*) and a forward done (fwd_done_*), one relay taken (rly_take_i) and one
 // snoop timeout (tmo_err_*): each event has its own state bit, so none is lost.
 // Isolated ports (iso_i): their Inv-Acks count as given at once. A snoop timeout counts every
-// missing answer as given (no data); an answer in that cycle or later is late and illegal.
+// missing Inv-Ack as given; a missing forward answer is then ended by direct transfer's one
+// forward done; other answers in that cycle or later are late and illegal.
 // done_o[k] pulses once when entry k is active and nothing is expected, left to relay or in
 // the relay pipeline (rly_busy_i). tmo_start_o / tmo_stop_o / ent_port_o / tmo_now_o feed
 // the safety manager's snoop timer. Unexpected answers change nothing and raise
@@ -159,7 +160,7 @@ module ehn_snp_col (
   wire [      TRK_DEPTH-1:0] col_fwd_d;
   reg  [      TRK_DEPTH-1:0] col_lost_q;  // a snoop was not sent: time the entry out now
   wire [      TRK_DEPTH-1:0] col_lost_d;
-  reg  [      TRK_DEPTH-1:0] col_fwd_tmo_q;  // forward given up by a timeout, done not seen
+  reg  [      TRK_DEPTH-1:0] col_fwd_tmo_q;  // timed out: only direct transfer ends the forward
   wire [      TRK_DEPTH-1:0] col_fwd_tmo_d;
   reg  [      TRK_DEPTH-1:0] col_rly_en_q;  // Inv-Acks are relayed to the requester
   wire [      TRK_DEPTH-1:0] col_rly_en_d;
@@ -217,7 +218,6 @@ module ehn_snp_col (
       wire    [     N_CCP-1:0] ack_hit;
       wire    [     N_CCP-1:0] fwd_port_oh;  // stored forward port, decoded
       wire    [     N_CCP-1:0] fwd_exp;
-      wire    [     N_CCP-1:0] fwd_tmo_exp;
       wire    [     N_CCP-1:0] rly_first;
       wire    [     N_CCP-1:0] wait_first;
       reg     [CCP_PORT_W-1:0] wait_port;
@@ -227,7 +227,8 @@ module ehn_snp_col (
       wire    [     N_CCP-1:0] wait_above;
       /* verilator lint_on UNUSEDSIGNAL */
       wire                     fwd_ok;
-      wire                     fwd_absorb;
+      wire                     fwd_done_ok;
+      wire                     fwd_ack_ok;
       wire                     load;
       wire                     tmo;
       wire                     waiting_q;
@@ -247,13 +248,15 @@ module ehn_snp_col (
         assign fwd_port_oh[port] = (fwd_port_q == PORT_IDX);
       end
 
-      // The one port whose forward done is expected, and the one whose forward was given up
-      // by a timeout: direct transfer completes that forward's record with one more done.
+      // The one port whose forward answer is expected. The forward is answered by its line
+      // delivered (direct transfer's forward done) or by SNP_ACK. After a snoop timeout only
+      // direct transfer's forward done ends it: it completes the forward's record (a poisoned
+      // write of the line, then exactly one forward done), unless its done came in the
+      // timeout's own cycle.
       assign fwd_exp     = {N_CCP{fwd_q}} & fwd_port_oh;
-      assign fwd_tmo_exp = {N_CCP{fwd_tmo_q}} & fwd_port_oh;
-      // The forward is answered by its line delivered (direct transfer) or by SNP_ACK.
-      assign fwd_ok      = |((fwd_hit | ack_hit) & fwd_exp) & ~tmo;
-      assign fwd_absorb  = |(fwd_hit & fwd_tmo_exp);
+      assign fwd_done_ok = |(fwd_hit & fwd_exp);
+      assign fwd_ack_ok  = |(ack_hit & fwd_exp) & ~tmo & ~fwd_tmo_q;
+      assign fwd_ok      = fwd_done_ok | fwd_ack_ok;
 
       // Counted as given: an expected INV_ACK, every expected one of an isolated port, and on
       // a timeout every one still expected.
@@ -293,14 +296,14 @@ module ehn_snp_col (
       end
 
       always @* begin
-        fwd_d = fwd_q & ~fwd_ok & ~tmo;
+        fwd_d = fwd_q & ~fwd_ok;
         if (load) begin
           fwd_d = ld_fwd_i;
         end
       end
 
       always @* begin
-        fwd_tmo_d = (fwd_tmo_q & ~fwd_absorb) | (fwd_q & tmo);
+        fwd_tmo_d = (fwd_tmo_q | tmo) & fwd_d;
         if (load) begin
           fwd_tmo_d = 1'b0;
         end
@@ -369,8 +372,10 @@ module ehn_snp_col (
       assign col_stop_d[ent]                = waiting_q & ~waiting_d;
       // Late: any answer in the timeout's cycle. An answer the entry never expected.
       assign col_inv_bad[ent*N_CCP+:N_CCP]  = inv_hit & (~inv_q | {N_CCP{tmo}});
-      assign col_fwd_bad[ent*N_CCP+:N_CCP]  = fwd_hit & ~((fwd_exp &{N_CCP{~tmo}}) | fwd_tmo_exp);
-      assign col_ack_bad[ent*N_CCP+:N_CCP]  = ack_hit & ~(fwd_exp &{N_CCP{~tmo}});
+      // Late: a forward done in the timeout's cycle (it still ends the forward) and any
+      // SNP_ACK from then on.
+      assign col_fwd_bad[ent*N_CCP+:N_CCP]  = fwd_hit & ~(fwd_exp &{N_CCP{~tmo}});
+      assign col_ack_bad[ent*N_CCP+:N_CCP]  = ack_hit & ~(fwd_exp &{N_CCP{~tmo & ~fwd_tmo_q}});
       assign rly_req_o[ent]                 = |rly_q;
       assign rly_info_o[ent*INFO_W+:INFO_W] = info_q;
       assign ent_port_o[ent*SRC_W+:SRC_W]   = ent_port_q;
