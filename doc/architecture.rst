@@ -369,7 +369,8 @@ md_poison             1               RRESP was SLVERR or DECERR (and some byte 
 
 Beats of different tracker entries may interleave beat by beat on one stream (as the memory
 interleaved them on R); the two beats of one entry come beat 0 first. Direct transfer routes
-every beat by ``md_trk`` and ``md_beat`` alone and takes a beat 0 in every cycle.
+every beat by ``md_trk`` and ``md_beat`` alone and takes a beat in every cycle (``md_ready`` is
+constant 1: each entry's line is parked in its own words until its destination takes it).
 
 Memory interface fault events (``ehn_memif`` out, for the safety manager; per memory port):
 ``flt_r_valid`` / ``flt_r_kind`` (1) / ``flt_r_id`` (MEM_ID_W) for an R beat with an error
@@ -379,8 +380,13 @@ are ``MIF_FLT_*`` in ``rtl/include/ehn_defs.vh``. ``flt_mem_resp`` (one pulse fo
 is the HN_FLT_STATUS source FLT_MEM_RESP.
 
 Direct transfer to tracker: ``rd_done_valid`` [N_MEM] and ``rd_done_trk`` [N_MEM*TRK_W],
-one pulse per memory read when its line has been written into the requester's DAT slot or
-dropped.
+one pulse per memory read when its line has been written into its destination's slot (the
+requester's DAT slot, the I/O port's line slot or the atomic line register) or dropped.
+``dtx_rd_ok`` [N_CCP] (registered): bit p is 1 when coherent port p may be issued one more
+memory read; the tracker masks its read choice with it (I/O, atomic and victim reads are never
+masked). Every read has its line slot in direct transfer (the entry's own park words), so the
+bits are constant 1. Direct transfer observes the tracker's read issue
+(``mr_valid & mr_ready``, ``mr_trk``).
 
 Completion intake to tracker: ``comp_valid`` [N_CCP], ``comp_trk`` [N_CCP*TRK_W], one pulse
 per COMP_ACK received on a port's client-to-home RSP channel.
@@ -470,17 +476,38 @@ no DATA (a PutV's forward: the owner's dirty line is written before the PutV's b
 memory write leaves on ``swb_*`` (valid/ready; trk, line, 512 data bits, poison) to the memory
 interface, which takes it into its write-back buffer like a tracker write (visible to later
 reads from the next cycle). ``fwd_done_valid[n]`` / ``fwd_done_trk`` (n = the answering port)
-pulse when the forwarded line has been written into the requester's DAT slot (or dropped) and,
-where needed, taken by the memory interface.
+pulse when the forwarded line has been written into the requester's DAT slot or direct
+transfer's park for forwarded lines (or dropped) and, where needed, taken by the memory
+interface.
 
 Back-invalidation recalls write a forward record of their own (``vic_valid``, ``vic_trk``,
 ``vic_line``, ``vic_fwd_port``, an event from the tracker's victim flow): the owner's answer to
 the snoop with hid ``vic_trk`` is written to memory at ``vic_line`` if SNP_DIRTY, dropped if
 SNP_CLEAN, delivered to no requester; ``fwd_done`` pulses as for other forwards. A forwarded line
-whose hid names an entry with no pending forward record is dropped and reported
+whose hid names an entry with no forward record waiting for an answer is dropped and reported
 (``stray_valid``, ``stray_port``; FLT_CCP_ILLEGAL). Each coherent port has its own DAT line slot in
 direct transfer; the forwarded data of all ports is merged into one lane, line by line, before
-the queues.
+the queues; a line its destination does not take within two cycles waits in a park indexed by
+entry, so no destination holds the lane.
+
+Direct transfer to the atomic unit, the I/O bridge and from the safety manager
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+- ``at_ln_*`` (to the atomic unit's ``ln_*``; valid/ready, registered): entry, 512 data bits,
+  poison. The memory line of AT1 / AT2 and the owner's line of AT3 (a record with grant
+  GRANT_NONE) go here instead of the requester's DAT link once ``at_ln_ready`` has been high
+  after reset; ``ehn_top`` ties ``at_ln_ready`` low while the atomic unit is not wired, and
+  ATOMIC lines then go to the requester as DATA (GRANT_NONE).
+- ``at_rt_*`` (from the atomic unit's ``rt_*``; valid/ready): entry, requester port, txnid, 512
+  data bits, poison; sent on the requester's DAT link as DATA, GRANT_NONE, ack count 0.
+- ``iod_*`` [N_IOP] (to the I/O bridge's ``dat_*``; valid only, the bridge takes every beat):
+  txnid, hid, beat, 256 data bits, poison, err (0); the DATA of requesters with ``SRC_IO_B``
+  set, two contiguous beats per line.
+- ``tmo_valid``, ``tmo_kind``, ``tmo_trk`` (the safety manager's ``tmo_err_*``): TMO_MEM drops
+  the entry's memory line (``rd_done`` still pulses); TMO_SNP drops it too and completes a
+  forward whose owner never answered: a poisoned write of the line on ``swb_*`` and
+  ``fwd_done`` on the forward's target port; a late answer is a stray (FLT_CCP_ILLEGAL). The
+  protocol engine's ``act_fwd_port`` names that target.
 
 Tracker
 ~~~~~~~

@@ -2,13 +2,18 @@ Direct transfer
 ===============
 
 Direct transfer (``rtl/dtx``) sends memory read data and data forwarded by an owning client to
-the requester's home-to-client DAT link, drops the data of speculative reads that the protocol
-engine did not use, and hands dirty forwarded lines that must reach memory to the memory
-interface (``swb_*``). Data routes itself: a memory beat carries its tracker entry (the AXI read
-ID), a forwarded beat the hid of the snoop it answers, and the entry's routing record, written
-by the protocol-engine action (or by a back-invalidation recall, ``vic_*``), names the
+its destination: the requester's home-to-client DAT link (a coherent requester), the I/O
+bridge's line stream of the requester's I/O port (``iod_*``, a requester with ``SRC_IO_B``
+set), or the atomic unit's line input (``at_ln_*``, an ATOMIC). It sends the atomic unit's old
+line (``at_rt_*``) to the requester's DAT link, drops the data of speculative reads that the
+protocol engine did not use, and hands dirty forwarded lines that must reach memory to the
+memory interface (``swb_*``). Data routes itself: a memory beat carries its tracker entry (the
+AXI read ID), a forwarded beat the hid of the snoop it answers, and the entry's routing record,
+written by the protocol-engine action (or by a back-invalidation recall, ``vic_*``), names the
 destination. Every line is assembled before it is routed, so beats of different entries may
-interleave on any input, and every destination port has its own line slot. Interfaces are fixed in
+interleave on any input, and every destination has its own line slot. The safety manager's
+timeouts (``tmo_*``) drop a timed-out entry's memory line and complete a forward whose owner
+never answered. Interfaces are fixed in
 ``doc/architecture.rst`` (sections "Interfaces between units" and "Snoop path interfaces"); the
 DAT links in ``doc/coherent_port.rst``.
 
@@ -16,22 +21,34 @@ DAT links in ``doc/coherent_port.rst``.
 Module                 Function
 =====================  ===================================================================
 ``ehn_dtx``            Record writes from the action and the recall input, N_MEM memory
-                       streams, the forwarded-data lane, N_CCP destination slots, done
-                       events.
+                       streams, the forwarded-data lane, the old-line return register,
+                       N_CCP + N_IOP destination slots and the atomic line register, done
+                       events, timeout intake.
 ``ehn_dtx_tbl``        Routing table: per tracker entry a memory record, a forward record and
-                       the destination fields (flops); the forwarded line's address in two
-                       1R1W RAMs (one written by actions, one by recalls).
-``ehn_dtx_mstrm``      One memory stream: beat-0 park RAM indexed by entry, line register,
-                       record lookup and decision register.
+                       the destination fields (flops); the forwarded line's address and the
+                       forward's target port in two 1R1W RAMs (one written by actions, one by
+                       recalls); the pick of forwards that a snoop timeout completes.
+``ehn_dtx_mstrm``      One memory stream: two park RAMs (one per beat) indexed by entry, the
+                       complete flags, round-robin pick of a line that may leave, record
+                       lookup, offer stage. A second instance is the lane's park.
 ``ehn_dtx_fwd``        Forwarded data: per answering port a beat-0 register, one lane merged
-                       from all ports (round-robin, whole lines), record lookup, decided-line
-                       register that also drives ``swb_*``, done and stray events.
-``ehn_dtx_dec``        Decided-line register of the lane: the line with its record,
-                       formatted as it will appear on the link (parities computed).
+                       from all ports and the timeout pick (round-robin, whole lines), record
+                       lookup, decided-line register that also drives ``swb_*``, done and
+                       stray events.
+``ehn_dtx_dec``        Decided-line register (of the lane, and of the old-line return): the
+                       line with its record, formatted as it will appear on the link
+                       (parities computed).
 ``ehn_dtx_fmt``        Formatting of a decision (combinational): destination one-hot, hid,
                        control parity of both beats; used by the streams and the lane.
-``ehn_dtx_dq``         One destination: round-robin arbiter over the N_MEM + 1 line sources,
-                       one line slot, DAT link beat select.
+``ehn_dtx_dq``         One destination port: round-robin arbiter over its line sources (N_MEM
+                       + 3 for a coherent port, N_MEM + 2 for an I/O port), one line slot, the
+                       link's beat select, the registered room flag.
+``ehn_dtx_at``         The atomic unit's line input: round-robin arbiter over the N_MEM + 2
+                       line sources, one line register driving ``at_ln_*``.
+``ehn_dtx_sel``        Source choice of one destination (used by ``ehn_dtx_dq`` and
+                       ``ehn_dtx_at``): round-robin arbiter over the sources' registered
+                       requests, take while the destination has room, one-hot AND-OR select of
+                       the granted line.
 ``ehn_dtx_fields.vh``  Field layouts shared by the modules.
 =====================  ===================================================================
 
@@ -47,6 +64,7 @@ Parameter      Meaning
 =============  ===============================================================================
 ``N_CCP``      coherent ports, 1 to 16: one DAT link and destination slot each, one
                forwarded-data input each
+``N_IOP``      I/O ports, 1 to 8: one line stream (``iod_*``) and destination slot each
 ``N_MEM``      memory read-data streams, 1, 2 or 4
 ``TRK_DEPTH``  tracker entries, power of 2 from 8 to 128: routing-table entries and the depth
                of each memory stream's park RAM; the hid sent is the entry index, zero-extended
@@ -56,17 +74,18 @@ Parameter      Meaning
 =============  ===============================================================================
 
 All are checked at elaboration. No run-time configuration. Each destination holds one line
-in its slot; each line source holds one more.
+in its slot; the memory streams and the lane's park hold one line per tracker entry.
 
-Storage per configuration (RAMs behind ``ehn_ram_1p`` / ``ehn_ram_2p``, which map an array of
-more than 4,096 bits to ASAP7 macros and keep smaller ones in flops):
+Storage per configuration (1R1W RAMs behind ``ehn_ram_2p``, which maps an array of more than
+4,096 bits to ASAP7 fakeregfile macros and keeps smaller ones in flops):
 
-============================  ================================  ============================
-Array                         soc-cluster                       edge-pair
-============================  ================================  ============================
-park RAM per memory stream    128 x 256 (macros), 2 streams     16 x 256 (flops), 1 stream
-line RAMs (action, recall)    2 x 128 x 34 (macros)             2 x 16 x 34 (flops)
-============================  ================================  ============================
+==================================  ================================  ========================
+Array                               soc-cluster                       edge-pair
+==================================  ================================  ========================
+park RAMs per memory stream and of  2 x 128 x 256 (macros), 2         2 x 16 x 256 (flops), 1
+the lane's park (one per beat)      streams and the park              stream and the park
+line RAMs (action, recall)          2 x 128 x 38 (macros)             2 x 16 x 38 (flops)
+==================================  ================================  ========================
 
 Ports
 -----
@@ -77,13 +96,25 @@ Signal                     Dir     Meaning
 ``clk``, ``rst_n``         in      core clock, active-low asynchronous reset
 ``act_valid_i``,           in      protocol-engine action (event, no ready): entry, requester,
 ``act_trk_i`` ..                   txnid, data source, speculative read issued, memory read
-``act_ack_cnt_i``                  needed, line (``act_line_i``), forward kind (``act_fwd_i``),
-                                   ``act_snp_wb_i``, response kind, grant, ack count
+``act_fwd_port_i``                 needed, line (``act_line_i``), forward kind (``act_fwd_i``)
+                                   and its target port (``act_fwd_port_i``), ``act_snp_wb_i``,
+                                   response kind, grant, ack count
 ``vic_valid_i``,           in      back-invalidation recall (event): the owner's answer to the
 ``vic_trk_i``,                     snoop with hid ``vic_trk`` is written to memory at line
 ``vic_line_i``,                    ``vic_line`` if SNP_DIRTY, dropped if SNP_CLEAN, delivered to
-``vic_fwd_port_i``                 no requester; ``vic_fwd_port`` is not used (the answering
-                                   port is the input the answer arrives on)
+``vic_fwd_port_i``                 no requester; ``vic_fwd_port`` (the recalled owner) is kept
+                                   for a snoop-timeout completion (the answering port is the
+                                   input the answer arrives on)
+``mr_valid_i``,            in      the tracker's memory read issue, observed: a handshake
+``mr_ready_i``,                    (``mr_valid & mr_ready``) is a read issued for entry
+``mr_trk_i``                       ``mr_trk`` (it clears a kill left by a timeout, see Timeouts)
+``dtx_rd_ok_o``            out     [N_CCP], registered: bit p is 1 when coherent port p may be
+                                   issued one more memory read (it has a line slot for it);
+                                   the tracker masks its read choice with it. Constant 1 (see
+                                   `Read admission`_)
+``tmo_valid_i``,           in      the safety manager's timeout report (event, registered in
+``tmo_kind_i``,                    the safety manager): TMO_MEM and TMO_SNP act here (see
+``tmo_trk_i``                      Timeouts), TMO_REQ is ignored
 ``md_*``                   in/out  memory read data, one valid/ready stream per memory port:
                                    entry (``md_trk``), beat (``md_beat``, the entry's own beat
                                    count), ``md_last``, 256 data bits, poison; beats of
@@ -103,8 +134,26 @@ Signal                     Dir     Meaning
 ``rd_done_valid_o``,       out     per memory stream, a registered pulse when a read's line has
 ``rd_done_trk_o``                  been written into its destination slot or dropped
 ``stray_valid_o``,         out     a registered pulse when a forwarded line names an entry with
-``stray_port_o``                   no pending forward record (the line is dropped); the
-                                   answering port. ``ehn_top`` ORs it into FLT_CCP_ILLEGAL
+``stray_port_o``                   no forward record waiting for an answer (none written, the
+                                   answer already taken, or timed out: the line is dropped);
+                                   the answering port. ``ehn_top`` ORs it into FLT_CCP_ILLEGAL
+``at_ln_valid_o``,         out/in  line to the atomic unit (``ln_*`` of its page), valid/ready,
+``at_ln_ready_i``,                 from a register: entry (``at_ln_trk``, the read's ARID or
+``at_ln_trk_o``,                   the snoop's hid), 512 data bits (beat 0 in bits 255:0), the
+``at_ln_data_o``,                  OR of both beats' poison. ``rd_done`` / ``fwd_done`` pulse
+``at_ln_poison_o``                 when the line enters the register
+``at_rt_valid_i``,         in/out  the atomic unit's old line (``rt_*`` of its page),
+``at_rt_ready_o``,                 valid/ready: entry (the DATA's hid), requester port, txnid,
+``at_rt_trk_i``,                   512 data bits, poison (set on both beats). Sent on the
+``at_rt_port_i``,                  requester's DAT link as DATA, GRANT_NONE, ack count 0.
+``at_rt_txnid_i``,                 ``at_rt_ready_o`` is the old-line register's room (empty,
+``at_rt_data_i``,                  or its line taken into the requester's slot in this cycle)
+``at_rt_poison_i``
+``iod_valid_o`` ..         out     per I/O port a line stream to the I/O bridge (``dat_*`` of its
+``iod_err_o``                      page), valid only (the bridge takes every beat): txnid, hid,
+                                   beat, 256 data bits, poison, err (0: an error is an RSPH_ERR
+                                   on the response path). Two beats per line, beat 0 first,
+                                   contiguous; one beat per cycle
 ``ccp_hdat_*``             out/in  home-to-client DAT link of every port
 =========================  ======  =============================================================
 
@@ -119,31 +168,56 @@ Record              Written by ...
 memory record       an action with ``act_spec_rd`` or ``act_mem_rd`` (memory data is coming).
                     ROUTE when ``act_data_src`` is DSRC_MEM, ``act_rsp`` is RSPK_DATA and the
                     requester is a coherent port (``SRC_IO_B`` clear, ``act_src[3:0]`` <
-                    N_CCP); DROP otherwise (owner data, no data, an error, uncorrectable or
-                    full-set outcome: the speculative read's data is consumed and discarded).
+                    N_CCP) or an I/O port (``SRC_IO_B`` set, ``act_src[3:0]`` < N_IOP); DROP
+                    otherwise (owner data, no data, an error, uncorrectable or full-set
+                    outcome: the speculative read's data is consumed and discarded).
+                    *Kill* is set by a timeout (see Timeouts): a killed record reads as
+                    decided DROP whatever was written.
 forward record      an action with ``act_fwd`` not SNPK_NONE: pending, with flags *route* when
                     ``act_data_src`` is DSRC_OWNER, ``act_rsp`` is RSPK_DATA and the requester
-                    is a coherent port; *write back if dirty* when ``act_snp_wb`` is set or no
-                    DATA goes to the requester; the line (``act_line``) into the action line
-                    RAM.
+                    is a coherent or I/O port; *write back if dirty* when ``act_snp_wb`` is set
+                    or no DATA goes to the requester; the line (``act_line``) and the target
+                    port (``act_fwd_port``) into the action line RAM.
                     A recall (``vic_valid``): pending, *route* clear, *write back if dirty*
-                    set, *recall* set; ``vic_line`` into the recall line RAM.
-destination fields  an action that writes either record: requester port, txnid, grant, ack
-                    count (an entry has one action per allocation)
+                    set, *recall* set; ``vic_line`` and ``vic_fwd_port`` into the recall line
+                    RAM.
+                    *Answered* is set when the lane takes the forward's answer, *timed out*
+                    by a snoop timeout of a pending forward with no answer taken, *issued*
+                    when a timed-out record is picked for completion (see Timeouts). The
+                    record waits for an answer while pending and neither answered nor timed
+                    out.
+destination fields  an action that writes either record: destination kind (below), requester
+                    port (the low four bits of ``act_src``), txnid, grant, ack count (an entry
+                    has one action per allocation)
 ==================  ===========================================================================
+
+Destination kind (``DTX_KIND_*`` in ``ehn_dtx_fields.vh``) of a routed record: AT for a
+coherent requester's action with grant GRANT_NONE (an ATOMIC, rows AT1 to AT3) while the atomic
+destination is in use (below); IOP for an I/O requester; CCP otherwise. The one-hot
+destination of a line (``ehn_dtx_fmt``) has N_CCP + N_IOP + 1 bits: the coherent ports, the I/O
+ports, the atomic unit.
+
+The atomic destination is in use once ``at_ln_ready_i`` has been high in a cycle after reset (a
+registered flag that stays set until reset; the atomic unit's ``ln_ready`` is high whenever its
+pipeline is empty, so from the second cycle after reset). ``ehn_top`` ties ``at_ln_ready_i``
+low while the atomic unit is not wired: the flag stays clear, and an ATOMIC's memory or owner
+line goes to the requester as DATA with GRANT_NONE, as an ordinary DATA.
 
 Forwarded-data routing, as the rule table of ``doc/protocol.rst`` makes it (every forward row
 has data source ``owner``):
 
-=====================  =======================  =========================  ===================
-Rows                   Requester receives       SNP_CLEAN answer           SNP_DIRTY answer
-=====================  =======================  =========================  ===================
-GS6, GS8, GV3 (``wb``) DATA                     DATA                       DATA and memory
-GS7, GS10, GS13, GM5,  DATA                     DATA                       DATA
-GM7, GV2, GV4, AT3
-PV3                    COMP (no DATA)           dropped                    memory
-recall (``vic_*``)     nothing                  dropped                    memory
-=====================  =======================  =========================  ===================
+=========================  =======================  =========================  ===============
+Rows                       Requester receives       SNP_CLEAN answer           SNP_DIRTY answer
+=========================  =======================  =========================  ===============
+GS6, GS8, GV3 (``wb``)     DATA                     DATA                       DATA and memory
+GS7, GS10, GS13, GM5,      DATA                     DATA                       DATA
+GM7, GV2, GV4
+AT3                        DATA (GRANT_NONE), or    the line                   the line
+                           the atomic unit's line
+                           input when in use
+PV3                        COMP (no DATA)           dropped                    memory
+recall (``vic_*``)         nothing                  dropped                    memory
+=========================  =======================  =========================  ===============
 
 A SNP_DIRTY answer is written to memory when the record's *write back if dirty* flag is set;
 the opcode of the answer's last beat decides (the client sends one opcode for both beats).
@@ -151,9 +225,10 @@ For PV3 this writes the owner's dirty line before the PutV's bytes (the tracker 
 PutV's write only after the snoop unit's done, which waits for ``fwd_done``, which waits for the
 ``swb`` handshake).
 
-Bits per entry: memory record 2 reset flops (decided, route); forward record 4 reset flops
-(pending, route, write back if dirty, recall); destination fields 18 flops (port 4, txnid 6,
-grant 3, ack count 5) with a write enable; line 2 x 34 RAM bits. A record returns to empty one
+Bits per entry: memory record 3 reset flops (decided, route, kill); forward record 7 reset flops
+(pending, route, write back if dirty, recall, answered, timed out, issued); destination fields
+20 flops (kind 2, port 4, txnid 6, grant 3, ack count 5) with a write enable; line and target
+port 2 x 38 RAM bits (PA_W 40). A record returns to empty one
 cycle after its done pulse (the clear ports take the registered ``rd_done`` of every stream and
 the registered forward done); a write and a clear of one record in the same cycle leave it
 written; a write is visible to lookups from the next cycle. An action and a recall may arrive in
@@ -174,23 +249,37 @@ whose data is still arriving would reroute that data; it is not detected here.
 Memory streams
 --------------
 
-Per memory port (``ehn_dtx_mstrm``), routed by ``md_trk`` and ``md_beat`` only:
+Per memory port (``ehn_dtx_mstrm``), routed by ``md_trk`` and ``md_beat`` only. A memory line
+never waits in the stream for its destination: it waits parked in its entry's own words.
 
-- Beat 0 is written at the handshake into the stream's park RAM at address ``md_trk`` (256
-  data bits; its poison into a flop of the entry, ``TRK_DEPTH`` flops per stream). ``md_ready``
-  is always high for beat 0: the entry's word is its own.
-- Beat 1 is taken when the stream's line register is empty (``md_ready`` for beat 1 is that
-  registered flag). At the handshake the park RAM reads ``md_trk``, the entry's poison flop is
-  selected, the beat (with its data parity) is registered, and the entry's memory record is
-  looked up by ``md_trk``; a decided record is registered in the decision register (route,
-  destination one-hot, txnid, grant, ack count, both beats' control parity). An undecided
-  record (the action has not been written yet) is looked up again by the line register's entry
-  in every following cycle and registered when the action has written it.
-- In the line register's first cycle beat 0 is the RAM's output (with its data parity computed
-  there); it is kept in the register from then on.
-- ``md_last`` is not used for routing (a line is two beats; ``md_beat`` names the beat).
-- With a decision registered, a ROUTE line requests its destination slot and leaves when
-  taken; a DROP line leaves at once. ``rd_done`` pulses (registered) the cycle after it leaves.
+- Park. Every beat is written at its handshake into the beat's park RAM (two 1R1W RAMs per
+  stream, one per beat, ``TRK_DEPTH`` words of 256 bits, behind ``ehn_ram_2p``) at address
+  ``md_trk``; its poison into a flop of the entry and beat (2 x ``TRK_DEPTH`` flops). Beat 1
+  sets the entry's *complete* flag. ``md_ready`` is constant 1: the entry's words are its own
+  (the tracker issues an entry's next read only after this one's ``rd_done``), so the stream
+  never stops the memory interface's R channel. ``md_last`` is not used (a line is two beats;
+  ``md_beat`` names the beat).
+- Candidates. An entry may leave when it is complete, not in the pick register or the offer
+  stage, and the table's registered *ok* flag of the entry is set: its memory record is decided
+  and DROP, or ROUTE and its destination has room. A destination's room flag is registered in
+  the destination: a port's slot is empty, or it is sending its beat 1 on a link that took the
+  previous beat (the slot can take a line offered two cycles later); the atomic line register
+  is empty. A line whose action has not arrived is not a candidate; it waits parked.
+- Pick. A round-robin arbiter (``ehn_rr_arb``, ``TRK_DEPTH`` requesters) grants one candidate
+  into the pick register (a one-hot; its index is encoded from it) whenever the register is
+  empty or moves on. The pick register looks up the entry's memory record (one-hot AND-OR
+  select in the table), selects its poison flops and formats the decision (destination one-hot,
+  hid, both beats' control parity, ``ehn_dtx_fmt``).
+- Read and offer. When the offer stage is free, the pick moves into it with its decision and
+  both park RAMs read the entry; in the offer stage's first cycle the beats are the RAMs'
+  outputs (data parity computed there), kept in the stage's registers from then on. A ROUTE
+  line requests its destination (registered requests) and leaves when taken; a DROP line
+  leaves at once. A ROUTE line not taken in its second cycle of offer goes back: the stage
+  empties, the entry stays complete and is picked again later (the arbiter has moved past it).
+  ``rd_done`` pulses (registered) the cycle after a line leaves (taken or dropped) and the
+  entry's complete flag clears.
+- The pick register and the offer stage each hold one line, so the stream moves up to one
+  line per cycle; it receives at most one line per two cycles (one beat per cycle).
 
 Forwarded data
 --------------
@@ -198,32 +287,45 @@ Forwarded data
 ``ehn_dtx_fwd``: per answering port n a beat-0 register (data, poison, entry from the hid).
 ``sd_ready[n]`` for beat 0 is the registered "beat-0 register empty"; for beat 1 it is port n's
 grant on the lane. A port requests the lane when its beat-0 register is full, beat 1 is on its
-input and the lane register is empty; a round-robin arbiter (``ehn_rr_arb``, N_CCP requesters,
-registered requests) grants one, and the whole line (beat 0 from the register, beat 1 from the
+input and the lane register is empty; a round-robin arbiter (``ehn_rr_arb``, N_CCP + 1
+requesters: the ports and the table's timeout pick, registered requests) grants one, and the whole line (beat 0 from the register, beat 1 from the
 input) is written into the lane register. A port whose client pauses between its two beats
 holds only its own beat-0 register; no other port waits for it.
 
 At the lane register the entry's forward record is looked up:
 
-- not pending: the line is a stray answer (no forward of this entry is outstanding); it is
-  dropped and ``stray_valid_o`` pulses with the port. Nothing else waits for it.
-- pending: the line moves into the lane's decided-line register with its flags (route,
-  write back = dirty and *write back if dirty*, recall) and the answering port; the line RAMs are
-  read in the same cycle and their word is kept with it.
+- not waiting for an answer (no forward of this entry is outstanding, its answer was already
+  taken, or it timed out): the line is a stray answer; it is dropped and ``stray_valid_o``
+  pulses with the port. Nothing else waits for it.
+- waiting: the line moves into the lane's decided-line register with its flags (route,
+  write back = dirty and *write back if dirty*, recall) and the answering port, the record is
+  marked answered, and the line RAMs are read in the same cycle and their word is kept with it.
+  A snoop timeout of the entry in that cycle clears *route* (the DATA is not sent).
 
 The decided-line register requests its destination slot (when routed) and offers the line on
 ``swb_*`` (when written back: entry, line address from the action or recall line RAM, 512 data
 bits, the OR of both beats' poison) at the same time; each side's "done" is a registered flag,
-and the register leaves when both are done. ``fwd_done`` (n = the answering port) and the
+and the register leaves when both are done. A routed line that its destination has not taken
+in two cycles of offer is written into the lane's park in the next two cycles (beat 0, then
+beat 1) and its DAT side counts as done. ``fwd_done`` (n = the answering port) and the
 table's forward clear take the registered leave event: a forward is done when its line has
-entered the requester's slot (or needs no DAT) and, when written back, the memory interface
-has taken it.
+entered the requester's slot or the park (or needs no DAT) and, when written back, the memory
+interface has taken it.
+
+The lane's park is a second instance of the memory stream's module (``ehn_dtx_mstrm``, see
+`Memory streams`_) fed by the decided-line register instead of ``md_*``: lines parked by entry
+(an entry has at most one forward outstanding, so the park never overflows), picked round-robin
+when the table's registered room flag of the entry's destination is set, looked up by the
+entry's destination fields alone (always routed; the forward record has been cleared), and
+offered to the destination for two cycles at a time. It is one more line source of every
+destination. A stopped destination thus holds the lane for at most four cycles per line, and
+never the owners' DAT links or the other requesters' data.
 
 Destination slots
 -----------------
 
-Per port (``ehn_dtx_dq``): a round-robin arbiter over the N_MEM + 1 line sources that request
-the port (registered requests: the sources' valid and destination one-hot), one line slot, and
+Per coherent port (``ehn_dtx_dq``): a round-robin arbiter over the N_MEM + 3 line sources that
+request the port (the memory streams, the lane, the lane's park, the old-line return) (registered requests: the sources' valid and destination one-hot), one line slot, and
 the DAT link: valid is the slot's valid; the fields come from the slot with a registered beat
 index selecting beat 0, then beat 1. The slot takes a new line when it is empty or in the
 cycle its beat 1 is taken, so the link runs at one beat per cycle; ``take`` thus depends
@@ -231,12 +333,79 @@ combinationally on ``ccp_hdat_ready`` (through the arbiter's grant into the sour
 logic), never on ``md_ready`` or ``sd_ready``. A line's two beats are always contiguous on the
 link.
 
+Each slot also gives a registered room flag to the memory streams' and the park's picks:
+the slot is empty, or its beat 1 is on a link that took the previous beat (``ready`` registered
+high), so that a line picked now, offered two cycles later, finds the slot free.
+
+Per I/O port the same module with the N_MEM + 2 sources that can name an I/O requester (the
+streams, the lane and its park) and its link ready tied high: the I/O bridge takes every beat, so the
+slot sends a line in two cycles and takes the next in the cycle of its beat 1. The DAT link
+fields the bridge has no use for (grant, ack count, parities) are left unconnected.
+
+The atomic unit's line input (``ehn_dtx_at``): a round-robin arbiter over the same N_MEM + 2
+sources and one line register (entry from the word's hid, both beats' data, the OR of both
+poison bits) driving ``at_ln_*``; it takes a line when empty or in the cycle ``at_ln_ready``
+takes its line.
+
+The old-line return (``at_rt_*``) enters a decided-line register of its own (``ehn_dtx_dec``,
+route set, fields {CCP, ``at_rt_port``, ``at_rt_txnid``, GRANT_NONE, ack count 0}, poison on
+both beats, parities computed there), which requests the requester's slot like a stream and
+leaves when taken; ``at_rt_ready_o`` is that register's room (empty, or taken in this cycle).
+
 Parity is even: ``dpar[i]`` = XOR of ``data[64i+63:64i]``, computed where a beat enters
 (memory beat 1 at the input, memory beat 0 at the park RAM's output, forwarded beats at the
 lane's decided-line register); ``cpar`` = XOR of {opcode (DATH_DATA), txnid, hid, grant,
 ack_cnt, beat, poison, err (0)}, computed for both beats with the decision (``ehn_dtx_fmt``).
 The poison of a forwarded beat is the ingress's (the client's poison ORed with its parity
 check); of a memory beat the memory interface's (SLVERR or DECERR).
+
+Read admission
+--------------
+
+``dtx_rd_ok_o`` bit p tells the tracker that coherent port p may be issued one more memory read
+(the tracker masks its read choice with it; I/O, atomic and victim reads are never masked).
+Every memory read has its line slot here by construction: the entry's word in the stream's
+park RAMs, which no other entry uses. So the output is constant 1 for every port (no port
+ever runs out; a constant is a registered output in the sense of the tracker's contract).
+
+Timeouts
+--------
+
+The safety manager reports a timed-out entry on ``tmo_*`` (doc/units/safety.rst, Timeouts);
+one report per cycle at most, registered there. Kind TMO_REQ is a report only and is ignored.
+
+- TMO_MEM (the entry's memory read or write did not finish in time): the entry's memory record
+  is killed: it reads as decided DROP from the next cycle, whatever the action wrote or writes
+  later, so the late line is discarded when it arrives and ``rd_done`` still pulses for it. A
+  line of the entry already held in a memory stream's line register is dropped too (the stream
+  compares the report's entry with its line's entry: a decision registered in the same cycle,
+  or held, becomes DROP). The kill ends with that read's ``rd_done`` clear, or when a new read
+  of the entry is issued (``mr_*`` handshake), so a MEM timeout of a write (no read
+  outstanding) leaves nothing behind for the entry's next allocation. The tracker keeps the
+  entry until the late ``rd_done``; the requester is answered RSPH_ERR by the tracker.
+- TMO_SNP (a snoop target did not answer in time): the entry's memory record is killed as for
+  TMO_MEM when a read is recorded (decided; a snoop follows the action, so a read outstanding
+  then is recorded); the requester gets RSPH_ERR from the tracker instead of DATA. A forward
+  record that is pending and has no answer taken is marked *timed out*: the owner is silent.
+  From then on an answer of that forward is late: the lane drops it as a stray
+  (``stray_valid_o``, FLT_CCP_ILLEGAL). The table picks timed-out records one at a time (the
+  lowest entry, by ``ehn_first_one`` into a registered one-hot, marked *issued* when picked);
+  the pick requests the lane like one more answering port and enters it as a line of zeros
+  with both beats poisoned and dirty. At the lane register it needs its record still timed out
+  (else it is dropped silently: the entry finished meanwhile); it moves into the decided-line
+  register with *route* clear and write back set, so the memory interface takes a poisoned
+  write of the line (address from the action or recall line RAM) on ``swb_*``, and
+  ``fwd_done`` pulses on the forward's target port (from the line RAM's port field), as the
+  owner's answer would. The forward record is then cleared as usual.
+  An answer already taken by the lane when the report arrives (in the lane register's move or
+  the decided-line register, not yet in the requester's slot or the park) is not marked timed
+  out: its DATA side is counted as done without sending it, a SNP_DIRTY answer is written to
+  memory (the row's write-back, or this one: its data would be lost otherwise), and its
+  ``fwd_done`` pulses as usual. An answer that entered the requester's slot or the park before
+  the report is delivered.
+  After a report in cycle c for an entry whose forward record was still waiting, exactly one
+  more ``fwd_done`` of the entry follows (the completion's, or the one of an answer already
+  taken); a ``fwd_done`` of the entry in cycle c itself was the answer's, and none follows.
 
 Latency
 -------
@@ -246,125 +415,127 @@ With free slots and links:
 ====================================================  ===========================================
 Event                                                 Result
 ====================================================  ===========================================
-md beat 1 handshake in cycle c (beat 0 before it),    line offered in c+1, DATA beat 0 valid in
-action written before c                               **c+2**, beat 1 in c+3; ``rd_done`` in c+2
+md beat 1 handshake in cycle c (beat 0 before it),    picked c+1, read c+2, offered and taken
+action written before c-1                             **c+3**, DATA beat 0 valid in **c+4**, beat
+                                                      1 in c+5; ``rd_done`` in c+4
 sd beat 1 on the input in cycle t (beat 0 in its      lane register t+1, decided register t+2,
 register)                                             DATA beat 0 valid in **t+3**, beat 1 t+4
 SNP_CLEAN/DIRTY beats taken on the client-to-home     DATA beat 0 valid at the requester in
 DAT link in cycles u, u+1                             u+5 (the ingress registers snoop data once)
 forward (sd beat 1 in t), no write-back               ``fwd_done`` in t+3
 forward with write-back, ``swb_ready`` high           ``swb_valid`` in t+2; ``fwd_done`` in t+3
+forwarded line not taken in t+2, t+3                  parked t+4, t+5; ``fwd_done`` t+6; offered
+                                                      again from t+8 (park's pick, read, offer)
 ====================================================  ===========================================
 
 The R beat to md handshake count is the memory interface's (see its page) and adds to the
-memory row. Throughput: per memory stream one line per two cycles (one beat per cycle) when
-each line's beats follow each other; two beat 1s in consecutive cycles (interleaved lines) cost
-one cycle. The lane takes one line per two cycles; each link sends one beat per cycle.
+memory row. The ``ok`` flag is registered from the record, so an action written in cycle c-1 is
+seen by the pick in c+1. Throughput: per memory stream up to one line per cycle out (pick
+register and offer stage), at most one line per two cycles in (one beat per cycle); beats of
+different entries may interleave freely. The lane takes one line per two cycles; each link
+sends one beat per cycle. A slot fed back to back by the streams takes a line about every
+three cycles (its room flag allows a pick when beat 1 is being sent; the pick's line arrives
+two cycles later).
 
 Ordering and Stalls
 -------------------
 
-- Lines of one memory stream leave in the order of their beat 1; lines of one answering port
-  in answer order. A destination sends lines in the order its slot took them.
-- The memory stream never waits for beat 0. It waits for beat 1 only while its line register
-  is full: its line waits for its action (undecided), or for its destination slot.
+- Lines for one destination may leave in any order (each is a different transaction); a
+  destination sends lines in the order its slot took them. Lines of one answering port enter
+  the lane in answer order.
+- The memory stream never stops ``md_*`` (``md_ready`` is constant 1). A line waits parked
+  while its action has not been written, while its destination has no room, or after a
+  destination did not take it in two cycles of offer; none of these holds any other line.
 - A forwarded beat 0 waits only for its own port's beat-0 register; a beat 1 for the lane
-  (round-robin over the ports, so every port gets it within N_CCP grants while the lane
-  moves).
-- The lane waits only when its decided-line register waits: for a full destination slot, or
-  for ``swb_ready``.
-- A full destination slot stops only the line sources whose line is for that port; other
-  ports' slots and links go on.
+  (round-robin over the ports and the timeout pick, so every port gets it within N_CCP + 1
+  grants while the lane moves).
+- The lane waits only while its decided-line register waits: at most four cycles for a
+  destination (two of offer, two to park), or for ``swb_ready``.
+- A destination that stops taking lines stops nothing but its own slot: the streams and the
+  park pick other entries, the lane parks its lines.
 - ``fwd_done`` (and so the end of the transaction) follows both the DATA entering the
-  requester's slot and the ``swb`` handshake.
+  requester's slot or the park and the ``swb`` handshake.
 
 Not built yet
 -------------
 
-- Atomic results: one more requester of the destination arbiters, fed by the atomic unit; until
-  it exists memory or owner data for an ATOMIC goes to the requester as DATA (GRANT_NONE).
-- Data for requesters with ``SRC_IO_B`` set (the I/O bridge's read-data input): recorded as
-  DROP / not routed.
+- Wiring of ``at_ln_*``, ``at_rt_*`` and ``iod_*`` in ``ehn_top`` (the atomic unit's and the
+  I/O bridge's): until then ``at_ln_ready`` and ``at_rt_valid`` are tied low (ATOMIC data goes
+  to the requester as DATA, GRANT_NONE) and ``iod_*`` is unconnected (an I/O requester's line is
+  routed to its stream and lost there; the I/O ports accept no requests yet).
 - Bound checkers for the md, sd and swb streams, the DAT links, the done events and the one-hot
   grants (``dv/assertions/``, not part of this unit).
 
 Known weaknesses
 ----------------
 
-- A requester that stops taking DAT is contained only as far as its slot reaches (measured:
-  dat_stall_stream and stalled_client rate ratio 0.0 in the trial above): once its
-  destination slot (one line) is full, the next line for it waits in a memory stream's line
-  register (or the lane's decided-line register), and that stream then stops taking beat 1
-  (and so the memory interface's R channel) or the lane stops taking forwarded beat 1 from
-  every port. Full
-  containment needs queue space reserved for a read before it is issued (per-destination
-  credit at the tracker's read issue) or an entry-indexed data buffer from which lines leave
-  per destination; neither is built. The coherent port's rule that a client stalls DAT only
-  for a bounded time, and the coming timeouts and isolation, bound the stall.
-- A memory line whose action has not arrived holds its stream's line register (it waits; it is
-  not parked). The tracker writes the memory record of every read it issues within a few
-  cycles of the lookup; a read whose decision waits longer (a full-set re-lookup) stops the
-  stream for that time.
+- A destination that stops taking DAT still costs other traffic something: each of its parked
+  lines is not picked while its slot is full, but a line picked just before the link stopped
+  occupies its stream's offer stage for two cycles, and every forwarded line for it holds the
+  lane for four cycles on its way to the park. A lane line parked while other sources keep its
+  (running) destination busy is delayed by the park's round trip (about five cycles).
+- A slot fed by several sources at once takes about one line per three cycles from the
+  streams and the park (their room flag is registered and their offer comes two cycles after
+  the pick), below the link's one line per two cycles.
+- A memory line is delivered two cycles later than when it went straight from the beat-1
+  handshake to the slot (pick and read stages); forwarded data is two cycles later than when
+  beats were streamed without assembly.
 - A forward answered with SNP_ACK instead of data leaves its forward record pending until the
   entry is written again; the snoop unit reports it. hid bits above ``TRK_W`` are ignored.
 - A beat 1 that arrives on a port with no beat 0 in its register, or a second beat 0, waits on
   that port (a protocol error of that client; only its own link stops).
-- AT3 (ATOMIC meeting a dirty owner): the owner's line goes to the requester and no row asks for
-  a write-back, so with the directory going to I the dirty line is not written to memory until
-  the atomic unit exists.
-- Memory beat 0 waits for beat 1 before it is sent (one cycle when the beats follow each
-  other); forwarded data is two cycles later than when beats were streamed without assembly.
+- AT3 (ATOMIC meeting a dirty owner) while the atomic destination is not in use: the owner's
+  line goes to the requester and no row asks for a write-back, so with the directory going to I
+  the dirty line is not written to memory. With the atomic unit in use, the unit writes it.
+- A snoop timeout poisons the line in memory whenever the forward's target did not answer,
+  also when the target was a MESIF forwarder (F, clean), whose line memory still holds
+  correctly.
+- A timeout report that arrives after a line entered its destination slot, or after a
+  forwarded line entered the lane's park, does not stop that line: the requester may get the
+  DATA and then the tracker's RSPH_ERR.
 - A written-back forwarded line holds the lane until the memory interface takes it.
+- The round-robin picks over ``TRK_DEPTH`` entries (two per memory port in soc-cluster, one for
+  the park) and the per-entry room decode in the table add area that has not been measured
+  (see Measured: the figures there are of the revision before the parks).
 
 Verification
 ------------
 
-Run on this unit (the unit's own tests are written by others from this page; none is in the
-repository yet):
+Run on this revision (the unit's own tests are written by others from this page; none is in
+the repository):
 
-- Verilator 5.052 ``--lint-only -Wall`` and slang on ``ehn_top`` in soc-cluster and edge-pair,
-  and on ``ehn_dtx`` alone at N_CCP / N_MEM / TRK_DEPTH / PA_W 16/4/8/52, 1/1/16/32 and
-  8/2/128/40: no warnings. Waivers are in the source with their reasons (``md_last`` and
-  ``vic_fwd_port`` not used, hid bits above the entry index, the unused grant index of the
-  arbiters, the formatter's hid in the memory stream, ``stray_port`` in ``ehn_top`` until the
-  safety manager takes it).
+- Verilator 5.052 ``--lint-only -Wall`` and slang on ``ehn_top`` in soc-cluster and edge-pair
+  (``make lint``), and Verilator on ``ehn_dtx`` alone at N_CCP / N_IOP / N_MEM / TRK_DEPTH / PA_W
+  16/8/4/8/52, 1/1/1/16/32 and 8/4/2/128/40: no warnings. Waivers are in the source with their
+  reasons (``md_last`` not used, hid bits above the entry index, the unused grant indexes of the
+  arbiters, the old-line return's unused record fields and destination bits, the I/O slots'
+  DAT-link fields, the park's done event, the wires in ``ehn_top`` that wait for their users).
 - ``make elab`` (Yosys 0.69 ``read_slang``, ``check -assert``, no latch cells): edge-pair and
   soc-cluster.
-- Top-level tests in edge-pair (``build/venv/bin/python dv/run.py --config edge-pair --test
-  NAME``): read_miss, write_back, random_mix, share_mesi, share_moesi, share_mesif,
-  race_putm_fwd_getm, race_inv_upgrade, mem_read_error, fwd_gets_latency_idle (7 cycles, limit
-  8) and ar_latency_idle (5 cycles, limit 6) passed. The memory agent of these tests sends whole
-  bursts, so they do not interleave lines; in this tree ``md_last`` is connected to ``md_beat``
-  (the memory interface here has no RLAST output).
-- A development smoke bench (cocotb on ``ehn_dtx`` alone, not committed; N_CCP / N_MEM /
-  TRK_DEPTH 3/2/16, 2/1/16, 4/4/32 and 8/2/128, five seeds each, 60 rounds of one action or
-  recall per entry; random initial state): memory lines interleaved beat by beat across entries
-  on every stream, routed and dropped, data arriving before its action; forwards with and
-  without DATA, clean and dirty, with and without ``act_snp_wb``, PV3 and recalls; stray
-  answers; random DAT-link and ``swb_ready`` backpressure; in every third round one port stops
-  taking DAT with at most one line for it and every other port's lines must arrive while it is
-  stopped. Checked: every DATA line's data, txnid, hid, grant, ack count, poison, both parities
-  and beat contiguity; every ``swb`` line's entry, address, data and poison; one ``rd_done`` and
-  one ``fwd_done`` (on the answering port) per read and forward; the number of stray events.
-  All passed. Three deliberate faults applied to copies of the RTL (beats swapped at the link,
-  ``md_ready`` ignoring the full line register, write-back without the dirty check) each made it
-  fail.
-- A trial, not part of this tree: this unit merged in a scratch copy with the memory
-  interface that sends interleaved beats with RLAST (``md_last`` connected) and with the
-  memory agent and tests that interleave and reorder read data and stop a requester's DAT
-  link, edge-pair: read_miss, mem_read_reorder, random_mix, share_mesi and mem_read_error
-  passed; mem_read_interleave found no data or protocol error in 800 operations but failed its
-  own evidence check (12 interleaved beats, it asks for 20); dat_stall_stream and
-  stalled_client failed with a rate ratio of 0.0 for DAT (target at least 0.9): the stopped
-  requester's second line waits in a memory stream's line register and stops that stream, the
-  first known weakness below. read_miss_throughput, read_miss_throughput_random and
-  write_back_throughput passed in edge-pair and printed 0.147, 0.147 and 0.233 lines per cycle
-  against the soc-cluster target of 0.9 (by reasoning, not measured: 16 tracker entries over a
-  read of about 100 cycles allow about 0.15 lines per cycle in edge-pair).
-- Not run: soc-cluster simulation (the throughput target's configuration).
+- A development bench (cocotb on ``ehn_dtx`` alone at N_CCP / N_IOP / N_MEM / TRK_DEPTH 2/1/2/16,
+  not committed; it was written by the unit's designer, so it is no independent test): memory
+  lines to both coherent ports, the I/O port and the atomic line input with one port's DAT link
+  stopped (the other port's lines, the I/O line and the atomic line arrive while it is stopped,
+  the stopped port's six lines after it resumes); 40 rounds of 16 entries with random kinds
+  (memory read to each destination, dropped read, forward for each port), beats of both streams
+  interleaved with idle cycles, random DAT-link and ``at_ln_ready`` backpressure and one port
+  stopped for 40 cycles per round; checked: each line delivered once, to the right destination,
+  with its data and txnid, one ``rd_done`` per read, one ``fwd_done`` per forward on the
+  answering port, no stray. TMO_MEM before the data (line dropped, ``rd_done`` pulses); a
+  forward whose requester is stopped (parked, ``fwd_done`` before delivery, delivered after);
+  TMO_SNP of a forward with no answer (poisoned write at the action's line, ``fwd_done`` on the
+  target port, the late answer counted as a stray); TMO_SNP at 14 offsets against a dirty
+  owner answer, requester running or stopped: every case gave exactly one ``fwd_done`` and one
+  of DATA delivered, dirty data written back, or poisoned write with the answer a stray; the
+  old-line return as DATA GRANT_NONE. All passed.
+- Not run: soc-cluster simulation (the throughput targets' configuration); the atomic unit and
+  the I/O bridge wired to these ports.
 
 Measured
 --------
+
+The figures below are of the previous revision (before the parks, the atomic and I/O
+destinations and the timeout intake); this revision has not been synthesized yet.
 
 Cells: the project's synthesis flow (``syn/run_synth.sh``, the stock OpenROAD flow in ASAP7)
 with ``ehn_dtx`` as the top at soc-cluster parameters (N_CCP 8, N_MEM 2, TRK_DEPTH 128,
