@@ -1,20 +1,22 @@
 // ehn_dtx: direct transfer (doc/units/direct_transfer.rst). Memory read data (md_*, one
 // stream per memory port) and forwarded snoop data (sd_*, one stream per coherent port) route
-// themselves to the requester's home-to-client DAT link: every line is assembled first
-// (memory beat 0 parked by entry in ehn_dtx_mstrm; forwarded beat 0 held per port in
-// ehn_dtx_fwd, whose lane merges all ports line by line), then looked up in the routing table
-// (ehn_dtx_tbl: per tracker entry a memory record and a forward record, written by the action
-// or by a back-invalidation recall) and offered to its destination's own two-line queue
-// (ehn_dtx_dq), so a stalled link stops only the lines for it. Dirty forwarded lines to be
-// written leave on swb_*.
-// Latency: DATA beat 0 on the link 4 cycles after md beat 1 and 3 cycles after sd beat 1,
-// with free queues. rd_done / fwd_done are registered pulses one cycle after the line entered
-// its queue or was dropped (fwd_done for a write-back one cycle after the swb handshake).
-// Handshakes: md_*, sd_*, swb_*, ccp_hdat_* valid/ready; md_ready_o is 1 for beat 0 and a
-// registered room flag for beat 1; sd_ready_o is a registered flag for beat 0 and the port's
-// lane grant for beat 1 (no path from the DAT links or swb_ready_i). Actions, recalls and the
-// done and stray outputs are events. Data for I/O requesters (SRC_IO_B) is dropped until the
-// I/O bridge exists.
+// themselves to their destination: the requester's home-to-client DAT link, an I/O port's
+// line stream to the I/O bridge (iod_*) or the atomic unit's line input (at_ln_*). Every
+// line is assembled first (memory beat 0 parked by entry in ehn_dtx_mstrm; forwarded beat 0
+// held per port in ehn_dtx_fwd, whose lane merges all ports line by line), then looked up in
+// the routing table (ehn_dtx_tbl: per tracker entry a memory record and a forward record,
+// written by the action or by a back-invalidation recall) and offered to its destination's
+// own line slot (ehn_dtx_dq, ehn_dtx_at). The atomic unit's old line (at_rt_*) is one more
+// source of the coherent destinations. Dirty forwarded lines to be written leave on swb_*.
+// Timeouts (tmo_*) drop a memory line and complete a silent owner's forward.
+// Latency: DATA beat 0 on the link 2 cycles after md beat 1 and 3 cycles after sd beat 1,
+// with free slots. rd_done / fwd_done are registered pulses one cycle after the line entered
+// its slot or was dropped (fwd_done for a write-back one cycle after the swb handshake).
+// Handshakes: md_*, sd_*, swb_*, at_ln_*, at_rt_*, ccp_hdat_* valid/ready; iod_* valid only.
+// md_ready_o is 1 for beat 0 and a registered room flag for beat 1; sd_ready_o is a
+// registered flag for beat 0 and the port's lane grant for beat 1 (no path from the DAT links
+// or swb_ready_i). Actions, recalls, read issues, timeouts and the done and stray outputs are
+// events.
 
 module ehn_dtx (
   clk,
@@ -32,10 +34,18 @@ module ehn_dtx (
   act_rsp_i,
   act_grant_i,
   act_ack_cnt_i,
+  act_fwd_port_i,
   vic_valid_i,
   vic_trk_i,
   vic_line_i,
   vic_fwd_port_i,
+  mr_valid_i,
+  mr_ready_i,
+  mr_trk_i,
+  dtx_rd_ok_o,
+  tmo_valid_i,
+  tmo_kind_i,
+  tmo_trk_i,
   md_valid_i,
   md_ready_o,
   md_trk_i,
@@ -62,6 +72,25 @@ module ehn_dtx (
   rd_done_trk_o,
   stray_valid_o,
   stray_port_o,
+  at_ln_valid_o,
+  at_ln_ready_i,
+  at_ln_trk_o,
+  at_ln_data_o,
+  at_ln_poison_o,
+  at_rt_valid_i,
+  at_rt_ready_o,
+  at_rt_trk_i,
+  at_rt_port_i,
+  at_rt_txnid_i,
+  at_rt_data_i,
+  at_rt_poison_i,
+  iod_valid_o,
+  iod_txnid_o,
+  iod_hid_o,
+  iod_beat_o,
+  iod_data_o,
+  iod_poison_o,
+  iod_err_o,
   ccp_hdat_valid_o,
   ccp_hdat_ready_i,
   ccp_hdat_opcode_o,
@@ -78,18 +107,30 @@ module ehn_dtx (
 );
 
   parameter N_CCP = 8;  // coherent ports, 1 to 16
+  parameter N_IOP = 4;  // I/O ports, 1 to 8
   parameter N_MEM = 2;  // memory read-data streams, 1, 2 or 4
   parameter TRK_DEPTH = 128;  // tracker entries, power of 2, 8 to 128
   parameter PA_W = 40;  // physical address width, 32 to 52
 
   `include "ehn_defs.vh"
+  `include "ehn_sm_defs.vh"
   `include "ehn_dtx_fields.vh"
 
   localparam TRK_W = $clog2(TRK_DEPTH);
   localparam LINE_W = PA_W - EHN_LINE_OFF_W;
-  localparam N_SRC = N_MEM + 1;  // requesters of each destination queue: streams, then lane
-  localparam LANE = N_MEM;  // the forwarded-data lane's requester index
+  // Line sources: the memory streams, the forwarded-data lane, the lane's park, the atomic
+  // unit's old line. Coherent destinations take all of them; I/O and atomic destinations the
+  // first N_DSRC.
+  localparam N_SRC = N_MEM + 3;
+  localparam N_DSRC = N_MEM + 2;
+  localparam LANE = N_MEM;  // the forwarded-data lane's source index
+  localparam PARK = N_MEM + 1;  // the lane's park
+  localparam RT = N_MEM + 2;  // the old-line return's source index
+  // Destinations: the coherent ports, the I/O ports, the atomic unit
+  localparam N_DST = N_CCP + N_IOP + 1;
+  localparam DST_AT = N_CCP + N_IOP;
   localparam [CCP_PORT_W:0] N_CCP_PORTS = N_CCP[CCP_PORT_W:0];
+  localparam [CCP_PORT_W:0] N_IOP_PORTS = N_IOP[CCP_PORT_W:0];
 
   // Core clock and reset
   input wire clk;
@@ -108,11 +149,21 @@ module ehn_dtx (
   input wire [RSPK_W-1:0] act_rsp_i;
   input wire [CCP_GRANT_W-1:0] act_grant_i;
   input wire [CCP_ACK_W-1:0] act_ack_cnt_i;
+  input wire [CCP_PORT_W-1:0] act_fwd_port_i;  // the forward's target (with act_fwd_i)
   // Back-invalidation recall (event): the answer to hid vic_trk goes to memory if dirty
   input wire vic_valid_i;
   input wire [TRK_W-1:0] vic_trk_i;
   input wire [LINE_W-1:0] vic_line_i;
   input wire [CCP_PORT_W-1:0] vic_fwd_port_i;
+  // Tracker's memory read issue (observed handshake) and the read admission per coherent port
+  input wire mr_valid_i;
+  input wire mr_ready_i;
+  input wire [TRK_W-1:0] mr_trk_i;
+  output wire [N_CCP-1:0] dtx_rd_ok_o;
+  // Safety manager's timeout of an entry (event): MEM and SNP kinds act here
+  input wire tmo_valid_i;
+  input wire [TMO_KIND_W-1:0] tmo_kind_i;
+  input wire [TRK_W-1:0] tmo_trk_i;
   // Memory read data, one stream per memory port
   input wire [N_MEM-1:0] md_valid_i;
   output wire [N_MEM-1:0] md_ready_o;
@@ -145,6 +196,28 @@ module ehn_dtx (
   // A forwarded line named no pending forward and was dropped (event, registered)
   output wire stray_valid_o;
   output wire [CCP_PORT_W-1:0] stray_port_o;
+  // Atomic unit: line input (memory or owner data of an ATOMIC), valid/ready
+  output wire at_ln_valid_o;
+  input wire at_ln_ready_i;
+  output wire [TRK_W-1:0] at_ln_trk_o;
+  output wire [EHN_LINE_W-1:0] at_ln_data_o;
+  output wire at_ln_poison_o;
+  // Atomic unit: old line to the requester's DAT link, valid/ready
+  input wire at_rt_valid_i;
+  output wire at_rt_ready_o;
+  input wire [TRK_W-1:0] at_rt_trk_i;
+  input wire [CCP_PORT_W-1:0] at_rt_port_i;
+  input wire [CCP_TXN_W-1:0] at_rt_txnid_i;
+  input wire [EHN_LINE_W-1:0] at_rt_data_i;
+  input wire at_rt_poison_i;
+  // I/O bridge: line data per I/O port (valid only; the bridge takes every beat)
+  output wire [N_IOP-1:0] iod_valid_o;
+  output wire [N_IOP*CCP_TXN_W-1:0] iod_txnid_o;
+  output wire [N_IOP*CCP_HID_W-1:0] iod_hid_o;
+  output wire [N_IOP*EHN_BEAT_IDX_W-1:0] iod_beat_o;
+  output wire [N_IOP*EHN_BEAT_W-1:0] iod_data_o;
+  output wire [N_IOP-1:0] iod_poison_o;
+  output wire [N_IOP-1:0] iod_err_o;
   // Coherent ports: DAT, home to client
   output wire [N_CCP-1:0] ccp_hdat_valid_o;
   input wire [N_CCP-1:0] ccp_hdat_ready_i;
@@ -164,6 +237,9 @@ module ehn_dtx (
     if (N_CCP < 1 || N_CCP > 16) begin : g_bad_n_ccp
       $error("ehn_dtx: N_CCP must be 1 to 16");
     end
+    if (N_IOP < 1 || N_IOP > 8) begin : g_bad_n_iop
+      $error("ehn_dtx: N_IOP must be 1 to 8");
+    end
     if (N_MEM != 1 && N_MEM != 2 && N_MEM != 4) begin : g_bad_n_mem
       $error("ehn_dtx: N_MEM must be 1, 2 or 4");
     end
@@ -176,10 +252,25 @@ module ehn_dtx (
   endgenerate
 
   // md_last is RLAST: a line is two beats and md_beat names the beat, so routing uses md_beat
-  // only. The recall's answering port is the sd input its answer arrives on.
+  // only.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire                  dtx_unused_in = ^{md_last_i, vic_fwd_port_i};
+  wire dtx_unused_in = ^md_last_i;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // -------------------------------------------------------------------------
+  // Atomic destination in use: set once at_ln_ready_i has been high after reset (the atomic
+  // unit's ln_ready is high whenever its pipeline is empty). With at_ln_ready_i tied low the
+  // flag stays clear and an ATOMIC's line goes to the requester as DATA (GRANT_NONE).
+  // -------------------------------------------------------------------------
+  reg  dtx_at_live_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dtx_at_live_q <= 1'b0;
+    end else begin
+      dtx_at_live_q <= dtx_at_live_q | at_ln_ready_i;
+    end
+  end
 
   // -------------------------------------------------------------------------
   // Routing-table write from the action
@@ -189,7 +280,13 @@ module ehn_dtx (
   // data, an error outcome). Forward record: written by an action with a forward; route when
   // the requester receives DATA from the owner; write back a dirty answer when the row says
   // so (wb) or when no DATA goes to the requester (the owner's line would be lost).
-  wire                  dtx_ccp_ok;
+  // Destination: a coherent requester's DAT link, an I/O requester's line stream, or the
+  // atomic unit for an ATOMIC (DATA with GRANT_NONE) while it is in use.
+  wire                  dtx_ccp_src;
+  wire                  dtx_iop_src;
+  wire                  dtx_at_dst;
+  wire [DTX_KIND_W-1:0] dtx_kind;
+  wire                  dtx_dst_ok;
   wire                  dtx_wr_mem;
   wire                  dtx_wr_mem_route;
   wire                  dtx_wr_fwd;
@@ -198,38 +295,64 @@ module ehn_dtx (
   wire                  dtx_wr_fwd_wb;
   wire [DTX_INFO_W-1:0] dtx_wr_info;
 
-  assign dtx_ccp_ok = ~act_src_i[SRC_IO_B] & ({1'b0, act_src_i[CCP_PORT_W-1:0]} < N_CCP_PORTS);
+  assign dtx_ccp_src = ~act_src_i[SRC_IO_B] & ({1'b0, act_src_i[CCP_PORT_W-1:0]} < N_CCP_PORTS);
+  assign dtx_iop_src = act_src_i[SRC_IO_B] & ({1'b0, act_src_i[CCP_PORT_W-1:0]} < N_IOP_PORTS);
+  assign dtx_at_dst = dtx_ccp_src & (act_grant_i == GRANT_NONE) & dtx_at_live_q;
+  assign dtx_kind = dtx_at_dst ? DTX_KIND_AT : (dtx_iop_src ? DTX_KIND_IOP : DTX_KIND_CCP);
+  assign dtx_dst_ok = dtx_ccp_src | dtx_iop_src;
   assign dtx_wr_mem = act_spec_rd_i | act_mem_rd_i;
-  assign dtx_wr_mem_route = (act_data_src_i == DSRC_MEM) & (act_rsp_i == RSPK_DATA) & dtx_ccp_ok;
+  assign dtx_wr_mem_route = (act_data_src_i == DSRC_MEM) & (act_rsp_i == RSPK_DATA) & dtx_dst_ok;
   assign dtx_wr_fwd = (act_fwd_i != SNPK_NONE);
   assign dtx_fwd_data = (act_data_src_i == DSRC_OWNER) & (act_rsp_i == RSPK_DATA);
-  assign dtx_wr_fwd_route = dtx_fwd_data & dtx_ccp_ok;
+  assign dtx_wr_fwd_route = dtx_fwd_data & dtx_dst_ok;
   assign dtx_wr_fwd_wb = act_snp_wb_i | ~dtx_fwd_data;
-  assign dtx_wr_info = {act_src_i[CCP_PORT_W-1:0], act_txnid_i, act_grant_i, act_ack_cnt_i};
+  assign dtx_wr_info = {
+    dtx_kind, act_src_i[CCP_PORT_W-1:0], act_txnid_i, act_grant_i, act_ack_cnt_i
+  };
+
+  // Timeouts that act here: MEM (the memory line is dropped) and SNP (the memory line is
+  // dropped, a forward without an answer is completed). REQ timeouts are reports only.
+  wire                        dtx_tmo_mem = tmo_valid_i & (tmo_kind_i == TMO_MEM);
+  wire                        dtx_tmo_snp = tmo_valid_i & (tmo_kind_i == TMO_SNP);
+  wire                        dtx_tmo = dtx_tmo_mem | dtx_tmo_snp;
 
   reg  [           N_MEM-1:0] dtx_rd_done_q;
   reg  [     N_MEM*TRK_W-1:0] dtx_rd_done_trk_q;
   reg  [           N_CCP-1:0] dtx_fd_port_q;
   reg  [           TRK_W-1:0] dtx_fd_trk_q;
-  wire [     N_MEM*TRK_W-1:0] dtx_m_trk;
-  wire [           N_MEM-1:0] dtx_m_decided;
+  wire [ N_MEM*TRK_DEPTH-1:0] dtx_m_oh;
   wire [           N_MEM-1:0] dtx_m_route;
+  wire [           N_DST-1:0] dtx_room;
+  wire [       TRK_DEPTH-1:0] dtx_m_ok;
+  wire [       TRK_DEPTH-1:0] dtx_pk_room;
+  wire [       TRK_DEPTH-1:0] dtx_pk_oh;
+  wire [      DTX_INFO_W-1:0] dtx_pk_info;
   wire [N_MEM*DTX_INFO_W-1:0] dtx_m_info;
   wire [           TRK_W-1:0] dtx_f_trk;
   wire                        dtx_f_pending;
   wire                        dtx_f_route;
   wire                        dtx_f_wb;
   wire                        dtx_f_vic;
+  wire                        dtx_f_to;
   wire [      DTX_INFO_W-1:0] dtx_f_info;
   wire                        dtx_ln_rd;
   wire [          LINE_W-1:0] dtx_ln_act;
+  wire [      CCP_PORT_W-1:0] dtx_ln_act_port;
   wire [          LINE_W-1:0] dtx_ln_vic;
+  wire [      CCP_PORT_W-1:0] dtx_ln_vic_port;
+  wire                        dtx_ans;
+  wire                        dtx_tp_valid;
+  wire [           TRK_W-1:0] dtx_tp_trk;
+  wire                        dtx_tp_take;
 
   ehn_dtx_tbl #(
+    .N_CCP    (N_CCP),
+    .N_IOP    (N_IOP),
     .TRK_DEPTH(TRK_DEPTH),
     .N_MEM    (N_MEM),
     .INFO_W   (DTX_INFO_W),
-    .LINE_W   (LINE_W)
+    .LINE_W   (LINE_W),
+    .PORT_W   (CCP_PORT_W)
   ) u_tbl (
     .clk           (clk),
     .rst_n         (rst_n),
@@ -242,15 +365,28 @@ module ehn_dtx (
     .wr_fwd_wb_i   (dtx_wr_fwd_wb),
     .wr_info_i     (dtx_wr_info),
     .wr_line_i     (act_line_i),
+    .wr_port_i     (act_fwd_port_i),
     .vic_valid_i   (vic_valid_i),
     .vic_trk_i     (vic_trk_i),
     .vic_line_i    (vic_line_i),
+    .vic_port_i    (vic_fwd_port_i),
+    .tmo_valid_i   (dtx_tmo),
+    .tmo_snp_i     (dtx_tmo_snp),
+    .tmo_trk_i     (tmo_trk_i),
+    .ans_valid_i   (dtx_ans),
+    .ans_trk_i     (dtx_f_trk),
+    .rdiss_valid_i (mr_valid_i & mr_ready_i),
+    .rdiss_trk_i   (mr_trk_i),
     .mclr_valid_i  (dtx_rd_done_q),
     .mclr_trk_i    (dtx_rd_done_trk_q),
     .fclr_valid_i  (|dtx_fd_port_q),
     .fclr_trk_i    (dtx_fd_trk_q),
-    .mrd_trk_i     (dtx_m_trk),
-    .mrd_decided_o (dtx_m_decided),
+    .room_i        (dtx_room),
+    .ok_o          (dtx_m_ok),
+    .room_o        (dtx_pk_room),
+    .prd_oh_i      (dtx_pk_oh),
+    .prd_info_o    (dtx_pk_info),
+    .mrd_oh_i      (dtx_m_oh),
     .mrd_route_o   (dtx_m_route),
     .mrd_info_o    (dtx_m_info),
     .frd_trk_i     (dtx_f_trk),
@@ -258,18 +394,33 @@ module ehn_dtx (
     .frd_route_o   (dtx_f_route),
     .frd_wb_o      (dtx_f_wb),
     .frd_vic_o     (dtx_f_vic),
+    .frd_to_o      (dtx_f_to),
     .frd_info_o    (dtx_f_info),
     .lrd_en_i      (dtx_ln_rd),
     .lrd_act_line_o(dtx_ln_act),
-    .lrd_vic_line_o(dtx_ln_vic)
+    .lrd_act_port_o(dtx_ln_act_port),
+    .lrd_vic_line_o(dtx_ln_vic),
+    .lrd_vic_port_o(dtx_ln_vic_port),
+    .tp_valid_o    (dtx_tp_valid),
+    .tp_trk_o      (dtx_tp_trk),
+    .tp_take_i     (dtx_tp_take)
   );
 
   // -------------------------------------------------------------------------
-  // Line sources: memory streams are requesters 0 .. N_MEM-1 of every destination queue,
-  // the forwarded-data lane requester N_MEM.
+  // Read admission: every memory read has its line slot (its entry's words in the stream's
+  // park RAMs), so every coherent port may always be issued one more read: a constant, the
+  // value of a register that would hold a per-port slot count.
   // -------------------------------------------------------------------------
-  wire [  N_SRC*N_CCP-1:0] dtx_req;  // [s*N_CCP + p]: source s offers a line to port p
-  wire [  N_SRC*N_CCP-1:0] dtx_take_by;  // [s*N_CCP + p]: port p takes source s's line
+  assign dtx_rd_ok_o = {N_CCP{1'b1}};
+
+  // -------------------------------------------------------------------------
+  // Line sources: memory streams 0 .. N_MEM-1, the forwarded-data lane, the old-line return.
+  // -------------------------------------------------------------------------
+  // The old-line return names only coherent destinations: its I/O and atomic bits stay 0.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [  N_SRC*N_DST-1:0] dtx_req;  // [s*N_DST + d]: source s offers a line to destination d
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [  N_SRC*N_DST-1:0] dtx_take_by;  // [s*N_DST + d]: destination d takes source s's line
   wire [        N_SRC-1:0] dtx_take;
   wire [N_SRC*DTX_Q_W-1:0] dtx_word;
   wire [        N_MEM-1:0] dtx_m_done;
@@ -279,12 +430,13 @@ module ehn_dtx (
   genvar port;
   generate
     for (strm = 0; strm < N_SRC; strm = strm + 1) begin : g_take
-      assign dtx_take[strm] = |dtx_take_by[strm*N_CCP+:N_CCP];
+      assign dtx_take[strm] = |dtx_take_by[strm*N_DST+:N_DST];
     end
 
     for (strm = 0; strm < N_MEM; strm = strm + 1) begin : g_mstrm
       ehn_dtx_mstrm #(
         .N_CCP    (N_CCP),
+        .N_IOP    (N_IOP),
         .TRK_DEPTH(TRK_DEPTH)
       ) u_mstrm (
         .clk         (clk),
@@ -295,11 +447,13 @@ module ehn_dtx (
         .md_beat_i   (md_beat_i[strm]),
         .md_data_i   (md_data_i[strm*EHN_BEAT_W+:EHN_BEAT_W]),
         .md_poison_i (md_poison_i[strm]),
-        .lk_trk_o    (dtx_m_trk[strm*TRK_W+:TRK_W]),
-        .lk_decided_i(dtx_m_decided[strm]),
+        .tmo_valid_i (dtx_tmo),
+        .tmo_trk_i   (tmo_trk_i),
+        .ok_i        (dtx_m_ok),
+        .lk_oh_o     (dtx_m_oh[strm*TRK_DEPTH+:TRK_DEPTH]),
         .lk_route_i  (dtx_m_route[strm]),
         .lk_info_i   (dtx_m_info[strm*DTX_INFO_W+:DTX_INFO_W]),
-        .req_o       (dtx_req[strm*N_CCP+:N_CCP]),
+        .req_o       (dtx_req[strm*N_DST+:N_DST]),
         .word_o      (dtx_word[strm*DTX_Q_W+:DTX_Q_W]),
         .take_i      (dtx_take[strm]),
         .done_valid_o(dtx_m_done[strm]),
@@ -308,13 +462,19 @@ module ehn_dtx (
     end
   endgenerate
 
-  wire [     N_CCP-1:0] dtx_fd_port;
-  wire [     TRK_W-1:0] dtx_fd_trk;
-  wire                  dtx_stray;
-  wire [CCP_PORT_W-1:0] dtx_stray_port;
+  wire [         N_CCP-1:0] dtx_fd_port;
+  wire [         TRK_W-1:0] dtx_fd_trk;
+  wire                      dtx_pk_valid;
+  wire [         TRK_W-1:0] dtx_pk_trk;
+  wire [EHN_BEAT_IDX_W-1:0] dtx_pk_beat;
+  wire [    EHN_BEAT_W-1:0] dtx_pk_data;
+  wire                      dtx_pk_poison;
+  wire                      dtx_stray;
+  wire [    CCP_PORT_W-1:0] dtx_stray_port;
 
   ehn_dtx_fwd #(
     .N_CCP    (N_CCP),
+    .N_IOP    (N_IOP),
     .TRK_DEPTH(TRK_DEPTH),
     .PA_W     (PA_W)
   ) u_fwd (
@@ -327,18 +487,32 @@ module ehn_dtx (
     .sd_beat_i    (sd_beat_i),
     .sd_data_i    (sd_data_i),
     .sd_poison_i  (sd_poison_i),
+    .tp_valid_i   (dtx_tp_valid),
+    .tp_trk_i     (dtx_tp_trk),
+    .tp_take_o    (dtx_tp_take),
+    .tmo_valid_i  (dtx_tmo_snp),
+    .tmo_trk_i    (tmo_trk_i),
     .lk_trk_o     (dtx_f_trk),
     .lk_pending_i (dtx_f_pending),
     .lk_route_i   (dtx_f_route),
     .lk_wb_i      (dtx_f_wb),
     .lk_vic_i     (dtx_f_vic),
+    .lk_to_i      (dtx_f_to),
     .lk_info_i    (dtx_f_info),
     .ln_rd_o      (dtx_ln_rd),
     .ln_act_i     (dtx_ln_act),
+    .ln_act_port_i(dtx_ln_act_port),
     .ln_vic_i     (dtx_ln_vic),
-    .req_o        (dtx_req[LANE*N_CCP+:N_CCP]),
+    .ln_vic_port_i(dtx_ln_vic_port),
+    .ans_valid_o  (dtx_ans),
+    .req_o        (dtx_req[LANE*N_DST+:N_DST]),
     .word_o       (dtx_word[LANE*DTX_Q_W+:DTX_Q_W]),
     .take_i       (dtx_take[LANE]),
+    .pk_valid_o   (dtx_pk_valid),
+    .pk_trk_o     (dtx_pk_trk),
+    .pk_beat_o    (dtx_pk_beat),
+    .pk_data_o    (dtx_pk_data),
+    .pk_poison_o  (dtx_pk_poison),
     .swb_valid_o  (swb_valid_o),
     .swb_ready_i  (swb_ready_i),
     .swb_trk_o    (swb_trk_o),
@@ -350,6 +524,87 @@ module ehn_dtx (
     .stray_valid_o(dtx_stray),
     .stray_port_o (dtx_stray_port)
   );
+
+  // -------------------------------------------------------------------------
+  // The lane's park: forwarded lines their destination did not take, parked by entry and
+  // offered again when the destination has room (the memory stream's module; the record it
+  // looks up is the entry's destination fields, always routed). The forward was done when the
+  // line was parked, so nothing waits for the park's done.
+  // -------------------------------------------------------------------------
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire             dtx_pk_md_ready;  // constant 1
+  wire             dtx_pk_done;
+  wire [TRK_W-1:0] dtx_pk_done_trk;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  ehn_dtx_mstrm #(
+    .N_CCP    (N_CCP),
+    .N_IOP    (N_IOP),
+    .TRK_DEPTH(TRK_DEPTH)
+  ) u_park (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .md_valid_i  (dtx_pk_valid),
+    .md_ready_o  (dtx_pk_md_ready),
+    .md_trk_i    (dtx_pk_trk),
+    .md_beat_i   (dtx_pk_beat),
+    .md_data_i   (dtx_pk_data),
+    .md_poison_i (dtx_pk_poison),
+    .tmo_valid_i (dtx_tmo_snp),
+    .tmo_trk_i   (tmo_trk_i),
+    .ok_i        (dtx_pk_room),
+    .lk_oh_o     (dtx_pk_oh),
+    .lk_route_i  (1'b1),
+    .lk_info_i   (dtx_pk_info),
+    .req_o       (dtx_req[PARK*N_DST+:N_DST]),
+    .word_o      (dtx_word[PARK*DTX_Q_W+:DTX_Q_W]),
+    .take_i      (dtx_take[PARK]),
+    .done_valid_o(dtx_pk_done),
+    .done_trk_o  (dtx_pk_done_trk)
+  );
+
+  // -------------------------------------------------------------------------
+  // Old-line return of the atomic unit: formatted as DATA (GRANT_NONE, ack count 0, hid =
+  // the entry) in a decided-line register of its own, offered to the requester's slot.
+  // -------------------------------------------------------------------------
+  wire [N_DST-1:0] dtx_rt_dest;
+  wire             dtx_rt_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire             dtx_rt_route;  // always set: the line always goes to the requester
+  wire [TRK_W-1:0] dtx_rt_trk;  // the hid in the word carries the entry
+  wire             dtx_rt_side;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  ehn_dtx_dec #(
+    .N_CCP    (N_CCP),
+    .N_IOP    (N_IOP),
+    .TRK_DEPTH(TRK_DEPTH),
+    .SIDE_W   (1)
+  ) u_rt (
+    .clk(clk),
+    .rst_n(rst_n),
+    .in_valid_i(at_rt_valid_i),
+    .in_ready_o(at_rt_ready_o),
+    .in_trk_i(at_rt_trk_i),
+    .in_line_i({
+      at_rt_poison_i,
+      at_rt_data_i[EHN_LINE_W-1:EHN_BEAT_W],
+      at_rt_poison_i,
+      at_rt_data_i[EHN_BEAT_W-1:0]
+    }),
+    .in_route_i(1'b1),
+    .in_info_i({DTX_KIND_CCP, at_rt_port_i, at_rt_txnid_i, GRANT_NONE, {CCP_ACK_W{1'b0}}}),
+    .in_side_i(1'b0),
+    .out_valid_o(dtx_rt_valid),
+    .out_route_o(dtx_rt_route),
+    .out_dest_o(dtx_rt_dest),
+    .out_trk_o(dtx_rt_trk),
+    .out_word_o(dtx_word[RT*DTX_Q_W+:DTX_Q_W]),
+    .out_side_o(dtx_rt_side),
+    .leave_i(dtx_take[RT])
+  );
+
+  assign dtx_req[RT*N_DST+:N_DST] = {N_DST{dtx_rt_valid}} & dtx_rt_dest;
 
   // -------------------------------------------------------------------------
   // Done and stray events (registered); the table records are cleared from them
@@ -394,7 +649,7 @@ module ehn_dtx (
   assign stray_port_o    = dtx_stray_port_q;
 
   // -------------------------------------------------------------------------
-  // Per destination port: queue and DAT link
+  // Per coherent port: line slot and DAT link (sources: streams, lane, old-line return)
   // -------------------------------------------------------------------------
   genvar src;
   generate
@@ -403,8 +658,8 @@ module ehn_dtx (
       wire [N_SRC-1:0] take;
 
       for (src = 0; src < N_SRC; src = src + 1) begin : g_src
-        assign req[src]                    = dtx_req[src*N_CCP+port];
-        assign dtx_take_by[src*N_CCP+port] = take[src];
+        assign req[src]                    = dtx_req[src*N_DST+port];
+        assign dtx_take_by[src*N_DST+port] = take[src];
       end
 
       ehn_dtx_dq #(
@@ -415,6 +670,7 @@ module ehn_dtx (
         .req_i        (req),
         .word_i       (dtx_word),
         .take_o       (take),
+        .room_o       (dtx_room[port]),
         .out_valid_o  (ccp_hdat_valid_o[port]),
         .out_ready_i  (ccp_hdat_ready_i[port]),
         .out_txnid_o  (ccp_hdat_txnid_o[port*CCP_TXN_W+:CCP_TXN_W]),
@@ -431,6 +687,83 @@ module ehn_dtx (
       assign ccp_hdat_opcode_o[port*CCP_DAT_OPC_W+:CCP_DAT_OPC_W] = DATH_DATA;
       assign ccp_hdat_err_o[port]                                 = 1'b0;
     end
+
+    // -----------------------------------------------------------------------
+    // Per I/O port: line slot and line stream to the I/O bridge, which takes every beat
+    // (sources: streams, lane)
+    // -----------------------------------------------------------------------
+    for (port = 0; port < N_IOP; port = port + 1) begin : g_iop
+      localparam DST = N_CCP + port;
+      wire [       N_DSRC-1:0] req;
+      wire [       N_DSRC-1:0] take;
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [  CCP_GRANT_W-1:0] grant;  // a DAT-link field: the bridge's stream has none
+      wire [    CCP_ACK_W-1:0] ack_cnt;
+      wire [EHN_DAT_PAR_W-1:0] dpar;
+      wire                     cpar;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      for (src = 0; src < N_DSRC; src = src + 1) begin : g_src
+        assign req[src]                   = dtx_req[src*N_DST+DST];
+        assign dtx_take_by[src*N_DST+DST] = take[src];
+      end
+      assign dtx_take_by[RT*N_DST+DST] = 1'b0;
+
+      ehn_dtx_dq #(
+        .N_SRC(N_DSRC)
+      ) u_dq (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .req_i        (req),
+        .word_i       (dtx_word[N_DSRC*DTX_Q_W-1:0]),
+        .take_o       (take),
+        .room_o       (dtx_room[DST]),
+        .out_valid_o  (iod_valid_o[port]),
+        .out_ready_i  (1'b1),
+        .out_txnid_o  (iod_txnid_o[port*CCP_TXN_W+:CCP_TXN_W]),
+        .out_hid_o    (iod_hid_o[port*CCP_HID_W+:CCP_HID_W]),
+        .out_grant_o  (grant),
+        .out_ack_cnt_o(ack_cnt),
+        .out_beat_o   (iod_beat_o[port*EHN_BEAT_IDX_W+:EHN_BEAT_IDX_W]),
+        .out_data_o   (iod_data_o[port*EHN_BEAT_W+:EHN_BEAT_W]),
+        .out_poison_o (iod_poison_o[port]),
+        .out_dpar_o   (dpar),
+        .out_cpar_o   (cpar)
+      );
+
+      assign iod_err_o[port] = 1'b0;
+    end
   endgenerate
+
+  // -------------------------------------------------------------------------
+  // Atomic unit's line input (sources: streams, lane)
+  // -------------------------------------------------------------------------
+  wire [N_DSRC-1:0] dtx_at_req;
+  wire [N_DSRC-1:0] dtx_at_take;
+
+  generate
+    for (src = 0; src < N_DSRC; src = src + 1) begin : g_at_src
+      assign dtx_at_req[src]               = dtx_req[src*N_DST+DST_AT];
+      assign dtx_take_by[src*N_DST+DST_AT] = dtx_at_take[src];
+    end
+  endgenerate
+  assign dtx_take_by[RT*N_DST+DST_AT] = 1'b0;
+
+  ehn_dtx_at #(
+    .N_SRC    (N_DSRC),
+    .TRK_DEPTH(TRK_DEPTH)
+  ) u_at (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .req_i      (dtx_at_req),
+    .word_i     (dtx_word[N_DSRC*DTX_Q_W-1:0]),
+    .take_o     (dtx_at_take),
+    .room_o     (dtx_room[DST_AT]),
+    .ln_valid_o (at_ln_valid_o),
+    .ln_ready_i (at_ln_ready_i),
+    .ln_trk_o   (at_ln_trk_o),
+    .ln_data_o  (at_ln_data_o),
+    .ln_poison_o(at_ln_poison_o)
+  );
 
 endmodule

@@ -2,7 +2,8 @@
 // assembled line with its entry, its routing decision (route, destination fields) and a
 // caller-defined side field, and holds it formatted as its two beats will appear on the DAT
 // link: data parity per beat, control parity and hid from ehn_dtx_fmt.
-// The destination port is held one-hot (all zeros when the line is not routed).
+// The destination is held one-hot over ehn_dtx_fmt's destinations (all zeros when the line is
+// not routed).
 // Latency: a line taken in cycle c is at the output in c+1.
 // Handshakes: in_valid_i/in_ready_o; in_ready_o = register empty or leave_i (the owner's
 // combinational "the held line leaves in this cycle"). No reset on the datapath.
@@ -27,11 +28,14 @@ module ehn_dtx_dec (
 );
 
   parameter N_CCP = 8;  // coherent ports, 1 to 16
+  parameter N_IOP = 4;  // I/O ports, 1 to 8
   parameter TRK_DEPTH = 128;  // tracker entries, power of 2, 8 to 128
   parameter SIDE_W = 1;  // caller's side field, carried unchanged
 
   `include "ehn_defs.vh"
   `include "ehn_dtx_fields.vh"
+
+  localparam N_DST = N_CCP + N_IOP + 1;  // destinations: coherent, I/O, atomic
 
   // Core clock and reset
   input wire clk;
@@ -47,7 +51,7 @@ module ehn_dtx_dec (
   // Held line
   output wire out_valid_o;
   output wire out_route_o;
-  output wire [N_CCP-1:0] out_dest_o;  // one-hot destination, zero if not routed
+  output wire [N_DST-1:0] out_dest_o;  // one-hot destination, zero if not routed
   output wire [$clog2(TRK_DEPTH)-1:0] out_trk_o;
   output wire [DTX_Q_W-1:0] out_word_o;  // the queue word
   output wire [SIDE_W-1:0] out_side_o;
@@ -67,13 +71,14 @@ module ehn_dtx_dec (
   // -------------------------------------------------------------------------
   // Formatting: destination one-hot and parities, in parallel with the caller's lookup
   // -------------------------------------------------------------------------
-  wire [    N_CCP-1:0] dc_in_dest;
+  wire [    N_DST-1:0] dc_in_dest;
   wire [CCP_HID_W-1:0] dc_in_hid;
   wire [EHN_BEATS-1:0] dc_in_cpar;
   wire [  DTX_Q_W-1:0] dc_in_word;
 
   ehn_dtx_fmt #(
     .N_CCP    (N_CCP),
+    .N_IOP    (N_IOP),
     .TRK_DEPTH(TRK_DEPTH)
   ) u_fmt (
     .trk_i   (in_trk_i),
@@ -118,7 +123,7 @@ module ehn_dtx_dec (
   reg                valid_q;
   reg                valid_d;
   reg                route_q;
-  reg  [  N_CCP-1:0] dest_q;
+  reg  [  N_DST-1:0] dest_q;
   reg  [  TRK_W-1:0] trk_q;
   reg  [DTX_Q_W-1:0] word_q;
   reg  [ SIDE_W-1:0] side_q;

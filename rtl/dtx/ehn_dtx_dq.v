@@ -1,9 +1,11 @@
-// ehn_dtx_dq: destination line slot and home-to-client DAT link of one coherent port.
-// N_SRC line sources (the memory streams, then the forwarded-data lane) request the port with
-// registered requests; a round-robin arbiter (ehn_rr_arb) grants one while the slot has room
-// (empty, or its beat 1 is taken in this cycle), and the granted line is written through a
-// one-hot AND-OR select. The link sends the slot's beat 0, then beat 1 (a registered beat
-// index), so a line's beats are contiguous and the link runs at one beat per cycle.
+// ehn_dtx_dq: destination line slot and link of one port (a coherent port's home-to-client
+// DAT link, or an I/O port's line stream with out_ready_i tied high).
+// N_SRC line sources (the memory streams, the forwarded-data lane, its park, the old-line
+// return) request the port with registered requests; ehn_dtx_sel grants one while the slot
+// has room (empty, or its beat 1 is taken in this cycle) and selects its line for the slot.
+// The link sends the slot's beat 0, then beat 1 (a registered beat index), so a line's beats
+// are contiguous and the link runs at one beat per cycle. room_o (registered) tells the
+// streams' picks that a line offered two cycles later will find room.
 // Latency: a line taken in cycle c (take_o) has its beat 0 on the link in c+1.
 // Handshakes: req_i/take_o (take_o is a subset of req_i, at most one bit, and depends on
 // out_ready_i); the link is valid/ready, driven from the slot's flops through a 2:1 select
@@ -15,6 +17,7 @@ module ehn_dtx_dq (
   req_i,
   word_i,
   take_o,
+  room_o,
   out_valid_o,
   out_ready_i,
   out_txnid_o,
@@ -28,12 +31,10 @@ module ehn_dtx_dq (
   out_cpar_o
 );
 
-  parameter N_SRC = 3;  // requesting decided-line registers, 2 to 5
+  parameter N_SRC = 3;  // line sources, 2 to 7
 
   `include "ehn_defs.vh"
   `include "ehn_dtx_fields.vh"
-
-  localparam IDX_W = $clog2(N_SRC);
 
   // Core clock and reset
   input wire clk;
@@ -42,6 +43,8 @@ module ehn_dtx_dq (
   input wire [N_SRC-1:0] req_i;
   input wire [N_SRC*DTX_Q_W-1:0] word_i;
   output wire [N_SRC-1:0] take_o;
+  // Registered: the slot is empty, or its beat 1 is on a link that took the previous beat
+  output wire room_o;
   // DAT link, home to client
   output wire out_valid_o;
   input wire out_ready_i;
@@ -56,43 +59,30 @@ module ehn_dtx_dq (
   output wire out_cpar_o;
 
   generate
-    if (N_SRC < 2 || N_SRC > 5) begin : g_bad_n_src
-      $error("ehn_dtx_dq: N_SRC must be 2 to 5");
+    if (N_SRC < 2 || N_SRC > 7) begin : g_bad_n_src
+      $error("ehn_dtx_dq: N_SRC must be 2 to 7");
     end
   endgenerate
 
   // -------------------------------------------------------------------------
-  // Arbitration and queue write
+  // Source choice and slot write
   // -------------------------------------------------------------------------
-  wire    [  N_SRC-1:0] dq_gnt;
-  wire                  dq_room;
-  wire                  dq_push;
-  reg     [DTX_Q_W-1:0] dq_sel_word;
-  integer               sel;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire    [  IDX_W-1:0] dq_gnt_idx;  // the one-hot grant is used
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire               dq_room;
+  wire               dq_push;
+  wire [DTX_Q_W-1:0] dq_sel_word;
 
-  ehn_rr_arb #(
-    .N(N_SRC)
-  ) u_arb (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .req_i    (req_i),
-    .take_i   (dq_push),
-    .gnt_o    (dq_gnt),
-    .gnt_idx_o(dq_gnt_idx)
+  ehn_dtx_sel #(
+    .N_SRC(N_SRC)
+  ) u_sel (
+    .clk   (clk),
+    .rst_n (rst_n),
+    .req_i (req_i),
+    .word_i(word_i),
+    .room_i(dq_room),
+    .take_o(take_o),
+    .push_o(dq_push),
+    .word_o(dq_sel_word)
   );
-
-  assign take_o  = dq_gnt & {N_SRC{dq_room}};
-  assign dq_push = dq_room & |req_i;
-
-  always @* begin
-    dq_sel_word = {DTX_Q_W{1'b0}};
-    for (sel = 0; sel < N_SRC; sel = sel + 1) begin
-      dq_sel_word = dq_sel_word | ({DTX_Q_W{dq_gnt[sel]}} & word_i[sel*DTX_Q_W+:DTX_Q_W]);
-    end
-  end
 
   // -------------------------------------------------------------------------
   // Line slot and DAT link: beat 0, then beat 1; a new line is written in the cycle the
@@ -103,6 +93,7 @@ module ehn_dtx_dq (
   reg  [DTX_Q_W-1:0] dq_hd;
   reg                dq_beat_q;
   reg                dq_beat_d;
+  reg                dq_rdy_q;
   wire               dq_hs;
   wire               dq_pop;
 
@@ -130,9 +121,11 @@ module ehn_dtx_dq (
     if (!rst_n) begin
       dq_valid_q <= 1'b0;
       dq_beat_q  <= 1'b0;
+      dq_rdy_q   <= 1'b0;
     end else begin
       dq_valid_q <= dq_valid_d;
       dq_beat_q  <= dq_beat_d;
+      dq_rdy_q   <= out_ready_i;
     end
   end
 
@@ -144,6 +137,10 @@ module ehn_dtx_dq (
 
   wire [DTX_QB_W-1:0] dq_beat_word = dq_beat_q ? dq_hd[DTX_Q_B1_LSB+:DTX_QB_W] :
                                                  dq_hd[DTX_Q_B0_LSB+:DTX_QB_W];
+
+  // Room for the memory streams' pick: a line picked now is offered two cycles later, when a
+  // slot that is empty or sending beat 1 on a moving link can take it.
+  assign room_o        = ~dq_valid_q | (dq_beat_q & dq_rdy_q);
 
   assign out_valid_o   = dq_valid_q;
   assign out_txnid_o   = dq_hd[DTX_Q_TXN_LSB+:CCP_TXN_W];

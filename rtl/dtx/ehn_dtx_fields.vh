@@ -3,12 +3,21 @@
 // A module uses a part of these names: the unused-parameter lint is off inside this file only.
 /* verilator lint_off UNUSEDPARAM */
 
-// Routing-table destination fields, least significant first: {port, txnid, grant, ack_cnt}
+// Destination kind of a routed record: a coherent port's DAT link, an I/O port's line stream
+// to the I/O bridge, or the atomic unit's line input.
+localparam DTX_KIND_W = 2;
+localparam [DTX_KIND_W-1:0] DTX_KIND_CCP = 2'd0;
+localparam [DTX_KIND_W-1:0] DTX_KIND_IOP = 2'd1;
+localparam [DTX_KIND_W-1:0] DTX_KIND_AT = 2'd2;
+
+// Routing-table destination fields, least significant first:
+// {kind, port, txnid, grant, ack_cnt}; port is the coherent or I/O port index of its kind
 localparam DTX_INFO_ACK_LSB = 0;
 localparam DTX_INFO_GRANT_LSB = DTX_INFO_ACK_LSB + CCP_ACK_W;
 localparam DTX_INFO_TXN_LSB = DTX_INFO_GRANT_LSB + CCP_GRANT_W;
 localparam DTX_INFO_PORT_LSB = DTX_INFO_TXN_LSB + CCP_TXN_W;
-localparam DTX_INFO_W = DTX_INFO_PORT_LSB + CCP_PORT_W;
+localparam DTX_INFO_KIND_LSB = DTX_INFO_PORT_LSB + CCP_PORT_W;
+localparam DTX_INFO_W = DTX_INFO_KIND_LSB + DTX_KIND_W;
 
 // Assembled line as it arrives, least significant first:
 // {beat 1 poison, beat 1 data, beat 0 poison, beat 0 data}

@@ -1,18 +1,18 @@
 // ehn_dtx_fwd: forwarded-data lane of direct transfer. Per answering port, beat 0 of an
 // answer waits in its own register; when beat 1 is on the port's input, the port requests
-// the lane, a round-robin arbiter (ehn_rr_arb) grants one port per cycle and the whole line
-// enters the lane register. There the entry's forward record is looked up (outside): a line
-// with no pending record is dropped as a stray; otherwise it moves into the decided-line
-// register (ehn_dtx_dec) with its flags, and the line address RAMs are read. The decided line
-// is offered to its destination queue (when routed) and on swb (when written back) and leaves
-// when both are done.
-// Latency: beat 1 on the input in cycle t: lane register t+1, decided-line register t+2
-// (offered to the queue and on swb in t+2).
+// the lane, a round-robin arbiter (ehn_rr_arb) grants one port (or the table's pick of a
+// forward completed by a snoop timeout, tp_*) per cycle and the whole line enters the lane
+// register. There the entry's forward record is looked up (outside): an answer with no
+// pending record is dropped as a stray; otherwise it moves into the decided-line register
+// (ehn_dtx_dec) with its flags, and the line address RAMs are read. A timed-out forward moves
+// as a poisoned line written to memory and delivered to no one. The decided line is offered
+// to its destination (when routed) and on swb (when written back) and leaves when both are
+// done.
+// Latency: beat 1 on the input in cycle t: lane register t+1, decided-line register t+2.
 // Handshakes: sd valid/ready: beat 0 ready = registered "beat-0 register empty", beat 1 ready
 // = the port's lane grant (from registered requests and sd_valid/sd_beat). swb valid/ready
 // from the decided-line register and the line RAM's output. Events (combinational, the owner
-// registers them): done (a line left), stray.
-
+// registers them): done (a line left), stray, answer taken.
 module ehn_dtx_fwd (
   clk,
   rst_n,
@@ -23,18 +23,32 @@ module ehn_dtx_fwd (
   sd_beat_i,
   sd_data_i,
   sd_poison_i,
+  tp_valid_i,
+  tp_trk_i,
+  tp_take_o,
+  tmo_valid_i,
+  tmo_trk_i,
   lk_trk_o,
   lk_pending_i,
   lk_route_i,
   lk_wb_i,
   lk_vic_i,
+  lk_to_i,
   lk_info_i,
   ln_rd_o,
   ln_act_i,
+  ln_act_port_i,
   ln_vic_i,
+  ln_vic_port_i,
+  ans_valid_o,
   req_o,
   word_o,
   take_i,
+  pk_valid_o,
+  pk_trk_o,
+  pk_beat_o,
+  pk_data_o,
+  pk_poison_o,
   swb_valid_o,
   swb_ready_i,
   swb_trk_o,
@@ -48,6 +62,7 @@ module ehn_dtx_fwd (
 );
 
   parameter N_CCP = 8;  // coherent ports, 1 to 16
+  parameter N_IOP = 4;  // I/O ports, 1 to 8
   parameter TRK_DEPTH = 128;  // tracker entries, power of 2, 8 to 128
   parameter PA_W = 40;  // physical address width, 32 to 52
 
@@ -56,10 +71,18 @@ module ehn_dtx_fwd (
 
   localparam TRK_W = $clog2(TRK_DEPTH);
   localparam LINE_W = PA_W - EHN_LINE_OFF_W;
-  localparam IDX_W = (N_CCP > 1) ? $clog2(N_CCP) : 1;
-  localparam SIDE_W = N_CCP + 2;  // decided-line side field: {recall, write back, port one-hot}
+  localparam N_DST = N_CCP + N_IOP + 1;  // destinations: coherent, I/O, atomic
+  localparam N_ARB = N_CCP + 1;  // lane requesters: the answering ports, then the timeout pick
+  localparam TP = N_CCP;  // the timeout pick's requester index
+  localparam IDX_W = $clog2(N_ARB);
+  // Decided-line side field:
+  // {killed, dirty, timeout completion, recall, write back, answering port one-hot}
+  localparam SIDE_W = N_CCP + 5;
   localparam SIDE_WB_B = N_CCP;
   localparam SIDE_VIC_B = N_CCP + 1;
+  localparam SIDE_TMO_B = N_CCP + 2;
+  localparam SIDE_DIRTY_B = N_CCP + 3;
+  localparam SIDE_KILL_B = N_CCP + 4;
 
   // Core clock and reset
   input wire clk;
@@ -72,21 +95,39 @@ module ehn_dtx_fwd (
   input wire [N_CCP-1:0] sd_beat_i;
   input wire [N_CCP*EHN_BEAT_W-1:0] sd_data_i;
   input wire [N_CCP-1:0] sd_poison_i;
+  // Pick of a forward record completed by a snoop timeout (from the table)
+  input wire tp_valid_i;
+  input wire [TRK_W-1:0] tp_trk_i;
+  output wire tp_take_o;
+  // Snoop timeout of an entry (event): an answer of it not yet delivered is not delivered
+  input wire tmo_valid_i;
+  input wire [TRK_W-1:0] tmo_trk_i;
   // Forward-record lookup of the lane register's entry (combinational, outside)
   output wire [TRK_W-1:0] lk_trk_o;
   input wire lk_pending_i;
   input wire lk_route_i;
   input wire lk_wb_i;
   input wire lk_vic_i;
+  input wire lk_to_i;  // pending and timed out
   input wire [DTX_INFO_W-1:0] lk_info_i;
-  // Line address RAM read at lk_trk_o; both words in the next cycle
+  // Line address and target port RAMs read at lk_trk_o; both words in the next cycle
   output wire ln_rd_o;
   input wire [LINE_W-1:0] ln_act_i;
+  input wire [CCP_PORT_W-1:0] ln_act_port_i;
   input wire [LINE_W-1:0] ln_vic_i;
-  // Offer to the destination queues
-  output wire [N_CCP-1:0] req_o;
+  input wire [CCP_PORT_W-1:0] ln_vic_port_i;
+  // The lane register's answer was accepted (at lk_trk_o): later answers are strays
+  output wire ans_valid_o;
+  // Offer to the destinations
+  output wire [N_DST-1:0] req_o;
   output wire [DTX_Q_W-1:0] word_o;
   input wire take_i;
+  // A routed line not taken in two cycles of offer goes to the park, beat 0 then beat 1
+  output wire pk_valid_o;
+  output wire [TRK_W-1:0] pk_trk_o;
+  output wire [EHN_BEAT_IDX_W-1:0] pk_beat_o;
+  output wire [EHN_BEAT_W-1:0] pk_data_o;
+  output wire pk_poison_o;
   // Memory write-back (from the decided-line register)
   output wire swb_valid_o;
   input wire swb_ready_i;
@@ -95,7 +136,8 @@ module ehn_dtx_fwd (
   output wire [EHN_LINE_W-1:0] swb_data_o;
   output wire swb_poison_o;
   // Done event, one-hot answering port (all zeros: none): a line left the decided-line
-  // register (delivered or dropped, and taken on swb when written back)
+  // register (delivered or dropped, and taken on swb when written back); for a timeout
+  // completion the port is the forward's target
   output wire [N_CCP-1:0] done_port_o;
   output wire [TRK_W-1:0] done_trk_o;
   // A stray answer was dropped
@@ -105,6 +147,9 @@ module ehn_dtx_fwd (
   generate
     if (N_CCP < 1 || N_CCP > 16) begin : g_bad_n_ccp
       $error("ehn_dtx_fwd: N_CCP must be 1 to 16");
+    end
+    if (N_IOP < 1 || N_IOP > 8) begin : g_bad_n_iop
+      $error("ehn_dtx_fwd: N_IOP must be 1 to 8");
     end
     if (TRK_DEPTH < 8 || TRK_DEPTH > 128 || (1 << TRK_W) != TRK_DEPTH) begin : g_bad_trk
       $error("ehn_dtx_fwd: TRK_DEPTH must be a power of 2 from 8 to 128");
@@ -120,8 +165,8 @@ module ehn_dtx_fwd (
   reg  [           N_CCP-1:0] fw_lo_valid_q;
   reg  [           N_CCP-1:0] fw_lo_valid_d;
   wire [           N_CCP-1:0] fw_lo_load;
-  wire [           N_CCP-1:0] fw_req;
-  wire [           N_CCP-1:0] fw_gnt;
+  wire [           N_ARB-1:0] fw_req;
+  wire [           N_ARB-1:0] fw_gnt;
   wire [           IDX_W-1:0] fw_gnt_idx;
   wire [N_CCP*EHN_BEAT_W-1:0] fw_lo_data;
   wire [           N_CCP-1:0] fw_lo_poison;
@@ -161,8 +206,12 @@ module ehn_dtx_fwd (
   /* verilator lint_on UNUSEDSIGNAL */
 
   always @* begin
-    fw_lo_valid_d = (fw_lo_valid_q | fw_lo_load) & ~fw_gnt;
+    fw_lo_valid_d = (fw_lo_valid_q | fw_lo_load) & ~fw_gnt[N_CCP-1:0];
   end
+
+  // The timeout pick requests the lane like a port; its line is taken with the grant.
+  assign fw_req[TP] = tp_valid_i & ~fw_ln_valid_q;
+  assign tp_take_o  = fw_gnt[TP];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -174,7 +223,7 @@ module ehn_dtx_fwd (
 
   // A request implies an empty lane register: every grant is taken.
   ehn_rr_arb #(
-    .N(N_CCP)
+    .N(N_ARB)
   ) u_arb (
     .clk      (clk),
     .rst_n    (rst_n),
@@ -185,7 +234,8 @@ module ehn_dtx_fwd (
   );
 
   // -------------------------------------------------------------------------
-  // Lane register: the granted port's line, one-hot AND-OR selects
+  // Lane register: the granted port's line, one-hot AND-OR selects. A timeout completion is
+  // a dirty line of zeros with both beats poisoned.
   // -------------------------------------------------------------------------
   reg     [   TRK_W-1:0] fw_sel_trk;
   reg                    fw_sel_dirty;
@@ -193,9 +243,11 @@ module ehn_dtx_fwd (
   integer                sel;
 
   always @* begin
-    fw_sel_trk   = {TRK_W{1'b0}};
-    fw_sel_dirty = 1'b0;
-    fw_sel_line  = {DTX_RL_W{1'b0}};
+    fw_sel_trk               = {TRK_W{fw_gnt[TP]}} & tp_trk_i;
+    fw_sel_dirty             = fw_gnt[TP];
+    fw_sel_line              = {DTX_RL_W{1'b0}};
+    fw_sel_line[DTX_RL_P0_B] = fw_gnt[TP];
+    fw_sel_line[DTX_RL_P1_B] = fw_gnt[TP];
     for (sel = 0; sel < N_CCP; sel = sel + 1) begin
       fw_sel_trk = fw_sel_trk | ({TRK_W{fw_gnt[sel]}} & fw_lo_trk[sel*TRK_W+:TRK_W]);
       // The opcode of the answer's last beat decides clean or dirty.
@@ -212,24 +264,37 @@ module ehn_dtx_fwd (
 
   reg                 fw_ln_valid_d;
   reg  [   N_CCP-1:0] fw_ln_port_q;
+  reg                 fw_ln_tmo_q;
+  // At N_CCP = 16 the top index bit only names the timeout pick, never a stray's port.
+  /* verilator lint_off UNUSEDSIGNAL */
   reg  [   IDX_W-1:0] fw_ln_idx_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   reg  [   TRK_W-1:0] fw_ln_trk_q;
   reg                 fw_ln_dirty_q;
   reg  [DTX_RL_W-1:0] fw_ln_line_q;
   wire                fw_ln_load;
   wire                fw_ln_stray;
+  wire                fw_ln_ok;
+  wire                fw_ln_drop;
   wire                fw_ln_move;
+  wire                fw_ln_kill;
   wire                fw_dc_ready;
 
+  // An answer needs a record that waits for one; a timeout completion a record still timed
+  // out (a clear since its pick means the entry finished: the completion is dropped).
   assign fw_ln_load  = |fw_req;
-  assign fw_ln_stray = fw_ln_valid_q & ~lk_pending_i;
-  assign fw_ln_move  = fw_ln_valid_q & lk_pending_i & fw_dc_ready;
+  assign fw_ln_ok    = fw_ln_tmo_q ? lk_to_i : lk_pending_i;
+  assign fw_ln_stray = fw_ln_valid_q & ~fw_ln_tmo_q & ~lk_pending_i;
+  assign fw_ln_drop  = fw_ln_valid_q & fw_ln_tmo_q & ~lk_to_i;
+  assign fw_ln_move  = fw_ln_valid_q & fw_ln_ok & fw_dc_ready;
+  // A snoop timeout of this entry in the cycle its answer moves: not delivered.
+  assign fw_ln_kill  = tmo_valid_i & (tmo_trk_i == fw_ln_trk_q);
 
   always @* begin
     fw_ln_valid_d = fw_ln_valid_q;
     if (fw_ln_load) begin
       fw_ln_valid_d = 1'b1;
-    end else if (fw_ln_stray | fw_ln_move) begin
+    end else if (fw_ln_stray | fw_ln_drop | fw_ln_move) begin
       fw_ln_valid_d = 1'b0;
     end
   end
@@ -244,7 +309,8 @@ module ehn_dtx_fwd (
 
   always @(posedge clk) begin
     if (fw_ln_load) begin
-      fw_ln_port_q  <= fw_gnt;
+      fw_ln_port_q  <= fw_gnt[N_CCP-1:0];
+      fw_ln_tmo_q   <= fw_gnt[TP];
       fw_ln_idx_q   <= fw_gnt_idx;
       fw_ln_trk_q   <= fw_sel_trk;
       fw_ln_dirty_q <= fw_sel_dirty;
@@ -254,12 +320,14 @@ module ehn_dtx_fwd (
 
   assign lk_trk_o      = fw_ln_trk_q;
   assign ln_rd_o       = fw_ln_move;
+  assign ans_valid_o   = fw_ln_move & ~fw_ln_tmo_q;
   assign stray_valid_o = fw_ln_stray;
+  // A stray is an answering port's line (index below N_CCP <= 16): the port field holds it.
   generate
     if (CCP_PORT_W > IDX_W) begin : g_stray_pad
       assign stray_port_o = {{(CCP_PORT_W - IDX_W) {1'b0}}, fw_ln_idx_q};
     end else begin : g_stray
-      assign stray_port_o = fw_ln_idx_q;
+      assign stray_port_o = fw_ln_idx_q[CCP_PORT_W-1:0];
     end
   endgenerate
 
@@ -268,38 +336,53 @@ module ehn_dtx_fwd (
   // -------------------------------------------------------------------------
   wire              fw_dc_valid;
   wire              fw_dc_route;
-  wire [ N_CCP-1:0] fw_dc_dest;
+  wire [ N_DST-1:0] fw_dc_dest;
   wire [ TRK_W-1:0] fw_dc_trk;
   wire [SIDE_W-1:0] fw_dc_side;
   wire              fw_dc_leave;
   wire [ N_CCP-1:0] fw_dc_port = fw_dc_side[N_CCP-1:0];
-  wire              fw_dc_wb = fw_dc_side[SIDE_WB_B];
+  wire              fw_dc_wb_row = fw_dc_side[SIDE_WB_B];
+  wire              fw_dc_dirty = fw_dc_side[SIDE_DIRTY_B];
+  wire              fw_dc_wb;
+  reg               fw_killed_q;
   wire              fw_dc_vic = fw_dc_side[SIDE_VIC_B];
+  wire              fw_dc_tmo = fw_dc_side[SIDE_TMO_B];
   reg               fw_first_q;
   reg  [LINE_W-1:0] fw_addr_q;
   wire [LINE_W-1:0] fw_addr;
+  reg  [ N_CCP-1:0] fw_tport_q;
+  wire [ N_CCP-1:0] fw_tport;
+  wire [ N_CCP-1:0] fw_ram_tport;
 
   ehn_dtx_dec #(
     .N_CCP    (N_CCP),
+    .N_IOP    (N_IOP),
     .TRK_DEPTH(TRK_DEPTH),
     .SIDE_W   (SIDE_W)
   ) u_dec (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .in_valid_i (fw_ln_valid_q & lk_pending_i),
-    .in_ready_o (fw_dc_ready),
-    .in_trk_i   (fw_ln_trk_q),
-    .in_line_i  (fw_ln_line_q),
-    .in_route_i (lk_route_i),
-    .in_info_i  (lk_info_i),
-    .in_side_i  ({lk_vic_i, fw_ln_dirty_q & lk_wb_i, fw_ln_port_q}),
+    .clk(clk),
+    .rst_n(rst_n),
+    .in_valid_i(fw_ln_valid_q & fw_ln_ok),
+    .in_ready_o(fw_dc_ready),
+    .in_trk_i(fw_ln_trk_q),
+    .in_line_i(fw_ln_line_q),
+    .in_route_i(lk_route_i & ~fw_ln_tmo_q & ~fw_ln_kill),
+    .in_info_i(lk_info_i),
+    .in_side_i({
+      fw_ln_kill,
+      fw_ln_dirty_q,
+      fw_ln_tmo_q,
+      lk_vic_i,
+      fw_ln_tmo_q | (fw_ln_dirty_q & lk_wb_i),
+      fw_ln_port_q
+    }),
     .out_valid_o(fw_dc_valid),
     .out_route_o(fw_dc_route),
-    .out_dest_o (fw_dc_dest),
-    .out_trk_o  (fw_dc_trk),
-    .out_word_o (word_o),
-    .out_side_o (fw_dc_side),
-    .leave_i    (fw_dc_leave)
+    .out_dest_o(fw_dc_dest),
+    .out_trk_o(fw_dc_trk),
+    .out_word_o(word_o),
+    .out_side_o(fw_dc_side),
+    .leave_i(fw_dc_leave)
   );
 
   // The RAM words are valid only in the decided line's first cycle: keep the address.
@@ -313,41 +396,74 @@ module ehn_dtx_fwd (
 
   assign fw_addr = fw_first_q ? (fw_dc_vic ? ln_vic_i : ln_act_i) : fw_addr_q;
 
+  // The forward's target port, decoded one-hot: the done port of a timeout completion.
+  genvar tgt;
+  generate
+    for (tgt = 0; tgt < N_CCP; tgt = tgt + 1) begin : g_tport
+      localparam [CCP_PORT_W-1:0] TGT_IDX = tgt;
+      assign fw_ram_tport[tgt] = fw_dc_vic ? (ln_vic_port_i == TGT_IDX) :
+                                             (ln_act_port_i == TGT_IDX);
+    end
+  endgenerate
+
+  assign fw_tport = fw_first_q ? fw_ram_tport : fw_tport_q;
+
   always @(posedge clk) begin
     if (fw_first_q) begin
-      fw_addr_q <= fw_addr;
+      fw_addr_q  <= fw_addr;
+      fw_tport_q <= fw_tport;
     end
   end
 
   // -------------------------------------------------------------------------
   // Leave condition; swb is driven from the decided-line register
   // -------------------------------------------------------------------------
-  // A line leaves when its DAT side (taken, or not routed) and its memory side (swb
-  // handshake, or not written back) are both done; each side's done flag is registered.
+  // A line leaves when its DAT side (taken, parked, or not routed) and its memory side (swb
+  // handshake, or not written back) are both done; each side's done flag is registered. A
+  // routed line is offered for two cycles; not taken then, it is written into the park in
+  // the next two cycles (beat 0 in the cycle of the second offer's end, beat 1 after), so a
+  // destination that stops taking lines holds the lane for at most four cycles.
   reg  fw_dat_done_q;
   reg  fw_dat_done_d;
+  reg  fw_age_q;
+  reg  fw_age_d;
+  reg  fw_pk_hi_q;
+  wire fw_pk_lo;
   reg  fw_wb_done_q;
   reg  fw_wb_done_d;
+  wire fw_dc_kill;
   wire fw_dat_ok;
   wire fw_wb_ok;
   wire fw_swb_hs;
 
-  assign req_o       = {N_CCP{fw_dc_valid & ~fw_dat_done_q}} & fw_dc_dest;
+  // A snoop timeout of the held line's entry: its DATA side counts as done (not delivered),
+  // and a dirty line is written to memory whatever the row said (its data would be lost).
+  assign fw_dc_kill = tmo_valid_i & (tmo_trk_i == fw_dc_trk) & fw_dc_valid;
+  assign fw_dc_wb = fw_dc_wb_row | (fw_dc_dirty & (fw_killed_q | fw_dc_side[SIDE_KILL_B]));
+  assign req_o = {N_DST{fw_dc_valid & ~fw_dat_done_q & ~fw_pk_hi_q}} & fw_dc_dest;
+  assign fw_pk_lo    = fw_dc_valid & fw_dc_route & ~fw_dat_done_q & ~fw_pk_hi_q & fw_age_q &
+                       ~take_i & ~fw_dc_kill;
   assign swb_valid_o = fw_dc_valid & fw_dc_wb & ~fw_wb_done_q;
-  assign fw_swb_hs   = swb_valid_o & swb_ready_i;
-  assign fw_dat_ok   = ~fw_dc_route | fw_dat_done_q | take_i;
-  assign fw_wb_ok    = ~fw_dc_wb | fw_wb_done_q | fw_swb_hs;
+  assign fw_swb_hs = swb_valid_o & swb_ready_i;
+  assign fw_dat_ok = ~fw_dc_route | fw_dat_done_q | take_i | fw_pk_hi_q;
+  assign fw_wb_ok = ~fw_dc_wb | fw_wb_done_q | fw_swb_hs;
   assign fw_dc_leave = fw_dc_valid & fw_dat_ok & fw_wb_ok;
 
   always @* begin
     fw_dat_done_d = fw_dat_done_q;
     fw_wb_done_d  = fw_wb_done_q;
+    fw_age_d      = fw_age_q;
     if (fw_dc_leave) begin
       fw_dat_done_d = 1'b0;
       fw_wb_done_d  = 1'b0;
+      fw_age_d      = 1'b0;
     end else begin
-      if (take_i) begin
+      if (take_i | fw_dc_kill | fw_pk_hi_q) begin
         fw_dat_done_d = 1'b1;
+      end
+      // The first cycle of offer of a routed line that is not taken.
+      if (fw_dc_valid & fw_dc_route & ~fw_dat_done_q) begin
+        fw_age_d = 1'b1;
       end
       if (fw_swb_hs) begin
         fw_wb_done_d = 1'b1;
@@ -359,9 +475,15 @@ module ehn_dtx_fwd (
     if (!rst_n) begin
       fw_dat_done_q <= 1'b0;
       fw_wb_done_q  <= 1'b0;
+      fw_age_q      <= 1'b0;
+      fw_pk_hi_q    <= 1'b0;
+      fw_killed_q   <= 1'b0;
     end else begin
       fw_dat_done_q <= fw_dat_done_d;
       fw_wb_done_q  <= fw_wb_done_d;
+      fw_age_q      <= fw_age_d;
+      fw_pk_hi_q    <= fw_pk_lo;
+      fw_killed_q   <= ~fw_dc_leave & (fw_killed_q | (fw_dc_kill & ~fw_dat_done_q & ~take_i));
     end
   end
 
@@ -373,7 +495,16 @@ module ehn_dtx_fwd (
   };
   assign swb_poison_o = word_o[DTX_Q_B1_LSB+DTX_QB_POISON_B] | word_o[DTX_Q_B0_LSB+DTX_QB_POISON_B];
 
-  assign done_port_o = {N_CCP{fw_dc_leave}} & fw_dc_port;
+  // Park write: the held line's beats as they would go on the link.
+  assign pk_valid_o = fw_pk_lo | fw_pk_hi_q;
+  assign pk_trk_o = fw_dc_trk;
+  assign pk_beat_o = fw_pk_hi_q;
+  assign pk_data_o   = fw_pk_hi_q ? word_o[DTX_Q_B1_LSB+DTX_QB_DATA_LSB+:EHN_BEAT_W] :
+                                    word_o[DTX_Q_B0_LSB+DTX_QB_DATA_LSB+:EHN_BEAT_W];
+  assign pk_poison_o = fw_pk_hi_q ? word_o[DTX_Q_B1_LSB+DTX_QB_POISON_B] :
+                                    word_o[DTX_Q_B0_LSB+DTX_QB_POISON_B];
+
+  assign done_port_o = {N_CCP{fw_dc_leave}} & (fw_dc_tmo ? fw_tport : fw_dc_port);
   assign done_trk_o = fw_dc_trk;
 
 endmodule

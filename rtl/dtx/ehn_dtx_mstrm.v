@@ -1,16 +1,18 @@
 // ehn_dtx_mstrm: one memory read-data stream of direct transfer. Beats are routed by their
 // entry (md_trk, from RID) and their beat index only, so beats of different entries may
-// interleave. Beat 0 is parked in a one-port RAM at its entry's address (its poison in a flop
-// per entry). Beat 1 is taken into the line register while the RAM reads its beat 0, and the
-// entry's memory record is looked up (outside) by md_trk in the same cycle; a decided record
-// is registered with the line (decision register), an undecided one is looked up again by the
-// line register's entry every cycle until the action has written it. A ROUTE line is offered
-// to its destination queue; a DROP line leaves at once.
-// Latency: beat 1 taken in cycle c with a decided record: offered in c+1 (beat 0 straight from
-// the RAM's output), so a destination queue with room takes the line in c+1.
-// Handshakes: md valid/ready; md_ready_o is 1 for beat 0 and, for beat 1, the registered "line
-// register empty". req_o/take_i as in ehn_dtx_dq; done_valid_o (combinational) when the line
-// leaves (taken or dropped).
+// interleave. Every beat is written at its handshake into the beat's park RAM (1R1W, one per
+// beat) at its entry's address, its poison into a flop of the entry; beat 1 marks the entry's
+// line complete. md_ready_o is constant 1: every entry has its own words, so the stream never
+// stops memory. A round-robin arbiter over the entries picks a complete line whose record is
+// decided and that is dropped or whose destination has room (ok_i, from the table); the pick
+// register looks up the record (outside) and reads both RAMs; the offer stage offers the line
+// to its destination for two cycles and gives it back to the parked set if it is not taken
+// then, so a destination that stops taking lines never stops the stream. A DROP line leaves
+// at once. A timeout of the offered or picked entry (tmo_*) turns its decision into DROP.
+// Latency: beat 1 taken in cycle c: picked in c+1, read in c+2, offered in c+3 (a destination
+// slot with room takes the line in c+3).
+// Handshakes: md valid/ready (ready constant 1); req_o/take_i as in ehn_dtx_dq (registered
+// requests); done_valid_o (combinational) when a line leaves (taken or dropped).
 
 module ehn_dtx_mstrm (
   clk,
@@ -21,8 +23,10 @@ module ehn_dtx_mstrm (
   md_beat_i,
   md_data_i,
   md_poison_i,
-  lk_trk_o,
-  lk_decided_i,
+  tmo_valid_i,
+  tmo_trk_i,
+  ok_i,
+  lk_oh_o,
   lk_route_i,
   lk_info_i,
   req_o,
@@ -32,13 +36,15 @@ module ehn_dtx_mstrm (
   done_trk_o
 );
 
-  parameter N_CCP = 8;  // coherent ports (destination queues), 1 to 16
+  parameter N_CCP = 8;  // coherent ports, 1 to 16
+  parameter N_IOP = 4;  // I/O ports, 1 to 8
   parameter TRK_DEPTH = 128;  // tracker entries, power of 2, 8 to 128
 
   `include "ehn_defs.vh"
   `include "ehn_dtx_fields.vh"
 
   localparam TRK_W = $clog2(TRK_DEPTH);
+  localparam N_DST = N_CCP + N_IOP + 1;  // destinations: coherent, I/O, atomic
 
   // Core clock and reset
   input wire clk;
@@ -50,16 +56,20 @@ module ehn_dtx_mstrm (
   input wire [EHN_BEAT_IDX_W-1:0] md_beat_i;
   input wire [EHN_BEAT_W-1:0] md_data_i;
   input wire md_poison_i;
-  // Memory-record lookup (combinational, outside)
-  output wire [TRK_W-1:0] lk_trk_o;
-  input wire lk_decided_i;
+  // Timeout of an entry (MEM or SNP kind): its line is dropped
+  input wire tmo_valid_i;
+  input wire [TRK_W-1:0] tmo_trk_i;
+  // Per entry: record decided, and DROP or its destination has room (from the table)
+  input wire [TRK_DEPTH-1:0] ok_i;
+  // Memory-record lookup of the picked entry, one-hot (combinational, outside)
+  output wire [TRK_DEPTH-1:0] lk_oh_o;
   input wire lk_route_i;
   input wire [DTX_INFO_W-1:0] lk_info_i;
-  // Offer to the destination queues
-  output wire [N_CCP-1:0] req_o;
+  // Offer to the destinations
+  output wire [N_DST-1:0] req_o;
   output wire [DTX_Q_W-1:0] word_o;
   input wire take_i;
-  // A read's line left (routed into its queue, or dropped)
+  // A read's line left (routed into its destination, or dropped)
   output wire done_valid_o;
   output wire [TRK_W-1:0] done_trk_o;
 
@@ -67,231 +77,321 @@ module ehn_dtx_mstrm (
     if (N_CCP < 1 || N_CCP > 16) begin : g_bad_n_ccp
       $error("ehn_dtx_mstrm: N_CCP must be 1 to 16");
     end
+    if (N_IOP < 1 || N_IOP > 8) begin : g_bad_n_iop
+      $error("ehn_dtx_mstrm: N_IOP must be 1 to 8");
+    end
     if (TRK_DEPTH < 8 || TRK_DEPTH > 128 || (1 << TRK_W) != TRK_DEPTH) begin : g_bad_trk
       $error("ehn_dtx_mstrm: TRK_DEPTH must be a power of 2 from 8 to 128");
     end
   endgenerate
 
   // -------------------------------------------------------------------------
-  // Input: beat 0 parked by entry; beat 1 into the line register
+  // Input: every beat parked by entry
   // -------------------------------------------------------------------------
-  reg                   ms_ln_valid_q;
-  reg                   ms_ln_valid_d;
-  wire                  ms_hs;
-  wire                  ms_hi_hs;
-  wire                  ms_leave;
-  wire [EHN_BEAT_W-1:0] ms_park_data;
+  wire ms_hs;
+  wire ms_lo_hs;
+  wire ms_hi_hs;
 
-  // A beat 1 is taken only into an empty line register (registered state only).
-  assign md_ready_o = (md_beat_i == 1'b0) | ~ms_ln_valid_q;
-  assign ms_hs      = md_valid_i & md_ready_o;
+  assign md_ready_o = 1'b1;
+  assign ms_hs      = md_valid_i;
+  assign ms_lo_hs   = ms_hs & (md_beat_i == 1'b0);
   assign ms_hi_hs   = ms_hs & (md_beat_i != 1'b0);
 
-  // Beat 0 writes its entry's word; beat 1 reads it. One beat per cycle: never both.
-  ehn_ram_1p #(
+  // Both RAMs are read by the pick register's entry when it moves to the offer stage. A
+  // picked entry's line is complete, and its words are written again only by the entry's next
+  // read (after this one's rd_done): a read and a write never name one address in a cycle.
+  reg                   ms_p_valid_q;
+  reg  [     TRK_W-1:0] ms_p_trk_q;
+  wire                  ms_p_move;
+  wire [EHN_BEAT_W-1:0] ms_lo_ram;
+  wire [EHN_BEAT_W-1:0] ms_hi_ram;
+
+  ehn_ram_2p #(
     .DEPTH(TRK_DEPTH),
     .WIDTH(EHN_BEAT_W)
-  ) u_park (
-    .clk    (clk),
-    .en_i   (ms_hs),
-    .we_i   (md_beat_i == 1'b0),
-    .addr_i (md_trk_i),
-    .wdata_i(md_data_i),
-    .rdata_o(ms_park_data)
+  ) u_park_lo (
+    .clk      (clk),
+    .rd_en_i  (ms_p_move),
+    .rd_addr_i(ms_p_trk_q),
+    .rd_data_o(ms_lo_ram),
+    .wr_en_i  (ms_lo_hs),
+    .wr_addr_i(md_trk_i),
+    .wr_data_i(md_data_i)
   );
 
-  // Beat 0's poison per entry in flops (the RAM word is exactly one beat).
-  reg     [TRK_DEPTH-1:0] ms_park_poison_q;
-  reg                     ms_park_poison_sel;
+  ehn_ram_2p #(
+    .DEPTH(TRK_DEPTH),
+    .WIDTH(EHN_BEAT_W)
+  ) u_park_hi (
+    .clk      (clk),
+    .rd_en_i  (ms_p_move),
+    .rd_addr_i(ms_p_trk_q),
+    .rd_data_o(ms_hi_ram),
+    .wr_en_i  (ms_hi_hs),
+    .wr_addr_i(md_trk_i),
+    .wr_data_i(md_data_i)
+  );
+
+  // -------------------------------------------------------------------------
+  // Per entry: beat poison (datapath flops) and the line-complete flag (reset)
+  // -------------------------------------------------------------------------
+  reg     [TRK_DEPTH-1:0] ms_lo_poison_q;
+  reg     [TRK_DEPTH-1:0] ms_hi_poison_q;
+  reg     [TRK_DEPTH-1:0] ms_full_q;
+  reg     [TRK_DEPTH-1:0] ms_full_d;
+  reg     [TRK_DEPTH-1:0] ms_o_oh_q;
+  reg     [TRK_DEPTH-1:0] ms_p_oh_q;
+  wire                    ms_done;
   integer                 ent;
 
   always @(posedge clk) begin
     for (ent = 0; ent < TRK_DEPTH; ent = ent + 1) begin
-      if (ms_hs & (md_beat_i == 1'b0) & (md_trk_i == ent[TRK_W-1:0])) begin
-        ms_park_poison_q[ent] <= md_poison_i;
+      if (ms_lo_hs & (md_trk_i == ent[TRK_W-1:0])) begin
+        ms_lo_poison_q[ent] <= md_poison_i;
+      end
+      if (ms_hi_hs & (md_trk_i == ent[TRK_W-1:0])) begin
+        ms_hi_poison_q[ent] <= md_poison_i;
       end
     end
   end
 
+  // A line becomes complete with its beat 1 and leaves the set when it is taken or dropped.
   always @* begin
-    ms_park_poison_sel = 1'b0;
     for (ent = 0; ent < TRK_DEPTH; ent = ent + 1) begin
-      ms_park_poison_sel = ms_park_poison_sel |
-                           ((md_trk_i == ent[TRK_W-1:0]) & ms_park_poison_q[ent]);
+      ms_full_d[ent] = ms_full_q[ent];
+      if (ms_hi_hs & (md_trk_i == ent[TRK_W-1:0])) begin
+        ms_full_d[ent] = 1'b1;
+      end else if (ms_done & ms_o_oh_q[ent]) begin
+        ms_full_d[ent] = 1'b0;
+      end
     end
   end
 
-  // Data parity of beat 1 on the way in, of beat 0 at the RAM's output.
-  wire [EHN_DAT_PAR_W-1:0] ms_in_dpar;
-  wire [EHN_DAT_PAR_W-1:0] ms_park_dpar;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ms_full_q <= {TRK_DEPTH{1'b0}};
+    end else begin
+      ms_full_q <= ms_full_d;
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // Pick: round robin over the complete lines that may leave, except the ones in the pick
+  // register and the offer stage
+  // -------------------------------------------------------------------------
+  wire [TRK_DEPTH-1:0] ms_cand;
+  wire [TRK_DEPTH-1:0] ms_gnt;
+  wire [    TRK_W-1:0] ms_gnt_idx;
+  wire                 ms_p_free;
+  wire                 ms_p_load;
+  wire                 ms_o_free;
+  reg                  ms_p_valid_d;
+
+  assign ms_cand   = ms_full_q & ok_i & ~ms_p_oh_q & ~ms_o_oh_q;
+  assign ms_p_move = ms_p_valid_q & ms_o_free;
+  assign ms_p_free = ~ms_p_valid_q | ms_p_move;
+  assign ms_p_load = ms_p_free & |ms_cand;
+
+  ehn_rr_arb #(
+    .N(TRK_DEPTH)
+  ) u_arb (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .req_i    (ms_cand),
+    .take_i   (ms_p_load),
+    .gnt_o    (ms_gnt),
+    .gnt_idx_o(ms_gnt_idx)
+  );
+
+  always @* begin
+    ms_p_valid_d = ms_p_valid_q;
+    if (ms_p_free) begin
+      ms_p_valid_d = ms_p_load;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ms_p_valid_q <= 1'b0;
+      ms_p_oh_q    <= {TRK_DEPTH{1'b0}};
+    end else begin
+      ms_p_valid_q <= ms_p_valid_d;
+      if (ms_p_free) begin
+        ms_p_oh_q <= ms_gnt & {TRK_DEPTH{ms_p_load}};
+      end
+    end
+  end
+
+  // The pick's index, registered beside its one-hot (RAM address, entry compares).
+  always @(posedge clk) begin
+    if (ms_p_load) begin
+      ms_p_trk_q <= ms_gnt_idx;
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // Decision of the picked entry: record lookup (outside), poison, formatting
+  // -------------------------------------------------------------------------
+  reg                  ms_p_lo_poison;
+  reg                  ms_p_hi_poison;
+  wire [    N_DST-1:0] ms_fmt_dest;
+  wire [CCP_HID_W-1:0] ms_fmt_hid;
+  wire [EHN_BEATS-1:0] ms_fmt_cpar;
+  wire                 ms_p_kill;
+
+  always @* begin
+    ms_p_lo_poison = |(ms_p_oh_q & ms_lo_poison_q);
+    ms_p_hi_poison = |(ms_p_oh_q & ms_hi_poison_q);
+  end
+
+  assign lk_oh_o   = ms_p_oh_q;
+  // The table shows a timeout from the next cycle: a report in this cycle drops the line here.
+  assign ms_p_kill = tmo_valid_i & (tmo_trk_i == ms_p_trk_q);
+
+  ehn_dtx_fmt #(
+    .N_CCP    (N_CCP),
+    .N_IOP    (N_IOP),
+    .TRK_DEPTH(TRK_DEPTH)
+  ) u_fmt (
+    .trk_i   (ms_p_trk_q),
+    .route_i (lk_route_i & ~ms_p_kill),
+    .info_i  (lk_info_i),
+    .poison_i({ms_p_hi_poison, ms_p_lo_poison}),
+    .dest_o  (ms_fmt_dest),
+    .hid_o   (ms_fmt_hid),
+    .cpar_o  (ms_fmt_cpar)
+  );
+
+  // -------------------------------------------------------------------------
+  // Offer stage: the line (both beats from the RAMs in its first cycle, kept from then on)
+  // with its decision; offered for two cycles, then given back to the park
+  // -------------------------------------------------------------------------
+  reg                          ms_o_valid_q;
+  reg                          ms_o_valid_d;
+  reg                          ms_o_first_q;
+  reg                          ms_o_age_q;
+  reg                          ms_o_age_d;
+  reg                          ms_o_route_q;
+  reg  [            N_DST-1:0] ms_o_dest_q;
+  reg  [        EHN_BEATS-1:0] ms_o_cpar_q;
+  reg  [DTX_INFO_PORT_LSB-1:0] ms_o_info_q;  // txnid, grant, ack_cnt
+  reg  [        CCP_HID_W-1:0] ms_o_hid_q;
+  reg                          ms_o_lo_poison_q;
+  reg                          ms_o_hi_poison_q;
+  reg  [       EHN_BEAT_W-1:0] ms_o_lo_data_q;
+  reg  [       EHN_BEAT_W-1:0] ms_o_hi_data_q;
+  reg  [    EHN_DAT_PAR_W-1:0] ms_o_lo_dpar_q;
+  reg  [    EHN_DAT_PAR_W-1:0] ms_o_hi_dpar_q;
+  reg  [            TRK_W-1:0] ms_o_trk_q;
+  wire                         ms_o_kill;
+  wire                         ms_o_take;
+  wire                         ms_o_drop;
+  wire                         ms_o_back;
+
+  assign ms_o_kill = tmo_valid_i & (tmo_trk_i == ms_o_trk_q);
+  // A line not taken in its second cycle of offer goes back to the park (its entry stays
+  // complete and is picked again later). A timeout of the offered entry drops it unless it is
+  // taken in that cycle.
+  assign ms_o_take = ms_o_valid_q & ms_o_route_q & take_i;
+  assign ms_o_drop = ms_o_valid_q & (~ms_o_route_q | (ms_o_kill & ~take_i));
+  assign ms_o_back = ms_o_valid_q & ms_o_route_q & ~take_i & ~ms_o_kill & ms_o_age_q;
+  assign ms_o_free = ~ms_o_valid_q | ms_o_take | ms_o_drop | ms_o_back;
+  assign ms_done   = ms_o_take | ms_o_drop;
+
+  always @* begin
+    ms_o_valid_d = ms_o_valid_q;
+    ms_o_age_d   = ms_o_age_q;
+    if (ms_o_free) begin
+      ms_o_valid_d = ms_p_move;
+      ms_o_age_d   = 1'b0;
+    end else begin
+      ms_o_age_d = 1'b1;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ms_o_valid_q <= 1'b0;
+      ms_o_first_q <= 1'b0;
+      ms_o_age_q   <= 1'b0;
+      ms_o_oh_q    <= {TRK_DEPTH{1'b0}};
+    end else begin
+      ms_o_valid_q <= ms_o_valid_d;
+      ms_o_first_q <= ms_p_move;
+      ms_o_age_q   <= ms_o_age_d;
+      if (ms_o_free) begin
+        ms_o_oh_q <= ms_p_oh_q & {TRK_DEPTH{ms_p_move}};
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ms_p_move) begin
+      ms_o_trk_q       <= ms_p_trk_q;
+      ms_o_route_q     <= lk_route_i & ~ms_p_kill;
+      ms_o_dest_q      <= ms_fmt_dest;
+      ms_o_cpar_q      <= ms_fmt_cpar;
+      ms_o_info_q      <= lk_info_i[DTX_INFO_PORT_LSB-1:0];
+      ms_o_hid_q       <= ms_fmt_hid;
+      ms_o_lo_poison_q <= ms_p_lo_poison;
+      ms_o_hi_poison_q <= ms_p_hi_poison;
+    end
+  end
+
+  // Data parity at the RAMs' output, in the offer stage's first cycle.
+  wire [EHN_DAT_PAR_W-1:0] ms_lo_ram_dpar;
+  wire [EHN_DAT_PAR_W-1:0] ms_hi_ram_dpar;
 
   genvar lane;
   generate
     for (lane = 0; lane < EHN_DAT_PAR_W; lane = lane + 1) begin : g_dpar
       ehn_parity #(
         .WIDTH(EHN_DAT_LANE_W)
-      ) u_in_dpar (
-        .data_i(md_data_i[lane*EHN_DAT_LANE_W+:EHN_DAT_LANE_W]),
-        .par_o (ms_in_dpar[lane])
+      ) u_lo_dpar (
+        .data_i(ms_lo_ram[lane*EHN_DAT_LANE_W+:EHN_DAT_LANE_W]),
+        .par_o (ms_lo_ram_dpar[lane])
       );
       ehn_parity #(
         .WIDTH(EHN_DAT_LANE_W)
-      ) u_park_dpar (
-        .data_i(ms_park_data[lane*EHN_DAT_LANE_W+:EHN_DAT_LANE_W]),
-        .par_o (ms_park_dpar[lane])
+      ) u_hi_dpar (
+        .data_i(ms_hi_ram[lane*EHN_DAT_LANE_W+:EHN_DAT_LANE_W]),
+        .par_o (ms_hi_ram_dpar[lane])
       );
     end
   endgenerate
 
-  // Line register: beat 1 from the input; beat 0 is the RAM's output in the register's first
-  // cycle and is kept from then on.
-  reg  [        TRK_W-1:0] ms_ln_trk_q;
-  reg  [   EHN_BEAT_W-1:0] ms_ln_hi_data_q;
-  reg  [EHN_DAT_PAR_W-1:0] ms_ln_hi_dpar_q;
-  reg                      ms_ln_hi_poison_q;
-  reg                      ms_ln_lo_poison_q;
-  reg                      ms_ln_first_q;
-  reg  [   EHN_BEAT_W-1:0] ms_ln_lo_data_q;
-  reg  [EHN_DAT_PAR_W-1:0] ms_ln_lo_dpar_q;
-  wire [   EHN_BEAT_W-1:0] ms_ln_lo_data;
-  wire [EHN_DAT_PAR_W-1:0] ms_ln_lo_dpar;
-
-  always @* begin
-    ms_ln_valid_d = ms_ln_valid_q;
-    if (ms_hi_hs) begin
-      ms_ln_valid_d = 1'b1;
-    end else if (ms_leave) begin
-      ms_ln_valid_d = 1'b0;
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ms_ln_valid_q <= 1'b0;
-      ms_ln_first_q <= 1'b0;
-    end else begin
-      ms_ln_valid_q <= ms_ln_valid_d;
-      ms_ln_first_q <= ms_hi_hs;
-    end
-  end
-
   always @(posedge clk) begin
-    if (ms_hi_hs) begin
-      ms_ln_trk_q       <= md_trk_i;
-      ms_ln_hi_data_q   <= md_data_i;
-      ms_ln_hi_dpar_q   <= ms_in_dpar;
-      ms_ln_hi_poison_q <= md_poison_i;
-      ms_ln_lo_poison_q <= ms_park_poison_sel;
+    if (ms_o_first_q) begin
+      ms_o_lo_data_q <= ms_lo_ram;
+      ms_o_hi_data_q <= ms_hi_ram;
+      ms_o_lo_dpar_q <= ms_lo_ram_dpar;
+      ms_o_hi_dpar_q <= ms_hi_ram_dpar;
     end
   end
 
-  always @(posedge clk) begin
-    if (ms_ln_first_q) begin
-      ms_ln_lo_data_q <= ms_park_data;
-      ms_ln_lo_dpar_q <= ms_park_dpar;
-    end
-  end
-
-  assign ms_ln_lo_data = ms_ln_first_q ? ms_park_data : ms_ln_lo_data_q;
-  assign ms_ln_lo_dpar = ms_ln_first_q ? ms_park_dpar : ms_ln_lo_dpar_q;
+  wire [   EHN_BEAT_W-1:0] ms_o_lo_data = ms_o_first_q ? ms_lo_ram : ms_o_lo_data_q;
+  wire [   EHN_BEAT_W-1:0] ms_o_hi_data = ms_o_first_q ? ms_hi_ram : ms_o_hi_data_q;
+  wire [EHN_DAT_PAR_W-1:0] ms_o_lo_dpar = ms_o_first_q ? ms_lo_ram_dpar : ms_o_lo_dpar_q;
+  wire [EHN_DAT_PAR_W-1:0] ms_o_hi_dpar = ms_o_first_q ? ms_hi_ram_dpar : ms_o_hi_dpar_q;
 
   // -------------------------------------------------------------------------
-  // Decision register: looked up with the beat-1 handshake (md_trk) or, while the record is
-  // undecided, by the line register's entry
+  // Offer and the destination word
   // -------------------------------------------------------------------------
-  reg                          ms_dc_valid_q;
-  reg                          ms_dc_valid_d;
-  reg                          ms_dc_route_q;
-  reg  [            N_CCP-1:0] ms_dc_dest_q;
-  reg  [        EHN_BEATS-1:0] ms_dc_cpar_q;
-  reg  [DTX_INFO_PORT_LSB-1:0] ms_dc_info_q;  // txnid, grant, ack_cnt
-  wire                         ms_dc_load;
-  wire [            N_CCP-1:0] ms_fmt_dest;
-  wire [        CCP_HID_W-1:0] ms_fmt_hid;
-  wire [        EHN_BEATS-1:0] ms_fmt_cpar;
-  wire [        CCP_HID_W-1:0] ms_ln_hid;
-  wire [            TRK_W-1:0] ms_lk_trk;
-  wire [        EHN_BEATS-1:0] ms_lk_poison;
-
-  assign ms_lk_trk = ms_ln_valid_q ? ms_ln_trk_q : md_trk_i;
-  assign ms_lk_poison = ms_ln_valid_q ? {ms_ln_hi_poison_q, ms_ln_lo_poison_q} :
-                                        {md_poison_i, ms_park_poison_sel};
-  assign lk_trk_o = ms_lk_trk;
-  assign ms_dc_load = lk_decided_i & (ms_ln_valid_q ? ~ms_dc_valid_q : ms_hi_hs);
-
-  ehn_dtx_fmt #(
-    .N_CCP    (N_CCP),
-    .TRK_DEPTH(TRK_DEPTH)
-  ) u_fmt (
-    .trk_i   (ms_lk_trk),
-    .route_i (lk_route_i),
-    .info_i  (lk_info_i),
-    .poison_i(ms_lk_poison),
-    .dest_o  (ms_fmt_dest),
-    .hid_o   (ms_fmt_hid),
-    .cpar_o  (ms_fmt_cpar)
-  );
-
-  // The hid is rebuilt from the line register's entry.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire ms_unused_hid = ^ms_fmt_hid;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  always @* begin
-    ms_dc_valid_d = ms_dc_valid_q;
-    if (ms_dc_load) begin
-      ms_dc_valid_d = 1'b1;
-    end else if (ms_leave) begin
-      ms_dc_valid_d = 1'b0;
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ms_dc_valid_q <= 1'b0;
-    end else begin
-      ms_dc_valid_q <= ms_dc_valid_d;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (ms_dc_load) begin
-      ms_dc_route_q <= lk_route_i;
-      ms_dc_dest_q  <= ms_fmt_dest;
-      ms_dc_cpar_q  <= ms_fmt_cpar;
-      ms_dc_info_q  <= lk_info_i[DTX_INFO_PORT_LSB-1:0];
-    end
-  end
-
-  // -------------------------------------------------------------------------
-  // Offer, leave and the queue word
-  // -------------------------------------------------------------------------
-  wire ms_ready = ms_ln_valid_q & ms_dc_valid_q;
-
   // take_i is a subset of req_o: only a routed line is taken.
-  assign req_o    = {N_CCP{ms_ready}} & ms_dc_dest_q;
-  assign ms_leave = ms_ready & (~ms_dc_route_q | take_i);
-
-  generate
-    if (CCP_HID_W > TRK_W) begin : g_hid_pad
-      assign ms_ln_hid = {{(CCP_HID_W - TRK_W) {1'b0}}, ms_ln_trk_q};
-    end else begin : g_hid
-      assign ms_ln_hid = ms_ln_trk_q;
-    end
-  endgenerate
+  assign req_o = {N_DST{ms_o_valid_q}} & ms_o_dest_q;
 
   assign word_o[DTX_Q_B0_LSB+:DTX_QB_W] = {
-    ms_dc_cpar_q[0], ms_ln_lo_poison_q, ms_ln_lo_dpar, ms_ln_lo_data
+    ms_o_cpar_q[0], ms_o_lo_poison_q, ms_o_lo_dpar, ms_o_lo_data
   };
   assign word_o[DTX_Q_B1_LSB+:DTX_QB_W] = {
-    ms_dc_cpar_q[1], ms_ln_hi_poison_q, ms_ln_hi_dpar_q, ms_ln_hi_data_q
+    ms_o_cpar_q[1], ms_o_hi_poison_q, ms_o_hi_dpar, ms_o_hi_data
   };
-  assign word_o[DTX_Q_ACK_LSB+:CCP_ACK_W] = ms_dc_info_q[DTX_INFO_ACK_LSB+:CCP_ACK_W];
-  assign word_o[DTX_Q_GRANT_LSB+:CCP_GRANT_W] = ms_dc_info_q[DTX_INFO_GRANT_LSB+:CCP_GRANT_W];
-  assign word_o[DTX_Q_HID_LSB+:CCP_HID_W] = ms_ln_hid;
-  assign word_o[DTX_Q_TXN_LSB+:CCP_TXN_W] = ms_dc_info_q[DTX_INFO_TXN_LSB+:CCP_TXN_W];
+  assign word_o[DTX_Q_ACK_LSB+:CCP_ACK_W] = ms_o_info_q[DTX_INFO_ACK_LSB+:CCP_ACK_W];
+  assign word_o[DTX_Q_GRANT_LSB+:CCP_GRANT_W] = ms_o_info_q[DTX_INFO_GRANT_LSB+:CCP_GRANT_W];
+  assign word_o[DTX_Q_HID_LSB+:CCP_HID_W] = ms_o_hid_q;
+  assign word_o[DTX_Q_TXN_LSB+:CCP_TXN_W] = ms_o_info_q[DTX_INFO_TXN_LSB+:CCP_TXN_W];
 
-  assign done_valid_o = ms_leave;
-  assign done_trk_o = ms_ln_trk_q;
+  assign done_valid_o = ms_done;
+  assign done_trk_o = ms_o_trk_q;
 
 endmodule

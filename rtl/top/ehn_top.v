@@ -1310,9 +1310,28 @@ module ehn_top (
   // -------------------------------------------------------------------------
   // Direct transfer: memory data to the requester's DAT link
   // -------------------------------------------------------------------------
+  // Outputs for the tracker's read admission, the atomic unit and the I/O bridge; their users
+  // wire them (until then at_ln_ready is tied low, which keeps ATOMIC data on the DAT link).
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [               N_CCP-1:0] dtx_rd_ok;
+  wire                            at_ln_valid;
+  wire [               TRK_W-1:0] at_ln_trk;
+  wire [          EHN_LINE_W-1:0] at_ln_data;
+  wire                            at_ln_poison;
+  wire                            at_rt_ready;
+  wire [               N_IOP-1:0] iod_valid;
+  wire [     N_IOP*CCP_TXN_W-1:0] iod_txnid;
+  wire [     N_IOP*CCP_HID_W-1:0] iod_hid;
+  wire [N_IOP*EHN_BEAT_IDX_W-1:0] iod_beat;
+  wire [    N_IOP*EHN_BEAT_W-1:0] iod_data;
+  wire [               N_IOP-1:0] iod_poison;
+  wire [               N_IOP-1:0] iod_err;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   ehn_dtx #(
     .PA_W     (PA_W),
     .N_CCP    (N_CCP),
+    .N_IOP    (N_IOP),
     .N_MEM    (N_MEM),
     .TRK_DEPTH(TRK_DEPTH)
   ) u_dtx (
@@ -1331,11 +1350,19 @@ module ehn_top (
     .act_rsp_i         (pe_act_rsp),
     .act_grant_i       (pe_act_grant),
     .act_ack_cnt_i     (pe_act_ack_cnt),
+    .act_fwd_port_i    (pe_act_fwd_port),
     // Back-invalidation recalls: not issued until the tracker's victim flow drives them
     .vic_valid_i       (1'b0),
     .vic_trk_i         ({TRK_W{1'b0}}),
     .vic_line_i        ({LINE_W{1'b0}}),
     .vic_fwd_port_i    ({CCP_PORT_W{1'b0}}),
+    .mr_valid_i        (trk_mr_valid),
+    .mr_ready_i        (mi_mr_ready),
+    .mr_trk_i          (trk_mr_trk),
+    .dtx_rd_ok_o       (dtx_rd_ok),
+    .tmo_valid_i       (sm_tmo_err_valid),
+    .tmo_kind_i        (sm_tmo_err_kind),
+    .tmo_trk_i         (sm_tmo_err_trk),
     .md_valid_i        (mi_md_valid),
     .md_ready_o        (dtx_md_ready),
     .md_trk_i          (mi_md_trk),
@@ -1362,6 +1389,25 @@ module ehn_top (
     .rd_done_trk_o     (dtx_rd_done_trk),
     .stray_valid_o     (dtx_stray_valid),
     .stray_port_o      (dtx_stray_port),
+    .at_ln_valid_o     (at_ln_valid),
+    .at_ln_ready_i     (1'b0),
+    .at_ln_trk_o       (at_ln_trk),
+    .at_ln_data_o      (at_ln_data),
+    .at_ln_poison_o    (at_ln_poison),
+    .at_rt_valid_i     (1'b0),
+    .at_rt_ready_o     (at_rt_ready),
+    .at_rt_trk_i       ({TRK_W{1'b0}}),
+    .at_rt_port_i      ({CCP_PORT_W{1'b0}}),
+    .at_rt_txnid_i     ({CCP_TXN_W{1'b0}}),
+    .at_rt_data_i      ({EHN_LINE_W{1'b0}}),
+    .at_rt_poison_i    (1'b0),
+    .iod_valid_o       (iod_valid),
+    .iod_txnid_o       (iod_txnid),
+    .iod_hid_o         (iod_hid),
+    .iod_beat_o        (iod_beat),
+    .iod_data_o        (iod_data),
+    .iod_poison_o      (iod_poison),
+    .iod_err_o         (iod_err),
     .ccp_hdat_valid_o  (ccp_hdat_valid_o),
     .ccp_hdat_ready_i  (ccp_hdat_ready_i),
     .ccp_hdat_opcode_o (ccp_hdat_opcode_o),
