@@ -508,6 +508,8 @@ Direct transfer to the atomic unit, the I/O bridge and from the safety manager
   forward whose owner never answered: a poisoned write of the line on ``swb_*`` and
   ``fwd_done`` on the forward's target port; a late answer is a stray (FLT_CCP_ILLEGAL). The
   protocol engine's ``act_fwd_port`` names that target.
+- ``iso`` [N_CCP] (the safety manager's HN_ISO level): an isolated port's DAT slot discards its
+  lines (its link stays idle), so its reads and forwards still finish.
 
 Tracker
 ~~~~~~~

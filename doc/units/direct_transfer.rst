@@ -115,6 +115,9 @@ Signal                     Dir     Meaning
 ``tmo_valid_i``,           in      the safety manager's timeout report (event, registered in
 ``tmo_kind_i``,                    the safety manager): TMO_MEM and TMO_SNP act here (see
 ``tmo_trk_i``                      Timeouts), TMO_REQ is ignored
+``iso_i``                  in      [N_CCP] the safety manager's port isolation (HN_ISO, level):
+                                   an isolated port's slot discards its lines at one beat per
+                                   cycle and its DAT link stays idle
 ``md_*``                   in/out  memory read data, one valid/ready stream per memory port:
                                    entry (``md_trk``), beat (``md_beat``, the entry's own beat
                                    count), ``md_last``, 256 data bits, poison; beats of
@@ -337,6 +340,10 @@ Each slot also gives a registered room flag to the memory streams' and the park'
 the slot is empty, or its beat 1 is on a link that took the previous beat (``ready`` registered
 high), so that a line picked now, offered two cycles later, finds the slot free.
 
+While ``iso_i[p]`` is high, port p's slot takes lines as usual and discards them beat by beat
+(``ccp_hdat_valid`` low), so the parked lines for an isolated client drain and every read and
+forward of its entries finishes (``rd_done``, ``fwd_done``) without a DAT link.
+
 Per I/O port the same module with the N_MEM + 2 sources that can name an I/O requester (the
 streams, the lane and its park) and its link ready tied high: the I/O bridge takes every beat, so the
 slot sends a line in two cycles and takes the next in the cycle of its beat 1. The DAT link
@@ -494,6 +501,12 @@ Known weaknesses
   forwarded line entered the lane's park, does not stop that line: the requester may get the
   DATA and then the tracker's RSPH_ERR.
 - A written-back forwarded line holds the lane until the memory interface takes it.
+- A forwarded line in the lane's park is delivered with the entry's destination fields as they
+  are when it leaves. The tracker frees an entry only after its requester's COMP_ACK, which
+  follows the DATA, so this holds the line's own fields; but an isolation that closes the
+  entry's COMP_ACK wait frees the entry while its line may still be parked: the port's slot
+  discards it within a few cycles, and a new action for the entry before that would send it
+  with the new allocation's fields. Not detected here.
 - The round-robin picks over ``TRK_DEPTH`` entries (two per memory port in soc-cluster, one for
   the park) and the per-entry room decode in the table add area that has not been measured
   (see Measured: the figures there are of the revision before the parks).

@@ -46,6 +46,7 @@ module ehn_dtx (
   tmo_valid_i,
   tmo_kind_i,
   tmo_trk_i,
+  iso_i,
   md_valid_i,
   md_ready_o,
   md_trk_i,
@@ -164,6 +165,8 @@ module ehn_dtx (
   input wire tmo_valid_i;
   input wire [TMO_KIND_W-1:0] tmo_kind_i;
   input wire [TRK_W-1:0] tmo_trk_i;
+  // Safety manager's port isolation (level, per coherent port): the port's lines are discarded
+  input wire [N_CCP-1:0] iso_i;
   // Memory read data, one stream per memory port
   input wire [N_MEM-1:0] md_valid_i;
   output wire [N_MEM-1:0] md_ready_o;
@@ -671,6 +674,7 @@ module ehn_dtx (
         .word_i       (dtx_word),
         .take_o       (take),
         .room_o       (dtx_room[port]),
+        .drop_i       (iso_i[port]),
         .out_valid_o  (ccp_hdat_valid_o[port]),
         .out_ready_i  (ccp_hdat_ready_i[port]),
         .out_txnid_o  (ccp_hdat_txnid_o[port*CCP_TXN_W+:CCP_TXN_W]),
@@ -718,6 +722,7 @@ module ehn_dtx (
         .word_i       (dtx_word[N_DSRC*DTX_Q_W-1:0]),
         .take_o       (take),
         .room_o       (dtx_room[DST]),
+        .drop_i       (1'b0),
         .out_valid_o  (iod_valid_o[port]),
         .out_ready_i  (1'b1),
         .out_txnid_o  (iod_txnid_o[port*CCP_TXN_W+:CCP_TXN_W]),

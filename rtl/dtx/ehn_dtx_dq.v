@@ -5,7 +5,8 @@
 // has room (empty, or its beat 1 is taken in this cycle) and selects its line for the slot.
 // The link sends the slot's beat 0, then beat 1 (a registered beat index), so a line's beats
 // are contiguous and the link runs at one beat per cycle. room_o (registered) tells the
-// streams' picks that a line offered two cycles later will find room.
+// streams' picks that a line offered two cycles later will find room. While drop_i is high
+// (an isolated port) the slot discards its lines at one beat per cycle and the link is idle.
 // Latency: a line taken in cycle c (take_o) has its beat 0 on the link in c+1.
 // Handshakes: req_i/take_o (take_o is a subset of req_i, at most one bit, and depends on
 // out_ready_i); the link is valid/ready, driven from the slot's flops through a 2:1 select
@@ -18,6 +19,7 @@ module ehn_dtx_dq (
   word_i,
   take_o,
   room_o,
+  drop_i,
   out_valid_o,
   out_ready_i,
   out_txnid_o,
@@ -45,6 +47,8 @@ module ehn_dtx_dq (
   output wire [N_SRC-1:0] take_o;
   // Registered: the slot is empty, or its beat 1 is on a link that took the previous beat
   output wire room_o;
+  // Level: the port is isolated; its lines are discarded at link rate, the link stays idle
+  input wire drop_i;
   // DAT link, home to client
   output wire out_valid_o;
   input wire out_ready_i;
@@ -95,9 +99,11 @@ module ehn_dtx_dq (
   reg                dq_beat_d;
   reg                dq_rdy_q;
   wire               dq_hs;
+  wire               dq_go;  // the held beat leaves: taken by the link, or discarded
   wire               dq_pop;
 
-  assign dq_hs   = dq_valid_q & out_ready_i;
+  assign dq_go   = out_ready_i | drop_i;
+  assign dq_hs   = dq_valid_q & dq_go;
   assign dq_pop  = dq_hs & dq_beat_q;
   assign dq_room = ~dq_valid_q | dq_pop;
 
@@ -125,7 +131,7 @@ module ehn_dtx_dq (
     end else begin
       dq_valid_q <= dq_valid_d;
       dq_beat_q  <= dq_beat_d;
-      dq_rdy_q   <= out_ready_i;
+      dq_rdy_q   <= dq_go;
     end
   end
 
@@ -142,7 +148,7 @@ module ehn_dtx_dq (
   // slot that is empty or sending beat 1 on a moving link can take it.
   assign room_o        = ~dq_valid_q | (dq_beat_q & dq_rdy_q);
 
-  assign out_valid_o   = dq_valid_q;
+  assign out_valid_o   = dq_valid_q & ~drop_i;
   assign out_txnid_o   = dq_hd[DTX_Q_TXN_LSB+:CCP_TXN_W];
   assign out_hid_o     = dq_hd[DTX_Q_HID_LSB+:CCP_HID_W];
   assign out_grant_o   = dq_hd[DTX_Q_GRANT_LSB+:CCP_GRANT_W];

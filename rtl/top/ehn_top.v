@@ -1363,6 +1363,7 @@ module ehn_top (
     .tmo_valid_i       (sm_tmo_err_valid),
     .tmo_kind_i        (sm_tmo_err_kind),
     .tmo_trk_i         (sm_tmo_err_trk),
+    .iso_i             (sm_iso),
     .md_valid_i        (mi_md_valid),
     .md_ready_o        (dtx_md_ready),
     .md_trk_i          (mi_md_trk),
