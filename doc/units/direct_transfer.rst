@@ -268,9 +268,11 @@ never waits in the stream for its destination: it waits parked in its entry's ow
   the destination: a port's slot is empty, or it is sending its beat 1 on a link that took the
   previous beat (the slot can take a line offered two cycles later); the atomic line register
   is empty. A line whose action has not arrived is not a candidate; it waits parked.
-- Pick. A round-robin arbiter (``ehn_rr_arb``, ``TRK_DEPTH`` requesters) grants one candidate
-  into the pick register (a one-hot; its index is encoded from it) whenever the register is
-  empty or moves on. The pick register looks up the entry's memory record (one-hot AND-OR
+- Pick. Whenever the pick register is empty or moves on, it takes the line that this cycle's
+  beat 1 completes, if that entry's *ok* flag is set; otherwise a round-robin arbiter
+  (``ehn_rr_arb``, ``TRK_DEPTH`` requesters) grants one candidate. A beat 1 comes at most every
+  other cycle, so the arbiter gets the register at least every other cycle. The register holds
+  the entry one-hot and its index. The pick register looks up the entry's memory record (one-hot AND-OR
   select in the table), selects its poison flops and formats the decision (destination one-hot,
   hid, both beats' control parity, ``ehn_dtx_fmt``).
 - Read and offer. When the offer stage is free, the pick moves into it with its decision and
@@ -422,9 +424,10 @@ With free slots and links:
 ====================================================  ===========================================
 Event                                                 Result
 ====================================================  ===========================================
-md beat 1 handshake in cycle c (beat 0 before it),    picked c+1, read c+2, offered and taken
-action written before c-1                             **c+3**, DATA beat 0 valid in **c+4**, beat
-                                                      1 in c+5; ``rd_done`` in c+4
+md beat 1 handshake in cycle c (beat 0 before it),    pick register c+1 (read), offered and
+action written before c-1                             taken **c+2**, DATA beat 0 valid in **c+3**,
+                                                      beat 1 in c+4; ``rd_done`` in c+3
+parked memory line granted in cycle t                 offered t+2, DATA beat 0 valid t+3
 sd beat 1 on the input in cycle t (beat 0 in its      lane register t+1, decided register t+2,
 register)                                             DATA beat 0 valid in **t+3**, beat 1 t+4
 SNP_CLEAN/DIRTY beats taken on the client-to-home     DATA beat 0 valid at the requester in
@@ -484,9 +487,9 @@ Known weaknesses
 - A slot fed by several sources at once takes about one line per three cycles from the
   streams and the park (their room flag is registered and their offer comes two cycles after
   the pick), below the link's one line per two cycles.
-- A memory line is delivered two cycles later than when it went straight from the beat-1
-  handshake to the slot (pick and read stages); forwarded data is two cycles later than when
-  beats were streamed without assembly.
+- A memory line is delivered one cycle later than when it went straight from the beat-1
+  handshake to the slot (the read stage); forwarded data is two cycles later than when beats
+  were streamed without assembly.
 - A forward answered with SNP_ACK instead of data leaves its forward record pending until the
   entry is written again; the snoop unit reports it. hid bits above ``TRK_W`` are ignored.
 - A beat 1 that arrives on a port with no beat 0 in its register, or a second beat 0, waits on

@@ -9,7 +9,7 @@
 // own line slot (ehn_dtx_dq, ehn_dtx_at). The atomic unit's old line (at_rt_*) is one more
 // source of the coherent destinations. Dirty forwarded lines to be written leave on swb_*.
 // Timeouts (tmo_*) drop a memory line and complete a silent owner's forward.
-// Latency: DATA beat 0 on the link 2 cycles after md beat 1 and 3 cycles after sd beat 1,
+// Latency: DATA beat 0 on the link 3 cycles after md beat 1 and 3 cycles after sd beat 1,
 // with free slots. rd_done / fwd_done are registered pulses one cycle after the line entered
 // its slot or was dropped (fwd_done for a write-back one cycle after the swb handshake).
 // Handshakes: md_*, sd_*, swb_*, at_ln_*, at_rt_*, ccp_hdat_* valid/ready; iod_* valid only.

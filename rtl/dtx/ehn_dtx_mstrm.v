@@ -9,8 +9,9 @@
 // to its destination for two cycles and gives it back to the parked set if it is not taken
 // then, so a destination that stops taking lines never stops the stream. A DROP line leaves
 // at once. A timeout of the offered or picked entry (tmo_*) turns its decision into DROP.
-// Latency: beat 1 taken in cycle c: picked in c+1, read in c+2, offered in c+3 (a destination
-// slot with room takes the line in c+3).
+// Latency: beat 1 taken in cycle c with the entry's ok set: in the pick register from c+1,
+// read in c+1, offered in c+2 (a destination slot with room takes it then); a parked line
+// granted in t is offered in t+2.
 // Handshakes: md valid/ready (ready constant 1); req_o/take_i as in ehn_dtx_dq (registered
 // requests); done_valid_o (combinational) when a line leaves (taken or dropped).
 
@@ -176,21 +177,38 @@ module ehn_dtx_mstrm (
   end
 
   // -------------------------------------------------------------------------
-  // Pick: round robin over the complete lines that may leave, except the ones in the pick
-  // register and the offer stage
+  // Pick: the line completed by this cycle's beat 1 when it may leave (it goes straight into
+  // the pick register), else round robin over the complete lines that may leave, except the
+  // ones in the pick register and the offer stage. A beat 1 comes at most every other cycle,
+  // so the round robin gets the pick register at least every other cycle.
   // -------------------------------------------------------------------------
   wire [TRK_DEPTH-1:0] ms_cand;
   wire [TRK_DEPTH-1:0] ms_gnt;
   wire [    TRK_W-1:0] ms_gnt_idx;
+  wire [TRK_DEPTH-1:0] ms_md_oh;
+  wire                 ms_md_ok;
   wire                 ms_p_free;
+  wire                 ms_p_fast;
+  wire                 ms_p_arb;
   wire                 ms_p_load;
   wire                 ms_o_free;
   reg                  ms_p_valid_d;
 
+  genvar sel;
+  generate
+    for (sel = 0; sel < TRK_DEPTH; sel = sel + 1) begin : g_md_oh
+      localparam [TRK_W-1:0] SEL_IDX = sel;
+      assign ms_md_oh[sel] = (md_trk_i == SEL_IDX);
+    end
+  endgenerate
+
+  assign ms_md_ok  = |(ms_md_oh & ok_i);
   assign ms_cand   = ms_full_q & ok_i & ~ms_p_oh_q & ~ms_o_oh_q;
   assign ms_p_move = ms_p_valid_q & ms_o_free;
   assign ms_p_free = ~ms_p_valid_q | ms_p_move;
-  assign ms_p_load = ms_p_free & |ms_cand;
+  assign ms_p_fast = ms_p_free & ms_hi_hs & ms_md_ok;
+  assign ms_p_arb  = ms_p_free & ~ms_p_fast & |ms_cand;
+  assign ms_p_load = ms_p_fast | ms_p_arb;
 
   ehn_rr_arb #(
     .N(TRK_DEPTH)
@@ -198,7 +216,7 @@ module ehn_dtx_mstrm (
     .clk      (clk),
     .rst_n    (rst_n),
     .req_i    (ms_cand),
-    .take_i   (ms_p_load),
+    .take_i   (ms_p_arb),
     .gnt_o    (ms_gnt),
     .gnt_idx_o(ms_gnt_idx)
   );
@@ -217,7 +235,7 @@ module ehn_dtx_mstrm (
     end else begin
       ms_p_valid_q <= ms_p_valid_d;
       if (ms_p_free) begin
-        ms_p_oh_q <= ms_gnt & {TRK_DEPTH{ms_p_load}};
+        ms_p_oh_q <= ms_p_fast ? ms_md_oh : (ms_gnt & {TRK_DEPTH{ms_p_arb}});
       end
     end
   end
@@ -225,7 +243,7 @@ module ehn_dtx_mstrm (
   // The pick's index, registered beside its one-hot (RAM address, entry compares).
   always @(posedge clk) begin
     if (ms_p_load) begin
-      ms_p_trk_q <= ms_gnt_idx;
+      ms_p_trk_q <= ms_p_fast ? md_trk_i : ms_gnt_idx;
     end
   end
 
