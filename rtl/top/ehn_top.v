@@ -1048,7 +1048,6 @@ module ehn_top (
 
   assign iob_cack_valid = {N_IOP{1'b0}};
   assign iob_cack_trk = {N_IOP * TRK_W{1'b0}};
-  assign dtx_rd_ok = {N_CCP{1'b1}};
   assign at_en = 1'b0;
   assign at_done_valid = 1'b0;
   assign at_done_trk = {TRK_W{1'b0}};
@@ -1388,7 +1387,6 @@ module ehn_top (
   // Outputs for the tracker's read admission, the atomic unit and the I/O bridge; their users
   // wire them (until then at_ln_ready is tied low, which keeps ATOMIC data on the DAT link).
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [               N_CCP-1:0] dtx_rd_ok;
   wire                            at_ln_valid;
   wire [               TRK_W-1:0] at_ln_trk;
   wire [          EHN_LINE_W-1:0] at_ln_data;
