@@ -243,7 +243,9 @@ What a timeout does:
   memory timers act on it. Not sent to the tracker.
 - Snoop timeout (SNP_TMO, PORT = the silent target): ``tmo_err`` with kind SNP. The tracker and
   snoop unit complete the entry as if the silent target had answered without data (Inv-Ack
-  relayed for a missing Inv-Ack, SNP_CLEAN for a missing forward answer); the line is treated as
+  relayed for a missing Inv-Ack; a missing forward answer completed by direct transfer with a
+  poisoned write of the line, whose forward done ends the entry's snoop wait,
+  ``doc/units/snoop.rst`` Safety); the line is treated as
   lost: the requester is answered with RSPH_ERR, and when the silent target was the line's owner
   the line is written to memory poisoned.
 - Memory timeout (MEM_TMO, PORT = the requester): ``tmo_err`` with kind MEM. The requester is

@@ -314,13 +314,16 @@ Snoop timeout (``tmo_err_valid_i`` with kind TMO_SNP for entry k), in that cycle
 
 - Every Inv-Ack still expected (``inv``) counts as given: the bit clears and, when the entry
   relays, the relay bit is set, so the requester gets every Inv-Ack it counts, once.
-- A forward answer still expected is given up without data: ``fwd`` clears and a flag
-  ``fwd_tmo`` is set, under which one forward done for the entry from the forwarded port (direct
-  transfer completing that forward's record after the timeout, ``doc/units/direct_transfer.rst``)
-  is taken without a report. The flag clears with it or at the entry's next load; ``done_o``
-  does not wait for it.
-- Any answer to entry k in the same cycle (INV_ACK or forward done) is late: it changes nothing
-  more and is reported (``flt_illegal_o``). So are answers after it, as the bits are clear.
+- A forward answer still expected stays expected, and a flag ``fwd_tmo`` is set: from now on
+  only direct transfer's forward done from the forwarded port ends it. Direct transfer
+  completes that forward's record after the timeout with a poisoned write of the line and then
+  exactly one forward done (``doc/units/direct_transfer.rst``, Timeouts), so ``done_o`` follows
+  that write and the entry cannot be reused while the done is on its way. An SNP_ACK after the
+  timeout is late (reported, no change).
+- Any answer to entry k in the timeout's own cycle is late and reported (``flt_illegal_o``): an
+  INV_ACK changes nothing more; a forward done in that cycle still ends the forward (direct
+  transfer sends nothing more for it); an SNP_ACK changes nothing. Inv-Acks after it are
+  reported too, as their bits are clear.
 - A timeout for an entry that no longer waits (its last answer was counted in the cycle
   before, see the safety page) changes nothing here.
 - The entry then finishes as any other (``done_o`` after its last relay); the tracker answers
@@ -359,8 +362,8 @@ named, then the lowest such port and its entry into ``flt_illegal_port_o`` /
   sent an Inv, or a second INV_ACK from the same port), or one in the cycle of the entry's
   snoop timeout;
 - a forward done for an entry that expects none, or from a port other than the forwarded one,
-  or one in the cycle of the entry's snoop timeout (one after it, while ``fwd_tmo`` is set, is
-  taken silently);
+  or one in the cycle of the entry's snoop timeout (it still ends the forward; the one that
+  comes after the timeout is the expected completion);
 - an SNP_ACK for an entry that expects no forward answer from that port, or one in the cycle
   of the entry's snoop timeout or after it; any opcode on ``snp_rsp`` other than INV_ACK and
   SNP_ACK.
