@@ -260,20 +260,28 @@ Exactly one cycle after the result it answers; the set and tag are those of that
 
 ====================  ==============  ===============================================
 up_valid              1               write the way
-up_way                WAY_W           way to write
+up_way                WAY_W           way to write: the result's ``rs_way``, or its
+                                      ``rs_uncorr_way`` with ``up_recover`` and for an
+                                      uncorrectable way written empty
 up_state              DIR_ST_W        new state; DIR_I empties the way
 up_owner              CCP_PORT_W      new owner or forwarder
 up_sharers            N_CCP           new holders
 up_evict              1               mark the way busy instead (its state becomes the
                                       busy form of its current state; tag, owner and
                                       sharers kept); state, owner, sharers ignored
+up_recover            1               directory-error recovery: the uncorrectable way
+                                      is written as given (a busy victim of the
+                                      result's line) and that line is reported on
+                                      ``ev_*``
 ====================  ==============  ===============================================
 
 Snoop filter to tracker: evicted line (``ehn_sf`` out, ``ehn_trk`` in), event
 
 ====================  ==============  ===============================================
-ev_valid              1               one cycle after an ``up_evict`` update
-ev_line               LINE_W          the victim line (the busy way's tag and the set)
+ev_valid              1               one cycle after an ``up_evict`` or ``up_recover``
+                                      update
+ev_line               LINE_W          the victim line (the busy way's tag and the set;
+                                      for ``up_recover`` the result's line)
 ====================  ==============  ===============================================
 
 Protocol engine action (``ehn_pe`` out to tracker, direct transfer, snoop issue)
@@ -293,6 +301,8 @@ act_spec_rd           1               a speculative memory read was issued for t
 act_mem_rd            1               a memory read is still needed (no speculative
                                       read was issued for this lookup)
 act_mem_wr            1               write the request's data to memory
+act_wr_poison         1               with ``act_mem_wr``: the write is poisoned (data
+                                      of a PutM, PutO or PutV with ``act_uncorr``)
 act_wd_drop           1               release the request's write-data slot unwritten
                                       (stale Put)
 act_rsp               3               RSPK_NONE, RSPK_DATA, RSPK_GRANT, RSPK_PUT_ACK,
@@ -306,13 +316,17 @@ act_inv_mask          N_CCP           clients that receive Inv
 act_snp_wb            1               write forwarded data to memory when it is dirty
 act_err               1               request illegal in this state (FLT_CCP_ILLEGAL);
                                       ``act_rsp`` is RSPK_ERR
-act_uncorr            1               the lookup had an uncorrectable directory error
+act_uncorr            1               the lookup had an uncorrectable directory error;
+                                      ``act_rsp`` is RSPK_ERR (doc/protocol.rst,
+                                      Directory errors)
 act_sf_full           1               miss in a set with no empty way: the row is not
-                                      applied, the requester waits (``act_wait``)
+                                      applied, the requester waits (``act_wait``); also
+                                      a lookup that must look up again (WAIT_NOW)
 act_wait              2               with ``act_sf_full``: WAIT_NOW, WAIT_SET or
                                       WAIT_VIC (doc/protocol.rst, Back-invalidation)
 act_evict             1               with ``act_sf_full``: a victim way was marked busy;
-                                      a victim entry is taken
+                                      with ``act_uncorr``: an uncorrectable way was
+                                      written busy; either takes a victim entry
 act_set_free          1               the update empties a valid way of the set of
                                       ``act_line`` (a way-free event)
 act_uncorr_way        WAY_W           with ``act_uncorr``: ``rs_uncorr_way`` (fault report)
@@ -369,7 +383,8 @@ md_poison             1               RRESP was SLVERR or DECERR (and some byte 
 
 Beats of different tracker entries may interleave beat by beat on one stream (as the memory
 interleaved them on R); the two beats of one entry come beat 0 first. Direct transfer routes
-every beat by ``md_trk`` and ``md_beat`` alone and takes a beat 0 in every cycle.
+every beat by ``md_trk`` and ``md_beat`` alone and takes a beat in every cycle (``md_ready`` is
+constant 1: each entry's line is parked in its own words until its destination takes it).
 
 Memory interface fault events (``ehn_memif`` out, for the safety manager; per memory port):
 ``flt_r_valid`` / ``flt_r_kind`` (1) / ``flt_r_id`` (MEM_ID_W) for an R beat with an error
@@ -379,8 +394,13 @@ are ``MIF_FLT_*`` in ``rtl/include/ehn_defs.vh``. ``flt_mem_resp`` (one pulse fo
 is the HN_FLT_STATUS source FLT_MEM_RESP.
 
 Direct transfer to tracker: ``rd_done_valid`` [N_MEM] and ``rd_done_trk`` [N_MEM*TRK_W],
-one pulse per memory read when its line has been written into the requester's DAT slot or
-dropped.
+one pulse per memory read when its line has been written into its destination's slot (the
+requester's DAT slot, the I/O port's line slot or the atomic line register) or dropped.
+``dtx_rd_ok`` [N_CCP] (registered): bit p is 1 when coherent port p may be issued one more
+memory read; the tracker masks its read choice with it (I/O, atomic and victim reads are never
+masked). Every read has its line slot in direct transfer (the entry's own park words), so the
+bits are constant 1. Direct transfer observes the tracker's read issue
+(``mr_valid & mr_ready``, ``mr_trk``).
 
 Completion intake to tracker: ``comp_valid`` [N_CCP], ``comp_trk`` [N_CCP*TRK_W], one pulse
 per COMP_ACK received on a port's client-to-home RSP channel.
@@ -393,7 +413,19 @@ count zero), ``rsp_txnid`` (6), ``rsp_hid`` (CCP_HID_W), ``rsp_grant``, ``rsp_ac
 tracker in) pulses, registered, when a response leaves port n's tracker queue; the tracker
 counts ``CCP_HRSP_Q_DEPTH`` credits per port and selects a response only for a port with
 credits, so ``rsp_ready`` is high whenever ``rsp_valid`` is and the ``rsp_*`` register never
-waits for one port.
+waits for one port. ``rsp_io`` (1) marks a response to an I/O requester (``rsp_port`` is then
+its I/O port; no coherent credit is counted), and ``mw_io`` (1) a write of one.
+
+Tracker hooks (``doc/units/tracker.rst``): I/O bridge to tracker ``iob_cack_valid`` [N_IOP],
+``iob_cack_trk`` [N_IOP*TRK_W] (COMP_ACK of a GetV); direct transfer to tracker ``dtx_rd_ok``
+[N_CCP] (registered: port p has a line slot for one more memory line; the tracker masks its
+port-p reads with it); tracker to atomic unit ``trk_op_valid``, ``trk_op_trk``,
+``trk_op_port``, ``trk_op_txnid``, ``trk_op_addr`` (PA_W), ``trk_op_aop``, ``trk_op_asize``,
+``trk_op_slot`` (registered pulse per admitted ATOMIC); atomic unit to tracker ``at_done_valid``,
+``at_done_trk`` and the level ``at_en`` (1 when the atomic unit is wired); tracker to safety
+manager ``trk_tmo_req_start``, ``trk_tmo_req_stop``, ``trk_tmo_mem_start``,
+``trk_tmo_mem_stop`` [TRK_DEPTH] (registered pulses) and ``trk_ent_src``, ``trk_ent_line`` (the
+entry records); safety manager to tracker ``sm_tmo_err_*`` and ``sm_iso`` [N_CCP].
 
 Configuration (``ehn_regs`` out, core domain, registered)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -438,13 +470,14 @@ hid = ``act_trk`` and the line. Each port's queue is a FIFO in action order, so 
 snoops in serialization order (an Inv before any later forward). The queue output is the SNP link
 register: an action in cycle ``t`` has its snoop valid in cycle ``t+1``.
 
-``space_ok`` (registered) is high when every port's snoop queue has room for one snoop per
-action that can still come out of the lookup pipeline; the tracker takes a lookup only while
-``sf_lk_ready & space_ok``, and the lookup valid that reaches the snoop filter (and decides its
-scrub slots) is the tracker's ``lk_valid`` ANDed with ``space_ok``, so the filter takes exactly
-the lookups the tracker counts as taken. An evicting action sends no snoop of its own; its
-victim's snoops leave with the later EVICT action, so one action still carries at most one
-snoop per port and the reservation is unchanged.
+Each port's queue holds TRK_DEPTH snoops, one per tracker entry (an entry has at most one
+snoop per port outstanding), so an action never meets a full queue and lookups never wait for
+snoop space: the tracker's lookup ready is ``sf_lk_ready`` and the snoop filter's lookup valid
+is the tracker's ``lk_valid``. A client that stalls its SNP link holds only its own snoops.
+(Stale snoops of entries completed by a snoop timeout can still fill a queue; the snoop that
+meets it is not queued and its entry is timed out at once: ``doc/units/snoop.rst``.) An
+evicting action sends no snoop of its own; its victim's snoops leave with the later EVICT
+action, so one action still carries at most one snoop per port.
 
 Collection, per tracker entry: the number of Inv-Acks still expected, whether a forward's data
 is still expected, and, when the requester receives DATA or GRANT from the home
@@ -470,17 +503,40 @@ no DATA (a PutV's forward: the owner's dirty line is written before the PutV's b
 memory write leaves on ``swb_*`` (valid/ready; trk, line, 512 data bits, poison) to the memory
 interface, which takes it into its write-back buffer like a tracker write (visible to later
 reads from the next cycle). ``fwd_done_valid[n]`` / ``fwd_done_trk`` (n = the answering port)
-pulse when the forwarded line has been written into the requester's DAT slot (or dropped) and,
-where needed, taken by the memory interface.
+pulse when the forwarded line has been written into the requester's DAT slot or direct
+transfer's park for forwarded lines (or dropped) and, where needed, taken by the memory
+interface.
 
 Back-invalidation recalls write a forward record of their own (``vic_valid``, ``vic_trk``,
 ``vic_line``, ``vic_fwd_port``, an event from the tracker's victim flow): the owner's answer to
 the snoop with hid ``vic_trk`` is written to memory at ``vic_line`` if SNP_DIRTY, dropped if
 SNP_CLEAN, delivered to no requester; ``fwd_done`` pulses as for other forwards. A forwarded line
-whose hid names an entry with no pending forward record is dropped and reported
+whose hid names an entry with no forward record waiting for an answer is dropped and reported
 (``stray_valid``, ``stray_port``; FLT_CCP_ILLEGAL). Each coherent port has its own DAT line slot in
 direct transfer; the forwarded data of all ports is merged into one lane, line by line, before
-the queues.
+the queues; a line its destination does not take within two cycles waits in a park indexed by
+entry, so no destination holds the lane.
+
+Direct transfer to the atomic unit, the I/O bridge and from the safety manager
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+- ``at_ln_*`` (to the atomic unit's ``ln_*``; valid/ready, registered): entry, 512 data bits,
+  poison. The memory line of AT1 / AT2 and the owner's line of AT3 (a record with grant
+  GRANT_NONE) go here instead of the requester's DAT link once ``at_ln_ready`` has been high
+  after reset; ``ehn_top`` ties ``at_ln_ready`` low while the atomic unit is not wired, and
+  ATOMIC lines then go to the requester as DATA (GRANT_NONE).
+- ``at_rt_*`` (from the atomic unit's ``rt_*``; valid/ready): entry, requester port, txnid, 512
+  data bits, poison; sent on the requester's DAT link as DATA, GRANT_NONE, ack count 0.
+- ``iod_*`` [N_IOP] (to the I/O bridge's ``dat_*``; valid only, the bridge takes every beat):
+  txnid, hid, beat, 256 data bits, poison, err (0); the DATA of requesters with ``SRC_IO_B``
+  set, two contiguous beats per line.
+- ``tmo_valid``, ``tmo_kind``, ``tmo_trk`` (the safety manager's ``tmo_err_*``): TMO_MEM drops
+  the entry's memory line (``rd_done`` still pulses); TMO_SNP drops it too and completes a
+  forward whose owner never answered: a poisoned write of the line on ``swb_*`` and
+  ``fwd_done`` on the forward's target port; a late answer is a stray (FLT_CCP_ILLEGAL). The
+  protocol engine's ``act_fwd_port`` names that target.
+- ``iso`` [N_CCP] (the safety manager's HN_ISO level): an isolated port's DAT slot discards its
+  lines (its link stays idle), so its reads and forwards still finish.
 
 Tracker
 ~~~~~~~

@@ -477,8 +477,9 @@ module ehn_top (
   wire [    N_CCP*CCP_TXN_W-1:0] ing_irsp_txnid;
   wire [              N_CCP-1:0] ing_irsp_class;
 
-  // Response credits, RSP output to tracker
+  // Response credits, RSP output to tracker; relay credits, RSP output to the snoop unit
   wire [              N_CCP-1:0] rspo_rsp_crd_ret;
+  wire [              N_CCP-1:0] rspo_rly_crd_ret;
 
   // Snoop data from the ingress (consumed by snoop collection, not yet implemented)
   wire [              N_CCP-1:0] ing_snp_dat_valid;
@@ -565,6 +566,10 @@ module ehn_top (
   wire                           pe_act_mem_rd;
   wire [             LINE_W-1:0] pe_act_line;
   wire                           pe_act_mem_wr;
+  // The tracker does not carry the poisoned write of a directory error to memory yet.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                           pe_act_wr_poison;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire                           pe_act_wd_drop;
   wire [             RSPK_W-1:0] pe_act_rsp;
   wire [        CCP_GRANT_W-1:0] pe_act_grant;
@@ -581,6 +586,7 @@ module ehn_top (
   wire                           pe_act_evict;
   wire                           pe_act_set_free;
   wire                           pe_up_evict;
+  wire                           pe_up_recover;
 
   // Back-invalidation: victim of a result, evicted line, victim entries free
   wire                           sf_rs_vic_ok;
@@ -628,7 +634,6 @@ module ehn_top (
   wire [        N_MEM*TRK_W-1:0] dtx_rd_done_trk;
 
   // Snoop issue and collection
-  wire                           snp_space_ok;
   wire                           trk_lk_ready;
   wire [          TRK_DEPTH-1:0] snp_done;
   wire                           snp_flt_illegal;
@@ -649,9 +654,7 @@ module ehn_top (
   wire [         EHN_LINE_W-1:0] dtx_swb_data;
   wire                           dtx_swb_poison;
   wire                           dtx_stray_valid;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [         CCP_PORT_W-1:0] dtx_stray_port;  // for the coming safety manager's log
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire [         CCP_PORT_W-1:0] dtx_stray_port;
 
   // Tracker to response output
   wire                           trk_rsp_valid;
@@ -723,87 +726,97 @@ module ehn_top (
   // -------------------------------------------------------------------------
   // Safety manager: fault collector, timeouts, injection and isolation
   // -------------------------------------------------------------------------
-  // Fault records as the units on this branch provide them. A record's port, entry and line
-  // are zero where its unit gives none yet (the ingress, snoop unit and memory interface
-  // give OR pulses only); FLT_PORT_OK below lists the sources whose port is valid.
-  // SF_CORR / SF_UNCORR: the snoop filter's event, with the lookup's requester, entry and
-  // line when it comes with a lookup result (zero for a scrub report). The protocol engine's
-  // act_uncorr is the same lookup one cycle later and is not counted again.
-  // CCP_ILLEGAL: the protocol engine's illegal-row record, or zero for the other units.
-  // REQ_TMO, SNP_TMO, MEM_TMO come from the safety manager's own timeout unit.
-  localparam [FLT_N-1:0] SM_FLT_PORT_OK = {FLT_N{1'b0}};
+  // Fault records of every unit, one per source (ehn_sm_src; doc/units/safety.rst, Fault
+  // sources and classes). SF_CORR / SF_UNCORR: the snoop filter's event, with the lookup's
+  // requester, entry and line when it comes with a lookup result (zero for a scrub report);
+  // the protocol engine's act_uncorr is the same lookup one cycle later and is not counted
+  // again. REQ_TMO, SNP_TMO, MEM_TMO come from the safety manager's own timeout unit.
+  // CCP_PARITY and CCP_ILLEGAL records name the port of the faulty client.
+  localparam [FLT_N-1:0] SM_FLT_PORT_OK = (10'd1 << FLT_CCP_PARITY) | (10'd1 << FLT_CCP_ILLEGAL);
 
-  wire              sm_sf_rec;  // the snoop-filter event comes with a lookup result
-  wire              sm_pe_rec;  // the illegal event comes from the protocol engine
-  wire [ SRC_W-1:0] sm_zero_src;
-  wire [ TRK_W-1:0] sm_zero_trk;
-  wire [LINE_W-1:0] sm_zero_line;
+  // Memory interface fault events per memory port
+  wire [                 N_MEM-1:0] mi_flt_r_valid;
+  wire [N_MEM*MIF_FLT_R_KIND_W-1:0] mi_flt_r_kind;
+  wire [        N_MEM*MEM_ID_W-1:0] mi_flt_r_id;
+  wire [                 N_MEM-1:0] mi_flt_b_valid;
+  wire [N_MEM*MIF_FLT_B_KIND_W-1:0] mi_flt_b_kind;
+  wire [          N_MEM*LINE_W-1:0] mi_flt_b_line;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [        N_MEM*MEM_ID_W-1:0] mi_flt_b_id;  // a write-back buffer index, not logged
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  assign sm_sf_rec = sf_rs_valid;
-  assign sm_pe_rec = pe_act_err;
-  assign sm_zero_src = {SRC_W{1'b0}};
-  assign sm_zero_trk = {TRK_W{1'b0}};
-  assign sm_zero_line = {LINE_W{1'b0}};
+  // Tracker to safety manager: request and memory timer events, entry records
+  wire [             TRK_DEPTH-1:0] trk_tmo_req_start;
+  wire [             TRK_DEPTH-1:0] trk_tmo_req_stop;
+  wire [             TRK_DEPTH-1:0] trk_tmo_mem_start;
+  wire [             TRK_DEPTH-1:0] trk_tmo_mem_stop;
+  wire [       TRK_DEPTH*SRC_W-1:0] trk_ent_src;
+  wire [      TRK_DEPTH*LINE_W-1:0] trk_ent_line;
 
-  assign flt_valid[FLT_CCP_PARITY] = ing_flt_parity | crsp_flt_parity;
-  assign flt_valid[FLT_CCP_ILLEGAL] = ing_flt_illegal | crsp_flt_illegal | pe_act_err |
-                                      snp_flt_illegal | dtx_stray_valid | (|trk_flt_comp);
-  assign flt_valid[FLT_SF_CORR] = sf_flt_corr;
-  assign flt_valid[FLT_SF_UNCORR] = sf_flt_uncorr;
+  // Snoop unit to safety manager: snoop timer events, records, illegal-answer record
+  wire [             TRK_DEPTH-1:0] snp_tmo_start;
+  wire [             TRK_DEPTH-1:0] snp_tmo_stop;
+  wire [             TRK_DEPTH-1:0] snp_tmo_now;
+  wire [       TRK_DEPTH*SRC_W-1:0] snp_ent_port;
+  wire [            CCP_PORT_W-1:0] snp_flt_illegal_port;
+  wire [                 TRK_W-1:0] snp_flt_illegal_trk;
+  // Ingress: parity-error injection applied, per port; snoop filter: its injection applied
+  wire [                 N_CCP-1:0] ing_inj_done;
+  wire                              sf_inj_done;
+
+  ehn_sm_src #(
+    .N_CCP    (N_CCP),
+    .N_IOP    (N_IOP),
+    .N_MEM    (N_MEM),
+    .TRK_DEPTH(TRK_DEPTH),
+    .PA_W     (PA_W)
+  ) u_sm_src (
+    .clk               (clk),
+    .rst_n             (core_rst_n),
+    .ing_req_parity_i  (ing_flt_req_parity),
+    .ing_dat_parity_i  (ing_flt_dat_parity),
+    .crsp_parity_i     (crsp_flt_port_parity),
+    .pe_err_valid_i    (pe_act_err),
+    .pe_err_src_i      (pe_act_src),
+    .pe_err_trk_i      (pe_act_trk),
+    .pe_err_line_i     (pe_act_line),
+    .snp_illegal_i     (snp_flt_illegal),
+    .snp_illegal_port_i(snp_flt_illegal_port),
+    .snp_illegal_trk_i (snp_flt_illegal_trk),
+    .ing_req_illegal_i (ing_flt_req_illegal),
+    .ing_dat_illegal_i (ing_flt_dat_illegal),
+    .crsp_illegal_i    (crsp_flt_port_illegal),
+    .trk_comp_illegal_i(trk_flt_comp),
+    .dtx_stray_i       (dtx_stray_valid),
+    .dtx_stray_port_i  (dtx_stray_port),
+    .sf_corr_i         (sf_flt_corr),
+    .sf_uncorr_i       (sf_flt_uncorr),
+    .sf_rec_i          (sf_rs_valid),
+    .sf_rec_src_i      (sf_rs_src),
+    .sf_rec_trk_i      (sf_rs_trk),
+    .sf_rec_line_i     (sf_rs_line),
+    .mi_r_valid_i      (mi_flt_r_valid),
+    .mi_r_kind_i       (mi_flt_r_kind),
+    .mi_r_id_i         (mi_flt_r_id),
+    .mi_b_valid_i      (mi_flt_b_valid),
+    .mi_b_kind_i       (mi_flt_b_kind),
+    .mi_b_line_i       (mi_flt_b_line),
+    .ent_line_i        (trk_ent_line),
+    .iop_proto_i       ({N_IOP{1'b0}}),
+    .dir_state_i       (1'b0),
+    .flt_valid_o       (flt_valid),
+    .flt_port_o        (flt_port),
+    .flt_trk_o         (flt_trk),
+    .flt_line_o        (flt_line)
+  );
 
   // Directory fault event of an uncorrectable lookup (doc/protocol.rst, Directory errors)
   assign flt_dir_valid = pe_act_uncorr;
-  assign flt_dir_port = pe_act_src[CCP_PORT_W-1:0];
-  assign flt_dir_trk = pe_act_trk;
-  assign flt_dir_set = pe_act_line[SET_W-1:0];
-  assign flt_dir_way = pe_act_uncorr_way;
-  assign flt_valid[FLT_REQ_TMO] = 1'b0;
-  assign flt_valid[FLT_SNP_TMO] = 1'b0;
-  assign flt_valid[FLT_MEM_TMO] = 1'b0;
-  assign flt_valid[FLT_MEM_RESP] = mi_flt_mem_resp;
-  assign flt_valid[FLT_IOP_PROTO] = 1'b0;
-  assign flt_valid[FLT_DIR_STATE] = 1'b0;
+  assign flt_dir_port  = pe_act_src[CCP_PORT_W-1:0];
+  assign flt_dir_trk   = pe_act_trk;
+  assign flt_dir_set   = pe_act_line[SET_W-1:0];
+  assign flt_dir_way   = pe_act_uncorr_way;
 
-  assign flt_port = {
-    sm_zero_src,
-    sm_zero_src,
-    sm_zero_src,
-    sm_zero_src,
-    sm_zero_src,
-    sm_zero_src,
-    sm_sf_rec ? sf_rs_src : sm_zero_src,
-    sm_sf_rec ? sf_rs_src : sm_zero_src,
-    sm_pe_rec ? pe_act_src : sm_zero_src,
-    sm_zero_src
-  };
-  assign flt_trk = {
-    sm_zero_trk,
-    sm_zero_trk,
-    sm_zero_trk,
-    sm_zero_trk,
-    sm_zero_trk,
-    sm_zero_trk,
-    sm_sf_rec ? sf_rs_trk : sm_zero_trk,
-    sm_sf_rec ? sf_rs_trk : sm_zero_trk,
-    sm_pe_rec ? pe_act_trk : sm_zero_trk,
-    sm_zero_trk
-  };
-  assign flt_line = {
-    sm_zero_line,
-    sm_zero_line,
-    sm_zero_line,
-    sm_zero_line,
-    sm_zero_line,
-    sm_zero_line,
-    sm_sf_rec ? sf_rs_line : sm_zero_line,
-    sm_sf_rec ? sf_rs_line : sm_zero_line,
-    sm_pe_rec ? pe_act_line : sm_zero_line,
-    sm_zero_line
-  };
-
-  // The tracker, snoop unit, snoop filter and ingress do not yet drive the timeout events,
-  // the per-entry records or the injection reports, nor take the timeout and injection
-  // requests (doc/units/safety.rst, Ports): tied off here.
   ehn_sm #(
     .N_CCP      (N_CCP),
     .TRK_DEPTH  (TRK_DEPTH),
@@ -840,23 +853,24 @@ module ehn_top (
     .sm_iso_o        (sm_iso),
     .irq_fault_o     (irq_fault_o),
     .fault_n_o       (fault_n_o),
-    .tmo_req_start_i ({TRK_DEPTH{1'b0}}),
-    .tmo_req_stop_i  ({TRK_DEPTH{1'b0}}),
-    .tmo_snp_start_i ({TRK_DEPTH{1'b0}}),
-    .tmo_snp_stop_i  ({TRK_DEPTH{1'b0}}),
-    .tmo_mem_start_i ({TRK_DEPTH{1'b0}}),
-    .tmo_mem_stop_i  ({TRK_DEPTH{1'b0}}),
-    .ent_src_i       ({TRK_DEPTH * SRC_W{1'b0}}),
-    .ent_line_i      ({TRK_DEPTH * LINE_W{1'b0}}),
-    .ent_snp_port_i  ({TRK_DEPTH * SRC_W{1'b0}}),
+    .tmo_req_start_i (trk_tmo_req_start),
+    .tmo_req_stop_i  (trk_tmo_req_stop),
+    .tmo_snp_start_i (snp_tmo_start),
+    .tmo_snp_stop_i  (snp_tmo_stop),
+    .tmo_mem_start_i (trk_tmo_mem_start),
+    .tmo_mem_stop_i  (trk_tmo_mem_stop),
+    .tmo_snp_now_i   (snp_tmo_now),
+    .ent_src_i       (trk_ent_src),
+    .ent_line_i      (trk_ent_line),
+    .ent_snp_port_i  (snp_ent_port),
     .tmo_err_valid_o (sm_tmo_err_valid),
     .tmo_err_kind_o  (sm_tmo_err_kind),
     .tmo_err_trk_o   (sm_tmo_err_trk),
     .inj_sf_sgl_o    (sm_inj_sf_sgl),
     .inj_sf_dbl_o    (sm_inj_sf_dbl),
-    .inj_sf_done_i   (1'b0),
+    .inj_sf_done_i   (sf_inj_done),
     .inj_ccp_par_o   (sm_inj_ccp_par),
-    .inj_ccp_done_i  ({N_CCP{1'b0}})
+    .inj_ccp_done_i  (ing_inj_done)
   );
 
 
@@ -939,7 +953,10 @@ module ehn_top (
     .flt_req_parity_o  (ing_flt_req_parity),
     .flt_req_illegal_o (ing_flt_req_illegal),
     .flt_dat_parity_o  (ing_flt_dat_parity),
-    .flt_dat_illegal_o (ing_flt_dat_illegal)
+    .flt_dat_illegal_o (ing_flt_dat_illegal),
+    .iso_i             (sm_iso),
+    .inj_ccp_par_i     (sm_inj_ccp_par),
+    .inj_done_o        (ing_inj_done)
   );
 
   // Client-to-home RSP intake: completions to the tracker, snoop answers (later) to
@@ -981,6 +998,7 @@ module ehn_top (
     .rsp_grant_i       (trk_rsp_grant),
     .rsp_ack_cnt_i     (trk_rsp_ack_cnt),
     .rsp_crd_ret_o     (rspo_rsp_crd_ret),
+    .rly_crd_ret_o     (rspo_rly_crd_ret),
     .rly_valid_i       (snp_rly_valid),
     .rly_ready_o       (rspo_rly_ready),
     .rly_port_i        (snp_rly_port),
@@ -1005,90 +1023,149 @@ module ehn_top (
   // -------------------------------------------------------------------------
   // Transaction tracker
   // -------------------------------------------------------------------------
+  // Tracker outputs to units that are wired later (safety manager timeouts and records, the
+  // atomic unit's operand capture, the I/O bridge's response and write routing) and their
+  // inputs tied so that the tracker behaves as before they are wired: no I/O COMP_ACK, every
+  // coherent port's memory reads allowed, ATOMIC entries not waiting for the atomic unit.
+  wire                     trk_op_valid;
+  wire [        TRK_W-1:0] trk_op_trk;
+  wire [   CCP_PORT_W-1:0] trk_op_port;
+  wire [    CCP_TXN_W-1:0] trk_op_txnid;
+  wire [         PA_W-1:0] trk_op_addr;
+  wire [    CCP_AOP_W-1:0] trk_op_aop;
+  wire [  CCP_ASIZE_W-1:0] trk_op_asize;
+  wire [CCP_WD_SLOT_W-1:0] trk_op_slot;
+  wire                     trk_rsp_io;
+  wire                     trk_mw_io;
+  wire [        N_IOP-1:0] iob_cack_valid;
+  wire [  N_IOP*TRK_W-1:0] iob_cack_trk;
+  wire [        N_CCP-1:0] dtx_rd_ok;
+  wire                     at_en;
+  wire                     at_done_valid;
+  wire [        TRK_W-1:0] at_done_trk;
+  wire                     trk_unused_op;
+  wire                     trk_unused_io;
+
+  assign iob_cack_valid = {N_IOP{1'b0}};
+  assign iob_cack_trk = {N_IOP * TRK_W{1'b0}};
+  assign at_en = 1'b0;
+  assign at_done_valid = 1'b0;
+  assign at_done_trk = {TRK_W{1'b0}};
+  assign trk_unused_op  = ^{trk_op_valid, trk_op_trk, trk_op_port, trk_op_txnid, trk_op_addr,
+                            trk_op_aop, trk_op_asize, trk_op_slot};
+  assign trk_unused_io = ^{trk_rsp_io, trk_mw_io};
+
   ehn_trk #(
     .N_CCP    (N_CCP),
+    .N_IOP    (N_IOP),
     .N_MEM    (N_MEM),
     .TRK_DEPTH(TRK_DEPTH),
     .PA_W     (PA_W),
     .SF_SETS  (SF_SETS)
   ) u_trk (
-    .clk              (clk),
-    .rst_n            (core_rst_n),
-    .in_valid_i       (ing_req_valid),
-    .in_ready_o       (ing_req_ready),
-    .in_src_i         (ing_req_src),
-    .in_class_i       (ing_req_class),
-    .in_opcode_i      (ing_req_opcode),
-    .in_txnid_i       (ing_req_txnid),
-    .in_addr_i        (ing_req_addr),
-    .in_aop_i         (ing_req_aop),
-    .in_asize_i       (ing_req_asize),
-    .in_wslot_i       (ing_req_wslot),
-    .lk_valid_o       (trk_lk_valid),
-    .lk_ready_i       (trk_lk_ready),
-    .lk_line_o        (trk_lk_line),
-    .lk_trk_o         (trk_lk_trk),
-    .lk_src_o         (trk_lk_src),
-    .lk_class_o       (trk_lk_class),
-    .lk_opcode_o      (trk_lk_opcode),
-    .lk_txnid_o       (trk_lk_txnid),
-    .lk_spec_rd_o     (trk_lk_spec_rd),
-    .lk_kill_o        (trk_lk_kill),
-    .act_valid_i      (pe_act_valid),
-    .act_trk_i        (pe_act_trk),
-    .act_data_src_i   (pe_act_data_src),
-    .act_mem_rd_i     (pe_act_mem_rd),
-    .act_mem_wr_i     (pe_act_mem_wr),
-    .act_wd_drop_i    (pe_act_wd_drop),
-    .act_rsp_i        (pe_act_rsp),
-    .act_grant_i      (pe_act_grant),
-    .act_ack_cnt_i    (pe_act_ack_cnt),
-    .act_expect_comp_i(pe_act_expect_comp),
-    .act_err_i        (pe_act_err),
-    .act_fwd_i        (pe_act_fwd),
-    .act_inv_mask_i   (pe_act_inv_mask),
-    .snp_done_i       (snp_done),
-    .act_sf_full_i    (pe_act_sf_full),
-    .act_wait_i       (pe_act_wait),
-    .act_evict_i      (pe_act_evict),
-    .act_set_free_i   (pe_act_set_free),
-    .act_set_i        (pe_act_line[SET_W-1:0]),
-    .ev_valid_i       (sf_ev_valid),
-    .ev_line_i        (sf_ev_line),
-    .vic_room1_o      (trk_vic_room1),
-    .vic_room2_o      (trk_vic_room2),
-    .mr_valid_o       (trk_mr_valid),
-    .mr_ready_i       (mi_mr_ready),
-    .mr_trk_o         (trk_mr_trk),
-    .mr_line_o        (trk_mr_line),
-    .mw_valid_o       (trk_mw_valid),
-    .mw_ready_i       (mi_mw_ready),
-    .mw_trk_o         (trk_mw_trk),
-    .mw_line_o        (trk_mw_line),
-    .mw_port_o        (trk_mw_port),
-    .mw_slot_o        (trk_mw_slot),
-    .mw_done_valid_i  (mi_mw_done_valid),
-    .mw_done_trk_i    (mi_mw_done_trk),
-    .rd_done_valid_i  (dtx_rd_done_valid),
-    .rd_done_trk_i    (dtx_rd_done_trk),
-    .comp_valid_i     (crsp_comp_valid),
-    .comp_trk_i       (crsp_comp_trk),
-    .wd_rel_valid_o   (trk_wd_rel_valid),
-    .wd_rel_port_o    (trk_wd_rel_port),
-    .wd_rel_slot_o    (trk_wd_rel_slot),
-    .rsp_valid_o      (trk_rsp_valid),
-    .rsp_ready_i      (rspo_rsp_ready),
-    .rsp_port_o       (trk_rsp_port),
-    .rsp_opcode_o     (trk_rsp_opcode),
-    .rsp_txnid_o      (trk_rsp_txnid),
-    .rsp_hid_o        (trk_rsp_hid),
-    .rsp_grant_o      (trk_rsp_grant),
-    .rsp_ack_cnt_o    (trk_rsp_ack_cnt),
-    .free_valid_o     (trk_free_valid),
-    .free_src_o       (trk_free_src),
-    .flt_comp_o       (trk_flt_comp),
-    .rsp_crd_ret_i    (rspo_rsp_crd_ret),
-    .idle_o           (trk_idle)
+    .clk               (clk),
+    .rst_n             (core_rst_n),
+    .in_valid_i        (ing_req_valid),
+    .in_ready_o        (ing_req_ready),
+    .in_src_i          (ing_req_src),
+    .in_class_i        (ing_req_class),
+    .in_opcode_i       (ing_req_opcode),
+    .in_txnid_i        (ing_req_txnid),
+    .in_addr_i         (ing_req_addr),
+    .in_aop_i          (ing_req_aop),
+    .in_asize_i        (ing_req_asize),
+    .in_wslot_i        (ing_req_wslot),
+    .lk_valid_o        (trk_lk_valid),
+    .lk_ready_i        (trk_lk_ready),
+    .lk_line_o         (trk_lk_line),
+    .lk_trk_o          (trk_lk_trk),
+    .lk_src_o          (trk_lk_src),
+    .lk_class_o        (trk_lk_class),
+    .lk_opcode_o       (trk_lk_opcode),
+    .lk_txnid_o        (trk_lk_txnid),
+    .lk_spec_rd_o      (trk_lk_spec_rd),
+    .lk_kill_o         (trk_lk_kill),
+    .act_valid_i       (pe_act_valid),
+    .act_trk_i         (pe_act_trk),
+    .act_data_src_i    (pe_act_data_src),
+    .act_mem_rd_i      (pe_act_mem_rd),
+    .act_mem_wr_i      (pe_act_mem_wr),
+    .act_wd_drop_i     (pe_act_wd_drop),
+    .act_rsp_i         (pe_act_rsp),
+    .act_grant_i       (pe_act_grant),
+    .act_ack_cnt_i     (pe_act_ack_cnt),
+    .act_expect_comp_i (pe_act_expect_comp),
+    .act_err_i         (pe_act_err),
+    .act_fwd_i         (pe_act_fwd),
+    .act_inv_mask_i    (pe_act_inv_mask),
+    .snp_done_i        (snp_done),
+    .act_sf_full_i     (pe_act_sf_full),
+    .act_wait_i        (pe_act_wait),
+    .act_evict_i       (pe_act_evict),
+    .act_set_free_i    (pe_act_set_free),
+    .act_set_i         (pe_act_line[SET_W-1:0]),
+    .ev_valid_i        (sf_ev_valid),
+    .ev_line_i         (sf_ev_line),
+    .vic_room1_o       (trk_vic_room1),
+    .vic_room2_o       (trk_vic_room2),
+    .mr_valid_o        (trk_mr_valid),
+    .mr_ready_i        (mi_mr_ready),
+    .mr_trk_o          (trk_mr_trk),
+    .mr_line_o         (trk_mr_line),
+    .mw_valid_o        (trk_mw_valid),
+    .mw_ready_i        (mi_mw_ready),
+    .mw_trk_o          (trk_mw_trk),
+    .mw_line_o         (trk_mw_line),
+    .mw_port_o         (trk_mw_port),
+    .mw_slot_o         (trk_mw_slot),
+    .mw_done_valid_i   (mi_mw_done_valid),
+    .mw_done_trk_i     (mi_mw_done_trk),
+    .rd_done_valid_i   (dtx_rd_done_valid),
+    .rd_done_trk_i     (dtx_rd_done_trk),
+    .comp_valid_i      (crsp_comp_valid),
+    .comp_trk_i        (crsp_comp_trk),
+    .wd_rel_valid_o    (trk_wd_rel_valid),
+    .wd_rel_port_o     (trk_wd_rel_port),
+    .wd_rel_slot_o     (trk_wd_rel_slot),
+    .rsp_valid_o       (trk_rsp_valid),
+    .rsp_ready_i       (rspo_rsp_ready),
+    .rsp_port_o        (trk_rsp_port),
+    .rsp_opcode_o      (trk_rsp_opcode),
+    .rsp_txnid_o       (trk_rsp_txnid),
+    .rsp_hid_o         (trk_rsp_hid),
+    .rsp_grant_o       (trk_rsp_grant),
+    .rsp_ack_cnt_o     (trk_rsp_ack_cnt),
+    .free_valid_o      (trk_free_valid),
+    .free_src_o        (trk_free_src),
+    .flt_comp_o        (trk_flt_comp),
+    .rsp_crd_ret_i     (rspo_rsp_crd_ret),
+    .rsp_io_o          (trk_rsp_io),
+    .mw_io_o           (trk_mw_io),
+    .iob_cack_valid_i  (iob_cack_valid),
+    .iob_cack_trk_i    (iob_cack_trk),
+    .dtx_rd_ok_i       (dtx_rd_ok),
+    .op_valid_o        (trk_op_valid),
+    .op_trk_o          (trk_op_trk),
+    .op_port_o         (trk_op_port),
+    .op_txnid_o        (trk_op_txnid),
+    .op_addr_o         (trk_op_addr),
+    .op_aop_o          (trk_op_aop),
+    .op_asize_o        (trk_op_asize),
+    .op_slot_o         (trk_op_slot),
+    .at_en_i           (at_en),
+    .at_done_valid_i   (at_done_valid),
+    .at_done_trk_i     (at_done_trk),
+    .sm_tmo_err_valid_i(sm_tmo_err_valid),
+    .sm_tmo_err_kind_i (sm_tmo_err_kind),
+    .sm_tmo_err_trk_i  (sm_tmo_err_trk),
+    .sm_iso_i          (sm_iso),
+    .tmo_req_start_o   (trk_tmo_req_start),
+    .tmo_req_stop_o    (trk_tmo_req_stop),
+    .tmo_mem_start_o   (trk_tmo_mem_start),
+    .tmo_mem_stop_o    (trk_tmo_mem_stop),
+    .trk_ent_src_o     (trk_ent_src),
+    .trk_ent_line_o    (trk_ent_line),
+    .idle_o            (trk_idle)
   );
 
   // -------------------------------------------------------------------------
@@ -1132,10 +1209,14 @@ module ehn_top (
     .up_owner_i     (pe_up_owner),
     .up_sharers_i   (pe_up_sharers),
     .up_evict_i     (pe_up_evict),
+    .up_recover_i   (pe_up_recover),
     .ev_valid_o     (sf_ev_valid),
     .ev_line_o      (sf_ev_line),
     .flt_corr_o     (sf_flt_corr),
-    .flt_uncorr_o   (sf_flt_uncorr)
+    .flt_uncorr_o   (sf_flt_uncorr),
+    .inj_sf_sgl_i   (sm_inj_sf_sgl),
+    .inj_sf_dbl_i   (sm_inj_sf_dbl),
+    .sf_inj_done_o  (sf_inj_done)
   );
 
   ehn_pe #(
@@ -1198,25 +1279,18 @@ module ehn_top (
     .rs_uncorr_way_i  (sf_rs_uncorr_way),
     .act_uncorr_way_o (pe_act_uncorr_way),
     .vic_room1_i      (trk_vic_room1),
-    .vic_room2_i      (trk_vic_room2)
+    .vic_room2_i      (trk_vic_room2),
+    .cfg_port_class_i (cfg_port_class),
+    .act_wr_poison_o  (pe_act_wr_poison),
+    .up_recover_o     (pe_up_recover)
   );
 
   // -------------------------------------------------------------------------
   // Memory interface
   // -------------------------------------------------------------------------
-  // The fault events are for the safety manager, which does not take them yet.
-  wire [                 N_MEM-1:0] mi_md_last;
-  wire [                 N_MEM-1:0] mi_flt_r_valid;
-  wire [N_MEM*MIF_FLT_R_KIND_W-1:0] mi_flt_r_kind;
-  wire [        N_MEM*MEM_ID_W-1:0] mi_flt_r_id;
-  wire [                 N_MEM-1:0] mi_flt_b_valid;
-  wire [N_MEM*MIF_FLT_B_KIND_W-1:0] mi_flt_b_kind;
-  wire [        N_MEM*MEM_ID_W-1:0] mi_flt_b_id;
-  wire [          N_MEM*LINE_W-1:0] mi_flt_b_line;
-  wire                              mi_top_unused_not_built;
-
-  assign mi_top_unused_not_built = ^{mi_flt_r_valid, mi_flt_r_kind, mi_flt_r_id, mi_flt_b_valid,
-                                     mi_flt_b_kind, mi_flt_b_id, mi_flt_b_line};
+  // The fault events (mi_flt_r_*, mi_flt_b_*, declared with the safety manager) go to the
+  // safety manager's record stage.
+  wire [N_MEM-1:0] mi_md_last;
 
   ehn_memif #(
     .N_CCP    (N_CCP),
@@ -1310,9 +1384,27 @@ module ehn_top (
   // -------------------------------------------------------------------------
   // Direct transfer: memory data to the requester's DAT link
   // -------------------------------------------------------------------------
+  // Outputs for the tracker's read admission, the atomic unit and the I/O bridge; their users
+  // wire them (until then at_ln_ready is tied low, which keeps ATOMIC data on the DAT link).
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                            at_ln_valid;
+  wire [               TRK_W-1:0] at_ln_trk;
+  wire [          EHN_LINE_W-1:0] at_ln_data;
+  wire                            at_ln_poison;
+  wire                            at_rt_ready;
+  wire [               N_IOP-1:0] iod_valid;
+  wire [     N_IOP*CCP_TXN_W-1:0] iod_txnid;
+  wire [     N_IOP*CCP_HID_W-1:0] iod_hid;
+  wire [N_IOP*EHN_BEAT_IDX_W-1:0] iod_beat;
+  wire [    N_IOP*EHN_BEAT_W-1:0] iod_data;
+  wire [               N_IOP-1:0] iod_poison;
+  wire [               N_IOP-1:0] iod_err;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   ehn_dtx #(
     .PA_W     (PA_W),
     .N_CCP    (N_CCP),
+    .N_IOP    (N_IOP),
     .N_MEM    (N_MEM),
     .TRK_DEPTH(TRK_DEPTH)
   ) u_dtx (
@@ -1331,11 +1423,20 @@ module ehn_top (
     .act_rsp_i         (pe_act_rsp),
     .act_grant_i       (pe_act_grant),
     .act_ack_cnt_i     (pe_act_ack_cnt),
+    .act_fwd_port_i    (pe_act_fwd_port),
     // Back-invalidation recalls: not issued until the tracker's victim flow drives them
     .vic_valid_i       (1'b0),
     .vic_trk_i         ({TRK_W{1'b0}}),
     .vic_line_i        ({LINE_W{1'b0}}),
     .vic_fwd_port_i    ({CCP_PORT_W{1'b0}}),
+    .mr_valid_i        (trk_mr_valid),
+    .mr_ready_i        (mi_mr_ready),
+    .mr_trk_i          (trk_mr_trk),
+    .dtx_rd_ok_o       (dtx_rd_ok),
+    .tmo_valid_i       (sm_tmo_err_valid),
+    .tmo_kind_i        (sm_tmo_err_kind),
+    .tmo_trk_i         (sm_tmo_err_trk),
+    .iso_i             (sm_iso),
     .md_valid_i        (mi_md_valid),
     .md_ready_o        (dtx_md_ready),
     .md_trk_i          (mi_md_trk),
@@ -1362,6 +1463,25 @@ module ehn_top (
     .rd_done_trk_o     (dtx_rd_done_trk),
     .stray_valid_o     (dtx_stray_valid),
     .stray_port_o      (dtx_stray_port),
+    .at_ln_valid_o     (at_ln_valid),
+    .at_ln_ready_i     (1'b0),
+    .at_ln_trk_o       (at_ln_trk),
+    .at_ln_data_o      (at_ln_data),
+    .at_ln_poison_o    (at_ln_poison),
+    .at_rt_valid_i     (1'b0),
+    .at_rt_ready_o     (at_rt_ready),
+    .at_rt_trk_i       ({TRK_W{1'b0}}),
+    .at_rt_port_i      ({CCP_PORT_W{1'b0}}),
+    .at_rt_txnid_i     ({CCP_TXN_W{1'b0}}),
+    .at_rt_data_i      ({EHN_LINE_W{1'b0}}),
+    .at_rt_poison_i    (1'b0),
+    .iod_valid_o       (iod_valid),
+    .iod_txnid_o       (iod_txnid),
+    .iod_hid_o         (iod_hid),
+    .iod_beat_o        (iod_beat),
+    .iod_data_o        (iod_data),
+    .iod_poison_o      (iod_poison),
+    .iod_err_o         (iod_err),
     .ccp_hdat_valid_o  (ccp_hdat_valid_o),
     .ccp_hdat_ready_i  (ccp_hdat_ready_i),
     .ccp_hdat_opcode_o (ccp_hdat_opcode_o),
@@ -1385,46 +1505,54 @@ module ehn_top (
     .TRK_DEPTH(TRK_DEPTH),
     .PA_W     (PA_W)
   ) u_snp (
-    .clk             (clk),
-    .rst_n           (core_rst_n),
-    .act_valid_i     (pe_act_valid),
-    .act_trk_i       (pe_act_trk),
-    .act_src_i       (pe_act_src),
-    .act_txnid_i     (pe_act_txnid),
-    .act_line_i      (pe_act_line),
-    .act_fwd_i       (pe_act_fwd),
-    .act_fwd_port_i  (pe_act_fwd_port),
-    .act_inv_mask_i  (pe_act_inv_mask),
-    .act_rsp_i       (pe_act_rsp),
-    .act_ack_cnt_i   (pe_act_ack_cnt),
-    .ccp_snp_valid_o (ccp_snp_valid_o),
-    .ccp_snp_ready_i (ccp_snp_ready_i),
-    .ccp_snp_opcode_o(ccp_snp_opcode_o),
-    .ccp_snp_hid_o   (ccp_snp_hid_o),
-    .ccp_snp_addr_o  (ccp_snp_addr_o),
-    .ccp_snp_par_o   (ccp_snp_par_o),
-    .space_ok_o      (snp_space_ok),
-    .snp_rsp_valid_i (crsp_snp_valid),
-    .snp_rsp_opcode_i(crsp_snp_opcode),
-    .snp_rsp_trk_i   (crsp_snp_trk),
-    .fwd_done_valid_i(dtx_fwd_done_valid),
-    .fwd_done_trk_i  (dtx_fwd_done_trk),
-    .rly_valid_o     (snp_rly_valid),
-    .rly_ready_i     (rspo_rly_ready),
-    .rly_port_o      (snp_rly_port),
-    .rly_txnid_o     (snp_rly_txnid),
-    .rly_hid_o       (snp_rly_hid),
-    .done_o          (snp_done),
-    .flt_illegal_o   (snp_flt_illegal)
+    .clk               (clk),
+    .rst_n             (core_rst_n),
+    .act_valid_i       (pe_act_valid),
+    .act_trk_i         (pe_act_trk),
+    .act_src_i         (pe_act_src),
+    .act_txnid_i       (pe_act_txnid),
+    .act_line_i        (pe_act_line),
+    .act_fwd_i         (pe_act_fwd),
+    .act_fwd_port_i    (pe_act_fwd_port),
+    .act_inv_mask_i    (pe_act_inv_mask),
+    .act_rsp_i         (pe_act_rsp),
+    .act_ack_cnt_i     (pe_act_ack_cnt),
+    .ccp_snp_valid_o   (ccp_snp_valid_o),
+    .ccp_snp_ready_i   (ccp_snp_ready_i),
+    .ccp_snp_opcode_o  (ccp_snp_opcode_o),
+    .ccp_snp_hid_o     (ccp_snp_hid_o),
+    .ccp_snp_addr_o    (ccp_snp_addr_o),
+    .ccp_snp_par_o     (ccp_snp_par_o),
+    .snp_rsp_valid_i   (crsp_snp_valid),
+    .snp_rsp_opcode_i  (crsp_snp_opcode),
+    .snp_rsp_trk_i     (crsp_snp_trk),
+    .fwd_done_valid_i  (dtx_fwd_done_valid),
+    .fwd_done_trk_i    (dtx_fwd_done_trk),
+    .rly_valid_o       (snp_rly_valid),
+    .rly_ready_i       (rspo_rly_ready),
+    .rly_crd_ret_i     (rspo_rly_crd_ret),
+    .rly_port_o        (snp_rly_port),
+    .rly_txnid_o       (snp_rly_txnid),
+    .rly_hid_o         (snp_rly_hid),
+    .done_o            (snp_done),
+    .iso_i             (sm_iso),
+    .tmo_err_valid_i   (sm_tmo_err_valid),
+    .tmo_err_kind_i    (sm_tmo_err_kind),
+    .tmo_err_trk_i     (sm_tmo_err_trk),
+    .tmo_start_o       (snp_tmo_start),
+    .tmo_stop_o        (snp_tmo_stop),
+    .tmo_now_o         (snp_tmo_now),
+    .ent_port_o        (snp_ent_port),
+    .flt_illegal_o     (snp_flt_illegal),
+    .flt_illegal_port_o(snp_flt_illegal_port),
+    .flt_illegal_trk_o (snp_flt_illegal_trk)
   );
 
-  // A lookup is taken only while every port's snoop queue can hold the snoops of the
-  // actions that may still come out of the lookup pipeline.
-  assign trk_lk_ready  = sf_lk_ready & snp_space_ok;
-  // The filter (and its scrubber, which takes the slots without a lookup) sees only the
-  // lookups the tracker counts as taken: its valid carries the same space condition as the
-  // tracker's ready. space_ok is a register, so the valid stays independent of sf_lk_ready.
-  assign sf_lk_valid   = trk_lk_valid & snp_space_ok;
+  // Each port's snoop queue holds a snoop of every tracker entry, so a lookup never waits for
+  // snoop space (doc/units/snoop.rst). The filter (and its scrubber, which takes the slots
+  // without a lookup) sees exactly the lookups the tracker counts as taken.
+  assign trk_lk_ready  = sf_lk_ready;
+  assign sf_lk_valid   = trk_lk_valid;
 
   // -------------------------------------------------------------------------
   // Not yet implemented: the I/O bridge (I/O ports accept nothing and answer nothing).
@@ -1456,10 +1584,7 @@ module ehn_top (
                                   iop_arburst_i, iop_arlock_i, iop_arcache_i, iop_arprot_i,
                                   iop_arqos_i, iop_arvalid_i, iop_rready_i, ing_iob_req_ready,
                                   flt_dir_valid, flt_dir_port, flt_dir_trk, flt_dir_set,
-                                  flt_dir_way, ing_flt_req_parity, ing_flt_req_illegal,
-                                  ing_flt_dat_parity, ing_flt_dat_illegal, crsp_flt_port_parity,
-                                  crsp_flt_port_illegal, sm_tmo_err_valid, sm_tmo_err_kind,
-                                  sm_tmo_err_trk, sm_inj_sf_sgl, sm_inj_sf_dbl, sm_inj_ccp_par,
-                                  sm_iso};
+                                  flt_dir_way, ing_flt_parity, ing_flt_illegal,
+                                  crsp_flt_parity, crsp_flt_illegal, mi_flt_mem_resp};
 
 endmodule
