@@ -498,25 +498,20 @@ Memory-read mask
 ----------------
 
 Direct transfer keeps per coherent port a line space for memory lines
-(``doc/units/direct_transfer.rst``) and drives ``dtx_rd_ok_i[p]`` (registered) while port p has room for one
-more; it takes the room at the ``mr_*`` handshake, so the flag falls one cycle after the
-handshake. The tracker therefore issues a read of coherent requester p (not an ATOMIC's, not
-an I/O or victim entry's, which are never masked) only while ``dtx_rd_ok_i[p]`` is 1 and no
-other read of port p is between its selection and its ``mr_*`` handshake:
+(``doc/units/direct_transfer.rst``) and drives ``dtx_rd_ok_i[p]`` (registered). The tracker
+issues a read of coherent requester p (not an ATOMIC's, not an I/O or victim entry's, which
+are never masked) only while ``dtx_rd_ok_i[p]`` is 1: the read selector's request of a
+port-p entry is masked while the bit is 0, and a T2 read of port p loads ``mr_*`` only while
+it is 1 (otherwise it is left to the read selector, ``rd_need``). A masked entry does not stop
+other ports' reads (the selector picks among the others), so a requester whose data space is
+full holds only its own reads. With the bit tied to 1 the tracker behaves as without the mask.
 
-- ``rd_inflight[p]`` (registered) is set when the read selector grants a port-p read or T2
-  loads one into ``mr_*``, and cleared by the ``mr_*`` handshake of that read;
-- the read selector's request of a port-p entry is masked while ``dtx_rd_ok_i[p]`` is 0,
-  ``rd_inflight[p]`` is set, or a port-p request that reads memory is in T2;
-- a T2 read of port p loads ``mr_*`` only while ``dtx_rd_ok_i[p]`` is 1 and
-  ``rd_inflight[p]`` is clear; otherwise it is left to the read selector (``rd_need``).
-
-A masked entry does not stop other ports' reads (the selector picks among the others), so a
-requester whose data space is full holds only its own reads. Cost: at most one read per port
-every three cycles through the selector (grant, ``mr_*``, handshake), and one T2 read per port
-every two cycles, also with the flag tied to 1; reads of different ports are not limited.
-Direct transfer must let ``dtx_rd_ok_i[p]`` fall only through a port-p handshake (a flag that
-falls for another reason would let one read through without room).
+What the bit must promise: a read is selected (or loaded in T2) in cycle t and handed over
+at its ``mr_*`` handshake in t+1 or later; between the two it waits in the read selector's
+stage or in ``mr_*``, which hold at most two reads in all. Direct transfer sees the read only
+at the handshake and its flag follows one cycle later. So ``dtx_rd_ok_i[p]`` = 1 must mean
+room for three more port-p lines than have been handed over: the two that may be waiting and
+the one selected in this cycle.
 
 I/O requesters
 --------------
@@ -605,8 +600,6 @@ Known weaknesses
 - An I/O COMP_ACK naming another requester's entry is ignored without a fault event.
 - An atomic done that arrives after an error completion ended the wait for it, when the
   entry has since been allocated to another ATOMIC, ends that ATOMIC's wait early.
-- The read mask limits each coherent port to one read every two or three cycles (above),
-  also while direct transfer does not drive ``dtx_rd_ok_i``.
 
 Not built yet
 -------------

@@ -732,7 +732,6 @@ module ehn_trk (
     .rd_sel_valid_i   (rd_sel_valid),
     .rd_sel_idx_i     (rd_sel_idx),
     .rd_take_o        (rd_take),
-    .rd_gnt_i         (rd_gnt),
     .rd_blk_o         (rd_blk),
     .dtx_rd_ok_i      (dtx_rd_ok_i),
     .mr_valid_o       (mr_valid_o),

@@ -10,9 +10,8 @@
 // queue (CCP_HRSP_Q_DEPTH at reset, - 1 when rsp_* loads a response for the port, + 1 per
 // rsp_crd_ret_i); rsp_crd_ok_o tells the response selector which entries' ports have two
 // (an I/O requester's response goes to the I/O bridge, which never stalls: always selectable).
-// Read mask: a coherent requester's read (not an ATOMIC's) is selected only while direct
-// transfer has a line slot for its port (dtx_rd_ok_i) and no other read of that port is
-// between its selection and its mr_* handshake (rd_blk_o, and the T2 load).
+// Read mask: a coherent requester's read (not an ATOMIC's) is selected, or loaded in T2, only
+// while direct transfer has room for its port's lines (dtx_rd_ok_i; rd_blk_o to the selector).
 // Latency: T2 read in cycle t: mr_valid_o from cycle t+1. Selected entry in cycle t: output
 // valid from cycle t+1 when the register is free. Stale-Put release: wd_rel_* one cycle after
 // the action.
@@ -53,7 +52,6 @@ module ehn_trk_out (
   rd_sel_valid_i,
   rd_sel_idx_i,
   rd_take_o,
-  rd_gnt_i,
   rd_blk_o,
   dtx_rd_ok_i,
   mr_valid_o,
@@ -151,7 +149,6 @@ module ehn_trk_out (
   input wire rd_sel_valid_i;
   input wire [TRK_W-1:0] rd_sel_idx_i;
   output wire rd_take_o;
-  input wire [TRK_DEPTH-1:0] rd_gnt_i;  // read selector grant (one-hot)
   output wire [TRK_DEPTH-1:0] rd_blk_o;  // entries whose read may not be selected now
   input wire [N_CCP-1:0] dtx_rd_ok_i;  // direct transfer has a line slot for the port
   output wire mr_valid_o;
@@ -272,33 +269,28 @@ module ehn_trk_out (
   // -------------------------------------------------------------------------
   // Memory read request
   // -------------------------------------------------------------------------
-  reg                           mr_valid_q;
-  reg                           mr_valid_d;
-  reg     [          TRK_W-1:0] mr_trk_q;
-  reg     [         LINE_W-1:0] mr_line_q;
-  wire                          mr_free;
-  wire                          mr_load;
-  wire                          t2_rd_ok;  // the T2 read may load mr_* (not masked)
+  reg                      mr_valid_q;
+  reg                      mr_valid_d;
+  reg     [     TRK_W-1:0] mr_trk_q;
+  reg     [    LINE_W-1:0] mr_line_q;
+  wire                     mr_free;
+  wire                     mr_load;
+  wire                     t2_rd_ok;  // the T2 read may load mr_* (not masked)
 
   // -------------------------------------------------------------------------
   // Read mask by direct-transfer line slots
   // -------------------------------------------------------------------------
-  // dtx_rd_ok_i[p] is registered in direct transfer and falls only by a mr_* handshake of a
-  // port-p read, one cycle late. A port-p read therefore goes only when no other port-p read
-  // is selected, in T2 or in mr_* and not yet taken (rd_inflight_q, t2_blk): each one sees
-  // the flag after the previous one's handshake.
-  reg     [     CCP_PORT_W-1:0] t2_port_q;  // T2 request's port
-  reg                           t2_mask_q;  // T2 request's read is masked (coherent, not ATOMIC)
-  reg     [     CCP_PORT_W-1:0] mr_port_q;  // mr_* read's port
-  reg                           mr_mask_q;  // mr_* read is masked
-  reg     [          N_CCP-1:0] rd_inflight_q;
-  wire    [          N_CCP-1:0] rd_inflight_d;
-  wire    [          N_CCP-1:0] t2_port_hit;  // the T2 read's own port: the flag, nothing in flight
-  reg     [      TRK_DEPTH-1:0] rd_blk;
-  wire    [     CCP_PORT_W-1:0] rd_sel_port;
-  wire                          rd_sel_mask;
-  wire    [N_CCP*TRK_DEPTH-1:0] rd_blk_port;  // per port: entries of the port it blocks
-  integer                       rdm_i;
+  // dtx_rd_ok_i[p] (registered in direct transfer) promises room for three more port-p lines
+  // than have been handed over on mr_*: between its selection and its mr_* handshake a read
+  // waits in the read selector's stage or in mr_* (at most two reads in all), and a third is
+  // selected only while the flag is 1. A masked read is a coherent requester's, not an
+  // ATOMIC's.
+  reg     [CCP_PORT_W-1:0] t2_port_q;  // T2 request's port
+  reg                      t2_mask_q;  // T2 request's read is masked (coherent, not ATOMIC)
+  reg     [ TRK_DEPTH-1:0] rd_blk;
+  reg                      t2_port_ok;  // the flag of the T2 request's port
+  wire    [     N_CCP-1:0] t2_port_vec;  // the T2 request's port, one-hot
+  integer                  rdm_i;
 
   always @(posedge clk) begin
     if (alloc_i) begin
@@ -311,45 +303,23 @@ module ehn_trk_out (
   generate
     for (rdm_g = 0; rdm_g < N_CCP; rdm_g = rdm_g + 1) begin : g_rd_port
       localparam [CCP_PORT_W-1:0] PORT_IDX = rdm_g;
-      wire                 own_t2;  // the T2 read is a masked read of this port
-      wire                 own_mr;  // the mr_* read is one
-      wire                 gnt;  // a masked read of this port is granted now
-      wire                 port_ok;  // a masked read of this port may be selected
-      wire [TRK_DEPTH-1:0] own;
-
-      assign own = ccp_own_i[rdm_g*TRK_DEPTH+:TRK_DEPTH] & ~ent_atomic_i;
-      assign own_t2 = t2_mask_q & (t2_port_q == PORT_IDX);
-      assign own_mr = mr_mask_q & (mr_port_q == PORT_IDX);
-      assign gnt = |(rd_gnt_i & own);
-      assign port_ok = dtx_rd_ok_i[rdm_g] & ~rd_inflight_q[rdm_g] & ~(t2_valid_i & t2_rd_i &
-                                                                      own_t2);
-      assign rd_blk_port[rdm_g*TRK_DEPTH+:TRK_DEPTH] = own & {TRK_DEPTH{~port_ok}};
-      assign t2_port_hit[rdm_g] = own_t2 & dtx_rd_ok_i[rdm_g] & ~rd_inflight_q[rdm_g];
-      assign rd_inflight_d[rdm_g] = (rd_inflight_q[rdm_g] & ~(mr_valid_q & mr_ready_i & own_mr)) |
-                                    gnt | (t2_spec_ld_o & own_t2);
+      assign t2_port_vec[rdm_g] = (t2_port_q == PORT_IDX);
     end
   endgenerate
 
   always @* begin
-    rd_blk = {TRK_DEPTH{1'b0}};
+    rd_blk     = {TRK_DEPTH{1'b0}};
+    t2_port_ok = 1'b0;
     for (rdm_i = 0; rdm_i < N_CCP; rdm_i = rdm_i + 1) begin
-      rd_blk = rd_blk | rd_blk_port[rdm_i*TRK_DEPTH+:TRK_DEPTH];
+      rd_blk = rd_blk | (ccp_own_i[rdm_i*TRK_DEPTH+:TRK_DEPTH] & ~ent_atomic_i &
+                         {TRK_DEPTH{~dtx_rd_ok_i[rdm_i]}});
+      t2_port_ok = t2_port_ok | (t2_port_vec[rdm_i] & dtx_rd_ok_i[rdm_i]);
     end
   end
 
-  assign t2_rd_ok = ~t2_mask_q | (|t2_port_hit);
-  assign rd_blk_o = rd_blk;
+  assign t2_rd_ok     = ~t2_mask_q | t2_port_ok;
+  assign rd_blk_o     = rd_blk;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rd_inflight_q <= {N_CCP{1'b0}};
-    end else begin
-      rd_inflight_q <= rd_inflight_d;
-    end
-  end
-
-  assign rd_sel_port  = ent_src_i[rd_sel_idx_i*SRC_W+:CCP_PORT_W];
-  assign rd_sel_mask  = ~ent_src_i[rd_sel_idx_i*SRC_W+SRC_IO_B] & ~ent_atomic_i[rd_sel_idx_i];
 
   assign mr_free      = ~mr_valid_q | mr_ready_i;
   assign rd_take_o    = rd_sel_valid_i & mr_free;
@@ -378,8 +348,6 @@ module ehn_trk_out (
     if (mr_load) begin
       mr_trk_q  <= t2_spec_ld_o ? t2_idx_i : rd_sel_idx_i;
       mr_line_q <= t2_spec_ld_o ? t2_line_i : ent_line_i[rd_sel_idx_i*LINE_W+:LINE_W];
-      mr_port_q <= t2_spec_ld_o ? t2_port_q : rd_sel_port;
-      mr_mask_q <= t2_spec_ld_o ? t2_mask_q : rd_sel_mask;
     end
   end
 
