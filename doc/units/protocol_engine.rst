@@ -9,8 +9,9 @@ rule table of ``doc/protocol.rst``; interfaces are fixed in ``doc/architecture.r
 =========================  ==============================================================
 File                       Content
 =========================  ==============================================================
-``ehn_pe.v``               The engine: key, parallel match, priority select, update and
-                           action, output registers.
+``ehn_pe.v``               The engine: key, update and action, directory-error recovery,
+                           output registers.
+``ehn_pe_match.v``         Rule match: every table row in parallel, priority select.
 ``ehn_pe_popcnt.v``        Popcount of a holder mask (balanced adder tree).
 ``ehn_pe_rules.txt``       The rule table, typed in from ``doc/protocol.rst`` (rows in match
                            order, abstract tuples of every state and message).
@@ -167,12 +168,13 @@ In the result cycle, in parallel:
 1. Entry and requester: on a miss the state is DIR_I and owner and holders are zero. The
    requester's one-hot vector (zero for an I/O requester) and the owner's one-hot vector are
    decoded; H, W and X are formed, and the key.
-2. Match: every table row compares ``(key ^ KEY) & MASK`` with zero. Row ``r`` is the first
-   match when it matches and no earlier row whose cube intersects its own matches. The set of
-   such earlier rows is a constant computed at elaboration from the table (a row disjoint from
-   row ``r`` can never match together with it, so it needs no priority term). The first-match
-   vector is one-hot or zero, so each action bit is one reduction OR over the rows whose table
-   bit is 1. No row matching (not reachable with the shipped table) counts as illegal.
+2. Match (``ehn_pe_match``): every table row compares ``(key ^ KEY) & MASK`` with zero. Row
+   ``r`` is the first match when it matches and no earlier row whose cube intersects its own
+   matches. The set of such earlier rows is a constant computed at elaboration from the table (a
+   row disjoint from row ``r`` can never match together with it, so it needs no priority term).
+   The first-match vector is one-hot or zero, so each action bit is one reduction OR over the
+   rows whose table bit is 1. No row matching (not reachable with the shipped table) counts as
+   illegal.
 3. Holder masks, in parallel with the match: holders other than the requester, holders other
    than the requester and the owner, all holders, and a popcount of each (``ehn_pe_popcnt``).
    The row's INV field selects the mask and its count after the match.
@@ -230,14 +232,16 @@ One stage: a result in cycle ``r`` gives the update and the action in cycle ``r+
 stall. The ``rs_*`` inputs come from the snoop filter's result registers (``ehn_sf``), so the
 whole cycle is available to the engine.
 
-Depth, as measured: Yosys ``synth -flatten`` then ``abc -g`` with a generic gate set
-(AND, NAND, OR, NOR, XOR, XNOR, ANDNOT, ORNOT, MUX, AOI3, OAI3, AOI4, OAI4) and ``ltp -noff``
-on soc-cluster (N_CCP 8, SF_WAYS 16, TRK_DEPTH 128) gives a longest path of 16 cells, from
-``rs_hit_i`` (owner gating, the W compare, the row match, the priority term, the select of
-ALLOC, the full-set outcome) to ``up_valid``; 612 cells, 75 flops (measured before
+Depth, as measured (before the rule match moved into ``ehn_pe_match`` and before the
+directory-error recovery, which adds a 2:1 select in front of the update registers and about two
+gate levels to the outcome gating; not re-measured): Yosys ``synth -flatten`` then ``abc -g``
+with a generic gate set (AND, NAND, OR, NOR, XOR, XNOR, ANDNOT, ORNOT, MUX, AOI3, OAI3, AOI4,
+OAI4) and ``ltp -noff`` on soc-cluster (N_CCP 8, SF_WAYS 16, TRK_DEPTH 128) gives a longest path
+of 16 cells, from ``rs_hit_i`` (owner gating, the W compare, the row match, the priority term,
+the select of ALLOC, the full-set outcome) to ``up_valid``; 612 cells, 75 flops (measured before
 ``act_line``, which adds ``LINE_W`` payload flops and no logic; not re-measured). This is a
-logic depth, not a timing result: the engine has not been through the ASAP7 flow. With
-N_CCP = 16 the H/X reductions and the popcounts each add about one level.
+logic depth, not a timing result: the engine has not been through the ASAP7 flow. With N_CCP =
+16 the H/X reductions and the popcounts each add about one level.
 
 If the stage misses 500 MHz at the ASAP7 slow corner, the path to cut is
 ``rs_hit_i``/``rs_owner_i``/``rs_sharers_i`` -> relations H, W, X -> row match -> priority

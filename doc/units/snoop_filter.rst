@@ -471,6 +471,27 @@ read, in front of the L1 decoder:
 - Timing: one XOR on two bits of the read data, mask from registers; the take and the done
   pulse are registers of the lookup valid and kill.
 
+Isolation sweep (specified, not built)
+--------------------------------------
+
+Port isolation (``doc/units/safety.rst``, Port isolation) asks that the lines an isolated
+client owned be poisoned in memory. The filter's part, not built in this revision:
+
+- Input ``iso_i`` [N_CCP] (HN_ISO, ``sm_iso``). A bit that rises starts a sweep over every set
+  in the scrub slots (the scrubber pauses while a sweep runs); ``iso_busy_o`` is high until
+  the sweep has visited every set once.
+- At U of a sweep read, the lowest valid, not busy, not poisoned way whose owner field names
+  an isolated port in DIR_EM or DIR_O is marked busy exactly as by ``up_evict_i`` and its line
+  is reported on ``ev_*``; the sweep claims a victim entry for it through the protocol
+  engine's victim room (it waits for ``vic_room1`` and re-reads the set otherwise), and reads
+  the same set again until no such way is left. The same abandonment rules as for a scrub
+  apply (a same-set lookup ahead or behind).
+- The EVICT that follows meets EV2 or EV3: its recall goes to the isolated owner, which the
+  snoop unit completes at once as a silent target, so direct transfer writes the line to
+  memory poisoned (the SNP-timeout completion); the other holders get Inv as for any victim.
+- A line the isolated port holds in S or F only needs nothing: its Inv is answered by the
+  home.
+
 Verification status
 -------------------
 

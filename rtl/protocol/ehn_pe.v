@@ -1,7 +1,7 @@
 // ehn_pe: protocol engine (doc/units/protocol_engine.rst). One decision per snoop-filter result.
 // The key {mode, class, directory state, message, H, W, X} is built from the result and its
 // sideband and matched against every row of the constant table in ehn_pe_rules.vh (generated
-// from the rule table of doc/protocol.rst) in parallel; a priority select takes the first
+// from the rule table of doc/protocol.rst) in parallel by ehn_pe_match, which takes the first
 // match. The holder masks that an Inv can go to and their popcounts are computed in parallel
 // with the match and chosen by the row's Inv field afterwards.
 // Latency: up_* and act_* are registered, one cycle after rs_valid_i; one result per cycle.
@@ -182,45 +182,6 @@ module ehn_pe (
   endgenerate
 
   // -------------------------------------------------------------------------
-  // Constant functions over the table (elaboration only)
-  // -------------------------------------------------------------------------
-  // Earlier rows whose key/mask cube intersects the cube of row `row`. Only these can take
-  // priority over it; a row disjoint from row `row` never matches together with it, so the
-  // priority select needs no term for it.
-  function [PE_ROWS-1:0] pe_prior_rows;
-    input integer row;
-    integer                j;
-    reg     [PE_KEY_W-1:0] key_r;
-    reg     [PE_KEY_W-1:0] mask_r;
-    reg     [PE_KEY_W-1:0] key_j;
-    reg     [PE_KEY_W-1:0] mask_j;
-    begin
-      pe_prior_rows = {PE_ROWS{1'b0}};
-      key_r         = PE_ROW_KEY[row*PE_KEY_W+:PE_KEY_W];
-      mask_r        = PE_ROW_MASK[row*PE_KEY_W+:PE_KEY_W];
-      for (j = 0; j < row; j = j + 1) begin
-        key_j  = PE_ROW_KEY[j*PE_KEY_W+:PE_KEY_W];
-        mask_j = PE_ROW_MASK[j*PE_KEY_W+:PE_KEY_W];
-        if (((key_r ^ key_j) & mask_r & mask_j) == {PE_KEY_W{1'b0}}) begin
-          pe_prior_rows[j] = 1'b1;
-        end
-      end
-    end
-  endfunction
-
-  // Bit `abit` of every row's action word, as a vector over rows.
-  function [PE_ROWS-1:0] pe_act_column;
-    input integer abit;
-    integer r;
-    begin
-      pe_act_column = {PE_ROWS{1'b0}};
-      for (r = 0; r < PE_ROWS; r = r + 1) begin
-        pe_act_column[r] = PE_ROW_ACT[r*PE_ACT_W+abit];
-      end
-    end
-  endfunction
-
-  // -------------------------------------------------------------------------
   // Result cycle (s0): requester, entry and relations
   // -------------------------------------------------------------------------
   // A miss is DIR_I with no owner and no holders whatever the result fields carry.
@@ -299,32 +260,16 @@ module ehn_pe (
   end
 
   // -------------------------------------------------------------------------
-  // Rule match: every row in parallel, first match by a priority select
+  // Rule match: every row in parallel, first match by a priority select (ehn_pe_match)
   // -------------------------------------------------------------------------
-  // pe_first_s0 is one-hot or zero, so the action is an AND-OR over the rows: one reduction
-  // OR per action bit over the rows whose table bit is 1.
-  wire [ PE_ROWS-1:0] pe_match_s0;
-  wire [ PE_ROWS-1:0] pe_first_s0;
   wire [PE_ACT_W-1:0] pe_act_s0;
   wire                pe_any_s0;
 
-  genvar row;
-  genvar abit;
-  generate
-    for (row = 0; row < PE_ROWS; row = row + 1) begin : g_row
-      localparam [PE_KEY_W-1:0] ROW_KEY = PE_ROW_KEY[row*PE_KEY_W+:PE_KEY_W];
-      localparam [PE_KEY_W-1:0] ROW_MASK = PE_ROW_MASK[row*PE_KEY_W+:PE_KEY_W];
-      localparam [PE_ROWS-1:0] PRIOR = pe_prior_rows(row);
-      assign pe_match_s0[row] = ((pe_key_s0 ^ ROW_KEY) & ROW_MASK) == {PE_KEY_W{1'b0}};
-      assign pe_first_s0[row] = pe_match_s0[row] & ~|(pe_match_s0 & PRIOR);
-    end
-    for (abit = 0; abit < PE_ACT_W; abit = abit + 1) begin : g_act
-      localparam [PE_ROWS-1:0] COLUMN = pe_act_column(abit);
-      assign pe_act_s0[abit] = |(pe_first_s0 & COLUMN);
-    end
-  endgenerate
-
-  assign pe_any_s0 = |pe_match_s0;
+  ehn_pe_match u_match (
+    .key_i(pe_key_s0),
+    .act_o(pe_act_s0),
+    .any_o(pe_any_s0)
+  );
 
   // Fields of the selected row (all zero when no row matches).
   wire                   pe_a_err_s0 = pe_act_s0[PE_A_ERR_LSB];
