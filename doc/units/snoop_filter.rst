@@ -524,3 +524,13 @@ unit benches of the tracker and the snoop filter, written for the previous revis
 the behaviour this revision changes (victim reserve, free-report delay, victim choice over
 eligible ways); their models are not updated yet. Not run: soc-cluster simulation, ASAP7
 synthesis and timing of the changed units, sby proofs.
+
+Directory-error recovery, error injection and busy states (this revision)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Run: the unit testbench in both parameter sets (``build/venv/bin/python -m pytest -q
+dv/tests/unit/snoop_filter``): 24 passed; it drives ``up_recover_i``, ``inj_sf_sgl_i`` and
+``inj_sf_dbl_i`` at 0 and has no test of them. The top-level runs are those listed in
+``doc/units/protocol_engine.rst`` (Verification): the recovery is exercised by the edge-pair
+dir_error tests through a test-only force on the RAM model. Error injection has no test yet
+(none at the unit or top level); its behaviour above is by construction only.
