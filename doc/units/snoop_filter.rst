@@ -471,6 +471,27 @@ read, in front of the L1 decoder:
 - Timing: one XOR on two bits of the read data, mask from registers; the take and the done
   pulse are registers of the lookup valid and kill.
 
+Isolation sweep (specified, not built)
+--------------------------------------
+
+Port isolation (``doc/units/safety.rst``, Port isolation) asks that the lines an isolated
+client owned be poisoned in memory. The filter's part, not built in this revision:
+
+- Input ``iso_i`` [N_CCP] (HN_ISO, ``sm_iso``). A bit that rises starts a sweep over every set
+  in the scrub slots (the scrubber pauses while a sweep runs); ``iso_busy_o`` is high until
+  the sweep has visited every set once.
+- At U of a sweep read, the lowest valid, not busy, not poisoned way whose owner field names
+  an isolated port in DIR_EM or DIR_O is marked busy exactly as by ``up_evict_i`` and its line
+  is reported on ``ev_*``; the sweep claims a victim entry for it through the protocol
+  engine's victim room (it waits for ``vic_room1`` and re-reads the set otherwise), and reads
+  the same set again until no such way is left. The same abandonment rules as for a scrub
+  apply (a same-set lookup ahead or behind).
+- The EVICT that follows meets EV2 or EV3: its recall goes to the isolated owner, which the
+  snoop unit completes at once as a silent target, so direct transfer writes the line to
+  memory poisoned (the SNP-timeout completion); the other holders get Inv as for any victim.
+- A line the isolated port holds in S or F only needs nothing: its Inv is answered by the
+  home.
+
 Verification status
 -------------------
 
@@ -503,3 +524,13 @@ unit benches of the tracker and the snoop filter, written for the previous revis
 the behaviour this revision changes (victim reserve, free-report delay, victim choice over
 eligible ways); their models are not updated yet. Not run: soc-cluster simulation, ASAP7
 synthesis and timing of the changed units, sby proofs.
+
+Directory-error recovery, error injection and busy states (this revision)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Run: the unit testbench in both parameter sets (``build/venv/bin/python -m pytest -q
+dv/tests/unit/snoop_filter``): 24 passed; it drives ``up_recover_i``, ``inj_sf_sgl_i`` and
+``inj_sf_dbl_i`` at 0 and has no test of them. The top-level runs are those listed in
+``doc/units/protocol_engine.rst`` (Verification): the recovery is exercised by the edge-pair
+dir_error tests through a test-only force on the RAM model. Error injection has no test yet
+(none at the unit or top level); its behaviour above is by construction only.
