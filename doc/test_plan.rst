@@ -604,8 +604,11 @@ Fault campaign (``dv/tests/top/ehn_fault_campaign.py``, the kinds in
 ``ehn_fault_kinds.py``): one test per fault kind, so that a kind whose RTL is not built fails
 alone. Each runs 20 injections in each of MESI, MOESI and MESIF (the home reset and brought up
 again between modes; the model restarts in the new mode), on the ports the kind applies to in
-turn, with HN_TMO_SNP = 64, HN_TMO_REQ = 1000, HN_TMO_MEM = 400 (req_tmo: HN_TMO_MEM = 0), and
-in MOESI the kind's source added to HN_FLT_FATAL (CLASS FATAL, ``fault_n`` low). Background
+turn; a timeout kind programs its own timer short (HN_TMO_SNP 64; HN_TMO_MEM 400; HN_TMO_REQ
+1000 with HN_TMO_MEM 0), the others keep their reset values (a slow background operation
+raises no other timeout), and waits one step of the old value before its first injection (a
+write takes effect at the time base's next reload); in MOESI the kind's source is added to
+HN_FLT_FATAL (CLASS FATAL, ``fault_n`` low). Background
 traffic runs on every port throughout (loads, stores and replacements of four lines of its
 own against a data shadow; the memory answers reads out of order by ID so that a slow read
 holds only its own ID); kinds that act on "the next" lookup or REQ pause it around the

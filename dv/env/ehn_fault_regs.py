@@ -63,6 +63,13 @@ class FaultRegs:
     def __init__(self, env):
         self.apb = env.apb
         self.fatal = MAP.field("HN_FLT_FATAL", "SRC").reset   # as last written here
+        self.reset()
+
+    def reset(self):
+        """The values the core reset leaves (call after a reset of the home)."""
+        self.fatal = MAP.field("HN_FLT_FATAL", "SRC").reset
+        self.tmo = {n: MAP.field(n, "CYCLES").reset
+                    for n in ("HN_TMO_SNP", "HN_TMO_REQ", "HN_TMO_MEM")}
 
     async def read(self, name):
         val = await self.apb.read(MAP.addr(name))
@@ -118,9 +125,17 @@ class FaultRegs:
         return MAP.field("HN_ERRINJ", "SEL").get(await self.read("HN_ERRINJ"))
 
     async def set_tmo(self, snp=None, req=None, mem=None):
+        """Write the timeouts; returns the cycles to wait before the new values count: a
+        write takes effect at the time base's next reload (doc/units/safety.rst,
+        Timeouts), at most one step P of the old value later (plus 8 cycles for the
+        register crossing and the reload)."""
+        wait = 0
         for name, val in (("HN_TMO_SNP", snp), ("HN_TMO_REQ", req), ("HN_TMO_MEM", mem)):
-            if val is not None:
+            if val is not None and val != self.tmo[name]:
+                wait = max(wait, tmo_step(self.tmo[name]) + 8)
                 await self.write(name, val)
+                self.tmo[name] = val
+        return wait
 
     async def set_iso(self, mask):
         await self.write("HN_ISO", MAP.field("HN_ISO", "PORTS").put(0, mask))

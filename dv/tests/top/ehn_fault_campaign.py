@@ -6,9 +6,11 @@ error injection), doc/registers.rst, doc/units/ingress.rst ("Parity and illegal 
 and doc/coherent_port.rst ("Error response"); never from the RTL.
 
 Per mode (the home is reset between modes and brought up again in the next one; the
-scoreboard's model restarts in that mode): HN_TMO_SNP, HN_TMO_REQ and HN_TMO_MEM are
-programmed short (SHORT_TMO); in the second mode (MOESI) HN_FLT_FATAL also holds the kind's
-source, so CLASS reads FATAL and fault_n must fall. Background traffic runs on every port
+scoreboard's model restarts in that mode): a timeout kind programs its own timer short
+(SHORT_TMO; the others keep their reset values, so that a slow background operation raises
+no other timeout) and waits one step of the old value, since a write takes effect at the time
+base's next reload; in the second mode (MOESI) HN_FLT_FATAL also holds the kind's source, so
+CLASS reads FATAL and fault_n must fall. Background traffic runs on every port
 (loads, stores and replacements of BG_LINES lines of its own, checked against a data
 shadow); the memory agents answer reads out of order by ID, so a slow read holds only its
 own ID. Each injection uses fresh lines and is followed by these checks:
@@ -56,6 +58,7 @@ ANSWER_WAIT = 3000
 MODES = (D.PROTO_MESI, D.PROTO_MOESI, D.PROTO_MESIF)
 MODE_NAME = {D.PROTO_MESI: "MESI", D.PROTO_MOESI: "MOESI", D.PROTO_MESIF: "MESIF"}
 SHORT_TMO = {"snp": 64, "req": 1000, "mem": 400}
+RESET_TMO = {k: MAP.field(f"HN_TMO_{k.upper()}", "CYCLES").reset for k in ("snp", "req", "mem")}
 SLOW_READ = {"mem": 900, "req": 1500}
 # Detection bounds that the pages leave to the message path (cycles from the message's
 # handshake to irq_fault): the unit's registered event (doc/units/ingress.rst: registered
@@ -187,7 +190,9 @@ class FaultCampaignTest(EhnBaseTest):
     KIND = None            # name used in the METRIC lines
     SOURCE = None          # expected HN_FLT_LOG0.SRC (ehn_flt_src_e name)
     PER_MODE = 20
-    TMO = SHORT_TMO        # HN_TMO_SNP / REQ / MEM programmed in every mode
+    TMO = RESET_TMO        # HN_TMO_SNP / REQ / MEM programmed in every mode (a kind
+                           # shortens its own timer: other timers would fire on slow
+                           # background operations)
 
     def configure(self, cfg):
         cfg.proto = MODES[0]
@@ -299,7 +304,9 @@ class FaultCampaignTest(EhnBaseTest):
 
     async def program(self):
         r = self.regs
-        await r.set_tmo(snp=self.TMO["snp"], req=self.TMO["req"], mem=self.TMO["mem"])
+        r.reset()
+        wait = await r.set_tmo(snp=self.TMO["snp"], req=self.TMO["req"], mem=self.TMO["mem"])
+        await self.cycles(wait)
         fatal = MAP_FATAL_RESET
         if self.mode_idx == 1:
             fatal |= 1 << SRC[self.SOURCE]

@@ -53,8 +53,8 @@ import cocotb
 from dv.env.ehn_defs import D
 from dv.env.ehn_fault_regs import SEL, SRC
 from dv.tests.top.ehn_fault_campaign import (LINE, LOOKUP_BOUND, MSG_BOUND, REQ_FLIPS,
-                                             SHORT_TMO, SLOW_READ, FaultCampaignTest,
-                                             tmo_bound)
+                                             RESET_TMO, SHORT_TMO, SLOW_READ,
+                                             FaultCampaignTest, tmo_bound)
 
 SRC_MEM_RESP = SRC["MEM_RESP"]
 
@@ -253,6 +253,7 @@ class MemResp(FaultCampaignTest):
 class MemTmo(FaultCampaignTest):
     KIND = "mem_tmo"
     SOURCE = "MEM_TMO"
+    TMO = dict(RESET_TMO, mem=SHORT_TMO["mem"])
 
     async def inject(self, port, k, res):
         cache = self.env.ccp[port].cache
@@ -289,6 +290,7 @@ class MemTmo(FaultCampaignTest):
 class SnpTmo(FaultCampaignTest):
     KIND = "snp_tmo"
     SOURCE = "SNP_TMO"
+    TMO = dict(RESET_TMO, snp=SHORT_TMO["snp"])
 
     def target(self):
         return self.mesi_ports()[0]
@@ -344,7 +346,7 @@ class SnpTmo(FaultCampaignTest):
 class ReqTmo(FaultCampaignTest):
     KIND = "req_tmo"
     SOURCE = "REQ_TMO"
-    TMO = dict(SHORT_TMO, mem=0)
+    TMO = dict(RESET_TMO, req=SHORT_TMO["req"], mem=0)
 
     async def inject(self, port, k, res):
         cache = self.env.ccp[port].cache

@@ -68,7 +68,7 @@ class SafetyTmoRace(EhnBaseTest):
         self.reports = []               # (cycle, trk)
         env.engine.at(env.engine.cycle + 1, self.watch, sig)
         regs = FaultRegs(env)
-        await regs.set_tmo(snp=TMO_SNP)
+        await self.cycles(await regs.set_tmo(snp=TMO_SNP))
         await regs.clear_all()
         owner = next(p for p in range(cfg.n_ccp) if not cfg.port_rc(p))
         reader = next(p for p in range(cfg.n_ccp) if p != owner)
