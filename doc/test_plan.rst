@@ -635,10 +635,11 @@ Bounds. Message faults (parity, illegal, CCP_PAR): 8 cycles from the message's h
 from a line's last beat): the unit's registered event, the record stage and the collector
 (event register in t, ``irq_fault`` in t+3: safety page, Latency), the rest for the ingress
 path, which its page does not count. MEM_RESP: 8 cycles from the R last beat with the error.
-Timeouts: HN_TMO to HN_TMO + P + 12 cycles from the start the test sees (the snoop's
-handshake, the AR, the REQ): the page's HN_TMO + 2 to HN_TMO + P + 4 to the due register,
-t+4 to ``irq_fault``, and 4 cycles of slack between the unit's start event and the port's
-handshake. SF and TMO injections: 24 cycles from the REQ handshake of the request that takes
+Timeouts: 4P + 2 to 5P + 1 cycles to the due register (the page's mechanism: first tick 1
+to P cycles after the start, four more steps, one cycle for the register; 4098 to 5121 for
+HN_TMO = 4096 as the page says), plus 4 to ``irq_fault``, counted from the start the test
+sees (the snoop's handshake, the AR, the REQ) with 4 cycles either way for the unit's
+registered start event. SF and TMO injections: 24 cycles from the REQ handshake of the request that takes
 them (admission, allocation, lookup, collector).
 
 =================  =====  ================================================================
@@ -685,7 +686,7 @@ safety_snp_tmo_example     4201   The requirements' example exactly: their bring
                                   40: the tracker takes the lowest free entry); port 3
                                   holds a line in M and goes silent; port 0's read takes
                                   entry 41 (Fwd-GetS hid 41); HN_FLT_LOG0-2 = {UNCORR,
-                                  SNP_TMO, port 3, trk 41, addr} within 4096 to 5132 cycles
+                                  SNP_TMO, port 3, trk 41, addr} within 4098 to 5129 cycles
                                   of the snoop, irq_fault high, fault_n high, HN_FLT_STATUS
                                   SNP_TMO only, RSPH_ERR to port 0, the line written
                                   poisoned. edge-pair (two ports, 16 entries): the silent

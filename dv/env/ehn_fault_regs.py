@@ -150,9 +150,12 @@ def tmo_step(tmo):
 
 
 def tmo_window(tmo):
-    """Cycles from a timer's start event to its due register: HN_TMO + 2 to
-    HN_TMO + P + 4 (doc/units/safety.rst, Timeouts, detection bound)."""
-    return tmo + 2, tmo + tmo_step(tmo) + 4
+    """Cycles from a timer's start event to its due register (doc/units/safety.rst,
+    Timeouts, detection bound): the first tick 1 to P cycles after the start, four more steps
+    of P, one cycle for the register, so 4P + 2 to 5P + 1; within the page's general bound
+    HN_TMO + 2 to HN_TMO + P + 4, and 4098 to 5121 for HN_TMO = 4096 as the page says."""
+    p = tmo_step(tmo)
+    return 4 * p + 2, 5 * p + 1
 
 
 class FaultPins:

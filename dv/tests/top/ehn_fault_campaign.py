@@ -69,10 +69,10 @@ MSG_BOUND = 8
 # TMO injection picks: admission, allocation and the lookup (doc/units/tracker.rst, T1-T2)
 # plus the collector's t+2: 24.
 LOOKUP_BOUND = 24
-# Timer start events lie between the message the test sees and the unit's registered event
-# (snoop issued before its SNP handshake; AR issued at its handshake): the test counts from
-# the handshake, so the page's window HN_TMO + 2 .. HN_TMO + P + 4 to the due register,
-# plus t+4 to irq_fault, becomes HN_TMO .. HN_TMO + P + 8 + START_SLACK.
+# Timer start events are the units' registered events, a cycle or so from the message the
+# test sees (a snoop issued before its SNP handshake, an AR at its handshake): the test
+# counts from the handshake, so the page's due window 4P + 2 .. 5P + 1 (tmo_window), plus
+# t+4 to irq_fault, is widened by START_SLACK on each side.
 START_SLACK = 4
 REQ_FLIPS = ("req_opcode", "req_txnid", "req_addr", "req_aop", "req_asize", "req_crd",
              "req_par")
@@ -486,8 +486,10 @@ MAP_FATAL_RESET = MAP.field("HN_FLT_FATAL", "SRC").reset
 
 
 def tmo_bound(tmo):
+    """Cycles from the handshake the test sees to irq_fault: the due window, t+4 to
+    irq_fault, START_SLACK either way for the unit's registered start event."""
     lo, hi = tmo_window(tmo)
-    return tmo, hi + 4 + START_SLACK
+    return lo + 4 - START_SLACK, hi + 4 + START_SLACK
 
 
 __all__ = ["FaultCampaignTest", "LINE", "MSG_BOUND", "LOOKUP_BOUND", "REQ_FLIPS",

@@ -12,9 +12,9 @@ cycles after AR (the reads' ARIDs, which are their tracker entries, must be 0 to
 test fails if they are not). Port 3 holds a line in M and goes silent (its snoops never
 reach its client, which never answers); port 0 reads the line: its entry is 41, the home
 sends Fwd-GetS (hid 41) to port 3 and, HN_TMO_SNP = 4096 cycles later, the timeout
-(detected between 4096 and 4096 + 1024 + 12 cycles after the snoop's handshake: the page's
-window HN_TMO + 2 to HN_TMO + P + 4 to the due register, plus 4 cycles to irq_fault, plus 4
-of slack between the snoop unit's start event and the port's handshake). Port 0 is
+(irq_fault between 4098 and 5129 cycles after the snoop's handshake: the page's due window
+4098 to 5121 for HN_TMO_SNP = 4096, plus 4 cycles to irq_fault, and 4 cycles either way
+between the snoop unit's start event and the port's handshake). Port 0 is
 answered RSPH_ERR, the silent owner's line is written to memory poisoned, and the filler
 reads complete with their data.
 
@@ -99,7 +99,7 @@ class SafetySnpTmoExample(EhnBaseTest):
         self.check(snp.hid == trk and snp.opcode == D.SNP_FWD_GETS,
                    f"snoop to port {target}: opcode {snp.opcode} hid {snp.hid}, expected "
                    f"Fwd-GetS with hid {trk}")
-        lo, hi = TMO_SNP, tmo_window(TMO_SNP)[1] + 4 + SLACK
+        lo, hi = (w + 4 + d for w, d in zip(tmo_window(TMO_SNP), (-SLACK, SLACK)))
         for _ in range((hi + 100) // 50):
             if pins.first_rise(t1) is not None:
                 break
