@@ -667,9 +667,9 @@ fault_req_tmo      4106   HN_ERRINJ TMO then a read, and a read answered 1500 cy
 fault_sf_corr      4107   HN_ERRINJ SF_SGL then a read: normal answer; SF_CORR, CLASS CORR
                           (PORT, TRK and ADDR not checked: the page's table marks them
                           "--" while its record list gives the lookup's fields)
-fault_sf_uncorr    4108   a line held E, HN_ERRINJ SF_DBL, then its PutE or another port's
-                          read: RSPH_ERR; SF_UNCORR, FATAL at reset, PORT, ADDR (TRK not
-                          checked)
+fault_sf_uncorr    4108   HN_ERRINJ SF_DBL then a read: served normally (the snoop-filter
+                          page flips the PLRU code word, no way is poisoned); SF_UNCORR,
+                          FATAL at reset, PORT, TRK = ARID, ADDR; SEL back to NONE
 fault_inj_ccp_par  4109   HN_ERRINJ CCP_PAR for the port, then a raw GetS with good parity:
                           RSPH_ERR; CCP_PARITY with PORT; SEL back to NONE
 =================  =====  ================================================================

@@ -37,11 +37,12 @@ Expected behaviour, per kind, from the pages named:
   CORR; SEL reads NONE afterwards. PORT, TRK and ADDR are not checked: the page's table
   marks them "--" (logged as zero) while its "As connected" list gives the lookup's
   requester, entry and line for an event with a lookup result.
-- sf_uncorr (SF_UNCORR; safety.rst, Error injection; doc/protocol.rst, Directory errors): a
-  MESI-class port reads a fresh line (E); HN_ERRINJ.SEL = SF_DBL; then the port gives the line
-  up (PutE) or another port reads it: that request is answered RSPH_ERR (the model's
-  expect_dir_error); class FATAL by HN_FLT_FATAL's reset value, fault_n low; log PORT the
-  requester, ADDR the line (TRK not checked: no message names the entry).
+- sf_uncorr (SF_UNCORR; safety.rst, Error injection; doc/units/snoop_filter.rst, Error
+  injection): HN_ERRINJ.SEL = SF_DBL with the background paused, then a read of a fresh
+  line: the filter flips two bits of the PLRU code word of that lookup's row read (no way is
+  poisoned), so the read is served normally; class FATAL by HN_FLT_FATAL's reset value,
+  fault_n low; log PORT the requester, TRK the read's ARID (its entry), ADDR the line; SEL
+  reads NONE afterwards.
 - inj_ccp_par (CCP_PARITY by HN_ERRINJ.SEL = CCP_PAR, PORT = p; safety.rst, Error
   injection): with the background paused, a raw GetS with good parity on port p is taken
   as a parity error: answered RSPH_ERR (the model's expect_drop_next), log PORT p; SEL
@@ -432,42 +433,32 @@ class SfUncorr(FaultCampaignTest):
     SOURCE = "SF_UNCORR"
 
     async def inject(self, port, k, res):
-        holder = self.mesi_ports()[0]
-        hc = self.env.ccp[holder].cache
         cache = self.env.ccp[port].cache
         line = self.fresh_line()
+        res.what = "HN_ERRINJ SF_DBL, then a read"
         await self.bg.pause()
-        await hc.read(line)                       # E at the holder
-        self.err_lines.add(line)
-        self.env.scoreboard.expect_dir_error(line)
-        for a in self.env.ccp:
-            a.cache.lost_lines.add(line)
         await self.regs.inject("SF_DBL")
         t = self.now()
-        if port == holder:
-            res.what = "HN_ERRINJ SF_DBL, then the holder's PutE"
-            task = cocotb.start_soon(cache.evict(line))
-        else:
-            res.what = "HN_ERRINJ SF_DBL, then a read of a held line"
-            task = cocotb.start_soon(cache.read(line))
+        task = cocotb.start_soon(cache.read(line))
         req = await self.handshake(port, "req", t, addr=line)
-        if req is None:
-            res.problems.append("no REQ for the request")
+        ar = await _wait_ar(self, line, t)
+        if req is None or ar is None:
+            res.problems.append("no REQ or AR for the read")
             return None
-        return {"start": req.cycle, "bound": (1, LOOKUP_BOUND), "port": port, "trk": None,
-                "addr": line, "task": task, "answer": _err_answer(cache, line, t),
-                "after": self.give_up(line)}
+        return {"start": req.cycle, "bound": (1, LOOKUP_BOUND), "port": port, "trk": ar[1],
+                "addr": line, "task": task, "answer": _normal_answer(cache, line, t),
+                "after": self.sel_none(port, line)}
 
-    def give_up(self, line):
+    def sel_none(self, port, line):
         async def after(res):
             sel = await self.regs.inject_sel()
             if sel != SEL["NONE"]:
                 res.problems.append(f"HN_ERRINJ.SEL reads {sel} after the injection")
-            for a in self.env.ccp:
-                if a.cache.rc:
-                    await a.cache.acquire()
-                else:
-                    await a.cache.evict(line)
+            cache = self.env.ccp[port].cache
+            if cache.rc:
+                await cache.acquire()
+            else:
+                await cache.evict(line)
         return after
 
 
