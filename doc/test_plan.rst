@@ -602,7 +602,8 @@ dropped by an injection), ``expect_dir_error`` (as the directory-error tests).
 
 Fault campaign (``dv/tests/top/ehn_fault_campaign.py``, the kinds in
 ``ehn_fault_kinds.py``): one test per fault kind, so that a kind whose RTL is not built fails
-alone. Each runs 20 injections in each of MESI, MOESI and MESIF (the home reset and brought up
+alone. Each runs 20 injections (soc-cluster: 4, for its simulation speed) in each of MESI,
+MOESI and MESIF (the home reset and brought up
 again between modes; the model restarts in the new mode), on the ports the kind applies to in
 turn; a timeout kind programs its own timer short (HN_TMO_SNP 64; HN_TMO_MEM 400; HN_TMO_REQ
 1000 with HN_TMO_MEM 0), the others keep their reset values (a slow background operation
@@ -626,7 +627,8 @@ injection. Per injection, on fresh lines:
   cycle watchdog then ends the test).
 
 Then HN_FLT_STATUS and the log are cleared and ``irq_fault`` must fall. Metric lines per kind:
-``fault_injections_<kind>`` (target >= 60: the issue's 500 injections over nine kinds),
+``fault_injections_<kind>`` (target >= 60 in edge-pair, 12 in soc-cluster: at least 500
+injections over the nine kinds and both configurations, 540 of them in edge-pair),
 ``fault_detected_frac_<kind>`` and ``fault_contained_frac_<kind>`` (== 1.0),
 ``fault_hangs_<kind>`` (== 0); the campaign's figures are the sums over the kinds. The test
 fails unless all four are met.

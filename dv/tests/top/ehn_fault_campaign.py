@@ -5,7 +5,8 @@ Written from doc/units/safety.rst (sources, classes, first-error log, overflow, 
 error injection), doc/registers.rst, doc/units/ingress.rst ("Parity and illegal messages")
 and doc/coherent_port.rst ("Error response"); never from the RTL.
 
-Per mode (the home is reset between modes and brought up again in the next one; the
+Per mode (20 injections in edge-pair, 4 in a larger configuration; the home is reset between
+modes and brought up again in the next one; the
 scoreboard's model restarts in that mode): a timeout kind programs its own timer short
 (SHORT_TMO; the others keep their reset values, so that a slow background operation raises
 no other timeout) and waits one step of the old value, since a write takes effect at the time
@@ -189,7 +190,8 @@ class RProbe:
 class FaultCampaignTest(EhnBaseTest):
     KIND = None            # name used in the METRIC lines
     SOURCE = None          # expected HN_FLT_LOG0.SRC (ehn_flt_src_e name)
-    PER_MODE = 20
+    PER_MODE = 20          # injections per mode in edge-pair (the campaign's main share)
+    PER_MODE_LARGE = 4     # in a configuration with more than 16 tracker entries
     TMO = RESET_TMO        # HN_TMO_SNP / REQ / MEM programmed in every mode (a kind
                            # shortens its own timer: other timers would fire on slow
                            # background operations)
@@ -216,6 +218,9 @@ class FaultCampaignTest(EhnBaseTest):
 
     def now(self):
         return self.env.engine.cycle
+
+    def per_mode(self):
+        return self.PER_MODE if self.cfg.trk_depth <= 16 else self.PER_MODE_LARGE
 
     def mesi_ports(self):
         return [p for p in range(self.cfg.n_ccp) if not self.cfg.port_rc(p)]
@@ -273,7 +278,7 @@ class FaultCampaignTest(EhnBaseTest):
             await self.program()
             self.bg.start()
             ports = self.ports()
-            for k in range(self.PER_MODE):
+            for k in range(self.per_mode()):
                 port = ports[k % len(ports)]
                 res = await self.one(port, k)
                 self.bg.resume()
@@ -465,7 +470,7 @@ class FaultCampaignTest(EhnBaseTest):
         cont = sum(r.contained for r in self.results)
         hangs = sum(r.hang for r in self.results)
         k = self.KIND
-        want = self.PER_MODE * len(MODES)
+        want = self.per_mode() * len(MODES)
         self.metric(f"fault_injections_{k}", n, "injections", ">=", want)
         frac = (lambda x: round(x / n, 3) if n else 0.0)  # noqa: E731
         self.metric(f"fault_detected_frac_{k}", frac(det), "fraction", "==", 1.0)
