@@ -398,6 +398,7 @@ class SfCorr(FaultCampaignTest):
     KIND = "sf_corr"
     SOURCE = "SF_CORR"
     INJECT = "SF_SGL"
+    UNCHECKED = ("port", "trk", "addr")
 
     async def inject(self, port, k, res):
         cache = self.env.ccp[port].cache
@@ -408,11 +409,12 @@ class SfCorr(FaultCampaignTest):
         t = self.now()
         task = cocotb.start_soon(cache.read(line))
         req = await self.handshake(port, "req", t, addr=line)
-        if req is None:
-            res.problems.append("no REQ for the read")
+        ar = await _wait_ar(self, line, t)
+        if req is None or ar is None:
+            res.problems.append("no REQ or AR for the read")
             return None
-        return {"start": req.cycle, "bound": (1, LOOKUP_BOUND),
-                "unchecked": ("port", "trk", "addr"), "task": task,
+        return {"start": req.cycle, "bound": (1, LOOKUP_BOUND), "port": port, "trk": ar[1],
+                "addr": line, "unchecked": self.UNCHECKED, "task": task,
                 "answer": _normal_answer(cache, line, t), "after": self.sel_none(port, line)}
 
     def sel_none(self, port, line):
@@ -428,38 +430,11 @@ class SfCorr(FaultCampaignTest):
         return after
 
 
-class SfUncorr(FaultCampaignTest):
+class SfUncorr(SfCorr):
     KIND = "sf_uncorr"
     SOURCE = "SF_UNCORR"
-
-    async def inject(self, port, k, res):
-        cache = self.env.ccp[port].cache
-        line = self.fresh_line()
-        res.what = "HN_ERRINJ SF_DBL, then a read"
-        await self.bg.pause()
-        await self.regs.inject("SF_DBL")
-        t = self.now()
-        task = cocotb.start_soon(cache.read(line))
-        req = await self.handshake(port, "req", t, addr=line)
-        ar = await _wait_ar(self, line, t)
-        if req is None or ar is None:
-            res.problems.append("no REQ or AR for the read")
-            return None
-        return {"start": req.cycle, "bound": (1, LOOKUP_BOUND), "port": port, "trk": ar[1],
-                "addr": line, "task": task, "answer": _normal_answer(cache, line, t),
-                "after": self.sel_none(port, line)}
-
-    def sel_none(self, port, line):
-        async def after(res):
-            sel = await self.regs.inject_sel()
-            if sel != SEL["NONE"]:
-                res.problems.append(f"HN_ERRINJ.SEL reads {sel} after the injection")
-            cache = self.env.ccp[port].cache
-            if cache.rc:
-                await cache.acquire()
-            else:
-                await cache.evict(line)
-        return after
+    INJECT = "SF_DBL"
+    UNCHECKED = ()
 
 
 class InjCcpPar(FaultCampaignTest):
