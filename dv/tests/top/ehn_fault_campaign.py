@@ -41,7 +41,7 @@ from cocotb.triggers import RisingEdge
 
 from dv.env.ehn_bringup import EhnBringup
 from dv.env.ehn_defs import D
-from dv.env.ehn_fault_regs import (CLS, SOURCES, SRC, FaultPins, FaultRegs, tmo_step,
+from dv.env.ehn_fault_regs import (CLS, SEL, SOURCES, SRC, FaultPins, FaultRegs, tmo_step,
                                    tmo_window)
 from dv.env.ehn_mem_pattern import line_pattern
 from dv.env.ehn_regmodel import MAP
@@ -463,6 +463,21 @@ class FaultCampaignTest(EhnBaseTest):
                 return m
             await self.cycles(5)
         return None
+
+    def give_up(self, port, line, sel_none=False):
+        """After-check: HN_ERRINJ.SEL reads NONE (the injection was applied once), then
+        the port gives the line up (RC: acquire drops its clean V copy)."""
+        async def after(res):
+            if sel_none:
+                sel = await self.regs.inject_sel()
+                if sel != SEL["NONE"]:
+                    res.problems.append(f"HN_ERRINJ.SEL reads {sel} after the injection")
+            cache = self.env.ccp[port].cache
+            if cache.rc:
+                await cache.acquire()
+            else:
+                await cache.evict(line)
+        return after
 
     def report(self):
         n = len(self.results)

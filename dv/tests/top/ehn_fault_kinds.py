@@ -239,16 +239,8 @@ class MemResp(FaultCampaignTest):
             return None if result[1] else "DATA of the failed read not poisoned"
 
         return {"start": beats[0][0], "bound": (1, MSG_BOUND), "trk": ar[1], "addr": line,
-                "task": task, "answer": poisoned, "after": self.drop_line(port, line)}
+                "task": task, "answer": poisoned, "after": self.give_up(port, line)}
 
-    def drop_line(self, port, line):
-        async def after(res):
-            cache = self.env.ccp[port].cache
-            if cache.rc:
-                await cache.acquire()
-            else:
-                await cache.evict(line)
-        return after
 
 
 class MemTmo(FaultCampaignTest):
@@ -374,24 +366,7 @@ class ReqTmo(FaultCampaignTest):
             return None
         return {"start": req.cycle, "bound": bound, "port": port, "trk": ar[1], "addr": line,
                 "task": task, "answer": _normal_answer(cache, line, t),
-                "after": self.sel_none(port, line) if v == 0 else self.evict(port, line)}
-
-    def sel_none(self, port, line):
-        async def after(res):
-            sel = await self.regs.inject_sel()
-            if sel != SEL["NONE"]:
-                res.problems.append(f"HN_ERRINJ.SEL reads {sel} after the TMO injection fired")
-            await self.evict(port, line)(res)
-        return after
-
-    def evict(self, port, line):
-        async def after(res):
-            cache = self.env.ccp[port].cache
-            if cache.rc:
-                await cache.acquire()
-            else:
-                await cache.evict(line)
-        return after
+                "after": self.give_up(port, line, sel_none=v == 0)}
 
 
 class SfCorr(FaultCampaignTest):
@@ -415,19 +390,8 @@ class SfCorr(FaultCampaignTest):
             return None
         return {"start": req.cycle, "bound": (1, LOOKUP_BOUND), "port": port, "trk": ar[1],
                 "addr": line, "unchecked": self.UNCHECKED, "task": task,
-                "answer": _normal_answer(cache, line, t), "after": self.sel_none(port, line)}
-
-    def sel_none(self, port, line):
-        async def after(res):
-            sel = await self.regs.inject_sel()
-            if sel != SEL["NONE"]:
-                res.problems.append(f"HN_ERRINJ.SEL reads {sel} after the injection")
-            cache = self.env.ccp[port].cache
-            if cache.rc:
-                await cache.acquire()
-            else:
-                await cache.evict(line)
-        return after
+                "answer": _normal_answer(cache, line, t),
+                "after": self.give_up(port, line, sel_none=True)}
 
 
 class SfUncorr(SfCorr):
