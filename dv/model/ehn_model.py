@@ -648,7 +648,7 @@ class EhnModel:
             self._rerr(req, "RSPH_ERR fields", exp="hid 0, grant 0, ack count 0",
                        obs=f"hid {msg.hid} grant {msg.grant} ack {msg.ack_cnt}")
         if req.expect_drop:
-            row = "CLASS/OPCODE" if req.drop_why in ("opcode", "class") else \
+            row = "CLASS/OPCODE" if req.drop_why in ("opcode", "class", "aop") else \
                 f"INGRESS/{req.drop_why.upper()}"
             self.stats[f"row.{row}"] += 1
             if req.op in R.DATA_MSGS and (req.data_cycle is None or

@@ -16,7 +16,7 @@ class ModelReq:
     cycle: int            # REQ handshake cycle
     seq: int              # global REQ order
     expect_drop: bool = False   # dropped at ingress or illegal by class: answered RSPH_ERR
-    drop_why: str = ""          # with expect_drop: 'parity', 'opcode', 'credit' or 'class'
+    drop_why: str = ""          # with expect_drop: 'parity', 'opcode', 'credit', 'class', 'aop'
     # WR_DATA (PutM, PutO, PutV, ATOMIC), paired in order per port
     data: object = None
     be: int = 0
