@@ -600,27 +600,27 @@ accepted, RSPH_ERR included, and its data, directory and snoop findings become n
 request never answered is still an error), ``expect_drop_next`` (the next REQ of a port is
 dropped by an injection), ``expect_dir_error`` (as the directory-error tests).
 
-Fault campaign (``dv/tests/top/ehn_fault_campaign.py``, the kinds in
-``ehn_fault_kinds.py``): one test per fault kind, so that a kind whose RTL is not built fails
-alone. Each runs 20 injections (soc-cluster: 4, for its simulation speed) in each of MESI,
-MOESI and MESIF (the home reset and brought up
-again between modes; the model restarts in the new mode), on the ports the kind applies to in
-turn; a timeout kind programs its own timer short (HN_TMO_SNP 64; HN_TMO_MEM 400; HN_TMO_REQ
-1000 with HN_TMO_MEM 0), the others keep their reset values (a slow background operation
-raises no other timeout), and waits one step of the old value before its first injection (a
-write takes effect at the time base's next reload); in MOESI the kind's source is added to
-HN_FLT_FATAL (CLASS FATAL, ``fault_n`` low). Background
-traffic runs on every port throughout (loads, stores and replacements of four lines of its
-own against a data shadow; the memory answers reads out of order by ID so that a slow read
-holds only its own ID); kinds that act on "the next" lookup or REQ pause it around the
-injection. Per injection, on fresh lines:
+Fault campaign (``dv/tests/top/ehn_fault_campaign.py``, the kinds in ``ehn_fault_kinds.py``):
+one test per fault kind, so that a kind whose RTL is not built fails alone. Each runs 20
+injections (soc-cluster: 4, for its simulation speed) in each of MESI, MOESI and MESIF (the
+home reset and brought up again between modes; the model restarts in the new mode), on the
+ports the kind applies to in turn; a timeout kind programs its own timer short (HN_TMO_SNP 64;
+HN_TMO_MEM 400; HN_TMO_REQ 1000 with HN_TMO_MEM 0), the others keep their reset values (a slow
+background operation raises no other timeout), and waits one step of the old value before its
+first injection (a write takes effect at the time base's next reload); in MOESI the kind's
+source is added to HN_FLT_FATAL (CLASS FATAL, ``fault_n`` low). Background traffic runs on
+every port throughout (loads, stores and replacements of four lines of its own against a data
+shadow; the memory answers reads out of order by ID so that a slow read holds only its own ID);
+kinds that act on "the next" lookup or REQ pause it around the injection. Per injection, on
+fresh lines:
 
 - detected: ``irq_fault`` rises within the kind's bound, counted from the event that starts
   it (below);
-- logged: the source's HN_FLT_STATUS bit (and no bit the injection does not raise), HN_FLT_LOG0-2
-  {VALID, CLASS, SRC, PORT, TRK, ADDR} as the page's table says the source supplies them (a
-  "--" field reads zero), ``fault_n`` low exactly for class FATAL; every fourth injection
-  leaves the log uncleared and the next must find it unchanged with HN_FLT_OVF.OVF set;
+- logged: the source's HN_FLT_STATUS bit (and no bit the injection does not raise),
+  HN_FLT_LOG0-2 {VALID, CLASS, SRC, PORT, TRK, ADDR} as the page's table says the source
+  supplies them (a "--" field reads zero), ``fault_n`` low exactly for class FATAL; every
+  fourth injection leaves the log uncleared and the next must find it unchanged with
+  HN_FLT_OVF.OVF set;
 - contained: the faulted request has its one expected answer, every port completes two more
   background operations within 4,000 cycles, and no test or model error appeared meanwhile;
 - hang: the faulted request unanswered after 20,000 cycles (the mode's injections stop; the
@@ -641,8 +641,8 @@ Timeouts: 4P + 2 to 5P + 1 cycles to the due register (the page's mechanism: fir
 to P cycles after the start, four more steps, one cycle for the register; 4098 to 5121 for
 HN_TMO = 4096 as the page says), plus 4 to ``irq_fault``, counted from the start the test
 sees (the snoop's handshake, the AR, the REQ) with 4 cycles either way for the unit's
-registered start event. SF and TMO injections: 24 cycles from the REQ handshake of the request that takes
-them (admission, allocation, lookup, collector).
+registered start event. SF and TMO injections: 24 cycles from the REQ handshake of the
+request that takes them (admission, allocation, lookup, collector).
 
 =================  =====  ================================================================
 Test               Seed   Kind (what is injected; what is expected)
