@@ -724,6 +724,23 @@ reg_driver_selftest        2751   ``ehn_inject_selftest`` of the C driver (route
                                   model (hardware changes SEL, status and log)
 =========================  =====  ===========================================================
 
+Run so far (edge-pair only, ``build/venv/bin/python dv/run.py --config edge-pair``, on this
+branch's RTL: the safety manager's snoop-unit and ingress parts and the directory-error
+recovery merged, the tracker's, direct transfer's and the snoop filter's injection wiring
+not): fault_ccp_parity, fault_ccp_illegal and fault_inj_ccp_par pass (60 injections each,
+detected, logged and contained 1.0, no hang), and so do ingress_errors and every test that
+passed before. fault_mem_resp: HN_FLT_LOG1-2 ADDR reads zero (the tracker's entry lines are
+not wired to the record stage). fault_snp_tmo: SNP_TMO is detected and logged with ADDR zero,
+and the requester is never answered (the tracker's error completion is not merged).
+fault_mem_tmo, fault_req_tmo: no timeout fires (the tracker's timer events are not wired).
+fault_sf_corr, fault_sf_uncorr, reg_driver_selftest: the injection stays armed (the snoop
+filter's receiver is not wired). safety_snp_tmo_example: the arrangement works (entries 0 to
+8 taken by the fillers, the snoop carries hid 9), the timeout is not answered RSPH_ERR.
+safety_isolation: the forward to the isolated owner is not completed. safety_tmo_race: the
+sweep reaches both sides and the very cycle of the report (6 before, 1 same, 26 after, 15
+without a report), the read is not answered RSPH_ERR, and two late answers (first beat 0 and
+2 cycles after the report) were not reported CCP_ILLEGAL.
+
 Not covered: IOP_PROTO (the I/O bridge is not wired) and DIR_STATE (no route to write a
 corrupt state code with good ECC: a test-only force of the RAM model, as the directory-error
 tests use, would be the way); B-channel errors (BRESP SLVERR, retried once by the memory
