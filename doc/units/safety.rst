@@ -90,7 +90,9 @@ for them, see Fault collector):
   that entry's line (``ent_line_i`` of ``ehn_sm_src``, the tracker's entry records); a stray RID
   gives zero fields; a B event gives ADDR = the write's line (zero for a stray BID) and TRK zero
   (the AWID is a write-back buffer index, not an entry).
-- IOP_PROTO and DIR_STATE: no unit raises them yet.
+- IOP_PROTO: ``iop_proto_i`` [N_IOP] of ``ehn_sm_src``, the I/O bridge's per-port fault events;
+  PORT = the lowest I/O port with an event, {1, port} (SRC_IO_B set). Tied to zero until the
+  bridge is wired. DIR_STATE: no unit raises it yet.
 - REQ_TMO, SNP_TMO, MEM_TMO: the timeout unit, with all fields.
 - ``FLT_PORT_OK`` (parameter of ``ehn_sm``): the sources whose records carry a valid port. In
   ``ehn_top``: CCP_PARITY and CCP_ILLEGAL (the timeout sources always do).
@@ -165,10 +167,11 @@ Signal                       Dir     Meaning
 Connected in ``ehn_top``: the snoop timer's events, ``ent_snp_port_i`` and ``tmo_snp_now_i``
 from the snoop unit (``doc/units/snoop.rst``, Safety); ``inj_ccp_par_o`` / ``inj_ccp_done_i``
 to and from the ingress (``doc/units/ingress.rst``); ``sm_iso_o`` to the ingress and the snoop
-unit. Tied to zero until their units drive them: the request and memory timers' events and
-``ent_src_i`` / ``ent_line_i`` (tracker), so REQ_TMO and MEM_TMO do not fire and SNP_TMO logs
-ADDR zero; ``inj_sf_done_i`` (snoop filter), so an SF_SGL or SF_DBL injection stays armed and
-reads back in HN_ERRINJ.SEL until software writes NONE.
+unit and the tracker; the request and memory timers' events and ``ent_src_i`` /
+``ent_line_i`` from the tracker (``doc/units/tracker.rst``), which also takes ``tmo_err_*``
+and carries out the error completion; ``ent_line_i`` also gives the record stage the line of
+an R error (MEM_RESP). ``inj_sf_sgl_o`` / ``inj_sf_dbl_o`` / ``inj_sf_done_i`` are connected to the snoop
+filter.
 
 Fault collector
 ---------------
@@ -204,7 +207,11 @@ and memory. A timer counts in steps of a time base shared by all entries, one pe
 
 - Time base of kind k: step P_k = ceil(HN_TMO_k / 4) cycles (a shift and an add, no divide), a
   down-counter that ticks once every P_k cycles. HN_TMO_k = 0 stops the time base: no timer of
-  that kind advances or fires. A write to HN_TMO_k takes effect at the time base's next reload.
+  that kind advances or fires. A change of HN_TMO_k (seen in core cycle w) restarts the time
+  base: the step register takes the new P_k at the end of w, the count restarts from it at the
+  end of w+1, and the next tick comes in w+1+P_k; so for a timer started after w the detection
+  bound below holds with the new value. Timers already running keep their age and count the
+  remaining ticks at the new step (their bound is then between the two values' bounds).
 - Per entry and kind, 3 age bits: 0 idle; a start event sets 1; every tick advances 1 to 6; at
   6 the timer is due; a due timer that is picked goes to 7 (fired) and stays there until its
   stop event. A stop event sets 0 in every state; a start in the same cycle as a stop wins.
@@ -269,7 +276,13 @@ A write sets SEL and PORT (a write of SEL 5 to 15, or of CCP_PAR with PORT >= N_
 with PSLVERR by the register block). Each selection is one-shot: SEL returns to NONE in the
 cycle after the injection is applied; a write in that cycle wins.
 
-- SF_SGL / SF_DBL: ``inj_sf_sgl_o`` / ``inj_sf_dbl_o`` high until ``inj_sf_done_i``.
+- SF_SGL / SF_DBL: ``inj_sf_sgl_o`` / ``inj_sf_dbl_o`` high until ``inj_sf_done_i``. The snoop
+  filter applies it to the next lookup it accepts (``doc/units/snoop_filter.rst``, Error
+  injection): one (SF_SGL) or two (SF_DBL) bits of that lookup's PLRU code word are flipped, so
+  SF_SGL raises SF_CORR and SF_DBL raises SF_UNCORR, each logged with the lookup's requester,
+  entry and line; the lookup itself is served normally (no RSPH_ERR, no directory-error
+  recovery). ``inj_sf_done_i`` pulses in that lookup's L2 cycle and SEL reads NONE from the
+  cycle after it.
 - CCP_PAR: ``inj_ccp_par_o[PORT]`` high until ``inj_ccp_done_i[PORT]``. The ingress applies it
   to the next REQ message taken on that port (``doc/units/ingress.rst``, Safety): that request
   is handled as a REQ parity error (dropped, answered RSPH_ERR, CCP_PARITY with PORT), and
@@ -300,8 +313,8 @@ automatic set):
   isolated port), so the line is treated as lost as for a silent owner (Timeouts). A relay to
   an isolated requester is dropped. Snoops already queued for the port stay queued and are
   still offered on its SNP link (the link's valid is never withdrawn).
-- Tracker (``sm_iso`` input, ``doc/units/tracker.rst``): the port's waiting entries completed
-  with error, as that page says.
+- Tracker (``sm_iso`` input, ``doc/units/tracker.rst``, Isolation): the port's waiting entries
+  completed with error, as that page says.
 - The lines it owned, poisoned in memory: not built (the snoop filter's stretch); a later
   request for such a line forwards to the isolated owner and so meets the snoop timeout above.
 
@@ -337,9 +350,9 @@ Known weaknesses
 
 - MEM_RESP has one class: a BRESP error that the memory interface's retry then recovers is
   logged as UNCORR like a lost write.
-- Not connected yet: the tracker's timer events, entry records and error completion (so
-  REQ_TMO and MEM_TMO never fire and SNP_TMO logs ADDR zero), the snoop filter's injection
-  receiver (SF_SGL / SF_DBL stay armed), the poisoning of an isolated port's lines.
+- Not built: the poisoning of an isolated port's lines. Direct transfer's part of the
+  timeouts (MEM: the late line dropped; SNP: the silent owner's forward record completed and,
+  for an owner, a poisoned write of the line) belongs to that unit and is not on this branch.
 - A snoop timeout or isolation completes an entry while its snoop may still wait in the silent
   port's queue; when that snoop is later taken and answered, the answer names the entry's
   index, which by then may belong to a new transaction that also snoops that port (the hid has
