@@ -606,8 +606,8 @@ injections (soc-cluster: 4, for its simulation speed) in each of MESI, MOESI and
 home reset and brought up again between modes; the model restarts in the new mode), on the
 ports the kind applies to in turn; a timeout kind programs its own timer short (HN_TMO_SNP 64;
 HN_TMO_MEM 400; HN_TMO_REQ 1000 with HN_TMO_MEM 0), the others keep their reset values (a slow
-background operation raises no other timeout), and waits one step of the old value before its
-first injection (a write takes effect at the time base's next reload); in MOESI the kind's
+background operation raises no other timeout; a change restarts the time base, so the bound
+holds for timers started after the write); in MOESI the kind's
 source is added to HN_FLT_FATAL (CLASS FATAL, ``fault_n`` low). Background traffic runs on
 every port throughout (loads, stores and replacements of four lines of its own against a data
 shadow; the memory answers reads out of order by ID so that a slow read holds only its own ID);

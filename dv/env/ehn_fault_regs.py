@@ -125,14 +125,15 @@ class FaultRegs:
         return MAP.field("HN_ERRINJ", "SEL").get(await self.read("HN_ERRINJ"))
 
     async def set_tmo(self, snp=None, req=None, mem=None):
-        """Write the timeouts; returns the cycles to wait before the new values count: a
-        write takes effect at the time base's next reload (doc/units/safety.rst,
-        Timeouts), at most one step P of the old value later (plus 8 cycles for the
-        register crossing and the reload)."""
+        """Write the timeouts; returns the cycles to wait before a timer started counts with
+        the new values: a change restarts the time base (doc/units/safety.rst, Timeouts:
+        the new step is taken at the end of the cycle the change is seen in, the count
+        restarts one cycle later), so 8 cycles cover that and the register write's
+        completion."""
         wait = 0
         for name, val in (("HN_TMO_SNP", snp), ("HN_TMO_REQ", req), ("HN_TMO_MEM", mem)):
             if val is not None and val != self.tmo[name]:
-                wait = max(wait, tmo_step(self.tmo[name]) + 8)
+                wait = 8
                 await self.write(name, val)
                 self.tmo[name] = val
         return wait

@@ -9,8 +9,8 @@ Per mode (20 injections in edge-pair, 4 in a larger configuration; the home is r
 modes and brought up again in the next one; the
 scoreboard's model restarts in that mode): a timeout kind programs its own timer short
 (SHORT_TMO; the others keep their reset values, so that a slow background operation raises
-no other timeout) and waits one step of the old value, since a write takes effect at the time
-base's next reload; in the second mode (MOESI) HN_FLT_FATAL also holds the kind's source, so
+no other timeout); a change restarts the time base, so timers started after the write hold
+the new bound; in the second mode (MOESI) HN_FLT_FATAL also holds the kind's source, so
 CLASS reads FATAL and fault_n must fall. Background traffic runs on every port
 (loads, stores and replacements of BG_LINES lines of its own, checked against a data
 shadow); the memory agents answer reads out of order by ID, so a slow read holds only its
