@@ -17,15 +17,15 @@ the safety manager's page) is watched every cycle. Checked per trial:
 
 - no report for the entry: the read's one answer is its DATA with the owner's bytes;
   HN_FLT_STATUS holds neither SNP_TMO nor CCP_ILLEGAL;
-- a report: the read's one answer is RSPH_ERR; SNP_TMO is set; CCP_ILLEGAL is set exactly
-  when the answer's first beat came in the report's cycle or later (the late answer,
-  dropped; an answer counted in the cycle before the report stays counted and is not
-  reported, the page's "Timeouts" says); when it was dropped, the owner's line is written to
-  memory poisoned. An answer whose last beat alone falls in the report's cycle may go
-  either way (the page does not say which beat of a forwarded line is counted);
+- a report: the read's one answer is RSPH_ERR; SNP_TMO is set. The forward's answer event
+  is its ``fwd_done``, FWD_DONE_LAG cycles after the answer's first beat on the port (the
+  direct-transfer page's latency table). An event two or more cycles before the report's
+  cycle cancels it (so no report may follow one); an event in the cycle before stays counted
+  and is not reported; an event in the report's cycle or later is the late answer: dropped,
+  CCP_ILLEGAL set, and the owner's line written to memory poisoned;
 - never two answers, never none within ANSWER cycles.
 
-The test fails unless some trial's answer had a beat in the very cycle of the report (the
+The test fails unless some trial's answer event fell in the very cycle of the report (the
 corner), and some trials fell on either side of it. The lines of trials with a report
 become lost to the scoreboard's model (expect_fault_line) from the report's cycle; the
 others are checked by the model as in every test.
@@ -44,6 +44,11 @@ REGION = 0x6_D000_0000
 TMO_SNP = 64
 DELAYS = range(52, 100)
 ANSWER = 2000
+# doc/units/direct_transfer.rst, Latency: SNP_CLEAN/DIRTY beats taken on the client-to-home
+# DAT link in u, u+1 reach the lane as sd beat 1 in t = u+2 (DATA beat 0 at the requester in
+# u+5 = t+3), and fwd_done, the snoop unit's answer event (doc/units/snoop.rst, Collection),
+# follows in t+3: u+5.
+FWD_DONE_LAG = 5
 TMO_KIND_SNP = 1        # doc/units/safety.rst, Ports: tmo_err_kind_o TMO_SNP 1
 
 
@@ -124,17 +129,16 @@ class SafetyTmoRace(EhnBaseTest):
                                 f"SNP_TMO")
                 if not self.check(ans, f"{where}: the owner's answer was not seen"):
                     continue
-                last = ans[0].cycle
-                first = last - (D.EHN_BEATS - 1)
-                side = "same" if first <= e <= last else ("after" if first > e else "before")
+                first = ans[0].cycle - (D.EHN_BEATS - 1)
+                f = first + FWD_DONE_LAG        # the snoop unit's answer event
+                side = "same" if f == e else ("after" if f > e else "before")
                 sides[side] += 1
-                # late: the line's first beat in the report's cycle or later. With only its
-                # last beat there the page does not say which beat counts: either outcome.
-                late = first >= e
-                either = first < e == last
-                self.check(either or bool(ill) == late, f"{where}: answer beats "
-                           f"{first}-{last}, report {e}: CCP_ILLEGAL {ill}, expected "
-                           f"{int(late)}")
+                late = f >= e
+                self.check(f >= e - 1, f"{where}: answer event {f} (beats from {first}), "
+                           f"report {e}: a stop event up to the report's register cycle "
+                           f"cancels it")
+                self.check(bool(ill) == late, f"{where}: answer event {f} (beats from "
+                           f"{first}), report {e}: CCP_ILLEGAL {ill}, expected {int(late)}")
                 if late:
                     poisoned = any(a == line and p for m in env.mem for a, p in m.write_log)
                     self.check(poisoned, f"{where}: the late answer was dropped but the line "
