@@ -298,6 +298,7 @@ class SnpTmo(FaultCampaignTest):
         line = self.fresh_line()
         v = (k // len(self.ports())) % 2
         self.err_lines.add(line)
+        await self.bg.pause([port])       # no background release of the fault line
         if v == 1 and rc.rc:
             await rc.read(line)              # V copy first (GetV of an I line: GV1)
         await tc.write(line, bytes([0xA5] * 8))    # the owner: M
@@ -320,9 +321,9 @@ class SnpTmo(FaultCampaignTest):
             return None
         return {"start": snp.cycle, "bound": tmo_bound(self.TMO["snp"]), "port": tgt,
                 "trk": snp.hid, "addr": line, "task": task,
-                "answer": _err_answer(rc, line, t), "after": self.lost(tgt, line, t)}
+                "answer": _err_answer(rc, line, t), "after": self.lost(tgt, port, line)}
 
-    def lost(self, tgt, line, since):
+    def lost(self, tgt, port, line):
         async def after(res):
             for _ in range(60):
                 if any(a == line and p for m in self.env.mem for a, p in m.write_log):
@@ -333,6 +334,12 @@ class SnpTmo(FaultCampaignTest):
                                     f"memory poisoned")
             self.drop_snoops[tgt].discard(line)
             await self.env.ccp[tgt].cache.evict(line)
+            # an RC requester whose PutV failed keeps the line dirty (the error closes the
+            # request only); the test's client drops it, so that no later release sends it
+            ln = self.env.ccp[port].cache.lines.get(line)
+            if ln is not None and self.env.ccp[port].cache.rc:
+                ln.dirty_be = 0
+                ln.state = "I"
         return after
 
 
