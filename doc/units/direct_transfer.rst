@@ -189,6 +189,8 @@ forward record      an action with ``act_fwd`` not SNPK_NONE: pending, with flag
                     when a timed-out record is picked for completion (see Timeouts). The
                     record waits for an answer while pending and neither answered nor timed
                     out.
+(empty)             every action that writes no forward record empties it (a record left
+                    pending by a forward answered with SNP_ACK ends there).
 destination fields  an action that writes either record: destination kind (below), requester
                     port (the low four bits of ``act_src``), txnid, grant, ack count (an entry
                     has one action per allocation)
@@ -490,8 +492,10 @@ Known weaknesses
 - A memory line is delivered one cycle later than when it went straight from the beat-1
   handshake to the slot (the read stage); forwarded data is two cycles later than when beats
   were streamed without assembly.
-- A forward answered with SNP_ACK instead of data leaves its forward record pending until the
-  entry is written again; the snoop unit reports it. hid bits above ``TRK_W`` are ignored.
+- A forward answered with SNP_ACK instead of data (the snoop unit completes such a forward
+  without direct transfer) leaves its forward record pending until the entry's next action,
+  which empties or rewrites it; a line for the entry until then is taken as the answer. hid
+  bits above ``TRK_W`` are ignored.
 - A beat 1 that arrives on a port with no beat 0 in its register, or a second beat 0, waits on
   that port (a protocol error of that client; only its own link stops).
 - AT3 (ATOMIC meeting a dirty owner) while the atomic destination is not in use: the owner's

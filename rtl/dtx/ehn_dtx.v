@@ -359,7 +359,7 @@ module ehn_dtx (
   ) u_tbl (
     .clk           (clk),
     .rst_n         (rst_n),
-    .wr_valid_i    (act_valid_i & (dtx_wr_mem | dtx_wr_fwd)),
+    .wr_valid_i    (act_valid_i),
     .wr_trk_i      (act_trk_i),
     .wr_mem_i      (dtx_wr_mem),
     .wr_mem_route_i(dtx_wr_mem_route),

@@ -5,8 +5,9 @@
 // (INFO_W bits) that an action writes. The forwarded line's address and the forward's target
 // port sit in two 1R1W RAMs: one written by actions, one by recalls. Forward records that a
 // snoop timeout completes are picked one at a time into a registered one-hot (tp_*).
-// Writes: one action and one recall per cycle (different entries). Clears: N_MEM memory and
-// one forward clear port (registered done events) empty a record.
+// Writes: one action and one recall per cycle (different entries); every action rewrites or
+// empties the forward record. Clears: N_MEM memory and one forward clear port (registered
+// done events) empty a record.
 // Lookups: N_MEM memory ports and one forward port, each a TRK_DEPTH:1 one-hot AND-OR select
 // of flops decoded from the caller's (registered) index; a line read by the forward port's
 // index returns both RAM words in the next cycle. ok_o gives per entry (registered) whether a
@@ -214,7 +215,7 @@ module ehn_dtx_tbl #(
         ent_f_ans_d = ent_f_ans_q;
         ent_f_to_d  = ent_f_to_q;
         ent_f_iss_d = ent_f_iss_q;
-        if (ent_vwr | (ent_wr & wr_fwd_i) | ent_fclr) begin
+        if (ent_vwr | ent_wr | ent_fclr) begin
           ent_f_ans_d = 1'b0;
           ent_f_to_d  = 1'b0;
           ent_f_iss_d = 1'b0;
@@ -259,7 +260,9 @@ module ehn_dtx_tbl #(
           ent_f_route_d = wr_fwd_route_i;
           ent_f_wb_d    = wr_fwd_wb_i;
           ent_f_vic_d   = 1'b0;
-        end else if (ent_fclr) begin
+        end else if (ent_fclr | ent_wr) begin
+          // A clear, or an action without a forward: a forward record left from the entry's
+          // previous allocation (its answer never came: SNP_ACK) must not catch a later line.
           ent_f_pend_d  = 1'b0;
           ent_f_route_d = 1'b0;
           ent_f_wb_d    = 1'b0;
