@@ -600,30 +600,35 @@ accepted, RSPH_ERR included, and its data, directory and snoop findings become n
 request never answered is still an error), ``expect_drop_next`` (the next REQ of a port is
 dropped by an injection), ``expect_dir_error`` (as the directory-error tests).
 
-Fault campaign (``dv/tests/top/ehn_fault_campaign.py``, the kinds in
-``ehn_fault_kinds.py``): one test per fault kind, so that a kind whose RTL is not built fails
-alone. Each runs 20 injections in each of MESI, MOESI and MESIF (the home reset and brought up
-again between modes; the model restarts in the new mode), on the ports the kind applies to in
-turn, with HN_TMO_SNP = 64, HN_TMO_REQ = 1000, HN_TMO_MEM = 400 (req_tmo: HN_TMO_MEM = 0), and
-in MOESI the kind's source added to HN_FLT_FATAL (CLASS FATAL, ``fault_n`` low). Background
-traffic runs on every port throughout (loads, stores and replacements of four lines of its
-own against a data shadow; the memory answers reads out of order by ID so that a slow read
-holds only its own ID); kinds that act on "the next" lookup or REQ pause it around the
-injection. Per injection, on fresh lines:
+Fault campaign (``dv/tests/top/ehn_fault_campaign.py``, the kinds in ``ehn_fault_kinds.py``):
+one test per fault kind, so that a kind whose RTL is not built fails alone. Each runs 20
+injections (soc-cluster: 4, for its simulation speed) in each of MESI, MOESI and MESIF (the
+home reset and brought up again between modes; the model restarts in the new mode), on the
+ports the kind applies to in turn; a timeout kind programs its own timer short (HN_TMO_SNP 64;
+HN_TMO_MEM 400; HN_TMO_REQ 1000 with HN_TMO_MEM 0), the others keep their reset values (a slow
+background operation raises no other timeout; a change restarts the time base, so the bound
+holds for timers started after the write); in MOESI the kind's
+source is added to HN_FLT_FATAL (CLASS FATAL, ``fault_n`` low). Background traffic runs on
+every port throughout (loads, stores and replacements of four lines of its own against a data
+shadow; the memory answers reads out of order by ID so that a slow read holds only its own ID);
+kinds that act on "the next" lookup or REQ pause it around the injection. Per injection, on
+fresh lines:
 
 - detected: ``irq_fault`` rises within the kind's bound, counted from the event that starts
   it (below);
-- logged: the source's HN_FLT_STATUS bit (and no bit the injection does not raise), HN_FLT_LOG0-2
-  {VALID, CLASS, SRC, PORT, TRK, ADDR} as the page's table says the source supplies them (a
-  "--" field reads zero), ``fault_n`` low exactly for class FATAL; every fourth injection
-  leaves the log uncleared and the next must find it unchanged with HN_FLT_OVF.OVF set;
+- logged: the source's HN_FLT_STATUS bit (and no bit the injection does not raise),
+  HN_FLT_LOG0-2 {VALID, CLASS, SRC, PORT, TRK, ADDR} as the page's table says the source
+  supplies them (a "--" field reads zero), ``fault_n`` low exactly for class FATAL; every
+  fourth injection leaves the log uncleared and the next must find it unchanged with
+  HN_FLT_OVF.OVF set;
 - contained: the faulted request has its one expected answer, every port completes two more
   background operations within 4,000 cycles, and no test or model error appeared meanwhile;
 - hang: the faulted request unanswered after 20,000 cycles (the mode's injections stop; the
   cycle watchdog then ends the test).
 
 Then HN_FLT_STATUS and the log are cleared and ``irq_fault`` must fall. Metric lines per kind:
-``fault_injections_<kind>`` (target >= 60: the issue's 500 injections over nine kinds),
+``fault_injections_<kind>`` (target >= 60 in edge-pair, 12 in soc-cluster: at least 500
+injections over the nine kinds and both configurations, 540 of them in edge-pair),
 ``fault_detected_frac_<kind>`` and ``fault_contained_frac_<kind>`` (== 1.0),
 ``fault_hangs_<kind>`` (== 0); the campaign's figures are the sums over the kinds. The test
 fails unless all four are met.
@@ -632,11 +637,12 @@ Bounds. Message faults (parity, illegal, CCP_PAR): 8 cycles from the message's h
 from a line's last beat): the unit's registered event, the record stage and the collector
 (event register in t, ``irq_fault`` in t+3: safety page, Latency), the rest for the ingress
 path, which its page does not count. MEM_RESP: 8 cycles from the R last beat with the error.
-Timeouts: HN_TMO to HN_TMO + P + 12 cycles from the start the test sees (the snoop's
-handshake, the AR, the REQ): the page's HN_TMO + 2 to HN_TMO + P + 4 to the due register,
-t+4 to ``irq_fault``, and 4 cycles of slack between the unit's start event and the port's
-handshake. SF and TMO injections: 24 cycles from the REQ handshake of the request that takes
-them (admission, allocation, lookup, collector).
+Timeouts: 4P + 2 to 5P + 1 cycles to the due register (the page's mechanism: first tick 1
+to P cycles after the start, four more steps, one cycle for the register; 4098 to 5121 for
+HN_TMO = 4096 as the page says), plus 4 to ``irq_fault``, counted from the start the test
+sees (the snoop's handshake, the AR, the REQ) with 4 cycles either way for the unit's
+registered start event. SF and TMO injections: 24 cycles from the REQ handshake of the
+request that takes them (admission, allocation, lookup, collector).
 
 =================  =====  ================================================================
 Test               Seed   Kind (what is injected; what is expected)
@@ -663,9 +669,9 @@ fault_req_tmo      4106   HN_ERRINJ TMO then a read, and a read answered 1500 cy
 fault_sf_corr      4107   HN_ERRINJ SF_SGL then a read: normal answer; SF_CORR, CLASS CORR
                           (PORT, TRK and ADDR not checked: the page's table marks them
                           "--" while its record list gives the lookup's fields)
-fault_sf_uncorr    4108   a line held E, HN_ERRINJ SF_DBL, then its PutE or another port's
-                          read: RSPH_ERR; SF_UNCORR, FATAL at reset, PORT, ADDR (TRK not
-                          checked)
+fault_sf_uncorr    4108   HN_ERRINJ SF_DBL then a read: served normally (the snoop-filter
+                          page flips the PLRU code word, no way is poisoned); SF_UNCORR,
+                          FATAL at reset, PORT, TRK = ARID, ADDR; SEL back to NONE
 fault_inj_ccp_par  4109   HN_ERRINJ CCP_PAR for the port, then a raw GetS with good parity:
                           RSPH_ERR; CCP_PARITY with PORT; SEL back to NONE
 =================  =====  ================================================================
@@ -682,7 +688,7 @@ safety_snp_tmo_example     4201   The requirements' example exactly: their bring
                                   40: the tracker takes the lowest free entry); port 3
                                   holds a line in M and goes silent; port 0's read takes
                                   entry 41 (Fwd-GetS hid 41); HN_FLT_LOG0-2 = {UNCORR,
-                                  SNP_TMO, port 3, trk 41, addr} within 4096 to 5132 cycles
+                                  SNP_TMO, port 3, trk 41, addr} within 4098 to 5129 cycles
                                   of the snoop, irq_fault high, fault_n high, HN_FLT_STATUS
                                   SNP_TMO only, RSPH_ERR to port 0, the line written
                                   poisoned. edge-pair (two ports, 16 entries): the silent
@@ -717,6 +723,23 @@ reg_driver_selftest        2751   ``ehn_inject_selftest`` of the C driver (route
                                   Reads of the hooks are not checked against the register
                                   model (hardware changes SEL, status and log)
 =========================  =====  ===========================================================
+
+Run so far (edge-pair only, ``build/venv/bin/python dv/run.py --config edge-pair``, on this
+branch's RTL: the safety manager's snoop-unit and ingress parts and the directory-error
+recovery merged, the tracker's, direct transfer's and the snoop filter's injection wiring
+not): fault_ccp_parity, fault_ccp_illegal and fault_inj_ccp_par pass (60 injections each,
+detected, logged and contained 1.0, no hang), and so do ingress_errors and every test that
+passed before. fault_mem_resp: HN_FLT_LOG1-2 ADDR reads zero (the tracker's entry lines are
+not wired to the record stage). fault_snp_tmo: SNP_TMO is detected and logged with ADDR zero,
+and the requester is never answered (the tracker's error completion is not merged).
+fault_mem_tmo, fault_req_tmo: no timeout fires (the tracker's timer events are not wired).
+fault_sf_corr, fault_sf_uncorr, reg_driver_selftest: the injection stays armed (the snoop
+filter's receiver is not wired). safety_snp_tmo_example: the arrangement works (entries 0 to
+8 taken by the fillers, the snoop carries hid 9), the timeout is not answered RSPH_ERR.
+safety_isolation: the forward to the isolated owner is not completed. safety_tmo_race: the
+sweep reaches both sides and the very cycle of the report (6 before, 1 same, 26 after, 15
+without a report), the read is not answered RSPH_ERR, and two late answers (first beat 0 and
+2 cycles after the report) were not reported CCP_ILLEGAL.
 
 Not covered: IOP_PROTO (the I/O bridge is not wired) and DIR_STATE (no route to write a
 corrupt state code with good ECC: a test-only force of the RAM model, as the directory-error

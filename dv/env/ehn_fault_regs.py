@@ -63,6 +63,13 @@ class FaultRegs:
     def __init__(self, env):
         self.apb = env.apb
         self.fatal = MAP.field("HN_FLT_FATAL", "SRC").reset   # as last written here
+        self.reset()
+
+    def reset(self):
+        """The values the core reset leaves (call after a reset of the home)."""
+        self.fatal = MAP.field("HN_FLT_FATAL", "SRC").reset
+        self.tmo = {n: MAP.field(n, "CYCLES").reset
+                    for n in ("HN_TMO_SNP", "HN_TMO_REQ", "HN_TMO_MEM")}
 
     async def read(self, name):
         val = await self.apb.read(MAP.addr(name))
@@ -118,9 +125,18 @@ class FaultRegs:
         return MAP.field("HN_ERRINJ", "SEL").get(await self.read("HN_ERRINJ"))
 
     async def set_tmo(self, snp=None, req=None, mem=None):
+        """Write the timeouts; returns the cycles to wait before a timer started counts with
+        the new values: a change restarts the time base (doc/units/safety.rst, Timeouts:
+        the new step is taken at the end of the cycle the change is seen in, the count
+        restarts one cycle later), so 8 cycles cover that and the register write's
+        completion."""
+        wait = 0
         for name, val in (("HN_TMO_SNP", snp), ("HN_TMO_REQ", req), ("HN_TMO_MEM", mem)):
-            if val is not None:
+            if val is not None and val != self.tmo[name]:
+                wait = 8
                 await self.write(name, val)
+                self.tmo[name] = val
+        return wait
 
     async def set_iso(self, mask):
         await self.write("HN_ISO", MAP.field("HN_ISO", "PORTS").put(0, mask))
@@ -135,9 +151,12 @@ def tmo_step(tmo):
 
 
 def tmo_window(tmo):
-    """Cycles from a timer's start event to its due register: HN_TMO + 2 to
-    HN_TMO + P + 4 (doc/units/safety.rst, Timeouts, detection bound)."""
-    return tmo + 2, tmo + tmo_step(tmo) + 4
+    """Cycles from a timer's start event to its due register (doc/units/safety.rst,
+    Timeouts, detection bound): the first tick 1 to P cycles after the start, four more steps
+    of P, one cycle for the register, so 4P + 2 to 5P + 1; within the page's general bound
+    HN_TMO + 2 to HN_TMO + P + 4, and 4098 to 5121 for HN_TMO = 4096 as the page says."""
+    p = tmo_step(tmo)
+    return 4 * p + 2, 5 * p + 1
 
 
 class FaultPins:

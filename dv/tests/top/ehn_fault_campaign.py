@@ -5,10 +5,13 @@ Written from doc/units/safety.rst (sources, classes, first-error log, overflow, 
 error injection), doc/registers.rst, doc/units/ingress.rst ("Parity and illegal messages")
 and doc/coherent_port.rst ("Error response"); never from the RTL.
 
-Per mode (the home is reset between modes and brought up again in the next one; the
-scoreboard's model restarts in that mode): HN_TMO_SNP, HN_TMO_REQ and HN_TMO_MEM are
-programmed short (SHORT_TMO); in the second mode (MOESI) HN_FLT_FATAL also holds the kind's
-source, so CLASS reads FATAL and fault_n must fall. Background traffic runs on every port
+Per mode (20 injections in edge-pair, 4 in a larger configuration; the home is reset between
+modes and brought up again in the next one; the
+scoreboard's model restarts in that mode): a timeout kind programs its own timer short
+(SHORT_TMO; the others keep their reset values, so that a slow background operation raises
+no other timeout); a change restarts the time base, so timers started after the write hold
+the new bound; in the second mode (MOESI) HN_FLT_FATAL also holds the kind's source, so
+CLASS reads FATAL and fault_n must fall. Background traffic runs on every port
 (loads, stores and replacements of BG_LINES lines of its own, checked against a data
 shadow); the memory agents answer reads out of order by ID, so a slow read holds only its
 own ID. Each injection uses fresh lines and is followed by these checks:
@@ -38,7 +41,7 @@ from cocotb.triggers import RisingEdge
 
 from dv.env.ehn_bringup import EhnBringup
 from dv.env.ehn_defs import D
-from dv.env.ehn_fault_regs import (CLS, SOURCES, SRC, FaultPins, FaultRegs, tmo_step,
+from dv.env.ehn_fault_regs import (CLS, SEL, SOURCES, SRC, FaultPins, FaultRegs, tmo_step,
                                    tmo_window)
 from dv.env.ehn_mem_pattern import line_pattern
 from dv.env.ehn_regmodel import MAP
@@ -56,6 +59,7 @@ ANSWER_WAIT = 3000
 MODES = (D.PROTO_MESI, D.PROTO_MOESI, D.PROTO_MESIF)
 MODE_NAME = {D.PROTO_MESI: "MESI", D.PROTO_MOESI: "MOESI", D.PROTO_MESIF: "MESIF"}
 SHORT_TMO = {"snp": 64, "req": 1000, "mem": 400}
+RESET_TMO = {k: MAP.field(f"HN_TMO_{k.upper()}", "CYCLES").reset for k in ("snp", "req", "mem")}
 SLOW_READ = {"mem": 900, "req": 1500}
 # Detection bounds that the pages leave to the message path (cycles from the message's
 # handshake to irq_fault): the unit's registered event (doc/units/ingress.rst: registered
@@ -66,10 +70,10 @@ MSG_BOUND = 8
 # TMO injection picks: admission, allocation and the lookup (doc/units/tracker.rst, T1-T2)
 # plus the collector's t+2: 24.
 LOOKUP_BOUND = 24
-# Timer start events lie between the message the test sees and the unit's registered event
-# (snoop issued before its SNP handshake; AR issued at its handshake): the test counts from
-# the handshake, so the page's window HN_TMO + 2 .. HN_TMO + P + 4 to the due register,
-# plus t+4 to irq_fault, becomes HN_TMO .. HN_TMO + P + 8 + START_SLACK.
+# Timer start events are the units' registered events, a cycle or so from the message the
+# test sees (a snoop issued before its SNP handshake, an AR at its handshake): the test
+# counts from the handshake, so the page's due window 4P + 2 .. 5P + 1 (tmo_window), plus
+# t+4 to irq_fault, is widened by START_SLACK on each side.
 START_SLACK = 4
 REQ_FLIPS = ("req_opcode", "req_txnid", "req_addr", "req_aop", "req_asize", "req_crd",
              "req_par")
@@ -186,8 +190,11 @@ class RProbe:
 class FaultCampaignTest(EhnBaseTest):
     KIND = None            # name used in the METRIC lines
     SOURCE = None          # expected HN_FLT_LOG0.SRC (ehn_flt_src_e name)
-    PER_MODE = 20
-    TMO = SHORT_TMO        # HN_TMO_SNP / REQ / MEM programmed in every mode
+    PER_MODE = 20          # injections per mode in edge-pair (the campaign's main share)
+    PER_MODE_LARGE = 4     # in a configuration with more than 16 tracker entries
+    TMO = RESET_TMO        # HN_TMO_SNP / REQ / MEM programmed in every mode (a kind
+                           # shortens its own timer: other timers would fire on slow
+                           # background operations)
 
     def configure(self, cfg):
         cfg.proto = MODES[0]
@@ -211,6 +218,9 @@ class FaultCampaignTest(EhnBaseTest):
 
     def now(self):
         return self.env.engine.cycle
+
+    def per_mode(self):
+        return self.PER_MODE if self.cfg.trk_depth <= 16 else self.PER_MODE_LARGE
 
     def mesi_ports(self):
         return [p for p in range(self.cfg.n_ccp) if not self.cfg.port_rc(p)]
@@ -268,7 +278,7 @@ class FaultCampaignTest(EhnBaseTest):
             await self.program()
             self.bg.start()
             ports = self.ports()
-            for k in range(self.PER_MODE):
+            for k in range(self.per_mode()):
                 port = ports[k % len(ports)]
                 res = await self.one(port, k)
                 self.bg.resume()
@@ -299,7 +309,9 @@ class FaultCampaignTest(EhnBaseTest):
 
     async def program(self):
         r = self.regs
-        await r.set_tmo(snp=self.TMO["snp"], req=self.TMO["req"], mem=self.TMO["mem"])
+        r.reset()
+        wait = await r.set_tmo(snp=self.TMO["snp"], req=self.TMO["req"], mem=self.TMO["mem"])
+        await self.cycles(wait)
         fatal = MAP_FATAL_RESET
         if self.mode_idx == 1:
             fatal |= 1 << SRC[self.SOURCE]
@@ -452,13 +464,28 @@ class FaultCampaignTest(EhnBaseTest):
             await self.cycles(5)
         return None
 
+    def give_up(self, port, line, sel_none=False):
+        """After-check: HN_ERRINJ.SEL reads NONE (the injection was applied once), then
+        the port gives the line up (RC: acquire drops its clean V copy)."""
+        async def after(res):
+            if sel_none:
+                sel = await self.regs.inject_sel()
+                if sel != SEL["NONE"]:
+                    res.problems.append(f"HN_ERRINJ.SEL reads {sel} after the injection")
+            cache = self.env.ccp[port].cache
+            if cache.rc:
+                await cache.acquire()
+            else:
+                await cache.evict(line)
+        return after
+
     def report(self):
         n = len(self.results)
         det = sum(r.detected and r.logged for r in self.results)
         cont = sum(r.contained for r in self.results)
         hangs = sum(r.hang for r in self.results)
         k = self.KIND
-        want = self.PER_MODE * len(MODES)
+        want = self.per_mode() * len(MODES)
         self.metric(f"fault_injections_{k}", n, "injections", ">=", want)
         frac = (lambda x: round(x / n, 3) if n else 0.0)  # noqa: E731
         self.metric(f"fault_detected_frac_{k}", frac(det), "fraction", "==", 1.0)
@@ -479,8 +506,10 @@ MAP_FATAL_RESET = MAP.field("HN_FLT_FATAL", "SRC").reset
 
 
 def tmo_bound(tmo):
+    """Cycles from the handshake the test sees to irq_fault: the due window, t+4 to
+    irq_fault, START_SLACK either way for the unit's registered start event."""
     lo, hi = tmo_window(tmo)
-    return tmo, hi + 4 + START_SLACK
+    return lo + 4 - START_SLACK, hi + 4 + START_SLACK
 
 
 __all__ = ["FaultCampaignTest", "LINE", "MSG_BOUND", "LOOKUP_BOUND", "REQ_FLIPS",

@@ -37,11 +37,12 @@ Expected behaviour, per kind, from the pages named:
   CORR; SEL reads NONE afterwards. PORT, TRK and ADDR are not checked: the page's table
   marks them "--" (logged as zero) while its "As connected" list gives the lookup's
   requester, entry and line for an event with a lookup result.
-- sf_uncorr (SF_UNCORR; safety.rst, Error injection; doc/protocol.rst, Directory errors): a
-  MESI-class port reads a fresh line (E); HN_ERRINJ.SEL = SF_DBL; then the port gives the line
-  up (PutE) or another port reads it: that request is answered RSPH_ERR (the model's
-  expect_dir_error); class FATAL by HN_FLT_FATAL's reset value, fault_n low; log PORT the
-  requester, ADDR the line (TRK not checked: no message names the entry).
+- sf_uncorr (SF_UNCORR; safety.rst, Error injection; doc/units/snoop_filter.rst, Error
+  injection): HN_ERRINJ.SEL = SF_DBL with the background paused, then a read of a fresh
+  line: the filter flips two bits of the PLRU code word of that lookup's row read (no way is
+  poisoned), so the read is served normally; class FATAL by HN_FLT_FATAL's reset value,
+  fault_n low; log PORT the requester, TRK the read's ARID (its entry), ADDR the line; SEL
+  reads NONE afterwards.
 - inj_ccp_par (CCP_PARITY by HN_ERRINJ.SEL = CCP_PAR, PORT = p; safety.rst, Error
   injection): with the background paused, a raw GetS with good parity on port p is taken
   as a parity error: answered RSPH_ERR (the model's expect_drop_next), log PORT p; SEL
@@ -53,8 +54,8 @@ import cocotb
 from dv.env.ehn_defs import D
 from dv.env.ehn_fault_regs import SEL, SRC
 from dv.tests.top.ehn_fault_campaign import (LINE, LOOKUP_BOUND, MSG_BOUND, REQ_FLIPS,
-                                             SHORT_TMO, SLOW_READ, FaultCampaignTest,
-                                             tmo_bound)
+                                             RESET_TMO, SHORT_TMO, SLOW_READ,
+                                             FaultCampaignTest, tmo_bound)
 
 SRC_MEM_RESP = SRC["MEM_RESP"]
 
@@ -238,21 +239,14 @@ class MemResp(FaultCampaignTest):
             return None if result[1] else "DATA of the failed read not poisoned"
 
         return {"start": beats[0][0], "bound": (1, MSG_BOUND), "trk": ar[1], "addr": line,
-                "task": task, "answer": poisoned, "after": self.drop_line(port, line)}
+                "task": task, "answer": poisoned, "after": self.give_up(port, line)}
 
-    def drop_line(self, port, line):
-        async def after(res):
-            cache = self.env.ccp[port].cache
-            if cache.rc:
-                await cache.acquire()
-            else:
-                await cache.evict(line)
-        return after
 
 
 class MemTmo(FaultCampaignTest):
     KIND = "mem_tmo"
     SOURCE = "MEM_TMO"
+    TMO = dict(RESET_TMO, mem=SHORT_TMO["mem"])
 
     async def inject(self, port, k, res):
         cache = self.env.ccp[port].cache
@@ -289,6 +283,7 @@ class MemTmo(FaultCampaignTest):
 class SnpTmo(FaultCampaignTest):
     KIND = "snp_tmo"
     SOURCE = "SNP_TMO"
+    TMO = dict(RESET_TMO, snp=SHORT_TMO["snp"])
 
     def target(self):
         return self.mesi_ports()[0]
@@ -303,6 +298,7 @@ class SnpTmo(FaultCampaignTest):
         line = self.fresh_line()
         v = (k // len(self.ports())) % 2
         self.err_lines.add(line)
+        await self.bg.pause([port])       # no background release of the fault line
         if v == 1 and rc.rc:
             await rc.read(line)              # V copy first (GetV of an I line: GV1)
         await tc.write(line, bytes([0xA5] * 8))    # the owner: M
@@ -325,9 +321,9 @@ class SnpTmo(FaultCampaignTest):
             return None
         return {"start": snp.cycle, "bound": tmo_bound(self.TMO["snp"]), "port": tgt,
                 "trk": snp.hid, "addr": line, "task": task,
-                "answer": _err_answer(rc, line, t), "after": self.lost(tgt, line, t)}
+                "answer": _err_answer(rc, line, t), "after": self.lost(tgt, port, line)}
 
-    def lost(self, tgt, line, since):
+    def lost(self, tgt, port, line):
         async def after(res):
             for _ in range(60):
                 if any(a == line and p for m in self.env.mem for a, p in m.write_log):
@@ -338,13 +334,19 @@ class SnpTmo(FaultCampaignTest):
                                     f"memory poisoned")
             self.drop_snoops[tgt].discard(line)
             await self.env.ccp[tgt].cache.evict(line)
+            # an RC requester whose PutV failed keeps the line dirty (the error closes the
+            # request only); the test's client drops it, so that no later release sends it
+            ln = self.env.ccp[port].cache.lines.get(line)
+            if ln is not None and self.env.ccp[port].cache.rc:
+                ln.dirty_be = 0
+                ln.state = "I"
         return after
 
 
 class ReqTmo(FaultCampaignTest):
     KIND = "req_tmo"
     SOURCE = "REQ_TMO"
-    TMO = dict(SHORT_TMO, mem=0)
+    TMO = dict(RESET_TMO, req=SHORT_TMO["req"], mem=0)
 
     async def inject(self, port, k, res):
         cache = self.env.ccp[port].cache
@@ -371,30 +373,14 @@ class ReqTmo(FaultCampaignTest):
             return None
         return {"start": req.cycle, "bound": bound, "port": port, "trk": ar[1], "addr": line,
                 "task": task, "answer": _normal_answer(cache, line, t),
-                "after": self.sel_none(port, line) if v == 0 else self.evict(port, line)}
-
-    def sel_none(self, port, line):
-        async def after(res):
-            sel = await self.regs.inject_sel()
-            if sel != SEL["NONE"]:
-                res.problems.append(f"HN_ERRINJ.SEL reads {sel} after the TMO injection fired")
-            await self.evict(port, line)(res)
-        return after
-
-    def evict(self, port, line):
-        async def after(res):
-            cache = self.env.ccp[port].cache
-            if cache.rc:
-                await cache.acquire()
-            else:
-                await cache.evict(line)
-        return after
+                "after": self.give_up(port, line, sel_none=v == 0)}
 
 
 class SfCorr(FaultCampaignTest):
     KIND = "sf_corr"
     SOURCE = "SF_CORR"
     INJECT = "SF_SGL"
+    UNCHECKED = ("port", "trk", "addr")
 
     async def inject(self, port, k, res):
         cache = self.env.ccp[port].cache
@@ -405,68 +391,21 @@ class SfCorr(FaultCampaignTest):
         t = self.now()
         task = cocotb.start_soon(cache.read(line))
         req = await self.handshake(port, "req", t, addr=line)
-        if req is None:
-            res.problems.append("no REQ for the read")
+        ar = await _wait_ar(self, line, t)
+        if req is None or ar is None:
+            res.problems.append("no REQ or AR for the read")
             return None
-        return {"start": req.cycle, "bound": (1, LOOKUP_BOUND),
-                "unchecked": ("port", "trk", "addr"), "task": task,
-                "answer": _normal_answer(cache, line, t), "after": self.sel_none(port, line)}
-
-    def sel_none(self, port, line):
-        async def after(res):
-            sel = await self.regs.inject_sel()
-            if sel != SEL["NONE"]:
-                res.problems.append(f"HN_ERRINJ.SEL reads {sel} after the injection")
-            cache = self.env.ccp[port].cache
-            if cache.rc:
-                await cache.acquire()
-            else:
-                await cache.evict(line)
-        return after
+        return {"start": req.cycle, "bound": (1, LOOKUP_BOUND), "port": port, "trk": ar[1],
+                "addr": line, "unchecked": self.UNCHECKED, "task": task,
+                "answer": _normal_answer(cache, line, t),
+                "after": self.give_up(port, line, sel_none=True)}
 
 
-class SfUncorr(FaultCampaignTest):
+class SfUncorr(SfCorr):
     KIND = "sf_uncorr"
     SOURCE = "SF_UNCORR"
-
-    async def inject(self, port, k, res):
-        holder = self.mesi_ports()[0]
-        hc = self.env.ccp[holder].cache
-        cache = self.env.ccp[port].cache
-        line = self.fresh_line()
-        await self.bg.pause()
-        await hc.read(line)                       # E at the holder
-        self.err_lines.add(line)
-        self.env.scoreboard.expect_dir_error(line)
-        for a in self.env.ccp:
-            a.cache.lost_lines.add(line)
-        await self.regs.inject("SF_DBL")
-        t = self.now()
-        if port == holder:
-            res.what = "HN_ERRINJ SF_DBL, then the holder's PutE"
-            task = cocotb.start_soon(cache.evict(line))
-        else:
-            res.what = "HN_ERRINJ SF_DBL, then a read of a held line"
-            task = cocotb.start_soon(cache.read(line))
-        req = await self.handshake(port, "req", t, addr=line)
-        if req is None:
-            res.problems.append("no REQ for the request")
-            return None
-        return {"start": req.cycle, "bound": (1, LOOKUP_BOUND), "port": port, "trk": None,
-                "addr": line, "task": task, "answer": _err_answer(cache, line, t),
-                "after": self.give_up(line)}
-
-    def give_up(self, line):
-        async def after(res):
-            sel = await self.regs.inject_sel()
-            if sel != SEL["NONE"]:
-                res.problems.append(f"HN_ERRINJ.SEL reads {sel} after the injection")
-            for a in self.env.ccp:
-                if a.cache.rc:
-                    await a.cache.acquire()
-                else:
-                    await a.cache.evict(line)
-        return after
+    INJECT = "SF_DBL"
+    UNCHECKED = ()
 
 
 class InjCcpPar(FaultCampaignTest):
