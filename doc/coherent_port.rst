@@ -30,7 +30,8 @@ opcode        4              REQ_GETS .. REQ_ATOMIC
 txnid         6              requester's transaction ID, unique among its outstanding
                              requests
 addr          PA_W           byte address; line requests use bits [PA_W-1:6]
-aop           4              far-atomic operation (ATOMIC only, else 0)
+aop           4              far-atomic operation (ATOMIC only, else 0): AOP_ADD (0)
+                             to AOP_UMAX (9); 10 to 15 are illegal (ERR)
 asize         1              ASIZE_32 or ASIZE_64 (ATOMIC only, else 0)
 crd           1              ``ccp_req_crd_i``: the request is sent with a credit (a
                              resend after RSPH_CREDIT, section "Retry and credit");
@@ -242,7 +243,8 @@ Retry and credit (tracker entries taken)::
      |<--DATA E----------------------|
      |--COMP_ACK-------------------->|
 
-Request dropped at ingress (bad REQ parity, illegal opcode, credit misuse)::
+Request dropped at ingress (bad REQ parity, illegal opcode, ATOMIC with an illegal aop, credit
+misuse)::
 
    client            home
      |--PutM (txnid 9, bad parity)-->|   taken, not admitted, fault reported for the port
@@ -303,8 +305,9 @@ sends it for:
 - a request dropped at ingress: bad REQ parity (the txnid is the one received; when the
   corrupt field was the txnid, the client receives an ERR for a txnid it does not expect and
   reports it, and its own request is never answered: the parity fault has been logged for the
-  port and the safety manager isolates the port), an illegal opcode (9 to 15), or a credited
-  request without a credit;
+  port and the safety manager isolates the port), an illegal opcode (9 to 15), an ATOMIC
+  whose aop is 10 to 15 (FLT_CCP_ILLEGAL for the port; its two WR_DATA beats are taken and
+  discarded), or a credited request without a credit;
 - a request illegal in the line's directory state or that met an uncorrectable directory error
   (``doc/protocol.rst``; the tracker answers it, after the request's data if any was taken);
 - later, timeouts and port isolation (safety manager, not yet implemented).

@@ -13,8 +13,8 @@ response, write data) in ``doc/coherent_port.rst``.
 Module                   Function
 =======================  ================================================================
 ``ehn_ingress``          Per-port front ends, the weighted round-robin arbiter, the
-                         admitted-request register, the write-data slot read port and
-                         release decode, the per-port ingress responses, fault outputs.
+                         admitted-request register, the two write-data slot read ports and
+                         the release decode, the per-port ingress responses, fault outputs.
 ``ehn_ing_req_q``        One port's REQ front end: parity, opcode and credit check, the
                          four-entry request queue (dropped requests enter it marked).
 ``ehn_ing_head``         One port's queue head: pairing with its write data by txnid,
@@ -23,7 +23,8 @@ Module                   Function
                          entries, the shared pool and its Put reserve, retried-request and
                          credit counts, the credit grant.
 ``ehn_ing_wdata``        One port's client-to-home DAT intake: two write-data slots with
-                         their txnid, the completed-slot queue, the snoop-data register.
+                         their txnid and two read ports, the completed-slot queue, the
+                         snoop-data register.
 ``ehn_ccp_rsp_in``       Client-to-home RSP intake (completions, snoop answers).
 ``ehn_ccp_rsp_out``      Home-to-client RSP output: port decode of the tracker's responses
                          and the snoop unit's relayed Inv-Acks, one ``ehn_ccp_rsp_port``
@@ -119,13 +120,20 @@ Group                        Dir       Meaning
 ``wd_rd_poison_o``
 ``wd_rel_mi_*``              in        slot release from the memory interface (data copied)
 ``wd_rel_trk_*``             in        slot release from the tracker (stale Put, ERR)
+``op_wd_port_i``,            in        second write-data slot select (the atomic unit's
+``op_wd_slot_i``                       operand capture, ``doc/units/atomic.rst``)
+``op_wd_data_o``,            out       the selected slot: 512 data bits and poison (no byte
+``op_wd_poison_o``                     enables); combinational from the select
+``op_rel_*``                 in        slot release from the atomic unit (operand copied):
+                                       ``op_rel_valid_i``, ``op_rel_port_i``,
+                                       ``op_rel_slot_i``, an event
 ``cfg_*``                    in        configuration, above
 ``flt_parity_o``,            out       one-cycle fault events, OR over ports, registered
 ``flt_illegal_o``                      (HN_FLT_STATUS)
 ``flt_req_parity_o``,        out       per-port fault events, registered, bit n = port n:
-``flt_req_illegal_o``,                 REQ parity; REQ illegal opcode or credit misuse; DAT
-``flt_dat_parity_o``,                  parity; DAT rule break or write data that matches no
-``flt_dat_illegal_o``                  request. For the safety manager.
+``flt_req_illegal_o``,                 REQ parity; REQ illegal opcode or aop, or credit
+``flt_dat_parity_o``,                  misuse; DAT parity; DAT rule break or write data that
+``flt_dat_illegal_o``                  matches no request. For the safety manager.
 ===========================  ========  =========================================================
 
 ``ehn_ccp_rsp_in``: ``ccp_crsp_*`` in; ``comp_valid_o`` [N_CCP] and ``comp_trk_o``
@@ -151,11 +159,12 @@ Cycle 0 is the cycle of a REQ handshake. The admitted-request path has exactly t
 =====  =====================================================================================
 Cycle  Admitted-request path
 =====  =====================================================================================
-0      REQ handshake. Parity over {opcode, txnid, addr, aop, asize, crd}, the opcode and a
-       credit (``crd`` = 1) against the port's outstanding credits are checked on the link.
-       The request is written into the port's queue with ``has_data`` (PutM, PutO, PutV,
-       Atomic), ``is_put`` (Put class), ``crd`` (a credit was used) and ``err`` (dropped:
-       bad parity, illegal opcode or no credit).
+0      REQ handshake. Parity over {opcode, txnid, addr, aop, asize, crd}, the opcode, the
+       aop of an ATOMIC and a credit (``crd`` = 1) against the port's outstanding credits are
+       checked on the link. The request is written into the port's queue with ``has_data``
+       (PutM, PutO, PutV, Atomic), ``is_put`` (Put class), ``crd`` (a credit was used) and
+       ``err`` (dropped: bad parity, illegal opcode, ATOMIC with an illegal aop, or no
+       credit).
 1      The request is the queue head (``ehn_ing_head``). It is eligible when it is not
        ``err``, its data is paired (requests with data, below) and it is credited or its
        port may take an entry for its class (``ehn_ing_crd``, below). The weighted
@@ -205,7 +214,9 @@ Other latencies:
   the entry frees) is idle for about eight cycles.
 - Snoop data: a beat taken in t is on ``snp_dat_valid_o`` in t+1.
 - Slot read: combinational from ``wd_rd_port_i`` / ``wd_rd_slot_i`` (AND-OR over the ports,
-  2:1 per port). The memory interface registers the select.
+  2:1 per port). The memory interface registers the select. The second read port
+  (``op_wd_*``) is the same structure with its own select, which the atomic unit takes from the
+  tracker's registered capture event; both ports may read any slots in one cycle.
 - Slot release: a release in cycle t frees the slot for a beat 0 from cycle t+1.
 - ``ehn_ccp_rsp_in``: handshake in t, ``comp_valid_o`` / ``snp_rsp_valid_o`` in t+1.
 - ``ehn_ccp_rsp_out``: a response, relay or ingress response written in t is on
@@ -419,6 +430,9 @@ REQ with bad parity                       taken, queued as ``err``, answered ERR
                                           opcode has data), flt_req_parity
 REQ opcode 9 to 15                        taken, queued as ``err``, answered ERR, no data,
                                           flt_req_illegal
+REQ ATOMIC with aop 10 to 15              taken, queued as ``err`` (Get class, with data),
+                                          answered ERR after its two WR_DATA beats, which
+                                          are discarded; flt_req_illegal
 REQ with crd = 1 and no credit of its     taken, queued as ``err``, answered ERR (after its
 class outstanding                         data), flt_req_illegal
 cdat beat with bad dpar or cpar           kept, marked poisoned, flt_dat_parity
@@ -448,9 +462,13 @@ Hazards
   outstanding until the home's PUT_ACK, COMP, DATA, RETRY or ERR arrives, and the releasing
   unit queues that answer no earlier than the release (the ingress releases a retried or
   dropped request's slot in the cycle it writes the RETRY or ERR).
-- The three release sources (memory interface, tracker, the port's own discard) may pulse in
-  one cycle for different slots; they never name the same slot: the discard names a slot
-  still in the completed-slot queue, the others slots whose request was admitted.
+- The four release sources (memory interface, tracker, atomic unit, the port's own discard)
+  may pulse in one cycle for different slots; they never name the same slot: the discard names
+  a slot still in the completed-slot queue, the others slots whose request was admitted. The
+  atomic unit releases an ATOMIC's slot one cycle after the tracker's capture event for it (the
+  operand is then in its record); neither the memory interface nor the tracker releases an
+  ATOMIC's slot (no row writes an ATOMIC's data, and an ATOMIC answered ERR after its
+  admission has already had its slot released).
 - Completed-slot queue: an index is queued only while its slot is busy, so the two-entry
   queue is never full when a slot completes.
 - A REQ with bad parity whose opcode field was the corrupt one: a request with data read as

@@ -3,7 +3,8 @@
 // (crd = 1 needs an outstanding credit of the request's class) on every REQ transfer in its
 // handshake cycle and writes every request into a four-entry request queue with has_data
 // (PutM, PutO, PutV, Atomic), is_put (Put class), crd (a credit was used) and err (bad parity,
-// illegal opcode 9 to 15, or a credit without one outstanding: answered ERR at the head).
+// illegal opcode 9 to 15, an ATOMIC with an illegal aop 10 to 15, or a credit without one
+// outstanding: answered ERR at the head).
 // crd_use_o names a credit used by a good request; crd_rel_o a credit used by a dropped one
 // (its counted entry is given back). Faults pulse in the handshake cycle (combinational).
 // ccp_req_ready_o is low while the queue is full or cfg_en_i is 0.
@@ -107,6 +108,7 @@ module ehn_ing_req_q (
   wire                 ing_req_par_calc_s0;
   wire                 ing_req_par_err_s0;
   wire                 ing_req_opc_illegal_s0;
+  wire                 ing_req_aop_illegal_s0;
   reg                  ing_req_has_data_s0;
   reg                  ing_req_is_put_s0;
   wire                 ing_req_crd_ok_s0;
@@ -133,6 +135,9 @@ module ehn_ing_req_q (
   assign ing_req_par_err_s0     = ing_req_par_calc_s0 != ccp_req_par_i;
   // Opcodes 9 to 15 are illegal: bit 3 set with any lower bit set.
   assign ing_req_opc_illegal_s0 = ccp_req_opcode_i[3] && (ccp_req_opcode_i[2:0] != 3'd0);
+  // An ATOMIC whose aop is 10 to 15 names no operation: dropped like an illegal opcode (its
+  // two WR_DATA beats are discarded at the head, it is answered ERR).
+  assign ing_req_aop_illegal_s0 = (ccp_req_opcode_i == REQ_ATOMIC) && (ccp_req_aop_i > AOP_UMAX);
 
   // Data and class follow the received opcode, also for a dropped request (its data, if the
   // opcode names some, is discarded at the head). Illegal opcodes have no data, Get class.
@@ -164,7 +169,8 @@ module ehn_ing_req_q (
   // crd = 1 without such a credit is illegal (only judged with good parity).
   assign ing_req_crd_bad_s0 = ccp_req_crd_i && !ing_req_crd_ok_s0 && !ing_req_par_err_s0 &&
                               !ing_req_opc_illegal_s0;
-  assign ing_req_err_s0 = ing_req_par_err_s0 || ing_req_opc_illegal_s0 || ing_req_crd_bad_s0;
+  assign ing_req_err_s0 = ing_req_par_err_s0 || ing_req_opc_illegal_s0 || ing_req_aop_illegal_s0 ||
+                          ing_req_crd_bad_s0;
 
   // A request with crd = 1 and a credit of its (received) class uses it; if the request is
   // dropped the entry counted for it is given back.
@@ -174,7 +180,7 @@ module ehn_ing_req_q (
 
   assign flt_parity_o = ing_req_take_s0 && ing_req_par_err_s0;
   assign flt_illegal_o = ing_req_take_s0 && !ing_req_par_err_s0 &&
-                         (ing_req_opc_illegal_s0 || ing_req_crd_bad_s0);
+                         (ing_req_opc_illegal_s0 || ing_req_aop_illegal_s0 || ing_req_crd_bad_s0);
 
   // -------------------------------------------------------------------------
   // Request queue; its head is the cycle-1 input of ehn_ing_head

@@ -10,6 +10,8 @@
 // flt_illegal_o.
 // Latency: a slot completed by beat 1 in cycle t is at the completed-slot head in t+1; a
 // snoop-data beat taken in t is on snp_dat_valid_o in t+1.
+// Two combinational slot read ports: rd_* (memory interface) and op_rd_* (the atomic unit's
+// operand capture).
 // Handshakes: DAT and snoop data are valid/ready; cdat ready is always high for WR_DATA and
 // opcode 3 and follows the snoop-data register for SNP data. rel_i is an event (no ready).
 
@@ -41,6 +43,9 @@ module ehn_ing_wdata (
   rd_data_o,
   rd_be_o,
   rd_poison_o,
+  op_rd_slot_i,
+  op_rd_data_o,
+  op_rd_poison_o,
   rel_i,
   flt_parity_o,
   flt_illegal_o
@@ -89,6 +94,10 @@ module ehn_ing_wdata (
   output wire [EHN_LINE_W-1:0] rd_data_o;
   output wire [EHN_LINE_BE_W-1:0] rd_be_o;
   output wire rd_poison_o;
+  // Second slot read port, for the atomic unit's operand capture (combinational)
+  input wire [CCP_WD_SLOT_W-1:0] op_rd_slot_i;
+  output wire [EHN_LINE_W-1:0] op_rd_data_o;
+  output wire op_rd_poison_o;
   input wire [CCP_WD_SLOTS-1:0] rel_i;
   // Fault events of the handshake cycle
   output wire flt_parity_o;
@@ -307,10 +316,12 @@ module ehn_ing_wdata (
     end
   endgenerate
 
-  assign rd_data_o   = wd_slot_data[rd_slot_i*EHN_LINE_W+:EHN_LINE_W];
-  assign rd_be_o     = wd_slot_be[rd_slot_i*EHN_LINE_BE_W+:EHN_LINE_BE_W];
-  assign rd_poison_o = wd_slot_poison[rd_slot_i];
-  assign cslot_id_o  = wd_slot_id[cslot_idx_o*CCP_TXN_W+:CCP_TXN_W];
+  assign rd_data_o      = wd_slot_data[rd_slot_i*EHN_LINE_W+:EHN_LINE_W];
+  assign rd_be_o        = wd_slot_be[rd_slot_i*EHN_LINE_BE_W+:EHN_LINE_BE_W];
+  assign rd_poison_o    = wd_slot_poison[rd_slot_i];
+  assign op_rd_data_o   = wd_slot_data[op_rd_slot_i*EHN_LINE_W+:EHN_LINE_W];
+  assign op_rd_poison_o = wd_slot_poison[op_rd_slot_i];
+  assign cslot_id_o     = wd_slot_id[cslot_idx_o*CCP_TXN_W+:CCP_TXN_W];
 
   // -------------------------------------------------------------------------
   // Snoop data: one register stage, payload unchanged apart from poison

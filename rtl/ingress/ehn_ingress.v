@@ -5,7 +5,8 @@
 // admitted. ehn_ing_crd counts the tracker entries each port holds and grants credits. A
 // weighted round-robin arbiter over the eligible heads and the I/O bridge request admits one
 // request per cycle into a registered output; a request with data leaves with req_wslot_o.
-// RETRY, CREDIT and ERR leave per port on irsp_* to the RSP output.
+// RETRY, CREDIT and ERR leave per port on irsp_* to the RSP output. Two slot read ports: the
+// memory interface's (wd_rd_*) and the atomic unit's operand capture (op_wd_*).
 // Latency: REQ handshake in cycle 0, queue head and arbitration in cycle 1, req_valid_o in
 // cycle 2 (a request with data: cycle 3). One request per cycle while req_ready_i is high.
 // Handshakes: REQ, DAT, snoop data, the I/O bridge request, the admitted request and irsp are
@@ -76,6 +77,13 @@ module ehn_ingress (
   wd_rel_trk_valid_i,
   wd_rel_trk_port_i,
   wd_rel_trk_slot_i,
+  op_wd_port_i,
+  op_wd_slot_i,
+  op_wd_data_o,
+  op_wd_poison_o,
+  op_rel_valid_i,
+  op_rel_port_i,
+  op_rel_slot_i,
   cfg_en_i,
   cfg_port_class_i,
   cfg_port_weight_i,
@@ -178,6 +186,15 @@ module ehn_ingress (
   input wire wd_rel_trk_valid_i;
   input wire [CCP_PORT_W-1:0] wd_rel_trk_port_i;
   input wire [CCP_WD_SLOT_W-1:0] wd_rel_trk_slot_i;
+  // Second write-data slot read port (atomic unit's operand capture), combinational
+  input wire [CCP_PORT_W-1:0] op_wd_port_i;
+  input wire [CCP_WD_SLOT_W-1:0] op_wd_slot_i;
+  output reg [EHN_LINE_W-1:0] op_wd_data_o;
+  output reg op_wd_poison_o;
+  // Slot release from the atomic unit (operand copied)
+  input wire op_rel_valid_i;
+  input wire [CCP_PORT_W-1:0] op_rel_port_i;
+  input wire [CCP_WD_SLOT_W-1:0] op_rel_slot_i;
   // Configuration (registered in the register block)
   input wire cfg_en_i;
   input wire [N_CCP-1:0] cfg_port_class_i;
@@ -240,6 +257,8 @@ module ehn_ingress (
   wire [   N_CCP*EHN_LINE_W-1:0] ing_port_rd_data;
   wire [N_CCP*EHN_LINE_BE_W-1:0] ing_port_rd_be;
   wire [              N_CCP-1:0] ing_port_rd_poison;
+  wire [   N_CCP*EHN_LINE_W-1:0] ing_port_op_data;
+  wire [              N_CCP-1:0] ing_port_op_poison;
   wire [ N_CCP*CCP_WD_SLOTS-1:0] ing_rel;
   wire [              N_CCP-1:0] ing_req_flt_par_s0;
   wire [              N_CCP-1:0] ing_req_flt_ill_s0;
@@ -313,6 +332,9 @@ module ehn_ingress (
         .rd_data_o        (ing_port_rd_data[port*EHN_LINE_W+:EHN_LINE_W]),
         .rd_be_o          (ing_port_rd_be[port*EHN_LINE_BE_W+:EHN_LINE_BE_W]),
         .rd_poison_o      (ing_port_rd_poison[port]),
+        .op_rd_slot_i     (op_wd_slot_i),
+        .op_rd_data_o     (ing_port_op_data[port*EHN_LINE_W+:EHN_LINE_W]),
+        .op_rd_poison_o   (ing_port_op_poison[port]),
         .rel_i            (ing_rel[port*CCP_WD_SLOTS+:CCP_WD_SLOTS]),
         .flt_parity_o     (ing_dat_flt_par_s0[port]),
         .flt_illegal_o    (ing_dat_flt_ill_s0[port])
@@ -348,15 +370,17 @@ module ehn_ingress (
         .flt_orphan_o   (ing_orphan_s1[port])
       );
 
-      // Slot releases, decoded per port and slot. The three sources may name different slots
+      // Slot releases, decoded per port and slot. The four sources may name different slots
       // in one cycle; they never name the same slot (a slot is released once): the port's own
-      // discard names a slot still in its completed-slot queue, the others admitted slots.
+      // discard names a slot still in its completed-slot queue, the others admitted slots
+      // (the atomic unit an ATOMIC's, the memory interface and the tracker those of Puts).
       for (slot = 0; slot < CCP_WD_SLOTS; slot = slot + 1) begin : g_rel
         assign ing_rel[port*CCP_WD_SLOTS + slot] =
             (wd_rel_mi_valid_i && (wd_rel_mi_port_i == port) &&
              (wd_rel_mi_slot_i == slot)) ||
             (wd_rel_trk_valid_i && (wd_rel_trk_port_i == port) &&
              (wd_rel_trk_slot_i == slot)) ||
+            (op_rel_valid_i && (op_rel_port_i == port) && (op_rel_slot_i == slot)) ||
             ing_slot_drop_s1[port*CCP_WD_SLOTS + slot];
       end
 
@@ -515,16 +539,19 @@ module ehn_ingress (
           req_asize_o, req_wslot_o} = out_data;
 
   // -------------------------------------------------------------------------
-  // Write-data slot read port: port select as an AND-OR over a decoded port index (each
+  // Write-data slot read ports: port select as an AND-OR over a decoded port index (each
   // port already selected its slot). A port index >= N_CCP reads zeros.
   // -------------------------------------------------------------------------
   wire    [N_CCP-1:0] ing_rd_port_sel;
+  wire    [N_CCP-1:0] ing_op_port_sel;
   integer             rd_p;
+  integer             op_p;
 
   genvar sel_port;
   generate
     for (sel_port = 0; sel_port < N_CCP; sel_port = sel_port + 1) begin : g_rd_sel
       assign ing_rd_port_sel[sel_port] = wd_rd_port_i == sel_port;
+      assign ing_op_port_sel[sel_port] = op_wd_port_i == sel_port;
     end
   endgenerate
 
@@ -538,6 +565,18 @@ module ehn_ingress (
       wd_rd_be_o     = wd_rd_be_o | ({EHN_LINE_BE_W{ing_rd_port_sel[rd_p]}} &
                        ing_port_rd_be[rd_p*EHN_LINE_BE_W +: EHN_LINE_BE_W]);
       wd_rd_poison_o = wd_rd_poison_o | (ing_rd_port_sel[rd_p] && ing_port_rd_poison[rd_p]);
+    end
+  end
+
+  // The atomic unit's read port: the same select, no byte enables (the operand's lanes are
+  // fixed by the address).
+  always @* begin
+    op_wd_data_o   = {EHN_LINE_W{1'b0}};
+    op_wd_poison_o = 1'b0;
+    for (op_p = 0; op_p < N_CCP; op_p = op_p + 1) begin
+      op_wd_data_o   = op_wd_data_o | ({EHN_LINE_W{ing_op_port_sel[op_p]}} &
+                       ing_port_op_data[op_p*EHN_LINE_W +: EHN_LINE_W]);
+      op_wd_poison_o = op_wd_poison_o | (ing_op_port_sel[op_p] && ing_port_op_poison[op_p]);
     end
   end
 
