@@ -72,6 +72,11 @@ Signal                 Dir     Meaning
                                (valid/ready): ``swb_trk_i``, ``swb_line_i``, ``swb_data_i``
                                (512, beat 0 in bits 255:0, all bytes enabled),
                                ``swb_poison_i``; no pulse comes back for it
+``wb_*``               in/out  write-back of an atomic result line from the atomic unit
+                               (valid/ready), the same form as ``swb_*``: ``wb_trk_i``,
+                               ``wb_line_i``, ``wb_data_i`` (512, all bytes enabled),
+                               ``wb_poison_i``; no pulse comes back (the atomic unit reports
+                               its write to the tracker one cycle after the handshake)
 ``md_*``               out/in  read-data stream per memory port (N_MEM side by side):
                                ``md_valid_o``, ``md_ready_i``, ``md_trk_o``, ``md_beat_o``,
                                ``md_last_o``, ``md_data_o`` (256), ``md_poison_o``
@@ -214,15 +219,23 @@ poison flag, the 64 byte enables and the 512 data bits as one 611-bit row (``{li
 byte enables, data}``, soc-cluster widths) of an ``ehn_ram_2p`` (one read port, one write port;
 tiled from macros when over 4,096 bits). The write channel takes AWADDR from the row.
 
-Intake (``ehn_memif``, ``ehn_memif_wbb``). Two write inputs share it, one write accepted per
-cycle for all ports together: the tracker's ``wr_*`` (data from an ingress write-data slot)
-and direct transfer's ``swb_*`` (a forwarded dirty line, all 64 byte enables set). A two-way
-``ehn_rr_arb`` picks one when both are valid and alternates while both wait. ``wr_ready_o`` is
-the addressed port's buffer having a free entry (its registered free flag, selected by the
-fold of ``wr_line_i``) and the forwarded line not granted; ``swb_ready_o`` likewise. In the
-handshake cycle (t) the accepted write's line is compared with the port's entries (both
-offered lines are compared in parallel and the grant selects the match vector after the
-compare); the newest valid entry of the line (if any) is the previous entry, and the write takes
+Intake (``ehn_memif``, ``ehn_memif_wbb``). Three write inputs share it, one write accepted
+per cycle for all ports together: the tracker's ``wr_*`` (data from an ingress write-data
+slot), direct transfer's ``swb_*`` (a forwarded dirty line) and the atomic unit's ``wb_*`` (an
+atomic result line); the last two carry whole lines (all 64 byte enables set). The two
+full-line inputs first meet in a two-way ``ehn_rr_arb`` (the full-line pre-arbiter), whose
+grant depends only on their two valids (registers in their units) and its own state, and which
+moves on only when the intake takes the full-line input; its 2:1 select gives the full-line
+offer (line, data, poison). A second two-way ``ehn_rr_arb`` picks the tracker write or the
+full-line offer when both can be taken and alternates while both wait. So with all three
+waiting the tracker write is taken every other cycle and the forwarded line and the atomic
+result take turns in the cycles between. ``wr_ready_o`` is the addressed port's buffer having a
+free entry (its registered free flag, selected by the fold of ``wr_line_i``) and the full-line
+offer not granted; ``swb_ready_o`` and ``wb_ready_o`` are the full-line offer granted (the fold
+of the offered line selects the free flag) and the pre-arbiter's grant naming that input. In
+the handshake cycle (t) the accepted write's line is compared with the port's entries (the
+tracker's line and the full-line offer are compared in parallel and the grant selects the
+match vector after the compare); the newest valid entry of the line (if any) is the previous entry, and the write takes
 the lowest free entry, which answers read lookups from cycle t+1. The write is registered
 (stage A). In t+1 stage A reads the previous entry's row from the RAM (`RAM read port`_). In t+2
 stage B writes the new row: the new write's enabled bytes over the previous entry's row, byte
@@ -233,8 +246,9 @@ would read it), the RAM read is skipped and the row stage B wrote in t+1 (held i
 is used instead. The entry's index is pushed into the port's write queue in t+2. ``wd_rel_*``
 and ``wr_done_*`` pulse in t+1 for a tracker write only: a forwarded line holds
 no slot, and its completion is reported by direct transfer (``fwd_done``, after the ``swb``
-handshake). ``swb_trk_i`` is not used by the logic; it names the entry for checkers and
-waveforms.
+handshake); an atomic result's by the atomic unit (its ``done``, one cycle after the ``wb``
+handshake). ``swb_trk_i`` and ``wb_trk_i`` are not used by the logic; they name the entry for
+checkers and waveforms.
 
 Two writes to one line. Both may be in the buffer at once. The newer entry is built as the
 previous entry's row with the newer write's enabled bytes on top, so the newest entry holds
@@ -324,7 +338,7 @@ write handshake                  ``wd_rel``, ``wr_done`` in t+1; the entry answe
                                  from t+1; its row is in the RAM at the end of t+2; head of
                                  its write queue in t+3; row read in t+3 when not blocked and
                                  the line queue has room; AWVALID and WVALID (beat 0) in t+5
-swb handshake                    as a write handshake, without ``wd_rel`` and ``wr_done``
+swb or wb handshake              as a write handshake, without ``wd_rel`` and ``wr_done``
 final B (OKAY, or retry error)   entry finished in t+1, free in t+2 when unpinned;
                                  ``wr_ready`` can rise in t+2
 B error on the first attempt     index in the retry queue in t+1
@@ -358,19 +372,23 @@ Ordering and Stalls
   memory gives to AXI transactions with different IDs. A write accepted in the same cycle as a
   read of its line is not seen by that read; the tracker never issues such a pair for a read
   whose data is used (it serializes a line's transactions, and a write-back releases the line
-  only after ``wr_done``).
+  only after ``wr_done``; an atomic result is written before the atomic's entry is done).
 - Reads of one port reach AR in acceptance order. R data order is the memory's; the md stream
   keeps it, so beats of different IDs interleave on ``md_*`` as they did on R.
 - Writes of one port issue in acceptance order, retries first; a head that waits for its
   previous entry stalls the later writes of its port until that entry finishes (head of line).
 - Writes of one line reach memory in acceptance order, a retry before any later write of the
-  line; reads see the newest. This holds for forwarded lines (``swb_*``) as for tracker
-  writes: a PutV's bytes accepted after its owner's forwarded line are merged over that line.
-- ``wr_*`` and ``swb_*`` alternate when both wait; neither waits more than one accepted write of
-  the other while entries are free.
+  line; reads see the newest. This holds for forwarded lines (``swb_*``) and atomic results
+  (``wb_*``) as for tracker writes: a PutV's bytes accepted after its owner's forwarded line are
+  merged over that line.
+- ``wr_*`` and the full-line offer alternate when both wait; ``swb_*`` and ``wb_*`` alternate
+  within the full-line offer. While entries are free, a tracker write waits for at most one
+  accepted full line, and a full line for at most one line of the other full-line input and
+  two tracker writes.
 - ``rd_ready_o`` never falls. ``wr_ready_o`` is low while the addressed port's ``WBB_DEPTH``
-  entries are all in use (awaiting B, retrying or pinned), and in the cycle the forwarded line
-  wins the intake.
+  entries are all in use (awaiting B, retrying or pinned), and in the cycle the full-line offer
+  wins the intake; ``swb_ready_o`` / ``wb_ready_o`` also while the pre-arbiter names the
+  other full-line input.
 - ``md_ready_i`` low holds that port's stream; when the md queue and the return stages are full,
   RREADY falls. Nothing of one port waits for another port.
 
@@ -416,9 +434,10 @@ Per-ID read state, per port         128 outstanding, 128 beat, 128 overlay valid
 Not built yet
 -------------
 
-- Timeouts (HN_TMO_MEM) and the atomic unit's requests (ARID bit ``TRK_W`` is reserved for
-  them).
-- Bound checkers for the rd, wr, swb, md and AXI channels (``dv/assertions/``).
+- Timeouts (HN_TMO_MEM). ARID bit ``TRK_W`` stays reserved for other requesters; none uses it
+  (an ATOMIC's line is read by the tracker like any other read).
+- Bound checkers for the rd, wr, swb, md and AXI channels (``dv/assertions/``). The ``wb_*``
+  channel is checked at its source, the atomic unit (``ehn_at_wb_chk``).
 - The safety manager that takes ``flt_r_*`` and ``flt_b_*``; ``ehn_top`` leaves them open and
   only ``flt_mem_resp_o`` reaches HN_FLT_STATUS.
 
@@ -434,7 +453,8 @@ Known weaknesses
 - A write abandoned after its retry leaves memory's copy of the line unknown; nothing but the
   fault event says so.
 - ``wr_ready_o`` depends on ``wr_line_i`` (the fold selects the port's free flag) and on
-  ``swb_valid_i``; ``swb_ready_o`` likewise.
+  ``swb_valid_i`` and ``wb_valid_i``; ``swb_ready_o`` and ``wb_ready_o`` on both full-line
+  inputs' valids and lines and on ``wr_valid_i``.
 - A dropped stray R beat whose ID does have a read outstanding on another port is not delivered
   there: the port's own read then waits for its real data.
 - A read whose data never returns (a lost burst, or one whose beat was dropped for a wrong RLAST)

@@ -5,16 +5,17 @@
 // replace the memory bytes when the data returns (overlay).
 // Writes (wr_*): the line is copied from the ingress write-data slot in the handshake cycle
 // into the buffer of its port (ehn_memif_wbb); wd_rel_* and wr_done_* pulse in the next
-// cycle, from which the line is visible to later reads. Forwarded lines (swb_*, all bytes
-// enabled) enter the same way, one write of either input per cycle, with no pulses back.
+// cycle, from which the line is visible to later reads. Full lines (all bytes enabled):
+// forwarded lines (swb_*) and atomic results (wb_*), merged by a round-robin pre-arbiter,
+// enter the same way, one write of any input per cycle, with no pulses back.
 // Each port's write channel (ehn_memif_wch) issues AW/W from its buffer, retries a write once
 // on an error response, and frees the entry on its final B once no read still uses it.
 // Read data (ehn_memif_rret): R is registered first; beats are counted per ID and may
 // interleave across IDs on md_* as on R; md_last is RLAST.
 // Fault events per port (flt_r_*, flt_b_*; registered): error responses, stray IDs, writes
 // retried and abandoned; flt_mem_resp_o pulses for any of them.
-// Handshakes: valid/ready; wr_ready_o / swb_ready_o are low while the addressed port's buffer
-// is full or the other input wins the cycle.
+// Handshakes: valid/ready; wr_ready_o / swb_ready_o / wb_ready_o are low while the addressed
+// port's buffer is full or another input wins the cycle.
 
 module ehn_memif (
   clk,
@@ -90,6 +91,12 @@ module ehn_memif (
   swb_line_i,
   swb_data_i,
   swb_poison_i,
+  wb_valid_i,
+  wb_ready_o,
+  wb_trk_i,
+  wb_line_i,
+  wb_data_i,
+  wb_poison_i,
   flt_mem_resp_o,
   flt_r_valid_o,
   flt_r_kind_o,
@@ -208,6 +215,16 @@ module ehn_memif (
   input wire [LINE_W-1:0] swb_line_i;
   input wire [EHN_LINE_W-1:0] swb_data_i;
   input wire swb_poison_i;
+  // Write-back of atomic result lines from the atomic unit (all bytes enabled). wb_trk_i
+  // names the tracker entry for checkers only: the atomic unit reports its write itself.
+  input wire wb_valid_i;
+  output wire wb_ready_o;
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [TRK_W-1:0] wb_trk_i;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [LINE_W-1:0] wb_line_i;
+  input wire [EHN_LINE_W-1:0] wb_data_i;
+  input wire wb_poison_i;
   // Fault events: any of them, and per memory port the read side and the write side
   output wire flt_mem_resp_o;
   output wire [N_MEM-1:0] flt_r_valid_o;
@@ -262,21 +279,55 @@ module ehn_memif (
     end
   endfunction
 
+  // -------------------------------------------------------------------------
+  // Full-line writes: forwarded lines (swb_*) and atomic results (wb_*) take turns as the
+  // intake's second input. The pre-arbiter's grant depends only on the two valids (registers
+  // of their units) and its own state, so the line reaching the fold and the buffer's CAM
+  // passes one 2:1 select; it moves on only when the intake takes the full-line input.
+  // -------------------------------------------------------------------------
+  wire [           1:0] mi_fl_req;  // [0]: forwarded line, [1]: atomic result
+  wire [           1:0] mi_fl_gnt;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                  mi_fl_gnt_idx;  // the one-hot grant is used
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire                  mi_fl_valid;
+  wire [    LINE_W-1:0] mi_fl_line;
+  wire [EHN_LINE_W-1:0] mi_fl_data;
+  wire                  mi_fl_poison;
+  wire [           1:0] mi_in_gnt;
+
+  assign mi_fl_req = {wb_valid_i, swb_valid_i};
+
+  ehn_rr_arb #(
+    .N(2)
+  ) u_fl_arb (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .req_i    (mi_fl_req),
+    .take_i   (mi_in_gnt[1]),
+    .gnt_o    (mi_fl_gnt),
+    .gnt_idx_o(mi_fl_gnt_idx)
+  );
+
+  assign mi_fl_valid  = |mi_fl_req;
+  assign mi_fl_line   = mi_fl_gnt[1] ? wb_line_i : swb_line_i;
+  assign mi_fl_data   = mi_fl_gnt[1] ? wb_data_i : swb_data_i;
+  assign mi_fl_poison = mi_fl_gnt[1] ? wb_poison_i : swb_poison_i;
+
   wire [PSEL_W-1:0] mi_rd_port;
   wire [PSEL_W-1:0] mi_wr_port;
   wire [PSEL_W-1:0] mi_swb_port;
 
   assign mi_rd_port  = mi_fold(rd_line_i);
   assign mi_wr_port  = mi_fold(wr_line_i);
-  assign mi_swb_port = mi_fold(swb_line_i);
+  assign mi_swb_port = mi_fold(mi_fl_line);
 
   // -------------------------------------------------------------------------
   // Write intake: one write per cycle; the two inputs alternate while both can be taken.
   // A ready depends on the other input's valid (both come from registers of their units).
   // -------------------------------------------------------------------------
   wire [        N_MEM-1:0] mi_free;
-  wire [              1:0] mi_in_req;  // [0]: tracker write, [1]: forwarded line
-  wire [              1:0] mi_in_gnt;
+  wire [              1:0] mi_in_req;  // [0]: tracker write, [1]: full line (swb or wb)
   /* verilator lint_off UNUSEDSIGNAL */
   wire                     mi_in_gnt_idx;  // the one-hot grant is used
   /* verilator lint_on UNUSEDSIGNAL */
@@ -287,7 +338,7 @@ module ehn_memif (
   wire [EHN_LINE_BE_W-1:0] mi_in_be;
   wire                     mi_in_poison;
 
-  assign mi_in_req = {swb_valid_i && mi_free[mi_swb_port], wr_valid_i && mi_free[mi_wr_port]};
+  assign mi_in_req = {mi_fl_valid && mi_free[mi_swb_port], wr_valid_i && mi_free[mi_wr_port]};
 
   ehn_rr_arb #(
     .N(2)
@@ -301,13 +352,14 @@ module ehn_memif (
   );
 
   assign wr_ready_o   = mi_in_gnt[0];
-  assign swb_ready_o  = mi_in_gnt[1];
+  assign swb_ready_o  = mi_in_gnt[1] && mi_fl_gnt[0];
+  assign wb_ready_o   = mi_in_gnt[1] && mi_fl_gnt[1];
   assign mi_in_fire   = |mi_in_gnt;
   assign mi_sel_swb   = mi_in_gnt[1];
   assign mi_in_port   = mi_sel_swb ? mi_swb_port : mi_wr_port;
-  assign mi_in_data   = mi_sel_swb ? swb_data_i : wd_rd_data_i;
+  assign mi_in_data   = mi_sel_swb ? mi_fl_data : wd_rd_data_i;
   assign mi_in_be     = mi_sel_swb ? {EHN_LINE_BE_W{1'b1}} : wd_rd_be_i;
-  assign mi_in_poison = mi_sel_swb ? swb_poison_i : wd_rd_poison_i;
+  assign mi_in_poison = mi_sel_swb ? mi_fl_poison : wd_rd_poison_i;
 
   // The slot select is the tracker's registered request, passed straight to the ingress.
   assign wd_rd_port_o = wr_port_i;
@@ -385,7 +437,7 @@ module ehn_memif (
         .clk            (clk),
         .rst_n          (rst_n),
         .trk_line_i     (wr_line_i),
-        .swb_line_i     (swb_line_i),
+        .swb_line_i     (mi_fl_line),
         .in_valid_i     (sel_in),
         .in_sel_swb_i   (mi_sel_swb),
         .in_data_i      (mi_in_data),
