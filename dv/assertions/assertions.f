@@ -9,3 +9,4 @@ dv/assertions/ehn_top_bind.sv
 -f dv/assertions/ingress/ingress_chk.f
 -f dv/assertions/snoop_filter/sf_chk.f
 -f dv/assertions/safety/safety_chk.f
+-f dv/assertions/atomic/atomic_chk.f
