@@ -52,9 +52,14 @@ collection                                        counted and relayed; snoop pha
 Direct transfer       ``rtl/dtx``                 Memory read data and forwarded snoop data
                                                   in; home-to-client DAT out; forwarded
                                                   dirty lines to memory; done events.
-Atomic unit           ``rtl/atomic``              Built, not yet wired into ``ehn_top``
-                                                  (``doc/units/atomic.rst`` states the
-                                                  interfaces it expects).
+Atomic unit           ``rtl/atomic``              Operand capture in (tracker event, second
+                                                  write-data slot read port); the ATOMIC's
+                                                  line in from direct transfer; result line
+                                                  to the memory interface; old line to
+                                                  direct transfer; done to the tracker.
+                                                  Instanced; its tracker and direct-transfer
+                                                  connections are not yet made
+                                                  (``doc/units/atomic.rst``).
 I/O coherence bridge  ``rtl/iob``                 Built, not yet wired into ``ehn_top``
                                                   (``doc/units/iobridge.rst``); the ingress
                                                   has its request input.
@@ -349,8 +354,19 @@ mw_done_trk           TRK_W           write-back buffer and visible to later rea
 Write-data slot read port (``ehn_memif`` out, ``ehn_ingress`` in and back):
 ``wd_rd_port`` (CCP_PORT_W), ``wd_rd_slot`` (1) select a slot combinationally; the ingress
 returns ``wd_rd_data`` (512), ``wd_rd_be`` (64), ``wd_rd_poison`` (1). ``wd_rel_valid``,
-``wd_rel_port``, ``wd_rel_slot`` free a slot; the ingress has two such release inputs, one from
-the memory interface (data copied) and one from the tracker (stale Put, ``act_wd_drop``).
+``wd_rel_port``, ``wd_rel_slot`` free a slot; the ingress has three such release inputs, one from
+the memory interface (data copied), one from the tracker (stale Put, ``act_wd_drop``) and one
+from the atomic unit (``op_rel_*``: operand copied). A second read port of the same form
+(``op_wd_port``, ``op_wd_slot`` in; ``op_wd_data``, ``op_wd_poison`` back) serves the atomic
+unit's operand capture.
+
+Atomic unit (``ehn_atomic``; signals and timing in ``doc/units/atomic.rst``, Ports): capture
+event from the tracker at an ATOMIC's admission (``op_*``: entry, port, txnid, address, aop,
+asize, write-data slot); line input from direct transfer (``ln_*``, valid/ready, a whole line
+per handshake); result write-back to the memory interface (``wb_*``, valid/ready, all bytes,
+the form of ``swb_*``); old-line return to direct transfer (``rt_*``, valid/ready, sent as
+DATA with GRANT_NONE); ``done_valid`` / ``done_trk`` to the tracker one cycle after the ``wb``
+handshake.
 
 Memory interface to direct transfer: read data, one stream per memory port m
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

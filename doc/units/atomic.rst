@@ -11,9 +11,13 @@ freshest line (memory's, or the owner's forwarded data), writes the result line 
 interface's write-back buffer, and returns the whole old line to the requester as DATA with
 GRANT_NONE and ack count 0; the requester answers COMP_ACK.
 
-Status: the unit is built and linted and elaborated on its own; it is **not yet wired into**
-``ehn_top``. Until it is, an ATOMIC's data goes to the requester as DATA (GRANT_NONE), no
-operation is computed and nothing is written back (see `Not built yet`_).
+Status: the unit is instanced in ``ehn_top``, with the ingress's second slot read port and
+third release (``op_wd_*``, ``op_rel_*``) and the memory interface's third write intake
+(``wb_*``) connected. Its tracker inputs (``op_*``, ``done_*``) and direct-transfer
+connections (``ln_*``, ``rt_*``) are **not yet connected**: ``op_valid_i`` and ``ln_valid_i``
+are tied low and ``rt_ready_i`` low, so the unit is idle, and an ATOMIC's data goes to the
+requester as DATA (GRANT_NONE), no operation is computed and nothing is written back (see
+`Not built yet`_).
 
 Where it sits::
 
@@ -73,7 +77,8 @@ SMIN        the smaller of ``A`` and ``B`` as two's-complement numbers of the si
 SMAX        the larger, signed
 UMIN        the smaller, unsigned
 UMAX        the larger, unsigned
-10 to 15    no change; the returned line is poisoned (below)
+10 to 15    answered RSPH_ERR at the ingress and never admitted; should one reach the
+            unit: no change, the returned line poisoned (below)
 ==========  ==================================================================================
 
 Every other byte of the line is unchanged. The unit always writes the whole line (all 64
@@ -94,10 +99,12 @@ unit then computes nothing: the line is written back unchanged with poison set (
 memory port), and the old line is returned with ``poison`` set on both beats. A poisoned result
 is never written without the poison flag, and no operation is applied to poisoned data.
 
-An illegal aop (10 to 15) is not the data's fault: the line is written back unchanged and
-without poison, and the old line is returned poisoned so that the requester does not take it as
-a completed atomic. (The ingress or protocol engine is to answer such requests with RSPH_ERR
-instead; not built yet, see below.)
+An illegal aop (10 to 15) is dropped at the ingress like an illegal opcode: its two WR_DATA
+beats are discarded, the requester gets RSPH_ERR and FLT_CCP_ILLEGAL is raised for its port
+(``doc/units/ingress.rst``); such an ATOMIC is never admitted, so the tracker never sends its
+``op_*``. The unit still handles one safely, should a record carry it: it is not the data's
+fault, so the line is written back unchanged and without poison, and the old line is returned
+poisoned so that the requester does not take it as a completed atomic.
 
 Configuration
 -------------
@@ -235,23 +242,27 @@ byte select of registers) and ``wb_valid_o`` / ``rt_valid_o`` (the head's valid 
 registered "taken" flag of that side). ``ln_ready_o`` is a gate of two registers.
 ``op_wd_port_o`` / ``op_wd_slot_o`` are ``op_port_i`` / ``op_slot_i``.
 
-What the other units do for it (not built; to be done when it is wired):
+What the other units do for it (ingress and memory interface: built; tracker and direct
+transfer: not yet):
 
 - Tracker: at the ATOMIC's admission, ``op_*`` with the entry, requester, address, aop, asize and
   write-data slot. The entry is done when both the requester's COMP_ACK and ``done_*`` have
   arrived (and, as for every request, its read's ``rd_done`` or forward's done); only then is the
   line released to a waiting request.
-- Ingress: a second write-data slot read port (``op_wd_*``) and a third slot release input
-  (``op_rel_*``).
+- Ingress (built): a second write-data slot read port (``op_wd_port_i``, ``op_wd_slot_i`` in;
+  ``op_wd_data_o``, ``op_wd_poison_o`` out, combinational) and a slot release input
+  (``op_rel_*``) beside those of the memory interface and the tracker. The tracker releases no
+  ATOMIC's slot: the unit has done so one cycle after the capture.
 - Direct transfer: a record whose response is DATA with grant GRANT_NONE (an ATOMIC) routes its
   line to ``ln_*`` instead of the requester's slot: one more destination, with its own
   round-robin arbiter over the memory streams and the forwarded-data lane, handing over a whole
   line per handshake (AT3's owner line, clean or dirty, is no longer written back by direct
   transfer: the unit writes it). ``rd_done`` / ``fwd_done`` pulse when ``ln_*`` takes the line.
   ``rt_*`` is one more line source of the destination arbiters (destination ``rt_port_o``).
-- Memory interface: ``wb_*`` enters the write intake like ``swb_*`` (a third input of its intake
-  arbiter, or an arbiter in front of ``swb_*`` in ``ehn_top``): all bytes enabled, the write
-  visible to reads from the cycle after the handshake, as a tracker write.
+- Memory interface (built): ``wb_*`` is a third write intake beside ``wr_*`` and ``swb_*``
+  (``doc/units/memory_interface.rst``, Intake): it and ``swb_*`` share the intake's full-line
+  input through a round-robin pre-arbiter; all bytes enabled, the write visible to reads from
+  the cycle after the handshake, as a tracker write.
 
 Pipelining and Latency
 ----------------------
@@ -332,13 +343,11 @@ Ordering and Stalls
 Not built yet
 -------------
 
-- Wiring into ``ehn_top``: the tracker, ingress, direct-transfer and memory-interface parts
-  listed under `Ports`_. Until then an ATOMIC returns the unchanged line as DATA (GRANT_NONE),
-  and after AT3 an owner's dirty line is not written to memory.
-- RSPH_ERR for an ATOMIC with an illegal aop (the ingress or protocol engine); the unit's
-  handling above is the fallback.
-- Bound checkers (``dv/assertions/``) for ``ln_*``, ``wb_*``, ``rt_*`` (valid held until ready,
-  payload stable), the done and release pulses, and the one-hot selects.
+- Connection of the tracker (``op_*``, ``done_*``) and direct-transfer (``ln_*``, ``rt_*``)
+  parts listed under `Ports`_. Until then an ATOMIC returns the unchanged line as DATA
+  (GRANT_NONE), and after AT3 an owner's dirty line is not written to memory.
+- Checkers of the release pulse and of the one-hot selects (the ``ln_*``, ``wb_*`` with
+  ``done_*`` and ``rt_*`` checkers are built, below).
 - The unit's tests (written by others from this page): every aop x asize x word position
   against the model's own ALU, poison cases, backpressure on both outputs, throughput of one
   line per cycle.
@@ -357,6 +366,21 @@ Known weaknesses
 - No check that a line arrives only for an entry with a record: a line for an entry without
   an ATOMIC (a routing error elsewhere) is computed with that entry's last record.
 - Alignment is not checked; the low address bits below the size are ignored.
+
+Assertions
+----------
+
+Bound to every ``ehn_atomic`` by ``dv/assertions/atomic/ehn_atomic_bind.sv``, one property module
+per interface, each with the common valid/ready checker (``ehn_hs_chk``: valid held until ready,
+payload stable while stalled, valid known out of reset):
+
+- ``ehn_at_ln_chk`` (``ln_*``): a line handshake names an entry whose record was captured
+  (``op_valid_i``) at least two cycles earlier and has had no line since; so one line per
+  ATOMIC, never before its record is readable.
+- ``ehn_at_wb_chk`` (``wb_*``, ``done_*``): ``done_valid_o`` pulses exactly in the cycle after
+  each ``wb`` handshake and names that write's entry.
+- ``ehn_at_rt_chk`` (``rt_*``): while the return and the write-back are both offered they name
+  the same entry (one output-buffer head).
 
 Verification
 ------------

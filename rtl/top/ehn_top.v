@@ -653,6 +653,31 @@ module ehn_top (
   wire [         CCP_PORT_W-1:0] dtx_stray_port;  // for the coming safety manager's log
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Atomic unit: operand slot read and release (ingress), result write-back (memory
+  // interface), old-line return (direct transfer), done (tracker)
+  wire [         CCP_PORT_W-1:0] at_op_wd_port;
+  wire [      CCP_WD_SLOT_W-1:0] at_op_wd_slot;
+  wire [         EHN_LINE_W-1:0] ing_op_wd_data;
+  wire                           ing_op_wd_poison;
+  wire                           at_op_rel_valid;
+  wire [         CCP_PORT_W-1:0] at_op_rel_port;
+  wire [      CCP_WD_SLOT_W-1:0] at_op_rel_slot;
+  wire                           at_ln_ready;
+  wire                           at_wb_valid;
+  wire                           mi_wb_ready;
+  wire [              TRK_W-1:0] at_wb_trk;
+  wire [             LINE_W-1:0] at_wb_line;
+  wire [         EHN_LINE_W-1:0] at_wb_data;
+  wire                           at_wb_poison;
+  wire                           at_rt_valid;
+  wire [              TRK_W-1:0] at_rt_trk;
+  wire [         CCP_PORT_W-1:0] at_rt_port;
+  wire [          CCP_TXN_W-1:0] at_rt_txnid;
+  wire [         EHN_LINE_W-1:0] at_rt_data;
+  wire                           at_rt_poison;
+  wire                           at_done_valid;
+  wire [              TRK_W-1:0] at_done_trk;
+
   // Tracker to response output
   wire                           trk_rsp_valid;
   wire                           rspo_rsp_ready;
@@ -931,6 +956,13 @@ module ehn_top (
     .wd_rel_trk_valid_i(trk_wd_rel_valid),
     .wd_rel_trk_port_i (trk_wd_rel_port),
     .wd_rel_trk_slot_i (trk_wd_rel_slot),
+    .op_wd_port_i      (at_op_wd_port),
+    .op_wd_slot_i      (at_op_wd_slot),
+    .op_wd_data_o      (ing_op_wd_data),
+    .op_wd_poison_o    (ing_op_wd_poison),
+    .op_rel_valid_i    (at_op_rel_valid),
+    .op_rel_port_i     (at_op_rel_port),
+    .op_rel_slot_i     (at_op_rel_slot),
     .cfg_en_i          (cfg_en),
     .cfg_port_class_i  (cfg_port_class),
     .cfg_port_weight_i (cfg_port_weight),
@@ -1297,6 +1329,12 @@ module ehn_top (
     .swb_line_i     (dtx_swb_line),
     .swb_data_i     (dtx_swb_data),
     .swb_poison_i   (dtx_swb_poison),
+    .wb_valid_i     (at_wb_valid),
+    .wb_ready_o     (mi_wb_ready),
+    .wb_trk_i       (at_wb_trk),
+    .wb_line_i      (at_wb_line),
+    .wb_data_i      (at_wb_data),
+    .wb_poison_i    (at_wb_poison),
     .flt_mem_resp_o (mi_flt_mem_resp),
     .flt_r_valid_o  (mi_flt_r_valid),
     .flt_r_kind_o   (mi_flt_r_kind),
@@ -1375,6 +1413,60 @@ module ehn_top (
     .ccp_hdat_err_o    (ccp_hdat_err_o),
     .ccp_hdat_dpar_o   (ccp_hdat_dpar_o),
     .ccp_hdat_cpar_o   (ccp_hdat_cpar_o)
+  );
+
+  // -------------------------------------------------------------------------
+  // Atomic unit: operand capture at the ATOMIC's admission, the line after every holder was
+  // invalidated, compute, write-back of the result line, old line back to the requester
+  // -------------------------------------------------------------------------
+  // Not connected yet: the tracker's capture event (op_*) and done input, direct transfer's
+  // line output (ln_*) and old-line input (rt_*). Until they are, the unit is idle and an
+  // ATOMIC is served as before (its line returned unchanged by direct transfer).
+  wire at_top_unused_not_wired;
+  assign at_top_unused_not_wired = ^{at_ln_ready, at_rt_valid, at_rt_trk, at_rt_port, at_rt_txnid,
+                                     at_rt_data, at_rt_poison, at_done_valid, at_done_trk};
+
+  ehn_atomic #(
+    .TRK_DEPTH(TRK_DEPTH),
+    .PA_W     (PA_W)
+  ) u_atomic (
+    .clk           (clk),
+    .rst_n         (core_rst_n),
+    .op_valid_i    (1'b0),
+    .op_trk_i      ({TRK_W{1'b0}}),
+    .op_port_i     ({CCP_PORT_W{1'b0}}),
+    .op_txnid_i    ({CCP_TXN_W{1'b0}}),
+    .op_addr_i     ({PA_W{1'b0}}),
+    .op_aop_i      ({CCP_AOP_W{1'b0}}),
+    .op_asize_i    ({CCP_ASIZE_W{1'b0}}),
+    .op_slot_i     ({CCP_WD_SLOT_W{1'b0}}),
+    .op_wd_port_o  (at_op_wd_port),
+    .op_wd_slot_o  (at_op_wd_slot),
+    .op_wd_data_i  (ing_op_wd_data),
+    .op_wd_poison_i(ing_op_wd_poison),
+    .op_rel_valid_o(at_op_rel_valid),
+    .op_rel_port_o (at_op_rel_port),
+    .op_rel_slot_o (at_op_rel_slot),
+    .ln_valid_i    (1'b0),
+    .ln_ready_o    (at_ln_ready),
+    .ln_trk_i      ({TRK_W{1'b0}}),
+    .ln_data_i     ({EHN_LINE_W{1'b0}}),
+    .ln_poison_i   (1'b0),
+    .wb_valid_o    (at_wb_valid),
+    .wb_ready_i    (mi_wb_ready),
+    .wb_trk_o      (at_wb_trk),
+    .wb_line_o     (at_wb_line),
+    .wb_data_o     (at_wb_data),
+    .wb_poison_o   (at_wb_poison),
+    .rt_valid_o    (at_rt_valid),
+    .rt_ready_i    (1'b0),
+    .rt_trk_o      (at_rt_trk),
+    .rt_port_o     (at_rt_port),
+    .rt_txnid_o    (at_rt_txnid),
+    .rt_data_o     (at_rt_data),
+    .rt_poison_o   (at_rt_poison),
+    .done_valid_o  (at_done_valid),
+    .done_trk_o    (at_done_trk)
   );
 
   // -------------------------------------------------------------------------
