@@ -90,7 +90,7 @@ from collections import Counter, deque
 
 from dv.env.ehn_defs import D
 from dv.env.ehn_mem_pattern import line_pattern
-from dv.model.ehn_atomic import atomic_apply
+from dv.model.ehn_atomic import aop_legal, atomic_op
 from dv.model.ehn_model_line import ModelLine
 from dv.model.ehn_model_req import ModelReq
 from dv.model.ehn_model_snoop import ModelSnoop
@@ -178,8 +178,11 @@ def _allowed(st, p):
 
 class EhnModel:
     def __init__(self, n_ccp, proto, port_classes, seed, client_views=None, allow_err=False,
-                 trk_depth=None):
+                 trk_depth=None, n_iop=0):
         self.n_ccp = n_ccp
+        # I/O ports are requesters n_ccp .. n_ccp + n_iop - 1 of class RC (io() below)
+        self.n_iop = n_iop
+        self.n_ports = n_ccp + n_iop
         self.trk_depth = trk_depth
         # victim entries: the top TRK_VIC_RES = max(2, TRK_DEPTH/8) tracker entries
         # (doc/units/tracker.rst); a snoop with such a hid is a back-invalidation
@@ -191,6 +194,7 @@ class EhnModel:
         self.classes = [R.class_of(c) for c in port_classes]
         if len(self.classes) != n_ccp:
             raise ValueError("port_classes needs one class per coherent port")
+        self.classes += ["RC"] * n_iop
         self.seed = seed
         self.views = {v.port: v for v in (client_views or [])}
         self.allow_err = allow_err
@@ -199,10 +203,11 @@ class EhnModel:
         self.stats = Counter()
         self.lines = {}
         self.cst = {}                                   # (port, line) -> predicted state
-        self.active = [dict() for _ in range(n_ccp)]    # txnid -> ModelReq until closed
-        self.wd_reqs = [deque() for _ in range(n_ccp)]  # requests waiting for WR_DATA
-        self.wd_lines = [deque() for _ in range(n_ccp)]  # WR_DATA waiting for its request
-        self.snp_q = [list() for _ in range(n_ccp)]     # snoops not yet answered
+        n = self.n_ports
+        self.active = [dict() for _ in range(n)]    # txnid -> ModelReq until closed
+        self.wd_reqs = [deque() for _ in range(n)]  # requests waiting for WR_DATA
+        self.wd_lines = [deque() for _ in range(n)]  # WR_DATA waiting for its request
+        self.snp_q = [list() for _ in range(n)]     # snoops not yet answered
         self.reads = {}                                 # (arid, line) -> [MemMsg]
         self.poison_wait = {}                           # (hid, line) -> (req, observed)
         self.seq = 0
@@ -273,6 +278,46 @@ class EhnModel:
             return
         handler[msg.link](msg)
 
+    def io(self, iop, msg):
+        """A line request of I/O port ``iop`` as the home sees it (doc/units/iobridge.rst),
+        given as a CcpMsg of requester n_ccp + iop (msg.port is overwritten): ``req`` at the
+        bridge's request handshake toward the ingress (GetV or PutV, txnid, line address);
+        ``hdat`` per GetV line delivered on the port's data stream (both beats; grant
+        GRANT_V, ack count 0, poison, err); ``hrsp`` per COMP or ERR for the source;
+        ``crsp`` per COMP_ACK event (opcode RSPC_COMP_ACK, hid the entry); ``cdat`` WR_DATA
+        per read of a PutV's slot by the memory interface (txnid, data, byte enables),
+        paired with its request by txnid, as the slot index says, not by order."""
+        if not 0 <= iop < self.n_iop:
+            self._err(f"I/O message on I/O port {iop} outside 0..{self.n_iop - 1}")
+            return
+        msg.port = self.n_ccp + iop
+        if msg.link == "cdat":
+            self._io_wr_data(msg)
+            return
+        handler = {"req": self._on_req, "hrsp": self._on_hrsp, "crsp": self._on_crsp,
+                   "hdat": self._on_hdat}
+        if msg.link not in handler:
+            self._err(f"I/O port {iop}: no {msg.link!r} messages on an I/O port")
+            return
+        handler[msg.link](msg)
+
+    def _io_wr_data(self, msg):
+        q = self.wd_reqs[msg.port]
+        req = next((r for r in q if r.txnid == msg.txnid), None)
+        if req is None:
+            if any(r.txnid == msg.txnid and r.data is not None
+                   for r in self.active[msg.port].values()):
+                return          # the slot read again for the same request (a second write)
+            self._err("I/O write data read for no PutV waiting for it", msg.port, msg.txnid)
+            return
+        q.remove(req)
+        req.data, req.be, req.dpoison, req.data_cycle = msg.data, msg.be, msg.poison, msg.cycle
+
+    def port_name(self, port):
+        if port >= self.n_ccp:
+            return f"I/O port {port - self.n_ccp}"
+        return f"port {port}"
+
     def mem(self, msg):
         index = msg.addr >> 6
         if msg.kind == "read":
@@ -301,6 +346,10 @@ class EhnModel:
             self._err("REQ reuses a txnid that is still outstanding", msg.port, msg.txnid,
                       req.line)
         if op is None or (self.classes[msg.port] == "RC" and op in R.RC_ILLEGAL):
+            req.expect_drop = True
+        if op == "ATOMIC" and not aop_legal(msg.aop):
+            # doc/units/atomic.rst: an illegal aop (10 to 15) is answered RSPH_ERR like an
+            # illegal opcode (its data released unwritten)
             req.expect_drop = True
         self.active[msg.port][msg.txnid] = req
         self._line(req.line).pending.append(req)
@@ -861,7 +910,8 @@ class EhnModel:
                     self._rerr(req, f"forwarded clean data from port {fwd.port} differs from the "
                                "memory image", exp=_hx(ln.mem), obs=_hx(base))
         if kind == "DATA" and rule.rsp == "DATA":
-            self._check_data(req, ln, rule, msg, base, base_poison)
+            opd_poison = req.op == "ATOMIC" and req.data is not None and req.dpoison
+            base_poison = self._check_data(req, ln, rule, msg, base, base_poison, opd_poison)
 
         # memory writes and the line's value
         if rule.wr:
@@ -870,9 +920,13 @@ class EhnModel:
             if req.data is None:
                 self._rerr(req, "ATOMIC without WR_DATA")
             else:
-                new, mask = atomic_apply(base, req.data, req.addr, req.aop, req.asize)
-                self._mem_write(ln, new, mask | (FULL_BE if base_dirty else 0), base_poison,
+                # doc/units/atomic.rst: the whole line is written back, unchanged and
+                # poisoned when the line or the operand was poisoned
+                res = atomic_op(base, req.data, req.addr, req.aop, req.asize,
+                                line_poison=base_poison, opd_poison=req.dpoison)
+                self._mem_write(ln, res.new_line, FULL_BE, res.write_poison,
                                 f"{req.desc()} row {rule.name} atomic result")
+                self.stats["atomic_results"] += 1
         if rule.wb and fwd is not None and fwd.answer == "SNP_DIRTY":
             self._mem_write(ln, fwd.data, FULL_BE, fwd.poison,
                             f"{req.desc()} row {rule.name} forwarded dirty data")
@@ -967,7 +1021,9 @@ class EhnModel:
                     self._err(f"{where}: written data differs at bytes {bad[:8]}",
                               line=ln.index, exp=_hx(data), obs=_hx(obs.data))
 
-    def _check_data(self, req, ln, rule, msg, base, base_poison):
+    def _check_data(self, req, ln, rule, msg, base, base_poison, opd_poison=False):
+        """Check a DATA line; returns the poison of its source (the memory read's error
+        included, when the read has been seen)."""
         self.stats["data_checks"] += 1
         exp_poison = base_poison
         if rule.data == "mem":
@@ -977,17 +1033,21 @@ class EhnModel:
             else:
                 # the read may be published after the line it fed; a poisoned delivery
                 # without a poisoned source is decided when the read arrives or at finish
-                self.poison_wait[(msg.hid, ln.index)] = (req, msg.poison, exp_poison)
+                self.poison_wait[(msg.hid, ln.index)] = (req, msg.poison,
+                                                         exp_poison or opd_poison)
                 exp_poison = exp_poison or bool(msg.poison)
         else:
             self.reads.pop((msg.hid, ln.index), None)   # speculative read, dropped
         self.stats["poison_checks"] += 1
+        src_poison = exp_poison
+        exp_poison = exp_poison or opd_poison   # an ATOMIC's old line poisoned by its operand
         if bool(msg.poison) != bool(exp_poison):
             self._rerr(req, "poison of the delivered line", exp=exp_poison, obs=msg.poison)
         if base is not None and not exp_poison and msg.data != base:
             src = "memory image" if rule.data == "mem" else "owner's forwarded data"
             exp, obs = _diff(base, msg.data)
             self._rerr(req, f"data delivered differs from the {src}", exp=exp, obs=obs)
+        return src_poison
 
     def _resolve_poison(self, wait, rd):
         req, observed, base = wait
@@ -1113,7 +1173,7 @@ class EhnModel:
         """
         new = EhnModel(self.n_ccp, self.proto, self.port_classes, self.seed,
                        client_views=list(self.views.values()), allow_err=self.allow_err,
-                       trk_depth=self.trk_depth)
+                       trk_depth=self.trk_depth, n_iop=self.n_iop)
         new.dir_err_lines = set(self.dir_err_lines)
         new.errors, new.notes, new.stats = self.errors, self.notes, self.stats
         new.seq = self.seq
@@ -1161,7 +1221,7 @@ class EhnModel:
     def finish(self):
         for ln in list(self.lines.values()):
             self._try_evicts(ln, final=True)
-        for port in range(self.n_ccp):
+        for port in range(self.n_ports):
             for req in list(self.active[port].values()):
                 if req.answered:
                     self._rerr(req, "COMP_ACK never seen", exp="COMP_ACK", obs="none")

@@ -5,10 +5,23 @@ mode grants them: the snoop answers below already follow doc/protocol.rst "Clien
 on snoops" for MESI, MOESI and MESIF); a release-consistency (RC) client holds V and I only
 and uses GetV and PutV with byte enables.
 
-Tests call the coroutines read(), write(), evict() and, for RC, release() and acquire().
+Tests call the coroutines read(), write(), evict(), atomic() and, for RC, release() and
+acquire().
 Each waits until the line has no outstanding request (ordering rule 6: one request per
 line), then hits locally or issues a request; several lines may be outstanding at once
 (distinct txnids; at most CCP_WD_SLOTS requests with data, rule 5).
+
+Stores: a store that needs its line (GetM, or GetV on an RC client) is applied to the line in
+the same step that installs the grant, before any other task of the client can run: another
+task's acquire (which drops clean V lines) or release cannot fall between the grant and the
+store, so no store is lost when several threads share one port.
+
+Far atomics (atomic()): the operand goes on WR_DATA at the word's byte lanes of beat addr[5]
+(CAS: the compare value there, the swap value at the same lanes of the other beat; byte
+enables on those lanes); the home returns the old line as DATA with GRANT_NONE and ack
+count 0, nothing is installed and COMP_ACK follows. A MESI-class client holding the line in
+E, M or O writes it back first (an owner's ATOMIC is illegal, row AT4); an RC client writes
+its dirty bytes back with PutV and drops the line first.
 
 Completion: a Get (GetS, GetM, GetV) is complete when DATA (or GRANT) and all ack_cnt
 relayed INV_ACKs have arrived; the client then sends COMP_ACK with the DATA's hid and
@@ -128,9 +141,12 @@ class CcpClientCache:
             self.changed.clear()
             await self.changed.wait()
 
-    async def _request(self, opcode, line, data=None, be=None):
-        """Issue one request for a line that the caller has checked is not busy."""
-        txn = CcpClientTxn(opcode, line, with_data=opcode in WITH_DATA)
+    async def _request(self, opcode, line, data=None, be=None, store=None, addr=None, aop=0,
+                       asize=0, poison=False):
+        """Issue one request for a line that the caller has checked is not busy. ``store``
+        (offset, bytes) is applied when the grant is installed; ``addr`` is the request's
+        byte address (the line when None; an ATOMIC's word address)."""
+        txn = CcpClientTxn(opcode, line, with_data=opcode in WITH_DATA, store=store)
         self.busy[line] = txn
         while not self.free_ids or (txn.with_data and self.wd_out >= D.CCP_WD_SLOTS):
             self.changed.clear()
@@ -138,11 +154,12 @@ class CcpClientCache:
         txn.txnid = self.free_ids.popleft()
         txn.issue_cycle = self.cycle()
         self.txns[txn.txnid] = txn
-        self.drv.send_req(opcode, txn.txnid, line)
+        self.drv.send_req(opcode, txn.txnid, line if addr is None else addr, aop, asize)
         if txn.with_data:
             self.wd_out += 1
             txn.be = be if be is not None else (1 << D.EHN_LINE_BE_W) - 1
-            self.drv.send_line(D.DATC_WR_DATA, txn.txnid, bytes(data), be=txn.be)
+            self.drv.send_line(D.DATC_WR_DATA, txn.txnid, bytes(data), be=txn.be,
+                               poison=poison)
         await txn.done.wait()
         return txn
 
@@ -178,27 +195,56 @@ class CcpClientCache:
             await self._wait_line(line)
             ln = self.lines.get(line)
             st = ln.state if ln is not None else "I"
+            txn = None
             if self.rc:
                 if st != "V":
-                    await self._request(D.REQ_GETV, line)
+                    txn = await self._request(D.REQ_GETV, line, store=(off, bytes(data)))
             elif st == "E":
                 ln.state = "M"               # silent upgrade
             elif st != "M":
-                await self._request(D.REQ_GETM, line)
-            ln = self._line(line)
-            # Between the request's completion and this task running again, another task of
-            # the same client may have invalidated the line (an RC acquire drops clean V
-            # lines): the store then asks for the line again.
-            if ln.state in ("M", "V"):
-                break
-        else:
-            self._err(f"store to line {line:#x} found state {ln.state} after {STORE_TRIES} "
-                      f"requests")
+                txn = await self._request(D.REQ_GETM, line, store=(off, bytes(data)))
+            if txn is not None:
+                if txn.store_done:
+                    return
+                continue                     # the request failed: ask again
+            self._apply_store(self._line(line), off, data)
             return
+        self._err(f"store to line {line:#x} not performed after {STORE_TRIES} requests")
+
+    def _apply_store(self, ln, off, data):
         ln.data[off:off + len(data)] = data
         ln.poison = False
         if self.rc:
             ln.dirty_be |= ((1 << len(data)) - 1) << off
+
+    async def atomic(self, addr, aop, asize, operand, swap=0, opd_poison=False):
+        """A far atomic at addr: (old line, poisoned, failed) once its DATA (or ERR) has
+        arrived. operand and swap are integers of the size (ASIZE_32 or ASIZE_64);
+        opd_poison sends the operand's WR_DATA beats poisoned."""
+        line = addr & LINE_MASK
+        while True:
+            await self._wait_line(line)
+            ln = self.lines.get(line)
+            st = ln.state if ln is not None else "I"
+            if self.rc and st == "V":
+                if ln.dirty_be:
+                    await self._request(D.REQ_PUTV, line, ln.data, ln.dirty_be)
+                    continue
+                ln.state = "I"
+            elif not self.rc and st in ("E", "M", "O"):
+                await self.evict(line)
+                continue
+            break
+        n = 8 if asize == D.ASIZE_64 else 4
+        off = (addr - line) // n * n
+        opd = bytearray(D.EHN_LINE_BYTES)
+        opd[off:off + n] = (operand & ((1 << 8 * n) - 1)).to_bytes(n, "little")
+        other = off ^ (D.EHN_LINE_BYTES // 2)
+        opd[other:other + n] = (swap & ((1 << 8 * n) - 1)).to_bytes(n, "little")
+        be = (((1 << n) - 1) << off) | (((1 << n) - 1) << other)
+        txn = await self._request(D.REQ_ATOMIC, line, bytes(opd), be, addr=addr, aop=aop,
+                                  asize=asize, poison=opd_poison)
+        return bytes(txn.data), txn.poison, txn.failed
 
     async def evict(self, addr):
         """Replace a line: PutS, PutE, PutM or PutO (RC: PutV of dirty bytes, or drop)."""
@@ -383,6 +429,9 @@ class CcpClientCache:
                 ln.data = bytearray(txn.data)
                 ln.poison = txn.poison
             ln.dirty_be = 0
+            if txn.store is not None and ln.state in ("M", "V"):
+                self._apply_store(ln, *txn.store)
+                txn.store_done = True
         # a DATA for ATOMIC also frees its write-data slot (rule 5)
         self._release_slot(txn)
         txn.comp_queued = True

@@ -23,4 +23,6 @@ class CcpClientTxn:
     grant: int = -1                    # grant of DATA or GRANT, installed at completion
     data: bytes = b""                  # DATA's line (empty for GRANT)
     poison: bool = False
+    store: tuple = None                # (offset, bytes) of a store installed with the grant
+    store_done: bool = False           # the store was applied when the grant was installed
     done: Event = field(default_factory=Event)

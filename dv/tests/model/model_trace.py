@@ -32,12 +32,13 @@ class FakeView:
 
 
 class Trace:
-    def __init__(self, n_ccp=4, proto=None, classes=None, seed=7, views=False, trk_depth=16):
+    def __init__(self, n_ccp=4, proto=None, classes=None, seed=7, views=False, trk_depth=16,
+                 n_iop=0):
         proto = D.PROTO_MESI if proto is None else proto
         classes = classes or [D.CLASS_MESI] * n_ccp
         self.views = [FakeView(p) for p in range(n_ccp)] if views else None
         self.m = EhnModel(n_ccp, proto, classes, seed, client_views=self.views,
-                          trk_depth=trk_depth)
+                          trk_depth=trk_depth, n_iop=n_iop)
         self.seed = seed
         self.cyc = 0
 
@@ -95,6 +96,29 @@ class Trace:
 
     def relay_inv_ack(self, port, txnid):
         self._c(port=port, link="hrsp", opcode=D.RSPH_INV_ACK, txnid=txnid)
+
+    # I/O port line requests as the home sees them (EhnModel.io)
+    def _io(self, iop, **kw):
+        self.cyc += 1
+        self.m.io(iop, CcpMsg(port=0, cycle=self.cyc, **kw))
+
+    def io_req(self, iop, txnid, opcode, addr):
+        self._io(iop, link="req", opcode=opcode, txnid=txnid, addr=addr)
+
+    def io_data(self, iop, txnid, hid, data, poison=False, err=False):
+        self._io(iop, link="hdat", opcode=D.DATH_DATA, txnid=txnid, hid=hid, grant=D.GRANT_V,
+                 data=data, poison=poison, err=err)
+
+    def io_comp_ack(self, iop, hid):
+        self._io(iop, link="crsp", opcode=D.RSPC_COMP_ACK, hid=hid)
+
+    def io_wr_data(self, iop, txnid, data, be, poison=False):
+        self._io(iop, link="cdat", opcode=D.DATC_WR_DATA, txnid=txnid, data=data, be=be,
+                 poison=poison)
+
+    def io_comp(self, iop, txnid, opcode=None):
+        self._io(iop, link="hrsp", opcode=D.RSPH_COMP if opcode is None else opcode,
+                 txnid=txnid)
 
     def mem_read(self, arid, addr, resp=0):
         self.m.mem(MemMsg(port=0, kind="read", cycle=self.cyc, axi_id=arid, addr=addr,
