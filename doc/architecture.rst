@@ -55,9 +55,11 @@ Direct transfer       ``rtl/dtx``                 Memory read data and forwarded
 Atomic unit           ``rtl/atomic``              Built, not yet wired into ``ehn_top``
                                                   (``doc/units/atomic.rst`` states the
                                                   interfaces it expects).
-I/O coherence bridge  ``rtl/iob``                 Built, not yet wired into ``ehn_top``
-                                                  (``doc/units/iobridge.rst``); the ingress
-                                                  has its request input.
+I/O coherence bridge  ``rtl/iob``                 AXI4 slave ports in; GetV / PutV line
+                                                  requests to the ingress; line data,
+                                                  responses and PutV data reads back
+                                                  (``doc/units/iobridge.rst``, which lists
+                                                  what is not yet connected).
 Memory interface      ``rtl/memif``               Read and write requests in; AXI4 masters;
                                                   memory read data out.
 Safety manager        ``rtl/safety``              Fault collector (status, first-error and
@@ -342,6 +344,11 @@ mw_valid / mw_ready   1 / 1           write request; the memory interface copies
 mw_trk                TRK_W
 mw_line               LINE_W
 mw_port / mw_slot     CCP_PORT_W / 1  write-data slot holding the data
+mw_io                 1               the entry's requester is an I/O port (SRC_IO_B):
+                                      the data is in the I/O bridge's write slot,
+                                      port ``mw_port``
+mw_txnid              6               the entry's txnid (for ``mw_io``: the bridge's
+                                      slot)
 mw_done_valid         1               (memory interface out) the write is in the
 mw_done_trk           TRK_W           write-back buffer and visible to later reads
 ====================  ==============  ===============================================
@@ -351,6 +358,12 @@ Write-data slot read port (``ehn_memif`` out, ``ehn_ingress`` in and back):
 returns ``wd_rd_data`` (512), ``wd_rd_be`` (64), ``wd_rd_poison`` (1). ``wd_rel_valid``,
 ``wd_rel_port``, ``wd_rel_slot`` free a slot; the ingress has two such release inputs, one from
 the memory interface (data copied) and one from the tracker (stale Put, ``act_wd_drop``).
+
+I/O write-data read port (``ehn_memif`` out, ``ehn_iob`` in and back): for a write with
+``mw_io``, ``io_rd_valid`` (1), ``io_rd_port`` (CCP_PORT_W, the I/O port) and ``io_rd_txnid``
+(6) in the handshake cycle; the bridge returns ``wd_rd_data`` (512) and ``wd_rd_be`` (64) in
+the next cycle from its write-line RAM. No poison (AXI4 write data carries none), no release
+(the bridge frees its slot at the COMP or ERR).
 
 Memory interface to direct transfer: read data, one stream per memory port m
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -393,7 +406,9 @@ count zero), ``rsp_txnid`` (6), ``rsp_hid`` (CCP_HID_W), ``rsp_grant``, ``rsp_ac
 tracker in) pulses, registered, when a response leaves port n's tracker queue; the tracker
 counts ``CCP_HRSP_Q_DEPTH`` credits per port and selects a response only for a port with
 credits, so ``rsp_ready`` is high whenever ``rsp_valid`` is and the ``rsp_*`` register never
-waits for one port.
+waits for one port. ``rsp_io`` (1) marks a response to an I/O source (SRC_IO_B set;
+``rsp_port`` is then the I/O port): ``ehn_top`` sends it to the I/O bridge's ``hrsp_*``
+(always ready) instead of the response output, and such a response uses no credit.
 
 Configuration (``ehn_regs`` out, core domain, registered)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

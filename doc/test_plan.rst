@@ -810,7 +810,10 @@ ehn_ccp_port_chk       the six links of a port; SNP line aligned; RSP grant and 
 ehn_axi4_chk           five channels stable while stalled; AxSIZE, burst type, FIXED length,
                        WRAP length and alignment, INCR within 4 KiB; WLAST on beat AWLEN+1;
                        B only after the write's address and last data beat; R only for an ID
-                       with a read outstanding, RLAST on beat ARLEN+1 per ID
+                       with a read outstanding, RLAST on beat ARLEN+1 per ID. On the I/O
+                       ports (MASTER_RULES 0) the burst-form and WLAST rules of the master
+                       are not asserted (the bridge answers them) and W bursts are framed
+                       by AWLEN, as the bridge frames them
 ehn_apb4_chk           PENABLE only with PSEL; setup then access; access held until PREADY
                        with address, control and data stable; PENABLE drops after completion;
                        PSTRB zero on reads; PREADY, PSLVERR, PRDATA known when sampled

@@ -7,6 +7,7 @@
 -f rtl/snoop/snoop.f
 -f rtl/dtx/dtx.f
 -f rtl/memif/memif.f
+-f rtl/iob/iob.f
 -f rtl/safety/safety.f
 -f rtl/regs/regs.f
 rtl/top/ehn_top.v

@@ -253,7 +253,7 @@ Event                       Effect
 ==========================  ===============================================================
 admission offer (the first  ``cnt[n]`` + 1 (not for a credited request: its credit was
 cycle a head of port n is   counted at the grant); the I/O bridge's requests are not
-offered to the output       counted (the bridge is not built)
+offered to the output       counted (see below)
 register)
 RETRY of a head             ``rty_get[n]`` or ``rty_put[n]`` + 1
 credit grant to port n      ``cnt[n]`` + 1, ``rty_<class>[n]`` - 1, ``crd_<class>[n]`` + 1
@@ -288,7 +288,19 @@ port to have no retried request waiting, a credit needs one), and never take poo
 one class (a pool admission of a class needs no port to wait for a credit of that class); a
 Get-class and a Put-class consumption together fit because ``RSV_PUT >= 1``. Frees are applied a
 cycle late, which only delays an admission. So the ingress never admits more than REQ_ENTRIES
-requests and a credited request is always admitted.
+coherent requests and a credited request is always admitted once the tracker has an entry.
+
+The I/O bridge's requests are outside this accounting: the bridge cannot take RETRY, so its
+request is granted whenever it is valid (and HN_CTRL.EN is 1), and its entries are not
+counted in ``cnt`` or ``shr``. The tracker's ``in_ready`` (a free request entry) is what stops
+it and, while I/O requests hold entries the accounting believes free, also stops an admitted
+coherent request in the output register, and with it all ports' admissions, until an entry
+frees. Nothing is lost or overcommitted (the tracker never takes a request without a free
+entry, and I/O entries complete without any AXI master's help: a GetV when its line is in the
+bridge, a PutV when its data is in the write-back buffer), but the per-port reserves no longer
+guarantee a coherent port an entry while the bridge holds many: a bridge port can hold up to
+IOB_RD_SLOTS + IOB_WR_SLOTS entries (40 by default), more than edge-pair's 14 request entries.
+Counting the bridge as one more requester with its own reserve is not built.
 
 A request sent with a credit is eligible without the admission check. A head that is neither
 eligible nor ``err`` (no entry for it) is retired with RETRY once its data, if any, is paired

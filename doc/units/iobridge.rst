@@ -11,10 +11,12 @@ transfer and the tracker's response output. Read and write data are buffered in 
 the coherent pipeline never waits for an AXI master, and the bursts of one AXI ID never wait for
 another ID's memory latency.
 
-Status: the unit is built (``rtl/iob``) and not yet wired into ``ehn_top``; the I/O ports of
-``ehn_top`` still tie AWREADY, WREADY and ARREADY low and never answer. Wiring needs the
-interfaces this page expects of the ingress, direct transfer, the tracker and the memory
-interface (below). What was run on the unit is listed under "Built so far" at the end.
+Status: the unit is built (``rtl/iob``) and instantiated in ``ehn_top`` as ``u_iob``: the I/O
+ports of ``ehn_top`` are its AXI4 slave ports, its line requests enter the ingress's I/O
+input, the memory interface reads an I/O PutV's line through ``wd_rd_*`` and the tracker's
+responses of I/O sources are routed to ``hrsp_*``. Which of the other units' interfaces are
+connected is listed under `Connection in ehn_top`_ below; what was run is listed under
+"Built so far" at the end.
 
 =======================  ================================================================
 Module                   Function
@@ -123,21 +125,36 @@ Group                     Dir   Meaning
 AWCACHE, AWPROT, AWQOS, ARCACHE, ARPROT and ARQOS are accepted and not used: every I/O access is
 coherent and the merge is round-robin.
 
-Interfaces expected of other units (not yet present; the wiring into ``ehn_top`` comes with
-them):
+Connection in ehn_top
+---------------------
 
-- Ingress: the existing ``iob_req_*`` input (src, opcode, txnid, addr; valid/ready) as built.
-  ``iob_req_full_o`` is not taken yet, so a full-line PutV is merged like a partial one (the
-  memory bytes are the same; the owner's line is still forwarded and written first).
-- Direct transfer: a DAT stream per I/O port for requesters with ``SRC_IO_B`` set (today such
-  data is recorded as DROP). The bridge never stalls it.
-- Tracker: its response output delivers RSPH_COMP and RSPH_ERR of I/O sources on ``hrsp_*`` (the
-  bridge never stalls it), and its completion intake takes ``cack_*`` beside the coherent ports'
-  ``comp_*``.
-- Memory interface: a PutV of an I/O source reads its data through ``wd_rd_*`` (port from the
-  source, slot from the txnid) with one cycle of read latency, instead of the coherent ports'
-  combinational write-data slot read; the bridge frees the slot at COMP or ERR, so no release
-  input is needed.
+- Ingress: ``iob_req_*`` into the ingress's I/O request input (src, opcode, txnid, addr;
+  valid/ready). The ingress gives the request CLASS_RC, arbitration weight 1, and grants it
+  only while HN_CTRL.EN is 1. ``iob_req_full_o`` is not taken, so a full-line PutV is merged
+  like a partial one (the memory bytes are the same; the owner's line is still forwarded and
+  written first).
+- Tracker, responses: the tracker's ``rsp_*`` register carries ``rsp_io`` (the entry's
+  requester has SRC_IO_B set); ``ehn_top`` gives such a response to ``hrsp_*``
+  (``hrsp_port_i`` = ``rsp_port``, the I/O port) and answers the tracker's ``rsp_ready`` with
+  1 for it; every other response goes to the coherent RSP output as before. An I/O response
+  uses no response credit.
+- Memory interface: a write with ``mw_io`` (an I/O PutV) reads its line through ``wd_rd_*``
+  (port from ``mw_port``, slot from ``mw_txnid``) in the write handshake cycle; the line and
+  byte enables come back one cycle later and enter the write-back buffer's intake stage B
+  (``doc/units/memory_interface.rst``). The bridge frees the slot at COMP or ERR; the memory
+  interface sends no release for it.
+- Direct transfer: the DAT stream per I/O port (``iod_*`` in ``ehn_top``) into ``dat_*``; the
+  bridge never stalls it.
+- Tracker, completions: ``cack_*`` into the tracker's ``iob_cack_*`` intake beside the coherent
+  ports' ``comp_*``.
+- Faults: ``flt_proto_o`` and ``flt_excl_o`` of all ports are ORed into FLT_IOP_PROTO (the
+  record's port field is not yet filled: zero).
+
+Not yet connected in this revision: the tracker's ``rsp_io`` and ``mw_io`` / ``mw_txnid``
+(tied to 0 in ``ehn_top``, so I/O responses still reach the coherent RSP output and an I/O
+PutV would read a coherent write-data slot), direct transfer's I/O line data (``dat_*`` tied
+to 0; direct transfer still drops it) and the tracker's ``iob_cack_*`` intake (``cack_*``
+unused). Until they are, an I/O read or write is accepted on AXI and never answered.
 
 Burst handling
 --------------
@@ -262,7 +279,13 @@ Stalls
 Known weaknesses of the built part
 ----------------------------------
 
-- No bound AXI checker and no committed test of this unit exist yet.
+- No committed test of this unit exists yet. The bound AXI4 checker of each I/O port
+  (``dv/assertions``, ``ehn_axi4_chk`` with ``MASTER_RULES`` 0) asserts the slave's rules;
+  the master's burst-form and WLAST rules are not asserted there because the bridge answers
+  their violations as specified above.
+- The ingress does not count the bridge's requests in its admission accounting
+  (``doc/units/ingress.rst``): many I/O requests can fill the tracker's request entries and
+  stall coherent admissions until they free.
 - Timing, by gate count only (not synthesized): the R sender's grant path (the registered
   answer requests and their masks, the ordering table's arbiter, the row and slot AND-OR
   selects, the slot index encoder) is about 24 gate levels, at the edge of what 500 MHz allows.
@@ -301,10 +324,18 @@ into the registered ``iob_req_*`` output, the decode of COMP and ERR by port and
 write-data read port with its registered port select). Every function of this page is in RTL
 except the items below.
 
-Not yet done: the unit is not instantiated in ``ehn_top`` (its I/O ports still tie AWREADY,
-WREADY and ARREADY low); wiring needs the interfaces listed under Ports from the ingress, direct
-transfer, the tracker and the memory interface. A stray COMP, ERR or DATA is ignored and not
-reported.
+Not yet done: the connections listed at the end of `Connection in ehn_top`_. A stray COMP,
+ERR or DATA is ignored and not reported.
+
+Change after the development checks below: the read side's slot index of the lowest free
+slot, and each row's head-slot index, are now registered beside their one-hot vectors
+(encoded from the first-one output before the register, and loaded with the one-hot),
+instead of being encoded from the registered one-hots. The write side's free-slot index
+likewise. The bound one-hot checker of ``ehn_onehot_enc`` (a combinational check) fired on
+the registered one-hots before the first reset, under random initial state. The development
+checks below were run on the revision before this change; at the top level, edge-pair's
+``read_miss``, ``rc_getv_putv`` and ``ar_latency_idle`` pass with the bridge instantiated (no
+I/O traffic in them).
 
 Run on the built modules (no test of this unit is in the repository; the unit's tests are to be
 written by others from this page):

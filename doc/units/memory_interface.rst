@@ -60,10 +60,17 @@ Signal                 Dir     Meaning
 ``rd_*``               in/out  read request (valid/ready): ``rd_trk_i`` (becomes ARID),
                                ``rd_line_i``. ``rd_ready_o`` is constant 1 (see `Reads`_)
 ``wr_*``               in/out  write request (valid/ready): ``wr_trk_i``, ``wr_line_i``, and the
-                               write-data slot ``wr_port_i`` / ``wr_slot_i``
+                               write-data slot ``wr_port_i`` / ``wr_slot_i``; ``wr_io_i``: an
+                               I/O PutV, whose line is in the I/O bridge (port ``wr_port_i``,
+                               slot named by ``wr_txnid_i``, 6 bits)
 ``wd_rd_*``            out/in  slot read port: ``wd_rd_port_o`` / ``wd_rd_slot_o`` equal
                                ``wr_port_i`` / ``wr_slot_i`` (combinational); the slot's line
                                (512), byte enables (64) and poison come back in the same cycle
+``io_rd_*``            out/in  I/O bridge read port, for a write with ``wr_io_i``:
+                               ``io_rd_valid_o`` (the handshake), ``io_rd_port_o`` =
+                               ``wr_port_i``, ``io_rd_txnid_o`` = ``wr_txnid_i`` in the
+                               handshake cycle; ``io_rd_data_i`` (512) and ``io_rd_be_i`` (64)
+                               in the next cycle
 ``wd_rel_*``           out     slot release pulse (port, slot), one cycle after the write
                                handshake
 ``wr_done_*``          out     write-done pulse (trk), one cycle after the write handshake: the
@@ -233,7 +240,17 @@ would read it), the RAM read is skipped and the row stage B wrote in t+1 (held i
 is used instead. The entry's index is pushed into the port's write queue in t+2. ``wd_rel_*``
 and ``wr_done_*`` pulse in t+1 for a tracker write only: a forwarded line holds
 no slot, and its completion is reported by direct transfer (``fwd_done``, after the ``swb``
-handshake). ``swb_trk_i`` is not used by the logic; it names the entry for checkers and
+handshake).
+
+An I/O PutV (``wr_io_i``) has its line in the I/O bridge's write-line RAM, a synchronous RAM
+that answers one cycle after its address. The write is accepted like any tracker write (same
+readiness, same line compare and entry choice in t); ``io_rd_valid_o`` pulses in t with the
+bridge port and txnid, and the bridge's data and byte enables arrive in t+1, when the write is
+in stage A (it only registers data there); stage B takes them instead of stage A's registered
+copy (``in_late_i`` of ``ehn_memif_wbb``). So the row is written in t+2 as for any write, the
+entry answers lookups from t+1, and ``wr_done_*`` pulses in t+1. The write is not poisoned
+(AXI4 write data carries no poison) and pulses no ``wd_rel_*`` (it holds no ingress slot; the
+bridge frees its slot when the tracker's COMP or ERR reaches it, after ``wr_done``). ``swb_trk_i`` is not used by the logic; it names the entry for checkers and
 waveforms.
 
 Two writes to one line. Both may be in the buffer at once. The newer entry is built as the
@@ -320,7 +337,9 @@ read handshake, port idle        ARVALID in t+1 (the architecture's cycle 4 to c
 read handshake behind others     in order behind the port's waiting reads, one AR per cycle
 R beat accepted (RVALID/RREADY)  ID stage in t+1, merge stage in t+2, on ``md_valid`` in t+3
                                  (when no beat waits ahead of it)
-write handshake                  ``wd_rel``, ``wr_done`` in t+1; the entry answers read lookups
+write handshake                  ``wd_rel`` (not for an I/O PutV), ``wr_done`` in t+1; an I/O
+                                 PutV's ``io_rd_valid`` in t, its data in t+1; the entry answers
+                                 read lookups
                                  from t+1; its row is in the RAM at the end of t+2; head of
                                  its write queue in t+3; row read in t+3 when not blocked and
                                  the line queue has room; AWVALID and WVALID (beat 0) in t+5

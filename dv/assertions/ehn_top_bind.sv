@@ -440,17 +440,21 @@ module ehn_top_bind (
   endgenerate
 
   // -------------------------------------------------------------------------
-  // I/O ports (AXI4 slaves, no AWUSER)
+  // I/O ports (AXI4 slaves, no AWUSER). The bridge answers illegal bursts and a WLAST that
+  // disagrees with AWLEN (doc/units/iobridge.rst, Burst handling), so the master's rules are
+  // not asserted here; the slave's are (valid held, payload stable, B after the write, R
+  // only for an outstanding read, in order per ID, RLAST on beat ARLEN+1).
   // -------------------------------------------------------------------------
   generate
     for (n = 0; n < N_IOP; n = n + 1) begin : g_iop
       ehn_axi4_chk #(
-        .ID_W    (IOP_ID_W),
-        .ADDR_W  (PA_W),
-        .DATA_W  (IOP_DATA_W),
-        .USER_W  (1),
-        .AW_DEPTH(32),
-        .RD_DEPTH(8)
+        .ID_W        (IOP_ID_W),
+        .ADDR_W      (PA_W),
+        .DATA_W      (IOP_DATA_W),
+        .USER_W      (1),
+        .AW_DEPTH    (32),
+        .RD_DEPTH    (8),
+        .MASTER_RULES(0)
       ) u_iop_chk (
         .clk    (clk),
         .rst_n  (core_rst_n),

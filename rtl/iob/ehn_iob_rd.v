@@ -145,6 +145,8 @@ module ehn_iob_rd (
   wire                    rd_take;
   wire    [ RD_SLOTS-1:0] rd_alloc_oh;
   wire    [   SLOT_W-1:0] rd_alloc_idx;
+  wire    [   SLOT_W-1:0] rd_free_first_idx;
+  reg     [   SLOT_W-1:0] rd_free_idx_q;  // index of rd_free_oh_q
   wire                    rd_ord_ready;
   wire    [RD_BURSTS-1:0] rd_ord_row;
   reg     [RD_BURSTS-1:0] rd_cur_row_q;  // row of the burst being split
@@ -158,12 +160,16 @@ module ehn_iob_rd (
   assign rd_alloc_oh = rd_free_oh_q & {RD_SLOTS{rd_take}};
   assign rd_row = pc_first_i ? rd_ord_row : rd_cur_row_q;
 
+  // The index is encoded before the register, from the first-one output (one-hot or zero
+  // by construction), and registered beside the one-hot.
   ehn_onehot_enc #(
     .N(RD_SLOTS)
   ) u_alloc_enc (
-    .onehot_i(rd_free_oh_q),
-    .idx_o   (rd_alloc_idx)
+    .onehot_i(rd_free_first),
+    .idx_o   (rd_free_first_idx)
   );
+
+  assign rd_alloc_idx = rd_free_idx_q;
 
   always @* begin
     rd_busy_d = (rd_busy_q | rd_alloc_oh) & ~rd_snd_free;
@@ -179,14 +185,16 @@ module ehn_iob_rd (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rd_busy_q    <= {RD_SLOTS{1'b0}};
-      rd_free_oh_q <= {RD_SLOTS{1'b0}};
-      rd_free_ok_q <= 1'b0;
-      rd_cur_row_q <= {RD_BURSTS{1'b0}};
+      rd_busy_q     <= {RD_SLOTS{1'b0}};
+      rd_free_oh_q  <= {RD_SLOTS{1'b0}};
+      rd_free_idx_q <= {SLOT_W{1'b0}};
+      rd_free_ok_q  <= 1'b0;
+      rd_cur_row_q  <= {RD_BURSTS{1'b0}};
     end else begin
-      rd_busy_q    <= rd_busy_d;
-      rd_free_oh_q <= rd_free_first;
-      rd_free_ok_q <= |rd_free_first;
+      rd_busy_q     <= rd_busy_d;
+      rd_free_oh_q  <= rd_free_first;
+      rd_free_idx_q <= rd_free_first_idx;
+      rd_free_ok_q  <= |rd_free_first;
       if (rd_take) begin
         rd_cur_row_q <= rd_row;
       end
@@ -290,11 +298,13 @@ module ehn_iob_rd (
   end
 
   // -------------------------------------------------------------------------
-  // Row state: ID, head slot (one-hot), tail slot
+  // Row state: ID, head slot (one-hot and its index), tail slot
   // -------------------------------------------------------------------------
   reg  [RD_BURSTS*IOP_ID_W-1:0] rw_id_q;
   reg  [RD_BURSTS*RD_SLOTS-1:0] rw_head_q;  // row r at [r*RD_SLOTS +: RD_SLOTS]
   reg  [RD_BURSTS*RD_SLOTS-1:0] rw_head_d;
+  reg  [  RD_BURSTS*SLOT_W-1:0] rw_head_idx_q;  // index of each row's head slot
+  reg  [  RD_BURSTS*SLOT_W-1:0] rw_head_idx_d;
   reg  [  RD_BURSTS*SLOT_W-1:0] rw_tail_q;
   // Sender state used here
   reg                           snd_busy_q;
@@ -331,13 +341,16 @@ module ehn_iob_rd (
   always @* begin
     for (i = 0; i < RD_BURSTS; i = i + 1) begin
       rw_head_d[i*RD_SLOTS+:RD_SLOTS] = rw_head_q[i*RD_SLOTS+:RD_SLOTS];
+      rw_head_idx_d[i*SLOT_W+:SLOT_W] = rw_head_idx_q[i*SLOT_W+:SLOT_W];
       rw_head_ok_d[i]                 = rw_head_ok_q[i];
       if (rd_take && rd_row[i] && (pc_first_i || !rw_head_ok_q[i] ||
                                    (snd_finish && snd_row_q[i] && !snd_next_ok))) begin
         rw_head_d[i*RD_SLOTS+:RD_SLOTS] = rd_free_oh_q;
+        rw_head_idx_d[i*SLOT_W+:SLOT_W] = rd_free_idx_q;
         rw_head_ok_d[i]                 = 1'b1;
       end else if (snd_finish && snd_row_q[i]) begin
         rw_head_d[i*RD_SLOTS+:RD_SLOTS] = snd_next_oh;
+        rw_head_idx_d[i*SLOT_W+:SLOT_W] = snd_next;
         rw_head_ok_d[i]                 = snd_next_ok && !snd_plast_q;
       end
     end
@@ -345,11 +358,13 @@ module ehn_iob_rd (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rw_head_ok_q <= {RD_BURSTS{1'b0}};
-      rw_head_q    <= {(RD_BURSTS * RD_SLOTS) {1'b0}};
+      rw_head_ok_q  <= {RD_BURSTS{1'b0}};
+      rw_head_q     <= {(RD_BURSTS * RD_SLOTS) {1'b0}};
+      rw_head_idx_q <= {(RD_BURSTS * SLOT_W) {1'b0}};
     end else begin
-      rw_head_ok_q <= rw_head_ok_d;
-      rw_head_q    <= rw_head_d;
+      rw_head_ok_q  <= rw_head_ok_d;
+      rw_head_q     <= rw_head_d;
+      rw_head_idx_q <= rw_head_idx_d;
     end
   end
 
@@ -432,7 +447,7 @@ module ehn_iob_rd (
   reg                           snd_gnt_plast;
   reg  [        AXI_RESP_W-1:0] snd_gnt_resp;
   reg                           snd_gnt_bad;
-  wire [            SLOT_W-1:0] snd_gnt_idx;
+  reg  [            SLOT_W-1:0] snd_gnt_idx;
   wire                          snd_issue;
   wire                          snd_space;
   wire [            LOFF_W-1:0] snd_step;  // bytes per beat
@@ -443,9 +458,11 @@ module ehn_iob_rd (
   // The granted row's head slot, then that slot's fields (AND-OR selects over one-hots).
   always @* begin
     snd_gnt_slot = {RD_SLOTS{1'b0}};
+    snd_gnt_idx  = {SLOT_W{1'b0}};
     snd_gnt_id   = {IOP_ID_W{1'b0}};
     for (i = 0; i < RD_BURSTS; i = i + 1) begin
       snd_gnt_slot = snd_gnt_slot | ({RD_SLOTS{rd_ans_gnt[i]}} & rw_head_q[i*RD_SLOTS+:RD_SLOTS]);
+      snd_gnt_idx  = snd_gnt_idx | ({SLOT_W{rd_ans_gnt[i]}} & rw_head_idx_q[i*SLOT_W+:SLOT_W]);
       snd_gnt_id   = snd_gnt_id | ({IOP_ID_W{rd_ans_gnt[i]}} & rw_id_q[i*IOP_ID_W+:IOP_ID_W]);
     end
   end
@@ -468,13 +485,6 @@ module ehn_iob_rd (
       snd_gnt_bad = snd_gnt_bad | (snd_gnt_slot[i] && sl_bad_q[i]);
     end
   end
-
-  ehn_onehot_enc #(
-    .N(RD_SLOTS)
-  ) u_gnt_enc (
-    .onehot_i(snd_gnt_slot),
-    .idx_o   (snd_gnt_idx)
-  );
 
   // A beat is read only when the R queue has room for it and for the beat in stage B.
   assign snd_space = ({1'b0, rq_count} + {{($clog2(RQ_DEPTH + 1)) {1'b0}}, stb_valid_q}) < RQ_DEPTH;

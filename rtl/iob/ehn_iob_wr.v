@@ -141,6 +141,8 @@ module ehn_iob_wr (
   /* verilator lint_off UNUSEDSIGNAL */
   wire    [  WR_SLOTS-1:0] wr_free_above;  // only the lowest empty slot is used
   /* verilator lint_on UNUSEDSIGNAL */
+  wire    [    SLOT_W-1:0] wr_free_first_idx;
+  reg     [    SLOT_W-1:0] wr_free_idx_q;  // index of wr_free_oh_q
   wire    [    SLOT_W-1:0] wr_free_idx;
   wire                     wr_pc_err;
   wire                     wr_take;
@@ -171,12 +173,16 @@ module ehn_iob_wr (
   assign wr_take = pc_valid_i && pc_ready_o;
   assign wr_row = pc_first_i ? wr_ord_row : wr_cur_row_q;
 
+  // The index is encoded before the register, from the first-one output (one-hot or zero
+  // by construction), and registered beside the one-hot.
   ehn_onehot_enc #(
     .N(WR_SLOTS)
   ) u_free_enc (
-    .onehot_i(wr_free_oh_q),
-    .idx_o   (wr_free_idx)
+    .onehot_i(wr_free_first),
+    .idx_o   (wr_free_first_idx)
   );
+
+  assign wr_free_idx = wr_free_idx_q;
 
   always @* begin
     wr_busy_d = (wr_busy_q | (wr_free_oh_q & {WR_SLOTS{wr_take && !wr_pc_err}})) & ~wr_cmp_free;
@@ -192,15 +198,17 @@ module ehn_iob_wr (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wr_busy_q    <= {WR_SLOTS{1'b0}};
-      wr_free_oh_q <= {WR_SLOTS{1'b0}};
-      wr_free_ok_q <= 1'b0;
-      wr_cur_row_q <= {WR_BURSTS{1'b0}};
-      asm_busy_q   <= 1'b0;
+      wr_busy_q     <= {WR_SLOTS{1'b0}};
+      wr_free_oh_q  <= {WR_SLOTS{1'b0}};
+      wr_free_idx_q <= {SLOT_W{1'b0}};
+      wr_free_ok_q  <= 1'b0;
+      wr_cur_row_q  <= {WR_BURSTS{1'b0}};
+      asm_busy_q    <= 1'b0;
     end else begin
-      wr_busy_q    <= wr_busy_d;
-      wr_free_oh_q <= wr_free_first;
-      wr_free_ok_q <= |wr_free_first;
+      wr_busy_q     <= wr_busy_d;
+      wr_free_oh_q  <= wr_free_first;
+      wr_free_idx_q <= wr_free_first_idx;
+      wr_free_ok_q  <= |wr_free_first;
       if (wr_take) begin
         wr_cur_row_q <= wr_row;
       end

@@ -5,7 +5,9 @@
 // replace the memory bytes when the data returns (overlay).
 // Writes (wr_*): the line is copied from the ingress write-data slot in the handshake cycle
 // into the buffer of its port (ehn_memif_wbb); wd_rel_* and wr_done_* pulse in the next
-// cycle, from which the line is visible to later reads. Forwarded lines (swb_*, all bytes
+// cycle, from which the line is visible to later reads. An I/O PutV's line (wr_io_i) is read
+// from the I/O bridge instead: io_rd_* in the handshake cycle, its data one cycle later
+// (no wd_rel_* pulse: the bridge frees its slot itself). Forwarded lines (swb_*, all bytes
 // enabled) enter the same way, one write of either input per cycle, with no pulses back.
 // Each port's write channel (ehn_memif_wch) issues AW/W from its buffer, retries a write once
 // on an error response, and frees the entry on its final B once no read still uses it.
@@ -29,6 +31,8 @@ module ehn_memif (
   wr_line_i,
   wr_port_i,
   wr_slot_i,
+  wr_io_i,
+  wr_txnid_i,
   wd_rd_port_o,
   wd_rd_slot_o,
   wd_rd_data_i,
@@ -37,6 +41,11 @@ module ehn_memif (
   wd_rel_valid_o,
   wd_rel_port_o,
   wd_rel_slot_o,
+  io_rd_valid_o,
+  io_rd_port_o,
+  io_rd_txnid_o,
+  io_rd_data_i,
+  io_rd_be_i,
   wr_done_valid_o,
   wr_done_trk_o,
   md_valid_o,
@@ -135,6 +144,8 @@ module ehn_memif (
   input wire [LINE_W-1:0] wr_line_i;
   input wire [CCP_PORT_W-1:0] wr_port_i;
   input wire [CCP_WD_SLOT_W-1:0] wr_slot_i;
+  input wire wr_io_i;  // an I/O PutV: its line is in the I/O bridge, port wr_port_i
+  input wire [CCP_TXN_W-1:0] wr_txnid_i;  // the I/O PutV's txnid (names the bridge's slot)
   // Write-data slot read port (ingress) and slot release
   output wire [CCP_PORT_W-1:0] wd_rd_port_o;
   output wire [CCP_WD_SLOT_W-1:0] wd_rd_slot_o;
@@ -144,6 +155,12 @@ module ehn_memif (
   output wire wd_rel_valid_o;
   output wire [CCP_PORT_W-1:0] wd_rel_port_o;
   output wire [CCP_WD_SLOT_W-1:0] wd_rel_slot_o;
+  // I/O bridge write-data read port: select in the write handshake cycle, line one cycle later
+  output wire io_rd_valid_o;
+  output wire [CCP_PORT_W-1:0] io_rd_port_o;
+  output wire [CCP_TXN_W-1:0] io_rd_txnid_o;
+  input wire [EHN_LINE_W-1:0] io_rd_data_i;
+  input wire [EHN_LINE_BE_W-1:0] io_rd_be_i;
   // Write visible to later reads (to the tracker)
   output wire wr_done_valid_o;
   output wire [TRK_W-1:0] wr_done_trk_o;
@@ -307,24 +324,39 @@ module ehn_memif (
   assign mi_in_port   = mi_sel_swb ? mi_swb_port : mi_wr_port;
   assign mi_in_data   = mi_sel_swb ? swb_data_i : wd_rd_data_i;
   assign mi_in_be     = mi_sel_swb ? {EHN_LINE_BE_W{1'b1}} : wd_rd_be_i;
-  assign mi_in_poison = mi_sel_swb ? swb_poison_i : wd_rd_poison_i;
+  // An I/O PutV carries no poison (AXI4 write data has none); its data and byte enables
+  // reach the buffer one cycle late (in_late_i), from the bridge's RAM.
+  assign mi_in_poison = mi_sel_swb ? swb_poison_i : (wd_rd_poison_i && !wr_io_i);
 
   // The slot select is the tracker's registered request, passed straight to the ingress.
   assign wd_rd_port_o = wr_port_i;
   assign wd_rd_slot_o = wr_slot_i;
 
+  // An I/O PutV's line is read from the bridge in the handshake cycle (the bridge's RAM
+  // answers in the next cycle, when the buffer's intake stage A takes it).
+  wire mi_in_late;
+
+  assign mi_in_late    = !mi_sel_swb && wr_io_i;
+  assign io_rd_valid_o = mi_in_gnt[0] && wr_io_i;
+  assign io_rd_port_o  = wr_port_i;
+  assign io_rd_txnid_o = wr_txnid_i;
+
   // Slot release and write-done pulses, registered: tracker writes only (a forwarded line
-  // holds no slot; direct transfer reports its write-back itself).
+  // holds no slot; direct transfer reports its write-back itself). An I/O PutV holds no
+  // ingress slot: it pulses wr_done only.
   reg                     mi_rel_valid_q;
+  reg                     mi_done_valid_q;
   reg [   CCP_PORT_W-1:0] mi_rel_port_q;
   reg [CCP_WD_SLOT_W-1:0] mi_rel_slot_q;
   reg [        TRK_W-1:0] mi_done_trk_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mi_rel_valid_q <= 1'b0;
+      mi_rel_valid_q  <= 1'b0;
+      mi_done_valid_q <= 1'b0;
     end else begin
-      mi_rel_valid_q <= mi_in_gnt[0];
+      mi_rel_valid_q  <= mi_in_gnt[0] && !wr_io_i;
+      mi_done_valid_q <= mi_in_gnt[0];
     end
   end
 
@@ -339,7 +371,7 @@ module ehn_memif (
   assign wd_rel_valid_o  = mi_rel_valid_q;
   assign wd_rel_port_o   = mi_rel_port_q;
   assign wd_rel_slot_o   = mi_rel_slot_q;
-  assign wr_done_valid_o = mi_rel_valid_q;
+  assign wr_done_valid_o = mi_done_valid_q;
   assign wr_done_trk_o   = mi_done_trk_q;
 
   // Reads are always taken: every port's queue holds TRK_DEPTH reads.
@@ -391,6 +423,9 @@ module ehn_memif (
         .in_data_i      (mi_in_data),
         .in_be_i        (mi_in_be),
         .in_poison_i    (mi_in_poison),
+        .in_late_i      (mi_in_late),
+        .late_data_i    (io_rd_data_i),
+        .late_be_i      (io_rd_be_i),
         .free_o         (mi_free[port]),
         .rd_valid_i     (sel_rd),
         .rd_line_i      (rd_line_i),

@@ -4,9 +4,11 @@
 // (in_valid_i) takes the lowest free entry, which answers read lookups from t+1; in t+1 the
 // row of the newest older entry of the same line is read from the RAM (stage A), in t+2 the
 // write's enabled bytes are merged over it and the row is written (stage B), so the newest
-// entry holds every buffered byte of its line. The entry is pushed to the write channel in t+2
-// (push_*). It waits (ent_blocked_o) until that older entry has finished (fin_*), and is freed
-// one cycle after it has finished with no read holding a pin on it.
+// entry holds every buffered byte of its line. A late write (in_late_i: an I/O PutV) brings
+// its data and byte enables in t+1 on late_*, which stage B takes instead of stage A's.
+// The entry is pushed to the write channel in t+2 (push_*). It waits (ent_blocked_o) until
+// that older entry has finished (fin_*), and is freed one cycle after it has finished with
+// no read holding a pin on it.
 // Read lookup (rd_*): combinational compare with the newest entry of each line; an accepted
 // read that hits pins the entry until pin_dec_* releases it.
 // RAM read port: one reader per cycle by fixed priority: stage A's older-row read, the
@@ -24,6 +26,9 @@ module ehn_memif_wbb (
   in_data_i,
   in_be_i,
   in_poison_i,
+  in_late_i,
+  late_data_i,
+  late_be_i,
   free_o,
   rd_valid_i,
   rd_line_i,
@@ -77,6 +82,10 @@ module ehn_memif_wbb (
   input wire [EHN_LINE_W-1:0] in_data_i;
   input wire [EHN_LINE_BE_W-1:0] in_be_i;
   input wire in_poison_i;
+  // A late write: its data and byte enables come one cycle after in_valid_i, on late_*
+  input wire in_late_i;
+  input wire [EHN_LINE_W-1:0] late_data_i;
+  input wire [EHN_LINE_BE_W-1:0] late_be_i;
   output wire free_o;  // an entry is free
   // Read lookup (rd_valid_i: the read is accepted for this port)
   input wire rd_valid_i;
@@ -197,6 +206,7 @@ module ehn_memif_wbb (
   reg  [   EHN_LINE_W-1:0] wbb_a_data_q;
   reg  [EHN_LINE_BE_W-1:0] wbb_a_be_q;
   reg                      wbb_a_poison_q;
+  reg                      wbb_a_late_q;  // the write's data and byte enables are on late_*
   reg                      wbb_a_prev_q;  // an older row is merged under the write
   reg                      wbb_a_byp_q;  // that row is the one stage B writes now
   wire                     wbb_a_rd;  // stage A reads the older row from the RAM
@@ -226,6 +236,7 @@ module ehn_memif_wbb (
       wbb_a_data_q     <= in_data_i;
       wbb_a_be_q       <= in_be_i;
       wbb_a_poison_q   <= in_poison_i;
+      wbb_a_late_q     <= in_late_i;
       wbb_a_prev_q     <= wbb_prev_hit;
       wbb_a_byp_q      <= wbb_prev_hit && wbb_byp_now;
     end
@@ -268,8 +279,8 @@ module ehn_memif_wbb (
     if (wbb_a_valid_q) begin
       wbb_b_idx_q    <= wbb_a_idx_q;
       wbb_b_line_q   <= wbb_a_line_q;
-      wbb_b_data_q   <= wbb_a_data_q;
-      wbb_b_be_q     <= wbb_a_be_q;
+      wbb_b_data_q   <= wbb_a_late_q ? late_data_i : wbb_a_data_q;
+      wbb_b_be_q     <= wbb_a_late_q ? late_be_i : wbb_a_be_q;
       wbb_b_poison_q <= wbb_a_poison_q;
       wbb_b_prev_q   <= wbb_a_prev_q;
       wbb_b_byp_q    <= wbb_a_byp_q;

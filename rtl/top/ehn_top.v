@@ -4,8 +4,8 @@
 // the fault outputs. Units and their interfaces: doc/architecture.rst.
 // Latency: a read into an idle home reaches ARVALID 5 cycles after its REQ handshake.
 // Handshakes: every channel is valid/ready; valid never waits for ready.
-// Not yet implemented and tied off here: snoop issue (SNP links idle), the I/O bridge
-// (I/O ports accept nothing), the atomic unit and the safety manager.
+// Not yet implemented and tied off here: snoop issue (SNP links idle), the atomic unit and
+// the safety manager.
 
 module ehn_top (
   clk,
@@ -454,8 +454,25 @@ module ehn_top (
   wire [        CCP_ASIZE_W-1:0] ing_req_asize;
   wire [      CCP_WD_SLOT_W-1:0] ing_req_wslot;
 
-  // Ingress input of the I/O bridge (not yet implemented)
+  // I/O bridge line requests into the ingress
+  wire                           iob_req_valid;
   wire                           ing_iob_req_ready;
+  wire [              SRC_W-1:0] iob_req_src;
+  wire [      CCP_REQ_OPC_W-1:0] iob_req_opcode;
+  wire [          CCP_TXN_W-1:0] iob_req_txnid;
+  wire [               PA_W-1:0] iob_req_addr;
+  // I/O bridge fault events per I/O port: protocol errors and DECERR; exclusive accesses
+  wire [              N_IOP-1:0] iob_flt_proto;
+  wire [              N_IOP-1:0] iob_flt_excl;
+  // The tracker does not yet mark the writes and responses of I/O sources: tied to "not
+  // I/O" until it does.
+  wire                           trk_mw_io;
+  wire [          CCP_TXN_W-1:0] trk_mw_txnid;
+  wire                           trk_rsp_io;
+
+  assign trk_mw_io    = 1'b0;
+  assign trk_mw_txnid = {CCP_TXN_W{1'b0}};
+  assign trk_rsp_io   = 1'b0;
 
   // Ingress faults: OR over ports (HN_FLT_STATUS) and per port (for the safety manager)
   wire                           ing_flt_parity;
@@ -761,7 +778,7 @@ module ehn_top (
   assign flt_valid[FLT_SNP_TMO] = 1'b0;
   assign flt_valid[FLT_MEM_TMO] = 1'b0;
   assign flt_valid[FLT_MEM_RESP] = mi_flt_mem_resp;
-  assign flt_valid[FLT_IOP_PROTO] = 1'b0;
+  assign flt_valid[FLT_IOP_PROTO] = |{iob_flt_proto, iob_flt_excl};
   assign flt_valid[FLT_DIR_STATE] = 1'b0;
 
   assign flt_port = {
@@ -896,12 +913,12 @@ module ehn_top (
     .snp_dat_beat_o    (ing_snp_dat_beat),
     .snp_dat_data_o    (ing_snp_dat_data),
     .snp_dat_poison_o  (ing_snp_dat_poison),
-    .iob_req_valid_i   (1'b0),
+    .iob_req_valid_i   (iob_req_valid),
     .iob_req_ready_o   (ing_iob_req_ready),
-    .iob_req_src_i     ({SRC_W{1'b0}}),
-    .iob_req_opcode_i  ({CCP_REQ_OPC_W{1'b0}}),
-    .iob_req_txnid_i   ({CCP_TXN_W{1'b0}}),
-    .iob_req_addr_i    ({PA_W{1'b0}}),
+    .iob_req_src_i     (iob_req_src),
+    .iob_req_opcode_i  (iob_req_opcode),
+    .iob_req_txnid_i   (iob_req_txnid),
+    .iob_req_addr_i    (iob_req_addr),
     .req_valid_o       (ing_req_valid),
     .req_ready_i       (ing_req_ready),
     .req_src_o         (ing_req_src),
@@ -966,14 +983,22 @@ module ehn_top (
     .flt_crsp_illegal_o(crsp_flt_port_illegal)
   );
 
+  // The tracker's responses to I/O sources go to the I/O bridge, which is always ready and
+  // returns no response credit; all others to the RSP output.
+  wire rspo_rsp_valid;
+  wire rspo_ccp_rsp_ready;
+
+  assign rspo_rsp_valid = trk_rsp_valid && !trk_rsp_io;
+  assign rspo_rsp_ready = trk_rsp_io || rspo_ccp_rsp_ready;
+
   // Home-to-client RSP output: per-port queues and parity
   ehn_ccp_rsp_out #(
     .N_CCP(N_CCP)
   ) u_ccp_rsp_out (
     .clk               (clk),
     .rst_n             (core_rst_n),
-    .rsp_valid_i       (trk_rsp_valid),
-    .rsp_ready_o       (rspo_rsp_ready),
+    .rsp_valid_i       (rspo_rsp_valid),
+    .rsp_ready_o       (rspo_ccp_rsp_ready),
     .rsp_port_i        (trk_rsp_port),
     .rsp_opcode_i      (trk_rsp_opcode),
     .rsp_txnid_i       (trk_rsp_txnid),
@@ -1214,6 +1239,13 @@ module ehn_top (
   wire [        N_MEM*MEM_ID_W-1:0] mi_flt_b_id;
   wire [          N_MEM*LINE_W-1:0] mi_flt_b_line;
   wire                              mi_top_unused_not_built;
+  // Read of an I/O PutV's line from the I/O bridge: select in the write handshake cycle,
+  // line and byte enables from the bridge's RAM one cycle later
+  wire                              mi_io_rd_valid;
+  wire [            CCP_PORT_W-1:0] mi_io_rd_port;
+  wire [             CCP_TXN_W-1:0] mi_io_rd_txnid;
+  wire [            EHN_LINE_W-1:0] iob_wd_rd_data;
+  wire [         EHN_LINE_BE_W-1:0] iob_wd_rd_be;
 
   assign mi_top_unused_not_built = ^{mi_flt_r_valid, mi_flt_r_kind, mi_flt_r_id, mi_flt_b_valid,
                                      mi_flt_b_kind, mi_flt_b_id, mi_flt_b_line};
@@ -1236,6 +1268,8 @@ module ehn_top (
     .wr_line_i      (trk_mw_line),
     .wr_port_i      (trk_mw_port),
     .wr_slot_i      (trk_mw_slot),
+    .wr_io_i        (trk_mw_io),
+    .wr_txnid_i     (trk_mw_txnid),
     .wd_rd_port_o   (mi_wd_rd_port),
     .wd_rd_slot_o   (mi_wd_rd_slot),
     .wd_rd_data_i   (ing_wd_rd_data),
@@ -1244,6 +1278,11 @@ module ehn_top (
     .wd_rel_valid_o (mi_wd_rel_valid),
     .wd_rel_port_o  (mi_wd_rel_port),
     .wd_rel_slot_o  (mi_wd_rel_slot),
+    .io_rd_valid_o  (mi_io_rd_valid),
+    .io_rd_port_o   (mi_io_rd_port),
+    .io_rd_txnid_o  (mi_io_rd_txnid),
+    .io_rd_data_i   (iob_wd_rd_data),
+    .io_rd_be_i     (iob_wd_rd_be),
     .wr_done_valid_o(mi_mw_done_valid),
     .wr_done_trk_o  (mi_mw_done_trk),
     .md_valid_o     (mi_md_valid),
@@ -1420,42 +1459,118 @@ module ehn_top (
 
   // A lookup is taken only while every port's snoop queue can hold the snoops of the
   // actions that may still come out of the lookup pipeline.
-  assign trk_lk_ready  = sf_lk_ready & snp_space_ok;
+  assign trk_lk_ready = sf_lk_ready & snp_space_ok;
   // The filter (and its scrubber, which takes the slots without a lookup) sees only the
   // lookups the tracker counts as taken: its valid carries the same space condition as the
   // tracker's ready. space_ok is a register, so the valid stays independent of sf_lk_ready.
-  assign sf_lk_valid   = trk_lk_valid & snp_space_ok;
+  assign sf_lk_valid  = trk_lk_valid & snp_space_ok;
 
   // -------------------------------------------------------------------------
-  // Not yet implemented: the I/O bridge (I/O ports accept nothing and answer nothing).
-  // Listed in the README's known issues.
+  // I/O coherence bridge: AXI4 slave ports, GetV / PutV line requests
   // -------------------------------------------------------------------------
+  // The bridge's fault events are ORed into FLT_IOP_PROTO. The GetV line data from direct
+  // transfer and the COMP_ACK events to the tracker are not yet connected: direct transfer
+  // does not yet deliver I/O line data and the tracker has no COMP_ACK intake for I/O
+  // sources.
+  wire [      N_IOP-1:0] iob_cack_valid;
+  wire [N_IOP*TRK_W-1:0] iob_cack_trk;
+  wire                   iob_req_full;
+  wire [      N_IOP-1:0] iob_dat_ready;
+  wire                   iob_hrsp_valid;
+  wire                   iob_hrsp_ready;
 
-  assign iop_awready_o = {N_IOP{1'b0}};
-  assign iop_wready_o  = {N_IOP{1'b0}};
-  assign iop_bid_o     = {N_IOP * IOP_ID_W{1'b0}};
-  assign iop_bresp_o   = {N_IOP * AXI_RESP_W{1'b0}};
-  assign iop_bvalid_o  = {N_IOP{1'b0}};
-  assign iop_arready_o = {N_IOP{1'b0}};
-  assign iop_rid_o     = {N_IOP * IOP_ID_W{1'b0}};
-  assign iop_rdata_o   = {N_IOP * IOP_DATA_W{1'b0}};
-  assign iop_rresp_o   = {N_IOP * AXI_RESP_W{1'b0}};
-  assign iop_rlast_o   = {N_IOP{1'b0}};
-  assign iop_rvalid_o  = {N_IOP{1'b0}};
+  assign iob_hrsp_valid = trk_rsp_valid && trk_rsp_io;
 
-  // Signals whose consumers are not built yet: the I/O bridge (I/O inputs), the receivers of
-  // the safety manager's timeout, injection and isolation requests, and the directory-error
-  // recovery (the protocol engine's act_uncorr). Collected here so that lint reports every
-  // other unused signal.
+  ehn_iob #(
+    .N_IOP     (N_IOP),
+    .IOP_DATA_W(IOP_DATA_W),
+    .IOP_ID_W  (IOP_ID_W),
+    .IOP_ADDR_W(PA_W),
+    .PA_W      (PA_W),
+    .TRK_DEPTH (TRK_DEPTH)
+  ) u_iob (
+    .clk             (clk),
+    .rst_n           (core_rst_n),
+    .iop_awid_i      (iop_awid_i),
+    .iop_awaddr_i    (iop_awaddr_i),
+    .iop_awlen_i     (iop_awlen_i),
+    .iop_awsize_i    (iop_awsize_i),
+    .iop_awburst_i   (iop_awburst_i),
+    .iop_awlock_i    (iop_awlock_i),
+    .iop_awcache_i   (iop_awcache_i),
+    .iop_awprot_i    (iop_awprot_i),
+    .iop_awqos_i     (iop_awqos_i),
+    .iop_awvalid_i   (iop_awvalid_i),
+    .iop_awready_o   (iop_awready_o),
+    .iop_wdata_i     (iop_wdata_i),
+    .iop_wstrb_i     (iop_wstrb_i),
+    .iop_wlast_i     (iop_wlast_i),
+    .iop_wvalid_i    (iop_wvalid_i),
+    .iop_wready_o    (iop_wready_o),
+    .iop_bid_o       (iop_bid_o),
+    .iop_bresp_o     (iop_bresp_o),
+    .iop_bvalid_o    (iop_bvalid_o),
+    .iop_bready_i    (iop_bready_i),
+    .iop_arid_i      (iop_arid_i),
+    .iop_araddr_i    (iop_araddr_i),
+    .iop_arlen_i     (iop_arlen_i),
+    .iop_arsize_i    (iop_arsize_i),
+    .iop_arburst_i   (iop_arburst_i),
+    .iop_arlock_i    (iop_arlock_i),
+    .iop_arcache_i   (iop_arcache_i),
+    .iop_arprot_i    (iop_arprot_i),
+    .iop_arqos_i     (iop_arqos_i),
+    .iop_arvalid_i   (iop_arvalid_i),
+    .iop_arready_o   (iop_arready_o),
+    .iop_rid_o       (iop_rid_o),
+    .iop_rdata_o     (iop_rdata_o),
+    .iop_rresp_o     (iop_rresp_o),
+    .iop_rlast_o     (iop_rlast_o),
+    .iop_rvalid_o    (iop_rvalid_o),
+    .iop_rready_i    (iop_rready_i),
+    .iob_req_valid_o (iob_req_valid),
+    .iob_req_ready_i (ing_iob_req_ready),
+    .iob_req_src_o   (iob_req_src),
+    .iob_req_opcode_o(iob_req_opcode),
+    .iob_req_txnid_o (iob_req_txnid),
+    .iob_req_addr_o  (iob_req_addr),
+    .iob_req_full_o  (iob_req_full),
+    .dat_valid_i     ({N_IOP{1'b0}}),
+    .dat_ready_o     (iob_dat_ready),
+    .dat_txnid_i     ({N_IOP * CCP_TXN_W{1'b0}}),
+    .dat_hid_i       ({N_IOP * CCP_HID_W{1'b0}}),
+    .dat_beat_i      ({N_IOP{1'b0}}),
+    .dat_data_i      ({N_IOP * EHN_BEAT_W{1'b0}}),
+    .dat_poison_i    ({N_IOP{1'b0}}),
+    .dat_err_i       ({N_IOP{1'b0}}),
+    .cack_valid_o    (iob_cack_valid),
+    .cack_trk_o      (iob_cack_trk),
+    .hrsp_valid_i    (iob_hrsp_valid),
+    .hrsp_ready_o    (iob_hrsp_ready),
+    .hrsp_port_i     (trk_rsp_port),
+    .hrsp_opcode_i   (trk_rsp_opcode),
+    .hrsp_txnid_i    (trk_rsp_txnid),
+    .wd_rd_valid_i   (mi_io_rd_valid),
+    .wd_rd_port_i    (mi_io_rd_port),
+    .wd_rd_txnid_i   (mi_io_rd_txnid),
+    .wd_rd_data_o    (iob_wd_rd_data),
+    .wd_rd_be_o      (iob_wd_rd_be),
+    .flt_proto_o     (iob_flt_proto),
+    .flt_excl_o      (iob_flt_excl)
+  );
+
+  // The bridge's ready outputs are constant 1 (the home never waits for it). The full-line
+  // flag of a PutV has no consumer yet: a full-line PutV is merged like a partial one.
+  wire iob_top_unused;
+  assign iob_top_unused = ^{iob_dat_ready, iob_hrsp_ready, iob_req_full, iob_cack_valid,
+                            iob_cack_trk};
+
+  // Signals whose consumers are not built yet: the receivers of the safety manager's
+  // timeout, injection and isolation requests, and the directory-error recovery (the
+  // protocol engine's act_uncorr). Collected here so that lint reports every other unused
+  // signal.
   wire top_unused_not_built;
-  assign top_unused_not_built = ^{iop_awid_i, iop_awaddr_i, iop_awlen_i,
-                                  iop_awsize_i, iop_awburst_i, iop_awlock_i, iop_awcache_i,
-                                  iop_awprot_i, iop_awqos_i, iop_awvalid_i, iop_wdata_i,
-                                  iop_wstrb_i, iop_wlast_i, iop_wvalid_i, iop_bready_i,
-                                  iop_arid_i, iop_araddr_i, iop_arlen_i, iop_arsize_i,
-                                  iop_arburst_i, iop_arlock_i, iop_arcache_i, iop_arprot_i,
-                                  iop_arqos_i, iop_arvalid_i, iop_rready_i, ing_iob_req_ready,
-                                  flt_dir_valid, flt_dir_port, flt_dir_trk, flt_dir_set,
+  assign top_unused_not_built = ^{flt_dir_valid, flt_dir_port, flt_dir_trk, flt_dir_set,
                                   flt_dir_way, ing_flt_req_parity, ing_flt_req_illegal,
                                   ing_flt_dat_parity, ing_flt_dat_illegal, crsp_flt_port_parity,
                                   crsp_flt_port_illegal, sm_tmo_err_valid, sm_tmo_err_kind,

@@ -5,6 +5,9 @@
 // WLAST on beat AWLEN+1 of each write (W bursts follow AW order); B only for a write whose
 // address and last data beat have both been accepted; R only for an ID with a read
 // outstanding and RLAST on beat ARLEN+1 of the oldest read of that ID.
+// MASTER_RULES = 0 (an I/O slave port, whose answers to illegal bursts and to a WLAST that
+// disagrees with AWLEN are specified): the master's burst-form and WLAST rules are not
+// asserted, and a W burst ends on beat AWLEN+1 of its AW, as the slave frames it.
 // Tracking limits (checker only): AW_DEPTH writes between AW and their last W beat, RD_DEPTH
 // reads outstanding per ID; exceeding one fires ax_chk_depth. W beats that arrive before
 // their AW are counted for B but their WLAST is not checked against AWLEN.
@@ -13,12 +16,13 @@
 // Latency: none (checker only). Handshakes: observes the five channels.
 
 module ehn_axi4_chk #(
-  parameter ID_W     = 8,
-  parameter ADDR_W   = 40,
-  parameter DATA_W   = 256,
-  parameter USER_W   = 1,    // AWUSER width (tie to 0 where the port has none)
-  parameter AW_DEPTH = 32,   // writes tracked from AW to last W
-  parameter RD_DEPTH = 4     // reads tracked per ID
+  parameter ID_W         = 8,
+  parameter ADDR_W       = 40,
+  parameter DATA_W       = 256,
+  parameter USER_W       = 1,    // AWUSER width (tie to 0 where the port has none)
+  parameter AW_DEPTH     = 32,   // writes tracked from AW to last W
+  parameter RD_DEPTH     = 4,    // reads tracked per ID
+  parameter MASTER_RULES = 1     // 1: assert the master's burst-form and WLAST rules
 ) (
   input wire                clk,
   input wire                rst_n,
@@ -196,13 +200,17 @@ module ehn_axi4_chk #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   axi_aw_burst_legal :
-  assert property (@(posedge clk) chk_off || !awvalid || burst_ok(awaddr, awlen, awsize, awburst))
+  assert property (@(posedge clk) chk_off || !MASTER_RULES || !awvalid || burst_ok(
+      awaddr, awlen, awsize, awburst
+  ))
   else
     $error(
         "%m: illegal AW burst addr 0x%0h len %0d size %0d burst %0d", awaddr, awlen, awsize, awburst
     );
   axi_ar_burst_legal :
-  assert property (@(posedge clk) chk_off || !arvalid || burst_ok(araddr, arlen, arsize, arburst))
+  assert property (@(posedge clk) chk_off || !MASTER_RULES || !arvalid || burst_ok(
+      araddr, arlen, arsize, arburst
+  ))
   else
     $error(
         "%m: illegal AR burst addr 0x%0h len %0d size %0d burst %0d", araddr, arlen, arsize, arburst
@@ -218,18 +226,22 @@ module ehn_axi4_chk #(
   reg [7:0] w_beat_q;  // beats of the current W burst
   reg [CNT_W-1:0] b_cred_q[0:N_ID-1];
   wire [AWP_W-1:0] wl_idx = wl_cnt_q[AWP_W-1:0];
-  wire wl_xfer = w_xfer && wlast;
+  wire w_end;  // the beat that ends its W burst (declared here, assigned below)
+  wire wl_xfer = w_xfer && w_end;
   // AWs accepted whose data is not yet complete (AXI4 also lets W run ahead of AW)
   wire aw_first = $signed(aw_cnt_q - wl_cnt_q) > 0;
   // the current W burst's AW is known: accepted before, or in this cycle
   wire w_has_aw = aw_first || (aw_xfer && aw_cnt_q == wl_cnt_q);
   wire [7:0] w_len = aw_first ? aw_len_q[wl_idx] : awlen;
+  // A master ends a burst with WLAST; a slave port framing by AWLEN ends it on beat AWLEN+1
+  // once its AW is known.
+  assign w_end = (MASTER_RULES || !w_has_aw) ? wlast : (w_beat_q == w_len);
   // a write earns its B credit in the cycle both its AW and its last W beat are in;
   // at most one write completes per cycle
-  wire cred_v = aw_first ? wl_xfer : (aw_xfer && (aw_cnt_q != wl_cnt_q || wl_xfer));
-  wire [ID_W-1:0] cred_id = aw_first ? aw_id_q[wl_idx] : awid;
-  integer k;
-  wire [CNT_W-1:0] b_cred_bid = b_cred_q[bid];  // read as a wire for formal tools
+  wire                cred_v = aw_first ? wl_xfer : (aw_xfer && (aw_cnt_q != wl_cnt_q || wl_xfer));
+  wire    [ ID_W-1:0] cred_id = aw_first ? aw_id_q[wl_idx] : awid;
+  integer             k;
+  wire    [CNT_W-1:0] b_cred_bid = b_cred_q[bid];  // read as a wire for formal tools
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -244,7 +256,7 @@ module ehn_axi4_chk #(
         aw_cnt_q <= aw_cnt_q + 1'b1;
       end
       if (w_xfer) begin
-        w_beat_q <= wlast ? 8'd0 : w_beat_q + 8'd1;
+        w_beat_q <= w_end ? 8'd0 : w_beat_q + 8'd1;
       end
       if (wl_xfer) begin
         wl_cnt_q <= wl_cnt_q + 1'b1;
@@ -264,7 +276,8 @@ module ehn_axi4_chk #(
   end
 
   axi_wlast_len :
-  assert property (@(posedge clk) chk_off || !wvalid || !w_has_aw || wlast == (w_beat_q == w_len))
+  assert property (@(posedge clk)
+      chk_off || !MASTER_RULES || !wvalid || !w_has_aw || wlast == (w_beat_q == w_len))
   else $error("%m: WLAST %0d on beat %0d of a burst of AWLEN %0d", wlast, w_beat_q, w_len);
 
   axi_b_after_write :
