@@ -11,13 +11,11 @@ freshest line (memory's, or the owner's forwarded data), writes the result line 
 interface's write-back buffer, and returns the whole old line to the requester as DATA with
 GRANT_NONE and ack count 0; the requester answers COMP_ACK.
 
-Status: the unit is instanced in ``ehn_top``, with the ingress's second slot read port and
-third release (``op_wd_*``, ``op_rel_*``) and the memory interface's third write intake
-(``wb_*``) connected. Its tracker inputs (``op_*``, ``done_*``) and direct-transfer
-connections (``ln_*``, ``rt_*``) are **not yet connected**: ``op_valid_i`` and ``ln_valid_i``
-are tied low and ``rt_ready_i`` low, so the unit is idle, and an ATOMIC's data goes to the
-requester as DATA (GRANT_NONE), no operation is computed and nothing is written back (see
-`Not built yet`_).
+Status: the unit is wired into ``ehn_top``: the tracker's capture event (``op_*``) and its
+done input (``done_*``, with the tracker's ``at_en_i`` tied to 1), the ingress's second slot
+read port and its release input (``op_wd_*``, ``op_rel_*``), direct transfer's line output and
+old-line input (``ln_*``, ``rt_*``) and the memory interface's third write intake (``wb_*``).
+What was run on it is under `Verification`_.
 
 Where it sits::
 
@@ -242,23 +240,26 @@ byte select of registers) and ``wb_valid_o`` / ``rt_valid_o`` (the head's valid 
 registered "taken" flag of that side). ``ln_ready_o`` is a gate of two registers.
 ``op_wd_port_o`` / ``op_wd_slot_o`` are ``op_port_i`` / ``op_slot_i``.
 
-What the other units do for it (ingress and memory interface: built; tracker and direct
-transfer: not yet):
+What the other units do for it (``doc/units/tracker.rst``, ``doc/units/direct_transfer.rst``,
+``doc/units/ingress.rst``, ``doc/units/memory_interface.rst`` state it exactly):
 
-- Tracker: at the ATOMIC's admission, ``op_*`` with the entry, requester, address, aop, asize and
-  write-data slot. The entry is done when both the requester's COMP_ACK and ``done_*`` have
-  arrived (and, as for every request, its read's ``rd_done`` or forward's done); only then is the
-  line released to a waiting request.
+- Tracker: ``op_*`` with the entry, requester, address, aop, asize and write-data slot, a
+  registered pulse one cycle after the cycle in which the ATOMIC's first lookup is taken, so the
+  record is written before any action of that lookup. The entry is done when both the
+  requester's COMP_ACK and ``done_*`` have arrived (and, as for every request, its read's
+  ``rd_done`` or forward's done); only then is the line released to a waiting request.
 - Ingress (built): a second write-data slot read port (``op_wd_port_i``, ``op_wd_slot_i`` in;
   ``op_wd_data_o``, ``op_wd_poison_o`` out, combinational) and a slot release input
   (``op_rel_*``) beside those of the memory interface and the tracker. The tracker releases no
   ATOMIC's slot: the unit has done so one cycle after the capture.
 - Direct transfer: a record whose response is DATA with grant GRANT_NONE (an ATOMIC) routes its
-  line to ``ln_*`` instead of the requester's slot: one more destination, with its own
-  round-robin arbiter over the memory streams and the forwarded-data lane, handing over a whole
-  line per handshake (AT3's owner line, clean or dirty, is no longer written back by direct
-  transfer: the unit writes it). ``rd_done`` / ``fwd_done`` pulse when ``ln_*`` takes the line.
-  ``rt_*`` is one more line source of the destination arbiters (destination ``rt_port_o``).
+  line to ``ln_*`` instead of the requester's slot: one more destination, handing over a whole
+  line per handshake from a register (AT3's owner line, clean or dirty, is not written back by
+  direct transfer: the unit writes it). ``rd_done`` / ``fwd_done`` pulse when the line enters
+  that register. ``rt_*`` is one more line source for the requester's DAT link (DATA, grant
+  GRANT_NONE, ack count 0, hid ``rt_trk_o``). Direct transfer uses the atomic destination once
+  it has seen ``ln_ready_o`` high after reset (the unit's ready is high whenever its pipeline
+  is empty).
 - Memory interface (built): ``wb_*`` is a third write intake beside ``wr_*`` and ``swb_*``
   (``doc/units/memory_interface.rst``, Intake): it and ``swb_*`` share the intake's full-line
   input through a round-robin pre-arbiter; all bytes enabled, the write visible to reads from
@@ -301,7 +302,8 @@ t+5        ``done_valid_o`` when ``wb_ready_i`` was high in t+4
 =========  ===================================================================================
 
 So **4 cycles** from the line handshake to ``wb_valid`` and ``rt_valid``; with direct transfer's
-latency this adds to the ATOMIC's end-to-end time (not measured: the unit is not wired).
+latency this adds to the ATOMIC's end-to-end time (not measured as a separate figure; the
+top-level throughput test prints ``METRIC atomic_throughput``).
 
 Throughput: one line per cycle into the unit and one operation per cycle through it, on
 different lines (entries), while both outputs are taken in the cycle they are offered. Up to
@@ -325,9 +327,11 @@ Ordering and Stalls
   not) is looked up only after this one's entry is done (COMP_ACK and ``done``), so it sees the
   result in the write-back buffer. The unit relies on this and does not compare lines.
 - Atomics to different lines are pipelined and leave the unit in the order their lines arrived.
-- A record is written (t+1 after ``op_valid_i``) before the entry's lookup, so before any data
-  of the entry can arrive; the tracker sends ``op_*`` in the admission cycle. A record is
-  rewritten only by the entry's next ATOMIC.
+- A record is written (t+1 after ``op_valid_i``) before any data of the entry can arrive: the
+  tracker sends ``op_*`` one cycle after the entry's first lookup is taken, and the entry's line
+  comes from a memory read or a forward that the lookup's action starts, several cycles later
+  (``ehn_at_ln_chk`` checks at least two). A record is rewritten only by the entry's next
+  ATOMIC.
 - ``wb_*`` and ``rt_*`` of the head are offered together and taken independently: each has a
   registered "taken" flag, and the head leaves the output buffer in the cycle its second side is
   taken (then the next head is offered in the next cycle). The DATA may thus reach the requester
@@ -343,9 +347,6 @@ Ordering and Stalls
 Not built yet
 -------------
 
-- Connection of the tracker (``op_*``, ``done_*``) and direct-transfer (``ln_*``, ``rt_*``)
-  parts listed under `Ports`_. Until then an ATOMIC returns the unchanged line as DATA
-  (GRANT_NONE), and after AT3 an owner's dirty line is not written to memory.
 - Checkers of the release pulse and of the one-hot selects (the ``ln_*``, ``wb_*`` with
   ``done_*`` and ``rt_*`` checkers are built, below).
 - The unit's tests (written by others from this page): every aop x asize x word position
@@ -363,8 +364,9 @@ Known weaknesses
 - A CAS that did not match, and an illegal aop, still write the line back (the line input does
   not say whether the line is clean): one memory write that a clean line does not need.
 - Poison is per line: a poisoned 8-byte operand poisons the whole written line.
-- No check that a line arrives only for an entry with a record: a line for an entry without
-  an ATOMIC (a routing error elsewhere) is computed with that entry's last record.
+- No hardware check that a line arrives only for an entry with a record: a line for an entry
+  without an ATOMIC (a routing error elsewhere) is computed with that entry's last record
+  (in simulation ``ehn_at_ln_chk`` fails on it).
 - Alignment is not checked; the low address bits below the size are ignored.
 
 Assertions

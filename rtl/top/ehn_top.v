@@ -4,8 +4,8 @@
 // the fault outputs. Units and their interfaces: doc/architecture.rst.
 // Latency: a read into an idle home reaches ARVALID 5 cycles after its REQ handshake.
 // Handshakes: every channel is valid/ready; valid never waits for ready.
-// Not yet implemented and tied off here: snoop issue (SNP links idle), the atomic unit and
-// the safety manager.
+// Not yet implemented and tied off here: snoop issue (SNP links idle) and the safety
+// manager.
 
 module ehn_top (
   clk,
@@ -1083,13 +1083,11 @@ module ehn_top (
   wire [           N_CCP-1:0] dtx_rd_ok;
   wire                        at_en;
   wire                        trk_unused_tmo;
-  wire                        trk_unused_op;
 
-  assign at_en = 1'b0;
+  // The atomic unit is wired: an ATOMIC entry also waits for the unit's done.
+  assign at_en = 1'b1;
   assign trk_unused_tmo = ^{trk_tmo_req_start, trk_tmo_req_stop, trk_tmo_mem_start,
                             trk_tmo_mem_stop, trk_ent_src, trk_ent_line};
-  assign trk_unused_op  = ^{trk_op_valid, trk_op_trk, trk_op_port, trk_op_txnid, trk_op_addr,
-                            trk_op_aop, trk_op_asize, trk_op_slot};
 
   ehn_trk #(
     .N_CCP    (N_CCP),
@@ -1443,14 +1441,14 @@ module ehn_top (
   // -------------------------------------------------------------------------
   // Direct transfer: memory data to the requester's DAT link
   // -------------------------------------------------------------------------
-  // Outputs for the tracker's read admission, the atomic unit and the I/O bridge; their users
-  // wire them (until then at_ln_ready is tied low, which keeps ATOMIC data on the DAT link).
-  /* verilator lint_off UNUSEDSIGNAL */
+  // Outputs for the atomic unit (line input and old-line return, wired to u_atomic) and the
+  // I/O bridge (its users wire them).
   wire                            at_ln_valid;
   wire [               TRK_W-1:0] at_ln_trk;
   wire [          EHN_LINE_W-1:0] at_ln_data;
   wire                            at_ln_poison;
   wire                            at_rt_ready;
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [               N_IOP-1:0] iod_valid;
   wire [     N_IOP*CCP_TXN_W-1:0] iod_txnid;
   wire [     N_IOP*CCP_HID_W-1:0] iod_hid;
@@ -1522,17 +1520,17 @@ module ehn_top (
     .stray_valid_o     (dtx_stray_valid),
     .stray_port_o      (dtx_stray_port),
     .at_ln_valid_o     (at_ln_valid),
-    .at_ln_ready_i     (1'b0),
+    .at_ln_ready_i     (at_ln_ready),
     .at_ln_trk_o       (at_ln_trk),
     .at_ln_data_o      (at_ln_data),
     .at_ln_poison_o    (at_ln_poison),
-    .at_rt_valid_i     (1'b0),
+    .at_rt_valid_i     (at_rt_valid),
     .at_rt_ready_o     (at_rt_ready),
-    .at_rt_trk_i       ({TRK_W{1'b0}}),
-    .at_rt_port_i      ({CCP_PORT_W{1'b0}}),
-    .at_rt_txnid_i     ({CCP_TXN_W{1'b0}}),
-    .at_rt_data_i      ({EHN_LINE_W{1'b0}}),
-    .at_rt_poison_i    (1'b0),
+    .at_rt_trk_i       (at_rt_trk),
+    .at_rt_port_i      (at_rt_port),
+    .at_rt_txnid_i     (at_rt_txnid),
+    .at_rt_data_i      (at_rt_data),
+    .at_rt_poison_i    (at_rt_poison),
     .iod_valid_o       (iod_valid),
     .iod_txnid_o       (iod_txnid),
     .iod_hid_o         (iod_hid),
@@ -1559,27 +1557,22 @@ module ehn_top (
   // Atomic unit: operand capture at the ATOMIC's admission, the line after every holder was
   // invalidated, compute, write-back of the result line, old line back to the requester
   // -------------------------------------------------------------------------
-  // Not connected yet: the tracker's capture event (op_*) and done input, direct transfer's
-  // line output (ln_*) and old-line input (rt_*). Until they are, the unit is idle and an
-  // ATOMIC is served as before (its line returned unchanged by direct transfer).
-  wire at_top_unused_not_wired;
-  assign at_top_unused_not_wired = ^{at_ln_ready, at_rt_valid, at_rt_trk, at_rt_port, at_rt_txnid,
-                                     at_rt_data, at_rt_poison, at_done_valid, at_done_trk};
-
+  // The capture event and the done pulse are the tracker's (wires next to u_trk), the line
+  // input and the old-line return direct transfer's (wires next to u_dtx).
   ehn_atomic #(
     .TRK_DEPTH(TRK_DEPTH),
     .PA_W     (PA_W)
   ) u_atomic (
     .clk           (clk),
     .rst_n         (core_rst_n),
-    .op_valid_i    (1'b0),
-    .op_trk_i      ({TRK_W{1'b0}}),
-    .op_port_i     ({CCP_PORT_W{1'b0}}),
-    .op_txnid_i    ({CCP_TXN_W{1'b0}}),
-    .op_addr_i     ({PA_W{1'b0}}),
-    .op_aop_i      ({CCP_AOP_W{1'b0}}),
-    .op_asize_i    ({CCP_ASIZE_W{1'b0}}),
-    .op_slot_i     ({CCP_WD_SLOT_W{1'b0}}),
+    .op_valid_i    (trk_op_valid),
+    .op_trk_i      (trk_op_trk),
+    .op_port_i     (trk_op_port),
+    .op_txnid_i    (trk_op_txnid),
+    .op_addr_i     (trk_op_addr),
+    .op_aop_i      (trk_op_aop),
+    .op_asize_i    (trk_op_asize),
+    .op_slot_i     (trk_op_slot),
     .op_wd_port_o  (at_op_wd_port),
     .op_wd_slot_o  (at_op_wd_slot),
     .op_wd_data_i  (ing_op_wd_data),
@@ -1587,11 +1580,11 @@ module ehn_top (
     .op_rel_valid_o(at_op_rel_valid),
     .op_rel_port_o (at_op_rel_port),
     .op_rel_slot_o (at_op_rel_slot),
-    .ln_valid_i    (1'b0),
+    .ln_valid_i    (at_ln_valid),
     .ln_ready_o    (at_ln_ready),
-    .ln_trk_i      ({TRK_W{1'b0}}),
-    .ln_data_i     ({EHN_LINE_W{1'b0}}),
-    .ln_poison_i   (1'b0),
+    .ln_trk_i      (at_ln_trk),
+    .ln_data_i     (at_ln_data),
+    .ln_poison_i   (at_ln_poison),
     .wb_valid_o    (at_wb_valid),
     .wb_ready_i    (mi_wb_ready),
     .wb_trk_o      (at_wb_trk),
@@ -1599,7 +1592,7 @@ module ehn_top (
     .wb_data_o     (at_wb_data),
     .wb_poison_o   (at_wb_poison),
     .rt_valid_o    (at_rt_valid),
-    .rt_ready_i    (1'b0),
+    .rt_ready_i    (at_rt_ready),
     .rt_trk_o      (at_rt_trk),
     .rt_port_o     (at_rt_port),
     .rt_txnid_o    (at_rt_txnid),
