@@ -349,18 +349,25 @@ Not built yet
 
 - Checkers of the release pulse and of the one-hot selects (the ``ln_*``, ``wb_*`` with
   ``done_*`` and ``rt_*`` checkers are built, below).
-- The unit's tests (written by others from this page): every aop x asize x word position
-  against the model's own ALU, poison cases, backpressure on both outputs, throughput of one
-  line per cycle.
+- A unit bench with backpressure on both outputs (the top-level tests do not stall
+  ``wb_*`` or ``rt_*`` on purpose).
 
 Known weaknesses
 ----------------
 
-- A requester that stops taking DAT stops the unit once its old line is at the head of the
-  output buffer: the buffer then fills and ``ln_ready_o`` falls, which holds direct transfer's
-  line source for the unit. Contained only by the coherent port's rule that a client stalls DAT
-  for a bounded time (and the coming timeouts and isolation), as for direct transfer's own
-  slots.
+- The output buffer is shared by every requester: one that stops taking DAT stops the unit
+  once its old line is at the head (direct transfer's old-line register for it stays full),
+  the buffer then fills and ``ln_ready_o`` falls, which holds direct transfer's atomic line
+  register, so the atomics of every port wait. Contained only by the coherent port's rule that
+  a client stalls DAT for a bounded time (and timeouts and isolation). A legal client has at
+  most ``CCP_WD_SLOTS`` ATOMICs outstanding (ordering rule 5), so a per-port return buffer of
+  two lines with a per-port room signal from direct transfer would remove it; not built.
+- An ATOMIC answered RSPH_ERR by its action after admission (AT4, or an uncorrectable lookup)
+  has its write-data slot released twice: by the unit one cycle after the capture, and by the
+  tracker for the action's ``act_wd_drop``. The second release can free a slot the port has
+  refilled in between with a later request's line. Found by reading the tracker and the
+  protocol engine, no test; the tracker is to skip the release for an ATOMIC entry while the
+  unit is wired (``at_en``).
 - A CAS that did not match, and an illegal aop, still write the line back (the line input does
   not say whether the line is clean): one memory write that a clean line does not need.
 - Poison is per line: a poisoned 8-byte operand poisons the whole written line.
@@ -387,8 +394,28 @@ payload stable while stalled, valid known out of reset):
 Verification
 ------------
 
-Run on this unit (no tests of it are in the repository; they are written by others from this
-page):
+The unit's tests are top-level tests written by the verification engineers from this page
+(``dv/tests/top/test_atomic_*.py``: every aop x asize x word position against the reference
+model's ALU, illegal aop, poison, lines held dirty, shared and by the RC client in each directory
+mode, many ports on one line, throughput); there is no unit bench. Run on the wired unit
+(edge-pair, ``dv/run.py --config edge-pair --test NAME``, Verilator with every bound checker):
+
+- Passed: ``atomic_alu``, ``atomic_illegal_aop``, ``atomic_throughput`` (``METRIC
+  atomic_throughput 0.0329 atomics/cycle target >=0.0319 met``, the test's own edge-pair
+  target), and ``read_miss``, ``random_mix``, ``share_mesi`` beside them.
+- Failed: ``atomic_held_mesi``, ``atomic_held_moesi``, ``atomic_held_mesif`` and
+  ``atomic_hammer`` stop on the snoop unit's bound checker ``snp_act_fwd_no_inv``: the
+  protocol engine's AT3 action sends the owner both Fwd-GetM and Inv (its "Inv others and r"
+  mask includes the owner; ``doc/protocol.rst`` excludes the forwarded owner). Not in this
+  unit; listed in the known issues until the engine is changed.
+- Failed: ``atomic_poison`` with two reference-model errors, "memory write the model does not
+  make", on the two lines whose memory read the test answers SLVERR. Read from the test's
+  memory agent (not traced): its error range also answers the unit's write-back of that line
+  SLVERR, so the memory interface retries the write and the retry is a second write of the
+  line. The returned old lines were poisoned and the lines read back unchanged (the test's own
+  checks passed).
+
+Run on the unit alone, before it was wired:
 
 - Lint of the unit alone at the soc-cluster (TRK_DEPTH 128, PA_W 40) and edge-pair (16, 40)
   parameters and at 8 / 32 and 64 / 52: no warnings::
@@ -433,5 +460,8 @@ page):
   flag forced to 1 for a CAS that did not match did not: the unit's result for such a CAS is
   the old word, so the fault does not change any output (equivalent by reasoning, not proved
   with eqy).
-- Not run: simulation at the top level (not wired), ASAP7 synthesis and timing, bound
-  checkers (none exist for the unit's interfaces yet).
+- Not run: soc-cluster at the top level, ASAP7 synthesis and timing of the unit.
+- The bound checkers were seen to fire on a violation: a scratch Verilator bench (not
+  committed) that gave the unit a line for an entry without a record stopped on
+  ``ln_has_record``; the same bench's legal sequence (a 64-bit ADD of 5 to 7) passed with the
+  write-back, return and done the page describes.

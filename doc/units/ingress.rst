@@ -478,9 +478,10 @@ Hazards
   may pulse in one cycle for different slots; they never name the same slot: the discard names
   a slot still in the completed-slot queue, the others slots whose request was admitted. The
   atomic unit releases an ATOMIC's slot one cycle after the tracker's capture event for it (the
-  operand is then in its record); neither the memory interface nor the tracker releases an
-  ATOMIC's slot (no row writes an ATOMIC's data, and an ATOMIC answered ERR after its
-  admission has already had its slot released).
+  operand is then in its record); the memory interface never releases an ATOMIC's slot (no row
+  writes an ATOMIC's data). The tracker still releases the slot of an ATOMIC that its action
+  answers ERR (AT4, an uncorrectable lookup), a second release of a slot the unit has freed
+  (a known weakness, ``doc/units/atomic.rst``).
 - Completed-slot queue: an index is queued only while its slot is busy, so the two-entry
   queue is never full when a slot completes.
 - A REQ with bad parity whose opcode field was the corrupt one: a request with data read as
@@ -545,3 +546,10 @@ top-level probe in edge-pair (not part of the repository) held port 1's hrsp rea
 both ports ran traffic: port 0's 200 operations took 1.11 times as long as with port 1 idle. The
 unit's tests are written from this page and ``doc/coherent_port.rst`` by the verification
 engineers.
+
+For the atomic unit's read port, release input and the illegal-aop drop: lint and elaboration
+as above, and in edge-pair with the atomic unit wired ``atomic_illegal_aop`` (every port, every
+aop 10 to 15, both sizes: each answered ERR, the line unchanged, a legal ADD after it on the
+same line correct) and ``atomic_alu`` (operands read through ``op_wd_*``) passed.
+``atomic_illegal_aop`` does not read HN_FLT_STATUS: the FLT_CCP_ILLEGAL event of an illegal aop
+is not checked by a test.

@@ -538,5 +538,11 @@ this page.
   merge of a same-line write without the bypass of the row written in the same cycle (caught on
   seed 2 only; the first four on the RTL before the read queue moved into RAM, the bypass fault
   on that RTL and again on the final two-stage intake).
+- The atomic result intake (``wb_*``) and its pre-arbiter with ``swb_*``: lint and elaboration
+  of both configurations; in edge-pair with the atomic unit wired, ``atomic_alu`` and
+  ``atomic_throughput`` (every result line written through ``wb_*``, the model checking each
+  memory write) and ``read_miss``, ``random_mix``, ``share_mesi`` passed. No test makes
+  ``wb_*`` and ``swb_*`` wait in the same cycle on purpose, so the pre-arbiter's alternation is
+  not shown by a test.
 - Not run: soc-cluster at the top level; a memory agent that interleaves or reorders at the top
   level; synthesis, area and timing of the unit (the logic depths above are estimates).
