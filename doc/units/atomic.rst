@@ -347,8 +347,7 @@ Ordering and Stalls
 Not built yet
 -------------
 
-- Checkers of the release pulse and of the one-hot selects (the ``ln_*``, ``wb_*`` with
-  ``done_*`` and ``rt_*`` checkers are built, below).
+- Checkers of the unit's internal one-hot selects (the interface checkers are built, below).
 - A unit bench with backpressure on both outputs (the top-level tests do not stall
   ``wb_*`` or ``rt_*`` on purpose).
 
@@ -383,6 +382,9 @@ Bound to every ``ehn_atomic`` by ``dv/assertions/atomic/ehn_atomic_bind.sv``, on
 per interface, each with the common valid/ready checker (``ehn_hs_chk``: valid held until ready,
 payload stable while stalled, valid known out of reset):
 
+- ``ehn_at_op_chk`` (``op_*``, ``op_wd_*``, ``op_rel_*``): in a capture cycle the slot read
+  names the capture's port and slot; ``op_rel_valid_o`` pulses exactly one cycle after each
+  capture and names its port and slot.
 - ``ehn_at_ln_chk`` (``ln_*``): a line handshake names an entry whose record was captured
   (``op_valid_i``) at least two cycles earlier and has had no line since; so one line per
   ATOMIC, never before its record is readable.
@@ -461,7 +463,8 @@ Run on the unit alone, before it was wired:
   the old word, so the fault does not change any output (equivalent by reasoning, not proved
   with eqy).
 - Not run: soc-cluster at the top level, ASAP7 synthesis and timing of the unit.
-- The bound checkers were seen to fire on a violation: a scratch Verilator bench (not
-  committed) that gave the unit a line for an entry without a record stopped on
-  ``ln_has_record``; the same bench's legal sequence (a 64-bit ADD of 5 to 7) passed with the
-  write-back, return and done the page describes.
+- The bound checkers on a scratch Verilator bench of the unit (not committed): a line for an
+  entry without a record stopped on ``ln_has_record``; the bench's legal sequence (a 64-bit
+  ADD of 5 to 7) passed every checker, ``ehn_at_op_chk`` included, with the write-back,
+  return and done the page describes. Only ``ln_has_record`` was shown to fire; the top-level
+  runs above were built before ``ehn_at_op_chk`` existed.

@@ -1,6 +1,20 @@
 // ehn_atomic_bind.sv: attaches the atomic unit's interface checkers to every instance, by
-// module type: the line input (ln_*), the write-back with its done event (wb_*, done_*) and
-// the old-line return (rt_*). Parameters are those of the bound instance.
+// module type: the operand capture with its slot read and release (op_*), the line input
+// (ln_*), the write-back with its done event (wb_*, done_*) and the old-line return (rt_*).
+// Parameters are those of the bound instance.
+
+bind ehn_atomic ehn_at_op_chk u_op_chk (
+  .clk           (clk),
+  .rst_n         (rst_n),
+  .op_valid_i    (op_valid_i),
+  .op_port_i     (op_port_i),
+  .op_slot_i     (op_slot_i),
+  .op_wd_port_i  (op_wd_port_o),
+  .op_wd_slot_i  (op_wd_slot_o),
+  .op_rel_valid_i(op_rel_valid_o),
+  .op_rel_port_i (op_rel_port_o),
+  .op_rel_slot_i (op_rel_slot_o)
+);
 
 bind ehn_atomic ehn_at_ln_chk #(
   .TRK_DEPTH(TRK_DEPTH)
