@@ -52,12 +52,19 @@ collection                                        counted and relayed; snoop pha
 Direct transfer       ``rtl/dtx``                 Memory read data and forwarded snoop data
                                                   in; home-to-client DAT out; forwarded
                                                   dirty lines to memory; done events.
-Atomic unit           ``rtl/atomic``              Built, not yet wired into ``ehn_top``
-                                                  (``doc/units/atomic.rst`` states the
-                                                  interfaces it expects).
-I/O coherence bridge  ``rtl/iob``                 Built, not yet wired into ``ehn_top``
-                                                  (``doc/units/iobridge.rst``); the ingress
-                                                  has its request input.
+Atomic unit           ``rtl/atomic``              Operand capture in (tracker event, second
+                                                  write-data slot read port); the ATOMIC's
+                                                  line in from direct transfer; result line
+                                                  to the memory interface; old line to
+                                                  direct transfer; done to the tracker.
+                                                  Instanced; its tracker and direct-transfer
+                                                  connections are not yet made
+                                                  (``doc/units/atomic.rst``).
+I/O coherence bridge  ``rtl/iob``                 AXI4 slave ports in; GetV / PutV line
+                                                  requests to the ingress; line data,
+                                                  responses and PutV data reads back
+                                                  (``doc/units/iobridge.rst``, which lists
+                                                  what is not yet connected).
 Memory interface      ``rtl/memif``               Read and write requests in; AXI4 masters;
                                                   memory read data out.
 Safety manager        ``rtl/safety``              Fault collector (status, first-error and
@@ -356,6 +363,11 @@ mw_valid / mw_ready   1 / 1           write request; the memory interface copies
 mw_trk                TRK_W
 mw_line               LINE_W
 mw_port / mw_slot     CCP_PORT_W / 1  write-data slot holding the data
+mw_io                 1               the entry's requester is an I/O port (SRC_IO_B):
+                                      the data is in the I/O bridge's write slot,
+                                      port ``mw_port``
+mw_txnid              6               the entry's txnid (for ``mw_io``: the bridge's
+                                      slot)
 mw_done_valid         1               (memory interface out) the write is in the
 mw_done_trk           TRK_W           write-back buffer and visible to later reads
 ====================  ==============  ===============================================
@@ -363,8 +375,25 @@ mw_done_trk           TRK_W           write-back buffer and visible to later rea
 Write-data slot read port (``ehn_memif`` out, ``ehn_ingress`` in and back):
 ``wd_rd_port`` (CCP_PORT_W), ``wd_rd_slot`` (1) select a slot combinationally; the ingress
 returns ``wd_rd_data`` (512), ``wd_rd_be`` (64), ``wd_rd_poison`` (1). ``wd_rel_valid``,
-``wd_rel_port``, ``wd_rel_slot`` free a slot; the ingress has two such release inputs, one from
-the memory interface (data copied) and one from the tracker (stale Put, ``act_wd_drop``).
+``wd_rel_port``, ``wd_rel_slot`` free a slot; the ingress has three such release inputs, one from
+the memory interface (data copied), one from the tracker (stale Put, ``act_wd_drop``) and one
+from the atomic unit (``op_rel_*``: operand copied). A second read port of the same form
+(``op_wd_port``, ``op_wd_slot`` in; ``op_wd_data``, ``op_wd_poison`` back) serves the atomic
+unit's operand capture.
+
+Atomic unit (``ehn_atomic``; signals and timing in ``doc/units/atomic.rst``, Ports): capture
+event from the tracker at an ATOMIC's admission (``op_*``: entry, port, txnid, address, aop,
+asize, write-data slot); line input from direct transfer (``ln_*``, valid/ready, a whole line
+per handshake); result write-back to the memory interface (``wb_*``, valid/ready, all bytes,
+the form of ``swb_*``); old-line return to direct transfer (``rt_*``, valid/ready, sent as
+DATA with GRANT_NONE); ``done_valid`` / ``done_trk`` to the tracker one cycle after the ``wb``
+handshake.
+
+I/O write-data read port (``ehn_memif`` out, ``ehn_iob`` in and back): for a write with
+``mw_io``, ``io_rd_valid`` (1), ``io_rd_port`` (CCP_PORT_W, the I/O port) and ``io_rd_txnid``
+(6) in the handshake cycle; the bridge returns ``wd_rd_data`` (512) and ``wd_rd_be`` (64) in
+the next cycle from its write-line RAM. No poison (AXI4 write data carries none), no release
+(the bridge frees its slot at the COMP or ERR).
 
 Memory interface to direct transfer: read data, one stream per memory port m
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -413,8 +442,10 @@ count zero), ``rsp_txnid`` (6), ``rsp_hid`` (CCP_HID_W), ``rsp_grant``, ``rsp_ac
 tracker in) pulses, registered, when a response leaves port n's tracker queue; the tracker
 counts ``CCP_HRSP_Q_DEPTH`` credits per port and selects a response only for a port with
 credits, so ``rsp_ready`` is high whenever ``rsp_valid`` is and the ``rsp_*`` register never
-waits for one port. ``rsp_io`` (1) marks a response to an I/O requester (``rsp_port`` is then
-its I/O port; no coherent credit is counted), and ``mw_io`` (1) a write of one.
+waits for one port. ``rsp_io`` (1) marks a response to an I/O source (SRC_IO_B set;
+``rsp_port`` is then the I/O port): ``ehn_top`` sends it to the I/O bridge's ``hrsp_*``
+(always ready) instead of the response output, and such a response uses no credit; ``mw_io``
+(1) marks a write of an I/O source.
 
 Tracker hooks (``doc/units/tracker.rst``): I/O bridge to tracker ``iob_cack_valid`` [N_IOP],
 ``iob_cack_trk`` [N_IOP*TRK_W] (COMP_ACK of a GetV); direct transfer to tracker ``dtx_rd_ok``

@@ -11,9 +11,11 @@ freshest line (memory's, or the owner's forwarded data), writes the result line 
 interface's write-back buffer, and returns the whole old line to the requester as DATA with
 GRANT_NONE and ack count 0; the requester answers COMP_ACK.
 
-Status: the unit is built and linted and elaborated on its own; it is **not yet wired into**
-``ehn_top``. Until it is, an ATOMIC's data goes to the requester as DATA (GRANT_NONE), no
-operation is computed and nothing is written back (see `Not built yet`_).
+Status: the unit is wired into ``ehn_top``: the tracker's capture event (``op_*``) and its
+done input (``done_*``, with the tracker's ``at_en_i`` tied to 1), the ingress's second slot
+read port and its release input (``op_wd_*``, ``op_rel_*``), direct transfer's line output and
+old-line input (``ln_*``, ``rt_*``) and the memory interface's third write intake (``wb_*``).
+What was run on it is under `Verification`_.
 
 Where it sits::
 
@@ -73,7 +75,8 @@ SMIN        the smaller of ``A`` and ``B`` as two's-complement numbers of the si
 SMAX        the larger, signed
 UMIN        the smaller, unsigned
 UMAX        the larger, unsigned
-10 to 15    no change; the returned line is poisoned (below)
+10 to 15    answered RSPH_ERR at the ingress and never admitted; should one reach the
+            unit: no change, the returned line poisoned (below)
 ==========  ==================================================================================
 
 Every other byte of the line is unchanged. The unit always writes the whole line (all 64
@@ -94,10 +97,12 @@ unit then computes nothing: the line is written back unchanged with poison set (
 memory port), and the old line is returned with ``poison`` set on both beats. A poisoned result
 is never written without the poison flag, and no operation is applied to poisoned data.
 
-An illegal aop (10 to 15) is not the data's fault: the line is written back unchanged and
-without poison, and the old line is returned poisoned so that the requester does not take it as
-a completed atomic. (The ingress or protocol engine is to answer such requests with RSPH_ERR
-instead; not built yet, see below.)
+An illegal aop (10 to 15) is dropped at the ingress like an illegal opcode: its two WR_DATA
+beats are discarded, the requester gets RSPH_ERR and FLT_CCP_ILLEGAL is raised for its port
+(``doc/units/ingress.rst``); such an ATOMIC is never admitted, so the tracker never sends its
+``op_*``. The unit still handles one safely, should a record carry it: it is not the data's
+fault, so the line is written back unchanged and without poison, and the old line is returned
+poisoned so that the requester does not take it as a completed atomic.
 
 Configuration
 -------------
@@ -235,23 +240,30 @@ byte select of registers) and ``wb_valid_o`` / ``rt_valid_o`` (the head's valid 
 registered "taken" flag of that side). ``ln_ready_o`` is a gate of two registers.
 ``op_wd_port_o`` / ``op_wd_slot_o`` are ``op_port_i`` / ``op_slot_i``.
 
-What the other units do for it (not built; to be done when it is wired):
+What the other units do for it (``doc/units/tracker.rst``, ``doc/units/direct_transfer.rst``,
+``doc/units/ingress.rst``, ``doc/units/memory_interface.rst`` state it exactly):
 
-- Tracker: at the ATOMIC's admission, ``op_*`` with the entry, requester, address, aop, asize and
-  write-data slot. The entry is done when both the requester's COMP_ACK and ``done_*`` have
-  arrived (and, as for every request, its read's ``rd_done`` or forward's done); only then is the
-  line released to a waiting request.
-- Ingress: a second write-data slot read port (``op_wd_*``) and a third slot release input
-  (``op_rel_*``).
+- Tracker: ``op_*`` with the entry, requester, address, aop, asize and write-data slot, a
+  registered pulse one cycle after the cycle in which the ATOMIC's first lookup is taken, so the
+  record is written before any action of that lookup. The entry is done when both the
+  requester's COMP_ACK and ``done_*`` have arrived (and, as for every request, its read's
+  ``rd_done`` or forward's done); only then is the line released to a waiting request.
+- Ingress (built): a second write-data slot read port (``op_wd_port_i``, ``op_wd_slot_i`` in;
+  ``op_wd_data_o``, ``op_wd_poison_o`` out, combinational) and a slot release input
+  (``op_rel_*``) beside those of the memory interface and the tracker. The tracker releases no
+  ATOMIC's slot: the unit has done so one cycle after the capture.
 - Direct transfer: a record whose response is DATA with grant GRANT_NONE (an ATOMIC) routes its
-  line to ``ln_*`` instead of the requester's slot: one more destination, with its own
-  round-robin arbiter over the memory streams and the forwarded-data lane, handing over a whole
-  line per handshake (AT3's owner line, clean or dirty, is no longer written back by direct
-  transfer: the unit writes it). ``rd_done`` / ``fwd_done`` pulse when ``ln_*`` takes the line.
-  ``rt_*`` is one more line source of the destination arbiters (destination ``rt_port_o``).
-- Memory interface: ``wb_*`` enters the write intake like ``swb_*`` (a third input of its intake
-  arbiter, or an arbiter in front of ``swb_*`` in ``ehn_top``): all bytes enabled, the write
-  visible to reads from the cycle after the handshake, as a tracker write.
+  line to ``ln_*`` instead of the requester's slot: one more destination, handing over a whole
+  line per handshake from a register (AT3's owner line, clean or dirty, is not written back by
+  direct transfer: the unit writes it). ``rd_done`` / ``fwd_done`` pulse when the line enters
+  that register. ``rt_*`` is one more line source for the requester's DAT link (DATA, grant
+  GRANT_NONE, ack count 0, hid ``rt_trk_o``). Direct transfer uses the atomic destination once
+  it has seen ``ln_ready_o`` high after reset (the unit's ready is high whenever its pipeline
+  is empty).
+- Memory interface (built): ``wb_*`` is a third write intake beside ``wr_*`` and ``swb_*``
+  (``doc/units/memory_interface.rst``, Intake): it and ``swb_*`` share the intake's full-line
+  input through a round-robin pre-arbiter; all bytes enabled, the write visible to reads from
+  the cycle after the handshake, as a tracker write.
 
 Pipelining and Latency
 ----------------------
@@ -290,7 +302,8 @@ t+5        ``done_valid_o`` when ``wb_ready_i`` was high in t+4
 =========  ===================================================================================
 
 So **4 cycles** from the line handshake to ``wb_valid`` and ``rt_valid``; with direct transfer's
-latency this adds to the ATOMIC's end-to-end time (not measured: the unit is not wired).
+latency this adds to the ATOMIC's end-to-end time (not measured as a separate figure; the
+top-level throughput test prints ``METRIC atomic_throughput``).
 
 Throughput: one line per cycle into the unit and one operation per cycle through it, on
 different lines (entries), while both outputs are taken in the cycle they are offered. Up to
@@ -314,9 +327,11 @@ Ordering and Stalls
   not) is looked up only after this one's entry is done (COMP_ACK and ``done``), so it sees the
   result in the write-back buffer. The unit relies on this and does not compare lines.
 - Atomics to different lines are pipelined and leave the unit in the order their lines arrived.
-- A record is written (t+1 after ``op_valid_i``) before the entry's lookup, so before any data
-  of the entry can arrive; the tracker sends ``op_*`` in the admission cycle. A record is
-  rewritten only by the entry's next ATOMIC.
+- A record is written (t+1 after ``op_valid_i``) before any data of the entry can arrive: the
+  tracker sends ``op_*`` one cycle after the entry's first lookup is taken, and the entry's line
+  comes from a memory read or a forward that the lookup's action starts, several cycles later
+  (``ehn_at_ln_chk`` checks at least two). A record is rewritten only by the entry's next
+  ATOMIC.
 - ``wb_*`` and ``rt_*`` of the head are offered together and taken independently: each has a
   registered "taken" flag, and the head leaves the output buffer in the cycle its second side is
   taken (then the next head is offered in the next cycle). The DATA may thus reach the requester
@@ -332,37 +347,77 @@ Ordering and Stalls
 Not built yet
 -------------
 
-- Wiring into ``ehn_top``: the tracker, ingress, direct-transfer and memory-interface parts
-  listed under `Ports`_. Until then an ATOMIC returns the unchanged line as DATA (GRANT_NONE),
-  and after AT3 an owner's dirty line is not written to memory.
-- RSPH_ERR for an ATOMIC with an illegal aop (the ingress or protocol engine); the unit's
-  handling above is the fallback.
-- Bound checkers (``dv/assertions/``) for ``ln_*``, ``wb_*``, ``rt_*`` (valid held until ready,
-  payload stable), the done and release pulses, and the one-hot selects.
-- The unit's tests (written by others from this page): every aop x asize x word position
-  against the model's own ALU, poison cases, backpressure on both outputs, throughput of one
-  line per cycle.
+- Checkers of the unit's internal one-hot selects (the interface checkers are built, below).
+- A unit bench with backpressure on both outputs (the top-level tests do not stall
+  ``wb_*`` or ``rt_*`` on purpose).
 
 Known weaknesses
 ----------------
 
-- A requester that stops taking DAT stops the unit once its old line is at the head of the
-  output buffer: the buffer then fills and ``ln_ready_o`` falls, which holds direct transfer's
-  line source for the unit. Contained only by the coherent port's rule that a client stalls DAT
-  for a bounded time (and the coming timeouts and isolation), as for direct transfer's own
-  slots.
+- The output buffer is shared by every requester: one that stops taking DAT stops the unit
+  once its old line is at the head (direct transfer's old-line register for it stays full),
+  the buffer then fills and ``ln_ready_o`` falls, which holds direct transfer's atomic line
+  register, so the atomics of every port wait. Contained only by the coherent port's rule that
+  a client stalls DAT for a bounded time (and timeouts and isolation). A legal client has at
+  most ``CCP_WD_SLOTS`` ATOMICs outstanding (ordering rule 5), so a per-port return buffer of
+  two lines with a per-port room signal from direct transfer would remove it; not built.
+- An ATOMIC answered RSPH_ERR by its action after admission (AT4, or an uncorrectable lookup)
+  has its write-data slot released twice: by the unit one cycle after the capture, and by the
+  tracker for the action's ``act_wd_drop``. The second release can free a slot the port has
+  refilled in between with a later request's line. Found by reading the tracker and the
+  protocol engine, no test; the tracker is to skip the release for an ATOMIC entry while the
+  unit is wired (``at_en``).
 - A CAS that did not match, and an illegal aop, still write the line back (the line input does
   not say whether the line is clean): one memory write that a clean line does not need.
 - Poison is per line: a poisoned 8-byte operand poisons the whole written line.
-- No check that a line arrives only for an entry with a record: a line for an entry without
-  an ATOMIC (a routing error elsewhere) is computed with that entry's last record.
+- No hardware check that a line arrives only for an entry with a record: a line for an entry
+  without an ATOMIC (a routing error elsewhere) is computed with that entry's last record
+  (in simulation ``ehn_at_ln_chk`` fails on it).
 - Alignment is not checked; the low address bits below the size are ignored.
+
+Assertions
+----------
+
+Bound to every ``ehn_atomic`` by ``dv/assertions/atomic/ehn_atomic_bind.sv``, one property module
+per interface, each with the common valid/ready checker (``ehn_hs_chk``: valid held until ready,
+payload stable while stalled, valid known out of reset):
+
+- ``ehn_at_op_chk`` (``op_*``, ``op_wd_*``, ``op_rel_*``): in a capture cycle the slot read
+  names the capture's port and slot; ``op_rel_valid_o`` pulses exactly one cycle after each
+  capture and names its port and slot.
+- ``ehn_at_ln_chk`` (``ln_*``): a line handshake names an entry whose record was captured
+  (``op_valid_i``) at least two cycles earlier and has had no line since; so one line per
+  ATOMIC, never before its record is readable.
+- ``ehn_at_wb_chk`` (``wb_*``, ``done_*``): ``done_valid_o`` pulses exactly in the cycle after
+  each ``wb`` handshake and names that write's entry.
+- ``ehn_at_rt_chk`` (``rt_*``): while the return and the write-back are both offered they name
+  the same entry (one output-buffer head).
 
 Verification
 ------------
 
-Run on this unit (no tests of it are in the repository; they are written by others from this
-page):
+The unit's tests are top-level tests written by the verification engineers from this page
+(``dv/tests/top/test_atomic_*.py``: every aop x asize x word position against the reference
+model's ALU, illegal aop, poison, lines held dirty, shared and by the RC client in each directory
+mode, many ports on one line, throughput); there is no unit bench. Run on the wired unit
+(edge-pair, ``dv/run.py --config edge-pair --test NAME``, Verilator with every bound checker):
+
+- Passed: ``atomic_alu``, ``atomic_illegal_aop``, ``atomic_throughput`` (``METRIC
+  atomic_throughput 0.0329 atomics/cycle target >=0.0319 met``, the test's own edge-pair
+  target), and ``read_miss``, ``random_mix``, ``share_mesi`` beside them.
+- Failed: ``atomic_held_mesi``, ``atomic_held_moesi``, ``atomic_held_mesif`` and
+  ``atomic_hammer`` stop on the snoop unit's bound checker ``snp_act_fwd_no_inv``: the
+  protocol engine's AT3 action sends the owner both Fwd-GetM and Inv (its "Inv others and r"
+  mask includes the owner; ``doc/protocol.rst`` excludes the forwarded owner). Not in this
+  unit; listed in the known issues until the engine is changed.
+- Failed: ``atomic_poison`` with two reference-model errors, "memory write the model does not
+  make", on the two lines whose memory read the test answers SLVERR. Read from the test's
+  memory agent (not traced): its error range also answers the unit's write-back of that line
+  SLVERR, so the memory interface retries the write and the retry is a second write of the
+  line. The returned old lines were poisoned and the lines read back unchanged (the test's own
+  checks passed).
+
+Run on the unit alone, before it was wired:
 
 - Lint of the unit alone at the soc-cluster (TRK_DEPTH 128, PA_W 40) and edge-pair (16, 40)
   parameters and at 8 / 32 and 64 / 52: no warnings::
@@ -407,5 +462,9 @@ page):
   flag forced to 1 for a CAS that did not match did not: the unit's result for such a CAS is
   the old word, so the fault does not change any output (equivalent by reasoning, not proved
   with eqy).
-- Not run: simulation at the top level (not wired), ASAP7 synthesis and timing, bound
-  checkers (none exist for the unit's interfaces yet).
+- Not run: soc-cluster at the top level, ASAP7 synthesis and timing of the unit.
+- The bound checkers on a scratch Verilator bench of the unit (not committed): a line for an
+  entry without a record stopped on ``ln_has_record``; the bench's legal sequence (a 64-bit
+  ADD of 5 to 7) passed every checker, ``ehn_at_op_chk`` included, with the write-back,
+  return and done the page describes. Only ``ln_has_record`` was shown to fire; the top-level
+  runs above were built before ``ehn_at_op_chk`` existed.

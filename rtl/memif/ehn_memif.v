@@ -5,16 +5,19 @@
 // replace the memory bytes when the data returns (overlay).
 // Writes (wr_*): the line is copied from the ingress write-data slot in the handshake cycle
 // into the buffer of its port (ehn_memif_wbb); wd_rel_* and wr_done_* pulse in the next
-// cycle, from which the line is visible to later reads. Forwarded lines (swb_*, all bytes
-// enabled) enter the same way, one write of either input per cycle, with no pulses back.
+// cycle, from which the line is visible to later reads. An I/O PutV's line (wr_io_i) is read
+// from the I/O bridge instead: io_rd_* in the handshake cycle, its data one cycle later
+// (no wd_rel_* pulse: the bridge frees its slot itself). Full lines (all bytes enabled):
+// forwarded lines (swb_*) and atomic results (wb_*), merged by a round-robin pre-arbiter,
+// enter the same way, one write of any input per cycle, with no pulses back.
 // Each port's write channel (ehn_memif_wch) issues AW/W from its buffer, retries a write once
 // on an error response, and frees the entry on its final B once no read still uses it.
 // Read data (ehn_memif_rret): R is registered first; beats are counted per ID and may
 // interleave across IDs on md_* as on R; md_last is RLAST.
 // Fault events per port (flt_r_*, flt_b_*; registered): error responses, stray IDs, writes
 // retried and abandoned; flt_mem_resp_o pulses for any of them.
-// Handshakes: valid/ready; wr_ready_o / swb_ready_o are low while the addressed port's buffer
-// is full or the other input wins the cycle.
+// Handshakes: valid/ready; wr_ready_o / swb_ready_o / wb_ready_o are low while the addressed
+// port's buffer is full or another input wins the cycle.
 
 module ehn_memif (
   clk,
@@ -29,6 +32,8 @@ module ehn_memif (
   wr_line_i,
   wr_port_i,
   wr_slot_i,
+  wr_io_i,
+  wr_txnid_i,
   wd_rd_port_o,
   wd_rd_slot_o,
   wd_rd_data_i,
@@ -37,6 +42,11 @@ module ehn_memif (
   wd_rel_valid_o,
   wd_rel_port_o,
   wd_rel_slot_o,
+  io_rd_valid_o,
+  io_rd_port_o,
+  io_rd_txnid_o,
+  io_rd_data_i,
+  io_rd_be_i,
   wr_done_valid_o,
   wr_done_trk_o,
   md_valid_o,
@@ -90,6 +100,12 @@ module ehn_memif (
   swb_line_i,
   swb_data_i,
   swb_poison_i,
+  wb_valid_i,
+  wb_ready_o,
+  wb_trk_i,
+  wb_line_i,
+  wb_data_i,
+  wb_poison_i,
   flt_mem_resp_o,
   flt_r_valid_o,
   flt_r_kind_o,
@@ -135,6 +151,8 @@ module ehn_memif (
   input wire [LINE_W-1:0] wr_line_i;
   input wire [CCP_PORT_W-1:0] wr_port_i;
   input wire [CCP_WD_SLOT_W-1:0] wr_slot_i;
+  input wire wr_io_i;  // an I/O PutV: its line is in the I/O bridge, port wr_port_i
+  input wire [CCP_TXN_W-1:0] wr_txnid_i;  // the I/O PutV's txnid (names the bridge's slot)
   // Write-data slot read port (ingress) and slot release
   output wire [CCP_PORT_W-1:0] wd_rd_port_o;
   output wire [CCP_WD_SLOT_W-1:0] wd_rd_slot_o;
@@ -144,6 +162,12 @@ module ehn_memif (
   output wire wd_rel_valid_o;
   output wire [CCP_PORT_W-1:0] wd_rel_port_o;
   output wire [CCP_WD_SLOT_W-1:0] wd_rel_slot_o;
+  // I/O bridge write-data read port: select in the write handshake cycle, line one cycle later
+  output wire io_rd_valid_o;
+  output wire [CCP_PORT_W-1:0] io_rd_port_o;
+  output wire [CCP_TXN_W-1:0] io_rd_txnid_o;
+  input wire [EHN_LINE_W-1:0] io_rd_data_i;
+  input wire [EHN_LINE_BE_W-1:0] io_rd_be_i;
   // Write visible to later reads (to the tracker)
   output wire wr_done_valid_o;
   output wire [TRK_W-1:0] wr_done_trk_o;
@@ -208,6 +232,16 @@ module ehn_memif (
   input wire [LINE_W-1:0] swb_line_i;
   input wire [EHN_LINE_W-1:0] swb_data_i;
   input wire swb_poison_i;
+  // Write-back of atomic result lines from the atomic unit (all bytes enabled). wb_trk_i
+  // names the tracker entry for checkers only: the atomic unit reports its write itself.
+  input wire wb_valid_i;
+  output wire wb_ready_o;
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [TRK_W-1:0] wb_trk_i;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [LINE_W-1:0] wb_line_i;
+  input wire [EHN_LINE_W-1:0] wb_data_i;
+  input wire wb_poison_i;
   // Fault events: any of them, and per memory port the read side and the write side
   output wire flt_mem_resp_o;
   output wire [N_MEM-1:0] flt_r_valid_o;
@@ -262,21 +296,55 @@ module ehn_memif (
     end
   endfunction
 
+  // -------------------------------------------------------------------------
+  // Full-line writes: forwarded lines (swb_*) and atomic results (wb_*) take turns as the
+  // intake's second input. The pre-arbiter's grant depends only on the two valids (registers
+  // of their units) and its own state, so the line reaching the fold and the buffer's CAM
+  // passes one 2:1 select; it moves on only when the intake takes the full-line input.
+  // -------------------------------------------------------------------------
+  wire [           1:0] mi_fl_req;  // [0]: forwarded line, [1]: atomic result
+  wire [           1:0] mi_fl_gnt;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                  mi_fl_gnt_idx;  // the one-hot grant is used
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire                  mi_fl_valid;
+  wire [    LINE_W-1:0] mi_fl_line;
+  wire [EHN_LINE_W-1:0] mi_fl_data;
+  wire                  mi_fl_poison;
+  wire [           1:0] mi_in_gnt;
+
+  assign mi_fl_req = {wb_valid_i, swb_valid_i};
+
+  ehn_rr_arb #(
+    .N(2)
+  ) u_fl_arb (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .req_i    (mi_fl_req),
+    .take_i   (mi_in_gnt[1]),
+    .gnt_o    (mi_fl_gnt),
+    .gnt_idx_o(mi_fl_gnt_idx)
+  );
+
+  assign mi_fl_valid  = |mi_fl_req;
+  assign mi_fl_line   = mi_fl_gnt[1] ? wb_line_i : swb_line_i;
+  assign mi_fl_data   = mi_fl_gnt[1] ? wb_data_i : swb_data_i;
+  assign mi_fl_poison = mi_fl_gnt[1] ? wb_poison_i : swb_poison_i;
+
   wire [PSEL_W-1:0] mi_rd_port;
   wire [PSEL_W-1:0] mi_wr_port;
   wire [PSEL_W-1:0] mi_swb_port;
 
   assign mi_rd_port  = mi_fold(rd_line_i);
   assign mi_wr_port  = mi_fold(wr_line_i);
-  assign mi_swb_port = mi_fold(swb_line_i);
+  assign mi_swb_port = mi_fold(mi_fl_line);
 
   // -------------------------------------------------------------------------
   // Write intake: one write per cycle; the two inputs alternate while both can be taken.
   // A ready depends on the other input's valid (both come from registers of their units).
   // -------------------------------------------------------------------------
   wire [        N_MEM-1:0] mi_free;
-  wire [              1:0] mi_in_req;  // [0]: tracker write, [1]: forwarded line
-  wire [              1:0] mi_in_gnt;
+  wire [              1:0] mi_in_req;  // [0]: tracker write, [1]: full line (swb or wb)
   /* verilator lint_off UNUSEDSIGNAL */
   wire                     mi_in_gnt_idx;  // the one-hot grant is used
   /* verilator lint_on UNUSEDSIGNAL */
@@ -287,7 +355,7 @@ module ehn_memif (
   wire [EHN_LINE_BE_W-1:0] mi_in_be;
   wire                     mi_in_poison;
 
-  assign mi_in_req = {swb_valid_i && mi_free[mi_swb_port], wr_valid_i && mi_free[mi_wr_port]};
+  assign mi_in_req = {mi_fl_valid && mi_free[mi_swb_port], wr_valid_i && mi_free[mi_wr_port]};
 
   ehn_rr_arb #(
     .N(2)
@@ -301,30 +369,46 @@ module ehn_memif (
   );
 
   assign wr_ready_o   = mi_in_gnt[0];
-  assign swb_ready_o  = mi_in_gnt[1];
+  assign swb_ready_o  = mi_in_gnt[1] && mi_fl_gnt[0];
+  assign wb_ready_o   = mi_in_gnt[1] && mi_fl_gnt[1];
   assign mi_in_fire   = |mi_in_gnt;
   assign mi_sel_swb   = mi_in_gnt[1];
   assign mi_in_port   = mi_sel_swb ? mi_swb_port : mi_wr_port;
-  assign mi_in_data   = mi_sel_swb ? swb_data_i : wd_rd_data_i;
+  assign mi_in_data   = mi_sel_swb ? mi_fl_data : wd_rd_data_i;
   assign mi_in_be     = mi_sel_swb ? {EHN_LINE_BE_W{1'b1}} : wd_rd_be_i;
-  assign mi_in_poison = mi_sel_swb ? swb_poison_i : wd_rd_poison_i;
+  // An I/O PutV carries no poison (AXI4 write data has none); its data and byte enables
+  // reach the buffer one cycle late (in_late_i), from the bridge's RAM.
+  assign mi_in_poison = mi_sel_swb ? mi_fl_poison : (wd_rd_poison_i && !wr_io_i);
 
   // The slot select is the tracker's registered request, passed straight to the ingress.
   assign wd_rd_port_o = wr_port_i;
   assign wd_rd_slot_o = wr_slot_i;
 
+  // An I/O PutV's line is read from the bridge in the handshake cycle (the bridge's RAM
+  // answers in the next cycle, when the buffer's intake stage A takes it).
+  wire mi_in_late;
+
+  assign mi_in_late    = !mi_sel_swb && wr_io_i;
+  assign io_rd_valid_o = mi_in_gnt[0] && wr_io_i;
+  assign io_rd_port_o  = wr_port_i;
+  assign io_rd_txnid_o = wr_txnid_i;
+
   // Slot release and write-done pulses, registered: tracker writes only (a forwarded line
-  // holds no slot; direct transfer reports its write-back itself).
+  // holds no slot; direct transfer reports its write-back itself). An I/O PutV holds no
+  // ingress slot: it pulses wr_done only.
   reg                     mi_rel_valid_q;
+  reg                     mi_done_valid_q;
   reg [   CCP_PORT_W-1:0] mi_rel_port_q;
   reg [CCP_WD_SLOT_W-1:0] mi_rel_slot_q;
   reg [        TRK_W-1:0] mi_done_trk_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mi_rel_valid_q <= 1'b0;
+      mi_rel_valid_q  <= 1'b0;
+      mi_done_valid_q <= 1'b0;
     end else begin
-      mi_rel_valid_q <= mi_in_gnt[0];
+      mi_rel_valid_q  <= mi_in_gnt[0] && !wr_io_i;
+      mi_done_valid_q <= mi_in_gnt[0];
     end
   end
 
@@ -339,7 +423,7 @@ module ehn_memif (
   assign wd_rel_valid_o  = mi_rel_valid_q;
   assign wd_rel_port_o   = mi_rel_port_q;
   assign wd_rel_slot_o   = mi_rel_slot_q;
-  assign wr_done_valid_o = mi_rel_valid_q;
+  assign wr_done_valid_o = mi_done_valid_q;
   assign wr_done_trk_o   = mi_done_trk_q;
 
   // Reads are always taken: every port's queue holds TRK_DEPTH reads.
@@ -385,12 +469,15 @@ module ehn_memif (
         .clk            (clk),
         .rst_n          (rst_n),
         .trk_line_i     (wr_line_i),
-        .swb_line_i     (swb_line_i),
+        .swb_line_i     (mi_fl_line),
         .in_valid_i     (sel_in),
         .in_sel_swb_i   (mi_sel_swb),
         .in_data_i      (mi_in_data),
         .in_be_i        (mi_in_be),
         .in_poison_i    (mi_in_poison),
+        .in_late_i      (mi_in_late),
+        .late_data_i    (io_rd_data_i),
+        .late_be_i      (io_rd_be_i),
         .free_o         (mi_free[port]),
         .rd_valid_i     (sel_rd),
         .rd_line_i      (rd_line_i),

@@ -4,8 +4,8 @@
 // the fault outputs. Units and their interfaces: doc/architecture.rst.
 // Latency: a read into an idle home reaches ARVALID 5 cycles after its REQ handshake.
 // Handshakes: every channel is valid/ready; valid never waits for ready.
-// Not yet implemented and tied off here: snoop issue (SNP links idle), the I/O bridge
-// (I/O ports accept nothing), the atomic unit and the safety manager.
+// Not yet implemented and tied off here: snoop issue (SNP links idle) and the safety
+// manager.
 
 module ehn_top (
   clk,
@@ -454,8 +454,23 @@ module ehn_top (
   wire [        CCP_ASIZE_W-1:0] ing_req_asize;
   wire [      CCP_WD_SLOT_W-1:0] ing_req_wslot;
 
-  // Ingress input of the I/O bridge (not yet implemented)
+  // I/O bridge line requests into the ingress
+  wire                           iob_req_valid;
   wire                           ing_iob_req_ready;
+  wire [              SRC_W-1:0] iob_req_src;
+  wire [      CCP_REQ_OPC_W-1:0] iob_req_opcode;
+  wire [          CCP_TXN_W-1:0] iob_req_txnid;
+  wire [               PA_W-1:0] iob_req_addr;
+  // I/O bridge fault events per I/O port: protocol errors and DECERR; exclusive accesses
+  wire [              N_IOP-1:0] iob_flt_proto;
+  wire [              N_IOP-1:0] iob_flt_excl;
+  // The tracker's marks of the writes and responses of I/O sources (driven by u_trk); the
+  // tracker does not yet give the write's txnid: tied until it does.
+  wire                           trk_mw_io;
+  wire [          CCP_TXN_W-1:0] trk_mw_txnid;
+  wire                           trk_rsp_io;
+
+  assign trk_mw_txnid = {CCP_TXN_W{1'b0}};
 
   // Ingress faults: OR over ports (HN_FLT_STATUS) and per port (for the safety manager)
   wire                           ing_flt_parity;
@@ -656,6 +671,31 @@ module ehn_top (
   wire                           dtx_stray_valid;
   wire [         CCP_PORT_W-1:0] dtx_stray_port;
 
+  // Atomic unit: operand slot read and release (ingress), result write-back (memory
+  // interface), old-line return (direct transfer), done (tracker)
+  wire [         CCP_PORT_W-1:0] at_op_wd_port;
+  wire [      CCP_WD_SLOT_W-1:0] at_op_wd_slot;
+  wire [         EHN_LINE_W-1:0] ing_op_wd_data;
+  wire                           ing_op_wd_poison;
+  wire                           at_op_rel_valid;
+  wire [         CCP_PORT_W-1:0] at_op_rel_port;
+  wire [      CCP_WD_SLOT_W-1:0] at_op_rel_slot;
+  wire                           at_ln_ready;
+  wire                           at_wb_valid;
+  wire                           mi_wb_ready;
+  wire [              TRK_W-1:0] at_wb_trk;
+  wire [             LINE_W-1:0] at_wb_line;
+  wire [         EHN_LINE_W-1:0] at_wb_data;
+  wire                           at_wb_poison;
+  wire                           at_rt_valid;
+  wire [              TRK_W-1:0] at_rt_trk;
+  wire [         CCP_PORT_W-1:0] at_rt_port;
+  wire [          CCP_TXN_W-1:0] at_rt_txnid;
+  wire [         EHN_LINE_W-1:0] at_rt_data;
+  wire                           at_rt_poison;
+  wire                           at_done_valid;
+  wire [              TRK_W-1:0] at_done_trk;
+
   // Tracker to response output
   wire                           trk_rsp_valid;
   wire                           rspo_rsp_ready;
@@ -802,7 +842,7 @@ module ehn_top (
     .mi_b_kind_i       (mi_flt_b_kind),
     .mi_b_line_i       (mi_flt_b_line),
     .ent_line_i        (trk_ent_line),
-    .iop_proto_i       ({N_IOP{1'b0}}),
+    .iop_proto_i       (iob_flt_proto | iob_flt_excl),
     .dir_state_i       (1'b0),
     .flt_valid_o       (flt_valid),
     .flt_port_o        (flt_port),
@@ -910,12 +950,12 @@ module ehn_top (
     .snp_dat_beat_o    (ing_snp_dat_beat),
     .snp_dat_data_o    (ing_snp_dat_data),
     .snp_dat_poison_o  (ing_snp_dat_poison),
-    .iob_req_valid_i   (1'b0),
+    .iob_req_valid_i   (iob_req_valid),
     .iob_req_ready_o   (ing_iob_req_ready),
-    .iob_req_src_i     ({SRC_W{1'b0}}),
-    .iob_req_opcode_i  ({CCP_REQ_OPC_W{1'b0}}),
-    .iob_req_txnid_i   ({CCP_TXN_W{1'b0}}),
-    .iob_req_addr_i    ({PA_W{1'b0}}),
+    .iob_req_src_i     (iob_req_src),
+    .iob_req_opcode_i  (iob_req_opcode),
+    .iob_req_txnid_i   (iob_req_txnid),
+    .iob_req_addr_i    (iob_req_addr),
     .req_valid_o       (ing_req_valid),
     .req_ready_i       (ing_req_ready),
     .req_src_o         (ing_req_src),
@@ -945,6 +985,13 @@ module ehn_top (
     .wd_rel_trk_valid_i(trk_wd_rel_valid),
     .wd_rel_trk_port_i (trk_wd_rel_port),
     .wd_rel_trk_slot_i (trk_wd_rel_slot),
+    .op_wd_port_i      (at_op_wd_port),
+    .op_wd_slot_i      (at_op_wd_slot),
+    .op_wd_data_o      (ing_op_wd_data),
+    .op_wd_poison_o    (ing_op_wd_poison),
+    .op_rel_valid_i    (at_op_rel_valid),
+    .op_rel_port_i     (at_op_rel_port),
+    .op_rel_slot_i     (at_op_rel_slot),
     .cfg_en_i          (cfg_en),
     .cfg_port_class_i  (cfg_port_class),
     .cfg_port_weight_i (cfg_port_weight),
@@ -983,14 +1030,22 @@ module ehn_top (
     .flt_crsp_illegal_o(crsp_flt_port_illegal)
   );
 
+  // The tracker's responses to I/O sources go to the I/O bridge, which is always ready and
+  // returns no response credit; all others to the RSP output.
+  wire rspo_rsp_valid;
+  wire rspo_ccp_rsp_ready;
+
+  assign rspo_rsp_valid = trk_rsp_valid && !trk_rsp_io;
+  assign rspo_rsp_ready = trk_rsp_io || rspo_ccp_rsp_ready;
+
   // Home-to-client RSP output: per-port queues and parity
   ehn_ccp_rsp_out #(
     .N_CCP(N_CCP)
   ) u_ccp_rsp_out (
     .clk               (clk),
     .rst_n             (core_rst_n),
-    .rsp_valid_i       (trk_rsp_valid),
-    .rsp_ready_o       (rspo_rsp_ready),
+    .rsp_valid_i       (rspo_rsp_valid),
+    .rsp_ready_o       (rspo_ccp_rsp_ready),
     .rsp_port_i        (trk_rsp_port),
     .rsp_opcode_i      (trk_rsp_opcode),
     .rsp_txnid_i       (trk_rsp_txnid),
@@ -1027,33 +1082,21 @@ module ehn_top (
   // atomic unit's operand capture, the I/O bridge's response and write routing) and their
   // inputs tied so that the tracker behaves as before they are wired: no I/O COMP_ACK, every
   // coherent port's memory reads allowed, ATOMIC entries not waiting for the atomic unit.
-  wire                     trk_op_valid;
-  wire [        TRK_W-1:0] trk_op_trk;
-  wire [   CCP_PORT_W-1:0] trk_op_port;
-  wire [    CCP_TXN_W-1:0] trk_op_txnid;
-  wire [         PA_W-1:0] trk_op_addr;
-  wire [    CCP_AOP_W-1:0] trk_op_aop;
-  wire [  CCP_ASIZE_W-1:0] trk_op_asize;
-  wire [CCP_WD_SLOT_W-1:0] trk_op_slot;
-  wire                     trk_rsp_io;
-  wire                     trk_mw_io;
-  wire [        N_IOP-1:0] iob_cack_valid;
-  wire [  N_IOP*TRK_W-1:0] iob_cack_trk;
-  wire [        N_CCP-1:0] dtx_rd_ok;
-  wire                     at_en;
-  wire                     at_done_valid;
-  wire [        TRK_W-1:0] at_done_trk;
-  wire                     trk_unused_op;
-  wire                     trk_unused_io;
+  wire                        trk_op_valid;
+  wire [           TRK_W-1:0] trk_op_trk;
+  wire [      CCP_PORT_W-1:0] trk_op_port;
+  wire [       CCP_TXN_W-1:0] trk_op_txnid;
+  wire [            PA_W-1:0] trk_op_addr;
+  wire [       CCP_AOP_W-1:0] trk_op_aop;
+  wire [     CCP_ASIZE_W-1:0] trk_op_asize;
+  wire [   CCP_WD_SLOT_W-1:0] trk_op_slot;
+  wire [           N_IOP-1:0] iob_cack_valid;  // driven by u_iob
+  wire [     N_IOP*TRK_W-1:0] iob_cack_trk;
+  wire [           N_CCP-1:0] dtx_rd_ok;
+  wire                        at_en;
 
-  assign iob_cack_valid = {N_IOP{1'b0}};
-  assign iob_cack_trk = {N_IOP * TRK_W{1'b0}};
-  assign at_en = 1'b0;
-  assign at_done_valid = 1'b0;
-  assign at_done_trk = {TRK_W{1'b0}};
-  assign trk_unused_op  = ^{trk_op_valid, trk_op_trk, trk_op_port, trk_op_txnid, trk_op_addr,
-                            trk_op_aop, trk_op_asize, trk_op_slot};
-  assign trk_unused_io = ^{trk_rsp_io, trk_mw_io};
+  // The atomic unit is wired: an ATOMIC entry also waits for the unit's done.
+  assign at_en = 1'b1;
 
   ehn_trk #(
     .N_CCP    (N_CCP),
@@ -1291,6 +1334,13 @@ module ehn_top (
   // The fault events (mi_flt_r_*, mi_flt_b_*, declared with the safety manager) go to the
   // safety manager's record stage.
   wire [N_MEM-1:0] mi_md_last;
+  // Read of an I/O PutV's line from the I/O bridge: select in the write handshake cycle,
+  // line and byte enables from the bridge's RAM one cycle later
+  wire                              mi_io_rd_valid;
+  wire [            CCP_PORT_W-1:0] mi_io_rd_port;
+  wire [             CCP_TXN_W-1:0] mi_io_rd_txnid;
+  wire [            EHN_LINE_W-1:0] iob_wd_rd_data;
+  wire [         EHN_LINE_BE_W-1:0] iob_wd_rd_be;
 
   ehn_memif #(
     .N_CCP    (N_CCP),
@@ -1310,6 +1360,8 @@ module ehn_top (
     .wr_line_i      (trk_mw_line),
     .wr_port_i      (trk_mw_port),
     .wr_slot_i      (trk_mw_slot),
+    .wr_io_i        (trk_mw_io),
+    .wr_txnid_i     (trk_mw_txnid),
     .wd_rd_port_o   (mi_wd_rd_port),
     .wd_rd_slot_o   (mi_wd_rd_slot),
     .wd_rd_data_i   (ing_wd_rd_data),
@@ -1318,6 +1370,11 @@ module ehn_top (
     .wd_rel_valid_o (mi_wd_rel_valid),
     .wd_rel_port_o  (mi_wd_rel_port),
     .wd_rel_slot_o  (mi_wd_rel_slot),
+    .io_rd_valid_o  (mi_io_rd_valid),
+    .io_rd_port_o   (mi_io_rd_port),
+    .io_rd_txnid_o  (mi_io_rd_txnid),
+    .io_rd_data_i   (iob_wd_rd_data),
+    .io_rd_be_i     (iob_wd_rd_be),
     .wr_done_valid_o(mi_mw_done_valid),
     .wr_done_trk_o  (mi_mw_done_trk),
     .md_valid_o     (mi_md_valid),
@@ -1371,6 +1428,12 @@ module ehn_top (
     .swb_line_i     (dtx_swb_line),
     .swb_data_i     (dtx_swb_data),
     .swb_poison_i   (dtx_swb_poison),
+    .wb_valid_i     (at_wb_valid),
+    .wb_ready_o     (mi_wb_ready),
+    .wb_trk_i       (at_wb_trk),
+    .wb_line_i      (at_wb_line),
+    .wb_data_i      (at_wb_data),
+    .wb_poison_i    (at_wb_poison),
     .flt_mem_resp_o (mi_flt_mem_resp),
     .flt_r_valid_o  (mi_flt_r_valid),
     .flt_r_kind_o   (mi_flt_r_kind),
@@ -1384,14 +1447,14 @@ module ehn_top (
   // -------------------------------------------------------------------------
   // Direct transfer: memory data to the requester's DAT link
   // -------------------------------------------------------------------------
-  // Outputs for the tracker's read admission, the atomic unit and the I/O bridge; their users
-  // wire them (until then at_ln_ready is tied low, which keeps ATOMIC data on the DAT link).
-  /* verilator lint_off UNUSEDSIGNAL */
+  // Outputs for the atomic unit (line input and old-line return, wired to u_atomic) and the
+  // I/O bridge (its users wire them).
   wire                            at_ln_valid;
   wire [               TRK_W-1:0] at_ln_trk;
   wire [          EHN_LINE_W-1:0] at_ln_data;
   wire                            at_ln_poison;
   wire                            at_rt_ready;
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [               N_IOP-1:0] iod_valid;
   wire [     N_IOP*CCP_TXN_W-1:0] iod_txnid;
   wire [     N_IOP*CCP_HID_W-1:0] iod_hid;
@@ -1464,17 +1527,17 @@ module ehn_top (
     .stray_valid_o     (dtx_stray_valid),
     .stray_port_o      (dtx_stray_port),
     .at_ln_valid_o     (at_ln_valid),
-    .at_ln_ready_i     (1'b0),
+    .at_ln_ready_i     (at_ln_ready),
     .at_ln_trk_o       (at_ln_trk),
     .at_ln_data_o      (at_ln_data),
     .at_ln_poison_o    (at_ln_poison),
-    .at_rt_valid_i     (1'b0),
+    .at_rt_valid_i     (at_rt_valid),
     .at_rt_ready_o     (at_rt_ready),
-    .at_rt_trk_i       ({TRK_W{1'b0}}),
-    .at_rt_port_i      ({CCP_PORT_W{1'b0}}),
-    .at_rt_txnid_i     ({CCP_TXN_W{1'b0}}),
-    .at_rt_data_i      ({EHN_LINE_W{1'b0}}),
-    .at_rt_poison_i    (1'b0),
+    .at_rt_trk_i       (at_rt_trk),
+    .at_rt_port_i      (at_rt_port),
+    .at_rt_txnid_i     (at_rt_txnid),
+    .at_rt_data_i      (at_rt_data),
+    .at_rt_poison_i    (at_rt_poison),
     .iod_valid_o       (iod_valid),
     .iod_txnid_o       (iod_txnid),
     .iod_hid_o         (iod_hid),
@@ -1495,6 +1558,55 @@ module ehn_top (
     .ccp_hdat_err_o    (ccp_hdat_err_o),
     .ccp_hdat_dpar_o   (ccp_hdat_dpar_o),
     .ccp_hdat_cpar_o   (ccp_hdat_cpar_o)
+  );
+
+  // -------------------------------------------------------------------------
+  // Atomic unit: operand capture at the ATOMIC's admission, the line after every holder was
+  // invalidated, compute, write-back of the result line, old line back to the requester
+  // -------------------------------------------------------------------------
+  // The capture event and the done pulse are the tracker's (wires next to u_trk), the line
+  // input and the old-line return direct transfer's (wires next to u_dtx).
+  ehn_atomic #(
+    .TRK_DEPTH(TRK_DEPTH),
+    .PA_W     (PA_W)
+  ) u_atomic (
+    .clk           (clk),
+    .rst_n         (core_rst_n),
+    .op_valid_i    (trk_op_valid),
+    .op_trk_i      (trk_op_trk),
+    .op_port_i     (trk_op_port),
+    .op_txnid_i    (trk_op_txnid),
+    .op_addr_i     (trk_op_addr),
+    .op_aop_i      (trk_op_aop),
+    .op_asize_i    (trk_op_asize),
+    .op_slot_i     (trk_op_slot),
+    .op_wd_port_o  (at_op_wd_port),
+    .op_wd_slot_o  (at_op_wd_slot),
+    .op_wd_data_i  (ing_op_wd_data),
+    .op_wd_poison_i(ing_op_wd_poison),
+    .op_rel_valid_o(at_op_rel_valid),
+    .op_rel_port_o (at_op_rel_port),
+    .op_rel_slot_o (at_op_rel_slot),
+    .ln_valid_i    (at_ln_valid),
+    .ln_ready_o    (at_ln_ready),
+    .ln_trk_i      (at_ln_trk),
+    .ln_data_i     (at_ln_data),
+    .ln_poison_i   (at_ln_poison),
+    .wb_valid_o    (at_wb_valid),
+    .wb_ready_i    (mi_wb_ready),
+    .wb_trk_o      (at_wb_trk),
+    .wb_line_o     (at_wb_line),
+    .wb_data_o     (at_wb_data),
+    .wb_poison_o   (at_wb_poison),
+    .rt_valid_o    (at_rt_valid),
+    .rt_ready_i    (at_rt_ready),
+    .rt_trk_o      (at_rt_trk),
+    .rt_port_o     (at_rt_port),
+    .rt_txnid_o    (at_rt_txnid),
+    .rt_data_o     (at_rt_data),
+    .rt_poison_o   (at_rt_poison),
+    .done_valid_o  (at_done_valid),
+    .done_trk_o    (at_done_trk)
   );
 
   // -------------------------------------------------------------------------
@@ -1555,35 +1667,109 @@ module ehn_top (
   assign sf_lk_valid   = trk_lk_valid;
 
   // -------------------------------------------------------------------------
-  // Not yet implemented: the I/O bridge (I/O ports accept nothing and answer nothing).
-  // Listed in the README's known issues.
+  // I/O coherence bridge: AXI4 slave ports, GetV / PutV line requests
   // -------------------------------------------------------------------------
+  // The bridge's fault events are ORed into FLT_IOP_PROTO. The GetV line data from direct
+  // transfer and the COMP_ACK events to the tracker are not yet connected: direct transfer
+  // does not yet deliver I/O line data and the tracker has no COMP_ACK intake for I/O
+  // sources.
+  wire             iob_req_full;
+  wire [N_IOP-1:0] iob_dat_ready;
+  wire             iob_hrsp_valid;
+  wire             iob_hrsp_ready;
 
-  assign iop_awready_o = {N_IOP{1'b0}};
-  assign iop_wready_o  = {N_IOP{1'b0}};
-  assign iop_bid_o     = {N_IOP * IOP_ID_W{1'b0}};
-  assign iop_bresp_o   = {N_IOP * AXI_RESP_W{1'b0}};
-  assign iop_bvalid_o  = {N_IOP{1'b0}};
-  assign iop_arready_o = {N_IOP{1'b0}};
-  assign iop_rid_o     = {N_IOP * IOP_ID_W{1'b0}};
-  assign iop_rdata_o   = {N_IOP * IOP_DATA_W{1'b0}};
-  assign iop_rresp_o   = {N_IOP * AXI_RESP_W{1'b0}};
-  assign iop_rlast_o   = {N_IOP{1'b0}};
-  assign iop_rvalid_o  = {N_IOP{1'b0}};
+  assign iob_hrsp_valid = trk_rsp_valid && trk_rsp_io;
 
-  // Signals whose consumers are not built yet: the I/O bridge (I/O inputs), the receivers of
-  // the safety manager's timeout, injection and isolation requests, and the directory-error
-  // recovery (the protocol engine's act_uncorr). Collected here so that lint reports every
-  // other unused signal.
+  ehn_iob #(
+    .N_IOP     (N_IOP),
+    .IOP_DATA_W(IOP_DATA_W),
+    .IOP_ID_W  (IOP_ID_W),
+    .IOP_ADDR_W(PA_W),
+    .PA_W      (PA_W),
+    .TRK_DEPTH (TRK_DEPTH)
+  ) u_iob (
+    .clk             (clk),
+    .rst_n           (core_rst_n),
+    .iop_awid_i      (iop_awid_i),
+    .iop_awaddr_i    (iop_awaddr_i),
+    .iop_awlen_i     (iop_awlen_i),
+    .iop_awsize_i    (iop_awsize_i),
+    .iop_awburst_i   (iop_awburst_i),
+    .iop_awlock_i    (iop_awlock_i),
+    .iop_awcache_i   (iop_awcache_i),
+    .iop_awprot_i    (iop_awprot_i),
+    .iop_awqos_i     (iop_awqos_i),
+    .iop_awvalid_i   (iop_awvalid_i),
+    .iop_awready_o   (iop_awready_o),
+    .iop_wdata_i     (iop_wdata_i),
+    .iop_wstrb_i     (iop_wstrb_i),
+    .iop_wlast_i     (iop_wlast_i),
+    .iop_wvalid_i    (iop_wvalid_i),
+    .iop_wready_o    (iop_wready_o),
+    .iop_bid_o       (iop_bid_o),
+    .iop_bresp_o     (iop_bresp_o),
+    .iop_bvalid_o    (iop_bvalid_o),
+    .iop_bready_i    (iop_bready_i),
+    .iop_arid_i      (iop_arid_i),
+    .iop_araddr_i    (iop_araddr_i),
+    .iop_arlen_i     (iop_arlen_i),
+    .iop_arsize_i    (iop_arsize_i),
+    .iop_arburst_i   (iop_arburst_i),
+    .iop_arlock_i    (iop_arlock_i),
+    .iop_arcache_i   (iop_arcache_i),
+    .iop_arprot_i    (iop_arprot_i),
+    .iop_arqos_i     (iop_arqos_i),
+    .iop_arvalid_i   (iop_arvalid_i),
+    .iop_arready_o   (iop_arready_o),
+    .iop_rid_o       (iop_rid_o),
+    .iop_rdata_o     (iop_rdata_o),
+    .iop_rresp_o     (iop_rresp_o),
+    .iop_rlast_o     (iop_rlast_o),
+    .iop_rvalid_o    (iop_rvalid_o),
+    .iop_rready_i    (iop_rready_i),
+    .iob_req_valid_o (iob_req_valid),
+    .iob_req_ready_i (ing_iob_req_ready),
+    .iob_req_src_o   (iob_req_src),
+    .iob_req_opcode_o(iob_req_opcode),
+    .iob_req_txnid_o (iob_req_txnid),
+    .iob_req_addr_o  (iob_req_addr),
+    .iob_req_full_o  (iob_req_full),
+    .dat_valid_i     ({N_IOP{1'b0}}),
+    .dat_ready_o     (iob_dat_ready),
+    .dat_txnid_i     ({N_IOP * CCP_TXN_W{1'b0}}),
+    .dat_hid_i       ({N_IOP * CCP_HID_W{1'b0}}),
+    .dat_beat_i      ({N_IOP{1'b0}}),
+    .dat_data_i      ({N_IOP * EHN_BEAT_W{1'b0}}),
+    .dat_poison_i    ({N_IOP{1'b0}}),
+    .dat_err_i       ({N_IOP{1'b0}}),
+    .cack_valid_o    (iob_cack_valid),
+    .cack_trk_o      (iob_cack_trk),
+    .hrsp_valid_i    (iob_hrsp_valid),
+    .hrsp_ready_o    (iob_hrsp_ready),
+    .hrsp_port_i     (trk_rsp_port),
+    .hrsp_opcode_i   (trk_rsp_opcode),
+    .hrsp_txnid_i    (trk_rsp_txnid),
+    .wd_rd_valid_i   (mi_io_rd_valid),
+    .wd_rd_port_i    (mi_io_rd_port),
+    .wd_rd_txnid_i   (mi_io_rd_txnid),
+    .wd_rd_data_o    (iob_wd_rd_data),
+    .wd_rd_be_o      (iob_wd_rd_be),
+    .flt_proto_o     (iob_flt_proto),
+    .flt_excl_o      (iob_flt_excl)
+  );
+
+  // The bridge's ready outputs are constant 1 (the home never waits for it). The full-line
+  // flag of a PutV has no consumer yet: a full-line PutV is merged like a partial one.
+  wire iob_top_unused;
+  assign iob_top_unused = ^{iob_dat_ready, iob_hrsp_ready, iob_req_full, iob_cack_valid,
+                            iob_cack_trk};
+
+  // Signals whose consumers are not built yet: the receivers of the safety manager's
+  // timeout, injection and isolation requests, and the directory-error recovery (the
+  // protocol engine's act_uncorr). Collected here so that lint reports every other unused
+  // signal.
   wire top_unused_not_built;
-  assign top_unused_not_built = ^{iop_awid_i, iop_awaddr_i, iop_awlen_i,
-                                  iop_awsize_i, iop_awburst_i, iop_awlock_i, iop_awcache_i,
-                                  iop_awprot_i, iop_awqos_i, iop_awvalid_i, iop_wdata_i,
-                                  iop_wstrb_i, iop_wlast_i, iop_wvalid_i, iop_bready_i,
-                                  iop_arid_i, iop_araddr_i, iop_arlen_i, iop_arsize_i,
-                                  iop_arburst_i, iop_arlock_i, iop_arcache_i, iop_arprot_i,
-                                  iop_arqos_i, iop_arvalid_i, iop_rready_i, ing_iob_req_ready,
-                                  flt_dir_valid, flt_dir_port, flt_dir_trk, flt_dir_set,
+  assign top_unused_not_built = ^{flt_dir_valid, flt_dir_port, flt_dir_trk, flt_dir_set,
                                   flt_dir_way, ing_flt_parity, ing_flt_illegal,
                                   crsp_flt_parity, crsp_flt_illegal, mi_flt_mem_resp};
 
