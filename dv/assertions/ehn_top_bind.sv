@@ -443,7 +443,9 @@ module ehn_top_bind (
   // I/O ports (AXI4 slaves, no AWUSER). The bridge answers illegal bursts and a WLAST that
   // disagrees with AWLEN (doc/units/iobridge.rst, Burst handling), so the master's rules are
   // not asserted here; the slave's are (valid held, payload stable, B after the write, R
-  // only for an outstanding read, in order per ID, RLAST on beat ARLEN+1).
+  // only for an outstanding read, in order per ID, RLAST on beat ARLEN+1). RD_DEPTH covers
+  // the reads a port takes before it stalls AR: its two-entry skid, the decoded burst and
+  // IOB_RD_BURSTS (8) ordering rows, all of one ID at worst.
   // -------------------------------------------------------------------------
   generate
     for (n = 0; n < N_IOP; n = n + 1) begin : g_iop
@@ -453,7 +455,7 @@ module ehn_top_bind (
         .DATA_W      (IOP_DATA_W),
         .USER_W      (1),
         .AW_DEPTH    (32),
-        .RD_DEPTH    (8),
+        .RD_DEPTH    (16),
         .MASTER_RULES(0)
       ) u_iop_chk (
         .clk    (clk),

@@ -4,7 +4,7 @@
 // (ehn_rr_arb over 2 x N_IOP) into one registered request toward the ingress; line data arrives
 // per port; COMP and ERR answers are decoded by port and txnid; the write-data read port
 // selects the port by a registered one-hot. dat_ready_o and hrsp_ready_o are constant 1 (the
-// home never waits for the bridge). Not instantiated in ehn_top yet.
+// home never waits for the bridge). Instantiated in ehn_top as u_iob.
 // Latency: a port's request in cycle t is on iob_req_valid_o in t+1; wd_rd_data_o one cycle
 // after wd_rd_valid_i.
 // Handshakes: AXI4 valid/ready on the I/O ports; valid/ready on iob_req_*; dat_*, hrsp_* and

@@ -336,8 +336,8 @@ module ehn_memif (
   // answers in the next cycle, when the buffer's intake stage A takes it).
   wire mi_in_late;
 
-  assign mi_in_late    = !mi_sel_swb && wr_io_i;
-  assign io_rd_valid_o = mi_in_gnt[0] && wr_io_i;
+  assign mi_in_late    = mi_in_gnt[0] && wr_io_i;
+  assign io_rd_valid_o = mi_in_late;
   assign io_rd_port_o  = wr_port_i;
   assign io_rd_txnid_o = wr_txnid_i;
 
