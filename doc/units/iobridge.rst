@@ -152,9 +152,9 @@ Connection in ehn_top
 
 Not yet connected in this revision: the tracker's ``rsp_io`` and ``mw_io`` / ``mw_txnid``
 (tied to 0 in ``ehn_top``, so I/O responses still reach the coherent RSP output and an I/O
-PutV would read a coherent write-data slot), direct transfer's I/O line data (``dat_*`` tied
-to 0; direct transfer still drops it) and the tracker's ``iob_cack_*`` intake (``cack_*``
-unused). Until they are, an I/O read or write is accepted on AXI and never answered.
+PutV would read a coherent write-data slot) and the tracker's ``iob_cack_*`` intake
+(``cack_*`` unused). Direct transfer's I/O line data is connected. Until the tracker's part
+is, an I/O read or write is accepted on AXI and never completes.
 
 Burst handling
 --------------

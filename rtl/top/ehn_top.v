@@ -1514,10 +1514,9 @@ module ehn_top (
   // -------------------------------------------------------------------------
   // I/O coherence bridge: AXI4 slave ports, GetV / PutV line requests
   // -------------------------------------------------------------------------
-  // The bridge's fault events are ORed into FLT_IOP_PROTO. The GetV line data from direct
-  // transfer and the COMP_ACK events to the tracker are not yet connected: direct transfer
-  // does not yet deliver I/O line data and the tracker has no COMP_ACK intake for I/O
-  // sources.
+  // The bridge's fault events are ORed into FLT_IOP_PROTO. GetV line data comes from direct
+  // transfer's iod_* streams. The COMP_ACK events to the tracker are not yet connected: the
+  // tracker has no COMP_ACK intake for I/O sources yet.
   wire [      N_IOP-1:0] iob_cack_valid;
   wire [N_IOP*TRK_W-1:0] iob_cack_trk;
   wire                   iob_req_full;
@@ -1581,14 +1580,14 @@ module ehn_top (
     .iob_req_txnid_o (iob_req_txnid),
     .iob_req_addr_o  (iob_req_addr),
     .iob_req_full_o  (iob_req_full),
-    .dat_valid_i     ({N_IOP{1'b0}}),
+    .dat_valid_i     (iod_valid),
     .dat_ready_o     (iob_dat_ready),
-    .dat_txnid_i     ({N_IOP * CCP_TXN_W{1'b0}}),
-    .dat_hid_i       ({N_IOP * CCP_HID_W{1'b0}}),
-    .dat_beat_i      ({N_IOP{1'b0}}),
-    .dat_data_i      ({N_IOP * EHN_BEAT_W{1'b0}}),
-    .dat_poison_i    ({N_IOP{1'b0}}),
-    .dat_err_i       ({N_IOP{1'b0}}),
+    .dat_txnid_i     (iod_txnid),
+    .dat_hid_i       (iod_hid),
+    .dat_beat_i      (iod_beat),
+    .dat_data_i      (iod_data),
+    .dat_poison_i    (iod_poison),
+    .dat_err_i       (iod_err),
     .cack_valid_o    (iob_cack_valid),
     .cack_trk_o      (iob_cack_trk),
     .hrsp_valid_i    (iob_hrsp_valid),
