@@ -174,7 +174,8 @@ set_pressure puts exactly SF_WAYS lines in each of its sets, RC lines included a
 directory does not track them; the shared-pool tests use at most SF_WAYS lines in all; the
 litmus tests hold at most four lines at once. These tests need no eviction. The many-line,
 back-invalidation race and directory-error tests (below) need it and fill sets on purpose.
-Atomics and the I/O ports are not tested (the atomic unit and the I/O bridge are not built).
+The far-atomic and I/O-port tests (section below) keep their lines in regions of their own,
+each line in its own set or well within a set's ways.
 The upgrade race is not run in MOESI: in edge-pair the only MESI-class port cannot reach S
 in MOESI (the RC port's GetV moves its E line to O), and the soc-cluster variant of that
 race in MOESI is not written.
@@ -464,6 +465,131 @@ sf_lookup_rate_top         2711   Random non-conflicting lookups at the top leve
                                   two of 7 x 48 in soc-cluster.
 =========================  =====  ===========================================================
 
+Far-atomic and I/O-port tests
+-----------------------------
+
+Written from ``doc/units/atomic.rst``, ``doc/units/iobridge.rst``, ``doc/protocol.rst`` (rows
+GV1 to GV5, PV1 to PV4, AT1 to AT4) and ``doc/coherent_port.rst`` (ATOMIC and its operand
+layout, ordering rules), never from ``rtl/atomic`` or ``rtl/iob``.
+
+Reference model parts:
+
+- ``dv/model/ehn_atomic.py``: the ALU of the page's operation table (ADD modulo the size,
+  AND, OR, XOR, SWAP, CAS with the swap value at the same lanes of the other beat, SMIN and
+  SMAX as two's-complement numbers of the size, UMIN, UMAX), the word by ``addr[5:2]`` or
+  ``addr[5:3]`` with the bits below the size ignored, and the poison rules (a poisoned line
+  or operand: nothing computed, the line written back unchanged and poisoned, the old line
+  returned poisoned; an illegal aop 10 to 15: unchanged, unpoisoned, returned poisoned). The
+  reference model (``ehn_model.py``) uses it at every ATOMIC: the whole line written back
+  (all strobes) with that poison, the old line returned with the operand's poison, and an
+  ATOMIC with an illegal aop expected to be answered RSPH_ERR like an illegal opcode.
+- I/O requesters in ``ehn_model.py`` (``EhnModel(..., n_iop)``, ``io(iop, msg)``): an I/O
+  port is requester ``n_ccp + iop`` of class RC; its GetV and PutV are serialized and
+  checked by the same rows as a coherent port's (data of every GetV line, PutV memory
+  writes under the byte enables, the owner's line first for PV3 with SNP_DIRTY, snoops,
+  COMP_ACK), the PutV's data paired by txnid. The messages come from
+  ``dv/env/ehn_iob_monitor.py``, which reads the ports of the bridge instance ``u_iob`` by
+  the page's names (``iob_req_*``, ``dat_*``, ``hrsp_*``, ``cack_*``, ``wd_rd_*``; the
+  write data one cycle after ``wd_rd_valid_i``); a missing instance or port fails the test.
+- ``dv/model/ehn_iob_model.py``: AXI4 beat addresses (INCR, WRAP, FIXED of one beat), the
+  bytes of a beat (an unaligned first beat up to the size boundary), line pieces (a new
+  piece at each line boundary and at the wrap point), the page's burst check table (first
+  match decides) and a byte image of memory written under strobes masked to each beat's
+  bytes.
+
+Pure-Python tests (``dv/tests/model/test_model_atomic.py``, ``test_model_iob.py``), values
+typed in by hand: 37 ALU cases (carries across the 32-bit halves, signed against unsigned
+compares at both sizes, CAS match and near misses in either half) each at every word
+position with the low address bits clear and set; the operand lanes of both beats; every
+aop x size x position under each poison combination and the illegal aops; rows AT1, AT2
+(Inv to the requester too), AT3 (the owner's dirty line computed on, one write), a poisoned
+operand and a memory read error; negative flows (a wrong result, a missing write, the new
+line returned, an unpoisoned answer to a poisoned operand, DATA for an illegal aop) each
+fire. AXI4 beat addresses, pieces and the check table on hand-worked bursts; GV1, GV3, PV1,
+PV2 and PV3 of an I/O requester, PV3 merging under the owner's line; a lost owner line and
+an unanswered PutV fire.
+
+Client agent: ``CcpClientCache.atomic(addr, aop, asize, operand, swap, opd_poison)``
+(operand at the word's lanes of beat ``addr[5]``, the swap value at the same lanes of the
+other beat, byte enables on those lanes; a MESI-class client holding the line in E, M or O
+writes it back first, an RC client writes its dirty bytes back and drops the line). I/O
+ports: cocotbext-axi ``AxiMaster`` (INCR from byte ranges), or with ``cfg.iop_raw``
+``dv/agents/iop/iop_raw.py`` on cocotbext-axi's channel classes (any burst type, size,
+strobes and WLAST; responses matched per ID in request order; RLAST checked; random
+pauses on all five channels).
+
+=========================  =====  ===========================================================
+Test                       Seed   What it checks
+=========================  =====  ===========================================================
+atomic_alu                 4101   Every legal aop x size, one line each, an atomic at every
+                                  word position in turn from the coherent ports in turn;
+                                  operands: corner values, the old word (CAS match, equal
+                                  compares) or random. Every old line against the test's
+                                  image (the model's ALU), the final line read back.
+atomic_illegal_aop         4501   aop 10 to 15 from every port: RSPH_ERR, line unchanged,
+                                  then a legal ADD on it.
+atomic_poison              4601   A poisoned operand and a memory read error (SLVERR): old
+                                  line poisoned, nothing computed, the write poisoned
+                                  (scoreboard); a clean atomic between them is clean.
+atomic_held_mesi           4201   Atomics to lines held dirty (AT3, SNP_DIRTY), by a clean
+atomic_held_moesi          4202   owner (AT3, SNP_CLEAN), shared (AT2; MOESI: the GetV left
+atomic_held_mesif          4203   an O owner, AT3), shared with the requester a holder (AT2
+                                  with Inv to itself), and held V dirty by the RC client
+                                  (AT1, its later PutV keeps the atomic's bytes); every old
+                                  line and final line against the image; per mode.
+atomic_hammer              4301   Every port on one line: ADD +1 on a counter, CAS-loop
+                                  increments of a second word, ordinary stores and SWAPs of
+                                  a slot per port. The ADDs' old values are exactly init to
+                                  init+K-1, the successful CASes' likewise, each SWAP
+                                  returns its port's previous slot value, the final line is
+                                  the serial result. Backpressure on.
+atomic_throughput          4401   ADDs to distinct lines from every port at once (at most
+                                  CCP_WD_SLOTS outstanding per port, rule 5): METRIC
+                                  atomic_throughput.
+iob_random                 4701   AxiMaster, 4 threads (IDs) per I/O port in their own
+                                  regions: random writes of 1 to 300 bytes at random starts
+                                  and transfer sizes, reads of overlapping and random
+                                  ranges, byte for byte against the image; OKAY.
+iob_bursts                 4801   IopRaw: INCR, WRAP, FIXED of one beat, every size, all /
+                                  beat / random strobes (lanes outside the beat ignored),
+                                  exclusive accesses (OKAY), and the table's SLVERR cases
+                                  (reserved type, size above the width, FIXED of more than
+                                  one beat, WRAP of 3 beats or unaligned, INCR across 4 KiB):
+                                  BRESP and RRESP, read lanes against the image, error
+                                  reads zero. Pauses on all channels, backpressure on.
+iob_order                  4901   Reads and writes with 8 IDs x 4 bursts outstanding per
+                                  port, memory latency 100 to 400 cycles with reordered R:
+                                  each burst's data its own, per-ID order, and at least one
+                                  burst completing before an older one of another ID.
+iob_merge                  5001   An I/O partial write merging with the owner's dirty line
+                                  (PV3) at each crossing: after the owner's store; the
+                                  owner's PutM k cycles before or after (k -24 to 36); the
+                                  owner's SNP held 300 cycles; its PutM's WR_DATA held; its
+                                  GetM outstanding (k 0 to 120). Line read back through the
+                                  I/O port and by the owner.
+iob_race                   5101   Coherent ports (MESI-class loads, stores, replacements; RC
+                                  acquire-load and store-release) and I/O reads and writes
+                                  on 6 shared lines, a 4-byte slice per writer with
+                                  sequence numbers: no slice goes back in any reader's
+                                  order, writers see their last write, final slices are the
+                                  writers' last values. Backpressure on.
+iob_throughput             5201   Full-line writes, then reads, 32 per I/O port
+                                  outstanding: METRIC iop_write_throughput and
+                                  iop_read_throughput.
+litmus_kinds_mesi          5301   Every litmus file with every assignment of its threads to
+litmus_kinds_moesi         5302   MESI-class, RC (plain accesses) and I/O agents, each final
+litmus_kinds_mesif         5303   state against its placement's model (Litmus tests).
+litmus_rc_same_port        5311   Every litmus file with all threads on the RC port (fenced
+                                  mapping), so stores and acquires of one port interleave.
+=========================  =====  ===========================================================
+
+Not covered: DECERR (``ehn_top`` gives the bridge IOP_ADDR_W = PA_W, so no address bit at
+or above PA_W exists on the port); a COMP, ERR or DATA for an I/O slot without a request
+(the home does not send one); WLAST disagreement (IopRaw can make it, no test does yet);
+an I/O read answered RSPH_ERR or with poisoned data (the memory agent's error ranges would
+do it for a read; not yet in a test); the atomic unit's own backpressure cases except
+through the coherent ports' random ready (no unit bench of ``ehn_atomic`` is committed).
+
 Register block and driver tests
 -------------------------------
 
@@ -614,7 +740,24 @@ sf_lookup_rate_top     snoop-filter lookups accepted per cycle     >= 1.0  sf_lo
                        from a round's first accepted lookup until
                        its last PutE is answered, summed over the
                        rounds
+atomic_throughput      far atomics to distinct lines completed     >= aim  atomic_throughput
+                       per cycle (DATA at the requester), all
+                       ports, steady-state window
+iop_write_throughput   full-line I/O writes completed (B) per      >= aim  iob_throughput
+                       cycle over all I/O ports, steady state
+iop_read_throughput    full-line I/O reads completed (last R       >= aim  iob_throughput
+                       beat) per cycle over all I/O ports
 =====================  ==========================================  ======  =====================
+
+The requirements state no figure for atomics or I/O ports; the three aims are the
+project's, computed by the tests from the pages, not from results. atomic_throughput: 0.9
+of N_CCP x CCP_WD_SLOTS atomics per round trip (ordering rule 5 holds an ATOMIC's slot until
+its DATA), with the round trip 113 cycles (100 of memory latency in the memory agent, 6 from
+REQ to AR as the requirements' AR-latency target, 1 for the second R beat, 4 through the
+atomic unit, 2 DAT beats): 0.0319 in edge-pair, 0.1274 in soc-cluster. iop_*_throughput:
+0.9 of the lower of the I/O ports' beat rate (N_IOP x IOP_DATA_W / 512 lines per cycle) and
+the memory ports' (N_MEM x 0.5): 0.1125 in edge-pair, 0.9 in soc-cluster. As for the
+bandwidth tests these fail on their aim in soc-cluster only.
 
 ``read_miss_throughput``, ``read_miss_throughput_random`` and ``write_back_throughput`` are
 lines per cycle over a steady-state window: the last-beat cycles of the DATA lines (reads)
@@ -859,8 +1002,22 @@ Runner                     Per repetition, from its own seed: threads placed on 
 ``CcpLitmusPort``          The runner's agent interface (``load``, ``store``, ``fence``) on
                            the client cache of ``dv/agents/ccp``. MESI-class: loads and
                            stores complete in the cache before returning, fence does
-                           nothing. Release-consistency: a release after each store and an
-                           acquire before each load, so each access is SC by construction.
+                           nothing (kind SC). Release-consistency: plain loads and stores
+                           in the client cache, a fence a release then an acquire (kind
+                           RC); or, fenced, a release after each store and an acquire
+                           before each load, so each access is SC by construction.
+``IopLitmusPort``          The same interface on an I/O port's AxiMaster: a store is a
+                           write whose B has returned, a load a read (kind SC).
+Kinds enumerator           ``dv/litmus/litmus_rc.py``: the final states with each thread of
+                           kind SC (a load returns the latest store) or RC (threads of one
+                           RC port share its cache: a store writes the port's copy, a load
+                           returns the copy or fetches one, MFENCE writes every dirty copy
+                           back and drops every copy, and at any time a dirty copy may be
+                           written back or a clean one dropped), starting from empty caches
+                           and ending with every dirty copy written back in port order.
+                           With ``kinds`` the runner fences every agent before the initial
+                           stores, before the threads and before the final loads, and checks
+                           each repetition against the model of its placement.
 ``CocotbSim``              Delays in cycles of ``clk`` and the threads as cocotb tasks.
 =========================  ==================================================================
 
@@ -876,14 +1033,25 @@ runner fail on MP, SB, R, S and 2_2W, each with its ``exists`` state observed, a
 SB+mfences.
 
 On the design: the top-level tests litmus_mesi, litmus_moesi and litmus_mesif (see Tests)
-run every file through ``CcpLitmusPort`` and ``CocotbSim``, 60 repetitions per file and
-mode in edge-pair and 20 in soc-cluster, with random placement across the client classes
-of the configuration. The pure-Python litmus tests (parser, enumerator, runner on the
-fakes) run in ``make test`` as well.
+run every file through ``CcpLitmusPort`` (fenced) and ``CocotbSim``, 60 repetitions per file
+and mode in edge-pair and 20 in soc-cluster, with random placement across the client classes
+of the configuration; litmus_kinds_mesi, _moesi and _mesif run every file with every
+assignment of its threads to the three kinds (MESI-class, RC with plain accesses, I/O), 8
+repetitions each in edge-pair (2 in soc-cluster), threads of one kind sharing the port when
+the configuration has fewer; litmus_rc_same_port puts every thread on the RC port. Each
+file takes as many locations as SF_WAYS (its lines then fit one set). The pure-Python
+litmus tests (parser, enumerators, runner on the fakes) run in ``make test`` as well:
+besides the above, the kinds enumerator's MP and SB sets worked by hand (an RC writer makes
+MP's SC-forbidden state reachable, an RC reader with an empty cache does not, two threads
+on one RC port are SC, SB+mfences stays forbidden), all-SC kinds equal to the SC
+enumeration for every file, and the runner with a release-consistency fake agent beside
+SC fakes: every file passes, MP's SC-forbidden state is seen and allowed, and a fake that
+loses a store at its fence is caught.
 
-Known weaknesses: the enumerator is checked against hand-worked sets for two-thread,
-two-instruction shapes only; the runner checks final states only; the release-consistency
-mapping makes every access SC and does not test the ordering of unfenced RC accesses;
+Known weaknesses: the enumerators are checked against hand-worked sets for two-thread,
+two-instruction shapes only; the runner checks final states only; the kinds enumerator's
+RC loads are performed in program order (an RC thread's loads are not reordered against
+each other), which is the client agent's behaviour, not the weakest release consistency;
 a MESI-class agent completes each access before the next, so the design is checked for
 coherence and SC of such clients, not for weaker client orderings; the store-buffer model
 shows S in 3 of 400 repetitions at the test's seed.

@@ -2,8 +2,10 @@
 
 Components: one CcpAgent per coherent port (class from the configuration's CCP_RC_MASK and
 the test's rc_extra; the agents answer snoops as the directory mode the test programs),
-one MemAgent per memory port, cocotbext-axi AxiMaster objects on the I/O ports (created,
-never used: the I/O bridge is not built), an ApbAgent, the scoreboard EhnScoreboard
+one MemAgent per memory port, cocotbext-axi AxiMaster objects on the I/O ports (or, with
+cfg.iop_raw, IopRaw channel-level masters for bursts AxiMaster does not make: WRAP, FIXED,
+sparse strobes, illegal bursts), with cfg.io_model the I/O bridge monitor feeding the model
+(EhnIobMonitor), an ApbAgent, the scoreboard EhnScoreboard
 (dv/env/ehn_scoreboard.py) fed by every monitor, a message log (EhnMsgLog) of every
 coherent-port message, and the cycle watchdog.
 
@@ -26,6 +28,8 @@ from dv.agents.ccp.ccp_agent import CcpAgent
 from dv.agents.ccp.ccp_link_engine import CcpLinkEngine
 from dv.agents.mem.mem_agent import MemAgent
 from dv.agents.mem.mem_store import MemStore
+from dv.agents.iop.iop_raw import IopRaw
+from dv.env.ehn_iob_monitor import EhnIobMonitor
 from dv.env.ehn_msg_log import EhnMsgLog
 from dv.env.ehn_watchdog import EhnWatchdog
 
@@ -66,11 +70,15 @@ class EhnEnv(uvm_env):
         for agent in self.mem:
             agent.bind(dut.g_mem[agent.port], dut.clk, cfg.core_period_ps, self.store,
                        rng.getrandbits(32), self.error, self.watchdog.kick, cycle)
-        self.iop = [AxiMaster(AxiBus.from_prefix(dut.g_iop[i], "iop"), dut.clk)
-                    for i in range(cfg.n_iop)]
-        for master in self.iop:
-            master.write_if.log.setLevel("WARNING")
-            master.read_if.log.setLevel("WARNING")
+        if cfg.iop_raw:
+            self.iop = [IopRaw(dut.g_iop[i], dut.clk, i, self.error, self.watchdog.kick)
+                        for i in range(cfg.n_iop)]
+        else:
+            self.iop = [AxiMaster(AxiBus.from_prefix(dut.g_iop[i], "iop"), dut.clk)
+                        for i in range(cfg.n_iop)]
+            for master in self.iop:
+                master.write_if.log.setLevel("WARNING")
+                master.read_if.log.setLevel("WARNING")
         self.apb.bind(dut, dut.apb_pclk, self.error, self.watchdog.kick)
         for agent in self.ccp:
             agent.monitor.ap.connect(self.msg_log.analysis_export)
@@ -84,7 +92,16 @@ class EhnEnv(uvm_env):
         if self.scoreboard is not None:
             cfg = self.cfg
             self.scoreboard.setup(cfg.n_ccp, cfg.proto, cfg.port_classes, cfg.seed,
-                                  [a.cache for a in self.ccp], trk_depth=cfg.trk_depth)
+                                  [a.cache for a in self.ccp], trk_depth=cfg.trk_depth,
+                                  n_iop=cfg.n_iop if cfg.io_model else 0)
+        self.iob_monitor = None
+        if self.cfg.io_model:
+            sink = self.scoreboard.write_io if self.scoreboard is not None else \
+                (lambda iop, msg: None)
+            self.iob_monitor = EhnIobMonitor(self.dut, self.cfg.n_iop,
+                                             (self.cfg.trk_depth - 1).bit_length(), sink,
+                                             lambda: self.engine.cycle, self.error)
+            self.iob_monitor.bind()
 
     # -- errors ----------------------------------------------------------------------------
     def error(self, text):
@@ -153,6 +170,8 @@ class EhnEnv(uvm_env):
         cocotb.start_soon(self._apb_clock())
         cocotb.start_soon(self.engine.run())
         cocotb.start_soon(self.watchdog.run())
+        if self.iob_monitor is not None:
+            cocotb.start_soon(self.iob_monitor.run(dut.clk))
 
     async def _apb_clock(self):
         self.dut.apb_pclk.value = 0

@@ -13,6 +13,8 @@ Interface (the env and the monitors use nothing else):
 - ``ccp_export``: analysis export taking dv.env.ehn_txn.CcpMsg (one per handshake on req,
   snp, hrsp and crsp; one per completed line on hdat and cdat), in the order observed.
 - ``mem_export``: analysis export taking dv.env.ehn_txn.MemMsg (one per completed burst).
+- ``write_io(iop, msg)``: the I/O bridge's line requests (dv/env/ehn_iob_monitor.py), when
+  ``setup`` was given ``n_iop``.
 - ``on_reset(mem_line=None)`` when the test asserts the resets (see its docstring).
 
 check_phase runs the model's end-of-test checks (every request answered exactly once, every
@@ -37,9 +39,9 @@ class EhnScoreboard(uvm_component):
         self.mem_export = uvm_subscriber.uvm_AnalysisImp("mem_export", self, self.write_mem)
         self._reported = 0
 
-    def setup(self, n_ccp, proto, port_classes, seed, client_views, trk_depth=None):
+    def setup(self, n_ccp, proto, port_classes, seed, client_views, trk_depth=None, n_iop=0):
         self.model = EhnModel(n_ccp, proto, port_classes, seed, client_views=client_views,
-                              trk_depth=trk_depth)
+                              trk_depth=trk_depth, n_iop=n_iop)
 
     def expect_dir_error(self, line_addr):
         """The test made the line's directory way uncorrectable (EhnModel.expect_dir_error)."""
@@ -82,6 +84,12 @@ class EhnScoreboard(uvm_component):
     def write_ccp(self, msg):
         self._need_model()
         self.model.ccp(msg)
+        self._log_new_errors()
+
+    def write_io(self, iop, msg):
+        """A line request message of I/O port iop (EhnModel.io; dv/env/ehn_iob_monitor.py)."""
+        self._need_model()
+        self.model.io(iop, msg)
         self._log_new_errors()
 
     def write_mem(self, msg):

@@ -49,6 +49,9 @@ class EhnTbCfg:
     watchdog_cycles: int = 20000
     backpressure: bool = False
     rc_extra: int = 0               # ports a test programs as RC on top of CCP_RC_MASK
+    io_model: bool = False          # feed the I/O bridge's line requests to the model
+    iop_raw: bool = False           # I/O ports driven by IopRaw (channel level) instead of
+                                    # cocotbext-axi's AxiMaster
 
     @classmethod
     def from_env(cls, seed, **kw):

@@ -17,17 +17,23 @@ class LitmusResult:
     histogram: Counter = field(default_factory=Counter)
     cond_seen: int = 0                            # repetitions whose state satisfies it
     forbidden: list = field(default_factory=list)  # (schedule, outcome)
+    # with thread kinds (litmus_rc): per placement of kinds, the outcomes its model allows
+    by_kinds: dict = field(default_factory=dict)    # kinds text -> (allowed, Counter seen)
 
     @property
     def ok(self):
         return not self.forbidden
 
-    def record(self, schedule, outcome, satisfies):
+    def record(self, schedule, outcome, satisfies, allowed=None, kinds_text=None):
+        """allowed: the outcomes the repetition's model allows (default: SC's)."""
         self.repetitions += 1
         self.histogram[outcome] += 1
         if satisfies:
             self.cond_seen += 1
-        if outcome not in self.allowed:
+        if allowed is not None:
+            entry = self.by_kinds.setdefault(kinds_text, (allowed, Counter()))
+            entry[1][outcome] += 1
+        if outcome not in (self.allowed if allowed is None else allowed):
             self.forbidden.append((schedule, outcome))
 
     def summary(self):
@@ -41,6 +47,10 @@ class LitmusResult:
                      f"{seen} seen")
         lines.append(f"  {self.cond}: {'Ok' if self.cond_holds_sc else 'No'} under SC; "
                      f"proposition satisfied in {self.cond_seen} repetitions")
+        for text, (allowed, seen) in sorted(self.by_kinds.items()):
+            lines.append(f"  threads on {text}: {sum(seen.values())} repetitions, the model "
+                         f"allows {len(allowed)} states, {len(set(seen) & allowed)} seen, "
+                         f"{len(set(seen) - allowed)} forbidden seen")
         for schedule, outcome in self.forbidden[:10]:
             lines.append(f"  forbidden at repetition {schedule.rep} (seed {schedule.seed:#x}; "
                          f"{schedule.placement_text()}): {outcome_text(outcome)}")

@@ -23,12 +23,19 @@ agent of the placement fences, then each location is loaded by a randomly chosen
 The final state over ``keys`` (default: every register and location) must be one of the
 SC outcomes the enumerator finds for the same keys; the expected verdict comes from the
 test itself (its condition under SC), never from the design.
+
+With ``kinds`` (port -> "SC" or "RC", litmus_rc): the allowed final states of a repetition
+are those of its placement's thread kinds (SC threads on MESI-class and I/O agents, RC
+threads on release-consistency agents, threads of one RC port sharing its cache), and
+every agent fences (ports in increasing order) before the initial stores, before the
+threads and before the final loads, so that no RC copy of an earlier phase is read.
 """
 
 import random
 
 from dv.litmus.litmus_failure import LitmusFailure
 from dv.litmus.litmus_instr import FENCE, LOAD, MOVI, STORE
+from dv.litmus.litmus_rc import kind_outcomes
 from dv.litmus.litmus_result import LitmusResult
 from dv.litmus.litmus_sc import sc_verdict
 from dv.litmus.litmus_schedule import LitmusSchedule
@@ -69,18 +76,23 @@ async def _run_thread(test, tid, schedule, agent, addrs, regs, sim):
             await agent.fence()
 
 
-async def run_repetition(test, schedule, agents, sim, addrs):
+async def run_repetition(test, schedule, agents, sim, addrs, fence_all=False):
     """Run one repetition; returns the final state as a dict from key to value."""
+    if fence_all:
+        for port in sorted(agents):
+            await agents[port].fence()
     for loc in test.locations:
         await agents[schedule.init_writers[loc]].store(addrs[loc], test.initial(loc))
-    for port in sorted(set(schedule.init_writers.values())):
+    fence_ports = agents if fence_all else set(schedule.init_writers.values())
+    for port in sorted(fence_ports):
         await agents[port].fence()
     regs = [{reg: test.initial(reg_key(tid, reg)) for reg in test.thread_regs(tid)}
             for tid in range(len(test.threads))]
     await sim.run_all([_run_thread(test, tid, schedule, agents[schedule.placement[tid]],
                                    addrs, regs[tid], sim)
                        for tid in range(len(test.threads))])
-    for port in sorted(set(schedule.placement.values())):
+    fence_ports = agents if fence_all else set(schedule.placement.values())
+    for port in sorted(fence_ports):
         await agents[port].fence()
     final = {}
     for loc in test.locations:
@@ -93,13 +105,14 @@ async def run_repetition(test, schedule, agents, sim, addrs):
 
 async def run_litmus(test, agents, sim, repetitions, seed, addr_base, addr_limit, *,
                      placement=None, line_stride=LINE_BYTES, max_start_delay=32,
-                     max_op_delay=8, keys=None, raise_on_forbidden=True, log=None):
+                     max_op_delay=8, keys=None, raise_on_forbidden=True, log=None,
+                     kinds=None):
     """Run the test ``repetitions`` times; returns a LitmusResult.
 
     agents: mapping port -> agent. placement: None (a random placement per repetition),
     a dict thread -> port, or a callable(rng) -> dict. Raises LitmusFailure after the last
     repetition when any final state is one SC forbids (unless raise_on_forbidden is False).
-    log: optional callable(str) for the summary.
+    log: optional callable(str) for the summary. kinds: see the module text.
     """
     if repetitions < 1:
         raise ValueError("repetitions must be at least 1")
@@ -108,13 +121,24 @@ async def run_litmus(test, agents, sim, repetitions, seed, addr_base, addr_limit
     result = LitmusResult(test.name, test.cond_str(), verdict.holds, keys, verdict.outcomes)
     addrs = line_addresses(test.locations, addr_base, addr_limit, line_stride)
     master = random.Random(seed)
+    kind_cache = {}
     for rep in range(repetitions):
         schedule = LitmusSchedule.draw(test, rep, master.getrandbits(32), agents.keys(),
                                        placement, max_start_delay, max_op_delay)
-        final = await run_repetition(test, schedule, agents, sim, addrs)
+        final = await run_repetition(test, schedule, agents, sim, addrs,
+                                     fence_all=kinds is not None)
         # A register no instruction writes keeps its initial value.
         outcome = tuple((key, final.get(key, test.initial(key))) for key in keys)
-        result.record(schedule, outcome, cond_eval(test.cond, dict(outcome)))
+        allowed = text = None
+        if kinds is not None:
+            tk = tuple(kinds[schedule.placement[t]] for t in range(len(test.threads)))
+            tp = tuple(schedule.placement[t] for t in range(len(test.threads)))
+            sig = (tk, tuple(sorted(set(tp)).index(p) for p in tp))   # port ranks
+            if sig not in kind_cache:
+                kind_cache[sig] = kind_outcomes(test, tk, tp, keys)
+            allowed = kind_cache[sig]
+            text = ", ".join(f"P{t}:{k}@{p}" for t, (k, p) in enumerate(zip(tk, tp)))
+        result.record(schedule, outcome, cond_eval(test.cond, dict(outcome)), allowed, text)
     if log is not None:
         log(result.summary())
     if result.forbidden and raise_on_forbidden:

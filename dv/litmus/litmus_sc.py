@@ -45,24 +45,35 @@ def step(test, state, tid):
     return (new_pcs, new_regs, tuple(sorted(mem_d.items())))
 
 
-def sc_final_states(test):
-    """Every final state reachable under SC, each as a dict from key to value."""
+def explore(name, start, successors, finished, limit=STATE_LIMIT):
+    """Every distinct state reachable from start, each explored once; returns the states
+    for which finished(state) is true. successors(state) gives the next states."""
     seen = set()
-    finals = set()
-    todo = [initial_state(test)]
+    finals = []
+    todo = [start]
     while todo:
         state = todo.pop()
         if state in seen:
             continue
         seen.add(state)
-        if len(seen) > STATE_LIMIT:
-            raise RuntimeError(f"{test.name}: more than {STATE_LIMIT} SC states")
-        pcs = state[0]
-        live = [tid for tid, pc in enumerate(pcs) if pc < len(test.threads[tid])]
-        if not live:
-            finals.add(state[1:])
-        for tid in live:
-            todo.append(step(test, state, tid))
+        if len(seen) > limit:
+            raise RuntimeError(f"{name}: more than {limit} states")
+        if finished(state):
+            finals.append(state)
+        todo.extend(successors(state))
+    return finals
+
+
+def live_threads(test, pcs):
+    return [tid for tid, pc in enumerate(pcs) if pc < len(test.threads[tid])]
+
+
+def sc_final_states(test):
+    """Every final state reachable under SC, each as a dict from key to value."""
+    finals = {state[1:] for state in explore(
+        test.name, initial_state(test),
+        lambda st: [step(test, st, tid) for tid in live_threads(test, st[0])],
+        lambda st: not live_threads(test, st[0]))}
     result = []
     for regs, mem in finals:
         flat = dict(mem)

@@ -1,6 +1,8 @@
 """The adapter from the runner's agent interface to the coherent client cache, against a
-stand-in cache: 64-bit little-endian values at the line offset, poison is an error, and a
-release-consistency port releases after each store and acquires before each load."""
+stand-in cache: 64-bit little-endian values at the line offset, poison is an error; a
+release-consistency port makes plain loads and stores and releases and acquires at a fence
+(kind RC), or, with the fenced mapping, releases after each store and acquires before each
+load (kind SC)."""
 
 import asyncio
 
@@ -32,9 +34,21 @@ def test_value_is_truncated_to_64_bits():
     assert run(port.load(0x40)) == 5
 
 
-def test_rc_releases_after_store_and_acquires_before_load():
+def test_rc_plain_accesses_release_and_acquire_only_at_a_fence():
     cache = FakeCcpCache(port=1, rc=True)
     port = CcpLitmusPort(cache)
+    assert port.kind == "RC"
+    run(port.store(0x2000, 7))
+    run(port.load(0x2000))
+    run(port.fence())
+    assert cache.calls == [("write", 0x2000), ("read", 0x2000), ("release", None),
+                           ("acquire", None)]
+
+
+def test_rc_releases_after_store_and_acquires_before_load():
+    cache = FakeCcpCache(port=1, rc=True)
+    port = CcpLitmusPort(cache, fenced=True)
+    assert port.kind == "SC"
     run(port.store(0x2000, 7))
     run(port.load(0x2000))
     run(port.fence())

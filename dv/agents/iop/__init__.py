@@ -1,0 +1,1 @@
+"""Channel-level AXI4 master for the I/O ports (on cocotbext-axi channel classes)."""
