@@ -587,8 +587,28 @@ Not covered: DECERR (``ehn_top`` gives the bridge IOP_ADDR_W = PA_W, so no addre
 or above PA_W exists on the port); a COMP, ERR or DATA for an I/O slot without a request
 (the home does not send one); WLAST disagreement (IopRaw can make it, no test does yet);
 an I/O read answered RSPH_ERR or with poisoned data (the memory agent's error ranges would
-do it for a read; not yet in a test); the atomic unit's own backpressure cases except
-through the coherent ports' random ready (no unit bench of ``ehn_atomic`` is committed).
+do it for a read; not yet in a test).
+
+Atomic unit testbench (``dv/tests/unit/atomic``, ``build/venv/bin/python -m pytest -q
+dv/tests/unit/atomic``): ``ehn_atomic`` alone, built per parameter set (TRK_DEPTH 16 and 128,
+PA_W 40) with ``--assert`` and random initial state, from the page's Ports and the port
+declarations; the bench (``at_bench.py``) plays the tracker, the ingress's slot read, direct
+transfer and both output sinks, and checks every output against the model's ALU:
+``op_wd_*`` equal to ``op_port_i`` / ``op_slot_i``, ``op_rel_*`` one cycle after each
+capture, ``wb_*`` (entry, line, result line, poison) and ``rt_*`` (entry, port, txnid, old
+line, poison) in line-arrival order with valid held and payload stable, one ``done_*`` one
+cycle after each write-back handshake, nothing unexpected. tb_at_random (seed 5401): 1,200
+operations in three rounds of output backpressure (both ready, 70 %, 30 / 60 %), aop 0 to 15
+(8 % of draws over all sixteen), both sizes, random addresses with the bits below the size
+set at random, junk in the WR_DATA bytes off the operand lanes, corner operands and the old
+word in 30 %, 5 % poisoned lines and 5 % poisoned operands. tb_at_rate (seed 5402):
+TRK_DEPTH captures, then their lines back to back with both outputs ready: ``METRIC
+atomic_unit_line_rate`` (target >= 1.0, the page's one line per cycle) and every write-back
+exactly 4 cycles after its line handshake. Run: all four cases pass (edge-pair and
+soc-cluster depths). Deliberate test bugs, each a one-line change to a copy of the tree,
+never committed: the signed compare applied to SMIN only (``alu_signed`` without SMAX) made
+both tests fail; ``rt_valid_o`` without its "taken" flag (a double offer) made tb_at_random
+fail.
 
 Register block and driver tests
 -------------------------------
