@@ -610,6 +610,25 @@ never committed: the signed compare applied to SMIN only (``alu_signed`` without
 both tests fail; ``rt_valid_o`` without its "taken" flag (a double offer) made tb_at_random
 fail.
 
+I/O bridge unit testbench (``dv/tests/unit/iob``, ``build/venv/bin/python -m pytest -q
+dv/tests/unit/iob``): ``ehn_iob`` in the wrapper ``ehn_iob_tb.v`` (per-port AXI signals split
+out with cocotbext-axi's names, no logic), built for edge-pair's port (N_IOP 1, 64 bits,
+TRK_DEPTH 16) and soc-cluster's four (128 bits, 128), with ``--assert`` and random initial
+state. IopRaw masters on every port (pauses on all channels) and a home model
+(``iob_home.py``, from the page's Ports and flows): request ready at random; every request
+matched in order with the line piece the bench expects (line, opcode, source, txnid bit 5,
+no txnid reused while outstanding, the full-line flag); GetV lines on the port's data stream
+after 3 to 60 cycles with home IDs from a pool, 2 % poisoned, 2 % of requests answered
+RSPH_ERR, one COMP_ACK event per line with its home ID; PutV slots read 2 to 60 cycles
+later, data and byte enables compared with the piece's bytes under their strobes (masked to
+the beat), merged into the home image, then COMP. tb_iob_random (seed 5501): per port 4
+threads x 60 bursts (INCR to 80 beats, WRAP, FIXED of one beat, every size, three strobe
+kinds, 10 % exclusive, 10 % refused by the check table), BRESP and RRESP as the table and
+the answers give them, R lanes against the home image, zero data on error beats,
+``flt_proto_o`` once per refused burst and ``flt_excl_o`` once per exclusive one, a cycle
+watchdog. Run in edge-pair's shape: passes (201 GetV, 188 PutV, 22 refused and 16 exclusive
+bursts at the seed).
+
 Register block and driver tests
 -------------------------------
 

@@ -1,0 +1,92 @@
+"""Unit testbench of the I/O coherence bridge (ehn_iob in the wrapper ehn_iob_tb.v), pytest.
+
+  cd <repo> && build/venv/bin/python -m pytest -q dv/tests/unit/iob
+
+Builds ehn_iob_tb with Verilator through cocotb_tools.runner once per parameter set (below),
+in build/sim/unit_iob_<set>/, from rtl/iob/iob.f, rtl/common/common.f,
+rtl/common/common_sim.f (the RAM wrapper's models) and ehn_iob_tb.v, with rtl/include, --assert and random
+initial state (--x-assign unique, --x-initial unique, +verilator+rand+reset+2). Each cocotb
+test module tb_iob_*.py of this folder then runs in its own simulation with the fixed seed
+written in it (SEED = N). A test fails when its results file is missing, has no test case,
+records a failure, or the simulator exits non-zero; it is an expected failure when README.md
+lists it as ``unit-iob-<set>::<module>``. METRIC lines a test prints are repeated in
+the pytest output. The bench is written from doc/units/iobridge.rst (iob_bench.py,
+iob_home.py).
+"""
+
+import os
+import sys
+from pathlib import Path
+
+import pytest
+
+HERE = Path(__file__).resolve().parent
+if str(HERE.parent) not in sys.path:
+    sys.path.insert(0, str(HERE.parent))
+
+import unit_harness  # noqa: E402  (found through the sys.path entry above)
+
+ROOT = unit_harness.ROOT
+FILELISTS = ["rtl/iob/iob.f", "rtl/common/common.f", "rtl/common/common_sim.f"]
+INCLUDES = [ROOT / "rtl" / "include"]
+HDL_TOP = "ehn_iob_tb"
+WRAPPER = HERE / "ehn_iob_tb.v"
+BUILD_ARGS = ["--assert", "--x-assign", "unique", "--x-initial", "unique", "-O3",
+              "-CFLAGS", "-O2", "-Wno-fatal"]
+# -Wno-fatal: a default Verilator warning would otherwise stop the build of every test; the
+# warnings are printed after the build and are the lint target's to fail on.
+
+# Parameter sets: edge-pair's I/O port and soc-cluster's four (doc/units/iobridge.rst,
+# Configuration).
+CONFIGS = {
+    "edge": {"N_IOP": 1, "IOP_DATA_W": 64, "IOP_ID_W": 4, "PA_W": 40, "TRK_DEPTH": 16},
+    "soc": {"N_IOP": 4, "IOP_DATA_W": 128, "IOP_ID_W": 4, "PA_W": 40, "TRK_DEPTH": 128},
+}
+
+BENCH = unit_harness.UnitBench("unit_iob", HDL_TOP, FILELISTS, INCLUDES, BUILD_ARGS,
+                               CONFIGS, extra_sources=[WRAPPER], skip_incdir=True)
+
+_CASES = [(cfg, mod, unit_harness.read_seed(HERE / f"{mod}.py"))
+          for cfg in CONFIGS for mod in unit_harness.tb_modules(HERE, "tb_iob_*.py")]
+
+
+def _metrics(cfg, module):
+    return BENCH.test_dir(cfg, module) / "metrics.txt"
+
+
+_CLEARED = set()
+
+
+def _case(cfg, module, seed):
+    """(key, module, seed, plusargs, extra_env) of one simulation; its old metrics go (once
+    per session: every test builds the whole case list again)."""
+    if (cfg, module) not in _CLEARED and _metrics(cfg, module).exists():
+        _metrics(cfg, module).unlink()
+    _CLEARED.add((cfg, module))
+    env = {
+        "PYTHONPATH": os.pathsep.join([str(HERE), str(ROOT)]),
+        "EHN_IOB_PARAMS": ",".join(f"{k}={v}" for k, v in CONFIGS[cfg].items()),
+        "EHN_METRICS_FILE": str(_metrics(cfg, module)),
+    }
+    return cfg, module, seed, ["+verilator+rand+reset+2", f"+verilator+seed+{seed}"], env
+
+
+@pytest.mark.parametrize("cfg,module,seed", _CASES,
+                         ids=[f"iob{c}-{m}" for c, m, _ in _CASES])
+def test_iob(cfg, module, seed, request):
+    # every selected case of this entry starts at the first one, in parallel processes
+    BENCH.prefetch([_case(**it.callspec.params) for it in request.session.items
+                    if it.originalname == "test_iob"])
+    res = BENCH.outcome(cfg, module)
+    log = res.log
+    case = f"unit-iob-{cfg}::{module}"    # its name in README.md's known issues
+    if _metrics(cfg, module).exists():
+        for m in _metrics(cfg, module).read_text().splitlines():
+            print(f"\nunit_iob_{cfg} {module}:\n{m}", flush=True)
+    if not res.found:
+        unit_harness.fail(case, f"iob{cfg} {module} (seed {seed}): no results file "
+                                f"({res.error!r}); log {log}\n{unit_harness.tail(log)}")
+    if res.tests == 0 or res.fails or res.error is not None:
+        why = "zero tests ran" if res.tests == 0 else (res.msg.strip()[:4000] or repr(res.error))
+        unit_harness.fail(case, f"iob{cfg} {module} (seed {seed}) failed: {why}\n"
+                                f"log {log}\n{unit_harness.tail(log)}")
