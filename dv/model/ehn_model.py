@@ -1074,10 +1074,20 @@ class EhnModel:
             self._snoops_complete(req)
             if req in ln.open:
                 ln.open.remove(req)
-        elif not req.exp_inv and not req.exp_fwd and req in ln.open:
+        elif req in ln.open and self._snoops_answered(req):
+            # an ATOMIC's DATA follows the recall of the line (doc/units/atomic.rst: the
+            # line after every holder was invalidated), so its snoops are answered by its
+            # COMP_ACK; once they are, a later snoop with the same hid (the entry reused)
+            # belongs to another transaction
             ln.open.remove(req)
         self._swmr(ln)
         self._coherence(ln)
+
+    def _snoops_answered(self, req):
+        """Every snoop the row sends was seen and answered (no error if not)."""
+        want = ({req.exp_fwd} if req.exp_fwd else set()) | {(p, "INV") for p in req.exp_inv}
+        got = {(s.port, s.kind) for s in req.snoops if s.answer}
+        return want <= got
 
     def _snoops_complete(self, req):
         want = set()

@@ -263,3 +263,43 @@ def test_illegal_aop_expects_rsph_err():
     t.data(0, 3, 5, D.GRANT_NONE, 0, t.pattern(A), poison=True)
     t.comp_ack(0, 5)
     assert any("illegal by class or opcode" in e for e in t.finish())
+
+
+def test_entry_reused_after_an_atomic_with_snoops():
+    """A later transaction with the same hid (the tracker entry reused) is not taken for the
+    ATOMIC whose Invs were answered before its COMP_ACK."""
+    t = Trace()
+    t.req(1, 1, D.REQ_GETS, A)
+    t.data(1, 1, 4, D.GRANT_E, 0, t.pattern(A))
+    t.comp_ack(1, 4)
+    t.req(2, 1, D.REQ_GETS, A)
+    t.snp(1, D.SNP_FWD_GETS, 6, A)
+    t.snp_data(1, 6, t.pattern(A), dirty=False)
+    t.data(2, 1, 6, D.GRANT_S, 0, t.pattern(A))
+    t.comp_ack(2, 6)
+    t.req(1, 2, D.REQ_ATOMIC, A, aop=D.AOP_OR, asize=A32)
+    t.wr_data(1, 2, operand_line(A, A32, 1))
+    t.snp(2, D.SNP_INV, 7, A)
+    t.snp(1, D.SNP_INV, 7, A)
+    t.inv_ack(2, 7)
+    t.inv_ack(1, 7)
+    t.data(1, 2, 7, D.GRANT_NONE, 0, t.pattern(A))
+    new = bytearray(t.pattern(A))
+    new[0] |= 1
+    t.mem_write(7, A, bytes(new))
+    t.comp_ack(1, 7)
+    # entry 7 again: port 2 takes the line in M, port 1's atomic recalls it (AT3)
+    t.req(2, 2, D.REQ_GETM, A)
+    t.data(2, 2, 7, D.GRANT_M, 0, bytes(new))
+    t.comp_ack(2, 7)
+    t.req(1, 3, D.REQ_ATOMIC, A, aop=D.AOP_SWAP, asize=A32)
+    t.wr_data(1, 3, operand_line(A, A32, 9))
+    t.snp(2, D.SNP_FWD_GETM, 7, A)
+    t.snp_data(2, 7, D1, dirty=True)
+    t.data(1, 3, 7, D.GRANT_NONE, 0, D1)
+    swapped = bytearray(D1)
+    swapped[0:4] = (9).to_bytes(4, "little")
+    t.mem_write(7, A, bytes(swapped))
+    t.comp_ack(1, 7)
+    assert t.finish() == []
+    assert t.m.stats["row.AT3"] == 1 and t.m.stats["row.AT2"] == 1
