@@ -150,11 +150,11 @@ Connection in ehn_top
 - Faults: ``flt_proto_o`` and ``flt_excl_o`` of all ports are ORed into FLT_IOP_PROTO (the
   record's port field is not yet filled: zero).
 
-Not yet connected in this revision: the tracker's ``rsp_io`` and ``mw_io`` / ``mw_txnid``
-(tied to 0 in ``ehn_top``, so I/O responses still reach the coherent RSP output and an I/O
-PutV would read a coherent write-data slot) and the tracker's ``iob_cack_*`` intake
-(``cack_*`` unused). Direct transfer's I/O line data is connected. Until the tracker's part
-is, an I/O read or write is accepted on AXI and never completes.
+Not yet connected in this revision: the tracker does not yet give a write's txnid
+(``mw_txnid``, tied to 0 in ``ehn_top``), so every I/O PutV reads the bridge's write slot 0
+and I/O writes store wrong data whenever another write slot is used. Responses (``rsp_io``),
+the write's I/O flag (``mw_io``), the COMP_ACK intake and direct transfer's I/O line data are
+connected.
 
 Burst handling
 --------------
