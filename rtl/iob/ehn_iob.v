@@ -306,6 +306,9 @@ module ehn_iob (
   localparam MRG_W = SRC_W + CCP_REQ_OPC_W + CCP_TXN_W + LINE_W + 1;
 
   wire    [      N_RQ-1:0] mrg_req;
+  wire    [      N_RQ-1:0] mrg_arb_req;  // the held requester alone while the offer stalls
+  reg                      mrg_hold_q;
+  reg     [      N_RQ-1:0] mrg_hold_gnt_q;
   wire    [      N_RQ-1:0] mrg_gnt;
   wire    [  RQ_IDX_W-1:0] mrg_gnt_idx;
   wire                     mrg_in_ready;
@@ -324,12 +327,32 @@ module ehn_iob (
     end
   endgenerate
 
+  // A request offered to the merge register and not taken stays offered unchanged (the
+  // valid/ready rule on that register's input): while it is held, only the held requester
+  // competes, so the grant and the payload stay with it. A queue head that is not taken
+  // stays valid, so the held requester is still requesting.
+  assign mrg_arb_req = mrg_hold_q ? mrg_hold_gnt_q : mrg_req;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mrg_hold_q <= 1'b0;
+    end else begin
+      mrg_hold_q <= |mrg_arb_req && !mrg_in_ready;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (|mrg_arb_req && !mrg_in_ready) begin
+      mrg_hold_gnt_q <= mrg_gnt;
+    end
+  end
+
   ehn_rr_arb #(
     .N(N_RQ)
   ) u_mrg_arb (
     .clk      (clk),
     .rst_n    (rst_n),
-    .req_i    (mrg_req),
+    .req_i    (mrg_arb_req),
     .take_i   (mrg_in_ready),
     .gnt_o    (mrg_gnt),
     .gnt_idx_o(mrg_gnt_idx)
@@ -368,7 +391,7 @@ module ehn_iob (
   ) u_mrg_reg (
     .clk        (clk),
     .rst_n      (rst_n),
-    .in_valid_i (|mrg_req),
+    .in_valid_i (|mrg_arb_req),
     .in_ready_o (mrg_in_ready),
     .in_data_i  (mrg_sel),
     .out_valid_o(iob_req_valid_o),
