@@ -275,6 +275,9 @@ Stalls
   answers: the home never waits for the bridge.
 - ``iob_req_ready_i`` low holds the merge register; each port's request queues then fill and
   its splitters stop; AR, AW and W stall at that port only as their own resources fill.
+  A queue head offered to the merge register while it is full stays the only requester of
+  the merge until it is taken (a registered hold flag and grant, as at the ingress output), so
+  the offer's payload does not change while it stalls and the round-robin turn stays with it.
 
 Known weaknesses of the built part
 ----------------------------------
