@@ -442,10 +442,10 @@ count zero), ``rsp_txnid`` (6), ``rsp_hid`` (CCP_HID_W), ``rsp_grant``, ``rsp_ac
 tracker in) pulses, registered, when a response leaves port n's tracker queue; the tracker
 counts ``CCP_HRSP_Q_DEPTH`` credits per port and selects a response only for a port with
 credits, so ``rsp_ready`` is high whenever ``rsp_valid`` is and the ``rsp_*`` register never
-waits for one port. ``rsp_io`` (1) marks a response to an I/O source (SRC_IO_B set;
-``rsp_port`` is then the I/O port): ``ehn_top`` sends it to the I/O bridge's ``hrsp_*``
-(always ready) instead of the response output, and such a response uses no credit; ``mw_io``
-(1) marks a write of an I/O source.
+waits for one port. ``rsp_io`` (1) marks a response to an I/O requester (``rsp_port`` is then
+its I/O port; no coherent credit is counted), and ``mw_io`` (1) a write of one. ``ehn_top``
+sends a response with ``rsp_io`` to the I/O bridge's ``hrsp_*`` (always ready) instead of the
+response output.
 
 Tracker hooks (``doc/units/tracker.rst``): I/O bridge to tracker ``iob_cack_valid`` [N_IOP],
 ``iob_cack_trk`` [N_IOP*TRK_W] (COMP_ACK of a GetV); direct transfer to tracker ``dtx_rd_ok``

@@ -464,11 +464,12 @@ module ehn_top (
   // I/O bridge fault events per I/O port: protocol errors and DECERR; exclusive accesses
   wire [              N_IOP-1:0] iob_flt_proto;
   wire [              N_IOP-1:0] iob_flt_excl;
-  // The tracker's marks of the writes and responses of I/O sources (driven by u_trk); the
-  // tracker does not yet give the write's txnid: tied until it does.
+  // The tracker's marks of the writes and responses of I/O sources (driven by u_trk). The
+  // tracker does not yet give the txnid of a write: an I/O PutV's bridge slot is then
+  // unknown (tied to slot 0 until it does).
+  wire                           trk_rsp_io;
   wire                           trk_mw_io;
   wire [          CCP_TXN_W-1:0] trk_mw_txnid;
-  wire                           trk_rsp_io;
 
   assign trk_mw_txnid = {CCP_TXN_W{1'b0}};
 
@@ -1030,13 +1031,10 @@ module ehn_top (
     .flt_crsp_illegal_o(crsp_flt_port_illegal)
   );
 
-  // The tracker's responses to I/O sources go to the I/O bridge, which is always ready and
-  // returns no response credit; all others to the RSP output.
+  // The tracker's responses to I/O sources go to the I/O bridge (routing below, with the
+  // bridge); all others to the RSP output.
   wire rspo_rsp_valid;
   wire rspo_ccp_rsp_ready;
-
-  assign rspo_rsp_valid = trk_rsp_valid && !trk_rsp_io;
-  assign rspo_rsp_ready = trk_rsp_io || rspo_ccp_rsp_ready;
 
   // Home-to-client RSP output: per-port queues and parity
   ehn_ccp_rsp_out #(
@@ -1092,7 +1090,7 @@ module ehn_top (
   wire [   CCP_WD_SLOT_W-1:0] trk_op_slot;
   wire [           N_IOP-1:0] iob_cack_valid;  // driven by u_iob
   wire [     N_IOP*TRK_W-1:0] iob_cack_trk;
-  wire [           N_CCP-1:0] dtx_rd_ok;
+  wire [           N_CCP-1:0] dtx_rd_ok;  // driven by direct transfer
   wire                        at_en;
 
   // The atomic unit is wired: an ATOMIC entry also waits for the unit's done.
@@ -1669,16 +1667,18 @@ module ehn_top (
   // -------------------------------------------------------------------------
   // I/O coherence bridge: AXI4 slave ports, GetV / PutV line requests
   // -------------------------------------------------------------------------
-  // The bridge's fault events are ORed into FLT_IOP_PROTO. The GetV line data from direct
-  // transfer and the COMP_ACK events to the tracker are not yet connected: direct transfer
-  // does not yet deliver I/O line data and the tracker has no COMP_ACK intake for I/O
-  // sources.
+  // The bridge's fault events are ORed into FLT_IOP_PROTO. GetV line data comes from direct
+  // transfer's iod_* streams; its COMP_ACK events go to the tracker's iob_cack intake.
   wire             iob_req_full;
   wire [N_IOP-1:0] iob_dat_ready;
   wire             iob_hrsp_valid;
   wire             iob_hrsp_ready;
 
+  // A response to an I/O source goes to the bridge, which is always ready and returns no
+  // response credit; the response output sees only the others.
   assign iob_hrsp_valid = trk_rsp_valid && trk_rsp_io;
+  assign rspo_rsp_valid = trk_rsp_valid && !trk_rsp_io;
+  assign rspo_rsp_ready = trk_rsp_io || rspo_ccp_rsp_ready;
 
   ehn_iob #(
     .N_IOP     (N_IOP),
@@ -1734,14 +1734,14 @@ module ehn_top (
     .iob_req_txnid_o (iob_req_txnid),
     .iob_req_addr_o  (iob_req_addr),
     .iob_req_full_o  (iob_req_full),
-    .dat_valid_i     ({N_IOP{1'b0}}),
+    .dat_valid_i     (iod_valid),
     .dat_ready_o     (iob_dat_ready),
-    .dat_txnid_i     ({N_IOP * CCP_TXN_W{1'b0}}),
-    .dat_hid_i       ({N_IOP * CCP_HID_W{1'b0}}),
-    .dat_beat_i      ({N_IOP{1'b0}}),
-    .dat_data_i      ({N_IOP * EHN_BEAT_W{1'b0}}),
-    .dat_poison_i    ({N_IOP{1'b0}}),
-    .dat_err_i       ({N_IOP{1'b0}}),
+    .dat_txnid_i     (iod_txnid),
+    .dat_hid_i       (iod_hid),
+    .dat_beat_i      (iod_beat),
+    .dat_data_i      (iod_data),
+    .dat_poison_i    (iod_poison),
+    .dat_err_i       (iod_err),
     .cack_valid_o    (iob_cack_valid),
     .cack_trk_o      (iob_cack_trk),
     .hrsp_valid_i    (iob_hrsp_valid),
@@ -1761,8 +1761,7 @@ module ehn_top (
   // The bridge's ready outputs are constant 1 (the home never waits for it). The full-line
   // flag of a PutV has no consumer yet: a full-line PutV is merged like a partial one.
   wire iob_top_unused;
-  assign iob_top_unused = ^{iob_dat_ready, iob_hrsp_ready, iob_req_full, iob_cack_valid,
-                            iob_cack_trk};
+  assign iob_top_unused = ^{iob_dat_ready, iob_hrsp_ready, iob_req_full};
 
   // Signals whose consumers are not built yet: the receivers of the safety manager's
   // timeout, injection and isolation requests, and the directory-error recovery (the
