@@ -627,7 +627,9 @@ kinds, 10 % exclusive, 10 % refused by the check table), BRESP and RRESP as the 
 the answers give them, R lanes against the home image, zero data on error beats,
 ``flt_proto_o`` once per refused burst and ``flt_excl_o`` once per exclusive one, a cycle
 watchdog. Run in edge-pair's shape: passes (201 GetV, 188 PutV, 22 refused and 16 exclusive
-bursts at the seed).
+bursts at the seed). A deliberate test bug applied to a copy of the tree (the W merge taking
+strobes outside the beat's lanes, never committed) made it fail on the first PutV's byte
+enables.
 
 Register block and driver tests
 -------------------------------
