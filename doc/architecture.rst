@@ -60,9 +60,11 @@ Atomic unit           ``rtl/atomic``              Operand capture in (tracker ev
                                                   Instanced; its tracker and direct-transfer
                                                   connections are not yet made
                                                   (``doc/units/atomic.rst``).
-I/O coherence bridge  ``rtl/iob``                 Built, not yet wired into ``ehn_top``
-                                                  (``doc/units/iobridge.rst``); the ingress
-                                                  has its request input.
+I/O coherence bridge  ``rtl/iob``                 AXI4 slave ports in; GetV / PutV line
+                                                  requests to the ingress; line data,
+                                                  responses and PutV data reads back
+                                                  (``doc/units/iobridge.rst``, which lists
+                                                  what is not yet connected).
 Memory interface      ``rtl/memif``               Read and write requests in; AXI4 masters;
                                                   memory read data out.
 Safety manager        ``rtl/safety``              Fault collector (status, first-error and
@@ -347,6 +349,11 @@ mw_valid / mw_ready   1 / 1           write request; the memory interface copies
 mw_trk                TRK_W
 mw_line               LINE_W
 mw_port / mw_slot     CCP_PORT_W / 1  write-data slot holding the data
+mw_io                 1               the entry's requester is an I/O port (SRC_IO_B):
+                                      the data is in the I/O bridge's write slot,
+                                      port ``mw_port``
+mw_txnid              6               the entry's txnid (for ``mw_io``: the bridge's
+                                      slot)
 mw_done_valid         1               (memory interface out) the write is in the
 mw_done_trk           TRK_W           write-back buffer and visible to later reads
 ====================  ==============  ===============================================
@@ -368,6 +375,12 @@ the form of ``swb_*``); old-line return to direct transfer (``rt_*``, valid/read
 DATA with GRANT_NONE); ``done_valid`` / ``done_trk`` to the tracker one cycle after the ``wb``
 handshake.
 
+I/O write-data read port (``ehn_memif`` out, ``ehn_iob`` in and back): for a write with
+``mw_io``, ``io_rd_valid`` (1), ``io_rd_port`` (CCP_PORT_W, the I/O port) and ``io_rd_txnid``
+(6) in the handshake cycle; the bridge returns ``wd_rd_data`` (512) and ``wd_rd_be`` (64) in
+the next cycle from its write-line RAM. No poison (AXI4 write data carries none), no release
+(the bridge frees its slot at the COMP or ERR).
+
 Memory interface to direct transfer: read data, one stream per memory port m
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -385,7 +398,8 @@ md_poison             1               RRESP was SLVERR or DECERR (and some byte 
 
 Beats of different tracker entries may interleave beat by beat on one stream (as the memory
 interleaved them on R); the two beats of one entry come beat 0 first. Direct transfer routes
-every beat by ``md_trk`` and ``md_beat`` alone and takes a beat 0 in every cycle.
+every beat by ``md_trk`` and ``md_beat`` alone and takes a beat in every cycle (``md_ready`` is
+constant 1: each entry's line is parked in its own words until its destination takes it).
 
 Memory interface fault events (``ehn_memif`` out, for the safety manager; per memory port):
 ``flt_r_valid`` / ``flt_r_kind`` (1) / ``flt_r_id`` (MEM_ID_W) for an R beat with an error
@@ -395,8 +409,13 @@ are ``MIF_FLT_*`` in ``rtl/include/ehn_defs.vh``. ``flt_mem_resp`` (one pulse fo
 is the HN_FLT_STATUS source FLT_MEM_RESP.
 
 Direct transfer to tracker: ``rd_done_valid`` [N_MEM] and ``rd_done_trk`` [N_MEM*TRK_W],
-one pulse per memory read when its line has been written into the requester's DAT slot or
-dropped.
+one pulse per memory read when its line has been written into its destination's slot (the
+requester's DAT slot, the I/O port's line slot or the atomic line register) or dropped.
+``dtx_rd_ok`` [N_CCP] (registered): bit p is 1 when coherent port p may be issued one more
+memory read; the tracker masks its read choice with it (I/O, atomic and victim reads are never
+masked). Every read has its line slot in direct transfer (the entry's own park words), so the
+bits are constant 1. Direct transfer observes the tracker's read issue
+(``mr_valid & mr_ready``, ``mr_trk``).
 
 Completion intake to tracker: ``comp_valid`` [N_CCP], ``comp_trk`` [N_CCP*TRK_W], one pulse
 per COMP_ACK received on a port's client-to-home RSP channel.
@@ -409,7 +428,21 @@ count zero), ``rsp_txnid`` (6), ``rsp_hid`` (CCP_HID_W), ``rsp_grant``, ``rsp_ac
 tracker in) pulses, registered, when a response leaves port n's tracker queue; the tracker
 counts ``CCP_HRSP_Q_DEPTH`` credits per port and selects a response only for a port with
 credits, so ``rsp_ready`` is high whenever ``rsp_valid`` is and the ``rsp_*`` register never
-waits for one port.
+waits for one port. ``rsp_io`` (1) marks a response to an I/O requester (``rsp_port`` is then
+its I/O port; no coherent credit is counted), and ``mw_io`` (1) a write of one. ``ehn_top``
+sends a response with ``rsp_io`` to the I/O bridge's ``hrsp_*`` (always ready) instead of the
+response output.
+
+Tracker hooks (``doc/units/tracker.rst``): I/O bridge to tracker ``iob_cack_valid`` [N_IOP],
+``iob_cack_trk`` [N_IOP*TRK_W] (COMP_ACK of a GetV); direct transfer to tracker ``dtx_rd_ok``
+[N_CCP] (registered: port p has a line slot for one more memory line; the tracker masks its
+port-p reads with it); tracker to atomic unit ``trk_op_valid``, ``trk_op_trk``,
+``trk_op_port``, ``trk_op_txnid``, ``trk_op_addr`` (PA_W), ``trk_op_aop``, ``trk_op_asize``,
+``trk_op_slot`` (registered pulse per admitted ATOMIC); atomic unit to tracker ``at_done_valid``,
+``at_done_trk`` and the level ``at_en`` (1 when the atomic unit is wired); tracker to safety
+manager ``trk_tmo_req_start``, ``trk_tmo_req_stop``, ``trk_tmo_mem_start``,
+``trk_tmo_mem_stop`` [TRK_DEPTH] (registered pulses) and ``trk_ent_src``, ``trk_ent_line`` (the
+entry records); safety manager to tracker ``sm_tmo_err_*`` and ``sm_iso`` [N_CCP].
 
 Configuration (``ehn_regs`` out, core domain, registered)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -486,17 +519,38 @@ no DATA (a PutV's forward: the owner's dirty line is written before the PutV's b
 memory write leaves on ``swb_*`` (valid/ready; trk, line, 512 data bits, poison) to the memory
 interface, which takes it into its write-back buffer like a tracker write (visible to later
 reads from the next cycle). ``fwd_done_valid[n]`` / ``fwd_done_trk`` (n = the answering port)
-pulse when the forwarded line has been written into the requester's DAT slot (or dropped) and,
-where needed, taken by the memory interface.
+pulse when the forwarded line has been written into the requester's DAT slot or direct
+transfer's park for forwarded lines (or dropped) and, where needed, taken by the memory
+interface.
 
 Back-invalidation recalls write a forward record of their own (``vic_valid``, ``vic_trk``,
 ``vic_line``, ``vic_fwd_port``, an event from the tracker's victim flow): the owner's answer to
 the snoop with hid ``vic_trk`` is written to memory at ``vic_line`` if SNP_DIRTY, dropped if
 SNP_CLEAN, delivered to no requester; ``fwd_done`` pulses as for other forwards. A forwarded line
-whose hid names an entry with no pending forward record is dropped and reported
+whose hid names an entry with no forward record waiting for an answer is dropped and reported
 (``stray_valid``, ``stray_port``; FLT_CCP_ILLEGAL). Each coherent port has its own DAT line slot in
 direct transfer; the forwarded data of all ports is merged into one lane, line by line, before
-the queues.
+the queues; a line its destination does not take within two cycles waits in a park indexed by
+entry, so no destination holds the lane.
+
+Direct transfer to the atomic unit, the I/O bridge and from the safety manager
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+- ``at_ln_*`` (to the atomic unit's ``ln_*``; valid/ready, registered): entry, 512 data bits,
+  poison. The memory line of AT1 / AT2 and the owner's line of AT3 (a record with grant
+  GRANT_NONE) go here instead of the requester's DAT link once ``at_ln_ready`` has been high
+  after reset; ``ehn_top`` ties ``at_ln_ready`` low while the atomic unit is not wired, and
+  ATOMIC lines then go to the requester as DATA (GRANT_NONE).
+- ``at_rt_*`` (from the atomic unit's ``rt_*``; valid/ready): entry, requester port, txnid, 512
+  data bits, poison; sent on the requester's DAT link as DATA, GRANT_NONE, ack count 0.
+- ``iod_*`` [N_IOP] (to the I/O bridge's ``dat_*``; valid only, the bridge takes every beat):
+  txnid, hid, beat, 256 data bits, poison, err (0); the DATA of requesters with ``SRC_IO_B``
+  set, two contiguous beats per line.
+- ``tmo_valid``, ``tmo_kind``, ``tmo_trk`` (the safety manager's ``tmo_err_*``): TMO_MEM drops
+  the entry's memory line (``rd_done`` still pulses); TMO_SNP drops it too and completes a
+  forward whose owner never answered: a poisoned write of the line on ``swb_*`` and
+  ``fwd_done`` on the forward's target port; a late answer is a stray (FLT_CCP_ILLEGAL). The
+  protocol engine's ``act_fwd_port`` names that target.
 
 Tracker
 ~~~~~~~

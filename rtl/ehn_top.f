@@ -8,6 +8,7 @@
 -f rtl/dtx/dtx.f
 -f rtl/memif/memif.f
 -f rtl/atomic/atomic.f
+-f rtl/iob/iob.f
 -f rtl/safety/safety.f
 -f rtl/regs/regs.f
 rtl/top/ehn_top.v

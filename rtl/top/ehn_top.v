@@ -4,8 +4,8 @@
 // the fault outputs. Units and their interfaces: doc/architecture.rst.
 // Latency: a read into an idle home reaches ARVALID 5 cycles after its REQ handshake.
 // Handshakes: every channel is valid/ready; valid never waits for ready.
-// Not yet implemented and tied off here: snoop issue (SNP links idle), the I/O bridge
-// (I/O ports accept nothing), the atomic unit and the safety manager.
+// Not yet implemented and tied off here: snoop issue (SNP links idle), the atomic unit and
+// the safety manager.
 
 module ehn_top (
   clk,
@@ -454,8 +454,21 @@ module ehn_top (
   wire [        CCP_ASIZE_W-1:0] ing_req_asize;
   wire [      CCP_WD_SLOT_W-1:0] ing_req_wslot;
 
-  // Ingress input of the I/O bridge (not yet implemented)
+  // I/O bridge line requests into the ingress
+  wire                           iob_req_valid;
   wire                           ing_iob_req_ready;
+  wire [              SRC_W-1:0] iob_req_src;
+  wire [      CCP_REQ_OPC_W-1:0] iob_req_opcode;
+  wire [          CCP_TXN_W-1:0] iob_req_txnid;
+  wire [               PA_W-1:0] iob_req_addr;
+  // I/O bridge fault events per I/O port: protocol errors and DECERR; exclusive accesses
+  wire [              N_IOP-1:0] iob_flt_proto;
+  wire [              N_IOP-1:0] iob_flt_excl;
+  // The tracker does not yet give the txnid of a write: an I/O PutV's bridge slot is then
+  // unknown (tied to slot 0 until it does).
+  wire [          CCP_TXN_W-1:0] trk_mw_txnid;
+
+  assign trk_mw_txnid = {CCP_TXN_W{1'b0}};
 
   // Ingress faults: OR over ports (HN_FLT_STATUS) and per port (for the safety manager)
   wire                           ing_flt_parity;
@@ -786,7 +799,7 @@ module ehn_top (
   assign flt_valid[FLT_SNP_TMO] = 1'b0;
   assign flt_valid[FLT_MEM_TMO] = 1'b0;
   assign flt_valid[FLT_MEM_RESP] = mi_flt_mem_resp;
-  assign flt_valid[FLT_IOP_PROTO] = 1'b0;
+  assign flt_valid[FLT_IOP_PROTO] = |{iob_flt_proto, iob_flt_excl};
   assign flt_valid[FLT_DIR_STATE] = 1'b0;
 
   assign flt_port = {
@@ -921,12 +934,12 @@ module ehn_top (
     .snp_dat_beat_o    (ing_snp_dat_beat),
     .snp_dat_data_o    (ing_snp_dat_data),
     .snp_dat_poison_o  (ing_snp_dat_poison),
-    .iob_req_valid_i   (1'b0),
+    .iob_req_valid_i   (iob_req_valid),
     .iob_req_ready_o   (ing_iob_req_ready),
-    .iob_req_src_i     ({SRC_W{1'b0}}),
-    .iob_req_opcode_i  ({CCP_REQ_OPC_W{1'b0}}),
-    .iob_req_txnid_i   ({CCP_TXN_W{1'b0}}),
-    .iob_req_addr_i    ({PA_W{1'b0}}),
+    .iob_req_src_i     (iob_req_src),
+    .iob_req_opcode_i  (iob_req_opcode),
+    .iob_req_txnid_i   (iob_req_txnid),
+    .iob_req_addr_i    (iob_req_addr),
     .req_valid_o       (ing_req_valid),
     .req_ready_i       (ing_req_ready),
     .req_src_o         (ing_req_src),
@@ -998,14 +1011,19 @@ module ehn_top (
     .flt_crsp_illegal_o(crsp_flt_port_illegal)
   );
 
+  // The tracker's responses to I/O sources go to the I/O bridge (routing below, with the
+  // bridge); all others to the RSP output.
+  wire rspo_rsp_valid;
+  wire rspo_ccp_rsp_ready;
+
   // Home-to-client RSP output: per-port queues and parity
   ehn_ccp_rsp_out #(
     .N_CCP(N_CCP)
   ) u_ccp_rsp_out (
     .clk               (clk),
     .rst_n             (core_rst_n),
-    .rsp_valid_i       (trk_rsp_valid),
-    .rsp_ready_o       (rspo_rsp_ready),
+    .rsp_valid_i       (rspo_rsp_valid),
+    .rsp_ready_o       (rspo_ccp_rsp_ready),
     .rsp_port_i        (trk_rsp_port),
     .rsp_opcode_i      (trk_rsp_opcode),
     .rsp_txnid_i       (trk_rsp_txnid),
@@ -1037,90 +1055,150 @@ module ehn_top (
   // -------------------------------------------------------------------------
   // Transaction tracker
   // -------------------------------------------------------------------------
+  // Tracker outputs to units that are wired later (safety manager timeouts and records, the
+  // atomic unit's operand capture, the I/O bridge's response and write routing) and their
+  // inputs tied so that the tracker behaves as before they are wired: no I/O COMP_ACK, every
+  // coherent port's memory reads allowed, ATOMIC entries not waiting for the atomic unit.
+  wire [       TRK_DEPTH-1:0] trk_tmo_req_start;
+  wire [       TRK_DEPTH-1:0] trk_tmo_req_stop;
+  wire [       TRK_DEPTH-1:0] trk_tmo_mem_start;
+  wire [       TRK_DEPTH-1:0] trk_tmo_mem_stop;
+  wire [ TRK_DEPTH*SRC_W-1:0] trk_ent_src;
+  wire [TRK_DEPTH*LINE_W-1:0] trk_ent_line;
+  wire                        trk_op_valid;
+  wire [           TRK_W-1:0] trk_op_trk;
+  wire [      CCP_PORT_W-1:0] trk_op_port;
+  wire [       CCP_TXN_W-1:0] trk_op_txnid;
+  wire [            PA_W-1:0] trk_op_addr;
+  wire [       CCP_AOP_W-1:0] trk_op_aop;
+  wire [     CCP_ASIZE_W-1:0] trk_op_asize;
+  wire [   CCP_WD_SLOT_W-1:0] trk_op_slot;
+  wire                        trk_rsp_io;
+  wire                        trk_mw_io;
+  wire [           N_IOP-1:0] iob_cack_valid;
+  wire [     N_IOP*TRK_W-1:0] iob_cack_trk;
+  wire [           N_CCP-1:0] dtx_rd_ok;  // driven by direct transfer
+  wire                        at_en;
+  wire                        trk_unused_tmo;
+  wire                        trk_unused_op;
+
+  assign at_en = 1'b0;
+  assign trk_unused_tmo = ^{trk_tmo_req_start, trk_tmo_req_stop, trk_tmo_mem_start,
+                            trk_tmo_mem_stop, trk_ent_src, trk_ent_line};
+  assign trk_unused_op  = ^{trk_op_valid, trk_op_trk, trk_op_port, trk_op_txnid, trk_op_addr,
+                            trk_op_aop, trk_op_asize, trk_op_slot};
+
   ehn_trk #(
     .N_CCP    (N_CCP),
+    .N_IOP    (N_IOP),
     .N_MEM    (N_MEM),
     .TRK_DEPTH(TRK_DEPTH),
     .PA_W     (PA_W),
     .SF_SETS  (SF_SETS)
   ) u_trk (
-    .clk              (clk),
-    .rst_n            (core_rst_n),
-    .in_valid_i       (ing_req_valid),
-    .in_ready_o       (ing_req_ready),
-    .in_src_i         (ing_req_src),
-    .in_class_i       (ing_req_class),
-    .in_opcode_i      (ing_req_opcode),
-    .in_txnid_i       (ing_req_txnid),
-    .in_addr_i        (ing_req_addr),
-    .in_aop_i         (ing_req_aop),
-    .in_asize_i       (ing_req_asize),
-    .in_wslot_i       (ing_req_wslot),
-    .lk_valid_o       (trk_lk_valid),
-    .lk_ready_i       (trk_lk_ready),
-    .lk_line_o        (trk_lk_line),
-    .lk_trk_o         (trk_lk_trk),
-    .lk_src_o         (trk_lk_src),
-    .lk_class_o       (trk_lk_class),
-    .lk_opcode_o      (trk_lk_opcode),
-    .lk_txnid_o       (trk_lk_txnid),
-    .lk_spec_rd_o     (trk_lk_spec_rd),
-    .lk_kill_o        (trk_lk_kill),
-    .act_valid_i      (pe_act_valid),
-    .act_trk_i        (pe_act_trk),
-    .act_data_src_i   (pe_act_data_src),
-    .act_mem_rd_i     (pe_act_mem_rd),
-    .act_mem_wr_i     (pe_act_mem_wr),
-    .act_wd_drop_i    (pe_act_wd_drop),
-    .act_rsp_i        (pe_act_rsp),
-    .act_grant_i      (pe_act_grant),
-    .act_ack_cnt_i    (pe_act_ack_cnt),
-    .act_expect_comp_i(pe_act_expect_comp),
-    .act_err_i        (pe_act_err),
-    .act_fwd_i        (pe_act_fwd),
-    .act_inv_mask_i   (pe_act_inv_mask),
-    .snp_done_i       (snp_done),
-    .act_sf_full_i    (pe_act_sf_full),
-    .act_wait_i       (pe_act_wait),
-    .act_evict_i      (pe_act_evict),
-    .act_set_free_i   (pe_act_set_free),
-    .act_set_i        (pe_act_line[SET_W-1:0]),
-    .ev_valid_i       (sf_ev_valid),
-    .ev_line_i        (sf_ev_line),
-    .vic_room1_o      (trk_vic_room1),
-    .vic_room2_o      (trk_vic_room2),
-    .mr_valid_o       (trk_mr_valid),
-    .mr_ready_i       (mi_mr_ready),
-    .mr_trk_o         (trk_mr_trk),
-    .mr_line_o        (trk_mr_line),
-    .mw_valid_o       (trk_mw_valid),
-    .mw_ready_i       (mi_mw_ready),
-    .mw_trk_o         (trk_mw_trk),
-    .mw_line_o        (trk_mw_line),
-    .mw_port_o        (trk_mw_port),
-    .mw_slot_o        (trk_mw_slot),
-    .mw_done_valid_i  (mi_mw_done_valid),
-    .mw_done_trk_i    (mi_mw_done_trk),
-    .rd_done_valid_i  (dtx_rd_done_valid),
-    .rd_done_trk_i    (dtx_rd_done_trk),
-    .comp_valid_i     (crsp_comp_valid),
-    .comp_trk_i       (crsp_comp_trk),
-    .wd_rel_valid_o   (trk_wd_rel_valid),
-    .wd_rel_port_o    (trk_wd_rel_port),
-    .wd_rel_slot_o    (trk_wd_rel_slot),
-    .rsp_valid_o      (trk_rsp_valid),
-    .rsp_ready_i      (rspo_rsp_ready),
-    .rsp_port_o       (trk_rsp_port),
-    .rsp_opcode_o     (trk_rsp_opcode),
-    .rsp_txnid_o      (trk_rsp_txnid),
-    .rsp_hid_o        (trk_rsp_hid),
-    .rsp_grant_o      (trk_rsp_grant),
-    .rsp_ack_cnt_o    (trk_rsp_ack_cnt),
-    .free_valid_o     (trk_free_valid),
-    .free_src_o       (trk_free_src),
-    .flt_comp_o       (trk_flt_comp),
-    .rsp_crd_ret_i    (rspo_rsp_crd_ret),
-    .idle_o           (trk_idle)
+    .clk               (clk),
+    .rst_n             (core_rst_n),
+    .in_valid_i        (ing_req_valid),
+    .in_ready_o        (ing_req_ready),
+    .in_src_i          (ing_req_src),
+    .in_class_i        (ing_req_class),
+    .in_opcode_i       (ing_req_opcode),
+    .in_txnid_i        (ing_req_txnid),
+    .in_addr_i         (ing_req_addr),
+    .in_aop_i          (ing_req_aop),
+    .in_asize_i        (ing_req_asize),
+    .in_wslot_i        (ing_req_wslot),
+    .lk_valid_o        (trk_lk_valid),
+    .lk_ready_i        (trk_lk_ready),
+    .lk_line_o         (trk_lk_line),
+    .lk_trk_o          (trk_lk_trk),
+    .lk_src_o          (trk_lk_src),
+    .lk_class_o        (trk_lk_class),
+    .lk_opcode_o       (trk_lk_opcode),
+    .lk_txnid_o        (trk_lk_txnid),
+    .lk_spec_rd_o      (trk_lk_spec_rd),
+    .lk_kill_o         (trk_lk_kill),
+    .act_valid_i       (pe_act_valid),
+    .act_trk_i         (pe_act_trk),
+    .act_data_src_i    (pe_act_data_src),
+    .act_mem_rd_i      (pe_act_mem_rd),
+    .act_mem_wr_i      (pe_act_mem_wr),
+    .act_wd_drop_i     (pe_act_wd_drop),
+    .act_rsp_i         (pe_act_rsp),
+    .act_grant_i       (pe_act_grant),
+    .act_ack_cnt_i     (pe_act_ack_cnt),
+    .act_expect_comp_i (pe_act_expect_comp),
+    .act_err_i         (pe_act_err),
+    .act_fwd_i         (pe_act_fwd),
+    .act_inv_mask_i    (pe_act_inv_mask),
+    .snp_done_i        (snp_done),
+    .act_sf_full_i     (pe_act_sf_full),
+    .act_wait_i        (pe_act_wait),
+    .act_evict_i       (pe_act_evict),
+    .act_set_free_i    (pe_act_set_free),
+    .act_set_i         (pe_act_line[SET_W-1:0]),
+    .ev_valid_i        (sf_ev_valid),
+    .ev_line_i         (sf_ev_line),
+    .vic_room1_o       (trk_vic_room1),
+    .vic_room2_o       (trk_vic_room2),
+    .mr_valid_o        (trk_mr_valid),
+    .mr_ready_i        (mi_mr_ready),
+    .mr_trk_o          (trk_mr_trk),
+    .mr_line_o         (trk_mr_line),
+    .mw_valid_o        (trk_mw_valid),
+    .mw_ready_i        (mi_mw_ready),
+    .mw_trk_o          (trk_mw_trk),
+    .mw_line_o         (trk_mw_line),
+    .mw_port_o         (trk_mw_port),
+    .mw_slot_o         (trk_mw_slot),
+    .mw_done_valid_i   (mi_mw_done_valid),
+    .mw_done_trk_i     (mi_mw_done_trk),
+    .rd_done_valid_i   (dtx_rd_done_valid),
+    .rd_done_trk_i     (dtx_rd_done_trk),
+    .comp_valid_i      (crsp_comp_valid),
+    .comp_trk_i        (crsp_comp_trk),
+    .wd_rel_valid_o    (trk_wd_rel_valid),
+    .wd_rel_port_o     (trk_wd_rel_port),
+    .wd_rel_slot_o     (trk_wd_rel_slot),
+    .rsp_valid_o       (trk_rsp_valid),
+    .rsp_ready_i       (rspo_rsp_ready),
+    .rsp_port_o        (trk_rsp_port),
+    .rsp_opcode_o      (trk_rsp_opcode),
+    .rsp_txnid_o       (trk_rsp_txnid),
+    .rsp_hid_o         (trk_rsp_hid),
+    .rsp_grant_o       (trk_rsp_grant),
+    .rsp_ack_cnt_o     (trk_rsp_ack_cnt),
+    .free_valid_o      (trk_free_valid),
+    .free_src_o        (trk_free_src),
+    .flt_comp_o        (trk_flt_comp),
+    .rsp_crd_ret_i     (rspo_rsp_crd_ret),
+    .rsp_io_o          (trk_rsp_io),
+    .mw_io_o           (trk_mw_io),
+    .iob_cack_valid_i  (iob_cack_valid),
+    .iob_cack_trk_i    (iob_cack_trk),
+    .dtx_rd_ok_i       (dtx_rd_ok),
+    .op_valid_o        (trk_op_valid),
+    .op_trk_o          (trk_op_trk),
+    .op_port_o         (trk_op_port),
+    .op_txnid_o        (trk_op_txnid),
+    .op_addr_o         (trk_op_addr),
+    .op_aop_o          (trk_op_aop),
+    .op_asize_o        (trk_op_asize),
+    .op_slot_o         (trk_op_slot),
+    .at_en_i           (at_en),
+    .at_done_valid_i   (at_done_valid),
+    .at_done_trk_i     (at_done_trk),
+    .sm_tmo_err_valid_i(sm_tmo_err_valid),
+    .sm_tmo_err_kind_i (sm_tmo_err_kind),
+    .sm_tmo_err_trk_i  (sm_tmo_err_trk),
+    .sm_iso_i          (sm_iso),
+    .tmo_req_start_o   (trk_tmo_req_start),
+    .tmo_req_stop_o    (trk_tmo_req_stop),
+    .tmo_mem_start_o   (trk_tmo_mem_start),
+    .tmo_mem_stop_o    (trk_tmo_mem_stop),
+    .trk_ent_src_o     (trk_ent_src),
+    .trk_ent_line_o    (trk_ent_line),
+    .idle_o            (trk_idle)
   );
 
   // -------------------------------------------------------------------------
@@ -1246,6 +1324,13 @@ module ehn_top (
   wire [        N_MEM*MEM_ID_W-1:0] mi_flt_b_id;
   wire [          N_MEM*LINE_W-1:0] mi_flt_b_line;
   wire                              mi_top_unused_not_built;
+  // Read of an I/O PutV's line from the I/O bridge: select in the write handshake cycle,
+  // line and byte enables from the bridge's RAM one cycle later
+  wire                              mi_io_rd_valid;
+  wire [            CCP_PORT_W-1:0] mi_io_rd_port;
+  wire [             CCP_TXN_W-1:0] mi_io_rd_txnid;
+  wire [            EHN_LINE_W-1:0] iob_wd_rd_data;
+  wire [         EHN_LINE_BE_W-1:0] iob_wd_rd_be;
 
   assign mi_top_unused_not_built = ^{mi_flt_r_valid, mi_flt_r_kind, mi_flt_r_id, mi_flt_b_valid,
                                      mi_flt_b_kind, mi_flt_b_id, mi_flt_b_line};
@@ -1268,6 +1353,8 @@ module ehn_top (
     .wr_line_i      (trk_mw_line),
     .wr_port_i      (trk_mw_port),
     .wr_slot_i      (trk_mw_slot),
+    .wr_io_i        (trk_mw_io),
+    .wr_txnid_i     (trk_mw_txnid),
     .wd_rd_port_o   (mi_wd_rd_port),
     .wd_rd_slot_o   (mi_wd_rd_slot),
     .wd_rd_data_i   (ing_wd_rd_data),
@@ -1276,6 +1363,11 @@ module ehn_top (
     .wd_rel_valid_o (mi_wd_rel_valid),
     .wd_rel_port_o  (mi_wd_rel_port),
     .wd_rel_slot_o  (mi_wd_rel_slot),
+    .io_rd_valid_o  (mi_io_rd_valid),
+    .io_rd_port_o   (mi_io_rd_port),
+    .io_rd_txnid_o  (mi_io_rd_txnid),
+    .io_rd_data_i   (iob_wd_rd_data),
+    .io_rd_be_i     (iob_wd_rd_be),
     .wr_done_valid_o(mi_mw_done_valid),
     .wr_done_trk_o  (mi_mw_done_trk),
     .md_valid_o     (mi_md_valid),
@@ -1348,9 +1440,27 @@ module ehn_top (
   // -------------------------------------------------------------------------
   // Direct transfer: memory data to the requester's DAT link
   // -------------------------------------------------------------------------
+  // Outputs for the tracker's read admission, the atomic unit and the I/O bridge; their users
+  // wire them (until then at_ln_ready is tied low, which keeps ATOMIC data on the DAT link).
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                            at_ln_valid;
+  wire [               TRK_W-1:0] at_ln_trk;
+  wire [          EHN_LINE_W-1:0] at_ln_data;
+  wire                            at_ln_poison;
+  wire                            at_rt_ready;
+  wire [               N_IOP-1:0] iod_valid;
+  wire [     N_IOP*CCP_TXN_W-1:0] iod_txnid;
+  wire [     N_IOP*CCP_HID_W-1:0] iod_hid;
+  wire [N_IOP*EHN_BEAT_IDX_W-1:0] iod_beat;
+  wire [    N_IOP*EHN_BEAT_W-1:0] iod_data;
+  wire [               N_IOP-1:0] iod_poison;
+  wire [               N_IOP-1:0] iod_err;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   ehn_dtx #(
     .PA_W     (PA_W),
     .N_CCP    (N_CCP),
+    .N_IOP    (N_IOP),
     .N_MEM    (N_MEM),
     .TRK_DEPTH(TRK_DEPTH)
   ) u_dtx (
@@ -1369,11 +1479,19 @@ module ehn_top (
     .act_rsp_i         (pe_act_rsp),
     .act_grant_i       (pe_act_grant),
     .act_ack_cnt_i     (pe_act_ack_cnt),
+    .act_fwd_port_i    (pe_act_fwd_port),
     // Back-invalidation recalls: not issued until the tracker's victim flow drives them
     .vic_valid_i       (1'b0),
     .vic_trk_i         ({TRK_W{1'b0}}),
     .vic_line_i        ({LINE_W{1'b0}}),
     .vic_fwd_port_i    ({CCP_PORT_W{1'b0}}),
+    .mr_valid_i        (trk_mr_valid),
+    .mr_ready_i        (mi_mr_ready),
+    .mr_trk_i          (trk_mr_trk),
+    .dtx_rd_ok_o       (dtx_rd_ok),
+    .tmo_valid_i       (sm_tmo_err_valid),
+    .tmo_kind_i        (sm_tmo_err_kind),
+    .tmo_trk_i         (sm_tmo_err_trk),
     .md_valid_i        (mi_md_valid),
     .md_ready_o        (dtx_md_ready),
     .md_trk_i          (mi_md_trk),
@@ -1400,6 +1518,25 @@ module ehn_top (
     .rd_done_trk_o     (dtx_rd_done_trk),
     .stray_valid_o     (dtx_stray_valid),
     .stray_port_o      (dtx_stray_port),
+    .at_ln_valid_o     (at_ln_valid),
+    .at_ln_ready_i     (1'b0),
+    .at_ln_trk_o       (at_ln_trk),
+    .at_ln_data_o      (at_ln_data),
+    .at_ln_poison_o    (at_ln_poison),
+    .at_rt_valid_i     (1'b0),
+    .at_rt_ready_o     (at_rt_ready),
+    .at_rt_trk_i       ({TRK_W{1'b0}}),
+    .at_rt_port_i      ({CCP_PORT_W{1'b0}}),
+    .at_rt_txnid_i     ({CCP_TXN_W{1'b0}}),
+    .at_rt_data_i      ({EHN_LINE_W{1'b0}}),
+    .at_rt_poison_i    (1'b0),
+    .iod_valid_o       (iod_valid),
+    .iod_txnid_o       (iod_txnid),
+    .iod_hid_o         (iod_hid),
+    .iod_beat_o        (iod_beat),
+    .iod_data_o        (iod_data),
+    .iod_poison_o      (iod_poison),
+    .iod_err_o         (iod_err),
     .ccp_hdat_valid_o  (ccp_hdat_valid_o),
     .ccp_hdat_ready_i  (ccp_hdat_ready_i),
     .ccp_hdat_opcode_o (ccp_hdat_opcode_o),
@@ -1512,42 +1649,117 @@ module ehn_top (
 
   // A lookup is taken only while every port's snoop queue can hold the snoops of the
   // actions that may still come out of the lookup pipeline.
-  assign trk_lk_ready  = sf_lk_ready & snp_space_ok;
+  assign trk_lk_ready = sf_lk_ready & snp_space_ok;
   // The filter (and its scrubber, which takes the slots without a lookup) sees only the
   // lookups the tracker counts as taken: its valid carries the same space condition as the
   // tracker's ready. space_ok is a register, so the valid stays independent of sf_lk_ready.
-  assign sf_lk_valid   = trk_lk_valid & snp_space_ok;
+  assign sf_lk_valid  = trk_lk_valid & snp_space_ok;
 
   // -------------------------------------------------------------------------
-  // Not yet implemented: the I/O bridge (I/O ports accept nothing and answer nothing).
-  // Listed in the README's known issues.
+  // I/O coherence bridge: AXI4 slave ports, GetV / PutV line requests
   // -------------------------------------------------------------------------
+  // The bridge's fault events are ORed into FLT_IOP_PROTO. GetV line data comes from direct
+  // transfer's iod_* streams; its COMP_ACK events go to the tracker's iob_cack intake.
+  wire             iob_req_full;
+  wire [N_IOP-1:0] iob_dat_ready;
+  wire             iob_hrsp_valid;
+  wire             iob_hrsp_ready;
 
-  assign iop_awready_o = {N_IOP{1'b0}};
-  assign iop_wready_o  = {N_IOP{1'b0}};
-  assign iop_bid_o     = {N_IOP * IOP_ID_W{1'b0}};
-  assign iop_bresp_o   = {N_IOP * AXI_RESP_W{1'b0}};
-  assign iop_bvalid_o  = {N_IOP{1'b0}};
-  assign iop_arready_o = {N_IOP{1'b0}};
-  assign iop_rid_o     = {N_IOP * IOP_ID_W{1'b0}};
-  assign iop_rdata_o   = {N_IOP * IOP_DATA_W{1'b0}};
-  assign iop_rresp_o   = {N_IOP * AXI_RESP_W{1'b0}};
-  assign iop_rlast_o   = {N_IOP{1'b0}};
-  assign iop_rvalid_o  = {N_IOP{1'b0}};
+  // A response to an I/O source goes to the bridge, which is always ready and returns no
+  // response credit; the response output sees only the others.
+  assign iob_hrsp_valid = trk_rsp_valid && trk_rsp_io;
+  assign rspo_rsp_valid = trk_rsp_valid && !trk_rsp_io;
+  assign rspo_rsp_ready = trk_rsp_io || rspo_ccp_rsp_ready;
 
-  // Signals whose consumers are not built yet: the I/O bridge (I/O inputs), the receivers of
-  // the safety manager's timeout, injection and isolation requests, and the directory-error
-  // recovery (the protocol engine's act_uncorr). Collected here so that lint reports every
-  // other unused signal.
+  ehn_iob #(
+    .N_IOP     (N_IOP),
+    .IOP_DATA_W(IOP_DATA_W),
+    .IOP_ID_W  (IOP_ID_W),
+    .IOP_ADDR_W(PA_W),
+    .PA_W      (PA_W),
+    .TRK_DEPTH (TRK_DEPTH)
+  ) u_iob (
+    .clk             (clk),
+    .rst_n           (core_rst_n),
+    .iop_awid_i      (iop_awid_i),
+    .iop_awaddr_i    (iop_awaddr_i),
+    .iop_awlen_i     (iop_awlen_i),
+    .iop_awsize_i    (iop_awsize_i),
+    .iop_awburst_i   (iop_awburst_i),
+    .iop_awlock_i    (iop_awlock_i),
+    .iop_awcache_i   (iop_awcache_i),
+    .iop_awprot_i    (iop_awprot_i),
+    .iop_awqos_i     (iop_awqos_i),
+    .iop_awvalid_i   (iop_awvalid_i),
+    .iop_awready_o   (iop_awready_o),
+    .iop_wdata_i     (iop_wdata_i),
+    .iop_wstrb_i     (iop_wstrb_i),
+    .iop_wlast_i     (iop_wlast_i),
+    .iop_wvalid_i    (iop_wvalid_i),
+    .iop_wready_o    (iop_wready_o),
+    .iop_bid_o       (iop_bid_o),
+    .iop_bresp_o     (iop_bresp_o),
+    .iop_bvalid_o    (iop_bvalid_o),
+    .iop_bready_i    (iop_bready_i),
+    .iop_arid_i      (iop_arid_i),
+    .iop_araddr_i    (iop_araddr_i),
+    .iop_arlen_i     (iop_arlen_i),
+    .iop_arsize_i    (iop_arsize_i),
+    .iop_arburst_i   (iop_arburst_i),
+    .iop_arlock_i    (iop_arlock_i),
+    .iop_arcache_i   (iop_arcache_i),
+    .iop_arprot_i    (iop_arprot_i),
+    .iop_arqos_i     (iop_arqos_i),
+    .iop_arvalid_i   (iop_arvalid_i),
+    .iop_arready_o   (iop_arready_o),
+    .iop_rid_o       (iop_rid_o),
+    .iop_rdata_o     (iop_rdata_o),
+    .iop_rresp_o     (iop_rresp_o),
+    .iop_rlast_o     (iop_rlast_o),
+    .iop_rvalid_o    (iop_rvalid_o),
+    .iop_rready_i    (iop_rready_i),
+    .iob_req_valid_o (iob_req_valid),
+    .iob_req_ready_i (ing_iob_req_ready),
+    .iob_req_src_o   (iob_req_src),
+    .iob_req_opcode_o(iob_req_opcode),
+    .iob_req_txnid_o (iob_req_txnid),
+    .iob_req_addr_o  (iob_req_addr),
+    .iob_req_full_o  (iob_req_full),
+    .dat_valid_i     (iod_valid),
+    .dat_ready_o     (iob_dat_ready),
+    .dat_txnid_i     (iod_txnid),
+    .dat_hid_i       (iod_hid),
+    .dat_beat_i      (iod_beat),
+    .dat_data_i      (iod_data),
+    .dat_poison_i    (iod_poison),
+    .dat_err_i       (iod_err),
+    .cack_valid_o    (iob_cack_valid),
+    .cack_trk_o      (iob_cack_trk),
+    .hrsp_valid_i    (iob_hrsp_valid),
+    .hrsp_ready_o    (iob_hrsp_ready),
+    .hrsp_port_i     (trk_rsp_port),
+    .hrsp_opcode_i   (trk_rsp_opcode),
+    .hrsp_txnid_i    (trk_rsp_txnid),
+    .wd_rd_valid_i   (mi_io_rd_valid),
+    .wd_rd_port_i    (mi_io_rd_port),
+    .wd_rd_txnid_i   (mi_io_rd_txnid),
+    .wd_rd_data_o    (iob_wd_rd_data),
+    .wd_rd_be_o      (iob_wd_rd_be),
+    .flt_proto_o     (iob_flt_proto),
+    .flt_excl_o      (iob_flt_excl)
+  );
+
+  // The bridge's ready outputs are constant 1 (the home never waits for it). The full-line
+  // flag of a PutV has no consumer yet: a full-line PutV is merged like a partial one.
+  wire iob_top_unused;
+  assign iob_top_unused = ^{iob_dat_ready, iob_hrsp_ready, iob_req_full};
+
+  // Signals whose consumers are not built yet: the receivers of the safety manager's
+  // timeout, injection and isolation requests, and the directory-error recovery (the
+  // protocol engine's act_uncorr). Collected here so that lint reports every other unused
+  // signal.
   wire top_unused_not_built;
-  assign top_unused_not_built = ^{iop_awid_i, iop_awaddr_i, iop_awlen_i,
-                                  iop_awsize_i, iop_awburst_i, iop_awlock_i, iop_awcache_i,
-                                  iop_awprot_i, iop_awqos_i, iop_awvalid_i, iop_wdata_i,
-                                  iop_wstrb_i, iop_wlast_i, iop_wvalid_i, iop_bready_i,
-                                  iop_arid_i, iop_araddr_i, iop_arlen_i, iop_arsize_i,
-                                  iop_arburst_i, iop_arlock_i, iop_arcache_i, iop_arprot_i,
-                                  iop_arqos_i, iop_arvalid_i, iop_rready_i, ing_iob_req_ready,
-                                  flt_dir_valid, flt_dir_port, flt_dir_trk, flt_dir_set,
+  assign top_unused_not_built = ^{flt_dir_valid, flt_dir_port, flt_dir_trk, flt_dir_set,
                                   flt_dir_way, ing_flt_req_parity, ing_flt_req_illegal,
                                   ing_flt_dat_parity, ing_flt_dat_illegal, crsp_flt_port_parity,
                                   crsp_flt_port_illegal, sm_tmo_err_valid, sm_tmo_err_kind,
