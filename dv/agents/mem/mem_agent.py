@@ -116,7 +116,7 @@ class MemAgent(uvm_component):
         self.write_latency = 20
         self.write_spread = 0
         self.write_reorder = False
-        self.errors_ranges = []        # (lo, hi, resp): inject resp for lo <= addr < hi
+        self.errors_ranges = []        # (lo, hi, resp, kinds): resp for lo <= addr < hi
         self.bp_prob = 0.0             # backpressure: probability that a run pauses
         self.bp_run_max = 4
         self.errors = None
@@ -161,8 +161,9 @@ class MemAgent(uvm_component):
             ch.log.setLevel("WARNING")
 
     # -- options ----------------------------------------------------------------------
-    def inject_error(self, lo, hi, resp):
-        self.errors_ranges.append((lo, hi, resp))
+    def inject_error(self, lo, hi, resp, kinds=("read", "write")):
+        """Answer bursts at lo <= addr < hi with resp; kinds: 'read', 'write' or both."""
+        self.errors_ranges.append((lo, hi, resp, tuple(kinds)))
 
     def set_backpressure(self, prob, run_max=4):
         self.bp_prob = prob
@@ -189,9 +190,9 @@ class MemAgent(uvm_component):
         """No response pending here (the home may still hold writes back: see wait_quiet)."""
         return not self.r_pending and not self.b_pending
 
-    def _resp(self, addr):
-        for lo, hi, resp in self.errors_ranges:
-            if lo <= addr < hi:
+    def _resp(self, addr, kind):
+        for lo, hi, resp, kinds in self.errors_ranges:
+            if lo <= addr < hi and kind in kinds:
                 return resp
         return D.AXI_RESP_OKAY
 
@@ -265,7 +266,7 @@ class MemAgent(uvm_component):
             length = int(ar.arlen)
             self._check_burst("read", addr, length, int(ar.arsize), int(ar.arburst))
             data = self.store.read(addr, (length + 1) * BEAT_BYTES)
-            resp = self._resp(addr)
+            resp = self._resp(addr, "read")
             self.ar_cycles.append((cyc, arid, addr))
             self.reads += 1
             self.ap.write(MemMsg(self.port, "read", cyc, arid, addr, data=data, resp=resp))
@@ -354,7 +355,7 @@ class MemAgent(uvm_component):
             poison = bool(int(aw.awuser) & 1) if hasattr(aw, "awuser") else False
             self._seq += 1
             self.b_pending.append(_Write(self._seq, int(aw.awid), addr, data, strb,
-                                         self._resp(addr), poison, cyc,
+                                         self._resp(addr, "write"), poison, cyc,
                                          self._due(self.write_latency, self.write_spread,
                                                    self.write_lat)))
             self.b_event.set()

@@ -2,7 +2,7 @@
 
 Cases, from every coherent port in turn, each on its own line:
 - a poisoned operand (the WR_DATA beats sent with poison set);
-- a memory read error: the memory agent answers the line's read SLVERR.
+- a memory read error: the memory agent answers the line's read SLVERR (its write OKAY).
 Checks: the old line comes back poisoned; nothing is computed: the scoreboard expects the
 line written back unchanged with AWUSER poison set (and the memory agent keeps no poison,
 so the line's bytes read back unchanged). A clean atomic on a third line between them
@@ -32,7 +32,9 @@ class AtomicPoison(EhnBaseTest):
             base = REGION + p * 0x1000
             opd_line, err_line, clean_line = base, base + 0x40, base + 0x80
             for m in mem:
-                m.inject_error(err_line, err_line + 64, D.AXI_RESP_SLVERR)
+                # the read only: an error on the write-back would be retried by the memory
+                # interface (doc/units/memory_interface.rst), a second write of the line
+                m.inject_error(err_line, err_line + 64, D.AXI_RESP_SLVERR, kinds=("read",))
             old, poison, failed = await cache.atomic(opd_line + 16, D.AOP_ADD, D.ASIZE_64, 1,
                                                      opd_poison=True)
             self.check(not failed and poison,
