@@ -16,7 +16,7 @@ to ``sink(iop, CcpMsg)`` (the scoreboard's write_io):
   no poison).
 
 Values read at a rising edge are those the design sampled at that edge (as in the coherent
-port engine). The monitor reads a few signals per cycle; a test turns it on with
+port engine). Nothing is sampled while ``rst_n`` is low (the signals are not yet defined). The monitor reads a few signals per cycle; a test turns it on with
 ``cfg.io_model``. A signal missing from the hierarchy is an error of the test, raised when
 the monitor starts: the test cannot check its I/O traffic without it.
 """
@@ -68,8 +68,13 @@ class EhnIobMonitor:
         s = self.sig
         edge = RisingEdge(clk)
         rd_pending = None
+        rst_n = self.dut.rst_n
         while True:
             await edge
+            if not int(rst_n.value):
+                rd_pending = None
+                self.beat0 = [None] * self.n_iop
+                continue
             cyc = self.cycle()
             if rd_pending is not None:
                 port, txnid = rd_pending

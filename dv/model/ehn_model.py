@@ -101,6 +101,7 @@ FULL_BE = (1 << D.EHN_LINE_BE_W) - 1
 GET_OPS = frozenset(("GetS", "GetM", "GetV", "ATOMIC"))
 PUT_OPS = frozenset(("PutS", "PutE", "PutM", "PutO", "PutV"))
 MAX_PUT_REORDER = 3
+IO_SLOT_MASK = 0x1F     # an I/O line request's slot: txnid[4:0] (doc/units/iobridge.rst)
 
 
 def _merge(base, data, be):
@@ -286,7 +287,7 @@ class EhnModel:
         GRANT_V, ack count 0, poison, err); ``hrsp`` per COMP or ERR for the source;
         ``crsp`` per COMP_ACK event (opcode RSPC_COMP_ACK, hid the entry); ``cdat`` WR_DATA
         per read of a PutV's slot by the memory interface (txnid, data, byte enables),
-        paired with its request by txnid, as the slot index says, not by order."""
+        paired with its request by the slot index (txnid[4:0]), not by order."""
         if not 0 <= iop < self.n_iop:
             self._err(f"I/O message on I/O port {iop} outside 0..{self.n_iop - 1}")
             return
@@ -302,10 +303,14 @@ class EhnModel:
         handler[msg.link](msg)
 
     def _io_wr_data(self, msg):
+        # the bridge names the write slot by txnid[4:0] (doc/units/iobridge.rst: bit 5 of a
+        # line request's txnid is 1 for PutV, bits [4:0] the slot); the read port's txnid is
+        # matched on those bits
+        slot = msg.txnid & IO_SLOT_MASK
         q = self.wd_reqs[msg.port]
-        req = next((r for r in q if r.txnid == msg.txnid), None)
+        req = next((r for r in q if r.txnid & IO_SLOT_MASK == slot), None)
         if req is None:
-            if any(r.txnid == msg.txnid and r.data is not None
+            if any(r.txnid & IO_SLOT_MASK == slot and r.data is not None
                    for r in self.active[msg.port].values()):
                 return          # the slot read again for the same request (a second write)
             self._err("I/O write data read for no PutV waiting for it", msg.port, msg.txnid)
