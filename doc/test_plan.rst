@@ -583,6 +583,21 @@ litmus_rc_same_port        5311   Every litmus file with all threads on the RC p
                                   mapping), so stores and acquires of one port interleave.
 =========================  =====  ===========================================================
 
+Run (edge-pair, ``build/venv/bin/python dv/run.py --config edge-pair --test NAME``, on this
+branch with the bridge wired, the tracker's I/O hooks and direct transfer's I/O streams, and
+the atomic unit not yet connected to the tracker and direct transfer): iob_merge and
+iob_race pass. iob_random, iob_bursts, iob_order and iob_throughput fail: ``ehn_top`` ties
+the tracker's write txnid (``trk_mw_txnid``) to 0, so the memory interface reads the
+bridge's write slot 0 for every I/O PutV; with two or more PutVs of a port outstanding a
+line is written with another slot's data (the model: "I/O write data read for no PutV
+waiting for it", GetV data differing from the memory image; the AXI side: read bytes
+differing from the image). iob_order counted 77 bursts completing before an older burst of
+another ID. iob_throughput printed ``METRIC iop_write_throughput 0.1 lines/cycle target
+>=0.1125 MISSED`` and ``METRIC iop_read_throughput 0.0656 lines/cycle target >=0.1125
+MISSED`` (with the corrupted writes; edge-pair does not fail on the aim). The far-atomic
+tests and litmus_kinds_* were not run on a tree with the atomic unit connected here;
+soc-cluster was not run.
+
 Not covered: DECERR (``ehn_top`` gives the bridge IOP_ADDR_W = PA_W, so no address bit at
 or above PA_W exists on the port); a COMP, ERR or DATA for an I/O slot without a request
 (the home does not send one); WLAST disagreement (IopRaw can make it, no test does yet);
