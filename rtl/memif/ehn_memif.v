@@ -34,6 +34,7 @@ module ehn_memif (
   wr_slot_i,
   wr_io_i,
   wr_txnid_i,
+  wr_poison_i,
   wd_rd_port_o,
   wd_rd_slot_o,
   wd_rd_data_i,
@@ -153,6 +154,7 @@ module ehn_memif (
   input wire [CCP_WD_SLOT_W-1:0] wr_slot_i;
   input wire wr_io_i;  // an I/O PutV: its line is in the I/O bridge, port wr_port_i
   input wire [CCP_TXN_W-1:0] wr_txnid_i;  // the I/O PutV's txnid (names the bridge's slot)
+  input wire wr_poison_i;  // the tracker write is poisoned (ORed with the slot's poison)
   // Write-data slot read port (ingress) and slot release
   output wire [CCP_PORT_W-1:0] wd_rd_port_o;
   output wire [CCP_WD_SLOT_W-1:0] wd_rd_slot_o;
@@ -376,9 +378,11 @@ module ehn_memif (
   assign mi_in_port   = mi_sel_swb ? mi_swb_port : mi_wr_port;
   assign mi_in_data   = mi_sel_swb ? mi_fl_data : wd_rd_data_i;
   assign mi_in_be     = mi_sel_swb ? {EHN_LINE_BE_W{1'b1}} : wd_rd_be_i;
-  // An I/O PutV carries no poison (AXI4 write data has none); its data and byte enables
-  // reach the buffer one cycle late (in_late_i), from the bridge's RAM.
-  assign mi_in_poison = mi_sel_swb ? mi_fl_poison : (wd_rd_poison_i && !wr_io_i);
+  // An I/O PutV carries no poison of its own (AXI4 write data has none); its data and byte
+  // enables reach the buffer one cycle late (in_late_i), from the bridge's RAM. wr_poison_i
+  // (a Put's data written after a directory error) poisons the write of either source.
+  assign mi_in_poison = mi_sel_swb ? mi_fl_poison :
+                        ((wd_rd_poison_i && !wr_io_i) || wr_poison_i);
 
   // The slot select is the tracker's registered request, passed straight to the ingress.
   assign wd_rd_port_o = wr_port_i;

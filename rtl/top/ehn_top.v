@@ -582,10 +582,7 @@ module ehn_top (
   wire                           pe_act_mem_rd;
   wire [             LINE_W-1:0] pe_act_line;
   wire                           pe_act_mem_wr;
-  // The tracker does not carry the poisoned write of a directory error to memory yet.
-  /* verilator lint_off UNUSEDSIGNAL */
   wire                           pe_act_wr_poison;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire                           pe_act_wd_drop;
   wire [             RSPK_W-1:0] pe_act_rsp;
   wire [        CCP_GRANT_W-1:0] pe_act_grant;
@@ -633,6 +630,7 @@ module ehn_top (
   wire [             LINE_W-1:0] trk_mw_line;
   wire [         CCP_PORT_W-1:0] trk_mw_port;
   wire [      CCP_WD_SLOT_W-1:0] trk_mw_slot;
+  wire                           trk_mw_poison;
   wire                           mi_mw_done_valid;
   wire [              TRK_W-1:0] mi_mw_done_trk;
 
@@ -1131,6 +1129,7 @@ module ehn_top (
     .act_data_src_i    (pe_act_data_src),
     .act_mem_rd_i      (pe_act_mem_rd),
     .act_mem_wr_i      (pe_act_mem_wr),
+    .act_wr_poison_i   (pe_act_wr_poison),
     .act_wd_drop_i     (pe_act_wd_drop),
     .act_rsp_i         (pe_act_rsp),
     .act_grant_i       (pe_act_grant),
@@ -1159,6 +1158,7 @@ module ehn_top (
     .mw_line_o         (trk_mw_line),
     .mw_port_o         (trk_mw_port),
     .mw_slot_o         (trk_mw_slot),
+    .mw_poison_o       (trk_mw_poison),
     .mw_done_valid_i   (mi_mw_done_valid),
     .mw_done_trk_i     (mi_mw_done_trk),
     .rd_done_valid_i   (dtx_rd_done_valid),
@@ -1360,6 +1360,7 @@ module ehn_top (
     .wr_slot_i      (trk_mw_slot),
     .wr_io_i        (trk_mw_io),
     .wr_txnid_i     (trk_mw_txnid),
+    .wr_poison_i    (trk_mw_poison),
     .wd_rd_port_o   (mi_wd_rd_port),
     .wd_rd_slot_o   (mi_wd_rd_slot),
     .wd_rd_data_i   (ing_wd_rd_data),

@@ -48,6 +48,7 @@ module ehn_trk (
   act_data_src_i,
   act_mem_rd_i,
   act_mem_wr_i,
+  act_wr_poison_i,
   act_wd_drop_i,
   act_rsp_i,
   act_grant_i,
@@ -76,6 +77,7 @@ module ehn_trk (
   mw_line_o,
   mw_port_o,
   mw_slot_o,
+  mw_poison_o,
   mw_done_valid_i,
   mw_done_trk_i,
   rd_done_valid_i,
@@ -181,6 +183,7 @@ module ehn_trk (
   input wire [DSRC_W-1:0] act_data_src_i;
   input wire act_mem_rd_i;
   input wire act_mem_wr_i;
+  input wire act_wr_poison_i;  // with act_mem_wr_i: write the data poisoned
   input wire act_wd_drop_i;
   input wire [RSPK_W-1:0] act_rsp_i;
   input wire [CCP_GRANT_W-1:0] act_grant_i;
@@ -214,6 +217,7 @@ module ehn_trk (
   output wire [LINE_W-1:0] mw_line_o;
   output wire [CCP_PORT_W-1:0] mw_port_o;
   output wire [CCP_WD_SLOT_W-1:0] mw_slot_o;
+  output wire mw_poison_o;
   input wire mw_done_valid_i;
   input wire [TRK_W-1:0] mw_done_trk_i;
   // Read done from direct transfer, one per memory port
@@ -421,6 +425,7 @@ module ehn_trk (
   wire [TRK_DEPTH*CCP_REQ_OPC_W-1:0] ent_opcode;
   wire [    TRK_DEPTH*CCP_TXN_W-1:0] ent_txnid;
   wire [TRK_DEPTH*CCP_WD_SLOT_W-1:0] ent_wslot;
+  wire [              TRK_DEPTH-1:0] ent_wr_poison;
   wire [TRK_DEPTH*CCP_RSP_OPC_W-1:0] ent_rsp_opc;
   wire [  TRK_DEPTH*CCP_GRANT_W-1:0] ent_rsp_grant;
   wire [    TRK_DEPTH*CCP_ACK_W-1:0] ent_rsp_ack_cnt;
@@ -576,6 +581,7 @@ module ehn_trk (
     .act_data_src_i   (act_data_src_i),
     .act_mem_rd_i     (act_mem_rd_i),
     .act_mem_wr_i     (act_mem_wr_i),
+    .act_wr_poison_i  (act_wr_poison_i),
     .act_rsp_i        (act_rsp_i),
     .act_grant_i      (act_grant_i),
     .act_ack_cnt_i    (act_ack_cnt_i),
@@ -618,6 +624,7 @@ module ehn_trk (
     .ent_opcode_o     (ent_opcode),
     .ent_txnid_o      (ent_txnid),
     .ent_wslot_o      (ent_wslot),
+    .ent_wr_poison_o  (ent_wr_poison),
     .ent_rsp_opc_o    (ent_rsp_opc),
     .ent_rsp_grant_o  (ent_rsp_grant),
     .ent_rsp_ack_cnt_o(ent_rsp_ack_cnt),
@@ -747,6 +754,7 @@ module ehn_trk (
     .mw_line_o        (mw_line_o),
     .mw_port_o        (mw_port_o),
     .mw_slot_o        (mw_slot_o),
+    .mw_poison_o      (mw_poison_o),
     .mw_io_o          (mw_io_o),
     .rsp_sel_valid_i  (rsp_sel_valid),
     .rsp_sel_idx_i    (rsp_sel_idx),
@@ -777,6 +785,7 @@ module ehn_trk (
     .ent_opcode_i     (ent_opcode),
     .ent_txnid_i      (ent_txnid),
     .ent_wslot_i      (ent_wslot),
+    .ent_wr_poison_i  (ent_wr_poison),
     .ent_rsp_opc_i    (ent_rsp_opc),
     .ent_rsp_grant_i  (ent_rsp_grant),
     .ent_rsp_ack_cnt_i(ent_rsp_ack_cnt)

@@ -37,6 +37,7 @@ module ehn_trk_entry (
   act_data_src_i,
   act_mem_rd_i,
   act_mem_wr_i,
+  act_wr_poison_i,
   act_rsp_i,
   act_grant_i,
   act_ack_cnt_i,
@@ -79,6 +80,7 @@ module ehn_trk_entry (
   ent_opcode_o,
   ent_txnid_o,
   ent_wslot_o,
+  ent_wr_poison_o,
   ent_rsp_opc_o,
   ent_rsp_grant_o,
   ent_rsp_ack_cnt_o,
@@ -124,6 +126,7 @@ module ehn_trk_entry (
   input wire [DSRC_W-1:0] act_data_src_i;
   input wire act_mem_rd_i;
   input wire act_mem_wr_i;
+  input wire act_wr_poison_i;  // with act_mem_wr_i: the entry's write is poisoned
   input wire [RSPK_W-1:0] act_rsp_i;
   input wire [CCP_GRANT_W-1:0] act_grant_i;
   input wire [CCP_ACK_W-1:0] act_ack_cnt_i;
@@ -170,6 +173,7 @@ module ehn_trk_entry (
   output wire [TRK_DEPTH*CCP_REQ_OPC_W-1:0] ent_opcode_o;
   output wire [TRK_DEPTH*CCP_TXN_W-1:0] ent_txnid_o;
   output wire [TRK_DEPTH*CCP_WD_SLOT_W-1:0] ent_wslot_o;
+  output wire [TRK_DEPTH-1:0] ent_wr_poison_o;  // the entry's memory write is poisoned
   output wire [TRK_DEPTH*CCP_RSP_OPC_W-1:0] ent_rsp_opc_o;
   output wire [TRK_DEPTH*CCP_GRANT_W-1:0] ent_rsp_grant_o;
   output wire [TRK_DEPTH*CCP_ACK_W-1:0] ent_rsp_ack_cnt_o;
@@ -243,6 +247,7 @@ module ehn_trk_entry (
   reg  [TRK_DEPTH-1:0] rd_out_q;  // memory read issued, read done not yet seen
   reg  [TRK_DEPTH-1:0] wr_need_q;  // memory write to issue
   reg  [TRK_DEPTH-1:0] wr_out_q;  // memory write issued, write done not yet seen
+  reg  [TRK_DEPTH-1:0] wr_poison_q;  // the write is poisoned
   reg  [TRK_DEPTH-1:0] comp_wait_q;  // COMP_ACK awaited
   reg  [TRK_DEPTH-1:0] snp_wait_q;  // snoop answers awaited (snp_done_i not yet seen)
   reg  [TRK_DEPTH-1:0] rsp_pend_q;  // response to send
@@ -268,6 +273,7 @@ module ehn_trk_entry (
   reg  [TRK_DEPTH-1:0] rd_out_d;
   reg  [TRK_DEPTH-1:0] wr_need_d;
   reg  [TRK_DEPTH-1:0] wr_out_d;
+  reg  [TRK_DEPTH-1:0] wr_poison_d;
   reg  [TRK_DEPTH-1:0] comp_wait_d;
   reg  [TRK_DEPTH-1:0] snp_wait_d;
   reg  [TRK_DEPTH-1:0] rsp_pend_d;
@@ -288,6 +294,8 @@ module ehn_trk_entry (
 
   wire [TRK_DEPTH-1:0] ent_complete;
   wire [TRK_DEPTH-1:0] wake_set;
+
+  assign ent_wr_poison_o = wr_poison_q;
 
   assign ent_complete = valid_q & act_done_q & ~rd_need_q & ~rd_out_q & ~wr_need_q &
                         ~wr_out_q & ~comp_wait_q & ~snp_wait_q & ~rsp_pend_q & ~rsp_sel_q &
@@ -317,7 +325,10 @@ module ehn_trk_entry (
   assign act_comp_vec = act_vec_i & {TRK_DEPTH{act_ok & act_expect_comp_i}} & ~act_err_ent;
   assign act_rsp_vec      = act_vec_i & ({TRK_DEPTH{act_rsp_any}} |
                                          ({TRK_DEPTH{act_rsp_mem}} & mem_err_q));
-  assign act_rsp_wait_vec = act_vec_i & {TRK_DEPTH{act_rsp_ack & (act_mem_wr_i | act_snp)}};
+  // An RSPH_ERR with a write (the poisoned data of a directory error) is held like a PUT_ACK:
+  // the client reuses the write-data slot once answered.
+  assign act_rsp_wait_vec = act_vec_i & {TRK_DEPTH{(act_rsp_ack | (act_ok & act_rsp_err)) &
+                                                   (act_mem_wr_i | act_snp)}};
   assign act_snp_vec = act_vec_i & {TRK_DEPTH{act_snp}};
   assign act_at_vec = act_vec_i & {TRK_DEPTH{act_ok & at_en_i}} & atomic_q;
 
@@ -424,8 +435,9 @@ module ehn_trk_entry (
 
   // Writes: needed until selected, then outstanding until write done.
   always @* begin
-    wr_need_d = ((wr_need_q & ~wr_gnt_i) | act_wr_vec) & ~alloc_vec_i;
-    wr_out_d  = ((wr_out_q & ~mw_done_vec_i) | wr_gnt_i) & ~alloc_vec_i;
+    wr_need_d   = ((wr_need_q & ~wr_gnt_i) | act_wr_vec) & ~alloc_vec_i;
+    wr_out_d    = ((wr_out_q & ~mw_done_vec_i) | wr_gnt_i) & ~alloc_vec_i;
+    wr_poison_d = (wr_poison_q | (act_wr_vec & {TRK_DEPTH{act_wr_poison_i}})) & ~alloc_vec_i;
   end
 
   // Completion: a COMP_ACK in the same cycle as the action that expects it still counts. An
@@ -478,6 +490,7 @@ module ehn_trk_entry (
       rd_out_q    <= {TRK_DEPTH{1'b0}};
       wr_need_q   <= {TRK_DEPTH{1'b0}};
       wr_out_q    <= {TRK_DEPTH{1'b0}};
+      wr_poison_q <= {TRK_DEPTH{1'b0}};
       comp_wait_q <= {TRK_DEPTH{1'b0}};
       snp_wait_q  <= {TRK_DEPTH{1'b0}};
       rsp_pend_q  <= {TRK_DEPTH{1'b0}};
@@ -501,6 +514,7 @@ module ehn_trk_entry (
       rd_out_q    <= rd_out_d;
       wr_need_q   <= wr_need_d;
       wr_out_q    <= wr_out_d;
+      wr_poison_q <= wr_poison_d;
       comp_wait_q <= comp_wait_d;
       snp_wait_q  <= snp_wait_d;
       rsp_pend_q  <= rsp_pend_d;

@@ -67,6 +67,7 @@ module ehn_trk_out (
   mw_line_o,
   mw_port_o,
   mw_slot_o,
+  mw_poison_o,
   mw_io_o,
   rsp_sel_valid_i,
   rsp_sel_idx_i,
@@ -97,6 +98,7 @@ module ehn_trk_out (
   ent_opcode_i,
   ent_txnid_i,
   ent_wslot_i,
+  ent_wr_poison_i,
   ent_rsp_opc_i,
   ent_rsp_grant_i,
   ent_rsp_ack_cnt_i
@@ -165,6 +167,7 @@ module ehn_trk_out (
   output wire [LINE_W-1:0] mw_line_o;
   output wire [CCP_PORT_W-1:0] mw_port_o;
   output wire [CCP_WD_SLOT_W-1:0] mw_slot_o;
+  output wire mw_poison_o;  // the write is poisoned
   output wire mw_io_o;  // the requester is an I/O port (mw_port_o is its index)
   // Response selection and response output
   input wire rsp_sel_valid_i;
@@ -199,6 +202,7 @@ module ehn_trk_out (
   input wire [TRK_DEPTH*CCP_REQ_OPC_W-1:0] ent_opcode_i;
   input wire [TRK_DEPTH*CCP_TXN_W-1:0] ent_txnid_i;
   input wire [TRK_DEPTH*CCP_WD_SLOT_W-1:0] ent_wslot_i;
+  input wire [TRK_DEPTH-1:0] ent_wr_poison_i;
   input wire [TRK_DEPTH*CCP_RSP_OPC_W-1:0] ent_rsp_opc_i;
   input wire [TRK_DEPTH*CCP_GRANT_W-1:0] ent_rsp_grant_i;
   input wire [TRK_DEPTH*CCP_ACK_W-1:0] ent_rsp_ack_cnt_i;
@@ -364,6 +368,7 @@ module ehn_trk_out (
   reg  [       LINE_W-1:0] mw_line_q;
   reg  [   CCP_PORT_W-1:0] mw_port_q;
   reg  [CCP_WD_SLOT_W-1:0] mw_slot_q;
+  reg                      mw_poison_q;
   reg                      mw_io_q;
   wire                     mw_free;
   wire [   CCP_PORT_W-1:0] mw_port_sel;  // src[3:0]: the coherent port
@@ -392,20 +397,22 @@ module ehn_trk_out (
 
   always @(posedge clk) begin
     if (wr_take_o) begin
-      mw_trk_q  <= wr_sel_idx_i;
-      mw_line_q <= ent_line_i[wr_sel_idx_i*LINE_W+:LINE_W];
-      mw_port_q <= mw_port_sel;
-      mw_slot_q <= ent_wslot_i[wr_sel_idx_i*CCP_WD_SLOT_W+:CCP_WD_SLOT_W];
-      mw_io_q   <= ent_src_i[wr_sel_idx_i*SRC_W+SRC_IO_B];
+      mw_trk_q    <= wr_sel_idx_i;
+      mw_line_q   <= ent_line_i[wr_sel_idx_i*LINE_W+:LINE_W];
+      mw_port_q   <= mw_port_sel;
+      mw_slot_q   <= ent_wslot_i[wr_sel_idx_i*CCP_WD_SLOT_W+:CCP_WD_SLOT_W];
+      mw_poison_q <= ent_wr_poison_i[wr_sel_idx_i];
+      mw_io_q     <= ent_src_i[wr_sel_idx_i*SRC_W+SRC_IO_B];
     end
   end
 
-  assign mw_valid_o = mw_valid_q;
-  assign mw_trk_o   = mw_trk_q;
-  assign mw_line_o  = mw_line_q;
-  assign mw_port_o  = mw_port_q;
-  assign mw_slot_o  = mw_slot_q;
-  assign mw_io_o    = mw_io_q;
+  assign mw_valid_o  = mw_valid_q;
+  assign mw_trk_o    = mw_trk_q;
+  assign mw_line_o   = mw_line_q;
+  assign mw_port_o   = mw_port_q;
+  assign mw_slot_o   = mw_slot_q;
+  assign mw_poison_o = mw_poison_q;
+  assign mw_io_o     = mw_io_q;
 
   // -------------------------------------------------------------------------
   // Response output
