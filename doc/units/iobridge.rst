@@ -150,11 +150,7 @@ Connection in ehn_top
 - Faults: ``flt_proto_o`` and ``flt_excl_o`` of all ports are ORed into FLT_IOP_PROTO (the
   record's port field is not yet filled: zero).
 
-Not yet connected in this revision: the tracker does not yet give a write's txnid
-(``mw_txnid``, tied to 0 in ``ehn_top``), so every I/O PutV reads the bridge's write slot 0
-and I/O writes store wrong data whenever another write slot is used. Responses (``rsp_io``),
-the write's I/O flag (``mw_io``), the COMP_ACK intake and direct transfer's I/O line data are
-connected.
+All of the above is connected in this revision.
 
 Burst handling
 --------------

@@ -108,6 +108,9 @@ Port                                       Dir   Interface
 ``rsp_io_o``, ``mw_io_o``                  out   with ``rsp_*`` / ``mw_*``: the requester is
                                                  an I/O port and ``rsp_port_o`` /
                                                  ``mw_port_o`` is its I/O port index
+``mw_txnid_o``                             out   CCP_TXN_W, with ``mw_*``: the entry's txnid
+                                                 (for an I/O PutV it names the bridge's
+                                                 write slot)
 ``iob_cack_valid_i``, ``iob_cack_trk_i``   in    N_IOP COMP_ACK pulses of the I/O bridge (a
                                                  GetV line received whole)
 ``dtx_rd_ok_i``                            in    N_CCP, registered in direct transfer: port
@@ -521,9 +524,10 @@ bridge). Its COMP_ACK comes on ``iob_cack_*`` (I/O port q may complete only an e
 requester is I/O port q; another is ignored and changes nothing); its response leaves
 ``rsp_*`` with ``rsp_io_o`` = 1 and is always selectable (the bridge never stalls it; no
 coherent port's response credit is counted for it); its write leaves ``mw_*`` with
-``mw_io_o`` = 1; a stale Put's write-data release is not sent for it (the bridge frees its
-slot at COMP or ERR). EVICT requests also carry SRC_IO_B (port 0); they have no response or
-write data.
+``mw_io_o`` = 1 and its txnid on ``mw_txnid_o`` (the memory interface reads the line from
+the bridge's write slot that the txnid names); a stale Put's write-data release is not sent
+for it (the bridge frees its slot at COMP or ERR). EVICT requests also carry SRC_IO_B (port
+0); they have no response or write data.
 
 Age order
 ---------

@@ -464,11 +464,6 @@ module ehn_top (
   // I/O bridge fault events per I/O port: protocol errors and DECERR; exclusive accesses
   wire [              N_IOP-1:0] iob_flt_proto;
   wire [              N_IOP-1:0] iob_flt_excl;
-  // The tracker does not yet give the txnid of a write: an I/O PutV's bridge slot is then
-  // unknown (tied to slot 0 until it does).
-  wire [          CCP_TXN_W-1:0] trk_mw_txnid;
-
-  assign trk_mw_txnid = {CCP_TXN_W{1'b0}};
 
   // Ingress faults: OR over ports (HN_FLT_STATUS) and per port (for the safety manager)
   wire                           ing_flt_parity;
@@ -1075,6 +1070,7 @@ module ehn_top (
   wire [   CCP_WD_SLOT_W-1:0] trk_op_slot;
   wire                        trk_rsp_io;
   wire                        trk_mw_io;
+  wire [       CCP_TXN_W-1:0] trk_mw_txnid;
   wire [           N_IOP-1:0] iob_cack_valid;
   wire [     N_IOP*TRK_W-1:0] iob_cack_trk;
   wire [           N_CCP-1:0] dtx_rd_ok;  // driven by direct transfer
@@ -1174,6 +1170,7 @@ module ehn_top (
     .rsp_crd_ret_i     (rspo_rsp_crd_ret),
     .rsp_io_o          (trk_rsp_io),
     .mw_io_o           (trk_mw_io),
+    .mw_txnid_o        (trk_mw_txnid),
     .iob_cack_valid_i  (iob_cack_valid),
     .iob_cack_trk_i    (iob_cack_trk),
     .dtx_rd_ok_i       (dtx_rd_ok),

@@ -99,6 +99,7 @@ module ehn_trk (
   rsp_crd_ret_i,
   rsp_io_o,
   mw_io_o,
+  mw_txnid_o,
   iob_cack_valid_i,
   iob_cack_trk_i,
   dtx_rd_ok_i,
@@ -245,6 +246,7 @@ module ehn_trk (
   // rsp_* and mw_* requester is an I/O port (rsp_port_o, mw_port_o are its index)
   output wire rsp_io_o;
   output wire mw_io_o;
+  output wire [CCP_TXN_W-1:0] mw_txnid_o;
   // COMP_ACK of the I/O bridge, one per I/O port (a GetV line received whole)
   input wire [N_IOP-1:0] iob_cack_valid_i;
   input wire [N_IOP*TRK_W-1:0] iob_cack_trk_i;
@@ -748,6 +750,7 @@ module ehn_trk (
     .mw_port_o        (mw_port_o),
     .mw_slot_o        (mw_slot_o),
     .mw_io_o          (mw_io_o),
+    .mw_txnid_o       (mw_txnid_o),
     .rsp_sel_valid_i  (rsp_sel_valid),
     .rsp_sel_idx_i    (rsp_sel_idx),
     .rsp_take_o       (rsp_take),

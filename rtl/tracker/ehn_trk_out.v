@@ -68,6 +68,7 @@ module ehn_trk_out (
   mw_port_o,
   mw_slot_o,
   mw_io_o,
+  mw_txnid_o,
   rsp_sel_valid_i,
   rsp_sel_idx_i,
   rsp_take_o,
@@ -166,6 +167,7 @@ module ehn_trk_out (
   output wire [CCP_PORT_W-1:0] mw_port_o;
   output wire [CCP_WD_SLOT_W-1:0] mw_slot_o;
   output wire mw_io_o;  // the requester is an I/O port (mw_port_o is its index)
+  output wire [CCP_TXN_W-1:0] mw_txnid_o;  // the requester's txnid (an I/O PutV's slot)
   // Response selection and response output
   input wire rsp_sel_valid_i;
   input wire [TRK_W-1:0] rsp_sel_idx_i;
@@ -365,6 +367,7 @@ module ehn_trk_out (
   reg  [   CCP_PORT_W-1:0] mw_port_q;
   reg  [CCP_WD_SLOT_W-1:0] mw_slot_q;
   reg                      mw_io_q;
+  reg  [    CCP_TXN_W-1:0] mw_txnid_q;
   wire                     mw_free;
   wire [   CCP_PORT_W-1:0] mw_port_sel;  // src[3:0]: the coherent port
 
@@ -392,11 +395,12 @@ module ehn_trk_out (
 
   always @(posedge clk) begin
     if (wr_take_o) begin
-      mw_trk_q  <= wr_sel_idx_i;
-      mw_line_q <= ent_line_i[wr_sel_idx_i*LINE_W+:LINE_W];
-      mw_port_q <= mw_port_sel;
-      mw_slot_q <= ent_wslot_i[wr_sel_idx_i*CCP_WD_SLOT_W+:CCP_WD_SLOT_W];
-      mw_io_q   <= ent_src_i[wr_sel_idx_i*SRC_W+SRC_IO_B];
+      mw_trk_q   <= wr_sel_idx_i;
+      mw_line_q  <= ent_line_i[wr_sel_idx_i*LINE_W+:LINE_W];
+      mw_port_q  <= mw_port_sel;
+      mw_slot_q  <= ent_wslot_i[wr_sel_idx_i*CCP_WD_SLOT_W+:CCP_WD_SLOT_W];
+      mw_io_q    <= ent_src_i[wr_sel_idx_i*SRC_W+SRC_IO_B];
+      mw_txnid_q <= ent_txnid_i[wr_sel_idx_i*CCP_TXN_W+:CCP_TXN_W];
     end
   end
 
@@ -406,6 +410,7 @@ module ehn_trk_out (
   assign mw_port_o  = mw_port_q;
   assign mw_slot_o  = mw_slot_q;
   assign mw_io_o    = mw_io_q;
+  assign mw_txnid_o = mw_txnid_q;
 
   // -------------------------------------------------------------------------
   // Response output
