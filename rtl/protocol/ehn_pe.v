@@ -298,9 +298,12 @@ module ehn_pe (
   wire [  CCP_ACK_W-1:0] pe_oth_cnt_s0;
   wire [  CCP_ACK_W-1:0] pe_othf_cnt_s0;
   wire [  CCP_ACK_W-1:0] pe_all_cnt_s0;
+  wire [      N_CCP-1:0] pe_allf_s0;  // every holder but the owner (forward rows)
+  wire [  CCP_ACK_W-1:0] pe_allf_cnt_s0;
 
   assign pe_oth_s0  = pe_sh_s0 & ~pe_req_bit_s0;
   assign pe_othf_s0 = pe_oth_s0 & ~pe_own_bit_s0;
+  assign pe_allf_s0 = pe_sh_s0 & ~pe_own_bit_s0;
 
   ehn_pe_popcnt #(
     .N    (N_CCP),
@@ -324,6 +327,14 @@ module ehn_pe (
   ) u_cnt_all (
     .vec_i(pe_sh_s0),
     .cnt_o(pe_all_cnt_s0)
+  );
+
+  ehn_pe_popcnt #(
+    .N    (N_CCP),
+    .OUT_W(CCP_ACK_W)
+  ) u_cnt_allf (
+    .vec_i(pe_allf_s0),
+    .cnt_o(pe_allf_cnt_s0)
   );
 
   // -------------------------------------------------------------------------
@@ -547,9 +558,16 @@ module ehn_pe (
         pe_inv_sel_s0 = pe_othf_s0;
         pe_inv_cnt_s0 = pe_othf_cnt_s0;
       end
+      // "Inv others and r": every holder, the requester included; a row that also forwards
+      // (AT3) sends the owner only its Fwd-GetM, never an Inv beside it.
       PE_INV_ALL: begin
-        pe_inv_sel_s0 = pe_sh_s0;
-        pe_inv_cnt_s0 = pe_all_cnt_s0;
+        if (pe_a_fwd_s0 != SNPK_NONE) begin
+          pe_inv_sel_s0 = pe_allf_s0;
+          pe_inv_cnt_s0 = pe_allf_cnt_s0;
+        end else begin
+          pe_inv_sel_s0 = pe_sh_s0;
+          pe_inv_cnt_s0 = pe_all_cnt_s0;
+        end
       end
       default: begin
         pe_inv_sel_s0 = {N_CCP{1'b0}};
