@@ -92,7 +92,8 @@ miss), message, and three relations of the requester ``r`` to the entry:
 next state; owner (``keep``, ``r``, ``none``); sharers (``keep``, ``+r``, ``-r``, ``=r``
 only r, ``clr``); data source (``mem``, ``owner``, ``none``); forward to the owner
 (``FGS`` Fwd-GetS, ``FGM`` Fwd-GetM); Inv to ``others`` (holders other than ``r`` and other
-than the forwarded owner); what the requester receives (DATA with grant, GRANT, PUT_ACK,
+than the forwarded owner) or ``others and r`` (every holder, ``r`` included, other than the
+forwarded owner); what the requester receives (DATA with grant, GRANT, PUT_ACK,
 COMP); ``wr`` the request's data is written to memory (with ``owner`` data: merged over the
 owner's line); ``drop`` the request's data is dropped; ``wb`` forwarded data is written to memory
 when dirty; ``cmp`` the requester sends COMP_ACK. The ack count given to a requester with DATA or
