@@ -32,8 +32,15 @@ class ApbAgent(uvm_component):
         self.progress = progress
 
     def reset(self):
+        """Kill the access in flight and drive the bus idle. cocotbext-apb's restart drops
+        only PSEL and PENABLE; an interrupted write's PWRITE, PADDR, PWDATA and PSTRB would
+        stay on the bus and turn the next read into a write of stale data."""
         self.host.clear()
         self.host._restart()
+        for name in ("psel", "penable", "pwrite", "paddr", "pwdata", "pstrb", "pprot"):
+            sig = getattr(self.host.bus, name, None)
+            if sig is not None:
+                sig.value = 0
 
     async def write(self, addr, data, strb=0xF, error_expected=False):
         try:
