@@ -332,9 +332,26 @@ slot, and each row's head-slot index, are now registered beside their one-hot ve
 instead of being encoded from the registered one-hots. The write side's free-slot index
 likewise. The bound one-hot checker of ``ehn_onehot_enc`` (a combinational check) fired on
 the registered one-hots before the first reset, under random initial state. The development
-checks below were run on the revision before this change; at the top level, edge-pair's
-``read_miss``, ``rc_getv_putv`` and ``ar_latency_idle`` pass with the bridge instantiated (no
-I/O traffic in them).
+checks below were run on the revision before this change.
+
+Run at the top level, edge-pair, on the wired design (``dv/run.py --config edge-pair``, the
+tests' fixed seeds, bound checkers on, including the I/O ports' AXI4 checkers):
+``iob_merge``, ``iob_race`` and ``iob_throughput`` pass (``iop_write_throughput`` 0.1 and
+``iop_read_throughput`` 0.0656 lines per cycle, below that test's 0.1125); ``iob_random``
+compares its 160 reads without a mismatch and ``iob_bursts`` runs to its end, but both fail on
+the I/O monitor's samples of the first clock edge, before the resets have acted (random
+initial state), reported as I/O messages of a port outside 0..0; ``iob_order`` fails on two of
+its bursts that cross a 4 KiB boundary, which the bridge answers SLVERR as this page specifies.
+``read_miss``, ``rc_getv_putv``, ``ar_latency_idle`` and ``race_putm_fwd_getm`` pass beside
+them. A development check, not committed (one AxiMaster on the port: a read of an untouched
+line, a full-line write and read-back, a narrow unaligned write across two lines, a partial
+write to a line held dirty by a MESI-class port followed by I/O and coherent reads, 40 random
+INCR bursts of sizes 1 to 8 bytes, expected bytes from the memory's initial pattern and the
+bytes written), returned the expected bytes everywhere. MOESI, MESIF and soc-cluster were not
+run with I/O traffic. The unit testbench ``dv/tests/unit/iob`` (both parameter sets) passed on
+the RTL before the merge's hold change (``bc134c8``) and was not re-run after it; it binds no
+checkers. The merge's stalled-offer fault was found by the bound ``ehn_hs_chk`` of its
+register in ``iob_random``.
 
 Run on the built modules (no test of this unit is in the repository; the unit's tests are to be
 written by others from this page):
