@@ -724,22 +724,32 @@ reg_driver_selftest        2751   ``ehn_inject_selftest`` of the C driver (route
                                   model (hardware changes SEL, status and log)
 =========================  =====  ===========================================================
 
-Run so far (edge-pair only, ``build/venv/bin/python dv/run.py --config edge-pair``, on this
-branch's RTL: the safety manager's snoop-unit and ingress parts and the directory-error
-recovery merged, the tracker's, direct transfer's and the snoop filter's injection wiring
-not): fault_ccp_parity, fault_ccp_illegal and fault_inj_ccp_par pass (60 injections each,
-detected, logged and contained 1.0, no hang), and so do ingress_errors and every test that
-passed before. fault_mem_resp: HN_FLT_LOG1-2 ADDR reads zero (the tracker's entry lines are
-not wired to the record stage). fault_snp_tmo: SNP_TMO is detected and logged with ADDR zero,
-and the requester is never answered (the tracker's error completion is not merged).
-fault_mem_tmo, fault_req_tmo: no timeout fires (the tracker's timer events are not wired).
-fault_sf_corr, fault_sf_uncorr, reg_driver_selftest: the injection stays armed (the snoop
-filter's receiver is not wired). safety_snp_tmo_example: the arrangement works (entries 0 to
-8 taken by the fillers, the snoop carries hid 9), the timeout is not answered RSPH_ERR.
-safety_isolation: the forward to the isolated owner is not completed. safety_tmo_race: the
-sweep reaches both sides and the very cycle of the report (6 before, 1 same, 26 after, 15
-without a report), the read is not answered RSPH_ERR, and two late answers (first beat 0 and
-2 cycles after the report) were not reported CCP_ILLEGAL.
+Run so far (edge-pair only, ``build/venv/bin/python dv/run.py --config edge-pair --test
+NAME``), on the RTL with the safety manager's timeouts, injection receivers, isolation and
+records, the tracker's error completion and isolation, and the directory-error recovery
+built, but before the direct-transfer unit's timeout and isolation part was merged (the merge
+that adds it did not build here: ``dtx_rd_ok`` declared twice in ``ehn_top``, so nothing was
+run with it):
+
+- pass: fault_ccp_parity, fault_ccp_illegal, fault_inj_ccp_par, fault_mem_resp,
+  fault_req_tmo, fault_sf_corr, fault_sf_uncorr (60 injections each, detected, logged and
+  contained 1.0, no hang), reg_driver_selftest, and ingress_errors, reg_driver and every other
+  test that passed before (the whole edge-pair suite was run once on the RTL before the
+  tracker's merge: no test that passed before failed);
+- fault_snp_tmo: every injection detected and logged (PORT, TRK, ADDR), requester answered
+  RSPH_ERR; the silent owner's line is not written to memory poisoned (direct transfer's
+  part);
+- fault_mem_tmo: detected and logged, the requester answered RSPH_ERR, and then the late
+  memory line still reaches it as DATA (a second answer) and is not reported as a stray R
+  (direct transfer's DROP of the timed-out read);
+- safety_snp_tmo_example: HN_FLT_LOG0-2 = {UNCORR, SNP_TMO, port 0, trk 9, addr} within the
+  bound, RSPH_ERR to the requester; the poisoned write is missing (as fault_snp_tmo);
+- safety_isolation: everything but the poisoned write of the isolated owner's dirty line;
+- safety_tmo_race: of 48 trials, 16 without a report, 2 with the forward's answer event
+  (fwd_done, five cycles after the answer's first beat) in the report's very cycle, 30 after
+  it; when the answer is late the read gets its DATA and then RSPH_ERR (two answers), the
+  late answer is not reported CCP_ILLEGAL and no poisoned write follows (direct transfer's
+  timeout part was not in this RTL).
 
 Not covered: IOP_PROTO (the I/O bridge is not wired) and DIR_STATE (no route to write a
 corrupt state code with good ECC: a test-only force of the RAM model, as the directory-error
