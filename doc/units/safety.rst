@@ -392,25 +392,25 @@ Run on this unit so far (its tests are written by others from this page):
   timer fired once, at a short HN_TMO_MEM), many due timers at once, a start in a tick cycle,
   PA_W 32 and 52.
 
-Run on this revision (the snoop unit's timer events, isolation, CCP_PAR and SF injection, the
-record stage, the tracker's events and error completion merged; direct transfer's part of the
-timeouts not on the branch), edge-pair, ``dv/run.py --config edge-pair``, with every bound
-checker, tests written from this page by the verification side:
+Run on this revision, edge-pair, ``dv/run.py --config edge-pair``, with every bound checker,
+tests written from this page by the verification side, on the branch with the tracker's,
+direct transfer's and the snoop filter's parts of this round merged:
 
-- Pass: fault_ccp_parity, fault_ccp_illegal, fault_inj_ccp_par, fault_sf_corr,
-  fault_mem_resp, fault_req_tmo, reg_driver, reg_driver_selftest, ingress_errors, and the
-  regression tests read_miss, random_mix, write_back, share_mesi, share_moesi,
-  race_putm_fwd_getm, race_evict_mesi, deep_outstanding, many_lines_moesi,
-  fwd_gets_latency_idle.
-- Fail: safety_snp_tmo_example (the log reads {UNCORR, SNP_TMO, port, trk, addr} as expected
-  and the requester gets RSPH_ERR; the silent owner's line is not written to memory poisoned,
-  direct transfer's part); fault_snp_tmo (same poisoned write; and a PutV of the RC port
-  answered RSPH_ERR twice, cause not traced); safety_tmo_race (a forwarded line that arrives
-  after the report is still delivered by direct transfer, so the read completes with its DATA
-  and gets no RSPH_ERR: the late forward is to be dropped by direct transfer); fault_mem_tmo
-  (the late memory line is delivered after the RSPH_ERR: direct transfer's DROP);
-  safety_isolation (the lines the isolated port owned are not poisoned: not built);
-  fault_sf_uncorr (the test expects RSPH_ERR after SF_DBL; Error injection above says the
-  lookup is served normally).
+- Pass: safety_snp_tmo_example (the requirements' example: a dead snoop target reads back
+  HN_FLT_LOG0-2 = {UNCORR, SNP_TMO, port, trk, addr}, the requester gets RSPH_ERR and the
+  owner's line is written poisoned), fault_ccp_parity, fault_inj_ccp_par, reg_driver_selftest,
+  stalled_client (stalled_client_rate_ratio 0.979), and read_miss, random_mix, share_mesi,
+  race_putm_fwd_getm, fwd_gets_latency_idle (7 cycles). Before direct transfer was merged also:
+  fault_ccp_illegal, fault_sf_corr, fault_mem_resp, fault_req_tmo, ingress_errors, reg_driver,
+  write_back, share_moesi, race_evict_mesi, deep_outstanding, many_lines_mesi, many_lines_moesi.
+- Fail: fault_snp_tmo (a PutV of the release-consistency port whose owner is silent gets two
+  or four RSPH_ERR, and the port's store then finds the line I; cause not traced);
+  safety_tmo_race (when the owner's forwarded line arrives just before the report, the
+  requester gets the DATA and then an RSPH_ERR: the tracker's error completion and direct
+  transfer's delivery do not decide as one in that window); fault_mem_tmo (the late R after a
+  memory timeout is dropped by direct transfer but not reported as MEM_RESP: no unit raises
+  it); safety_isolation (an isolated port's outstanding reads get neither DATA nor RSPH_ERR,
+  and the lines it owned are not poisoned: not built); fault_sf_uncorr (the test expects
+  RSPH_ERR after SF_DBL; Error injection above says the lookup is served normally).
 - Not run: soc-cluster, the fault campaign's remaining kinds (fault_iop_proto, dir_state),
   sby proofs, ASAP7 timing of the new logic (record stage, time-base restart compare).
