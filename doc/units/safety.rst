@@ -243,7 +243,9 @@ What a timeout does:
   memory timers act on it. Not sent to the tracker.
 - Snoop timeout (SNP_TMO, PORT = the silent target): ``tmo_err`` with kind SNP. The tracker and
   snoop unit complete the entry as if the silent target had answered without data (Inv-Ack
-  relayed for a missing Inv-Ack, SNP_CLEAN for a missing forward answer); the line is treated as
+  relayed for a missing Inv-Ack; a missing forward answer completed by direct transfer with a
+  poisoned write of the line, whose forward done ends the entry's snoop wait,
+  ``doc/units/snoop.rst`` Safety); the line is treated as
   lost: the requester is answered with RSPH_ERR, and when the silent target was the line's owner
   the line is written to memory poisoned.
 - Memory timeout (MEM_TMO, PORT = the requester): ``tmo_err`` with kind MEM. The requester is
@@ -386,6 +388,29 @@ Run on this unit so far (its tests are written by others from this page):
   and memory timers due in the same cycle were reported SNP first and MEM in the next cycle;
   a planted fault applied to a copy of ``ehn_sm_tmo.v`` (a deliberate test bug: the MEM take
   no longer yields to SNP) stopped that run on the checker's ``take_onehot`` property.
-- Not run: the request and memory timers' bounds (the memory timer fired once, at a short
-  HN_TMO_MEM), many due timers at once, a start in a tick cycle, PA_W 32
-  and 52, the same-cycle race at the tracker (its side is not built).
+- Not run (the development check above): the request and memory timers' bounds (the memory
+  timer fired once, at a short HN_TMO_MEM), many due timers at once, a start in a tick cycle,
+  PA_W 32 and 52.
+
+Run on this revision, edge-pair, ``dv/run.py --config edge-pair``, with every bound checker,
+tests written from this page by the verification side, on the branch with the tracker's,
+direct transfer's and the snoop filter's parts of this round merged:
+
+- Pass: safety_snp_tmo_example (the requirements' example: a dead snoop target reads back
+  HN_FLT_LOG0-2 = {UNCORR, SNP_TMO, port, trk, addr}, the requester gets RSPH_ERR and the
+  owner's line is written poisoned), fault_ccp_parity, fault_inj_ccp_par, reg_driver_selftest,
+  stalled_client (stalled_client_rate_ratio 0.979), and read_miss, random_mix, share_mesi,
+  race_putm_fwd_getm, fwd_gets_latency_idle (7 cycles). Before direct transfer was merged also:
+  fault_ccp_illegal, fault_sf_corr, fault_mem_resp, fault_req_tmo, ingress_errors, reg_driver,
+  write_back, share_moesi, race_evict_mesi, deep_outstanding, many_lines_mesi, many_lines_moesi.
+- Fail: fault_snp_tmo (a PutV of the release-consistency port whose owner is silent gets two
+  or four RSPH_ERR, and the port's store then finds the line I; cause not traced);
+  safety_tmo_race (when the owner's forwarded line arrives just before the report, the
+  requester gets the DATA and then an RSPH_ERR: the tracker's error completion and direct
+  transfer's delivery do not decide as one in that window); fault_mem_tmo (the late R after a
+  memory timeout is dropped by direct transfer but not reported as MEM_RESP: no unit raises
+  it); safety_isolation (an isolated port's outstanding reads get neither DATA nor RSPH_ERR,
+  and the lines it owned are not poisoned: not built); fault_sf_uncorr (the test expects
+  RSPH_ERR after SF_DBL; Error injection above says the lookup is served normally).
+- Not run: soc-cluster, the fault campaign's remaining kinds (fault_iop_proto, dir_state),
+  sby proofs, ASAP7 timing of the new logic (record stage, time-base restart compare).
