@@ -725,31 +725,29 @@ reg_driver_selftest        2751   ``ehn_inject_selftest`` of the C driver (route
 =========================  =====  ===========================================================
 
 Run so far (edge-pair only, ``build/venv/bin/python dv/run.py --config edge-pair --test
-NAME``), on the RTL with the safety manager's timeouts, injection receivers, isolation and
-records, the tracker's error completion and isolation, and the directory-error recovery
-built, but before the direct-transfer unit's timeout and isolation part was merged (the merge
-that adds it did not build here: ``dtx_rd_ok`` declared twice in ``ehn_top``, so nothing was
-run with it):
+NAME``), on the RTL of this revision with the safety manager's timeouts, injection receivers,
+isolation and records, the tracker's error completion and isolation, direct transfer's
+timeout and isolation part and the directory-error recovery all built:
 
-- pass: fault_ccp_parity, fault_ccp_illegal, fault_inj_ccp_par, fault_mem_resp,
-  fault_req_tmo, fault_sf_corr, fault_sf_uncorr (60 injections each, detected, logged and
-  contained 1.0, no hang), reg_driver_selftest, and ingress_errors, reg_driver and every other
-  test that passed before (the whole edge-pair suite was run once on the RTL before the
-  tracker's merge: no test that passed before failed);
-- fault_snp_tmo: every injection detected and logged (PORT, TRK, ADDR), requester answered
-  RSPH_ERR; the silent owner's line is not written to memory poisoned (direct transfer's
-  part);
-- fault_mem_tmo: detected and logged, the requester answered RSPH_ERR, and then the late
-  memory line still reaches it as DATA (a second answer) and is not reported as a stray R
-  (direct transfer's DROP of the timed-out read);
-- safety_snp_tmo_example: HN_FLT_LOG0-2 = {UNCORR, SNP_TMO, port 0, trk 9, addr} within the
-  bound, RSPH_ERR to the requester; the poisoned write is missing (as fault_snp_tmo);
-- safety_isolation: everything but the poisoned write of the isolated owner's dirty line;
-- safety_tmo_race: of 48 trials, 16 without a report, 2 with the forward's answer event
-  (fwd_done, five cycles after the answer's first beat) in the report's very cycle, 30 after
-  it; when the answer is late the read gets its DATA and then RSPH_ERR (two answers), the
-  late answer is not reported CCP_ILLEGAL and no poisoned write follows (direct transfer's
-  timeout part was not in this RTL).
+- pass: safety_snp_tmo_example, fault_snp_tmo, fault_mem_resp, fault_req_tmo and
+  ingress_errors (fault_snp_tmo, fault_mem_resp, fault_req_tmo: 60 injections each,
+  detected, logged and contained 1.0, no hang). Run on the same RTL before direct transfer's
+  part was merged, and passing there: fault_ccp_parity, fault_ccp_illegal, fault_inj_ccp_par,
+  fault_sf_corr, fault_sf_uncorr, reg_driver_selftest, reg_driver; the whole edge-pair suite
+  was run once before the tracker's part was merged, and no test that passed before failed.
+  These were not run again on the final RTL.
+- fault_mem_tmo: every timeout detected, logged and contained; the late R after it is
+  dropped but not reported (HN_FLT_STATUS without MEM_RESP, HN_FLT_OVF.OVF clear), which the
+  safety page asks for ("a late answer ... reported as MEM_RESP (stray R or B)").
+- safety_tmo_race: of 48 trials the sweep has trials without a report, with the forward's
+  answer event (fwd_done, five cycles after the answer's first beat) in the report's cycle,
+  and after it. Late answers one or two cycles after the report are not reported CCP_ILLEGAL
+  and no poisoned write follows, and in some trials the read gets its DATA and then RSPH_ERR
+  (two answers for one request).
+- safety_isolation: the isolated port's three reads outstanding at the HN_ISO write get
+  neither their DATA nor RSPH_ERR within 3,000 cycles (their memory lines come 2,000 cycles
+  after AR and are discarded for the isolated port; no error answer follows), so the requests
+  stay open; the scoreboard then reports the client's txnids reused after its reset.
 
 Not covered: IOP_PROTO (the I/O bridge is not wired) and DIR_STATE (no route to write a
 corrupt state code with good ECC: a test-only force of the RAM model, as the directory-error
