@@ -906,22 +906,30 @@ reg_driver_selftest        2751   ``ehn_inject_selftest`` of the C driver (route
                                   model (hardware changes SEL, status and log)
 =========================  =====  ===========================================================
 
-Run so far (edge-pair only, ``build/venv/bin/python dv/run.py --config edge-pair``, on this
-branch's RTL: the safety manager's snoop-unit and ingress parts and the directory-error
-recovery merged, the tracker's, direct transfer's and the snoop filter's injection wiring
-not): fault_ccp_parity, fault_ccp_illegal and fault_inj_ccp_par pass (60 injections each,
-detected, logged and contained 1.0, no hang), and so do ingress_errors and every test that
-passed before. fault_mem_resp: HN_FLT_LOG1-2 ADDR reads zero (the tracker's entry lines are
-not wired to the record stage). fault_snp_tmo: SNP_TMO is detected and logged with ADDR zero,
-and the requester is never answered (the tracker's error completion is not merged).
-fault_mem_tmo, fault_req_tmo: no timeout fires (the tracker's timer events are not wired).
-fault_sf_corr, fault_sf_uncorr, reg_driver_selftest: the injection stays armed (the snoop
-filter's receiver is not wired). safety_snp_tmo_example: the arrangement works (entries 0 to
-8 taken by the fillers, the snoop carries hid 9), the timeout is not answered RSPH_ERR.
-safety_isolation: the forward to the isolated owner is not completed. safety_tmo_race: the
-sweep reaches both sides and the very cycle of the report (6 before, 1 same, 26 after, 15
-without a report), the read is not answered RSPH_ERR, and two late answers (first beat 0 and
-2 cycles after the report) were not reported CCP_ILLEGAL.
+Run so far (edge-pair only, ``build/venv/bin/python dv/run.py --config edge-pair --test
+NAME``), on the RTL of this revision with the safety manager's timeouts, injection receivers,
+isolation and records, the tracker's error completion and isolation, direct transfer's
+timeout and isolation part and the directory-error recovery all built:
+
+- pass: safety_snp_tmo_example, fault_snp_tmo, fault_mem_resp, fault_req_tmo and
+  ingress_errors (fault_snp_tmo, fault_mem_resp, fault_req_tmo: 60 injections each,
+  detected, logged and contained 1.0, no hang). Run on the same RTL before direct transfer's
+  part was merged, and passing there: fault_ccp_parity, fault_ccp_illegal, fault_inj_ccp_par,
+  fault_sf_corr, fault_sf_uncorr, reg_driver_selftest, reg_driver; the whole edge-pair suite
+  was run once before the tracker's part was merged, and no test that passed before failed.
+  These were not run again on the final RTL.
+- fault_mem_tmo: every timeout detected, logged and contained; the late R after it is
+  dropped but not reported (HN_FLT_STATUS without MEM_RESP, HN_FLT_OVF.OVF clear), which the
+  safety page asks for ("a late answer ... reported as MEM_RESP (stray R or B)").
+- safety_tmo_race: of 48 trials the sweep has trials without a report, with the forward's
+  answer event (fwd_done, five cycles after the answer's first beat) in the report's cycle,
+  and after it. Late answers one or two cycles after the report are not reported CCP_ILLEGAL
+  and no poisoned write follows, and in some trials the read gets its DATA and then RSPH_ERR
+  (two answers for one request).
+- safety_isolation: the isolated port's three reads outstanding at the HN_ISO write get
+  neither their DATA nor RSPH_ERR within 3,000 cycles (their memory lines come 2,000 cycles
+  after AR and are discarded for the isolated port; no error answer follows), so the requests
+  stay open; the scoreboard then reports the client's txnids reused after its reset.
 
 Not covered: IOP_PROTO (the I/O bridge is not wired) and DIR_STATE (no route to write a
 corrupt state code with good ECC: a test-only force of the RAM model, as the directory-error
