@@ -594,9 +594,17 @@ waiting for it", GetV data differing from the memory image; the AXI side: read b
 differing from the image). iob_order counted 77 bursts completing before an older burst of
 another ID. iob_throughput printed ``METRIC iop_write_throughput 0.1 lines/cycle target
 >=0.1125 MISSED`` and ``METRIC iop_read_throughput 0.0656 lines/cycle target >=0.1125
-MISSED`` (with the corrupted writes; edge-pair does not fail on the aim). The far-atomic
-tests and litmus_kinds_* were not run on a tree with the atomic unit connected here;
-soc-cluster was not run.
+MISSED`` (with the corrupted writes; edge-pair does not fail on the aim).
+
+The far-atomic tests were run in edge-pair on a scratch copy of the atomic unit's wired tree
+(the unit connected to the tracker and direct transfer) with this branch's dv/ beside that
+tree's checkers (not committed): atomic_alu, atomic_illegal_aop, atomic_poison and
+atomic_throughput pass (``METRIC atomic_throughput 0.0329 atomics/cycle target >=0.0319
+met``); atomic_held_mesi, atomic_held_moesi, atomic_held_mesif and atomic_hammer stop on the
+snoop unit's bound checker ``snp_act_fwd_no_inv`` ("Inv and forward to the same port in one
+action"): for row AT3 the protocol engine sends the owner both Fwd-GetM and Inv, where
+doc/protocol.rst sends Inv to the holders other than the forwarded owner (and, for AT2 and AT3,
+the requester). soc-cluster was not run.
 
 Not covered: DECERR (``ehn_top`` gives the bridge IOP_ADDR_W = PA_W, so no address bit at
 or above PA_W exists on the port); a COMP, ERR or DATA for an I/O slot without a request
