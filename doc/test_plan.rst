@@ -592,7 +592,12 @@ bridge's write slot 0 for every I/O PutV; with two or more PutVs of a port outst
 line is written with another slot's data (the model: "I/O write data read for no PutV
 waiting for it", GetV data differing from the memory image; the AXI side: read bytes
 differing from the image). iob_order counted 77 bursts completing before an older burst of
-another ID. iob_throughput printed ``METRIC iop_write_throughput 0.1 lines/cycle target
+another ID. litmus_kinds_mesi, _moesi and _mesif fail for the same cause: every file passes
+except R, whose final state 1:EAX=2, x=2, y=1 (forbidden by every model) appears in 3, 1 and
+2 of its 72 repetitions, each time with both threads on the I/O port (two PutVs of the port
+outstanding); the other eight placements of each file showed no forbidden state, and the
+scoreboard reports the slot-0 reads there as well. litmus_rc_same_port passes.
+iob_throughput printed ``METRIC iop_write_throughput 0.1 lines/cycle target
 >=0.1125 MISSED`` and ``METRIC iop_read_throughput 0.0656 lines/cycle target >=0.1125
 MISSED`` (with the corrupted writes; edge-pair does not fail on the aim).
 
