@@ -313,11 +313,12 @@ Directory-error recovery and the rule-match split (this revision)
 
 Run: ``make lint`` targets lint-edge-pair, lint-soc-cluster, lint-format and lint-tables, and
 ``make elab-edge-pair``: pass (the rule table and its include are unchanged, so ``make formal``
-was not re-run). The edge-pair top-level suite (``dv/run.py --config edge-pair --jobs 4``) on
-the recovery before the ``ehn_pe_match`` split: 40 pass, the 8 listed known issues fail and
+was not re-run). The edge-pair top-level suite (``dv/run.py --config edge-pair --jobs 4``),
+before and again after the ``ehn_pe_match`` split: 40 pass, the 8 listed known issues fail and
 nothing else; dir_error_mesi, dir_error_moesi and dir_error_mesif fail there only on the AWUSER
 poison of the Put's write, which the tracker does not yet carry to the memory interface. With
-that tracker and memory-interface change applied to a scratch copy (not on this branch) and
-after the split: dir_error_mesi, dir_error_moesi, dir_error_mesif, race_evict_mesi, read_miss
-and write_back pass in edge-pair. Not run: soc-cluster (whose dir_error_mesif has the F case),
-the rest of the suite after the split, any timing.
+that tracker and memory-interface change applied to a scratch copy (not on this branch):
+dir_error_mesi, dir_error_moesi, dir_error_mesif, race_evict_mesi, read_miss and write_back
+pass in edge-pair, and so do the three dir_error tests and write_back on a scratch merge with
+the tracker's timeout and isolation revision. Not run: soc-cluster (whose dir_error_mesif has
+the F case), any timing.
