@@ -548,28 +548,42 @@ the repository):
   owner answer, requester running or stopped: every case gave exactly one ``fwd_done`` and one
   of DATA delivered, dirty data written back, or poisoned write with the answer a stray; the
   old-line return as DATA GRANT_NONE. All passed.
+- Top-level tests in edge-pair at this revision before its last change (every action emptying
+  the forward record), ``build/venv/bin/python dv/run.py --config edge-pair --test NAME``:
+  read_miss, write_back, random_mix, share_mesi, race_putm_fwd_getm, mem_read_interleave and
+  stalled_client passed (``stalled_client_rate_ratio`` 0.99, target at least 0.9: met);
+  dat_stall_stream failed: ``dat_stall_stream_rate_ratio`` 0.882 against 0.9 (the other port's
+  DATA rate 0.0850 lines per cycle alone, 0.0750 with the requester stopped and none of its 4
+  reads completed). By reasoning, not measured: the stopped requester's 4 reads hold 4 of
+  edge-pair's 14 request entries, so the streaming port has fewer entries than in its baseline;
+  its lines do not wait in direct transfer (the stopped port's lines wait parked).
 - Not run: soc-cluster simulation (the throughput targets' configuration); the atomic unit and
   the I/O bridge wired to these ports.
 
 Measured
 --------
 
-The figures below are of the previous revision (before the parks, the atomic and I/O
-destinations and the timeout intake); this revision has not been synthesized yet.
-
 Cells: the project's synthesis flow (``syn/run_synth.sh``, the stock OpenROAD flow in ASAP7)
-with ``ehn_dtx`` as the top at soc-cluster parameters (N_CCP 8, N_MEM 2, TRK_DEPTH 128,
-PA_W 40), file list ``syn/units/dtx.f`` and parameters ``syn/units/dtx_soc-cluster.f``::
+with ``ehn_dtx`` as the top at soc-cluster parameters (N_CCP 8, N_IOP 4 (the default), N_MEM 2,
+TRK_DEPTH 128, PA_W 40), file list ``syn/units/dtx.f`` and parameters
+``syn/units/dtx_soc-cluster.f``::
 
    EHN_TOP=ehn_dtx EHN_FLIST=syn/units/dtx.f EHN_PARAMS_F=$PWD/syn/units/dtx_soc-cluster.f \
      bash syn/run_synth.sh dtx-soc-cluster
 
-Result: **64,950 cells** (10 of them macros: 8 x fakeram7_128x64 for the two park RAMs, 2 x
-fakeregfile_128x64 for the line RAMs), 13,085.5 um^2 before placement. The target is at most
-half of 147,490 (73,745): met. Timing of the same run before placement: WNS +161.0 ps at WC
-(worst: ``sd_beat`` to ``sd_ready``, port to port, 16 levels; worst register endpoint
-+486.5 ps, ``md_trk`` through the memory-record lookup into the decision register), +491.5 ps
-at BC. Hold at BC before placement: -42.8 ps, on paths from the unit's input ports straight to
-the line RAMs' write pins (in ``ehn_top`` these inputs come from the protocol engine's action
-register); hold is not fixed before placement, and this figure is the flow's report, not a
-signed-off result.
+Run on this revision before its last two changes (the memory streams' direct pick of a
+completed line, and every action emptying the forward record; both add a few hundred cells by
+reasoning, not measured): **115,855 cells** flat (26 of them macros: 24 fakeregfile_128x64 for
+the six park RAMs of the two streams and the lane's park, 2 fakeregfile_128x64 for the line
+RAMs), 23,977.2 um^2 before placement. By the hierarchical count (119,894 cells): table 28,479,
+forwarded-data lane 15,724, each memory stream and the park 7,314, each coherent slot 4,481,
+each I/O slot 3,197, atomic line register 2,477, old-line return 2,415. The earlier revision
+measured 64,950 cells; the aim of at most 73,745 (half of 147,490 two revisions back) is
+**missed**: the four I/O slots and the atomic register (about 15,000), the lane's park and the
+two more line sources of every slot, and the streams' entry picks (round robin over 128
+entries) and per-entry room flags add the rest. Timing of the same run before placement: WNS
++98.2 ps at WC (worst: ``sd_valid`` to ``sd_ready``, port to port, 14 levels; worst register
+endpoint +615.5 ps, 18 levels, into a memory stream's offer stage), +461.0 ps at BC. Hold at BC
+before placement: -42.8 ps, on paths from the unit's input ports straight to the line RAMs'
+write pins (in ``ehn_top`` these inputs come from the protocol engine's action register); hold
+is not fixed before placement, and this figure is the flow's report, not a signed-off result.
