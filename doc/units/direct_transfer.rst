@@ -548,15 +548,17 @@ the repository):
   owner answer, requester running or stopped: every case gave exactly one ``fwd_done`` and one
   of DATA delivered, dirty data written back, or poisoned write with the answer a stray; the
   old-line return as DATA GRANT_NONE. All passed.
-- Top-level tests in edge-pair at this revision before its last change (every action emptying
-  the forward record), ``build/venv/bin/python dv/run.py --config edge-pair --test NAME``:
-  read_miss, write_back, random_mix, share_mesi, race_putm_fwd_getm, mem_read_interleave and
-  stalled_client passed (``stalled_client_rate_ratio`` 0.99, target at least 0.9: met);
+- Top-level tests in edge-pair at this revision (``build/venv/bin/python dv/run.py --config
+  edge-pair --test NAME``): read_miss, write_back, random_mix, share_mesi, share_moesi,
+  share_mesif, race_putm_fwd_getm, race_inv_upgrade, race_evict_mesi, mem_read_interleave,
+  mem_read_error, fwd_gets_latency_idle (7 cycles, limit 8), ar_latency_idle (5 cycles, limit 6)
+  and stalled_client (``stalled_client_rate_ratio`` 0.99, target at least 0.9: met) passed.
   dat_stall_stream failed: ``dat_stall_stream_rate_ratio`` 0.882 against 0.9 (the other port's
   DATA rate 0.0850 lines per cycle alone, 0.0750 with the requester stopped and none of its 4
-  reads completed). By reasoning, not measured: the stopped requester's 4 reads hold 4 of
-  edge-pair's 14 request entries, so the streaming port has fewer entries than in its baseline;
-  its lines do not wait in direct transfer (the stopped port's lines wait parked).
+  reads completed; the same figures at the revision before the last change). By reasoning, not
+  measured: the stopped requester's 4 reads hold 4 of edge-pair's 14 request entries, so the
+  streaming port has fewer entries than in its baseline; its lines do not wait in direct
+  transfer (the stopped port's lines wait parked).
 - Not run: soc-cluster simulation (the throughput targets' configuration); the atomic unit and
   the I/O bridge wired to these ports.
 
