@@ -16,7 +16,8 @@ to ``sink(iop, CcpMsg)`` (the scoreboard's write_io):
   no poison).
 
 Values read at a rising edge are those the design sampled at that edge (as in the coherent
-port engine). Nothing is sampled while ``rst_n`` is low (the signals are not yet defined). The monitor reads a few signals per cycle; a test turns it on with
+port engine). Nothing is sampled while ``rst_n`` is low, nor before it has first been low (the signals
+are not yet defined). The monitor reads a few signals per cycle; a test turns it on with
 ``cfg.io_model``. A signal missing from the hierarchy is an error of the test, raised when
 the monitor starts: the test cannot check its I/O traffic without it.
 """
@@ -69,11 +70,15 @@ class EhnIobMonitor:
         edge = RisingEdge(clk)
         rd_pending = None
         rst_n = self.dut.rst_n
+        reset_seen = False  # before the first reset the bridge's outputs are random state
         while True:
             await edge
-            if not int(rst_n.value):
+            if not rst_n.value.is_resolvable or not int(rst_n.value):
+                reset_seen = True
                 rd_pending = None
                 self.beat0 = [None] * self.n_iop
+                continue
+            if not reset_seen:
                 continue
             cyc = self.cycle()
             if rd_pending is not None:

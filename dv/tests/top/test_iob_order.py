@@ -51,6 +51,9 @@ class IobOrder(IobTest):
                 jobs = []
                 for b in range(IDS * PER_ID):
                     nlines = rng.randint(1, 3)
+                    if line % 4096 + nlines * 64 > 4096:
+                        # an INCR burst may not cross a 4 KiB boundary (AXI4): next page
+                        line += 4096 - line % 4096
                     addr = line
                     line += nlines * 64
                     length = nlines * 64 // db
