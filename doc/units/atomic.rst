@@ -404,7 +404,13 @@ mode, many ports on one line, throughput); there is no unit bench. Run on the wi
 
 - Passed: ``atomic_alu``, ``atomic_illegal_aop``, ``atomic_throughput`` (``METRIC
   atomic_throughput 0.0329 atomics/cycle target >=0.0319 met``, the test's own edge-pair
-  target), and ``read_miss``, ``random_mix``, ``share_mesi`` beside them.
+  target). The whole edge-pair suite (56 tests) ran on the wired RTL: every other test passed
+  or failed only as listed in the README's known issues, apart from the five below.
+- With the protocol engine's AT3 mask changed to leave out the forwarded owner (a scratch copy,
+  not committed): ``atomic_held_mesi``, ``atomic_held_moesi`` and ``atomic_held_mesif`` passed
+  (lines held dirty, clean, shared and by the RC client, AT1 to AT3); ``atomic_hammer`` then
+  failed on its first reference-model error "row AT3: snoop FGS to port 0 hid 1 is not one the
+  row sends" (not analysed), and later result writes each one CAS increment off.
 - Failed: ``atomic_held_mesi``, ``atomic_held_moesi``, ``atomic_held_mesif`` and
   ``atomic_hammer`` stop on the snoop unit's bound checker ``snp_act_fwd_no_inv``: the
   protocol engine's AT3 action sends the owner both Fwd-GetM and Inv (its "Inv others and r"
