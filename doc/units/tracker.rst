@@ -21,9 +21,13 @@ Module                   Function
                          head's successor.
 ``ehn_trk_age``          Age matrix: which of every two entries was allocated first.
 ``ehn_trk_sel``          Oldest-first selection of one entry into a registered select
-                         stage; four instances (woken lookups, reads, writes, responses).
+                         stage (index and one-hot): woken lookups.
+``ehn_trk_rr``           Round-robin selection of one entry into a registered select stage
+                         (index and one-hot): reads, writes, responses.
+``ehn_trk_pick``         One-hot AND-OR select of an entry's fields (no index decode).
 ``ehn_trk_out``          Output registers: woken-lookup register and the lookup slot
-                         multiplexer, ``mr_*``, ``mw_*``, ``rsp_*``, ``wd_rel_*``.
+                         multiplexer, ``mr_*``, ``mw_*``, ``rsp_*``, ``wd_rel_*``; the
+                         memory-read mask and the response credits.
 ``ehn_trk_evt``          Event decode: every event that names an entry becomes a vector over
                          the entries; COMP_ACK requester check (coherent and I/O ports);
                          timeout errors; isolation per entry.
@@ -73,8 +77,8 @@ Port                                       Dir   Interface
 ``in_src_i`` .. ``in_wslot_i``                   (valid/ready); ``in_addr_i[5:0]`` ignored
 ``lk_valid_o``, ``lk_ready_i``,            out   snoop-filter lookup (valid/ready) and its
 ``lk_line_o`` .. ``lk_spec_rd_o``                sideband fields; ``ehn_top`` drives
-                                                 ``lk_ready_i`` with the snoop filter's ready
-                                                 ANDed with the snoop unit's ``space_ok``
+                                                 ``lk_ready_i`` from the snoop filter's
+                                                 ready (``doc/architecture.rst``)
 ``lk_kill_o``                              out   cancels the lookup taken in the previous
                                                  cycle (it found a hazard)
 ``act_*_i``                                in    protocol engine action (pulse, one per
@@ -214,8 +218,10 @@ Ordering and Stalls
   into the woken-lookup register.
 - In T2 the read selector goes before a new speculative read (it holds older reads); the new
   read then waits in the read selector, so a stream of new reads cannot starve older ones.
-- Selection among entries (woken lookups, reads, writes, responses) is oldest-first by
-  allocation order.
+- Woken lookups are selected oldest-first by allocation order. Reads, writes and responses
+  are selected by round robin over the entry indices (the first requesting entry above the
+  one granted last, wrapping around): every requesting entry is granted within TRK_DEPTH
+  grants of its stage, so none starves, but their order is not the allocation order.
 - Stalls: ``lk_ready_i`` low stalls new requests; ``mr_ready_i``, ``mw_ready_i`` and
   ``rsp_ready_i`` low stall only their own output; no tracker output waits for another.
 
@@ -493,6 +499,11 @@ Atomic operations
   action still counts. With ``at_en_i`` = 0 (``ehn_top`` ties it so until the atomic unit is
   wired) an ATOMIC entry does not wait for a done, as before.
 - An ATOMIC's memory read is never masked (Memory-read mask).
+- Write-data slot: with ``at_en_i`` = 1 the atomic unit releases the ATOMIC's operand slot
+  (``op_rel_*``), so an action's ``act_wd_drop_i`` for an ATOMIC entry (illegal, or an
+  uncorrectable lookup) sends no ``wd_rel_*`` pulse; with ``at_en_i`` = 0 it does, as before.
+- Isolation does not end the done wait (the line may already be in the unit; its done still
+  comes); an error completion (memory or snoop timeout) does, as the unit then gets no line.
 
 Memory-read mask
 ----------------
@@ -532,32 +543,34 @@ The tracker keeps the allocation order of its entries in an age matrix (``ehn_tr
 flop per unordered pair of entries, set when the pair's later entry is allocated. An allocation
 rewrites the TRK_DEPTH - 1 bits of the new entry (it becomes the youngest); a free changes
 nothing. A pair bit is read only while both entries are valid, and the later of the two
-allocations wrote it, so these flops have no reset.
+allocations wrote it, so these flops have no reset. The allocation is registered before it
+writes the matrix (its one-hot, one flop per entry), so the 8,128 write enables at 128
+entries load from a register and not from the allocation decision; the new order is visible
+two cycles after the allocation, and the new entry cannot request the wake selector before
+then (its first wake is at the earliest two cycles after its T1).
 
 Cost: TRK_DEPTH x (TRK_DEPTH - 1) / 2 flops: 8,128 at 128 entries, 120 at 16.
 
-Selection (``ehn_trk_sel``): an entry is the oldest requester when it requests and no entry
-older than it requests: per entry an AND of the request vector with the entry's age row and a
-TRK_DEPTH-input NOR, about 5 gate levels plus the fan-out buffering of the request vector
-(under 12 levels at 128 entries), then the one-hot encoder into a registered index. The index
-drives the field multiplexer in the next cycle, so the 128-wide select and the 128:1
-multiplexer are never in one stage. The granted entry's request flag is cleared in the same
-cycle, so it is not selected twice.
+Oldest-first selection (``ehn_trk_sel``, woken lookups only): an entry is the oldest requester
+when it requests and no entry older than it requests: per entry an AND of the request vector
+with the entry's age row and a TRK_DEPTH-input NOR, about 5 gate levels plus the fan-out
+buffering of the request vector (under 12 levels at 128 entries), then the one-hot and its
+encoded index into registers. The granted entry's request flag is cleared in the same cycle,
+so it is not selected twice.
 
-Why this structure:
+Round-robin selection (``ehn_trk_rr``, reads, writes and responses): ``ehn_rr_arb`` over the
+request vector, two parallel-prefix lowest-set selects (masked above the last grant, and all)
+and a 2:1 select, about clog2(TRK_DEPTH) + 3 levels; the one-hot and the index are
+registered. Per stage about 3 x TRK_DEPTH gates and TRK_DEPTH mask flops instead of the
+oldest-first selector's TRK_DEPTH x (TRK_DEPTH - 1) ANDs and TRK_DEPTH NOR trees (about
+20,000 gates at 128).
 
-- A rotating-priority arbiter (``ehn_rr_arb``) or the lowest-index encoder (``ehn_prio_enc``)
-  does not give age order: entries are allocated at the lowest free index and free out of
-  order, so index order is not allocation order.
-- Allocation sequence numbers (TRK_W + 1 bits per entry, about 1,000 flops at 128) need a
-  minimum search: a tree of 7 levels of magnitude compare and select, each about 8 gate levels,
-  about 55 levels, which is three pipeline stages per selector at 500 MHz; it delays every
-  selection by several cycles, needs the selected flag cleared before the result is known, and
-  a long-lived entry breaks modulo-wrapped numbers unless they are renormalized.
-- The age matrix is the cheapest structure found that selects the oldest requester in one
-  stage at 500 MHz; its cost is flops (8,128 at 128) plus per selector TRK_DEPTH x
-  (TRK_DEPTH - 1) two-input ANDs and TRK_DEPTH NOR trees (about 20,000 gates per selector at
-  128, four selectors).
+Why this split: woken lookups are the one selection whose order the line chains depend on
+(two heads freeing in one cycle wake their successors, and the older re-lookup goes first);
+reads, writes and responses need only that none starves, which round robin gives. Index order
+(``ehn_prio_enc``) would not: entries are allocated at the lowest free index, so a busy low
+index could hold off a high one indefinitely. Allocation sequence numbers instead of the
+matrix need a minimum search of about 55 gate levels (three stages at 500 MHz).
 
 Timing
 ------
@@ -578,12 +591,26 @@ Estimates in gate levels against the 15-20 levels of a 2 ns stage at the ASAP7 s
   ``act_inv_mask_i`` (4 levels at 16 ports) beside the action decode.
 - Write selector request: ``wr_need & ~snp_wait``, one gate in front of the selector (the
   response selector already had one, ``rsp_pend & ~rsp_wait``).
+- Completion is a register: ``complete`` in cycle t+1 is formed in cycle t from the flags'
+  next values (a selection moves a flag from needed to outstanding or from pending to
+  selected and does not change the AND, so no selector grant enters it): the event decode,
+  flag next value and a 12-input AND (about 12 levels) into one flop per entry. The hazard
+  mask, ``lk_kill_o``, the free choice and the wake scatter start from that flop.
 - Wake scatter: complete & ``has_next`` gate TRK_DEPTH decoders of ``next``; each target ORs
   TRK_DEPTH decoder outputs: about 10 levels, TRK_DEPTH x TRK_DEPTH AND gates.
-- Free choice: complete flags into ``ehn_prio_enc`` (15 levels at 128) into the registered
-  choice; ``lk_ready_i`` enters through the exclusion of the entry taken in this cycle.
-- Selectors: see Age order; field multiplexers: a registered index into a 128:1 multiplexer
-  (7 levels plus index fan-out) into an output register.
+- Free choice: two priority encoders per kind (request and victim entries) on state that does
+  not depend on the allocation: the lowest free entry, and the lowest free entry other than
+  the current choice (15 levels at 128); the allocation (``alloc_fire``, which depends on
+  ``lk_ready_i``) only selects between them into the register, and the entry index is
+  decoded from that register. ``alloc_fire`` loads the entry fields, flags and the
+  registered age-matrix allocation, not the matrix itself.
+- Decoders (``ehn_trk_dec``): the index split into two fields, each predecoded to a one-hot
+  (the enable folded into the high field's), and one AND per output bit: about 3 levels, no
+  shifter.
+- Field selects: the registered one-hot of a select stage into an AND-OR select
+  (``ehn_trk_pick``) of a record of the fields the stage copies, one AND level and a
+  TRK_DEPTH-input OR tree (7 levels at 128), into an output register. No indexed
+  part-select of a TRK_DEPTH-wide field vector remains on a data path.
 
 Known weaknesses
 ----------------
@@ -600,12 +627,19 @@ Known weaknesses
 - An I/O COMP_ACK naming another requester's entry is ignored without a fault event.
 - An atomic done that arrives after an error completion ended the wait for it, when the
   entry has since been allocated to another ATOMIC, ends that ATOMIC's wait early.
+- There is no skid register at the request input: ``in_ready_o`` still depends on
+  ``lk_ready_i`` (the snoop filter's ready and the snoop unit's space) in the same cycle.
+- The wake scatter still decodes every entry's next pointer (TRK_DEPTH decoders and
+  TRK_DEPTH-input OR trees), although the woken entries are looked up one per cycle.
 
 Not built yet
 -------------
 
-- Retry with per-port reserved entries: a full tracker holds ``in_ready_o`` low; the ingress
-  holds requests instead of answering RETRY and CREDIT.
+- Retry with per-port reserved entries is the ingress's (``doc/units/ingress.rst``): it admits
+  at most ``TRK_REQ_ENTRIES`` requests, counted back by the free event; the tracker itself
+  still holds ``in_ready_o`` low when no request entry is free.
+- A skid register at the request input, and a wake scatter that decodes one next pointer per
+  cycle (Known weaknesses).
 - The counting of Inv-Acks and forwarded data is in the snoop unit; the tracker keeps one
   flag per entry and relies on ``snp_done_i`` coming once per action that sent snoops, at
   least a cycle after the action. A ``snp_done_i`` that breaks this (early, twice, or for an
@@ -684,3 +718,21 @@ the other port's read went; a memory timeout before the action made the action's
 RSPH_ERR. The ``tmo_*`` pulses appeared one cycle after allocation, free, ``mr_*`` handshake
 and read done. Tests of this behaviour at the unit and the top level are the verification
 side's and are not written yet.
+
+Allocation, completion and selection timing rework
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Changed: two free-entry encoders per kind selected by the allocation, ``complete`` registered
+from the flags' next values, the age matrix written from a registered allocation,
+predecoded decoders, registered one-hot grants with AND-OR field selects, round-robin
+selection of reads, writes and responses (the age matrix serves the wake selector only).
+The externally visible behaviour is meant to be unchanged except the order in which
+reads, writes and responses of different entries are selected. Run on this version: Verilator
+``--lint-only -Wall`` of ``ehn_trk`` alone at TRK_DEPTH 16 and 128 (pass); the tracker unit
+benches at TRK_DEPTH 16 (``pytest dv/tests/unit/tracker -k trk16``: 14 passed, and
+``tb_sf_full_rd_need`` fails as listed); the scratch development check of the hooks above,
+whose trace (every lookup, read, response and timeout event with its cycle) was identical to
+that of the version before the rework. Not run when this was written: the unit benches at
+TRK_DEPTH 128, the edge-pair top-level suite, ASAP7 synthesis of the reworked unit (see
+``doc/synthesis.rst``). Not done: a skid register at the request input, and a wake scatter
+of one decoder (Known weaknesses).

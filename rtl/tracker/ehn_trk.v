@@ -8,14 +8,13 @@
 // COMP_ACK received, snoop answers collected, response sent) and free; a freed head wakes its
 // successor, which takes the lookup slot before new requests. An action with a forward or
 // invalidations holds the entry (and its write and PUT_ACK / COMP, not GRANT) until its
-// snp_done_i pulse. Woken lookups, reads, writes and responses are selected oldest-first
-// (age matrix), one each per cycle. Submodules: ehn_trk_alloc (free choice, CAM, hazards),
-// ehn_trk_entry (fields, flags, chains), ehn_trk_age (age matrix), ehn_trk_sel (selectors),
-// ehn_trk_out (output registers), ehn_trk_frep (free event). Page: doc/units/tracker.rst.
-// Victim entries (the top TRK_VIC_RES) take only EVICT requests of evicted lines (ev_*),
-// which enter T1 ahead of the ingress's; a full-set miss waits for the event act_wait names.
-// Safety: timeout events per entry to the safety manager, error completion of its MEM and SNP
-// timeouts, isolation of a requester (sm_iso_i). ATOMIC: op_* at admission, done awaited.
+// snp_done_i pulse. Woken lookups are selected oldest-first (age matrix), reads, writes and
+// responses by round robin, one each per cycle. Submodules: ehn_trk_alloc, ehn_trk_evt,
+// ehn_trk_entry, ehn_trk_age, ehn_trk_sel, ehn_trk_rr, ehn_trk_out, ehn_trk_frep (page:
+// doc/units/tracker.rst).
+// Victim entries (the top TRK_VIC_RES) take only EVICT requests (ev_*), ahead of the ingress's;
+// a full-set miss waits for act_wait's event. Safety: timeout events, error completion of MEM
+// and SNP timeouts, isolation (sm_iso_i). ATOMIC: op_* at admission, done awaited.
 // Handshakes: valid/ready on in, lk, mr, mw, rsp (valid never depends on ready; lk_valid_o
 // does not depend on lk_ready_i, in_ready_o does); act, done, comp, cack, snp_done, tmo, op
 // and wd_rel are pulses.
@@ -428,18 +427,22 @@ module ehn_trk (
   wire [              TRK_DEPTH-1:0] wake_gnt;
   wire                               wake_sel_valid;
   wire [                  TRK_W-1:0] wake_sel_idx;
+  wire [              TRK_DEPTH-1:0] wake_sel_oh;
   wire                               wake_take;
   wire [              TRK_DEPTH-1:0] rd_gnt;
   wire                               rd_sel_valid;
   wire [                  TRK_W-1:0] rd_sel_idx;
+  wire [              TRK_DEPTH-1:0] rd_sel_oh;
   wire                               rd_take;
   wire [              TRK_DEPTH-1:0] wr_gnt;
   wire                               wr_sel_valid;
   wire [                  TRK_W-1:0] wr_sel_idx;
+  wire [              TRK_DEPTH-1:0] wr_sel_oh;
   wire                               wr_take;
   wire [              TRK_DEPTH-1:0] rsp_gnt;
   wire                               rsp_sel_valid;
   wire [                  TRK_W-1:0] rsp_sel_idx;
+  wire [              TRK_DEPTH-1:0] rsp_sel_oh;
   wire                               rsp_take;
   wire [              TRK_DEPTH-1:0] rep_pend;
   wire [              TRK_DEPTH-1:0] rsp_crd_ok;
@@ -628,12 +631,14 @@ module ehn_trk (
   );
 
   // -------------------------------------------------------------------------
-  // Age order and oldest-first selectors
+  // Age order and select stages: woken lookups oldest-first, reads, writes and responses by
+  // round robin
   // -------------------------------------------------------------------------
   ehn_trk_age #(
     .DEPTH(TRK_DEPTH)
   ) u_age (
     .clk        (clk),
+    .rst_n      (rst_n),
     .alloc_i    (alloc),
     .alloc_idx_i(alloc_idx),
     .older_o    (age_older)
@@ -649,46 +654,47 @@ module ehn_trk (
     .take_i     (wake_take),
     .gnt_o      (wake_gnt),
     .sel_valid_o(wake_sel_valid),
-    .sel_idx_o  (wake_sel_idx)
+    .sel_idx_o  (wake_sel_idx),
+    .sel_oh_o   (wake_sel_oh)
   );
 
-  ehn_trk_sel #(
+  ehn_trk_rr #(
     .DEPTH(TRK_DEPTH)
   ) u_rd_sel (
     .clk        (clk),
     .rst_n      (rst_n),
     .req_i      (rd_req & ~rd_blk),
-    .older_i    (age_older),
     .take_i     (rd_take),
     .gnt_o      (rd_gnt),
     .sel_valid_o(rd_sel_valid),
-    .sel_idx_o  (rd_sel_idx)
+    .sel_idx_o  (rd_sel_idx),
+    .sel_oh_o   (rd_sel_oh)
   );
 
-  ehn_trk_sel #(
+  ehn_trk_rr #(
     .DEPTH(TRK_DEPTH)
   ) u_wr_sel (
     .clk        (clk),
     .rst_n      (rst_n),
     .req_i      (wr_req),
-    .older_i    (age_older),
     .take_i     (wr_take),
     .gnt_o      (wr_gnt),
     .sel_valid_o(wr_sel_valid),
-    .sel_idx_o  (wr_sel_idx)
+    .sel_idx_o  (wr_sel_idx),
+    .sel_oh_o   (wr_sel_oh)
   );
 
-  ehn_trk_sel #(
+  ehn_trk_rr #(
     .DEPTH(TRK_DEPTH)
   ) u_rsp_sel (
     .clk        (clk),
     .rst_n      (rst_n),
     .req_i      (rsp_req & rsp_crd_ok),
-    .older_i    (age_older),
     .take_i     (rsp_take),
     .gnt_o      (rsp_gnt),
     .sel_valid_o(rsp_sel_valid),
-    .sel_idx_o  (rsp_sel_idx)
+    .sel_idx_o  (rsp_sel_idx),
+    .sel_oh_o   (rsp_sel_oh)
   );
 
   // -------------------------------------------------------------------------
@@ -712,6 +718,7 @@ module ehn_trk (
     .alloc_idx_i      (alloc_idx),
     .wake_sel_valid_i (wake_sel_valid),
     .wake_sel_idx_i   (wake_sel_idx),
+    .wake_sel_oh_i    (wake_sel_oh),
     .wake_take_o      (wake_take),
     .wake_busy_o      (wake_busy),
     .lk_valid_o       (lk_valid_o),
@@ -731,6 +738,7 @@ module ehn_trk (
     .t2_spec_ld_o     (t2_spec_ld),
     .rd_sel_valid_i   (rd_sel_valid),
     .rd_sel_idx_i     (rd_sel_idx),
+    .rd_sel_oh_i      (rd_sel_oh),
     .rd_take_o        (rd_take),
     .rd_blk_o         (rd_blk),
     .dtx_rd_ok_i      (dtx_rd_ok_i),
@@ -740,6 +748,7 @@ module ehn_trk (
     .mr_line_o        (mr_line_o),
     .wr_sel_valid_i   (wr_sel_valid),
     .wr_sel_idx_i     (wr_sel_idx),
+    .wr_sel_oh_i      (wr_sel_oh),
     .wr_take_o        (wr_take),
     .mw_valid_o       (mw_valid_o),
     .mw_ready_i       (mw_ready_i),
@@ -750,6 +759,7 @@ module ehn_trk (
     .mw_io_o          (mw_io_o),
     .rsp_sel_valid_i  (rsp_sel_valid),
     .rsp_sel_idx_i    (rsp_sel_idx),
+    .rsp_sel_oh_i     (rsp_sel_oh),
     .rsp_take_o       (rsp_take),
     .rsp_valid_o      (rsp_valid_o),
     .rsp_ready_i      (rsp_ready_i),
@@ -762,9 +772,9 @@ module ehn_trk (
     .rsp_io_o         (rsp_io_o),
     .rsp_crd_ret_i    (rsp_crd_ret_i),
     .rsp_crd_ok_o     (rsp_crd_ok),
-    .act_valid_i      (act_valid_i),
-    .act_trk_i        (act_trk_i),
+    .act_vec_i        (act_vec),
     .act_wd_drop_i    (act_wd_drop_i),
+    .at_en_i          (at_en_i),
     .wd_rel_valid_o   (wd_rel_valid_o),
     .wd_rel_port_o    (wd_rel_port_o),
     .wd_rel_slot_o    (wd_rel_slot_o),

@@ -6,11 +6,17 @@
 // of the two allocations wrote it, so the flops need no reset and no initial value.
 // older_o gives, for every entry i, the set of entries older than i (row i); an oldest-first
 // selector (ehn_trk_sel) reduces a request vector against these rows in one shallow stage.
-// Latency: an allocation in cycle t is visible in older_o from cycle t+1.
+// The allocation is registered first (one flop per entry of decoded write enable), so the
+// matrix's DEPTH*(DEPTH-1)/2 write enables load a register, not the tracker's allocation
+// decision. An entry allocated in cycle t cannot request any selector before t+2 (its first
+// request flag is set at the end of its T2, t+1), so its row and column are not read before
+// they are written.
+// Latency: an allocation in cycle t is visible in older_o from cycle t+2.
 // Handshakes: none; alloc_i is a single-cycle strobe.
 
 module ehn_trk_age (
   clk,
+  rst_n,
   alloc_i,
   alloc_idx_i,
   older_o
@@ -21,21 +27,31 @@ module ehn_trk_age (
   localparam IDX_W = $clog2(DEPTH);
 
   input wire clk;
+  input wire rst_n;
   // Allocation (tracker T1)
   input wire alloc_i;  // an entry is allocated this cycle
   input wire [IDX_W-1:0] alloc_idx_i;  // the allocated entry
   // Age order: bit [i*DEPTH+j] is set when entry j is older than entry i
   output wire [DEPTH*DEPTH-1:0] older_o;
 
-  wire [DEPTH-1:0] age_alloc_vec;
+  wire [DEPTH-1:0] age_alloc_dec;
+  reg  [DEPTH-1:0] age_alloc_vec;  // allocation of the previous cycle, one-hot or zero
 
   ehn_trk_dec #(
     .DEPTH(DEPTH)
   ) u_alloc_dec (
     .en_i (alloc_i),
     .idx_i(alloc_idx_i),
-    .oh_o (age_alloc_vec)
+    .oh_o (age_alloc_dec)
   );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      age_alloc_vec <= {DEPTH{1'b0}};
+    end else begin
+      age_alloc_vec <= age_alloc_dec;
+    end
+  end
 
   genvar row_g;
   genvar col_g;

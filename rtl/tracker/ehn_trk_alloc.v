@@ -1,8 +1,11 @@
 // ehn_trk_alloc: tracker allocation, address CAM and hazard resolution.
 // T1 (the cycle in_valid_i & in_ready_o): the request takes the registered free-entry choice
 // (lowest free index); its line is compared with every valid entry and the match vector is
-// registered. The next choice is computed in T1 from the entries that stay free, excluding the
-// one taken, so back-to-back allocations never pick the same entry.
+// registered. Two candidates for the next choice are encoded every cycle from state that does
+// not depend on the allocation: the lowest free entry and the lowest free entry other than the
+// current choice; the allocation only selects between them (2:1 into the register), so
+// back-to-back allocations never pick the same entry and the allocation decision drives no
+// priority encoder.
 // T2 (next cycle): hazard = registered matches still valid and not freeing in T2; with a
 // hazard the entry that is its line's chain tail is returned (t2_tail_vec_o) to be linked and
 // lk_kill_o cancels the speculative lookup. No stage does both the DEPTH x LINE_W compare and
@@ -126,11 +129,39 @@ module ehn_trk_alloc (
     .oh_o (alloc_vec)
   );
 
-  // Request entries free next cycle: free now or freeing now, minus the one allocated now and
-  // minus those whose free report is still pending (their src field is read by the report).
-  assign free_next  = (~ent_valid_i | ent_free_i) & ~alloc_vec & ~rep_pend_i & REQ_MASK;
-  // Victim entries free next cycle (they have no free report).
-  assign vfree_next = (~ent_valid_i | ent_free_i) & ~alloc_vec & ~REQ_MASK;
+  // Request entries free next cycle: free now or freeing now, minus those whose free report
+  // is still pending (their src field is read by the report). The current choice is either
+  // taken now or kept, so the next choice is the lowest of these other than the current
+  // choice when it is taken, and the lowest of all when it is not.
+  wire [DEPTH-1:0] free_cur_vec;  // current request-entry choice, one-hot
+  wire [DEPTH-1:0] vfree_cur_vec;  // current victim-entry choice, one-hot
+  wire             free_avail_oth;
+  wire [IDX_W-1:0] free_idx_oth;
+  wire             vfree_avail_oth;
+  wire [IDX_W-1:0] vfree_idx_oth;
+  wire             free_taken;  // the request-entry choice is allocated now
+  wire             vfree_taken;  // the victim-entry choice is allocated now
+
+  assign free_next   = (~ent_valid_i | ent_free_i) & ~rep_pend_i & REQ_MASK;
+  assign vfree_next  = (~ent_valid_i | ent_free_i) & ~REQ_MASK;
+  assign free_taken  = alloc_fire & ~inj_sel;
+  assign vfree_taken = alloc_fire & inj_sel;
+
+  ehn_trk_dec #(
+    .DEPTH(DEPTH)
+  ) u_free_cur_dec (
+    .en_i (free_avail_q),
+    .idx_i(free_idx_q),
+    .oh_o (free_cur_vec)
+  );
+
+  ehn_trk_dec #(
+    .DEPTH(DEPTH)
+  ) u_vfree_cur_dec (
+    .en_i (vfree_avail_q),
+    .idx_i(vfree_idx_q),
+    .oh_o (vfree_cur_vec)
+  );
 
   ehn_prio_enc #(
     .N(DEPTH)
@@ -142,10 +173,26 @@ module ehn_trk_alloc (
 
   ehn_prio_enc #(
     .N(DEPTH)
+  ) u_free_oth_enc (
+    .req_i  (free_next & ~free_cur_vec),
+    .valid_o(free_avail_oth),
+    .idx_o  (free_idx_oth)
+  );
+
+  ehn_prio_enc #(
+    .N(DEPTH)
   ) u_vfree_enc (
     .req_i  (vfree_next),
     .valid_o(vfree_avail_enc),
     .idx_o  (vfree_idx_enc)
+  );
+
+  ehn_prio_enc #(
+    .N(DEPTH)
+  ) u_vfree_oth_enc (
+    .req_i  (vfree_next & ~vfree_cur_vec),
+    .valid_o(vfree_avail_oth),
+    .idx_o  (vfree_idx_oth)
   );
 
   // The entry offered with a lookup that the snoop filter has not taken yet is held, so that
@@ -154,6 +201,10 @@ module ehn_trk_alloc (
   always @* begin
     free_avail_d = free_avail_enc;
     free_idx_d   = free_idx_enc;
+    if (free_taken) begin
+      free_avail_d = free_avail_oth;
+      free_idx_d   = free_idx_oth;
+    end
     if (~inj_sel & lk_new_valid_o & ~lk_ready_i) begin
       free_avail_d = free_avail_q;
       free_idx_d   = free_idx_q;
@@ -163,6 +214,10 @@ module ehn_trk_alloc (
   always @* begin
     vfree_avail_d = vfree_avail_enc;
     vfree_idx_d   = vfree_idx_enc;
+    if (vfree_taken) begin
+      vfree_avail_d = vfree_avail_oth;
+      vfree_idx_d   = vfree_idx_oth;
+    end
     if (inj_sel & lk_new_valid_o & ~lk_ready_i) begin
       vfree_avail_d = vfree_avail_q;
       vfree_idx_d   = vfree_idx_q;

@@ -9,8 +9,8 @@
 // not). Timeout errors (kinds MEM and SNP) and isolation turn the requester's answer into
 // RSPH_ERR (doc/units/tracker.rst, Error completion and isolation). A freeing entry with a
 // successor wakes it; several may free and wake at once.
-// Timing: flag update from decoded vectors in one stage; completion is an AND of flops; the
-// wake scatter decodes every entry's next pointer (DEPTH decoders) and ORs per target.
+// Timing: flag update from decoded vectors in one stage; completion is a register formed from
+// the flags' next values; the wake scatter decodes every entry's next pointer and ORs.
 // Latency: flags set in cycle t are visible in cycle t+1; an entry whose last condition
 // clears in cycle t frees in cycle t+1 (ent_free_o). Timeout events are registered (t+1).
 // Handshakes: none; all inputs are single-cycle strobes, levels or one-hot grants.
@@ -286,12 +286,12 @@ module ehn_trk_entry (
   wire [TRK_DEPTH-1:0] vic_wake;
   wire                 vic_free_any;  // a victim entry frees this cycle
 
+  reg  [TRK_DEPTH-1:0] complete_q;  // complete: frees this cycle
+  reg  [TRK_DEPTH-1:0] complete_d;
   wire [TRK_DEPTH-1:0] ent_complete;
   wire [TRK_DEPTH-1:0] wake_set;
 
-  assign ent_complete = valid_q & act_done_q & ~rd_need_q & ~rd_out_q & ~wr_need_q &
-                        ~wr_out_q & ~comp_wait_q & ~snp_wait_q & ~rsp_pend_q & ~rsp_sel_q &
-                        ~at_wait_q;
+  assign ent_complete = complete_q;
 
   // Action, per entry
   wire [TRK_DEPTH-1:0] act_full_vec;  // full set: no row applied
@@ -357,8 +357,9 @@ module ehn_trk_entry (
   assign snp_apply  = snp_due & (snp_done_i | ~snp_wait_q);
   assign err_apply  = mem_apply | snp_apply;
   assign err_owed   = comp_wait_q & ((mem_apply & mem_src_q) | (snp_apply & fwd_q));
-  assign err_new    = err_owed & ~rsp_pend_q & ~rsp_gnt_i;
-  assign err_told   = err_apply & (rsp_pend_q | rsp_gnt_i | err_new);
+  // (rsp_gnt_i is only given to an entry with rsp_pend_q set.)
+  assign err_new    = err_owed & ~rsp_pend_q;
+  assign err_told   = err_apply & (rsp_pend_q | err_new);
   // Isolation: a request without data of an isolated requester that waits for its (re-)
   // lookup is not looked up; it is answered RSPH_ERR and frees, waking its successor.
   assign iso_close  = iso_i & nodata_q & valid_q & ~act_done_q & (wake_q | set_wait_q | vic_wait_q);
@@ -467,8 +468,26 @@ module ehn_trk_entry (
     rsp_sel_d = ((rsp_sel_q & ~rsp_load_vec_i) | rsp_gnt_i) & ~alloc_vec_i;
   end
 
+  // Completion, registered: complete_q in cycle t+1 is the AND of the flags as they are in
+  // t+1, formed here from their next values. A selection moves a flag from needed to
+  // outstanding (read, write) or pending to selected (response) and does not change the
+  // AND, so the grants are left out of it and complete_d does not wait for the selectors.
+  reg [TRK_DEPTH-1:0] rd_busy_d;
+  reg [TRK_DEPTH-1:0] wr_busy_d;
+  reg [TRK_DEPTH-1:0] rsp_busy_d;
+
+  always @* begin
+    rd_busy_d  = rd_need_q | (rd_out_q & ~rd_done_vec_i) | t2_rd_need_vec | t2_rd_out_vec |
+                 act_rd_vec;
+    wr_busy_d = wr_need_q | (wr_out_q & ~mw_done_vec_i) | act_wr_vec;
+    rsp_busy_d = rsp_pend_q | (rsp_sel_q & ~rsp_load_vec_i) | act_rsp_vec | err_new | iso_close;
+    complete_d = valid_d & act_done_d & ~rd_busy_d & ~wr_busy_d & ~comp_wait_d & ~snp_wait_d &
+                 ~rsp_busy_d & ~at_wait_d & ~alloc_vec_i;
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      complete_q  <= {TRK_DEPTH{1'b0}};
       valid_q     <= {TRK_DEPTH{1'b0}};
       tail_q      <= {TRK_DEPTH{1'b0}};
       has_next_q  <= {TRK_DEPTH{1'b0}};
@@ -492,6 +511,7 @@ module ehn_trk_entry (
       mem_src_q   <= {TRK_DEPTH{1'b0}};
       fwd_q       <= {TRK_DEPTH{1'b0}};
     end else begin
+      complete_q  <= complete_d;
       valid_q     <= valid_d;
       tail_q      <= tail_d;
       has_next_q  <= has_next_d;

@@ -1,7 +1,8 @@
 // ehn_trk_out: tracker output registers: lookup of a woken entry, memory read, memory write,
 // response and write-data release.
-// Each selector's registered index (ehn_trk_sel) drives a DEPTH:1 field multiplexer into an
-// output register, so the wide select and the wide multiplexer are in different cycles.
+// Each select stage's registered one-hot (ehn_trk_sel, ehn_trk_rr) drives a one-hot AND-OR
+// select (ehn_trk_pick) of the entry's fields into an output register, so the wide select and
+// the wide field select are in different cycles, and no index is decoded on the way.
 // Lookup: a woken entry's fields are loaded into a held register and take the lookup slot
 // before new requests (lk_* is a 2:1 multiplexer of that register and the admitted request).
 // Read: in T2 a chain head's speculative read loads mr_* directly when the register is free and
@@ -15,8 +16,7 @@
 // Latency: T2 read in cycle t: mr_valid_o from cycle t+1. Selected entry in cycle t: output
 // valid from cycle t+1 when the register is free. Stale-Put release: wd_rel_* one cycle after
 // the action.
-// Handshakes: valid/ready on lk, mr, mw, rsp; valid and payload are held until ready. wd_rel
-// is an event pulse.
+// Handshakes: valid/ready on lk, mr, mw, rsp; valid and payload held until ready; wd_rel pulse.
 
 module ehn_trk_out (
   clk,
@@ -32,6 +32,7 @@ module ehn_trk_out (
   alloc_idx_i,
   wake_sel_valid_i,
   wake_sel_idx_i,
+  wake_sel_oh_i,
   wake_take_o,
   wake_busy_o,
   lk_valid_o,
@@ -51,6 +52,7 @@ module ehn_trk_out (
   t2_spec_ld_o,
   rd_sel_valid_i,
   rd_sel_idx_i,
+  rd_sel_oh_i,
   rd_take_o,
   rd_blk_o,
   dtx_rd_ok_i,
@@ -60,6 +62,7 @@ module ehn_trk_out (
   mr_line_o,
   wr_sel_valid_i,
   wr_sel_idx_i,
+  wr_sel_oh_i,
   wr_take_o,
   mw_valid_o,
   mw_ready_i,
@@ -70,6 +73,7 @@ module ehn_trk_out (
   mw_io_o,
   rsp_sel_valid_i,
   rsp_sel_idx_i,
+  rsp_sel_oh_i,
   rsp_take_o,
   rsp_valid_o,
   rsp_ready_i,
@@ -82,9 +86,9 @@ module ehn_trk_out (
   rsp_io_o,
   rsp_crd_ret_i,
   rsp_crd_ok_o,
-  act_valid_i,
-  act_trk_i,
+  act_vec_i,
   act_wd_drop_i,
+  at_en_i,
   wd_rel_valid_o,
   wd_rel_port_o,
   wd_rel_slot_o,
@@ -126,6 +130,7 @@ module ehn_trk_out (
   // Wake selection
   input wire wake_sel_valid_i;
   input wire [TRK_W-1:0] wake_sel_idx_i;
+  input wire [TRK_DEPTH-1:0] wake_sel_oh_i;
   output wire wake_take_o;
   output wire wake_busy_o;  // a woken lookup holds the slot
   // Lookup to the snoop filter
@@ -148,6 +153,7 @@ module ehn_trk_out (
   // Read selection and memory read request
   input wire rd_sel_valid_i;
   input wire [TRK_W-1:0] rd_sel_idx_i;
+  input wire [TRK_DEPTH-1:0] rd_sel_oh_i;
   output wire rd_take_o;
   output wire [TRK_DEPTH-1:0] rd_blk_o;  // entries whose read may not be selected now
   input wire [N_CCP-1:0] dtx_rd_ok_i;  // direct transfer has a line slot for the port
@@ -158,6 +164,7 @@ module ehn_trk_out (
   // Write selection and memory write request
   input wire wr_sel_valid_i;
   input wire [TRK_W-1:0] wr_sel_idx_i;
+  input wire [TRK_DEPTH-1:0] wr_sel_oh_i;
   output wire wr_take_o;
   output wire mw_valid_o;
   input wire mw_ready_i;
@@ -169,6 +176,7 @@ module ehn_trk_out (
   // Response selection and response output
   input wire rsp_sel_valid_i;
   input wire [TRK_W-1:0] rsp_sel_idx_i;
+  input wire [TRK_DEPTH-1:0] rsp_sel_oh_i;
   output wire rsp_take_o;
   output wire rsp_valid_o;
   input wire rsp_ready_i;
@@ -183,9 +191,9 @@ module ehn_trk_out (
   input wire [N_CCP-1:0] rsp_crd_ret_i;
   output wire [TRK_DEPTH-1:0] rsp_crd_ok_o;
   // Stale-Put write-data release
-  input wire act_valid_i;
-  input wire [TRK_W-1:0] act_trk_i;
+  input wire [TRK_DEPTH-1:0] act_vec_i;  // action's entry, one-hot (zero without action)
   input wire act_wd_drop_i;
+  input wire at_en_i;  // the atomic unit is wired: it releases an ATOMIC's write-data slot
   output wire wd_rel_valid_o;
   output wire [CCP_PORT_W-1:0] wd_rel_port_o;
   output wire [CCP_WD_SLOT_W-1:0] wd_rel_slot_o;
@@ -204,6 +212,129 @@ module ehn_trk_out (
   input wire [TRK_DEPTH*CCP_ACK_W-1:0] ent_rsp_ack_cnt_i;
 
   // -------------------------------------------------------------------------
+  // Field selects: per stage a record of the fields it copies, one AND-OR select each
+  // -------------------------------------------------------------------------
+  localparam WK_REC_W = LINE_W + SRC_W + CLASS_W + CCP_REQ_OPC_W + CCP_TXN_W + 1;
+  localparam MR_REC_W = LINE_W;
+  localparam MW_REC_W = LINE_W + SRC_W + CCP_WD_SLOT_W;
+  localparam RSP_REC_W = SRC_W + CCP_RSP_OPC_W + CCP_TXN_W + CCP_GRANT_W + CCP_ACK_W;
+  localparam REL_REC_W = SRC_W + CCP_WD_SLOT_W + 1;
+
+  wire [ TRK_DEPTH*WK_REC_W-1:0] wk_rec;
+  wire [ TRK_DEPTH*MR_REC_W-1:0] mr_rec;
+  wire [ TRK_DEPTH*MW_REC_W-1:0] mw_rec;
+  wire [TRK_DEPTH*RSP_REC_W-1:0] rsp_rec;
+  wire [TRK_DEPTH*REL_REC_W-1:0] rel_rec;
+  wire [           WK_REC_W-1:0] wk_pick;
+  wire [           MR_REC_W-1:0] mr_pick;
+  wire [           MW_REC_W-1:0] mw_pick;
+  wire [          RSP_REC_W-1:0] rsp_pick;
+  wire [          REL_REC_W-1:0] rel_pick;
+
+  genvar rec_g;
+  generate
+    for (rec_g = 0; rec_g < TRK_DEPTH; rec_g = rec_g + 1) begin : g_rec
+      assign wk_rec[rec_g*WK_REC_W+:WK_REC_W] = {
+        ent_line_i[rec_g*LINE_W+:LINE_W],
+        ent_src_i[rec_g*SRC_W+:SRC_W],
+        ent_class_i[rec_g*CLASS_W+:CLASS_W],
+        ent_opcode_i[rec_g*CCP_REQ_OPC_W+:CCP_REQ_OPC_W],
+        ent_txnid_i[rec_g*CCP_TXN_W+:CCP_TXN_W],
+        ent_spec_live_i[rec_g]
+      };
+      assign mr_rec[rec_g*MR_REC_W+:MR_REC_W] = ent_line_i[rec_g*LINE_W+:LINE_W];
+      assign mw_rec[rec_g*MW_REC_W+:MW_REC_W] = {
+        ent_line_i[rec_g*LINE_W+:LINE_W],
+        ent_src_i[rec_g*SRC_W+:SRC_W],
+        ent_wslot_i[rec_g*CCP_WD_SLOT_W+:CCP_WD_SLOT_W]
+      };
+      assign rsp_rec[rec_g*RSP_REC_W+:RSP_REC_W] = {
+        ent_src_i[rec_g*SRC_W+:SRC_W],
+        ent_rsp_opc_i[rec_g*CCP_RSP_OPC_W+:CCP_RSP_OPC_W],
+        ent_txnid_i[rec_g*CCP_TXN_W+:CCP_TXN_W],
+        ent_rsp_grant_i[rec_g*CCP_GRANT_W+:CCP_GRANT_W],
+        ent_rsp_ack_cnt_i[rec_g*CCP_ACK_W+:CCP_ACK_W]
+      };
+      assign rel_rec[rec_g*REL_REC_W+:REL_REC_W] = {
+        ent_src_i[rec_g*SRC_W+:SRC_W],
+        ent_wslot_i[rec_g*CCP_WD_SLOT_W+:CCP_WD_SLOT_W],
+        ent_atomic_i[rec_g]
+      };
+    end
+  endgenerate
+
+  ehn_trk_pick #(
+    .DEPTH(TRK_DEPTH),
+    .W    (WK_REC_W)
+  ) u_wk_pick (
+    .oh_i  (wake_sel_oh_i),
+    .data_i(wk_rec),
+    .data_o(wk_pick)
+  );
+
+  ehn_trk_pick #(
+    .DEPTH(TRK_DEPTH),
+    .W    (MR_REC_W)
+  ) u_mr_pick (
+    .oh_i  (rd_sel_oh_i),
+    .data_i(mr_rec),
+    .data_o(mr_pick)
+  );
+
+  ehn_trk_pick #(
+    .DEPTH(TRK_DEPTH),
+    .W    (MW_REC_W)
+  ) u_mw_pick (
+    .oh_i  (wr_sel_oh_i),
+    .data_i(mw_rec),
+    .data_o(mw_pick)
+  );
+
+  ehn_trk_pick #(
+    .DEPTH(TRK_DEPTH),
+    .W    (RSP_REC_W)
+  ) u_rsp_pick (
+    .oh_i  (rsp_sel_oh_i),
+    .data_i(rsp_rec),
+    .data_o(rsp_pick)
+  );
+
+  ehn_trk_pick #(
+    .DEPTH(TRK_DEPTH),
+    .W    (REL_REC_W)
+  ) u_rel_pick (
+    .oh_i  (act_vec_i),
+    .data_i(rel_rec),
+    .data_o(rel_pick)
+  );
+
+  wire [       LINE_W-1:0] wk_line_sel;
+  wire [        SRC_W-1:0] wk_src_sel;
+  wire [      CLASS_W-1:0] wk_class_sel;
+  wire [CCP_REQ_OPC_W-1:0] wk_opcode_sel;
+  wire [    CCP_TXN_W-1:0] wk_txnid_sel;
+  wire                     wk_spec_sel;
+  wire [       LINE_W-1:0] rd_sel_line;
+  wire [       LINE_W-1:0] mw_line_sel;
+  wire [        SRC_W-1:0] mw_src_sel;
+  wire [CCP_WD_SLOT_W-1:0] mw_slot_sel;
+  wire [        SRC_W-1:0] rsp_src_sel;
+  wire [CCP_RSP_OPC_W-1:0] rsp_opc_sel;
+  wire [    CCP_TXN_W-1:0] rsp_txnid_sel;
+  wire [  CCP_GRANT_W-1:0] rsp_grant_sel;
+  wire [    CCP_ACK_W-1:0] rsp_ack_cnt_sel;
+  wire [        SRC_W-1:0] rel_src_sel;
+  wire [CCP_WD_SLOT_W-1:0] rel_slot_sel;
+  wire                     rel_atomic_sel;
+
+  assign {wk_line_sel, wk_src_sel, wk_class_sel, wk_opcode_sel, wk_txnid_sel, wk_spec_sel} =
+      wk_pick;
+  assign rd_sel_line = mr_pick;
+  assign {mw_line_sel, mw_src_sel, mw_slot_sel} = mw_pick;
+  assign {rsp_src_sel, rsp_opc_sel, rsp_txnid_sel, rsp_grant_sel, rsp_ack_cnt_sel} = rsp_pick;
+  assign {rel_src_sel, rel_slot_sel, rel_atomic_sel} = rel_pick;
+
+  // -------------------------------------------------------------------------
   // Lookup: woken entry register, then the lookup slot multiplexer
   // -------------------------------------------------------------------------
   reg                      wk_valid_q;
@@ -216,14 +347,12 @@ module ehn_trk_out (
   reg  [    CCP_TXN_W-1:0] wk_txnid_q;
   reg                      wk_spec_q;
   wire                     wk_fire;
-  wire [        SRC_W-1:0] wk_src_sel;
 
   assign wk_fire     = wk_valid_q & lk_ready_i;
   // The woken-lookup register loads when its lookup is taken or it is empty, but never while
   // a new request's lookup is offered and not yet taken (its payload must hold until ready).
   assign wake_take_o = wake_sel_valid_i & (lk_ready_i | (~wk_valid_q & ~lk_new_valid_i));
   assign wake_busy_o = wk_valid_q;
-  assign wk_src_sel  = ent_src_i[wake_sel_idx_i*SRC_W+:SRC_W];
 
   always @* begin
     wk_valid_d = wk_valid_q;
@@ -246,12 +375,12 @@ module ehn_trk_out (
   always @(posedge clk) begin
     if (wake_take_o) begin
       wk_idx_q    <= wake_sel_idx_i;
-      wk_line_q   <= ent_line_i[wake_sel_idx_i*LINE_W+:LINE_W];
+      wk_line_q   <= wk_line_sel;
       wk_src_q    <= wk_src_sel;
-      wk_class_q  <= ent_class_i[wake_sel_idx_i*CLASS_W+:CLASS_W];
-      wk_opcode_q <= ent_opcode_i[wake_sel_idx_i*CCP_REQ_OPC_W+:CCP_REQ_OPC_W];
-      wk_txnid_q  <= ent_txnid_i[wake_sel_idx_i*CCP_TXN_W+:CCP_TXN_W];
-      wk_spec_q   <= ent_spec_live_i[wake_sel_idx_i];
+      wk_class_q  <= wk_class_sel;
+      wk_opcode_q <= wk_opcode_sel;
+      wk_txnid_q  <= wk_txnid_sel;
+      wk_spec_q   <= wk_spec_sel;
     end
   end
 
@@ -347,7 +476,7 @@ module ehn_trk_out (
   always @(posedge clk) begin
     if (mr_load) begin
       mr_trk_q  <= t2_spec_ld_o ? t2_idx_i : rd_sel_idx_i;
-      mr_line_q <= t2_spec_ld_o ? t2_line_i : ent_line_i[rd_sel_idx_i*LINE_W+:LINE_W];
+      mr_line_q <= t2_spec_ld_o ? t2_line_i : rd_sel_line;
     end
   end
 
@@ -370,7 +499,7 @@ module ehn_trk_out (
 
   assign mw_free     = ~mw_valid_q | mw_ready_i;
   assign wr_take_o   = wr_sel_valid_i & mw_free;
-  assign mw_port_sel = ent_src_i[wr_sel_idx_i*SRC_W+:CCP_PORT_W];
+  assign mw_port_sel = mw_src_sel[CCP_PORT_W-1:0];
 
   always @* begin
     mw_valid_d = mw_valid_q;
@@ -393,10 +522,10 @@ module ehn_trk_out (
   always @(posedge clk) begin
     if (wr_take_o) begin
       mw_trk_q  <= wr_sel_idx_i;
-      mw_line_q <= ent_line_i[wr_sel_idx_i*LINE_W+:LINE_W];
+      mw_line_q <= mw_line_sel;
       mw_port_q <= mw_port_sel;
-      mw_slot_q <= ent_wslot_i[wr_sel_idx_i*CCP_WD_SLOT_W+:CCP_WD_SLOT_W];
-      mw_io_q   <= ent_src_i[wr_sel_idx_i*SRC_W+SRC_IO_B];
+      mw_slot_q <= mw_slot_sel;
+      mw_io_q   <= mw_src_sel[SRC_IO_B];
     end
   end
 
@@ -425,13 +554,12 @@ module ehn_trk_out (
   wire                     rsp_io_sel;  // src[SRC_IO_B]: the requester is an I/O port
   wire [   CCP_PORT_W-1:0] rsp_port_sel;  // src[3:0]: the coherent port
   wire [    CCP_HID_W-1:0] rsp_hid_sel;
-  wire [CCP_RSP_OPC_W-1:0] rsp_opc_sel;
   wire [    CCP_HID_W-1:0] rsp_hid_out;
 
   assign rsp_free     = ~rsp_valid_q | rsp_ready_i;
   assign rsp_take_o   = rsp_sel_valid_i & rsp_free;
-  assign rsp_port_sel = ent_src_i[rsp_sel_idx_i*SRC_W+:CCP_PORT_W];
-  assign rsp_io_sel   = ent_src_i[rsp_sel_idx_i*SRC_W+SRC_IO_B];
+  assign rsp_port_sel = rsp_src_sel[CCP_PORT_W-1:0];
+  assign rsp_io_sel   = rsp_src_sel[SRC_IO_B];
 
   // The home ID is the entry index, zero-extended to the port's field.
   generate
@@ -444,7 +572,6 @@ module ehn_trk_out (
 
   // RSPH_ERR (an illegal or uncorrectable request, mapped from RSPK_ERR by the entry) carries
   // hid zero; its grant and ack count are already zero.
-  assign rsp_opc_sel = ent_rsp_opc_i[rsp_sel_idx_i*CCP_RSP_OPC_W+:CCP_RSP_OPC_W];
   assign rsp_hid_out = (rsp_opc_sel == RSPH_ERR) ? {CCP_HID_W{1'b0}} : rsp_hid_sel;
 
   always @* begin
@@ -469,10 +596,10 @@ module ehn_trk_out (
     if (rsp_take_o) begin
       rsp_port_q    <= rsp_port_sel;
       rsp_opcode_q  <= rsp_opc_sel;
-      rsp_txnid_q   <= ent_txnid_i[rsp_sel_idx_i*CCP_TXN_W+:CCP_TXN_W];
+      rsp_txnid_q   <= rsp_txnid_sel;
       rsp_hid_q     <= rsp_hid_out;
-      rsp_grant_q   <= ent_rsp_grant_i[rsp_sel_idx_i*CCP_GRANT_W+:CCP_GRANT_W];
-      rsp_ack_cnt_q <= ent_rsp_ack_cnt_i[rsp_sel_idx_i*CCP_ACK_W+:CCP_ACK_W];
+      rsp_grant_q   <= rsp_grant_sel;
+      rsp_ack_cnt_q <= rsp_ack_cnt_sel;
       rsp_io_q      <= rsp_io_sel;
     end
   end
@@ -521,26 +648,24 @@ module ehn_trk_out (
     end
   endgenerate
 
-  // Per entry: the credit flag of its port (src[3:0]), a 16:1 bit select; a port index
-  // >= N_CCP has no queue (its response is dropped) and is always selectable, and so is an
-  // I/O requester's response (the I/O bridge never stalls it).
-  localparam N_PORT_IDX = 1 << CCP_PORT_W;
+  // Per entry: the credit flag of its port, an AND-OR over the coherent ports of the entry's
+  // requester one-hot; an I/O requester's response is always selectable (the I/O bridge never
+  // stalls it).
+  reg     [TRK_DEPTH-1:0] rsp_crd_ok_ent;
+  integer                 crd_i;
 
-  wire [N_PORT_IDX-1:0] rsp_crd_ok_ext;
-
-  generate
-    if (N_CCP < N_PORT_IDX) begin : g_crd_ext
-      assign rsp_crd_ok_ext = {{(N_PORT_IDX - N_CCP) {1'b1}}, rsp_crd_ok};
-    end else begin : g_crd_full
-      assign rsp_crd_ok_ext = rsp_crd_ok;
+  always @* begin
+    rsp_crd_ok_ent = {TRK_DEPTH{1'b0}};
+    for (crd_i = 0; crd_i < N_CCP; crd_i = crd_i + 1) begin
+      rsp_crd_ok_ent = rsp_crd_ok_ent | (ccp_own_i[crd_i*TRK_DEPTH+:TRK_DEPTH] &
+                                         {TRK_DEPTH{rsp_crd_ok[crd_i]}});
     end
-  endgenerate
+  end
 
   genvar ent_c;
   generate
     for (ent_c = 0; ent_c < TRK_DEPTH; ent_c = ent_c + 1) begin : g_ent_crd
-      assign rsp_crd_ok_o[ent_c] = ent_src_i[ent_c*SRC_W+SRC_IO_B] |
-                                   rsp_crd_ok_ext[ent_src_i[ent_c*SRC_W+:CCP_PORT_W]];
+      assign rsp_crd_ok_o[ent_c] = ent_src_i[ent_c*SRC_W+SRC_IO_B] | rsp_crd_ok_ent[ent_c];
     end
   endgenerate
 
@@ -563,9 +688,12 @@ module ehn_trk_out (
   wire [   CCP_PORT_W-1:0] wd_rel_port_sel;  // src[3:0]: the coherent port
 
   // An I/O requester's write data is held by the I/O bridge, which frees it at COMP or ERR:
-  // no release for it (its port index is an I/O port's, not a coherent port's).
-  assign wd_rel_load     = act_valid_i & act_wd_drop_i & ~ent_src_i[act_trk_i*SRC_W+SRC_IO_B];
-  assign wd_rel_port_sel = ent_src_i[act_trk_i*SRC_W+:CCP_PORT_W];
+  // no release for it (its port index is an I/O port's, not a coherent port's). An ATOMIC's
+  // operand slot is released by the atomic unit once it is wired (op_rel_*, one cycle after
+  // op_valid_o), so no second release for it then.
+  assign wd_rel_load = (|act_vec_i) & act_wd_drop_i & ~rel_src_sel[SRC_IO_B] &
+                       ~(at_en_i & rel_atomic_sel);
+  assign wd_rel_port_sel = rel_src_sel[CCP_PORT_W-1:0];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -578,7 +706,7 @@ module ehn_trk_out (
   always @(posedge clk) begin
     if (wd_rel_load) begin
       wd_rel_port_q <= wd_rel_port_sel;
-      wd_rel_slot_q <= ent_wslot_i[act_trk_i*CCP_WD_SLOT_W+:CCP_WD_SLOT_W];
+      wd_rel_slot_q <= rel_slot_sel;
     end
   end
 

@@ -1,7 +1,8 @@
 // ehn_trk_sel: oldest-first selection of one tracker entry into a registered select stage.
 // Among the requesting entries (req_i), the one with no older requester (age rows older_i
 // from ehn_trk_age) is the oldest; it is granted (gnt_o, one-hot) in a cycle where the stage
-// loads, and its index is registered (sel_idx_o) for the next stage's field multiplexer. The
+// loads, and its index and one-hot are registered (sel_idx_o, sel_oh_o) for the next stage's
+// AND-OR field select. The
 // owner of req_i clears the granted entry's request flag with gnt_o, so an entry is never
 // selected twice. The stage loads when it is empty or its content is taken (take_i).
 // Timing: per entry an AND of the requests with its age row and a DEPTH-input NOR (about 5
@@ -9,7 +10,8 @@
 // (clog2(DEPTH) levels) into the index register. The 128-wide select and the field
 // multiplexer that follows are in different cycles.
 // Latency: an entry requesting in cycle t is at sel_idx_o from cycle t+1 at the earliest.
-// Handshakes: take_i is only high with sel_valid_o; sel_valid_o and sel_idx_o hold until then.
+// Handshakes: take_i is only high with sel_valid_o; sel_valid_o, sel_idx_o and sel_oh_o hold
+// until then.
 
 module ehn_trk_sel (
   clk,
@@ -19,7 +21,8 @@ module ehn_trk_sel (
   take_i,
   gnt_o,
   sel_valid_o,
-  sel_idx_o
+  sel_idx_o,
+  sel_oh_o
 );
 
   parameter DEPTH = 16;  // entries, power of 2
@@ -37,10 +40,12 @@ module ehn_trk_sel (
   input wire take_i;  // the next stage takes the selection
   output wire sel_valid_o;  // a selection is held
   output wire [IDX_W-1:0] sel_idx_o;  // the selected entry
+  output wire [DEPTH-1:0] sel_oh_o;  // the same, one-hot
 
   reg              sel_valid_q;
   reg              sel_valid_d;
   reg  [IDX_W-1:0] sel_idx_q;
+  reg  [DEPTH-1:0] sel_oh_q;
   wire [DEPTH-1:0] sel_oldest;
   wire [IDX_W-1:0] sel_oldest_idx;
   wire             sel_any;
@@ -80,6 +85,15 @@ module ehn_trk_sel (
     end
   end
 
+  // The one-hot is cleared when the stage empties, so it is zero while sel_valid_o is low.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sel_oh_q <= {DEPTH{1'b0}};
+    end else if (sel_load) begin
+      sel_oh_q <= sel_oldest;
+    end
+  end
+
   always @(posedge clk) begin
     if (sel_load & sel_any) begin
       sel_idx_q <= sel_oldest_idx;
@@ -88,5 +102,6 @@ module ehn_trk_sel (
 
   assign sel_valid_o = sel_valid_q;
   assign sel_idx_o   = sel_idx_q;
+  assign sel_oh_o    = sel_oh_q;
 
 endmodule
