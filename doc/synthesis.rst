@@ -345,6 +345,22 @@ Every path meets the clocks, but only as gate delays with pin loads: ``u_memif``
 ``u_sf`` path ends on a macro whose timing is that of its single (typical) corner. These are
 the paths to pipeline first. The scrubber added after this run is not in these figures.
 
+Transaction tracker alone (soc-cluster parameters)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The tracker's allocation, completion and selection rework (``doc/units/tracker.rst``,
+Timing) has no ASAP7 figure yet. Two runs of the unit as the top were started through the same
+script, settings and SDC: ``EHN_TOP=ehn_trk EHN_FLIST=LIST EHN_PARAMS_F=PARAMS
+EHN_HIER_SUBUNITS= NUM_CORES=1 nice bash syn/run_synth.sh trk-soc``, where ``LIST`` holds
+``+incdir+rtl/include``, ``-f rtl/common/common.f`` and ``-f rtl/tracker/tracker.f`` and
+``PARAMS`` holds ``-GN_CCP=8 -GN_IOP=4 -GN_MEM=2 -GTRK_DEPTH=128 -GPA_W=40 -GSF_SETS=2048``,
+one on the reworked RTL and one on the RTL before it (without ``-GN_IOP``), on a machine
+shared with other builds (load 40 to 50 on 8 cores). After about 60 minutes the reworked run
+was still in ABC's technology mapping and the earlier one still in Yosys' ``share`` pass; both
+were stopped unfinished. So the tracker's cells, area and worst path at TRK_DEPTH 128 after the
+rework are not measured, and the aim of half the tracker's earlier cells is not shown met or
+missed.
+
 What is not run
 ---------------
 

@@ -732,7 +732,14 @@ reads, writes and responses of different entries are selected. Run on this versi
 benches at TRK_DEPTH 16 (``pytest dv/tests/unit/tracker -k trk16``: 14 passed, and
 ``tb_sf_full_rd_need`` fails as listed); the scratch development check of the hooks above,
 whose trace (every lookup, read, response and timeout event with its cycle) was identical to
-that of the version before the rework. Not run when this was written: the unit benches at
-TRK_DEPTH 128, the edge-pair top-level suite, ASAP7 synthesis of the reworked unit (see
+that of the version before the rework; ``make lint-edge-pair lint-soc-cluster lint-format
+elab-edge-pair elab-soc-cluster``: pass; 17 edge-pair top-level tests (``dv/run.py --config
+edge-pair`` with ar_latency_idle, fwd_gets_latency_idle, read_miss, write_back, random_mix,
+deep_outstanding, set_pressure, race_evict_mesi, reset_traffic, share_mesi, rc_getv_putv,
+read_after_write_back, race_putm_fwd_getm, race_inv_upgrade, sf_lookup_rate_top,
+mem_read_error, stalled_client): 15 pass, ar_latency_idle 5 cycles and fwd_gets_latency_idle
+7 cycles as before, and sf_lookup_rate_top (0.378, as before) and stalled_client fail as the
+README lists. Not run: the unit benches at TRK_DEPTH 128 and the other edge-pair top-level
+tests on this version, ASAP7 synthesis of the reworked unit to the end (see
 ``doc/synthesis.rst``). Not done: a skid register at the request input, and a wake scatter
 of one decoder (Known weaknesses).
