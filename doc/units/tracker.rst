@@ -739,7 +739,9 @@ deep_outstanding, set_pressure, race_evict_mesi, reset_traffic, share_mesi, rc_g
 read_after_write_back, race_putm_fwd_getm, race_inv_upgrade, sf_lookup_rate_top,
 mem_read_error, stalled_client): 15 pass, ar_latency_idle 5 cycles and fwd_gets_latency_idle
 7 cycles as before, and sf_lookup_rate_top (0.378, as before) and stalled_client fail as the
-README lists. Not run: the unit benches at TRK_DEPTH 128 and the other edge-pair top-level
-tests on this version, ASAP7 synthesis of the reworked unit to the end (see
-``doc/synthesis.rst``). Not done: a skid register at the request input, and a wake scatter
+README lists (these 17 ran on the RTL before its last change, the ATOMIC write-data release
+with ``at_en_i``, which ``ehn_top`` ties to 0). The unit benches at TRK_DEPTH 128 on the
+final RTL (``-k "trk128 or trk16-tb_parallel or trk16-tb_error"``): 16 passed and
+``tb_sf_full_rd_need`` fails as listed. Not run: the other edge-pair top-level tests on this
+version, ASAP7 synthesis of the reworked unit to the end (see ``doc/synthesis.rst``). Not done: a skid register at the request input, and a wake scatter
 of one decoder (Known weaknesses).
