@@ -381,8 +381,7 @@ module ehn_memif (
   // An I/O PutV carries no poison of its own (AXI4 write data has none); its data and byte
   // enables reach the buffer one cycle late (in_late_i), from the bridge's RAM. wr_poison_i
   // (a Put's data written after a directory error) poisons the write of either source.
-  assign mi_in_poison = mi_sel_swb ? mi_fl_poison :
-                        ((wd_rd_poison_i && !wr_io_i) || wr_poison_i);
+  assign mi_in_poison = mi_sel_swb ? mi_fl_poison : ((wd_rd_poison_i && !wr_io_i) || wr_poison_i);
 
   // The slot select is the tracker's registered request, passed straight to the ingress.
   assign wd_rd_port_o = wr_port_i;

@@ -1070,21 +1070,21 @@ module ehn_top (
   // atomic unit's operand capture, the I/O bridge's response and write routing) and their
   // inputs tied so that the tracker behaves as before they are wired: no I/O COMP_ACK, every
   // coherent port's memory reads allowed, ATOMIC entries not waiting for the atomic unit.
-  wire                        trk_op_valid;
-  wire [           TRK_W-1:0] trk_op_trk;
-  wire [      CCP_PORT_W-1:0] trk_op_port;
-  wire [       CCP_TXN_W-1:0] trk_op_txnid;
-  wire [            PA_W-1:0] trk_op_addr;
-  wire [       CCP_AOP_W-1:0] trk_op_aop;
-  wire [     CCP_ASIZE_W-1:0] trk_op_asize;
-  wire [   CCP_WD_SLOT_W-1:0] trk_op_slot;
-  wire                        trk_rsp_io;
-  wire                        trk_mw_io;
-  wire [       CCP_TXN_W-1:0] trk_mw_txnid;
-  wire [           N_IOP-1:0] iob_cack_valid;
-  wire [     N_IOP*TRK_W-1:0] iob_cack_trk;
-  wire [           N_CCP-1:0] dtx_rd_ok;  // driven by direct transfer
-  wire                        at_en;
+  wire                     trk_op_valid;
+  wire [        TRK_W-1:0] trk_op_trk;
+  wire [   CCP_PORT_W-1:0] trk_op_port;
+  wire [    CCP_TXN_W-1:0] trk_op_txnid;
+  wire [         PA_W-1:0] trk_op_addr;
+  wire [    CCP_AOP_W-1:0] trk_op_aop;
+  wire [  CCP_ASIZE_W-1:0] trk_op_asize;
+  wire [CCP_WD_SLOT_W-1:0] trk_op_slot;
+  wire                     trk_rsp_io;
+  wire                     trk_mw_io;
+  wire [    CCP_TXN_W-1:0] trk_mw_txnid;
+  wire [        N_IOP-1:0] iob_cack_valid;
+  wire [  N_IOP*TRK_W-1:0] iob_cack_trk;
+  wire [        N_CCP-1:0] dtx_rd_ok;  // driven by direct transfer
+  wire                     at_en;
 
   // The atomic unit is wired: an ATOMIC entry also waits for the unit's done.
   assign at_en = 1'b1;
@@ -1327,14 +1327,14 @@ module ehn_top (
   // -------------------------------------------------------------------------
   // The fault events (mi_flt_r_*, mi_flt_b_*, declared with the safety manager) go to the
   // safety manager's record stage.
-  wire [N_MEM-1:0] mi_md_last;
+  wire [        N_MEM-1:0] mi_md_last;
   // Read of an I/O PutV's line from the I/O bridge: select in the write handshake cycle,
   // line and byte enables from the bridge's RAM one cycle later
-  wire                              mi_io_rd_valid;
-  wire [            CCP_PORT_W-1:0] mi_io_rd_port;
-  wire [             CCP_TXN_W-1:0] mi_io_rd_txnid;
-  wire [            EHN_LINE_W-1:0] iob_wd_rd_data;
-  wire [         EHN_LINE_BE_W-1:0] iob_wd_rd_be;
+  wire                     mi_io_rd_valid;
+  wire [   CCP_PORT_W-1:0] mi_io_rd_port;
+  wire [    CCP_TXN_W-1:0] mi_io_rd_txnid;
+  wire [   EHN_LINE_W-1:0] iob_wd_rd_data;
+  wire [EHN_LINE_BE_W-1:0] iob_wd_rd_be;
 
   ehn_memif #(
     .N_CCP    (N_CCP),
@@ -1658,8 +1658,8 @@ module ehn_top (
   // Each port's snoop queue holds a snoop of every tracker entry, so a lookup never waits for
   // snoop space (doc/units/snoop.rst). The filter (and its scrubber, which takes the slots
   // without a lookup) sees exactly the lookups the tracker counts as taken.
-  assign trk_lk_ready  = sf_lk_ready;
-  assign sf_lk_valid   = trk_lk_valid;
+  assign trk_lk_ready = sf_lk_ready;
+  assign sf_lk_valid  = trk_lk_valid;
 
   // -------------------------------------------------------------------------
   // I/O coherence bridge: AXI4 slave ports, GetV / PutV line requests

@@ -299,7 +299,7 @@ module ehn_trk_entry (
 
   assign ent_wr_poison_o = wr_poison_q;
 
-  assign ent_complete = complete_q;
+  assign ent_complete    = complete_q;
 
   // Action, per entry
   wire [TRK_DEPTH-1:0] act_full_vec;  // full set: no row applied
