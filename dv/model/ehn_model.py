@@ -199,7 +199,7 @@ class EhnModel:
         self.dir_err_lines = set()    # lines a test gave an uncorrectable directory error
         self.fault_lines = set()      # lines a fault test made lost (expect_fault_line)
         self.fault_notes = []         # what the checks found on those lines (not errors)
-        self.drop_next = [0] * n_ccp  # REQs the home must drop by an injection (per port)
+        self.drop_next = [0] * (n_ccp + n_iop)  # REQs to drop by an injection (per port)
         self.proto = proto
         self.port_classes = list(port_classes)
         self.mode = R.mode_of(proto)
@@ -384,7 +384,9 @@ class EhnModel:
         if msg.txnid in self.active[msg.port]:
             self._err("REQ reuses a txnid that is still outstanding", msg.port, msg.txnid,
                       req.line)
-        why = self.ingress.req_drop(msg, op)
+        # The ingress rules (parity, credits) are the coherent ports' only: an I/O request
+        # has no parity bit and no credit.
+        why = self.ingress.req_drop(msg, op) if msg.port < self.n_ccp else None
         if self.drop_next[msg.port]:
             self.drop_next[msg.port] -= 1
             why = "inject"

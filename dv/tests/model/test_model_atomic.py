@@ -262,7 +262,7 @@ def test_illegal_aop_expects_rsph_err():
     t.wr_data(0, 3, operand_line(A, A64, 1))
     t.data(0, 3, 5, D.GRANT_NONE, 0, t.pattern(A), poison=True)
     t.comp_ack(0, 5)
-    assert any("illegal by class or opcode" in e for e in t.finish())
+    assert any("a request the home must drop (aop)" in e for e in t.finish())
 
 
 def test_entry_reused_after_an_atomic_with_snoops():

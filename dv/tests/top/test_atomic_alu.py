@@ -23,7 +23,7 @@ from dv.model.ehn_atomic import LEGAL_AOPS, word_bytes
 from dv.tests.top.ehn_atomic import ASIZES, LineImage, hexdiff, pick_operand, read_back, word_of
 from dv.tests.top.ehn_base_test import EhnBaseTest
 
-SEED = 4101
+SEED = 5701
 REGION = 0x6_0000_0000
 
 

@@ -6,7 +6,7 @@ import pyuvm
 from dv.env.ehn_defs import D
 from dv.tests.top.ehn_atomic_held import AtomicHeld
 
-SEED = 4201
+SEED = 5711
 
 
 @pyuvm.test()

@@ -6,7 +6,7 @@ import pyuvm
 from dv.env.ehn_defs import D
 from dv.tests.top.ehn_atomic_held import AtomicHeld
 
-SEED = 4202
+SEED = 5712
 
 
 @pyuvm.test()
