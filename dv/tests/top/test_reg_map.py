@@ -130,6 +130,10 @@ class RegMap(EhnBaseTest):
             cls = rc["RC"] if self.cfg.port_rc(p) else rc["MESI"]
             await bus.check_write(MAP.addr(f"HN_PORTCFG{p}"), w_f.put(cls_f.put(0, cls), 1))
         await bus.check_write(MAP.addr("HN_FLT_EN"), MAP.field("HN_FLT_EN", "SRC").mask)
+        # The random writes may have left an injection armed (HN_ERRINJ); an armed one is
+        # applied by the next lookup or message (doc/units/safety.rst) and would add its own
+        # fault to the single MEM_RESP this part checks, so none is armed for the traffic.
+        await bus.check_write(MAP.addr("HN_ERRINJ"), 0, 0xF, "no injection during traffic")
         await bus.check_write(MAP.addr("HN_CTRL"), MAP.field("HN_CTRL", "EN").put(0, 1))
         line = 0x1_0007_0000
         for m in env.mem:

@@ -21,8 +21,10 @@ with `doc/architecture.rst`).
  DAT  <---------------[direct transfer]<-------------------| interface|
  SNP  <----[snoop issue and collection]<-- actions         | (WB buf) |
  RSP  ->Inv-Acks--^   relayed Inv-Acks --> rsp out         +----------+
- APB  ->[register block]-- configuration --> all units
- I/O ports (AXI4 slaves): I/O bridge and atomic unit built, not yet wired
+ APB  ->[register block]-- configuration --> all units, [safety manager]: faults, timeouts,
+                                                   injection, isolation
+ AXI4 I/O ports ->[I/O coherence bridge]--GetV/PutV--> ingress; line data <-- direct transfer
+ far atomics: [atomic unit] <-- line from direct transfer; result --> memory interface
 ```
 
 ## Features that work
@@ -36,8 +38,10 @@ with `doc/architecture.rst`).
 - Per-port home-to-client response queues (tracker responses, relays, RETRY/CREDIT/ERR), with
   response credits in the tracker so one client that stops taking RSP holds only its own.
 - Transaction tracker (up to 128 entries): address CAM, per-line wait chains in arrival order,
-  age order, out-of-order free; speculative memory read issued before the directory answers;
-  reserved victim entries (max(2, TRK_DEPTH/32)); COMP_ACK checked against the requester port.
+  age order for wake-ups, round-robin choice of reads, writes and responses, out-of-order
+  free; speculative memory read issued before the directory answers; reserved victim entries
+  (max(2, TRK_DEPTH/32)); COMP_ACK checked against the requester port; registered free choice
+  and completion, one-hot AND-OR field selects.
 - Snoop filter: set-associative, SECDED per way, pseudo-LRU, read-modify-write bypass, one
   lookup per cycle, cleared at reset, background scrubber. Storage chosen from its size: a
   1R1W register file up to 256 sets (edge-pair: three fakeregfile_64x64), one-port banks with
@@ -47,42 +51,73 @@ with `doc/architecture.rst`).
   holders and a recall to a dirty owner (written to memory) and empties the way; the waiting
   request is woken by the way-free event and looks up once more. No lookup loops while it
   waits.
+- Directory-error recovery: a lookup that meets an uncorrectable way (or a corrupt state
+  code) answers the requester RSPH_ERR, writes a Put's data to memory poisoned, rewrites the
+  way as a busy victim whose EVICT invalidates every MESI-class port (a recall to the Put's
+  sender when it owned the line), and raises the directory fault event; the set works again.
 - Protocol engine: the rule table of `doc/protocol.rst` for MESI, MOESI and MESIF
   (HN_MODE.PROTO) and for MESI-class and RC requesters, with busy states, EVICT rows and the
   illegal rows answered with RSPH_ERR (Puts from a holder in a form it cannot send are
   illegal; only a non-holder's Put is stale).
 - Snoop issue and collection: multicast Inv, Fwd-GetS and Fwd-GetM, per-client ordered snoop
-  queues (an Inv before any later forward), Inv-Ack counting and relay to the requester; the
-  home collects a victim's acks itself.
+  queues of one snoop per tracker entry (RAM behind a short FIFO), so no lookup waits for snoop
+  space; Inv-Ack counting and relay to the requester with relay credits per port; the home
+  collects a victim's acks itself.
 - Direct transfer: memory lines routed by tracker entry and beat (interleaved beats of
-  different reads allowed), owner-to-requester forwarding through one merged lane, a one-line
-  DAT slot per port, forwarded dirty lines written back where the rule says, poison on
-  SLVERR/DECERR, stray forwarded lines dropped and reported.
+  different reads allowed) and parked in their entry's RAM words until their destination has
+  room, so memory R is always accepted and one requester that stops taking DAT holds only its
+  own lines; owner-to-requester forwarding through one merged lane with its own park; lines
+  for the atomic unit and per-I/O-port streams for the I/O bridge; forwarded dirty lines
+  written back where the rule says, poison on SLVERR/DECERR, stray forwarded lines dropped and
+  reported.
 - Memory interface: AXI4 master compliance for reads (per-ID beat count and RLAST, beats of
   different IDs interleaved and reordered, R registered before any logic, stray RID/BID
   reported), reads always accepted (per-port read queue of TRK_DEPTH entries in RAM), address
   interleave by an XOR fold of all line bits, a per-port write-back buffer (64 entries, data in
   RAM) that answers later reads of its lines and orders writes of one line, a BRESP error
-  retried once and reported with the line address.
+  retried once and reported with the line address; atomic results as a third write intake;
+  an I/O PutV's line read from the bridge.
+- Far atomics (atomic unit, wired): add, and, or, xor, swap, compare-swap, signed and unsigned
+  min and max in 32 and 64 bits at the address's byte lanes, on the freshest line (memory's or
+  the owner's forwarded one) after every holder is invalidated, written back through the
+  write-back buffer, old line returned; poisoned input gives a poisoned result and no
+  computation; one operation per cycle through a pipelined unit; an illegal operation is
+  answered RSPH_ERR at the ingress.
+- I/O coherence bridge (wired): an AXI4 slave per I/O port (IDs, INCR, WRAP, FIXED as the page
+  says, narrow and unaligned transfers, strobes, bursts split into line requests), read-once
+  GetV and write-unique PutV flows with merging under a dirty owner's forwarded line, same-ID
+  responses in order and different IDs out of order, SLVERR for poisoned data and protocol
+  errors reported.
 - Register block: APB4 with a handshake crossing whose core side also resets with the APB
-  reset (between accesses); HN_CTRL, HN_MODE, HN_PORTCFGn (mode and class changes refused with PSLVERR while
-  enabled or busy, PROTO 3 refused), timeouts (stored), HN_FLT_EN/STATUS/FATAL with irq_fault
-  and fault_n. The map is described once in SystemRDL (`rtl/regs/ehn_regmap.rdl`); the C
+  reset; HN_CTRL, HN_MODE, HN_PORTCFGn (mode and class changes refused with PSLVERR while
+  enabled or busy, PROTO 3 refused), HN_TMO_*, HN_FLT_EN/STATUS/FATAL/LOG0-2/OVF, HN_ERRINJ,
+  HN_ISO, with irq_fault and fault_n. The map is described once in SystemRDL (`rtl/regs/ehn_regmap.rdl`); the C
   header, encodings, IP-XACT and the doc tables are generated from it (`make regs`) and
   checked by `make lint`.
-- Safety manager, fault collector part: every fault source with its class (correctable,
-  uncorrectable, fatal by HN_FLT_FATAL), the first-error log HN_FLT_LOG0-2 and HN_FLT_OVF,
-  irq_fault and fault_n; HN_CTRL.ISO_AUTO, HN_ERRINJ and HN_ISO are stored (what they are to
-  trigger is not built yet, see Known issues).
+- Safety manager: every fault source with its class (correctable, uncorrectable, fatal by
+  HN_FLT_FATAL), records with port, tracker entry and address where the unit has them, the
+  first-error log HN_FLT_LOG0-2 and HN_FLT_OVF, irq_fault and fault_n; request, snoop and
+  memory timeouts from one time base per kind and three age bits per entry, with error
+  completion (RSPH_ERR, a silent owner's line written to memory poisoned, a late answer dropped
+  and reported); the requirements' example (a dead snoop target read back as
+  {UNCORR, SNP_TMO, port, trk, addr}) is a test; HN_ERRINJ SF_SGL/SF_DBL (a flipped bit of the
+  next lookup's code word), CCP_PAR (a parity error on a port's next request) and TMO;
+  HN_ISO fences the port's REQ (RSPH_ERR), answers its snoops at the home and completes its
+  waiting entries with error (partly: see Known issues).
 - Software (`sw/`): driver with the requirements' bring-up, fault-log, injection and isolation
   calls; the bring-up and the register calls are run against the RTL by the reg_driver test
-  (ctypes library, hooks served by the cocotb APB agent).
+  (ctypes library, hooks served by the cocotb APB agent), and its injection self-test by
+  reg_driver_selftest.
 - Verification (`doc/test_plan.rst`): pyuvm on cocotb with client agents for both classes
   (Retry and credit, deliberate parity errors), cocotbext-axi memory agents with a 100-cycle
   latency that can interleave and reorder R beats, reorder B and spread latencies and make a
   write visible only at its B; a reference model checking every grant (SWMR, data value,
   evictions, error answers); protocol checkers bound on every port and on the ingress; the
-  end of every test checks that the home is idle; simulations run in parallel processes.
+  end of every test checks that the home is idle; simulations run in parallel processes;
+  a fault campaign (nine fault kinds, 540 injections in edge-pair and 108 in soc-cluster on
+  fixed seeds, each in MESI, MOESI and MESIF under background traffic); AXI masters on every
+  I/O port; litmus tests with I/O masters and RC clients (plain accesses, fences where the
+  file has them) as threads.
   SPIN checks the rule table exhaustively (`make formal`): the Promela model is generated from
   the same table source as the RTL's table.
 
