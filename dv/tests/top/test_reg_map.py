@@ -130,10 +130,12 @@ class RegMap(EhnBaseTest):
             cls = rc["RC"] if self.cfg.port_rc(p) else rc["MESI"]
             await bus.check_write(MAP.addr(f"HN_PORTCFG{p}"), w_f.put(cls_f.put(0, cls), 1))
         await bus.check_write(MAP.addr("HN_FLT_EN"), MAP.field("HN_FLT_EN", "SRC").mask)
-        # The random writes may have left an injection armed (HN_ERRINJ); an armed one is
-        # applied by the next lookup or message (doc/units/safety.rst) and would add its own
-        # fault to the single MEM_RESP this part checks, so none is armed for the traffic.
+        # The random writes may have left an injection armed (HN_ERRINJ) or a port isolated
+        # (HN_ISO); an armed injection is applied by the next lookup or message and an
+        # isolated port's requests are answered RSPH_ERR (doc/units/safety.rst), which would
+        # add to the single MEM_RESP this part checks, so neither is left for the traffic.
         await bus.check_write(MAP.addr("HN_ERRINJ"), 0, 0xF, "no injection during traffic")
+        await bus.check_write(MAP.addr("HN_ISO"), 0, 0xF, "no port isolated during traffic")
         await bus.check_write(MAP.addr("HN_CTRL"), MAP.field("HN_CTRL", "EN").put(0, 1))
         line = 0x1_0007_0000
         for m in env.mem:
@@ -144,9 +146,10 @@ class RegMap(EhnBaseTest):
         await self.cycles(20)
         # The read's two beats both answer SLVERR: two MEM_RESP events (doc/units/
         # memory_interface.rst, fault events: one per R beat with an error response), so the
-        # first is logged and the second sets HN_FLT_OVF; MEM_RESP carries no port, entry or
-        # address yet (doc/units/safety.rst).
-        mirror.hw_fault(MAP.enum("ehn_flt_src_e")["MEM_RESP"], events=2)
+        # first is logged and the second sets HN_FLT_OVF. An R event's record has TRK = the
+        # RID's tracker entry and ADDR = that entry's line, and no port (doc/units/safety.rst,
+        # Fault sources and classes): the only request in flight takes entry 0.
+        mirror.hw_fault(MAP.enum("ehn_flt_src_e")["MEM_RESP"], events=2, trk=0, addr=line)
         await bus.check_read(status, "after a memory read error")
         keep = [(0, 0xF, "write of 0"), (bit, 0xF & ~0x1, "the bit without its strobe"),
                 (src_mask & ~bit, 0xF, "every other bit")]

@@ -24,10 +24,17 @@ missing, holds no test, holds a failure, or the simulation ended with an error.
 import copy
 import os
 import re
+import sys
 import xml.etree.ElementTree as ET
 from concurrent.futures import ThreadPoolExecutor
 from dataclasses import dataclass
 from pathlib import Path
+
+# Verilator's makefile of a small model runs verilator_includer as 'python3' from PATH, with
+# the PYTHONPATH that cocotb's runner sets to this interpreter's sys.path; a python3 of another
+# version then fails on this version's standard library ("SRE module mismatch"). The folder of
+# this interpreter goes first on PATH, so that python3 is this one.
+os.environ["PATH"] = str(Path(sys.executable).parent) + os.pathsep + os.environ.get("PATH", "")
 
 ROOT = Path(__file__).resolve().parents[3]
 SIM_DIR = ROOT / "build" / "sim"

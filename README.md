@@ -154,17 +154,23 @@ Figures of this revision unless a row says otherwise; soc-cluster and edge-pair 
 | sf_lookup_rate (snoop-filter unit, both sizes) | 1.0 lookups/cycle | >= 1.0 | make test (unit bench) |
 | sf_lookup_rate_top (soc-cluster) | 1.0 lookups/cycle | >= 1.0 | make test |
 | sf_lookup_rate_top (edge-pair) | 0.378 lookups/cycle (missed) | >= 1.0 | make test |
-| read_miss_throughput (soc-cluster, lines alternating memory ports) | 0.804 lines/cycle (missed) | >= 0.9 | make test |
-| read_miss_throughput_random (soc-cluster) | 0.795 lines/cycle (missed) | >= 0.9 | make test |
+| read_miss_throughput (soc-cluster, lines alternating memory ports) | 1.001 lines/cycle | >= 0.9 | make test |
+| read_miss_throughput_random (soc-cluster) | 0.872 lines/cycle (missed) | >= 0.9 | make test |
 | write_back_throughput (soc-cluster, project aim) | 0.889 lines/cycle (missed) | >= 0.9 | make test |
-| stalled_client_rate_ratio (soc-cluster, edge-pair; worst of RSP, SNP, DAT) | 0.0 (missed: DAT) | >= 0.9 | make test |
-| make formal (SPIN, MESI/MOESI/MESIF, one line and eviction bounds) | pass, 6 of 6 searches complete | no violation | make formal |
-| synth_wns_wc / synth_hold_wns_bc (edge-pair, before placement; store change only) | +593.8 / +9.2 ps | >= 0 | make synth CONFIG=edge-pair |
+| stalled_client_rate_ratio (worst of RSP, SNP, DAT) | soc-cluster 0.998, edge-pair 0.99 | >= 0.9 | make test |
+| dat_stall_stream_rate_ratio | soc-cluster 1.001, edge-pair 0.882 (missed) | >= 0.9 | make test |
+| atomic_throughput (atomics to distinct lines, project aim from doc/units/atomic.rst) | soc-cluster 0.1276, edge-pair 0.0332 atomics/cycle | >= 0.1274, >= 0.0319 | make test |
+| atomic_unit_line_rate (atomic unit bench) | 1.0 lines/cycle | >= 1.0 | make test (unit bench) |
+| iop_write_throughput / iop_read_throughput (soc-cluster, project aim) | 0.668 / 0.247 lines/cycle (missed) | >= 0.9 | make test |
+| fault campaign (nine kinds, edge-pair 540 injections; soc-cluster 108) | detected and logged 1.0, contained 1.0, hangs 0 in every kind that ran (fault_mem_tmo fails its late-answer check, below) | 1.0, 1.0, 0 | make test |
+| make formal (SPIN, MESI/MOESI/MESIF, one line and eviction bounds) | pass, 6 of 6 searches complete (previous revision; the rule table is unchanged) | no violation | make formal |
+| synth_wns_wc / synth_hold_wns_bc (edge-pair, before placement) | +377.2 / -2.0 ps (hold missed) | >= 0 | make synth CONFIG=edge-pair |
 
-The edge-pair synthesis figure is of the snoop-filter storage change alone (111,451 cells, three
-fakeregfile_64x64; doc/synthesis.rst), before the other units of this revision were merged;
-soc-cluster was last synthesized before this revision (609,394 cells, WNS +355.5 ps before
-placement) and its re-run after the storage change did not finish. Timing is before
+The edge-pair synthesis is of this revision: 326,371 cells (17 fakeregfile_64x64) flat, of
+which direct transfer 130,117 (its entry-indexed line parks are flops at TRK_DEPTH 16), the
+memory interface 64,457, the I/O bridge 45,466 and the atomic unit 36,164 (hierarchical
+count); the worst hold paths are write-back-buffer registers straight into the register-file
+macros' data pins. soc-cluster was not synthesized for this revision. Timing is before
 placement: no wire load, ideal clocks; layout (make pnr) is not built yet.
 
 ## Known issues
@@ -173,93 +179,107 @@ Each line is a failing test, a missed target or a feature not yet built. A faili
 here as "test `<config>::<name>`" does not fail `make test`; any other failure does.
 
 Failing tests:
-- test `edge-pair::dir_error_mesi`: directory-error recovery (doc/protocol.rst, Directory errors) is not built: a PutM's dirty data meeting an uncorrectable error is not written to memory and every later request of the set is answered RSPH_ERR
-- test `edge-pair::dir_error_moesi`: same reason
-- test `edge-pair::dir_error_mesif`: same reason
-- test `soc-cluster::dir_error_mesi`: same reason
-- test `soc-cluster::dir_error_moesi`: same reason
-- test `soc-cluster::dir_error_mesif`: same reason
-- test `edge-pair::stalled_client`: direct transfer holds one line per requester; a stopped requester's next line stops a memory stream or the forwarded-data lane (no per-destination space reserved at read issue)
-- test `soc-cluster::stalled_client`: same reason
-- test `edge-pair::dat_stall_stream`: same reason
-- test `soc-cluster::dat_stall_stream`: same reason
-- test `soc-cluster::deep_outstanding`: a read of port 7 took 672 cycles against the test's starvation bound of 659
-- test `edge-pair::ingress_errors`: the reference model does not yet expect RSPH_ERR for a request with deliberately bad parity, an illegal opcode or credit misuse
-- test `soc-cluster::ingress_errors`: same reason
-- test `edge-pair::reg_apb_reset`: an APB reset in the middle of an access still returns a stale or partial response; a reset between accesses is handled (the core side of the crossing now resets with the APB reset)
-- test `soc-cluster::reg_apb_reset`: same reason
-- test `edge-pair::sf_lookup_rate_top`: 0.378 lookups/cycle with one MESI-class port releasing its lines: the single port's PutE stream is limited by admission and response turnaround (raising the per-port response queue to 8 did not change it); soc-cluster meets 1.0
-- test `soc-cluster::read_miss_throughput`: 0.804 lines/cycle against 0.9 (0.95 to 1.00 was measured by a scratch test before this revision's direct-transfer, memory-interface and Retry changes)
-- test `soc-cluster::read_miss_throughput_random`: 0.795 lines/cycle against 0.9, same cause
-- test `soc-cluster::write_back_throughput`: 0.889 lines/cycle against the project's aim of 0.9
-- test `unit-tracker-16::tb_sf_full_rd_need`: doc/units/tracker.rst contradicts itself on a full-set re-lookup's lk_spec_rd_o and does not say what becomes of a queued speculative read
+- test `edge-pair::fault_mem_tmo`: a memory timeout is detected, logged and answered RSPH_ERR, but the late R that follows is dropped by direct transfer without a MEM_RESP report, so HN_FLT_STATUS.MEM_RESP and HN_FLT_OVF stay clear (doc/units/safety.rst, Timeouts)
+- test `soc-cluster::fault_mem_tmo`: same reason
+- test `edge-pair::safety_tmo_race`: when the owner's forwarded line arrives one or two cycles before the snoop-timeout report, the requester can get the DATA and then RSPH_ERR, and the late answer is not reported CCP_ILLEGAL (the tracker's error completion and direct transfer's delivery do not decide as one)
+- test `edge-pair::safety_isolation`: reads of an isolated port that are outstanding when HN_ISO is written get neither their DATA (direct transfer discards the isolated port's lines) nor RSPH_ERR; the lines the port owned are not poisoned in memory (not built)
+- test `soc-cluster::safety_tmo_race`: same reason
+- test `soc-cluster::safety_isolation`: same reason as edge-pair::safety_isolation
+- test `soc-cluster::many_lines_mesif`: two ports held the line in F at one grant (row GS13 sent no Fwd-GetS to the forwarder); by reasoning, not traced: a GetS that looks up between a victim way's marking and its EVICT's admission is served from the busy way as from DIR_S (a busy way made from DIR_F does not keep its forwarder, Weaknesses below), so the requester becomes a second F until the EVICT invalidates both; this revision's timing exposed it in soc-cluster only
+- test `soc-cluster::reset_traffic`: the test's own check that the reset found a line held or a request outstanding failed with this revision's timing (nothing was revisited after the reset); not traced
+- test `soc-cluster::reg_map`: the random writes left HN_ISO with port 0 isolated, so the traffic part's read was answered RSPH_ERR; the test now clears HN_ERRINJ and HN_ISO before its traffic, which passes in edge-pair and was not re-run in soc-cluster
+- test `soc-cluster::read_miss_throughput_random`: 0.872 lines/cycle against 0.9 (0.795 before this revision; 1.001 with lines alternating memory ports): not traced
+- test `soc-cluster::write_back_throughput`: 0.889 lines/cycle against the project's aim of 0.9; by reasoning, not measured: each port keeps at most CCP_WD_SLOTS = 2 writes with data in flight, and a PutM's round trip from REQ to PUT_ACK is about 18 cycles
+- test `edge-pair::dat_stall_stream`: 0.882 against 0.9; by reasoning, not measured: the stopped requester's reads hold 4 of edge-pair's 14 request entries, so the streaming port has fewer entries than in its baseline; direct transfer holds no other requester's line behind it
+- test `edge-pair::sf_lookup_rate_top`: 0.378 lookups/cycle with one MESI-class port releasing its lines: the single port's PutE stream is limited by admission and response turnaround; soc-cluster meets 1.0
+- test `soc-cluster::dir_error_mesif`: the test's construction check fails: its case S line is held in F in MESIF (the test does not yet arrange a plain S holder in MESIF); the other cases are not reached
+- test `soc-cluster::deep_outstanding`: reads of ports 2, 3, 6 and 7 took 711 to 715 cycles against the test's starvation bounds of 548 to 667; reads, writes and responses are now chosen round-robin instead of oldest-first, and the bound was derived for the earlier reserves
+- test `soc-cluster::iob_throughput`: iop_write_throughput 0.668 and iop_read_throughput 0.247 lines/cycle against the project's aim of 0.9 (the bridge's read slots and the one GetV line request per cycle of the merged I/O ports are the suspects; not traced)
+- test `unit-tracker-16::tb_sf_full_rd_need`: the bench expects the superseded statement (re-lookup with lk_spec_rd_o = 1 and no second read); doc/units/tracker.rst now says, as doc/protocol.rst does, that a queued speculative read is issued and its data dropped and that the entry looks up again after its rd_done with lk_spec_rd_o = 0
 - test `unit-tracker-128::tb_sf_full_rd_need`: same reason
 
-Missed targets (also listed above as failing tests): read-miss stream bandwidth in soc-cluster
-(0.804 and 0.795 against 0.9), sf_lookup_rate_top in edge-pair, stalled_client_rate_ratio.
+Missed targets (also listed above as failing tests where a test checks them):
+read_miss_throughput_random in soc-cluster (0.872 against 0.9); dat_stall_stream_rate_ratio
+in edge-pair (0.882 against 0.9); sf_lookup_rate_top in edge-pair (0.378 against 1.0); hold
+before placement in edge-pair (-2.0 ps at BC, write-back-buffer registers into the register-file
+macros); the project's write-back aim (0.889 against 0.9); the project's I/O bandwidth aims (iob_throughput); direct transfer at
+115,855 cells at soc-cluster parameters against the aim of at most half its earlier 147,490
+(73,745), by a unit synthesis before placement.
 
 Features not yet built:
-- Directory-error recovery: after an uncorrectable snoop-filter error every lookup of that set
-  is answered RSPH_ERR until reset, and the data of a PutM or PutO that meets it is released
-  unwritten; the error answer and the directory fault event (port, entry, set, way) are built.
-- Atomic unit: built (`rtl/atomic`, linted and elaborated alone) but not wired into ehn_top:
-  an ATOMIC returns the unchanged line (GRANT_NONE), nothing is computed or written back, and
-  a dirty owner's line recalled for it is not written to memory; clients must not issue ATOMIC.
-  An illegal atomic operation (10 to 15) is not answered with RSPH_ERR.
-- I/O coherence bridge: built (`rtl/iob`: AXI4 slave per I/O port, burst checks and
-  splitting into line requests, per-ID ordering, read-once and write-unique flows; linted and
-  elaborated alone) but not wired into ehn_top: the I/O ports still accept nothing. It has no
-  bound AXI checker and no committed test; its full-line PutV flag is not taken by the
-  ingress; a COMP, ERR or DATA for an I/O slot with no outstanding request is ignored.
-- Safety manager: the fault collector, classes, first-error log, overflow, irq_fault and
-  fault_n are built; its timeouts have no start/stop events from the tracker and snoop unit
-  and no error completion, so no timeout fires; HN_ERRINJ SF_SGL, SF_DBL and CCP_PAR are not
-  taken by the snoop filter and ingress (they stay armed) and TMO needs the tracker's events;
-  HN_ISO is stored and set automatically but nothing fences the port, completes its snoops or
-  waiters, or poisons its lines. HN_FLT_LOG0 PORT, TRK and ADDR are zero for sources whose
-  units give no record yet (parity, MEM_RESP, ingress, RSP and snoop illegal events, scrubber
-  reports); the memory interface's per-port fault events (with the line of a write error) are
-  not collected.
-- Per-port snoop space: a lookup waits while any port's snoop queue lacks room, so a client
-  that stalls its SNP link long enough stops all lookups.
-- Tracker area and timing rework (registered free indices, one-hot selects instead of indexed
-  part-selects and shift decoders, fewer age-order selectors) is not started.
+- Port isolation: the lines an isolated port owned are not poisoned in memory (the sweep is
+  specified in doc/units/snoop_filter.rst), and its reads outstanding when HN_ISO is set are
+  not answered; leaving isolation is documented (after the port's reset) but not tested.
+- Safety: the late R of a timed-out read is not reported; the DIR_STATE source has no event
+  (no unit raises it); the FLT_IOP_PROTO record's port field is zero; CCP_PAR injection
+  applies only to REQ messages; the fault campaign prints its figures per fault kind
+  (`fault_injections_<kind>` and so on), with no single total line, and does not inject
+  IOP_PROTO, DIR_STATE, BRESP errors or HN_CTRL.ISO_AUTO, nor from an I/O port.
+- I/O bridge: the full-line PutV flag is not taken (a full-line I/O write is merged like a
+  partial one); I/O requests are not counted by the ingress's admission, so many of them can
+  fill the request entries and hold off coherent admissions until they free (nothing is lost);
+  a stray COMP, ERR or DATA for an I/O slot is ignored and not reported; DECERR cannot occur
+  (ehn_top sets IOP_ADDR_W = PA_W); the I/O ports have been run in MESI only in edge-pair (the
+  I/O tests run in soc-cluster as listed above).
+- Tracker: no skid register at the request input (in_ready_o still depends on lk_ready_i in
+  the same cycle), and the wake logic still decodes every entry's next pointer; the tracker's
+  ASAP7 figure at TRK_DEPTH 128 after the rework was not obtained (its unit synthesis did not
+  finish).
+- Synthesis: soc-cluster was not re-synthesized after this revision's changes (the run
+  started on the previous revision was stopped unfinished); make pnr is not built.
+- Full-rate eviction: a request that evicts waits for its victim's Inv/recall round trip and
+  a way-free event and then looks up again (three lookups per evicting miss), so streams far
+  beyond the filter's capacity run below one line per cycle; the victim reserve is now 4
+  entries in soc-cluster (sized for progress), which also bounds eviction bandwidth.
 
 Weaknesses:
-- A request that evicts waits for its victim's Inv/recall round trip and a way-free event and
-  then looks up again (three lookups per evicting miss), so streams far beyond the filter's
-  capacity run below one line per cycle.
 - A busy way made from DIR_F is matched as DIR_S: the MESIF forwarder is not kept while the
-  line waits for its EVICT.
-- The snoop unit's relay register is shared by all ports: a requester that stops taking RSP
-  with four relayed Inv-Acks queued holds up relays to other ports.
+  line waits for its EVICT (keeping it needs a ninth state code).
+- Directory-error recovery recalls only a Put's sender; a dirty owner elsewhere is invalidated
+  and its data lost (reported by the fault event). A poisoned way found on a hit held another
+  line whose holders stay unknown; with no victim entry free the way stays poisoned until a
+  later lookup of the set recovers it. SF_SGL/SF_DBL injection flips bits of the PLRU code
+  word (so the detector reports it and no way's holders are lost), not of a way.
+- After a snoop timeout or isolation the entry's snoop may still be queued at the silent port;
+  the snoop's hid carries no generation, so a late answer after the entry is reused can be
+  counted for the new transaction. Each entry that forwards to an isolated port logs its own
+  SNP_TMO (HN_FLT_OVF is set when there are several). An SNP timeout also poisons memory for
+  a silent clean MESIF forwarder, whose memory copy was still good.
+- A memory timeout before the action whose DATA then comes from an owner is not answered
+  RSPH_ERR; a timeout after a line reached its destination slot still delivers it (DATA then
+  RSPH_ERR, the same cause as safety_tmo_race).
+- An isolated port's RSPH_ERR answers wait for that port's response credits, so a client that
+  has stopped taking RSP keeps its entries, and the lines they hold, until reset.
+- A late atomic done can end the wait of a newly allocated ATOMIC in the same entry; an
+  ATOMIC answered RSPH_ERR after its action (a timeout) has its write-data slot released by
+  the atomic unit only if the unit received its line. The atomic unit's output buffer and
+  direct transfer's old-line register are shared by all requesters, so one requester that
+  stops taking DAT stalls atomics on every port.
+- Reads, writes and responses are chosen round-robin, not oldest-first: no starvation, but
+  allocation order is not kept (deep_outstanding above).
 - A REQ with bad parity in its opcode field can leave the port waiting for write data that
   never comes, or leave a line discarded only at the port's next request with data; one with a
   corrupt txnid gets an ERR for the wrong txnid. A completed write-data line that matches no
   request holds its slot until the port's next request with data reaches the queue head.
 - A tracker entry freed while requests wait for credits stays idle about eight cycles before
-  the credited resend arrives; the I/O bridge's requests are not counted by the admission.
+  the credited resend arrives.
 - Every read goes to memory, also for a line wholly in the write-back buffer (the buffered
   bytes replace the memory data); a write abandoned after its retry leaves memory's copy of the
   line unknown (a fault event says so); a write waiting for an older write of the same line
-  stalls its port's later writes; a read whose data never returns keeps its buffer entry
-  pinned until memory timeouts exist.
-- Direct transfer: a memory line whose action has not arrived holds its memory stream until
-  the action is written.
+  stalls its port's later writes.
 - A core reset without the APB reset during an access executes that access once more on the
-  reset register file.
+  reset register file. The SDC's reset-input exception was not run at ehn_top.
 - The snoop-filter unit bench's storage-layout model changed with the store and has not been
   reviewed independently of the store's design; its ECC tests cannot find rows at sizes other
   than the shipped two.
 - The SPIN bound is two MESI-class clients and one RC client with one or two lines; a search
   with three MESI-class clients did not finish; partial-line writes, poison, error responses,
-  Retry and the I/O bridge are not modelled.
-- The table of deliberate test bugs in doc/test_plan.rst quotes RTL lines that this revision
-  rewrote (memory interface rows among them); those rows are not re-drawn or re-run.
-- The client agent's credited resend with data was lost when the last credit arrived while
-  both data slots were in use (fixed); no self-test covers that path.
-- The release-consistency litmus mapping fences every access, so unfenced RC orderings are not
-  tested; the Inv-before-data upgrade race is not run in MOESI.
-- Timing of this revision's new logic (snoop-filter victim choice, ingress admission at about
-  38 generic gate levels for N_CCP = 16, direct transfer, memory interface) has not been
-  measured in ASAP7 at the top level.
+  Retry, timeouts and the I/O bridge are not modelled.
+- The table of deliberate test bugs in doc/test_plan.rst quotes RTL lines that later revisions
+  rewrote; those rows are not re-drawn or re-run.
+- The RC litmus model performs an RC thread's loads in program order (as the agent does),
+  which is stronger than the weakest release consistency.
+- Timing of this revision's new logic (safety record stage, snoop queues and relay credits,
+  direct-transfer parks, atomic unit, I/O bridge at the top level) has not been measured in
+  ASAP7 at the top level; direct transfer alone: WNS +98.2 ps (WC) and hold -42.8 ps (BC,
+  input ports to the line RAMs) before placement.
