@@ -183,7 +183,7 @@ Failing tests:
 - test `soc-cluster::fault_mem_tmo`: same reason
 - test `edge-pair::safety_tmo_race`: when the owner's forwarded line arrives one or two cycles before the snoop-timeout report, the requester can get the DATA and then RSPH_ERR, and the late answer is not reported CCP_ILLEGAL (the tracker's error completion and direct transfer's delivery do not decide as one)
 - test `edge-pair::safety_isolation`: reads of an isolated port that are outstanding when HN_ISO is written get neither their DATA (direct transfer discards the isolated port's lines) nor RSPH_ERR; the lines the port owned are not poisoned in memory (not built)
-- test `soc-cluster::safety_tmo_race`: same reason
+- test `soc-cluster::safety_tmo_race`: same reason as edge-pair::safety_tmo_race
 - test `soc-cluster::safety_isolation`: same reason as edge-pair::safety_isolation
 - test `soc-cluster::many_lines_mesif`: two ports held the line in F at one grant (row GS13 sent no Fwd-GetS to the forwarder); by reasoning, not traced: a GetS that looks up between a victim way's marking and its EVICT's admission is served from the busy way as from DIR_S (a busy way made from DIR_F does not keep its forwarder, Weaknesses below), so the requester becomes a second F until the EVICT invalidates both; this revision's timing exposed it in soc-cluster only
 - test `soc-cluster::reset_traffic`: the test's own check that the reset found a line held or a request outstanding failed with this revision's timing (nothing was revisited after the reset); not traced
