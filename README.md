@@ -137,9 +137,9 @@ installed from Debian's packages when missing.
 - The main configuration's top-level simulation, printing its METRIC lines:
   `make venv && make test CONFIG=soc-cluster`
 - All checks, as CI runs them: `bash .ci/run` (that is `make venv` and
-  `make lint elab test formal`); in a fresh clone with an empty HOME it took 30 minutes on an
-  8-core machine (top-level simulations of both configurations 14 minutes, unit benches 5,
-  SPIN 7).
+  `make lint elab test formal`); in a fresh clone with an empty HOME it took 52 minutes on an
+  8-core machine (top-level simulations of both configurations 32 minutes, of which the
+  soc-cluster simulator build 19; unit benches 9; SPIN 7).
 
 One test or seed: `build/venv/bin/python dv/run.py --config edge-pair --test read_miss --seed 3`.
 
@@ -187,7 +187,6 @@ Failing tests:
 - test `soc-cluster::safety_isolation`: same reason as edge-pair::safety_isolation
 - test `soc-cluster::many_lines_mesif`: two ports held the line in F at one grant (row GS13 sent no Fwd-GetS to the forwarder); by reasoning, not traced: a GetS that looks up between a victim way's marking and its EVICT's admission is served from the busy way as from DIR_S (a busy way made from DIR_F does not keep its forwarder, Weaknesses below), so the requester becomes a second F until the EVICT invalidates both; this revision's timing exposed it in soc-cluster only
 - test `soc-cluster::reset_traffic`: the test's own check that the reset found a line held or a request outstanding failed with this revision's timing (nothing was revisited after the reset); not traced
-- test `soc-cluster::reg_map`: the random writes left HN_ISO with port 0 isolated, so the traffic part's read was answered RSPH_ERR; the test now clears HN_ERRINJ and HN_ISO before its traffic, which passes in edge-pair and was not re-run in soc-cluster
 - test `soc-cluster::read_miss_throughput_random`: 0.872 lines/cycle against 0.9 (0.795 before this revision; 1.001 with lines alternating memory ports): not traced
 - test `soc-cluster::write_back_throughput`: 0.889 lines/cycle against the project's aim of 0.9; by reasoning, not measured: each port keeps at most CCP_WD_SLOTS = 2 writes with data in flight, and a PutM's round trip from REQ to PUT_ACK is about 18 cycles
 - test `edge-pair::dat_stall_stream`: 0.882 against 0.9; by reasoning, not measured: the stopped requester's reads hold 4 of edge-pair's 14 request entries, so the streaming port has fewer entries than in its baseline; direct transfer holds no other requester's line behind it
