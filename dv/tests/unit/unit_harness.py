@@ -133,6 +133,18 @@ def fail(case, text):
     pytest.fail(text)
 
 
+def check_outcome(res, case, label):
+    """Fail `case` (its name in README.md's known issues) unless its simulation `res` (an
+    Outcome) left a results file in which at least one test ran and none failed, and the
+    simulator raised nothing; `label` names the run in the message."""
+    log = res.log
+    if not res.found:
+        fail(case, f"{label}: no results file ({res.error!r}); log {log}\n{tail(log)}")
+    if res.tests == 0 or res.fails or res.error is not None:
+        why = "zero tests ran" if res.tests == 0 else (res.msg.strip()[:4000] or repr(res.error))
+        fail(case, f"{label} failed: {why}\nlog {log}\n{tail(log)}")
+
+
 def tail(path, n=30):
     """The last n lines of a log file, or '' when it cannot be read."""
     try:

@@ -78,15 +78,8 @@ def test_iob(cfg, module, seed, request):
     BENCH.prefetch([_case(**it.callspec.params) for it in request.session.items
                     if it.originalname == "test_iob"])
     res = BENCH.outcome(cfg, module)
-    log = res.log
     case = f"unit-iob-{cfg}::{module}"    # its name in README.md's known issues
     if _metrics(cfg, module).exists():
         for m in _metrics(cfg, module).read_text().splitlines():
             print(f"\nunit_iob_{cfg} {module}:\n{m}", flush=True)
-    if not res.found:
-        unit_harness.fail(case, f"iob{cfg} {module} (seed {seed}): no results file "
-                                f"({res.error!r}); log {log}\n{unit_harness.tail(log)}")
-    if res.tests == 0 or res.fails or res.error is not None:
-        why = "zero tests ran" if res.tests == 0 else (res.msg.strip()[:4000] or repr(res.error))
-        unit_harness.fail(case, f"iob{cfg} {module} (seed {seed}) failed: {why}\n"
-                                f"log {log}\n{unit_harness.tail(log)}")
+    unit_harness.check_outcome(res, case, f"iob{cfg} {module} (seed {seed})")

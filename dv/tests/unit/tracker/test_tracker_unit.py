@@ -69,12 +69,5 @@ def test_tracker(cfg, module, seed, request):
     BENCH.prefetch([_case(**it.callspec.params) for it in request.session.items
                     if it.originalname == "test_tracker"])
     res = BENCH.outcome(cfg, module)
-    log = res.log
     case = f"unit-tracker-{cfg}::{module}"    # its name in README.md's known issues
-    if not res.found:
-        unit_harness.fail(case, f"trk{cfg} {module} (seed {seed}): no results file "
-                                f"({res.error!r}); log {log}\n{unit_harness.tail(log)}")
-    if res.tests == 0 or res.fails or res.error is not None:
-        why = "zero tests ran" if res.tests == 0 else (res.msg.strip()[:4000] or repr(res.error))
-        unit_harness.fail(case, f"trk{cfg} {module} (seed {seed}) failed: {why}\n"
-                                f"log {log}\n{unit_harness.tail(log)}")
+    unit_harness.check_outcome(res, case, f"trk{cfg} {module} (seed {seed})")
