@@ -44,16 +44,22 @@ DIR_EM   <RdWr, dirty, co>            one owner in E or M; memory may be stale
 DIR_O    <Rd, dirty, co>              owner (``owner``) with dirty data, and sharers
 DIR_F    <Rd, clean, co>              sharers; ``owner`` is the forwarder
 DIR_BS   <Rd, clean, co>              busy: chosen as a back-invalidation victim, was
-                                      DIR_S or DIR_F; ``sharers`` are the holders
+                                      DIR_S; ``sharers`` are the holders
 DIR_BE   <RdWr, dirty, co>            busy: victim, was DIR_EM; ``owner`` is the owner
 DIR_BO   <Rd, dirty, co>              busy: victim, was DIR_O; ``owner`` and ``sharers``
+                                      (MESI and MOESI modes)
+DIR_BF   <Rd, clean, co>              busy: victim, was DIR_F; ``owner`` is the
+                                      forwarder, ``sharers`` the holders (MESIF mode)
 =======  ===========================  ==============================================
 
-The three busy states (codes 5, 6 and 7) mark a way whose line is being evicted
-(Back-invalidation below). A busy way keeps the victim's tag, owner and sharers; it hits like
-any valid way, it is never offered as empty and never chosen as a victim again. All eight
-state codes are used, so no state code is corrupt by itself; a way whose code word does not
-decode is handled as Directory errors says.
+The busy states (codes 5, 6 and 7) mark a way whose line is being evicted
+(Back-invalidation below). Code 7 is DIR_BO in MESI and MOESI and DIR_BF in MESIF: DIR_O
+exists only outside MESIF and DIR_F only in MESIF, so one code serves both, and HN_MODE.PROTO
+(which changes only while no client holds a line) tells them apart. A busy way keeps the
+victim's tag, owner and sharers, and its state code keeps every distinction the rows make
+(a MESIF forwarder included); it hits like any valid way, it is never offered as empty and
+never chosen as a victim again. All eight state codes are used, so no state code is corrupt
+by itself; a way whose code word does not decode is handled as Directory errors says.
 
 Messages (requests as received at the home; snoops as received at a client):
 
@@ -107,11 +113,11 @@ with the error response RSPH_ERR (carrying its txnid; hid, grant and ack count z
 COMP_ACK follows); the data of a PutM, PutO, PutV or ATOMIC that is answered so is released
 unwritten (``act_wd_drop``).
 
-A busy way (DIR_BS, DIR_BE, DIR_BO) is seen by every message other than EVICT as the state it
-was made from (DIR_BS as DIR_S, DIR_BE as DIR_EM, DIR_BO as DIR_O); the matching row applies,
-and a next state other than DIR_I is stored as its busy form (DIR_S and DIR_F as DIR_BS,
-DIR_EM as DIR_BE, DIR_O as DIR_BO), so the way stays busy until the EVICT of its line. Only the
-EVICT rows match a busy state directly.
+A busy way (DIR_BS, DIR_BE, DIR_BO, DIR_BF) is seen by every message other than EVICT as the
+state it was made from (DIR_BS as DIR_S, DIR_BE as DIR_EM, DIR_BO as DIR_O, DIR_BF as DIR_F
+with its forwarder); the matching row applies, and a next state other than DIR_I is stored as
+its busy form (DIR_S as DIR_BS, DIR_EM as DIR_BE, DIR_O as DIR_BO, DIR_F as DIR_BF), so the
+way stays busy until the EVICT of its line. Only the EVICT rows match a busy state directly.
 
 GetS (MESI-class)
 
@@ -216,15 +222,21 @@ EVICT (home-internal; the requester is the victim entry, never a holder, so H = 
 Row   Mode    Message  State   H W X  Actions
 ====  ======  =======  ======  =====  ======================================================
 EV1   any     EVICT    BS      - - -  I; Inv others and r; none
-EV2   any     EVICT    BE      - - -  I; FGM; none; wb
-EV3   any     EVICT    BO      - - -  I; FGM; Inv others; none; wb
+EV2   any     EVICT    BE      - - -  I; FGM; Inv others; none; wb
+EV3   MESI,   EVICT    BO      - - -  I; FGM; Inv others; none; wb
+      MOESI
+EV5   MESIF   EVICT    BF      - - -  I; Inv others and r; none
 EV4   any     EVICT    I,S,EM, - - -  keep; none  (the way was emptied or refilled by a request
                        O,F            ahead of the EVICT: nothing to invalidate)
 ====  ======  =======  ======  =====  ======================================================
 
 The EVICT rows send no response (the home collects the Inv-Acks and the recalled line itself):
 ``FGM`` with no DATA to a requester is a recall, the owner's SNP_DIRTY line is written to
-memory (``wb``) and a SNP_CLEAN line dropped. EV1 to EV3 empty the way in the same update.
+memory (``wb``) and a SNP_CLEAN line dropped. EV1, EV2, EV3 and EV5 empty the way in the same
+update. EV5 invalidates the forwarder like every other holder (a clean copy: no recall). The
+``Inv others`` of EV2 reaches nobody for a victim (a DIR_EM line has only its owner as holder);
+it invalidates the other MESI-class ports of a DIR_BE written by the directory-error recovery in
+MESIF (Directory errors).
 
 Class and opcode checks, applied before the rows: an RC-class requester sending GetS, GetM,
 PutS, PutE, PutM or PutO and an opcode 9 to 14 are illegal (``act_err``). A lookup with an
@@ -247,8 +259,8 @@ out first, and that line's holders must give it up before the directory forgets 
    holding the line of a same-set lookup one or two lookups behind (accepted in the two cycles
    after this one). ``rs_busy_any`` reports a busy way in the set.
 2. Eviction. A miss whose row allocates, with no empty way, ``rs_vic_ok`` and a free victim
-   entry: the update marks the victim way busy (DIR_S and DIR_F become DIR_BS, DIR_EM DIR_BE,
-   DIR_O DIR_BO; tag, owner and sharers kept) and the action carries ``act_evict``. The
+   entry: the update marks the victim way busy (DIR_S becomes DIR_BS, DIR_EM DIR_BE, DIR_O
+   DIR_BO, DIR_F DIR_BF; tag, owner and sharers kept) and the action carries ``act_evict``. The
    requester's row is not applied: it waits for a way of its set to become empty
    (``act_wait`` = WAIT_SET) and its speculative memory read is dropped (direct transfer
    routes the data nowhere; the re-lookup asks for a new read).
@@ -277,10 +289,19 @@ evicted line V is reported to the tracker in cycle 5; the EVICT request's T1 is 
 the earliest. A lookup C of V accepted in cycle 1 or 2 reads the row before P's update: V is
 then not eligible as P's victim (rule 1), so no such C exists for an evicted V. A lookup of V
 accepted in cycles 3 to T1 - 1 reads the busy way (forwarded from P's update or read from the
-row) and is in the CAM before the EVICT's T1, so it is ahead of the EVICT in V's chain: it is
-served from the busy way as from the state the way was made from, and the EVICT that follows
-invalidates whatever holders it leaves. A lookup of V accepted after the EVICT's T1 finds the
-EVICT in the CAM and waits in its chain. No two active entries of V exist at any time.
+row) and is in the CAM before the EVICT's T1, so it is ahead of the EVICT in V's chain; so is
+an entry of V that was already in the tracker when P chose V (a GetS awaiting its COMP_ACK,
+and the requests parked behind it). Such a request is served from the busy way as from the
+state the way was made from, with every field of that state: the busy code keeps the MESIF
+forwarder (DIR_BF), so a GetS in this window meets GS13 (Fwd-GetS to the forwarder, the
+requester becomes the forwarder) and never GS2 as if the line were DIR_S, and no two clients
+hold F. The EVICT that follows invalidates whatever holders it leaves. A lookup of V accepted
+after the EVICT's T1 finds the EVICT in the CAM and waits in its chain. No two active entries
+of V exist at any time.
+
+Why a request in this window is served rather than made to wait for the victim: it is ahead of
+the EVICT in V's chain, and the EVICT looks up only when its predecessors have freed, so a
+request that waited for the victim to finish would wait for an entry queued behind itself.
 
 Races with the evicted holders (every crossing is one of these rows):
 
@@ -323,12 +344,13 @@ error like any other. The protocol engine handles such a lookup before the rule 
    code word in the same update:
 
    - on a miss, as holding the request's line with unknown holders: a busy way of that line,
-     DIR_BO with the requester as owner when the request gives the line up as an owner (PutE,
-     PutM or PutO from a MESI-class port), otherwise DIR_BS, with every MESI-class port
-     (HN_PORTCFGn.CLASS) as a holder. A victim entry is claimed (``act_evict``) and the line
-     is reported to the tracker (``ev_line``) as for an eviction; the EVICT that follows meets
-     EV3 (Fwd-GetM recall to the owner, Inv to every other MESI-class port, a dirty answer
-     written to memory) or EV1 (Inv to every MESI-class port), collects every answer itself
+     DIR_BO (DIR_BE in MESIF, where code 7 is DIR_BF) with the requester as owner when the
+     request gives the line up as an owner (PutE, PutM or PutO from a MESI-class port),
+     otherwise DIR_BS, with every MESI-class port (HN_PORTCFGn.CLASS) as a holder. A victim
+     entry is claimed (``act_evict``) and the line is reported to the tracker (``ev_line``) as
+     for an eviction; the EVICT that follows meets EV3, or EV2 in MESIF (Fwd-GetM recall to the
+     owner, Inv to every other MESI-class port, a dirty answer written to memory) or EV1 (Inv
+     to every MESI-class port), collects every answer itself
      and empties the way. With no victim entry free the way stays poisoned and the next
      lookup of the set recovers it;
    - on a hit (the request's line is in another, good way), as DIR_I: the poisoned way held
@@ -346,9 +368,9 @@ it (doc/units/snoop_filter.rst, Read-modify-write bypass), which still see the p
 lookup with ``rs_uncorr`` whose set was rewritten by one of the two previous actions looks up
 again at once (``act_sf_full`` with WAIT_NOW) instead of answering or recovering twice; its
 data stays in its slot. A later request of the recovered line that is accepted before the
-EVICT enters the tracker is served from the busy way as from DIR_O or DIR_S (Back-invalidation,
-Ordering), and the EVICT then invalidates the holders it leaves; one accepted after waits in
-the line's chain.
+EVICT enters the tracker is served from the busy way as from DIR_O, DIR_EM or DIR_S
+(Back-invalidation, Ordering), and the EVICT then invalidates the holders it leaves; one
+accepted after waits in the line's chain.
 
 What a client sees: the requester of a Put that is answered RSPH_ERR keeps the line as it held
 it (doc/coherent_port.rst, Error response); the recovery's recall or Inv then takes it from that

@@ -180,10 +180,11 @@ In the result cycle, in parallel:
    The row's INV field selects the mask and its count after the match.
 
 Busy states: for every message other than REQ_EVICT the key's state is the state the busy
-way was made from (DIR_BS as DIR_S, DIR_BE as DIR_EM, DIR_BO as DIR_O), and owner relations
-follow that state; a next state written to a busy way is stored as its busy form (DIR_S and
-DIR_F as DIR_BS, DIR_EM as DIR_BE, DIR_O as DIR_BO; DIR_I stays DIR_I). REQ_EVICT sees the
-stored state. Both mappings are those of ``ehn_dir_busy`` (``rtl/snoop_filter``), which the
+way was made from (DIR_BS as DIR_S, DIR_BE as DIR_EM, code 7 as DIR_O, or as DIR_F with its
+forwarder when ``cfg_proto_i`` is MESIF: DIR_BO and DIR_BF share the code), and owner relations
+follow that state; a next state written to a busy way is stored as its busy form (DIR_S as
+DIR_BS, DIR_EM as DIR_BE, DIR_O as DIR_BO, DIR_F as DIR_BF; DIR_I stays DIR_I). REQ_EVICT sees
+the stored state. Both mappings are those of ``ehn_dir_busy`` (``rtl/snoop_filter``), which the
 snoop filter uses for its victim ways too, so they are defined once.
 
 Then the outcome, in this order:
@@ -197,8 +198,8 @@ Then the outcome, in this order:
   directory fault event), ``act_rsp`` = RSPK_ERR unless the message is REQ_EVICT, no row
   applied and no snoop; PutM, PutO and PutV get ``act_mem_wr`` with ``act_wr_poison``, ATOMIC
   ``act_wd_drop``; and the update rewrites way ``rs_uncorr_way_i``: on a miss with victim room
-  (as for an eviction) ``up_recover`` with DIR_BO (owner the requester, for PutE, PutM or PutO
-  from a MESI-class port) or DIR_BS, sharers every port whose ``cfg_port_class_i`` is
+  (as for an eviction) ``up_recover`` with DIR_BO, or DIR_BE in MESIF (owner the requester,
+  for PutE, PutM or PutO from a MESI-class port) or DIR_BS, sharers every port whose ``cfg_port_class_i`` is
   CLASS_MESI, and ``act_evict`` (the victim entry is claimed); on a hit DIR_I, owner and
   sharers 0, with ``act_set_free``; on a miss without room no update.
 - An illegal row or no match: ``act_err``; no update, no snoop; ``act_rsp`` = RSPK_ERR.
@@ -322,3 +323,16 @@ dir_error_mesi, dir_error_moesi, dir_error_mesif, race_evict_mesi, read_miss and
 pass in edge-pair, and so do the three dir_error tests and write_back on a scratch merge with
 the tracker's timeout and isolation revision. Not run: soc-cluster (whose dir_error_mesif has
 the F case), any timing.
+
+Busy forwarder (DIR_BF)
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A GetS that looks up a busy victim way made from DIR_F before the EVICT is admitted is served
+as from DIR_F with its forwarder (GS13), no longer as from DIR_S (GS2, a second F holder);
+code 7 is DIR_BF in MESIF (doc/protocol.rst, Directory states). Run: lint-edge-pair,
+elab-edge-pair, lint-format and lint-tables: pass. Edge-pair top-level tests race_evict_mesi,
+race_evict_moesi, race_evict_mesif, many_lines_mesi, many_lines_moesi, many_lines_mesif,
+set_pressure, dir_error_mesi, dir_error_moesi, dir_error_mesif: pass; sf_lookup_rate_top
+fails as listed (0.378 lookups/cycle, unchanged). The snoop-filter unit bench (both parameter
+sets): 24 passed. Not run: soc-cluster (where many_lines_mesif showed the two F holders), make
+formal (the SPIN model is generated from the changed table by the formal flow), timing.

@@ -428,8 +428,10 @@ The flow is in ``doc/protocol.rst`` (Back-invalidation); the filter's part:
   ``rs_way_o`` is the victim (else, as before, the PLRU leaf).
 - The empty-way choice excludes the ``rs_way`` of a same-set lookup one or two ahead, hit or
   miss (it used to exclude only an offered empty way).
-- Stage U, ``up_evict_i``: the kept row's way ``up_way_i`` gets state DIR_BS (from DIR_S or
-  DIR_F), DIR_BE (from DIR_EM) or DIR_BO (from DIR_O), tag, owner and sharers unchanged; the
+- Stage U, ``up_evict_i``: the kept row's way ``up_way_i`` gets state DIR_BS (from DIR_S),
+  DIR_BE (from DIR_EM) or code 7 (DIR_BO from DIR_O, DIR_BF from DIR_F: one code, as DIR_O
+  and DIR_F never exist in the same directory mode, so the filter needs no mode), tag, owner
+  (the forwarder of DIR_F included) and sharers unchanged; the
   PLRU is touched as for any update. The kept row is current (the victim is never a way with
   an update in flight), so the busy way holds the holders as they are. ``ev_valid_o`` and
   ``ev_line_o`` (the way's tag and the set) are registered in the same cycle and are out in

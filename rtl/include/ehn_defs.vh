@@ -150,9 +150,12 @@ localparam [DIR_ST_W-1:0] DIR_EM = 3'd2;  // one owner in E or M (silent E-to-M 
 localparam [DIR_ST_W-1:0] DIR_O  = 3'd3;  // MOESI: dirty owner, possibly sharers
 localparam [DIR_ST_W-1:0] DIR_F  = 3'd4;  // MESIF: clean sharers, owner field is the forwarder
 // Busy: the way's line is a back-invalidation victim; tag, owner and sharers are kept.
-localparam [DIR_ST_W-1:0] DIR_BS = 3'd5;  // busy, was DIR_S or DIR_F: Inv every holder
+// Code 7 is DIR_BO in MESI and MOESI and DIR_BF in MESIF: DIR_O never exists in MESIF and
+// DIR_F exists only there, so one code serves both and HN_MODE.PROTO tells them apart.
+localparam [DIR_ST_W-1:0] DIR_BS = 3'd5;  // busy, was DIR_S: Inv every holder
 localparam [DIR_ST_W-1:0] DIR_BE = 3'd6;  // busy, was DIR_EM: recall from the owner
 localparam [DIR_ST_W-1:0] DIR_BO = 3'd7;  // busy, was DIR_O: recall, Inv the other holders
+localparam [DIR_ST_W-1:0] DIR_BF = 3'd7;  // MESIF: busy, was DIR_F: owner is the forwarder
 
 // ---------------------------------------------------------------------------
 // Abstract tuple <permission, data state, coherence> (SYNAPSE, Section V-A)

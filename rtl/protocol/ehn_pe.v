@@ -202,10 +202,13 @@ module ehn_pe (
   wire                  pe_rel_x_s0;
   reg  [   PROTO_W-1:0] pe_mode_s0;
   reg  [  PE_KEY_W-1:0] pe_key_s0;
+  wire                  pe_mesif_s0;
 
   assign pe_stored_s0    = rs_hit_i ? rs_state_i : DIR_I;
   // A busy way (a back-invalidation victim) is seen by every message but EVICT as the state
-  // it was made from; EVICT sees the stored state.
+  // it was made from; EVICT sees the stored state. Busy code 7 was DIR_F in MESIF (DIR_BF,
+  // the forwarder kept in the owner field) and DIR_O in the other modes.
+  assign pe_mesif_s0     = (cfg_proto_i == PROTO_MESIF);
   assign pe_evict_msg_s0 = (rs_opcode_i == REQ_EVICT);
   // The busy form of the stored state is not needed here (it is busy or DIR_I already).
   /* verilator lint_off UNUSEDSIGNAL */
@@ -214,6 +217,7 @@ module ehn_pe (
 
   ehn_dir_busy u_stored_busy (
     .state_i  (pe_stored_s0),
+    .mesif_i  (pe_mesif_s0),
     .busy_o   (pe_stored_busy_s0),
     .base_o   (pe_base_s0),
     .is_busy_o(pe_busy_s0)
@@ -407,10 +411,11 @@ module ehn_pe (
   // Recovery of the uncorrectable way (rs_uncorr_way_i) by an answered uncorrectable lookup:
   // on a miss the way is treated as holding the lookup's line with unknown holders and is
   // written as a busy victim of that line (a victim entry is claimed; with none free the way
-  // stays uncorrectable and a later lookup of the set recovers it); DIR_BO with the requester
-  // as owner when it gives the line up as an owner (PutE, PutM, PutO from a MESI-class port),
-  // else DIR_BS; every MESI-class port is a holder. The EVICT rows then recall from the owner
-  // and invalidate the others. On a hit the line is in another, good way: the uncorrectable way
+  // stays uncorrectable and a later lookup of the set recovers it); DIR_BO (DIR_BE in MESIF,
+  // where code 7 is DIR_BF) with the requester as owner when it gives the line up as an owner
+  // (PutE, PutM, PutO from a MESI-class port), else DIR_BS; every MESI-class port is a
+  // holder. The EVICT rows (EV3, or EV2 in MESIF) then recall from the owner and invalidate
+  // the others. On a hit the line is in another, good way: the uncorrectable way
   // held another line, whose holders are lost; it is written empty.
   wire             pe_rec_busy_s0;
   wire             pe_rec_clr_s0;
@@ -467,6 +472,7 @@ module ehn_pe (
 
   ehn_dir_busy u_next_busy (
     .state_i  (pe_rstate_s0),
+    .mesif_i  (pe_mesif_s0),
     .busy_o   (pe_rstate_bform_s0),
     .base_o   (pe_rstate_base_s0),
     .is_busy_o(pe_rstate_busy_s0)
@@ -517,7 +523,10 @@ module ehn_pe (
       pe_ush_s0    = {N_CCP{1'b0}};
     end
     if (pe_rec_busy_s0) begin
-      pe_ustate_s0 = pe_rec_own_s0 ? DIR_BO : DIR_BS;
+      pe_ustate_s0 = DIR_BS;
+      if (pe_rec_own_s0) begin
+        pe_ustate_s0 = pe_mesif_s0 ? DIR_BE : DIR_BO;
+      end
       pe_uowner_s0 = pe_rec_own_s0 ? pe_req_port_s0 : {CCP_PORT_W{1'b0}};
       pe_ush_s0    = pe_mesi_ports_s0;
     end

@@ -42,7 +42,7 @@ GRANTS = {"S": "GRANT_S", "E": "GRANT_E", "M": "GRANT_M", "F": "GRANT_F", "V": "
           "none": "GRANT_NONE"}
 PUT_ALL = ["PutS", "PutE", "PutM", "PutO"]
 PUT_DATA = ["PutM", "PutO"]           # Puts that carry data (drop applies to these)
-OWNER_STATES = ["EM", "O", "F", "BE", "BO"]  # states with an owner (or forwarder) field
+OWNER_STATES = ["EM", "O", "F", "BE", "BO", "BF"]  # states with an owner (or forwarder) field
 
 # Action encodings that exist only inside the engine.
 OWN = {"keep": 0, "r": 1, "none": 2}
@@ -326,7 +326,13 @@ class Layout:
 def expand(src, defs, lay):
     dirs = {d["name"]: d["val"] for d in src["dir"]}
     msgs = {m["name"]: m["val"] for m in src["msg"]}
-    dir_by_val = {d["val"]: d for d in src["dir"]}
+    dir_by_val = {}
+    for d in src["dir"]:   # a shared encoding is named by all its names, tuple of the first
+        if d["val"] in dir_by_val:
+            first = dir_by_val[d["val"]]
+            dir_by_val[d["val"]] = dict(first, name=first["name"] + "/" + d["name"])
+        else:
+            dir_by_val[d["val"]] = d
     msg_by_val = {m["val"]: m for m in src["msg"]}
     modes = {k: defs[v] for k, v in MODES.items()}
     classes = {k: defs[v] for k, v in CLASSES.items()}
@@ -569,7 +575,12 @@ def render(src, logical, physical, dir_by_val, msg_by_val, lay):
     a("  begin")
     a("    case (st)")
     lab_w = max(len(d["enc"]) for d in src["dir"] + [{"enc": "default"}]) + 1
+    # An encoding shared by two names (one per directory mode) takes the first one's tuple.
+    seen = set()
     for d in src["dir"]:
+        if d["val"] in seen:
+            continue
+        seen.add(d["val"])
         a("      %s pe_dir_abs = PE_ABS_DIR_%s;" % ((d["enc"] + ":").ljust(lab_w), d["name"]))
     a("      %s pe_dir_abs = {ABS_OP_NONE, ABS_DATA_NP, ABS_NCO};" % "default:".ljust(lab_w))
     a("    endcase")

@@ -562,6 +562,7 @@ module ehn_sf (
 
   ehn_dir_busy u_busy (
     .state_i  (up_old_state),
+    .mesif_i  (1'b0),           // busy_o and is_busy_o do not depend on the mode
     .busy_o   (up_busy_state),
     .base_o   (up_old_base),
     .is_busy_o(up_old_busy)

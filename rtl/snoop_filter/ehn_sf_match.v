@@ -99,6 +99,7 @@ module ehn_sf_match (
 
       ehn_dir_busy u_busy (
         .state_i  (ent_state),
+        .mesif_i  (1'b0),           // busy_o and is_busy_o do not depend on the mode
         .busy_o   (ent_busy_form),
         .base_o   (ent_base),
         .is_busy_o(ent_busy)
