@@ -323,6 +323,64 @@ GetS from the evicted sharer while its Inv     the GetS waits behind the EVICT (
 (or another holder's) is in flight             from I after its INV_ACK), misses and meets GS1
 =============================================  ===================================================
 
+Full-rate eviction (specified, not built)
+-----------------------------------------
+
+The flow above takes three lookups per evicting miss (the miss, the EVICT, the requester's
+second lookup after the way-free event), so a stream of evicting misses runs at about a third of
+a lookup per cycle. This revision does not build the following; it is the specification the
+next eviction path is built and tested against. Where it differs from Back-invalidation above,
+it replaces it.
+
+1. Result. A miss in a set with no empty way and an eligible victim carries the victim way's
+   contents beside ``rs_way``: ``rs_vic_tag``, ``rs_vic_state``, ``rs_vic_owner`` and
+   ``rs_vic_sharers`` (an AND-OR select by the victim's one-hot way, in parallel with the hit
+   select at L2).
+2. Update. The requester's row is applied as on an empty way: its line, next state, owner and
+   sharers are written into the victim's way in the same update, and the PLRU is touched. No
+   way is marked busy; the victim's line leaves the directory in that update.
+3. Victim entry. In the action's cycle the tracker takes a free victim entry (its index is
+   chosen one cycle ahead from the registered free vector of the ``TRK_VIC_RES`` entries, so an
+   action never waits for it), writes the victim's line into it and makes it visible to the
+   address CAM from the next cycle; it never looks up. Its snoops come from the carried state
+   by the EVICT row of the state's busy form (EV1: Inv to every holder; EV2: recall Fwd-GetM to
+   the owner; EV3: recall and Inv to the other holders; EV5: Inv to every holder, the forwarder
+   included), with the victim entry as hid, in the same action as the requester's row. A row
+   on DIR_I sends no snoop, so one snoop set per action still suffices; the snoop unit's
+   reservation counts the victim's set. The home collects the answers itself; a recalled
+   SNP_DIRTY line is written to memory, a SNP_CLEAN one dropped; the entry then frees and wakes
+   the entries parked behind it.
+4. Victim choice excludes every line that has an entry in the tracker. A way whose line has an
+   active entry (a GetS waiting for its COMP_ACK, a GetM collecting acks, a Put writing) or
+   parked entries must not be evicted: its snoops would reach a client with a GetS outstanding,
+   and a parked entry of the line would look up, miss and install the line afresh while the old
+   holders still have it. In the result cycle the tracker compares the victim's line with the
+   line of every valid entry (a second CAM search); with a match the engine does not evict and
+   the requester waits for a free of a tracker entry of its set (as WAIT_SET, on the tracker's
+   free events) and looks up once more.
+5. Lookups of the victim line close behind. A lookup of the victim line accepted one or two
+   cycles after the evicting lookup is excluded by the victim choice (Back-invalidation, rule
+   1). A request of the victim line that enters the tracker in the result or the action cycle
+   is not yet seen by the victim entry's CAM entry: its T2 compares its line with the victim
+   lines of the two newest actions (registered in the tracker) and parks it behind that victim
+   entry as behind a chain tail, and its lookup is killed, so it never misses and installs the
+   line while the Inv or recall is in flight.
+6. Races (the rows of Back-invalidation, Races, with the victim entry in place of the EVICT):
+   a PutS, PutE or PutM from an evicted holder that crosses the Inv or recall waits behind the
+   victim entry and then misses (ST3: PUT_ACK, data dropped; memory has the recalled line); a
+   GetM upgrade from S whose S copy is invalidated is answered as a GetM from I (the client's
+   SM_AD becomes IM_AD; GM1, DATA M with the whole line); a GetS from the evicted sharer sent
+   after its INV_ACK waits and meets GS1.
+7. Directory errors go through the same path: on a miss, the uncorrectable way is rewritten
+   empty and a victim entry takes the request's line with every MESI-class port as a holder
+   (the Put sender as owner for an owner's Put), so its snoops are those of EV3 (EV2 in MESIF)
+   or EV1.
+8. State codes. With no busy way the codes 5 to 7 are unused; a way read with one of them is a
+   corrupt state, handled as an uncorrectable way (Directory errors).
+9. Rate. Each evicting miss takes one lookup; a stream of them runs at one lookup per cycle
+   while a victim entry is free, and is bounded by ``TRK_VIC_RES`` victims in flight over the
+   victim's snoop round trip.
+
 Directory errors
 ----------------
 
