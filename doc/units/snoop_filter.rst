@@ -23,6 +23,7 @@ Module                    Function
 ``ehn_sf_row_enc``        SECDED encode of a row, poison marking of uncorrectable ways
 ``ehn_sf_match``          stage L2: tag compare, hit select, empty-way choice, victim
 ``ehn_sf_inj``            error injection: XOR mask on the row read of one lookup
+``ehn_sf_iso``            isolation sweep: sweep control, search of an isolated owner's way
 ``ehn_dir_busy``          busy forms of the directory states (shared with the protocol engine)
 ``ehn_sf_plru_victim``    tree pseudo-LRU victim
 ``ehn_sf_plru_touch``     tree pseudo-LRU update for one way
@@ -106,6 +107,12 @@ inj_sf_dbl_i        in     1               level (HN_ERRINJ SF_DBL): flip two bi
                                            over inj_sf_sgl_i
 sf_inj_done_o       out    1               pulse: the injection was applied; in the L2
                                            cycle of the lookup that took it
+iso_i               in     N_CCP           level (HN_ISO): a rising bit starts an isolation
+                                           sweep (Isolation sweep)
+vic_room2_i         in     1               the tracker has at least two victim entries free
+                                           (registered)
+vic_claim_o         out    1               pulse: the sweep marked a victim way busy and
+                                           claims a victim entry
 ==================  =====  ==============  =================================================
 
 What the protocol engine must do (the bypass relies on it): ``up_way_i`` is the ``rs_way_o``
@@ -473,26 +480,48 @@ read, in front of the L1 decoder:
 - Timing: one XOR on two bits of the read data, mask from registers; the take and the done
   pulse are registers of the lookup valid and kill.
 
-Isolation sweep (specified, not built)
---------------------------------------
+Isolation sweep
+---------------
 
 Port isolation (``doc/units/safety.rst``, Port isolation) asks that the lines an isolated
-client owned be poisoned in memory. The filter's part, not built in this revision:
+client owned be poisoned in memory. The filter's part (``ehn_sf_iso``):
 
-- Input ``iso_i`` [N_CCP] (HN_ISO, ``sm_iso``). A bit that rises starts a sweep over every set
-  in the scrub slots (the scrubber pauses while a sweep runs); ``iso_busy_o`` is high until
-  the sweep has visited every set once.
-- At U of a sweep read, the lowest valid, not busy, not poisoned way whose owner field names
-  an isolated port in DIR_EM or DIR_O is marked busy exactly as by ``up_evict_i`` and its line
-  is reported on ``ev_*``; the sweep claims a victim entry for it through the protocol
-  engine's victim room (it waits for ``vic_room1`` and re-reads the set otherwise), and reads
-  the same set again until no such way is left. The same abandonment rules as for a scrub
-  apply (a same-set lookup ahead or behind).
+- Input ``iso_i`` [N_CCP] (HN_ISO, ``sm_iso``). A bit that rises (seen the cycle after) starts
+  a sweep of ``SF_SETS`` set visits from the set the sweep counter holds (so every set is
+  visited once after the last rise; a rise during a sweep restarts the count). While a sweep
+  runs it owns the scrub slots and the scrubber pauses (its counter holds): no scrub read of
+  another set may write back a row that the sweep is about to mark.
+- One sweep read is in flight at a time: in a scrub slot with no sweep read in L1 to U, L0
+  reads the sweep's set. The read travels as a scrub (same decode, correction write-back,
+  reports and abandonment rules, Background scrubber). At its U, unless abandoned, the kept row
+  is searched for the lowest way that is DIR_EM or DIR_O (valid, not busy), not poisoned, and
+  whose owner field names a port with its ``iso_i`` bit set.
+- With such a way and ``vic_room2_i`` (at least two victim entries free, registered in the
+  tracker), the way gets the busy form of its state (DIR_BE or DIR_BO; tag, owner, sharers and
+  PLRU kept) in the row written at W, its line is reported on ``ev_*`` in the W cycle like an
+  ``up_evict_i`` victim, and ``vic_claim_o`` pulses in the U cycle: the tracker counts the
+  claimed victim entry in that cycle. Room 2 rather than 1: the engine may claim one entry for
+  the result of the cycle in which the sweep claims (it does not see the sweep's claim), while
+  the result slot one cycle ahead of the sweep's U was the sweep's own, so no action claims in
+  the sweep's U cycle.
+- The set is then read again (the next read, at least five cycles later, sees the marked row
+  through the store's write bypass), until a read finds no such way: then the sweep moves to
+  the next set. An abandoned read, or one that found a way but no room, reads the same set
+  again.
 - The EVICT that follows meets EV2 or EV3: its recall goes to the isolated owner, which the
-  snoop unit completes at once as a silent target, so direct transfer writes the line to
-  memory poisoned (the SNP-timeout completion); the other holders get Inv as for any victim.
-- A line the isolated port holds in S or F only needs nothing: its Inv is answered by the
-  home.
+  snoop unit does not send; the entry's snoop timeout completes it at once (``tmo_snp_now``,
+  doc/units/safety.rst, Port isolation), so the line is treated as lost; the other holders get
+  Inv as for any victim. Whether memory then holds the line poisoned is direct transfer's part
+  of the snoop timeout (doc/units/safety.rst, Known weaknesses), not the filter's.
+- A line the isolated port holds in S or F only needs nothing: its Inv is answered by the home,
+  and memory is current.
+- Rate: one set visit per five cycles at least, in idle slots only (as the scrubber, a sweep
+  makes no progress while lookups take every slot): 320 cycles for edge-pair's 64 sets and
+  10,240 for soc-cluster's 2048 at zero load, plus the marked ways.
+- Timing: the search at U is a port decode and compare per way, a 16-input first-one and an
+  AND-OR of the marked way's state, in parallel with the update merge and off the lookup path;
+  the L0 read address gains one 2-input multiplexer (sweep or scrub set). ``vic_room2_i`` (a
+  tracker register) reaches ``vic_claim_o`` through one AND gate.
 
 Verification status
 -------------------
@@ -536,3 +565,17 @@ dv/tests/unit/snoop_filter``): 24 passed; it drives ``up_recover_i``, ``inj_sf_s
 ``doc/units/protocol_engine.rst`` (Verification): the recovery is exercised by the edge-pair
 dir_error tests through a test-only force on the RAM model. Error injection has no test yet
 (none at the unit or top level); its behaviour above is by construction only.
+
+Isolation sweep (this revision)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Run: lint-edge-pair, elab-edge-pair, lint-soc-cluster, elab-soc-cluster and lint-format: pass.
+Unit bench (both parameter sets, the bench driving ``iso_i`` and ``vic_room2_i`` at 0): 24
+passed. Edge-pair top-level tests race_evict_mesi, race_evict_moesi, race_evict_mesif,
+many_lines_mesi, many_lines_moesi, many_lines_mesif, set_pressure, dir_error_mesi,
+dir_error_moesi, dir_error_mesif, reg_map and reg_driver: pass. safety_isolation fails on its
+listed outstanding-read check (reads of the isolated port outstanding at the HN_ISO write get
+no answer: not the filter's); its check that the line the port held dirty reaches memory
+poisoned and that no snoop reaches the isolated port passed in that run. sf_lookup_rate_top
+fails as listed (0.378). No test targets the sweep itself (a set visited after the rise, a
+DIR_O way, a sweep read abandoned, no victim room); not run: soc-cluster, timing.

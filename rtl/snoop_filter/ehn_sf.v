@@ -15,10 +15,10 @@
 // Scrubber: in a cycle with lk_ready_o high and no lookup, the next set (wrapping counter) is
 // read through L0-U as a scrub (no rs_valid_o); a corrected row is written back at W unless a
 // same-set lookup was ahead of it (L2-W at its L1) or was accepted in its cycles 1 to 4.
-// Back-invalidation: a miss without an empty way gets the victim in rs_way_o (rs_vic_ok_o);
-// up_evict_i marks that way busy and ev_valid_o / ev_line_o report its line in the W cycle.
-// Directory errors: up_recover_i writes an uncorrectable way as given (a busy victim of the
-// lookup's line) and reports the lookup's line on ev_* like an eviction.
+// Victims: a miss without an empty way gets one in rs_way_o (rs_vic_ok_o); up_evict_i marks it
+// busy, up_recover_i writes an uncorrectable way as a busy victim of the lookup's line, and the
+// isolation sweep (ehn_sf_iso: a rising iso_i bit, scrub slots) marks a way owned by an
+// isolated port (vic_claim_o); ev_valid_o / ev_line_o report the line in the W cycle.
 // Injection: inj_sf_sgl_i / inj_sf_dbl_i flip one / two bits of the PLRU code word read for the
 // next accepted lookup; sf_inj_done_o pulses at that lookup's L2 (a killed one does not count).
 
@@ -55,7 +55,10 @@ module ehn_sf (
   flt_uncorr_o,
   inj_sf_sgl_i,
   inj_sf_dbl_i,
-  sf_inj_done_o
+  sf_inj_done_o,
+  iso_i,
+  vic_room2_i,
+  vic_claim_o
 );
 
   parameter N_CCP = 8;  // coherent ports: sharer-vector width, 1 to 16
@@ -124,6 +127,11 @@ module ehn_sf (
   input wire inj_sf_sgl_i;  // flip one bit of the next lookup's read
   input wire inj_sf_dbl_i;  // flip two bits of the next lookup's read (wins over inj_sf_sgl_i)
   output wire sf_inj_done_o;  // the injection was applied to a lookup now in L2
+  // Isolation sweep: HN_ISO (level); victim room from the tracker (registered); a way marked
+  // busy by the sweep claims a victim entry (pulse, in the U cycle of the marking read)
+  input wire [N_CCP-1:0] iso_i;
+  input wire vic_room2_i;
+  output wire vic_claim_o;
 
   // -------------------------------------------------------------------------
   // Parameter checks
@@ -224,10 +232,18 @@ module ehn_sf (
   // A scrub read takes every slot that lk_ready_o offers and no lookup takes; it never
   // delays a lookup. The bank read enable is lk_ready_o (registers only); lk_valid_i selects
   // the read address, a 2-input multiplexer in front of the bank address.
-  wire             sc_fire = lk_ready_o && !lk_valid_i;
-  wire [SET_W-1:0] rd_set_l0 = lk_valid_i ? lk_line_i[SET_W-1:0] : sc_set_q;
+  // While an isolation sweep runs it owns the scrub slots and keeps one read in flight; the
+  // scrubber pauses (no scrub read of another set may overwrite a row the sweep marks).
+  wire             sc_slot = lk_ready_o && !lk_valid_i;
+  wire             sw_active;
+  wire             sw_rd;
+  wire [SET_W-1:0] sw_set;
+  wire             sc_own = sc_slot && !sw_active;
+  wire             sc_fire = sc_own || sw_rd;
+  wire [SET_W-1:0] sc_rd_set = sw_active ? sw_set : sc_set_q;
+  wire [SET_W-1:0] rd_set_l0 = lk_valid_i ? lk_line_i[SET_W-1:0] : sc_rd_set;
   // Scrub counter: the next set in order, wrapping from SF_SETS - 1 to 0.
-  wire [SET_W-1:0] sc_set_d = sc_set_q + {{(SET_W - 1) {1'b0}}, sc_fire};
+  wire [SET_W-1:0] sc_set_d = sc_set_q + {{(SET_W - 1) {1'b0}}, sc_own};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -538,16 +554,21 @@ module ehn_sf (
   assign up_wr_u = sf_valid_u_q && up_valid_i;
 
   wire    [SF_WAYS-1:0] up_way_oh = {{(SF_WAYS - 1) {1'b0}}, 1'b1} << up_way_i;
+  // The way written in U: the update's, or in a scrub slot the way the isolation sweep marks
+  // (none for a plain scrub). The two never meet: a scrub slot has no update.
+  wire                  sw_mark;
+  wire    [SF_WAYS-1:0] sw_mark_oh;
+  wire    [SF_WAYS-1:0] u_way_oh = sc_u_q ? (sw_mark_oh & {SF_WAYS{sw_mark}}) : up_way_oh;
 
-  // Kept entry of the updated way (AND-OR over the ways), for an eviction: the victim keeps
-  // its tag, owner and sharers and its state becomes the busy form of its current state.
+  // Kept entry of the written way (AND-OR over the ways), for an eviction or a sweep's mark:
+  // the victim keeps its tag, owner and sharers and its state becomes its busy form.
   reg     [  ENT_W-1:0] up_old_ent;
   integer               vw_i;
 
   always @* begin
     up_old_ent = {ENT_W{1'b0}};
     for (vw_i = 0; vw_i < SF_WAYS; vw_i = vw_i + 1) begin
-      up_old_ent = up_old_ent | (sf_ent_u_q[vw_i*ENT_W+:ENT_W] & {ENT_W{up_way_oh[vw_i]}});
+      up_old_ent = up_old_ent | (sf_ent_u_q[vw_i*ENT_W+:ENT_W] & {ENT_W{u_way_oh[vw_i]}});
     end
   end
 
@@ -568,7 +589,7 @@ module ehn_sf (
     .is_busy_o(up_old_busy)
   );
 
-  wire [ENT_W-1:0] up_ent = up_evict_i ?
+  wire [ENT_W-1:0] up_ent = (up_evict_i || sc_u_q) ?
       {up_old_ent[ENT_W-1:ENT_ST_LSB+DIR_ST_W], up_busy_state, up_old_ent[ENT_ST_LSB-1:0]} :
       {sf_line_u_q[LINE_W-1:SET_W], up_state_i, up_owner_i, up_sharers_i};
 
@@ -576,9 +597,9 @@ module ehn_sf (
 
   always @* begin
     up_ent_u    = sf_ent_u_q;
-    up_poison_u = sf_poison_u_q & ~up_way_oh;
+    up_poison_u = sf_poison_u_q & ~u_way_oh;
     for (way_i = 0; way_i < SF_WAYS; way_i = way_i + 1) begin
-      if (up_way_oh[way_i]) begin
+      if (u_way_oh[way_i]) begin
         up_ent_u[way_i*ENT_W+:ENT_W] = up_ent;
       end
     end
@@ -599,13 +620,38 @@ module ehn_sf (
   assign sc_wr_u         = sc_go_u && sc_corr_u_q;
   assign sc_rep_uncorr_u = sc_go_u && sc_uncorr_u_q;
 
+  // Isolation sweep: its read in U is a scrub (same abandonment rules, corrections written);
+  // the way it marks gets the busy form of its state through the merge above.
+  ehn_sf_iso #(
+    .N_CCP  (N_CCP),
+    .SF_SETS(SF_SETS),
+    .SF_WAYS(SF_WAYS),
+    .TAG_W  (TAG_W)
+  ) u_iso (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .iso_i      (iso_i),
+    .slot_i     (sc_slot),
+    .u_go_i     (sc_go_u),
+    .ent_u_i    (sf_ent_u_q),
+    .poison_u_i (sf_poison_u_q),
+    .vic_room2_i(vic_room2_i),
+    .active_o   (sw_active),
+    .rd_o       (sw_rd),
+    .set_o      (sw_set),
+    .mark_o     (sw_mark),
+    .mark_oh_o  (sw_mark_oh)
+  );
+
+  assign vic_claim_o = sw_mark;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sf_valid_w_q <= 1'b0;
       ev_valid_o   <= 1'b0;
     end else begin
-      sf_valid_w_q <= up_wr_u || sc_wr_u;
-      ev_valid_o   <= up_wr_u && (up_evict_i || up_recover_i);
+      sf_valid_w_q <= up_wr_u || sc_wr_u || sw_mark;
+      ev_valid_o   <= (up_wr_u && (up_evict_i || up_recover_i)) || sw_mark;
     end
   end
 
@@ -616,15 +662,17 @@ module ehn_sf (
       ev_line_o <= {up_old_ent[ENT_W-1:ENT_ST_LSB+DIR_ST_W], sf_line_u_q[SET_W-1:0]};
     end else if (up_wr_u && up_recover_i) begin
       ev_line_o <= sf_line_u_q;
+    end else if (sw_mark) begin
+      ev_line_o <= {up_old_ent[ENT_W-1:ENT_ST_LSB+DIR_ST_W], sf_line_u_q[SET_W-1:0]};
     end
   end
 
   always @(posedge clk) begin
-    if (up_wr_u || sc_wr_u) begin
+    if (up_wr_u || sc_wr_u || sw_mark) begin
       sf_set_w_q    <= sf_line_u_q[SET_W-1:0];
-      sf_ent_w_q    <= sc_u_q ? sf_ent_u_q : up_ent_u;
+      sf_ent_w_q    <= up_ent_u;
       sf_plru_w_q   <= sc_u_q ? sf_plru_u_q : up_plru_u;
-      sf_poison_w_q <= sc_u_q ? sf_poison_u_q : up_poison_u;
+      sf_poison_w_q <= up_poison_u;
     end
   end
 

@@ -600,6 +600,7 @@ module ehn_top (
   wire [             LINE_W-1:0] sf_ev_line;
   wire                           trk_vic_room1;
   wire                           trk_vic_room2;
+  wire                           sf_vic_claim;
 
   // Directory fault event (for the safety manager): the requester's port, its tracker entry,
   // the set and the uncorrectable way of a lookup answered with act_uncorr
@@ -1141,6 +1142,7 @@ module ehn_top (
     .act_set_i         (pe_act_line[SET_W-1:0]),
     .ev_valid_i        (sf_ev_valid),
     .ev_line_i         (sf_ev_line),
+    .vic_claim_i       (sf_vic_claim),
     .vic_room1_o       (trk_vic_room1),
     .vic_room2_o       (trk_vic_room2),
     .mr_valid_o        (trk_mr_valid),
@@ -1253,7 +1255,10 @@ module ehn_top (
     .flt_uncorr_o   (sf_flt_uncorr),
     .inj_sf_sgl_i   (sm_inj_sf_sgl),
     .inj_sf_dbl_i   (sm_inj_sf_dbl),
-    .sf_inj_done_o  (sf_inj_done)
+    .sf_inj_done_o  (sf_inj_done),
+    .iso_i          (sm_iso),
+    .vic_room2_i    (trk_vic_room2),
+    .vic_claim_o    (sf_vic_claim)
   );
 
   ehn_pe #(

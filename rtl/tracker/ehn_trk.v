@@ -64,6 +64,7 @@ module ehn_trk (
   act_set_i,
   ev_valid_i,
   ev_line_i,
+  vic_claim_i,
   vic_room1_o,
   vic_room2_o,
   mr_valid_o,
@@ -200,6 +201,10 @@ module ehn_trk (
   // Evicted line from the snoop filter (event): an EVICT request for a victim entry
   input wire ev_valid_i;
   input wire [LINE_W-1:0] ev_line_i;
+  // The snoop filter's isolation sweep marked a victim (pulse): a victim entry is claimed; it
+  // claims only with vic_room2_o, in a cycle in which no action claims (its result slot was
+  // the sweep's own)
+  input wire vic_claim_i;
   // Victim entries neither in use nor claimed (registered): at least one / at least two
   output reg vic_room1_o;
   output reg vic_room2_o;
@@ -343,7 +348,8 @@ module ehn_trk (
     end
   end
 
-  assign vic_cnt_d  = vic_cnt_q + {{(VIC_CNT_W - 1) {1'b0}}, act_valid_i & act_evict_i} - vic_frees;
+  assign vic_cnt_d  = vic_cnt_q + {{(VIC_CNT_W - 1) {1'b0}}, act_valid_i & act_evict_i} +
+      {{(VIC_CNT_W - 1) {1'b0}}, vic_claim_i} - vic_frees;
   assign vic_left_d = TRK_VIC_RES[VIC_CNT_W-1:0] - vic_cnt_d;
 
   always @(posedge clk or negedge rst_n) begin

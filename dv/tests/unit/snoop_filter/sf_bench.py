@@ -151,6 +151,8 @@ class SfBench:
         d.up_recover_i.value = 0  # ... nor rewrites an uncorrectable way
         d.inj_sf_sgl_i.value = 0  # no error injection
         d.inj_sf_dbl_i.value = 0
+        d.iso_i.value = 0         # no port isolated: the isolation sweep never runs
+        d.vic_room2_i.value = 0
         d.up_state_i.value = 0
         d.up_owner_i.value = 0
         d.up_sharers_i.value = 0
