@@ -393,6 +393,65 @@ were stopped unfinished. So the tracker's cells, area and worst path at TRK_DEPT
 rework are not measured, and the aim of half the tracker's earlier cells is not shown met or
 missed.
 
+Direct transfer alone (unit flow)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``ehn_dtx`` as the top through the same script, settings and SDC: ``EHN_TOP=ehn_dtx
+EHN_FLIST=syn/units/dtx.f EHN_PARAMS_F=$PWD/syn/units/dtx_CONFIG.f NUM_CORES=2 nice bash
+syn/run_synth.sh CONFIG``, where ``syn/units/dtx_soc-cluster.f`` holds ``-GN_CCP=8 -GN_MEM=2
+-GTRK_DEPTH=128 -GPA_W=40`` (N_IOP 4 by default) and ``syn/units/dtx_edge-pair.f``
+``-GN_CCP=2 -GN_IOP=1 -GN_MEM=1 -GTRK_DEPTH=16 -GPA_W=40``. Run of 2026-12-19 on the RTL of
+commit ``83c1a61``, on a machine shared with other builds (load 40 to 70 on 8 cores).
+
+edge-pair parameters (synthesis took 3,203 s for both runs side by side):
+
+=====================  ==========  ==========  ======
+METRIC                 Value (ps)  Target      Result
+=====================  ==========  ==========  ======
+``synth_wns_wc``       490.6       >= 0        met
+``synth_tns_wc``       0.0         >= 0        met
+``synth_wns_bc``       651.3       >= 0        met
+``synth_tns_bc``       0.0         >= 0        met
+``synth_hold_wns_bc``  3.2         >= 0        met
+=====================  ==========  ==========  ======
+
+Cells (flat run): 129,972, no macros; area 18,411.9 um^2. ``check_setup`` clean at both
+corners. By the hierarchical count (128,961): the memory stream 49,290, the lane's park
+48,839, the table 9,605, the forwarded-data lane 6,688, each coherent slot 3,200, the I/O
+slot 3,188, the atomic line register 2,505, the old-line return 2,369. The two park
+instances are 76% of the unit: each holds two 16 x 256 park RAMs, 4,096 bits each, which
+``ehn_ram_2p`` keeps as flops (its macro threshold is more than 4,096 bits), so each
+instance is about 9,300 flops with their write-enable and 16:1 read selects (the cell kinds
+of the statistics: 9,287 flops, 11,352 AO21 and 9,302 AND3 cells in the stream). By
+reasoning, not built: one RAM of 2 x TRK_DEPTH words per stream (the beat in the low
+address bit, 8,192 bits: tiled from macros) with the two beats read in consecutive cycles
+(one read for a line completed by its beat 1, whose beat 1 is on the input) would remove
+almost all of them.
+
+soc-cluster parameters: the run of commit ``83c1a61``, started beside the edge-pair run, had
+not finished synthesis after 80 minutes; no figure of it is given here.
+
+The aim for direct transfer (at most 73,745 cells at soc-cluster parameters, half of 147,490)
+is not shown met: the last soc-cluster figure is 115,855 cells
+(``doc/units/direct_transfer.rst``, Measured), from before the last two changes of that
+page.
+
+Hold of edge-pair before placement
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The whole-block run of edge-pair gave ``synth_hold_wns_bc`` -2.0 ps on paths from the memory
+interface's write-back-buffer registers straight into the data pins of its register-file
+macros. The macros' liberty files give a hold constraint of 50 ps on their write pins at
+every slew (``fakeregfile_64x64``: ``hold_rising`` 0.050 ns on ``wdata_in``, ``wen_in`` and
+the address), and before placement a flop's clock-to-output at BC with no wire and an ideal
+clock is a little less. This is a figure of the ideal-clock analysis, not a design error: the
+stock flow's clock-tree stage (``cts.tcl``) runs ``repair_timing`` after the clock tree is
+built, which repairs hold by inserting delay cells on such paths, with the real clock
+latencies of the flops and the macros. A register stage in the RTL would not change it (the
+new register would drive the same pins directly, with the same clock-to-output), so none
+is added. Hold after clock-tree synthesis was not run (see below): the figure stands as
+missed before placement.
+
 What is not run
 ---------------
 
