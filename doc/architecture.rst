@@ -480,7 +480,7 @@ Clients' rules that the home relies on
 --------------------------------------
 
 They are stated in ``doc/coherent_port.rst``; the ones that shape the microarchitecture:
-at most ``CCP_WD_SLOTS`` (2) requests with data outstanding per port; a request's data beats
+at most ``CCP_WD_SLOTS`` (4) requests with data outstanding per port; a request's data beats
 follow on DAT in the order of the requests and carry its txnid; a retried request is resent,
 with its data, after a CREDIT; the client always accepts SNP and RSP and sinks
 DAT within a bounded time; responses and snoop data never wait for a request to be taken.

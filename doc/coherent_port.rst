@@ -346,7 +346,7 @@ Ordering rules
 4. The home stalls REQ only while the port's request queue is full or HN_CTRL.EN = 0; a request
    for which the tracker has no entry is answered RETRY.
 5. WR_DATA beats are sent in the order of the request messages (first sends and credited
-   resends) they belong to. A client has at most ``CCP_WD_SLOTS`` (2) requests with data
+   resends) they belong to. A client has at most ``CCP_WD_SLOTS`` (4) requests with data
    (PutM, PutO, PutV, ATOMIC) outstanding; one counts from its REQ until its PUT_ACK, COMP,
    DATA, RETRY or ERR has arrived.
 6. A client has at most one request per line outstanding (a retried request is outstanding)

@@ -22,8 +22,8 @@ Module                   Function
 ``ehn_ing_crd``          Admission and credit accounting: per-port entry counts, reserved
                          entries, the shared pool and its Put reserve, retried-request and
                          credit counts, the credit grant.
-``ehn_ing_wdata``        One port's client-to-home DAT intake: two write-data slots with
-                         their txnid and two read ports, the completed-slot queue, the
+``ehn_ing_wdata``        One port's client-to-home DAT intake: ``CCP_WD_SLOTS`` write-data
+                         slots with their txnid and two read ports, the completed-slot queue, the
                          snoop-data register.
 ``ehn_ccp_rsp_in``       Client-to-home RSP intake (completions, snoop answers).
 ``ehn_ccp_rsp_out``      Home-to-client RSP output: port decode of the tracker's responses
@@ -69,8 +69,8 @@ entries for victim lines; ``ehn_top`` computes ``TRK_REQ_ENTRIES`` with the trac
 The values follow REQ_ENTRIES.) Each module checks its parameters at elaboration;
 ``ehn_ing_crd`` requires ``SHR >= RSV_PUT + 1``, so TRK_DEPTH must leave at least ``N_CCP + 2``
 request entries. Fixed
-sizes (localparams): request queue depth 4 per port, ``CCP_WD_SLOTS`` = 2 write-data slots per
-port, completed-slot queue depth 2, response queues per port: ``CCP_HRSP_Q_DEPTH`` = 4 each for
+sizes (localparams): request queue depth 4 per port, ``CCP_WD_SLOTS`` = 4 write-data slots per
+port, completed-slot queue depth 4, response queues per port: ``CCP_HRSP_Q_DEPTH`` = 4 each for
 the tracker's responses, the relays and the ingress responses.
 
 Run-time configuration, from the register block (registered there):
@@ -409,11 +409,11 @@ Request queue entries           4 x (opcode 4, txnid 6, addr 40,  236
                                 is_put 1, crd 1, err 1)
 Request queue control           one-hot pointers 4 + 4, count 3,  13
                                 full, not-empty
-Write-data slots                2 x (data 512, byte enables 64,   1168
+Write-data slots                4 x (data 512, byte enables 64,   2336
                                 poison per beat 2, id 6)
-Slot control                    busy 2, fill active, fill drop,   12
-                                fill slot, fill id 6
-Completed-slot queue            entries 2 x 1, control 8          10
+Slot control                    busy 4, fill active, fill drop,   15
+                                fill slot 2, fill id 7
+Completed-slot queue            entries 4 x 2, control about 8    about 16
 Pairing                         match, mismatch                   2
 Snoop-data register             opcode 2, hid 7, beat 1, data     268
                                 256, poison 1, valid 1
@@ -457,7 +457,7 @@ class outstanding                         data), flt_req_illegal
 cdat beat with bad dpar or cpar           kept, marked poisoned, flt_dat_parity
 cdat opcode 3                             taken, dropped, flt_dat_illegal
 WR_DATA beat 0 with id bit 6 set          taken, dropped with its beat 1, flt_dat_illegal
-WR_DATA beat 0 with both slots busy       taken, dropped with its beat 1, flt_dat_illegal
+WR_DATA beat 0 with every slot busy      taken, dropped with its beat 1, flt_dat_illegal
                                           (client broke ordering rule 5)
 WR_DATA beat 0 while beat 1 is expected,  taken, dropped, flt_dat_illegal; the open line
 beat 1 with no line open, or beat 1 whose keeps waiting for its beat 1

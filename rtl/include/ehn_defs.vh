@@ -37,8 +37,12 @@ localparam CCP_GRANT_W        = 3;
 localparam CCP_ACK_W          = 5;    // ack count, 0..16
 localparam CCP_AOP_W          = 4;    // far-atomic operation
 localparam CCP_ASIZE_W        = 1;    // far-atomic operand size
-localparam CCP_WD_SLOTS       = 2;    // write-data slots per port (requests with data in flight)
-localparam CCP_WD_SLOT_W      = 1;
+// Write-data slots per port (requests with data in flight, doc/coherent_port.rst ordering
+// rule 5). A PutM holds its slot from REQ to PUT_ACK, about 18 cycles at an idle home, so a
+// port writes back at most CCP_WD_SLOTS / 18 lines per cycle: four slots let eight ports
+// keep two memory ports' writes busy (one line per two cycles each), where two did not.
+localparam CCP_WD_SLOTS       = 4;
+localparam CCP_WD_SLOT_W      = 2;
 localparam CCP_HRSP_Q_DEPTH   = 4;    // home-to-client RSP queue per port and source
 
 // ---------------------------------------------------------------------------

@@ -62,6 +62,14 @@ module ehn_ing_wdata (
   localparam CS_CNT_W = $clog2(CCP_WD_SLOTS + 1);
   localparam [CCP_DAT_OPC_W-1:0] DATC_ILLEGAL = 2'd3;
 
+  generate
+    if (CCP_WD_SLOTS < 2 || (1 << CCP_WD_SLOT_W) != CCP_WD_SLOTS) begin : g_bad_slots
+      $error(
+          "ehn_ing_wdata: CCP_WD_SLOTS must be a power of 2 (2 or more), CCP_WD_SLOT_W its log2"
+      );
+    end
+  endgenerate
+
   // Core clock and reset
   input wire clk;
   input wire rst_n;
@@ -316,12 +324,48 @@ module ehn_ing_wdata (
     end
   endgenerate
 
-  assign rd_data_o      = wd_slot_data[rd_slot_i*EHN_LINE_W+:EHN_LINE_W];
-  assign rd_be_o        = wd_slot_be[rd_slot_i*EHN_LINE_BE_W+:EHN_LINE_BE_W];
-  assign rd_poison_o    = wd_slot_poison[rd_slot_i];
-  assign op_rd_data_o   = wd_slot_data[op_rd_slot_i*EHN_LINE_W+:EHN_LINE_W];
-  assign op_rd_poison_o = wd_slot_poison[op_rd_slot_i];
-  assign cslot_id_o     = wd_slot_id[cslot_idx_o*CCP_TXN_W+:CCP_TXN_W];
+  // Slot reads: one-hot AND-OR selects, the one-hots decoded as (idx == slot).
+  reg     [   EHN_LINE_W-1:0] wd_rd_data;
+  reg     [EHN_LINE_BE_W-1:0] wd_rd_be;
+  reg                         wd_rd_poison;
+  reg     [   EHN_LINE_W-1:0] wd_op_data;
+  reg                         wd_op_poison;
+  reg     [    CCP_TXN_W-1:0] wd_cs_id;
+  reg                         wd_rd_hit;
+  reg                         wd_op_hit;
+  reg                         wd_cs_hit;
+  integer                     slot_r;
+
+  always @* begin
+    wd_rd_data   = {EHN_LINE_W{1'b0}};
+    wd_rd_be     = {EHN_LINE_BE_W{1'b0}};
+    wd_rd_poison = 1'b0;
+    wd_op_data   = {EHN_LINE_W{1'b0}};
+    wd_op_poison = 1'b0;
+    wd_cs_id     = {CCP_TXN_W{1'b0}};
+    for (slot_r = 0; slot_r < CCP_WD_SLOTS; slot_r = slot_r + 1) begin
+      wd_rd_hit = rd_slot_i == slot_r[CCP_WD_SLOT_W-1:0];
+      wd_op_hit = op_rd_slot_i == slot_r[CCP_WD_SLOT_W-1:0];
+      wd_cs_hit = cslot_idx_o == slot_r[CCP_WD_SLOT_W-1:0];
+      wd_rd_data   = wd_rd_data |
+                     ({EHN_LINE_W{wd_rd_hit}} & wd_slot_data[slot_r*EHN_LINE_W+:EHN_LINE_W]);
+      wd_rd_be     = wd_rd_be |
+                     ({EHN_LINE_BE_W{wd_rd_hit}} &
+                      wd_slot_be[slot_r*EHN_LINE_BE_W+:EHN_LINE_BE_W]);
+      wd_rd_poison = wd_rd_poison | (wd_rd_hit & wd_slot_poison[slot_r]);
+      wd_op_data   = wd_op_data |
+                     ({EHN_LINE_W{wd_op_hit}} & wd_slot_data[slot_r*EHN_LINE_W+:EHN_LINE_W]);
+      wd_op_poison = wd_op_poison | (wd_op_hit & wd_slot_poison[slot_r]);
+      wd_cs_id = wd_cs_id | ({CCP_TXN_W{wd_cs_hit}} & wd_slot_id[slot_r*CCP_TXN_W+:CCP_TXN_W]);
+    end
+  end
+
+  assign rd_data_o      = wd_rd_data;
+  assign rd_be_o        = wd_rd_be;
+  assign rd_poison_o    = wd_rd_poison;
+  assign op_rd_data_o   = wd_op_data;
+  assign op_rd_poison_o = wd_op_poison;
+  assign cslot_id_o     = wd_cs_id;
 
   // -------------------------------------------------------------------------
   // Snoop data: one register stage, payload unchanged apart from poison
