@@ -5,19 +5,21 @@
 // Checks start at the first rising clk that samples rst_n low.
 // Latency: none (checker only). Handshakes: observes the op_* event and the release pulse.
 
-module ehn_at_op_chk (
-  input wire       clk,
-  input wire       rst_n,
+module ehn_at_op_chk #(
+  parameter SLOT_W = 2  // write-data slot index width (CCP_WD_SLOT_W)
+) (
+  input wire              clk,
+  input wire              rst_n,
   // Operand capture event
-  input wire       op_valid_i,
-  input wire [3:0] op_port_i,
-  input wire       op_slot_i,
+  input wire              op_valid_i,
+  input wire [       3:0] op_port_i,
+  input wire [SLOT_W-1:0] op_slot_i,
   // Slot read select and release
-  input wire [3:0] op_wd_port_i,
-  input wire       op_wd_slot_i,
-  input wire       op_rel_valid_i,
-  input wire [3:0] op_rel_port_i,
-  input wire       op_rel_slot_i
+  input wire [       3:0] op_wd_port_i,
+  input wire [SLOT_W-1:0] op_wd_slot_i,
+  input wire              op_rel_valid_i,
+  input wire [       3:0] op_rel_port_i,
+  input wire [SLOT_W-1:0] op_rel_slot_i
 );
 
   reg  chk_rst_seen_q;
@@ -30,9 +32,9 @@ module ehn_at_op_chk (
     end
   end
 
-  reg       cap_q;
-  reg [3:0] cap_port_q;
-  reg       cap_slot_q;
+  reg              cap_q;
+  reg [       3:0] cap_port_q;
+  reg [SLOT_W-1:0] cap_slot_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

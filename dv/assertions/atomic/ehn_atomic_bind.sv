@@ -3,7 +3,9 @@
 // (ln_*), the write-back with its done event (wb_*, done_*) and the old-line return (rt_*).
 // Parameters are those of the bound instance.
 
-bind ehn_atomic ehn_at_op_chk u_op_chk (
+bind ehn_atomic ehn_at_op_chk #(
+  .SLOT_W(CCP_WD_SLOT_W)
+) u_op_chk (
   .clk           (clk),
   .rst_n         (rst_n),
   .op_valid_i    (op_valid_i),
