@@ -428,13 +428,21 @@ address bit, 8,192 bits: tiled from macros) with the two beats read in consecuti
 (one read for a line completed by its beat 1, whose beat 1 is on the input) would remove
 almost all of them.
 
-soc-cluster parameters: the run of commit ``83c1a61``, started beside the edge-pair run, had
-not finished synthesis after 80 minutes; no figure of it is given here.
-
-The aim for direct transfer (at most 73,745 cells at soc-cluster parameters, half of 147,490)
-is not shown met: the last soc-cluster figure is 115,855 cells
-(``doc/units/direct_transfer.rst``, Measured), from before the last two changes of that
-page.
+soc-cluster parameters, the same commit (synthesis of both runs took about 115 minutes on the
+loaded machine; its timing was stopped unfinished, so no slack is given for this run):
+118,942 cells flat, of which 26 macros (``fakeregfile_128x64``: the park RAMs of both memory
+streams and of the lane's park, and the two line RAMs), 24,227.3 um^2 before placement. By
+the hierarchical count (120,683): the table 28,477, the forwarded-data lane 14,634, each
+memory stream and the park 7,942, each coherent slot 4,481, each I/O slot 3,197, the atomic
+line register 2,477, the old-line return 2,415, the top 218. The aim for direct transfer (at
+most 73,745 cells, half of 147,490) is **missed**. The slots are 48,636 cells (each a line
+register of about 600 bits behind a one-hot AND-OR select of 600-bit words from five
+sources, four for an I/O port) and the table 28,477 (four ``TRK_DEPTH``:1 lookups of about
+20 bits, the per-entry room decode against 13 destinations, the entry compares of eight
+event ports); these are what a reduction must address. Not built: one merged source for the
+lane, its park and the old-line return (five sources into a coherent slot would become
+three); its select would sit on the ``ccp_hdat_ready`` path, whose slack at the last timed
+run was +98.2 ps.
 
 Hold of edge-pair before placement
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
