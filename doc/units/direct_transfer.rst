@@ -565,6 +565,11 @@ the repository):
 Measured
 --------
 
+Latest run, of commit ``83c1a61`` (figures and method in ``doc/synthesis.rst``, "Direct
+transfer alone"): soc-cluster parameters 118,942 cells flat (26 macros), aim of at most 73,745
+**missed**; edge-pair parameters 129,972 cells (no macros), 76% of them in the memory stream's
+and the lane's park, whose 4,096-bit RAMs the RAM wrapper keeps as flops. The earlier run:
+
 Cells: the project's synthesis flow (``syn/run_synth.sh``, the stock OpenROAD flow in ASAP7)
 with ``ehn_dtx`` as the top at soc-cluster parameters (N_CCP 8, N_IOP 4 (the default), N_MEM 2,
 TRK_DEPTH 128, PA_W 40), file list ``syn/units/dtx.f`` and parameters
