@@ -428,7 +428,7 @@ address bit, 8,192 bits: tiled from macros) with the two beats read in consecuti
 (one read for a line completed by its beat 1, whose beat 1 is on the input) would remove
 almost all of them.
 
-soc-cluster parameters, the same commit (synthesis of both runs took about 115 minutes on the
+soc-cluster parameters, the same commit (synthesis of both runs took 6,996 s on the
 loaded machine; its timing was stopped unfinished, so no slack is given for this run):
 118,942 cells flat, of which 26 macros (``fakeregfile_128x64``: the park RAMs of both memory
 streams and of the lane's park, and the two line RAMs), 24,227.3 um^2 before placement. By
