@@ -429,8 +429,11 @@ address bit, 8,192 bits: tiled from macros) with the two beats read in consecuti
 almost all of them.
 
 soc-cluster parameters, the same commit (synthesis of both runs took 6,996 s on the
-loaded machine; its timing was stopped unfinished, so no slack is given for this run):
-118,942 cells flat, of which 26 macros (``fakeregfile_128x64``: the park RAMs of both memory
+loaded machine): ``synth_wns_wc`` +235.2 ps (met; worst ``sd_valid_i`` to ``sd_ready_o``,
+port to port, 12 levels), ``synth_wns_bc`` +527.4 ps, TNS 0 at both corners,
+``synth_hold_wns_bc`` -42.8 ps (MISSED: the unit's input ports, minimum input delay 0, straight
+to the line RAMs' macro write pins, no cell between; in ``ehn_top`` these inputs come from the
+protocol engine's action register, the case of the hold paragraph below); 118,942 cells flat, of which 26 macros (``fakeregfile_128x64``: the park RAMs of both memory
 streams and of the lane's park, and the two line RAMs), 24,227.3 um^2 before placement. By
 the hierarchical count (120,683): the table 28,477, the forwarded-data lane 14,634, each
 memory stream and the park 7,942, each coherent slot 4,481, each I/O slot 3,197, the atomic
