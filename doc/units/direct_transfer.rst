@@ -267,9 +267,10 @@ never waits in the stream for its destination: it waits parked in its entry's ow
 - Candidates. An entry may leave when it is complete, not in the pick register or the offer
   stage, and the table's registered *ok* flag of the entry is set: its memory record is decided
   and DROP, or ROUTE and its destination has room. A destination's room flag is registered in
-  the destination: a port's slot is empty, or it is sending its beat 1 on a link that took the
-  previous beat (the slot can take a line offered two cycles later); the atomic line register
-  is empty. A line whose action has not arrived is not a candidate; it waits parked.
+  the destination: a port's slot is empty, or its link took the beat offered in the previous
+  cycle (a moving link: the held line leaves within two cycles, so a line offered three
+  cycles later is taken within its three cycles of offer unless the link stops); the atomic
+  line register is empty. A line whose action has not arrived is not a candidate; it waits parked.
 - Pick. Whenever the pick register is empty or moves on, it takes the line that this cycle's
   beat 1 completes, if that entry's *ok* flag is set; otherwise a round-robin arbiter
   (``ehn_rr_arb``, ``TRK_DEPTH`` requesters) grants one candidate. A beat 1 comes at most every
@@ -281,7 +282,7 @@ never waits in the stream for its destination: it waits parked in its entry's ow
   both park RAMs read the entry; in the offer stage's first cycle the beats are the RAMs'
   outputs (data parity computed there), kept in the stage's registers from then on. A ROUTE
   line requests its destination (registered requests) and leaves when taken; a DROP line
-  leaves at once. A ROUTE line not taken in its second cycle of offer goes back: the stage
+  leaves at once. A ROUTE line not taken in its third cycle of offer goes back: the stage
   empties, the entry stays complete and is picked again later (the arbiter has moved past it).
   ``rd_done`` pulses (registered) the cycle after a line leaves (taken or dropped) and the
   entry's complete flag clears.
@@ -324,7 +325,7 @@ The lane's park is a second instance of the memory stream's module (``ehn_dtx_ms
 (an entry has at most one forward outstanding, so the park never overflows), picked round-robin
 when the table's registered room flag of the entry's destination is set, looked up by the
 entry's destination fields alone (always routed; the forward record has been cleared), and
-offered to the destination for two cycles at a time. It is one more line source of every
+offered to the destination for three cycles at a time. It is one more line source of every
 destination. A stopped destination thus holds the lane for at most four cycles per line, and
 never the owners' DAT links or the other requesters' data.
 
@@ -341,8 +342,15 @@ logic), never on ``md_ready`` or ``sd_ready``. A line's two beats are always con
 link.
 
 Each slot also gives a registered room flag to the memory streams' and the park's picks:
-the slot is empty, or its beat 1 is on a link that took the previous beat (``ready`` registered
-high), so that a line picked now, offered two cycles later, finds the slot free.
+the slot is empty, or its link took the beat offered in the previous cycle (``ready``
+registered high). The table registers the flag once more into the entries' *ok* flags, and a
+line picked from them is offered two cycles after the pick, three cycles after the room
+flag; it stays offered for three cycles. A slot holding a line on a moving link sends that
+line's beat 1 within two cycles and takes the next line then, so lines waiting for one port
+in both streams (each port's lines in random order over the memory ports) are taken about
+one every two cycles, the link's rate. A stopped link lowers the flag while its slot holds a
+line, so no more lines are picked for it; lines picked in the three cycles before it
+stopped are offered and go back.
 
 While ``iso_i[p]`` is high, port p's slot takes lines as usual and discards them beat by beat
 (``ccp_hdat_valid`` low), so the parked lines for an isolated client drain and every read and
@@ -445,9 +453,9 @@ memory row. The ``ok`` flag is registered from the record, so an action written 
 seen by the pick in c+1. Throughput: per memory stream up to one line per cycle out (pick
 register and offer stage), at most one line per two cycles in (one beat per cycle); beats of
 different entries may interleave freely. The lane takes one line per two cycles; each link
-sends one beat per cycle. A slot fed back to back by the streams takes a line about every
-three cycles (its room flag allows a pick when beat 1 is being sent; the pick's line arrives
-two cycles later).
+sends one beat per cycle. A slot fed back to back by the streams takes a line every two
+cycles while lines for it wait in either stream (its room flag stays set while its link
+moves, and an offered line waits up to three cycles for the slot).
 
 Ordering and Stalls
 -------------------
@@ -457,7 +465,7 @@ Ordering and Stalls
   the lane in answer order.
 - The memory stream never stops ``md_*`` (``md_ready`` is constant 1). A line waits parked
   while its action has not been written, while its destination has no room, or after a
-  destination did not take it in two cycles of offer; none of these holds any other line.
+  destination did not take it in three cycles of offer; none of these holds any other line.
 - A forwarded beat 0 waits only for its own port's beat-0 register; a beat 1 for the lane
   (round-robin over the ports and the timeout pick, so every port gets it within N_CCP + 1
   grants while the lane moves).
@@ -482,13 +490,13 @@ Known weaknesses
 ----------------
 
 - A destination that stops taking DAT still costs other traffic something: each of its parked
-  lines is not picked while its slot is full, but a line picked just before the link stopped
-  occupies its stream's offer stage for two cycles, and every forwarded line for it holds the
+  lines is not picked while its slot is full, but a line picked in the three cycles before
+  the link stopped occupies its stream's offer stage for three cycles, and every forwarded line for it holds the
   lane for four cycles on its way to the park. A lane line parked while other sources keep its
   (running) destination busy is delayed by the park's round trip (about five cycles).
-- A slot fed by several sources at once takes about one line per three cycles from the
-  streams and the park (their room flag is registered and their offer comes two cycles after
-  the pick), below the link's one line per two cycles.
+- A port whose lines wait in both streams at once may get offers from both: the slot takes
+  one, and the other waits in its stream's offer stage (up to three cycles, then back to the
+  park), holding that stream's other lines meanwhile.
 - A memory line is delivered one cycle later than when it went straight from the beat-1
   handshake to the slot (the read stage); forwarded data is two cycles later than when beats
   were streamed without assembly.

@@ -5,8 +5,9 @@
 // has room (empty, or its beat 1 is taken in this cycle) and selects its line for the slot.
 // The link sends the slot's beat 0, then beat 1 (a registered beat index), so a line's beats
 // are contiguous and the link runs at one beat per cycle. room_o (registered) tells the
-// streams' picks that a line offered two cycles later will find room. While drop_i is high
-// (an isolated port) the slot discards its lines at one beat per cycle and the link is idle.
+// streams' picks that a line offered three cycles later will find room while the link
+// moves. While drop_i is high (an isolated port) the slot discards its lines at one beat per
+// cycle and the link is idle.
 // Latency: a line taken in cycle c (take_o) has its beat 0 on the link in c+1.
 // Handshakes: req_i/take_o (take_o is a subset of req_i, at most one bit, and depends on
 // out_ready_i); the link is valid/ready, driven from the slot's flops through a 2:1 select
@@ -45,7 +46,7 @@ module ehn_dtx_dq (
   input wire [N_SRC-1:0] req_i;
   input wire [N_SRC*DTX_Q_W-1:0] word_i;
   output wire [N_SRC-1:0] take_o;
-  // Registered: the slot is empty, or its beat 1 is on a link that took the previous beat
+  // Registered: the slot is empty, or the link took the beat it was offered in the last cycle
   output wire room_o;
   // Level: the port is isolated; its lines are discarded at link rate, the link stays idle
   input wire drop_i;
@@ -144,9 +145,14 @@ module ehn_dtx_dq (
   wire [DTX_QB_W-1:0] dq_beat_word = dq_beat_q ? dq_hd[DTX_Q_B1_LSB+:DTX_QB_W] :
                                                  dq_hd[DTX_Q_B0_LSB+:DTX_QB_W];
 
-  // Room for the memory streams' pick: a line picked now is offered two cycles later, when a
-  // slot that is empty or sending beat 1 on a moving link can take it.
-  assign room_o        = ~dq_valid_q | (dq_beat_q & dq_rdy_q);
+  // Room for the memory streams' pick: the table registers it once more, and a line picked
+  // from it is offered two cycles after the pick, so a line is offered three cycles after
+  // room_o and stays offered for three. A slot that is empty, or holds a line on a link
+  // that took its last beat, has room then unless the link stops: the held line's beat 1
+  // leaves within two cycles, and a line another source places meanwhile leaves within
+  // two more. So a port with lines waiting in both streams takes a line about every two
+  // cycles; a stopped link stops the picks for it (room_o low while it holds a line).
+  assign room_o        = ~dq_valid_q | dq_rdy_q;
 
   assign out_valid_o   = dq_valid_q & ~drop_i;
   assign out_txnid_o   = dq_hd[DTX_Q_TXN_LSB+:CCP_TXN_W];

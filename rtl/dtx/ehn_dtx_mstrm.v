@@ -6,7 +6,7 @@
 // stops memory. A round-robin arbiter over the entries picks a complete line whose record is
 // decided and that is dropped or whose destination has room (ok_i, from the table); the pick
 // register looks up the record (outside) and reads both RAMs; the offer stage offers the line
-// to its destination for two cycles and gives it back to the parked set if it is not taken
+// to its destination for three cycles and gives it back to the parked set if it is not taken
 // then, so a destination that stops taking lines never stops the stream. A DROP line leaves
 // at once. A timeout of the offered or picked entry (tmo_*) turns its decision into DROP.
 // Latency: beat 1 taken in cycle c with the entry's ok set: in the pick register from c+1,
@@ -287,8 +287,8 @@ module ehn_dtx_mstrm (
   reg                          ms_o_valid_q;
   reg                          ms_o_valid_d;
   reg                          ms_o_first_q;
-  reg                          ms_o_age_q;
-  reg                          ms_o_age_d;
+  reg  [                  1:0] ms_o_age_q;  // cycles offered before this one, 0 to 2
+  reg  [                  1:0] ms_o_age_d;
   reg                          ms_o_route_q;
   reg  [            N_DST-1:0] ms_o_dest_q;
   reg  [        EHN_BEATS-1:0] ms_o_cpar_q;
@@ -307,12 +307,14 @@ module ehn_dtx_mstrm (
   wire                         ms_o_back;
 
   assign ms_o_kill = tmo_valid_i & (tmo_trk_i == ms_o_trk_q);
-  // A line not taken in its second cycle of offer goes back to the park (its entry stays
-  // complete and is picked again later). A timeout of the offered entry drops it unless it is
-  // taken in that cycle.
+  // A line not taken in its third cycle of offer goes back to the park (its entry stays
+  // complete and is picked again later). Three cycles cover a slot that took another line
+  // in the line's first cycle of offer: that line's beat 1 leaves two cycles later, and the
+  // slot takes the next line in that cycle. A timeout of the offered entry drops it unless
+  // it is taken in that cycle.
   assign ms_o_take = ms_o_valid_q & ms_o_route_q & take_i;
   assign ms_o_drop = ms_o_valid_q & (~ms_o_route_q | (ms_o_kill & ~take_i));
-  assign ms_o_back = ms_o_valid_q & ms_o_route_q & ~take_i & ~ms_o_kill & ms_o_age_q;
+  assign ms_o_back = ms_o_valid_q & ms_o_route_q & ~take_i & ~ms_o_kill & ms_o_age_q[1];
   assign ms_o_free = ~ms_o_valid_q | ms_o_take | ms_o_drop | ms_o_back;
   assign ms_done   = ms_o_take | ms_o_drop;
 
@@ -321,9 +323,9 @@ module ehn_dtx_mstrm (
     ms_o_age_d   = ms_o_age_q;
     if (ms_o_free) begin
       ms_o_valid_d = ms_p_move;
-      ms_o_age_d   = 1'b0;
+      ms_o_age_d   = 2'd0;
     end else begin
-      ms_o_age_d = 1'b1;
+      ms_o_age_d = ms_o_age_q + 2'd1;
     end
   end
 
@@ -331,7 +333,7 @@ module ehn_dtx_mstrm (
     if (!rst_n) begin
       ms_o_valid_q <= 1'b0;
       ms_o_first_q <= 1'b0;
-      ms_o_age_q   <= 1'b0;
+      ms_o_age_q   <= 2'd0;
       ms_o_oh_q    <= {TRK_DEPTH{1'b0}};
     end else begin
       ms_o_valid_q <= ms_o_valid_d;
