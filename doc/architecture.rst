@@ -107,7 +107,7 @@ N_CCP           1 to 16      coherent ports
 N_IOP           1 to 8       I/O-coherent AXI4 slave ports
 N_MEM           1, 2 or 4    AXI4 memory master ports, interleaved by an XOR fold of the
                              line address (``doc/units/memory_interface.rst``)
-TRK_DEPTH       8 to 128,    tracker entries; at least N_CCP + 2 of them hold requests
+TRK_DEPTH       8 to 128,    tracker entries; at least N_CCP + 3 of them hold requests
                 power of 2   (``doc/units/ingress.rst``, admission)
 SF_SETS         16 to 4096,  snoop-filter sets
                 power of 2
@@ -116,6 +116,8 @@ SF_WAYS         2 to 16,     snoop-filter ways
 IOP_DATA_W      64 or 128    I/O port data width
 IOP_ID_W        1 to 8       I/O port AXI ID width
 PA_W            32 to 52     physical address width
+IOP_ADDR_W      PA_W to 64   I/O port AXI address width (default 48); an I/O address at or
+                             above 2^PA_W is answered DECERR (``doc/units/iobridge.rst``)
 CCP_RC_MASK     N_CCP bits   reset value of HN_PORTCFGn.CLASS (bit n set: port n is RC)
 ==============  ===========  ==============================================================
 
@@ -130,8 +132,8 @@ edge-pair      2      1      1      16         64       4        64          2'b
 =============  =====  =====  =====  =========  =======  =======  ==========  ===========
 
 soc-cluster is the main configuration; its snoop filter sits in SRAM macros. edge-pair has one
-MESI-class port (port 0) and one release-consistency port (port 1). Both use PA_W = 40 and
-IOP_ID_W = 4. The configurations are kept in ``rtl/top/configs/<name>.f`` as ``-G`` lines
+MESI-class port (port 0) and one release-consistency port (port 1). Both use PA_W = 40,
+IOP_ADDR_W = 48 and IOP_ID_W = 4. The configurations are kept in ``rtl/top/configs/<name>.f`` as ``-G`` lines
 read by every make target.
 
 Derived widths used below: ``TRK_W = clog2(TRK_DEPTH)``, ``LINE_W = PA_W - 6`` (line

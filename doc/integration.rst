@@ -16,6 +16,7 @@ Instantiation
 
 Parameters and their legal ranges are in ``doc/architecture.rst``; an illegal value stops
 elaboration with a message naming the parameter. ``IOP_DATA_W`` (64 or 128), ``IOP_ID_W``,
+``IOP_ADDR_W`` (48: I/O addresses at or above 2^PA_W are answered DECERR),
 ``PA_W`` and ``CCP_RC_MASK`` have defaults suited to the main configuration.
 
 Sources: ``rtl/ehn_top.f`` lists every synthesizable file with ``+incdir+rtl/include``; paths

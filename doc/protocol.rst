@@ -210,6 +210,10 @@ AT3   any     ATOMIC   EM,O    - 0 -  I, owner none, clr; FGM; Inv others and r;
 AT4   any     ATOMIC   EM,O    - 1 -  illegal
 ====  ======  =======  ======  =====  ======================================================
 
+In PV3 the owner's dirty line (``owner``) is written to memory and the PutV's bytes over it;
+for a PutV of the I/O bridge that writes all 64 bytes, direct transfer drops the owner's line
+instead (the row is the same; ``doc/units/direct_transfer.rst``, forwarded-data routing).
+
 EVICT (home-internal; the requester is the victim entry, never a holder, so H = W = 0)
 
 ====  ======  =======  ======  =====  ======================================================

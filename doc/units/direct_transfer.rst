@@ -220,7 +220,8 @@ GM7, GV2, GV4
 AT3                        DATA (GRANT_NONE), or    the line                   the line
                            the atomic unit's line
                            input when in use
-PV3                        COMP (no DATA)           dropped                    memory
+PV3                        COMP (no DATA)           dropped                    memory; dropped for
+                                                                                a full-line I/O PutV
 recall (``vic_*``)         nothing                  dropped                    memory
 =========================  =======================  =========================  ===============
 
@@ -228,7 +229,9 @@ A SNP_DIRTY answer is written to memory when the record's *write back if dirty* 
 the opcode of the answer's last beat decides (the client sends one opcode for both beats).
 For PV3 this writes the owner's dirty line before the PutV's bytes (the tracker issues the
 PutV's write only after the snoop unit's done, which waits for ``fwd_done``, which waits for the
-``swb`` handshake).
+``swb`` handshake). A full-line I/O PutV (``act_io_full_i``: the I/O bridge's full-line lookup
+of the action's source and txnid, ``doc/units/iobridge.rst``) clears the flag: every byte is
+replaced by the PutV, so the owner's line is dropped and no merge is needed.
 
 Bits per entry: memory record 3 reset flops (decided, route, kill); forward record 7 reset flops
 (pending, route, write back if dirty, recall, answered, timed out, issued); destination fields

@@ -61,22 +61,32 @@ Parameter           Legal range     Meaning
 ``N_IOP``           1 to 8          I/O ports
 ``IOP_DATA_W``      64 or 128       AXI data width (soc-cluster 128, edge-pair 64)
 ``IOP_ID_W``        1 to 8          AXI ID width (4 in both shipped configurations)
-``IOP_ADDR_W``      PA_W to 64      AXI address width; ``ehn_top`` uses PA_W
+``IOP_ADDR_W``      PA_W to 64      AXI address width; ``ehn_top`` passes its own IOP_ADDR_W
+                                    (default 48; 48 in both shipped configurations, PA_W 40)
 ``PA_W``            32 to 52        physical address width
 ``TRK_DEPTH``       8 to 128, pow2  tracker entries (``TRK_W`` hid bits in COMP_ACK events)
 ``IOB_RD_SLOTS``    4 to 32, pow2   read slots per port (default 32)
-``IOB_WR_SLOTS``    2 to 32, pow2   write slots per port (default 8)
-``IOB_RD_BURSTS``   2 to 16, pow2   read bursts outstanding per port (default 8)
-``IOB_WR_BURSTS``   2 to 16, pow2   write bursts outstanding per port (default 8)
+``IOB_WR_SLOTS``    2 to 32, pow2   write slots per port (default 16)
+``IOB_RD_BURSTS``   2 to 32, pow2   read bursts outstanding per port (default 32)
+``IOB_WR_BURSTS``   2 to 32, pow2   write bursts outstanding per port (default 16)
 ==================  ==============  ===========================================================
 
 Every module checks its parameters at elaboration (``$error`` in a generate block).
 
-Sizes: read slots need 32 to cover about 120 cycles of GetV latency at the port's R rate of one
-line per four (128-bit) or eight (64-bit) cycles; a PutV completes without memory latency (COMP
-follows the write-back buffer's acceptance), so eight write slots cover the write path. The
-read-line RAM is IOB_RD_SLOTS x 512 bits and the write-line RAM IOB_WR_SLOTS x 576 bits (data and
-byte enables) per port, each behind ``ehn_ram_2p``.
+Sizes: a port's bandwidth aim is 0.9 of its beat rate, 0.225 lines per cycle at 128 bits
+(0.1125 at 64 bits). A read holds its slot from its split until its last R beat and its row
+until then too: about 120 cycles with the 100-cycle memory of the performance targets (AR
+handshake to split 3 cycles, GetV through the merge, ingress and tracker to the memory AR
+within 6 cycles of its arrival, 100 cycles, the line and its R beats). 0.225 x 120 = 27 slots
+and, for bursts of one line each (the common DMA case), 27 rows: IOB_RD_SLOTS and
+IOB_RD_BURSTS are 32. A write holds its slot from the start of its W beats until its COMP and
+its row from its AW split until its B; a PutV completes without memory latency (COMP follows
+the write-back buffer's acceptance), a loop of roughly 40 to 50 cycles, so 16 slots and 16 rows
+cover 0.225 lines per cycle with margin. The slot index is the txnid's low five bits, so 32 is
+the most of either side. The read-line RAM is IOB_RD_SLOTS x 512 bits and the write-line RAM
+IOB_WR_SLOTS x 576 bits (data and byte enables) per port, each behind ``ehn_ram_2p``.
+Outstanding line requests of all ports together are bounded by the ingress's admission
+accounting (`Connection in ehn_top`_), not by the slots.
 
 Transaction ID of a line request (CCP_TXN_W = 6 bits): bit 5 is 0 for GetV and 1 for PutV,
 bits [4:0] are the slot index. The source is ``{1'b1, port}`` (``SRC_IO_B`` set, the port index
@@ -117,8 +127,12 @@ Group                     Dir   Meaning
                           out   I/O source): ``wd_rd_valid_i``, ``wd_rd_port_i`` (CCP_PORT_W),
                                 ``wd_rd_txnid_i`` (6) in cycle t; ``wd_rd_data_o`` (512) and
                                 ``wd_rd_be_o`` (64) valid in t+1 (synchronous RAM read)
+``fl_*``                  in/   full-line lookup for direct transfer: ``fl_src_i`` (SRC_W),
+                          out   ``fl_txnid_i`` (6); ``fl_full_o``, combinational (`Connection
+                                in ehn_top`_)
 ``flt_proto_o``           out   [N_IOP] registered pulse per burst answered with an error for a
-                                protocol violation or DECERR, and per WLAST disagreement
+                                protocol violation or DECERR, per WLAST disagreement and
+                                per stray response (`Errors and faults`_)
 ``flt_excl_o``            out   [N_IOP] registered pulse per exclusive access (AxLOCK = 1)
 ========================  ====  ==================================================================
 
@@ -130,9 +144,26 @@ Connection in ehn_top
 
 - Ingress: ``iob_req_*`` into the ingress's I/O request input (src, opcode, txnid, addr;
   valid/ready). The ingress gives the request CLASS_RC, arbitration weight 1, and grants it
-  only while HN_CTRL.EN is 1. ``iob_req_full_o`` is not taken, so a full-line PutV is merged
-  like a partial one (the memory bytes are the same; the owner's line is still forwarded and
-  written first).
+  only while HN_CTRL.EN is 1 and its admission accounting has a tracker entry for it: the I/O
+  bridge is one requester there, with its own reservation and a share of the pool under the
+  same rule as a coherent port, GetV in the Get class and PutV in the Put class
+  (``doc/units/ingress.rst``, Admission, retry and credit). The bridge never gets RETRY: a
+  request without an entry is not granted and waits in the merge register, so the ports'
+  request queues and then their splitters stop. The I/O requests of all ports together never
+  take a coherent port's reserved entries. ``iob_req_full_o`` is not taken by the ingress
+  (the request carries no full-line bit into the tracker); the home learns it through the
+  full-line lookup below.
+- Direct transfer, full-line lookup: ``fl_src_i`` and ``fl_txnid_i`` are the protocol
+  engine's action fields (``act_src``, ``act_txnid``); ``fl_full_o`` (combinational, an AND-OR
+  over the ports and that port's write slots) is 1 when the source is an I/O port, the txnid a
+  PutV's, that PutV is outstanding and its line has all 64 byte enables set. It is direct
+  transfer's ``act_io_full_i``. For row PV3 (the line held EM or O: the owner is sent Fwd-GetM
+  and the PutV gets COMP, no DATA) direct transfer then clears the forward record's *write
+  back if dirty* flag: the owner's SNP_DIRTY line is dropped like a SNP_CLEAN one instead of
+  being written to memory before the PutV's bytes, so the full-line write skips the merge (one
+  memory write instead of two, and the PutV's write no longer waits for the owner's line to
+  enter the write-back buffer). The owner is still invalidated through the Fwd-GetM and its
+  answer still completes the forward; a partial PutV is merged as before.
 - Tracker, responses: the tracker's ``rsp_*`` register carries ``rsp_io`` (the entry's
   requester has SRC_IO_B set); ``ehn_top`` gives such a response to ``hrsp_*``
   (``hrsp_port_i`` = ``rsp_port``, the I/O port) and answers the tracker's ``rsp_ready`` with
@@ -147,8 +178,12 @@ Connection in ehn_top
   bridge never stalls it.
 - Tracker, completions: ``cack_*`` into the tracker's ``iob_cack_*`` intake beside the coherent
   ports' ``comp_*``.
-- Faults: ``flt_proto_o`` and ``flt_excl_o`` of all ports are ORed into FLT_IOP_PROTO (the
-  record's port field is not yet filled: zero).
+- Faults: ``flt_proto_o | flt_excl_o`` per port is the safety unit's ``iop_proto_i``
+  [N_IOP]; the FLT_IOP_PROTO record names the lowest I/O port with an event as the requester
+  {1, port} (``doc/units/safety.rst``).
+- Address width: ``ehn_top`` has the parameter IOP_ADDR_W (PA_W to 64, default 48) and its
+  I/O address ports are that wide, so an address at or above 2^PA_W reaches the decoder and is
+  answered DECERR (`Burst handling`_).
 
 All of the above is connected in this revision.
 
@@ -167,8 +202,8 @@ not served; FIXED with AxLEN = 0 is served as INCR)
 WRAP with AxLEN not 1, 3, 7 or 15, or AxADDR not aligned   SLVERR     none         flt_proto
 to the transfer size
 INCR crossing a 4 KiB boundary                             SLVERR     none         flt_proto
-AxADDR bits at or above PA_W not zero (only possible       DECERR     none         flt_proto
-with IOP_ADDR_W > PA_W)
+AxADDR bits at or above PA_W not zero (outside the         DECERR     none         flt_proto
+physical range; IOP_ADDR_W > PA_W)
 exclusive access (AxLOCK = 1)                              OKAY, as   as normal    flt_excl
                                                            a normal
                                                            access
@@ -202,7 +237,7 @@ RSPH_ERR on ``hrsp_*`` (no COMP_ACK follows RSPH_ERR).
 
 Write flow: W beats are assembled into a line register (512 data bits and 64 byte enables,
 cleared per piece); with the piece's last beat the line is written into the piece's slot of the
-write-line RAM and its PutV is queued. A PutV is thus requested only when its data is complete:
+write-line RAM, with its full-line flag (all 64 byte enables set), and its PutV is queued. A PutV is thus requested only when its data is complete:
 the tracker never waits for an AXI master. COMP frees the slot; ERR frees it and makes the
 burst's BRESP SLVERR. A burst's B is sent when all its pieces are answered. W beats are framed
 by AWLEN (AXI4 has no write interleaving): a WLAST that disagrees pulses ``flt_proto_o`` and
@@ -282,12 +317,21 @@ Known weaknesses of the built part
   (``dv/assertions``, ``ehn_axi4_chk`` with ``MASTER_RULES`` 0) asserts the slave's rules;
   the master's burst-form and WLAST rules are not asserted there because the bridge answers
   their violations as specified above.
-- The ingress does not count the bridge's requests in its admission accounting
-  (``doc/units/ingress.rst``): many I/O requests can fill the tracker's request entries and
-  stall coherent admissions until they free.
+- Tracker entries bound the I/O bandwidth: a GetV holds its entry about 113 cycles (admission
+  to COMP_ACK), so 0.9 lines per cycle of reads needs about 102 entries, while the I/O
+  requester may hold at most its reservation and the Get pool (97 of soc-cluster's 124
+  request entries, 11 of edge-pair's 14: 0.86 and 0.097 lines per cycle at most, by that
+  count; the figures measured are under Built so far).
 - Timing, by gate count only (not synthesized): the R sender's grant path (the registered
-  answer requests and their masks, the ordering table's arbiter, the row and slot AND-OR
-  selects, the slot index encoder) is about 24 gate levels, at the edge of what 500 MHz allows.
+  answer requests and their masks, the ordering table's arbiter over IOB_RD_BURSTS = 32 rows,
+  the row and slot AND-OR selects over 32 rows of 32 slots, the slot index encoder) is about
+  25 gate levels by that count, past the about 20 that 500 MHz allows: registering the grant
+  (one cycle more from a piece's completion to RVALID) is the fix if synthesis confirms it.
+  The ID-head flags are registered (not an OR of each row's dependency vector in the grant
+  path).
+- Area: at IOB_RD_BURSTS 32 the read side's row head vectors are 32 x 32 flops and the
+  ordering table's dependency matrix 32 x 32 flops per port; IOB_WR_SLOTS 16 makes the
+  write-line RAM 16 x 576 bits in flop tiles (9,216 flops per port, no macro below 32 rows).
 - One piece per row is sent at a time; two pieces of one burst are a cycle apart on R.
 - The write side assembles one piece at a time per port; a PutV whose request queue is full
   holds W at the piece's last beat.
@@ -303,9 +347,25 @@ Errors and faults
 Answers: SLVERR for poisoned GetV data and for an RSPH_ERR answer; SLVERR or DECERR for the
 bursts of the table above. Fault events (registered one-cycle pulses per port, ORed into
 FLT_IOP_PROTO in ``ehn_top``): ``flt_proto_o`` for the table's protocol errors and DECERR and
-for a WLAST disagreement; ``flt_excl_o`` for exclusive accesses. A COMP, ERR or DATA whose txnid
-names a slot without an outstanding request of that kind is ignored (the home does not send
-one); it is not yet reported.
+for a WLAST disagreement, and for each stray response; ``flt_excl_o`` for exclusive accesses.
+
+Stray responses (the home sends none; the checks keep one from corrupting another burst):
+
+- Line data on ``dat_*`` whose txnid is not a read slot's (bit 5 set) or names a read slot
+  that waits for no line (free, or its line or ERR already in): dropped whole (no RAM row
+  written, no slot changed, no COMP_ACK) and reported. A read slot waits from its piece's
+  allocation, if the piece sends a GetV, until the line's beat 1 or an ERR.
+- RSPH_ERR for a GetV txnid naming a read slot that waits for nothing: dropped and reported.
+- RSPH_COMP or RSPH_ERR for a PutV txnid naming a write slot without an outstanding PutV (a
+  PutV is outstanding from the write of its line into the slot until its COMP or ERR), or
+  whose txnid bits between the slot index and bit 5 are not zero: dropped (no slot freed, no
+  burst counted) and reported.
+- RSPH_COMP for a GetV txnid, or any other opcode for an I/O port: dropped and reported.
+- A response whose port index is N_IOP or above names no port and is dropped unreported (the
+  tracker takes the port from the entry's source, which the bridge set).
+
+Each report is a one-cycle pulse on that port's ``flt_proto_o`` in the cycle after the
+response (registered in the side, or in ``ehn_iob``'s response decode).
 
 Built so far
 ------------

@@ -156,6 +156,7 @@ module ehn_top_bind (
   parameter IOP_DATA_W = 128;
   parameter IOP_ID_W = 4;
   parameter PA_W = 40;
+  parameter IOP_ADDR_W = 48;
 
   `include "ehn_defs.vh"
   `include "ehn_regmap.vh"
@@ -226,7 +227,7 @@ module ehn_top_bind (
   input wire [N_CCP-1:0] ccp_cdat_cpar_i;
   // I/O ports: AXI4 slaves
   input wire [N_IOP*IOP_ID_W-1:0] iop_awid_i;
-  input wire [N_IOP*PA_W-1:0] iop_awaddr_i;
+  input wire [N_IOP*IOP_ADDR_W-1:0] iop_awaddr_i;
   input wire [N_IOP*AXI_LEN_W-1:0] iop_awlen_i;
   input wire [N_IOP*AXI_SIZE_W-1:0] iop_awsize_i;
   input wire [N_IOP*AXI_BURST_W-1:0] iop_awburst_i;
@@ -246,7 +247,7 @@ module ehn_top_bind (
   input wire [N_IOP-1:0] iop_bvalid_o;
   input wire [N_IOP-1:0] iop_bready_i;
   input wire [N_IOP*IOP_ID_W-1:0] iop_arid_i;
-  input wire [N_IOP*PA_W-1:0] iop_araddr_i;
+  input wire [N_IOP*IOP_ADDR_W-1:0] iop_araddr_i;
   input wire [N_IOP*AXI_LEN_W-1:0] iop_arlen_i;
   input wire [N_IOP*AXI_SIZE_W-1:0] iop_arsize_i;
   input wire [N_IOP*AXI_BURST_W-1:0] iop_arburst_i;
@@ -445,23 +446,23 @@ module ehn_top_bind (
   // not asserted here; the slave's are (valid held, payload stable, B after the write, R
   // only for an outstanding read, in order per ID, RLAST on beat ARLEN+1). RD_DEPTH covers
   // the reads a port takes before it stalls AR: its two-entry skid, the decoded burst and
-  // IOB_RD_BURSTS (8) ordering rows, all of one ID at worst.
+  // IOB_RD_BURSTS (32) ordering rows, all of one ID at worst.
   // -------------------------------------------------------------------------
   generate
     for (n = 0; n < N_IOP; n = n + 1) begin : g_iop
       ehn_axi4_chk #(
         .ID_W        (IOP_ID_W),
-        .ADDR_W      (PA_W),
+        .ADDR_W      (IOP_ADDR_W),
         .DATA_W      (IOP_DATA_W),
         .USER_W      (1),
         .AW_DEPTH    (32),
-        .RD_DEPTH    (16),
+        .RD_DEPTH    (64),
         .MASTER_RULES(0)
       ) u_iop_chk (
         .clk    (clk),
         .rst_n  (core_rst_n),
         .awid   (iop_awid_i[n*IOP_ID_W+:IOP_ID_W]),
-        .awaddr (iop_awaddr_i[n*PA_W+:PA_W]),
+        .awaddr (iop_awaddr_i[n*IOP_ADDR_W+:IOP_ADDR_W]),
         .awlen  (iop_awlen_i[n*AXI_LEN_W+:AXI_LEN_W]),
         .awsize (iop_awsize_i[n*AXI_SIZE_W+:AXI_SIZE_W]),
         .awburst(iop_awburst_i[n*AXI_BURST_W+:AXI_BURST_W]),
@@ -482,7 +483,7 @@ module ehn_top_bind (
         .bvalid (iop_bvalid_o[n]),
         .bready (iop_bready_i[n]),
         .arid   (iop_arid_i[n*IOP_ID_W+:IOP_ID_W]),
-        .araddr (iop_araddr_i[n*PA_W+:PA_W]),
+        .araddr (iop_araddr_i[n*IOP_ADDR_W+:IOP_ADDR_W]),
         .arlen  (iop_arlen_i[n*AXI_LEN_W+:AXI_LEN_W]),
         .arsize (iop_arsize_i[n*AXI_SIZE_W+:AXI_SIZE_W]),
         .arburst(iop_arburst_i[n*AXI_BURST_W+:AXI_BURST_W]),
@@ -534,7 +535,8 @@ bind ehn_top ehn_top_bind #(
   .TRK_DEPTH (TRK_DEPTH),
   .IOP_DATA_W(IOP_DATA_W),
   .IOP_ID_W  (IOP_ID_W),
-  .PA_W      (PA_W)
+  .PA_W      (PA_W),
+  .IOP_ADDR_W(IOP_ADDR_W)
 ) u_ehn_top_bind (
   .clk               (clk),
   .core_rst_n        (core_rst_n),

@@ -41,6 +41,7 @@ module ehn_tb (
   parameter IOP_DATA_W = 128;
   parameter IOP_ID_W = 4;
   parameter PA_W = 40;
+  parameter IOP_ADDR_W = 48;
   parameter [N_CCP-1:0] CCP_RC_MASK = {N_CCP{1'b0}};
 
   `include "ehn_defs.vh"
@@ -131,7 +132,7 @@ module ehn_tb (
   wire [               N_CCP-1:0] ccp_cdat_cpar;
 
   wire [      N_IOP*IOP_ID_W-1:0] dut_iop_awid;
-  wire [          N_IOP*PA_W-1:0] dut_iop_awaddr;
+  wire [    N_IOP*IOP_ADDR_W-1:0] dut_iop_awaddr;
   wire [     N_IOP*AXI_LEN_W-1:0] dut_iop_awlen;
   wire [    N_IOP*AXI_SIZE_W-1:0] dut_iop_awsize;
   wire [   N_IOP*AXI_BURST_W-1:0] dut_iop_awburst;
@@ -151,7 +152,7 @@ module ehn_tb (
   wire [               N_IOP-1:0] dut_iop_bvalid;
   wire [               N_IOP-1:0] dut_iop_bready;
   wire [      N_IOP*IOP_ID_W-1:0] dut_iop_arid;
-  wire [          N_IOP*PA_W-1:0] dut_iop_araddr;
+  wire [    N_IOP*IOP_ADDR_W-1:0] dut_iop_araddr;
   wire [     N_IOP*AXI_LEN_W-1:0] dut_iop_arlen;
   wire [    N_IOP*AXI_SIZE_W-1:0] dut_iop_arsize;
   wire [   N_IOP*AXI_BURST_W-1:0] dut_iop_arburst;
@@ -349,7 +350,7 @@ module ehn_tb (
   generate
     for (i = 0; i < N_IOP; i = i + 1) begin : g_iop
       reg  [   IOP_ID_W-1:0] iop_awid;
-      reg  [       PA_W-1:0] iop_awaddr;
+      reg  [ IOP_ADDR_W-1:0] iop_awaddr;
       reg  [  AXI_LEN_W-1:0] iop_awlen;
       reg  [ AXI_SIZE_W-1:0] iop_awsize;
       reg  [AXI_BURST_W-1:0] iop_awburst;
@@ -369,7 +370,7 @@ module ehn_tb (
       wire                   iop_bvalid;
       reg                    iop_bready;
       reg  [   IOP_ID_W-1:0] iop_arid;
-      reg  [       PA_W-1:0] iop_araddr;
+      reg  [ IOP_ADDR_W-1:0] iop_araddr;
       reg  [  AXI_LEN_W-1:0] iop_arlen;
       reg  [ AXI_SIZE_W-1:0] iop_arsize;
       reg  [AXI_BURST_W-1:0] iop_arburst;
@@ -387,7 +388,7 @@ module ehn_tb (
       reg                    iop_rready;
 
       assign dut_iop_awid[i*IOP_ID_W+:IOP_ID_W]          = iop_awid;
-      assign dut_iop_awaddr[i*PA_W+:PA_W]                = iop_awaddr;
+      assign dut_iop_awaddr[i*IOP_ADDR_W+:IOP_ADDR_W]    = iop_awaddr;
       assign dut_iop_awlen[i*AXI_LEN_W+:AXI_LEN_W]       = iop_awlen;
       assign dut_iop_awsize[i*AXI_SIZE_W+:AXI_SIZE_W]    = iop_awsize;
       assign dut_iop_awburst[i*AXI_BURST_W+:AXI_BURST_W] = iop_awburst;
@@ -407,7 +408,7 @@ module ehn_tb (
       assign iop_bvalid                                  = dut_iop_bvalid[i];
       assign dut_iop_bready[i]                           = iop_bready;
       assign dut_iop_arid[i*IOP_ID_W+:IOP_ID_W]          = iop_arid;
-      assign dut_iop_araddr[i*PA_W+:PA_W]                = iop_araddr;
+      assign dut_iop_araddr[i*IOP_ADDR_W+:IOP_ADDR_W]    = iop_araddr;
       assign dut_iop_arlen[i*AXI_LEN_W+:AXI_LEN_W]       = iop_arlen;
       assign dut_iop_arsize[i*AXI_SIZE_W+:AXI_SIZE_W]    = iop_arsize;
       assign dut_iop_arburst[i*AXI_BURST_W+:AXI_BURST_W] = iop_arburst;
@@ -525,6 +526,7 @@ module ehn_tb (
     .IOP_DATA_W (IOP_DATA_W),
     .IOP_ID_W   (IOP_ID_W),
     .PA_W       (PA_W),
+    .IOP_ADDR_W (IOP_ADDR_W),
     .CCP_RC_MASK(CCP_RC_MASK)
   ) u_dut (
     .clk               (clk),

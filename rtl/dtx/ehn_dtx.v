@@ -35,6 +35,7 @@ module ehn_dtx (
   act_grant_i,
   act_ack_cnt_i,
   act_fwd_port_i,
+  act_io_full_i,
   vic_valid_i,
   vic_trk_i,
   vic_line_i,
@@ -151,6 +152,9 @@ module ehn_dtx (
   input wire [CCP_GRANT_W-1:0] act_grant_i;
   input wire [CCP_ACK_W-1:0] act_ack_cnt_i;
   input wire [CCP_PORT_W-1:0] act_fwd_port_i;  // the forward's target (with act_fwd_i)
+  // The action's requester is an I/O port whose PutV writes the whole line (the I/O
+  // bridge's full-line lookup of act_src_i and act_txnid_i, combinational)
+  input wire act_io_full_i;
   // Back-invalidation recall (event): the answer to hid vic_trk goes to memory if dirty
   input wire vic_valid_i;
   input wire [TRK_W-1:0] vic_trk_i;
@@ -308,7 +312,9 @@ module ehn_dtx (
   assign dtx_wr_fwd = (act_fwd_i != SNPK_NONE);
   assign dtx_fwd_data = (act_data_src_i == DSRC_OWNER) & (act_rsp_i == RSPK_DATA);
   assign dtx_wr_fwd_route = dtx_fwd_data & dtx_dst_ok;
-  assign dtx_wr_fwd_wb = act_snp_wb_i | ~dtx_fwd_data;
+  // A forward without data to the requester writes a dirty line to memory (PV3: merged under
+  // the PutV's bytes), except for a full-line I/O PutV, whose write replaces every byte.
+  assign dtx_wr_fwd_wb = act_snp_wb_i | (~dtx_fwd_data & ~(dtx_iop_src & act_io_full_i));
   assign dtx_wr_info = {
     dtx_kind, act_src_i[CCP_PORT_W-1:0], act_txnid_i, act_grant_i, act_ack_cnt_i
   };

@@ -83,6 +83,10 @@ module ehn_iob (
   wd_rd_txnid_i,
   wd_rd_data_o,
   wd_rd_be_o,
+  // Full-line lookup for direct transfer
+  fl_src_i,
+  fl_txnid_i,
+  fl_full_o,
   // Fault events, per port
   flt_proto_o,
   flt_excl_o
@@ -95,9 +99,9 @@ module ehn_iob (
   parameter PA_W = 40;  // physical address width, 32 to 52
   parameter TRK_DEPTH = 128;  // tracker entries, power of 2 from 8 to 128
   parameter IOB_RD_SLOTS = 32;  // read slots per port, power of 2 from 4 to 32
-  parameter IOB_RD_BURSTS = 8;  // outstanding read bursts per port, power of 2 from 2 to 16
-  parameter IOB_WR_SLOTS = 8;  // write slots per port, power of 2 from 2 to 32
-  parameter IOB_WR_BURSTS = 8;  // outstanding write bursts per port, power of 2 from 2 to 16
+  parameter IOB_RD_BURSTS = 32;  // outstanding read bursts per port, power of 2 from 2 to 32
+  parameter IOB_WR_SLOTS = 16;  // write slots per port, power of 2 from 2 to 32
+  parameter IOB_WR_BURSTS = 16;  // outstanding write bursts per port, power of 2 from 2 to 32
 
   // The shared include declares every project constant; a module uses a few of them.
   /* verilator lint_off UNUSEDPARAM */
@@ -174,6 +178,9 @@ module ehn_iob (
   input wire [CCP_TXN_W-1:0] wd_rd_txnid_i;
   output wire [EHN_LINE_W-1:0] wd_rd_data_o;  // one cycle after wd_rd_valid_i
   output wire [EHN_LINE_BE_W-1:0] wd_rd_be_o;
+  input wire [SRC_W-1:0] fl_src_i;  // requester of the lookup (an I/O port: SRC_IO_B set)
+  input wire [CCP_TXN_W-1:0] fl_txnid_i;
+  output wire fl_full_o;  // that port's PutV txnid is outstanding and writes all 64 bytes
   output wire [N_IOP-1:0] flt_proto_o;
   output wire [N_IOP-1:0] flt_excl_o;
 
@@ -200,9 +207,14 @@ module ehn_iob (
   wire [       N_IOP*LINE_W-1:0] iob_wq_line;
   wire [              N_IOP-1:0] iob_wq_full;
   wire [              N_IOP-1:0] iob_cmp_valid;
+  wire [              N_IOP-1:0] iob_hrsp_stray;  // a response the port cannot take
+  reg  [              N_IOP-1:0] iob_hrsp_stray_q;
+  wire [              N_IOP-1:0] iob_port_flt;
   wire [              N_IOP-1:0] iob_wd_sel;
   wire [   N_IOP*EHN_LINE_W-1:0] iob_wd_data;
   wire [N_IOP*EHN_LINE_BE_W-1:0] iob_wd_be;
+  wire [              N_IOP-1:0] iob_fl_full;
+  wire [              N_IOP-1:0] iob_fl_sel;
 
   // A GetV (txnid bit 5 clear) answered RSPH_ERR goes to the read side; a PutV (bit 5 set)
   // answered RSPH_COMP or RSPH_ERR to the write side. Both take it as an event.
@@ -214,9 +226,24 @@ module ehn_iob (
       assign iob_cmp_valid[p] = hrsp_valid_i && (hrsp_port_i == p) &&
           ((hrsp_opcode_i == RSPH_COMP) || (hrsp_opcode_i == RSPH_ERR)) &&
           hrsp_txnid_i[CCP_TXN_W-1];
+      // RSPH_COMP for a GetV, or an opcode other than COMP and ERR: no slot takes it.
+      assign iob_hrsp_stray[p] = hrsp_valid_i && (hrsp_port_i == p) &&
+          !iob_err_valid[p] && !iob_cmp_valid[p];
       assign iob_wd_sel[p] = wd_rd_port_i == p;
+      assign iob_fl_sel[p] = fl_src_i[SRC_IO_B] && (fl_src_i[CCP_PORT_W-1:0] == p);
     end
   endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      iob_hrsp_stray_q <= {N_IOP{1'b0}};
+    end else begin
+      iob_hrsp_stray_q <= iob_hrsp_stray;
+    end
+  end
+
+  // The ports' events and the stray responses of each port: one registered pulse per cycle.
+  assign flt_proto_o = iob_port_flt | iob_hrsp_stray_q;
 
   generate
     for (p = 0; p < N_IOP; p = p + 1) begin : g_port
@@ -291,7 +318,9 @@ module ehn_iob (
         .wd_rd_txnid_i (wd_rd_txnid_i),
         .wd_rd_data_o  (iob_wd_data[p*EHN_LINE_W+:EHN_LINE_W]),
         .wd_rd_be_o    (iob_wd_be[p*EHN_LINE_BE_W+:EHN_LINE_BE_W]),
-        .flt_proto_o   (flt_proto_o[p]),
+        .fl_txnid_i    (fl_txnid_i),
+        .fl_full_o     (iob_fl_full[p]),
+        .flt_proto_o   (iob_port_flt[p]),
         .flt_excl_o    (flt_excl_o[p])
       );
     end
@@ -429,6 +458,9 @@ module ehn_iob (
   end
 
   assign wd_rd_data_o = wd_data;
+
+  // Full-line lookup: combinational, an AND-OR over the ports.
+  assign fl_full_o    = |(iob_fl_sel & iob_fl_full);
   assign wd_rd_be_o   = wd_be;
 
   // -------------------------------------------------------------------------

@@ -16,7 +16,7 @@
 
 module ehn_iob_ord #(
   parameter IOP_ID_W = 4,  // AXI ID width, 1 to 8
-  parameter N_ROWS   = 8   // outstanding bursts, power of 2 from 2 to 16
+  parameter N_ROWS   = 8   // outstanding bursts, power of 2 from 2 to 32
 ) (
   input  wire                clk,
   input  wire                rst_n,
@@ -40,8 +40,8 @@ module ehn_iob_ord #(
     if (IOP_ID_W < 1 || IOP_ID_W > 8) begin : g_bad_id_w
       $error("ehn_iob_ord: IOP_ID_W must be 1 to 8");
     end
-    if (N_ROWS < 2 || N_ROWS > 16 || (N_ROWS & (N_ROWS - 1)) != 0) begin : g_bad_rows
-      $error("ehn_iob_ord: N_ROWS must be a power of 2 from 2 to 16");
+    if (N_ROWS < 2 || N_ROWS > 32 || (N_ROWS & (N_ROWS - 1)) != 0) begin : g_bad_rows
+      $error("ehn_iob_ord: N_ROWS must be a power of 2 from 2 to 32");
     end
   endgenerate
 
@@ -57,7 +57,8 @@ module ehn_iob_ord #(
   reg     [  N_ROWS*N_ROWS-1:0] ord_dep_d;
   reg     [         N_ROWS-1:0] ord_same_id;  // valid rows with the allocated burst's ID
   wire    [         N_ROWS-1:0] ord_alloc;  // one-hot row written this cycle
-  reg     [         N_ROWS-1:0] ord_head;
+  reg     [         N_ROWS-1:0] ord_head_d;
+  reg     [         N_ROWS-1:0] ord_head_q;  // valid and no older row of the same ID
   integer                       ord_r;
 
   assign ord_alloc = alloc_row_o & {N_ROWS{alloc_valid_i}};
@@ -83,9 +84,11 @@ module ehn_iob_ord #(
     end
   end
 
+  // The head flags are registered from the next-state rows, so the answer choice starts
+  // from a register and not from an N_ROWS-wide OR of each dependency vector.
   always @* begin
     for (ord_r = 0; ord_r < N_ROWS; ord_r = ord_r + 1) begin
-      ord_head[ord_r] = ord_valid_q[ord_r] && !(|ord_dep_q[ord_r*N_ROWS+:N_ROWS]);
+      ord_head_d[ord_r] = ord_valid_d[ord_r] && !(|ord_dep_d[ord_r*N_ROWS+:N_ROWS]);
     end
   end
 
@@ -93,9 +96,11 @@ module ehn_iob_ord #(
     if (!rst_n) begin
       ord_valid_q <= {N_ROWS{1'b0}};
       ord_dep_q   <= {(N_ROWS * N_ROWS) {1'b0}};
+      ord_head_q  <= {N_ROWS{1'b0}};
     end else begin
       ord_valid_q <= ord_valid_d;
       ord_dep_q   <= ord_dep_d;
+      ord_head_q  <= ord_head_d;
     end
   end
 
@@ -109,7 +114,7 @@ module ehn_iob_ord #(
   end
 
   assign valid_o = ord_valid_q;
-  assign head_o  = ord_head;
+  assign head_o  = ord_head_q;
 
   // -------------------------------------------------------------------------
   // Next empty row, registered
@@ -154,7 +159,7 @@ module ehn_iob_ord #(
   ) u_arb (
     .clk      (clk),
     .rst_n    (rst_n),
-    .req_i    (ans_req_i & ord_head),
+    .req_i    (ans_req_i & ord_head_q),
     .take_i   (ans_take_i),
     .gnt_o    (ans_gnt_o),
     .gnt_idx_o(ord_gnt_idx)

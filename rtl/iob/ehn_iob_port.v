@@ -75,6 +75,8 @@ module ehn_iob_port (
   wd_rd_txnid_i,
   wd_rd_data_o,
   wd_rd_be_o,
+  fl_txnid_i,
+  fl_full_o,
   // Fault events
   flt_proto_o,
   flt_excl_o
@@ -86,9 +88,9 @@ module ehn_iob_port (
   parameter PA_W = 40;  // physical address width, 32 to 52
   parameter TRK_DEPTH = 128;  // tracker entries
   parameter RD_SLOTS = 32;  // read slots
-  parameter RD_BURSTS = 8;  // outstanding read bursts
-  parameter WR_SLOTS = 8;  // write slots
-  parameter WR_BURSTS = 8;  // outstanding write bursts
+  parameter RD_BURSTS = 32;  // outstanding read bursts
+  parameter WR_SLOTS = 16;  // write slots
+  parameter WR_BURSTS = 16;  // outstanding write bursts
 
   // The shared include declares every project constant; a module uses a few of them.
   /* verilator lint_off UNUSEDPARAM */
@@ -162,6 +164,8 @@ module ehn_iob_port (
   input wire [CCP_TXN_W-1:0] wd_rd_txnid_i;
   output wire [EHN_LINE_W-1:0] wd_rd_data_o;
   output wire [EHN_LINE_BE_W-1:0] wd_rd_be_o;
+  input wire [CCP_TXN_W-1:0] fl_txnid_i;  // full-line lookup (combinational)
+  output wire fl_full_o;
   output wire flt_proto_o;  // protocol-error or DECERR burst, WLAST disagreement
   output wire flt_excl_o;  // exclusive access, either channel
 
@@ -178,6 +182,8 @@ module ehn_iob_port (
   wire [                 1:0] prt_ax_lock;
   wire [                 1:0] prt_flt_proto;
   wire                        prt_flt_wlast;
+  wire                        prt_flt_rd_stray;  // stray line data or ERR on the read side
+  wire                        prt_flt_wr_stray;  // stray COMP or ERR on the write side
   wire [                 1:0] prt_flt_excl;
   // Line pieces of each channel
   wire [                 1:0] prt_pc_valid;
@@ -200,7 +206,7 @@ module ehn_iob_port (
   assign prt_ax_lock  = {awlock_i, arlock_i};
   assign arready_o    = prt_ax_ready[0];
   assign awready_o    = prt_ax_ready[1];
-  assign flt_proto_o  = |{prt_flt_proto, prt_flt_wlast};
+  assign flt_proto_o  = |{prt_flt_proto, prt_flt_wlast, prt_flt_rd_stray, prt_flt_wr_stray};
   assign flt_excl_o   = |prt_flt_excl;
 
   genvar ch;
@@ -318,6 +324,7 @@ module ehn_iob_port (
     .err_txnid_i (err_txnid_i),
     .cack_valid_o(cack_valid_o),
     .cack_trk_o  (cack_trk_o),
+    .flt_stray_o (prt_flt_rd_stray),
     .rid_o       (rid_o),
     .rdata_o     (rdata_o),
     .rresp_o     (rresp_o),
@@ -365,11 +372,14 @@ module ehn_iob_port (
     .rd_txnid_i (wd_rd_txnid_i),
     .rd_data_o  (wd_rd_data_o),
     .rd_be_o    (wd_rd_be_o),
+    .fl_txnid_i (fl_txnid_i),
+    .fl_full_o  (fl_full_o),
     .bid_o      (bid_o),
     .bresp_o    (bresp_o),
     .bvalid_o   (bvalid_o),
     .bready_i   (bready_i),
-    .flt_wlast_o(prt_flt_wlast)
+    .flt_wlast_o(prt_flt_wlast),
+    .flt_stray_o(prt_flt_wr_stray)
   );
 
 endmodule

@@ -46,6 +46,8 @@ module ehn_iob_rd (
   // COMP_ACK event
   cack_valid_o,
   cack_trk_o,
+  // Stray line data or ERR (no GetV outstanding in the named slot)
+  flt_stray_o,
   // AXI4 read data channel
   rid_o,
   rdata_o,
@@ -60,7 +62,7 @@ module ehn_iob_rd (
   parameter PA_W = 40;  // physical address width, 32 to 52
   parameter TRK_DEPTH = 128;  // tracker entries, power of 2 from 8 to 128
   parameter RD_SLOTS = 32;  // read slots, power of 2 from 4 to 32
-  parameter RD_BURSTS = 8;  // outstanding read bursts, power of 2 from 2 to 16
+  parameter RD_BURSTS = 32;  // outstanding read bursts, power of 2 from 2 to 32
 
   // The shared include declares every project constant; a module uses a few of them.
   /* verilator lint_off UNUSEDPARAM */
@@ -105,6 +107,7 @@ module ehn_iob_rd (
   input wire [CCP_TXN_W-1:0] err_txnid_i;
   output wire cack_valid_o;
   output wire [TRK_W-1:0] cack_trk_o;
+  output wire flt_stray_o;  // registered pulse
   output wire [IOP_ID_W-1:0] rid_o;
   output wire [IOP_DATA_W-1:0] rdata_o;
   output wire [AXI_RESP_W-1:0] rresp_o;
@@ -116,8 +119,8 @@ module ehn_iob_rd (
     if (RD_SLOTS < 4 || RD_SLOTS > 32 || (RD_SLOTS & (RD_SLOTS - 1)) != 0) begin : g_bad_slots
       $error("ehn_iob_rd: RD_SLOTS must be a power of 2 from 4 to 32");
     end
-    if (RD_BURSTS < 2 || RD_BURSTS > 16 || (RD_BURSTS & (RD_BURSTS - 1)) != 0) begin : g_bad_b
-      $error("ehn_iob_rd: RD_BURSTS must be a power of 2 from 2 to 16");
+    if (RD_BURSTS < 2 || RD_BURSTS > 32 || (RD_BURSTS & (RD_BURSTS - 1)) != 0) begin : g_bad_b
+      $error("ehn_iob_rd: RD_BURSTS must be a power of 2 from 2 to 32");
     end
     if (IOP_DATA_W != 64 && IOP_DATA_W != 128) begin : g_bad_data_w
       $error("ehn_iob_rd: IOP_DATA_W must be 64 or 128");
@@ -236,11 +239,42 @@ module ehn_iob_rd (
   reg  [           RD_SLOTS-1:0] sl_bad_d;
   wire [             SLOT_W-1:0] rd_dat_slot;
   wire [             SLOT_W-1:0] rd_err_slot;
+  reg  [           RD_SLOTS-1:0] rd_dat_oh;  // slot named by the line data
+  reg  [           RD_SLOTS-1:0] rd_err_oh;  // slot named by the ERR
+  wire [           RD_SLOTS-1:0] rd_wait;  // slot whose GetV line or ERR is still expected
+  wire                           rd_dat_ok;  // line data for a slot that waits for it
+  wire                           rd_err_ok;
+  reg                            rd_flt_stray_q;
   wire                           rd_link;  // a later piece of the burst being split
   reg  [             SLOT_W-1:0] rd_tail;  // last slot of the current row
 
   assign rd_dat_slot = dat_txnid_i[SLOT_W-1:0];
   assign rd_err_slot = err_txnid_i[SLOT_W-1:0];
+
+  // A slot waits from its piece's allocation (a piece that sends a GetV) until the line's
+  // beat 1 or an ERR. Line data or an ERR that names another slot, or a txnid that is not a
+  // read slot's, is stray: it changes no slot, writes no RAM row, sends no COMP_ACK and is
+  // reported (flt_stray_o). The home sends none; the check guards the slots of other bursts.
+  always @* begin
+    for (i = 0; i < RD_SLOTS; i = i + 1) begin
+      rd_dat_oh[i] = rd_dat_slot == i[SLOT_W-1:0];
+      rd_err_oh[i] = rd_err_slot == i[SLOT_W-1:0];
+    end
+  end
+
+  assign rd_wait   = rd_busy_q & ~sl_done_q;
+  assign rd_dat_ok = dat_valid_i && !(|dat_txnid_i[CCP_TXN_W-1:SLOT_W]) && |(rd_dat_oh & rd_wait);
+  assign rd_err_ok = err_valid_i && !(|err_txnid_i[CCP_TXN_W-1:SLOT_W]) && |(rd_err_oh & rd_wait);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_flt_stray_q <= 1'b0;
+    end else begin
+      rd_flt_stray_q <= (dat_valid_i && !rd_dat_ok) || (err_valid_i && !rd_err_ok);
+    end
+  end
+
+  assign flt_stray_o = rd_flt_stray_q;
   // Only a row with a piece not yet sent still holds its tail slot; otherwise the new piece
   // becomes the head directly and no slot is linked.
   assign rd_link     = rd_take && !pc_first_i && |(rd_cur_row_q & rw_head_ok_q);
@@ -250,11 +284,11 @@ module ehn_iob_rd (
       sl_next_ok_d[i] = sl_next_ok_q[i];
       sl_done_d[i]    = sl_done_q[i];
       sl_bad_d[i]     = sl_bad_q[i];
-      if (dat_valid_i && (rd_dat_slot == i[SLOT_W-1:0])) begin
+      if (rd_dat_ok && rd_dat_oh[i]) begin
         sl_bad_d[i]  = sl_bad_q[i] || dat_poison_i || dat_err_i;
         sl_done_d[i] = sl_done_q[i] || dat_beat_i;
       end
-      if (err_valid_i && (rd_err_slot == i[SLOT_W-1:0])) begin
+      if (rd_err_ok && rd_err_oh[i]) begin
         sl_bad_d[i]  = 1'b1;
         sl_done_d[i] = 1'b1;
       end
@@ -540,7 +574,7 @@ module ehn_iob_rd (
     .rd_en_i  (snd_issue),
     .rd_addr_i({snd_idx_q, snd_off_q[LOFF_W-1]}),
     .rd_data_o(rd_ram_q),
-    .wr_en_i  (dat_valid_i),
+    .wr_en_i  (rd_dat_ok),
     .wr_addr_i({rd_dat_slot, dat_beat_i}),
     .wr_data_i(dat_data_i)
   );
@@ -608,12 +642,12 @@ module ehn_iob_rd (
     if (!rst_n) begin
       rd_cack_q <= 1'b0;
     end else begin
-      rd_cack_q <= dat_valid_i && dat_beat_i;
+      rd_cack_q <= rd_dat_ok && dat_beat_i;
     end
   end
 
   always @(posedge clk) begin
-    if (dat_valid_i && dat_beat_i) begin
+    if (rd_dat_ok && dat_beat_i) begin
       rd_cack_trk_q <= dat_hid_i[TRK_W-1:0];
     end
   end

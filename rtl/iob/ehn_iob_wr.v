@@ -49,20 +49,23 @@ module ehn_iob_wr (
   rd_txnid_i,
   rd_data_o,
   rd_be_o,
+  fl_txnid_i,
+  fl_full_o,
   // AXI4 write response channel
   bid_o,
   bresp_o,
   bvalid_o,
   bready_i,
   // Fault event: WLAST disagreement
-  flt_wlast_o
+  flt_wlast_o,
+  flt_stray_o
 );
 
   parameter IOP_DATA_W = 128;  // AXI data width, 64 or 128
   parameter IOP_ID_W = 4;  // AXI ID width, 1 to 8
   parameter PA_W = 40;  // physical address width, 32 to 52
-  parameter WR_SLOTS = 8;  // write slots, power of 2 from 2 to 32
-  parameter WR_BURSTS = 8;  // outstanding write bursts, power of 2 from 2 to 16
+  parameter WR_SLOTS = 16;  // write slots, power of 2 from 2 to 32
+  parameter WR_BURSTS = 16;  // outstanding write bursts, power of 2 from 2 to 32
 
   // The shared include declares every project constant; a module uses a few of them.
   /* verilator lint_off UNUSEDPARAM */
@@ -107,6 +110,8 @@ module ehn_iob_wr (
   input wire [CCP_TXN_W-1:0] cmp_txnid_i;
   input wire rd_valid_i;
   input wire [CCP_TXN_W-1:0] rd_txnid_i;
+  input wire [CCP_TXN_W-1:0] fl_txnid_i;  // full-line lookup: a PutV txnid of this port
+  output wire fl_full_o;  // its PutV is outstanding and writes all 64 bytes
   output wire [EHN_LINE_W-1:0] rd_data_o;
   output wire [EHN_LINE_BE_W-1:0] rd_be_o;
   output wire [IOP_ID_W-1:0] bid_o;
@@ -114,13 +119,14 @@ module ehn_iob_wr (
   output wire bvalid_o;
   input wire bready_i;
   output wire flt_wlast_o;
+  output wire flt_stray_o;  // registered pulse: COMP or ERR for a slot without a PutV
 
   generate
     if (WR_SLOTS < 2 || WR_SLOTS > 32 || (WR_SLOTS & (WR_SLOTS - 1)) != 0) begin : g_bad_slots
       $error("ehn_iob_wr: WR_SLOTS must be a power of 2 from 2 to 32");
     end
-    if (WR_BURSTS < 2 || WR_BURSTS > 16 || (WR_BURSTS & (WR_BURSTS - 1)) != 0) begin : g_bad_b
-      $error("ehn_iob_wr: WR_BURSTS must be a power of 2 from 2 to 16");
+    if (WR_BURSTS < 2 || WR_BURSTS > 32 || (WR_BURSTS & (WR_BURSTS - 1)) != 0) begin : g_bad_b
+      $error("ehn_iob_wr: WR_BURSTS must be a power of 2 from 2 to 32");
     end
     if (IOP_DATA_W != 64 && IOP_DATA_W != 128) begin : g_bad_data_w
       $error("ehn_iob_wr: IOP_DATA_W must be 64 or 128");
@@ -375,23 +381,85 @@ module ehn_iob_wr (
   // -------------------------------------------------------------------------
   // Slot rows and burst completion
   // -------------------------------------------------------------------------
-  reg  [  WR_SLOTS*WR_BURSTS-1:0] sl_row_q;  // slot s at [s*WR_BURSTS +: WR_BURSTS]
-  reg  [            WR_SLOTS-1:0] wr_cmp_oh;
-  reg  [           WR_BURSTS-1:0] wr_cmp_row;
-  reg  [     WR_BURSTS*CNT_W-1:0] rw_cnt_q;  // PutVs issued and not answered
-  reg  [     WR_BURSTS*CNT_W-1:0] rw_cnt_d;
-  reg  [           WR_BURSTS-1:0] rw_all_q;  // all pieces assembled
-  reg  [           WR_BURSTS-1:0] rw_all_d;
-  reg  [           WR_BURSTS-1:0] rw_bad_q;  // ERR or WLAST disagreement: SLVERR
-  reg  [           WR_BURSTS-1:0] rw_bad_d;
-  reg  [WR_BURSTS*AXI_RESP_W-1:0] rw_resp_q;  // the decoder's answer
-  reg  [  WR_BURSTS*IOP_ID_W-1:0] rw_id_q;
-  wire [           WR_BURSTS-1:0] wr_b_free;  // row whose B is taken into the B register
+  reg [WR_SLOTS*WR_BURSTS-1:0] sl_row_q;  // slot s at [s*WR_BURSTS +: WR_BURSTS]
+  reg [WR_SLOTS-1:0] wr_cmp_oh;
+  reg [WR_BURSTS-1:0] wr_cmp_row;
+  reg [WR_BURSTS*CNT_W-1:0] rw_cnt_q;  // PutVs issued and not answered
+  reg [WR_BURSTS*CNT_W-1:0] rw_cnt_d;
+  reg [WR_BURSTS-1:0] rw_all_q;  // all pieces assembled
+  reg [WR_BURSTS-1:0] rw_all_d;
+  reg [WR_BURSTS-1:0] rw_bad_q;  // ERR or WLAST disagreement: SLVERR
+  reg [WR_BURSTS-1:0] rw_bad_d;
+  reg [WR_BURSTS*AXI_RESP_W-1:0] rw_resp_q;  // the decoder's answer
+  reg [WR_BURSTS*IOP_ID_W-1:0] rw_id_q;
+  wire [WR_BURSTS-1:0] wr_b_free;  // row whose B is taken into the B register
+
+  // A slot's PutV is outstanding from the write of its line (the PutV queued) until its COMP
+  // or ERR. An answer naming a slot without one, or a txnid that is not a write slot's, is
+  // stray: it frees nothing, counts for no burst and is reported (flt_stray_o).
+  reg [WR_SLOTS-1:0] wr_out_q;  // PutV outstanding
+  reg [WR_SLOTS-1:0] wr_out_d;
+  reg [WR_SLOTS-1:0] wr_cmp_name;  // slot named by the answer
+  reg [WR_SLOTS-1:0] wr_asm_oh;  // slot of the piece in assembly
+  reg wr_flt_stray_q;
+  wire wr_cmp_ok;
+  wire [SLOT_W-1:0] wr_cmp_slot;
+  wire wr_cmp_hi_ok;  // txnid bits above the slot index (below bit 5) zero
+
+  assign wr_cmp_slot  = cmp_txnid_i[SLOT_W-1:0];
+  assign wr_cmp_hi_ok = !(|(cmp_txnid_i[CCP_TXN_W-2:0] >> SLOT_W));
 
   always @* begin
     for (i = 0; i < WR_SLOTS; i = i + 1) begin
-      wr_cmp_oh[i] = cmp_valid_i && (cmp_txnid_i[SLOT_W-1:0] == i[SLOT_W-1:0]);
+      wr_cmp_name[i] = wr_cmp_slot == i[SLOT_W-1:0];
+      wr_asm_oh[i]   = asm_idx_q == i[SLOT_W-1:0];
     end
+  end
+
+  assign wr_cmp_ok = cmp_valid_i && wr_cmp_hi_ok && |(wr_cmp_name & wr_out_q);
+
+  always @* begin
+    wr_out_d = (wr_out_q | ({WR_SLOTS{wr_put}} & wr_asm_oh)) & ~wr_cmp_oh;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_out_q       <= {WR_SLOTS{1'b0}};
+      wr_flt_stray_q <= 1'b0;
+    end else begin
+      wr_out_q       <= wr_out_d;
+      wr_flt_stray_q <= cmp_valid_i && !wr_cmp_ok;
+    end
+  end
+
+  assign flt_stray_o = wr_flt_stray_q;
+
+  // Full-line flag per slot, written with the line; read by the home's full-line lookup
+  // (direct transfer, at the PutV's protocol action) while the slot's PutV is outstanding.
+  reg  [WR_SLOTS-1:0] sl_full_q;
+  reg  [WR_SLOTS-1:0] wr_fl_name;  // slot named by the lookup
+  wire                wr_fl_hi_ok;
+
+  always @(posedge clk) begin
+    for (i = 0; i < WR_SLOTS; i = i + 1) begin
+      if (wr_put && wr_asm_oh[i]) begin
+        sl_full_q[i] <= &asm_be_new;
+      end
+    end
+  end
+
+  assign wr_fl_hi_ok = !(|(fl_txnid_i[CCP_TXN_W-2:0] >> SLOT_W));
+
+  always @* begin
+    for (i = 0; i < WR_SLOTS; i = i + 1) begin
+      wr_fl_name[i] = fl_txnid_i[SLOT_W-1:0] == i[SLOT_W-1:0];
+    end
+  end
+
+  assign fl_full_o = fl_txnid_i[CCP_TXN_W-1] && wr_fl_hi_ok && |(wr_fl_name & wr_out_q & sl_full_q);
+
+  always @* begin
+    wr_cmp_oh  = wr_cmp_name & {WR_SLOTS{wr_cmp_ok}};
     wr_cmp_row = {WR_BURSTS{1'b0}};
     for (i = 0; i < WR_SLOTS; i = i + 1) begin
       wr_cmp_row = wr_cmp_row | ({WR_BURSTS{wr_cmp_oh[i]}} & sl_row_q[i*WR_BURSTS+:WR_BURSTS]);

@@ -164,6 +164,7 @@ module ehn_top (
   parameter IOP_DATA_W = 128;  // I/O port data width, 64 or 128
   parameter IOP_ID_W = 4;  // I/O port AXI ID width, 1 to 8
   parameter PA_W = 40;  // physical address width, 32 to 52
+  parameter IOP_ADDR_W = 48;  // I/O port AXI address width, PA_W to 64 (above PA_W: DECERR)
   parameter [N_CCP-1:0] CCP_RC_MASK = {N_CCP{1'b0}};  // reset CLASS of each port
 
   `include "ehn_defs.vh"
@@ -248,7 +249,7 @@ module ehn_top (
 
   // I/O ports: AXI4 slaves
   input wire [N_IOP*IOP_ID_W-1:0] iop_awid_i;
-  input wire [N_IOP*PA_W-1:0] iop_awaddr_i;
+  input wire [N_IOP*IOP_ADDR_W-1:0] iop_awaddr_i;
   input wire [N_IOP*AXI_LEN_W-1:0] iop_awlen_i;
   input wire [N_IOP*AXI_SIZE_W-1:0] iop_awsize_i;
   input wire [N_IOP*AXI_BURST_W-1:0] iop_awburst_i;
@@ -268,7 +269,7 @@ module ehn_top (
   output wire [N_IOP-1:0] iop_bvalid_o;
   input wire [N_IOP-1:0] iop_bready_i;
   input wire [N_IOP*IOP_ID_W-1:0] iop_arid_i;
-  input wire [N_IOP*PA_W-1:0] iop_araddr_i;
+  input wire [N_IOP*IOP_ADDR_W-1:0] iop_araddr_i;
   input wire [N_IOP*AXI_LEN_W-1:0] iop_arlen_i;
   input wire [N_IOP*AXI_SIZE_W-1:0] iop_arsize_i;
   input wire [N_IOP*AXI_BURST_W-1:0] iop_arburst_i;
@@ -374,6 +375,9 @@ module ehn_top (
     if (PA_W < 32 || PA_W > 52) begin : g_bad_pa_w
       $error("ehn_top: PA_W must be 32 to 52");
     end
+    if (IOP_ADDR_W < PA_W || IOP_ADDR_W > 64) begin : g_bad_iop_addr_w
+      $error("ehn_top: IOP_ADDR_W must be PA_W to 64");
+    end
   endgenerate
 
   // -------------------------------------------------------------------------
@@ -464,6 +468,7 @@ module ehn_top (
   // I/O bridge fault events per I/O port: protocol errors and DECERR; exclusive accesses
   wire [              N_IOP-1:0] iob_flt_proto;
   wire [              N_IOP-1:0] iob_flt_excl;
+  wire                           iob_fl_full;  // the action's I/O PutV writes the whole line
 
   // Ingress faults: OR over ports (HN_FLT_STATUS) and per port (for the safety manager)
   wire                           ing_flt_parity;
@@ -1482,6 +1487,7 @@ module ehn_top (
     .act_grant_i       (pe_act_grant),
     .act_ack_cnt_i     (pe_act_ack_cnt),
     .act_fwd_port_i    (pe_act_fwd_port),
+    .act_io_full_i     (iob_fl_full),
     // Back-invalidation recalls: not issued until the tracker's victim flow drives them
     .vic_valid_i       (1'b0),
     .vic_trk_i         ({TRK_W{1'b0}}),
@@ -1681,7 +1687,7 @@ module ehn_top (
     .N_IOP     (N_IOP),
     .IOP_DATA_W(IOP_DATA_W),
     .IOP_ID_W  (IOP_ID_W),
-    .IOP_ADDR_W(PA_W),
+    .IOP_ADDR_W(IOP_ADDR_W),
     .PA_W      (PA_W),
     .TRK_DEPTH (TRK_DEPTH)
   ) u_iob (
@@ -1751,12 +1757,16 @@ module ehn_top (
     .wd_rd_txnid_i   (mi_io_rd_txnid),
     .wd_rd_data_o    (iob_wd_rd_data),
     .wd_rd_be_o      (iob_wd_rd_be),
+    .fl_src_i        (pe_act_src),
+    .fl_txnid_i      (pe_act_txnid),
+    .fl_full_o       (iob_fl_full),
     .flt_proto_o     (iob_flt_proto),
     .flt_excl_o      (iob_flt_excl)
   );
 
   // The bridge's ready outputs are constant 1 (the home never waits for it). The full-line
-  // flag of a PutV has no consumer yet: a full-line PutV is merged like a partial one.
+  // flag of the merged request is not taken: direct transfer asks the bridge (fl_*) at the
+  // PutV's protocol action instead.
   wire iob_top_unused;
   assign iob_top_unused = ^{iob_dat_ready, iob_hrsp_ready, iob_req_full};
 

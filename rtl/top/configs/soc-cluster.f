@@ -7,4 +7,5 @@
 -GIOP_DATA_W=128
 -GIOP_ID_W=4
 -GPA_W=40
+-GIOP_ADDR_W=48
 -GCCP_RC_MASK="8'b00000000"

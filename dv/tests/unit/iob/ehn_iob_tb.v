@@ -77,6 +77,9 @@ module ehn_iob_tb #(
   reg  [        CCP_TXN_W-1:0] wd_rd_txnid_i;
   wire [       EHN_LINE_W-1:0] wd_rd_data_o;
   wire [    EHN_LINE_BE_W-1:0] wd_rd_be_o;
+  reg  [            SRC_W-1:0] fl_src_i;
+  reg  [        CCP_TXN_W-1:0] fl_txnid_i;
+  wire                         fl_full_o;
   wire [            N_IOP-1:0] flt_proto_o;
   wire [            N_IOP-1:0] flt_excl_o;
 
@@ -223,6 +226,9 @@ module ehn_iob_tb #(
     .wd_rd_txnid_i   (wd_rd_txnid_i),
     .wd_rd_data_o    (wd_rd_data_o),
     .wd_rd_be_o      (wd_rd_be_o),
+    .fl_src_i        (fl_src_i),
+    .fl_txnid_i      (fl_txnid_i),
+    .fl_full_o       (fl_full_o),
     .flt_proto_o     (flt_proto_o),
     .flt_excl_o      (flt_excl_o)
   );
