@@ -13,10 +13,11 @@ another ID's memory latency.
 
 Status: the unit is built (``rtl/iob``) and instantiated in ``ehn_top`` as ``u_iob``: the I/O
 ports of ``ehn_top`` are its AXI4 slave ports, its line requests enter the ingress's I/O
-input, the memory interface reads an I/O PutV's line through ``wd_rd_*`` and the tracker's
-responses of I/O sources are routed to ``hrsp_*``. Which of the other units' interfaces are
-connected is listed under `Connection in ehn_top`_ below; what was run is listed under
-"Built so far" at the end.
+input (counted by the ingress's admission accounting), the memory interface reads an I/O
+PutV's line through ``wd_rd_*``, direct transfer asks its full-line lookup ``fl_*`` and the
+tracker's responses of I/O sources are routed to ``hrsp_*``. Which of the other units'
+interfaces are connected is listed under `Connection in ehn_top`_ below; what was run is
+listed under "Built so far" at the end.
 
 =======================  ================================================================
 Module                   Function
@@ -237,8 +238,9 @@ RSPH_ERR on ``hrsp_*`` (no COMP_ACK follows RSPH_ERR).
 
 Write flow: W beats are assembled into a line register (512 data bits and 64 byte enables,
 cleared per piece); with the piece's last beat the line is written into the piece's slot of the
-write-line RAM, with its full-line flag (all 64 byte enables set), and its PutV is queued. A PutV is thus requested only when its data is complete:
-the tracker never waits for an AXI master. COMP frees the slot; ERR frees it and makes the
+write-line RAM, with its full-line flag (all 64 byte enables set), and its PutV is queued. A
+PutV is thus requested only when its data is complete: the tracker never waits for an AXI
+master. COMP frees the slot; ERR frees it and makes the
 burst's BRESP SLVERR. A burst's B is sent when all its pieces are answered. W beats are framed
 by AWLEN (AXI4 has no write interleaving): a WLAST that disagrees pulses ``flt_proto_o`` and
 makes that burst's BRESP SLVERR; its data is still written. The bridge takes W beats only for a
@@ -322,6 +324,20 @@ Known weaknesses of the built part
   requester may hold at most its reservation and the Get pool (97 of soc-cluster's 124
   request entries, 11 of edge-pair's 14: 0.86 and 0.097 lines per cycle at most, by that
   count; the figures measured are under Built so far).
+- W waits for the AW: the assembly takes a burst's first W beat only once its AW has been
+  decoded and split (three cycles after the AW handshake). A master that sends each AW with,
+  or just before, its burst's first W beat (cocotbext-axi's AxiMaster keeps at most two AWs
+  and two W beats queued) loses about two cycles on W per burst: for one-line bursts 4 of 6
+  cycles carry data at 128 bits and 8 of 10 at 64 bits, which is, by reasoning from the RTL
+  and not traced, the write figure measured (0.668 = 4 x 0.167 lines per cycle in soc-cluster,
+  0.1 in edge-pair). A queue of W beats ahead of the assembly, taking beats before their AW
+  is decoded (AXI4 allows it), is the fix; it is not in this revision.
+- The merge register holds its offer until the ingress takes it (valid/ready), and the
+  ingress takes an I/O request only when its accounting has an entry of the request's class.
+  A GetV held there while no Get-class entry is free (for example while Gets wait for a
+  silent snoop target and the I/O reservation is used) holds every port's PutVs behind it
+  until a Get-class entry frees; coherent Puts are not affected. Offering the merge only the
+  queues whose class has an entry (the accounting's flags brought to the bridge) is not built.
 - Timing, by gate count only (not synthesized): the R sender's grant path (the registered
   answer requests and their masks, the ordering table's arbiter over IOB_RD_BURSTS = 32 rows,
   the row and slot AND-OR selects over 32 rows of 32 slots, the slot index encoder) is about
@@ -383,8 +399,8 @@ into the registered ``iob_req_*`` output, the decode of COMP and ERR by port and
 write-data read port with its registered port select). Every function of this page is in RTL
 except the items below.
 
-Not yet done: the connections listed at the end of `Connection in ehn_top`_. A stray COMP,
-ERR or DATA is ignored and not reported.
+Not yet done: none of this page's functions is missing from the RTL; the weaknesses above
+stand.
 
 Change after the development checks below: the read side's slot index of the lowest free
 slot, and each row's head-slot index, are now registered beside their one-hot vectors
