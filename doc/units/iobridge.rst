@@ -402,6 +402,18 @@ except the items below.
 Not yet done: none of this page's functions is missing from the RTL; the weaknesses above
 stand.
 
+Run on this revision's RTL (32 read rows, 16 write slots and rows, the registered ID-head
+flags, the ingress's accounting of I/O requests, IOP_ADDR_W 48 at the top, stray-response
+reports), edge-pair, ``dv/run.py --config edge-pair`` with the tests' fixed seeds and the
+bound checkers on: ``iob_throughput``, ``iob_merge``, ``iob_race``, ``iob_random``,
+``iob_bursts`` and ``iob_order`` pass; ``iop_write_throughput`` 0.1 and
+``iop_read_throughput`` 0.0932 lines per cycle (edge-pair's own aim 0.1125). That run's
+simulator was built before the full-line lookup (``fl_*``) was added; the unit testbench
+``dv/tests/unit/iob`` (both parameter sets) passed with it, without driving the lookup.
+soc-cluster was not built or run
+here. No test yet drives DECERR, a stray response or a full-line write to a line held dirty
+at the top level.
+
 Change after the development checks below: the read side's slot index of the lowest free
 slot, and each row's head-slot index, are now registered beside their one-hot vectors
 (encoded from the first-one output before the register, and loaded with the one-hot),
