@@ -407,10 +407,12 @@ flags, the ingress's accounting of I/O requests, IOP_ADDR_W 48 at the top, stray
 reports), edge-pair, ``dv/run.py --config edge-pair`` with the tests' fixed seeds and the
 bound checkers on: ``iob_throughput``, ``iob_merge``, ``iob_race``, ``iob_random``,
 ``iob_bursts`` and ``iob_order`` pass; ``iop_write_throughput`` 0.1 and
-``iop_read_throughput`` 0.0932 lines per cycle (edge-pair's own aim 0.1125). That run's
-simulator was built before the full-line lookup (``fl_*``) was added; the unit testbench
-``dv/tests/unit/iob`` (both parameter sets) passed with it, without driving the lookup.
-soc-cluster was not built or run
+``iop_read_throughput`` 0.0932 lines per cycle (edge-pair's own aim 0.1125), and beside
+them ``atomic_alu``, ``atomic_hammer``, ``atomic_held_mesi``, ``atomic_held_mesif``,
+``atomic_held_moesi``, ``atomic_illegal_aop``, ``atomic_poison``, ``atomic_throughput``,
+``random_mix``, ``litmus_kinds_mesi``, ``read_miss`` and ``ar_latency_idle`` pass. The unit
+testbench ``dv/tests/unit/iob`` (both parameter sets) passed; it does not drive the full-line
+lookup. ``make lint-soc-cluster elab-soc-cluster`` is clean; soc-cluster was not simulated
 here. No test yet drives DECERR, a stray response or a full-line write to a line held dirty
 at the top level.
 
