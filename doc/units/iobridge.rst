@@ -404,7 +404,7 @@ stand.
 
 Run on this revision's RTL (32 read rows, 16 write slots and rows, the registered ID-head
 flags, the ingress's accounting of I/O requests, IOP_ADDR_W 48 at the top, stray-response
-reports), edge-pair, ``dv/run.py --config edge-pair`` with the tests' fixed seeds and the
+reports, the full-line lookup), edge-pair, ``dv/run.py --config edge-pair`` with the tests' fixed seeds and the
 bound checkers on: ``iob_throughput``, ``iob_merge``, ``iob_race``, ``iob_random``,
 ``iob_bursts`` and ``iob_order`` pass; ``iop_write_throughput`` 0.1 and
 ``iop_read_throughput`` 0.0932 lines per cycle (edge-pair's own aim 0.1125), and beside
