@@ -243,8 +243,11 @@ PutV is thus requested only when its data is complete: the tracker never waits f
 master. COMP frees the slot; ERR frees it and makes the
 burst's BRESP SLVERR. A burst's B is sent when all its pieces are answered. W beats are framed
 by AWLEN (AXI4 has no write interleaving): a WLAST that disagrees pulses ``flt_proto_o`` and
-makes that burst's BRESP SLVERR; its data is still written. The bridge takes W beats only for a
-burst whose AW has been decoded.
+makes that burst's BRESP SLVERR; its data is still written. W beats enter a queue of 8 beats
+(``ehn_fifo`` in ``ehn_iob_port``) ahead of the assembly, also before their burst's AW has been
+decoded (AXI4 lets W lead AW): a master that sends a burst's AW with its first W beat, or a
+little before, would otherwise lose the AW's decode and split (three cycles) on W at every
+burst. The assembly takes beats from the queue only for a piece in assembly.
 
 Ordering
 --------
@@ -279,8 +282,8 @@ Event in cycle 0                            Result
 AR handshake                                skid register cycle 1, decoded burst cycle 2,
                                             first piece cycle 3, GetV queued, ``iob_req_valid_o``
                                             cycle 5
-W beat that completes a piece               line written to its slot and PutV queued in cycle
-                                            0, ``iob_req_valid_o`` cycle 2
+W beat that completes a piece (W queue       line written to its slot and PutV queued in cycle
+empty, piece in assembly)                   1, ``iob_req_valid_o`` cycle 3
 ``dat_*`` beat 1 of a GetV line             ``cack_valid_o`` cycle 1; RVALID of its first
                                             beat cycle 5 when its row may answer
 ``hrsp_*`` COMP of a burst's last piece     BVALID cycle 2 when its row may answer
@@ -298,8 +301,9 @@ Stalls
   side's request queue. A burst larger than the free slots is split as slots free up; later
   bursts of that side wait behind it (in-order splitting; the burst being split is always the
   youngest holding slots, so the pieces ahead of it drain and it cannot deadlock).
-- WREADY is low while no piece is in assembly (the AW of the next beat's burst not yet split,
-  or no write slot free), and at a piece's last beat while the port's PutV queue is full.
+- WREADY is low while the W queue is full. The queue stops draining while no piece is in
+  assembly (the AW of the next beat's burst not yet split, or no write slot free), and at a
+  piece's last beat while the port's PutV queue is full.
 - RVALID waits for the answering row's piece data; BVALID for all of a burst's answers. A master
   that holds RREADY or BREADY low stops only its own port: its slots and rows stay occupied, and
   no other port, no tracker entry and no direct-transfer stream waits for it (GetV completes when
@@ -324,14 +328,11 @@ Known weaknesses of the built part
   requester may hold at most its reservation and the Get pool (97 of soc-cluster's 124
   request entries, 11 of edge-pair's 14: 0.86 and 0.097 lines per cycle at most, by that
   count; the figures measured are under Built so far).
-- W waits for the AW: the assembly takes a burst's first W beat only once its AW has been
-  decoded and split (three cycles after the AW handshake). A master that sends each AW with,
-  or just before, its burst's first W beat (cocotbext-axi's AxiMaster keeps at most two AWs
-  and two W beats queued) loses about two cycles on W per burst: for one-line bursts 4 of 6
-  cycles carry data at 128 bits and 8 of 10 at 64 bits, which is, by reasoning from the RTL
-  and not traced, the write figure measured (0.668 = 4 x 0.167 lines per cycle in soc-cluster,
-  0.1 in edge-pair). A queue of W beats ahead of the assembly, taking beats before their AW
-  is decoded (AXI4 allows it), is the fix; it is not in this revision.
+- Write rate before the W beat queue, by reasoning from the RTL and not traced: the assembly
+  took a burst's first W beat only once its AW had been decoded and split, and a master that
+  sends each AW with, or just before, its burst's first W beat (cocotbext-axi's AxiMaster
+  keeps at most two AWs and two W beats queued) lost about two cycles per burst (0.668 lines
+  per cycle in soc-cluster, 0.1 in edge-pair). The queue has been run in the unit bench only.
 - The merge register holds its offer until the ingress takes it (valid/ready), and the
   ingress takes an I/O request only when its accounting has an entry of the request's class.
   A GetV held there while no Get-class entry is free (for example while Gets wait for a

@@ -3,9 +3,10 @@
 // the read pieces go to the read side (ehn_iob_rd: GetV requests, line data, R), the write
 // pieces to the write side (ehn_iob_wr: W assembly, PutV requests, write-data read port, B).
 // Latency: AR or AW handshake in cycle 0, decoded burst in cycle 2, first piece in cycle 3,
-// GetV on rd_req_valid_o in cycle 4; a PutV the cycle after its piece's last W beat.
-// Handshakes: AXI4 valid/ready on every channel (AWREADY and ARREADY registered); valid/ready
-// on rd_req_* and wr_req_*; dat_*, err_*, cmp_* and wd_rd_* are never stalled.
+// GetV on rd_req_valid_o in cycle 4; W beats pass an 8-beat queue (one cycle), and a PutV
+// follows two cycles after its piece's last W beat when the queue was empty.
+// Handshakes: AXI4 valid/ready on every channel (AWREADY, ARREADY and WREADY registered);
+// valid/ready on rd_req_* and wr_req_*; dat_*, err_*, cmp_* and wd_rd_* are never stalled.
 
 module ehn_iob_port (
   clk,
@@ -336,6 +337,35 @@ module ehn_iob_port (
   // -------------------------------------------------------------------------
   // Write side
   // -------------------------------------------------------------------------
+  // -------------------------------------------------------------------------
+  // W beat queue: a master that sends a burst's AW with its first W beat would otherwise lose
+  // the AW's decode and split (three cycles) on W at every burst; WQ_DEPTH beats cover them.
+  // -------------------------------------------------------------------------
+  localparam WQ_DEPTH = 8;
+  localparam WQ_W = IOP_DATA_W + IOP_STRB_W + 1;
+
+  wire                          wq_valid;
+  wire                          wq_ready;
+  wire [              WQ_W-1:0] wq_data;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [$clog2(WQ_DEPTH+1)-1:0] wq_count;  // the queue's ready is used
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  ehn_fifo #(
+    .WIDTH(WQ_W),
+    .DEPTH(WQ_DEPTH)
+  ) u_wq (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .in_valid_i (wvalid_i),
+    .in_ready_o (wready_o),
+    .in_data_i  ({wlast_i, wstrb_i, wdata_i}),
+    .out_valid_o(wq_valid),
+    .out_ready_i(wq_ready),
+    .out_data_o (wq_data),
+    .count_o    (wq_count)
+  );
+
   ehn_iob_wr #(
     .IOP_DATA_W(IOP_DATA_W),
     .IOP_ID_W  (IOP_ID_W),
@@ -355,11 +385,11 @@ module ehn_iob_port (
     .pc_first_i (prt_pc_first[1]),
     .pc_last_i  (prt_pc_last[1]),
     .pc_resp_i  (prt_pc_resp[AXI_RESP_W+:AXI_RESP_W]),
-    .wdata_i    (wdata_i),
-    .wstrb_i    (wstrb_i),
-    .wlast_i    (wlast_i),
-    .wvalid_i   (wvalid_i),
-    .wready_o   (wready_o),
+    .wdata_i    (wq_data[IOP_DATA_W-1:0]),
+    .wstrb_i    (wq_data[IOP_DATA_W+:IOP_STRB_W]),
+    .wlast_i    (wq_data[WQ_W-1]),
+    .wvalid_i   (wq_valid),
+    .wready_o   (wq_ready),
     .req_valid_o(wr_req_valid_o),
     .req_ready_i(wr_req_ready_i),
     .req_txnid_o(wr_req_txnid_o),
