@@ -20,10 +20,9 @@ Module                   Function
                          decode, completion and free, next pointers and the wake of a freed
                          head's successor.
 ``ehn_trk_age``          Age matrix: which of every two entries was allocated first.
-``ehn_trk_sel``          Oldest-first selection of one entry into a registered select
-                         stage (index and one-hot): woken lookups.
-``ehn_trk_rr``           Round-robin selection of one entry into a registered select stage
-                         (index and one-hot): reads, writes, responses.
+``ehn_trk_sel``          Selection of one entry into a registered select stage (index and
+                         one-hot); the arbiter is a parameter: oldest-first (woken
+                         lookups) or round robin (reads, writes, responses).
 ``ehn_trk_pick``         One-hot AND-OR select of an entry's fields (no index decode).
 ``ehn_trk_out``          Output registers: woken-lookup register and the lookup slot
                          multiplexer, ``mr_*``, ``mw_*``, ``rsp_*``, ``wd_rel_*``; the
@@ -560,14 +559,14 @@ then (its first wake is at the earliest two cycles after its T1).
 
 Cost: TRK_DEPTH x (TRK_DEPTH - 1) / 2 flops: 8,128 at 128 entries, 120 at 16.
 
-Oldest-first selection (``ehn_trk_sel``, woken lookups only): an entry is the oldest requester
+Oldest-first selection (``ehn_trk_sel`` with ``OLDEST`` = 1, woken lookups only): an entry is the oldest requester
 when it requests and no entry older than it requests: per entry an AND of the request vector
 with the entry's age row and a TRK_DEPTH-input NOR, about 5 gate levels plus the fan-out
 buffering of the request vector (under 12 levels at 128 entries), then the one-hot and its
 encoded index into registers. The granted entry's request flag is cleared in the same cycle,
 so it is not selected twice.
 
-Round-robin selection (``ehn_trk_rr``, reads, writes and responses): ``ehn_rr_arb`` over the
+Round-robin selection (``ehn_trk_sel`` with ``OLDEST`` = 0, reads, writes and responses): ``ehn_rr_arb`` over the
 request vector, two parallel-prefix lowest-set selects (masked above the last grant, and all)
 and a 2:1 select, about clog2(TRK_DEPTH) + 3 levels; the one-hot and the index are
 registered. Per stage about 3 x TRK_DEPTH gates and TRK_DEPTH mask flops instead of the

@@ -10,7 +10,7 @@
 // invalidations holds the entry (and its write and PUT_ACK / COMP, not GRANT) until its
 // snp_done_i pulse. Woken lookups are selected oldest-first (age matrix), reads, writes and
 // responses by round robin, one each per cycle. Submodules: ehn_trk_alloc, ehn_trk_evt,
-// ehn_trk_entry, ehn_trk_age, ehn_trk_sel, ehn_trk_rr, ehn_trk_out, ehn_trk_frep (page:
+// ehn_trk_entry, ehn_trk_age, ehn_trk_sel, ehn_trk_out, ehn_trk_frep (page:
 // doc/units/tracker.rst).
 // Victim entries (the top TRK_VIC_RES) take only EVICT requests (ev_*), ahead of the ingress's;
 // a full-set miss waits for act_wait's event. Safety: timeout events, error completion of MEM
@@ -654,7 +654,8 @@ module ehn_trk (
   );
 
   ehn_trk_sel #(
-    .DEPTH(TRK_DEPTH)
+    .DEPTH (TRK_DEPTH),
+    .OLDEST(1)
   ) u_wake_sel (
     .clk        (clk),
     .rst_n      (rst_n),
@@ -667,12 +668,14 @@ module ehn_trk (
     .sel_oh_o   (wake_sel_oh)
   );
 
-  ehn_trk_rr #(
-    .DEPTH(TRK_DEPTH)
+  ehn_trk_sel #(
+    .DEPTH (TRK_DEPTH),
+    .OLDEST(0)
   ) u_rd_sel (
     .clk        (clk),
     .rst_n      (rst_n),
     .req_i      (rd_req & ~rd_blk),
+    .older_i    (age_older),
     .take_i     (rd_take),
     .gnt_o      (rd_gnt),
     .sel_valid_o(rd_sel_valid),
@@ -680,12 +683,14 @@ module ehn_trk (
     .sel_oh_o   (rd_sel_oh)
   );
 
-  ehn_trk_rr #(
-    .DEPTH(TRK_DEPTH)
+  ehn_trk_sel #(
+    .DEPTH (TRK_DEPTH),
+    .OLDEST(0)
   ) u_wr_sel (
     .clk        (clk),
     .rst_n      (rst_n),
     .req_i      (wr_req),
+    .older_i    (age_older),
     .take_i     (wr_take),
     .gnt_o      (wr_gnt),
     .sel_valid_o(wr_sel_valid),
@@ -693,12 +698,14 @@ module ehn_trk (
     .sel_oh_o   (wr_sel_oh)
   );
 
-  ehn_trk_rr #(
-    .DEPTH(TRK_DEPTH)
+  ehn_trk_sel #(
+    .DEPTH (TRK_DEPTH),
+    .OLDEST(0)
   ) u_rsp_sel (
     .clk        (clk),
     .rst_n      (rst_n),
     .req_i      (rsp_req & rsp_crd_ok),
+    .older_i    (age_older),
     .take_i     (rsp_take),
     .gnt_o      (rsp_gnt),
     .sel_valid_o(rsp_sel_valid),

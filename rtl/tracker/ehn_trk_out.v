@@ -1,6 +1,6 @@
 // ehn_trk_out: tracker output registers: lookup of a woken entry, memory read, memory write,
 // response and write-data release.
-// Each select stage's registered one-hot (ehn_trk_sel, ehn_trk_rr) drives a one-hot AND-OR
+// Each select stage's registered one-hot (ehn_trk_sel) drives a one-hot AND-OR
 // select (ehn_trk_pick) of the entry's fields into an output register, so the wide select and
 // the wide field select are in different cycles, and no index is decoded on the way.
 // Lookup: a woken entry's fields are loaded into a held register and take the lookup slot

@@ -3,7 +3,6 @@ rtl/tracker/ehn_trk_pick.v
 rtl/tracker/ehn_trk_evt.v
 rtl/tracker/ehn_trk_age.v
 rtl/tracker/ehn_trk_sel.v
-rtl/tracker/ehn_trk_rr.v
 rtl/tracker/ehn_trk_alloc.v
 rtl/tracker/ehn_trk_entry.v
 rtl/tracker/ehn_trk_out.v
