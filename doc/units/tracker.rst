@@ -17,12 +17,14 @@ Module                   Function
 ``ehn_trk_alloc``        Registered free-entry choice, CAM compare (T1), hazard reduction
                          and chain-tail select (T2), ``in_ready_o``, ``lk_kill_o``.
 ``ehn_trk_entry``        Entry fields, per-entry progress flags (snoop wait included), event
-                         decode, completion and free, next pointers and the wake of a freed
-                         head's successor.
-``ehn_trk_age``          Age matrix: which of every two entries was allocated first.
+                         decode, completion and free, next pointers.
+``ehn_trk_wake``         Chain wake: one freed head's successor woken per cycle (one next
+                         pointer selected and decoded).
+``ehn_trk_age``          Age classes: a saturating class per entry, raised every
+                         TRK_DEPTH / 4 allocations.
 ``ehn_trk_sel``          Selection of one entry into a registered select stage (index and
-                         one-hot); the arbiter is a parameter: oldest-first (woken
-                         lookups) or round robin (reads, writes, responses).
+                         one-hot): the oldest requesting age class first, round robin
+                         within it (woken lookups, reads, writes, responses).
 ``ehn_trk_pick``         One-hot AND-OR select of an entry's fields (no index decode).
 ``ehn_trk_out``          Output registers: woken-lookup register and the lookup slot
                          multiplexer, ``mr_*``, ``mw_*``, ``rsp_*``, ``wd_rel_*``; the
@@ -166,7 +168,7 @@ Cycle  Step  What the tracker does
 
 Other latencies (cycle a = the cycle an action or event is on the tracker's inputs):
 
-- action with ``act_mem_wr_i``: ``mw_valid_o`` from a+3 (flag in a, oldest-first select in
+- action with ``act_mem_wr_i``: ``mw_valid_o`` from a+3 (flag in a, age-class select in
   a+1, field multiplexer into ``mw_*`` in a+2);
 - action with ``act_mem_rd_i``: ``mr_valid_o`` from a+3;
 - action with RSPK_GRANT (or PUT_ACK / COMP without a write or snoop): ``rsp_valid_o`` from
@@ -181,10 +183,13 @@ Other latencies (cycle a = the cycle an action or event is on the tracker's inpu
   pulse in cycle a, or s+1 after the ``snp_done_i`` pulse in cycle s); the entry is
   allocatable in the cycle after it frees;
 - wake: a successor woken when its head frees in cycle f offers its re-lookup in f+3 (wake
-  flag in f, wake select in f+1, field multiplexer into the woken-lookup register in f+2).
+  flag in f, wake select in f+1, field multiplexer into the woken-lookup register in f+2);
+  when k heads with successors free in cycle f (and none is pending), the successor of the
+  j-th lowest of them is woken in f+j-1.
 
 Throughput: one allocation, one lookup, one action, one read, one write and one response per
-cycle; any number of frees and wakes per cycle; one woken lookup per cycle.
+cycle; any number of frees per cycle; one chain wake per cycle (plus any number of full-set
+wakes); one woken lookup per cycle.
 
 Ordering and Stalls
 -------------------
@@ -225,10 +230,13 @@ Ordering and Stalls
   into the woken-lookup register.
 - In T2 the read selector goes before a new speculative read (it holds older reads); the new
   read then waits in the read selector, so a stream of new reads cannot starve older ones.
-- Woken lookups are selected oldest-first by allocation order. Reads, writes and responses
-  are selected by round robin over the entry indices (the first requesting entry above the
-  one granted last, wrapping around): every requesting entry is granted within TRK_DEPTH
-  grants of its stage, so none starves, but their order is not the allocation order.
+- Woken lookups, reads, writes and responses are selected by age class (Age order): an entry
+  is granted before every requesting entry of a younger class, so an entry allocated at
+  least one class epoch (TRK_DEPTH / 4 allocations) before another goes first until both are
+  in the oldest class; among requesters of one class the first above the one granted last
+  wins (round robin over the entry indices), so none waits more than TRK_DEPTH grants of its
+  stage once its class is the oldest that requests. Within a class the order is not the
+  allocation order.
 - Stalls: ``lk_ready_i`` low stalls new requests; ``mr_ready_i``, ``mw_ready_i`` and
   ``rsp_ready_i`` low stall only their own output; no tracker output waits for another.
 
@@ -303,10 +311,10 @@ COMP_ACK in the cycle of the action that expects it) are never lost.
 Cost per entry: 56 bits of request, TRK_W of next pointer, 11 of response, 14 flags: 88 flops
 for 128 entries (11,264 in all) and 85 for 16 (1,360). The snoop wait is the 14th flag (one
 reset flop per entry: 128 or 16); the response hold for snoops reuses ``rsp_wait``, so it
-costs no flop of its own. Around the entries: the age matrix
-(below), the CAM match register (TRK_DEPTH), the T2 register (about LINE_W + TRK_W + 2), the
-free choice (TRK_W + 1), four select stages (TRK_W + 1 each) and the output registers (about
-190 flops).
+costs no flop of its own. Around the entries: the age classes (below, 3 flops per entry),
+the CAM match register (TRK_DEPTH), the T2 register (about LINE_W + TRK_W + 2), the free
+choice (TRK_W + 1), four select stages (TRK_W + 1 each), the chain-wake pending flags
+(TRK_DEPTH) and the output registers (about 190 flops).
 
 Wait chains and hazards
 -----------------------
@@ -326,9 +334,14 @@ are parked and receive no action.
   predecessor's is cleared at the end of its T2, so a request's T2 never sees two tails.
 - The hazard cancels the speculative lookup (``lk_kill_o`` in T2, the cycle after the lookup
   was taken) and no memory read is issued for it.
-- When a head frees with ``has_next``, its ``next`` is decoded and that entry's ``wake`` is set
-  (several heads can free and wake in one cycle). The wake selector takes one woken entry per
-  cycle, oldest first; its fields go into the woken-lookup register and its re-lookup has
+- When a head frees with ``has_next``, its successor is woken through ``ehn_trk_wake``: of
+  the heads freeing now and those still pending, the lowest index has its ``next`` selected
+  and decoded and that entry's ``wake`` set in the same cycle; the others stay pending and
+  are served one per cycle (a head that frees alone wakes its successor in its free cycle,
+  as when every head had its own decoder). A pending head is not allocatable (its ``next``
+  is still to be read), nor is a head freeing in this cycle with a successor. The wake
+  selector takes one woken entry per cycle, by age class; its fields go into the
+  woken-lookup register and its re-lookup has
   ``lk_spec_rd_o`` = 0. The protocol engine then asks for a read with ``act_mem_rd_i`` if one
   is needed.
 
@@ -547,38 +560,45 @@ for it (the bridge frees its slot at COMP or ERR). EVICT requests also carry SRC
 Age order
 ---------
 
-The tracker keeps the allocation order of its entries in an age matrix (``ehn_trk_age``): one
-flop per unordered pair of entries, set when the pair's later entry is allocated. An allocation
-rewrites the TRK_DEPTH - 1 bits of the new entry (it becomes the youngest); a free changes
-nothing. A pair bit is read only while both entries are valid, and the later of the two
-allocations wrote it, so these flops have no reset. The allocation is registered before it
-writes the matrix (its one-hot, one flop per entry), so the 8,128 write enables at 128
-entries load from a register and not from the allocation decision; the new order is visible
-two cycles after the allocation, and the new entry cannot request the wake selector before
-then (its first wake is at the earliest two cycles after its T1).
+The tracker keeps the allocation order of its entries coarsely, in age classes
+(``ehn_trk_age``). Every entry has a class of 3 bits kept as a thermometer code (bit k set:
+the class is above k), so there are 4 classes, 0 the youngest. An allocation sets the new
+entry's class to 0. An allocation counter closes an epoch every TRK_DEPTH / 4 allocations
+(32 at 128 entries, 4 at 16); at the end of an epoch every entry's class goes up by one (a 1
+shifted in), saturating at class 3. So class 3 holds the entries allocated at least three
+epochs (96 allocations at 128 entries) ago, and of two entries the one allocated before an
+epoch boundary that the other was allocated after has the higher class until both are in
+class 3; a free changes nothing. A class is read only while its entry requests, and the
+entry's allocation wrote it first, so the class flops have no reset. The allocation is
+registered before it writes the classes (its one-hot and the epoch end, one flop per entry
+and one more), so the class write enables load from registers and not from the allocation
+decision; a new entry's class is written two cycles after its T1, before it can request any
+selector.
 
-Cost: TRK_DEPTH x (TRK_DEPTH - 1) / 2 flops: 8,128 at 128 entries, 120 at 16.
+Cost: 3 flops per entry (384 at 128 entries, 48 at 16), the registered allocation (TRK_DEPTH
+flops) and an allocation counter of clog2(TRK_DEPTH / 4) bits.
 
-Oldest-first selection (``ehn_trk_sel`` with ``OLDEST`` = 1, woken lookups only): an entry is the oldest requester
-when it requests and no entry older than it requests: per entry an AND of the request vector
-with the entry's age row and a TRK_DEPTH-input NOR, about 5 gate levels plus the fan-out
-buffering of the request vector (under 12 levels at 128 entries), then the one-hot and its
-encoded index into registers. The granted entry's request flag is cleared in the same cycle,
-so it is not selected twice.
+Selection (``ehn_trk_sel``, woken lookups, reads, writes and responses alike): per class bit
+k an OR over the entries of request AND class bit k tells whether a requester above class k
+exists (clog2(TRK_DEPTH) levels); an entry is eligible when it requests and has every class
+bit that some requester has (a 3-input AND-NOR), which is the oldest requesting class. The
+round-robin arbiter ``ehn_rr_arb`` then grants among the eligible entries: two
+parallel-prefix lowest-set selects (masked above the last grant, and all) and a 2:1 select,
+about clog2(TRK_DEPTH) + 3 levels; the one-hot and the index are registered. In all about 7 +
+3 + 10 levels at 128 entries. Per stage about 4 x TRK_DEPTH gates for the classes and 3 x
+TRK_DEPTH for the arbiter, and TRK_DEPTH mask flops.
 
-Round-robin selection (``ehn_trk_sel`` with ``OLDEST`` = 0, reads, writes and responses): ``ehn_rr_arb`` over the
-request vector, two parallel-prefix lowest-set selects (masked above the last grant, and all)
-and a 2:1 select, about clog2(TRK_DEPTH) + 3 levels; the one-hot and the index are
-registered. Per stage about 3 x TRK_DEPTH gates and TRK_DEPTH mask flops instead of the
-oldest-first selector's TRK_DEPTH x (TRK_DEPTH - 1) ANDs and TRK_DEPTH NOR trees (about
-20,000 gates at 128).
-
-Why this split: woken lookups are the one selection whose order the line chains depend on
-(two heads freeing in one cycle wake their successors, and the older re-lookup goes first);
-reads, writes and responses need only that none starves, which round robin gives. Index order
-(``ehn_prio_enc``) would not: entries are allocated at the lowest free index, so a busy low
-index could hold off a high one indefinitely. Allocation sequence numbers instead of the
-matrix need a minimum search of about 55 gate levels (three stages at 500 MHz).
+Why classes: reads, writes and responses of different ports share one select stage each,
+and round robin over the entry indices alone lets a request that waits in a long queue be
+passed by many younger ones (the entry index says nothing of age, since entries are
+allocated at the lowest free index); with classes a request that has waited three epochs is
+served before every request allocated since, so the wait of a port's oldest request is
+bounded by the requests of its class, not by the whole queue. An exact allocation order
+would need the age matrix (TRK_DEPTH x (TRK_DEPTH - 1) / 2 flops, 8,128 at 128 entries, and a
+TRK_DEPTH x TRK_DEPTH selector per stage) or allocation sequence numbers with a minimum search
+of about 55 gate levels (three stages at 500 MHz). The line chains do not need an exact order:
+only the chain head of a line is ever woken, so two woken entries are always of different
+lines.
 
 Timing
 ------
@@ -604,14 +624,21 @@ Estimates in gate levels against the 15-20 levels of a 2 ns stage at the ASAP7 s
   selected and does not change the AND, so no selector grant enters it): the event decode,
   flag next value and a 12-input AND (about 12 levels) into one flop per entry. The hazard
   mask, ``lk_kill_o``, the free choice and the wake scatter start from that flop.
-- Wake scatter: complete & ``has_next`` gate TRK_DEPTH decoders of ``next``; each target ORs
-  TRK_DEPTH decoder outputs: about 10 levels, TRK_DEPTH x TRK_DEPTH AND gates.
+- Chain wake (``ehn_trk_wake``): complete & ``has_next``, OR the pending flags, into a
+  tree of 2:1 multiplexers (one vector per level) that carries a valid bit and the next pointer
+  (clog2(TRK_DEPTH) levels, the lower child first), then one enabled decoder (3 levels) into
+  the ``wake`` update: about 12 levels, one decoder and TRK_DEPTH - 1 multiplexers of TRK_W
+  bits instead of TRK_DEPTH decoders and TRK_DEPTH OR trees of TRK_DEPTH inputs. The pending
+  flags are cleared by a lowest-set select of the same vector. The allocation's free choice
+  excludes the heads freeing with a successor and the pending ones (two gates from
+  registers).
+
 - Free choice: two priority encoders per kind (request and victim entries) on state that does
   not depend on the allocation: the lowest free entry, and the lowest free entry other than
   the current choice (15 levels at 128); the allocation (``alloc_fire``, which depends on
   ``lk_ready_i``) only selects between them into the register, and the entry index is
   decoded from that register. ``alloc_fire`` loads the entry fields, flags and the
-  registered age-matrix allocation, not the matrix itself.
+  registered allocation of the age classes, not the classes themselves.
 - Decoders (``ehn_trk_dec``): the index split into two fields, each predecoded to a one-hot
   (the enable folded into the high field's), and one AND per output bit: about 3 levels, no
   shifter.
@@ -635,10 +662,19 @@ Known weaknesses
 - An I/O COMP_ACK naming another requester's entry is ignored without a fault event.
 - An atomic done that arrives after an error completion ended the wait for it, when the
   entry has since been allocated to another ATOMIC, ends that ATOMIC's wait early.
+- Within one age class the selection order is round robin over the entry indices, not the
+  allocation order (Age order).
 - There is no skid register at the request input: ``in_ready_o`` still depends on
   ``lk_ready_i`` (the snoop filter's ready and the snoop unit's space) in the same cycle.
-- The wake scatter still decodes every entry's next pointer (TRK_DEPTH decoders and
-  TRK_DEPTH-input OR trees), although the woken entries are looked up one per cycle.
+  A bypass skid (``in_ready_o`` = skid register empty, no added latency) is written but not
+  in this revision: the tracker unit bench checks ``in_ready_o`` against the statement
+  above every cycle, so it changes with the bench.
+- An entry whose chain successor is not woken yet is not allocatable. A victim entry that
+  frees with a successor is allocatable one cycle later than one without. A request entry
+  is not allocatable before its free report anyway (from f+2), and the free report and the
+  chain wake both serve the lowest entry first, the wake from the free cycle on; only when
+  a lower entry with a successor frees while a higher one is still pending can the pending
+  one's wake come after its free report, and then it stays unallocatable a few cycles more.
 
 Not built yet
 -------------
@@ -646,8 +682,6 @@ Not built yet
 - Retry with per-port reserved entries is the ingress's (``doc/units/ingress.rst``): it admits
   at most ``TRK_REQ_ENTRIES`` requests, counted back by the free event; the tracker itself
   still holds ``in_ready_o`` low when no request entry is free.
-- A skid register at the request input, and a wake scatter that decodes one next pointer per
-  cycle (Known weaknesses).
 - The counting of Inv-Acks and forwarded data is in the snoop unit; the tracker keeps one
   flag per entry and relies on ``snp_done_i`` coming once per action that sent snoops, at
   least a cycle after the action. A ``snp_done_i`` that breaks this (early, twice, or for an
@@ -751,5 +785,22 @@ README lists (these 17 ran on the RTL before its last change, the ATOMIC write-d
 with ``at_en_i``, which ``ehn_top`` ties to 0). The unit benches at TRK_DEPTH 128 on the
 final RTL (``-k "trk128 or trk16-tb_parallel or trk16-tb_error"``): 16 passed and
 ``tb_sf_full_rd_need`` fails as listed. Not run: the other edge-pair top-level tests on this
-version, ASAP7 synthesis of the reworked unit to the end (see ``doc/synthesis.rst``). Not done: a skid register at the request input, and a wake scatter
-of one decoder (Known weaknesses).
+version, ASAP7 synthesis of the reworked unit to the end (see ``doc/synthesis.rst``). The wake of
+one decoder came with the next change (below).
+
+Age classes and chain wake
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Changed: the age matrix and its selector replaced by age classes (``ehn_trk_age``) read by all
+four select stages (``ehn_trk_sel``, one module); the chain wake of one next pointer per cycle
+(``ehn_trk_wake``). Run on this version:
+``make lint-edge-pair elab-edge-pair lint-format`` (pass); the tracker unit benches at
+TRK_DEPTH 16 (``pytest dv/tests/unit/tracker -k trk16``: 14 passed, ``tb_sf_full_rd_need``
+fails as listed), including ``same_cycle`` (two successors woken from one cycle's frees,
+re-lookups in f+3 and f+4); a scratch random check of ``ehn_trk_wake`` alone (not committed;
+Verilator, 20,000 cycles at 16 and at 128 entries, each cycle's wake compared with the next
+pointer of the lowest candidate: no difference). A version with the input skid failed 10 of
+the 16-entry benches, every one on the bench's ``in_ready_o`` check (Ordering and Stalls),
+which is why the skid is not in this revision. Not run: soc-cluster
+simulation, the sby proofs, ASAP7 timing of the unit to the end (``doc/synthesis.rst``).
+Edge-pair top-level tests on this version: not finished when this was written.

@@ -8,10 +8,10 @@
 // COMP_ACK received, snoop answers collected, response sent) and free; a freed head wakes its
 // successor, which takes the lookup slot before new requests. An action with a forward or
 // invalidations holds the entry (and its write and PUT_ACK / COMP, not GRANT) until its
-// snp_done_i pulse. Woken lookups are selected oldest-first (age matrix), reads, writes and
-// responses by round robin, one each per cycle. Submodules: ehn_trk_alloc, ehn_trk_evt,
-// ehn_trk_entry, ehn_trk_age, ehn_trk_sel, ehn_trk_out, ehn_trk_frep (page:
-// doc/units/tracker.rst).
+// snp_done_i pulse. Woken lookups, reads, writes and responses are selected one each per
+// cycle, the oldest requesting age class first (ehn_trk_age), round robin within a class.
+// Submodules: ehn_trk_alloc, ehn_trk_evt, ehn_trk_entry, ehn_trk_age, ehn_trk_sel,
+// ehn_trk_out, ehn_trk_frep (page: doc/units/tracker.rst).
 // Victim entries (the top TRK_VIC_RES) take only EVICT requests (ev_*), ahead of the ingress's;
 // a full-set miss waits for act_wait's event. Safety: timeout events, error completion of MEM
 // and SNP timeouts, isolation (sm_iso_i). ATOMIC: op_* at admission, done awaited.
@@ -147,6 +147,9 @@ module ehn_trk (
   localparam [TRK_DEPTH-1:0] TRK_VIC_MASK = ~TRK_REQ_MASK;
   localparam VIC_CNT_W = $clog2(TRK_VIC_RES + 1);
   localparam SET_W = $clog2(SF_SETS);
+  // Age classes (ehn_trk_age): thermometer bits per entry, TRK_AGE_CLS_W + 1 classes, one
+  // class per TRK_DEPTH / (TRK_AGE_CLS_W + 1) allocations
+  localparam TRK_AGE_CLS_W = 3;
 
   // -------------------------------------------------------------------------
   // Ports
@@ -414,6 +417,7 @@ module ehn_trk (
   wire                               t2_spec_ld;
   wire [              TRK_DEPTH-1:0] ent_valid;
   wire [              TRK_DEPTH-1:0] ent_free;
+  wire [              TRK_DEPTH-1:0] ent_wk_busy;
   wire [              TRK_DEPTH-1:0] ent_tail;
   wire [              TRK_DEPTH-1:0] ent_spec_live;
   wire [              TRK_DEPTH-1:0] wake_req;
@@ -430,7 +434,7 @@ module ehn_trk (
   wire [TRK_DEPTH*CCP_RSP_OPC_W-1:0] ent_rsp_opc;
   wire [  TRK_DEPTH*CCP_GRANT_W-1:0] ent_rsp_grant;
   wire [    TRK_DEPTH*CCP_ACK_W-1:0] ent_rsp_ack_cnt;
-  wire [    TRK_DEPTH*TRK_DEPTH-1:0] age_older;
+  wire [TRK_DEPTH*TRK_AGE_CLS_W-1:0] age_cls;
   wire [              TRK_DEPTH-1:0] wake_gnt;
   wire                               wake_sel_valid;
   wire [                  TRK_W-1:0] wake_sel_idx;
@@ -544,6 +548,7 @@ module ehn_trk (
     .ent_tail_i    (ent_tail),
     .ent_line_i    (ent_line),
     .rep_pend_i    (rep_pend),
+    .wk_busy_i     (ent_wk_busy),
     .alloc_o       (alloc),
     .alloc_idx_o   (alloc_idx),
     .alloc_vec_o   (alloc_vec),
@@ -616,6 +621,7 @@ module ehn_trk (
     .rsp_load_vec_i   (rsp_load_vec),
     .ent_valid_o      (ent_valid),
     .ent_free_o       (ent_free),
+    .ent_wk_busy_o    (ent_wk_busy),
     .ent_tail_o       (ent_tail),
     .ent_spec_live_o  (ent_spec_live),
     .ent_atomic_o     (ent_atomic),
@@ -640,27 +646,27 @@ module ehn_trk (
   );
 
   // -------------------------------------------------------------------------
-  // Age order and select stages: woken lookups oldest-first, reads, writes and responses by
-  // round robin
+  // Age classes and select stages: woken lookups, reads, writes and responses each grant the
+  // oldest requesting age class first, round robin within the class
   // -------------------------------------------------------------------------
   ehn_trk_age #(
-    .DEPTH(TRK_DEPTH)
+    .DEPTH(TRK_DEPTH),
+    .CLS_W(TRK_AGE_CLS_W)
   ) u_age (
     .clk        (clk),
     .rst_n      (rst_n),
-    .alloc_i    (alloc),
-    .alloc_idx_i(alloc_idx),
-    .older_o    (age_older)
+    .alloc_vec_i(alloc_vec),
+    .cls_o      (age_cls)
   );
 
   ehn_trk_sel #(
-    .DEPTH (TRK_DEPTH),
-    .OLDEST(1)
+    .DEPTH(TRK_DEPTH),
+    .CLS_W(TRK_AGE_CLS_W)
   ) u_wake_sel (
     .clk        (clk),
     .rst_n      (rst_n),
     .req_i      (wake_req),
-    .older_i    (age_older),
+    .cls_i      (age_cls),
     .take_i     (wake_take),
     .gnt_o      (wake_gnt),
     .sel_valid_o(wake_sel_valid),
@@ -669,13 +675,13 @@ module ehn_trk (
   );
 
   ehn_trk_sel #(
-    .DEPTH (TRK_DEPTH),
-    .OLDEST(0)
+    .DEPTH(TRK_DEPTH),
+    .CLS_W(TRK_AGE_CLS_W)
   ) u_rd_sel (
     .clk        (clk),
     .rst_n      (rst_n),
     .req_i      (rd_req & ~rd_blk),
-    .older_i    (age_older),
+    .cls_i      (age_cls),
     .take_i     (rd_take),
     .gnt_o      (rd_gnt),
     .sel_valid_o(rd_sel_valid),
@@ -684,13 +690,13 @@ module ehn_trk (
   );
 
   ehn_trk_sel #(
-    .DEPTH (TRK_DEPTH),
-    .OLDEST(0)
+    .DEPTH(TRK_DEPTH),
+    .CLS_W(TRK_AGE_CLS_W)
   ) u_wr_sel (
     .clk        (clk),
     .rst_n      (rst_n),
     .req_i      (wr_req),
-    .older_i    (age_older),
+    .cls_i      (age_cls),
     .take_i     (wr_take),
     .gnt_o      (wr_gnt),
     .sel_valid_o(wr_sel_valid),
@@ -699,13 +705,13 @@ module ehn_trk (
   );
 
   ehn_trk_sel #(
-    .DEPTH (TRK_DEPTH),
-    .OLDEST(0)
+    .DEPTH(TRK_DEPTH),
+    .CLS_W(TRK_AGE_CLS_W)
   ) u_rsp_sel (
     .clk        (clk),
     .rst_n      (rst_n),
     .req_i      (rsp_req & rsp_crd_ok),
-    .older_i    (age_older),
+    .cls_i      (age_cls),
     .take_i     (rsp_take),
     .gnt_o      (rsp_gnt),
     .sel_valid_o(rsp_sel_valid),

@@ -1,79 +1,96 @@
-// ehn_trk_age: age matrix of the tracker entries.
-// One flop per unordered pair of entries (DEPTH*(DEPTH-1)/2: 120 for 16 entries, 8128 for
-// 128) records which of the two was allocated first. An allocation makes the new entry
-// younger than every other entry by rewriting the DEPTH-1 pair bits it takes part in; a free
-// changes nothing. A pair bit is read only while both of its entries are valid, and the later
-// of the two allocations wrote it, so the flops need no reset and no initial value.
-// older_o gives, for every entry i, the set of entries older than i (row i); an oldest-first
-// selector (ehn_trk_sel) reduces a request vector against these rows in one shallow stage.
-// The allocation is registered first (one flop per entry of decoded write enable), so the
-// matrix's DEPTH*(DEPTH-1)/2 write enables load a register, not the tracker's allocation
-// decision. An entry allocated in cycle t cannot request any selector before t+2 (its first
-// request flag is set at the end of its T2, t+1), so its row and column are not read before
-// they are written.
-// Latency: an allocation in cycle t is visible in older_o from cycle t+2.
-// Handshakes: none; alloc_i is a single-cycle strobe.
+// ehn_trk_age: age classes of the tracker entries.
+// Every entry carries a saturating age class of CLS_W bits, kept as a thermometer code
+// (bit k set: the class is above k; CLS_W + 1 classes, 0 the youngest). An allocation
+// sets the new entry's class to 0. Every AGE_EPOCH allocations (DEPTH / (CLS_W + 1): one
+// epoch of allocations per class) every entry's class goes up by one, saturating at the
+// oldest class. So of two entries the one allocated at least one epoch boundary earlier has
+// the higher class until both are in the oldest class; a free changes nothing. The select
+// stages (ehn_trk_sel) grant the oldest class that requests first.
+// A class is read only while its entry requests (after its allocation wrote it), so the
+// class flops need no reset: they are datapath flops with an enable.
+// The allocation is registered first (one flop per entry of the allocation one-hot and one
+// for the epoch boundary), so the class updates load from registers and not from the
+// tracker's allocation decision. An entry allocated in cycle t cannot request a selector
+// before t+2 (its first request flag is set at the end of its T2, t+1), and its class is
+// written at the end of t+1.
+// Latency: an allocation in cycle t is visible in cls_o from cycle t+2.
+// Handshakes: none; alloc_vec_i is a one-hot (or zero) single-cycle strobe.
 
 module ehn_trk_age (
   clk,
   rst_n,
-  alloc_i,
-  alloc_idx_i,
-  older_o
+  alloc_vec_i,
+  cls_o
 );
 
-  parameter DEPTH = 16;  // entries, power of 2
+  parameter DEPTH = 16;  // entries, power of 2, at least 8
+  parameter CLS_W = 3;  // thermometer bits per entry: CLS_W + 1 classes
 
-  localparam IDX_W = $clog2(DEPTH);
+  localparam AGE_EPOCH = DEPTH / (CLS_W + 1);
+  localparam EPOCH_W = $clog2(AGE_EPOCH);
+  localparam EPOCH_LAST_I = AGE_EPOCH - 1;
+  localparam [EPOCH_W-1:0] EPOCH_LAST = EPOCH_LAST_I[EPOCH_W-1:0];
 
   input wire clk;
   input wire rst_n;
-  // Allocation (tracker T1)
-  input wire alloc_i;  // an entry is allocated this cycle
-  input wire [IDX_W-1:0] alloc_idx_i;  // the allocated entry
-  // Age order: bit [i*DEPTH+j] is set when entry j is older than entry i
-  output wire [DEPTH*DEPTH-1:0] older_o;
+  // Allocation (tracker T1), one-hot or zero
+  input wire [DEPTH-1:0] alloc_vec_i;
+  // Age class of every entry, entry i at [i*CLS_W +: CLS_W], thermometer
+  output wire [DEPTH*CLS_W-1:0] cls_o;
 
-  wire [DEPTH-1:0] age_alloc_dec;
-  reg  [DEPTH-1:0] age_alloc_vec;  // allocation of the previous cycle, one-hot or zero
+  generate
+    if (AGE_EPOCH < 2 || (1 << EPOCH_W) != AGE_EPOCH) begin : g_bad_epoch
+      $error("ehn_trk_age: DEPTH / (CLS_W + 1) must be a power of 2, at least 2");
+    end
+  endgenerate
 
-  ehn_trk_dec #(
-    .DEPTH(DEPTH)
-  ) u_alloc_dec (
-    .en_i (alloc_i),
-    .idx_i(alloc_idx_i),
-    .oh_o (age_alloc_dec)
-  );
+  reg  [  DEPTH-1:0] age_alloc_q;  // allocation of the previous cycle, one-hot or zero
+  reg  [EPOCH_W-1:0] age_cnt_q;  // allocations in the current epoch
+  reg  [EPOCH_W-1:0] age_cnt_d;
+  reg                age_tick_q;  // the previous cycle's allocation closed an epoch
+  wire               age_alloc_any;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      age_alloc_vec <= {DEPTH{1'b0}};
-    end else begin
-      age_alloc_vec <= age_alloc_dec;
+  assign age_alloc_any = |alloc_vec_i;
+
+  always @* begin
+    age_cnt_d = age_cnt_q;
+    if (age_alloc_any) begin
+      age_cnt_d = age_cnt_q + 1'b1;
     end
   end
 
-  genvar row_g;
-  genvar col_g;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      age_alloc_q <= {DEPTH{1'b0}};
+      age_cnt_q   <= {EPOCH_W{1'b0}};
+      age_tick_q  <= 1'b0;
+    end else begin
+      age_alloc_q <= alloc_vec_i;
+      age_cnt_q   <= age_cnt_d;
+      age_tick_q  <= age_alloc_any & (age_cnt_q == EPOCH_LAST);
+    end
+  end
+
+  // Per entry: class 0 at allocation, one class up (a 1 shifted in) at an epoch boundary. The
+  // entry allocated with the boundary starts the new epoch in class 0.
+  genvar ent_g;
   generate
-    for (row_g = 0; row_g < DEPTH; row_g = row_g + 1) begin : g_row
-      // An entry is never older than itself.
-      assign older_o[row_g*DEPTH+row_g] = 1'b0;
-      for (col_g = row_g + 1; col_g < DEPTH; col_g = col_g + 1) begin : g_col
-        reg  pair_q;  // entry row_g was allocated before entry col_g
-        wire pair_we;
-        wire pair_d;
-        assign pair_we = age_alloc_vec[row_g] | age_alloc_vec[col_g];
-        // Allocating col_g makes row_g older; allocating row_g makes it the younger one.
-        assign pair_d  = age_alloc_vec[col_g];
-        always @(posedge clk) begin
-          if (pair_we) begin
-            pair_q <= pair_d;
-          end
-        end
-        assign older_o[col_g*DEPTH+row_g] = pair_q;
-        assign older_o[row_g*DEPTH+col_g] = ~pair_q;
+    for (ent_g = 0; ent_g < DEPTH; ent_g = ent_g + 1) begin : g_ent
+      reg  [CLS_W-1:0] cls_q;
+      wire [CLS_W-1:0] cls_d;
+      wire             cls_en;
+      assign cls_en = age_alloc_q[ent_g] | age_tick_q;
+      if (CLS_W > 1) begin : g_up
+        assign cls_d = age_alloc_q[ent_g] ? {CLS_W{1'b0}} : {cls_q[CLS_W-2:0], 1'b1};
+      end else begin : g_one
+        assign cls_d = ~age_alloc_q[ent_g];
       end
+      always @(posedge clk) begin
+        if (cls_en) begin
+          cls_q <= cls_d;
+        end
+      end
+      assign cls_o[ent_g*CLS_W+:CLS_W] = cls_q;
     end
   endgenerate
 

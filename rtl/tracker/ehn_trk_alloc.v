@@ -34,6 +34,7 @@ module ehn_trk_alloc (
   ent_tail_i,
   ent_line_i,
   rep_pend_i,
+  wk_busy_i,
   alloc_o,
   alloc_idx_o,
   alloc_vec_o,
@@ -72,6 +73,7 @@ module ehn_trk_alloc (
   input wire [DEPTH-1:0] ent_tail_i;  // entries that are their chain's tail
   input wire [DEPTH*LINE_W-1:0] ent_line_i;  // line of every entry
   input wire [DEPTH-1:0] rep_pend_i;  // freed entries whose free report is still pending
+  input wire [DEPTH-1:0] wk_busy_i;  // freed chain heads whose successor is not woken yet
   // Allocation (T1)
   output wire alloc_o;  // an entry is allocated this cycle
   output wire [IDX_W-1:0] alloc_idx_o;  // the allocated entry
@@ -142,8 +144,8 @@ module ehn_trk_alloc (
   wire             free_taken;  // the request-entry choice is allocated now
   wire             vfree_taken;  // the victim-entry choice is allocated now
 
-  assign free_next   = (~ent_valid_i | ent_free_i) & ~rep_pend_i & REQ_MASK;
-  assign vfree_next  = (~ent_valid_i | ent_free_i) & ~REQ_MASK;
+  assign free_next   = (~ent_valid_i | ent_free_i) & ~rep_pend_i & ~wk_busy_i & REQ_MASK;
+  assign vfree_next  = (~ent_valid_i | ent_free_i) & ~wk_busy_i & ~REQ_MASK;
   assign free_taken  = alloc_fire & ~inj_sel;
   assign vfree_taken = alloc_fire & inj_sel;
 

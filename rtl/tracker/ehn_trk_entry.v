@@ -8,9 +8,9 @@
 // the snoop wait is set the write is not requested and a PUT_ACK or COMP is held (GRANT is
 // not). Timeout errors (kinds MEM and SNP) and isolation turn the requester's answer into
 // RSPH_ERR (doc/units/tracker.rst, Error completion and isolation). A freeing entry with a
-// successor wakes it; several may free and wake at once.
-// Timing: flag update from decoded vectors in one stage; completion is a register formed from
-// the flags' next values; the wake scatter decodes every entry's next pointer and ORs.
+// successor wakes it: several may free at once, and their successors are woken one per cycle
+// (ehn_trk_wake). Timing: flag update from decoded vectors in one stage; completion is a
+// register formed from the flags' next values; one next pointer is selected and decoded.
 // Latency: flags set in cycle t are visible in cycle t+1; an entry whose last condition
 // clears in cycle t frees in cycle t+1 (ent_free_o). Timeout events are registered (t+1).
 // Handshakes: none; all inputs are single-cycle strobes, levels or one-hot grants.
@@ -67,6 +67,7 @@ module ehn_trk_entry (
   rsp_load_vec_i,
   ent_valid_o,
   ent_free_o,
+  ent_wk_busy_o,
   ent_tail_o,
   ent_spec_live_o,
   ent_atomic_o,
@@ -159,6 +160,8 @@ module ehn_trk_entry (
   // Entry state
   output wire [TRK_DEPTH-1:0] ent_valid_o;
   output wire [TRK_DEPTH-1:0] ent_free_o;  // complete: frees this cycle
+  // Freed chain heads whose successor is not woken yet: not allocatable next cycle
+  output wire [TRK_DEPTH-1:0] ent_wk_busy_o;
   output wire [TRK_DEPTH-1:0] ent_tail_o;
   output wire [TRK_DEPTH-1:0] ent_spec_live_o;  // speculative read not yet decided
   output wire [TRK_DEPTH-1:0] ent_atomic_o;  // the request is an ATOMIC
@@ -588,10 +591,10 @@ module ehn_trk_entry (
   // -------------------------------------------------------------------------
   // Entry fields (datapath: written with an enable, no reset)
   // -------------------------------------------------------------------------
-  wire [          TRK_DEPTH-1:0] wake_src;
-  wire [TRK_DEPTH*TRK_DEPTH-1:0] wake_dec;  // [f*TRK_DEPTH+j]: f frees and wakes j
-  wire                           in_atomic;
-  wire                           in_nodata;
+  wire [      TRK_DEPTH-1:0] wake_src;
+  wire [TRK_DEPTH*TRK_W-1:0] ent_next;  // next pointer of every entry
+  wire                       in_atomic;
+  wire                       in_nodata;
 
   // A freeing entry with a successor wakes it.
   assign wake_src = ent_complete & has_next_q;
@@ -674,29 +677,20 @@ module ehn_trk_entry (
       assign set_match[ent_g]                                  = (line_q[SET_W-1:0] == act_set_i);
       assign atomic_q[ent_g]                                   = atomic_bit_q;
       assign nodata_q[ent_g]                                   = nodata_bit_q;
-
-      // Wake scatter, source side: decode this entry's next pointer when it frees.
-      ehn_trk_dec #(
-        .DEPTH(TRK_DEPTH)
-      ) u_wake_dec (
-        .en_i (wake_src[ent_g]),
-        .idx_i(next_q),
-        .oh_o (wake_dec[ent_g*TRK_DEPTH+:TRK_DEPTH])
-      );
+      assign ent_next[ent_g*TRK_W+:TRK_W]                      = next_q;
     end
   endgenerate
 
-  // Wake scatter, target side: an entry is woken when any freeing entry points at it.
-  genvar tgt_g;
-  genvar src_g;
-  generate
-    for (tgt_g = 0; tgt_g < TRK_DEPTH; tgt_g = tgt_g + 1) begin : g_wake
-      wire [TRK_DEPTH-1:0] wake_col;
-      for (src_g = 0; src_g < TRK_DEPTH; src_g = src_g + 1) begin : g_src
-        assign wake_col[src_g] = wake_dec[src_g*TRK_DEPTH+tgt_g];
-      end
-      assign wake_set[tgt_g] = |wake_col;
-    end
-  endgenerate
+  // Chain wake: one freed head's next pointer read and decoded per cycle (ehn_trk_wake).
+  ehn_trk_wake #(
+    .DEPTH(TRK_DEPTH)
+  ) u_wake (
+    .clk   (clk),
+    .rst_n (rst_n),
+    .src_i (wake_src),
+    .next_i(ent_next),
+    .busy_o(ent_wk_busy_o),
+    .wake_o(wake_set)
+  );
 
 endmodule

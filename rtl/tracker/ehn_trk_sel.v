@@ -1,16 +1,18 @@
-// ehn_trk_sel: selection of one tracker entry into a registered select stage.
-// Among the requesting entries (req_i) one is granted (gnt_o, one-hot) in a cycle where the
-// stage loads, and its index and one-hot are registered (sel_idx_o, sel_oh_o) for the next
-// stage's AND-OR field select. The arbiter is the only part that differs between the stages:
-// OLDEST = 1 grants the entry with no older requester (age rows older_i from ehn_trk_age);
-// OLDEST = 0 grants by round robin (ehn_rr_arb: the first requesting entry above the one
-// granted last, wrapping around), so every requesting entry is granted within DEPTH grants.
-// The owner of req_i clears the granted entry's request flag with gnt_o, so an entry is never
-// selected twice. The stage loads when it is empty or its content is taken (take_i).
-// Timing: oldest-first is per entry an AND of the requests with its age row and a DEPTH-input
-// NOR (under 12 levels for 128 entries); round robin is two parallel-prefix lowest-set selects
-// (about clog2(DEPTH) + 3 levels) and a 2:1 select. The one-hot encoder feeds only the index
-// register; the field multiplexer that follows is in the next cycle.
+// ehn_trk_sel: age-class selection of one tracker entry into a registered select stage.
+// Among the requesting entries (req_i) those of the oldest age class that requests are
+// eligible (classes cls_i from ehn_trk_age, thermometer codes), and the round-robin arbiter
+// (ehn_rr_arb) grants the first eligible entry above the one granted last, wrapping around.
+// So an entry is granted before every entry at least one age class younger, and among
+// entries of one class none waits more than DEPTH grants. The grant (gnt_o, one-hot) is given
+// in a cycle where the stage loads, and the granted entry's index and one-hot are registered
+// (sel_idx_o, sel_oh_o) for the next stage's AND-OR field select. The owner of req_i clears
+// the granted entry's request flag with gnt_o, so an entry is never selected twice. The stage
+// loads when it is empty or its content is taken (take_i).
+// Timing: per class bit a DEPTH-input OR of the requests of that class (clog2(DEPTH) levels),
+// per entry a CLS_W-input AND-NOR against its class, then the arbiter's two parallel-prefix
+// lowest-set selects and a 2:1 select (about clog2(DEPTH) + 3 levels): under 20 levels at 128
+// entries. The one-hot encoder feeds only the index register; the field multiplexer that
+// follows is in the next cycle.
 // Latency: an entry requesting in cycle t is at sel_idx_o from cycle t+1 at the earliest.
 // Handshakes: take_i is only high with sel_valid_o; sel_valid_o, sel_idx_o and sel_oh_o hold
 // until then.
@@ -19,7 +21,7 @@ module ehn_trk_sel (
   clk,
   rst_n,
   req_i,
-  older_i,
+  cls_i,
   take_i,
   gnt_o,
   sel_valid_o,
@@ -28,15 +30,15 @@ module ehn_trk_sel (
 );
 
   parameter DEPTH = 16;  // entries, power of 2
-  parameter OLDEST = 1;  // 1: oldest first (older_i), 0: round robin (older_i not read)
+  parameter CLS_W = 3;  // age-class thermometer bits per entry (ehn_trk_age)
 
   localparam IDX_W = $clog2(DEPTH);
 
   input wire clk;
   input wire rst_n;
-  // Requests and age order
+  // Requests and age classes
   input wire [DEPTH-1:0] req_i;  // entries asking for this stage
-  input wire [DEPTH*DEPTH-1:0] older_i;  // [i*DEPTH+j]: entry j is older than entry i
+  input wire [DEPTH*CLS_W-1:0] cls_i;  // entry i's class at [i*CLS_W +: CLS_W]
   // Grant to the entry flags
   output wire [DEPTH-1:0] gnt_o;  // one-hot, zero when the stage does not load
   // Registered selection to the next stage
@@ -45,43 +47,44 @@ module ehn_trk_sel (
   output wire [IDX_W-1:0] sel_idx_o;  // the selected entry
   output wire [DEPTH-1:0] sel_oh_o;  // the same, one-hot
 
-  reg              sel_valid_q;
-  reg              sel_valid_d;
-  reg  [IDX_W-1:0] sel_idx_q;
-  reg  [DEPTH-1:0] sel_oh_q;
-  wire [DEPTH-1:0] sel_win;
-  wire [IDX_W-1:0] sel_win_idx;
-  wire             sel_any;
-  wire             sel_load;
+  reg                 sel_valid_q;
+  reg                 sel_valid_d;
+  reg     [IDX_W-1:0] sel_idx_q;
+  reg     [DEPTH-1:0] sel_oh_q;
+  reg     [CLS_W-1:0] sel_cls_any;  // [k]: an entry of a class above k requests
+  wire    [DEPTH-1:0] sel_elig;  // requesting entries of the oldest requesting class
+  wire    [DEPTH-1:0] sel_win;
+  wire    [IDX_W-1:0] sel_win_idx;
+  wire                sel_any;
+  wire                sel_load;
+  integer             ent_i;
 
+  always @* begin
+    sel_cls_any = {CLS_W{1'b0}};
+    for (ent_i = 0; ent_i < DEPTH; ent_i = ent_i + 1) begin
+      sel_cls_any = sel_cls_any | (cls_i[ent_i*CLS_W+:CLS_W] & {CLS_W{req_i[ent_i]}});
+    end
+  end
+
+  // An entry is eligible when it requests and has every class bit that some requester has
+  // (the classes are thermometer codes, so that is the highest requesting class).
   genvar ent_g;
   generate
-    if (OLDEST != 0) begin : g_oldest
-      // An entry is the oldest requester when no older entry requests.
-      for (ent_g = 0; ent_g < DEPTH; ent_g = ent_g + 1) begin : g_ent
-        assign sel_win[ent_g] = req_i[ent_g] & ~|(req_i & older_i[ent_g*DEPTH+:DEPTH]);
-      end
-      ehn_onehot_enc #(
-        .N(DEPTH)
-      ) u_enc (
-        .onehot_i(sel_win),
-        .idx_o   (sel_win_idx)
-      );
-    end else begin : g_rr
-      wire older_unused;
-      assign older_unused = ^older_i;
-      ehn_rr_arb #(
-        .N(DEPTH)
-      ) u_arb (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .req_i    (req_i),
-        .take_i   (sel_load),
-        .gnt_o    (sel_win),
-        .gnt_idx_o(sel_win_idx)
-      );
+    for (ent_g = 0; ent_g < DEPTH; ent_g = ent_g + 1) begin : g_ent
+      assign sel_elig[ent_g] = req_i[ent_g] & ~|(sel_cls_any & ~cls_i[ent_g*CLS_W+:CLS_W]);
     end
   endgenerate
+
+  ehn_rr_arb #(
+    .N(DEPTH)
+  ) u_arb (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .req_i    (sel_elig),
+    .take_i   (sel_load),
+    .gnt_o    (sel_win),
+    .gnt_idx_o(sel_win_idx)
+  );
 
   assign sel_any  = |req_i;
   assign sel_load = ~sel_valid_q | take_i;
