@@ -263,6 +263,19 @@ wait (for example for a silent snoop target), the Put reserve is still free, and
 complete on their own, keep flowing. Per-port reserves mean no port starves: a port below its
 reservation is always admitted or credited next.
 
+Stall detection. Per port a saturating timer counts the cycles since the tracker last freed
+one of the port's entries (9 bits: it saturates at 511; reset by the port's free event and at
+reset). A port whose timer is saturated and that holds at least its reservation
+(``cnt[n] >= RSV_PORT``) is stalled. A stalled port is not a candidate for a Get-class credit
+from the pool while some port that is not stalled has a retried Get-class request waiting
+(a registered flag); its reserved entries, its Put-class requests and the admission rule
+above are not affected. So a client that stops taking DAT, RSP or SNP, whose entries
+therefore stop freeing, does not take the pool entries that the other ports' traffic frees:
+it keeps its reservation and what it held when it stopped. When every waiting port is
+stalled (for example all ports starting from idle), the credit grant is as without the rule.
+The flags are registers (from the next-state timer and count) and only remove candidates,
+so the exact-admission argument below is unchanged.
+
 Events and their effect on the counters:
 
 ==========================  ===============================================================

@@ -5,7 +5,9 @@
 // RSV_PORT. Admission flags per port and class: no retried request waiting at the port, and a
 // reserved entry free or a pool entry for the class (the last RSV_PUT pool entries only for
 // Puts) with no port waiting for a credit of that class. Credit grant: one port per cycle by
-// weighted round robin over the ports with a retried request that may take an entry.
+// weighted round robin over the ports with a retried request that may take an entry. A port
+// that holds its reservation and has freed no entry for 2**STL_W - 1 cycles (stalled) gets no
+// Get-class pool credit while a port that is not stalled waits for one.
 // Timing: the admission offer and the credit grant are registered before they change the
 // counters; the flags are registered from the next-state counts in variants for up to two
 // consumptions still pending, selected by the pending registers, so the eligibility reads
@@ -51,6 +53,11 @@ module ehn_ing_crd (
   // more of the pool than its reservation and these.
   localparam CRD_OUT_MAX = 4;
   localparam [TXN_CNT_W:0] CRD_OUT_LIM = CRD_OUT_MAX;
+  // Stall detection: a port that holds at least its reservation and has had no tracker entry
+  // freed for 2**STL_W - 1 cycles gets no Get-class credit from the pool while a port that is
+  // not stalled waits for one (a client that stopped taking DAT, RSP or SNP does not take the
+  // pool entries that the others' traffic frees).
+  localparam STL_W = 9;
   localparam [CMP_W-1:0] LIM_RSV = RSV_PORT[CMP_W-1:0];
   localparam [CMP_W-1:0] LIM_PUT = SHR[CMP_W-1:0];
   localparam GET_POOL = SHR - RSV_PUT;
@@ -161,6 +168,8 @@ module ehn_ing_crd (
   wire [N_CCP-1:0] crd_rty_put_nz;  // registered: retried Put-class requests wait
   wire [N_CCP-1:0] crd_over_d;  // next-state cnt >= RSV_PORT
   wire [N_CCP-1:0] crd_room;  // registered: fewer than CRD_OUT_MAX credits outstanding
+  wire [N_CCP-1:0] crd_stl;  // registered: stalled port
+  wire [N_CCP-1:0] crd_stl_d;
   // Read only by the bound checker (dv/assertions/ingress)
   /* verilator lint_off UNUSEDSIGNAL */
   wire [N_CCP*CNT_W-1:0] crd_cnt_all;  // cnt of every port
@@ -212,6 +221,9 @@ module ehn_ing_crd (
       reg                  rty_put_nz_q;
       reg                  crd_room_q;  // fewer than CRD_OUT_MAX credits outstanding
       reg                  above_q;
+      reg  [    STL_W-1:0] stl_cnt_q;  // cycles since the port's last tracker free, saturating
+      reg  [    STL_W-1:0] stl_cnt_d;
+      reg                  stl_q;
       wire [    CMP_W-1:0] cnt_ext_d;
       wire                 gnt_get;
       wire                 gnt_put;
@@ -257,6 +269,15 @@ module ehn_ing_crd (
 
       assign cnt_ext_d = {{(CMP_W - CNT_W) {1'b0}}, cnt_d};
 
+      always @* begin
+        stl_cnt_d = stl_cnt_q;
+        if (crd_free[port]) begin
+          stl_cnt_d = {STL_W{1'b0}};
+        end else if (~&stl_cnt_q) begin
+          stl_cnt_d = stl_cnt_q + 1'b1;
+        end
+      end
+
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           cnt_q        <= {CNT_W{1'b0}};
@@ -272,6 +293,8 @@ module ehn_ing_crd (
           rty_put_nz_q <= 1'b0;
           crd_room_q   <= 1'b1;
           above_q      <= 1'b0;
+          stl_cnt_q    <= {STL_W{1'b0}};
+          stl_q        <= 1'b0;
         end else begin
           cnt_q        <= cnt_d;
           rty_get_q    <= rty_get_d;
@@ -286,6 +309,8 @@ module ehn_ing_crd (
           rty_put_nz_q <= crd_rty_put_nz_d[port];
           crd_room_q   <= ({1'b0, crd_get_d} + {1'b0, crd_put_d}) < CRD_OUT_LIM;
           above_q      <= cnt_ext_d > LIM_RSV;
+          stl_cnt_q    <= stl_cnt_d;
+          stl_q        <= crd_stl_d[port];
         end
       end
 
@@ -300,6 +325,8 @@ module ehn_ing_crd (
       assign crd_rty_get_nz[port] = rty_get_nz_q;
       assign crd_rty_put_nz[port] = rty_put_nz_q;
       assign crd_room[port] = crd_room_q;
+      assign crd_stl[port] = stl_q;
+      assign crd_stl_d[port] = (&stl_cnt_d) & crd_over_d[port];
       assign crd_avail_get_o[port] = |crd_get_q;
       assign crd_avail_put_o[port] = |crd_put_q;
       // Counts side by side, for the bound checker
@@ -375,6 +402,7 @@ module ehn_ing_crd (
   reg              crd_pend_gnt_q;  // the pending credit takes a pool entry
   reg              crd_rty_any_get_q;  // some port has retried Get-class requests waiting
   reg              crd_rty_any_put_q;
+  reg              crd_live_get_q;  // a port that is not stalled has retried Gets waiting
   reg              crd_pool_put;  // a pool entry for a Put-class consumption
   reg              crd_pool_get;
   wire [N_CCP-1:0] crd_rsv_ok;  // a reserved entry of the port is free
@@ -388,11 +416,13 @@ module ehn_ing_crd (
       crd_pend_gnt_q    <= 1'b0;
       crd_rty_any_get_q <= 1'b0;
       crd_rty_any_put_q <= 1'b0;
+      crd_live_get_q    <= 1'b0;
     end else begin
       crd_pend_offer_q  <= |(offer_i & crd_over_d);
       crd_pend_gnt_q    <= |(crd_gnt_d & crd_over_d);
       crd_rty_any_get_q <= |crd_rty_get_nz_d;
       crd_rty_any_put_q <= |crd_rty_put_nz_d;
+      crd_live_get_q    <= |(crd_rty_get_nz_d & ~crd_stl_d);
     end
   end
 
@@ -429,6 +459,7 @@ module ehn_ing_crd (
   wire [                            N_CCP-1:0] crd_cand_put;
   wire [                            N_CCP-1:0] crd_cand_get;
   wire [                            N_CCP-1:0] crd_cand;
+  wire [                            N_CCP-1:0] crd_stl_hold;
   wire [                            N_CCP-1:0] crd_arb_gnt;
   wire [((N_CCP > 1) ? $clog2(N_CCP) : 1)-1:0] crd_arb_idx;
 
@@ -436,8 +467,10 @@ module ehn_ing_crd (
   // port holding CRD_OUT_MAX unused credits gets no more until it resends.
   assign crd_cand_put = crd_rty_put_nz & (crd_rsv_ok | {N_CCP{crd_pool_put}}) & irsp_room2_i &
                         crd_room & ~crd_gnt_q;
-  assign crd_cand_get = crd_rty_get_nz & (crd_rsv_ok | {N_CCP{crd_pool_get}}) & irsp_room2_i &
-                        crd_room & ~crd_gnt_q;
+  // A stalled port takes no pool entry for Gets while a port that is not stalled waits.
+  assign crd_stl_hold = crd_stl & {N_CCP{crd_live_get_q}};
+  assign crd_cand_get = crd_rty_get_nz & (crd_rsv_ok | ({N_CCP{crd_pool_get}} & ~crd_stl_hold)) &
+                        irsp_room2_i & crd_room & ~crd_gnt_q;
   assign crd_cand = crd_cand_put | crd_cand_get;
 
   ehn_wrr_arb #(
