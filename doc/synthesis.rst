@@ -380,18 +380,40 @@ the paths to pipeline first. The scrubber added after this run is not in these f
 Transaction tracker alone (soc-cluster parameters)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The tracker's allocation, completion and selection rework (``doc/units/tracker.rst``,
-Timing) has no ASAP7 figure yet. Two runs of the unit as the top were started through the same
-script, settings and SDC: ``EHN_TOP=ehn_trk EHN_FLIST=LIST EHN_PARAMS_F=PARAMS
-EHN_HIER_SUBUNITS= NUM_CORES=1 nice bash syn/run_synth.sh trk-soc``, where ``LIST`` holds
-``+incdir+rtl/include``, ``-f rtl/common/common.f`` and ``-f rtl/tracker/tracker.f`` and
-``PARAMS`` holds ``-GN_CCP=8 -GN_IOP=4 -GN_MEM=2 -GTRK_DEPTH=128 -GPA_W=40 -GSF_SETS=2048``,
-one on the reworked RTL and one on the RTL before it (without ``-GN_IOP``), on a machine
-shared with other builds (load 40 to 50 on 8 cores). After about 60 minutes the reworked run
-was still in ABC's technology mapping and the earlier one still in Yosys' ``share`` pass; both
-were stopped unfinished. So the tracker's cells, area and worst path at TRK_DEPTH 128 after the
-rework are not measured, and the aim of half the tracker's earlier cells is not shown met or
-missed.
+The unit flow: ``EHN_TOP=ehn_trk EHN_FLIST=syn/units/trk.f
+EHN_PARAMS_F=$PWD/syn/units/trk_soc-cluster.f EHN_HIER_SUBUNITS= NUM_CORES=2 nice bash
+syn/run_synth.sh trk-soc`` (``syn/units/trk.f`` holds ``+incdir+rtl/include``, ``-f
+rtl/common/common.f`` and ``-f rtl/tracker/tracker.f``; ``syn/units/trk_soc-cluster.f`` the
+soc-cluster parameters of the tracker: ``-GN_CCP=8 -GN_IOP=4 -GN_MEM=2 -GTRK_DEPTH=128
+-GPA_W=40 -GSF_SETS=2048``).
+
+The aim (a design review of the tracker, not a requirement): half the tracker's cells of the
+revision with the age matrix read by four oldest-first selectors, 128 wake decoders with
+128-input OR trees and four 128:1 field multiplexers. This revision replaces the age matrix
+(8,128 flops) and its selector by age classes (3 flops per entry) and the wake decoders by one
+next-pointer tree and one decoder (``doc/units/tracker.rst``).
+
+Two runs of the unit flow were started side by side on a machine shared with other builds
+(load 50 to 70 on 8 cores), niced: one on the tracker of the revision before this change
+(round-robin selection of reads, writes and responses, the age matrix for wakes, the wake
+decoders) and one on this revision's tracker with an input skid register that this revision
+does not have (about 60 flops more). Neither finished: both were still in Yosys (the flat
+run in the ``share`` pass) when they were stopped, after about 85 and 65 minutes. So the
+tracker's ASAP7 cells, area, WNS at WC and hold at BC at TRK_DEPTH 128 are not measured,
+before or after this change.
+
+A generic gate count was run as well, not the ASAP7 flow: Yosys ``read_slang`` of the same file
+list and parameters, ``hierarchy; proc; flatten; opt -fast; techmap; opt -fast; stat``
+(two-input gates and flops before any technology mapping or ABC, so the gate counts are far
+above the mapped ones; they compare the two revisions, they are not cell counts of the
+library). The tracker before this change (age matrix for the wake selector, round robin for
+the other three, a wake decoder per entry): 236,634 cells, of which 22,756 flops and 213,878
+gates (AND, OR, NOT, MUX, XOR). This revision: 149,990 cells, of which 15,273 flops and
+134,717 gates: 63% of the cells, 67% of the flops and 63% of the gates. The aim's reference,
+the revision with four oldest-first selectors, is larger than this "before" and was not
+counted, so the aim of half is not shown met; against the "before" here it is not reached.
+What remains is mostly the entries' fields and flags (88 flops per entry), the CAM (128
+compares of 34 bits), the event decoders and the five field selects.
 
 What is not run
 ---------------
