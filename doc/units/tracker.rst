@@ -794,9 +794,9 @@ Age classes and chain wake
 Changed: the age matrix and its selector replaced by age classes (``ehn_trk_age``) read by all
 four select stages (``ehn_trk_sel``, one module); the chain wake of one next pointer per cycle
 (``ehn_trk_wake``). Run on this version:
-``make lint-edge-pair elab-edge-pair lint-format`` (pass); the tracker unit benches at
-TRK_DEPTH 16 (``pytest dv/tests/unit/tracker -k trk16``: 14 passed, ``tb_sf_full_rd_need``
-fails as listed), including ``same_cycle`` (two successors woken from one cycle's frees,
+``make lint-edge-pair elab-edge-pair lint-format lint-soc-cluster elab-soc-cluster`` (pass);
+the tracker unit benches at TRK_DEPTH 16 and 128 (``pytest dv/tests/unit/tracker -k trk16``
+and ``-k trk128``: 14 passed each, ``tb_sf_full_rd_need`` fails as listed), including ``same_cycle`` (two successors woken from one cycle's frees,
 re-lookups in f+3 and f+4); a scratch random check of ``ehn_trk_wake`` alone (not committed;
 Verilator, 20,000 cycles at 16 and at 128 entries, each cycle's wake compared with the next
 pointer of the lowest candidate: no difference). A version with the input skid failed 10 of
