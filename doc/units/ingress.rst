@@ -274,7 +274,10 @@ therefore stop freeing, does not take the pool entries that the other ports' tra
 it keeps its reservation and what it held when it stopped. When every waiting port is
 stalled (for example all ports starting from idle), the credit grant is as without the rule.
 The flags are registers (from the next-state timer and count) and only remove candidates,
-so the exact-admission argument below is unchanged.
+so the exact-admission argument below is unchanged. Measured in edge-pair dat_stall_stream:
+without the rule the stopped port's fourth read took a pool entry by credit and the streaming
+port kept 9 entries for its 10 threads (rate ratio 0.882); with it the stopped port keeps 3
+and the ratio is 0.976.
 
 Events and their effect on the counters:
 

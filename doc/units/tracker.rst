@@ -803,4 +803,7 @@ pointer of the lowest candidate: no difference). A version with the input skid f
 the 16-entry benches, every one on the bench's ``in_ready_o`` check (Ordering and Stalls),
 which is why the skid is not in this revision. Not run: soc-cluster
 simulation, the sby proofs, ASAP7 timing of the unit to the end (``doc/synthesis.rst``).
-Edge-pair top-level tests on this version: not finished when this was written.
+Edge-pair top-level tests on this version (with the ingress's stall detection,
+``doc/units/ingress.rst``): ar_latency_idle (5 cycles), fwd_gets_latency_idle (7 cycles),
+read_miss, random_mix, set_pressure, deep_outstanding (the same reads, latencies and shares as
+before the change), stalled_client (ratio 0.99) and dat_stall_stream (ratio 0.976): pass.
