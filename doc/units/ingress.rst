@@ -276,8 +276,8 @@ stalled (for example all ports starting from idle), the credit grant is as witho
 The flags are registers (from the next-state timer and count) and only remove candidates,
 so the exact-admission argument below is unchanged. Measured in edge-pair dat_stall_stream:
 without the rule the stopped port's fourth read took a pool entry by credit and the streaming
-port kept 9 entries for its 10 threads (rate ratio 0.882); with it the stopped port keeps 3
-and the ratio is 0.976.
+port kept 9 entries for its 10 threads (by reasoning; rate ratio 0.882 measured); with it the
+stopped port keeps 3 (by reasoning) and the measured ratio is 0.976.
 
 Events and their effect on the counters:
 
