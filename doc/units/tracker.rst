@@ -806,4 +806,5 @@ simulation, the sby proofs, ASAP7 timing of the unit to the end (``doc/synthesis
 Edge-pair top-level tests on this version (with the ingress's stall detection,
 ``doc/units/ingress.rst``): ar_latency_idle (5 cycles), fwd_gets_latency_idle (7 cycles),
 read_miss, random_mix, set_pressure, deep_outstanding (the same reads, latencies and shares as
-before the change), stalled_client (ratio 0.99) and dat_stall_stream (ratio 0.976): pass.
+before the change), stalled_client (ratio 0.99), dat_stall_stream (ratio 0.976) and the eight
+race tests (race_evict, race_inv_upgrade and race_putm_fwd_getm in their protocol modes): pass.
