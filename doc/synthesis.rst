@@ -397,10 +397,16 @@ Two runs of the unit flow were started side by side on a machine shared with oth
 (load 50 to 70 on 8 cores), niced: one on the tracker of the revision before this change
 (round-robin selection of reads, writes and responses, the age matrix for wakes, the wake
 decoders) and one on this revision's tracker with an input skid register that this revision
-does not have (about 60 flops more). Neither finished: both were still in Yosys (the flat
-run in the ``share`` pass) when they were stopped, after about 85 and 65 minutes. So the
-tracker's ASAP7 cells, area, WNS at WC and hold at BC at TRK_DEPTH 128 are not measured,
-before or after this change.
+does not have. Of the second run, the hierarchical count finished after 46 minutes of
+synthesis: 107,926 cells, 14,992.6 um^2 (38% of it sequential), of which the skid is 357 cells
+and 49.0 um^2, so about 107,569 cells and 14,943.6 um^2 without it. By unit (cells):
+``u_entry`` 53,724 (the entries' fields and flags, the chain wake), ``u_out`` 16,905 (five
+field selects and the output registers), ``u_evt`` 10,010 (event decoders, COMP_ACK check),
+``u_alloc`` 8,947 (CAM, free choice), each of the four select stages 3,371, ``u_age`` 1,540,
+``u_frep`` 1,594, the victim FIFO 578, the top 787. The flat runs (the timed ones) of both
+and the hierarchical count of the first were still in ABC's technology mapping when they
+were stopped (after about 120 and 85 minutes), so the WNS at WC and the hold at BC are not
+measured, and there is no ASAP7 "before" figure to set the count against.
 
 A generic gate count was run as well, not the ASAP7 flow: Yosys ``read_slang`` of the same file
 list and parameters, ``hierarchy; proc; flatten; opt -fast; techmap; opt -fast; stat``
