@@ -403,10 +403,13 @@ and 49.0 um^2, so about 107,569 cells and 14,943.6 um^2 without it. By unit (cel
 ``u_entry`` 53,724 (the entries' fields and flags, the chain wake), ``u_out`` 16,905 (five
 field selects and the output registers), ``u_evt`` 10,010 (event decoders, COMP_ACK check),
 ``u_alloc`` 8,947 (CAM, free choice), each of the four select stages 3,371, ``u_age`` 1,540,
-``u_frep`` 1,594, the victim FIFO 578, the top 787. The flat runs (the timed ones) of both
-and the hierarchical count of the first were still in ABC's technology mapping when they
-were stopped (after about 120 and 85 minutes), so the WNS at WC and the hold at BC are not
-measured, and there is no ASAP7 "before" figure to set the count against.
+``u_frep`` 1,594, the victim FIFO 578, the top 787. The first run's hierarchical count
+finished after 96 minutes: 162,373 cells, 21,967.8 um^2, of which ``u_age`` (the age matrix)
+34,778, ``u_entry`` (with the per-entry wake decoders) 67,987, the oldest-first wake selector
+13,179 and each round-robin stage 2,534. So this revision's tracker has about 66% of the
+cells and 68% of the area of the one before it: the aim of half is not met. The flat runs
+(the timed ones) of both were still in ABC's technology mapping when they were stopped, so
+the WNS at WC and the hold at BC of the tracker are not measured.
 
 A generic gate count was run as well, not the ASAP7 flow: Yosys ``read_slang`` of the same file
 list and parameters, ``hierarchy; proc; flatten; opt -fast; techmap; opt -fast; stat``
