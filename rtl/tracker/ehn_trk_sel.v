@@ -1,14 +1,18 @@
-// ehn_trk_sel: oldest-first selection of one tracker entry into a registered select stage.
-// Among the requesting entries (req_i), the one with no older requester (age rows older_i
-// from ehn_trk_age) is the oldest; it is granted (gnt_o, one-hot) in a cycle where the stage
-// loads, and its index and one-hot are registered (sel_idx_o, sel_oh_o) for the next stage's
-// AND-OR field select. The
-// owner of req_i clears the granted entry's request flag with gnt_o, so an entry is never
-// selected twice. The stage loads when it is empty or its content is taken (take_i).
-// Timing: per entry an AND of the requests with its age row and a DEPTH-input NOR (about 5
-// gate levels plus the fan-out of req_i, under 12 for 128 entries), then the one-hot encoder
-// (clog2(DEPTH) levels) into the index register. The 128-wide select and the field
-// multiplexer that follows are in different cycles.
+// ehn_trk_sel: age-class selection of one tracker entry into a registered select stage.
+// Among the requesting entries (req_i) those of the oldest age class that requests are
+// eligible (classes cls_i from ehn_trk_age, thermometer codes), and the round-robin arbiter
+// (ehn_rr_arb) grants the first eligible entry above the one granted last, wrapping around.
+// So an entry is granted before every entry at least one age class younger, and among
+// entries of one class none waits more than DEPTH grants. The grant (gnt_o, one-hot) is given
+// in a cycle where the stage loads, and the granted entry's index and one-hot are registered
+// (sel_idx_o, sel_oh_o) for the next stage's AND-OR field select. The owner of req_i clears
+// the granted entry's request flag with gnt_o, so an entry is never selected twice. The stage
+// loads when it is empty or its content is taken (take_i).
+// Timing: per class bit a DEPTH-input OR of the requests of that class (clog2(DEPTH) levels),
+// per entry a CLS_W-input AND-NOR against its class, then the arbiter's two parallel-prefix
+// lowest-set selects and a 2:1 select (about clog2(DEPTH) + 3 levels): under 20 levels at 128
+// entries. The one-hot encoder feeds only the index register; the field multiplexer that
+// follows is in the next cycle.
 // Latency: an entry requesting in cycle t is at sel_idx_o from cycle t+1 at the earliest.
 // Handshakes: take_i is only high with sel_valid_o; sel_valid_o, sel_idx_o and sel_oh_o hold
 // until then.
@@ -17,7 +21,7 @@ module ehn_trk_sel (
   clk,
   rst_n,
   req_i,
-  older_i,
+  cls_i,
   take_i,
   gnt_o,
   sel_valid_o,
@@ -26,14 +30,15 @@ module ehn_trk_sel (
 );
 
   parameter DEPTH = 16;  // entries, power of 2
+  parameter CLS_W = 3;  // age-class thermometer bits per entry (ehn_trk_age)
 
   localparam IDX_W = $clog2(DEPTH);
 
   input wire clk;
   input wire rst_n;
-  // Requests and age order
+  // Requests and age classes
   input wire [DEPTH-1:0] req_i;  // entries asking for this stage
-  input wire [DEPTH*DEPTH-1:0] older_i;  // [i*DEPTH+j]: entry j is older than entry i
+  input wire [DEPTH*CLS_W-1:0] cls_i;  // entry i's class at [i*CLS_W +: CLS_W]
   // Grant to the entry flags
   output wire [DEPTH-1:0] gnt_o;  // one-hot, zero when the stage does not load
   // Registered selection to the next stage
@@ -42,33 +47,48 @@ module ehn_trk_sel (
   output wire [IDX_W-1:0] sel_idx_o;  // the selected entry
   output wire [DEPTH-1:0] sel_oh_o;  // the same, one-hot
 
-  reg              sel_valid_q;
-  reg              sel_valid_d;
-  reg  [IDX_W-1:0] sel_idx_q;
-  reg  [DEPTH-1:0] sel_oh_q;
-  wire [DEPTH-1:0] sel_oldest;
-  wire [IDX_W-1:0] sel_oldest_idx;
-  wire             sel_any;
-  wire             sel_load;
+  reg                 sel_valid_q;
+  reg                 sel_valid_d;
+  reg     [IDX_W-1:0] sel_idx_q;
+  reg     [DEPTH-1:0] sel_oh_q;
+  reg     [CLS_W-1:0] sel_cls_any;  // [k]: an entry of a class above k requests
+  wire    [DEPTH-1:0] sel_elig;  // requesting entries of the oldest requesting class
+  wire    [DEPTH-1:0] sel_win;
+  wire    [IDX_W-1:0] sel_win_idx;
+  wire                sel_any;
+  wire                sel_load;
+  integer             ent_i;
 
-  // An entry is the oldest requester when no older entry requests.
+  always @* begin
+    sel_cls_any = {CLS_W{1'b0}};
+    for (ent_i = 0; ent_i < DEPTH; ent_i = ent_i + 1) begin
+      sel_cls_any = sel_cls_any | (cls_i[ent_i*CLS_W+:CLS_W] & {CLS_W{req_i[ent_i]}});
+    end
+  end
+
+  // An entry is eligible when it requests and has every class bit that some requester has
+  // (the classes are thermometer codes, so that is the highest requesting class).
   genvar ent_g;
   generate
     for (ent_g = 0; ent_g < DEPTH; ent_g = ent_g + 1) begin : g_ent
-      assign sel_oldest[ent_g] = req_i[ent_g] & ~|(req_i & older_i[ent_g*DEPTH+:DEPTH]);
+      assign sel_elig[ent_g] = req_i[ent_g] & ~|(sel_cls_any & ~cls_i[ent_g*CLS_W+:CLS_W]);
     end
   endgenerate
 
+  ehn_rr_arb #(
+    .N(DEPTH)
+  ) u_arb (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .req_i    (sel_elig),
+    .take_i   (sel_load),
+    .gnt_o    (sel_win),
+    .gnt_idx_o(sel_win_idx)
+  );
+
   assign sel_any  = |req_i;
   assign sel_load = ~sel_valid_q | take_i;
-  assign gnt_o    = sel_oldest & {DEPTH{sel_load}};
-
-  ehn_onehot_enc #(
-    .N(DEPTH)
-  ) u_enc (
-    .onehot_i(sel_oldest),
-    .idx_o   (sel_oldest_idx)
-  );
+  assign gnt_o    = sel_win & {DEPTH{sel_load}};
 
   always @* begin
     sel_valid_d = sel_valid_q;
@@ -90,13 +110,13 @@ module ehn_trk_sel (
     if (!rst_n) begin
       sel_oh_q <= {DEPTH{1'b0}};
     end else if (sel_load) begin
-      sel_oh_q <= sel_oldest;
+      sel_oh_q <= sel_win;
     end
   end
 
   always @(posedge clk) begin
     if (sel_load & sel_any) begin
-      sel_idx_q <= sel_oldest_idx;
+      sel_idx_q <= sel_win_idx;
     end
   end
 
