@@ -241,3 +241,26 @@ int ehn_isolate(const ehn_dev_t *dev, unsigned port, unsigned on)
     }
     return ehn_wr(dev, R(HN_ISO), iso);
 }
+
+int ehn_isolate_leave(const ehn_dev_t *dev, unsigned port, unsigned max_polls)
+{
+    uint32_t status;
+    unsigned poll;
+    int rc;
+
+    if (port >= EHN_REGMAP__HN_ISO__PORTS_bw) {
+        return EHN_ERR_ARG;
+    }
+    /* The client on the port has been reset by the caller; the home must have finished the
+     * port's error completions (HN_STATUS.IDLE) before the port is admitted again. */
+    for (poll = 0u; poll < max_polls; poll++) {
+        rc = ehn_rd(dev, R(HN_STATUS), &status);
+        if (rc != EHN_OK) {
+            return rc;
+        }
+        if (ehn_field(status, F_BM(HN_STATUS, IDLE), F_BP(HN_STATUS, IDLE)) != 0u) {
+            return ehn_isolate(dev, port, 0u);
+        }
+    }
+    return EHN_ERR_TIMEOUT;
+}

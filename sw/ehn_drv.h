@@ -101,4 +101,9 @@ int ehn_inject_selftest(const ehn_dev_t *dev, unsigned port, unsigned max_polls)
  * client on port n has been reset. */
 int ehn_isolate(const ehn_dev_t *dev, unsigned port, unsigned on);
 
+/* Leave isolation of coherent port n, after its client has been reset: wait (at most
+ * max_polls reads) until HN_STATUS.IDLE, then clear the port's HN_ISO bit. EHN_ERR_TIMEOUT
+ * when the home does not become idle. */
+int ehn_isolate_leave(const ehn_dev_t *dev, unsigned port, unsigned max_polls);
+
 #endif /* EHN_DRV_H */

@@ -145,15 +145,42 @@ if {[info exists ::ehn_pre_place] && $::ehn_pre_place} {
   set_false_path -to [all_registers -async_pins]
 }
 
-# Exception (every stage, ehn_top only): no timing from the reset inputs rst_n and apb_presetn.
-# Reason: at ehn_top each reset input drives only the asynchronous clear of its reset
-# synchronizer (ehn_rst_sync, u_core_rst_sync and u_apb_rst_sync): the assertion needs no
-# clock, and the release reaches the rest of the domain only through the synchronizer's two
-# flops, so a recovery or removal check of the port against its clock and input delay (a probe
-# of the layout found a failing removal check into the APB reset synchronizer) times an event
-# that the synchronizer makes harmless. The synchronizers' own outputs, which drive every other
-# flop's clear, stay timed after placement. In a unit synthesized as the top, rst_n drives the
-# unit's flops directly and keeps its checks.
-if {[llength [get_ports -quiet apb_presetn]]} {
-  set_false_path -from [get_ports {rst_n apb_presetn}]
+# Exceptions for the reset synchronizers (every stage). Each reset synchronizer
+# (ehn_rst_sync: rst_meta_q, rst_out_q, both cleared asynchronously by its input, rst_meta_q's D
+# tied high; synthesis may name rst_out_q after the output it drives, rst_n_o) takes an asynchronous input on the clear pins of its two flops; the release reaches
+# the rest of its domain only through rst_out_q, two edges of its own clock later. A recovery or
+# removal check of that input against the synchronizer's clock times an event that the
+# synchronizer makes harmless (a probe of the layout found a failing removal check from
+# apb_presetn into the APB reset synchronizer, -25 ps at WC). Each exception below is cut only
+# to the synchronizer's own flops; the synchronizers' outputs, which drive every other flop's
+# clear, stay timed after placement, and so does any other path from the same source.
+# Reset exception 1 (ehn_top): rst_n into u_core_rst_sync. Reason: rst_n is the integrator's
+# asynchronous core reset; it drives only that synchronizer's clear pins.
+# Reset exception 2 (ehn_top): apb_presetn into u_apb_rst_sync, for the same reason on the APB
+# clock.
+# Reset exception 3 (ehn_top and ehn_regs as the top): the APB domain's synchronized reset
+# (apb_rst_n, u_apb_rst_sync.rst_out_q, launched by apb_pclk) into the register block's
+# crossing reset synchronizer u_xing_rst (clocked by clk, cleared by rst_n AND apb_rst_n).
+# Reason: a reset crossing between asynchronous clocks: the clk-side synchronizer releases
+# two clk edges after the APB reset's release, whatever the phase. The core reset's path into
+# the same pins (one clock, clk) stays timed.
+# In a unit synthesized as the top without these instances, rst_n drives the unit's flops
+# directly and keeps its checks.
+if {[llength [get_ports -quiet apb_presetn]] && [llength [get_ports -quiet rst_n]]} {
+  set ehn_core_rst_sync [ehn_cdc_cells u_core_rst_sync {rst_meta_q rst_out_q rst_n_o}]
+  set ehn_apb_rst_sync [ehn_cdc_cells u_apb_rst_sync {rst_meta_q rst_out_q rst_n_o}]
+  foreach {name cells} [list u_core_rst_sync $ehn_core_rst_sync u_apb_rst_sync $ehn_apb_rst_sync] {
+    if {[llength $cells] == 0} {
+      error "constraints.sdc: no cells found for the reset synchronizer $name"
+    }
+  }
+  set_false_path -from [get_ports rst_n] -to $ehn_core_rst_sync
+  set_false_path -from [get_ports apb_presetn] -to $ehn_apb_rst_sync
+}
+if {$ehn_has_apb} {
+  set ehn_xing_rst_sync [ehn_cdc_cells u_xing_rst {rst_meta_q rst_out_q rst_n_o}]
+  if {[llength $ehn_xing_rst_sync] == 0} {
+    error "constraints.sdc: no cells found for the reset synchronizer u_xing_rst"
+  }
+  set_false_path -from [get_clocks apb_pclk] -to $ehn_xing_rst_sync
 }
