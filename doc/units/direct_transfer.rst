@@ -115,6 +115,9 @@ Signal                     Dir     Meaning
 ``tmo_valid_i``,           in      the safety manager's timeout report (event, registered in
 ``tmo_kind_i``,                    the safety manager): TMO_MEM and TMO_SNP act here (see
 ``tmo_trk_i``                      Timeouts), TMO_REQ is ignored
+``tmo_snp_rearm_o``,       out     [TRK_DEPTH] each: commit of a forwarded line / of a memory
+``tmo_mem_rearm_o``                line of the entry (see Timeouts, Commit), to the safety
+                                   manager's snoop and memory timer restart inputs
 ``iso_i``                  in      [N_CCP] the safety manager's port isolation (HN_ISO, level):
                                    an isolated port's slot discards its lines at one beat per
                                    cycle and its DAT link stays idle
@@ -394,9 +397,9 @@ one report per cycle at most, registered there. Kind TMO_REQ is a report only an
   of the entry is issued (``mr_*`` handshake), so a MEM timeout of a write (no read
   outstanding) leaves nothing behind for the entry's next allocation. The tracker keeps the
   entry until the late ``rd_done``; the requester is answered RSPH_ERR by the tracker.
-- TMO_SNP (a snoop target did not answer in time): the entry's memory record is killed as for
-  TMO_MEM when a read is recorded (decided; a snoop follows the action, so a read outstanding
-  then is recorded); the requester gets RSPH_ERR from the tracker instead of DATA. A forward
+- TMO_SNP (a snoop target did not answer in time): the entry's memory record is left as it is
+  (a line from memory to the requester, of an action with invalidations only, is still
+  delivered: the tracker sends no RSPH_ERR in its place). A forward
   record that is pending and has no answer taken is marked *timed out*: the owner is silent.
   From then on an answer of that forward is late: the lane drops it as a stray
   (``stray_valid_o``, FLT_CCP_ILLEGAL). The table picks timed-out records one at a time (the
@@ -409,11 +412,22 @@ one report per cycle at most, registered there. Kind TMO_REQ is a report only an
   ``fwd_done`` pulses on the forward's target port (from the line RAM's port field), as the
   owner's answer would. The forward record is then cleared as usual.
   An answer already taken by the lane when the report arrives (in the lane register's move or
-  the decided-line register, not yet in the requester's slot or the park) is not marked timed
-  out: its DATA side is counted as done without sending it, a SNP_DIRTY answer is written to
-  memory (the row's write-back, or this one: its data would be lost otherwise), and its
-  ``fwd_done`` pulses as usual. An answer that entered the requester's slot or the park before
-  the report is delivered.
+  the decided-line register's first cycle; a report cannot reach it later, see Commit) is not
+  marked timed out: its DATA side is counted as done without sending it (the line is not
+  offered in the report's cycle, so the report wins over a take), a SNP_DIRTY answer is
+  written to memory poisoned (the row's write-back, or this one: the late answer's data is not
+  used, and the line is not left stale), and its ``fwd_done`` pulses as usual.
+- Commit (doc/units/safety.rst, Timeouts, the decision between a timeout and a line): a
+  routed line in its first cycle of offer with no report of its entry on ``tmo_*`` in that
+  cycle commits: the forwarded-data lane's decided-line register raises
+  ``tmo_snp_rearm_o[entry]``, a memory stream's offer stage ``tmo_mem_rearm_o[entry]``
+  (combinational from the registers: the line's valid, first-cycle
+  and route flags and the compare of its entry with the report's). The safety manager
+  restarts the entry's running timers of those kinds, which cancels a report it would register
+  in that cycle, so no report of the entry meets the line after it commits and the line is
+  delivered. A memory stream's offered line is withheld in a cycle with a TMO_MEM report of its
+  entry (the park's with a TMO_SNP report), so the report wins over a take there too. The park's offers commit
+  nothing (the forward was done when the line was parked).
   After a report in cycle c for an entry whose forward record was still waiting, exactly one
   more ``fwd_done`` of the entry follows (the completion's, or the one of an answer already
   taken); a ``fwd_done`` of the entry in cycle c itself was the answer's, and none follows.

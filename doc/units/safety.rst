@@ -59,10 +59,12 @@ treats any directory error as fatal). Reset value of HN_FLT_FATAL: SF_UNCORR and
 5   SNP_TMO      UNCORR  snoop timeout (below)                yes     yes    yes
 6   MEM_TMO      UNCORR  memory timeout (below)               yes     yes    yes
 7   MEM_RESP     UNCORR  SLVERR or DECERR on R or B, a        --      yes    yes
-                         stray RID or BID
-8   IOP_PROTO    UNCORR  I/O-port request the bridge cannot   yes     --     yes
+                         stray RID or BID, the late R or B
+                         after a memory timeout
+8   IOP_PROTO    UNCORR  I/O-port request the bridge cannot   yes     --     --
                          serve
-9   DIR_STATE    UNCORR  illegal directory state read         --      yes    yes
+9   DIR_STATE    UNCORR  a directory way whose fields         --      yes    yes
+                         contradict its state (below)
 ==  ===========  ======  ==================================  ======  =====  =======
 
 PORT, TRK and ADDR say which log fields the source supplies; a field a source does not supply
@@ -89,10 +91,20 @@ for them, see Fault collector):
   a B event: an R beat with SLVERR or DECERR gives TRK = its RID (the tracker entry) and ADDR =
   that entry's line (``ent_line_i`` of ``ehn_sm_src``, the tracker's entry records); a stray RID
   gives zero fields; a B event gives ADDR = the write's line (zero for a stray BID) and TRK zero
-  (the AWID is a write-back buffer index, not an entry).
-- IOP_PROTO: ``iop_proto_i`` [N_IOP] of ``ehn_sm_src``, the I/O bridge's per-port fault events;
-  PORT = the lowest I/O port with an event, {1, port} (SRC_IO_B set). Tied to zero until the
-  bridge is wired. DIR_STATE: no unit raises it yet.
+  (the AWID is a write-back buffer index, not an entry). Last, the tracker's late-completion
+  event (``trk_late_mem_i`` [TRK_DEPTH] of ``ehn_sm_src``: a read or write done of an entry
+  whose memory timeout was reported): the lowest such entry, TRK = the entry, ADDR = its line.
+- IOP_PROTO: ``iop_proto_i`` [N_IOP] of ``ehn_sm_src``, the I/O bridge's per-port fault events
+  (a burst the bridge cannot serve, an exclusive access); PORT = the lowest I/O port with an
+  event, {1, port} (SRC_IO_B set); the bridge gives no address with its event, so ADDR is zero.
+- DIR_STATE: the snoop filter's registered lookup result (``dir_*_i`` of ``ehn_sm_src``): a hit
+  without an uncorrectable error whose state has an owner (DIR_EM, DIR_O, DIR_F, DIR_BE and
+  code 7) and whose owner field names no coherent port (owner >= N_CCP; with N_CCP = 16 every
+  value names one, and the source cannot fire). Every code is a state of some mode
+  (``doc/protocol.rst``, Directory states) and a flipped bit of a way is caught by its code word
+  first (SF_CORR, SF_UNCORR), so the owner field is what a way that decodes can still get
+  wrong. TRK = the lookup's entry, ADDR = its line. A state the mode has none of (DIR_O
+  outside MOESI, DIR_F outside MESIF) is not checked (Known weaknesses).
 - REQ_TMO, SNP_TMO, MEM_TMO: the timeout unit, with all fields.
 - ``FLT_PORT_OK`` (parameter of ``ehn_sm``): the sources whose records carry a valid port. In
   ``ehn_top``: CCP_PARITY and CCP_ILLEGAL (the timeout sources always do).
@@ -149,6 +161,9 @@ Signal                       Dir     Meaning
                                      whose snoop answer the entry still waits for
 ``tmo_snp_now_i``            in      [TRK_DEPTH] level per entry: its armed snoop timer is due at
                                      once (the entry waits for a port that cannot answer)
+``tmo_snp_rearm_i``,         in      [TRK_DEPTH] event per entry: direct transfer committed a
+``tmo_mem_rearm_i``                  line of the entry; its running snoop / memory timer restarts
+                                     (Timeouts, the decision between a timeout and a line)
 **Timeout actions** (to the tracker, the snoop unit and direct transfer)
 ``tmo_err_valid_o``          out     pulse: complete entry ``tmo_err_trk_o`` with error for the
                                      timeout ``tmo_err_kind_o`` (SNP or MEM); no ready, the
@@ -164,8 +179,8 @@ Signal                       Dir     Meaning
 ``inj_ccp_done_i``           in      [N_CCP] pulse: the ingress applied it on that port
 ===========================  ======  =============================================================
 
-Connected in ``ehn_top``: the snoop timer's events, ``ent_snp_port_i`` and ``tmo_snp_now_i``
-from the snoop unit (``doc/units/snoop.rst``, Safety); ``inj_ccp_par_o`` / ``inj_ccp_done_i``
+Connected in ``ehn_top``: the restarts from direct transfer; the snoop timer's events,
+``ent_snp_port_i`` and ``tmo_snp_now_i`` from the snoop unit (``doc/units/snoop.rst``, Safety); ``inj_ccp_par_o`` / ``inj_ccp_done_i``
 to and from the ingress (``doc/units/ingress.rst``); ``sm_iso_o`` to the ingress and the snoop
 unit and the tracker; the request and memory timers' events and ``ent_src_i`` /
 ``ent_line_i`` from the tracker (``doc/units/tracker.rst``), which also takes ``tmo_err_*``
@@ -215,6 +230,8 @@ and memory. A timer counts in steps of a time base shared by all entries, one pe
 - Per entry and kind, 3 age bits: 0 idle; a start event sets 1; every tick advances 1 to 6; at
   6 the timer is due; a due timer that is picked goes to 7 (fired) and stays there until its
   stop event. A stop event sets 0 in every state; a start in the same cycle as a stop wins.
+  A restart (snoop and memory kinds, from direct transfer) sets 1 in states 1 to 7 and keeps
+  0; a stop in the same cycle wins over it.
 - Detection bound: a timer is due (age 6 in its register) in the cycle after its fifth tick.
   Counted from the cycle of the start event, that is between HN_TMO_k + 2 and
   HN_TMO_k + P_k + 4 cycles (the first tick comes 1 to P_k cycles after the start, then four
@@ -252,24 +269,69 @@ What a timeout does:
   answered with RSPH_ERR. The AXI ID is the tracker entry, so the entry may not take a new
   memory access before the late R (last beat) or B has arrived and been dropped; the tracker
   keeps it until then.
-- A late answer: the decision is taken in the report stage. A stop event up to and including
-  the cycle in which the report is registered cancels the pick (no report, no log). Once
-  ``tmo_err_valid_o`` is high, the tracker must carry out the error completion; an answer to that
-  entry and kind arriving in the same cycle or later is the late answer: dropped by the unit
-  that receives it and reported as CCP_ILLEGAL (snoop answer) or MEM_RESP (stray R or B). So
-  exactly one outcome is applied and no data is delivered twice.
-- The snoop timer's stop event is registered in the snoop unit, one cycle after the answer
-  that ends the wait. So for a snoop answer counted in cycle t: a report that would be
-  registered in t+1 or later is cancelled; a report registered in t (``tmo_err_valid_o`` in
-  t+1) is not, and the answer of t stays counted (it is relayed if it is an Inv-Ack, and not
-  reported) while the tracker still applies the error completion, answering the requester once,
-  with RSPH_ERR. An answer in the cycle of ``tmo_err_valid_o`` (t+1 here) or later is late. In
-  every case each expected answer is counted exactly once, by the client's message or by the
-  timeout, and each Inv-Ack is relayed once.
+- Timer events: the snoop timer starts when the snoop unit issues the entry's snoops and stops
+  when it has counted the last answer (one cycle after that answer's event); the memory timer
+  starts at the entry's AR or write intake and stops at the tracker's registered read or write
+  done. Direct transfer adds one start event of each kind (the commit, below).
+- Decision between a timeout and a line (the requirements' corner case "a timeout firing in
+  the same cycle as the late response arrives"): direct transfer decides every line it would
+  deliver (a memory line or a forwarded line, to a coherent port, an I/O port or the atomic
+  unit) in the line's first cycle of offer, cycle c (the decided-line register of the
+  forwarded-data lane, the offer stage of a memory stream; ``doc/units/direct_transfer.rst``):
+
+  - a report of the line's entry on ``tmo_err_valid_o`` in c, or in an earlier cycle, wins:
+    the line is not offered in c and is dropped (a report before c drops it at an earlier
+    stage or in the routing table; a memory line only for a MEM report, a forwarded line for
+    a SNP report), the tracker answers the requester RSPH_ERR, and the line
+    is the late answer: a forwarded line is reported CCP_ILLEGAL by the snoop unit (its answer
+    event names an entry whose wait the timeout ended) and, when dirty, written to memory
+    poisoned (its data is not used); a memory line is reported MEM_RESP (below);
+  - otherwise the line commits in c: direct transfer raises the entry's snoop timer restart
+    (a forwarded line) or memory timer restart (a memory line) in c
+    (``tmo_snp_rearm_o`` / ``tmo_mem_rearm_o`` of ``ehn_dtx`` to ``tmo_snp_rearm_i`` /
+    ``tmo_mem_rearm_i``, combinational from its registers). A restart sets a running timer
+    (age 1 to 7) back to 1 and leaves an idle one idle; like a start or stop in the cycle of
+    the report stage it cancels the pick (below), so no report of that kind for the entry is
+    registered in c or later; the unit that counts the answer (snoop unit) or the read done
+    (tracker) stops the timer one or more cycles later. The requester gets the DATA and no
+    error.
+
+  So each entry has exactly one outcome, DATA or RSPH_ERR, never both and never neither; the
+  line is delivered at most once. In cycles of a forwarded line whose beat 1 is on direct
+  transfer's input in cycle t (``doc/units/direct_transfer.rst``, Latency): lane register
+  t+1, c = t+2, DATA beat 0 on the requester's link t+3, the line's forward done event t+3.
+  A report with ``tmo_err_valid_o`` in t+2 or earlier wins; one that would be registered in
+  t+2 or later (``tmo_err_valid_o`` in t+3 or later) is cancelled. A restarted snoop timer
+  still times the entry's other answers (Inv-Acks); if one of them is missing the timer fires
+  one period later and the requester, which has its DATA, then gets RSPH_ERR (a second fault,
+  see Known weaknesses). A SNP report does not drop a memory line: an action with
+  invalidations only still delivers its DATA from memory (the tracker sends no RSPH_ERR in its
+  place, ``doc/units/tracker.rst``); the missing Inv-Acks are relayed as given.
+- Cancellation in the report stage: a start, stop or restart event of the entry and kind in
+  the cycle in which the report would be registered (the s2 cycle), or in an earlier cycle
+  since the pick, cancels it (no report, no log). Once ``tmo_err_valid_o`` is high, the tracker carries
+  out the error completion, and an answer of that entry and kind arriving in the same cycle or
+  later is the late answer: dropped by the unit that receives it and reported as CCP_ILLEGAL
+  (snoop answer without data) or MEM_RESP (the late R or B, by the tracker's late-completion
+  event).
+- An Inv-Ack (an answer without data) is counted by the snoop unit, whose stop event is
+  registered one cycle after the answer: for an answer counted in cycle t a report that would
+  be registered in t+1 or later is cancelled; a report registered in t (``tmo_err_valid_o`` in
+  t+1) is not, and the answer of t stays counted (relayed, not reported) while the tracker
+  still applies the error completion, answering the requester once, with RSPH_ERR. An answer in
+  the cycle of ``tmo_err_valid_o`` or later is late. Each expected answer is counted exactly
+  once, by the client's message or by the timeout, and each Inv-Ack is relayed once.
+- The late R or B after a memory timeout: the tracker keeps the entry (its AXI ID) until the
+  read or write done of the access; a done of an entry whose memory timeout was reported
+  (``flt_late_mem_o`` of the tracker, a registered pulse per entry) is a MEM_RESP event with
+  TRK = the entry and ADDR = its line, so a memory timeout is always followed by a MEM_RESP
+  when the answer finally arrives (and HN_FLT_OVF is set when MEM_TMO is still logged).
 - The tracker sends the stop event of a timed-out kind when it completes the error.
-- Timing: the start and stop events and the per-entry records should come from registers of
-  the tracker and snoop unit; the s1 pick and the s2 select each take about 15 gate levels
-  after them (a log-depth first-one or OR tree and one AND-OR level).
+- Timing: the start and stop events and the per-entry records come from registers of the
+  tracker and snoop unit; direct transfer's restart (commit) is a compare of its registered entry with
+  the registered report and a decode (about 8 gate levels) in front of the s2 cancellation.
+  The s1 pick and the s2 select each take about 15 gate levels after their inputs (a
+  log-depth first-one or OR tree and one AND-OR level). Not yet timed in ASAP7.
 
 Error injection (HN_ERRINJ)
 ---------------------------
@@ -316,9 +378,30 @@ automatic set):
   an isolated requester is dropped. Snoops already queued for the port stay queued and are
   still offered on its SNP link (the link's valid is never withdrawn).
 - Tracker (``sm_iso`` input, ``doc/units/tracker.rst``, Isolation): the port's waiting entries
-  completed with error, as that page says.
-- The lines it owned, poisoned in memory: not built (the snoop filter's stretch); a later
-  request for such a line forwards to the isolated owner and so meets the snoop timeout above.
+  completed with error, as that page says. Every request of the port outstanding when the
+  isolation starts gets exactly one answer on its RSP or DAT link while the client takes them:
+  a response still to send becomes RSPH_ERR; a request whose line comes from memory or an owner
+  (its COMP_ACK still awaited) gets a new RSPH_ERR in the first cycle of isolation, and an
+  action that arrives later with DATA is answered RSPH_ERR instead; a request not yet looked up
+  is answered RSPH_ERR at its (re-)lookup.
+- Direct transfer: the port's DAT slot discards its lines at one beat per cycle and its link is
+  idle, so no DATA reaches the port once the isolation has reached the slot (the RSPH_ERR above
+  is the answer). A line whose beats were both taken by the link before that is delivered, and
+  its request may then also get the RSPH_ERR (Known weaknesses).
+- Responses do not wait for the port: while the port is isolated its entries are selectable
+  for the response output whatever its response credits, and a response selected while the
+  port has no credit left (a client that stopped taking RSP) is dropped instead of waiting, so
+  the entries and the lines they hold are freed. A client that takes its RSP link gets every
+  RSPH_ERR.
+- The lines it owned, poisoned in memory: the snoop filter's isolation sweep
+  (``doc/units/snoop_filter.rst``), where built; without it a later request for such a line
+  forwards to the isolated owner and meets the snoop timeout at once (above), which writes the
+  line to memory poisoned.
+- Leaving isolation: software resets the client (its caches are empty after the reset and it
+  holds no line), waits until HN_STATUS.IDLE, then writes the port's HN_ISO bit 0; the port's
+  requests are admitted again from the cycle after the write. A snoop left queued for the port
+  from before the isolation is still offered on its SNP link; the reset client answers it
+  without data (an answer the home then ignores or reports CCP_ILLEGAL, Known weaknesses).
 
 Latency
 -------
@@ -352,9 +435,22 @@ Known weaknesses
 
 - MEM_RESP has one class: a BRESP error that the memory interface's retry then recovers is
   logged as UNCORR like a lost write.
-- Not built: the poisoning of an isolated port's lines. Direct transfer's part of the
-  timeouts (MEM: the late line dropped; SNP: the silent owner's forward record completed and,
-  for an owner, a poisoned write of the line) belongs to that unit and is not on this branch.
+- The poisoning of an isolated port's lines is the snoop filter's isolation sweep; where it
+  is not built, the lines are poisoned only when a later request forwards to the isolated
+  owner (Port isolation).
+- A restarted snoop timer (a committed forwarded line) fires one period later if another
+  answer of the entry (an Inv-Ack) is still missing; the requester then has its DATA and also
+  gets RSPH_ERR. This is a second fault (a silent sharer), reported SNP_TMO with the sharer's
+  port; the DATA it got is the owner's line.
+- Isolation: a DATA whose beats both left on the port's link before the isolation reached its
+  DAT slot, for a request whose COMP_ACK had not arrived, is followed by the RSPH_ERR of the
+  isolation (two answers for one request; the client is reset before it is used again). A
+  line whose beat 0 left before the isolation and whose beat 1 did not is cut (the slot
+  discards beat 1).
+- A memory timeout of a write: its late B is reported MEM_RESP with the entry's line like a
+  late R; a B that never comes keeps the entry (its AXI ID) until reset.
+- DIR_STATE checks only the owner field: a way whose state code the mode has none of (DIR_O
+  outside MOESI, DIR_F outside MESIF) is served by the rule table as that state.
 - A snoop timeout or isolation completes an entry while its snoop may still wait in the silent
   port's queue; when that snoop is later taken and answered, the answer names the entry's
   index, which by then may belong to a new transaction that also snoops that port (the hid has
@@ -414,3 +510,30 @@ direct transfer's and the snoop filter's parts of this round merged:
   RSPH_ERR after SF_DBL; Error injection above says the lookup is served normally).
 - Not run: soc-cluster, the fault campaign's remaining kinds (fault_iop_proto, dir_state),
   sby proofs, ASAP7 timing of the new logic (record stage, time-base restart compare).
+
+Run on the revision with the timeout-versus-delivery decision, the late-completion report,
+the isolation answers and the DIR_STATE owner check (edge-pair, ``dv/run.py --config
+edge-pair``, fixed seeds, every bound checker):
+
+- Pass: safety_isolation, fault_mem_tmo (60 injections; the late R now reports MEM_RESP and
+  sets HN_FLT_OVF), fault_ccp_illegal, fault_ccp_parity, fault_inj_ccp_par, fault_mem_resp,
+  fault_req_tmo, fault_sf_corr, fault_sf_uncorr, fault_snp_tmo (60 injections each, detected
+  1.0, contained 1.0, hangs 0), safety_snp_tmo_example, reg_access, reg_apb_reset,
+  reg_bringup, reg_driver, reg_driver_selftest, reg_map, reg_mode_lock, ingress_errors,
+  stalled_client (stalled_client_rate_ratio 0.99), read_miss, random_mix.
+- Fail: safety_tmo_race as written for the superseded text of Timeouts, on its sweep check
+  only (no trial's forward done fell in the report's cycle: with the decision in the line's
+  first cycle of offer a report can no longer meet that cycle); no trial had two answers or
+  none. A revision of that test written from the decision rule above was run from a copy
+  (not part of this revision) and passed, with one trial's report in the decision cycle.
+- Not run: soc-cluster simulations, the fault campaign's IOP_PROTO and DIR_STATE kinds,
+  ASAP7 timing of the new paths (direct transfer's restart into the report stage, the
+  record stage's late-completion and DIR_STATE logic).
+- Reset exceptions of ``syn/constraints.sdc``: the register block synthesized alone (EHN_TOP
+  = ehn_regs at edge-pair parameters, ``syn/run_synth.sh``) and a scratch OpenSTA run on its
+  netlist at the slow corner with the SDC and without the pre-placement cut of asynchronous
+  pins: into ``u_xing_rst``'s clear pins only the core reset's paths remain timed (recovery
+  +1015.8 ps, removal +311.3 ps, ideal clocks, no wires); the APB reset's path has no timed
+  path. The same run with reset exception 3 left out showed that path checked against clk
+  (recovery -1049.7 ps, violated). The ehn_top exceptions 1 and 2 were not run: ehn_top was
+  not synthesized on this revision.

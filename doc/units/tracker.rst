@@ -279,6 +279,8 @@ Flag             Set / cleared
 ``rsp_sel``      response selected / payload copied into ``rsp_*``
 ``at_wait``      ATOMIC action with ``at_en_i`` / ``at_done_valid_i`` or an error completion
 ``mem_err``      memory timeout before the action / allocation
+``mem_tmo``      memory timeout reported (``tmo_err`` kind MEM) / allocation; a read or write
+                 done while set is the late completion (``flt_late_mem_o``)
 ``snp_err``      snoop timeout / applied when the entry's snoops are done
 ``mem_src``      action with data source memory / allocation
 ``fwd``          action with a forward / allocation
@@ -477,9 +479,20 @@ changes. While entry k's requester is isolated:
   (PutM, PutO, PutV, ATOMIC) is looked up as usual (its data reaches memory) and answered
   RSPH_ERR.
 
+- an entry whose line comes from memory or an owner (``mem_src``, ``fwd``) and whose COMP_ACK
+  is still awaited in the first cycle of isolation gets a new RSPH_ERR (direct transfer
+  discards the isolated port's lines); an action that arrives later with a DATA response is
+  answered RSPH_ERR instead.
+
 A request of the port already past T1 when the bit rises is processed as above; the ingress
-fences later requests of the port. RSPH_ERR responses of an isolated port use the port's
-response credits like any other (see Known weaknesses).
+fences later requests of the port. An isolated port's entries are selectable for the
+response output whatever the port's response credits; a response selected while the port has
+fewer than two credits is dropped (not loaded into ``rsp_*``, no credit used), so a client
+that has stopped taking RSP holds no entry.
+
+Memory timeout, late completion: ``flt_late_mem_o`` (registered pulse per entry) marks a read
+or write done of an entry whose memory timeout was reported (a flag set by ``tmo_err`` of kind
+MEM, cleared at allocation); the safety manager logs it as MEM_RESP with the entry's line.
 
 Timeout events
 --------------

@@ -73,6 +73,8 @@ module ehn_dtx (
   rd_done_trk_o,
   stray_valid_o,
   stray_port_o,
+  tmo_snp_rearm_o,
+  tmo_mem_rearm_o,
   at_ln_valid_o,
   at_ln_ready_i,
   at_ln_trk_o,
@@ -199,6 +201,12 @@ module ehn_dtx (
   // A forwarded line named no pending forward and was dropped (event, registered)
   output wire stray_valid_o;
   output wire [CCP_PORT_W-1:0] stray_port_o;
+  // Timer restarts to the safety manager (combinational from registers, decoded per entry): a
+  // forwarded line committed restarts the entry's running snoop timer, a memory line its
+  // memory timer, so a timeout report not yet registered is cancelled (the unit that counts
+  // the answer or the read done stops the timer later)
+  output wire [TRK_DEPTH-1:0] tmo_snp_rearm_o;
+  output wire [TRK_DEPTH-1:0] tmo_mem_rearm_o;
   // Atomic unit: line input (memory or owner data of an ATOMIC), valid/ready
   output wire at_ln_valid_o;
   input wire at_ln_ready_i;
@@ -313,11 +321,34 @@ module ehn_dtx (
     dtx_kind, act_src_i[CCP_PORT_W-1:0], act_txnid_i, act_grant_i, act_ack_cnt_i
   };
 
-  // Timeouts that act here: MEM (the memory line is dropped) and SNP (the memory line is
-  // dropped, a forward without an answer is completed). REQ timeouts are reports only.
-  wire                        dtx_tmo_mem = tmo_valid_i & (tmo_kind_i == TMO_MEM);
-  wire                        dtx_tmo_snp = tmo_valid_i & (tmo_kind_i == TMO_SNP);
-  wire                        dtx_tmo = dtx_tmo_mem | dtx_tmo_snp;
+  // Timeouts that act here: MEM (the memory line is dropped) and SNP (a forwarded line not yet
+  // committed is dropped, a forward without an answer is completed). REQ timeouts are reports
+  // only.
+  wire                   dtx_tmo_mem = tmo_valid_i & (tmo_kind_i == TMO_MEM);
+  wire                   dtx_tmo_snp = tmo_valid_i & (tmo_kind_i == TMO_SNP);
+  wire                   dtx_tmo = dtx_tmo_mem | dtx_tmo_snp;
+
+  // Commits (doc/units/safety.rst, Timeouts): a line in its first cycle of offer with no
+  // timeout report of its entry on tmo_* is delivered; the timer restart cancels a report in
+  // the safety manager's report stage in that cycle, so a report and a delivery never meet.
+  wire [      N_MEM-1:0] dtx_m_cmt;
+  wire [N_MEM*TRK_W-1:0] dtx_m_cmt_trk;
+  wire                   dtx_f_cmt;
+  wire [      TRK_W-1:0] dtx_f_cmt_trk;
+
+  genvar cmt_g;
+  genvar cmt_m;
+  generate
+    for (cmt_g = 0; cmt_g < TRK_DEPTH; cmt_g = cmt_g + 1) begin : g_cmt
+      localparam [TRK_W-1:0] CMT_IDX = cmt_g;
+      wire [N_MEM-1:0] by_mem;
+      for (cmt_m = 0; cmt_m < N_MEM; cmt_m = cmt_m + 1) begin : g_mem
+        assign by_mem[cmt_m] = dtx_m_cmt[cmt_m] & (dtx_m_cmt_trk[cmt_m*TRK_W+:TRK_W] == CMT_IDX);
+      end
+      assign tmo_mem_rearm_o[cmt_g] = |by_mem;
+      assign tmo_snp_rearm_o[cmt_g] = dtx_f_cmt & (dtx_f_cmt_trk == CMT_IDX);
+    end
+  endgenerate
 
   reg  [           N_MEM-1:0] dtx_rd_done_q;
   reg  [     N_MEM*TRK_W-1:0] dtx_rd_done_trk_q;
@@ -450,7 +481,7 @@ module ehn_dtx (
         .md_beat_i   (md_beat_i[strm]),
         .md_data_i   (md_data_i[strm*EHN_BEAT_W+:EHN_BEAT_W]),
         .md_poison_i (md_poison_i[strm]),
-        .tmo_valid_i (dtx_tmo),
+        .tmo_valid_i (dtx_tmo_mem),
         .tmo_trk_i   (tmo_trk_i),
         .ok_i        (dtx_m_ok),
         .lk_oh_o     (dtx_m_oh[strm*TRK_DEPTH+:TRK_DEPTH]),
@@ -460,7 +491,9 @@ module ehn_dtx (
         .word_o      (dtx_word[strm*DTX_Q_W+:DTX_Q_W]),
         .take_i      (dtx_take[strm]),
         .done_valid_o(dtx_m_done[strm]),
-        .done_trk_o  (dtx_m_done_trk[strm*TRK_W+:TRK_W])
+        .done_trk_o  (dtx_m_done_trk[strm*TRK_W+:TRK_W]),
+        .cmt_valid_o (dtx_m_cmt[strm]),
+        .cmt_trk_o   (dtx_m_cmt_trk[strm*TRK_W+:TRK_W])
       );
     end
   endgenerate
@@ -525,7 +558,9 @@ module ehn_dtx (
     .done_port_o  (dtx_fd_port),
     .done_trk_o   (dtx_fd_trk),
     .stray_valid_o(dtx_stray),
-    .stray_port_o (dtx_stray_port)
+    .stray_port_o (dtx_stray_port),
+    .cmt_valid_o  (dtx_f_cmt),
+    .cmt_trk_o    (dtx_f_cmt_trk)
   );
 
   // -------------------------------------------------------------------------
@@ -538,6 +573,9 @@ module ehn_dtx (
   wire             dtx_pk_md_ready;  // constant 1
   wire             dtx_pk_done;
   wire [TRK_W-1:0] dtx_pk_done_trk;
+  // A parked line's forward was done (the snoop timer stopped): its offer commits nothing.
+  wire             dtx_pk_cmt;
+  wire [TRK_W-1:0] dtx_pk_cmt_trk;
   /* verilator lint_on UNUSEDSIGNAL */
 
   ehn_dtx_mstrm #(
@@ -563,7 +601,9 @@ module ehn_dtx (
     .word_o      (dtx_word[PARK*DTX_Q_W+:DTX_Q_W]),
     .take_i      (dtx_take[PARK]),
     .done_valid_o(dtx_pk_done),
-    .done_trk_o  (dtx_pk_done_trk)
+    .done_trk_o  (dtx_pk_done_trk),
+    .cmt_valid_o (dtx_pk_cmt),
+    .cmt_trk_o   (dtx_pk_cmt_trk)
   );
 
   // -------------------------------------------------------------------------

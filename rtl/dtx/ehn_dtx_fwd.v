@@ -58,7 +58,9 @@ module ehn_dtx_fwd (
   done_port_o,
   done_trk_o,
   stray_valid_o,
-  stray_port_o
+  stray_port_o,
+  cmt_valid_o,
+  cmt_trk_o
 );
 
   parameter N_CCP = 8;  // coherent ports, 1 to 16
@@ -140,9 +142,13 @@ module ehn_dtx_fwd (
   // completion the port is the forward's target
   output wire [N_CCP-1:0] done_port_o;
   output wire [TRK_W-1:0] done_trk_o;
-  // A stray answer was dropped
+  // A stray answer, or a late one (dropped by a snoop timeout of its entry), was dropped
   output wire stray_valid_o;
   output wire [CCP_PORT_W-1:0] stray_port_o;
+  // Commit (combinational from registers): a routed line's first cycle of offer without a
+  // snoop timeout of its entry; from here on the line is delivered, not the error
+  output wire cmt_valid_o;
+  output wire [TRK_W-1:0] cmt_trk_o;
 
   generate
     if (N_CCP < 1 || N_CCP > 16) begin : g_bad_n_ccp
@@ -318,16 +324,17 @@ module ehn_dtx_fwd (
     end
   end
 
-  assign lk_trk_o      = fw_ln_trk_q;
-  assign ln_rd_o       = fw_ln_move;
-  assign ans_valid_o   = fw_ln_move & ~fw_ln_tmo_q;
-  assign stray_valid_o = fw_ln_stray;
+  assign lk_trk_o    = fw_ln_trk_q;
+  assign ln_rd_o     = fw_ln_move;
+  assign ans_valid_o = fw_ln_move & ~fw_ln_tmo_q;
   // A stray is an answering port's line (index below N_CCP <= 16): the port field holds it.
+  wire [CCP_PORT_W-1:0] fw_ln_port;
+
   generate
     if (CCP_PORT_W > IDX_W) begin : g_stray_pad
-      assign stray_port_o = {{(CCP_PORT_W - IDX_W) {1'b0}}, fw_ln_idx_q};
+      assign fw_ln_port = {{(CCP_PORT_W - IDX_W) {1'b0}}, fw_ln_idx_q};
     end else begin : g_stray
-      assign stray_port_o = fw_ln_idx_q[CCP_PORT_W-1:0];
+      assign fw_ln_port = fw_ln_idx_q[CCP_PORT_W-1:0];
     end
   endgenerate
 
@@ -436,11 +443,16 @@ module ehn_dtx_fwd (
   wire fw_wb_ok;
   wire fw_swb_hs;
 
-  // A snoop timeout of the held line's entry: its DATA side counts as done (not delivered),
-  // and a dirty line is written to memory whatever the row said (its data would be lost).
+  // A snoop timeout of the held line's entry: its DATA side counts as done (not delivered,
+  // and not offered in that cycle: the report wins over a take), and a dirty line is written
+  // to memory poisoned whatever the row said (the late answer is dropped, its data not used).
+  // The report can only meet the line in its first cycle of offer: in that cycle the commit
+  // restarts the entry's snoop timer, which cancels a report not yet registered.
   assign fw_dc_kill = tmo_valid_i & (tmo_trk_i == fw_dc_trk) & fw_dc_valid;
   assign fw_dc_wb = fw_dc_wb_row | (fw_dc_dirty & (fw_killed_q | fw_dc_side[SIDE_KILL_B]));
-  assign req_o = {N_DST{fw_dc_valid & ~fw_dat_done_q & ~fw_pk_hi_q}} & fw_dc_dest;
+  assign req_o = {N_DST{fw_dc_valid & ~fw_dat_done_q & ~fw_pk_hi_q & ~fw_dc_kill}} & fw_dc_dest;
+  assign cmt_valid_o = fw_first_q & fw_dc_valid & fw_dc_route & ~fw_dc_kill;
+  assign cmt_trk_o = fw_dc_trk;
   assign fw_pk_lo    = fw_dc_valid & fw_dc_route & ~fw_dat_done_q & ~fw_pk_hi_q & fw_age_q &
                        ~take_i & ~fw_dc_kill;
   assign swb_valid_o = fw_dc_valid & fw_dc_wb & ~fw_wb_done_q;
@@ -493,7 +505,8 @@ module ehn_dtx_fwd (
     word_o[DTX_Q_B1_LSB+DTX_QB_DATA_LSB+:EHN_BEAT_W],
     word_o[DTX_Q_B0_LSB+DTX_QB_DATA_LSB+:EHN_BEAT_W]
   };
-  assign swb_poison_o = word_o[DTX_Q_B1_LSB+DTX_QB_POISON_B] | word_o[DTX_Q_B0_LSB+DTX_QB_POISON_B];
+  assign swb_poison_o = word_o[DTX_Q_B1_LSB+DTX_QB_POISON_B] | word_o[DTX_Q_B0_LSB+DTX_QB_POISON_B] |
+                        fw_killed_q | fw_dc_side[SIDE_KILL_B] | fw_dc_kill;
 
   // Park write: the held line's beats as they would go on the link.
   assign pk_valid_o = fw_pk_lo | fw_pk_hi_q;
@@ -505,6 +518,29 @@ module ehn_dtx_fwd (
                                     word_o[DTX_Q_B0_LSB+DTX_QB_POISON_B];
 
   assign done_port_o = {N_CCP{fw_dc_leave}} & (fw_dc_tmo ? fw_tport : fw_dc_port);
-  assign done_trk_o = fw_dc_trk;
+
+  // Stray and late answers, reported (CCP_ILLEGAL) with the answering port: a stray in the lane
+  // register, or an answer dropped by a snoop timeout of its entry in the lane register's move
+  // or in the decided-line register before it was delivered (the late answer; its forward done
+  // is the one that ends the entry's forward wait, so the snoop unit does not report it).
+  // A lane stray and a decided-line kill in one cycle report the lane's port.
+  wire                     fw_ln_late;
+  wire                     fw_dc_late;
+  reg     [CCP_PORT_W-1:0] fw_dc_port_idx;
+  integer                  prt_m;
+
+  assign fw_ln_late = fw_ln_move & ~fw_ln_tmo_q & fw_ln_kill;
+  assign fw_dc_late = fw_dc_kill & ~fw_dc_tmo & ~fw_dat_done_q & ~fw_dc_side[SIDE_KILL_B];
+
+  always @* begin
+    fw_dc_port_idx = {CCP_PORT_W{1'b0}};
+    for (prt_m = 0; prt_m < N_CCP; prt_m = prt_m + 1) begin
+      fw_dc_port_idx = fw_dc_port_idx | ({CCP_PORT_W{fw_dc_port[prt_m]}} & prt_m[CCP_PORT_W-1:0]);
+    end
+  end
+
+  assign stray_valid_o = fw_ln_stray | fw_ln_late | fw_dc_late;
+  assign stray_port_o  = (fw_ln_stray | fw_ln_late) ? fw_ln_port : fw_dc_port_idx;
+  assign done_trk_o    = fw_dc_trk;
 
 endmodule

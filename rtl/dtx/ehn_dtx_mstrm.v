@@ -34,7 +34,9 @@ module ehn_dtx_mstrm (
   word_o,
   take_i,
   done_valid_o,
-  done_trk_o
+  done_trk_o,
+  cmt_valid_o,
+  cmt_trk_o
 );
 
   parameter N_CCP = 8;  // coherent ports, 1 to 16
@@ -73,6 +75,10 @@ module ehn_dtx_mstrm (
   // A read's line left (routed into its destination, or dropped)
   output wire done_valid_o;
   output wire [TRK_W-1:0] done_trk_o;
+  // Commit (combinational from registers): a routed line's first cycle of offer without a
+  // timeout of its entry; from here on the line is delivered, not the error
+  output wire cmt_valid_o;
+  output wire [TRK_W-1:0] cmt_trk_o;
 
   generate
     if (N_CCP < 1 || N_CCP > 16) begin : g_bad_n_ccp
@@ -309,7 +315,7 @@ module ehn_dtx_mstrm (
   assign ms_o_kill = tmo_valid_i & (tmo_trk_i == ms_o_trk_q);
   // A line not taken in its second cycle of offer goes back to the park (its entry stays
   // complete and is picked again later). A timeout of the offered entry drops it unless it is
-  // taken in that cycle.
+  // taken in that cycle: it is not offered in that cycle (the report wins over a take).
   assign ms_o_take = ms_o_valid_q & ms_o_route_q & take_i;
   assign ms_o_drop = ms_o_valid_q & (~ms_o_route_q | (ms_o_kill & ~take_i));
   assign ms_o_back = ms_o_valid_q & ms_o_route_q & ~take_i & ~ms_o_kill & ms_o_age_q;
@@ -396,7 +402,7 @@ module ehn_dtx_mstrm (
   // Offer and the destination word
   // -------------------------------------------------------------------------
   // take_i is a subset of req_o: only a routed line is taken.
-  assign req_o = {N_DST{ms_o_valid_q}} & ms_o_dest_q;
+  assign req_o = {N_DST{ms_o_valid_q & ~ms_o_kill}} & ms_o_dest_q;
 
   assign word_o[DTX_Q_B0_LSB+:DTX_QB_W] = {
     ms_o_cpar_q[0], ms_o_lo_poison_q, ms_o_lo_dpar, ms_o_lo_data
@@ -411,5 +417,7 @@ module ehn_dtx_mstrm (
 
   assign done_valid_o = ms_done;
   assign done_trk_o = ms_o_trk_q;
+  assign cmt_valid_o = ms_o_first_q & ms_o_valid_q & ms_o_route_q & ~ms_o_kill;
+  assign cmt_trk_o = ms_o_trk_q;
 
 endmodule

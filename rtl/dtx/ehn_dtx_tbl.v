@@ -192,9 +192,10 @@ module ehn_dtx_tbl #(
       assign ent_tmo      = tmo_valid_i & (tmo_trk_i == ENT_IDX);
       assign ent_rdiss    = rdiss_valid_i & (rdiss_trk_i == ENT_IDX);
       assign ent_ans      = ans_valid_i & (ans_trk_i == ENT_IDX);
-      // A MEM timeout always has a read outstanding; a SNP timeout kills the memory record
-      // only while one is recorded (decided), so no kill is left on an idle record.
-      assign ent_kill_set = ent_tmo & (~tmo_snp_i | ent_m_dec_q);
+      // A MEM timeout always has a read outstanding. A SNP timeout leaves the memory record:
+      // a line from memory to the requester (an action with invalidations only) is still
+      // delivered, as the tracker sends nothing in its place (doc/units/tracker.rst).
+      assign ent_kill_set = ent_tmo & ~tmo_snp_i;
 
       // Kill: the entry's memory line is dropped whatever the record says. Cleared when that
       // read's line has left (its clear) or when a new read is issued for the entry; a

@@ -47,6 +47,8 @@ module ehn_sm (
   tmo_mem_start_i,
   tmo_mem_stop_i,
   tmo_snp_now_i,
+  tmo_snp_rearm_i,
+  tmo_mem_rearm_i,
   ent_src_i,
   ent_line_i,
   ent_snp_port_i,
@@ -124,6 +126,9 @@ module ehn_sm (
   input wire [TRK_DEPTH-1:0] tmo_mem_start_i;
   input wire [TRK_DEPTH-1:0] tmo_mem_stop_i;
   input wire [TRK_DEPTH-1:0] tmo_snp_now_i;  // level: snoop timer due at once (isolated target)
+  // Direct transfer's commit of a line: a running snoop / memory timer restarts (event)
+  input wire [TRK_DEPTH-1:0] tmo_snp_rearm_i;
+  input wire [TRK_DEPTH-1:0] tmo_mem_rearm_i;
   input wire [TRK_DEPTH*SRC_W-1:0] ent_src_i;
   input wire [TRK_DEPTH*LINE_W-1:0] ent_line_i;
   input wire [TRK_DEPTH*SRC_W-1:0] ent_snp_port_i;
@@ -180,6 +185,8 @@ module ehn_sm (
     .tmo_mem_start_i(tmo_mem_start_i),
     .tmo_mem_stop_i (tmo_mem_stop_i),
     .tmo_snp_now_i  (tmo_snp_now_i),
+    .tmo_snp_rearm_i(tmo_snp_rearm_i),
+    .tmo_mem_rearm_i(tmo_mem_rearm_i),
     .ent_src_i      (ent_src_i),
     .ent_line_i     (ent_line_i),
     .ent_snp_port_i (ent_snp_port_i),

@@ -10,7 +10,8 @@
 // transfer's stray forwarded line. SF_CORR / SF_UNCORR: the snoop filter's event with the
 // lookup's requester, entry and line when it comes with a result. MEM_RESP: per memory port
 // (lowest first) an R error (entry = RID, line from the entry record) before a B error
-// (line of the write, entry zero).
+// (line of the write, entry zero), then the tracker's late R or B after a memory timeout
+// (lowest entry; entry and its line).
 // Latency: one register: a unit's event in cycle t is a record here in t+1.
 // Handshakes: none.
 
@@ -45,9 +46,14 @@ module ehn_sm_src (
   mi_b_valid_i,
   mi_b_kind_i,
   mi_b_line_i,
+  trk_late_mem_i,
   ent_line_i,
   iop_proto_i,
+  dir_valid_i,
   dir_state_i,
+  dir_owner_i,
+  dir_trk_i,
+  dir_line_i,
   flt_valid_o,
   flt_port_o,
   flt_trk_o,
@@ -105,11 +111,20 @@ module ehn_sm_src (
   input wire [N_MEM*MIF_FLT_B_KIND_W-1:0] mi_b_kind_i;  // every kind counts alike
   /* verilator lint_on UNUSEDSIGNAL */
   input wire [N_MEM*LINE_W-1:0] mi_b_line_i;
+  // MEM_RESP: per entry, a read or write done after the entry's memory timeout (the late R
+  // or B, dropped; registered in the tracker)
+  input wire [TRK_DEPTH-1:0] trk_late_mem_i;
   // Per-entry line records of the tracker (for the line of an R error)
   input wire [TRK_DEPTH*LINE_W-1:0] ent_line_i;
-  // IOP_PROTO: the I/O bridge's fault events per I/O port; DIR_STATE (no record yet)
+  // IOP_PROTO: the I/O bridge's fault events per I/O port
   input wire [N_IOP-1:0] iop_proto_i;
-  input wire dir_state_i;
+  // DIR_STATE: the snoop filter's lookup result (registered there): a hit without an
+  // uncorrectable error, its state and owner fields, the lookup's entry and line
+  input wire dir_valid_i;
+  input wire [DIR_ST_W-1:0] dir_state_i;
+  input wire [CCP_PORT_W-1:0] dir_owner_i;
+  input wire [TRK_W-1:0] dir_trk_i;
+  input wire [LINE_W-1:0] dir_line_i;
   // One record per source (registered)
   output wire [FLT_N-1:0] flt_valid_o;
   output wire [FLT_N*SRC_W-1:0] flt_port_o;
@@ -248,17 +263,48 @@ module ehn_sm_src (
   // -------------------------------------------------------------------------
   // MEM_RESP: lowest memory port, an R error before a B error
   // -------------------------------------------------------------------------
-  reg                  src_mem_valid;
-  reg     [ TRK_W-1:0] src_mem_trk;
-  reg     [LINE_W-1:0] src_mem_line;
-  reg                  src_mem_found;
-  reg     [ TRK_W-1:0] src_r_trk;
-  reg                  src_r_resp;
-  integer              mem_m;
-  integer              ent_m;
+  reg                     src_mem_valid;
+  reg     [    TRK_W-1:0] src_mem_trk;
+  reg     [   LINE_W-1:0] src_mem_line;
+  reg                     src_mem_found;
+  reg     [    TRK_W-1:0] src_r_trk;
+  reg                     src_r_resp;
+  integer                 mem_m;
+  integer                 ent_m;
+  wire    [TRK_DEPTH-1:0] src_late_first;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire    [TRK_DEPTH-1:0] src_late_above;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire    [    TRK_W-1:0] src_late_trk;
+  reg     [   LINE_W-1:0] src_late_line;
+
+  // The late completion's entry: first one, its index and its line by one-hot AND-OR (in
+  // parallel, no compare after the priority stage).
+  ehn_first_one #(
+    .N(TRK_DEPTH)
+  ) u_late_first (
+    .vec_i  (trk_late_mem_i),
+    .first_o(src_late_first),
+    .above_o(src_late_above)
+  );
+
+  ehn_onehot_enc #(
+    .N(TRK_DEPTH)
+  ) u_late_enc (
+    .onehot_i(src_late_first),
+    .idx_o   (src_late_trk)
+  );
 
   always @* begin
-    src_mem_valid = |mi_r_valid_i | |mi_b_valid_i;
+    src_late_line = {LINE_W{1'b0}};
+    for (ent_m = 0; ent_m < TRK_DEPTH; ent_m = ent_m + 1) begin
+      src_late_line = src_late_line | ({LINE_W{src_late_first[ent_m]}} &
+                                       ent_line_i[ent_m*LINE_W+:LINE_W]);
+    end
+  end
+
+  always @* begin
+    src_mem_valid = |mi_r_valid_i | |mi_b_valid_i | |trk_late_mem_i;
     src_mem_found = 1'b0;
     src_r_trk     = {TRK_W{1'b0}};
     src_r_resp    = 1'b0;
@@ -287,7 +333,25 @@ module ehn_sm_src (
                                        ent_line_i[ent_m*LINE_W+:LINE_W]);
       end
     end
+    if (!src_mem_found) begin
+      src_mem_trk  = src_late_trk;
+      src_mem_line = src_late_line;
+    end
   end
+
+  // -------------------------------------------------------------------------
+  // DIR_STATE: a way that decodes (no code-word error) but whose fields contradict its
+  // state: every code is a legal state, so the check is the owner field of the states that
+  // have an owner (EM, O, F, BE and code 7), which must name a coherent port (< N_CCP).
+  // -------------------------------------------------------------------------
+  localparam [CCP_PORT_W:0] N_CCP_PORTS = N_CCP[CCP_PORT_W:0];
+  wire src_dir_owned;
+  wire src_dir_bad;
+
+  assign src_dir_owned = (dir_state_i == DIR_EM) | (dir_state_i == DIR_O) |
+                         (dir_state_i == DIR_F) | (dir_state_i == DIR_BE) |
+                         (dir_state_i == DIR_BO);
+  assign src_dir_bad = dir_valid_i & src_dir_owned & ({1'b0, dir_owner_i} >= N_CCP_PORTS);
 
   // -------------------------------------------------------------------------
   // Records of every source, registered
@@ -310,7 +374,7 @@ module ehn_sm_src (
   assign src_valid_d[FLT_MEM_TMO]     = 1'b0;
   assign src_valid_d[FLT_MEM_RESP]    = src_mem_valid;
   assign src_valid_d[FLT_IOP_PROTO]   = |iop_proto_i;
-  assign src_valid_d[FLT_DIR_STATE]   = dir_state_i;
+  assign src_valid_d[FLT_DIR_STATE]   = src_dir_bad;
 
   always @* begin
     src_port_d                                 = {(FLT_N * SRC_W) {1'b0}};
@@ -332,10 +396,13 @@ module ehn_sm_src (
       src_line_d[FLT_SF_UNCORR*LINE_W+:LINE_W] = sf_rec_line_i;
     end
 
-    src_port_d[FLT_IOP_PROTO*SRC_W+:SRC_W]  = src_iop_port;
+    src_port_d[FLT_IOP_PROTO*SRC_W+:SRC_W]   = src_iop_port;
 
-    src_trk_d[FLT_MEM_RESP*TRK_W+:TRK_W]    = src_mem_trk;
-    src_line_d[FLT_MEM_RESP*LINE_W+:LINE_W] = src_mem_line;
+    src_trk_d[FLT_MEM_RESP*TRK_W+:TRK_W]     = src_mem_trk;
+    src_line_d[FLT_MEM_RESP*LINE_W+:LINE_W]  = src_mem_line;
+
+    src_trk_d[FLT_DIR_STATE*TRK_W+:TRK_W]    = dir_trk_i;
+    src_line_d[FLT_DIR_STATE*LINE_W+:LINE_W] = dir_line_i;
   end
 
   always @(posedge clk or negedge rst_n) begin

@@ -2,13 +2,13 @@
 // Each kind has one time base that ticks every P = ceil(HN_TMO / 4) cycles (none when the
 // timeout is 0; restarted when HN_TMO changes) and three age bits per tracker entry: a start
 // event arms the timer, each tick advances it, five ticks make it due, a pick marks it fired,
-// a stop event clears it.
+// a stop event clears it; a restart (tmo_*_rearm_i, a line committed) re-arms a running one.
 // A snoop timer whose entry waits for an isolated port (tmo_snp_now_i) is due at once.
 // Stage s1: each kind picks one due timer per cycle (ehn_first_one) into a one-hot register
 // and its encoded index.
 // Stage s2: one kind per cycle (SNP, MEM, REQ) is taken; the entry's record is selected by
-// AND-OR with the one-hot pick and registered as the report (rpt_*). A stop event of the
-// picked entry up to the s2 cycle cancels the report.
+// AND-OR with the one-hot pick and registered as the report (rpt_*). A start, stop or
+// restart event of the picked entry up to the s2 cycle cancels the report.
 // Latency: timer due in cycle t, report in t+2 when no other timer waits. Handshakes: none;
 // the report is a one-cycle pulse.
 
@@ -25,6 +25,8 @@ module ehn_sm_tmo (
   tmo_mem_start_i,
   tmo_mem_stop_i,
   tmo_snp_now_i,
+  tmo_snp_rearm_i,
+  tmo_mem_rearm_i,
   ent_src_i,
   ent_line_i,
   ent_snp_port_i,
@@ -66,6 +68,8 @@ module ehn_sm_tmo (
   input wire [TRK_DEPTH-1:0] tmo_mem_start_i;  // the entry's AR or AW issued
   input wire [TRK_DEPTH-1:0] tmo_mem_stop_i;  // the entry's last R beat or B received
   input wire [TRK_DEPTH-1:0] tmo_snp_now_i;  // level: an armed snoop timer is due at once
+  input wire [TRK_DEPTH-1:0] tmo_snp_rearm_i;  // a running snoop timer restarts (line committed)
+  input wire [TRK_DEPTH-1:0] tmo_mem_rearm_i;  // a running memory timer restarts
   // Per-entry records for the report
   input wire [TRK_DEPTH*SRC_W-1:0] ent_src_i;  // requester
   input wire [TRK_DEPTH*LINE_W-1:0] ent_line_i;  // line address
@@ -84,6 +88,7 @@ module ehn_sm_tmo (
   wire [ TMO_KINDS*TRK_DEPTH-1:0] to_start;
   wire [ TMO_KINDS*TRK_DEPTH-1:0] to_stop;
   wire [ TMO_KINDS*TRK_DEPTH-1:0] to_now;  // due at once (an isolated snoop target)
+  wire [ TMO_KINDS*TRK_DEPTH-1:0] to_rearm;  // a running timer restarts
   wire [TMO_KINDS*REG_DATA_W-1:0] to_cfg;
   wire [ TMO_KINDS*TRK_DEPTH-1:0] to_pick_q;  // s1 one-hot picks
   wire [     TMO_KINDS*TRK_W-1:0] to_pick_idx_q;  // s1 picks as entry indices
@@ -96,6 +101,7 @@ module ehn_sm_tmo (
   assign to_start       = {tmo_mem_start_i, tmo_snp_start_i, tmo_req_start_i};
   assign to_stop        = {tmo_mem_stop_i, tmo_snp_stop_i, tmo_req_stop_i};
   assign to_now         = {{TRK_DEPTH{1'b0}}, tmo_snp_now_i, {TRK_DEPTH{1'b0}}};
+  assign to_rearm       = {tmo_mem_rearm_i, tmo_snp_rearm_i, {TRK_DEPTH{1'b0}}};
   assign to_cfg         = {cfg_tmo_mem_i, cfg_tmo_snp_i, cfg_tmo_req_i};
   assign to_inj         = {1'b0, 1'b0, inj_tmo_i};
   assign inj_tmo_done_o = inj_tmo_i && to_load[TMO_REQ] && to_any_cand[TMO_REQ];
@@ -155,7 +161,8 @@ module ehn_sm_tmo (
       wire [TRK_DEPTH-1:0] start;
       wire [TRK_DEPTH-1:0] stop;
       wire [TRK_DEPTH-1:0] now;
-      wire [TRK_DEPTH-1:0] clear;  // start or stop: any pick of the entry is void
+      wire [TRK_DEPTH-1:0] rearm;
+      wire [TRK_DEPTH-1:0] clear;  // start, stop or restart: any pick of the entry is void
       wire [TRK_DEPTH-1:0] due;
       wire [TRK_DEPTH-1:0] armed;  // age 1 to 6
       wire [TRK_DEPTH-1:0] cand;
@@ -170,7 +177,8 @@ module ehn_sm_tmo (
       assign start = to_start[kind*TRK_DEPTH+:TRK_DEPTH];
       assign stop  = to_stop[kind*TRK_DEPTH+:TRK_DEPTH];
       assign now   = to_now[kind*TRK_DEPTH+:TRK_DEPTH];
-      assign clear = start | stop;
+      assign rearm = to_rearm[kind*TRK_DEPTH+:TRK_DEPTH];
+      assign clear = start | stop | rearm;
 
       for (ent = 0; ent < TRK_DEPTH; ent = ent + 1) begin : g_ent
         reg [TMO_AGE_W-1:0] age_q;
@@ -186,6 +194,9 @@ module ehn_sm_tmo (
             age_d = TMO_AGE_START;
           end else if (stop[ent]) begin
             age_d = TMO_AGE_IDLE;
+          end else if (rearm[ent] && (age_q != TMO_AGE_IDLE)) begin
+            // A restart of a running timer (armed, due, or picked and now cancelled).
+            age_d = TMO_AGE_START;
           end else if (set_fired[ent]) begin
             age_d = TMO_AGE_FIRED;
           end else if (now[ent] && armed[ent]) begin
@@ -277,8 +288,10 @@ module ehn_sm_tmo (
                     ({TRK_DEPTH{to_take[TMO_SNP]}} & to_pick_q[TMO_SNP*TRK_DEPTH+:TRK_DEPTH]) |
                     ({TRK_DEPTH{to_take[TMO_MEM]}} & to_pick_q[TMO_MEM*TRK_DEPTH+:TRK_DEPTH])) &
                    ~(({TRK_DEPTH{to_take[TMO_REQ]}} & (tmo_req_start_i | tmo_req_stop_i)) |
-                     ({TRK_DEPTH{to_take[TMO_SNP]}} & (tmo_snp_start_i | tmo_snp_stop_i)) |
-                     ({TRK_DEPTH{to_take[TMO_MEM]}} & (tmo_mem_start_i | tmo_mem_stop_i)));
+                     ({TRK_DEPTH{to_take[TMO_SNP]}} & (tmo_snp_start_i | tmo_snp_stop_i |
+                                                       tmo_snp_rearm_i)) |
+                     ({TRK_DEPTH{to_take[TMO_MEM]}} & (tmo_mem_start_i | tmo_mem_stop_i |
+                                                       tmo_mem_rearm_i)));
   assign s2_valid = |s2_pick;
   assign s2_kind = to_take[TMO_SNP] ? TMO_SNP : to_take[TMO_MEM] ? TMO_MEM : TMO_REQ;
 

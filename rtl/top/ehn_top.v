@@ -781,6 +781,7 @@ module ehn_top (
   wire [             TRK_DEPTH-1:0] trk_tmo_req_stop;
   wire [             TRK_DEPTH-1:0] trk_tmo_mem_start;
   wire [             TRK_DEPTH-1:0] trk_tmo_mem_stop;
+  wire [             TRK_DEPTH-1:0] trk_flt_late_mem;  // late R or B after a memory timeout
   wire [       TRK_DEPTH*SRC_W-1:0] trk_ent_src;
   wire [      TRK_DEPTH*LINE_W-1:0] trk_ent_line;
 
@@ -788,6 +789,11 @@ module ehn_top (
   wire [             TRK_DEPTH-1:0] snp_tmo_start;
   wire [             TRK_DEPTH-1:0] snp_tmo_stop;
   wire [             TRK_DEPTH-1:0] snp_tmo_now;
+  // Direct transfer to safety manager: a line committed to its destination restarts the
+  // entry's running snoop (forwarded line) or memory timer, so a report and a delivery never
+  // meet
+  wire [             TRK_DEPTH-1:0] dtx_tmo_snp_rearm;
+  wire [             TRK_DEPTH-1:0] dtx_tmo_mem_rearm;
   wire [       TRK_DEPTH*SRC_W-1:0] snp_ent_port;
   wire [            CCP_PORT_W-1:0] snp_flt_illegal_port;
   wire [                 TRK_W-1:0] snp_flt_illegal_trk;
@@ -832,9 +838,14 @@ module ehn_top (
     .mi_b_valid_i      (mi_flt_b_valid),
     .mi_b_kind_i       (mi_flt_b_kind),
     .mi_b_line_i       (mi_flt_b_line),
+    .trk_late_mem_i    (trk_flt_late_mem),
     .ent_line_i        (trk_ent_line),
     .iop_proto_i       (iob_flt_proto | iob_flt_excl),
-    .dir_state_i       (1'b0),
+    .dir_valid_i       (sf_rs_valid & sf_rs_hit & ~sf_rs_uncorr),
+    .dir_state_i       (sf_rs_state),
+    .dir_owner_i       (sf_rs_owner),
+    .dir_trk_i         (sf_rs_trk),
+    .dir_line_i        (sf_rs_line),
     .flt_valid_o       (flt_valid),
     .flt_port_o        (flt_port),
     .flt_trk_o         (flt_trk),
@@ -891,6 +902,8 @@ module ehn_top (
     .tmo_mem_start_i (trk_tmo_mem_start),
     .tmo_mem_stop_i  (trk_tmo_mem_stop),
     .tmo_snp_now_i   (snp_tmo_now),
+    .tmo_snp_rearm_i (dtx_tmo_snp_rearm),
+    .tmo_mem_rearm_i (dtx_tmo_mem_rearm),
     .ent_src_i       (trk_ent_src),
     .ent_line_i      (trk_ent_line),
     .ent_snp_port_i  (snp_ent_port),
@@ -1200,6 +1213,7 @@ module ehn_top (
     .tmo_req_stop_o    (trk_tmo_req_stop),
     .tmo_mem_start_o   (trk_tmo_mem_start),
     .tmo_mem_stop_o    (trk_tmo_mem_stop),
+    .flt_late_mem_o    (trk_flt_late_mem),
     .trk_ent_src_o     (trk_ent_src),
     .trk_ent_line_o    (trk_ent_line),
     .idle_o            (trk_idle)
@@ -1521,6 +1535,8 @@ module ehn_top (
     .rd_done_trk_o     (dtx_rd_done_trk),
     .stray_valid_o     (dtx_stray_valid),
     .stray_port_o      (dtx_stray_port),
+    .tmo_snp_rearm_o   (dtx_tmo_snp_rearm),
+    .tmo_mem_rearm_o   (dtx_tmo_mem_rearm),
     .at_ln_valid_o     (at_ln_valid),
     .at_ln_ready_i     (at_ln_ready),
     .at_ln_trk_o       (at_ln_trk),

@@ -123,6 +123,7 @@ module ehn_trk (
   tmo_req_stop_o,
   tmo_mem_start_o,
   tmo_mem_stop_o,
+  flt_late_mem_o,
   trk_ent_src_o,
   trk_ent_line_o,
   idle_o
@@ -278,6 +279,7 @@ module ehn_trk (
   output wire [TRK_DEPTH-1:0] tmo_req_stop_o;  // entry freed
   output wire [TRK_DEPTH-1:0] tmo_mem_start_o;  // AR (mr_*) or AW (mw_*) handshake
   output wire [TRK_DEPTH-1:0] tmo_mem_stop_o;  // read or write done, none left outstanding
+  output wire [TRK_DEPTH-1:0] flt_late_mem_o;  // read or write done after a memory timeout
   output wire [TRK_DEPTH*SRC_W-1:0] trk_ent_src_o;  // requester of every entry
   output wire [TRK_DEPTH*LINE_W-1:0] trk_ent_line_o;  // line of every entry
   // Status
@@ -636,7 +638,8 @@ module ehn_trk (
     .tmo_req_start_o  (tmo_req_start_o),
     .tmo_req_stop_o   (tmo_req_stop_o),
     .tmo_mem_start_o  (tmo_mem_start_o),
-    .tmo_mem_stop_o   (tmo_mem_stop_o)
+    .tmo_mem_stop_o   (tmo_mem_stop_o),
+    .flt_late_mem_o   (flt_late_mem_o)
   );
 
   // -------------------------------------------------------------------------
@@ -783,6 +786,7 @@ module ehn_trk (
     .rsp_io_o         (rsp_io_o),
     .rsp_crd_ret_i    (rsp_crd_ret_i),
     .rsp_crd_ok_o     (rsp_crd_ok),
+    .iso_i            (sm_iso_i),
     .act_vec_i        (act_vec),
     .act_wd_drop_i    (act_wd_drop_i),
     .at_en_i          (at_en_i),

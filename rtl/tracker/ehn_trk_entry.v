@@ -87,7 +87,8 @@ module ehn_trk_entry (
   tmo_req_start_o,
   tmo_req_stop_o,
   tmo_mem_start_o,
-  tmo_mem_stop_o
+  tmo_mem_stop_o,
+  flt_late_mem_o
 );
 
   parameter N_CCP = 8;  // coherent ports (width of the invalidation mask)
@@ -182,6 +183,8 @@ module ehn_trk_entry (
   output reg [TRK_DEPTH-1:0] tmo_req_stop_o;  // entry freed
   output reg [TRK_DEPTH-1:0] tmo_mem_start_o;  // AR or AW of the entry issued
   output reg [TRK_DEPTH-1:0] tmo_mem_stop_o;  // its last memory access done
+  // A read or write done of an entry after its memory timeout (the late R or B, dropped)
+  output reg [TRK_DEPTH-1:0] flt_late_mem_o;
 
   // -------------------------------------------------------------------------
   // Action decode
@@ -198,6 +201,7 @@ module ehn_trk_entry (
   wire                     act_rsp_err;
   wire                     act_rsp_any;
   wire                     act_rsp_mem;
+  wire                     act_rsp_data;  // DATA from memory or an owner, sent by direct transfer
   reg  [CCP_RSP_OPC_W-1:0] act_rsp_opc;
   wire [  CCP_GRANT_W-1:0] act_rsp_grant_val;
   wire [    CCP_ACK_W-1:0] act_rsp_ack_val;
@@ -209,6 +213,7 @@ module ehn_trk_entry (
   assign act_rsp_any   = act_rsp_grant | act_rsp_ack | act_rsp_err;
   // DATA from memory (sent by direct transfer): after a memory timeout it becomes RSPH_ERR.
   assign act_rsp_mem   = act_ok & (act_rsp_i == RSPK_DATA) & (act_data_src_i == DSRC_MEM);
+  assign act_rsp_data  = act_ok & (act_rsp_i == RSPK_DATA);
 
   always @* begin
     act_rsp_opc = RSPH_GRANT;
@@ -258,6 +263,7 @@ module ehn_trk_entry (
   reg  [TRK_DEPTH-1:0] vic_wait_q;  // full set: waits for a victim entry to free
   reg  [TRK_DEPTH-1:0] at_wait_q;  // ATOMIC: the atomic unit's done awaited
   reg  [TRK_DEPTH-1:0] mem_err_q;  // memory timeout before the action: answer RSPH_ERR
+  reg  [TRK_DEPTH-1:0] mem_tmo_q;  // memory timeout reported: later read or write dones are late
   reg  [TRK_DEPTH-1:0] snp_err_q;  // snoop timeout: RSPH_ERR once the snoops are done
   reg  [TRK_DEPTH-1:0] mem_src_q;  // the action's data to the requester comes from memory
   reg  [TRK_DEPTH-1:0] fwd_q;  // the action forwarded the request to an owner
@@ -284,6 +290,7 @@ module ehn_trk_entry (
   reg  [TRK_DEPTH-1:0] vic_wait_d;
   reg  [TRK_DEPTH-1:0] at_wait_d;
   reg  [TRK_DEPTH-1:0] mem_err_d;
+  reg  [TRK_DEPTH-1:0] mem_tmo_d;
   reg  [TRK_DEPTH-1:0] snp_err_d;
   reg  [TRK_DEPTH-1:0] mem_src_d;
   reg  [TRK_DEPTH-1:0] fwd_d;
@@ -323,8 +330,11 @@ module ehn_trk_entry (
   assign act_rd_vec = act_vec_i & {TRK_DEPTH{act_ok & act_mem_rd_i}};
   assign act_wr_vec = act_vec_i & {TRK_DEPTH{act_ok & act_mem_wr_i}};
   assign act_comp_vec = act_vec_i & {TRK_DEPTH{act_ok & act_expect_comp_i}} & ~act_err_ent;
+  // DATA (memory or owner) to an isolated requester is discarded by direct transfer: the
+  // tracker answers RSPH_ERR in its place.
   assign act_rsp_vec      = act_vec_i & ({TRK_DEPTH{act_rsp_any}} |
-                                         ({TRK_DEPTH{act_rsp_mem}} & mem_err_q));
+                                         ({TRK_DEPTH{act_rsp_mem}} & mem_err_q) |
+                                         ({TRK_DEPTH{act_rsp_data}} & iso_i));
   // An RSPH_ERR with a write (the poisoned data of a directory error) is held like a PUT_ACK:
   // the client reuses the write-data slot once answered.
   assign act_rsp_wait_vec = act_vec_i & {TRK_DEPTH{(act_rsp_ack | (act_ok & act_rsp_err)) &
@@ -361,6 +371,7 @@ module ehn_trk_entry (
   wire [TRK_DEPTH-1:0] err_told;  // the requester gets RSPH_ERR: no COMP_ACK follows
   wire [TRK_DEPTH-1:0] iso_close;  // isolated request not yet looked up: answered RSPH_ERR
   wire [TRK_DEPTH-1:0] iso_rsp;  // isolated requester's response still to send
+  wire [TRK_DEPTH-1:0] iso_new;  // isolated requester owed a line: a new RSPH_ERR
   wire [TRK_DEPTH-1:0] rsp_err_wr;  // response fields become RSPH_ERR
 
   assign mem_apply  = tmo_mem_vec_i & valid_q & act_done_q;
@@ -375,10 +386,14 @@ module ehn_trk_entry (
   // lookup is not looked up; it is answered RSPH_ERR and frees, waking its successor.
   assign iso_close  = iso_i & nodata_q & valid_q & ~act_done_q & (wake_q | set_wait_q | vic_wait_q);
   assign iso_rsp    = iso_i & rsp_pend_q;
-  assign rsp_err_wr = err_apply | iso_close | iso_rsp;
+  // In the first cycle of isolation (its COMP_ACK wait still set) an entry whose line comes
+  // from memory or an owner gets RSPH_ERR: direct transfer discards the port's lines.
+  assign iso_new    = iso_i & valid_q & comp_wait_q & (mem_src_q | fwd_q) & ~rsp_pend_q;
+  assign rsp_err_wr = err_apply | iso_close | iso_rsp | iso_new;
 
   always @* begin
     mem_err_d = (mem_err_q | (tmo_mem_vec_i & valid_q & ~act_done_q)) & ~alloc_vec_i;
+    mem_tmo_d = (mem_tmo_q | (tmo_mem_vec_i & valid_q)) & ~alloc_vec_i;
     snp_err_d = snp_due & ~snp_apply & ~alloc_vec_i;
   end
 
@@ -474,7 +489,8 @@ module ehn_trk_entry (
   // in the snp_done_i cycle when there is a write). GRANT is never held. A memory timeout
   // ends the hold: its RSPH_ERR does not wait for the write that timed out.
   always @* begin
-    rsp_pend_d = ((rsp_pend_q & ~rsp_gnt_i) | act_rsp_vec | err_new | iso_close) & ~alloc_vec_i;
+    rsp_pend_d = ((rsp_pend_q & ~rsp_gnt_i) | act_rsp_vec | err_new | iso_close | iso_new) &
+                 ~alloc_vec_i;
     rsp_wait_d = (rsp_wait_q | act_rsp_wait_vec) & ~mw_done_vec_i &
                  ~(snp_done_i & ~wr_need_q) & ~mem_apply & ~alloc_vec_i;
     rsp_sel_d = ((rsp_sel_q & ~rsp_load_vec_i) | rsp_gnt_i) & ~alloc_vec_i;
@@ -492,7 +508,8 @@ module ehn_trk_entry (
     rd_busy_d  = rd_need_q | (rd_out_q & ~rd_done_vec_i) | t2_rd_need_vec | t2_rd_out_vec |
                  act_rd_vec;
     wr_busy_d = wr_need_q | (wr_out_q & ~mw_done_vec_i) | act_wr_vec;
-    rsp_busy_d = rsp_pend_q | (rsp_sel_q & ~rsp_load_vec_i) | act_rsp_vec | err_new | iso_close;
+    rsp_busy_d = rsp_pend_q | (rsp_sel_q & ~rsp_load_vec_i) | act_rsp_vec | err_new | iso_close |
+                 iso_new;
     complete_d = valid_d & act_done_d & ~rd_busy_d & ~wr_busy_d & ~comp_wait_d & ~snp_wait_d &
                  ~rsp_busy_d & ~at_wait_d & ~alloc_vec_i;
   end
@@ -520,6 +537,7 @@ module ehn_trk_entry (
       vic_wait_q  <= {TRK_DEPTH{1'b0}};
       at_wait_q   <= {TRK_DEPTH{1'b0}};
       mem_err_q   <= {TRK_DEPTH{1'b0}};
+      mem_tmo_q   <= {TRK_DEPTH{1'b0}};
       snp_err_q   <= {TRK_DEPTH{1'b0}};
       mem_src_q   <= {TRK_DEPTH{1'b0}};
       fwd_q       <= {TRK_DEPTH{1'b0}};
@@ -545,6 +563,7 @@ module ehn_trk_entry (
       vic_wait_q  <= vic_wait_d;
       at_wait_q   <= at_wait_d;
       mem_err_q   <= mem_err_d;
+      mem_tmo_q   <= mem_tmo_d;
       snp_err_q   <= snp_err_d;
       mem_src_q   <= mem_src_d;
       fwd_q       <= fwd_d;
@@ -562,11 +581,13 @@ module ehn_trk_entry (
       tmo_req_stop_o  <= {TRK_DEPTH{1'b0}};
       tmo_mem_start_o <= {TRK_DEPTH{1'b0}};
       tmo_mem_stop_o  <= {TRK_DEPTH{1'b0}};
+      flt_late_mem_o  <= {TRK_DEPTH{1'b0}};
     end else begin
       tmo_req_start_o <= alloc_vec_i;
       tmo_req_stop_o  <= ent_complete;
       tmo_mem_start_o <= mem_hs_vec_i;
       tmo_mem_stop_o  <= (rd_done_vec_i | mw_done_vec_i) & ~rd_out_d & ~wr_out_d;
+      flt_late_mem_o  <= (rd_done_vec_i | mw_done_vec_i) & mem_tmo_q;
     end
   end
 

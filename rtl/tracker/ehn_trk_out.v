@@ -11,6 +11,7 @@
 // queue (CCP_HRSP_Q_DEPTH at reset, - 1 when rsp_* loads a response for the port, + 1 per
 // rsp_crd_ret_i); rsp_crd_ok_o tells the response selector which entries' ports have two
 // (an I/O requester's response goes to the I/O bridge, which never stalls: always selectable).
+// An isolated port's (iso_i) entries are always selectable; without credit its response drops.
 // Read mask: a coherent requester's read (not an ATOMIC's) is selected, or loaded in T2, only
 // while direct transfer has room for its port's lines (dtx_rd_ok_i; rd_blk_o to the selector).
 // Latency: T2 read in cycle t: mr_valid_o from cycle t+1. Selected entry in cycle t: output
@@ -88,6 +89,7 @@ module ehn_trk_out (
   rsp_io_o,
   rsp_crd_ret_i,
   rsp_crd_ok_o,
+  iso_i,
   act_vec_i,
   act_wd_drop_i,
   at_en_i,
@@ -195,6 +197,8 @@ module ehn_trk_out (
   // Response credits: returned per port; per entry, its port has a credit for the selector
   input wire [N_CCP-1:0] rsp_crd_ret_i;
   output wire [TRK_DEPTH-1:0] rsp_crd_ok_o;
+  // Isolated coherent ports (HN_ISO, a level): their responses never wait for credits
+  input wire [N_CCP-1:0] iso_i;
   // Stale-Put write-data release
   input wire [TRK_DEPTH-1:0] act_vec_i;  // action's entry, one-hot (zero without action)
   input wire act_wd_drop_i;
@@ -590,12 +594,28 @@ module ehn_trk_out (
   // hid zero; its grant and ack count are already zero.
   assign rsp_hid_out = (rsp_opc_sel == RSPH_ERR) ? {CCP_HID_W{1'b0}} : rsp_hid_sel;
 
+  // An isolated port's response taken while the port has no credit is dropped (not loaded,
+  // no credit used): a client that stopped taking RSP holds no entry and no response slot.
+  wire [N_CCP-1:0] rsp_crd_ok;  // registered: the port has two credits or more
+  wire [N_CCP-1:0] rsp_drop_port;
+  wire             rsp_drop;
+
+  genvar drp_p;
+  generate
+    for (drp_p = 0; drp_p < N_CCP; drp_p = drp_p + 1) begin : g_rsp_drop
+      localparam [CCP_PORT_W-1:0] DRP_IDX = drp_p;
+      assign rsp_drop_port[drp_p] = iso_i[drp_p] & ~rsp_crd_ok[drp_p] & (rsp_port_sel == DRP_IDX);
+    end
+  endgenerate
+
+  assign rsp_drop = ~rsp_io_sel & (|rsp_drop_port);
+
   always @* begin
     rsp_valid_d = rsp_valid_q;
     if (rsp_ready_i) begin
       rsp_valid_d = 1'b0;
     end
-    if (rsp_take_o) begin
+    if (rsp_take_o & ~rsp_drop) begin
       rsp_valid_d = 1'b1;
     end
   end
@@ -609,7 +629,7 @@ module ehn_trk_out (
   end
 
   always @(posedge clk) begin
-    if (rsp_take_o) begin
+    if (rsp_take_o & ~rsp_drop) begin
       rsp_port_q    <= rsp_port_sel;
       rsp_opcode_q  <= rsp_opc_sel;
       rsp_txnid_q   <= rsp_txnid_sel;
@@ -628,8 +648,6 @@ module ehn_trk_out (
   localparam [RSP_CRD_W-1:0] RSP_CRD_INIT = CCP_HRSP_Q_DEPTH;
   localparam [RSP_CRD_W-1:0] RSP_CRD_MIN = 2;
 
-  wire [N_CCP-1:0] rsp_crd_ok;  // registered: the port has two credits or more
-
   genvar crd_p;
   generate
     for (crd_p = 0; crd_p < N_CCP; crd_p = crd_p + 1) begin : g_rsp_crd
@@ -638,7 +656,7 @@ module ehn_trk_out (
       reg                  ok_q;
       wire                 take;
 
-      assign take = rsp_take_o & ~rsp_io_sel & (rsp_port_sel == crd_p);
+      assign take = rsp_take_o & ~rsp_drop & ~rsp_io_sel & (rsp_port_sel == crd_p);
 
       always @* begin
         crd_d = crd_q;
@@ -674,7 +692,7 @@ module ehn_trk_out (
     rsp_crd_ok_ent = {TRK_DEPTH{1'b0}};
     for (crd_i = 0; crd_i < N_CCP; crd_i = crd_i + 1) begin
       rsp_crd_ok_ent = rsp_crd_ok_ent | (ccp_own_i[crd_i*TRK_DEPTH+:TRK_DEPTH] &
-                                         {TRK_DEPTH{rsp_crd_ok[crd_i]}});
+                                         {TRK_DEPTH{rsp_crd_ok[crd_i] | iso_i[crd_i]}});
     end
   end
 
