@@ -512,8 +512,9 @@ direct transfer's and the snoop filter's parts of this round merged:
   sby proofs, ASAP7 timing of the new logic (record stage, time-base restart compare).
 
 Run on the revision with the timeout-versus-delivery decision, the late-completion report,
-the isolation answers and the DIR_STATE owner check (edge-pair, ``dv/run.py --config
-edge-pair``, fixed seeds, every bound checker):
+the isolation answers and the DIR_STATE owner check: ``make lint-edge-pair lint-soc-cluster
+elab-edge-pair elab-soc-cluster lint-format lint-sw`` passed; top-level tests (edge-pair,
+``dv/run.py --config edge-pair``, fixed seeds, every bound checker):
 
 - Pass: safety_isolation, fault_mem_tmo (60 injections; the late R now reports MEM_RESP and
   sets HN_FLT_OVF), fault_ccp_illegal, fault_ccp_parity, fault_inj_ccp_par, fault_mem_resp,
