@@ -18,7 +18,9 @@ What the model holds for each entry (the page's flags, named after them):
   COMP_ACK wait (act_expect_comp), response (GRANT, PUT_ACK, COMP; PUT_ACK and COMP after a
   write wait for mw_done), write-data release (act_wd_drop, wd_rel pulse in the next cycle);
   act_sf_full with act_wait_i = WAIT_NOW (the only wait the bench gives) records nothing and the
-  entry looks up again at once (doc/units/tracker.rst, Waits). The full-set action dropped the
+  entry looks up again at once, or, while its speculative read is still queued or outstanding,
+  only after that read's rd_done (doc/units/tracker.rst, Victim entries and waits). The
+  full-set action dropped the
   speculative data, so that re-lookup carries lk_spec_rd_o = 0 and its action asks for the
   read: the read count of an entry is one for spec_live (a memory-reading request that was its
   line's head in T2) plus one per act_mem_rd, and the engine gives act_mem_rd only to a lookup
@@ -30,7 +32,7 @@ What the model holds for each entry (the page's flags, named after them):
   allocatable once its free event is reported (free in f: from f+2 at the earliest, one
   report per cycle, lowest entry first; doc/units/tracker.rst, Free event). A freed head wakes its successor, which may then (and only
   then) offer its re-lookup, with lk_spec_rd_o = 0, before any new request. A memory read on
-  mr_* for an entry that owes none (a second read after a full-set re-lookup, for example)
+  mr_* for an entry that owes none (a third read after a full-set re-lookup, for example)
   is an error, and no entry frees before every read it owes is issued and has returned.
 """
 
@@ -406,6 +408,11 @@ class TrkModel:
                     self.fail(f"lookup offered for entry {trk} ({e.req}, state {e.state}), "
                               f"which has no re-lookup due (as a new request's lookup: the "
                               f"entry is still valid, {e.flags()})")
+                if e.retry and (e.rd_need or e.rd_out):
+                    self.fail(f"re-lookup of entry {trk} ({e.req}) after act_sf_full while its "
+                              f"read is still queued or outstanding: the entry waits for the "
+                              f"read's rd_done_valid_i (doc/units/tracker.rst, Victim entries "
+                              f"and waits; {e.flags()})")
                 older = self._older_live_same_line(e, t)
                 if older and not e.retry:
                     self.fail(f"re-lookup of entry {trk} while earlier same-line entry "
@@ -492,9 +499,8 @@ class TrkModel:
                 why = f"it is parked behind entry {e.pred.idx} ({e.pred.req})"
             elif e.n_full:
                 why = (f"read number {len(e.mr) + 1} of an entry that owes {e.reads_owed} "
-                       f"after {e.n_full} full-set action(s): the re-lookup after "
-                       f"act_sf_full reuses the speculative read, no second read "
-                       f"({e.flags()})")
+                       f"after {e.n_full} full-set action(s): after act_sf_full a read is "
+                       f"owed only by the re-lookup's act_mem_rd ({e.flags()})")
             else:
                 why = f"it has no read due ({e.flags()})"
             self.fail(f"memory read issued for entry {trk} ({e.req}): {why}")
