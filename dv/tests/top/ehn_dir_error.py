@@ -4,7 +4,9 @@ per mode by the test files that subclass it.
 
 Per case, in a fresh snoop-filter set (set index: the low log2(SF_SETS) bits of the line
 address): the line L is brought into the state (EM: the first MESI-class port E stores, M;
-S (MESI, MESIF): E reads, then another client reads; O (MOESI): E stores, another client
+S (MESI, MESIF): E reads, then another client reads (in MESIF, when that client is
+MESI-class it becomes the forwarder, DIR_F, and then gives the line up with PutS, leaving E a
+plain S holder: doc/protocol.rst, rows GS8 and PS4); O (MOESI): E stores, another client
 reads; F (MESIF, three MESI-class ports): E reads, a second MESI-class port reads and becomes
 the forwarder),
 a second line L2 of the set is taken by E, the home is left idle, and two bits of L's way
@@ -110,6 +112,11 @@ class EhnDirErrorTest(EhnBaseTest):
             await ec.read(line)
         if state in ("S", "O"):
             await self.env.ccp[other].cache.read(line)
+        if state == "S" and self.PROTO == D.PROTO_MESIF and not cfg.port_rc(other):
+            # MESIF: a MESI-class second reader becomes the forwarder (GS8: DIR_F); the
+            # forwarder then gives the line up with PutS while E still shares it (PS4: DIR_S,
+            # owner none), which leaves the plain S holder the case needs
+            await self.env.ccp[other].cache.evict(line)
         reader = other
         if state == "F":
             await self.env.ccp[mesi[1]].cache.read(line)
