@@ -17,6 +17,16 @@ interleave", in ``mem_port_of``). In the order
 "random" each port's lines are shuffled (fixed seed), so both memory streams often carry
 lines for the same client at once.
 
+Footprint "evict" (read_miss_throughput_evict): the same streams, but every port's lines lie
+in a few snoop-filter sets, EVICT_SETS of them (one set per SF_WAYS x EVICT_SHARE lines of the
+MESI-class ports, at most 8), spread over the set index so that their low bits (the bank of
+a one-port store, doc/units/snoop_filter.rst, Storage) differ. The ways of those sets hold at
+most one line in EVICT_SHARE of the lines that allocate, so nearly every GetS miss meets a
+full set and evicts a line another port holds in E (doc/protocol.rst, Back-invalidation); a
+GetV of a release-consistency port allocates no way (row GV1). Checked besides the rate: the
+scoreboard model applied at least sum over the sets of (allocating lines of the set -
+SF_WAYS) back-invalidations (the client agents never give a line up on their own).
+
 Reads (GetS, GetV on a release-consistency port): each port queues all its reads at once;
 the client agent holds them until it has a free txnid (64 per port, ordering rules of
 doc/coherent_port.rst), so every port keeps as many requests outstanding as the home takes.
@@ -53,6 +63,8 @@ TARGET = 0.9
 TARGET_CONFIG = "soc-cluster"
 LINES_PER_PORT = {"edge-pair": 96, "soc-cluster": 128}
 REGION = 0x2_0000_0000
+EVICT_SHARE = 8      # allocating lines per way of the evict footprint's sets
+EVICT_MAX_SETS = 8
 
 
 def mem_port_of(line_index, n_mem):
@@ -83,24 +95,47 @@ class EhnThroughputTest(EhnBaseTest):
     METRIC = ""
     KIND = "read"          # "read" or "write"
     ORDER = "alternate"    # "alternate" or "random"
+    FOOTPRINT = "filter"   # "filter" (within the snoop filter) or "evict" (a few full sets)
 
     def configure(self, cfg):
         cfg.backpressure = False
 
     # -- lines ------------------------------------------------------------------------
+    def evict_sets(self):
+        """Set indices of the evict footprint: few, with distinct low bits."""
+        cfg = self.cfg
+        per_port = LINES_PER_PORT.get(cfg.name, 64)
+        alloc = per_port * sum(1 for p in range(cfg.n_ccp) if not cfg.port_rc(p))
+        n = max(1, min(EVICT_MAX_SETS, alloc // (EVICT_SHARE * cfg.sf_ways)))
+        return [(k * (cfg.sf_sets // n) + k) % cfg.sf_sets for k in range(n)]
+
+    def candidates(self):
+        """Line indices of the footprint, in address order from REGION."""
+        base = REGION >> 6
+        if self.FOOTPRINT == "filter":
+            idx = base
+            while True:
+                yield idx
+                idx += 1
+        sets = self.evict_sets()
+        t = base // self.cfg.sf_sets
+        while True:
+            for s in sets:
+                yield t * self.cfg.sf_sets + s
+            t += 1
+
     def port_lines(self):
         cfg = self.cfg
         n_mem = cfg.n_mem
         per_port = LINES_PER_PORT.get(cfg.name, 64)
         total = per_port * cfg.n_ccp
-        if total > cfg.sf_sets * (cfg.sf_ways - 1):
+        if self.FOOTPRINT == "filter" and total > cfg.sf_sets * (cfg.sf_ways - 1):
             raise ValueError("footprint larger than the snoop filter without back-invalidation")
-        base = REGION >> 6
         pools = {m: [] for m in range(n_mem)}
-        idx = base
+        gen = self.candidates()
         while any(len(pools[m]) < total // n_mem + cfg.n_ccp for m in pools):
+            idx = next(gen)
             pools[mem_port_of(idx, n_mem)].append(idx)
-            idx += 1
         lines = {}
         for p in range(cfg.n_ccp):
             lines[p] = [pools[(p + k) % n_mem].pop(0) * LINE for k in range(per_port)]
@@ -108,12 +143,22 @@ class EhnThroughputTest(EhnBaseTest):
             rng = random.Random(self.cfg.seed)
             for p in lines:
                 rng.shuffle(lines[p])
-        # no snoop-filter set may hold more than SF_WAYS - 1 of the lines
         sets = {}
-        for ls in lines.values():
+        alloc = {}
+        for p, ls in lines.items():
             for ln in ls:
                 s = (ln >> 6) % cfg.sf_sets
                 sets[s] = sets.get(s, 0) + 1
+                if not cfg.port_rc(p):
+                    alloc[s] = alloc.get(s, 0) + 1
+        if self.FOOTPRINT == "evict":
+            if set(sets) != set(self.evict_sets()):
+                raise ValueError("evict footprint outside its sets")
+            # back-invalidations the footprint forces: the clients keep every line they read
+            self.min_evicts = sum(max(0, n - cfg.sf_ways) for n in alloc.values())
+            self.alloc_lines = sum(alloc.values())
+            return lines
+        # no snoop-filter set may hold more than SF_WAYS - 1 of the lines
         if max(sets.values()) > cfg.sf_ways - 1:
             raise ValueError("lines crowd a snoop-filter set")
         return lines
@@ -125,10 +170,23 @@ class EhnThroughputTest(EhnBaseTest):
         for m in self.env.mem:
             m.set_read_timing(latency=100)
             m.set_write_timing(latency=100 if self.KIND == "write" else 20)
+        sb = self.env.scoreboard
+        model = sb.model if sb is not None else None
+        ev0 = model.stats["evicts"] if model is not None else 0
         if self.KIND == "read":
             cycles = await self.read_stream(lines)
         else:
             cycles = await self.write_stream(lines)
+        if self.FOOTPRINT == "evict":
+            if not self.check(model is not None, "no scoreboard model to count the evictions"):
+                return
+            evicts = model.stats["evicts"] - ev0
+            self.logger.info(f"{self.METRIC}: {evicts} back-invalidations for "
+                             f"{self.alloc_lines} allocating misses in sets "
+                             f"{self.evict_sets()} (at least {self.min_evicts} forced)")
+            self.check(evicts >= self.min_evicts,
+                       f"{evicts} back-invalidations, fewer than the {self.min_evicts} that "
+                       f"the footprint forces")
         rate, c_lo, c_hi = steady_rate(cycles)
         n = len(cycles)
         if not self.check(rate is not None, f"{self.METRIC}: {n} lines, no window to measure"):
