@@ -157,14 +157,17 @@ RULES = (
        fwd="FGM", inv="others", data="owner", rsp="DATA", grant="NONE", cmp=True),
     _r("AT4", "ATOMIC", "any", "EM O", "- 1 -", **_ILL),
     # EVICT (home-internal: the requester is a victim entry, never a holder). The document
-    # keys EV1 to EV3 on the busy states DIR_BS, DIR_BE and DIR_BO; a busy way keeps the
-    # state it was made from, which is what the model's directory holds, so here they are
-    # keyed on S and F, EM and O. EV4 (nothing to invalidate) sends no snoop at all, so the
-    # model sees only the EVICTs of EV1 to EV3; on a line in I it applies EV4.
+    # keys EV1 to EV3 on the busy states DIR_BS, DIR_BE and DIR_BO, and EV5 (MESIF) on
+    # DIR_BF, the busy form of DIR_F that keeps its forwarder; a busy way keeps the state it
+    # was made from, which is what the model's directory holds, so here they are keyed on S
+    # and F (EV1 here; EV5 has EV1's actions), EM and O. EV2's "Inv others" reaches nobody for
+    # a victim (a DIR_EM line's only holder is its owner). EV4 (nothing to invalidate) sends
+    # no snoop at all, so the model sees only the EVICTs of the others; on a line in I it
+    # applies EV4.
     _r("EV1", "EVICT", "any", "S F", "- - -", nxt="I", owner="none", sharers="clr",
        inv="others_r"),
     _r("EV2", "EVICT", "any", "EM", "- - -", nxt="I", owner="none", sharers="clr", fwd="FGM",
-       data="owner", wb=True),
+       inv="others", data="owner", wb=True),
     _r("EV3", "EVICT", "any", "O", "- - -", nxt="I", owner="none", sharers="clr", fwd="FGM",
        inv="others", data="owner", wb=True),
     _r("EV4", "EVICT", "any", "I", "- - -"),
