@@ -75,9 +75,10 @@
 #define ANS_DIRTY 2
 
 /* Directory (snoop filter) and memory, per line. Every line maps to one set of NWAYS ways:
- * a line not in DIR_I holds a way. A busy way (a back-invalidation victim, DIR_BS, DIR_BE or
- * DIR_BO) keeps the state it was made from in d_st and d_busy set; its EVICT requests wait in
- * ev_pend (victim entries in the line's chain). */
+ * a line not in DIR_I holds a way. A busy way (a back-invalidation victim, DIR_BS, DIR_BE,
+ * DIR_BO or, where the table has it, DIR_BF) keeps the state it was made from in d_st, its
+ * owner or forwarder in d_own, and d_busy set; its EVICT requests wait in ev_pend (victim
+ * entries in the line's chain). */
 byte d_st[NLINES];
 byte d_own[NLINES];
 byte d_sh[NLINES];
@@ -197,7 +198,14 @@ inline check_inv() {
        assert(false)
     :: else -> skip
     fi
-  }
+  };
+  /* the set never holds more lines than it has ways */
+  if
+  :: OCCUPIED > NWAYS ->
+     printf("DIRECTORY: %d lines hold ways of a set of %d\n", OCCUPIED, NWAYS);
+     assert(false)
+  :: else -> skip
+  fi
 }
 
 inline send_snp(k, op, l) {
@@ -443,6 +451,20 @@ inline serve(c, l) {
   if
   :: hbase == DIR_I && a_ns != NS_KEEP && a_ns != DIR_I && OCCUPIED >= NWAYS ->
      PICK_VICTIM(l);
+#if EVICT_INSTALL
+     /* install flow: the new line takes the victim's way in this update and the request is
+      * served now; the victim line keeps its state in its own entry (d_st with d_busy set,
+      * holding no way) until its EVICT; with no victim the request waits for its set */
+     if
+     :: hv != NOLINE ->
+        d_busy[hv] = 1;
+        ev_pend[hv]++;
+        rq_msg[hi] = MSG_NONE;
+        rq_val[hi] = 0;
+        apply_row(c, l, hmsg, hpv)
+     :: else -> w_set[hi] = 1
+     fi
+#else
      if
      :: hv != NOLINE ->
         d_busy[hv] = 1;
@@ -450,6 +472,7 @@ inline serve(c, l) {
      :: else -> skip
      fi;
      w_set[hi] = 1
+#endif
   :: else ->
      rq_msg[hi] = MSG_NONE;
      rq_val[hi] = 0;

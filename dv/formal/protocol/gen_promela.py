@@ -39,7 +39,8 @@ PUT_ALL = ("PutS", "PutE", "PutM", "PutO")
 MODEL_MSGS = ("GetS", "GetM", "PutS", "PutE", "PutM", "PutO", "GetV", "PutV", "ATOMIC")
 MODEL_DIRS = ("I", "S", "EM", "O", "F")
 OWNER_DIRS = ("EM", "O", "F")
-BUSY_DIRS = ("BS", "BE", "BO")         # busy forms of S and F, EM, O (a victim way)
+BUSY_DIRS = ("BS", "BE", "BO")         # busy forms of S (and F without BF), EM, O (a victim way)
+BUSY_F = "BF"                          # busy form of F, where the table has it (MESIF)
 GRANTS = ("S", "E", "M", "F", "V", "none")
 SHARER_OPS = {"keep": "SH_KEEP", "+r": "SH_ADD", "-r": "SH_DEL", "=r": "SH_ONLY",
               "clr": "SH_CLR"}
@@ -260,7 +261,7 @@ def build_rows(sec, defs, mode):
                                  (where, r.upper(), row[r]))
             rel[r] = None if row[r] == "-" else int(row[r])
         act = parse_actions(row["act"], where, dirs)
-        if act["ns"] in BUSY_DIRS:
+        if act["ns"] in BUSY_DIRS + (BUSY_F,):
             raise TableError("%s: a row that writes the busy state %s is not expressible in the "
                              "model (a way becomes busy only as a victim)" % (where, act["ns"]))
         conds = [c for c in (cond_of("cls", clss), cond_of("msg", mset),
@@ -323,13 +324,21 @@ def render(sec, defs, rows, args):
     a(" * once. */")
     ncli = args.mesi + args.rc
     pairs = [(c, l) for c in range(ncli) for l in range(args.lines)]
-    kinds = [("REQ", "rq_msg[IX(%d, %d)] != MSG_NONE && !w_set[IX(%d, %d)] && !t_busy[%d]"),
+    install = getattr(args, "evict_flow", "wait") == "install"
+    # install flow: a request of a victim line waits in its chain behind the victim entry
+    # until the EVICT has emptied it (the victim line is visible to the address CAM)
+    req_fmt = ("rq_msg[IX(%d, %d)] != MSG_NONE && !w_set[IX(%d, %d)] && !t_busy[%d]" +
+               (" && !d_busy[%d]" if install else ""))
+    kinds = [("REQ", req_fmt),
              ("IA", "ch_ia[IX(%d, %d)]"), ("SNP", "ch_snp[IX(%d, %d)] != ANS_NONE"),
              ("CA", "ch_ca[IX(%d, %d)]")]
     for kind, fmt in kinds:
         conds = []
         for c, l in pairs:
-            conds.append(fmt % ((c, l, c, l, l) if kind == "REQ" else (c, l)))
+            if kind == "REQ":
+                conds.append(fmt % ((c, l, c, l, l, l) if install else (c, l, c, l, l)))
+            else:
+                conds.append(fmt % (c, l))
         a("#define ANY_%s (%s)" % (kind, " || ".join("(%s)" % x for x in conds)))
         a("#define PICK_%s \\" % kind)
         a("  if \\")
@@ -341,11 +350,24 @@ def render(sec, defs, rows, args):
     a("/* Eviction: one set of NWAYS ways holds every line; VIC_RES victim entries. */")
     a("#define NWAYS %d" % args.ways)
     a("#define VIC_RES %d" % args.vic_res)
-    a("#define OCCUPIED (%s)" % " + ".join("(d_st[%d] != DIR_I)" % l for l in lines))
+    a("#define EVICT_INSTALL %d" % (1 if install else 0))
+    if install:
+        # a victim line's way holds the new line: a busy line holds no way
+        a("#define OCCUPIED (%s)" % " + ".join("(d_st[%d] != DIR_I && !d_busy[%d])" % (l, l)
+                                               for l in lines))
+    else:
+        a("#define OCCUPIED (%s)" % " + ".join("(d_st[%d] != DIR_I)" % l for l in lines))
     if has_evict(sec):
         a("#define EVICT_COUNT (%s)" % " + ".join(
             "ev_pend[%d] + (t_busy[%d] && t_msg[%d] == MSG_EVICT)" % (l, l, l) for l in lines))
-        a("#define BUSY_FORM(s) ((s) == DIR_EM -> DIR_BE : ((s) == DIR_O -> DIR_BO : DIR_BS))")
+        if any(d["name"] == BUSY_F for d in sec["dir"]):
+            # the table keeps the forwarder of a busy F way (DIR_BF; its code may be shared
+            # with DIR_BO, which names the busy O way of the modes that have O)
+            a("#define BUSY_FORM(s) ((s) == DIR_EM -> DIR_BE : ((s) == DIR_O -> DIR_BO : "
+              "((s) == DIR_F -> DIR_BF : DIR_BS)))")
+        else:
+            a("#define BUSY_FORM(s) ((s) == DIR_EM -> DIR_BE : ((s) == DIR_O -> DIR_BO : "
+              "DIR_BS))")
         a("#define ANY_EV (%s)" % " || ".join("(ev_pend[%d] > 0 && !t_busy[%d])" % (l, l)
                                               for l in lines))
         a("#define PICK_EV \\")
@@ -436,6 +458,10 @@ def main():
     ap.add_argument("--rc-budget", type=int, help="requests per RC client (default --budget)")
     ap.add_argument("--ways", type=int, help="ways of the one set (default: one per line)")
     ap.add_argument("--vic-res", type=int, default=2, help="victim entries (edge-pair: 2)")
+    ap.add_argument("--evict-flow", default="wait", choices=("wait", "install"),
+                    help="wait: the evicting miss waits for a way-free event and looks up "
+                         "again; install: the new line takes the victim's way in the same "
+                         "update and the victim line waits for its EVICT")
     ap.add_argument("--defs", default=DEFS_PATH,
                     help="encodings (default rtl/include/ehn_defs.vh)")
     ap.add_argument("--rules", default=RULES_PATH,

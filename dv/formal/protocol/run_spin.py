@@ -151,6 +151,8 @@ def check_one(args, mode):
     name = "%s-l%d-w%d-m%d-r%d-b%d-rb%d%s" % (mode.lower(), args.lines, args.ways or args.lines,
                                              args.mesi, args.rc, args.budget, rcb,
                                              "-a" if args.mesi_atomic else "")
+    if args.evict_flow != "wait":
+        name += "-" + args.evict_flow
     if args.rules:
         # another table (a check of the checker) never shares the build folder of the real one
         name += "-" + os.path.splitext(os.path.basename(args.rules))[0]
@@ -170,6 +172,7 @@ def check_one(args, mode):
         gen.append("--mesi-atomic")
     if args.ways:
         gen += ["--ways", str(args.ways)]
+    gen += ["--evict-flow", args.evict_flow]
     if args.rules:
         gen += ["--rules", args.rules]
     if args.defs:
@@ -233,6 +236,8 @@ def main():
                     help="gcc optimisation of pan (default -O0: the C of this model is large and "
                     "its compile time dominates a small search)")
     ap.add_argument("--ways", type=int, help="ways of the model's one set (default: one per line)")
+    ap.add_argument("--evict-flow", default="wait", choices=("wait", "install"),
+                    help="eviction flow of the model (gen_promela.py --evict-flow)")
     ap.add_argument("--defs", help="other encodings (for checks of the checker)")
     ap.add_argument("--rules", help="another rule table source (for checks of the checker)")
     args = ap.parse_args()
@@ -248,6 +253,8 @@ def main():
                  (args.mesi, args.rc, args.lines, args.ways or args.lines, args.budget,
                   args.budget if args.rc_budget is None else args.rc_budget,
                   ", MESI-class ATOMIC" if args.mesi_atomic else ""))
+        if args.evict_flow != "wait":
+            bound += ", eviction flow '%s'" % args.evict_flow
         if ok:
             print("formal: PASS %s (%s): %d states stored, %d transitions, depth %d, "
                   "%.0f MB, %.1f s" % (name, bound, facts["stored"], facts["transitions"],
