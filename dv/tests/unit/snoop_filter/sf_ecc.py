@@ -1,4 +1,5 @@
-"""Shared steps of the ECC tests: fill one set of every bank with valid entries, find the
+"""Shared steps of the ECC tests: fill eight consecutive sets (one of every bank) with valid
+entries (and, for a bank tiled in depth, one more set in every depth tile: sf_ram), find the
 stored rows (sf_ram.RowStore, which also checks the page's row layout and SECDED encoding),
 and issue single lookups with a chosen engine answer. The ECC tests check the fault outputs
 against the bench's scrubber and planted-error model (SfBench.check_flt_idle, set here): a
@@ -90,8 +91,23 @@ async def setup(dut, seed, name):
             b.error(f"set {s} not full after the fill")
     await b.idle(20)  # the write buffer drains in cycles without reads
     store = RowStore(dut, b.model, sets)
-    dut._log.info(f"bank rows found at: {store.paths}")
+    # a bank tiled in depth: one more full set in every tile not yet found (sf_ram), never
+    # the set checked empty below
     empty_set = (base + 8) % p.sf_sets
+    extra = []
+    for bank, r in store.missing():
+        s = p.set_at(bank, r + p.row_of(base) % min(32, p.rows_per_bank))
+        if s == empty_set or s in sets:
+            s = p.set_at(bank, r)
+        extra.append(s)
+    if extra:
+        for s in extra:
+            for t in rng.sample(range(1, 1 << min(p.tag_w, 24)), p.sf_ways):
+                await one(b, p.line_of(t, s), engine=alloc)
+        await b.idle(20)
+        store = RowStore(dut, b.model, sets + extra)
+    store.check_complete()
+    dut._log.info(f"bank rows found at: {store.paths}")
     if store.read(empty_set) != 0:
         b.error(f"set {empty_set}, never written after the sweep, holds "
                 f"{store.read(empty_set):#x}; the encoded empty row is 0")

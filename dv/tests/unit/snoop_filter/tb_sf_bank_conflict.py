@@ -1,7 +1,8 @@
 """Bank conflicts and the write buffer (doc/units/snoop_filter.rst, Ordering and Stalls; Write
 buffer): lookups with updates to different sets of one bank, so that writes meet reads of
 their bank and are buffered; buffered rows of one set replace each other; lk_ready_o falls
-while all four entries are in use and the buffer drains in cycles with no read. Streams:
+while all SF_WB_DEPTH = 8 entries are in use (Storage: no read is issued while the buffer is
+full) and the buffer drains in cycles with no read. Streams:
 bursts to 2, 4 and 8 sets of one bank with idle gaps, sustained one-bank traffic, and
 two-bank alternation. Every result is checked against the model (a lookup must see a row
 that is still in the write buffer). The sustained one-bank rate is logged (the page expects
