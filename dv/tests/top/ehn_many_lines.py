@@ -7,11 +7,11 @@ Pool: edge-pair (and any filter of at most 256 sets) 4 x SF_SETS x SF_WAYS conse
 (many more lines than ways in a few sets). Loads, stores, replacements, upgrades and the RC
 port's GetV, PutV, acquire and release, from every port, with backpressure on every link.
 Checked as the sharing tests: every load against the test's own values, memory after a final
-flush, every grant by the scoreboard, whose model applies each back-invalidation (rows EV1 to
-EV3) and counts them by the directory state evicted. The test fails unless the evictions
-reach MIN_EVICTS and every directory state the mode and the configuration's clients can make
-(EM always; S in MESI and MESIF and with two MESI-class ports in MOESI; O in MOESI; F in
-MESIF with two MESI-class ports) was evicted at least once.
+flush, every grant by the scoreboard, whose model applies each back-invalidation (by the
+EVICT rows) and counts them by the directory state evicted; the counts are printed. The test
+fails unless the evictions reach MIN_EVICTS and every directory state the mode and the
+configuration's clients can make (EM always; S in MESI and MESIF and with two MESI-class
+ports in MOESI; O in MOESI; F in MESIF with two MESI-class ports) was evicted at least once.
 """
 
 from dv.env.ehn_defs import D
@@ -69,8 +69,10 @@ class EhnManyLinesTest(EhnBaseTest):
         stats = sb.model.stats
         by_state = {st: stats[f"evict.{st}"] for st in ("S", "EM", "O", "F")}
         total = sum(by_state.values())
-        self.logger.info(f"evictions {total}: " +
-                         ", ".join(f"{k} {v}" for k, v in by_state.items()))
+        counts = (f"{cfg.name} mode {self.PROTO}: evictions {total}: " +
+                  ", ".join(f"{k} {v}" for k, v in by_state.items()))
+        print(counts, flush=True)
+        self.logger.info(counts)
         need = MIN_EVICTS.get(cfg.name, 400)
         self.check(total >= need, f"{total} evictions, fewer than {need}")
         for st in sorted(self.states_reachable()):
