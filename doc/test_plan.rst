@@ -205,11 +205,15 @@ random_mix                 1404   400 random loads, stores and replacements per 
                                   backpressure on every link and memory channel; every load
                                   against the data shadow, memory after a final flush, and
                                   the scoreboard. The edge-pair RC port issues GetV/PutV.
-reset_traffic              1505   Both resets asserted at a random cycle of random traffic
-                                  with backpressure (the test fails unless lines are held
-                                  and requests outstanding then); after the MESI bring-up,
-                                  traffic on the same lines, port p on the lines port p+1
-                                  used before, runs to completion and is checked as above,
+reset_traffic              1505   Both resets asserted under random traffic with
+                                  backpressure: from a random cycle on, at the first cycle
+                                  in which a line is held and a request is outstanding
+                                  (checked every cycle while the traffic runs; the test
+                                  fails when none comes); after the MESI bring-up, every
+                                  line held or in flight at the reset is first read from
+                                  another port, then traffic on the same lines, port p on
+                                  the lines port p+1 used before, runs to completion and is
+                                  checked as above,
                                   each line's expected value starting from the memory
                                   agent's contents at the reset. The scoreboard is told
                                   through ``on_reset(mem_line)``.
@@ -258,6 +262,17 @@ read_miss_throughput       3201   Every coherent port streams reads (GetS; GetV 
                                   the initial pattern and the scoreboard. Metric below.
                                   read_miss_throughput_random (seed 3202) is the same with
                                   each port's lines shuffled.
+read_miss_throughput_evict 3204   The streams of read_miss_throughput (same line counts,
+                                  lines alternating memory ports) on a footprint far beyond
+                                  the ways of the sets it uses: every line in one of a few
+                                  sets (one set per 8 x SF_WAYS lines of the MESI-class
+                                  ports, at most 8, with distinct low set-index bits: 7 sets
+                                  in soc-cluster, 3 in edge-pair), so that nearly every GetS
+                                  miss evicts a line another port holds in E (at most one
+                                  line in 8 fits the ways). Fails besides the metric when the
+                                  scoreboard's model applied fewer back-invalidations than
+                                  the footprint forces (per set, its allocating lines minus
+                                  SF_WAYS). Metric below.
 write_back_throughput      3203   Every port first takes its lines dirty (full-line stores:
                                   GetM, or GetV on an RC port); once memory is quiet, every
                                   port queues the replacement of all its lines (PutM or PutV;
@@ -441,7 +456,11 @@ many_lines_mesif           2913   edge-pair 4 x SF_SETS x SF_WAYS = 1,024 consec
                                   of every directory state the mode and the clients can
                                   make (EM; S in MESI and MESIF or with two MESI ports; O in
                                   MOESI; F in MESIF with two MESI ports); the counts per
-                                  state are logged. Edge-pair has one MESI-class port, so F
+                                  state are printed (edge-pair, MESI, seed 2911: 1,284, of
+                                  them S 139 and EM 1,145). That is short of the thousands
+                                  per configuration the back-invalidation work asks for
+                                  (soc-cluster's 400 most of all); a longer run is listed
+                                  as a known weakness. Edge-pair has one MESI-class port, so F
                                   (and S in MOESI) is never evicted there.
 dir_error_mesi             3011   A double-bit error forced on the way of a held line in the
 dir_error_moesi            3012   RAM model's storage (through the hierarchy; the way found
@@ -967,6 +986,9 @@ read_miss_throughput   lines per cycle of DATA from read misses    >= 0.9  read_
                        ports, steady-state window (soc-cluster)
 read_miss_throughput_  as above, each port's lines in random       >= 0.9  read_miss_throughput_
 random                 order                                               random
+read_miss_throughput_  as read_miss_throughput, on a footprint     >= 0.9  read_miss_throughput_
+evict                  far beyond the ways of its sets (nearly             evict
+                       every miss evicts)
 write_back_throughput  lines per cycle written to memory by        >= 0.9  write_back_throughput
                        write-backs of every port, B at 100 cycles
 stalled_client_rate_   the other ports' completions per cycle      >= 0.9  stalled_client
@@ -1004,7 +1026,8 @@ atomic unit, 2 DAT beats): 0.0319 in edge-pair, 0.1274 in soc-cluster. iop_*_thr
 the memory ports' (N_MEM x 0.5): 0.1125 in edge-pair, 0.9 in soc-cluster. As for the
 bandwidth tests these fail on their aim in soc-cluster only.
 
-``read_miss_throughput``, ``read_miss_throughput_random`` and ``write_back_throughput`` are
+``read_miss_throughput``, ``read_miss_throughput_random``, ``read_miss_throughput_evict`` and
+``write_back_throughput`` are
 lines per cycle over a steady-state window: the last-beat cycles of the DATA lines (reads)
 or the AW handshake cycles of the memory writes (write-backs) at all ports, sorted; the
 window runs from the first tenth of the lines to the last tenth, and the rate is the lines
@@ -1054,11 +1077,11 @@ Known weaknesses of the environment
   gives no client row for a recall that finds the line in I: the client agents answer it
   SNP_ACK on a line whose directory entry the test corrupted.
 - The memory agent keeps no poison: a line written poisoned is not read back.
-- doc/units/tracker.rst says in "Ordering and Stalls" that a full-set re-lookup has
-  ``lk_spec_rd_o`` = 1 when the speculative read was issued or queued, and in "Waits" that
-  it is 0 (the speculative data dropped, the action asks for the read). The tracker bench
-  follows "Waits"; tb_sf_full_rd_need still asserts the other reading, because the page does
-  not say what becomes of a read still queued when the full-set action arrives.
+- The tracker bench's model fails a full-set re-lookup offered while the entry's read is
+  still queued or outstanding (doc/units/tracker.rst, Victim entries and waits: the entry
+  waits for the read's ``rd_done_valid_i``); only tb_sf_full_rd_need and tb_sf_full_rd_out
+  place a full-set action at a chosen point of the read, the random benches as far as their
+  timing reaches.
 - The race tests reach each race with one arranged timing per variant (held ready or held
   WR_DATA); the random shared-pool tests reach races only as far as their random timing does,
   and the counts of each race in them are logged, not required.
@@ -1388,9 +1411,10 @@ Test                     What it shows
                          and is answered; a same-line
                          request stays parked, another line proceeds
 ``sf_full_rd_need``      act_sf_full while the speculative read still waits in the read
-                         selector: re-lookup with spec 1, no second read (the expectation of
-                         the earlier page; the present page does not say what becomes of a
-                         queued read, see Known weaknesses)
+                         selector (mr_ready_i low): no re-lookup while it waits; the queued
+                         read is issued and returns, then the re-lookup with spec 0, whose
+                         action asks for a second read (doc/units/tracker.rst, Victim
+                         entries and waits)
 ``sf_full_rd_out``       act_sf_full while the speculative read is outstanding: re-lookup with
                          spec 0, a second read asked by the second action
 ``random_many``          4,000 requests, 8 lines per entry, backpressure everywhere
@@ -1488,11 +1512,26 @@ sf_ecc_double         two bits of a way: miss, ``rs_uncorr_o`` and ``flt_uncorr_
                       writes the field back clean
 ====================  ================================================================
 
-The ECC tests reach the bank RAMs through the simulator, because the unit has no
-error-injection port yet. The page does not name the RAM instances, so ``sf_ram.py`` finds
-each bank's arrays by their contents: the model's encoding of a filled set must appear in
-exactly one array word, or in consecutive macro slices. This also checks the page's row layout
-and SECDED code. Not tested:
+The ECC tests reach the bank RAMs through the simulator (a test-only force, not a port of
+the unit). The page does not name the RAM instances, so ``sf_ram.py`` finds each bank's
+arrays by their contents: ``sf_ecc.setup`` fills eight consecutive sets (one of every bank),
+and the model's encoding of each filled set must appear in one array word (a flop array of
+the bank's depth), or in consecutive width slices at word ``row mod D`` of arrays of ``D``
+words (macro tiles side by side and, for a bank deeper than its macro, one above the other);
+for a bank whose tiles found are shallower than the bank, one more set is filled in every
+depth tile not yet found and the search repeated. A probe row that is not found, or a row of
+a bank in no found tile, fails the test. The shipped sizes have no depth tiles (edge-pair:
+three ``fakeregfile_64x64`` side by side; soc-cluster: three ``fakeram7_256x256`` per bank),
+so there the setup fills only the eight sets; the ECC and scrub tests passed at both shipped
+sizes with this finder and were not run at a size with depth tiles. This also checks the
+page's row layout (bank ``line[BANK_W-1:0]``, row ``line[SET_W-1:BANK_W]``, ways low first,
+PLRU code word on top) and SECDED code. The
+storage model (``sf_model.SfParams``: register file up to 256 sets, else
+``min(8, max(4, SF_SETS/256))`` one-port banks; write buffer only with banks; sweep of
+``SF_SETS/banks`` cycles) was read against doc/units/snoop_filter.rst (Configuration, Entry
+and row layout, Storage, Reset sweep) and the SECDED functions against the description in
+``rtl/include/ehn_secded.vh``, without reference to the store's RTL; the depth tiles were the
+one disagreement (the earlier model took every bank to be one array deep). Not tested:
 
 - that writing a poisoned way clears its poison: a legal engine cannot write that way;
 - errors in a row held in the write buffer;
@@ -1575,6 +1614,23 @@ eviction       two MESI-class clients and one RC client; two lines in one set of
                clients also send ATOMIC; two victim entries
 =============  ======================================================================
 
+Eviction flow. ``make formal`` models the flow of the RTL on this branch: a miss whose row
+allocates in a full set marks a victim busy and waits for a way-free or victim-free event
+(``--evict-flow wait``). ``--evict-flow install`` models the flow with the new line installed
+in the same update: the miss's row is applied at once in the victim's way, the victim line
+keeps its state (and owner or forwarder) in its own entry, holding no way, until its EVICT
+row has emptied it, and every request of the victim line waits behind that EVICT (the victim
+line is visible to the address CAM). With no victim (every valid way busy or no victim entry
+free) the request waits for its set as before. This follows doc/protocol.rst, Full-rate
+eviction, except the victim choice: the page excludes every line with a tracker entry, the
+model may choose a line with a transaction open (its EVICT then waits for it), so its runs
+include the page's choices. Both flows also check after every step that no
+more lines hold ways than the set has. Where the table names a busy form of F (``DIR_BF``),
+an EVICT sees a busy DIR_F way as DIR_BF, otherwise as DIR_BS; in both the model keeps the
+forwarder in its directory (every message other than EVICT sees the state the way was made
+from), so a loss of the forwarder by the engine's own mapping of busy states is outside the
+model.
+
 Message buffers in both: one request slot per client and line, one response slot and one
 relayed-Inv-Ack counter per client and line, one INV_ACK, forwarded-data and COMP_ACK slot
 per client and line (client to home), and a snoop FIFO of one entry per line for each client.
@@ -1597,6 +1653,22 @@ eviction       MOESI  FAIL: AT3 (table with EVICT     --         --     --     1
                       rows), before the fix; pass
                       after it                        2,290,594  --     --     --
 eviction       MESIF  pass (table with EVICT rows)    2,001,652  5,261  642    141
+=============  =====  ==============================  =========  =====  =====  =========
+
+With the check of lines holding ways added, the eviction bound in MESI was rerun (wait flow,
+the table of this branch): pass, 1,922,968 states, depth 5,295, 624 MB, 2,301 s at a load of
+about 60; the other modes and the one-line bound were not rerun for it (at the one-line bound
+one line and one way cannot exceed the set).
+
+Install flow, eviction bound (``run_spin.py`` with ``--evict-flow install``; not part of
+``make formal``, which models the flow the RTL has), table of this branch, on the shared
+machine at a load of about 60:
+
+=============  =====  ==============================  =========  =====  =====  =========
+Bound          Mode   Result                          States     Depth  MB     Time (s)
+=============  =====  ==============================  =========  =====  =====  =========
+eviction       MESI   pass                            2,271,308  4,545  703    2,269
+eviction       MESIF  pass                            2,375,196  4,545  727    2,545
 =============  =====  ==============================  =========  =====  =====  =========
 
 The eviction bound needs a table with the EVICT message and the busy states (rows EV1 to EV4,
