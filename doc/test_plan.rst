@@ -1668,8 +1668,17 @@ machine at a load of about 60:
 Bound          Mode   Result                          States     Depth  MB     Time (s)
 =============  =====  ==============================  =========  =====  =====  =========
 eviction       MESI   pass                            2,271,308  4,545  703    2,269
+eviction       MOESI  pass                            2,785,318  4,563  821    2,688
 eviction       MESIF  pass                            2,375,196  4,545  727    2,545
 =============  =====  ==============================  =========  =====  =====  =========
+
+The table with DIR_BF (a busy DIR_F way keeps its forwarder; EV5 invalidates every holder of
+DIR_BF; EV2 with ``Inv others``), given to ``run_spin.py --rules``/``--defs`` as a copy of
+its source before it reached this branch, at the eviction bound in MESIF, wait flow: pass,
+2,007,668 states, depth 5,295, 643 MB, 1,247 s; EV5 matched. GS13 (a GetS from a client that
+does not hold a DIR_F line) is never matched at this bound (two MESI-class clients hold a
+DIR_F line both), so the race of a GetS with a busy DIR_F way needs three MESI-class clients,
+a bound that does not finish here (below).
 
 The eviction bound needs a table with the EVICT message and the busy states (rows EV1 to EV4,
 BSY, PI1 to PI5 and the directory states DIR_BS, DIR_BE, DIR_BO of ``doc/protocol.rst``,
