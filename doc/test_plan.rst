@@ -449,18 +449,19 @@ many_lines_mesi            2911   The sharing traffic (per-port slices, values n
 many_lines_moesi           2912   and sequence) on a pool far larger than the filter:
 many_lines_mesif           2913   edge-pair 4 x SF_SETS x SF_WAYS = 1,024 consecutive lines
                                   (16 per set), soc-cluster 4 sets of 64 lines; four threads
-                                  per port, 6,000 operations in edge-pair and 1,600 in
+                                  per port, 12,000 operations in edge-pair and 1,600 in
                                   soc-cluster over all ports, backpressure everywhere. Fails
-                                  unless the scoreboard's model applied at least 1,000
+                                  unless the scoreboard's model applied at least 2,000
                                   (edge-pair) or 400 (soc-cluster) back-invalidations and one
                                   of every directory state the mode and the clients can
                                   make (EM; S in MESI and MESIF or with two MESI ports; O in
                                   MOESI; F in MESIF with two MESI ports); the counts per
-                                  state are printed (edge-pair, MESI, seed 2911: 1,284, of
-                                  them S 139 and EM 1,145). That is short of the thousands
-                                  per configuration the back-invalidation work asks for
-                                  (soc-cluster's 400 most of all); a longer run is listed
-                                  as a known weakness. Edge-pair has one MESI-class port, so F
+                                  state are printed (edge-pair: MESI 2,859, of them S 295
+                                  and EM 2,564; MOESI 2,841, EM 2,518 and O 323; MESIF
+                                  2,806, S 328 and EM 2,478). soc-cluster's 400 is short
+                                  of the thousands per configuration the back-invalidation
+                                  work asks for (a longer soc-cluster run not made).
+                                  Edge-pair has one MESI-class port, so F
                                   (and S in MOESI) is never evicted there.
 dir_error_mesi             3011   A double-bit error forced on the way of a held line in the
 dir_error_moesi            3012   RAM model's storage (through the hierarchy; the way found

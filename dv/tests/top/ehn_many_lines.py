@@ -21,8 +21,9 @@ from dv.tests.top.ehn_share_traffic import LINE, EhnShareTraffic
 REGION = 0x6_0000_0000
 POOL_SETS = 4
 SMALL_FILTER_SETS = 256
-OPS_TOTAL = {"edge-pair": 6000, "soc-cluster": 1600}
-MIN_EVICTS = {"edge-pair": 1000, "soc-cluster": 400}
+# Operations over all ports and the back-invalidations required (edge-pair: thousands).
+OPS_TOTAL = {"edge-pair": 12000, "soc-cluster": 1600}
+MIN_EVICTS = {"edge-pair": 2000, "soc-cluster": 400}
 
 
 class EhnManyLinesTest(EhnBaseTest):
