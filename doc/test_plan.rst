@@ -1281,8 +1281,11 @@ Kinds enumerator           ``dv/litmus/litmus_rc.py``: the final states with eac
                            RC port share its cache: a store writes the port's copy, a load
                            returns the copy or fetches one, MFENCE writes every dirty copy
                            back and drops every copy, and at any time a dirty copy may be
-                           written back or a clean one dropped), starting from empty caches
-                           and ending with every dirty copy written back in port order.
+                           written back or a clean one dropped; between fences an RC thread
+                           may perform an access before earlier ones of its thread unless
+                           one of them is an MFENCE, touches the same location or shares a
+                           register with it), starting from empty caches and ending with
+                           every dirty copy written back in port order.
                            With ``kinds`` the runner fences every agent before the initial
                            stores, before the threads and before the final loads, and checks
                            each repetition against the model of its placement.
@@ -1309,18 +1312,20 @@ repetitions each in edge-pair (2 in soc-cluster), threads of one kind sharing th
 the configuration has fewer; litmus_rc_same_port puts every thread on the RC port. Each
 file takes as many locations as SF_WAYS (its lines then fit one set). The pure-Python
 litmus tests (parser, enumerators, runner on the fakes) run in ``make test`` as well:
-besides the above, the kinds enumerator's MP and SB sets worked by hand (an RC writer makes
-MP's SC-forbidden state reachable, an RC reader with an empty cache does not, two threads
-on one RC port are SC, SB+mfences stays forbidden), all-SC kinds equal to the SC
+besides the above, the kinds enumerator's MP and SB sets worked by hand (an RC writer or an
+RC reader makes MP's SC-forbidden state reachable, also with both threads on one RC port;
+SB+mfences stays forbidden), MP with fences on both sides forbidden for every placement on
+RC and SC threads, a store of a loaded register ordered after its load but not the load of
+another location (MP with the reader storing its flag), all-SC kinds equal to the SC
 enumeration for every file, and the runner with a release-consistency fake agent beside
 SC fakes: every file passes, MP's SC-forbidden state is seen and allowed, and a fake that
 loses a store at its fence is caught.
 
 Known weaknesses: the enumerators are checked against hand-worked sets for two-thread,
-two-instruction shapes only; the runner checks final states only; the kinds enumerator's
-RC loads are performed in program order (an RC thread's loads are not reordered against
-each other), which is the client agent's behaviour, not the weakest release consistency;
-a MESI-class agent completes each access before the next, so the design is checked for
+two-instruction shapes only; the runner checks final states only; the client agent
+performs an RC thread's accesses in program order, so the top-level runs never reach the
+outcomes that only the reordering of the kinds enumerator allows (the model allows them, the
+design's client does not make them); a MESI-class agent completes each access before the next, so the design is checked for
 coherence and SC of such clients, not for weaker client orderings; the store-buffer model
 shows S in 3 of 400 repetitions at the test's seed.
 

@@ -14,8 +14,13 @@ Thread kinds (the runner's placement decides them):
   followed by an acquire (every clean copy of the port dropped). At any time a cache may
   also write back a dirty copy or drop a clean one on its own (a replacement), so plain
   stores of one RC thread may become visible in any order and plain loads may return stale
-  values: the release-consistency model, weaker than the client agent's own behaviour.
-
+  values. Between two fences an RC thread may also perform its plain accesses out of
+  program order (release consistency orders ordinary accesses only against the
+  synchronizing ones): an access may be performed before earlier ones of its thread that
+  are not yet performed, unless one of them is an MFENCE, touches the same location, or
+  shares a register with it (reads what it writes, writes what it reads or writes). This is
+  the release-consistency model, weaker than the client agent's own behaviour (which
+  performs each thread's accesses in program order).
 The runner fences every agent (ports in increasing order) before the threads start and
 before the final loads, so the enumeration starts from empty caches and ends with every
 dirty copy written back in that port order. Paths reaching the same state are explored once.
@@ -43,6 +48,24 @@ def _cache_set(cache, loc, entry):
     return tuple(sorted(d.items()))
 
 
+def _regs_of(ins):
+    """(registers read, registers written) of an instruction."""
+    reads = {ins.src} if ins.op == STORE and ins.src is not None else set()
+    writes = {ins.reg} if ins.op in (LOAD, MOVI) else set()
+    return reads, writes
+
+
+def _ordered(earlier, later):
+    """True when `later` may not be performed before `earlier` in an RC thread."""
+    if FENCE in (earlier.op, later.op):
+        return True
+    if earlier.loc is not None and earlier.loc == later.loc:
+        return True
+    r1, w1 = _regs_of(earlier)
+    r2, w2 = _regs_of(later)
+    return bool(r2 & w1 or w2 & (r1 | w1))
+
+
 class _Enum:
     def __init__(self, test, kinds, ports):
         self.test = test
@@ -54,11 +77,34 @@ class _Enum:
     def start(self):
         pcs, regs, mem = initial_state(self.test)
         caches = tuple(() for _ in self.rc_ports)
-        return (pcs, regs, mem, caches)
+        ahead = tuple(frozenset() for _ in self.test.threads)
+        return (pcs, regs, mem, caches, ahead)
 
-    def thread_step(self, state, tid):
-        pcs, regs, mem, caches = state
-        ins = self.test.threads[tid][pcs[tid]]
+    def performable(self, state, tid):
+        """Indices of the instructions thread tid may perform next: its first not yet
+        performed one and, for an RC thread, any later access that no earlier pending
+        instruction orders (an MFENCE, the same location, a shared register)."""
+        pcs, ahead = state[0], state[4]
+        prog = self.test.threads[tid]
+        pc = pcs[tid]
+        out = [pc]
+        if self.kinds[tid] != "RC":
+            return out
+        pending = [prog[pc]]
+        for j in range(pc + 1, len(prog)):
+            if j in ahead[tid]:
+                continue
+            ins = prog[j]
+            if ins.op == FENCE:
+                break
+            if not any(_ordered(p, ins) for p in pending):
+                out.append(j)
+            pending.append(ins)
+        return out
+
+    def thread_step(self, state, tid, j):
+        pcs, regs, mem, caches, ahead = state
+        ins = self.test.threads[tid][j]
         tregs = dict(regs[tid])
         mem_d = dict(mem)
         rc = self.kinds[tid] == "RC"
@@ -86,7 +132,16 @@ class _Enum:
                 mem_d, _ = self.release(mem_d, caches[ci])
                 caches = _set(caches, ci, ())       # acquire: the clean copies dropped
         new_regs = _set(regs, tid, tuple(sorted(tregs.items())))
-        return (_set(pcs, tid, pcs[tid] + 1), new_regs, tuple(sorted(mem_d.items())), caches)
+        pc, done = pcs[tid], ahead[tid]
+        if j == pc:
+            pc += 1
+            while pc in done:
+                done = done - {pc}
+                pc += 1
+        else:
+            done = done | {j}
+        return (_set(pcs, tid, pc), new_regs, tuple(sorted(mem_d.items())), caches,
+                _set(ahead, tid, done))
 
     @staticmethod
     def release(mem_d, cache):
@@ -97,19 +152,19 @@ class _Enum:
 
     def cache_steps(self, state):
         """Replacements: a dirty copy written back, or a clean one dropped."""
-        pcs, regs, mem, caches = state
+        pcs, regs, mem, caches, ahead = state
         for ci, cache in enumerate(caches):
             for loc, (value, dirty) in cache:
                 if dirty:
                     mem_d = dict(mem)
                     mem_d[loc] = value
                     new = _cache_set(cache, loc, (value, False))
-                    yield (pcs, regs, tuple(sorted(mem_d.items())), _set(caches, ci, new))
+                    yield (pcs, regs, tuple(sorted(mem_d.items())), _set(caches, ci, new), ahead)
                 else:
-                    yield (pcs, regs, mem, _set(caches, ci, _cache_set(cache, loc, None)))
+                    yield (pcs, regs, mem, _set(caches, ci, _cache_set(cache, loc, None)), ahead)
 
     def final(self, state):
-        pcs, regs, mem, caches = state
+        pcs, regs, mem, caches, _ = state
         mem_d = dict(mem)
         for ci in range(len(self.rc_ports)):
             mem_d, _ = self.release(mem_d, caches[ci])
@@ -120,7 +175,8 @@ class _Enum:
         return flat
 
     def successors(self, state):
-        nxt = [self.thread_step(state, tid) for tid in live_threads(self.test, state[0])]
+        nxt = [self.thread_step(state, tid, j) for tid in live_threads(self.test, state[0])
+               for j in self.performable(state, tid)]
         return nxt + list(self.cache_steps(state))
 
     def outcomes(self, keys):

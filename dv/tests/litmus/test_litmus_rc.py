@@ -11,6 +11,7 @@ from pathlib import Path
 import pytest
 
 from dv.litmus import AsyncioSim, LitmusFailure, kind_outcomes, load_litmus, run_litmus
+from dv.litmus.litmus_parser import parse_litmus
 from dv.litmus.litmus_sc import sc_outcomes
 from fake_rc_port import FakeRcPort
 from fake_sc_port import FakeScPort
@@ -37,10 +38,57 @@ def test_mp_sets_worked_by_hand():
     # the writer on an RC port: its plain stores may reach memory in either order
     assert regs(kind_outcomes(mp, ("RC", "SC"), (0, 1), keys)) == {(0, 0), (0, 1), (1, 0),
                                                                   (1, 1)}
-    # the reader on an RC port with an empty cache fetches each location when it loads it
-    assert regs(kind_outcomes(mp, ("SC", "RC"), (0, 1), keys)) == {(0, 0), (0, 1), (1, 1)}
-    # both threads on one RC port share its cache: SC again
-    assert regs(kind_outcomes(mp, ("RC", "RC"), (1, 1), keys)) == {(0, 0), (0, 1), (1, 1)}
+    # the reader on an RC port: with no fence between them its plain loads may be
+    # performed out of program order (x before y), so the message can be seen without
+    # its data
+    assert regs(kind_outcomes(mp, ("SC", "RC"), (0, 1), keys)) == {(0, 0), (0, 1), (1, 0),
+                                                                  (1, 1)}
+    # both threads on one RC port share its cache, but each thread's plain accesses may
+    # still be performed out of order: every state
+    assert regs(kind_outcomes(mp, ("RC", "RC"), (1, 1), keys)) == {(0, 0), (0, 1), (1, 0),
+                                                                  (1, 1)}
+
+
+MP_FENCED = """X86 MP+mfences
+"Message passing with a fence between the two stores and between the two loads."
+{ x=0; y=0; 1:EAX=0; 1:EBX=0; }
+ P0          | P1          ;
+ MOV [x],$1  | MOV EAX,[y] ;
+ MFENCE      | MFENCE      ;
+ MOV [y],$1  | MOV EBX,[x] ;
+exists (1:EAX=1 /\\ 1:EBX=0)
+"""
+
+MP_DEP = """X86 MP+dep
+"Message passing whose reader stores the flag it read: the store waits for its load."
+{ x=0; y=0; z=0; 1:EAX=0; 1:EBX=0; }
+ P0          | P1          ;
+ MOV [x],$1  | MOV EAX,[y] ;
+ MFENCE      | MOV [z],EAX ;
+ MOV [y],$1  | MOV EBX,[x] ;
+exists (1:EAX=1 /\\ 1:EBX=0)
+"""
+
+
+def test_rc_fences_order_plain_accesses():
+    """An MFENCE between them keeps an RC thread's accesses in program order: MP with
+    fences on both sides forbids the message without its data for every placement."""
+    mp = parse_litmus(MP_FENCED)
+    keys = ("1:EAX", "1:EBX")
+    for kinds, ports in ((("SC", "RC"), (0, 1)), (("RC", "SC"), (0, 1)),
+                         (("RC", "RC"), (0, 1)), (("RC", "RC"), (1, 1))):
+        assert regs(kind_outcomes(mp, kinds, ports, keys)) == {(0, 0), (0, 1), (1, 1)}, \
+            (kinds, ports)
+
+
+def test_rc_register_dependency_does_not_order_other_locations():
+    """A store of the loaded register waits for its load, but the load of x does not
+    depend on either: it may still be performed first (1:EAX=1, 1:EBX=0 allowed), and the
+    store of z always carries the value EAX got."""
+    mp = parse_litmus(MP_DEP)
+    out = kind_outcomes(mp, ("SC", "RC"), (0, 1), ("1:EAX", "1:EBX", "z"))
+    assert {(a, b) for a, b, _ in regs(out)} == {(0, 0), (0, 1), (1, 0), (1, 1)}
+    assert all(a == z for a, _, z in regs(out))
 
 
 def test_sb_sets_worked_by_hand():
