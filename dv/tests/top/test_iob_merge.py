@@ -19,7 +19,10 @@ the initial pattern with both writes. Cases, each on its own line:
   started meanwhile (the PutV is serialized ahead of the PutM and forwards from the owner's
   pre-Put state);
 - getm_pending_<k>: the owner's store needs its GetM (line not held) and the I/O write
-  starts k cycles later (k 0, 8, 40, 120): the PutV is serialized before or after the GetM.
+  starts k cycles later (k 0, 8, 40, 120): the PutV is serialized before or after the GetM;
+- owner_shared (the MOESI and MESIF variants, iob_merge_moesi and iob_merge_mesif): another
+  port reads the owner's dirty line first (O in MOESI, S or F after a write-back in MESIF),
+  then the I/O write.
 
 Checks: the I/O write's BRESP OKAY; the line read back through the I/O port (AxiMaster)
 and by the owner equals the expected merge; the scoreboard checks every snoop, row (PV3,
@@ -42,6 +45,13 @@ HOLD = 300
 @pyuvm.test()
 class IobMerge(IobTest):
     SEED = SEED
+    PROTO = None            # directory mode (None: MESI, the bring-up's default)
+    SHARED_CASE = False     # the owner_shared case (run in the MOESI and MESIF variants)
+
+    def configure(self, cfg):
+        super().configure(cfg)
+        if self.PROTO is not None:
+            cfg.proto = self.PROTO
 
     async def body(self):
         self.owner = self.env.ccp[next(p for p in range(self.cfg.n_ccp)
@@ -55,6 +65,8 @@ class IobMerge(IobTest):
         await self.case("wr_data_held", self.wr_data_held)
         for k in (0, 8, 40, 120):
             await self.case(f"getm_pending_{k}", self.getm_pending, k)
+        if self.SHARED_CASE:
+            await self.case("owner_shared", self.owner_shared)
 
     def owner_bytes(self, line):
         return bytes(((line >> 6) + i * 3) & 0xFF for i in range(OWNER_LEN))
@@ -138,3 +150,21 @@ class IobMerge(IobTest):
         io = cocotb.start_soon(self.io_write(line))
         await store
         await io
+
+    async def owner_shared(self, line):
+        """The owner's dirty line read by another port first (GetV: rows GV2, GV3; a
+        MESI-class reader: GS6 to GS8), so the I/O write meets O in MOESI (PV3: Fwd-GetM
+        to the owner, the reader invalidated) and S or F with memory written back in MESI
+        and MESIF (PV2: every holder invalidated)."""
+        await self.own_dirty(line)
+        reader = next(a for a in self.env.ccp if a is not self.owner)
+        data, _ = await reader.cache.read(line)
+        exp = bytearray(line_pattern(self.cfg.seed, line))
+        exp[OWNER_OFF:OWNER_OFF + OWNER_LEN] = self.owner_bytes(line)
+        self.check(data == bytes(exp), f"owner_shared: the reader's copy {data.hex()}, "
+                                       f"expected {bytes(exp).hex()}")
+        await self.io_write(line)
+        if reader.cache.rc:
+            await reader.cache.acquire()
+        else:
+            await reader.cache.evict(line)

@@ -37,9 +37,13 @@ OPS = {"edge-pair": 60, "soc-cluster": 15}
 class IobRace(IobTest):
     SEED = SEED
 
+    PROTO = None            # directory mode (None: MESI, the bring-up's default)
+
     def configure(self, cfg):
         super().configure(cfg)
         cfg.backpressure = True
+        if self.PROTO is not None:
+            cfg.proto = self.PROTO
 
     async def body(self):
         rng = random.Random(self.cfg.seed)
