@@ -11,7 +11,7 @@ from dv.litmus.litmus_instr import FENCE, LOAD, MOVI, STORE
 CASES = Path(__file__).resolve().parents[1] / "cases" / "litmus"
 # The litmus files the project writes (names as in the reference document's Section VIII-B,
 # plus one MFENCE variant); a missing or extra file fails.
-FILES = ["2_2W", "MP", "R", "S", "SB", "SB+mfences"]
+FILES = ["2_2W", "MP", "MP+mfences", "R", "S", "SB", "SB+mfences"]
 
 
 def test_case_folder_holds_exactly_the_listed_files():

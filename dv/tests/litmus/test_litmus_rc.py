@@ -17,7 +17,7 @@ from fake_rc_port import FakeRcPort
 from fake_sc_port import FakeScPort
 
 CASES = Path(__file__).resolve().parents[1] / "cases" / "litmus"
-FILES = ["2_2W", "MP", "R", "S", "SB", "SB+mfences"]
+FILES = ["2_2W", "MP", "MP+mfences", "R", "S", "SB", "SB+mfences"]
 BASE = 0x4_0000
 LIMIT = 0x5_0000
 
@@ -49,16 +49,6 @@ def test_mp_sets_worked_by_hand():
                                                                   (1, 1)}
 
 
-MP_FENCED = """X86 MP+mfences
-"Message passing with a fence between the two stores and between the two loads."
-{ x=0; y=0; 1:EAX=0; 1:EBX=0; }
- P0          | P1          ;
- MOV [x],$1  | MOV EAX,[y] ;
- MFENCE      | MFENCE      ;
- MOV [y],$1  | MOV EBX,[x] ;
-exists (1:EAX=1 /\\ 1:EBX=0)
-"""
-
 MP_DEP = """X86 MP+dep
 "Message passing whose reader stores the flag it read: the store waits for its load."
 { x=0; y=0; z=0; 1:EAX=0; 1:EBX=0; }
@@ -73,7 +63,7 @@ exists (1:EAX=1 /\\ 1:EBX=0)
 def test_rc_fences_order_plain_accesses():
     """An MFENCE between them keeps an RC thread's accesses in program order: MP with
     fences on both sides forbids the message without its data for every placement."""
-    mp = parse_litmus(MP_FENCED)
+    mp = load("MP+mfences")
     keys = ("1:EAX", "1:EBX")
     for kinds, ports in ((("SC", "RC"), (0, 1)), (("RC", "SC"), (0, 1)),
                          (("RC", "RC"), (0, 1)), (("RC", "RC"), (1, 1))):

@@ -15,7 +15,7 @@ from fake_sc_port import FakeScPort
 from fake_store_buffer_port import FakeStoreBufferPort
 
 CASES = Path(__file__).resolve().parents[1] / "cases" / "litmus"
-FILES = ["2_2W", "MP", "R", "S", "SB", "SB+mfences"]
+FILES = ["2_2W", "MP", "MP+mfences", "R", "S", "SB", "SB+mfences"]
 UNFENCED = ["2_2W", "MP", "R", "S", "SB"]
 BASE = 0x4_0000
 LIMIT = 0x5_0000

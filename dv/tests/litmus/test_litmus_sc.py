@@ -34,7 +34,7 @@ R_SC = states(("1:EAX", "y"), [(0, 1), (1, 1), (1, 2)])
 S_SC = states(("1:EAX", "x"), [(0, 1), (0, 2), (1, 1)])
 
 HAND = {"MP": MP_SC, "SB": SB_SC, "2_2W": W22_SC, "R": R_SC, "S": S_SC,
-        "SB+mfences": SB_SC}
+        "SB+mfences": SB_SC, "MP+mfences": MP_SC}
 # The exists state of every project file is unreachable under SC (each file's description
 # says so): the condition does not hold (herd's "No").
 FORBIDDEN_STATE = {
@@ -44,6 +44,7 @@ FORBIDDEN_STATE = {
     "R": (("1:EAX", 0), ("y", 2)),
     "S": (("1:EAX", 1), ("x", 2)),
     "SB+mfences": (("0:EAX", 0), ("1:EAX", 0)),
+    "MP+mfences": (("1:EAX", 1), ("1:EBX", 0)),
 }
 
 
