@@ -386,6 +386,9 @@ def main(argv=None):
     for case in cases:
         for m in done.get(case, {"metrics": []})["metrics"]:
             print(m)
+    from dv.tests.top.ehn_fault_totals import campaign_totals
+    for m in campaign_totals({c: done.get(c, {"metrics": []})["metrics"] for c in cases}):
+        print(m)
     print(f"run.py wall-clock time {time.monotonic() - t_start:.0f} s for {len(cases)} "
           f"simulations, {jobs} at a time, configurations {' '.join(configs)}")
     return status

@@ -39,7 +39,7 @@ SOURCES = {
     "SNP_TMO": ("UNCORR", True, True, True),
     "MEM_TMO": ("UNCORR", True, True, True),
     "MEM_RESP": ("UNCORR", False, True, True),
-    "IOP_PROTO": ("UNCORR", True, False, True),
+    "IOP_PROTO": ("UNCORR", True, False, False),
     "DIR_STATE": ("UNCORR", False, True, True),
 }
 

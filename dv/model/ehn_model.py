@@ -223,6 +223,10 @@ class EhnModel:
         self.snp_q = [list() for _ in range(n)]     # snoops not yet answered
         self.reads = {}                                 # (arid, line) -> [MemMsg]
         self.poison_wait = {}                           # (hid, line) -> (req, observed)
+        # line -> [MemMsg]: writes answered SLVERR or DECERR whose one retry is still to come
+        # (doc/units/memory_interface.rst, B responses: the first attempt's error issues the
+        # write once more with the same row; the retry's error abandons it)
+        self.retry_writes = {}
         self.seq = 0
         self.mem_image = {}     # line -> (bytes, poison): image left by a reset
         self.mem_unknown = set()  # lines whose contents a reset left unknown
@@ -368,6 +372,14 @@ class EhnModel:
                 self.reads.setdefault(key, []).append(msg)
         elif msg.kind == "write":
             ln = self._line(index)
+            pending = self.retry_writes.get(index)
+            if pending:
+                self._retried(pending.pop(0), msg, ln)
+                if not pending:
+                    del self.retry_writes[index]
+                return
+            if msg.resp in (D.AXI_RESP_SLVERR, D.AXI_RESP_DECERR):
+                self.retry_writes.setdefault(index, []).append(msg)
             ln.obs_writes.append(msg)
             self._pair_writes(ln)
         else:
@@ -1060,6 +1072,18 @@ class EhnModel:
         ln.exp_writes.append((data, strb, bool(poison), merged, what))
         self._pair_writes(ln)
 
+    def _retried(self, first, msg, ln):
+        """The retry of a write whose first attempt got an error B: the same line bytes,
+        strobes and poison, not a new write of the line."""
+        self.stats["mem_write_retries"] += 1
+        same = (msg.strb == first.strb and bool(msg.poison) == bool(first.poison) and all(
+            msg.data[i] == first.data[i] for i in range(min(len(msg.data), len(first.data)))
+            if (msg.strb >> i) & 1))
+        if not same:
+            self._err(f"memory port {msg.port} AWID {msg.axi_id}: the retry of a write "
+                      f"answered BRESP {first.resp} differs from it", line=ln.index,
+                      exp=_hx(first.data), obs=_hx(msg.data))
+
     def _pair_writes(self, ln):
         while ln.exp_writes and ln.obs_writes:
             data, strb, poison, merged, what = ln.exp_writes.popleft()
@@ -1334,6 +1358,11 @@ class EhnModel:
             for obs in ln.obs_writes:
                 self._err(f"memory write the model does not make (port {obs.port} AWID "
                           f"{obs.axi_id})", line=ln.index, exp="none", obs=_hx(obs.data))
+        for index, pending in self.retry_writes.items():
+            for first in pending:
+                self._err(f"memory port {first.port} AWID {first.axi_id}: a write answered "
+                          f"BRESP {first.resp} was never retried", line=index,
+                          exp="one retry", obs="none")
             self._swmr(ln)
             self._coherence(ln, at_end=True)
         return self.errors

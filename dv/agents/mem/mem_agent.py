@@ -117,7 +117,7 @@ class MemAgent(uvm_component):
         self.write_latency = 20
         self.write_spread = 0
         self.write_reorder = False
-        self.errors_ranges = []        # (lo, hi, resp, kinds): resp for lo <= addr < hi
+        self.errors_ranges = []        # [lo, hi, resp, kinds, count]: resp for lo <= addr < hi
         self.slow_ranges = []          # (lo, hi, latency): read latency for lo <= addr < hi
         self.bp_prob = 0.0             # backpressure: probability that a run pauses
         self.bp_run_max = 4
@@ -163,9 +163,10 @@ class MemAgent(uvm_component):
             ch.log.setLevel("WARNING")
 
     # -- options ----------------------------------------------------------------------
-    def inject_error(self, lo, hi, resp, kinds=("read", "write")):
-        """Answer bursts at lo <= addr < hi with resp; kinds: 'read', 'write' or both."""
-        self.errors_ranges.append((lo, hi, resp, tuple(kinds)))
+    def inject_error(self, lo, hi, resp, kinds=("read", "write"), count=None):
+        """Answer bursts at lo <= addr < hi with resp; kinds: 'read', 'write' or both;
+        count: only the next `count` such bursts (None: every one)."""
+        self.errors_ranges.append([lo, hi, resp, tuple(kinds), count])
 
     def slow_reads(self, lo, hi, latency):
         """Reads of lo <= addr < hi become due `latency` cycles after AR (memory-timeout
@@ -204,8 +205,11 @@ class MemAgent(uvm_component):
         return not self.r_pending and not self.b_pending
 
     def _resp(self, addr, kind):
-        for lo, hi, resp, kinds in self.errors_ranges:
-            if lo <= addr < hi and kind in kinds:
+        for rng in self.errors_ranges:
+            lo, hi, resp, kinds, count = rng
+            if lo <= addr < hi and kind in kinds and count != 0:
+                if count is not None:
+                    rng[4] = count - 1
                 return resp
         return D.AXI_RESP_OKAY
 

@@ -124,9 +124,9 @@ class Trace:
         self.m.mem(MemMsg(port=0, kind="read", cycle=self.cyc, axi_id=arid, addr=addr,
                           data=bytes(64), resp=resp))
 
-    def mem_write(self, awid, addr, data, strb=FULL_BE, poison=False):
+    def mem_write(self, awid, addr, data, strb=FULL_BE, poison=False, resp=0):
         self.m.mem(MemMsg(port=0, kind="write", cycle=self.cyc, axi_id=awid, addr=addr,
-                          data=data, strb=strb, poison=poison))
+                          data=data, strb=strb, poison=poison, resp=resp))
 
     def finish(self):
         return self.m.finish()

@@ -97,11 +97,13 @@ class Background:
         self.done = [0] * test.cfg.n_ccp
         self.paused = [False] * test.cfg.n_ccp
         self.busy = [False] * test.cfg.n_ccp
+        self.gen = [0] * test.cfg.n_ccp    # a port's lines move on after its client reset
         self.tasks = []
         self.stop = False
 
     def lines(self, port):
-        return [BG_REGION + (port * 64 + k) * LINE for k in range(BG_LINES)]
+        return [BG_REGION + ((self.gen[port] * 16 + port) * 64 + k) * LINE
+                for k in range(BG_LINES)]
 
     def start(self):
         self.stop = False
@@ -504,7 +506,6 @@ class FaultCampaignTest(EhnBaseTest):
 
 MAP_FATAL_RESET = MAP.field("HN_FLT_FATAL", "SRC").reset
 
-
 def tmo_bound(tmo):
     """Cycles from the handshake the test sees to irq_fault: the due window, t+4 to
     irq_fault, START_SLACK either way for the unit's registered start event."""
@@ -513,4 +514,5 @@ def tmo_bound(tmo):
 
 
 __all__ = ["FaultCampaignTest", "LINE", "MSG_BOUND", "LOOKUP_BOUND", "REQ_FLIPS",
-           "SHORT_TMO", "SLOW_READ", "tmo_bound", "tmo_step", "line_pattern"]
+           "SHORT_TMO", "SLOW_READ", "ANSWER_WAIT", "MODES", "RAW_TXNIDS", "tmo_bound",
+           "tmo_step", "line_pattern"]

@@ -50,12 +50,16 @@ Expected behaviour, per kind, from the pages named:
 """
 
 import cocotb
+from cocotb.triggers import RisingEdge
 
 from dv.env.ehn_defs import D
 from dv.env.ehn_fault_regs import SEL, SRC
-from dv.tests.top.ehn_fault_campaign import (LINE, LOOKUP_BOUND, MSG_BOUND, REQ_FLIPS,
-                                             RESET_TMO, SHORT_TMO, SLOW_READ,
-                                             FaultCampaignTest, tmo_bound)
+from dv.env.ehn_regmodel import MAP
+from dv.model import ehn_rules as R
+from dv.tests.top.ehn_fault_campaign import (ANSWER_WAIT, LINE, LOOKUP_BOUND, MODES,
+                                             MSG_BOUND, RAW_TXNIDS, REQ_FLIPS, RESET_TMO,
+                                             SHORT_TMO, SLOW_READ, FaultCampaignTest,
+                                             tmo_bound)
 
 SRC_MEM_RESP = SRC["MEM_RESP"]
 
@@ -436,3 +440,382 @@ class InjCcpPar(FaultCampaignTest):
                 res.problems.append(f"HN_ERRINJ.SEL reads {sel} after the injection")
         return after
 
+
+
+class AxiProbe:
+    """Handshake cycles of the I/O ports' AR and AW channels and of the memory ports' B
+    channel with an error response (the start events of IOP_PROTO and MEM_RESP on B)."""
+
+    def __init__(self, dut, n_iop, n_mem, cycle):
+        self.iop = [dut.g_iop[i] for i in range(n_iop)]
+        self.mem = [dut.g_mem[m] for m in range(n_mem)]
+        self.cycle = cycle
+        self.addr = []               # (cycle, I/O port, "ar" / "aw", address)
+        self.b_err = []              # (cycle, memory port, BID)
+
+    async def run(self, clk):
+        while True:
+            await RisingEdge(clk)
+            for i, g in enumerate(self.iop):
+                for ch in ("ar", "aw"):
+                    if int(getattr(g, f"iop_{ch}valid").value) and \
+                            int(getattr(g, f"iop_{ch}ready").value):
+                        self.addr.append((self.cycle(), i, ch,
+                                          int(getattr(g, f"iop_{ch}addr").value)))
+            for m, g in enumerate(self.mem):
+                if int(g.mem_bvalid.value) and int(g.mem_bready.value) and \
+                        int(g.mem_bresp.value):
+                    self.b_err.append((self.cycle(), m, int(g.mem_bid.value)))
+
+    def first(self, iop, ch, addr, since):
+        for cyc, i, c, a in self.addr:
+            if i == iop and c == ch and a == addr and cyc >= since:
+                return cyc
+        return None
+
+
+def _start_probe(test):
+    if getattr(test, "axi_probe", None) is None:
+        test.axi_probe = AxiProbe(test.env.dut, test.cfg.n_iop, test.cfg.n_mem, test.now)
+        cocotb.start_soon(test.axi_probe.run(test.env.dut.clk))
+    return test.axi_probe
+
+
+class IopProto(FaultCampaignTest):
+    """IOP_PROTO from an I/O port (doc/units/iobridge.rst, Burst handling and Errors and
+    faults; doc/units/safety.rst, Fault sources): bursts the bridge answers with SLVERR for
+    a protocol violation (reserved AxBURST 3, AxSIZE above the data width, FIXED with
+    AxLEN > 0, WRAP with an illegal AxLEN, INCR crossing 4 KiB) on AR and on AW, and an
+    exclusive read and write (AxLOCK = 1: answered OKAY as a normal access). Log: PORT the
+    I/O port as a requester ({1, port}: SRC_IO_B set); TRK and ADDR zero (the bridge gives
+    no address with its event: the page's record list). Counted from the AR or AW
+    handshake."""
+    KIND = "iop_proto"
+    SOURCE = "IOP_PROTO"
+    VARIANTS = ("ar_burst3", "aw_burst3", "ar_size", "aw_size", "ar_fixed_len", "ar_wrap_len",
+                "aw_incr_4k", "ar_excl", "aw_excl")
+
+    def configure(self, cfg):
+        super().configure(cfg)
+        cfg.iop_raw = True
+        cfg.io_model = True
+
+    def ports(self):
+        return list(range(self.cfg.n_iop))
+
+    async def inject(self, port, k, res):
+        probe = _start_probe(self)
+        io = self.env.iop[port]
+        db = self.cfg.params["IOP_DATA_W"] // 8
+        max_size = db.bit_length() - 1
+        v = self.VARIANTS[(k // len(self.ports())) % len(self.VARIANTS)]
+        res.what = f"I/O burst {v}"
+        line = self.fresh_line()
+        ch = v[:2]
+        addr, length, size, burst, lock, want = line, 1, max_size, 1, 0, D.AXI_RESP_SLVERR
+        if v.endswith("burst3"):
+            burst = 3
+        elif v.endswith("size"):
+            size = max_size + 1
+        elif v == "ar_fixed_len":
+            burst, length = 0, 4
+        elif v == "ar_wrap_len":
+            burst, length = 2, 5
+        elif v == "aw_incr_4k":
+            addr = (line | 0xFC0) & ~0x3F   # the last line of its 4 KiB page
+            line = addr
+            length = 2 * LINE // db         # two lines: into the next page
+        else:
+            lock, length, want = 1, LINE // db, D.AXI_RESP_OKAY
+        t = self.now()
+        if ch == "ar":
+            task = cocotb.start_soon(io.read(k % 4, addr, length, size, burst, lock=lock))
+        else:
+            beats = [int.from_bytes(bytes([k & 0xFF] * db), "little")] * length
+            strbs = [(1 << db) - 1] * length
+            task = cocotb.start_soon(io.write(k % 4, addr, length, size, burst, beats, strbs,
+                                              lock=lock))
+        start = None
+        for _ in range(ANSWER_WAIT // 5):
+            start = probe.first(port, ch, addr, t)
+            if start is not None:
+                break
+            await self.cycles(5)
+        if start is None:
+            res.problems.append(f"no {ch.upper()} handshake on I/O port {port}")
+            return None
+        exp_data = bytes(self.env.store.line(line)) if v == "ar_excl" else None
+
+        def answer(result):
+            if ch == "aw":
+                return None if result == want else f"BRESP {result}, expected {want}"
+            if len(result) != length:
+                return f"{len(result)} R beats, expected {length}"
+            bad = [r for _, r in result if r != want]
+            if bad:
+                return f"RRESP {bad[0]}, expected {want}"
+            if exp_data is not None:
+                got = b"".join(d.to_bytes(db, "little") for d, _ in result)
+                if got != exp_data:
+                    return "exclusive read data differs from memory"
+            return None
+
+        return {"start": start, "bound": (1, MSG_BOUND),
+                "port": (1 << D.SRC_IO_B) | port, "task": task, "answer": answer}
+
+
+class MemBresp(FaultCampaignTest):
+    """MEM_RESP on B (doc/units/memory_interface.rst, B responses, errors and freeing;
+    doc/units/safety.rst, Fault sources): a write-back (PutM, or the RC port's PutV at
+    release) whose first B is SLVERR or DECERR: reported with ADDR the write's line and
+    TRK zero, the write issued once more and then finished (two writes of the line reach
+    memory, the line not poisoned); in every fourth injection both attempts fail (the write
+    abandoned: reported again, memory's copy unknown, the line lost to the model). Counted
+    from the first B with the error."""
+    KIND = "mem_bresp"
+    SOURCE = "MEM_RESP"
+
+    async def inject(self, port, k, res):
+        probe = _start_probe(self)
+        cache = self.env.ccp[port].cache
+        turn = k // len(self.ports())
+        resp = D.AXI_RESP_SLVERR if turn % 2 == 0 else D.AXI_RESP_DECERR
+        lost = turn % 4 == 3
+        res.what = f"write-back answered BRESP {resp}" + (" twice" if lost else " once")
+        await self.bg.pause([port])
+        if cache.rc:
+            await cache.release()
+        line = self.fresh_line()
+        await cache.write(line, bytes([0xC3 ^ (k & 0xFF)] * 8))
+        if lost:
+            self.err_lines.add(line)
+            self.env.scoreboard.expect_fault_line(line)
+        for m in self.env.mem:
+            m.inject_error(line, line + LINE, resp, kinds=("write",), count=2 if lost else 1)
+        n_b = len(probe.b_err)
+        n_w = sum(1 for m in self.env.mem for a, _ in m.write_log if a == line)
+        t = self.now()
+        if cache.rc:
+            task = cocotb.start_soon(cache.release())
+        else:
+            task = cocotb.start_soon(cache.evict(line))
+        start = None
+        for _ in range(ANSWER_WAIT // 5):
+            if len(probe.b_err) > n_b:
+                start = probe.b_err[n_b][0]
+                break
+            await self.cycles(5)
+        if start is None:
+            res.problems.append("no B with the error response seen")
+            return None
+        return {"start": start, "bound": (1, MSG_BOUND), "trk": 0, "addr": line,
+                "task": task, "after": self.retried(line, n_w, n_b, lost, t)}
+
+    def retried(self, line, n_w, n_b, lost, since):
+        async def after(res):
+            for _ in range(200):
+                w = sum(1 for m in self.env.mem for a, _ in m.write_log if a == line)
+                if w - n_w >= 2:
+                    break
+                await self.cycles(10)
+            writes = [p for m in self.env.mem for a, p in m.write_log if a == line][n_w:]
+            if len(writes) != 2:
+                res.problems.append(f"{len(writes)} writes of {line:#x} reached memory after "
+                                    f"the B error, expected 2 (the write and its retry)")
+            elif not lost and any(writes):
+                res.problems.append(f"the retried write of {line:#x} was poisoned")
+            if lost:
+                await self.cycles(MSG_BOUND + 4)
+                if len(self.axi_probe.b_err) - n_b != 2:
+                    res.problems.append("the retry's B error was not seen")
+                if not await self.regs.overflow():
+                    res.problems.append("HN_FLT_OVF.OVF not set by the retry's MEM_RESP")
+        return after
+
+
+IDLE_POLLS = 200
+
+
+class IsoAuto(FaultCampaignTest):
+    """HN_CTRL.ISO_AUTO (doc/units/safety.rst, Fault collector and Port isolation;
+    doc/registers.rst): with ISO_AUTO = 1 and CCP_PARITY in HN_FLT_FATAL, a raw GetS with
+    bad parity on port p is answered RSPH_ERR (its received txnid) and logged CCP_PARITY,
+    class FATAL, PORT p, and sets HN_ISO bit p; then p's next request is fenced (RSPH_ERR,
+    no new fault source), p's client is reset (its lines lost to the model), the background
+    paused until HN_STATUS.IDLE reads 1, HN_ISO cleared and read back 0 (the page's way of
+    leaving isolation), and p reads a fresh line with its normal answer."""
+    KIND = "iso_auto"
+    SOURCE = "CCP_PARITY"
+
+    async def program(self):
+        await super().program()
+        fatal = self.regs.fatal | (1 << SRC["CCP_PARITY"])
+        await self.regs.set_fatal(fatal)
+        ctrl = MAP.field("HN_CTRL", "EN").put(0, 1)
+        ctrl = MAP.field("HN_CTRL", "ISO_AUTO").put(ctrl, 1)
+        await self.regs.write("HN_CTRL", ctrl)
+
+    async def inject(self, port, k, res):
+        drv = self.env.ccp[port].driver
+        res.what = "REQ with bad parity, ISO_AUTO"
+        await self.bg.pause([port])
+        txnid = self.take_txnid()
+        t = self.now()
+        drv.send_raw_req(D.REQ_GETS, txnid, self.fresh_line(), flip="req_par")
+        m = await self.handshake(port, "req", t, bad_par=True)
+        if m is None:
+            res.problems.append("the corrupt REQ was not taken")
+            return None
+        await self.raw_answer(port, m.txnid, res.what, res)
+        return {"start": m.cycle, "bound": (1, MSG_BOUND), "port": port,
+                "after": self.isolated(port)}
+
+    def isolated(self, port):
+        async def after(res):
+            regs = self.regs
+            iso = await regs.iso()
+            if iso != 1 << port:
+                res.problems.append(f"HN_ISO reads {iso:#x} after a fatal CCP_PARITY of port "
+                                    f"{port} with ISO_AUTO, expected {1 << port:#x}")
+            cache = self.env.ccp[port].cache
+            fresh = self.fresh_line()
+            self.err_lines.add(fresh)
+            self.env.scoreboard.expect_fault_line(fresh)
+            t = self.now()
+            task = cocotb.start_soon(cache.read(fresh))
+            for _ in range(ANSWER_WAIT // 10):
+                if task.done():
+                    break
+                await self.cycles(10)
+            hits = [x for x in cache.err_answers if x[1] == fresh and x[2] >= t]
+            if not task.done() or len(hits) != 1:
+                res.problems.append(f"the isolated port's read: {len(hits)} RSPH_ERR "
+                                    f"(expected one, fenced at the ingress)")
+                if not task.done():
+                    res.hang = True
+                    return
+            status = await regs.status()
+            if status & ~(1 << SRC["CCP_PARITY"]):
+                res.problems.append(f"HN_FLT_STATUS {status:#x} after the fenced request: a "
+                                    f"source other than CCP_PARITY")
+            # leave isolation: the client is reset, then software clears the bit
+            # the directory still names the reset client for the lines it held (no isolation
+            # sweep): a later recall of one reaches the client in I, which answers without
+            # data (the page's reset client; the agent's lost_lines)
+            for ln in self.bg.lines(port):
+                self.err_lines.add(ln)
+                self.env.scoreboard.expect_fault_line(ln)
+                self.shadow.pop(ln, None)
+                cache.lost_lines.add(ln)
+            self.bg.gen[port] += 1
+            agent = self.env.ccp[port]
+            agent.reset()
+            agent.cache.free_ids = type(agent.cache.free_ids)(
+                t for t in agent.cache.free_ids if t not in RAW_TXNIDS)
+            agent.driver.start_ready()
+            # the page: after the client's reset, wait for HN_STATUS.IDLE, then clear the bit
+            await self.bg.pause()
+            idle = MAP.field("HN_STATUS", "IDLE")
+            for _ in range(IDLE_POLLS):
+                if idle.get(await regs.read("HN_STATUS")) == 1:
+                    break
+            else:
+                res.problems.append(f"HN_STATUS.IDLE not 1 in {IDLE_POLLS} reads after the "
+                                    f"isolated client's reset (background paused)")
+            await regs.set_iso(0)
+            iso = await regs.iso()
+            if iso:
+                res.problems.append(f"HN_ISO reads {iso:#x} after writing 0")
+            again = self.fresh_line()
+            data, poison = await cache.read(again)
+            if data != bytes(self.env.store.line(again)) or poison:
+                res.problems.append(f"port {port} after leaving isolation: read of "
+                                    f"{again:#x} returned other data or poison")
+            if cache.rc:
+                await cache.acquire()
+            else:
+                await cache.evict(again)
+        return after
+
+
+class DirState(FaultCampaignTest):
+    """DIR_STATE (doc/units/safety.rst, Fault sources: "illegal directory state read"):
+    the first MESI-class port takes a fresh line (DIR_EM, owner itself); a test-only force of
+    the snoop filter's RAM model (ehn_sf_inject.py, never a switch in the product) rewrites
+    that way's code word with good ECC and a state code the directory mode has no state for
+    (all eight codes are used, so the mode decides what is illegal: O in MESI and MESIF, F in
+    MOESI); another port then reads the line. Expected: DIR_STATE with TRK and ADDR the
+    lookup's line (TRK not checked: the lookup's entry is seen only through an AR or a
+    snoop, which the page does not say the request makes), class FATAL by HN_FLT_FATAL's
+    reset value; the read answered once (any answer: the line is lost to the model);
+    counted from the read's REQ handshake (LOOKUP_BOUND). The owner keeps its copy (its
+    directory way is not trusted)."""
+    KIND = "dir_state"
+    SOURCE = "DIR_STATE"
+    BAD = {D.PROTO_MESI: "O", D.PROTO_MOESI: "F", D.PROTO_MESIF: "O"}
+
+    def owner(self):
+        return self.mesi_ports()[0]
+
+    def ports(self):
+        return [p for p in range(self.cfg.n_ccp) if p != self.owner()]
+
+    async def inject(self, port, k, res):
+        from dv.tests.top.ehn_sf_inject import SfInject
+        if getattr(self, "sf_inject", None) is None:
+            self.sf_inject = SfInject(self.env.dut, self.cfg)
+        own = self.owner()
+        oc = self.env.ccp[own].cache
+        rc = self.env.ccp[port].cache
+        bad = self.BAD[MODES[self.mode_idx]]
+        res.what = f"directory way of the line forced to state {bad}"
+        await self.bg.pause([own, port])
+        line = self.fresh_line()
+        await oc.write(line, bytes([0x96] * 8))
+        await self.cycles(20)
+        st, owner, sharers = self.env.scoreboard.model.lines[line >> 6].dir()
+        self.err_lines.add(line)
+        self.env.scoreboard.expect_fault_line(line)
+        try:
+            _force_state(self.sf_inject, line >> 6, st, owner, sharers, bad)
+        except AssertionError as exc:
+            res.problems.append(f"the directory way could not be forced: {exc}")
+            return None
+        t = self.now()
+        task = cocotb.start_soon(rc.read(line))
+        req = await self.handshake(port, "req", t, addr=line)
+        if req is None:
+            res.problems.append("no REQ for the read")
+            return None
+
+        async def after(_res):
+            if rc.rc:
+                await rc.acquire()
+
+        return {"start": req.cycle, "bound": (1, LOOKUP_BOUND), "addr": line,
+                "unchecked": ("trk",), "also": 1 << SRC["CCP_ILLEGAL"], "task": task,
+                "after": after}
+
+
+def _force_state(inj, line_index, state, owner, sharers, new_state):
+    """Rewrite the line's way code word with good ECC and another state code."""
+    old_code = R.DIR_CODES[state]
+    tiles, row, way = inj.find(line_index, old_code, owner, sharers)
+    old = inj.code_word(line_index, old_code, owner, sharers)
+    new = inj.code_word(line_index, R.DIR_CODES[new_state], owner, sharers)
+    diff = old ^ new
+    base = way * inj.p.ent_cw
+    flips = {}
+    for b in range(inj.p.ent_cw):
+        if not (diff >> b) & 1:
+            continue
+        bit = base + b
+        off = 0
+        for n, (_, w) in enumerate(tiles):
+            if off <= bit < off + w:
+                flips[n] = flips.get(n, 0) | (1 << (bit - off))
+                break
+            off += w
+    for n, mask in flips.items():
+        a = tiles[n][0]
+        a[row].value = int(a[row].value) ^ mask
