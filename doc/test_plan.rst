@@ -576,6 +576,25 @@ iob_race                   5101   Coherent ports (MESI-class loads, stores, repl
                                   sequence numbers: no slice goes back in any reader's
                                   order, writers see their last write, final slices are the
                                   writers' last values. Backpressure on.
+iob_merge_moesi            5002   iob_merge in MOESI and MESIF, with one more case,
+iob_merge_mesif            5003   owner_shared: another port reads the owner's dirty line
+                                  first (GetV: O in MOESI, row GV2; S after a write-back in
+                                  MESIF, GV3), then the I/O partial write (PV3 from O, PV2
+                                  from S).
+iob_race_moesi             5102   iob_race in MOESI and MESIF.
+iob_race_mesif             5103
+iob_decerr                 4811   IopRaw: legal burst shapes at addresses with bits set
+                                  between PA_W and the I/O address width: DECERR (reads
+                                  AxLEN + 1 zero beats), no memory AR or AW for them, each
+                                  followed by the alias inside the range served normally and
+                                  unchanged; IOP_PROTO in HN_FLT_STATUS and the log's first
+                                  record {UNCORR, IOP_PROTO, PORT = the I/O requester}. Fails
+                                  when the I/O address is not wider than PA_W.
+iob_full_line              4821   Full-line I/O writes (64 aligned bytes) to a line held
+                                  dirty by the MESI-class port, held clean, and not held:
+                                  exactly one memory write of the line, unpoisoned (no merge
+                                  with the owner's forwarded line); a 63-byte write as the
+                                  control (merged). Read back by the I/O port and the owner.
 iob_throughput             5201   Full-line writes, then reads, 32 per I/O port
                                   outstanding: METRIC iop_write_throughput and
                                   iop_read_throughput.
@@ -603,6 +622,12 @@ scoreboard reports the slot-0 reads there as well. litmus_rc_same_port passes.
 iob_throughput printed ``METRIC iop_write_throughput 0.1 lines/cycle target
 >=0.1125 MISSED`` and ``METRIC iop_read_throughput 0.0656 lines/cycle target >=0.1125
 MISSED`` (with the corrupted writes; edge-pair does not fail on the aim).
+
+The I/O tests added in this round were run in edge-pair on main's RTL (before this round's
+bridge changes): iob_merge_moesi, iob_merge_mesif, iob_race_moesi and iob_race_mesif pass
+(iob_merge and iob_race still pass); iob_decerr fails because it cannot run (the I/O address
+is PA_W bits wide there); iob_full_line fails on its owned cases (two memory writes for a
+full-line write: the full-line flag not taken), its shared, idle and partial cases pass.
 
 The far-atomic tests were run in edge-pair on a scratch copy of the atomic unit's wired tree
 (the unit connected to the tracker and direct transfer) with this branch's dv/ beside that
@@ -869,7 +894,34 @@ fault_sf_uncorr    4108   HN_ERRINJ SF_DBL then a read: served normally (the sno
                           FATAL at reset, PORT, TRK = ARID, ADDR; SEL back to NONE
 fault_inj_ccp_par  4109   HN_ERRINJ CCP_PAR for the port, then a raw GetS with good parity:
                           RSPH_ERR; CCP_PARITY with PORT; SEL back to NONE
+fault_iop_proto    4110   IopRaw on each I/O port: AR and AW with AxBURST 3 or AxSIZE above
+                          the width, FIXED of 4 beats, WRAP of 5, INCR across 4 KiB
+                          (SLVERR), exclusive read and write (OKAY, normal data).
+                          IOP_PROTO, PORT = {1, I/O port}, TRK and ADDR zero; counted
+                          from the AR or AW handshake (8 cycles)
+fault_mem_bresp    4111   a write-back (PutM, or PutV at the RC port's release) whose first
+                          B is SLVERR or DECERR: MEM_RESP with ADDR, TRK zero; retried once
+                          (two memory writes, the retry not poisoned); every fourth both
+                          attempts fail (reported again: HN_FLT_OVF; the line lost).
+                          Counted from the B (8 cycles)
+fault_iso_auto     4112   HN_CTRL.ISO_AUTO = 1, CCP_PARITY in HN_FLT_FATAL: a raw GetS with
+                          bad parity (RSPH_ERR), CCP_PARITY FATAL with PORT, HN_ISO bit of
+                          the port set; the port's next read fenced (RSPH_ERR, no other
+                          source); the client reset, HN_ISO cleared and read back 0, a
+                          read of a fresh line answered normally
+fault_dir_state    4113   the MESI-class port's dirty line: its directory way rewritten
+                          (test-only force of the RAM model, good ECC) to a state code
+                          the mode has no state for (O in MESI and MESIF, F in MOESI);
+                          another port reads it: DIR_STATE (FATAL at reset) with ADDR
+                          (TRK not checked: the lookup's entry is not seen without an AR
+                          or a snoop), the read answered once
 =================  =====  ================================================================
+
+Campaign totals: ``dv/run.py`` prints, after every test's METRIC lines,
+``METRIC fault_injections`` (target >= 500 over the configurations run),
+``fault_detected_frac`` and ``fault_contained_frac`` (== 1.0) and ``fault_hangs`` (== 0),
+summed from the kinds' lines by ``dv/tests/top/ehn_fault_totals.py``; a selected kind's
+test that printed no figures counts as none made and makes every total MISSED.
 
 Other safety tests:
 
@@ -910,6 +962,17 @@ safety_tmo_race            4203   A snoop timeout against the late answer: HN_TM
                                   later, and then the line written poisoned. Fails unless
                                   some answer falls in the report's very cycle and trials
                                   fall on both sides of it
+safety_mem_tmo_race        4204   A memory timeout against its late R: HN_TMO_MEM 400; a read
+                                  of a fresh line per trial whose R comes L cycles after AR,
+                                  L chosen so that the R's last beat falls -16 to +6 cycles
+                                  from the report cycle predicted from the time base's phase
+                                  (seen in the first trials' reports); ``sm_tmo_err_*``
+                                  watched. Exactly one answer: RSPH_ERR with MEM_TMO and the
+                                  late R reported (MEM_RESP) exactly when a report named the
+                                  read's entry, else DATA with the memory's bytes and no
+                                  status; one decision point (every DATA trial's R earlier,
+                                  relative to its report, than every RSPH_ERR trial's). Fails
+                                  unless both outcomes appear among the predicted trials
 reg_driver_selftest        2751   ``ehn_inject_selftest`` of the C driver (route of
                                   reg_driver) with reads running on port 0: EHN_OK,
                                   HN_FLT_STATUS 0 afterwards; ``ehn_inject(SF_SGL)`` then
@@ -944,14 +1007,28 @@ timeout and isolation part and the directory-error recovery all built:
   after AR and are discarded for the isolated port; no error answer follows), so the requests
   stay open; the scoreboard then reports the client's txnids reused after its reset.
 
-Not covered: IOP_PROTO (the I/O bridge is not wired) and DIR_STATE (no route to write a
-corrupt state code with good ECC: a test-only force of the RAM model, as the directory-error
-tests use, would be the way); B-channel errors (BRESP SLVERR, retried once by the memory
-interface) in fault_mem_resp; a silent Inv-Ack sharer in edge-pair (one MESI-class port
-cannot make a line S; soc-cluster's fault_snp_tmo has the ports but runs only reads, GetM
-and PutV); automatic isolation (HN_CTRL.ISO_AUTO); the I/O port kind (not wired).
-soc-cluster variants were not run here (the project does not build its simulator in this
-work).
+Run on the same RTL (main's, before the safety and I/O bridge work of this round) with the
+campaign's new kinds, ``dv/run.py --config edge-pair --jobs 2``:
+
+- pass: fault_snp_tmo and fault_mem_resp again (60 injections each, 1.0, 1.0, 0), fault_ccp_parity,
+  mem_read_error; fault_mem_bresp and fault_iso_auto after two testbench fixes (the model did
+  not know the memory interface's one retry of a write answered BRESP SLVERR or DECERR; the
+  reset client answered recalls of lines it had held before its reset with an error, where the
+  safety page's reset client answers without data); see the note on fault_iso_auto below.
+- fail, for functions this RTL does not have: fault_dir_state (no DIR_STATE event: irq_fault
+  never rises); fault_iop_proto in its first version (the log's ADDR reads zero; the safety
+  page's table now marks IOP_PROTO's ADDR "--", and the test expects zero); safety_tmo_race as
+  rewritten (DATA and RSPH_ERR for one read, no CCP_ILLEGAL, no poisoned write);
+  safety_mem_tmo_race (a report after the line was delivered: DATA then RSPH_ERR; the late R
+  not reported MEM_RESP).
+
+Not covered: a silent Inv-Ack sharer in edge-pair (one MESI-class port cannot make a line S;
+soc-cluster's fault_snp_tmo has the ports but runs only reads, GetM and PutV); CCP_PAR
+injection on the RSP and DAT links (the kind injects on REQ only, as the safety page's Error
+injection section states it); a stray COMP, ERR or DATA for an I/O slot (the home never sends
+one, and a test-only force of the bridge's inputs was not written); the WLAST disagreement
+of IOP_PROTO. soc-cluster variants were not run here (the project does not build its
+simulator in this work).
 
 Metrics
 -------

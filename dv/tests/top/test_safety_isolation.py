@@ -21,8 +21,9 @@ Checked after the HN_ISO write (and HN_ISO read back):
   snoop timeout's completion for a silent owner);
 - the other ports' background traffic keeps completing: at least BG_MIN operations per
   port in the BG_WINDOW cycles after the HN_ISO write;
-- leaving isolation (the page: the client is reset, then software clears the bit): I's
-  client agent is reset, HN_ISO written 0 and read back, and I reads and writes back fresh
+- leaving isolation (the page: the client is reset, software waits until HN_STATUS.IDLE,
+  then clears the bit): I's client agent is reset, the other ports' background stopped,
+  HN_STATUS read until IDLE, HN_ISO written 0 and read back, and I reads and writes back fresh
   lines normally.
 
 Lines I touched before or while isolated are lost to the scoreboard's model
@@ -36,6 +37,7 @@ import cocotb
 import pyuvm
 
 from dv.env.ehn_fault_regs import SRC, FaultRegs
+from dv.env.ehn_regmodel import MAP
 from dv.tests.top.ehn_base_test import EhnBaseTest
 
 SEED = 4202
@@ -141,9 +143,20 @@ class SafetyIsolation(EhnBaseTest):
         self.logger.info(f"isolation: port {rd} reads answered at "
                          f"{env.engine.cycle - t_rd} cycles or less; background "
                          f"{ {p: self.bg_done[p] - since[p] for p in others} }")
-        # leave isolation: the client is reset, then software clears the bit
+        # leave isolation (the page): the client is reset, software waits until
+        # HN_STATUS.IDLE (the other ports' background stopped first), then clears the bit
         env.ccp[iso].reset()
         env.ccp[iso].driver.start_ready()
+        self.bg_stop = True
+        for t in bg:
+            await t
+        idle = MAP.field("HN_STATUS", "IDLE")
+        for _ in range(200):
+            if idle.get(await regs.read("HN_STATUS")) == 1:
+                break
+        else:
+            self.check(False, "HN_STATUS.IDLE not 1 in 200 reads after the isolated client's "
+                              "reset with the other ports stopped")
         await regs.set_iso(0)
         got = await regs.iso()
         self.check(got == 0, f"HN_ISO reads {got:#x} after writing 0")
@@ -154,9 +167,6 @@ class SafetyIsolation(EhnBaseTest):
                                                    f"of {ln:#x} returned other data")
             await ic.write(ln, bytes([0x77] * 8))
             await ic.evict(ln)
-        self.bg_stop = True
-        for t in bg:
-            await t
         for p in others:
             c = env.ccp[p].cache
             for ln in (line_a, line_b):
