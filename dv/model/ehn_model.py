@@ -1046,7 +1046,13 @@ class EhnModel:
             # first (all strobes, the forwarded poison) and the PutV's bytes after it as a
             # second write; with SNP_CLEAN memory already holds the owner's line and only
             # the PutV's bytes are written. Memory ends with the merged line either way.
-            if base_dirty:
+            # doc/units/iobridge.rst (Connection in ehn_top, full-line lookup): a full-line
+            # PutV of an I/O port (all 64 byte enables) skips the merge: the owner's
+            # SNP_DIRTY line is dropped like a SNP_CLEAN one, one memory write.
+            full_io = req.port >= self.n_ccp and req.be == FULL_BE
+            if base_dirty and full_io:
+                self.stats["iob_full_line_skips"] += 1
+            elif base_dirty:
                 self._mem_write(ln, base, FULL_BE, base_poison, f"{what} forwarded dirty data")
             else:
                 base = ln.mem

@@ -179,3 +179,26 @@ def test_io_putv_pv2_invalidates_sharers_before_comp():
     t.io_comp(0, 0x23)
     assert t.finish() == []
     assert t.m.stats["row.PV2"] == 1
+
+
+def test_io_full_line_putv_pv3_skips_the_merge():
+    """doc/units/iobridge.rst: a full-line PutV of an I/O port drops the owner's SNP_DIRTY
+    line (one memory write, the I/O line); two writes, the owner's line first, fail."""
+    full = (1 << 64) - 1
+    for writes, ok in (([D2], True), ([D1, D2], False)):
+        t = Trace(n_iop=1)
+        take_m(t, 1, 1, 4)
+        t.io_req(0, 0x22, D.REQ_PUTV, A)
+        t.snp(1, D.SNP_FWD_GETM, 6, A)
+        t.snp_data(1, 6, D1, dirty=True)
+        t.io_wr_data(0, 0x22, D2, full)
+        for data in writes:
+            t.mem_write(6, A, data)
+        t.io_comp(0, 0x22)
+        t.req(0, 2, D.REQ_GETS, A)
+        t.data(0, 2, 7, D.GRANT_E, 0, D2)
+        t.comp_ack(0, 7)
+        errs = t.finish()
+        assert (errs == []) == ok, errs
+        if ok:
+            assert t.m.stats["iob_full_line_skips"] == 1
