@@ -628,6 +628,10 @@ bridge changes): iob_merge_moesi, iob_merge_mesif, iob_race_moesi and iob_race_m
 (iob_merge and iob_race still pass); iob_decerr fails because it cannot run (the I/O address
 is PA_W bits wide there); iob_full_line fails on its owned cases (two memory writes for a
 full-line write: the full-line flag not taken), its shared, idle and partial cases pass.
+On a scratch merge of this round's reworked I/O bridge (DECERR reachable, the full-line PutV
+skipping the merge; not committed as such), with the reference model's full-line rule:
+iob_decerr, iob_full_line, fault_iop_proto, iob_merge, iob_merge_moesi, iob_merge_mesif,
+iob_race_mesif and iob_random pass.
 
 The far-atomic tests were run in edge-pair on a scratch copy of the atomic unit's wired tree
 (the unit connected to the tracker and direct transfer) with this branch's dv/ beside that
