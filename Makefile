@@ -4,7 +4,11 @@
 #   make elab    Yosys (read_slang) per configuration: no latch, loop, undriven or multi-driven net
 #   make test    cocotb/pyuvm tests per configuration (builds the simulator once per configuration)
 #   make synth   ASAP7 synthesis, per-unit cell count and pre-placement timing (not in CI)
-#   make formal  exhaustive SPIN check of the protocol rule table, MESI, MOESI and MESIF
+#   make formal  exhaustive SPIN check of the protocol rule table, MESI, MOESI and MESIF;
+#                SymbiYosys proofs of the arbiters, FIFO, skid buffer and ingress credit
+#                counters, and their checkers in a Verilator bench (formal-blocks)
+#   make coverage  line, branch and cover-point coverage of the top-level tests
+#   make mutants   the deliberate test bugs of doc/test_plan.rst against their tests
 #   make format  rewrite the RTL with Verible's formatter
 #   make regs    rewrite the files derived from the register description (rtl/regs/*.rdl)
 
@@ -22,7 +26,8 @@ FMT      := --flagfile=lint/verible_format.flags
 .PHONY: all lint elab test synth formal formal-protocol format venv clean $(addprefix lint-,$(CONFIGS)) \
         $(addprefix elab-,$(CONFIGS)) $(addprefix test-,$(CONFIGS)) lint-format lint-sw \
         $(addprefix synth-,$(CONFIGS)) \
-        lint-tables lint-regs test-unit test-top regs
+        lint-tables lint-regs test-unit test-top regs coverage formal-blocks formal-blocks-sim \
+        mutants
 
 all: lint elab test
 
@@ -80,14 +85,14 @@ $(addprefix elab-,$(CONFIGS)): elab-%:
 test: venv test-top test-unit
 
 test-top: venv
-	$(PY) dv/run.py $(addprefix --config ,$(SEL))
+	$(PY) dv/run.py $(addprefix --config ,$(SEL)) --coverage
 
 # Unit testbenches of the tracker and the snoop filter (each builds both shipped sizes).
 test-unit: venv
 	$(PY) -m pytest -q -s -p no:cacheprovider dv/tests/unit
 
 $(addprefix test-,$(CONFIGS)): test-%: venv
-	$(PY) dv/run.py --config $*
+	$(PY) dv/run.py --config $* --coverage
 
 # Each configuration in turn; NUM_CORES in the environment limits the flow's threads.
 synth: $(addprefix synth-,$(SEL))
@@ -102,7 +107,7 @@ SPIN_ONE_LINE := --mesi 2 --rc 1 --lines 1 --budget 3 --mesi-atomic
 SPIN_EVICTION := --mesi 2 --rc 1 --lines 2 --ways 1 --budget 2 --rc-budget 1 --mesi-atomic \
                  --memlim 6000
 
-formal: formal-protocol
+formal: formal-protocol formal-blocks
 
 formal-protocol:
 	@command -v spin >/dev/null || { apt-get update -q && apt-get install -y -q spin; }
@@ -111,5 +116,62 @@ formal-protocol:
 	python3 dv/formal/protocol/run_spin.py $(SPIN_EVICTION) || rc=1; \
 	exit $$rc
 
+# SymbiYosys proofs (abc pdr, unbounded) of the small control blocks, one task each of
+# dv/formal/blocks/blocks.sby; a task that does not end PASS (FAIL, ERROR, UNKNOWN or no
+# status) fails. Then the same properties as concurrent SVA in a Verilator bench.
+BLOCK_PROOFS := rr_arb_n4 rr_arb_n5 wrr_arb_n3_w2 fifo_d1 fifo_d3 fifo_d4 skid ing_crd
+BLOCK_TB_SRC := rtl/common/ehn_first_one.v rtl/common/ehn_onehot_enc.v rtl/common/ehn_rr_arb.v \
+                rtl/common/ehn_wrr_arb.v rtl/common/ehn_fifo.v rtl/common/ehn_skid.v \
+                rtl/common/ehn_pipe_reg.v rtl/common/ehn_cdc_hs.v rtl/common/ehn_sync.v \
+                -f dv/assertions/common/common_chk.f dv/formal/blocks/ehn_blocks_tb.sv
+
+formal-blocks:
+	@command -v sby >/dev/null || { echo "FAIL: sby (SymbiYosys) is not installed"; exit 1; }
+	@mkdir -p build/formal/blocks; rc=0; \
+	for t in $(BLOCK_PROOFS); do \
+	  start=$$(date +%s); rm -rf build/formal/blocks/$$t; \
+	  (cd dv/formal/blocks && sby -f -d ../../../build/formal/blocks/$$t blocks.sby $$t \
+	    >/dev/null 2>&1); \
+	  secs=$$(( $$(date +%s) - start )); \
+	  if [ -f build/formal/blocks/$$t/PASS ]; then echo "PASS  formal-blocks $$t ($$secs s)"; \
+	  else echo "FAIL  formal-blocks $$t: $$(cat build/formal/blocks/$$t/status 2>/dev/null \
+	    || echo no status) (build/formal/blocks/$$t/logfile.txt)"; rc=1; fi; \
+	done; \
+	$(MAKE) --no-print-directory formal-blocks-sim || rc=1; \
+	exit $$rc
+
+formal-blocks-sim:
+	@echo "== formal-blocks: the block properties as concurrent SVA in Verilator"
+	@mkdir -p build/formal/blocks_tb
+	verilator --binary --assert --coverage-line --coverage-user -Wno-fatal -O2 \
+	  --Mdir build/formal/blocks_tb --top-module ehn_blocks_tb -Irtl/include $(BLOCK_TB_SRC)
+	@for seed in 1 2 3; do \
+	  build/formal/blocks_tb/Vehn_blocks_tb +verilator+seed+$$seed \
+	    +verilator+coverage+file+build/formal/blocks_tb/seed$$seed.dat \
+	    > build/formal/blocks_tb/seed$$seed.log 2>&1; rc=$$?; \
+	  if [ $$rc -ne 0 ] || ! grep -q "cycles done" build/formal/blocks_tb/seed$$seed.log; then \
+	    echo "FAIL  block bench seed $$seed (exit $$rc): build/formal/blocks_tb/seed$$seed.log"; \
+	    tail -5 build/formal/blocks_tb/seed$$seed.log; exit 1; fi; \
+	  echo "PASS  block bench seed $$seed: $$(grep 'cycles done' build/formal/blocks_tb/seed$$seed.log)"; \
+	done
+
+# Coverage: make test builds every simulator with coverage (dv/run.py --coverage) and each
+# top-level test writes build/sim/<config>/<test>/coverage.dat; this merges and reports them
+# (dv/coverage/cov_report.py). A configuration without complete data from its current build
+# runs its top-level tests first.
+coverage: venv
+	@for c in $(SEL); do \
+	  $(PY) dv/coverage/cov_report.py --config $$c --check-data >/dev/null 2>&1 || \
+	    { echo "== coverage: no complete data for $$c; running its top-level tests"; \
+	      $(PY) dv/run.py --config $$c --coverage || exit 1; }; \
+	done
+	$(PY) dv/coverage/cov_report.py $(addprefix --config ,$(SEL))
+
+# Deliberate test bugs (doc/test_plan.rst): every row's line is in edge-pair, the smallest
+# configuration, so all run there from one build of the mutant copy.
+MUT_JOBS ?= 2
+mutants: venv
+	$(PY) dv/mutants/run_mutants.py --config edge-pair --jobs $(MUT_JOBS)
+
 clean:
-	rm -rf build/sim build/elab build/syn build/formal
+	rm -rf build/sim build/elab build/syn build/formal build/coverage build/mutants

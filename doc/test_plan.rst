@@ -1023,18 +1023,42 @@ stalled_client 0.040 with hrsp held, 0.960 with SNP held, 0.000 with hdat held (
 0.000, is printed); dat_stall_stream 0.000. Both tests fail there (the per-port response
 queues and per-destination data queues are not built); soc-cluster was not run here.
 
-Cover points
-------------
+Coverage
+--------
 
-Counted by the agents and reported in each test's log, not yet merged into a coverage
-report: requests per opcode and port (client cache ``latencies``), messages per link
-(monitor ``counts``), memory reads and writes per port, injected error responses, resets
-under traffic, backpressure on each link, PutV byte-enable patterns; snoops per kind,
-client state and what the line had outstanding (none, a Get, a Put: client cache
-``snoop_cover``), GRANT by the state it found and DATA after an Inv in SM_AD (client cache
-``grant_cover``); the rows the reference model applied (scoreboard report). The race tests
-fail when their race is not reached, so those two points are checked rather than counted.
-Functional coverage collection and the coverage target are not built yet.
+``make test`` builds every configuration's simulator with Verilator's line and branch
+coverage and the checkers' cover properties (``dv/run.py --coverage``: ``--coverage-line
+--coverage-user``, and the port cover points of ``dv/coverage/ehn_top_cover.sv``); each
+top-level test writes ``build/sim/<config>/<test>/coverage.dat``. ``make coverage`` merges
+them with ``verilator_coverage`` (``build/coverage/merged.dat``, annotated sources in
+``build/coverage/annotate/``) and ``dv/coverage/cov_report.py`` prints, for the RTL under
+``rtl/``, the line points (Verilator's statement blocks) and branch points (each arm of an
+``if``, case item or ``?:``) hit per unit and in total, as ``METRIC coverage_line`` and
+``METRIC coverage_branch`` against the requirements' 90 %, and every functional cover point
+below, hit or not (``METRIC cover_points_hit``, target: all). A point counts as covered when
+any of its instances was hit in any test of the configurations reported. A configuration
+whose data is missing or older than its build runs its top-level tests first (no second
+build when ``make test`` ran before, as in ``.ci/run``); a missing data file, an unparsed
+line, a cover point absent from the data or a missed target fails the target. Exclusions
+are in ``lint/coverage_exclusions.txt``, one line and reason each, only for code that cannot
+be reached by design; an entry that matches no point fails. The unit testbenches
+(``dv/tests/unit``) are not built with coverage and are not in the figures.
+
+__COV_RESULTS__
+
+Functional cover points (``dv/coverage/cover_points.csv``): the ``cov_*`` points are cover
+properties over all ports of ``ehn_top`` in ``ehn_top_cover``; the others are in the
+property modules bound to every arbiter, FIFO and skid buffer (``ehn_arb_fair_chk``,
+``ehn_queue_chk``). The race corner cases of the requirements are not cover points: each
+race test fails when its race is not reached. The agents also count, in each test's log,
+requests per opcode and port, messages per link, snoops per kind and client state
+(``snoop_cover``), GRANT by state and DATA after an Inv in SM_AD (``grant_cover``) and the
+rows the reference model applied; those counts are logged, not checked.
+
+.. csv-table::
+   :file: ../dv/coverage/cover_points.csv
+   :header-rows: 1
+   :widths: 12 8 30
 
 Known weaknesses of the environment
 -----------------------------------
@@ -1657,153 +1681,106 @@ the choice of victim (any valid way that is not busy is tried); directory errors
 clients send no GetV or PutV. A bound of three MESI-class clients (one line, 3 requests each)
 was started and stopped unfinished after 11 million states and 22 minutes on the shared
 machine: it is not part of ``make formal`` and nothing is claimed for it.
+
+Formal proofs of control blocks
+-------------------------------
+
+``make formal-blocks`` (part of ``make formal``) proves with SymbiYosys (engine ``abc pdr``,
+unbounded: a task passes only when every assertion is proved for every input sequence the
+harness allows) the properties of the small control blocks, one task of ``dv/formal/blocks/blocks.sby``
+each. A harness (``dv/formal/blocks/ehn_blocks_fv.sv``, ``ehn_ing_crd_fv.sv``) instantiates the
+block, holds reset low in the first cycle and leaves every input free after it, except that a
+valid/ready input channel follows the channel rules (valid and data held while stalled, the
+rule the input-side ``ehn_hs_chk`` checks of the producer in simulation). The checkers are
+attached by the same bind files as in simulation (``dv/assertions/common/ehn_common_bind.sv``,
+``ehn_blocks_bind.sv``, ``dv/assertions/ingress/ehn_ing_bind.sv``), compiled with ``FORMAL``
+as immediate assertions in clocked blocks. ``formal-blocks`` then builds
+``dv/formal/blocks/ehn_blocks_tb.sv``, a Verilator bench of the four common cells with the same
+checkers as concurrent SVA, random traffic and a reset under traffic, and runs it for 40,000
+cycles with seeds 1 to 3 (the top-level tests run the same checkers on every instance). A task
+that ends FAIL, ERROR or UNKNOWN (undecided), or a bench run that does not finish, fails the
+target.
+
+==============  ==============================  ==========================================
+Task            Block and parameters            Properties (module)
+==============  ==============================  ==========================================
+rr_arb_n4,      ``ehn_rr_arb``, N = 4 and 5     grant one-hot or zero, only to a requester,
+rr_arb_n5                                       given whenever one asks, index matches
+                                                (``ehn_arb_chk``); a requester that keeps
+                                                asking is passed over by at most N-1 takes
+                                                (``ehn_arb_fair_chk``)
+wrr_arb_n3_w2   ``ehn_wrr_arb``, N = 3,         as above; passed over by at most the sum of
+                WEIGHT_W = 2                    the other requesters' weights (0 counted as
+                                                1), weights free inputs (a change restarts
+                                                the count); turn holder one-hot or zero
+fifo_d1,        ``ehn_fifo``, WIDTH = 3,        no write when full, no read when empty,
+fifo_d3,        DEPTH = 1, 3 and 4              count bounds, flags, count step
+fifo_d4                                         (``ehn_fifo_chk``); output valid and data
+                                                held while stalled (``ehn_hs_chk``); against
+                                                a queue in the checker: valid exactly when a
+                                                word is held, output the oldest word, ready
+                                                exactly when fewer than DEPTH are held
+                                                (``ehn_queue_chk``); one-hot read and write
+                                                pointers (``ehn_onehot_chk``)
+skid            ``ehn_skid``, WIDTH = 3         ``ehn_hs_chk`` on the output and
+                                                ``ehn_queue_chk`` with DEPTH 2 (full
+                                                throughput: ready whenever fewer than two
+                                                words are held)
+ing_crd         ``ehn_ing_crd``, N_CCP = 2,     the invariants of ``ehn_ing_crd_chk``
+                REQ_ENTRIES = 14 (edge-pair)    (entries counted at most REQ_ENTRIES, pool
+                                                count equals the ports' use above their
+                                                reservation and at most the pool, no counter
+                                                wraps, unused credits at most CRD_OUT_MAX,
+                                                no decrement at zero, offer and grant
+                                                one-hot and apart, a grant only to a port
+                                                with a retried request of its class), under
+                                                the ingress rules of ``doc/units/ingress.rst``
+                                                as assumptions (``ehn_ing_crd_fv.sv``); the
+                                                credit arbiter's (``ehn_wrr_arb``) checkers
+==============  ==============================  ==========================================
+
+__FORMAL_RESULTS__
+
 Deliberate test bugs
 --------------------
 
-The rows below are deliberate test bugs (mutants): each is a one-line change applied to a copy
-of the repository (``rsync -a --exclude build --exclude .git`` of the tree into a scratch
-folder, then the line edited), never committed as RTL and never a switch in the product. Each
-copy ran ``build/venv/bin/python dv/run.py --config edge-pair --test <test>`` for the most
-relevant test (the test named first in its row's result), then the whole edge-pair suite
-(``build/venv/bin/python dv/run.py --config edge-pair``), from inside the copy, with every
-test's fixed seed; an unchanged copy passed all ten edge-pair tests with the suite command.
-A build error or a wall-clock time-out would not count as a kill (none occurred); the
-testbench's cycle watchdog does. soc-cluster was not run with these bugs.
+The rows of ``dv/mutants/deliberate_test_bugs.csv`` (below) are deliberate test bugs
+(mutants): one-line RTL faults that are applied to a copy of the tree only, never committed
+as RTL and never a switch in the product. They replace the table of an earlier revision,
+whose lines later revisions had rewritten.
 
-.. list-table::
+Draw. ``dv/mutants/candidates.sh`` lists every statement line of ``rtl/`` (an assignment or
+a condition) outside the technology wrappers, comments, reset values, reset branches and
+generate conditions (3,364 lines at the draw). The lines were drawn once, in the order of::
+
+   dv/mutants/candidates.sh | shuf --random-source=<(openssl enc -aes-256-ctr \
+     -pass pass:ermine-hn-mutants -nosalt </dev/zero 2>/dev/null)
+
+taking each line from the top (column ``draw`` is its place in that order) and writing one
+fault on it, until 15 control lines (valid, ready, state, select, count, enable, fault
+events) and 15 datapath lines (data, address, index, parity, poison fields) were held. Skipped
+lines of the draw: 6 (``rtl/tracker/ehn_trk_out.v``, the first line of a multi-line
+concatenation, with no expression on it) and 30 to 39, 41 and 42 (control lines drawn after
+the 15 control rows were held). Every row's line is elaborated in edge-pair, the smallest
+configuration, so every row runs there.
+
+Run (``make mutants``, ``dv/mutants/run_mutants.py``): the tree is copied (no ``.git``, no
+``build``) to ``build/mutants/edge-pair/tree``; there each row's old text, an expression of
+the drawn line, is replaced by ``(ehn_mut_<id> ? (new) : (old))``, with the register
+``ehn_mut_<id>`` set at time 0 from the plusarg ``+ehn_mut_<id>`` (read only in the copy).
+The copy's simulator is built once with the product's build options (its own
+``dv/run.py``); every test named in the table first runs unmutated and must pass; then each
+row runs its test with its plusarg and the test's fixed seed, two at a time. A failing test
+(scoreboard, checker assertion or the testbench's cycle watchdog) kills the row; a build
+error fails the whole target and kills nothing; there is no wall-clock limit. The drawn
+line is found by its text (column ``text``), the nearest occurrence to the drawn line number
+if there are several; a row whose line or old text is no longer in its file fails the
+target loudly and must be redrawn with the same command, taking the next lines of the
+order. The target fails when a row survives without a waiver (column ``result`` starting
+``waived:``, at most two), or when a row's test fails unmutated.
+
+__MUT_RESULTS__
+
+.. csv-table:: Deliberate test bugs (mutants)
+   :file: ../dv/mutants/deliberate_test_bugs.csv
    :header-rows: 1
-   :widths: 3 12 16 22 22 7 30
-
-   * - #
-     - Unit
-     - File and line
-     - Old text
-     - New text
-     - Kind
-     - Result (edge-pair)
-   * - 1
-     - memory interface, W channel (beats 0 and 1 exchanged)
-     - ``rtl/memif/ehn_memif_wch.v:220``
-     - ``wch_w_beat_q ? wch_data[EHN_LINE_W-1:EHN_BEAT_W] : wch_data[EHN_BEAT_W-1:0];``
-       (right-hand side of ``mem_wdata_o``)
-     - ``wch_w_beat_q ? wch_data[EHN_BEAT_W-1:0] : wch_data[EHN_LINE_W-1:EHN_BEAT_W];``
-     - datapath
-     - Caught by write_back: scoreboard "memory port 0 AWID 0 (PutM port 0 txnid 1 row PM1):
-       written data differs". Also random_mix, rc_getv_putv, read_after_write_back,
-       reset_traffic.
-   * - 2
-     - memory interface, read return (forwarded line: beats 0 and 1 exchanged)
-     - ``rtl/memif/ehn_memif_rret.v:194``
-     - ``rr_ent_beat = rr_f_go ? rr_f_mid_q : rr_r_mid_q;``
-     - ``rr_ent_beat = rr_f_go ? !rr_f_mid_q : rr_r_mid_q;``
-     - datapath
-     - Caught by read_after_write_back: scoreboard "row GS1: data delivered differs from the
-       memory image". Also random_mix, reset_traffic.
-   * - 3
-     - tracker entries (COMP_ACK of port 0 ignored)
-     - ``rtl/tracker/ehn_trk_entry.v:229``
-     - ``for (ccp_i = 0; ccp_i < N_CCP; ccp_i = ccp_i + 1) begin``
-     - ``for (ccp_i = 1; ccp_i < N_CCP; ccp_i = ccp_i + 1) begin``
-     - control
-     - read_miss passed. Caught by write_back: watchdog (no transaction completed for 22,161
-       cycles; the PutM waits behind the GetM entry that never frees). Also
-       mem_read_error, random_mix, read_after_write_back, reset_traffic (watchdog).
-   * - 4
-     - protocol engine, directory update (owner off by one)
-     - ``rtl/protocol/ehn_pe.v:354``
-     - ``PE_OWN_REQ:  pe_nowner_s0 = pe_req_port_s0;``
-     - ``PE_OWN_REQ:  pe_nowner_s0 = pe_req_port_s0 + 1'b1;``
-     - control
-     - Caught by write_back: scoreboard "memory write never seen (PutM port 0 txnid 1 row
-       PM1)" (the PutM was taken as stale). Also read_after_write_back, random_mix,
-       reset_traffic (watchdog: a later request of the line is never answered).
-   * - 5
-     - protocol engine, action (GRANT_E given as GRANT_S)
-     - ``rtl/protocol/ehn_pe.v:434``
-     - ``pe_grant_s0  = pe_a_grant_s0;``
-     - ``pe_grant_s0  = (pe_a_grant_s0 == GRANT_E) ? GRANT_S : pe_a_grant_s0;``
-     - control
-     - Caught by read_miss: scoreboard "row GS1: grant: expected E, observed S". Also
-       ar_latency_idle, mem_read_error, random_mix, read_after_write_back, reset_traffic.
-   * - 6
-     - memory interface, write-back buffer (a read does not see a buffered write before its
-       B)
-     - ``rtl/memif/ehn_memif_wbb.v:230``
-     - ``wbb_valid_q[ent] && wbb_newest_q[ent] && (line_q == rd_line_i);``
-     - ``wbb_valid_q[ent] && wbb_newest_q[ent] && wbb_bdone_q[ent] && (line_q == rd_line_i);``
-     - control
-     - read_after_write_back passed: the memory agent stores a write at its last W beat,
-       long before its B, so a read that misses the buffer still gets the written data
-       unless it overtakes the W beats (reasoned, not traced). Caught by random_mix:
-       scoreboard "row GM1: data delivered differs from the memory image"; also
-       reset_traffic (row GV1).
-   * - 7
-     - direct transfer (DAT control parity without the beat index)
-     - ``rtl/dtx/ehn_dtx.v:282``
-     - ``s1_beat_q,``
-     - ``1'b0,``
-     - datapath
-     - Caught by read_miss: assertion ``ccp_ctrl_parity`` of ``ehn_ccp_link_chk`` on
-       ``g_ccp[0].u_hdat`` ("control parity error"). Every test with DATA fails (8 of 10).
-   * - 8
-     - tracker allocation (same-line request not parked)
-     - ``rtl/tracker/ehn_trk_alloc.v:189``
-     - ``hz_vec        = cam_match_q & ent_valid_i & ~ent_free_i;``
-     - ``hz_vec        = cam_match_q & ent_valid_i & ent_free_i;``
-     - control
-     - Survived: random_mix passed, and so did the other nine tests. A measurement copy
-       (a ``$display`` on the T2 match) found that no request of the edge-pair suite meets
-       a valid entry of its own line in T2 after reset (agent rules: one request per line
-       per port, ports on disjoint lines). Needs a test with two requests to one line in
-       the tracker at once.
-   * - 9
-     - snoop filter, tag compare (tag bit 0 ignored)
-     - ``rtl/snoop_filter/ehn_sf_match.v:70``
-     - ``(ent_tag == tag_i);``
-     - ``(ent_tag[TAG_W-1:1] == tag_i[TAG_W-1:1]);``
-     - datapath
-     - Survived the first suite (at most one line in any set). Caught by set_pressure
-       (added for it; edge-pair, seed 2611): port 0's client reports "Fwd-GetS to a client
-       in I for line 0x500001fc0 at cycle 453" (the RC port's GetV of line 1 of set 63 met
-       the way of line 0, held by port 0), then the cycle watchdog (no completion for 21,948
-       cycles). In soc-cluster (same seed): Fwd-GetM or Fwd-GetS to a client in I for line 1
-       of sets 0, 1367, 1029, 2047 and 682, then the watchdog. Only set_pressure was run
-       with this bug.
-   * - 10
-     - register block (write to a read-only register not refused)
-     - ``rtl/regs/ehn_regs_core.v:203``
-     - ``rq_err = !a_known || (rq_write && a_ro);``
-     - ``rq_err = !a_known;``
-     - control
-     - Caught by reg_access: the APB host's "PSLVERR expected not detected!" on the write to
-       HN_ID. The other nine tests pass.
-   * - 11
-     - ingress write-data slots (beat 1 byte enables taken from beat 0)
-     - ``rtl/ingress/ehn_ing_wdata.v:283``
-     - ``= {hi_be_q, lo_be_q};``
-     - ``= {lo_be_q, lo_be_q};``
-     - datapath
-     - Caught by rc_getv_putv: scoreboard "(PutV port 1 txnid 1 row PV1): write strobes miss
-       bytes the row writes". Also random_mix, reset_traffic. PutM (all bytes enabled) is
-       not affected.
-   * - 12
-     - ingress RSP output (parity over the queue input, not its head)
-     - ``rtl/ingress/ehn_ccp_rsp_out.v:105``
-     - ``.data_i(q_out),``
-     - ``.data_i(rspo_in_data),``
-     - datapath
-     - read_miss passed (its answer is on DAT; no RSP message). Caught by random_mix:
-       assertion ``ccp_ctrl_parity`` on ``g_ccp[1].u_hrsp`` ("control parity error");
-       also reset_traffic.
-
-Row 6 again, with the memory agent that makes a write visible only at its B (same copy
-procedure, edge-pair, ``--test read_after_write_back``): caught by read_after_write_back,
-scoreboard "row GS1: data delivered differs from the memory image" for both lines read
-before their B. The other rows were not re-run with that agent.
-
-Survivors of the first suite: rows 8 and 9 (row 9 is now caught by set_pressure). Both are caught below the top level (the tracker and snoop-filter
-unit tests in ``dv/tests/unit``: ``tb_chain`` reports "no lk_kill_o in T2" for row 8,
-``tb_sf_plru`` reports "rs_hit_o 1, model miss" for row 9; both pass on the unchanged
-copy), but no top-level test reaches them. Directed tests that missed the bug they aim at:
-read_miss (rows 3 and 12: it does not check that the entry frees after COMP_ACK, and no RSP
-message is sent in it) and read_after_write_back (row 6: see its row).

@@ -2,7 +2,7 @@
 """Ermine-HN top-level test runner (cocotb + pyuvm on Verilator).
 
   build/venv/bin/python dv/run.py [--config NAME]... [--test NAME]... [--seed N] [--jobs N]
-                                  [--list]
+                                  [--list] [--coverage]
 
 With no --config every shipped configuration runs (rtl/top/configs/*.f). Each
 configuration's simulator is built once, in build/sim/<config>/, from rtl/ehn_top.f,
@@ -23,6 +23,13 @@ fail the run; a listed test that passes prints a notice; any other failure, a bu
 a crash, a missing results file, a failing pure-Python test or zero tests run makes the exit
 status non-zero. Every METRIC line a test emits is printed at the end, one per line, and so
 is the run's wall-clock time.
+
+--coverage builds with Verilator's line and branch coverage (--coverage-line) and the
+checkers' cover properties (--coverage-user), adds the port cover points of
+dv/coverage/ehn_top_cover.sv, and each simulation writes its counts to
+build/sim/<config>/<test>/coverage.dat (a stale file is removed before the run; a run that
+leaves none fails). The build folder records the coverage flag in build_flags.txt, so that
+make coverage can refuse data from a build without it.
 """
 
 import argparse
@@ -58,6 +65,10 @@ BUILD_ARGS = ["--assert", "--x-assign", "unique", "--x-initial", "unique", "-O3"
 # Warnings are the lint target's to fail on; here each one is printed after the build
 # (WARNING lines below), never dropped.
 PLUSARGS = ["+verilator+rand+reset+2"]
+COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
+# functional cover points at the ports of ehn_top, compiled into coverage builds only
+COVER_SV = ROOT / "dv" / "coverage" / "ehn_top_cover.sv"
+COVERAGE_DAT = "coverage.dat"
 
 
 # ---------------------------------------------------------------------------
@@ -182,7 +193,7 @@ def schedule(cases, durations):
 # ---------------------------------------------------------------------------
 # Build and run
 # ---------------------------------------------------------------------------
-def build(config):
+def build(config, coverage=False):
     """Build one configuration's simulator in build/sim/<config>/; raises on a build error."""
     from cocotb_tools.runner import get_runner
 
@@ -199,11 +210,20 @@ def build(config):
     else:
         print(f"NOTICE: {ASSERT_F.relative_to(ROOT)} is absent: this build has no bound "
               f"protocol checkers", flush=True)
+    if coverage:
+        if not COVER_SV.is_file():
+            raise RuntimeError(f"coverage build of {config}: {COVER_SV} is missing")
+        srcs.append(str(COVER_SV))
     srcs.append(str(WRAPPER))
     runner = get_runner("verilator")
+    cov_args = COVERAGE_ARGS if coverage else []
+    flags = build_dir / "build_flags.txt"
+    if flags.exists():
+        flags.unlink()
     try:
         runner.build(sources=srcs, includes=sorted(set(incs)), hdl_toplevel=HDL_TOP,
-                     build_args=BUILD_ARGS + ["-f", str(CONFIG_DIR / f"{config}.f")],
+                     build_args=BUILD_ARGS + cov_args +
+                     ["-f", str(CONFIG_DIR / f"{config}.f")],
                      build_dir=build_dir, timescale=("1ns", "1ps"),
                      log_file=build_dir / "build.log")
     except BaseException as exc:  # SystemExit from the runner, CalledProcessError, ...
@@ -212,10 +232,11 @@ def build(config):
     for ln in (build_dir / "build.log").read_text(errors="replace").splitlines():
         if ln.startswith("%Warning"):
             print(f"WARNING (build {config}): {ln}", flush=True)
+    flags.write_text(" ".join(BUILD_ARGS + cov_args) + "\n")
     return runner
 
 
-def run_case(runner, case, seed):
+def run_case(runner, case, seed, coverage=False):
     """One test in its own simulation: {'result', 'metrics', 'why', 'secs'}.
 
     `runner` is the configuration's built runner. Each call runs a shallow copy of it (the
@@ -229,16 +250,18 @@ def run_case(runner, case, seed):
     xml = test_dir / "results.xml"
     metrics_file = test_dir / "metrics.txt"
     log = test_dir / "sim.log"
-    for f in (xml, metrics_file):
+    cov_dat = test_dir / COVERAGE_DAT
+    for f in (xml, metrics_file, cov_dat):
         if f.exists():
             f.unlink()
+    cov_plus = [f"+verilator+coverage+file+{cov_dat}"] if coverage else []
     t0 = time.monotonic()
     exit_code = 0
     try:
         copy.copy(runner).test(
             test_module=f"dv.tests.top.test_{name}", hdl_toplevel=HDL_TOP,
             build_dir=build_dir, test_dir=test_dir, results_xml=str(xml), seed=seed,
-            plusargs=PLUSARGS + [f"+verilator+seed+{seed}"],
+            plusargs=PLUSARGS + [f"+verilator+seed+{seed}"] + cov_plus,
             extra_env={"EHN_CONFIG": config, "EHN_METRICS_FILE": str(metrics_file),
                        "EHN_SEED": str(seed), "PYTHONPATH": str(ROOT)},
             log_file=log)
@@ -258,6 +281,9 @@ def run_case(runner, case, seed):
         why = "zero tests ran" if tests == 0 else (msg.strip()[:3000] or
                                                     f"simulator exit {exit_code}")
         out["why"] = f"{why}\nlog {log}"
+        return out
+    if coverage and not cov_dat.is_file():
+        out["why"] = f"coverage build, but the run wrote no {cov_dat}\nlog {log}"
         return out
     out["result"] = "pass"
     return out
@@ -307,6 +333,9 @@ def main(argv=None):
     ap.add_argument("--jobs", type=int, default=os.cpu_count() or 1,
                     help="simulations at a time (default: os.cpu_count())")
     ap.add_argument("--list", action="store_true", help="list the tests and exit")
+    ap.add_argument("--coverage", action="store_true",
+                    help="build with line, branch and cover-property coverage; each run "
+                         "writes build/sim/<config>/<test>/coverage.dat")
     args = ap.parse_args(argv)
     t_start = time.monotonic()
     configs = args.config or shipped_configs()
@@ -339,7 +368,7 @@ def main(argv=None):
     build_err = {}
     with ThreadPoolExecutor(max_workers=len(configs)) as builders, \
             ThreadPoolExecutor(max_workers=jobs) as sims:
-        pending = {builders.submit(build, c): c for c in configs}
+        pending = {builders.submit(build, c, args.coverage): c for c in configs}
         running = {}
         for fut in as_completed(pending):
             config = pending[fut]
@@ -353,7 +382,8 @@ def main(argv=None):
                   f"tests, {jobs} at a time", flush=True)
             mine = [c for c in cases if c.startswith(f"{config}::")]
             for case in schedule(mine, _durations(config)):
-                running[sims.submit(run_case, runner, case, seeds[case])] = case
+                running[sims.submit(run_case, runner, case, seeds[case],
+                                    args.coverage)] = case
         for fut in as_completed(running):
             case = running[fut]
             try:

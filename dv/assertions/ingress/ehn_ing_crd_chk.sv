@@ -119,11 +119,11 @@ module ehn_ing_crd_chk #(
   else $error("ehn_ing_crd_chk: a port's entry count decremented at zero");
 
   crd_offer_onehot :
-  assert property (@(posedge clk) chk_off || $onehot0(offer_i))
+  assert property (@(posedge clk) chk_off || ((offer_i & (offer_i - 1'b1)) == {N_CCP{1'b0}}))
   else $error("ehn_ing_crd_chk: admission offer not one-hot");
 
   crd_gnt_onehot :
-  assert property (@(posedge clk) chk_off || $onehot0(gnt_d))
+  assert property (@(posedge clk) chk_off || ((gnt_d & (gnt_d - 1'b1)) == {N_CCP{1'b0}}))
   else $error("ehn_ing_crd_chk: credit grant not one-hot");
 
   crd_offer_gnt_apart :

@@ -1,0 +1,140 @@
+// ehn_blocks_tb: Verilator bench of the small control blocks proved in blocks.sby. It drives
+// ehn_rr_arb, ehn_wrr_arb, ehn_fifo and ehn_skid with random requests, weights, takes and
+// valid/ready traffic (producers hold valid and data until ready, as the channel rules
+// require), and resets them once under traffic. The checkers of dv/assertions/common are bound
+// to them (ehn_common_bind.sv, ehn_blocks_bind.sv) and run as concurrent SVA; a failing
+// assertion stops the simulation with an error. Seed: +verilator+seed+N; length: CYCLES.
+// Run by make formal-blocks (Verilator --binary --assert).
+
+module ehn_blocks_tb;
+  localparam CYCLES = 40000;
+  localparam W = 3;
+
+  reg     clk = 1'b0;
+  reg     rst_n = 1'b0;
+  integer cyc = 0;
+
+  always #1 clk = !clk;
+
+  // Arbiters: random requests, takes and weights (weights change rarely, as register writes).
+  reg  [4:0] rr_req;
+  reg        rr_take;
+  wire [4:0] rr_gnt;
+  wire [2:0] rr_idx;
+  reg  [2:0] wrr_req;
+  reg  [5:0] wrr_weight;
+  reg        wrr_take;
+  wire [2:0] wrr_gnt;
+  wire [1:0] wrr_idx;
+
+  ehn_rr_arb #(
+    .N(5)
+  ) u_rr (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .req_i    (rr_req),
+    .take_i   (rr_take),
+    .gnt_o    (rr_gnt),
+    .gnt_idx_o(rr_idx)
+  );
+
+  ehn_wrr_arb #(
+    .N       (3),
+    .WEIGHT_W(2)
+  ) u_wrr (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .req_i    (wrr_req),
+    .weight_i (wrr_weight),
+    .take_i   (wrr_take),
+    .gnt_o    (wrr_gnt),
+    .gnt_idx_o(wrr_idx)
+  );
+
+  // Queues: a producer that holds valid and data until ready, a consumer with random ready.
+  reg          fifo_in_valid;
+  reg  [W-1:0] fifo_in_data;
+  wire         fifo_in_ready;
+  wire         fifo_out_valid;
+  reg          fifo_out_ready;
+  wire [W-1:0] fifo_out_data;
+  wire [  1:0] fifo_count;
+  reg          skid_in_valid;
+  reg  [W-1:0] skid_in_data;
+  wire         skid_in_ready;
+  wire         skid_out_valid;
+  reg          skid_out_ready;
+  wire [W-1:0] skid_out_data;
+
+  ehn_fifo #(
+    .WIDTH(W),
+    .DEPTH(3)
+  ) u_fifo (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .in_valid_i (fifo_in_valid),
+    .in_ready_o (fifo_in_ready),
+    .in_data_i  (fifo_in_data),
+    .out_valid_o(fifo_out_valid),
+    .out_ready_i(fifo_out_ready),
+    .out_data_o (fifo_out_data),
+    .count_o    (fifo_count)
+  );
+
+  ehn_skid #(
+    .WIDTH(W)
+  ) u_skid (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .in_valid_i (skid_in_valid),
+    .in_ready_o (skid_in_ready),
+    .in_data_i  (skid_in_data),
+    .out_valid_o(skid_out_valid),
+    .out_ready_i(skid_out_ready),
+    .out_data_o (skid_out_data)
+  );
+
+  // Stimulus, changed after each rising edge. Reset is low for the first 3 cycles and again
+  // for 2 cycles at CYCLES/2 (reset under traffic).
+  always @(posedge clk) begin
+    cyc      <= cyc + 1;
+    rst_n    <= !((cyc < 3) || ((cyc >= CYCLES / 2) && (cyc < CYCLES / 2 + 2)));
+    // Requesters mostly keep asking (long waits), sometimes drop out.
+    rr_req   <= ($urandom_range(0, 3) == 0) ? 5'($urandom) : (rr_req | 5'($urandom));
+    rr_take  <= $urandom_range(0, 3) != 0;
+    wrr_req  <= ($urandom_range(0, 3) == 0) ? 3'($urandom) : (wrr_req | 3'($urandom));
+    wrr_take <= $urandom_range(0, 3) != 0;
+    if ((cyc < 3) || ($urandom_range(0, 999) == 0)) begin
+      wrr_weight <= 6'($urandom);
+    end
+    if (!fifo_in_valid || fifo_in_ready) begin
+      fifo_in_valid <= $urandom_range(0, 2) != 0;
+      fifo_in_data  <= W'($urandom);
+    end
+    fifo_out_ready <= $urandom_range(0, 2) != 0;
+    if (!skid_in_valid || skid_in_ready) begin
+      skid_in_valid <= $urandom_range(0, 2) != 0;
+      skid_in_data  <= W'($urandom);
+    end
+    skid_out_ready <= $urandom_range(0, 2) != 0;
+    if (cyc == CYCLES) begin
+      $display("ehn_blocks_tb: %0d cycles done", CYCLES);
+      $finish;
+    end
+  end
+
+  initial begin
+    rr_req         = 5'd0;
+    rr_take        = 1'b0;
+    wrr_req        = 3'd0;
+    wrr_take       = 1'b0;
+    wrr_weight     = 6'd0;
+    fifo_in_valid  = 1'b0;
+    fifo_in_data   = {W{1'b0}};
+    fifo_out_ready = 1'b0;
+    skid_in_valid  = 1'b0;
+    skid_in_data   = {W{1'b0}};
+    skid_out_ready = 1'b0;
+  end
+
+endmodule
