@@ -17,7 +17,8 @@ cover_points_hit (target: all). A missed target fails unless README.md lists it 
 
 Fails (non-zero exit) on: a configuration whose simulator was not built with coverage
 (build/sim/<config>/build_flags.txt), a test without its coverage.dat or with one older than
-the build, an unparsed line in a data file, an exclusion without a reason or matching no
+the build (the figures are then printed over the tests that have data, and the target
+fails), an unparsed line in a data file, an exclusion without a reason or matching no
 point, a cover point of the table missing from the data, or a missed target.
 """
 
@@ -69,7 +70,8 @@ def fail(msg):
 
 
 def data_files(config):
-    """The coverage.dat of every top-level test of `config`; raises on missing data."""
+    """(coverage.dat files present, tests without one) of `config`'s current build; raises
+    when the build is not a coverage build."""
     build_dir = SIM_DIR / config
     flags = build_dir / "build_flags.txt"
     if not flags.is_file() or "--coverage-line" not in flags.read_text():
@@ -83,10 +85,7 @@ def data_files(config):
             missing.append(test)
         else:
             files.append(dat)
-    if missing:
-        raise RuntimeError(f"{config}: {len(missing)} tests have no coverage data from this "
-                           f"build: {', '.join(missing)}")
-    return files
+    return files, missing
 
 
 def read_points(path):
@@ -136,14 +135,22 @@ def main(argv=None):
     ap.add_argument("--check-data", action="store_true",
                     help="only check that every test's data of this build is there")
     args = ap.parse_args(argv)
+    files, missing = [], []
     try:
-        files = [f for c in args.config for f in data_files(c)]
+        for c in args.config:
+            have, lack = data_files(c)
+            files += have
+            missing += [f"{c}::{t}" for t in lack]
         excl = read_exclusions()
     except RuntimeError as exc:
         return fail(exc)
     if args.check_data:
+        if missing:
+            return fail(f"{len(missing)} tests have no coverage data from the current build")
         print(f"coverage data complete: {len(files)} files")
         return 0
+    if not files:
+        return fail("no coverage data at all")
     OUT.mkdir(parents=True, exist_ok=True)
     merged = OUT / "merged.dat"
     cmd = ["verilator_coverage", "--write", str(merged)] + [str(f) for f in files]
@@ -157,6 +164,9 @@ def main(argv=None):
         return fail(exc)
     print(f"== coverage of {len(files)} test runs ({', '.join(args.config)}), merged in "
           f"{merged.relative_to(ROOT)}")
+    if missing:
+        print(f"FAIL: {len(missing)} tests have no coverage data from the current build; the "
+              f"figures below are of the {len(files)} that have: {', '.join(missing)}")
 
     # Line and branch points of the RTL, less the exclusions.
     used = [0] * len(excl)
@@ -174,7 +184,7 @@ def main(argv=None):
         tot = per_unit.setdefault(unit, {"line": [0, 0], "branch": [0, 0]})
         tot[kind][0] += count > 0
         tot[kind][1] += 1
-    status = 0
+    status = 1 if missing else 0
     known = known_metrics()
     for i, n in enumerate(used):
         if n == 0:

@@ -6,8 +6,10 @@
 // (one port per cycle, only with the admission flag of its class set), a RETRY (only with that
 // flag clear), or a credited request taken or dropped (only while the client holds a credit of
 // its class). A tracker free event names a port with a request in the tracker (or the I/O
-// bridge). A client has at most 64 transactions at the home (its txnid space): in the tracker,
-// retried and credited. Reset is held low in the first cycle; every other input is free.
+// bridge). A client has at most CLIENT_TXNS transactions at the home, in the tracker, retried
+// and credited: 8 here, fewer than the 64 of its txnid space so that the proof converges, and
+// more than REQ_ENTRIES / N_CCP, so that the ports together can fill every entry and the pool.
+// Reset is held low in the first cycle; every other input is free.
 
 module ehn_ing_crd_fv (
   clk,
@@ -31,8 +33,10 @@ module ehn_ing_crd_fv (
   parameter N_CCP = 2;
   parameter REQ_ENTRIES = 14;
 
+  parameter CLIENT_TXNS = 8;
+
   localparam TXN_W = CCP_TXN_W + 2;
-  localparam [TXN_W-1:0] TXN_IDS = 1 << CCP_TXN_W;
+  localparam [TXN_W-1:0] TXN_LIM = CLIENT_TXNS;
 
   input wire clk;
   input wire rst_n;
@@ -137,8 +141,8 @@ module ehn_ing_crd_fv (
                        (crd_put_i[port] ? (held_put_q != 0) : (held_get_q != 0)));
       // A free event only for a request in the tracker.
       assume property (@(posedge clk) f_off || !free || (trk_q != 0));
-      // At most 64 transactions of the client at the home.
-      assume property (@(posedge clk) f_off || !(offer_i[port] || rty_i[port]) || (txns < TXN_IDS));
+      // At most CLIENT_TXNS transactions of the client at the home.
+      assume property (@(posedge clk) f_off || !(offer_i[port] || rty_i[port]) || (txns < TXN_LIM));
     end
   endgenerate
 
