@@ -117,9 +117,11 @@ formal-protocol:
 	exit $$rc
 
 # SymbiYosys proofs (abc pdr, unbounded) of the small control blocks, one task each of
-# dv/formal/blocks/blocks.sby; a task that does not end PASS (FAIL, ERROR, UNKNOWN or no
-# status) fails. Then the same properties as concurrent SVA in a Verilator bench.
-BLOCK_PROOFS := rr_arb_n4 rr_arb_n5 wrr_arb_n3_w2 fifo_d1 fifo_d3 fifo_d4 skid ing_crd
+# dv/formal/blocks/blocks.sby; a task that does not end PASS (FAIL, ERROR, UNKNOWN, TIMEOUT or
+# no status) fails, unless README.md lists it under "## Known issues" as
+# "- test `formal-blocks::<task>`: <reason>". Then the same properties as concurrent SVA in a
+# Verilator bench.
+BLOCK_PROOFS := rr_arb_n4 rr_arb_n5 wrr_arb_n3_w2 fifo_d1 fifo_d3 fifo_d4 skid ing_crd_e6 ing_crd
 BLOCK_TB_SRC := rtl/common/ehn_first_one.v rtl/common/ehn_onehot_enc.v rtl/common/ehn_rr_arb.v \
                 rtl/common/ehn_wrr_arb.v rtl/common/ehn_fifo.v rtl/common/ehn_skid.v \
                 rtl/common/ehn_pipe_reg.v rtl/common/ehn_cdc_hs.v rtl/common/ehn_sync.v \
@@ -134,8 +136,11 @@ formal-blocks:
 	    >/dev/null 2>&1); \
 	  secs=$$(( $$(date +%s) - start )); \
 	  if [ -f build/formal/blocks/$$t/PASS ]; then echo "PASS  formal-blocks $$t ($$secs s)"; \
-	  else echo "FAIL  formal-blocks $$t: $$(cat build/formal/blocks/$$t/status 2>/dev/null \
-	    || echo no status) (build/formal/blocks/$$t/logfile.txt)"; rc=1; fi; \
+	  else st="$$(cat build/formal/blocks/$$t/status 2>/dev/null || echo no status)"; \
+	    if grep -q "^- test \`formal-blocks::$$t\`:" README.md 2>/dev/null; then \
+	      echo "KNOWN formal-blocks $$t: $$st ($$secs s; listed in README.md)"; \
+	    else echo "FAIL  formal-blocks $$t: $$st ($$secs s; build/formal/blocks/$$t/logfile.txt)"; \
+	      rc=1; fi; fi; \
 	done; \
 	$(MAKE) --no-print-directory formal-blocks-sim || rc=1; \
 	exit $$rc

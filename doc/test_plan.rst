@@ -1039,12 +1039,27 @@ below, hit or not (``METRIC cover_points_hit``, target: all). A point counts as 
 any of its instances was hit in any test of the configurations reported. A configuration
 whose data is missing or older than its build runs its top-level tests first (no second
 build when ``make test`` ran before, as in ``.ci/run``); a missing data file, an unparsed
-line, a cover point absent from the data or a missed target fails the target. Exclusions
+line, a cover point absent from the data or a missed target fails the target (a missed
+target is tolerated only while ``README.md`` lists it under "## Known issues" as
+``- metric `<name>`: <reason>``, the same rule as for ``make mutants``). Exclusions
 are in ``lint/coverage_exclusions.txt``, one line and reason each, only for code that cannot
 be reached by design; an entry that matches no point fails. The unit testbenches
 (``dv/tests/unit``) are not built with coverage and are not in the figures.
 
-__COV_RESULTS__
+Measured in this revision (edge-pair only; soc-cluster was not built here): no coverage
+figure. The edge-pair coverage build, started on the shared machine at a load average of 60
+to 70, had not finished compiling when this revision was closed, so no test wrote data and
+``make coverage`` was not run to its end; ``METRIC coverage_line``, ``coverage_branch`` and
+``cover_points_hit`` have no value yet. Cost of the coverage build, measured on that build
+against the build of the mutant copy (built without coverage at the same load; the copy
+also holds the 30 row selects, and the coverage build the cover module and the checkers
+``ehn_arb_fair_chk`` and ``ehn_queue_chk`` added in this revision, so the figures are of both
+differences together): Verilator's C++ output grows from 52.1 MB in 46 files to 69.0 MB in 58
+files (+32 %), its verilation CPU time from 32.8 s to 34.7 s; the mutant copy's build took 3,351 s of
+wall-clock time at that load, the coverage build over 4,300 s. By the size of the C++ (the
+compile is most of the build), the coverage build costs about a third more compile time;
+for soc-cluster, whose plain build takes about 19 minutes in CI, that is an estimate of 6
+more minutes, not measured. The run-time cost per test was not measured.
 
 Functional cover points (``dv/coverage/cover_points.csv``): the ``cov_*`` points are cover
 properties over all ports of ``ehn_top`` in ``ehn_top_cover``; the others are in the
@@ -1739,7 +1754,44 @@ ing_crd         ``ehn_ing_crd``, N_CCP = 2,     the invariants of ``ehn_ing_crd_
                                                 credit arbiter's (``ehn_wrr_arb``) checkers
 ==============  ==============================  ==========================================
 
-__FORMAL_RESULTS__
+Results (run one task at a time on the shared 8-core machine at a load average of 60 to 70;
+times are wall-clock from sby's log):
+
+==============  ==========  ==================  =============================================
+Task            Assertions  Result              Time
+==============  ==========  ==================  =============================================
+rr_arb_n4       8           PASS (proved)       6 s
+rr_arb_n5       9           PASS (proved)       7 s
+wrr_arb_n3_w2   8           PASS (proved)       9 s
+fifo_d1         15          PASS (proved)       5 s
+fifo_d3         15          PASS (proved)       13 s
+fifo_d4         15          PASS (proved)       26 s
+skid            8           PASS (proved)       4 s
+ing_crd_e6      18          TIMEOUT: 12 proved, 900 s
+                            6 undecided
+ing_crd         18          TIMEOUT: 12 proved, 1,500 s (run with a 1,500 s limit before the
+                            6 undecided         600 s limit was set)
+==============  ==========  ==================  =============================================
+
+ing_crd_e6 is the same harness at REQ_ENTRIES = 6 with at most 4 transactions per client (two
+ports can still fill every entry), tried to make the proof converge; it did not. The credit
+counters are therefore not proved: both tasks are undecided, which fails ``make
+formal-blocks`` (a known issue until they are proved or a counterexample is found). A
+bounded check of the ing_crd harness (smtbmc with yices, depth 24) was started by hand and
+stopped at step 18 after 13 minutes, with no assertion failing in steps 0 to 17; it is not
+part of ``make formal`` and is not a pass. The Verilator bench passed 40,000 cycles for each
+of seeds 1 to 3 (``make formal-blocks-sim``, 4 min 15 s with its build).
+
+Deliberate faults of the proofs and the bench (applied to copies, never committed): fixed
+priority in ``ehn_rr_arb`` (mask never moves) failed rr_arb_n4 on ``arb_wait_bound`` of
+requesters 1 to 3 at step 6; one extra take per turn in ``ehn_wrr_arb`` (``>`` for ``>=``)
+failed wrr_arb_n3_w2 on ``arb_wait_bound`` at step 11; ``fifo_full_d`` stuck at 0 failed
+fifo_d3 (abc pdr found the counterexample; sby's witness conversion then stopped with an
+error); a read pointer that never moves failed fifo_d4 on ``queue_order`` at step 4; the skid
+buffer's output always loading from the input failed skid on ``queue_order`` at step 5.
+These five tasks were run on the harness that instantiated the checkers directly, before the
+harness took them from the bind files. The bench built with the fixed-priority arbiter and the
+skid fault stopped at its first assertion (``arb_wait_bound``, requester 3) with exit status 1.
 
 Deliberate test bugs
 --------------------
@@ -1779,7 +1831,16 @@ target loudly and must be redrawn with the same command, taking the next lines o
 order. The target fails when a row survives without a waiver (column ``result`` starting
 ``waived:``, at most two), or when a row's test fails unmutated.
 
-__MUT_RESULTS__
+State when this revision was closed (column ``result``, from
+``build/mutants/edge-pair/results.jsonl``): the mutant copy's build took 3,351 s at a load
+average of 60 to 70 on the shared machine, and each test ran 0.5 to 11 minutes there, so the
+runner had not finished: __MUTCOUNTS__ Every test that ran unmutated in the copy passed
+(atomic_alu, dir_error_mesi, fault_ccp_illegal, fault_mem_resp, fault_sf_uncorr, fault_snp_tmo,
+iob_bursts, iob_order, iob_random, race_evict_mesi, read_miss, share_mesi; the others had not
+run). The three survivors ran against a test that does not reach their line (the reason in
+each row, by reasoning, not traced); each is to be run against the test named there, and
+gets a new test if that one misses it too. ``make mutants`` therefore fails in this revision
+(survivors without waiver, rows not run); nothing is waived.
 
 .. csv-table:: Deliberate test bugs (mutants)
    :file: ../dv/mutants/deliberate_test_bugs.csv

@@ -16,7 +16,11 @@ there, replaces each row's old text with (ehn_mut_<id> ? (new) : (old)), where e
 is a register of that module set at time 0 from the plusarg +ehn_mut_<id>. The copy's
 simulator is built once by the copy's dv/run.py (the product's build options). Each test of
 the table first runs without any plusarg and must pass (the unmutated copy); then each row
-runs its test with its plusarg, with the test's fixed seed. A failing run (scoreboard,
+runs its test with its plusarg, with the test's fixed seed. The runs of one test follow each
+other (they share its run folder); --jobs tests run at a time. Every finished run is written
+to build/mutants/<config>/results.jsonl; with --reuse, a copy made from the same table and
+the same rtl/ (build/mutants/<config>/applied.csv) is kept with its build and its finished
+runs, and only the others run. A failing run (scoreboard,
 assertion, the testbench's cycle watchdog) kills the mutant; a build error fails the whole
 target and kills nothing. There is no wall-clock limit. The target fails when a row's test
 fails unmutated, when a mutant survives without a waiver in the table (column result starting
@@ -27,11 +31,13 @@ tolerated only while README.md lists "- metric `mutants_killed`: <reason>" under
 
 import argparse
 import csv
+import hashlib
 import importlib.util
-import os
+import json
 import re
 import shutil
 import sys
+import threading
 import time
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
@@ -114,6 +120,18 @@ def apply_rows(rows, tree):
         path.write_text("\n".join(lines) + "\n")
 
 
+def stamp_text():
+    """What a copy is made from: each row's fault (id, file, line, old and new text) and a
+    hash of every file under rtl/ (a row's test or result may change without a new copy)."""
+    h = hashlib.sha256()
+    for f in sorted((ROOT / "rtl").rglob("*")):
+        if f.is_file() and "__pycache__" not in f.parts:
+            h.update(str(f.relative_to(ROOT)).encode() + b"\0" + f.read_bytes())
+    faults = "".join(f"{r['id']}|{r['file']}|{r['text']}|{r['old']}|{r['new']}\n"
+                     for r in read_table())
+    return faults + f"# rtl sha256 {h.hexdigest()}\n"
+
+
 def load_runner_module(tree):
     spec = importlib.util.spec_from_file_location("mutant_run", tree / "dv" / "run.py")
     mod = importlib.util.module_from_spec(spec)
@@ -147,6 +165,9 @@ def main(argv=None):
     ap.add_argument("--jobs", type=int, default=2)
     ap.add_argument("--id", action="append", help="run only these rows (repeatable)")
     ap.add_argument("--check", action="store_true", help="only locate every row")
+    ap.add_argument("--reuse", action="store_true",
+                    help="keep the copy, its build and the results it has when the copy was "
+                         "made from this table")
     args = ap.parse_args(argv)
     rows = read_table()
     bad = []
@@ -170,17 +191,25 @@ def main(argv=None):
     t0 = time.monotonic()
     work = ROOT / "build" / "mutants" / args.config
     tree = work / "tree"
+    stamp = work / "applied.csv"
+    journal = work / "results.jsonl"
     work.mkdir(parents=True, exist_ok=True)
-    if tree.exists():
-        shutil.rmtree(tree)
-    shutil.copytree(ROOT, tree, symlinks=True,
-                    ignore=lambda d, names: [n for n in names if n == ".git" or
-                                             (Path(d) == ROOT and n == "build")])
-    (tree / "build").mkdir(exist_ok=True)
-    venv = tree / "build" / "venv"
-    if not venv.exists():
-        venv.symlink_to((ROOT / "build" / "venv").resolve())
-    apply_rows(read_table(), tree)   # every row in the copy; --id selects only the runs
+    reuse = args.reuse and stamp.is_file() and stamp.read_text() == stamp_text()
+    if args.reuse and not reuse:
+        print("NOTICE: no copy made from this table: copying and building again")
+    if not reuse:
+        for f in (stamp, journal):
+            if f.exists():
+                f.unlink()
+        if tree.exists():
+            shutil.rmtree(tree)
+        shutil.copytree(ROOT, tree, symlinks=True,
+                        ignore=lambda d, names: [n for n in names if n == ".git" or
+                                                 (Path(d) == ROOT and n == "build")])
+        (tree / "build").mkdir(exist_ok=True)
+        (tree / "build" / "venv").symlink_to((ROOT / "build" / "venv").resolve())
+        apply_rows(read_table(), tree)   # every row in the copy; --id selects only the runs
+        stamp.write_text(stamp_text())
     run = load_runner_module(tree)
     sys.path.insert(0, str(tree))
     print(f"== building the mutant copy ({args.config}) in {tree}", flush=True)
@@ -198,23 +227,56 @@ def main(argv=None):
         print(f"FAIL: tests named in the table do not exist: {', '.join(missing)}")
         return 1
 
-    def one(test, extra):
+    # Results so far of this copy (a run stopped part-way keeps what it finished): key
+    # "base:<test>" for an unmutated run, "mut:<id>:<test>" for a row.
+    done = {}
+    if journal.is_file():
+        for ln in journal.read_text().splitlines():
+            rec = json.loads(ln)
+            key = rec["key"]
+            if key.startswith("mut:") and key.count(":") == 1:   # written before keys named
+                key = f"{key}:{rec['test']}"                     # the test
+            done[key] = rec
+    lock = threading.Lock()
+
+    def one(key, test, extra):
+        if key in done:
+            return done[key]
         case = f"{args.config}::{test}"
-        return run.run_case(PlusargRunner(runner, extra), case, seeds[test])
+        res = run.run_case(PlusargRunner(runner, extra), case, seeds[test])
+        rec = {"key": key, "test": test, "result": res["result"],
+               "why": first_line(res["why"]), "secs": round(res["secs"])}
+        with lock:
+            with open(journal, "a") as fh:
+                fh.write(json.dumps(rec) + "\n")
+        print(f"{'PASS' if rec['result'] == 'pass' else 'FAIL'}  {key} [{test}] "
+              f"({rec['secs']} s) {rec['why']}", flush=True)
+        return rec
+
+    def per_test(test):
+        """Runs of one test, one after the other (they share its run folder): unmutated
+        first, then each row that names it, if the unmutated run passed."""
+        out = {}
+        base = one(f"base:{test}", test, [])
+        out[f"base:{test}"] = base
+        if base["result"] == "pass":
+            for r in rows:
+                if r["test"] == test:
+                    out[f"mut:{r['id']}"] = one(f"mut:{r['id']}:{test}", test,
+                                                [f"+ehn_mut_{r['id']}"])
+        return out
 
     status = 0
+    res_all = {}
+    order = sorted(tests, key=lambda t: -sum(r["test"] == t for r in rows))
     with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        base = {t: pool.submit(one, t, []) for t in tests}
-        base = {t: f.result() for t, f in base.items()}
-        for t, res in sorted(base.items()):
-            print(f"{'PASS' if res['result'] == 'pass' else 'FAIL'}  unmutated copy {t} "
-                  f"({res['secs']:.0f} s)", flush=True)
-            if res["result"] != "pass":
-                print(f"  {first_line(res['why'])}")
-                status = 1
-        futs = {r["id"]: pool.submit(one, r["test"], [f"+ehn_mut_{r['id']}"]) for r in rows
-                if base[r["test"]]["result"] == "pass"}
-        out = {i: f.result() for i, f in futs.items()}
+        for fut in [pool.submit(per_test, t) for t in order]:
+            res_all.update(fut.result())
+    for t in tests:
+        if res_all[f"base:{t}"]["result"] != "pass":
+            print(f"FAIL  unmutated copy {t}: {res_all[f'base:{t}']['why']}")
+            status = 1
+    out = {k[4:]: v for k, v in res_all.items() if k.startswith("mut:")}
     killed = survived = waived = unwaived = 0
     print("\n== deliberate test bugs")
     for row in rows:
@@ -223,7 +285,7 @@ def main(argv=None):
             verdict = "NOT RUN (its test fails unmutated)"
         elif res["result"] == "fail":
             killed += 1
-            verdict = f"KILLED ({res['secs']:.0f} s): {first_line(res['why'])}"
+            verdict = f"KILLED ({res['secs']} s): {res['why']}"
         elif row["result"].startswith("waived:"):
             waived += 1
             survived += 1
