@@ -1834,12 +1834,14 @@ order. The target fails when a row survives without a waiver (column ``result`` 
 State when this revision was closed (column ``result``, from
 ``build/mutants/edge-pair/results.jsonl``): the mutant copy's build took 3,351 s at a load
 average of 60 to 70 on the shared machine, and each test ran 0.5 to 11 minutes there, so the
-runner had not finished: __MUTCOUNTS__ Every test that ran unmutated in the copy passed
-(atomic_alu, dir_error_mesi, fault_ccp_illegal, fault_mem_resp, fault_sf_uncorr, fault_snp_tmo,
-iob_bursts, iob_order, iob_random, race_evict_mesi, read_miss, share_mesi; the others had not
-run). The three survivors ran against a test that does not reach their line (the reason in
-each row, by reasoning, not traced); each is to be run against the test named there, and
-gets a new test if that one misses it too. ``make mutants`` therefore fails in this revision
+runner had not finished: 29 of the 30 rows had run, 21 killed (rows 2, 3, 4, 5, 7, 8, 9, 10, 12, 13, 14, 15, 19, 20, 21, 23, 24, 25, 26, 27, 30) and 8 survived (rows 1, 6, 11, 16, 18, 22, 28, 29); rows 17 had not run. Every test that ran unmutated in the copy passed
+(atomic_alu, dir_error_mesi, fault_ccp_illegal, fault_mem_resp, fault_sf_uncorr, fault_snp_tmo, iob_bursts, iob_order, iob_random, many_lines_mesi, race_evict_mesi, read_after_write_back, read_miss, reg_access, set_pressure, share_mesi, write_back; the others had not
+run). Rows 1, 16, 18, 22 and 28 survived a test that does not reach their line (the reason in
+each row, by reasoning, not traced) and are to be run against the test named there; row 29
+needs a new test (no test forwards a poisoned line); rows 6 and 11 were not analysed. Rows
+15, 20 and 25 are counted as killed on cocotb's message that the simulator stopped before the
+test ended (a bound checker's failing assertion stops it); which assertion stopped it was not
+read from the logs. ``make mutants`` therefore fails in this revision
 (survivors without waiver, rows not run); nothing is waived.
 
 .. csv-table:: Deliberate test bugs (mutants)
