@@ -1831,18 +1831,20 @@ target loudly and must be redrawn with the same command, taking the next lines o
 order. The target fails when a row survives without a waiver (column ``result`` starting
 ``waived:``, at most two), or when a row's test fails unmutated.
 
-State when this revision was closed (column ``result``, from
-``build/mutants/edge-pair/results.jsonl``): the mutant copy's build took 3,351 s at a load
-average of 60 to 70 on the shared machine, and each test ran 0.5 to 11 minutes there, so the
-runner had not finished: 29 of the 30 rows had run, 21 killed (rows 2, 3, 4, 5, 7, 8, 9, 10, 12, 13, 14, 15, 19, 20, 21, 23, 24, 25, 26, 27, 30) and 8 survived (rows 1, 6, 11, 16, 18, 22, 28, 29); rows 17 had not run. Every test that ran unmutated in the copy passed
-(atomic_alu, dir_error_mesi, fault_ccp_illegal, fault_mem_resp, fault_sf_uncorr, fault_snp_tmo, iob_bursts, iob_order, iob_random, many_lines_mesi, race_evict_mesi, read_after_write_back, read_miss, reg_access, set_pressure, share_mesi, write_back; the others had not
-run). Rows 1, 16, 18, 22 and 28 survived a test that does not reach their line (the reason in
+Results (column ``result``, from ``build/mutants/edge-pair/results.jsonl``): the mutant
+copy's build took 3,351 s at a load average of 60 to 70 on the shared machine, and each test
+ran 0.3 to 11 minutes there (the first runner, which would have run two rows of one test in
+one folder at once, was stopped during its unmutated runs and the fixed runner started with
+``--reuse`` on the same copy and build; the ten unmutated runs already finished were taken
+over from their results files): all
+30 rows ran, 21 killed (rows 2, 3, 4, 5, 7, 8, 9, 10, 12, 13, 14, 15, 19, 20, 21, 23, 24, 25, 26, 27, 30) and 9 survived (rows 1, 6, 11, 16, 17, 18, 22, 28, 29): ``METRIC mutants_killed 21 of 30 run target >=28 MISSED``, ``METRIC mutants_waived 0``; the rows took 2,534 s of wall-clock time with the copy already built. Every test that ran unmutated in the copy passed
+(atomic_alu, dir_error_mesi, fault_ccp_illegal, fault_mem_resp, fault_sf_uncorr, fault_snp_tmo, iob_bursts, iob_order, iob_random, many_lines_mesi, race_evict_mesi, read_after_write_back, read_miss, reg_access, set_pressure, share_mesi, write_back: every test of the table). Rows 1, 16, 18, 22 and 28 survived a test that does not reach their line (the reason in
 each row, by reasoning, not traced) and are to be run against the test named there; row 29
-needs a new test (no test forwards a poisoned line); rows 6 and 11 were not analysed. Rows
+needs a new test (no test forwards a poisoned line); rows 6, 11 and 17 were not analysed. Rows
 15, 20 and 25 are counted as killed on cocotb's message that the simulator stopped before the
 test ended (a bound checker's failing assertion stops it); which assertion stopped it was not
 read from the logs. ``make mutants`` therefore fails in this revision
-(survivors without waiver, rows not run); nothing is waived.
+(survivors without waiver); nothing is waived.
 
 .. csv-table:: Deliberate test bugs (mutants)
    :file: ../dv/mutants/deliberate_test_bugs.csv
