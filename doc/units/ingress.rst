@@ -59,10 +59,7 @@ Name               Value                                        soc-cluster  edg
 =================  ===========================================  ===========  =========
 ``RSV_PORT``       max(1, REQ_ENTRIES / (4 * N_CCP)): entries     3            1
                    reserved per port
-``RSV_IO``         RSV_PORT: entries reserved for the I/O       3            1
-                   bridge's requester
-``SHR``            REQ_ENTRIES - N_CCP * RSV_PORT - RSV_IO:     97           11
-                   shared pool
+``SHR``            REQ_ENTRIES - N_CCP * RSV_PORT: shared pool    100          12
 ``RSV_PUT``        max(1, REQ_ENTRIES / 32): last pool entries    3            1
                    that only Put-class requests take
 =================  ===========================================  ===========  =========
@@ -70,8 +67,8 @@ Name               Value                                        soc-cluster  edg
 (REQ_ENTRIES = 124 in soc-cluster and 14 in edge-pair: the tracker keeps max(2, TRK_DEPTH / 32)
 entries for victim lines; ``ehn_top`` computes ``TRK_REQ_ENTRIES`` with the tracker's formula.
 The values follow REQ_ENTRIES.) Each module checks its parameters at elaboration;
-``ehn_ing_crd`` requires ``SHR >= RSV_PUT + 1``, so TRK_DEPTH must leave at least ``N_CCP + 3``
-request entries (with RSV_PORT = RSV_IO = 1). Fixed
+``ehn_ing_crd`` requires ``SHR >= RSV_PUT + 1``, so TRK_DEPTH must leave at least ``N_CCP + 2``
+request entries. Fixed
 sizes (localparams): request queue depth 4 per port, ``CCP_WD_SLOTS`` = 4 write-data slots per
 port, completed-slot queue depth 4, response queues per port: ``CCP_HRSP_Q_DEPTH`` = 4 each for
 the tracker's responses, the relays and the ingress responses.
@@ -288,8 +285,8 @@ Events and their effect on the counters:
 Event                       Effect
 ==========================  ===============================================================
 admission offer (the first  ``cnt[n]`` + 1 (not for a credited request: its credit was
-cycle a head of port n is   counted at the grant); an I/O request: ``cnt_io`` + 1
-offered to the output
+cycle a head of port n is   counted at the grant); the I/O bridge's requests are not
+offered to the output       counted (see below)
 register)
 RETRY of a head             ``rty_get[n]`` or ``rty_put[n]`` + 1
 credit grant to port n      ``cnt[n]`` + 1, ``rty_<class>[n]`` - 1, ``crd_<class>[n]`` + 1
@@ -298,9 +295,8 @@ credited request taken      ``crd_<class>[n]`` - 1
 credited request dropped    ``crd_<class>[n]`` - 1 (the class its received opcode names)
 at ingress                  and the entry is given back: ``rel[n]`` + 1, later ``cnt[n]`` - 1
 tracker free event          ``cnt[src]`` - 1 in the cycle of the event (a register at the
-                            tracker), ``cnt_io`` - 1 for a source with SRC_IO_B set; in a
-                            cycle without one, the lowest port with ``rel[n]`` > 0 gives
-                            one entry back
+                            tracker); in a cycle without one, the lowest port with
+                            ``rel[n]`` > 0 gives one entry back
 ==========================  ===============================================================
 
 Credit grant: a port with retried requests of a class and an entry it may take for that class
@@ -325,27 +321,19 @@ port to have no retried request waiting, a credit needs one), and never take poo
 one class (a pool admission of a class needs no port to wait for a credit of that class); a
 Get-class and a Put-class consumption together fit because ``RSV_PUT >= 1``. Frees are applied a
 cycle late, which only delays an admission. So the ingress never admits more than REQ_ENTRIES
-requests (coherent and I/O together) and a credited request is always admitted once the
-tracker has an entry.
+coherent requests and a credited request is always admitted once the tracker has an entry.
 
-The I/O bridge is one more requester of the accounting (the requests of all I/O ports, merged
-by the bridge, source bit SRC_IO_B set): ``cnt_io`` counts its entries from the offer to the
-tracker's free event, with its own reservation RSV_IO and the pool under the ports' rule
-(``cnt_io < RSV_IO``, or ``shr`` below the class's limit with no port waiting for a credit of
-that class; GetV is Get class, PutV Put class). Its entries above RSV_IO are counted in
-``shr``. The bridge cannot take RETRY, so an I/O request without an entry is not made eligible
-for the arbiter: ``iob_req_ready_o`` stays low and the request waits at the bridge, which stops
-taking new I/O bursts as its own queues fill. It gets no credits, so an I/O offer and a credit
-never name one requester, and an I/O pool admission of a class never meets a credit of that
-class in one cycle (the same rule as a port's). A one-hot admission covers the I/O offer too
-(one offer per cycle over the ports and the bridge), and the tracker's free event names one
-requester per cycle, so the pool count still changes by -1 to +2 per cycle; an entry of a
-dropped credited request is given back only in a cycle without a free event of either kind.
-I/O requests therefore never take a coherent port's reserved entries, and the I/O requester
-always has its RSV_IO entries: under sustained coherent retries (ports waiting for credits of
-both classes) the bridge is limited to those, and it regains the pool as the credits drain.
-I/O entries complete without any AXI master's help (a GetV when its line is in the bridge, a
-PutV when its data is in the write-back buffer).
+The I/O bridge's requests are outside this accounting: the bridge cannot take RETRY, so its
+request is granted whenever it is valid (and HN_CTRL.EN is 1), and its entries are not
+counted in ``cnt`` or ``shr``. The tracker's ``in_ready`` (a free request entry) is what stops
+it and, while I/O requests hold entries the accounting believes free, also stops an admitted
+coherent request in the output register, and with it all ports' admissions, until an entry
+frees. Nothing is lost or overcommitted (the tracker never takes a request without a free
+entry, and I/O entries complete without any AXI master's help: a GetV when its line is in the
+bridge, a PutV when its data is in the write-back buffer), but the per-port reserves no longer
+guarantee a coherent port an entry while the bridge holds many: a bridge port can hold up to
+IOB_RD_SLOTS + IOB_WR_SLOTS entries (40 by default), more than edge-pair's 14 request entries.
+Counting the bridge as one more requester with its own reserve is not built.
 
 A request sent with a credit is eligible without the admission check. A head that is neither
 eligible nor ``err`` (no entry for it) is retired with RETRY once its data, if any, is paired

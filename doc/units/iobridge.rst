@@ -13,7 +13,8 @@ another ID's memory latency.
 
 Status: the unit is built (``rtl/iob``) and instantiated in ``ehn_top`` as ``u_iob``: the I/O
 ports of ``ehn_top`` are its AXI4 slave ports, its line requests enter the ingress's I/O
-input (counted by the ingress's admission accounting), the memory interface reads an I/O
+input (not counted by the ingress's admission accounting in this revision: see below), the
+memory interface reads an I/O
 PutV's line through ``wd_rd_*``, direct transfer asks its full-line lookup ``fl_*`` and the
 tracker's responses of I/O sources are routed to ``hrsp_*``. Which of the other units'
 interfaces are connected is listed under `Connection in ehn_top`_ below; what was run is
@@ -145,11 +146,13 @@ Connection in ehn_top
 
 - Ingress: ``iob_req_*`` into the ingress's I/O request input (src, opcode, txnid, addr;
   valid/ready). The ingress gives the request CLASS_RC, arbitration weight 1, and grants it
-  only while HN_CTRL.EN is 1 and its admission accounting has a tracker entry for it: the I/O
-  bridge is one requester there, with its own reservation and a share of the pool under the
-  same rule as a coherent port, GetV in the Get class and PutV in the Put class
-  (``doc/units/ingress.rst``, Admission, retry and credit). The bridge never gets RETRY: a
-  request without an entry is not granted and waits in the merge register, so the ports'
+  only while HN_CTRL.EN is 1 and the tracker has a request entry free. Specified, not in this
+  revision: its admission accounting would count the I/O bridge as one requester, with its
+  own reservation and a share of the pool under the same rule as a coherent port, GetV in the
+  Get class and PutV in the Put class (``doc/units/ingress.rst``, Admission, retry and
+  credit); a version built that way took a reservation out of the coherent ports' pool and
+  lowered edge-pair's stalled_client ratio to 0.708, and was not merged. The bridge never
+  gets RETRY: a request that is not granted waits in the merge register, so the ports'
   request queues and then their splitters stop. The I/O requests of all ports together never
   take a coherent port's reserved entries. ``iob_req_full_o`` is not taken by the ingress
   (the request carries no full-line bit into the tracker); the home learns it through the
@@ -400,11 +403,10 @@ into the registered ``iob_req_*`` output, the decode of COMP and ERR by port and
 write-data read port with its registered port select). Every function of this page is in RTL
 except the items below.
 
-Not yet done: none of this page's functions is missing from the RTL; the weaknesses above
-stand.
+Not yet done: the I/O requests' admission accounting (above); the weaknesses above stand.
 
 Run on this revision's RTL (32 read rows, 16 write slots and rows, the registered ID-head
-flags, the ingress's accounting of I/O requests, IOP_ADDR_W 48 at the top, stray-response
+flags, the ingress's accounting of I/O requests (since taken out again), IOP_ADDR_W 48 at the top, stray-response
 reports, the full-line lookup), edge-pair, ``dv/run.py --config edge-pair`` with the tests' fixed seeds and the
 bound checkers on: ``iob_throughput``, ``iob_merge``, ``iob_race``, ``iob_random``,
 ``iob_bursts`` and ``iob_order`` pass; ``iop_write_throughput`` 0.1 and

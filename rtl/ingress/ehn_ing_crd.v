@@ -1,16 +1,13 @@
-// ehn_ing_crd: admission and credit accounting of the coherent ports and of the I/O bridge's
-// requester (doc/units/ingress.rst).
+// ehn_ing_crd: admission and credit accounting of the coherent ports (doc/units/ingress.rst).
 // Per port: entries held (cnt: requests in the tracker, credits granted and unused, entries
 // of dropped credited requests not yet given back), retried requests waiting for a credit and
 // credits outstanding, each per class (Get, Put). Shared-pool use shr = sum of cnt above
 // RSV_PORT. Admission flags per port and class: no retried request waiting at the port, and a
 // reserved entry free or a pool entry for the class (the last RSV_PUT pool entries only for
-// Puts) with no port waiting for a credit of that class. The I/O requester is counted the
-// same way with its own reservation; it never gets RETRY (its request waits instead), so it
-// takes no credits. Credit grant: one port per cycle by weighted round robin over the ports
-// with a retried request that may take an entry. A port that holds its reservation and has
-// freed no entry for 2**STL_W - 1 cycles (stalled) gets no Get-class pool credit while a port
-// that is not stalled waits for one.
+// Puts) with no port waiting for a credit of that class. Credit grant: one port per cycle by
+// weighted round robin over the ports with a retried request that may take an entry. A port
+// that holds its reservation and has freed no entry for 2**STL_W - 1 cycles (stalled) gets no
+// Get-class pool credit while a port that is not stalled waits for one.
 // Timing: the admission offer and the credit grant are registered before they change the
 // counters; the flags are registered from the next-state counts in variants for up to two
 // consumptions still pending, selected by the pending registers, so the eligibility reads
@@ -24,7 +21,6 @@ module ehn_ing_crd (
   rst_n,
   cfg_port_weight_i,
   offer_i,
-  io_offer_i,
   rty_i,
   rty_put_i,
   crd_use_i,
@@ -35,8 +31,6 @@ module ehn_ing_crd (
   irsp_room2_i,
   adm_get_ok_o,
   adm_put_ok_o,
-  io_get_ok_o,
-  io_put_ok_o,
   crd_avail_get_o,
   crd_avail_put_o,
   crd_wr_o,
@@ -50,8 +44,7 @@ module ehn_ing_crd (
   `include "ehn_regmap.vh"
 
   localparam RSV_PORT = (REQ_ENTRIES / (4 * N_CCP) > 1) ? REQ_ENTRIES / (4 * N_CCP) : 1;
-  localparam RSV_IO = RSV_PORT;  // entries reserved for the I/O requester
-  localparam SHR = REQ_ENTRIES - N_CCP * RSV_PORT - RSV_IO;
+  localparam SHR = REQ_ENTRIES - N_CCP * RSV_PORT;
   localparam RSV_PUT = (REQ_ENTRIES / 32 > 1) ? REQ_ENTRIES / 32 : 1;
   localparam CNT_W = $clog2(REQ_ENTRIES + 1);
   localparam CMP_W = CNT_W + 2;  // compares of a count plus up to two pending
@@ -66,7 +59,6 @@ module ehn_ing_crd (
   // pool entries that the others' traffic frees).
   localparam STL_W = 9;
   localparam [CMP_W-1:0] LIM_RSV = RSV_PORT[CMP_W-1:0];
-  localparam [CMP_W-1:0] LIM_RSV_IO = RSV_IO[CMP_W-1:0];
   localparam [CMP_W-1:0] LIM_PUT = SHR[CMP_W-1:0];
   localparam GET_POOL = SHR - RSV_PUT;
   localparam [CMP_W-1:0] LIM_GET = GET_POOL[CMP_W-1:0];
@@ -83,7 +75,6 @@ module ehn_ing_crd (
   localparam GET2_FITS = (GET_POOL >= 2) ? 1'b1 : 1'b0;
   // Flag values for zero counts (reset)
   localparam RST_RSV2 = (RSV_PORT > 1) ? 1'b1 : 1'b0;
-  localparam RST_RSV2_IO = (RSV_IO > 1) ? 1'b1 : 1'b0;
   localparam [2:0] RST_PUT_OK = {SHR > 2, SHR > 1, SHR > 0};
   localparam [2:0] RST_GET_OK = {SHR - RSV_PUT > 2, SHR - RSV_PUT > 1, SHR - RSV_PUT > 0};
 
@@ -94,7 +85,6 @@ module ehn_ing_crd (
   input wire [N_CCP*PORT_WEIGHT_W-1:0] cfg_port_weight_i;
   // Events of the ports (bit n = port n)
   input wire [N_CCP-1:0] offer_i;  // first offer of a head without credit (one-hot)
-  input wire io_offer_i;  // first offer of an I/O request (never with an offer_i bit)
   input wire [N_CCP-1:0] rty_i;  // a head was retired with RETRY ...
   input wire [N_CCP-1:0] rty_put_i;  // ... of the Put class
   input wire [N_CCP-1:0] crd_use_i;  // a good request used a credit ...
@@ -108,8 +98,6 @@ module ehn_ing_crd (
   // Admission flags per port and class, credits outstanding per port and class
   output wire [N_CCP-1:0] adm_get_ok_o;
   output wire [N_CCP-1:0] adm_put_ok_o;
-  output wire io_get_ok_o;  // the I/O requester may take an entry for a GetV
-  output wire io_put_ok_o;  // ... for a PutV
   output wire [N_CCP-1:0] crd_avail_get_o;
   output wire [N_CCP-1:0] crd_avail_put_o;
   // Credit grant, registered: write one CREDIT to port n now
@@ -126,9 +114,6 @@ module ehn_ing_crd (
     if (SHR < RSV_PUT + 1) begin : g_bad_pool
       $error("ehn_ing_crd: REQ_ENTRIES must leave a pool of RSV_PUT + 1 after the reserves");
     end
-    if (RSV_IO < 1) begin : g_bad_rsv_io
-      $error("ehn_ing_crd: the I/O requester needs a reserved entry");
-    end
   endgenerate
 
   // -------------------------------------------------------------------------
@@ -140,8 +125,6 @@ module ehn_ing_crd (
   wire [N_CCP-1:0] crd_gnt_d;
   wire             crd_gnt_put_d;
   wire [N_CCP-1:0] crd_free;  // tracker free event, decoded to its port
-  reg              io_offer_q;  // I/O admission offer of the previous cycle
-  wire             io_free;  // tracker free event of an I/O request entry
 
   genvar port;
   generate
@@ -152,16 +135,12 @@ module ehn_ing_crd (
     end
   endgenerate
 
-  assign io_free = trk_free_valid_i && trk_free_src_i[SRC_IO_B];
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      io_offer_q    <= 1'b0;
       crd_offer_q   <= {N_CCP{1'b0}};
       crd_gnt_q     <= {N_CCP{1'b0}};
       crd_gnt_put_q <= 1'b0;
     end else begin
-      io_offer_q    <= io_offer_i;
       crd_offer_q   <= offer_i;
       crd_gnt_q     <= crd_gnt_d;
       crd_gnt_put_q <= crd_gnt_put_d;
@@ -217,7 +196,7 @@ module ehn_ing_crd (
     .above_o(crd_rel_above)
   );
 
-  assign crd_rel_take = crd_rel_first & {N_CCP{~|crd_free & ~io_free}};
+  assign crd_rel_take = crd_rel_first & {N_CCP{~|crd_free}};
   assign crd_dec      = crd_free | crd_rel_take;
   assign crd_inc      = crd_offer_q | crd_gnt_q;
 
@@ -362,51 +341,6 @@ module ehn_ing_crd (
   assign crd_unused_above = ^crd_rel_above;
 
   // -------------------------------------------------------------------------
-  // I/O requester: entries held and its reservation flags (no retries, no credits)
-  // -------------------------------------------------------------------------
-  reg  [CNT_W-1:0] io_cnt_q;
-  reg  [CNT_W-1:0] io_cnt_d;
-  reg              io_rsv1_q;  // io_cnt < RSV_IO
-  reg              io_rsv2_q;  // io_cnt + 1 < RSV_IO
-  reg              io_over_q;  // io_cnt >= RSV_IO (an increment uses the pool)
-  reg              io_above_q;  // io_cnt > RSV_IO (a decrement frees the pool)
-  wire [CMP_W-1:0] io_cnt_ext_d;
-  wire             io_over_d;
-  wire             io_rsv_ok;  // a reserved entry of the I/O requester is free
-
-  always @* begin
-    io_cnt_d = io_cnt_q;
-    if (io_offer_q & ~io_free) begin
-      io_cnt_d = io_cnt_q + 1'b1;
-    end
-    if (io_free & ~io_offer_q) begin
-      io_cnt_d = io_cnt_q - 1'b1;
-    end
-  end
-
-  assign io_cnt_ext_d = {{(CMP_W - CNT_W) {1'b0}}, io_cnt_d};
-  assign io_over_d    = io_cnt_ext_d >= LIM_RSV_IO;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      io_cnt_q   <= {CNT_W{1'b0}};
-      io_rsv1_q  <= 1'b1;
-      io_rsv2_q  <= RST_RSV2_IO;
-      io_over_q  <= 1'b0;
-      io_above_q <= 1'b0;
-    end else begin
-      io_cnt_q   <= io_cnt_d;
-      io_rsv1_q  <= io_cnt_ext_d < LIM_RSV_IO;
-      io_rsv2_q  <= (io_cnt_ext_d + 1'b1) < LIM_RSV_IO;
-      io_over_q  <= io_over_d;
-      io_above_q <= io_cnt_ext_d > LIM_RSV_IO;
-    end
-  end
-
-  // At most one I/O consumption is pending: the offer of the previous cycle.
-  assign io_rsv_ok = io_offer_q ? io_rsv2_q : io_rsv1_q;
-
-  // -------------------------------------------------------------------------
   // Shared-pool use and its flags
   // -------------------------------------------------------------------------
   // An increment of a port at or above its reservation takes a pool entry; a decrement of a
@@ -421,16 +355,9 @@ module ehn_ing_crd (
   reg  [      2:0] crd_put_ok_q;  // [k]: shr + k < SHR
   reg  [      2:0] crd_get_ok_q;  // [k]: shr + k < SHR - RSV_PUT
 
-  // The I/O requester's offer and free event exclude the ports' (one offer per cycle, one
-  // free event per cycle, no entry given back in a cycle with a free event).
-  wire             io_up;  // the I/O offer takes a pool entry
-  wire             io_down;  // the I/O free event gives one back
-
-  assign io_up        = io_offer_q & io_over_q & ~io_free;
-  assign io_down      = io_free & io_above_q & ~io_offer_q;
-  assign crd_up_offer = |(crd_offer_q & crd_over & ~crd_dec) | io_up;
+  assign crd_up_offer = |(crd_offer_q & crd_over & ~crd_dec);
   assign crd_up_gnt   = |(crd_gnt_q & crd_over & ~crd_dec);
-  assign crd_down     = |(crd_dec & crd_above & ~crd_inc) | io_down;
+  assign crd_down     = |(crd_dec & crd_above & ~crd_inc);
 
   // One adder: the three events give a delta of -1 to +2.
   always @* begin
@@ -491,7 +418,7 @@ module ehn_ing_crd (
       crd_rty_any_put_q <= 1'b0;
       crd_live_get_q    <= 1'b0;
     end else begin
-      crd_pend_offer_q  <= |(offer_i & crd_over_d) | (io_offer_i & io_over_d);
+      crd_pend_offer_q  <= |(offer_i & crd_over_d);
       crd_pend_gnt_q    <= |(crd_gnt_d & crd_over_d);
       crd_rty_any_get_q <= |crd_rty_get_nz_d;
       crd_rty_any_put_q <= |crd_rty_put_nz_d;
@@ -525,9 +452,6 @@ module ehn_ing_crd (
 
   assign adm_get_ok_o = ~crd_rty_pend & (crd_rsv_ok | {N_CCP{crd_pool_get & ~crd_rty_any_get_q}});
   assign adm_put_ok_o = ~crd_rty_pend & (crd_rsv_ok | {N_CCP{crd_pool_put & ~crd_rty_any_put_q}});
-  // The I/O requester has no retried requests; it takes the pool under the ports' rule.
-  assign io_get_ok_o  = io_rsv_ok | (crd_pool_get & ~crd_rty_any_get_q);
-  assign io_put_ok_o  = io_rsv_ok | (crd_pool_put & ~crd_rty_any_put_q);
 
   // -------------------------------------------------------------------------
   // Credit grant: weighted round robin over the candidate ports, Put class first

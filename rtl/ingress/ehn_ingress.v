@@ -2,9 +2,8 @@
 // Per coherent port a checked four-entry request queue (ehn_ing_req_q), a DAT intake with
 // CCP_WD_SLOTS write-data slots (ehn_ing_wdata) and a queue-head stage (ehn_ing_head) that
 // pairs a request with its data by txnid and retires with RETRY or ERR a head that may not be
-// admitted. ehn_ing_crd counts the tracker entries each port and the I/O bridge hold and
-// grants credits. A weighted round-robin arbiter over the eligible heads and the I/O bridge
-// request (eligible while the accounting has an entry for it) admits one
+// admitted. ehn_ing_crd counts the tracker entries each port holds and grants credits. A
+// weighted round-robin arbiter over the eligible heads and the I/O bridge request admits one
 // request per cycle into a registered output; a request with data leaves with req_wslot_o.
 // RETRY, CREDIT and ERR leave per port on irsp_* to the RSP output. Two slot read ports: the
 // memory interface's (wd_rd_*) and the atomic unit's operand capture (op_wd_*). Safety: an
@@ -435,32 +434,21 @@ module ehn_ingress (
   // -------------------------------------------------------------------------
   // A head with data is eligible only with a completed slot; the slot queue and the request
   // queue keep the client's order, so the oldest completed slot belongs to this head.
-  wire [N_REQ-1:0] arb_req_s1;
+  wire [              N_REQ-1:0] arb_req_s1;
   wire [N_REQ*PORT_WEIGHT_W-1:0] arb_weight;
-  wire [N_REQ-1:0] arb_gnt_s1;
-  wire [REQ_IDXW-1:0] arb_gnt_idx_s1;
-  wire arb_any_s1;
-  wire arb_take_s1;
-  wire out_in_ready;
+  wire [              N_REQ-1:0] arb_gnt_s1;
+  wire [           REQ_IDXW-1:0] arb_gnt_idx_s1;
+  wire                           arb_any_s1;
+  wire                           arb_take_s1;
+  wire                           out_in_ready;
 
   // HN_CTRL.EN = 0 stops new requests: the ports' queues take none and the I/O bridge
   // request (which has no queue here) is not granted; queued requests still drain.
-  wire [N_REQ-1:0] arb_elig_s1;
-  reg arb_hold_q;
-  reg [N_REQ-1:0] arb_hold_gnt_q;
+  wire [              N_REQ-1:0] arb_elig_s1;
+  reg                            arb_hold_q;
+  reg  [              N_REQ-1:0] arb_hold_gnt_q;
 
-  // The I/O bridge request takes a tracker entry only as the accounting allows (its own
-  // reservation or the pool); it cannot take RETRY, so an I/O request without an entry waits
-  // at the bridge (iob_req_ready_o low).
-  wire io_put_s1;  // the I/O request is a PutV (Put class)
-  wire io_ok_s1;  // the accounting has an entry for it
-  wire io_get_ok_s1;
-  wire io_put_ok_s1;
-  wire io_offer_s1;  // first cycle the I/O request is offered to the output register
-
-  assign io_put_s1   = iob_req_opcode_i == REQ_PUTV;
-  assign io_ok_s1    = io_put_s1 ? io_put_ok_s1 : io_get_ok_s1;
-  assign arb_elig_s1 = {iob_req_valid_i && cfg_en_i && io_ok_s1, ing_elig_s1};
+  assign arb_elig_s1 = {iob_req_valid_i && cfg_en_i, ing_elig_s1};
   // A request offered to the output register and not taken stays offered unchanged (the
   // valid/ready rule on that register's input): while held, only the held requester competes,
   // so the grant, the payload and the arbiter's turn all stay with it. A held head cannot
@@ -512,7 +500,6 @@ module ehn_ingress (
   // (a held offer is not counted again). It is counted as the port's entry from here on.
   assign ing_offer_s1 = {N_CCP{arb_any_s1 & ~arb_hold_q}} & arb_gnt_s1[N_CCP-1:0] &
                         ~ing_head_crd_s1;
-  assign io_offer_s1 = arb_any_s1 & ~arb_hold_q & arb_gnt_s1[IOB_IDX];
 
   // -------------------------------------------------------------------------
   // Admission and credit accounting
@@ -525,7 +512,6 @@ module ehn_ingress (
     .rst_n            (rst_n),
     .cfg_port_weight_i(cfg_port_weight_i),
     .offer_i          (ing_offer_s1),
-    .io_offer_i       (io_offer_s1),
     .rty_i            (ing_rty_s1),
     .rty_put_i        (ing_head_is_put_s1),
     .crd_use_i        (ing_crd_use_s0),
@@ -536,8 +522,6 @@ module ehn_ingress (
     .irsp_room2_i     (irsp_room2_i),
     .adm_get_ok_o     (crd_adm_get_ok),
     .adm_put_ok_o     (crd_adm_put_ok),
-    .io_get_ok_o      (io_get_ok_s1),
-    .io_put_ok_o      (io_put_ok_s1),
     .crd_avail_get_o  (crd_avail_get),
     .crd_avail_put_o  (crd_avail_put),
     .crd_wr_o         (crd_wr),

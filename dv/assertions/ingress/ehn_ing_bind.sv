@@ -8,28 +8,23 @@ bind ehn_ing_crd ehn_ing_crd_chk #(
   .N_CCP      (N_CCP),
   .REQ_ENTRIES(REQ_ENTRIES),
   .RSV_PORT   (RSV_PORT),
-  .RSV_IO     (RSV_IO),
   .SHR        (SHR),
   .CNT_W      (CNT_W),
   .TXN_CNT_W  (TXN_CNT_W),
   .CRD_OUT_MAX(CRD_OUT_MAX)
 ) u_crd_chk (
-  .clk       (clk),
-  .rst_n     (rst_n),
-  .offer_i   (offer_i),
-  .io_offer_i(io_offer_i),
-  .io_inc_i  (io_offer_q),
-  .io_dec_i  (io_free),
-  .io_cnt_q  (io_cnt_q),
-  .offer_q   (crd_offer_q),
-  .gnt_d     (crd_gnt_d),
-  .gnt_q     (crd_gnt_q),
-  .gnt_put_q (crd_gnt_put_q),
-  .dec_i     (crd_dec),
-  .inc_i     (crd_inc),
-  .shr_q     (crd_shr_q),
-  .cnt_all   (crd_cnt_all),
-  .txn_all   (crd_txn_all)
+  .clk      (clk),
+  .rst_n    (rst_n),
+  .offer_i  (offer_i),
+  .offer_q  (crd_offer_q),
+  .gnt_d    (crd_gnt_d),
+  .gnt_q    (crd_gnt_q),
+  .gnt_put_q(crd_gnt_put_q),
+  .dec_i    (crd_dec),
+  .inc_i    (crd_inc),
+  .shr_q    (crd_shr_q),
+  .cnt_all  (crd_cnt_all),
+  .txn_all  (crd_txn_all)
 );
 
 bind ehn_ing_head ehn_ing_head_chk u_head_chk (

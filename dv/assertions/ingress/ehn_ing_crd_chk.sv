@@ -1,10 +1,8 @@
 // ehn_ing_crd_chk: invariants of the ingress admission and credit accounting (ehn_ing_crd),
 // bound to every instance (ehn_ing_bind.sv); doc/units/ingress.rst, admission, retry and
 // credit.
-// Checked: the entries counted for all ports and the I/O requester never exceed REQ_ENTRIES;
-// the pool count equals the sum over them of the count above the reservation and never
-// exceeds the pool; the I/O offer is never with a port's offer and the I/O count never falls
-// below zero; no counter
+// Checked: the entries counted for all ports never exceed REQ_ENTRIES; the pool count equals
+// the sum over ports of the count above the reservation and never exceeds the pool; no counter
 // wraps (a port's count never falls below zero, retried requests and credits per class stay
 // within 0 to 64, unused credits per port at most CRD_OUT_MAX); the admission offer and the credit grant are one-hot or zero and never name
 // one port in the same cycle (registered and pending); a credit grant names a port with a
@@ -16,7 +14,6 @@ module ehn_ing_crd_chk #(
   parameter N_CCP       = 8,
   parameter REQ_ENTRIES = 128,
   parameter RSV_PORT    = 1,
-  parameter RSV_IO      = 1,
   parameter SHR         = 1,
   parameter CNT_W       = 8,
   parameter TXN_CNT_W   = 7,
@@ -25,10 +22,6 @@ module ehn_ing_crd_chk #(
   input wire                         clk,
   input wire                         rst_n,
   input wire [            N_CCP-1:0] offer_i,
-  input wire                         io_offer_i,
-  input wire                         io_inc_i,
-  input wire                         io_dec_i,
-  input wire [            CNT_W-1:0] io_cnt_q,
   input wire [            N_CCP-1:0] offer_q,
   input wire [            N_CCP-1:0] gnt_d,
   input wire [            N_CCP-1:0] gnt_q,
@@ -70,11 +63,8 @@ module ehn_ing_crd_chk #(
   reg     [TXN_CNT_W-1:0] chk_crd_put;
 
   always @* begin
-    chk_sum  = {{PAD_W{1'b0}}, io_cnt_q};
-    chk_pool = 0;
-    if ({{PAD_W{1'b0}}, io_cnt_q} > RSV_IO) begin
-      chk_pool = {{PAD_W{1'b0}}, io_cnt_q} - RSV_IO;
-    end
+    chk_sum      = 0;
+    chk_pool     = 0;
     chk_wrap     = 1'b0;
     chk_under    = 1'b0;
     chk_gnt_cls  = 1'b0;
@@ -139,15 +129,6 @@ module ehn_ing_crd_chk #(
   crd_offer_gnt_apart :
   assert property (@(posedge clk) chk_off || ((offer_i & gnt_d) == {N_CCP{1'b0}}))
   else $error("ehn_ing_crd_chk: an offer and a credit for one port in one cycle");
-
-  crd_io_offer_apart :
-  assert property (@(posedge clk) chk_off || !(io_offer_i && (offer_i != {N_CCP{1'b0}})))
-  else $error("ehn_ing_crd_chk: an I/O offer and a port's offer in one cycle");
-
-  crd_io_no_underflow :
-  assert property (@(posedge clk) chk_off || !(io_dec_i && !io_inc_i &&
-                                               (io_cnt_q == {CNT_W{1'b0}})))
-  else $error("ehn_ing_crd_chk: the I/O requester's entry count decremented at zero");
 
   crd_pending_apart :
   assert property (@(posedge clk) chk_off || ((offer_q & gnt_q) == {N_CCP{1'b0}}))
