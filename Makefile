@@ -174,7 +174,7 @@ coverage: venv
 
 # Deliberate test bugs (doc/test_plan.rst): every row's line is in edge-pair, the smallest
 # configuration, so all run there from one build of the mutant copy.
-MUT_JOBS ?= 2
+MUT_JOBS ?= $(shell nproc)
 mutants: venv
 	$(PY) dv/mutants/run_mutants.py --config edge-pair --jobs $(MUT_JOBS)
 

@@ -59,7 +59,12 @@ ASSERT_F = ROOT / "dv" / "assertions" / "assertions.f"
 KNOWN_RE = re.compile(r"^- test `([\w.-]+)::(\w+)`: (.+)$")
 SEED_RE = re.compile(r"^SEED = (\d+)\s*$", re.M)
 BUILD_ARGS = ["--assert", "--x-assign", "unique", "--x-initial", "unique", "-O3",
-              "-CFLAGS", "-O2", "-Wno-fatal"]
+              "-Wno-fatal"]
+# C++ optimisation, passed to the generated Makefile: -O2 for the per-cycle code, -O0 for
+# Verilator's "slow" files (constructors, initial values, the coverage set-up), which run once
+# and whose -O2 compile took most of a build's time (a coverage build's set-up is one large
+# function per module).
+MAKE_OPT = "-- OPT_FAST=-O2 OPT_SLOW=-O0"
 # -Wno-fatal: without it any of Verilator's default warnings (WIDTH and the like) in any
 # compiled file, design or checker, stops the simulation build and with it every test.
 # Warnings are the lint target's to fail on; here each one is printed after the build
@@ -216,6 +221,7 @@ def build(config, coverage=False):
         srcs.append(str(COVER_SV))
     srcs.append(str(WRAPPER))
     runner = get_runner("verilator")
+    os.environ["MAKEFLAGS"] = MAKE_OPT
     cov_args = COVERAGE_ARGS if coverage else []
     flags = build_dir / "build_flags.txt"
     if flags.exists():
