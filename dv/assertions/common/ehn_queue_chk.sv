@@ -25,7 +25,7 @@ module ehn_queue_chk #(
 
   localparam CW = $clog2(DEPTH + 1) + 1;
   localparam IW = (DEPTH > 1) ? $clog2(DEPTH) : 1;
-  localparam [CW-1:0] CNT_DEPTH = DEPTH;
+  localparam [CW-1:0] CNT_DEPTH = DEPTH[CW-1:0];
   localparam integer DEPTH_M1 = DEPTH - 1;
   localparam [IW-1:0] IDX_LAST = DEPTH_M1[IW-1:0];
 

@@ -5,7 +5,7 @@
 // Widths are sums of the port widths of doc/architecture.rst (ehn_defs.vh field widths).
 
 bind ehn_trk ehn_hs_chk #(
-  .WIDTH(PA_W + 22)
+  .WIDTH(PA_W + 21 + CCP_WD_SLOT_W)
 ) u_trk_in_hs_chk (
   .clk    (clk),
   .rst_n  (rst_n),
@@ -36,7 +36,7 @@ bind ehn_trk ehn_hs_chk #(
 );
 
 bind ehn_trk ehn_hs_chk #(
-  .WIDTH(LINE_W + TRK_W + 5)
+  .WIDTH(LINE_W + TRK_W + CCP_PORT_W + CCP_WD_SLOT_W)
 ) u_trk_mw_hs_chk (
   .clk    (clk),
   .rst_n  (rst_n),
