@@ -33,15 +33,18 @@ with `doc/architecture.rst`).
   one per cycle by a weighted round-robin arbiter (HN_PORTCFGn.WEIGHT); Retry and credit
   grant when a port has no tracker entry left: per-port reserved entries, a shared pool whose
   last entries only Puts may take, credits by weighted round robin; write data paired with its
-  request by txnid; a request dropped for bad parity, an illegal opcode or credit misuse is
-  answered with the error response (RSPH_ERR); per-port fault outputs.
+  request by txnid (four write-data slots per port); a request dropped for bad parity, an
+  illegal opcode or credit misuse is answered with the error response (RSPH_ERR); per-port
+  fault outputs. A port that holds its reserve and has freed no entry for 511 cycles gets no
+  Get-class pool credit while a port that is not stalled waits for one.
 - Per-port home-to-client response queues (tracker responses, relays, RETRY/CREDIT/ERR), with
   response credits in the tracker so one client that stops taking RSP holds only its own.
 - Transaction tracker (up to 128 entries): address CAM, per-line wait chains in arrival order,
-  age order for wake-ups, round-robin choice of reads, writes and responses, out-of-order
-  free; speculative memory read issued before the directory answers; reserved victim entries
-  (max(2, TRK_DEPTH/32)); COMP_ACK checked against the requester port; registered free choice
-  and completion, one-hot AND-OR field selects.
+  out-of-order free; age classes (four, three bits per entry) for every selection (wake, read,
+  write, response): the oldest requesting class first, round robin within a class; one chain
+  wake per cycle; speculative memory read issued before the directory answers; reserved
+  victim entries (max(2, TRK_DEPTH/32)); COMP_ACK checked against the requester port;
+  registered free choice and completion, one-hot AND-OR field selects.
 - Snoop filter: set-associative, SECDED per way, pseudo-LRU, read-modify-write bypass, one
   lookup per cycle, cleared at reset, background scrubber. Storage chosen from its size: a
   1R1W register file up to 256 sets (edge-pair: three fakeregfile_64x64), one-port banks with
@@ -50,7 +53,8 @@ with `doc/architecture.rst`).
   victim line gets a tracker entry through the address CAM, its EVICT lookup sends Inv to the
   holders and a recall to a dirty owner (written to memory) and empties the way; the waiting
   request is woken by the way-free event and looks up once more. No lookup loops while it
-  waits.
+  waits. A busy way made from a MESIF forwarder keeps it (code 7 is DIR_BF in MESIF and DIR_BO
+  elsewhere), so a GetS that meets it before its EVICT is forwarded, not made a second F.
 - Directory-error recovery: a lookup that meets an uncorrectable way (or a corrupt state
   code) answers the requester RSPH_ERR, writes a Put's data to memory poisoned, rewrites the
   way as a busy victim whose EVICT invalidates every MESI-class port (a recall to the Put's
@@ -85,9 +89,12 @@ with `doc/architecture.rst`).
   answered RSPH_ERR at the ingress.
 - I/O coherence bridge (wired): an AXI4 slave per I/O port (IDs, INCR, WRAP, FIXED as the page
   says, narrow and unaligned transfers, strobes, bursts split into line requests), read-once
-  GetV and write-unique PutV flows with merging under a dirty owner's forwarded line, same-ID
-  responses in order and different IDs out of order, SLVERR for poisoned data and protocol
-  errors reported.
+  GetV and write-unique PutV flows with merging under a dirty owner's forwarded line (a
+  full-line write skips the merge: the owner's line is dropped), same-ID responses in order and
+  different IDs out of order, 32 read and 16 write bursts outstanding per port, a W queue that
+  takes write data before its burst's address is decoded, SLVERR for poisoned data, DECERR
+  for an address at or above 2^PA_W (IOP_ADDR_W wider than PA_W), protocol errors and stray
+  responses for an I/O slot reported with the I/O port.
 - Register block: APB4 with a handshake crossing whose core side also resets with the APB
   reset; HN_CTRL, HN_MODE, HN_PORTCFGn (mode and class changes refused with PSLVERR while
   enabled or busy, PROTO 3 refused), HN_TMO_*, HN_FLT_EN/STATUS/FATAL/LOG0-2/OVF, HN_ERRINJ,
@@ -102,8 +109,15 @@ with `doc/architecture.rst`).
   and reported); the requirements' example (a dead snoop target read back as
   {UNCORR, SNP_TMO, port, trk, addr}) is a test; HN_ERRINJ SF_SGL/SF_DBL (a flipped bit of the
   next lookup's code word), CCP_PAR (a parity error on a port's next request) and TMO;
-  HN_ISO fences the port's REQ (RSPH_ERR), answers its snoops at the home and completes its
-  waiting entries with error (partly: see Known issues).
+  HN_ISO fences the port's REQ (RSPH_ERR), answers its snoops at the home, answers every
+  outstanding request of the port once (RSPH_ERR in place of its DATA) without waiting for
+  the port's response credits, and sweeps the snoop filter: every line the port owns is
+  recalled through the victim path and written to memory poisoned. A timeout and a line's
+  delivery decide as one: direct transfer commits a line in its first cycle of offer and
+  restarts the entry's timer, so a timeout report either wins (line dropped, RSPH_ERR, a late
+  forwarded answer reported CCP_ILLEGAL and a dirty one written poisoned) or is cancelled. The
+  late R or B of a timed-out read or write is reported MEM_RESP with its entry and line.
+  DIR_STATE is raised for a way whose owner field names no coherent port.
 - Software (`sw/`): driver with the requirements' bring-up, fault-log, injection and isolation
   calls; the bring-up and the register calls are run against the RTL by the reg_driver test
   (ctypes library, hooks served by the cocotb APB agent), and its injection self-test by
@@ -114,12 +128,20 @@ with `doc/architecture.rst`).
   write visible only at its B; a reference model checking every grant (SWMR, data value,
   evictions, error answers); protocol checkers bound on every port and on the ingress; the
   end of every test checks that the home is idle; simulations run in parallel processes;
-  a fault campaign (nine fault kinds, 540 injections in edge-pair and 108 in soc-cluster on
-  fixed seeds, each in MESI, MOESI and MESIF under background traffic); AXI masters on every
-  I/O port; litmus tests with I/O masters and RC clients (plain accesses, fences where the
-  file has them) as threads.
+  a fault campaign (thirteen fault kinds, 780 injections in edge-pair and 156 in soc-cluster
+  on fixed seeds, each in MESI, MOESI and MESIF under background traffic, with the totals as
+  `fault_injections`, `fault_detected_frac`, `fault_contained_frac` and `fault_hangs`); AXI
+  masters on every I/O port, the I/O tests in all three modes; litmus tests with I/O masters
+  and RC clients as threads, the RC outcomes allowed by release consistency (plain accesses
+  reordered between fences); a read-miss stream far beyond the filter's ways
+  (read_miss_throughput_evict).
   SPIN checks the rule table exhaustively (`make formal`): the Promela model is generated from
-  the same table source as the RTL's table.
+  the same table source as the RTL's table. `make formal` also proves small control blocks
+  with SymbiYosys (round-robin and weighted arbiters, FIFOs, the skid buffer, the ingress
+  credit counters), the same properties bound as SVA in every simulation; `make coverage`
+  reports line, branch and cover-point coverage from the coverage build that `make test`
+  runs; `make mutants` runs 30 deliberate test bugs (one-line faults on a copy of the RTL,
+  doc/test_plan.rst) against their tests.
 
 ## Configurations
 
@@ -136,10 +158,8 @@ installed from Debian's packages when missing.
 
 - The main configuration's top-level simulation, printing its METRIC lines:
   `make venv && make test CONFIG=soc-cluster`
-- All checks, as CI runs them: `bash .ci/run` (that is `make venv` and
-  `make lint elab test formal`); in a fresh clone with an empty HOME it took 52 minutes on an
-  8-core machine (top-level simulations of both configurations 32 minutes, of which the
-  soc-cluster simulator build 19; unit benches 9; SPIN 7).
+- All checks, as CI runs them: `bash .ci/run` (that is `make venv`, `make lint elab`, then
+  `make test coverage mutants` with `make formal` beside them); this revision's run is not timed yet.
 
 One test or seed: `build/venv/bin/python dv/run.py --config edge-pair --test read_miss --seed 3`.
 
@@ -176,86 +196,96 @@ placement: no wire load, ideal clocks; layout (make pnr) is not built yet.
 ## Known issues
 
 Each line is a failing test, a missed target or a feature not yet built. A failing test listed
-here as "test `<config>::<name>`" does not fail `make test`; any other failure does.
+here as "test `<config>::<name>`" does not fail `make test`; any other failure does. A check
+of `make formal`, `make coverage` or `make mutants` listed as "test `formal-blocks::<task>`" or
+"metric `<name>`" does not fail its target either.
 
 Failing tests:
-- test `edge-pair::fault_mem_tmo`: a memory timeout is detected, logged and answered RSPH_ERR, but the late R that follows is dropped by direct transfer without a MEM_RESP report, so HN_FLT_STATUS.MEM_RESP and HN_FLT_OVF stay clear (doc/units/safety.rst, Timeouts)
-- test `soc-cluster::fault_mem_tmo`: same reason
-- test `edge-pair::safety_tmo_race`: when the owner's forwarded line arrives one or two cycles before the snoop-timeout report, the requester can get the DATA and then RSPH_ERR, and the late answer is not reported CCP_ILLEGAL (the tracker's error completion and direct transfer's delivery do not decide as one)
-- test `edge-pair::safety_isolation`: reads of an isolated port that are outstanding when HN_ISO is written get neither their DATA (direct transfer discards the isolated port's lines) nor RSPH_ERR; the lines the port owned are not poisoned in memory (not built)
-- test `soc-cluster::safety_tmo_race`: same reason as edge-pair::safety_tmo_race
-- test `soc-cluster::safety_isolation`: same reason as edge-pair::safety_isolation
-- test `soc-cluster::many_lines_mesif`: two ports held the line in F at one grant (row GS13 sent no Fwd-GetS to the forwarder); by reasoning, not traced: a GetS that looks up between a victim way's marking and its EVICT's admission is served from the busy way as from DIR_S (a busy way made from DIR_F does not keep its forwarder, Weaknesses below), so the requester becomes a second F until the EVICT invalidates both; this revision's timing exposed it in soc-cluster only
-- test `soc-cluster::reset_traffic`: the test's own check that the reset found a line held or a request outstanding failed with this revision's timing (nothing was revisited after the reset); not traced
-- test `soc-cluster::read_miss_throughput_random`: 0.872 lines/cycle against 0.9 (0.795 before this revision; 1.001 with lines alternating memory ports): not traced
-- test `soc-cluster::write_back_throughput`: 0.889 lines/cycle against the project's aim of 0.9; by reasoning, not measured: each port keeps at most CCP_WD_SLOTS = 2 writes with data in flight, and a PutM's round trip from REQ to PUT_ACK is about 18 cycles
-- test `edge-pair::dat_stall_stream`: 0.882 against 0.9; by reasoning, not measured: the stopped requester's reads hold 4 of edge-pair's 14 request entries, so the streaming port has fewer entries than in its baseline; direct transfer holds no other requester's line behind it
-- test `edge-pair::sf_lookup_rate_top`: 0.378 lookups/cycle with one MESI-class port releasing its lines: the single port's PutE stream is limited by admission and response turnaround; soc-cluster meets 1.0
-- test `soc-cluster::dir_error_mesif`: the test's construction check fails: its case S line is held in F in MESIF (the test does not yet arrange a plain S holder in MESIF); the other cases are not reached
-- test `soc-cluster::deep_outstanding`: reads of ports 2, 3, 6 and 7 took 711 to 715 cycles against the test's starvation bounds of 548 to 667; reads, writes and responses are now chosen round-robin instead of oldest-first, and the bound was derived for the earlier reserves
-- test `soc-cluster::iob_throughput`: iop_write_throughput 0.668 and iop_read_throughput 0.247 lines/cycle against the project's aim of 0.9 (the bridge's read slots and the one GetV line request per cycle of the merged I/O ports are the suspects; not traced)
-- test `unit-tracker-16::tb_sf_full_rd_need`: the bench expects the superseded statement (re-lookup with lk_spec_rd_o = 1 and no second read); doc/units/tracker.rst now says, as doc/protocol.rst does, that a queued speculative read is issued and its data dropped and that the entry looks up again after its rd_done with lk_spec_rd_o = 0
-- test `unit-tracker-128::tb_sf_full_rd_need`: same reason
+- test `edge-pair::fault_dir_state`: DIR_STATE is raised only for a way whose owner field names no coherent port; the test forces (with good ECC) a state the directory mode has none of (DIR_O outside MOESI, DIR_F outside MESIF), which is served without a fault event (the mode rule of doc/units/safety.rst is not built)
+- test `soc-cluster::fault_dir_state`: same reason
+- test `edge-pair::fault_iso_auto`: the automatic isolation of the faulty port starts the snoop filter's isolation sweep, whose recalls of the lines the port owns complete by snoop timeout and log SNP_TMO (doc/units/snoop_filter.rst, Isolation sweep); the test expects CCP_PARITY alone in HN_FLT_STATUS after the fenced request
+- test `soc-cluster::fault_iso_auto`: same reason
+- test `soc-cluster::read_miss_throughput_evict`: read-miss streams on a footprint far beyond the ways of their sets miss 0.9 lines/cycle: each evicting miss takes three lookups and waits for its victim's Inv round trip, with at most TRK_VIC_RES victims in flight (full-rate eviction is specified in doc/protocol.rst, Full-rate eviction, and not built)
+- test `edge-pair::sf_lookup_rate_top`: 0.368 lookups/cycle with one MESI-class port releasing its lines: the single port's PutE stream is limited by admission and response turnaround; soc-cluster meets 1.0
+- test `soc-cluster::deep_outstanding`: reads of ports 2, 3, 6 and 7 took 711 to 715 cycles against the test's starvation bounds of 548 to 667 (previous revision); by reasoning, not traced: each line costs two admitted requests (GetS, PutE) and the ingress admits one request per cycle, so a weight-4 port gets about 0.1 lines/cycle, not the 0.19 its bound assumes from its expected entries
+- test `soc-cluster::read_miss_throughput_random`: 0.872 lines/cycle against 0.9 in the previous revision; this revision keeps a DAT slot's room flag set while its link moves (a port with lines waiting in both memory streams took one about every five cycles); by a queueing model the memory ports' load imbalance with every entry held still costs about 4 to 5 %
+- test `soc-cluster::iob_throughput`: iop_write_throughput 0.668 and iop_read_throughput 0.247 lines/cycle against the project's aim of 0.9 in the previous revision; this revision has 32 read and 16 write bursts per port (8 rows capped a port at about 0.064 lines/cycle) and takes W before its burst's address is decoded
+- test `soc-cluster::atomic_throughput`: the project's aim follows CCP_WD_SLOTS, now 4 (0.2549 atomics/cycle); not measured in soc-cluster before this run
+- test `soc-cluster::fault_mem_tmo`: previous revision: the late R after a memory timeout was dropped without a MEM_RESP report; this revision reports it (edge-pair passes); not yet run in soc-cluster
+- test `soc-cluster::safety_tmo_race`: previous revision: DATA then RSPH_ERR when the forwarded line arrived just before the snoop-timeout report; this revision decides both in direct transfer (edge-pair passes); not yet run in soc-cluster
+- test `soc-cluster::safety_isolation`: previous revision: an isolated port's outstanding reads were not answered; this revision answers them and sweeps the port's owned lines (edge-pair passes); not yet run in soc-cluster
+- test `soc-cluster::many_lines_mesif`: previous revision: two F holders at one grant (a GetS served from a busy way made from DIR_F as from DIR_S); this revision keeps the forwarder in the busy way (DIR_BF); not yet run in soc-cluster
+- test `soc-cluster::reset_traffic`: previous revision: the test's own check that the reset found a line held or a request outstanding; the test now waits for such a cycle (edge-pair passes); not yet run in soc-cluster
+- test `soc-cluster::dir_error_mesif`: previous revision: the test's construction check (its case S line was held in F); the test now makes a plain S holder as doc/protocol.rst defines it; not yet run in soc-cluster
+- test `soc-cluster::write_back_throughput`: previous revision: 0.889 lines/cycle against the project's aim of 0.9 with two write-data slots per port; this revision has four (edge-pair 0.22 to 0.445 of its single memory port's 0.5); not yet run in soc-cluster
+- test `formal-blocks::ing_crd`: abc pdr does not decide 6 of the 18 credit-accounting properties of ehn_ing_crd within its time limit (12 proved); not proved, no counterexample found
+- test `formal-blocks::ing_crd_e6`: the same harness at 6 entries: the same 6 properties undecided in 900 s
+- metric `mutants_killed`: 21 of 30 deliberate test bugs killed in the last complete run (target: all but at most two waived); of the 9 survivors (rows 1, 6, 11, 16, 17, 18, 22, 28, 29) five ran against a test that by reasoning does not reach the line, row 29 needs a test that forwards a poisoned line, rows 6, 11 and 17 are not analysed
 
 Missed targets (also listed above as failing tests where a test checks them):
-read_miss_throughput_random in soc-cluster (0.872 against 0.9); dat_stall_stream_rate_ratio
-in edge-pair (0.882 against 0.9); sf_lookup_rate_top in edge-pair (0.378 against 1.0); hold
-before placement in edge-pair (-2.0 ps at BC, write-back-buffer registers into the register-file
-macros); the project's write-back aim (0.889 against 0.9); the project's I/O bandwidth aims (iob_throughput); direct transfer at
-115,855 cells at soc-cluster parameters against the aim of at most half its earlier 147,490
-(73,745), by a unit synthesis before placement.
+read_miss_throughput_evict in soc-cluster (full-rate eviction not built); sf_lookup_rate_top
+in edge-pair (0.368 against 1.0); hold before placement in edge-pair (-2.0 ps at BC: flops
+straight into the register-file macros' write pins with their 50 ps hold; an ideal-clock
+figure that the flow's clock-tree hold repair addresses, not run after clock-tree synthesis);
+direct transfer at 118,942 cells at soc-cluster parameters against the aim of at most half its
+earlier 147,490 (73,745), by a unit synthesis before placement (second attempt; edge-pair
+parameters 129,972 cells, 76 % in two line parks whose 4,096-bit RAMs stay flops); the tracker
+at 107,926 cells at TRK_DEPTH 128 (hierarchical count, 66 % of the previous 162,373) against
+the aim of half; the mutant and formal figures above.
 
 Features not yet built:
-- Port isolation: the lines an isolated port owned are not poisoned in memory (the sweep is
-  specified in doc/units/snoop_filter.rst), and its reads outstanding when HN_ISO is set are
-  not answered; leaving isolation is documented (after the port's reset) but not tested.
-- Safety: the late R of a timed-out read is not reported; the DIR_STATE source has no event
-  (no unit raises it); the FLT_IOP_PROTO record's port field is zero; CCP_PAR injection
-  applies only to REQ messages; the fault campaign prints its figures per fault kind
-  (`fault_injections_<kind>` and so on), with no single total line, and does not inject
-  IOP_PROTO, DIR_STATE, BRESP errors or HN_CTRL.ISO_AUTO, nor from an I/O port.
-- I/O bridge: the full-line PutV flag is not taken (a full-line I/O write is merged like a
-  partial one); I/O requests are not counted by the ingress's admission, so many of them can
-  fill the request entries and hold off coherent admissions until they free (nothing is lost);
-  a stray COMP, ERR or DATA for an I/O slot is ignored and not reported; DECERR cannot occur
-  (ehn_top sets IOP_ADDR_W = PA_W); the I/O ports have been run in MESI only in edge-pair (the
-  I/O tests run in soc-cluster as listed above).
+- Full-rate eviction (specified in doc/protocol.rst, Full-rate eviction): a request that
+  evicts waits for its victim's Inv/recall round trip and a way-free event and then looks up
+  again (three lookups per evicting miss), so streams far beyond the filter's capacity run
+  below one line per cycle; the victim reserve is 4 entries in soc-cluster (sized for
+  progress), which also bounds eviction bandwidth.
+- Safety: CCP_PAR injection applies only to REQ messages (a dropped DAT beat or RSP answer
+  would leave its transaction waiting, so injection on those links needs their recovery
+  first); the IOP_PROTO record carries the I/O port but no address; DIR_STATE checks the owner
+  field only (not the states the mode lacks); the fault campaign does not inject CCP_PAR on the
+  RSP and DAT links or a stray response for an I/O slot.
+- I/O bridge: I/O requests are not counted by the ingress's admission (a version with an I/O
+  reserve lowered edge-pair's stalled_client ratio to 0.708 and was not merged), so many of
+  them can fill the request entries and hold off coherent admissions until they free (nothing
+  is lost).
 - Tracker: no skid register at the request input (in_ready_o still depends on lk_ready_i in
-  the same cycle), and the wake logic still decodes every entry's next pointer; the tracker's
-  ASAP7 figure at TRK_DEPTH 128 after the rework was not obtained (its unit synthesis did not
-  finish).
-- Synthesis: soc-cluster was not re-synthesized after this revision's changes (the run
-  started on the previous revision was stopped unfinished); make pnr is not built.
-- Full-rate eviction: a request that evicts waits for its victim's Inv/recall round trip and
-  a way-free event and then looks up again (three lookups per evicting miss), so streams far
-  beyond the filter's capacity run below one line per cycle; the victim reserve is now 4
-  entries in soc-cluster (sized for progress), which also bounds eviction bandwidth.
+  the same cycle; built on a side branch, where the tracker bench's in_ready_o check does not
+  yet follow it); its timing at TRK_DEPTH 128 was not run to the end.
+- Synthesis: soc-cluster was not re-synthesized after this revision's changes (the run started
+  on the previous revision was stopped for memory while the units were being built); make pnr
+  is not built.
+- Coverage: `make coverage` reports what the coverage build gives; no exclusion is written yet
+  and the unit benches are not in it.
 
 Weaknesses:
-- A busy way made from DIR_F is matched as DIR_S: the MESIF forwarder is not kept while the
-  line waits for its EVICT (keeping it needs a ninth state code).
+- The isolation sweep visits sets only in the scrubber's idle slots (no progress while lookups
+  take every slot); each swept line logs its own SNP_TMO (HN_FLT_OVF set with several); no test
+  aims at the sweep's own cases (DIR_O ways, abandoned sweep reads, no victim room).
 - Directory-error recovery recalls only a Put's sender; a dirty owner elsewhere is invalidated
   and its data lost (reported by the fault event). A poisoned way found on a hit held another
   line whose holders stay unknown; with no victim entry free the way stays poisoned until a
   later lookup of the set recovers it. SF_SGL/SF_DBL injection flips bits of the PLRU code
   word (so the detector reports it and no way's holders are lost), not of a way.
 - After a snoop timeout or isolation the entry's snoop may still be queued at the silent port;
-  the snoop's hid carries no generation, so a late answer after the entry is reused can be
-  counted for the new transaction. Each entry that forwards to an isolated port logs its own
-  SNP_TMO (HN_FLT_OVF is set when there are several). An SNP timeout also poisons memory for
-  a silent clean MESIF forwarder, whose memory copy was still good.
+  the snoop's hid carries no generation (CCP_HID_W = 7 = TRK_W at 128 entries leaves no bit),
+  so a late answer after the entry is reused can be counted for the new transaction. Each
+  entry that forwards to an isolated port logs its own SNP_TMO. An SNP timeout also poisons
+  memory for a silent clean MESIF forwarder, whose memory copy was still good.
 - A memory timeout before the action whose DATA then comes from an owner is not answered
-  RSPH_ERR; a timeout after a line reached its destination slot still delivers it (DATA then
-  RSPH_ERR, the same cause as safety_tmo_race).
-- An isolated port's RSPH_ERR answers wait for that port's response credits, so a client that
-  has stopped taking RSP keeps its entries, and the lines they hold, until reset.
+  RSPH_ERR. A committed forwarded line restarts the entry's snoop timer; if an Inv-Ack of the
+  same entry is also missing, the requester gets its DATA and, one period later, RSPH_ERR.
+- Isolation: a DATA that left on the port's link just before the isolation reached its DAT
+  slot, for a request whose COMP_ACK had not arrived, is followed by the isolation's RSPH_ERR,
+  and a line whose beat 0 left before and beat 1 after is cut.
 - A late atomic done can end the wait of a newly allocated ATOMIC in the same entry; an
   ATOMIC answered RSPH_ERR after its action (a timeout) has its write-data slot released by
   the atomic unit only if the unit received its line. The atomic unit's output buffer and
   direct transfer's old-line register are shared by all requesters, so one requester that
   stops taking DAT stalls atomics on every port.
-- Reads, writes and responses are chosen round-robin, not oldest-first: no starvation, but
-  allocation order is not kept (deep_outstanding above).
+- Selections follow age classes of TRK_DEPTH/4 allocations each: within a class the order is
+  round robin, not allocation order.
+- The I/O bridge's merge register can hold every port's PutVs behind a GetV that waits for a
+  Get-class entry (doc/units/iobridge.rst, Known weaknesses).
 - A REQ with bad parity in its opcode field can leave the port waiting for write data that
   never comes, or leave a line discarded only at the port's next request with data; one with a
   corrupt txnid gets an ERR for the wrong txnid. A completed write-data line that matches no
@@ -267,18 +297,23 @@ Weaknesses:
   line unknown (a fault event says so); a write waiting for an older write of the same line
   stalls its port's later writes.
 - A core reset without the APB reset during an access executes that access once more on the
-  reset register file. The SDC's reset-input exception was not run at ehn_top.
-- The snoop-filter unit bench's storage-layout model changed with the store and has not been
-  reviewed independently of the store's design; its ECC tests cannot find rows at sizes other
-  than the shipped two.
+  reset register file. The SDC's reset exceptions were checked by a timing run of the register
+  block alone, not at ehn_top.
+- The snoop-filter bench's storage model was read against doc/units/snoop_filter.rst and finds
+  depth-tiled banks; its ECC tests have been run only at the two shipped sizes.
+- many_lines in soc-cluster requires only 400 back-invalidations (1,600 operations), not the
+  thousands that the edge-pair runs reach (2,806 to 2,859); edge-pair evicts no DIR_F line
+  (one MESI-class port).
 - The SPIN bound is two MESI-class clients and one RC client with one or two lines; a search
   with three MESI-class clients did not finish; partial-line writes, poison, error responses,
-  Retry, timeouts and the I/O bridge are not modelled.
-- The table of deliberate test bugs in doc/test_plan.rst quotes RTL lines that later revisions
-  rewrote; those rows are not re-drawn or re-run.
-- The RC litmus model performs an RC thread's loads in program order (as the agent does),
-  which is stronger than the weakest release consistency.
-- Timing of this revision's new logic (safety record stage, snoop queues and relay credits,
-  direct-transfer parks, atomic unit, I/O bridge at the top level) has not been measured in
-  ASAP7 at the top level; direct transfer alone: WNS +98.2 ps (WC) and hold -42.8 ps (BC,
-  input ports to the line RAMs) before placement.
+  Retry, timeouts and the I/O bridge are not modelled. `make formal` models the present
+  eviction flow; the specified install flow is checked only by `run_spin.py --evict-flow
+  install` at the eviction bound (doc/test_plan.rst); the bound has no GetS from a third
+  MESI-class client, so the busy-forwarder race is outside it.
+- The RC litmus model lets an RC thread's plain accesses perform out of order between fences;
+  an RC thread's loads in the agent still perform in program order.
+- Timing of the logic added in the last two revisions (safety record stage and decision
+  between timeouts and lines, snoop queues and relay credits, direct-transfer parks, atomic
+  unit, I/O bridge, isolation sweep, age classes and chain wake) has not been measured in ASAP7
+  at the top level; direct transfer alone at soc-cluster parameters: WNS +235.2 ps (WC) and
+  hold -42.8 ps (BC, input ports to the line RAMs, only with the unit as top) before placement.
