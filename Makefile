@@ -84,15 +84,23 @@ $(addprefix elab-,$(CONFIGS)): elab-%:
 # the same time and all their simulations share one pool of os.cpu_count() processes.
 test: venv test-top test-unit
 
+# Coverage is collected in edge-pair, the smallest configuration, by the simulations make test
+# runs anyway; soc-cluster's simulator is built without it (its coverage build took over 30
+# minutes, which CI's time does not allow). make coverage CONFIG=soc-cluster builds and runs
+# soc-cluster with coverage.
+COV_CONFIGS := edge-pair
+COV_TEST    := $(filter $(COV_CONFIGS),$(SEL))
+COV_SEL     := $(if $(CONFIG),$(CONFIG),$(COV_CONFIGS))
+
 test-top: venv
-	$(PY) dv/run.py $(addprefix --config ,$(SEL)) --coverage
+	$(PY) dv/run.py $(addprefix --config ,$(SEL)) $(if $(COV_TEST),--coverage $(COV_TEST))
 
 # Unit testbenches of the tracker and the snoop filter (each builds both shipped sizes).
 test-unit: venv
 	$(PY) -m pytest -q -s -p no:cacheprovider dv/tests/unit
 
 $(addprefix test-,$(CONFIGS)): test-%: venv
-	$(PY) dv/run.py --config $* --coverage
+	$(PY) dv/run.py --config $* $(if $(filter $*,$(COV_CONFIGS)),--coverage)
 
 # Each configuration in turn; NUM_CORES in the environment limits the flow's threads.
 synth: $(addprefix synth-,$(SEL))
@@ -160,17 +168,18 @@ formal-blocks-sim:
 	  echo "PASS  block bench seed $$seed: $$(grep 'cycles done' build/formal/blocks_tb/seed$$seed.log)"; \
 	done
 
-# Coverage: make test builds every simulator with coverage (dv/run.py --coverage) and each
-# top-level test writes build/sim/<config>/<test>/coverage.dat; this merges and reports them
+# Coverage: make test builds the COV_CONFIGS simulators with coverage (dv/run.py --coverage)
+# and each of their top-level tests writes build/sim/<config>/<test>/coverage.dat; this merges
+# and reports them
 # (dv/coverage/cov_report.py). A configuration without complete data from its current build
 # runs its top-level tests first.
 coverage: venv
-	@for c in $(SEL); do \
+	@for c in $(COV_SEL); do \
 	  $(PY) dv/coverage/cov_report.py --config $$c --check-data >/dev/null 2>&1 || \
 	    { echo "== coverage: no complete data for $$c; running its top-level tests"; \
 	      $(PY) dv/run.py --config $$c --coverage || exit 1; }; \
 	done
-	$(PY) dv/coverage/cov_report.py $(addprefix --config ,$(SEL))
+	$(PY) dv/coverage/cov_report.py $(addprefix --config ,$(COV_SEL))
 
 # Deliberate test bugs (doc/test_plan.rst): every row's line is in edge-pair, the smallest
 # configuration, so all run there from one build of the mutant copy.

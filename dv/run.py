@@ -2,7 +2,7 @@
 """Ermine-HN top-level test runner (cocotb + pyuvm on Verilator).
 
   build/venv/bin/python dv/run.py [--config NAME]... [--test NAME]... [--seed N] [--jobs N]
-                                  [--list] [--coverage]
+                                  [--list] [--coverage [CONFIG ...]]
 
 With no --config every shipped configuration runs (rtl/top/configs/*.f). Each
 configuration's simulator is built once, in build/sim/<config>/, from rtl/ehn_top.f,
@@ -24,7 +24,8 @@ a crash, a missing results file, a failing pure-Python test or zero tests run ma
 status non-zero. Every METRIC line a test emits is printed at the end, one per line, and so
 is the run's wall-clock time.
 
---coverage builds with Verilator's line and branch coverage (--coverage-line) and the
+--coverage [CONFIG ...] builds the named configurations (every selected one when none is
+named) with Verilator's line and branch coverage (--coverage-line) and the
 checkers' cover properties (--coverage-user), adds the port cover points of
 dv/coverage/ehn_top_cover.sv, and each simulation writes its counts to
 build/sim/<config>/<test>/coverage.dat (a stale file is removed before the run; a run that
@@ -339,12 +340,17 @@ def main(argv=None):
     ap.add_argument("--jobs", type=int, default=os.cpu_count() or 1,
                     help="simulations at a time (default: os.cpu_count())")
     ap.add_argument("--list", action="store_true", help="list the tests and exit")
-    ap.add_argument("--coverage", action="store_true",
-                    help="build with line, branch and cover-property coverage; each run "
-                         "writes build/sim/<config>/<test>/coverage.dat")
+    ap.add_argument("--coverage", nargs="*", metavar="CONFIG", default=None,
+                    help="build with line, branch and cover-property coverage (the named "
+                         "configurations, or every selected one when none is named); each "
+                         "run writes build/sim/<config>/<test>/coverage.dat")
     args = ap.parse_args(argv)
     t_start = time.monotonic()
     configs = args.config or shipped_configs()
+    if args.coverage is None:
+        cov_configs = set()
+    else:
+        cov_configs = set(args.coverage) if args.coverage else set(configs)
     tests = top_tests()
     if args.list:
         for name, seed in tests.items():
@@ -374,7 +380,7 @@ def main(argv=None):
     build_err = {}
     with ThreadPoolExecutor(max_workers=len(configs)) as builders, \
             ThreadPoolExecutor(max_workers=jobs) as sims:
-        pending = {builders.submit(build, c, args.coverage): c for c in configs}
+        pending = {builders.submit(build, c, c in cov_configs): c for c in configs}
         running = {}
         for fut in as_completed(pending):
             config = pending[fut]
@@ -389,7 +395,7 @@ def main(argv=None):
             mine = [c for c in cases if c.startswith(f"{config}::")]
             for case in schedule(mine, _durations(config)):
                 running[sims.submit(run_case, runner, case, seeds[case],
-                                    args.coverage)] = case
+                                    config in cov_configs)] = case
         for fut in as_completed(running):
             case = running[fut]
             try:
