@@ -88,6 +88,18 @@ def data_files(config):
     return files, missing
 
 
+def root_relative(fname):
+    """A point's file as a path relative to the repository (Verilator writes the path it
+    was given, absolute in the simulation builds)."""
+    path = Path(fname)
+    if path.is_absolute():
+        try:
+            return str(path.resolve().relative_to(ROOT.resolve()))
+        except ValueError:
+            return fname
+    return fname
+
+
 def read_points(path):
     """{(file, line, column, type, comment): count} of one .dat, instances summed."""
     points = {}
@@ -99,8 +111,8 @@ def read_points(path):
             raise ValueError(f"{path}:{n}: unparsed line {ln[:80]!r}")
         fields = dict(kv.split("\x02", 1) for kv in m.group(1).split("\x01") if kv)
         try:
-            key = (fields["f"], int(fields["l"]), fields.get("n", ""), fields["t"],
-                   fields.get("o", ""))
+            key = (root_relative(fields["f"]), int(fields["l"]), fields.get("n", ""),
+                   fields["t"], fields.get("o", ""))
         except (KeyError, ValueError):
             raise ValueError(f"{path}:{n}: point without file, line or type") from None
         points[key] = points.get(key, 0) + int(m.group(2))
