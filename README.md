@@ -159,7 +159,11 @@ installed from Debian's packages when missing.
 - The main configuration's top-level simulation, printing its METRIC lines:
   `make venv && make test CONFIG=soc-cluster`
 - All checks, as CI runs them: `bash .ci/run` (that is `make venv`, `make lint elab`, then
-  `make test coverage mutants` with `make formal` beside them); this revision's run is not timed yet.
+  `make test coverage mutants` with `make formal` beside them). In a fresh clone on an
+  8-core machine the soc-cluster simulator build took 16 minutes, edge-pair's coverage build
+  5 and `make formal` about 30 (two credit-counter proofs run to their time limits); the
+  whole `.ci/run` of this revision was not timed end to end (its run was restarted in parts
+  after the coverage change).
 
 One test or seed: `build/venv/bin/python dv/run.py --config edge-pair --test read_miss --seed 3`.
 
@@ -169,28 +173,33 @@ Figures of this revision unless a row says otherwise; soc-cluster and edge-pair 
 
 | Figure | Value | Target | Measured by |
 |---|---|---|---|
-| ar_latency_idle (soc-cluster, edge-pair) | 5 cycles | <= 6 | make test |
-| fwd_gets_latency_idle (soc-cluster, edge-pair) | 7 cycles | <= 8 | make test |
+| ar_latency_idle | soc-cluster 5, edge-pair 5 cycles | <= 6 | make test |
+| fwd_gets_latency_idle | soc-cluster 7, edge-pair 7 cycles | <= 8 | make test |
 | sf_lookup_rate (snoop-filter unit, both sizes) | 1.0 lookups/cycle | >= 1.0 | make test (unit bench) |
-| sf_lookup_rate_top (soc-cluster) | 1.0 lookups/cycle | >= 1.0 | make test |
-| sf_lookup_rate_top (edge-pair) | 0.378 lookups/cycle (missed) | >= 1.0 | make test |
+| sf_lookup_rate_top | soc-cluster 1.0, edge-pair 0.378 (missed) lookups/cycle | >= 1.0 | make test |
 | read_miss_throughput (soc-cluster, lines alternating memory ports) | 1.001 lines/cycle | >= 0.9 | make test |
-| read_miss_throughput_random (soc-cluster) | 0.872 lines/cycle (missed) | >= 0.9 | make test |
-| write_back_throughput (soc-cluster, project aim) | 0.889 lines/cycle (missed) | >= 0.9 | make test |
-| stalled_client_rate_ratio (worst of RSP, SNP, DAT) | soc-cluster 0.998, edge-pair 0.99 | >= 0.9 | make test |
-| dat_stall_stream_rate_ratio | soc-cluster 1.001, edge-pair 0.882 (missed) | >= 0.9 | make test |
-| atomic_throughput (atomics to distinct lines, project aim from doc/units/atomic.rst) | soc-cluster 0.1276, edge-pair 0.0332 atomics/cycle | >= 0.1274, >= 0.0319 | make test |
+| read_miss_throughput_random (soc-cluster) | 0.874 (missed) lines/cycle | >= 0.9 | make test |
+| read_miss_throughput_evict (soc-cluster, footprint far beyond the ways) | 0.031 (missed) lines/cycle | >= 0.9 | make test |
+| write_back_throughput (soc-cluster, project aim) | 1.001 lines/cycle | >= 0.9 | make test |
+| stalled_client_rate_ratio (worst of RSP, SNP, DAT) | soc-cluster 1.007, edge-pair 0.99 | >= 0.9 | make test |
+| dat_stall_stream_rate_ratio | soc-cluster 1.001, edge-pair 0.976 | >= 0.9 | make test |
+| atomic_throughput (atomics to distinct lines, project aim from doc/units/atomic.rst, four write-data slots) | soc-cluster 0.2435 (missed), edge-pair 0.064 atomics/cycle | >= 0.2549, >= 0.0637 | make test |
 | atomic_unit_line_rate (atomic unit bench) | 1.0 lines/cycle | >= 1.0 | make test (unit bench) |
-| iop_write_throughput / iop_read_throughput (soc-cluster, project aim) | 0.668 / 0.247 lines/cycle (missed) | >= 0.9 | make test |
-| fault campaign (nine kinds, edge-pair 540 injections; soc-cluster 108) | detected and logged 1.0, contained 1.0, hangs 0 in every kind that ran (fault_mem_tmo fails its late-answer check, below) | 1.0, 1.0, 0 | make test |
-| make formal (SPIN, MESI/MOESI/MESIF, one line and eviction bounds) | pass, 6 of 6 searches complete (previous revision; the rule table is unchanged) | no violation | make formal |
-| synth_wns_wc / synth_hold_wns_bc (edge-pair, before placement) | +377.2 / -2.0 ps (hold missed) | >= 0 | make synth CONFIG=edge-pair |
+| iop_write_throughput / iop_read_throughput (soc-cluster, project aim) | 1.0 / 0.9951 lines/cycle | >= 0.9 | make test |
+| fault campaign totals (13 kinds; edge-pair 780 injections, soc-cluster 156) | fault_injections 936, fault_detected_frac below 1.0 (none of the 72 DIR_STATE injections is detected, ISO_AUTO 0.55 in edge-pair: both listed), fault_contained_frac 1.0, fault_hangs 0 | >= 500, 1.0, 1.0, 0 | make test |
+| make formal: SPIN (MESI/MOESI/MESIF, one line and eviction bounds) | pass, 6 of 6 searches complete | no violation | make formal |
+| make formal: block proofs (SymbiYosys) | 7 of 9 pass (arbiters, FIFOs, skid); the 2 credit-counter harnesses undecided (listed) | all proved | make formal |
+| coverage_line / coverage_branch (edge-pair) | 92.0 % / 98.9 % of Verilator's points in rtl/ | >= 90 % | make coverage |
+| cover_points_hit (edge-pair) | 44 of 48 (listed) | 48 | make coverage |
+| synth_wns_wc / synth_hold_wns_bc (edge-pair, before placement, previous revision) | +377.2 / -2.0 ps (hold missed) | >= 0 | make synth CONFIG=edge-pair |
 
-The edge-pair synthesis is of this revision: 326,371 cells (17 fakeregfile_64x64) flat, of
+The edge-pair synthesis is of the previous revision: 326,371 cells (17 fakeregfile_64x64) flat, of
 which direct transfer 130,117 (its entry-indexed line parks are flops at TRK_DEPTH 16), the
 memory interface 64,457, the I/O bridge 45,466 and the atomic unit 36,164 (hierarchical
 count); the worst hold paths are write-back-buffer registers straight into the register-file
-macros' data pins. soc-cluster was not synthesized for this revision. Timing is before
+macros' data pins. Neither configuration was synthesized whole for this revision (unit runs: the
+tracker at TRK_DEPTH 128, 107,926 cells; direct transfer, 118,942 at soc-cluster parameters and
+129,972 at edge-pair's; doc/synthesis.rst). Timing is before
 placement: no wire load, ideal clocks; layout (make pnr) is not built yet.
 
 ## Known issues
@@ -204,27 +213,22 @@ Failing tests:
 - test `edge-pair::fault_dir_state`: DIR_STATE is raised only for a way whose owner field names no coherent port; the test forces (with good ECC) a state the directory mode has none of (DIR_O outside MOESI, DIR_F outside MESIF), which is served without a fault event (the mode rule of doc/units/safety.rst is not built)
 - test `soc-cluster::fault_dir_state`: same reason
 - test `edge-pair::fault_iso_auto`: the automatic isolation of the faulty port starts the snoop filter's isolation sweep, whose recalls of the lines the port owns complete by snoop timeout and log SNP_TMO (doc/units/snoop_filter.rst, Isolation sweep); the test expects CCP_PARITY alone in HN_FLT_STATUS after the fenced request
-- test `soc-cluster::fault_iso_auto`: same reason
-- test `soc-cluster::read_miss_throughput_evict`: read-miss streams on a footprint far beyond the ways of their sets miss 0.9 lines/cycle: each evicting miss takes three lookups and waits for its victim's Inv round trip, with at most TRK_VIC_RES victims in flight (full-rate eviction is specified in doc/protocol.rst, Full-rate eviction, and not built)
-- test `edge-pair::sf_lookup_rate_top`: 0.368 lookups/cycle with one MESI-class port releasing its lines: the single port's PutE stream is limited by admission and response turnaround; soc-cluster meets 1.0
-- test `soc-cluster::deep_outstanding`: reads of ports 2, 3, 6 and 7 took 711 to 715 cycles against the test's starvation bounds of 548 to 667 (previous revision); by reasoning, not traced: each line costs two admitted requests (GetS, PutE) and the ingress admits one request per cycle, so a weight-4 port gets about 0.1 lines/cycle, not the 0.19 its bound assumes from its expected entries
-- test `soc-cluster::read_miss_throughput_random`: 0.872 lines/cycle against 0.9 in the previous revision; this revision keeps a DAT slot's room flag set while its link moves (a port with lines waiting in both memory streams took one about every five cycles); by a queueing model the memory ports' load imbalance with every entry held still costs about 4 to 5 %
-- test `soc-cluster::iob_throughput`: iop_write_throughput 0.668 and iop_read_throughput 0.247 lines/cycle against the project's aim of 0.9 in the previous revision; this revision has 32 read and 16 write bursts per port (8 rows capped a port at about 0.064 lines/cycle) and takes W before its burst's address is decoded
-- test `soc-cluster::atomic_throughput`: the project's aim follows CCP_WD_SLOTS, now 4 (0.2549 atomics/cycle); not measured in soc-cluster before this run
-- test `soc-cluster::fault_mem_tmo`: previous revision: the late R after a memory timeout was dropped without a MEM_RESP report; this revision reports it (edge-pair passes); not yet run in soc-cluster
-- test `soc-cluster::safety_tmo_race`: previous revision: DATA then RSPH_ERR when the forwarded line arrived just before the snoop-timeout report; this revision decides both in direct transfer (edge-pair passes); not yet run in soc-cluster
-- test `soc-cluster::safety_isolation`: previous revision: an isolated port's outstanding reads were not answered; this revision answers them and sweeps the port's owned lines (edge-pair passes); not yet run in soc-cluster
-- test `soc-cluster::many_lines_mesif`: previous revision: two F holders at one grant (a GetS served from a busy way made from DIR_F as from DIR_S); this revision keeps the forwarder in the busy way (DIR_BF); not yet run in soc-cluster
-- test `soc-cluster::reset_traffic`: previous revision: the test's own check that the reset found a line held or a request outstanding; the test now waits for such a cycle (edge-pair passes); not yet run in soc-cluster
-- test `soc-cluster::dir_error_mesif`: previous revision: the test's construction check (its case S line was held in F); the test now makes a plain S holder as doc/protocol.rst defines it; not yet run in soc-cluster
-- test `soc-cluster::write_back_throughput`: previous revision: 0.889 lines/cycle against the project's aim of 0.9 with two write-data slots per port; this revision has four (edge-pair 0.22 to 0.445 of its single memory port's 0.5); not yet run in soc-cluster
+- test `soc-cluster::read_miss_throughput_evict`: 0.031 lines/cycle against 0.9 for read-miss streams on a footprint far beyond the ways of their sets: each evicting miss takes three lookups and waits for its victim's Inv round trip, with at most TRK_VIC_RES victims in flight (full-rate eviction is specified in doc/protocol.rst, Full-rate eviction, and not built)
+- test `edge-pair::sf_lookup_rate_top`: 0.378 lookups/cycle with one MESI-class port releasing its lines: the single port's PutE stream is limited by admission and response turnaround; soc-cluster meets 1.0
+- test `soc-cluster::deep_outstanding`: reads of ports 2, 3, 6 and 7 took 689 to 730 cycles against the test's starvation bounds of 548 to 667 (711 to 715 before the age classes); by reasoning, not traced: each line costs two admitted requests (GetS, PutE) and the ingress admits one request per cycle, so a weight-4 port gets about 0.1 lines/cycle, not the 0.19 its bound assumes from its expected entries
+- test `soc-cluster::read_miss_throughput_random`: 0.874 lines/cycle against 0.9 (second attempt: 0.872 before; 1.001 with lines alternating memory ports): keeping a DAT slot's room flag set while its link moves (found by reasoning: a port with lines waiting in both memory streams took one about every five cycles) did not raise it measurably; by a queueing model the memory ports' load imbalance with every entry held costs about 4 to 5 %; not traced
+- test `soc-cluster::atomic_throughput`: 0.2435 atomics/cycle against the project's aim of 0.2549, which follows CCP_WD_SLOTS (doc/units/atomic.rst): with four write-data slots per port instead of two the aim doubled and the rate went from 0.1276 to 0.2435; not traced
+- test `soc-cluster::many_lines_mesif`: the two-F fault of the previous revision is gone (the busy way keeps its forwarder, DIR_BF), but the test's new count of evictions per directory state finds no eviction of a line in DIR_S in its 1,600 operations: in MESIF a shared line is DIR_F until its forwarder gives it up, so DIR_S ways are rare there; not traced further
 - test `formal-blocks::ing_crd`: abc pdr does not decide 6 of the 18 credit-accounting properties of ehn_ing_crd within its time limit (12 proved); not proved, no counterexample found
 - test `formal-blocks::ing_crd_e6`: the same harness at 6 entries: the same 6 properties undecided in 900 s
-- metric `mutants_killed`: 21 of 30 deliberate test bugs killed in the last complete run (target: all but at most two waived); of the 9 survivors (rows 1, 6, 11, 16, 17, 18, 22, 28, 29) five ran against a test that by reasoning does not reach the line, row 29 needs a test that forwards a poisoned line, rows 6, 11 and 17 are not analysed
+- metric `cover_points_hit`: 44 of the 48 cover points hit in edge-pair, where coverage is collected: DATA with grant S or F and a relayed INV_ACK need two MESI-class ports (soc-cluster, whose simulator is built without coverage), and no test sends a DATA beat with the error flag
+- metric `mutants_killed`: 21 of 30 deliberate test bugs killed in their last complete run (on the tree before this revision's other units were merged; every row's line was found unchanged in this revision, the rows were not run again on it) (target: all but at most two waived); of the 9 survivors (rows 1, 6, 11, 16, 17, 18, 22, 28, 29) five ran against a test that by reasoning does not reach the line, row 29 needs a test that forwards a poisoned line, rows 6, 11 and 17 are not analysed
 
 Missed targets (also listed above as failing tests where a test checks them):
-read_miss_throughput_evict in soc-cluster (full-rate eviction not built); sf_lookup_rate_top
-in edge-pair (0.368 against 1.0); hold before placement in edge-pair (-2.0 ps at BC: flops
+read_miss_throughput_evict in soc-cluster (0.031 against 0.9: full-rate eviction not built);
+read_miss_throughput_random in soc-cluster (0.874 against 0.9, second attempt); the project's
+atomic aim in soc-cluster (0.2435 against 0.2549); sf_lookup_rate_top
+in edge-pair (0.378 against 1.0); hold before placement in edge-pair (-2.0 ps at BC: flops
 straight into the register-file macros' write pins with their 50 ps hold; an ideal-clock
 figure that the flow's clock-tree hold repair addresses, not run after clock-tree synthesis);
 direct transfer at 118,942 cells at soc-cluster parameters against the aim of at most half its
@@ -254,8 +258,10 @@ Features not yet built:
 - Synthesis: soc-cluster was not re-synthesized after this revision's changes (the run started
   on the previous revision was stopped for memory while the units were being built); make pnr
   is not built.
-- Coverage: `make coverage` reports what the coverage build gives; no exclusion is written yet
-  and the unit benches are not in it.
+- Coverage: collected in edge-pair only (soc-cluster's simulator is built without it to keep
+  CI within its time), so lines that only soc-cluster's parameters build (one-port snoop-filter
+  banks, for example) are not counted; the unit benches are not in it; no exclusion is
+  written.
 
 Weaknesses:
 - The isolation sweep visits sets only in the scrubber's idle slots (no progress while lookups
