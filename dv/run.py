@@ -38,6 +38,7 @@ import copy
 import json
 import os
 import re
+import shutil
 import subprocess
 import sys
 import time
@@ -66,6 +67,13 @@ BUILD_ARGS = ["--assert", "--x-assign", "unique", "--x-initial", "unique", "-O3"
 # and whose -O2 compile took most of a build's time (a coverage build's set-up is one large
 # function per module).
 MAKE_OPT = "-- OPT_FAST=-O2 OPT_SLOW=-O0"
+# A compiler cache for the simulator builds, where the machine has ccache: kept in the build
+# folder (CCACHE_DIR in the environment names another), so that a rebuild of unchanged C++
+# (the same RTL and testbench) compiles nothing.
+if shutil.which("ccache"):
+    MAKE_OPT += " OBJCACHE=ccache"
+    os.environ.setdefault("CCACHE_DIR", str(ROOT / "build" / "ccache"))
+    os.environ.setdefault("CCACHE_BASEDIR", str(ROOT))
 # -Wno-fatal: without it any of Verilator's default warnings (WIDTH and the like) in any
 # compiled file, design or checker, stops the simulation build and with it every test.
 # Warnings are the lint target's to fail on; here each one is printed after the build
