@@ -124,16 +124,20 @@ formal-protocol:
 	python3 dv/formal/protocol/run_spin.py $(SPIN_EVICTION) || rc=1; \
 	exit $$rc
 
-# SymbiYosys proofs (abc pdr, unbounded) of the small control blocks, one task each of
-# dv/formal/blocks/blocks.sby; a task that does not end PASS (FAIL, ERROR, UNKNOWN, TIMEOUT or
+# SymbiYosys proofs (abc pdr, or k-induction for the credit counters) of the small control
+# blocks, one task each of dv/formal/blocks/blocks.sby; a task that does not end PASS (FAIL, ERROR, UNKNOWN, TIMEOUT or
 # no status) fails, unless README.md lists it under "## Known issues" as
 # "- test `formal-blocks::<task>`: <reason>". Then the same properties as concurrent SVA in a
 # Verilator bench.
-BLOCK_PROOFS := rr_arb_n4 rr_arb_n5 wrr_arb_n3_w2 fifo_d1 fifo_d3 fifo_d4 skid ing_crd_e6 ing_crd
+BLOCK_PROOFS := rr_arb_n4 rr_arb_n5 wrr_arb_n3_w2 fifo_d1 fifo_d3 fifo_d4 skid ing_crd ing_crd_e6 \
+                ing_crd_cover
 BLOCK_TB_SRC := rtl/common/ehn_first_one.v rtl/common/ehn_onehot_enc.v rtl/common/ehn_rr_arb.v \
                 rtl/common/ehn_wrr_arb.v rtl/common/ehn_fifo.v rtl/common/ehn_skid.v \
                 rtl/common/ehn_pipe_reg.v rtl/common/ehn_cdc_hs.v rtl/common/ehn_sync.v \
-                -f dv/assertions/common/common_chk.f dv/formal/blocks/ehn_blocks_tb.sv
+                rtl/ingress/ehn_ing_crd.v rtl/ingress/ehn_ing_head.v rtl/ingress/ehn_ccp_rsp_out.v \
+                -f dv/assertions/common/common_chk.f -f dv/assertions/ingress/ingress_chk.f \
+                dv/formal/blocks/ehn_blocks_fv.sv dv/formal/blocks/ehn_ing_crd_fv.sv \
+                dv/formal/blocks/ehn_blocks_tb.sv
 
 formal-blocks:
 	@command -v sby >/dev/null || { echo "FAIL: sby (SymbiYosys) is not installed"; exit 1; }

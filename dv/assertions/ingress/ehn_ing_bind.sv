@@ -11,20 +11,26 @@ bind ehn_ing_crd ehn_ing_crd_chk #(
   .SHR        (SHR),
   .CNT_W      (CNT_W),
   .TXN_CNT_W  (TXN_CNT_W),
-  .CRD_OUT_MAX(CRD_OUT_MAX)
+  .CRD_OUT_MAX(CRD_OUT_MAX),
+  .WEIGHT_W   (PORT_WEIGHT_W)
 ) u_crd_chk (
-  .clk      (clk),
-  .rst_n    (rst_n),
-  .offer_i  (offer_i),
-  .offer_q  (crd_offer_q),
-  .gnt_d    (crd_gnt_d),
-  .gnt_q    (crd_gnt_q),
-  .gnt_put_q(crd_gnt_put_q),
-  .dec_i    (crd_dec),
-  .inc_i    (crd_inc),
-  .shr_q    (crd_shr_q),
-  .cnt_all  (crd_cnt_all),
-  .txn_all  (crd_txn_all)
+  .clk         (clk),
+  .rst_n       (rst_n),
+  .weight_i    (cfg_port_weight_i),
+  .room2_i     (irsp_room2_i),
+  .offer_i     (offer_i),
+  .offer_q     (crd_offer_q),
+  .gnt_d       (crd_gnt_d),
+  .gnt_put_d   (crd_gnt_put_d),
+  .gnt_q       (crd_gnt_q),
+  .gnt_put_q   (crd_gnt_put_q),
+  .dec_i       (crd_dec),
+  .inc_i       (crd_inc),
+  .adm_get_ok_i(adm_get_ok_o),
+  .adm_put_ok_i(adm_put_ok_o),
+  .shr_q       (crd_shr_q),
+  .cnt_all     (crd_cnt_all),
+  .txn_all     (crd_txn_all)
 );
 
 bind ehn_ing_head ehn_ing_head_chk u_head_chk (

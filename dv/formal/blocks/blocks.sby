@@ -1,27 +1,40 @@
-# SymbiYosys proofs of the small control blocks (make formal-blocks). Each task proves, with
-# abc pdr (unbounded), every assertion that the bind files of dv/assertions/common (and, for
-# ing_crd, the ingress checker) attach to the block in its harness (ehn_blocks_fv.sv,
-# ehn_ing_crd_fv.sv), at the parameters of the task's read_slang -G options. A task that has
-# not ended after 900 s (600 s for ing_crd, at edge-pair's size) stops with TIMEOUT, which
-# fails.
+# SymbiYosys proofs of the small control blocks (make formal-blocks, dv/formal/run_formal.py).
+# The common cells: abc pdr (unbounded) proves every assertion that the bind files of
+# dv/assertions/common attach to the block in its harness (ehn_blocks_fv.sv), at the
+# parameters of the task's read_slang -G options; a task that has not ended after 900 s stops
+# with TIMEOUT, which fails.
+# The credit counters (ehn_ing_crd, harness ehn_ing_crd_fv.sv with the ingress checker):
+# k-induction (smtbmc yices, depth 4) of the properties together with the harness's
+# strengthening invariants, all assertions in one task per size: ing_crd at edge-pair's size
+# (2 ports, 14 entries), ing_crd_e6 at 6 entries. ing_crd_cover reaches every cover point of
+# the credit checker (one per property) at 6 entries, so that a proof made vacuous by its
+# assumptions is seen.
 [tasks]
-rr_arb_n4
-rr_arb_n5
-wrr_arb_n3_w2
-fifo_d3
-fifo_d4
-fifo_d1
-skid
-ing_crd_e6 crd
-ing_crd crd crd_full
+rr_arb_n4 pdr
+rr_arb_n5 pdr
+wrr_arb_n3_w2 pdr
+fifo_d3 pdr
+fifo_d4 pdr
+fifo_d1 pdr
+skid pdr
+ing_crd crd kind
+ing_crd_e6 crd kind
+ing_crd_cover crd
 
 [options]
-~crd_full: timeout 900
-crd_full: timeout 600
-mode prove
+pdr: mode prove
+pdr: timeout 900
+kind: mode prove
+kind: depth 4
+kind: timeout 900
+ing_crd_cover: mode cover
+ing_crd_cover: depth 20
+ing_crd_cover: timeout 600
 
 [engines]
-abc pdr
+pdr: abc pdr
+kind: smtbmc yices
+ing_crd_cover: smtbmc boolector
 
 [script]
 rr_arb_n4:     read_slang -DFORMAL --top ehn_rr_arb_fv -G N=4 -f files.f
@@ -31,8 +44,9 @@ fifo_d3:       read_slang -DFORMAL --top ehn_fifo_fv -G WIDTH=3 -G DEPTH=3 -f fi
 fifo_d4:       read_slang -DFORMAL --top ehn_fifo_fv -G WIDTH=3 -G DEPTH=4 -f files.f
 fifo_d1:       read_slang -DFORMAL --top ehn_fifo_fv -G WIDTH=3 -G DEPTH=1 -f files.f
 skid:          read_slang -DFORMAL --top ehn_skid_fv -G WIDTH=3 -f files.f
-crd_full:      read_slang -DFORMAL -I. --top ehn_ing_crd_fv -f files.f ehn_ing_crd.v ehn_ing_head.v ehn_ccp_rsp_out.v ehn_ing_crd_chk.sv ehn_ing_head_chk.sv ehn_ing_rspo_chk.sv ehn_ing_bind.sv ehn_ing_crd_fv.sv
-ing_crd_e6:    read_slang -DFORMAL -I. --top ehn_ing_crd_fv -G REQ_ENTRIES=6 -G CLIENT_TXNS=4 -f files.f ehn_ing_crd.v ehn_ing_head.v ehn_ccp_rsp_out.v ehn_ing_crd_chk.sv ehn_ing_head_chk.sv ehn_ing_rspo_chk.sv ehn_ing_bind.sv ehn_ing_crd_fv.sv
+ing_crd:       read_slang -DFORMAL -I. --top ehn_ing_crd_fv -f files.f -f ing_crd.f
+ing_crd_e6:    read_slang -DFORMAL -I. --top ehn_ing_crd_fv -G REQ_ENTRIES=6 -f files.f -f ing_crd.f
+ing_crd_cover: read_slang -DFORMAL -I. --top ehn_ing_crd_fv -G REQ_ENTRIES=6 -f files.f -f ing_crd.f
 prep
 
 [files]
@@ -55,6 +69,7 @@ files.f
 ../../../dv/assertions/common/ehn_common_bind.sv
 ../../../dv/assertions/common/ehn_blocks_bind.sv
 ../../../dv/formal/blocks/ehn_blocks_fv.sv
+crd: ing_crd.f
 crd: ../../../rtl/ingress/ehn_ing_crd.v
 crd: ../../../rtl/ingress/ehn_ing_head.v
 crd: ../../../rtl/ingress/ehn_ccp_rsp_out.v
