@@ -108,6 +108,7 @@ bit t_cack[NLINES];
  * its set full and waits for a way-free event of the set. */
 byte rq_msg[NCL];
 bit rq_val[NCL];
+bit rq_ill[NCL];   /* a request no client of its class may send in this mode (ILLEGAL) */
 bit w_set[NCL];
 
 /* Home to client, unordered: the response (DATA, GRANT, PUT_ACK, COMP) and relayed Inv-Acks. */
@@ -136,6 +137,11 @@ byte c_need[NCL];
 byte c_got[NCL];
 bit c_dv[NCL];
 byte budget[NCLI];
+/* Requests that no client of the sender's class may send in this directory mode, left to
+ * send in the run (ILLEGAL: 0 or 1, gen_promela.py --illegal); any client may send one from
+ * any state: a MESI-class PutO where the mode has no O, or a MESI-class request from a
+ * release-consistency client. The home must meet it with an illegal row and refuse it. */
+byte ill_left = ILLEGAL;
 
 /* Temporaries, used only inside one atomic step (not part of the state). */
 hidden byte row;
@@ -428,25 +434,25 @@ inline apply_row(c, l, m, pv) {
   try_finish(l)
 }
 
-/* A request taken from the request network: the table's first matching row applies. A busy
- * way is seen as the state it was made from. A miss whose row allocates a way in a full set
- * starts the eviction of a victim line (any valid, not busy way while a victim entry is free)
- * and waits for a way-free event of the set, as does one that finds no victim
- * (doc/protocol.rst, Back-invalidation). */
-inline serve(c, l) {
-  hi = IX(c, l);
-  hmsg = rq_msg[hi];
-  hpv = rq_val[hi];
+/* A request the sender's class or the mode never allows: the row found must be illegal; the
+ * error response is delivered at once (the client's request ends, nothing else changes). */
+inline refuse(c, l) {
+  load_action(row);
   if
-  :: IS_RC(c) -> hcls = CLASS_RC
-  :: else -> hcls = CLASS_MESI
+  :: row == NOROW || !a_err ->
+     printf("TABLE: request no client may send matched a legal row: client %d message %d state %d H%d W%d X%d, ", c, hmsg, hst, hh, hw, hx);
+     row_name(row);
+     assert(false)
+  :: else -> skip
   fi;
-  hbase = d_st[l];
-  hst = hbase;
-  hh = (d_sh[l] >> c) & 1;
-  hw = (HAS_OWNER(hbase) && d_own[l] == c);
-  hx = ((d_sh[l] & ~BIT(c)) != 0);
-  match_row(hcls, hmsg, hst, hh, hw, hx);
+  rq_msg[hi] = MSG_NONE;
+  rq_val[hi] = 0;
+  rq_ill[hi] = 0;
+  c_req[hi] = MSG_NONE
+}
+
+/* A request a client may send: the row found applies (see serve). */
+inline serve_legal(c, l) {
   row_checks(c, hmsg);
   if
   :: hbase == DIR_I && a_ns != NS_KEEP && a_ns != DIR_I && OCCUPIED >= NWAYS ->
@@ -477,6 +483,31 @@ inline serve(c, l) {
      rq_msg[hi] = MSG_NONE;
      rq_val[hi] = 0;
      apply_row(c, l, hmsg, hpv)
+  fi
+}
+
+/* A request taken from the request network: the table's first matching row applies. A busy
+ * way is seen as the state it was made from. A miss whose row allocates a way in a full set
+ * starts the eviction of a victim line (any valid, not busy way while a victim entry is free)
+ * and waits for a way-free event of the set, as does one that finds no victim
+ * (doc/protocol.rst, Back-invalidation). */
+inline serve(c, l) {
+  hi = IX(c, l);
+  hmsg = rq_msg[hi];
+  hpv = rq_val[hi];
+  if
+  :: IS_RC(c) -> hcls = CLASS_RC
+  :: else -> hcls = CLASS_MESI
+  fi;
+  hbase = d_st[l];
+  hst = hbase;
+  hh = (d_sh[l] >> c) & 1;
+  hw = (HAS_OWNER(hbase) && d_own[l] == c);
+  hx = ((d_sh[l] & ~BIT(c)) != 0);
+  match_row(hcls, hmsg, hst, hh, hw, hx);
+  if
+  :: rq_ill[hi] -> refuse(c, l)
+  :: else -> serve_legal(c, l)
   fi
 }
 
@@ -582,6 +613,18 @@ inline issue(me, l, m) {
 }
 
 #define CAN_ISSUE(me, l) (c_req[IX(me, l)] == MSG_NONE && budget[me] > 0)
+
+/* A request that no client of the sender's class may send in this mode (ill_left). */
+inline issue_illegal(me, l, m) {
+  si = IX(me, l);
+  ill_left--;
+  c_req[si] = m;
+  rq_msg[si] = m;
+  rq_ill[si] = 1;
+  rq_val[si] = 0
+}
+
+#define CAN_ISSUE_ILLEGAL(me, l) (c_req[IX(me, l)] == MSG_NONE && ill_left > 0)
 
 /* Answer to a snoop, client to home. */
 inline answer_data(me, l, kind) {
@@ -797,6 +840,9 @@ inline mesi_line(me, l) {
   :: atomic { MESI_ATOMIC && CAN_ISSUE(me, l) && (c_st[IX(me, l)] == CS_I ||
               c_st[IX(me, l)] == CS_S || c_st[IX(me, l)] == CS_F) ->
               issue(me, l, MSG_ATOMIC) }
+#ifndef MODE_MOESI
+  :: atomic { CAN_ISSUE_ILLEGAL(me, l) -> issue_illegal(me, l, MSG_PUTO) }
+#endif
   /* Stores: E upgrades silently to M; a store in M is a new last write while another copy
    * still holds the previous one (a store that changes no copy is the same state). */
   :: atomic { c_req[IX(me, l)] == MSG_NONE && c_st[IX(me, l)] == CS_E ->
@@ -822,6 +868,7 @@ inline rc_line(me, l) {
   :: atomic { CAN_ISSUE(me, l) && (c_st[IX(me, l)] == CS_I || c_st[IX(me, l)] == CS_V) ->
               issue(me, l, MSG_PUTV) }
   :: atomic { CAN_ISSUE(me, l) && c_st[IX(me, l)] == CS_I -> issue(me, l, MSG_ATOMIC) }
+  :: atomic { CAN_ISSUE_ILLEGAL(me, l) -> issue_illegal(me, l, MSG_GETS) }
   :: atomic { c_req[IX(me, l)] == MSG_NONE && c_st[IX(me, l)] == CS_V ->
               c_st[IX(me, l)] = CS_I }
   :: atomic { rs_kind[IX(me, l)] != RSP_NONE -> client_rsp(me, l); check_inv() }

@@ -13,7 +13,8 @@ doc/protocol.rst. A section, a column or an action it does not know is an error 
 row: the model is not written and the check fails.
 
 Usage: gen_promela.py --mode MESI|MOESI|MESIF --out FILE [--lines N] [--mesi N] [--rc N]
-                      [--budget N] [--rc-budget N] [--ways N] [--vic-res N] [--mesi-atomic] [--map FILE]
+                      [--budget N] [--rc-budget N] [--ways N] [--vic-res N] [--mesi-atomic]
+                      [--illegal] [--map FILE]
                       [--rules FILE] [--defs FILE]
 Python 3 standard library only.
 """
@@ -309,6 +310,7 @@ def render(sec, defs, rows, args):
     a("#define BUDGET %d" % args.budget)
     a("#define BUDGET_RC %d" % (args.budget if args.rc_budget is None else args.rc_budget))
     a("#define MESI_ATOMIC %d" % (1 if args.mesi_atomic else 0))
+    a("#define ILLEGAL %d" % (1 if args.illegal else 0))
     for name in ("PROTO_MESI", "PROTO_MOESI", "PROTO_MESIF", "CLASS_MESI", "CLASS_RC",
                  "SNP_FWD_GETS", "SNP_FWD_GETM", "SNP_INV", "GRANT_S", "GRANT_E", "GRANT_M",
                  "GRANT_F", "GRANT_V", "GRANT_NONE"):
@@ -402,15 +404,24 @@ def render(sec, defs, rows, args):
     head = L
     L = []
     a = L.append
+    # Row use: the first match of each row prints one line during the search (C code outside
+    # the state vector, so it adds no states); run_spin.py reads them from pan's output.
+    a("c_decl {")
+    a("  static unsigned char ehn_row_seen[%d];" % len(rows))
+    a("  static void ehn_row_matched(int r, const char *name) {")
+    a("    if (!ehn_row_seen[r]) { ehn_row_seen[r] = 1; printf(\"ROW-MATCHED %s\\n\", name); }")
+    a("  }")
+    a("}")
+    a("")
     a("/* First matching row of the table (doc/protocol.rst, Rule table); NOROW if none. One")
-    a(" * line per row: a row that no run matches shows in pan's list of unreached statements. */")
+    a(" * line per row; the match is recorded (ehn_row_matched). */")
     a("inline match_row(cls, msg, st, h, w, x) {")
     a("  row = NOROW;")
     for i, r in enumerate(rows):
         if not r["in_mode"]:
             continue
-        a("  if :: row == NOROW && %s -> row = %d /* %s */ :: else -> skip fi;" %
-          (r["cond"], i, r["name"]))
+        a("  if :: row == NOROW && %s -> row = %d; c_code { ehn_row_matched(%d, \"%s\"); } "
+          ":: else -> skip fi;" % (r["cond"], i, i, r["name"]))
     a("}")
     a("")
     a("/* The actions of a row. */")
@@ -468,6 +479,10 @@ def main():
                     help="rule table source (default %s)" % RULES_REL)
     ap.add_argument("--mesi-atomic", action="store_true",
                     help="MESI-class clients also send ATOMIC from I, S and F")
+    ap.add_argument("--illegal", action="store_true",
+                    help="one request in the run that no client of its class may send in the "
+                         "mode (a MESI-class PutO where the mode has no O, a GetS from a "
+                         "release-consistency client); it must meet an illegal row")
     args = ap.parse_args()
     if args.mesi + args.rc > 8 or args.mesi < 1:
         print("gen_promela: error: 1 to 8 clients, at least one MESI-class", file=sys.stderr)

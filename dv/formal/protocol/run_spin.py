@@ -10,15 +10,20 @@ invalid end state, "max search depth too small", a memory limit, a tool that is 
 fails, and any line of output this script does not recognise each fail it. A failure prints
 the model's own message from the error trail and the command that replays it.
 
-Rows of the table that no run matched are listed (not a failure: a row may serve a race or
-client the bound does not produce).
+Rows of the table: the model prints the name of each row the first time a transition matches
+it (ROW-MATCHED); after a completed search the rows of the mode that no transition matched are
+listed. With --bound NAME they are judged against unmatched_rows.txt (next to this script): a
+row never matched that is not listed there for NAME/<mode> with its reason fails the run, and
+so does a listed row that was matched (its line is stale). Without --bound the rows are listed
+and not judged (the line says so).
 
-Usage: run_spin.py [--mode MESI|MOESI|MESIF ...] [--lines N] [--mesi N] [--rc N] [--budget N]
-                   [--mesi-atomic] [--memlim MB] [--depth N]
+Usage: run_spin.py [--mode MESI|MOESI|MESIF ...] [--bound NAME] [--lines N] [--mesi N] [--rc N]
+                   [--budget N] [--mesi-atomic] [--illegal] [--memlim MB] [--depth N]
 Python 3 standard library only.
 """
 
 import argparse
+import fnmatch
 import json
 import os
 import re
@@ -30,6 +35,7 @@ import time
 HERE = os.path.dirname(os.path.abspath(__file__))
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(HERE)))
 GEN = os.path.join(HERE, "gen_promela.py")
+UNMATCHED = os.path.join(HERE, "unmatched_rows.txt")
 
 # Every line pan may print on a run of this model; anything else fails the run.
 PAN_LINES = [
@@ -62,6 +68,7 @@ PAN_LINES = [
     r"\(\d+ of \d+ states\)",
     r"pan: elapsed time\s+[\d.e+]+ seconds",
     r"pan: rate\s+[\d.e+]+ states/second",
+    r"ROW-MATCHED \w+",
 ]
 # Lines that are recognised but mean the run failed.
 PAN_FAIL = [
@@ -87,9 +94,8 @@ def run(cmd, cwd, what):
 
 def judge_pan(text, depth_limit):
     """(ok, facts, problems) from pan's output."""
-    facts = {"unreached": []}
+    facts = {"matched": set()}
     problems = []
-    proc = None
     seen_full = False
     for raw in text.splitlines():
         line = raw.strip()
@@ -107,12 +113,9 @@ def judge_pan(text, depth_limit):
         m = re.match(r"([\d.]+)\s+total actual memory usage", line)
         if m:
             facts["memory_mb"] = float(m.group(1))
-        m = re.match(r"unreached in (proctype (\w+)|init)", line)
+        m = re.fullmatch(r"ROW-MATCHED (\w+)", line)
         if m:
-            proc = m.group(2) or "init"
-        m = re.match(r"\S+\.pml:(\d+), state \d+, \"(.*)\"", line)
-        if m:
-            facts["unreached"].append((proc, int(m.group(1)), m.group(2)))
+            facts["matched"].add(m.group(1))
         if line == "Full statespace search for:":
             seen_full = True
         if any(re.fullmatch(p, line) for p in PAN_LINES):
@@ -146,11 +149,46 @@ def trail_messages(pml_dir):
     return out
 
 
+def read_unmatched(path):
+    """[(row, [search patterns], reason)] from unmatched_rows.txt."""
+    entries = []
+    with open(path, encoding="ascii") as f:
+        for num, raw in enumerate(f, 1):
+            line = raw.split("#", 1)[0].strip()
+            if not line:
+                continue
+            parts = line.split(None, 2)
+            if len(parts) != 3:
+                raise ValueError("%s:%d: a line is row, searches and reason" %
+                                 (os.path.basename(path), num))
+            entries.append((parts[0], parts[1].split(","), parts[2]))
+    return entries
+
+
+def judge_rows(search, facts, entries):
+    """Problems of the rows never matched in search (NAME/MODE) against the list."""
+    listed = {row: reason for row, pats, reason in entries
+              if any(fnmatch.fnmatchcase(search, p) for p in pats)}
+    problems = []
+    for row in facts["never_matched"]:
+        if row not in listed:
+            problems.append("row %s never matched in %s and not listed in %s" %
+                            (row, search, os.path.basename(UNMATCHED)))
+    for row in sorted(listed):
+        if row in facts["matched"]:
+            problems.append("row %s is listed as never matched in %s but was matched "
+                            "(remove its line from %s)" %
+                            (row, search, os.path.basename(UNMATCHED)))
+    return problems
+
+
 def check_one(args, mode):
     rcb = args.budget if args.rc_budget is None else args.rc_budget
-    name = "%s-l%d-w%d-m%d-r%d-b%d-rb%d%s" % (mode.lower(), args.lines, args.ways or args.lines,
-                                             args.mesi, args.rc, args.budget, rcb,
-                                             "-a" if args.mesi_atomic else "")
+    name = "%s-l%d-w%d-m%d-r%d-b%d-rb%d%s%s" % (mode.lower(), args.lines,
+                                               args.ways or args.lines, args.mesi, args.rc,
+                                               args.budget, rcb,
+                                               "-a" if args.mesi_atomic else "",
+                                               "-i" if args.illegal else "")
     if args.evict_flow != "wait":
         name += "-" + args.evict_flow
     if args.rules:
@@ -170,6 +208,8 @@ def check_one(args, mode):
         gen += ["--rc-budget", str(args.rc_budget)]
     if args.mesi_atomic:
         gen.append("--mesi-atomic")
+    if args.illegal:
+        gen.append("--illegal")
     if args.ways:
         gen += ["--ways", str(args.ways)]
     gen += ["--evict-flow", args.evict_flow]
@@ -205,18 +245,7 @@ def check_one(args, mode):
                         os.path.relpath(out_dir, ROOT))
     with open(rmap_path) as f:
         rmap = json.load(f)
-    # match_row assigns "row = <index>" once per row and is expanded once per kind of lookup
-    # (client request, EVICT): a row no state matched is unreached in every expansion.
-    names = rmap["rows"]
-    count = {}
-    for proc, ln, stmt in facts["unreached"]:
-        m = re.fullmatch(r"row = (\d+)", stmt)
-        if proc == "home" and m and int(m.group(1)) < len(names):
-            count[names[int(m.group(1))]] = count.get(names[int(m.group(1))], 0) + 1
-    expansions = max(count.values()) if count else 0
-    never = {n for n, k in count.items() if k == expansions}
-    facts["never_matched"] = [n for n in rmap["rows_in_mode"] if n in never]
-    facts["other_modes"] = rmap["rows_other_modes"]
+    facts["never_matched"] = [n for n in rmap["rows_in_mode"] if n not in facts["matched"]]
     return ok, name, problems, facts, elapsed
 
 
@@ -229,6 +258,10 @@ def main():
     ap.add_argument("--budget", type=int, default=3)
     ap.add_argument("--rc-budget", type=int, help="requests per RC client (default --budget)")
     ap.add_argument("--mesi-atomic", action="store_true")
+    ap.add_argument("--illegal", action="store_true",
+                    help="one request no client of its class may send (gen_promela.py --illegal)")
+    ap.add_argument("--bound", help="name of the bound: judge the rows never matched against "
+                    "unmatched_rows.txt for NAME/<mode>")
     ap.add_argument("--memlim", type=int, default=4096, help="pan memory limit, MB")
     ap.add_argument("--depth", type=int, default=1000000, help="pan search depth limit")
     ap.add_argument("--hash", type=int, default=24, help="pan hash table size, log2")
@@ -245,9 +278,23 @@ def main():
         if shutil.which(tool) is None:
             print("formal: FAIL: %s is not installed" % tool)
             return 1
+    entries = []
+    if args.bound:
+        try:
+            entries = read_unmatched(UNMATCHED)
+        except (OSError, ValueError) as exc:
+            print("formal: FAIL: %s" % exc)
+            return 1
     failed = 0
     for mode in args.mode or ["MESI", "MOESI", "MESIF"]:
         ok, name, problems, facts, elapsed = check_one(args, mode)
+        search = "%s/%s" % (args.bound, mode)
+        # Rows are judged only after a search that completed without an error.
+        completed = ok
+        if completed and args.bound:
+            row_problems = judge_rows(search, facts, entries)
+            ok = not row_problems
+            problems += row_problems
         bound = ("%d MESI-class and %d RC clients, %d line(s) in a set of %d way(s), "
                  "%d requests per MESI-class and %d per RC client%s" %
                  (args.mesi, args.rc, args.lines, args.ways or args.lines, args.budget,
@@ -255,6 +302,8 @@ def main():
                   ", MESI-class ATOMIC" if args.mesi_atomic else ""))
         if args.evict_flow != "wait":
             bound += ", eviction flow '%s'" % args.evict_flow
+        if args.illegal:
+            bound += ", one request no client of its class may send"
         if ok:
             print("formal: PASS %s (%s): %d states stored, %d transitions, depth %d, "
                   "%.0f MB, %.1f s" % (name, bound, facts["stored"], facts["transitions"],
@@ -264,9 +313,12 @@ def main():
             print("formal: FAIL %s (%s), %.1f s" % (name, bound, elapsed))
             for p in problems:
                 print("formal:   %s" % p)
-        if facts.get("never_matched"):
-            print("formal:   rows never matched in %s: %s" %
-                  (name, " ".join(facts["never_matched"])))
+        if completed:
+            print("formal:   rows never matched in %s (%d of %d matched)%s: %s" %
+                  (name, len(facts["matched"]), len(facts["matched"]) +
+                   len(facts["never_matched"]),
+                   "" if args.bound else " (not judged: no --bound)",
+                   " ".join(facts["never_matched"]) or "none"))
     return 1 if failed else 0
 
 
