@@ -108,27 +108,23 @@ synth: $(addprefix synth-,$(SEL))
 $(addprefix synth-,$(CONFIGS)): synth-%: venv
 	bash syn/run_synth.sh $*
 
+# make formal: the SPIN searches of the rule table (formal-protocol) and the SymbiYosys proofs
+# of the control blocks (formal-blocks), FORMAL_JOBS (default: the machine's cores) at a time,
+# each with its result line (dv/formal/run_formal.py); a job that does not end PASS fails
+# unless README.md's "## Known issues" section lists it as "- test `formal-blocks::<task>`:
+# <reason>" (or `formal-protocol::<bound>/<mode>`). Then the block properties as concurrent
+# SVA in a Verilator bench (formal-blocks-sim). SPIN is installed when missing.
 # The rule table is one for every configuration: the SPIN check runs once per directory mode,
-# at the two bounds of doc/test_plan.rst (Protocol model check): one line, and two lines in a
-# set of one way (back-invalidation). It installs spin when missing.
-SPIN_ONE_LINE := --mesi 2 --rc 1 --lines 1 --budget 3 --mesi-atomic
+# at the two bounds of doc/test_plan.rst (Protocol model check): one line (with one request
+# that no client of its class may send), and two lines in a set of one way
+# (back-invalidation). Rows that a search never matches are judged against
+# dv/formal/protocol/unmatched_rows.txt.
+FORMAL_JOBS ?= $(shell nproc)
+SPIN_ONE_LINE := --mesi 2 --rc 1 --lines 1 --budget 3 --mesi-atomic --illegal
 SPIN_EVICTION := --mesi 2 --rc 1 --lines 2 --ways 1 --budget 2 --rc-budget 1 --mesi-atomic \
                  --memlim 6000
-
-formal: formal-protocol formal-blocks
-
-formal-protocol:
-	@command -v spin >/dev/null || { apt-get update -q && apt-get install -y -q spin; }
-	@rc=0; \
-	python3 dv/formal/protocol/run_spin.py $(SPIN_ONE_LINE) || rc=1; \
-	python3 dv/formal/protocol/run_spin.py $(SPIN_EVICTION) || rc=1; \
-	exit $$rc
-
-# SymbiYosys proofs (abc pdr, or k-induction for the credit counters) of the small control
-# blocks, one task each of dv/formal/blocks/blocks.sby; a task that does not end PASS (FAIL, ERROR, UNKNOWN, TIMEOUT or
-# no status) fails, unless README.md lists it under "## Known issues" as
-# "- test `formal-blocks::<task>`: <reason>". Then the same properties as concurrent SVA in a
-# Verilator bench.
+SPIN_BOUNDS := --spin one-line="$(SPIN_ONE_LINE)" --spin eviction="$(SPIN_EVICTION)"
+SPIN_INSTALL := command -v spin >/dev/null || { apt-get update -q && apt-get install -y -q spin; }
 BLOCK_PROOFS := rr_arb_n4 rr_arb_n5 wrr_arb_n3_w2 fifo_d1 fifo_d3 fifo_d4 skid ing_crd ing_crd_e6 \
                 ing_crd_cover
 BLOCK_TB_SRC := rtl/common/ehn_first_one.v rtl/common/ehn_onehot_enc.v rtl/common/ehn_rr_arb.v \
@@ -139,21 +135,21 @@ BLOCK_TB_SRC := rtl/common/ehn_first_one.v rtl/common/ehn_onehot_enc.v rtl/commo
                 dv/formal/blocks/ehn_blocks_fv.sv dv/formal/blocks/ehn_ing_crd_fv.sv \
                 dv/formal/blocks/ehn_blocks_tb.sv
 
+formal:
+	@$(SPIN_INSTALL)
+	@rc=0; \
+	python3 dv/formal/run_formal.py --jobs $(FORMAL_JOBS) $(SPIN_BOUNDS) \
+	  --blocks $(BLOCK_PROOFS) || rc=1; \
+	$(MAKE) --no-print-directory formal-blocks-sim || rc=1; \
+	exit $$rc
+
+formal-protocol:
+	@$(SPIN_INSTALL)
+	python3 dv/formal/run_formal.py --jobs $(FORMAL_JOBS) $(SPIN_BOUNDS)
+
 formal-blocks:
-	@command -v sby >/dev/null || { echo "FAIL: sby (SymbiYosys) is not installed"; exit 1; }
-	@mkdir -p build/formal/blocks; rc=0; \
-	for t in $(BLOCK_PROOFS); do \
-	  start=$$(date +%s); rm -rf build/formal/blocks/$$t; \
-	  (cd dv/formal/blocks && sby -f -d ../../../build/formal/blocks/$$t blocks.sby $$t \
-	    >/dev/null 2>&1); \
-	  secs=$$(( $$(date +%s) - start )); \
-	  if [ -f build/formal/blocks/$$t/PASS ]; then echo "PASS  formal-blocks $$t ($$secs s)"; \
-	  else st="$$(cat build/formal/blocks/$$t/status 2>/dev/null || echo no status)"; \
-	    if grep -q "^- test \`formal-blocks::$$t\`:" README.md 2>/dev/null; then \
-	      echo "KNOWN formal-blocks $$t: $$st ($$secs s; listed in README.md)"; \
-	    else echo "FAIL  formal-blocks $$t: $$st ($$secs s; build/formal/blocks/$$t/logfile.txt)"; \
-	      rc=1; fi; fi; \
-	done; \
+	@rc=0; \
+	python3 dv/formal/run_formal.py --jobs $(FORMAL_JOBS) --blocks $(BLOCK_PROOFS) || rc=1; \
 	$(MAKE) --no-print-directory formal-blocks-sim || rc=1; \
 	exit $$rc
 
