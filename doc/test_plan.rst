@@ -1666,9 +1666,13 @@ one disagreement (the earlier model took every bank to be one array deep). Not t
 Protocol model check (SPIN)
 ---------------------------
 
-``make formal`` runs ``dv/formal/protocol/run_spin.py`` at two bounds, each in MESI, MOESI
-and MESIF mode (the rule table is the same in every configuration, so the check runs once).
-It installs SPIN (Debian package ``spin``) when it is missing. For each run,
+``make formal`` (and ``make formal-protocol`` alone) runs ``dv/formal/protocol/run_spin.py``
+at two bounds, each in MESI, MOESI and MESIF mode (the rule table is the same in every
+configuration, so the check runs once): six searches, run in parallel with the block proofs by
+``dv/formal/run_formal.py`` (``FORMAL_JOBS`` at a time, each with its result line; a search
+that does not pass fails unless README.md's Known issues section lists it as
+``formal-protocol::<bound>/<mode>``). It installs SPIN (Debian package ``spin``) when it is
+missing. For each run,
 ``gen_promela.py`` reads ``rtl/protocol/ehn_pe_rules.txt`` (the source the engine's table is
 generated from) and ``rtl/include/ehn_defs.vh``, inserts the table's rows into the
 hand-written model ``dv/formal/protocol/ehn_protocol.pml`` and writes the result under
@@ -1704,6 +1708,12 @@ The model:
   a finding. RC clients send GetV and ATOMIC from I and PutV from I or V, and drop V silently
   (self-invalidation); the home does not track them. Each client sends at most a fixed number
   of requests, so that every run ends.
+- Requests that no client of the sender's class may send in the mode (``--illegal``, at the
+  one-line bound): in each run one such request, from any client and any state: a MESI-class
+  PutO in MESI and MESIF (which have no O), a GetS from the RC client. The home must meet it
+  with an illegal row; its error response ends the request at once and changes nothing else.
+  The model decides which requests these are from the modes and classes of
+  ``doc/protocol.rst``, not from the table.
 - Networks: the snoop network to each client is a FIFO (ordering rule 1; an Inv is never
   overtaken by a later forward); requests, home-to-client responses, data and relayed
   Inv-Acks, and client-to-home answers are unordered. One request per client and line
@@ -1718,14 +1728,25 @@ Checked in every final state (no process can move): no request unanswered and no
 open, no message or snoop in flight, no EVICT waiting and no way busy, the last write in
 memory or in a client, and the directory agreeing with the clients (sharer bits exactly the
 MESI-class holders, EM with the E or M client as owner, O or F with that client as owner).
-Also failures: a request matching no row or an illegal row, an action that cannot apply (a
+Also failures: a request matching no row or an illegal row, a request that no client of its
+class may send matching a legal row, an action that cannot apply (a
 forward with no owner, DATA with no data source, ``wr`` for a request without data, an
 EVICT row that answers a requester), an unexpected message at either side, a network slot or
 snoop queue beyond the bound. pan's "errors: 0" after a full search is the pass; an assertion,
 an invalid end state, "max search depth too small", a memory limit, a missing tool, a tool
-error and any output line the script does not recognise fail the run. Rows that no state
-matched are listed after each run (not a failure: they need races or clients the bound does
-not produce).
+error and any output line the script does not recognise fail the run.
+
+Rows matched: the generated model records, in C code outside the state vector (it adds no
+state: the one-line MESI search stores 442,672 states with and without it), the first
+transition that matches each row, and prints the row's name (``ROW-MATCHED``). After a
+completed search ``run_spin.py`` lists the rows of the mode that no transition matched and
+judges them (``--bound``) against ``dv/formal/protocol/unmatched_rows.txt``: every such row
+must be listed there for that search (``<bound>/<mode>``) with the reason it is out of reach
+(an illegal row for a request the model does not send, a directory state the mode has not,
+no eviction at one line, a race or a sharing the bound's two MESI-class clients do not
+produce), and a listed row that was matched fails the search too (its line is stale). The
+list names rows only, so a change of a row's actions (for example PV2 and PV3) does not touch
+it; a row that moves, vanishes or becomes shadowed does.
 
 Bounds (``make formal``; the same in every mode):
 
@@ -1733,7 +1754,8 @@ Bounds (``make formal``; the same in every mode):
 Bound          Clients, lines, requests
 =============  ======================================================================
 one line       two MESI-class clients and one RC client; one line (no eviction); at
-               most 3 requests per client; MESI-class clients also send ATOMIC
+               most 3 requests per client; MESI-class clients also send ATOMIC; one
+               request that no client of its class may send (``--illegal``)
 eviction       two MESI-class clients and one RC client; two lines in one set of one
                way (a miss of one line while the other holds the way evicts it); at
                most 2 requests per MESI-class client and 1 per RC client; MESI-class
@@ -1763,23 +1785,29 @@ per client and line (client to home), and a snoop FIFO of one entry per line for
 A send into a full slot or FIFO fails the run (no run of an unchanged table did). pan's depth limit is 1,000,000
 steps, its memory limit 4,096 MB (6,000 MB for the eviction bound).
 
-Results (pan's figures; run times on the shared 8-core machine under a load of 10 to 40 from
-other builds, so longer than on a quiet machine: the one-line bound in MESI took 140 s at the
-higher load and 23 s at the lower):
+Results of ``make formal FORMAL_JOBS=3`` on this revision (pan's figures; the time is
+``run_spin.py``'s, generation, compile and search, on the shared 8-core machine at a load
+average of about 30 from other builds, so longer than on a quiet machine; the whole
+``make formal`` took 12 min 34 s, its 16 jobs 752 s of it, with 3 jobs at a time):
 
-=============  =====  ==============================  =========  =====  =====  =========
-Bound          Mode   Result                          States     Depth  MB     Time (s)
-=============  =====  ==============================  =========  =====  =====  =========
-one line       MESI   pass                            442,672    4,564  247    140
-one line       MOESI  FAIL: AT3 (below), before the   --         --     --     56
-                      fix; pass after it              574,285    4,901  266    100
-one line       MESIF  pass                            496,663    4,564  255    120
-eviction       MESI   pass (table with EVICT rows)    1,922,968  5,261  624    138
-eviction       MOESI  FAIL: AT3 (table with EVICT     --         --     --     12
-                      rows), before the fix; pass
-                      after it                        2,290,594  --     --     --
-eviction       MESIF  pass (table with EVICT rows)    2,001,652  5,261  642    141
-=============  =====  ==============================  =========  =====  =====  =========
+=============  =====  ======  =========  =====  =====  ========  ==============
+Bound          Mode   Result  States     Depth  MB     Time (s)  Rows matched
+=============  =====  ======  =========  =====  =====  ========  ==============
+one line       MESI   pass    1,197,601  4,906  356    173       23 of 56
+one line       MOESI  pass    1,306,421  5,143  372    201       31 of 57
+one line       MESIF  pass    1,345,156  4,906  378    206       27 of 56
+eviction       MESI   pass    1,922,968  5,316  639    462       24 of 56
+eviction       MOESI  pass    2,290,594  5,340  726    502       32 of 57
+eviction       MESIF  pass    2,007,668  5,316  659    442       28 of 56
+=============  =====  ======  =========  =====  =====  ========  ==============
+
+Every row never matched is listed with its reason in ``dv/formal/protocol/unmatched_rows.txt``
+(none unlisted, none listed and matched). The request that no client of its class may send
+takes the one-line searches from 442,672 to 1,197,601 states in MESI (27 s to 104 s in a
+search run alone at a load of about 12); it makes CK_CLASS and PI1 (MESI, MESIF) matched
+there. Earlier results, before that request and the row judgement: one line 442,672 (MESI),
+574,285 (MOESI, after the AT3 fix below) and 496,663 (MESIF) states; eviction 1,922,968,
+2,290,594 and 2,001,652.
 
 With the check of lines holding ways added, the eviction bound in MESI was rerun (wait flow,
 the table of this branch): pass, 1,922,968 states, depth 5,295, 624 MB, 2,301 s at a load of
@@ -1826,17 +1854,6 @@ AT3 was then changed in the table source to ``Inv others and r``; with the model
 ``make formal`` passes in all three modes at both bounds (the pass figures in the table above,
 depth and memory of the eviction run not copied out).
 
-Rows no state matched, other than the class and opcode checks, the illegal rows and BSY:
-
-- one line, MESI: GS4, GS12 (GetS from a holder); GS10, GM6, GM7, PS6, PE2, PE3, PM2, PM3,
-  PO1 to PO3, GV4 (DIR_O); GS13, GM3, PS3 to PS5 (DIR_F).
-- one line, MESIF: GS4, GS12; GS10, GM6, GM7, PS6, PE2, PE3, PM2, PM3, PO1 to PO3, GV4
-  (DIR_O); PS1 (a PutS leaving two sharers in DIR_S needs three MESI-class clients here).
-- eviction, MESI: as one line, MESI (PO1 to PO3 there are MOESI rows), and EV3 (DIR_BO).
-- eviction, MESIF: GS4, GS12, GS13, GS10, GM6, GM7, PS1, PS6, PE2, PE3, PM2, PM3, GV4, EV3.
-- eviction without MESI-class ATOMIC, MOESI: GS3, GS4, GS12, GS13, GM3, PS1, PS3 to PS5, ST1, ST2 (in MOESI an owner
-  that answers Fwd-GetS moves to O, so its crossing Put meets PE2, PE3, PM2 or PM3).
-
 Deliberate faults of the checker (applied to a copy of the table, in MESI at the one-line
 bound, the last two at the eviction bound without MESI-class ATOMIC; the committed table is
 unchanged): each one-row change below was caught.
@@ -1851,14 +1868,23 @@ PS2 ``illegal``                                         TABLE (a legal PutS meet
 GS1 without ``cmp``                                     BOUND (a second COMP_ACK sent while the
                                                         home takes none)
 AT2 ``Inv others`` instead of ``Inv others and r``      DATA-VALUE (stale copy read)
+PI1 moved below ST3 (one-line bound with the request    TABLE (the MESI-class PutO, never sent
+that no client of its class may send)                   in MESI, from a client in S met the
+                                                        legal row ST1), 18 s
 EV1 without ``Inv others and r``                        DIRECTORY (a client in S, its sharer bit
                                                         clear, at rest)
 EV2 without ``wb``                                      DATA-VALUE (stale copy read)
 ======================================================  ==========================================
 
+Without the request that no client of its class may send, the search of the table with PI1
+moved below ST3 passes (MESI, one line: 442,672 states, PI1 never matched, as in the table
+before the move, 34 s): a row that only such a request reaches is checked only with it.
+
 Not modelled: partial writes (a PutV writes the whole line, so the merge of a PutV's bytes
-over a forwarded dirty line is not checked); poison, error responses to requests the clients
-do not send, RETRY and CREDIT; the I/O bridge; the cycle-level windows of the snoop-filter
+over a forwarded dirty line is not checked); poison; requests that no client of the sender's
+class may send other than the two of ``--illegal`` (opcodes 9 to 14, a Put that the sender's
+own state does not allow), and the error response as a message (it ends the request at once);
+RETRY and CREDIT; the I/O bridge; the cycle-level windows of the snoop-filter
 pipeline (a request is looked up against the directory as it is when the home takes it);
 the choice of victim (any valid way that is not busy is tried); directory errors. MESI-class
 clients send no GetV or PutV. A bound of three MESI-class clients (one line, 3 requests each)
@@ -1868,21 +1894,29 @@ machine: it is not part of ``make formal`` and nothing is claimed for it.
 Formal proofs of control blocks
 -------------------------------
 
-``make formal-blocks`` (part of ``make formal``) proves with SymbiYosys (engine ``abc pdr``,
-unbounded: a task passes only when every assertion is proved for every input sequence the
-harness allows) the properties of the small control blocks, one task of ``dv/formal/blocks/blocks.sby``
-each. A harness (``dv/formal/blocks/ehn_blocks_fv.sv``, ``ehn_ing_crd_fv.sv``) instantiates the
-block, holds reset low in the first cycle and leaves every input free after it, except that a
-valid/ready input channel follows the channel rules (valid and data held while stalled, the
-rule the input-side ``ehn_hs_chk`` checks of the producer in simulation). The checkers are
-attached by the same bind files as in simulation (``dv/assertions/common/ehn_common_bind.sv``,
-``ehn_blocks_bind.sv``, ``dv/assertions/ingress/ehn_ing_bind.sv``), compiled with ``FORMAL``
-as immediate assertions in clocked blocks. ``formal-blocks`` then builds
-``dv/formal/blocks/ehn_blocks_tb.sv``, a Verilator bench of the four common cells with the same
-checkers as concurrent SVA, random traffic and a reset under traffic, and runs it for 40,000
-cycles with seeds 1 to 3 (the top-level tests run the same checkers on every instance). A task
-that ends FAIL, ERROR or UNKNOWN (undecided), or a bench run that does not finish, fails the
-target.
+``make formal-blocks`` (part of ``make formal``) proves with SymbiYosys the properties of the
+small control blocks, one task of ``dv/formal/blocks/blocks.sby`` each; a task passes only
+when every assertion is proved for every input sequence the harness allows. The common
+cells are proved by ``abc pdr`` (unbounded); the credit counters by k-induction
+(``smtbmc yices``, depth 4) with strengthening invariants. A harness
+(``dv/formal/blocks/ehn_blocks_fv.sv``, ``ehn_ing_crd_fv.sv``) instantiates the block, holds
+reset low in the first cycle and leaves every input free after it, except that a valid/ready
+input channel follows the channel rules (valid and data held while stalled, the rule the
+input-side ``ehn_hs_chk`` checks of the producer in simulation) and that the credit counters'
+inputs follow the ingress and client rules (below). The checkers are attached by the same
+bind files as in simulation (``dv/assertions/common/ehn_common_bind.sv``,
+``ehn_blocks_bind.sv``, ``dv/assertions/ingress/ehn_ing_bind.sv``), compiled with ``FORMAL``.
+``formal-blocks`` then builds ``dv/formal/blocks/ehn_blocks_tb.sv``, a Verilator bench of the
+four common cells and of ``ehn_ing_crd`` in its formal harness, with the same checkers as
+concurrent SVA (the harness's assumptions and invariants run there as assertions), random
+traffic and a reset under traffic, and runs it for 40,000 cycles with seeds 1 to 3 (the
+top-level tests run the same checkers on every instance). A task that ends FAIL, ERROR,
+UNKNOWN (undecided) or TIMEOUT, or a bench run that does not finish, fails the target.
+
+``make formal`` runs the tasks and the SPIN searches through ``dv/formal/run_formal.py``,
+``FORMAL_JOBS`` at a time (default: the machine's cores), each with its result line (``PASS``,
+``FAIL`` with the status and log, or ``KNOWN`` for a job listed in README.md's Known issues
+section, the only one read).
 
 ==============  ==============================  ==========================================
 Task            Block and parameters            Properties (module)
@@ -1909,46 +1943,133 @@ skid            ``ehn_skid``, WIDTH = 3         ``ehn_hs_chk`` on the output and
                                                 ``ehn_queue_chk`` with DEPTH 2 (full
                                                 throughput: ready whenever fewer than two
                                                 words are held)
-ing_crd         ``ehn_ing_crd``, N_CCP = 2,     the invariants of ``ehn_ing_crd_chk``
-                REQ_ENTRIES = 14 (edge-pair)    (entries counted at most REQ_ENTRIES, pool
-                                                count equals the ports' use above their
-                                                reservation and at most the pool, no counter
-                                                wraps, unused credits at most CRD_OUT_MAX,
-                                                no decrement at zero, offer and grant
-                                                one-hot and apart, a grant only to a port
-                                                with a retried request of its class), under
-                                                the ingress rules of ``doc/units/ingress.rst``
-                                                as assumptions (``ehn_ing_crd_fv.sv``); the
-                                                credit arbiter's (``ehn_wrr_arb``) checkers
+ing_crd,        ``ehn_ing_crd``, N_CCP = 2,     the properties of ``ehn_ing_crd_chk``
+ing_crd_e6      REQ_ENTRIES = 14 (edge-pair)    (below), the credit arbiter's
+                and 6; at most 64               (``ehn_wrr_arb``) checkers and the
+                transactions per client         harness's strengthening invariants
+ing_crd_cover   as ing_crd_e6 (6 entries)       every cover point of ``ehn_ing_crd_chk``
+                                                reached (one per property), depth 20
 ==============  ==============================  ==========================================
 
-Results (run one task at a time on the shared 8-core machine at a load average of 60 to 70;
-times are wall-clock from sby's log):
+Credit counters (``ehn_ing_crd``). The harness (``ehn_ing_crd_fv.sv``) writes the ingress and
+client rules of ``doc/units/ingress.rst`` (Admission, retry and credit) as assumptions: per
+port and cycle at most one head retired (an admission offer, one port per cycle, only with
+the admission flag of its class; a RETRY only without it; a credited request taken or
+dropped only while the client holds a credit of its class); a tracker free event only for a
+port with a request in the tracker; at most 64 transactions of a client at the home (its
+txnid space). Weights and reset are free in every cycle. Properties (``ehn_ing_crd_chk``, each
+one clocked assertion of one expression and one cover point):
 
-==============  ==========  ==================  =============================================
-Task            Assertions  Result              Time
-==============  ==========  ==================  =============================================
-rr_arb_n4       8           PASS (proved)       6 s
-rr_arb_n5       9           PASS (proved)       7 s
-wrr_arb_n3_w2   8           PASS (proved)       9 s
-fifo_d1         15          PASS (proved)       5 s
-fifo_d3         15          PASS (proved)       13 s
-fifo_d4         15          PASS (proved)       26 s
-skid            8           PASS (proved)       4 s
-ing_crd_e6      18          TIMEOUT: 12 proved, 900 s
-                            6 undecided
-ing_crd         18          TIMEOUT: 12 proved, 1,500 s (run with a 1,500 s limit before the
-                            6 undecided         600 s limit was set)
-==============  ==========  ==================  =============================================
+====================  ========================================  ===================================
+Property              Checked                                   Cover point (against vacuity)
+====================  ========================================  ===================================
+crd_total             entries counted over the ports at most    every entry counted
+                      REQ_ENTRIES
+crd_pool_sum          pool count = sum of the ports' counts     both ports above their reservation
+                      above their reservation
+crd_pool_max          pool count at most the pool (SHR)         pool count = SHR
+crd_no_wrap           retried-request and credit counts in      a port with retried requests of
+                      0 to 64                                   both classes and a Get credit
+crd_out_max           unused credits per port at most           a port holding CRD_OUT_MAX
+                      CRD_OUT_MAX (4)
+crd_no_underflow      no decrement of a port's count at zero    a decrement at a count of 1
+crd_offer_onehot      admission offer one-hot or zero           offers of both ports in
+                                                                consecutive cycles
+crd_gnt_onehot        credit grant one-hot or zero              grants to both ports in
+                                                                consecutive cycles
+crd_offer_gnt_apart   an offer and a credit never for one port  an offer and a credit in one cycle
+crd_pending_apart     pending offer and credit never for one    both pending in one cycle
+                      port
+crd_gnt_class         a credit only to a port with a retried    a Get credit after a Put credit
+                      request of its class
+crd_rsv_kept          per port: the other ports' entries, with  the other ports hold exactly that
+                      pending consumptions, at most
+                      REQ_ENTRIES - RSV_PORT (a port's
+                      reservation is never taken by another)
+crd_rsv_open          per port: below its reservation with no   below it, no retry waiting, the
+                      retried request waiting, both admission   pool full
+                      flags set
+crd_no_starve         per port: below its reservation, with a   a grant to an entitled port that
+                      retried request waiting, fewer than       waited
+                      CRD_OUT_MAX credits and room for two
+                      responses, it is granted a credit within
+                      1 + the sum of the other ports' weights
+                      (0 counted as 1) cycles while the
+                      weights are unchanged
+====================  ========================================  ===================================
 
-ing_crd_e6 is the same harness at REQ_ENTRIES = 6 with at most 4 transactions per client (two
-ports can still fill every entry), tried to make the proof converge; it did not. The credit
-counters are therefore not proved: both tasks are undecided, which fails ``make
-formal-blocks`` (a known issue until they are proved or a counterexample is found). A
-bounded check of the ing_crd harness (smtbmc with yices, depth 24) was started by hand and
-stopped at step 18 after 13 minutes, with no assertion failing in steps 0 to 17; it is not
-part of ``make formal`` and is not a pass. The Verilator bench passed 40,000 cycles for each
-of seeds 1 to 3 (``make formal-blocks-sim``, 4 min 15 s with its build).
+The no-starvation bound follows from the credit arbiter's (the weighted round robin's wait
+bound of ``ehn_arb_fair_chk``): an entitled port is a candidate in every cycle except the one
+after its own grant, and some candidate is granted in every cycle. A port at or above its
+reservation waiting for a pool entry has no bound that does not depend on the other ports
+freeing entries; it is not a property here.
+
+Strengthening invariants (``ehn_ing_crd_fv_inv`` in the harness, read by hierarchical name,
+each an assertion proved in the same task): every registered flag equals the compare of the
+counts it is registered from (reservation, pool and pending variants, retried-request,
+give-back and unused-credit flags, stall flag); the module's counts equal the client's view
+kept by the harness (``cnt + pending offer = requests in the tracker + unused credits +
+entries to give back``; retried requests and credits per class); each client's transactions
+within 64; the pending offer and credit one-hot, their pool flags as registered, and the pool
+count plus the pending pool consumptions at most the pool; the checkers have seen the first
+reset. With them k-induction at depth 4 proves all 37 assertions of ing_crd (17 of the
+credit checker: 11, and 3 per port; 7 of the credit arbiter's checkers; 13 invariants: 5, and
+4 per port) in 82 s (below), where ``abc pdr`` without the invariants had left 6 of the then
+18 assertions undecided after 25 minutes.
+
+Inputs that ``ehn_ing_crd`` may gain are tied inactive at the harness's one instance of the
+module. With a per-port clear on isolation driven, the client view and the invariants need
+the clear as an event of both (a cleared port's counts, credits and entries to give back go
+to zero while the tracker may still free its requests): ``crd_no_underflow``, ``crd_total``,
+``crd_pool_sum``, ``crd_pool_max``, ``crd_gnt_class`` (a credit pending at the clear) and the
+tracker-free assumption need that premise, and ``crd_rsv_open`` and ``crd_no_starve`` the
+premise that the port is not isolated. With a reclaim of unused credits driven, the client
+may still send a credited request with a reclaimed credit: ``crd_no_wrap``, ``crd_out_max``,
+``crd_no_underflow`` and the invariant of credits per class need the rule of what the module
+does with such a request, and the harness's credited-request assumption the reclaim as an
+event of the client view.
+
+Not proved: the credit counters at soc-cluster's size (8 ports, 128 entries). A first
+k-induction run of that size failed its induction step at depth 4 on the credit arbiter's
+wait bound (with more than two candidates the weighted round robin's state needs invariants
+of its own, which the harness does not have); a second, with that bound and
+``crd_no_starve`` (which rests on it) removed, was started by hand and stopped after 6
+minutes in its induction step, undecided. Neither is part of ``make formal``. The Put reserve of the pool (Gets never take the
+last RSV_PUT pool entries) has no property: the module does not record the class of an
+entry, and the tracker's free event does not name it (a planted fault that lets a Get offer
+take a pool entry while a Get credit is waiting still passed every property, see below). The
+cover task runs at 6 entries: at 14 entries a cover run with boolector reached 10 of the 17
+cover points (through step 18) in 7 minutes and was stopped in step 19 after 11 minutes
+(with the harness at 8 transactions per client); the proofs at 14 and at 6 entries have the
+same assumptions.
+
+Results (``make formal FORMAL_JOBS=3`` on the shared 8-core machine at a load average of
+about 30 from other builds; times are sby's elapsed time per task; the assertion counts of
+the common cells are those of the earlier runs, whose checkers are unchanged):
+
+==============  ==========  ==================  ===========
+Task            Assertions  Result              Time (s)
+==============  ==========  ==================  ===========
+rr_arb_n4       8           PASS (proved)       1
+rr_arb_n5       9           PASS (proved)       1
+wrr_arb_n3_w2   8           PASS (proved)       2
+fifo_d1         15          PASS (proved)       1
+fifo_d3         15          PASS (proved)       3
+fifo_d4         15          PASS (proved)       9
+skid            8           PASS (proved)       1
+ing_crd         37          PASS (proved,       82
+                            k-induction)
+ing_crd_e6      37          PASS (proved,       32
+                            k-induction)
+ing_crd_cover   17 covers   PASS (all reached,  32
+                            the last at step
+                            15)
+==============  ==========  ==================  ===========
+
+The Verilator bench passed 40,000 cycles for each of seeds 1 to 3 (``make formal-blocks-sim``,
+41 s with its build); in seed 1 every cover point of the credit checker was hit except
+``crd_offer_gnt_apart_cov``, ``crd_pending_apart_cov`` and ``crd_rsv_open_cov`` (hit in
+seeds 2 and 3 for the first two and seed 3 for the last).
 
 Deliberate faults of the proofs and the bench (applied to copies, never committed): fixed
 priority in ``ehn_rr_arb`` (mask never moves) failed rr_arb_n4 on ``arb_wait_bound`` of
@@ -1960,6 +2081,13 @@ buffer's output always loading from the input failed skid on ``queue_order`` at 
 These five tasks were run on the harness that instantiated the checkers directly, before the
 harness took them from the bind files. The bench built with the fixed-priority arbiter and the
 skid fault stopped at its first assertion (``arb_wait_bound``, requester 3) with exit status 1.
+In ``ehn_ing_crd``, the Put-class pool flag taken without the pending consumptions (always
+``crd_put_ok_q[0]``): ing_crd_e6 ended UNKNOWN (induction failed on ``inv_pool_pend_a``), and
+a bounded run of the same harness (smtbmc boolector, depth 16, 6 entries) failed
+``crd_rsv_kept`` and ``inv_pool_pend_a`` at step 8. The Get-class admission without "no port
+waits for a Get credit" passed ing_crd_e6 (the Put reserve above). The bench with its driver
+offering without the admission flag stopped at the harness's admission assumption (an
+assertion in Verilator) in cycle 175.
 
 Deliberate test bugs
 --------------------

@@ -136,9 +136,12 @@ with `doc/architecture.rst`).
   reordered between fences); a read-miss stream far beyond the filter's ways
   (read_miss_throughput_evict).
   SPIN checks the rule table exhaustively (`make formal`): the Promela model is generated from
-  the same table source as the RTL's table. `make formal` also proves small control blocks
-  with SymbiYosys (round-robin and weighted arbiters, FIFOs, the skid buffer, the ingress
-  credit counters), the same properties bound as SVA in every simulation; `make coverage`
+  the same table source as the RTL's table, and every row a search never matches must be
+  listed with its reason (dv/formal/protocol/unmatched_rows.txt). `make formal` also proves
+  small control blocks with SymbiYosys (round-robin and weighted arbiters, FIFOs, the skid
+  buffer, the ingress credit counters with their reserve and no-starvation properties, each
+  property with a cover point), the same properties bound as SVA in every simulation, all
+  jobs in parallel (FORMAL_JOBS, default the machine's cores); `make coverage`
   reports line, branch and cover-point coverage from the coverage build that `make test`
   runs; `make mutants` runs 30 deliberate test bugs (one-line faults on a copy of the RTL,
   doc/test_plan.rst) against their tests.
@@ -161,7 +164,8 @@ installed from Debian's packages when missing.
 - All checks, as CI runs them: `bash .ci/run` (that is `make venv`, `make lint elab`, then
   `make test coverage mutants` with `make formal` beside them). In a fresh clone on an
   8-core machine the soc-cluster simulator build took 16 minutes, edge-pair's coverage build
-  5 and `make formal` about 30 (two credit-counter proofs run to their time limits); the
+  5 and `make formal` about 30 (before its jobs ran in parallel and the credit-counter proofs
+  were decided; 12 min 34 s with 3 jobs at a time on the shared machine since); the
   whole `.ci/run` of this revision was not timed end to end (its run was restarted in parts
   after the coverage change).
 
@@ -187,8 +191,8 @@ Figures of this revision unless a row says otherwise; soc-cluster and edge-pair 
 | atomic_unit_line_rate (atomic unit bench) | 1.0 lines/cycle | >= 1.0 | make test (unit bench) |
 | iop_write_throughput / iop_read_throughput (soc-cluster, project aim) | 1.0 / 0.9951 lines/cycle | >= 0.9 | make test |
 | fault campaign totals (13 kinds; edge-pair 780 injections, soc-cluster 156) | fault_injections 936, fault_detected_frac below 1.0 (none of the 72 DIR_STATE injections is detected, ISO_AUTO 0.55 in edge-pair: both listed), fault_contained_frac 1.0, fault_hangs 0 | >= 500, 1.0, 1.0, 0 | make test |
-| make formal: SPIN (MESI/MOESI/MESIF, one line and eviction bounds) | pass, 6 of 6 searches complete | no violation | make formal |
-| make formal: block proofs (SymbiYosys) | 7 of 9 pass (arbiters, FIFOs, skid); the 2 credit-counter harnesses undecided (listed) | all proved | make formal |
+| make formal: SPIN (MESI/MOESI/MESIF, one line and eviction bounds) | pass, 6 of 6 searches complete, every row never matched listed with its reason | no violation | make formal |
+| make formal: block proofs (SymbiYosys) | 10 of 10 pass (arbiters, FIFOs, skid; credit counters at 14 and 6 entries by k-induction, their cover task) | all proved | make formal |
 | coverage_line / coverage_branch (edge-pair) | 92.0 % / 98.9 % of Verilator's points in rtl/ | >= 90 % | make coverage |
 | cover_points_hit (edge-pair) | 44 of 48 (listed) | 48 | make coverage |
 | synth_wns_wc / synth_hold_wns_bc (edge-pair, before placement, previous revision) | +377.2 / -2.0 ps (hold missed) | >= 0 | make synth CONFIG=edge-pair |
@@ -219,8 +223,6 @@ Failing tests:
 - test `soc-cluster::read_miss_throughput_random`: 0.874 lines/cycle against 0.9 (second attempt: 0.872 before; 1.001 with lines alternating memory ports): keeping a DAT slot's room flag set while its link moves (found by reasoning: a port with lines waiting in both memory streams took one about every five cycles) did not raise it measurably; by a queueing model the memory ports' load imbalance with every entry held costs about 4 to 5 %; not traced
 - test `soc-cluster::atomic_throughput`: 0.2435 atomics/cycle against the project's aim of 0.2549, which follows CCP_WD_SLOTS (doc/units/atomic.rst): with four write-data slots per port instead of two the aim doubled and the rate went from 0.1276 to 0.2435; not traced
 - test `soc-cluster::many_lines_mesif`: the two-F fault of the previous revision is gone (the busy way keeps its forwarder, DIR_BF), but the test's new count of evictions per directory state finds no eviction of a line in DIR_S in its 1,600 operations: in MESIF a shared line is DIR_F until its forwarder gives it up, so DIR_S ways are rare there; not traced further
-- test `formal-blocks::ing_crd`: abc pdr does not decide 6 of the 18 credit-accounting properties of ehn_ing_crd within its time limit (12 proved); not proved, no counterexample found
-- test `formal-blocks::ing_crd_e6`: the same harness at 6 entries: the same 6 properties undecided in 900 s
 - metric `cover_points_hit`: 44 of the 48 cover points hit in edge-pair, where coverage is collected: DATA with grant S or F and a relayed INV_ACK need two MESI-class ports (soc-cluster, whose simulator is built without coverage), and no test sends a DATA beat with the error flag
 - metric `mutants_killed`: 21 of 30 deliberate test bugs killed, on this revision in edge-pair (target: all but at most two waived); of the 9 survivors (rows 1, 6, 11, 16, 17, 18, 22, 28, 29) five ran against a test that by reasoning does not reach the line, row 29 needs a test that forwards a poisoned line, rows 6, 11 and 17 are not analysed
 
@@ -235,7 +237,7 @@ direct transfer at 118,942 cells at soc-cluster parameters against the aim of at
 earlier 147,490 (73,745), by a unit synthesis before placement (second attempt; edge-pair
 parameters 129,972 cells, 76 % in two line parks whose 4,096-bit RAMs stay flops); the tracker
 at 107,926 cells at TRK_DEPTH 128 (hierarchical count, 66 % of the previous 162,373) against
-the aim of half; the mutant and formal figures above.
+the aim of half; the mutant figure above.
 
 Features not yet built:
 - Full-rate eviction (specified in doc/protocol.rst, Full-rate eviction): a request that
@@ -311,11 +313,17 @@ Weaknesses:
   thousands that the edge-pair runs reach (2,806 to 2,859); edge-pair evicts no DIR_F line
   (one MESI-class port).
 - The SPIN bound is two MESI-class clients and one RC client with one or two lines; a search
-  with three MESI-class clients did not finish; partial-line writes, poison, error responses,
-  Retry, timeouts and the I/O bridge are not modelled. `make formal` models the present
-  eviction flow; the specified install flow is checked only by `run_spin.py --evict-flow
+  with three MESI-class clients did not finish; partial-line writes, poison, error responses
+  as messages (the one-line bound's request that no client of its class may send is refused
+  at once), Retry, timeouts and the I/O bridge are not modelled. `make formal` models the
+  present eviction flow; the specified install flow is checked only by `run_spin.py --evict-flow
   install` at the eviction bound (doc/test_plan.rst); the bound has no GetS from a third
   MESI-class client, so the busy-forwarder race is outside it.
+- The credit counters are proved at edge-pair's size and at 6 entries, not at soc-cluster's
+  (8 ports, 128 entries: k-induction undecided there, the credit arbiter's wait bound not
+  inductive without invariants of its own); the Put reserve of the pool (Gets never take the
+  last RSV_PUT entries) has no property, and a planted fault against it passed the proofs
+  (doc/test_plan.rst, Formal proofs of control blocks).
 - The RC litmus model lets an RC thread's plain accesses perform out of order between fences;
   an RC thread's loads in the agent still perform in program order.
 - Timing of the logic added in the last two revisions (safety record stage and decision
