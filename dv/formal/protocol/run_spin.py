@@ -174,8 +174,12 @@ def judge_rows(search, facts, entries):
         if row not in listed:
             problems.append("row %s never matched in %s and not listed in %s" %
                             (row, search, os.path.basename(UNMATCHED)))
+    in_mode = set(facts["never_matched"]) | facts["matched"]
     for row in sorted(listed):
-        if row in facts["matched"]:
+        if row not in in_mode:
+            problems.append("row %s is listed for %s but is no row of the table in that mode" %
+                            (row, search))
+        elif row in facts["matched"]:
             problems.append("row %s is listed as never matched in %s but was matched "
                             "(remove its line from %s)" %
                             (row, search, os.path.basename(UNMATCHED)))
