@@ -160,9 +160,9 @@ module ehn_blocks_tb;
       {crd_trk, crd_held_get, crd_held_put} = {
         u_crd_fv.f_view[cp*40+32+:8], u_crd_fv.f_view[cp*40+8+:8], u_crd_fv.f_view[cp*40+:8]
       };
-      crd_held = crd_held_get + crd_held_put;
-      if ((crd_pick <= 2) && (crd_trk + u_crd_fv.f_view[cp*40+24+:8] +
-                              u_crd_fv.f_view[cp*40+16+:8] + crd_held < 64)) begin
+      crd_held = 32'(crd_held_get) + 32'(crd_held_put);
+      if ((crd_pick <= 2) && (32'(crd_trk) + 32'(u_crd_fv.f_view[cp*40+24+:8]) +
+                              32'(u_crd_fv.f_view[cp*40+16+:8]) + crd_held < 64)) begin
         if (crd_cls ? u_crd_fv.adm_put_ok[cp] : u_crd_fv.adm_get_ok[cp]) begin
           crd_offer[cp]     = (crd_offer == {CN{1'b0}});
           crd_offer_put[cp] = crd_cls;

@@ -177,6 +177,8 @@ endmodule
 
 // Strengthening invariants of ehn_ing_crd in the harness above (reads the module's registers
 // by hierarchical name, ehn_ing_crd_fv.u_dut).
+// Counts are widened to integers on purpose (no sum can wrap).
+/* verilator lint_off WIDTHEXPAND */
 
 module ehn_ing_crd_fv_inv #(
   parameter N_CCP       = 2,
@@ -307,3 +309,4 @@ module ehn_ing_crd_fv_inv #(
   endgenerate
 
 endmodule
+/* verilator lint_on WIDTHEXPAND */
