@@ -1746,7 +1746,9 @@ must be listed there for that search (``<bound>/<mode>``) with the reason it is 
 no eviction at one line, a race or a sharing the bound's two MESI-class clients do not
 produce), and a listed row that was matched fails the search too (its line is stale). The
 list names rows only, so a change of a row's actions (for example PV2 and PV3) does not touch
-it; a row that moves, vanishes or becomes shadowed does.
+it; a row that moves, vanishes or becomes shadowed does. Seen to fail: the one-line search in MESI
+without the request that no client of its class may send, judged as ``one-line``, failed on
+CK_CLASS and PI1 (never matched there and not listed for it), 34 s.
 
 Bounds (``make formal``; the same in every mode):
 
