@@ -2036,7 +2036,8 @@ k-induction run of that size failed its induction step at depth 4 on the credit 
 wait bound (with more than two candidates the weighted round robin's state needs invariants
 of its own, which the harness does not have); a second, with that bound and
 ``crd_no_starve`` (which rests on it) removed, was started by hand and stopped after 6
-minutes in its induction step, undecided. Neither is part of ``make formal``. The Put reserve of the pool (Gets never take the
+minutes in its induction step, undecided, and so was the same at depth 2 after 12 minutes.
+None is part of ``make formal``. The Put reserve of the pool (Gets never take the
 last RSV_PUT pool entries) has no property: the module does not record the class of an
 entry, and the tracker's free event does not name it (a planted fault that lets a Get offer
 take a pool entry while a Get credit is waiting still passed every property, see below). The
