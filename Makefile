@@ -2,7 +2,8 @@
 # CONFIG, for every shipped configuration. Run from the repository root.
 #   make lint    Verilator -Wall and slang per configuration, Verible format check, C check
 #   make elab    Yosys (read_slang) per configuration: no latch, loop, undriven or multi-driven net
-#   make test    cocotb/pyuvm tests per configuration (builds the simulator once per configuration)
+#   make test    cocotb/pyuvm top-level tests per configuration and the unit benches, one pool
+#                (MUTANTS=edge-pair adds the deliberate test bugs to it, as .ci/run does)
 #   make synth   ASAP7 synthesis, per-unit cell count and pre-placement timing (not in CI)
 #   make formal  exhaustive SPIN check of the protocol rule table, MESI, MOESI and MESIF;
 #                SymbiYosys proofs of the arbiters, FIFO, skid buffer and ingress credit
@@ -27,7 +28,7 @@ FMT      := --flagfile=lint/verible_format.flags
         $(addprefix elab-,$(CONFIGS)) $(addprefix test-,$(CONFIGS)) lint-format lint-sw \
         $(addprefix synth-,$(CONFIGS)) \
         lint-tables lint-regs test-unit test-top regs coverage formal-blocks formal-blocks-sim \
-        mutants
+        mutants lint-known
 
 all: lint elab test
 
@@ -36,7 +37,7 @@ build/venv/.done: dv/requirements.txt
 	bash .ci/venv.sh build/venv dv/requirements.txt
 	touch $@
 
-lint: $(addprefix lint-,$(SEL)) lint-format lint-sw lint-tables lint-regs
+lint: $(addprefix lint-,$(SEL)) lint-format lint-sw lint-tables lint-regs lint-known
 
 $(addprefix lint-,$(CONFIGS)): lint-%:
 	@echo "== lint $*: verilator"
@@ -44,6 +45,11 @@ $(addprefix lint-,$(CONFIGS)): lint-%:
 	  -f $(RTL_F) -f $(SIM_F) -f rtl/top/configs/$*.f
 	@echo "== lint $*: slang"
 	slang --quiet --top $(TOP) -Irtl/include -f $(RTL_F) -f $(SIM_F) -f rtl/top/configs/$*.f
+
+# Every known-issue line of README.md names the failure it excuses (dv/known_issues.py).
+lint-known:
+	@echo "== lint: README.md's known issues parse"
+	python3 dv/known_issues.py check
 
 lint-tables:
 	@echo "== lint: generated protocol table is up to date"
@@ -80,9 +86,14 @@ $(addprefix elab-,$(CONFIGS)): elab-%:
 	  hierarchy -check -top $(TOP); proc; flatten; opt_clean; check -assert; \
 	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr"
 
-# Top-level tests of every selected configuration in one runner: the configurations build at
-# the same time and all their simulations share one pool of os.cpu_count() processes.
-test: venv test-top test-unit
+# Top-level tests of every selected configuration and the unit benches in one runner: every
+# simulator builds at the same time and all simulations share one pool of os.cpu_count()
+# processes. MUTANTS=<config> also builds the mutant copy and runs the deliberate test bugs in
+# that pool (make mutants then judges their results).
+MUTANTS ?=
+test: venv
+	$(PY) dv/run.py $(addprefix --config ,$(SEL)) $(if $(COV_TEST),--coverage $(COV_TEST)) \
+	  --unit $(if $(filter $(MUTANTS),$(SEL)),--mutants $(MUTANTS))
 
 # Coverage is collected in edge-pair, the smallest configuration, by the simulations make test
 # runs anyway; soc-cluster's simulator is built without it (its coverage build took over 30
@@ -95,7 +106,8 @@ COV_SEL     := $(if $(CONFIG),$(CONFIG),$(COV_CONFIGS))
 test-top: venv
 	$(PY) dv/run.py $(addprefix --config ,$(SEL)) $(if $(COV_TEST),--coverage $(COV_TEST))
 
-# Unit testbenches of the tracker and the snoop filter (each builds both shipped sizes).
+# The unit testbenches alone, under pytest (each builds both shipped sizes; make test runs
+# them in its pool).
 test-unit: venv
 	$(PY) -m pytest -q -s -p no:cacheprovider dv/tests/unit
 
@@ -182,7 +194,8 @@ coverage: venv
 	$(PY) dv/coverage/cov_report.py $(addprefix --config ,$(COV_SEL))
 
 # Deliberate test bugs (doc/test_plan.rst): every row's line is in edge-pair, the smallest
-# configuration, so all run there from one build of the mutant copy.
+# configuration, so all run there from one build of the mutant copy. Judges the results that
+# make test MUTANTS=edge-pair left for this tree; without them runs the table's tests and rows.
 MUT_JOBS ?= $(shell nproc)
 mutants: venv
 	$(PY) dv/mutants/run_mutants.py --config edge-pair --jobs $(MUT_JOBS)

@@ -11,31 +11,63 @@ stores), never from the design.
 Running
 -------
 
-``make test`` runs the top-level tests of every selected configuration with one call,
-``build/venv/bin/python dv/run.py --config soc-cluster --config edge-pair`` (``CONFIG=``
-selects one), then the unit testbenches. One test or seed::
+``make test`` runs the top-level tests of every selected configuration and the unit benches
+with one call, ``build/venv/bin/python dv/run.py --config soc-cluster --config edge-pair
+--coverage edge-pair --unit`` (``CONFIG=`` selects one; ``MUTANTS=edge-pair``, as in
+``.ci/run``, adds ``--mutants edge-pair``: the deliberate test bugs in the same pool). One
+test or seed::
 
    build/venv/bin/python dv/run.py --config edge-pair --test read_miss [--seed 7] [--jobs 2]
    build/venv/bin/python dv/run.py --list
 
-The runner builds each configuration's simulator once (``build/sim/<config>/``), all
-configurations at the same time, from ``rtl/ehn_top.f``, ``rtl/common/common_sim.f``,
+The runner starts every build of the run at once: each configuration's simulator
+(``build/sim/<config>/``), from ``rtl/ehn_top.f``, ``rtl/common/common_sim.f``,
 ``dv/assertions/assertions.f`` (every file it lists must exist) and the wrapper
 ``dv/tb/ehn_tb.v``, with ``--assert``, ``--x-assign unique``, ``--x-initial unique`` and the
-configuration's ``-G`` lines. As soon as a configuration is built its tests start, each in its
-own simulator process with ``+verilator+rand+reset+2`` and the test's fixed seed (``SEED`` in
-the test file, printed; ``--seed`` overrides it), ``--jobs`` processes at a time (default
-``os.cpu_count()``), longest first by the durations of the previous run
-(``build/sim/<config>/durations.json``). The pure-Python tests (``dv/tests/selftest``,
-``dv/tests/model``, ``dv/tests/litmus``) run under pytest in one more process beside them
-(log ``build/sim/python_tests.log``). A failing test, a build error, a crash, a missing
-results file, a failing pure-Python test or zero tests makes the exit status non-zero. A
-failure is tolerated only for a test listed under "## Known issues" in ``README.md`` as
-``- test `<config>::<name>`: <reason>``; a listed test that passes prints a notice. Every
-``METRIC`` line a test emits is printed at the end, and so is the run's wall-clock time. The
-build uses ``-Wno-fatal`` so that a default Verilator warning in any compiled file does not
-stop every test; each warning is printed after the build (the lint target is where warnings
-fail).
+configuration's ``-G`` lines; with ``--unit`` every parameter set of every unit bench (the
+cases each pytest entry ``dv/tests/unit/<unit>/test_*_unit.py`` lists in its
+``pool_cases()``); with ``--mutants`` the mutant copy. Verilator splits its C++ into files and
+functions of about 4,000 statements (``--output-split``, ``--output-split-cfuncs``) and each
+build runs that many g++ processes at a time as the machine has cores (cocotb's runner alone
+passes at most four), through ``ccache`` with its cache in ``build/ccache`` (``.ci/run``
+installs ccache; a fresh clone starts with an empty cache, and CI's time is measured
+without hits). As soon as a build is done its simulations go to one pool of ``--jobs``
+processes (default ``os.cpu_count()``) shared by the top-level tests, the unit benches and
+the mutant rows: each top-level test in its own simulator process with
+``+verilator+rand+reset+2`` and the test's fixed seed (``SEED`` in the test file, printed;
+``--seed`` overrides it), longest first by the durations of the previous run
+(``build/sim/<config>/durations.json``; a test without one first of all); a mutant row as
+soon as its test has passed unmutated in the same run. The pure-Python tests
+(``dv/tests/selftest``, ``dv/tests/model``, ``dv/tests/litmus``) run under pytest in one more
+process beside them (log ``build/sim/python_tests.log``).
+
+The gate (``dv/known_issues.py``, the one parser of ``README.md``'s "## Known issues" that
+``make test``, ``make coverage``, ``make mutants`` and the unit benches' pytest entries use;
+``python3 dv/known_issues.py test <case> --pass|--fail <text>`` is its command line for the
+Makefile's recipes). A known-issue line excuses one failure, in one of three forms:
+
+- ``- test `<case>`: fails with "<text>"[ or "<text>"]: <reason>``: the test fails and every
+  failure it reports holds one of the texts (the items of the environment's "N test
+  error(s)" summary, of which it prints the first 20; the simulator's ``%Error`` lines when a
+  bound checker's assertion stopped the simulation);
+- ``- test `<case>`: misses `<metric>` at <value>: <reason>``: every failure it reports names
+  that metric, and the metric's value in its ``METRIC`` line is missed by no more than the
+  listed value;
+- ``- metric `<name>` in `<config>` at <value>: <reason>``: a gate's figure (coverage,
+  mutants) misses its target by no more than the listed value.
+
+Any other failure of a listed test, a worse value, a listed test or figure that passes
+(its line must go), a listed test of a configuration the run covered that the run did not
+see (a stale line), a line of these forms that does not parse, a build error, a crash, a
+missing results file, a failing pure-Python test or zero tests makes the exit status
+non-zero. Every ``METRIC`` line ends with the configuration it was measured in
+(``METRIC <name> <value> <unit> target <op><value> <met|MISSED> config <name>``; merged
+figures name their configurations joined by ``+``); a line not in that format fails its
+test. ``METRIC`` lines that a passing test prints as ``MISSED`` (targets stated for the
+other configuration) and the fault campaign's totals are printed, not judged: each kind's
+test is. The build uses ``-Wno-fatal`` so that a default Verilator warning in any compiled
+file does not stop every test; each warning is printed after the build (the lint target is
+where warnings fail).
 
 Measured (edge-pair only; soc-cluster was not built or run): the 23 tests of the previous
 suite took 97 s of wall-clock time with ``--jobs 4`` on the 8-core machine with the simulator
@@ -1146,7 +1178,10 @@ whose data is missing or older than its build runs its top-level tests first (no
 build when ``make test`` ran before, as in ``.ci/run``); a missing data file, an unparsed
 line, a cover point absent from the data or a missed target fails the target (a missed
 target is tolerated only while ``README.md`` lists it under "## Known issues" as
-``- metric `<name>`: <reason>``, the same rule as for ``make mutants``). Exclusions
+``- metric `<name>` in `<config>` at <value>: <reason>`` and the figure is no worse than
+that value, the same rule as for ``make mutants``; a listed figure that meets its target
+fails too). Each ``METRIC`` line ends with ``config`` and the configurations merged, joined
+by ``+``; the line and branch figures are rounded down to one decimal. Exclusions
 are in ``lint/coverage_exclusions.txt``, one line and reason each, only for code that cannot
 be reached by design; an entry that matches no point fails. The unit testbenches
 (``dv/tests/unit``) are not built with coverage and are not in the figures.
@@ -1984,20 +2019,30 @@ concatenation, with no expression on it) and 30 to 39, 41 and 42 (control lines 
 the 15 control rows were held). Every row's line is elaborated in edge-pair, the smallest
 configuration, so every row runs there.
 
-Run (``make mutants``, ``dv/mutants/run_mutants.py``): the tree is copied (no ``.git``, no
-``build``) to ``build/mutants/edge-pair/tree``; there each row's old text, an expression of
-the drawn line, is replaced by ``(ehn_mut_<id> ? (new) : (old))``, with the register
-``ehn_mut_<id>`` set at time 0 from the plusarg ``+ehn_mut_<id>`` (read only in the copy).
-The copy's simulator is built once with the product's build options (its own
-``dv/run.py``); every test named in the table first runs unmutated and must pass; then each
-row runs its test with its plusarg and the test's fixed seed, two at a time. A failing test
-(scoreboard, checker assertion or the testbench's cycle watchdog) kills the row; a build
-error fails the whole target and kills nothing; there is no wall-clock limit. The drawn
+Run (``dv/run.py --mutants edge-pair``, which ``make test MUTANTS=edge-pair`` and ``.ci/run``
+call, and ``make mutants``, ``dv/mutants/run_mutants.py``, which judges): the tree is copied
+(no ``.git``, no ``build``) to ``build/mutants/edge-pair/tree``; there each row's old text, an
+expression of the drawn line, is replaced by ``(ehn_mut_<id> ? (new) : (old))``, with the
+register ``ehn_mut_<id>`` set at time 0 from the plusarg ``+ehn_mut_<id>`` (read only in the
+copy). The copy's simulator is built once with the product's build options, at the same time
+as the run's other builds. A test's unmutated result is its result in the same run on the
+product's build (the copy with every select off is the product); as soon as a test of the
+table has passed, each of its rows runs it with its plusarg and the test's fixed seed, in
+its own folder (rows of one test run side by side), in the pool of the top-level tests. A
+failing test (scoreboard, checker assertion or the testbench's cycle watchdog) kills the
+row; a build error fails the whole target and kills nothing; there is no wall-clock limit.
+Every result goes to ``build/mutants/edge-pair/results.jsonl`` with the stamp of what it was
+made from (``applied.txt``: the rows' faults and a hash of ``rtl/`` and ``dv/``);
+``make mutants`` judges those results when the stamp is the tree's and every row and test has
+one, and otherwise runs the table's tests and rows first. The drawn
 line is found by its text (column ``text``), the nearest occurrence to the drawn line number
 if there are several; a row whose line or old text is no longer in its file fails the
 target loudly and must be redrawn with the same command, taking the next lines of the
-order. The target fails when a row survives without a waiver (column ``result`` starting
-``waived:``, at most two), or when a row's test fails unmutated.
+order. The target fails when a row's test fails unmutated, when a row did not run, when
+more than two rows are waived (column ``result`` starting ``waived:``; ``METRIC
+mutants_waived``), or when ``METRIC mutants_killed`` misses its target of all rows but the
+two that may be waived, unless ``README.md``'s known issues list ``- metric `mutants_killed`
+in `edge-pair` at <count>: <reason>`` and no fewer rows than that count are killed.
 
 Results (column ``result``, from ``build/mutants/edge-pair/results.jsonl``): the mutant
 copy's build took 3,351 s at a load average of 60 to 70 on the shared machine, and each test

@@ -1,28 +1,43 @@
 #!/usr/bin/env python3
-"""Ermine-HN top-level test runner (cocotb + pyuvm on Verilator).
+"""Ermine-HN test runner (cocotb + pyuvm on Verilator): top-level tests, unit benches and
+deliberate test bugs in one pool of simulation processes.
 
   build/venv/bin/python dv/run.py [--config NAME]... [--test NAME]... [--seed N] [--jobs N]
-                                  [--list] [--coverage [CONFIG ...]]
+                                  [--list] [--coverage [CONFIG ...]] [--unit]
+                                  [--mutants CONFIG] [--no-python]
 
 With no --config every shipped configuration runs (rtl/top/configs/*.f). Each
 configuration's simulator is built once, in build/sim/<config>/, from rtl/ehn_top.f,
 rtl/common/common_sim.f, dv/assertions/assertions.f (when present; a file it lists that is
 missing fails the build) and the wrapper dv/tb/ehn_tb.v, with --assert, --x-assign unique
-and --x-initial unique; the configurations build at the same time. Every test then runs
-against its configuration's build in its own simulation process, with
-+verilator+rand+reset+2 and its fixed seed (SEED = N in the test file; --seed N overrides it
-for the tests selected). The simulations run in parallel, --jobs at a time (default
-os.cpu_count()), longest first by the durations of the last run (build/sim/<config>/
-durations.json). The pure-Python tests in dv/tests/selftest, dv/tests/model and
-dv/tests/litmus run under pytest in one more process beside them.
+and --x-initial unique. Every build of the run (the configurations, the unit benches'
+parameter sets with --unit, the mutant copy with --mutants) starts at once; Verilator splits
+its C++ (--output-split, --output-split-cfuncs) and each build's g++ runs BUILD_JOBS files at
+a time (cocotb's runner caps that at four), through ccache where the machine has it (its
+cache in build/ccache). Every test then runs against its build in its own simulation
+process, with +verilator+rand+reset+2 and its fixed seed (SEED = N in the test file; --seed N
+overrides it for the tests selected). All simulations of the run share one pool of --jobs
+processes (default os.cpu_count()), the longest expected first (durations of the last run,
+build/sim/<config>/durations.json, else those committed in dv/tests/top/durations.json,
+which --save-durations writes; a test without one first of all). The pure-Python tests
+in dv/tests/selftest, dv/tests/model and dv/tests/litmus run under pytest in one more
+process beside them (--no-python leaves them out).
 
-A test is a file dv/tests/top/test_<name>.py; its name in reports is <config>::<name>.
-Known failures: lines "- test `<config>::<name>`: <reason>" under the heading
-"## Known issues" of README.md. A listed test that fails is reported as known and does not
-fail the run; a listed test that passes prints a notice; any other failure, a build error,
-a crash, a missing results file, a failing pure-Python test or zero tests run makes the exit
-status non-zero. Every METRIC line a test emits is printed at the end, one per line, and so
-is the run's wall-clock time.
+A top-level test is a file dv/tests/top/test_<name>.py, named <config>::<name> in reports.
+--unit adds every unit bench of dv/tests/unit (<unit>/test_*_unit.py: the parameter sets
+and test modules its pytest entry lists, named unit-<bench>-<set>::<module>). --mutants
+CONFIG adds the deliberate test bugs of dv/mutants/deliberate_test_bugs.csv
+(dv/mutants/run_mutants.py): the mutant copy is made and built once, and each row runs its
+test with its plusarg as soon as that test has passed unmutated in this run (CONFIG must be
+one of the configurations run, and every test of the table is run); the results go to
+build/mutants/<config>/results.jsonl, which make mutants reads.
+
+The verdict on every test follows README.md's "## Known issues" (dv/known_issues.py): an
+unlisted test must pass; a listed one must fail with just the failure its line names (its
+message, or its metric at no worse a value); a listed one that passes fails the run. A
+build error, a crash, a missing results file, a failing pure-Python test or zero tests also
+make the exit status non-zero. Every METRIC line is printed at the end, and so is the run's
+wall-clock time.
 
 --coverage [CONFIG ...] builds the named configurations (every selected one when none is
 named) with Verilator's line and branch coverage (--coverage-line) and the
@@ -35,19 +50,28 @@ make coverage can refuse data from a build without it.
 
 import argparse
 import copy
+import importlib.util
+import itertools
 import json
 import os
+import queue
 import re
 import shutil
 import subprocess
 import sys
+import threading
 import time
 import xml.etree.ElementTree as ET
-from concurrent.futures import ThreadPoolExecutor, as_completed
+from concurrent.futures import FIRST_COMPLETED, Future, ThreadPoolExecutor, wait
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[1]
+if str(ROOT) not in sys.path:
+    sys.path.insert(0, str(ROOT))
+from dv import known_issues  # noqa: E402
+
 TOP_TESTS = ROOT / "dv" / "tests" / "top"
+UNIT_TESTS = ROOT / "dv" / "tests" / "unit"
 # Pure-Python tests: runner and agent self-tests, the reference model's tests, the litmus
 # parser, enumerator and runner.
 PY_TESTS = [ROOT / "dv" / "tests" / d for d in ("selftest", "model", "litmus")]
@@ -58,18 +82,24 @@ WRAPPER = ROOT / "dv" / "tb" / "ehn_tb.v"
 RTL_F = ROOT / "rtl" / "ehn_top.f"
 SIM_F = ROOT / "rtl" / "common" / "common_sim.f"
 ASSERT_F = ROOT / "dv" / "assertions" / "assertions.f"
-KNOWN_RE = re.compile(r"^- test `([\w.-]+)::(\w+)`: (.+)$")
 SEED_RE = re.compile(r"^SEED = (\d+)\s*$", re.M)
+# Verilator splits its C++ into files and functions of about SPLIT statements (its default
+# of 20,000 left a few files of 5 MB whose g++ took most of a build), so that BUILD_JOBS g++
+# processes share the work.
+SPLIT = "4000"
+SPLIT_ARGS = ["--output-split", SPLIT, "--output-split-cfuncs", SPLIT]
 BUILD_ARGS = ["--assert", "--x-assign", "unique", "--x-initial", "unique", "-O3",
-              "-Wno-fatal"]
+              "-Wno-fatal"] + SPLIT_ARGS
+BUILD_JOBS = int(os.environ.get("EHN_BUILD_JOBS", 0)) or os.cpu_count() or 1
 # C++ optimisation, passed to the generated Makefile: -O2 for the per-cycle code, -O0 for
 # Verilator's "slow" files (constructors, initial values, the coverage set-up), which run once
 # and whose -O2 compile took most of a build's time (a coverage build's set-up is one large
 # function per module).
 MAKE_OPT = "-- OPT_FAST=-O2 OPT_SLOW=-O0"
-# A compiler cache for the simulator builds, where the machine has ccache: kept in the build
-# folder (CCACHE_DIR in the environment names another), so that a rebuild of unchanged C++
-# (the same RTL and testbench) compiles nothing.
+# A compiler cache for the simulator builds, where the machine has ccache (.ci/run installs
+# it): kept in the build folder (CCACHE_DIR in the environment names another), so that a
+# rebuild of unchanged C++ compiles nothing and the builds of one run share the objects of
+# Verilator's run-time library.
 if shutil.which("ccache"):
     MAKE_OPT += " OBJCACHE=ccache"
     os.environ.setdefault("CCACHE_DIR", str(ROOT / "build" / "ccache"))
@@ -86,7 +116,7 @@ COVERAGE_DAT = "coverage.dat"
 
 
 # ---------------------------------------------------------------------------
-# File lists, configurations, tests, known issues (plain functions: the self-tests use them)
+# File lists, configurations, tests (plain functions: the self-tests use them)
 # ---------------------------------------------------------------------------
 def read_filelist(path, root=ROOT, seen=None):
     """Flatten a .f file: (sources, include dirs). Paths are relative to the repository."""
@@ -139,48 +169,6 @@ def top_tests():
     return tests
 
 
-def parse_known_issues(text):
-    """{'config::test': reason} from the README's '## Known issues' section."""
-    known = {}
-    inside = False
-    for line in text.splitlines():
-        if line.startswith("## "):
-            inside = line.strip() == "## Known issues"
-            continue
-        if inside:
-            m = KNOWN_RE.match(line.strip())
-            if m:
-                known[f"{m.group(1)}::{m.group(2)}"] = m.group(3)
-    return known
-
-
-def read_known_issues():
-    # EHN_README names another file in the same format (used to try the runner's handling)
-    readme = Path(os.environ.get("EHN_README", ROOT / "README.md"))
-    return parse_known_issues(readme.read_text()) if readme.is_file() else {}
-
-
-def verdict(results, known):
-    """results: {case: 'pass'|'fail'}. -> (exit status, report lines)."""
-    lines = []
-    status = 0
-    if not results:
-        return 1, ["FAIL: no test ran"]
-    for case in sorted(results):
-        res = results[case]
-        if res == "pass":
-            if case in known:
-                lines.append(f"NOTICE: {case} passes but is listed as a known issue "
-                             f"({known[case]}): remove its line from README.md")
-            else:
-                lines.append(f"PASS  {case}")
-        elif case in known:
-            lines.append(f"KNOWN {case}: {known[case]}")
-        else:
-            lines.append(f"FAIL  {case}")
-            status = 1
-    return status, lines
-
 
 def results_of(xml_path):
     """(tests, failures, first failure message) of a cocotb results file."""
@@ -199,37 +187,81 @@ def results_of(xml_path):
     return tests, fails, msg
 
 
-def schedule(cases, durations):
-    """Cases longest first by their last recorded duration (unknown ones first of all)."""
-    return sorted(cases, key=lambda c: -durations.get(c, float("inf")))
+
+def schedule_priority(seconds):
+    """Pool priority of a job expected to take `seconds` (None: not known): the longest
+    first, and an unknown one before every known one."""
+    return -(1e9 if seconds is None else seconds)
+
+
+def judge(case, res, known):
+    """(status, report line) of one finished simulation (run_case or run_unit_case)."""
+    try:
+        metrics = [known_issues.parse_metric(m) for m in res["metrics"]]
+    except ValueError as exc:
+        return 1, f"FAIL  {case}: {exc}"
+    return known_issues.judge_test(case, res["result"] == "pass", res["items"], metrics, known)
+
+
+# an error the environment logged (EhnEnv.error): every one of them, where the results file
+# holds only the first 20 of its "N test error(s)" summary
+ENV_ERROR_RE = re.compile(r"\sERROR\s.*\[uvm_test_top\.env\]: (.*)$", re.M)
+
+
+def failure_items(why, log):
+    """The failures of a run, each a line: the simulator's %Error lines when a bound
+    checker's assertion stopped the simulation before the test could report; otherwise the
+    results file's message (the environment's error summary, or its first line) and every
+    error the environment logged in the simulation log."""
+    text = log.read_text(errors="replace") if log is not None and log.is_file() else ""
+    stopped = [ln.strip() for ln in text.splitlines() if "%Error" in ln]
+    if stopped and ("ended prematurely" in why or "no results file" in why):
+        return stopped[:20]
+    items = known_issues.failure_items(why)
+    return items + [e.strip() for e in ENV_ERROR_RE.findall(text) if e.strip() not in items]
 
 
 # ---------------------------------------------------------------------------
 # Build and run
 # ---------------------------------------------------------------------------
-def build(config, coverage=False):
-    """Build one configuration's simulator in build/sim/<config>/; raises on a build error."""
-    from cocotb_tools.runner import get_runner
+def verilator_runner(jobs=BUILD_JOBS):
+    """cocotb's Verilator runner with `jobs` parallel g++ in its build step (cocotb's own
+    runner passes make -j of at most four)."""
+    from cocotb_tools.runner import Verilator
 
-    build_dir = SIM_DIR / config
+    class EhnVerilator(Verilator):
+        def _build_command(self):
+            cmds = super()._build_command()
+            make = cmds[-1]
+            make[make.index("-j") + 1] = str(jobs)
+            return cmds
+
+    return EhnVerilator()
+
+
+def build(config, coverage=False, root=ROOT, sim_dir=None):
+    """Build one configuration's simulator from the tree `root` (the repository, or the
+    mutant copy) in <sim_dir or root/build/sim>/<config>/; raises on a build error."""
+    build_dir = Path(sim_dir or root / "build" / "sim") / config
     build_dir.mkdir(parents=True, exist_ok=True)
-    srcs, incs = read_filelist(RTL_F)
-    s2, i2 = read_filelist(SIM_F)
+    rel = lambda p: root / p.relative_to(ROOT)  # noqa: E731  (this tree's copy of a file)
+    srcs, incs = read_filelist(rel(RTL_F), root)
+    s2, i2 = read_filelist(rel(SIM_F), root)
     srcs += [s for s in s2 if s not in srcs]
     incs += i2
-    if ASSERT_F.is_file():
-        s3, i3 = read_filelist(ASSERT_F)
+    if rel(ASSERT_F).is_file():
+        s3, i3 = read_filelist(rel(ASSERT_F), root)
         srcs += [s for s in s3 if s not in srcs]
         incs += i3
     else:
         print(f"NOTICE: {ASSERT_F.relative_to(ROOT)} is absent: this build has no bound "
               f"protocol checkers", flush=True)
     if coverage:
-        if not COVER_SV.is_file():
-            raise RuntimeError(f"coverage build of {config}: {COVER_SV} is missing")
-        srcs.append(str(COVER_SV))
-    srcs.append(str(WRAPPER))
-    runner = get_runner("verilator")
+        if not rel(COVER_SV).is_file():
+            raise RuntimeError(f"coverage build of {config}: {rel(COVER_SV)} is missing")
+        srcs.append(str(rel(COVER_SV)))
+    srcs.append(str(rel(WRAPPER)))
+    runner = verilator_runner()
     os.environ["MAKEFLAGS"] = MAKE_OPT
     cov_args = COVERAGE_ARGS if coverage else []
     flags = build_dir / "build_flags.txt"
@@ -238,12 +270,12 @@ def build(config, coverage=False):
     try:
         runner.build(sources=srcs, includes=sorted(set(incs)), hdl_toplevel=HDL_TOP,
                      build_args=BUILD_ARGS + cov_args +
-                     ["-f", str(CONFIG_DIR / f"{config}.f")],
+                     ["-f", str(rel(CONFIG_DIR) / f"{config}.f")],
                      build_dir=build_dir, timescale=("1ns", "1ps"),
                      log_file=build_dir / "build.log")
     except BaseException as exc:  # SystemExit from the runner, CalledProcessError, ...
         raise RuntimeError(f"build of {config} failed: {exc!r}; see "
-                           f"build/sim/{config}/build.log\n{_tail(build_dir / 'build.log')}")
+                           f"{build_dir}/build.log\n{_tail(build_dir / 'build.log')}")
     for ln in (build_dir / "build.log").read_text(errors="replace").splitlines():
         if ln.startswith("%Warning"):
             print(f"WARNING (build {config}): {ln}", flush=True)
@@ -251,16 +283,18 @@ def build(config, coverage=False):
     return runner
 
 
-def run_case(runner, case, seed, coverage=False):
-    """One test in its own simulation: {'result', 'metrics', 'why', 'secs'}.
+def run_case(runner, case, seed, coverage=False, test_dir=None, plusargs=()):
+    """One top-level test in its own simulation: {'result', 'metrics', 'why', 'items',
+    'secs'}.
 
-    `runner` is the configuration's built runner. Each call runs a shallow copy of it (the
-    runner keeps per-run state in its attributes, and test() needs what build() left), so
-    that calls from several threads share none; the simulator is a child process.
+    `runner` is a built runner (build()); the simulation runs its build, in `test_dir`
+    (default: <build dir>/<test>/), with the extra `plusargs`. Each call runs a shallow copy
+    of the runner (it keeps per-run state in its attributes, and test() needs what build()
+    left), so that calls from several threads share none; the simulator is a child process.
     """
-    config, name = case.split("::")
-    build_dir = SIM_DIR / config
-    test_dir = build_dir / name
+    name = case.split("::")[1]
+    build_dir = Path(runner.build_dir)
+    test_dir = Path(test_dir or build_dir / name)
     test_dir.mkdir(parents=True, exist_ok=True)
     xml = test_dir / "results.xml"
     metrics_file = test_dir / "metrics.txt"
@@ -276,8 +310,8 @@ def run_case(runner, case, seed, coverage=False):
         copy.copy(runner).test(
             test_module=f"dv.tests.top.test_{name}", hdl_toplevel=HDL_TOP,
             build_dir=build_dir, test_dir=test_dir, results_xml=str(xml), seed=seed,
-            plusargs=PLUSARGS + [f"+verilator+seed+{seed}"] + cov_plus,
-            extra_env={"EHN_CONFIG": config, "EHN_METRICS_FILE": str(metrics_file),
+            plusargs=PLUSARGS + [f"+verilator+seed+{seed}"] + cov_plus + list(plusargs),
+            extra_env={"EHN_CONFIG": case.split("::")[0], "EHN_METRICS_FILE": str(metrics_file),
                        "EHN_SEED": str(seed), "PYTHONPATH": str(ROOT)},
             log_file=log)
     except SystemExit as exc:
@@ -286,22 +320,91 @@ def run_case(runner, case, seed, coverage=False):
         exit_code = f"{exc!r}"
     secs = time.monotonic() - t0
     metrics = metrics_file.read_text().splitlines() if metrics_file.exists() else []
-    out = {"result": "fail", "metrics": metrics, "why": "", "secs": secs}
+    out = {"result": "fail", "metrics": metrics, "why": "", "items": [], "secs": secs}
     if not xml.exists():
         out["why"] = (f"no results file, simulator exit {exit_code}; log {log}\n"
                       f"{_tail(log)}")
-        return out
-    tests, fails, msg = results_of(xml)
-    if tests == 0 or fails or exit_code:
-        why = "zero tests ran" if tests == 0 else (msg.strip()[:3000] or
-                                                    f"simulator exit {exit_code}")
-        out["why"] = f"{why}\nlog {log}"
-        return out
-    if coverage and not cov_dat.is_file():
-        out["why"] = f"coverage build, but the run wrote no {cov_dat}\nlog {log}"
-        return out
-    out["result"] = "pass"
+    else:
+        tests, fails, msg = results_of(xml)
+        if tests == 0 or fails or exit_code:
+            why = "zero tests ran" if tests == 0 else (msg.strip()[:3000] or
+                                                        f"simulator exit {exit_code}")
+            out["why"] = f"{why}\nlog {log}"
+        elif coverage and not cov_dat.is_file():
+            out["why"] = f"coverage build, but the run wrote no {cov_dat}\nlog {log}"
+        else:
+            out["result"] = "pass"
+    if out["result"] != "pass":
+        out["items"] = failure_items(out["why"], log)
     return out
+
+
+def unit_cases():
+    """Every case of the unit benches: unit_harness.PoolCase objects from the pool_cases()
+    of each pytest entry dv/tests/unit/<unit>/test_*_unit.py."""
+    cases = []
+    for path in sorted(UNIT_TESTS.glob("*/test_*_unit.py")):
+        spec = importlib.util.spec_from_file_location(f"ehn_unit_{path.parent.name}", path)
+        mod = importlib.util.module_from_spec(spec)
+        spec.loader.exec_module(mod)
+        cases += mod.pool_cases()
+    return cases
+
+
+def run_unit_case(pc):
+    """One unit-bench simulation (a unit_harness.PoolCase), as run_case reports it."""
+    t0 = time.monotonic()
+    res = pc.bench.run_now(*pc.args)
+    out = {"result": "fail", "why": "", "items": [], "secs": time.monotonic() - t0,
+           "metrics": (pc.metrics.read_text().splitlines()
+                       if pc.metrics is not None and pc.metrics.is_file() else [])}
+    if not res.found:
+        out["why"] = f"no results file ({res.error!r}); log {res.log}\n{_tail(res.log)}"
+    elif res.tests == 0 or res.fails or res.error is not None:
+        why = "zero tests ran" if res.tests == 0 else (res.msg.strip()[:3000] or
+                                                        repr(res.error))
+        out["why"] = f"{why}\nlog {res.log}"
+    else:
+        out["result"] = "pass"
+    if out["result"] != "pass":
+        out["items"] = failure_items(out["why"], res.log)
+    return out
+
+
+class SimPool:
+    """Every simulation of a run in one set of `jobs` worker threads, each waiting on one
+    simulator process. A job starts in order of its priority (lowest first), then of its
+    submission; submit() returns a concurrent.futures.Future."""
+
+    def __init__(self, jobs):
+        self._queue = queue.PriorityQueue()
+        self._order = itertools.count()
+        self._threads = [threading.Thread(target=self._work, daemon=True)
+                         for _ in range(jobs)]
+        for t in self._threads:
+            t.start()
+
+    def submit(self, priority, fn, *args):
+        fut = Future()
+        self._queue.put((priority, next(self._order), fut, fn, args))
+        return fut
+
+    def _work(self):
+        while True:
+            _prio, _n, fut, fn, args = self._queue.get()
+            if fut is None:
+                return
+            if fut.set_running_or_notify_cancel():
+                try:
+                    fut.set_result(fn(*args))
+                except BaseException as exc:  # noqa: B902  (the job's failure, kept)
+                    fut.set_exception(exc)
+
+    def close(self):
+        for _ in self._threads:
+            self._queue.put((float("inf"), next(self._order), None, None, None))
+        for t in self._threads:
+            t.join()
 
 
 def _tail(path, n=40):
@@ -311,20 +414,44 @@ def _tail(path, n=40):
         return ""
 
 
+# Durations of a measured run, committed so that a fresh clone (whose build/sim holds none)
+# also starts its longest simulations first; written by dv/run.py --save-durations.
+DURATIONS_TABLE = ROOT / "dv" / "tests" / "top" / "durations.json"
+
+
 def _durations(config):
-    path = SIM_DIR / config / "durations.json"
+    """{case: seconds} of `config`'s tests: build/sim/<config>/durations.json (the last run
+    here), else the committed table DURATIONS_TABLE, else nothing."""
     try:
-        return {f"{config}::{k}": v for k, v in json.loads(path.read_text()).items()}
+        return {f"{config}::{k}": v
+                for k, v in json.loads((SIM_DIR / config / "durations.json").read_text()).items()}
+    except (OSError, ValueError):
+        pass
+    try:
+        table = json.loads(DURATIONS_TABLE.read_text())
     except (OSError, ValueError):
         return {}
+    return {f"{config}::{k}": v for k, v in table.get(config, {}).items()}
 
 
-def _save_durations(config, done):
+def _save_durations(config, done, table=False):
+    """Record this run's durations of `config` in build/sim/<config>/durations.json (and, with
+    table, in the committed DURATIONS_TABLE)."""
+    mine = {c.split("::")[1]: round(r["secs"], 1) for c, r in done.items()
+            if c.startswith(f"{config}::")}
     path = SIM_DIR / config / "durations.json"
     old = {k.split("::")[1]: v for k, v in _durations(config).items()}
-    old.update({c.split("::")[1]: r["secs"] for c, r in done.items()
-                if c.startswith(f"{config}::")})
+    old.update(mine)
     path.write_text(json.dumps(old, indent=1, sort_keys=True) + "\n")
+    if table:
+        try:
+            data = json.loads(DURATIONS_TABLE.read_text())
+        except (OSError, ValueError):
+            data = {}
+        data["_generated"] = ("by dv/run.py --save-durations: seconds per test of a measured "
+                              "run, for the order of a fresh clone's simulations")
+        data.setdefault(config, {}).update(mine)
+        DURATIONS_TABLE.write_text(json.dumps(data, indent=1, sort_keys=True) + "\n")
 
 
 def _start_python_tests():
@@ -340,10 +467,10 @@ def _start_python_tests():
 # ---------------------------------------------------------------------------
 # Command line
 # ---------------------------------------------------------------------------
-def main(argv=None):
+def parse_args(argv):
     ap = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     ap.add_argument("--config", action="append", help="configuration (repeatable)")
-    ap.add_argument("--test", action="append", help="test name (repeatable)")
+    ap.add_argument("--test", action="append", help="top-level test name (repeatable)")
     ap.add_argument("--seed", type=int, help="seed for the selected tests")
     ap.add_argument("--jobs", type=int, default=os.cpu_count() or 1,
                     help="simulations at a time (default: os.cpu_count())")
@@ -352,13 +479,161 @@ def main(argv=None):
                     help="build with line, branch and cover-property coverage (the named "
                          "configurations, or every selected one when none is named); each "
                          "run writes build/sim/<config>/<test>/coverage.dat")
-    args = ap.parse_args(argv)
-    t_start = time.monotonic()
-    configs = args.config or shipped_configs()
-    if args.coverage is None:
-        cov_configs = set()
-    else:
-        cov_configs = set(args.coverage) if args.coverage else set(configs)
+    ap.add_argument("--unit", action="store_true",
+                    help="run the unit benches of dv/tests/unit in the same pool")
+    ap.add_argument("--mutants", metavar="CONFIG",
+                    help="build the mutant copy of CONFIG and run the deliberate test bugs "
+                         "in the same pool, each after its test passed unmutated")
+    ap.add_argument("--no-python", action="store_true",
+                    help="leave out the pure-Python tests")
+    ap.add_argument("--save-durations", action="store_true",
+                    help="also write this run's test durations into dv/tests/top/"
+                         "durations.json, the order of a fresh clone's runs")
+    return ap.parse_args(argv)
+
+
+class Run:
+    """The state of one run: its builds, its simulations and their results."""
+
+    def __init__(self, args, known):
+        self.args = args
+        self.known = known
+        self.t_start = time.monotonic()
+        self.configs = args.config or shipped_configs()
+        self.cov_configs = (set() if args.coverage is None else
+                            set(args.coverage) if args.coverage else set(self.configs))
+        self.tests = top_tests()
+        self.selected = args.test or list(self.tests)
+        self.cases = [f"{c}::{t}" for c in self.configs for t in self.selected]
+        self.seeds = {case: (args.seed if args.seed is not None else
+                             self.tests[case.split("::")[1]]) for case in self.cases}
+        self.jobs = max(1, args.jobs)
+        self.pool = SimPool(self.jobs)
+        self.waiting = {}      # future -> (kind, what)
+        self.done = {}         # case -> result of run_case / run_unit_case
+        self.unit = unit_cases() if args.unit else []   # PoolCase objects of the run
+        self.build_err = {}
+        self.mut = None        # MutantRun when --mutants
+
+    def start_builds(self, builders):
+        for c in self.configs:
+            fut = builders.submit(build, c, c in self.cov_configs)
+            self.waiting[fut] = ("build-top", c)
+        for bench, key in self.unit_builds():
+            fut = builders.submit(bench.build, key)
+            self.waiting[fut] = ("build-unit", (bench, key))
+        if self.mut is not None:
+            fut = builders.submit(self.mut.build)
+            self.waiting[fut] = ("build-mut", None)
+
+    def unit_builds(self):
+        """(bench, parameter-set key) of every unit build the run needs, in a fixed order."""
+        seen = []
+        for pc in self.unit:
+            if (pc.bench, pc.key) not in seen:
+                seen.append((pc.bench, pc.key))
+        return seen
+
+    def elapsed(self):
+        return time.monotonic() - self.t_start
+
+    def on_build_top(self, fut, config):
+        try:
+            runner = fut.result()
+        except Exception as exc:
+            self.build_err[config] = str(exc)
+            print(f"BUILD FAILED {config}: {exc}", flush=True)
+            return
+        print(f"== built {config} ({self.elapsed():.0f} s); running its tests, "
+              f"{self.jobs} simulations at a time", flush=True)
+        durations = _durations(config)
+        for case in [c for c in self.cases if c.startswith(f"{config}::")]:
+            fut = self.pool.submit(schedule_priority(durations.get(case)), run_case, runner,
+                                   case, self.seeds[case], config in self.cov_configs)
+            self.waiting[fut] = ("top", case)
+
+    def on_build_unit(self, fut, bench_key):
+        bench, key = bench_key
+        mine = [pc for pc in self.unit if pc.bench is bench and pc.key == key]
+        try:
+            fut.result()
+        except Exception as exc:
+            self.build_err[f"{bench.prefix}_{key}"] = str(exc)
+            print(f"BUILD FAILED {bench.prefix}_{key}: {exc}", flush=True)
+            for pc in mine:
+                self.done[pc.name] = {"result": "fail", "metrics": [], "secs": 0.0,
+                                      "why": str(exc), "items": [f"build failed: {exc}"]}
+            return
+        print(f"== built {bench.prefix}_{key} ({self.elapsed():.0f} s)", flush=True)
+        for pc in mine:
+            fut = self.pool.submit(schedule_priority(None), run_unit_case, pc)
+            self.waiting[fut] = ("unit", pc.name)
+
+    def on_sim(self, fut, case):
+        try:
+            res = fut.result()
+        except Exception as exc:     # a fault of this script: the case fails
+            res = {"result": "fail", "metrics": [], "why": f"runner: {exc!r}",
+                   "items": [f"runner: {exc!r}"], "secs": 0.0}
+        self.done[case] = res
+        seed = f" seed {self.seeds[case]}" if case in self.seeds else ""
+        print(f"{'PASS' if res['result'] == 'pass' else 'FAIL'}  {case}{seed} "
+              f"({res['secs']:.0f} s)", flush=True)
+        if res["result"] != "pass":
+            print(f"  {res['why']}", flush=True)
+        if self.mut is not None:
+            self.submit_all(self.mut.on_top_result(case, res))
+
+    def submit_all(self, jobs):
+        for prio, fn, args, tag in jobs:
+            self.waiting[self.pool.submit(prio, fn, *args)] = tag
+
+    def loop(self):
+        handlers = {"build-top": self.on_build_top, "build-unit": self.on_build_unit,
+                    "top": self.on_sim, "unit": self.on_sim}
+        while self.waiting:
+            finished, _ = wait(list(self.waiting), return_when=FIRST_COMPLETED)
+            for fut in finished:
+                kind, what = self.waiting.pop(fut)
+                if kind == "build-mut":
+                    self.submit_all(self.mut.on_built(fut))
+                elif kind == "mut":
+                    self.mut.on_row_result(what, fut)
+                else:
+                    handlers[kind](fut, what)
+
+    def verdict(self):
+        """(status, report lines) of every simulation of the run."""
+        lines = []
+        status = 0
+        if not self.cases:
+            return 1, ["FAIL: no test ran"]
+        names = self.cases + [pc.name for pc in self.unit]
+        for case in names:
+            res = self.done.get(case, {"result": "fail", "metrics": [], "why": "not run",
+                                       "items": ["not run"]})
+            st, line = judge(case, res, self.known)
+            status |= st
+            lines.append(line)
+        # A listed test of a configuration or bench this run covered that it did not run
+        # (a stale line: the test is gone or renamed) fails; with --test only the tests named.
+        scope_configs = set(self.configs) if self.args.test is None else set()
+        units = {pc.name.split("::")[0] for pc in self.unit}
+        in_scope = (lambda issue: issue.kind in ("fails", "misses") and
+                    issue.key.split("::")[0] in scope_configs | units)
+        for st, line in known_issues.check_unseen(self.known, set(names), in_scope):
+            status |= st
+            lines.append(line)
+        return status, lines
+
+
+def main(argv=None):
+    args = parse_args(argv)
+    try:
+        known = known_issues.read()
+    except known_issues.KnownIssueError as exc:
+        print(f"FAIL: {exc}")
+        return 1
     tests = top_tests()
     if args.list:
         for name, seed in tests.items():
@@ -368,79 +643,62 @@ def main(argv=None):
         if name not in tests:
             print(f"FAIL: no test {name!r} (tests: {', '.join(tests)})")
             return 1
-    for c in configs:
+    for c in args.config or shipped_configs():
         config_args(c)
-    selected = args.test or list(tests)
-    cases = [f"{c}::{t}" for c in configs for t in selected]
-    if not cases:
+    SIM_DIR.mkdir(parents=True, exist_ok=True)
+    run = Run(args, known)
+    if not run.cases:
         print("FAIL: zero tests selected")
         return 1
-    seeds = {case: (args.seed if args.seed is not None else tests[case.split("::")[1]])
-             for case in cases}
-    jobs = max(1, args.jobs)
-    # the runner passes sys.path to each simulation as its PYTHONPATH: the test modules are
-    # imported as dv.tests.top.test_<name>
-    if str(ROOT) not in sys.path:
-        sys.path.insert(0, str(ROOT))
-    SIM_DIR.mkdir(parents=True, exist_ok=True)
-    py_proc, py_fh, py_log = _start_python_tests()
-    done = {}
-    build_err = {}
-    with ThreadPoolExecutor(max_workers=len(configs)) as builders, \
-            ThreadPoolExecutor(max_workers=jobs) as sims:
-        pending = {builders.submit(build, c, c in cov_configs): c for c in configs}
-        running = {}
-        for fut in as_completed(pending):
-            config = pending[fut]
-            try:
-                runner = fut.result()
-            except Exception as exc:
-                build_err[config] = str(exc)
-                print(f"BUILD FAILED {config}: {exc}", flush=True)
-                continue
-            print(f"== built {config} ({time.monotonic() - t_start:.0f} s); running its "
-                  f"tests, {jobs} at a time", flush=True)
-            mine = [c for c in cases if c.startswith(f"{config}::")]
-            for case in schedule(mine, _durations(config)):
-                running[sims.submit(run_case, runner, case, seeds[case],
-                                    config in cov_configs)] = case
-        for fut in as_completed(running):
-            case = running[fut]
-            try:
-                res = fut.result()
-            except Exception as exc:     # a fault of this script: the case fails
-                res = {"result": "fail", "metrics": [], "why": f"runner: {exc!r}",
-                       "secs": 0.0}
-            done[case] = res
-            print(f"{'PASS' if res['result'] == 'pass' else 'FAIL'}  {case} seed "
-                  f"{seeds[case]} ({res['secs']:.0f} s)", flush=True)
-            if res["result"] != "pass":
-                print(f"  {res['why']}", flush=True)
-    for config in configs:
-        if config not in build_err:
-            _save_durations(config, done)
-    py_rc = py_proc.wait()
-    py_fh.close()
-    results = {case: done.get(case, {"result": "fail"})["result"] for case in cases}
-    status, report = verdict(results, read_known_issues())
-    print("\n== pure-Python tests (dv/tests/selftest, model, litmus): "
-          f"{'passed' if py_rc == 0 else 'FAILED'}; log {py_log.relative_to(ROOT)}")
-    if py_rc != 0:
-        print(_tail(py_log, 60))
-        status = 1
+    if args.mutants:
+        from dv.mutants.run_mutants import MutantRun
+        try:
+            run.mut = MutantRun(args.mutants, run)
+        except (ValueError, RuntimeError) as exc:
+            print(f"FAIL: mutants: {exc}")
+            return 1
+    py = None if args.no_python else _start_python_tests()
+    n_builds = len(run.configs) + len(run.unit_builds()) + (1 if run.mut else 0)
+    with ThreadPoolExecutor(max_workers=n_builds) as builders:
+        run.start_builds(builders)
+        run.loop()
+    run.pool.close()
+    for config in run.configs:
+        if config not in run.build_err:
+            _save_durations(config, run.done, args.save_durations)
+    status, report = run.verdict()
+    if py is not None:
+        py_proc, py_fh, py_log = py
+        py_rc = py_proc.wait()
+        py_fh.close()
+        print("\n== pure-Python tests (dv/tests/selftest, model, litmus): "
+              f"{'passed' if py_rc == 0 else 'FAILED'}; log {py_log.relative_to(ROOT)}")
+        if py_rc != 0:
+            print(_tail(py_log, 60))
+            status = 1
     print("\n== summary")
-    for config, err in build_err.items():
-        print(f"FAIL  build of {config}: every test of it fails")
+    for what, err in run.build_err.items():
+        print(f"FAIL  build of {what}: every test of it fails")
+        status = 1
     for line in report:
         print(line)
-    for case in cases:
-        for m in done.get(case, {"metrics": []})["metrics"]:
+    if run.mut is not None:
+        status |= run.mut.finish()
+    for case in run.cases + [pc.name for pc in run.unit]:
+        for m in run.done.get(case, {"metrics": []})["metrics"]:
             print(m)
     from dv.tests.top.ehn_fault_totals import campaign_totals
-    for m in campaign_totals({c: done.get(c, {"metrics": []})["metrics"] for c in cases}):
+    totals = campaign_totals({c: run.done.get(c, {"metrics": []})["metrics"]
+                              for c in run.cases}, "+".join(run.configs))
+    for m in totals:
         print(m)
-    print(f"run.py wall-clock time {time.monotonic() - t_start:.0f} s for {len(cases)} "
-          f"simulations, {jobs} at a time, configurations {' '.join(configs)}")
+    if totals:
+        print("NOTICE: the campaign totals above are not judged here: each kind's test is "
+              "(its known-issue line, if any, names its failure)")
+    print(f"run.py wall-clock time {run.elapsed():.0f} s for {len(run.done)} simulations, "
+          f"{run.jobs} at a time, configurations {' '.join(run.configs)}"
+          f"{', unit benches' if args.unit else ''}"
+          f"{', mutants of ' + args.mutants if args.mutants else ''}")
     return status
 
 

@@ -12,8 +12,10 @@ total, less the exclusions of lint/coverage_exclusions.txt (each with its reason
 functional cover points of dv/coverage/cover_points.csv (cover properties in the bound
 checkers), each hit or not. A point counts as covered when any instance of it in any
 configuration and test was hit. METRIC lines: coverage_line, coverage_branch (target >= 90 %),
-cover_points_hit (target: all). A missed target fails unless README.md lists it under
-"## Known issues" as "- metric `<name>`: <reason>".
+cover_points_hit (target: all), each ending with its configuration (the configurations
+merged, joined by "+"). A missed target fails unless README.md's known issues list it as
+"- metric `<name>` in `<config>` at <value>: <reason>" and the figure is no worse than that
+value; a listed figure that meets its target fails too (dv/known_issues.py).
 
 Fails (non-zero exit) on: a configuration whose simulator was not built with coverage
 (build/sim/<config>/build_flags.txt), a test without its coverage.dat or with one older than
@@ -25,6 +27,7 @@ point, a cover point of the table missing from the data, or a missed target.
 import argparse
 import csv
 import fnmatch
+import math
 import re
 import subprocess
 import sys
@@ -36,32 +39,20 @@ OUT = ROOT / "build" / "coverage"
 EXCLUDE = ROOT / "lint" / "coverage_exclusions.txt"
 COVERS = ROOT / "dv" / "coverage" / "cover_points.csv"
 TOP_TESTS = ROOT / "dv" / "tests" / "top"
-TARGET = 90.0
+TARGET = 90
 POINT_RE = re.compile(r"^C '(.*)' (\d+)$")
-METRIC_KNOWN_RE = re.compile(r"^- metric `(\w+)`: (.+)$")
+sys.path.insert(0, str(ROOT))
+from dv import known_issues  # noqa: E402
 
 
-def known_metrics(readme=ROOT / "README.md"):
-    """{metric: reason} of the lines "- metric `<name>`: <reason>" under "## Known issues"."""
-    known = {}
-    inside = False
-    text = readme.read_text() if readme.is_file() else ""
-    for line in text.splitlines():
-        if line.startswith("## "):
-            inside = line.strip() == "## Known issues"
-        elif inside:
-            m = METRIC_KNOWN_RE.match(line.strip())
-            if m:
-                known[m.group(1)] = m.group(2)
-    return known
-
-
-def missed(name, known):
-    """Exit status of a missed target: 0 when the README lists it as a known issue."""
-    if name in known:
-        print(f"KNOWN {name}: {known[name]}")
-        return 0
-    return 1
+def judge(name, value, unit, op, target, config, known):
+    """Print the METRIC line of a figure and its verdict (dv/known_issues.py: a missed target
+    passes only while README.md lists it at no better a value than this); exit status."""
+    line, _ok = known_issues.metric_line(name, value, unit, op, target, config)
+    print(line)
+    status, verdict = known_issues.judge_metric(known_issues.parse_metric(line), known)
+    print(verdict)
+    return status
 
 
 def fail(msg):
@@ -197,7 +188,11 @@ def main(argv=None):
         tot[kind][0] += count > 0
         tot[kind][1] += 1
     status = 1 if missing else 0
-    known = known_metrics()
+    try:
+        known = known_issues.read()
+    except known_issues.KnownIssueError as exc:
+        return fail(exc)
+    label = "+".join(args.config)
     for i, n in enumerate(used):
         if n == 0:
             glob, a, b, _r = excl[i]
@@ -218,13 +213,12 @@ def main(argv=None):
     for kind in ("line", "branch"):
         h, n = total[kind]
         if n == 0:
-            status = fail(f"no {kind} points of rtl/ in the data")
+            status |= fail(f"no {kind} points of rtl/ in the data")
             continue
-        pct = 100.0 * h / n
-        ok = pct >= TARGET
-        status |= 0 if ok else missed(f"coverage_{kind}", known)
-        print(f"METRIC coverage_{kind} {pct:.1f} % target >={TARGET:.0f} "
-              f"{'met' if ok else 'MISSED'} ({h} of {n} points, {', '.join(args.config)})")
+        print(f"coverage_{kind}: {h} of {n} points hit")
+        # one decimal, rounded down: a figure just under the target never prints as met
+        pct = math.floor(1000.0 * h / n) / 10
+        status |= judge(f"coverage_{kind}", pct, "%", ">=", TARGET, label, known)
 
     # Functional cover points: every row of the table hit somewhere.
     user = {}
@@ -244,10 +238,7 @@ def main(argv=None):
         else:
             hit += 1
             print(f"hit      {name:<26} {user[name]:>10} cycles  {row['event']}")
-    ok = hit == len(rows)
-    status |= 0 if ok else missed("cover_points_hit", known)
-    print(f"METRIC cover_points_hit {hit} of {len(rows)} target =={len(rows)} "
-          f"{'met' if ok else 'MISSED'}")
+    status |= judge("cover_points_hit", hit, "points", "==", len(rows), label, known)
     return status
 
 

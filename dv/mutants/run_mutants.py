@@ -1,9 +1,8 @@
 #!/usr/bin/env python3
 """Deliberate test bugs (mutants): apply every row of dv/mutants/deliberate_test_bugs.csv to a
-copy of the tree and run each against its test.
+copy of the tree and run each against its test; judge the results (make mutants).
 
-  build/venv/bin/python dv/mutants/run_mutants.py [--config edge-pair] [--jobs N] [--id N]...
-                                                  [--check]
+  build/venv/bin/python dv/mutants/run_mutants.py [--config edge-pair] [--jobs N] [--check]
 
 The table's rows are one-line RTL faults (file, the drawn line's text, old text, new text,
 test). --check only locates every row: the drawn line's text must be in the file (the line
@@ -11,40 +10,44 @@ nearest the drawn line number when it occurs more than once) and hold the old te
 once as a whole expression; a missing line or old text fails loudly (the row must be redrawn,
 doc/test_plan.rst "Deliberate test bugs").
 
-A run copies the tree (no .git, no build) to build/mutants/<config>/tree, and there, and only
-there, replaces each row's old text with (ehn_mut_<id> ? (new) : (old)), where ehn_mut_<id>
-is a register of that module set at time 0 from the plusarg +ehn_mut_<id>. The copy's
-simulator is built once by the copy's dv/run.py (the product's build options). Each test of
-the table first runs without any plusarg and must pass (the unmutated copy); then each row
-runs its test with its plusarg, with the test's fixed seed. The runs of one test follow each
-other (they share its run folder); --jobs tests run at a time. Every finished run is written
-to build/mutants/<config>/results.jsonl; with --reuse, a copy made from the same table and
-the same rtl/ (build/mutants/<config>/applied.csv) is kept with its build and its finished
-runs, and only the others run. A failing run (scoreboard,
+The runs are made by dv/run.py --mutants CONFIG (MutantRun below), in the pool of the
+top-level tests: the tree is copied (no .git, no build) to build/mutants/<config>/tree and
+there, and only there, each row's old text becomes (ehn_mut_<id> ? (new) : (old)), where
+ehn_mut_<id> is a register of that module set at time 0 from the plusarg +ehn_mut_<id>. The
+copy's simulator is built once, with the product's build options, beside the run's other
+builds. The unmutated result of each test is the run's own result of that test in the
+product's build (the copy with every select off is the product); each row runs its test
+with its plusarg and the test's fixed seed, in its own folder, as soon as that test has
+passed. Every result (key "base:<test>" or "mut:<id>") goes to build/mutants/<config>/
+results.jsonl beside applied.txt, the stamp of what the copy and the results were made from
+(the rows' faults and a hash of rtl/ and dv/).
+
+make mutants (this script) judges the results that make test left when their stamp is this
+tree's and they are complete; otherwise it runs the table's tests and rows first (dv/run.py
+--config CONFIG --test <each table test> --mutants CONFIG). A failing run (scoreboard,
 assertion, the testbench's cycle watchdog) kills the mutant; a build error fails the whole
 target and kills nothing. There is no wall-clock limit. The target fails when a row's test
-fails unmutated, when a mutant survives without a waiver in the table (column result starting
-"waived:"), or when more than two rows are waived; surviving rows without a waiver are
-tolerated only while README.md lists "- metric `mutants_killed`: <reason>" under
-"## Known issues".
+fails unmutated, when a row did not run, when more than two rows are waived (column result
+starting "waived:"), or when mutants_killed misses its target, unless README.md's known
+issues list "- metric `mutants_killed` in `<config>` at <count>: <reason>" and no fewer rows
+than that count are killed (dv/known_issues.py).
 """
 
 import argparse
 import csv
 import hashlib
-import importlib.util
 import json
 import re
 import shutil
 import sys
 import threading
-import time
-from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
-sys.path.insert(0, str(ROOT))
-from dv.coverage.cov_report import known_metrics, missed  # noqa: E402
+if str(ROOT) not in sys.path:
+    sys.path.insert(0, str(ROOT))
+from dv import known_issues  # noqa: E402
+
 TABLE = ROOT / "dv" / "mutants" / "deliberate_test_bugs.csv"
 MAX_WAIVED = 2
 IDENT = re.compile(r"[A-Za-z0-9_$]")
@@ -121,35 +124,34 @@ def apply_rows(rows, tree):
 
 
 def stamp_text():
-    """What a copy is made from: each row's fault (id, file, line, old and new text) and a
-    hash of every file under rtl/ (a row's test or result may change without a new copy)."""
+    """What a copy and its results are made from: each row's fault (id, file, line, old and
+    new text) and a hash of every file under rtl/ and dv/ (the RTL and its tests)."""
     h = hashlib.sha256()
-    for f in sorted((ROOT / "rtl").rglob("*")):
-        if f.is_file() and "__pycache__" not in f.parts:
-            h.update(str(f.relative_to(ROOT)).encode() + b"\0" + f.read_bytes())
+    for top in ("rtl", "dv"):
+        for f in sorted((ROOT / top).rglob("*")):
+            if f.is_file() and "__pycache__" not in f.parts:
+                h.update(str(f.relative_to(ROOT)).encode() + b"\0" + f.read_bytes())
     faults = "".join(f"{r['id']}|{r['file']}|{r['text']}|{r['old']}|{r['new']}\n"
                      for r in read_table())
-    return faults + f"# rtl sha256 {h.hexdigest()}\n"
+    return faults + f"# rtl and dv sha256 {h.hexdigest()}\n"
 
 
-def load_runner_module(tree):
-    spec = importlib.util.spec_from_file_location("mutant_run", tree / "dv" / "run.py")
-    mod = importlib.util.module_from_spec(spec)
-    spec.loader.exec_module(mod)
-    return mod
+def work_dir(config):
+    return ROOT / "build" / "mutants" / config
 
 
-class PlusargRunner:
-    """A built cocotb runner whose test() adds fixed plusargs (run.run_case copies it)."""
-
-    def __init__(self, runner, extra):
-        self._runner = runner
-        self._extra = list(extra)
-
-    def test(self, **kw):
-        import copy
-        kw["plusargs"] = list(kw.get("plusargs", [])) + self._extra
-        return copy.copy(self._runner).test(**kw)
+def read_journal(config):
+    """{key: record} of build/mutants/<config>/results.jsonl, or {} when its stamp is not
+    this tree's."""
+    work = work_dir(config)
+    stamp, journal = work / "applied.txt", work / "results.jsonl"
+    if not (stamp.is_file() and journal.is_file()) or stamp.read_text() != stamp_text():
+        return {}
+    done = {}
+    for ln in journal.read_text().splitlines():
+        rec = json.loads(ln)
+        done[rec["key"]] = rec
+    return done
 
 
 def first_line(text):
@@ -159,15 +161,165 @@ def first_line(text):
     return ""
 
 
+class MutantRun:
+    """The deliberate test bugs inside one dv/run.py run (its --mutants CONFIG): the copy,
+    its build and the row jobs that start as each table test passes unmutated."""
+
+    def __init__(self, config, run):
+        self.config = config
+        self.run = run
+        self.rows = read_table()
+        for row in self.rows:
+            locate(row)                      # a row that no longer applies fails the run
+        self.tests = sorted({r["test"] for r in self.rows})
+        lacking = [t for t in self.tests if f"{config}::{t}" not in run.cases]
+        if lacking:
+            raise ValueError(f"the run does not select the table's tests "
+                             f"{', '.join(lacking)} in {config}")
+        self.work = work_dir(config)
+        self.tree = self.work / "tree"
+        self.journal = self.work / "results.jsonl"
+        self.runner = None
+        self.build_error = None
+        self.passed = []                     # tests that passed unmutated, waiting for the copy
+        self.lock = threading.Lock()
+        self.prepare()
+
+    def prepare(self):
+        """A fresh copy with every row applied, an empty journal and the stamp."""
+        self.work.mkdir(parents=True, exist_ok=True)
+        stamp = self.work / "applied.txt"
+        for f in (stamp, self.journal):
+            if f.exists():
+                f.unlink()
+        if self.tree.exists():
+            shutil.rmtree(self.tree)
+        shutil.copytree(ROOT, self.tree, symlinks=True,
+                        ignore=lambda d, names: [n for n in names if n == ".git" or
+                                                 (Path(d) == ROOT and n == "build")])
+        apply_rows(self.rows, self.tree)
+        stamp.write_text(stamp_text())
+
+    def build(self):
+        from dv import run as dv_run
+
+        print(f"== building the mutant copy ({self.config}) in "
+              f"{self.tree.relative_to(ROOT)}", flush=True)
+        return dv_run.build(self.config, coverage=False, root=self.tree)
+
+    def record(self, rec):
+        with self.lock, open(self.journal, "a") as fh:
+            fh.write(json.dumps(rec) + "\n")
+
+    def row_jobs(self, test):
+        """Pool jobs of the rows of `test`: (priority, function, arguments, tag)."""
+        from dv import run as dv_run
+
+        base = self.run.done[f"{self.config}::{test}"]
+        case = f"{self.config}::{test}"
+        jobs = []
+        for row in self.rows:
+            if row["test"] == test:
+                test_dir = self.runner.build_dir / f"mut{row['id']}_{test}"
+                jobs.append((dv_run.schedule_priority(base["secs"]), dv_run.run_case,
+                             (self.runner, case, self.run.seeds[case], False, test_dir,
+                              [f"+ehn_mut_{row['id']}"]), ("mut", row["id"])))
+        return jobs
+
+    def on_top_result(self, case, res):
+        """A finished top-level run: the unmutated result of a table test; its rows' jobs
+        once the copy is built."""
+        config, test = case.split("::")
+        if config != self.config or test not in self.tests:
+            return []
+        self.record({"key": f"base:{test}", "test": test, "result": res["result"],
+                     "why": first_line(res["why"]), "secs": round(res["secs"])})
+        if res["result"] != "pass":
+            return []
+        if self.runner is None:
+            self.passed.append(test)
+            return []
+        return self.row_jobs(test)
+
+    def on_built(self, fut):
+        try:
+            self.runner = fut.result()
+        except Exception as exc:
+            self.build_error = str(exc)
+            print(f"BUILD FAILED mutant copy: {exc}", flush=True)
+            return []
+        print(f"== built the mutant copy ({self.run.elapsed():.0f} s)", flush=True)
+        jobs = []
+        for test in self.passed:
+            jobs += self.row_jobs(test)
+        return jobs
+
+    def on_row_result(self, row_id, fut):
+        row = next(r for r in self.rows if r["id"] == row_id)
+        try:
+            res = fut.result()
+        except Exception as exc:       # a fault of the runner: no verdict on the row
+            res = {"result": "error", "why": f"runner: {exc!r}", "secs": 0.0}
+        rec = {"key": f"mut:{row_id}", "test": row["test"], "result": res["result"],
+               "why": first_line(res["why"]), "secs": round(res["secs"])}
+        self.record(rec)
+        print(f"{'KILLED  ' if rec['result'] == 'fail' else 'SURVIVED'} mutant {row_id} "
+              f"[{row['test']}] ({rec['secs']} s) {rec['why']}", flush=True)
+
+    def finish(self):
+        """Status of the copy's build (the verdict on the rows is make mutants')."""
+        if self.build_error:
+            print("FAIL  build of the mutant copy: no row ran")
+            return 1
+        return 0
+
+
+def report(config, rows, done, known):
+    """Print the verdict on every row and the METRIC lines; the target's exit status."""
+    status = 0
+    for t in sorted({r["test"] for r in rows}):
+        base = done.get(f"base:{t}")
+        if base is None or base["result"] != "pass":
+            print(f"FAIL  unmutated {t}: "
+                  f"{'not run' if base is None else base['why'] or base['result']}")
+            status = 1
+    killed = waived = ran = 0
+    print("\n== deliberate test bugs")
+    for row in rows:
+        res = done.get(f"mut:{row['id']}")
+        if res is None or res["result"] not in ("pass", "fail"):
+            verdict = "NOT RUN" if res is None else f"NO VERDICT: {res['why']}"
+            status = 1
+        elif res["result"] == "fail":
+            killed += 1
+            ran += 1
+            verdict = f"KILLED ({res['secs']} s): {res['why']}"
+        else:
+            ran += 1
+            if row["result"].startswith("waived:"):
+                waived += 1
+                verdict = f"SURVIVED, {row['result']}"
+            else:
+                verdict = "SURVIVED"
+        print(f"{row['id']:>3} {row['kind']:<8} {row['file']}:{locate(row)[0] + 1} "
+              f"[{row['test']}] {verdict}", flush=True)
+    print(f"{ran} of {len(rows)} rows ran, {killed} killed, {waived} survivors waived in the "
+          f"table")
+    for name, value, op, target in (("mutants_killed", killed, ">=", len(rows) - MAX_WAIVED),
+                                    ("mutants_waived", waived, "<=", MAX_WAIVED)):
+        line, _ok = known_issues.metric_line(name, value, "mutants", op, target, config)
+        print(line)
+        st, verdict = known_issues.judge_metric(known_issues.parse_metric(line), known)
+        print(verdict)
+        status |= st
+    return status
+
+
 def main(argv=None):
     ap = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     ap.add_argument("--config", default="edge-pair")
     ap.add_argument("--jobs", type=int, default=2)
-    ap.add_argument("--id", action="append", help="run only these rows (repeatable)")
     ap.add_argument("--check", action="store_true", help="only locate every row")
-    ap.add_argument("--reuse", action="store_true",
-                    help="keep the copy, its build and the results it has when the copy was "
-                         "made from this table")
     args = ap.parse_args(argv)
     rows = read_table()
     bad = []
@@ -186,130 +338,26 @@ def main(argv=None):
     if args.check:
         print("every row's line and old text found")
         return 0
-    if args.id:
-        rows = [r for r in rows if r["id"] in args.id]
-    t0 = time.monotonic()
-    work = ROOT / "build" / "mutants" / args.config
-    tree = work / "tree"
-    stamp = work / "applied.csv"
-    journal = work / "results.jsonl"
-    work.mkdir(parents=True, exist_ok=True)
-    reuse = args.reuse and stamp.is_file() and stamp.read_text() == stamp_text()
-    if args.reuse and not reuse:
-        print("NOTICE: no copy made from this table: copying and building again")
-    if not reuse:
-        for f in (stamp, journal):
-            if f.exists():
-                f.unlink()
-        if tree.exists():
-            shutil.rmtree(tree)
-        shutil.copytree(ROOT, tree, symlinks=True,
-                        ignore=lambda d, names: [n for n in names if n == ".git" or
-                                                 (Path(d) == ROOT and n == "build")])
-        (tree / "build").mkdir(exist_ok=True)
-        (tree / "build" / "venv").symlink_to((ROOT / "build" / "venv").resolve())
-        apply_rows(read_table(), tree)   # every row in the copy; --id selects only the runs
-        stamp.write_text(stamp_text())
-    run = load_runner_module(tree)
-    sys.path.insert(0, str(tree))
-    print(f"== building the mutant copy ({args.config}) in {tree}", flush=True)
     try:
-        runner = run.build(args.config)
-    except Exception as exc:
-        print(f"FAIL: build of the mutant copy: {exc}")
+        known = known_issues.read()
+    except known_issues.KnownIssueError as exc:
+        print(f"FAIL: {exc}")
         return 1
-    t_build = time.monotonic() - t0
-    print(f"== built in {t_build:.0f} s", flush=True)
-    seeds = run.top_tests()
     tests = sorted({r["test"] for r in rows})
-    missing = [t for t in tests if t not in seeds]
-    if missing:
-        print(f"FAIL: tests named in the table do not exist: {', '.join(missing)}")
-        return 1
+    done = read_journal(args.config)
+    keys = [f"base:{t}" for t in tests] + [f"mut:{r['id']}" for r in rows]
+    if all(k in done for k in keys):
+        print(f"== results of this tree's mutant run (build/mutants/{args.config}/"
+              f"results.jsonl, left by make test)")
+    else:
+        print(f"== no complete results of this tree in build/mutants/{args.config}: running "
+              f"the table's tests and rows")
+        from dv import run as dv_run
 
-    # Results so far of this copy (a run stopped part-way keeps what it finished): key
-    # "base:<test>" for an unmutated run, "mut:<id>:<test>" for a row.
-    done = {}
-    if journal.is_file():
-        for ln in journal.read_text().splitlines():
-            rec = json.loads(ln)
-            key = rec["key"]
-            if key.startswith("mut:") and key.count(":") == 1:   # written before keys named
-                key = f"{key}:{rec['test']}"                     # the test
-            done[key] = rec
-    lock = threading.Lock()
-
-    def one(key, test, extra):
-        if key in done:
-            return done[key]
-        case = f"{args.config}::{test}"
-        res = run.run_case(PlusargRunner(runner, extra), case, seeds[test])
-        rec = {"key": key, "test": test, "result": res["result"],
-               "why": first_line(res["why"]), "secs": round(res["secs"])}
-        with lock:
-            with open(journal, "a") as fh:
-                fh.write(json.dumps(rec) + "\n")
-        print(f"{'PASS' if rec['result'] == 'pass' else 'FAIL'}  {key} [{test}] "
-              f"({rec['secs']} s) {rec['why']}", flush=True)
-        return rec
-
-    def per_test(test):
-        """Runs of one test, one after the other (they share its run folder): unmutated
-        first, then each row that names it, if the unmutated run passed."""
-        out = {}
-        base = one(f"base:{test}", test, [])
-        out[f"base:{test}"] = base
-        if base["result"] == "pass":
-            for r in rows:
-                if r["test"] == test:
-                    out[f"mut:{r['id']}"] = one(f"mut:{r['id']}:{test}", test,
-                                                [f"+ehn_mut_{r['id']}"])
-        return out
-
-    status = 0
-    res_all = {}
-    order = sorted(tests, key=lambda t: -sum(r["test"] == t for r in rows))
-    with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        for fut in [pool.submit(per_test, t) for t in order]:
-            res_all.update(fut.result())
-    for t in tests:
-        if res_all[f"base:{t}"]["result"] != "pass":
-            print(f"FAIL  unmutated copy {t}: {res_all[f'base:{t}']['why']}")
-            status = 1
-    out = {k[4:]: v for k, v in res_all.items() if k.startswith("mut:")}
-    killed = survived = waived = unwaived = 0
-    print("\n== deliberate test bugs")
-    for row in rows:
-        res = out.get(row["id"])
-        if res is None:
-            verdict = "NOT RUN (its test fails unmutated)"
-        elif res["result"] == "fail":
-            killed += 1
-            verdict = f"KILLED ({res['secs']} s): {res['why']}"
-        elif row["result"].startswith("waived:"):
-            waived += 1
-            survived += 1
-            verdict = f"SURVIVED, {row['result']}"
-        else:
-            survived += 1
-            verdict = "SURVIVED"
-            unwaived += 1
-        print(f"{row['id']:>3} {row['kind']:<8} {row['file']}:{locate(row)[0] + 1} "
-              f"[{row['test']}] {verdict}", flush=True)
-    if waived > MAX_WAIVED:
-        status = 1
-    if unwaived:
-        status |= missed("mutants_killed", known_metrics())
-    ran = len(out)
-    print(f"METRIC mutants_killed {killed} of {ran} run target >={len(read_table()) - MAX_WAIVED}"
-          f" {'met' if killed >= len(read_table()) - MAX_WAIVED else 'MISSED'}")
-    print(f"METRIC mutants_waived {waived} count target <={MAX_WAIVED} "
-          f"{'met' if waived <= MAX_WAIVED else 'MISSED'}")
-    print(f"mutants wall-clock time {time.monotonic() - t0:.0f} s (build {t_build:.0f} s), "
-          f"{args.jobs} runs at a time")
-    if ran < len(rows):
-        status = 1
-    return status
+        dv_run.main(["--config", args.config, "--mutants", args.config, "--no-python",
+                     "--jobs", str(args.jobs)] + [a for t in tests for a in ("--test", t)])
+        done = read_journal(args.config)
+    return report(args.config, rows, done, known)
 
 
 if __name__ == "__main__":

@@ -1,53 +1,74 @@
-"""The runner's own decisions, without a simulator: known-issue parsing, the verdict on
-listed and unlisted failures and on zero tests, file lists and test discovery."""
+"""The runner's own decisions, without a simulator: file lists, test discovery, the pool's
+order, failure texts and the verdict on listed and unlisted tests (dv/known_issues.py's
+gate itself is tried in test_gate.py)."""
+
+import threading
 
 import pytest
 
-from dv import run
+from dv import known_issues, run
 
 README = """# Ermine-HN
 
 ## Known issues
 
-- test `edge-pair::random_mix`: snoops not built
-- test `soc-cluster::ar_latency_idle`: 7 cycles
+- test `edge-pair::random_mix`: fails with "snoop queue full": snoops not built
 - something else that is not a test line
-
-## Results
-
-- test `edge-pair::read_miss`: not in the known-issues section
 """
 
 
-def test_parse_known_issues():
-    known = run.parse_known_issues(README)
-    assert known == {"edge-pair::random_mix": "snoops not built",
-                     "soc-cluster::ar_latency_idle": "7 cycles"}
+def _res(result, items=(), metrics=()):
+    return {"result": result, "items": list(items), "metrics": list(metrics), "why": "",
+            "secs": 1.0}
 
 
-def test_verdict_listed_failure_tolerated():
-    known = run.parse_known_issues(README)
-    status, lines = run.verdict({"edge-pair::random_mix": "fail",
-                                 "edge-pair::read_miss": "pass"}, known)
-    assert status == 0
-    assert any(ln.startswith("KNOWN edge-pair::random_mix") for ln in lines)
+def test_judge_listed_failure_tolerated():
+    known = known_issues.parse(README)
+    status, line = run.judge("edge-pair::random_mix",
+                             _res("fail", ["port 0: snoop queue full at cycle 9"]), known)
+    assert status == 0 and line.startswith("KNOWN edge-pair::random_mix")
 
 
-def test_verdict_unlisted_failure_fails():
-    status, _ = run.verdict({"edge-pair::read_miss": "fail"}, run.parse_known_issues(README))
+def test_judge_unlisted_failure_fails():
+    status, _ = run.judge("edge-pair::read_miss", _res("fail", ["x"]), {})
     assert status == 1
 
 
-def test_verdict_listed_pass_notice():
-    status, lines = run.verdict({"soc-cluster::ar_latency_idle": "pass"},
-                                run.parse_known_issues(README))
-    assert status == 0
-    assert any(ln.startswith("NOTICE") for ln in lines)
+def test_judge_unparsed_metric_line_fails():
+    status, line = run.judge("edge-pair::read_miss",
+                             _res("pass", metrics=["METRIC x 1 cycles target <=2 met"]), {})
+    assert status == 1 and "format" in line
 
 
 def test_verdict_zero_tests_fails():
-    status, _ = run.verdict({}, {})
+    class Args:
+        test = None
+
+    r = run.Run.__new__(run.Run)
+    r.cases, r.unit, r.args = [], [], Args()
+    status, _ = r.verdict()
     assert status == 1
+
+
+def test_failure_items_from_assertion_stop(tmp_path):
+    log = tmp_path / "sim.log"
+    log.write_text("noise\n[120] %Error: chk.sv:10: Assertion failed in TOP.ehn_tb: lost beat\n")
+    items = run.failure_items("cocotb expected it would shut down the simulation, but the "
+                              "simulation ended prematurely", log)
+    assert items == ["[120] %Error: chk.sv:10: Assertion failed in TOP.ehn_tb: lost beat"]
+
+
+def test_pool_runs_longest_first():
+    pool = run.SimPool(1)
+    gate = threading.Event()
+    order = []
+    first = pool.submit(0, gate.wait)         # holds the one worker
+    futs = [pool.submit(run.schedule_priority(s), order.append, s) for s in (5, None, 50)]
+    gate.set()
+    for f in [first] + futs:
+        f.result(timeout=10)
+    pool.close()
+    assert order == [None, 50, 5]
 
 
 def test_filelist(tmp_path):

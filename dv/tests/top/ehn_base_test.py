@@ -16,9 +16,8 @@ from dv.env.ehn_bringup import EhnBringup
 from dv.env.ehn_defs import D
 from dv.env.ehn_env import EhnEnv
 from dv.env.ehn_tb_cfg import EhnTbCfg
+from dv.known_issues import metric_line
 
-OPS = {"<=": lambda a, b: a <= b, ">=": lambda a, b: a >= b, "<": lambda a, b: a < b,
-       ">": lambda a, b: a > b, "==": lambda a, b: a == b}
 IDLE_READS = 10     # HN_STATUS reads at the end of a test before a busy home fails it
 IDLE_GAP = 100      # cycles between them
 MEM_POLLS = 100     # polls of the memory agents at the end of a test for bursts in flight
@@ -124,9 +123,9 @@ class EhnBaseTest(uvm_test):
         return cond
 
     def metric(self, name, value, unit, op, target):
-        ok = OPS[op](value, target)
-        line = (f"METRIC {name} {value} {unit} target {op}{target} "
-                f"{'met' if ok else 'MISSED'}")
+        """Print (and append to EHN_METRICS_FILE) the METRIC line of a figure measured in
+        this configuration, in the format of dv/known_issues.py; returns whether it is met."""
+        line, ok = metric_line(name, value, unit, op, target, self.cfg.name)
         print(line, flush=True)
         self.logger.info(line)
         path = os.environ.get("EHN_METRICS_FILE")

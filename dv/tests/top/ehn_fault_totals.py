@@ -13,10 +13,11 @@ CAMPAIGN_KINDS = ("ccp_parity", "ccp_illegal", "mem_resp", "mem_tmo", "snp_tmo",
 TOTAL_INJECTIONS = 500
 
 
-def campaign_totals(case_metrics):
+def campaign_totals(case_metrics, config):
     """The campaign's totals, as METRIC lines, from the per-kind lines of a run.
 
-    case_metrics: {"<config>::<test>": [METRIC lines]} of every test the run selected.
+    case_metrics: {"<config>::<test>": [METRIC lines]} of every test the run selected;
+    config: the name the lines end with (the run's configurations joined by "+").
     The sums go over every campaign test selected (every configuration); a selected
     campaign test that printed no fault_injections_<kind> line (a crash, a build error)
     counts as none made, and the totals are then MISSED whatever the others show. Returns
@@ -49,7 +50,7 @@ def campaign_totals(case_metrics):
 
     def line(name, value, unit, op, target, met):
         return (f"METRIC {name} {value} {unit} target {op}{target} "
-                f"{'met' if met and ok else 'MISSED'}")
+                f"{'met' if met and ok else 'MISSED'} config {config}")
 
     frac = (lambda x: round(x / n, 3) if n else 0.0)  # noqa: E731
     out = [line("fault_injections", n, "injections", ">=", TOTAL_INJECTIONS,

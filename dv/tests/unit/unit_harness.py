@@ -9,7 +9,7 @@ arguments, parameter sets) in a UnitBench and runs each of its cocotb test modul
 - UnitBench.build makes the Verilator simulator of one parameter set once per pytest session,
   in build/sim/<prefix>_<key>/, prints every %Warning line of its log and keeps a build error,
   so that every test of that set fails with it;
-- UnitBench._run_now runs one test module in its own simulation, in <build dir>/<module>/, and returns
+- UnitBench.run_now runs one test module in its own simulation, in <build dir>/<module>/, and returns
   an Outcome: whether results.xml was written, its test and failure counts, the first failure
   message, and the exception of a simulator or runner that stopped with an error;
 - UnitBench.prefetch, called by an entry's first test with every case pytest selected, builds
@@ -17,8 +17,14 @@ arguments, parameter sets) in a UnitBench and runs each of its cocotb test modul
   processes, os.cpu_count() at a time (EHN_JOBS overrides it); outcome() returns a case's
   Outcome once its run has ended.
 
+- each entry's pool_cases() lists its simulations as PoolCase objects, which dv/run.py --unit
+  (make test) builds and runs in the pool of the top-level tests, with the same verdict;
+- builds use the top-level runner's options (dv/run.py: parallel g++, split C++, ccache).
+
 The pass/fail decision and its message stay in each entry: a test fails when the results file is
-missing, holds no test, holds a failure, or the simulation ended with an error.
+missing, holds no test, holds a failure, or the simulation ended with an error. A failure is an
+expected one (pytest xfail) only when README.md's known issues name it (dv/known_issues.py), and a
+listed test that passes fails.
 """
 
 import copy
@@ -38,6 +44,10 @@ os.environ["PATH"] = str(Path(sys.executable).parent) + os.pathsep + os.environ.
 
 ROOT = Path(__file__).resolve().parents[3]
 SIM_DIR = ROOT / "build" / "sim"
+if str(ROOT) not in sys.path:
+    sys.path.insert(0, str(ROOT))
+# the top-level runner's build options: its runner (parallel g++), split C++ and ccache
+from dv.run import MAKE_OPT, SPLIT_ARGS, verilator_runner  # noqa: E402
 SEED_RE = re.compile(r"^SEED = (\d+)\s*$", re.M)
 
 
@@ -100,37 +110,36 @@ def results_of(xml_path):
     return tests, fails, msg
 
 
-KNOWN_RE = re.compile(r"^- test `([\w.-]+)::(\w+)`: (.+)$")
+def _known():
+    """The known issues of README.md (or of EHN_README), through dv/known_issues.py."""
+    if str(ROOT) not in sys.path:
+        sys.path.insert(0, str(ROOT))
+    from dv import known_issues
 
-
-def known_issue(case):
-    """Reason README.md's "## Known issues" section gives for a unit test listed as
-    ``- test `<bench>::<module>`: <reason>`` (bench e.g. unit-tracker-16), or None. A listed
-    test that fails is reported as an expected failure (pytest xfail) and does not fail the
-    run; the same lines and format as dv/run.py's top-level tests."""
-    # EHN_README names another file in the same format, as for dv/run.py
-    readme = Path(os.environ.get("EHN_README", ROOT / "README.md"))
-    if not readme.is_file():
-        return None
-    inside = False
-    for line in readme.read_text().splitlines():
-        if line.startswith("## "):
-            inside = line.strip() == "## Known issues"
-            continue
-        m = KNOWN_RE.match(line.strip()) if inside else None
-        if m and f"{m.group(1)}::{m.group(2)}" == case:
-            return m.group(3)
-    return None
+    return known_issues, known_issues.read()
 
 
 def fail(case, text):
-    """Fail a unit test, or mark it an expected failure when README.md lists it."""
+    """Fail a unit test, or mark it an expected failure (pytest xfail) when README.md's known
+    issues name this failure of it (dv/known_issues.py: the same lines and rules as the
+    top-level tests')."""
     import pytest
 
-    reason = known_issue(case)
-    if reason is not None:
-        pytest.xfail(f"known issue ({reason}): {text[:500]}")
-    pytest.fail(text)
+    ki, known = _known()
+    status, line = ki.judge_test(case, False, ki.failure_items(text), [], known)
+    if status == 0:
+        pytest.xfail(f"{line}: {text[:500]}")
+    pytest.fail(f"{line}\n{text}")
+
+
+def check_listed_pass(case):
+    """A unit test that passed fails when README.md still lists it as a known issue."""
+    import pytest
+
+    ki, known = _known()
+    status, line = ki.judge_test(case, True, [], [], known)
+    if status:
+        pytest.fail(line)
 
 
 def check_outcome(res, case, label):
@@ -143,6 +152,7 @@ def check_outcome(res, case, label):
     if res.tests == 0 or res.fails or res.error is not None:
         why = "zero tests ran" if res.tests == 0 else (res.msg.strip()[:4000] or repr(res.error))
         fail(case, f"{label} failed: {why}\nlog {log}\n{tail(log)}")
+    check_listed_pass(case)
 
 
 def tail(path, n=30):
@@ -164,6 +174,22 @@ class Outcome:
     fails: int
     msg: str  # first failure message, "" when none
     error: BaseException | None  # SystemExit or exception of the runner or simulator
+
+
+@dataclass
+class PoolCase:
+    """One simulation of a unit bench, as dv/run.py runs it in its pool: its report name
+    (unit-<bench>-<set>::<module>, as in README.md's known issues), the bench, the arguments
+    of UnitBench.run_now (key, module, seed, plusargs, extra_env) and its METRIC file."""
+
+    name: str
+    bench: "UnitBench"
+    args: tuple
+    metrics: Path | None = None
+
+    @property
+    def key(self):
+        return self.args[0]
 
 
 class UnitBench:
@@ -202,8 +228,6 @@ class UnitBench:
             if isinstance(self._built[key], Exception):
                 raise self._built[key]
             return self._built[key]
-        from cocotb_tools.runner import get_runner
-
         name = f"{self.prefix}_{key}"
         build_dir = self.build_dir(key)
         try:
@@ -212,9 +236,11 @@ class UnitBench:
             for fl in self.filelists:
                 srcs += [s for s in read_filelist(fl, self.skip_incdir) if s not in srcs]
             srcs += self.extra_sources
-            runner = get_runner("verilator")
+            runner = verilator_runner()
+            os.environ["MAKEFLAGS"] = MAKE_OPT
             runner.build(sources=srcs, includes=self.includes, hdl_toplevel=self.hdl_top,
-                         parameters=self.param_sets[key], build_args=self.build_args,
+                         parameters=self.param_sets[key],
+                         build_args=self.build_args + SPLIT_ARGS,
                          build_dir=build_dir, timescale=("1ns", "1ps"),
                          log_file=build_dir / "build.log")
             for ln in (build_dir / "build.log").read_text(errors="replace").splitlines():
@@ -239,7 +265,7 @@ class UnitBench:
             list(builders.map(self._build_kept, keys))
         jobs = int(os.environ.get("EHN_JOBS", 0)) or os.cpu_count() or 1
         pool = ThreadPoolExecutor(max_workers=jobs)
-        self._prefetched = {(c[0], c[1]): pool.submit(self._run_now, *c) for c in cases}
+        self._prefetched = {(c[0], c[1]): pool.submit(self.run_now, *c) for c in cases}
 
     def _build_kept(self, key):
         try:
@@ -254,7 +280,7 @@ class UnitBench:
             raise RuntimeError(f"{self.prefix}_{key} {module} was not prefetched")
         return fut.result()
 
-    def _run_now(self, key, module, seed, plusargs, extra_env):
+    def run_now(self, key, module, seed, plusargs, extra_env):
         """Run test module `module` on build `key` with `seed`; returns its Outcome.
 
         A results.xml left by an earlier run is removed first. Under pytest the runner also

@@ -69,6 +69,12 @@ def _case(cfg, module, seed):
     return cfg, module, seed, ["+verilator+rand+reset+2", f"+verilator+seed+{seed}"], env
 
 
+def pool_cases():
+    """Every case of this bench for dv/run.py's pool (dv/run.py --unit)."""
+    return [unit_harness.PoolCase(f"unit-atomic-{c}::{m}", BENCH, _case(c, m, s), _metrics(c, m))
+            for c, m, s in _CASES]
+
+
 @pytest.mark.parametrize("cfg,module,seed", _CASES,
                          ids=[f"at{c}-{m}" for c, m, _ in _CASES])
 def test_atomic(cfg, module, seed, request):

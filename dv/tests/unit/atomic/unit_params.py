@@ -12,8 +12,12 @@ def params():
 
 
 def metric(name, value, unit, op, target):
+    """Print (and append to EHN_METRICS_FILE) a METRIC line of this bench's parameter set,
+    config unit-atomic-<TRK_DEPTH> (its name in README.md's known issues)."""
     ok = value >= target if op == ">=" else value <= target
-    line = f"METRIC {name} {value} {unit} target {op}{target} {'met' if ok else 'MISSED'}"
+    config = f"unit-atomic-{params()['TRK_DEPTH']}"
+    line = (f"METRIC {name} {value} {unit} target {op}{target} {'met' if ok else 'MISSED'} "
+            f"config {config}")
     print(line, flush=True)
     path = os.environ.get("EHN_METRICS_FILE")
     if path:

@@ -119,11 +119,15 @@ class SfBench:
             raise AssertionError(f"{len(self.errors)} errors; first: {self.errors[0]}")
 
     def metric(self, text):
-        self.dut._log.info("METRIC " + text)
+        """Log (and append to EHN_METRICS_FILE) 'METRIC <text> config <set>': text is
+        '<name> <value> <unit> target <op><target> <met|MISSED>', the set this bench's
+        parameter set as named in README.md's known issues (EHN_UNIT_CONFIG, unit-sf-<n>)."""
+        line = f"METRIC {text} config {os.environ['EHN_UNIT_CONFIG']}"
+        self.dut._log.info(line)
         path = os.environ.get("EHN_METRICS_FILE")
         if path:
             with open(path, "a") as fh:
-                fh.write("METRIC " + text + "\n")
+                fh.write(line + "\n")
 
     # -----------------------------------------------------------------------
     async def start(self):

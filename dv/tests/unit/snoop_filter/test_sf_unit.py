@@ -78,7 +78,14 @@ def _case(n, name):
     params = ",".join(f"{k}={v}" for k, v in PARAM_SETS[n].items())
     return (n, name, seed, PLUSARGS + [f"+verilator+seed+{seed}"],
             {"EHN_SF_PARAMS": params, "EHN_METRICS_FILE": str(metrics_file),
-             "PYTHONPATH": str(HERE)})
+             "EHN_UNIT_CONFIG": f"unit-sf-{n}", "PYTHONPATH": str(HERE)})
+
+
+def pool_cases():
+    """Every case of this bench for dv/run.py's pool (dv/run.py --unit)."""
+    return [unit_harness.PoolCase(f"unit-sf-{n}::{name}", BENCH, _case(n, name),
+                                  BENCH.test_dir(n, name) / "metrics.txt")
+            for n in sorted(PARAM_SETS) for name in TESTS]
 
 
 @pytest.mark.parametrize("n", sorted(PARAM_SETS))
