@@ -2040,8 +2040,8 @@ if there are several; a row whose line or old text is no longer in its file fail
 target loudly and must be redrawn with the same command, taking the next lines of the
 order. The target fails when a row's test fails unmutated, when a row did not run, when
 more than two rows are waived (column ``result`` starting ``waived:``; ``METRIC
-mutants_waived``), or when ``METRIC mutants_killed`` misses its target of all rows but the
-two that may be waived, unless ``README.md``'s known issues list ``- metric `mutants_killed`
+mutants_waived``), or when a row that is not waived survives (``METRIC mutants_killed``,
+target: every row but the waived ones), unless ``README.md``'s known issues list ``- metric `mutants_killed`
 in `edge-pair` at <count>: <reason>`` and no fewer rows than that count are killed.
 
 Results (column ``result``, from ``build/mutants/edge-pair/results.jsonl``): the mutant

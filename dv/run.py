@@ -344,6 +344,10 @@ def unit_cases():
     of each pytest entry dv/tests/unit/<unit>/test_*_unit.py."""
     cases = []
     for path in sorted(UNIT_TESTS.glob("*/test_*_unit.py")):
+        # cocotb's runner gives each simulation this process's sys.path as its PYTHONPATH
+        # (whatever the entry's extra_env says): the bench's folder holds its test modules
+        if str(path.parent) not in sys.path:
+            sys.path.append(str(path.parent))
         spec = importlib.util.spec_from_file_location(f"ehn_unit_{path.parent.name}", path)
         mod = importlib.util.module_from_spec(spec)
         spec.loader.exec_module(mod)

@@ -28,7 +28,8 @@ tree's and they are complete; otherwise it runs the table's tests and rows first
 assertion, the testbench's cycle watchdog) kills the mutant; a build error fails the whole
 target and kills nothing. There is no wall-clock limit. The target fails when a row's test
 fails unmutated, when a row did not run, when more than two rows are waived (column result
-starting "waived:"), or when mutants_killed misses its target, unless README.md's known
+starting "waived:"; METRIC mutants_waived), or when a row that is not waived survives
+(METRIC mutants_killed, target: every row but the waived ones), unless README.md's known
 issues list "- metric `mutants_killed` in `<config>` at <count>: <reason>" and no fewer rows
 than that count are killed (dv/known_issues.py).
 """
@@ -305,7 +306,8 @@ def report(config, rows, done, known):
               f"[{row['test']}] {verdict}", flush=True)
     print(f"{ran} of {len(rows)} rows ran, {killed} killed, {waived} survivors waived in the "
           f"table")
-    for name, value, op, target in (("mutants_killed", killed, ">=", len(rows) - MAX_WAIVED),
+    # every row that is not waived must be killed; at most MAX_WAIVED rows may be waived
+    for name, value, op, target in (("mutants_killed", killed, ">=", len(rows) - waived),
                                     ("mutants_waived", waived, "<=", MAX_WAIVED)):
         line, _ok = known_issues.metric_line(name, value, "mutants", op, target, config)
         print(line)

@@ -167,6 +167,11 @@ def test_two_waived_mutants_pass(no_locate):
     assert run_mutants.report("edge-pair", rows, _done(rows, {3, 4}), {}) == 0
 
 
+def test_unwaived_survivor_fails(no_locate):
+    rows = _rows(30)
+    assert run_mutants.report("edge-pair", rows, _done(rows, {3, 4}), {}) == 1
+
+
 def test_third_waived_mutant_fails(no_locate):
     rows = _rows(30, waived={3, 4, 5})
     assert run_mutants.report("edge-pair", rows, _done(rows, {3, 4, 5}), {}) == 1
