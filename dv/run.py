@@ -169,7 +169,6 @@ def top_tests():
     return tests
 
 
-
 def results_of(xml_path):
     """(tests, failures, first failure message) of a cocotb results file."""
     tree = ET.parse(xml_path)
@@ -185,7 +184,6 @@ def results_of(xml_path):
             if not msg:
                 msg = (bad.get("message") or "") + "\n" + (bad.text or "")
     return tests, fails, msg
-
 
 
 def schedule_priority(seconds):

@@ -158,12 +158,13 @@ installed from Debian's packages when missing.
 
 - The main configuration's top-level simulation, printing its METRIC lines:
   `make venv && make test CONFIG=soc-cluster`
-- All checks, as CI runs them: `bash .ci/run` (that is `make venv`, `make lint elab`, then
-  `make test coverage mutants` with `make formal` beside them). In a fresh clone on an
-  8-core machine the soc-cluster simulator build took 16 minutes, edge-pair's coverage build
-  5 and `make formal` about 30 (two credit-counter proofs run to their time limits); the
-  whole `.ci/run` of this revision was not timed end to end (its run was restarted in parts
-  after the coverage change).
+- All checks, as CI runs them: `bash .ci/run`: `make venv`, `make -j$(nproc) lint elab`, then
+  `make test MUTANTS=edge-pair` (the top-level tests of both configurations, the unit benches
+  and the deliberate test bugs in one pool of simulations, every simulator built at once),
+  `make coverage` and `make mutants` (both judge what `make test` left), with `make formal`
+  beside them; it prints each phase's wall-clock time at the end. The whole `.ci/run` of the
+  previous revision took 4,320 s on 8 cores; this revision's whole run has not been timed
+  (what was measured of it, and the estimate, are in doc/test_plan.rst, Running).
 
 One test or seed: `build/venv/bin/python dv/run.py --config edge-pair --test read_miss --seed 3`.
 
@@ -275,6 +276,19 @@ Features not yet built:
   written.
 
 Weaknesses:
+- Gate: METRIC lines that a passing test prints as MISSED (targets stated for the other
+  configuration) and the fault campaign's totals are printed, not judged (each kind's test
+  is); a test's failures are compared with its line only as the environment logged them (or
+  the simulator's %Error lines), so a failure raised outside EhnEnv.error is seen only as
+  the results file's first line.
+- CI time: cocotb's blanket `--public-flat-rw` is still passed (the tests reach into the
+  design by hierarchy: `u_dut.u_sf.lk_ready_o` and `lk_valid_i`, the snoop filter's RAM
+  arrays through a walk of `u_dut.u_sf`, `u_dut.flt_dir_*`, `u_dut.sm_tmo_err_*`, the ports
+  of `u_dut.u_iob`, `u_dut.u_ingress.flt_*` and `u_dut.u_ccp_rsp_in.flt_*`, and the wrapper's
+  `g_ccp`, `g_mem`, `g_iop` and `ccp_fire`); a control file with public_flat_rw for only those
+  was not built, so soc-cluster's root class header stays about 17 MB, and its two
+  precompiled headers (each over 7 CPU-minutes, measured under load) are built before any
+  other file of that build.
 - The isolation sweep visits sets only in the scrubber's idle slots (no progress while lookups
   take every slot); each swept line logs its own SNP_TMO (HN_FLT_OVF set with several); no test
   aims at the sweep's own cases (DIR_O ways, abandoned sweep reads, no victim room).
