@@ -78,6 +78,72 @@ simulator already built, at a load average near 13, 245 s (the litmus tests, abo
 each, are the longest). ``make test`` as a whole (with soc-cluster and the unit benches) was
 not timed.
 
+CI time (``.ci/run``). The previous revision's whole run took 4,320 s on 8 cores. Where it
+went, by its parts: the soc-cluster simulator build (about 16 minutes, g++ on a few large
+files, four at a time) before any soc-cluster test; the unit benches after the top-level
+pool; ``make mutants`` building the edge-pair copy from scratch after ``make test`` and
+running the 17 tests of the table unmutated again before their 30 rows, the rows of one test
+one after another; ``make formal``'s proofs and searches one after another (about 25 to 30
+minutes), beside the rest. Now every build of ``make test`` starts at once (soc-cluster,
+edge-pair with coverage, the mutant copy, the eight unit-bench builds), each with as many g++
+as cores on output split at 4,000 statements; one pool runs every simulation; a mutant row
+starts as soon as its test has passed in that pool, rows of one test side by side; lint and
+elab run as many at a time as there are cores; ccache keeps its cache in ``build/ccache``
+(empty in a fresh clone: nothing here counts on its hits).
+
+Measured on 2026-12-20 on the 8-core machine while seven other builds ran (load average 20
+to 30: wall-clock figures are two to four times a quiet machine's, CPU time is the
+comparable figure; none of these runs is a fresh clone's whole ``.ci/run``):
+
+- edge-pair coverage build with an empty cache, as before (Verilator's default split, 62
+  C++ files, g++ four at a time): 618 s, 19.1 CPU-minutes;
+- the same with the output split at 4,000 statements (205 files, g++ three at a time, at a
+  higher load): 2,061 s, 20.4 CPU-minutes;
+- ``make lint CONFIG=edge-pair`` 96 s (27 CPU-seconds), ``make elab CONFIG=edge-pair`` 44 s
+  (16); ``make lint-soc-cluster`` 580 s (92), ``make elab-soc-cluster`` 535 s (94);
+- soc-cluster build, split (815 files), g++ four at a time: verilation about 5 minutes; its
+  two precompiled headers of the 17 MB root class header about 40 minutes (7.8 CPU-minutes
+  each), before any other file; then 132 of the 815 files in 12 minutes, when the build was
+  stopped to free the machine (its whole time was not measured);
+- fault_dir_state, fault_iso_auto and sf_lookup_rate_top in edge-pair, two at a time, on the
+  earlier coverage build: 471, 500 and 185 s of wall-clock time, 3.1 CPU-minutes in all;
+- the pool with unit benches beside reg_access (``--unit``, limited by the script that ran it
+  to the atomic bench's 16-entry set, and then to the snoop-filter bench's tb_sf_rate): the
+  atomic build 115 s, both its tests passed, tb_sf_rate passed with ``METRIC sf_lookup_rate
+  1.0000 lookups/cycle target >=1.0 met config unit-sf-1``;
+- the mutant flow with its copy built (``--mutants edge-pair``, limited to row 27): the copy's
+  edge-pair build without coverage 1,364 s (11.2 CPU-minutes with the rest of that run);
+  reg_access passed in the product's build and row 27 then killed it in 6 s.
+
+By the split, the edge-pair build's C++ costs about 7 % more CPU time (each file loads the
+precompiled header) and spreads over three times as many files, so on eight cores its g++
+no longer waits on a few large files; on two cores the split gains nothing, and its cost on
+soc-cluster's 815 files was not measured. The pool takes the unit benches (60 simulations;
+the 54 of an earlier revision took 4 min 18 s four at a time) and the mutant rows off the end
+of ``make test`` and the 17 unmutated runs of the table's tests out altogether; the copy's
+build runs beside the others instead of after them.
+
+Estimate for the whole ``.ci/run`` (arithmetic on the figures above and the previous run's,
+not a measurement; the soc-cluster suite's per-test times, the figure it most depends on,
+were not measured here): on 8 cores, lint and elab about 2 minutes; ``make test`` bounded by
+the soc-cluster build (verilation about 5 minutes, its precompiled headers about 8, its files
+over eight cores about 10) and then its suite, with edge-pair, the unit benches and the
+mutant rows filling the cores meanwhile: about 35 to 45 minutes in all, above the 30-minute
+target; ``make formal`` beside it (25 to 30 minutes when its tasks ran one after another).
+On two cores, the sum of the CPU times over two: the builds (edge-pair with coverage about
+20 CPU-minutes, the mutant copy about 11 to 16, the unit benches about 10, soc-cluster an
+estimated 60 to 90), the edge-pair suite, unit benches and mutant rows (about 20, 15 and 20),
+the soc-cluster suite (an estimated 60 to 100), ``make formal`` (about 30) and lint and elab
+(4): about 2 to 2¾ hours, above the 100-minute target. What remains slow, and why: the
+soc-cluster build, whose 17 MB root class header (every signal kept by cocotb's blanket
+``--public-flat-rw``) makes its precompiled headers a serial 8 minutes and every one of its
+files slow to compile; the soc-cluster simulations (ten to twenty times edge-pair's cost
+per cycle); the credit-counter proofs that run to their time limits. The next step is a control
+file with ``public_flat_rw`` for only the signals the tests reach by hierarchy (listed in
+``README.md``, Known issues) and the build without the blanket flag. ``dv/run.py
+--save-durations`` records a run's per-test times in ``dv/tests/top/durations.json`` so that a
+fresh clone's pool starts its longest simulations first; no such table is committed yet.
+
 End of every top-level test (``EhnBaseTest.drain``): every client request complete; the
 memory write latency plus 50 cycles; the memory agents polled until no burst is in flight;
 then ``check_home_idle``: HN_STATUS.IDLE (doc/registers.rst: no tracker entry in use) read
@@ -137,8 +203,12 @@ Part                     Function
                          ``ehn_race.py`` (the race tests, run per mode by their files),
                          ``ehn_litmus_top.py`` (the litmus files on the design).
 ``dv/tests/selftest``    Pure-Python tests run in every ``make test``: the agent's
-                         encode/decode and parity loopback; the runner's known-issue,
-                         zero-test and file-list handling.
+                         encode/decode and parity loopback; the runner's zero-test,
+                         file-list, failure-text and pool-order handling; the gate
+                         (``test_gate.py``: a failure its line does not name, a worse
+                         figure, a listed test or figure that passes, a third waived
+                         mutant and an unwaived survivor each fail; the command line
+                         the Makefile calls).
 =======================  ==================================================================
 
 Clocks: ``clk`` 2 ns, ``apb_pclk`` 10 ns started 3.141 ns after it (asynchronous). Reset:

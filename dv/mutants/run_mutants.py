@@ -261,8 +261,9 @@ class MutantRun:
             res = fut.result()
         except Exception as exc:       # a fault of the runner: no verdict on the row
             res = {"result": "error", "why": f"runner: {exc!r}", "secs": 0.0}
+        why = (res.get("items") or [first_line(res["why"])])[0]    # its first failure
         rec = {"key": f"mut:{row_id}", "test": row["test"], "result": res["result"],
-               "why": first_line(res["why"]), "secs": round(res["secs"])}
+               "why": why[:200], "secs": round(res["secs"])}
         self.record(rec)
         print(f"{'KILLED  ' if rec['result'] == 'fail' else 'SURVIVED'} mutant {row_id} "
               f"[{row['test']}] ({rec['secs']} s) {rec['why']}", flush=True)

@@ -163,8 +163,10 @@ installed from Debian's packages when missing.
   and the deliberate test bugs in one pool of simulations, every simulator built at once),
   `make coverage` and `make mutants` (both judge what `make test` left), with `make formal`
   beside them; it prints each phase's wall-clock time at the end. The whole `.ci/run` of the
-  previous revision took 4,320 s on 8 cores; this revision's whole run has not been timed
-  (what was measured of it, and the estimate, are in doc/test_plan.rst, Running).
+  previous revision took 4,320 s on 8 cores; this revision's whole run has not been timed.
+  By an estimate from the phases measured on 2026-12-20 (doc/test_plan.rst, Running) it
+  takes about 35 to 45 minutes on 8 cores and 2 to 2¾ hours on two, above the targets of 30
+  and 100 minutes (the soc-cluster build and suite are the slow part).
 
 One test or seed: `build/venv/bin/python dv/run.py --config edge-pair --test read_miss --seed 3`.
 
@@ -247,7 +249,9 @@ direct transfer at 118,942 cells at soc-cluster parameters against the aim of at
 earlier 147,490 (73,745), by a unit synthesis before placement (second attempt; edge-pair
 parameters 129,972 cells, 76 % in two line parks whose 4,096-bit RAMs stay flops); the tracker
 at 107,926 cells at TRK_DEPTH 128 (hierarchical count, 66 % of the previous 162,373) against
-the aim of half; the mutant and formal figures above.
+the aim of half; the mutant and formal figures above; CI time: by estimate (the whole
+`.ci/run` of this revision not timed) about 35 to 45 minutes on 8 cores against 30 and 2 to
+2¾ hours on two cores against 100 (doc/test_plan.rst, Running).
 
 Features not yet built:
 - Full-rate eviction (specified in doc/protocol.rst, Full-rate eviction): a request that
