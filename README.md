@@ -223,20 +223,22 @@ Any other failure of a listed test, a worse figure, and a listed test or figure 
 (its line must then go) fail the target. The other lines below (missed targets in prose,
 features not built, weaknesses) excuse nothing.
 
-Failing tests and missed figures:
+Failing tests and missed figures (the soc-cluster lines carry the figures of the last
+soc-cluster run; their texts are the tests' own check messages, read from the tests, as
+soc-cluster was not run again for this form of the lines):
 - test `edge-pair::fault_dir_state`: fails with "irq_fault did not rise within 24 cycles" or "HN_FLT_STATUS 0x0 without DIR_STATE" or "HN_FLT_LOG0-2 {valid 0," or "fault_n 1 with class FATAL": each of the 60 DIR_STATE injections raises nothing (240 errors, four checks each); DIR_STATE is raised only for a way whose owner field names no coherent port; the test forces (with good ECC) a state the directory mode has none of (DIR_O outside MOESI, DIR_F outside MESIF), which is served without a fault event (the mode rule of doc/units/safety.rst is not built)
 - test `soc-cluster::fault_dir_state`: fails with "irq_fault did not rise within 24 cycles" or "HN_FLT_STATUS 0x0 without DIR_STATE" or "HN_FLT_LOG0-2 {valid 0," or "fault_n 1 with class FATAL": the same reason as in edge-pair (the texts are edge-pair's; soc-cluster's run was not repeated for this line)
 - test `edge-pair::fault_iso_auto`: fails with "HN_FLT_STATUS 0x21: sources the injection does not raise" or "HN_FLT_STATUS 0x21 after the fenced request: a source other than CCP_PARITY": 27 of its injections (54 errors, two checks each); the automatic isolation of the faulty port starts the snoop filter's isolation sweep, whose recalls of the lines the port owns complete by snoop timeout and log SNP_TMO (doc/units/snoop_filter.rst, Isolation sweep); the test expects CCP_PARITY alone in HN_FLT_STATUS after the fenced request
 - test `soc-cluster::read_miss_throughput_evict`: misses `read_miss_throughput_evict` at 0.031: read-miss streams on a footprint far beyond the ways of their sets: each evicting miss takes three lookups and waits for its victim's Inv round trip, with at most TRK_VIC_RES victims in flight (full-rate eviction is specified in doc/protocol.rst, Full-rate eviction, and not built)
 - test `edge-pair::sf_lookup_rate_top`: misses `sf_lookup_rate_top` at 0.378: lookups/cycle against 1.0 with one MESI-class port releasing its lines: the single port's PutE stream is limited by admission and response turnaround; soc-cluster meets 1.0
-- test `soc-cluster::deep_outstanding`: fails with "port 2: a read took" or "port 3: a read took" or "port 6: a read took" or "port 7: a read took": reads of ports 2, 3, 6 and 7 took 689 to 730 cycles against the test's starvation bounds of 548 to 667 (711 to 715 before the age classes); by reasoning, not traced: each line costs two admitted requests (GetS, PutE) and the ingress admits one request per cycle, so a weight-4 port gets about 0.1 lines/cycle, not the 0.19 its bound assumes from its expected entries
+- test `soc-cluster::deep_outstanding`: fails with "port 2: a read took" or "port 3: a read took" or "port 6: a read took" or "port 7: a read took": (texts from the test's check; soc-cluster not run here) reads of ports 2, 3, 6 and 7 took 689 to 730 cycles against the test's starvation bounds of 548 to 667 (711 to 715 before the age classes); by reasoning, not traced: each line costs two admitted requests (GetS, PutE) and the ingress admits one request per cycle, so a weight-4 port gets about 0.1 lines/cycle, not the 0.19 its bound assumes from its expected entries
 - test `soc-cluster::read_miss_throughput_random`: misses `read_miss_throughput_random` at 0.874: against 0.9 (second attempt: 0.872 before; 1.001 with lines alternating memory ports): keeping a DAT slot's room flag set while its link moves (found by reasoning: a port with lines waiting in both memory streams took one about every five cycles) did not raise it measurably; by a queueing model the memory ports' load imbalance with every entry held costs about 4 to 5 %; not traced
 - test `soc-cluster::atomic_throughput`: misses `atomic_throughput` at 0.2435: against the project's aim of 0.2549, which follows CCP_WD_SLOTS (doc/units/atomic.rst): with four write-data slots per port instead of two the aim doubled and the rate went from 0.1276 to 0.2435; not traced
-- test `soc-cluster::many_lines_mesif`: fails with "no eviction of a line in directory state S": the two-F fault of the previous revision is gone (the busy way keeps its forwarder, DIR_BF), but the test's count of evictions per directory state finds no eviction of a line in DIR_S in its 1,600 operations: in MESIF a shared line is DIR_F until its forwarder gives it up, so DIR_S ways are rare there; not traced further
+- test `soc-cluster::many_lines_mesif`: fails with "no eviction of a line in directory state S": (text from the test's check; soc-cluster not run here) the two-F fault of the previous revision is gone (the busy way keeps its forwarder, DIR_BF), but the test's count of evictions per directory state finds no eviction of a line in DIR_S in its 1,600 operations: in MESIF a shared line is DIR_F until its forwarder gives it up, so DIR_S ways are rare there; not traced further
 - test `formal-blocks::ing_crd`: fails with "TIMEOUT": abc pdr does not decide 6 of the 18 credit-accounting properties of ehn_ing_crd within its time limit (12 proved); not proved, no counterexample found
 - test `formal-blocks::ing_crd_e6`: fails with "TIMEOUT": the same harness at 6 entries: the same 6 properties undecided in 900 s
 - metric `cover_points_hit` in `edge-pair` at 44: 44 of the 48 cover points hit in edge-pair, where coverage is collected: DATA with grant S or F and a relayed INV_ACK need two MESI-class ports (soc-cluster, whose simulator is built without coverage), and no test sends a DATA beat with the error flag
-- metric `mutants_killed` in `edge-pair` at 21: 21 of 30 deliberate test bugs killed, on this revision in edge-pair (target: all but at most two waived); of the 9 survivors (rows 1, 6, 11, 16, 17, 18, 22, 28, 29) five ran against a test that by reasoning does not reach the line, row 29 needs a test that forwards a poisoned line, rows 6, 11 and 17 are not analysed
+- metric `mutants_killed` in `edge-pair` at 21: 21 of 30 deliberate test bugs killed, on this revision in edge-pair (target: every row killed but at most two waived); of the 9 survivors (rows 1, 6, 11, 16, 17, 18, 22, 28, 29) five ran against a test that by reasoning does not reach the line, row 29 needs a test that forwards a poisoned line, rows 6, 11 and 17 are not analysed
 
 Missed targets (also listed above as failing tests where a test checks them):
 read_miss_throughput_evict in soc-cluster (0.031 against 0.9: full-rate eviction not built);
