@@ -227,7 +227,7 @@ Failing tests and missed figures (the soc-cluster lines carry the figures of the
 soc-cluster run; their texts are the tests' own check messages, read from the tests, as
 soc-cluster was not run again for this form of the lines):
 - test `edge-pair::fault_dir_state`: fails with "irq_fault did not rise within 24 cycles" or "HN_FLT_STATUS 0x0 without DIR_STATE" or "HN_FLT_LOG0-2 {valid 0," or "fault_n 1 with class FATAL": each of the 60 DIR_STATE injections raises nothing (240 errors, four checks each); DIR_STATE is raised only for a way whose owner field names no coherent port; the test forces (with good ECC) a state the directory mode has none of (DIR_O outside MOESI, DIR_F outside MESIF), which is served without a fault event (the mode rule of doc/units/safety.rst is not built)
-- test `soc-cluster::fault_dir_state`: fails with "irq_fault did not rise within 24 cycles" or "HN_FLT_STATUS 0x0 without DIR_STATE" or "HN_FLT_LOG0-2 {valid 0," or "fault_n 1 with class FATAL": the same reason as in edge-pair (the texts are edge-pair's; soc-cluster's run was not repeated for this line)
+- test `soc-cluster::fault_dir_state`: fails with "irq_fault did not rise within" or "HN_FLT_STATUS 0x0 without DIR_STATE" or "HN_FLT_LOG0-2 {valid 0," or "fault_n 1 with class FATAL": the same reason as in edge-pair (the texts are edge-pair's; soc-cluster's run was not repeated for this line)
 - test `edge-pair::fault_iso_auto`: fails with "HN_FLT_STATUS 0x21: sources the injection does not raise" or "HN_FLT_STATUS 0x21 after the fenced request: a source other than CCP_PARITY": 27 of its injections (54 errors, two checks each); the automatic isolation of the faulty port starts the snoop filter's isolation sweep, whose recalls of the lines the port owns complete by snoop timeout and log SNP_TMO (doc/units/snoop_filter.rst, Isolation sweep); the test expects CCP_PARITY alone in HN_FLT_STATUS after the fenced request
 - test `soc-cluster::read_miss_throughput_evict`: misses `read_miss_throughput_evict` at 0.031: read-miss streams on a footprint far beyond the ways of their sets: each evicting miss takes three lookups and waits for its victim's Inv round trip, with at most TRK_VIC_RES victims in flight (full-rate eviction is specified in doc/protocol.rst, Full-rate eviction, and not built)
 - test `edge-pair::sf_lookup_rate_top`: misses `sf_lookup_rate_top` at 0.378: lookups/cycle against 1.0 with one MESI-class port releasing its lines: the single port's PutE stream is limited by admission and response turnaround; soc-cluster meets 1.0
