@@ -11,31 +11,63 @@ stores), never from the design.
 Running
 -------
 
-``make test`` runs the top-level tests of every selected configuration with one call,
-``build/venv/bin/python dv/run.py --config soc-cluster --config edge-pair`` (``CONFIG=``
-selects one), then the unit testbenches. One test or seed::
+``make test`` runs the top-level tests of every selected configuration and the unit benches
+with one call, ``build/venv/bin/python dv/run.py --config soc-cluster --config edge-pair
+--coverage edge-pair --unit`` (``CONFIG=`` selects one; ``MUTANTS=edge-pair``, as in
+``.ci/run``, adds ``--mutants edge-pair``: the deliberate test bugs in the same pool). One
+test or seed::
 
    build/venv/bin/python dv/run.py --config edge-pair --test read_miss [--seed 7] [--jobs 2]
    build/venv/bin/python dv/run.py --list
 
-The runner builds each configuration's simulator once (``build/sim/<config>/``), all
-configurations at the same time, from ``rtl/ehn_top.f``, ``rtl/common/common_sim.f``,
+The runner starts every build of the run at once: each configuration's simulator
+(``build/sim/<config>/``), from ``rtl/ehn_top.f``, ``rtl/common/common_sim.f``,
 ``dv/assertions/assertions.f`` (every file it lists must exist) and the wrapper
 ``dv/tb/ehn_tb.v``, with ``--assert``, ``--x-assign unique``, ``--x-initial unique`` and the
-configuration's ``-G`` lines. As soon as a configuration is built its tests start, each in its
-own simulator process with ``+verilator+rand+reset+2`` and the test's fixed seed (``SEED`` in
-the test file, printed; ``--seed`` overrides it), ``--jobs`` processes at a time (default
-``os.cpu_count()``), longest first by the durations of the previous run
-(``build/sim/<config>/durations.json``). The pure-Python tests (``dv/tests/selftest``,
-``dv/tests/model``, ``dv/tests/litmus``) run under pytest in one more process beside them
-(log ``build/sim/python_tests.log``). A failing test, a build error, a crash, a missing
-results file, a failing pure-Python test or zero tests makes the exit status non-zero. A
-failure is tolerated only for a test listed under "## Known issues" in ``README.md`` as
-``- test `<config>::<name>`: <reason>``; a listed test that passes prints a notice. Every
-``METRIC`` line a test emits is printed at the end, and so is the run's wall-clock time. The
-build uses ``-Wno-fatal`` so that a default Verilator warning in any compiled file does not
-stop every test; each warning is printed after the build (the lint target is where warnings
-fail).
+configuration's ``-G`` lines; with ``--unit`` every parameter set of every unit bench (the
+cases each pytest entry ``dv/tests/unit/<unit>/test_*_unit.py`` lists in its
+``pool_cases()``); with ``--mutants`` the mutant copy. Verilator splits its C++ into files and
+functions of about 4,000 statements (``--output-split``, ``--output-split-cfuncs``) and each
+build runs that many g++ processes at a time as the machine has cores (cocotb's runner alone
+passes at most four), through ``ccache`` with its cache in ``build/ccache`` (``.ci/run``
+installs ccache; a fresh clone starts with an empty cache, and CI's time is measured
+without hits). As soon as a build is done its simulations go to one pool of ``--jobs``
+processes (default ``os.cpu_count()``) shared by the top-level tests, the unit benches and
+the mutant rows: each top-level test in its own simulator process with
+``+verilator+rand+reset+2`` and the test's fixed seed (``SEED`` in the test file, printed;
+``--seed`` overrides it), longest first by the durations of the previous run
+(``build/sim/<config>/durations.json``; a test without one first of all); a mutant row as
+soon as its test has passed unmutated in the same run. The pure-Python tests
+(``dv/tests/selftest``, ``dv/tests/model``, ``dv/tests/litmus``) run under pytest in one more
+process beside them (log ``build/sim/python_tests.log``).
+
+The gate (``dv/known_issues.py``, the one parser of ``README.md``'s "## Known issues" that
+``make test``, ``make coverage``, ``make mutants`` and the unit benches' pytest entries use;
+``python3 dv/known_issues.py test <case> --pass|--fail <text>`` is its command line for the
+Makefile's recipes). A known-issue line excuses one failure, in one of three forms:
+
+- ``- test `<case>`: fails with "<text>"[ or "<text>"]: <reason>``: the test fails and every
+  failure it reports holds one of the texts (the items of the environment's "N test
+  error(s)" summary, of which it prints the first 20; the simulator's ``%Error`` lines when a
+  bound checker's assertion stopped the simulation);
+- ``- test `<case>`: misses `<metric>` at <value>: <reason>``: every failure it reports names
+  that metric, and the metric's value in its ``METRIC`` line is missed by no more than the
+  listed value;
+- ``- metric `<name>` in `<config>` at <value>: <reason>``: a gate's figure (coverage,
+  mutants) misses its target by no more than the listed value.
+
+Any other failure of a listed test, a worse value, a listed test or figure that passes
+(its line must go), a listed test of a configuration the run covered that the run did not
+see (a stale line), a line of these forms that does not parse, a build error, a crash, a
+missing results file, a failing pure-Python test or zero tests makes the exit status
+non-zero. Every ``METRIC`` line ends with the configuration it was measured in
+(``METRIC <name> <value> <unit> target <op><value> <met|MISSED> config <name>``; merged
+figures name their configurations joined by ``+``); a line not in that format fails its
+test. ``METRIC`` lines that a passing test prints as ``MISSED`` (targets stated for the
+other configuration) and the fault campaign's totals are printed, not judged: each kind's
+test is. The build uses ``-Wno-fatal`` so that a default Verilator warning in any compiled
+file does not stop every test; each warning is printed after the build (the lint target is
+where warnings fail).
 
 Measured (edge-pair only; soc-cluster was not built or run): the 23 tests of the previous
 suite took 97 s of wall-clock time with ``--jobs 4`` on the 8-core machine with the simulator
@@ -45,6 +77,72 @@ while the machine's load average was 30 to 55 from other builds; with ``--jobs 8
 simulator already built, at a load average near 13, 245 s (the litmus tests, about 4 minutes
 each, are the longest). ``make test`` as a whole (with soc-cluster and the unit benches) was
 not timed.
+
+CI time (``.ci/run``). The previous revision's whole run took 4,320 s on 8 cores. Where it
+went, by its parts: the soc-cluster simulator build (about 16 minutes, g++ on a few large
+files, four at a time) before any soc-cluster test; the unit benches after the top-level
+pool; ``make mutants`` building the edge-pair copy from scratch after ``make test`` and
+running the 17 tests of the table unmutated again before their 30 rows, the rows of one test
+one after another; ``make formal``'s proofs and searches one after another (about 25 to 30
+minutes), beside the rest. Now every build of ``make test`` starts at once (soc-cluster,
+edge-pair with coverage, the mutant copy, the eight unit-bench builds), each with as many g++
+as cores on output split at 4,000 statements; one pool runs every simulation; a mutant row
+starts as soon as its test has passed in that pool, rows of one test side by side; lint and
+elab run as many at a time as there are cores; ccache keeps its cache in ``build/ccache``
+(empty in a fresh clone: nothing here counts on its hits).
+
+Measured on 2026-12-20 on the 8-core machine while seven other builds ran (load average 20
+to 30: wall-clock figures are two to four times a quiet machine's, CPU time is the
+comparable figure; none of these runs is a fresh clone's whole ``.ci/run``):
+
+- edge-pair coverage build with an empty cache, as before (Verilator's default split, 62
+  C++ files, g++ four at a time): 618 s, 19.1 CPU-minutes;
+- the same with the output split at 4,000 statements (205 files, g++ three at a time, at a
+  higher load): 2,061 s, 20.4 CPU-minutes;
+- ``make lint CONFIG=edge-pair`` 96 s (27 CPU-seconds), ``make elab CONFIG=edge-pair`` 44 s
+  (16); ``make lint-soc-cluster`` 580 s (92), ``make elab-soc-cluster`` 535 s (94);
+- soc-cluster build, split (815 files), g++ four at a time: verilation about 5 minutes; its
+  two precompiled headers of the 17 MB root class header about 40 minutes (7.8 CPU-minutes
+  each), before any other file; then 132 of the 815 files in 12 minutes, when the build was
+  stopped to free the machine (its whole time was not measured);
+- fault_dir_state, fault_iso_auto and sf_lookup_rate_top in edge-pair, two at a time, on the
+  earlier coverage build: 471, 500 and 185 s of wall-clock time, 3.1 CPU-minutes in all;
+- the pool with unit benches beside reg_access (``--unit``, limited by the script that ran it
+  to the atomic bench's 16-entry set, and then to the snoop-filter bench's tb_sf_rate): the
+  atomic build 115 s, both its tests passed, tb_sf_rate passed with ``METRIC sf_lookup_rate
+  1.0000 lookups/cycle target >=1.0 met config unit-sf-1``;
+- the mutant flow with its copy built (``--mutants edge-pair``, limited to row 27): the copy's
+  edge-pair build without coverage 1,364 s (11.2 CPU-minutes with the rest of that run);
+  reg_access passed in the product's build and row 27 then killed it in 6 s.
+
+By the split, the edge-pair build's C++ costs about 7 % more CPU time (each file loads the
+precompiled header) and spreads over three times as many files, so on eight cores its g++
+no longer waits on a few large files; on two cores the split gains nothing, and its cost on
+soc-cluster's 815 files was not measured. The pool takes the unit benches (60 simulations;
+the 54 of an earlier revision took 4 min 18 s four at a time) and the mutant rows off the end
+of ``make test`` and the 17 unmutated runs of the table's tests out altogether; the copy's
+build runs beside the others instead of after them.
+
+Estimate for the whole ``.ci/run`` (arithmetic on the figures above and the previous run's,
+not a measurement; the soc-cluster suite's per-test times, the figure it most depends on,
+were not measured here): on 8 cores, lint and elab about 2 minutes; ``make test`` bounded by
+the soc-cluster build (verilation about 5 minutes, its precompiled headers about 8, its files
+over eight cores about 10) and then its suite, with edge-pair, the unit benches and the
+mutant rows filling the cores meanwhile: about 35 to 45 minutes in all, above the 30-minute
+target; ``make formal`` beside it (25 to 30 minutes when its tasks ran one after another).
+On two cores, the sum of the CPU times over two: the builds (edge-pair with coverage about
+20 CPU-minutes, the mutant copy about 11 to 16, the unit benches about 10, soc-cluster an
+estimated 60 to 90), the edge-pair suite, unit benches and mutant rows (about 20, 15 and 20),
+the soc-cluster suite (an estimated 60 to 100), ``make formal`` (about 30) and lint and elab
+(4): about 2 to 2¾ hours, above the 100-minute target. What remains slow, and why: the
+soc-cluster build, whose 17 MB root class header (every signal kept by cocotb's blanket
+``--public-flat-rw``) makes its precompiled headers a serial 8 minutes and every one of its
+files slow to compile; the soc-cluster simulations (ten to twenty times edge-pair's cost
+per cycle); the credit-counter proofs that run to their time limits. The next step is a control
+file with ``public_flat_rw`` for only the signals the tests reach by hierarchy (listed in
+``README.md``, Known issues) and the build without the blanket flag. ``dv/run.py
+--save-durations`` records a run's per-test times in ``dv/tests/top/durations.json`` so that a
+fresh clone's pool starts its longest simulations first; no such table is committed yet.
 
 End of every top-level test (``EhnBaseTest.drain``): every client request complete; the
 memory write latency plus 50 cycles; the memory agents polled until no burst is in flight;
@@ -105,8 +203,12 @@ Part                     Function
                          ``ehn_race.py`` (the race tests, run per mode by their files),
                          ``ehn_litmus_top.py`` (the litmus files on the design).
 ``dv/tests/selftest``    Pure-Python tests run in every ``make test``: the agent's
-                         encode/decode and parity loopback; the runner's known-issue,
-                         zero-test and file-list handling.
+                         encode/decode and parity loopback; the runner's zero-test,
+                         file-list, failure-text and pool-order handling; the gate
+                         (``test_gate.py``: a failure its line does not name, a worse
+                         figure, a listed test or figure that passes, a third waived
+                         mutant and an unwaived survivor each fail; the command line
+                         the Makefile calls).
 =======================  ==================================================================
 
 Clocks: ``clk`` 2 ns, ``apb_pclk`` 10 ns started 3.141 ns after it (asynchronous). Reset:
@@ -1146,7 +1248,10 @@ whose data is missing or older than its build runs its top-level tests first (no
 build when ``make test`` ran before, as in ``.ci/run``); a missing data file, an unparsed
 line, a cover point absent from the data or a missed target fails the target (a missed
 target is tolerated only while ``README.md`` lists it under "## Known issues" as
-``- metric `<name>`: <reason>``, the same rule as for ``make mutants``). Exclusions
+``- metric `<name>` in `<config>` at <value>: <reason>`` and the figure is no worse than
+that value, the same rule as for ``make mutants``; a listed figure that meets its target
+fails too). Each ``METRIC`` line ends with ``config`` and the configurations merged, joined
+by ``+``; the line and branch figures are rounded down to one decimal. Exclusions
 are in ``lint/coverage_exclusions.txt``, one line and reason each, only for code that cannot
 be reached by design; an entry that matches no point fails. The unit testbenches
 (``dv/tests/unit``) are not built with coverage and are not in the figures.
@@ -2115,20 +2220,30 @@ concatenation, with no expression on it) and 30 to 39, 41 and 42 (control lines 
 the 15 control rows were held). Every row's line is elaborated in edge-pair, the smallest
 configuration, so every row runs there.
 
-Run (``make mutants``, ``dv/mutants/run_mutants.py``): the tree is copied (no ``.git``, no
-``build``) to ``build/mutants/edge-pair/tree``; there each row's old text, an expression of
-the drawn line, is replaced by ``(ehn_mut_<id> ? (new) : (old))``, with the register
-``ehn_mut_<id>`` set at time 0 from the plusarg ``+ehn_mut_<id>`` (read only in the copy).
-The copy's simulator is built once with the product's build options (its own
-``dv/run.py``); every test named in the table first runs unmutated and must pass; then each
-row runs its test with its plusarg and the test's fixed seed, two at a time. A failing test
-(scoreboard, checker assertion or the testbench's cycle watchdog) kills the row; a build
-error fails the whole target and kills nothing; there is no wall-clock limit. The drawn
+Run (``dv/run.py --mutants edge-pair``, which ``make test MUTANTS=edge-pair`` and ``.ci/run``
+call, and ``make mutants``, ``dv/mutants/run_mutants.py``, which judges): the tree is copied
+(no ``.git``, no ``build``) to ``build/mutants/edge-pair/tree``; there each row's old text, an
+expression of the drawn line, is replaced by ``(ehn_mut_<id> ? (new) : (old))``, with the
+register ``ehn_mut_<id>`` set at time 0 from the plusarg ``+ehn_mut_<id>`` (read only in the
+copy). The copy's simulator is built once with the product's build options, at the same time
+as the run's other builds. A test's unmutated result is its result in the same run on the
+product's build (the copy with every select off is the product); as soon as a test of the
+table has passed, each of its rows runs it with its plusarg and the test's fixed seed, in
+its own folder (rows of one test run side by side), in the pool of the top-level tests. A
+failing test (scoreboard, checker assertion or the testbench's cycle watchdog) kills the
+row; a build error fails the whole target and kills nothing; there is no wall-clock limit.
+Every result goes to ``build/mutants/edge-pair/results.jsonl`` with the stamp of what it was
+made from (``applied.txt``: the rows' faults and a hash of ``rtl/`` and ``dv/``);
+``make mutants`` judges those results when the stamp is the tree's and every row and test has
+one, and otherwise runs the table's tests and rows first. The drawn
 line is found by its text (column ``text``), the nearest occurrence to the drawn line number
 if there are several; a row whose line or old text is no longer in its file fails the
 target loudly and must be redrawn with the same command, taking the next lines of the
-order. The target fails when a row survives without a waiver (column ``result`` starting
-``waived:``, at most two), or when a row's test fails unmutated.
+order. The target fails when a row's test fails unmutated, when a row did not run, when
+more than two rows are waived (column ``result`` starting ``waived:``; ``METRIC
+mutants_waived``), or when a row that is not waived survives (``METRIC mutants_killed``,
+target: every row but the waived ones), unless ``README.md``'s known issues list ``- metric `mutants_killed`
+in `edge-pair` at <count>: <reason>`` and no fewer rows than that count are killed.
 
 Results (column ``result``, from ``build/mutants/edge-pair/results.jsonl``): the mutant
 copy's build took 3,351 s at a load average of 60 to 70 on the shared machine, and each test

@@ -20,7 +20,6 @@ Python 3 standard library only.
 import argparse
 import concurrent.futures
 import os
-import re
 import shlex
 import subprocess
 import sys
@@ -31,22 +30,19 @@ ROOT = os.path.dirname(os.path.dirname(HERE))
 BLOCKS_DIR = os.path.join(HERE, "blocks")
 RUN_SPIN = os.path.join(HERE, "protocol", "run_spin.py")
 BUILD = os.path.join(ROOT, "build", "formal")
+sys.path.insert(0, os.path.join(ROOT, "dv"))
+import known_issues  # noqa: E402  (the shared gate, dv/known_issues.py)
 MODES = ("MESI", "MOESI", "MESIF")
 
 
-def known_issue(name, readme=os.path.join(ROOT, "README.md")):
-    """True when README.md's "## Known issues" section (and only it) lists test `name`.
-
-    One small function so that a shared known-issues parser can replace it."""
-    try:
-        with open(readme, encoding="utf-8") as f:
-            text = f.read()
-    except OSError:
-        return False
-    m = re.search(r"^## Known issues\n(.*?)(?=^## |\Z)", text, re.M | re.S)
-    if not m:
-        return False
-    return re.search(r"^- test `%s`:" % re.escape(name), m.group(1), re.M) is not None
+def verdict(name, ok, status):
+    """(failed, line) of one job by the shared known-issues gate (dv/known_issues.py): a
+    failure passes only where README.md's Known issues section names it, and a listed job that
+    passes fails until its line is removed."""
+    known = known_issues.read()
+    items = [] if ok else [status]
+    failed, line = known_issues.judge_test(name, ok, items, [], known)
+    return failed, line
 
 
 def run_block(task, limit):
@@ -131,14 +127,10 @@ def main():
                 (ok, status, lines, log), secs = fut.result()
             except Exception as exc:  # a crash of the job is a failure like any other
                 ok, status, lines, log, secs = False, "runner error: %r" % exc, [], ROOT, 0.0
-            if ok:
-                print("PASS  %s (%.0f s)" % (name, secs))
-            elif known_issue(name):
-                print("KNOWN %s: %s (%.0f s; listed in README.md)" % (name, status, secs))
-            else:
-                failed += 1
-                print("FAIL  %s: %s (%.0f s; %s)" % (name, status, secs,
-                                                   os.path.relpath(log, ROOT)))
+            bad, line = verdict(name, ok, status)
+            failed += bad
+            where = "" if ok else "; %s" % os.path.relpath(log, ROOT)
+            print("%s (%.0f s%s)" % (line, secs, where))
             for line in lines:
                 print("      " + line)
             sys.stdout.flush()
