@@ -17,7 +17,8 @@ The register map is described once, in SystemRDL: ``rtl/regs/ehn_regmap.rdl``. F
 - ``sw/ehn_regs_enc.h``: register offsets (``EHN_REGMAP__<REGISTER>_OFFSET``) and field
   encodings (``EHN_PROTO_*``, ``EHN_CLASS_*``, ``EHN_FLT_SRC_*``, ``EHN_FLT_CLASS_*``,
   ``EHN_ERRINJ_SEL_*``);
-- ``doc/regs/ehn_regmap.xml``: IP-XACT (PeakRDL-ipxact);
+- ``doc/regs/ehn_regmap.xml``: IP-XACT (PeakRDL-ipxact), component vendor ``Ermine-HN``,
+  library ``ermine_hn``, name ``ehn_regmap``, version 2.0;
 - ``doc/regs/ehn_regmap_tables.rst``: the tables below.
 
 ``make lint`` runs the generator with ``--check``: it fails when a derived file differs from
@@ -35,33 +36,38 @@ These accesses complete with PSLVERR = 1 and change nothing:
   PORT >= N_CCP;
 - a write that would change HN_MODE.PROTO or an HN_PORTCFGn.CLASS while HN_CTRL.EN is 1 or
   HN_STATUS.IDLE is 0. A write that leaves them unchanged (for example an HN_PORTCFGn.WEIGHT
-  update) is taken. The hardware checks EN and the tracker; that no client still holds a line
-  when the mode changes is software's part (``doc/protocol.rst``).
+  update) is taken. The hardware checks EN and the units' occupancy; that no client still holds
+  a line when the mode changes is software's part (``doc/protocol.rst``);
+- a write of HN_ISO_CLR while HN_ISO_SWEEP.BUSY is 1 (the isolation sweep is running);
+- an access in flight while the core clock domain is reset, or started while it is in reset
+  (``doc/units/register_block.rst``, The crossing).
 
 Built registers
 ---------------
 
-All registers of the map are built. HN_FLT_STATUS, HN_FLT_LOG0-2, HN_FLT_OVF, HN_ERRINJ and
-HN_ISO are kept by the safety manager and read and written through the register block. What is
-not built yet behind them (``doc/units/safety.rst``):
+All registers of the map are built. HN_FLT_STATUS, HN_FLT_LOG0-2, HN_FLT_OVF, HN_FLT_CNTn,
+HN_ERRINJ and HN_ISO are kept by the safety manager and read and written through the register
+block. What is not built yet behind them (``doc/units/safety.rst``):
 
-- HN_TMO_SNP, HN_TMO_REQ and HN_TMO_MEM drive the snoop timers (events from the snoop unit)
-  and the request and memory timers (events from the tracker); a snoop or memory timeout is
-  completed with RSPH_ERR by the tracker (``doc/units/tracker.rst``).
+- HN_STATUS: only the tracker has an occupancy output. TRK_IDLE is the tracker's; ING_IDLE,
+  SNP_IDLE, DTX_IDLE, MEM_IDLE, IOB_IDLE and ATOM_IDLE read the tracker's idle too until each
+  unit's own occupancy output is built, so IDLE keeps the meaning "no tracker entry in use".
+  SWEEP_BUSY and HN_ISO_SWEEP read 0 until the snoop filter drives its sweep status;
+  HN_CRD_STATUS reads 0 until the ingress drives its credit status.
+- The sources CCP_TMO and DIR_TAG are collected, counted, logged and isolate as specified;
+  no unit raises them yet (the ingress and the snoop filter do, when built).
 - HN_ERRINJ: CCP_PAR (the next request of the chosen port is taken as a parity error), SF_SGL
   and SF_DBL (one or two bits of the next lookup's PLRU code word flipped: SF_CORR, SF_UNCORR)
   work; TMO forces the request timer of the next allocated entry.
-- HN_ISO: the ingress fences the port's requests (RSPH_ERR), the snoop unit answers its
-  snoops for it (a forward to it ends in a snoop timeout at once) and the tracker completes
-  its waiting entries with error; the poisoning of the port's lines is not built.
-- HN_FLT_LOG0 PORT, TRK and ADDR are zero where a source does not supply them
+- HN_FLT_LOG0 PORT, TRK, WAY and ADDR are zero where a source does not supply them
   (``doc/units/safety.rst``, Fault sources and classes).
 
 Fault sources and classes
 -------------------------
 
-Fault sources (bit positions of HN_FLT_EN, HN_FLT_STATUS, HN_FLT_FATAL, and HN_FLT_LOG0.SRC)
-and their base class (HN_FLT_LOG0.CLASS):
+Fault sources (bit positions of HN_FLT_EN, HN_FLT_STATUS, HN_FLT_FATAL, HN_FLT_OVF.LOST, the
+counts of HN_FLT_CNTn, and HN_FLT_LOG0.SRC) and their base class (HN_FLT_LOG0.CLASS). The
+vectors are 16 bits wide; bits 12 to 15 read 0 and ignore writes.
 
 ==  ===========  ======
 #   Source       Class
@@ -76,23 +82,41 @@ and their base class (HN_FLT_LOG0.CLASS):
 7   MEM_RESP     UNCORR
 8   IOP_PROTO    UNCORR
 9   DIR_STATE    UNCORR
+10  CCP_TMO      UNCORR
+11  DIR_TAG      UNCORR
 ==  ===========  ======
 
-HN_FLT_FATAL can raise every source to class FATAL (reset: SF_UNCORR and DIR_STATE): a fault of
-a source whose HN_FLT_FATAL bit is set is logged with CLASS = FATAL and drives ``fault_n`` low
-while its HN_FLT_STATUS bit is set. ``irq_fault`` is high while any HN_FLT_STATUS bit is set.
-Which log fields (PORT, TRK, ADDR) each source supplies, the first-error and overflow rules, the
-timeouts, error injection and isolation: ``doc/units/safety.rst``.
+HN_FLT_FATAL can raise every source to class FATAL (reset 0xA08: SF_UNCORR, DIR_STATE and
+DIR_TAG): a fault of a source whose HN_FLT_FATAL bit is set is logged with CLASS = FATAL and
+drives ``fault_n`` low while its HN_FLT_STATUS bit is set. ``irq_fault`` is high while any
+HN_FLT_STATUS bit is set. Which log fields (PORT, TRK, WAY, ADDR) each source supplies, the
+first-error, count and overflow rules, the timeouts, error injection and isolation:
+``doc/units/safety.rst``.
 
 - HN_FLT_STATUS bit k is set when source k raises a fault while HN_FLT_EN[k] is set; write 1 to
-  clear (a set in the same cycle wins).
-- HN_FLT_LOG0-2 hold the first such fault while HN_FLT_LOG0.VALID is set; when several sources
-  raise one in the same cycle the lowest-numbered is logged. HN_FLT_OVF.OVF is set by any
-  further fault (including the others of that cycle); HN_FLT_OVF.CLR_LOG = 1 clears VALID.
-  ADDR is the byte address of the line (HN_FLT_LOG1 bits [5:0] read zero); a field that the
-  source does not supply reads as zero.
+  clear (a set in the same cycle wins). The write also clears source k's count in HN_FLT_CNTn.
+- HN_FLT_CNTn: per source, the number of its enabled fault events since its status bit was
+  last cleared, one per port, memory port, I/O port or tracker entry named in a cycle (8 bits,
+  stops at 255).
+- HN_FLT_LOG0-2 hold the first such fault while HN_FLT_LOG0.VALID is set; when several events
+  come in the same cycle the lowest-numbered source's first record is logged. Every enabled
+  event that is not logged (the log was full, or another event of that cycle was logged) sets
+  HN_FLT_OVF.OVF and the source's HN_FLT_OVF.LOST bit; both are write 1 to clear, and a set in
+  the cycle of the clear wins. HN_FLT_OVF.CLR_LOG = 1 clears VALID. ADDR is the byte address of
+  the line (HN_FLT_LOG1 bits [5:0] read zero); with ASET = 1 it holds only a snoop-filter set
+  index (line-address bits, the line is not known); a field that the source does not supply
+  reads as zero.
+- Reading and re-arming the log without losing a fault: read HN_FLT_LOG0-2, write CLR_LOG
+  alone, then read HN_FLT_OVF and write back the value read (W1C of exactly the bits seen);
+  a fault after the CLR_LOG write is logged anew (``sw/ehn_drv.c``, ``ehn_fault_log_take``).
 - HN_CTRL.ISO_AUTO = 1: an enabled fault of a source whose HN_FLT_FATAL bit is set and that
-  names coherent port n sets HN_ISO bit n.
+  names coherent port n as the faulty client (CCP_PARITY, CCP_ILLEGAL, SNP_TMO, CCP_TMO) sets
+  HN_ISO bit n, for every port named in that cycle.
+- HN_ISO reads the isolated ports; a write sets the bits written 1 (0 bits change nothing), so
+  a software write can never release an isolation. Only a write of 1 to HN_ISO_CLR releases a
+  port, and it is refused with PSLVERR while the snoop filter's isolation sweep runs
+  (HN_ISO_SWEEP.BUSY). An automatic isolation and a release of the same port in one cycle:
+  the isolation wins.
 
 Register map
 ------------

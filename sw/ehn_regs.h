@@ -15,7 +15,7 @@ extern "C" {
 #define EHN_REGMAP__HN_ID__VALUE_bm 0xffffffff
 #define EHN_REGMAP__HN_ID__VALUE_bp 0
 #define EHN_REGMAP__HN_ID__VALUE_bw 32
-#define EHN_REGMAP__HN_ID__VALUE_reset 0x45480100
+#define EHN_REGMAP__HN_ID__VALUE_reset 0x45480200
 
 // reg - ehn_regmap::HN_CFG_INFO0
 #define EHN_REGMAP__HN_CFG_INFO0__N_CCP_bm 0x1f
@@ -65,6 +65,35 @@ extern "C" {
 #define EHN_REGMAP__HN_STATUS__IDLE_bm 0x1
 #define EHN_REGMAP__HN_STATUS__IDLE_bp 0
 #define EHN_REGMAP__HN_STATUS__IDLE_bw 1
+#define EHN_REGMAP__HN_STATUS__TRK_IDLE_bm 0x2
+#define EHN_REGMAP__HN_STATUS__TRK_IDLE_bp 1
+#define EHN_REGMAP__HN_STATUS__TRK_IDLE_bw 1
+#define EHN_REGMAP__HN_STATUS__ING_IDLE_bm 0x4
+#define EHN_REGMAP__HN_STATUS__ING_IDLE_bp 2
+#define EHN_REGMAP__HN_STATUS__ING_IDLE_bw 1
+#define EHN_REGMAP__HN_STATUS__SNP_IDLE_bm 0x8
+#define EHN_REGMAP__HN_STATUS__SNP_IDLE_bp 3
+#define EHN_REGMAP__HN_STATUS__SNP_IDLE_bw 1
+#define EHN_REGMAP__HN_STATUS__DTX_IDLE_bm 0x10
+#define EHN_REGMAP__HN_STATUS__DTX_IDLE_bp 4
+#define EHN_REGMAP__HN_STATUS__DTX_IDLE_bw 1
+#define EHN_REGMAP__HN_STATUS__MEM_IDLE_bm 0x20
+#define EHN_REGMAP__HN_STATUS__MEM_IDLE_bp 5
+#define EHN_REGMAP__HN_STATUS__MEM_IDLE_bw 1
+#define EHN_REGMAP__HN_STATUS__IOB_IDLE_bm 0x40
+#define EHN_REGMAP__HN_STATUS__IOB_IDLE_bp 6
+#define EHN_REGMAP__HN_STATUS__IOB_IDLE_bw 1
+#define EHN_REGMAP__HN_STATUS__ATOM_IDLE_bm 0x80
+#define EHN_REGMAP__HN_STATUS__ATOM_IDLE_bp 7
+#define EHN_REGMAP__HN_STATUS__ATOM_IDLE_bw 1
+#define EHN_REGMAP__HN_STATUS__SWEEP_BUSY_bm 0x100
+#define EHN_REGMAP__HN_STATUS__SWEEP_BUSY_bp 8
+#define EHN_REGMAP__HN_STATUS__SWEEP_BUSY_bw 1
+
+// reg - ehn_regmap::HN_CRD_STATUS
+#define EHN_REGMAP__HN_CRD_STATUS__PORTS_bm 0xffff
+#define EHN_REGMAP__HN_CRD_STATUS__PORTS_bp 0
+#define EHN_REGMAP__HN_CRD_STATUS__PORTS_bw 16
 
 // reg - ehn_regmap::HN_TMO_SNP
 #define EHN_REGMAP__HN_TMO_SNP__CYCLES_bm 0xffffffff
@@ -85,22 +114,22 @@ extern "C" {
 #define EHN_REGMAP__HN_TMO_MEM__CYCLES_reset 0x1000
 
 // reg - ehn_regmap::HN_FLT_EN
-#define EHN_REGMAP__HN_FLT_EN__SRC_bm 0x3ff
+#define EHN_REGMAP__HN_FLT_EN__SRC_bm 0xffff
 #define EHN_REGMAP__HN_FLT_EN__SRC_bp 0
-#define EHN_REGMAP__HN_FLT_EN__SRC_bw 10
+#define EHN_REGMAP__HN_FLT_EN__SRC_bw 16
 #define EHN_REGMAP__HN_FLT_EN__SRC_reset 0x0
 
 // reg - ehn_regmap::HN_FLT_STATUS
-#define EHN_REGMAP__HN_FLT_STATUS__SRC_bm 0x3ff
+#define EHN_REGMAP__HN_FLT_STATUS__SRC_bm 0xffff
 #define EHN_REGMAP__HN_FLT_STATUS__SRC_bp 0
-#define EHN_REGMAP__HN_FLT_STATUS__SRC_bw 10
+#define EHN_REGMAP__HN_FLT_STATUS__SRC_bw 16
 #define EHN_REGMAP__HN_FLT_STATUS__SRC_reset 0x0
 
 // reg - ehn_regmap::HN_FLT_FATAL
-#define EHN_REGMAP__HN_FLT_FATAL__SRC_bm 0x3ff
+#define EHN_REGMAP__HN_FLT_FATAL__SRC_bm 0xffff
 #define EHN_REGMAP__HN_FLT_FATAL__SRC_bp 0
-#define EHN_REGMAP__HN_FLT_FATAL__SRC_bw 10
-#define EHN_REGMAP__HN_FLT_FATAL__SRC_reset 0x208
+#define EHN_REGMAP__HN_FLT_FATAL__SRC_bw 16
+#define EHN_REGMAP__HN_FLT_FATAL__SRC_reset 0xa08
 
 // reg - ehn_regmap::HN_FLT_LOG0
 #define EHN_REGMAP__HN_FLT_LOG0__CLASS_bm 0x3
@@ -119,6 +148,14 @@ extern "C" {
 #define EHN_REGMAP__HN_FLT_LOG0__TRK_bp 16
 #define EHN_REGMAP__HN_FLT_LOG0__TRK_bw 7
 #define EHN_REGMAP__HN_FLT_LOG0__TRK_reset 0x0
+#define EHN_REGMAP__HN_FLT_LOG0__WAY_bm 0xf000000
+#define EHN_REGMAP__HN_FLT_LOG0__WAY_bp 24
+#define EHN_REGMAP__HN_FLT_LOG0__WAY_bw 4
+#define EHN_REGMAP__HN_FLT_LOG0__WAY_reset 0x0
+#define EHN_REGMAP__HN_FLT_LOG0__ASET_bm 0x40000000
+#define EHN_REGMAP__HN_FLT_LOG0__ASET_bp 30
+#define EHN_REGMAP__HN_FLT_LOG0__ASET_bw 1
+#define EHN_REGMAP__HN_FLT_LOG0__ASET_reset 0x0
 #define EHN_REGMAP__HN_FLT_LOG0__VALID_bm 0x80000000
 #define EHN_REGMAP__HN_FLT_LOG0__VALID_bp 31
 #define EHN_REGMAP__HN_FLT_LOG0__VALID_bw 1
@@ -145,6 +182,10 @@ extern "C" {
 #define EHN_REGMAP__HN_FLT_OVF__CLR_LOG_bp 1
 #define EHN_REGMAP__HN_FLT_OVF__CLR_LOG_bw 1
 #define EHN_REGMAP__HN_FLT_OVF__CLR_LOG_reset 0x0
+#define EHN_REGMAP__HN_FLT_OVF__LOST_bm 0xffff0000
+#define EHN_REGMAP__HN_FLT_OVF__LOST_bp 16
+#define EHN_REGMAP__HN_FLT_OVF__LOST_bw 16
+#define EHN_REGMAP__HN_FLT_OVF__LOST_reset 0x0
 
 // reg - ehn_regmap::HN_ERRINJ
 #define EHN_REGMAP__HN_ERRINJ__SEL_bm 0xf
@@ -161,6 +202,38 @@ extern "C" {
 #define EHN_REGMAP__HN_ISO__PORTS_bp 0
 #define EHN_REGMAP__HN_ISO__PORTS_bw 16
 #define EHN_REGMAP__HN_ISO__PORTS_reset 0x0
+
+// reg - ehn_regmap::HN_ISO_CLR
+#define EHN_REGMAP__HN_ISO_CLR__PORTS_bm 0xffff
+#define EHN_REGMAP__HN_ISO_CLR__PORTS_bp 0
+#define EHN_REGMAP__HN_ISO_CLR__PORTS_bw 16
+#define EHN_REGMAP__HN_ISO_CLR__PORTS_reset 0x0
+
+// reg - ehn_regmap::HN_ISO_SWEEP
+#define EHN_REGMAP__HN_ISO_SWEEP__BUSY_bm 0x1
+#define EHN_REGMAP__HN_ISO_SWEEP__BUSY_bp 0
+#define EHN_REGMAP__HN_ISO_SWEEP__BUSY_bw 1
+#define EHN_REGMAP__HN_ISO_SWEEP__SETS_LEFT_bm 0x1fff0000
+#define EHN_REGMAP__HN_ISO_SWEEP__SETS_LEFT_bp 16
+#define EHN_REGMAP__HN_ISO_SWEEP__SETS_LEFT_bw 13
+
+// reg - ehn_regmap::HN_FLT_CNT
+#define EHN_REGMAP__HN_FLT_CNT__SRC0_bm 0xff
+#define EHN_REGMAP__HN_FLT_CNT__SRC0_bp 0
+#define EHN_REGMAP__HN_FLT_CNT__SRC0_bw 8
+#define EHN_REGMAP__HN_FLT_CNT__SRC0_reset 0x0
+#define EHN_REGMAP__HN_FLT_CNT__SRC1_bm 0xff00
+#define EHN_REGMAP__HN_FLT_CNT__SRC1_bp 8
+#define EHN_REGMAP__HN_FLT_CNT__SRC1_bw 8
+#define EHN_REGMAP__HN_FLT_CNT__SRC1_reset 0x0
+#define EHN_REGMAP__HN_FLT_CNT__SRC2_bm 0xff0000
+#define EHN_REGMAP__HN_FLT_CNT__SRC2_bp 16
+#define EHN_REGMAP__HN_FLT_CNT__SRC2_bw 8
+#define EHN_REGMAP__HN_FLT_CNT__SRC2_reset 0x0
+#define EHN_REGMAP__HN_FLT_CNT__SRC3_bm 0xff000000
+#define EHN_REGMAP__HN_FLT_CNT__SRC3_bp 24
+#define EHN_REGMAP__HN_FLT_CNT__SRC3_bw 8
+#define EHN_REGMAP__HN_FLT_CNT__SRC3_reset 0x0
 
 // reg - ehn_regmap::HN_PORTCFG
 #define EHN_REGMAP__HN_PORTCFG__CLASS_bm 0x1
@@ -181,7 +254,7 @@ typedef struct __attribute__ ((__packed__)) {
     uint32_t HN_CTRL;
     uint32_t HN_MODE;
     uint32_t HN_STATUS;
-    uint8_t RESERVED_1c_1f[0x4];
+    uint32_t HN_CRD_STATUS;
     uint32_t HN_TMO_SNP;
     uint32_t HN_TMO_REQ;
     uint32_t HN_TMO_MEM;
@@ -197,7 +270,11 @@ typedef struct __attribute__ ((__packed__)) {
     uint32_t HN_ERRINJ;
     uint8_t RESERVED_54_5f[0xc];
     uint32_t HN_ISO;
-    uint8_t RESERVED_64_ff[0x9c];
+    uint32_t HN_ISO_CLR;
+    uint32_t HN_ISO_SWEEP;
+    uint8_t RESERVED_6c_6f[0x4];
+    uint32_t HN_FLT_CNT[4];
+    uint8_t RESERVED_80_ff[0x80];
     uint32_t HN_PORTCFG[16];
 } ehn_regmap_t;
 

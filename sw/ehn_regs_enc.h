@@ -14,6 +14,7 @@
 #define EHN_REGMAP__HN_CTRL_OFFSET 0x010u
 #define EHN_REGMAP__HN_MODE_OFFSET 0x014u
 #define EHN_REGMAP__HN_STATUS_OFFSET 0x018u
+#define EHN_REGMAP__HN_CRD_STATUS_OFFSET 0x01Cu
 #define EHN_REGMAP__HN_TMO_SNP_OFFSET 0x020u
 #define EHN_REGMAP__HN_TMO_REQ_OFFSET 0x024u
 #define EHN_REGMAP__HN_TMO_MEM_OFFSET 0x028u
@@ -26,6 +27,12 @@
 #define EHN_REGMAP__HN_FLT_OVF_OFFSET 0x04Cu
 #define EHN_REGMAP__HN_ERRINJ_OFFSET 0x050u
 #define EHN_REGMAP__HN_ISO_OFFSET 0x060u
+#define EHN_REGMAP__HN_ISO_CLR_OFFSET 0x064u
+#define EHN_REGMAP__HN_ISO_SWEEP_OFFSET 0x068u
+#define EHN_REGMAP__HN_FLT_CNT_OFFSET 0x070u
+#define EHN_REGMAP__HN_FLT_CNT_STRIDE 0x4u
+#define EHN_REGMAP__HN_FLT_CNT_COUNT 4u
+#define EHN_REGMAP__HN_FLT_CNT_N_OFFSET(n) (EHN_REGMAP__HN_FLT_CNT_OFFSET + EHN_REGMAP__HN_FLT_CNT_STRIDE * (unsigned)(n))
 #define EHN_REGMAP__HN_PORTCFG_OFFSET 0x100u
 #define EHN_REGMAP__HN_PORTCFG_STRIDE 0x4u
 #define EHN_REGMAP__HN_PORTCFG_COUNT 16u
@@ -52,6 +59,8 @@
 #define EHN_FLT_SRC_MEM_RESP 7u  /* SLVERR or DECERR on a memory port */
 #define EHN_FLT_SRC_IOP_PROTO 8u  /* I/O-port request the bridge cannot serve */
 #define EHN_FLT_SRC_DIR_STATE 9u  /* illegal directory state read */
+#define EHN_FLT_SRC_CCP_TMO 10u  /* coherent-port ingress head, write-data slot or credit held past its bound */
+#define EHN_FLT_SRC_DIR_TAG 11u  /* snoop-filter way whose tag is lost; its set is fenced */
 
 /* ehn_errinj_sel_e: ehn_regmap.HN_ERRINJ.SEL and every field of this encoding */
 #define EHN_ERRINJ_SEL_NONE 0u  /* no injection */

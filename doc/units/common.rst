@@ -249,7 +249,43 @@ until the acknowledge has returned. The payload path needs a max-delay constrain
 destination clock period in the SDC (not a false path).
 
 Ordering and Stalls: one word per round trip, in order. Both resets are asserted together;
-resetting one side alone can lose or repeat the word in flight.
+resetting one side alone can lose or repeat the word in flight (a crossing whose sides reset
+apart uses ``ehn_cdc_rr``). No RTL instance uses this cell at present; its checkers and
+proofs are kept.
+
+ehn_cdc_rr
+----------
+
+A request/response crossing between two asynchronous clocks whose two sides may be reset
+independently (the register block's APB crossing, ``doc/units/register_block.rst``, The
+crossing, which gives the rules and the outcome of each reset alone).
+
+Configuration: ``REQ_W``, ``RSP_W``.
+
+Ports: requester domain ``src_clk``, ``src_rst_n``, ``src_req_valid_i``, ``src_req_ready_o``,
+``src_req_data_i`` [REQ_W], ``src_rsp_valid_o``, ``src_rsp_ready_i``, ``src_rsp_data_o``
+[RSP_W], ``src_rsp_abort_o`` (the crossing answered without the other side: the responder was
+in reset; ``src_rsp_data_o`` is then zero); responder domain ``dst_clk``, ``dst_rst_n``,
+``dst_req_valid_o``, ``dst_req_ready_i``, ``dst_req_data_o``, ``dst_rsp_valid_i``,
+``dst_rsp_ready_o``, ``dst_rsp_data_i``. Each side resets only with its own reset.
+
+Pipelining and Latency: four-phase handshake. ``src_req_ready_o`` takes a request into the
+requester's word register and raises the request level (a register) in the next cycle;
+``dst_req_valid_o`` rises two to three ``dst_clk`` edges later and stays until
+``dst_req_ready_i``; the responder then offers its response (``dst_rsp_ready_o`` is high while
+one is awaited), which goes into the responder's word register with the acknowledge level;
+``src_rsp_valid_o`` rises two to three ``src_clk`` edges later and stays until
+``src_rsp_ready_i``. The request falls with the requester's response handshake and the
+acknowledge falls two to three ``dst_clk`` edges later; the next request waits until the
+requester sees the acknowledge low. The requester's alive flag (set once it has seen the
+acknowledge high after its reset) and the responder's (set one cycle after its reset) cross
+through ``ehn_sync`` beside the two levels. Only the four levels are synchronized; each word
+register changes only while the other side does not read it, so the word paths need a
+max-delay constraint of one destination clock period in the SDC (not a false path).
+
+Ordering and Stalls: one word per round trip, in order. A request is taken by the responder
+at most once. While the requester sees the responder not alive, a request is answered at once
+with ``src_rsp_abort_o``.
 
 ehn_clk_gate
 ------------

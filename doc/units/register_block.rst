@@ -12,15 +12,18 @@ checks against the description; software uses the generated ``sw/ehn_regs.h`` an
 =================  ===========================================================================
 Module             Function
 =================  ===========================================================================
-``ehn_regs``       Parameter checks; the APB side, two ``ehn_cdc_hs`` crossings and the
+``ehn_regs``       Parameter checks; the APB side, the crossing ``ehn_cdc_rr`` and the
                    core-side register file.
 ``ehn_regs_apb``   APB4 transfer sequencing in the ``apb_pclk`` domain.
 ``ehn_regs_core``  Register file, decode, read data and the write pulses to the safety
                    manager in the ``clk`` domain.
+``ehn_cdc_rr``     (``rtl/common``) request/response crossing between the two clocks, kept
+                   consistent across a reset of either domain alone.
 =================  ===========================================================================
 
 Signal prefixes: ``rg_`` (``ehn_regs``), ``ap_`` (APB side), ``cr_`` and ``rq_`` (core side
-sequencing and the captured access); ``_q`` / ``_d`` a register and its next value.
+sequencing and the captured access), ``rr_`` (``ehn_cdc_rr``); ``_q`` / ``_d`` a register and
+its next value.
 
 Configuration
 -------------
@@ -37,48 +40,98 @@ Ports
 Signal                       Dir     Meaning
 ===========================  ======  ===========================================================
 ``apb_pclk``, ``apb_rst_n``  in      APB clock and its reset (release synchronized in
-                                     ``ehn_top``)
+                                     ``ehn_top``); resets the APB side only
 ``apb_psel_i`` .. ``pprot``  in      APB4 request: PSEL, PENABLE, PWRITE, PADDR (12), PWDATA,
                                      PSTRB, PPROT (not decoded)
 ``apb_prdata_o`` ..          out     APB4 response: PRDATA, PREADY, PSLVERR
-``clk``, ``rst_n``           in      core clock and reset
+``clk``, ``rst_n``           in      core clock and reset; resets the core side only
 ``cfg_*``                    out     configuration registers (core domain): HN_CTRL.EN and
                                      ISO_AUTO, HN_MODE.PROTO, HN_PORTCFGn.CLASS and WEIGHT,
-                                     the three timeouts, HN_FLT_EN, HN_FLT_FATAL
-``sts_idle_i``               in      tracker empty (HN_STATUS.IDLE)
+                                     the three timeouts, HN_FLT_EN, HN_FLT_FATAL (FLT_N bits)
+``st_idle_i``                in      [7] occupancy of the units, bit i = HN_STATUS bit i + 1:
+                                     TRK_IDLE, ING_IDLE, SNP_IDLE, DTX_IDLE, MEM_IDLE,
+                                     IOB_IDLE, ATOM_IDLE (levels, 1 = idle)
+``st_sweep_busy_i``          in      the snoop filter's isolation sweep is running
+``st_sweep_left_i``          in      [13] sets the sweep has still to visit
+``st_crd_busy_i``            in      [N_CCP] port n holds outstanding credits or retried
+                                     requests (HN_CRD_STATUS)
 ``rg_*_o``                   out     writes to the safety manager's registers, decode-cycle
                                      pulses with the byte-masked new value: HN_FLT_STATUS
-                                     bits to clear, HN_FLT_OVF.OVF clear, CLR_LOG, HN_ERRINJ
-                                     SEL and PORT, HN_ISO (``doc/units/safety.rst``)
+                                     bits to clear, HN_FLT_OVF.OVF clear, LOST bits to clear,
+                                     CLR_LOG, HN_ERRINJ SEL and PORT, HN_ISO bits to set,
+                                     HN_ISO_CLR bits to release (``doc/units/safety.rst``)
 ``sm_*_i``                   in      the safety manager's register views: HN_FLT_STATUS,
-                                     HN_FLT_LOG0-2, HN_FLT_OVF.OVF, HN_ERRINJ, HN_ISO
+                                     HN_FLT_LOG0-2, HN_FLT_OVF (OVF and LOST), HN_FLT_CNTn,
+                                     HN_ERRINJ, HN_ISO
 ===========================  ======  ===========================================================
+
+HN_STATUS.IDLE is the AND of ``st_idle_i`` and NOT ``st_sweep_busy_i``. In ``ehn_top`` only
+the tracker has an occupancy output today: the other six bits of ``st_idle_i`` are tied to
+the tracker's idle (so HN_STATUS.IDLE keeps its earlier meaning, tracker empty, until the units'
+own outputs are built), ``st_sweep_busy_i`` and ``st_sweep_left_i`` are tied to 0 until the
+snoop filter drives them, and ``st_crd_busy_i`` is tied to 0 until the ingress drives it.
 
 The crossing
 ------------
 
 An access is carried as a request word {write, address, write data, strobes} (49 bits) from
 the APB domain to the core domain and answered by a response word {error, read data}
-(33 bits) back. Each word crosses through its own ``ehn_cdc_hs``: a two-phase handshake in
-which only the request and acknowledge toggles are synchronized (``ehn_sync``) and the payload
-is a register of the source domain that does not change until the acknowledge has returned.
-No other signal crosses between the domains.
+(33 bits) back, through one ``ehn_cdc_rr`` (``doc/units/common.rst``). It is a four-phase
+handshake: the APB side holds the request word in a register and raises a request level; the
+core side takes the word, executes the access, holds the response word in a register and raises
+an acknowledge level; the APB side takes the response and drops the request; the core side
+drops the acknowledge. The request and acknowledge levels cross through ``ehn_sync``; the
+words are registers of their source domain that do not change while the other side may read
+them. Two more levels cross, each through ``ehn_sync``: the APB side's *alive* flag into the core
+domain and the core side's *alive* flag into the APB domain. No other signal crosses, and no
+reset reaches the other domain's flops: each side resets with its own reset only
+(``apb_rst_n`` the APB side, ``rst_n`` the core side and every register).
 
-Who holds what:
+The rules that keep the two sides consistent when only one of them is reset:
 
-- APB side (``ehn_regs_apb``): captures the request in the setup cycle of a transfer (PSEL
-  high, state IDLE) and holds it until the response has arrived; offers it to the request
-  crossing (state REQ); waits for the response crossing (state WAIT) and captures the response;
-  raises PREADY (state DONE) with PRDATA and PSLVERR from that capture until the access phase
-  ends the transfer. PREADY is a decode of the state register and is low in every other cycle.
-- Request crossing: its source register holds the request word from its source handshake until
-  the core side has taken it and the acknowledge has come back.
-- Core side (``ehn_regs_core``): takes the request word when idle (cycle 1) into its own
-  register, decodes it and applies a write in the next cycle (cycle 2; the response register is
-  written in the same cycle), and offers the response from cycle 3 until the response crossing
-  takes it. It then takes the next request.
-- Response crossing: its source register holds the response word until the APB side has taken
-  it.
+- The APB side starts a request only when it sees the acknowledge low and the core side
+  alive. It takes a response only while its request is high and the acknowledge is high.
+- The core side takes a request only when it sees the request high and the APB side alive,
+  and only from its idle state, which it enters only after it has seen the request low with the
+  APB side alive. So each rising request is executed at most once.
+- Reset values: the core side resets into its answering state with the acknowledge high and an
+  *abort* response (error, no execution); its synchronizer of the request resets to 1 and that
+  of the APB side's alive flag to 0, so it leaves that state only once real samples show the
+  request low and the APB side alive. The APB side resets to idle with the request low; its
+  alive flag is set only once it has seen the acknowledge high after its reset, and its
+  synchronizers of the acknowledge and of the core's alive flag reset to 0.
+- While the core side sees the APB side not alive, it goes to (or stays in) the answering
+  state with the acknowledge high; an access it is executing finishes first.
+- While the APB side sees the core side not alive, a transfer is answered at once with PSLVERR
+  (a request already raised is withdrawn and answered PSLVERR).
+
+What each reset alone does:
+
+=========================  ===================================================================
+Reset, state               Outcome
+=========================  ===================================================================
+APB reset, APB idle        Nothing is executed. The core side sees the APB side not alive,
+                           raises the acknowledge, and drops it once the APB side is alive
+                           again; the first transfer after the APB reset waits for that.
+APB reset, access raised   If the core side had taken the request it completes it once (its
+                           response is discarded); otherwise it never takes it. No later
+                           transfer is answered with this access's response: the APB side
+                           takes a response only after it has seen the acknowledge high and
+                           then low since its reset.
+Core reset, APB idle       The registers take their reset values. The core side answers no
+                           request until it has seen the request low; a transfer that starts
+                           while the core side is not alive gets PSLVERR.
+Core reset, access raised  The access is answered PSLVERR: by the APB side when it sees the
+                           core side not alive, or by the core side's abort response (a core
+                           reset shorter than the APB side's synchronizer sees). It is not
+                           executed after the reset; if it was executed before, the reset
+                           cleared its effect on the core registers.
+=========================  ===================================================================
+
+Every later access completes normally and reads the right word. Assumptions: each reset
+assertion lasts at least two cycles of its own clock (``ehn_rst_sync`` in ``ehn_top`` makes it
+so); an APB reset lasts at least three core-clock cycles (at 100 and 500 MHz one APB cycle is
+five), so that the core side sees it; no assumption on the core reset's length.
 
 Cycles per access, in each clock (two-flop synchronizers, so two to three destination edges per
 crossing):
@@ -87,18 +140,18 @@ crossing):
 Step                   Cycles
 =====================  ==================================================================
 APB setup (capture)    1 APB cycle
-APB REQ                1 APB cycle (the request crossing is idle between accesses)
-request crossing       2 to 3 core edges
+request level          2 to 3 core edges
 core take, decode,     3 core cycles
 offer
-response crossing      2 to 3 APB edges
-APB WAIT to DONE       1 APB cycle, then PREADY high for the closing access-phase cycle
+acknowledge level      2 to 3 APB edges
+APB DONE               PREADY high for the closing access-phase cycle
+request low, then      2 to 3 core edges and 2 to 3 APB edges before the next request
+acknowledge low        may rise
 =====================  ==================================================================
 
-With 100 MHz APB and 500 MHz core clocks the core part (about 6 core cycles, 12 ns) fits in
-about 1.2 APB cycles; a smoke run measured every read and write at 7 APB cycles from the setup
-cycle to the cycle with PREADY high (five wait states). Accesses are one at a time; the next
-transfer's setup cycle may follow the closing cycle directly.
+With 100 MHz APB and 500 MHz core clocks an access takes about 6 APB cycles from its setup
+cycle to PREADY, and a back-to-back access waits about 2 more APB cycles in its setup for the
+acknowledge to fall. Accesses are one at a time.
 
 Register table as built
 -----------------------
@@ -106,7 +159,7 @@ Register table as built
 ====================  =====  ======  ===========================================================
 Register              Addr   Access  As built
 ====================  =====  ======  ===========================================================
-HN_ID                 0x000  RO      0x45480100
+HN_ID                 0x000  RO      0x45480200 (register-map revision 2.0)
 HN_CFG_INFO0          0x004  RO      [4:0] N_CCP, [11:8] N_IOP, [18:16] N_MEM, [27:24]
                                      log2(TRK_DEPTH); soc-cluster 0x07020408, edge-pair
                                      0x04010102
@@ -115,23 +168,34 @@ HN_CFG_INFO1          0x008  RO      [3:0] log2(SF_SETS), [12:8] SF_WAYS, [23:16
 HN_CTRL               0x010  RW      [0] EN, reset 0 (``cfg_en_o``); [1] ISO_AUTO, reset 0
                                      (``cfg_iso_auto_o``)
 HN_MODE               0x014  RW      [1:0] PROTO, reset 0 (``cfg_proto_o``); a write of 3, or a
-                                     change while EN is 1 or the tracker is busy, is refused
-HN_STATUS             0x018  RO      [0] IDLE = ``sts_idle_i`` in the decode cycle
-HN_TMO_SNP            0x020  RW      [31:0], reset 4096 (``cfg_tmo_snp_o``), stored only
-HN_TMO_REQ            0x024  RW      [31:0], reset 65536 (``cfg_tmo_req_o``), stored only
-HN_TMO_MEM            0x028  RW      [31:0], reset 4096 (``cfg_tmo_mem_o``), stored only
-HN_FLT_EN             0x030  RW      [9:0], reset 0 (``cfg_flt_en_o``)
-HN_FLT_STATUS         0x034  W1C     [9:0] sticky, reset 0, kept in the safety manager
-HN_FLT_FATAL          0x038  RW      [9:0], reset 0x208 (SF_UNCORR, DIR_STATE)
+                                     change while EN is 1 or HN_STATUS.IDLE is 0, is refused
+HN_STATUS             0x018  RO      [0] IDLE, [7:1] ``st_idle_i``, [8] SWEEP_BUSY
+                                     (``st_sweep_busy_i``), sampled in the decode cycle
+HN_CRD_STATUS         0x01C  RO      [N_CCP-1:0] ``st_crd_busy_i``
+HN_TMO_SNP            0x020  RW      [31:0], reset 4096 (``cfg_tmo_snp_o``)
+HN_TMO_REQ            0x024  RW      [31:0], reset 65536 (``cfg_tmo_req_o``)
+HN_TMO_MEM            0x028  RW      [31:0], reset 4096 (``cfg_tmo_mem_o``)
+HN_FLT_EN             0x030  RW      [FLT_N-1:0] (12), reset 0 (``cfg_flt_en_o``)
+HN_FLT_STATUS         0x034  W1C     [FLT_N-1:0] sticky, reset 0, kept in the safety manager
+HN_FLT_FATAL          0x038  RW      [FLT_N-1:0], reset 0xA08 (SF_UNCORR, DIR_STATE, DIR_TAG)
                                      (``cfg_flt_fatal_o``)
 HN_FLT_LOG0           0x040  RO      [1:0] CLASS, [7:4] SRC, [12:8] PORT, [22:16] TRK,
-                                     [31] VALID; reset 0 (safety manager)
+                                     [27:24] WAY, [30] ASET, [31] VALID; reset 0 (safety
+                                     manager)
 HN_FLT_LOG1           0x044  RO      address [31:0], reset 0
 HN_FLT_LOG2           0x048  RO      [19:0] address [51:32], reset 0
-HN_FLT_OVF            0x04C  RW      [0] OVF W1C, [1] CLR_LOG write 1 (reads 0)
+HN_FLT_OVF            0x04C  RW      [0] OVF W1C, [1] CLR_LOG write 1 (reads 0), [31:16] LOST
+                                     W1C (bits of sources >= FLT_N read 0)
 HN_ERRINJ             0x050  RW      [3:0] SEL, [11:8] PORT, reset 0; SEL 5 to 15, or
                                      CCP_PAR with PORT >= N_CCP: PSLVERR
-HN_ISO                0x060  RW      [N_CCP-1:0] PORTS, reset 0; bits above N_CCP read 0
+HN_ISO                0x060  W1S     [N_CCP-1:0] PORTS, reset 0; a write of 1 isolates, 0
+                                     changes nothing; bits above N_CCP read 0
+HN_ISO_CLR            0x064  WO      [N_CCP-1:0]: 1 releases the port; reads 0; any write
+                                     while SWEEP_BUSY is 1 is refused (PSLVERR)
+HN_ISO_SWEEP          0x068  RO      [0] BUSY (``st_sweep_busy_i``), [28:16] SETS_LEFT
+                                     (``st_sweep_left_i``)
+HN_FLT_CNTn           0x070  RO      n < 4, at 0x070 + 4n: four 8-bit counts, source 4n + i in
+                                     bits [8i+7:8i]; sources >= FLT_N read 0
 HN_PORTCFGn           0x100  RW      n < N_CCP, at 0x100 + 4n: [0] CLASS, reset
                                      ``CCP_RC_MASK[n]``; [7:4] WEIGHT, reset 1
                                      (``cfg_port_class_o``, ``cfg_port_weight_o``); n >= N_CCP:
@@ -139,25 +203,26 @@ HN_PORTCFGn           0x100  RW      n < N_CCP, at 0x100 + 4n: [0] CLASS, reset
 ====================  =====  ======  ===========================================================
 
 Bits outside the fields read as zero and ignore writes. PSTRB is honoured per byte on every
-writable register (a field bit changes only when the strobe of its byte is set); on HN_FLT_STATUS
-a status bit is cleared when its write-data bit and its byte's strobe are both set.
+writable register (a field bit changes only when the strobe of its byte is set); on the W1C,
+W1S and HN_ISO_CLR fields a bit acts when its write-data bit and its byte's strobe are both set.
 
 PSLVERR (and nothing changes) for: an address that is not in the map, including any address
 with PADDR[1:0] not zero; HN_PORTCFGn with n >= N_CCP; a write to HN_ID, HN_CFG_INFO0,
-HN_CFG_INFO1, HN_STATUS or HN_FLT_LOG0-2; the refused HN_MODE, HN_PORTCFGn and HN_ERRINJ
-writes (``doc/registers.rst``, Errors). A read that completes with PSLVERR and every write
-return PRDATA 0.
+HN_CFG_INFO1, HN_STATUS, HN_CRD_STATUS, HN_FLT_LOG0-2, HN_ISO_SWEEP or HN_FLT_CNTn; the
+refused HN_MODE, HN_PORTCFGn, HN_ERRINJ and HN_ISO_CLR writes (``doc/registers.rst``, Errors);
+an access that the crossing answers during a reset of the core domain (`The crossing`_). A read
+that completes with PSLVERR and every write return PRDATA 0.
 
-HN_FLT_STATUS, the logs, HN_FLT_OVF, HN_ERRINJ and HN_ISO are registers of the safety manager
-(``doc/units/safety.rst``): a read takes its view in the decode cycle; a write sends it the
-byte-masked new value (or the bits to clear) as a pulse in the decode cycle, so the register
-changes in the next cycle, like this block's own registers. ``irq_fault`` and ``fault_n`` are
-driven by the safety manager.
+HN_FLT_STATUS, the logs, HN_FLT_OVF, HN_FLT_CNTn, HN_ERRINJ and HN_ISO are registers of the
+safety manager (``doc/units/safety.rst``): a read takes its view in the decode cycle; a write
+sends it the byte-masked new value (or the bits to clear or set) as a pulse in the decode
+cycle, so the register changes in the next cycle, like this block's own registers.
+``irq_fault`` and ``fault_n`` are driven by the safety manager.
 
 Pipelining and Latency
 ----------------------
 
-- An APB access: 7 APB cycles at 100/500 MHz (see `The crossing`_).
+- An APB access: about 6 APB cycles at 100/500 MHz (see `The crossing`_).
 - A write takes effect on ``cfg_*`` in the core cycle after the decode cycle; the write's PREADY
   comes after that, so software that has seen its write complete knows the core sees the new
   value.
@@ -170,13 +235,7 @@ Ordering and Stalls
 - One access at a time, completed in order. PREADY is low until the response is back.
 - The core side never stalls an access on core traffic: configuration and status are plain
   registers and inputs.
-- The core side of both crossings and the core-side access sequencing reset with the core reset
-  and with the APB reset synchronized to ``clk`` (``u_xing_rst``), so an APB reset alone
-  returns both sides of each handshake to their matched reset state: no access is replayed and
-  no stale response is returned. The registers keep the core reset only. A core reset alone
-  during an access resets only the core side: the access in flight is then executed once more
-  on the reset register file (the APB side is not reset by the core reset, so that an APB
-  transfer in progress is still completed).
+- A reset of either domain alone: `The crossing`_.
 
 Storage
 -------
@@ -186,16 +245,13 @@ From the declarations; soc-cluster (N_CCP 8):
 ==================================  ============================================================
 Structure                           Flops
 ==================================  ============================================================
-APB side                            2 state (reset) + 49 request + 33 response
-Request crossing                    49 payload + toggles and synchronizers
-Response crossing                   33 payload + toggles and synchronizers
+APB side                            2 state (reset) + 49 request capture + 33 response
+Crossing                            49 request word + 33 response word + 2 state and 2 flags
+                                    per side (reset) + 4 synchronizers of 2 flops
 Core sequencing                     2 state (reset) + 49 request + 33 response
-Registers                           1 EN + 1 ISO_AUTO + 2 PROTO + 96 timeouts + 10 FLT_EN +
-                                    10 FLT_FATAL + 8 x 5 HN_PORTCFGn (reset)
+Registers                           1 EN + 1 ISO_AUTO + 2 PROTO + 96 timeouts + 12 FLT_EN +
+                                    12 FLT_FATAL + 8 x 5 HN_PORTCFGn (reset)
 ==================================  ============================================================
-
-Before the safety manager's registers moved out, Yosys (``proc``, ``flatten``, ``techmap``)
-counted 433 flops in soc-cluster and 403 in edge-pair; not recounted since.
 
 Known weaknesses
 ----------------
@@ -203,17 +259,22 @@ Known weaknesses
 - PPROT is not decoded (no secure or privileged registers exist).
 - An APB master that drops PSEL before PREADY (a protocol violation) leaves the block in DONE;
   the next transfer's access phase then completes at once with the old response.
-- The reset value 0x208 of HN_FLT_FATAL is a local constant of ``ehn_regs_core`` built from the
-  fault-source positions; the shared register-map include has no name for it.
-- The safety manager keeps one sticky bit per source and no count.
+- An access in flight during a core reset may have been executed before the reset and is still
+  answered PSLVERR (its effect on the core registers is cleared by the reset; a write pulse to
+  the safety manager, which also resets with ``rst_n``, likewise).
 
 Not built yet
 -------------
 
-- Bound checkers for the APB port and the crossings (``dv/assertions/``).
+- Bound checkers for the APB port and the crossing (``dv/assertions/``).
 
 Verification
 ------------
+
+This revision (the crossing ``ehn_cdc_rr``, the new registers and fields): see the end of this
+section; the tests of the reset cases are written by others from `The crossing`_.
+
+Earlier revisions:
 
 Run on this unit so far (the unit's tests are written by others from the specification):
 

@@ -12,13 +12,13 @@ decoded by the register block (``doc/units/register_block.rst``) and stored here
 Module              Function
 ==================  ===========================================================================
 ``ehn_sm``          Parameter checks; the collector, the timeout unit and the controls.
-``ehn_sm_flt``      Fault collector: HN_FLT_STATUS, first-error log, overflow, ``irq_fault``,
-                    ``fault_n``, automatic isolation requests.
+``ehn_sm_flt``      Fault collector: HN_FLT_STATUS, counts, first-error log, overflow and
+                    lost flags, ``irq_fault``, ``fault_n``, automatic isolation requests.
 ``ehn_sm_tmo``      Timeout unit: three time bases, per-entry age bits, the registered pick and
                     the timeout report.
-``ehn_sm_ctl``      HN_ERRINJ one-shot control and HN_ISO.
-``ehn_sm_src``      Record stage in ``ehn_top``: the units' fault events reduced to one record
-                    per source (port, entry, line), registered.
+``ehn_sm_ctl``      HN_ERRINJ one-shot control and HN_ISO (set and release).
+``ehn_sm_src``      Record stage in ``ehn_top``: per source the first record (port, entry,
+                    way, line), the number of events and the ports named, registered.
 ==================  ===========================================================================
 
 Signal prefixes: ``sm_`` (``ehn_sm``), ``fc_`` (collector), ``to_`` (timeout unit), ``ct_``
@@ -38,55 +38,80 @@ HN_TMO_REQ, HN_TMO_SNP, HN_TMO_MEM.
 Fault sources and classes
 -------------------------
 
-Every fault event names one source (the bit positions of HN_FLT_EN, HN_FLT_STATUS and
-HN_FLT_FATAL). Each source has a base class; a source whose HN_FLT_FATAL bit is set is of class
-FATAL instead (HN_FLT_FATAL can raise every source, SF_CORR included, for a safety concept that
-treats any directory error as fatal). Reset value of HN_FLT_FATAL: SF_UNCORR and DIR_STATE.
+Every fault event names one source (the bit positions of HN_FLT_EN, HN_FLT_STATUS,
+HN_FLT_FATAL, HN_FLT_OVF.LOST and the counts of HN_FLT_CNTn; ``FLT_N`` = 12 sources, the
+register vectors are 16 bits and bits 12 to 15 read 0). Each source has a base class; a source
+whose HN_FLT_FATAL bit is set is of class FATAL instead (HN_FLT_FATAL can raise every source,
+SF_CORR included, for a safety concept that treats any directory error as fatal). Reset value
+of HN_FLT_FATAL: SF_UNCORR, DIR_STATE and DIR_TAG (0xA08).
 
-==  ===========  ======  ==================================  ======  =====  =======
-#   Source       Base    Raised by                           PORT    TRK    ADDR
-==  ===========  ======  ==================================  ======  =====  =======
-0   CCP_PARITY   UNCORR  REQ, DAT or RSP parity error at      yes     --     --
+==  ===========  ======  ==================================  ====  ===  ===  ====  =====
+#   Source       Base    Raised by                           PORT  TRK  WAY  ADDR  ISO
+==  ===========  ======  ==================================  ====  ===  ===  ====  =====
+0   CCP_PARITY   UNCORR  REQ, DAT or RSP parity error at     yes   --   --   --    yes
                          the ingress (message dropped)
-1   CCP_ILLEGAL  UNCORR  illegal opcode or ID, a COMP_ACK     yes     some   some
+1   CCP_ILLEGAL  UNCORR  illegal opcode or ID, a COMP_ACK    yes   some --   some  yes
                          from the wrong port, a message
                          illegal for the line's state, a
                          late answer after a timeout
-2   SF_CORR      CORR    snoop-filter single-bit error,       --      --     --
+2   SF_CORR      CORR    snoop-filter single-bit error,      --    --   --   --    --
                          corrected
-3   SF_UNCORR    UNCORR  snoop-filter double-bit error        yes     yes    yes
-4   REQ_TMO      UNCORR  request timeout (below)              yes     yes    yes
-5   SNP_TMO      UNCORR  snoop timeout (below)                yes     yes    yes
-6   MEM_TMO      UNCORR  memory timeout (below)               yes     yes    yes
-7   MEM_RESP     UNCORR  SLVERR or DECERR on R or B, a        --      yes    yes
+3   SF_UNCORR    UNCORR  snoop-filter double-bit error       yes   yes  --   yes   --
+4   REQ_TMO      UNCORR  request timeout (below)             yes   yes  --   yes   --
+5   SNP_TMO      UNCORR  snoop timeout (below)               yes   yes  --   yes   yes
+6   MEM_TMO      UNCORR  memory timeout (below)              yes   yes  --   yes   --
+7   MEM_RESP     UNCORR  SLVERR or DECERR on R or B, a       --    yes  --   yes   --
                          stray RID or BID, the late R or B
                          after a memory timeout
-8   IOP_PROTO    UNCORR  I/O-port request the bridge cannot   yes     --     --
+8   IOP_PROTO    UNCORR  I/O-port request the bridge cannot  yes   --   --   --    --
                          serve
-9   DIR_STATE    UNCORR  a directory way whose fields         --      yes    yes
+9   DIR_STATE    UNCORR  a directory way whose fields        --    yes  --   yes   --
                          contradict its state (below)
-==  ===========  ======  ==================================  ======  =====  =======
+10  CCP_TMO      UNCORR  a coherent-port ingress head,       yes   --   --   --    yes
+                         write-data slot or credit held
+                         past its bound (retired with an
+                         error answer, or reclaimed)
+11  DIR_TAG      UNCORR  a snoop-filter way whose tag is     --    --   yes  yes   --
+                         lost (its set fenced with RSPH_ERR
+                         until software scrubs it)
+==  ===========  ======  ==================================  ====  ===  ===  ====  =====
 
-PORT, TRK and ADDR say which log fields the source supplies; a field a source does not supply
-is logged as zero. PORT is the requester (SRC_W = 5 bits: bit 4 clear for coherent port [3:0],
-set for I/O port [2:0]); for SNP_TMO it is the silent snoop target, for SF_UNCORR the
-requester of the lookup. ADDR is the line address (bits [5:0] zero).
+PORT, TRK, WAY and ADDR say which log fields the source supplies; a field a source does not
+supply is logged as zero. PORT is the requester (SRC_W = 5 bits: bit 4 clear for coherent port
+[3:0], set for I/O port [2:0]); for SNP_TMO it is the silent snoop target, for CCP_TMO the port
+whose head, slot or credit was held, for SF_UNCORR the requester of the lookup. ADDR is the
+line address (bits [5:0] zero); for DIR_TAG it is the line when the snoop filter knows it, and
+otherwise the set index alone in the line-address bits with HN_FLT_LOG0.ASET = 1. ISO marks
+the sources whose coherent port names the faulty client (automatic isolation, Fault
+collector); the others name the requester of a request that failed elsewhere.
 
 The records are built by ``ehn_sm_src`` (in ``ehn_top``, between the units and ``ehn_sm``),
-one register stage after the units' events; of several events of one source in one cycle the
-first of the order below is logged and the others only keep the status bit set (no HN_FLT_OVF
-for them, see Fault collector):
+one register stage after the units' events. Per source and cycle the record stage gives the
+collector:
 
-- CCP_PARITY: the ingress's REQ and DAT and the RSP intake's per-port parity events; PORT = the
-  lowest port with an event in that cycle.
+- one record {PORT, TRK, LOC (= {ASET, WAY}), line}: the first event in the order below;
+- the number of events of the cycle, ``flt_num`` (5 bits), counted as below; more than one
+  means the others are not logged (they set HN_FLT_OVF.LOST, Fault collector);
+- for the ISO sources, the set of coherent ports named in the cycle, ``flt_ports``
+  [N_CCP], so that every port's event reaches automatic isolation.
+
+Events and records per source:
+
+- CCP_PARITY: the ingress's REQ and DAT and the RSP intake's per-port parity events. Record:
+  PORT = the lowest port with an event. Number: the ports with an event; a port with errors on
+  two or three links in one cycle counts once and also sets LOST. Ports: every port with an
+  event.
 - CCP_ILLEGAL, in this order: the protocol engine's illegal row (PORT = the requester, TRK,
   ADDR); the snoop unit's unexpected or late answer (PORT = the answering port, TRK = the entry
   the answer named, ADDR zero); then, lowest port first, the ingress's illegal REQ or DAT, the
   RSP intake's illegal answer, a COMP_ACK naming another port's entry (tracker) and a stray
-  forwarded line (direct transfer), PORT only.
+  forwarded line (direct transfer), PORT only. Number: one for the engine's record, one for the
+  snoop unit's, and one per port with any of the per-port events (more than one event of a
+  port in the cycle counts 1 and sets LOST). Ports: the engine's requester when it is a
+  coherent port, the snoop unit's port, and every port with a per-port event.
 - SF_CORR and SF_UNCORR: the snoop filter's event, with the lookup's requester, entry and line
-  when it comes with a lookup result; zero fields for a background-scrub report. The protocol
-  engine's ``act_uncorr`` is the same lookup one cycle later and is not counted again.
+  when it comes with a lookup result; zero fields for a background-scrub report. Number 1. The
+  protocol engine's ``act_uncorr`` is the same lookup one cycle later and is not counted again.
 - MEM_RESP: the memory interface's per-port events, lowest memory port first, an R event before
   a B event: an R beat with SLVERR or DECERR gives TRK = its RID (the tracker entry) and ADDR =
   that entry's line (``ent_line_i`` of ``ehn_sm_src``, the tracker's entry records); a stray RID
@@ -94,9 +119,13 @@ for them, see Fault collector):
   (the AWID is a write-back buffer index, not an entry). Last, the tracker's late-completion
   event (``trk_late_mem_i`` [TRK_DEPTH] of ``ehn_sm_src``: a read or write done of an entry
   whose memory timeout was reported): the lowest such entry, TRK = the entry, ADDR = its line.
+  Number: one per memory port with an R event, one per memory port with a B event, and one
+  for the late completions, two when there are two or more in the cycle (the count then
+  undercounts; LOST is set).
 - IOP_PROTO: ``iop_proto_i`` [N_IOP] of ``ehn_sm_src``, the I/O bridge's per-port fault events
   (a burst the bridge cannot serve, an exclusive access); PORT = the lowest I/O port with an
   event, {1, port} (SRC_IO_B set); the bridge gives no address with its event, so ADDR is zero.
+  Number: the I/O ports with an event.
 - DIR_STATE: the snoop filter's registered lookup result (``dir_*_i`` of ``ehn_sm_src``): a hit
   without an uncorrectable error whose state has an owner (DIR_EM, DIR_O, DIR_F, DIR_BE and
   code 7) and whose owner field names no coherent port (owner >= N_CCP; with N_CCP = 16 every
@@ -104,10 +133,18 @@ for them, see Fault collector):
   (``doc/protocol.rst``, Directory states) and a flipped bit of a way is caught by its code word
   first (SF_CORR, SF_UNCORR), so the owner field is what a way that decodes can still get
   wrong. TRK = the lookup's entry, ADDR = its line. A state the mode has none of (DIR_O
-  outside MOESI, DIR_F outside MESIF) is not checked (Known weaknesses).
-- REQ_TMO, SNP_TMO, MEM_TMO: the timeout unit, with all fields.
-- ``FLT_PORT_OK`` (parameter of ``ehn_sm``): the sources whose records carry a valid port. In
-  ``ehn_top``: CCP_PARITY and CCP_ILLEGAL (the timeout sources always do).
+  outside MOESI, DIR_F outside MESIF) is not checked (Known weaknesses). Number 1.
+- CCP_TMO: ``ing_tmo_i`` [N_CCP] of ``ehn_sm_src``, the ingress's per-port pulse
+  (``ing_flt_tmo_o``); PORT = the lowest port. Number: the ports with a pulse. Ports: every
+  port with a pulse.
+- DIR_TAG: the snoop filter's directory-fault record ``dir_tag_*_i`` of ``ehn_sm_src``: valid,
+  way (WAY, 4 bits), the line and whether the line is known (``dir_tag_line_ok_i``; when not,
+  the line input carries the set index in its low bits and ASET is logged 1). Number 1.
+- REQ_TMO, SNP_TMO, MEM_TMO: the timeout unit, one record per cycle with all fields, number 1;
+  for SNP_TMO the silent target's port is also its port set.
+
+In ``ehn_top`` of this revision the CCP_TMO and DIR_TAG inputs of ``ehn_sm_src`` are tied
+inactive: the ingress and the snoop filter raise them once built.
 
 Ports
 -----
@@ -119,31 +156,42 @@ Signal                       Dir     Meaning
 ===========================  ======  =============================================================
 ``clk``, ``rst_n``           in      core clock and reset
 **Fault events**
-``flt_valid_i``              in      [10] one pulse per source and cycle (registered in the unit
-                                     that raises it)
-``flt_port_i``               in      [10 x SRC_W] port of each source's event
-``flt_trk_i``                in      [10 x TRK_W] tracker entry of each source's event
-``flt_line_i``               in      [10 x LINE_W] line address of each source's event
+``flt_valid_i``              in      [FLT_N] one pulse per source and cycle (registered in
+                                     the record stage)
+``flt_port_i``               in      [FLT_N x SRC_W] port of each source's record
+``flt_trk_i``                in      [FLT_N x TRK_W] tracker entry of each source's record
+``flt_loc_i``                in      [FLT_N x FLT_LOC_W] {ASET, WAY} of each source's record
+``flt_line_i``               in      [FLT_N x LINE_W] line address of each source's record
+``flt_num_i``                in      [FLT_N x FLT_NUM_W] events of the source in the cycle (5
+                                     bits, at least 1 with its valid)
+``flt_ports_i``              in      [FLT_N x N_CCP] coherent ports named as faulty clients by
+                                     the source's events of the cycle (ISO sources)
 **Configuration** (from the register block)
 ``cfg_flt_en_i``             in      HN_FLT_EN
 ``cfg_flt_fatal_i``          in      HN_FLT_FATAL
 ``cfg_iso_auto_i``           in      HN_CTRL.ISO_AUTO
 ``cfg_tmo_req_i`` .. mem     in      HN_TMO_REQ, HN_TMO_SNP, HN_TMO_MEM (32 bits each)
 **Register writes** (from the register block; one-cycle pulses, values already byte-masked)
-``rg_status_clr_i``          in      [10] HN_FLT_STATUS bits to clear (write of 1)
+``rg_status_clr_i``          in      [FLT_N] HN_FLT_STATUS bits to clear (write of 1); also
+                                     clears the source's count
 ``rg_ovf_clr_i``             in      HN_FLT_OVF.OVF written with 1
+``rg_lost_clr_i``            in      [FLT_N] HN_FLT_OVF.LOST bits written with 1
 ``rg_log_clr_i``             in      HN_FLT_OVF.CLR_LOG written with 1
 ``rg_errinj_wr_i``           in      HN_ERRINJ written; new SEL and PORT in ``rg_errinj_sel_i``
                                      (4) and ``rg_errinj_port_i`` (4)
-``rg_iso_wr_i``              in      HN_ISO written; new value in ``rg_iso_data_i`` [N_CCP]
+``rg_iso_set_i``             in      [N_CCP] HN_ISO bits written with 1
+``rg_iso_clr_i``             in      [N_CCP] HN_ISO_CLR bits written with 1 (the register block
+                                     has already refused a write during the sweep)
 **Register views** (to the register block's read mux)
-``sm_status_o``              out     [10] HN_FLT_STATUS
+``sm_status_o``              out     [FLT_N] HN_FLT_STATUS
 ``sm_log0_o`` .. ``log2_o``  out     HN_FLT_LOG0, HN_FLT_LOG1, HN_FLT_LOG2 (32 bits each, as read)
 ``sm_ovf_o``                 out     HN_FLT_OVF.OVF
+``sm_lost_o``                out     [FLT_N] HN_FLT_OVF.LOST
+``sm_cnt_o``                 out     [FLT_N x FLT_CNT_W] the counts of HN_FLT_CNTn
 ``sm_errinj_sel_o``,         out     HN_ERRINJ.SEL and PORT
 ``sm_errinj_port_o``
 ``sm_iso_o``                 out     [N_CCP] HN_ISO.PORTS, also the isolation output to the
-                                     ingress and snoop unit (not connected this round)
+                                     ingress, the snoop unit, the tracker and direct transfer
 **Fault outputs**
 ``irq_fault_o``              out     high while any HN_FLT_STATUS bit is set (registered)
 ``fault_n_o``                out     low while a bit set in both HN_FLT_STATUS and HN_FLT_FATAL is
@@ -195,24 +243,33 @@ In each cycle ``fc_hit`` = ``flt_valid_i`` AND HN_FLT_EN.
 
 - HN_FLT_STATUS: bit k is set in the cycle after ``fc_hit[k]``; a write of 1 clears it; when a
   set and a clear meet in one cycle the set wins.
+- Counts (HN_FLT_CNTn, 8 bits per source): count k adds ``flt_num[k]`` in the cycle after
+  ``fc_hit[k]`` and stops at 255; the write of 1 that clears status bit k also clears count k
+  (in a cycle with both, the count becomes that cycle's ``flt_num[k]``). The count is the trace
+  of every event of a cycle that the log does not hold.
 - First-error log: when HN_FLT_LOG0.VALID is clear (or cleared by CLR_LOG in this cycle) and
-  ``fc_hit`` is not zero, the lowest-numbered source of ``fc_hit`` is logged: CLASS (FATAL if
-  its HN_FLT_FATAL bit is set, otherwise its base class), SRC, PORT, TRK, ADDR, VALID = 1. The
-  log does not change again until software writes HN_FLT_OVF.CLR_LOG = 1.
-- Overflow: HN_FLT_OVF.OVF is set by a cycle in which ``fc_hit`` is not zero while the log
-  already holds a fault, or in which more than one source hits while it does not (the others
-  are not logged); a write of 1 clears it, set wins.
+  ``fc_hit`` is not zero, the record of the lowest-numbered source of ``fc_hit`` is logged:
+  CLASS (FATAL if its HN_FLT_FATAL bit is set, otherwise its base class), SRC, PORT, TRK, WAY,
+  ASET, ADDR, VALID = 1. The log does not change again until software writes
+  HN_FLT_OVF.CLR_LOG = 1.
+- Lost events: HN_FLT_OVF.LOST bit k is set in the cycle after ``fc_hit[k]`` when any event of
+  source k in that cycle is not logged: the log was full, or another source was logged, or
+  ``flt_num[k]`` > 1 (the record stage kept only the first). HN_FLT_OVF.OVF is set with any
+  LOST bit. Both are write 1 to clear; a set in the cycle of the clear wins.
 - ``irq_fault_o`` = OR of HN_FLT_STATUS, ``fault_n_o`` = NOR of HN_FLT_STATUS AND
   HN_FLT_FATAL, both registered from the status register.
-- Automatic isolation: with HN_CTRL.ISO_AUTO = 1, a hit of CCP_PARITY, CCP_ILLEGAL or SNP_TMO
-  (the sources whose port names the faulty client; the others name the requester of a request
-  that failed elsewhere) whose HN_FLT_FATAL bit is set and whose PORT is a coherent port p
-  (bit 4 clear) sets HN_ISO bit p in the next cycle, provided that source's records carry a
-  valid port (``FLT_PORT_OK``), so that a zero field never isolates port 0.
+- Automatic isolation: with HN_CTRL.ISO_AUTO = 1, every coherent port in ``flt_ports[k]`` of a
+  hit of an ISO source k (CCP_PARITY, CCP_ILLEGAL, SNP_TMO, CCP_TMO) whose HN_FLT_FATAL bit is
+  set has its HN_ISO bit set in the next cycle. So fatal parity errors on two ports in one
+  cycle isolate both, whichever the log holds. A field that is zero because a unit gave no
+  port never names port 0: only the port sets count.
 
-A single source may carry one event per cycle; a unit that can raise several in one cycle (for
-example the per-port vectors of the ingress) is reduced to one record (lowest port) before the
-collector, and the HN_FLT_OVF bit is not set for those merged events.
+There is no fault queue: the log holds one record, and what is not logged is counted per
+source (HN_FLT_CNTn) and flagged per source (HN_FLT_OVF.LOST). Reading and re-arming the log
+without losing the trace of a fault: read HN_FLT_LOG0-2, write HN_FLT_OVF.CLR_LOG alone, then
+read HN_FLT_OVF and write back the value read (``ehn_fault_log_take`` of ``sw/ehn_drv.c``): a
+fault after the CLR_LOG write is logged anew, one between the log read and the CLR_LOG write
+sets OVF and LOST before OVF is read, and only the bits seen are cleared.
 
 Timeouts
 --------
@@ -220,26 +277,28 @@ Timeouts
 Each tracker entry has three timers: request (``tmo_req_start_i`` to ``tmo_req_stop_i``), snoop
 and memory. A timer counts in steps of a time base shared by all entries, one per kind:
 
-- Time base of kind k: step P_k = ceil(HN_TMO_k / 4) cycles (a shift and an add, no divide), a
+- Time base of kind k: step P_k = ceil(HN_TMO_k / 8) cycles (a shift and an add, no divide), a
   down-counter that ticks once every P_k cycles. HN_TMO_k = 0 stops the time base: no timer of
   that kind advances or fires. A change of HN_TMO_k (seen in core cycle w) restarts the time
   base: the step register takes the new P_k at the end of w, the count restarts from it at the
   end of w+1, and the next tick comes in w+1+P_k; so for a timer started after w the detection
   bound below holds with the new value. Timers already running keep their age and count the
   remaining ticks at the new step (their bound is then between the two values' bounds).
-- Per entry and kind, 3 age bits: 0 idle; a start event sets 1; every tick advances 1 to 6; at
-  6 the timer is due; a due timer that is picked goes to 7 (fired) and stays there until its
-  stop event. A stop event sets 0 in every state; a start in the same cycle as a stop wins.
-  A restart (snoop and memory kinds, from direct transfer) sets 1 in states 1 to 7 and keeps
-  0; a stop in the same cycle wins over it.
-- Detection bound: a timer is due (age 6 in its register) in the cycle after its fifth tick.
+- Per entry and kind, 4 age bits (``TMO_AGE_W``): 0 idle; a start event sets 1; every tick
+  advances 1 to 10; at 10 (``TMO_AGE_DUE``, nine ticks after the start) the timer is due; a due
+  timer that is picked goes to 11 (``TMO_AGE_FIRED``) and stays there until its stop event. A
+  stop event sets 0 in every state; a start in the same cycle as a stop wins. A restart (snoop
+  and memory kinds, from direct transfer) sets 1 in states 1 to 11 and keeps 0; a stop in the
+  same cycle wins over it.
+- Detection bound: a timer is due (age 10 in its register) in the cycle after its ninth tick.
   Counted from the cycle of the start event, that is between HN_TMO_k + 2 and
-  HN_TMO_k + P_k + 4 cycles (the first tick comes 1 to P_k cycles after the start, then four
-  steps of P_k, one cycle for the register, and HN_TMO_k <= 4 P_k <= HN_TMO_k + 3). For the
-  requirements' HN_TMO_SNP = 4096: P = 1024, due 4098 to 5121 cycles after the snoops were
-  issued. A start in a cycle with a tick does not count that tick.
-- Due at once: while ``tmo_snp_now_i[k]`` is high, an armed snoop timer of entry k (age 1 to 5)
-  goes to 6 (due) in the next cycle, whatever HN_TMO_SNP holds (0 included). The snoop unit
+  HN_TMO_k + P_k + 8 cycles (the first tick comes 1 to P_k cycles after the start, then eight
+  steps of P_k, one cycle for the register, and HN_TMO_k <= 8 P_k <= HN_TMO_k + 7): never
+  early, and late by at most one eighth of HN_TMO_k plus 9 cycles. For the requirements'
+  HN_TMO_SNP = 4096: P = 512, due 4098 to 4609 cycles after the snoops were issued. A start in
+  a cycle with a tick does not count that tick.
+- Due at once: while ``tmo_snp_now_i[k]`` is high, an armed snoop timer of entry k (age 1 to 9)
+  goes to 10 (due) in the next cycle, whatever HN_TMO_SNP holds (0 included). The snoop unit
   raises it for an entry that waits for a forward answer from an isolated port (Port
   isolation), so that the entry gets the snoop timeout's error completion without waiting.
 - Report latency: a due timer is picked into the kind's one-hot register in the next cycle
@@ -247,9 +306,13 @@ and memory. A timer counts in steps of a time base shared by all entries, one pe
   tracker and the collector's REQ_TMO / SNP_TMO / MEM_TMO event); HN_FLT_STATUS and the log
   follow one cycle later and ``irq_fault_o`` / ``fault_n_o`` one more. Due timer in cycle t:
   report in t+2, status and log in t+3, ``irq_fault_o`` and ``fault_n_o`` in t+4, when no other
-  timer is waiting (each kind picks one entry per cycle, the report stage takes one kind per
-  cycle in the order SNP, MEM, REQ, so in the worst case every entry of every kind is due at
-  once and the last is reported 3 x TRK_DEPTH cycles late).
+  timer is waiting.
+- Report order by age: each kind picks one entry per cycle; the report stage takes one kind per
+  cycle, the kind whose pick register was loaded first (a 3-bit order of the three pick
+  registers: a kind whose register takes a new pick becomes the youngest; picks loaded in the
+  same cycle go SNP, MEM, REQ). So no kind waits behind a stream of another kind's reports: a
+  pick waits at most two reports. In the worst case every entry of every kind is due at once
+  and the last is reported 3 x TRK_DEPTH cycles late.
 - The pick: ``ehn_first_one`` over the kind's due vector (a log-depth prefix OR) feeds only the
   one-hot register; the report stage selects the entry's record by AND-OR with that register.
   No priority chain over the entries feeds other logic in the same cycle.
@@ -353,19 +416,47 @@ cycle after the injection is applied; a write in that cycle wins.
   ``inj_ccp_done_i[PORT]`` pulses in the cycle after its REQ handshake, so SEL reads NONE from
   the cycle after that. A request of an isolated port is fenced and does not take the
   injection.
-- TMO: the request timer's next pick takes the lowest armed entry (age 1 to 6) as if its
+- TMO: the request timer's next pick takes the lowest armed entry (age 1 to 9) as if its
   request timeout had expired; applied in the cycle of that pick (REQ_TMO with that entry's
   port, entry and address follows). With no entry allocated the injection stays armed.
 
-Port isolation (HN_ISO)
------------------------
+Driver self-tests (``sw/ehn_drv.c``): each injection self-test says what traffic it needs and
+which class it raises, and none of them pulls ``fault_n`` low:
 
-Bit p set: coherent port p is isolated. Set by a software write, or by the collector's
-automatic isolation (above); a software write sets the whole field, and an automatic set in
-the same cycle is added to it. Cleared only by software; the port is left isolated until its
-client has been reset, then software clears the bit. Bits p >= N_CCP read as zero. What
-isolation does (``sm_iso_o``, a level, acted on from the cycle after the HN_ISO write or the
-automatic set):
+=============  ==================================  ===========  ============================
+Self-test      Traffic it needs                    Source       Class logged
+=============  ==================================  ===========  ============================
+SF_SGL         any snoop-filter lookup (a request  SF_CORR      CORR
+               on any port)
+SF_DBL         any snoop-filter lookup             SF_UNCORR    UNCORR (its HN_FLT_FATAL bit
+                                                                is cleared for the test)
+CCP_PAR        a request on the chosen port        CCP_PARITY   UNCORR (HN_FLT_FATAL bit
+                                                                cleared for the test)
+TMO            an allocated tracker entry (a       REQ_TMO      UNCORR (HN_FLT_FATAL bit
+               request in flight)                               cleared for the test)
+=============  ==================================  ===========  ============================
+
+For each one the driver saves HN_FLT_FATAL and HN_FLT_EN, clears the source's HN_FLT_FATAL bit
+and sets its HN_FLT_EN bit, clears the source's status, re-arms the log, injects, polls until
+the injection is applied, checks the status bit and the logged source and class, clears the
+status bit it raised and restores HN_FLT_FATAL and HN_FLT_EN as they were (the fatal bit is
+restored only after the status bit is clear, so ``fault_n`` stays high). A fault of the same
+source from real traffic during the test is then logged with class UNCORR, not FATAL, and does
+not pull ``fault_n``; software that cannot accept that window does not run the self-test in
+service. Automatic isolation does not act on the test's fault either (its source is not fatal
+during the test).
+
+Port isolation (HN_ISO, HN_ISO_CLR)
+-----------------------------------
+
+Bit p set: coherent port p is isolated. Set by a software write of 1 to HN_ISO bit p (a write
+of 0 changes nothing), or by the collector's automatic isolation (above). Released only by a
+software write of 1 to HN_ISO_CLR bit p; the register block refuses that write with PSLVERR
+(nothing changes) while the snoop filter's isolation sweep runs (HN_ISO_SWEEP.BUSY,
+``st_sweep_busy_i`` of the register block), and an automatic isolation of the port in the
+cycle of the release wins. So software can never undo a hardware isolation by writing HN_ISO,
+whatever it read before. Bits p >= N_CCP read as zero and ignore writes. What isolation does
+(``sm_iso_o``, a level, acted on from the cycle after the HN_ISO write or the automatic set):
 
 - Ingress: every REQ taken on the port is answered RSPH_ERR at the queue head (its data, if
   any, discarded by txnid) and raises no fault event; requests taken before stay as they are.
@@ -394,14 +485,17 @@ automatic set):
   the entries and the lines they hold are freed. A client that takes its RSP link gets every
   RSPH_ERR.
 - The lines it owned, poisoned in memory: the snoop filter's isolation sweep
-  (``doc/units/snoop_filter.rst``), where built; without it a later request for such a line
-  forwards to the isolated owner and meets the snoop timeout at once (above), which writes the
-  line to memory poisoned.
+  (``doc/units/snoop_filter.rst``), which reports its progress as ``sf_iso_busy_o`` (HN_STATUS
+  .SWEEP_BUSY, HN_ISO_SWEEP.BUSY) and ``sf_iso_left_o`` (HN_ISO_SWEEP.SETS_LEFT); its bound
+  under load is that page's. Until the snoop filter drives them (tied 0 in ``ehn_top`` of this
+  revision) BUSY reads 0 and a release is never refused.
 - Leaving isolation: software resets the client (its caches are empty after the reset and it
-  holds no line), waits until HN_STATUS.IDLE, then writes the port's HN_ISO bit 0; the port's
-  requests are admitted again from the cycle after the write. A snoop left queued for the port
-  from before the isolation is still offered on its SNP link; the reset client answers it
-  without data (an answer the home then ignores or reports CCP_ILLEGAL, Known weaknesses).
+  holds no line), waits until HN_ISO_SWEEP.BUSY is 0 and HN_STATUS.IDLE is 1, then writes 1 to
+  the port's HN_ISO_CLR bit (``ehn_isolate_leave``); the port's requests are admitted again
+  from the cycle after the write. A write refused because a new sweep started in between is
+  retried after the sweep. A snoop left queued for the port from before the isolation is still
+  offered on its SNP link; the reset client answers it without data (an answer the home then
+  ignores or reports CCP_ILLEGAL, Known weaknesses).
 
 Latency
 -------
@@ -426,18 +520,19 @@ Ordering and Stalls
 Storage
 -------
 
-Per configuration: 3 x 3 x TRK_DEPTH age bits (1152 in soc-cluster, 144 in edge-pair), three
-32-bit time-base counters, three TRK_DEPTH-bit pick registers, the report register, the log
-(about 80 bits), status, overflow, HN_ERRINJ and HN_ISO.
+Per configuration: 3 x 4 x TRK_DEPTH age bits (1536 in soc-cluster, 192 in edge-pair), three
+30-bit time-base counters and steps, three TRK_DEPTH-bit pick registers and their 3-bit age
+order, the report register, the log (about 85 bits), status, 12 x 8 count bits, 12 lost bits,
+overflow, HN_ERRINJ and HN_ISO.
 
 Known weaknesses
 ----------------
 
 - MEM_RESP has one class: a BRESP error that the memory interface's retry then recovers is
   logged as UNCORR like a lost write.
-- The poisoning of an isolated port's lines is the snoop filter's isolation sweep; where it
-  is not built, the lines are poisoned only when a later request forwards to the isolated
-  owner (Port isolation).
+- The poisoning of an isolated port's lines is the snoop filter's isolation sweep, whose status
+  inputs are tied 0 in ``ehn_top`` of this revision (Port isolation): until the snoop filter
+  drives them a release is not held back by the sweep.
 - A restarted snoop timer (a committed forwarded line) fires one period later if another
   answer of the entry (an Inv-Ack) is still missing; the requester then has its DATA and also
   gets RSPH_ERR. This is a second fault (a silent sharer), reported SNP_TMO with the sharer's
@@ -456,8 +551,11 @@ Known weaknesses
   index, which by then may belong to a new transaction that also snoops that port (the hid has
   no generation tag). A port that has timed out should be isolated (HN_CTRL.ISO_AUTO with
   SNP_TMO in HN_FLT_FATAL) and reset before it is trusted again.
-- Several units' events of one source in one cycle give one record (the first in the order of
-  Fault sources); the others set no HN_FLT_OVF.
+- Counting granularity: a port with two events of one source in one cycle (errors on two of
+  its links, or two kinds of illegal message) counts once; two or more late memory completions
+  in one cycle count two. LOST is set in both cases, so the loss is flagged, not hidden.
+- Only one record is kept (no fault queue): the records of events that are not logged are
+  gone; what remains of them is their source's count, LOST bit and status bit.
 
 Verification
 ------------

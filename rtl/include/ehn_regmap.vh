@@ -18,6 +18,7 @@ localparam [REG_ADDR_W-1:0] HN_CFG_INFO1  = 12'h008;
 localparam [REG_ADDR_W-1:0] HN_CTRL       = 12'h010;
 localparam [REG_ADDR_W-1:0] HN_MODE       = 12'h014;
 localparam [REG_ADDR_W-1:0] HN_STATUS     = 12'h018;
+localparam [REG_ADDR_W-1:0] HN_CRD_STATUS = 12'h01C;
 // Timeouts, in core clock cycles; 0 disables the timer
 localparam [REG_ADDR_W-1:0] HN_TMO_SNP    = 12'h020;
 localparam [REG_ADDR_W-1:0] HN_TMO_REQ    = 12'h024;
@@ -31,12 +32,16 @@ localparam [REG_ADDR_W-1:0] HN_FLT_LOG1   = 12'h044;
 localparam [REG_ADDR_W-1:0] HN_FLT_LOG2   = 12'h048;
 localparam [REG_ADDR_W-1:0] HN_FLT_OVF    = 12'h04C;
 localparam [REG_ADDR_W-1:0] HN_ERRINJ     = 12'h050;
-localparam [REG_ADDR_W-1:0] HN_ISO        = 12'h060;
+localparam [REG_ADDR_W-1:0] HN_ISO        = 12'h060;  // write 1 to set
+localparam [REG_ADDR_W-1:0] HN_ISO_CLR    = 12'h064;  // write 1 to release
+localparam [REG_ADDR_W-1:0] HN_ISO_SWEEP  = 12'h068;
+// Per fault-source group n (sources 4n to 4n + 3): HN_FLT_CNT0 + 4*n, n < 4
+localparam [REG_ADDR_W-1:0] HN_FLT_CNT0   = 12'h070;
 // Per coherent port n: HN_PORTCFG0 + 4*n, n < N_CCP
 localparam [REG_ADDR_W-1:0] HN_PORTCFG0   = 12'h100;
 
 // Identification value: "EH" and the register-map revision
-localparam [REG_DATA_W-1:0] HN_ID_VALUE   = 32'h4548_0100;
+localparam [REG_DATA_W-1:0] HN_ID_VALUE   = 32'h4548_0200;
 
 // HN_CTRL fields
 localparam HN_CTRL_EN_B       = 0;
@@ -44,7 +49,12 @@ localparam HN_CTRL_ISO_AUTO_B = 1;   // a fatal fault of coherent port n sets HN
 // HN_MODE fields
 localparam HN_MODE_PROTO_LSB = 0;   // [1:0] PROTO_MESI, PROTO_MOESI, PROTO_MESIF
 // HN_STATUS fields
-localparam HN_STATUS_IDLE_B  = 0;   // no tracker entry in use
+localparam HN_STATUS_IDLE_B       = 0;  // every unit idle and no isolation sweep running
+localparam HN_STATUS_UNITS_LSB    = 1;  // [7:1] TRK, ING, SNP, DTX, MEM, IOB, ATOM idle
+localparam HN_STATUS_UNITS_W      = 7;
+localparam HN_STATUS_SWEEP_BUSY_B = 8;
+// HN_CRD_STATUS / HN_ISO / HN_ISO_CLR / HN_FLT_EN, STATUS, FATAL: one bit per port or source
+localparam REG_VEC_W              = 16;
 // HN_PORTCFGn fields
 localparam HN_PORTCFG_CLASS_B     = 0;   // CLASS_MESI or CLASS_RC
 localparam HN_PORTCFG_WEIGHT_LSB  = 4;   // [7:4] arbitration weight, 0 behaves as 1
@@ -59,11 +69,20 @@ localparam HN_FLT_LOG0_CLASS_LSB = 0;
 localparam HN_FLT_LOG0_SRC_LSB   = 4;
 localparam HN_FLT_LOG0_PORT_LSB  = 8;    // [12:8] requester, SRC_W bits
 localparam HN_FLT_LOG0_TRK_LSB   = 16;   // [22:16] tracker entry
+localparam HN_FLT_LOG0_WAY_LSB   = 24;   // [27:24] snoop-filter way
+localparam FLT_WAY_W             = 4;
+localparam HN_FLT_LOG0_ASET_B    = 30;   // ADDR names only the set
 localparam HN_FLT_LOG0_VALID_B   = 31;
+// Locator of a record beside port, entry and line: {ASET, WAY}
+localparam FLT_LOC_W             = FLT_WAY_W + 1;
 localparam HN_FLT_LOG2_ADDR_W    = 20;   // address bits [51:32]
 // HN_FLT_OVF fields
 localparam HN_FLT_OVF_OVF_B      = 0;
 localparam HN_FLT_OVF_CLR_LOG_B  = 1;
+localparam HN_FLT_OVF_LOST_LSB   = 16;   // [31:16] per source: a fault not logged
+// HN_FLT_CNTn: four 8-bit counts per register
+localparam FLT_CNT_W             = 8;
+localparam FLT_CNT_REGS          = 4;
 // HN_ERRINJ fields
 localparam HN_ERRINJ_SEL_LSB     = 0;
 localparam HN_ERRINJ_PORT_LSB    = 8;
@@ -77,11 +96,17 @@ localparam [ERRINJ_SEL_W-1:0] ERRINJ_CCP_PAR = 4'd3;
 localparam [ERRINJ_SEL_W-1:0] ERRINJ_TMO     = 4'd4;
 // HN_ISO fields
 localparam HN_ISO_PORTS_W    = 16;
+// HN_ISO_SWEEP fields
+localparam HN_ISO_SWEEP_BUSY_B    = 0;
+localparam HN_ISO_SWEEP_LEFT_LSB  = 16;  // [28:16] sets left to sweep
+localparam SWEEP_LEFT_W           = 13;
 
 // Reset values
 localparam [REG_DATA_W-1:0] HN_TMO_SNP_RST = 32'd4096;
 localparam [REG_DATA_W-1:0] HN_TMO_REQ_RST = 32'd65536;
 localparam [REG_DATA_W-1:0] HN_TMO_MEM_RST = 32'd4096;
 localparam [PORT_WEIGHT_W-1:0] PORT_WEIGHT_RST = 4'd1;
+// HN_FLT_FATAL: SF_UNCORR, DIR_STATE and DIR_TAG
+localparam [REG_VEC_W-1:0] HN_FLT_FATAL_RST = 16'h0A08;
 
 /* verilator lint_on UNUSEDPARAM */

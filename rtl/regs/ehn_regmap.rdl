@@ -35,6 +35,9 @@ enum ehn_flt_src_e {
   MEM_RESP    = 4'd7 { desc = "SLVERR or DECERR on a memory port"; };
   IOP_PROTO   = 4'd8 { desc = "I/O-port request the bridge cannot serve"; };
   DIR_STATE   = 4'd9 { desc = "illegal directory state read"; };
+  CCP_TMO     = 4'd10 { desc = "coherent-port ingress head, write-data slot or credit held
+                          past its bound"; };
+  DIR_TAG     = 4'd11 { desc = "snoop-filter way whose tag is lost; its set is fenced"; };
 };
 
 enum ehn_errinj_sel_e {
@@ -52,11 +55,11 @@ addrmap ehn_regmap {
   default accesswidth = 32;
 
   // Fault-source vector shared by HN_FLT_EN, HN_FLT_STATUS and HN_FLT_FATAL: bit n is
-  // source n of ehn_flt_src_e.
+  // source n of ehn_flt_src_e; bits n >= 12 read 0 and ignore writes.
   reg {
     name = "Identification";
-    field { sw = r; hw = na; desc = "\"EH\" and the register-map revision 1.0"; }
-      VALUE[31:0] = 32'h4548_0100;
+    field { sw = r; hw = na; desc = "\"EH\" and the register-map revision 2.0"; }
+      VALUE[31:0] = 32'h4548_0200;
   } HN_ID @ 0x000;
 
   reg {
@@ -93,8 +96,27 @@ addrmap ehn_regmap {
 
   reg {
     name = "Status";
-    field { sw = r; hw = w; desc = "no tracker entry in use"; } IDLE[0:0];
+    desc = "Occupancy of the units. A unit whose own occupancy output is not built reports the
+            tracker's (doc/registers.rst, Built registers).";
+    field { sw = r; hw = w; desc = "TRK_IDLE to ATOM_IDLE all 1 and SWEEP_BUSY 0"; } IDLE[0:0];
+    field { sw = r; hw = w; desc = "no tracker entry in use"; } TRK_IDLE[1:1];
+    field { sw = r; hw = w; desc = "no ingress head, write-data slot, credit or retry state held";
+          } ING_IDLE[2:2];
+    field { sw = r; hw = w; desc = "no snoop queued or awaited"; } SNP_IDLE[3:3];
+    field { sw = r; hw = w; desc = "no line held by direct transfer"; } DTX_IDLE[4:4];
+    field { sw = r; hw = w; desc = "no memory access or write-back buffer entry outstanding"; }
+      MEM_IDLE[5:5];
+    field { sw = r; hw = w; desc = "no I/O burst outstanding"; } IOB_IDLE[6:6];
+    field { sw = r; hw = w; desc = "no atomic operation in the atomic unit"; } ATOM_IDLE[7:7];
+    field { sw = r; hw = w; desc = "the snoop filter's isolation sweep is running"; }
+      SWEEP_BUSY[8:8];
   } HN_STATUS @ 0x018;
+
+  reg {
+    name = "Credit status";
+    field { sw = r; hw = w; desc = "bit n: coherent port n holds outstanding credits or retried
+            requests; bits n >= N_CCP read 0"; } PORTS[15:0];
+  } HN_CRD_STATUS @ 0x01C;
 
   reg {
     name = "Snoop timeout";
@@ -117,19 +139,20 @@ addrmap ehn_regmap {
   reg {
     name = "Fault enables";
     field { sw = rw; hw = r; desc = "bit n enables fault source n (ehn_flt_src_e)"; }
-      SRC[9:0] = 10'h000;
+      SRC[15:0] = 16'h0000;
   } HN_FLT_EN @ 0x030;
 
   reg {
     name = "Fault status";
     field { sw = rw; onwrite = woclr; hw = w; hwset; desc = "bit n: source n reported an enabled
-            fault; write 1 to clear"; } SRC[9:0] = 10'h000;
+            fault; write 1 to clear (also clears the source's HN_FLT_CNT count)"; }
+      SRC[15:0] = 16'h0000;
   } HN_FLT_STATUS @ 0x034;
 
   reg {
     name = "Fatal fault sources";
     field { sw = rw; hw = r; desc = "bit n: source n drives fault_n while its status is set"; }
-      SRC[9:0] = 10'h208;
+      SRC[15:0] = 16'h0A08;
   } HN_FLT_FATAL @ 0x038;
 
   reg {
@@ -141,6 +164,9 @@ addrmap ehn_regmap {
     field { sw = r; hw = w; desc = "requester: bit 4 clear for coherent port [3:0], set for
             I/O port [2:0]"; } PORT[12:8] = 5'd0;
     field { sw = r; hw = w; desc = "tracker entry"; } TRK[22:16] = 7'd0;
+    field { sw = r; hw = w; desc = "snoop-filter way (directory sources)"; } WAY[27:24] = 4'd0;
+    field { sw = r; hw = w; desc = "1: ADDR names only the snoop-filter set (its index in the
+            line-address bits), the line is not known"; } ASET[30:30] = 1'b0;
     field { sw = r; hw = w; desc = "the log holds a fault"; } VALID[31:31] = 1'b0;
   } HN_FLT_LOG0 @ 0x040;
 
@@ -156,10 +182,12 @@ addrmap ehn_regmap {
 
   reg {
     name = "Fault log overflow";
-    field { sw = rw; onwrite = woclr; hw = w; hwset; desc = "a fault arrived while
-            HN_FLT_LOG0.VALID was set; write 1 to clear"; } OVF[0:0] = 1'b0;
+    field { sw = rw; onwrite = woclr; hw = w; hwset; desc = "an enabled fault was not logged;
+            write 1 to clear"; } OVF[0:0] = 1'b0;
     field { sw = w; hw = r; singlepulse; desc = "write 1: clear HN_FLT_LOG0.VALID so that the
             next fault is logged"; } CLR_LOG[1:1] = 1'b0;
+    field { sw = rw; onwrite = woclr; hw = w; hwset; desc = "bit 16 + k: an enabled fault of
+            source k was not logged; write 1 to clear"; } LOST[31:16] = 16'h0000;
   } HN_FLT_OVF @ 0x04C;
 
   reg {
@@ -176,10 +204,40 @@ addrmap ehn_regmap {
     name = "Port isolation";
     desc = "Bit n set: coherent port n is isolated (its requests answered with an error, its
             snoops completed by the home). Set by software, or by a fatal fault of the port
-            while HN_CTRL.ISO_AUTO is 1; cleared only by software, after the port's reset.";
-    field { sw = rw; hw = rw; desc = "isolated coherent ports; bits n >= N_CCP read 0 and
-            ignore writes"; } PORTS[15:0] = 16'h0000;
+            while HN_CTRL.ISO_AUTO is 1; released only by a write of 1 to HN_ISO_CLR, after
+            the port's reset.";
+    field { sw = rw; onwrite = woset; hw = rw; desc = "isolated coherent ports; write 1 to
+            isolate, 0 changes nothing; bits n >= N_CCP read 0 and ignore writes"; }
+      PORTS[15:0] = 16'h0000;
   } HN_ISO @ 0x060;
+
+  reg {
+    name = "Port isolation release";
+    desc = "Write 1 to release the isolation of coherent port n (HN_ISO bit n). While the
+            isolation sweep runs (HN_ISO_SWEEP.BUSY) a write completes with PSLVERR and
+            changes nothing. An automatic isolation in the cycle of the release wins.";
+    field { sw = w; hw = r; desc = "write 1: release port n (a one-cycle pulse); reads 0"; }
+      PORTS[15:0] = 16'h0000;
+  } HN_ISO_CLR @ 0x064;
+
+  reg {
+    name = "Isolation sweep status";
+    field { sw = r; hw = w; desc = "the snoop filter's isolation sweep is running"; } BUSY[0:0];
+    field { sw = r; hw = w; desc = "snoop-filter sets the sweep has still to visit"; }
+      SETS_LEFT[28:16];
+  } HN_ISO_SWEEP @ 0x068;
+
+  reg {
+    name = "Fault counts";
+    desc = "HN_FLT_CNTn holds the counts of sources 4n to 4n + 3, one byte each (source 4n in
+            bits [7:0]). A count is the number of enabled fault events of its source since its
+            HN_FLT_STATUS bit was last cleared, one per port, memory port, I/O port or entry
+            named in a cycle; it stops at 255. Sources n >= 12 read 0.";
+    field { sw = r; hw = w; desc = "count of source 4n"; } SRC0[7:0] = 8'd0;
+    field { sw = r; hw = w; desc = "count of source 4n + 1"; } SRC1[15:8] = 8'd0;
+    field { sw = r; hw = w; desc = "count of source 4n + 2"; } SRC2[23:16] = 8'd0;
+    field { sw = r; hw = w; desc = "count of source 4n + 3"; } SRC3[31:24] = 8'd0;
+  } HN_FLT_CNT[4] @ 0x070 += 4;
 
   reg {
     name = "Port configuration";
