@@ -19,25 +19,27 @@ if {$ehn_has_apb} {
 }
 
 # Clock-domain crossings. clk and apb_pclk are asynchronous; the only paths between them are
-# the two ehn_cdc_hs crossings of the register block (APB request to the core register file,
-# response back), each a request and an acknowledge bit through a two-flop synchronizer
-# (ehn_sync) and a payload register (src_data_q) held from before its request toggles until the
-# acknowledge has returned. No clock-group cut is set, so that any other path between the
-# clocks stays timed (and fails) instead of being hidden.
+# those of the register block's request/response crossing (ehn_cdc_rr, instance u_cdc): four
+# levels through two-flop synchronizers (ehn_sync: u_req_sync carries the request and the APB
+# side's alive flag into clk, u_ack_sync the acknowledge and the core side's alive flag into
+# apb_pclk) and two words, each a register of its source side held while the other side reads
+# it (rr_req_word_q, read by the core side; rr_dst_word_q and rr_dst_abort_q, read by the APB
+# side). No clock-group cut is set, so that any other path between the clocks stays timed (and
+# fails) instead of being hidden.
 # Exception 1: no timing into the first flop of each synchronizer (sync_meta_q) from the other
 # clock. Reason: that flop samples an asynchronous level by design; only its metastability
 # settling into the second flop matters, which is a same-clock path and stays timed.
-# Exception 2: each crossing's payload, from its source register to the destination clock's
-# flops, is bounded by one destination period as a maximum delay (ehn_cdc_hs asks for it): the
-# word is stable for at least one destination cycle before the destination reads it, so the
-# layout must deliver it within that period, whatever the phase of the two clocks.
-# The cell patterns match the flattened names, of ehn_top (u_regs.u_req_cdc...) and of ehn_regs
-# synthesized as the top (u_req_cdc...), and the hierarchical ones of the per-unit count
-# (u_req_cdc/...).
+# Exception 2: each word, from its source register to the destination clock's flops, is bounded
+# by one destination period as a maximum delay (ehn_cdc_rr asks for it): the word is stable for
+# at least one destination cycle before the destination reads it, so the layout must deliver it
+# within that period, whatever the phase of the two clocks.
+# The cell patterns match the flattened names, of ehn_top (u_regs.u_cdc...) and of ehn_regs
+# synthesized as the top (u_cdc...), and the hierarchical ones of the per-unit count
+# (u_cdc/...).
 # ehn_cdc_cells: the cells of one crossing instance whose names, below that instance, match
 # one of the tails given. Synthesis flattens the crossing into names with '.' (the flat
-# netlist: u_regs.u_req_cdc.src_data_q...) or keeps it as a module holding such names (the
-# per-unit count: u_req_cdc/u_req_sync.sync_meta_q...); -hierarchical matches each level's
+# netlist: u_regs.u_cdc.rr_req_word_q...) or keeps it as a module holding such names (the
+# per-unit count: u_cdc/u_req_sync.sync_meta_q...); -hierarchical matches each level's
 # own names, so the candidates are taken by tail and kept by their full name.
 proc ehn_cdc_cells {xing tails} {
   set cells {}
@@ -53,27 +55,22 @@ proc ehn_cdc_cells {xing tails} {
 }
 
 if {$ehn_has_apb} {
-  set ehn_req_meta [ehn_cdc_cells u_req_cdc {u_req_sync.sync_meta_q}]
-  set ehn_req_ack_meta [ehn_cdc_cells u_req_cdc {u_ack_sync.sync_meta_q}]
-  set ehn_rsp_meta [ehn_cdc_cells u_rsp_cdc {u_req_sync.sync_meta_q}]
-  set ehn_rsp_ack_meta [ehn_cdc_cells u_rsp_cdc {u_ack_sync.sync_meta_q}]
-  # The payload flops keep the name of the register (src_data_q) or of the output it drives
-  # (dst_data_o), as synthesis names them.
-  set ehn_req_payload [ehn_cdc_cells u_req_cdc {src_data_q dst_data_o}]
-  set ehn_rsp_payload [ehn_cdc_cells u_rsp_cdc {src_data_q dst_data_o}]
-  foreach {name cells} [list req_sync $ehn_req_meta req_ack_sync $ehn_req_ack_meta \
-                          rsp_sync $ehn_rsp_meta rsp_ack_sync $ehn_rsp_ack_meta \
-                          req_payload $ehn_req_payload rsp_payload $ehn_rsp_payload] {
+  set ehn_req_meta [ehn_cdc_cells u_cdc {u_req_sync.sync_meta_q}]
+  set ehn_ack_meta [ehn_cdc_cells u_cdc {u_ack_sync.sync_meta_q}]
+  # The word flops keep the name of the register or of the output it drives, as synthesis
+  # names them.
+  set ehn_req_word [ehn_cdc_cells u_cdc {rr_req_word_q dst_req_data_o}]
+  set ehn_rsp_word [ehn_cdc_cells u_cdc {rr_dst_word_q rr_dst_abort_q}]
+  foreach {name cells} [list req_sync $ehn_req_meta ack_sync $ehn_ack_meta \
+                          req_word $ehn_req_word rsp_word $ehn_rsp_word] {
     if {[llength $cells] == 0} {
       error "constraints.sdc: no cells found for the crossing's $name"
     }
   }
   set_false_path -from [get_clocks apb_pclk] -to $ehn_req_meta
-  set_false_path -from [get_clocks clk] -to $ehn_req_ack_meta
-  set_false_path -from [get_clocks clk] -to $ehn_rsp_meta
-  set_false_path -from [get_clocks apb_pclk] -to $ehn_rsp_ack_meta
-  set_max_delay $clk_period -from $ehn_req_payload -to [get_clocks clk]
-  set_max_delay $apb_period -from $ehn_rsp_payload -to [get_clocks apb_pclk]
+  set_false_path -from [get_clocks clk] -to $ehn_ack_meta
+  set_max_delay $clk_period -from $ehn_req_word -to [get_clocks clk]
+  set_max_delay $apb_period -from $ehn_rsp_word -to [get_clocks apb_pclk]
 }
 
 # -----------------------------------------------------------------------------------------
@@ -158,12 +155,9 @@ if {[info exists ::ehn_pre_place] && $::ehn_pre_place} {
 # asynchronous core reset; it drives only that synchronizer's clear pins.
 # Reset exception 2 (ehn_top): apb_presetn into u_apb_rst_sync, for the same reason on the APB
 # clock.
-# Reset exception 3 (ehn_top and ehn_regs as the top): the APB domain's synchronized reset
-# (apb_rst_n, u_apb_rst_sync.rst_out_q, launched by apb_pclk) into the register block's
-# crossing reset synchronizer u_xing_rst (clocked by clk, cleared by rst_n AND apb_rst_n).
-# Reason: a reset crossing between asynchronous clocks: the clk-side synchronizer releases
-# two clk edges after the APB reset's release, whatever the phase. The core reset's path into
-# the same pins (one clock, clk) stays timed.
+# No reset crosses between the domains: each side of the register block's crossing resets with
+# its own domain's reset only, and learns of the other side's reset through the crossing's
+# synchronized alive levels (exception 1 above).
 # In a unit synthesized as the top without these instances, rst_n drives the unit's flops
 # directly and keeps its checks.
 if {[llength [get_ports -quiet apb_presetn]] && [llength [get_ports -quiet rst_n]]} {
@@ -176,11 +170,4 @@ if {[llength [get_ports -quiet apb_presetn]] && [llength [get_ports -quiet rst_n
   }
   set_false_path -from [get_ports rst_n] -to $ehn_core_rst_sync
   set_false_path -from [get_ports apb_presetn] -to $ehn_apb_rst_sync
-}
-if {$ehn_has_apb} {
-  set ehn_xing_rst_sync [ehn_cdc_cells u_xing_rst {rst_meta_q rst_out_q rst_n_o}]
-  if {[llength $ehn_xing_rst_sync] == 0} {
-    error "constraints.sdc: no cells found for the reset synchronizer u_xing_rst"
-  }
-  set_false_path -from [get_clocks apb_pclk] -to $ehn_xing_rst_sync
 }

@@ -5,6 +5,8 @@ rtl/common/ehn_parity.v
 rtl/common/ehn_sync.v
 rtl/common/ehn_rst_sync.v
 rtl/common/ehn_cdc_hs.v
+rtl/common/ehn_cdc_rr.v
+rtl/common/ehn_popcount.v
 rtl/common/ehn_clk_gate.v
 rtl/common/ehn_pipe_reg.v
 rtl/common/ehn_skid.v

@@ -209,7 +209,7 @@ localparam [MIF_FLT_B_KIND_W-1:0] MIF_FLT_B_STRAY = 2'd2;  // BID not awaiting B
 // ---------------------------------------------------------------------------
 // Fault sources (bit positions of HN_FLT_EN and HN_FLT_STATUS)
 // ---------------------------------------------------------------------------
-localparam FLT_N            = 10;
+localparam FLT_N            = 12;
 localparam FLT_CCP_PARITY   = 0;  // parity error on a coherent-port channel
 localparam FLT_CCP_ILLEGAL  = 1;  // illegal opcode, ID or message for the port's state
 localparam FLT_SF_CORR      = 2;  // snoop filter single-bit error, corrected
@@ -220,6 +220,9 @@ localparam FLT_MEM_TMO      = 6;  // memory response exceeded HN_TMO_MEM
 localparam FLT_MEM_RESP     = 7;  // SLVERR or DECERR on a memory port
 localparam FLT_IOP_PROTO    = 8;  // I/O port request the bridge cannot serve
 localparam FLT_DIR_STATE    = 9;  // illegal directory state read
+localparam FLT_CCP_TMO      = 10;  // coherent-port ingress head, write-data slot or credit held
+                                   // past its bound (retired with an error answer, or reclaimed)
+localparam FLT_DIR_TAG      = 11;  // snoop-filter way whose tag is lost (its set fenced)
 
 // ---------------------------------------------------------------------------
 // Protocol-engine action encodings (doc/architecture.rst, protocol engine action)

@@ -13,11 +13,18 @@ localparam [TMO_KIND_W-1:0] TMO_REQ = 2'd0;  // allocation to free: reported onl
 localparam [TMO_KIND_W-1:0] TMO_SNP = 2'd1;  // snoops issued to the last answer counted
 localparam [TMO_KIND_W-1:0] TMO_MEM = 2'd2;  // AR or AW issued to the last R beat or B
 
-// Timer age codes (3 bits per entry and kind)
-localparam TMO_AGE_W = 3;
-localparam [TMO_AGE_W-1:0] TMO_AGE_IDLE  = 3'd0;  // not timing
-localparam [TMO_AGE_W-1:0] TMO_AGE_START = 3'd1;  // set by the start event
-localparam [TMO_AGE_W-1:0] TMO_AGE_DUE   = 3'd6;  // five ticks after the start: timed out
-localparam [TMO_AGE_W-1:0] TMO_AGE_FIRED = 3'd7;  // picked and reported, until the stop
+// Time base: step = ceil(HN_TMO / 2^TMO_STEP_SH); a timer is due 2^TMO_STEP_SH + 1 ticks
+// after its start (the first tick comes 1 to step cycles after the start)
+localparam TMO_STEP_SH = 3;
+
+// Timer age codes (4 bits per entry and kind)
+localparam TMO_AGE_W = 4;
+localparam [TMO_AGE_W-1:0] TMO_AGE_IDLE  = 4'd0;   // not timing
+localparam [TMO_AGE_W-1:0] TMO_AGE_START = 4'd1;   // set by the start event
+localparam [TMO_AGE_W-1:0] TMO_AGE_DUE   = 4'd10;  // nine ticks after the start: timed out
+localparam [TMO_AGE_W-1:0] TMO_AGE_FIRED = 4'd11;  // picked and reported, until the stop
+
+// Fault records from the record stage: events of one source in one cycle
+localparam FLT_NUM_W = 5;
 
 /* verilator lint_on UNUSEDPARAM */

@@ -1,13 +1,15 @@
 // ehn_regs: register block, APB4 slave on apb_pclk with the register file on clk.
-// Each APB access is captured in the APB domain (ehn_regs_apb), crosses to the core domain
-// through ehn_cdc_hs as {write, addr, wdata, strb}, is executed by the core-side register
-// file (ehn_regs_core), and its response {err, rdata} crosses back through a second
-// ehn_cdc_hs; PREADY rises once the response is back. These two crossings are the only
-// signals between the domains; everything the core sees (cfg_*, the rg_* write pulses to the
-// safety manager) is core-domain logic. The safety manager's registers are read through its
+// Each APB access is offered to the request/response crossing ehn_cdc_rr as {write, addr,
+// wdata, strb} straight from the APB signals (stable for the whole transfer), is executed by
+// the core-side register file (ehn_regs_core), and its response {err, rdata} is held by the
+// crossing and shown on PRDATA / PSLVERR with PREADY until the access phase ends. The crossing
+// is the only path between the domains; each side resets only with its own reset, and the
+// crossing keeps them consistent when one is reset alone (an access in flight is completed
+// once or answered PSLVERR). Everything the core sees (cfg_*, the rg_* write pulses to the
+// safety manager) is core-domain logic; the safety manager's registers are read through its
 // views (sm_*_i). Register map: doc/registers.rst, rtl/include/ehn_regmap.vh.
-// Latency: three APB cycles, three core cycles and the two crossings (two to three edges of
-// the receiving clock each): 7 APB cycles at 100/500 MHz (doc/units/register_block.rst).
+// Latency: the crossing's two levels, two to three edges of the receiving clock each, and three
+// core cycles: about 6 APB cycles at 100/500 MHz (doc/units/register_block.rst).
 // Handshakes: APB4; one access at a time.
 
 module ehn_regs (
@@ -35,20 +37,26 @@ module ehn_regs (
   cfg_flt_en_o,
   cfg_flt_fatal_o,
   cfg_iso_auto_o,
-  sts_idle_i,
+  st_idle_i,
+  st_sweep_busy_i,
+  st_sweep_left_i,
+  st_crd_busy_i,
   rg_status_clr_o,
   rg_ovf_clr_o,
+  rg_lost_clr_o,
   rg_log_clr_o,
   rg_errinj_wr_o,
   rg_errinj_sel_o,
   rg_errinj_port_o,
-  rg_iso_wr_o,
-  rg_iso_data_o,
+  rg_iso_set_o,
+  rg_iso_clr_o,
   sm_status_i,
   sm_log0_i,
   sm_log1_i,
   sm_log2_i,
   sm_ovf_i,
+  sm_lost_i,
+  sm_cnt_i,
   sm_errinj_sel_i,
   sm_errinj_port_i,
   sm_iso_i
@@ -74,7 +82,7 @@ module ehn_regs (
   localparam REQ_W = 1 + REG_ADDR_W + REG_DATA_W + STRB_W;  // {write, addr, wdata, strb}
   localparam RSP_W = 1 + REG_DATA_W;  // {err, rdata}
 
-  // APB clock and reset (reset released synchronously to apb_pclk)
+  // APB clock and reset (reset released synchronously to apb_pclk); resets the APB side only
   input wire apb_pclk;
   input wire apb_rst_n;
   // APB4 slave
@@ -88,7 +96,7 @@ module ehn_regs (
   output wire [REG_DATA_W-1:0] apb_prdata_o;
   output wire apb_pready_o;
   output wire apb_pslverr_o;
-  // Core clock and reset
+  // Core clock and reset; resets the core side and every register
   input wire clk;
   input wire rst_n;
   // Configuration (core domain, registered)
@@ -102,23 +110,30 @@ module ehn_regs (
   output wire [FLT_N-1:0] cfg_flt_en_o;
   output wire [FLT_N-1:0] cfg_flt_fatal_o;
   output wire cfg_iso_auto_o;
-  // Status (core domain)
-  input wire sts_idle_i;
+  // Status (core domain): unit occupancy (bit i = HN_STATUS bit i + 1), isolation sweep,
+  // per-port credit status
+  input wire [HN_STATUS_UNITS_W-1:0] st_idle_i;
+  input wire st_sweep_busy_i;
+  input wire [SWEEP_LEFT_W-1:0] st_sweep_left_i;
+  input wire [N_CCP-1:0] st_crd_busy_i;
   // Writes to the safety manager's registers (core domain, decode-cycle pulses)
   output wire [FLT_N-1:0] rg_status_clr_o;
   output wire rg_ovf_clr_o;
+  output wire [FLT_N-1:0] rg_lost_clr_o;
   output wire rg_log_clr_o;
   output wire rg_errinj_wr_o;
   output wire [ERRINJ_SEL_W-1:0] rg_errinj_sel_o;
   output wire [ERRINJ_PORT_W-1:0] rg_errinj_port_o;
-  output wire rg_iso_wr_o;
-  output wire [N_CCP-1:0] rg_iso_data_o;
+  output wire [N_CCP-1:0] rg_iso_set_o;
+  output wire [N_CCP-1:0] rg_iso_clr_o;
   // Views of the safety manager's registers (core domain)
   input wire [FLT_N-1:0] sm_status_i;
   input wire [REG_DATA_W-1:0] sm_log0_i;
   input wire [REG_DATA_W-1:0] sm_log1_i;
   input wire [REG_DATA_W-1:0] sm_log2_i;
   input wire sm_ovf_i;
+  input wire [FLT_N-1:0] sm_lost_i;
+  input wire [FLT_N*FLT_CNT_W-1:0] sm_cnt_i;
   input wire [ERRINJ_SEL_W-1:0] sm_errinj_sel_i;
   input wire [ERRINJ_PORT_W-1:0] sm_errinj_port_i;
   input wire [N_CCP-1:0] sm_iso_i;
@@ -154,51 +169,16 @@ module ehn_regs (
   endgenerate
 
   // -------------------------------------------------------------------------
-  // APB side
+  // APB side and the crossing
   // -------------------------------------------------------------------------
-  wire             rg_apb_req_valid;
-  wire             rg_apb_req_ready;
-  wire [REQ_W-1:0] rg_apb_req_data;
-  wire             rg_apb_rsp_valid;
-  wire             rg_apb_rsp_ready;
-  wire [RSP_W-1:0] rg_apb_rsp_data;
-
-  ehn_regs_apb u_apb (
-    .apb_pclk     (apb_pclk),
-    .apb_rst_n    (apb_rst_n),
-    .apb_psel_i   (apb_psel_i),
-    .apb_penable_i(apb_penable_i),
-    .apb_pwrite_i (apb_pwrite_i),
-    .apb_paddr_i  (apb_paddr_i),
-    .apb_pwdata_i (apb_pwdata_i),
-    .apb_pstrb_i  (apb_pstrb_i),
-    .apb_pprot_i  (apb_pprot_i),
-    .apb_prdata_o (apb_prdata_o),
-    .apb_pready_o (apb_pready_o),
-    .apb_pslverr_o(apb_pslverr_o),
-    .req_valid_o  (rg_apb_req_valid),
-    .req_ready_i  (rg_apb_req_ready),
-    .req_data_o   (rg_apb_req_data),
-    .rsp_valid_i  (rg_apb_rsp_valid),
-    .rsp_ready_o  (rg_apb_rsp_ready),
-    .rsp_data_i   (rg_apb_rsp_data)
-  );
-
-  // -------------------------------------------------------------------------
-  // Crossings: request APB to core, response core to APB
-  // -------------------------------------------------------------------------
-  // The core side of both crossings and the core-side access sequencing reset with the core
-  // reset and also with the APB reset, synchronized to clk: an APB reset alone then leaves
-  // both sides of each handshake in the matched reset state (no replayed access, no stale
-  // response). The APB side resets with the APB reset only.
-  wire rg_xing_rst_n;
-
-  ehn_rst_sync u_xing_rst (
-    .clk    (clk),
-    .rst_n_i(rst_n & apb_rst_n),
-    .rst_n_o(rg_xing_rst_n)
-  );
-
+  // The APB signals are stable from the setup cycle until PREADY, so the crossing takes the
+  // request word straight from them while PSEL is high (it takes one per transfer: it stays
+  // busy until its response is taken), and holds the response until the access phase sees
+  // PREADY. PREADY is the crossing's registered response-valid.
+  wire             rg_rsp_valid;
+  wire [RSP_W-1:0] rg_rsp_data;
+  wire             rg_rsp_abort;
+  wire             rg_req_ready;
   wire             rg_core_req_valid;
   wire             rg_core_req_ready;
   wire [REQ_W-1:0] rg_core_req_data;
@@ -206,35 +186,38 @@ module ehn_regs (
   wire             rg_core_rsp_ready;
   wire [RSP_W-1:0] rg_core_rsp_data;
 
-  ehn_cdc_hs #(
-    .WIDTH(REQ_W)
-  ) u_req_cdc (
-    .src_clk    (apb_pclk),
-    .src_rst_n  (apb_rst_n),
-    .src_valid_i(rg_apb_req_valid),
-    .src_ready_o(rg_apb_req_ready),
-    .src_data_i (rg_apb_req_data),
-    .dst_clk    (clk),
-    .dst_rst_n  (rg_xing_rst_n),
-    .dst_valid_o(rg_core_req_valid),
-    .dst_ready_i(rg_core_req_ready),
-    .dst_data_o (rg_core_req_data)
+  ehn_cdc_rr #(
+    .REQ_W(REQ_W),
+    .RSP_W(RSP_W)
+  ) u_cdc (
+    .src_clk        (apb_pclk),
+    .src_rst_n      (apb_rst_n),
+    .src_req_valid_i(apb_psel_i),
+    .src_req_ready_o(rg_req_ready),
+    .src_req_data_i ({apb_pwrite_i, apb_paddr_i, apb_pwdata_i, apb_pstrb_i}),
+    .src_rsp_valid_o(rg_rsp_valid),
+    .src_rsp_ready_i(apb_psel_i && apb_penable_i),
+    .src_rsp_data_o (rg_rsp_data),
+    .src_rsp_abort_o(rg_rsp_abort),
+    .dst_clk        (clk),
+    .dst_rst_n      (rst_n),
+    .dst_req_valid_o(rg_core_req_valid),
+    .dst_req_ready_i(rg_core_req_ready),
+    .dst_req_data_o (rg_core_req_data),
+    .dst_rsp_valid_i(rg_core_rsp_valid),
+    .dst_rsp_ready_o(rg_core_rsp_ready),
+    .dst_rsp_data_i (rg_core_rsp_data)
   );
 
-  ehn_cdc_hs #(
-    .WIDTH(RSP_W)
-  ) u_rsp_cdc (
-    .src_clk    (clk),
-    .src_rst_n  (rg_xing_rst_n),
-    .src_valid_i(rg_core_rsp_valid),
-    .src_ready_o(rg_core_rsp_ready),
-    .src_data_i (rg_core_rsp_data),
-    .dst_clk    (apb_pclk),
-    .dst_rst_n  (apb_rst_n),
-    .dst_valid_o(rg_apb_rsp_valid),
-    .dst_ready_i(rg_apb_rsp_ready),
-    .dst_data_o (rg_apb_rsp_data)
-  );
+  // An abort (the core domain in reset) reads as an error with zero data.
+  assign apb_pready_o  = rg_rsp_valid;
+  assign apb_prdata_o  = rg_rsp_data[REG_DATA_W-1:0];
+  assign apb_pslverr_o = rg_rsp_valid && (rg_rsp_data[REG_DATA_W] || rg_rsp_abort);
+
+  // PPROT carries no meaning for this register map (no secure or privileged registers); the
+  // request handshake needs no action here.
+  wire rg_unused;
+  assign rg_unused = ^{apb_pprot_i, rg_req_ready};
 
   // -------------------------------------------------------------------------
   // Core-side register file
@@ -252,7 +235,6 @@ module ehn_regs (
   ) u_core (
     .clk              (clk),
     .rst_n            (rst_n),
-    .xing_rst_n       (rg_xing_rst_n),
     .req_valid_i      (rg_core_req_valid),
     .req_ready_o      (rg_core_req_ready),
     .req_data_i       (rg_core_req_data),
@@ -269,20 +251,26 @@ module ehn_regs (
     .cfg_flt_en_o     (cfg_flt_en_o),
     .cfg_flt_fatal_o  (cfg_flt_fatal_o),
     .cfg_iso_auto_o   (cfg_iso_auto_o),
-    .sts_idle_i       (sts_idle_i),
+    .st_idle_i        (st_idle_i),
+    .st_sweep_busy_i  (st_sweep_busy_i),
+    .st_sweep_left_i  (st_sweep_left_i),
+    .st_crd_busy_i    (st_crd_busy_i),
     .rg_status_clr_o  (rg_status_clr_o),
     .rg_ovf_clr_o     (rg_ovf_clr_o),
+    .rg_lost_clr_o    (rg_lost_clr_o),
     .rg_log_clr_o     (rg_log_clr_o),
     .rg_errinj_wr_o   (rg_errinj_wr_o),
     .rg_errinj_sel_o  (rg_errinj_sel_o),
     .rg_errinj_port_o (rg_errinj_port_o),
-    .rg_iso_wr_o      (rg_iso_wr_o),
-    .rg_iso_data_o    (rg_iso_data_o),
+    .rg_iso_set_o     (rg_iso_set_o),
+    .rg_iso_clr_o     (rg_iso_clr_o),
     .sm_status_i      (sm_status_i),
     .sm_log0_i        (sm_log0_i),
     .sm_log1_i        (sm_log1_i),
     .sm_log2_i        (sm_log2_i),
     .sm_ovf_i         (sm_ovf_i),
+    .sm_lost_i        (sm_lost_i),
+    .sm_cnt_i         (sm_cnt_i),
     .sm_errinj_sel_i  (sm_errinj_sel_i),
     .sm_errinj_port_i (sm_errinj_port_i),
     .sm_iso_i         (sm_iso_i)

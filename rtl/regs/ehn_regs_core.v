@@ -1,21 +1,19 @@
 // ehn_regs_core: register file of the register block (core clock domain).
-// An access arrives on req_* (from the request crossing): cycle 1 captures it, cycle 2
-// decodes it, applies a write (PSTRB per byte) and registers the read data and the error
-// flag, cycle 3 onward offers the response on rsp_* (to the response crossing) until taken.
-// Error (nothing changes): an address not in the map, a register not built, HN_PORTCFGn with
-// n >= N_CCP, a write to a read-only register, a write of PROTO 3, and a write that would
-// change HN_MODE.PROTO or an HN_PORTCFGn.CLASS while HN_CTRL.EN is 1 or the home is not idle.
-// and a write of an HN_ERRINJ.SEL not in the map or of CCP_PAR with PORT >= N_CCP.
-// HN_FLT_STATUS, HN_FLT_LOG0-2, HN_FLT_OVF, HN_ERRINJ and HN_ISO are kept by the safety
-// manager: reads take its views (sm_*_i), writes go to it as decode-cycle pulses with
-// byte-masked values (rg_*_o). cfg_* are the configuration registers themselves.
-// Handshakes: valid/ready on req_* and rsp_*; one access at a time. The access sequencing
-// resets with xing_rst_n (core or APB reset), the registers with rst_n (core reset) only.
+// An access arrives on req_* (from the crossing): cycle 1 captures it, cycle 2 decodes it,
+// applies a write (PSTRB per byte) and offers {err, rdata} on rsp_* (the crossing takes it in
+// that cycle). Error (nothing changes): an address not in the map, HN_PORTCFGn with n >= N_CCP,
+// a write to a read-only register, a write of PROTO 3, a write that would change HN_MODE.PROTO
+// or an HN_PORTCFGn.CLASS while HN_CTRL.EN is 1 or HN_STATUS.IDLE is 0, a write of an
+// HN_ERRINJ.SEL not in the map or of CCP_PAR with PORT >= N_CCP, and a write of HN_ISO_CLR
+// while the isolation sweep runs. HN_FLT_STATUS, HN_FLT_LOG0-2, HN_FLT_OVF, HN_FLT_CNTn,
+// HN_ERRINJ and HN_ISO are kept by the safety manager: reads take its views (sm_*_i), writes go
+// to it as decode-cycle pulses with byte-masked values (rg_*_o). cfg_* are the configuration
+// registers themselves. Everything here resets with rst_n only.
+// Handshakes: valid/ready on req_* and rsp_*; one access at a time.
 
 module ehn_regs_core (
   clk,
   rst_n,
-  xing_rst_n,
   req_valid_i,
   req_ready_o,
   req_data_i,
@@ -32,20 +30,26 @@ module ehn_regs_core (
   cfg_flt_en_o,
   cfg_flt_fatal_o,
   cfg_iso_auto_o,
-  sts_idle_i,
+  st_idle_i,
+  st_sweep_busy_i,
+  st_sweep_left_i,
+  st_crd_busy_i,
   rg_status_clr_o,
   rg_ovf_clr_o,
+  rg_lost_clr_o,
   rg_log_clr_o,
   rg_errinj_wr_o,
   rg_errinj_sel_o,
   rg_errinj_port_o,
-  rg_iso_wr_o,
-  rg_iso_data_o,
+  rg_iso_set_o,
+  rg_iso_clr_o,
   sm_status_i,
   sm_log0_i,
   sm_log1_i,
   sm_log2_i,
   sm_ovf_i,
+  sm_lost_i,
+  sm_cnt_i,
   sm_errinj_sel_i,
   sm_errinj_port_i,
   sm_iso_i
@@ -82,24 +86,23 @@ module ehn_regs_core (
   ) + (SF_WAYS << 8) + ((IOP_DATA_W / 8) << 16) + (PA_W << 24);
   localparam [REG_DATA_W-1:0] HN_CFG_INFO0_VALUE = INFO0_INT[REG_DATA_W-1:0];
   localparam [REG_DATA_W-1:0] HN_CFG_INFO1_VALUE = INFO1_INT[REG_DATA_W-1:0];
-  // HN_FLT_FATAL reset: SF_UNCORR and DIR_STATE (0x208, doc/registers.rst)
-  localparam integer FATAL_RST_INT = (1 << FLT_SF_UNCORR) + (1 << FLT_DIR_STATE);
-  localparam [FLT_N-1:0] FLT_FATAL_RST = FATAL_RST_INT[FLT_N-1:0];
+  // HN_FLT_FATAL reset: SF_UNCORR, DIR_STATE and DIR_TAG (doc/registers.rst)
+  localparam [FLT_N-1:0] FLT_FATAL_RST = HN_FLT_FATAL_RST[FLT_N-1:0];
+  // HN_FLT_CNTn window: 0x070 to 0x07C, PADDR[11:4] = 8'h07
+  localparam [REG_ADDR_W-5:0] FLT_CNT_WIN = HN_FLT_CNT0[REG_ADDR_W-1:4];
+  localparam CNT_IDX_W = 2;  // HN_FLT_CNTn index, n < 4
+  localparam CNT_ALL_W = FLT_CNT_REGS * REG_DATA_W;  // counts of all 16 source positions
   // HN_PORTCFGn window: 0x100 to 0x13C, PADDR[11:6] = 6'b000100
   localparam [REG_ADDR_W-7:0] PORTCFG_WIN = HN_PORTCFG0[REG_ADDR_W-1:6];
 
   // Access states
-  localparam CR_ST_W = 2;
-  localparam [CR_ST_W-1:0] CR_IDLE = 2'd0;  // ready for a request
-  localparam [CR_ST_W-1:0] CR_EXEC = 2'd1;  // decode, write, read data
-  localparam [CR_ST_W-1:0] CR_RSP = 2'd2;  // response offered to the response crossing
+  localparam CR_ST_W = 1;
+  localparam [CR_ST_W-1:0] CR_IDLE = 1'd0;  // ready for a request
+  localparam [CR_ST_W-1:0] CR_EXEC = 1'd1;  // decode, write, response offered
 
   // Core clock and reset
   input wire clk;
   input wire rst_n;
-  // Reset of the access sequencing: the core reset or the APB reset (synchronized), so that
-  // the core side of the crossings and the access in progress reset with either side
-  input wire xing_rst_n;
   // Request from the APB domain
   input wire req_valid_i;
   output wire req_ready_o;
@@ -119,23 +122,29 @@ module ehn_regs_core (
   output wire [FLT_N-1:0] cfg_flt_en_o;
   output wire [FLT_N-1:0] cfg_flt_fatal_o;
   output wire cfg_iso_auto_o;
-  // Status
-  input wire sts_idle_i;
+  // Status: unit occupancy (bit i = HN_STATUS bit i + 1, 1 = idle), isolation sweep, credits
+  input wire [HN_STATUS_UNITS_W-1:0] st_idle_i;
+  input wire st_sweep_busy_i;
+  input wire [SWEEP_LEFT_W-1:0] st_sweep_left_i;
+  input wire [N_CCP-1:0] st_crd_busy_i;
   // Writes to the safety manager's registers (decode-cycle pulses)
   output wire [FLT_N-1:0] rg_status_clr_o;  // HN_FLT_STATUS bits written with 1
   output wire rg_ovf_clr_o;  // HN_FLT_OVF.OVF written with 1
+  output wire [FLT_N-1:0] rg_lost_clr_o;  // HN_FLT_OVF.LOST bits written with 1
   output wire rg_log_clr_o;  // HN_FLT_OVF.CLR_LOG written with 1
   output wire rg_errinj_wr_o;  // HN_ERRINJ written: new SEL and PORT
   output wire [ERRINJ_SEL_W-1:0] rg_errinj_sel_o;
   output wire [ERRINJ_PORT_W-1:0] rg_errinj_port_o;
-  output wire rg_iso_wr_o;  // HN_ISO written: new PORTS
-  output wire [N_CCP-1:0] rg_iso_data_o;
+  output wire [N_CCP-1:0] rg_iso_set_o;  // HN_ISO bits written with 1
+  output wire [N_CCP-1:0] rg_iso_clr_o;  // HN_ISO_CLR bits written with 1
   // Views of the safety manager's registers
   input wire [FLT_N-1:0] sm_status_i;
   input wire [REG_DATA_W-1:0] sm_log0_i;
   input wire [REG_DATA_W-1:0] sm_log1_i;
   input wire [REG_DATA_W-1:0] sm_log2_i;
   input wire sm_ovf_i;
+  input wire [FLT_N-1:0] sm_lost_i;
+  input wire [FLT_N*FLT_CNT_W-1:0] sm_cnt_i;
   input wire [ERRINJ_SEL_W-1:0] sm_errinj_sel_i;
   input wire [ERRINJ_PORT_W-1:0] sm_errinj_port_i;
   input wire [N_CCP-1:0] sm_iso_i;
@@ -146,16 +155,16 @@ module ehn_regs_core (
   reg  [CR_ST_W-1:0] cr_state_q;
   reg  [CR_ST_W-1:0] cr_state_d;
   reg  [  REQ_W-1:0] cr_req_q;
-  reg  [  RSP_W-1:0] cr_rsp_q;
   wire               cr_req_take;
   wire               cr_exec;
 
   assign req_ready_o = (cr_state_q == CR_IDLE);
   assign cr_req_take = req_valid_i && req_ready_o;
   assign cr_exec     = (cr_state_q == CR_EXEC);
-  assign rsp_valid_o = (cr_state_q == CR_RSP);
-  assign rsp_data_o  = cr_rsp_q;
+  assign rsp_valid_o = cr_exec;
 
+  // The crossing waits for the response from its take, so it is taken in the EXEC cycle; the
+  // register writes below happen only in that cycle (rq_we), once per access.
   always @* begin
     cr_state_d = cr_state_q;
     case (cr_state_q)
@@ -164,11 +173,8 @@ module ehn_regs_core (
           cr_state_d = CR_EXEC;
         end
       end
-      CR_EXEC: begin
-        cr_state_d = CR_RSP;
-      end
       default: begin
-        // CR_RSP
+        // CR_EXEC
         if (rsp_ready_i) begin
           cr_state_d = CR_IDLE;
         end
@@ -176,8 +182,8 @@ module ehn_regs_core (
     endcase
   end
 
-  always @(posedge clk or negedge xing_rst_n) begin
-    if (!xing_rst_n) begin
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       cr_state_q <= CR_IDLE;
     end else begin
       cr_state_q <= cr_state_d;
@@ -217,6 +223,11 @@ module ehn_regs_core (
   wire                  a_ovf;
   wire                  a_errinj;
   wire                  a_iso;
+  wire                  a_crd;
+  wire                  a_iso_clr;
+  wire                  a_iso_sweep;
+  wire                  a_cnt;
+  wire [ CNT_IDX_W-1:0] rq_cnt_idx;  // HN_FLT_CNTn index
   wire                  a_portcfg;
   wire                  a_known;
   wire                  a_ro;
@@ -248,10 +259,17 @@ module ehn_regs_core (
   assign a_ovf = (rq_addr == HN_FLT_OVF);
   assign a_errinj = (rq_addr == HN_ERRINJ);
   assign a_iso = (rq_addr == HN_ISO);
+  assign a_crd = (rq_addr == HN_CRD_STATUS);
+  assign a_iso_clr = (rq_addr == HN_ISO_CLR);
+  assign a_iso_sweep = (rq_addr == HN_ISO_SWEEP);
+  assign a_cnt = (rq_addr[REG_ADDR_W-1:4] == FLT_CNT_WIN) && (rq_addr[1:0] == 2'b00);
+  assign rq_cnt_idx = rq_addr[CNT_IDX_W+1:2];
   assign a_known = a_id | a_info0 | a_info1 | a_ctrl | a_mode | a_status | a_tmo_snp |
                    a_tmo_req | a_tmo_mem | a_flt_en | a_flt_status | a_flt_fatal | a_log0 |
-                   a_log1 | a_log2 | a_ovf | a_errinj | a_iso | a_portcfg;
-  assign a_ro = a_id | a_info0 | a_info1 | a_status | a_log0 | a_log1 | a_log2;
+                   a_log1 | a_log2 | a_ovf | a_errinj | a_iso | a_portcfg | a_crd | a_iso_clr |
+                   a_iso_sweep | a_cnt;
+  assign a_ro = a_id | a_info0 | a_info1 | a_status | a_log0 | a_log1 | a_log2 | a_crd |
+                a_iso_sweep | a_cnt;
   assign rq_err = !a_known || (rq_write && a_ro) || rq_refused;
   assign rq_we = cr_exec && rq_write && !rq_err;
 
@@ -282,28 +300,57 @@ module ehn_regs_core (
   reg [REG_DATA_W-1:0] view_ovf;
   reg [REG_DATA_W-1:0] view_errinj;
   reg [REG_DATA_W-1:0] view_iso;
+  reg [REG_DATA_W-1:0] view_crd;
+  reg [REG_DATA_W-1:0] view_sweep;
 
   // 32-bit views of the narrow registers (unused bits read as zero)
   always @* begin
-    view_ctrl                                      = {REG_DATA_W{1'b0}};
-    view_mode                                      = {REG_DATA_W{1'b0}};
-    view_flt_en                                    = {REG_DATA_W{1'b0}};
-    view_flt_status                                = {REG_DATA_W{1'b0}};
-    view_flt_fatal                                 = {REG_DATA_W{1'b0}};
-    view_ovf                                       = {REG_DATA_W{1'b0}};
-    view_errinj                                    = {REG_DATA_W{1'b0}};
-    view_iso                                       = {REG_DATA_W{1'b0}};
-    view_ctrl[HN_CTRL_EN_B]                        = ctrl_en_q;
-    view_ctrl[HN_CTRL_ISO_AUTO_B]                  = ctrl_iso_auto_q;
-    view_mode[HN_MODE_PROTO_LSB+:PROTO_W]          = mode_proto_q;
-    view_flt_en[FLT_N-1:0]                         = flt_en_q;
-    view_flt_status[FLT_N-1:0]                     = sm_status_i;
-    view_flt_fatal[FLT_N-1:0]                      = flt_fatal_q;
-    view_ovf[HN_FLT_OVF_OVF_B]                     = sm_ovf_i;
-    view_errinj[HN_ERRINJ_SEL_LSB+:ERRINJ_SEL_W]   = sm_errinj_sel_i;
-    view_errinj[HN_ERRINJ_PORT_LSB+:ERRINJ_PORT_W] = sm_errinj_port_i;
-    view_iso[N_CCP-1:0]                            = sm_iso_i;
+    view_ctrl                                       = {REG_DATA_W{1'b0}};
+    view_mode                                       = {REG_DATA_W{1'b0}};
+    view_flt_en                                     = {REG_DATA_W{1'b0}};
+    view_flt_status                                 = {REG_DATA_W{1'b0}};
+    view_flt_fatal                                  = {REG_DATA_W{1'b0}};
+    view_ovf                                        = {REG_DATA_W{1'b0}};
+    view_errinj                                     = {REG_DATA_W{1'b0}};
+    view_iso                                        = {REG_DATA_W{1'b0}};
+    view_crd                                        = {REG_DATA_W{1'b0}};
+    view_sweep                                      = {REG_DATA_W{1'b0}};
+    view_ctrl[HN_CTRL_EN_B]                         = ctrl_en_q;
+    view_ctrl[HN_CTRL_ISO_AUTO_B]                   = ctrl_iso_auto_q;
+    view_mode[HN_MODE_PROTO_LSB+:PROTO_W]           = mode_proto_q;
+    view_flt_en[FLT_N-1:0]                          = flt_en_q;
+    view_flt_status[FLT_N-1:0]                      = sm_status_i;
+    view_flt_fatal[FLT_N-1:0]                       = flt_fatal_q;
+    view_ovf[HN_FLT_OVF_OVF_B]                      = sm_ovf_i;
+    view_ovf[HN_FLT_OVF_LOST_LSB+:FLT_N]            = sm_lost_i;
+    view_errinj[HN_ERRINJ_SEL_LSB+:ERRINJ_SEL_W]    = sm_errinj_sel_i;
+    view_errinj[HN_ERRINJ_PORT_LSB+:ERRINJ_PORT_W]  = sm_errinj_port_i;
+    view_iso[N_CCP-1:0]                             = sm_iso_i;
+    view_crd[N_CCP-1:0]                             = st_crd_busy_i;
+    view_sweep[HN_ISO_SWEEP_BUSY_B]                 = st_sweep_busy_i;
+    view_sweep[HN_ISO_SWEEP_LEFT_LSB+:SWEEP_LEFT_W] = st_sweep_left_i;
   end
+
+  // HN_FLT_CNTn: the counts of all 16 source positions (zero from FLT_N on), one register
+  // chosen by a one-hot AND-OR on the index.
+  wire    [ CNT_ALL_W-1:0] cnt_all;
+  reg     [REG_DATA_W-1:0] view_cnt;
+  integer                  cnt_m;
+
+  assign cnt_all = {{(CNT_ALL_W - FLT_N * FLT_CNT_W) {1'b0}}, sm_cnt_i};
+
+  always @* begin
+    view_cnt = {REG_DATA_W{1'b0}};
+    for (cnt_m = 0; cnt_m < FLT_CNT_REGS; cnt_m = cnt_m + 1) begin
+      view_cnt = view_cnt | ({REG_DATA_W{rq_cnt_idx == cnt_m[CNT_IDX_W-1:0]}} &
+                             cnt_all[cnt_m*REG_DATA_W+:REG_DATA_W]);
+    end
+  end
+
+  // HN_STATUS.IDLE: every unit idle and no isolation sweep running
+  wire st_all_idle;
+
+  assign st_all_idle = (&st_idle_i) && !st_sweep_busy_i;
 
   // Mode and class are fixed while requests may be in flight: a write that would change
   // PROTO or a port's CLASS while HN_CTRL.EN is 1 or the tracker holds an entry is refused,
@@ -315,7 +362,7 @@ module ehn_regs_core (
   wire               class_refused;
   wire [  N_CCP-1:0] pc_class_change;  // per port: the write would change CLASS
 
-  assign cfg_locked = ctrl_en_q || !sts_idle_i;
+  assign cfg_locked = ctrl_en_q || !st_all_idle;
   assign mode_wr_proto = (mode_proto_q & ~rq_bmask[HN_MODE_PROTO_LSB+:PROTO_W]) |
                          (rq_wdata[HN_MODE_PROTO_LSB+:PROTO_W] &
                           rq_bmask[HN_MODE_PROTO_LSB+:PROTO_W]);
@@ -339,7 +386,12 @@ module ehn_regs_core (
                           ((errinj_wr_sel > ERRINJ_TMO) ||
                            ((errinj_wr_sel == ERRINJ_CCP_PAR) &&
                             ({1'b0, errinj_wr_port} >= N_CCP_C)));
-  assign rq_refused = rq_write && (mode_refused || class_refused || errinj_refused);
+  // HN_ISO_CLR: no release while the isolation sweep runs (its lines are not yet poisoned).
+  wire iso_clr_refused;
+
+  assign iso_clr_refused = a_iso_clr && st_sweep_busy_i;
+  assign rq_refused = rq_write &&
+                      (mode_refused || class_refused || errinj_refused || iso_clr_refused);
 
   // Byte-masked writes go field by field: bits outside a field are never stored.
 
@@ -403,9 +455,13 @@ module ehn_regs_core (
   assign rg_errinj_wr_o = rq_we && a_errinj;
   assign rg_errinj_sel_o = errinj_wr_sel;
   assign rg_errinj_port_o = errinj_wr_port;
-  assign rg_iso_wr_o = rq_we && a_iso;
-  assign rg_iso_data_o = (sm_iso_i & ~rq_bmask[N_CCP-1:0]) |
-                         (rq_wdata[N_CCP-1:0] & rq_bmask[N_CCP-1:0]);
+  assign rg_lost_clr_o = (rq_we && a_ovf) ? (rq_wdata[HN_FLT_OVF_LOST_LSB+:FLT_N] &
+                                              rq_bmask[HN_FLT_OVF_LOST_LSB+:FLT_N])
+                                           : {FLT_N{1'b0}};
+  assign rg_iso_set_o = (rq_we && a_iso) ? (rq_wdata[N_CCP-1:0] & rq_bmask[N_CCP-1:0])
+                                         : {N_CCP{1'b0}};
+  assign rg_iso_clr_o = (rq_we && a_iso_clr) ? (rq_wdata[N_CCP-1:0] & rq_bmask[N_CCP-1:0])
+                                             : {N_CCP{1'b0}};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -488,8 +544,10 @@ module ehn_regs_core (
   integer                  port_m;
 
   always @* begin
-    rd_status                   = {REG_DATA_W{1'b0}};
-    rd_status[HN_STATUS_IDLE_B] = sts_idle_i;
+    rd_status                                         = {REG_DATA_W{1'b0}};
+    rd_status[HN_STATUS_IDLE_B]                       = st_all_idle;
+    rd_status[HN_STATUS_UNITS_LSB+:HN_STATUS_UNITS_W] = st_idle_i;
+    rd_status[HN_STATUS_SWEEP_BUSY_B]                 = st_sweep_busy_i;
   end
 
   always @* begin
@@ -548,6 +606,15 @@ module ehn_regs_core (
     if (a_iso) begin
       rd_data = rd_data | view_iso;
     end
+    if (a_crd) begin
+      rd_data = rd_data | view_crd;
+    end
+    if (a_iso_sweep) begin
+      rd_data = rd_data | view_sweep;
+    end
+    if (a_cnt) begin
+      rd_data = rd_data | view_cnt;
+    end
     for (port_m = 0; port_m < N_CCP; port_m = port_m + 1) begin
       if (a_portcfg && (rq_port == port_m[NIDX_W-1:0])) begin
         rd_data = rd_data | pc_view[port_m*REG_DATA_W+:REG_DATA_W];
@@ -559,11 +626,8 @@ module ehn_regs_core (
     end
   end
 
-  always @(posedge clk) begin
-    if (cr_exec) begin
-      cr_rsp_q <= {rq_err, rd_data};
-    end
-  end
+  // The response goes to the crossing's response register in the decode cycle.
+  assign rsp_data_o      = {rq_err, rd_data};
 
   assign cfg_en_o        = ctrl_en_q;
   assign cfg_proto_o     = mode_proto_q;

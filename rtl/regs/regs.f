@@ -1,3 +1,2 @@
-rtl/regs/ehn_regs_apb.v
 rtl/regs/ehn_regs_core.v
 rtl/regs/ehn_regs.v
