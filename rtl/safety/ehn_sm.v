@@ -1,6 +1,6 @@
 // ehn_sm: safety manager (doc/units/safety.rst).
-// Fault collector (ehn_sm_flt: HN_FLT_STATUS, HN_FLT_LOG0-2, HN_FLT_OVF, irq_fault_o,
-// fault_n_o), timeout unit (ehn_sm_tmo: per-entry request, snoop and memory timeouts) and
+// Fault collector (ehn_sm_flt: HN_FLT_STATUS, HN_FLT_CNTn, HN_FLT_LOG0-2, HN_FLT_OVF,
+// irq_fault_o, fault_n_o, automatic isolation), timeout unit (ehn_sm_tmo: per-entry request, snoop and memory timeouts) and
 // the HN_ERRINJ / HN_ISO controls (ehn_sm_ctl). The register block decodes the registers and
 // passes writes as one-cycle pulses with byte-masked values; the register views go back to
 // its read mux. The timeout unit's report is the collector's REQ_TMO, SNP_TMO and MEM_TMO
@@ -15,7 +15,10 @@ module ehn_sm (
   flt_valid_i,
   flt_port_i,
   flt_trk_i,
+  flt_loc_i,
   flt_line_i,
+  flt_num_i,
+  flt_ports_i,
   cfg_flt_en_i,
   cfg_flt_fatal_i,
   cfg_iso_auto_i,
@@ -24,17 +27,20 @@ module ehn_sm (
   cfg_tmo_mem_i,
   rg_status_clr_i,
   rg_ovf_clr_i,
+  rg_lost_clr_i,
   rg_log_clr_i,
   rg_errinj_wr_i,
   rg_errinj_sel_i,
   rg_errinj_port_i,
-  rg_iso_wr_i,
-  rg_iso_data_i,
+  rg_iso_set_i,
+  rg_iso_clr_i,
   sm_status_o,
+  sm_cnt_o,
   sm_log0_o,
   sm_log1_o,
   sm_log2_o,
   sm_ovf_o,
+  sm_lost_o,
   sm_errinj_sel_o,
   sm_errinj_port_o,
   sm_iso_o,
@@ -65,10 +71,6 @@ module ehn_sm (
   parameter N_CCP = 8;  // coherent ports, 1 to 16
   parameter TRK_DEPTH = 128;  // tracker entries, power of 2 from 8 to 128
   parameter PA_W = 40;  // physical address width, 32 to 52
-  // Bit k: the port of source k's records is valid, so that a fatal fault of source k may
-  // isolate that port (HN_CTRL.ISO_AUTO). Set by the instantiating level for the sources it
-  // connects with a port; the timeout sources always supply theirs.
-  parameter [9:0] FLT_PORT_OK = 10'h000;
 
   // The shared includes declare every project constant; a module uses a few of them.
   /* verilator lint_off UNUSEDPARAM */
@@ -89,7 +91,10 @@ module ehn_sm (
   input wire [FLT_N-1:0] flt_valid_i;
   input wire [FLT_N*SRC_W-1:0] flt_port_i;
   input wire [FLT_N*TRK_W-1:0] flt_trk_i;
+  input wire [FLT_N*FLT_LOC_W-1:0] flt_loc_i;  // {ASET, WAY}
   input wire [FLT_N*LINE_W-1:0] flt_line_i;
+  input wire [FLT_N*FLT_NUM_W-1:0] flt_num_i;  // events of the source in the cycle
+  input wire [FLT_N*N_CCP-1:0] flt_ports_i;  // coherent ports named as faulty clients
   // Configuration (from the register block)
   input wire [FLT_N-1:0] cfg_flt_en_i;
   input wire [FLT_N-1:0] cfg_flt_fatal_i;
@@ -100,18 +105,21 @@ module ehn_sm (
   // Register writes (from the register block, one-cycle pulses, byte-masked values)
   input wire [FLT_N-1:0] rg_status_clr_i;
   input wire rg_ovf_clr_i;
+  input wire [FLT_N-1:0] rg_lost_clr_i;
   input wire rg_log_clr_i;
   input wire rg_errinj_wr_i;
   input wire [ERRINJ_SEL_W-1:0] rg_errinj_sel_i;
   input wire [ERRINJ_PORT_W-1:0] rg_errinj_port_i;
-  input wire rg_iso_wr_i;
-  input wire [N_CCP-1:0] rg_iso_data_i;
+  input wire [N_CCP-1:0] rg_iso_set_i;
+  input wire [N_CCP-1:0] rg_iso_clr_i;
   // Register views (to the register block)
   output wire [FLT_N-1:0] sm_status_o;
+  output wire [FLT_N*FLT_CNT_W-1:0] sm_cnt_o;
   output wire [REG_DATA_W-1:0] sm_log0_o;
   output wire [REG_DATA_W-1:0] sm_log1_o;
   output wire [REG_DATA_W-1:0] sm_log2_o;
   output wire sm_ovf_o;
+  output wire [FLT_N-1:0] sm_lost_o;
   output wire [ERRINJ_SEL_W-1:0] sm_errinj_sel_o;
   output wire [ERRINJ_PORT_W-1:0] sm_errinj_port_o;
   output wire [N_CCP-1:0] sm_iso_o;  // HN_ISO: isolated coherent ports
@@ -206,27 +214,47 @@ module ehn_sm (
   // -------------------------------------------------------------------------
   // Collector records: the timeout sources come from the timeout unit
   // -------------------------------------------------------------------------
-  reg     [       FLT_N-1:0] sm_flt_valid;
-  reg     [ FLT_N*SRC_W-1:0] sm_flt_port;
-  reg     [ FLT_N*TRK_W-1:0] sm_flt_trk;
-  reg     [FLT_N*LINE_W-1:0] sm_flt_line;
-  integer                    src_m;
+  reg     [          FLT_N-1:0] sm_flt_valid;
+  reg     [    FLT_N*SRC_W-1:0] sm_flt_port;
+  reg     [    FLT_N*TRK_W-1:0] sm_flt_trk;
+  reg     [FLT_N*FLT_LOC_W-1:0] sm_flt_loc;
+  reg     [   FLT_N*LINE_W-1:0] sm_flt_line;
+  reg     [FLT_N*FLT_NUM_W-1:0] sm_flt_num;
+  reg     [    FLT_N*N_CCP-1:0] sm_flt_ports;
+  reg     [          N_CCP-1:0] sm_rpt_ports;  // the silent target of a snoop timeout
+  integer                       src_m;
+  integer                       port_m;
+
+  always @* begin
+    sm_rpt_ports = {N_CCP{1'b0}};
+    for (port_m = 0; port_m < N_CCP; port_m = port_m + 1) begin
+      sm_rpt_ports[port_m] = (sm_rpt_port == port_m[SRC_W-1:0]);
+    end
+  end
 
   always @* begin
     sm_flt_valid              = flt_valid_i & ~TMO_SRC;
     sm_flt_port               = flt_port_i;
     sm_flt_trk                = flt_trk_i;
+    sm_flt_loc                = flt_loc_i;
     sm_flt_line               = flt_line_i;
+    sm_flt_num                = flt_num_i;
+    sm_flt_ports              = flt_ports_i;
     sm_flt_valid[FLT_REQ_TMO] = sm_rpt_valid && (sm_rpt_kind == TMO_REQ);
     sm_flt_valid[FLT_SNP_TMO] = sm_rpt_valid && (sm_rpt_kind == TMO_SNP);
     sm_flt_valid[FLT_MEM_TMO] = sm_rpt_valid && (sm_rpt_kind == TMO_MEM);
     for (src_m = 0; src_m < FLT_N; src_m = src_m + 1) begin
       if (TMO_SRC[src_m]) begin
-        sm_flt_port[src_m*SRC_W+:SRC_W]   = sm_rpt_port;
-        sm_flt_trk[src_m*TRK_W+:TRK_W]    = sm_rpt_trk;
-        sm_flt_line[src_m*LINE_W+:LINE_W] = sm_rpt_line;
+        sm_flt_port[src_m*SRC_W+:SRC_W]        = sm_rpt_port;
+        sm_flt_trk[src_m*TRK_W+:TRK_W]         = sm_rpt_trk;
+        sm_flt_loc[src_m*FLT_LOC_W+:FLT_LOC_W] = {FLT_LOC_W{1'b0}};
+        sm_flt_line[src_m*LINE_W+:LINE_W]      = sm_rpt_line;
+        sm_flt_num[src_m*FLT_NUM_W+:FLT_NUM_W] = {{(FLT_NUM_W - 1) {1'b0}}, 1'b1};
+        sm_flt_ports[src_m*N_CCP+:N_CCP]       = {N_CCP{1'b0}};
       end
     end
+    // The timeout unit's port of a snoop timeout is the silent coherent target.
+    sm_flt_ports[FLT_SNP_TMO*N_CCP+:N_CCP] = sm_rpt_ports;
   end
 
   // -------------------------------------------------------------------------
@@ -235,28 +263,33 @@ module ehn_sm (
   wire [N_CCP-1:0] sm_iso_set;
 
   ehn_sm_flt #(
-    .N_CCP      (N_CCP),
-    .TRK_DEPTH  (TRK_DEPTH),
-    .PA_W       (PA_W),
-    .FLT_PORT_OK(FLT_PORT_OK | TMO_SRC)
+    .N_CCP    (N_CCP),
+    .TRK_DEPTH(TRK_DEPTH),
+    .PA_W     (PA_W)
   ) u_flt (
     .clk            (clk),
     .rst_n          (rst_n),
     .flt_valid_i    (sm_flt_valid),
     .flt_port_i     (sm_flt_port),
     .flt_trk_i      (sm_flt_trk),
+    .flt_loc_i      (sm_flt_loc),
     .flt_line_i     (sm_flt_line),
+    .flt_num_i      (sm_flt_num),
+    .flt_ports_i    (sm_flt_ports),
     .cfg_flt_en_i   (cfg_flt_en_i),
     .cfg_flt_fatal_i(cfg_flt_fatal_i),
     .cfg_iso_auto_i (cfg_iso_auto_i),
     .rg_status_clr_i(rg_status_clr_i),
     .rg_ovf_clr_i   (rg_ovf_clr_i),
+    .rg_lost_clr_i  (rg_lost_clr_i),
     .rg_log_clr_i   (rg_log_clr_i),
     .status_o       (sm_status_o),
+    .cnt_o          (sm_cnt_o),
     .log0_o         (sm_log0_o),
     .log1_o         (sm_log1_o),
     .log2_o         (sm_log2_o),
     .ovf_o          (sm_ovf_o),
+    .lost_o         (sm_lost_o),
     .iso_set_o      (sm_iso_set),
     .irq_fault_o    (irq_fault_o),
     .fault_n_o      (fault_n_o)
@@ -273,8 +306,8 @@ module ehn_sm (
     .rg_errinj_wr_i  (rg_errinj_wr_i),
     .rg_errinj_sel_i (rg_errinj_sel_i),
     .rg_errinj_port_i(rg_errinj_port_i),
-    .rg_iso_wr_i     (rg_iso_wr_i),
-    .rg_iso_data_i   (rg_iso_data_i),
+    .rg_iso_set_i    (rg_iso_set_i),
+    .rg_iso_clr_i    (rg_iso_clr_i),
     .iso_set_i       (sm_iso_set),
     .errinj_sel_o    (sm_errinj_sel_o),
     .errinj_port_o   (sm_errinj_port_o),

@@ -3,8 +3,9 @@
 // level (inj_*_o) until its receiver reports it applied (inj_*_done_i), and SEL returns to
 // NONE in the next cycle; a write in that cycle wins. The register block refuses SEL values
 // outside the map and CCP_PAR with PORT >= N_CCP, so no other value is stored.
-// HN_ISO: a software write sets the field; an automatic isolation request (iso_set_i, from
-// the fault collector) in the same or any cycle adds its bits; only software clears a bit.
+// HN_ISO: a software write of 1 (rg_iso_set_i) or an automatic isolation request (iso_set_i,
+// from the fault collector) sets a port's bit; only a write of 1 to HN_ISO_CLR (rg_iso_clr_i)
+// clears it, and a set in the same cycle wins, so no write can undo a hardware isolation.
 // Latency: a write or a done pulse in cycle t changes the register in t+1; outputs are
 // decodes of the registers. Handshakes: none.
 
@@ -14,8 +15,8 @@ module ehn_sm_ctl (
   rg_errinj_wr_i,
   rg_errinj_sel_i,
   rg_errinj_port_i,
-  rg_iso_wr_i,
-  rg_iso_data_i,
+  rg_iso_set_i,
+  rg_iso_clr_i,
   iso_set_i,
   errinj_sel_o,
   errinj_port_o,
@@ -44,8 +45,8 @@ module ehn_sm_ctl (
   input wire rg_errinj_wr_i;
   input wire [ERRINJ_SEL_W-1:0] rg_errinj_sel_i;
   input wire [ERRINJ_PORT_W-1:0] rg_errinj_port_i;
-  input wire rg_iso_wr_i;
-  input wire [N_CCP-1:0] rg_iso_data_i;
+  input wire [N_CCP-1:0] rg_iso_set_i;  // HN_ISO bits written with 1
+  input wire [N_CCP-1:0] rg_iso_clr_i;  // HN_ISO_CLR bits written with 1
   // Automatic isolation request from the fault collector
   input wire [N_CCP-1:0] iso_set_i;
   // Register views
@@ -106,7 +107,7 @@ module ehn_sm_ctl (
   reg  [N_CCP-1:0] ct_iso_q;
   wire [N_CCP-1:0] ct_iso_d;
 
-  assign ct_iso_d = (rg_iso_wr_i ? rg_iso_data_i : ct_iso_q) | iso_set_i;
+  assign ct_iso_d = (ct_iso_q & ~rg_iso_clr_i) | rg_iso_set_i | iso_set_i;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -1,9 +1,10 @@
-// ehn_sm_src: fault records of the units, reduced to one record per fault source.
-// Each source of doc/units/safety.rst (Fault sources and classes) gets at most one record
-// {port, tracker entry, line} per cycle: per-port event vectors give their lowest port; of
-// several units raising one source in one cycle the first in the order below is logged (the
-// others set the source's status bit only through the same valid). Timeout sources are not
-// taken here (the safety manager's timeout unit supplies them) and are zero.
+// ehn_sm_src: fault records of the units, per fault source and cycle.
+// Each source of doc/units/safety.rst (Fault sources and classes) gets one record {port,
+// tracker entry, locator, line} per cycle (per-port vectors give their lowest port; of several
+// units the first in the order below), the number of its events in the cycle (flt_num_o, so
+// the collector counts and flags the ones not logged) and, for the sources that name a faulty
+// client, every coherent port named (flt_ports_o, for automatic isolation). Timeout sources
+// come from the safety manager's timeout unit and are zero here.
 // CCP_PARITY: REQ, DAT and RSP parity per port. CCP_ILLEGAL: the protocol engine's illegal
 // row (port, entry, line), the snoop unit's unexpected answer (port, entry), then per port the
 // ingress (REQ, DAT), the RSP intake, a COMP_ACK of another port's entry and direct
@@ -11,7 +12,7 @@
 // lookup's requester, entry and line when it comes with a result. MEM_RESP: per memory port
 // (lowest first) an R error (entry = RID, line from the entry record) before a B error
 // (line of the write, entry zero), then the tracker's late R or B after a memory timeout
-// (lowest entry; entry and its line).
+// (lowest entry; entry and its line). CCP_TMO: per port. DIR_TAG: the snoop filter's record.
 // Latency: one register: a unit's event in cycle t is a record here in t+1.
 // Handshakes: none.
 
@@ -54,10 +55,18 @@ module ehn_sm_src (
   dir_owner_i,
   dir_trk_i,
   dir_line_i,
+  ing_tmo_i,
+  dir_tag_valid_i,
+  dir_tag_way_i,
+  dir_tag_line_ok_i,
+  dir_tag_line_i,
   flt_valid_o,
   flt_port_o,
   flt_trk_o,
-  flt_line_o
+  flt_loc_o,
+  flt_line_o,
+  flt_num_o,
+  flt_ports_o
 );
 
   parameter N_CCP = 8;  // coherent ports, 1 to 16
@@ -66,9 +75,11 @@ module ehn_sm_src (
   parameter TRK_DEPTH = 128;  // tracker entries, power of 2 from 8 to 128
   parameter PA_W = 40;  // physical address width, 32 to 52
 
-  // The shared include declares every project constant; a module uses a few of them.
+  // The shared includes declare every project constant; a module uses a few of them.
   /* verilator lint_off UNUSEDPARAM */
   `include "ehn_defs.vh"
+  `include "ehn_regmap.vh"
+  `include "ehn_sm_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   localparam TRK_W = $clog2(TRK_DEPTH);
@@ -125,11 +136,23 @@ module ehn_sm_src (
   input wire [CCP_PORT_W-1:0] dir_owner_i;
   input wire [TRK_W-1:0] dir_trk_i;
   input wire [LINE_W-1:0] dir_line_i;
+  // CCP_TMO: the ingress's per-port timeout pulses (a head, write-data slot or credit held
+  // past its bound)
+  input wire [N_CCP-1:0] ing_tmo_i;
+  // DIR_TAG: the snoop filter's lost-tag record: way, and the line when known (otherwise the
+  // set index in the line's low bits)
+  input wire dir_tag_valid_i;
+  input wire [FLT_WAY_W-1:0] dir_tag_way_i;
+  input wire dir_tag_line_ok_i;
+  input wire [LINE_W-1:0] dir_tag_line_i;
   // One record per source (registered)
   output wire [FLT_N-1:0] flt_valid_o;
   output wire [FLT_N*SRC_W-1:0] flt_port_o;
   output wire [FLT_N*TRK_W-1:0] flt_trk_o;
+  output wire [FLT_N*FLT_LOC_W-1:0] flt_loc_o;  // {ASET, WAY}
   output wire [FLT_N*LINE_W-1:0] flt_line_o;
+  output wire [FLT_N*FLT_NUM_W-1:0] flt_num_o;  // events of the source in the cycle
+  output wire [FLT_N*N_CCP-1:0] flt_ports_o;  // coherent ports named as faulty clients
 
   generate
     if (N_CCP < 1 || N_CCP > 16) begin : g_bad_n_ccp
@@ -233,6 +256,26 @@ module ehn_sm_src (
       src_ill_trk  = snp_illegal_trk_i;
     end
   end
+
+  // -------------------------------------------------------------------------
+  // CCP_TMO: lowest port with a timeout pulse
+  // -------------------------------------------------------------------------
+  localparam PORT_IDX_W = (N_CCP > 1) ? $clog2(N_CCP) : 1;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                  src_tmo_any;  // the source's valid is |ing_tmo_i
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [PORT_IDX_W-1:0] src_tmo_idx;
+  wire [     SRC_W-1:0] src_tmo_port;
+
+  ehn_prio_enc #(
+    .N(N_CCP)
+  ) u_tmo_first (
+    .req_i  (ing_tmo_i),
+    .valid_o(src_tmo_any),
+    .idx_o  (src_tmo_idx)
+  );
+
+  assign src_tmo_port = {{(SRC_W - PORT_IDX_W) {1'b0}}, src_tmo_idx};
 
   // -------------------------------------------------------------------------
   // IOP_PROTO: lowest I/O port, named as a requester {1, port}
@@ -354,16 +397,130 @@ module ehn_sm_src (
   assign src_dir_bad = dir_valid_i & src_dir_owned & ({1'b0, dir_owner_i} >= N_CCP_PORTS);
 
   // -------------------------------------------------------------------------
+  // Event numbers and named ports (doc/units/safety.rst, Fault sources and classes)
+  // -------------------------------------------------------------------------
+  localparam PORT_CNT_W = $clog2(N_CCP + 1);
+  localparam IOP_CNT_W = $clog2(N_IOP + 1);
+  localparam MEM_CNT_W = $clog2(N_MEM + 1);
+
+  wire [PORT_CNT_W-1:0] src_par_cnt;
+  wire [PORT_CNT_W-1:0] src_ill_cnt;
+  wire [PORT_CNT_W-1:0] src_tmo_cnt;
+  wire [ IOP_CNT_W-1:0] src_iop_cnt;
+  wire [ MEM_CNT_W-1:0] src_mem_r_cnt;
+  wire [ MEM_CNT_W-1:0] src_mem_b_cnt;
+  wire [     N_CCP-1:0] src_par_multi;  // per port: errors on two or more links
+  wire [     N_CCP-1:0] src_ill_multi;  // per port: two or more illegal events
+  wire [     N_CCP-1:0] src_pe_oh;  // the engine's requester, when a coherent port
+  wire [     N_CCP-1:0] src_snp_oh;  // the snoop unit's answering port
+  wire [ FLT_NUM_W-1:0] src_par_num;
+  wire [ FLT_NUM_W-1:0] src_ill_num;
+  wire [ FLT_NUM_W-1:0] src_mem_num;
+  wire [ FLT_NUM_W-1:0] src_iop_num;
+  wire [ FLT_NUM_W-1:0] src_tmo_num;
+  wire [ FLT_NUM_W-1:0] src_one_num;  // a source with one event per cycle
+  wire                  src_late_more;  // two or more late completions
+
+  ehn_popcount #(
+    .N(N_CCP)
+  ) u_par_cnt (
+    .vec_i(src_par_vec),
+    .cnt_o(src_par_cnt)
+  );
+
+  ehn_popcount #(
+    .N(N_CCP)
+  ) u_ill_cnt (
+    .vec_i(src_ill_vec),
+    .cnt_o(src_ill_cnt)
+  );
+
+  ehn_popcount #(
+    .N(N_CCP)
+  ) u_tmo_cnt (
+    .vec_i(ing_tmo_i),
+    .cnt_o(src_tmo_cnt)
+  );
+
+  ehn_popcount #(
+    .N(N_IOP)
+  ) u_iop_cnt (
+    .vec_i(iop_proto_i),
+    .cnt_o(src_iop_cnt)
+  );
+
+  ehn_popcount #(
+    .N(N_MEM)
+  ) u_mem_r_cnt (
+    .vec_i(mi_r_valid_i),
+    .cnt_o(src_mem_r_cnt)
+  );
+
+  ehn_popcount #(
+    .N(N_MEM)
+  ) u_mem_b_cnt (
+    .vec_i(mi_b_valid_i),
+    .cnt_o(src_mem_b_cnt)
+  );
+
+  generate
+    for (port = 0; port < N_CCP; port = port + 1) begin : g_port_ev
+      localparam [SRC_W-1:0] PORT_SRC = port;
+      wire a;
+      wire b;
+      wire c;
+      wire d;
+      wire e;
+
+      assign src_par_multi[port] = (ing_req_parity_i[port] & ing_dat_parity_i[port]) |
+                                   (ing_req_parity_i[port] & crsp_parity_i[port]) |
+                                   (ing_dat_parity_i[port] & crsp_parity_i[port]);
+      assign a = ing_req_illegal_i[port];
+      assign b = ing_dat_illegal_i[port];
+      assign c = crsp_illegal_i[port];
+      assign d = trk_comp_illegal_i[port];
+      assign e = src_stray_oh[port];
+      assign src_ill_multi[port] = (a & (b | c | d | e)) | (b & (c | d | e)) | (c & (d | e)) |
+                                   (d & e);
+      assign src_pe_oh[port] = pe_err_valid_i & (pe_err_src_i == PORT_SRC);
+      assign src_snp_oh[port] = snp_illegal_i & (snp_illegal_port_i == PORT_SRC[CCP_PORT_W-1:0]);
+    end
+  endgenerate
+
+  // A port with more than one event of a source in the cycle adds one, so that the number is
+  // above one and the collector flags the events it does not log.
+  assign src_late_more = |(trk_late_mem_i & src_late_above);
+  assign src_par_num = {{(FLT_NUM_W - PORT_CNT_W) {1'b0}}, src_par_cnt} +
+                       {{(FLT_NUM_W - 1) {1'b0}}, |src_par_multi};
+  assign src_ill_num = {{(FLT_NUM_W - PORT_CNT_W) {1'b0}}, src_ill_cnt} +
+                       {{(FLT_NUM_W - 1) {1'b0}}, |src_ill_multi} +
+                       {{(FLT_NUM_W - 1) {1'b0}}, pe_err_valid_i} +
+                       {{(FLT_NUM_W - 1) {1'b0}}, snp_illegal_i};
+  assign src_mem_num = {{(FLT_NUM_W - MEM_CNT_W) {1'b0}}, src_mem_r_cnt} +
+                       {{(FLT_NUM_W - MEM_CNT_W) {1'b0}}, src_mem_b_cnt} +
+                       {{(FLT_NUM_W - 1) {1'b0}}, |trk_late_mem_i} +
+                       {{(FLT_NUM_W - 1) {1'b0}}, src_late_more};
+  assign src_iop_num = {{(FLT_NUM_W - IOP_CNT_W) {1'b0}}, src_iop_cnt};
+  assign src_tmo_num = {{(FLT_NUM_W - PORT_CNT_W) {1'b0}}, src_tmo_cnt};
+  assign src_one_num = {{(FLT_NUM_W - 1) {1'b0}}, 1'b1};
+
+  // -------------------------------------------------------------------------
   // Records of every source, registered
   // -------------------------------------------------------------------------
-  wire [       FLT_N-1:0] src_valid_d;
-  reg  [ FLT_N*SRC_W-1:0] src_port_d;
-  reg  [ FLT_N*TRK_W-1:0] src_trk_d;
-  reg  [FLT_N*LINE_W-1:0] src_line_d;
-  reg  [       FLT_N-1:0] src_valid_q;
-  reg  [ FLT_N*SRC_W-1:0] src_port_q;
-  reg  [ FLT_N*TRK_W-1:0] src_trk_q;
-  reg  [FLT_N*LINE_W-1:0] src_line_q;
+  wire [          FLT_N-1:0] src_valid_d;
+  reg  [    FLT_N*SRC_W-1:0] src_port_d;
+  reg  [    FLT_N*TRK_W-1:0] src_trk_d;
+  reg  [FLT_N*FLT_LOC_W-1:0] src_loc_d;
+  reg  [   FLT_N*LINE_W-1:0] src_line_d;
+  reg  [FLT_N*FLT_NUM_W-1:0] src_num_d;
+  reg  [    FLT_N*N_CCP-1:0] src_ports_d;
+  reg  [          FLT_N-1:0] src_valid_q;
+  reg  [    FLT_N*SRC_W-1:0] src_port_q;
+  reg  [    FLT_N*TRK_W-1:0] src_trk_q;
+  reg  [FLT_N*FLT_LOC_W-1:0] src_loc_q;
+  reg  [   FLT_N*LINE_W-1:0] src_line_q;
+  reg  [FLT_N*FLT_NUM_W-1:0] src_num_q;
+  reg  [    FLT_N*N_CCP-1:0] src_ports_q;
 
   assign src_valid_d[FLT_CCP_PARITY]  = |src_par_vec;
   assign src_valid_d[FLT_CCP_ILLEGAL] = src_ill_valid;
@@ -375,10 +532,13 @@ module ehn_sm_src (
   assign src_valid_d[FLT_MEM_RESP]    = src_mem_valid;
   assign src_valid_d[FLT_IOP_PROTO]   = |iop_proto_i;
   assign src_valid_d[FLT_DIR_STATE]   = src_dir_bad;
+  assign src_valid_d[FLT_CCP_TMO]     = |ing_tmo_i;
+  assign src_valid_d[FLT_DIR_TAG]     = dir_tag_valid_i;
 
   always @* begin
     src_port_d                                 = {(FLT_N * SRC_W) {1'b0}};
     src_trk_d                                  = {(FLT_N * TRK_W) {1'b0}};
+    src_loc_d                                  = {(FLT_N * FLT_LOC_W) {1'b0}};
     src_line_d                                 = {(FLT_N * LINE_W) {1'b0}};
 
     src_port_d[FLT_CCP_PARITY*SRC_W+:SRC_W]    = src_par_port;
@@ -396,13 +556,40 @@ module ehn_sm_src (
       src_line_d[FLT_SF_UNCORR*LINE_W+:LINE_W] = sf_rec_line_i;
     end
 
-    src_port_d[FLT_IOP_PROTO*SRC_W+:SRC_W]   = src_iop_port;
+    src_port_d[FLT_IOP_PROTO*SRC_W+:SRC_W]      = src_iop_port;
 
-    src_trk_d[FLT_MEM_RESP*TRK_W+:TRK_W]     = src_mem_trk;
-    src_line_d[FLT_MEM_RESP*LINE_W+:LINE_W]  = src_mem_line;
+    src_trk_d[FLT_MEM_RESP*TRK_W+:TRK_W]        = src_mem_trk;
+    src_line_d[FLT_MEM_RESP*LINE_W+:LINE_W]     = src_mem_line;
 
-    src_trk_d[FLT_DIR_STATE*TRK_W+:TRK_W]    = dir_trk_i;
-    src_line_d[FLT_DIR_STATE*LINE_W+:LINE_W] = dir_line_i;
+    src_trk_d[FLT_DIR_STATE*TRK_W+:TRK_W]       = dir_trk_i;
+    src_line_d[FLT_DIR_STATE*LINE_W+:LINE_W]    = dir_line_i;
+
+    src_port_d[FLT_CCP_TMO*SRC_W+:SRC_W]        = src_tmo_port;
+
+    src_loc_d[FLT_DIR_TAG*FLT_LOC_W+:FLT_LOC_W] = {!dir_tag_line_ok_i, dir_tag_way_i};
+    src_line_d[FLT_DIR_TAG*LINE_W+:LINE_W]      = dir_tag_line_i;
+  end
+
+  // Numbers of events: every source with a valid has at least one.
+  always @* begin
+    src_num_d                                       = {(FLT_N * FLT_NUM_W) {1'b0}};
+    src_num_d[FLT_CCP_PARITY*FLT_NUM_W+:FLT_NUM_W]  = src_par_num;
+    src_num_d[FLT_CCP_ILLEGAL*FLT_NUM_W+:FLT_NUM_W] = src_ill_num;
+    src_num_d[FLT_SF_CORR*FLT_NUM_W+:FLT_NUM_W]     = src_one_num;
+    src_num_d[FLT_SF_UNCORR*FLT_NUM_W+:FLT_NUM_W]   = src_one_num;
+    src_num_d[FLT_MEM_RESP*FLT_NUM_W+:FLT_NUM_W]    = src_mem_num;
+    src_num_d[FLT_IOP_PROTO*FLT_NUM_W+:FLT_NUM_W]   = src_iop_num;
+    src_num_d[FLT_DIR_STATE*FLT_NUM_W+:FLT_NUM_W]   = src_one_num;
+    src_num_d[FLT_CCP_TMO*FLT_NUM_W+:FLT_NUM_W]     = src_tmo_num;
+    src_num_d[FLT_DIR_TAG*FLT_NUM_W+:FLT_NUM_W]     = src_one_num;
+  end
+
+  // Coherent ports named as the faulty client, per source that has them
+  always @* begin
+    src_ports_d                               = {(FLT_N * N_CCP) {1'b0}};
+    src_ports_d[FLT_CCP_PARITY*N_CCP+:N_CCP]  = src_par_vec;
+    src_ports_d[FLT_CCP_ILLEGAL*N_CCP+:N_CCP] = src_ill_vec | src_pe_oh | src_snp_oh;
+    src_ports_d[FLT_CCP_TMO*N_CCP+:N_CCP]     = ing_tmo_i;
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -415,14 +602,20 @@ module ehn_sm_src (
 
   // Datapath: the records are read only with their valid.
   always @(posedge clk) begin
-    src_port_q <= src_port_d;
-    src_trk_q  <= src_trk_d;
-    src_line_q <= src_line_d;
+    src_port_q  <= src_port_d;
+    src_trk_q   <= src_trk_d;
+    src_loc_q   <= src_loc_d;
+    src_line_q  <= src_line_d;
+    src_num_q   <= src_num_d;
+    src_ports_q <= src_ports_d;
   end
 
   assign flt_valid_o = src_valid_q;
   assign flt_port_o  = src_port_q;
   assign flt_trk_o   = src_trk_q;
+  assign flt_loc_o   = src_loc_q;
   assign flt_line_o  = src_line_q;
+  assign flt_num_o   = src_num_q;
+  assign flt_ports_o = src_ports_q;
 
 endmodule

@@ -1,14 +1,15 @@
 // ehn_sm_tmo: per-entry request, snoop and memory timeouts of the safety manager.
-// Each kind has one time base that ticks every P = ceil(HN_TMO / 4) cycles (none when the
-// timeout is 0; restarted when HN_TMO changes) and three age bits per tracker entry: a start
-// event arms the timer, each tick advances it, five ticks make it due, a pick marks it fired,
-// a stop event clears it; a restart (tmo_*_rearm_i, a line committed) re-arms a running one.
+// Each kind has one time base that ticks every P = ceil(HN_TMO / 8) cycles (none when the
+// timeout is 0; restarted when HN_TMO changes) and four age bits per tracker entry: a start
+// event arms the timer, each tick advances it, nine ticks make it due (HN_TMO + 2 to
+// HN_TMO + P + 8 cycles after the start), a pick marks it fired, a stop event clears it; a
+// restart (tmo_*_rearm_i, a line committed) re-arms a running one.
 // A snoop timer whose entry waits for an isolated port (tmo_snp_now_i) is due at once.
 // Stage s1: each kind picks one due timer per cycle (ehn_first_one) into a one-hot register
 // and its encoded index.
-// Stage s2: one kind per cycle (SNP, MEM, REQ) is taken; the entry's record is selected by
-// AND-OR with the one-hot pick and registered as the report (rpt_*). A start, stop or
-// restart event of the picked entry up to the s2 cycle cancels the report.
+// Stage s2: one kind per cycle is taken, the one whose pick register was loaded first (ties:
+// SNP, MEM, REQ); the entry's record is selected by AND-OR with the one-hot pick and registered
+// as the report (rpt_*). A start, stop or restart of the picked entry cancels the report.
 // Latency: timer due in cycle t, report in t+2 when no other timer waits. Handshakes: none;
 // the report is a one-cycle pulse.
 
@@ -51,7 +52,7 @@ module ehn_sm_tmo (
 
   localparam TRK_W = $clog2(TRK_DEPTH);
   localparam LINE_W = PA_W - EHN_LINE_OFF_W;
-  localparam STEP_W = REG_DATA_W - 1;  // ceil(2^32 - 1 / 4) = 2^30 needs 31 bits
+  localparam STEP_W = REG_DATA_W - TMO_STEP_SH + 1;  // ceil((2^32 - 1) / 8) = 2^29: 30 bits
 
   // Clock and reset
   input wire clk;
@@ -97,6 +98,7 @@ module ehn_sm_tmo (
   wire [           TMO_KINDS-1:0] to_load;  // s1 of this kind loads a new pick
   wire [           TMO_KINDS-1:0] to_any_cand;  // s1 of this kind has a candidate
   wire [           TMO_KINDS-1:0] to_inj;  // forced timeout, for TMO_REQ only
+  wire [           TMO_KINDS-1:0] to_new;  // this kind's pick register takes a new pick
 
   assign to_start       = {tmo_mem_start_i, tmo_snp_start_i, tmo_req_start_i};
   assign to_stop        = {tmo_mem_stop_i, tmo_snp_stop_i, tmo_req_stop_i};
@@ -111,10 +113,10 @@ module ehn_sm_tmo (
   generate
     for (kind = 0; kind < TMO_KINDS; kind = kind + 1) begin : g_kind
       // ---------------------------------------------------------------------
-      // Time base: a tick every P = ceil(HN_TMO / 4) cycles
+      // Time base: a tick every P = ceil(HN_TMO / 8) cycles
       // ---------------------------------------------------------------------
       wire [REG_DATA_W-1:0] cfg;
-      wire [    STEP_W-1:0] step_d;  // ceil(HN_TMO / 4)
+      wire [    STEP_W-1:0] step_d;  // ceil(HN_TMO / 8)
       reg  [    STEP_W-1:0] step_q;  // P, registered from the configuration
       reg  [    STEP_W-1:0] cnt_q;  // cycles to the next tick
       reg  [    STEP_W-1:0] cnt_d;
@@ -123,10 +125,11 @@ module ehn_sm_tmo (
       wire                  base_on;
       wire                  tick;
 
-      assign cfg     = to_cfg[kind*REG_DATA_W+:REG_DATA_W];
-      assign step_d  = {1'b0, cfg[REG_DATA_W-1:2]} + {{(STEP_W - 1) {1'b0}}, |cfg[1:0]};
+      assign cfg = to_cfg[kind*REG_DATA_W+:REG_DATA_W];
+      assign step_d  = {1'b0, cfg[REG_DATA_W-1:TMO_STEP_SH]} +
+                       {{(STEP_W - 1) {1'b0}}, |cfg[TMO_STEP_SH-1:0]};
       assign base_on = (step_q != {STEP_W{1'b0}});
-      assign tick    = base_on && (cnt_q == {STEP_W{1'b0}});
+      assign tick = base_on && (cnt_q == {STEP_W{1'b0}});
 
       // A new value restarts the count in the cycle after the step register takes it, so a
       // timer started after the write sees the new step from its start.
@@ -262,6 +265,7 @@ module ehn_sm_tmo (
         end
       end
 
+      assign to_new[kind]                         = to_load[kind] && |(first & ~clear);
       assign to_pick_q[kind*TRK_DEPTH+:TRK_DEPTH] = pick_q;
       assign to_pick_vld_q[kind]                  = pick_vld_q;
       assign to_pick_idx_q[kind*TRK_W+:TRK_W]     = pick_idx_q;
@@ -279,10 +283,52 @@ module ehn_sm_tmo (
   reg     [    LINE_W-1:0] s2_line;
   integer                  ent_m;
 
-  assign to_take[TMO_SNP] = to_pick_vld_q[TMO_SNP];
-  assign to_take[TMO_MEM] = to_pick_vld_q[TMO_MEM] && !to_pick_vld_q[TMO_SNP];
-  assign to_take[TMO_REQ] = to_pick_vld_q[TMO_REQ] && !to_pick_vld_q[TMO_SNP] &&
-                            !to_pick_vld_q[TMO_MEM];
+  // Age order of the three pick registers: to_older_q bit SM = the SNP pick was loaded before
+  // the MEM pick, SR = SNP before REQ, MR = MEM before REQ. A register that takes a new pick
+  // becomes younger than the others; two loaded in one cycle keep the order SNP, MEM, REQ.
+  localparam OLD_SM = 0;
+  localparam OLD_SR = 1;
+  localparam OLD_MR = 2;
+  reg  [2:0] to_older_q;
+  reg  [2:0] to_older_d;
+  wire       to_vld_snp;
+  wire       to_vld_mem;
+  wire       to_vld_req;
+
+  assign to_vld_snp = to_pick_vld_q[TMO_SNP];
+  assign to_vld_mem = to_pick_vld_q[TMO_MEM];
+  assign to_vld_req = to_pick_vld_q[TMO_REQ];
+
+  always @* begin
+    to_older_d = to_older_q;
+    // For a pair (a, b), a before b in the tie order: a alone new makes a the younger, b new
+    // (alone or with a) makes a the older.
+    if (to_new[TMO_SNP] || to_new[TMO_MEM]) begin
+      to_older_d[OLD_SM] = to_new[TMO_MEM];
+    end
+    if (to_new[TMO_SNP] || to_new[TMO_REQ]) begin
+      to_older_d[OLD_SR] = to_new[TMO_REQ];
+    end
+    if (to_new[TMO_MEM] || to_new[TMO_REQ]) begin
+      to_older_d[OLD_MR] = to_new[TMO_REQ];
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      to_older_q <= 3'b111;
+    end else begin
+      to_older_q <= to_older_d;
+    end
+  end
+
+  // A kind is taken when its pick is older than every other valid pick.
+  assign to_take[TMO_SNP] = to_vld_snp && (!to_vld_mem || to_older_q[OLD_SM]) &&
+                            (!to_vld_req || to_older_q[OLD_SR]);
+  assign to_take[TMO_MEM] = to_vld_mem && (!to_vld_snp || !to_older_q[OLD_SM]) &&
+                            (!to_vld_req || to_older_q[OLD_MR]);
+  assign to_take[TMO_REQ] = to_vld_req && (!to_vld_snp || !to_older_q[OLD_SR]) &&
+                            (!to_vld_mem || !to_older_q[OLD_MR]);
 
   assign s2_pick = (({TRK_DEPTH{to_take[TMO_REQ]}} & to_pick_q[TMO_REQ*TRK_DEPTH+:TRK_DEPTH]) |
                     ({TRK_DEPTH{to_take[TMO_SNP]}} & to_pick_q[TMO_SNP*TRK_DEPTH+:TRK_DEPTH]) |

@@ -417,17 +417,20 @@ module ehn_top (
   // Register block to and from the safety manager
   wire [              FLT_N-1:0] rg_status_clr;
   wire                           rg_ovf_clr;
+  wire [              FLT_N-1:0] rg_lost_clr;
   wire                           rg_log_clr;
   wire                           rg_errinj_wr;
   wire [       ERRINJ_SEL_W-1:0] rg_errinj_sel;
   wire [      ERRINJ_PORT_W-1:0] rg_errinj_port;
-  wire                           rg_iso_wr;
-  wire [              N_CCP-1:0] rg_iso_data;
+  wire [              N_CCP-1:0] rg_iso_set;
+  wire [              N_CCP-1:0] rg_iso_clr;
   wire [              FLT_N-1:0] sm_status;
   wire [         REG_DATA_W-1:0] sm_log0;
   wire [         REG_DATA_W-1:0] sm_log1;
   wire [         REG_DATA_W-1:0] sm_log2;
   wire                           sm_ovf;
+  wire [              FLT_N-1:0] sm_lost;
+  wire [    FLT_N*FLT_CNT_W-1:0] sm_cnt;
   wire [       ERRINJ_SEL_W-1:0] sm_errinj_sel;
   wire [      ERRINJ_PORT_W-1:0] sm_errinj_port;
   wire [              N_CCP-1:0] sm_iso;
@@ -436,7 +439,10 @@ module ehn_top (
   wire [              FLT_N-1:0] flt_valid;
   wire [        FLT_N*SRC_W-1:0] flt_port;
   wire [        FLT_N*TRK_W-1:0] flt_trk;
+  wire [    FLT_N*FLT_LOC_W-1:0] flt_loc;
   wire [       FLT_N*LINE_W-1:0] flt_line;
+  wire [    FLT_N*FLT_NUM_W-1:0] flt_num;
+  wire [        FLT_N*N_CCP-1:0] flt_ports;
 
   // Safety manager outputs whose receivers are not built yet
   wire                           sm_tmo_err_valid;
@@ -706,6 +712,22 @@ module ehn_top (
   // -------------------------------------------------------------------------
   // Register block
   // -------------------------------------------------------------------------
+  // HN_STATUS occupancy, bit i = HN_STATUS bit i + 1 (TRK, ING, SNP, DTX, MEM, IOB, ATOM). Only
+  // the tracker has an occupancy output today: the ingress, snoop unit, direct transfer,
+  // memory interface, I/O bridge and atomic unit bits follow the tracker's idle until each
+  // unit's own occupancy output is built, so HN_STATUS.IDLE keeps the meaning "tracker
+  // empty". The isolation sweep status (snoop filter: sf_iso_busy_o, sf_iso_left_o) and the
+  // credit status (ingress: ing_crd_busy_o) are tied inactive until those units drive them.
+  wire [  HN_STATUS_UNITS_W-1:0] rg_st_idle;
+  wire                           rg_st_sweep_busy;
+  wire [       SWEEP_LEFT_W-1:0] rg_st_sweep_left;
+  wire [              N_CCP-1:0] rg_st_crd_busy;
+
+  assign rg_st_idle       = {HN_STATUS_UNITS_W{trk_idle}};
+  assign rg_st_sweep_busy = 1'b0;
+  assign rg_st_sweep_left = {SWEEP_LEFT_W{1'b0}};
+  assign rg_st_crd_busy   = {N_CCP{1'b0}};
+
   ehn_regs #(
     .N_CCP      (N_CCP),
     .N_IOP      (N_IOP),
@@ -741,20 +763,26 @@ module ehn_top (
     .cfg_flt_en_o     (cfg_flt_en),
     .cfg_flt_fatal_o  (cfg_flt_fatal),
     .cfg_iso_auto_o   (cfg_iso_auto),
-    .sts_idle_i       (trk_idle),
+    .st_idle_i        (rg_st_idle),
+    .st_sweep_busy_i  (rg_st_sweep_busy),
+    .st_sweep_left_i  (rg_st_sweep_left),
+    .st_crd_busy_i    (rg_st_crd_busy),
     .rg_status_clr_o  (rg_status_clr),
     .rg_ovf_clr_o     (rg_ovf_clr),
+    .rg_lost_clr_o    (rg_lost_clr),
     .rg_log_clr_o     (rg_log_clr),
     .rg_errinj_wr_o   (rg_errinj_wr),
     .rg_errinj_sel_o  (rg_errinj_sel),
     .rg_errinj_port_o (rg_errinj_port),
-    .rg_iso_wr_o      (rg_iso_wr),
-    .rg_iso_data_o    (rg_iso_data),
+    .rg_iso_set_o     (rg_iso_set),
+    .rg_iso_clr_o     (rg_iso_clr),
     .sm_status_i      (sm_status),
     .sm_log0_i        (sm_log0),
     .sm_log1_i        (sm_log1),
     .sm_log2_i        (sm_log2),
     .sm_ovf_i         (sm_ovf),
+    .sm_lost_i        (sm_lost),
+    .sm_cnt_i         (sm_cnt),
     .sm_errinj_sel_i  (sm_errinj_sel),
     .sm_errinj_port_i (sm_errinj_port),
     .sm_iso_i         (sm_iso)
@@ -768,8 +796,19 @@ module ehn_top (
   // requester, entry and line when it comes with a lookup result (zero for a scrub report);
   // the protocol engine's act_uncorr is the same lookup one cycle later and is not counted
   // again. REQ_TMO, SNP_TMO, MEM_TMO come from the safety manager's own timeout unit.
-  // CCP_PARITY and CCP_ILLEGAL records name the port of the faulty client.
-  localparam [FLT_N-1:0] SM_FLT_PORT_OK = (10'd1 << FLT_CCP_PARITY) | (10'd1 << FLT_CCP_ILLEGAL);
+  // CCP_TMO (ingress: ing_flt_tmo_o) and DIR_TAG (snoop filter: its lost-tag record on the
+  // directory-fault record) are tied inactive until those units raise them.
+  wire [    N_CCP-1:0] sm_src_ing_tmo;
+  wire                 sm_src_tag_valid;
+  wire [FLT_WAY_W-1:0] sm_src_tag_way;
+  wire                 sm_src_tag_line_ok;
+  wire [   LINE_W-1:0] sm_src_tag_line;
+
+  assign sm_src_ing_tmo     = {N_CCP{1'b0}};
+  assign sm_src_tag_valid   = 1'b0;
+  assign sm_src_tag_way     = {FLT_WAY_W{1'b0}};
+  assign sm_src_tag_line_ok = 1'b0;
+  assign sm_src_tag_line    = {LINE_W{1'b0}};
 
   // Memory interface fault events per memory port
   wire [                 N_MEM-1:0] mi_flt_r_valid;
@@ -852,10 +891,18 @@ module ehn_top (
     .dir_owner_i       (sf_rs_owner),
     .dir_trk_i         (sf_rs_trk),
     .dir_line_i        (sf_rs_line),
+    .ing_tmo_i         (sm_src_ing_tmo),
+    .dir_tag_valid_i   (sm_src_tag_valid),
+    .dir_tag_way_i     (sm_src_tag_way),
+    .dir_tag_line_ok_i (sm_src_tag_line_ok),
+    .dir_tag_line_i    (sm_src_tag_line),
     .flt_valid_o       (flt_valid),
     .flt_port_o        (flt_port),
     .flt_trk_o         (flt_trk),
-    .flt_line_o        (flt_line)
+    .flt_loc_o         (flt_loc),
+    .flt_line_o        (flt_line),
+    .flt_num_o         (flt_num),
+    .flt_ports_o       (flt_ports)
   );
 
   // Directory fault event of an uncorrectable lookup (doc/protocol.rst, Directory errors)
@@ -866,17 +913,19 @@ module ehn_top (
   assign flt_dir_way   = pe_act_uncorr_way;
 
   ehn_sm #(
-    .N_CCP      (N_CCP),
-    .TRK_DEPTH  (TRK_DEPTH),
-    .PA_W       (PA_W),
-    .FLT_PORT_OK(SM_FLT_PORT_OK)
+    .N_CCP    (N_CCP),
+    .TRK_DEPTH(TRK_DEPTH),
+    .PA_W     (PA_W)
   ) u_sm (
     .clk             (clk),
     .rst_n           (core_rst_n),
     .flt_valid_i     (flt_valid),
     .flt_port_i      (flt_port),
     .flt_trk_i       (flt_trk),
+    .flt_loc_i       (flt_loc),
     .flt_line_i      (flt_line),
+    .flt_num_i       (flt_num),
+    .flt_ports_i     (flt_ports),
     .cfg_flt_en_i    (cfg_flt_en),
     .cfg_flt_fatal_i (cfg_flt_fatal),
     .cfg_iso_auto_i  (cfg_iso_auto),
@@ -885,17 +934,20 @@ module ehn_top (
     .cfg_tmo_mem_i   (cfg_tmo_mem),
     .rg_status_clr_i (rg_status_clr),
     .rg_ovf_clr_i    (rg_ovf_clr),
+    .rg_lost_clr_i   (rg_lost_clr),
     .rg_log_clr_i    (rg_log_clr),
     .rg_errinj_wr_i  (rg_errinj_wr),
     .rg_errinj_sel_i (rg_errinj_sel),
     .rg_errinj_port_i(rg_errinj_port),
-    .rg_iso_wr_i     (rg_iso_wr),
-    .rg_iso_data_i   (rg_iso_data),
+    .rg_iso_set_i    (rg_iso_set),
+    .rg_iso_clr_i    (rg_iso_clr),
     .sm_status_o     (sm_status),
+    .sm_cnt_o        (sm_cnt),
     .sm_log0_o       (sm_log0),
     .sm_log1_o       (sm_log1),
     .sm_log2_o       (sm_log2),
     .sm_ovf_o        (sm_ovf),
+    .sm_lost_o       (sm_lost),
     .sm_errinj_sel_o (sm_errinj_sel),
     .sm_errinj_port_o(sm_errinj_port),
     .sm_iso_o        (sm_iso),
