@@ -154,7 +154,68 @@ int ehn_fault_log_read(const ehn_dev_t *dev, ehn_fault_log_t *log)
 
 int ehn_fault_log_clear(const ehn_dev_t *dev)
 {
-    return ehn_wr(dev, R(HN_FLT_OVF), F_BM(HN_FLT_OVF, OVF) | F_BM(HN_FLT_OVF, CLR_LOG));
+    uint32_t ovf;
+    int rc;
+
+    /* Re-arm first: a fault from here on is logged, not lost. */
+    rc = ehn_wr(dev, R(HN_FLT_OVF), F_BM(HN_FLT_OVF, CLR_LOG));
+    if (rc == EHN_OK) {
+        rc = ehn_rd(dev, R(HN_FLT_OVF), &ovf);
+    }
+    if (rc != EHN_OK) {
+        return rc;
+    }
+    /* Clear exactly the flags seen (write one to clear). */
+    ovf &= F_BM(HN_FLT_OVF, OVF) | F_BM(HN_FLT_OVF, LOST);
+    return (ovf != 0u) ? ehn_wr(dev, R(HN_FLT_OVF), ovf) : EHN_OK;
+}
+
+int ehn_fault_log_take(const ehn_dev_t *dev, ehn_fault_log_t *log, ehn_fault_detail_t *detail)
+{
+    uint32_t log0;
+    uint32_t ovf;
+    int rc;
+
+    rc = ehn_fault_log_read(dev, log);
+    if (rc == EHN_OK) {
+        rc = ehn_rd(dev, R(HN_FLT_LOG0), &log0);
+    }
+    if (rc == EHN_OK) {
+        rc = ehn_wr(dev, R(HN_FLT_OVF), F_BM(HN_FLT_OVF, CLR_LOG));
+    }
+    if (rc == EHN_OK) {
+        rc = ehn_rd(dev, R(HN_FLT_OVF), &ovf);
+    }
+    if (rc != EHN_OK) {
+        return rc;
+    }
+    log->overflow = ehn_field(ovf, F_BM(HN_FLT_OVF, OVF), F_BP(HN_FLT_OVF, OVF));
+    if (detail != 0) {
+        detail->lost = ehn_field(ovf, F_BM(HN_FLT_OVF, LOST), F_BP(HN_FLT_OVF, LOST));
+        detail->way = ehn_field(log0, F_BM(HN_FLT_LOG0, WAY), F_BP(HN_FLT_LOG0, WAY));
+        detail->aset = ehn_field(log0, F_BM(HN_FLT_LOG0, ASET), F_BP(HN_FLT_LOG0, ASET));
+    }
+    ovf &= F_BM(HN_FLT_OVF, OVF) | F_BM(HN_FLT_OVF, LOST);
+    return (ovf != 0u) ? ehn_wr(dev, R(HN_FLT_OVF), ovf) : EHN_OK;
+}
+
+int ehn_fault_counts(const ehn_dev_t *dev, uint8_t counts[EHN_FLT_SRC_POSITIONS])
+{
+    uint32_t word;
+    unsigned n;
+    unsigned k;
+    int rc;
+
+    for (n = 0u; n < EHN_FLT_SRC_POSITIONS / 4u; n++) {
+        rc = ehn_rd(dev, EHN_REGMAP__HN_FLT_CNT_N_OFFSET(n), &word);
+        if (rc != EHN_OK) {
+            return rc;
+        }
+        for (k = 0u; k < 4u; k++) {
+            counts[4u * n + k] = (uint8_t)(word >> (8u * k));
+        }
+    }
+    return EHN_OK;
 }
 
 int ehn_inject(const ehn_dev_t *dev, unsigned sel, unsigned port, unsigned max_polls)
@@ -180,9 +241,34 @@ int ehn_inject(const ehn_dev_t *dev, unsigned sel, unsigned port, unsigned max_p
     return (rc != EHN_OK) ? rc : EHN_ERR_TIMEOUT;
 }
 
-/* One self-test step: inject, then expect the source's status bit and its log entry. */
-static int ehn_selftest_one(const ehn_dev_t *dev, unsigned sel, unsigned port, unsigned src,
-                            unsigned max_polls)
+/* The source and class an injection raises (ehn_drv.h, ehn_selftest). */
+static int ehn_selftest_expect(unsigned sel, unsigned *src, unsigned *cls)
+{
+    switch (sel) {
+    case EHN_ERRINJ_SEL_SF_SGL:
+        *src = EHN_FLT_SRC_SF_CORR;
+        *cls = EHN_FLT_CLASS_CORR;
+        return EHN_OK;
+    case EHN_ERRINJ_SEL_SF_DBL:
+        *src = EHN_FLT_SRC_SF_UNCORR;
+        *cls = EHN_FLT_CLASS_UNCORR;
+        return EHN_OK;
+    case EHN_ERRINJ_SEL_CCP_PAR:
+        *src = EHN_FLT_SRC_CCP_PARITY;
+        *cls = EHN_FLT_CLASS_UNCORR;
+        return EHN_OK;
+    case EHN_ERRINJ_SEL_TMO:
+        *src = EHN_FLT_SRC_REQ_TMO;
+        *cls = EHN_FLT_CLASS_UNCORR;
+        return EHN_OK;
+    default:
+        return EHN_ERR_ARG;
+    }
+}
+
+/* Inject and check: the source's status bit and the logged source and class. */
+static int ehn_selftest_run(const ehn_dev_t *dev, unsigned sel, unsigned port, unsigned src,
+                            unsigned cls, unsigned max_polls)
 {
     ehn_fault_log_t log;
     uint32_t status;
@@ -190,7 +276,7 @@ static int ehn_selftest_one(const ehn_dev_t *dev, unsigned sel, unsigned port, u
 
     rc = ehn_fault_log_clear(dev);
     if (rc == EHN_OK) {
-        rc = ehn_fault_clear(dev, EHN_FLT_ALL_MASK);
+        rc = ehn_fault_clear(dev, 1u << src);
     }
     if (rc == EHN_OK) {
         rc = ehn_inject(dev, sel, port, max_polls);
@@ -204,46 +290,78 @@ static int ehn_selftest_one(const ehn_dev_t *dev, unsigned sel, unsigned port, u
     if (rc != EHN_OK) {
         return rc;
     }
-    if (((status >> src) & 1u) == 0u || log.valid == 0u || log.src != src) {
+    if (((status >> src) & 1u) == 0u || log.valid == 0u || log.src != src || log.cls != cls) {
         return EHN_ERR_DETECT;
     }
-    rc = ehn_fault_clear(dev, 1u << src);
-    return (rc == EHN_OK) ? ehn_fault_log_clear(dev) : rc;
+    return EHN_OK;
+}
+
+int ehn_selftest(const ehn_dev_t *dev, unsigned sel, unsigned port, unsigned max_polls)
+{
+    uint32_t fatal;
+    uint32_t en;
+    unsigned src;
+    unsigned cls;
+    int rc;
+    int rc_restore;
+
+    rc = ehn_selftest_expect(sel, &src, &cls);
+    if (rc != EHN_OK) {
+        return rc;
+    }
+    rc = ehn_rd(dev, R(HN_FLT_FATAL), &fatal);
+    if (rc == EHN_OK) {
+        rc = ehn_rd(dev, R(HN_FLT_EN), &en);
+    }
+    if (rc != EHN_OK) {
+        return rc;
+    }
+    /* Not fatal during the test, so fault_n stays high and no port is isolated. */
+    rc = ehn_wr(dev, R(HN_FLT_FATAL), fatal & ~(1u << src));
+    if (rc == EHN_OK) {
+        rc = ehn_wr(dev, R(HN_FLT_EN), en | (1u << src));
+    }
+    if (rc == EHN_OK) {
+        rc = ehn_selftest_run(dev, sel, port, src, cls, max_polls);
+    }
+    /* Clear what the test raised before the fatal bit returns, then re-arm the log. */
+    rc_restore = ehn_fault_clear(dev, 1u << src);
+    if (rc_restore == EHN_OK) {
+        rc_restore = ehn_fault_log_clear(dev);
+    }
+    if (rc_restore == EHN_OK) {
+        rc_restore = ehn_wr(dev, R(HN_FLT_FATAL), fatal);
+    }
+    if (rc_restore == EHN_OK) {
+        rc_restore = ehn_wr(dev, R(HN_FLT_EN), en);
+    }
+    return (rc != EHN_OK) ? rc : rc_restore;
 }
 
 int ehn_inject_selftest(const ehn_dev_t *dev, unsigned port, unsigned max_polls)
 {
     int rc;
 
-    rc = ehn_selftest_one(dev, EHN_ERRINJ_SEL_SF_DBL, 0u, EHN_FLT_SRC_SF_UNCORR, max_polls);
+    rc = ehn_selftest(dev, EHN_ERRINJ_SEL_SF_DBL, 0u, max_polls);
     if (rc != EHN_OK) {
         return rc;
     }
-    return ehn_selftest_one(dev, EHN_ERRINJ_SEL_CCP_PAR, port, EHN_FLT_SRC_CCP_PARITY,
-                            max_polls);
+    return ehn_selftest(dev, EHN_ERRINJ_SEL_CCP_PAR, port, max_polls);
 }
 
 int ehn_isolate(const ehn_dev_t *dev, unsigned port, unsigned on)
 {
-    uint32_t iso;
-    int rc;
-
     if (port >= EHN_REGMAP__HN_ISO__PORTS_bw) {
         return EHN_ERR_ARG;
     }
-    rc = ehn_rd(dev, R(HN_ISO), &iso);
-    if (rc != EHN_OK) {
-        return rc;
-    }
-    iso &= ~(1u << port);
-    if (on != 0u) {
-        iso |= 1u << port;
-    }
-    return ehn_wr(dev, R(HN_ISO), iso);
+    /* HN_ISO is write-one-to-set and HN_ISO_CLR write-one-to-release: no read-modify-write,
+     * so no isolation set by the hardware meanwhile can be undone. */
+    return on != 0u ? ehn_wr(dev, R(HN_ISO), 1u << port) : ehn_wr(dev, R(HN_ISO_CLR), 1u << port);
 }
 
 int ehn_isolate_leave(const ehn_dev_t *dev, unsigned port, unsigned max_polls)
 {
+    uint32_t sweep;
     uint32_t status;
     unsigned poll;
     int rc;
@@ -251,15 +369,21 @@ int ehn_isolate_leave(const ehn_dev_t *dev, unsigned port, unsigned max_polls)
     if (port >= EHN_REGMAP__HN_ISO__PORTS_bw) {
         return EHN_ERR_ARG;
     }
-    /* The client on the port has been reset by the caller; the home must have finished the
-     * port's error completions (HN_STATUS.IDLE) before the port is admitted again. */
+    /* The client on the port has been reset by the caller; the sweep must have poisoned the
+     * port's lines and the home finished its error completions before the port is admitted
+     * again. A release refused (PSLVERR) because a sweep started after the poll is retried. */
     for (poll = 0u; poll < max_polls; poll++) {
-        rc = ehn_rd(dev, R(HN_STATUS), &status);
+        rc = ehn_rd(dev, R(HN_ISO_SWEEP), &sweep);
+        if (rc == EHN_OK) {
+            rc = ehn_rd(dev, R(HN_STATUS), &status);
+        }
         if (rc != EHN_OK) {
             return rc;
         }
-        if (ehn_field(status, F_BM(HN_STATUS, IDLE), F_BP(HN_STATUS, IDLE)) != 0u) {
-            return ehn_isolate(dev, port, 0u);
+        if (ehn_field(sweep, F_BM(HN_ISO_SWEEP, BUSY), F_BP(HN_ISO_SWEEP, BUSY)) == 0u &&
+            ehn_field(status, F_BM(HN_STATUS, IDLE), F_BP(HN_STATUS, IDLE)) != 0u &&
+            ehn_isolate(dev, port, 0u) == EHN_OK) {
+            return EHN_OK;
         }
     }
     return EHN_ERR_TIMEOUT;

@@ -32,6 +32,9 @@ typedef struct ehn_dev {
 #define EHN_ERR_TIMEOUT (-4)  /* a polled condition did not arrive within max_polls reads */
 #define EHN_ERR_DETECT  (-5)  /* an injected fault was applied but not reported as expected */
 
+/* Number of fault-source positions in the register vectors (bits >= FLT_N read 0) */
+#define EHN_FLT_SRC_POSITIONS 16u
+
 /* All fault sources of HN_FLT_EN, HN_FLT_STATUS and HN_FLT_FATAL */
 #define EHN_FLT_ALL_MASK EHN_REGMAP__HN_FLT_EN__SRC_bm
 
@@ -85,25 +88,58 @@ int ehn_fault_clear(const ehn_dev_t *dev, uint32_t mask);
 /* Read and decode the first-fault log and the overflow flag. */
 int ehn_fault_log_read(const ehn_dev_t *dev, ehn_fault_log_t *log);
 
-/* Clear the overflow flag and re-arm the first-fault log. */
+/* What the log does not hold: per-source lost flags and the logged record's snoop-filter way */
+typedef struct ehn_fault_detail {
+    uint32_t lost;         /* HN_FLT_OVF.LOST: bit k, an event of source k was not logged */
+    unsigned way;          /* HN_FLT_LOG0.WAY (directory sources) */
+    unsigned aset;         /* HN_FLT_LOG0.ASET: addr names only the snoop-filter set */
+} ehn_fault_detail_t;
+
+/* Re-arm the first-fault log and clear the overflow and lost flags without losing a fault:
+ * writes CLR_LOG alone (a later fault is logged anew), then reads HN_FLT_OVF and writes back
+ * exactly the bits it read (a fault in between sets them again or is logged). */
 int ehn_fault_log_clear(const ehn_dev_t *dev);
+
+/* Read the log and take it: ehn_fault_log_read, then ehn_fault_log_clear; log->overflow and
+ * detail->lost are the flags as read after the re-arm, so they include any fault that came
+ * between the log read and the re-arm. detail may be NULL. */
+int ehn_fault_log_take(const ehn_dev_t *dev, ehn_fault_log_t *log, ehn_fault_detail_t *detail);
+
+/* Per-source event counts (HN_FLT_CNTn; count k since HN_FLT_STATUS bit k was last cleared,
+ * stops at 255): counts[k] for k < EHN_FLT_SRC_POSITIONS. */
+int ehn_fault_counts(const ehn_dev_t *dev, uint8_t counts[EHN_FLT_SRC_POSITIONS]);
 
 /* Arm one error injection (EHN_ERRINJ_SEL_*; port for CCP_PAR) and poll HN_ERRINJ until the
  * block has applied it (SEL reads NONE), at most max_polls reads. */
 int ehn_inject(const ehn_dev_t *dev, unsigned sel, unsigned port, unsigned max_polls);
 
-/* Injection self-test: SF_DBL, then CCP_PAR on port; each must set its HN_FLT_STATUS bit and
- * appear in the first-fault log with its source. Needs HN_FLT_EN set for both sources and,
- * for CCP_PAR, traffic on the port. Clears what it set. */
+/* One injection self-test (sel: EHN_ERRINJ_SEL_*; port for CCP_PAR). What each needs and
+ * raises:
+ *   SF_SGL   traffic: any snoop-filter lookup (a request on any port)   SF_CORR,   class CORR
+ *   SF_DBL   traffic: any snoop-filter lookup                           SF_UNCORR, class UNCORR
+ *   CCP_PAR  traffic: a request on coherent port `port`                 CCP_PARITY, UNCORR
+ *   TMO      traffic: a request in flight (an allocated tracker entry)  REQ_TMO,   class UNCORR
+ * None pulls fault_n low: the source's HN_FLT_FATAL bit is cleared for the test and restored
+ * after its status bit is clear; its HN_FLT_EN bit is set for the test and restored. The
+ * first-fault log is re-armed at the start (take a logged fault first with
+ * ehn_fault_log_take). A real fault of the same source during the test is logged UNCORR and
+ * neither pulls fault_n nor isolates a port. Without the traffic the injection stays armed and
+ * the call returns EHN_ERR_TIMEOUT after max_polls reads (HN_ERRINJ is then left armed). */
+int ehn_selftest(const ehn_dev_t *dev, unsigned sel, unsigned port, unsigned max_polls);
+
+/* Injection self-test: SF_DBL, then CCP_PAR on port (ehn_selftest each; the traffic both
+ * need: a lookup and a request on port). */
 int ehn_inject_selftest(const ehn_dev_t *dev, unsigned port, unsigned max_polls);
 
-/* Isolate (on = 1) or release (on = 0) coherent port n (HN_ISO). Release only after the
- * client on port n has been reset. */
+/* Isolate (on = 1: a write of 1 to HN_ISO, which cannot release any port) or release (on = 0:
+ * a write of 1 to HN_ISO_CLR) coherent port n. Release only after the client on port n has
+ * been reset; a release while the isolation sweep runs is refused (EHN_ERR_BUS, PSLVERR). */
 int ehn_isolate(const ehn_dev_t *dev, unsigned port, unsigned on);
 
-/* Leave isolation of coherent port n, after its client has been reset: wait (at most
- * max_polls reads) until HN_STATUS.IDLE, then clear the port's HN_ISO bit. EHN_ERR_TIMEOUT
- * when the home does not become idle. */
+/* Leave isolation of coherent port n, after its client has been reset: poll (at most
+ * max_polls reads) until HN_ISO_SWEEP.BUSY is 0 and HN_STATUS.IDLE is 1, then write 1 to the
+ * port's HN_ISO_CLR bit; a write refused because a sweep started in between is retried.
+ * EHN_ERR_TIMEOUT when the sweep or the home does not finish. */
 int ehn_isolate_leave(const ehn_dev_t *dev, unsigned port, unsigned max_polls);
 
 #endif /* EHN_DRV_H */
