@@ -33,6 +33,14 @@ WORD = 4
 
 # doc/registers.rst "Built registers": the safety manager's registers are not built yet
 NOT_BUILT = ()
+# doc/registers.rst "Built registers": every HN_STATUS occupancy bit follows the tracker's idle
+STATUS_IDLE_FIELDS = ("IDLE", "TRK_IDLE", "ING_IDLE", "SNP_IDLE", "DTX_IDLE", "MEM_IDLE",
+                      "IOB_IDLE", "ATOM_IDLE")
+# doc/registers.rst "Built registers": status inputs tied inactive (read 0)
+TIED_INACTIVE = ("HN_STATUS", "HN_CRD_STATUS", "HN_ISO_SWEEP", "HN_FLT_CNT0", "HN_FLT_CNT1",
+                 "HN_FLT_CNT2", "HN_FLT_CNT3")
+# Registers whose one-bit-per-source fields hold only the built sources
+FLT_VECTORS = ("HN_FLT_EN", "HN_FLT_FATAL")
 
 
 def _log2(v):
@@ -63,6 +71,7 @@ class Field:
     pulse: bool                 # singlepulse: reads as zero
     reset: object               # int, or None (a value the hardware drives)
     encode: str                 # enumeration name, or None
+    w1s: bool = False           # onwrite = woset
 
     @property
     def mask(self):
@@ -136,7 +145,8 @@ class RegMap:
                      w1c=f.get_property("onwrite") == OnWriteType.woclr,
                      pulse=bool(f.get_property("singlepulse")),
                      reset=f.get_property("reset"),
-                     encode=None if enc is None else enc.type_name)
+                     encode=None if enc is None else enc.type_name,
+                     w1s=f.get_property("onwrite") == OnWriteType.woset)
 
     def reg(self, name):
         return self.regs[name]
@@ -202,8 +212,10 @@ class RegMirror:
                 fval = CFG_FIELDS[(reg.name, f.name)](self.params)
             elif reg.array == "HN_PORTCFG" and f.name == "CLASS":
                 fval = (self.params.get("CCP_RC_MASK", 0) >> reg.index) & 1
-            elif reg.name == "HN_STATUS" and f.name == "IDLE":
+            elif reg.name == "HN_STATUS" and f.name in STATUS_IDLE_FIELDS:
                 fval = 1                # no tracker entry in use after reset
+            elif reg.name in TIED_INACTIVE and f.reset is None:
+                fval = 0                # doc/registers.rst "Built registers": not driven yet
             elif f.reset is None:
                 raise ValueError(f"{reg.name}.{f.name} has no reset value in the model")
             else:
@@ -219,7 +231,8 @@ class RegMirror:
     def set_idle(self, idle):
         self.idle = bool(idle)
         reg = self.map.reg("HN_STATUS")
-        self.values["HN_STATUS"] = reg.field("IDLE").put(self.values["HN_STATUS"], int(idle))
+        for name in STATUS_IDLE_FIELDS:
+            self.values["HN_STATUS"] = reg.field(name).put(self.values["HN_STATUS"], int(idle))
 
     def hw_set(self, reg_name, bits):
         """Status bits set by the hardware (a fault event of an enabled source)."""
@@ -236,11 +249,17 @@ class RegMirror:
         if not (self.values["HN_FLT_EN"] >> src) & 1:
             return
         self.hw_set("HN_FLT_STATUS", 1 << src)
+        cnt_reg = f"HN_FLT_CNT{src // 4}"
+        cnt = self.map.reg(cnt_reg).field(f"SRC{src % 4}")
+        self.values[cnt_reg] = cnt.put(self.values[cnt_reg],
+                                       min(255, cnt.get(self.values[cnt_reg]) + events))
         log0 = self.map.reg("HN_FLT_LOG0")
         for _ in range(events):
             if log0.field("VALID").get(self.values["HN_FLT_LOG0"]):
-                ovf = self.map.reg("HN_FLT_OVF").field("OVF")
-                self.values["HN_FLT_OVF"] = ovf.put(self.values["HN_FLT_OVF"], 1)
+                ovf_reg = self.map.reg("HN_FLT_OVF")
+                v = ovf_reg.field("OVF").put(self.values["HN_FLT_OVF"], 1)
+                lost = ovf_reg.field("LOST")
+                self.values["HN_FLT_OVF"] = lost.put(v, lost.get(v) | (1 << src))
                 continue
             if (self.values["HN_FLT_FATAL"] >> src) & 1:
                 cls = classes["FATAL"]
@@ -281,6 +300,8 @@ class RegMirror:
                 continue
             if f.w1c:
                 new &= ~(data & bytes_m & f.mask)
+            elif f.w1s:
+                new |= data & bytes_m & f.mask
             else:
                 new = (new & ~(f.mask & bytes_m)) | (data & f.mask & bytes_m)
         return new
@@ -328,5 +349,19 @@ class RegMirror:
         if reg.name == "HN_ISO":
             # HN_ISO.PORTS: bits n >= N_CCP read 0 and ignore writes (the field's description)
             new &= (1 << self.n_ccp) - 1
+        if reg.name == "HN_FLT_STATUS":
+            # a status bit written with 1 also clears its source's count (HN_FLT_CNTn)
+            for src in range(16):
+                if (data & strobe_mask(strb)) >> src & 1:
+                    cnt_reg = f"HN_FLT_CNT{src // 4}"
+                    cnt = self.map.reg(cnt_reg).field(f"SRC{src % 4}")
+                    self.values[cnt_reg] = cnt.put(self.values[cnt_reg], 0)
+        if reg.name == "HN_ISO_CLR":
+            # a write of 1 releases the port's HN_ISO bit; the register itself reads 0
+            self.values["HN_ISO"] &= ~(data & strobe_mask(strb))
+            new = 0
+        if reg.name in FLT_VECTORS:
+            # bits of sources >= FLT_N read 0 and ignore writes (the map's fault-source comment)
+            new &= (1 << len(self.map.enum("ehn_flt_src_e"))) - 1
         self.values[reg.name] = new
         return False, None
