@@ -318,8 +318,9 @@ Checker         Properties; where bound
 ==============  ============================================================================
 ehn_hs_chk      valid held until ready; payload stable while stalled; valid not unknown out
                 of reset. Both channels of ``ehn_fifo``, ``ehn_pipe_reg``, ``ehn_skid`` and
-                ``ehn_cdc_hs`` (each side on its own clock). The input side checks the
-                producer that drives the cell.
+                ``ehn_cdc_hs`` (each side on its own clock); the responder's two channels
+                and the requester's response channel of ``ehn_cdc_rr``. The input side
+                checks the producer that drives the cell.
 ehn_fifo_chk    no write accepted when full; no read offered when empty; count at most
                 DEPTH; ready and valid agree with the count; the count moves by writes minus
                 reads. ``ehn_fifo``.

@@ -19,7 +19,7 @@ Use: ``from dv.env.ehn_regmodel import MAP``; ``MAP.addr("HN_PORTCFG1")``,
 ``MAP.field("HN_MODE", "PROTO").lsb``, ``MAP.enum("ehn_proto_e")["MOESI"]``.
 """
 
-from dataclasses import dataclass
+from dataclasses import dataclass, replace
 from pathlib import Path
 
 from systemrdl import RDLCompiler
@@ -39,8 +39,9 @@ STATUS_IDLE_FIELDS = ("IDLE", "TRK_IDLE", "ING_IDLE", "SNP_IDLE", "DTX_IDLE", "M
 # doc/registers.rst "Built registers": status inputs tied inactive (read 0)
 TIED_INACTIVE = ("HN_STATUS", "HN_CRD_STATUS", "HN_ISO_SWEEP", "HN_FLT_CNT0", "HN_FLT_CNT1",
                  "HN_FLT_CNT2", "HN_FLT_CNT3")
-# Registers whose one-bit-per-source fields hold only the built sources
-FLT_VECTORS = ("HN_FLT_EN", "HN_FLT_FATAL")
+# Fields of one bit per fault source: only the built sources' bits exist
+FLT_SOURCE_FIELDS = (("HN_FLT_EN", "SRC"), ("HN_FLT_STATUS", "SRC"), ("HN_FLT_FATAL", "SRC"),
+                     ("HN_FLT_OVF", "LOST"))
 
 
 def _log2(v):
@@ -132,6 +133,15 @@ class RegMap:
             self.regs[name] = reg
             if node.is_array:
                 self.arrays.setdefault(node.inst_name, []).append(reg)
+        # The fault-source vectors are 16 bits in the map; only the built sources (the members
+        # of ehn_flt_src_e) exist, the other bits read 0 and ignore writes (the map's comment
+        # on the fault-source vector).
+        n_src = len(self.enums["ehn_flt_src_e"])
+        for name, field in FLT_SOURCE_FIELDS:
+            reg = self.regs[name]
+            self.regs[name] = Reg(reg.name, reg.offset,
+                                  tuple(replace(f, width=n_src) if f.name == field else f
+                                        for f in reg.fields), reg.array, reg.index)
         self.by_offset = {r.offset: r for r in self.regs.values()}
 
     def _field(self, f):
@@ -360,8 +370,5 @@ class RegMirror:
             # a write of 1 releases the port's HN_ISO bit; the register itself reads 0
             self.values["HN_ISO"] &= ~(data & strobe_mask(strb))
             new = 0
-        if reg.name in FLT_VECTORS:
-            # bits of sources >= FLT_N read 0 and ignore writes (the map's fault-source comment)
-            new &= (1 << len(self.map.enum("ehn_flt_src_e"))) - 1
         self.values[reg.name] = new
         return False, None

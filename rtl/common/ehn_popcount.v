@@ -36,7 +36,11 @@ module ehn_popcount #(
 
   localparam TREE_W = lvl_off(L + 1);
 
+  // Split per bit for simulation speed (one vector feeds itself level by level); a 1-bit tree
+  // (N = 1) has nothing to split.
+  /* verilator lint_off SPLITVAR */
   wire [TREE_W-1:0] pc_tree  /* verilator split_var */;
+  /* verilator lint_on SPLITVAR */
 
   genvar lvl;
   genvar node;

@@ -399,68 +399,66 @@ module ehn_sm_src (
   // -------------------------------------------------------------------------
   // Event numbers and named ports (doc/units/safety.rst, Fault sources and classes)
   // -------------------------------------------------------------------------
-  localparam PORT_CNT_W = $clog2(N_CCP + 1);
-  localparam IOP_CNT_W = $clog2(N_IOP + 1);
-  localparam MEM_CNT_W = $clog2(N_MEM + 1);
+  // Each number is one popcount over the events of its source: the per-port vector and the
+  // single events of the cycle, with one more bit when some port has two or more events (so
+  // that the number is above one and the collector flags what it does not log).
+  localparam PAR_EV_N = N_CCP + 1;
+  localparam ILL_EV_N = N_CCP + 3;
+  localparam MEM_EV_N = 2 * N_MEM + 2;
 
-  wire [PORT_CNT_W-1:0] src_par_cnt;
-  wire [PORT_CNT_W-1:0] src_ill_cnt;
-  wire [PORT_CNT_W-1:0] src_tmo_cnt;
-  wire [ IOP_CNT_W-1:0] src_iop_cnt;
-  wire [ MEM_CNT_W-1:0] src_mem_r_cnt;
-  wire [ MEM_CNT_W-1:0] src_mem_b_cnt;
-  wire [     N_CCP-1:0] src_par_multi;  // per port: errors on two or more links
-  wire [     N_CCP-1:0] src_ill_multi;  // per port: two or more illegal events
-  wire [     N_CCP-1:0] src_pe_oh;  // the engine's requester, when a coherent port
-  wire [     N_CCP-1:0] src_snp_oh;  // the snoop unit's answering port
-  wire [ FLT_NUM_W-1:0] src_par_num;
-  wire [ FLT_NUM_W-1:0] src_ill_num;
-  wire [ FLT_NUM_W-1:0] src_mem_num;
-  wire [ FLT_NUM_W-1:0] src_iop_num;
-  wire [ FLT_NUM_W-1:0] src_tmo_num;
-  wire [ FLT_NUM_W-1:0] src_one_num;  // a source with one event per cycle
-  wire                  src_late_more;  // two or more late completions
+  wire [    N_CCP-1:0] src_par_multi;  // per port: errors on two or more links
+  wire [    N_CCP-1:0] src_ill_multi;  // per port: two or more illegal events
+  wire [    N_CCP-1:0] src_pe_oh;  // the engine's requester, when a coherent port
+  wire [    N_CCP-1:0] src_snp_oh;  // the snoop unit's answering port
+  wire [FLT_NUM_W-1:0] src_par_num;
+  wire [FLT_NUM_W-1:0] src_ill_num;
+  wire [FLT_NUM_W-1:0] src_mem_num;
+  wire [FLT_NUM_W-1:0] src_iop_num;
+  wire [FLT_NUM_W-1:0] src_tmo_num;
+  wire [FLT_NUM_W-1:0] src_one_num;  // a source with one event per cycle
+  wire                 src_late_more;  // two or more late completions
+
+  assign src_late_more = |(trk_late_mem_i & src_late_above);
+  assign src_one_num   = {{(FLT_NUM_W - 1) {1'b0}}, 1'b1};
 
   ehn_popcount #(
-    .N(N_CCP)
-  ) u_par_cnt (
-    .vec_i(src_par_vec),
-    .cnt_o(src_par_cnt)
+    .N(PAR_EV_N),
+    .W(FLT_NUM_W)
+  ) u_par_num (
+    .vec_i({|src_par_multi, src_par_vec}),
+    .cnt_o(src_par_num)
   );
 
   ehn_popcount #(
-    .N(N_CCP)
-  ) u_ill_cnt (
-    .vec_i(src_ill_vec),
-    .cnt_o(src_ill_cnt)
+    .N(ILL_EV_N),
+    .W(FLT_NUM_W)
+  ) u_ill_num (
+    .vec_i({snp_illegal_i, pe_err_valid_i, |src_ill_multi, src_ill_vec}),
+    .cnt_o(src_ill_num)
   );
 
   ehn_popcount #(
-    .N(N_CCP)
-  ) u_tmo_cnt (
-    .vec_i(ing_tmo_i),
-    .cnt_o(src_tmo_cnt)
+    .N(MEM_EV_N),
+    .W(FLT_NUM_W)
+  ) u_mem_num (
+    .vec_i({src_late_more, |trk_late_mem_i, mi_b_valid_i, mi_r_valid_i}),
+    .cnt_o(src_mem_num)
   );
 
   ehn_popcount #(
-    .N(N_IOP)
-  ) u_iop_cnt (
+    .N(N_IOP),
+    .W(FLT_NUM_W)
+  ) u_iop_num (
     .vec_i(iop_proto_i),
-    .cnt_o(src_iop_cnt)
+    .cnt_o(src_iop_num)
   );
 
   ehn_popcount #(
-    .N(N_MEM)
-  ) u_mem_r_cnt (
-    .vec_i(mi_r_valid_i),
-    .cnt_o(src_mem_r_cnt)
-  );
-
-  ehn_popcount #(
-    .N(N_MEM)
-  ) u_mem_b_cnt (
-    .vec_i(mi_b_valid_i),
-    .cnt_o(src_mem_b_cnt)
+    .N(N_CCP),
+    .W(FLT_NUM_W)
+  ) u_tmo_num (
+    .vec_i(ing_tmo_i),
+    .cnt_o(src_tmo_num)
   );
 
   generate
@@ -486,23 +484,6 @@ module ehn_sm_src (
       assign src_snp_oh[port] = snp_illegal_i & (snp_illegal_port_i == PORT_SRC[CCP_PORT_W-1:0]);
     end
   endgenerate
-
-  // A port with more than one event of a source in the cycle adds one, so that the number is
-  // above one and the collector flags the events it does not log.
-  assign src_late_more = |(trk_late_mem_i & src_late_above);
-  assign src_par_num = {{(FLT_NUM_W - PORT_CNT_W) {1'b0}}, src_par_cnt} +
-                       {{(FLT_NUM_W - 1) {1'b0}}, |src_par_multi};
-  assign src_ill_num = {{(FLT_NUM_W - PORT_CNT_W) {1'b0}}, src_ill_cnt} +
-                       {{(FLT_NUM_W - 1) {1'b0}}, |src_ill_multi} +
-                       {{(FLT_NUM_W - 1) {1'b0}}, pe_err_valid_i} +
-                       {{(FLT_NUM_W - 1) {1'b0}}, snp_illegal_i};
-  assign src_mem_num = {{(FLT_NUM_W - MEM_CNT_W) {1'b0}}, src_mem_r_cnt} +
-                       {{(FLT_NUM_W - MEM_CNT_W) {1'b0}}, src_mem_b_cnt} +
-                       {{(FLT_NUM_W - 1) {1'b0}}, |trk_late_mem_i} +
-                       {{(FLT_NUM_W - 1) {1'b0}}, src_late_more};
-  assign src_iop_num = {{(FLT_NUM_W - IOP_CNT_W) {1'b0}}, src_iop_cnt};
-  assign src_tmo_num = {{(FLT_NUM_W - PORT_CNT_W) {1'b0}}, src_tmo_cnt};
-  assign src_one_num = {{(FLT_NUM_W - 1) {1'b0}}, 1'b1};
 
   // -------------------------------------------------------------------------
   // Records of every source, registered

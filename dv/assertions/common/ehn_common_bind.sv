@@ -118,6 +118,39 @@ bind ehn_cdc_hs ehn_hs_chk #(
   .data_i (dst_data_o)
 );
 
+// Request/response crossing: the response channel on the requester side and both channels
+// on the responder side. The requester's request input is not a held valid/ready channel in
+// the register block (PSEL stays high after the take, until PREADY), so it is not bound.
+bind ehn_cdc_rr ehn_hs_chk #(
+  .WIDTH(RSP_W + 1)
+) u_src_rsp_chk (
+  .clk    (src_clk),
+  .rst_n  (src_rst_n),
+  .valid_i(src_rsp_valid_o),
+  .ready_i(src_rsp_ready_i),
+  .data_i ({src_rsp_abort_o, src_rsp_data_o})
+);
+
+bind ehn_cdc_rr ehn_hs_chk #(
+  .WIDTH(REQ_W)
+) u_dst_req_chk (
+  .clk    (dst_clk),
+  .rst_n  (dst_rst_n),
+  .valid_i(dst_req_valid_o),
+  .ready_i(dst_req_ready_i),
+  .data_i (dst_req_data_o)
+);
+
+bind ehn_cdc_rr ehn_hs_chk #(
+  .WIDTH(RSP_W)
+) u_dst_rsp_chk (
+  .clk    (dst_clk),
+  .rst_n  (dst_rst_n),
+  .valid_i(dst_rsp_valid_i),
+  .ready_i(dst_rsp_ready_o),
+  .data_i (dst_rsp_data_i)
+);
+
 // Arbiters: grant properties; the weighted arbiter's turn holder is one-hot or zero.
 bind ehn_rr_arb ehn_arb_chk #(
   .N    (N),
