@@ -89,8 +89,9 @@ Clocks and resets
   synchronized reset ``core_rst_n``.
 - ``apb_pclk`` (100 MHz) and ``apb_presetn``, likewise synchronized to ``apb_rst_n``. The two
   clocks are asynchronous. The only crossing is inside the register block: APB accesses cross
-  to the core domain through ``ehn_cdc_hs`` (request/acknowledge handshake with a held
-  payload); nothing else crosses.
+  to the core domain through ``ehn_cdc_rr`` (a four-phase request/acknowledge handshake with
+  held words and each side's alive flag, which stays consistent when either domain is reset
+  alone); nothing else crosses, and no reset reaches the other domain's flops.
 - Control state is reset; datapath registers have enables and no reset; nothing relies on
   initial values.
 
@@ -466,15 +467,20 @@ Configuration (``ehn_regs`` out, core domain, registered)
 ``cfg_en`` (HN_CTRL.EN: with 0 the ingress admits nothing), ``cfg_proto`` (PROTO_W),
 ``cfg_port_class`` [N_CCP], ``cfg_port_weight`` [N_CCP*4], ``cfg_tmo_snp``, ``cfg_tmo_req``,
 ``cfg_tmo_mem`` (32 each), ``cfg_flt_en`` and ``cfg_flt_fatal`` [FLT_N], ``cfg_iso_auto``.
-Input: ``sts_idle`` (tracker empty). To and from the safety manager: ``rg_*`` write pulses and
+Inputs: ``rg_st_idle`` [7] (HN_STATUS occupancy; only the tracker's idle exists, the other
+bits follow it), ``rg_st_sweep_busy``, ``rg_st_sweep_left`` (snoop filter, tied 0 until
+built), ``rg_st_crd_busy`` [N_CCP] (ingress, tied 0 until built). To and from the safety manager: ``rg_*`` write pulses and
 ``sm_*`` register views (``doc/units/register_block.rst``).
 
 Fault records into the safety manager (``ehn_sm``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 One record per fault source and cycle: ``flt_valid`` [FLT_N], ``flt_port`` [FLT_N*SRC_W],
-``flt_trk`` [FLT_N*TRK_W], ``flt_line`` [FLT_N*LINE_W]; a unit with per-port fault vectors is
-reduced to its lowest port first. Timeout interface to the tracker and snoop unit (start and
+``flt_trk`` [FLT_N*TRK_W], ``flt_loc`` [FLT_N*5] ({ASET, WAY}), ``flt_line`` [FLT_N*LINE_W],
+the number of the source's events in the cycle ``flt_num`` [FLT_N*5] and the coherent ports
+they name as faulty clients ``flt_ports`` [FLT_N*N_CCP] (FLT_N = 12); a unit with per-port
+fault vectors gives its lowest port as the record, and every port in the number and the port
+set. Timeout interface to the tracker and snoop unit (start and
 stop events per entry and kind, per-entry records, ``tmo_err_valid`` / ``tmo_err_kind`` /
 ``tmo_err_trk``) and the injection outputs: ``doc/units/safety.rst``, Ports.
 

@@ -36,16 +36,18 @@ Clocks and resets
 
 - ``clk``: core clock, 500 MHz. ``apb_pclk``: APB clock, 100 MHz, asynchronous to ``clk``.
 - ``rst_n`` and ``apb_presetn``: active low; assertion may be asynchronous; release is
-  synchronized inside (two flops per domain). Hold both low together for at least 4 cycles of
-  the slower clock. After reset the snoop filter clears itself (a sweep of its sets; the tracker
+  synchronized inside (two flops per domain). Either may be asserted alone (the register
+  block's crossing answers an access in flight during a core reset with PSLVERR and never
+  executes one twice, ``doc/units/register_block.rst``, The crossing); hold a reset low for at
+  least 4 cycles of the slower clock. After reset the snoop filter clears itself (a sweep of its sets; the tracker
   accepts no request until it is done) and HN_CTRL.EN is 0.
 - The only clock-domain crossing is inside the register block (request/acknowledge handshake);
-  there is no path from APB flops to core flops other than through ``ehn_cdc_hs``.
+  there is no path from APB flops to core flops other than through ``ehn_cdc_rr``.
 
 Bring-up
 --------
 
-1. Release reset; read HN_ID (0x45480100) and HN_CFG_INFO0/1 to confirm the configuration.
+1. Release reset; read HN_ID (0x45480200) and HN_CFG_INFO0/1 to confirm the configuration.
 2. HN_MODE.PROTO (MESI, MOESI or MESIF); HN_PORTCFGn.CLASS for release-consistency ports and
    HN_PORTCFGn.WEIGHT; HN_TMO_*; HN_FLT_EN and HN_FLT_FATAL.
 3. HN_CTRL.EN = 1. Requests are admitted from then on.

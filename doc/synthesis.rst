@@ -72,10 +72,10 @@ Clocks
 Clock-domain crossings (no clock groups)
    ``clk`` and ``apb_pclk`` are asynchronous. No clock-group cut is set, so any path between
    them that is not one of the crossings below stays timed at the clocks' tightest edge pair
-   and shows. The only crossings are the two ``ehn_cdc_hs`` of the register block (APB request
-   to the core register file, response back): a request and an acknowledge bit through
-   two-flop synchronizers (``ehn_sync``) and a payload register held from before its request
-   toggles until the acknowledge has returned.
+   and shows. The only crossing is the register block's ``ehn_cdc_rr`` (APB request to the core
+   register file, response back): the request and acknowledge levels and each side's alive
+   flag through two-flop synchronizers (``ehn_sync``), and two words (request, response) each
+   held by its source side while the other side reads it.
 
    Exception: no timing into each synchronizer's first flop (``sync_meta_q``) from the other
    clock (``set_false_path -from`` the other clock ``-to`` those flops). Reason: that flop
@@ -85,7 +85,7 @@ Clock-domain crossings (no clock groups)
    Exception: each crossing's payload, from its source register to the destination clock's
    flops, has ``set_max_delay`` of one destination period (2,000 ps into ``clk``, 10,000 ps
    into ``apb_pclk``), instead of a cut. Reason: the word is stable for at least one
-   destination cycle before the destination reads it (``ehn_cdc_hs``), so it has to arrive
+   destination cycle before the destination reads it (``ehn_cdc_rr``), so it has to arrive
    within that period whatever the phase between the clocks; the bound is what layout then
    keeps. The cells are found by name below each crossing instance; the SDC stops with an
    error when a group is empty, so a renamed register cannot silently drop a constraint.
@@ -131,7 +131,10 @@ Exception before placement only: asynchronous set and clear pins
 There is no other exception: no multicycle path, no false path between flops other than the
 synchronizers' first stages, no relaxed clock.
 
-Run of the crossing constraints, 2026-12-19: the register block alone as the top
+Run of the crossing constraints, 2026-12-19, on the previous crossing (two ``ehn_cdc_hs``, whose
+instances ``u_req_cdc`` and ``u_rsp_cdc`` and reset synchronizer ``u_xing_rst`` are gone; the
+present ``ehn_cdc_rr`` constraints have not been run through synthesis and timing): the
+register block alone as the top
 (``EHN_TOP=ehn_regs EHN_FLIST=<list of rtl/common/common.f and rtl/regs/regs.f>
 NUM_CORES=2 bash syn/run_synth.sh edge-pair``), flat and hierarchical runs: every group of
 cells found in both netlists; ``cdc payload apb_pclk -> clk``: 49 timed paths (the 49 request

@@ -12,16 +12,16 @@ checks against the description; software uses the generated ``sw/ehn_regs.h`` an
 =================  ===========================================================================
 Module             Function
 =================  ===========================================================================
-``ehn_regs``       Parameter checks; the APB side, the crossing ``ehn_cdc_rr`` and the
-                   core-side register file.
-``ehn_regs_apb``   APB4 transfer sequencing in the ``apb_pclk`` domain.
+``ehn_regs``       Parameter checks; the APB4 side (the crossing takes the request from the
+                   APB signals and holds the response for PREADY), the crossing ``ehn_cdc_rr``
+                   and the core-side register file.
 ``ehn_regs_core``  Register file, decode, read data and the write pulses to the safety
                    manager in the ``clk`` domain.
 ``ehn_cdc_rr``     (``rtl/common``) request/response crossing between the two clocks, kept
                    consistent across a reset of either domain alone.
 =================  ===========================================================================
 
-Signal prefixes: ``rg_`` (``ehn_regs``), ``ap_`` (APB side), ``cr_`` and ``rq_`` (core side
+Signal prefixes: ``rg_`` (``ehn_regs``), ``cr_`` and ``rq_`` (core side
 sequencing and the captured access), ``rr_`` (``ehn_cdc_rr``); ``_q`` / ``_d`` a register and
 its next value.
 
@@ -245,10 +245,11 @@ From the declarations; soc-cluster (N_CCP 8):
 ==================================  ============================================================
 Structure                           Flops
 ==================================  ============================================================
-APB side                            2 state (reset) + 49 request capture + 33 response
-Crossing                            49 request word + 33 response word + 2 state and 2 flags
-                                    per side (reset) + 4 synchronizers of 2 flops
-Core sequencing                     2 state (reset) + 49 request + 33 response
+APB side                            none of its own (the crossing's requester side)
+Crossing                            49 request word + 33 response word + 2 state, 1 abort and
+                                    2 level flags per side (reset) + 2 synchronizers of 2 x 2
+                                    flops
+Core sequencing                     1 state (reset) + 49 request capture
 Registers                           1 EN + 1 ISO_AUTO + 2 PROTO + 96 timeouts + 12 FLT_EN +
                                     12 FLT_FATAL + 8 x 5 HN_PORTCFGn (reset)
 ==================================  ============================================================
@@ -271,8 +272,26 @@ Not built yet
 Verification
 ------------
 
-This revision (the crossing ``ehn_cdc_rr``, the new registers and fields): see the end of this
-section; the tests of the reset cases are written by others from `The crossing`_.
+This revision (the crossing ``ehn_cdc_rr``, the new registers and fields); the tests of the
+core-reset cases and of the new registers are written by others from this page:
+
+- ``make lint`` parts (Verilator ``-Wall`` and slang in both configurations, Verible format,
+  the C check, the register description check ``gen_regmap.py --check``) and Yosys
+  elaboration of both configurations passed on the RTL as committed.
+- Edge-pair top-level tests (``dv/run.py --config edge-pair``): reg_map, reg_access,
+  reg_apb_reset (the APB reset alone, idle and mid-access, then reads that return the right
+  words), reg_bringup, reg_mode_lock, reg_driver and reg_driver_selftest pass. The register
+  model's self-test (``dv/tests/selftest/test_regmodel.py``) fails in two cases that follow
+  the earlier map: HN_ID 0x45480100 and a 10-bit HN_FLT_EN.
+- A development check (Icarus, not committed) of ``ehn_regs`` alone, 3,000 rounds of a write
+  of HN_TMO_REQ with a core reset (2 to 32 ns) or an APB reset (20 to 50 ns) at a random time
+  from 0 to 127 ns after the write's start, then reads of HN_TMO_REQ and HN_ID: no hang, no
+  stale word, HN_ID always right or PSLVERR, and after every core reset that ended after the
+  write's request level rose, HN_TMO_REQ read its reset value (the write was not executed
+  after the reset); about 750 rounds of each reset kind. Run at 100/500 MHz and again with
+  the APB clock faster than the core clock (250/100 MHz): both clean.
+- Not run: synthesis and timing of the crossing and its SDC exceptions; soc-cluster
+  simulations.
 
 Earlier revisions:
 

@@ -560,7 +560,33 @@ Known weaknesses
 Verification
 ------------
 
-Run on this unit so far (its tests are written by others from this page):
+Run on the revision with the per-source counts and lost flags, per-port automatic isolation,
+HN_ISO set and release, the time base of step HN_TMO/8 and the report order by pick age (tests
+written by others from the earlier text of this page, except where said):
+
+- ``make lint`` parts (Verilator ``-Wall`` and slang in both configurations, Verible format,
+  the C check, the register description check) and ``make elab-edge-pair elab-soc-cluster``
+  passed on the RTL as committed.
+- Edge-pair top-level tests, fixed seeds, every bound checker (``ehn_sm_tmo_chk`` included):
+  pass: fault_ccp_parity, fault_inj_ccp_par, fault_req_tmo, fault_snp_tmo, fault_mem_tmo,
+  fault_sf_uncorr (60 injections each, detected 1.0, contained 1.0, hangs 0),
+  safety_snp_tmo_example, safety_tmo_race, reset_traffic, read_miss, reg_map, reg_access,
+  reg_apb_reset, reg_bringup, reg_mode_lock, reg_driver, reg_driver_selftest.
+- Fail, both written for the earlier HN_ISO (a write of 0 released a port): safety_isolation
+  (everything up to the release passes; its write of 0 to HN_ISO leaves the port isolated and
+  the port's later reads get RSPH_ERR) and fault_iso_auto (listed before for its SNP_TMO
+  check; the port it isolates is not released by its write of 0 either: fault_detected_frac
+  0.1 and fault_contained_frac 0.0 of 60 injections, hangs 0). A copy of
+  safety_isolation whose only change is that its release writes 1 to HN_ISO_CLR instead was
+  run (not part of the revision) and passed (seed 4202).
+- Not run: the collector's new cases (two sources or two ports in one cycle, counts,
+  LOST, a fault while software clears the log, HN_ISO written while hardware isolates), the
+  new timer bound and report order, CCP_TMO and DIR_TAG (no unit raises them yet): their
+  tests are written by others from this page. Soc-cluster simulations; ASAP7 timing of the
+  record stage's popcounts, the collector's counts and the crossing.
+
+
+Earlier revisions (its tests are written by others from this page):
 
 - ``make lint-soc-cluster lint-edge-pair lint-format lint-sw lint-tables``, the register
   description check (``gen_regmap.py --check``) and ``make elab-edge-pair elab-soc-cluster``
@@ -586,7 +612,7 @@ Run on this unit so far (its tests are written by others from this page):
   timer fired once, at a short HN_TMO_MEM), many due timers at once, a start in a tick cycle,
   PA_W 32 and 52.
 
-Run on this revision, edge-pair, ``dv/run.py --config edge-pair``, with every bound checker,
+Run on an earlier revision, edge-pair, ``dv/run.py --config edge-pair``, with every bound checker,
 tests written from this page by the verification side, on the branch with the tracker's,
 direct transfer's and the snoop filter's parts of this round merged:
 

@@ -95,21 +95,31 @@ with `doc/architecture.rst`).
   takes write data before its burst's address is decoded, SLVERR for poisoned data, DECERR
   for an address at or above 2^PA_W (IOP_ADDR_W wider than PA_W), protocol errors and stray
   responses for an I/O slot reported with the I/O port.
-- Register block: APB4 with a handshake crossing whose core side also resets with the APB
-  reset; HN_CTRL, HN_MODE, HN_PORTCFGn (mode and class changes refused with PSLVERR while
-  enabled or busy, PROTO 3 refused), HN_TMO_*, HN_FLT_EN/STATUS/FATAL/LOG0-2/OVF, HN_ERRINJ,
-  HN_ISO, with irq_fault and fault_n. The map is described once in SystemRDL (`rtl/regs/ehn_regmap.rdl`); the C
+- Register block: APB4 with a four-phase request/response crossing (``ehn_cdc_rr``) in which
+  each domain resets alone: an access in flight is completed once or answered PSLVERR, never
+  replayed, and no reset reaches the other domain's flops; HN_CTRL, HN_MODE, HN_PORTCFGn (mode
+  and class changes refused with PSLVERR while enabled or not idle, PROTO 3 refused),
+  HN_STATUS with per-unit occupancy fields and SWEEP_BUSY, HN_CRD_STATUS, HN_TMO_*,
+  HN_FLT_EN/STATUS/FATAL/LOG0-2/OVF (with per-source LOST), HN_FLT_CNT0-3, HN_ERRINJ, HN_ISO
+  (write 1 to set), HN_ISO_CLR (write 1 to release, refused while the isolation sweep runs),
+  HN_ISO_SWEEP, with irq_fault and fault_n; register-map revision 2.0. The map is described once in SystemRDL (`rtl/regs/ehn_regmap.rdl`); the C
   header, encodings, IP-XACT and the doc tables are generated from it (`make regs`) and
   checked by `make lint`.
 - Safety manager: every fault source with its class (correctable, uncorrectable, fatal by
   HN_FLT_FATAL), records with port, tracker entry and address where the unit has them, the
-  first-error log HN_FLT_LOG0-2 and HN_FLT_OVF, irq_fault and fault_n; request, snoop and
-  memory timeouts from one time base per kind and three age bits per entry, with error
+  first-error log HN_FLT_LOG0-2 and HN_FLT_OVF, per-source event counts (HN_FLT_CNTn) and
+  lost flags (HN_FLT_OVF.LOST) so that no event of a cycle goes without trace, automatic
+  isolation of every port named in a cycle (not only the logged one), twelve sources (CCP_TMO
+  and DIR_TAG collected; their units do not raise them yet), irq_fault and fault_n; request,
+  snoop and memory timeouts from one time base per kind (step HN_TMO/8: due no later than
+  HN_TMO + HN_TMO/8 + 9 cycles) and four age bits per entry, reported in the order their
+  picks were made (not by kind), with error
   completion (RSPH_ERR, a silent owner's line written to memory poisoned, a late answer dropped
   and reported); the requirements' example (a dead snoop target read back as
   {UNCORR, SNP_TMO, port, trk, addr}) is a test; HN_ERRINJ SF_SGL/SF_DBL (a flipped bit of the
   next lookup's code word), CCP_PAR (a parity error on a port's next request) and TMO;
-  HN_ISO fences the port's REQ (RSPH_ERR), answers its snoops at the home, answers every
+  HN_ISO (set only by a write of 1 or by hardware; released only by HN_ISO_CLR) fences the
+  port's REQ (RSPH_ERR), answers its snoops at the home, answers every
   outstanding request of the port once (RSPH_ERR in place of its DATA) without waiting for
   the port's response credits, and sweeps the snoop filter: every line the port owns is
   recalled through the victim path and written to memory poisoned. A timeout and a line's
@@ -121,7 +131,11 @@ with `doc/architecture.rst`).
 - Software (`sw/`): driver with the requirements' bring-up, fault-log, injection and isolation
   calls; the bring-up and the register calls are run against the RTL by the reg_driver test
   (ctypes library, hooks served by the cocotb APB agent), and its injection self-test by
-  reg_driver_selftest.
+  reg_driver_selftest. Each self-test (``ehn_selftest``: SF_SGL, SF_DBL, CCP_PAR, TMO) says
+  what traffic it needs and which class it raises, and clears and restores the source's
+  HN_FLT_FATAL bit so that it never pulls fault_n low; the log is taken and re-armed without
+  losing a fault (``ehn_fault_log_take``); isolation is set and released without a
+  read-modify-write, and leaving it waits for the isolation sweep.
 - Verification (`doc/test_plan.rst`): pyuvm on cocotb with client agents for both classes
   (Retry and credit, deliberate parity errors), cocotbext-axi memory agents with a 100-cycle
   latency that can interleave and reorder R beats, reorder B and spread latencies and make a
@@ -212,7 +226,9 @@ of `make formal`, `make coverage` or `make mutants` listed as "test `formal-bloc
 Failing tests:
 - test `edge-pair::fault_dir_state`: DIR_STATE is raised only for a way whose owner field names no coherent port; the test forces (with good ECC) a state the directory mode has none of (DIR_O outside MOESI, DIR_F outside MESIF), which is served without a fault event (the mode rule of doc/units/safety.rst is not built)
 - test `soc-cluster::fault_dir_state`: same reason
-- test `edge-pair::fault_iso_auto`: the automatic isolation of the faulty port starts the snoop filter's isolation sweep, whose recalls of the lines the port owns complete by snoop timeout and log SNP_TMO (doc/units/snoop_filter.rst, Isolation sweep); the test expects CCP_PARITY alone in HN_FLT_STATUS after the fenced request
+- test `edge-pair::fault_iso_auto`: the automatic isolation of the faulty port starts the snoop filter's isolation sweep, whose recalls of the lines the port owns complete by snoop timeout and log SNP_TMO (doc/units/snoop_filter.rst, Isolation sweep); the test expects CCP_PARITY alone in HN_FLT_STATUS after the fenced request; it also leaves isolation with a write of 0 to HN_ISO, which no longer releases a port (HN_ISO is write-one-to-set, a release is a write of 1 to HN_ISO_CLR, doc/units/safety.rst, Port isolation), so the port stays isolated and its later requests get RSPH_ERR
+- test `edge-pair::safety_isolation`: written for the earlier HN_ISO, in which a write of 0 released the port; HN_ISO is now write-one-to-set and a release is a write of 1 to HN_ISO_CLR (doc/units/safety.rst, Port isolation), so the port stays isolated and its reads after the "release" get RSPH_ERR; every check before the release passes, and a copy of the test whose release writes 1 to HN_ISO_CLR (not committed) passed
+- test `soc-cluster::safety_isolation`: same reason (not run in soc-cluster on this revision)
 - test `soc-cluster::read_miss_throughput_evict`: 0.031 lines/cycle against 0.9 for read-miss streams on a footprint far beyond the ways of their sets: each evicting miss takes three lookups and waits for its victim's Inv round trip, with at most TRK_VIC_RES victims in flight (full-rate eviction is specified in doc/protocol.rst, Full-rate eviction, and not built)
 - test `edge-pair::sf_lookup_rate_top`: 0.378 lookups/cycle with one MESI-class port releasing its lines: the single port's PutE stream is limited by admission and response turnaround; soc-cluster meets 1.0
 - test `soc-cluster::deep_outstanding`: reads of ports 2, 3, 6 and 7 took 689 to 730 cycles against the test's starvation bounds of 548 to 667 (711 to 715 before the age classes); by reasoning, not traced: each line costs two admitted requests (GetS, PutE) and the ingress admits one request per cycle, so a weight-4 port gets about 0.1 lines/cycle, not the 0.19 its bound assumes from its expected entries
@@ -237,12 +253,22 @@ parameters 129,972 cells, 76 % in two line parks whose 4,096-bit RAMs stay flops
 at 107,926 cells at TRK_DEPTH 128 (hierarchical count, 66 % of the previous 162,373) against
 the aim of half; the mutant and formal figures above.
 
+- The pure-Python register-model self-test (dv/tests/selftest/test_regmodel.py) fails in two cases that follow the earlier register map (HN_ID revision 1.0, 0x45480100, and a 10-bit HN_FLT_EN reading 0x3FF): the map is revision 2.0 with 12 fault sources; a failing pure-Python test is not covered by this list, so `make test` fails until the test follows the map
+
 Features not yet built:
 - Full-rate eviction (specified in doc/protocol.rst, Full-rate eviction): a request that
   evicts waits for its victim's Inv/recall round trip and a way-free event and then looks up
   again (three lookups per evicting miss), so streams far beyond the filter's capacity run
   below one line per cycle; the victim reserve is 4 entries in soc-cluster (sized for
   progress), which also bounds eviction bandwidth.
+- Safety: the sources CCP_TMO and DIR_TAG are collected, counted and logged, but no unit raises
+  them yet (the ingress's and the snoop filter's event inputs of the record stage are tied
+  inactive in ehn_top); HN_STATUS's occupancy bits other than TRK_IDLE follow the tracker's
+  idle until the units' own outputs are built; HN_STATUS.SWEEP_BUSY and HN_ISO_SWEEP read 0
+  (the snoop filter does not drive its sweep status yet), so a release is never held back by
+  the sweep; HN_CRD_STATUS reads 0 (the ingress does not drive it yet). The fault records of
+  the other units do not yet carry their set, way or intact fields; the snoop's hid and the
+  atomic done carry no entry generation.
 - Safety: CCP_PAR injection applies only to REQ messages (a dropped DAT beat or RSP answer
   would leave its transaction waiting, so injection on those links needs their recovery
   first); the IOP_PROTO record carries the I/O port but no address; DIR_STATE checks the owner
@@ -264,6 +290,10 @@ Features not yet built:
   written.
 
 Weaknesses:
+- Fault counting: a port with two events of one source in one cycle (errors on two of its
+  links, two kinds of illegal message) counts once in HN_FLT_CNTn, and two or more late memory
+  completions in one cycle count two; HN_FLT_OVF.LOST is set in both cases. Only one record
+  is kept (no fault queue).
 - The isolation sweep visits sets only in the scrubber's idle slots (no progress while lookups
   take every slot); each swept line logs its own SNP_TMO (HN_FLT_OVF set with several); no test
   aims at the sweep's own cases (DIR_O ways, abandoned sweep reads, no victim room).
@@ -302,9 +332,10 @@ Weaknesses:
   bytes replace the memory data); a write abandoned after its retry leaves memory's copy of the
   line unknown (a fault event says so); a write waiting for an older write of the same line
   stalls its port's later writes.
-- A core reset without the APB reset during an access executes that access once more on the
-  reset register file. The SDC's reset exceptions were checked by a timing run of the register
-  block alone, not at ehn_top.
+- The register block's crossing (``ehn_cdc_rr``) and its SDC exceptions have not been through
+  synthesis or timing (the earlier crossing's run in doc/synthesis.rst is of the replaced
+  cells); an access in flight during a core reset may have been executed before the reset and
+  is still answered PSLVERR (the reset clears its effect).
 - The snoop-filter bench's storage model was read against doc/units/snoop_filter.rst and finds
   depth-tiled banks; its ECC tests have been run only at the two shipped sizes.
 - many_lines in soc-cluster requires only 400 back-invalidations (1,600 operations), not the
