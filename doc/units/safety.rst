@@ -568,10 +568,12 @@ written by others from the earlier text of this page, except where said):
   the C check, the register description check) and ``make elab-edge-pair elab-soc-cluster``
   passed on the RTL as committed.
 - Edge-pair top-level tests, fixed seeds, every bound checker (``ehn_sm_tmo_chk`` included):
-  pass: fault_ccp_parity, fault_inj_ccp_par, fault_req_tmo, fault_snp_tmo, fault_mem_tmo,
-  fault_sf_uncorr (60 injections each, detected 1.0, contained 1.0, hangs 0),
-  safety_snp_tmo_example, safety_tmo_race, reset_traffic, read_miss, reg_map, reg_access,
-  reg_apb_reset, reg_bringup, reg_mode_lock, reg_driver, reg_driver_selftest.
+  pass: fault_ccp_parity, fault_ccp_illegal, fault_inj_ccp_par, fault_req_tmo,
+  fault_snp_tmo, fault_mem_tmo, fault_mem_resp, fault_sf_corr, fault_sf_uncorr (60
+  injections each, detected 1.0, contained 1.0, hangs 0), safety_snp_tmo_example,
+  safety_tmo_race, safety_mem_tmo_race, ingress_errors, reset_traffic, read_miss, random_mix,
+  reg_map, reg_access, reg_apb_reset, reg_bringup, reg_mode_lock, reg_driver,
+  reg_driver_selftest.
 - Fail, both written for the earlier HN_ISO (a write of 0 released a port): safety_isolation
   (everything up to the release passes; its write of 0 to HN_ISO leaves the port isolated and
   the port's later reads get RSPH_ERR) and fault_iso_auto (listed before for its SNP_TMO
@@ -579,8 +581,17 @@ written by others from the earlier text of this page, except where said):
   0.1 and fault_contained_frac 0.0 of 60 injections, hangs 0). A copy of
   safety_isolation whose only change is that its release writes 1 to HN_ISO_CLR instead was
   run (not part of the revision) and passed (seed 4202).
-- Not run: the collector's new cases (two sources or two ports in one cycle, counts,
-  LOST, a fault while software clears the log, HN_ISO written while hardware isolates), the
+- A development check (Icarus, not committed) of ``ehn_sm_flt`` alone: a fatal CCP_PARITY
+  naming ports 2 and 5 in one cycle with ISO_AUTO set both ports' isolation requests, status,
+  count 2, LOST and OVF with the log holding it (class FATAL); an event while the log is full
+  set its source's LOST and count; a status clear and an event in one cycle left the count at
+  that cycle's events; a count stopped at 255; after clearing LOST, OVF and the log a single
+  event was logged with nothing lost. All passed.
+- Fault campaign figures of those runs: fault_iso_auto detected 0.1 and contained 0.0 of 60
+  (the release above), every other kind run 1.0 and 1.0, no hang.
+- Not run: the top-level tests of the collector's new cases (two sources or two ports in one
+  cycle, counts, LOST, a fault while software clears the log, HN_ISO written while hardware
+  isolates), the
   new timer bound and report order, CCP_TMO and DIR_TAG (no unit raises them yet): their
   tests are written by others from this page. Soc-cluster simulations; ASAP7 timing of the
   record stage's popcounts, the collector's counts and the crossing.
