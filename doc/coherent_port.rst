@@ -288,7 +288,17 @@ The client's rules:
   any (once ordering rule 5 allows it). A client that receives a CREDIT of a class with no
   retried request of that class outstanding has a fault of the home; it reports it.
 - The client may send new requests at any time; they may be retried too.
-- Credits are never returned: every credit is used by one resend.
+- Credits are never returned: every credit is used by one resend, within the credit window.
+  A credit of port n not used within the window is reclaimed by the home (CCP_TMO for the
+  port): the window is between 2P and 3P cycles, P = HN_TMO_ING.PERIOD (reset value 1024), of
+  time in which the port's queue of ingress responses (RETRY, CREDIT, ERR) is empty and the
+  port uses none of its credits (``doc/units/ingress.rst``, Recovery). A resend whose credit
+  was reclaimed arrives with ``crd`` = 1 and no credit: it is answered ERR like any credit
+  misuse. A client that resends within a few hundred cycles of each CREDIT never meets the
+  window.
+- A client that has been reset has lost its retried requests; software clears the port
+  (isolation, or the port's soft reset HN_PORTRST) before the client sends again, so that
+  the home holds no retried request and no credit for it.
 
 A credited request dropped at ingress for bad parity or an illegal opcode still uses its
 credit when a credit of the class its received opcode names is outstanding; it is answered ERR
@@ -306,13 +316,32 @@ sends it for:
   corrupt field was the txnid, the client receives an ERR for a txnid it does not expect and
   reports it, and its own request is never answered: the parity fault has been logged for the
   port and the safety manager isolates the port), an illegal opcode (9 to 15), an ATOMIC
-  whose aop is 10 to 15 (FLT_CCP_ILLEGAL for the port; its two WR_DATA beats are taken and
-  discarded), or a credited request without a credit;
+  whose aop is 10 to 15 or whose address is not aligned to its size (``addr[1:0]`` zero for
+  ASIZE_32, ``addr[2:0]`` zero for ASIZE_64; FLT_CCP_ILLEGAL for the port; its two WR_DATA
+  beats are taken and discarded, and the atomic is never executed), or a credited request
+  without a credit (also a resend after its credit was reclaimed);
+- a request with data whose line has not arrived within the pairing bound (between 2P and 3P
+  cycles, P = HN_TMO_ING.PERIOD, counted while the port's DAT link offers nothing), and a
+  line whose request has not arrived within the same bound (counted while the port's request
+  queue is empty and its REQ link offers nothing; answered with the line's id, and only when
+  its beat 0 passed its control parity, so never to an id the home did not see intact):
+  CCP_TMO for the port, the line discarded;
+- a request still in the port's ingress queue when the port is isolated or soft-reset (its
+  line, if any, discarded);
 - a request illegal in the line's directory state or that met an uncorrectable directory error
   (``doc/protocol.rst``; the tracker answers it, after the request's data if any was taken);
-- later, timeouts and port isolation (safety manager, not yet implemented).
+- request, snoop and memory timeouts and port isolation of requests the tracker holds
+  (``doc/units/safety.rst``).
 
-The home sends ERR for a request with data only after its data has been taken (and discarded).
+The home sends ERR for a request with data only after its data has been taken (and discarded),
+except when the data has not arrived within the pairing bound or the port is cleared; a line
+that arrives after that is discarded as a line without a request.
+
+Port clear (isolation or soft reset): the ingress retires every request still queued for the
+port with ERR, discards its lines (without an answer), reclaims its credits and forgets its
+retried requests; under the soft reset the port's REQ link is not ready until that is done
+(at most about a dozen cycles while the client takes its RSP link). HN_CRD_STATUS bit n reads
+0 once the port holds no credit and no retried request.
 
 Write data
 ----------
@@ -329,9 +358,14 @@ WR_DATA pairs with its request by transaction, not by order alone:
 - The line of a request dropped at ingress, or of a retried request, is discarded when the
   request reaches the queue head (paired like any other, then released instead of written).
 - A WR_DATA beat 0 with id bit 6 set, a beat 1 whose id differs from its beat 0, a beat out of
-  order (beat 0 while beat 1 is due, beat 1 with no line open) or a beat 0 when both of the
+  order (beat 0 while beat 1 is due, beat 1 with no line open) or a beat 0 when all of the
   port's line slots are busy is discarded and reported (FLT_CCP_ILLEGAL for the port); a line
-  that has begun keeps waiting for its own beat 1.
+  that has begun keeps waiting for its own beat 1, at most for the pairing bound (then its
+  slot is freed, CCP_TMO).
+- A request that failed its parity check has an untrusted txnid: it is paired with the port's
+  oldest complete line by order alone, and that line is discarded with it.
+- The client sends a request's WR_DATA within the pairing bound of the request (and the request
+  within the bound of its data); either one left waiting longer is retired (Error response).
 
 Ordering rules
 --------------

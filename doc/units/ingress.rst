@@ -5,7 +5,10 @@ The ingress unit (``rtl/ingress``) takes the coherent ports' requests and write 
 one request per cycle to the tracker, answers RETRY for a request that has no tracker entry and
 later grants the credit it is resent with, answers ERR for a request it drops, holds each
 request's write data until the memory interface has copied it, and carries the client-to-home
-and home-to-client response links. Boundaries and interface signals are fixed in
+and home-to-client response links. It recovers on its own from every link error: a request
+or line that waits past a programmed bound for its partner is retired, a credit that is not
+used within a programmed window is reclaimed, and isolation or a per-port soft reset returns
+the port's ingress state to its reset value (section "Recovery"). Boundaries and interface signals are fixed in
 ``doc/architecture.rst``; field widths, encodings and the client rules (retry and credit, error
 response, write data) in ``doc/coherent_port.rst``.
 
@@ -87,6 +90,10 @@ Run-time configuration, from the register block (registered there):
   port n. The I/O bridge's requests carry ``CLASS_RC``.
 - ``cfg_port_weight_i`` (HN_PORTCFGn.WEIGHT): arbitration weight of port n, for admission and
   for the credit grant; 0 acts as 1. The I/O bridge requester has weight 1.
+- ``cfg_tmo_ing_i`` (HN_TMO_ING.PERIOD, 16 bits, reset value 1024): the ingress time base in
+  cycles. It sets both the pairing bound and the credit reclaim window (section "Recovery");
+  0 stops the time base, and with it every ingress timeout and the credit reclaim (isolation
+  and the soft reset still clear the port).
 
 Ports
 -----
@@ -134,7 +141,20 @@ Group                        Dir       Meaning
 ``flt_req_illegal_o``,                 REQ parity; REQ illegal opcode or aop, or credit
 ``flt_dat_parity_o``,                  misuse; DAT parity; DAT rule break or write data that
 ``flt_dat_illegal_o``                  matches no request. For the safety manager.
-``iso_i``                    in        [N_CCP] HN_ISO (level): the port's requests are fenced
+``iso_i``                    in        [N_CCP] HN_ISO (level): the port is fenced and flushed
+                                       (section "Recovery")
+``port_srst_i``              in        [N_CCP] one-cycle pulse: soft reset of port n's ingress
+                                       state (a register write, HN_PORTRST bit n)
+``irsp_empty_i``             in        [N_CCP] registered: port n's ingress response queue
+                                       is empty (from ``ehn_ccp_rsp_out``)
+``ing_flt_tmo_o``            out       [N_CCP] registered pulse, source CCP_TMO (10): a head,
+                                       completed line or open line of port n retired past
+                                       its bound, or port n's credits reclaimed
+``ing_crd_busy_o``           out       [N_CCP] registered level: port n holds credits,
+                                       retried requests or entries still to give back
+                                       (HN_CRD_STATUS bit n)
+``ing_idle_o``               out       registered level: no ingress state held in any port
+                                       (section "Recovery", Idle); for HN_STATUS.IDLE
 ``inj_ccp_par_i``            in        [N_CCP] HN_ERRINJ CCP_PAR (level): the port's next
                                        request is taken as a parity error
 ``inj_done_o``               out       [N_CCP] registered pulse: the injection was applied to a
@@ -146,6 +166,9 @@ Group                        Dir       Meaning
 [N_CCP*3] and ``snp_rsp_trk_o`` [N_CCP*TRK_W] to snoop collection; ``flt_parity_o``,
 ``flt_illegal_o`` (OR over ports) and ``flt_crsp_parity_o`` [N_CCP], ``flt_crsp_illegal_o``
 [N_CCP] (per port). Every output but the ready is a registered one-cycle event.
+
+``ehn_ccp_rsp_out`` also drives ``irsp_empty_o`` [N_CCP] (registered: port n's ingress
+response queue is empty) to ``ehn_ingress``.
 
 ``ehn_ccp_rsp_out``: ``rsp_*`` in from the tracker (valid/ready; ``rsp_port_i`` names the
 port; opcode, txnid, hid, grant, ack count) and ``rsp_crd_ret_o`` [N_CCP] back to it (a
@@ -255,8 +278,18 @@ A request of port n may take an entry when
 - its port has no retried request still waiting for a credit (``rty_get[n]`` and
   ``rty_put[n]`` zero), and
 - ``cnt[n] < RSV_PORT`` (one of its reserved entries), or the pool has an entry for its class
-  and no port has a retried request of that class waiting: ``shr < SHR`` for a Put-class
-  request, ``shr < SHR - RSV_PUT`` for a Get-class one.
+  and no port is a live waiter of that class: ``shr < SHR`` for a Put-class request,
+  ``shr < SHR - RSV_PUT`` for a Get-class one.
+
+A port is a live waiter of a class (``live_get[n]``, ``live_put[n]``, registered) when it has
+retried requests of that class waiting and could be granted a credit soon: it holds fewer
+than ``CRD_OUT_MAX`` unused credits, its ingress response queue has two free entries, and it
+is neither reclaiming credits nor being cleared (section "Recovery"). Only live waiters hold
+off the other ports' pool admissions, so a port whose client stopped resending (its credits
+at the cap), stopped taking RSP (no room for a CREDIT) or is isolated never blocks direct pool
+admission of the others. A credit candidate of a class is always a live waiter of it (the
+candidate condition below reads the same registers), so a pool admission and a pool credit
+of one class are still never decided in one cycle.
 
 Gets therefore never take the last RSV_PUT pool entries: when every entry is held by Gets that
 wait (for example for a silent snoop target), the Put reserve is still free, and Puts, which
@@ -294,13 +327,21 @@ credited request taken      ``crd_<class>[n]`` - 1
 (cycle 0)
 credited request dropped    ``crd_<class>[n]`` - 1 (the class its received opcode names)
 at ingress                  and the entry is given back: ``rel[n]`` + 1, later ``cnt[n]`` - 1
+credited head retired       the entry is given back: ``rel[n]`` + 1 (its credit was used
+without admission (ERR by   in cycle 0)
+the bound or the clear)
+credit reclaimed (window    ``crd_<class>[n]`` - 1 and ``rel[n]`` + 1, one credit per cycle,
+or clear)                   Put class first, in a cycle without a credited request of the
+                            port in cycle 0
+port cleared (isolation or  ``rty_get[n]`` and ``rty_put[n]`` set to 0 (the retried
+soft reset)                 requests are not entries)
 tracker free event          ``cnt[src]`` - 1 in the cycle of the event (a register at the
                             tracker); in a cycle without one, the lowest port with
                             ``rel[n]`` > 0 gives one entry back
 ==========================  ===============================================================
 
-Credit grant: a port with retried requests of a class and an entry it may take for that class
-(its reservation, or the pool rule above) is a candidate; ``ehn_wrr_arb`` with the ports'
+Credit grant: a live waiter of a class with an entry it may take for that class (its
+reservation, or the pool rule above) is a candidate; ``ehn_wrr_arb`` with the ports'
 HN_PORTCFGn.WEIGHT weights picks one per cycle, Put class before Get class within the port. A
 candidate also needs two free entries in its ingress response queue and fewer than
 ``CRD_OUT_MAX`` (4) credits granted and not yet used, and a port that was granted a credit in the
@@ -356,8 +397,104 @@ registers the result (pair match or mismatch) when neither head moves in that cy
 The pairing is by the client's order and checked by id, so a dropped request's line (which
 reaches the queue head as an ``err`` entry and is paired like any other) is discarded by id,
 and a line whose request was lost is discarded when the next request with data reaches the
-head. A line that is never followed by a request with data keeps its slot until the port is
-reset or isolated.
+head. A line that is never followed by a request with data is retired by the pairing bound
+(section "Recovery"). A head whose request failed its parity check (its txnid is not
+trusted) is paired by order alone: the oldest completed line is taken as its line whatever
+its id, so a corrupt txnid does not turn the port's later lines into orphans.
+
+Recovery
+--------
+
+Every piece of ingress state that a link error or a silent client can leave behind has a
+path back to its reset value without a reset of the block: a bound on each wait for a
+partner, a window on each credit, and a per-port clear.
+
+Time base. One prescaler in ``ehn_ingress`` counts core cycles and pulses a tick every
+``P`` = ``cfg_tmo_ing_i`` (HN_TMO_ING.PERIOD, reset value 1024) cycles; P = 0 gives no tick.
+Each timed wait below has a 2-bit age that is cleared when the wait starts or ends, advances
+by one on each tick while the wait goes on and is not on hold, and retires the waiter when it
+reaches 3. So a waiter is retired after between 2P and 3P counted cycles (2,048 to 3,072 at the
+reset value), plus at most the cycles its answer waits for room in the port's ingress response
+queue. Each retirement pulses ``ing_flt_tmo_o[n]`` once (source CCP_TMO, PORT = n; no other
+field of the record is supplied).
+
+===========================  ==============================  ================================
+Wait (per port)              Hold (age not advanced)         Retirement
+===========================  ==============================  ================================
+Queue head with data whose   a beat waits on the port's DAT  ERR with the head's txnid,
+line has not completed       link (valid and not ready)      without its line; a credited
+(``hd_age``)                                                 head's entry given back
+Completed line with no       the port's REQ link offers a    line released unwritten; ERR
+request: the port's request  request                         with its id when its beat 0
+queue is empty                                               had good control parity,
+(``cs_age``)                                                 otherwise no answer
+Open line: beat 0 taken,     a beat waits on the port's DAT  slot released, fill state
+beat 1 not (``wd_fill_age``) link                            cleared; no answer (the head
+                                                             it belongs to has its own
+                                                             bound)
+Unused credits: the port     the port's ingress response     every credit of the port
+holds at least one credit    queue is not empty (a CREDIT    reclaimed, one per cycle, its
+and has used none since the  may not have reached the        entry given back; the port is
+age was cleared              client yet)                     no credit candidate until done
+(``crd_age``)
+===========================  ==============================  ================================
+
+The credit age is cleared when the port uses a credit (a resend taken in cycle 0) or holds
+none; a steady stream of resends keeps it at zero. After the reclaim the port is a credit
+candidate again and its remaining retried requests are credited anew; a client that never
+resends has its retried-request count worked down by the grants (each CREDIT takes one), so
+its ingress accounting returns to zero within 64 / CRD_OUT_MAX windows. A resend that arrives
+after its credit was reclaimed carries ``crd`` = 1 without a credit: it is answered ERR and
+reported CCP_ILLEGAL (``doc/coherent_port.rst``, Retry and credit, gives the client its
+window).
+
+The holds keep a wait from being timed while its partner is on its way but held up by the
+home itself: snoop data ahead of a WR_DATA beat on the DAT link waits for the direct-transfer
+unit, and a request stays on the REQ link while the port's queue is full. Neither hold lasts
+without bound unless another unit's own timeout fails.
+
+Port clear. ``iso_i[n]`` (a level) and ``port_srst_i[n]`` (a pulse, which sets a per-port
+soft-reset flag) clear port n. While the port is cleared:
+
+- REQ: under isolation every request taken is fenced (answered ERR at the queue head, no
+  fault event); under the soft reset ``ccp_req_ready_o[n]`` is low.
+- Queue heads: retired with ERR (their txnid), one per cycle, without waiting for their line;
+  a credited head's entry is given back. The head held at the output register is not retired:
+  it is admitted, and the tracker answers it (``doc/units/tracker.rst``, Isolation).
+- Write data: completed lines are released unwritten, one per cycle, without an answer; an
+  open line is abandoned (its slot freed); WR_DATA beats taken meanwhile are dropped without
+  a fault event. Slots of admitted requests stay busy until their unit releases them.
+- Credits: reclaimed one per cycle (entries given back); retried-request counts set to zero;
+  the port is no credit candidate and no live waiter. The pairing and credit ages are
+  cleared.
+- Snoop data and the home-to-client response queues keep flowing.
+
+The soft-reset flag falls in the first cycle in which the port holds no head, no completed or
+open line and no credit, retried request or entry to give back (``ing_crd_busy_o[n]`` low):
+with four queue entries, four lines and four credits this takes at most about 12 cycles while
+the port's ingress response queue takes the ERR answers. Requests of the port in the tracker are
+not the ingress's: they complete, or the tracker's isolation answers them, and their entries
+return through the free events. A soft reset is meant for a client that has itself been reset
+(its requests are gone); software issues it with the port isolated or with the client held in
+reset, and waits for HN_CRD_STATUS bit n and HN_STATUS.IDLE before it lets the client resume.
+
+ERR answers. The ingress answers ERR only with a txnid it received on a REQ (the head's) or
+with the id of a line whose beat 0 passed its control parity. A REQ that failed its parity
+check is answered with its received txnid (``doc/coherent_port.rst``, Error response, says
+what that means for a corrupt txnid).
+
+Idle. ``ing_idle_o`` is high (registered) when no port holds a queue head, a completed or open
+line, a soft-reset flag, an entry count, a credit, a retried request or an entry to give back,
+and neither the admitted-request register nor a registered offer or credit grant is pending.
+It is one cycle behind the state it reads. ``ing_crd_busy_o[n]`` is high (registered) while port
+n holds a credit, a retried request or an entry to give back; both read back zero at the end
+of a test that leaves every transaction answered.
+
+Atomics. An ATOMIC whose address is not aligned to its size (``addr[1:0]`` not zero for
+ASIZE_32, ``addr[2:0]`` not zero for ASIZE_64) is dropped in cycle 0 like one with an
+illegal aop: queued as ``err``, answered ERR after its two WR_DATA beats (discarded),
+FLT_CCP_ILLEGAL for the port; it never reaches the atomic unit. Every value of the 1-bit
+``asize`` field names a size (ASIZE_32, ASIZE_64), so no size is illegal at this width.
 
 Response output
 ---------------
@@ -441,6 +578,13 @@ Shared: the admitted-request register (62 data + 1 valid), the arbiter state
 (2 x (N_CCP + 1) + 4), the pool count and its flags, the credit arbiter, the registered offer
 and credit, and the fault registers (two OR flops, four N_CCP-bit vectors).
 
+Recovery, per port: four 2-bit ages (head, completed line, open line, credits), a reclaim
+flag, a soft-reset flag, an id-trusted bit per slot (4) and the txnid-trusted bit in each
+request queue entry (4); shared: the 16-bit prescaler and its tick, the registered idle,
+busy and timeout outputs (2 x N_CCP + 1). No array of the unit exceeds 2,048 bits in one
+memory: the write-data slots (2,336 bits per port) are four separately enabled line
+registers with a combinational read, not an array.
+
 ``ehn_ccp_rsp_in``: per port 2 event flops, 2 x TRK_W entry bits and 3 opcode bits, plus one
 ready flop and 2 + 2 x N_CCP fault flops. ``ehn_ccp_rsp_out``: per port three queues of four
 entries (24, 13 and 10 bits), their control, the merge's hold flag and grant and round-robin
@@ -460,26 +604,36 @@ fault only.
 ========================================  ===================================================
 Case                                      Action
 ========================================  ===================================================
-REQ with bad parity                       taken, queued as ``err``, answered ERR with the
-                                          received txnid (after its data if the received
-                                          opcode has data), flt_req_parity
+REQ with bad parity                       taken, queued as ``err`` (txnid not trusted),
+                                          answered ERR with the received txnid (after its
+                                          data, paired by order, if the received opcode has
+                                          data), flt_req_parity
 REQ opcode 9 to 15                        taken, queued as ``err``, answered ERR, no data,
                                           flt_req_illegal
 REQ ATOMIC with aop 10 to 15              taken, queued as ``err`` (Get class, with data),
                                           answered ERR after its two WR_DATA beats, which
                                           are discarded; flt_req_illegal
+REQ ATOMIC with an address not aligned    taken, queued as ``err``, answered ERR after its
+to its size                               two WR_DATA beats (discarded), flt_req_illegal
 REQ with crd = 1 and no credit of its     taken, queued as ``err``, answered ERR (after its
-class outstanding                         data), flt_req_illegal
-cdat beat with bad dpar or cpar           kept, marked poisoned, flt_dat_parity
+class outstanding (also a resend after    data), flt_req_illegal
+its credit was reclaimed)
+cdat beat with bad dpar or cpar           kept, marked poisoned, flt_dat_parity; a line
+                                          whose beat 0 had bad cpar keeps an untrusted id
+                                          (never answered ERR by its bound)
 cdat opcode 3                             taken, dropped, flt_dat_illegal
 WR_DATA beat 0 with id bit 6 set          taken, dropped with its beat 1, flt_dat_illegal
 WR_DATA beat 0 with every slot busy      taken, dropped with its beat 1, flt_dat_illegal
                                           (client broke ordering rule 5)
 WR_DATA beat 0 while beat 1 is expected,  taken, dropped, flt_dat_illegal; the open line
-beat 1 with no line open, or beat 1 whose keeps waiting for its beat 1
-id differs from its beat 0
+beat 1 with no line open, or beat 1 whose keeps waiting for its beat 1, at most until
+id differs from its beat 0                its bound (Recovery)
 completed line whose id is not the txnid  discarded (slot released), flt_dat_illegal
 of the port's head request with data
+head with data, no line within the bound  retired ERR (its txnid), ing_flt_tmo
+completed line, no request within bound   released; ERR with its id if intact; ing_flt_tmo
+open line, no beat 1 within the bound     slot freed, no answer, ing_flt_tmo
+credit unused within the window           reclaimed, entry given back, ing_flt_tmo
 crsp with bad parity over {opcode, hid}   taken, dropped, flt_crsp_parity
 crsp opcode 3 to 7, or hid >= TRK_DEPTH   taken, dropped, flt_crsp_illegal
 ========================================  ===================================================
@@ -494,11 +648,11 @@ Safety
 The safety manager's controls act in cycle 0, on the REQ transfer's handshake
 (``doc/units/safety.rst``, Error injection and Port isolation):
 
-- Fence (``iso_i[n]``): every request taken on port n is marked err, as a request with bad
-  parity is: retired at the queue head with ERR (RSPH_ERR with its txnid), its data (by the
-  received opcode) discarded by txnid, a credit it used given back. It raises no fault event:
-  the port's fault has been reported already. Requests taken before the fence stay as they
-  are; the tracker answers those of an isolated port (``doc/units/tracker.rst``).
+- Fence (``iso_i[n]``): every request taken on port n is marked err: retired at the queue
+  head with ERR (RSPH_ERR with its txnid), a credit it used given back. It raises no fault
+  event: the port's fault has been reported already. Requests queued before the fence are
+  retired with ERR too, and the port's lines and credits are cleared (Recovery, Port clear);
+  the tracker answers the port's requests it holds (``doc/units/tracker.rst``).
 - Injection (``inj_ccp_par_i[n]``): the next request taken on port n while the port is not
   fenced is handled exactly as one with a REQ parity error (dropped, RSPH_ERR, ``flt_req_parity_o``
   for port n), whatever its parity bit. ``inj_done_o[n]`` pulses in the cycle after that
@@ -526,9 +680,16 @@ Hazards
 - Completed-slot queue: an index is queued only while its slot is busy, so the two-entry
   queue is never full when a slot completes.
 - A REQ with bad parity whose opcode field was the corrupt one: a request with data read as
-  one without leaves its line to be discarded by the next request with data; a request without
-  data read as one with makes the port's head wait for a line that never comes. Both follow a
-  reported parity fault; the safety manager (not yet implemented) isolates the port.
+  one without leaves its line to be discarded by the next request with data (or by the
+  pairing bound); a request without data read as one with pairs, by order, with the next
+  request's line, and that request is retired by the pairing bound (ERR, CCP_TMO). Both follow
+  a reported parity fault, after which the safety manager may isolate the port.
+- A line retired by its bound is answered ERR with its id; if its request was itself retired
+  by the head bound before the line arrived, that txnid gets two ERR answers (both follow a
+  CCP_TMO fault of the port). A client that keeps its data within the bound never meets this.
+- Credit reclaim against a resend: the reclaim of a class is skipped in a cycle in which the
+  port's REQ handshake uses a credit, so the count never goes below zero; a resend taken after
+  the reclaim is a credit misuse (ERR, CCP_ILLEGAL).
 - ``wd_rd_port_i`` >= N_CCP reads zeros; a response to ``rsp_port_i`` >= N_CCP, or a relay to
   ``rly_port_i`` >= N_CCP, is taken and dropped (no unit sends any of these).
 
@@ -561,7 +722,15 @@ this unit, in ``dv/assertions/ingress/`` (``ehn_ing_bind.sv``):
   with room and without a CREDIT to the same port; the pairing match and mismatch exclude
   each other;
 - ``ehn_ing_rspo_chk`` on ``ehn_ccp_rsp_out``: a tracker response is never offered to a full
-  queue (``rsp_valid_i`` implies ``rsp_ready_o``).
+  queue (``rsp_valid_i`` implies ``rsp_ready_o``);
+- ``ehn_ing_crd_chk`` (recovery): a reclaim never names a class with no credit outstanding and
+  never coincides with a credited resend of the port; a cleared or reclaiming port is never
+  granted a credit; a credit grant names a live waiter of its class; ``busy_o[n]`` low
+  implies the port's credit, retried-request and give-back counts are zero;
+- ``ehn_ing_head_chk`` (recovery): a head retired by its bound or by the clear is answered ERR,
+  never RETRY, and never with its line unless paired; a completed line is never retired by its
+  bound while a head with data is present; a line answer is never written beside a head
+  answer or a CREDIT.
 
 Not yet written as checkers: the completed-slot queue never full when a slot completes; a
 release names a busy slot and no two release sources name one slot; ``ccp_crsp_ready_o`` stays
