@@ -8,9 +8,9 @@ request's write data until the memory interface has copied it, and carries the c
 and home-to-client response links. It recovers on its own from every link error: a request
 or line that waits past a programmed bound for its partner is retired, a credit that is not
 used within a programmed window is reclaimed, and isolation or a per-port soft reset returns
-the port's ingress state to its reset value (section "Recovery"). Boundaries and interface signals are fixed in
-``doc/architecture.rst``; field widths, encodings and the client rules (retry and credit, error
-response, write data) in ``doc/coherent_port.rst``.
+the port's ingress state to its reset value (section "Recovery"). Boundaries and interface
+signals are fixed in ``doc/architecture.rst``; field widths, encodings and the client rules
+(retry and credit, error response, write data) in ``doc/coherent_port.rst``.
 
 =======================  ================================================================
 Module                   Function
@@ -486,7 +486,8 @@ what that means for a corrupt txnid).
 Idle. ``ing_idle_o`` is high (registered) when no port holds a queue head, a completed or open
 line, a soft-reset flag, an entry count, a credit, a retried request or an entry to give back,
 and neither the admitted-request register nor a registered offer or credit grant is pending.
-It is one cycle behind the state it reads. ``ing_crd_busy_o[n]`` is high (registered) while port
+It is one cycle behind the queue and line state it reads and two behind the credit
+accounting (whose own idle flag is a register). ``ing_crd_busy_o[n]`` is high (registered) while port
 n holds a credit, a retried request or an entry to give back; both read back zero at the end
 of a test that leaves every transaction answered.
 

@@ -9,6 +9,7 @@
 // rly_ready_o likewise for the relay queue of rly_port_i. Each ready uses only its own port
 // field. rsp_crd_ret_o returns one response credit per tracker response that left port n,
 // rly_crd_ret_o one relay credit per relayed Inv-Ack that left port n (to the snoop unit).
+// irsp_empty_o (registered) says port n's ingress response queue is empty.
 // A response or relay to a port index >= N_CCP is taken and dropped.
 // Latency: a response, relay or ingress response written in cycle t is on ccp_hrsp_valid_o
 // in cycle t+1 when its port's merge picks it.
@@ -35,6 +36,7 @@ module ehn_ccp_rsp_out (
   irsp_valid_i,
   irsp_ready_o,
   irsp_room2_o,
+  irsp_empty_o,
   irsp_opcode_i,
   irsp_txnid_i,
   irsp_class_i,
@@ -79,6 +81,7 @@ module ehn_ccp_rsp_out (
   input wire [N_CCP-1:0] irsp_valid_i;
   output wire [N_CCP-1:0] irsp_ready_o;
   output wire [N_CCP-1:0] irsp_room2_o;
+  output wire [N_CCP-1:0] irsp_empty_o;  // registered: the ingress response queue is empty
   input wire [N_CCP*CCP_RSP_OPC_W-1:0] irsp_opcode_i;
   input wire [N_CCP*CCP_TXN_W-1:0] irsp_txnid_i;
   input wire [N_CCP-1:0] irsp_class_i;
@@ -148,6 +151,7 @@ module ehn_ccp_rsp_out (
         .irsp_valid_i(irsp_valid_i[port]),
         .irsp_ready_o(irsp_ready_o[port]),
         .irsp_room2_o(irsp_room2_o[port]),
+        .irsp_empty_o(irsp_empty_o[port]),
         .irsp_data_i (irsp_data),
         .hrsp_valid_o(ccp_hrsp_valid_o[port]),
         .hrsp_ready_i(ccp_hrsp_ready_i[port]),

@@ -6,7 +6,8 @@
 // bit over {opcode, txnid, hid, grant, ack_cnt} is generated after the merge.
 // trk_pop_o pulses, registered, when a tracker response leaves (a response credit returns);
 // rly_pop_o likewise for a relayed Inv-Ack (a relay credit returns to the snoop unit).
-// Each queue's ready is its registered "not full"; a writer offers only while it is high.
+// Each queue's ready is its registered "not full"; a writer offers only while it is high;
+// irsp_empty_o is the ingress queue's registered "empty".
 // Latency: written in cycle t, on the link from t+1 when the merge picks it.
 // Handshakes: the three inputs and the link are valid/ready; trk_pop_o, rly_pop_o are events.
 
@@ -24,6 +25,7 @@ module ehn_ccp_rsp_port (
   irsp_valid_i,
   irsp_ready_o,
   irsp_room2_o,
+  irsp_empty_o,
   irsp_data_i,
   hrsp_valid_o,
   hrsp_ready_i,
@@ -59,6 +61,7 @@ module ehn_ccp_rsp_port (
   input wire irsp_valid_i;
   output wire irsp_ready_o;
   output wire irsp_room2_o;  // at least two entries free
+  output wire irsp_empty_o;  // no entry held
   input wire [HRSP_W-1:0] irsp_data_i;
   // RSP link, home to client
   output wire hrsp_valid_o;
@@ -122,6 +125,7 @@ module ehn_ccp_rsp_port (
   );
 
   assign irsp_room2_o = rspp_ing_count <= ROOM2_MAX;
+  assign irsp_empty_o = rspp_ing_count == {CNT_W{1'b0}};
 
   wire rspp_unused_count;
   assign rspp_unused_count = ^{rspp_trk_count, rspp_rly_count};

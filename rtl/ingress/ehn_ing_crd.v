@@ -4,17 +4,15 @@
 // credits outstanding, each per class (Get, Put). Shared-pool use shr = sum of cnt above
 // RSV_PORT. Admission flags per port and class: no retried request waiting at the port, and a
 // reserved entry free or a pool entry for the class (the last RSV_PUT pool entries only for
-// Puts) with no port waiting for a credit of that class. Credit grant: one port per cycle by
-// weighted round robin over the ports with a retried request that may take an entry. A port
-// that holds its reservation and has freed no entry for 2**STL_W - 1 cycles (stalled) gets no
-// Get-class pool credit while a port that is not stalled waits for one.
-// Timing: the admission offer and the credit grant are registered before they change the
-// counters; the flags are registered from the next-state counts in variants for up to two
-// consumptions still pending, selected by the pending registers, so the eligibility reads
-// registers and a few gates and no admission is ever over-granted.
-// Latency: a free event in cycle t counts from t+1; a RETRY in t makes the port a credit
-// candidate in t+1; a grant decided in t is crd_wr_o in t+1.
-// Handshakes: none; all inputs are events, crd_wr_o is an event (the ingress writes CREDIT).
+// Puts) with no live waiter of that class. Credit grant: one port per cycle by weighted round
+// robin over the live waiters that may take an entry. A stalled port (reservation held, no
+// entry freed for 2**STL_W - 1 cycles) gets no Get-class pool credit while a live port waits.
+// Recovery: credits unused for 3 ticks of tick_i (counted while the port's ingress response
+// queue is empty) are reclaimed one per cycle (tmo_o); clr_i reclaims them and zeroes the
+// retried-request counts. Timing: offer and grant are registered before they change the
+// counters; the flags are registered in variants for up to two pending consumptions.
+// Latency: a free event in t counts from t+1; a grant decided in t is crd_wr_o in t+1.
+// Handshakes: none; inputs are events or levels, crd_wr_o is an event (a CREDIT write).
 
 module ehn_ing_crd (
   clk,
@@ -29,12 +27,19 @@ module ehn_ing_crd (
   trk_free_valid_i,
   trk_free_src_i,
   irsp_room2_i,
+  irsp_empty_i,
+  tick_i,
+  clr_i,
+  gb_i,
   adm_get_ok_o,
   adm_put_ok_o,
   crd_avail_get_o,
   crd_avail_put_o,
   crd_wr_o,
-  crd_wr_put_o
+  crd_wr_put_o,
+  tmo_o,
+  busy_o,
+  idle_o
 );
 
   parameter N_CCP = 8;  // coherent ports, 1 to 16
@@ -77,6 +82,10 @@ module ehn_ing_crd (
   localparam RST_RSV2 = (RSV_PORT > 1) ? 1'b1 : 1'b0;
   localparam [2:0] RST_PUT_OK = {SHR > 2, SHR > 1, SHR > 0};
   localparam [2:0] RST_GET_OK = {SHR - RSV_PUT > 2, SHR - RSV_PUT > 1, SHR - RSV_PUT > 0};
+  // Credit window: a 2-bit age advanced per tick; the credits are reclaimed when it ends
+  // (AGE_END); AGE_LAST is the value one tick before.
+  localparam [1:0] AGE_END = 2'd3;
+  localparam [1:0] AGE_LAST = 2'd2;
 
   // Core clock and reset
   input wire clk;
@@ -93,8 +102,14 @@ module ehn_ing_crd (
   // Tracker free event
   input wire trk_free_valid_i;
   input wire [SRC_W-1:0] trk_free_src_i;
-  // Ingress response queues: at least two entries free
+  // Ingress response queues: at least two entries free; empty (registered at the source)
   input wire [N_CCP-1:0] irsp_room2_i;
+  input wire [N_CCP-1:0] irsp_empty_i;
+  // Recovery: time base tick (0: no reclaim), port clear (level: isolation or soft reset),
+  // a credited head retired without admission (its entry is given back)
+  input wire tick_i;
+  input wire [N_CCP-1:0] clr_i;
+  input wire [N_CCP-1:0] gb_i;
   // Admission flags per port and class, credits outstanding per port and class
   output wire [N_CCP-1:0] adm_get_ok_o;
   output wire [N_CCP-1:0] adm_put_ok_o;
@@ -103,6 +118,11 @@ module ehn_ing_crd (
   // Credit grant, registered: write one CREDIT to port n now
   output wire [N_CCP-1:0] crd_wr_o;
   output wire crd_wr_put_o;
+  // Status, registered: credits reclaimed by the window (pulse); credits, retried requests or
+  // entries to give back held (level); no entry, credit or retried request held at all
+  output wire [N_CCP-1:0] tmo_o;
+  output wire [N_CCP-1:0] busy_o;
+  output wire idle_o;
 
   generate
     if (N_CCP < 1 || N_CCP > 16) begin : g_bad_n_ccp
@@ -174,9 +194,19 @@ module ehn_ing_crd (
   /* verilator lint_off UNUSEDSIGNAL */
   wire [N_CCP*CNT_W-1:0] crd_cnt_all;  // cnt of every port
   wire [N_CCP*4*TXN_CNT_W-1:0] crd_txn_all;  // {rty_get, rty_put, crd_get, crd_put} per port
+  wire [N_CCP*TXN_CNT_W-1:0] crd_rel_all;  // entries to give back, per port
+  wire [N_CCP-1:0] crd_rcl_all;  // a credit reclaimed now
+  wire [N_CCP-1:0] crd_used_all;  // a credit used now
   /* verilator lint_on UNUSEDSIGNAL */
   wire [N_CCP-1:0] crd_rty_get_nz_d;
   wire [N_CCP-1:0] crd_rty_put_nz_d;
+  wire [N_CCP-1:0] crd_live_get;  // registered: live waiter of the Get class
+  wire [N_CCP-1:0] crd_live_put;
+  wire [N_CCP-1:0] crd_live_get_d;
+  wire [N_CCP-1:0] crd_live_put_d;
+  wire [N_CCP-1:0] crd_busy_d;
+  wire [N_CCP-1:0] crd_cnt_zero_d;
+  wire [N_CCP-1:0] crd_tmo_d;
 
   // A free event goes first; in a cycle without one, the lowest port with an entry to give
   // back gives one (from registers: the per-port flags and the tracker's event register).
@@ -229,11 +259,51 @@ module ehn_ing_crd (
       wire                 gnt_put;
       wire                 use_get;
       wire                 use_put;
+      wire                 used;  // a credit of the port is used in this cycle
+      wire                 held;  // registered: the port holds at least one credit
+      reg  [          1:0] age_q;  // credit window: ticks without a credit used
+      reg  [          1:0] age_d;
+      wire                 age_clr;
+      wire                 age_end;
+      wire                 age_end_d;  // next-state "window ended"
+      wire                 age_adv;
+      wire                 recl;  // reclaim the port's credits (window ended or clear)
+      wire                 rcl_put;  // one credit reclaimed now, Put class first
+      wire                 rcl_get;
+      wire                 room_d;
 
-      assign gnt_get = crd_gnt_q[port] & ~crd_gnt_put_q;
-      assign gnt_put = crd_gnt_q[port] & crd_gnt_put_q;
-      assign use_get = (crd_use_i[port] | crd_rel_i[port]) & ~crd_put_i[port];
-      assign use_put = (crd_use_i[port] | crd_rel_i[port]) & crd_put_i[port];
+      assign gnt_get   = crd_gnt_q[port] & ~crd_gnt_put_q;
+      assign gnt_put   = crd_gnt_q[port] & crd_gnt_put_q;
+      assign used      = crd_use_i[port] | crd_rel_i[port];
+      assign use_get   = used & ~crd_put_i[port];
+      assign use_put   = used & crd_put_i[port];
+      assign held      = (|crd_get_q) | (|crd_put_q);
+
+      // The age counts ticks while the port holds credits, uses none and every CREDIT written
+      // has left its ingress response queue; a use or holding none clears it.
+      assign age_clr   = clr_i[port] | ~held | used;
+      assign age_adv   = tick_i & irsp_empty_i[port];
+      assign age_end_d = ~age_clr & (age_end | (age_adv & (age_q == AGE_LAST)));
+
+      assign age_end   = age_q == AGE_END;
+
+      // The same 2-bit age as ehn_ing_age, written out here so that this block stands alone
+      // (its formal harness reads it without the rest of the ingress).
+      always @* begin
+        age_d = age_q;
+        if (age_clr) begin
+          age_d = 2'd0;
+        end else if (age_adv && !age_end) begin
+          age_d = age_q + 1'b1;
+        end
+      end
+
+      // One credit per cycle, never in a cycle in which the port's REQ handshake uses one (the
+      // count could not then cover both).
+      assign recl            = clr_i[port] | age_end;
+      assign rcl_put         = recl & ~used & (|crd_put_q);
+      assign rcl_get         = recl & ~used & ~(|crd_put_q) & (|crd_get_q);
+      assign crd_tmo_d[port] = ~age_end & age_end_d;
 
       always @* begin
         cnt_d = cnt_q;
@@ -245,25 +315,33 @@ module ehn_ing_crd (
         end
       end
 
-      // Retried requests waiting: + RETRY, - credit granted, per class.
+      // Retried requests waiting: + RETRY, - credit granted, per class; the clear forgets
+      // them (they are not entries).
       always @* begin
         rty_get_d = rty_get_q + {{(TXN_CNT_W - 1) {1'b0}}, rty_i[port] & ~rty_put_i[port]} -
                     {{(TXN_CNT_W - 1) {1'b0}}, gnt_get};
         rty_put_d = rty_put_q + {{(TXN_CNT_W - 1) {1'b0}}, rty_i[port] & rty_put_i[port]} -
                     {{(TXN_CNT_W - 1) {1'b0}}, gnt_put};
+        if (clr_i[port]) begin
+          rty_get_d = {TXN_CNT_W{1'b0}};
+          rty_put_d = {TXN_CNT_W{1'b0}};
+        end
       end
 
-      // Credits outstanding: + credit granted, - credit used (by a good or a dropped request).
+      // Credits outstanding: + credit granted, - credit used (by a good or a dropped request)
+      // or reclaimed.
       always @* begin
         crd_get_d = crd_get_q + {{(TXN_CNT_W - 1) {1'b0}}, gnt_get} -
-                    {{(TXN_CNT_W - 1) {1'b0}}, use_get};
+                    {{(TXN_CNT_W - 1) {1'b0}}, use_get | rcl_get};
         crd_put_d = crd_put_q + {{(TXN_CNT_W - 1) {1'b0}}, gnt_put} -
-                    {{(TXN_CNT_W - 1) {1'b0}}, use_put};
+                    {{(TXN_CNT_W - 1) {1'b0}}, use_put | rcl_put};
       end
 
-      // Entries to give back: + dropped credited request, - given back.
+      // Entries to give back: + dropped credited request, + credited head retired without
+      // admission, + reclaimed credit, - given back. A drop and a reclaim exclude each other.
       always @* begin
-        rel_d = rel_q + {{(TXN_CNT_W - 1) {1'b0}}, crd_rel_i[port]} -
+        rel_d = rel_q + {{(TXN_CNT_W - 1) {1'b0}}, crd_rel_i[port] | rcl_put | rcl_get} +
+                {{(TXN_CNT_W - 1) {1'b0}}, gb_i[port]} -
                 {{(TXN_CNT_W - 1) {1'b0}}, crd_rel_take[port]};
       end
 
@@ -295,6 +373,7 @@ module ehn_ing_crd (
           above_q      <= 1'b0;
           stl_cnt_q    <= {STL_W{1'b0}};
           stl_q        <= 1'b0;
+          age_q        <= 2'd0;
         end else begin
           cnt_q        <= cnt_d;
           rty_get_q    <= rty_get_d;
@@ -307,12 +386,24 @@ module ehn_ing_crd (
           over_q       <= crd_over_d[port];
           rty_get_nz_q <= crd_rty_get_nz_d[port];
           rty_put_nz_q <= crd_rty_put_nz_d[port];
-          crd_room_q   <= ({1'b0, crd_get_d} + {1'b0, crd_put_d}) < CRD_OUT_LIM;
+          crd_room_q   <= room_d;
           above_q      <= cnt_ext_d > LIM_RSV;
           stl_cnt_q    <= stl_cnt_d;
           stl_q        <= crd_stl_d[port];
+          age_q        <= age_d;
         end
       end
+
+      // Live waiter: retried requests of the class, room for more credits and for a CREDIT,
+      // not reclaiming and not cleared (registered, from next-state values where they exist).
+      assign room_d = ({1'b0, crd_get_d} + {1'b0, crd_put_d}) < CRD_OUT_LIM;
+      assign crd_live_get_d[port] = crd_rty_get_nz_d[port] & room_d & irsp_room2_i[port] &
+                                    ~clr_i[port] & ~age_end_d;
+      assign crd_live_put_d[port] = crd_rty_put_nz_d[port] & room_d & irsp_room2_i[port] &
+                                    ~clr_i[port] & ~age_end_d;
+      assign crd_busy_d[port] = (|rty_get_d) | (|rty_put_d) | (|crd_get_d) | (|crd_put_d) |
+                                (|rel_d);
+      assign crd_cnt_zero_d[port] = cnt_d == {CNT_W{1'b0}};
 
       assign crd_rsv1[port] = rsv1_q;
       assign crd_rsv2[port] = rsv2_q;
@@ -334,6 +425,9 @@ module ehn_ing_crd (
       assign crd_txn_all[port*4*TXN_CNT_W+:4*TXN_CNT_W] = {
         rty_get_q, rty_put_q, crd_get_q, crd_put_q
       };
+      assign crd_rel_all[port*TXN_CNT_W+:TXN_CNT_W] = rel_q;
+      assign crd_rcl_all[port] = rcl_put | rcl_get;
+      assign crd_used_all[port] = used;
     end
   endgenerate
 
@@ -400,9 +494,11 @@ module ehn_ing_crd (
   // -------------------------------------------------------------------------
   reg              crd_pend_offer_q;  // the pending offer takes a pool entry
   reg              crd_pend_gnt_q;  // the pending credit takes a pool entry
-  reg              crd_rty_any_get_q;  // some port has retried Get-class requests waiting
+  reg              crd_rty_any_get_q;  // some port is a live waiter of the Get class
   reg              crd_rty_any_put_q;
-  reg              crd_live_get_q;  // a port that is not stalled has retried Gets waiting
+  reg              crd_live_get_q;  // a live Get-class waiter is not stalled
+  reg  [N_CCP-1:0] crd_live_vec_get_q;  // live waiters per port and class
+  reg  [N_CCP-1:0] crd_live_vec_put_q;
   reg              crd_pool_put;  // a pool entry for a Put-class consumption
   reg              crd_pool_get;
   wire [N_CCP-1:0] crd_rsv_ok;  // a reserved entry of the port is free
@@ -412,19 +508,26 @@ module ehn_ing_crd (
   // registers: the pending registers and the port counts they are checked against.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      crd_pend_offer_q  <= 1'b0;
-      crd_pend_gnt_q    <= 1'b0;
-      crd_rty_any_get_q <= 1'b0;
-      crd_rty_any_put_q <= 1'b0;
-      crd_live_get_q    <= 1'b0;
+      crd_pend_offer_q   <= 1'b0;
+      crd_pend_gnt_q     <= 1'b0;
+      crd_rty_any_get_q  <= 1'b0;
+      crd_rty_any_put_q  <= 1'b0;
+      crd_live_get_q     <= 1'b0;
+      crd_live_vec_get_q <= {N_CCP{1'b0}};
+      crd_live_vec_put_q <= {N_CCP{1'b0}};
     end else begin
-      crd_pend_offer_q  <= |(offer_i & crd_over_d);
-      crd_pend_gnt_q    <= |(crd_gnt_d & crd_over_d);
-      crd_rty_any_get_q <= |crd_rty_get_nz_d;
-      crd_rty_any_put_q <= |crd_rty_put_nz_d;
-      crd_live_get_q    <= |(crd_rty_get_nz_d & ~crd_stl_d);
+      crd_pend_offer_q   <= |(offer_i & crd_over_d);
+      crd_pend_gnt_q     <= |(crd_gnt_d & crd_over_d);
+      crd_rty_any_get_q  <= |crd_live_get_d;
+      crd_rty_any_put_q  <= |crd_live_put_d;
+      crd_live_get_q     <= |(crd_live_get_d & ~crd_stl_d);
+      crd_live_vec_get_q <= crd_live_get_d;
+      crd_live_vec_put_q <= crd_live_put_d;
     end
   end
+
+  assign crd_live_get = crd_live_vec_get_q;
+  assign crd_live_put = crd_live_vec_put_q;
 
   always @* begin
     case ({
@@ -463,14 +566,16 @@ module ehn_ing_crd (
   wire [                            N_CCP-1:0] crd_arb_gnt;
   wire [((N_CCP > 1) ? $clog2(N_CCP) : 1)-1:0] crd_arb_idx;
 
-  // A port granted in the previous cycle waits one cycle: its counts are not updated yet. A
-  // port holding CRD_OUT_MAX unused credits gets no more until it resends.
-  assign crd_cand_put = crd_rty_put_nz & (crd_rsv_ok | {N_CCP{crd_pool_put}}) & irsp_room2_i &
-                        crd_room & ~crd_gnt_q;
+  // Candidates are live waiters (the registers that make up the pool flags' "no live waiter"
+  // condition), so a pool credit and a pool admission of one class never share a cycle. A
+  // port granted in the previous cycle waits one cycle: its counts are not updated yet. A
+  // port holding CRD_OUT_MAX unused credits gets no more until it resends; a cleared port none.
+  assign crd_cand_put = crd_live_put & (crd_rsv_ok | {N_CCP{crd_pool_put}}) & irsp_room2_i &
+                        crd_room & ~crd_gnt_q & ~clr_i;
   // A stalled port takes no pool entry for Gets while a port that is not stalled waits.
   assign crd_stl_hold = crd_stl & {N_CCP{crd_live_get_q}};
-  assign crd_cand_get = crd_rty_get_nz & (crd_rsv_ok | ({N_CCP{crd_pool_get}} & ~crd_stl_hold)) &
-                        irsp_room2_i & crd_room & ~crd_gnt_q;
+  assign crd_cand_get = crd_live_get & (crd_rsv_ok | ({N_CCP{crd_pool_get}} & ~crd_stl_hold)) &
+                        irsp_room2_i & crd_room & ~crd_gnt_q & ~clr_i;
   assign crd_cand = crd_cand_put | crd_cand_get;
 
   ehn_wrr_arb #(
@@ -491,5 +596,28 @@ module ehn_ing_crd (
 
   assign crd_gnt_d      = crd_arb_gnt;
   assign crd_gnt_put_d  = |(crd_arb_gnt & crd_cand_put);
+
+  // -------------------------------------------------------------------------
+  // Status outputs, registered
+  // -------------------------------------------------------------------------
+  reg [N_CCP-1:0] crd_tmo_q;
+  reg [N_CCP-1:0] crd_busy_q;
+  reg             crd_idle_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      crd_tmo_q  <= {N_CCP{1'b0}};
+      crd_busy_q <= {N_CCP{1'b0}};
+      crd_idle_q <= 1'b1;
+    end else begin
+      crd_tmo_q  <= crd_tmo_d;
+      crd_busy_q <= crd_busy_d;
+      crd_idle_q <= ~|crd_busy_d & (&crd_cnt_zero_d) & ~|offer_i & ~|crd_gnt_d;
+    end
+  end
+
+  assign tmo_o  = crd_tmo_q;
+  assign busy_o = crd_busy_q;
+  assign idle_o = crd_idle_q;
 
 endmodule

@@ -2,14 +2,15 @@
 // Checks even parity over {opcode, txnid, addr, aop, asize, crd}, the opcode and a credit
 // (crd = 1 needs an outstanding credit of the request's class) on every REQ transfer in its
 // handshake cycle and writes every request into a four-entry request queue with has_data
-// (PutM, PutO, PutV, Atomic), is_put (Put class), crd (a credit was used) and err (bad parity,
-// illegal opcode 9 to 15, an ATOMIC with an illegal aop 10 to 15, or a credit without one
-// outstanding: answered ERR at the head).
+// (PutM, PutO, PutV, Atomic), is_put (Put class), crd (a credit was used), err (bad parity,
+// illegal opcode 9 to 15, an ATOMIC with an illegal aop or an address not aligned to its
+// size, or a credit without one outstanding: answered ERR at the head) and par (bad parity:
+// the txnid is not trusted, the head pairs with its line by order).
 // crd_use_o names a credit used by a good request; crd_rel_o a credit used by a dropped one
 // (its counted entry is given back). Faults pulse in the handshake cycle (combinational).
-// Safety: with inj_par_i the request taken is treated as a parity error (inj_used_o pulses);
-// while fence_i (the port is isolated) every request is answered ERR and raises no fault.
-// ccp_req_ready_o is low while the queue is full or cfg_en_i is 0.
+// Safety: with inj_par_i the request is taken as a parity error (inj_used_o pulses); while
+// fence_i every request is answered ERR and raises no fault. ccp_req_ready_o is low while the
+// queue is full, cfg_en_i is 0 or hold_i (the port's soft reset) is 1.
 // Latency: a request taken in cycle 0 is at the queue head in cycle 1.
 // Handshakes: REQ is valid/ready; the head is valid/ready (head_pop_i is the ready and is
 // only acted on while head_valid_o is high); crd_use_o, crd_rel_o and faults are events.
@@ -30,6 +31,7 @@ module ehn_ing_req_q (
   inj_par_i,
   inj_used_o,
   fence_i,
+  hold_i,
   crd_avail_get_i,
   crd_avail_put_i,
   crd_use_o,
@@ -46,6 +48,7 @@ module ehn_ing_req_q (
   head_is_put_o,
   head_crd_o,
   head_err_o,
+  head_par_o,
   flt_parity_o,
   flt_illegal_o
 );
@@ -57,8 +60,8 @@ module ehn_ing_req_q (
   localparam REQ_Q_DEPTH = 4;
   // Fields covered by the REQ parity bit, crd the least significant
   localparam REQ_PAR_W = CCP_REQ_OPC_W + CCP_TXN_W + PA_W + CCP_AOP_W + CCP_ASIZE_W + 1;
-  // Queue entry: {opcode, txnid, addr, aop, asize, has_data, is_put, crd, err}
-  localparam REQ_ENT_W = REQ_PAR_W - 1 + 4;
+  // Queue entry: {opcode, txnid, addr, aop, asize, has_data, is_put, crd, err, par}
+  localparam REQ_ENT_W = REQ_PAR_W - 1 + 5;
   localparam REQ_CNT_W = $clog2(REQ_Q_DEPTH + 1);
 
   // Core clock and reset
@@ -80,6 +83,7 @@ module ehn_ing_req_q (
   input wire inj_par_i;
   output wire inj_used_o;  // a request was taken as a parity error by the injection
   input wire fence_i;
+  input wire hold_i;  // soft reset of the port in progress: REQ not ready
   // Credits of this port outstanding (registered in ehn_ing_crd), and their use
   input wire crd_avail_get_i;
   input wire crd_avail_put_i;
@@ -98,6 +102,7 @@ module ehn_ing_req_q (
   output wire head_is_put_o;  // Put class
   output wire head_crd_o;  // sent with a credit, which it used
   output wire head_err_o;  // dropped: answer ERR, admit nothing
+  output wire head_par_o;  // failed its parity check: txnid not trusted for pairing
   // Fault events of the handshake cycle
   output wire flt_parity_o;
   output wire flt_illegal_o;
@@ -118,6 +123,7 @@ module ehn_ing_req_q (
   wire                 ing_req_par_err_s0;
   wire                 ing_req_opc_illegal_s0;
   wire                 ing_req_aop_illegal_s0;
+  wire                 ing_req_misalign_s0;
   reg                  ing_req_has_data_s0;
   reg                  ing_req_is_put_s0;
   wire                 ing_req_crd_ok_s0;
@@ -127,7 +133,7 @@ module ehn_ing_req_q (
   wire [REQ_CNT_W-1:0] ing_q_count;
 
   // The queue's in_ready is its registered "not full"; cfg_en_i is a register too.
-  assign ccp_req_ready_o = ing_q_in_ready && cfg_en_i;
+  assign ccp_req_ready_o = ing_q_in_ready && cfg_en_i && !hold_i;
   assign ing_req_take_s0 = ccp_req_valid_i && ccp_req_ready_o;
 
   assign ing_req_fields_s0 = {
@@ -142,12 +148,17 @@ module ehn_ing_req_q (
   );
 
   // An injected error is applied to a request that the fence does not answer anyway.
-  assign ing_req_par_err_s0     = (ing_req_par_calc_s0 != ccp_req_par_i) || (inj_par_i && !fence_i);
+  assign ing_req_par_err_s0 = (ing_req_par_calc_s0 != ccp_req_par_i) || (inj_par_i && !fence_i);
   // Opcodes 9 to 15 are illegal: bit 3 set with any lower bit set.
   assign ing_req_opc_illegal_s0 = ccp_req_opcode_i[3] && (ccp_req_opcode_i[2:0] != 3'd0);
   // An ATOMIC whose aop is 10 to 15 names no operation: dropped like an illegal opcode (its
   // two WR_DATA beats are discarded at the head, it is answered ERR).
   assign ing_req_aop_illegal_s0 = (ccp_req_opcode_i == REQ_ATOMIC) && (ccp_req_aop_i > AOP_UMAX);
+  // An ATOMIC whose address is not aligned to its size is dropped the same way (it is never
+  // executed at a rounded-down address). Both asize values name a size, so none is illegal.
+  assign ing_req_misalign_s0 = (ccp_req_opcode_i == REQ_ATOMIC) &&
+                               ((ccp_req_addr_i[1:0] != 2'd0) ||
+                                ((ccp_req_asize_i == ASIZE_64) && ccp_req_addr_i[2]));
 
   // Data and class follow the received opcode, also for a dropped request (its data, if the
   // opcode names some, is discarded at the head). Illegal opcodes have no data, Get class.
@@ -180,7 +191,8 @@ module ehn_ing_req_q (
   assign ing_req_crd_bad_s0 = ccp_req_crd_i && !ing_req_crd_ok_s0 && !ing_req_par_err_s0 &&
                               !ing_req_opc_illegal_s0;
   assign ing_req_err_s0 = ing_req_par_err_s0 || ing_req_opc_illegal_s0 ||
-                          ing_req_aop_illegal_s0 || ing_req_crd_bad_s0 || fence_i;
+                          ing_req_aop_illegal_s0 || ing_req_misalign_s0 || ing_req_crd_bad_s0 ||
+                          fence_i;
 
   // A request with crd = 1 and a credit of its (received) class uses it; if the request is
   // dropped the entry counted for it is given back.
@@ -192,7 +204,7 @@ module ehn_ing_req_q (
   assign flt_parity_o = ing_req_take_s0 && ing_req_par_err_s0 && !fence_i;
   assign flt_illegal_o = ing_req_take_s0 && !ing_req_par_err_s0 && !fence_i &&
                          (ing_req_opc_illegal_s0 || ing_req_aop_illegal_s0 ||
-                          ing_req_crd_bad_s0);
+                          ing_req_misalign_s0 || ing_req_crd_bad_s0);
   assign inj_used_o = ing_req_take_s0 && inj_par_i && !fence_i;
 
   // -------------------------------------------------------------------------
@@ -211,7 +223,8 @@ module ehn_ing_req_q (
       ing_req_has_data_s0,
       ing_req_is_put_s0,
       crd_use_o,
-      ing_req_err_s0
+      ing_req_err_s0,
+      ing_req_par_err_s0
     }),
     .out_valid_o(head_valid_o),
     .out_ready_i(head_pop_i),
@@ -220,7 +233,7 @@ module ehn_ing_req_q (
   );
 
   assign {head_opcode_o, head_txnid_o, head_addr_o, head_aop_o, head_asize_o, head_has_data_o,
-          head_is_put_o, head_crd_o, head_err_o} = ing_q_out_data;
+          head_is_put_o, head_crd_o, head_err_o, head_par_o} = ing_q_out_data;
 
   // The occupancy is not used here (ready is the queue's own registered "not full").
   wire ing_unused_count;

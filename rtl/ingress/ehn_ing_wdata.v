@@ -7,11 +7,12 @@
 // one register stage (ehn_pipe_reg). A beat with bad data or control parity is kept, marked
 // poisoned and pulses flt_parity_o; opcode 3, a WR_DATA beat out of order, a beat 0 with id
 // bit 6 set or no free slot, and a beat 1 whose id is not its beat 0's are dropped and pulse
-// flt_illegal_o.
+// flt_illegal_o. Recovery: an open line whose beat 1 has not come for 3 ticks of tick_i
+// (not counted while dat_hold_i) is abandoned, its slot freed (tmo_o); while flush_i WR_DATA
+// beats are taken and dropped without a fault and the open line is abandoned.
 // Latency: a slot completed by beat 1 in cycle t is at the completed-slot head in t+1; a
-// snoop-data beat taken in t is on snp_dat_valid_o in t+1.
-// Two combinational slot read ports: rd_* (memory interface) and op_rd_* (the atomic unit's
-// operand capture).
+// snoop-data beat taken in t is on snp_dat_valid_o in t+1. Two combinational slot read
+// ports: rd_* (memory interface) and op_rd_* (the atomic unit's operand capture).
 // Handshakes: DAT and snoop data are valid/ready; cdat ready is always high for WR_DATA and
 // opcode 3 and follows the snoop-data register for SNP data. rel_i is an event (no ready).
 
@@ -39,6 +40,7 @@ module ehn_ing_wdata (
   cslot_pop_i,
   cslot_idx_o,
   cslot_id_o,
+  cslot_idok_o,
   rd_slot_i,
   rd_data_o,
   rd_be_o,
@@ -47,6 +49,12 @@ module ehn_ing_wdata (
   op_rd_data_o,
   op_rd_poison_o,
   rel_i,
+  tick_i,
+  flush_i,
+  dat_hold_i,
+  tmo_o,
+  open_o,
+  idle_o,
   flt_parity_o,
   flt_illegal_o
 );
@@ -97,6 +105,7 @@ module ehn_ing_wdata (
   input wire cslot_pop_i;
   output wire [CCP_WD_SLOT_W-1:0] cslot_idx_o;
   output wire [CCP_TXN_W-1:0] cslot_id_o;  // txnid of the head slot's line
+  output wire cslot_idok_o;  // that line's beat 0 passed its control parity (id trusted)
   // Slot read port (combinational) and release (one bit per slot)
   input wire [CCP_WD_SLOT_W-1:0] rd_slot_i;
   output wire [EHN_LINE_W-1:0] rd_data_o;
@@ -107,6 +116,14 @@ module ehn_ing_wdata (
   output wire [EHN_LINE_W-1:0] op_rd_data_o;
   output wire op_rd_poison_o;
   input wire [CCP_WD_SLOTS-1:0] rel_i;
+  // Recovery: time base, port cleared (level), a beat of the port waits on its link; an open
+  // line abandoned past its bound (event); no slot busy and no line open (registered)
+  input wire tick_i;
+  input wire flush_i;
+  input wire dat_hold_i;
+  output wire tmo_o;
+  output wire open_o;  // a line is open (beat 1 expected), registered
+  output wire idle_o;
   // Fault events of the handshake cycle
   output wire flt_parity_o;
   output wire flt_illegal_o;
@@ -186,8 +203,9 @@ module ehn_ing_wdata (
   wire                     wd_cs_in_ready;
   wire [     CS_CNT_W-1:0] wd_cs_count;
 
-  assign wd_beat0_s0 = wd_take_s0 && wd_is_wr_s0 && !ccp_cdat_beat_i[0];
-  assign wd_beat1_s0 = wd_take_s0 && wd_is_wr_s0 && ccp_cdat_beat_i[0];
+  // While the port is cleared WR_DATA beats are taken and dropped: no claim, no fault.
+  assign wd_beat0_s0 = wd_take_s0 && wd_is_wr_s0 && !ccp_cdat_beat_i[0] && !flush_i;
+  assign wd_beat1_s0 = wd_take_s0 && wd_is_wr_s0 && ccp_cdat_beat_i[0] && !flush_i;
   // Beat 0 while beat 1 is expected, beat 1 with no line open, or beat 1 with another id than
   // its beat 0: dropped, state kept (the open line keeps waiting for its own beat 1).
   assign wd_id_diff_s0 = ccp_cdat_id_i != wd_fill_id_q;
@@ -211,12 +229,33 @@ module ehn_ing_wdata (
   assign wd_no_slot_s0  = wd_beat0_s0 && !wd_fill_act_q && (!wd_free_any_s0 || wd_id_bad_s0);
   assign wd_complete_s0 = wd_beat1_s0 && wd_fill_act_q && !wd_id_diff_s0 && !wd_fill_drop_q;
 
+  // Open-line age: zero while no line is open, advanced by the ticks in which no beat waits
+  // on the link (a stream of wrong beats does not hold it). At AGE_END, or while the port is
+  // cleared, the line is abandoned, except in the cycle its beat 1 is taken.
+  wire       wd_fill_late;
+  wire       wd_abandon;
+  wire [1:0] wd_unused_age;
+
+  assign wd_abandon = wd_fill_act_q && (flush_i || wd_fill_late) && !wd_beat1_s0;
+
+  ehn_ing_age u_fill_age (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .clr_i(!wd_fill_act_q || wd_abandon),
+    .adv_i(tick_i && !dat_hold_i),
+    .age_o(wd_unused_age),
+    .end_o(wd_fill_late)
+  );
+
   always @* begin
     wd_fill_act_d  = wd_fill_act_q;
     wd_fill_drop_d = wd_fill_drop_q;
     wd_fill_slot_d = wd_fill_slot_q;
     wd_fill_id_d   = wd_fill_id_q;
-    if (wd_beat0_s0 && !wd_fill_act_q) begin
+    if (wd_abandon) begin
+      wd_fill_act_d  = 1'b0;
+      wd_fill_drop_d = 1'b0;
+    end else if (wd_beat0_s0 && !wd_fill_act_q) begin
       wd_fill_act_d  = 1'b1;
       wd_fill_drop_d = !wd_free_any_s0 || wd_id_bad_s0;
       wd_fill_slot_d = wd_free_idx_s0;
@@ -231,11 +270,16 @@ module ehn_ing_wdata (
   // a release never name the same slot in one cycle.
   integer slot_b;
 
+  // An abandoned line frees its claimed slot (not in the completed-slot queue, not
+  // admitted: no release input names it).
   always @* begin
     wd_busy_d = wd_busy_q & ~rel_i;
     for (slot_b = 0; slot_b < CCP_WD_SLOTS; slot_b = slot_b + 1) begin
       if (wd_claim_s0 && (wd_free_idx_s0 == slot_b[CCP_WD_SLOT_W-1:0])) begin
         wd_busy_d[slot_b] = 1'b1;
+      end
+      if (wd_abandon && !wd_fill_drop_q && (wd_fill_slot_q == slot_b[CCP_WD_SLOT_W-1:0])) begin
+        wd_busy_d[slot_b] = 1'b0;
       end
     end
   end
@@ -255,6 +299,10 @@ module ehn_ing_wdata (
       wd_busy_q      <= wd_busy_d;
     end
   end
+
+  assign tmo_o  = wd_abandon && !flush_i;
+  assign open_o = wd_fill_act_q;
+  assign idle_o = !wd_fill_act_q && !(|wd_busy_q);
 
   // Completed slots in WR_DATA order. An index is in the queue only while its slot is busy,
   // so the queue (CCP_WD_SLOTS deep) is never full when a slot completes.
@@ -283,6 +331,7 @@ module ehn_ing_wdata (
   wire [CCP_WD_SLOTS*EHN_LINE_BE_W-1:0] wd_slot_be;
   wire [              CCP_WD_SLOTS-1:0] wd_slot_poison;
   wire [    CCP_WD_SLOTS*CCP_TXN_W-1:0] wd_slot_id;
+  wire [              CCP_WD_SLOTS-1:0] wd_slot_idok;
 
   genvar slot;
   generate
@@ -294,6 +343,7 @@ module ehn_ing_wdata (
       reg                  lo_poison_q;
       reg                  hi_poison_q;
       reg  [CCP_TXN_W-1:0] id_q;
+      reg                  idok_q;
       wire                 wr_lo;
       wire                 wr_hi;
 
@@ -306,6 +356,7 @@ module ehn_ing_wdata (
           lo_be_q     <= ccp_cdat_be_i;
           lo_poison_q <= wd_poison_s0;
           id_q        <= ccp_cdat_id_i[CCP_TXN_W-1:0];
+          idok_q      <= wd_cpar_calc_s0 == ccp_cdat_cpar_i;
         end
       end
 
@@ -321,6 +372,7 @@ module ehn_ing_wdata (
       assign wd_slot_be[slot*EHN_LINE_BE_W+:EHN_LINE_BE_W] = {hi_be_q, lo_be_q};
       assign wd_slot_poison[slot]                          = lo_poison_q || hi_poison_q;
       assign wd_slot_id[slot*CCP_TXN_W+:CCP_TXN_W]         = id_q;
+      assign wd_slot_idok[slot]                            = idok_q;
     end
   endgenerate
 
@@ -331,6 +383,7 @@ module ehn_ing_wdata (
   reg     [   EHN_LINE_W-1:0] wd_op_data;
   reg                         wd_op_poison;
   reg     [    CCP_TXN_W-1:0] wd_cs_id;
+  reg                         wd_cs_idok;
   reg                         wd_rd_hit;
   reg                         wd_op_hit;
   reg                         wd_cs_hit;
@@ -343,6 +396,7 @@ module ehn_ing_wdata (
     wd_op_data   = {EHN_LINE_W{1'b0}};
     wd_op_poison = 1'b0;
     wd_cs_id     = {CCP_TXN_W{1'b0}};
+    wd_cs_idok   = 1'b0;
     for (slot_r = 0; slot_r < CCP_WD_SLOTS; slot_r = slot_r + 1) begin
       wd_rd_hit = rd_slot_i == slot_r[CCP_WD_SLOT_W-1:0];
       wd_op_hit = op_rd_slot_i == slot_r[CCP_WD_SLOT_W-1:0];
@@ -357,6 +411,7 @@ module ehn_ing_wdata (
                      ({EHN_LINE_W{wd_op_hit}} & wd_slot_data[slot_r*EHN_LINE_W+:EHN_LINE_W]);
       wd_op_poison = wd_op_poison | (wd_op_hit & wd_slot_poison[slot_r]);
       wd_cs_id = wd_cs_id | ({CCP_TXN_W{wd_cs_hit}} & wd_slot_id[slot_r*CCP_TXN_W+:CCP_TXN_W]);
+      wd_cs_idok = wd_cs_idok | (wd_cs_hit & wd_slot_idok[slot_r]);
     end
   end
 
@@ -366,6 +421,7 @@ module ehn_ing_wdata (
   assign op_rd_data_o   = wd_op_data;
   assign op_rd_poison_o = wd_op_poison;
   assign cslot_id_o     = wd_cs_id;
+  assign cslot_idok_o   = wd_cs_idok;
 
   // -------------------------------------------------------------------------
   // Snoop data: one register stage, payload unchanged apart from poison

@@ -6,14 +6,15 @@
 // weighted round-robin arbiter over the eligible heads and the I/O bridge request admits one
 // request per cycle into a registered output; a request with data leaves with req_wslot_o.
 // RETRY, CREDIT and ERR leave per port on irsp_* to the RSP output. Two slot read ports: the
-// memory interface's (wd_rd_*) and the atomic unit's operand capture (op_wd_*). Safety: an
-// isolated port's requests (iso_i) are answered ERR; inj_ccp_par_i makes the port's next
-// request a parity error (inj_done_o pulses one cycle after that request's handshake).
+// memory interface's (wd_rd_*) and the atomic unit's operand capture (op_wd_*). Recovery:
+// a time base of cfg_tmo_ing_i cycles bounds every wait for a partner and every unused
+// credit (ing_flt_tmo_o); isolation (iso_i) and a soft reset (port_srst_i) clear a port.
+// inj_ccp_par_i makes the port's next request a parity error (inj_done_o one cycle later).
 // Latency: REQ handshake in cycle 0, queue head and arbitration in cycle 1, req_valid_o in
 // cycle 2 (a request with data: cycle 3). One request per cycle while req_ready_i is high.
 // Handshakes: REQ, DAT, snoop data, the I/O bridge request, the admitted request and irsp are
-// valid/ready (req_valid_o and its payload are held while req_ready_i is low); the slot
-// read port is combinational; slot releases, free events and fault outputs are events.
+// valid/ready (req_valid_o and its payload are held while req_ready_i is low); the slot read
+// ports are combinational; releases, free events, faults and status outputs are registered.
 
 module ehn_ingress (
   clk,
@@ -97,7 +98,13 @@ module ehn_ingress (
   flt_dat_illegal_o,
   iso_i,
   inj_ccp_par_i,
-  inj_done_o
+  inj_done_o,
+  cfg_tmo_ing_i,
+  port_srst_i,
+  irsp_empty_i,
+  ing_flt_tmo_o,
+  ing_crd_busy_o,
+  ing_idle_o
 );
 
   parameter N_CCP = 8;  // coherent ports, 1 to 16
@@ -116,6 +123,7 @@ module ehn_ingress (
   localparam OUT_W    = SRC_W + CLASS_W + CCP_REQ_OPC_W + CCP_TXN_W + PA_W + CCP_AOP_W +
                         CCP_ASIZE_W + CCP_WD_SLOT_W;
   localparam SRC_PAD_W = SRC_W - CCP_PORT_W;
+  localparam ING_TMO_W = 16;  // HN_TMO_ING.PERIOD: the ingress time base in cycles
 
   // Core clock and reset
   input wire clk;
@@ -216,6 +224,16 @@ module ehn_ingress (
   input wire [N_CCP-1:0] iso_i;
   input wire [N_CCP-1:0] inj_ccp_par_i;
   output wire [N_CCP-1:0] inj_done_o;
+  // Recovery: time base period (0: no ingress timeout, no credit reclaim), per-port soft
+  // reset (pulse), ingress response queue empty (registered, from the RSP output)
+  input wire [ING_TMO_W-1:0] cfg_tmo_ing_i;
+  input wire [N_CCP-1:0] port_srst_i;
+  input wire [N_CCP-1:0] irsp_empty_i;
+  // Status, registered: CCP_TMO per port (pulse), credits or retried requests held per port
+  // (HN_CRD_STATUS), no ingress state held at all (for HN_STATUS.IDLE)
+  output wire [N_CCP-1:0] ing_flt_tmo_o;
+  output wire [N_CCP-1:0] ing_crd_busy_o;
+  output wire ing_idle_o;
 
   generate
     if (N_CCP < 1 || N_CCP > 16) begin : g_bad_n_ccp
@@ -274,6 +292,19 @@ module ehn_ingress (
   wire [              N_CCP-1:0] ing_req_flt_ill_s0;
   wire [              N_CCP-1:0] ing_dat_flt_par_s0;
   wire [              N_CCP-1:0] ing_dat_flt_ill_s0;
+  wire [              N_CCP-1:0] ing_head_par_s1;
+  wire [              N_CCP-1:0] ing_cslot_idok_s1;
+  wire [    N_CCP*CCP_TXN_W-1:0] ing_hd_irsp_txnid_s1;
+  wire [              N_CCP-1:0] ing_gb_s1;
+  wire [              N_CCP-1:0] ing_hd_tmo_s1;
+  wire [              N_CCP-1:0] ing_wd_tmo;
+  wire [              N_CCP-1:0] ing_wd_open;
+  wire [              N_CCP-1:0] ing_wd_idle;
+  wire [              N_CCP-1:0] ing_dat_hold;  // a DAT beat waits on the port's link
+  wire [              N_CCP-1:0] ing_flush;  // port cleared: isolated or in soft reset
+  wire [              N_CCP-1:0] crd_tmo;
+  wire [              N_CCP-1:0] crd_busy;
+  wire                           crd_idle;
   wire [              N_CCP-1:0] ing_inj_par_s0;  // injection armed and not yet applied
   wire [              N_CCP-1:0] ing_inj_used_s0;
   reg  [              N_CCP-1:0] ing_inj_done_q;  // applied; held off until the level drops
@@ -294,6 +325,53 @@ module ehn_ingress (
   end
 
   assign inj_done_o = ing_inj_done_q;
+
+  // -------------------------------------------------------------------------
+  // Recovery: time base, soft reset, port clear
+  // -------------------------------------------------------------------------
+  // The prescaler counts 1 to cfg_tmo_ing_i and ticks at the end (registered); every timed
+  // wait of the unit is a 2-bit age advanced by the tick, so a wait is retired after 2 to 3
+  // periods. The period register is static in use; a lower value written while counting
+  // ends the period at once (>= compare).
+  reg  [ING_TMO_W-1:0] ing_tb_cnt_q;
+  reg  [ING_TMO_W-1:0] ing_tb_cnt_d;
+  reg                  ing_tick_q;
+  wire                 ing_tb_on;
+  wire                 ing_tb_end;
+  reg  [    N_CCP-1:0] ing_srst_q;  // soft reset in progress
+  wire [    N_CCP-1:0] ing_srst_d;
+  wire [    N_CCP-1:0] ing_drained;  // no head, no completed or open line, no credit state
+
+  assign ing_tb_on  = |cfg_tmo_ing_i;
+  assign ing_tb_end = ing_tb_cnt_q >= cfg_tmo_ing_i;
+
+  always @* begin
+    ing_tb_cnt_d = ing_tb_cnt_q + 1'b1;
+    if (!ing_tb_on) begin
+      ing_tb_cnt_d = {ING_TMO_W{1'b0}};
+    end else if (ing_tb_end) begin
+      ing_tb_cnt_d = {{(ING_TMO_W - 1) {1'b0}}, 1'b1};
+    end
+  end
+
+  // The soft reset lasts until the port has given back its ingress state; REQ waits meanwhile.
+  assign ing_drained = ~ing_head_valid_s1 & ~ing_cslot_valid_s1 & ~ing_wd_open & ~crd_busy;
+  assign ing_srst_d  = port_srst_i | (ing_srst_q & ~ing_drained);
+  assign ing_flush   = iso_i | ing_srst_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ing_tb_cnt_q <= {ING_TMO_W{1'b0}};
+      ing_tick_q   <= 1'b0;
+      ing_srst_q   <= {N_CCP{1'b0}};
+    end else begin
+      ing_tb_cnt_q <= ing_tb_cnt_d;
+      ing_tick_q   <= ing_tb_on & ing_tb_end;
+      ing_srst_q   <= ing_srst_d;
+    end
+  end
+
+  assign ing_dat_hold = ccp_cdat_valid_i & ~ccp_cdat_ready_o;
 
   genvar port;
   genvar slot;
@@ -317,6 +395,7 @@ module ehn_ingress (
         .inj_par_i       (ing_inj_par_s0[port]),
         .inj_used_o      (ing_inj_used_s0[port]),
         .fence_i         (iso_i[port]),
+        .hold_i          (ing_srst_q[port]),
         .crd_avail_get_i (crd_avail_get[port]),
         .crd_avail_put_i (crd_avail_put[port]),
         .crd_use_o       (ing_crd_use_s0[port]),
@@ -333,6 +412,7 @@ module ehn_ingress (
         .head_is_put_o   (ing_head_is_put_s1[port]),
         .head_crd_o      (ing_head_crd_s1[port]),
         .head_err_o      (ing_head_err_s1[port]),
+        .head_par_o      (ing_head_par_s1[port]),
         .flt_parity_o    (ing_req_flt_par_s0[port]),
         .flt_illegal_o   (ing_req_flt_ill_s0[port])
       );
@@ -361,6 +441,7 @@ module ehn_ingress (
         .cslot_pop_i      (ing_cslot_pop_s1[port]),
         .cslot_idx_o      (ing_cslot_idx_s1[port*CCP_WD_SLOT_W+:CCP_WD_SLOT_W]),
         .cslot_id_o       (ing_cslot_id_s1[port*CCP_TXN_W+:CCP_TXN_W]),
+        .cslot_idok_o     (ing_cslot_idok_s1[port]),
         .rd_slot_i        (wd_rd_slot_i),
         .rd_data_o        (ing_port_rd_data[port*EHN_LINE_W+:EHN_LINE_W]),
         .rd_be_o          (ing_port_rd_be[port*EHN_LINE_BE_W+:EHN_LINE_BE_W]),
@@ -369,6 +450,12 @@ module ehn_ingress (
         .op_rd_data_o     (ing_port_op_data[port*EHN_LINE_W+:EHN_LINE_W]),
         .op_rd_poison_o   (ing_port_op_poison[port]),
         .rel_i            (ing_rel[port*CCP_WD_SLOTS+:CCP_WD_SLOTS]),
+        .tick_i           (ing_tick_q),
+        .flush_i          (ing_flush[port]),
+        .dat_hold_i       (ing_dat_hold[port]),
+        .tmo_o            (ing_wd_tmo[port]),
+        .open_o           (ing_wd_open[port]),
+        .idle_o           (ing_wd_idle[port]),
         .flt_parity_o     (ing_dat_flt_par_s0[port]),
         .flt_illegal_o    (ing_dat_flt_ill_s0[port])
       );
@@ -382,10 +469,12 @@ module ehn_ingress (
         .head_is_put_i  (ing_head_is_put_s1[port]),
         .head_crd_i     (ing_head_crd_s1[port]),
         .head_err_i     (ing_head_err_s1[port]),
+        .head_par_i     (ing_head_par_s1[port]),
         .head_pop_o     (ing_head_pop_s1[port]),
         .cslot_valid_i  (ing_cslot_valid_s1[port]),
         .cslot_idx_i    (ing_cslot_idx_s1[port*CCP_WD_SLOT_W+:CCP_WD_SLOT_W]),
         .cslot_id_i     (ing_cslot_id_s1[port*CCP_TXN_W+:CCP_TXN_W]),
+        .cslot_idok_i   (ing_cslot_idok_s1[port]),
         .cslot_pop_o    (ing_cslot_pop_s1[port]),
         .slot_drop_o    (ing_slot_drop_s1[port*CCP_WD_SLOTS+:CCP_WD_SLOTS]),
         .wslot_o        (ing_wslot_s1[port*CCP_WD_SLOT_W+:CCP_WD_SLOT_W]),
@@ -394,12 +483,19 @@ module ehn_ingress (
         .held_i         (ing_held_s1[port]),
         .gnt_take_i     (ing_gnt_take_s1[port]),
         .elig_o         (ing_elig_s1[port]),
+        .tick_i         (ing_tick_q),
+        .flush_i        (ing_flush[port]),
+        .dat_hold_i     (ing_dat_hold[port]),
+        .req_busy_i     (ccp_req_valid_i[port]),
         .crd_wr_i       (crd_wr[port]),
         .irsp_ready_i   (irsp_ready_i[port]),
         .irsp_valid_o   (ing_hd_irsp_valid_s1[port]),
         .irsp_opcode_o  (ing_hd_irsp_opcode_s1[port*CCP_RSP_OPC_W+:CCP_RSP_OPC_W]),
+        .irsp_txnid_o   (ing_hd_irsp_txnid_s1[port*CCP_TXN_W+:CCP_TXN_W]),
         .irsp_class_o   (ing_hd_irsp_class_s1[port]),
         .rty_o          (ing_rty_s1[port]),
+        .gb_o           (ing_gb_s1[port]),
+        .tmo_o          (ing_hd_tmo_s1[port]),
         .flt_orphan_o   (ing_orphan_s1[port])
       );
 
@@ -424,7 +520,7 @@ module ehn_ingress (
       assign irsp_opcode_o[port*CCP_RSP_OPC_W+:CCP_RSP_OPC_W] =
           crd_wr[port] ? RSPH_CREDIT : ing_hd_irsp_opcode_s1[port*CCP_RSP_OPC_W+:CCP_RSP_OPC_W];
       assign irsp_txnid_o[port*CCP_TXN_W+:CCP_TXN_W] =
-          crd_wr[port] ? {CCP_TXN_W{1'b0}} : ing_head_txnid_s1[port*CCP_TXN_W+:CCP_TXN_W];
+          crd_wr[port] ? {CCP_TXN_W{1'b0}} : ing_hd_irsp_txnid_s1[port*CCP_TXN_W+:CCP_TXN_W];
       assign irsp_class_o[port] = crd_wr[port] ? crd_wr_put : ing_hd_irsp_class_s1[port];
     end
   endgenerate
@@ -520,12 +616,19 @@ module ehn_ingress (
     .trk_free_valid_i (trk_free_valid_i),
     .trk_free_src_i   (trk_free_src_i),
     .irsp_room2_i     (irsp_room2_i),
+    .irsp_empty_i     (irsp_empty_i),
+    .tick_i           (ing_tick_q),
+    .clr_i            (ing_flush),
+    .gb_i             (ing_gb_s1),
     .adm_get_ok_o     (crd_adm_get_ok),
     .adm_put_ok_o     (crd_adm_put_ok),
     .crd_avail_get_o  (crd_avail_get),
     .crd_avail_put_o  (crd_avail_put),
     .crd_wr_o         (crd_wr),
-    .crd_wr_put_o     (crd_wr_put)
+    .crd_wr_put_o     (crd_wr_put),
+    .tmo_o            (crd_tmo),
+    .busy_o           (crd_busy),
+    .idle_o           (crd_idle)
   );
 
   // Payload select: AND-OR over the one-hot grant.
@@ -655,5 +758,28 @@ module ehn_ingress (
   assign flt_req_illegal_o = flt_req_ill_q;
   assign flt_dat_parity_o  = flt_dat_par_q;
   assign flt_dat_illegal_o = flt_dat_ill_q;
+
+  // -------------------------------------------------------------------------
+  // Recovery status: CCP_TMO per port, credit state, idle (registered)
+  // -------------------------------------------------------------------------
+  // The credit reclaim event is registered in ehn_ing_crd already; it arrives one cycle
+  // later than the pairing timeouts.
+  reg [N_CCP-1:0] ing_tmo_q;
+  reg             ing_idle_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ing_tmo_q  <= {N_CCP{1'b0}};
+      ing_idle_q <= 1'b1;
+    end else begin
+      ing_tmo_q <= ing_hd_tmo_s1 | ing_wd_tmo | crd_tmo;
+      ing_idle_q <= crd_idle & ~|ing_head_valid_s1 & ~|ing_cslot_valid_s1 & (&ing_wd_idle) &
+                    ~|ing_srst_q & ~req_valid_o;
+    end
+  end
+
+  assign ing_flt_tmo_o  = ing_tmo_q;
+  assign ing_crd_busy_o = crd_busy;
+  assign ing_idle_o     = ing_idle_q;
 
 endmodule

@@ -1,3 +1,4 @@
+rtl/ingress/ehn_ing_age.v
 rtl/ingress/ehn_ing_req_q.v
 rtl/ingress/ehn_ing_wdata.v
 rtl/ingress/ehn_ing_head.v

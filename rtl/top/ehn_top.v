@@ -486,6 +486,7 @@ module ehn_top (
   wire [              N_CCP-1:0] ing_irsp_valid;
   wire [              N_CCP-1:0] rspo_irsp_ready;
   wire [              N_CCP-1:0] rspo_irsp_room2;
+  wire [              N_CCP-1:0] rspo_irsp_empty;
   wire [N_CCP*CCP_RSP_OPC_W-1:0] ing_irsp_opcode;
   wire [    N_CCP*CCP_TXN_W-1:0] ing_irsp_txnid;
   wire [              N_CCP-1:0] ing_irsp_class;
@@ -927,6 +928,25 @@ module ehn_top (
   // -------------------------------------------------------------------------
   // Ingress: request queues, arbitration, write-data slots
   // -------------------------------------------------------------------------
+  // Ingress recovery. Inputs: HN_TMO_ING.PERIOD and the per-port soft reset (HN_PORTRST) are
+  // to come from the register block; until it has them they are driven here with the period's
+  // reset value and no soft reset. Outputs, to be connected by the register block and the
+  // safety manager once they take them: ing_flt_tmo (CCP_TMO, source 10, PORT = bit n),
+  // ing_crd_busy (HN_CRD_STATUS), ing_idle (with the tracker's idle, HN_STATUS.IDLE).
+  localparam ING_TMO_W = 16;
+  localparam [ING_TMO_W-1:0] ING_TMO_RST = 16'd1024;
+  wire [ING_TMO_W-1:0] cfg_tmo_ing;
+  wire [    N_CCP-1:0] rg_port_srst;
+  // Not yet read: their consumers are to be connected (above)
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [    N_CCP-1:0] ing_flt_tmo;
+  wire [    N_CCP-1:0] ing_crd_busy;
+  wire                 ing_idle;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign cfg_tmo_ing  = ING_TMO_RST;
+  assign rg_port_srst = {N_CCP{1'b0}};
+
   ehn_ingress #(
     .N_CCP      (N_CCP),
     .PA_W       (PA_W),
@@ -1013,7 +1033,13 @@ module ehn_top (
     .flt_dat_illegal_o (ing_flt_dat_illegal),
     .iso_i             (sm_iso),
     .inj_ccp_par_i     (sm_inj_ccp_par),
-    .inj_done_o        (ing_inj_done)
+    .inj_done_o        (ing_inj_done),
+    .cfg_tmo_ing_i     (cfg_tmo_ing),
+    .port_srst_i       (rg_port_srst),
+    .irsp_empty_i      (rspo_irsp_empty),
+    .ing_flt_tmo_o     (ing_flt_tmo),
+    .ing_crd_busy_o    (ing_crd_busy),
+    .ing_idle_o        (ing_idle)
   );
 
   // Client-to-home RSP intake: completions to the tracker, snoop answers (later) to
@@ -1069,6 +1095,7 @@ module ehn_top (
     .irsp_valid_i      (ing_irsp_valid),
     .irsp_ready_o      (rspo_irsp_ready),
     .irsp_room2_o      (rspo_irsp_room2),
+    .irsp_empty_o      (rspo_irsp_empty),
     .irsp_opcode_i     (ing_irsp_opcode),
     .irsp_txnid_i      (ing_irsp_txnid),
     .irsp_class_i      (ing_irsp_class),

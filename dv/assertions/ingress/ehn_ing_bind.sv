@@ -24,7 +24,14 @@ bind ehn_ing_crd ehn_ing_crd_chk #(
   .inc_i    (crd_inc),
   .shr_q    (crd_shr_q),
   .cnt_all  (crd_cnt_all),
-  .txn_all  (crd_txn_all)
+  .txn_all  (crd_txn_all),
+  .rel_all  (crd_rel_all),
+  .rcl_all  (crd_rcl_all),
+  .used_all (crd_used_all),
+  .clr_i    (clr_i),
+  .live_get (crd_live_get),
+  .live_put (crd_live_put),
+  .busy_o   (busy_o)
 );
 
 bind ehn_ing_head ehn_ing_head_chk u_head_chk (
@@ -38,7 +45,14 @@ bind ehn_ing_head ehn_ing_head_chk u_head_chk (
   .irsp_valid_o(irsp_valid_o),
   .rty_o       (rty_o),
   .pair_ok_q   (hd_pair_ok_q),
-  .pair_bad_q  (hd_pair_bad_q)
+  .pair_bad_q  (hd_pair_bad_q),
+  .force_q     (hd_force),
+  .retire      (hd_retire),
+  .cs_ret      (hd_cs_ret),
+  .cs_ans      (hd_cs_ans),
+  .head_valid_i(head_valid_i),
+  .has_data_i  (head_has_data_i),
+  .cslot_pop_o (cslot_pop_o)
 );
 
 bind ehn_ccp_rsp_out ehn_ing_rspo_chk u_rspo_chk (

@@ -4,9 +4,11 @@
 // Checked: the entries counted for all ports never exceed REQ_ENTRIES; the pool count equals
 // the sum over ports of the count above the reservation and never exceeds the pool; no counter
 // wraps (a port's count never falls below zero, retried requests and credits per class stay
-// within 0 to 64, unused credits per port at most CRD_OUT_MAX); the admission offer and the credit grant are one-hot or zero and never name
-// one port in the same cycle (registered and pending); a credit grant names a port with a
-// retried request of its class.
+// within 0 to 64, unused credits per port at most CRD_OUT_MAX); the admission offer and the
+// credit grant are one-hot or zero and never name one port in the same cycle (registered and
+// pending); a credit grant names a port with a retried request of its class. Recovery: a credit is never reclaimed in a cycle in which
+// the port uses one; a cleared port is never granted a credit; a grant names a live waiter;
+// a port whose busy output is low holds no credit, retried request or entry to give back.
 // Each property is a clocked assertion of one expression (Verilator and Yosys/sby). Checks
 // start at the first rising clk that samples rst_n low (chk_rst_seen_q).
 
@@ -30,7 +32,14 @@ module ehn_ing_crd_chk #(
   input wire [            N_CCP-1:0] inc_i,
   input wire [            CNT_W-1:0] shr_q,
   input wire [      N_CCP*CNT_W-1:0] cnt_all,
-  input wire [N_CCP*4*TXN_CNT_W-1:0] txn_all
+  input wire [N_CCP*4*TXN_CNT_W-1:0] txn_all,
+  input wire [  N_CCP*TXN_CNT_W-1:0] rel_all,
+  input wire [            N_CCP-1:0] rcl_all,
+  input wire [            N_CCP-1:0] used_all,
+  input wire [            N_CCP-1:0] clr_i,
+  input wire [            N_CCP-1:0] live_get,
+  input wire [            N_CCP-1:0] live_put,
+  input wire [            N_CCP-1:0] busy_o
 );
 
   localparam [TXN_CNT_W-1:0] TXN_MAX = 64;
@@ -56,6 +65,7 @@ module ehn_ing_crd_chk #(
   reg                     chk_under;
   reg                     chk_gnt_cls;
   reg                     chk_crd_over;
+  reg                     chk_busy_lost;
   reg     [    CNT_W-1:0] chk_cnt;
   reg     [TXN_CNT_W-1:0] chk_rty_get;
   reg     [TXN_CNT_W-1:0] chk_rty_put;
@@ -63,12 +73,13 @@ module ehn_ing_crd_chk #(
   reg     [TXN_CNT_W-1:0] chk_crd_put;
 
   always @* begin
-    chk_sum      = 0;
-    chk_pool     = 0;
-    chk_wrap     = 1'b0;
-    chk_under    = 1'b0;
-    chk_gnt_cls  = 1'b0;
-    chk_crd_over = 1'b0;
+    chk_sum       = 0;
+    chk_pool      = 0;
+    chk_wrap      = 1'b0;
+    chk_under     = 1'b0;
+    chk_gnt_cls   = 1'b0;
+    chk_crd_over  = 1'b0;
+    chk_busy_lost = 1'b0;
     for (chk_p = 0; chk_p < N_CCP; chk_p = chk_p + 1) begin
       chk_cnt = cnt_all[chk_p*CNT_W+:CNT_W];
       {chk_rty_get, chk_rty_put, chk_crd_get, chk_crd_put} =
@@ -83,6 +94,10 @@ module ehn_ing_crd_chk #(
       end
       if (({1'b0, chk_crd_get} + {1'b0, chk_crd_put}) > CRD_OUT_MAX) begin
         chk_crd_over = 1'b1;
+      end
+      if (!busy_o[chk_p] && ((chk_rty_get | chk_rty_put | chk_crd_get | chk_crd_put |
+                              rel_all[chk_p*TXN_CNT_W+:TXN_CNT_W]) != {TXN_CNT_W{1'b0}})) begin
+        chk_busy_lost = 1'b1;
       end
       if (dec_i[chk_p] && !inc_i[chk_p] && (chk_cnt == {CNT_W{1'b0}})) begin
         chk_under = 1'b1;
@@ -133,6 +148,22 @@ module ehn_ing_crd_chk #(
   crd_pending_apart :
   assert property (@(posedge clk) chk_off || ((offer_q & gnt_q) == {N_CCP{1'b0}}))
   else $error("ehn_ing_crd_chk: pending offer and credit for one port");
+
+  crd_rcl_used :
+  assert property (@(posedge clk) chk_off || ((rcl_all & used_all) == {N_CCP{1'b0}}))
+  else $error("ehn_ing_crd_chk: a credit reclaimed in the cycle a resend used one");
+
+  crd_clr_no_gnt :
+  assert property (@(posedge clk) chk_off || ((gnt_d & clr_i) == {N_CCP{1'b0}}))
+  else $error("ehn_ing_crd_chk: a credit granted to a cleared port");
+
+  crd_gnt_live :
+  assert property (@(posedge clk) chk_off || ((gnt_d & ~(live_get | live_put)) == {N_CCP{1'b0}}))
+  else $error("ehn_ing_crd_chk: a credit granted to a port that is no live waiter");
+
+  crd_busy_status :
+  assert property (@(posedge clk) chk_off || !chk_busy_lost)
+  else $error("ehn_ing_crd_chk: busy low while the port holds credit state");
 
   crd_gnt_class :
   assert property (@(posedge clk) chk_off || !chk_gnt_cls)

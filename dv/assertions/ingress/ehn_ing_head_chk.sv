@@ -3,7 +3,10 @@
 // Checked: a head is never both taken by the arbiter and retired; the held offer is never
 // retired; a credited head is never retired with RETRY; a retirement is written only while the
 // port's ingress response queue has room and no CREDIT is written to it; the pairing register
-// never reports a match and a mismatch at once.
+// never reports a match and a mismatch at once. Recovery: a head forced out (bound or clear)
+// is never retried; a line is never retired by its bound while a head with data is present;
+// a line's ERR is written only with room, without a head answer and without a CREDIT; the
+// held offer's line never leaves the completed-slot queue.
 // Each property is a clocked assertion of one expression (Verilator and Yosys/sby). Checks
 // start at the first rising clk that samples rst_n low (chk_rst_seen_q).
 
@@ -18,7 +21,14 @@ module ehn_ing_head_chk (
   input wire irsp_valid_o,
   input wire rty_o,
   input wire pair_ok_q,
-  input wire pair_bad_q
+  input wire pair_bad_q,
+  input wire force_q,
+  input wire retire,
+  input wire cs_ret,
+  input wire cs_ans,
+  input wire head_valid_i,
+  input wire has_data_i,
+  input wire cslot_pop_o
 );
 
   // Set at the first rising clk that samples rst_n low, never cleared. Testbench code: the
@@ -48,6 +58,22 @@ module ehn_ing_head_chk (
   hd_room :
   assert property (@(posedge clk) chk_off || !irsp_valid_o || (irsp_ready_i && !crd_wr_i))
   else $error("ehn_ing_head_chk: retirement written without room or beside a CREDIT");
+
+  hd_force_err :
+  assert property (@(posedge clk) chk_off || !(rty_o && force_q))
+  else $error("ehn_ing_head_chk: a head forced out was answered RETRY");
+
+  hd_cs_no_head :
+  assert property (@(posedge clk) chk_off || !(cs_ret && head_valid_i && has_data_i))
+  else $error("ehn_ing_head_chk: a line retired by its bound beside a head with data");
+
+  hd_cs_room :
+  assert property (@(posedge clk) chk_off || !cs_ans || (irsp_ready_i && !crd_wr_i && !retire))
+  else $error("ehn_ing_head_chk: a line's ERR written without room or beside another answer");
+
+  hd_held_line :
+  assert property (@(posedge clk) chk_off || !(held_i && has_data_i && cslot_pop_o && !gnt_take_i))
+  else $error("ehn_ing_head_chk: the held offer's line left the completed-slot queue");
 
   hd_pair_excl :
   assert property (@(posedge clk) chk_off || !(pair_ok_q && pair_bad_q))

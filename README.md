@@ -37,6 +37,16 @@ with `doc/architecture.rst`).
   illegal opcode or credit misuse is answered with the error response (RSPH_ERR); per-port
   fault outputs. A port that holds its reserve and has freed no entry for 511 cycles gets no
   Get-class pool credit while a port that is not stalled waits for one.
+- Ingress recovery without a block reset (doc/units/ingress.rst, Recovery): a queued request
+  whose data, a line whose request, or an open line whose second beat has not come within
+  2 to 3 periods of HN_TMO_ING.PERIOD is retired (RSPH_ERR where an intact txnid is known,
+  a CCP_TMO event per port); credits unused for 2 to 3 periods are reclaimed; isolation or a
+  per-port soft reset clears the port's queue, lines, credits and retried requests and
+  answers the queued requests RSPH_ERR; only ports that can take a credit hold off the other
+  ports' pool admissions; per-port credit status and an ingress idle output. Misaligned
+  atomics are answered RSPH_ERR at the ingress (CCP_ILLEGAL). The register block's
+  HN_TMO_ING, HN_PORTRST and HN_CRD_STATUS and the safety manager's CCP_TMO source are not
+  yet connected: ehn_top drives the period with its reset value (1024) and no soft reset.
 - Per-port home-to-client response queues (tracker responses, relays, RETRY/CREDIT/ERR), with
   response credits in the tracker so one client that stops taking RSP holds only its own.
 - Transaction tracker (up to 128 entries): address CAM, per-line wait chains in arrival order,
@@ -212,6 +222,8 @@ of `make formal`, `make coverage` or `make mutants` listed as "test `formal-bloc
 Failing tests:
 - test `edge-pair::fault_dir_state`: DIR_STATE is raised only for a way whose owner field names no coherent port; the test forces (with good ECC) a state the directory mode has none of (DIR_O outside MOESI, DIR_F outside MESIF), which is served without a fault event (the mode rule of doc/units/safety.rst is not built)
 - test `soc-cluster::fault_dir_state`: same reason
+- test `edge-pair::atomic_alu`: the test sets the address bits below the operand size on every other atomic and expects the operation at the rounded-down word, as doc/units/atomic.rst (Operations) still says; the ingress now answers a misaligned atomic RSPH_ERR with CCP_ILLEGAL and never executes it (doc/coherent_port.rst, Error response), so those atomics are answered ERR (120 reference-model checks fail, first: port 0 txnid 6, row AT1, ERR instead of DATA)
+- test `soc-cluster::atomic_alu`: same reason (by reasoning; not run in soc-cluster)
 - test `edge-pair::fault_iso_auto`: the automatic isolation of the faulty port starts the snoop filter's isolation sweep, whose recalls of the lines the port owns complete by snoop timeout and log SNP_TMO (doc/units/snoop_filter.rst, Isolation sweep); the test expects CCP_PARITY alone in HN_FLT_STATUS after the fenced request
 - test `soc-cluster::read_miss_throughput_evict`: 0.031 lines/cycle against 0.9 for read-miss streams on a footprint far beyond the ways of their sets: each evicting miss takes three lookups and waits for its victim's Inv round trip, with at most TRK_VIC_RES victims in flight (full-rate eviction is specified in doc/protocol.rst, Full-rate eviction, and not built)
 - test `edge-pair::sf_lookup_rate_top`: 0.378 lookups/cycle with one MESI-class port releasing its lines: the single port's PutE stream is limited by admission and response turnaround; soc-cluster meets 1.0
@@ -292,10 +304,13 @@ Weaknesses:
   round robin, not allocation order.
 - The I/O bridge's merge register can hold every port's PutVs behind a GetV that waits for a
   Get-class entry (doc/units/iobridge.rst, Known weaknesses).
-- A REQ with bad parity in its opcode field can leave the port waiting for write data that
-  never comes, or leave a line discarded only at the port's next request with data; one with a
-  corrupt txnid gets an ERR for the wrong txnid. A completed write-data line that matches no
-  request holds its slot until the port's next request with data reaches the queue head.
+- A REQ with bad parity is answered RSPH_ERR with its received txnid, so one whose txnid
+  was the corrupt field answers another transaction of the client (the tests ingress_errors
+  and fault_ccp_parity expect that answer); the ingress's own bounds and clear answer only
+  intact txnids. One whose opcode field was corrupt leaves the port waiting for write data,
+  or a line without a request, until the pairing bound (2 to 3 periods of HN_TMO_ING).
+- A line retired by its bound after its request was retired by the head bound gives that
+  txnid a second RSPH_ERR (both after a CCP_TMO of the port).
 - A tracker entry freed while requests wait for credits stays idle about eight cycles before
   the credited resend arrives.
 - Every read goes to memory, also for a line wholly in the write-back buffer (the buffered
