@@ -487,9 +487,9 @@ Idle. ``ing_idle_o`` is high (registered) when no port holds a queue head, a com
 line, a soft-reset flag, an entry count, a credit, a retried request or an entry to give back,
 and neither the admitted-request register nor a registered offer or credit grant is pending.
 It is one cycle behind the queue and line state it reads and two behind the credit
-accounting (whose own idle flag is a register). ``ing_crd_busy_o[n]`` is high (registered) while port
-n holds a credit, a retried request or an entry to give back; both read back zero at the end
-of a test that leaves every transaction answered.
+accounting (whose own idle flag is a register). ``ing_crd_busy_o[n]`` is high (registered)
+while port n holds a credit, a retried request or an entry to give back. At the end of a test
+that leaves every transaction answered, ``ing_idle_o`` reads 1 and ``ing_crd_busy_o`` 0.
 
 Atomics. An ATOMIC whose address is not aligned to its size (``addr[1:0]`` not zero for
 ASIZE_32, ``addr[2:0]`` not zero for ASIZE_64) is dropped in cycle 0 like one with an
@@ -584,7 +584,10 @@ flag, a soft-reset flag, an id-trusted bit per slot (4) and the txnid-trusted bi
 request queue entry (4); shared: the 16-bit prescaler and its tick, the registered idle,
 busy and timeout outputs (2 x N_CCP + 1). No array of the unit exceeds 2,048 bits in one
 memory: the write-data slots (2,336 bits per port) are four separately enabled line
-registers with a combinational read, not an array.
+registers with a combinational read, not an array. A generic Yosys synthesis of
+``ehn_ingress`` alone at N_CCP = 2 and REQ_ENTRIES = 14 (``synth -flatten``, ABC to two-input
+gates and multiplexers; not the ASAP7 flow) gave 28,556 cells against 27,947 before the
+recovery (+2.2 %).
 
 ``ehn_ccp_rsp_in``: per port 2 event flops, 2 x TRK_W entry bits and 3 opcode bits, plus one
 ready flop and 2 + 2 x N_CCP fault flops. ``ehn_ccp_rsp_out``: per port three queues of four
@@ -757,6 +760,35 @@ top-level probe in edge-pair (not part of the repository) held port 1's hrsp rea
 both ports ran traffic: port 0's 200 operations took 1.11 times as long as with port 1 idle. The
 unit's tests are written from this page and ``doc/coherent_port.rst`` by the verification
 engineers.
+
+For the recovery (section "Recovery") and the misaligned-atomic drop: Verilator -Wall and slang
+lint of both configurations (``make lint``), Yosys elaboration of both (``make elab``: no latch,
+no combinational loop); a smoke simulation of ``ehn_ingress`` alone (N_CCP = 2, REQ_ENTRIES =
+14, HN_TMO_ING.PERIOD = 16, Verilator ``--assert`` with the common checkers and this unit's
+checkers bound; not part of the repository) in which a PutM without data was answered ERR with
+its txnid and CCP_TMO about 40 cycles after its handshake, a line without a request ERR with its
+id and CCP_TMO, an open line abandoned with CCP_TMO and no answer, the port's next PutM admitted
+normally; two misaligned ATOMICs answered ERR with FLT_CCP_ILLEGAL and an aligned one admitted;
+retried requests of a client that never resends credited and reclaimed window by window (14
+retried requests, four windows) until ``ing_crd_busy_o`` fell; an isolated port's queued PutM
+answered ERR; a soft reset that cleared two retried requests in a few cycles; a PutM with bad
+REQ parity paired by order with its line (ERR with the received txnid, no orphan fault) and the
+next PutM admitted; ``ing_idle_o`` high at the end once every entry was freed and every slot
+released. A bounded model check (SymbiYosys, smtbmc with yices, steps 0 to 18 checked before its
+900 s limit stopped it in step 19, on a copy of the credit-accounting harness at 6 entries with
+``tick_i``, ``clr_i`` and ``irsp_empty_i`` free, ``gb_i`` tied to 0 and the added assumption
+that a credit is used only while the home holds one) found no counterexample to the checker's
+properties; it is not a proof. Edge-pair top-level tests run on this version, all passed:
+ingress_errors, fault_ccp_parity, fault_ccp_illegal, fault_inj_ccp_par, stalled_client (ratio
+0.99), dat_stall_stream (0.976), read_miss, write_back, random_mix, atomic_illegal_aop,
+safety_isolation, reset_traffic, atomic_hammer, atomic_poison, atomic_held_mesi,
+atomic_throughput, share_mesi, rc_getv_putv, fault_req_tmo, fault_snp_tmo, safety_tmo_race,
+set_pressure, iob_random, deep_outstanding, read_miss_throughput, write_back_throughput and
+reg_bringup; ``atomic_alu`` fails by design (it expects misaligned atomics to be executed;
+README, Known issues). None of these tests is written to reach a pairing bound or a credit
+window (the period is 1024 cycles) or to issue a soft reset, and whether one did is not recorded
+(``ing_flt_tmo_o`` is not yet connected to the fault collector); no soc-cluster simulation was
+run.
 
 For the atomic unit's read port, release input and the illegal-aop drop: lint and elaboration
 as above, and in edge-pair with the atomic unit wired ``atomic_illegal_aop`` (every port, every

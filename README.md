@@ -260,6 +260,12 @@ Features not yet built:
   first); the IOP_PROTO record carries the I/O port but no address; DIR_STATE checks the owner
   field only (not the states the mode lacks); the fault campaign does not inject CCP_PAR on the
   RSP and DAT links or a stray response for an I/O slot.
+- Ingress recovery hooks: HN_TMO_ING, HN_PORTRST (soft reset per port) and HN_CRD_STATUS are
+  not in the register block and CCP_TMO is not a source of the safety manager yet; ehn_top
+  drives the ingress's time base with HN_TMO_ING's reset value (1024 cycles) and no soft
+  reset, leaves ing_flt_tmo, ing_crd_busy and ing_idle unconnected, and HN_STATUS.IDLE
+  still reflects the tracker only. No test reaches the pairing bounds, the credit window or
+  the soft reset yet (their tests are written from doc/units/ingress.rst, Recovery).
 - I/O bridge: I/O requests are not counted by the ingress's admission (a version with an I/O
   reserve lowered edge-pair's stalled_client ratio to 0.708 and was not merged), so many of
   them can fill the request entries and hold off coherent admissions until they free (nothing
