@@ -783,12 +783,15 @@ ingress_errors, fault_ccp_parity, fault_ccp_illegal, fault_inj_ccp_par, stalled_
 0.99), dat_stall_stream (0.976), read_miss, write_back, random_mix, atomic_illegal_aop,
 safety_isolation, reset_traffic, atomic_hammer, atomic_poison, atomic_held_mesi,
 atomic_throughput, share_mesi, rc_getv_putv, fault_req_tmo, fault_snp_tmo, safety_tmo_race,
-set_pressure, iob_random, deep_outstanding, read_miss_throughput, write_back_throughput and
-reg_bringup; ``atomic_alu`` fails by design (it expects misaligned atomics to be executed;
-README, Known issues). None of these tests is written to reach a pairing bound or a credit
-window (the period is 1024 cycles) or to issue a soft reset, and whether one did is not recorded
-(``ing_flt_tmo_o`` is not yet connected to the fault collector); no soc-cluster simulation was
-run.
+set_pressure, iob_random, deep_outstanding, read_miss_throughput, write_back_throughput,
+reg_bringup, race_putm_fwd_getm, race_inv_upgrade, read_after_write_back, litmus_mesi,
+many_lines_mesi, iob_throughput, fault_mem_tmo, ar_latency_idle (5 cycles) and
+fwd_gets_latency_idle (7 cycles); ``atomic_alu`` fails by design (it expects misaligned atomics
+to be executed; README, Known issues), and fault_iso_auto fails as before, for its listed reason
+(HN_FLT_STATUS 0x21: SNP_TMO beside CCP_PARITY). None of these tests is written to reach a
+pairing bound or a credit window (the period is 1024 cycles) or to issue a soft reset, and
+whether one did is not recorded (``ing_flt_tmo_o`` is not yet connected to the fault collector);
+no soc-cluster simulation was run.
 
 For the atomic unit's read port, release input and the illegal-aop drop: lint and elaboration
 as above, and in edge-pair with the atomic unit wired ``atomic_illegal_aop`` (every port, every
