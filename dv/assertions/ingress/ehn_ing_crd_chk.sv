@@ -7,6 +7,9 @@
 // within 0 to 64, unused credits per port at most CRD_OUT_MAX); the admission offer and the
 // credit grant are one-hot or zero and never name one port in the same cycle (registered and
 // pending); a credit grant names a port with a retried request of its class.
+// Recovery: a credit is never reclaimed in a cycle in which the port uses one; a cleared port is
+// never granted a credit; a grant names a live waiter; a port whose busy output is low holds
+// no credit, retried request or entry to give back.
 // Reserve: the entries held by the other ports, pending consumptions included, never exceed
 // REQ_ENTRIES - RSV_PORT (crd_rsv_kept), and a port below its reservation with no retried
 // request waiting has the admission flags of both classes set (crd_rsv_open).
@@ -46,7 +49,14 @@ module ehn_ing_crd_chk #(
   input wire [            N_CCP-1:0] adm_put_ok_i,
   input wire [            CNT_W-1:0] shr_q,
   input wire [      N_CCP*CNT_W-1:0] cnt_all,
-  input wire [N_CCP*4*TXN_CNT_W-1:0] txn_all
+  input wire [N_CCP*4*TXN_CNT_W-1:0] txn_all,
+  input wire [  N_CCP*TXN_CNT_W-1:0] rel_all,
+  input wire [            N_CCP-1:0] rcl_all,
+  input wire [            N_CCP-1:0] used_all,
+  input wire [            N_CCP-1:0] clr_i,
+  input wire [            N_CCP-1:0] live_get,
+  input wire [            N_CCP-1:0] live_put,
+  input wire [            N_CCP-1:0] busy_o
 );
 
   localparam [TXN_CNT_W-1:0] TXN_MAX = 64;
@@ -86,6 +96,7 @@ module ehn_ing_crd_chk #(
   reg                     chk_crd_full;
   reg                     chk_dec_one;
   reg                     chk_two_cls;
+  reg                     chk_busy_lost;
   reg     [    CNT_W-1:0] chk_cnt;
   reg     [TXN_CNT_W-1:0] chk_rty_get;
   reg     [TXN_CNT_W-1:0] chk_rty_put;
@@ -105,6 +116,7 @@ module ehn_ing_crd_chk #(
     chk_crd_full   = 1'b0;
     chk_dec_one    = 1'b0;
     chk_two_cls    = 1'b0;
+    chk_busy_lost  = 1'b0;
     for (chk_p = 0; chk_p < N_CCP; chk_p = chk_p + 1) begin
       chk_cnt = cnt_all[chk_p*CNT_W+:CNT_W];
       {chk_rty_get, chk_rty_put, chk_crd_get, chk_crd_put} =
@@ -133,6 +145,10 @@ module ehn_ing_crd_chk #(
       end
       if (chk_crd[chk_p] == CRD_OUT_MAX) begin
         chk_crd_full = 1'b1;
+      end
+      if (!busy_o[chk_p] && ((chk_rty_get | chk_rty_put | chk_crd_get | chk_crd_put |
+                              rel_all[chk_p*TXN_CNT_W+:TXN_CNT_W]) != {TXN_CNT_W{1'b0}})) begin
+        chk_busy_lost = 1'b1;
       end
       if (dec_i[chk_p] && !inc_i[chk_p] && (chk_cnt == {CNT_W{1'b0}})) begin
         chk_under = 1'b1;
@@ -214,6 +230,22 @@ module ehn_ing_crd_chk #(
   crd_pending_apart_cov :
   cover property (@(posedge clk) !chk_off && (offer_q != {N_CCP{1'b0}}) &&
                   (gnt_q != {N_CCP{1'b0}}));
+
+  crd_rcl_used :
+  assert property (@(posedge clk) chk_off || ((rcl_all & used_all) == {N_CCP{1'b0}}))
+  else $error("ehn_ing_crd_chk: a credit reclaimed in the cycle a resend used one");
+
+  crd_clr_no_gnt :
+  assert property (@(posedge clk) chk_off || ((gnt_d & clr_i) == {N_CCP{1'b0}}))
+  else $error("ehn_ing_crd_chk: a credit granted to a cleared port");
+
+  crd_gnt_live :
+  assert property (@(posedge clk) chk_off || ((gnt_d & ~(live_get | live_put)) == {N_CCP{1'b0}}))
+  else $error("ehn_ing_crd_chk: a credit granted to a port that is no live waiter");
+
+  crd_busy_status :
+  assert property (@(posedge clk) chk_off || !chk_busy_lost)
+  else $error("ehn_ing_crd_chk: busy low while the port holds credit state");
 
   crd_gnt_class :
   assert property (@(posedge clk) chk_off || !chk_gnt_cls)

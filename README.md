@@ -37,6 +37,16 @@ with `doc/architecture.rst`).
   illegal opcode or credit misuse is answered with the error response (RSPH_ERR); per-port
   fault outputs. A port that holds its reserve and has freed no entry for 511 cycles gets no
   Get-class pool credit while a port that is not stalled waits for one.
+- Ingress recovery without a block reset (doc/units/ingress.rst, Recovery): a queued request
+  whose data, a line whose request, or an open line whose second beat has not come within
+  2 to 3 periods of HN_TMO_ING.PERIOD is retired (RSPH_ERR where an intact txnid is known,
+  a CCP_TMO event per port); credits unused for 2 to 3 periods are reclaimed; isolation or a
+  per-port soft reset clears the port's queue, lines, credits and retried requests and
+  answers the queued requests RSPH_ERR; only ports that can take a credit hold off the other
+  ports' pool admissions; per-port credit status and an ingress idle output. Misaligned
+  atomics are answered RSPH_ERR at the ingress (CCP_ILLEGAL). The register block's
+  HN_TMO_ING, HN_PORTRST and HN_CRD_STATUS and the safety manager's CCP_TMO source are not
+  yet connected: ehn_top drives the period with its reset value (1024) and no soft reset.
 - Per-port home-to-client response queues (tracker responses, relays, RETRY/CREDIT/ERR), with
   response credits in the tracker so one client that stops taking RSP holds only its own.
 - Transaction tracker (up to 128 entries): address CAM, per-line wait chains in arrival order,
@@ -292,6 +302,12 @@ Features not yet built:
   first); the IOP_PROTO record carries the I/O port but no address; DIR_STATE checks the owner
   field only (not the states the mode lacks); the fault campaign does not inject CCP_PAR on the
   RSP and DAT links or a stray response for an I/O slot.
+- Ingress recovery hooks: HN_TMO_ING, HN_PORTRST (soft reset per port) and HN_CRD_STATUS are
+  not in the register block and CCP_TMO is not a source of the safety manager yet; ehn_top
+  drives the ingress's time base with HN_TMO_ING's reset value (1024 cycles) and no soft
+  reset, leaves ing_flt_tmo, ing_crd_busy and ing_idle unconnected, and HN_STATUS.IDLE
+  still reflects the tracker only. No test reaches the pairing bounds, the credit window or
+  the soft reset yet (their tests are written from doc/units/ingress.rst, Recovery).
 - I/O bridge: I/O requests are not counted by the ingress's admission (a version with an I/O
   reserve lowered edge-pair's stalled_client ratio to 0.708 and was not merged), so many of
   them can fill the request entries and hold off coherent admissions until they free (nothing
@@ -353,10 +369,13 @@ Weaknesses:
   round robin, not allocation order.
 - The I/O bridge's merge register can hold every port's PutVs behind a GetV that waits for a
   Get-class entry (doc/units/iobridge.rst, Known weaknesses).
-- A REQ with bad parity in its opcode field can leave the port waiting for write data that
-  never comes, or leave a line discarded only at the port's next request with data; one with a
-  corrupt txnid gets an ERR for the wrong txnid. A completed write-data line that matches no
-  request holds its slot until the port's next request with data reaches the queue head.
+- A REQ with bad parity is answered RSPH_ERR with its received txnid, so one whose txnid
+  was the corrupt field answers another transaction of the client (the tests ingress_errors
+  and fault_ccp_parity expect that answer); the ingress's own bounds and clear answer only
+  intact txnids. One whose opcode field was corrupt leaves the port waiting for write data,
+  or a line without a request, until the pairing bound (2 to 3 periods of HN_TMO_ING).
+- A line retired by its bound after its request was retired by the head bound gives that
+  txnid a second RSPH_ERR (both after a CCP_TMO of the port).
 - A tracker entry freed while requests wait for credits stays idle about eight cycles before
   the credited resend arrives.
 - Every read goes to memory, also for a line wholly in the write-back buffer (the buffered
