@@ -714,20 +714,24 @@ module ehn_top (
   // Register block
   // -------------------------------------------------------------------------
   // HN_STATUS occupancy, bit i = HN_STATUS bit i + 1 (TRK, ING, SNP, DTX, MEM, IOB, ATOM). Only
-  // the tracker has an occupancy output today: the ingress, snoop unit, direct transfer,
+  // the tracker and the ingress have occupancy outputs today: the snoop unit, direct transfer,
   // memory interface, I/O bridge and atomic unit bits follow the tracker's idle until each
-  // unit's own occupancy output is built, so HN_STATUS.IDLE keeps the meaning "tracker
-  // empty". The isolation sweep status (snoop filter: sf_iso_busy_o, sf_iso_left_o) and the
-  // credit status (ingress: ing_crd_busy_o) are tied inactive until those units drive them.
+  // unit's own occupancy output is built. The isolation sweep status (snoop filter:
+  // sf_iso_busy_o, sf_iso_left_o) is tied inactive until that unit drives it.
   wire [  HN_STATUS_UNITS_W-1:0] rg_st_idle;
   wire                           rg_st_sweep_busy;
   wire [       SWEEP_LEFT_W-1:0] rg_st_sweep_left;
   wire [              N_CCP-1:0] rg_st_crd_busy;
+  // Ingress occupancy, credit status and its CCP_TMO events (u_ingress)
+  wire [              N_CCP-1:0] ing_flt_tmo;
+  wire [              N_CCP-1:0] ing_crd_busy;
+  wire                           ing_idle;
 
-  assign rg_st_idle       = {HN_STATUS_UNITS_W{trk_idle}};
+  // Bit 0 TRK, bit 1 ING; the others follow the tracker until their units drive them.
+  assign rg_st_idle       = {{(HN_STATUS_UNITS_W - 2) {trk_idle}}, ing_idle, trk_idle};
   assign rg_st_sweep_busy = 1'b0;
   assign rg_st_sweep_left = {SWEEP_LEFT_W{1'b0}};
-  assign rg_st_crd_busy   = {N_CCP{1'b0}};
+  assign rg_st_crd_busy   = ing_crd_busy;
 
   ehn_regs #(
     .N_CCP      (N_CCP),
@@ -797,15 +801,15 @@ module ehn_top (
   // requester, entry and line when it comes with a lookup result (zero for a scrub report);
   // the protocol engine's act_uncorr is the same lookup one cycle later and is not counted
   // again. REQ_TMO, SNP_TMO, MEM_TMO come from the safety manager's own timeout unit.
-  // CCP_TMO (ingress: ing_flt_tmo_o) and DIR_TAG (snoop filter: its lost-tag record on the
-  // directory-fault record) are tied inactive until those units raise them.
+  // CCP_TMO: the ingress's ing_flt_tmo_o. DIR_TAG (snoop filter: its lost-tag record on the
+  // directory-fault record) is tied inactive until that unit raises it.
   wire [    N_CCP-1:0] sm_src_ing_tmo;
   wire                 sm_src_tag_valid;
   wire [FLT_WAY_W-1:0] sm_src_tag_way;
   wire                 sm_src_tag_line_ok;
   wire [   LINE_W-1:0] sm_src_tag_line;
 
-  assign sm_src_ing_tmo     = {N_CCP{1'b0}};
+  assign sm_src_ing_tmo     = ing_flt_tmo;
   assign sm_src_tag_valid   = 1'b0;
   assign sm_src_tag_way     = {FLT_WAY_W{1'b0}};
   assign sm_src_tag_line_ok = 1'b0;
@@ -982,19 +986,13 @@ module ehn_top (
   // -------------------------------------------------------------------------
   // Ingress recovery. Inputs: HN_TMO_ING.PERIOD and the per-port soft reset (HN_PORTRST) are
   // to come from the register block; until it has them they are driven here with the period's
-  // reset value and no soft reset. Outputs, to be connected by the register block and the
-  // safety manager once they take them: ing_flt_tmo (CCP_TMO, source 10, PORT = bit n),
-  // ing_crd_busy (HN_CRD_STATUS), ing_idle (with the tracker's idle, HN_STATUS.IDLE).
+  // reset value and no soft reset. Outputs (declared with the register block): ing_flt_tmo
+  // (CCP_TMO, source 10, PORT = bit n), ing_crd_busy (HN_CRD_STATUS), ing_idle
+  // (HN_STATUS.ING_IDLE).
   localparam ING_TMO_W = 16;
   localparam [ING_TMO_W-1:0] ING_TMO_RST = 16'd1024;
   wire [ING_TMO_W-1:0] cfg_tmo_ing;
   wire [    N_CCP-1:0] rg_port_srst;
-  // Not yet read: their consumers are to be connected (above)
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [    N_CCP-1:0] ing_flt_tmo;
-  wire [    N_CCP-1:0] ing_crd_busy;
-  wire                 ing_idle;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   assign cfg_tmo_ing  = ING_TMO_RST;
   assign rg_port_srst = {N_CCP{1'b0}};
