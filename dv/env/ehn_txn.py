@@ -29,6 +29,7 @@ class CcpMsg:
     crd: int = 0          # req: sent with a credit (a resend after RETRY and CREDIT)
     bad_par: bool = False  # req, crsp, cdat: a parity error the client made on purpose
     raw_id: object = None  # cdat: the whole id field of the line's beat 0 (None: not sampled)
+    beat1_id: object = None  # cdat: the id field of the line's beat 1 (None: not sampled)
 
 
 @dataclass

@@ -6,7 +6,7 @@ on snoops" for MESI, MOESI and MESIF); a release-consistency (RC) client holds V
 and uses GetV and PutV with byte enables.
 
 Tests call the coroutines read(), write(), evict(), atomic() and, for RC, release() and
-acquire().
+acquire(); client_reset() resets the client while the home keeps running.
 Each waits until the line has no outstanding request (ordering rule 6: one request per
 line), then hits locally or issues a request; several lines may be outstanding at once
 (distinct txnids; at most CCP_WD_SLOTS requests with data, rule 5).
@@ -94,6 +94,7 @@ class CcpClientCache:
         self.err_answers = []             # (request, line, cycle) of every RSPH_ERR
         self.expect_err = lambda line: False   # a test sets it: lines whose requests may fail
         self.lost_lines = set()           # lines whose directory entry a test corrupted
+        self.client_resets = 0            # client_reset() calls (the home kept running)
         self.reset()
 
     # -- state -------------------------------------------------------------------
@@ -106,6 +107,33 @@ class CcpClientCache:
         self.wd_out = 0
         self.changed = Event()
         self.retry.reset()
+
+    def client_reset(self):
+        """The client resets while the home does not (its port and the home keep running).
+
+        Every line, outstanding request, retried request and unused credit is forgotten and
+        the driver drops what it had not started sending (CcpDriver.client_reset). Callers
+        waiting on a forgotten request return (the request is marked failed; a read returns
+        whatever the line held). CREDITs that arrive afterwards for the forgotten retried
+        requests are taken without an error (CcpRetry.stale_credits). Messages for any other
+        forgotten request are reported as for an unknown txnid, so a test resets a client
+        only while none of its requests is admitted and unanswered. Returns the links still
+        offering a transfer when the reset was taken."""
+        forgotten = list(self.txns.values()) + [t for t in self.busy.values()
+                                                if t not in self.txns.values()]
+        links = self.drv.client_reset()
+        self.lines = {}
+        self.txns = {}
+        self.busy = {}
+        self.free_ids = deque(range(1 << D.CCP_TXN_W))
+        self.wd_out = 0
+        self.retry.client_reset()
+        self.client_resets += 1
+        for txn in forgotten:
+            txn.failed = True
+            txn.done.set()
+        self.changed.set()
+        return links
 
     def _line(self, line):
         ln = self.lines.get(line)

@@ -24,6 +24,10 @@ crsp or cdat transfer of an opcode; a flipped field keeps the parity of the orig
 home sees a parity error. sent_bad(link) tells the monitor that the transfer on a link was
 corrupted on purpose.
 
+Link errors and client reset (ingress recovery tests): corrupt_resend(field) flips a field
+of the next credited resend (a corrupt credit bit, for example); client_reset() drops what the
+client had not started sending, as a client that resets while the home does not loses it.
+
 Directed timing (race tests): hold_ready(link, True) keeps ready low on snp, hrsp or hdat
 until hold_ready(link, False); hold_wr_data(True) keeps WR_DATA lines not yet started
 from starting (snoop answers still go). A test releases a hold after a bounded number of
@@ -81,6 +85,7 @@ class CcpDriver(uvm_component):
         self.cdat_line = None       # beats of the line being sent
         self.bad_items = set()      # id() of payloads corrupted on purpose (tests)
         self.corrupt_next = {}      # (link, opcode) -> (beat, field) to flip once
+        self.resend_flip = None     # field to flip in the next credited resend (tests)
         self.req_info = {}          # txnid -> (opcode, addr, aop, asize) of its last REQ
         self.wr_info = {}           # txnid -> (data, be, poison) of its last WR_DATA line
         self.hold_until = {"req": 0, "crsp": 0, "cdat": 0}
@@ -144,9 +149,12 @@ class CcpDriver(uvm_component):
     # -- queueing (called by the client cache) --------------------------------
     # Each queued item is (fields, token); on_sent[link](token) runs after its transfer
     # (for a line: after its last beat).
-    def send_req(self, opcode, txnid, addr, aop=0, asize=0, token=None, crd=0):
+    def send_req(self, opcode, txnid, addr, aop=0, asize=0, token=None, crd=0, flip=None):
         self.req_info[txnid] = (opcode, addr, aop, asize)
-        self.queue["req"].append((codec.enc_req(opcode, txnid, addr, aop, asize, crd), token))
+        fields = codec.enc_req(opcode, txnid, addr, aop, asize, crd)
+        if flip is not None:
+            fields = self._flip(fields, flip)
+        self.queue["req"].append((fields, token))
         self.engine.activate(self)
 
     def resend_req(self, txnid, with_data=False):
@@ -156,7 +164,8 @@ class CcpDriver(uvm_component):
             raise RuntimeError(f"port {self.port}: a credited resend needs the REQ crd "
                                f"signal, which the wrapper does not have")
         opcode, addr, aop, asize = self.req_info[txnid]
-        self.send_req(opcode, txnid, addr, aop, asize, crd=1)
+        flip, self.resend_flip = self.resend_flip, None
+        self.send_req(opcode, txnid, addr, aop, asize, crd=1, flip=flip)
         if with_data:
             data, be, poison = self.wr_info[txnid]
             self.send_line(D.DATC_WR_DATA, txnid, data, be=be, poison=poison)
@@ -225,6 +234,24 @@ class CcpDriver(uvm_component):
     def send_raw_line(self, opcode, ident, data, be=codec.LINE_BE_ALL, flip=None):
         """Two cdat beats the cache does not know of; flip = (beat, field) or None."""
         self._queue_line(opcode, ident, data, be, False, None, flip)
+
+    def corrupt_resend(self, field):
+        """Flip ``field`` (bit 0, e.g. req_crd) of the next credited resend (resend_req)."""
+        self.resend_flip = field
+
+    def client_reset(self):
+        """The client resets while the home does not: every REQ, crsp and cdat line it has not
+        started sending is lost. A transfer already offered completes (valid and payload stay
+        until the handshake, a line's second beat follows its first), so the handshake rules
+        hold across the client's reset. Returns the links still offering a transfer."""
+        self.queue = {"req": deque(), "crsp": deque()}
+        self.cdat_snp.clear()
+        self.cdat_wr.clear()
+        self.corrupt_next.clear()
+        self.resend_flip = None
+        self.req_info.clear()
+        self.wr_info.clear()
+        return [link for link, cur in self.cur.items() if cur is not None]
 
     def corrupt(self, link, opcode, field, beat=0):
         """Flip ``field`` (bit 0) of the next transfer the cache queues on ``link`` (crsp or

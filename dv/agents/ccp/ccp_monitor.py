@@ -128,7 +128,9 @@ class CcpMonitor(uvm_monitor):
             beats.clear()
             if beat != 0:
                 return
-        if beats:
+        if beats and not (link == "cdat" and self._bad_line):
+            # (a line corrupted on purpose may differ between its beats: the home's checks
+            # are what it tests)
             first = beats[0]
             keys = ([f"{link}_opcode", f"{link}_txnid", f"{link}_hid", f"{link}_grant",
                      f"{link}_ack_cnt", f"{link}_err"] if link == "hdat"
@@ -158,7 +160,8 @@ class CcpMonitor(uvm_monitor):
             msg = CcpMsg(self.port, "cdat", cycle, first["cdat_opcode"],
                          txnid=(ident & ((1 << D.CCP_TXN_W) - 1)) if wr else 0,
                          hid=0 if wr else ident, data=data, be=be, poison=poison,
-                         bad_par=self._bad_line, raw_id=ident)
+                         bad_par=self._bad_line, raw_id=ident,
+                         beat1_id=beats[-1]["cdat_id"])
             self._bad_line = False
         beats.clear()
         self._publish(msg)

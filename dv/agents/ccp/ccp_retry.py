@@ -16,6 +16,11 @@ its class waiting.
 
 Counters: ``retries``, ``credits``, ``resends``, ``max_waiting`` (most retried requests
 waiting for a credit at once).
+
+Tests: hold(True) keeps credited resends from being sent (the client holds its credits
+unused) until hold(False). After client_reset() (the client reset while the home did not)
+the client has forgotten its retried requests, so a CREDIT with none of its class waiting is
+taken without an error and counted in ``stale_credits``.
 """
 
 from collections import deque
@@ -49,12 +54,30 @@ class CcpRetry:
         self.credits = 0
         self.resends = 0
         self.max_waiting = 0
+        self.stale_credits = 0
         self.reset()
 
     def reset(self):
         self.waiting = {CRD_GET: deque(), CRD_PUT: deque()}   # retried, no credit yet
         self.resend_q = deque()                               # credited, not yet sent
         self.resender = None
+        self.held = False
+        self.stale_ok = False
+
+    def client_reset(self):
+        """Forget every retried request and unused credit; later CREDITs may be stale."""
+        self.reset()
+        self.stale_ok = True
+
+    def hold(self, on):
+        """Hold credited resends unsent (on) or send them in credit order (off)."""
+        self.held = on
+        if not on:
+            self._pump()
+
+    def held_credits(self):
+        """Credits received and not yet used by a resend."""
+        return sum(1 for t in self.resend_q if not self._closed(t))
 
     def _err(self, text):
         self.cache._err(text)
@@ -113,6 +136,9 @@ class CcpRetry:
         while q and self._closed(q[0]):
             q.popleft()              # closed meanwhile (an error response): not resent
         if not q:
+            if self.stale_ok:
+                self.stale_credits += 1
+                return
             self._err(f"CREDIT of class {msg.grant} at cycle {msg.cycle} with no retried "
                       f"request of that class waiting")
             return
@@ -125,7 +151,7 @@ class CcpRetry:
     def _pump(self):
         """Send the credited resends in credit order; wait for a data slot where needed."""
         cache = self.cache
-        while self.resend_q:
+        while self.resend_q and not self.held:
             txn = self.resend_q[0]
             if self._closed(txn):
                 self.resend_q.popleft()
