@@ -89,7 +89,11 @@ illegal opcode or a credit it does not have is expected to be answered RSPH_ERR 
 received txnid, after its data when the received opcode carries data, with no row applied
 and nothing written; a crsp with bad parity, an undefined opcode or a hid >= TRK_DEPTH
 changes nothing; a cdat line with a deliberate parity error is taken poisoned, one with
-opcode 3 or a WR_DATA id with bit 6 set is discarded.
+opcode 3 or a WR_DATA id with bit 6 set is discarded. Recovery (doc/units/ingress.rst): a
+misaligned ATOMIC is dropped like an illegal aop; a request that failed parity pairs with
+the port's oldest line by order; an RSPH_ERR for a request with data whose line never came
+is the pairing bound's (no row applied); an RSPH_ERR naming a line that waits with no
+request retires that line.
 """
 
 import itertools
@@ -420,7 +424,7 @@ class EhnModel:
         while self.wd_reqs[port] and self.wd_lines[port]:
             req = self.wd_reqs[port].popleft()
             dat = self.wd_lines[port].popleft()
-            if dat.txnid != req.txnid:
+            if dat.txnid != req.txnid and not self.ingress.pair_by_order(req):
                 self._err("WR_DATA out of request order (doc/coherent_port.rst rule 5)",
                           port, req.txnid, req.line, exp=f"id {req.txnid}", obs=f"id {dat.txnid}")
             req.data, req.be, req.dpoison, req.data_cycle = dat.data, dat.be, dat.poison, dat.cycle
@@ -671,6 +675,10 @@ class EhnModel:
 
     def _answer(self, msg, kind):
         req = self.active[msg.port].get(msg.txnid)
+        if req is None and kind == "ERR" and msg.port < self.n_ccp and \
+                self.ingress.orphan_bound(msg.port, msg.txnid, self.wd_lines[msg.port]):
+            self.stats["err_answers"] += 1
+            return          # a line with no request, retired by the pairing bound
         if req is None or req.answered:
             self._err(f"{kind} answers no outstanding request (unknown or answered twice)",
                       msg.port, msg.txnid)
@@ -724,6 +732,13 @@ class EhnModel:
                 self._rerr(req, "RSPH_ERR for a request with data before its data was "
                            "taken (doc/coherent_port.rst, Error response)", row=row,
                            exp="WR_DATA first", obs=f"ERR at cycle {msg.cycle}")
+        elif req.op in R.DATA_MSGS and req.data_cycle is None and req.port < self.n_ccp:
+            # the queue head waited past the pairing bound for its line
+            # (doc/units/ingress.rst, Recovery): ERR with its txnid, no row applied
+            self.stats["row.INGRESS/BOUND"] += 1
+            self.ingress.head_bound(req)
+            if req in self.wd_reqs[req.port]:
+                self.wd_reqs[req.port].remove(req)
         elif ln.index in self.fault_lines:
             self.stats["row.FAULT"] += 1
         elif ln.index in self.dir_err_lines:

@@ -1,7 +1,7 @@
 """The reference model's expectations for messages the home must refuse at its ingress.
 
 Written from doc/coherent_port.rst ("Retry and credit", "Error response", "Write data") and
-doc/units/ingress.rst ("Parity and illegal messages"); it never reads the RTL. EhnModel
+doc/units/ingress.rst ("Parity and illegal messages", "Recovery"); it never reads the RTL. EhnModel
 (dv/model/ehn_model.py) asks this class, per port, what becomes of each client message
 before it applies its own rules:
 
@@ -9,8 +9,10 @@ before it applies its own rules:
   it RSPH_ERR with the received txnid (after its data when the received opcode carries data),
   or None. Reasons: ``parity`` (the client corrupted the REQ on purpose, ``msg.bad_par``),
   ``opcode`` (9 to 15), ``credit`` (``crd`` = 1 with no credit of the received opcode's class
-  outstanding). It also keeps the credits: each RSPH_CREDIT (``credit_granted``) adds one of
-  its class (the ``grant`` field), each credited REQ uses one. A credited REQ with bad parity
+  outstanding), ``align`` (an ATOMIC whose address is not aligned to its size: addr[1:0] not
+  zero for ASIZE_32, addr[2:0] for ASIZE_64). It also keeps the credits: each RSPH_CREDIT
+  (``credit_granted``) adds one of its class (the ``grant`` field), each credited REQ uses
+  one. A credited REQ with bad parity
   uses a credit when one of the class its received opcode names is outstanding (the page's
   last paragraph of "Retry and credit"); a credited REQ with an illegal opcode names no
   class and uses none.
@@ -21,7 +23,23 @@ before it applies its own rules:
 - client-to-home DAT: ``cdat_take(msg)`` returns (line to apply or None, reason). A line with
   a deliberate parity error (dpar, cpar, or the poison bit flipped, which cpar covers) is
   kept and marked poisoned; cdat opcode 3 and a WR_DATA whose id has bit 6 set are dropped
-  (``opcode``, ``id``).
+  (``opcode``, ``id``). A deliberately corrupted line whose two beats carry different ids
+  (the corrupt field was beat 0's id, ``msg.beat1_id``) never completes at the home: its
+  beat 1 is dropped for the id mismatch and the open line is retired by its bound
+  (``split``).
+
+Recovery (doc/units/ingress.rst, "Recovery"; hooks EhnModel calls):
+
+- ``pair_by_order(req)``: a request that failed its parity check has no trusted txnid and
+  is paired with the port's oldest line whatever its id.
+- ``head_bound(req)``: an RSPH_ERR for a request with data whose line never completed is
+  the pairing bound's retirement of the queue head (its txnid, without its line).
+- ``orphan_bound(port, txnid, lines)``: an RSPH_ERR whose txnid names no outstanding request
+  but a completed line waiting with no request is the bound's retirement of that line (ERR
+  with its id; a line whose beat 0 had bad control parity is never answered). Returns the
+  line retired, or None.
+- ``credits_cleared(port)``: the test has read the port's HN_CRD_STATUS bit at 0 (reclaimed
+  by the window, or cleared): the port holds no credit.
 
 Nothing here is an error of the home by itself: a dropped message that the home applied
 anyway shows up in the model's other checks (an answer or a memory write it does not
@@ -37,6 +55,8 @@ PUT_CLASS = frozenset(("PutS", "PutE", "PutM", "PutO", "PutV"))
 LEGAL_CRSP = frozenset((D.RSPC_INV_ACK, D.RSPC_SNP_ACK, D.RSPC_COMP_ACK))
 LEGAL_CDAT = frozenset((D.DATC_WR_DATA, D.DATC_SNP_CLEAN, D.DATC_SNP_DIRTY))
 ID_TXN_MASK = (1 << D.CCP_TXN_W) - 1
+# address bits an ATOMIC of each size must have zero (doc/units/ingress.rst, Recovery, Atomics)
+ALIGN_MASK = {D.ASIZE_32: 0x3, D.ASIZE_64: 0x7}
 
 
 def credit_class(op):
@@ -70,6 +90,9 @@ class IngressRules:
     def credits_left(self, port):
         return dict(self.credits[port])
 
+    def credits_cleared(self, port):
+        self.credits[port] = {D.CRD_GET: 0, D.CRD_PUT: 0}
+
     # -- REQ -----------------------------------------------------------------------------
     def req_drop(self, msg, op):
         cls = credit_class(op)
@@ -83,6 +106,23 @@ class IngressRules:
             return self._count("req", "opcode")
         if msg.crd and not have:
             return self._count("req", "credit")
+        if op == "ATOMIC" and msg.addr & ALIGN_MASK[msg.asize]:
+            return self._count("req", "align")
+        return None
+
+    # -- recovery ---------------------------------------------------------------------
+    def pair_by_order(self, req):
+        return req.drop_why == "parity"
+
+    def head_bound(self, req):
+        self._count("req", "head_bound")
+
+    def orphan_bound(self, port, txnid, lines):
+        for dat in lines:
+            if dat.txnid == txnid and not dat.bad_par:
+                lines.remove(dat)
+                self._count("cdat", "orphan_bound")
+                return dat
         return None
 
     # -- client-to-home RSP -----------------------------------------------------------
@@ -98,6 +138,8 @@ class IngressRules:
     # -- client-to-home DAT -----------------------------------------------------------
     def cdat_take(self, msg):
         if msg.bad_par:
+            if msg.beat1_id is not None and msg.beat1_id != msg.raw_id:
+                return None, self._count("cdat", "split")
             self._count("cdat", "parity")
             return dataclasses.replace(msg, poison=True), "parity"
         if msg.opcode not in LEGAL_CDAT:

@@ -6,6 +6,10 @@ at ingress (bad parity, opcode 9 to 15, crd = 1 with no credit of its class) is 
 RSPH_ERR with the received txnid, after its data if it carries data, and writes nothing; a
 crsp with bad parity, opcode 3 to 7 or hid >= TRK_DEPTH is dropped; a cdat line with bad
 parity is kept and poisoned; cdat opcode 3 and a WR_DATA id with bit 6 set are dropped.
+Recovery (doc/units/ingress.rst, "Recovery"): a misaligned ATOMIC is dropped like an illegal
+aop; a request that failed parity pairs with the oldest line by order; a request with data
+whose line never came is answered ERR by the pairing bound; a line with no request is
+answered ERR with its id; a corrupted line whose beats carry different ids never completes.
 Each expectation is tried both ways: the home doing what the page says passes, the home
 doing otherwise is reported.
 """
@@ -27,9 +31,10 @@ def crsp(t, port, opcode, hid, bad_par=False):
     t._c(port=port, link="crsp", opcode=opcode, hid=hid, bad_par=bad_par)
 
 
-def wr_data(t, port, txnid, data, raw_id=None, bad_par=False, opcode=D.DATC_WR_DATA):
+def wr_data(t, port, txnid, data, raw_id=None, bad_par=False, opcode=D.DATC_WR_DATA,
+            beat1_id=None):
     t._c(port=port, link="cdat", opcode=opcode, txnid=txnid, data=data, be=FULL_BE,
-         raw_id=txnid if raw_id is None else raw_id, bad_par=bad_par)
+         raw_id=txnid if raw_id is None else raw_id, bad_par=bad_par, beat1_id=beat1_id)
 
 
 def take_m(t, port, txnid, hid, addr):
@@ -239,3 +244,93 @@ def test_cdat_opcode_3_and_id_bit_6_are_dropped():
     assert t.finish() == []
     assert t.m.stats["ingress.cdat.opcode"] == 1
     assert t.m.stats["ingress.cdat.id"] == 1
+
+
+# -- recovery ---------------------------------------------------------------------------------
+def atomic(t, port, txnid, addr, asize):
+    t._c(port=port, link="req", opcode=D.REQ_ATOMIC, txnid=txnid, addr=addr, aop=D.AOP_ADD,
+         asize=asize)
+
+
+def test_misaligned_atomic_answered_err_after_its_data():
+    t = Trace()
+    atomic(t, 0, 4, A + 2, D.ASIZE_32)
+    atomic(t, 1, 5, B + 4, D.ASIZE_64)
+    wr_data(t, 0, 4, bytes(64))
+    wr_data(t, 1, 5, bytes(64))
+    t.err(0, 4)
+    t.err(1, 5)
+    assert t.finish() == []
+    assert t.m.stats["ingress.req.align"] == 2
+
+
+def test_misaligned_atomic_executed_is_an_error():
+    t = Trace()
+    atomic(t, 0, 4, A + 1, D.ASIZE_32)
+    wr_data(t, 0, 4, bytes(64))
+    t.mem_read(3, A)
+    t.data(0, 4, 3, D.GRANT_NONE, 0, t.pattern(A))
+    t.finish()
+    assert t.errors_with("txnid 4", "must drop", "align")
+
+
+def test_corrupt_txnid_pairs_by_order():
+    t = Trace()
+    take_m(t, 0, 1, 2, A)
+    req(t, 0, 57, D.REQ_PUTM, B, bad_par=True)   # sent as txnid 56, its txnid flipped
+    wr_data(t, 0, 56, D1)
+    t.err(0, 57)
+    t.req(0, 3, D.REQ_PUTM, A)                   # the next write-back pairs with its own
+    t.wr_data(0, 3, bytes(64))
+    t.mem_write(0, A, bytes(64))
+    t.put_ack(0, 3)
+    assert t.finish() == []
+
+
+def test_head_bound_err_without_its_line():
+    t = Trace()
+    take_m(t, 0, 1, 2, A)
+    t.req(0, 3, D.REQ_PUTM, A)
+    wr_data(t, 0, 2, D1, bad_par=True, beat1_id=3)   # beat 0's id corrupt: never completes
+    t.err(0, 3)
+    t.req(0, 4, D.REQ_PUTM, A)                   # the client still holds M
+    t.wr_data(0, 4, D1)
+    t.mem_write(0, A, D1)
+    t.put_ack(0, 4)
+    assert t.finish() == []
+    assert t.m.stats["ingress.cdat.split"] == 1
+    assert t.m.stats["row.INGRESS/BOUND"] == 1
+
+
+def test_split_line_written_is_an_error():
+    t = Trace()
+    take_m(t, 0, 1, 2, A)
+    t.req(0, 3, D.REQ_PUTM, A)
+    wr_data(t, 0, 2, D1, bad_par=True, beat1_id=3)
+    t.mem_write(0, A, D1, poison=True)
+    t.put_ack(0, 3)
+    t.finish()
+    assert t.errors_with("answered before its WR_DATA arrived")
+
+
+def test_orphan_line_answered_err_with_its_id():
+    t = Trace()
+    wr_data(t, 0, 60, D1)
+    t.err(0, 60)
+    assert t.finish() == []
+    assert t.m.stats["ingress.cdat.orphan_bound"] == 1
+
+
+def test_orphan_line_unanswered_is_an_error():
+    t = Trace()
+    wr_data(t, 0, 60, D1)
+    t.finish()
+    assert t.errors_with("WR_DATA with no request")
+
+
+def test_err_for_a_corrupt_orphan_line_is_an_error():
+    t = Trace()
+    wr_data(t, 0, 60, D1, bad_par=True)          # its beat 0 failed control parity
+    t.err(0, 60)
+    t.finish()
+    assert t.errors_with("ERR answers no outstanding request")
