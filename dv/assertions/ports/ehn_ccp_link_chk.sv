@@ -79,6 +79,7 @@ module ehn_ccp_link_chk #(
   reg  [       255:0] data_q;
   reg  [         3:0] dpar_q;
   reg  [MSG_ID_W-1:0] msg_id_q;
+  reg                 msg_par_bad_q;  // beat 0 of the message had a control parity error
   /* verilator lint_on UNUSEDSIGNAL */
   wire                xfer = valid && ready;
 
@@ -100,7 +101,8 @@ module ehn_ccp_link_chk #(
     data_q <= data;
     dpar_q <= dpar;
     if (xfer && !beat) begin
-      msg_id_q <= msg_id;
+      msg_id_q      <= msg_id;
+      msg_par_bad_q <= ^{ctrl, par};
     end
   end
 
@@ -136,8 +138,12 @@ module ehn_ccp_link_chk #(
       assert property (@(posedge clk) chk_off || !valid || beat == in_msg_q)
       else $error("%m: beat %0d where beat %0d is due", beat, in_msg_q);
 
+      // On a link the client drives, a beat with a control parity error (beat 0 or beat 1)
+      // carries fields the home does not trust and reports itself (tests inject them), so
+      // its message ID is not compared.
       ccp_beat_same_msg :
-      assert property (@(posedge clk) chk_off || !valid || !in_msg_q || msg_id == msg_id_q)
+      assert property (@(posedge clk) chk_off || !valid || !in_msg_q || msg_id == msg_id_q ||
+                       (HOME_OUT == 0 && (msg_par_bad_q || ^{ctrl, par})))
       else $error("%m: beat 1 belongs to another message than beat 0");
     end
   endgenerate
