@@ -333,6 +333,54 @@ ingress_errors             3501   On every port in turn (crsp and cdat cases: fi
                                   The scoreboard's model expects each of these answers and
                                   drops (reference model, "ingress errors"). Passes in
                                   edge-pair; soc-cluster not run here.
+ingress_link_errors        3511   Every link error kind on every port (doc/units/ingress.rst,
+                                  "Recovery", "Parity and illegal messages"; doc/coherent_port
+                                  .rst, "Error response", "Write data"), HN_TMO_ING.PERIOD
+                                  P = 64: a raw GetS with each REQ field flipped (one RSPH_ERR,
+                                  received txnid); a raw COMP_ACK with opcode, hid or parity
+                                  flipped (dropped); a write-back with dpar, cpar or poison
+                                  flipped (written poisoned); a write-back whose WR_DATA beat
+                                  0 id is flipped (RSPH_ERR 2P to 3P after the REQ, CCP_TMO,
+                                  nothing written, the line written back again later); a raw
+                                  write-back with its txnid flipped and its true-id line
+                                  (paired by order, no flt_dat_illegal, RSPH_ERR with the
+                                  flipped txnid); a WR_DATA line with no request (RSPH_ERR
+                                  with its id 2P to 3P after it, CCP_TMO); a credited resend
+                                  with its crd bit flipped (RSPH_ERR, its credit reclaimed 2P
+                                  to 3P after the port's last credit use, CCP_TMO). Each case:
+                                  the fault outputs pulse with the port's bit only, then
+                                  loads, stores and write-backs on every port at once
+                                  complete, ing_crd_busy_o (HN_CRD_STATUS) bit n reads 0 and
+                                  HN_FLT_STATUS has the case's sources. At the end memory
+                                  equals the shadow, raw lines unchanged, no stray fault,
+                                  ing_crd_busy_o 0, ing_idle_o 1, and over APB HN_CRD_STATUS
+                                  0 and HN_STATUS.ING_IDLE 1 (a register the description
+                                  lacks fails the test); the model expects every answer.
+                                  P = 64, or 1024 (the reset value) without HN_TMO_ING in
+                                  the register description.
+ingress_client_reset       3521   The RC client holds its credited resends, reads 8 lines at
+                                  once while the MESI-class port's 12-thread loop fills the
+                                  pool, and resets (client only) once it has a RETRY, a
+                                  credit and nothing admitted unanswered; P = 256 (1024, the
+                                  reset value, where HN_TMO_ING is not in the register
+                                  description). The first reclaim (CCP_TMO pulse for the
+                                  port) 2P to 3P after its first CREDIT, ing_crd_busy_o
+                                  (HN_CRD_STATUS) bit n at 0 within 64 / CRD_OUT_MAX windows;
+                                  then the client's own traffic completes. Metric
+                                  client_reset_rate_ratio: the MESI-class port's completions
+                                  per cycle from the reset until the bit reads 0 (at least
+                                  2,000 cycles) against its baseline, aim >= 0.9
+                                  (stalled_client's port-independence aim; the pages give
+                                  none of their own). Not run: the soft reset (HN_PORTRST is
+                                  in no register description yet).
+atomic_misaligned          4511   From every port, ATOMICs at offsets not aligned to their
+                                  size (both sizes, both beats, five aops): RSPH_ERR, only
+                                  flt_req_illegal_o with the port's bit, HN_FLT_STATUS
+                                  CCP_ILLEGAL and HN_FLT_LOG0 {CCP_ILLEGAL, port}, the line
+                                  unchanged, then an aligned ADD at the same word returns the
+                                  unchanged line and leaves the reference ALU's result. No
+                                  size is illegal at the 1-bit asize (a flipped asize is a
+                                  parity case of ingress_link_errors).
 share_mesi                 2111   Random loads, stores and replacements from every coherent
 share_moesi                2112   port (two threads per port, 2400 operations over all
 share_mesif                2113   ports) on one shared pool of min(8, SF_WAYS) lines, in

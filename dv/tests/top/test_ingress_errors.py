@@ -31,46 +31,39 @@ initial pattern, and no fault event other than the expected ones may have pulsed
 fault outputs are read through the hierarchy (u_dut.u_ingress.flt_req_parity_o,
 flt_req_illegal_o, flt_dat_parity_o, flt_dat_illegal_o; u_dut.u_ccp_rsp_in.
 flt_crsp_parity_o, flt_crsp_illegal_o; bit n = port n): a build without them fails the
-test. Not tested: flips of the cdat id and beat fields (the page does not say how a beat
-with bad control parity is filed), and a WR_DATA line for a request that never comes.
+test. Not tested here: a flipped cdat id and a WR_DATA line for a request that never comes
+(cases of ingress_link_errors), and a flipped cdat beat field.
 """
-
-import random
 
 import cocotb
 import pyuvm
-from cocotb.triggers import RisingEdge
 
 from dv.agents.mem.mem_agent import wait_quiet
 from dv.env.ehn_defs import D
-from dv.env.ehn_mem_pattern import line_pattern
-from dv.tests.top.ehn_base_test import EhnBaseTest
+from dv.tests.top.ehn_ingress_recovery import FAULTS, LINE, EhnIngressRecoveryTest
 
 SEED = 3501
-INJ_TXNIDS = tuple(range(56, 64))
-INJ_REGION = 0x5_0000_0000
-NORMAL_REGION = 0x5_8000_0000
-LINE = 64
-ANSWER_WAIT = 1000
 BLOCKED = 300
 FAULT_WINDOW = 8
-FAULTS = {"u_ingress": ("flt_req_parity_o", "flt_req_illegal_o", "flt_dat_parity_o",
-                        "flt_dat_illegal_o"),
-          "u_ccp_rsp_in": ("flt_crsp_parity_o", "flt_crsp_illegal_o")}
+# the fault outputs this test reads (every per-port output but the pairing bound's)
+OUTPUTS = {inst: tuple(nm for nm in names if nm != "ing_flt_tmo_o")
+           for inst, names in FAULTS.items()}
 REQ_FLIPS = ("req_opcode", "req_txnid", "req_addr", "req_aop", "req_asize", "req_crd",
              "req_par")
 
 
 @pyuvm.test()
-class IngressErrors(EhnBaseTest):
+class IngressErrors(EhnIngressRecoveryTest):
     SEED = SEED
+    INJ_REGION = 0x5_0000_0000
+    NORMAL_REGION = 0x5_8000_0000
 
     async def body(self):
         self.rsph_err = D.names("RSPH_").get("RSPH_ERR")
         if not self.check(self.rsph_err is not None, "RSPH_ERR is not in ehn_defs.vh"):
             return
         await self.cycles(2 * self.cfg.sf_sets + 200)
-        if not self.setup():
+        if not self.setup_raw(OUTPUTS):
             return
         n = self.cfg.n_ccp
         rc = [p for p in range(n) if self.cfg.port_rc(p)]
@@ -82,116 +75,9 @@ class IngressErrors(EhnBaseTest):
                 await self.cdat_cases(p)
         await self.finish()
 
-    # -- set-up -----------------------------------------------------------------------
-    def setup(self):
-        self.rng = random.Random(self.cfg.seed)
-        self.shadow = {}
-        self.inj_lines = []
-        self.inj_rsp = {}                     # (port, txnid) -> [(link, opcode, cycle)]
-        self.faults = []                      # (cycle, name, value)
-        self.expected_faults = []             # (cycle lo, cycle hi, name, port)
-        self.next_inj = {p: 0 for p in range(self.cfg.n_ccp)}
-        for a in self.env.ccp:
-            a.cache.free_ids = type(a.cache.free_ids)(
-                t for t in a.cache.free_ids if t not in INJ_TXNIDS)
-            a.monitor.listener = self.listener(a.port, a.cache.on_msg)
-        handles = []
-        for inst, names in FAULTS.items():
-            for nm in names:
-                try:
-                    handles.append((nm, getattr(getattr(self.env.dut.u_dut, inst), nm)))
-                except AttributeError:
-                    self.check(False, f"fault output u_dut.{inst}.{nm} not found: the "
-                                      f"per-port fault events cannot be checked")
-                    return False
-        cocotb.start_soon(self.fault_probe(handles))
-        return True
-
-    def listener(self, port, forward):
-        """Answers to the raw requests go to the test, everything else to the cache."""
-        def take(msg):
-            if msg.link in ("hrsp", "hdat") and msg.txnid in INJ_TXNIDS and not (
-                    msg.link == "hrsp" and msg.opcode == D.RSPH_CREDIT):
-                self.inj_rsp.setdefault((port, msg.txnid), []).append(
-                    (msg.link, msg.opcode, msg.cycle))
-                return
-            forward(msg)
-        return take
-
-    async def fault_probe(self, handles):
-        edge = RisingEdge(self.env.dut.clk)
-        while True:
-            await edge
-            for nm, h in handles:
-                v = int(h.value)
-                if v:
-                    self.faults.append((self.env.engine.cycle, nm, v))
-
-    def inj_line(self, port):
-        k = self.next_inj[port]
-        self.next_inj[port] = k + 1
-        line = INJ_REGION + (port * 64 + k) * LINE
-        self.inj_lines.append(line)
-        return line
-
-    def normal_lines(self, port):
-        return [NORMAL_REGION + (port * 16 + k) * LINE for k in range(2)]
-
-    # -- helpers ------------------------------------------------------------------------
-    def value(self, line):
-        v = self.shadow.get(line)
-        if v is None:
-            v = bytearray(line_pattern(self.cfg.seed, line))
-            self.shadow[line] = v
-        return v
-
-    async def load(self, port, line):
-        data, poison = await self.env.ccp[port].cache.read(line)
-        exp = bytes(self.value(line))
-        self.check(data == exp, f"port {port} load of {line:#x}: {data.hex()} expected "
-                                f"{exp.hex()}")
-        return poison
-
-    async def store(self, port, line):
-        off = self.rng.randrange(0, LINE, 8)
-        data = bytes(self.rng.getrandbits(8) for _ in range(8))
-        await self.env.ccp[port].cache.write(line + off, data)
-        self.value(line)[off:off + 8] = data
-
-    async def normal_traffic(self, port, what):
-        """Loads, stores and write-backs on the port's own lines after an injected error."""
-        cache = self.env.ccp[port].cache
-        c0 = cache.completed
-        for line in self.normal_lines(port):
-            await self.load(port, line)
-            await self.store(port, line)
-            await cache.evict(line)
-            if cache.rc:
-                await cache.acquire()
-        self.check(cache.completed > c0, f"port {port} after {what}: no request completed")
-
-    async def expect_fault(self, t0, name, port, what):
-        """name pulsed with exactly the port's bit within FAULT_WINDOW cycles of t0.."""
-        await self.cycles(FAULT_WINDOW)
-        now = self.env.engine.cycle
-        self.expected_faults.append((t0, now, name, port))
-        hits = [v for c, nm, v in self.faults if nm == name and t0 <= c <= now]
-        self.check(any(v == 1 << port for v in hits),
-                   f"port {port} {what}: {name} did not pulse with bit {port} only "
-                   f"(seen {[hex(v) for v in hits]})")
-
-    async def wait_answer(self, port, txnid, what):
-        for _ in range(ANSWER_WAIT // 10):
-            if (port, txnid) in self.inj_rsp:
-                break
-            await self.cycles(10)
-        got = self.inj_rsp.pop((port, txnid), [])
-        ok = got and got[0][:2] == ("hrsp", self.rsph_err) and len(got) == 1
-        self.check(ok, f"port {port} {what}: expected one RSPH_ERR for txnid {txnid} within "
-                       f"{ANSWER_WAIT} cycles, got {got}")
-
-    def take_txnid(self, port):
-        return INJ_TXNIDS[2 * (self.next_inj[port] % (len(INJ_TXNIDS) // 2))]
+    async def fault_within(self, t0, name, port, what):
+        """name pulsed with exactly the port's bit from t0 to FAULT_WINDOW cycles on."""
+        await self.expect_fault(t0, self.now() + FAULT_WINDOW, name, port, what)
 
     # -- REQ -------------------------------------------------------------------------------
     async def req_cases(self, port):
@@ -202,21 +88,21 @@ class IngressErrors(EhnBaseTest):
             t0 = self.env.engine.cycle
             drv.send_raw_req(D.REQ_GETS, txnid, line, flip=flip)
             got_id = txnid ^ 1 if flip == "req_txnid" else txnid
-            await self.wait_answer(port, got_id, f"GetS with {flip} flipped")
-            await self.expect_fault(t0, "flt_req_parity_o", port, f"GetS with {flip} flipped")
+            await self.raw_answer(port, got_id, f"GetS with {flip} flipped")
+            await self.fault_within(t0, "flt_req_parity_o", port, f"GetS with {flip} flipped")
             await self.normal_traffic(port, f"REQ {flip} flipped")
         for opcode in (9, 15):
             txnid = self.take_txnid(port)
             t0 = self.env.engine.cycle
             drv.send_raw_req(opcode, txnid, self.inj_line(port))
-            await self.wait_answer(port, txnid, f"REQ opcode {opcode}")
-            await self.expect_fault(t0, "flt_req_illegal_o", port, f"REQ opcode {opcode}")
+            await self.raw_answer(port, txnid, f"REQ opcode {opcode}")
+            await self.fault_within(t0, "flt_req_illegal_o", port, f"REQ opcode {opcode}")
             await self.normal_traffic(port, f"REQ opcode {opcode}")
         txnid = self.take_txnid(port)
         t0 = self.env.engine.cycle
         drv.send_raw_req(D.REQ_GETS, txnid, self.inj_line(port), crd=1)
-        await self.wait_answer(port, txnid, "GetS with crd = 1 and no credit")
-        await self.expect_fault(t0, "flt_req_illegal_o", port, "GetS with crd = 1")
+        await self.raw_answer(port, txnid, "GetS with crd = 1 and no credit")
+        await self.fault_within(t0, "flt_req_illegal_o", port, "GetS with crd = 1")
         await self.normal_traffic(port, "crd misuse")
         # a request with data and bad parity: answered after its data, nothing written
         txnid = self.take_txnid(port)
@@ -225,8 +111,8 @@ class IngressErrors(EhnBaseTest):
         t0 = self.env.engine.cycle
         drv.send_raw_req(opcode, txnid, line, flip="req_addr")
         drv.send_raw_line(D.DATC_WR_DATA, txnid, bytes(range(LINE)))
-        await self.wait_answer(port, txnid, f"opcode {opcode} with addr flipped")
-        await self.expect_fault(t0, "flt_req_parity_o", port, "write-back with bad parity")
+        await self.raw_answer(port, txnid, f"opcode {opcode} with addr flipped")
+        await self.fault_within(t0, "flt_req_parity_o", port, "write-back with bad parity")
         await self.normal_traffic(port, "write-back with bad parity")
 
     # -- client-to-home RSP ------------------------------------------------------------------
@@ -245,7 +131,7 @@ class IngressErrors(EhnBaseTest):
             if not self.check(dat, f"port {port}: no DATA for the load of {line:#x}"):
                 return
             hid = dat[-1].hid
-            await self.expect_fault(t0, "flt_crsp_parity_o", port, f"COMP_ACK {flip} flipped")
+            await self.fault_within(t0, "flt_crsp_parity_o", port, f"COMP_ACK {flip} flipped")
             # the entry still waits for its COMP_ACK, so the line stays blocked
             if cache.rc:
                 await cache.acquire()
@@ -260,12 +146,12 @@ class IngressErrors(EhnBaseTest):
             await self.normal_traffic(port, f"COMP_ACK {flip} flipped")
         t0 = self.env.engine.cycle
         drv.send_raw_crsp(5, 0)
-        await self.expect_fault(t0, "flt_crsp_illegal_o", port, "crsp opcode 5")
+        await self.fault_within(t0, "flt_crsp_illegal_o", port, "crsp opcode 5")
         await self.normal_traffic(port, "crsp opcode 5")
         if self.cfg.trk_depth < 1 << D.CCP_HID_W:
             t0 = self.env.engine.cycle
             drv.send_raw_crsp(D.RSPC_COMP_ACK, self.cfg.trk_depth)
-            await self.expect_fault(t0, "flt_crsp_illegal_o", port, "COMP_ACK hid TRK_DEPTH")
+            await self.fault_within(t0, "flt_crsp_illegal_o", port, "COMP_ACK hid TRK_DEPTH")
             await self.normal_traffic(port, "COMP_ACK hid TRK_DEPTH")
 
     # -- client-to-home DAT -------------------------------------------------------------------
@@ -284,7 +170,7 @@ class IngressErrors(EhnBaseTest):
                 await cache.release()
             else:
                 await cache.evict(line)
-            await self.expect_fault(t0, "flt_dat_parity_o", port, f"WR_DATA {field} flipped")
+            await self.fault_within(t0, "flt_dat_parity_o", port, f"WR_DATA {field} flipped")
             await self.wait_writes(n0 + 1)
             self.check(self.written_poisoned(line), f"port {port}: the write-back with "
                        f"{field} flipped did not reach memory poisoned")
@@ -293,11 +179,11 @@ class IngressErrors(EhnBaseTest):
             await self.normal_traffic(port, f"WR_DATA {field} flipped")
         t0 = self.env.engine.cycle
         drv.send_raw_line(3, 0, bytes(LINE))
-        await self.expect_fault(t0, "flt_dat_illegal_o", port, "cdat opcode 3")
+        await self.fault_within(t0, "flt_dat_illegal_o", port, "cdat opcode 3")
         await self.normal_traffic(port, "cdat opcode 3")
         t0 = self.env.engine.cycle
         drv.send_raw_line(D.DATC_WR_DATA, 0x40 | self.take_txnid(port), bytes(LINE))
-        await self.expect_fault(t0, "flt_dat_illegal_o", port, "WR_DATA id bit 6")
+        await self.fault_within(t0, "flt_dat_illegal_o", port, "WR_DATA id bit 6")
         await self.normal_traffic(port, "WR_DATA id bit 6")
 
     async def wait_writes(self, n):
@@ -307,32 +193,6 @@ class IngressErrors(EhnBaseTest):
             await self.cycles(5)
         await wait_quiet(self.env.mem, self.env.dut.clk, quiet=40)
 
-    def written_poisoned(self, line):
-        return any(addr == line and poison for m in self.env.mem
-                   for addr, poison in m.write_log)
-
     # -- end ----------------------------------------------------------------------------------
     async def finish(self):
-        for p in range(self.cfg.n_ccp):
-            cache = self.env.ccp[p].cache
-            for line in list(self.shadow):
-                await cache.evict(line)
-        for agent in self.env.ccp:
-            await agent.cache.wait_idle()
-        self.check(await wait_quiet(self.env.mem, self.env.dut.clk),
-                   "memory agents still busy after 200,000 cycles")
-        for line, val in self.shadow.items():
-            got = self.env.store.line(line)
-            self.check(got == bytes(val), f"memory line {line:#x} holds {got.hex()}, "
-                                          f"expected {bytes(val).hex()}")
-        for line in self.inj_lines:
-            got = self.env.store.line(line)
-            exp = line_pattern(self.cfg.seed, line)
-            self.check(got == exp, f"memory line {line:#x} of a dropped request changed: "
-                                   f"{got.hex()}")
-        stray = [(c, nm, hex(v)) for c, nm, v in self.faults
-                 if not any(lo <= c <= hi and nm == enm and v == 1 << ep
-                            for lo, hi, enm, ep in self.expected_faults)]
-        self.check(not stray, f"fault events no case expects: {stray[:8]}")
-        self.check(not self.inj_rsp, f"answers to raw requests no case expects: "
-                                     f"{self.inj_rsp}")
+        await self.finish_data()
