@@ -346,8 +346,10 @@ ingress_link_errors        3511   Every link error kind on every port (doc/units
                                   (paired by order, no flt_dat_illegal, RSPH_ERR with the
                                   flipped txnid); a WR_DATA line with no request (RSPH_ERR
                                   with its id 2P to 3P after it, CCP_TMO); a credited resend
-                                  with its crd bit flipped (RSPH_ERR, its credit reclaimed 2P
-                                  to 3P after the port's last credit use, CCP_TMO). Each case:
+                                  with its crd bit flipped, after every port reads
+                                  REQ_ENTRIES / N_CCP + 4 lines at once (RSPH_ERR, its credit
+                                  reclaimed 2P to 3P after the port's last credit use,
+                                  CCP_TMO). Each case:
                                   the fault outputs pulse with the port's bit only, then
                                   loads, stores and write-backs on every port at once
                                   complete, ing_crd_busy_o (HN_CRD_STATUS) bit n reads 0 and

@@ -26,11 +26,12 @@ computed; test-only, never a design switch). HN_TMO_ING.PERIOD = P = 64 (the res
 - orphan: a raw WR_DATA line whose request never comes: released by the pairing bound and
   answered RSPH_ERR with its id 2P to 3P cycles after its last beat, CCP_TMO, nothing
   written.
-- credit_bit: N = REQ_ENTRIES + 6 reads at once, so that the port is retried; the first
-  credited resend has its crd bit flipped: answered RSPH_ERR (its txnid, flt_req_parity)
-  without using its credit, so one credit stays unused after the last resend; it is
-  reclaimed 2P to 3P cycles after the port's last credit use (CCP_TMO) and HN_CRD_STATUS
-  bit n reads 0. The read that failed is read again.
+- credit_bit: every port reads ceil(REQ_ENTRIES / N_CCP) + 4 fresh lines (at most 48) at
+  once, so that the port is retried; the port's first credited resend has its crd bit
+  flipped: answered RSPH_ERR (its txnid, flt_req_parity) without using its credit, so one
+  credit stays unused after the last resend; it is reclaimed 2P to 3P cycles after the
+  port's last credit use (CCP_TMO) and HN_CRD_STATUS bit n reads 0. The read that failed is
+  read again; every other port's reads are checked against the shadow.
 
 After each case: the normal traffic (a load, a store and a write-back on each of two lines
 of each port, all ports at once) completes; HN_CRD_STATUS bit n (ing_crd_busy_o) reads 0;
@@ -57,6 +58,8 @@ PAR = ("CCP_PARITY", SRC["CCP_PARITY"])
 ILL = ("CCP_ILLEGAL", SRC["CCP_ILLEGAL"])
 TMO = ("CCP_TMO", CCP_TMO)
 FRESH_REGION = 0x5_c000_0000
+BURST_MARGIN = 4        # reads per port beyond its share of the request entries
+MAX_BURST = 48          # reads per port at most (txnids 56 to 63 are the test's)
 
 
 @pyuvm.test()
@@ -205,12 +208,16 @@ class IngressLinkErrors(EhnIngressRecoveryTest):
     async def credit_bit(self, port):
         cache = self.env.ccp[port].cache
         drv = self.env.ccp[port].driver
-        lines = self.fresh(self.req_entries + 6)
+        n = self.cfg.n_ccp
+        per = min(MAX_BURST, -(-self.req_entries // n) + BURST_MARGIN)
+        bursts = {q: self.fresh(per) for q in range(n)}
+        lines = bursts[port]
         batch = set(lines)
         cache.expect_err = lambda ln: ln in batch
         drv.corrupt_resend("req_crd")
         r0, n_err, t0 = cache.retry.retries, len(cache.err_answers), self.now()
-        tasks = [cocotb.start_soon(cache.read(ln)) for ln in lines]
+        tasks = [cocotb.start_soon(self.env.ccp[q].cache.read(ln))
+                 for q, lns in bursts.items() for ln in lns]
         for t in tasks:
             await t
         cache.expect_err = lambda ln: False
@@ -227,9 +234,10 @@ class IngressLinkErrors(EhnIngressRecoveryTest):
         if bad:
             await self.expect_fault(bad[0].cycle, bad[0].cycle + MSG_WINDOW,
                                     "flt_req_parity_o", port, what)
-        for ln in lines:
-            if ln not in failed:
-                await self.check_read(port, ln)
+        for q, lns in bursts.items():
+            for ln in lns:
+                if q != port or ln not in failed:
+                    await self.check_read(q, ln)
         used = [m.cycle for m in self.env.msg_log.find(port=port, link="req", since=t0, crd=1)
                 if not m.bad_par]
         c_last = max(used) if used else t0
@@ -241,8 +249,9 @@ class IngressLinkErrors(EhnIngressRecoveryTest):
             self.env.scoreboard.model.ingress.credits_cleared(port)
         for ln in failed:
             await self.load(port, ln)
-        for ln in lines:
-            await self.give_up(port, ln)
+        for q, lns in bursts.items():
+            for ln in lns:
+                await self.give_up(q, ln)
         return [PAR, TMO]
 
     async def check_read(self, port, line):

@@ -224,6 +224,10 @@ Failing tests:
 - test `soc-cluster::fault_dir_state`: same reason
 - test `edge-pair::atomic_alu`: the test sets the address bits below the operand size on every other atomic and expects the operation at the rounded-down word, as doc/units/atomic.rst (Operations) still says; the ingress now answers a misaligned atomic RSPH_ERR with CCP_ILLEGAL and never executes it (doc/coherent_port.rst, Error response), so those atomics are answered ERR (120 reference-model checks fail, first: port 0 txnid 6, row AT1, ERR instead of DATA)
 - test `soc-cluster::atomic_alu`: same reason (by reasoning; not run in soc-cluster)
+- test `edge-pair::ingress_link_errors`: the test's register checks cannot run: HN_CRD_STATUS, HN_STATUS.ING_IDLE and the CCP_TMO source of HN_FLT_STATUS are not in this revision's register description (ehn_top leaves the ingress's ing_crd_busy_o, ing_idle_o and ing_flt_tmo_o unconnected); every one of its 34 cases passed its ingress checks, read through the hierarchy, at P = 1024 (HN_TMO_ING is not in the register description either)
+- test `soc-cluster::ingress_link_errors`: not run in soc-cluster (its simulator is not built here); by reasoning it fails there on the same register checks
+- test `edge-pair::ingress_client_reset`: client_reset_rate_ratio 0.74 against 0.9: from the RC client's reset until its accounting is back at zero (6,003 cycles at P = 1024) the MESI-class port's rate is 0.74 of its baseline, as the reset client's unused credits (up to CRD_OUT_MAX = 4 of edge-pair's 14 request entries) stay counted for 2P to 3P cycles per window (0.976 after); and the register checks of ingress_link_errors cannot run; the reclaim itself met the page's window (first CREDIT at cycle 3191, reclaim at 6190)
+- test `soc-cluster::ingress_client_reset`: not run in soc-cluster; by reasoning it fails there: soc-cluster has no RC port (the test needs one) and its 12-thread loop would not fill soc-cluster's pool, and the register checks as above
 - test `edge-pair::fault_iso_auto`: the automatic isolation of the faulty port starts the snoop filter's isolation sweep, whose recalls of the lines the port owns complete by snoop timeout and log SNP_TMO (doc/units/snoop_filter.rst, Isolation sweep); the test expects CCP_PARITY alone in HN_FLT_STATUS after the fenced request
 - test `soc-cluster::read_miss_throughput_evict`: 0.031 lines/cycle against 0.9 for read-miss streams on a footprint far beyond the ways of their sets: each evicting miss takes three lookups and waits for its victim's Inv round trip, with at most TRK_VIC_RES victims in flight (full-rate eviction is specified in doc/protocol.rst, Full-rate eviction, and not built)
 - test `edge-pair::sf_lookup_rate_top`: 0.378 lookups/cycle with one MESI-class port releasing its lines: the single port's PutE stream is limited by admission and response turnaround; soc-cluster meets 1.0
@@ -311,6 +315,14 @@ Weaknesses:
   or a line without a request, until the pairing bound (2 to 3 periods of HN_TMO_ING).
 - A line retired by its bound after its request was retired by the head bound gives that
   txnid a second RSPH_ERR (both after a CCP_TMO of the port).
+- A client that resets without the home keeps its unused credits counted as taken entries
+  until the window reclaims them (2P to 3P cycles, up to CRD_OUT_MAX per window): measured
+  in edge-pair, the other port's rate over that time is 0.74 of its baseline
+  (ingress_client_reset). The soft reset (HN_PORTRST) and the port clear by isolation are not
+  exercised by a test, and the pairing bounds and credit window were run only at the
+  period's reset value (HN_TMO_ING is not in the register description). Not injected: a
+  flipped cdat beat, byte-enable or opcode field (the page does not say how a beat with bad
+  control parity whose beat or opcode field is the corrupt one is filed).
 - A tracker entry freed while requests wait for credits stays idle about eight cycles before
   the credited resend arrives.
 - Every read goes to memory, also for a line wholly in the write-back buffer (the buffered
