@@ -1357,7 +1357,13 @@ ingress errors                (``ehn_model_ingress.py``, from ``doc/units/ingres
                               written; a crsp with bad parity, opcode 3 to 7 or hid >=
                               TRK_DEPTH changes nothing; a cdat line with bad parity is
                               taken poisoned; cdat opcode 3 and a WR_DATA id with bit 6 set
-                              are discarded
+                              are discarded. Recovery ("Recovery"): a misaligned ATOMIC is
+                              dropped like an illegal aop; a REQ with bad parity pairs with
+                              the port's oldest line by order; a request with data whose
+                              line never came may be answered RSPH_ERR, and a line with no
+                              request RSPH_ERR with its id, no sooner than the bound a test
+                              gives (2P; without one neither is accepted); a corrupted line
+                              whose beats carry different ids never completes
 completion                    at the end: every request answered exactly once (an illegal
                               one with RSPH_ERR), no COMP_ACK missing, every snoop
                               explained and answered, every back-invalidation applied,

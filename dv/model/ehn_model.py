@@ -676,7 +676,8 @@ class EhnModel:
     def _answer(self, msg, kind):
         req = self.active[msg.port].get(msg.txnid)
         if req is None and kind == "ERR" and msg.port < self.n_ccp and \
-                self.ingress.orphan_bound(msg.port, msg.txnid, self.wd_lines[msg.port]):
+                self.ingress.orphan_bound(msg.port, msg.txnid, self.wd_lines[msg.port],
+                                          msg.cycle):
             self.stats["err_answers"] += 1
             return          # a line with no request, retired by the pairing bound
         if req is None or req.answered:
@@ -732,11 +733,11 @@ class EhnModel:
                 self._rerr(req, "RSPH_ERR for a request with data before its data was "
                            "taken (doc/coherent_port.rst, Error response)", row=row,
                            exp="WR_DATA first", obs=f"ERR at cycle {msg.cycle}")
-        elif req.op in R.DATA_MSGS and req.data_cycle is None and req.port < self.n_ccp:
+        elif req.op in R.DATA_MSGS and req.data_cycle is None and req.port < self.n_ccp \
+                and self.ingress.head_bound(req, msg.cycle):
             # the queue head waited past the pairing bound for its line
             # (doc/units/ingress.rst, Recovery): ERR with its txnid, no row applied
             self.stats["row.INGRESS/BOUND"] += 1
-            self.ingress.head_bound(req)
             if req in self.wd_reqs[req.port]:
                 self.wd_reqs[req.port].remove(req)
         elif ln.index in self.fault_lines:
@@ -1296,6 +1297,7 @@ class EhnModel:
         new.dir_err_lines = set(self.dir_err_lines)
         new.errors, new.notes, new.stats = self.errors, self.notes, self.stats
         new.ingress.stats = self.stats
+        new.ingress.bound_min = self.ingress.bound_min
         new.fault_notes = self.fault_notes
         new.seq = self.seq
         # lines a request in flight may write: its own data, or a row that writes

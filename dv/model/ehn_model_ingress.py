@@ -32,12 +32,16 @@ Recovery (doc/units/ingress.rst, "Recovery"; hooks EhnModel calls):
 
 - ``pair_by_order(req)``: a request that failed its parity check has no trusted txnid and
   is paired with the port's oldest line whatever its id.
-- ``head_bound(req)``: an RSPH_ERR for a request with data whose line never completed is
-  the pairing bound's retirement of the queue head (its txnid, without its line).
-- ``orphan_bound(port, txnid, lines)``: an RSPH_ERR whose txnid names no outstanding request
-  but a completed line waiting with no request is the bound's retirement of that line (ERR
-  with its id; a line whose beat 0 had bad control parity is never answered). Returns the
-  line retired, or None.
+- ``head_bound(req, cycle)``: an RSPH_ERR at ``cycle`` for a request with data whose line
+  never completed is the pairing bound's retirement of the queue head (its txnid, without
+  its line), when it comes at least ``bound_min`` cycles after the request.
+- ``orphan_bound(port, txnid, lines, cycle)``: an RSPH_ERR whose txnid names no outstanding
+  request but a completed line waiting with no request is the bound's retirement of that
+  line (ERR with its id; a line whose beat 0 had bad control parity is never answered), when
+  it comes at least ``bound_min`` cycles after the line. Returns the line retired, or None.
+- ``bound_min``: the shortest pairing bound, 2P cycles for P = HN_TMO_ING.PERIOD; a test
+  that relies on the bound sets it (None, the default, accepts no retirement by the bound,
+  so that an early or unexpected RSPH_ERR is reported as before).
 - ``credits_cleared(port)``: the test has read the port's HN_CRD_STATUS bit at 0 (reclaimed
   by the window, or cleared): the port holds no credit.
 
@@ -72,6 +76,7 @@ class IngressRules:
     def __init__(self, n_ccp, trk_depth, stats):
         self.trk_depth = trk_depth
         self.stats = stats
+        self.bound_min = None
         self.credits = [{D.CRD_GET: 0, D.CRD_PUT: 0} for _ in range(n_ccp)]
 
     def _count(self, link, why):
@@ -114,12 +119,18 @@ class IngressRules:
     def pair_by_order(self, req):
         return req.drop_why == "parity"
 
-    def head_bound(self, req):
-        self._count("req", "head_bound")
+    def _after_bound(self, since, cycle):
+        return self.bound_min is not None and cycle - since >= self.bound_min
 
-    def orphan_bound(self, port, txnid, lines):
+    def head_bound(self, req, cycle):
+        if not self._after_bound(req.cycle, cycle):
+            return False
+        self._count("req", "head_bound")
+        return True
+
+    def orphan_bound(self, port, txnid, lines, cycle):
         for dat in lines:
-            if dat.txnid == txnid and not dat.bad_par:
+            if dat.txnid == txnid and not dat.bad_par and self._after_bound(dat.cycle, cycle):
                 lines.remove(dat)
                 self._count("cdat", "orphan_bound")
                 return dat

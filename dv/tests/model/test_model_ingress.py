@@ -8,8 +8,9 @@ crsp with bad parity, opcode 3 to 7 or hid >= TRK_DEPTH is dropped; a cdat line 
 parity is kept and poisoned; cdat opcode 3 and a WR_DATA id with bit 6 set are dropped.
 Recovery (doc/units/ingress.rst, "Recovery"): a misaligned ATOMIC is dropped like an illegal
 aop; a request that failed parity pairs with the oldest line by order; a request with data
-whose line never came is answered ERR by the pairing bound; a line with no request is
-answered ERR with its id; a corrupted line whose beats carry different ids never completes.
+whose line never came is answered ERR by the pairing bound and a line with no request ERR
+with its id, no sooner than the bound the test gives; a corrupted line whose beats carry
+different ids never completes.
 Each expectation is tried both ways: the home doing what the page says passes, the home
 doing otherwise is reported.
 """
@@ -287,11 +288,20 @@ def test_corrupt_txnid_pairs_by_order():
     assert t.finish() == []
 
 
+BOUND = 128
+
+
+def wait(t, cycles):
+    t.cyc += cycles
+
+
 def test_head_bound_err_without_its_line():
     t = Trace()
+    t.m.ingress.bound_min = BOUND
     take_m(t, 0, 1, 2, A)
     t.req(0, 3, D.REQ_PUTM, A)
     wr_data(t, 0, 2, D1, bad_par=True, beat1_id=3)   # beat 0's id corrupt: never completes
+    wait(t, BOUND)
     t.err(0, 3)
     t.req(0, 4, D.REQ_PUTM, A)                   # the client still holds M
     t.wr_data(0, 4, D1)
@@ -300,6 +310,27 @@ def test_head_bound_err_without_its_line():
     assert t.finish() == []
     assert t.m.stats["ingress.cdat.split"] == 1
     assert t.m.stats["row.INGRESS/BOUND"] == 1
+
+
+def test_head_bound_err_too_early_is_an_error():
+    t = Trace()
+    t.m.ingress.bound_min = BOUND
+    take_m(t, 0, 1, 2, A)
+    t.req(0, 3, D.REQ_PUTM, A)
+    wait(t, BOUND // 2)
+    t.err(0, 3)
+    t.finish()
+    assert t.errors_with("txnid 3", "RSPH_ERR for a request its row")
+
+
+def test_head_bound_err_without_a_bound_set_is_an_error():
+    t = Trace()
+    take_m(t, 0, 1, 2, A)
+    t.req(0, 3, D.REQ_PUTM, A)
+    wait(t, 10 * BOUND)
+    t.err(0, 3)
+    t.finish()
+    assert t.errors_with("txnid 3", "RSPH_ERR for a request its row")
 
 
 def test_split_line_written_is_an_error():
@@ -315,7 +346,9 @@ def test_split_line_written_is_an_error():
 
 def test_orphan_line_answered_err_with_its_id():
     t = Trace()
+    t.m.ingress.bound_min = BOUND
     wr_data(t, 0, 60, D1)
+    wait(t, BOUND)
     t.err(0, 60)
     assert t.finish() == []
     assert t.m.stats["ingress.cdat.orphan_bound"] == 1
@@ -328,9 +361,20 @@ def test_orphan_line_unanswered_is_an_error():
     assert t.errors_with("WR_DATA with no request")
 
 
+def test_orphan_line_err_too_early_is_an_error():
+    t = Trace()
+    t.m.ingress.bound_min = BOUND
+    wr_data(t, 0, 60, D1)
+    t.err(0, 60)
+    t.finish()
+    assert t.errors_with("ERR answers no outstanding request")
+
+
 def test_err_for_a_corrupt_orphan_line_is_an_error():
     t = Trace()
+    t.m.ingress.bound_min = BOUND
     wr_data(t, 0, 60, D1, bad_par=True)          # its beat 0 failed control parity
+    wait(t, BOUND)
     t.err(0, 60)
     t.finish()
     assert t.errors_with("ERR answers no outstanding request")

@@ -108,6 +108,7 @@ class EhnIngressRecoveryTest(EhnBaseTest):
         self.check(rdl_tmo in (None, CCP_TMO), f"the register description's CCP_TMO is "
                                                f"{rdl_tmo}, the agreed source number {CCP_TMO}")
         self.period = TMO_ING_RESET
+        self.bound_to_model()
         if "HN_TMO_ING" not in MAP.regs:
             self.logger.info(f"HN_TMO_ING is not in the register description: bounds of its "
                              f"reset value, P = {TMO_ING_RESET}")
@@ -116,8 +117,13 @@ class EhnIngressRecoveryTest(EhnBaseTest):
         await self.regs.write("HN_TMO_ING", fld.put(0, self.PERIOD))
         got = fld.get(await self.regs.read("HN_TMO_ING"))
         self.period = self.PERIOD
+        self.bound_to_model()
         return self.check(got == self.PERIOD, f"HN_TMO_ING.PERIOD reads {got}, written "
                                               f"{self.PERIOD}")
+
+    def bound_to_model(self):
+        """The reference model accepts retirements by the pairing bound from 2P on."""
+        self.env.scoreboard.model.ingress.bound_min = 2 * self.period
 
     def reserve_raw_ids(self, cache):
         """Keep the raw txnids out of a client cache (again after its client_reset)."""
