@@ -312,25 +312,16 @@ def test_head_bound_err_without_its_line():
     assert t.m.stats["row.INGRESS/BOUND"] == 1
 
 
-def test_head_bound_err_too_early_is_an_error():
-    t = Trace()
-    t.m.ingress.bound_min = BOUND
-    take_m(t, 0, 1, 2, A)
-    t.req(0, 3, D.REQ_PUTM, A)
-    wait(t, BOUND // 2)
-    t.err(0, 3)
-    t.finish()
-    assert t.errors_with("txnid 3", "RSPH_ERR for a request its row")
-
-
-def test_head_bound_err_without_a_bound_set_is_an_error():
-    t = Trace()
-    take_m(t, 0, 1, 2, A)
-    t.req(0, 3, D.REQ_PUTM, A)
-    wait(t, 10 * BOUND)
-    t.err(0, 3)
-    t.finish()
-    assert t.errors_with("txnid 3", "RSPH_ERR for a request its row")
+def test_head_bound_err_too_early_or_without_a_bound_is_an_error():
+    for bound, gap in ((BOUND, BOUND // 2), (None, 10 * BOUND)):
+        t = Trace()
+        t.m.ingress.bound_min = bound
+        take_m(t, 0, 1, 2, A)
+        t.req(0, 3, D.REQ_PUTM, A)
+        wait(t, gap)
+        t.err(0, 3)
+        t.finish()
+        assert t.errors_with("txnid 3", "RSPH_ERR for a request its row"), (bound, gap)
 
 
 def test_split_line_written_is_an_error():
