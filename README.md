@@ -268,8 +268,10 @@ Features not yet built:
   not in the register block and CCP_TMO is not a source of the safety manager yet; ehn_top
   drives the ingress's time base with HN_TMO_ING's reset value (1024 cycles) and no soft
   reset, leaves ing_flt_tmo, ing_crd_busy and ing_idle unconnected, and HN_STATUS.IDLE
-  still reflects the tracker only. No test reaches the pairing bounds, the credit window or
-  the soft reset yet (their tests are written from doc/units/ingress.rst, Recovery).
+  still reflects the tracker only. ingress_link_errors and ingress_client_reset reach the
+  pairing bounds and the credit window at that period, reading the three outputs through the
+  hierarchy (their register checks fail, listed under Known issues); no test issues the soft
+  reset or checks the port clear by isolation.
 - I/O bridge: I/O requests are not counted by the ingress's admission (a version with an I/O
   reserve lowered edge-pair's stalled_client ratio to 0.708 and was not merged), so many of
   them can fill the request entries and hold off coherent admissions until they free (nothing
