@@ -306,8 +306,10 @@ Features not yet built:
   not in the register block and CCP_TMO is not a source of the safety manager yet; ehn_top
   drives the ingress's time base with HN_TMO_ING's reset value (1024 cycles) and no soft
   reset, leaves ing_flt_tmo, ing_crd_busy and ing_idle unconnected, and HN_STATUS.IDLE
-  still reflects the tracker only. No test reaches the pairing bounds, the credit window or
-  the soft reset yet (their tests are written from doc/units/ingress.rst, Recovery).
+  still reflects the tracker only. ingress_link_errors and ingress_client_reset reach the
+  pairing bounds and the credit window at that period, reading the three outputs through the
+  hierarchy (their register checks fail, listed under Known issues); no test issues the soft
+  reset or checks the port clear by isolation.
 - I/O bridge: I/O requests are not counted by the ingress's admission (a version with an I/O
   reserve lowered edge-pair's stalled_client ratio to 0.708 and was not merged), so many of
   them can fill the request entries and hold off coherent admissions until they free (nothing
@@ -376,6 +378,14 @@ Weaknesses:
   or a line without a request, until the pairing bound (2 to 3 periods of HN_TMO_ING).
 - A line retired by its bound after its request was retired by the head bound gives that
   txnid a second RSPH_ERR (both after a CCP_TMO of the port).
+- A client that resets without the home keeps its unused credits counted as taken entries
+  until the window reclaims them (2P to 3P cycles, up to CRD_OUT_MAX per window): measured
+  in edge-pair, the other port's rate over that time is 0.74 of its baseline
+  (ingress_client_reset). The soft reset (HN_PORTRST) and the port clear by isolation are not
+  exercised by a test, and the pairing bounds and credit window were run only at the
+  period's reset value (HN_TMO_ING is not in the register description). Not injected: a
+  flipped cdat beat, byte-enable or opcode field (the page does not say how a beat with bad
+  control parity whose beat or opcode field is the corrupt one is filed).
 - A tracker entry freed while requests wait for credits stays idle about eight cycles before
   the credited resend arrives.
 - Every read goes to memory, also for a line wholly in the write-back buffer (the buffered
