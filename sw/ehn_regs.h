@@ -113,6 +113,12 @@ extern "C" {
 #define EHN_REGMAP__HN_TMO_MEM__CYCLES_bw 32
 #define EHN_REGMAP__HN_TMO_MEM__CYCLES_reset 0x1000
 
+// reg - ehn_regmap::HN_TMO_ING
+#define EHN_REGMAP__HN_TMO_ING__PERIOD_bm 0xffff
+#define EHN_REGMAP__HN_TMO_ING__PERIOD_bp 0
+#define EHN_REGMAP__HN_TMO_ING__PERIOD_bw 16
+#define EHN_REGMAP__HN_TMO_ING__PERIOD_reset 0x400
+
 // reg - ehn_regmap::HN_FLT_EN
 #define EHN_REGMAP__HN_FLT_EN__SRC_bm 0xffff
 #define EHN_REGMAP__HN_FLT_EN__SRC_bp 0
@@ -197,6 +203,19 @@ extern "C" {
 #define EHN_REGMAP__HN_ERRINJ__PORT_bw 4
 #define EHN_REGMAP__HN_ERRINJ__PORT_reset 0x0
 
+// reg - ehn_regmap::HN_SF_CLR
+#define EHN_REGMAP__HN_SF_CLR__SET_bm 0xffff
+#define EHN_REGMAP__HN_SF_CLR__SET_bp 0
+#define EHN_REGMAP__HN_SF_CLR__SET_bw 16
+#define EHN_REGMAP__HN_SF_CLR__SET_reset 0x0
+#define EHN_REGMAP__HN_SF_CLR__WAY_bm 0x1f0000
+#define EHN_REGMAP__HN_SF_CLR__WAY_bp 16
+#define EHN_REGMAP__HN_SF_CLR__WAY_bw 5
+#define EHN_REGMAP__HN_SF_CLR__WAY_reset 0x0
+#define EHN_REGMAP__HN_SF_CLR__BUSY_bm 0x80000000
+#define EHN_REGMAP__HN_SF_CLR__BUSY_bp 31
+#define EHN_REGMAP__HN_SF_CLR__BUSY_bw 1
+
 // reg - ehn_regmap::HN_ISO
 #define EHN_REGMAP__HN_ISO__PORTS_bm 0xffff
 #define EHN_REGMAP__HN_ISO__PORTS_bp 0
@@ -216,6 +235,12 @@ extern "C" {
 #define EHN_REGMAP__HN_ISO_SWEEP__SETS_LEFT_bm 0x1fff0000
 #define EHN_REGMAP__HN_ISO_SWEEP__SETS_LEFT_bp 16
 #define EHN_REGMAP__HN_ISO_SWEEP__SETS_LEFT_bw 13
+
+// reg - ehn_regmap::HN_PORTRST
+#define EHN_REGMAP__HN_PORTRST__PORTS_bm 0xffff
+#define EHN_REGMAP__HN_PORTRST__PORTS_bp 0
+#define EHN_REGMAP__HN_PORTRST__PORTS_bw 16
+#define EHN_REGMAP__HN_PORTRST__PORTS_reset 0x0
 
 // reg - ehn_regmap::HN_FLT_CNT
 #define EHN_REGMAP__HN_FLT_CNT__SRC0_bm 0xff
@@ -258,7 +283,7 @@ typedef struct __attribute__ ((__packed__)) {
     uint32_t HN_TMO_SNP;
     uint32_t HN_TMO_REQ;
     uint32_t HN_TMO_MEM;
-    uint8_t RESERVED_2c_2f[0x4];
+    uint32_t HN_TMO_ING;
     uint32_t HN_FLT_EN;
     uint32_t HN_FLT_STATUS;
     uint32_t HN_FLT_FATAL;
@@ -268,11 +293,13 @@ typedef struct __attribute__ ((__packed__)) {
     uint32_t HN_FLT_LOG2;
     uint32_t HN_FLT_OVF;
     uint32_t HN_ERRINJ;
-    uint8_t RESERVED_54_5f[0xc];
+    uint8_t RESERVED_54_57[0x4];
+    uint32_t HN_SF_CLR;
+    uint8_t RESERVED_5c_5f[0x4];
     uint32_t HN_ISO;
     uint32_t HN_ISO_CLR;
     uint32_t HN_ISO_SWEEP;
-    uint8_t RESERVED_6c_6f[0x4];
+    uint32_t HN_PORTRST;
     uint32_t HN_FLT_CNT[4];
     uint8_t RESERVED_80_ff[0x80];
     uint32_t HN_PORTCFG[16];

@@ -23,6 +23,7 @@ localparam [REG_ADDR_W-1:0] HN_CRD_STATUS = 12'h01C;
 localparam [REG_ADDR_W-1:0] HN_TMO_SNP    = 12'h020;
 localparam [REG_ADDR_W-1:0] HN_TMO_REQ    = 12'h024;
 localparam [REG_ADDR_W-1:0] HN_TMO_MEM    = 12'h028;
+localparam [REG_ADDR_W-1:0] HN_TMO_ING    = 12'h02C;  // ingress time base
 // Faults
 localparam [REG_ADDR_W-1:0] HN_FLT_EN     = 12'h030;
 localparam [REG_ADDR_W-1:0] HN_FLT_STATUS = 12'h034;
@@ -32,9 +33,11 @@ localparam [REG_ADDR_W-1:0] HN_FLT_LOG1   = 12'h044;
 localparam [REG_ADDR_W-1:0] HN_FLT_LOG2   = 12'h048;
 localparam [REG_ADDR_W-1:0] HN_FLT_OVF    = 12'h04C;
 localparam [REG_ADDR_W-1:0] HN_ERRINJ     = 12'h050;
+localparam [REG_ADDR_W-1:0] HN_SF_CLR     = 12'h058;  // software clear of a way
 localparam [REG_ADDR_W-1:0] HN_ISO        = 12'h060;  // write 1 to set
 localparam [REG_ADDR_W-1:0] HN_ISO_CLR    = 12'h064;  // write 1 to release
 localparam [REG_ADDR_W-1:0] HN_ISO_SWEEP  = 12'h068;
+localparam [REG_ADDR_W-1:0] HN_PORTRST    = 12'h06C;  // write 1: port n's ingress cleared
 // Per fault-source group n (sources 4n to 4n + 3): HN_FLT_CNT0 + 4*n, n < 4
 localparam [REG_ADDR_W-1:0] HN_FLT_CNT0   = 12'h070;
 // Per coherent port n: HN_PORTCFG0 + 4*n, n < N_CCP
@@ -100,11 +103,20 @@ localparam HN_ISO_PORTS_W    = 16;
 localparam HN_ISO_SWEEP_BUSY_B    = 0;
 localparam HN_ISO_SWEEP_LEFT_LSB  = 16;  // [28:16] sets left to sweep
 localparam SWEEP_LEFT_W           = 13;
+// HN_TMO_ING fields
+localparam TMO_ING_W              = 16;   // [15:0] PERIOD
+// HN_SF_CLR fields
+localparam HN_SF_CLR_SET_LSB      = 0;    // [15:0] SET
+localparam SF_CLR_SET_W           = 16;
+localparam HN_SF_CLR_WAY_LSB      = 16;   // [20:16] WAY
+localparam SF_CLR_WAY_W           = 5;
+localparam HN_SF_CLR_BUSY_B       = 31;
 
 // Reset values
 localparam [REG_DATA_W-1:0] HN_TMO_SNP_RST = 32'd4096;
 localparam [REG_DATA_W-1:0] HN_TMO_REQ_RST = 32'd65536;
 localparam [REG_DATA_W-1:0] HN_TMO_MEM_RST = 32'd4096;
+localparam [TMO_ING_W-1:0] HN_TMO_ING_RST = 16'd1024;
 localparam [PORT_WEIGHT_W-1:0] PORT_WEIGHT_RST = 4'd1;
 // HN_FLT_FATAL: SF_UNCORR, DIR_STATE and DIR_TAG
 localparam [REG_VEC_W-1:0] HN_FLT_FATAL_RST = 16'h0A08;

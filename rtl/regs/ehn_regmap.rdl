@@ -137,6 +137,15 @@ addrmap ehn_regmap {
   } HN_TMO_MEM @ 0x028;
 
   reg {
+    name = "Ingress time base";
+    desc = "Period of the ingress's time base (doc/units/ingress.rst, Recovery): a request
+            waiting for its write data, a write-data line waiting for its request and a credit
+            not used are retired or reclaimed after 2 to 3 periods.";
+    field { sw = rw; hw = r; desc = "core cycles per tick; 0 stops the ingress's bounds"; }
+      PERIOD[15:0] = 16'd1024;
+  } HN_TMO_ING @ 0x02C;
+
+  reg {
     name = "Fault enables";
     field { sw = rw; hw = r; desc = "bit n enables fault source n (ehn_flt_src_e)"; }
       SRC[15:0] = 16'h0000;
@@ -201,6 +210,17 @@ addrmap ehn_regmap {
   } HN_ERRINJ @ 0x050;
 
   reg {
+    name = "Snoop-filter way clear";
+    desc = "Software clear of one way of the snoop filter (doc/units/snoop_filter.rst, Set
+            fence and software clear): a write starts it, way WAY of set SET is written empty
+            at the filter's next scrub slot. A write with SET >= SF_SETS or WAY >= SF_WAYS
+            completes with PSLVERR and changes nothing; a write while BUSY is 1 is ignored.";
+    field { sw = w; hw = r; desc = "the set of the way to clear"; } SET[15:0] = 16'd0;
+    field { sw = w; hw = r; desc = "the way to clear"; } WAY[20:16] = 5'd0;
+    field { sw = r; hw = w; desc = "a clear is pending or in flight"; } BUSY[31:31];
+  } HN_SF_CLR @ 0x058;
+
+  reg {
     name = "Port isolation";
     desc = "Bit n set: coherent port n is isolated (its requests answered with an error, its
             snoops completed by the home). Set by software, or by a fatal fault of the port
@@ -226,6 +246,16 @@ addrmap ehn_regmap {
     field { sw = r; hw = w; desc = "snoop-filter sets the sweep has still to visit"; }
       SETS_LEFT[28:16];
   } HN_ISO_SWEEP @ 0x068;
+
+  reg {
+    name = "Port soft reset";
+    desc = "Write 1 to clear coherent port n's ingress state (doc/units/ingress.rst, Recovery,
+            port clear): its queued requests are answered with an error, its write-data lines
+            dropped, its credits and retried requests given back; its REQ link is not ready
+            until that is done. Bits n >= N_CCP are ignored.";
+    field { sw = w; hw = r; desc = "write 1: soft reset of port n (a one-cycle pulse); reads 0"; }
+      PORTS[15:0] = 16'h0000;
+  } HN_PORTRST @ 0x06C;
 
   reg {
     name = "Fault counts";

@@ -34,6 +34,7 @@ module ehn_regs (
   cfg_tmo_snp_o,
   cfg_tmo_req_o,
   cfg_tmo_mem_o,
+  cfg_tmo_ing_o,
   cfg_flt_en_o,
   cfg_flt_fatal_o,
   cfg_iso_auto_o,
@@ -50,6 +51,11 @@ module ehn_regs (
   rg_errinj_port_o,
   rg_iso_set_o,
   rg_iso_clr_o,
+  rg_port_srst_o,
+  rg_sf_clr_o,
+  rg_sf_clr_set_o,
+  rg_sf_clr_way_o,
+  st_sf_clr_busy_i,
   sm_status_i,
   sm_log0_i,
   sm_log1_i,
@@ -107,6 +113,7 @@ module ehn_regs (
   output wire [REG_DATA_W-1:0] cfg_tmo_snp_o;
   output wire [REG_DATA_W-1:0] cfg_tmo_req_o;
   output wire [REG_DATA_W-1:0] cfg_tmo_mem_o;
+  output wire [TMO_ING_W-1:0] cfg_tmo_ing_o;
   output wire [FLT_N-1:0] cfg_flt_en_o;
   output wire [FLT_N-1:0] cfg_flt_fatal_o;
   output wire cfg_iso_auto_o;
@@ -126,6 +133,11 @@ module ehn_regs (
   output wire [ERRINJ_PORT_W-1:0] rg_errinj_port_o;
   output wire [N_CCP-1:0] rg_iso_set_o;
   output wire [N_CCP-1:0] rg_iso_clr_o;
+  output wire [N_CCP-1:0] rg_port_srst_o;  // HN_PORTRST (pulse)
+  output wire rg_sf_clr_o;  // HN_SF_CLR written (pulse), with its SET and WAY
+  output wire [SF_CLR_SET_W-1:0] rg_sf_clr_set_o;
+  output wire [SF_CLR_WAY_W-1:0] rg_sf_clr_way_o;
+  input wire st_sf_clr_busy_i;  // HN_SF_CLR.BUSY
   // Views of the safety manager's registers (core domain)
   input wire [FLT_N-1:0] sm_status_i;
   input wire [REG_DATA_W-1:0] sm_log0_i;
@@ -248,6 +260,7 @@ module ehn_regs (
     .cfg_tmo_snp_o    (cfg_tmo_snp_o),
     .cfg_tmo_req_o    (cfg_tmo_req_o),
     .cfg_tmo_mem_o    (cfg_tmo_mem_o),
+    .cfg_tmo_ing_o    (cfg_tmo_ing_o),
     .cfg_flt_en_o     (cfg_flt_en_o),
     .cfg_flt_fatal_o  (cfg_flt_fatal_o),
     .cfg_iso_auto_o   (cfg_iso_auto_o),
@@ -264,6 +277,11 @@ module ehn_regs (
     .rg_errinj_port_o (rg_errinj_port_o),
     .rg_iso_set_o     (rg_iso_set_o),
     .rg_iso_clr_o     (rg_iso_clr_o),
+    .rg_port_srst_o   (rg_port_srst_o),
+    .rg_sf_clr_o      (rg_sf_clr_o),
+    .rg_sf_clr_set_o  (rg_sf_clr_set_o),
+    .rg_sf_clr_way_o  (rg_sf_clr_way_o),
+    .st_sf_clr_busy_i (st_sf_clr_busy_i),
     .sm_status_i      (sm_status_i),
     .sm_log0_i        (sm_log0_i),
     .sm_log1_i        (sm_log1_i),

@@ -4,8 +4,8 @@
 // that cycle). Error (nothing changes): an address not in the map, HN_PORTCFGn with n >= N_CCP,
 // a write to a read-only register, a write of PROTO 3, a write that would change HN_MODE.PROTO
 // or an HN_PORTCFGn.CLASS while HN_CTRL.EN is 1 or HN_STATUS.IDLE is 0, a write of an
-// HN_ERRINJ.SEL not in the map or of CCP_PAR with PORT >= N_CCP, and a write of HN_ISO_CLR
-// while the isolation sweep runs. HN_FLT_STATUS, HN_FLT_LOG0-2, HN_FLT_OVF, HN_FLT_CNTn,
+// HN_ERRINJ.SEL not in the map or of CCP_PAR with PORT >= N_CCP, a write of HN_ISO_CLR
+// while the isolation sweep runs, and of HN_SF_CLR naming a set or way the filter lacks. HN_FLT_STATUS, HN_FLT_LOG0-2, HN_FLT_OVF, HN_FLT_CNTn,
 // HN_ERRINJ and HN_ISO are kept by the safety manager: reads take its views (sm_*_i), writes go
 // to it as decode-cycle pulses with byte-masked values (rg_*_o). cfg_* are the configuration
 // registers themselves. Everything here resets with rst_n only.
@@ -27,6 +27,7 @@ module ehn_regs_core (
   cfg_tmo_snp_o,
   cfg_tmo_req_o,
   cfg_tmo_mem_o,
+  cfg_tmo_ing_o,
   cfg_flt_en_o,
   cfg_flt_fatal_o,
   cfg_iso_auto_o,
@@ -43,6 +44,11 @@ module ehn_regs_core (
   rg_errinj_port_o,
   rg_iso_set_o,
   rg_iso_clr_o,
+  rg_port_srst_o,
+  rg_sf_clr_o,
+  rg_sf_clr_set_o,
+  rg_sf_clr_way_o,
+  st_sf_clr_busy_i,
   sm_status_i,
   sm_log0_i,
   sm_log1_i,
@@ -119,6 +125,7 @@ module ehn_regs_core (
   output wire [REG_DATA_W-1:0] cfg_tmo_snp_o;
   output wire [REG_DATA_W-1:0] cfg_tmo_req_o;
   output wire [REG_DATA_W-1:0] cfg_tmo_mem_o;
+  output wire [TMO_ING_W-1:0] cfg_tmo_ing_o;  // HN_TMO_ING.PERIOD
   output wire [FLT_N-1:0] cfg_flt_en_o;
   output wire [FLT_N-1:0] cfg_flt_fatal_o;
   output wire cfg_iso_auto_o;
@@ -137,6 +144,12 @@ module ehn_regs_core (
   output wire [ERRINJ_PORT_W-1:0] rg_errinj_port_o;
   output wire [N_CCP-1:0] rg_iso_set_o;  // HN_ISO bits written with 1
   output wire [N_CCP-1:0] rg_iso_clr_o;  // HN_ISO_CLR bits written with 1
+  output wire [N_CCP-1:0] rg_port_srst_o;  // HN_PORTRST bits written with 1 (pulse)
+  // HN_SF_CLR written (pulse) with its SET and WAY; BUSY from the snoop filter
+  output wire rg_sf_clr_o;
+  output wire [SF_CLR_SET_W-1:0] rg_sf_clr_set_o;
+  output wire [SF_CLR_WAY_W-1:0] rg_sf_clr_way_o;
+  input wire st_sf_clr_busy_i;
   // Views of the safety manager's registers
   input wire [FLT_N-1:0] sm_status_i;
   input wire [REG_DATA_W-1:0] sm_log0_i;
@@ -225,6 +238,9 @@ module ehn_regs_core (
   wire                  a_iso;
   wire                  a_crd;
   wire                  a_iso_clr;
+  wire                  a_tmo_ing;
+  wire                  a_portrst;
+  wire                  a_sf_clr;
   wire                  a_iso_sweep;
   wire                  a_cnt;
   wire [ CNT_IDX_W-1:0] rq_cnt_idx;  // HN_FLT_CNTn index
@@ -261,13 +277,16 @@ module ehn_regs_core (
   assign a_iso = (rq_addr == HN_ISO);
   assign a_crd = (rq_addr == HN_CRD_STATUS);
   assign a_iso_clr = (rq_addr == HN_ISO_CLR);
+  assign a_tmo_ing = (rq_addr == HN_TMO_ING);
+  assign a_portrst = (rq_addr == HN_PORTRST);
+  assign a_sf_clr = (rq_addr == HN_SF_CLR);
   assign a_iso_sweep = (rq_addr == HN_ISO_SWEEP);
   assign a_cnt = (rq_addr[REG_ADDR_W-1:4] == FLT_CNT_WIN) && (rq_addr[1:0] == 2'b00);
   assign rq_cnt_idx = rq_addr[CNT_IDX_W+1:2];
   assign a_known = a_id | a_info0 | a_info1 | a_ctrl | a_mode | a_status | a_tmo_snp |
                    a_tmo_req | a_tmo_mem | a_flt_en | a_flt_status | a_flt_fatal | a_log0 |
                    a_log1 | a_log2 | a_ovf | a_errinj | a_iso | a_portcfg | a_crd | a_iso_clr |
-                   a_iso_sweep | a_cnt;
+                   a_iso_sweep | a_cnt | a_tmo_ing | a_portrst | a_sf_clr;
   assign a_ro = a_id | a_info0 | a_info1 | a_status | a_log0 | a_log1 | a_log2 | a_crd |
                 a_iso_sweep | a_cnt;
   assign rq_err = !a_known || (rq_write && a_ro) || rq_refused;
@@ -288,6 +307,8 @@ module ehn_regs_core (
   reg [REG_DATA_W-1:0] tmo_req_d;
   reg [REG_DATA_W-1:0] tmo_mem_q;
   reg [REG_DATA_W-1:0] tmo_mem_d;
+  reg [ TMO_ING_W-1:0] tmo_ing_q;
+  reg [ TMO_ING_W-1:0] tmo_ing_d;
   reg [     FLT_N-1:0] flt_en_q;
   reg [     FLT_N-1:0] flt_en_d;
   reg [     FLT_N-1:0] flt_fatal_q;
@@ -390,8 +411,24 @@ module ehn_regs_core (
   wire iso_clr_refused;
 
   assign iso_clr_refused = a_iso_clr && st_sweep_busy_i;
-  assign rq_refused = rq_write &&
-                      (mode_refused || class_refused || errinj_refused || iso_clr_refused);
+  // HN_SF_CLR: a set or way the filter does not have is refused (the filter would clear
+  // another way: it takes only the low SET_W and WAY_W bits).
+  localparam integer SF_SETS_I = SF_SETS;
+  localparam integer SF_WAYS_I = SF_WAYS;
+  localparam [SF_CLR_SET_W:0] SF_SETS_C = SF_SETS_I[SF_CLR_SET_W:0];
+  localparam [SF_CLR_WAY_W:0] SF_WAYS_C = SF_WAYS_I[SF_CLR_WAY_W:0];
+  wire [SF_CLR_SET_W-1:0] sf_clr_wr_set;
+  wire [SF_CLR_WAY_W-1:0] sf_clr_wr_way;
+  wire                    sf_clr_refused;
+
+  assign sf_clr_wr_set = rq_wdata[HN_SF_CLR_SET_LSB+:SF_CLR_SET_W] &
+                         rq_bmask[HN_SF_CLR_SET_LSB+:SF_CLR_SET_W];
+  assign sf_clr_wr_way = rq_wdata[HN_SF_CLR_WAY_LSB+:SF_CLR_WAY_W] &
+                         rq_bmask[HN_SF_CLR_WAY_LSB+:SF_CLR_WAY_W];
+  assign sf_clr_refused = a_sf_clr && (({1'b0, sf_clr_wr_set} >= SF_SETS_C) ||
+                                       ({1'b0, sf_clr_wr_way} >= SF_WAYS_C));
+  assign rq_refused = rq_write && (mode_refused || class_refused || errinj_refused ||
+                                   iso_clr_refused || sf_clr_refused);
 
   // Byte-masked writes go field by field: bits outside a field are never stored.
 
@@ -432,6 +469,14 @@ module ehn_regs_core (
   end
 
   always @* begin
+    tmo_ing_d = tmo_ing_q;
+    if (rq_we && a_tmo_ing) begin
+      tmo_ing_d = (tmo_ing_q & ~rq_bmask[TMO_ING_W-1:0]) |
+                  (rq_wdata[TMO_ING_W-1:0] & rq_bmask[TMO_ING_W-1:0]);
+    end
+  end
+
+  always @* begin
     flt_en_d    = flt_en_q;
     flt_fatal_d = flt_fatal_q;
     if (rq_we && a_flt_en) begin
@@ -462,6 +507,11 @@ module ehn_regs_core (
                                          : {N_CCP{1'b0}};
   assign rg_iso_clr_o = (rq_we && a_iso_clr) ? (rq_wdata[N_CCP-1:0] & rq_bmask[N_CCP-1:0])
                                              : {N_CCP{1'b0}};
+  assign rg_port_srst_o = (rq_we && a_portrst) ? (rq_wdata[N_CCP-1:0] & rq_bmask[N_CCP-1:0])
+                                               : {N_CCP{1'b0}};
+  assign rg_sf_clr_o = rq_we && a_sf_clr;
+  assign rg_sf_clr_set_o = sf_clr_wr_set;
+  assign rg_sf_clr_way_o = sf_clr_wr_way;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -471,6 +521,7 @@ module ehn_regs_core (
       tmo_snp_q       <= HN_TMO_SNP_RST;
       tmo_req_q       <= HN_TMO_REQ_RST;
       tmo_mem_q       <= HN_TMO_MEM_RST;
+      tmo_ing_q       <= HN_TMO_ING_RST;
       flt_en_q        <= {FLT_N{1'b0}};
       flt_fatal_q     <= FLT_FATAL_RST;
     end else begin
@@ -480,6 +531,7 @@ module ehn_regs_core (
       tmo_snp_q       <= tmo_snp_d;
       tmo_req_q       <= tmo_req_d;
       tmo_mem_q       <= tmo_mem_d;
+      tmo_ing_q       <= tmo_ing_d;
       flt_en_q        <= flt_en_d;
       flt_fatal_q     <= flt_fatal_d;
     end
@@ -579,6 +631,12 @@ module ehn_regs_core (
     if (a_tmo_mem) begin
       rd_data = rd_data | tmo_mem_q;
     end
+    if (a_tmo_ing) begin
+      rd_data[TMO_ING_W-1:0] = rd_data[TMO_ING_W-1:0] | tmo_ing_q;
+    end
+    if (a_sf_clr) begin
+      rd_data[HN_SF_CLR_BUSY_B] = st_sf_clr_busy_i;
+    end
     if (a_flt_en) begin
       rd_data = rd_data | view_flt_en;
     end
@@ -634,6 +692,7 @@ module ehn_regs_core (
   assign cfg_tmo_snp_o   = tmo_snp_q;
   assign cfg_tmo_req_o   = tmo_req_q;
   assign cfg_tmo_mem_o   = tmo_mem_q;
+  assign cfg_tmo_ing_o   = tmo_ing_q;
   assign cfg_flt_en_o    = flt_en_q;
   assign cfg_flt_fatal_o = flt_fatal_q;
   assign cfg_iso_auto_o  = ctrl_iso_auto_q;

@@ -32,6 +32,7 @@ VH_RE = re.compile(r"localparam\s+\[[^\]]*\]\s+(\w+)\s*=\s*\d+'[hd]([0-9A-Fa-f_]
 # Reset values that the hand-written include states, by RDL register and field
 VH_RESETS = {"HN_ID_VALUE": ("HN_ID", "VALUE"), "HN_TMO_SNP_RST": ("HN_TMO_SNP", "CYCLES"),
              "HN_TMO_REQ_RST": ("HN_TMO_REQ", "CYCLES"), "HN_TMO_MEM_RST": ("HN_TMO_MEM", "CYCLES"),
+             "HN_TMO_ING_RST": ("HN_TMO_ING", "PERIOD"),
              "PORT_WEIGHT_RST": ("HN_PORTCFG", "WEIGHT"),
              "HN_FLT_FATAL_RST": ("HN_FLT_FATAL", "SRC")}
 SELF = "rtl/regs/gen_regmap.py"

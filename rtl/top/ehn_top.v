@@ -722,10 +722,23 @@ module ehn_top (
   wire                           rg_st_sweep_busy;
   wire [       SWEEP_LEFT_W-1:0] rg_st_sweep_left;
   wire [              N_CCP-1:0] rg_st_crd_busy;
+  // Ingress time base and per-port soft reset (HN_TMO_ING, HN_PORTRST)
+  wire [          TMO_ING_W-1:0] cfg_tmo_ing;
+  wire [              N_CCP-1:0] rg_port_srst;
+  // Snoop-filter way clear (HN_SF_CLR) and its busy flag: the snoop filter's clear input is
+  // not connected yet (the request is dropped, BUSY reads 0).
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                           rg_sf_clr;
+  wire [       SF_CLR_SET_W-1:0] rg_sf_clr_set;
+  wire [       SF_CLR_WAY_W-1:0] rg_sf_clr_way;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire                           sf_clr_busy;
+
+  assign sf_clr_busy = 1'b0;
   // Ingress occupancy, credit status and its CCP_TMO events (u_ingress)
-  wire [              N_CCP-1:0] ing_flt_tmo;
-  wire [              N_CCP-1:0] ing_crd_busy;
-  wire                           ing_idle;
+  wire [N_CCP-1:0] ing_flt_tmo;
+  wire [N_CCP-1:0] ing_crd_busy;
+  wire             ing_idle;
 
   // Bit 0 TRK, bit 1 ING; the others follow the tracker until their units drive them.
   assign rg_st_idle       = {{(HN_STATUS_UNITS_W - 2) {trk_idle}}, ing_idle, trk_idle};
@@ -765,6 +778,7 @@ module ehn_top (
     .cfg_tmo_snp_o    (cfg_tmo_snp),
     .cfg_tmo_req_o    (cfg_tmo_req),
     .cfg_tmo_mem_o    (cfg_tmo_mem),
+    .cfg_tmo_ing_o    (cfg_tmo_ing),
     .cfg_flt_en_o     (cfg_flt_en),
     .cfg_flt_fatal_o  (cfg_flt_fatal),
     .cfg_iso_auto_o   (cfg_iso_auto),
@@ -781,6 +795,11 @@ module ehn_top (
     .rg_errinj_port_o (rg_errinj_port),
     .rg_iso_set_o     (rg_iso_set),
     .rg_iso_clr_o     (rg_iso_clr),
+    .rg_port_srst_o   (rg_port_srst),
+    .rg_sf_clr_o      (rg_sf_clr),
+    .rg_sf_clr_set_o  (rg_sf_clr_set),
+    .rg_sf_clr_way_o  (rg_sf_clr_way),
+    .st_sf_clr_busy_i (sf_clr_busy),
     .sm_status_i      (sm_status),
     .sm_log0_i        (sm_log0),
     .sm_log1_i        (sm_log1),
@@ -984,18 +1003,9 @@ module ehn_top (
   // -------------------------------------------------------------------------
   // Ingress: request queues, arbitration, write-data slots
   // -------------------------------------------------------------------------
-  // Ingress recovery. Inputs: HN_TMO_ING.PERIOD and the per-port soft reset (HN_PORTRST) are
-  // to come from the register block; until it has them they are driven here with the period's
-  // reset value and no soft reset. Outputs (declared with the register block): ing_flt_tmo
-  // (CCP_TMO, source 10, PORT = bit n), ing_crd_busy (HN_CRD_STATUS), ing_idle
-  // (HN_STATUS.ING_IDLE).
-  localparam ING_TMO_W = 16;
-  localparam [ING_TMO_W-1:0] ING_TMO_RST = 16'd1024;
-  wire [ING_TMO_W-1:0] cfg_tmo_ing;
-  wire [    N_CCP-1:0] rg_port_srst;
-
-  assign cfg_tmo_ing  = ING_TMO_RST;
-  assign rg_port_srst = {N_CCP{1'b0}};
+  // Ingress recovery: HN_TMO_ING.PERIOD and the per-port soft reset (HN_PORTRST) from the
+  // register block; outputs (declared with the register block): ing_flt_tmo (CCP_TMO, source
+  // 10, PORT = bit n), ing_crd_busy (HN_CRD_STATUS), ing_idle (HN_STATUS.ING_IDLE).
 
   ehn_ingress #(
     .N_CCP      (N_CCP),
