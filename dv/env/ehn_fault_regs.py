@@ -5,8 +5,9 @@ come from the register description through the register model (dv/env/ehn_regmod
 never from the RTL include.
 
 - FaultRegs: APB reads and writes of HN_FLT_STATUS, HN_FLT_LOG0-2, HN_FLT_OVF, HN_ERRINJ,
-  HN_ISO, HN_FLT_FATAL, HN_CTRL and the timeout registers; read_log() decodes the first-fault
-  log into a FaultLog; expected_class() gives a source's class from HN_FLT_FATAL and the
+  HN_ISO (write-one-to-set), HN_ISO_CLR (write 1 to release a port; refused with PSLVERR while
+  the isolation sweep runs), HN_ISO_SWEEP, HN_FLT_FATAL, HN_CTRL and the timeout registers;
+  read_log() decodes the first-fault log into a FaultLog; expected_class() gives a source's class from HN_FLT_FATAL and the
   base classes of doc/units/safety.rst ("Fault sources and classes").
 - FaultPins: watches irq_fault and fault_n of the wrapper every cycle and keeps the cycle of
   every change, so a test measures when a fault was detected without an APB read.
@@ -19,7 +20,7 @@ from dataclasses import dataclass
 import cocotb
 from cocotb.triggers import RisingEdge
 
-from dv.env.ehn_regmodel import MAP
+from dv.env.ehn_regmodel import MAP, reg_has
 
 SRC = MAP.enum("ehn_flt_src_e")
 CLS = MAP.enum("ehn_flt_class_e")
@@ -29,7 +30,8 @@ CLS_NAME = {v: k for k, v in CLS.items()}
 FLT_ALL = MAP.field("HN_FLT_EN", "SRC").mask
 
 # doc/units/safety.rst, "Fault sources and classes": base class and the fields supplied
-# (PORT, TRK, ADDR). A field a source does not supply is logged as zero.
+# (PORT, TRK, ADDR; DIR_TAG also WAY, not kept here). A field a source does not supply is
+# logged as zero.
 SOURCES = {
     "CCP_PARITY": ("UNCORR", True, False, False),
     "CCP_ILLEGAL": ("UNCORR", True, False, False),
@@ -41,6 +43,8 @@ SOURCES = {
     "MEM_RESP": ("UNCORR", False, True, True),
     "IOP_PROTO": ("UNCORR", True, False, False),
     "DIR_STATE": ("UNCORR", False, True, True),
+    "CCP_TMO": ("UNCORR", True, False, False),
+    "DIR_TAG": ("UNCORR", False, False, True),
 }
 
 
@@ -94,13 +98,26 @@ class FaultRegs:
     async def overflow(self):
         return MAP.field("HN_FLT_OVF", "OVF").get(await self.read("HN_FLT_OVF"))
 
+    async def lost(self):
+        """HN_FLT_OVF.LOST: bit k, an enabled fault of source k was not logged."""
+        return MAP.field("HN_FLT_OVF", "LOST").get(await self.read("HN_FLT_OVF"))
+
+    async def count(self, src_name):
+        """The source's HN_FLT_CNTn count (enabled events since its status bit was cleared)."""
+        src = SRC[src_name]
+        reg = f"HN_FLT_CNT{src // 4}"
+        return MAP.field(reg, f"SRC{src % 4}").get(await self.read(reg))
+
     async def clear_status(self):
         await self.write("HN_FLT_STATUS", FLT_ALL)
 
     async def clear_log(self, ovf=True):
+        """CLR_LOG; with ovf also OVF and every LOST bit (where the description has them)."""
         val = MAP.field("HN_FLT_OVF", "CLR_LOG").put(0, 1)
         if ovf:
             val = MAP.field("HN_FLT_OVF", "OVF").put(val, 1)
+            if reg_has("HN_FLT_OVF", "LOST"):
+                val |= MAP.field("HN_FLT_OVF", "LOST").mask
         await self.write("HN_FLT_OVF", val)
 
     async def clear_all(self):
@@ -139,24 +156,60 @@ class FaultRegs:
         return wait
 
     async def set_iso(self, mask):
+        """HN_ISO written with mask: the ports whose bits are 1 are isolated (write-one-to-set;
+        a 0 releases nothing)."""
         await self.write("HN_ISO", MAP.field("HN_ISO", "PORTS").put(0, mask))
 
     async def iso(self):
         return MAP.field("HN_ISO", "PORTS").get(await self.read("HN_ISO"))
 
+    async def iso_clr(self, mask, refused=False):
+        """HN_ISO_CLR written with mask (the ports whose bits are 1 released); refused: the
+        write must complete with PSLVERR (the isolation sweep runs), else without."""
+        reg = MAP.reg("HN_ISO_CLR")
+        await self.apb.write(reg.offset, reg.fields[0].put(0, mask), error_expected=refused)
+
+    async def sweep(self):
+        """(BUSY, SETS_LEFT) of HN_ISO_SWEEP."""
+        v = await self.read("HN_ISO_SWEEP")
+        return (MAP.field("HN_ISO_SWEEP", "BUSY").get(v),
+                MAP.field("HN_ISO_SWEEP", "SETS_LEFT").get(v))
+
+    async def wait_sweep_done(self, reads=400):
+        """Read HN_ISO_SWEEP until BUSY is 0: the SETS_LEFT values read while busy, and True
+        once it ended (False after `reads` reads)."""
+        left = []
+        for _ in range(reads):
+            busy, sets_left = await self.sweep()
+            if not busy:
+                return left, True
+            left.append(sets_left)
+        return left, False
+
+    async def status_field(self, name):
+        return MAP.field("HN_STATUS", name).get(await self.read("HN_STATUS"))
+
+    async def wait_idle(self, reads=200):
+        """Read HN_STATUS until IDLE is 1 (True) or `reads` reads have passed (False)."""
+        for _ in range(reads):
+            if await self.status_field("IDLE"):
+                return True
+        return False
+
 
 def tmo_step(tmo):
-    """Time-base step P = ceil(HN_TMO / 4) (doc/units/safety.rst, Timeouts)."""
-    return (tmo + 3) // 4
+    """Time-base step P = ceil(HN_TMO / 8) (doc/units/safety.rst, Timeouts)."""
+    return (tmo + 7) // 8
 
 
 def tmo_window(tmo):
     """Cycles from a timer's start event to its due register (doc/units/safety.rst,
-    Timeouts, detection bound): the first tick 1 to P cycles after the start, four more steps
-    of P, one cycle for the register, so 4P + 2 to 5P + 1; within the page's general bound
-    HN_TMO + 2 to HN_TMO + P + 4, and 4098 to 5121 for HN_TMO = 4096 as the page says."""
+    Timeouts, detection bound): the first tick 1 to P cycles after the start, eight more
+    steps of P, one cycle for the register, so 8P + 2 to 9P + 1; within the page's general
+    bound HN_TMO + 2 to HN_TMO + P + 8, and 4098 to 4609 for HN_TMO = 4096 as the page
+    says."""
     p = tmo_step(tmo)
-    return 4 * p + 2, 5 * p + 1
+    return 8 * p + 2, 9 * p + 1
 
 
 class FaultPins:

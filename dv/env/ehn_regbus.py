@@ -6,6 +6,12 @@ falling edge of apb_pclk, the edge at which ApbHost samples too, and keeps PWRIT
 PRDATA and PSLVERR. An access therefore returns its PSLVERR instead of stopping the test, and
 an access that completes twice, or a completion no access asked for, is seen.
 
+A write that isolates a port not isolated before starts the snoop filter's isolation sweep
+(doc/units/safety.rst, Port isolation), whose status (HN_ISO_SWEEP, HN_STATUS.SWEEP_BUSY) the
+mirror cannot time: check_write() then reads HN_ISO_SWEEP until BUSY is 0 (at most
+SWEEP_READS reads, a test error otherwise) before the next checked access, so that every
+checked access meets the sweep ended.
+
 check_read() and check_write() apply the access to the mirror (RegMirror) and record a test
 error when PSLVERR or PRDATA differ from its prediction; check_map() reads every address of
 the map (built or not) and compares. PRDATA of a write and of a read answered with PSLVERR
@@ -17,7 +23,9 @@ from dataclasses import dataclass
 import cocotb
 from cocotb.triggers import Event, FallingEdge
 
-from dv.env.ehn_regmodel import MAP, RegMirror
+from dv.env.ehn_regmodel import MAP, RegMirror, reg_has
+
+SWEEP_READS = 400
 
 
 @dataclass
@@ -115,6 +123,7 @@ class RegBus:
         return err, val
 
     async def check_write(self, addr, data, strb=0xF, what=""):
+        iso_before = self.mirror.values.get("HN_ISO", 0)
         exp_err, reason = self.mirror.write(addr, data, strb)
         err, val = await self.write(addr, data, strb)
         self.checks += 1
@@ -125,7 +134,21 @@ class RegBus:
                        f"{' (' + reason + ')' if reason else ''}")
         if val != 0:
             self.error(f"{where}: PRDATA {val} during a write, expected 0")
+        if not err and self.mirror.values.get("HN_ISO", 0) & ~iso_before:
+            await self.wait_sweep(where)
         return err
+
+    async def wait_sweep(self, what):
+        """Read HN_ISO_SWEEP (unchecked) until BUSY is 0; the mirror is told."""
+        if not reg_has("HN_ISO_SWEEP", "BUSY"):
+            return
+        busy = MAP.field("HN_ISO_SWEEP", "BUSY")
+        for _ in range(SWEEP_READS):
+            err, val = await self.read(MAP.addr("HN_ISO_SWEEP"))
+            if not err and val is not None and busy.get(val) == 0:
+                self.mirror.set_sweep(False)
+                return
+        self.error(f"{what}: HN_ISO_SWEEP.BUSY not 0 in {SWEEP_READS} reads after the write")
 
     async def wait_idle(self, polls=50):
         """Read HN_STATUS until IDLE is 1 (at most polls reads); the mirror is told. An

@@ -10,7 +10,16 @@ say is typed in below from doc/registers.rst, each item naming its section:
   table's field descriptions: N_CCP, log2(TRK_DEPTH), IOP_DATA_W / 8, ...);
 - the reset value of HN_PORTCFGn.CLASS, bit n of CCP_RC_MASK (the description's text);
 - the refusals of "Errors": PROTO 3, a change of HN_MODE.PROTO or HN_PORTCFGn.CLASS while
-  HN_CTRL.EN is 1 or HN_STATUS.IDLE is 0, HN_PORTCFGn with n >= N_CCP.
+  HN_CTRL.EN is 1 or HN_STATUS.IDLE is 0, HN_PORTCFGn with n >= N_CCP, an HN_ISO_CLR write
+  while the isolation sweep runs;
+- the fault-source vectors (SRC of HN_FLT_EN, HN_FLT_STATUS, HN_FLT_FATAL): bits at or above
+  the number of sources (FLT_N, the size of the source enumeration) read 0;
+- HN_ISO_CLR: a 1 in bit n releases port n (clears HN_ISO bit n; HN_ISO itself is
+  write-one-to-set by its description's onwrite property);
+- the values of the status registers the hardware drives (HN_STATUS, HN_CRD_STATUS,
+  HN_ISO_SWEEP) out of reset with no traffic: every unit idle, no credit outstanding, no
+  sweep running. A test tells the mirror what the hardware is doing (set_idle, set_sweep,
+  set_crd) before it compares a read of them.
 
 RegMap is the map; RegMirror predicts, per configuration, what every access returns
 (PRDATA and PSLVERR) and holds the value each register must read back. A test applies each
@@ -60,6 +69,7 @@ class Field:
     readable: bool              # software reads the field (sw = r or rw)
     writable: bool              # software writes the field (sw = w or rw)
     w1c: bool                   # onwrite = woclr
+    w1s: bool                   # onwrite = woset
     pulse: bool                 # singlepulse: reads as zero
     reset: object               # int, or None (a value the hardware drives)
     encode: str                 # enumeration name, or None
@@ -134,6 +144,7 @@ class RegMap:
                      readable=sw in (AccessType.r, AccessType.rw),
                      writable=sw in (AccessType.w, AccessType.rw),
                      w1c=f.get_property("onwrite") == OnWriteType.woclr,
+                     w1s=f.get_property("onwrite") == OnWriteType.woset,
                      pulse=bool(f.get_property("singlepulse")),
                      reset=f.get_property("reset"),
                      encode=None if enc is None else enc.type_name)
@@ -155,6 +166,22 @@ class RegMap:
 
 
 MAP = RegMap()
+
+# Fault sources: the size of the source enumeration (doc/registers.rst, Fault sources and
+# classes); the SRC vectors' bits at or above it read 0 and ignore writes.
+FLT_N = len(MAP.enum("ehn_flt_src_e"))
+FLT_VECTORS = ("HN_FLT_EN", "HN_FLT_STATUS", "HN_FLT_FATAL")
+# Status registers the hardware drives; out of reset, with no traffic, every *_IDLE field
+# reads 1 and every other field 0.
+HW_STATUS = ("HN_STATUS", "HN_CRD_STATUS", "HN_ISO_SWEEP")
+
+
+def reg_has(name, field=None):
+    """The description has the register (and the field)."""
+    reg = MAP.regs.get(name)
+    if reg is None or field is None:
+        return reg is not None
+    return any(f.name == field for f in reg.fields)
 
 
 def strobe_mask(strb):
@@ -202,8 +229,8 @@ class RegMirror:
                 fval = CFG_FIELDS[(reg.name, f.name)](self.params)
             elif reg.array == "HN_PORTCFG" and f.name == "CLASS":
                 fval = (self.params.get("CCP_RC_MASK", 0) >> reg.index) & 1
-            elif reg.name == "HN_STATUS" and f.name == "IDLE":
-                fval = 1                # no tracker entry in use after reset
+            elif reg.name in HW_STATUS and f.reset is None:
+                fval = 1 if f.name.endswith("IDLE") else 0   # idle, nothing outstanding
             elif f.reset is None:
                 raise ValueError(f"{reg.name}.{f.name} has no reset value in the model")
             else:
@@ -217,9 +244,43 @@ class RegMirror:
 
     # -- hardware-side inputs --------------------------------------------------------------
     def set_idle(self, idle):
+        """HN_STATUS.IDLE and every unit's *_IDLE field (each follows the tracker's until its
+        unit's occupancy output exists: doc/registers.rst, HN_STATUS)."""
         self.idle = bool(idle)
         reg = self.map.reg("HN_STATUS")
-        self.values["HN_STATUS"] = reg.field("IDLE").put(self.values["HN_STATUS"], int(idle))
+        v = self.values["HN_STATUS"]
+        for f in reg.fields:
+            if f.name.endswith("IDLE"):
+                v = f.put(v, int(idle))
+        self.values["HN_STATUS"] = v
+
+    def sweep_busy(self):
+        if not reg_has("HN_ISO_SWEEP", "BUSY"):
+            return False
+        return bool(self.map.field("HN_ISO_SWEEP", "BUSY").get(self.values["HN_ISO_SWEEP"]))
+
+    def set_sweep(self, busy, sets_left=0):
+        """The isolation sweep's state as the hardware has it: HN_ISO_SWEEP.BUSY and
+        SETS_LEFT, HN_STATUS.SWEEP_BUSY."""
+        if reg_has("HN_ISO_SWEEP"):
+            reg = self.map.reg("HN_ISO_SWEEP")
+            v = reg.field("BUSY").put(0, int(busy))
+            if reg_has("HN_ISO_SWEEP", "SETS_LEFT"):
+                v = reg.field("SETS_LEFT").put(v, sets_left)
+            self.values["HN_ISO_SWEEP"] = v
+        if reg_has("HN_STATUS", "SWEEP_BUSY"):
+            f = self.map.field("HN_STATUS", "SWEEP_BUSY")
+            v = f.put(self.values["HN_STATUS"], int(busy))
+            # IDLE: every unit idle and no sweep running (the field's description)
+            units = [g.get(v) for g in self.map.reg("HN_STATUS").fields
+                     if g.name.endswith("_IDLE")]
+            idle = self.map.field("HN_STATUS", "IDLE")
+            self.values["HN_STATUS"] = idle.put(v, int(all(units) and not busy))
+
+    def set_crd(self, ports):
+        """HN_CRD_STATUS.PORTS as the hardware has it."""
+        f = self.map.field("HN_CRD_STATUS", "PORTS")
+        self.values["HN_CRD_STATUS"] = f.put(self.values["HN_CRD_STATUS"], ports)
 
     def hw_set(self, reg_name, bits):
         """Status bits set by the hardware (a fault event of an enabled source)."""
@@ -227,20 +288,21 @@ class RegMirror:
 
     def hw_fault(self, src, events=1, port=0, trk=0, addr=0):
         """`events` fault events of source `src` in consecutive cycles (doc/units/safety.rst,
-        Fault collector): the HN_FLT_STATUS bit when the source is enabled; the first-error
-        log when it holds no fault (class FATAL when the source's HN_FLT_FATAL bit is set,
-        else its base class: CORR for SF_CORR, UNCORR for every other source); HN_FLT_OVF
-        for every enabled event that finds the log full."""
+        Fault collector): the HN_FLT_STATUS bit when the source is enabled; the source's
+        HN_FLT_CNT count, one per event, stopping at its maximum; the first-error log when it
+        holds no fault (class FATAL when the source's HN_FLT_FATAL bit is set, else its base
+        class: CORR for SF_CORR, UNCORR for every other source); HN_FLT_OVF.OVF and the
+        source's HN_FLT_OVF.LOST bit for every enabled event that finds the log full."""
         srcs = self.map.enum("ehn_flt_src_e")
         classes = self.map.enum("ehn_flt_class_e")
         if not (self.values["HN_FLT_EN"] >> src) & 1:
             return
         self.hw_set("HN_FLT_STATUS", 1 << src)
+        self.count(src, events)
         log0 = self.map.reg("HN_FLT_LOG0")
         for _ in range(events):
             if log0.field("VALID").get(self.values["HN_FLT_LOG0"]):
-                ovf = self.map.reg("HN_FLT_OVF").field("OVF")
-                self.values["HN_FLT_OVF"] = ovf.put(self.values["HN_FLT_OVF"], 1)
+                self.lost(src)
                 continue
             if (self.values["HN_FLT_FATAL"] >> src) & 1:
                 cls = classes["FATAL"]
@@ -253,6 +315,31 @@ class RegMirror:
             self.values["HN_FLT_LOG0"] = v
             self.values["HN_FLT_LOG1"] = addr & 0xFFFF_FFFF
             self.values["HN_FLT_LOG2"] = (addr >> 32) & self.map.reg("HN_FLT_LOG2").read_mask
+
+    def lost(self, src):
+        """An enabled event of `src` not logged: HN_FLT_OVF.OVF and LOST bit `src`."""
+        reg = self.map.reg("HN_FLT_OVF")
+        v = reg.field("OVF").put(self.values["HN_FLT_OVF"], 1)
+        if reg_has("HN_FLT_OVF", "LOST"):
+            lost = reg.field("LOST")
+            v = lost.put(v, lost.get(v) | (1 << src))
+        self.values["HN_FLT_OVF"] = v
+
+    @staticmethod
+    def cnt_field(src):
+        """(register name, field) of source `src`'s count in HN_FLT_CNTn, or None."""
+        name = f"HN_FLT_CNT{src // 4}"
+        if not reg_has(name, f"SRC{src % 4}"):
+            return None
+        return name, MAP.field(name, f"SRC{src % 4}")
+
+    def count(self, src, events):
+        where = self.cnt_field(src)
+        if where is None:
+            return
+        name, f = where
+        cap = (1 << f.width) - 1
+        self.values[name] = f.put(self.values[name], min(cap, f.get(self.values[name]) + events))
 
     def clear_log(self):
         """HN_FLT_OVF.CLR_LOG written with 1: HN_FLT_LOG0.VALID cleared (the description's
@@ -281,8 +368,13 @@ class RegMirror:
                 continue
             if f.w1c:
                 new &= ~(data & bytes_m & f.mask)
+            elif f.w1s:
+                new |= data & bytes_m & f.mask
             else:
                 new = (new & ~(f.mask & bytes_m)) | (data & f.mask & bytes_m)
+        if reg.name in FLT_VECTORS:
+            src = reg.field("SRC")
+            new &= ~src.mask | (((1 << FLT_N) - 1) << src.lsb)
         return new
 
     def refused(self, reg, new):
@@ -299,6 +391,8 @@ class RegMirror:
             cls = reg.field("CLASS")
             if cls.get(new) != cls.get(old) and locked:
                 return f"{reg.name}.CLASS change while enabled or not idle"
+        if reg.name == "HN_ISO_CLR" and self.sweep_busy():
+            return "HN_ISO_CLR while the isolation sweep runs"
         if reg.name == "HN_ERRINJ":
             sel = reg.field("SEL").get(new)
             sels = self.map.enum("ehn_errinj_sel_e")
@@ -321,6 +415,13 @@ class RegMirror:
         why = self.refused(reg, new)
         if why:
             return True, why
+        if reg.name == "HN_FLT_STATUS":
+            # a cleared status bit clears its source's count (the field's description)
+            cleared = self.values[reg.name] & ~new
+            for src in range(FLT_N):
+                where = self.cnt_field(src)
+                if where is not None and (cleared >> (reg.field("SRC").lsb + src)) & 1:
+                    self.values[where[0]] = where[1].put(self.values[where[0]], 0)
         if reg.name == "HN_FLT_OVF":
             clr = reg.field("CLR_LOG")
             if clr.get(data & strobe_mask(strb)):
@@ -328,5 +429,14 @@ class RegMirror:
         if reg.name == "HN_ISO":
             # HN_ISO.PORTS: bits n >= N_CCP read 0 and ignore writes (the field's description)
             new &= (1 << self.n_ccp) - 1
+        if reg.name == "HN_ISO_CLR":
+            # bit n written 1 releases port n; the register itself holds nothing to read back
+            ports = self.map.field("HN_ISO", "PORTS")
+            fmask = 0
+            for f in reg.fields:
+                fmask |= f.mask
+            rel = data & strobe_mask(strb) & fmask & ((1 << self.n_ccp) - 1)
+            self.values["HN_ISO"] &= ~ports.put(0, rel)
+            new = 0
         self.values[reg.name] = new
         return False, None

@@ -16,10 +16,14 @@ OFFSETS = {"HN_ID": 0x000, "HN_CFG_INFO0": 0x004, "HN_CFG_INFO1": 0x008, "HN_CTR
            "HN_TMO_MEM": 0x028, "HN_FLT_EN": 0x030, "HN_FLT_STATUS": 0x034,
            "HN_FLT_FATAL": 0x038, "HN_FLT_LOG0": 0x040, "HN_FLT_LOG1": 0x044,
            "HN_FLT_LOG2": 0x048, "HN_FLT_OVF": 0x04C, "HN_ERRINJ": 0x050, "HN_ISO": 0x060,
+           "HN_CRD_STATUS": 0x01C, "HN_ISO_CLR": 0x064, "HN_ISO_SWEEP": 0x068,
+           "HN_FLT_CNT0": 0x070, "HN_FLT_CNT3": 0x07C,
            "HN_PORTCFG0": 0x100, "HN_PORTCFG1": 0x104}
-RESETS = {"HN_ID": 0x45480100, "HN_CTRL": 0, "HN_MODE": 0, "HN_STATUS": 1,
-          "HN_TMO_SNP": 4096, "HN_TMO_REQ": 65536, "HN_TMO_MEM": 4096, "HN_FLT_EN": 0,
-          "HN_FLT_STATUS": 0, "HN_FLT_FATAL": 0x208}
+# HN_STATUS out of reset: IDLE and the seven unit idle bits [7:1] set, SWEEP_BUSY clear
+RESETS = {"HN_ID": 0x45480200, "HN_CTRL": 0, "HN_MODE": 0, "HN_STATUS": 0xFF,
+          "HN_CRD_STATUS": 0, "HN_TMO_SNP": 4096, "HN_TMO_REQ": 65536, "HN_TMO_MEM": 4096,
+          "HN_FLT_EN": 0, "HN_FLT_STATUS": 0, "HN_FLT_FATAL": 0xA08, "HN_ISO": 0,
+          "HN_ISO_CLR": 0, "HN_ISO_SWEEP": 0, "HN_FLT_CNT0": 0, "HN_FLT_OVF": 0}
 INFO = {"soc-cluster": (0x07020408, 0x2810100B), "edge-pair": (0x04010102, 0x28080406)}
 
 
@@ -56,7 +60,7 @@ def test_refused_accesses():
         assert m.read(addr) == (True, 0), hex(addr)
         assert m.write(addr, 0xFFFF_FFFF)[0], hex(addr)
     for name in ("HN_ID", "HN_CFG_INFO0", "HN_STATUS", "HN_FLT_LOG0", "HN_FLT_LOG1",
-                 "HN_FLT_LOG2") + NOT_BUILT:
+                 "HN_FLT_LOG2", "HN_CRD_STATUS", "HN_ISO_SWEEP", "HN_FLT_CNT0") + NOT_BUILT:
         assert m.write(MAP.addr(name), 0)[0], name
     assert m.write(0x050, 5)[0]                          # HN_ERRINJ.SEL not in the map
     assert m.write(0x050, 0x0203)[0]                     # CCP_PAR for port 2 (N_CCP 2)
@@ -73,7 +77,7 @@ def test_strobes_and_w1c():
     assert not m.write(0x028, 0x12345678, strb=0b0101)[0]
     assert m.read(0x028) == (False, 0x00341078)          # 4096 = 0x00001000
     assert not m.write(0x030, 0xFFFF_FFFF)[0]
-    assert m.read(0x030) == (False, 0x3FF)               # bits outside SRC read zero
+    assert m.read(0x030) == (False, 0xFFF)               # FLT_N = 12: bits 12-15 read 0
     m.hw_set("HN_FLT_STATUS", 0x80)
     assert not m.write(0x034, 0x80, strb=0xE)[0]
     assert m.read(0x034) == (False, 0x80)
@@ -96,3 +100,40 @@ def test_mode_and_class_lock():
     m.set_idle(True)
     assert not m.write(0x014, 1)[0] and not m.write(0x104, 0x20)[0]
     assert m.read(0x014) == (False, 1) and m.read(0x104) == (False, 0x20)
+
+
+def test_iso_set_and_release():
+    # doc/registers.rst: HN_ISO write-one-to-set, released only by HN_ISO_CLR, which is
+    # refused while the isolation sweep runs (HN_ISO_SWEEP.BUSY)
+    m = mirror()
+    assert not m.write(0x060, 0x1)[0] and m.read(0x060) == (False, 0x1)
+    assert not m.write(0x060, 0x0)[0] and m.read(0x060) == (False, 0x1)   # 0 releases nothing
+    assert not m.write(0x060, 0x2)[0] and m.read(0x060) == (False, 0x3)
+    assert not m.write(0x060, 0x3, strb=0x2)[0] and m.read(0x060) == (False, 0x3)
+    m.set_sweep(True, 17)
+    assert m.read(0x068) == (False, (17 << 16) | 1)
+    assert m.read(0x018) == (False, 0x1FE)               # SWEEP_BUSY 1, so IDLE 0
+    assert m.write(0x064, 0x1)[0] and m.read(0x060) == (False, 0x3)       # refused
+    m.set_sweep(False)
+    assert m.read(0x018) == (False, 0xFF)
+    assert not m.write(0x064, 0x1)[0] and m.read(0x060) == (False, 0x2)
+    assert m.read(0x064) == (False, 0)                   # HN_ISO_CLR reads 0
+    assert not m.write(0x064, 0x2, strb=0x2)[0] and m.read(0x060) == (False, 0x2)
+    assert not m.write(0x064, 0xFFFF)[0] and m.read(0x060) == (False, 0x0)
+
+
+def test_counts_and_lost():
+    # doc/units/safety.rst, Fault collector: counts per source, LOST per source, a cleared
+    # status bit clears its count
+    m = mirror()
+    assert not m.write(0x030, 0xFFF)[0]
+    m.hw_fault(0, events=2)                              # CCP_PARITY twice
+    assert m.read(0x070) == (False, 0x02)
+    assert m.read(0x04C) == (False, (1 << 16) | 1)      # the second not logged: OVF, LOST 0
+    m.hw_fault(7, events=1)                              # MEM_RESP: HN_FLT_CNT1 [31:24]
+    assert m.read(0x074) == (False, 0x0100_0000)
+    assert m.read(0x04C) == (False, (1 << 23) | (1 << 16) | 1)
+    assert not m.write(0x034, 0x1)[0]                    # status bit 0 cleared: count 0
+    assert m.read(0x070) == (False, 0) and m.read(0x074) == (False, 0x0100_0000)
+    assert not m.write(0x04C, 1 << 16)[0]                # LOST bit 0 cleared alone
+    assert m.read(0x04C) == (False, (1 << 23) | 1)
