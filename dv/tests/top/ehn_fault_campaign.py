@@ -72,7 +72,7 @@ MSG_BOUND = 8
 LOOKUP_BOUND = 24
 # Timer start events are the units' registered events, a cycle or so from the message the
 # test sees (a snoop issued before its SNP handshake, an AR at its handshake): the test
-# counts from the handshake, so the page's due window 4P + 2 .. 5P + 1 (tmo_window), plus
+# counts from the handshake, so the page's due window 8P + 2 .. 9P + 1 (tmo_window), plus
 # t+4 to irq_fault, is widened by START_SLACK on each side.
 START_SLACK = 4
 REQ_FLIPS = ("req_opcode", "req_txnid", "req_addr", "req_aop", "req_asize", "req_crd",

@@ -642,8 +642,9 @@ class IsoAuto(FaultCampaignTest):
     bad parity on port p is answered RSPH_ERR (its received txnid) and logged CCP_PARITY,
     class FATAL, PORT p, and sets HN_ISO bit p; then p's next request is fenced (RSPH_ERR,
     no new fault source), p's client is reset (its lines lost to the model), the background
-    paused until HN_STATUS.IDLE reads 1, HN_ISO cleared and read back 0 (the page's way of
-    leaving isolation), and p reads a fresh line with its normal answer."""
+    paused until HN_ISO_SWEEP.BUSY reads 0 and HN_STATUS.IDLE 1, HN_ISO_CLR written with bit
+    p and HN_ISO read back 0 (the page's way of leaving isolation), and p reads a fresh line
+    with its normal answer."""
     KIND = "iso_auto"
     SOURCE = "CCP_PARITY"
 
@@ -713,8 +714,12 @@ class IsoAuto(FaultCampaignTest):
             agent.cache.free_ids = type(agent.cache.free_ids)(
                 t for t in agent.cache.free_ids if t not in RAW_TXNIDS)
             agent.driver.start_ready()
-            # the page: after the client's reset, wait for HN_STATUS.IDLE, then clear the bit
+            # the page: after the client's reset, wait for the isolation sweep and
+            # HN_STATUS.IDLE, then release the port (HN_ISO_CLR, refused while the sweep runs)
             await self.bg.pause()
+            left, done = await regs.wait_sweep_done()
+            if not done:
+                res.problems.append(f"HN_ISO_SWEEP.BUSY still 1 after {len(left)} reads")
             idle = MAP.field("HN_STATUS", "IDLE")
             for _ in range(IDLE_POLLS):
                 if idle.get(await regs.read("HN_STATUS")) == 1:
@@ -722,10 +727,10 @@ class IsoAuto(FaultCampaignTest):
             else:
                 res.problems.append(f"HN_STATUS.IDLE not 1 in {IDLE_POLLS} reads after the "
                                     f"isolated client's reset (background paused)")
-            await regs.set_iso(0)
+            await regs.iso_clr(1 << port)
             iso = await regs.iso()
             if iso:
-                res.problems.append(f"HN_ISO reads {iso:#x} after writing 0")
+                res.problems.append(f"HN_ISO reads {iso:#x} after HN_ISO_CLR of port {port}")
             again = self.fresh_line()
             data, poison = await cache.read(again)
             if data != bytes(self.env.store.line(again)) or poison:

@@ -131,11 +131,13 @@ class RegMap(EhnBaseTest):
             await bus.check_write(MAP.addr(f"HN_PORTCFG{p}"), w_f.put(cls_f.put(0, cls), 1))
         await bus.check_write(MAP.addr("HN_FLT_EN"), MAP.field("HN_FLT_EN", "SRC").mask)
         # The random writes may have left an injection armed (HN_ERRINJ) or a port isolated
-        # (HN_ISO); an armed injection is applied by the next lookup or message and an
+        # (HN_ISO: released by HN_ISO_CLR, the isolation sweep having ended, which check_write
+        # waits for); an armed injection is applied by the next lookup or message and an
         # isolated port's requests are answered RSPH_ERR (doc/units/safety.rst), which would
         # add to the single MEM_RESP this part checks, so neither is left for the traffic.
         await bus.check_write(MAP.addr("HN_ERRINJ"), 0, 0xF, "no injection during traffic")
-        await bus.check_write(MAP.addr("HN_ISO"), 0, 0xF, "no port isolated during traffic")
+        await bus.check_write(MAP.addr("HN_ISO_CLR"), (1 << self.cfg.n_ccp) - 1, 0xF,
+                              "no port isolated during traffic")
         await bus.check_write(MAP.addr("HN_CTRL"), MAP.field("HN_CTRL", "EN").put(0, 1))
         line = 0x1_0007_0000
         for m in env.mem:

@@ -21,10 +21,14 @@ Checked after the HN_ISO write (and HN_ISO read back):
   snoop timeout's completion for a silent owner);
 - the other ports' background traffic keeps completing: at least BG_MIN operations per
   port in the BG_WINDOW cycles after the HN_ISO write;
-- leaving isolation (the page: the client is reset, software waits until HN_STATUS.IDLE,
-  then clears the bit): I's client agent is reset, the other ports' background stopped,
-  HN_STATUS read until IDLE, HN_ISO written 0 and read back, and I reads and writes back fresh
+- leaving isolation (the page: the client is reset, software waits for the isolation sweep
+  and HN_STATUS.IDLE, then releases the port with HN_ISO_CLR): I's client agent is reset, the
+  other ports' background stopped, HN_ISO_SWEEP read until BUSY is 0 and HN_STATUS until IDLE,
+  HN_ISO_CLR written with I's bit and HN_ISO read back 0, and I reads and writes back fresh
   lines normally.
+
+The test ends with SNP_TMO set in HN_FLT_STATUS (END_FAULTS: the forwards to the isolated
+owner, or the sweep's recalls of its lines, end in a snoop timeout).
 
 Lines I touched before or while isolated are lost to the scoreboard's model
 (expect_fault_line: any answer of theirs accepted, RSPH_ERR included). In edge-pair the
@@ -37,7 +41,6 @@ import cocotb
 import pyuvm
 
 from dv.env.ehn_fault_regs import SRC, FaultRegs
-from dv.env.ehn_regmodel import MAP
 from dv.tests.top.ehn_base_test import EhnBaseTest
 
 SEED = 4202
@@ -54,6 +57,7 @@ BG_MIN = 5
 @pyuvm.test()
 class SafetyIsolation(EhnBaseTest):
     SEED = SEED
+    END_FAULTS = ("SNP_TMO",)
 
     def configure(self, cfg):
         cfg.watchdog_cycles = 40000
@@ -150,16 +154,14 @@ class SafetyIsolation(EhnBaseTest):
         self.bg_stop = True
         for t in bg:
             await t
-        idle = MAP.field("HN_STATUS", "IDLE")
-        for _ in range(200):
-            if idle.get(await regs.read("HN_STATUS")) == 1:
-                break
-        else:
-            self.check(False, "HN_STATUS.IDLE not 1 in 200 reads after the isolated client's "
-                              "reset with the other ports stopped")
-        await regs.set_iso(0)
+        left, done = await regs.wait_sweep_done()
+        self.check(done, f"HN_ISO_SWEEP.BUSY still 1 after {len(left)} reads: the isolation "
+                         f"sweep of port {iso} did not end")
+        self.check(await regs.wait_idle(), "HN_STATUS.IDLE not 1 in 200 reads after the "
+                   "isolated client's reset with the other ports stopped")
+        await regs.iso_clr(1 << iso)
         got = await regs.iso()
-        self.check(got == 0, f"HN_ISO reads {got:#x} after writing 0")
+        self.check(got == 0, f"HN_ISO reads {got:#x} after HN_ISO_CLR of port {iso}")
         for k in range(2):
             ln = REGION + (32 + k) * LINE
             data, _ = await ic.read(ln)

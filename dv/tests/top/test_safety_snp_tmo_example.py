@@ -12,8 +12,8 @@ cycles after AR (the reads' ARIDs, which are their tracker entries, must be 0 to
 test fails if they are not). Port 3 holds a line in M and goes silent (its snoops never
 reach its client, which never answers); port 0 reads the line: its entry is 41, the home
 sends Fwd-GetS (hid 41) to port 3 and, HN_TMO_SNP = 4096 cycles later, the timeout
-(irq_fault between 4098 and 5129 cycles after the snoop's handshake: the page's due window
-4098 to 5121 for HN_TMO_SNP = 4096, plus 4 cycles to irq_fault, and 4 cycles either way
+(irq_fault between 4098 and 4617 cycles after the snoop's handshake: the page's due window
+4098 to 4609 for HN_TMO_SNP = 4096, plus 4 cycles to irq_fault, and 4 cycles either way
 between the snoop unit's start event and the port's handshake). Port 0 is
 answered RSPH_ERR, the silent owner's line is written to memory poisoned, and the filler
 reads complete with their data.
