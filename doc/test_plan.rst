@@ -48,12 +48,20 @@ not timed.
 
 End of every top-level test (``EhnBaseTest.drain``): every client request complete; the
 memory write latency plus 50 cycles; the memory agents polled until no burst is in flight;
-then ``check_home_idle``: HN_STATUS.IDLE (doc/registers.rst: no tracker entry in use) read
-over APB must read 1 within 10 reads 100 cycles apart, no valid on the SNP, RSP and DAT links
-the home drives on any coherent port, no ARVALID or AWVALID, no memory burst outstanding. A
-leaked tracker entry, a queued snoop or response or a memory request left behind fails the
-test. The write-back buffer and the snoop unit's entries have no status bit of their own and
-are seen only through these links. Tests that need the snoop filter's clearing sweep over
+then ``check_home_idle``: HN_STATUS (doc/registers.rst) read over APB until IDLE and every
+unit's idle field (TRK_IDLE, ING_IDLE, SNP_IDLE, DTX_IDLE, MEM_IDLE, IOB_IDLE, ATOM_IDLE) read
+1 and SWEEP_BUSY 0, and HN_CRD_STATUS until PORTS reads 0 (no port holds credits or retried
+requests), each within 10 reads 100 cycles apart; no valid on the SNP, RSP and DAT links the
+home drives on any coherent port, no ARVALID or AWVALID, no memory burst outstanding. A leaked
+tracker entry, unit state, credit, a queued snoop or response or a memory request left behind
+fails the test; so does a field the register description lacks. Then the fault check
+(``EhnBaseTest.check_end_faults``): HN_FLT_STATUS must hold exactly the sources the test
+declares it leaves set (``END_FAULTS``, none by default: a test that injects and clears
+declares nothing), ``irq_fault`` must be high exactly when it declares one, and ``fault_n`` low
+exactly when a declared source is set in HN_FLT_FATAL (read at the same time). A spurious
+fault in a traffic test therefore fails it. Declared: safety_isolation (SNP_TMO: the forwards
+to the isolated owner or the sweep's recalls of its lines end in a snoop timeout).
+Tests that need the snoop filter's clearing sweep over
 (the latency, race and set-pressure tests) watch the filter's ``lk_ready_o`` through the
 hierarchy (``EhnBaseTest.wait_sweep``; a sweep longer than SF_SETS cycles fails the test)
 instead of waiting a fixed time.
@@ -764,13 +772,25 @@ reg_mode_lock              2730   HN_MODE.PROTO and HN_PORTCFGn.CLASS changes: t
                                   PROTO taken with EN 1; WEIGHT-only updates taken with EN 1
                                   and while busy.
 reg_apb_reset              2740   apb_presetn alone (core reset released), 96 rounds (48 in
-                                  soc-cluster): between accesses, and 0 to 93 ns (3 ns steps;
-                                  6 ns in soc-cluster) into a write of
-                                  HN_TMO_SNP or a read of HN_ID. Afterwards: registers kept
-                                  (they are in the core domain), each access completes once,
-                                  HN_TMO_REQ reads its value (no stale read word), HN_TMO_SNP
-                                  reads the old or the interrupted value, then a new write
-                                  sticks (no replay).
+                                  soc-cluster; ``ehn_reg_reset.py``): between accesses, and 0
+                                  to 93 ns (3 ns steps; 6 ns in soc-cluster) into a write of
+                                  HN_TMO_SNP or a read of HN_TMO_REQ, after HN_TMO_SNP,
+                                  HN_TMO_REQ and HN_CTRL.EN = 1 were written. Afterwards:
+                                  registers kept (they are in the core domain), no completion
+                                  while the reset is held, HN_TMO_REQ reads its value (no
+                                  stale read word), HN_TMO_SNP the old or the interrupted
+                                  value; then three writes and reads whose words all differ
+                                  and HN_TMO_SNP read again (no replay, no read one access
+                                  behind)
+reg_core_reset             2741   rst_n alone (APB reset released), the same 96 rounds (48 in
+                                  soc-cluster). The access in flight completes exactly once
+                                  within 200 APB cycles: a read with PRDATA the old value
+                                  (taken before the reset) or the reset value, 0 with PSLVERR;
+                                  a write completed before the reset is not seen after it,
+                                  one completed after is taken once or not at all. Between
+                                  accesses: the whole map at its reset values (HN_CTRL.EN
+                                  written 1 just before: the replay once measured). Then the
+                                  same sequence of differing words
 reg_driver                 2750   ``sw/ehn_drv.c`` against the RTL (route below): ehn_read_info;
                                   ehn_bringup with the requirements' values (write order,
                                   resulting registers against a model given those values by
@@ -881,9 +901,9 @@ Bounds. Message faults (parity, illegal, CCP_PAR): 8 cycles from the message's h
 from a line's last beat): the unit's registered event, the record stage and the collector
 (event register in t, ``irq_fault`` in t+3: safety page, Latency), the rest for the ingress
 path, which its page does not count. MEM_RESP: 8 cycles from the R last beat with the error.
-Timeouts: 4P + 2 to 5P + 1 cycles to the due register (the page's mechanism: first tick 1
-to P cycles after the start, four more steps, one cycle for the register; 4098 to 5121 for
-HN_TMO = 4096 as the page says), plus 4 to ``irq_fault``, counted from the start the test
+Timeouts: 8P + 2 to 9P + 1 cycles to the due register, P = ceil(HN_TMO / 8) (the page's
+mechanism: first tick 1 to P cycles after the start, eight more steps, one cycle for the
+register; 4098 to 4609 for HN_TMO = 4096 as the page says), plus 4 to ``irq_fault``, counted from the start the test
 sees (the snoop's handshake, the AR, the REQ) with 4 cycles either way for the unit's
 registered start event. SF and TMO injections: 24 cycles from the REQ handshake of the
 request that takes them (admission, allocation, lookup, collector).
@@ -931,8 +951,9 @@ fault_mem_bresp    4111   a write-back (PutM, or PutV at the RC port's release) 
 fault_iso_auto     4112   HN_CTRL.ISO_AUTO = 1, CCP_PARITY in HN_FLT_FATAL: a raw GetS with
                           bad parity (RSPH_ERR), CCP_PARITY FATAL with PORT, HN_ISO bit of
                           the port set; the port's next read fenced (RSPH_ERR, no other
-                          source); the client reset, HN_ISO cleared and read back 0, a
-                          read of a fresh line answered normally
+                          source); the client reset, HN_ISO_SWEEP.BUSY read until 0,
+                          HN_STATUS.IDLE until 1, HN_ISO_CLR of the port and HN_ISO read
+                          back 0, a read of a fresh line answered normally
 fault_dir_state    4113   the MESI-class port's dirty line: its directory way rewritten
                           (test-only force of the RAM model, good ECC) to a state code
                           the mode has no state for (O in MESI and MESIF, F in MOESI);
@@ -959,7 +980,7 @@ safety_snp_tmo_example     4201   The requirements' example exactly: their bring
                                   40: the tracker takes the lowest free entry); port 3
                                   holds a line in M and goes silent; port 0's read takes
                                   entry 41 (Fwd-GetS hid 41); HN_FLT_LOG0-2 = {UNCORR,
-                                  SNP_TMO, port 3, trk 41, addr} within 4098 to 5129 cycles
+                                  SNP_TMO, port 3, trk 41, addr} within 4098 to 4617 cycles
                                   of the snoop, irq_fault high, fault_n high, HN_FLT_STATUS
                                   SNP_TMO only, RSPH_ERR to port 0, the line written
                                   poisoned. edge-pair (two ports, 16 entries): the silent
@@ -975,7 +996,34 @@ safety_isolation           4202   HN_ISO written for the first MESI-class port w
                                   lines answered within 3,000 cycles and its dirty line
                                   written poisoned, the others complete at least 5
                                   operations each in 3,000 cycles; then its client is reset,
-                                  HN_ISO cleared, and it reads and writes back fresh lines
+                                  the sweep waited for, HN_ISO_CLR of the port, HN_ISO reads
+                                  0, and it reads and writes back fresh lines. Ends with
+                                  SNP_TMO set (declared)
+safety_iso_sw_hw           4205   HN_ISO written while the hardware isolates (ISO_AUTO, fatal
+                                  CCP_PARITY): port I holds 128 lines in M, the memory's AW
+                                  held (the sweep's poisoned write-backs wait); the driver's
+                                  read-modify-write isolating O with I's automatic isolation
+                                  between its read and its write: HN_ISO reads I and O;
+                                  HN_ISO_SWEEP.BUSY and HN_STATUS.SWEEP_BUSY read 1; writes of
+                                  0 and of the driver's release of I release nothing;
+                                  HN_ISO_CLR of I during the sweep: PSLVERR, HN_ISO unchanged,
+                                  BUSY 1 again after it; I's new read fenced; AW released:
+                                  SETS_LEFT never rises while busy, 0 after, every owned line
+                                  written poisoned; clients reset, HN_ISO_CLR of I and of O
+                                  taken, fresh reads of both answered with memory's data
+safety_two_faults          4206   ISO_AUTO, fatal CCP_PARITY: one raw GetS with bad parity on
+                                  ports 0 and 1, taken in the same cycle (checked): one
+                                  RSPH_ERR each; HN_ISO reads both; HN_FLT_STATUS CCP_PARITY
+                                  only; HN_FLT_LOG0 {FATAL, CCP_PARITY, port 0}; HN_FLT_CNT's
+                                  CCP_PARITY count 2; HN_FLT_OVF.OVF 1 with LOST bit
+                                  CCP_PARITY; irq_fault 1, fault_n 0; both released (HN_ISO_CLR)
+                                  and their fresh reads answered normally
+safety_log_clear_race      4207   56 trials: fault A (port 0 parity) logged; HN_FLT_OVF written
+                                  with CLR_LOG alone and fault B (port 1 parity) sent 0 to 55
+                                  core cycles after the write's start: CCP_PARITY count 2, and
+                                  either B logged (OVF 0) or the log empty with OVF 1 and LOST
+                                  CCP_PARITY, never B with only its status bit; both outcomes
+                                  must occur
 safety_tmo_race            4203   A snoop timeout against the late answer: HN_TMO_SNP 64,
                                   the owner's forward handed to its client 52 to 99 cycles
                                   after the snoop (one trial each), the report watched on

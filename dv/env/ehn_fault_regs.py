@@ -7,8 +7,10 @@ never from the RTL include.
 - FaultRegs: APB reads and writes of HN_FLT_STATUS, HN_FLT_LOG0-2, HN_FLT_OVF, HN_ERRINJ,
   HN_ISO (write-one-to-set), HN_ISO_CLR (write 1 to release a port; refused with PSLVERR while
   the isolation sweep runs), HN_ISO_SWEEP, HN_FLT_FATAL, HN_CTRL and the timeout registers;
-  read_log() decodes the first-fault log into a FaultLog; expected_class() gives a source's class from HN_FLT_FATAL and the
-  base classes of doc/units/safety.rst ("Fault sources and classes").
+  read_log() decodes the first-fault log into a FaultLog; lost() and count() read
+  HN_FLT_OVF.LOST and a source's HN_FLT_CNTn count; expected_class() gives a source's class
+  from HN_FLT_FATAL and the base classes of doc/units/safety.rst ("Fault sources and
+  classes").
 - FaultPins: watches irq_fault and fault_n of the wrapper every cycle and keeps the cycle of
   every change, so a test measures when a fault was detected without an APB read.
 - SOURCES: which log fields each source supplies (the table's PORT, TRK and ADDR columns,

@@ -9,7 +9,8 @@ every line the isolated port owned to memory poisoned.
 
 Ports: I, the first MESI-class port, and O, another port (edge-pair: 0 and 1, the RC port).
 HN_CTRL.ISO_AUTO = 1 and CCP_PARITY in HN_FLT_FATAL. I first takes N_OWN lines in M (two per
-set in edge-pair, so the sweep has recalls in most sets). The memory's AW channel is then held
+set in edge-pair, so the sweep has recalls in most sets; the lines it still holds in M at the
+isolation, at least half, are the owned lines checked below). The memory's AW channel is then held
 (a slow memory: the sweep's poisoned write-backs wait in the write-back buffer, which has room
 for fewer than N_OWN lines, so the sweep cannot end while it is held; released after the
 checks below, within AW_HOLD cycles, far below HN_TMO_MEM).
@@ -90,6 +91,10 @@ class SafetyIsoSwHw(EhnBaseTest):
                      for ln in own[k:k + BATCH]]
             for t in tasks:
                 await t
+        # the lines I owns when it is isolated (a back-invalidation may have taken some)
+        owned = [ln for ln in own if ic.line_state(ln) == "M"]
+        self.check(len(owned) > N_OWN // 2, f"port {iso} holds only {len(owned)} of its "
+                   f"{N_OWN} lines in M before the isolation")
         for m in env.mem:
             m.aw.pause = True
         t_hold = self.now()
@@ -165,14 +170,14 @@ class SafetyIsoSwHw(EhnBaseTest):
                        f"sweep ended")
             sb_busy = await regs.status_field("SWEEP_BUSY")
             self.check(sb_busy == 0, f"HN_STATUS.SWEEP_BUSY {sb_busy} after the sweep ended")
-        missing = set(own)
+        missing = set(owned)
         for _ in range(POISON_WAIT // 20):
             missing -= {a for m in env.mem for a, p in m.write_log if p}
             if not missing:
                 break
             await self.cycles(20)
-        self.check(not missing, f"{len(missing)} of the {N_OWN} lines port {iso} owned were not "
-                   f"written to memory poisoned by the isolation sweep (first "
+        self.check(not missing, f"{len(missing)} of the {len(owned)} lines port {iso} owned "
+                   f"were not written to memory poisoned by the isolation sweep (first "
                    f"{min(missing) if missing else 0:#x})")
         answer = raw.one_err(iso)
         self.check(answer is None, f"{answer}")
