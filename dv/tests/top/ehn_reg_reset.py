@@ -109,15 +109,20 @@ class RegResetRounds(EhnBaseTest):
 
     async def core_reset(self, cycles):
         """rst_n asserted now (asynchronously), held `cycles` core cycles, released at a
-        falling edge of clk; the register mirror returns to the reset values. No client or
-        memory traffic runs in these tests, so the agents need no reset of their own."""
+        falling edge of clk, then AFTER_APB_CYCLES APB cycles before the next access; the
+        register mirror returns to the reset values. No client or memory traffic runs in
+        these tests, so the agents need no reset of their own."""
         dut = self.env.dut
         dut.rst_n.value = 0
         self.bus.mirror.reset()
         await ClockCycles(dut.clk, max(cycles, 1))
         await FallingEdge(dut.clk)
         dut.rst_n.value = 1
-        await ClockCycles(dut.clk, 4)
+        # the crossing answers PSLVERR while the APB side sees the core side not alive (the
+        # page's table, "Core reset, APB idle"): the core side is alive again within a few
+        # core cycles of the release and the APB side sees it two to three APB edges later
+        await ClockCycles(dut.apb_pclk, AFTER_APB_CYCLES)
+        await FallingEdge(dut.apb_pclk)
 
     # -- one round -----------------------------------------------------------------------
     async def round(self, k, kind, delay_ns):
