@@ -15,13 +15,15 @@ isolation, at least half, are the owned lines checked below). The memory's AW ch
 for fewer than N_OWN lines, so the sweep cannot end while it is held; released after the
 checks below, within AW_HOLD cycles, far below HN_TMO_MEM).
 
-1. The driver's read-modify-write to isolate O, with the hardware's isolation of I between
-   its read and its write: HN_ISO read (0); a raw GetS with bad parity on I (answered RSPH_ERR;
-   CCP_PARITY, fatal, names I: ISO_AUTO sets I's bit), irq_fault seen high; HN_ISO written with
-   the read value plus O's bit. HN_ISO must read I and O: the automatic isolation stays.
+1. A read-modify-write of HN_ISO to isolate O (as software that keeps the field's other bits
+   does; the driver's ehn_isolate did so before HN_ISO became write-one-to-set), with the
+   hardware's isolation of I between its read and its write: HN_ISO read (0); a raw GetS with
+   bad parity on I (answered RSPH_ERR; CCP_PARITY, fatal, names I: ISO_AUTO sets I's bit),
+   irq_fault seen high; HN_ISO written with the read value plus O's bit. HN_ISO must read I
+   and O: the automatic isolation stays.
 2. HN_ISO_SWEEP.BUSY reads 1 and HN_STATUS.SWEEP_BUSY 1; SETS_LEFT at most SF_SETS.
-3. HN_ISO written 0, then written with the driver's release of I (the read value without I's
-   bit): HN_ISO reads I and O after each (a write releases nothing).
+3. HN_ISO written 0, then written with a read-modify-write release of I (the read value
+   without I's bit): HN_ISO reads I and O after each (a write releases nothing).
 4. HN_ISO_CLR of I: PSLVERR, HN_ISO unchanged; BUSY reads 1 again afterwards (so the write
    fell inside the sweep; otherwise the case is not shown and the test fails).
 5. I's new read is fenced (one RSPH_ERR).
@@ -99,7 +101,7 @@ class SafetyIsoSwHw(EhnBaseTest):
             m.aw.pause = True
         t_hold = self.now()
 
-        # 1. the driver's read-modify-write with the hardware's isolation in between
+        # 1. a read-modify-write with the hardware's isolation in between
         old = await regs.iso()
         self.check(old == 0, f"HN_ISO reads {old:#x} before any isolation")
         t = self.now()
@@ -127,7 +129,7 @@ class SafetyIsoSwHw(EhnBaseTest):
 
         # 3. writes release nothing
         for data, what in ((0, "a write of 0"),
-                           (both & ~(1 << iso), f"the driver's release of port {iso}")):
+                           (both & ~(1 << iso), f"a read-modify-write release of port {iso}")):
             await regs.set_iso(data)
             got = await regs.iso()
             self.check(got == both, f"HN_ISO reads {got:#x} after {what} ({data:#x}), expected "
