@@ -15,11 +15,14 @@ from the register description (dv/env/ehn_regmodel.py), the configuration-depend
 from the configuration's parameters; none from the RTL include.
 """
 
-from dv.env.ehn_regmodel import MAP, RegMirror
+from dv.env.ehn_regmodel import FLT_N, MAP, RegMirror
 
 PROTO = MAP.enum("ehn_proto_e")
 CLASS = MAP.enum("ehn_class_e")
 FLT_ALL = MAP.field("HN_FLT_EN", "SRC").mask
+# what HN_FLT_EN reads after a write of FLT_ALL: the bits of sources >= FLT_N read 0
+# (doc/registers.rst, Fault sources and classes)
+FLT_ALL_READ = FLT_ALL & ((1 << FLT_N) - 1)
 EN = MAP.field("HN_CTRL", "EN")
 MODE_PROTO = MAP.field("HN_MODE", "PROTO")
 PC_CLASS = MAP.field("HN_PORTCFG0", "CLASS")
@@ -72,7 +75,7 @@ class EhnBringup:
         await a.expect(self.portcfg(port), pc, f"HN_PORTCFG{port}")
         await a.expect(MAP.addr("HN_TMO_SNP"), 4096, "HN_TMO_SNP")
         await a.expect(MAP.addr("HN_TMO_REQ"), 65536, "HN_TMO_REQ")
-        await a.expect(MAP.addr("HN_FLT_EN"), FLT_ALL, "HN_FLT_EN")
+        await a.expect(MAP.addr("HN_FLT_EN"), FLT_ALL_READ, "HN_FLT_EN")
         await a.expect(MAP.addr("HN_CTRL"), EN.put(0, 1), "HN_CTRL")
         return port
 

@@ -15,6 +15,9 @@ Expected, from sw/ehn_drv.h and doc/units/safety.rst (Error injection, Port isol
 3. ehn_inject(SF_SGL): EHN_OK; ehn_fault_log_read then gives VALID with SRC SF_CORR;
    ehn_fault_log_clear and ehn_fault_clear: EHN_OK, the log reads not valid.
 4. ehn_isolate(PORT, 1): EHN_OK, HN_ISO reads bit PORT; ehn_isolate(PORT, 0): HN_ISO 0.
+   PORT still holds the lines its reads took (E) when it is isolated, so the isolation's
+   recalls of them end in snoop timeouts (doc/units/safety.rst, Port isolation): the test
+   ends with SNP_TMO set in HN_FLT_STATUS (END_FAULTS).
 
 The reads hit by the injections may be answered RSPH_ERR (a request dropped for the forced
 parity error, a read that meets the forced directory error): their lines are lost to the
@@ -43,6 +46,7 @@ LINE = 64
 @pyuvm.test()
 class RegDriverSelftest(EhnBaseTest):
     SEED = SEED
+    END_FAULTS = ("SNP_TMO",)
 
     async def bringup(self):
         pass
