@@ -198,6 +198,8 @@ class EhnBaseTest(uvm_test):
         self.check(fault_n == int(not want & fatal),
                    f"fault check at the end: fault_n {fault_n} with expected sources "
                    f"{src_names(want)} and HN_FLT_FATAL {fatal:#x}")
+        self.logger.info(f"fault check at the end: HN_FLT_STATUS {st:#x} ({src_names(st)}), "
+                         f"irq_fault {irq}, fault_n {fault_n}; expected {src_names(want)}")
 
     # -- helpers --------------------------------------------------------------------------
     def check(self, cond, text):
