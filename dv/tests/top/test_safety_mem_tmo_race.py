@@ -4,12 +4,13 @@ doc/units/safety.rst (Timeouts: the report stage decides; a stop event up to and
 the report's register cycle cancels it; an answer in the cycle of ``tmo_err_valid`` or later
 is the late answer, dropped and reported MEM_RESP as a stray R).
 
-HN_TMO_MEM = 400 (step P = 100). Each trial: a read of a fresh line by the first port, whose
-memory R comes L cycles after its AR. The memory time base ticks every P cycles with a fixed
-phase, so once one report has been seen the report cycle of a later read is known in
-advance (the same phase modulo P, inside the page's window); L is then chosen so that the
-R's last beat falls OFFSETS cycles from the predicted report (-16 to +6, twice each: the
-R's path to its decision point is some cycles long, so the crossing lies before the report);
+HN_TMO_MEM = 400 (step P = 50; due eight steps after the first tick). Each trial: a read of
+a fresh line by the first port, whose memory R comes L cycles after its AR. The memory time
+base ticks every P cycles with a fixed phase, so once one report has been seen the report
+cycle of a later read is known in advance (the same phase modulo P, inside the page's
+window); L is then chosen so that the R's last beat falls OFFSETS cycles from the predicted
+report (-16 to +6, twice each: the R's path to its decision point is some cycles long, so the
+crossing lies before the report);
 the first trials (no phase known yet) use the page's window bounds. The report
 (``sm_tmo_err_valid`` with kind MEM and the entry, ehn_top's wires named by the safety page)
 is watched every cycle; the R last beats by a probe on the memory port. Checked per trial:
@@ -90,7 +91,7 @@ class SafetyMemTmoRace(EhnBaseTest):
                 lat = TMO_MEM + (k % 2) * (p_step + 40) - 20
                 r_pred = None
             else:
-                r_pred = a_pred + (phase - a_pred) % p_step + 4 * p_step
+                r_pred = a_pred + (phase - a_pred) % p_step + 8 * p_step
                 while r_pred < a_pred + TMO_MEM + 2:
                     r_pred += p_step
                 lat = r_pred + off - a_pred - R_LAG
