@@ -782,15 +782,17 @@ reg_apb_reset              2740   apb_presetn alone (core reset released), 96 ro
                                   value; then three writes and reads whose words all differ
                                   and HN_TMO_SNP read again (no replay, no read one access
                                   behind)
-reg_core_reset             2741   rst_n alone (APB reset released), the same 96 rounds (48 in
-                                  soc-cluster). The access in flight completes exactly once
-                                  within 200 APB cycles: a read with PRDATA the old value
-                                  (taken before the reset) or the reset value, 0 with PSLVERR;
-                                  a write completed before the reset is not seen after it,
-                                  one completed after is taken once or not at all. Between
-                                  accesses: the whole map at its reset values (HN_CTRL.EN
-                                  written 1 just before: the replay once measured). Then the
-                                  same sequence of differing words
+reg_core_reset             2741   rst_n alone (APB reset released, held 2 to 8 core cycles),
+                                  the same 96 rounds (48 in soc-cluster) and 8 more. The access
+                                  in flight completes exactly once within 200 APB cycles and is
+                                  never executed after the reset (the register block page's
+                                  table): a read returns its old value (executed before) or
+                                  PSLVERR with PRDATA 0; after a write every register reads its
+                                  reset value. Between accesses: the whole map at its reset
+                                  values (HN_CTRL.EN written 1 just before: the replay once
+                                  measured). A write started 0 to 7 core cycles into a
+                                  10-cycle core reset: PSLVERR, PRDATA 0, not executed. Then
+                                  the same sequence of differing words
 reg_driver                 2750   ``sw/ehn_drv.c`` against the RTL (route below): ehn_read_info;
                                   ehn_bringup with the requirements' values (write order,
                                   resulting registers against a model given those values by
@@ -820,6 +822,16 @@ resets with its own side's reset only, so an APB-only reset after an odd number 
 leaves the request and acknowledge toggles of both crossings unequal, which each crossing
 takes for a word in flight (``doc/units/register_block.rst`` lists a one-sided reset as a
 known weakness). soc-cluster was not run.
+
+Run on the revision with the crossing ``ehn_cdc_rr`` and register-map revision 2.0 (edge-pair,
+``dv/run.py --config edge-pair``): reg_apb_reset, reg_map, reg_bringup, reg_mode_lock,
+reg_access, reg_driver and reg_driver_selftest pass; reg_core_reset fails on two answers
+that differ from the register block page (README, Known issues: a read whose transfer starts
+as a short core reset is asserted is executed after the reset; a write started during the
+core reset is answered PSLVERR with PRDATA 1). On the RTL before the crossing was replaced,
+reg_core_reset failed from its second round on (a core reset after an odd number of
+accesses: every later read one access behind), the failure once measured. soc-cluster was
+not run.
 
 Deliberate test bugs for these tests, each a one-line change to ``rtl/regs/ehn_regs_core.v``
 applied to a copy of the tree (never committed), run with the named tests in edge-pair:
@@ -1053,6 +1065,21 @@ reg_driver_selftest        2751   ``ehn_inject_selftest`` of the C driver (route
                                   Reads of the hooks are not checked against the register
                                   model (hardware changes SEL, status and log)
 =========================  =====  ===========================================================
+
+Run on the revision with HN_ISO set and release, counts and lost flags and timers at one
+eighth (edge-pair, ``dv/run.py --config edge-pair``, every bound checker): safety_two_faults,
+safety_log_clear_race (56 trials: 49 with B logged, 7 with B flagged lost), safety_isolation,
+safety_snp_tmo_example, safety_mem_tmo_race, fault_ccp_parity, fault_snp_tmo, fault_mem_tmo,
+fault_req_tmo (60 injections each, detected, contained 1.0, no hang) pass, each with the
+end-of-test fault check; safety_iso_sw_hw fails (the sweep status reads 0: the snoop filter's
+sweep status inputs are tied 0 in ``ehn_top``, README, Known issues) and fault_iso_auto fails
+as listed (the sweep's SNP_TMO beside CCP_PARITY, fault_detected_frac_iso_auto 0.55). On the
+RTL before this revision safety_two_faults read HN_ISO 0x1 (only port 0 isolated: the merged
+record) and safety_iso_sw_hw read HN_ISO 0x2 after the read-modify-write (the automatic
+isolation undone), the failures the review found. A deliberate test bug applied to a copy of
+``ehn_sm_flt.v`` (never committed: an event that finds the log full no longer sets LOST and
+OVF) made safety_log_clear_race fail ("B neither logged nor reported lost", 14 of 56
+trials). soc-cluster was not run.
 
 Run so far (edge-pair only, ``build/venv/bin/python dv/run.py --config edge-pair --test
 NAME``), on the RTL of this revision with the safety manager's timeouts, injection receivers,

@@ -141,7 +141,9 @@ with `doc/architecture.rst`).
   latency that can interleave and reorder R beats, reorder B and spread latencies and make a
   write visible only at its B; a reference model checking every grant (SWMR, data value,
   evictions, error answers); protocol checkers bound on every port and on the ingress; the
-  end of every test checks that the home is idle; simulations run in parallel processes;
+  end of every test checks that the home is idle (HN_STATUS occupancy fields, HN_CRD_STATUS,
+  the links) and that HN_FLT_STATUS, irq_fault and fault_n show exactly the faults the test
+  declares (none for a traffic test); simulations run in parallel processes;
   a fault campaign (thirteen fault kinds, 780 injections in edge-pair and 156 in soc-cluster
   on fixed seeds, each in MESI, MOESI and MESIF under background traffic, with the totals as
   `fault_injections`, `fault_detected_frac`, `fault_contained_frac` and `fault_hangs`); AXI
@@ -226,9 +228,12 @@ of `make formal`, `make coverage` or `make mutants` listed as "test `formal-bloc
 Failing tests:
 - test `edge-pair::fault_dir_state`: DIR_STATE is raised only for a way whose owner field names no coherent port; the test forces (with good ECC) a state the directory mode has none of (DIR_O outside MOESI, DIR_F outside MESIF), which is served without a fault event (the mode rule of doc/units/safety.rst is not built)
 - test `soc-cluster::fault_dir_state`: same reason
-- test `edge-pair::fault_iso_auto`: the automatic isolation of the faulty port starts the snoop filter's isolation sweep, whose recalls of the lines the port owns complete by snoop timeout and log SNP_TMO (doc/units/snoop_filter.rst, Isolation sweep); the test expects CCP_PARITY alone in HN_FLT_STATUS after the fenced request; it also leaves isolation with a write of 0 to HN_ISO, which no longer releases a port (HN_ISO is write-one-to-set, a release is a write of 1 to HN_ISO_CLR, doc/units/safety.rst, Port isolation), so the port stays isolated and its later requests get RSPH_ERR
-- test `edge-pair::safety_isolation`: written for the earlier HN_ISO, in which a write of 0 released the port; HN_ISO is now write-one-to-set and a release is a write of 1 to HN_ISO_CLR (doc/units/safety.rst, Port isolation), so the port stays isolated and its reads after the "release" get RSPH_ERR; every check before the release passes, and a copy of the test whose release writes 1 to HN_ISO_CLR (not committed) passed
-- test `soc-cluster::safety_isolation`: same reason (not run in soc-cluster on this revision)
+- test `edge-pair::fault_iso_auto`: the automatic isolation of the faulty port starts the snoop filter's isolation sweep, whose recalls of the lines the port owns complete by snoop timeout and log SNP_TMO (doc/units/snoop_filter.rst, Isolation sweep); the test expects CCP_PARITY alone in HN_FLT_STATUS after the fenced request ("HN_FLT_STATUS 0x21: sources the injection does not raise", fault_detected_frac_iso_auto 0.55)
+- test `soc-cluster::safety_isolation`: not run in soc-cluster since the test leaves isolation by HN_ISO_CLR after the sweep (it passes in edge-pair)
+- test `edge-pair::reg_core_reset`: two answers differ from doc/units/register_block.rst (The crossing, "Core reset, access raised"): a read whose APB transfer starts as a 3-cycle core reset is asserted is executed after the reset ("round 64: core reset 0 ns into a read access: the read in flight completed after the reset with PRDATA 65536 PSLVERR 0, expected 0xc000040 or PSLVERR with 0"), and a write started during the core reset is answered PSLVERR with PRDATA 1 where the page says every write returns PRDATA 0 ("round 99: a write started 3 core cycles into a core reset of 10 cycles: ... completed with PSLVERR 1 PRDATA 1, expected PSLVERR and 0", rounds 99 to 103); not traced
+- test `soc-cluster::reg_core_reset`: not run in soc-cluster; the crossing does not depend on the configuration, so the same two answers are expected there
+- test `edge-pair::safety_iso_sw_hw`: HN_ISO_SWEEP.BUSY and HN_STATUS.SWEEP_BUSY read 0 while the isolation sweep runs ("HN_ISO_SWEEP.BUSY 0 with port 0 isolated and its 128 owned lines' write-backs held"): the snoop filter's sweep status inputs are tied 0 in ehn_top (doc/registers.rst, Built registers), so the HN_ISO_CLR written during the sweep is taken instead of refused ("APB write 0x1 strb 0xf to 0x064: PSLVERR 0, expected 1") and the checks after it follow from that early release (the fenced read served, 116 of the 128 owned lines not written poisoned)
+- test `soc-cluster::safety_iso_sw_hw`: not run in soc-cluster; the sweep status is tied 0 there too
 - test `soc-cluster::read_miss_throughput_evict`: 0.031 lines/cycle against 0.9 for read-miss streams on a footprint far beyond the ways of their sets: each evicting miss takes three lookups and waits for its victim's Inv round trip, with at most TRK_VIC_RES victims in flight (full-rate eviction is specified in doc/protocol.rst, Full-rate eviction, and not built)
 - test `edge-pair::sf_lookup_rate_top`: 0.378 lookups/cycle with one MESI-class port releasing its lines: the single port's PutE stream is limited by admission and response turnaround; soc-cluster meets 1.0
 - test `soc-cluster::deep_outstanding`: reads of ports 2, 3, 6 and 7 took 689 to 730 cycles against the test's starvation bounds of 548 to 667 (711 to 715 before the age classes); by reasoning, not traced: each line costs two admitted requests (GetS, PutE) and the ingress admits one request per cycle, so a weight-4 port gets about 0.1 lines/cycle, not the 0.19 its bound assumes from its expected entries
@@ -252,8 +257,6 @@ earlier 147,490 (73,745), by a unit synthesis before placement (second attempt; 
 parameters 129,972 cells, 76 % in two line parks whose 4,096-bit RAMs stay flops); the tracker
 at 107,926 cells at TRK_DEPTH 128 (hierarchical count, 66 % of the previous 162,373) against
 the aim of half; the mutant and formal figures above.
-
-- The pure-Python register-model self-test (dv/tests/selftest/test_regmodel.py) fails in two cases that follow the earlier register map (HN_ID revision 1.0, 0x45480100, and a 10-bit HN_FLT_EN reading 0x3FF): the map is revision 2.0 with 12 fault sources; a failing pure-Python test is not covered by this list, so `make test` fails until the test follows the map
 
 Features not yet built:
 - Full-rate eviction (specified in doc/protocol.rst, Full-rate eviction): a request that
@@ -290,6 +293,11 @@ Features not yet built:
   written.
 
 Weaknesses:
+- The end-of-test idle check reads HN_STATUS's unit fields and HN_CRD_STATUS, but in ehn_top
+  only the tracker drives an occupancy output (the six other unit fields follow it;
+  HN_CRD_STATUS and the sweep status are tied 0): state leaked in the write-back buffer, the
+  snoop queues, direct transfer, the I/O bridge or the credits is still seen only through the
+  links the check watches.
 - Fault counting: a port with two events of one source in one cycle (errors on two of its
   links, two kinds of illegal message) counts once in HN_FLT_CNTn, and two or more late memory
   completions in one cycle count two; HN_FLT_OVF.LOST is set in both cases. Only one record
