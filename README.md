@@ -151,7 +151,9 @@ with `doc/architecture.rst`).
   latency that can interleave and reorder R beats, reorder B and spread latencies and make a
   write visible only at its B; a reference model checking every grant (SWMR, data value,
   evictions, error answers); protocol checkers bound on every port and on the ingress; the
-  end of every test checks that the home is idle; simulations run in parallel processes;
+  end of every test checks that the home is idle (HN_STATUS occupancy fields, HN_CRD_STATUS,
+  the links) and that HN_FLT_STATUS, irq_fault and fault_n show exactly the faults the test
+  declares (none for a traffic test); simulations run in parallel processes;
   a fault campaign (thirteen fault kinds, 780 injections in edge-pair and 156 in soc-cluster
   on fixed seeds, each in MESI, MOESI and MESIF under background traffic, with the totals as
   `fault_injections`, `fault_detected_frac`, `fault_contained_frac` and `fault_hangs`); AXI
@@ -281,8 +283,6 @@ the aim of half; the mutant figure above; CI time: by estimate (the whole
 `.ci/run` of this revision not timed) about 35 to 45 minutes on 8 cores against 30 and 2 to
 2¾ hours on two cores against 100 (doc/test_plan.rst, Running).
 
-- The pure-Python register-model self-test (dv/tests/selftest/test_regmodel.py) fails in two cases that follow the earlier register map (HN_ID revision 1.0, 0x45480100, and a 10-bit HN_FLT_EN reading 0x3FF): the map is revision 2.0 with 12 fault sources; a failing pure-Python test is not covered by this list, so `make test` fails until the test follows the map
-
 Features not yet built:
 - Full-rate eviction (specified in doc/protocol.rst, Full-rate eviction): a request that
   evicts waits for its victim's Inv/recall round trip and a way-free event and then looks up
@@ -339,6 +339,11 @@ Weaknesses:
   was not built, so soc-cluster's root class header stays about 17 MB, and its two
   precompiled headers (each over 7 CPU-minutes, measured under load) are built before any
   other file of that build.
+- The end-of-test idle check reads HN_STATUS's unit fields and HN_CRD_STATUS; in ehn_top the
+  tracker and the ingress drive occupancy outputs, the five other unit fields follow the
+  tracker's, and the sweep status is tied 0: state leaked in the write-back buffer, the snoop
+  queues, direct transfer, the I/O bridge or the atomic unit is still seen only through the
+  links the check watches.
 - Fault counting: a port with two events of one source in one cycle (errors on two of its
   links, two kinds of illegal message) counts once in HN_FLT_CNTn, and two or more late memory
   completions in one cycle count two; HN_FLT_OVF.LOST is set in both cases. Only one record
