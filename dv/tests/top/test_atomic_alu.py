@@ -3,8 +3,9 @@ reference model's ALU (doc/units/atomic.rst, Operations).
 
 One line per (aop, asize), each in its own snoop-filter set, run concurrently; each line
 takes one atomic at every word position of its size in turn (16 for 32 bits, 8 for 64),
-from the coherent ports in turn (edge-pair: the MESI-class port 0 and the RC port 1), and
-with the address bits below the size set on every other one. Operands: the corner values
+from the coherent ports in turn (edge-pair: the MESI-class port 0 and the RC port 1), each at
+an address aligned to its size (a misaligned ATOMIC is answered RSPH_ERR at the ingress,
+doc/coherent_port.rst, Error response; test atomic_misaligned covers it). Operands: the corner values
 (0, 1, all ones, the sign bit alone, the largest positive), the old word itself (CAS match,
 equal compares) or random; a CAS swap value random. Checks: every returned old line
 (DATA, GRANT_NONE) equals the test's image of the line before the operation, unpoisoned;
@@ -52,7 +53,7 @@ class AtomicAlu(EhnBaseTest):
         n = word_bytes(asize)
         ports = list(range(self.cfg.n_ccp))
         for i, off in enumerate(range(0, 64, n)):
-            addr = line + off + ((n - 1) if i % 2 else 0)
+            addr = line + off
             cache = self.env.ccp[ports[(k + i) % len(ports)]].cache
             before = self.img.get(line)
             opd = pick_operand(rng, word_of(before, addr, asize), 8 * n)
