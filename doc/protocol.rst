@@ -58,8 +58,10 @@ exists only outside MESIF and DIR_F only in MESIF, so one code serves both, and 
 (which changes only while no client holds a line) tells them apart. A busy way keeps the
 victim's tag, owner and sharers, and its state code keeps every distinction the rows make
 (a MESIF forwarder included); it hits like any valid way, it is never offered as empty and
-never chosen as a victim again. All eight state codes are used, so no state code is corrupt
-by itself; a way whose code word does not decode is handled as Directory errors says.
+never chosen as a victim again. Not every code exists in every mode: DIR_O (3) only in MOESI,
+DIR_F (4) only in MESIF, code 7 as DIR_BO only in MOESI and as DIR_BF only in MESIF (MESI has no
+code 7). A way that holds a code its mode lacks is a corrupt state (DIR_STATE) and is recovered
+as Directory errors says, like a way whose state word does not decode.
 
 Messages (requests as received at the home; snoops as received at a client):
 
@@ -205,8 +207,9 @@ GV3   other   GetV     EM      - 0 -  S, owner none, keep; FGS; owner; DATA V; w
 GV4   any     GetV     O       - 0 -  keep; FGS; owner; DATA V; cmp
 GV5   any     GetV     EM,O    - 1 -  illegal
 PV1   any     PutV     I       - - -  I; wr; COMP
-PV2   any     PutV     S,F     - - -  I, owner none, clr; Inv others; wr; COMP
-PV3   any     PutV     EM,O    - 0 -  I, owner none, clr; FGM; Inv others; owner; wr; COMP
+PV2   any     PutV     S,F     - - -  I, owner none, clr; Inv others and r; wr; COMP
+PV3   any     PutV     EM,O    - 0 -  I, owner none, clr; FGM; Inv others and r; owner; wr;
+                                      COMP
 PV4   any     PutV     EM,O    - 1 -  illegal
 AT1   any     ATOMIC   I       - - -  I; mem; DATA none; cmp
 AT2   any     ATOMIC   S,F     - - -  I, owner none, clr; Inv others and r; mem; DATA none;
@@ -215,6 +218,14 @@ AT3   any     ATOMIC   EM,O    - 0 -  I, owner none, clr; FGM; Inv others and r;
                                       DATA none; cmp
 AT4   any     ATOMIC   EM,O    - 1 -  illegal
 ====  ======  =======  ======  =====  ======================================================
+
+PV2 and PV3 invalidate the requester too when it is a holder: a MESI-class client that sends
+PutV while it holds the line in S or F (the bytes it writes change the line) has that copy
+invalidated like every other holder, so the directory, which clears the sharers, never loses
+track of a copy. The client answers the Inv with its PutV outstanding (Client behaviour on
+snoops: a Put outstanding) and must read the line again; its Inv-Ack is collected by the home
+(COMP carries no ack count). An RC requester and an I/O port are never holders, so for them
+the rows are unchanged.
 
 In PV3 the owner's dirty line (``owner``) is written to memory and the PutV's bytes over it;
 for a PutV of the I/O bridge that writes all 64 bytes, direct transfer drops the owner's line
@@ -238,13 +249,15 @@ The EVICT rows send no response (the home collects the Inv-Acks and the recalled
 ``FGM`` with no DATA to a requester is a recall, the owner's SNP_DIRTY line is written to
 memory (``wb``) and a SNP_CLEAN line dropped. EV1, EV2, EV3 and EV5 empty the way in the same
 update. EV5 invalidates the forwarder like every other holder (a clean copy: no recall). The
-``Inv others`` of EV2 reaches nobody for a victim (a DIR_EM line has only its owner as holder);
-it invalidates the other MESI-class ports of a DIR_BE written by the directory-error recovery in
-MESIF (Directory errors).
+``Inv others`` of EV2 reaches nobody for a victim (a DIR_EM line has only its owner as holder).
+A recovery way (DIR_BE whose owner is not among its sharers, written only by the
+directory-error recovery) never reaches the EVICT rows: the engine handles its EVICT before the
+table (Directory errors, Recovery recall).
 
 Class and opcode checks, applied before the rows: an RC-class requester sending GetS, GetM,
-PutS, PutE, PutM or PutO and an opcode 9 to 14 are illegal (``act_err``). A lookup with an
-uncorrectable error is handled before all of them (``act_uncorr``, Directory errors below). The
+PutS, PutE, PutM or PutO and an opcode 9 to 14 are illegal (``act_err``). A lookup of a
+set that has a way that is not good (recoverable or tag-lost) is handled before all of them
+(Directory errors below). The
 opcode of EVICT (15) is illegal on the REQ link and dropped by the ingress; inside the home it
 is issued only by the tracker's victim entries. A busy state met by a message other than EVICT
 never reaches the table (it is matched as the state it was made from); the generator's
@@ -375,12 +388,12 @@ it replaces it.
    GetM upgrade from S whose S copy is invalidated is answered as a GetM from I (the client's
    SM_AD becomes IM_AD; GM1, DATA M with the whole line); a GetS from the evicted sharer sent
    after its INV_ACK waits and meets GS1.
-7. Directory errors go through the same path: on a miss, the uncorrectable way is rewritten
-   empty and a victim entry takes the request's line with every MESI-class port as a holder
-   (the Put sender as owner for an owner's Put), so its snoops are those of EV3 (EV2 in MESIF)
-   or EV1.
-8. State codes. With no busy way the codes 5 to 7 are unused; a way read with one of them is a
-   corrupt state, handled as an uncorrectable way (Directory errors).
+7. Directory errors: the recovery of Directory errors is kept; its recovery way is then the
+   only busy state (DIR_BE whose owner is not among its sharers), and its victim entry works
+   as there.
+8. State codes. With no eviction victim marked busy, codes 5 and 7 are unused and 6 only as a
+   recovery way; a way read with an unused code is a corrupt state (DIR_STATE, Directory
+   errors).
 9. Rate. Each evicting miss takes one lookup; a stream of them runs at one lookup per cycle
    while a victim entry is free, and is bounded by ``TRK_VIC_RES`` victims in flight over the
    victim's snoop round trip.
@@ -388,59 +401,99 @@ it replaces it.
 Directory errors
 ----------------
 
-A way whose code word does not decode (an uncorrectable error) is poisoned in the lookup's row
-(doc/units/snoop_filter.rst, ECC handling); a lookup whose set has a poisoned way
-(``rs_uncorr``) no longer knows which line that way held nor who holds it. All eight state
-codes are used, so a state code is never corrupt by itself; a flipped state bit is a code-word
-error like any other. The protocol engine handles such a lookup before the rule table:
+Every way of the snoop filter is stored as two SECDED code words (doc/units/snoop_filter.rst,
+Entry and row layout): the tag word {valid, tag}, which says whether the way holds a line and
+which, and the state word {state, owner, sharers}. Recovery needs only the tag word: with it
+the home knows which line lost its directory state and can take that line back from every
+client that may hold it. A lookup classifies every way of its set:
 
-1. Answer. The request is answered RSPH_ERR (``act_uncorr``; txnid, hid, grant and ack count
-   zero, no COMP_ACK follows), whatever its requester (I/O ports included); no row is applied.
-   A victim entry's EVICT is never answered, and an EVICT that hits its busy way applies its
-   row whatever else the set holds (the next request of the set recovers the poisoned way).
-2. Data. The line data carried by a PutM, PutO or PutV is written to memory with poison
-   (``act_mem_wr`` with ``act_wr_poison``), not dropped: the directory cannot tell whether
-   memory or a client holds the newer copy, and a poisoned copy tells a later reader so. The
-   RSPH_ERR waits for that write like a PUT_ACK. An ATOMIC's operand is released unwritten.
-3. Recovery. The lowest poisoned way of the set (``rs_uncorr_way``) is rewritten with a clean
-   code word in the same update:
+- good: both words decode (a single-bit error is corrected), the valid bit agrees with the
+  state (valid exactly when the state is not DIR_I) and the state code exists in the mode;
+- recoverable: the tag word decodes, and the state word does not (an uncorrectable error,
+  fault SF_UNCORR), or it decodes to a code the mode lacks or that disagrees with the valid
+  bit (fault DIR_STATE). Its line is known: the way's own tag and the set;
+- tag-lost: the tag word does not decode (fault DIR_TAG, fatal at reset). Which line the way
+  held is unknown, so any line of the set that misses could be that line.
 
-   - on a miss, as holding the request's line with unknown holders: a busy way of that line,
-     DIR_BO (DIR_BE in MESIF, where code 7 is DIR_BF) with the requester as owner when the
-     request gives the line up as an owner (PutE, PutM or PutO from a MESI-class port),
-     otherwise DIR_BS, with every MESI-class port (HN_PORTCFGn.CLASS) as a holder. A victim
-     entry is claimed (``act_evict``) and the line is reported to the tracker (``ev_line``) as
-     for an eviction; the EVICT that follows meets EV3, or EV2 in MESIF (Fwd-GetM recall to the
-     owner, Inv to every other MESI-class port, a dirty answer written to memory) or EV1 (Inv
-     to every MESI-class port), collects every answer itself
-     and empties the way. With no victim entry free the way stays poisoned and the next
-     lookup of the set recovers it;
-   - on a hit (the request's line is in another, good way), as DIR_I: the poisoned way held
-     another line, whose holders stay unknown to the directory (reported, not recovered).
-     Writing it empty is a way-free event of the set.
+Only good ways hit, are offered as empty or chosen as victims. The protocol engine handles a
+lookup whose set has a way that is not good before the rule table, in this order:
 
-   Release-consistency ports hold no tracked line and are never snooped.
-4. Report. The same action raises the directory fault event for the safety manager:
-   ``flt_dir_valid`` with ``flt_dir_port`` (the requester's port; 0 for a victim entry),
-   ``flt_dir_trk`` (its tracker entry), ``flt_dir_set`` and ``flt_dir_way`` (the way
-   rewritten), beside the snoop filter's FLT_SF_UNCORR pulse.
+1. Recovery of the lowest recoverable way, unless one of the two previous actions recovered a
+   way of this set (its update is not in this lookup's row: the lookup looks up again at
+   once, ``act_sf_full`` with WAIT_NOW, and its data stays in its slot). The recovery acts
+   on the way's own line, never on the requester's, and takes this result's update:
 
-Ordering. The recovery's update is not in the rows of the same-set lookups one and two behind
-it (doc/units/snoop_filter.rst, Read-modify-write bypass), which still see the poisoned way: a
-lookup with ``rs_uncorr`` whose set was rewritten by one of the two previous actions looks up
-again at once (``act_sf_full`` with WAIT_NOW) instead of answering or recovering twice; its
-data stays in its slot. A later request of the recovered line that is accepted before the
-EVICT enters the tracker is served from the busy way as from DIR_O, DIR_EM or DIR_S
-(Back-invalidation, Ordering), and the EVICT then invalidates the holders it leaves; one
-accepted after waits in the line's chain.
+   - valid bit 0 (the way held no line): the way is written empty with clean code words (a
+     way-free event of the set); no snoop;
+   - valid bit 1, with a victim entry free (as for an eviction) and at least one MESI-class
+     port (HN_PORTCFGn.CLASS): the way is written as a recovery way of its own line: state
+     DIR_BE, owner the lowest MESI-class port, sharers every other MESI-class port (the
+     owner not among them, which no eviction victim has: a victim's DIR_BE has its owner as
+     the only sharer). The way's line is reported to the tracker (``ev_line``) and a victim
+     entry is claimed (``act_evict``), as for an eviction;
+   - valid bit 1 and no MESI-class port: written empty (RC ports hold no tracked line);
+   - valid bit 1 and no victim entry free: not recovered now; the next lookup of the set
+     tries again.
 
-What a client sees: the requester of a Put that is answered RSPH_ERR keeps the line as it held
-it (doc/coherent_port.rst, Error response); the recovery's recall or Inv then takes it from that
-state like any back-invalidation snoop (Client behaviour on snoops). A client that receives
-the recovery's Fwd-GetM while it holds nothing answers SNP_ACK; one that receives its Inv in E
-answers INV_ACK (its clean line is dropped). A dirty owner other than a Put's sender is
-invalidated, not recalled (one recall per action): its data is lost, which the fault event
-reports.
+   When the recovery takes the update, the requester is not served in this action: it looks
+   up again at once (WAIT_NOW), and its next lookup sees the recovered way. The exception is
+   a requester whose line is the recoverable way's line (its tag): it is answered RSPH_ERR
+   (below), whether or not the recovery could start, and never served from a way it cannot
+   vouch for.
+2. Recovery way hit by a request (any message but the victim entry's EVICT): answered
+   RSPH_ERR, nothing else changes. Only requests accepted between the recovery's update and
+   the victim entry's allocation can meet it; later ones wait in the line's chain behind the
+   victim entry.
+3. Set fence: a lookup whose set has a tag-lost way and that hits no good way is answered
+   RSPH_ERR, no row applied, no update, no snoop; it cannot be told apart from the lost
+   line. A lookup that hits a good way of such a set is served by the rule table as in any
+   set; a miss of an EVICT (EV4) is applied as usual. The fence lasts until software clears
+   the way (doc/units/snoop_filter.rst, Set fence and software clear): the holders of the
+   lost line are unknown to the home, which is why DIR_TAG is fatal at reset.
+
+Answers with RSPH_ERR in 1 to 3 carry the txnid (hid, grant and ack count zero, no COMP_ACK
+follows), I/O requesters included; a victim entry's EVICT is never answered. Data of a request
+so answered: for 1 and 2 (the line is being recalled) the data of a PutM, PutO or PutV is
+released unwritten: the sender keeps the line as it held it (doc/coherent_port.rst, Error
+response) and the recovery's recall takes it. For 3 the data of a PutM, PutO or PutV is written
+to memory poisoned (``act_mem_wr`` with ``act_wr_poison``; the RSPH_ERR waits for that write
+like a PUT_ACK), since no recall will come; an ATOMIC's operand is released unwritten.
+
+Recovery recall (the victim entry of a recovery way). Its EVICT hits the recovery way (DIR_BE
+whose owner is not among its sharers) and, before the rule table:
+
+- sends a recall (Fwd-GetM, no requester, victim entry as hid) to the owner field's port;
+  a SNP_DIRTY answer is written to memory, a SNP_CLEAN or SNP_ACK answer needs nothing;
+- with sharers left: writes the way DIR_BE with owner the lowest remaining sharer and that
+  port removed from the sharers, and the victim entry looks up again once its snoop and
+  write-back are done (``act_again``; doc/units/tracker.rst); it stays in the line's chain,
+  so no request of the line is served in between;
+- with no sharers left: writes the way DIR_I (a way-free event) and the victim entry frees
+  as after EV2.
+
+So every MESI-class port is recalled in turn, one round trip each: at most one client can hold
+the line dirty (M or O), and its data reaches memory; every other copy is dropped (E: clean
+data, S and F: SNP_ACK, no data). A request of the line that waited in the chain then misses
+and is served from memory. A port that is isolated answers nothing (its snoop counts as
+answered, doc/units/safety.rst, Port isolation); a port that stops answering is ended by the
+snoop timeout as for any recall.
+
+Report. A recovery action raises the directory fault event: ``act_uncorr`` with
+``act_dir_state`` (1: the way's state code was corrupt, DIR_STATE; 0: its state word did not
+decode, SF_UNCORR), the set (``act_line``'s set), the way (``act_uncorr_way``) and the way's
+own line (``act_dir_line``), with the requester's port and tracker entry. The snoop filter
+raises DIR_TAG itself, with the set and the way (``flt_dir_tag``, doc/units/snoop_filter.rst),
+for every lookup result and every completed scrub that reads a tag-lost way.
+
+Ordering. Recovery of a way of set s in action t is not in the rows of the lookups of s one and
+two behind it; those look up again (above). The recovery way is written in the same update as
+its report; a request of its line accepted before the victim entry is allocated meets rule 2, a
+later one waits in the chain. The victim entry's own relooks read the row of its last update
+(they come after its snoops are done, many cycles later).
+
+What a client sees: a Put answered RSPH_ERR leaves the line as the client held it; the
+recovery's recall then takes it like any recall (Client behaviour on snoops). A client in S, F
+or I that receives the recovery's Fwd-GetM answers SNP_ACK and ends in I.
 
 Client behaviour on snoops
 --------------------------
@@ -470,10 +523,10 @@ Fwd-GetM    M, O, E, with   a recall of a victim (no requester): answered as eve
 Inv         S, F, with or   a back-invalidation: as every Inv (to I, INV_ACK).
 (victim)    without a Put
             outstanding
-Fwd-GetM    I               directory-error recovery (the holders were unknown):
-(recovery)                  SNP_ACK, no data.
-Inv         E, M, O         directory-error recovery: to I, INV_ACK; an M or O
-(recovery)                  line's data is lost (reported by the fault event).
+Fwd-GetM    M, O, E         directory-error recovery (the holders were unknown): as
+(recovery)                  every recall (M, O: SNP_DIRTY; E: SNP_CLEAN; to I).
+Fwd-GetM    S, F, I         directory-error recovery: to I; SNP_ACK, no data (a
+(recovery)                  clean shared copy is dropped).
 ==========  ==============  ======================================================
 
 A client never receives a snoop for a line on which it has a GetS outstanding: the home sends

@@ -58,8 +58,13 @@ Signal                        Dir    Meaning
 ``rs_state_i``,               in     entry of the hit way; ignored on a miss (the engine uses
 ``rs_owner_i``,                      DIR_I, no owner, no holders)
 ``rs_sharers_i``
-``rs_uncorr_i``,              in     the set read had an uncorrectable error, and the lowest
-``rs_uncorr_way_i``                  uncorrectable way
+``rs_rec_i``,                 in     the set has a recoverable way (doc/protocol.rst, Directory
+``rs_rec_way_i``,                    errors): the lowest one, its valid bit, whether it holds
+``rs_rec_live_i``,                   the lookup's line, its tag, and whether its fault is a
+``rs_rec_hit_i``,                    corrupt code (DIR_STATE) rather than a decode error
+``rs_rec_tag_i``,
+``rs_rec_state_i``
+``rs_fence_i``                in     the set has a tag-lost way (set fence)
 ``cfg_port_class_i``          in     HN_PORTCFGn.CLASS of every coherent port (``N_CCP`` x
                                      ``CLASS_W``): the holders a recovered way is given
 ``rs_vic_ok_i``,              in     an eligible victim in ``rs_way_i``; a busy way in the set
@@ -73,13 +78,19 @@ Signal                        Dir    Meaning
 ``act_*``                     out    action, registered (``doc/architecture.rst``), with
                                      ``act_wait``, ``act_evict``, ``act_set_free``,
                                      ``act_uncorr_way`` and ``act_wr_poison``
-``up_recover_o``              out    with ``up_valid``: the update rewrites an uncorrectable
-                                     way as a busy victim of ``act_line`` (the snoop filter
-                                     reports the line on ``ev_*``)
+``up_recover_o``              out    with ``up_valid``: the update rewrites the recoverable way
+                                     ``up_way`` under its own tag (the snoop filter reports its
+                                     line on ``ev_*`` unless the state written is DIR_I)
+``act_again_o``               out    with ``act_valid``: a recovery recall step; the victim
+                                     entry looks up again when its snoops and write-back are
+                                     done instead of freeing
+``act_dir_state_o``,          out    with ``act_uncorr``: the recoverable way's fault was a
+``act_dir_line_o``                   corrupt code (DIR_STATE; else SF_UNCORR), and the way's
+                                     own line ({``rs_rec_tag_i``, set})
 ============================  =====  ===========================================================
 
 ``act_valid``, ``act_err``, ``act_uncorr``, ``act_sf_full``, ``act_evict``, ``act_set_free``,
-``up_valid``, ``up_evict`` and ``up_recover`` are reset and are one-cycle pulses, zero in every
+``act_again``, ``up_valid``, ``up_evict`` and ``up_recover`` are reset and are one-cycle pulses, zero in every
 cycle without a result (the top level ORs ``act_err`` and ``act_uncorr`` into fault events
 unqualified). The other fields are loaded with every result and hold their value otherwise; they
 have no reset and are meaningful only with ``act_valid`` (``up_way`` .. ``up_sharers``: with
@@ -189,19 +200,31 @@ snoop filter uses for its victim ways too, so they are defined once.
 
 Then the outcome, in this order:
 
-- ``rs_uncorr_i``, unless the message is REQ_EVICT and the lookup hit (an EVICT on its busy
-  way applies its row): the directory-error outcome of ``doc/protocol.rst`` (Directory
-  errors). When one of the two previous actions rewrote an uncorrectable way of this set
-  (``pe_rec1_q`` / ``pe_rec2_q`` with the registered sets ``pe_set1_q`` / ``pe_set2_q``), the
-  lookup looks up again: ``act_sf_full`` with WAIT_NOW, nothing sent, data kept. Otherwise
-  ``act_uncorr`` (``act_err`` stays 0: the fault is reported as FLT_SF_UNCORR and by the
-  directory fault event), ``act_rsp`` = RSPK_ERR unless the message is REQ_EVICT, no row
-  applied and no snoop; PutM, PutO and PutV get ``act_mem_wr`` with ``act_wr_poison``, ATOMIC
-  ``act_wd_drop``; and the update rewrites way ``rs_uncorr_way_i``: on a miss with victim room
-  (as for an eviction) ``up_recover`` with DIR_BO, or DIR_BE in MESIF (owner the requester,
-  for PutE, PutM or PutO from a MESI-class port) or DIR_BS, sharers every port whose ``cfg_port_class_i`` is
-  CLASS_MESI, and ``act_evict`` (the victim entry is claimed); on a hit DIR_I, owner and
-  sharers 0, with ``act_set_free``; on a miss without room no update.
+- REQ_EVICT that hits a recovery way (DIR_BE whose owner bit is not in its sharers): the
+  recovery recall step of ``doc/protocol.rst`` (Directory errors, Recovery recall), before the
+  table: ``act_fwd`` = Fwd-GetM to ``rs_owner_i`` with ``act_snp_wb``, nothing else sent; the
+  update writes the hit way DIR_BE with owner the lowest remaining sharer (``ehn_first_one``)
+  and that sharer removed, with ``act_again``; or, with no sharer left, DIR_I with
+  ``act_set_free``. Any other REQ_EVICT that hits applies its EVICT row whatever else the set
+  holds.
+- ``rs_rec_i`` (not an EVICT that hit): when one of the two previous actions recovered a way of
+  this set (``pe_rec1_q`` / ``pe_rec2_q`` with the registered sets ``pe_set1_q`` /
+  ``pe_set2_q``) the lookup looks up again (``act_sf_full``, WAIT_NOW, nothing sent, data
+  kept). Otherwise ``act_uncorr`` (the directory fault event, with ``act_uncorr_way``,
+  ``act_dir_state`` and ``act_dir_line``), and the recovery takes the update when it can:
+  ``rs_rec_live_i`` low, or no MESI-class port (``cfg_port_class_i``): ``up_recover`` with
+  DIR_I on ``rs_rec_way_i`` and ``act_set_free``; ``rs_rec_live_i`` high with victim room (as
+  for an eviction) and a MESI-class port: ``up_recover`` with DIR_BE, owner the lowest
+  MESI-class port, sharers the other MESI-class ports, and ``act_evict``. The requester:
+  ``rs_rec_hit_i`` (its line is that way's): RSPK_ERR, data of PutM, PutO, PutV and ATOMIC
+  released (``act_wd_drop``; an EVICT gets nothing); else, when the recovery took the update:
+  ``act_sf_full`` with WAIT_NOW; else (no victim room) the request goes on to the next cases as
+  if the way were absent (it is not good: never hit, empty or victim).
+- A request other than REQ_EVICT that hits a recovery way: RSPK_ERR, data released as above,
+  no update, no snoop.
+- ``rs_fence_i`` on a miss of a request other than REQ_EVICT: RSPK_ERR, no update, no snoop;
+  PutM, PutO and PutV get ``act_mem_wr`` with ``act_wr_poison``, ATOMIC ``act_wd_drop``. A hit
+  goes on to the table.
 - An illegal row or no match: ``act_err``; no update, no snoop; ``act_rsp`` = RSPK_ERR.
 - A miss whose row allocates (ALLOC, next state not DIR_I) with ``rs_alloc_ok_i`` low:
   ``act_sf_full``; the row is not applied, nothing is sent to the requester, ``act_spec_rd``

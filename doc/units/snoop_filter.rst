@@ -5,8 +5,8 @@ The snoop filter is the home's inclusive directory: for every line that a cohere
 hold it keeps the directory state, the owner (or forwarder) and the sharer vector. It takes one
 lookup per cycle from the tracker, returns a result to the protocol engine a fixed ``SF_LAT`` =
 3 cycles later, and takes that result's update one cycle after the result. The set rows sit in
-SRAM (a register file or one-port banks, by size) with SECDED per way; a read-modify-write
-bypass keeps back-to-back lookups of one set correct at full rate. Interfaces and the cycle
+SRAM (a register file or one-port banks, by size) with two SECDED words per way (tag and
+state); a read-modify-write bypass keeps back-to-back lookups of one set correct at full rate. Interfaces and the cycle
 numbering of a request are in ``doc/architecture.rst``; directory states in
 ``doc/protocol.rst``.
 
@@ -72,8 +72,34 @@ rs_state_o          out    DIR_ST_W        state of the hit way; DIR_I on a miss
 rs_owner_o          out    CCP_PORT_W      owner (DIR_EM, DIR_O) or forwarder (DIR_F); 0 on
                                            a miss
 rs_sharers_o        out    N_CCP           holders, owner included; 0 on a miss
-rs_uncorr_o         out    1               some way of the set has an uncorrectable error
-rs_uncorr_way_o     out    WAY_W           with rs_uncorr_o: the lowest uncorrectable way
+rs_rec_o            out    1               the set has a recoverable way (tag word good,
+                                           state word uncorrectable or corrupt code)
+rs_rec_way_o        out    WAY_W           with rs_rec_o: the lowest recoverable way
+rs_rec_live_o       out    1               its valid bit (tag word): it held a line
+rs_rec_hit_o        out    1               its valid bit is set and its tag is the
+                                           lookup's: the lookup's line is that way's
+rs_rec_tag_o        out    TAG_W           its tag (its line is {tag, set})
+rs_rec_state_o      out    1               its state word decoded to a code the mode
+                                           lacks or that disagrees with the valid bit
+                                           (DIR_STATE); 0: it did not decode (SF_UNCORR)
+rs_fence_o          out    1               the set has a tag-lost way (set fence)
+cfg_proto_i         in     PROTO_W         HN_MODE.PROTO: which state codes exist
+flt_dir_tag_o       out    1               pulse: a lookup's read (with rs_valid_o) or a
+                                           completed scrub or clear read found a tag-lost
+                                           way (DIR_TAG)
+flt_dir_set_o       out    SET_W           with flt_dir_tag_o: its set
+flt_dir_way_o       out    WAY_W           with flt_dir_tag_o: the lowest tag-lost way
+inj_way_i           in     WAY_W           level (HN_ERRINJ): the way whose word is flipped
+inj_tag_i           in     1               level (HN_ERRINJ): 1 flips the way's tag word,
+                                           0 its state word
+clr_valid_i         in     1               pulse (software clear): empty way clr_way_i of
+                                           set clr_set_i (Set fence and software clear)
+clr_set_i           in     SET_W           with clr_valid_i
+clr_way_i           in     WAY_W           with clr_valid_i
+clr_busy_o          out    1               a clear is pending or in flight
+sf_iso_busy_o       out    1               an isolation sweep runs (HN_ISO_SWEEP.BUSY)
+sf_iso_left_o       out    SET_W+1         set visits the sweep still has to make
+                                           (HN_ISO_SWEEP.SETS_LEFT)
 rs_vic_ok_o         out    1               miss without an empty way: rs_way_o is an
                                            eligible victim (Back-invalidation victim)
 rs_busy_any_o       out    1               some way of the set is busy (DIR_BS, DIR_BE,
@@ -88,21 +114,24 @@ up_evict_i          in     1               mark way up_way_i busy: its state bec
                                            and sharers are kept; up_state_i, up_owner_i,
                                            up_sharers_i are ignored
 up_recover_i        in     1               directory-error recovery: way up_way_i (the
-                                           result's rs_uncorr_way_o) is written as given
-                                           under the result's tag, and the result's line
-                                           is reported on ev_*
+                                           result's rs_rec_way_o) is written with
+                                           up_state_i, up_owner_i, up_sharers_i under its
+                                           own tag (the kept row's, from its good tag
+                                           word), and its line is reported on ev_* unless
+                                           up_state_i is DIR_I
 ev_valid_o          out    1               pulse, the cycle after an up_evict_i or
                                            up_recover_i update
-ev_line_o           out    LINE_W          the evicted line: the busy way's tag and the set;
-                                           for up_recover_i the result's line
+ev_line_o           out    LINE_W          the evicted or recovered line: the way's tag
+                                           and the set
 flt_corr_o          out    1               pulse: with rs_valid_o, the lookup's read had a
                                            corrected error; without it, a scrub corrected
                                            a row
 flt_uncorr_o        out    1               pulse: with rs_valid_o, the lookup's read had an
                                            uncorrectable error; without it, a scrub found
                                            one
-inj_sf_sgl_i        in     1               level (HN_ERRINJ SF_SGL): flip one bit of the
-                                           next accepted lookup's read
+inj_sf_sgl_i        in     1               level (HN_ERRINJ SF_SGL): flip one bit of way
+                                           inj_way_i's word (inj_tag_i) in the next
+                                           accepted lookup's read
 inj_sf_dbl_i        in     1               level (HN_ERRINJ SF_DBL): flip two bits; wins
                                            over inj_sf_sgl_i
 sf_inj_done_o       out    1               pulse: the injection was applied; in the L2
@@ -119,12 +148,11 @@ What the protocol engine must do (the bypass relies on it): ``up_way_i`` is the 
 of the result it answers, and an update writes a way with a non-DIR_I state only when that
 result was a hit or had ``rs_alloc_ok_o`` set; an update with ``up_evict_i`` only when that
 result was a miss with ``rs_vic_ok_o`` set. The one exception is the directory-error
-recovery: with ``rs_uncorr_o`` set the update may write way ``rs_uncorr_way_o`` instead,
-DIR_I on a hit, or on a miss (with ``up_recover_i``) a busy state under the result's tag.
-Lookups one and two behind it read that way poisoned (so it is neither offered to them nor
-their victim), and the protocol engine makes such a lookup look up again when it sees
-``rs_uncorr_o`` for that set (``doc/protocol.rst``, Directory errors). An ``up_valid_i`` in a
-cycle that follows no result is ignored.
+recovery: with ``rs_rec_o`` set the update may write way ``rs_rec_way_o`` instead (with
+``up_recover_i``: under the way's own tag). Lookups one and two behind it read that way as it
+was (not good, so it is neither offered to them nor their victim), and the protocol engine
+makes such a lookup look up again when it sees ``rs_rec_o`` for that set (``doc/protocol.rst``,
+Directory errors). An ``up_valid_i`` in a cycle that follows no result is ignored.
 
 Pipelining and Latency
 ----------------------
@@ -174,7 +202,11 @@ Ordering and Stalls
   ``SF_WB_DEPTH`` (8) write-buffer entries are in use (a register file has no write buffer).
   It is a function of registers only and never depends on ``lk_valid_i``. In a cycle with
   ``lk_ready_o`` low no bank is read (no lookup, no scrub), so the buffer drains. The
-  scrubber never lowers ``lk_ready_o``.
+  scrubber never lowers ``lk_ready_o``. The one other case is a taken slot (Isolation sweep,
+  Set fence and software clear): while the isolation sweep runs or a software clear is
+  pending, ``lk_ready_o`` is low in at most one cycle of every ``SF_SLOT_PERIOD`` (8), and
+  that cycle's read is the sweep's or the clear's; the low cycle is decided one cycle ahead
+  from registers.
 - An update always completes. A register file writes it in its cycle. With one-port banks it
   is written directly when its bank is not read, otherwise buffered; one buffered row per
   cycle drains into a bank that is neither read nor written directly.
@@ -191,28 +223,41 @@ Ordering and Stalls
 Entry and row layout
 --------------------
 
-Entry, low bits first: ``{tag, state, owner, sharers}``; protected by SECDED
-(``ehn_secded_enc``/``ehn_secded_dec``, check-bit count from ``ehn_secded_ecc_w``), code
-word ``{check, data}``. The PLRU node bits of the set (``SF_WAYS - 1``, zero-extended to the
-SECDED minimum of 8 data bits) have a code word of their own. Row, low bits first: way 0,
-way 1, ..., way ``SF_WAYS-1``, PLRU.
+A way is stored as two SECDED code words (``ehn_secded_enc``/``ehn_secded_dec``, check-bit
+count from ``ehn_secded_ecc_w``, code word ``{check, data}``), so that what the recovery needs
+(which line the way holds) has its own check apart from the directory state:
+
+- state word, data low bits first ``{sharers, owner, state}`` (``META_W = N_CCP + CCP_PORT_W +
+  DIR_ST_W`` bits);
+- tag word, data ``{tag, valid}`` with ``valid`` lowest (``TAG_W + 1`` bits); ``valid`` is 1
+  exactly when the way's state is not DIR_I (every write sets it so).
+
+The PLRU node bits of the set (``SF_WAYS - 1``, zero-extended to the SECDED minimum of 8 data
+bits) have a code word of their own. Row, low bits first: way 0 state word, way 0 tag word,
+way 1 state word, ..., PLRU code word. Inside the pipeline a decoded way is ``{valid, tag,
+state, owner, sharers}`` (``ENT_W = META_W + TAG_W + 1``), sharers lowest, with two marks per
+way: state word lost and tag word lost.
 
 ================================  ========================  ========================
 Field                             soc-cluster               edge-pair
 ================================  ========================  ========================
-sharers                           [7:0]                     [1:0]
-owner                             [11:8]                    [5:2]
-state                             [14:12]                   [8:6]
-tag                               [37:15] (23 bits)         [36:9] (28 bits)
-entry data bits                   38                        37
-entry check bits                  7                         7
-way code word                     45                        44
+state word data / check / code    15 / 6 / 21               9 / 5 / 14
+tag word data / check / code      24 / 6 / 30               29 / 7 / 36
+way (both code words)             51                        50
 PLRU node bits / padded           15 / 15                   3 / 8
 PLRU check bits / code word       6 / 21                    5 / 13
-way w in the row                  [45w+44 : 45w]            [44w+43 : 44w]
-PLRU code word in the row         [740:720]                 [188:176]
-row width                         741                       189
+way w in the row                  [51w+50 : 51w]            [50w+49 : 50w]
+... its state word / tag word     [51w+20:51w] / +21..+50   [50w+13:50w] / +14..+49
+PLRU code word in the row         [836:816]                 [212:200]
+row width                         837                       213
 ================================  ========================  ========================
+
+Classes of a decoded way (``doc/protocol.rst``, Directory errors): good (both words decode,
+the valid bit agrees with the state, the code exists in ``cfg_proto_i``'s mode); recoverable
+(the tag word decodes; the state word does not, or its code is one the mode lacks or disagrees
+with the valid bit); tag-lost (the tag word does not decode). Codes the mode lacks: DIR_O (3)
+outside MOESI, DIR_F (4) outside MESIF, 7 in MESI. Only a good way hits, is empty for
+allocation or is a victim.
 
 Storage
 -------
@@ -252,13 +297,16 @@ gain (random traffic buffers one write in ``SF_BANKS``).
 Macros of the shipped configurations (the RAM wrappers choose the macro kind of least
 footprint, doc/units/common.rst):
 
-- edge-pair: register file of 64 rows x 189 bits. ``ehn_ram_2p`` tiles it from 3
-  ``fakeregfile_64x64`` side by side (192 bits, the top 3 unused). Fewer are not possible: a
-  row is read whole in one cycle and the widest register-file macro has 64 bits.
-- soc-cluster: 8 one-port banks x 256 rows x 741 bits. ``ehn_ram_1p`` tiles each bank from
-  3 ``fakeram7_256x256`` side by side (768 bits, the top 27 unused): 24 macros.
+- edge-pair: register file of 64 rows x 213 bits. ``ehn_ram_2p`` tiles it from 4
+  ``fakeregfile_64x64`` side by side (256 bits, the top 43 unused; 3 with the former 189-bit
+  row). Fewer are not possible: a row is read whole in one cycle and the widest register-file
+  macro has 64 bits.
+- soc-cluster: 8 one-port banks x 256 rows x 837 bits. ``ehn_ram_1p`` tiles each bank from
+  4 ``fakeram7_256x256`` side by side (1,024 bits, the top 187 unused): 32 macros (24 with the
+  former 741-bit row, before the tag word had its own check).
 
-Cost, measured with ``make synth``'s scripts (``NUM_CORES=2 nice bash syn/run_synth.sh
+Cost (the rows below were measured with the former 741- and 189-bit rows; the wider row has
+not been synthesized), measured with ``make synth``'s scripts (``NUM_CORES=2 nice bash syn/run_synth.sh
 CONFIG``; its hierarchical count keeps ``u_sf`` and ``u_sf.u_store`` as modules), in cells
 including the macros; doc/synthesis.rst has the runs, the whole tables and the timing:
 
@@ -316,8 +364,8 @@ newer first). Only d = 1 and d = 2 leave C's result computed from a row without 
 That is correct for the hit and its fields, because P writes only its own way: its hit way
 (another line), or its offered empty way, which C is not offered. What C may see out of date
 in those two cases, all on the safe side: a way P empties is still seen as full, P's PLRU touch
-is missing from C's victim choice, and an uncorrectable way that P overwrites still sets
-``rs_uncorr_o``. The same-set compares for d = 1, 2 and the L2 and L3 forwarding selects are
+is missing from C's victim choice, and a recoverable way that P overwrites still sets
+``rs_rec_o``. The same-set compares for d = 1, 2 and the L2 and L3 forwarding selects are
 registered one stage ahead (``sf_same1_*``, ``sf_same2_*``).
 
 Write buffer (``ehn_sf_store``): at most one entry per set. A buffered write of a set that is
@@ -340,25 +388,30 @@ in the next cycle.
 ECC handling
 ------------
 
-- Every way and the PLRU field are decoded at L1. A single-bit error is corrected in the
-  decoded row; the result uses the corrected values.
+- Both words of every way and the PLRU field are decoded at L1. A single-bit error is
+  corrected in the decoded row; the result uses the corrected values.
 - ``flt_corr_o`` / ``flt_uncorr_o``: one pulse, with ``rs_valid_o``, per lookup (not killed)
-  whose read (RAM or write-buffer row) had a corrected / an uncorrectable error in any way or
-  in the PLRU field. They report what the read found, also when a forwarded row replaced it.
-  The scrubber's reports come only in cycles without a result (Background scrubber).
+  whose read (RAM or write-buffer row) had a corrected / an uncorrectable error in any word.
+  They report what the read found, also when a forwarded row replaced it. The scrubber's
+  reports come only in cycles without a result (Background scrubber).
 - Correctable errors are written back with the next update of that set (the update writes
   the whole row, re-encoded from the corrected decoded row) or by the background scrubber
   (below), whichever comes first. A lookup without an update writes nothing.
-- Uncorrectable errors: the way is marked poisoned in the pipeline row. A poisoned way never
-  hits and is never offered as empty. ``rs_uncorr_o`` is set when any way of the set is
-  poisoned (chosen over "the hit way only": with a tag unknown, any way may hold the line).
-  The protocol engine answers such a lookup with the error response and rewrites the lowest
-  poisoned way (``act_uncorr``; ``doc/protocol.rst``, Directory errors). When an update
-  writes the row, a poisoned way other than the written one is written back with two code
-  bits inverted, so it reads back uncorrectable again instead of becoming good-looking data;
-  writing the way itself clears it. A PLRU field with an uncorrectable error is used as read
-  (any value is a legal PLRU state) and written back clean with the next update; it sets
-  ``flt_uncorr_o`` but not ``rs_uncorr_o``.
+- Uncorrectable errors: the word is marked lost in the pipeline row (a state-word mark and a
+  tag-word mark per way). When a row is written, a word still marked lost is written back
+  with two code bits inverted, so it reads back uncorrectable again instead of becoming
+  good-looking data; writing the way (an update of that way, a recovery, a software clear)
+  clears both marks. A PLRU field with an uncorrectable error is used as read (any value is a
+  legal PLRU state) and written back clean with the next update; it sets ``flt_uncorr_o`` but
+  makes no way recoverable or tag-lost.
+- Stage L2 classifies every way (Entry and row layout) with ``cfg_proto_i``: ``rs_rec_o`` and
+  the fields of the lowest recoverable way (``rs_rec_way_o``, ``rs_rec_live_o``, its valid bit;
+  ``rs_rec_tag_o``; ``rs_rec_hit_o``, valid and tag equal to the lookup's; ``rs_rec_state_o``,
+  decoded but a corrupt code), and ``rs_fence_o`` for a tag-lost way. The protocol engine acts
+  on them (``doc/protocol.rst``, Directory errors). ``flt_dir_tag_o`` pulses with the result of
+  a lookup whose read has a tag-lost way, with ``flt_dir_set_o`` and ``flt_dir_way_o`` (the
+  lowest such way); for a completed scrub or clear read that finds one, in the first cycle
+  without a result, as the scrub's other reports.
 
 PLRU
 ----
@@ -427,7 +480,7 @@ Back-invalidation victim
 The flow is in ``doc/protocol.rst`` (Back-invalidation); the filter's part:
 
 - Stage L2, in parallel with the hit compare: a way is eligible when its state is DIR_S,
-  DIR_EM, DIR_O or DIR_F (valid, not busy), it is not poisoned, it is not the ``rs_way`` of a
+  DIR_EM, DIR_O or DIR_F (valid, not busy), it is good (Entry and row layout), it is not the ``rs_way`` of a
   same-set lookup one or two ahead (in L3 or U, hit or miss: its update is not in this row),
   and its tag differs from the tag of every same-set lookup one or two behind (in L1, and the
   lookup accepted in L0 in this cycle). The victim is the PLRU leaf when eligible, else the
@@ -456,29 +509,31 @@ Error injection
 ---------------
 
 HN_ERRINJ.SEL = SF_SGL / SF_DBL (``doc/units/safety.rst``, Error injection) reaches the filter
-as the levels ``inj_sf_sgl_i`` / ``inj_sf_dbl_i``. ``ehn_sf_inj`` applies it behind the RAM
-read, in front of the L1 decoder:
+as the levels ``inj_sf_sgl_i`` / ``inj_sf_dbl_i``, with the way ``inj_way_i`` and the word
+``inj_tag_i`` (1: the tag word, 0: the state word; both 0 when the register block has no such
+fields). ``ehn_sf_inj`` applies it behind the RAM read, in front of the L1 decoder:
 
 - The first lookup accepted (L0) while a level is high takes the injection. At its L1 the row
-  read (RAM, write buffer or the register file's bypass row) has data bit 0 of the PLRU code
-  word inverted, and for SF_DBL also bit 1. The stored row is not changed; scrub reads never
-  take an injection.
+  read (RAM, write buffer or the register file's bypass row) has data bit 0 of the chosen word
+  of way ``inj_way_i`` inverted, and for SF_DBL also data bit 1 (state word: sharers bits 0
+  and 1 at N_CCP >= 2; tag word: the valid bit and tag bit 0). The mask is an AND-OR of the
+  registered way one-hot with two per-word bit patterns. Scrub reads never take an injection.
 - ``sf_inj_done_o`` pulses in that lookup's L2 cycle. No later lookup takes the injection until
   both levels have been low for a cycle (the safety manager clears SEL in the cycle after the
   pulse), so it is applied once. A lookup killed in L1 gives it back (no pulse); the next
   accepted lookup takes it.
-- The decoder reports the flipped PLRU field as any field: SF_SGL gives ``flt_corr_o``, SF_DBL
-  ``flt_uncorr_o``, with that lookup's result (so the safety manager logs its requester,
-  entry and line). A corrupt PLRU field is used as read (any value is a legal PLRU state) and
-  no way is poisoned, so ``rs_uncorr_o`` stays low: the lookup is served normally.
-- Why the PLRU code word: an injected uncorrectable way would send the lookup into the
-  directory-error recovery, which rewrites that way and loses the holders of the line it
-  held (a good line, since the stored row is intact). The PLRU word runs through the same
-  SECDED decoder logic (``ehn_secded_dec``) as the ways, so the injection proves the detection
-  and the fault path without damaging the directory. The recovery itself is tested by a
-  test-only force on the RAM model, not by injection.
-- Timing: one XOR on two bits of the read data, mask from registers; the take and the done
-  pulse are registers of the lookup valid and kill.
+- What follows is what a real error of that word does (nothing is special-cased): SF_SGL is
+  corrected (``flt_corr_o`` with the result) and rewritten clean by the set's next write.
+  SF_DBL sets ``flt_uncorr_o`` with the result and makes the way recoverable (state word) or
+  tag-lost (tag word); the protocol engine recovers the way or fences the set (``doc/protocol.
+  rst``, Directory errors). The stored row is not flipped, but the lookup's own update, if it
+  writes the row, writes the lost word back uncorrectable (ECC handling), as it would a real
+  error; a recovery rewrites the way clean. So SF_DBL on a state word exercises the whole
+  recovery (a way that held a line is recalled from every MESI-class port), and SF_DBL on a
+  tag word raises DIR_TAG, fatal at reset (the self-test masks it, ``doc/units/safety.rst``).
+- Timing: one XOR per row bit behind the RAM read (the mask from registers: a one-hot way and
+  two patterns), in front of the decoder; the take and the done pulse are registers of the
+  lookup valid and kill.
 
 Isolation sweep
 ---------------
@@ -494,7 +549,7 @@ client owned be poisoned in memory. The filter's part (``ehn_sf_iso``):
 - One sweep read is in flight at a time: in a scrub slot with no sweep read in L1 to U, L0
   reads the sweep's set. The read travels as a scrub (same decode, correction write-back,
   reports and abandonment rules, Background scrubber). At its U, unless abandoned, the kept row
-  is searched for the lowest way that is DIR_EM or DIR_O (valid, not busy), not poisoned, and
+  is searched for the lowest way that is DIR_EM or DIR_O (valid, not busy), good, and
   whose owner field names a port with its ``iso_i`` bit set.
 - With such a way and ``vic_room2_i`` (at least two victim entries free, registered in the
   tracker), the way gets the busy form of its state (DIR_BE or DIR_BO; tag, owner, sharers and
@@ -515,14 +570,53 @@ client owned be poisoned in memory. The filter's part (``ehn_sf_iso``):
   of the snoop timeout (doc/units/safety.rst, Known weaknesses), not the filter's.
 - A line the isolated port holds in S or F only needs nothing: its Inv is answered by the home,
   and memory is current.
-- Rate: one set visit per five cycles at least, in idle slots only (as the scrubber, a sweep
-  makes no progress while lookups take every slot): 320 cycles for edge-pair's 64 sets and
-  10,240 for soc-cluster's 2048 at zero load, plus the marked ways.
+- Slots under load. The sweep uses every scrub slot (a cycle with no lookup), and besides
+  takes a share of the lookup slots: while it runs and has no read in flight, ``lk_ready_o``
+  is low in one cycle of every ``SF_SLOT_PERIOD`` = 8 (a register decided one cycle ahead: the
+  sweep wants a read and at least 8 cycles have passed since the last taken slot), and that
+  cycle's read is the sweep's. So the sweep takes at most 1/8 of the lookup slots, and none
+  when idle slots serve it.
+- Bound. A set visit needs one read (one more for each way it marks, and a repeat when a read
+  is abandoned or finds no victim room). At full load (a lookup offered every cycle) the
+  taken slots come every 8 cycles and a read's U is 4 cycles after it, so the next read is
+  at most 8 cycles after the previous one: at most ``8 x SF_SETS`` cycles for a sweep, 512 in
+  edge-pair and 16,384 in soc-cluster, plus 8 per marked way and per repeated read
+  (abandonment needs a lookup of the same set within the read's four cycles; no victim room
+  lasts until a victim entry frees, which the bound does not cover). At zero load a visit
+  takes 5 cycles (320 and 10,240 cycles).
+- Status: ``sf_iso_busy_o`` is high while the sweep runs, ``sf_iso_left_o`` the visits left
+  (``SF_SETS`` after a rise, 0 when done); both registers, for HN_ISO_SWEEP.
 - Timing: the search at U is a port decode and compare per way, a 16-input first-one and an
   AND-OR of the marked way's state, in parallel with the update merge and off the lookup path;
   the L0 read address gains one 2-input multiplexer (sweep or scrub set). ``vic_room2_i`` (a
   tracker register) reaches ``vic_claim_o`` through one AND gate.
 
+Set fence and software clear
+----------------------------
+
+A way whose tag word does not decode is tag-lost: the home does not know which line it held,
+so the protocol engine answers every lookup of the set that hits no good way with RSPH_ERR
+(``doc/protocol.rst``, Directory errors) and the filter raises DIR_TAG (``flt_dir_tag_o``, set
+and way). The fence is the stored state itself: a write of the row writes the tag word back
+still uncorrectable, and neither lookups nor the scrubber ever rewrite it. Its way back to the
+reset value without a reset of the block is the software clear:
+
+- Software reads the DIR_TAG record (set and way), decides what to do with the lines of that
+  set (the holders of the lost line are unknown to the home, which is why DIR_TAG is fatal at
+  reset), and writes the clear request: ``clr_valid_i`` with ``clr_set_i`` and ``clr_way_i``
+  (the register block's HN_SF_CLR: SET, WAY; the write starts it and BUSY reads
+  ``clr_busy_o``). A request while one is pending is ignored; software polls BUSY.
+- The filter keeps the request (``clr_busy_o`` high) and reads the set as a scrub read in the
+  next scrub slot, or in a taken slot (``lk_ready_o`` low one cycle in ``SF_SLOT_PERIOD``, as
+  for the isolation sweep; the sweep's read goes first when both wait), with the scrub's
+  abandonment rules. At its U, unless abandoned (then the set is read again), way
+  ``clr_way_i`` is written empty (valid 0, tag 0, DIR_I, clean code words, both marks
+  cleared) in the row written at W, and ``clr_busy_o`` falls in the next cycle. Any way may be
+  cleared (a recoverable one too: it is then written empty without a recall, the software's
+  decision). Under full load a clear read is issued within 8 cycles (after the sweep read in
+  flight, if any) and writes 5 cycles later.
+- The clear read reports as a scrub: a tag-lost way it reads sets ``flt_dir_tag_o`` (the way
+  being cleared included, as it was read).
 Verification status
 -------------------
 

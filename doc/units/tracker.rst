@@ -128,8 +128,6 @@ Port                                       Dir   Interface
                                                  (Memory-read mask)
 ``op_valid_o`` .. ``op_slot_o``            out   admitted ATOMIC to the atomic unit
                                                  (registered pulse; Atomic operations)
-``at_en_i``                                in    level, tied in ``ehn_top``: 1 when the
-                                                 atomic unit is wired
 ``at_done_valid_i``, ``at_done_trk_i``     in    atomic result in the write-back buffer
 ``sm_tmo_err_valid_i``, ``_kind_i``,       in    timeout error of the safety manager (one
 ``_trk_i``                                       per cycle; Error completion)
@@ -284,7 +282,9 @@ Flag             Set / cleared
                  cannot be selected before the snoop wait clears, so with a write the hold
                  lasts until its ``mw_done_valid_i``)
 ``rsp_sel``      response selected / payload copied into ``rsp_*``
-``at_wait``      ATOMIC action with ``at_en_i`` / ``at_done_valid_i`` or an error completion
+``at_wait``      ATOMIC action / ``at_done_valid_i`` or an error completion
+``again``        action with ``act_again_i`` / the relook it causes (``again_go``, Recovery
+                 recall) or allocation
 ``mem_err``      memory timeout before the action / allocation
 ``mem_tmo``      memory timeout reported (``tmo_err`` kind MEM) / allocation; a read or write
                  done while set is the late completion (``flt_late_mem_o``)
@@ -388,6 +388,15 @@ Back-invalidation (``doc/protocol.rst``) uses the tracker in three ways.
 - An EVICT entry completes like a Put without a response: action received and, when the
   action sent snoops, ``snp_done_i``. Its free wakes its chain successor as for any entry and
   is a victim-free event.
+- Recovery recall (``doc/protocol.rst``, Directory errors): an action with ``act_again_i``
+  (always an EVICT entry's, never an error or full-set action) sets the entry's ``again``
+  flag. When the entry would complete (every condition above met, snoops and write-back
+  included) and ``again`` is set, it does not free: in that cycle ``again_go`` is set, and in
+  the next ``act_done`` and ``again`` clear and ``wake`` is set, so the entry looks up again
+  like a WAIT_NOW lookup, one cycle later than a free would have been. It stays valid and in
+  its line's chain throughout, so every later request of the line waits behind it; the
+  victim count does not change. One recall step per MESI-class port: the entry lives for up
+  to N_CCP snoop round trips (its request timer, started at allocation, runs across them).
 - Waits. An action with ``act_sf_full_i`` records the wait in the entry: WAIT_NOW sets
   ``wake`` at once (as before); WAIT_SET sets ``set_wait``; WAIT_VIC sets ``vic_wait``. A
   ``set_wait`` entry is woken (``wake`` set, ``set_wait`` cleared) by an action with
@@ -525,16 +534,16 @@ Atomic operations
   ``op_slot_o`` (its write-data slot), all registers. One per ATOMIC, never stalled; the
   entry's lookup is taken in its T1, so the record is written (one cycle after ``op_valid_o``,
   ``doc/units/atomic.rst``) before any line of the entry can arrive.
-- Done: with ``at_en_i`` = 1, an ATOMIC's action that is not an error or a full-set miss sets
-  the entry's ``at_wait``; ``at_done_valid_i`` / ``at_done_trk_i`` clears it, and the entry
-  frees only when COMP_ACK (and every other condition) and the done are both in, so a later
-  request of the line sees the result in the write-back buffer. A done in the cycle of the
-  action still counts. With ``at_en_i`` = 0 (``ehn_top`` ties it so until the atomic unit is
-  wired) an ATOMIC entry does not wait for a done, as before.
+- Done: an ATOMIC's action that is not an error or a full-set miss sets the entry's
+  ``at_wait``; ``at_done_valid_i`` / ``at_done_trk_i`` clears it, and the entry frees only
+  when COMP_ACK (and every other condition) and the done are both in, so a later request of
+  the line sees the result in the write-back buffer. A done in the cycle of the action still
+  counts. (The former bring-up input ``at_en_i``, which let an ATOMIC entry free without its
+  done, is removed: the atomic unit is always wired.)
 - An ATOMIC's memory read is never masked (Memory-read mask).
-- Write-data slot: with ``at_en_i`` = 1 the atomic unit releases the ATOMIC's operand slot
-  (``op_rel_*``), so an action's ``act_wd_drop_i`` for an ATOMIC entry (illegal, or an
-  uncorrectable lookup) sends no ``wd_rel_*`` pulse; with ``at_en_i`` = 0 it does, as before.
+- Write-data slot: the atomic unit releases the ATOMIC's operand slot (``op_rel_*``), so an
+  action's ``act_wd_drop_i`` for an ATOMIC entry (illegal, or a directory-error answer) sends
+  no ``wd_rel_*`` pulse.
 - Isolation does not end the done wait (the line may already be in the unit; its done still
   comes); an error completion (memory or snoop timeout) does, as the unit then gets no line.
 
