@@ -788,24 +788,24 @@ localparam [PE_ACT_W-1:0] PE_R071_ACT = 29'b0_0_0_1_0_000_100_00_00_00_0_1_100_1
 localparam [PE_RULE_IDX_W-1:0] PE_R071_RULE = PE_RULE_PV1;
 // [72] PV2: mode MESI,MOESI,MESIF; class MESI,RC; message PutV <Wr, dirty, co>; state S <Rd,
 //   clean, co>; H- W- X-.
-//   -> I, owner none, clr; Inv others; wr; COMP
+//   -> I, owner none, clr; Inv others and r; wr; COMP
 localparam [PE_KEY_W-1:0] PE_R072_KEY = 13'b00_0_001_0111_0_0_0;
 localparam [PE_KEY_W-1:0] PE_R072_MASK = 13'b00_0_111_1111_0_0_0;
-localparam [PE_ACT_W-1:0] PE_R072_ACT = 29'b0_0_0_1_0_000_100_01_00_00_0_1_100_10_000_0_0;
+localparam [PE_ACT_W-1:0] PE_R072_ACT = 29'b0_0_0_1_0_000_100_11_00_00_0_1_100_10_000_0_0;
 localparam [PE_RULE_IDX_W-1:0] PE_R072_RULE = PE_RULE_PV2;
 // [73] PV2: mode MESI,MOESI,MESIF; class MESI,RC; message PutV <Wr, dirty, co>; state F <Rd,
 //   clean, co>; H- W- X-.
-//   -> I, owner none, clr; Inv others; wr; COMP
+//   -> I, owner none, clr; Inv others and r; wr; COMP
 localparam [PE_KEY_W-1:0] PE_R073_KEY = 13'b00_0_100_0111_0_0_0;
 localparam [PE_KEY_W-1:0] PE_R073_MASK = 13'b00_0_111_1111_0_0_0;
-localparam [PE_ACT_W-1:0] PE_R073_ACT = 29'b0_0_0_1_0_000_100_01_00_00_0_1_100_10_000_0_0;
+localparam [PE_ACT_W-1:0] PE_R073_ACT = 29'b0_0_0_1_0_000_100_11_00_00_0_1_100_10_000_0_0;
 localparam [PE_RULE_IDX_W-1:0] PE_R073_RULE = PE_RULE_PV2;
 // [74] PV3: mode MESI,MOESI,MESIF; class MESI,RC; message PutV <Wr, dirty, co>; state EM <RdWr,
 //   dirty, co>, O <Rd, dirty, co>; H- W0 X-.
-//   -> I, owner none, clr; FGM; Inv others; owner; wr; COMP
+//   -> I, owner none, clr; FGM; Inv others and r; owner; wr; COMP
 localparam [PE_KEY_W-1:0] PE_R074_KEY = 13'b00_0_010_0111_0_0_0;
 localparam [PE_KEY_W-1:0] PE_R074_MASK = 13'b00_0_110_1111_0_1_0;
-localparam [PE_ACT_W-1:0] PE_R074_ACT = 29'b0_0_0_1_0_000_100_10_10_10_0_1_100_10_000_0_0;
+localparam [PE_ACT_W-1:0] PE_R074_ACT = 29'b0_0_0_1_0_000_100_11_10_10_0_1_100_10_000_0_0;
 localparam [PE_RULE_IDX_W-1:0] PE_R074_RULE = PE_RULE_PV3;
 // [75] PV4: mode MESI,MOESI,MESIF; class MESI,RC; message PutV <Wr, dirty, co>; state EM <RdWr,
 //   dirty, co>, O <Rd, dirty, co>; H- W1 X-.
