@@ -1103,10 +1103,6 @@ module ehn_top (
   wire [        N_IOP-1:0] iob_cack_valid;
   wire [  N_IOP*TRK_W-1:0] iob_cack_trk;
   wire [        N_CCP-1:0] dtx_rd_ok;  // driven by direct transfer
-  wire                     at_en;
-
-  // The atomic unit is wired: an ATOMIC entry also waits for the unit's done.
-  assign at_en = 1'b1;
 
   ehn_trk #(
     .N_CCP    (N_CCP),
@@ -1209,7 +1205,6 @@ module ehn_top (
     .op_aop_o          (trk_op_aop),
     .op_asize_o        (trk_op_asize),
     .op_slot_o         (trk_op_slot),
-    .at_en_i           (at_en),
     .at_done_valid_i   (at_done_valid),
     .at_done_trk_i     (at_done_trk),
     .sm_tmo_err_valid_i(sm_tmo_err_valid),

@@ -113,7 +113,6 @@ module ehn_trk (
   op_aop_o,
   op_asize_o,
   op_slot_o,
-  at_en_i,
   at_done_valid_i,
   at_done_trk_i,
   sm_tmo_err_valid_i,
@@ -273,8 +272,7 @@ module ehn_trk (
   output reg [CCP_AOP_W-1:0] op_aop_o;
   output reg [CCP_ASIZE_W-1:0] op_asize_o;
   output reg [CCP_WD_SLOT_W-1:0] op_slot_o;
-  // Atomic unit wired (level, tied in ehn_top): an ATOMIC entry waits for its done
-  input wire at_en_i;
+  // Atomic unit: an ATOMIC entry waits for its done
   input wire at_done_valid_i;
   input wire [TRK_W-1:0] at_done_trk_i;
   // Safety manager: timeout error (kinds MEM and SNP act here) and isolated coherent ports
@@ -612,7 +610,6 @@ module ehn_trk (
     .act_set_free_i   (act_set_free_i),
     .act_set_i        (act_set_i),
     .vic_room1_i      (vic_room1_o),
-    .at_en_i          (at_en_i),
     .snp_done_i       (snp_done_i),
     .rd_done_vec_i    (rd_done_vec),
     .mw_done_vec_i    (mw_done_vec),
@@ -808,7 +805,6 @@ module ehn_trk (
     .iso_i            (sm_iso_i),
     .act_vec_i        (act_vec),
     .act_wd_drop_i    (act_wd_drop_i),
-    .at_en_i          (at_en_i),
     .wd_rel_valid_o   (wd_rel_valid_o),
     .wd_rel_port_o    (wd_rel_port_o),
     .wd_rel_slot_o    (wd_rel_slot_o),

@@ -50,7 +50,6 @@ module ehn_trk_entry (
   act_set_free_i,
   act_set_i,
   vic_room1_i,
-  at_en_i,
   snp_done_i,
   rd_done_vec_i,
   mw_done_vec_i,
@@ -141,7 +140,6 @@ module ehn_trk_entry (
   input wire act_set_free_i;  // the action's update emptied a way of the set act_set_i
   input wire [SET_W-1:0] act_set_i;
   input wire vic_room1_i;  // a victim entry is free now (WAIT_VIC is woken at once)
-  input wire at_en_i;  // the atomic unit is wired: an ATOMIC entry waits for its done
   // Events, decoded over the entries
   input wire [TRK_DEPTH-1:0] snp_done_i;  // snoop answers collected (snoop unit), any number
   input wire [TRK_DEPTH-1:0] rd_done_vec_i;  // memory read delivered or dropped
@@ -343,7 +341,7 @@ module ehn_trk_entry (
   assign act_rsp_wait_vec = act_vec_i & {TRK_DEPTH{(act_rsp_ack | (act_ok & act_rsp_err)) &
                                                    (act_mem_wr_i | act_snp)}};
   assign act_snp_vec = act_vec_i & {TRK_DEPTH{act_snp}};
-  assign act_at_vec = act_vec_i & {TRK_DEPTH{act_ok & at_en_i}} & atomic_q;
+  assign act_at_vec = act_vec_i & {TRK_DEPTH{act_ok}} & atomic_q;
 
   // T2: a chain head that reads memory has its speculative read either loaded into the
   // mr_* register now (outstanding) or left to the read selector (needed).

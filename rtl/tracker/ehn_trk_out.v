@@ -92,7 +92,6 @@ module ehn_trk_out (
   iso_i,
   act_vec_i,
   act_wd_drop_i,
-  at_en_i,
   wd_rel_valid_o,
   wd_rel_port_o,
   wd_rel_slot_o,
@@ -202,7 +201,6 @@ module ehn_trk_out (
   // Stale-Put write-data release
   input wire [TRK_DEPTH-1:0] act_vec_i;  // action's entry, one-hot (zero without action)
   input wire act_wd_drop_i;
-  input wire at_en_i;  // the atomic unit is wired: it releases an ATOMIC's write-data slot
   output wire wd_rel_valid_o;
   output wire [CCP_PORT_W-1:0] wd_rel_port_o;
   output wire [CCP_WD_SLOT_W-1:0] wd_rel_slot_o;
@@ -723,10 +721,9 @@ module ehn_trk_out (
 
   // An I/O requester's write data is held by the I/O bridge, which frees it at COMP or ERR:
   // no release for it (its port index is an I/O port's, not a coherent port's). An ATOMIC's
-  // operand slot is released by the atomic unit once it is wired (op_rel_*, one cycle after
-  // op_valid_o), so no second release for it then.
-  assign wd_rel_load = (|act_vec_i) & act_wd_drop_i & ~rel_src_sel[SRC_IO_B] &
-                       ~(at_en_i & rel_atomic_sel);
+  // operand slot is released by the atomic unit (op_rel_*, one cycle after op_valid_o), so no
+  // second release for it.
+  assign wd_rel_load     = (|act_vec_i) & act_wd_drop_i & ~rel_src_sel[SRC_IO_B] & ~rel_atomic_sel;
   assign wd_rel_port_sel = rel_src_sel[CCP_PORT_W-1:0];
 
   always @(posedge clk or negedge rst_n) begin
