@@ -288,9 +288,10 @@ new mode on entries made under the old one (excluded by ``doc/protocol.rst``).
 Not built yet
 -------------
 
-- The recovery's poisoned write needs the tracker to carry ``act_wr_poison`` to the memory
-  interface's write (``mw_*``); until it does, ``ehn_top`` leaves ``act_wr_poison`` unused and
-  the write goes out unpoisoned.
+- The directory fault events (``act_uncorr`` with ``act_dir_state`` and ``act_dir_line``) are
+  not yet connected to the fault collector in ``ehn_top`` (the integration's part); the
+  poisoned write of a fenced miss goes through the tracker (``act_wr_poison_i``, ``mw_poison_o``)
+  as before.
 - Bound checkers for the result, update and action interfaces (``dv/assertions/``).
 
 Verification
@@ -359,3 +360,17 @@ set_pressure, dir_error_mesi, dir_error_moesi, dir_error_mesif: pass; sf_lookup_
 fails as listed (0.378 lookups/cycle, unchanged). The snoop-filter unit bench (both parameter
 sets): 24 passed. Not run: soc-cluster (where many_lines_mesif showed the two F holders), make
 formal (the SPIN model is generated from the changed table by the formal flow), timing.
+
+Directory-error recovery on the way's own line, set fence, PutV rows (this revision)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Run: ``gen_pe_rules.py --check`` (PV2 and PV3 now "Inv others and r"), Verilator ``-Wall`` of
+``ehn_pe`` alone at both configurations' parameters, ``make lint`` lint-edge-pair and
+lint-soc-cluster, ``make elab`` for both configurations: pass. The edge-pair top-level runs
+listed in doc/units/snoop_filter.rst (Verification status, this revision) cover the table path
+and rc_getv_putv; the recovery outcome was seen only in the scratch dir_error runs described
+there (the committed dir_error tests use the former layout). Not run: ``make formal`` (the SPIN
+model reads the changed PutV rows), soc-cluster simulation, any test of a recall step with two
+or more MESI-class ports (edge-pair has one), of the fence or of DIR_STATE; no depth
+measurement of the added outcome gating (about four gate levels beside the row match, by
+construction).

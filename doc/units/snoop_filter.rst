@@ -183,13 +183,17 @@ Timing at 500 MHz, ASAP7 slow corner (by construction; no synthesis or timing ru
 made of this unit yet):
 
 - L1: macro clock-to-output, a 9-input AND-OR (eight banks and the write buffer, select
-  registered), the 38-bit SECDED decode of each way (syndrome tree about 5 levels, column
+  registered), the injection XOR (mask from registers), the SECDED decode of each way's two
+  words (the tag word is the wider, 24 or 29 data bits: syndrome tree about 5 levels, column
   compare 3, correcting XOR 1) and a 3-input forwarding multiplexer whose selects come from
-  registers and ``up_valid_i``. The decoders of the 16 ways run in parallel.
-- L2: tag XOR and a 23-input AND, a 16-input AND-OR of the hit fields and the result
-  multiplexer (about 12 levels). The empty-way priority encoder, the PLRU walk (6
-  multiplexer levels) and the exclusion masks (same-set compares registered one stage
-  earlier) run in parallel.
+  registers and ``up_valid_i``. The 32 (soc-cluster) decoders run in parallel.
+- L2: tag XOR and a 23-input AND, in parallel the way classes (a 3-bit compare of the state
+  against the mode's missing codes, the valid bit and the two lost marks: about 4 levels,
+  shallower than the tag compare), then a 16-input AND-OR of the hit fields and the result
+  multiplexer (about 12 levels, one more than before for the class AND). The
+  empty-way priority encoder, the PLRU walk (6 multiplexer levels), the exclusion masks
+  (same-set compares registered one stage earlier) and the recoverable way's first-one and
+  AND-OR select of its tag run in parallel. ``cfg_proto_i`` is a register.
 - The update's merge (U) and its re-encode (W) are off the lookup path: the merged row
   reaches the lookup stages only through 2- or 3-input multiplexers in front of registers.
 
@@ -673,3 +677,25 @@ no answer: not the filter's); its check that the line the port held dirty reache
 poisoned and that no snoop reaches the isolated port passed in that run. sf_lookup_rate_top
 fails as listed (0.378). No test targets the sweep itself (a set visited after the rise, a
 DIR_O way, a sweep read abandoned, no victim room); not run: soc-cluster, timing.
+
+Two-word ways, way classes, taken slots, clear and injection into a way (this revision)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Run: Verilator ``-Wall`` of ``ehn_sf`` alone at both configurations' parameters, ``make lint``
+targets lint-edge-pair and lint-soc-cluster, ``make elab`` for both configurations: pass.
+Edge-pair top-level tests on this RTL (``dv/run.py --config edge-pair``): read_miss,
+write_back, rc_getv_putv, fault_sf_corr, fault_sf_uncorr, many_lines_mesi, many_lines_moesi,
+many_lines_mesif, race_evict_mesi, race_evict_moesi, race_evict_mesif, set_pressure,
+random_mix, share_mesi, share_moesi, share_mesif, safety_isolation, atomic_alu,
+atomic_held_mesi, atomic_poison, iob_merge and reg_driver_selftest pass; dir_error_mesi,
+dir_error_moesi, dir_error_mesif and fault_dir_state fail because their test-only force looks
+for the way in the former single-code-word layout (README, Known issues); fault_iso_auto and
+sf_lookup_rate_top fail as listed before. The checkers ``ehn_sf_own_chk`` (taken-slot period,
+one own read in flight, marks and clears only in an own read's U) and ``ehn_sf_match_chk`` (at
+most one good way hits) were bound in those runs and fired nothing. A scratch run (not
+committed) of dir_error_mesi and dir_error_moesi with the force moved to the new layout (two
+bits of the state word) showed the recovery on the way's own line: the owner's PutM answered
+RSPH_ERR, the recall's dirty line written to memory, the fault event with the set and the way.
+Not run: the unit bench (its model is of the former layout and ports), soc-cluster
+simulation, any test of the fence, the software clear, the taken slots or the DIR_TAG
+event (no test reaches a tag-lost way yet), synthesis and timing of the wider row.

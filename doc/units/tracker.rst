@@ -830,3 +830,16 @@ Edge-pair top-level tests on this version (with the ingress's stall detection,
 read_miss, random_mix, set_pressure, deep_outstanding (the same reads, latencies and shares as
 before the change), stalled_client (ratio 0.99), dat_stall_stream (ratio 0.976) and the eight
 race tests (race_evict, race_inv_upgrade and race_putm_fwd_getm in their protocol modes): pass.
+
+Recovery recall relook; bring-up input removed (this revision)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``act_again_i`` and the ``again`` / ``again_go`` flags (Recovery recall) added; ``at_en_i``
+removed. Run: Verilator ``-Wall`` of ``ehn_trk`` alone at TRK_DEPTH 16 and 128, ``make lint``
+lint-edge-pair and lint-soc-cluster, ``make elab`` for both configurations: pass; the edge-pair
+top-level runs listed in doc/units/snoop_filter.rst (Verification status, this revision),
+atomic_alu, atomic_held_mesi and atomic_poison among them, with the checker
+``ehn_trk_again_chk`` (a recall step only on a valid victim entry, which does not free while it
+holds one) bound: pass, the checker fired nothing. No run reached a recall step with sharers
+left (edge-pair has one MESI-class port, so its recovery takes one step). Not run: the tracker
+unit bench (it drives the removed ``at_en_i``), soc-cluster simulation.

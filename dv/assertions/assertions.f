@@ -10,3 +10,4 @@ dv/assertions/ehn_top_bind.sv
 -f dv/assertions/snoop_filter/sf_chk.f
 -f dv/assertions/safety/safety_chk.f
 -f dv/assertions/atomic/atomic_chk.f
+-f dv/assertions/tracker/tracker_chk.f

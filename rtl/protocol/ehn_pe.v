@@ -8,11 +8,13 @@
 // Handshakes: none. A result is taken in the cycle it is valid; the update and the action have
 // no ready. act_valid, act_err, act_uncorr, act_sf_full and up_valid are one-cycle pulses
 // (zero between results); the other fields are meaningful only with act_valid or up_valid.
-// Outcome order: an uncorrectable lookup (act_uncorr: answered RSPK_ERR, no row applied, the
-// uncorrectable way rewritten by the directory-error recovery, data of PutM/PutO/PutV written
-// poisoned), then an illegal request (act_err: RSPK_ERR, no update or snoop); then a miss that
-// needs a way in a set with no empty way (act_sf_full): the row is not applied; with an
-// eligible victim and a free victim entry the victim way is marked busy (up_evict,
+// Outcome order (doc/protocol.rst, Directory errors): an EVICT on a recovery way (a recall
+// step: Fwd-GetM to its owner field, the next port moved in, act_again); a recoverable way of
+// the set (act_uncorr: recovered on its own line when possible, the requester answered RSPK_ERR
+// when its line is that way's, else looking up again); a request on a recovery way, or a miss
+// in a set with a tag-lost way (RSPK_ERR); then an illegal request (act_err: RSPK_ERR, no
+// update or snoop); then a miss that needs a way in a set with no empty way (act_sf_full):
+// with an eligible victim and a free victim entry the victim way is marked busy (up_evict,
 // act_evict), and act_wait names what the requester waits for. A busy way is matched as the
 // state it was made from, except by EVICT.
 // act_spec_rd follows rs_spec_rd (direct transfer routes or drops the speculative data);
@@ -28,7 +30,7 @@ module ehn_pe (
   rs_state_i,
   rs_owner_i,
   rs_sharers_i,
-  rs_uncorr_i,
+  rs_rec_i,
   rs_trk_i,
   rs_src_i,
   rs_class_i,
@@ -68,8 +70,16 @@ module ehn_pe (
   up_evict_o,
   rs_vic_ok_i,
   rs_busy_any_i,
-  rs_uncorr_way_i,
+  rs_rec_way_i,
+  rs_rec_live_i,
+  rs_rec_hit_i,
+  rs_rec_tag_i,
+  rs_rec_state_i,
+  rs_fence_i,
   act_uncorr_way_o,
+  act_dir_state_o,
+  act_dir_line_o,
+  act_again_o,
   vic_room1_i,
   vic_room2_i,
   cfg_port_class_i,
@@ -104,7 +114,7 @@ module ehn_pe (
   input wire [DIR_ST_W-1:0] rs_state_i;
   input wire [CCP_PORT_W-1:0] rs_owner_i;
   input wire [N_CCP-1:0] rs_sharers_i;
-  input wire rs_uncorr_i;
+  input wire rs_rec_i;  // the set has a recoverable way (Directory errors)
   input wire [TRK_W-1:0] rs_trk_i;
   input wire [SRC_W-1:0] rs_src_i;
   input wire [CLASS_W-1:0] rs_class_i;
@@ -148,16 +158,26 @@ module ehn_pe (
   // Back-invalidation inputs: victim of the result, and victim entries free in the tracker
   input wire rs_vic_ok_i;
   input wire rs_busy_any_i;
-  // Directory fault report: the uncorrectable way of an act_uncorr action
-  input wire [WAY_W-1:0] rs_uncorr_way_i;
+  // Directory errors: the lowest recoverable way (its index, valid bit, whether it holds the
+  // lookup's line, its tag, whether its code was corrupt) and the set fence; the fault report
+  // of an act_uncorr action (way, kind, the way's own line); a recall step's relook
+  input wire [WAY_W-1:0] rs_rec_way_i;
+  input wire rs_rec_live_i;
+  input wire rs_rec_hit_i;
+  input wire [LINE_W-SET_W-1:0] rs_rec_tag_i;
+  input wire rs_rec_state_i;
+  input wire rs_fence_i;
   output wire [WAY_W-1:0] act_uncorr_way_o;
+  output wire act_dir_state_o;  // with act_uncorr: DIR_STATE (a corrupt code), else SF_UNCORR
+  output wire [LINE_W-1:0] act_dir_line_o;  // with act_uncorr: the recoverable way's line
+  output wire act_again_o;  // with act_valid: the victim entry looks up again when done
   input wire vic_room1_i;  // at least one victim entry neither used nor claimed
   input wire vic_room2_i;  // at least two
   // Directory-error recovery: the class of every coherent port (HN_PORTCFGn.CLASS), the
   // poisoned memory write, and the update that rewrites an uncorrectable way
   input wire [N_CCP*CLASS_W-1:0] cfg_port_class_i;
   output wire act_wr_poison_o;  // with act_mem_wr_o: the request's data is written poisoned
-  output wire up_recover_o;  // the update rewrites way up_way_o as a victim of act_line_o
+  output wire up_recover_o;  // the update rewrites recoverable way up_way_o under its own tag
 
   generate
     if (N_CCP < 1 || N_CCP > 16) begin : g_bad_n_ccp
@@ -344,33 +364,43 @@ module ehn_pe (
   // -------------------------------------------------------------------------
   // Directory errors (doc/protocol.rst, Directory errors)
   // -------------------------------------------------------------------------
-  // An EVICT that hits its busy way applies its row whatever else the set holds; the next
-  // request of the set recovers the uncorrectable way. The recovery of a set by one of the
-  // two previous actions is not in this result's row (lookups one and two ahead), so an
-  // uncorrectable way seen then may be the one already rewritten: such a lookup looks up
-  // again (act_sf_full with WAIT_NOW) instead of answering or recovering twice.
-  reg              pe_rec1_q;  // the action now in the output registers rewrote a way
+  // An EVICT that hits applies its row (or, on a recovery way, its recall step) whatever
+  // else the set holds. A recovery way is DIR_BE whose owner is not among its sharers (an
+  // eviction victim's DIR_BE has its owner as the only sharer).
+  wire pe_evhit_s0;
+  wire pe_rway_s0;
+  wire pe_step_s0;
+
+  assign pe_evhit_s0 = pe_evict_msg_s0 & rs_hit_i;
+  assign pe_rway_s0  = rs_hit_i & (rs_state_i == DIR_BE) & ~|(pe_own_bit_s0 & rs_sharers_i);
+  assign pe_step_s0  = pe_evhit_s0 & pe_rway_s0;
+
+  // The recovery of a set by one of the two previous actions is not in this result's row
+  // (lookups one and two ahead), so a recoverable way seen then may be the one already
+  // rewritten: such a lookup looks up again (act_sf_full with WAIT_NOW) instead of acting
+  // on it twice.
+  reg              pe_rec1_q;  // the action now in the output registers recovered a way
   reg              pe_rec2_q;  // the action before it
   reg  [SET_W-1:0] pe_set1_q;  // set of the result one cycle ago
   reg  [SET_W-1:0] pe_set2_q;  // set of the result two cycles ago
   wire [SET_W-1:0] pe_set_s0;
-  wire             pe_unc_s0;
+  wire             pe_rec_s0;
   wire             pe_rec_seen_s0;
-  wire             pe_unc_old_s0;
-  wire             pe_unc_new_s0;
+  wire             pe_rec_old_s0;
+  wire             pe_rec_new_s0;
 
   assign pe_set_s0 = rs_line_i[SET_W-1:0];
-  assign pe_unc_s0 = rs_uncorr_i & ~(pe_evict_msg_s0 & rs_hit_i);
+  assign pe_rec_s0 = rs_rec_i & ~pe_evhit_s0;
   assign pe_rec_seen_s0 = (pe_rec1_q & (pe_set1_q == pe_set_s0)) |
                           (pe_rec2_q & (pe_set2_q == pe_set_s0));
-  assign pe_unc_old_s0 = pe_unc_s0 & pe_rec_seen_s0;
-  assign pe_unc_new_s0 = pe_unc_s0 & ~pe_rec_seen_s0;
+  assign pe_rec_old_s0 = pe_rec_s0 & pe_rec_seen_s0;
+  assign pe_rec_new_s0 = pe_rec_s0 & ~pe_rec_seen_s0;
 
   // -------------------------------------------------------------------------
   // Outcome
   // -------------------------------------------------------------------------
   // Illegal rows and a key that matches no row carry an all-zero action apart from ERR, so
-  // only the uncorrectable and full-set outcomes need to gate the action fields.
+  // only the directory-error and full-set outcomes need to gate the action fields.
   wire pe_illegal_s0;
   wire pe_alloc_s0;
   wire pe_no_way_s0;
@@ -378,13 +408,14 @@ module ehn_pe (
   wire pe_full_s0;
   wire pe_send_s0;
   wire pe_upd_s0;
+  wire pe_tbl_s0;  // the rule table decides (no directory-error outcome, no recall step)
 
   assign pe_illegal_s0 = pe_a_err_s0 | ~pe_any_s0;
   assign pe_alloc_s0   = ~rs_hit_i & pe_a_alloc_s0;
   assign pe_no_way_s0  = pe_alloc_s0 & ~rs_alloc_ok_i;
-  assign pe_err_s0     = ~pe_unc_s0 & pe_illegal_s0;
-  assign pe_full_s0    = ~pe_unc_s0 & ~pe_illegal_s0 & pe_no_way_s0;
-  assign pe_send_s0    = ~pe_unc_s0 & ~pe_no_way_s0;
+  assign pe_err_s0     = pe_tbl_s0 & pe_illegal_s0;
+  assign pe_full_s0    = pe_tbl_s0 & ~pe_illegal_s0 & pe_no_way_s0;
+  assign pe_send_s0    = pe_tbl_s0 & ~pe_no_way_s0;
   assign pe_upd_s0     = pe_send_s0 & ~pe_illegal_s0 & (rs_hit_i ? pe_a_upd_s0 : pe_a_alloc_s0);
 
   // -------------------------------------------------------------------------
@@ -408,25 +439,29 @@ module ehn_pe (
   assign pe_room_s0 = pe_act_evict_q ? vic_room2_i : vic_room1_i;
   assign pe_evict_s0 = pe_full_s0 & ~pe_freed_s0 & rs_vic_ok_i & pe_room_s0;
 
-  // Recovery of the uncorrectable way (rs_uncorr_way_i) by an answered uncorrectable lookup:
-  // on a miss the way is treated as holding the lookup's line with unknown holders and is
-  // written as a busy victim of that line (a victim entry is claimed; with none free the way
-  // stays uncorrectable and a later lookup of the set recovers it); DIR_BO (DIR_BE in MESIF,
-  // where code 7 is DIR_BF) with the requester as owner when it gives the line up as an owner
-  // (PutE, PutM, PutO from a MESI-class port), else DIR_BS; every MESI-class port is a
-  // holder. The EVICT rows (EV3, or EV2 in MESIF) then recall from the owner and invalidate
-  // the others. On a hit the line is in another, good way: the uncorrectable way
-  // held another line, whose holders are lost; it is written empty.
-  wire             pe_rec_busy_s0;
-  wire             pe_rec_clr_s0;
-  wire             pe_rec_own_s0;
-  wire [N_CCP-1:0] pe_mesi_ports_s0;
-
-  assign pe_rec_busy_s0 = pe_unc_new_s0 & ~rs_hit_i & pe_room_s0;
-  assign pe_rec_clr_s0 = pe_unc_new_s0 & rs_hit_i;
-  assign pe_rec_own_s0  = pe_req_ccp_s0 & (rs_class_i == CLASS_MESI) &
-                          ((rs_opcode_i == REQ_PUTE) | (rs_opcode_i == REQ_PUTM) |
-                           (rs_opcode_i == REQ_PUTO));
+  // Recovery of the lowest recoverable way (rs_rec_way_i) on its own line: written empty when
+  // its valid bit is clear or no port is MESI-class; else, with victim room, as a recovery way
+  // (DIR_BE, owner the lowest MESI-class port, sharers the other MESI-class ports), its line
+  // reported to the victim entries (act_evict). The requester: answered RSPK_ERR when its line
+  // is that way's (an EVICT: nothing), else it looks up again when the recovery took the
+  // update, else it goes on to the table (the way is not good: never hit, empty or victim).
+  wire [     N_CCP-1:0] pe_mesi_ports_s0;
+  wire                  pe_rec_vic_need_s0;
+  wire                  pe_rec_do_s0;
+  wire                  pe_rec_vic_s0;
+  wire                  pe_rec_clr_s0;
+  wire                  pe_rec_err_s0;
+  wire                  pe_rec_relook_s0;
+  wire                  pe_rway_err_s0;
+  wire                  pe_fence_err_s0;
+  wire                  pe_dir_s0;  // the directory-error outcome decides
+  wire                  pe_derr_s0;  // ... and answers the requester RSPK_ERR
+  wire                  pe_derr_drop_s0;  // ... releasing its data unwritten
+  wire [     N_CCP-1:0] pe_mesi_first_s0;
+  wire [CCP_PORT_W-1:0] pe_mesi_first_idx_s0;
+  wire [     N_CCP-1:0] pe_step_first_s0;
+  wire [CCP_PORT_W-1:0] pe_step_first_idx_s0;
+  wire                  pe_step_more_s0;
 
   generate
     for (port = 0; port < N_CCP; port = port + 1) begin : g_mesi
@@ -434,9 +469,42 @@ module ehn_pe (
     end
   endgenerate
 
+  ehn_pe_first_port #(
+    .N_CCP(N_CCP)
+  ) u_mesi_first (
+    .vec_i  (pe_mesi_ports_s0),
+    .first_o(pe_mesi_first_s0),
+    .idx_o  (pe_mesi_first_idx_s0)
+  );
+
+  ehn_pe_first_port #(
+    .N_CCP(N_CCP)
+  ) u_step_first (
+    .vec_i  (rs_sharers_i),
+    .first_o(pe_step_first_s0),
+    .idx_o  (pe_step_first_idx_s0)
+  );
+
+  assign pe_rec_vic_need_s0 = rs_rec_live_i & (|pe_mesi_ports_s0);
+  assign pe_rec_do_s0       = pe_rec_new_s0 & (~pe_rec_vic_need_s0 | pe_room_s0);
+  assign pe_rec_vic_s0      = pe_rec_do_s0 & pe_rec_vic_need_s0;
+  assign pe_rec_clr_s0      = pe_rec_do_s0 & ~pe_rec_vic_need_s0;
+  assign pe_rec_err_s0      = pe_rec_new_s0 & rs_rec_hit_i;
+  assign pe_rec_relook_s0   = pe_rec_do_s0 & ~rs_rec_hit_i;
+  assign pe_dir_s0          = pe_rec_old_s0 | pe_rec_err_s0 | pe_rec_relook_s0;
+  // A request on a recovery way, and a miss in a set with a tag-lost way, are answered
+  // RSPK_ERR; an EVICT goes to its row (EV4 on a miss).
+  assign pe_rway_err_s0     = ~pe_dir_s0 & pe_rway_s0 & ~pe_evict_msg_s0;
+  assign pe_fence_err_s0    = ~pe_dir_s0 & ~pe_rway_s0 & rs_fence_i & ~rs_hit_i & ~pe_evict_msg_s0;
+  assign pe_tbl_s0          = ~pe_dir_s0 & ~pe_rway_err_s0 & ~pe_fence_err_s0 & ~pe_step_s0;
+  assign pe_derr_s0         = (pe_rec_err_s0 | pe_rway_err_s0 | pe_fence_err_s0) & ~pe_evict_msg_s0;
+  assign pe_derr_drop_s0    = (pe_rec_err_s0 | pe_rway_err_s0) & ~pe_evict_msg_s0;
+  // Recall step: sharers left after the owner field's port.
+  assign pe_step_more_s0    = |rs_sharers_i;
+
   always @* begin
     pe_wait_s0 = WAIT_NOW;
-    if (!pe_freed_s0 && !pe_unc_old_s0) begin
+    if (!pe_freed_s0 && !pe_rec_old_s0 && !pe_rec_relook_s0) begin
       if (pe_evict_s0) begin
         pe_wait_s0 = WAIT_SET;
       end else if (rs_vic_ok_i) begin
@@ -516,25 +584,23 @@ module ehn_pe (
     pe_ustate_s0 = pe_nstate_s0;
     pe_uowner_s0 = pe_nowner_s0;
     pe_ush_s0    = pe_nsh_s0;
-    if (pe_rec_busy_s0 || pe_rec_clr_s0) begin
-      pe_uway_s0   = rs_uncorr_way_i;
-      pe_ustate_s0 = DIR_I;
-      pe_uowner_s0 = {CCP_PORT_W{1'b0}};
-      pe_ush_s0    = {N_CCP{1'b0}};
+    if (pe_step_s0) begin
+      pe_ustate_s0 = pe_step_more_s0 ? DIR_BE : DIR_I;
+      pe_uowner_s0 = pe_step_first_idx_s0;
+      pe_ush_s0    = rs_sharers_i & ~pe_step_first_s0;
     end
-    if (pe_rec_busy_s0) begin
-      pe_ustate_s0 = DIR_BS;
-      if (pe_rec_own_s0) begin
-        pe_ustate_s0 = pe_mesif_s0 ? DIR_BE : DIR_BO;
-      end
-      pe_uowner_s0 = pe_rec_own_s0 ? pe_req_port_s0 : {CCP_PORT_W{1'b0}};
-      pe_ush_s0    = pe_mesi_ports_s0;
+    if (pe_rec_do_s0) begin
+      pe_uway_s0   = rs_rec_way_i;
+      pe_ustate_s0 = pe_rec_vic_s0 ? DIR_BE : DIR_I;
+      pe_uowner_s0 = pe_rec_vic_s0 ? pe_mesi_first_idx_s0 : {CCP_PORT_W{1'b0}};
+      pe_ush_s0    = pe_mesi_ports_s0 & ~pe_mesi_first_s0 & {N_CCP{pe_rec_vic_s0}};
     end
   end
 
-  // A way-free event: the update empties a way that was valid (a hit written DIR_I), or an
-  // uncorrectable way is written empty.
-  assign pe_set_free_s0 = (pe_upd_s0 & rs_hit_i & (pe_nstate_s0 == DIR_I)) | pe_rec_clr_s0;
+  // A way-free event: the update empties a way that was valid (a hit written DIR_I, the last
+  // recall step), or a recoverable way is written empty.
+  assign pe_set_free_s0 = (pe_upd_s0 & rs_hit_i & (pe_nstate_s0 == DIR_I)) | pe_rec_clr_s0 |
+                          (pe_step_s0 & ~pe_step_more_s0);
 
   // -------------------------------------------------------------------------
   // Action fields
@@ -612,7 +678,7 @@ module ehn_pe (
     end
     // An illegal request and one whose lookup is uncorrectable are answered with the error
     // response, I/O requesters included; a victim entry (EVICT) is never answered.
-    if ((pe_err_s0 | pe_unc_new_s0) & ~pe_evict_msg_s0) begin
+    if ((pe_err_s0 & ~pe_evict_msg_s0) | pe_derr_s0) begin
       pe_rsp_s0 = RSPK_ERR;
     end
   end
@@ -628,13 +694,21 @@ module ehn_pe (
         pe_fwd_port_s0 = pe_owner_s0;
       end
     end
+    // Recall step: Fwd-GetM to the owner field's port, a dirty answer written to memory.
+    if (pe_step_s0) begin
+      pe_fwd_s0      = SNPK_FWD_GETM;
+      pe_fwd_port_s0 = pe_owner_s0;
+      pe_snp_wb_s0   = 1'b1;
+    end
   end
 
-  // A request that carries data and is not served (illegal, or its lookup uncorrectable)
+  // A request that carries data and is not served (illegal, or answered by a directory error)
   // still releases its write-data slot, or the port would lose the slot for good. The line
-  // data of a PutM, PutO or PutV whose lookup is uncorrectable is written to memory poisoned
-  // instead (the directory cannot say whether memory or a client holds the newer copy); an
-  // ATOMIC's operand is released. A lookup that looks up again keeps its data.
+  // data of a PutM, PutO or PutV that misses in a fenced set is written to memory poisoned
+  // instead (no recall will come, and the directory cannot say whether memory or a client
+  // holds the newer copy); on a recoverable or recovery way it is released (the sender keeps
+  // the line and the recall takes it); an ATOMIC's operand is released. A lookup that looks
+  // up again keeps its data.
   wire pe_has_line_s0;
   wire pe_has_data_s0;
   reg  pe_wr_poison_s0;
@@ -651,11 +725,11 @@ module ehn_pe (
       pe_mem_wr_s0  = pe_a_wr_s0;
       pe_wd_drop_s0 = pe_a_drop_s0;
     end
-    if (pe_unc_new_s0 & pe_has_line_s0) begin
+    if (pe_fence_err_s0 & pe_has_line_s0) begin
       pe_mem_wr_s0    = 1'b1;
       pe_wr_poison_s0 = 1'b1;
     end
-    if (((pe_unc_new_s0 & ~pe_has_line_s0) | pe_err_s0) & pe_has_data_s0) begin
+    if (((pe_fence_err_s0 & ~pe_has_line_s0) | pe_derr_drop_s0 | pe_err_s0) & pe_has_data_s0) begin
       pe_wd_drop_s0 = 1'b1;
     end
   end
@@ -672,6 +746,7 @@ module ehn_pe (
   reg pe_act_set_free_q;
   reg pe_up_evict_q;
   reg pe_up_recover_q;
+  reg pe_act_again_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -684,24 +759,26 @@ module ehn_pe (
       pe_act_set_free_q <= 1'b0;
       pe_up_evict_q     <= 1'b0;
       pe_up_recover_q   <= 1'b0;
+      pe_act_again_q    <= 1'b0;
       pe_free1_q        <= 1'b0;
       pe_free2_q        <= 1'b0;
       pe_rec1_q         <= 1'b0;
       pe_rec2_q         <= 1'b0;
     end else begin
-      pe_up_valid_q     <= rs_valid_i & (pe_upd_s0 | pe_evict_s0 | pe_rec_busy_s0 | pe_rec_clr_s0);
+      pe_up_valid_q     <= rs_valid_i & (pe_upd_s0 | pe_evict_s0 | pe_rec_do_s0 | pe_step_s0);
       pe_up_evict_q     <= rs_valid_i & pe_evict_s0;
-      pe_up_recover_q   <= rs_valid_i & pe_rec_busy_s0;
-      pe_act_evict_q    <= rs_valid_i & (pe_evict_s0 | pe_rec_busy_s0);
+      pe_up_recover_q   <= rs_valid_i & pe_rec_do_s0;
+      pe_act_again_q    <= rs_valid_i & pe_step_s0 & pe_step_more_s0;
+      pe_act_evict_q    <= rs_valid_i & (pe_evict_s0 | pe_rec_vic_s0);
       pe_act_set_free_q <= rs_valid_i & pe_set_free_s0;
       pe_free1_q        <= rs_valid_i & pe_set_free_s0;
       pe_free2_q        <= pe_free1_q;
-      pe_rec1_q         <= rs_valid_i & (pe_rec_busy_s0 | pe_rec_clr_s0);
+      pe_rec1_q         <= rs_valid_i & pe_rec_do_s0;
       pe_rec2_q         <= pe_rec1_q;
       pe_act_valid_q    <= rs_valid_i;
       pe_act_err_q      <= rs_valid_i & pe_err_s0;
-      pe_act_uncorr_q   <= rs_valid_i & pe_unc_new_s0;
-      pe_act_sf_full_q  <= rs_valid_i & (pe_full_s0 | pe_unc_old_s0);
+      pe_act_uncorr_q   <= rs_valid_i & pe_rec_new_s0;
+      pe_act_sf_full_q  <= rs_valid_i & (pe_full_s0 | pe_rec_old_s0 | pe_rec_relook_s0);
     end
   end
 
@@ -730,6 +807,8 @@ module ehn_pe (
   reg [     WAIT_W-1:0] pe_act_wait_q;
   reg [      WAY_W-1:0] pe_act_uncorr_way_q;
   reg                   pe_act_wr_poison_q;
+  reg                   pe_act_dir_state_q;
+  reg [     LINE_W-1:0] pe_act_dir_line_q;
 
   // Sets of the two previous results (read only with pe_free*_q / pe_rec*_q).
   always @(posedge clk) begin
@@ -748,7 +827,9 @@ module ehn_pe (
       pe_act_data_src_q    <= pe_dsrc_s0;
       pe_act_spec_rd_q     <= rs_spec_rd_i;
       pe_act_wait_q        <= pe_wait_s0;
-      pe_act_uncorr_way_q  <= rs_uncorr_way_i;
+      pe_act_uncorr_way_q  <= rs_rec_way_i;
+      pe_act_dir_state_q   <= rs_rec_state_i;
+      pe_act_dir_line_q    <= {rs_rec_tag_i, pe_set_s0};
       pe_act_line_q        <= rs_line_i;
       pe_act_mem_rd_q      <= pe_mem_rd_s0;
       pe_act_mem_wr_q      <= pe_mem_wr_s0;
@@ -801,5 +882,8 @@ module ehn_pe (
   assign up_evict_o        = pe_up_evict_q;
   assign up_recover_o      = pe_up_recover_q;
   assign act_wr_poison_o   = pe_act_wr_poison_q;
+  assign act_dir_state_o   = pe_act_dir_state_q;
+  assign act_dir_line_o    = pe_act_dir_line_q;
+  assign act_again_o       = pe_act_again_q;
 
 endmodule

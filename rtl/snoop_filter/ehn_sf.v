@@ -1,26 +1,26 @@
 // ehn_sf: inclusive snoop filter: SF_SETS x SF_WAYS set-associative directory in banked
-// one-port SRAM, SECDED per way, tree pseudo-LRU per set, read-modify-write bypass.
+// one-port SRAM, each way a tag word {valid, tag} and a state word with their own SECDED, tree
+// pseudo-LRU per set, read-modify-write bypass (doc/units/snoop_filter.rst).
 // Lookup (lk_*): one per cycle while lk_ready_o is high; lk_ready_o is low during the reset
-// sweep and while the write buffer is full, and never depends on lk_valid_i. lk_kill_i in
-// the cycle after acceptance cancels that lookup (no result, no update).
-// Result (rs_*): rs_valid_o exactly SF_LAT = 3 cycles after acceptance; no ready.
-// Update (up_*): exactly one cycle after the rs_valid_o it answers, for that result's set and
-// tag; up_way_i is the result's rs_way_o. Always taken.
-// Stages: L0 accept, RAM read; L1 RAM data, SECDED decode, forwarding; L2 tag compare,
-// allocation choice, rs_* registered; L3 result out; U update merged into the kept row;
-// W row encoded and written (or buffered). Every forwarding case: doc/units/snoop_filter.rst.
-// Faults: flt_corr_o / flt_uncorr_o pulse with rs_valid_o for a lookup whose read saw a
-// corrected / an uncorrectable error; for a completed scrub that found one, in the first
-// cycle without a result from the scrub's write (cycle 5 after its read) on.
-// Scrubber: in a cycle with lk_ready_o high and no lookup, the next set (wrapping counter) is
-// read through L0-U as a scrub (no rs_valid_o); a corrected row is written back at W unless a
-// same-set lookup was ahead of it (L2-W at its L1) or was accepted in its cycles 1 to 4.
-// Victims: a miss without an empty way gets one in rs_way_o (rs_vic_ok_o); up_evict_i marks it
-// busy, up_recover_i writes an uncorrectable way as a busy victim of the lookup's line, and the
-// isolation sweep (ehn_sf_iso: a rising iso_i bit, scrub slots) marks a way owned by an
-// isolated port (vic_claim_o); ev_valid_o / ev_line_o report the line in the W cycle.
-// Injection: inj_sf_sgl_i / inj_sf_dbl_i flip one / two bits of the PLRU code word read for the
-// next accepted lookup; sf_inj_done_o pulses at that lookup's L2 (a killed one does not count).
+// sweep, while the write buffer is full and in a slot taken by the sweep or a software clear
+// (at most one cycle in SF_SLOT_PERIOD), and never depends on lk_valid_i. lk_kill_i in the
+// cycle after acceptance cancels that lookup (no result, no update).
+// Result (rs_*): rs_valid_o exactly SF_LAT = 3 cycles after acceptance; no ready. Ways are
+// classed good, recoverable (tag word intact, state word lost or a code cfg_proto_i lacks) or
+// tag-lost; only good ways hit, allocate or are victims; rs_rec_* and rs_fence_o report the
+// others for the protocol engine's recovery and set fence, flt_dir_tag_o a tag-lost way.
+// Update (up_*): exactly one cycle after the rs_valid_o it answers; up_way_i is the result's
+// rs_way_o or, with up_recover_i, rs_rec_way_o (written under the way's own tag). Always taken.
+// Stages: L0 accept, RAM read; L1 RAM data, SECDED decode, forwarding; L2 classes, tag
+// compare, allocation choice, rs_* registered; L3 result out; U update merged into the kept
+// row; W row encoded and written (or buffered).
+// Scrubber: in a cycle with no lookup, the next set is read through L0-U as a scrub (no
+// rs_valid_o); a corrected row is written back at W unless a same-set lookup was ahead of it or
+// was accepted in its cycles 1 to 4. Sweep and clear (ehn_sf_iso) use the scrub slots and take
+// slots under load. Faults pulse with rs_valid_o for a lookup, else from a scrub's write on.
+// Victims: up_evict_i marks a way busy; ev_valid_o / ev_line_o report a victim or recovered
+// line in the W cycle. Injection: inj_sf_sgl_i / inj_sf_dbl_i flip one / two data bits of way
+// inj_way_i's state or tag word (inj_tag_i) in the next accepted lookup's read.
 
 module ehn_sf (
   clk,
@@ -38,8 +38,13 @@ module ehn_sf (
   rs_state_o,
   rs_owner_o,
   rs_sharers_o,
-  rs_uncorr_o,
-  rs_uncorr_way_o,
+  rs_rec_o,
+  rs_rec_way_o,
+  rs_rec_live_o,
+  rs_rec_hit_o,
+  rs_rec_tag_o,
+  rs_rec_state_o,
+  rs_fence_o,
   rs_vic_ok_o,
   rs_busy_any_o,
   up_valid_i,
@@ -55,10 +60,22 @@ module ehn_sf (
   flt_uncorr_o,
   inj_sf_sgl_i,
   inj_sf_dbl_i,
+  inj_way_i,
+  inj_tag_i,
   sf_inj_done_o,
   iso_i,
   vic_room2_i,
-  vic_claim_o
+  vic_claim_o,
+  cfg_proto_i,
+  flt_dir_tag_o,
+  flt_dir_set_o,
+  flt_dir_way_o,
+  clr_valid_i,
+  clr_set_i,
+  clr_way_i,
+  clr_busy_o,
+  sf_iso_busy_o,
+  sf_iso_left_o
 );
 
   parameter N_CCP = 8;  // coherent ports: sharer-vector width, 1 to 16
@@ -74,16 +91,25 @@ module ehn_sf (
   localparam WAY_W = $clog2(SF_WAYS);
   localparam SET_W = $clog2(SF_SETS);
   localparam TAG_W = LINE_W - SET_W;
-  // Entry {tag, state, owner, sharers}; PLRU node bits per set.
-  localparam ENT_W = TAG_W + DIR_ST_W + CCP_PORT_W + N_CCP;
+  // Decoded entry {valid, tag, state, owner, sharers}; stored as a state word {state, owner,
+  // sharers} and a tag word {tag, valid}, each with its own check bits; PLRU bits per set.
+  localparam META_W = DIR_ST_W + CCP_PORT_W + N_CCP;
+  localparam ENT_W = META_W + TAG_W + 1;
+  localparam ENT_ST_LSB = N_CCP + CCP_PORT_W;
+  localparam ENT_TG_LSB = ENT_ST_LSB + DIR_ST_W;
   localparam PLRU_W = SF_WAYS - 1;
   localparam PLRU_DW = (PLRU_W < EHN_SECDED_MIN_K) ? EHN_SECDED_MIN_K : PLRU_W;
-  localparam ENT_CW = ENT_W + ehn_secded_ecc_w(ENT_W);
-  localparam PLRU_CW = PLRU_DW + ehn_secded_ecc_w(PLRU_DW);
-  localparam ROW_W = SF_WAYS * ENT_CW + PLRU_CW;  // stored row
+  localparam META_ECC = ehn_secded_ecc_w(META_W);
+  localparam TAGV_ECC = ehn_secded_ecc_w(TAG_W + 1);
+  localparam PLRU_ECC = ehn_secded_ecc_w(PLRU_DW);
+  localparam META_CW = META_W + META_ECC;
+  localparam WAY_CW = META_CW + TAG_W + 1 + TAGV_ECC;
+  localparam PLRU_CW = PLRU_DW + PLRU_ECC;
+  localparam ROW_W = SF_WAYS * WAY_CW + PLRU_CW;  // stored row
   localparam ENTS_W = SF_WAYS * ENT_W;  // decoded entries of a row
   localparam SF_BANKS = 8;
   localparam SF_WB_DEPTH = 8;
+  localparam SF_SLOT_PERIOD = 8;  // at most one lookup slot in 8 taken by the sweep or a clear
 
   // -------------------------------------------------------------------------
   // Ports
@@ -105,8 +131,14 @@ module ehn_sf (
   output reg [DIR_ST_W-1:0] rs_state_o;  // DIR_I on a miss
   output reg [CCP_PORT_W-1:0] rs_owner_o;  // owner (DIR_EM, DIR_O) or forwarder (DIR_F)
   output reg [N_CCP-1:0] rs_sharers_o;  // holders, owner included
-  output reg rs_uncorr_o;  // some way of the set is uncorrectable
-  output reg [WAY_W-1:0] rs_uncorr_way_o;  // the lowest uncorrectable way (with rs_uncorr_o)
+  // Directory errors: the lowest recoverable way (tag word intact, state word lost or corrupt)
+  output reg rs_rec_o;  // the set has a recoverable way
+  output reg [WAY_W-1:0] rs_rec_way_o;  // the lowest one
+  output reg rs_rec_live_o;  // its valid bit: it held a line
+  output reg rs_rec_hit_o;  // it holds the lookup's line (valid, same tag)
+  output reg [TAG_W-1:0] rs_rec_tag_o;  // its tag
+  output reg rs_rec_state_o;  // its state word decoded to a corrupt code (DIR_STATE)
+  output reg rs_fence_o;  // the set has a tag-lost way
   output reg rs_vic_ok_o;  // miss without an empty way: rs_way_o is an eligible victim
   output reg rs_busy_any_o;  // some way of the set is busy (being evicted)
   // Update from the protocol engine
@@ -116,7 +148,7 @@ module ehn_sf (
   input wire [CCP_PORT_W-1:0] up_owner_i;
   input wire [N_CCP-1:0] up_sharers_i;
   input wire up_evict_i;  // mark way up_way_i busy (victim); state, owner, sharers ignored
-  input wire up_recover_i;  // up_way_i was uncorrectable: written as given, line reported
+  input wire up_recover_i;  // up_way_i is recoverable: written under its own tag, line reported
   // Evicted line, the cycle after an up_evict_i or up_recover_i update (to the victim entries)
   output reg ev_valid_o;
   output reg [LINE_W-1:0] ev_line_o;
@@ -126,12 +158,28 @@ module ehn_sf (
   // Error injection (HN_ERRINJ SF_SGL / SF_DBL from the safety manager), levels in, pulse out
   input wire inj_sf_sgl_i;  // flip one bit of the next lookup's read
   input wire inj_sf_dbl_i;  // flip two bits of the next lookup's read (wins over inj_sf_sgl_i)
+  input wire [WAY_W-1:0] inj_way_i;  // the way whose word is flipped
+  input wire inj_tag_i;  // 1: its tag word, 0: its state word
   output wire sf_inj_done_o;  // the injection was applied to a lookup now in L2
   // Isolation sweep: HN_ISO (level); victim room from the tracker (registered); a way marked
   // busy by the sweep claims a victim entry (pulse, in the U cycle of the marking read)
   input wire [N_CCP-1:0] iso_i;
   input wire vic_room2_i;
   output wire vic_claim_o;
+  // HN_MODE.PROTO: the state codes that exist
+  input wire [PROTO_W-1:0] cfg_proto_i;
+  // DIR_TAG: a lookup (with rs_valid_o) or a scrub or clear read found a tag-lost way
+  output reg flt_dir_tag_o;
+  output reg [SET_W-1:0] flt_dir_set_o;
+  output reg [WAY_W-1:0] flt_dir_way_o;  // the lowest tag-lost way
+  // Software clear of a way (HN_SF_CLR): request pulse, pending or in flight
+  input wire clr_valid_i;
+  input wire [SET_W-1:0] clr_set_i;
+  input wire [WAY_W-1:0] clr_way_i;
+  output wire clr_busy_o;
+  // Isolation sweep status (HN_ISO_SWEEP): running, set visits left
+  output wire sf_iso_busy_o;
+  output wire [SET_W:0] sf_iso_left_o;
 
   // -------------------------------------------------------------------------
   // Parameter checks
@@ -158,90 +206,99 @@ module ehn_sf (
   // Stage registers (declared first: forwarding reads later stages)
   // -------------------------------------------------------------------------
   // L1: lookup accepted last cycle, RAM data arriving
-  reg                sf_valid_l1_q;
-  reg  [ LINE_W-1:0] sf_line_l1_q;
-  reg  [ SIDE_W-1:0] sf_side_l1_q;
+  reg                  sf_valid_l1_q;
+  reg  [   LINE_W-1:0] sf_line_l1_q;
+  reg  [   SIDE_W-1:0] sf_side_l1_q;
   // L2: decoded row (forwarded where needed), tag compare
-  reg                sf_valid_l2_q;
-  reg  [ LINE_W-1:0] sf_line_l2_q;
-  reg  [ SIDE_W-1:0] sf_side_l2_q;
-  reg  [ ENTS_W-1:0] sf_ent_l2_q;
-  reg  [ PLRU_W-1:0] sf_plru_l2_q;
-  reg  [SF_WAYS-1:0] sf_poison_l2_q;
-  reg                sf_corr_l2_q;
-  reg                sf_uncorr_l2_q;
-  reg                sf_same1_l2_q;  // same set as the lookup one stage ahead (now L3)
-  reg                sf_same2_l2_q;  // same set as the lookup two stages ahead (now U)
+  reg                  sf_valid_l2_q;
+  reg  [   LINE_W-1:0] sf_line_l2_q;
+  reg  [   SIDE_W-1:0] sf_side_l2_q;
+  reg  [   ENTS_W-1:0] sf_ent_l2_q;
+  reg  [   PLRU_W-1:0] sf_plru_l2_q;
+  reg  [2*SF_WAYS-1:0] sf_lost_l2_q;  // lost words: state word [w], tag word [SF_WAYS+w]
+  reg                  sf_corr_l2_q;
+  reg                  sf_uncorr_l2_q;
+  reg                  sf_same1_l2_q;  // same set as the lookup one stage ahead (now L3)
+  reg                  sf_same2_l2_q;  // same set as the lookup two stages ahead (now U)
   // L3: result presented (rs_* registers), row kept for the update
-  reg  [ LINE_W-1:0] sf_line_l3_q;
-  reg  [ ENTS_W-1:0] sf_ent_l3_q;
-  reg  [ PLRU_W-1:0] sf_plru_l3_q;
-  reg  [SF_WAYS-1:0] sf_poison_l3_q;
-  reg                sf_same1_l3_q;  // same set as the lookup one stage ahead (now U)
+  reg  [   LINE_W-1:0] sf_line_l3_q;
+  reg  [   ENTS_W-1:0] sf_ent_l3_q;
+  reg  [   PLRU_W-1:0] sf_plru_l3_q;
+  reg  [2*SF_WAYS-1:0] sf_lost_l3_q;
+  reg                  sf_same1_l3_q;  // same set as the lookup one stage ahead (now U)
   // U: update arriving
-  reg                sf_valid_u_q;
-  reg  [ LINE_W-1:0] sf_line_u_q;
-  reg  [ ENTS_W-1:0] sf_ent_u_q;
-  reg  [ PLRU_W-1:0] sf_plru_u_q;
-  reg  [SF_WAYS-1:0] sf_poison_u_q;
-  reg  [  WAY_W-1:0] sf_way_u_q;  // its result's way (hit, offered empty way or victim)
+  reg                  sf_valid_u_q;
+  reg  [   LINE_W-1:0] sf_line_u_q;
+  reg  [   ENTS_W-1:0] sf_ent_u_q;
+  reg  [   PLRU_W-1:0] sf_plru_u_q;
+  reg  [2*SF_WAYS-1:0] sf_lost_u_q;
+  reg  [    WAY_W-1:0] sf_way_u_q;  // its result's way (hit, offered empty way or victim)
   // W: updated row, encoded and written
-  reg                sf_valid_w_q;
-  reg  [  SET_W-1:0] sf_set_w_q;
-  reg  [ ENTS_W-1:0] sf_ent_w_q;
-  reg  [ PLRU_W-1:0] sf_plru_w_q;
-  reg  [SF_WAYS-1:0] sf_poison_w_q;
+  reg                  sf_valid_w_q;
+  reg  [    SET_W-1:0] sf_set_w_q;
+  reg  [   ENTS_W-1:0] sf_ent_w_q;
+  reg  [   PLRU_W-1:0] sf_plru_w_q;
+  reg  [2*SF_WAYS-1:0] sf_lost_w_q;
 
   // Row storage
-  wire               st_busy;
-  wire               st_full;
-  wire [  ROW_W-1:0] st_rd_row;
-  wire [  ROW_W-1:0] st_wr_row;
-  wire [  ROW_W-1:0] st_empty_row;
+  wire                 st_busy;
+  wire                 st_full;
+  wire [    ROW_W-1:0] st_rd_row;
+  wire [    ROW_W-1:0] st_wr_row;
+  wire [    ROW_W-1:0] st_empty_row;
 
   // Scrub slot: a read issued in L0 in a cycle without a lookup, carried to U
-  reg  [  SET_W-1:0] sc_set_q;  // next set to scrub
-  reg                sc_l1_q;
-  reg                sc_l2_q;
-  reg                sc_l3_q;
-  reg                sc_u_q;
-  reg                sc_abort_l2_q;  // a same-set lookup is ahead of it or accepted behind it
-  reg                sc_abort_l3_q;
-  reg                sc_abort_u_q;
-  reg                sc_corr_l3_q;  // its read had a corrected / uncorrectable error
-  reg                sc_uncorr_l3_q;
-  reg                sc_corr_u_q;
-  reg                sc_uncorr_u_q;
-  reg                sc_pend_corr_q;  // a scrub report waiting for a cycle with no result
-  reg                sc_pend_uncorr_q;
-  wire               sc_wr_u;  // the scrub in U writes its corrected row back
-  wire               sc_rep_uncorr_u;  // the scrub in U reports an uncorrectable error
+  reg  [    SET_W-1:0] sc_set_q;  // next set to scrub
+  reg                  sc_l1_q;
+  reg                  sc_l2_q;
+  reg                  sc_l3_q;
+  reg                  sc_u_q;
+  reg                  sc_abort_l2_q;  // a same-set lookup is ahead of it or accepted behind it
+  reg                  sc_abort_l3_q;
+  reg                  sc_abort_u_q;
+  reg                  sc_corr_l3_q;  // its read had a corrected / uncorrectable error
+  reg                  sc_uncorr_l3_q;
+  reg                  sc_corr_u_q;
+  reg                  sc_uncorr_u_q;
+  reg                  sc_pend_corr_q;  // a scrub report waiting for a cycle with no result
+  reg                  sc_pend_uncorr_q;
+  reg                  sc_pend_tag_q;  // a scrub's DIR_TAG report waiting, with its set and way
+  reg  [    SET_W-1:0] sc_pend_tag_set_q;
+  reg  [    WAY_W-1:0] sc_pend_tag_way_q;
+  wire                 sc_rep_tag_u;  // the scrub or clear read in U found a tag-lost way
+  wire [    WAY_W-1:0] sc_tag_way_u;  // ... the lowest one
+  wire                 sc_wr_u;  // the scrub in U writes its corrected row back
+  wire                 sc_rep_uncorr_u;  // the scrub in U reports an uncorrectable error
 
   // Update merged in stage U (the newest row of its set), forwarded to earlier stages
-  wire               up_wr_u;
-  reg  [ ENTS_W-1:0] up_ent_u;
-  reg  [SF_WAYS-1:0] up_poison_u;
-  wire [ PLRU_W-1:0] up_plru_u;
+  wire                 up_wr_u;
+  reg  [   ENTS_W-1:0] up_ent_u;
+  reg  [2*SF_WAYS-1:0] up_lost_u;
+  wire [   PLRU_W-1:0] up_plru_u;
 
   // -------------------------------------------------------------------------
   // L0: accept and read
   // -------------------------------------------------------------------------
-  assign lk_ready_o = !st_busy && !st_full;
+  // The bank read enable rd_en is a function of registers. A slot taken by the sweep or a
+  // clear (sw_take, a register) lowers lk_ready_o for one cycle and gives its read to them.
+  wire                 sw_take;
+  wire                 rd_en = !st_busy && !st_full;
+  assign lk_ready_o = rd_en && !sw_take;
 
   wire             lk_fire = lk_valid_i && lk_ready_o;
-  // A scrub read takes every slot that lk_ready_o offers and no lookup takes; it never
-  // delays a lookup. The bank read enable is lk_ready_o (registers only); lk_valid_i selects
-  // the read address, a 2-input multiplexer in front of the bank address.
-  // While an isolation sweep runs it owns the scrub slots and keeps one read in flight; the
-  // scrubber pauses (no scrub read of another set may overwrite a row the sweep marks).
-  wire             sc_slot = lk_ready_o && !lk_valid_i;
+  // A scrub read takes every slot that rd_en offers and no lookup takes; it never delays a
+  // lookup. lk_fire selects the read address, a 2-input multiplexer in front of the bank
+  // address. While an isolation sweep runs or a clear is due they own the scrub slots and
+  // keep one read in flight; the scrubber pauses (no scrub read of another set may overwrite
+  // a row they mark).
+  wire             sc_slot = rd_en && (!lk_valid_i || sw_take);
   wire             sw_active;
   wire             sw_rd;
   wire [SET_W-1:0] sw_set;
   wire             sc_own = sc_slot && !sw_active;
   wire             sc_fire = sc_own || sw_rd;
   wire [SET_W-1:0] sc_rd_set = sw_active ? sw_set : sc_set_q;
-  wire [SET_W-1:0] rd_set_l0 = lk_valid_i ? lk_line_i[SET_W-1:0] : sc_rd_set;
+  wire [SET_W-1:0] rd_set_l0 = lk_fire ? lk_line_i[SET_W-1:0] : sc_rd_set;
   // Scrub counter: the next set in order, wrapping from SF_SETS - 1 to 0.
   wire [SET_W-1:0] sc_set_d = sc_set_q + {{(SET_W - 1) {1'b0}}, sc_own};
 
@@ -259,7 +316,7 @@ module ehn_sf (
 
   always @(posedge clk) begin
     // A scrub's line is its set; the tag bits and sideband of a scrub are never used.
-    if (lk_ready_o) begin
+    if (rd_en) begin
       sf_line_l1_q <= {lk_line_i[LINE_W-1:SET_W], rd_set_l0};
       sf_side_l1_q <= lk_side_i;
     end
@@ -275,7 +332,7 @@ module ehn_sf (
     .rst_n      (rst_n),
     .empty_row_i(st_empty_row),
     .busy_o     (st_busy),
-    .rd_valid_i (lk_ready_o),
+    .rd_valid_i (rd_en),
     .rd_set_i   (rd_set_l0),
     .rd_row_o   (st_rd_row),
     .wr_valid_i (sf_valid_w_q),
@@ -284,16 +341,22 @@ module ehn_sf (
     .full_o     (st_full)
   );
 
-  // Row written by the reset sweep: every way {tag 0, DIR_I, owner 0, no sharers}, PLRU 0.
+  // Row written by the reset sweep: every way {valid 0, tag 0, DIR_I, owner 0, no sharers},
+  // PLRU 0.
   ehn_sf_row_enc #(
-    .WAYS  (SF_WAYS),
-    .ENT_W (ENT_W),
-    .PLRU_W(PLRU_W)
+    .WAYS    (SF_WAYS),
+    .META_W  (META_W),
+    .TAG_W   (TAG_W),
+    .PLRU_W  (PLRU_W),
+    .META_ECC(META_ECC),
+    .TAGV_ECC(TAGV_ECC),
+    .PLRU_ECC(PLRU_ECC),
+    .ROW_W   (ROW_W)
   ) u_empty_enc (
-    .ent_i   ({ENTS_W{1'b0}}),
-    .plru_i  ({PLRU_W{1'b0}}),
-    .poison_i({SF_WAYS{1'b0}}),
-    .row_o   (st_empty_row)
+    .ent_i ({ENTS_W{1'b0}}),
+    .plru_i({PLRU_W{1'b0}}),
+    .lost_i({(2 * SF_WAYS) {1'b0}}),
+    .row_o (st_empty_row)
   );
 
   // -------------------------------------------------------------------------
@@ -302,8 +365,10 @@ module ehn_sf (
   wire [ROW_W-1:0] rd_row_l1;
 
   ehn_sf_inj #(
-    .ROW_W   (ROW_W),
-    .FLIP_LSB(SF_WAYS * ENT_CW)
+    .ROW_W  (ROW_W),
+    .WAYS   (SF_WAYS),
+    .WAY_CW (WAY_CW),
+    .META_CW(META_CW)
   ) u_inj (
     .clk       (clk),
     .rst_n     (rst_n),
@@ -311,6 +376,8 @@ module ehn_sf (
     .lk_kill_i (lk_kill_i),
     .inj_sgl_i (inj_sf_sgl_i),
     .inj_dbl_i (inj_sf_dbl_i),
+    .inj_way_i (inj_way_i),
+    .inj_tag_i (inj_tag_i),
     .row_i     (st_rd_row),
     .row_o     (rd_row_l1),
     .inj_done_o(sf_inj_done_o)
@@ -319,47 +386,52 @@ module ehn_sf (
   // -------------------------------------------------------------------------
   // L1: decode, forwarding of updates newer than the row read
   // -------------------------------------------------------------------------
-  wire [  SET_W-1:0] set_l1 = sf_line_l1_q[SET_W-1:0];
-  wire [ ENTS_W-1:0] dec_ent_l1;
-  wire [ PLRU_W-1:0] dec_plru_l1;
-  wire [SF_WAYS-1:0] dec_poison_l1;
-  wire               dec_corr_l1;
-  wire               dec_uncorr_l1;
+  wire [    SET_W-1:0] set_l1 = sf_line_l1_q[SET_W-1:0];
+  wire [   ENTS_W-1:0] dec_ent_l1;
+  wire [   PLRU_W-1:0] dec_plru_l1;
+  wire [2*SF_WAYS-1:0] dec_lost_l1;
+  wire                 dec_corr_l1;
+  wire                 dec_uncorr_l1;
 
   ehn_sf_row_dec #(
-    .WAYS  (SF_WAYS),
-    .ENT_W (ENT_W),
-    .PLRU_W(PLRU_W)
+    .WAYS    (SF_WAYS),
+    .META_W  (META_W),
+    .TAG_W   (TAG_W),
+    .PLRU_W  (PLRU_W),
+    .META_ECC(META_ECC),
+    .TAGV_ECC(TAGV_ECC),
+    .PLRU_ECC(PLRU_ECC),
+    .ROW_W   (ROW_W)
   ) u_dec (
     .row_i   (rd_row_l1),
     .ent_o   (dec_ent_l1),
     .plru_o  (dec_plru_l1),
-    .poison_o(dec_poison_l1),
+    .lost_o  (dec_lost_l1),
     .corr_o  (dec_corr_l1),
     .uncorr_o(dec_uncorr_l1)
   );
 
   // The update being merged in U (lookup 3 ahead) is newer than the row in W (4 ahead),
   // which is newer than the RAM or write-buffer row read in L0 (5 or more ahead).
-  wire               fwd_up_l1 = up_wr_u && (sf_line_u_q[SET_W-1:0] == set_l1);
-  wire               fwd_w_l1 = sf_valid_w_q && (sf_set_w_q == set_l1);
+  wire                 fwd_up_l1 = up_wr_u && (sf_line_u_q[SET_W-1:0] == set_l1);
+  wire                 fwd_w_l1 = sf_valid_w_q && (sf_set_w_q == set_l1);
 
-  reg  [ ENTS_W-1:0] row_ent_l1;
-  reg  [ PLRU_W-1:0] row_plru_l1;
-  reg  [SF_WAYS-1:0] row_poison_l1;
+  reg  [   ENTS_W-1:0] row_ent_l1;
+  reg  [   PLRU_W-1:0] row_plru_l1;
+  reg  [2*SF_WAYS-1:0] row_lost_l1;
 
   always @* begin
-    row_ent_l1    = dec_ent_l1;
-    row_plru_l1   = dec_plru_l1;
-    row_poison_l1 = dec_poison_l1;
+    row_ent_l1  = dec_ent_l1;
+    row_plru_l1 = dec_plru_l1;
+    row_lost_l1 = dec_lost_l1;
     if (fwd_up_l1) begin
-      row_ent_l1    = up_ent_u;
-      row_plru_l1   = up_plru_u;
-      row_poison_l1 = up_poison_u;
+      row_ent_l1  = up_ent_u;
+      row_plru_l1 = up_plru_u;
+      row_lost_l1 = up_lost_u;
     end else if (fwd_w_l1) begin
-      row_ent_l1    = sf_ent_w_q;
-      row_plru_l1   = sf_plru_w_q;
-      row_poison_l1 = sf_poison_w_q;
+      row_ent_l1  = sf_ent_w_q;
+      row_plru_l1 = sf_plru_w_q;
+      row_lost_l1 = sf_lost_w_q;
     end
   end
 
@@ -399,7 +471,7 @@ module ehn_sf (
       sf_side_l2_q   <= sf_side_l1_q;
       sf_ent_l2_q    <= row_ent_l1;
       sf_plru_l2_q   <= row_plru_l1;
-      sf_poison_l2_q <= row_poison_l1;
+      sf_lost_l2_q   <= row_lost_l1;
       sf_corr_l2_q   <= dec_corr_l1;
       sf_uncorr_l2_q <= dec_uncorr_l1;
       sf_same1_l2_q  <= same_l2_l1;
@@ -431,43 +503,63 @@ module ehn_sf (
   wire [DIR_ST_W-1:0] mt_state;
   wire [CCP_PORT_W-1:0] mt_owner;
   wire [N_CCP-1:0] mt_sharers;
-  wire mt_uncorr;
-  wire [WAY_W-1:0] mt_uncorr_way;
+  wire mt_rec;
+  wire [WAY_W-1:0] mt_rec_way;
+  wire mt_rec_live;
+  wire mt_rec_hit;
+  wire [TAG_W-1:0] mt_rec_tag;
+  wire mt_rec_state;
+  wire mt_fence;
+  wire [WAY_W-1:0] mt_fence_way;
 
   ehn_sf_match #(
     .N_CCP(N_CCP),
     .WAYS (SF_WAYS),
-    .TAG_W(TAG_W)
+    .TAG_W(TAG_W),
+    .ENT_W(ENT_W),
+    .WAY_W(WAY_W)
   ) u_match (
-    .ent_i       (sf_ent_l2_q),
-    .poison_i    (sf_poison_l2_q),
-    .excl_i      (excl_l3_l2 | excl_u_l2),
-    .plru_i      (sf_plru_l2_q),
-    .tag_i       (sf_line_l2_q[LINE_W-1:SET_W]),
-    .bh1_valid_i (bh1_l2),
-    .bh1_tag_i   (sf_line_l1_q[LINE_W-1:SET_W]),
-    .bh0_valid_i (bh0_l2),
-    .bh0_tag_i   (lk_line_i[LINE_W-1:SET_W]),
-    .hit_o       (mt_hit),
-    .way_o       (mt_way),
-    .alloc_ok_o  (mt_alloc_ok),
-    .vic_ok_o    (mt_vic_ok),
-    .busy_any_o  (mt_busy_any),
-    .state_o     (mt_state),
-    .owner_o     (mt_owner),
-    .sharers_o   (mt_sharers),
-    .uncorr_o    (mt_uncorr),
-    .uncorr_way_o(mt_uncorr_way)
+    .ent_i      (sf_ent_l2_q),
+    .lost_i     (sf_lost_l2_q),
+    .mode_i     (cfg_proto_i),
+    .excl_i     (excl_l3_l2 | excl_u_l2),
+    .plru_i     (sf_plru_l2_q),
+    .tag_i      (sf_line_l2_q[LINE_W-1:SET_W]),
+    .bh1_valid_i(bh1_l2),
+    .bh1_tag_i  (sf_line_l1_q[LINE_W-1:SET_W]),
+    .bh0_valid_i(bh0_l2),
+    .bh0_tag_i  (lk_line_i[LINE_W-1:SET_W]),
+    .hit_o      (mt_hit),
+    .way_o      (mt_way),
+    .alloc_ok_o (mt_alloc_ok),
+    .vic_ok_o   (mt_vic_ok),
+    .busy_any_o (mt_busy_any),
+    .state_o    (mt_state),
+    .owner_o    (mt_owner),
+    .sharers_o  (mt_sharers),
+    .rec_o      (mt_rec),
+    .rec_way_o  (mt_rec_way),
+    .rec_live_o (mt_rec_live),
+    .rec_hit_o  (mt_rec_hit),
+    .rec_tag_o  (mt_rec_tag),
+    .rec_state_o(mt_rec_state),
+    .fence_o    (mt_fence),
+    .fence_way_o(mt_fence_way)
   );
 
   // Kept row: the update being merged now (lookup 2 ahead, same set) replaces it.
-  wire fwd_up_l2 = up_wr_u && sf_same2_l2_q;
+  wire             fwd_up_l2 = up_wr_u && sf_same2_l2_q;
 
   // Fault pulses. A cycle with a result carries that lookup's report only. A scrub's report
   // (decided in its U) goes out in the first cycle with no result, from its write on; until
   // then it waits in sc_pend_*_q, where a second scrub report of the same kind merges with it.
-  wire sc_corr_any = sc_wr_u || sc_pend_corr_q;
-  wire sc_uncorr_any = sc_rep_uncorr_u || sc_pend_uncorr_q;
+  wire             sc_corr_any = sc_wr_u || sc_pend_corr_q;
+  wire             sc_uncorr_any = sc_rep_uncorr_u || sc_pend_uncorr_q;
+  // DIR_TAG: a lookup's own report, else a completed scrub or clear read's (the older pending
+  // one first; a newer one while one is pending is merged into it, keeping its set and way).
+  wire             sc_tag_any = sc_rep_tag_u || sc_pend_tag_q;
+  wire [SET_W-1:0] sc_tag_set = sc_pend_tag_q ? sc_pend_tag_set_q : sf_line_u_q[SET_W-1:0];
+  wire [WAY_W-1:0] sc_tag_way = sc_pend_tag_q ? sc_pend_tag_way_q : sc_tag_way_u;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -477,6 +569,8 @@ module ehn_sf (
       sc_pend_corr_q   <= 1'b0;
       sc_pend_uncorr_q <= 1'b0;
       sc_l3_q          <= 1'b0;
+      flt_dir_tag_o    <= 1'b0;
+      sc_pend_tag_q    <= 1'b0;
     end else begin
       rs_valid_o       <= sf_valid_l2_q;
       flt_corr_o       <= sf_valid_l2_q ? sf_corr_l2_q : sc_corr_any;
@@ -484,6 +578,19 @@ module ehn_sf (
       sc_pend_corr_q   <= sf_valid_l2_q && sc_corr_any;
       sc_pend_uncorr_q <= sf_valid_l2_q && sc_uncorr_any;
       sc_l3_q          <= sc_l2_q;
+      flt_dir_tag_o    <= sf_valid_l2_q ? mt_fence : sc_tag_any;
+      sc_pend_tag_q    <= sf_valid_l2_q && sc_tag_any;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (sf_valid_l2_q || sc_tag_any) begin
+      flt_dir_set_o <= sf_valid_l2_q ? sf_line_l2_q[SET_W-1:0] : sc_tag_set;
+      flt_dir_way_o <= sf_valid_l2_q ? mt_fence_way : sc_tag_way;
+    end
+    if (sf_valid_l2_q && sc_tag_any) begin
+      sc_pend_tag_set_q <= sc_tag_set;
+      sc_pend_tag_way_q <= sc_tag_way;
     end
   end
 
@@ -494,24 +601,29 @@ module ehn_sf (
       sc_uncorr_l3_q <= sf_uncorr_l2_q;
     end
     if (sf_valid_l2_q) begin
-      rs_side_o       <= sf_side_l2_q;
-      rs_hit_o        <= mt_hit;
-      rs_way_o        <= mt_way;
-      rs_alloc_ok_o   <= mt_alloc_ok;
-      rs_state_o      <= mt_state;
-      rs_owner_o      <= mt_owner;
-      rs_sharers_o    <= mt_sharers;
-      rs_uncorr_o     <= mt_uncorr;
-      rs_uncorr_way_o <= mt_uncorr_way;
-      rs_vic_ok_o     <= mt_vic_ok;
-      rs_busy_any_o   <= mt_busy_any;
+      rs_side_o      <= sf_side_l2_q;
+      rs_hit_o       <= mt_hit;
+      rs_way_o       <= mt_way;
+      rs_alloc_ok_o  <= mt_alloc_ok;
+      rs_state_o     <= mt_state;
+      rs_owner_o     <= mt_owner;
+      rs_sharers_o   <= mt_sharers;
+      rs_rec_o       <= mt_rec;
+      rs_rec_way_o   <= mt_rec_way;
+      rs_rec_live_o  <= mt_rec_live;
+      rs_rec_hit_o   <= mt_rec_hit;
+      rs_rec_tag_o   <= mt_rec_tag;
+      rs_rec_state_o <= mt_rec_state;
+      rs_fence_o     <= mt_fence;
+      rs_vic_ok_o    <= mt_vic_ok;
+      rs_busy_any_o  <= mt_busy_any;
     end
     if (sf_valid_l2_q || sc_l2_q) begin
-      sf_line_l3_q   <= sf_line_l2_q;
-      sf_ent_l3_q    <= fwd_up_l2 ? up_ent_u : sf_ent_l2_q;
-      sf_plru_l3_q   <= fwd_up_l2 ? up_plru_u : sf_plru_l2_q;
-      sf_poison_l3_q <= fwd_up_l2 ? up_poison_u : sf_poison_l2_q;
-      sf_same1_l3_q  <= sf_same1_l2_q;
+      sf_line_l3_q  <= sf_line_l2_q;
+      sf_ent_l3_q   <= fwd_up_l2 ? up_ent_u : sf_ent_l2_q;
+      sf_plru_l3_q  <= fwd_up_l2 ? up_plru_u : sf_plru_l2_q;
+      sf_lost_l3_q  <= fwd_up_l2 ? up_lost_u : sf_lost_l2_q;
+      sf_same1_l3_q <= sf_same1_l2_q;
     end
   end
 
@@ -538,10 +650,10 @@ module ehn_sf (
       sc_uncorr_u_q <= sc_uncorr_l3_q;
     end
     if (rs_valid_o || sc_l3_q) begin
-      sf_line_u_q   <= sf_line_l3_q;
-      sf_ent_u_q    <= fwd_up_l3 ? up_ent_u : sf_ent_l3_q;
-      sf_plru_u_q   <= fwd_up_l3 ? up_plru_u : sf_plru_l3_q;
-      sf_poison_u_q <= fwd_up_l3 ? up_poison_u : sf_poison_l3_q;
+      sf_line_u_q <= sf_line_l3_q;
+      sf_ent_u_q  <= fwd_up_l3 ? up_ent_u : sf_ent_l3_q;
+      sf_plru_u_q <= fwd_up_l3 ? up_plru_u : sf_plru_l3_q;
+      sf_lost_u_q <= fwd_up_l3 ? up_lost_u : sf_lost_l3_q;
     end
     if (rs_valid_o) begin
       sf_way_u_q <= rs_way_o;
@@ -553,17 +665,32 @@ module ehn_sf (
   // -------------------------------------------------------------------------
   assign up_wr_u = sf_valid_u_q && up_valid_i;
 
-  wire    [SF_WAYS-1:0] up_way_oh = {{(SF_WAYS - 1) {1'b0}}, 1'b1} << up_way_i;
-  // The way written in U: the update's, or in a scrub slot the way the isolation sweep marks
-  // (none for a plain scrub). The two never meet: a scrub slot has no update.
-  wire                  sw_mark;
-  wire    [SF_WAYS-1:0] sw_mark_oh;
-  wire    [SF_WAYS-1:0] u_way_oh = sc_u_q ? (sw_mark_oh & {SF_WAYS{sw_mark}}) : up_way_oh;
+  // One-hot of the update's way.
+  wire [SF_WAYS-1:0] up_way_oh;
 
-  // Kept entry of the written way (AND-OR over the ways), for an eviction or a sweep's mark:
-  // the victim keeps its tag, owner and sharers and its state becomes its busy form.
-  reg     [  ENT_W-1:0] up_old_ent;
-  integer               vw_i;
+  genvar uw_g;
+  generate
+    for (uw_g = 0; uw_g < SF_WAYS; uw_g = uw_g + 1) begin : g_up_oh
+      localparam [WAY_W-1:0] WAY_IDX = uw_g;
+      assign up_way_oh[uw_g] = (up_way_i == WAY_IDX);
+    end
+  endgenerate
+
+  // The way written in U: the update's, or in a scrub slot the way the isolation sweep marks
+  // or the way a software clear empties (none for a plain scrub). An update and a scrub slot
+  // never meet: a scrub slot has no result, so no update.
+  wire sw_mark;
+  wire [SF_WAYS-1:0] sw_mark_oh;
+  wire sw_clr;
+  wire [SF_WAYS-1:0] sw_clr_oh;
+  wire [SF_WAYS-1:0] u_way_oh = sc_u_q ?
+      ((sw_mark_oh & {SF_WAYS{sw_mark}}) | (sw_clr_oh & {SF_WAYS{sw_clr}})) : up_way_oh;
+
+  // Kept entry of the written way (AND-OR over the ways): an eviction or a sweep's mark keeps
+  // its valid bit, tag, owner and sharers and gives its state the busy form; a recovery keeps
+  // its tag.
+  reg [ENT_W-1:0] up_old_ent;
+  integer vw_i;
 
   always @* begin
     up_old_ent = {ENT_W{1'b0}};
@@ -572,7 +699,7 @@ module ehn_sf (
     end
   end
 
-  localparam ENT_ST_LSB = N_CCP + CCP_PORT_W;
+  wire [   TAG_W-1:0] up_old_tag = up_old_ent[ENT_TG_LSB+:TAG_W];
   wire [DIR_ST_W-1:0] up_old_state = up_old_ent[ENT_ST_LSB+:DIR_ST_W];
   wire [DIR_ST_W-1:0] up_busy_state;
   // The base state and the busy flag of the victim are not needed here.
@@ -589,15 +716,28 @@ module ehn_sf (
     .is_busy_o(up_old_busy)
   );
 
-  wire [ENT_W-1:0] up_ent = (up_evict_i || sc_u_q) ?
-      {up_old_ent[ENT_W-1:ENT_ST_LSB+DIR_ST_W], up_busy_state, up_old_ent[ENT_ST_LSB-1:0]} :
-      {sf_line_u_q[LINE_W-1:SET_W], up_state_i, up_owner_i, up_sharers_i};
+  // Entry written: a clear's empty way; a busy mark (eviction, sweep); the update's fields
+  // under the lookup's tag, or under the way's own tag for a recovery. valid follows the state.
+  wire             up_st_valid = (up_state_i != DIR_I);
+  wire [TAG_W-1:0] up_tag = up_recover_i ? up_old_tag : sf_line_u_q[LINE_W-1:SET_W];
+  reg  [ENT_W-1:0] up_ent;
+
+  always @* begin
+    if (sc_u_q) begin
+      up_ent = sw_clr ? {ENT_W{1'b0}} :
+          {up_old_ent[ENT_W-1:ENT_TG_LSB], up_busy_state, up_old_ent[ENT_ST_LSB-1:0]};
+    end else if (up_evict_i) begin
+      up_ent = {up_old_ent[ENT_W-1:ENT_TG_LSB], up_busy_state, up_old_ent[ENT_ST_LSB-1:0]};
+    end else begin
+      up_ent = {up_st_valid, up_tag, up_state_i, up_owner_i, up_sharers_i};
+    end
+  end
 
   integer way_i;
 
   always @* begin
-    up_ent_u    = sf_ent_u_q;
-    up_poison_u = sf_poison_u_q & ~u_way_oh;
+    up_ent_u  = sf_ent_u_q;
+    up_lost_u = sf_lost_u_q & ~{u_way_oh, u_way_oh};
     for (way_i = 0; way_i < SF_WAYS; way_i = way_i + 1) begin
       if (u_way_oh[way_i]) begin
         up_ent_u[way_i*ENT_W+:ENT_W] = up_ent;
@@ -614,80 +754,109 @@ module ehn_sf (
   );
 
   // Scrub in U: the slot has no lookup, so up_wr_u is low and W is free. Its row (corrected
-  // by the decode, uncorrectable ways kept poisoned) is written back when the read had a
+  // by the decode, lost words kept uncorrectable) is written back when the read had a
   // corrected error and no hazard abandoned it; an abandoned scrub reports nothing.
   wire sc_go_u = sc_u_q && !sc_abort_u_q && !sc_behind_u;
   assign sc_wr_u         = sc_go_u && sc_corr_u_q;
   assign sc_rep_uncorr_u = sc_go_u && sc_uncorr_u_q;
+  assign sc_rep_tag_u    = sc_go_u && (|sf_lost_u_q[2*SF_WAYS-1:SF_WAYS]);
 
-  // Isolation sweep: its read in U is a scrub (same abandonment rules, corrections written);
-  // the way it marks gets the busy form of its state through the merge above.
+  // Only the index of the lowest tag-lost way is used (its presence is sc_rep_tag_u's OR).
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire sc_tag_any_u;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  ehn_prio_enc #(
+    .N(SF_WAYS)
+  ) u_sc_tag_enc (
+    .req_i  (sf_lost_u_q[2*SF_WAYS-1:SF_WAYS]),
+    .valid_o(sc_tag_any_u),
+    .idx_o  (sc_tag_way_u)
+  );
+
+  // Isolation sweep and software clear: their reads in U are scrubs (same abandonment rules,
+  // corrections written); the way they mark or clear is written through the merge above.
   ehn_sf_iso #(
-    .N_CCP  (N_CCP),
-    .SF_SETS(SF_SETS),
-    .SF_WAYS(SF_WAYS),
-    .TAG_W  (TAG_W)
+    .N_CCP      (N_CCP),
+    .SF_SETS    (SF_SETS),
+    .SF_WAYS    (SF_WAYS),
+    .ENT_W      (ENT_W),
+    .SLOT_PERIOD(SF_SLOT_PERIOD)
   ) u_iso (
     .clk        (clk),
     .rst_n      (rst_n),
     .iso_i      (iso_i),
+    .clr_valid_i(clr_valid_i),
+    .clr_set_i  (clr_set_i),
+    .clr_way_i  (clr_way_i),
+    .clr_busy_o (clr_busy_o),
     .slot_i     (sc_slot),
+    .take_o     (sw_take),
     .u_go_i     (sc_go_u),
     .ent_u_i    (sf_ent_u_q),
-    .poison_u_i (sf_poison_u_q),
+    .lost_u_i   (sf_lost_u_q),
     .vic_room2_i(vic_room2_i),
     .active_o   (sw_active),
     .rd_o       (sw_rd),
     .set_o      (sw_set),
     .mark_o     (sw_mark),
-    .mark_oh_o  (sw_mark_oh)
+    .mark_oh_o  (sw_mark_oh),
+    .clr_o      (sw_clr),
+    .clr_oh_o   (sw_clr_oh),
+    .busy_o     (sf_iso_busy_o),
+    .left_o     (sf_iso_left_o)
   );
 
   assign vic_claim_o = sw_mark;
+
+  // Written rows, and the lines reported to the tracker's victim entries: an eviction, a
+  // sweep's mark and a recovery that leaves the way valid.
+  wire u_write = up_wr_u || sc_wr_u || sw_mark || sw_clr;
+  wire u_report = (up_wr_u && (up_evict_i || (up_recover_i && up_st_valid))) || sw_mark;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sf_valid_w_q <= 1'b0;
       ev_valid_o   <= 1'b0;
     end else begin
-      sf_valid_w_q <= up_wr_u || sc_wr_u || sw_mark;
-      ev_valid_o   <= (up_wr_u && (up_evict_i || up_recover_i)) || sw_mark;
+      sf_valid_w_q <= u_write;
+      ev_valid_o   <= u_report;
     end
   end
 
-  // Evicted line: the victim way's tag and the set; for a recovered way the lookup's line
-  // (the way's own tag was not readable).
+  // Reported line: the way's own tag and the set.
   always @(posedge clk) begin
-    if (up_wr_u && up_evict_i) begin
-      ev_line_o <= {up_old_ent[ENT_W-1:ENT_ST_LSB+DIR_ST_W], sf_line_u_q[SET_W-1:0]};
-    end else if (up_wr_u && up_recover_i) begin
-      ev_line_o <= sf_line_u_q;
-    end else if (sw_mark) begin
-      ev_line_o <= {up_old_ent[ENT_W-1:ENT_ST_LSB+DIR_ST_W], sf_line_u_q[SET_W-1:0]};
+    if (u_report) begin
+      ev_line_o <= {up_old_tag, sf_line_u_q[SET_W-1:0]};
     end
   end
 
   always @(posedge clk) begin
-    if (up_wr_u || sc_wr_u || sw_mark) begin
-      sf_set_w_q    <= sf_line_u_q[SET_W-1:0];
-      sf_ent_w_q    <= up_ent_u;
-      sf_plru_w_q   <= sc_u_q ? sf_plru_u_q : up_plru_u;
-      sf_poison_w_q <= up_poison_u;
+    if (u_write) begin
+      sf_set_w_q  <= sf_line_u_q[SET_W-1:0];
+      sf_ent_w_q  <= up_ent_u;
+      sf_plru_w_q <= sc_u_q ? sf_plru_u_q : up_plru_u;
+      sf_lost_w_q <= up_lost_u;
     end
   end
 
   // -------------------------------------------------------------------------
-  // W: encode the whole row (corrected ways are rewritten clean) and write it
+  // W: encode the whole row (corrected words are rewritten clean) and write it
   // -------------------------------------------------------------------------
   ehn_sf_row_enc #(
-    .WAYS  (SF_WAYS),
-    .ENT_W (ENT_W),
-    .PLRU_W(PLRU_W)
+    .WAYS    (SF_WAYS),
+    .META_W  (META_W),
+    .TAG_W   (TAG_W),
+    .PLRU_W  (PLRU_W),
+    .META_ECC(META_ECC),
+    .TAGV_ECC(TAGV_ECC),
+    .PLRU_ECC(PLRU_ECC),
+    .ROW_W   (ROW_W)
   ) u_enc (
-    .ent_i   (sf_ent_w_q),
-    .plru_i  (sf_plru_w_q),
-    .poison_i(sf_poison_w_q),
-    .row_o   (st_wr_row)
+    .ent_i (sf_ent_w_q),
+    .plru_i(sf_plru_w_q),
+    .lost_i(sf_lost_w_q),
+    .row_o (st_wr_row)
   );
 
 endmodule

@@ -551,7 +551,14 @@ module ehn_top (
   wire [           DIR_ST_W-1:0] sf_rs_state;
   wire [         CCP_PORT_W-1:0] sf_rs_owner;
   wire [              N_CCP-1:0] sf_rs_sharers;
-  wire                           sf_rs_uncorr;
+  // Directory errors of the result: the lowest recoverable way and the set fence
+  wire                           sf_rs_rec;
+  wire [              WAY_W-1:0] sf_rs_rec_way;
+  wire                           sf_rs_rec_live;
+  wire                           sf_rs_rec_hit;
+  wire [       LINE_W-SET_W-1:0] sf_rs_rec_tag;
+  wire                           sf_rs_rec_state;
+  wire                           sf_rs_fence;
   wire [              TRK_W-1:0] sf_rs_trk;
   wire [              SRC_W-1:0] sf_rs_src;
   wire [            CLASS_W-1:0] sf_rs_class;
@@ -597,6 +604,9 @@ module ehn_top (
   wire                           pe_act_set_free;
   wire                           pe_up_evict;
   wire                           pe_up_recover;
+  wire                           pe_act_again;
+  wire                           pe_act_dir_state;
+  wire [             LINE_W-1:0] pe_act_dir_line;
 
   // Back-invalidation: victim of a result, evicted line, victim entries free
   wire                           sf_rs_vic_ok;
@@ -608,14 +618,22 @@ module ehn_top (
   wire                           sf_vic_claim;
 
   // Directory fault event (for the safety manager): the requester's port, its tracker entry,
-  // the set and the uncorrectable way of a lookup answered with act_uncorr
-  wire [              WAY_W-1:0] sf_rs_uncorr_way;
+  // the set and the recoverable way met by an act_uncorr action (act_dir_state: a corrupt code,
+  // FLT_DIR_STATE; else FLT_SF_UNCORR; act_dir_line: the way's own line)
   wire [              WAY_W-1:0] pe_act_uncorr_way;
   wire                           flt_dir_valid;
   wire [         CCP_PORT_W-1:0] flt_dir_port;
   wire [              TRK_W-1:0] flt_dir_trk;
   wire [              SET_W-1:0] flt_dir_set;
   wire [              WAY_W-1:0] flt_dir_way;
+  // DIR_TAG (FLT_DIR_TAG, fatal at reset): a tag-lost way of the snoop filter, its set and way;
+  // the software clear of a way (HN_SF_CLR) and the isolation sweep's status (HN_ISO_SWEEP)
+  wire                           sf_flt_dir_tag;
+  wire [              SET_W-1:0] sf_flt_dir_set;
+  wire [              WAY_W-1:0] sf_flt_dir_way;
+  wire                           sf_clr_busy;
+  wire                           sf_iso_busy;
+  wire [                SET_W:0] sf_iso_left;
 
   // Tracker to memory interface
   wire                           trk_mr_valid;
@@ -847,7 +865,7 @@ module ehn_top (
     .trk_late_mem_i    (trk_flt_late_mem),
     .ent_line_i        (trk_ent_line),
     .iop_proto_i       (iob_flt_proto | iob_flt_excl),
-    .dir_valid_i       (sf_rs_valid & sf_rs_hit & ~sf_rs_uncorr),
+    .dir_valid_i       (sf_rs_valid & sf_rs_hit & ~sf_rs_rec & ~sf_rs_fence),
     .dir_state_i       (sf_rs_state),
     .dir_owner_i       (sf_rs_owner),
     .dir_trk_i         (sf_rs_trk),
@@ -1153,6 +1171,7 @@ module ehn_top (
     .act_wait_i        (pe_act_wait),
     .act_evict_i       (pe_act_evict),
     .act_set_free_i    (pe_act_set_free),
+    .act_again_i       (pe_act_again),
     .act_set_i         (pe_act_line[SET_W-1:0]),
     .ev_valid_i        (sf_ev_valid),
     .ev_line_i         (sf_ev_line),
@@ -1237,42 +1256,61 @@ module ehn_top (
     .PA_W   (PA_W),
     .SIDE_W (SIDE_W)
   ) u_sf (
-    .clk            (clk),
-    .rst_n          (core_rst_n),
-    .lk_valid_i     (sf_lk_valid),
-    .lk_ready_o     (sf_lk_ready),
-    .lk_line_i      (trk_lk_line),
-    .lk_side_i      (trk_lk_side),
-    .lk_kill_i      (trk_lk_kill),
-    .rs_valid_o     (sf_rs_valid),
-    .rs_side_o      (sf_rs_side),
-    .rs_hit_o       (sf_rs_hit),
-    .rs_way_o       (sf_rs_way),
-    .rs_alloc_ok_o  (sf_rs_alloc_ok),
-    .rs_state_o     (sf_rs_state),
-    .rs_owner_o     (sf_rs_owner),
-    .rs_sharers_o   (sf_rs_sharers),
-    .rs_uncorr_o    (sf_rs_uncorr),
-    .rs_uncorr_way_o(sf_rs_uncorr_way),
-    .rs_vic_ok_o    (sf_rs_vic_ok),
-    .rs_busy_any_o  (sf_rs_busy_any),
-    .up_valid_i     (pe_up_valid),
-    .up_way_i       (pe_up_way),
-    .up_state_i     (pe_up_state),
-    .up_owner_i     (pe_up_owner),
-    .up_sharers_i   (pe_up_sharers),
-    .up_evict_i     (pe_up_evict),
-    .up_recover_i   (pe_up_recover),
-    .ev_valid_o     (sf_ev_valid),
-    .ev_line_o      (sf_ev_line),
-    .flt_corr_o     (sf_flt_corr),
-    .flt_uncorr_o   (sf_flt_uncorr),
-    .inj_sf_sgl_i   (sm_inj_sf_sgl),
-    .inj_sf_dbl_i   (sm_inj_sf_dbl),
-    .sf_inj_done_o  (sf_inj_done),
-    .iso_i          (sm_iso),
-    .vic_room2_i    (trk_vic_room2),
-    .vic_claim_o    (sf_vic_claim)
+    .clk           (clk),
+    .rst_n         (core_rst_n),
+    .lk_valid_i    (sf_lk_valid),
+    .lk_ready_o    (sf_lk_ready),
+    .lk_line_i     (trk_lk_line),
+    .lk_side_i     (trk_lk_side),
+    .lk_kill_i     (trk_lk_kill),
+    .rs_valid_o    (sf_rs_valid),
+    .rs_side_o     (sf_rs_side),
+    .rs_hit_o      (sf_rs_hit),
+    .rs_way_o      (sf_rs_way),
+    .rs_alloc_ok_o (sf_rs_alloc_ok),
+    .rs_state_o    (sf_rs_state),
+    .rs_owner_o    (sf_rs_owner),
+    .rs_sharers_o  (sf_rs_sharers),
+    .rs_rec_o      (sf_rs_rec),
+    .rs_rec_way_o  (sf_rs_rec_way),
+    .rs_rec_live_o (sf_rs_rec_live),
+    .rs_rec_hit_o  (sf_rs_rec_hit),
+    .rs_rec_tag_o  (sf_rs_rec_tag),
+    .rs_rec_state_o(sf_rs_rec_state),
+    .rs_fence_o    (sf_rs_fence),
+    .rs_vic_ok_o   (sf_rs_vic_ok),
+    .rs_busy_any_o (sf_rs_busy_any),
+    .up_valid_i    (pe_up_valid),
+    .up_way_i      (pe_up_way),
+    .up_state_i    (pe_up_state),
+    .up_owner_i    (pe_up_owner),
+    .up_sharers_i  (pe_up_sharers),
+    .up_evict_i    (pe_up_evict),
+    .up_recover_i  (pe_up_recover),
+    .ev_valid_o    (sf_ev_valid),
+    .ev_line_o     (sf_ev_line),
+    .flt_corr_o    (sf_flt_corr),
+    .flt_uncorr_o  (sf_flt_uncorr),
+    .inj_sf_sgl_i  (sm_inj_sf_sgl),
+    .inj_sf_dbl_i  (sm_inj_sf_dbl),
+    // HN_ERRINJ has no way or word field yet: way 0's state word
+    .inj_way_i     ({WAY_W{1'b0}}),
+    .inj_tag_i     (1'b0),
+    .sf_inj_done_o (sf_inj_done),
+    .iso_i         (sm_iso),
+    .vic_room2_i   (trk_vic_room2),
+    .vic_claim_o   (sf_vic_claim),
+    .cfg_proto_i   (cfg_proto),
+    .flt_dir_tag_o (sf_flt_dir_tag),
+    .flt_dir_set_o (sf_flt_dir_set),
+    .flt_dir_way_o (sf_flt_dir_way),
+    // The register block has no HN_SF_CLR yet: no software clear is requested
+    .clr_valid_i   (1'b0),
+    .clr_set_i     ({SET_W{1'b0}}),
+    .clr_way_i     ({WAY_W{1'b0}}),
+    .clr_busy_o    (sf_clr_busy),
+    .sf_iso_busy_o (sf_iso_busy),
+    .sf_iso_left_o (sf_iso_left)
   );
 
   ehn_pe #(
@@ -1292,7 +1330,7 @@ module ehn_top (
     .rs_state_i       (sf_rs_state),
     .rs_owner_i       (sf_rs_owner),
     .rs_sharers_i     (sf_rs_sharers),
-    .rs_uncorr_i      (sf_rs_uncorr),
+    .rs_rec_i         (sf_rs_rec),
     .rs_trk_i         (sf_rs_trk),
     .rs_src_i         (sf_rs_src),
     .rs_class_i       (sf_rs_class),
@@ -1332,8 +1370,16 @@ module ehn_top (
     .up_evict_o       (pe_up_evict),
     .rs_vic_ok_i      (sf_rs_vic_ok),
     .rs_busy_any_i    (sf_rs_busy_any),
-    .rs_uncorr_way_i  (sf_rs_uncorr_way),
+    .rs_rec_way_i     (sf_rs_rec_way),
+    .rs_rec_live_i    (sf_rs_rec_live),
+    .rs_rec_hit_i     (sf_rs_rec_hit),
+    .rs_rec_tag_i     (sf_rs_rec_tag),
+    .rs_rec_state_i   (sf_rs_rec_state),
+    .rs_fence_i       (sf_rs_fence),
     .act_uncorr_way_o (pe_act_uncorr_way),
+    .act_dir_state_o  (pe_act_dir_state),
+    .act_dir_line_o   (pe_act_dir_line),
+    .act_again_o      (pe_act_again),
     .vic_room1_i      (trk_vic_room1),
     .vic_room2_i      (trk_vic_room2),
     .cfg_port_class_i (cfg_port_class),
@@ -1787,12 +1833,15 @@ module ehn_top (
   assign iob_top_unused = ^{iob_dat_ready, iob_hrsp_ready, iob_req_full};
 
   // Signals whose consumers are not built yet: the receivers of the safety manager's
-  // timeout, injection and isolation requests, and the directory-error recovery (the
-  // protocol engine's act_uncorr). Collected here so that lint reports every other unused
-  // signal.
+  // timeout, injection and isolation requests, the directory fault events (the protocol
+  // engine's act_uncorr with its kind and line, the snoop filter's DIR_TAG) and the snoop
+  // filter's clear and sweep status, which the register block and the fault collector take
+  // at integration. Collected here so that lint reports every other unused signal.
   wire top_unused_not_built;
   assign top_unused_not_built = ^{flt_dir_valid, flt_dir_port, flt_dir_trk, flt_dir_set,
-                                  flt_dir_way, ing_flt_parity, ing_flt_illegal,
+                                  flt_dir_way, pe_act_dir_state, pe_act_dir_line,
+                                  sf_flt_dir_tag, sf_flt_dir_set, sf_flt_dir_way, sf_clr_busy,
+                                  sf_iso_busy, sf_iso_left, ing_flt_parity, ing_flt_illegal,
                                   crsp_flt_parity, crsp_flt_illegal, mi_flt_mem_resp};
 
 endmodule

@@ -61,6 +61,7 @@ module ehn_trk (
   act_wait_i,
   act_evict_i,
   act_set_free_i,
+  act_again_i,
   act_set_i,
   ev_valid_i,
   ev_line_i,
@@ -200,6 +201,7 @@ module ehn_trk (
   input wire [WAIT_W-1:0] act_wait_i;  // ... after this event (WAIT_NOW, WAIT_SET, WAIT_VIC)
   input wire act_evict_i;  // ... and a victim was marked busy: a victim entry is claimed
   input wire act_set_free_i;  // the action's update emptied a way of the set act_set_i
+  input wire act_again_i;  // recall step: the entry looks up again when done (EVICT only)
   input wire [SET_W-1:0] act_set_i;  // set of the action's line
   // Evicted line from the snoop filter (event): an EVICT request for a victim entry
   input wire ev_valid_i;
@@ -610,6 +612,7 @@ module ehn_trk (
     .act_set_free_i   (act_set_free_i),
     .act_set_i        (act_set_i),
     .vic_room1_i      (vic_room1_o),
+    .act_again_i      (act_again_i),
     .snp_done_i       (snp_done_i),
     .rd_done_vec_i    (rd_done_vec),
     .mw_done_vec_i    (mw_done_vec),

@@ -50,6 +50,7 @@ module ehn_trk_entry (
   act_set_free_i,
   act_set_i,
   vic_room1_i,
+  act_again_i,
   snp_done_i,
   rd_done_vec_i,
   mw_done_vec_i,
@@ -140,6 +141,7 @@ module ehn_trk_entry (
   input wire act_set_free_i;  // the action's update emptied a way of the set act_set_i
   input wire [SET_W-1:0] act_set_i;
   input wire vic_room1_i;  // a victim entry is free now (WAIT_VIC is woken at once)
+  input wire act_again_i;  // recall step: look up again when done instead of freeing
   // Events, decoded over the entries
   input wire [TRK_DEPTH-1:0] snp_done_i;  // snoop answers collected (snoop unit), any number
   input wire [TRK_DEPTH-1:0] rd_done_vec_i;  // memory read delivered or dropped
@@ -268,6 +270,8 @@ module ehn_trk_entry (
   reg  [TRK_DEPTH-1:0] snp_err_q;  // snoop timeout: RSPH_ERR once the snoops are done
   reg  [TRK_DEPTH-1:0] mem_src_q;  // the action's data to the requester comes from memory
   reg  [TRK_DEPTH-1:0] fwd_q;  // the action forwarded the request to an owner
+  reg  [TRK_DEPTH-1:0] again_q;  // recall step: look up again when done instead of freeing
+  reg  [TRK_DEPTH-1:0] again_go_q;  // ... done now: relook in the next cycle
   wire [TRK_DEPTH-1:0] atomic_q;  // request field: the request is an ATOMIC
   wire [TRK_DEPTH-1:0] nodata_q;  // request field: GetS, GetM, GetV, PutS or PutE
 
@@ -295,6 +299,8 @@ module ehn_trk_entry (
   reg  [TRK_DEPTH-1:0] snp_err_d;
   reg  [TRK_DEPTH-1:0] mem_src_d;
   reg  [TRK_DEPTH-1:0] fwd_d;
+  reg  [TRK_DEPTH-1:0] again_d;
+  reg  [TRK_DEPTH-1:0] again_go_d;
   wire [TRK_DEPTH-1:0] set_match;  // entry's line is in the set act_set_i
   wire [TRK_DEPTH-1:0] set_wake;
   wire [TRK_DEPTH-1:0] vic_wake;
@@ -321,6 +327,7 @@ module ehn_trk_entry (
   wire [TRK_DEPTH-1:0] act_rsp_wait_vec;  // ... after the snoop answers and the write
   wire [TRK_DEPTH-1:0] act_snp_vec;  // snoop answers awaited
   wire [TRK_DEPTH-1:0] act_at_vec;  // atomic done awaited
+  wire [TRK_DEPTH-1:0] act_again_vec;  // recall step: relook when done
   wire [TRK_DEPTH-1:0] act_err_ent;  // the entry's answer is RSPH_ERR (timeout, isolation)
 
   assign act_err_ent = mem_err_q | iso_i;
@@ -342,6 +349,7 @@ module ehn_trk_entry (
                                                    (act_mem_wr_i | act_snp)}};
   assign act_snp_vec = act_vec_i & {TRK_DEPTH{act_snp}};
   assign act_at_vec = act_vec_i & {TRK_DEPTH{act_ok}} & atomic_q;
+  assign act_again_vec = act_vec_i & {TRK_DEPTH{act_ok & act_again_i}};
 
   // T2: a chain head that reads memory has its speculative read either loaded into the
   // mr_* register now (outstanding) or left to the read selector (needed).
@@ -429,12 +437,13 @@ module ehn_trk_entry (
   // Wake: set by a freeing predecessor or a full-set wait's event, cleared when the wake
   // selector takes the entry or isolation closes it.
   always @* begin
-    wake_d = ((wake_q & ~wake_gnt_i) | wake_set | act_relook_vec | set_wake | vic_wake) &
-             ~iso_close & ~alloc_vec_i;
+    wake_d = ((wake_q & ~wake_gnt_i) | wake_set | act_relook_vec | set_wake | vic_wake |
+              again_go_q) & ~iso_close & ~alloc_vec_i;
   end
 
   always @* begin
-    act_done_d = (act_done_q | (act_vec_i & ~act_full_vec) | iso_close) & ~alloc_vec_i;
+    act_done_d = (act_done_q | (act_vec_i & ~act_full_vec) | iso_close) & ~again_go_q &
+                 ~alloc_vec_i;
   end
 
   // Reads: needed (T2 without the mr_* register, or the action) until selected, then
@@ -504,6 +513,7 @@ module ehn_trk_entry (
   reg [TRK_DEPTH-1:0] rd_busy_d;
   reg [TRK_DEPTH-1:0] wr_busy_d;
   reg [TRK_DEPTH-1:0] rsp_busy_d;
+  reg [TRK_DEPTH-1:0] idle_d;  // every completion condition holds in the next cycle
 
   always @* begin
     rd_busy_d  = rd_need_q | (rd_out_q & ~rd_done_vec_i) | t2_rd_need_vec | t2_rd_out_vec |
@@ -511,8 +521,13 @@ module ehn_trk_entry (
     wr_busy_d = wr_need_q | (wr_out_q & ~mw_done_vec_i) | act_wr_vec;
     rsp_busy_d = rsp_pend_q | (rsp_sel_q & ~rsp_load_vec_i) | act_rsp_vec | err_new | iso_close |
                  iso_new;
-    complete_d = valid_d & act_done_d & ~rd_busy_d & ~wr_busy_d & ~comp_wait_d & ~snp_wait_d &
-                 ~rsp_busy_d & ~at_wait_d & ~alloc_vec_i;
+    idle_d = valid_d & act_done_d & ~rd_busy_d & ~wr_busy_d & ~comp_wait_d & ~snp_wait_d &
+             ~rsp_busy_d & ~at_wait_d & ~alloc_vec_i;
+    // Recovery recall (doc/units/tracker.rst, Recovery recall): an entry with a recall step
+    // pending does not free when done; it looks up again one cycle later.
+    again_d = (again_q | act_again_vec) & ~again_go_q & ~alloc_vec_i;
+    again_go_d = idle_d & again_d;
+    complete_d = idle_d & ~again_d;
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -542,6 +557,8 @@ module ehn_trk_entry (
       snp_err_q   <= {TRK_DEPTH{1'b0}};
       mem_src_q   <= {TRK_DEPTH{1'b0}};
       fwd_q       <= {TRK_DEPTH{1'b0}};
+      again_q     <= {TRK_DEPTH{1'b0}};
+      again_go_q  <= {TRK_DEPTH{1'b0}};
     end else begin
       complete_q  <= complete_d;
       valid_q     <= valid_d;
@@ -568,6 +585,8 @@ module ehn_trk_entry (
       snp_err_q   <= snp_err_d;
       mem_src_q   <= mem_src_d;
       fwd_q       <= fwd_d;
+      again_q     <= again_d;
+      again_go_q  <= again_go_d;
     end
   end
 

@@ -1,0 +1,2 @@
+dv/assertions/tracker/ehn_trk_again_chk.sv
+dv/assertions/tracker/ehn_trk_bind.sv

@@ -45,20 +45,25 @@ with `doc/architecture.rst`).
   wake per cycle; speculative memory read issued before the directory answers; reserved
   victim entries (max(2, TRK_DEPTH/32)); COMP_ACK checked against the requester port;
   registered free choice and completion, one-hot AND-OR field selects.
-- Snoop filter: set-associative, SECDED per way, pseudo-LRU, read-modify-write bypass, one
-  lookup per cycle, cleared at reset, background scrubber. Storage chosen from its size: a
-  1R1W register file up to 256 sets (edge-pair: three fakeregfile_64x64), one-port banks with
-  one shared write-buffer drain above (soc-cluster: 24 fakeram7_256x256).
+- Snoop filter: set-associative, each way stored as a tag word {valid, tag} and a state word
+  with their own SECDED, pseudo-LRU, read-modify-write bypass, one lookup per cycle, cleared
+  at reset, background scrubber. Storage chosen from its size: a 1R1W register file up to 256
+  sets (edge-pair: four fakeregfile_64x64), one-port banks with one shared write-buffer drain
+  above (soc-cluster: 32 fakeram7_256x256).
 - Back-invalidation on eviction: a miss in a full set marks an eligible victim way busy, the
   victim line gets a tracker entry through the address CAM, its EVICT lookup sends Inv to the
   holders and a recall to a dirty owner (written to memory) and empties the way; the waiting
   request is woken by the way-free event and looks up once more. No lookup loops while it
   waits. A busy way made from a MESIF forwarder keeps it (code 7 is DIR_BF in MESIF and DIR_BO
   elsewhere), so a GetS that meets it before its EVICT is forwarded, not made a second F.
-- Directory-error recovery: a lookup that meets an uncorrectable way (or a corrupt state
-  code) answers the requester RSPH_ERR, writes a Put's data to memory poisoned, rewrites the
-  way as a busy victim whose EVICT invalidates every MESI-class port (a recall to the Put's
-  sender when it owned the line), and raises the directory fault event; the set works again.
+- Directory-error recovery on the way's own line: a way whose state word is lost or holds a
+  code the mode lacks (DIR_STATE) but whose tag word is good is rewritten as a recovery way of
+  its own line, and its victim entry recalls (Fwd-GetM) every MESI-class port in turn, so a
+  dirty copy reaches memory and every other copy is dropped; the requester of that line is
+  answered RSPH_ERR (a Put's data released: the recall takes it), others look up again. A way
+  whose tag word is lost fences its set (misses answered RSPH_ERR, hits served) and raises
+  DIR_TAG; a software clear input empties such a way. The directory fault event names the set,
+  the way and the way's own line.
 - Protocol engine: the rule table of `doc/protocol.rst` for MESI, MOESI and MESIF
   (HN_MODE.PROTO) and for MESI-class and RC requesters, with busy states, EVICT rows and the
   illegal rows answered with RSPH_ERR (Puts from a holder in a form it cannot send are
@@ -210,8 +215,12 @@ of `make formal`, `make coverage` or `make mutants` listed as "test `formal-bloc
 "metric `<name>`" does not fail its target either.
 
 Failing tests:
-- test `edge-pair::fault_dir_state`: DIR_STATE is raised only for a way whose owner field names no coherent port; the test forces (with good ECC) a state the directory mode has none of (DIR_O outside MOESI, DIR_F outside MESIF), which is served without a fault event (the mode rule of doc/units/safety.rst is not built)
-- test `soc-cluster::fault_dir_state`: same reason
+- test `edge-pair::fault_dir_state`: the test's force of a state the mode lacks (with good ECC) looks for the way in the former single-code-word layout and finds none ("found 0 times in the stored rows"), so no injection is made; the snoop filter now classes such a code as a DIR_STATE way and the protocol engine recovers it and raises act_uncorr with act_dir_state (doc/protocol.rst, Directory errors), which ehn_top does not yet wire to the fault collector
+- test `soc-cluster::fault_dir_state` (not run): same reason
+- test `edge-pair::dir_error_mesi`: the test's force writes two bits of the way in the former single-code-word layout, which the snoop filter no longer has (a way is a state word and a tag word, doc/units/snoop_filter.rst, Entry and row layout), and it expects the former recovery (the Put's data written poisoned); a scratch run with the force moved to the new layout (not committed) showed the new recovery: case EM's PutM answered RSPH_ERR and the owner's line recalled to memory unpoisoned, case S's recall refused by the client agent (a Fwd-GetM to a client in S, which doc/protocol.rst now allows: SNP_ACK)
+- test `edge-pair::dir_error_moesi`: same reason
+- test `edge-pair::dir_error_mesif`: same reason
+- test `soc-cluster::dir_error_mesi`, `soc-cluster::dir_error_moesi`, `soc-cluster::dir_error_mesif` (not run): same reason
 - test `edge-pair::fault_iso_auto`: the automatic isolation of the faulty port starts the snoop filter's isolation sweep, whose recalls of the lines the port owns complete by snoop timeout and log SNP_TMO (doc/units/snoop_filter.rst, Isolation sweep); the test expects CCP_PARITY alone in HN_FLT_STATUS after the fenced request
 - test `soc-cluster::read_miss_throughput_evict`: 0.031 lines/cycle against 0.9 for read-miss streams on a footprint far beyond the ways of their sets: each evicting miss takes three lookups and waits for its victim's Inv round trip, with at most TRK_VIC_RES victims in flight (full-rate eviction is specified in doc/protocol.rst, Full-rate eviction, and not built)
 - test `edge-pair::sf_lookup_rate_top`: 0.378 lookups/cycle with one MESI-class port releasing its lines: the single port's PutE stream is limited by admission and response turnaround; soc-cluster meets 1.0
@@ -245,8 +254,13 @@ Features not yet built:
   progress), which also bounds eviction bandwidth.
 - Safety: CCP_PAR injection applies only to REQ messages (a dropped DAT beat or RSP answer
   would leave its transaction waiting, so injection on those links needs their recovery
-  first); the IOP_PROTO record carries the I/O port but no address; DIR_STATE checks the owner
-  field only (not the states the mode lacks); the fault campaign does not inject CCP_PAR on the
+  first); the IOP_PROTO record carries the I/O port but no address; DIR_STATE from the safety
+  manager's own check still covers the owner field only; the protocol engine's event for the
+  codes a mode lacks (act_uncorr with act_dir_state), the snoop filter's DIR_TAG event, the
+  isolation sweep's status, the software clear (HN_SF_CLR) and the injection's way and word
+  fields are outputs and inputs of the units that ehn_top does not yet connect to the fault
+  collector and the register block (the clear and the injection target are tied to 0); the
+  fault campaign does not inject CCP_PAR on the
   RSP and DAT links or a stray response for an I/O slot.
 - I/O bridge: I/O requests are not counted by the ingress's admission (a version with an I/O
   reserve lowered edge-pair's stalled_client ratio to 0.708 and was not merged), so many of
@@ -264,14 +278,20 @@ Features not yet built:
   written.
 
 Weaknesses:
-- The isolation sweep visits sets only in the scrubber's idle slots (no progress while lookups
-  take every slot); each swept line logs its own SNP_TMO (HN_FLT_OVF set with several); no test
-  aims at the sweep's own cases (DIR_O ways, abandoned sweep reads, no victim room).
-- Directory-error recovery recalls only a Put's sender; a dirty owner elsewhere is invalidated
-  and its data lost (reported by the fault event). A poisoned way found on a hit held another
-  line whose holders stay unknown; with no victim entry free the way stays poisoned until a
-  later lookup of the set recovers it. SF_SGL/SF_DBL injection flips bits of the PLRU code
-  word (so the detector reports it and no way's holders are lost), not of a way.
+- The isolation sweep takes at most one lookup slot in eight (about 16,384 cycles for
+  soc-cluster's 2,048 sets under full load, by construction); a way it finds with no victim
+  entry free waits for one, which the bound does not cover. Each swept line logs its own
+  SNP_TMO (HN_FLT_OVF set with several); no test aims at the sweep's own cases (DIR_O ways,
+  abandoned sweep reads, no victim room, taken slots).
+- Directory-error recovery recalls every MESI-class port one round trip at a time (N
+  MESI-class ports: N snoop round trips in one victim entry, its request timer running across
+  them); a request of the line accepted between the recovery and its victim entry, and a
+  request of a recoverable way's line when no victim entry is free, is answered RSPH_ERR.
+  With no victim entry free a recoverable way stays until a later lookup of the set. A miss in
+  a fenced set is answered RSPH_ERR with a Put's data written poisoned until software clears
+  the way (fatal by default). SF_SGL/SF_DBL flip a way's word on the read of one lookup; with
+  the register block's way field not wired they always target way 0's state word, so SF_DBL
+  recalls a held line of way 0 (or empties way 0) of the next looked-up set.
 - After a snoop timeout or isolation the entry's snoop may still be queued at the silent port;
   the snoop's hid carries no generation (CCP_HID_W = 7 = TRK_W at 128 entries leaves no bit),
   so a late answer after the entry is reused can be counted for the new transaction. Each
@@ -305,6 +325,10 @@ Weaknesses:
 - A core reset without the APB reset during an access executes that access once more on the
   reset register file. The SDC's reset exceptions were checked by a timing run of the register
   block alone, not at ehn_top.
+- The snoop-filter unit bench (dv/tests/unit/snoop_filter) models the former row layout and
+  drives the former result port rs_uncorr_o, and the tracker unit bench drives the removed
+  at_en_i: neither was run on this revision; by reading, both fail to build until their
+  models follow doc/units/snoop_filter.rst and doc/units/tracker.rst.
 - The snoop-filter bench's storage model was read against doc/units/snoop_filter.rst and finds
   depth-tiled banks; its ECC tests have been run only at the two shipped sizes.
 - many_lines in soc-cluster requires only 400 back-invalidations (1,600 operations), not the
