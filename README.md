@@ -283,6 +283,10 @@ Weaknesses:
   entry free waits for one, which the bound does not cover. Each swept line logs its own
   SNP_TMO (HN_FLT_OVF set with several); no test aims at the sweep's own cases (DIR_O ways,
   abandoned sweep reads, no victim room, taken slots).
+- Full-set waits: a way-free event wakes every WAIT_SET entry of its set and a victim entry's
+  free every WAIT_VIC entry, and woken lookups outrank new requests, so with N waiters each
+  free costs about N lookups; WAIT_NOW has no bound under same-set traffic; when the pLRU way
+  is not eligible the victim is the lowest eligible way, not the next pLRU choice.
 - Directory-error recovery recalls every MESI-class port one round trip at a time (N
   MESI-class ports: N snoop round trips in one victim entry, its request timer running across
   them); a request of the line accepted between the recovery and its victim entry, and a
