@@ -25,6 +25,8 @@ module ehn_sf_own_chk #(
   input wire [$clog2(SF_SETS):0] left_i
 );
 
+  localparam [$clog2(SF_SETS):0] CHK_SETS = SF_SETS;
+
   reg        chk_rst_seen_q;
   reg  [4:0] chk_since_q;  // cycles since the last taken slot, saturating
   wire       chk_off = !rst_n || !chk_rst_seen_q;
@@ -36,7 +38,7 @@ module ehn_sf_own_chk #(
     end
   end
 
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge clk) begin
     if (!rst_n) begin
       chk_since_q <= 5'd31;
     end else begin
@@ -63,7 +65,9 @@ module ehn_sf_own_chk #(
 
   left_range :
   assert property (@(posedge clk) disable iff (chk_off)
-    (left_i <= SF_SETS) && (busy_i == (left_i != 0)))
+    (left_i <= CHK_SETS) && (busy_i == (left_i != {($clog2(
+      SF_SETS
+  ) + 1) {1'b0}})))
   else $error("ehn_sf_own_chk: sets left out of range or disagreeing with busy");
 
 endmodule

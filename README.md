@@ -330,8 +330,9 @@ Weaknesses:
   reset register file. The SDC's reset exceptions were checked by a timing run of the register
   block alone, not at ehn_top.
 - The snoop-filter unit bench (dv/tests/unit/snoop_filter) models the former row layout and
-  drives the former result port rs_uncorr_o, and the tracker unit bench drives the removed
-  at_en_i: neither was run on this revision; by reading, both fail to build until their
+  drives the former result port rs_uncorr_o: run on this revision, tb_sf_latency stops at its
+  start ("ehn_sf contains no child object named rs_uncorr_o"); the tracker unit bench drives
+  the removed at_en_i (not run; by reading it stops the same way). Both follow once their
   models follow doc/units/snoop_filter.rst and doc/units/tracker.rst.
 - The snoop-filter bench's storage model was read against doc/units/snoop_filter.rst and finds
   depth-tiled banks; its ECC tests have been run only at the two shipped sizes.
