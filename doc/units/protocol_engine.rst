@@ -369,8 +369,9 @@ Run: ``gen_pe_rules.py --check`` (PV2 and PV3 now "Inv others and r"), Verilator
 lint-soc-cluster, ``make elab`` for both configurations: pass. The edge-pair top-level runs
 listed in doc/units/snoop_filter.rst (Verification status, this revision) cover the table path
 and rc_getv_putv; the recovery outcome was seen only in the scratch dir_error runs described
-there (the committed dir_error tests use the former layout). Not run: ``make formal`` (the SPIN
-model reads the changed PutV rows), soc-cluster simulation, any test of a recall step with two
+there (the committed dir_error tests use the former layout). ``make formal-protocol`` (SPIN, its
+six searches at the bounds of doc/test_plan.rst, reading the changed PutV rows; PV2 and PV3
+are among the rows matched): 6 PASS. Not run: soc-cluster simulation, any test of a recall step with two
 or more MESI-class ports (edge-pair has one), of the fence or of DIR_STATE; no depth
 measurement of the added outcome gating (about four gate levels beside the row match, by
 construction).
