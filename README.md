@@ -55,20 +55,25 @@ with `doc/architecture.rst`).
   wake per cycle; speculative memory read issued before the directory answers; reserved
   victim entries (max(2, TRK_DEPTH/32)); COMP_ACK checked against the requester port;
   registered free choice and completion, one-hot AND-OR field selects.
-- Snoop filter: set-associative, SECDED per way, pseudo-LRU, read-modify-write bypass, one
-  lookup per cycle, cleared at reset, background scrubber. Storage chosen from its size: a
-  1R1W register file up to 256 sets (edge-pair: three fakeregfile_64x64), one-port banks with
-  one shared write-buffer drain above (soc-cluster: 24 fakeram7_256x256).
+- Snoop filter: set-associative, each way stored as a tag word {valid, tag} and a state word
+  with their own SECDED, pseudo-LRU, read-modify-write bypass, one lookup per cycle, cleared
+  at reset, background scrubber. Storage chosen from its size: a 1R1W register file up to 256
+  sets (edge-pair: four fakeregfile_64x64), one-port banks with one shared write-buffer drain
+  above (soc-cluster: 32 fakeram7_256x256).
 - Back-invalidation on eviction: a miss in a full set marks an eligible victim way busy, the
   victim line gets a tracker entry through the address CAM, its EVICT lookup sends Inv to the
   holders and a recall to a dirty owner (written to memory) and empties the way; the waiting
   request is woken by the way-free event and looks up once more. No lookup loops while it
   waits. A busy way made from a MESIF forwarder keeps it (code 7 is DIR_BF in MESIF and DIR_BO
   elsewhere), so a GetS that meets it before its EVICT is forwarded, not made a second F.
-- Directory-error recovery: a lookup that meets an uncorrectable way (or a corrupt state
-  code) answers the requester RSPH_ERR, writes a Put's data to memory poisoned, rewrites the
-  way as a busy victim whose EVICT invalidates every MESI-class port (a recall to the Put's
-  sender when it owned the line), and raises the directory fault event; the set works again.
+- Directory-error recovery on the way's own line: a way whose state word is lost or holds a
+  code the mode lacks (DIR_STATE) but whose tag word is good is rewritten as a recovery way of
+  its own line, and its victim entry recalls (Fwd-GetM) every MESI-class port in turn, so a
+  dirty copy reaches memory and every other copy is dropped; the requester of that line is
+  answered RSPH_ERR (a Put's data released: the recall takes it), others look up again. A way
+  whose tag word is lost fences its set (misses answered RSPH_ERR, hits served) and raises
+  DIR_TAG; a software clear input empties such a way. The directory fault event names the set,
+  the way and the way's own line.
 - Protocol engine: the rule table of `doc/protocol.rst` for MESI, MOESI and MESIF
   (HN_MODE.PROTO) and for MESI-class and RC requesters, with busy states, EVICT rows and the
   illegal rows answered with RSPH_ERR (Puts from a holder in a form it cannot send are
@@ -299,8 +304,13 @@ Features not yet built:
   atomic done carry no entry generation.
 - Safety: CCP_PAR injection applies only to REQ messages (a dropped DAT beat or RSP answer
   would leave its transaction waiting, so injection on those links needs their recovery
-  first); the IOP_PROTO record carries the I/O port but no address; DIR_STATE checks the owner
-  field only (not the states the mode lacks); the fault campaign does not inject CCP_PAR on the
+  first); the IOP_PROTO record carries the I/O port but no address; DIR_STATE from the safety
+  manager's own check still covers the owner field only; the protocol engine's event for the
+  codes a mode lacks (act_uncorr with act_dir_state), the snoop filter's DIR_TAG event, the
+  isolation sweep's status, the software clear (HN_SF_CLR) and the injection's way and word
+  fields are outputs and inputs of the units that ehn_top does not yet connect to the fault
+  collector and the register block (the clear and the injection target are tied to 0); the
+  fault campaign does not inject CCP_PAR on the
   RSP and DAT links or a stray response for an I/O slot.
 - Ingress recovery hooks: HN_TMO_ING, HN_PORTRST (soft reset per port) and HN_CRD_STATUS are
   not in the register block and CCP_TMO is not a source of the safety manager yet; ehn_top
@@ -348,14 +358,24 @@ Weaknesses:
   links, two kinds of illegal message) counts once in HN_FLT_CNTn, and two or more late memory
   completions in one cycle count two; HN_FLT_OVF.LOST is set in both cases. Only one record
   is kept (no fault queue).
-- The isolation sweep visits sets only in the scrubber's idle slots (no progress while lookups
-  take every slot); each swept line logs its own SNP_TMO (HN_FLT_OVF set with several); no test
-  aims at the sweep's own cases (DIR_O ways, abandoned sweep reads, no victim room).
-- Directory-error recovery recalls only a Put's sender; a dirty owner elsewhere is invalidated
-  and its data lost (reported by the fault event). A poisoned way found on a hit held another
-  line whose holders stay unknown; with no victim entry free the way stays poisoned until a
-  later lookup of the set recovers it. SF_SGL/SF_DBL injection flips bits of the PLRU code
-  word (so the detector reports it and no way's holders are lost), not of a way.
+- The isolation sweep takes at most one lookup slot in eight (about 16,384 cycles for
+  soc-cluster's 2,048 sets under full load, by construction); a way it finds with no victim
+  entry free waits for one, which the bound does not cover. Each swept line logs its own
+  SNP_TMO (HN_FLT_OVF set with several); no test aims at the sweep's own cases (DIR_O ways,
+  abandoned sweep reads, no victim room, taken slots).
+- Full-set waits: a way-free event wakes every WAIT_SET entry of its set and a victim entry's
+  free every WAIT_VIC entry, and woken lookups outrank new requests, so with N waiters each
+  free costs about N lookups; WAIT_NOW has no bound under same-set traffic; when the pLRU way
+  is not eligible the victim is the lowest eligible way, not the next pLRU choice.
+- Directory-error recovery recalls every MESI-class port one round trip at a time (N
+  MESI-class ports: N snoop round trips in one victim entry, its request timer running across
+  them); a request of the line accepted between the recovery and its victim entry, and a
+  request of a recoverable way's line when no victim entry is free, is answered RSPH_ERR.
+  With no victim entry free a recoverable way stays until a later lookup of the set. A miss in
+  a fenced set is answered RSPH_ERR with a Put's data written poisoned until software clears
+  the way (fatal by default). SF_SGL/SF_DBL flip a way's word on the read of one lookup; with
+  the register block's way field not wired they always target way 0's state word, so SF_DBL
+  recalls a held line of way 0 (or empties way 0) of the next looked-up set.
 - After a snoop timeout or isolation the entry's snoop may still be queued at the silent port;
   the snoop's hid carries no generation (CCP_HID_W = 7 = TRK_W at 128 entries leaves no bit),
   so a late answer after the entry is reused can be counted for the new transaction. Each
