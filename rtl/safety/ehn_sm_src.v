@@ -60,6 +60,9 @@ module ehn_sm_src (
   dir_tag_way_i,
   dir_tag_line_ok_i,
   dir_tag_line_i,
+  dir_code_valid_i,
+  dir_code_trk_i,
+  dir_code_line_i,
   flt_valid_o,
   flt_port_o,
   flt_trk_o,
@@ -145,6 +148,11 @@ module ehn_sm_src (
   input wire [FLT_WAY_W-1:0] dir_tag_way_i;
   input wire dir_tag_line_ok_i;
   input wire [LINE_W-1:0] dir_tag_line_i;
+  // DIR_STATE: the protocol engine's recovery of a way whose state code the directory mode
+  // lacks (registered there): the action's entry and the way's own line
+  input wire dir_code_valid_i;
+  input wire [TRK_W-1:0] dir_code_trk_i;
+  input wire [LINE_W-1:0] dir_code_line_i;
   // One record per source (registered)
   output wire [FLT_N-1:0] flt_valid_o;
   output wire [FLT_N*SRC_W-1:0] flt_port_o;
@@ -384,8 +392,9 @@ module ehn_sm_src (
 
   // -------------------------------------------------------------------------
   // DIR_STATE: a way that decodes (no code-word error) but whose fields contradict its
-  // state: every code is a legal state, so the check is the owner field of the states that
-  // have an owner (EM, O, F, BE and code 7), which must name a coherent port (< N_CCP).
+  // state: the owner field of a hit in a state that has an owner (EM, O, F, BE and code 7)
+  // must name a coherent port (< N_CCP); and a state code the directory mode lacks, which
+  // the protocol engine recovers (dir_code_valid_i, its record taken first).
   // -------------------------------------------------------------------------
   localparam [CCP_PORT_W:0] N_CCP_PORTS = N_CCP[CCP_PORT_W:0];
   wire src_dir_owned;
@@ -394,7 +403,8 @@ module ehn_sm_src (
   assign src_dir_owned = (dir_state_i == DIR_EM) | (dir_state_i == DIR_O) |
                          (dir_state_i == DIR_F) | (dir_state_i == DIR_BE) |
                          (dir_state_i == DIR_BO);
-  assign src_dir_bad = dir_valid_i & src_dir_owned & ({1'b0, dir_owner_i} >= N_CCP_PORTS);
+  assign src_dir_bad = (dir_valid_i & src_dir_owned & ({1'b0, dir_owner_i} >= N_CCP_PORTS)) |
+                       dir_code_valid_i;
 
   // -------------------------------------------------------------------------
   // Event numbers and named ports (doc/units/safety.rst, Fault sources and classes)
@@ -542,8 +552,8 @@ module ehn_sm_src (
     src_trk_d[FLT_MEM_RESP*TRK_W+:TRK_W]        = src_mem_trk;
     src_line_d[FLT_MEM_RESP*LINE_W+:LINE_W]     = src_mem_line;
 
-    src_trk_d[FLT_DIR_STATE*TRK_W+:TRK_W]       = dir_trk_i;
-    src_line_d[FLT_DIR_STATE*LINE_W+:LINE_W]    = dir_line_i;
+    src_trk_d[FLT_DIR_STATE*TRK_W+:TRK_W]       = dir_code_valid_i ? dir_code_trk_i : dir_trk_i;
+    src_line_d[FLT_DIR_STATE*LINE_W+:LINE_W]    = dir_code_valid_i ? dir_code_line_i : dir_line_i;
 
     src_port_d[FLT_CCP_TMO*SRC_W+:SRC_W]        = src_tmo_port;
 

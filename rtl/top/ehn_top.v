@@ -734,8 +734,8 @@ module ehn_top (
   // HN_STATUS occupancy, bit i = HN_STATUS bit i + 1 (TRK, ING, SNP, DTX, MEM, IOB, ATOM). Only
   // the tracker and the ingress have occupancy outputs today: the snoop unit, direct transfer,
   // memory interface, I/O bridge and atomic unit bits follow the tracker's idle until each
-  // unit's own occupancy output is built. The isolation sweep status (snoop filter:
-  // sf_iso_busy_o, sf_iso_left_o) is tied inactive until that unit drives it.
+  // unit's own occupancy output is built. The isolation sweep status comes from the snoop
+  // filter (sf_iso_busy, sf_iso_left).
   wire [  HN_STATUS_UNITS_W-1:0] rg_st_idle;
   wire                           rg_st_sweep_busy;
   wire [       SWEEP_LEFT_W-1:0] rg_st_sweep_left;
@@ -743,26 +743,29 @@ module ehn_top (
   // Ingress time base and per-port soft reset (HN_TMO_ING, HN_PORTRST)
   wire [          TMO_ING_W-1:0] cfg_tmo_ing;
   wire [              N_CCP-1:0] rg_port_srst;
-  // Snoop-filter way clear (HN_SF_CLR) and its busy flag: the snoop filter's clear input is
-  // not connected yet (the request is dropped, BUSY reads 0).
+  // Snoop-filter way clear (HN_SF_CLR; the filter takes the low SET_W and WAY_W bits, and the
+  // register block refuses a set or way the filter lacks); its busy flag is sf_clr_busy
   /* verilator lint_off UNUSEDSIGNAL */
   wire                           rg_sf_clr;
   wire [       SF_CLR_SET_W-1:0] rg_sf_clr_set;
   wire [       SF_CLR_WAY_W-1:0] rg_sf_clr_way;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire                           sf_clr_busy;
-
-  assign sf_clr_busy = 1'b0;
   // Ingress occupancy, credit status and its CCP_TMO events (u_ingress)
-  wire [N_CCP-1:0] ing_flt_tmo;
-  wire [N_CCP-1:0] ing_crd_busy;
-  wire             ing_idle;
+  wire [              N_CCP-1:0] ing_flt_tmo;
+  wire [              N_CCP-1:0] ing_crd_busy;
+  wire                           ing_idle;
 
   // Bit 0 TRK, bit 1 ING; the others follow the tracker until their units drive them.
-  assign rg_st_idle       = {{(HN_STATUS_UNITS_W - 2) {trk_idle}}, ing_idle, trk_idle};
-  assign rg_st_sweep_busy = 1'b0;
-  assign rg_st_sweep_left = {SWEEP_LEFT_W{1'b0}};
-  assign rg_st_crd_busy   = ing_crd_busy;
+  assign rg_st_idle                = {{(HN_STATUS_UNITS_W - 2) {trk_idle}}, ing_idle, trk_idle};
+  assign rg_st_sweep_busy          = sf_iso_busy;
+  // sf_iso_left has SET_W + 1 bits, at most SWEEP_LEFT_W (SF_SETS <= 4096)
+  assign rg_st_sweep_left[SET_W:0] = sf_iso_left;
+  generate
+    if (SWEEP_LEFT_W > SET_W + 1) begin : g_sweep_left_pad
+      assign rg_st_sweep_left[SWEEP_LEFT_W-1:SET_W+1] = {(SWEEP_LEFT_W - SET_W - 1) {1'b0}};
+    end
+  endgenerate
+  assign rg_st_crd_busy = ing_crd_busy;
 
   ehn_regs #(
     .N_CCP      (N_CCP),
@@ -838,19 +841,27 @@ module ehn_top (
   // requester, entry and line when it comes with a lookup result (zero for a scrub report);
   // the protocol engine's act_uncorr is the same lookup one cycle later and is not counted
   // again. REQ_TMO, SNP_TMO, MEM_TMO come from the safety manager's own timeout unit.
-  // CCP_TMO: the ingress's ing_flt_tmo_o. DIR_TAG (snoop filter: its lost-tag record on the
-  // directory-fault record) is tied inactive until that unit raises it.
+  // CCP_TMO: the ingress's ing_flt_tmo_o. DIR_TAG: the snoop filter's lost-tag record (set and
+  // way; the line is unknown, so the record's line field carries the set in its low bits).
+  // DIR_STATE: besides the owner check of a hit, the protocol engine's recovery of a way
+  // whose state code the mode lacks (act_uncorr with act_dir_state, the way's own line).
   wire [    N_CCP-1:0] sm_src_ing_tmo;
   wire                 sm_src_tag_valid;
   wire [FLT_WAY_W-1:0] sm_src_tag_way;
   wire                 sm_src_tag_line_ok;
   wire [   LINE_W-1:0] sm_src_tag_line;
 
-  assign sm_src_ing_tmo     = ing_flt_tmo;
-  assign sm_src_tag_valid   = 1'b0;
-  assign sm_src_tag_way     = {FLT_WAY_W{1'b0}};
+  assign sm_src_ing_tmo            = ing_flt_tmo;
+  assign sm_src_tag_valid          = sf_flt_dir_tag;
+  // sf_flt_dir_way has WAY_W bits, at most FLT_WAY_W (SF_WAYS <= 16)
+  assign sm_src_tag_way[WAY_W-1:0] = sf_flt_dir_way;
+  generate
+    if (FLT_WAY_W > WAY_W) begin : g_tag_way_pad
+      assign sm_src_tag_way[FLT_WAY_W-1:WAY_W] = {(FLT_WAY_W - WAY_W) {1'b0}};
+    end
+  endgenerate
   assign sm_src_tag_line_ok = 1'b0;
-  assign sm_src_tag_line    = {LINE_W{1'b0}};
+  assign sm_src_tag_line    = {{(LINE_W - SET_W) {1'b0}}, sf_flt_dir_set};
 
   // Memory interface fault events per memory port
   wire [                 N_MEM-1:0] mi_flt_r_valid;
@@ -938,6 +949,9 @@ module ehn_top (
     .dir_tag_way_i     (sm_src_tag_way),
     .dir_tag_line_ok_i (sm_src_tag_line_ok),
     .dir_tag_line_i    (sm_src_tag_line),
+    .dir_code_valid_i  (pe_act_uncorr & pe_act_dir_state),
+    .dir_code_trk_i    (pe_act_trk),
+    .dir_code_line_i   (pe_act_dir_line),
     .flt_valid_o       (flt_valid),
     .flt_port_o        (flt_port),
     .flt_trk_o         (flt_trk),
@@ -1391,10 +1405,9 @@ module ehn_top (
     .flt_dir_tag_o (sf_flt_dir_tag),
     .flt_dir_set_o (sf_flt_dir_set),
     .flt_dir_way_o (sf_flt_dir_way),
-    // The register block has no HN_SF_CLR yet: no software clear is requested
-    .clr_valid_i   (1'b0),
-    .clr_set_i     ({SET_W{1'b0}}),
-    .clr_way_i     ({WAY_W{1'b0}}),
+    .clr_valid_i   (rg_sf_clr),
+    .clr_set_i     (rg_sf_clr_set[SET_W-1:0]),
+    .clr_way_i     (rg_sf_clr_way[WAY_W-1:0]),
     .clr_busy_o    (sf_clr_busy),
     .sf_iso_busy_o (sf_iso_busy),
     .sf_iso_left_o (sf_iso_left)
@@ -1926,9 +1939,7 @@ module ehn_top (
   // at integration. Collected here so that lint reports every other unused signal.
   wire top_unused_not_built;
   assign top_unused_not_built = ^{flt_dir_valid, flt_dir_port, flt_dir_trk, flt_dir_set,
-                                  flt_dir_way, pe_act_dir_state, pe_act_dir_line,
-                                  sf_flt_dir_tag, sf_flt_dir_set, sf_flt_dir_way, sf_clr_busy,
-                                  sf_iso_busy, sf_iso_left, ing_flt_parity, ing_flt_illegal,
+                                  flt_dir_way, ing_flt_parity, ing_flt_illegal,
                                   crsp_flt_parity, crsp_flt_illegal, mi_flt_mem_resp};
 
 endmodule
