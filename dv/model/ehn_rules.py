@@ -144,17 +144,19 @@ RULES = (
        cmp=True),
     _r("GV5", "GetV", "any", "EM O", "- 1 -", **_ILL),
     _r("PV1", "PutV", "any", "I", "- - -", nxt="I", wr=True, rsp="COMP"),
+    # PV2, PV3: "Inv others and r": a MESI-class holder that sends PutV gives its own copy
+    # up too, so no S copy is left that the emptied directory entry does not track
     _r("PV2", "PutV", "any", "S F", "- - -", nxt="I", owner="none", sharers="clr",
-       inv="others", wr=True, rsp="COMP"),
+       inv="others_r", wr=True, rsp="COMP"),
     _r("PV3", "PutV", "any", "EM O", "- 0 -", nxt="I", owner="none", sharers="clr", fwd="FGM",
-       inv="others", data="owner", wr=True, rsp="COMP"),
+       inv="others_r", data="owner", wr=True, rsp="COMP"),
     _r("PV4", "PutV", "any", "EM O", "- 1 -", **_ILL),
     _r("AT1", "ATOMIC", "any", "I", "- - -", nxt="I", data="mem", rsp="DATA", grant="NONE",
        cmp=True),
     _r("AT2", "ATOMIC", "any", "S F", "- - -", nxt="I", owner="none", sharers="clr",
        inv="others_r", data="mem", rsp="DATA", grant="NONE", cmp=True),
     _r("AT3", "ATOMIC", "any", "EM O", "- 0 -", nxt="I", owner="none", sharers="clr",
-       fwd="FGM", inv="others", data="owner", rsp="DATA", grant="NONE", cmp=True),
+       fwd="FGM", inv="others_r", data="owner", rsp="DATA", grant="NONE", cmp=True),
     _r("AT4", "ATOMIC", "any", "EM O", "- 1 -", **_ILL),
     # EVICT (home-internal: the requester is a victim entry, never a holder). The document
     # keys EV1 to EV3 on the busy states DIR_BS, DIR_BE and DIR_BO, and EV5 (MESIF) on
