@@ -361,3 +361,56 @@ Ordering rules
 
 Outstanding requests: up to 64 per client (``txnid``), retried ones included; the home holds at
 most the tracker's request entries in total and answers RETRY beyond them.
+
+Encodings
+---------
+
+The values of every code carried on the links (field widths as in Links). The localparams of
+``rtl/include/ehn_defs.vh`` carry the same names and values; the testbench keeps its own copy
+of this table and checks the include file against it.
+
+REQ ``opcode`` (4 bits); 9 to 15 are illegal on the link (ERR):
+
+===========  =====  ===========  =====  ===========  =====
+Name         Value  Name         Value  Name         Value
+===========  =====  ===========  =====  ===========  =====
+REQ_GETS     0      REQ_PUTE     3      REQ_GETV     6
+REQ_GETM     1      REQ_PUTM     4      REQ_PUTV     7
+REQ_PUTS     2      REQ_PUTO     5      REQ_ATOMIC   8
+===========  =====  ===========  =====  ===========  =====
+
+SNP ``opcode`` (2 bits); 3 is illegal: SNP_FWD_GETS 0, SNP_FWD_GETM 1, SNP_INV 2.
+
+RSP home to client ``opcode`` (3 bits); 7 is illegal:
+
+=============  =====  =============  =====  =============  =====
+Name           Value  Name           Value  Name           Value
+=============  =====  =============  =====  =============  =====
+RSPH_PUT_ACK   0      RSPH_CREDIT    3      RSPH_ERR       6
+RSPH_INV_ACK   1      RSPH_COMP      4
+RSPH_RETRY     2      RSPH_GRANT     5
+=============  =====  =============  =====  =============  =====
+
+Credit class in the ``grant`` field of RETRY and CREDIT: CRD_GET 0, CRD_PUT 1.
+
+RSP client to home ``opcode`` (3 bits); 3 to 7 are illegal: RSPC_INV_ACK 0, RSPC_SNP_ACK 1,
+RSPC_COMP_ACK 2.
+
+DAT home to client ``opcode`` (2 bits): DATH_DATA 0. DAT client to home ``opcode`` (2 bits);
+3 is illegal: DATC_WR_DATA 0, DATC_SNP_CLEAN 1, DATC_SNP_DIRTY 2.
+
+``grant`` of DATA and GRANT (3 bits): GRANT_S 0, GRANT_E 1, GRANT_M 2, GRANT_F 3, GRANT_V 4,
+GRANT_NONE 5 (value only, not cached); 6 and 7 are not sent.
+
+REQ ``aop`` (4 bits); 10 to 15 are illegal (ERR):
+
+===========  =====  ===========  =====  ===========  =====
+Name         Value  Name         Value  Name         Value
+===========  =====  ===========  =====  ===========  =====
+AOP_ADD      0      AOP_SWAP     4      AOP_UMIN     8
+AOP_AND      1      AOP_CAS      5      AOP_UMAX     9
+AOP_OR       2      AOP_SMIN     6
+AOP_XOR      3      AOP_SMAX     7
+===========  =====  ===========  =====  ===========  =====
+
+REQ ``asize`` (1 bit): ASIZE_32 0, ASIZE_64 1.
