@@ -43,10 +43,15 @@ class EhnScoreboard(uvm_component):
         self.model = EhnModel(n_ccp, proto, port_classes, seed, client_views=client_views,
                               trk_depth=trk_depth, n_iop=n_iop)
 
-    def expect_dir_error(self, line_addr):
-        """The test made the line's directory way uncorrectable (EhnModel.expect_dir_error)."""
+    def expect_dir_error(self, line_addr, recall=True):
+        """The test damaged the line's directory way (EhnModel.expect_dir_error)."""
         self._need_model()
-        self.model.expect_dir_error(line_addr)
+        self.model.expect_dir_error(line_addr, recall)
+
+    def clear_dir_error(self, line_addr):
+        """The line's directory error is over (EhnModel.clear_dir_error)."""
+        self._need_model()
+        self.model.clear_dir_error(line_addr)
 
     def expect_fault_line(self, line_addr):
         """A fault test made the line lost (EhnModel.expect_fault_line)."""

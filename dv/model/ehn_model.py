@@ -197,6 +197,7 @@ class EhnModel:
         # (doc/units/tracker.rst); a snoop with such a hid is a back-invalidation
         self.vic_base = (trk_depth - max(2, trk_depth // 32)) if trk_depth else None
         self.dir_err_lines = set()    # lines a test gave an uncorrectable directory error
+        self.dir_fence_lines = set()  # of those, lines of a fenced set (no recall comes)
         self.fault_lines = set()      # lines a fault test made lost (expect_fault_line)
         self.fault_notes = []         # what the checks found on those lines (not errors)
         self.drop_next = [0] * (n_ccp + n_iop)  # REQs to drop by an injection (per port)
@@ -274,12 +275,31 @@ class EhnModel:
             self.lines[index] = ln
         return ln
 
-    def expect_dir_error(self, line_addr):
-        """A test has made the directory way of this line uncorrectable (doc/protocol.rst,
-        Directory errors): a request of the line may be answered RSPH_ERR, its data is
-        written to memory poisoned, and a back-invalidation of the line may snoop any
-        MESI-class port (the holders are unknown)."""
+    def expect_dir_error(self, line_addr, recall=True):
+        """A test has damaged the directory way of this line (doc/protocol.rst, Directory
+        errors): a request of the line may be answered RSPH_ERR.
+
+        recall=True, a recoverable way (its tag word good, its state lost or corrupt): the
+        data of a PutM, PutO or PutV so answered is released unwritten (the sender keeps
+        the line), and the recovery's victim entry recalls the line from every MESI-class
+        port (Fwd-GetM or Inv, any of them), a SNP_DIRTY answer written to memory.
+        recall=False, a line of a fenced set (a tag-lost way in it): the data of a PutM,
+        PutO or PutV so answered is written to memory poisoned, and no recall comes."""
         self.dir_err_lines.add(line_addr >> 6)
+        if recall:
+            self.dir_fence_lines.discard(line_addr >> 6)
+        else:
+            self.dir_fence_lines.add(line_addr >> 6)
+
+    def clear_dir_error(self, line_addr):
+        """The line's directory error is over (recovered, or its set's fence cleared): its
+        requests are checked by their rows again."""
+        self.dir_err_lines.discard(line_addr >> 6)
+        self.dir_fence_lines.discard(line_addr >> 6)
+
+    def _recalled(self, index):
+        """A line whose directory way is recovered by a recall of every MESI-class port."""
+        return index in self.dir_err_lines and index not in self.dir_fence_lines
 
     def expect_fault_line(self, line_addr):
         """A fault test made this line lost (a silent snoop target, a memory timeout, an
@@ -491,7 +511,7 @@ class EhnModel:
     def _evict_explains(self, ev, st, ln):
         """Do the snoops seen of ev equal those of its EVICT row on entry st?"""
         got = [(s.port, s.kind) for s in ev.snoops]
-        if ln.index in self.dir_err_lines:
+        if self._recalled(ln.index):
             return all(k in ("INV", "FGM") and self.classes[p] == "MESI" for p, k in got)
         rule = self._evict_rule(st)
         fwd, inv = self._exp_snoops(rule, st, -1)
@@ -536,7 +556,7 @@ class EhnModel:
 
     def _apply_evict(self, ev, ln):
         st = ln.dir()
-        lost = ln.index in self.dir_err_lines
+        lost = self._recalled(ln.index)
         rule = R.Rule("EVICT-DIRERR", frozenset(), R.ANY_MODE, R.ALL_STATES, nxt="I",
                       wb=True) if lost else self._evict_rule(st)
         ev.rule, ev.dir_before = rule, st
@@ -600,7 +620,7 @@ class EhnModel:
                 self._err("SNP_ACK answers an Inv (expected INV_ACK)", port, line=sn.line)
             self.cst[(port, sn.line)] = "I"
             return sn
-        if beh is None and sn.line in self.dir_err_lines and sn.txn is not None \
+        if beh is None and self._recalled(sn.line) and sn.txn is not None \
                 and sn.txn.op == "EVICT":
             # the recovery of a directory error snoops every port that may hold the line
             self.cst[(port, sn.line)] = "I"
@@ -728,7 +748,10 @@ class EhnModel:
             self.stats["row.FAULT"] += 1
         elif ln.index in self.dir_err_lines:
             self.stats["row.DIRERR"] += 1
-            if req.op in ("PutM", "PutO", "PutV") and req.data is not None:
+            # a fenced set's request data is written poisoned; a recoverable way's is
+            # released unwritten (its recall takes the line from the sender)
+            if req.op in ("PutM", "PutO", "PutV") and req.data is not None \
+                    and ln.index in self.dir_fence_lines:
                 new = _merge(ln.mem, req.data, req.be)
                 self._mem_write(ln, new, req.be, True,
                                 f"{req.desc()} data written poisoned after a directory error")
@@ -1279,6 +1302,7 @@ class EhnModel:
                        client_views=list(self.views.values()), allow_err=self.allow_err,
                        trk_depth=self.trk_depth, n_iop=self.n_iop)
         new.dir_err_lines = set(self.dir_err_lines)
+        new.dir_fence_lines = set(self.dir_fence_lines)
         new.errors, new.notes, new.stats = self.errors, self.notes, self.stats
         new.ingress.stats = self.stats
         new.fault_notes = self.fault_notes

@@ -68,6 +68,9 @@ class Trace:
     def inv_ack(self, port, hid):
         self._c(port=port, link="crsp", opcode=D.RSPC_INV_ACK, hid=hid)
 
+    def snp_ack(self, port, hid):
+        self._c(port=port, link="crsp", opcode=D.RSPC_SNP_ACK, hid=hid)
+
     def comp_ack(self, port, hid):
         self._c(port=port, link="crsp", opcode=D.RSPC_COMP_ACK, hid=hid)
 

@@ -164,29 +164,61 @@ def test_err_for_a_legal_request_fires():
     assert t.errors_with("RSPH_ERR for a request its row GS1 serves")
 
 
-def test_directory_error_err_answer_and_poisoned_write():
+def test_directory_error_recall_takes_the_line_err_data_unwritten():
+    # doc/protocol.rst, Directory errors: the way of A is recoverable (its tag word good);
+    # port 0's PutM of A is answered RSPH_ERR, its data released unwritten (port 0 keeps M);
+    # the recovery's victim entry recalls A from every MESI-class port in turn: port 0
+    # answers SNP_DIRTY (written to memory), port 1 (in I) SNP_ACK
     t = Trace()
     getm(t, 0, 1, 2)
     t.m.expect_dir_error(A)
     t.req(0, 2, D.REQ_PUTM, A)
     t.wr_data(0, 2, D1)
-    # recovery: every port that may hold the line is snooped (port 0 answers from M, the
-    # state it had before its PutM); the recalled line is written, then the PutM's poisoned
-    t.snp(0, D.SNP_FWD_GETM, VIC, A)
-    t.snp(1, D.SNP_INV, VIC, A)
-    t.snp_data(0, VIC, D1, dirty=True)
-    t.inv_ack(1, VIC)
-    t.mem_write(VIC, A, D1)
     t.err(0, 2)
-    t.mem_write(3, A, D1, poison=True)
+    t.snp(0, D.SNP_FWD_GETM, VIC, A)
+    t.snp_data(0, VIC, D1, dirty=True)
+    t.mem_write(VIC, A, D1)
+    t.snp(1, D.SNP_FWD_GETM, VIC, A)
+    t.snp_ack(1, VIC)
+    # the next reader gets the recalled line from memory
+    t.req(2, 1, D.REQ_GETS, A)
+    t.data(2, 1, 5, D.GRANT_E, 0, D1)
+    t.comp_ack(2, 5)
     assert t.finish() == []
     assert t.m.stats["row.DIRERR"] == 1
 
 
-def test_directory_error_write_without_poison_fires():
+def test_directory_error_recall_line_written_poisoned_fires():
     t = Trace()
     getm(t, 0, 1, 2)
     t.m.expect_dir_error(A)
+    t.req(0, 2, D.REQ_PUTM, A)
+    t.wr_data(0, 2, D1)
+    t.err(0, 2)
+    t.mem_write(3, A, D1, poison=True)
+    t.finish()
+    assert t.errors_with("memory write the model does not make")
+
+
+def test_directory_error_fenced_err_answer_and_poisoned_write():
+    # a line of a fenced set (a tag-lost way in it): RSPH_ERR, the PutM's data written
+    # poisoned, no recall
+    t = Trace()
+    getm(t, 0, 1, 2)
+    t.m.expect_dir_error(A, recall=False)
+    t.req(0, 2, D.REQ_PUTM, A)
+    t.wr_data(0, 2, D1)
+    t.err(0, 2)
+    t.mem_write(3, A, D1, poison=True)
+    t.m.expect_fault_line(A)        # port 0 keeps A in M, which the home no longer tracks
+    assert t.finish() == []
+    assert t.m.stats["row.DIRERR"] == 1
+
+
+def test_directory_error_fenced_write_without_poison_fires():
+    t = Trace()
+    getm(t, 0, 1, 2)
+    t.m.expect_dir_error(A, recall=False)
     t.req(0, 2, D.REQ_PUTM, A)
     t.wr_data(0, 2, D1)
     t.err(0, 2)
