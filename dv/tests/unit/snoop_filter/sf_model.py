@@ -36,8 +36,15 @@ class SfParams:
         self.set_w = clog2(sf_sets)
         self.tag_w = self.line_w - self.set_w
         self.way_w = clog2(sf_ways)
-        self.ent_w = self.tag_w + DIR_ST_W + CCP_PORT_W + n_ccp
-        self.ent_cw = self.ent_w + secded_ecc_w(self.ent_w)
+        # Entry and row layout: a way is two SECDED code words, the state word (data
+        # {sharers, owner, state}, sharers lowest) and above it the tag word (data
+        # {tag, valid}, valid lowest); ent_w is the decoded way, ent_cw the way in the row
+        self.meta_w = n_ccp + CCP_PORT_W + DIR_ST_W
+        self.st_cw = self.meta_w + secded_ecc_w(self.meta_w)
+        self.tg_w = self.tag_w + 1
+        self.tg_cw = self.tg_w + secded_ecc_w(self.tg_w)
+        self.ent_w = self.meta_w + self.tg_w
+        self.ent_cw = self.st_cw + self.tg_cw
         self.plru_w = sf_ways - 1
         self.plru_dw = max(self.plru_w, 8)
         self.plru_cw = self.plru_dw + secded_ecc_w(self.plru_dw)
@@ -72,6 +79,37 @@ class SfParams:
 
     def line_of(self, tag, set_idx):
         return (tag << self.set_w) | set_idx
+
+    # -- a way's two code words (doc/units/snoop_filter.rst, Entry and row layout) --------
+    def way_code(self, tag, state, owner, sharers, valid=None):
+        """The way's bits in the row: {tag word, state word}, each {check, data}; valid
+        is 1 exactly when the state is not DIR_I unless given."""
+        if valid is None:
+            valid = int(state != DIR_I)
+        meta = sharers | (owner << self.n_ccp) | (state << (self.n_ccp + CCP_PORT_W))
+        return (secded_encode(meta, self.meta_w)
+                | (secded_encode(valid | (tag << 1), self.tg_w) << self.st_cw))
+
+    def way_words(self, code):
+        """(state code word, tag code word) of a way's bits."""
+        return code & ((1 << self.st_cw) - 1), code >> self.st_cw
+
+    def way_classify(self, code):
+        """(state word, tag word) classes of a way's bits: 'ok', 'corr' or 'uncorr'."""
+        st, tg = self.way_words(code)
+        return secded_classify(st, self.meta_w), secded_classify(tg, self.tg_w)
+
+    def way_bits(self, way):
+        """Row bit positions of the way (both words)."""
+        return [self.ent_cw * way + j for j in range(self.ent_cw)]
+
+    def state_bits(self, way):
+        """Row bit positions of the way's state code word."""
+        return [self.ent_cw * way + j for j in range(self.st_cw)]
+
+    def tag_bits(self, way):
+        """Row bit positions of the way's tag code word."""
+        return [self.ent_cw * way + self.st_cw + j for j in range(self.tg_cw)]
 
 
 # ---------------------------------------------------------------------------
@@ -231,20 +269,16 @@ class SfModel:
 
     def encoded_row(self, set_idx):
         """Stored row of a set (doc/units/snoop_filter.rst, Entry and row layout): way w at
-        [ENT_CW*w +: ENT_CW], code word {check, data}, entry data {tag, state, owner, sharers}
-        low bits first (sharers lowest), PLRU code word on top."""
+        [ENT_CW*w +: ENT_CW], its state word {check, {sharers, owner, state}} low and its tag
+        word {check, {tag, valid}} above it (SfParams.way_code), PLRU code word on top."""
         p = self.p
         r = self.row(set_idx)
         val = 0
         for w, (t, st, ow, sh) in enumerate(r.ways):
-            if st == DIR_I:
-                # The model does not know the tag bits an emptied way keeps; callers compare
-                # only ways that are valid (see ways_mask).
-                data = 0
-            else:
-                data = sh | (ow << p.n_ccp) | (st << (p.n_ccp + CCP_PORT_W)) | \
-                    (t << (p.n_ccp + CCP_PORT_W + DIR_ST_W))
-            val |= secded_encode(data, p.ent_w) << (p.ent_cw * w)
+            # The model does not know the tag bits an emptied way keeps; callers compare only
+            # ways that are valid (valid_mask). An empty way is encoded as all zeros.
+            code = 0 if st == DIR_I else p.way_code(t, st, ow, sh)
+            val |= code << (p.ent_cw * w)
         val |= secded_encode(r.plru, p.plru_dw) << (p.ent_cw * p.sf_ways)
         return val
 
