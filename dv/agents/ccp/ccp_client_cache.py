@@ -43,9 +43,9 @@ outstanding on the line) for the cover points.
 Error response: RSPH_ERR closes the request it names (no COMP_ACK, its write-data slot
 free); the line keeps what the client held. It is a test error unless the test's
 ``expect_err(line)`` says the request may fail; ``err_answers`` lists them. On a line in
-``lost_lines`` (a test corrupted its directory entry) a recall Fwd-GetM to a client in I is
-answered SNP_ACK and an Inv to E INV_ACK without an error: the recovery snoops every port
-that may hold the line.
+``lost_lines`` (a test corrupted its directory entry) a recall Fwd-GetM to a client in S, F
+or I is answered SNP_ACK (the line to I) and an Inv to E INV_ACK without an error: the
+recovery recalls the line from every MESI-class port.
 
 Views for the scoreboard: line_state(line_addr) is the state the client may use now: the
 pre-Put state while a Put is outstanding (changed only by the snoops it answers), the state
@@ -508,9 +508,12 @@ class CcpClientCache:
         if st in ("M", "O", "E"):
             ln.state = "I"
             self._send_snp_data(msg.hid, ln, st != "E")
-        elif st == "I" and line in self.lost_lines:
-            # the recovery of a directory error recalls from every port that may own the
-            # line (doc/protocol.rst, Directory errors): a client holding nothing says so
+        elif st in ("S", "F", "I") and line in self.lost_lines:
+            # the recovery of a directory error recalls the line from every MESI-class port
+            # in turn (doc/protocol.rst, Directory errors, Recovery recall): a client in S, F
+            # or I answers SNP_ACK, no data, and ends in I (a clean shared copy is dropped)
+            if ln is not None:
+                ln.state = "I"
             self.drv.send_crsp(D.RSPC_SNP_ACK, msg.hid)
         else:
             self._err(f"Fwd-GetM to a client in {st} for line {line:#x} at cycle "

@@ -1,15 +1,22 @@
-"""Test-only double-bit error in one snoop-filter way, forced on the RAM model's storage
-through the simulator's hierarchy (never a switch in the product).
+"""Test-only errors in one snoop-filter way, forced on the RAM model's storage through the
+simulator's hierarchy (never a switch in the product).
 
 The stored layout is the page's (doc/units/snoop_filter.rst, Entry and row layout, Storage):
-way w's code word {check, data} at row bits [ENT_CW*w +: ENT_CW], entry data {tag, state,
-owner, sharers} with the sharers lowest, SECDED as in the snoop-filter unit model
-(dv/tests/unit/snoop_filter/sf_model.py, loaded from its file); a set's row is one word of
-the register file, or of its bank, and the RAM wrapper may tile the row from several macros
-side by side whose order the page does not name. So the way is found by its contents: among
-the arrays under the filter with as many words as a bank has rows, the ordered tiles whose
-concatenated word of the set's row holds the way's expected code word at a way position.
-Two bits of that code word are then inverted, which SECDED detects as uncorrectable.
+way w at row bits [ENT_CW*w +: ENT_CW], two SECDED code words {check, data} per way, the
+state word (data {sharers, owner, state}, sharers lowest) low and the tag word (data
+{tag, valid}, valid lowest) above it; the encoding is the snoop-filter unit model's
+(dv/tests/unit/snoop_filter/sf_model.py, loaded from its file, SfParams.way_code). A set's row
+is one word of the register file, or of its bank, and the RAM wrapper may tile the row from
+several macros side by side whose order the page does not name. So the way is found by its
+contents: among the arrays under the filter with as many words as a bank has rows, the
+ordered tiles whose concatenated word of the set's row holds the way's expected bits at a way
+position. Then, as a test asks:
+
+- flip_two(..., word="state"): two bits of the state word inverted (SECDED: uncorrectable;
+  the tag word still names the line: a recoverable way, doc/protocol.rst, Directory errors);
+- flip_two(..., word="tag"): two bits of the tag word inverted (a tag-lost way);
+- force_state(...): the state word rewritten with good ECC and another state code (a code
+  the mode lacks is a corrupt state, DIR_STATE).
 """
 
 import importlib.util
@@ -21,7 +28,7 @@ from cocotb.handle import ArrayObject, HierarchyArrayObject, HierarchyObject
 from dv.model import ehn_rules as R
 
 _SF_MODEL = Path(__file__).resolve().parents[1] / "unit" / "snoop_filter" / "sf_model.py"
-MAX_TILES = 4
+MAX_TILES = 5
 
 
 def _load_sf_model():
@@ -52,12 +59,9 @@ class SfInject:
         self.arrays = arrays
 
     def code_word(self, line_index, state, owner, sharers):
-        p = self.p
-        data = (sum(1 << s for s in sharers) | (owner << p.n_ccp)
-                | (state << (p.n_ccp + self.sfm.CCP_PORT_W))
-                | ((line_index >> p.set_w) << (p.n_ccp + self.sfm.CCP_PORT_W
-                                               + self.sfm.DIR_ST_W)))
-        return self.sfm.secded_encode(data, p.ent_w)
+        """The way's bits in the row (both code words) for a line in a state code."""
+        mask = sum(1 << s for s in sharers)
+        return self.p.way_code(line_index >> self.p.set_w, state, owner or 0, mask)
 
     def find(self, line_index, state, owner, sharers):
         """(tiles, row, way): the ordered tiles [(array, width)] of the line's set row and
@@ -102,7 +106,7 @@ class SfInject:
         return found[0]
 
     def _bits_of(self, tiles, way):
-        """The (array, bit) of every bit of the way's code word under a tile order."""
+        """The (array, bit) of every bit of the way's code words under a tile order."""
         out = []
         for bit in range(way * self.p.ent_cw, (way + 1) * self.p.ent_cw):
             off = 0
@@ -113,21 +117,38 @@ class SfInject:
                 off += w
         return tuple(out)
 
-    def flip_two(self, line_index, dir_state, owner, sharers):
-        """Invert two bits of the line's way code word; returns (set, way)."""
-        code = R.DIR_CODES[dir_state]
-        tiles, row, way = self.find(line_index, code, owner, sharers)
-        base = way * self.p.ent_cw
+    @staticmethod
+    def _xor(tiles, row, bits):
+        """Invert the given row bits of the set's stored row, one write per word (a value
+        written through the simulator reads back only later)."""
         flips = {}
-        for bit in (base + 1, base + self.p.ent_cw // 2):
+        for bit in bits:
             off = 0
-            for k, (a, w) in enumerate(tiles):
+            for k, (_, w) in enumerate(tiles):
                 if off <= bit < off + w:
                     flips[k] = flips.get(k, 0) | (1 << (bit - off))
                     break
                 off += w
-        # one write per word: a value written through the simulator reads back only later
         for k, mask in flips.items():
             a = tiles[k][0]
             a[row].value = int(a[row].value) ^ mask
+
+    def flip_two(self, line_index, dir_state, owner, sharers, word="state"):
+        """Invert two bits of one code word of the line's way (word 'state' or 'tag': a
+        data bit and a check bit); returns (set, way)."""
+        code = R.DIR_CODES[dir_state]
+        tiles, row, way = self.find(line_index, code, owner, sharers)
+        bits = self.p.state_bits(way) if word == "state" else self.p.tag_bits(way)
+        self._xor(tiles, row, (bits[1], bits[-2]))
+        return line_index & (self.p.sf_sets - 1), way
+
+    def force_state(self, line_index, dir_state, owner, sharers, new_code):
+        """Rewrite the state word of the line's way with good ECC and state code new_code
+        (an integer, so codes the mode lacks can be written); returns (set, way)."""
+        tiles, row, way = self.find(line_index, R.DIR_CODES[dir_state], owner, sharers)
+        old = self.code_word(line_index, R.DIR_CODES[dir_state], owner, sharers)
+        new = self.code_word(line_index, new_code, owner, sharers)
+        diff = old ^ new
+        base = way * self.p.ent_cw
+        self._xor(tiles, row, [base + b for b in range(self.p.ent_cw) if (diff >> b) & 1])
         return line_index & (self.p.sf_sets - 1), way

@@ -1,9 +1,10 @@
 """dir_error_moesi: directory mode MOESI (HN_MODE.PROTO = PROTO_MOESI).
 
-A double-bit error forced on the snoop-filter way of a held line, in directory states
-EM and O: the request that meets it is answered with the error response, dirty
-data reaches memory poisoned, the fault is reported with its port, set and way, and the set
-works afterwards. Cases and checks are in ehn_dir_error.py.
+A double-bit error forced on the state word of a held line's snoop-filter way (its tag word
+good: a recoverable way), in directory states EM and O: the request for that line
+is answered with the error response, the line is recalled from every MESI-class port (dirty
+data reaches memory), the fault is reported with its port, set and way, no client reads the
+line stale afterwards, and the set works. Cases and checks are in ehn_dir_error.py.
 """
 
 import pyuvm
