@@ -463,19 +463,50 @@ many_lines_mesif           2913   edge-pair 4 x SF_SETS x SF_WAYS = 1,024 consec
                                   work asks for (a longer soc-cluster run not made).
                                   Edge-pair has one MESI-class port, so F
                                   (and S in MOESI) is never evicted there.
-dir_error_mesi             3011   A double-bit error forced on the way of a held line in the
-dir_error_moesi            3012   RAM model's storage (through the hierarchy; the way found
-dir_error_mesif            3013   by its code word from the page's row layout), in each
-                                  state: EM and S (MESI), EM and O (MOESI), EM, S and (three
-                                  MESI ports) F (MESIF). EM and O: the owner's PutM or PutO
-                                  with its dirty data; S and F: a read by a client that does
-                                  not hold the line. Checked: exactly one RSPH_ERR to the
-                                  requester; the dirty data in memory, written poisoned;
-                                  HN_FLT_STATUS.SF_UNCORR and irq_fault; the directory fault
-                                  event ``flt_dir_*`` of ehn_top with the requester's port,
-                                  the set and the way; afterwards a second held line of the
-                                  set given up normally, a new line of the set read, and (S,
-                                  F) the damaged line read again from memory.
+dir_error_mesi             3011   A double-bit error forced on the state word of a held
+dir_error_moesi            3012   line X's way in the RAM model's storage (through the
+dir_error_mesif            3013   hierarchy; the way found by its two code words from the
+                                  page's row layout; its tag word good: a recoverable way), in
+                                  each state: EM and S (MESI), EM and O (MOESI), EM, S and
+                                  (three MESI ports) F (MESIF). EM and O: the owner's PutM or
+                                  PutO with its dirty data; S and F: a read by a client that
+                                  does not hold X. Checked: exactly one RSPH_ERR to the
+                                  requester (its line is the recoverable way's), a Put's data
+                                  not written; X recalled from every MESI-class port (each
+                                  holds I within 4,000 cycles); the dirty data in memory,
+                                  unpoisoned, written by the recall; HN_FLT_STATUS.SF_UNCORR
+                                  alone of SF_UNCORR, DIR_STATE and DIR_TAG, and irq_fault;
+                                  the directory fault event ``flt_dir_*`` of ehn_top with the
+                                  requester's port, the set and the way; no stale copy (the
+                                  requester stores new bytes to X and every client reads them
+                                  over X's recovered value); afterwards a second held line of
+                                  the set given up normally and a new line of the set read.
+dir_error_other_mesi       3021   The issue's measured case and its relatives: X's way damaged
+dir_error_other_moesi      3022   as above (two bits of its state word), or its state word
+dir_error_other_mesif      3023   rewritten with good ECC and a code the mode lacks (EM with
+                                  DIR_O, DIR_F in MOESI: DIR_STATE); X in EM (the first
+                                  MESI-class port holds it in M with new data), S, O (MOESI)
+                                  or F (MESIF, three MESI ports); then a client that is not
+                                  X's owner or holder reads a line Y of the same set. Checked:
+                                  Y served with memory's data and no RSPH_ERR (the recovery
+                                  acts on X's line, the lookup looks up again); X recalled
+                                  from every MESI-class port; the owner's dirty data in
+                                  memory; SF_UNCORR (DIR_STATE for the code case) alone;
+                                  the fault event with the requester's port, the set and X's
+                                  way; no client reads X stale afterwards (as above). F and
+                                  S in MOESI are not reached in edge-pair (one MESI-class
+                                  port); S in MOESI in no configuration.
+dir_error_tag              3031   Two bits of a held line X's tag word inverted (X in M at
+                                  the MESI-class port E, a good way Z of the same set held by
+                                  E in E). Checked: HN_FLT_FATAL has DIR_TAG (source 11) at
+                                  reset; the set fenced: a read of a line Y no way holds
+                                  answered RSPH_ERR (twice, before and after the report), E's
+                                  PutM of X answered RSPH_ERR with its data written poisoned;
+                                  a read of Z (a good way) served; HN_FLT_STATUS.DIR_TAG,
+                                  irq_fault, fault_n low, flt_dir_tag_o with the set and the
+                                  way; the software clear (HN_SF_CLR, BUSY polled) ends the
+                                  fence: Y read with memory's data, E's PutM of X meets ST3,
+                                  and no flt_dir_tag_o in two idle scrub passes.
 sf_lookup_rate_top         2711   Random non-conflicting lookups at the top level: per round
                                   fresh lines in random sets, at most SF_WAYS of a round in a
                                   set (no eviction); every MESI-class port reads its lines
@@ -560,6 +591,15 @@ atomic_held_mesif          4203   an O owner, AT3), shared with the requester a 
                                   with Inv to itself), and held V dirty by the RC client
                                   (AT1, its later PutV keeps the atomic's bytes); every old
                                   line and final line against the image; per mode.
+atomic_dir_o_sharer        5731   MOESI: port A takes a line in M and stores, port B reads it
+                                  (GS7: A in O, B in S), then B sends ATOMIC (AT3 with the
+                                  requester a holder: Fwd-GetM to A, Inv to B itself); at two
+                                  word positions. Checked: A and B end in I, the old line is
+                                  A's data, the final line read back, the row's snoops by the
+                                  scoreboard. Needs two MESI-class ports: skipped (cocotb
+                                  skip, with a printed reason) in edge-pair, where no
+                                  MESI-class sharer of a DIR_O line exists; written for
+                                  soc-cluster and not yet run there.
 atomic_hammer              4301   Every port on one line: ADD +1 on a counter, CAS-loop
                                   increments of a second word, ordinary stores and SWAPs of
                                   a slot per port. The ADDs' old values are exactly init to
@@ -1285,8 +1325,11 @@ error answers                 an illegal request (class, opcode or row, PI1 to P
                               is answered RSPH_ERR with hid, grant and ack count 0, its data
                               not written; an RSPH_ERR to a request its row serves is an
                               error, except on a line the test gave a directory error
-                              (``expect_dir_error``): there the data of a PutM, PutO or
-                              PutV is expected in memory, poisoned
+                              (``expect_dir_error``): for a recoverable way the data of a
+                              PutM, PutO or PutV is not written and the line's recall may
+                              snoop every MESI-class port (a SNP_DIRTY answer written); for
+                              a line of a fenced set (``recall=False``) the data is expected
+                              in memory, poisoned, and no recall comes
 back-invalidation             snoops with a victim entry's hid (the top max(2, TRK_DEPTH/32)
                               entries, doc/units/tracker.rst) form one EVICT per hid and
                               line; once all are answered the EVICT row of the line's
@@ -1321,9 +1364,24 @@ report_phase logs the counts and the rows applied (row coverage).
 ``test_model_evict.py`` replays the back-invalidation flows (EV1 with two sharers, EV2 with a
 dirty recall written and with a clean one, a PutM crossing the recall meeting ST3, a PutS
 ahead of the EVICT answered after its snoops, a GetM upgrade behind the EVICT meeting GM1),
-illegal Puts answered RSPH_ERR (PI1, PI2) and a directory error's poisoned write, and shows
-that a missing sharer, a snoop to a non-holder, an unwritten recall, an RSPH_ERR for a legal
-request and an unpoisoned write after a directory error each fire.
+illegal Puts answered RSPH_ERR (PI1, PI2), a recoverable way's RSPH_ERR (the PutM's data not
+written, the recall of every MESI-class port, the recalled line read next) and a fenced
+set's poisoned write, and shows that a missing sharer, a snoop to a non-holder, an unwritten
+recall, an RSPH_ERR for a legal request, a written Put after a recoverable way's RSPH_ERR and
+an unpoisoned write in a fenced set each fire.
+``test_model_inv_requester.py``: rows whose Inv reaches the requester too (AT3 for a sharer's
+ATOMIC on DIR_O in MOESI, PV2 and PV3 for a MESI-class sharer's PutV), each run as the page
+says (no error) and with the requester's Inv left out (the model reports it).
+``dv/tests/selftest/test_ccp_encodings.py``: the coherent port's encodings typed in from
+doc/coherent_port.rst (Encodings) into ``dv/tests/cases/ccp_encodings.txt`` (46 codes: REQ,
+SNP, RSP both ways, DAT both ways, credit class, grant, aop, asize), compared with the
+localparams of ``rtl/include/ehn_defs.vh`` (value, declared width, literal size; every code of
+those families in the include file listed, REQ_EVICT excluded as home-internal) and with the
+page's own table; it fails for swapped values, a wrong width and a missing or extra code.
+``dv/tests/selftest/test_sf_row_layout.py``: the snoop-filter storage model (``sf_model.py``,
+used by the unit bench and by the top-level forces of ``ehn_sf_inject.py``) against the
+figures of doc/units/snoop_filter.rst (Entry and row layout) typed in: state and tag word
+widths, way, PLRU place and row width in both configurations, and the place of each field.
 
 Model tests: ``dv/tests/model/`` (pytest, pure Python, under a second) replay hand-worked
 flows with values typed in from the documents: read miss (GS1 grants E), write-back (PM1) and
@@ -1824,7 +1882,9 @@ client 1 ATOMIC (AT3). AT2 sends ``Inv others and r`` for the same case in DIR_S
 The one-line and eviction MOESI runs failed on it (the eviction run with the same trail).
 AT3 was then changed in the table source to ``Inv others and r``; with the model unchanged,
 ``make formal`` passes in all three modes at both bounds (the pass figures in the table above,
-depth and memory of the eviction run not copied out).
+depth and memory of the eviction run not copied out). The reference model's AT3 row
+(``dv/model/ehn_rules.py``) was changed to ``Inv others and r`` afterwards, with PV2 and PV3
+(model tests: ``test_model_inv_requester.py``).
 
 Rows no state matched, other than the class and opcode checks, the illegal rows and BSY:
 
