@@ -5,7 +5,8 @@ In a fresh set s the first MESI-class port E reads Z (DIR_EM, E clean) and store
 new data); the home is left idle and two bits of X's way's tag word are inverted in the RAM
 model's storage (ehn_sf_inject.py, a test-only force). Checked, from the pages:
 
-- HN_FLT_FATAL reads DIR_TAG (source 11) set before the error (fatal at reset);
+- HN_FLT_FATAL reads DIR_TAG (source 11) set before the error (fatal at reset); the test then
+  clears SF_UNCORR's bit in it, so that fault_n can fall for DIR_TAG only;
 - the set is fenced: another client's read of a line Y of s that no way holds is answered
   RSPH_ERR (txnid; hid, grant, ack count 0), and so is a second read of Y later; E's PutM of
   X (which misses: X's tag is lost) is answered RSPH_ERR and its data written to memory
@@ -58,10 +59,11 @@ class DirErrorTag(EhnBaseTest):
         sf = env.dut.u_dut.u_sf
         missing = [n for n in ("flt_dir_tag_o", "flt_dir_set_o", "flt_dir_way_o")
                    if not hasattr(sf, n)]
-        clr = [n for n in CLR_NAMES if not hasattr(D, n)]
-        if not self.check(not missing and not clr, f"DIR_TAG outputs of the filter "
-                          f"{missing} or register fields {clr} not found"):
+        if not self.check(not missing, f"DIR_TAG outputs of the filter {missing} not found"):
             return
+        clr = [n for n in CLR_NAMES if not hasattr(D, n)]
+        self.check(not clr, f"register fields {clr} of the software clear not in the register "
+                            f"map: the fence is checked, the clear is not run")
         tags = []
         cocotb.start_soon(watch_dir_tag(sf, env.dut.clk, tags))
         mesi = [p for p in range(cfg.n_ccp) if not cfg.port_rc(p)]
@@ -76,6 +78,10 @@ class DirErrorTag(EhnBaseTest):
         fatal = await env.apb.read(D.HN_FLT_FATAL)
         self.check(fatal is not None and (fatal >> FLT_DIR_TAG) & 1,
                    f"HN_FLT_FATAL {fatal}: DIR_TAG (bit {FLT_DIR_TAG}) not fatal at reset")
+        # the tag word's uncorrectable read also raises SF_UNCORR: made non-fatal here, so
+        # that fault_n low below comes from DIR_TAG alone
+        if fatal is not None:
+            await env.apb.write(D.HN_FLT_FATAL, fatal & ~(1 << D.FLT_SF_UNCORR))
 
         dirty = bytes((0x3C + 5 * i) & 0xFF for i in range(64))
         await e.read(z)
@@ -110,13 +116,16 @@ class DirErrorTag(EhnBaseTest):
         self.check(sts is not None and (sts >> FLT_DIR_TAG) & 1,
                    f"HN_FLT_STATUS {sts} without DIR_TAG (bit {FLT_DIR_TAG})")
         self.check(int(env.dut.irq_fault.value) == 1, "irq_fault low after DIR_TAG")
-        self.check(int(env.dut.fault_n.value) == 0, "fault_n high after DIR_TAG (fatal)")
+        self.check(int(env.dut.fault_n.value) == 0,
+                   "fault_n high after DIR_TAG (fatal; SF_UNCORR made non-fatal)")
         want = [t for t in tags if (t[1], t[2]) == (set_idx, way)]
         self.check(bool(want), f"no flt_dir_tag_o pulse with set {set_idx} way {way}; pulses "
                                f"{tags[:8]}")
         await self.read(r, y)
         self.errs(r, y, 2, "a second read of Y, the fence still up")
 
+        if clr:
+            return
         # the software clear ends the fence
         await env.apb.write(D.HN_SF_CLR, (set_idx << D.HN_SF_CLR_SET_LSB)
                             | (way << D.HN_SF_CLR_WAY_LSB))

@@ -16,7 +16,7 @@ in a cycle with no live lookup due, or a missing result, is an error.
 
 With check_flt_idle set (the ECC tests), the fault outputs are checked against the scrubber
 and planted-error model (sf_scrub_model.py, from the page's ECC handling and Background
-scrubber): every result's flt_corr_o / flt_uncorr_o / rs_uncorr_o is what its read finds, and
+scrubber): every result's flt_corr_o / flt_uncorr_o / rs_rec_o is what its read finds, and
 in every cycle without a result flt_corr_o / flt_uncorr_o equal the model's scrub reports due
 in that cycle, so no pulse is left unexplained by a planted error. The model follows the scrub
 counter in every run; only check_flt_idle turns the checks on.
@@ -34,6 +34,10 @@ from sf_model import DIR_EM, DIR_F, DIR_I, DIR_O, DIR_S, SF_LAT, SfModel, SfPara
 from sf_scrub_model import ScrubModel
 
 MAX_ERRORS = 10
+# cfg_proto_i driven by the bench (HN_MODE.PROTO: MOESI) and the valid state codes of that mode
+# (doc/protocol.rst, Directory states: DIR_F exists only in MESIF)
+PROTO_MOESI = 1
+MODE_STATES = (DIR_S, DIR_EM, DIR_O)
 
 
 class Lookup:
@@ -50,7 +54,7 @@ class Lookup:
         self.offered = None  # way offered for allocation (miss with rs_alloc_ok_o)
         self.res_way = None  # rs_way_o of its result (hit way, offered way or victim)
         self.before = None  # the set's model row before this lookup's update
-        self.expect_flt = (0, 0, 0)  # (flt_corr_o, flt_uncorr_o, rs_uncorr_o)
+        self.expect_flt = (0, 0, 0)  # (flt_corr_o, flt_uncorr_o, rs_rec_o)
 
 
 class SfBench:
@@ -151,6 +155,14 @@ class SfBench:
         d.up_recover_i.value = 0  # ... nor rewrites an uncorrectable way
         d.inj_sf_sgl_i.value = 0  # no error injection
         d.inj_sf_dbl_i.value = 0
+        d.inj_way_i.value = 0
+        d.inj_tag_i.value = 0
+        d.clr_valid_i.value = 0   # no software clear
+        d.clr_set_i.value = 0
+        d.clr_way_i.value = 0
+        # the directory mode (doc/units/snoop_filter.rst, Entry and row layout: a way whose
+        # state code the mode lacks is not good): MOESI, and the bench writes only its codes
+        d.cfg_proto_i.value = PROTO_MOESI
         d.iso_i.value = 0         # no port isolated: the isolation sweep never runs
         d.vic_room2_i.value = 0
         d.up_state_i.value = 0
@@ -242,9 +254,9 @@ class SfBench:
         fc, fu, ru = lk.expect_flt
         r_fc = int(d.flt_corr_o.value)
         r_fu = int(d.flt_uncorr_o.value)
-        r_ru = int(d.rs_uncorr_o.value)
+        r_ru = int(d.rs_rec_o.value)
         if (r_fc, r_fu, r_ru) != (fc, fu, ru):
-            self.error(f"line {lk.line:#x}: flt_corr_o/flt_uncorr_o/rs_uncorr_o "
+            self.error(f"line {lk.line:#x}: flt_corr_o/flt_uncorr_o/rs_rec_o "
                        f"{r_fc}/{r_fu}/{r_ru}, expected {fc}/{fu}/{ru}")
         if r_hit != int(hit):
             self.error(f"line {lk.line:#x} set {lk.set}: rs_hit_o {r_hit}, model "
@@ -354,7 +366,7 @@ class SfBench:
     def random_entry(self):
         rng = self.rng
         n = self.p.n_ccp
-        st = rng.choice((DIR_S, DIR_EM, DIR_O, DIR_F))
+        st = rng.choice(MODE_STATES)
         owner = rng.randrange(n)
         if st == DIR_EM:
             sh = 1 << owner
@@ -448,7 +460,7 @@ class SfBench:
             elif not self.results_prev and bogus_up_p and rng.random() < bogus_up_p:
                 d.up_valid_i.value = 1
                 d.up_way_i.value = rng.randrange(self.p.sf_ways)
-                d.up_state_i.value = rng.choice((DIR_S, DIR_EM, DIR_O, DIR_F, DIR_I))
+                d.up_state_i.value = rng.choice(MODE_STATES + (DIR_I,))
                 d.up_owner_i.value = rng.randrange(self.p.n_ccp)
                 d.up_sharers_i.value = rng.randrange(1 << self.p.n_ccp)
                 self.up_driven = True

@@ -32,7 +32,7 @@ def make_alloc(bench):
 
 async def one(b, line, flt=(0, 0, 0), engine=no_update):
     """One lookup with nothing else in flight; waits until its update is written. flt is the
-    expected (flt_corr_o, flt_uncorr_o, rs_uncorr_o) when check_flt_idle is off; with it on
+    expected (flt_corr_o, flt_uncorr_o, rs_rec_o) when check_flt_idle is off; with it on
     the bench's model gives them. Returns the lookup (None if it was not taken)."""
     b.next_flt = flt
     b.last_lookup = None
@@ -115,7 +115,14 @@ async def setup(dut, seed, name):
 
 
 def way_bits(p, way):
-    return [p.ent_cw * way + j for j in range(p.ent_cw)]
+    """Row bits of the way, both code words: one flipped bit is corrected."""
+    return p.way_bits(way)
+
+
+def state_bits(p, way):
+    """Row bits of the way's state word: two flipped there make the way recoverable (its tag
+    word still names its line; doc/units/snoop_filter.rst, ECC handling)."""
+    return p.state_bits(way)
 
 
 def plru_bits(p):
@@ -128,6 +135,6 @@ def fresh_line(b, s):
     return b.p.line_of(b.fresh_tag, s)
 
 
-__all__ = ["one", "setup", "no_update", "make_change", "make_alloc", "way_bits",
+__all__ = ["one", "setup", "no_update", "make_change", "make_alloc", "way_bits", "state_bits",
            "plru_bits", "fresh_line", "expect", "plant_corr", "plant_way_uncorr",
            "plant_plru_uncorr"]

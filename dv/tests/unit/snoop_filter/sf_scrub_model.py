@@ -73,7 +73,7 @@ class ScrubModel:
         return self.way_uncorr.get(s, 0) > 0 or self._present(self.plru_uncorr.get(s), t)
 
     def expect(self, s, t, poisoned):
-        """(flt_corr_o, flt_uncorr_o, rs_uncorr_o) of a lookup of set s read in cycle t."""
+        """(flt_corr_o, flt_uncorr_o, rs_rec_o) of a lookup of set s read in cycle t."""
         return (int(self.corr_at(s, t)), int(self.uncorr_at(s, t)), int(poisoned))
 
     # --- events from the bench -----------------------------------------------

@@ -1,15 +1,15 @@
 """Double-bit errors (doc/units/snoop_filter.rst, ECC handling and Background scrubber): two
 stored bits are flipped through the simulator's hierarchy (the unit has no error-injection
 port yet).
-Banks 0-3, two bits of one way's code word: a lookup of that way's line must miss (a poisoned
-way never hits) with rs_uncorr_o and flt_uncorr_o high and flt_corr_o low, and the poisoned
-way is never offered as empty; a hit on another way of the set also reports rs_uncorr_o; an
+Banks 0-3, two bits of one way's state code word (its tag word stays good): a lookup of that way's line must miss (a poisoned
+way never hits) with rs_rec_o and flt_uncorr_o high and flt_corr_o low, and the poisoned
+way is never offered as empty; a hit on another way of the set also reports rs_rec_o; an
 update of another way writes the poisoned way back still uncorrectable (the stored code word
 decodes as uncorrectable, the other ways equal the model's encoding) and it keeps reporting.
 The scrubber never rewrites it as good data: after the last lookup the set is left idle for
 two scrub periods (2 * SF_SETS cycles) and the way's stored code word is checked to be
 uncorrectable again.
-Banks 4-7, two check bits of the PLRU code word: flt_uncorr_o high, rs_uncorr_o low, the
+Banks 4-7, two check bits of the PLRU code word: flt_uncorr_o high, rs_rec_o low, the
 victim of a full-set miss unchanged (data bits not flipped); the next update writes the field
 back clean.
 In every cycle without a result, flt_corr_o / flt_uncorr_o must equal the scrub reports the
@@ -23,8 +23,7 @@ a full-set victim must not be written until back-invalidation exists)."""
 import cocotb
 
 from sf_ecc import (expect, fresh_line, make_change, no_update, one, plant_plru_uncorr,
-                    plant_way_uncorr, plru_bits, setup, way_bits)
-from sf_model import secded_classify
+                    plant_way_uncorr, plru_bits, setup, state_bits)
 
 SEED = 2111
 
@@ -32,9 +31,9 @@ SEED = 2111
 def check_poisoned(b, store, s, w, when):
     p = b.p
     cw = (store.read(s) >> (p.ent_cw * w)) & ((1 << p.ent_cw) - 1)
-    if secded_classify(cw, p.ent_w) != "uncorr":
+    if p.way_classify(cw) != ("uncorr", "ok"):
         b.error(f"set {s}: poisoned way {w} {when} stored as {cw:#x} "
-                f"({secded_classify(cw, p.ent_w)}), not uncorrectable")
+                f"({p.way_classify(cw)}), not (state word uncorrectable, tag word good)")
 
 
 @cocotb.test()
@@ -45,7 +44,7 @@ async def sf_ecc_double(dut):
     poisoned = []
     for s in sets[:4]:
         w = rng.randrange(p.sf_ways)
-        bits = rng.sample(way_bits(p, w), 2)
+        bits = rng.sample(state_bits(p, w), 2)
         tag_w = m.row(s).ways[w][0]
         plant_way_uncorr(b, store, s, w, bits)
         poisoned.append((s, w))

@@ -3,7 +3,7 @@ stored bit is flipped through the simulator's hierarchy (the unit has no error-i
 yet). For one set of every bank: one bit of one way's code word (data or check bit, chosen at
 random) is flipped; a lookup of that way's line must hit with the correct state, owner and
 sharers. The first lookup after the flip reports flt_corr_o with rs_valid_o, flt_uncorr_o and
-rs_uncorr_o low, whatever the scrubber did (a scrub read of the set in the flip cycle is
+rs_rec_o low, whatever the scrubber did (a scrub read of the set in the flip cycle is
 abandoned by that lookup). Later lookups without an update report flt_corr_o while the error
 is still stored: a lookup without an update writes nothing, and the scrubber writes the row
 back only when it completes a scrub of the set (the bench's scrubber model, sf_scrub_model.py,

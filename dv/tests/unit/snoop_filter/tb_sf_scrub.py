@@ -7,13 +7,13 @@ first cycle without a result from cycle 5 after its read, and one report per com
   2 * SF_SETS + 8 idle cycles flt_corr_o pulses exactly once, within SF_SETS + 6 cycles of the
   flip, flt_uncorr_o never; the stored row is then the row before the flip (read back through
   the hierarchy), and a lookup of the way's line hits with the model's fields and no fault.
-- Two bits of one way (banks 0-3) or of the PLRU code word (banks 4-5): in 2 * SF_SETS + 8
+- Two bits of one way's state word (banks 0-3) or of the PLRU code word (banks 4-5): in 2 * SF_SETS + 8
   idle cycles flt_uncorr_o pulses once a pass (SF_SETS cycles apart), flt_corr_o never, the
-  stored row is unchanged; a lookup of a poisoned way's line misses with rs_uncorr_o and
+  stored row is unchanged; a lookup of a poisoned way's line misses with rs_rec_o and
   flt_uncorr_o.
-- One bit in way a and two in way b of one set (banks 6-7): flt_corr_o once, flt_uncorr_o
+- One bit in way a and two in way b's state word of one set (banks 6-7): flt_corr_o once, flt_uncorr_o
   once a pass; the row is written back with way a corrected, way b still uncorrectable and
-  every other code word unchanged; a lookup of way a's line hits and reports rs_uncorr_o.
+  every other code word unchanged; a lookup of way a's line hits and reports rs_rec_o.
 The row is restored (and the model's poison mark cleared) after each case.
 - Random traffic with idle slots, kills and ignored updates (sf_traffic.Mixed) after a new
   reset: every result is checked against the model as in every test; no fault pulse at all;
@@ -30,8 +30,7 @@ only as far as random traffic reaches it; no probe shows which scrubs were aband
 import cocotb
 from cocotb.triggers import FallingEdge
 
-from sf_ecc import no_update, one, plru_bits, setup, way_bits
-from sf_model import secded_classify
+from sf_ecc import no_update, one, plru_bits, setup, state_bits, way_bits
 from sf_traffic import DistinctLines, Mixed, SameBank, SetPool
 
 SEED = 2313
@@ -108,7 +107,7 @@ async def sf_scrub(dut):
         clean = store.read(s)
         w = rng.randrange(p.sf_ways)
         if i < 4:
-            bits = rng.sample(way_bits(p, w), 2)
+            bits = rng.sample(state_bits(p, w), 2)
             m.poisoned.setdefault(s, set()).add(w)
         else:
             bits = rng.sample(plru_bits(p), 2)
@@ -132,16 +131,16 @@ async def sf_scrub(dut):
     for s in sets[6:]:
         clean = store.read(s)
         wa, wb = rng.sample(range(p.sf_ways), 2)
-        store.flip(s, [rng.choice(way_bits(p, wa))] + rng.sample(way_bits(p, wb), 2))
+        store.flip(s, [rng.choice(way_bits(p, wa))] + rng.sample(state_bits(p, wb), 2))
         m.poisoned.setdefault(s, set()).add(wb)
         what = f"way {wa} one bit, way {wb} two bits"
         dut._log.info(f"set {s}: {what} flipped")
         await window(s, what, 1, True)
         stored = store.read(s)
         cw = (stored >> (p.ent_cw * wb)) & ((1 << p.ent_cw) - 1)
-        if secded_classify(cw, p.ent_w) != "uncorr":
+        if p.way_classify(cw) != ("uncorr", "ok"):
             b.error(f"set {s}: way {wb} written back as {cw:#x} "
-                    f"({secded_classify(cw, p.ent_w)}), not uncorrectable")
+                    f"({p.way_classify(cw)}), not (state word uncorrectable, tag word good)")
         mask = ((1 << p.row_w) - 1) & ~(((1 << p.ent_cw) - 1) << (p.ent_cw * wb))
         if (stored ^ clean) & mask:
             b.error(f"set {s} ({what}): stored row differs from the corrected row in bits "
