@@ -9,10 +9,11 @@ address): the line X is brought into the state (EM: the first MESI-class port E 
 S (MESI, MESIF): E reads, then another client reads (in MESIF, when that client is
 MESI-class it becomes the forwarder, DIR_F, and then gives the line up with PutS, leaving E a
 plain S holder: rows GS8 and PS4); O (MOESI): E stores, another client reads; F (MESIF, three
-MESI-class ports): E reads, a second MESI-class port reads and becomes the forwarder), a second
-line L2 of the set is taken by E, the home is left idle, and X's way is damaged in the RAM
-model's storage (ehn_sf_inject.py, a test-only force through the hierarchy): two bits of its
-state word inverted (SF_UNCORR), or, in the case "EM-code" (OTHER_LINE only), its state word
+MESI-class ports): E reads, a second MESI-class port reads and becomes the forwarder; case
+"E", OTHER_LINE only: E reads X alone, DIR_EM with a clean owner), a second line L2 of the set
+is taken by E, the home is left idle, and X's way is damaged in the RAM model's storage
+(ehn_sf_inject.py, a test-only force through the hierarchy): two bits of its state word
+inverted (SF_UNCORR), or, in the case "EM-code" (OTHER_LINE only), its state word
 rewritten with good ECC and a code the mode lacks (DIR_O outside MOESI, DIR_F in MOESI:
 DIR_STATE). The scoreboard and the clients are told that X's requests may fail and that X is
 recalled from every MESI-class port. Then the request:
@@ -29,7 +30,8 @@ Checked, from the pages:
   per MESI-class port is answered (the scoreboard applies each as one back-invalidation of a
   lost line) and every MESI-class port holds X in I (the clients answer the recall as the
   page's client table says: SNP_DIRTY from M or O, SNP_CLEAN from E, SNP_ACK from S, F or I);
-- X's dirty data (EM, EM-code and O) reaches memory unpoisoned: the memory agent holds it, and
+- X's dirty data (EM, EM-code and O; for E the clean line, unchanged) is in memory
+  unpoisoned after the recall: the memory agent holds it, and
   the scoreboard checks the recall's write and that no write of the Put's data is made;
 - HN_FLT_STATUS has SF_UNCORR (DIR_STATE for EM-code) and not the other of the two, nor
   DIR_TAG; irq_fault is high; the directory fault event of ehn_top (flt_dir_valid with
@@ -90,12 +92,13 @@ class EhnDirErrorTest(EhnBaseTest):
 
     def cases(self):
         mesi = [p for p in range(self.cfg.n_ccp) if not self.cfg.port_rc(p)]
+        first = ["EM", "E"] if self.OTHER_LINE else ["EM"]
         extra = ["EM-code"] if self.OTHER_LINE else []
         if self.PROTO == D.PROTO_MOESI:
-            return ["EM", "O"] + extra
+            return first + ["O"] + extra
         if self.PROTO == D.PROTO_MESIF and len(mesi) > 2:
-            return ["EM", "S", "F"] + extra
-        return ["EM", "S"] + extra
+            return first + ["S", "F"] + extra
+        return first + ["S"] + extra
 
     def lines_of(self, s, n):
         return [REGION + ((t + 1) * self.cfg.sf_sets + s) * LINE for t in range(n)]
@@ -119,8 +122,8 @@ class EhnDirErrorTest(EhnBaseTest):
             await self.one(s, case, self.env.scoreboard)
 
     async def make_state(self, state, line, dirty):
-        """Bring the line into the directory state; returns the port that reads it in the
-        request (a client that does not hold it)."""
+        """Bring the line into the directory state ('E': DIR_EM with a clean owner); returns
+        the port that reads it in the request (a client that does not hold it)."""
         cfg = self.cfg
         mesi = self.mesi_ports()
         rc = [p for p in range(cfg.n_ccp) if cfg.port_rc(p)]
@@ -158,13 +161,14 @@ class EhnDirErrorTest(EhnBaseTest):
 
     async def one(self, s, case, sb):
         cfg = self.cfg
-        state = "EM" if case == "EM-code" else case
+        state = "EM" if case in ("EM-code", "E") else case
         mesi = self.mesi_ports()
         e = mesi[0]
         ec = self.env.ccp[e].cache
         line, line2, line3, line_y = self.lines_of(s, 4)
         dirty = bytes((0xE0 + i) & 0xFF for i in range(64))
-        reader = await self.make_state(state, line, dirty)
+        orig = self.env.store.line(line)
+        reader = await self.make_state("E" if case == "E" else state, line, dirty)
         await ec.read(line2)
         await self.cycles(100)
         st, owner, sharers = sb.model.lines[line >> 6].dir()
@@ -212,9 +216,10 @@ class EhnDirErrorTest(EhnBaseTest):
                                        f"RSPH_ERR for line {line:#x} (expected 1)")
         await self.wait_recalled(case, line, n_recalls)
         base = self.env.store.line(line)
+        want = orig if case == "E" else dirty
         if state in ("EM", "O"):
-            self.check(base == dirty, f"case {case}: memory holds {base.hex()} after the "
-                                      f"recovery, expected the dirty line {dirty.hex()}")
+            self.check(base == want, f"case {case}: memory holds {base.hex()} after the "
+                                     f"recovery, expected the owner's line {want.hex()}")
         await self.check_faults(case, src, requester, set_idx, way, n_flt)
         self.bad_lines.discard(line)
         sb.clear_dir_error(line)
