@@ -1687,13 +1687,15 @@ sf_kill               all, half or alternate lookups killed: no result; random
 sf_plru               directed victims (no update in flight), lookups without updates
                       that must not move the tree, DIR_I updates, then victims at full
                       rate
-sf_ecc_single         one stored bit flipped through the hierarchy (per bank, a way and
-                      the PLRU field): ``flt_corr_o`` and a correct result; the error
-                      stays until the next update writes the corrected row back
-sf_ecc_double         two bits of a way: miss, ``rs_uncorr_o`` and ``flt_uncorr_o``; the
-                      way stays uncorrectable when another way is written. Two PLRU check
-                      bits: ``flt_uncorr_o`` without ``rs_uncorr_o``; the next update
-                      writes the field back clean
+sf_ecc_single         one stored bit flipped through the hierarchy (per bank, a bit of
+                      either code word of a way, and the PLRU field): ``flt_corr_o`` and a
+                      correct result; the error stays until the next update writes the
+                      corrected row back
+sf_ecc_double         two bits of a way's state word (its tag word good: a recoverable
+                      way): miss, ``rs_rec_o`` and ``flt_uncorr_o``; the state word stays
+                      uncorrectable and the tag word good when another way is written.
+                      Two PLRU check bits: ``flt_uncorr_o`` without ``rs_rec_o``; the next
+                      update writes the field back clean
 ====================  ================================================================
 
 The ECC tests reach the bank RAMs through the simulator (a test-only force, not a port of
@@ -1709,7 +1711,12 @@ three ``fakeregfile_64x64`` side by side; soc-cluster: three ``fakeram7_256x256`
 so there the setup fills only the eight sets; the ECC and scrub tests passed at both shipped
 sizes with this finder and were not run at a size with depth tiles. This also checks the
 page's row layout (bank ``line[BANK_W-1:0]``, row ``line[SET_W-1:BANK_W]``, ways low first,
-PLRU code word on top) and SECDED code. The
+each way its state word and above it its tag word, PLRU code word on top) and SECDED code.
+The bench drives ``cfg_proto_i`` with MOESI and writes only that mode's state codes (S, EM,
+O), the injection, clear and isolation inputs idle; the outputs the directory-error recovery
+adds (``rs_rec_live_o``, ``rs_rec_hit_o``, ``rs_rec_tag_o``, ``rs_rec_state_o``,
+``rs_fence_o``, ``flt_dir_tag_o``, the clear) are not checked by a unit test; a tag word's
+double error is tested at the top level only (dir_error_tag). The
 storage model (``sf_model.SfParams``: register file up to 256 sets, else
 ``min(8, max(4, SF_SETS/256))`` one-port banks; write buffer only with banks; sweep of
 ``SF_SETS/banks`` cycles) was read against doc/units/snoop_filter.rst (Configuration, Entry
