@@ -1707,9 +1707,10 @@ words (macro tiles side by side and, for a bank deeper than its macro, one above
 for a bank whose tiles found are shallower than the bank, one more set is filled in every
 depth tile not yet found and the search repeated. A probe row that is not found, or a row of
 a bank in no found tile, fails the test. The shipped sizes have no depth tiles (edge-pair:
-three ``fakeregfile_64x64`` side by side; soc-cluster: three ``fakeram7_256x256`` per bank),
-so there the setup fills only the eight sets; the ECC and scrub tests passed at both shipped
-sizes with this finder and were not run at a size with depth tiles. This also checks the
+four ``fakeregfile_64x64`` side by side; soc-cluster: four ``fakeram7_256x256`` per bank, with
+the two-word row), so there the setup fills only the eight sets; the ECC and scrub tests
+passed at both shipped sizes with this finder in the former one-word row format, in the
+two-word format at the edge-pair shape only, and were not run at a size with depth tiles. This also checks the
 page's row layout (bank ``line[BANK_W-1:0]``, row ``line[SET_W-1:BANK_W]``, ways low first,
 each way its state word and above it its tag word, PLRU code word on top) and SECDED code.
 The bench drives ``cfg_proto_i`` with MOESI and writes only that mode's state codes (S, EM,
