@@ -11,7 +11,9 @@ say is typed in below from doc/registers.rst, each item naming its section:
 - the reset value of HN_PORTCFGn.CLASS, bit n of CCP_RC_MASK (the description's text);
 - the refusals of "Errors": PROTO 3, a change of HN_MODE.PROTO or HN_PORTCFGn.CLASS while
   HN_CTRL.EN is 1 or HN_STATUS.IDLE is 0, HN_PORTCFGn with n >= N_CCP, an HN_ISO_CLR write
-  while the isolation sweep runs;
+  while the isolation sweep runs; an HN_SF_CLR write naming a set or way the filter lacks
+  (the register's description);
+- HN_PORTRST and HN_SF_CLR's SET and WAY: write-only pulses, reading 0;
 - the fault-source vectors (SRC of HN_FLT_EN, HN_FLT_STATUS, HN_FLT_FATAL): bits at or above
   the number of sources (FLT_N, the size of the source enumeration) read 0;
 - HN_ISO_CLR: a 1 in bit n releases port n (clears HN_ISO bit n; HN_ISO itself is
@@ -173,7 +175,7 @@ FLT_N = len(MAP.enum("ehn_flt_src_e"))
 FLT_VECTORS = ("HN_FLT_EN", "HN_FLT_STATUS", "HN_FLT_FATAL")
 # Status registers the hardware drives; out of reset, with no traffic, every *_IDLE field
 # reads 1 and every other field 0.
-HW_STATUS = ("HN_STATUS", "HN_CRD_STATUS", "HN_ISO_SWEEP")
+HW_STATUS = ("HN_STATUS", "HN_CRD_STATUS", "HN_ISO_SWEEP", "HN_SF_CLR")
 
 
 def reg_has(name, field=None):
@@ -393,6 +395,9 @@ class RegMirror:
                 return f"{reg.name}.CLASS change while enabled or not idle"
         if reg.name == "HN_ISO_CLR" and self.sweep_busy():
             return "HN_ISO_CLR while the isolation sweep runs"
+        if reg.name == "HN_SF_CLR" and (reg.field("SET").get(new) >= self.params["SF_SETS"] or
+                                        reg.field("WAY").get(new) >= self.params["SF_WAYS"]):
+            return "HN_SF_CLR names a set or way the snoop filter lacks"
         if reg.name == "HN_ERRINJ":
             sel = reg.field("SEL").get(new)
             sels = self.map.enum("ehn_errinj_sel_e")
@@ -437,6 +442,9 @@ class RegMirror:
                 fmask |= f.mask
             rel = data & strobe_mask(strb) & fmask & ((1 << self.n_ccp) - 1)
             self.values["HN_ISO"] &= ~ports.put(0, rel)
+            new = 0
+        if reg.name in ("HN_PORTRST", "HN_SF_CLR"):
+            # write-only pulses: nothing is held to read back (HN_SF_CLR.BUSY is the hardware's)
             new = 0
         self.values[reg.name] = new
         return False, None

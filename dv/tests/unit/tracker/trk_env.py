@@ -130,15 +130,15 @@ class TrkEnv:
         # is reported (ev_valid_i 0), no action claims a victim entry or empties a way, and a
         # full-set action looks up again at once (act_wait_i = WAIT_NOW), as act_sf_full did.
         for hd in (self.dut.act_evict_i, self.dut.act_set_free_i, self.dut.act_set_i,
-                   self.dut.ev_valid_i, self.dut.ev_line_i):
+                   self.dut.ev_valid_i, self.dut.ev_line_i, self.dut.act_again_i):
             self._wr(hd, 0)
         self._wr(self.dut.act_wait_i, D.WAIT_NOW)
         # Inputs of the safety manager, the atomic unit, direct transfer's read mask and the
         # I/O bridge, held where the tracker behaves as without them (doc/units/tracker.rst):
-        # no timeout error, no isolated port, every port's memory reads allowed, ATOMIC
-        # entries not waiting for the atomic unit, no I/O COMP_ACK.
+        # no timeout error, no isolated port, every port's memory reads allowed, no atomic
+        # done (the bench sends no ATOMIC), no I/O COMP_ACK.
         for hd in (self.dut.sm_tmo_err_valid_i, self.dut.sm_tmo_err_kind_i,
-                   self.dut.sm_tmo_err_trk_i, self.dut.sm_iso_i, self.dut.at_en_i,
+                   self.dut.sm_tmo_err_trk_i, self.dut.sm_iso_i,
                    self.dut.at_done_valid_i, self.dut.at_done_trk_i,
                    self.dut.iob_cack_valid_i, self.dut.iob_cack_trk_i):
             self._wr(hd, 0)
