@@ -39,6 +39,7 @@ These accesses complete with PSLVERR = 1 and change nothing:
   update) is taken. The hardware checks EN and the units' occupancy; that no client still holds
   a line when the mode changes is software's part (``doc/protocol.rst``);
 - a write of HN_ISO_CLR while HN_ISO_SWEEP.BUSY is 1 (the isolation sweep is running);
+- a write of HN_SF_CLR whose SET is at least SF_SETS or whose WAY is at least SF_WAYS;
 - an access in flight while the core clock domain is reset, or started while it is in reset
   (``doc/units/register_block.rst``, The crossing).
 
@@ -49,16 +50,23 @@ All registers of the map are built. HN_FLT_STATUS, HN_FLT_LOG0-2, HN_FLT_OVF, HN
 HN_ERRINJ and HN_ISO are kept by the safety manager and read and written through the register
 block. What is not built yet behind them (``doc/units/safety.rst``):
 
-- HN_STATUS: only the tracker has an occupancy output. TRK_IDLE is the tracker's; ING_IDLE,
-  SNP_IDLE, DTX_IDLE, MEM_IDLE, IOB_IDLE and ATOM_IDLE read the tracker's idle too until each
-  unit's own occupancy output is built, so IDLE keeps the meaning "no tracker entry in use".
-  SWEEP_BUSY and HN_ISO_SWEEP read 0 until the snoop filter drives its sweep status;
-  HN_CRD_STATUS reads 0 until the ingress drives its credit status.
-- The sources CCP_TMO and DIR_TAG are collected, counted, logged and isolate as specified;
-  no unit raises them yet (the ingress and the snoop filter do, when built).
+- HN_STATUS: the tracker and the ingress have occupancy outputs (TRK_IDLE, ING_IDLE: no head,
+  write-data slot, credit or retried request held in any port); SNP_IDLE, DTX_IDLE,
+  MEM_IDLE, IOB_IDLE and ATOM_IDLE read the tracker's idle until each unit's own occupancy
+  output is built. SWEEP_BUSY and HN_ISO_SWEEP come from the snoop filter's isolation sweep;
+  HN_CRD_STATUS from the ingress's credit accounting.
+- CCP_TMO is raised by the ingress (a head or write-data line retired past its pairing bound,
+  a credit reclaimed; ``doc/units/ingress.rst``, Recovery) and DIR_TAG by the snoop filter (a
+  way whose tag word does not decode; its set and way in the record, ``doc/units/snoop_filter.rst``,
+  Set fence and software clear).
+- HN_TMO_ING sets the ingress's time base (a wait is retired after 2 to 3 periods), HN_PORTRST
+  clears one port's ingress state, HN_SF_CLR writes one snoop-filter way empty (a write with a
+  set or way the filter lacks answers PSLVERR; BUSY reads the filter's pending clear).
 - HN_ERRINJ: CCP_PAR (the next request of the chosen port is taken as a parity error), SF_SGL
-  and SF_DBL (one or two bits of the next lookup's PLRU code word flipped: SF_CORR, SF_UNCORR)
-  work; TMO forces the request timer of the next allocated entry.
+  and SF_DBL (one or two bits of a way's stored word flipped on the next lookup's read:
+  HN_ERRINJ has no way or word field, so it is always way 0's state word: SF_CORR, or a
+  recoverable way and its recovery) work; TMO forces the request timer of the next allocated
+  entry.
 - HN_FLT_LOG0 PORT, TRK, WAY and ADDR are zero where a source does not supply them
   (``doc/units/safety.rst``, Fault sources and classes).
 

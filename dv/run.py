@@ -170,7 +170,8 @@ def top_tests():
 
 
 def results_of(xml_path):
-    """(tests, failures, first failure message) of a cocotb results file."""
+    """(tests, failures, first failure message) of a cocotb results file; a skipped test
+    counts as a failure whose message starts with "skipped:"."""
     tree = ET.parse(xml_path)
     tests = fails = 0
     msg = ""
@@ -179,6 +180,10 @@ def results_of(xml_path):
         bad = tc.find("failure")
         if bad is None:
             bad = tc.find("error")
+        if bad is None and tc.find("skipped") is not None:
+            # a check that cannot run is no pass: a skipped test fails with its reason
+            bad = tc.find("skipped")
+            bad.set("message", "skipped: " + (bad.get("message") or bad.text or "no reason"))
         if bad is not None:
             fails += 1
             if not msg:

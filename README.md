@@ -117,7 +117,9 @@ with `doc/architecture.rst`).
   HN_STATUS with per-unit occupancy fields and SWEEP_BUSY, HN_CRD_STATUS, HN_TMO_*,
   HN_FLT_EN/STATUS/FATAL/LOG0-2/OVF (with per-source LOST), HN_FLT_CNT0-3, HN_ERRINJ, HN_ISO
   (write 1 to set), HN_ISO_CLR (write 1 to release, refused while the isolation sweep runs),
-  HN_ISO_SWEEP, with irq_fault and fault_n; register-map revision 2.0. The map is described once in SystemRDL (`rtl/regs/ehn_regmap.rdl`); the C
+  HN_ISO_SWEEP, HN_TMO_ING (the ingress's time base), HN_PORTRST (per-port soft reset of the
+  ingress), HN_SF_CLR (software clear of a snoop-filter way, BUSY), with irq_fault and
+  fault_n; register-map revision 2.0. The map is described once in SystemRDL (`rtl/regs/ehn_regmap.rdl`); the C
   header, encodings, IP-XACT and the doc tables are generated from it (`make regs`) and
   checked by `make lint`.
 - Safety manager: every fault source with its class (correctable, uncorrectable, fatal by
@@ -261,10 +263,10 @@ features not built, weaknesses) excuse nothing.
 Failing tests and missed figures (the soc-cluster lines carry the figures of the last
 soc-cluster run; their texts are the tests' own check messages, read from the tests, as
 soc-cluster was not run again for this form of the lines):
-- test `edge-pair::fault_dir_state`: fails with "irq_fault did not rise within 24 cycles" or "HN_FLT_STATUS 0x0 without DIR_STATE" or "HN_FLT_LOG0-2 {valid 0," or "fault_n 1 with class FATAL": each of the 60 DIR_STATE injections raises nothing (240 errors, four checks each); DIR_STATE is raised only for a way whose owner field names no coherent port; the test forces (with good ECC) a state the directory mode has none of (DIR_O outside MOESI, DIR_F outside MESIF), which is served without a fault event (the mode rule of doc/units/safety.rst is not built)
-- test `soc-cluster::fault_dir_state`: fails with "irq_fault did not rise within" or "HN_FLT_STATUS 0x0 without DIR_STATE" or "HN_FLT_LOG0-2 {valid 0," or "fault_n 1 with class FATAL": the same reason as in edge-pair (the texts are edge-pair's; soc-cluster's run was not repeated for this line)
 - test `edge-pair::fault_iso_auto`: fails with "HN_FLT_STATUS 0x21: sources the injection does not raise" or "HN_FLT_STATUS 0x21 after the fenced request: a source other than CCP_PARITY": 27 of its injections (54 errors, two checks each); the automatic isolation of the faulty port starts the snoop filter's isolation sweep, whose recalls of the lines the port owns complete by snoop timeout and log SNP_TMO (doc/units/snoop_filter.rst, Isolation sweep); the test expects CCP_PARITY alone in HN_FLT_STATUS after the fenced request
 - test `soc-cluster::read_miss_throughput_evict`: misses `read_miss_throughput_evict` at 0.031: read-miss streams on a footprint far beyond the ways of their sets: each evicting miss takes three lookups and waits for its victim's Inv round trip, with at most TRK_VIC_RES victims in flight (full-rate eviction is specified in doc/protocol.rst, Full-rate eviction, and not built)
+- test `edge-pair::ingress_client_reset`: fails with "port 0's rate after port 1's client reset: 0.8": from the RC client's reset until its credit accounting is back at zero the MESI-class port's rate is 0.818 of its baseline (0.9 is the port-independence aim the test borrows from stalled_client): the reset client's unused credits (up to CRD_OUT_MAX = 4 of edge-pair's 14 request entries) stay counted as taken for 2P to 3P cycles of HN_TMO_ING until the window reclaims them (0.976 after the recovery)
+- test `edge-pair::atomic_dir_o_sharer`: fails with "skipped:": the case (a sharer's ATOMIC on a DIR_O line in MOESI, row AT3) needs two MESI-class ports and edge-pair has one; the test runs in soc-cluster only
 - test `edge-pair::sf_lookup_rate_top`: misses `sf_lookup_rate_top` at 0.378: lookups/cycle against 1.0 with one MESI-class port releasing its lines: the single port's PutE stream is limited by admission and response turnaround; soc-cluster meets 1.0
 - test `soc-cluster::deep_outstanding`: fails with "port 2: a read took" or "port 3: a read took" or "port 6: a read took" or "port 7: a read took": (texts from the test's check; soc-cluster not run here) reads of ports 2, 3, 6 and 7 took 689 to 730 cycles against the test's starvation bounds of 548 to 667 (711 to 715 before the age classes); by reasoning, not traced: each line costs two admitted requests (GetS, PutE) and the ingress admits one request per cycle, so a weight-4 port gets about 0.1 lines/cycle, not the 0.19 its bound assumes from its expected entries
 - test `soc-cluster::read_miss_throughput_random`: misses `read_miss_throughput_random` at 0.874: against 0.9 (second attempt: 0.872 before; 1.001 with lines alternating memory ports): keeping a DAT slot's room flag set while its link moves (found by reasoning: a port with lines waiting in both memory streams took one about every five cycles) did not raise it measurably; by a queueing model the memory ports' load imbalance with every entry held costs about 4 to 5 %; not traced
@@ -294,32 +296,20 @@ Features not yet built:
   again (three lookups per evicting miss), so streams far beyond the filter's capacity run
   below one line per cycle; the victim reserve is 4 entries in soc-cluster (sized for
   progress), which also bounds eviction bandwidth.
-- Safety: the sources CCP_TMO and DIR_TAG are collected, counted and logged, but no unit raises
-  them yet (the ingress's and the snoop filter's event inputs of the record stage are tied
-  inactive in ehn_top); HN_STATUS's occupancy bits other than TRK_IDLE follow the tracker's
-  idle until the units' own outputs are built; HN_STATUS.SWEEP_BUSY and HN_ISO_SWEEP read 0
-  (the snoop filter does not drive its sweep status yet), so a release is never held back by
-  the sweep; HN_CRD_STATUS reads 0 (the ingress does not drive it yet). The fault records of
-  the other units do not yet carry their set, way or intact fields; the snoop's hid and the
-  atomic done carry no entry generation.
+- Safety: HN_STATUS's occupancy bits of the snoop unit, direct transfer, the memory interface,
+  the I/O bridge and the atomic unit follow the tracker's idle until those units' own outputs
+  are built (TRK_IDLE and ING_IDLE are the units' own); the fault records of the other units
+  do not yet carry their set, way or intact fields; the snoop's hid and the atomic done carry
+  no entry generation.
 - Safety: CCP_PAR injection applies only to REQ messages (a dropped DAT beat or RSP answer
   would leave its transaction waiting, so injection on those links needs their recovery
-  first); the IOP_PROTO record carries the I/O port but no address; DIR_STATE from the safety
-  manager's own check still covers the owner field only; the protocol engine's event for the
-  codes a mode lacks (act_uncorr with act_dir_state), the snoop filter's DIR_TAG event, the
-  isolation sweep's status, the software clear (HN_SF_CLR) and the injection's way and word
-  fields are outputs and inputs of the units that ehn_top does not yet connect to the fault
-  collector and the register block (the clear and the injection target are tied to 0); the
-  fault campaign does not inject CCP_PAR on the
-  RSP and DAT links or a stray response for an I/O slot.
-- Ingress recovery hooks: HN_TMO_ING, HN_PORTRST (soft reset per port) and HN_CRD_STATUS are
-  not in the register block and CCP_TMO is not a source of the safety manager yet; ehn_top
-  drives the ingress's time base with HN_TMO_ING's reset value (1024 cycles) and no soft
-  reset, leaves ing_flt_tmo, ing_crd_busy and ing_idle unconnected, and HN_STATUS.IDLE
-  still reflects the tracker only. ingress_link_errors and ingress_client_reset reach the
-  pairing bounds and the credit window at that period, reading the three outputs through the
-  hierarchy (their register checks fail, listed under Known issues); no test issues the soft
-  reset or checks the port clear by isolation.
+  first); the IOP_PROTO record carries the I/O port but no address; HN_ERRINJ has no way or
+  word field, so SF_SGL/SF_DBL always flip way 0's state word of the next lookup's set; the
+  fault campaign does not inject CCP_PAR on the RSP and DAT links or a stray response for an
+  I/O slot.
+- Ingress recovery: no test issues the soft reset (HN_PORTRST) or checks the port clear by
+  isolation; the pairing bounds and the credit window were run only at HN_TMO_ING's reset
+  value (1024 cycles).
 - I/O bridge: I/O requests are not counted by the ingress's admission (a version with an I/O
   reserve lowered edge-pair's stalled_client ratio to 0.708 and was not merged), so many of
   them can fill the request entries and hold off coherent admissions until they free (nothing
@@ -328,8 +318,10 @@ Features not yet built:
   the same cycle; built on a side branch, where the tracker bench's in_ready_o check does not
   yet follow it); its timing at TRK_DEPTH 128 was not run to the end.
 - Synthesis: soc-cluster was not re-synthesized after this revision's changes (the run started
-  on the previous revision was stopped for memory while the units were being built); make pnr
-  is not built.
+  on the previous revision was stopped for memory while the units were being built). make pnr
+  is built (doc/synthesis.rst, Layout); its units over 50,000 cells (direct transfer, the I/O
+  bridge, the memory interface in edge-pair) are listed and not laid out, and the netlist
+  simulation (make gls) and the scan test-mode input are not built.
 - Coverage: collected in edge-pair only (soc-cluster's simulator is built without it to keep
   CI within its time), so lines that only soc-cluster's parameters build (one-port snoop-filter
   banks, for example) are not counted; the unit benches are not in it; no exclusion is
