@@ -316,6 +316,7 @@ class TrkEnv:
         self._wr(dut.lk_ready_i, i.lk_ready)
         # engine action for the lookup taken sf_lat + 1 cycles ago, unless it was killed
         i.act = None
+        at_done = None
         comp = []
         job = self.act_q.pop(t, None)
         if job is not None:
@@ -327,11 +328,18 @@ class TrkEnv:
                         a.ack, a.expect_comp, a.err, a.sf_full)
                 for hd, v in zip(self.act_ports, vals):
                     self._wr(hd, v)
+                # The atomic unit's stand-in: an ATOMIC's result is written in the cycle of
+                # its action, so the entry never waits for the done (doc/units/tracker.rst:
+                # the wait set by the action and the done in one cycle cancel).
+                if e.req.opc == D.REQ_ATOMIC:
+                    at_done = a.trk
                 if e.req.seq in self.comp_with_act and a.expect_comp and not a.err:
                     comp.append((e.req.src & 0xF, e.idx))
                     self.comp_with_act.discard(e.req.seq)
         if i.act is None:
             self._wr(self.act_ports[0], 0)
+        self._wr(dut.at_done_valid_i, int(at_done is not None))
+        self._wr(dut.at_done_trk_i, at_done or 0)
         # scheduled events: one per memory port, one write done, one COMP_ACK per port
         rd = []
         mw = None

@@ -341,6 +341,10 @@ Weaknesses:
   was not built, so soc-cluster's root class header stays about 17 MB, and its two
   precompiled headers (each over 7 CPU-minutes, measured under load) are built before any
   other file of that build.
+- The coherent port's encoding table (doc/coherent_port.rst, Encodings, and
+  dv/tests/cases/ccp_encodings.txt, checked against rtl/include/ehn_defs.vh by a pure-Python
+  test) was typed from the header itself, since the page had no numeric encodings: it guards
+  against a later change of either, not against a value that was wrong from the start.
 - The end-of-test idle check reads HN_STATUS's unit fields and HN_CRD_STATUS; in ehn_top the
   tracker and the ingress drive occupancy outputs, the five other unit fields follow the
   tracker's, and the sweep status is tied 0: state leaked in the write-back buffer, the snoop
