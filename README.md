@@ -267,6 +267,7 @@ soc-cluster was not run again for this form of the lines):
 - test `soc-cluster::read_miss_throughput_evict`: misses `read_miss_throughput_evict` at 0.031: read-miss streams on a footprint far beyond the ways of their sets: each evicting miss takes three lookups and waits for its victim's Inv round trip, with at most TRK_VIC_RES victims in flight (full-rate eviction is specified in doc/protocol.rst, Full-rate eviction, and not built)
 - test `edge-pair::ingress_client_reset`: fails with "port 0's rate after port 1's client reset: 0.8": from the RC client's reset until its credit accounting is back at zero the MESI-class port's rate is 0.818 of its baseline (0.9 is the port-independence aim the test borrows from stalled_client): the reset client's unused credits (up to CRD_OUT_MAX = 4 of edge-pair's 14 request entries) stay counted as taken for 2P to 3P cycles of HN_TMO_ING until the window reclaims them (0.976 after the recovery)
 - test `edge-pair::atomic_dir_o_sharer`: fails with "skipped:": the case (a sharer's ATOMIC on a DIR_O line in MOESI, row AT3) needs two MESI-class ports and edge-pair has one; the test runs in soc-cluster only
+- test `edge-pair::reg_core_reset`: fails with "core reset 0 ns into a read access: the read in flight completed after the reset with PRDATA" or "a write started during the core reset completed with PSLVERR 1 PRDATA 1, expected PSLVERR and 0": two answers of the register crossing differ from doc/units/register_block.rst (The crossing): a read whose APB transfer starts as a 3-cycle core reset is asserted is executed after the reset, and a write started during a core reset is refused with PSLVERR but returns PRDATA 1, not 0 (not traced in the RTL); the replay and the reads one access behind of the earlier crossing are gone
 - test `edge-pair::sf_lookup_rate_top`: misses `sf_lookup_rate_top` at 0.378: lookups/cycle against 1.0 with one MESI-class port releasing its lines: the single port's PutE stream is limited by admission and response turnaround; soc-cluster meets 1.0
 - test `soc-cluster::deep_outstanding`: fails with "port 2: a read took" or "port 3: a read took" or "port 6: a read took" or "port 7: a read took": (texts from the test's check; soc-cluster not run here) reads of ports 2, 3, 6 and 7 took 689 to 730 cycles against the test's starvation bounds of 548 to 667 (711 to 715 before the age classes); by reasoning, not traced: each line costs two admitted requests (GetS, PutE) and the ingress admits one request per cycle, so a weight-4 port gets about 0.1 lines/cycle, not the 0.19 its bound assumes from its expected entries
 - test `soc-cluster::read_miss_throughput_random`: misses `read_miss_throughput_random` at 0.874: against 0.9 (second attempt: 0.872 before; 1.001 with lines alternating memory ports): keeping a DAT slot's room flag set while its link moves (found by reasoning: a port with lines waiting in both memory streams took one about every five cycles) did not raise it measurably; by a queueing model the memory ports' load imbalance with every entry held costs about 4 to 5 %; not traced
