@@ -56,22 +56,22 @@ Atomic unit           ``rtl/atomic``              Operand capture in (tracker ev
                                                   write-data slot read port); the ATOMIC's
                                                   line in from direct transfer; result line
                                                   to the memory interface; old line to
-                                                  direct transfer; done to the tracker.
-                                                  Instanced; its tracker and direct-transfer
-                                                  connections are not yet made
+                                                  direct transfer; done to the tracker
                                                   (``doc/units/atomic.rst``).
 I/O coherence bridge  ``rtl/iob``                 AXI4 slave ports in; GetV / PutV line
                                                   requests to the ingress; line data,
                                                   responses and PutV data reads back
-                                                  (``doc/units/iobridge.rst``, which lists
-                                                  what is not yet connected).
+                                                  (``doc/units/iobridge.rst``, Connection in
+                                                  ehn_top).
 Memory interface      ``rtl/memif``               Read and write requests in; AXI4 masters;
                                                   memory read data out.
 Safety manager        ``rtl/safety``              Fault collector (status, first-error and
                                                   overflow logs, irq_fault, fault_n),
                                                   per-entry timeouts, injection and isolation
-                                                  controls; the timeout, injection and
-                                                  isolation receivers are not built yet.
+                                                  controls, acted on by the tracker, the
+                                                  snoop unit, direct transfer, the ingress
+                                                  and the snoop filter
+                                                  (``doc/units/safety.rst``, Ports).
 Register block        ``rtl/regs``                APB4 in its own clock domain; configuration
                                                   out; status in; the safety manager's
                                                   registers read and written through it.
@@ -421,8 +421,10 @@ Memory interface fault events (``ehn_memif`` out, for the safety manager; per me
 ``flt_r_valid`` / ``flt_r_kind`` (1) / ``flt_r_id`` (MEM_ID_W) for an R beat with an error
 response or a stray RID; ``flt_b_valid`` / ``flt_b_kind`` (2) / ``flt_b_id`` (MEM_ID_W) /
 ``flt_b_line`` (LINE_W) for a B error (retried, or lost after the retry) or a stray BID. Kinds
-are ``MIF_FLT_*`` in ``rtl/include/ehn_defs.vh``. ``flt_mem_resp`` (one pulse for any of them)
-is the HN_FLT_STATUS source FLT_MEM_RESP.
+are ``MIF_FLT_*`` in ``rtl/include/ehn_defs.vh``. The safety manager's record stage
+(``ehn_sm_src``) takes these per-port events for the source MEM_RESP (``doc/units/safety.rst``,
+Fault sources and classes); ``flt_mem_resp`` (one pulse for any of them) is not read in
+``ehn_top``.
 
 Direct transfer to tracker: ``rd_done_valid`` [N_MEM] and ``rd_done_trk`` [N_MEM*TRK_W],
 one pulse per memory read when its line has been written into its destination's slot (the
@@ -455,7 +457,7 @@ Tracker hooks (``doc/units/tracker.rst``): I/O bridge to tracker ``iob_cack_vali
 port-p reads with it); tracker to atomic unit ``trk_op_valid``, ``trk_op_trk``,
 ``trk_op_port``, ``trk_op_txnid``, ``trk_op_addr`` (PA_W), ``trk_op_aop``, ``trk_op_asize``,
 ``trk_op_slot`` (registered pulse per admitted ATOMIC); atomic unit to tracker ``at_done_valid``,
-``at_done_trk`` and the level ``at_en`` (1 when the atomic unit is wired); tracker to safety
+``at_done_trk`` (every ATOMIC entry waits for it); tracker to safety
 manager ``trk_tmo_req_start``, ``trk_tmo_req_stop``, ``trk_tmo_mem_start``,
 ``trk_tmo_mem_stop`` [TRK_DEPTH] (registered pulses) and ``trk_ent_src``, ``trk_ent_line`` (the
 entry records); safety manager to tracker ``sm_tmo_err_*`` and ``sm_iso`` [N_CCP].
@@ -494,7 +496,7 @@ The lookup sideband also carries the line (``{trk, src, class, opcode, txnid, sp
 line}``); the protocol engine passes it on as ``act_line`` (LINE_W).
 
 Snoop issue and collection (``ehn_snp``): action in; SNP links out; answers in
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 An action with a forward (``act_fwd`` not SNPK_NONE) or invalidations (``act_inv_mask`` not
 zero) writes, in its own cycle, an entry into the snoop queue of every target port: Inv for each
@@ -555,9 +557,8 @@ Direct transfer to the atomic unit, the I/O bridge and from the safety manager
 
 - ``at_ln_*`` (to the atomic unit's ``ln_*``; valid/ready, registered): entry, 512 data bits,
   poison. The memory line of AT1 / AT2 and the owner's line of AT3 (a record with grant
-  GRANT_NONE) go here instead of the requester's DAT link once ``at_ln_ready`` has been high
-  after reset; ``ehn_top`` ties ``at_ln_ready`` low while the atomic unit is not wired, and
-  ATOMIC lines then go to the requester as DATA (GRANT_NONE).
+  GRANT_NONE) go here instead of the requester's DAT link once ``at_ln_ready`` (the atomic
+  unit's ``ln_ready``) has been high after reset, that is from the second cycle after reset.
 - ``at_rt_*`` (from the atomic unit's ``rt_*``; valid/ready): entry, requester port, txnid, 512
   data bits, poison; sent on the requester's DAT link as DATA, GRANT_NONE, ack count 0.
 - ``iod_*`` [N_IOP] (to the I/O bridge's ``dat_*``; valid only, the bridge takes every beat):
