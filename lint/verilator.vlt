@@ -6,7 +6,13 @@
 // lint_off/lint_on pair inside those two files, because a -file rule here matches the
 // including module's file, which would hide unused parameters of the modules themselves.
 
-// ehn_top collects the signals whose consumers are not built yet (snoop issue and
-// collection, I/O bridge, safety manager) into one wire; it is unused until those units
-// exist, and each of them removes its signals from it.
+// ehn_top collects into one wire (top_unused_not_built; its name is older than the units,
+// which are all built) unit outputs that nothing in ehn_top reads, so that lint still
+// reports every other unused signal: the protocol engine's directory-error event
+// (flt_dir_*: the safety manager's record stage takes the snoop filter's lookup records
+// instead), the ingress's and the RSP intake's fault events ORed over ports
+// (ing_flt_parity, ing_flt_illegal, crsp_flt_parity, crsp_flt_illegal: the record stage
+// takes the per-port events) and the memory interface's OR of its fault events
+// (mi_flt_mem_resp: the record stage takes the per-port R and B events). These outputs are
+// to be removed from the units, and with them this wire and this waiver.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/ehn_top.v" -match "*top_unused_not_built*"
