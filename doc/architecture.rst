@@ -107,8 +107,10 @@ N_CCP           1 to 16      coherent ports
 N_IOP           1 to 8       I/O-coherent AXI4 slave ports
 N_MEM           1, 2 or 4    AXI4 memory master ports, interleaved by an XOR fold of the
                              line address (``doc/units/memory_interface.rst``)
-TRK_DEPTH       8 to 128,    tracker entries; at least N_CCP + 3 of them hold requests
-                power of 2   (``doc/units/ingress.rst``, admission)
+TRK_DEPTH       8 to 128,    tracker entries; the request entries (TRK_DEPTH minus the
+                power of 2   victim entries) must leave a shared pool of RSV_PUT + 1 after
+                             the per-port reserves, at least N_CCP + 2 request entries
+                             (``doc/units/ingress.rst``, Configuration)
 SF_SETS         16 to 4096,  snoop-filter sets
                 power of 2
 SF_WAYS         2 to 16,     snoop-filter ways

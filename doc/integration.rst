@@ -53,8 +53,9 @@ CCP_RC_MASK  N_CCP bits              reset value of HN_PORTCFGn.CLASS  all 0    
                                      (bit n set: port n is RC)
 ===========  ======================  ================================  ===========  =========
 
-Derived limits checked by the units: the ingress needs at least ``N_CCP + 2`` request entries
-(TRK_DEPTH minus the tracker's ``max(2, TRK_DEPTH/32)`` victim entries; ``doc/units/ingress.rst``,
+Derived limits checked by the units: the request entries (TRK_DEPTH minus the tracker's
+``max(2, TRK_DEPTH/32)`` victim entries) must leave the ingress a shared pool of ``RSV_PUT + 1``
+after the per-port reserves, so at least ``N_CCP + 2`` of them (``doc/units/ingress.rst``,
 Configuration); the memory interface needs ``clog2(TRK_DEPTH)`` below ``MEM_ID_W`` = 8
 (``doc/units/memory_interface.rst``, Configuration). Derived widths used below:
 ``LINE_W = PA_W - 6``, ``TRK_W = clog2(TRK_DEPTH)``, ``IOP_STRB_W = IOP_DATA_W / 8``.
@@ -71,9 +72,10 @@ Widths are given per port instance; the ``ehn_top`` port is that width times the
 ports (``N_CCP``, ``N_IOP`` or ``N_MEM``). Clock: ``clk`` for every port except the APB group
 (``apb_pclk``). "In reset" is what an input must hold while its domain is in reset and until
 the home can take it; for outputs it is the value during reset. Valid outputs are control
-state and are reset to 0 (``doc/architecture.rst``, Clocks and resets); ready outputs are not
-listed one by one and a neighbour must not rely on a ready value before reset is released.
-Payload outputs are unknown unless their valid is high.
+state and are reset to 0 by the rule that control state is reset (``doc/architecture.rst``,
+Clocks and resets; not checked port by port for this page); ready outputs are not listed one
+by one, and a neighbour must not rely on a ready value before reset is released. Payload
+outputs are unknown unless their valid is high.
 
 Clocks, resets and fault outputs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -342,13 +344,13 @@ Sequence, from power-up:
    (``doc/units/snoop_filter.rst``, Reset sweep). While it runs the filter takes no lookup.
 4. Program the block over APB (`Bring-up`_) and set HN_CTRL.EN = 1.
 
-How software sees the end of the snoop-filter clear: no register shows it. HN_STATUS.IDLE does
-not include it, and a request sent during the sweep is not lost: it waits in its port's
-request queue until the filter takes lookups (REQ is stalled when the queue is full). By
-reasoning (not measured): ``ehn_bringup`` makes 11 APB accesses before its HN_CTRL.EN write in
-edge-pair and 23 in soc-cluster, at about 6 APB cycles (30 core cycles) each some 330 and 690
-core cycles, longer than the sweeps of 64 and 256 cycles; and no request is admitted before
-HN_CTRL.EN = 1.
+How software sees the end of the snoop-filter clear: no register shows it; HN_STATUS.IDLE does
+not include it. It needs no wait either: HN_CTRL.EN is 0 after a core reset, so REQ is not ready
+until software sets it, and a request admitted while the sweep still runs waits for its lookup
+(the filter's lookup ready is low during the sweep, ``doc/units/snoop_filter.rst``, Ports);
+nothing is lost. By reasoning (not measured): ``ehn_bringup`` makes 11 APB accesses before its
+HN_CTRL.EN write in edge-pair and 23 in soc-cluster, at about 6 APB cycles (30 core cycles) each
+some 330 and 690 core cycles, longer than the sweeps of 64 and 256 cycles.
 
 Bring-up
 --------
@@ -385,28 +387,30 @@ Sources (``doc/registers.rst``, Fault sources and classes; ``doc/units/safety.rs
 sources and classes). ISO marks the sources whose PORT names the faulty client; only those
 isolate automatically.
 
-==  ===========  ====  ===  ===================================================================
-#   Source       Base  ISO  What software does (besides logging and clearing)
-==  ===========  ====  ===  ===================================================================
-0   CCP_PARITY   UNC   yes  client link fault: isolate the port, reset the client, release
-1   CCP_ILLEGAL  UNC   yes  client protocol fault: as CCP_PARITY
-2   SF_CORR      CORR  --   corrected and rewritten; watch the count
-3   SF_UNCORR    UNC   --   fatal at reset; the home recovers the way by recalling its line
-                            from every MESI-class port (``doc/protocol.rst``, Directory errors)
-4   REQ_TMO      UNC   --   a request did not complete in HN_TMO_REQ cycles (report only)
-5   SNP_TMO      UNC   yes  silent snoop target: the requester got RSPH_ERR, a silent owner's
-                            line was written poisoned; isolate and reset the port
-6   MEM_TMO      UNC   --   memory did not answer in HN_TMO_MEM; requester got RSPH_ERR
-7   MEM_RESP     UNC   --   SLVERR/DECERR or stray ID from memory; a write lost after its
-                            retry leaves memory's copy of the line unknown
-8   IOP_PROTO    UNC   --   an I/O master's burst the bridge cannot serve (no address logged)
-9   DIR_STATE    UNC   --   fatal at reset; recovered like SF_UNCORR
-10  CCP_TMO      UNC   yes  a port's head, line or credit held past its bound: retired or
-                            reclaimed by the ingress (``doc/units/ingress.rst``, Recovery)
-11  DIR_TAG      UNC   --   fatal at reset; the set is fenced (RSPH_ERR) until software clears
-                            the way (``doc/units/snoop_filter.rst``, Set fence and software
-                            clear)
-==  ===========  ====  ===  ===================================================================
+==  ===========  ======  ===  =================================================================
+#   Source       Base    ISO  What software does (besides logging and clearing)
+==  ===========  ======  ===  =================================================================
+0   CCP_PARITY   UNCORR  yes  client link fault: isolate the port, reset the client, release
+1   CCP_ILLEGAL  UNCORR  yes  client protocol fault: as CCP_PARITY
+2   SF_CORR      CORR    --   corrected and rewritten; watch the count
+3   SF_UNCORR    UNCORR  --   fatal at reset; the home recovers the way by recalling its line
+                              from every MESI-class port (``doc/protocol.rst``, Directory
+                              errors)
+4   REQ_TMO      UNCORR  --   a request did not complete in HN_TMO_REQ cycles (report only)
+5   SNP_TMO      UNCORR  yes  silent snoop target: the requester got RSPH_ERR, a silent
+                              owner's line was written poisoned; isolate and reset the port
+6   MEM_TMO      UNCORR  --   memory did not answer in HN_TMO_MEM; requester got RSPH_ERR
+7   MEM_RESP     UNCORR  --   SLVERR/DECERR or stray ID from memory; a write lost after its
+                              retry leaves memory's copy of the line unknown
+8   IOP_PROTO    UNCORR  --   an I/O master's burst the bridge cannot serve (no address
+                              logged)
+9   DIR_STATE    UNCORR  --   fatal at reset; recovered like SF_UNCORR
+10  CCP_TMO      UNCORR  yes  a port's head, line or credit held past its bound: retired or
+                              reclaimed by the ingress (``doc/units/ingress.rst``, Recovery)
+11  DIR_TAG      UNCORR  --   fatal at reset; the set is fenced (RSPH_ERR) until software
+                              clears the way (``doc/units/snoop_filter.rst``, Set fence and
+                              software clear)
+==  ===========  ======  ===  =================================================================
 
 Any source can be made FATAL by HN_FLT_FATAL; a source's fault is logged with CLASS = FATAL
 and pulls ``fault_n_o`` low while its status bit is set.
