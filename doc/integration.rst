@@ -298,7 +298,9 @@ pin                         and removal figures are not the design's. The layout
                             them.
 ==========================  ====================================================================
 
-No multicycle path and no other false path exists. No reset crosses between the domains: each
+No multicycle path and no other false path exists. The register block's ``ehn_cdc_rr`` is the
+only crossing between the two clocks; every other port, ``irq_fault_o`` and ``fault_n_o``
+included, is on ``clk``. No reset crosses between the domains: each
 side of the crossing resets with its own reset and learns of the other side's reset through
 the crossing's synchronized alive levels (``doc/units/register_block.rst``, The crossing).
 
@@ -548,7 +550,9 @@ and map a larger one onto the ASAP7 platform's macros, choosing the macro kind w
 total footprint and tiling it in width and depth (``rtl/include/ehn_ram_macro_sel.vh``;
 ``doc/units/common.rst``). ``ehn_ram_2p`` (one read, one write port) uses ``fakeregfile_*``,
 ``ehn_ram_1p`` uses ``fakeram*``. Counts from an elaboration of each configuration's RTL (Yosys
-``read_slang``, the macro instances of the RAM wrappers counted by instance name); the snoop
+``read_slang`` and ``hierarchy``, the macro model instances of the RAM wrappers counted by
+instance name; edge-pair's 17 of the former layout agree with the README's synthesis count,
+Measured results); the snoop
 filter's store follows ``doc/units/snoop_filter.rst`` (Storage), whose two-word ways widen the row
 to 837 bits (soc-cluster) and 213 bits (edge-pair):
 
@@ -601,6 +605,10 @@ integrator meets:
 - Every read goes to memory, also for a line wholly in the write-back buffer; a write
   abandoned after its retry leaves memory's copy unknown (MEM_RESP says so).
 - CCP_PAR injection applies only to REQ messages (DAT and RSP parity are not injected).
+- Missed performance figures (README, Measured results and Known issues): in soc-cluster
+  read_miss_throughput_random 0.874 lines per cycle against 0.9 and the project's atomic aim
+  0.2435 against 0.2549 atomics per cycle; in edge-pair sf_lookup_rate_top 0.378 against 1.0
+  lookups per cycle; deep_outstanding exceeds its starvation bounds for some soc-cluster ports.
 - A REQ with bad parity is answered with its received txnid, so a corrupt txnid answers another
   transaction of the client.
 - PPROT is not decoded; an APB master that drops PSEL before PREADY leaves the block in its done
@@ -632,6 +640,15 @@ level does not make yet:
 - The CCP_TMO and DIR_TAG sources are collected by the safety manager, but no unit raises them
   at the top level until the ingress's and the snoop filter's outputs are connected
   (``doc/units/safety.rst``, Fault sources and classes).
+- Snoop-filter injection: ``doc/units/safety.rst`` (Error injection) says SF_SGL and SF_DBL flip
+  bits of the next lookup's PLRU code word and the lookup is served normally, and its driver
+  self-test table expects SF_UNCORR alone for SF_DBL; ``doc/units/snoop_filter.rst`` (Error
+  injection) flips a word of a way instead, so SF_DBL on a state word starts the directory-error
+  recovery (a recall of the way's line from every MESI-class port) and on a tag word raises
+  DIR_TAG. Which one holds decides whether the SF_DBL self-test disturbs traffic in service.
+- DIR_STATE: ``doc/units/safety.rst`` checks only the owner field (a state code the mode lacks
+  is not checked, Known weaknesses); ``doc/protocol.rst`` (Directory errors) and
+  ``doc/units/snoop_filter.rst`` classify such a code as a recoverable way and raise DIR_STATE.
 
 What was run for this page
 --------------------------
