@@ -480,8 +480,8 @@ Address interleave (``doc/units/memory_interface.rst``, Address interleave): the
 a line is an XOR fold of the whole line address ``addr[PA_W-1:6]`` in groups of
 ``clog2(N_MEM)`` bits; with N_MEM = 1 every line goes to port 0, with N_MEM = 2 the port is the
 parity of all line bits. Every AXI address is the full line address ``{line, 6'b0}``: each memory
-slave sees the block's address map unchanged, so the slaves behind the ports must each decode
-the whole range (or the interconnect must route by the same fold). Worked values (PA_W 40,
+slave sees the block's address map unchanged (no bits removed), so each slave behind a port
+must accept any address of the range, of which it receives the lines of its fold. Worked values (PA_W 40,
 N_MEM 2): 0x0 port 0, 0x40 port 1, 0x80 port 1, 0xC0 port 0, 0x1000 port 1.
 
 AXI attributes (``doc/units/memory_interface.rst``, Reads and Write channel):
@@ -498,8 +498,8 @@ PROT, QOS,   0, 0, 0                            0, 0, 0
 LOCK
 USER         --                                 AWUSER[0] = the line is poisoned
 Strobes      --                                 the line's byte enables per beat
-Outstanding  up to TRK_DEPTH per port (one per  up to WBB_DEPTH = 64 per port
-             tracker entry)                     (entries awaiting B)
+Outstanding  up to TRK_DEPTH over all ports     up to WBB_DEPTH = 64 per port
+             (one per tracker entry)            (entries awaiting B)
 ===========  =================================  ==================================
 
 Requirements on the memory slave (``doc/units/memory_interface.rst``, Requirements on the
@@ -552,9 +552,8 @@ total footprint and tiling it in width and depth (``rtl/include/ehn_ram_macro_se
 ``ehn_ram_1p`` uses ``fakeram*``. Counts from an elaboration of each configuration's RTL (Yosys
 ``read_slang`` and ``hierarchy``, the macro model instances of the RAM wrappers counted by
 instance name; edge-pair's 17 of the former layout agree with the README's synthesis count,
-Measured results); the snoop
-filter's store follows ``doc/units/snoop_filter.rst`` (Storage), whose two-word ways widen the row
-to 837 bits (soc-cluster) and 213 bits (edge-pair):
+Measured results); the snoop filter's store follows ``doc/units/snoop_filter.rst`` (Storage),
+whose two-word ways widen the row to 837 bits (soc-cluster) and 213 bits (edge-pair):
 
 =============================================  =========================  ====================
 RAM                                            soc-cluster                edge-pair
