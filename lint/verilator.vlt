@@ -14,5 +14,8 @@
 // (ing_flt_parity, ing_flt_illegal, crsp_flt_parity, crsp_flt_illegal: the record stage
 // takes the per-port events) and the memory interface's OR of its fault events
 // (mi_flt_mem_resp: the record stage takes the per-port R and B events). These outputs are
-// to be removed from the units, and with them this wire and this waiver.
+// to be removed from the units. The wire also holds unit outputs whose receivers are built
+// but not yet connected in ehn_top (directory-fault events and status outputs for the fault
+// collector and the register block; the comment above the wire lists them): each leaves it
+// when ehn_top connects it, and the wire and this waiver go with the last one.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/ehn_top.v" -match "*top_unused_not_built*"
