@@ -613,8 +613,8 @@ integrator meets:
 - PPROT is not decoded; an APB master that drops PSEL before PREADY leaves the block in its done
   state (``doc/units/register_block.rst``, Known weaknesses).
 - Timing: soc-cluster has not been synthesized whole on this revision, and the logic added in
-  the last revisions has not been timed in ASAP7 at the top level; make pnr is not built
-  (``doc/synthesis.rst``). The reset exceptions of the SDC were checked on the register block
+  the last revisions has not been timed in ASAP7 at the top level; make pnr lays out
+  edge-pair's units under 50,000 cells (``doc/synthesis.rst``, Layout). The reset exceptions of the SDC were checked on the register block
   alone, not at ``ehn_top``.
 
 Open points between pages
@@ -623,31 +623,24 @@ Open points between pages
 Where the pages this guide follows do not yet agree, or name a hardware connection that the top
 level does not make yet:
 
-- HN_TMO_ING (the ingress time base, reset 1024) and HN_PORTRST (per-port soft reset) are named
-  by ``doc/units/ingress.rst`` (Configuration, Recovery) and ``doc/coherent_port.rst`` (Retry and
-  credit) but have no address in the register map revision 2.0 (``doc/registers.rst``). Until
-  they do, the ingress runs with the period's reset value and no soft reset, and a port is
-  cleared by isolation only.
-- The software clear of a tag-lost way (HN_SF_CLR with SET, WAY and BUSY) and the way and word
-  fields of HN_ERRINJ for injection into a way are named by ``doc/units/snoop_filter.rst`` (Set
-  fence and software clear, Error injection) and are not in the register map revision 2.0: a
-  DIR_TAG fence then lasts until a core reset.
-- HN_STATUS occupancy: only the tracker drives one; ING_IDLE to ATOM_IDLE follow the tracker's
-  idle, and SWEEP_BUSY, HN_ISO_SWEEP and HN_CRD_STATUS read 0 until the snoop filter and the
-  ingress drive them (``doc/registers.rst``, Built registers). While SWEEP_BUSY reads 0 a
-  release is not held back by a running sweep.
-- The CCP_TMO and DIR_TAG sources are collected by the safety manager, but no unit raises them
-  at the top level until the ingress's and the snoop filter's outputs are connected
-  (``doc/units/safety.rst``, Fault sources and classes).
+- HN_TMO_ING (the ingress time base, 0x02C, reset 1024), HN_PORTRST (per-port soft reset,
+  0x06C) and HN_SF_CLR (software clear of a snoop-filter way, 0x058: SET, WAY, BUSY) are in the
+  map and drive the ingress and the snoop filter. HN_ERRINJ has no way or word field: SF_SGL
+  and SF_DBL always flip way 0's state word of the next lookup's set.
+- HN_STATUS occupancy: the tracker (TRK_IDLE) and the ingress (ING_IDLE) drive their own;
+  SNP_IDLE to ATOM_IDLE follow the tracker's idle until those units' outputs are built.
+  SWEEP_BUSY and HN_ISO_SWEEP come from the snoop filter's isolation sweep, HN_CRD_STATUS from
+  the ingress.
+- CCP_TMO is raised by the ingress and DIR_TAG by the snoop filter (its set and way in the
+  record; the line is unknown).
 - Snoop-filter injection: ``doc/units/safety.rst`` (Error injection) says SF_SGL and SF_DBL flip
   bits of the next lookup's PLRU code word and the lookup is served normally, and its driver
   self-test table expects SF_UNCORR alone for SF_DBL; ``doc/units/snoop_filter.rst`` (Error
   injection) flips a word of a way instead, so SF_DBL on a state word starts the directory-error
   recovery (a recall of the way's line from every MESI-class port) and on a tag word raises
   DIR_TAG. Which one holds decides whether the SF_DBL self-test disturbs traffic in service.
-- DIR_STATE: ``doc/units/safety.rst`` checks only the owner field (a state code the mode lacks
-  is not checked, Known weaknesses); ``doc/protocol.rst`` (Directory errors) and
-  ``doc/units/snoop_filter.rst`` classify such a code as a recoverable way and raise DIR_STATE.
+- DIR_STATE: raised by the safety manager's owner check of a hit and by the protocol engine's
+  recovery of a state code the mode lacks (``doc/protocol.rst``, Directory errors).
 
 What was run for this page
 --------------------------
