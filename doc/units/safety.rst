@@ -129,11 +129,11 @@ Events and records per source:
 - DIR_STATE: the snoop filter's registered lookup result (``dir_*_i`` of ``ehn_sm_src``): a hit
   without an uncorrectable error whose state has an owner (DIR_EM, DIR_O, DIR_F, DIR_BE and
   code 7) and whose owner field names no coherent port (owner >= N_CCP; with N_CCP = 16 every
-  value names one, and the source cannot fire). Every code is a state of some mode
-  (``doc/protocol.rst``, Directory states) and a flipped bit of a way is caught by its code word
-  first (SF_CORR, SF_UNCORR), so the owner field is what a way that decodes can still get
-  wrong. TRK = the lookup's entry, ADDR = its line. A state the mode has none of (DIR_O
-  outside MOESI, DIR_F outside MESIF) is not checked (Known weaknesses). Number 1.
+  value names one, and the check cannot fire). TRK = the lookup's entry, ADDR = its line. And
+  the protocol engine's recovery of a way whose state code the directory mode lacks (DIR_O
+  outside MOESI, DIR_F outside MESIF; ``doc/protocol.rst``, Directory errors): ``dir_code_*_i``
+  of ``ehn_sm_src``, the action's entry and the way's own line, taken first when both come in
+  one cycle. Number 1.
 - CCP_TMO: ``ing_tmo_i`` [N_CCP] of ``ehn_sm_src``, the ingress's per-port pulse
   (``ing_flt_tmo_o``); PORT = the lowest port. Number: the ports with a pulse. Ports: every
   port with a pulse.
@@ -143,8 +143,8 @@ Events and records per source:
 - REQ_TMO, SNP_TMO, MEM_TMO: the timeout unit, one record per cycle with all fields, number 1;
   for SNP_TMO the silent target's port is also its port set.
 
-In ``ehn_top`` of this revision the CCP_TMO and DIR_TAG inputs of ``ehn_sm_src`` are tied
-inactive: the ingress and the snoop filter raise them once built.
+In ``ehn_top`` the CCP_TMO input is the ingress's ``ing_flt_tmo_o`` and the DIR_TAG record the
+snoop filter's ``flt_dir_tag_o`` with its set and way (the line is not known).
 
 Ports
 -----
@@ -405,10 +405,11 @@ cycle after the injection is applied; a write in that cycle wins.
 
 - SF_SGL / SF_DBL: ``inj_sf_sgl_o`` / ``inj_sf_dbl_o`` high until ``inj_sf_done_i``. The snoop
   filter applies it to the next lookup it accepts (``doc/units/snoop_filter.rst``, Error
-  injection): one (SF_SGL) or two (SF_DBL) bits of that lookup's PLRU code word are flipped, so
-  SF_SGL raises SF_CORR and SF_DBL raises SF_UNCORR, each logged with the lookup's requester,
-  entry and line; the lookup itself is served normally (no RSPH_ERR, no directory-error
-  recovery). ``inj_sf_done_i`` pulses in that lookup's L2 cycle and SEL reads NONE from the
+  injection): one (SF_SGL) or two (SF_DBL) bits of a way's stored word are flipped on that
+  lookup's read (HN_ERRINJ has no way or word field: way 0's state word), so SF_SGL raises
+  SF_CORR and the lookup is served normally, and SF_DBL raises SF_UNCORR and makes way 0 of that
+  set recoverable (``doc/protocol.rst``, Directory errors: a held line is recalled from every
+  MESI-class port). ``inj_sf_done_i`` pulses in that lookup's L2 cycle and SEL reads NONE from the
   cycle after it.
 - CCP_PAR: ``inj_ccp_par_o[PORT]`` high until ``inj_ccp_done_i[PORT]``. The ingress applies it
   to the next REQ message taken on that port (``doc/units/ingress.rst``, Safety): that request
@@ -487,8 +488,7 @@ whatever it read before. Bits p >= N_CCP read as zero and ignore writes. What is
 - The lines it owned, poisoned in memory: the snoop filter's isolation sweep
   (``doc/units/snoop_filter.rst``), which reports its progress as ``sf_iso_busy_o`` (HN_STATUS
   .SWEEP_BUSY, HN_ISO_SWEEP.BUSY) and ``sf_iso_left_o`` (HN_ISO_SWEEP.SETS_LEFT); its bound
-  under load is that page's. Until the snoop filter drives them (tied 0 in ``ehn_top`` of this
-  revision) BUSY reads 0 and a release is never refused.
+  under load is that page's (at most one lookup slot in eight).
 - Leaving isolation: software resets the client (its caches are empty after the reset and it
   holds no line), waits until HN_ISO_SWEEP.BUSY is 0 and HN_STATUS.IDLE is 1, then writes 1 to
   the port's HN_ISO_CLR bit (``ehn_isolate_leave``); the port's requests are admitted again
@@ -530,9 +530,6 @@ Known weaknesses
 
 - MEM_RESP has one class: a BRESP error that the memory interface's retry then recovers is
   logged as UNCORR like a lost write.
-- The poisoning of an isolated port's lines is the snoop filter's isolation sweep, whose status
-  inputs are tied 0 in ``ehn_top`` of this revision (Port isolation): until the snoop filter
-  drives them a release is not held back by the sweep.
 - A restarted snoop timer (a committed forwarded line) fires one period later if another
   answer of the entry (an Inv-Ack) is still missing; the requester then has its DATA and also
   gets RSPH_ERR. This is a second fault (a silent sharer), reported SNP_TMO with the sharer's
@@ -544,8 +541,6 @@ Known weaknesses
   discards beat 1).
 - A memory timeout of a write: its late B is reported MEM_RESP with the entry's line like a
   late R; a B that never comes keeps the entry (its AXI ID) until reset.
-- DIR_STATE checks only the owner field: a way whose state code the mode has none of (DIR_O
-  outside MOESI, DIR_F outside MESIF) is served by the rule table as that state.
 - A snoop timeout or isolation completes an entry while its snoop may still wait in the silent
   port's queue; when that snoop is later taken and answered, the answer names the entry's
   index, which by then may belong to a new transaction that also snoops that port (the hid has
