@@ -4,6 +4,8 @@
 #   make elab    Yosys (read_slang) per configuration: no latch, loop, undriven or multi-driven net
 #   make test    cocotb/pyuvm tests per configuration (builds the simulator once per configuration)
 #   make synth   ASAP7 synthesis, per-unit cell count and pre-placement timing (not in CI)
+#   make pnr     ASAP7 layout of edge-pair unit by unit, timing at WC and BC after routing
+#                (not in CI)
 #   make formal  exhaustive SPIN check of the protocol rule table, MESI, MOESI and MESIF;
 #                SymbiYosys proofs of the arbiters, FIFO, skid buffer and ingress credit
 #                counters, and their checkers in a Verilator bench (formal-blocks)
@@ -27,7 +29,7 @@ FMT      := --flagfile=lint/verible_format.flags
         $(addprefix elab-,$(CONFIGS)) $(addprefix test-,$(CONFIGS)) lint-format lint-sw \
         $(addprefix synth-,$(CONFIGS)) \
         lint-tables lint-regs test-unit test-top regs coverage formal-blocks formal-blocks-sim \
-        mutants
+        mutants pnr
 
 all: lint elab test
 
@@ -107,6 +109,11 @@ synth: $(addprefix synth-,$(SEL))
 
 $(addprefix synth-,$(CONFIGS)): synth-%: venv
 	bash syn/run_synth.sh $*
+
+# Layout (release sign-off, not in CI): edge-pair, the smallest configuration, unit by unit
+# through the stock flow (syn/run_pnr.sh); CONFIG names another. EHN_PNR_UNITS selects units.
+pnr: venv
+	bash syn/run_pnr.sh $(if $(CONFIG),$(CONFIG),edge-pair)
 
 # The rule table is one for every configuration: the SPIN check runs once per directory mode,
 # at the two bounds of doc/test_plan.rst (Protocol model check): one line, and two lines in a
