@@ -494,6 +494,45 @@ new register would drive the same pins directly, with the same clock-to-output),
 is added. Hold after clock-tree synthesis was not run (see below): the figure stands as
 missed before placement.
 
+Layout (make pnr)
+-----------------
+
+``make pnr`` is the requirements' release sign-off for layout, outside the per-landing CI: the
+stock OpenROAD flow takes edge-pair, the smallest shipped configuration, unit by unit (the
+whole block is far past 40,000 cells), from the one flow config (``syn/config.mk``) and the one
+SDC (``syn/constraints.sdc``). ``bash syn/run_pnr.sh CONFIG`` (``make pnr`` runs it for
+edge-pair; ``make pnr CONFIG=NAME`` for another) writes everything to ``build/pnr/CONFIG/``:
+
+1. The hierarchical synthesis of ``make synth`` (``FLOW_VARIANT=hier``, ``syn/keep_units.tcl``
+   keeps every unit instance of ``ehn_top`` a module of its own; no sub-unit), from scratch
+   unless ``EHN_PNR_REUSE_SYNTH=1`` keeps a netlist already there. A unit is therefore laid out
+   exactly as it is synthesized inside the block (no logic crosses a unit boundary there).
+2. ``syn/pnr_split.py`` writes each unit's netlist under a plain module name and lists the
+   units (``units/units.txt``: name, instances, cells, state). Units whose netlists are the same
+   (a repeated unit with the same parameters, such as the two reset synchronizers) are laid out
+   once. A unit of more than ``EHN_PNR_MAX_CELLS`` cells (default 50,000, the size that lays out
+   on an 8-core, 24 GB machine) is listed and not laid out.
+3. Each unit as the top (``SYNTH_NETLIST_FILES`` names its netlist, so the flow's synthesis step
+   only copies it): floorplan (``CORE_UTILIZATION`` 40 %, or the unit's line in
+   ``syn/pnr_units.txt``), macro placement with the config's halo, placement (``PLACE_DENSITY``
+   0.60), clock-tree synthesis, global and detailed routing, and the flow's final step, which
+   extracts the routed wires' parasitics (OpenRCX, ``6_final.spef``). The unit's ports take the
+   SDC's port budget: 30 % of the period outside, as for the block's own ports, so a path that
+   crosses two units is budgeted at 70 % in each (pessimistic for the block).
+4. ``syn/pnr_sta.tcl`` at WC and at BC on the finished database with the extracted parasitics
+   and the propagated clock tree: setup and hold WNS and TNS, cells, macros, cell area and
+   utilization, signal nets and those without a routed wire.
+5. ``syn/pnr_report.py`` prints the per-unit table (cells, macros, area, utilization, setup
+   and hold at both corners, nets, unrouted nets, the detailed router's DRC count from
+   ``5_route_drc.rpt``, the flow's time) and the METRIC lines ``pnr_wns_wc``,
+   ``pnr_hold_wns_bc``, ``pnr_wns_bc``, ``pnr_hold_wns_wc`` (worst over the units laid out,
+   target >= 0 ps), ``pnr_drc`` and ``pnr_unrouted_nets`` (sums, target 0). A unit not laid
+   out (too large, or left out by ``EHN_PNR_UNITS``) makes the sign-off incomplete (exit
+   status 1); a missing or unreadable report of a laid-out unit is an error (exit status 2).
+
+``EHN_PNR_UNITS`` names the units to lay out, in order; ``EHN_PNR_JOBS`` how many run at a
+time (default 1); ``NUM_CORES`` the threads of each flow run.
+
 What is not run
 ---------------
 
