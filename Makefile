@@ -5,6 +5,8 @@
 #   make test    cocotb/pyuvm top-level tests per configuration and the unit benches, one pool
 #                (MUTANTS=edge-pair adds the deliberate test bugs to it, as .ci/run does)
 #   make synth   ASAP7 synthesis, per-unit cell count and pre-placement timing (not in CI)
+#   make pnr     ASAP7 layout of edge-pair unit by unit, timing at WC and BC after routing
+#                (not in CI)
 #   make formal  exhaustive SPIN check of the protocol rule table, MESI, MOESI and MESIF;
 #                SymbiYosys proofs of the arbiters, FIFO, skid buffer and ingress credit
 #                counters, and their checkers in a Verilator bench (formal-blocks)
@@ -28,7 +30,7 @@ FMT      := --flagfile=lint/verible_format.flags
         $(addprefix elab-,$(CONFIGS)) $(addprefix test-,$(CONFIGS)) lint-format lint-sw \
         $(addprefix synth-,$(CONFIGS)) \
         lint-tables lint-regs test-unit test-top regs coverage formal-blocks formal-blocks-sim \
-        mutants lint-known
+        mutants lint-known pnr
 
 all: lint elab test
 
@@ -120,11 +122,16 @@ synth: $(addprefix synth-,$(SEL))
 $(addprefix synth-,$(CONFIGS)): synth-%: venv
 	bash syn/run_synth.sh $*
 
+# Layout (release sign-off, not in CI): edge-pair, the smallest configuration, unit by unit
+# through the stock flow (syn/run_pnr.sh); CONFIG names another. EHN_PNR_UNITS selects units.
+pnr: venv
+	bash syn/run_pnr.sh $(if $(CONFIG),$(CONFIG),edge-pair)
+
 # make formal: the SPIN searches of the rule table (formal-protocol) and the SymbiYosys proofs
 # of the control blocks (formal-blocks), FORMAL_JOBS (default: the machine's cores) at a time,
 # each with its result line (dv/formal/run_formal.py); a job that does not end PASS fails
-# unless README.md's "## Known issues" section lists it as "- test `formal-blocks::<task>`:
-# <reason>" (or `formal-protocol::<bound>/<mode>`). Then the block properties as concurrent
+# unless README.md's "## Known issues" section lists that failure (dv/known_issues.py, as
+# "- test `formal-blocks::<task>`: fails with ..." or `formal-protocol::<bound>/<mode>`). Then the block properties as concurrent
 # SVA in a Verilator bench (formal-blocks-sim). SPIN is installed when missing.
 # The rule table is one for every configuration: the SPIN check runs once per directory mode,
 # at the two bounds of doc/test_plan.rst (Protocol model check): one line (with one request
