@@ -2419,6 +2419,14 @@ concatenation, with no expression on it) and 30 to 39, 41 and 42 (control lines 
 the 15 control rows were held). Every row's line is elaborated in edge-pair, the smallest
 configuration, so every row runs there.
 
+Redraw of this revision: row 8's line (``rtl/snoop_filter/ehn_sf.v``, ``rs_way_o <= mt_way``)
+was rewritten by the snoop filter's two-word row layout, so the row was redrawn with the same
+command over the current tree (3,839 candidate lines), taking the next lines of its order after
+the last draw used (43): draws 44 to 51 are control lines (the 15 control rows are held) and 52
+is the pointer hold of ``ehn_fifo``'s one-entry branch (a pointer with one value); draw 53,
+``rtl/regs/ehn_regs_core.v``, the zero read data of a write or a refused access, is the new
+datapath row 8, against ``reg_map`` (which compares PRDATA of every refused read with 0).
+
 Run (``dv/run.py --mutants edge-pair``, which ``make test MUTANTS=edge-pair`` and ``.ci/run``
 call, and ``make mutants``, ``dv/mutants/run_mutants.py``, which judges): the tree is copied
 (no ``.git``, no ``build``) to ``build/mutants/edge-pair/tree``; there each row's old text, an
