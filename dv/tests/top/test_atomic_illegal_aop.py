@@ -23,6 +23,8 @@ ILLEGAL = range(10, 16)
 @pyuvm.test()
 class AtomicIllegalAop(EhnBaseTest):
     SEED = SEED
+    # each illegal operation code is reported CCP_ILLEGAL
+    END_FAULTS = ("CCP_ILLEGAL",)
 
     async def body(self):
         img = LineImage(self.cfg.seed)

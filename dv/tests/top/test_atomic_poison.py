@@ -23,6 +23,8 @@ REGION = 0x6_6000_0000
 @pyuvm.test()
 class AtomicPoison(EhnBaseTest):
     SEED = SEED
+    # the memory read error the test injects is reported MEM_RESP
+    END_FAULTS = ("MEM_RESP",)
 
     async def body(self):
         img = LineImage(self.cfg.seed)

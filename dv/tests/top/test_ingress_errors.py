@@ -55,6 +55,8 @@ REQ_FLIPS = ("req_opcode", "req_txnid", "req_addr", "req_aop", "req_asize", "req
 @pyuvm.test()
 class IngressErrors(EhnIngressRecoveryTest):
     SEED = SEED
+    # the injected parity errors and illegal requests: CCP_PARITY and CCP_ILLEGAL
+    END_FAULTS = ("CCP_PARITY", "CCP_ILLEGAL")
     INJ_REGION = 0x5_0000_0000
     NORMAL_REGION = 0x5_8000_0000
 

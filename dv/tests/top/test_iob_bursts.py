@@ -58,6 +58,8 @@ def illegal_burst(rng, base, data_bytes):
 @pyuvm.test()
 class IobBursts(IobTest):
     SEED = SEED
+    # the illegal bursts the test sends are reported IOP_PROTO
+    END_FAULTS = ("IOP_PROTO",)
     RAW = True
 
     def configure(self, cfg):
