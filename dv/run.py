@@ -11,9 +11,8 @@ configuration's simulator is built once, in build/sim/<config>/, from rtl/ehn_to
 rtl/common/common_sim.f, dv/assertions/assertions.f (when present; a file it lists that is
 missing fails the build) and the wrapper dv/tb/ehn_tb.v, with --assert, --x-assign unique
 and --x-initial unique. Every build of the run (the configurations, the unit benches'
-parameter sets with --unit, the mutant copy with --mutants) starts at once; Verilator splits
-its C++ (--output-split, --output-split-cfuncs) and each build's g++ runs BUILD_JOBS files at
-a time (cocotb's runner caps that at four), through ccache where the machine has it (its
+parameter sets with --unit, the mutant copy with --mutants) starts at once; each build's g++
+runs BUILD_JOBS of Verilator's C++ files at a time (cocotb's runner caps that at four), through ccache where the machine has it (its
 cache in build/ccache). Every test then runs against its build in its own simulation
 process, with +verilator+rand+reset+2 and its fixed seed (SEED = N in the test file; --seed N
 overrides it for the tests selected). All simulations of the run share one pool of --jobs
@@ -83,13 +82,11 @@ RTL_F = ROOT / "rtl" / "ehn_top.f"
 SIM_F = ROOT / "rtl" / "common" / "common_sim.f"
 ASSERT_F = ROOT / "dv" / "assertions" / "assertions.f"
 SEED_RE = re.compile(r"^SEED = (\d+)\s*$", re.M)
-# Verilator splits its C++ into files and functions of about SPLIT statements (its default
-# of 20,000 left a few files of 5 MB whose g++ took most of a build), so that BUILD_JOBS g++
-# processes share the work.
-SPLIT = "4000"
-SPLIT_ARGS = ["--output-split", SPLIT, "--output-split-cfuncs", SPLIT]
+# Verilator's own output split (files of about 20,000 statements) is kept: a split at 4,000
+# made soc-cluster's build 803 files, each of which reads the 17 MB root class header, and
+# took far longer (69 files compiled in 25 minutes of a CI run) than the default's build.
 BUILD_ARGS = ["--assert", "--x-assign", "unique", "--x-initial", "unique", "-O3",
-              "-Wno-fatal"] + SPLIT_ARGS
+              "-Wno-fatal"]
 BUILD_JOBS = int(os.environ.get("EHN_BUILD_JOBS", 0)) or os.cpu_count() or 1
 # C++ optimisation, passed to the generated Makefile: -O2 for the per-cycle code, -O0 for
 # Verilator's "slow" files (constructors, initial values, the coverage set-up), which run once
