@@ -536,6 +536,25 @@ edge-pair; ``make pnr CONFIG=NAME`` for another) writes everything to ``build/pn
 ``EHN_PNR_UNITS`` names the units to lay out, in order; ``EHN_PNR_JOBS`` how many run at a
 time (default 1); ``NUM_CORES`` the threads of each flow run.
 
+Run of 2026-12-20 (edge-pair, RTL of the start of this revision, commit ``3e4b0df``, before the
+ingress, snoop-filter, register and safety changes merged in it): the hierarchical synthesis
+(``NUM_CORES=2``, about 26 minutes on the shared machine) gave these units and cells (before
+layout): u_atomic 35,912, u_ccp_rsp_in 144, u_ccp_rsp_out 2,133, u_dtx 129,021 (over the
+limit), u_ingress 36,970, u_iob 88,759 (over), u_memif 62,942 (over), u_pe 804, u_regs 1,858,
+u_apb_rst_sync and u_core_rst_sync 5 (one netlist, laid out once), u_sf 8,978, u_sm 4,561,
+u_sm_src 1,832, u_snp 11,849, u_trk 13,706. Laid out, ``EHN_PNR_REUSE_SYNTH=1
+EHN_PNR_JOBS=2 NUM_CORES=2``:
+
+- u_ccp_rsp_in, through the whole flow in 352 s: 246 cells after layout, 30.8 um2, 53.1 %
+  utilization; setup WNS +1,072.9 ps at WC and +1,242.1 ps at BC, hold WNS +12.3 ps at WC and
+  +4.2 ps at BC, TNS 0; 263 signal nets, 0 unrouted; 0 DRC violations.
+- u_snp and u_trk were stopped in detailed routing after about 2 h 15 min (at a load of 12 to
+  30 from the other builds of the machine), to free the machine for the CI run: u_trk's router
+  was in its first optimization iteration with 3,758 violations left, u_snp in its second.
+  No figure of theirs is reported.
+- The other units were not started. ``make pnr`` has therefore not passed: the METRIC lines of
+  the one unit above are not the sign-off's.
+
 What is not run
 ---------------
 

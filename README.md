@@ -231,6 +231,7 @@ Figures of this revision unless a row says otherwise; soc-cluster and edge-pair 
 | make formal: block proofs (SymbiYosys) | 10 of 10 pass (arbiters, FIFOs, skid; credit counters at 14 and 6 entries by k-induction, their cover task) | all proved | make formal |
 | coverage_line / coverage_branch (edge-pair) | 92.0 % / 98.9 % of Verilator's points in rtl/ | >= 90 % | make coverage |
 | cover_points_hit (edge-pair) | 44 of 48 (listed) | 48 | make coverage |
+| pnr_wns_wc / pnr_hold_wns_bc / pnr_drc (edge-pair, one unit laid out: u_ccp_rsp_in of the revision's start; u_snp and u_trk stopped in detailed routing, the others not run) | +1,072.9 ps / +4.2 ps / 0 | >= 0, >= 0, 0 for every unit | make pnr |
 | synth_wns_wc / synth_hold_wns_bc (edge-pair, before placement, previous revision) | +377.2 / -2.0 ps (hold missed) | >= 0 | make synth CONFIG=edge-pair |
 
 The edge-pair synthesis is of the previous revision: 326,371 cells (17 fakeregfile_64x64) flat, of
@@ -321,8 +322,9 @@ Features not yet built:
 - Synthesis: soc-cluster was not re-synthesized after this revision's changes (the run started
   on the previous revision was stopped for memory while the units were being built). make pnr
   is built (doc/synthesis.rst, Layout); its units over 50,000 cells (direct transfer, the I/O
-  bridge, the memory interface in edge-pair) are listed and not laid out, and the netlist
-  simulation (make gls) and the scan test-mode input are not built.
+  bridge, the memory interface in edge-pair) are listed and not laid out; of the others one was
+  laid out (doc/synthesis.rst, Layout), so the layout sign-off has not been run to its end; the
+  netlist simulation (make gls) and the scan test-mode input are not built.
 - Coverage: collected in edge-pair only (soc-cluster's simulator is built without it to keep
   CI within its time), so lines that only soc-cluster's parameters build (one-port snoop-filter
   banks, for example) are not counted; the unit benches are not in it; no exclusion is
