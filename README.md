@@ -241,7 +241,7 @@ count); the worst hold paths are write-back-buffer registers straight into the r
 macros' data pins. Neither configuration was synthesized whole for this revision (unit runs: the
 tracker at TRK_DEPTH 128, 107,926 cells; direct transfer, 118,942 at soc-cluster parameters and
 129,972 at edge-pair's; doc/synthesis.rst). Timing is before
-placement: no wire load, ideal clocks; layout (make pnr) is not built yet.
+placement: no wire load, ideal clocks; layout: make pnr (doc/synthesis.rst, Layout; one unit laid out so far).
 
 ## Known issues
 
