@@ -47,7 +47,7 @@ SIM_DIR = ROOT / "build" / "sim"
 if str(ROOT) not in sys.path:
     sys.path.insert(0, str(ROOT))
 # the top-level runner's build options: its runner (parallel g++), split C++ and ccache
-from dv.run import MAKE_OPT, SPLIT_ARGS, verilator_runner  # noqa: E402
+from dv.run import MAKE_OPT, verilator_runner  # noqa: E402
 SEED_RE = re.compile(r"^SEED = (\d+)\s*$", re.M)
 
 
@@ -240,7 +240,7 @@ class UnitBench:
             os.environ["MAKEFLAGS"] = MAKE_OPT
             runner.build(sources=srcs, includes=self.includes, hdl_toplevel=self.hdl_top,
                          parameters=self.param_sets[key],
-                         build_args=self.build_args + SPLIT_ARGS,
+                         build_args=self.build_args,
                          build_dir=build_dir, timescale=("1ns", "1ps"),
                          log_file=build_dir / "build.log")
             for ln in (build_dir / "build.log").read_text(errors="replace").splitlines():
