@@ -200,10 +200,15 @@ installed from Debian's packages when missing.
   `make coverage` and `make mutants` (both judge what `make test` left), with `make formal`
   beside them (its searches and proofs run in one pool, FORMAL_JOBS at a time); it prints each
   phase's wall-clock time at the end. The whole `.ci/run` of the
-  previous revision took 4,320 s on 8 cores; this revision's whole run has not been timed.
-  By an estimate from the phases measured on 2026-12-20 (doc/test_plan.rst, Running) it
-  takes about 35 to 45 minutes on 8 cores and 2 to 2¾ hours on two, above the targets of 30
-  and 100 minutes (the soc-cluster build and suite are the slow part).
+  previous revision took 4,320 s on 8 cores; this revision's whole run has not been timed end
+  to end: on 2026-12-20 three starts in a fresh clone were stopped (a mutant row whose line the
+  snoop filter's rework had removed, a Verilator output split that made soc-cluster's build
+  803 files, an import left by taking that split out), each fixed. Measured in those runs and
+  after, on 8 cores shared with a layout run: lint and elab of both configurations in one
+  `make -j8` about 6 minutes; the edge-pair coverage build 413 s, soc-cluster's build 883 s
+  (default split, `dv/run.py --config soc-cluster --jobs 8`); the edge-pair suite with unit
+  benches and mutant rows about 25 minutes after its build. By estimate the whole run takes
+  about 45 to 60 minutes on 8 cores, above the target of 30 (two cores not measured).
 
 One test or seed: `build/venv/bin/python dv/run.py --config edge-pair --test read_miss --seed 3`.
 
@@ -269,6 +274,17 @@ soc-cluster was not run again for this form of the lines):
 - test `edge-pair::ingress_client_reset`: fails with "port 0's rate after port 1's client reset: 0.8": from the RC client's reset until its credit accounting is back at zero the MESI-class port's rate is 0.818 of its baseline (0.9 is the port-independence aim the test borrows from stalled_client): the reset client's unused credits (up to CRD_OUT_MAX = 4 of edge-pair's 14 request entries) stay counted as taken for 2P to 3P cycles of HN_TMO_ING until the window reclaims them (0.976 after the recovery)
 - test `edge-pair::atomic_dir_o_sharer`: fails with "skipped:": the case (a sharer's ATOMIC on a DIR_O line in MOESI, row AT3) needs two MESI-class ports and edge-pair has one; the test runs in soc-cluster only
 - test `edge-pair::reg_core_reset`: fails with "core reset 0 ns into a read access: the read in flight completed after the reset with PRDATA" or "a write started during the core reset completed with PSLVERR 1 PRDATA 1, expected PSLVERR and 0": two answers of the register crossing differ from doc/units/register_block.rst (The crossing): a read whose APB transfer starts as a 3-cycle core reset is asserted is executed after the reset, and a write started during a core reset is refused with PSLVERR but returns PRDATA 1, not 0 (not traced in the RTL); the replay and the reads one access behind of the earlier crossing are gone
+- test `soc-cluster::dir_error_mesi`: fails with "found 0 times in the stored rows": the testbench's finder of a way in the stored rows (dv/tests/top/ehn_sf_inject.py) does not find the way in soc-cluster's one-port bank storage in the two-word row layout (it was run in edge-pair's register-file storage only), so the directory way is never forced and the recovery is not reached; a test-side gap, not traced further (the runs take 13 to 27 minutes there)
+- test `soc-cluster::dir_error_moesi`: fails with "found 0 times in the stored rows": the testbench's finder of a way in the stored rows (dv/tests/top/ehn_sf_inject.py) does not find the way in soc-cluster's one-port bank storage in the two-word row layout (it was run in edge-pair's register-file storage only), so the directory way is never forced and the recovery is not reached; a test-side gap, not traced further (the runs take 13 to 27 minutes there)
+- test `soc-cluster::dir_error_mesif`: fails with "found 0 times in the stored rows": the testbench's finder of a way in the stored rows (dv/tests/top/ehn_sf_inject.py) does not find the way in soc-cluster's one-port bank storage in the two-word row layout (it was run in edge-pair's register-file storage only), so the directory way is never forced and the recovery is not reached; a test-side gap, not traced further (the runs take 13 to 27 minutes there)
+- test `soc-cluster::dir_error_tag`: fails with "found 0 times in the stored rows": the testbench's finder of a way in the stored rows (dv/tests/top/ehn_sf_inject.py) does not find the way in soc-cluster's one-port bank storage in the two-word row layout (it was run in edge-pair's register-file storage only), so the directory way is never forced and the recovery is not reached; a test-side gap, not traced further (the runs take 13 to 27 minutes there)
+- test `soc-cluster::dir_error_other_mesi`: fails with "found 0 times in the stored rows": the testbench's finder of a way in the stored rows (dv/tests/top/ehn_sf_inject.py) does not find the way in soc-cluster's one-port bank storage in the two-word row layout (it was run in edge-pair's register-file storage only), so the directory way is never forced and the recovery is not reached; a test-side gap, not traced further (the runs take 13 to 27 minutes there)
+- test `soc-cluster::dir_error_other_moesi`: fails with "found 0 times in the stored rows": the testbench's finder of a way in the stored rows (dv/tests/top/ehn_sf_inject.py) does not find the way in soc-cluster's one-port bank storage in the two-word row layout (it was run in edge-pair's register-file storage only), so the directory way is never forced and the recovery is not reached; a test-side gap, not traced further (the runs take 13 to 27 minutes there)
+- test `soc-cluster::dir_error_other_mesif`: fails with "found 0 times in the stored rows": the testbench's finder of a way in the stored rows (dv/tests/top/ehn_sf_inject.py) does not find the way in soc-cluster's one-port bank storage in the two-word row layout (it was run in edge-pair's register-file storage only), so the directory way is never forced and the recovery is not reached; a test-side gap, not traced further (the runs take 13 to 27 minutes there)
+- test `soc-cluster::fault_dir_state`: fails with "found 0 times in the stored rows" or "the injection could not be made": the same finder gap as soc-cluster::dir_error_mesi
+- test `soc-cluster::fault_sf_uncorr`: fails with "back-invalidation snoops explained by no directory entry": SF_DBL now flips way 0's state word (not the PLRU word), so the lookup makes that way recoverable and its line is recalled from every MESI-class port; the reference model expects an eviction's snoops there (edge-pair, one MESI-class port, passes); not traced further
+- test `soc-cluster::ingress_client_reset`: fails with "the test needs an RC port and a MESI-class port": soc-cluster has no RC port (CCP_RC_MASK 0), so the test cannot run there
+- test `soc-cluster::ingress_link_errors`: fails with "crd bit flipped" or "credit_bit: HN_FLT_STATUS" or "fault events no case expects: [(": in soc-cluster the corrupted-credit-bit case finds no RETRY for its burst of reads (soc-cluster's pool is not filled by it), so the credit it corrupts and the reclaim it expects never happen, and a CCP_TMO pulse of another case is then unexpected; the other cases pass; not traced further
 - test `edge-pair::sf_lookup_rate_top`: misses `sf_lookup_rate_top` at 0.378: lookups/cycle against 1.0 with one MESI-class port releasing its lines: the single port's PutE stream is limited by admission and response turnaround; soc-cluster meets 1.0
 - test `soc-cluster::deep_outstanding`: fails with "port 2: a read took" or "port 3: a read took" or "port 6: a read took" or "port 7: a read took": (texts from the test's check; soc-cluster not run here) reads of ports 2, 3, 6 and 7 took 689 to 730 cycles against the test's starvation bounds of 548 to 667 (711 to 715 before the age classes); by reasoning, not traced: each line costs two admitted requests (GetS, PutE) and the ingress admits one request per cycle, so a weight-4 port gets about 0.1 lines/cycle, not the 0.19 its bound assumes from its expected entries
 - test `soc-cluster::read_miss_throughput_random`: misses `read_miss_throughput_random` at 0.874: against 0.9 (second attempt: 0.872 before; 1.001 with lines alternating memory ports): keeping a DAT slot's room flag set while its link moves (found by reasoning: a port with lines waiting in both memory streams took one about every five cycles) did not raise it measurably; by a queueing model the memory ports' load imbalance with every entry held costs about 4 to 5 %; not traced
@@ -289,8 +305,8 @@ earlier 147,490 (73,745), by a unit synthesis before placement (second attempt; 
 parameters 129,972 cells, 76 % in two line parks whose 4,096-bit RAMs stay flops); the tracker
 at 107,926 cells at TRK_DEPTH 128 (hierarchical count, 66 % of the previous 162,373) against
 the aim of half; the mutant figure above; CI time: by estimate (the whole
-`.ci/run` of this revision not timed) about 35 to 45 minutes on 8 cores against 30 and 2 to
-2¾ hours on two cores against 100 (doc/test_plan.rst, Running).
+`.ci/run` of this revision not timed end to end) about 45 to 60 minutes on 8 cores against 30;
+two cores not measured against 100.
 
 Features not yet built:
 - Full-rate eviction (specified in doc/protocol.rst, Full-rate eviction): a request that
