@@ -286,7 +286,7 @@ soc-cluster was not run again for this form of the lines):
 - test `soc-cluster::ingress_client_reset`: fails with "the test needs an RC port and a MESI-class port": soc-cluster has no RC port (CCP_RC_MASK 0), so the test cannot run there
 - test `soc-cluster::ingress_link_errors`: fails with "crd bit flipped" or "credit_bit: HN_FLT_STATUS" or "fault events no case expects: [(": in soc-cluster the corrupted-credit-bit case finds no RETRY for its burst of reads (soc-cluster's pool is not filled by it), so the credit it corrupts and the reclaim it expects never happen, and a CCP_TMO pulse of another case is then unexpected; the other cases pass; not traced further
 - test `soc-cluster::reg_driver_selftest`: fails with "Fwd-GetM to a client in I for line": the driver's SF_DBL self-test now flips way 0's state word, whose recovery recalls the way's line from every MESI-class port (doc/protocol.rst, Directory errors), and the client agent of soc-cluster's ports that hold the line in I refuses the recovery's Fwd-GetM (the page's client table answers it with SNP_ACK); edge-pair, with one MESI-class port, passes; not traced further
-- test `soc-cluster::reg_core_reset`: fails with "a write started during the core reset completed with PSLVERR" or "core reset 0 ns into a write access: reset value): PRDATA": the crossing's answers to a core reset (doc/units/register_block.rst, The crossing), as in edge-pair, and in soc-cluster a write caught by a core reset 0 ns into it leaves HN_TMO_SNP at another value than its reset value (not traced)
+- test `soc-cluster::reg_core_reset`: fails with "a write started during the core reset completed with PSLVERR" or "ns into a write access: reset value): PRDATA": the crossing's answers to a core reset (doc/units/register_block.rst, The crossing), as in edge-pair, and in soc-cluster a write caught by a core reset at its start leaves HN_TMO_SNP at another value than its reset value (not traced)
 - test `edge-pair::sf_lookup_rate_top`: misses `sf_lookup_rate_top` at 0.378: lookups/cycle against 1.0 with one MESI-class port releasing its lines: the single port's PutE stream is limited by admission and response turnaround; soc-cluster meets 1.0
 - test `soc-cluster::deep_outstanding`: fails with "port 2: a read took" or "port 3: a read took" or "port 6: a read took" or "port 7: a read took": (texts from the test's check; soc-cluster not run here) reads of ports 2, 3, 6 and 7 took 689 to 730 cycles against the test's starvation bounds of 548 to 667 (711 to 715 before the age classes); by reasoning, not traced: each line costs two admitted requests (GetS, PutE) and the ingress admits one request per cycle, so a weight-4 port gets about 0.1 lines/cycle, not the 0.19 its bound assumes from its expected entries
 - test `soc-cluster::read_miss_throughput_random`: misses `read_miss_throughput_random` at 0.874: against 0.9 (second attempt: 0.872 before; 1.001 with lines alternating memory ports): keeping a DAT slot's room flag set while its link moves (found by reasoning: a port with lines waiting in both memory streams took one about every five cycles) did not raise it measurably; by a queueing model the memory ports' load imbalance with every entry held costs about 4 to 5 %; not traced
