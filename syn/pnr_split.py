@@ -9,8 +9,8 @@ instantiates) is written to DIR/<name>.v under a plain name (the definition and 
 with every other character made '_'), so that the stock flow can take it as its synthesized
 netlist. Units whose module bodies are the same (a repeated unit with the same parameters) are
 written once. DIR/units.txt lists one unit a line: name, instance paths (comma-separated), cells,
-and "layout", "too-large" (more than --max-cells standard cells and macros) or "repeat-of-NAME". Exit status 2 when the netlist
-cannot be read or holds no unit.
+and "layout", "too-large" (more than --max-cells standard cells and macros) or
+"repeat-of-NAME". Exit status 2 when the netlist cannot be read or holds no unit.
 """
 
 import argparse

@@ -5,7 +5,8 @@
 // a write to a read-only register, a write of PROTO 3, a write that would change HN_MODE.PROTO
 // or an HN_PORTCFGn.CLASS while HN_CTRL.EN is 1 or HN_STATUS.IDLE is 0, a write of an
 // HN_ERRINJ.SEL not in the map or of CCP_PAR with PORT >= N_CCP, a write of HN_ISO_CLR
-// while the isolation sweep runs, and of HN_SF_CLR naming a set or way the filter lacks. HN_FLT_STATUS, HN_FLT_LOG0-2, HN_FLT_OVF, HN_FLT_CNTn,
+// while the isolation sweep runs, and of HN_SF_CLR naming a set or way the filter lacks.
+// HN_FLT_STATUS, HN_FLT_LOG0-2, HN_FLT_OVF, HN_FLT_CNTn,
 // HN_ERRINJ and HN_ISO are kept by the safety manager: reads take its views (sm_*_i), writes go
 // to it as decode-cycle pulses with byte-masked values (rg_*_o). cfg_* are the configuration
 // registers themselves. Everything here resets with rst_n only.

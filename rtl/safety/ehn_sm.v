@@ -1,9 +1,9 @@
 // ehn_sm: safety manager (doc/units/safety.rst).
 // Fault collector (ehn_sm_flt: HN_FLT_STATUS, HN_FLT_CNTn, HN_FLT_LOG0-2, HN_FLT_OVF,
 // irq_fault_o, fault_n_o, automatic isolation), timeout unit (ehn_sm_tmo: per-entry request,
-// snoop and memory timeouts) and the HN_ERRINJ / HN_ISO controls (ehn_sm_ctl). The register block decodes the registers and
-// passes writes as one-cycle pulses with byte-masked values; the register views go back to
-// its read mux. The timeout unit's report is the collector's REQ_TMO, SNP_TMO and MEM_TMO
+// snoop and memory timeouts) and the HN_ERRINJ / HN_ISO controls (ehn_sm_ctl). The register
+// block decodes the registers and passes writes as one-cycle pulses with byte-masked values;
+// the register views go back to its read mux. The timeout unit's report is the collector's REQ_TMO, SNP_TMO and MEM_TMO
 // record (the flt_*_i records of those three sources are not used) and, for SNP and MEM, the
 // error-completion request to the tracker (tmo_err_*).
 // Latency: fault event in t: status and log in t+1, irq_fault_o / fault_n_o in t+2. Timer
