@@ -3,9 +3,9 @@
 // irq_fault_o, fault_n_o, automatic isolation), timeout unit (ehn_sm_tmo: per-entry request,
 // snoop and memory timeouts) and the HN_ERRINJ / HN_ISO controls (ehn_sm_ctl). The register
 // block decodes the registers and passes writes as one-cycle pulses with byte-masked values;
-// the register views go back to its read mux. The timeout unit's report is the collector's REQ_TMO, SNP_TMO and MEM_TMO
-// record (the flt_*_i records of those three sources are not used) and, for SNP and MEM, the
-// error-completion request to the tracker (tmo_err_*).
+// the register views go back to its read mux. The timeout unit's report is the collector's
+// REQ_TMO, SNP_TMO and MEM_TMO record (the flt_*_i records of those three sources are not
+// used) and, for SNP and MEM, the error-completion request to the tracker (tmo_err_*).
 // Latency: fault event in t: status and log in t+1, irq_fault_o / fault_n_o in t+2. Timer
 // due in t: tmo_err_valid_o in t+2, status and log in t+3. Handshakes: none.
 
