@@ -10,7 +10,9 @@ With no --config every shipped configuration runs (rtl/top/configs/*.f). Each
 configuration's simulator is built once, in build/sim/<config>/, from rtl/ehn_top.f,
 rtl/common/common_sim.f, dv/assertions/assertions.f (when present; a file it lists that is
 missing fails the build) and the wrapper dv/tb/ehn_tb.v, with --assert, --x-assign unique
-and --x-initial unique. Every build of the run (the configurations, the unit benches'
+and --x-initial unique, and without cocotb's blanket --public-flat-rw: only the signals that
+dv/tb/ehn_tb_public.vlt lists are visible to the tests (the unit benches keep the blanket
+flag). Every build of the run (the configurations, the unit benches'
 parameter sets with --unit, the mutant copy with --mutants) starts at once; each build's g++
 runs BUILD_JOBS of Verilator's C++ files at a time (cocotb's runner caps that at four), through ccache where the machine has it (its
 cache in build/ccache). Every test then runs against its build in its own simulation
@@ -78,6 +80,9 @@ CONFIG_DIR = ROOT / "rtl" / "top" / "configs"
 SIM_DIR = ROOT / "build" / "sim"
 HDL_TOP = "ehn_tb"
 WRAPPER = ROOT / "dv" / "tb" / "ehn_tb.v"
+# the signals the top-level tests reach through the hierarchy (the builds leave out cocotb's
+# blanket --public-flat-rw)
+PUBLIC_VLT = ROOT / "dv" / "tb" / "ehn_tb_public.vlt"
 RTL_F = ROOT / "rtl" / "ehn_top.f"
 SIM_F = ROOT / "rtl" / "common" / "common_sim.f"
 ASSERT_F = ROOT / "dv" / "assertions" / "assertions.f"
@@ -224,9 +229,11 @@ def failure_items(why, log):
 # ---------------------------------------------------------------------------
 # Build and run
 # ---------------------------------------------------------------------------
-def verilator_runner(jobs=BUILD_JOBS):
+def verilator_runner(jobs=BUILD_JOBS, public_flat=True):
     """cocotb's Verilator runner with `jobs` parallel g++ in its build step (cocotb's own
-    runner passes make -j of at most four)."""
+    runner passes make -j of at most four). public_flat=False drops cocotb's blanket
+    --public-flat-rw: the caller then lists the signals the tests reach in a .vlt file
+    (PUBLIC_VLT for the top-level builds)."""
     from cocotb_tools.runner import Verilator
 
     class EhnVerilator(Verilator):
@@ -234,6 +241,8 @@ def verilator_runner(jobs=BUILD_JOBS):
             cmds = super()._build_command()
             make = cmds[-1]
             make[make.index("-j") + 1] = str(jobs)
+            if not public_flat:
+                cmds[0] = [a for a in cmds[0] if a != "--public-flat-rw"]
             return cmds
 
     return EhnVerilator()
@@ -261,7 +270,7 @@ def build(config, coverage=False, root=ROOT, sim_dir=None):
             raise RuntimeError(f"coverage build of {config}: {rel(COVER_SV)} is missing")
         srcs.append(str(rel(COVER_SV)))
     srcs.append(str(rel(WRAPPER)))
-    runner = verilator_runner()
+    runner = verilator_runner(public_flat=False)
     os.environ["MAKEFLAGS"] = MAKE_OPT
     cov_args = COVERAGE_ARGS if coverage else []
     flags = build_dir / "build_flags.txt"
@@ -269,7 +278,7 @@ def build(config, coverage=False, root=ROOT, sim_dir=None):
         flags.unlink()
     try:
         runner.build(sources=srcs, includes=sorted(set(incs)), hdl_toplevel=HDL_TOP,
-                     build_args=BUILD_ARGS + cov_args +
+                     build_args=BUILD_ARGS + cov_args + [str(rel(PUBLIC_VLT))] +
                      ["-f", str(rel(CONFIG_DIR) / f"{config}.f")],
                      build_dir=build_dir, timescale=("1ns", "1ps"),
                      log_file=build_dir / "build.log")
