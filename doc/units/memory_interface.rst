@@ -3,28 +3,34 @@ Memory interface
 
 The memory interface (``rtl/memif``) turns the tracker's line reads and writes into AXI4
 bursts on ``N_MEM`` memory master ports, interleaved by a hash of the line address. Each port
-holds every written line in its own write-back buffer until the memory has answered the write
-with an OKAY B response, answers later reads of such a line from the buffer, converts read
-response errors into poison on the read-data streams, retries a write that receives an error
-response once, and reports every error response and every response with an ID that names no
-outstanding transaction as a fault event with its port, ID and (for writes) line address.
+takes reads on one input per memory port, holds every written line in its own write-back
+buffer until the memory has answered the write with an OKAY B response, answers a later read
+of a line wholly in the buffer from the buffer without a memory read (and overlays the
+buffered bytes on the memory data of any other read of a buffered line), issues the writes of
+one line in order with one AWID instead of waiting for the older B, converts read response
+errors into per-beat poison, retries a write that receives an error response once, keeps a
+write lost after its retry (or ended by the memory timeout) poisoned in the buffer for later
+reads, and reports every error response, lost write, timeout and response with an ID that
+names no outstanding transaction as a fault event with its port, ID, buffer entry and (for
+writes) line address.
 Interfaces are fixed in ``doc/architecture.rst`` (tracker to memory interface, write-data slot
 read port, memory interface to direct transfer).
 
 ====================  ========================================================================
 Module                Function
 ====================  ========================================================================
-``ehn_memif``         Parameter checks, address interleave, read acceptance, per-ID read
-                      state (outstanding, beat count, overlay entry), write intake arbiter,
-                      per-port instances, fault events.
+``ehn_memif``         Parameter checks, address interleave of writes, per-port read
+                      inputs, write intake arbiter, per-port instances, fault events.
+``ehn_memif_fold``    The address interleave (port of a line, binary and one-hot), for this
+                      unit's writes and for the source of the per-port read inputs.
 ``ehn_memif_rdq``     One port's read queue (``TRK_DEPTH`` entries) and AR register.
 ``ehn_memif_wbb``     One port's write-back buffer: line CAM and entry state in flops, line
-                      data in ``ehn_ram_2p``, merge at intake, read lookup, pins, same-line
-                      ordering, the RAM read port arbiter, freeing.
+                      data in ``ehn_ram_2p``, merge at intake, read lookup (miss, overlay or
+                      whole-line hit), pins, lost entries, the RAM read port arbiter, freeing.
 ``ehn_memif_wch``     One port's AW, W and B channels: write queue and retry queue, line
-                      register, B matching, retry.
-``ehn_memif_rret``    One port's read-data return: R input register, ID check, overlay read,
-                      byte merge, the md output queue.
+                      queue, per-AWID B matching, retry, the write timeout.
+``ehn_memif_rret``    One port's read-data return: R input register, buffer-read queue, ID
+                      check, overlay read, byte merge, the md output queue.
 ====================  ========================================================================
 
 Signal prefixes: ``mi_`` (``ehn_memif``), ``rdq_``, ``wbb_``, ``wch_``, ``rr_`` (the
@@ -43,12 +49,17 @@ Parameter      Meaning
                below ``MEM_ID_W`` (8) so that ARID bit ``TRK_W`` is clear
 ``PA_W``       physical address width, 32 to 52; ``LINE_W = PA_W - 6``
 ``WBB_DEPTH``  write-back buffer entries per memory port, power of 2 from 4 to 128; default 64
-               (see `Sizing`_); ``WBB_IDX_W = clog2(WBB_DEPTH)`` must not exceed ``MEM_ID_W``
+               (see `Sizing`_); ``WBB_IDX_W = clog2(WBB_DEPTH)``
 =============  ===============================================================================
 
 Fixed sizes (localparams): the read queue of each port holds ``TRK_DEPTH`` reads in RAM plus
-two in its AR queue; the md output queue of each port holds 3 beats. All parameters are checked at
-elaboration.
+two in its AR queue; the buffer-read queue of each port holds ``TRK_DEPTH`` reads; the md output
+queue of each port holds 3 beats. AWID is ``MEM_ID_W`` (8) bits of the line (`Write channel`_).
+All parameters are checked at elaboration.
+
+``ehn_memif_fold`` has the parameters ``N_MEM`` and ``LINE_W``, the input ``line_i``
+(``LINE_W``) and the outputs ``port_o`` (``max(1, MEM_SEL_W)`` bits) and ``port_oh_o``
+(``N_MEM``, one-hot); it is combinational (`Address interleave`_).
 
 Ports
 -----
@@ -57,8 +68,13 @@ Ports
 Signal                 Dir     Meaning
 =====================  ======  =================================================================
 ``clk``, ``rst_n``     in      core clock, active-low asynchronous reset
-``rd_*``               in/out  read request (valid/ready): ``rd_trk_i`` (becomes ARID),
-                               ``rd_line_i``. ``rd_ready_o`` is constant 1 (see `Reads`_)
+``rd_*``               in/out  read requests, one valid/ready input per memory port (N_MEM
+                               side by side): ``rd_valid_i`` (N_MEM), ``rd_ready_o`` (N_MEM,
+                               each constant 1, see `Reads`_), ``rd_trk_i`` (N_MEM x TRK_W,
+                               becomes ARID), ``rd_line_i`` (N_MEM x LINE_W). Input ``p``
+                               carries only lines whose port (``ehn_memif_fold``) is ``p``;
+                               the unit does not fold a read again. Every input may carry a
+                               read in the same cycle
 ``wr_*``               in/out  write request (valid/ready): ``wr_trk_i``, ``wr_line_i``, and the
                                write-data slot ``wr_port_i`` / ``wr_slot_i``; ``wr_io_i``: an
                                I/O PutV, whose line is in the I/O bridge (port ``wr_port_i``,
@@ -95,7 +111,14 @@ Signal                 Dir     Meaning
                                (MEM_ID_W, the RID)
 ``flt_b_*``            out     write-side fault event per port (N_MEM side by side),
                                registered: ``flt_b_valid_o``, ``flt_b_kind_o`` (2),
-                               ``flt_b_id_o`` (MEM_ID_W, the BID), ``flt_b_line_o`` (LINE_W)
+                               ``flt_b_id_o`` (MEM_ID_W, the BID; for a timeout the entry's
+                               AWID), ``flt_b_line_o`` (LINE_W, the write's line; the
+                               address is ``{flt_b_line, 6'b0}``), ``flt_b_ent_o``
+                               (WBB_IDX_W, the write-back buffer entry), ``flt_b_tmo_o`` (1:
+                               the write was ended by the memory timeout, no B came)
+``cfg_tmo_mem_i``      in      HN_TMO_MEM (REG_DATA_W, core clock domain): the memory
+                               timeout in cycles, also of a write's B; 0 turns the write
+                               timeout off
 =====================  ======  =================================================================
 
 Fault event kinds (``rtl/include/ehn_defs.vh``):
@@ -108,19 +131,29 @@ Name                     Value  Event
 ``MIF_FLT_R_STRAY``      1'd1   an R beat whose RID names no read outstanding on this port, or
                                 whose RLAST does not match its ID's beat count (RLAST on beat
                                 0, or none on beat 1); ``flt_r_id`` is its RID
-``MIF_FLT_B_RETRY``      2'd0   a B response with BRESP SLVERR or DECERR to a write's first
-                                attempt; the write is issued once more; ``flt_b_line`` is its
-                                line
-``MIF_FLT_B_LOST``       2'd1   a B response with SLVERR or DECERR to a write's retry; the
-                                write is abandoned (see `B responses, errors and freeing`_);
+``MIF_FLT_B_RETRY``      2'd0   a write error that is recovered (correctable): a B response
+                                with BRESP SLVERR or DECERR to the first attempt of the
+                                newest entry of its line (the write is issued once more), or
+                                an error B or a timeout (``flt_b_tmo``) of an entry that has a
+                                newer entry of its line in the buffer (that newer write
+                                carries every byte of it and is still to finish);
                                 ``flt_b_line`` is its line
+``MIF_FLT_B_LOST``       2'd1   a write lost (uncorrectable): SLVERR or DECERR to the retry of
+                                the newest entry of its line, or the memory timeout of such an
+                                entry (``flt_b_tmo``). Memory's copy of the line is unknown;
+                                the entry stays in the buffer and answers later reads of the
+                                line poisoned (see `B responses, errors and freeing`_);
+                                ``flt_b_line`` is its line, ``flt_b_ent`` its entry
 ``MIF_FLT_B_STRAY``      2'd2   a B response whose BID names no write of this port awaiting B;
-                                ``flt_b_line`` is zero
+                                ``flt_b_line`` and ``flt_b_ent`` are zero
 =======================  =====  ==============================================================
 
 An R error event names the tracker entry by its RID; the line address of a read is held by the
-tracker entry (``rd_trk``) and is not repeated here. Each port has at most one R event and one B
-event per cycle (one R beat and one B response per cycle). ``flt_mem_resp_o`` pulses one cycle
+tracker entry (``rd_trk``) and is not repeated here. A report of a write needs
+``flt_b_kind``, ``flt_b_line`` (address), ``flt_b_ent`` and ``flt_b_tmo``: a ``MIF_FLT_B_LOST``
+event is to be logged uncorrectable with the address ``{flt_b_line, 6'b0}``; a
+``MIF_FLT_B_RETRY`` event correctable. Each port has at most one R event and one B event per
+cycle (one R beat and one B response or timeout per cycle). ``flt_mem_resp_o`` pulses one cycle
 after any of them; events of several ports in one cycle give one pulse there and one event on
 each port's ``flt_r_*`` / ``flt_b_*``.
 
@@ -158,14 +191,26 @@ levels (17 inputs per port bit in soc-cluster) on the tracker's registered line.
 Reads
 -----
 
-Acceptance (``ehn_memif``). ``rd_ready_o`` is constant 1: each port's read queue holds
+Acceptance (``ehn_memif``). Each memory port has its own read input (``rd_*[p]``), so reads of
+different ports are accepted in the same cycle and no read waits for another port's read.
+The source folds the line (``ehn_memif_fold``) and offers the read on the input of its port.
+Each ``rd_ready_o`` bit is constant 1: each port's read queue and buffer-read queue hold
 ``TRK_DEPTH`` reads and a tracker entry has at most one memory read outstanding, so no queue is
 ever full and no port's AR backpressure stops a read for another port. In the handshake cycle
-the read's line is folded to its port, the port's read queue takes it, the read is marked
-outstanding for that port and its ID's beat count is set to beat 0, and the line is looked up in
-that port's write-back buffer (`Write-back buffer`_). On a hit (the newest entry of the line),
-the entry is pinned and the per-ID overlay record {valid, entry} is written for ``rd_trk``. A
-read accepted in the cycle its line is written is not seen by that write (see `Ordering and
+the line is looked up in that port's write-back buffer (`Write-back buffer`_), with three
+outcomes:
+
+- Miss: the port's read queue takes the read, the read is marked outstanding for that port and
+  its ID's beat count is set to beat 0.
+- Hit on the newest entry of the line, whose row enables all 64 bytes (its ``full`` flag, set in
+  the cycle after the row is written): the read is answered from the buffer (whole-line hit).
+  The entry is pinned and {``rd_trk``, entry} enters the port's buffer-read queue; no AR is
+  issued and no read is marked outstanding, so an R beat with that ID is stray.
+- Hit on the newest entry otherwise (not all bytes buffered, or a row not yet written): as a
+  miss, and the entry is pinned and the per-ID overlay record {valid, entry} is written for
+  ``rd_trk``.
+
+A read accepted in the cycle its line is written is not seen by that write (see `Ordering and
 Stalls`_).
 
 Read queue and AR (``ehn_memif_rdq``). Each port has a two-entry AR queue (``ehn_fifo``) that
@@ -181,16 +226,19 @@ zero-extended to ``MEM_ID_W`` (bit ``TRK_W`` clear, reserved for other requester
 beats), ARSIZE 5 (32 bytes), ARBURST INCR,
 ARCACHE 4'b0011, ARPROT 0, ARQOS 0, ARLOCK 0.
 
-Every read goes to AXI, also one whose line is wholly in the buffer: the buffered bytes replace
-the memory bytes when the data returns (overlay). The memory's data is then unused.
-
 Read-data return (``ehn_memif_rret``), three stages per port:
 
 1. R input register. RREADY is the registered "free" flag of a two-entry ``ehn_skid`` that takes
    RID, RDATA, RRESP and RLAST straight from the port; no logic sits in front of it and no path
    runs from ``md_ready_i`` to RREADY.
-2. ID stage. The head beat's RID selects its ID's state (per-port outstanding bit, beat count,
-   overlay record; ``TRK_DEPTH``:1 selects of flops). A beat whose RID bits above ``TRK_W`` are
+2. ID stage. It takes one beat per cycle, from the R input register or from the head of the
+   buffer-read queue (``ehn_fifo``, ``TRK_DEPTH`` words of {trk, entry}); when both have a beat
+   that can go, the source not taken last goes (they alternate), so neither waits more than one
+   beat for the other. A buffer-read beat reads its entry's row (`RAM read port`_), beat 0 then
+   beat 1 of the same read (md_last on beat 1), and the queue's head leaves with beat 1, which
+   releases the pin one cycle later. For an R beat, the head beat's RID selects its ID's state
+   (per-port outstanding bit, beat count, overlay record; ``TRK_DEPTH``:1 selects of flops). A
+   beat whose RID bits above ``TRK_W`` are
    not zero, whose ID has no read outstanding on this port, or whose RLAST differs from
    "beat count is 1" is dropped (taken from the skid, not delivered, the ID's state unchanged)
    and reported (``MIF_FLT_R_STRAY``). Otherwise the beat's position is the ID's count; the
@@ -201,11 +249,14 @@ Read-data return (``ehn_memif_rret``), three stages per port:
    will have room for it in the next cycle (its occupancy plus the beat in stage 3 is below 3).
 3. Merge stage. The beat's data takes every byte enabled in the RAM row's half of its beat
    (row bits 255:0 and enables 31:0 for beat 0, the upper halves for beat 1) over the memory
-   byte, and enters the md output queue.
+   byte, and enters the md output queue. A buffer-read beat takes the row's half whole.
 
-``md_poison`` is set for a beat with RRESP SLVERR or DECERR (RRESP[1]) unless its overlay
-entry enables all 64 bytes of the line (then no memory byte is used), and for a beat whose
-overlay entry is poisoned. The overlay is correct whatever the memory returns: a byte the
+``md_poison`` is set per beat: for an R beat with RRESP SLVERR or DECERR (RRESP[1]) unless its
+overlay row enables all 32 bytes of that beat (its half of the row's byte enables: then no
+memory byte of the beat is used), and for any beat whose overlay or buffer-read row is
+poisoned or whose entry is lost (``MIF_FLT_B_LOST``, its flag read in the ID stage). So of an
+error burst whose beat 0 is wholly buffered and beat 1 is not, only beat 1 is poisoned. The
+overlay is correct whatever the memory returns: a byte the
 buffered writes cover comes from the newest entry, which holds every buffered byte of the line,
 and a byte they do not cover is the same in memory before and after those writes.
 
@@ -270,57 +321,79 @@ waveforms.
 
 Two writes to one line. Both may be in the buffer at once. The newer entry is built as the
 previous entry's row with the newer write's enabled bytes on top, so the newest entry holds
-every buffered byte of the line and a read needs only that entry. Memory ordering is kept by
-waiting: at intake an entry records its previous entry when that entry has not yet finished
-(no final B, see below); the entry's AW and W wait until the previous one has finished. The
-previous entry itself waited for its own predecessor, so memory receives the writes of one line
-in acceptance order and ends with the newest data (a newer write repeats the older write's
-bytes with the same values).
+every buffered byte of the line and a read needs only that entry. Memory ordering is kept on the
+AXI side, not by waiting: every write of a line carries the same AWID (``MEM_ID_W`` bits of the
+line, below), and AXI4 keeps writes with one ID in order, so memory receives the writes of one
+line in acceptance order and ends with the newest data (a newer write repeats the older write's
+bytes with the same values). No write waits for another write's B, so a line written again and
+again stalls neither the port's other writes nor its own.
+
+.. _Write channel:
 
 Write channel (``ehn_memif_wch``). Each port queues its entry indices in acceptance order
 (``ehn_fifo``, ``WBB_DEPTH`` deep, never full) and has a retry queue of the same depth. The head
-is the retry queue's head if there is one, else the write queue's. When the head is not
-waiting for its previous entry, the head's row is read from the RAM (`RAM read port`_) and the head
-leaves its queue; in the next cycle row and index enter the port's two-line queue (``ehn_fifo``). A
-row is read only
-while that queue is sure to have room for it a cycle later (its occupancy, plus the row in
-flight, minus the line leaving in this cycle, is below two). The line queue's head drives
-AWVALID and WVALID together: AWID = entry index (zero-extended), AWADDR = ``{line, 6'b0}``, AWLEN 1,
-AWSIZE 5, AWBURST INCR, AWCACHE 4'b0011, AWPROT 0, AWQOS 0, AWLOCK 0, AWUSER[0] = poison, W
-beat 0 (bytes 0-31) then beat 1 with WLAST, WSTRB = the row's byte enables of that beat. The
-head leaves when AW and both W beats are accepted; the next line is already in the queue, so W
-runs back to back across lines. From its AW handshake an entry awaits B.
+is the retry queue's head if there is one, else the write queue's. The head's row is read from
+the RAM (`RAM read port`_) and the head leaves its queue; in the next cycle row and index enter
+the port's two-line queue (``ehn_fifo``). A row is read only while that queue is sure to have
+room for it a cycle later (its occupancy, plus the row in flight, minus the line leaving in this
+cycle, is below two). The line queue's head drives AWVALID and WVALID together: AWID =
+``line[MEM_ID_W-1:0]`` (the low eight bits of the line address, so two lines that share them are
+ordered together too), AWADDR = ``{line, 6'b0}``, AWLEN 1, AWSIZE 5, AWBURST INCR, AWCACHE
+4'b0011, AWPROT 0, AWQOS 0, AWLOCK 0, AWUSER[0] = poison, W beat 0 (bytes 0-31) then beat 1 with
+WLAST, WSTRB = the row's byte enables of that beat. The head leaves when AW and both W beats are
+accepted; the next line is already in the queue, so W runs back to back across lines. From its
+AW handshake an entry awaits B, with a count of the older writes of its AWID that await B (taken
+from the entries' registered state in the AW cycle, less one when such a write leaves in that
+cycle).
 
 B responses, errors and freeing
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-BREADY is always high. A B response whose BID bits above ``WBB_IDX_W`` are zero and whose low
-bits name an entry of this port that awaits B is that entry's response; any other B is dropped
-and reported (``MIF_FLT_B_STRAY``).
+BREADY is always high. A B response belongs to the entry that awaits B with AWID = BID and a
+count of zero (the oldest write of that ID, as AXI4 returns B in AW order per ID); with no such
+entry it is dropped and reported (``MIF_FLT_B_STRAY``). When an entry stops awaiting B (its B,
+or its timeout), every entry of the same AWID with a larger count counts down by one.
 
-- OKAY or EXOKAY: the write has finished; the entry no longer blocks later entries of its line.
-- SLVERR or DECERR to the first attempt: the entry is marked retried, its index enters the
-  port's retry queue (ahead of every write not yet issued), and ``MIF_FLT_B_RETRY`` is reported
-  with the line. The entry keeps its data, stays visible to reads and keeps blocking later
-  writes of its line; the retry issues AW and W again with the same row.
-- SLVERR or DECERR to the retry: the write is abandoned: ``MIF_FLT_B_LOST`` is reported with
-  the line (the address the fault log keeps), and the entry finishes as for OKAY. What memory
-  holds for that line is then unknown; the tracker and the clients are not told (no request
-  waits on a write's B). Reads already given the entry still take its bytes; a later read of the
-  line reads memory. Containment (poisoning the line, isolating the memory) is the coming safety
-  manager's decision on that event.
+- OKAY or EXOKAY: the write has finished.
+- SLVERR or DECERR, and the entry has a newer entry of its line in the buffer (it is not the
+  newest): that newer write carries every byte of this one and is issued after it with the
+  same AWID, so the entry finishes as for OKAY and ``MIF_FLT_B_RETRY`` is reported with the line.
+- SLVERR or DECERR to the first attempt of the newest entry: the entry is marked retried, its
+  index enters the port's retry queue (ahead of every write not yet issued), and
+  ``MIF_FLT_B_RETRY`` is reported with the line. The entry keeps its data and stays visible to
+  reads; the retry issues AW and W again with the same row and AWID. A later write of the line
+  is accepted after the error (else the entry would not be the newest) and so issues after the
+  retry.
+- SLVERR or DECERR to the retry of the newest entry: the write is lost. ``MIF_FLT_B_LOST`` is
+  reported with the line and entry (uncorrectable: memory's copy of the line is unknown). The
+  entry becomes lost: it no longer awaits B but is not freed while it is the newest entry of its
+  line, and every later read of the line gets poisoned data (whole-line hit or overlay, both
+  poisoned by the lost flag), so no read returns memory's stale copy unpoisoned. A later write
+  of the line is merged over the lost row as usual and is poisoned unless the merged row enables
+  all 64 bytes (then memory gets the whole line again); from that write's intake the lost entry
+  is no longer the newest and is freed once unpinned, and the newer write carries the poison to
+  memory on AWUSER.
 
-A finished entry is freed one cycle after it has finished with no pins, and not while a read
-accepted in that cycle takes it (the free flag comes from registered state); until then it stays
-visible to reads and keeps answering them, so a read never misses data that is between its B
-response and the memory.
+Write timeout. Each port has one time base that ticks every ``P = ceil(HN_TMO_MEM / 8)`` cycles
+(none when HN_TMO_MEM is 0) and four age bits per entry, started at the entry's AW handshake and
+advanced by each tick; nine ticks make it due (8P to 9P cycles after the AW handshake, plus the
+tick phase), and a B response stops it. In a cycle with no B response the lowest-numbered due
+entry is ended with the same rule as an error to the retry: the newest entry of its line
+becomes lost (``MIF_FLT_B_LOST``), any other finishes (``MIF_FLT_B_RETRY``, its newer write
+covers it); the event has ``flt_b_tmo`` set, ``flt_b_id`` = the entry's AWID.
+
+A finished entry is freed one cycle after it has finished with no pins (a lost entry: once it is
+no longer the newest of its line), and not while a read accepted in that cycle takes it (the
+free flag comes from registered state); until then it stays visible to reads and keeps answering
+them, so a read never misses data that is between its B response and the memory.
 
 RAM read port
 ~~~~~~~~~~~~~
 
 Each port's buffer RAM has one read port and three readers, granted by fixed priority in the
 cycle of the read: (1) intake stage A's previous-entry read (an accepted write cannot wait),
-(2) the write channel's head read, (3) the read return's overlay read. Stage A's request is a
+(2) the write channel's head read, (3) the read return's row read (an overlaid R beat or a
+buffer-read beat; the ID stage has taken one of them). Stage A's request is a
 register, so the grants of the other two depend on no compare of this cycle. A reader that is
 not granted retries in the next cycle; the write channel needs the port at most once per two
 cycles (one line per two W beats), so the overlay read gets at least every other cycle while no
@@ -329,7 +402,8 @@ same-line write is taken.
 Sizing
 ~~~~~~
 
-An entry is held from intake to its final B response and one cycle more; at a W rate of one
+An entry is held from intake to its final B response and one cycle more (a lost entry until a
+newer write of its line replaces it); at a W rate of one
 line per two cycles a port writes at most 0.5 lines per cycle, and N_MEM ports together
 ``N_MEM / 2``. With a write response ``L`` cycles after the last W beat, an entry is held about
 ``L + 9`` cycles (intake to AWVALID 5, two W beats, B, finished, free), so a port streaming at
@@ -350,24 +424,37 @@ Event in cycle t                 Result
 ===============================  ==============================================================
 read handshake, port idle        ARVALID in t+1 (the architecture's cycle 4 to cycle 5)
 read handshake behind others     in order behind the port's waiting reads, one AR per cycle
+read handshake, whole-line hit   buffer-read queue in t+1, beat 0 on ``md_valid`` in t+3 and
+                                 beat 1 in t+4 (when the RAM port and the ID stage are free);
+                                 no AR
 R beat accepted (RVALID/RREADY)  ID stage in t+1, merge stage in t+2, on ``md_valid`` in t+3
                                  (when no beat waits ahead of it)
 write handshake                  ``wd_rel`` (not for an I/O PutV), ``wr_done`` in t+1; an I/O
                                  PutV's ``io_rd_valid`` in t, its data in t+1; the entry answers
                                  read lookups
-                                 from t+1; its row is in the RAM at the end of t+2; head of
-                                 its write queue in t+3; row read in t+3 when not blocked and
-                                 the line queue has room; AWVALID and WVALID (beat 0) in t+5
+                                 from t+1; its row is in the RAM at the end of t+2, its
+                                 ``full`` flag from t+3 (whole-line hits from t+3); head of
+                                 its write queue in t+3; row read in t+3 when the line queue
+                                 has room (never waiting for an older write of its line);
+                                 AWVALID and WVALID (beat 0) in t+5
 swb or wb handshake              as a write handshake, without ``wd_rel`` and ``wr_done``
-final B (OKAY, or retry error)   entry finished in t+1, free in t+2 when unpinned;
-                                 ``wr_ready`` can rise in t+2
+final B (OKAY, or error of an     entry finished in t+1, free in t+2 when unpinned;
+entry with a newer one)          ``wr_ready`` can rise in t+2
 B error on the first attempt     index in the retry queue in t+1
+(newest entry)
+B error on the retry, or the     entry lost in t+1: whole-line hits and overlays of the line
+timeout (newest entry)           poisoned from t+1; freed in the cycle after a newer write's
+                                 intake when unpinned
+write timeout due in t           ended in t when no B response comes in t, else in the first
+                                 cycle without one (one due entry per cycle)
 fault event                      ``flt_r_*`` / ``flt_b_*`` and ``flt_mem_resp_o`` in t+1
 ===============================  ==============================================================
 
-Throughput per port: one AR per cycle; one W beat per cycle (a line per two cycles); one R beat
-per cycle through the return stages while overlay reads get the RAM port; one md beat per cycle.
-Write intake: one line per cycle over all ports while entries are free.
+Throughput per port: one AR per cycle; one W beat per cycle (a line per two cycles), also for
+writes of one line back to back; one beat per cycle (R or buffer-read) through the return
+stages while row reads get the RAM port; one md beat per cycle. Read intake: one read per
+cycle on every port's input. Write intake: one line per cycle over all ports while entries are
+free.
 
 Logic depth. A Yosys 0.69 generic synthesis of ``ehn_memif`` alone at soc-cluster parameters
 (``read_slang``, ``synth -flatten -run begin:fine``, ``techmap``, ``abc -g
@@ -393,12 +480,16 @@ Ordering and Stalls
   read of its line is not seen by that read; the tracker never issues such a pair for a read
   whose data is used (it serializes a line's transactions, and a write-back releases the line
   only after ``wr_done``; an atomic result is written before the atomic's entry is done).
-- Reads of one port reach AR in acceptance order. R data order is the memory's; the md stream
-  keeps it, so beats of different IDs interleave on ``md_*`` as they did on R.
-- Writes of one port issue in acceptance order, retries first; a head that waits for its
-  previous entry stalls the later writes of its port until that entry finishes (head of line).
-- Writes of one line reach memory in acceptance order, a retry before any later write of the
-  line; reads see the newest. This holds for forwarded lines (``swb_*``) and atomic results
+- Reads of different ports are accepted in the same cycle on their own inputs. Reads of one
+  port that miss (or overlay) reach AR in acceptance order. R data order is the memory's; the md
+  stream keeps it, so beats of different IDs interleave on ``md_*`` as they did on R. Whole-line
+  hits leave in acceptance order among themselves, and their beats interleave with R beats (the
+  ID stage alternates); the two beats of one read always leave beat 0 first.
+- Writes of one port issue in acceptance order, retries first. No write waits for another
+  write's B: a line written again while its older write awaits B issues behind it at once with
+  the same AWID, and stalls nothing.
+- Writes of one line reach memory in acceptance order (one AWID, which AXI4 orders), a retry
+  before any later write of the line; reads see the newest. This holds for forwarded lines (``swb_*``) and atomic results
   (``wb_*``) as for tracker writes: a PutV's bytes accepted after its owner's forwarded line are
   merged over that line.
 - ``wr_*`` and the full-line offer alternate when both wait; ``swb_*`` and ``wb_*`` alternate
@@ -406,7 +497,8 @@ Ordering and Stalls
   accepted full line, and a full line for at most one line of the other full-line input and
   two tracker writes.
 - ``rd_ready_o`` never falls. ``wr_ready_o`` is low while the addressed port's ``WBB_DEPTH``
-  entries are all in use (awaiting B, retrying or pinned), and in the cycle the full-line offer
+  entries are all in use (awaiting B, retrying, pinned, or lost and the newest of their line),
+  and in the cycle the full-line offer
   wins the intake; ``swb_ready_o`` / ``wb_ready_o`` also while the pre-arbiter names the
   other full-line input.
 - ``md_ready_i`` low holds that port's stream; when the md queue and the return stages are full,
@@ -417,7 +509,8 @@ Requirements on the memory
 
 - RID and BID echo ARID and AWID. Two beats per read (ARLEN 1) with RLAST on the second.
   Beats of different IDs may be interleaved and bursts of different IDs returned in any order;
-  B responses of different IDs in any order.
+  B responses of different IDs in any order; writes of one AWID are done and answered in AW
+  order (AXI4).
 - Poison written to memory travels on AWUSER[0]. A later read of that line returns it only if
   the memory answers it with SLVERR or DECERR (there is no RUSER); while the line is in the
   write-back buffer the buffer's poison flag is used.
@@ -433,9 +526,9 @@ declarations:
 Structure                           Bits
 ==================================  ============================================================
 Write-back buffer rows, per port    64 x 611 = 39,104 in ``ehn_ram_2p`` (RAM macros)
-Buffer CAM and state, per port      64 x (34 line + valid, newest, awaiting B, retried,
-                                    finished, blocked + 6 previous index + 8 pin count),
-                                    flops
+Buffer CAM and state, per port      64 x (34 line + valid, newest, full, lost, awaiting B,
+                                    retried, finished + 6 AWID count + 4 timeout age + 8 pin
+                                    count), flops
 Intake stage A, per port            34 line + 512 data + 64 byte enables + poison + 2 x 6 index
                                     + 64 one-hot index + 3 control, flops
 Intake stage B, per port            34 line + 512 data + 64 byte enables + poison + 6 index +
@@ -449,29 +542,36 @@ R input skid, per port              2 x 267, flops
 Return stages, per port             267 + 3 x 266 md queue, flops
 Per-ID read state, per port         128 outstanding, 128 beat, 128 overlay valid,
                                     128 x 6 overlay entry, flops
+Buffer-read queue, per port         128 x (7 trk + 6 entry) + beat, flops
 ==================================  ============================================================
 
 Not built yet
 -------------
 
-- Timeouts (HN_TMO_MEM). ARID bit ``TRK_W`` stays reserved for other requesters; none uses it
-  (an ATOMIC's line is read by the tracker like any other read).
+- ARID bit ``TRK_W`` stays reserved for other requesters; none uses it (an ATOMIC's line is read
+  by the tracker like any other read). The timeout of a read is the safety manager's (per
+  tracker entry); the write timeout is this unit's.
 - Bound checkers for the rd, wr, swb, md and AXI channels (``dv/assertions/``). The ``wb_*``
   channel is checked at its source, the atomic unit (``ehn_at_wb_chk``).
-- The safety manager that takes ``flt_r_*`` and ``flt_b_*``; ``ehn_top`` leaves them open and
-  only ``flt_mem_resp_o`` reaches HN_FLT_STATUS.
+- The tracker's per-port read outputs: until the tracker drives one read path per memory port,
+  ``ehn_top`` folds its one read path with ``ehn_memif_fold`` onto the port inputs (so one read
+  per cycle reaches the unit over all ports).
 
 Known weaknesses
 ----------------
 
-- Every read goes to memory, also one whose line is wholly in the write-back buffer: it spends
-  memory bandwidth and memory latency on data that is then replaced.
-- A write head waiting for its previous entry of the same line stalls the other writes of its
-  port (head of line).
-- The overlay read competes with the write channel for the buffer RAM's one read port: a port
-  that streams writes halves the rate of its overlaid read beats.
-- A write abandoned after its retry leaves memory's copy of the line unknown; nothing but the
-  fault event says so.
+- A read of a line whose newest entry was accepted in the last two cycles (row not yet written)
+  goes to memory with an overlay instead of being a whole-line hit (correct, slower).
+- Lines that share the low eight line-address bits share an AWID, so their writes are ordered
+  together by the memory (no error: less reordering freedom for the memory).
+- The overlay and buffer-read row reads compete with the write channel for the buffer RAM's one
+  read port: a port that streams writes halves the rate of its buffer-read and overlaid beats.
+- A lost entry holds its buffer entry until a later write of its line replaces it (software
+  writing the line, for example); many lost lines shrink the buffer, down to a port whose
+  ``wr_ready`` stays low.
+- A B response that arrives after its write was ended by the timeout is taken by the next write
+  of the same AWID awaiting B (the memory broke AXI4's per-ID order); that write then finishes
+  early and its own B is reported stray.
 - ``wr_ready_o`` depends on ``wr_line_i`` (the fold selects the port's free flag) and on
   ``swb_valid_i`` and ``wb_valid_i``; ``swb_ready_o`` and ``wb_ready_o`` on both full-line
   inputs' valids and lines and on ``wr_valid_i``.
@@ -486,7 +586,9 @@ Verification
 ------------
 
 What has been run on this design is listed here; the unit's tests are written by others from
-this page.
+this page. The items below, up to the last, were run on the RTL before the per-port read
+inputs, the per-line AWID ordering, whole-line hits, lost entries, the write timeout and the
+per-beat poison rule; the last item lists what was run on the RTL this page describes.
 
 - ``make lint`` (Verilator 5.052 ``-Wall`` and slang on both shipped configurations, Verible
   format check) and ``make elab`` (Yosys 0.69 ``read_slang``, ``hierarchy -check``, ``proc``,
@@ -546,3 +648,4 @@ this page.
   not shown by a test.
 - Not run: soc-cluster at the top level; a memory agent that interleaves or reorders at the top
   level; synthesis, area and timing of the unit (the logic depths above are estimates).
+- On the RTL this page describes: not run yet.
