@@ -144,7 +144,8 @@ Ordering and Stalls: none.
 ehn_ram_1p
 ----------
 
-Configuration: ``DEPTH`` (2 to 65536), ``WIDTH`` (1 to 4096).
+Configuration: ``DEPTH`` (2 to 65536), ``WIDTH`` (1 to 4096), ``MAX_FLOP_BITS`` (1 to 4096,
+default 2,048: the largest array kept as flops, see `RAM mapping`_).
 
 Ports: ``clk``, ``en_i``, ``we_i``, ``addr_i`` (``$clog2(DEPTH)`` bits), ``wdata_i``,
 ``rdata_o``. No write mask.
@@ -161,7 +162,8 @@ written word.
 ehn_ram_2p
 ----------
 
-Configuration: ``DEPTH`` (2 to 65536), ``WIDTH`` (1 to 4096).
+Configuration: ``DEPTH`` (2 to 65536), ``WIDTH`` (1 to 4096), ``MAX_FLOP_BITS`` (1 to 4096,
+default 2,048: the largest array kept as flops, see `RAM mapping`_).
 
 Ports: ``clk``; read port ``rd_en_i``, ``rd_addr_i``, ``rd_data_o``; write port ``wr_en_i``,
 ``wr_addr_i``, ``wr_data_i``.
@@ -175,13 +177,19 @@ Ordering and Stalls: always ready.
 RAM mapping
 -----------
 
-Arrays of at most 4,096 bits are a flop array (no reset; datapath), the largest memory the
-flow accepts as flops. Larger arrays are tiled from one ASAP7 macro kind in width and depth by
+Arrays of at most ``MAX_FLOP_BITS`` bits (``DEPTH * WIDTH``) are a flop array (no reset;
+datapath). The default is 2,048 bits, the project's rule that arrays over 2,048 bits sit in RAM
+macros; a caller may pass up to 4,096, the largest memory the flow accepts as flops (no
+instance of the block passes it: every array of both configurations follows the rule). The
+parameter changes only the flops-or-macros decision: the macro kind and tiling of an array in
+macros are the same for any value. Larger arrays are tiled from one ASAP7 macro kind in width
+and depth by
 a generate loop; the wrapper picks the kind at elaboration with the least total footprint,
 counting each macro as its LEF size plus the flow's 2 um placement halo on every side, and
 the fewest tiles on a tie. Depth tiles are selected by the high address bits (macro depths
 are powers of two); the read row is registered with the read and selects the row's output
-through an AND-OR. Write data is padded with zeros to whole macros. ``ehn_ram_1p`` uses the
+through an AND-OR. Write data is padded with zeros to whole macros; an array shallower than
+the macro uses the macro's low words (the address is zero-extended). ``ehn_ram_1p`` uses the
 one-port fakeram macros (``fakeram7_*``, ``fakeram_*``: pins ``clk``, ``ce_in``, ``we_in``,
 ``addr_in``, ``wd_in``, ``rd_out``); ``ehn_ram_2p`` uses the 1R1W fakeregfile macros (pins
 ``wclk``, ``rclk``, ``wen_in``, ``ren_in``, ``waddr_in``, ``raddr_in``, ``wdata_in``,
@@ -194,10 +202,11 @@ instantiated by their units; rows below are the shapes the units use or were che
 ==========  ===========================  =====  =====  ==============================  =====
 Cell        Array (DEPTH x WIDTH)        Bits   Use    Macro                           Tiles
 ==========  ===========================  =====  =====  ==============================  =====
-ehn_ram_1p  256 x 700 to 256 x 768       179k+  SF     fakeram7_256x256 (1 x 3)        3
-            (soc-cluster snoop-filter
-            bank, eight banks)
-ehn_ram_1p  256 x 769 to 256 x 800       197k+  SF     fakeram_256x64 (1 x 13)         13
+ehn_ram_1p  256 x 700 to 256 x 768       179k+  --     fakeram7_256x256 (1 x 3)        3
+ehn_ram_1p  256 x 769 to 256 x 800       197k+  --     fakeram_256x64 (1 x 13)         13
+ehn_ram_1p  256 x 837 (soc-cluster       214k   SF     fakeram_256x128 (1 x 7)         7
+            snoop-filter bank, eight
+            banks)
 ehn_ram_2p  64 x 189                     12k    SF     fakeregfile_64x64 (1 x 3)       3
             (edge-pair snoop-filter
             register file)
@@ -207,12 +216,44 @@ ehn_ram_1p  100 x 100                    10k    --     fakeram7_128x64 (1 x 2)  
 ehn_ram_1p  4096 x 64                    256k   --     fakeram_256x64 (16 x 1)         16
 ehn_ram_2p  64 x 128                     8k     --     fakeregfile_64x64 (1 x 2)       2
 ehn_ram_2p  32 x 200                     6k     --     fakeregfile_32x46 (1 x 5)       5
-any         at most 4,096 bits           --     --     flop array                      --
+ehn_ram_2p  16 x 256 (edge-pair direct   4k     DTX,   fakeregfile_32x46 (1 x 6)       6
+            transfer parks; I/O bridge          IOB
+            write-line tiles 0 and 1,
+            both configurations)
+ehn_ram_2p  16 x 182 (edge-pair atomic   2.9k   AT     fakeregfile_32x46 (1 x 4)       4
+            record RAM)
+any         at most MAX_FLOP_BITS bits   --     --     flop array                      --
 ==========  ===========================  =====  =====  ==============================  =====
 
-A snoop-filter bank row wider than 768 bits does not land on ``fakeram7_256x256``: four of
-them (1,024 bits) take more footprint than thirteen ``fakeram_256x64``. The snoop filter keeps
-its bank row at 768 bits or less to use three ``fakeram7_256x256`` per bank.
+Tile layout (the hierarchy that a testbench reaches into). Let ``M_WORDS`` and ``M_BITS`` be the
+chosen macro's words and bits, ``ROWS = ceil(DEPTH / M_WORDS)`` and ``COLS = ceil(WIDTH /
+M_BITS)``. Under the wrapper instance ``<ram>``, the tile of row ``r`` (0 to ``ROWS-1``) and
+column ``c`` (0 to ``COLS-1``) is the instance
+``<ram>.g_macro.g_row[r].g_col[c].u_tile.g_<macro>.u_macro`` (``<macro>`` the macro's name, for
+example ``g_fakeregfile_64x64``), and in simulation its words are the array
+``...u_macro.u_model.mem_q[0:M_WORDS-1]``. That tile holds
+
+- the words (rows of the caller's array) ``r * M_WORDS`` to ``r * M_WORDS + M_WORDS - 1``:
+  word ``a`` of the array is at macro address ``a mod M_WORDS`` (``a[M_ADDR_W-1:0]``) of row
+  ``r = a / M_WORDS`` (the high address bits); with ``ROWS`` = 1 and ``DEPTH`` below
+  ``M_WORDS`` only macro words 0 to ``DEPTH-1`` are used;
+- the bits ``c * M_BITS`` to ``c * M_BITS + M_BITS - 1`` of the word: macro bit ``k`` of tile
+  column ``c`` is word bit ``c * M_BITS + k``; in the last column the bits at or above
+  ``WIDTH`` are padding (written 0, never read).
+
+An array kept as flops is ``<ram>.g_flops.mem_q[0:DEPTH-1]``, word ``a`` whole. Example: the
+edge-pair snoop filter's row store ``u_sf.u_store.g_rf.u_rf.u_ram`` (``ehn_ram_2p``, 64 rows of
+``ROW_W`` bits, 193 to 256) is one row of four ``fakeregfile_64x64`` tiles: set ``s`` is macro
+word ``s`` of each ``g_row[0].g_col[c]`` tile, which holds row bits ``64c`` to ``64c + 63``.
+The soc-cluster banks ``u_sf.u_store.g_bank.u_bank.g_bank[b].u_ram`` (``ehn_ram_1p``, 256 rows
+of 837 bits) are one row of seven ``fakeram_256x128`` tiles per bank
+(``g_row[0].g_col[c].u_tile.g_fakeram_256x128.u_macro``, bits ``128c`` to ``128c + 127``; bits
+837 to 895 of column 6 are padding). Which bank and word hold a set is the snoop filter's
+choice (its page, Storage); these rules give the tile and bits of that word.
+
+A bank row wider than 768 bits does not land on ``fakeram7_256x256``: four of them (1,024
+bits) take more footprint than thirteen ``fakeram_256x64`` (up to 832 bits) or seven
+``fakeram_256x128`` (833 to 896 bits, the soc-cluster snoop filter's 837-bit row).
 
 ehn_sync and ehn_rst_sync
 -------------------------

@@ -3,7 +3,7 @@
 // reads addr_i and rdata_o holds that word in the next cycle. A write does not read: after a
 // write cycle, and after any cycle without a read, rdata_o is undefined (the array and the
 // macro models keep the last read word, but a caller must not rely on that).
-// Arrays of at most 4,096 bits are a flop array (no reset; datapath). Larger arrays are tiled
+// Arrays of at most MAX_FLOP_BITS bits are flops (no reset; datapath). Larger arrays are tiled
 // from ASAP7 fakeram macros in width and depth: the macro kind with the least footprint
 // (LEF size plus the flow's 2 um placement halo on each side, summed over the tiles) is chosen
 // at elaboration, and the fewest tiles wins a tie. Depth tiles are selected by the high
@@ -11,8 +11,11 @@
 // Latency: one cycle from a read to rdata_o. Handshakes: none (always ready).
 
 module ehn_ram_1p #(
-  parameter DEPTH = 256,
-  parameter WIDTH = 32
+  parameter DEPTH         = 256,
+  parameter WIDTH         = 32,
+  // Largest array kept as flops: the project's rule is 2,048 bits; a caller may pass up to
+  // 4,096 (the flow's limit). Larger arrays are tiled from macros.
+  parameter MAX_FLOP_BITS = 2048
 ) (
   input  wire                     clk,
   // Access port
@@ -24,7 +27,6 @@ module ehn_ram_1p #(
 );
 
   localparam ADDR_W = $clog2(DEPTH);
-  localparam MAX_FLOPS = 4096;  // largest array the flow accepts as flops
 
   // ASAP7 one-port macros: words, bits and footprint in 0.01 um^2 units of 0.1 um sides,
   // (LEF width + 4 um) x (LEF height + 4 um), rounded up to 0.1 um.
@@ -108,6 +110,9 @@ module ehn_ram_1p #(
     if (WIDTH < 1 || WIDTH > 4096) begin : g_bad_width
       $error("ehn_ram_1p: WIDTH must be 1 to 4096");
     end
+    if (MAX_FLOP_BITS < 1 || MAX_FLOP_BITS > 4096) begin : g_bad_max_flop_bits
+      $error("ehn_ram_1p: MAX_FLOP_BITS must be 1 to 4096");
+    end
   endgenerate
 
   wire ram_rd = en_i && !we_i;
@@ -143,7 +148,12 @@ module ehn_ram_1p #(
       wire [          ROWS-1:0] row_hit;
       wire [     PAD_WIDTH-1:0] rdata_pad;
 
-      assign addr_low = addr_i[M_ADDR_W-1:0];
+      // An array shallower than the macro uses its low words (address zero-extended).
+      if (ADDR_W >= M_ADDR_W) begin : g_addr_low
+        assign addr_low = addr_i[M_ADDR_W-1:0];
+      end else begin : g_addr_pad
+        assign addr_low = {{(M_ADDR_W - ADDR_W) {1'b0}}, addr_i};
+      end
 
       if (PAD_WIDTH > WIDTH) begin : g_pad
         wire unused_rdata_pad = ^rdata_pad[PAD_WIDTH-1:WIDTH];

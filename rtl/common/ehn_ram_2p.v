@@ -2,7 +2,7 @@
 // rd_en_i reads rd_addr_i and rd_data_o holds that word in the next cycle (undefined after a
 // cycle without a read). wr_en_i writes wr_data_i at wr_addr_i. A read of the address written
 // in the same cycle returns undefined data: the caller bypasses the write data.
-// Arrays of at most 4,096 bits are a flop array (no reset; datapath). Larger arrays are tiled
+// Arrays of at most MAX_FLOP_BITS bits are flops (no reset; datapath). Larger arrays are tiled
 // from ASAP7 fakeregfile macros (1R1W) in width and depth: the macro kind with the least
 // footprint (LEF size plus the flow's 2 um placement halo on each side, summed over the
 // tiles) is chosen at elaboration, and the fewest tiles wins a tie. Depth tiles are selected
@@ -10,8 +10,11 @@
 // Latency: one cycle from a read to rd_data_o. Handshakes: none (always ready).
 
 module ehn_ram_2p #(
-  parameter DEPTH = 128,
-  parameter WIDTH = 64
+  parameter DEPTH         = 128,
+  parameter WIDTH         = 64,
+  // Largest array kept as flops: the project's rule is 2,048 bits; a caller may pass up to
+  // 4,096 (the flow's limit). Larger arrays are tiled from macros.
+  parameter MAX_FLOP_BITS = 2048
 ) (
   input  wire                     clk,
   // Read port
@@ -25,7 +28,6 @@ module ehn_ram_2p #(
 );
 
   localparam ADDR_W = $clog2(DEPTH);
-  localparam MAX_FLOPS = 4096;  // largest array the flow accepts as flops
 
   // ASAP7 1R1W macros: words, bits and footprint in 0.01 um^2 units of 0.1 um sides,
   // (LEF width + 4 um) x (LEF height + 4 um), rounded up to 0.1 um.
@@ -73,6 +75,9 @@ module ehn_ram_2p #(
     if (WIDTH < 1 || WIDTH > 4096) begin : g_bad_width
       $error("ehn_ram_2p: WIDTH must be 1 to 4096");
     end
+    if (MAX_FLOP_BITS < 1 || MAX_FLOP_BITS > 4096) begin : g_bad_max_flop_bits
+      $error("ehn_ram_2p: MAX_FLOP_BITS must be 1 to 4096");
+    end
   endgenerate
 
   generate
@@ -108,8 +113,14 @@ module ehn_ram_2p #(
       wire [          ROWS-1:0] wr_row_hit;
       reg  [          ROWS-1:0] rd_row_q;
 
-      assign rd_addr_low = rd_addr_i[M_ADDR_W-1:0];
-      assign wr_addr_low = wr_addr_i[M_ADDR_W-1:0];
+      // An array shallower than the macro uses its low words (address zero-extended).
+      if (ADDR_W >= M_ADDR_W) begin : g_addr_low
+        assign rd_addr_low = rd_addr_i[M_ADDR_W-1:0];
+        assign wr_addr_low = wr_addr_i[M_ADDR_W-1:0];
+      end else begin : g_addr_pad
+        assign rd_addr_low = {{(M_ADDR_W - ADDR_W) {1'b0}}, rd_addr_i};
+        assign wr_addr_low = {{(M_ADDR_W - ADDR_W) {1'b0}}, wr_addr_i};
+      end
 
       if (ROWS > 1) begin : g_row_addr
         assign rd_addr_row = rd_addr_i[ADDR_W-1:M_ADDR_W];

@@ -1,5 +1,5 @@
 // ehn_ram_macro_sel.vh: macro choice and tiling shared by ehn_ram_1p and ehn_ram_2p.
-// Included inside the wrapper's body after the wrapper defines DEPTH, WIDTH, MAX_FLOPS,
+// Included inside the wrapper's body after the wrapper defines DEPTH, WIDTH, MAX_FLOP_BITS,
 // N_MACRO and the constant functions macro_words(idx), macro_bits(idx) and
 // macro_footprint(idx) of its own macro table; declares ceil_div, best_macro and the tiling
 // localparams (USE_MACRO, MACRO, M_WORDS, M_BITS, M_ADDR_W, ROWS, COLS, ROW_W, PAD_WIDTH).
@@ -38,7 +38,7 @@ function integer best_macro;
   end
 endfunction
 
-localparam USE_MACRO = (DEPTH * WIDTH > MAX_FLOPS) ? 1 : 0;
+localparam USE_MACRO = (DEPTH * WIDTH > MAX_FLOP_BITS) ? 1 : 0;
 localparam MACRO = best_macro(DEPTH, WIDTH);
 localparam M_WORDS = macro_words(MACRO);
 localparam M_BITS = macro_bits(MACRO);
