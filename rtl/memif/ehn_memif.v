@@ -1,8 +1,8 @@
 // ehn_memif: memory interface, N_MEM AXI4 masters interleaved by an XOR fold of the line.
-// Reads (rd_*): always ready; the port is the fold of rd_line_i. A read accepted in cycle t
-// is on ARVALID in cycle t+1 behind an idle port (ehn_memif_rdq, TRK_DEPTH-entry queue). If
-// the port's write-back buffer holds the line, the read records the newest entry, whose bytes
-// replace the memory bytes when the data returns (overlay).
+// Reads (rd_*): one always-ready input per memory port; input p carries lines whose fold
+// (ehn_memif_fold) is p. A read accepted in cycle t is on ARVALID in cycle t+1 behind an idle
+// port (ehn_memif_rdq). If the port's write-back buffer holds the line, the read records the
+// newest entry, whose bytes replace the memory bytes when the data returns (overlay).
 // Writes (wr_*): the line is copied from the ingress write-data slot in the handshake cycle
 // into the buffer of its port (ehn_memif_wbb); wd_rel_* and wr_done_* pulse in the next
 // cycle, from which the line is visible to later reads. An I/O PutV's line (wr_io_i) is read
@@ -10,12 +10,12 @@
 // (no wd_rel_* pulse: the bridge frees its slot itself). Full lines (all bytes enabled):
 // forwarded lines (swb_*) and atomic results (wb_*), merged by a round-robin pre-arbiter,
 // enter the same way, one write of any input per cycle, with no pulses back.
-// Each port's write channel (ehn_memif_wch) issues AW/W from its buffer, retries a write once
-// on an error response, and frees the entry on its final B once no read still uses it.
-// Read data (ehn_memif_rret): R is registered first; beats are counted per ID and may
-// interleave across IDs on md_* as on R; md_last is RLAST.
-// Fault events per port (flt_r_*, flt_b_*; registered): error responses, stray IDs, writes
-// retried and abandoned; flt_mem_resp_o pulses for any of them.
+// Each port's write channel (ehn_memif_wch) issues AW/W from its buffer with AWID = low line
+// bits (a line's writes in order without waiting for B), retries a write once on an error
+// response, keeps a lost write (or one timed out, HN_TMO_MEM) poisoned in the buffer, and
+// frees an entry on its final B once no read uses it. Read data (ehn_memif_rret): R is
+// registered first; beats may interleave across IDs on md_* as on R; poison per beat.
+// Fault events per port (flt_r_*, flt_b_*; registered); flt_mem_resp_o pulses for any.
 // Handshakes: valid/ready; wr_ready_o / swb_ready_o / wb_ready_o are low while the addressed
 // port's buffer is full or another input wins the cycle.
 
@@ -107,6 +107,7 @@ module ehn_memif (
   wb_line_i,
   wb_data_i,
   wb_poison_i,
+  cfg_tmo_mem_i,
   flt_mem_resp_o,
   flt_r_valid_o,
   flt_r_kind_o,
@@ -114,7 +115,9 @@ module ehn_memif (
   flt_b_valid_o,
   flt_b_kind_o,
   flt_b_id_o,
-  flt_b_line_o
+  flt_b_line_o,
+  flt_b_ent_o,
+  flt_b_tmo_o
 );
 
   parameter N_CCP = 8;  // coherent ports (write-data slot owners)
@@ -126,6 +129,7 @@ module ehn_memif (
   // The shared include declares every project constant; a module uses a few of them.
   /* verilator lint_off UNUSEDPARAM */
   `include "ehn_defs.vh"
+  `include "ehn_regmap.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   localparam TRK_W = $clog2(TRK_DEPTH);
@@ -140,11 +144,11 @@ module ehn_memif (
   // Clock and reset
   input wire clk;
   input wire rst_n;
-  // Read requests from the tracker (always ready)
-  input wire rd_valid_i;
-  output wire rd_ready_o;
-  input wire [TRK_W-1:0] rd_trk_i;
-  input wire [LINE_W-1:0] rd_line_i;
+  // Read requests, one input per memory port (each always ready); input p: lines of port p
+  input wire [N_MEM-1:0] rd_valid_i;
+  output wire [N_MEM-1:0] rd_ready_o;
+  input wire [N_MEM*TRK_W-1:0] rd_trk_i;
+  input wire [N_MEM*LINE_W-1:0] rd_line_i;
   // Write requests from the tracker
   input wire wr_valid_i;
   output wire wr_ready_o;
@@ -244,6 +248,8 @@ module ehn_memif (
   input wire [LINE_W-1:0] wb_line_i;
   input wire [EHN_LINE_W-1:0] wb_data_i;
   input wire wb_poison_i;
+  // HN_TMO_MEM (core clock domain): the write timeout in cycles, 0: off
+  input wire [REG_DATA_W-1:0] cfg_tmo_mem_i;
   // Fault events: any of them, and per memory port the read side and the write side
   output wire flt_mem_resp_o;
   output wire [N_MEM-1:0] flt_r_valid_o;
@@ -253,6 +259,8 @@ module ehn_memif (
   output wire [N_MEM*MIF_FLT_B_KIND_W-1:0] flt_b_kind_o;
   output wire [N_MEM*MEM_ID_W-1:0] flt_b_id_o;  // BID
   output wire [N_MEM*LINE_W-1:0] flt_b_line_o;  // line of the write (zero for a stray BID)
+  output wire [N_MEM*WBB_IDX_W-1:0] flt_b_ent_o;  // buffer entry (zero for a stray BID)
+  output wire [N_MEM-1:0] flt_b_tmo_o;  // the write was ended by the timeout (no B)
 
   // -------------------------------------------------------------------------
   // Parameter checks
@@ -274,29 +282,6 @@ module ehn_memif (
       $error("ehn_memif: WBB_DEPTH must be a power of 2 from 4 to 128");
     end
   endgenerate
-
-  // -------------------------------------------------------------------------
-  // Address interleave: XOR fold of the line in MEM_SEL_W-bit groups
-  // (doc/units/memory_interface.rst, address interleave)
-  // -------------------------------------------------------------------------
-  localparam FOLD_GROUPS = (LINE_W + PSEL_W - 1) / PSEL_W;
-  localparam FOLD_W = FOLD_GROUPS * PSEL_W;
-
-  function [PSEL_W-1:0] mi_fold;
-    input [LINE_W-1:0] line;
-    reg     [FOLD_W-1:0] padded;
-    integer              grp;
-    begin
-      padded             = {FOLD_W{1'b0}};
-      padded[LINE_W-1:0] = line;
-      mi_fold            = {PSEL_W{1'b0}};
-      if (N_MEM > 1) begin
-        for (grp = 0; grp < FOLD_GROUPS; grp = grp + 1) begin
-          mi_fold = mi_fold ^ padded[grp*PSEL_W+:PSEL_W];
-        end
-      end
-    end
-  endfunction
 
   // -------------------------------------------------------------------------
   // Full-line writes: forwarded lines (swb_*) and atomic results (wb_*) take turns as the
@@ -333,13 +318,32 @@ module ehn_memif (
   assign mi_fl_data   = mi_fl_gnt[1] ? wb_data_i : swb_data_i;
   assign mi_fl_poison = mi_fl_gnt[1] ? wb_poison_i : swb_poison_i;
 
-  wire [PSEL_W-1:0] mi_rd_port;
+  // Address interleave of the two write inputs (doc/units/memory_interface.rst, Address
+  // interleave); reads come on the input of their port already.
   wire [PSEL_W-1:0] mi_wr_port;
   wire [PSEL_W-1:0] mi_swb_port;
 
-  assign mi_rd_port  = mi_fold(rd_line_i);
-  assign mi_wr_port  = mi_fold(wr_line_i);
-  assign mi_swb_port = mi_fold(mi_fl_line);
+  ehn_memif_fold #(
+    .N_MEM (N_MEM),
+    .LINE_W(LINE_W)
+  ) u_wr_fold (
+    .line_i   (wr_line_i),
+    .port_o   (mi_wr_port),
+    /* verilator lint_off PINCONNECTEMPTY */
+    .port_oh_o()             // the binary port selects the free flag
+    /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  ehn_memif_fold #(
+    .N_MEM (N_MEM),
+    .LINE_W(LINE_W)
+  ) u_swb_fold (
+    .line_i   (mi_fl_line),
+    .port_o   (mi_swb_port),
+    /* verilator lint_off PINCONNECTEMPTY */
+    .port_oh_o()              // the binary port selects the free flag
+    /* verilator lint_on PINCONNECTEMPTY */
+  );
 
   // -------------------------------------------------------------------------
   // Write intake: one write per cycle; the two inputs alternate while both can be taken.
@@ -429,8 +433,8 @@ module ehn_memif (
   assign wr_done_valid_o = mi_done_valid_q;
   assign wr_done_trk_o   = mi_done_trk_q;
 
-  // Reads are always taken: every port's queue holds TRK_DEPTH reads.
-  assign rd_ready_o      = 1'b1;
+  // Reads are always taken: every port's queues hold TRK_DEPTH reads.
+  assign rd_ready_o      = {N_MEM{1'b1}};
 
   // -------------------------------------------------------------------------
   // Per memory port: write-back buffer, write channel, read queue and AR, read return
@@ -442,6 +446,8 @@ module ehn_memif (
   generate
     for (port = 0; port < N_MEM; port = port + 1) begin : g_port
       wire                        sel_rd;
+      wire [           TRK_W-1:0] rd_trk;
+      wire [          LINE_W-1:0] rd_line;
       wire                        sel_in;
       wire                        rd_hit;
       wire [       WBB_IDX_W-1:0] rd_hit_idx;
@@ -451,7 +457,9 @@ module ehn_memif (
       wire [       WBB_IDX_W-1:0] push_idx;
       wire                        fin_valid;
       wire [       WBB_IDX_W-1:0] fin_idx;
-      wire [       WBB_DEPTH-1:0] ent_blocked;
+      wire                        fin_lost;
+      wire [       WBB_DEPTH-1:0] ent_newest;
+      wire [       WBB_DEPTH-1:0] ent_lost;
       wire [WBB_DEPTH*LINE_W-1:0] ent_line;
       wire                        wch_rd_req;
       wire [       WBB_IDX_W-1:0] wch_rd_idx;
@@ -461,8 +469,10 @@ module ehn_memif (
       wire                        ovl_rd_gnt;
       wire [           ROW_W-1:0] ram_rd_data;
 
-      assign sel_rd = rd_valid_i && (mi_rd_port == port);
-      assign sel_in = mi_in_fire && (mi_in_port == port);
+      assign sel_rd  = rd_valid_i[port];
+      assign rd_trk  = rd_trk_i[port*TRK_W+:TRK_W];
+      assign rd_line = rd_line_i[port*LINE_W+:LINE_W];
+      assign sel_in  = mi_in_fire && (mi_in_port == port);
 
       ehn_memif_wbb #(
         .TRK_DEPTH(TRK_DEPTH),
@@ -483,7 +493,7 @@ module ehn_memif (
         .late_be_i      (io_rd_be_i),
         .free_o         (mi_free[port]),
         .rd_valid_i     (sel_rd),
-        .rd_line_i      (rd_line_i),
+        .rd_line_i      (rd_line),
         .rd_hit_o       (rd_hit),
         .rd_hit_idx_o   (rd_hit_idx),
         .pin_dec_valid_i(pin_dec_valid),
@@ -492,7 +502,9 @@ module ehn_memif (
         .push_idx_o     (push_idx),
         .fin_valid_i    (fin_valid),
         .fin_idx_i      (fin_idx),
-        .ent_blocked_o  (ent_blocked),
+        .fin_lost_i     (fin_lost),
+        .ent_newest_o   (ent_newest),
+        .ent_lost_o     (ent_lost),
         .ent_line_o     (ent_line),
         .wch_rd_req_i   (wch_rd_req),
         .wch_rd_idx_i   (wch_rd_idx),
@@ -511,18 +523,22 @@ module ehn_memif (
         .rst_n        (rst_n),
         .push_valid_i (push_valid),
         .push_idx_i   (push_idx),
-        .ent_blocked_i(ent_blocked),
+        .ent_newest_i (ent_newest),
         .ent_line_i   (ent_line),
+        .cfg_tmo_mem_i(cfg_tmo_mem_i),
         .rd_req_o     (wch_rd_req),
         .rd_idx_o     (wch_rd_idx),
         .rd_gnt_i     (wch_rd_gnt),
         .rd_data_i    (ram_rd_data),
         .fin_valid_o  (fin_valid),
         .fin_idx_o    (fin_idx),
+        .fin_lost_o   (fin_lost),
         .flt_valid_o  (mi_b_flt[port]),
         .flt_kind_o   (flt_b_kind_o[port*MIF_FLT_B_KIND_W+:MIF_FLT_B_KIND_W]),
         .flt_id_o     (flt_b_id_o[port*MEM_ID_W+:MEM_ID_W]),
         .flt_line_o   (flt_b_line_o[port*LINE_W+:LINE_W]),
+        .flt_ent_o    (flt_b_ent_o[port*WBB_IDX_W+:WBB_IDX_W]),
+        .flt_tmo_o    (flt_b_tmo_o[port]),
         .mem_awid_o   (mem_awid_o[port*MEM_ID_W+:MEM_ID_W]),
         .mem_awaddr_o (mem_awaddr_o[port*PA_W+:PA_W]),
         .mem_awlen_o  (mem_awlen_o[port*AXI_LEN_W+:AXI_LEN_W]),
@@ -557,8 +573,8 @@ module ehn_memif (
         /* verilator lint_off PINCONNECTEMPTY */
         .in_ready_o   (),                                              // never full
         /* verilator lint_on PINCONNECTEMPTY */
-        .in_trk_i     (rd_trk_i),
-        .in_line_i    (rd_line_i),
+        .in_trk_i     (rd_trk),
+        .in_line_i    (rd_line),
         .mem_arid_o   (mem_arid_o[port*MEM_ID_W+:MEM_ID_W]),
         .mem_araddr_o (mem_araddr_o[port*PA_W+:PA_W]),
         .mem_arlen_o  (mem_arlen_o[port*AXI_LEN_W+:AXI_LEN_W]),
@@ -580,9 +596,10 @@ module ehn_memif (
         .clk            (clk),
         .rst_n          (rst_n),
         .set_valid_i    (sel_rd),
-        .set_trk_i      (rd_trk_i),
+        .set_trk_i      (rd_trk),
         .set_ovl_i      (rd_hit),
         .set_ovl_idx_i  (rd_hit_idx),
+        .ent_lost_i     (ent_lost),
         .ovl_rd_req_o   (ovl_rd_req),
         .ovl_rd_idx_o   (ovl_rd_idx),
         .ovl_rd_gnt_i   (ovl_rd_gnt),

@@ -7,9 +7,9 @@
 // reads its buffer entry's row (ovl_rd_*, waiting while another reader has the RAM port). The
 // last beat clears the ID's state and, a cycle later, releases the pin (pin_dec_*). Merge
 // stage: the row's enabled bytes of the beat's half replace the memory bytes; the beat enters
-// a three-beat md queue, for which the ID stage reserves room. md_poison: RRESP SLVERR or
-// DECERR unless the row enables all 64 bytes, or a poisoned row. Beats of different IDs keep
-// the R order.
+// a three-beat md queue, for which the ID stage reserves room. md_poison per beat: RRESP
+// SLVERR or DECERR unless the row enables all 32 bytes of the beat, or a poisoned row, or a
+// lost entry (ent_lost_i). Beats of different IDs keep the R order.
 // Latency: an R beat accepted in cycle t is on md_valid_o in t+3 when no beat waits ahead.
 // Handshakes: R and md valid/ready; no path from md_ready_i to RREADY.
 
@@ -20,6 +20,7 @@ module ehn_memif_rret (
   set_trk_i,
   set_ovl_i,
   set_ovl_idx_i,
+  ent_lost_i,
   ovl_rd_req_o,
   ovl_rd_idx_o,
   ovl_rd_gnt_i,
@@ -71,6 +72,8 @@ module ehn_memif_rret (
   input wire [TRK_W-1:0] set_trk_i;
   input wire set_ovl_i;  // the line is in the write-back buffer
   input wire [IDX_W-1:0] set_ovl_idx_i;  // its newest entry (pinned)
+  // Buffer entries whose write is lost: their data is delivered poisoned
+  input wire [WBB_DEPTH-1:0] ent_lost_i;
   // Buffer RAM read for an overlaid beat (row in the cycle after a grant)
   output wire ovl_rd_req_o;
   output wire [IDX_W-1:0] ovl_rd_idx_o;
@@ -220,6 +223,8 @@ module ehn_memif_rret (
   reg     [   EHN_BEAT_W-1:0] rr_m_data_q;
   reg                         rr_m_err_q;
   reg                         rr_m_ovl_q;
+  reg                         rr_m_lost_q;  // the overlay's entry is lost
+  wire                        rr_pin_now;
   /* verilator lint_off UNUSEDSIGNAL */
   wire    [       LINE_W-1:0] rr_row_line;  // the row's line is the read's line
   /* verilator lint_on UNUSEDSIGNAL */
@@ -243,13 +248,15 @@ module ehn_memif_rret (
       rr_pin_dec_q <= 1'b0;
     end else begin
       rr_m_valid_q <= rr_go;
-      rr_pin_dec_q <= rr_go && rr_rlast && rr_id_ovl;
+      rr_pin_dec_q <= rr_pin_now;
     end
   end
 
+  assign rr_pin_now = rr_go && rr_rlast && rr_id_ovl;
+
   always @(posedge clk) begin
-    if (rr_go && rr_rlast && rr_id_ovl) begin
-      rr_pin_idx_q <= rr_id_ovl_idx;
+    if (rr_pin_now) begin
+      rr_pin_idx_q <= ovl_rd_idx_o;
     end
   end
 
@@ -264,6 +271,7 @@ module ehn_memif_rret (
       rr_m_data_q <= rr_rdata;
       rr_m_err_q  <= rr_rresp[1];
       rr_m_ovl_q  <= rr_id_ovl;
+      rr_m_lost_q <= ent_lost_i[rr_id_ovl_idx];
     end
   end
 
@@ -284,8 +292,10 @@ module ehn_memif_rret (
     end
   end
 
-  assign rr_md_poison = (rr_m_err_q && !(rr_m_ovl_q && (&rr_row_be))) ||
-      (rr_m_ovl_q && rr_row_poison);
+  // Per beat: a memory error poisons only a beat that uses a memory byte (its half of the
+  // row's byte enables not all set).
+  assign rr_md_poison = (rr_m_err_q && !(rr_m_ovl_q && (&rr_half_be))) ||
+      (rr_m_ovl_q && (rr_row_poison || rr_m_lost_q));
 
   wire [MD_W-1:0] rr_mdq_out;
 

@@ -6,14 +6,15 @@
 // write's enabled bytes are merged over it and the row is written (stage B), so the newest
 // entry holds every buffered byte of its line. A late write (in_late_i: an I/O PutV) brings
 // its data and byte enables in t+1 on late_*, which stage B takes instead of stage A's.
-// The entry is pushed to the write channel in t+2 (push_*). It waits (ent_blocked_o) until
-// that older entry has finished (fin_*), and is freed one cycle after it has finished with
-// no read holding a pin on it.
+// The entry is pushed to the write channel in t+2 (push_*); it never waits for an older entry
+// (the write channel orders a line's writes by AWID). It is freed one cycle after it has
+// finished (fin_*) with no read holding a pin on it; a lost entry (fin_lost_i) only once a
+// newer write of its line has replaced it, and until then reads of the line are poisoned.
 // Read lookup (rd_*): combinational compare with the newest entry of each line; an accepted
 // read that hits pins the entry until pin_dec_* releases it.
 // RAM read port: one reader per cycle by fixed priority: stage A's older-row read, the
-// write channel (wch_rd_*), the read return's overlay (ovl_rd_*); ram_rd_data_o holds the
-// granted reader's row in the next cycle. Grants depend on stage A registers only.
+// write channel (wch_rd_*), the read return (ovl_rd_*); ram_rd_data_o holds the granted
+// reader's row in the next cycle. Grants depend on stage A registers only.
 // Handshakes: in_valid_i only while free_o (registered valid flags, ORed); events elsewhere.
 
 module ehn_memif_wbb (
@@ -40,7 +41,9 @@ module ehn_memif_wbb (
   push_idx_o,
   fin_valid_i,
   fin_idx_i,
-  ent_blocked_o,
+  fin_lost_i,
+  ent_newest_o,
+  ent_lost_o,
   ent_line_o,
   wch_rd_req_i,
   wch_rd_idx_i,
@@ -98,11 +101,14 @@ module ehn_memif_wbb (
   // Entry written, to the write channel (cycle after the handshake)
   output wire push_valid_o;
   output wire [IDX_W-1:0] push_idx_o;
-  // Entry finished (final B response) from the write channel
+  // Entry finished (final B response or timeout) from the write channel; lost: its data did
+  // not reach memory
   input wire fin_valid_i;
   input wire [IDX_W-1:0] fin_idx_i;
-  // Entry state for the write channel
-  output wire [WBB_DEPTH-1:0] ent_blocked_o;  // waits for an older entry of its line
+  input wire fin_lost_i;
+  // Entry state for the write channel and the read return
+  output wire [WBB_DEPTH-1:0] ent_newest_o;  // newest entry of its line
+  output wire [WBB_DEPTH-1:0] ent_lost_o;  // lost write: reads of it are poisoned
   output wire [WBB_DEPTH*LINE_W-1:0] ent_line_o;
   // RAM read port requests and grants
   input wire wch_rd_req_i;
@@ -124,7 +130,9 @@ module ehn_memif_wbb (
   // -------------------------------------------------------------------------
   reg  [WBB_DEPTH-1:0] wbb_valid_q;  // entry in use
   reg  [WBB_DEPTH-1:0] wbb_newest_q;  // newest entry of its line
-  reg  [WBB_DEPTH-1:0] wbb_fin_q;  // final B response received
+  reg  [WBB_DEPTH-1:0] wbb_fin_q;  // final B response received (or timed out)
+  reg  [WBB_DEPTH-1:0] wbb_lost_q;  // the write is lost (kept, poisoned, while newest)
+  wire [WBB_DEPTH-1:0] wbb_lost_now;  // lost event of this cycle, one-hot or zero
   wire [WBB_DEPTH-1:0] wbb_alloc_oh;  // lowest free entry
   wire [    IDX_W-1:0] wbb_alloc_idx;
   wire                 wbb_any_free;
@@ -134,8 +142,7 @@ module ehn_memif_wbb (
   wire [WBB_DEPTH-1:0] wbb_prev_oh;  // the newest of them (one-hot or zero)
   wire [    IDX_W-1:0] wbb_prev_idx;
   wire                 wbb_prev_hit;
-  wire [WBB_DEPTH-1:0] wbb_fin_now;  // finish event of this cycle, one-hot or zero
-  wire                 wbb_prev_done;  // the older entry has finished (or does now)
+  wire                 wbb_prev_lost;  // the older entry is lost (or becomes lost now)
   wire [WBB_DEPTH-1:0] wbb_rd_sel;  // newest entry of the looked-up line
 
   ehn_first_one #(
@@ -165,12 +172,12 @@ module ehn_memif_wbb (
   wire [WBB_DEPTH-1:0] wbb_prev_oh_swb;
   wire [    IDX_W-1:0] wbb_prev_idx_trk;
   wire [    IDX_W-1:0] wbb_prev_idx_swb;
-  wire [WBB_DEPTH-1:0] wbb_done_vec;
+  wire [WBB_DEPTH-1:0] wbb_lost_vec;
   wire                 wbb_byp_trk;
   wire                 wbb_byp_swb;
   wire                 wbb_byp_now;
 
-  assign wbb_done_vec    = wbb_fin_q | wbb_fin_now;
+  assign wbb_lost_vec    = wbb_lost_q | wbb_lost_now;
   assign wbb_prev_oh_trk = wbb_match_trk & wbb_newest_q;
   assign wbb_prev_oh_swb = wbb_match_swb & wbb_newest_q;
 
@@ -192,8 +199,8 @@ module ehn_memif_wbb (
   assign wbb_prev_oh = in_sel_swb_i ? wbb_prev_oh_swb : wbb_prev_oh_trk;
   assign wbb_prev_idx = in_sel_swb_i ? wbb_prev_idx_swb : wbb_prev_idx_trk;
   assign wbb_prev_hit = in_sel_swb_i ? |wbb_prev_oh_swb : |wbb_prev_oh_trk;
-  assign wbb_prev_done = in_sel_swb_i ? |(wbb_prev_oh_swb & wbb_done_vec) :
-      |(wbb_prev_oh_trk & wbb_done_vec);
+  assign wbb_prev_lost = in_sel_swb_i ? |(wbb_prev_oh_swb & wbb_lost_vec) :
+      |(wbb_prev_oh_trk & wbb_lost_vec);
 
   // -------------------------------------------------------------------------
   // Intake stage A (t+1): the accepted write, and the RAM read of its older row
@@ -208,6 +215,7 @@ module ehn_memif_wbb (
   reg                      wbb_a_poison_q;
   reg                      wbb_a_late_q;  // the write's data and byte enables are on late_*
   reg                      wbb_a_prev_q;  // an older row is merged under the write
+  reg                      wbb_a_lost_q;  // that row's write is lost
   reg                      wbb_a_byp_q;  // that row is the one stage B writes now
   wire                     wbb_a_rd;  // stage A reads the older row from the RAM
 
@@ -238,6 +246,7 @@ module ehn_memif_wbb (
       wbb_a_poison_q   <= in_poison_i;
       wbb_a_late_q     <= in_late_i;
       wbb_a_prev_q     <= wbb_prev_hit;
+      wbb_a_lost_q     <= wbb_prev_hit && wbb_prev_lost;
       wbb_a_byp_q      <= wbb_prev_hit && wbb_byp_now;
     end
   end
@@ -252,6 +261,7 @@ module ehn_memif_wbb (
   reg     [EHN_LINE_BE_W-1:0] wbb_b_be_q;
   reg                         wbb_b_poison_q;
   reg                         wbb_b_prev_q;
+  reg                         wbb_b_lost_q;
   reg                         wbb_b_byp_q;
   reg     [        ROW_W-1:0] wbb_last_row_q;  // the row written in the previous cycle
   wire    [        ROW_W-1:0] wbb_old_row;
@@ -283,6 +293,7 @@ module ehn_memif_wbb (
       wbb_b_be_q     <= wbb_a_late_q ? late_be_i : wbb_a_be_q;
       wbb_b_poison_q <= wbb_a_poison_q;
       wbb_b_prev_q   <= wbb_a_prev_q;
+      wbb_b_lost_q   <= wbb_a_lost_q;
       wbb_b_byp_q    <= wbb_a_byp_q;
     end
   end
@@ -299,10 +310,13 @@ module ehn_memif_wbb (
     end
   end
 
-  assign wbb_new_be     = wbb_b_be_q | ({EHN_LINE_BE_W{wbb_b_prev_q}} & wbb_old_be);
-  // Older poisoned bytes stay in the merged line unless the new write covers every byte.
-  assign wbb_new_poison = wbb_b_poison_q | (wbb_b_prev_q & wbb_old_poison & ~(&wbb_b_be_q));
-  assign wbb_new_row    = {wbb_b_line_q, wbb_new_poison, wbb_new_be, wbb_new_data};
+  assign wbb_new_be = wbb_b_be_q | ({EHN_LINE_BE_W{wbb_b_prev_q}} & wbb_old_be);
+  // Older poisoned bytes stay in the merged line unless the new write covers every byte. Over
+  // a lost row the line stays poisoned unless the merged row enables all 64 bytes (then the
+  // write gives memory the whole line again).
+  assign wbb_new_poison = wbb_b_poison_q | (wbb_b_prev_q & wbb_old_poison & ~(&wbb_b_be_q)) |
+      (wbb_b_lost_q & ~(&wbb_new_be));
+  assign wbb_new_row = {wbb_b_line_q, wbb_new_poison, wbb_new_be, wbb_new_data};
 
   always @(posedge clk) begin
     if (wbb_b_valid_q) begin
@@ -345,14 +359,13 @@ module ehn_memif_wbb (
   generate
     for (ent = 0; ent < WBB_DEPTH; ent = ent + 1) begin : g_ent
       reg  [LINE_W-1:0] line_q;
-      reg               blk_q;  // waits for entry prev_q to finish
-      reg               blk_d;
-      reg  [ IDX_W-1:0] prev_q;
       reg  [ PIN_W-1:0] pin_q;
       reg  [ PIN_W-1:0] pin_d;
       reg               valid_d;
       reg               newest_d;
       reg               fin_d;
+      reg               lost_d;
+      wire              fin_now;
       wire              alloc;
       wire              pin_inc;
       wire              pin_dec;
@@ -360,7 +373,8 @@ module ehn_memif_wbb (
       assign alloc              = in_valid_i && wbb_alloc_oh[ent];
       assign pin_inc            = rd_valid_i && wbb_rd_sel[ent];
       assign pin_dec            = pin_dec_valid_i && (pin_dec_idx_i == ent);
-      assign wbb_fin_now[ent]   = fin_valid_i && (fin_idx_i == ent);
+      assign fin_now            = fin_valid_i && (fin_idx_i == ent);
+      assign wbb_lost_now[ent]  = fin_now && fin_lost_i;
 
       assign wbb_match_trk[ent] = wbb_valid_q[ent] && (line_q == trk_line_i);
       assign wbb_match_swb[ent] = wbb_valid_q[ent] && (line_q == swb_line_i);
@@ -380,18 +394,29 @@ module ehn_memif_wbb (
         fin_d = wbb_fin_q[ent];
         if (alloc) begin
           fin_d = 1'b0;
-        end else if (wbb_fin_now[ent]) begin
+        end else if (fin_now) begin
           fin_d = 1'b1;
         end
       end
 
-      // Freed when the write has finished and no read uses the data or takes it now; from
-      // registered state, so the pin count's adder is not in front of the free flag.
+      always @* begin
+        lost_d = wbb_lost_q[ent];
+        if (alloc) begin
+          lost_d = 1'b0;
+        end else if (wbb_lost_now[ent]) begin
+          lost_d = 1'b1;
+        end
+      end
+
+      // Freed when the write has finished and no read uses the data or takes it now; a lost
+      // entry only once it is no longer the newest of its line. From registered state, so the
+      // pin count's adder is not in front of the free flag.
       always @* begin
         valid_d = wbb_valid_q[ent];
         if (alloc) begin
           valid_d = 1'b1;
-        end else if (wbb_fin_q[ent] && (pin_q == PIN_ZERO) && !pin_inc) begin
+        end else if (wbb_fin_q[ent] && (pin_q == PIN_ZERO) && !pin_inc &&
+                     !(wbb_lost_q[ent] && wbb_newest_q[ent])) begin
           valid_d = 1'b0;
         end
       end
@@ -405,28 +430,18 @@ module ehn_memif_wbb (
         end
       end
 
-      // Blocking is set only at allocation and cleared by the older entry's finish.
-      always @* begin
-        blk_d = blk_q;
-        if (alloc) begin
-          blk_d = wbb_prev_hit && !wbb_prev_done;
-        end else if (fin_valid_i && (fin_idx_i == prev_q)) begin
-          blk_d = 1'b0;
-        end
-      end
-
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           wbb_valid_q[ent]  <= 1'b0;
           wbb_newest_q[ent] <= 1'b0;
           wbb_fin_q[ent]    <= 1'b0;
-          blk_q             <= 1'b0;
+          wbb_lost_q[ent]   <= 1'b0;
           pin_q             <= PIN_ZERO;
         end else begin
           wbb_valid_q[ent]  <= valid_d;
           wbb_newest_q[ent] <= newest_d;
           wbb_fin_q[ent]    <= fin_d;
-          blk_q             <= blk_d;
+          wbb_lost_q[ent]   <= lost_d;
           pin_q             <= pin_d;
         end
       end
@@ -435,19 +450,20 @@ module ehn_memif_wbb (
       always @(posedge clk) begin
         if (alloc) begin
           line_q <= wbb_in_line;
-          prev_q <= wbb_prev_idx;
         end
       end
 
       assign ent_line_o[ent*LINE_W+:LINE_W] = line_q;
-      assign ent_blocked_o[ent]             = blk_q;
+
     end
   endgenerate
 
   // -------------------------------------------------------------------------
   // Read lookup result
   // -------------------------------------------------------------------------
-  assign rd_hit_o = |wbb_rd_sel;
+  assign rd_hit_o     = |wbb_rd_sel;
+  assign ent_newest_o = wbb_newest_q;
+  assign ent_lost_o   = wbb_lost_q;
 
   ehn_onehot_enc #(
     .N(WBB_DEPTH)

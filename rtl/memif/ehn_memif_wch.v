@@ -1,35 +1,43 @@
 // ehn_memif_wch: AW, W and B channels of one memory port.
 // The port's buffer entries are queued by index in acceptance order (write queue); entries
-// whose first attempt got an error response wait in a retry queue that goes first. The head,
-// once not blocked by an older entry of its line, reads its row from the buffer RAM; the row
-// enters a two-line register queue one cycle after the read, whose head drives AWVALID and
-// WVALID together (AWID = entry index, AWUSER[0] = poison, WSTRB = the row's byte enables).
-// A row is read only while the line queue is sure to have room a cycle later, so W runs back
-// to back across lines.
-// B: BREADY is always high. A B response for an entry awaiting B: OKAY finishes it (fin_*);
-// SLVERR or DECERR on the first attempt queues the retry (event MIF_FLT_B_RETRY); on the
-// retry finishes it as abandoned (MIF_FLT_B_LOST). Any other BID is dropped
-// (MIF_FLT_B_STRAY). Fault events are registered (flt_*), the line from the entry's CAM.
-// Latency: row read in cycle c, AWVALID and WVALID from c+2.
-// Ordering: retries first, then acceptance order; a blocked head stalls the port.
+// whose first attempt got an error response wait in a retry queue that goes first. The head
+// reads its row from the buffer RAM; the row enters a two-line register queue one cycle after
+// the read, whose head drives AWVALID and WVALID together (AWID = line[MEM_ID_W-1:0], so every
+// write of a line has one AWID and AXI4 keeps them in order; AWUSER[0] = poison, WSTRB = the
+// row's byte enables). A row is read only while the line queue is sure to have room a cycle
+// later, so W runs back to back across lines. No write waits for another write's B.
+// B: BREADY is always high. A B belongs to the oldest entry awaiting B with that AWID (each
+// entry counts the older ones). OKAY finishes it (fin_*); an error finishes it when a newer
+// entry of its line exists (that write covers it, MIF_FLT_B_RETRY), queues the retry on the
+// newest entry's first attempt (MIF_FLT_B_RETRY), and on its retry finishes it as lost
+// (fin_lost_o, MIF_FLT_B_LOST). Any other BID is dropped (MIF_FLT_B_STRAY). Write timeout: a
+// time base ticks every ceil(HN_TMO_MEM / 8) cycles; an entry awaiting B for nine ticks is
+// ended, in a cycle without B, as an error on its retry (flt_tmo_o). Fault events are
+// registered (flt_*), line and entry from the entry's CAM.
+// Latency: row read in cycle c, AWVALID and WVALID from c+2. Ordering: retries first, then
+// acceptance order.
 
 module ehn_memif_wch (
   clk,
   rst_n,
   push_valid_i,
   push_idx_i,
-  ent_blocked_i,
+  ent_newest_i,
   ent_line_i,
+  cfg_tmo_mem_i,
   rd_req_o,
   rd_idx_o,
   rd_gnt_i,
   rd_data_i,
   fin_valid_o,
   fin_idx_o,
+  fin_lost_o,
   flt_valid_o,
   flt_kind_o,
   flt_id_o,
   flt_line_o,
+  flt_ent_o,
+  flt_tmo_o,
   mem_awid_o,
   mem_awaddr_o,
   mem_awlen_o,
@@ -59,6 +67,7 @@ module ehn_memif_wch (
   // The shared include declares every project constant; a module uses a few of them.
   /* verilator lint_off UNUSEDPARAM */
   `include "ehn_defs.vh"
+  `include "ehn_regmap.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   localparam LINE_W = PA_W - EHN_LINE_OFF_W;
@@ -79,21 +88,27 @@ module ehn_memif_wch (
   input wire push_valid_i;
   input wire [IDX_W-1:0] push_idx_i;
   // Entry state from the buffer
-  input wire [WBB_DEPTH-1:0] ent_blocked_i;
+  input wire [WBB_DEPTH-1:0] ent_newest_i;  // newest entry of its line
   input wire [WBB_DEPTH*LINE_W-1:0] ent_line_i;
+  // HN_TMO_MEM: write timeout in cycles (0: off)
+  input wire [REG_DATA_W-1:0] cfg_tmo_mem_i;
   // Buffer RAM read (row in the cycle after a grant)
   output wire rd_req_o;
   output wire [IDX_W-1:0] rd_idx_o;
   input wire rd_gnt_i;
   input wire [ROW_W-1:0] rd_data_i;
-  // Entry finished: OKAY, or error on the retry
+  // Entry finished: OKAY, an error covered by a newer entry, or lost (error on the retry, or
+  // the timeout, of the newest entry: fin_lost_o)
   output wire fin_valid_o;
   output wire [IDX_W-1:0] fin_idx_o;
+  output wire fin_lost_o;
   // Write-side fault event, registered
   output wire flt_valid_o;
   output wire [MIF_FLT_B_KIND_W-1:0] flt_kind_o;
   output wire [MEM_ID_W-1:0] flt_id_o;
   output wire [LINE_W-1:0] flt_line_o;
+  output wire [IDX_W-1:0] flt_ent_o;  // buffer entry (zero for a stray BID)
+  output wire flt_tmo_o;  // ended by the write timeout (no B)
   // AXI4 AW channel
   output wire [MEM_ID_W-1:0] mem_awid_o;
   output wire [PA_W-1:0] mem_awaddr_o;
@@ -120,8 +135,8 @@ module ehn_memif_wch (
   output wire mem_bready_o;
 
   generate
-    if (IDX_W > MEM_ID_W) begin : g_bad_id_w
-      $error("ehn_memif_wch: AWID must hold the buffer index");
+    if (LINE_W < MEM_ID_W) begin : g_bad_id_w
+      $error("ehn_memif_wch: AWID is taken from the line and needs MEM_ID_W line bits");
     end
   endgenerate
 
@@ -191,7 +206,7 @@ module ehn_memif_wch (
   assign wch_head_idx   = wch_rq_valid ? wch_rq_idx : wch_wq_idx;
   assign wch_lq_next    = {1'b0, wch_lq_count} + {2'b00, wch_ld_q} - {2'b00, wch_lq_pop};
   assign wch_lq_room    = (wch_lq_next < LQ_DEPTH);
-  assign rd_req_o       = wch_head_valid && !ent_blocked_i[wch_head_idx] && wch_lq_room;
+  assign rd_req_o       = wch_head_valid && wch_lq_room;
   assign rd_idx_o       = wch_head_idx;
   assign wch_rq_pop     = rd_req_o && rd_gnt_i && wch_rq_valid;
   assign wch_wq_pop     = rd_req_o && rd_gnt_i && !wch_rq_valid;
@@ -299,9 +314,12 @@ module ehn_memif_wch (
   wire [EHN_LINE_BE_W-1:0] wch_be;
   wire [   EHN_LINE_W-1:0] wch_data;
 
-  assign {wch_line, wch_poison, wch_be, wch_data} = wch_cur_row;
+  wire [     MEM_ID_W-1:0] wch_cur_awid;
 
-  assign mem_awid_o = {{(MEM_ID_W - IDX_W) {1'b0}}, wch_cur_idx};
+  assign {wch_line, wch_poison, wch_be, wch_data} = wch_cur_row;
+  assign wch_cur_awid = wch_line[MEM_ID_W-1:0];
+
+  assign mem_awid_o = wch_cur_awid;
   assign mem_awaddr_o = {wch_line, {EHN_LINE_OFF_W{1'b0}}};
   assign mem_awlen_o = WCH_AXLEN;
   assign mem_awsize_o = WCH_AXSIZE;
@@ -318,48 +336,200 @@ module ehn_memif_wch (
   assign mem_wlast_o = wch_w_beat_q;
 
   // -------------------------------------------------------------------------
-  // B: matched against the entries awaiting B; retry once on an error response
+  // Write timeout time base: a tick every P = ceil(HN_TMO_MEM / 8) cycles (none while 0)
   // -------------------------------------------------------------------------
-  reg  [WBB_DEPTH-1:0] wch_await_q;  // AW sent, B not yet received
-  reg  [WBB_DEPTH-1:0] wch_await_d;
-  reg  [WBB_DEPTH-1:0] wch_retried_q;  // the current attempt is the retry
-  reg  [WBB_DEPTH-1:0] wch_retried_d;
-  wire [    IDX_W-1:0] wch_bid_idx;
-  wire                 wch_bid_high;  // BID bits above the entry index are not zero
-  wire                 wch_b_ok;  // the B names an entry awaiting B
-  wire                 wch_b_err;
-  wire                 wch_b_retry;
-  wire                 wch_b_fin;
+  localparam STEP_W = REG_DATA_W - 2;  // ceil(HN_TMO_MEM / 8) of any 32-bit HN_TMO_MEM
+  localparam [STEP_W-1:0] STEP_ONE = {{(STEP_W - 1) {1'b0}}, 1'b1};
+  localparam AGE_W = 4;
+  localparam [AGE_W-1:0] AGE_IDLE = 4'd0;
+  localparam [AGE_W-1:0] AGE_START = 4'd1;
+  localparam [AGE_W-1:0] AGE_DUE = 4'd10;  // nine ticks after the start
+  localparam [AGE_W-1:0] AGE_ONE = 4'd1;
+  localparam CNT_W = $clog2(WBB_DEPTH + 1);
+  localparam [IDX_W-1:0] IDX_ONE = {{(IDX_W - 1) {1'b0}}, 1'b1};
 
-  assign wch_bid_idx     = mem_bid_i[IDX_W-1:0];
-  assign mem_bready_o    = 1'b1;
-  assign wch_b_ok        = mem_bvalid_i && !wch_bid_high && wch_await_q[wch_bid_idx];
-  assign wch_b_err       = mem_bresp_i[1];
-  assign wch_b_retry     = wch_b_ok && wch_b_err && !wch_retried_q[wch_bid_idx];
-  assign wch_b_fin       = wch_b_ok && !wch_b_retry;
-  assign wch_rq_push     = wch_b_retry;
-  assign wch_rq_push_idx = wch_bid_idx;
-  assign fin_valid_o     = wch_b_fin;
-  assign fin_idx_o       = wch_bid_idx;
+  reg  [  STEP_W-1:0] wch_step_q;  // cycles to the next tick
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [REG_DATA_W:0] wch_period_sum;  // bits 2:0 are the rounding, dropped by the shift
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [  STEP_W-1:0] wch_period;  // P
+  wire                wch_tmo_on;
+  wire                wch_tick;
 
-  generate
-    if (MEM_ID_W > IDX_W) begin : g_bid_high
-      assign wch_bid_high = |mem_bid_i[MEM_ID_W-1:IDX_W];
-    end else begin : g_bid_full
-      assign wch_bid_high = 1'b0;
+  assign wch_period_sum = {1'b0, cfg_tmo_mem_i} + {{(REG_DATA_W - 2) {1'b0}}, 3'd7};
+  assign wch_period     = wch_period_sum[REG_DATA_W:3];
+  assign wch_tmo_on     = (cfg_tmo_mem_i != {REG_DATA_W{1'b0}});
+  assign wch_tick       = wch_tmo_on && (wch_step_q == {STEP_W{1'b0}});
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wch_step_q <= {STEP_W{1'b0}};
+    end else if (!wch_tmo_on) begin
+      wch_step_q <= {STEP_W{1'b0}};
+    end else if (wch_tick) begin
+      wch_step_q <= wch_period - STEP_ONE;
+    end else begin
+      wch_step_q <= wch_step_q - STEP_ONE;
     end
-  endgenerate
+  end
+
+  // -------------------------------------------------------------------------
+  // B: the oldest entry awaiting B with AWID = BID; retry once on an error response unless a
+  // newer entry of the line covers the write
+  // -------------------------------------------------------------------------
+  reg  [      WBB_DEPTH-1:0] wch_await_q;  // AW sent, B not yet received
+  reg  [      WBB_DEPTH-1:0] wch_await_d;
+  reg  [      WBB_DEPTH-1:0] wch_retried_q;  // the current attempt is the retry
+  reg  [      WBB_DEPTH-1:0] wch_retried_d;
+  wire [      WBB_DEPTH-1:0] wch_bmatch;  // the entry the B belongs to (one-hot or zero)
+  wire [      WBB_DEPTH-1:0] wch_due;  // timeout due
+  wire [      WBB_DEPTH-1:0] wch_tmo_oh;  // the due entry ended now (one-hot or zero)
+  wire [      WBB_DEPTH-1:0] wch_aw_same;  // awaiting entries of the AWID being issued
+  wire [      WBB_DEPTH-1:0] wch_rm_oh;  // entry that stops awaiting B now
+  wire [          IDX_W-1:0] wch_bm_idx;
+  wire [          IDX_W-1:0] wch_tmo_idx;
+  wire [          IDX_W-1:0] wch_rm_idx;
+  wire [       MEM_ID_W-1:0] wch_rm_id;  // its AWID
+  reg  [          IDX_W-1:0] wch_rm_ahead;  // its count of older writes of that AWID
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [          CNT_W-1:0] wch_aw_older;  // at most WBB_DEPTH-1: the issued entry awaits no B
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [          IDX_W-1:0] wch_aw_ahead;  // count of the write issued now
+  wire                       wch_b_ok;  // the B names an entry awaiting B
+  wire                       wch_b_err;
+  wire                       wch_newest;  // the ended entry is the newest of its line
+  wire                       wch_b_retry;
+  wire                       wch_tmo_take;  // a due entry is ended now (no B this cycle)
+  wire                       wch_rm;
+  wire                       wch_end_lost;
+  wire [WBB_DEPTH*IDX_W-1:0] wch_ahead_tbl;
+
+  assign mem_bready_o = 1'b1;
+  assign wch_b_ok = mem_bvalid_i && |wch_bmatch;
+  assign wch_b_err = mem_bresp_i[1];
+  assign wch_tmo_take = !mem_bvalid_i && |wch_due;
+  assign wch_rm = wch_b_ok || wch_tmo_take;
+  assign wch_rm_oh = wch_b_ok ? wch_bmatch : wch_tmo_oh;
+  assign wch_rm_idx = wch_b_ok ? wch_bm_idx : wch_tmo_idx;
+  assign wch_rm_id = wch_b_ok ? mem_bid_i : ent_line_i[wch_tmo_idx*LINE_W+:MEM_ID_W];
+  assign wch_newest = ent_newest_i[wch_rm_idx];
+  assign wch_b_retry = wch_b_ok && wch_b_err && wch_newest && !wch_retried_q[wch_bm_idx];
+  // Lost: the newest entry's retry failed, or it timed out (a timeout is never retried).
+  assign wch_end_lost    = wch_newest && ((wch_b_ok && wch_b_err && wch_retried_q[wch_bm_idx]) ||
+      wch_tmo_take);
+  assign wch_rq_push = wch_b_retry;
+  assign wch_rq_push_idx = wch_bm_idx;
+  assign fin_valid_o = wch_rm && !wch_b_retry;
+  assign fin_idx_o = wch_rm_idx;
+  assign fin_lost_o = wch_end_lost;
+
+  ehn_onehot_enc #(
+    .N(WBB_DEPTH)
+  ) u_bm_enc (
+    .onehot_i(wch_bmatch),
+    .idx_o   (wch_bm_idx)
+  );
+
+  ehn_first_one #(
+    .N(WBB_DEPTH)
+  ) u_tmo_first (
+    .vec_i  (wch_due),
+    .first_o(wch_tmo_oh),
+    /* verilator lint_off PINCONNECTEMPTY */
+    .above_o()             // only the one-hot lowest bit is needed
+    /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  ehn_onehot_enc #(
+    .N(WBB_DEPTH)
+  ) u_tmo_enc (
+    .onehot_i(wch_tmo_oh),
+    .idx_o   (wch_tmo_idx)
+  );
+
+  // Count of the issued write: the older awaiting writes of its AWID, less one leaving now.
+  ehn_popcount #(
+    .N(WBB_DEPTH)
+  ) u_aw_cnt (
+    .vec_i(wch_aw_same),
+    .cnt_o(wch_aw_older)
+  );
+
+  assign wch_aw_ahead = wch_aw_older[IDX_W-1:0] -
+      ((wch_rm && (wch_rm_id == wch_cur_awid)) ? IDX_ONE : {IDX_W{1'b0}});
+
+  // The count of the entry that leaves, by AND-OR over the one-hot removal
+  integer rm_bit;
+  integer rm_ent;
+  always @* begin
+    wch_rm_ahead = {IDX_W{1'b0}};
+    for (rm_bit = 0; rm_bit < IDX_W; rm_bit = rm_bit + 1) begin
+      for (rm_ent = 0; rm_ent < WBB_DEPTH; rm_ent = rm_ent + 1) begin
+        wch_rm_ahead[rm_bit] = wch_rm_ahead[rm_bit] |
+            (wch_rm_oh[rm_ent] & wch_ahead_tbl[rm_ent*IDX_W+rm_bit]);
+      end
+    end
+  end
 
   genvar ent;
   generate
     for (ent = 0; ent < WBB_DEPTH; ent = ent + 1) begin : g_ent
+      reg  [   IDX_W-1:0] ahead_q;  // older writes of this AWID awaiting B
+      reg  [   IDX_W-1:0] ahead_d;
+      reg  [   AGE_W-1:0] age_q;
+      reg  [   AGE_W-1:0] age_d;
+      wire [MEM_ID_W-1:0] awid;
+      wire                same_rm;  // awaits B with the AWID of the entry leaving now
+      wire                issue;
+      wire                leave;
+
+      assign awid = ent_line_i[ent*LINE_W+:MEM_ID_W];
+      assign issue = wch_aw_fire && (wch_cur_idx == ent);
+      assign leave = wch_rm && wch_rm_oh[ent];
+      assign same_rm = wch_await_q[ent] && wch_rm && (awid == wch_rm_id);
+      assign wch_bmatch[ent]                 = wch_await_q[ent] && (awid == mem_bid_i) &&
+          (ahead_q == {IDX_W{1'b0}});
+      assign wch_aw_same[ent] = wch_await_q[ent] && (awid == wch_cur_awid);
+      assign wch_due[ent] = wch_await_q[ent] && (age_q == AGE_DUE);
+      assign wch_ahead_tbl[ent*IDX_W+:IDX_W] = ahead_q;
+
       always @* begin
         wch_await_d[ent] = wch_await_q[ent];
-        if (wch_b_ok && (wch_bid_idx == ent)) begin
+        if (leave) begin
           wch_await_d[ent] = 1'b0;
         end
-        if (wch_aw_fire && (wch_cur_idx == ent)) begin
+        if (issue) begin
           wch_await_d[ent] = 1'b1;
+        end
+      end
+
+      always @* begin
+        ahead_d = ahead_q;
+        if (issue) begin
+          ahead_d = wch_aw_ahead;
+        end else if (same_rm && (ahead_q > wch_rm_ahead)) begin
+          ahead_d = ahead_q - IDX_ONE;
+        end
+      end
+
+      always @* begin
+        age_d = age_q;
+        if (issue) begin
+          age_d = AGE_START;
+        end else if (leave) begin
+          age_d = AGE_IDLE;
+        end else if (wch_tick && (age_q != AGE_IDLE) && (age_q != AGE_DUE)) begin
+          age_d = age_q + AGE_ONE;
+        end
+      end
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          ahead_q <= {IDX_W{1'b0}};
+          age_q   <= AGE_IDLE;
+        end else begin
+          ahead_q <= ahead_d;
+          age_q   <= age_d;
         end
       end
 
@@ -367,7 +537,7 @@ module ehn_memif_wch (
         wch_retried_d[ent] = wch_retried_q[ent];
         if (push_valid_i && (push_idx_i == ent)) begin
           wch_retried_d[ent] = 1'b0;
-        end else if (wch_b_retry && (wch_bid_idx == ent)) begin
+        end else if (wch_b_retry && (wch_bm_idx == ent)) begin
           wch_retried_d[ent] = 1'b1;
         end
       end
@@ -391,12 +561,14 @@ module ehn_memif_wch (
   reg  [MIF_FLT_B_KIND_W-1:0] wch_flt_kind_q;
   reg  [        MEM_ID_W-1:0] wch_flt_id_q;
   reg  [          LINE_W-1:0] wch_flt_line_q;
+  reg  [           IDX_W-1:0] wch_flt_ent_q;
+  reg                         wch_flt_tmo_q;
   wire                        wch_flt_now;
   wire [MIF_FLT_B_KIND_W-1:0] wch_flt_kind;
 
-  assign wch_flt_now = mem_bvalid_i && (!wch_b_ok || wch_b_err);
-  assign wch_flt_kind = !wch_b_ok ? MIF_FLT_B_STRAY :
-      (wch_b_retry ? MIF_FLT_B_RETRY : MIF_FLT_B_LOST);
+  assign wch_flt_now = (mem_bvalid_i && (!wch_b_ok || wch_b_err)) || wch_tmo_take;
+  assign wch_flt_kind = (mem_bvalid_i && !wch_b_ok) ? MIF_FLT_B_STRAY :
+      (wch_end_lost ? MIF_FLT_B_LOST : MIF_FLT_B_RETRY);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -409,8 +581,10 @@ module ehn_memif_wch (
   always @(posedge clk) begin
     if (wch_flt_now) begin
       wch_flt_kind_q <= wch_flt_kind;
-      wch_flt_id_q   <= mem_bid_i;
-      wch_flt_line_q <= wch_b_ok ? ent_line_i[wch_bid_idx*LINE_W+:LINE_W] : {LINE_W{1'b0}};
+      wch_flt_id_q   <= wch_rm ? wch_rm_id : mem_bid_i;
+      wch_flt_line_q <= wch_rm ? ent_line_i[wch_rm_idx*LINE_W+:LINE_W] : {LINE_W{1'b0}};
+      wch_flt_ent_q  <= wch_rm ? wch_rm_idx : {IDX_W{1'b0}};
+      wch_flt_tmo_q  <= wch_tmo_take;
     end
   end
 
@@ -418,6 +592,8 @@ module ehn_memif_wch (
   assign flt_kind_o  = wch_flt_kind_q;
   assign flt_id_o    = wch_flt_id_q;
   assign flt_line_o  = wch_flt_line_q;
+  assign flt_ent_o   = wch_flt_ent_q;
+  assign flt_tmo_o   = wch_flt_tmo_q;
 
   // Unused: BRESP[0] (OKAY and EXOKAY are both success; SLVERR and DECERR both errors).
   wire wch_unused;

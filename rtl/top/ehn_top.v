@@ -176,6 +176,8 @@ module ehn_top (
   localparam SET_W = $clog2(SF_SETS);
   localparam WAY_W = $clog2(SF_WAYS);
   localparam IOP_STRB_W = IOP_DATA_W / 8;
+  localparam MI_WBB_DEPTH = 64;  // memory interface: write-back buffer entries per port
+  localparam MI_WBB_IDX_W = $clog2(MI_WBB_DEPTH);
   // Tracker entries that hold requests (TRK_REQ_ENTRIES), as the tracker reserves them
   `include "ehn_trk_res.vh"
   // Sideband carried through the snoop-filter pipeline:
@@ -647,6 +649,8 @@ module ehn_top (
   wire                           mi_mr_ready;
   wire [              TRK_W-1:0] trk_mr_trk;
   wire [             LINE_W-1:0] trk_mr_line;
+  wire [              N_MEM-1:0] mi_mr_sel;  // memory port of the read (one read input a port)
+  wire [              N_MEM-1:0] mi_mr_port_ready;
   wire                           trk_mw_valid;
   wire                           mi_mw_ready;
   wire [              TRK_W-1:0] trk_mw_trk;
@@ -871,7 +875,9 @@ module ehn_top (
   wire [N_MEM*MIF_FLT_B_KIND_W-1:0] mi_flt_b_kind;
   wire [          N_MEM*LINE_W-1:0] mi_flt_b_line;
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [        N_MEM*MEM_ID_W-1:0] mi_flt_b_id;  // a write-back buffer index, not logged
+  wire [        N_MEM*MEM_ID_W-1:0] mi_flt_b_id;  // the AWID (low line bits), not logged
+  wire [    N_MEM*MI_WBB_IDX_W-1:0] mi_flt_b_ent;  // buffer entry of a write event
+  wire [                 N_MEM-1:0] mi_flt_b_tmo;  // write ended by the memory timeout
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Tracker to safety manager: request and memory timer events, entry records
@@ -1501,18 +1507,33 @@ module ehn_top (
   wire [   EHN_LINE_W-1:0] iob_wd_rd_data;
   wire [EHN_LINE_BE_W-1:0] iob_wd_rd_be;
 
+  // The tracker's one read path, folded onto the memory interface's per-port read inputs
+  ehn_memif_fold #(
+    .N_MEM (N_MEM),
+    .LINE_W(LINE_W)
+  ) u_mr_fold (
+    .line_i   (trk_mr_line),
+    /* verilator lint_off PINCONNECTEMPTY */
+    .port_o   (),
+    /* verilator lint_on PINCONNECTEMPTY */
+    .port_oh_o(mi_mr_sel)
+  );
+
+  assign mi_mr_ready = |(mi_mr_sel & mi_mr_port_ready);
+
   ehn_memif #(
     .N_CCP    (N_CCP),
     .N_MEM    (N_MEM),
     .TRK_DEPTH(TRK_DEPTH),
-    .PA_W     (PA_W)
+    .PA_W     (PA_W),
+    .WBB_DEPTH(MI_WBB_DEPTH)
   ) u_memif (
     .clk            (clk),
     .rst_n          (core_rst_n),
-    .rd_valid_i     (trk_mr_valid),
-    .rd_ready_o     (mi_mr_ready),
-    .rd_trk_i       (trk_mr_trk),
-    .rd_line_i      (trk_mr_line),
+    .rd_valid_i     ({N_MEM{trk_mr_valid}} & mi_mr_sel),
+    .rd_ready_o     (mi_mr_port_ready),
+    .rd_trk_i       ({N_MEM{trk_mr_trk}}),
+    .rd_line_i      ({N_MEM{trk_mr_line}}),
     .wr_valid_i     (trk_mw_valid),
     .wr_ready_o     (mi_mw_ready),
     .wr_trk_i       (trk_mw_trk),
@@ -1601,7 +1622,10 @@ module ehn_top (
     .flt_b_valid_o  (mi_flt_b_valid),
     .flt_b_kind_o   (mi_flt_b_kind),
     .flt_b_id_o     (mi_flt_b_id),
-    .flt_b_line_o   (mi_flt_b_line)
+    .flt_b_line_o   (mi_flt_b_line),
+    .flt_b_ent_o    (mi_flt_b_ent),
+    .flt_b_tmo_o    (mi_flt_b_tmo),
+    .cfg_tmo_mem_i  (cfg_tmo_mem)
   );
 
   // -------------------------------------------------------------------------
