@@ -529,9 +529,10 @@ Not built yet
 - A read of a line wholly in the buffer answered from the buffer without a memory read (a
   buffer-read queue beside the R input register, as a second source of the ID stage). It was
   built, but with it ``mem_read_interleave`` failed: its memory agents interleaved 16 beats where
-  the test asks for at least 20 ("the test did not exercise the behaviour it names"), a test
-  that passes without it. That fewer reads reach memory is the reason by reasoning, not traced.
-  So it is not in this revision.
+  the test asks for at least 20 ("the test did not exercise the behaviour it names"); the test
+  passes on the RTL before this revision. That fewer reads reach memory is the reason by
+  reasoning, not traced, and the test was not reached on this revision's RTL (below). So it is
+  not in this revision.
 - ARID bit ``TRK_W`` stays reserved for other requesters; none uses it (an ATOMIC's line is read
   by the tracker like any other read). The timeout of a read is the safety manager's (per
   tracker entry); the write timeout is this unit's.
@@ -647,4 +648,12 @@ rule; the last item lists what was run on the RTL this page describes.
   22 to 28 lost-write events: no error. A deliberate fault on a copy (a lost entry freed at once)
   made it fail (30 and 4 errors on two seeds). The B order of the bench is AW order over all
   IDs, so it does not exercise out-of-order B responses across IDs; the top-level
-  ``mem_b_reorder`` does. The edge-pair top-level results are in the suite result below.
+  ``mem_b_reorder`` does.
+- The whole edge-pair suite with the unit benches (``dv/run.py --config edge-pair --unit
+  --jobs 3``) was started on this RTL on a heavily loaded machine and had not finished when
+  this page was written: the 60 unit-bench cases and 46 of the 103 top-level tests had run,
+  43 passed and 3 failed with the failures the project's known issues name
+  (``atomic_dir_o_sharer`` skipped, ``fault_iso_auto``, ``ingress_client_reset`` at 0.818).
+  The memory interface's own tests (``mem_*``, ``fault_mem_*``, ``read_miss*``,
+  ``write_back*``, ``read_after_write_back``) were not reached; they ran on the RTL with
+  whole-line hits (all passed but ``mem_read_interleave``, see `Not built yet`_).
