@@ -271,12 +271,16 @@ out first, and that line's holders must give it up before the directory forgets 
 
 1. Victim choice. A lookup that misses in a set with no empty way gets the set's victim way in
    ``rs_way`` with ``rs_vic_ok``: the tree pseudo-LRU way if it is eligible, otherwise the
-   lowest eligible way. Eligible: valid (state not DIR_I), not busy, not poisoned, not the way
+   next pseudo-LRU choice among the eligible ways (the walk from the root follows each node's
+   bit unless the half it points at holds no eligible way, and then takes the other half), never
+   simply the lowest eligible index. Eligible: valid (state not DIR_I), not busy, not poisoned, not the way
    of a same-set result one or two lookups ahead (its update is not yet in this row), and not
    holding the line of a same-set lookup one or two lookups behind (accepted in the two cycles
    after this one). ``rs_busy_any`` reports a busy way in the set.
-2. Eviction. A miss whose row allocates, with no empty way, ``rs_vic_ok`` and a free victim
-   entry: the update marks the victim way busy (DIR_S becomes DIR_BS, DIR_EM DIR_BE, DIR_O
+2. Eviction. A miss whose row allocates, with no empty way, ``rs_vic_ok``, a free victim
+   entry and no busy way in the set (``rs_busy_any`` low: one way of a set is emptied at a
+   time, so a waiter that meets a set whose way is already being emptied waits for it and does
+   not evict another line): the update marks the victim way busy (DIR_S becomes DIR_BS, DIR_EM DIR_BE, DIR_O
    DIR_BO, DIR_F DIR_BF; tag, owner and sharers kept) and the action carries ``act_evict``. The
    requester's row is not applied: it waits for a way of its set to become empty
    (``act_wait`` = WAIT_SET) and its speculative memory read is dropped (direct transfer
@@ -293,12 +297,30 @@ out first, and that line's holders must give it up before the directory forgets 
    entry frees when the snoop unit has every Inv-Ack and the recalled line is written to memory
    (or dropped if clean); requests waiting in its chain are then looked up and miss.
 5. Waiting. A miss that cannot evict records one of three waits: WAIT_SET (the set has a busy
-   way, or this lookup started an eviction) until an update empties a way of the same set;
-   WAIT_VIC (an eligible victim but no free victim entry) until a victim entry frees; WAIT_NOW
-   (no eligible way only because of the one- or two-ahead/behind exclusions, or a way of the set
-   was emptied by one of the two previous updates, which this lookup's row does not show) looks
-   up again at once. A waiting entry issues no lookup and does not outrank new requests; when
-   its event comes it is woken like a chain successor and looks up again once.
+   way, or this lookup started an eviction) until an event of its set; WAIT_VIC (an eligible
+   victim but no free victim entry) until a victim entry is free; WAIT_NOW (no eligible way
+   only because of the one- or two-ahead/behind exclusions or because every way's line has a
+   tracker entry, or a way of the set was emptied by one of the two previous updates, which this
+   lookup's row does not show) looks up again at once. A waiting entry issues no lookup.
+6. One waiter per event. Waiters are served oldest first: the oldest age class of the
+   tracker's entries (``doc/units/tracker.rst``, Age classes), the lowest index within a class.
+
+   - An update that empties a way of a set (a way-free event) wakes the oldest WAIT_SET entry of
+     that set, not every one.
+   - The woken entry passes the turn on: when its next action is not a WAIT_SET or WAIT_NOW wait
+     (it took the way, hit, was answered, or now waits for a victim entry), that action is an
+     event of the set too and wakes the next oldest WAIT_SET entry of the set. So the waiters of
+     a set look up one at a time and none is left without an event: each either takes the way
+     the event left or, finding the set full with no busy way, evicts for itself.
+   - WAIT_VIC entries are woken one at a time, the oldest first, while a victim entry is free
+     and no entry woken for a victim entry is still between its wake and its action.
+   - Each event costs one lookup, not one per waiter. Woken lookups and new requests take the
+     lookup slot in turn: after a woken lookup has taken the slot while a new request (or an
+     EVICT request) was offered, the next lookup is the new request's, so a new request waits
+     for at most one woken lookup, and woken lookups still get at least every second slot.
+   - Not bounded in this revision: a WAIT_NOW lookup of a set whose every line has a tracker
+     entry looks up again at once, for as long as those entries live (it takes at most every
+     second lookup slot, as above).
 
 Ordering and the cycle-exact window. Cycle 0 is the acceptance of the evicting lookup P in the
 snoop filter, so its result is in cycle 3 and its update and action in cycle 4, and the

@@ -231,9 +231,10 @@ Then the outcome, in this order:
   follows ``rs_spec_rd_i`` with DSRC_NONE (direct transfer drops the speculative data), and
   ``act_wait`` is chosen: WAIT_NOW when one of the two previous actions emptied a way of this
   set (``act_set_free``), or when ``rs_vic_ok_i`` and ``rs_busy_any_i`` are both low; else, when
-  ``rs_vic_ok_i`` and victim room (``vic_room1_i``, or ``vic_room2_i`` when the previous action
-  evicted): eviction: ``up_valid`` with ``up_evict`` on ``rs_way_i``, ``act_evict``, WAIT_SET;
-  else with ``rs_vic_ok_i``: WAIT_VIC; else WAIT_SET.
+  ``rs_busy_any_i`` (a way of the set is already being emptied): WAIT_SET, no second eviction;
+  else, when ``rs_vic_ok_i`` and victim room (``vic_room1_i``, or ``vic_room2_i`` when the
+  previous action evicted): eviction: ``up_valid`` with ``up_evict`` on ``rs_way_i``,
+  ``act_evict``, WAIT_SET; else WAIT_VIC.
 - Otherwise the row applies. ``up_valid`` on a hit when UPD is set; on a miss when ALLOC is
   set (the way ``rs_way`` is allocated). The next state, owner and sharers follow NS/NS_KEEP,
   OWN and SH. ``act_fwd_port`` is the current owner or forwarder when FWD is set, else 0.

@@ -186,8 +186,8 @@ Other latencies (cycle a = the cycle an action or event is on the tracker's inpu
   j-th lowest of them is woken in f+j-1.
 
 Throughput: one allocation, one lookup, one action, one read, one write and one response per
-cycle; any number of frees per cycle; one chain wake per cycle (plus any number of full-set
-wakes); one woken lookup per cycle.
+cycle; any number of frees per cycle; one chain wake per cycle (plus one set wake and one
+victim wake); one woken lookup per cycle.
 
 Ordering and Stalls
 -------------------
@@ -196,7 +196,11 @@ Ordering and Stalls
   is waiting in the victim FIFO, and ``lk_ready_i``. The
   lookup for a new request, ``lk_valid_o`` = ``in_valid_i`` & free entry & no woken lookup
   waiting, does not depend on ``lk_ready_i``. A woken lookup is held in a register and takes
-  the lookup slot before new requests (``in_ready_o`` is low while it waits). Every woken
+  the lookup slot before new requests (``in_ready_o`` is low while it waits). The register is
+  not reloaded in a cycle where its lookup is taken while a new request (or an EVICT request)
+  is offered with a free entry: the next lookup is then the new request's. So a new request
+  waits for at most one woken lookup, and woken lookups and new requests alternate while both
+  are offered. Every woken
   lookup has ``lk_spec_rd_o`` = 0: a woken chain head had no read, and a full-set re-lookup's
   speculative data was dropped by the full-set action (Victim entries and waits).
 - One request per line is active: the chain head. Later requests to the line wait in the chain
@@ -337,7 +341,8 @@ are parked and receive no action.
 - The hazard cancels the speculative lookup (``lk_kill_o`` in T2, the cycle after the lookup
   was taken) and no memory read is issued for it.
 - When a head frees with ``has_next``, its successor is woken through ``ehn_trk_wake``: of
-  the heads freeing now and those still pending, the lowest index has its ``next`` selected
+  the heads freeing now and those still pending, those of the oldest age class are eligible
+  and the lowest index among them has its ``next`` selected
   and decoded and that entry's ``wake`` set in the same cycle; the others stay pending and
   are served one per cycle (a head that frees alone wakes its successor in its free cycle,
   as when every head had its own decoder). A pending head is not allocatable (its ``next``
@@ -398,11 +403,17 @@ Back-invalidation (``doc/protocol.rst``) uses the tracker in three ways.
   victim count does not change. One recall step per MESI-class port: the entry lives for up
   to N_CCP snoop round trips (its request timer, started at allocation, runs across them).
 - Waits. An action with ``act_sf_full_i`` records the wait in the entry: WAIT_NOW sets
-  ``wake`` at once (as before); WAIT_SET sets ``set_wait``; WAIT_VIC sets ``vic_wait``. A
-  ``set_wait`` entry is woken (``wake`` set, ``set_wait`` cleared) by an action with
-  ``act_set_free_i`` whose line has the entry's set; a ``vic_wait`` entry by any victim entry
-  freeing. An event in the cycle of the action that records the wait also wakes it, and a
-  WAIT_VIC recorded while ``vic_room1_o`` is high wakes at once, so no event is lost. A
+  ``wake`` at once (as before); WAIT_SET sets ``set_wait``; WAIT_VIC sets ``vic_wait``. One
+  waiter is woken per event, the oldest (oldest age class, lowest index within the class;
+  ``doc/protocol.rst``, Back-invalidation). A set event is an action with ``act_set_free_i``,
+  or the pass-on of a woken set waiter: an action of an entry with ``set_woke`` (set when a set
+  event woke it) that is not a WAIT_SET or WAIT_NOW wait. It wakes (``wake`` set,
+  ``set_wait`` cleared, ``set_woke`` set) the oldest entry whose line has the action's set
+  among the ``set_wait`` entries and the one recording WAIT_SET in that cycle, so no event is
+  lost. ``vic_wait`` entries are woken one at a time: while ``vic_room1_o`` is high and no
+  entry has ``vic_woke`` (woken for a victim entry, its next action not yet seen), the oldest
+  ``vic_wait`` entry is woken and gets ``vic_woke``; an action that is not a WAIT_NOW wait
+  clears ``set_woke`` and ``vic_woke``, as do allocation and isolation. A
   waiting entry does not request the lookup slot. The full-set action cleared
   ``spec_live`` (the engine dropped the speculative data: direct transfer routes it nowhere,
   ``doc/protocol.rst``), so the re-lookup has ``lk_spec_rd_o`` = 0 and its action asks for
@@ -700,6 +711,15 @@ Known weaknesses
 
 Not built yet
 -------------
+
+- No skid register at the tracker input: ``in_ready_o`` still depends on ``lk_ready_i`` and
+  on the woken-lookup register in the same cycle. The free report serves the lowest freed
+  entry first whatever its chain-wake state, so an entry can be reported while its successor
+  is not woken yet (``wk_busy``) and is then not allocatable for a few cycles; allocation
+  takes the lowest free index, not the entry freed longest ago. Within the oldest age class
+  the chain wake and the full-set wakes serve the lowest index first, so their bound is the
+  age classes' (an entry is served before every entry at least one class younger), not a
+  count of events.
 
 - Retry with per-port reserved entries is the ingress's (``doc/units/ingress.rst``): it admits
   at most ``TRK_REQ_ENTRIES`` requests, counted back by the free event; the tracker itself
