@@ -271,9 +271,10 @@ out first, and that line's holders must give it up before the directory forgets 
 
 1. Victim choice. A lookup that misses in a set with no empty way gets the set's victim way in
    ``rs_way`` with ``rs_vic_ok``: the tree pseudo-LRU way if it is eligible, otherwise the
-   next pseudo-LRU choice among the eligible ways (the walk from the root follows each node's
-   bit unless the half it points at holds no eligible way, and then takes the other half), never
-   simply the lowest eligible index. Eligible: valid (state not DIR_I), not busy, not poisoned, not the way
+   lowest eligible way (specified for the next revision, not built: the next pseudo-LRU choice
+   among the eligible ways, the walk from the root following each node's bit unless the half it
+   points at holds no eligible way; the snoop filter's unit bench still checks the lowest
+   eligible way, so the two change together). Eligible: valid (state not DIR_I), not busy, not poisoned, not the way
    of a same-set result one or two lookups ahead (its update is not yet in this row), and not
    holding the line of a same-set lookup one or two lookups behind (accepted in the two cycles
    after this one). ``rs_busy_any`` reports a busy way in the set.
@@ -299,9 +300,9 @@ out first, and that line's holders must give it up before the directory forgets 
 5. Waiting. A miss that cannot evict records one of three waits: WAIT_SET (the set has a busy
    way, or this lookup started an eviction) until an event of its set; WAIT_VIC (an eligible
    victim but no free victim entry) until a victim entry is free; WAIT_NOW (no eligible way
-   only because of the one- or two-ahead/behind exclusions or because every way's line has a
-   tracker entry, or a way of the set was emptied by one of the two previous updates, which this
-   lookup's row does not show) looks up again at once. A waiting entry issues no lookup.
+   only because of the one- or two-ahead/behind exclusions, or a way of the set was emptied by
+   one of the two previous updates, which this lookup's row does not show) looks up again at
+   once. A waiting entry issues no lookup.
 6. One waiter per event. Waiters are served oldest first: the oldest age class of the
    tracker's entries (``doc/units/tracker.rst``, Age classes), the lowest index within a class.
 
@@ -318,9 +319,10 @@ out first, and that line's holders must give it up before the directory forgets 
      lookup slot in turn: after a woken lookup has taken the slot while a new request (or an
      EVICT request) was offered, the next lookup is the new request's, so a new request waits
      for at most one woken lookup, and woken lookups still get at least every second slot.
-   - Not bounded in this revision: a WAIT_NOW lookup of a set whose every line has a tracker
-     entry looks up again at once, for as long as those entries live (it takes at most every
-     second lookup slot, as above).
+   - Not bounded in this revision: WAIT_NOW. A lookup that meets a way emptied by one of the two
+     previous updates looks up again at once, and when new requests of the set keep taking the
+     emptied ways first it can do so again and again (it takes at most every second lookup slot,
+     as above, so it does not stop the other requests).
 
 Ordering and the cycle-exact window. Cycle 0 is the acceptance of the evicting lookup P in the
 snoop filter, so its result is in cycle 3 and its update and action in cycle 4, and the

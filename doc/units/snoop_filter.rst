@@ -488,8 +488,7 @@ The flow is in ``doc/protocol.rst`` (Back-invalidation); the filter's part:
   same-set lookup one or two ahead (in L3 or U, hit or miss: its update is not in this row),
   and its tag differs from the tag of every same-set lookup one or two behind (in L1, and the
   lookup accepted in L0 in this cycle). The victim is the PLRU leaf when eligible, else the
-  next PLRU choice among the eligible ways (``ehn_sf_plru_victim`` walks the tree with the
-  eligible mask: at each node it follows the node bit unless that half has no eligible way); ``rs_vic_ok_o`` = miss, no empty way, some eligible way. On such a miss
+  lowest eligible way; ``rs_vic_ok_o`` = miss, no empty way, some eligible way. On such a miss
   ``rs_way_o`` is the victim (else, as before, the PLRU leaf).
 - The empty-way choice excludes the ``rs_way`` of a same-set lookup one or two ahead, hit or
   miss (it used to exclude only an offered empty way).

@@ -22,6 +22,8 @@ Module                   Function
                          pointer selected and decoded).
 ``ehn_trk_age``          Age classes: a saturating class per entry, raised every
                          TRK_DEPTH / 4 allocations.
+``ehn_trk_old``          The requesting entries of the oldest requesting age class (used by
+                         the select stages, the chain wake and the full-set wakes).
 ``ehn_trk_sel``          Selection of one entry into a registered select stage (index and
                          one-hot): the oldest requesting age class first, round robin
                          within it (woken lookups, reads, writes, responses).
@@ -729,7 +731,11 @@ Not built yet
   least a cycle after the action. A ``snp_done_i`` that breaks this (early, twice, or for an
   entry that sent none) clears or misses a wait silently; the tracker has no fault output for
   it.
-- Bound checkers for the tracker's interfaces (``dv/assertions/``) are not written yet. The
+- Bound checkers for the tracker's interfaces (``dv/assertions/``) are not written yet; the
+  bound checkers there cover the recovery recall (``ehn_trk_again_chk``), the full-set wakes
+  (``ehn_trk_wait_chk``: one waiter per set event and per victim wake, one victim turn at a
+  time) and the lookup-slot turn (``ehn_trk_turn_chk``: a new request waits for at most one
+  woken lookup). The
   snoop-wait properties (a ``snp_done_i`` only for an entry whose wait is set, never in the
   cycle of the action that sets it; no write selected, no held response selected and no free
   while the wait is set) have been written as a checker and run in the smoke run below, but

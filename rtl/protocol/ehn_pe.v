@@ -437,7 +437,9 @@ module ehn_pe (
   // A victim entry is claimed by the action that evicts or recovers a way; the tracker's room
   // does not yet count the previous action's claim.
   assign pe_room_s0 = pe_act_evict_q ? vic_room2_i : vic_room1_i;
-  assign pe_evict_s0 = pe_full_s0 & ~pe_freed_s0 & rs_vic_ok_i & pe_room_s0;
+  // One way of a set is emptied at a time: with a busy way in the set the lookup waits for
+  // its way-free event (WAIT_SET) and does not evict another line.
+  assign pe_evict_s0 = pe_full_s0 & ~pe_freed_s0 & rs_vic_ok_i & pe_room_s0 & ~rs_busy_any_i;
 
   // Recovery of the lowest recoverable way (rs_rec_way_i) on its own line: written empty when
   // its valid bit is clear or no port is MESI-class; else, with victim room, as a recovery way
@@ -505,12 +507,10 @@ module ehn_pe (
   always @* begin
     pe_wait_s0 = WAIT_NOW;
     if (!pe_freed_s0 && !pe_rec_old_s0 && !pe_rec_relook_s0) begin
-      if (pe_evict_s0) begin
+      if (pe_evict_s0 || rs_busy_any_i) begin
         pe_wait_s0 = WAIT_SET;
       end else if (rs_vic_ok_i) begin
         pe_wait_s0 = WAIT_VIC;
-      end else if (rs_busy_any_i) begin
-        pe_wait_s0 = WAIT_SET;
       end
     end
   end

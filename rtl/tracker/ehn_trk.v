@@ -6,7 +6,7 @@
 // chain head and a memory-reading request's speculative read goes to mr_* (mr_valid_o in the
 // cycle after T2). Entries complete out of order (action done, reads and writes done,
 // COMP_ACK received, snoop answers collected, response sent) and free; a freed head wakes its
-// successor, which takes the lookup slot before new requests. An action with a forward or
+// successor, whose lookup and new requests' take the lookup slot in turn. An action with a forward or
 // invalidations holds the entry (and its write and PUT_ACK / COMP, not GRANT) until its
 // snp_done_i pulse. Woken lookups, reads, writes and responses are selected one each per
 // cycle, the oldest requesting age class first (ehn_trk_age), round robin within a class.
@@ -412,6 +412,7 @@ module ehn_trk (
   // Interconnect
   // -------------------------------------------------------------------------
   wire                               lk_new_valid;
+  wire                               lk_new_want;
   wire                               wake_busy;
   wire                               alloc;
   wire [                  TRK_W-1:0] alloc_idx;
@@ -549,6 +550,7 @@ module ehn_trk (
     .inj_sel_o     (inj_sel),
     .lk_ready_i    (lk_ready_i),
     .lk_new_valid_o(lk_new_valid),
+    .lk_new_want_o (lk_new_want),
     .lk_kill_o     (lk_kill_o),
     .wake_busy_i   (wake_busy),
     .ent_valid_i   (ent_valid),
@@ -576,7 +578,8 @@ module ehn_trk (
     .TRK_DEPTH(TRK_DEPTH),
     .PA_W     (PA_W),
     .SF_SETS  (SF_SETS),
-    .VIC_MASK (TRK_VIC_MASK)
+    .VIC_MASK (TRK_VIC_MASK),
+    .CLS_W    (TRK_AGE_CLS_W)
   ) u_entry (
     .clk              (clk),
     .rst_n            (rst_n),
@@ -612,6 +615,7 @@ module ehn_trk (
     .act_set_free_i   (act_set_free_i),
     .act_set_i        (act_set_i),
     .vic_room1_i      (vic_room1_o),
+    .age_cls_i        (age_cls),
     .act_again_i      (act_again_i),
     .snp_done_i       (snp_done_i),
     .rd_done_vec_i    (rd_done_vec),
@@ -739,6 +743,7 @@ module ehn_trk (
     .clk              (clk),
     .rst_n            (rst_n),
     .lk_new_valid_i   (lk_new_valid),
+    .lk_new_want_i    (lk_new_want),
     .in_line_i        (t1_line),
     .in_rd_i          (t1_rd),
     .in_src_i         (t1_src),

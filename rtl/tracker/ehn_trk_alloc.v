@@ -27,6 +27,7 @@ module ehn_trk_alloc (
   inj_sel_o,
   lk_ready_i,
   lk_new_valid_o,
+  lk_new_want_o,
   lk_kill_o,
   wake_busy_i,
   ent_valid_i,
@@ -65,6 +66,7 @@ module ehn_trk_alloc (
   // Lookup slot
   input wire lk_ready_i;  // the snoop filter takes a lookup
   output wire lk_new_valid_o;  // the new request's lookup is offered
+  output wire lk_new_want_o;  // a new (or EVICT) request with an entry waits for the slot
   output wire lk_kill_o;  // T2: cancel the lookup taken in T1
   input wire wake_busy_i;  // a woken entry holds the lookup slot
   // Entry state
@@ -118,7 +120,8 @@ module ehn_trk_alloc (
   assign sel_avail      = inj_sel ? vfree_avail_q : free_avail_q;
   assign sel_idx        = inj_sel ? vfree_idx_q : free_idx_q;
   assign in_ready_o     = free_avail_q & ~wake_busy_i & lk_ready_i & ~inj_sel;
-  assign lk_new_valid_o = (inj_sel | in_valid_i) & sel_avail & ~wake_busy_i;
+  assign lk_new_want_o  = (inj_sel | in_valid_i) & sel_avail;
+  assign lk_new_valid_o = lk_new_want_o & ~wake_busy_i;
   assign alloc_fire     = lk_new_valid_o & lk_ready_i;
   assign ing_hold_d     = ~inj_sel & lk_new_valid_o & ~lk_ready_i;
   assign inj_sel_o      = inj_sel;

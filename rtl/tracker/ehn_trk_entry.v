@@ -50,6 +50,7 @@ module ehn_trk_entry (
   act_set_free_i,
   act_set_i,
   vic_room1_i,
+  age_cls_i,
   act_again_i,
   snp_done_i,
   rd_done_vec_i,
@@ -97,6 +98,7 @@ module ehn_trk_entry (
   parameter PA_W = 40;  // physical address width
   parameter SF_SETS = 2048;  // snoop-filter sets (way-free events name a set)
   parameter [TRK_DEPTH-1:0] VIC_MASK = {TRK_DEPTH{1'b0}};  // victim entries
+  parameter CLS_W = 3;  // age-class thermometer bits per entry (ehn_trk_age)
 
   `include "ehn_defs.vh"
 
@@ -140,7 +142,9 @@ module ehn_trk_entry (
   input wire [WAIT_W-1:0] act_wait_i;  // with act_sf_full_i: which event the entry waits for
   input wire act_set_free_i;  // the action's update emptied a way of the set act_set_i
   input wire [SET_W-1:0] act_set_i;
-  input wire vic_room1_i;  // a victim entry is free now (WAIT_VIC is woken at once)
+  input wire vic_room1_i;  // a victim entry is neither used nor claimed (registered)
+  // Age class of every entry (ehn_trk_age): the oldest waiter is woken first
+  input wire [TRK_DEPTH*CLS_W-1:0] age_cls_i;
   input wire act_again_i;  // recall step: look up again when done instead of freeing
   // Events, decoded over the entries
   input wire [TRK_DEPTH-1:0] snp_done_i;  // snoop answers collected (snoop unit), any number
@@ -304,7 +308,10 @@ module ehn_trk_entry (
   wire [TRK_DEPTH-1:0] set_match;  // entry's line is in the set act_set_i
   wire [TRK_DEPTH-1:0] set_wake;
   wire [TRK_DEPTH-1:0] vic_wake;
-  wire                 vic_free_any;  // a victim entry frees this cycle
+  reg  [TRK_DEPTH-1:0] set_woke_q;  // woken by a set event, its next action not yet seen
+  reg  [TRK_DEPTH-1:0] set_woke_d;
+  reg  [TRK_DEPTH-1:0] vic_woke_q;  // woken for a victim entry, its next action not yet seen
+  reg  [TRK_DEPTH-1:0] vic_woke_d;
 
   reg  [TRK_DEPTH-1:0] complete_q;  // complete: frees this cycle
   reg  [TRK_DEPTH-1:0] complete_d;
@@ -420,18 +427,83 @@ module ehn_trk_entry (
     has_next_d = (has_next_q | t2_tail_vec_i) & ~alloc_vec_i;
   end
 
-  // Full-set waits. A way-free event of the entry's set, or a victim entry freeing, wakes the
-  // entries waiting for it; an event in the cycle that records the wait wakes it too, and a
-  // victim wait recorded while a victim entry is free wakes at once, so no event is missed
-  // (events of the two previous actions are the engine's: it answers WAIT_NOW).
-  assign vic_free_any = |(ent_complete & VIC_MASK);
-  assign set_wake = (set_wait_q | act_setw_vec) & set_match & {TRK_DEPTH{act_set_free_i}};
-  assign vic_wake     = (vic_wait_q & {TRK_DEPTH{vic_free_any}}) |
-                        (act_vicw_vec & {TRK_DEPTH{vic_free_any | vic_room1_i}});
+  // Full-set waits: one waiter per event, the oldest (oldest age class, lowest index). A set
+  // event is an action that empties a way of the set, or the pass-on of a woken set waiter:
+  // its next action that is not a WAIT_SET or WAIT_NOW wait (it took the way, or it waits for
+  // a victim entry now), so that the set's other waiters are never left without an event. The
+  // entry that records WAIT_SET in the event's cycle is a candidate too, so no event is missed
+  // (events of the two previous actions are the engine's: it answers WAIT_NOW). Victim waiters
+  // are woken one at a time while a victim entry is free and no entry woken for one is still
+  // between its wake and its action. A waiter whose dropped speculative read is still queued or
+  // outstanding cannot look up before that read's done: a set event wakes such a waiter only
+  // when no other waiter of the set can look up now, and the victim wake skips it.
+  wire [TRK_DEPTH-1:0] act_pass_vec;  // the action ends a woken entry's turn
+  wire                 set_pass;
+  wire                 set_evt;
+  wire                 vic_go;
+  wire [TRK_DEPTH-1:0] set_cand;
+  wire [TRK_DEPTH-1:0] set_cand_now;  // ... that can look up at once
+  wire [TRK_DEPTH-1:0] set_pick;
+  wire [TRK_DEPTH-1:0] rd_busy;  // a read is queued or outstanding
+  wire [TRK_DEPTH-1:0] set_old;
+  wire [TRK_DEPTH-1:0] vic_cand;
+  wire [TRK_DEPTH-1:0] vic_old;
+  // Prefix-OR outputs of the lowest-set selects; only the one-hot outputs are used.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [TRK_DEPTH-1:0] set_above;
+  wire [TRK_DEPTH-1:0] vic_above;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign act_pass_vec = act_vec_i & ~act_relook_vec;
+  assign set_pass     = |(act_pass_vec & set_woke_q & ~act_setw_vec);
+  assign set_evt      = act_set_free_i | set_pass;
+  assign set_cand     = (set_wait_q | act_setw_vec) & set_match & {TRK_DEPTH{set_evt}};
+  assign rd_busy      = rd_need_q | rd_out_q;
+  assign set_cand_now = set_cand & ~rd_busy;
+  assign set_pick     = (|set_cand_now) ? set_cand_now : set_cand;
+  assign vic_go       = vic_room1_i & ~|vic_woke_q;
+  // (A victim entry's EVICT never allocates a way, so only request entries wait.)
+  assign vic_cand     = vic_wait_q & ~rd_busy & ~VIC_MASK & {TRK_DEPTH{vic_go}};
+
+  ehn_trk_old #(
+    .DEPTH(TRK_DEPTH),
+    .CLS_W(CLS_W)
+  ) u_set_old (
+    .req_i (set_pick),
+    .cls_i (age_cls_i),
+    .elig_o(set_old)
+  );
+
+  ehn_first_one #(
+    .N(TRK_DEPTH)
+  ) u_set_first (
+    .vec_i  (set_old),
+    .first_o(set_wake),
+    .above_o(set_above)
+  );
+
+  ehn_trk_old #(
+    .DEPTH(TRK_DEPTH),
+    .CLS_W(CLS_W)
+  ) u_vic_old (
+    .req_i (vic_cand),
+    .cls_i (age_cls_i),
+    .elig_o(vic_old)
+  );
+
+  ehn_first_one #(
+    .N(TRK_DEPTH)
+  ) u_vic_first (
+    .vec_i  (vic_old),
+    .first_o(vic_wake),
+    .above_o(vic_above)
+  );
 
   always @* begin
     set_wait_d = (set_wait_q | act_setw_vec) & ~set_wake & ~iso_close & ~alloc_vec_i;
     vic_wait_d = (vic_wait_q | act_vicw_vec) & ~vic_wake & ~iso_close & ~alloc_vec_i;
+    set_woke_d = ((set_woke_q & ~act_pass_vec) | set_wake) & ~iso_close & ~alloc_vec_i;
+    vic_woke_d = ((vic_woke_q & ~act_pass_vec) | vic_wake) & ~iso_close & ~alloc_vec_i;
   end
 
   // Wake: set by a freeing predecessor or a full-set wait's event, cleared when the wake
@@ -551,6 +623,8 @@ module ehn_trk_entry (
       spec_live_q <= {TRK_DEPTH{1'b0}};
       set_wait_q  <= {TRK_DEPTH{1'b0}};
       vic_wait_q  <= {TRK_DEPTH{1'b0}};
+      set_woke_q  <= {TRK_DEPTH{1'b0}};
+      vic_woke_q  <= {TRK_DEPTH{1'b0}};
       at_wait_q   <= {TRK_DEPTH{1'b0}};
       mem_err_q   <= {TRK_DEPTH{1'b0}};
       mem_tmo_q   <= {TRK_DEPTH{1'b0}};
@@ -579,6 +653,8 @@ module ehn_trk_entry (
       spec_live_q <= spec_live_d;
       set_wait_q  <= set_wait_d;
       vic_wait_q  <= vic_wait_d;
+      set_woke_q  <= set_woke_d;
+      vic_woke_q  <= vic_woke_d;
       at_wait_q   <= at_wait_d;
       mem_err_q   <= mem_err_d;
       mem_tmo_q   <= mem_tmo_d;
@@ -721,11 +797,13 @@ module ehn_trk_entry (
 
   // Chain wake: one freed head's next pointer read and decoded per cycle (ehn_trk_wake).
   ehn_trk_wake #(
-    .DEPTH(TRK_DEPTH)
+    .DEPTH(TRK_DEPTH),
+    .CLS_W(CLS_W)
   ) u_wake (
     .clk   (clk),
     .rst_n (rst_n),
     .src_i (wake_src),
+    .cls_i (age_cls_i),
     .next_i(ent_next),
     .busy_o(ent_wk_busy_o),
     .wake_o(wake_set)

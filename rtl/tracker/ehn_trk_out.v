@@ -23,6 +23,7 @@ module ehn_trk_out (
   clk,
   rst_n,
   lk_new_valid_i,
+  lk_new_want_i,
   in_line_i,
   in_rd_i,
   in_src_i,
@@ -122,6 +123,7 @@ module ehn_trk_out (
   input wire clk;
   input wire rst_n;
   // Admitted request (T1), for its lookup
+  input wire lk_new_want_i;  // a new request with a free entry waits (even behind a woken one)
   input wire lk_new_valid_i;
   input wire [LINE_W-1:0] in_line_i;
   input wire in_rd_i;
@@ -360,10 +362,13 @@ module ehn_trk_out (
   reg                      wk_spec_q;
   wire                     wk_fire;
 
-  assign wk_fire     = wk_valid_q & lk_ready_i;
-  // The woken-lookup register loads when its lookup is taken or it is empty, but never while
-  // a new request's lookup is offered and not yet taken (its payload must hold until ready).
-  assign wake_take_o = wake_sel_valid_i & (lk_ready_i | (~wk_valid_q & ~lk_new_valid_i));
+  assign wk_fire = wk_valid_q & lk_ready_i;
+  // The woken-lookup register loads when it is empty, but never while a new request's lookup
+  // is offered and not yet taken (its payload must hold until ready). When its lookup is taken
+  // while a new request waits, it does not reload: the next lookup is the new request's, so
+  // a new request waits for at most one woken lookup.
+  assign wake_take_o = wake_sel_valid_i & (wk_valid_q ? (lk_ready_i & ~lk_new_want_i) :
+                                                        (lk_ready_i | ~lk_new_valid_i));
   assign wake_busy_o = wk_valid_q;
 
   always @* begin

@@ -47,33 +47,24 @@ module ehn_trk_sel (
   output wire [IDX_W-1:0] sel_idx_o;  // the selected entry
   output wire [DEPTH-1:0] sel_oh_o;  // the same, one-hot
 
-  reg                 sel_valid_q;
-  reg                 sel_valid_d;
-  reg     [IDX_W-1:0] sel_idx_q;
-  reg     [DEPTH-1:0] sel_oh_q;
-  reg     [CLS_W-1:0] sel_cls_any;  // [k]: an entry of a class above k requests
-  wire    [DEPTH-1:0] sel_elig;  // requesting entries of the oldest requesting class
-  wire    [DEPTH-1:0] sel_win;
-  wire    [IDX_W-1:0] sel_win_idx;
-  wire                sel_any;
-  wire                sel_load;
-  integer             ent_i;
+  reg              sel_valid_q;
+  reg              sel_valid_d;
+  reg  [IDX_W-1:0] sel_idx_q;
+  reg  [DEPTH-1:0] sel_oh_q;
+  wire [DEPTH-1:0] sel_elig;  // requesting entries of the oldest requesting class
+  wire [DEPTH-1:0] sel_win;
+  wire [IDX_W-1:0] sel_win_idx;
+  wire             sel_any;
+  wire             sel_load;
 
-  always @* begin
-    sel_cls_any = {CLS_W{1'b0}};
-    for (ent_i = 0; ent_i < DEPTH; ent_i = ent_i + 1) begin
-      sel_cls_any = sel_cls_any | (cls_i[ent_i*CLS_W+:CLS_W] & {CLS_W{req_i[ent_i]}});
-    end
-  end
-
-  // An entry is eligible when it requests and has every class bit that some requester has
-  // (the classes are thermometer codes, so that is the highest requesting class).
-  genvar ent_g;
-  generate
-    for (ent_g = 0; ent_g < DEPTH; ent_g = ent_g + 1) begin : g_ent
-      assign sel_elig[ent_g] = req_i[ent_g] & ~|(sel_cls_any & ~cls_i[ent_g*CLS_W+:CLS_W]);
-    end
-  endgenerate
+  ehn_trk_old #(
+    .DEPTH(DEPTH),
+    .CLS_W(CLS_W)
+  ) u_old (
+    .req_i (req_i),
+    .cls_i (cls_i),
+    .elig_o(sel_elig)
+  );
 
   ehn_rr_arb #(
     .N(DEPTH)

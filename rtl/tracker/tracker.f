@@ -2,6 +2,7 @@ rtl/tracker/ehn_trk_dec.v
 rtl/tracker/ehn_trk_pick.v
 rtl/tracker/ehn_trk_evt.v
 rtl/tracker/ehn_trk_age.v
+rtl/tracker/ehn_trk_old.v
 rtl/tracker/ehn_trk_sel.v
 rtl/tracker/ehn_trk_alloc.v
 rtl/tracker/ehn_trk_wake.v

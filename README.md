@@ -380,10 +380,18 @@ Weaknesses:
   entry free waits for one, which the bound does not cover. Each swept line logs its own
   SNP_TMO (HN_FLT_OVF set with several); no test aims at the sweep's own cases (DIR_O ways,
   abandoned sweep reads, no victim room, taken slots).
-- Full-set waits: a way-free event wakes every WAIT_SET entry of its set and a victim entry's
-  free every WAIT_VIC entry, and woken lookups outrank new requests, so with N waiters each
-  free costs about N lookups; WAIT_NOW has no bound under same-set traffic; when the pLRU way
-  is not eligible the victim is the lowest eligible way, not the next pLRU choice.
+- Full-set waits: one waiter is woken per event (the oldest of its set, or of the victim
+  waiters, and the woken set waiter passes the turn on), and woken lookups and new requests
+  alternate; but the oldest is by age class, the lowest index within a class, so the wait
+  has the age classes' bound, not a count of events; WAIT_NOW has no bound under same-set
+  traffic; when the pLRU way is not eligible the victim is the lowest eligible way, not the
+  next pLRU choice (specified in doc/protocol.rst, Back-invalidation; the snoop filter's unit
+  bench still checks the lowest eligible way); no skid register at the tracker input
+  (in_ready_o still depends on lk_ready_i in the same cycle), the free report does not wait
+  for an entry's chain wake, and allocation takes the lowest free index (the tracker unit
+  bench's reference model states all three as they are); a woken set waiter that is closed
+  by isolation before its next action passes no turn on, so the set's other waiters wait for
+  the set's next way-free event.
 - Directory-error recovery recalls every MESI-class port one round trip at a time (N
   MESI-class ports: N snoop round trips in one victim entry, its request timer running across
   them); a request of the line accepted between the recovery and its victim entry, and a
