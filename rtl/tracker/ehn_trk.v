@@ -6,12 +6,12 @@
 // chain head and a memory-reading request's speculative read goes to mr_* (mr_valid_o in the
 // cycle after T2). Entries complete out of order (action done, reads and writes done,
 // COMP_ACK received, snoop answers collected, response sent) and free; a freed head wakes its
-// successor, whose lookup and new requests' take the lookup slot in turn. An action with a forward or
-// invalidations holds the entry (and its write and PUT_ACK / COMP, not GRANT) until its
-// snp_done_i pulse. Woken lookups, reads, writes and responses are selected one each per
+// successor; woken lookups and new requests take the lookup slot in turn. An action with a
+// forward or invalidations holds the entry (and its write and PUT_ACK / COMP, not GRANT)
+// until its snp_done_i pulse. Woken lookups, reads, writes and responses are selected one each per
 // cycle, the oldest requesting age class first (ehn_trk_age), round robin within a class.
-// Submodules: ehn_trk_alloc, ehn_trk_evt, ehn_trk_entry, ehn_trk_age, ehn_trk_sel,
-// ehn_trk_out, ehn_trk_frep (page: doc/units/tracker.rst).
+// Submodules: ehn_trk_alloc, ehn_trk_evt, ehn_trk_entry, ehn_trk_age, ehn_trk_old,
+// ehn_trk_sel, ehn_trk_out, ehn_trk_frep (page: doc/units/tracker.rst).
 // Victim entries (the top TRK_VIC_RES) take only EVICT requests (ev_*), ahead of the ingress's;
 // a full-set miss waits for act_wait's event. Safety: timeout events, error completion of MEM
 // and SNP timeouts, isolation (sm_iso_i). ATOMIC: op_* at admission, done awaited.

@@ -3,11 +3,11 @@
 // that successor. Every cycle one such head, among those freeing now and those still pending
 // from earlier cycles, has its next pointer selected and decoded into wake_o (one-hot or
 // zero): the lowest index of the oldest age class among them (ehn_trk_old), so a pending head
-// is served before every head at least one class younger; the others stay pending. A head that frees alone is served in its free cycle, as
-// before; when k heads free together the last is served k - 1 cycles later. busy_o marks the
-// heads whose next pointer may still be read, freeing now or pending, so the allocation does
-// not hand those entries out again until they are served (a new successor would overwrite
-// the pointer).
+// is served before every head at least one class younger; the others stay pending. A head
+// that frees alone is served in its free cycle; when k heads free together the last is served
+// k - 1 cycles later. busy_o marks the heads whose next pointer may still be read, freeing now
+// or pending, so the allocation does not hand those entries out again until they are served
+// (a new successor would overwrite the pointer).
 // Timing: the lowest-candidate select is a binary tree of 2:1 multiplexers carrying a valid
 // bit and a next pointer (clog2(DEPTH) levels), then one enabled decoder (about 3 levels);
 // the pending flags are cleared by a parallel-prefix lowest-set select of the same vector.
@@ -69,9 +69,9 @@ module ehn_trk_wake (
     .above_o(wq_above)
   );
 
-  // Selection tree: level 0 holds the oldest-class candidates and their next pointers, level l + 1 node k
-  // the lower valid one of level l nodes 2k and 2k + 1, so the root (level IDX_W) carries the
-  // next pointer of the lowest candidate, the entry the lowest-set select serves.
+  // Selection tree: level 0 holds the oldest-class candidates and their next pointers, level
+  // l + 1 node k the lower valid one of level l nodes 2k and 2k + 1, so the root (level IDX_W)
+  // carries the next pointer of the lowest of them, the entry the lowest-set select serves.
   genvar lvl_g;
   genvar nd_g;
   generate
