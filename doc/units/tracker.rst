@@ -23,7 +23,7 @@ Module                   Function
 ``ehn_trk_age``          Age classes: a saturating class per entry, raised every
                          TRK_DEPTH / 4 allocations.
 ``ehn_trk_old``          The requesting entries of the oldest requesting age class (used by
-                         the select stages, the chain wake and the full-set wakes).
+                         the select stages and the full-set wakes).
 ``ehn_trk_sel``          Selection of one entry into a registered select stage (index and
                          one-hot): the oldest requesting age class first, round robin
                          within it (woken lookups, reads, writes, responses).
@@ -343,8 +343,7 @@ are parked and receive no action.
 - The hazard cancels the speculative lookup (``lk_kill_o`` in T2, the cycle after the lookup
   was taken) and no memory read is issued for it.
 - When a head frees with ``has_next``, its successor is woken through ``ehn_trk_wake``: of
-  the heads freeing now and those still pending, those of the oldest age class are eligible
-  and the lowest index among them has its ``next`` selected
+  the heads freeing now and those still pending, the lowest index has its ``next`` selected
   and decoded and that entry's ``wake`` set in the same cycle; the others stay pending and
   are served one per cycle (a head that frees alone wakes its successor in its free cycle,
   as when every head had its own decoder). A pending head is not allocatable (its ``next``
@@ -718,10 +717,13 @@ Not built yet
   on the woken-lookup register in the same cycle. The free report serves the lowest freed
   entry first whatever its chain-wake state, so an entry can be reported while its successor
   is not woken yet (``wk_busy``) and is then not allocatable for a few cycles; allocation
-  takes the lowest free index, not the entry freed longest ago. Within the oldest age class
-  the chain wake and the full-set wakes serve the lowest index first, so their bound is the
-  age classes' (an entry is served before every entry at least one class younger), not a
-  count of events.
+  takes the lowest free index, not the entry freed longest ago, and the chain wake serves the
+  lowest pending head first, not the oldest (an age-class order was tried and taken out: a
+  head whose wake then came after its free report was not allocatable while the unit bench's
+  reference model, which states the lowest-first order, counts it free). Within the oldest
+  age class the full-set wakes serve the lowest index first, so their bound is the age
+  classes' (an entry is served before every entry at least one class younger), not a count of
+  events.
 
 - Retry with per-port reserved entries is the ingress's (``doc/units/ingress.rst``): it admits
   at most ``TRK_REQ_ENTRIES`` requests, counted back by the free event; the tracker itself

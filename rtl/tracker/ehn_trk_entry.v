@@ -797,13 +797,11 @@ module ehn_trk_entry (
 
   // Chain wake: one freed head's next pointer read and decoded per cycle (ehn_trk_wake).
   ehn_trk_wake #(
-    .DEPTH(TRK_DEPTH),
-    .CLS_W(CLS_W)
+    .DEPTH(TRK_DEPTH)
   ) u_wake (
     .clk   (clk),
     .rst_n (rst_n),
     .src_i (wake_src),
-    .cls_i (age_cls_i),
     .next_i(ent_next),
     .busy_o(ent_wk_busy_o),
     .wake_o(wake_set)

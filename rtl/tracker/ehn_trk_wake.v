@@ -1,13 +1,12 @@
 // ehn_trk_wake: one chain wake per cycle from the freeing chain heads.
 // A chain head that frees with a successor (src_i) needs its next pointer read once, to wake
-// that successor. Every cycle one such head, among those freeing now and those still pending
-// from earlier cycles, has its next pointer selected and decoded into wake_o (one-hot or
-// zero): the lowest index of the oldest age class among them (ehn_trk_old), so a pending head
-// is served before every head at least one class younger; the others stay pending. A head
-// that frees alone is served in its free cycle; when k heads free together the last is served
-// k - 1 cycles later. busy_o marks the heads whose next pointer may still be read, freeing now
-// or pending, so the allocation does not hand those entries out again until they are served
-// (a new successor would overwrite the pointer).
+// that successor. Every cycle the lowest such head, among those freeing now and those still
+// pending from earlier cycles, has its next pointer selected and decoded into wake_o (one-hot
+// or zero); the others stay pending. A head that frees alone is served in its free cycle, as
+// before; when k heads free together the last is served k - 1 cycles later. busy_o marks the
+// heads whose next pointer may still be read, freeing now or pending, so the allocation does
+// not hand those entries out again until they are served (a new successor would overwrite
+// the pointer).
 // Timing: the lowest-candidate select is a binary tree of 2:1 multiplexers carrying a valid
 // bit and a next pointer (clog2(DEPTH) levels), then one enabled decoder (about 3 levels);
 // the pending flags are cleared by a parallel-prefix lowest-set select of the same vector.
@@ -19,14 +18,12 @@ module ehn_trk_wake (
   clk,
   rst_n,
   src_i,
-  cls_i,
   next_i,
   busy_o,
   wake_o
 );
 
   parameter DEPTH = 16;  // entries, power of 2
-  parameter CLS_W = 3;  // age-class thermometer bits per entry (ehn_trk_age)
 
   localparam IDX_W = $clog2(DEPTH);
 
@@ -34,7 +31,6 @@ module ehn_trk_wake (
   input wire rst_n;
   // Chain heads freeing now that have a successor, and every entry's next pointer
   input wire [DEPTH-1:0] src_i;
-  input wire [DEPTH*CLS_W-1:0] cls_i;  // age class of every entry
   input wire [DEPTH*IDX_W-1:0] next_i;  // entry i's next pointer at [i*IDX_W +: IDX_W]
   // Heads whose next pointer is still to be read (freeing now or pending)
   output wire [DEPTH-1:0] busy_o;
@@ -43,7 +39,6 @@ module ehn_trk_wake (
 
   reg  [DEPTH-1:0] wq_pend_q;  // freed heads whose successor is not woken yet
   wire [DEPTH-1:0] wq_cand;
-  wire [DEPTH-1:0] wq_old;  // candidates of the oldest candidate class
   wire [DEPTH-1:0] wq_take;  // the candidate served now, one-hot or zero
   // Prefix-OR output of the lowest-set select; only the one-hot output is used.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -52,26 +47,17 @@ module ehn_trk_wake (
 
   assign wq_cand = src_i | wq_pend_q;
 
-  ehn_trk_old #(
-    .DEPTH(DEPTH),
-    .CLS_W(CLS_W)
-  ) u_old (
-    .req_i (wq_cand),
-    .cls_i (cls_i),
-    .elig_o(wq_old)
-  );
-
   ehn_first_one #(
     .N(DEPTH)
   ) u_first (
-    .vec_i  (wq_old),
+    .vec_i  (wq_cand),
     .first_o(wq_take),
     .above_o(wq_above)
   );
 
-  // Selection tree: level 0 holds the oldest-class candidates and their next pointers, level
-  // l + 1 node k the lower valid one of level l nodes 2k and 2k + 1, so the root (level IDX_W)
-  // carries the next pointer of the lowest of them, the entry the lowest-set select serves.
+  // Selection tree: level 0 holds the candidates and their next pointers, level l + 1 node k
+  // the lower valid one of level l nodes 2k and 2k + 1, so the root (level IDX_W) carries the
+  // next pointer of the lowest candidate, the entry the lowest-set select serves.
   genvar lvl_g;
   genvar nd_g;
   generate
@@ -80,7 +66,7 @@ module ehn_trk_wake (
       wire [      NODES-1:0] nd_v;  // a candidate below this node
       wire [NODES*IDX_W-1:0] nd_next;  // the lowest one's next pointer
       if (lvl_g == 0) begin : g_leaf
-        assign nd_v    = wq_old;
+        assign nd_v    = wq_cand;
         assign nd_next = next_i;
       end else begin : g_merge
         for (nd_g = 0; nd_g < NODES; nd_g = nd_g + 1) begin : g_nd

@@ -388,8 +388,9 @@ Weaknesses:
   next pLRU choice (specified in doc/protocol.rst, Back-invalidation; the snoop filter's unit
   bench still checks the lowest eligible way); no skid register at the tracker input
   (in_ready_o still depends on lk_ready_i in the same cycle), the free report does not wait
-  for an entry's chain wake, and allocation takes the lowest free index (the tracker unit
-  bench's reference model states all three as they are); a woken set waiter that is closed
+  for an entry's chain wake, chain wakes serve the lowest freed head first (a high-index head
+  and its chain can wait without bound) and allocation takes the lowest free index (the
+  tracker unit bench's reference model states all four as they are); a woken set waiter that is closed
   by isolation before its next action passes no turn on, so the set's other waiters wait for
   the set's next way-free event.
 - Directory-error recovery recalls every MESI-class port one round trip at a time (N
