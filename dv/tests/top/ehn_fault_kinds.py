@@ -782,7 +782,7 @@ class DirState(FaultCampaignTest):
         self.err_lines.add(line)
         self.env.scoreboard.expect_fault_line(line)
         try:
-            _force_state(self.sf_inject, line >> 6, st, owner, sharers, bad)
+            self.sf_inject.force_state(line >> 6, st, owner, sharers, R.DIR_CODES[bad])
         except AssertionError as exc:
             res.problems.append(f"the directory way could not be forced: {exc}")
             return None
@@ -801,26 +801,3 @@ class DirState(FaultCampaignTest):
                 "unchecked": ("trk",), "also": 1 << SRC["CCP_ILLEGAL"], "task": task,
                 "after": after}
 
-
-def _force_state(inj, line_index, state, owner, sharers, new_state):
-    """Rewrite the line's way code word with good ECC and another state code."""
-    old_code = R.DIR_CODES[state]
-    tiles, row, way = inj.find(line_index, old_code, owner, sharers)
-    old = inj.code_word(line_index, old_code, owner, sharers)
-    new = inj.code_word(line_index, R.DIR_CODES[new_state], owner, sharers)
-    diff = old ^ new
-    base = way * inj.p.ent_cw
-    flips = {}
-    for b in range(inj.p.ent_cw):
-        if not (diff >> b) & 1:
-            continue
-        bit = base + b
-        off = 0
-        for n, (_, w) in enumerate(tiles):
-            if off <= bit < off + w:
-                flips[n] = flips.get(n, 0) | (1 << (bit - off))
-                break
-            off += w
-    for n, mask in flips.items():
-        a = tiles[n][0]
-        a[row].value = int(a[row].value) ^ mask

@@ -1,16 +1,27 @@
 """Test-only errors in one snoop-filter way, forced on the RAM model's storage through the
 simulator's hierarchy (never a switch in the product).
 
-The stored layout is the page's (doc/units/snoop_filter.rst, Entry and row layout, Storage):
-way w at row bits [ENT_CW*w +: ENT_CW], two SECDED code words {check, data} per way, the
-state word (data {sharers, owner, state}, sharers lowest) low and the tag word (data
-{tag, valid}, valid lowest) above it; the encoding is the snoop-filter unit model's
-(dv/tests/unit/snoop_filter/sf_model.py, loaded from its file, SfParams.way_code). A set's row
-is one word of the register file, or of its bank, and the RAM wrapper may tile the row from
-several macros side by side whose order the page does not name. So the way is found by its
-contents: among the arrays under the filter with as many words as a bank has rows, the
-ordered tiles whose concatenated word of the set's row holds the way's expected bits at a way
-position. Then, as a test asks:
+Where a set's row is stored is computed, not searched (doc/units/snoop_filter.rst, Entry and
+row layout, Storage; doc/units/common.rst, RAM mapping):
+
+- up to 256 sets the row is word ``set`` of the register file (``ehn_ram_2p``); above, it is
+  word ``line[SET_W-1:BANK_W]`` of bank ``line[BANK_W-1:0]``, one ``ehn_ram_1p`` per bank,
+  ``SF_BANKS = SF_SETS/256`` banks clamped to 4..8;
+- a RAM wrapper holds the row in one flop array, or in tiles of one macro kind: depth tile
+  ``addr // M_WORDS`` (the high address bits), width tile ``k`` holding the row bits
+  ``[k*M_BITS +: M_BITS]`` (the row padded with zeros to whole macros, low bits first);
+- way w is row bits ``[ENT_CW*w +: ENT_CW]``, its state word ``{check, {sharers, owner,
+  state}}`` low and its tag word ``{check, {tag, valid}}`` above; the code words are the
+  snoop-filter unit model's (dv/tests/unit/snoop_filter/sf_model.py, SfParams.way_code).
+
+The instance names that lead to the arrays (``u_store``, ``g_rf.u_rf.u_ram``,
+``g_bank.u_bank.g_bank[b].u_ram``, ``g_flops.mem_q``, ``g_macro.g_row[r].g_col[c].u_tile``)
+are not on the pages; they are the RTL's hierarchy, and the array inside one tile is found by
+a walk of that one tile (the macro model's own names). The way is then the one of the set's
+SF_WAYS ways that holds the expected code word: a check, failing with the row's contents
+when no way (or more than one) holds it. The cost is one row read and at most a few word
+writes, whatever the number of arrays. A row that the one-port store still holds in its write
+buffer is not in the RAM yet: a caller lets the filter idle for some cycles first.
 
 - flip_two(..., word="state"): two bits of the state word inverted (SECDED: uncorrectable;
   the tag word still names the line: a recoverable way, doc/protocol.rst, Directory errors);
@@ -20,7 +31,6 @@ position. Then, as a test asks:
 """
 
 import importlib.util
-import itertools
 from pathlib import Path
 
 from cocotb.handle import ArrayObject, HierarchyArrayObject, HierarchyObject
@@ -28,7 +38,6 @@ from cocotb.handle import ArrayObject, HierarchyArrayObject, HierarchyObject
 from dv.model import ehn_rules as R
 
 _SF_MODEL = Path(__file__).resolve().parents[1] / "unit" / "snoop_filter" / "sf_model.py"
-MAX_TILES = 5
 
 
 def _load_sf_model():
@@ -38,14 +47,100 @@ def _load_sf_model():
     return mod
 
 
-def _walk(h, depth, out):
-    if depth > 24:
-        return
+def _sub(h, name):
+    """A child scope or signal by name; None when the hierarchy has no such name."""
+    try:
+        return getattr(h, name)
+    except AttributeError:
+        return None
+
+
+def _path_to_array(h, depth=0):
+    """Names from h down to the one array under it (the walk of one tile's few scopes)."""
+    if depth > 8:
+        return None
     for k in h:
         if isinstance(k, ArrayObject):
-            out.append(k)
-        elif isinstance(k, (HierarchyObject, HierarchyArrayObject)):
-            _walk(k, depth + 1, out)
+            return [k._name]
+        if isinstance(k, (HierarchyObject, HierarchyArrayObject)):
+            rest = _path_to_array(k, depth + 1)
+            if rest is not None:
+                return [k._name] + rest
+    return None
+
+
+class _RamView:
+    """One RAM wrapper's words as the page lays them out: read and xor a word by address."""
+
+    def __init__(self, ram, depth, width, where):
+        self.where = where
+        self.depth = depth
+        self.width = width
+        flops = _sub(ram, "g_flops")
+        macro = _sub(ram, "g_macro")
+        if flops is not None:
+            self.kind = "flop array"
+            self.words, self.bits = depth, width
+            arr = _sub(flops, "mem_q")
+            self._tile = lambda r, c: arr
+            if arr is None:
+                raise AssertionError(f"{where}.g_flops: no array mem_q")
+        elif macro is not None:
+            self.kind = "macro tiles"
+            t00 = self._tile_scope(macro, 0, 0)
+            path = _path_to_array(t00)
+            if path is None:
+                raise AssertionError(f"{where}: no array under g_row[0].g_col[0].u_tile")
+            a00 = self._follow(t00, path)
+            self.words, self.bits = len(a00), len(a00[0])
+            self._cache = {}
+
+            def tile(r, c):
+                key = (r, c)
+                if key not in self._cache:
+                    self._cache[key] = self._follow(self._tile_scope(macro, r, c), path)
+                return self._cache[key]
+
+            self._tile = tile
+        else:
+            raise AssertionError(f"{where}: neither g_flops nor g_macro (the RAM wrapper's "
+                                 "storage is not where doc/units/common.rst puts it)")
+        self.rows = -(-depth // self.words)
+        self.cols = -(-width // self.bits)
+
+    def _tile_scope(self, macro, r, c):
+        try:
+            return macro.g_row[r].g_col[c].u_tile
+        except (AttributeError, IndexError) as exc:
+            raise AssertionError(f"{self.where}.g_macro: tile g_row[{r}].g_col[{c}] not "
+                                 f"found ({exc})") from exc
+
+    @staticmethod
+    def _follow(h, path):
+        for name in path:
+            h = getattr(h, name)
+        return h
+
+    def read(self, addr):
+        r, a = divmod(addr, self.words)
+        val = 0
+        for c in range(self.cols):
+            word = self._tile(r, c)[a].value
+            if not word.is_resolvable:
+                raise AssertionError(f"{self.where} word {addr}, tile column {c}: "
+                                     f"unknown bits {word}")
+            val |= int(word) << (c * self.bits)
+        return val & ((1 << self.width) - 1)
+
+    def xor(self, addr, mask):
+        """Invert the masked bits of a word, one write per tile (a value written through the
+        simulator reads back only later)."""
+        r, a = divmod(addr, self.words)
+        for c in range(self.cols):
+            m = (mask >> (c * self.bits)) & ((1 << self.bits) - 1)
+            if m:
+                h = self._tile(r, c)[a]
+                h.value = int(h.value) ^ m
 
 
 class SfInject:
@@ -54,101 +149,91 @@ class SfInject:
         p = cfg.params
         self.p = self.sfm.SfParams(p["N_CCP"], p["SF_SETS"], p["SF_WAYS"], p["PA_W"], 24)
         self.sf = dut.u_dut.u_sf
-        arrays = []
-        _walk(self.sf, 0, arrays)
-        self.arrays = arrays
+        self._views = {}
+
+    def _view(self, bank):
+        """The RAM wrapper of a bank (0 for the register file)."""
+        if bank in self._views:
+            return self._views[bank]
+        p = self.p
+        store = _sub(self.sf, "u_store")
+        if store is None:
+            raise AssertionError("u_dut.u_sf.u_store not found")
+        try:
+            if p.store_rf:
+                ram, where = store.g_rf.u_rf.u_ram, "u_sf.u_store.g_rf.u_rf.u_ram"
+            else:
+                ram = store.g_bank.u_bank.g_bank[bank].u_ram
+                where = f"u_sf.u_store.g_bank.u_bank.g_bank[{bank}].u_ram"
+        except (AttributeError, IndexError) as exc:
+            raise AssertionError(f"the snoop filter's {'register file' if p.store_rf else 'bank'}"
+                                 f" {bank} not found under u_sf.u_store ({exc})") from exc
+        view = _RamView(ram, p.rows_per_bank, p.row_w, where)
+        self._views[bank] = view
+        return view
 
     def code_word(self, line_index, state, owner, sharers):
         """The way's bits in the row (both code words) for a line in a state code."""
         mask = sum(1 << s for s in sharers)
         return self.p.way_code(line_index >> self.p.set_w, state, owner or 0, mask)
 
-    def find(self, line_index, state, owner, sharers):
-        """(tiles, row, way): the ordered tiles [(array, width)] of the line's set row and
-        the way holding the line; raises when not exactly one placement matches."""
+    def locate(self, line_index):
+        """(view, address) of the line's set row."""
         p = self.p
-        s = line_index & (p.sf_sets - 1)
-        row = p.row_of(line_index)
-        cands = [a for a in self.arrays if len(a) == p.rows_per_bank]
-        words = []
-        for a in cands:
-            w = len(a[row])
-            words.append((a, w, int(a[row].value)))
+        return self._view(p.bank_of(line_index)), p.row_of(line_index)
+
+    def find(self, line_index, state, owner, sharers):
+        """(view, address, way) of the line's way in the stored row; raises, with the row's
+        ways, when not exactly one way holds the expected code word."""
+        p = self.p
+        view, addr = self.locate(line_index)
+        row = view.read(addr)
         # the owner field of a state without an owner is not specified: any port matches
         owners = [owner] if owner is not None else range(p.n_ccp)
         wants = {self.code_word(line_index, state, o, sharers) for o in owners}
         mask = (1 << p.ent_cw) - 1
-        found = []
-        for n in range(1, MAX_TILES + 1):
-            for combo in itertools.permutations(words, n):
-                width = sum(c[1] for c in combo)
-                if width < p.row_w or width - combo[-1][1] >= p.row_w:
-                    continue
-                val, off = 0, 0
-                for _, w, v in combo:
-                    val |= v << off
-                    off += w
-                for way in range(p.sf_ways):
-                    if (val >> (way * p.ent_cw)) & mask in wants:
-                        found.append(([(c[0], c[1]) for c in combo], row, way))
-            if found:
-                break
-        # Tile orders that differ only in tiles the way does not touch place its code word on
-        # the same bits of the same arrays: they are one placement.
-        unique = {}
-        for tiles, r, way in found:
-            unique.setdefault(self._bits_of(tiles, way), (tiles, r, way))
-        found = list(unique.values())
-        if len(found) != 1:
-            raise AssertionError(f"set {s}: the way of line {line_index << 6:#x} (state "
-                                 f"{state}, owner {owner}, sharers {sorted(sharers)}) found "
-                                 f"{len(found)} times in the stored rows (expected once)")
-        return found[0]
+        codes = [(row >> (w * p.ent_cw)) & mask for w in range(p.sf_ways)]
+        ways = [w for w, c in enumerate(codes) if c in wants]
+        if len(ways) != 1:
+            held = "; ".join(f"way {w}: {self._describe(c)}" for w, c in enumerate(codes))
+            raise AssertionError(
+                f"set {line_index & (p.sf_sets - 1)}: the way of line {line_index << 6:#x} "
+                f"(state {state}, owner {owner}, sharers {sorted(sharers)}) found "
+                f"{len(ways)} times in its stored row (expected once; {view.where} word "
+                f"{addr}, {view.kind} of {view.words} x {view.bits}): {held}")
+        return view, addr, ways[0]
 
-    def _bits_of(self, tiles, way):
-        """The (array, bit) of every bit of the way's code words under a tile order."""
-        out = []
-        for bit in range(way * self.p.ent_cw, (way + 1) * self.p.ent_cw):
-            off = 0
-            for a, w in tiles:
-                if off <= bit < off + w:
-                    out.append((id(a), bit - off))
-                    break
-                off += w
-        return tuple(out)
-
-    @staticmethod
-    def _xor(tiles, row, bits):
-        """Invert the given row bits of the set's stored row, one write per word (a value
-        written through the simulator reads back only later)."""
-        flips = {}
-        for bit in bits:
-            off = 0
-            for k, (_, w) in enumerate(tiles):
-                if off <= bit < off + w:
-                    flips[k] = flips.get(k, 0) | (1 << (bit - off))
-                    break
-                off += w
-        for k, mask in flips.items():
-            a = tiles[k][0]
-            a[row].value = int(a[row].value) ^ mask
+    def _describe(self, code):
+        p = self.p
+        st, tg = p.way_words(code)
+        cls = p.way_classify(code)
+        meta = st & ((1 << p.meta_w) - 1)
+        tagv = tg & ((1 << p.tg_w) - 1)
+        state = meta >> (p.n_ccp + self.sfm.CCP_PORT_W)
+        owner = (meta >> p.n_ccp) & ((1 << self.sfm.CCP_PORT_W) - 1)
+        return (f"valid {tagv & 1} tag {tagv >> 1:#x} state {state} owner {owner} sharers "
+                f"{meta & ((1 << p.n_ccp) - 1):#x} (state/tag word {cls[0]}/{cls[1]})")
 
     def flip_two(self, line_index, dir_state, owner, sharers, word="state"):
         """Invert two bits of one code word of the line's way (word 'state' or 'tag': a
         data bit and a check bit); returns (set, way)."""
         code = R.DIR_CODES[dir_state]
-        tiles, row, way = self.find(line_index, code, owner, sharers)
+        view, addr, way = self.find(line_index, code, owner, sharers)
         bits = self.p.state_bits(way) if word == "state" else self.p.tag_bits(way)
-        self._xor(tiles, row, (bits[1], bits[-2]))
+        view.xor(addr, (1 << bits[1]) | (1 << bits[-2]))
         return line_index & (self.p.sf_sets - 1), way
 
     def force_state(self, line_index, dir_state, owner, sharers, new_code):
         """Rewrite the state word of the line's way with good ECC and state code new_code
         (an integer, so codes the mode lacks can be written); returns (set, way)."""
-        tiles, row, way = self.find(line_index, R.DIR_CODES[dir_state], owner, sharers)
-        old = self.code_word(line_index, R.DIR_CODES[dir_state], owner, sharers)
-        new = self.code_word(line_index, new_code, owner, sharers)
-        diff = old ^ new
-        base = way * self.p.ent_cw
-        self._xor(tiles, row, [base + b for b in range(self.p.ent_cw) if (diff >> b) & 1])
+        old_code = R.DIR_CODES[dir_state]
+        view, addr, way = self.find(line_index, old_code, owner, sharers)
+        row = view.read(addr)
+        old = (row >> (way * self.p.ent_cw)) & ((1 << self.p.ent_cw) - 1)
+        # the found way's owner field (any port for a state without an owner) is kept
+        st, _ = self.p.way_words(old)
+        meta = st & ((1 << self.p.meta_w) - 1)
+        own = (meta >> self.p.n_ccp) & ((1 << self.sfm.CCP_PORT_W) - 1)
+        new = self.code_word(line_index, new_code, own, sharers)
+        view.xor(addr, (old ^ new) << (way * self.p.ent_cw))
         return line_index & (self.p.sf_sets - 1), way
