@@ -48,6 +48,11 @@ class EhnScoreboard(uvm_component):
         self._need_model()
         self.model.expect_dir_error(line_addr, recall)
 
+    def expect_sf_dbl(self, sf_sets, set_idx=None):
+        """HN_ERRINJ SF_DBL was armed (EhnModel.expect_sf_dbl)."""
+        self._need_model()
+        self.model.expect_sf_dbl(sf_sets, set_idx)
+
     def clear_dir_error(self, line_addr):
         """The line's directory error is over (EhnModel.clear_dir_error)."""
         self._need_model()

@@ -203,6 +203,7 @@ class EhnModel:
         self.dir_err_lines = set()    # lines a test gave an uncorrectable directory error
         self.dir_fence_lines = set()  # of those, lines of a fenced set (no recall comes)
         self.fault_lines = set()      # lines a fault test made lost (expect_fault_line)
+        self.sf_dbl = None            # (sets, set) of an injected SF_DBL (expect_sf_dbl)
         self.fault_notes = []         # what the checks found on those lines (not errors)
         self.drop_next = [0] * (n_ccp + n_iop)  # REQs to drop by an injection (per port)
         self.proto = proto
@@ -294,6 +295,35 @@ class EhnModel:
             self.dir_fence_lines.discard(line_addr >> 6)
         else:
             self.dir_fence_lines.add(line_addr >> 6)
+
+    def expect_sf_dbl(self, sf_sets, set_idx=None):
+        """HN_ERRINJ.SEL = SF_DBL was armed: the next lookup (of set set_idx, any set when
+        None) reads way 0's state word uncorrectable (doc/units/snoop_filter.rst, Error
+        injection). Which line way 0 holds is the filter's allocation, which the model does
+        not follow, so the model takes as that way's recovery (doc/protocol.rst, Directory
+        errors) the first back-invalidation of a line of that set that no EVICT row explains
+        and whose snoops are all Fwd-GetM or Inv to MESI-class ports: from then on the line
+        is recalled as expect_dir_error says (until clear_dir_error). One recovery per call;
+        a later call replaces one not yet taken (a way 0 without a line recalls nothing)."""
+        self.sf_dbl = (sf_sets, set_idx)
+
+    def _take_sf_dbl(self, ev, ln):
+        """Is ev the recovery recall of the injected SF_DBL (expect_sf_dbl)? Takes it."""
+        if self.sf_dbl is None or self._recalled(ln.index):
+            return False
+        sets, set_idx = self.sf_dbl
+        if set_idx is not None and (ln.index & (sets - 1)) != set_idx:
+            return False
+        got = [(s.port, s.kind) for s in ev.snoops]
+        if not got or not all(k in ("INV", "FGM") and self.classes[p] == "MESI"
+                              for p, k in got):
+            return False
+        self.sf_dbl = None
+        self.dir_err_lines.add(ln.index)
+        self.dir_fence_lines.discard(ln.index)
+        self.notes.append(f"line {ln.index << 6:#x}: back-invalidation {ev.txnid} taken as "
+                          "the recovery of the injected SF_DBL")
+        return True
 
     def clear_dir_error(self, line_addr):
         """The line's directory error is over (recovered, or its set's fence cleared): its
@@ -552,6 +582,9 @@ class EhnModel:
                         break
                 if done:
                     break
+            if not done and self._take_sf_dbl(ev, ln):
+                self._apply_evict(ev, ln)
+                continue
             if not done and final:
                 self._rerr(ev, "back-invalidation snoops explained by no directory entry",
                            exp=f"the EVICT row's snoops on {_fmt_dir(ln.dir())}",
@@ -1319,6 +1352,7 @@ class EhnModel:
                        trk_depth=self.trk_depth, n_iop=self.n_iop)
         new.dir_err_lines = set(self.dir_err_lines)
         new.dir_fence_lines = set(self.dir_fence_lines)
+        new.sf_dbl = self.sf_dbl
         new.errors, new.notes, new.stats = self.errors, self.notes, self.stats
         new.ingress.stats = self.stats
         new.ingress.bound_min = self.ingress.bound_min

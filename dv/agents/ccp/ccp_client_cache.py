@@ -35,7 +35,7 @@ Put is outstanding the line keeps its pre-Put state and data until PUT_ACK, so a
 answered from that state (Fwd-GetS as from the state, Fwd-GetM and Inv end in I). An Inv to
 a line whose GetM from S or F is outstanding moves it to I (SM_AD to IM_AD): the DATA that
 follows is installed as the whole line. A snoop that the table does not allow for the
-line's state (a forward to I or S, Inv to E, M or O, any snoop to an RC client) is a test
+line's state (a Fwd-GetS to I or S, Inv to E, M or O, any snoop to an RC client) is a test
 error; the client still answers (SNP_ACK for a forward, INV_ACK for an Inv) so that the
 run goes on to the end-of-test checks. ``snoop_cover`` counts (snoop, state, what is
 outstanding on the line) for the cover points.
@@ -43,9 +43,11 @@ outstanding on the line) for the cover points.
 Error response: RSPH_ERR closes the request it names (no COMP_ACK, its write-data slot
 free); the line keeps what the client held. It is a test error unless the test's
 ``expect_err(line)`` says the request may fail; ``err_answers`` lists them. On a line in
-``lost_lines`` (a test corrupted its directory entry) a recall Fwd-GetM to a client in S, F
-or I is answered SNP_ACK (the line to I) and an Inv to E INV_ACK without an error: the
-recovery recalls the line from every MESI-class port.
+``lost_lines`` (a test corrupted its directory entry) an Inv to E is answered INV_ACK without
+an error. A Fwd-GetM to a client in S, F or I is answered SNP_ACK (the line to I), as the
+client table's row for the recovery of a directory error says, on any line: the recovery of
+an injected error (HN_ERRINJ SF_DBL) recalls a line that no test names, and the reference
+model checks whether the home may send that snoop.
 
 Views for the scoreboard: line_state(line_addr) is the state the client may use now: the
 pre-Put state while a Put is outstanding (changed only by the snoops it answers), the state
@@ -536,19 +538,18 @@ class CcpClientCache:
         if st in ("M", "O", "E"):
             ln.state = "I"
             self._send_snp_data(msg.hid, ln, st != "E")
-        elif st in ("S", "F", "I") and line in self.lost_lines:
-            # the recovery of a directory error recalls the line from every MESI-class port
-            # in turn (doc/protocol.rst, Directory errors, Recovery recall): a client in S, F
-            # or I answers SNP_ACK, no data, and ends in I (a clean shared copy is dropped)
+        else:
+            # S, F or I: the client table's row for the recovery of a directory error, which
+            # recalls the line from every MESI-class port in turn (doc/protocol.rst, Directory
+            # errors, Recovery recall; Client behaviour on snoops): SNP_ACK, no data, to I (a
+            # clean shared copy is dropped). The client cannot tell that recall from another
+            # Fwd-GetM (a snoop carries no requester), and an error injection (HN_ERRINJ
+            # SF_DBL) recovers a line no test names, so the agent answers by the table; whether
+            # the home may send the snoop is the reference model's check (the row or the
+            # recovery that explains it)
             if ln is not None:
                 ln.state = "I"
             self.drv.send_crsp(D.RSPC_SNP_ACK, msg.hid)
-        else:
-            self._err(f"Fwd-GetM to a client in {st} for line {line:#x} at cycle "
-                      f"{msg.cycle}: only E, M and O answer it")
-            if ln is not None:
-                ln.state = "I"
-            self._answer_unexpected("FGM", msg.hid)
 
     def _inv(self, msg, line, ln, st):
         """S, F, I: to I, INV_ACK. A GetM outstanding from S or F continues as from I."""

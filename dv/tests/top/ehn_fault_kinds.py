@@ -391,6 +391,11 @@ class SfCorr(FaultCampaignTest):
         line = self.fresh_line()
         res.what = f"HN_ERRINJ {self.INJECT}, then a read"
         await self.bg.pause()
+        if self.INJECT == "SF_DBL":
+            # way 0 of the read's set is recovered (doc/units/snoop_filter.rst, Error
+            # injection): the line it holds, if any, is recalled from every MESI-class port
+            self.env.scoreboard.expect_sf_dbl(self.cfg.sf_sets,
+                                              (line >> 6) & (self.cfg.sf_sets - 1))
         await self.regs.inject(self.INJECT)
         t = self.now()
         task = cocotb.start_soon(cache.read(line))

@@ -73,6 +73,9 @@ class RegDriverSelftest(EhnBaseTest):
         cache.expect_err = lambda line: line in self.lines
         self.stop = False
         traffic = cocotb.start_soon(self.reads(cache, sb))
+        # the self-test's SF_DBL recovers way 0 of the next looked-up set (EhnModel.
+        # expect_sf_dbl): its line, if any, is recalled from every MESI-class port
+        sb.expect_sf_dbl(self.cfg.sf_sets)
         ret = await self.drv("ehn_inject_selftest", c_uint(PORT), c_uint(MAX_POLLS))
         self.expect_rc("ehn_inject_selftest", ret, "EHN_OK")
         regs = FaultRegs(self.env)
