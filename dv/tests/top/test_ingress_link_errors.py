@@ -27,11 +27,13 @@ computed; test-only, never a design switch). HN_TMO_ING.PERIOD = P = 64 (the res
   answered RSPH_ERR with its id 2P to 3P cycles after its last beat, CCP_TMO, nothing
   written.
 - credit_bit: every port reads ceil(REQ_ENTRIES / N_CCP) + 4 fresh lines (at most 48) at
-  once, so that the port is retried; the port's first credited resend has its crd bit
-  flipped: answered RSPH_ERR (its txnid, flt_req_parity) without using its credit, so one
-  credit stays unused after the last resend; it is reclaimed 2P to 3P cycles after the
-  port's last credit use (CCP_TMO) and HN_CRD_STATUS bit n reads 0. The read that failed is
-  read again; every other port's reads are checked against the shadow.
+  once, answered by memory 400 cycles after AR (so that the entries stay taken and the pool
+  fills, soc-cluster's 124 entries too), so that the port is retried; the port's first
+  credited resend has its crd bit flipped: answered RSPH_ERR (its txnid, flt_req_parity)
+  without using its credit, so one credit stays unused after the last resend; it is
+  reclaimed 2P to 3P cycles after the port's last credit use (CCP_TMO) and HN_CRD_STATUS bit
+  n reads 0. The read that failed is read again; every other port's reads are checked
+  against the shadow.
 
 After each case: the normal traffic (a load, a store and a write-back on each of two lines
 of each port, all ports at once) completes; HN_CRD_STATUS bit n (ing_crd_busy_o) reads 0;
@@ -60,6 +62,7 @@ TMO = ("CCP_TMO", CCP_TMO)
 FRESH_REGION = 0x5_c000_0000
 BURST_MARGIN = 4        # reads per port beyond its share of the request entries
 MAX_BURST = 48          # reads per port at most (txnids 56 to 63 are the test's)
+BURST_LATENCY = 400     # memory read latency of the credit_bit bursts, cycles
 
 
 @pyuvm.test()
@@ -212,6 +215,14 @@ class IngressLinkErrors(EhnIngressRecoveryTest):
         per = min(MAX_BURST, -(-self.req_entries // n) + BURST_MARGIN)
         bursts = {q: self.fresh(per) for q in range(n)}
         lines = bursts[port]
+        # the burst's reads are answered BURST_LATENCY cycles after AR (under HN_TMO_MEM and
+        # under the ingress's 511-cycle stall timer), so their entries stay taken until
+        # every port's burst is in: one admission per cycle against the memory agent's
+        # 100-cycle default frees entries before a pool of more than about 100 (soc-cluster:
+        # 124) is full, and the port would meet no RETRY
+        every = [ln for lns in bursts.values() for ln in lns]
+        for m in self.env.mem:
+            m.slow_reads(min(every), max(every) + LINE, BURST_LATENCY)
         batch = set(lines)
         cache.expect_err = lambda ln: ln in batch
         drv.corrupt_resend("req_crd")
