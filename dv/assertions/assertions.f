@@ -11,3 +11,4 @@ dv/assertions/ehn_top_bind.sv
 -f dv/assertions/safety/safety_chk.f
 -f dv/assertions/atomic/atomic_chk.f
 -f dv/assertions/tracker/tracker_chk.f
+-f dv/assertions/links/links_chk.f
