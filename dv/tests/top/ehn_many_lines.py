@@ -10,8 +10,10 @@ Checked as the sharing tests: every load against the test's own values, memory a
 flush, every grant by the scoreboard, whose model applies each back-invalidation (by the
 EVICT rows) and counts them by the directory state evicted; the counts are printed. The test
 fails unless the evictions reach MIN_EVICTS and every directory state the mode and the
-configuration's clients can make (EM always; S in MESI and MESIF and with two MESI-class
-ports in MOESI; O in MOESI; F in MESIF with two MESI-class ports) was evicted at least once.
+configuration's clients can make (EM always; S with two MESI-class ports, or in MESI and
+MESIF with an RC port; O in MOESI; F in MESIF with two MESI-class ports) was evicted at least
+once. In MESIF with two MESI-class ports, where DIR_S is short-lived, a directed eviction of a
+DIR_S way follows the random traffic (evict_mesif_s).
 """
 
 from dv.env.ehn_defs import D
@@ -19,6 +21,8 @@ from dv.tests.top.ehn_base_test import EhnBaseTest
 from dv.tests.top.ehn_share_traffic import LINE, EhnShareTraffic
 
 REGION = 0x6_0000_0000
+S_REGION = 0x6_8000_0000    # lines of the directed DIR_S eviction (MESIF)
+S_SET = 1                   # its set: none of the pool sets of a larger filter
 POOL_SETS = 4
 SMALL_FILTER_SETS = 256
 # Operations over all ports and the back-invalidations required (edge-pair: thousands).
@@ -45,13 +49,60 @@ class EhnManyLinesTest(EhnBaseTest):
         n_mesi = sum(1 for p in range(self.cfg.n_ccp) if not self.cfg.port_rc(p))
         n_rc = self.cfg.n_ccp - n_mesi
         states = {"EM"}
-        if self.PROTO in (D.PROTO_MESI, D.PROTO_MESIF) or n_mesi > 1:
+        # DIR_S: GS6 (MESI) and PS4 (MESIF) need two MESI-class holders, GV3 (MESI and MESIF)
+        # an RC reader of an owned line; in MOESI it follows O (PE2, PM2, PO1)
+        if n_mesi > 1 or (n_rc and self.PROTO != D.PROTO_MOESI):
             states.add("S")
         if self.PROTO == D.PROTO_MOESI and (n_mesi > 1 or n_rc):
             states.add("O")
         if self.PROTO == D.PROTO_MESIF and n_mesi > 1:
             states.add("F")
         return states
+
+    async def evict_mesif_s(self):
+        """MESIF with two MESI-class ports: one directed eviction of a DIR_S way.
+
+        In MESIF a shared line is DIR_F while its forwarder holds it (GS2, GS8, GS13); DIR_S
+        is made only by PS4 (the forwarder's PutS while other holders remain) or by GV3 (an
+        RC reader of an owned line), and the next GetS of another port makes it DIR_F again
+        (GS2) (doc/protocol.rst, GetS and Replacements). So the random traffic alone rarely
+        leaves a DIR_S way to be chosen as a victim. Here: port A reads a line (GS1), port B
+        reads it (GS8: DIR_F, B the forwarder), B gives it up (PS4: DIR_S, A the holder);
+        then A reads other lines of the set until the DIR_S way is evicted (the empty ways
+        fill lowest first and each update points the pseudo-LRU away from its way), at most
+        two per way. The eviction (EV1) is counted with the random traffic's."""
+        cfg = self.cfg
+        mesi = [p for p in range(cfg.n_ccp) if not cfg.port_rc(p)]
+        if self.PROTO != D.PROTO_MESIF or len(mesi) < 2:
+            return
+        sb = self.env.scoreboard
+        if not self.check(sb is not None and sb.model is not None,
+                          "no scoreboard model for the directed DIR_S eviction"):
+            return
+        a = self.env.ccp[mesi[0]].cache
+        b = self.env.ccp[mesi[1]].cache
+        lines = [S_REGION + (t * cfg.sf_sets + S_SET) * LINE
+                 for t in range(2 * cfg.sf_ways + 1)]
+        x = lines[0]
+        await a.read(x)
+        await b.read(x)
+        await b.evict(x)
+        await self.cycles(20)
+        st = sb.model.lines[x >> 6].dir()
+        if not self.check(st[0] == "S", f"directed DIR_S eviction: line {x:#x} is {st} in the "
+                                        "model after GS1, GS8 and PS4 (test construction)"):
+            return
+        n0 = sb.model.stats["evict.S"]
+        taken = [x]
+        for ln in lines[1:]:
+            await a.read(ln)
+            taken.append(ln)
+            await self.cycles(50)
+            if sb.model.stats["evict.S"] > n0:
+                break
+        for ln in taken:
+            await a.evict(ln)
+        await self.drain()
 
     async def body(self):
         cfg = self.cfg
@@ -61,6 +112,7 @@ class EhnManyLinesTest(EhnBaseTest):
         await traffic.flush()
         await self.drain()
         traffic.check_memory()
+        await self.evict_mesif_s()
         self.logger.info(f"{len(lines)} lines: {traffic.summary()}")
         self.check(traffic.loads_checked > 0, "no load was checked")
         sb = self.env.scoreboard
