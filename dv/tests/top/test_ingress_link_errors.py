@@ -251,8 +251,8 @@ class IngressLinkErrors(EhnIngressRecoveryTest):
                     await self.check_read(q, ln)
         used = [m.cycle for m in self.env.msg_log.find(port=port, link="req", since=t0, crd=1)
                 if not m.bad_par]
-        c_last = max(used) if used else t0
         lo, hi = self.bound()
+        c_last = self.reclaim_base(port, bad[0].cycle if bad else t0, sorted(used), lo, hi)
         hits = await self.expect_fault(c_last + lo - MSG_WINDOW, c_last + hi, "ing_flt_tmo_o",
                                        port, f"{what}: the unused credit reclaimed")
         self.logger.info(f"port {port} {what}: last credit use at {c_last}, reclaim at {hits}")
@@ -264,6 +264,23 @@ class IngressLinkErrors(EhnIngressRecoveryTest):
             for ln in lns:
                 await self.give_up(q, ln)
         return [PAR, TMO]
+
+    def reclaim_base(self, port, start, used, lo, hi):
+        """The credit use the unused credit's reclaim counts from. The credit age is cleared
+        by every credit use (doc/units/ingress.rst, Recovery), so the reclaim comes 2P to 3P
+        after the last use before it: the first use (from the flipped resend on) not followed
+        by another within 2P. Credits the port is granted after the reclaim are used after
+        it (the port is no credit candidate while it reclaims); a next use 2P to 3P after one
+        may come before or after the reclaim, and the reclaim seen decides."""
+        points = [start] + [c for c in used if c > start]
+        for i, c in enumerate(points):
+            if i == len(points) - 1 or points[i + 1] - c > hi:
+                return c
+            if points[i + 1] - c > lo and any(
+                    nm == "ing_flt_tmo_o" and v == 1 << port and c + lo - MSG_WINDOW <= t <= c + hi
+                    for t, nm, v in self.faults):
+                return c
+        return points[-1]
 
     async def check_read(self, port, line):
         """The batch read's line against the shadow (the client holds it now)."""
