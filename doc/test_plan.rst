@@ -264,7 +264,10 @@ in I. A snoop is answered in the cycle it is received, in the order received, ne
 waiting for the client's own requests. While a Put is outstanding the line keeps its
 pre-Put state and data until PUT_ACK and the snoop is answered from that state; an Inv to a
 line whose GetM from S or F is outstanding moves it to I and the DATA that follows is
-installed as the whole line. Any other snoop (a forward to I or S, Inv to E, M or O, a
+installed as the whole line. A Fwd-GetM to S, F or I answers SNP_ACK and ends in I (the
+table's row for the recovery of a directory error: the client cannot tell that recall from
+another Fwd-GetM, and an injected SF_DBL recovers a line no test names; whether the home may
+send it is the model's check). Any other snoop (a Fwd-GetS to I or S, Inv to E, M or O, a
 snoop to an RC client) is a test error; the client still answers it (SNP_ACK for a
 forward, INV_ACK for an Inv) so that the run reaches its end-of-test checks. The client
 view given to the scoreboard is the state the client may use: the pre-Put state while a Put
@@ -315,6 +318,16 @@ random_mix                 1404   400 random loads, stores and replacements per 
                                   backpressure on every link and memory channel; every load
                                   against the data shadow, memory after a final flush, and
                                   the scoreboard. The edge-pair RC port issues GetV/PutV.
+random_mix_shared          1431   random_mix's own-line traffic (160 operations per port)
+                                  together with a shared pool of min(8, SF_WAYS) lines that
+                                  every port loads, stores and replaces (160 per port,
+                                  per-port slices as the sharing tests), backpressure on
+                                  every link and memory channel, in MESI, MOESI and MESIF in
+                                  turn (a reset of the home and fresh lines per mode). Per
+                                  mode: loads against the shadow and the slice values,
+                                  memory after a flush, the scoreboard, the home idle, and
+                                  at least one Fwd-GetS, one Fwd-GetM and one Inv on the SNP
+                                  links (fails otherwise).
 reset_traffic              1505   Both resets asserted under random traffic with
                                   backpressure: from a random cycle on, at the first cycle
                                   in which a line is held and a request is outstanding
@@ -457,9 +470,12 @@ ingress_link_errors        3511   Every link error kind on every port (doc/units
                                   flipped txnid); a WR_DATA line with no request (RSPH_ERR
                                   with its id 2P to 3P after it, CCP_TMO); a credited resend
                                   with its crd bit flipped, after every port reads
-                                  REQ_ENTRIES / N_CCP + 4 lines at once (RSPH_ERR, its credit
-                                  reclaimed 2P to 3P after the port's last credit use,
-                                  CCP_TMO). Each case:
+                                  REQ_ENTRIES / N_CCP + 4 lines at once, answered by memory
+                                  400 cycles after AR so that the pool fills (RSPH_ERR, its
+                                  credit reclaimed 2P to 3P after the last credit use before
+                                  the reclaim: each use clears the credit age, and credits
+                                  granted after the reclaim are used after it; CCP_TMO).
+                                  Each case:
                                   the fault outputs pulse with the port's bit only, then
                                   loads, stores and write-backs on every port at once
                                   complete, ing_crd_busy_o (HN_CRD_STATUS) bit n reads 0 and
@@ -614,9 +630,16 @@ many_lines_mesif           2913   edge-pair 4 x SF_SETS x SF_WAYS = 1,024 consec
                                   unless the scoreboard's model applied at least 2,000
                                   (edge-pair) or 400 (soc-cluster) back-invalidations and one
                                   of every directory state the mode and the clients can
-                                  make (EM; S in MESI and MESIF or with two MESI ports; O in
-                                  MOESI; F in MESIF with two MESI ports); the counts per
-                                  state are printed (edge-pair: MESI 2,859, of them S 295
+                                  make (EM; S with two MESI ports, or in MESI and MESIF with
+                                  an RC port; O in MOESI; F in MESIF with two MESI ports).
+                                  In MESIF with two MESI ports a directed DIR_S eviction
+                                  follows the random traffic (A reads X, B reads X: GS8, B's
+                                  PutS: PS4 gives DIR_S; A reads lines of X's set until X's
+                                  way is evicted): DIR_S is made there only by PS4 and
+                                  becomes DIR_F at the next reader (GS2), so the random
+                                  traffic rarely evicts one (soc-cluster's last run evicted
+                                  none; the directed eviction not run in soc-cluster); the
+                                  counts per state are printed (edge-pair: MESI 2,859, of them S 295
                                   and EM 2,564; MOESI 2,841, EM 2,518 and O 323; MESIF
                                   2,806, S 328 and EM 2,478). soc-cluster's 400 is short
                                   of the thousands per configuration the back-invalidation
@@ -625,8 +648,9 @@ many_lines_mesif           2913   edge-pair 4 x SF_SETS x SF_WAYS = 1,024 consec
                                   (and S in MOESI) is never evicted there.
 dir_error_mesi             3011   A double-bit error forced on the state word of a held
 dir_error_moesi            3012   line X's way in the RAM model's storage (through the
-dir_error_mesif            3013   hierarchy; the way found by its two code words from the
-                                  page's row layout; its tag word good: a recoverable way), in
+dir_error_mesif            3013   hierarchy; the row's place computed from the page's storage
+                                  and row layout, the way the one whose two code words match;
+                                  its tag word good: a recoverable way), in
                                   each state: EM and S (MESI), EM and O (MOESI), EM, S and
                                   (three MESI ports) F (MESIF). EM and O: the owner's PutM or
                                   PutO with its dirty data; S and F: a read by a client that
@@ -1137,9 +1161,11 @@ fault_req_tmo      4106   HN_ERRINJ TMO then a read, and a read answered 1500 cy
 fault_sf_corr      4107   HN_ERRINJ SF_SGL then a read: normal answer; SF_CORR, CLASS CORR
                           (PORT, TRK and ADDR not checked: the page's table marks them
                           "--" while its record list gives the lookup's fields)
-fault_sf_uncorr    4108   HN_ERRINJ SF_DBL then a read: served normally (the snoop-filter
-                          page flips the PLRU code word, no way is poisoned); SF_UNCORR,
-                          FATAL at reset, PORT, TRK = ARID, ADDR; SEL back to NONE
+fault_sf_uncorr    4108   HN_ERRINJ SF_DBL then a read: served (SF_DBL flips way 0's state
+                          word of the read's set: a line way 0 holds is recovered, recalled
+                          from every MESI-class port, which the model takes as the
+                          injection's recovery, ``expect_sf_dbl``); SF_UNCORR, FATAL at
+                          reset, PORT, TRK = ARID, ADDR; SEL back to NONE
 fault_inj_ccp_par  4109   HN_ERRINJ CCP_PAR for the port, then a raw GetS with good parity:
                           RSPH_ERR; CCP_PARITY with PORT; SEL back to NONE
 fault_iop_proto    4110   IopRaw on each I/O port: AR and AW with AxBURST 3 or AxSIZE above
@@ -1559,7 +1585,13 @@ error answers                 an illegal request (class, opcode or row, PI1 to P
                               PutM, PutO or PutV is not written and the line's recall may
                               snoop every MESI-class port (a SNP_DIRTY answer written); for
                               a line of a fenced set (``recall=False``) the data is expected
-                              in memory, poisoned, and no recall comes
+                              in memory, poisoned, and no recall comes. After an injected
+                              SF_DBL (``expect_sf_dbl``, the set of the next lookup or any)
+                              the first back-invalidation of a line of that set that no
+                              EVICT row explains and that sends only Fwd-GetM or Inv to
+                              MESI-class ports is taken as the recovery of way 0's line
+                              (which line way 0 holds is the filter's allocation, not in
+                              the model); one per injection
 back-invalidation             snoops with a victim entry's hid (the top max(2, TRK_DEPTH/32)
                               entries, doc/units/tracker.rst) form one EVICT per hid and
                               line; once all are answered the EVICT row of the line's
@@ -1667,6 +1699,42 @@ ehn_apb4_chk           PENABLE only with PSEL; setup then access; access held un
 
 Parity and opcodes on the links the clients drive are not asserted: the home checks them
 itself and tests inject such faults.
+
+The valid/ready links that ``ehn_top`` wires between its units (doc/architecture.rst,
+Interfaces between units) have one checker module per link kind in ``dv/assertions/links/``,
+bound into ``ehn_top`` by ``ehn_top_link_bind.sv`` with the wire names of ``ehn_top``'s
+instance connections and its synchronized core reset. Each checks, per link (per port or
+memory port where the link is a vector), the common handshake properties of ``ehn_hs_chk``
+on the whole payload: valid held until ready, payload stable while valid and not ready, valid
+not unknown out of reset; and what the architecture page states of the link:
+
+=====================  ======================================================================
+Checker                Links (``ehn_top`` wires) and properties of their own
+=====================  ======================================================================
+ehn_lnk_req_chk        ingress to tracker, ``ing_req_*``
+ehn_lnk_ioreq_chk      I/O bridge to ingress, ``iob_req_*`` / ``ing_iob_req_ready``
+ehn_lnk_irsp_chk       ingress responses per port, ``ing_irsp_*`` / ``rspo_irsp_ready``
+ehn_lnk_lk_chk         lookup, ``sf_lk_valid`` / ``sf_lk_ready``, ``trk_lk_line`` and
+                       ``trk_lk_side``; ``trk_lk_kill`` only in the cycle after an accepted
+                       lookup, and never unknown
+ehn_lnk_mr_chk         memory read requests, ``trk_mr_*`` / ``mi_mr_ready``; ready 1 (the page:
+                       constant 1)
+ehn_lnk_mw_chk         memory write requests, ``trk_mw_*`` / ``mi_mw_ready``
+ehn_lnk_md_chk         memory data per memory port, ``mi_md_*`` / ``dtx_md_ready``; ready 1
+                       (the page: constant 1)
+ehn_lnk_sd_chk         forwarded snoop data per port, ``ing_snp_dat_*`` / ``dtx_sd_ready``
+ehn_lnk_lwb_chk        line writes into the write-back buffer: direct transfer's ``dtx_swb_*``
+                       / ``mi_swb_ready`` and the atomic unit's ``at_wb_*`` / ``mi_wb_ready``
+ehn_lnk_at_chk         atomic line input ``at_ln_*`` and old-line return ``at_rt_*``
+ehn_lnk_rsp_chk        tracker responses, ``trk_rsp_*`` / ``rspo_rsp_ready``; ready high
+                       whenever valid (the page: responses only for ports with credits, the
+                       I/O bridge always ready)
+ehn_lnk_rly_chk        relayed INV_ACKs, ``snp_rly_*`` / ``rspo_rly_ready`` (also checked at
+                       the snoop unit's source register by its own bind)
+=====================  ======================================================================
+
+Not bound: the I/O bridge's DAT input ``iod_*`` (valid only: the bridge takes every beat),
+the protocol engine's action and the event ports (no ready).
 
 Litmus tests
 ------------
