@@ -30,9 +30,9 @@ computed; test-only, never a design switch). HN_TMO_ING.PERIOD = P = 64 (the res
   once, answered by memory 400 cycles after AR (so that the entries stay taken and the pool
   fills, soc-cluster's 124 entries too), so that the port is retried; the port's first
   credited resend has its crd bit flipped: answered RSPH_ERR (its txnid, flt_req_parity)
-  without using its credit, so one credit stays unused after the last resend; it is
-  reclaimed 2P to 3P cycles after the port's last credit use (CCP_TMO) and HN_CRD_STATUS bit
-  n reads 0. The read that failed is read again; every other port's reads are checked
+  without using its credit, so one credit stays unused; it is reclaimed 2P to 3P cycles
+  after the port's last credit use before the reclaim (CCP_TMO) and HN_CRD_STATUS bit n
+  reads 0. The read that failed is read again; every other port's reads are checked
   against the shadow.
 
 After each case: the normal traffic (a load, a store and a write-back on each of two lines
