@@ -7,19 +7,21 @@ row layout, Storage; doc/units/common.rst, RAM mapping):
 - up to 256 sets the row is word ``set`` of the register file (``ehn_ram_2p``); above, it is
   word ``line[SET_W-1:BANK_W]`` of bank ``line[BANK_W-1:0]``, one ``ehn_ram_1p`` per bank,
   ``SF_BANKS = SF_SETS/256`` banks clamped to 4..8;
-- a RAM wrapper holds the row in one flop array, or in tiles of one macro kind: depth tile
-  ``addr // M_WORDS`` (the high address bits), width tile ``k`` holding the row bits
-  ``[k*M_BITS +: M_BITS]`` (the row padded with zeros to whole macros, low bits first);
+- a RAM wrapper holds the row in one flop array ``<ram>.g_flops.mem_q``, or in tiles of one
+  macro kind (doc/units/common.rst, RAM mapping, the tile layout): the tile
+  ``<ram>.g_macro.g_row[r].g_col[c].u_tile`` holds the words of depth row ``r = addr //
+  M_WORDS`` (the high address bits) at ``addr mod M_WORDS`` and the row bits
+  ``[c*M_BITS +: M_BITS]`` (the row padded with zeros to whole macros);
 - way w is row bits ``[ENT_CW*w +: ENT_CW]``, its state word ``{check, {sharers, owner,
   state}}`` low and its tag word ``{check, {tag, valid}}`` above; the code words are the
   snoop-filter unit model's (dv/tests/unit/snoop_filter/sf_model.py, SfParams.way_code).
 
-The instance names that lead to the arrays (``u_store``, ``g_rf.u_rf.u_ram``,
-``g_bank.u_bank.g_bank[b].u_ram``, ``g_flops.mem_q``, ``g_macro.g_row[r].g_col[c].u_tile``)
-are not on the pages; they are the RTL's hierarchy, and the array inside one tile is found by
-a walk of that one tile (the macro model's own names). The way is then the one of the set's
-SF_WAYS ways that holds the expected code word: a check, failing with the row's contents
-when no way (or more than one) holds it. The cost is one row read and at most a few word
+The wrapper instances are ``u_sf.u_store.g_rf.u_rf.u_ram`` and
+``u_sf.u_store.g_bank.u_bank.g_bank[b].u_ram`` (the same page's examples). The array inside a
+tile (the page: ``g_<macro>.u_macro.u_model.mem_q``) is found by a walk of that one tile, so
+that the macro kind need not be known; the tile's words and bits are read from it. The way is
+then the one of the set's SF_WAYS ways that holds the expected code word: a check, failing
+with the row's contents when no way (or more than one) holds it. The cost is one row read and at most a few word
 writes, whatever the number of arrays. A row that the one-port store still holds in its write
 buffer is not in the RAM yet: a caller lets the filter idle for some cycles first.
 
