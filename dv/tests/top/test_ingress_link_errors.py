@@ -27,11 +27,13 @@ computed; test-only, never a design switch). HN_TMO_ING.PERIOD = P = 64 (the res
   answered RSPH_ERR with its id 2P to 3P cycles after its last beat, CCP_TMO, nothing
   written.
 - credit_bit: every port reads ceil(REQ_ENTRIES / N_CCP) + 4 fresh lines (at most 48) at
-  once, so that the port is retried; the port's first credited resend has its crd bit
-  flipped: answered RSPH_ERR (its txnid, flt_req_parity) without using its credit, so one
-  credit stays unused after the last resend; it is reclaimed 2P to 3P cycles after the
-  port's last credit use (CCP_TMO) and HN_CRD_STATUS bit n reads 0. The read that failed is
-  read again; every other port's reads are checked against the shadow.
+  once, answered by memory 400 cycles after AR (so that the entries stay taken and the pool
+  fills, soc-cluster's 124 entries too), so that the port is retried; the port's first
+  credited resend has its crd bit flipped: answered RSPH_ERR (its txnid, flt_req_parity)
+  without using its credit, so one credit stays unused; it is reclaimed 2P to 3P cycles
+  after the port's last credit use before the reclaim (CCP_TMO) and HN_CRD_STATUS bit n
+  reads 0. The read that failed is read again; every other port's reads are checked
+  against the shadow.
 
 After each case: the normal traffic (a load, a store and a write-back on each of two lines
 of each port, all ports at once) completes; HN_CRD_STATUS bit n (ing_crd_busy_o) reads 0;
@@ -60,6 +62,7 @@ TMO = ("CCP_TMO", CCP_TMO)
 FRESH_REGION = 0x5_c000_0000
 BURST_MARGIN = 4        # reads per port beyond its share of the request entries
 MAX_BURST = 48          # reads per port at most (txnids 56 to 63 are the test's)
+BURST_LATENCY = 400     # memory read latency of the credit_bit bursts, cycles
 
 
 @pyuvm.test()
@@ -212,6 +215,14 @@ class IngressLinkErrors(EhnIngressRecoveryTest):
         per = min(MAX_BURST, -(-self.req_entries // n) + BURST_MARGIN)
         bursts = {q: self.fresh(per) for q in range(n)}
         lines = bursts[port]
+        # the burst's reads are answered BURST_LATENCY cycles after AR (under HN_TMO_MEM and
+        # under the ingress's 511-cycle stall timer), so their entries stay taken until
+        # every port's burst is in: one admission per cycle against the memory agent's
+        # 100-cycle default frees entries before a pool of more than about 100 (soc-cluster:
+        # 124) is full, and the port would meet no RETRY
+        every = [ln for lns in bursts.values() for ln in lns]
+        for m in self.env.mem:
+            m.slow_reads(min(every), max(every) + LINE, BURST_LATENCY)
         batch = set(lines)
         cache.expect_err = lambda ln: ln in batch
         drv.corrupt_resend("req_crd")
@@ -240,8 +251,8 @@ class IngressLinkErrors(EhnIngressRecoveryTest):
                     await self.check_read(q, ln)
         used = [m.cycle for m in self.env.msg_log.find(port=port, link="req", since=t0, crd=1)
                 if not m.bad_par]
-        c_last = max(used) if used else t0
         lo, hi = self.bound()
+        c_last = self.reclaim_base(port, bad[0].cycle if bad else t0, sorted(used), lo, hi)
         hits = await self.expect_fault(c_last + lo - MSG_WINDOW, c_last + hi, "ing_flt_tmo_o",
                                        port, f"{what}: the unused credit reclaimed")
         self.logger.info(f"port {port} {what}: last credit use at {c_last}, reclaim at {hits}")
@@ -253,6 +264,23 @@ class IngressLinkErrors(EhnIngressRecoveryTest):
             for ln in lns:
                 await self.give_up(q, ln)
         return [PAR, TMO]
+
+    def reclaim_base(self, port, start, used, lo, hi):
+        """The credit use the unused credit's reclaim counts from. The credit age is cleared
+        by every credit use (doc/units/ingress.rst, Recovery), so the reclaim comes 2P to 3P
+        after the last use before it: the first use (from the flipped resend on) not followed
+        by another within 2P. Credits the port is granted after the reclaim are used after
+        it (the port is no credit candidate while it reclaims); a next use 2P to 3P after one
+        may come before or after the reclaim, and the reclaim seen decides."""
+        points = [start] + [c for c in used if c > start]
+        for i, c in enumerate(points):
+            if i == len(points) - 1 or points[i + 1] - c > hi:
+                return c
+            if points[i + 1] - c > lo and any(
+                    nm == "ing_flt_tmo_o" and v == 1 << port and c + lo - MSG_WINDOW <= t <= c + hi
+                    for t, nm, v in self.faults):
+                return c
+        return points[-1]
 
     async def check_read(self, port, line):
         """The batch read's line against the shadow (the client holds it now)."""
