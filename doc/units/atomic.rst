@@ -22,11 +22,12 @@ Where it sits::
    ingress write-data slot --(op_wd_*)--+
    tracker (admission) ----(op_*)-------+--> record store (per entry)
                                                  |
-   direct transfer ------(ln_*: line)-------> operand stage -> ALU (2) -> output buffer
+   direct transfer ------(ln_*: line)-------> operand stage -> ALU (2) -> two buffers
    (memory data, AT1 and AT2; owner data, AT3)                            |          |
                                              memory interface <--(wb_*)--+          |
-                                             (write-back buffer)                     |
+                                             (write-back buffer)   (write-back buf)  |
                                              direct transfer <--(rt_*: old line)----+
+                                                                   (return buffer)
                                              (requester's DAT link, DATA GRANT_NONE)
                                              tracker <--(done_*)
 
@@ -34,8 +35,8 @@ Where it sits::
 Module                Function
 ====================  ========================================================================
 ``ehn_atomic``        Line input, operand stage (old-word select, operand formatting, byte
-                      mask), pipeline control, output buffer, write-back and return outputs,
-                      done event.
+                      mask), pipeline control, result merge, write-back buffer and return
+                      buffer with their outputs, done event.
 ``ehn_atomic_rec``    Record store: operand capture from the write-data slot, the per-entry
                       record RAM, the hold register of the record read.
 ``ehn_atomic_alu``    The ALU: input register, add / compare / logic stage, output register,
@@ -136,8 +137,10 @@ side fields (P2, P3)          2 x (512 line + 118 fields), and 2 valid; fields: 
 ALU input register            3 x 64 + 10 operation
 ALU output register           32 + 1 + 2 x 32 sums, 4 compare bits, 3 x 64 logic and
                               candidates, 4 select flags
-output buffer (``ehn_skid``)  2 x (512 old line + 64 result + 118 fields), and 2 valid
-output flags, done event      2 taken flags, 1 + 7 done
+write-back buffer (skid)      2 x (512 result line + 1 poison + 7 entry + 34 line), 2 valid
+return buffer (skid)          2 x (512 old line + 1 poison + 6 txnid + 4 port + 7 entry), 2
+                              valid
+done event                    1 + 7 done
 ============================  ================================================================
 
 The record (182 bits at PA_W 40): line address (LINE_W), word position ``addr[5:2]`` (4),
@@ -234,10 +237,9 @@ Signal                     Dir     Meaning
 ``done_trk_o``             out     TRK_W: the entry
 =========================  ======  =============================================================
 
-Output timing: ``op_rel_*``, ``done_*``, ``wb_*`` and ``rt_*`` come from registers, except
-``wb_data_o`` (the output buffer's old line with the result word merged at its bytes: a 2:1
-byte select of registers) and ``wb_valid_o`` / ``rt_valid_o`` (the head's valid and its
-registered "taken" flag of that side). ``ln_ready_o`` is a gate of two registers.
+Output timing: ``op_rel_*``, ``done_*``, ``wb_*`` and ``rt_*`` come from registers (the
+result word is merged into the old line at P3, before the write-back buffer). ``ln_ready_o``
+is a gate of three registers.
 ``op_wd_port_o`` / ``op_wd_slot_o`` are ``op_port_i`` / ``op_slot_i``.
 
 What the other units do for it (``doc/units/tracker.rst``, ``doc/units/direct_transfer.rst``,
@@ -296,8 +298,10 @@ t+3        ALU output register (P3): halves joined (carry select; ``lt = lt_hi |
            lt_lo``; ``eq = eq_hi & eq_lo``), result select (2:1 by the compare or the
            equality, then a one-hot AND-OR of three groups: sum, logic, compare-selected), the
            write flag (clear for a CAS that did not match, an illegal aop or poison), the result
-           word replicated to 64 bits for ASIZE_32; into the output buffer
-t+4        output buffer (``ehn_skid``, 2 entries): ``wb_valid_o`` and ``rt_valid_o``
+           word replicated to 64 bits for ASIZE_32, merged into the old line at the word's
+           bytes (a 2:1 byte select); into both buffers in one cycle
+t+4        write-back buffer and return buffer (``ehn_skid``, 2 entries each): ``wb_valid_o``
+           and ``rt_valid_o``
 t+5        ``done_valid_o`` when ``wb_ready_i`` was high in t+4
 =========  ===================================================================================
 
@@ -307,7 +311,7 @@ top-level throughput test prints ``METRIC atomic_throughput``).
 
 Throughput: one line per cycle into the unit and one operation per cycle through it, on
 different lines (entries), while both outputs are taken in the cycle they are offered. Up to
-five lines are in the unit at once (P1, P2, P3 and the two output buffer entries). There is no
+five lines are in the unit at once (P1, P2, P3 and two in each buffer). There is no
 per-operation state machine: every stage takes a new line each cycle.
 
 Timing. The add and the compare sit alone in their stage between the ALU's input and output
@@ -316,9 +320,9 @@ takes about 1.1 ns at the ASAP7 slow corner; a 64-bit chain mapped as ripple car
 about twice that, more than the 2 ns cycle. The operand
 stage is the RAM's output (or the hold register) through a 2:1 select, the 8:1 lane select (4
 levels) and the half select and extension (2 levels). The join and result select are about 7 levels
-from the ALU's output register into the output buffer. The record RAM is read by ``ln_trk_i`` (a
-register in direct transfer): no TRK_DEPTH:1 select of flops sits in the line path. Not timed in
-the ASAP7 flow yet.
+from the ALU's output register, and the byte merge one more 2:1 select, into the buffers. The record
+RAM is read by ``ln_trk_i`` (a register in direct transfer): no TRK_DEPTH:1 select of flops sits in
+the line path. Not timed in the ASAP7 flow yet.
 
 Ordering and Stalls
 -------------------
@@ -326,23 +330,29 @@ Ordering and Stalls
 - Atomics to one line are serialized by the tracker: the next request to the line (atomic or
   not) is looked up only after this one's entry is done (COMP_ACK and ``done``), so it sees the
   result in the write-back buffer. The unit relies on this and does not compare lines.
-- Atomics to different lines are pipelined and leave the unit in the order their lines arrived.
+- Atomics to different lines are pipelined; each output (``wb_*``, ``rt_*``) leaves in the
+  order the lines arrived.
 - A record is written (t+1 after ``op_valid_i``) before any data of the entry can arrive: the
   tracker sends ``op_*`` one cycle after the entry's first lookup is taken, and the entry's line
   comes from a memory read or a forward that the lookup's action starts, several cycles later
   (``ehn_at_ln_chk`` checks at least two). A record is rewritten only by the entry's next
   ATOMIC.
-- ``wb_*`` and ``rt_*`` of the head are offered together and taken independently: each has a
-  registered "taken" flag, and the head leaves the output buffer in the cycle its second side is
-  taken (then the next head is offered in the next cycle). The DATA may thus reach the requester
-  before the write is in the buffer; the tracker keeps the line until ``done``.
-- The pipeline moves as one: P1 to P3 advance in a cycle unless P3 holds a line and the output
-  buffer's registered "room" flag is low. ``ln_ready_o`` is that advance signal, so nothing
-  combinational runs from ``wb_ready_i`` or ``rt_ready_i`` to ``ln_ready_o`` or the stage
-  enables. While P1 waits its record is kept in the hold register; the RAM is not read again.
+- ``wb_*`` and ``rt_*`` leave independently, each from its own two-entry buffer: a write-back
+  never waits for a return, nor a return for a write-back. The DATA may thus reach the
+  requester before the write is in the buffer, or the write long before the DATA; the tracker
+  keeps the line until ``done`` and COMP_ACK.
+- The pipeline moves as one: P1 to P3 advance in a cycle unless P3 holds a line and either
+  buffer's registered "room" flag is low (a line enters both buffers in one cycle). ``ln_ready_o``
+  is that advance signal, so nothing combinational runs from ``wb_ready_i`` or ``rt_ready_i`` to
+  ``ln_ready_o`` or the stage enables. While P1 waits its record is kept in the hold register; the
+  RAM is not read again.
 - ``op_*`` is never stalled (an event; the record RAM's write port is the capture's own).
 - The unit waits only for the memory interface's intake (``wb_ready``) and for the requester's
-  destination slot in direct transfer (``rt_ready``).
+  return register in direct transfer (``rt_ready``: one register per coherent port there). A
+  requester that stops taking DAT holds one return in its register; a second return to it
+  waits at the head of the return buffer, and once that buffer is full (two more) the
+  pipeline stops for every requester. So a stopped requester with up to two atomics in flight
+  stops no one else; with more, it stops the unit (a weakness, see Known weaknesses).
 
 Not built yet
 -------------
@@ -354,13 +364,16 @@ Not built yet
 Known weaknesses
 ----------------
 
-- The output buffer is shared by every requester: one that stops taking DAT stops the unit
-  once its old line is at the head (direct transfer's old-line register for it stays full),
-  the buffer then fills and ``ln_ready_o`` falls, which holds direct transfer's atomic line
-  register, so the atomics of every port wait. Contained only by the coherent port's rule that
-  a client stalls DAT for a bounded time (and timeouts and isolation). A legal client has at
-  most ``CCP_WD_SLOTS`` ATOMICs outstanding (ordering rule 5), so a per-port return buffer of
-  two lines with a per-port room signal from direct transfer would remove it; not built.
+- The return buffer is shared by every requester: the write-backs leave independently of the
+  returns and direct transfer holds one return per coherent port, but a requester that stops
+  taking DAT with a second return in flight holds that return at the head of the return
+  buffer; two more returns fill it, ``ln_ready_o`` falls, which holds direct transfer's atomic
+  line register, so the atomics of every port wait. Found by reasoning; no test stops a
+  requester with atomics in flight. Contained only by the coherent port's rule that a client
+  stalls DAT for a bounded time (and timeouts and isolation). A legal client has at most
+  ``CCP_WD_SLOTS`` ATOMICs outstanding (ordering rule 5), so per-port return storage of
+  ``CCP_WD_SLOTS`` lines in direct transfer would remove it (direct transfer's shared line
+  store with per-destination lists, not built).
 - An ATOMIC answered RSPH_ERR by its action after admission (AT4, or an uncorrectable lookup)
   has its write-data slot released twice: by the unit one cycle after the capture, and by the
   tracker for the action's ``act_wd_drop``. The second release can free a slot the port has

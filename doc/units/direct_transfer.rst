@@ -9,35 +9,36 @@ line (``at_rt_*``) to the requester's DAT link, drops the data of speculative re
 protocol engine did not use, and hands dirty forwarded lines that must reach memory to the
 memory interface (``swb_*``). Data routes itself: a memory beat carries its tracker entry (the
 AXI read ID), a forwarded beat the hid of the snoop it answers, and the entry's routing record,
-written by the protocol-engine action (or by a back-invalidation recall, ``vic_*``), names the
-destination. Every line is assembled before it is routed, so beats of different entries may
-interleave on any input, and every destination has its own line slot. The safety manager's
-timeouts (``tmo_*``) drop a timed-out entry's memory line and complete a forward whose owner
-never answered. Interfaces are fixed in
-``doc/architecture.rst`` (sections "Interfaces between units" and "Snoop path interfaces"); the
-DAT links in ``doc/coherent_port.rst``.
+written by the protocol-engine action, names the destination. Every line is assembled before it is
+routed, so beats of different entries may interleave on any input, and every destination has its own
+line slot. The safety manager's timeouts (``tmo_*``) drop a timed-out entry's memory line and
+complete a forward whose owner never answered. Interfaces are fixed in ``doc/architecture.rst``
+(sections "Interfaces between units" and "Snoop path interfaces"); the DAT links in
+``doc/coherent_port.rst``.
 
 =====================  ===================================================================
 Module                 Function
 =====================  ===================================================================
-``ehn_dtx``            Record writes from the action and the recall input, N_MEM memory
-                       streams, the forwarded-data lane, the old-line return register,
+``ehn_dtx``            Record writes from the action, N_MEM memory streams, the
+                       forwarded-data lane, one old-line return register per coherent port,
                        N_CCP + N_IOP destination slots and the atomic line register, done
                        events, timeout intake.
 ``ehn_dtx_tbl``        Routing table: per tracker entry a memory record, a forward record and
                        the destination fields (flops); the forwarded line's address and the
-                       forward's target port in two 1R1W RAMs (one written by actions, one by
-                       recalls); the pick of forwards that a snoop timeout completes.
+                       forward's target port in a 1R1W RAM written by actions; the pick of
+                       forwards that a snoop timeout completes.
 ``ehn_dtx_mstrm``      One memory stream: two park RAMs (one per beat) indexed by entry, the
                        complete flags, round-robin pick of a line that may leave, record
                        lookup, offer stage. A second instance is the lane's park.
 ``ehn_dtx_fwd``        Forwarded data: per answering port a beat-0 register, one lane merged
                        from all ports and the timeout pick (round-robin, whole lines), record
-                       lookup, decided-line register that also drives ``swb_*``, done and
-                       stray events.
-``ehn_dtx_dec``        Decided-line register (of the lane, and of the old-line return): the
-                       line with its record, formatted as it will appear on the link
-                       (parities computed).
+                       lookup, decided-line register, write-back register driving
+                       ``swb_*``, done and stray events.
+``ehn_dtx_dec``        Decided-line register of the lane: the line with its record, formatted
+                       as it will appear on the link (``ehn_dtx_word``).
+``ehn_dtx_word``       Queue-word formatting (combinational): ``ehn_dtx_fmt`` and the data
+                       parity of both beats; used by the lane's decided-line register and the
+                       old-line return.
 ``ehn_dtx_fmt``        Formatting of a decision (combinational): destination one-hot, hid,
                        control parity of both beats; used by the streams and the lane.
 ``ehn_dtx_dq``         One destination port: round-robin arbiter over its line sources (N_MEM
@@ -69,7 +70,7 @@ Parameter      Meaning
 ``TRK_DEPTH``  tracker entries, power of 2 from 8 to 128: routing-table entries and the depth
                of each memory stream's park RAM; the hid sent is the entry index, zero-extended
                to ``CCP_HID_W``
-``PA_W``       physical address width, 32 to 52: ``act_line``, ``vic_line`` and ``swb_line``
+``PA_W``       physical address width, 32 to 52: ``act_line`` and ``swb_line``
                are ``LINE_W = PA_W - 6`` bits
 =============  ===============================================================================
 
@@ -84,7 +85,7 @@ Array                               soc-cluster                       edge-pair
 ==================================  ================================  ========================
 park RAMs per memory stream and of  2 x 128 x 256 (macros), 2         2 x 16 x 256 (flops), 1
 the lane's park (one per beat)      streams and the park              stream and the park
-line RAMs (action, recall)          2 x 128 x 38 (macros)             2 x 16 x 38 (flops)
+line RAM (action)                   128 x 38 (flops)                  16 x 38 (flops)
 ==================================  ================================  ========================
 
 Ports
@@ -99,12 +100,6 @@ Signal                     Dir     Meaning
 ``act_fwd_port_i``                 needed, line (``act_line_i``), forward kind (``act_fwd_i``)
                                    and its target port (``act_fwd_port_i``), ``act_snp_wb_i``,
                                    response kind, grant, ack count
-``vic_valid_i``,           in      back-invalidation recall (event): the owner's answer to the
-``vic_trk_i``,                     snoop with hid ``vic_trk`` is written to memory at line
-``vic_line_i``,                    ``vic_line`` if SNP_DIRTY, dropped if SNP_CLEAN, delivered to
-``vic_fwd_port_i``                 no requester; ``vic_fwd_port`` (the recalled owner) is kept
-                                   for a snoop-timeout completion (the answering port is the
-                                   input the answer arrives on)
 ``mr_valid_i``,            in      the tracker's memory read issue, observed: a handshake
 ``mr_ready_i``,                    (``mr_valid & mr_ready``) is a read issued for entry
 ``mr_trk_i``                       ``mr_trk`` (it clears a kill left by a timeout, see Timeouts)
@@ -131,9 +126,8 @@ Signal                     Dir     Meaning
                                    256 data bits, poison; beats of one answer contiguous, beat 0
                                    first
 ``swb_*``                  out/in  memory write-back, valid/ready, driven from the lane's
-                                   decided-line register (the line address from the line RAM's
-                                   output register in its first cycle): entry, line, 512 data
-                                   bits (beat 0 in bits 255:0), poison
+                                   write-back register: entry, line, 512 data bits (beat 0 in
+                                   bits 255:0), poison
 ``fwd_done_valid_o``,      out     per answering port n, a registered pulse when port n's
 ``fwd_done_trk_o``                 answer has been delivered (or dropped) and, where needed,
                                    taken on ``swb_*``
@@ -152,8 +146,8 @@ Signal                     Dir     Meaning
 ``at_rt_ready_o``,                 valid/ready: entry (the DATA's hid), requester port, txnid,
 ``at_rt_trk_i``,                   512 data bits, poison (set on both beats). Sent on the
 ``at_rt_port_i``,                  requester's DAT link as DATA, GRANT_NONE, ack count 0.
-``at_rt_txnid_i``,                 ``at_rt_ready_o`` is the old-line register's room (empty,
-``at_rt_data_i``,                  or its line taken into the requester's slot in this cycle)
+``at_rt_txnid_i``,                 ``at_rt_ready_o`` is the registered "empty" of the return
+``at_rt_data_i``,                  register of port ``at_rt_port`` (one register per port)
 ``at_rt_poison_i``
 ``iod_valid_o`` ..         out     per I/O port a line stream to the I/O bridge (``dat_*`` of its
 ``iod_err_o``                      page), valid only (the bridge takes every beat): txnid, hid,
@@ -184,9 +178,6 @@ forward record      an action with ``act_fwd`` not SNPK_NONE: pending, with flag
                     is a coherent or I/O port; *write back if dirty* when ``act_snp_wb`` is set
                     or no DATA goes to the requester; the line (``act_line``) and the target
                     port (``act_fwd_port``) into the action line RAM.
-                    A recall (``vic_valid``): pending, *route* clear, *write back if dirty*
-                    set, *recall* set; ``vic_line`` and ``vic_fwd_port`` into the recall line
-                    RAM.
                     *Answered* is set when the lane takes the forward's answer, *timed out*
                     by a snoop timeout of a pending forward with no answer taken, *issued*
                     when a timed-out record is picked for completion (see Timeouts). The
@@ -225,7 +216,6 @@ AT3                        DATA (GRANT_NONE), or    the line                   t
                            input when in use
 PV3                        COMP (no DATA)           dropped                    memory; dropped for
                                                                                 a full-line I/O PutV
-recall (``vic_*``)         nothing                  dropped                    memory
 =========================  =======================  =========================  ===============
 
 A SNP_DIRTY answer is written to memory when the record's *write back if dirty* flag is set;
@@ -236,21 +226,20 @@ PutV's write only after the snoop unit's done, which waits for ``fwd_done``, whi
 of the action's source and txnid, ``doc/units/iobridge.rst``) clears the flag: every byte is
 replaced by the PutV, so the owner's line is dropped and no merge is needed.
 
-Bits per entry: memory record 3 reset flops (decided, route, kill); forward record 7 reset flops
-(pending, route, write back if dirty, recall, answered, timed out, issued); destination fields
+Bits per entry: memory record 3 reset flops (decided, route, kill); forward record 6 reset flops
+(pending, route, write back if dirty, answered, timed out, issued); destination fields
 20 flops (kind 2, port 4, txnid 6, grant 3, ack count 5) with a write enable; line and target
-port 2 x 38 RAM bits (PA_W 40). A record returns to empty one
+port 38 RAM bits (PA_W 40). A record returns to empty one
 cycle after its done pulse (the clear ports take the registered ``rd_done`` of every stream and
 the registered forward done); a write and a clear of one record in the same cycle leave it
-written; a write is visible to lookups from the next cycle. An action and a recall may arrive in
-the same cycle (for different entries). Entry write enables are ``valid & (trk == i)`` compares;
-no indexed part-select or shift decoder.
+written; a write is visible to lookups from the next cycle. Entry write enables are ``valid & (trk
+== i)`` compares; no indexed part-select or shift decoder.
 
 Lookup ports: one per memory stream (decided, route, 18 destination bits) and one for the
-forwarded-data lane (pending, route, write back if dirty, recall, 18 destination bits), each a
+forwarded-data lane (pending, route, write back if dirty, 18 destination bits), each a
 TRK_DEPTH:1 one-hot AND-OR select of flops, the one-hot decoded from a registered index (the
 memory interface's ``md_trk`` register or the stream's line register; the lane register). The
-line RAMs are read by the lane register's entry in the cycle the lane register moves on; the
+line RAM is read by the lane register's entry in the cycle the lane register moves on; the
 word arrives with the decided-line register.
 
 The tracker guarantees that an entry has at most one memory read and one forward outstanding
@@ -271,25 +260,27 @@ never waits in the stream for its destination: it waits parked in its entry's ow
   never stops the memory interface's R channel. ``md_last`` is not used (a line is two beats;
   ``md_beat`` names the beat).
 - Candidates. An entry may leave when it is complete, not in the pick register or the offer
-  stage, and the table's registered *ok* flag of the entry is set: its memory record is decided
-  and DROP, or ROUTE and its destination has room. A destination's room flag is registered in
-  the destination: a port's slot is empty, or its link took the beat offered in the previous
-  cycle (a moving link: the held line leaves within two cycles, so a line offered three
-  cycles later is taken within its three cycles of offer unless the link stops); the atomic
-  line register is empty. A line whose action has not arrived is not a candidate; it waits parked.
-- Pick. Whenever the pick register is empty or moves on, it takes the line that this cycle's
-  beat 1 completes, if that entry's *ok* flag is set; otherwise a round-robin arbiter
-  (``ehn_rr_arb``, ``TRK_DEPTH`` requesters) grants one candidate. A beat 1 comes at most every
-  other cycle, so the arbiter gets the register at least every other cycle. The register holds
-  the entry one-hot and its index. The pick register looks up the entry's memory record (one-hot AND-OR
-  select in the table), selects its poison flops and formats the decision (destination one-hot,
-  hid, both beats' control parity, ``ehn_dtx_fmt``).
-- Read and offer. When the offer stage is free, the pick moves into it with its decision and
-  both park RAMs read the entry; in the offer stage's first cycle the beats are the RAMs'
-  outputs (data parity computed there), kept in the stage's registers from then on. A ROUTE
-  line requests its destination (registered requests) and leaves when taken; a DROP line
-  leaves at once. A ROUTE line not taken in its third cycle of offer goes back: the stage
-  empties, the entry stays complete and is picked again later (the arbiter has moved past it).
+  stage, and the table's *ok* flag of the entry is set: its memory record is decided and DROP,
+  or ROUTE and its destination has room. *ok* is combinational from the records and the
+  destinations' room flags, which are registered once, in the destination: a port's slot is
+  empty, or its link took the beat offered in the previous cycle (a moving link: the held
+  line leaves within two cycles, so a line offered two cycles later usually finds room); the
+  atomic line register is empty. A line whose action has not arrived is not a candidate; it waits
+  parked.
+- Pick. In every cycle (the offer stage is free in every cycle) the pick register takes the line
+  that this cycle's beat 1 completes, if that entry's *ok* flag is set; otherwise a round-robin
+  arbiter (``ehn_rr_arb``, ``TRK_DEPTH`` requesters) grants one candidate. A beat 1 comes at most
+  every other cycle, so the arbiter gets the register at least every other cycle. The register holds
+  the entry one-hot and its index. The pick register looks up the entry's memory record (one-hot
+  AND-OR select in the table), selects its poison flops and formats the decision (destination
+  one-hot, hid, both beats' control parity, ``ehn_dtx_fmt``).
+- Read and offer. The pick moves into the offer stage in the next cycle with its decision and
+  both park RAMs read the entry; in the offer stage the beats are the RAMs' outputs (data
+  parity computed there). A ROUTE line requests its destination (registered requests) for
+  one cycle; a DROP line leaves at once. A ROUTE line not taken in its cycle of offer (it lost
+  to another source, or the slot had no room) goes back at once: the entry stays complete and
+  is picked again when its destination shows room (the arbiter has moved past it), and the
+  stream's next pick is offered in the next cycle.
   ``rd_done`` pulses (registered) the cycle after a line leaves (taken or dropped) and the
   entry's complete flag clears.
 - The pick register and the offer stage each hold one line, so the stream moves up to one
@@ -302,9 +293,10 @@ Forwarded data
 ``sd_ready[n]`` for beat 0 is the registered "beat-0 register empty"; for beat 1 it is port n's
 grant on the lane. A port requests the lane when its beat-0 register is full, beat 1 is on its
 input and the lane register is empty; a round-robin arbiter (``ehn_rr_arb``, N_CCP + 1
-requesters: the ports and the table's timeout pick, registered requests) grants one, and the whole line (beat 0 from the register, beat 1 from the
-input) is written into the lane register. A port whose client pauses between its two beats
-holds only its own beat-0 register; no other port waits for it.
+requesters: the ports and the table's timeout pick, registered requests) grants one, and the whole
+line (beat 0 from the register, beat 1 from the input) is written into the lane register. A port
+whose client pauses between its two beats holds only its own beat-0 register; no other port waits
+for it.
 
 At the lane register the entry's forward record is looked up:
 
@@ -312,26 +304,33 @@ At the lane register the entry's forward record is looked up:
   taken, or it timed out): the line is a stray answer; it is dropped and ``stray_valid_o``
   pulses with the port. Nothing else waits for it.
 - waiting: the line moves into the lane's decided-line register with its flags (route,
-  write back = dirty and *write back if dirty*, recall) and the answering port, the record is
-  marked answered, and the line RAMs are read in the same cycle and their word is kept with it.
+  write back = dirty and *write back if dirty*) and the answering port, the record is marked
+  answered, and the line RAM is read in the same cycle and its word is kept with it.
   A snoop timeout of the entry in that cycle clears *route* (the DATA is not sent).
 
-The decided-line register requests its destination slot (when routed) and offers the line on
-``swb_*`` (when written back: entry, line address from the action or recall line RAM, 512 data
-bits, the OR of both beats' poison) at the same time; each side's "done" is a registered flag,
-and the register leaves when both are done. A routed line that its destination has not taken
-in two cycles of offer is written into the lane's park in the next two cycles (beat 0, then
-beat 1) and its DAT side counts as done. ``fwd_done`` (n = the answering port) and the
-table's forward clear take the registered leave event: a forward is done when its line has
-entered the requester's slot or the park (or needs no DAT) and, when written back, the memory
-interface has taken it.
+The decided-line register requests its destination slot (when routed); its DAT side's "done"
+is a registered flag. A routed line that its destination has not taken in two cycles of offer
+is written into the lane's park in the next two cycles (beat 0, then beat 1) and its DAT side
+counts as done. When the DAT side is done, a line to be written back moves into the lane's
+write-back register (entry, line address from the action line RAM, 512 data bits, the OR of
+both beats' poison and of a snoop timeout's kill, the done port) if it is empty or its line
+is taken on ``swb_*`` in that cycle, and the decided-line register leaves; a line not written
+back leaves at once. The write-back register drives ``swb_*``; a snoop timeout of its entry
+while it waits poisons the write. So a full write-back buffer in the memory interface holds
+the write-back register and, behind it, only the next line to be written back: lines that
+are not written back keep flowing through the lane. ``fwd_done`` (n = the answering port)
+and the table's forward clear take the registered done event: the decided-line register's
+leave for a line not written back, the ``swb`` handshake for one written back (in a cycle
+with that handshake a line without write-back leaves one cycle later: one done per cycle).
+A forward is thus done when its line has entered the requester's slot or the park (or needs
+no DAT) and, when written back, the memory interface has taken it.
 
 The lane's park is a second instance of the memory stream's module (``ehn_dtx_mstrm``, see
 `Memory streams`_) fed by the decided-line register instead of ``md_*``: lines parked by entry
 (an entry has at most one forward outstanding, so the park never overflows), picked round-robin
 when the table's registered room flag of the entry's destination is set, looked up by the
 entry's destination fields alone (always routed; the forward record has been cleared), and
-offered to the destination for three cycles at a time. It is one more line source of every
+offered to the destination for one cycle at a time. It is one more line source of every
 destination. A stopped destination thus holds the lane for at most four cycles per line, and
 never the owners' DAT links or the other requesters' data.
 
@@ -339,32 +338,31 @@ Destination slots
 -----------------
 
 Per coherent port (``ehn_dtx_dq``): a round-robin arbiter over the N_MEM + 3 line sources that
-request the port (the memory streams, the lane, the lane's park, the old-line return) (registered requests: the sources' valid and destination one-hot), one line slot, and
-the DAT link: valid is the slot's valid; the fields come from the slot with a registered beat
-index selecting beat 0, then beat 1. The slot takes a new line when it is empty or in the
-cycle its beat 1 is taken, so the link runs at one beat per cycle; ``take`` thus depends
-combinationally on ``ccp_hdat_ready`` (through the arbiter's grant into the sources' leave
-logic), never on ``md_ready`` or ``sd_ready``. A line's two beats are always contiguous on the
-link.
+request the port (the memory streams, the lane, the lane's park, the old-line return) (registered
+requests: the sources' valid and destination one-hot), one line slot, and the DAT link: valid is the
+slot's valid; the fields come from the slot with a registered beat index selecting beat 0, then beat
+1. The slot takes a new line when it is empty or in the cycle its beat 1 is taken, so the link runs
+at one beat per cycle; ``take`` thus depends combinationally on ``ccp_hdat_ready`` (through the
+arbiter's grant into the sources' leave logic), never on ``md_ready`` or ``sd_ready``. A line's two
+beats are always contiguous on the link.
 
 Each slot also gives a registered room flag to the memory streams' and the park's picks:
 the slot is empty, or its link took the beat offered in the previous cycle (``ready``
-registered high). The table registers the flag once more into the entries' *ok* flags, and a
-line picked from them is offered two cycles after the pick, three cycles after the room
-flag; it stays offered for three cycles. A slot holding a line on a moving link sends that
-line's beat 1 within two cycles and takes the next line then, so lines waiting for one port
-in both streams (each port's lines in random order over the memory ports) are taken about
-one every two cycles, the link's rate. A stopped link lowers the flag while its slot holds a
-line, so no more lines are picked for it; lines picked in the three cycles before it
-stopped are offered and go back.
+registered high). The table uses the flag as it is in the entries' *ok* flags (registered
+once), and a line picked on it is offered two cycles after the room flag, for one cycle. A
+slot holding a line on a moving link sends that line's beat 1 within two cycles and takes
+the next line then; a line that finds the slot busy goes back to its stream at once and is
+picked again. A stopped link lowers the flag while its slot holds a line, so no more lines
+are picked for it; lines picked in the two cycles before it stopped are offered once and go
+back.
 
 While ``iso_i[p]`` is high, port p's slot takes lines as usual and discards them beat by beat
 (``ccp_hdat_valid`` low), so the parked lines for an isolated client drain and every read and
 forward of its entries finishes (``rd_done``, ``fwd_done``) without a DAT link.
 
 Per I/O port the same module with the N_MEM + 2 sources that can name an I/O requester (the
-streams, the lane and its park) and its link ready tied high: the I/O bridge takes every beat, so the
-slot sends a line in two cycles and takes the next in the cycle of its beat 1. The DAT link
+streams, the lane and its park) and its link ready tied high: the I/O bridge takes every beat, so
+the slot sends a line in two cycles and takes the next in the cycle of its beat 1. The DAT link
 fields the bridge has no use for (grant, ack count, parities) are left unconnected.
 
 The atomic unit's line input (``ehn_dtx_at``): a round-robin arbiter over the same N_MEM + 2
@@ -372,10 +370,13 @@ sources and one line register (entry from the word's hid, both beats' data, the 
 poison bits) driving ``at_ln_*``; it takes a line when empty or in the cycle ``at_ln_ready``
 takes its line.
 
-The old-line return (``at_rt_*``) enters a decided-line register of its own (``ehn_dtx_dec``,
-route set, fields {CCP, ``at_rt_port``, ``at_rt_txnid``, GRANT_NONE, ack count 0}, poison on
-both beats, parities computed there), which requests the requester's slot like a stream and
-leaves when taken; ``at_rt_ready_o`` is that register's room (empty, or taken in this cycle).
+The old-line return (``at_rt_*``) is formatted once (``ehn_dtx_word``, fields {CCP,
+``at_rt_port``, ``at_rt_txnid``, GRANT_NONE, ack count 0}, poison on both beats, parities
+computed there) into the return register of its requester's port (one per coherent port,
+valid flag reset, word with an enable), which requests that port's slot only and leaves when
+taken; ``at_rt_ready_o`` is the registered "empty" of the register that ``at_rt_port``
+names. A port's register takes a return every other cycle, its link's rate; a requester that
+stops taking DAT holds only its own register.
 
 Parity is even: ``dpar[i]`` = XOR of ``data[64i+63:64i]``, computed where a beat enters
 (memory beat 1 at the input, memory beat 0 at the park RAM's output, forwarded beats at the
@@ -419,7 +420,7 @@ one report per cycle at most, registered there. Kind TMO_REQ is a report only an
   with both beats poisoned and dirty. At the lane register it needs its record still timed out
   (else it is dropped silently: the entry finished meanwhile); it moves into the decided-line
   register with *route* clear and write back set, so the memory interface takes a poisoned
-  write of the line (address from the action or recall line RAM) on ``swb_*``, and
+  write of the line (address from the action line RAM) on ``swb_*``, and
   ``fwd_done`` pulses on the forward's target port (from the line RAM's port field), as the
   owner's answer would. The forward record is then cleared as usual.
   An answer already taken by the lane when the report arrives (in the lane register's move or
@@ -437,11 +438,11 @@ one report per cycle at most, registered there. Kind TMO_REQ is a report only an
   restarts the entry's running timers of those kinds, which cancels a report it would register
   in that cycle, so no report of the entry meets the line after it commits and the line is
   delivered. A memory stream's offered line is withheld in a cycle with a TMO_MEM report of its
-  entry (the park's with a TMO_SNP report), so the report wins over a take there too. The park's offers commit
-  nothing (the forward was done when the line was parked).
-  After a report in cycle c for an entry whose forward record was still waiting, exactly one
-  more ``fwd_done`` of the entry follows (the completion's, or the one of an answer already
-  taken); a ``fwd_done`` of the entry in cycle c itself was the answer's, and none follows.
+  entry (the park's with a TMO_SNP report), so the report wins over a take there too. The park's
+  offers commit nothing (the forward was done when the line was parked). After a report in cycle c
+  for an entry whose forward record was still waiting, exactly one more ``fwd_done`` of the entry
+  follows (the completion's, or the one of an answer already taken); a ``fwd_done`` of the entry in
+  cycle c itself was the answer's, and none follows.
 
 Latency
 -------
@@ -460,19 +461,22 @@ register)                                             DATA beat 0 valid in **t+3
 SNP_CLEAN/DIRTY beats taken on the client-to-home     DATA beat 0 valid at the requester in
 DAT link in cycles u, u+1                             u+5 (the ingress registers snoop data once)
 forward (sd beat 1 in t), no write-back               ``fwd_done`` in t+3
-forward with write-back, ``swb_ready`` high           ``swb_valid`` in t+2; ``fwd_done`` in t+3
+forward with write-back, taken in t+2 (or not        write-back register and ``swb_valid`` in
+routed), ``swb_ready`` high                           t+3; ``fwd_done`` in t+4
 forwarded line not taken in t+2, t+3                  parked t+4, t+5; ``fwd_done`` t+6; offered
                                                       again from t+8 (park's pick, read, offer)
+memory line not taken in its cycle of offer c         picked again from c+1 when its destination
+                                                      shows room, offered two cycles after that
 ====================================================  ===========================================
 
 The R beat to md handshake count is the memory interface's (see its page) and adds to the
-memory row. The ``ok`` flag is registered from the record, so an action written in cycle c-1 is
-seen by the pick in c+1. Throughput: per memory stream up to one line per cycle out (pick
-register and offer stage), at most one line per two cycles in (one beat per cycle); beats of
-different entries may interleave freely. The lane takes one line per two cycles; each link
-sends one beat per cycle. A slot fed back to back by the streams takes a line every two
-cycles while lines for it wait in either stream (its room flag stays set while its link
-moves, and an offered line waits up to three cycles for the slot).
+memory row. The ``ok`` flag is combinational from the record and the registered room flags,
+so an action written in cycle c-1 is seen by the pick in c. Throughput: per memory stream up to one
+line per cycle out (pick register and offer stage), at most one line per two cycles in (one beat per
+cycle); beats of different entries may interleave freely. The lane takes one line per two cycles;
+each link sends one beat per cycle. A slot fed back to back by the streams takes a line every two
+cycles while lines for it wait in either stream (its room flag stays set while its link moves; an
+offered line that finds the slot busy goes back and is picked again).
 
 Ordering and Stalls
 -------------------
@@ -482,12 +486,18 @@ Ordering and Stalls
   the lane in answer order.
 - The memory stream never stops ``md_*`` (``md_ready`` is constant 1). A line waits parked
   while its action has not been written, while its destination has no room, or after a
-  destination did not take it in three cycles of offer; none of these holds any other line.
+  destination did not take it in its cycle of offer; none of these holds any other line, and
+  a lost offer costs the stream no cycle.
 - A forwarded beat 0 waits only for its own port's beat-0 register; a beat 1 for the lane
   (round-robin over the ports and the timeout pick, so every port gets it within N_CCP + 1
   grants while the lane moves).
 - The lane waits only while its decided-line register waits: at most four cycles for a
-  destination (two of offer, two to park), or for ``swb_ready``.
+  destination (two of offer, two to park), or, for a line to be written back, while the
+  write-back register holds an earlier line that ``swb_ready`` has not taken. Lines that are
+  not written back pass a waiting write-back register.
+- The atomic unit's old line waits in its requester's return register only; a requester
+  that stops taking DAT holds that register and no other port's returns (the atomic unit's
+  page gives what its own return buffer then does).
 - A destination that stops taking lines stops nothing but its own slot: the streams and the
   park pick other entries, the lane parks its lines.
 - ``fwd_done`` (and so the end of the transaction) follows both the DATA entering the
@@ -496,10 +506,10 @@ Ordering and Stalls
 Not built yet
 -------------
 
-- Wiring of ``at_ln_*``, ``at_rt_*`` and ``iod_*`` in ``ehn_top`` (the atomic unit's and the
-  I/O bridge's): until then ``at_ln_ready`` and ``at_rt_valid`` are tied low (ATOMIC data goes
-  to the requester as DATA, GRANT_NONE) and ``iod_*`` is unconnected (an I/O requester's line is
-  routed to its stream and lost there; the I/O ports accept no requests yet).
+- One line store in SRAM shared by the memory streams, the lane and the old-line return,
+  with per-destination lists of complete lines and slots reserved at read issue (a real
+  ``dtx_rd_ok_o``): the streams and the lane's park still hold one line per tracker entry
+  each, in flops at edge-pair parameters (see Measured).
 - Bound checkers for the md, sd and swb streams, the DAT links, the done events and the one-hot
   grants (``dv/assertions/``, not part of this unit).
 
@@ -507,13 +517,16 @@ Known weaknesses
 ----------------
 
 - A destination that stops taking DAT still costs other traffic something: each of its parked
-  lines is not picked while its slot is full, but a line picked in the three cycles before
-  the link stopped occupies its stream's offer stage for three cycles, and every forwarded line for it holds the
-  lane for four cycles on its way to the park. A lane line parked while other sources keep its
-  (running) destination busy is delayed by the park's round trip (about five cycles).
+  lines is not picked while its slot is full, but a line picked in the two cycles before the
+  link stopped takes its stream's offer stage for one cycle, and every forwarded line for it
+  holds the lane for four cycles on its way to the park. A lane line parked while other
+  sources keep its (running) destination busy is delayed by the park's round trip (about five
+  cycles).
 - A port whose lines wait in both streams at once may get offers from both: the slot takes
-  one, and the other waits in its stream's offer stage (up to three cycles, then back to the
-  park), holding that stream's other lines meanwhile.
+  one, and the other goes back to its stream and is picked again (two cycles or more later).
+- A written-back forwarded line waits in the lane's write-back register until the memory
+  interface takes it, and the next line to be written back waits behind it in the decided-line
+  register, holding the lane for every port meanwhile (one register, not a queue).
 - A memory line is delivered one cycle later than when it went straight from the beat-1
   handshake to the slot (the read stage); forwarded data is two cycles later than when beats
   were streamed without assembly.
@@ -532,7 +545,6 @@ Known weaknesses
 - A timeout report that arrives after a line entered its destination slot, or after a
   forwarded line entered the lane's park, does not stop that line: the requester may get the
   DATA and then the tracker's RSPH_ERR.
-- A written-back forwarded line holds the lane until the memory interface takes it.
 - A forwarded line in the lane's park is delivered with the entry's destination fields as they
   are when it leaves. The tracker frees an entry only after its requester's COMP_ACK, which
   follows the DATA, so this holds the line's own fields; but an isolation that closes the
@@ -548,6 +560,23 @@ Verification
 
 Run on this revision (the unit's own tests are written by others from this page; none is in
 the repository):
+
+- Verilator 5.052 ``--lint-only -Wall`` and slang on ``ehn_top`` in edge-pair (``make
+  lint-edge-pair``) and Verilator on ``ehn_dtx`` alone at N_CCP / N_IOP / N_MEM / TRK_DEPTH
+  2/1/1/16: no warnings. soc-cluster was not linted or built.
+- Top-level tests in edge-pair (``build/venv/bin/python dv/run.py --config edge-pair --test
+  NAME``), each passed, with the same figures as on the revision before this one:
+  read_miss_throughput (0.104 lines per cycle; the 0.9 target is soc-cluster's),
+  read_miss_throughput_random (0.104), stalled_client (``stalled_client_rate_ratio`` 0.99),
+  dat_stall_stream (``dat_stall_stream_rate_ratio`` 0.976), atomic_alu, atomic_hammer,
+  atomic_held_mesi, atomic_held_mesif, atomic_held_moesi, atomic_illegal_aop,
+  atomic_misaligned, atomic_poison, atomic_throughput (0.064 atomics per cycle, aim at least
+  0.0637). The atomic unit's bench (``dv/tests/unit/atomic``, TRK_DEPTH 16 and 128) passed.
+  None of these stops a requester with atomics in flight or fills the memory interface's
+  write-back buffer during forwards, so the two decouplings of this revision (the per-port
+  return registers, the lane's write-back register) are not shown by a figure.
+
+Run on earlier revisions (not repeated on this one):
 
 - Verilator 5.052 ``--lint-only -Wall`` and slang on ``ehn_top`` in soc-cluster and edge-pair
   (``make lint``), and Verilator on ``ehn_dtx`` alone at N_CCP / N_IOP / N_MEM / TRK_DEPTH / PA_W

@@ -6,13 +6,13 @@
 // unchanged and poisoned, the old line returned poisoned. Illegal aop: line written back
 // unchanged, old line returned poisoned. CAS without a match: line written back unchanged.
 // Pipeline: operand stage P1 (line register, record, old-word select, extension, byte mask),
-// ALU input register P2, ALU output register P3, output buffer (ehn_skid, 2 entries). The
-// stages move together; ln_ready_o is "P3 empty or the output buffer has room" (registers).
+// ALU input register P2, ALU output register P3 (and the result merge), then a write-back
+// buffer and a return buffer (ehn_skid, 2 entries each). The stages move together;
+// ln_ready_o is "P3 empty or both buffers have room" (registers).
 // Latency: ln_* handshake in t, wb_valid_o and rt_valid_o in t+4, done_valid_o one cycle after
-// the wb_* handshake; one line per cycle. Lines leave in arrival order.
-// Handshakes: ln_*, wb_*, rt_* valid/ready; wb_* and rt_* of the head are offered together and
-// taken independently (registered "taken" flags); the head leaves when both are taken.
-// op_*: event, always taken; op_rel_* and done_* registered pulses.
+// the wb_* handshake; one line per cycle. Each output leaves in arrival order.
+// Handshakes: ln_*, wb_*, rt_* valid/ready; wb_* and rt_* leave independently, each from its
+// own buffer. op_*: event, always taken; op_rel_* and done_* registered pulses.
 
 module ehn_atomic (
   clk,
@@ -77,11 +77,19 @@ module ehn_atomic (
   localparam SB_LINE_LSB = SB_TRK_LSB + TRK_W;
   localparam SB_W = SB_LINE_LSB + LINE_W;
 
-  // Output buffer entry, least significant first: {old line, result word, side fields}
-  localparam OB_OLD_LSB = 0;
-  localparam OB_RES_LSB = OB_OLD_LSB + EHN_LINE_W;
-  localparam OB_SB_LSB = OB_RES_LSB + 64;
-  localparam OB_W = OB_SB_LSB + SB_W;
+  // Write-back buffer entry, least significant first: {line address, trk, poison, result line}
+  localparam WB_DATA_LSB = 0;
+  localparam WB_PSN_B = WB_DATA_LSB + EHN_LINE_W;
+  localparam WB_TRK_LSB = WB_PSN_B + 1;
+  localparam WB_LINE_LSB = WB_TRK_LSB + TRK_W;
+  localparam WB_W = WB_LINE_LSB + LINE_W;
+  // Return buffer entry, least significant first: {trk, port, txnid, poison, old line}
+  localparam RT_OLD_LSB = 0;
+  localparam RT_PSN_B = RT_OLD_LSB + EHN_LINE_W;
+  localparam RT_TXN_LSB = RT_PSN_B + 1;
+  localparam RT_PORT_LSB = RT_TXN_LSB + CCP_TXN_W;
+  localparam RT_TRK_LSB = RT_PORT_LSB + CCP_PORT_W;
+  localparam RT_W = RT_TRK_LSB + TRK_W;
 
   // Core clock and reset
   input wire clk;
@@ -114,7 +122,7 @@ module ehn_atomic (
   input wire wb_ready_i;
   output wire [TRK_W-1:0] wb_trk_o;
   output wire [LINE_W-1:0] wb_line_o;
-  output reg [EHN_LINE_W-1:0] wb_data_o;
+  output wire [EHN_LINE_W-1:0] wb_data_o;
   output wire wb_poison_o;
   // Old-line return (direct transfer, valid/ready; sent as DATA with GRANT_NONE)
   output wire rt_valid_o;
@@ -143,7 +151,7 @@ module ehn_atomic (
   reg  at_p1_valid_q;
   reg  at_p2_valid_q;
   reg  at_p3_valid_q;
-  wire at_ob_room;  // registered: the output buffer can take a line this cycle
+  wire at_ob_room;  // registered: both output buffers can take a line this cycle
   wire at_adv;  // every stage moves (a stage may move a bubble)
   wire at_ln_hs;
 
@@ -339,89 +347,89 @@ module ehn_atomic (
 
   // Result word replicated to 64 bits for ASIZE_32; the mask cleared when nothing is written
   // (CAS without a match, an illegal aop, poison).
-  wire [    63:0] at_res64_p3;
-  wire            at_keep_p3;
-  wire [SB_W-1:0] at_sb_ob_in;
-  wire [OB_W-1:0] at_ob_in;
+  wire [             63:0] at_res64_p3;
+  wire                     at_keep_p3;
+  wire [EHN_LINE_BE_W-1:0] at_mask_p3;
+  reg  [   EHN_LINE_W-1:0] at_wb_data_p3;
 
   assign at_res64_p3 = at_sb_p3_q[SB_ASIZE_B] ? at_res_p3 : {2{at_res_p3[31:0]}};
-  assign at_keep_p3 = !at_write_p3 || at_sb_p3_q[SB_WBPSN_B];
-  assign at_sb_ob_in = {
-    at_sb_p3_q[SB_W-1:SB_ASIZE_B],
-    at_sb_p3_q[SB_MASK_LSB+:EHN_LINE_BE_W] & {EHN_LINE_BE_W{!at_keep_p3}}
-  };
-  assign at_ob_in = {at_sb_ob_in, at_res64_p3, at_line_p3_q};
-
-  // -------------------------------------------------------------------------
-  // Output buffer and the two outputs
-  // -------------------------------------------------------------------------
-  wire            at_ob_valid;
-  wire            at_ob_pop;
-  wire [OB_W-1:0] at_ob;
-
-  ehn_skid #(
-    .WIDTH(OB_W)
-  ) u_ob (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .in_valid_i (at_p3_valid_q),
-    .in_ready_o (at_ob_room),
-    .in_data_i  (at_ob_in),
-    .out_valid_o(at_ob_valid),
-    .out_ready_i(at_ob_pop),
-    .out_data_o (at_ob)
-  );
-
-  reg  at_wb_taken_q;
-  reg  at_rt_taken_q;
-  wire at_wb_hs;
-  wire at_rt_hs;
-  wire at_wb_ok;
-  wire at_rt_ok;
-
-  assign wb_valid_o = at_ob_valid && !at_wb_taken_q;
-  assign rt_valid_o = at_ob_valid && !at_rt_taken_q;
-  assign at_wb_hs   = wb_valid_o && wb_ready_i;
-  assign at_rt_hs   = rt_valid_o && rt_ready_i;
-  assign at_wb_ok   = at_wb_taken_q || at_wb_hs;
-  assign at_rt_ok   = at_rt_taken_q || at_rt_hs;
-  assign at_ob_pop  = at_ob_valid && at_wb_ok && at_rt_ok;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      at_wb_taken_q <= 1'b0;
-      at_rt_taken_q <= 1'b0;
-    end else begin
-      at_wb_taken_q <= at_wb_ok && !at_ob_pop;
-      at_rt_taken_q <= at_rt_ok && !at_ob_pop;
-    end
-  end
-
-  wire [   EHN_LINE_W-1:0] at_ob_old;
-  wire [             63:0] at_ob_res;
-  wire [EHN_LINE_BE_W-1:0] at_ob_mask;
-
-  assign at_ob_old   = at_ob[OB_OLD_LSB+:EHN_LINE_W];
-  assign at_ob_res   = at_ob[OB_RES_LSB+:64];
-  assign at_ob_mask  = at_ob[OB_SB_LSB+SB_MASK_LSB+:EHN_LINE_BE_W];
-
-  assign wb_trk_o    = at_ob[OB_SB_LSB+SB_TRK_LSB+:TRK_W];
-  assign wb_line_o   = at_ob[OB_SB_LSB+SB_LINE_LSB+:LINE_W];
-  assign wb_poison_o = at_ob[OB_SB_LSB+SB_WBPSN_B];
+  assign at_keep_p3  = !at_write_p3 || at_sb_p3_q[SB_WBPSN_B];
+  assign at_mask_p3  = at_sb_p3_q[SB_MASK_LSB+:EHN_LINE_BE_W] & {EHN_LINE_BE_W{!at_keep_p3}};
 
   // Result merge: byte k takes the result's byte k mod 8 where the mask is set.
   integer b;
   always @* begin
     for (b = 0; b < EHN_LINE_BE_W; b = b + 1) begin
-      wb_data_o[8*b+:8] = at_ob_mask[b] ? at_ob_res[8*(b%8)+:8] : at_ob_old[8*b+:8];
+      at_wb_data_p3[8*b+:8] = at_mask_p3[b] ? at_res64_p3[8*(b%8)+:8] : at_line_p3_q[8*b+:8];
     end
   end
 
-  assign rt_trk_o    = at_ob[OB_SB_LSB+SB_TRK_LSB+:TRK_W];
-  assign rt_port_o   = at_ob[OB_SB_LSB+SB_PORT_LSB+:CCP_PORT_W];
-  assign rt_txnid_o  = at_ob[OB_SB_LSB+SB_TXN_LSB+:CCP_TXN_W];
-  assign rt_data_o   = at_ob_old;
-  assign rt_poison_o = at_ob[OB_SB_LSB+SB_RTPSN_B];
+  // -------------------------------------------------------------------------
+  // Output buffers: the write-back and the old-line return each have their own, so each
+  // leaves when its own side takes it (a requester that stops taking its DATA holds only
+  // the return buffer; the write-backs of the lines already computed still leave).
+  // -------------------------------------------------------------------------
+  wire [WB_W-1:0] at_wb_in;
+  wire [WB_W-1:0] at_wb;
+  wire [RT_W-1:0] at_rt_in;
+  wire [RT_W-1:0] at_rt;
+  wire            at_wb_room;
+  wire            at_rt_room;
+  wire            at_wb_hs;
+
+  assign at_ob_room = at_wb_room && at_rt_room;
+  assign at_wb_in = {
+    at_sb_p3_q[SB_LINE_LSB+:LINE_W],
+    at_sb_p3_q[SB_TRK_LSB+:TRK_W],
+    at_sb_p3_q[SB_WBPSN_B],
+    at_wb_data_p3
+  };
+  assign at_rt_in = {
+    at_sb_p3_q[SB_TRK_LSB+:TRK_W],
+    at_sb_p3_q[SB_PORT_LSB+:CCP_PORT_W],
+    at_sb_p3_q[SB_TXN_LSB+:CCP_TXN_W],
+    at_sb_p3_q[SB_RTPSN_B],
+    at_line_p3_q
+  };
+
+  // The stages move only when both buffers have room, so a line enters both in one cycle.
+  ehn_skid #(
+    .WIDTH(WB_W)
+  ) u_wb_buf (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .in_valid_i (at_p3_valid_q && at_adv),
+    .in_ready_o (at_wb_room),
+    .in_data_i  (at_wb_in),
+    .out_valid_o(wb_valid_o),
+    .out_ready_i(wb_ready_i),
+    .out_data_o (at_wb)
+  );
+
+  ehn_skid #(
+    .WIDTH(RT_W)
+  ) u_rt_buf (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .in_valid_i (at_p3_valid_q && at_adv),
+    .in_ready_o (at_rt_room),
+    .in_data_i  (at_rt_in),
+    .out_valid_o(rt_valid_o),
+    .out_ready_i(rt_ready_i),
+    .out_data_o (at_rt)
+  );
+
+  assign at_wb_hs    = wb_valid_o && wb_ready_i;
+  assign wb_data_o   = at_wb[WB_DATA_LSB+:EHN_LINE_W];
+  assign wb_poison_o = at_wb[WB_PSN_B];
+  assign wb_trk_o    = at_wb[WB_TRK_LSB+:TRK_W];
+  assign wb_line_o   = at_wb[WB_LINE_LSB+:LINE_W];
+
+  assign rt_data_o   = at_rt[RT_OLD_LSB+:EHN_LINE_W];
+  assign rt_poison_o = at_rt[RT_PSN_B];
+  assign rt_txnid_o  = at_rt[RT_TXN_LSB+:CCP_TXN_W];
+  assign rt_port_o   = at_rt[RT_PORT_LSB+:CCP_PORT_W];
+  assign rt_trk_o    = at_rt[RT_TRK_LSB+:TRK_W];
 
   // -------------------------------------------------------------------------
   // Done event: one cycle after the write-back handshake

@@ -1,6 +1,7 @@
 +incdir+rtl/dtx
 rtl/dtx/ehn_dtx_tbl.v
 rtl/dtx/ehn_dtx_fmt.v
+rtl/dtx/ehn_dtx_word.v
 rtl/dtx/ehn_dtx_dec.v
 rtl/dtx/ehn_dtx_mstrm.v
 rtl/dtx/ehn_dtx_fwd.v

@@ -5,18 +5,19 @@
 // line is assembled first (memory beat 0 parked by entry in ehn_dtx_mstrm; forwarded beat 0
 // held per port in ehn_dtx_fwd, whose lane merges all ports line by line), then looked up in
 // the routing table (ehn_dtx_tbl: per tracker entry a memory record and a forward record,
-// written by the action or by a back-invalidation recall) and offered to its destination's
-// own line slot (ehn_dtx_dq, ehn_dtx_at). The atomic unit's old line (at_rt_*) is one more
-// source of the coherent destinations. Dirty forwarded lines to be written leave on swb_*.
-// Timeouts (tmo_*) drop a memory line and complete a silent owner's forward.
+// written by the action) and offered to its destination's own line slot (ehn_dtx_dq,
+// ehn_dtx_at). The atomic unit's old line (at_rt_*) waits in a return register of its
+// requester's port, a source of that port only. Dirty forwarded lines to be written leave on
+// swb_* from the lane's write-back register. Timeouts (tmo_*) drop a memory line and
+// complete a silent owner's forward.
 // Latency: DATA beat 0 on the link 3 cycles after md beat 1 and 3 cycles after sd beat 1,
 // with free slots. rd_done / fwd_done are registered pulses one cycle after the line entered
 // its slot or was dropped (fwd_done for a write-back one cycle after the swb handshake).
 // Handshakes: md_*, sd_*, swb_*, at_ln_*, at_rt_*, ccp_hdat_* valid/ready; iod_* valid only.
-// md_ready_o is 1 for beat 0 and a registered room flag for beat 1; sd_ready_o is a
-// registered flag for beat 0 and the port's lane grant for beat 1 (no path from the DAT links
-// or swb_ready_i). Actions, recalls, read issues, timeouts and the done and stray outputs are
-// events.
+// md_ready_o is constant 1; sd_ready_o is a registered flag for beat 0 and the port's lane
+// grant for beat 1 (no path from the DAT links or swb_ready_i); at_rt_ready_o is the named
+// port's registered "return register empty". Actions, read issues, timeouts and the done and
+// stray outputs are events.
 
 module ehn_dtx (
   clk,
@@ -36,10 +37,6 @@ module ehn_dtx (
   act_ack_cnt_i,
   act_fwd_port_i,
   act_io_full_i,
-  vic_valid_i,
-  vic_trk_i,
-  vic_line_i,
-  vic_fwd_port_i,
   mr_valid_i,
   mr_ready_i,
   mr_trk_i,
@@ -157,11 +154,6 @@ module ehn_dtx (
   // The action's requester is an I/O port whose PutV writes the whole line (the I/O
   // bridge's full-line lookup of act_src_i and act_txnid_i, combinational)
   input wire act_io_full_i;
-  // Back-invalidation recall (event): the answer to hid vic_trk goes to memory if dirty
-  input wire vic_valid_i;
-  input wire [TRK_W-1:0] vic_trk_i;
-  input wire [LINE_W-1:0] vic_line_i;
-  input wire [CCP_PORT_W-1:0] vic_fwd_port_i;
   // Tracker's memory read issue (observed handshake) and the read admission per coherent port
   input wire mr_valid_i;
   input wire mr_ready_i;
@@ -372,14 +364,11 @@ module ehn_dtx (
   wire                        dtx_f_pending;
   wire                        dtx_f_route;
   wire                        dtx_f_wb;
-  wire                        dtx_f_vic;
   wire                        dtx_f_to;
   wire [      DTX_INFO_W-1:0] dtx_f_info;
   wire                        dtx_ln_rd;
   wire [          LINE_W-1:0] dtx_ln_act;
   wire [      CCP_PORT_W-1:0] dtx_ln_act_port;
-  wire [          LINE_W-1:0] dtx_ln_vic;
-  wire [      CCP_PORT_W-1:0] dtx_ln_vic_port;
   wire                        dtx_ans;
   wire                        dtx_tp_valid;
   wire [           TRK_W-1:0] dtx_tp_trk;
@@ -406,10 +395,6 @@ module ehn_dtx (
     .wr_info_i     (dtx_wr_info),
     .wr_line_i     (act_line_i),
     .wr_port_i     (act_fwd_port_i),
-    .vic_valid_i   (vic_valid_i),
-    .vic_trk_i     (vic_trk_i),
-    .vic_line_i    (vic_line_i),
-    .vic_port_i    (vic_fwd_port_i),
     .tmo_valid_i   (dtx_tmo),
     .tmo_snp_i     (dtx_tmo_snp),
     .tmo_trk_i     (tmo_trk_i),
@@ -433,14 +418,11 @@ module ehn_dtx (
     .frd_pending_o (dtx_f_pending),
     .frd_route_o   (dtx_f_route),
     .frd_wb_o      (dtx_f_wb),
-    .frd_vic_o     (dtx_f_vic),
     .frd_to_o      (dtx_f_to),
     .frd_info_o    (dtx_f_info),
     .lrd_en_i      (dtx_ln_rd),
     .lrd_act_line_o(dtx_ln_act),
     .lrd_act_port_o(dtx_ln_act_port),
-    .lrd_vic_line_o(dtx_ln_vic),
-    .lrd_vic_port_o(dtx_ln_vic_port),
     .tp_valid_o    (dtx_tp_valid),
     .tp_trk_o      (dtx_tp_trk),
     .tp_take_i     (dtx_tp_take)
@@ -458,13 +440,13 @@ module ehn_dtx (
   // -------------------------------------------------------------------------
   // The old-line return names only coherent destinations: its I/O and atomic bits stay 0.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [  N_SRC*N_DST-1:0] dtx_req;  // [s*N_DST + d]: source s offers a line to destination d
+  wire [   N_SRC*N_DST-1:0] dtx_req;  // [s*N_DST + d]: source s offers a line to destination d
+  wire [         N_SRC-1:0] dtx_take;  // the old-line return's take is per port
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [  N_SRC*N_DST-1:0] dtx_take_by;  // [s*N_DST + d]: destination d takes source s's line
-  wire [        N_SRC-1:0] dtx_take;
-  wire [N_SRC*DTX_Q_W-1:0] dtx_word;
-  wire [        N_MEM-1:0] dtx_m_done;
-  wire [  N_MEM*TRK_W-1:0] dtx_m_done_trk;
+  wire [   N_SRC*N_DST-1:0] dtx_take_by;  // [s*N_DST + d]: destination d takes source s's line
+  wire [N_DSRC*DTX_Q_W-1:0] dtx_word;  // the old-line return's words are per port
+  wire [         N_MEM-1:0] dtx_m_done;
+  wire [   N_MEM*TRK_W-1:0] dtx_m_done_trk;
 
   genvar strm;
   genvar port;
@@ -538,14 +520,11 @@ module ehn_dtx (
     .lk_pending_i (dtx_f_pending),
     .lk_route_i   (dtx_f_route),
     .lk_wb_i      (dtx_f_wb),
-    .lk_vic_i     (dtx_f_vic),
     .lk_to_i      (dtx_f_to),
     .lk_info_i    (dtx_f_info),
     .ln_rd_o      (dtx_ln_rd),
     .ln_act_i     (dtx_ln_act),
     .ln_act_port_i(dtx_ln_act_port),
-    .ln_vic_i     (dtx_ln_vic),
-    .ln_vic_port_i(dtx_ln_vic_port),
     .ans_valid_o  (dtx_ans),
     .req_o        (dtx_req[LANE*N_DST+:N_DST]),
     .word_o       (dtx_word[LANE*DTX_Q_W+:DTX_Q_W]),
@@ -614,46 +593,78 @@ module ehn_dtx (
 
   // -------------------------------------------------------------------------
   // Old-line return of the atomic unit: formatted as DATA (GRANT_NONE, ack count 0, hid =
-  // the entry) in a decided-line register of its own, offered to the requester's slot.
+  // the entry) into a return register of its requester's port, offered to that port's slot
+  // only, so a requester that stops taking DAT holds only its own register. at_rt_ready_o
+  // is the named port's "register empty" (registered): a port takes a return every other
+  // cycle, the rate of its DAT link.
   // -------------------------------------------------------------------------
-  wire [N_DST-1:0] dtx_rt_dest;
-  wire             dtx_rt_valid;
+  wire [DTX_Q_W-1:0] dtx_rt_in_word;
+  reg  [  N_CCP-1:0] dtx_rt_valid_q;
+  reg  [  N_CCP-1:0] dtx_rt_valid_d;
+  wire [  N_CCP-1:0] dtx_rt_port_oh;
+  wire [  N_CCP-1:0] dtx_rt_load;
+  wire [  N_CCP-1:0] dtx_rt_leave;
   /* verilator lint_off UNUSEDSIGNAL */
-  wire             dtx_rt_route;  // always set: the line always goes to the requester
-  wire [TRK_W-1:0] dtx_rt_trk;  // the hid in the word carries the entry
-  wire             dtx_rt_side;
+  wire [  N_DST-1:0] dtx_rt_dest;  // the port is the register's own
   /* verilator lint_on UNUSEDSIGNAL */
 
-  ehn_dtx_dec #(
+  ehn_dtx_word #(
     .N_CCP    (N_CCP),
     .N_IOP    (N_IOP),
-    .TRK_DEPTH(TRK_DEPTH),
-    .SIDE_W   (1)
-  ) u_rt (
-    .clk(clk),
-    .rst_n(rst_n),
-    .in_valid_i(at_rt_valid_i),
-    .in_ready_o(at_rt_ready_o),
-    .in_trk_i(at_rt_trk_i),
-    .in_line_i({
+    .TRK_DEPTH(TRK_DEPTH)
+  ) u_rt_word (
+    .trk_i(at_rt_trk_i),
+    .line_i({
       at_rt_poison_i,
       at_rt_data_i[EHN_LINE_W-1:EHN_BEAT_W],
       at_rt_poison_i,
       at_rt_data_i[EHN_BEAT_W-1:0]
     }),
-    .in_route_i(1'b1),
-    .in_info_i({DTX_KIND_CCP, at_rt_port_i, at_rt_txnid_i, GRANT_NONE, {CCP_ACK_W{1'b0}}}),
-    .in_side_i(1'b0),
-    .out_valid_o(dtx_rt_valid),
-    .out_route_o(dtx_rt_route),
-    .out_dest_o(dtx_rt_dest),
-    .out_trk_o(dtx_rt_trk),
-    .out_word_o(dtx_word[RT*DTX_Q_W+:DTX_Q_W]),
-    .out_side_o(dtx_rt_side),
-    .leave_i(dtx_take[RT])
+    .route_i(1'b1),
+    .info_i({DTX_KIND_CCP, at_rt_port_i, at_rt_txnid_i, GRANT_NONE, {CCP_ACK_W{1'b0}}}),
+    .dest_o(dtx_rt_dest),
+    .word_o(dtx_rt_in_word)
   );
 
-  assign dtx_req[RT*N_DST+:N_DST] = {N_DST{dtx_rt_valid}} & dtx_rt_dest;
+  assign at_rt_ready_o = |(dtx_rt_port_oh & ~dtx_rt_valid_q);
+
+  always @* begin
+    dtx_rt_valid_d = (dtx_rt_valid_q & ~dtx_rt_leave) | dtx_rt_load;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dtx_rt_valid_q <= {N_CCP{1'b0}};
+    end else begin
+      dtx_rt_valid_q <= dtx_rt_valid_d;
+    end
+  end
+
+  wire [N_CCP*DTX_Q_W-1:0] dtx_rt_word;
+
+  genvar rtp;
+  generate
+    for (rtp = 0; rtp < N_CCP; rtp = rtp + 1) begin : g_rt
+      localparam [CCP_PORT_W-1:0] RT_PORT = rtp;
+      reg [DTX_Q_W-1:0] word_q;
+
+      assign dtx_rt_port_oh[rtp]   = (at_rt_port_i == RT_PORT);
+      assign dtx_rt_load[rtp]      = at_rt_valid_i & dtx_rt_port_oh[rtp] & ~dtx_rt_valid_q[rtp];
+      assign dtx_rt_leave[rtp]     = dtx_take_by[RT*N_DST+rtp];
+      assign dtx_req[RT*N_DST+rtp] = dtx_rt_valid_q[rtp];
+
+      always @(posedge clk) begin
+        if (dtx_rt_load[rtp]) begin
+          word_q <= dtx_rt_in_word;
+        end
+      end
+
+      assign dtx_rt_word[rtp*DTX_Q_W+:DTX_Q_W] = word_q;
+    end
+  endgenerate
+
+  // The return names only coherent destinations.
+  assign dtx_req[RT*N_DST+N_CCP+:N_IOP+1] = {(N_IOP + 1) {1'b0}};
 
   // -------------------------------------------------------------------------
   // Done and stray events (registered); the table records are cleared from them
@@ -717,7 +728,7 @@ module ehn_dtx (
         .clk          (clk),
         .rst_n        (rst_n),
         .req_i        (req),
-        .word_i       (dtx_word),
+        .word_i       ({dtx_rt_word[port*DTX_Q_W+:DTX_Q_W], dtx_word}),
         .take_o       (take),
         .room_o       (dtx_room[port]),
         .drop_i       (iso_i[port]),
@@ -765,7 +776,7 @@ module ehn_dtx (
         .clk          (clk),
         .rst_n        (rst_n),
         .req_i        (req),
-        .word_i       (dtx_word[N_DSRC*DTX_Q_W-1:0]),
+        .word_i       (dtx_word),
         .take_o       (take),
         .room_o       (dtx_room[DST]),
         .drop_i       (1'b0),
@@ -807,7 +818,7 @@ module ehn_dtx (
     .clk        (clk),
     .rst_n      (rst_n),
     .req_i      (dtx_at_req),
-    .word_i     (dtx_word[N_DSRC*DTX_Q_W-1:0]),
+    .word_i     (dtx_word),
     .take_o     (dtx_at_take),
     .room_o     (dtx_room[DST_AT]),
     .ln_valid_o (at_ln_valid_o),

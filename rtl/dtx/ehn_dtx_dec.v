@@ -1,7 +1,7 @@
 // ehn_dtx_dec: decided-line register of the forwarded-data lane in direct transfer. Takes an
 // assembled line with its entry, its routing decision (route, destination fields) and a
 // caller-defined side field, and holds it formatted as its two beats will appear on the DAT
-// link: data parity per beat, control parity and hid from ehn_dtx_fmt.
+// link (ehn_dtx_word: data parity per lane, control parity and hid).
 // The destination is held one-hot over ehn_dtx_fmt's destinations (all zeros when the line is
 // not routed).
 // Latency: a line taken in cycle c is at the output in c+1.
@@ -71,51 +71,21 @@ module ehn_dtx_dec (
   // -------------------------------------------------------------------------
   // Formatting: destination one-hot and parities, in parallel with the caller's lookup
   // -------------------------------------------------------------------------
-  wire [    N_DST-1:0] dc_in_dest;
-  wire [CCP_HID_W-1:0] dc_in_hid;
-  wire [EHN_BEATS-1:0] dc_in_cpar;
-  wire [  DTX_Q_W-1:0] dc_in_word;
+  wire [  N_DST-1:0] dc_in_dest;
+  wire [DTX_Q_W-1:0] dc_in_word;
 
-  ehn_dtx_fmt #(
+  ehn_dtx_word #(
     .N_CCP    (N_CCP),
     .N_IOP    (N_IOP),
     .TRK_DEPTH(TRK_DEPTH)
-  ) u_fmt (
-    .trk_i   (in_trk_i),
-    .route_i (in_route_i),
-    .info_i  (in_info_i),
-    .poison_i({in_line_i[DTX_RL_P1_B], in_line_i[DTX_RL_P0_B]}),
-    .dest_o  (dc_in_dest),
-    .hid_o   (dc_in_hid),
-    .cpar_o  (dc_in_cpar)
+  ) u_word (
+    .trk_i  (in_trk_i),
+    .line_i (in_line_i),
+    .route_i(in_route_i),
+    .info_i (in_info_i),
+    .dest_o (dc_in_dest),
+    .word_o (dc_in_word)
   );
-
-  genvar beat;
-  genvar lane;
-  generate
-    for (beat = 0; beat < EHN_BEATS; beat = beat + 1) begin : g_beat
-      localparam D_LSB = (beat == 0) ? DTX_RL_D0_LSB : DTX_RL_D1_LSB;
-      localparam P_B = (beat == 0) ? DTX_RL_P0_B : DTX_RL_P1_B;
-      wire [   EHN_BEAT_W-1:0] data = in_line_i[D_LSB+:EHN_BEAT_W];
-      wire [EHN_DAT_PAR_W-1:0] dpar;
-
-      for (lane = 0; lane < EHN_DAT_PAR_W; lane = lane + 1) begin : g_dpar
-        ehn_parity #(
-          .WIDTH(EHN_DAT_LANE_W)
-        ) u_dpar (
-          .data_i(data[lane*EHN_DAT_LANE_W+:EHN_DAT_LANE_W]),
-          .par_o (dpar[lane])
-        );
-      end
-
-      assign dc_in_word[beat*DTX_QB_W+:DTX_QB_W] = {dc_in_cpar[beat], in_line_i[P_B], dpar, data};
-    end
-  endgenerate
-
-  assign dc_in_word[DTX_Q_ACK_LSB+:CCP_ACK_W]     = in_info_i[DTX_INFO_ACK_LSB+:CCP_ACK_W];
-  assign dc_in_word[DTX_Q_GRANT_LSB+:CCP_GRANT_W] = in_info_i[DTX_INFO_GRANT_LSB+:CCP_GRANT_W];
-  assign dc_in_word[DTX_Q_HID_LSB+:CCP_HID_W]     = dc_in_hid;
-  assign dc_in_word[DTX_Q_TXN_LSB+:CCP_TXN_W]     = in_info_i[DTX_INFO_TXN_LSB+:CCP_TXN_W];
 
   // -------------------------------------------------------------------------
   // Register

@@ -5,7 +5,7 @@
 // has room (empty, or its beat 1 is taken in this cycle) and selects its line for the slot.
 // The link sends the slot's beat 0, then beat 1 (a registered beat index), so a line's beats
 // are contiguous and the link runs at one beat per cycle. room_o (registered) tells the
-// streams' picks that a line offered three cycles later will find room while the link
+// streams' picks that a line offered two cycles later will find room while the link
 // moves. While drop_i is high (an isolated port) the slot discards its lines at one beat per
 // cycle and the link is idle.
 // Latency: a line taken in cycle c (take_o) has its beat 0 on the link in c+1.
@@ -145,13 +145,11 @@ module ehn_dtx_dq (
   wire [DTX_QB_W-1:0] dq_beat_word = dq_beat_q ? dq_hd[DTX_Q_B1_LSB+:DTX_QB_W] :
                                                  dq_hd[DTX_Q_B0_LSB+:DTX_QB_W];
 
-  // Room for the memory streams' pick: the table registers it once more, and a line picked
-  // from it is offered two cycles after the pick, so a line is offered three cycles after
-  // room_o and stays offered for three. A slot that is empty, or holds a line on a link
-  // that took its last beat, has room then unless the link stops: the held line's beat 1
-  // leaves within two cycles, and a line another source places meanwhile leaves within
-  // two more. So a port with lines waiting in both streams takes a line about every two
-  // cycles; a stopped link stops the picks for it (room_o low while it holds a line).
+  // Room for the memory streams' pick (the table uses it as it is): a line picked on it is
+  // offered two cycles later, for one cycle. A slot that is empty, or holds a line on a link
+  // that took its last offered beat, then has room unless the link stops or another source
+  // placed a line meanwhile; a line that finds no room goes back to its stream and is picked
+  // again. A stopped link stops the picks for it (room_o low while it holds a line).
   assign room_o        = ~dq_valid_q | dq_rdy_q;
 
   assign out_valid_o   = dq_valid_q & ~drop_i;

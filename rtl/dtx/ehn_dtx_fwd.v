@@ -4,15 +4,16 @@
 // forward completed by a snoop timeout, tp_*) per cycle and the whole line enters the lane
 // register. There the entry's forward record is looked up (outside): an answer with no
 // pending record is dropped as a stray; otherwise it moves into the decided-line register
-// (ehn_dtx_dec) with its flags, and the line address RAMs are read. A timed-out forward moves
+// (ehn_dtx_dec) with its flags, and the line address RAM is read. A timed-out forward moves
 // as a poisoned line written to memory and delivered to no one. The decided line is offered
-// to its destination (when routed) and on swb (when written back) and leaves when both are
-// done.
-// Latency: beat 1 on the input in cycle t: lane register t+1, decided-line register t+2.
+// to its destination (when routed); once its DAT side is done, a line to be written back
+// moves into the write-back register, which drives swb, and the decided line leaves.
+// Latency: beat 1 on the input in cycle t: lane register t+1, decided-line register t+2;
+// write-back register one cycle after the DAT side is done.
 // Handshakes: sd valid/ready: beat 0 ready = registered "beat-0 register empty", beat 1 ready
 // = the port's lane grant (from registered requests and sd_valid/sd_beat). swb valid/ready
-// from the decided-line register and the line RAM's output. Events (combinational, the owner
-// registers them): done (a line left), stray, answer taken.
+// from the write-back register. Events (combinational, the owner registers them): done (a
+// line left without a write-back, or its write-back was taken), stray, answer taken.
 module ehn_dtx_fwd (
   clk,
   rst_n,
@@ -32,14 +33,11 @@ module ehn_dtx_fwd (
   lk_pending_i,
   lk_route_i,
   lk_wb_i,
-  lk_vic_i,
   lk_to_i,
   lk_info_i,
   ln_rd_o,
   ln_act_i,
   ln_act_port_i,
-  ln_vic_i,
-  ln_vic_port_i,
   ans_valid_o,
   req_o,
   word_o,
@@ -78,13 +76,12 @@ module ehn_dtx_fwd (
   localparam TP = N_CCP;  // the timeout pick's requester index
   localparam IDX_W = $clog2(N_ARB);
   // Decided-line side field:
-  // {killed, dirty, timeout completion, recall, write back, answering port one-hot}
-  localparam SIDE_W = N_CCP + 5;
+  // {killed, dirty, timeout completion, write back, answering port one-hot}
+  localparam SIDE_W = N_CCP + 4;
   localparam SIDE_WB_B = N_CCP;
-  localparam SIDE_VIC_B = N_CCP + 1;
-  localparam SIDE_TMO_B = N_CCP + 2;
-  localparam SIDE_DIRTY_B = N_CCP + 3;
-  localparam SIDE_KILL_B = N_CCP + 4;
+  localparam SIDE_TMO_B = N_CCP + 1;
+  localparam SIDE_DIRTY_B = N_CCP + 2;
+  localparam SIDE_KILL_B = N_CCP + 3;
 
   // Core clock and reset
   input wire clk;
@@ -109,15 +106,12 @@ module ehn_dtx_fwd (
   input wire lk_pending_i;
   input wire lk_route_i;
   input wire lk_wb_i;
-  input wire lk_vic_i;
   input wire lk_to_i;  // pending and timed out
   input wire [DTX_INFO_W-1:0] lk_info_i;
-  // Line address and target port RAMs read at lk_trk_o; both words in the next cycle
+  // Line address and target port RAM read at lk_trk_o; the word in the next cycle
   output wire ln_rd_o;
   input wire [LINE_W-1:0] ln_act_i;
   input wire [CCP_PORT_W-1:0] ln_act_port_i;
-  input wire [LINE_W-1:0] ln_vic_i;
-  input wire [CCP_PORT_W-1:0] ln_vic_port_i;
   // The lane register's answer was accepted (at lk_trk_o): later answers are strays
   output wire ans_valid_o;
   // Offer to the destinations
@@ -130,7 +124,7 @@ module ehn_dtx_fwd (
   output wire [EHN_BEAT_IDX_W-1:0] pk_beat_o;
   output wire [EHN_BEAT_W-1:0] pk_data_o;
   output wire pk_poison_o;
-  // Memory write-back (from the decided-line register)
+  // Memory write-back (from the write-back register)
   output wire swb_valid_o;
   input wire swb_ready_i;
   output wire [TRK_W-1:0] swb_trk_o;
@@ -138,8 +132,8 @@ module ehn_dtx_fwd (
   output wire [EHN_LINE_W-1:0] swb_data_o;
   output wire swb_poison_o;
   // Done event, one-hot answering port (all zeros: none): a line left the decided-line
-  // register (delivered or dropped, and taken on swb when written back); for a timeout
-  // completion the port is the forward's target
+  // register (delivered or dropped) without a write-back, or its write-back was taken on
+  // swb; for a timeout completion the port is the forward's target
   output wire [N_CCP-1:0] done_port_o;
   output wire [TRK_W-1:0] done_trk_o;
   // A stray answer, or a late one (dropped by a snoop timeout of its entry), was dropped
@@ -352,7 +346,6 @@ module ehn_dtx_fwd (
   wire              fw_dc_dirty = fw_dc_side[SIDE_DIRTY_B];
   wire              fw_dc_wb;
   reg               fw_killed_q;
-  wire              fw_dc_vic = fw_dc_side[SIDE_VIC_B];
   wire              fw_dc_tmo = fw_dc_side[SIDE_TMO_B];
   reg               fw_first_q;
   reg  [LINE_W-1:0] fw_addr_q;
@@ -376,12 +369,7 @@ module ehn_dtx_fwd (
     .in_route_i(lk_route_i & ~fw_ln_tmo_q & ~fw_ln_kill),
     .in_info_i(lk_info_i),
     .in_side_i({
-      fw_ln_kill,
-      fw_ln_dirty_q,
-      fw_ln_tmo_q,
-      lk_vic_i,
-      fw_ln_tmo_q | (fw_ln_dirty_q & lk_wb_i),
-      fw_ln_port_q
+      fw_ln_kill, fw_ln_dirty_q, fw_ln_tmo_q, fw_ln_tmo_q | (fw_ln_dirty_q & lk_wb_i), fw_ln_port_q
     }),
     .out_valid_o(fw_dc_valid),
     .out_route_o(fw_dc_route),
@@ -401,15 +389,14 @@ module ehn_dtx_fwd (
     end
   end
 
-  assign fw_addr = fw_first_q ? (fw_dc_vic ? ln_vic_i : ln_act_i) : fw_addr_q;
+  assign fw_addr = fw_first_q ? ln_act_i : fw_addr_q;
 
   // The forward's target port, decoded one-hot: the done port of a timeout completion.
   genvar tgt;
   generate
     for (tgt = 0; tgt < N_CCP; tgt = tgt + 1) begin : g_tport
       localparam [CCP_PORT_W-1:0] TGT_IDX = tgt;
-      assign fw_ram_tport[tgt] = fw_dc_vic ? (ln_vic_port_i == TGT_IDX) :
-                                             (ln_act_port_i == TGT_IDX);
+      assign fw_ram_tport[tgt] = (ln_act_port_i == TGT_IDX);
     end
   endgenerate
 
@@ -423,25 +410,31 @@ module ehn_dtx_fwd (
   end
 
   // -------------------------------------------------------------------------
-  // Leave condition; swb is driven from the decided-line register
+  // Leave condition; a line to be written back moves into the write-back register
   // -------------------------------------------------------------------------
-  // A line leaves when its DAT side (taken, parked, or not routed) and its memory side (swb
-  // handshake, or not written back) are both done; each side's done flag is registered. A
-  // routed line is offered for two cycles; not taken then, it is written into the park in
-  // the next two cycles (beat 0 in the cycle of the second offer's end, beat 1 after), so a
-  // destination that stops taking lines holds the lane for at most four cycles.
+  // A line leaves when its DAT side is done (taken, parked, or not routed) and, when it is
+  // written back, the write-back register has room: the line's memory side then waits there,
+  // so a full write-back buffer in the memory interface holds only the lines to be written
+  // and never the lane's other lines. A routed line is offered for two cycles; not taken
+  // then, it is written into the park in the next two cycles (beat 0 in the cycle of the
+  // second offer's end, beat 1 after), so a destination that stops taking lines holds the
+  // lane for at most four cycles. The done of a written-back line comes from the write-back
+  // register's handshake; in that cycle a line without write-back stays one cycle more (one
+  // done event per cycle).
   reg  fw_dat_done_q;
   reg  fw_dat_done_d;
   reg  fw_age_q;
   reg  fw_age_d;
   reg  fw_pk_hi_q;
   wire fw_pk_lo;
-  reg  fw_wb_done_q;
-  reg  fw_wb_done_d;
   wire fw_dc_kill;
   wire fw_dat_ok;
-  wire fw_wb_ok;
-  wire fw_swb_hs;
+  wire fw_swq_room;
+  wire fw_swq_hs;
+  wire fw_swq_load;
+  wire fw_dc_done;
+  reg  fw_swq_valid_q;
+  reg  fw_swq_valid_d;
 
   // A snoop timeout of the held line's entry: its DATA side counts as done (not delivered,
   // and not offered in that cycle: the report wins over a take), and a dirty line is written
@@ -455,19 +448,18 @@ module ehn_dtx_fwd (
   assign cmt_trk_o = fw_dc_trk;
   assign fw_pk_lo    = fw_dc_valid & fw_dc_route & ~fw_dat_done_q & ~fw_pk_hi_q & fw_age_q &
                        ~take_i & ~fw_dc_kill;
-  assign swb_valid_o = fw_dc_valid & fw_dc_wb & ~fw_wb_done_q;
-  assign fw_swb_hs = swb_valid_o & swb_ready_i;
+  assign fw_swq_hs = fw_swq_valid_q & swb_ready_i;
+  assign fw_swq_room = ~fw_swq_valid_q | fw_swq_hs;
   assign fw_dat_ok = ~fw_dc_route | fw_dat_done_q | take_i | fw_pk_hi_q;
-  assign fw_wb_ok = ~fw_dc_wb | fw_wb_done_q | fw_swb_hs;
-  assign fw_dc_leave = fw_dc_valid & fw_dat_ok & fw_wb_ok;
+  assign fw_dc_leave = fw_dc_valid & fw_dat_ok & (fw_dc_wb ? fw_swq_room : ~fw_swq_hs);
+  assign fw_swq_load = fw_dc_leave & fw_dc_wb;
+  assign fw_dc_done = fw_dc_leave & ~fw_dc_wb;
 
   always @* begin
     fw_dat_done_d = fw_dat_done_q;
-    fw_wb_done_d  = fw_wb_done_q;
     fw_age_d      = fw_age_q;
     if (fw_dc_leave) begin
       fw_dat_done_d = 1'b0;
-      fw_wb_done_d  = 1'b0;
       fw_age_d      = 1'b0;
     end else begin
       if (take_i | fw_dc_kill | fw_pk_hi_q) begin
@@ -477,36 +469,84 @@ module ehn_dtx_fwd (
       if (fw_dc_valid & fw_dc_route & ~fw_dat_done_q) begin
         fw_age_d = 1'b1;
       end
-      if (fw_swb_hs) begin
-        fw_wb_done_d = 1'b1;
-      end
+    end
+  end
+
+  always @* begin
+    fw_swq_valid_d = fw_swq_valid_q;
+    if (fw_swq_load) begin
+      fw_swq_valid_d = 1'b1;
+    end else if (fw_swq_hs) begin
+      fw_swq_valid_d = 1'b0;
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fw_dat_done_q <= 1'b0;
-      fw_wb_done_q  <= 1'b0;
-      fw_age_q      <= 1'b0;
-      fw_pk_hi_q    <= 1'b0;
-      fw_killed_q   <= 1'b0;
+      fw_dat_done_q  <= 1'b0;
+      fw_age_q       <= 1'b0;
+      fw_pk_hi_q     <= 1'b0;
+      fw_killed_q    <= 1'b0;
+      fw_swq_valid_q <= 1'b0;
     end else begin
-      fw_dat_done_q <= fw_dat_done_d;
-      fw_wb_done_q  <= fw_wb_done_d;
-      fw_age_q      <= fw_age_d;
-      fw_pk_hi_q    <= fw_pk_lo;
-      fw_killed_q   <= ~fw_dc_leave & (fw_killed_q | (fw_dc_kill & ~fw_dat_done_q & ~take_i));
+      fw_dat_done_q  <= fw_dat_done_d;
+      fw_age_q       <= fw_age_d;
+      fw_pk_hi_q     <= fw_pk_lo;
+      fw_killed_q    <= ~fw_dc_leave & (fw_killed_q | (fw_dc_kill & ~fw_dat_done_q & ~take_i));
+      fw_swq_valid_q <= fw_swq_valid_d;
     end
   end
 
-  assign swb_trk_o = fw_dc_trk;
-  assign swb_line_o = fw_addr;
-  assign swb_data_o = {
-    word_o[DTX_Q_B1_LSB+DTX_QB_DATA_LSB+:EHN_BEAT_W],
-    word_o[DTX_Q_B0_LSB+DTX_QB_DATA_LSB+:EHN_BEAT_W]
-  };
-  assign swb_poison_o = word_o[DTX_Q_B1_LSB+DTX_QB_POISON_B] | word_o[DTX_Q_B0_LSB+DTX_QB_POISON_B] |
-                        fw_killed_q | fw_dc_side[SIDE_KILL_B] | fw_dc_kill;
+  // -------------------------------------------------------------------------
+  // Write-back register: the line, its address, entry, poison and done port; swb is driven
+  // from it. A snoop timeout of its entry while it waits poisons the write.
+  // -------------------------------------------------------------------------
+  reg  [     TRK_W-1:0] fw_swq_trk_q;
+  reg  [    LINE_W-1:0] fw_swq_line_q;
+  reg  [EHN_LINE_W-1:0] fw_swq_data_q;
+  reg                   fw_swq_poison_q;
+  reg                   fw_swq_poison_d;
+  reg  [     N_CCP-1:0] fw_swq_port_q;
+  wire                  fw_swq_kill;
+  wire                  fw_dc_poison;
+  wire [     N_CCP-1:0] fw_dc_done_port;
+
+  assign fw_swq_kill = tmo_valid_i & (tmo_trk_i == fw_swq_trk_q) & fw_swq_valid_q;
+  assign fw_dc_poison = word_o[DTX_Q_B1_LSB+DTX_QB_POISON_B] |
+                        word_o[DTX_Q_B0_LSB+DTX_QB_POISON_B] | fw_killed_q |
+                        fw_dc_side[SIDE_KILL_B] | fw_dc_kill;
+  assign fw_dc_done_port = fw_dc_tmo ? fw_tport : fw_dc_port;
+
+  always @* begin
+    fw_swq_poison_d = fw_swq_poison_q | fw_swq_kill;
+    if (fw_swq_load) begin
+      fw_swq_poison_d = fw_dc_poison;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (fw_swq_load | fw_swq_valid_q) begin
+      fw_swq_poison_q <= fw_swq_poison_d;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (fw_swq_load) begin
+      fw_swq_trk_q <= fw_dc_trk;
+      fw_swq_line_q <= fw_addr;
+      fw_swq_port_q <= fw_dc_done_port;
+      fw_swq_data_q <= {
+        word_o[DTX_Q_B1_LSB+DTX_QB_DATA_LSB+:EHN_BEAT_W],
+        word_o[DTX_Q_B0_LSB+DTX_QB_DATA_LSB+:EHN_BEAT_W]
+      };
+    end
+  end
+
+  assign swb_valid_o = fw_swq_valid_q;
+  assign swb_trk_o = fw_swq_trk_q;
+  assign swb_line_o = fw_swq_line_q;
+  assign swb_data_o = fw_swq_data_q;
+  assign swb_poison_o = fw_swq_poison_q | fw_swq_kill;
 
   // Park write: the held line's beats as they would go on the link.
   assign pk_valid_o = fw_pk_lo | fw_pk_hi_q;
@@ -517,7 +557,9 @@ module ehn_dtx_fwd (
   assign pk_poison_o = fw_pk_hi_q ? word_o[DTX_Q_B1_LSB+DTX_QB_POISON_B] :
                                     word_o[DTX_Q_B0_LSB+DTX_QB_POISON_B];
 
-  assign done_port_o = {N_CCP{fw_dc_leave}} & (fw_dc_tmo ? fw_tport : fw_dc_port);
+  assign done_port_o = ({N_CCP{fw_dc_done}} & fw_dc_done_port) |
+                       ({N_CCP{fw_swq_hs}} & fw_swq_port_q);
+  assign done_trk_o = fw_swq_hs ? fw_swq_trk_q : fw_dc_trk;
 
   // Stray and late answers, reported (CCP_ILLEGAL) with the answering port: a stray in the lane
   // register, or an answer dropped by a snoop timeout of its entry in the lane register's move
@@ -541,6 +583,5 @@ module ehn_dtx_fwd (
 
   assign stray_valid_o = fw_ln_stray | fw_ln_late | fw_dc_late;
   assign stray_port_o  = (fw_ln_stray | fw_ln_late) ? fw_ln_port : fw_dc_port_idx;
-  assign done_trk_o    = fw_dc_trk;
 
 endmodule

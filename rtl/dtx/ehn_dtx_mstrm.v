@@ -6,9 +6,11 @@
 // stops memory. A round-robin arbiter over the entries picks a complete line whose record is
 // decided and that is dropped or whose destination has room (ok_i, from the table); the pick
 // register looks up the record (outside) and reads both RAMs; the offer stage offers the line
-// to its destination for three cycles and gives it back to the parked set if it is not taken
-// then, so a destination that stops taking lines never stops the stream. A DROP line leaves
-// at once. A timeout of the offered or picked entry (tmo_*) turns its decision into DROP.
+// to its destination for one cycle and gives it back to the parked set if it is not taken
+// then (it lost to another source, or the slot had no room), so a destination that stops
+// taking lines never stops the stream and a lost offer costs the stream no cycle. A DROP
+// line leaves at once. A timeout of the offered or picked entry (tmo_*) turns its decision
+// into DROP.
 // Latency: beat 1 taken in cycle c with the entry's ok set: in the pick register from c+1,
 // read in c+1, offered in c+2 (a destination slot with room takes it then); a parked line
 // granted in t is offered in t+2.
@@ -193,11 +195,9 @@ module ehn_dtx_mstrm (
   wire [    TRK_W-1:0] ms_gnt_idx;
   wire [TRK_DEPTH-1:0] ms_md_oh;
   wire                 ms_md_ok;
-  wire                 ms_p_free;
   wire                 ms_p_fast;
   wire                 ms_p_arb;
   wire                 ms_p_load;
-  wire                 ms_o_free;
   reg                  ms_p_valid_d;
 
   genvar sel;
@@ -210,10 +210,10 @@ module ehn_dtx_mstrm (
 
   assign ms_md_ok  = |(ms_md_oh & ok_i);
   assign ms_cand   = ms_full_q & ok_i & ~ms_p_oh_q & ~ms_o_oh_q;
-  assign ms_p_move = ms_p_valid_q & ms_o_free;
-  assign ms_p_free = ~ms_p_valid_q | ms_p_move;
-  assign ms_p_fast = ms_p_free & ms_hi_hs & ms_md_ok;
-  assign ms_p_arb  = ms_p_free & ~ms_p_fast & |ms_cand;
+  // The offer stage is free in every cycle, so the pick register moves in every cycle.
+  assign ms_p_move = ms_p_valid_q;
+  assign ms_p_fast = ms_hi_hs & ms_md_ok;
+  assign ms_p_arb  = ~ms_p_fast & |ms_cand;
   assign ms_p_load = ms_p_fast | ms_p_arb;
 
   ehn_rr_arb #(
@@ -228,10 +228,7 @@ module ehn_dtx_mstrm (
   );
 
   always @* begin
-    ms_p_valid_d = ms_p_valid_q;
-    if (ms_p_free) begin
-      ms_p_valid_d = ms_p_load;
-    end
+    ms_p_valid_d = ms_p_load;
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -240,9 +237,7 @@ module ehn_dtx_mstrm (
       ms_p_oh_q    <= {TRK_DEPTH{1'b0}};
     end else begin
       ms_p_valid_q <= ms_p_valid_d;
-      if (ms_p_free) begin
-        ms_p_oh_q <= ms_p_fast ? ms_md_oh : (ms_gnt & {TRK_DEPTH{ms_p_arb}});
-      end
+      ms_p_oh_q    <= ms_p_fast ? ms_md_oh : (ms_gnt & {TRK_DEPTH{ms_p_arb}});
     end
   end
 
@@ -287,14 +282,11 @@ module ehn_dtx_mstrm (
   );
 
   // -------------------------------------------------------------------------
-  // Offer stage: the line (both beats from the RAMs in its first cycle, kept from then on)
-  // with its decision; offered for two cycles, then given back to the park
+  // Offer stage: the line (both beats from the RAMs) with its decision; offered for one
+  // cycle, then given back to the park if not taken
   // -------------------------------------------------------------------------
   reg                          ms_o_valid_q;
   reg                          ms_o_valid_d;
-  reg                          ms_o_first_q;
-  reg  [                  1:0] ms_o_age_q;  // cycles offered before this one, 0 to 2
-  reg  [                  1:0] ms_o_age_d;
   reg                          ms_o_route_q;
   reg  [            N_DST-1:0] ms_o_dest_q;
   reg  [        EHN_BEATS-1:0] ms_o_cpar_q;
@@ -302,52 +294,31 @@ module ehn_dtx_mstrm (
   reg  [        CCP_HID_W-1:0] ms_o_hid_q;
   reg                          ms_o_lo_poison_q;
   reg                          ms_o_hi_poison_q;
-  reg  [       EHN_BEAT_W-1:0] ms_o_lo_data_q;
-  reg  [       EHN_BEAT_W-1:0] ms_o_hi_data_q;
-  reg  [    EHN_DAT_PAR_W-1:0] ms_o_lo_dpar_q;
-  reg  [    EHN_DAT_PAR_W-1:0] ms_o_hi_dpar_q;
   reg  [            TRK_W-1:0] ms_o_trk_q;
   wire                         ms_o_kill;
   wire                         ms_o_take;
   wire                         ms_o_drop;
-  wire                         ms_o_back;
 
   assign ms_o_kill = tmo_valid_i & (tmo_trk_i == ms_o_trk_q);
-  // A line not taken in its third cycle of offer goes back to the park (its entry stays
-  // complete and is picked again later). Three cycles cover a slot that took another line
-  // in the line's first cycle of offer: that line's beat 1 leaves two cycles later, and the
-  // slot takes the next line in that cycle. A timeout of the offered entry drops it: it is
-  // not offered in that cycle (the report wins over a take).
+  // A routed line not taken in its cycle of offer goes back to the park: its entry stays
+  // complete and is picked again when its destination shows room. A timeout of the offered entry
+  // drops it: it is not offered in that cycle (the report wins over a take).
   assign ms_o_take = ms_o_valid_q & ms_o_route_q & take_i;
   assign ms_o_drop = ms_o_valid_q & (~ms_o_route_q | (ms_o_kill & ~take_i));
-  assign ms_o_back = ms_o_valid_q & ms_o_route_q & ~take_i & ~ms_o_kill & ms_o_age_q[1];
-  assign ms_o_free = ~ms_o_valid_q | ms_o_take | ms_o_drop | ms_o_back;
   assign ms_done   = ms_o_take | ms_o_drop;
 
+  // Every offered line leaves the stage in its cycle (taken, dropped or given back).
   always @* begin
-    ms_o_valid_d = ms_o_valid_q;
-    ms_o_age_d   = ms_o_age_q;
-    if (ms_o_free) begin
-      ms_o_valid_d = ms_p_move;
-      ms_o_age_d   = 2'd0;
-    end else begin
-      ms_o_age_d = ms_o_age_q + 2'd1;
-    end
+    ms_o_valid_d = ms_p_move;
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ms_o_valid_q <= 1'b0;
-      ms_o_first_q <= 1'b0;
-      ms_o_age_q   <= 2'd0;
       ms_o_oh_q    <= {TRK_DEPTH{1'b0}};
     end else begin
       ms_o_valid_q <= ms_o_valid_d;
-      ms_o_first_q <= ms_p_move;
-      ms_o_age_q   <= ms_o_age_d;
-      if (ms_o_free) begin
-        ms_o_oh_q <= ms_p_oh_q & {TRK_DEPTH{ms_p_move}};
-      end
+      ms_o_oh_q    <= ms_p_oh_q & {TRK_DEPTH{ms_p_move}};
     end
   end
 
@@ -364,7 +335,7 @@ module ehn_dtx_mstrm (
     end
   end
 
-  // Data parity at the RAMs' output, in the offer stage's first cycle.
+  // Data parity at the RAMs' output, in the cycle of offer.
   wire [EHN_DAT_PAR_W-1:0] ms_lo_ram_dpar;
   wire [EHN_DAT_PAR_W-1:0] ms_hi_ram_dpar;
 
@@ -386,19 +357,10 @@ module ehn_dtx_mstrm (
     end
   endgenerate
 
-  always @(posedge clk) begin
-    if (ms_o_first_q) begin
-      ms_o_lo_data_q <= ms_lo_ram;
-      ms_o_hi_data_q <= ms_hi_ram;
-      ms_o_lo_dpar_q <= ms_lo_ram_dpar;
-      ms_o_hi_dpar_q <= ms_hi_ram_dpar;
-    end
-  end
-
-  wire [   EHN_BEAT_W-1:0] ms_o_lo_data = ms_o_first_q ? ms_lo_ram : ms_o_lo_data_q;
-  wire [   EHN_BEAT_W-1:0] ms_o_hi_data = ms_o_first_q ? ms_hi_ram : ms_o_hi_data_q;
-  wire [EHN_DAT_PAR_W-1:0] ms_o_lo_dpar = ms_o_first_q ? ms_lo_ram_dpar : ms_o_lo_dpar_q;
-  wire [EHN_DAT_PAR_W-1:0] ms_o_hi_dpar = ms_o_first_q ? ms_hi_ram_dpar : ms_o_hi_dpar_q;
+  wire [   EHN_BEAT_W-1:0] ms_o_lo_data = ms_lo_ram;
+  wire [   EHN_BEAT_W-1:0] ms_o_hi_data = ms_hi_ram;
+  wire [EHN_DAT_PAR_W-1:0] ms_o_lo_dpar = ms_lo_ram_dpar;
+  wire [EHN_DAT_PAR_W-1:0] ms_o_hi_dpar = ms_hi_ram_dpar;
 
   // -------------------------------------------------------------------------
   // Offer and the destination word
@@ -419,7 +381,7 @@ module ehn_dtx_mstrm (
 
   assign done_valid_o = ms_done;
   assign done_trk_o = ms_o_trk_q;
-  assign cmt_valid_o = ms_o_first_q & ms_o_valid_q & ms_o_route_q & ~ms_o_kill;
+  assign cmt_valid_o = ms_o_valid_q & ms_o_route_q & ~ms_o_kill;
   assign cmt_trk_o = ms_o_trk_q;
 
 endmodule

@@ -1,19 +1,18 @@
 // ehn_dtx_tbl: routing table of direct transfer, one entry per tracker entry.
 // An entry holds the memory record (undecided, ROUTE or DROP, and a kill flag that a timeout
 // sets) for the entry's memory read, the forward record (pending, with route, write-back-if-
-// dirty, recall and timed-out flags) for a forward's answer, and the destination fields
-// (INFO_W bits) that an action writes. The forwarded line's address and the forward's target
-// port sit in two 1R1W RAMs: one written by actions, one by recalls. Forward records that a
-// snoop timeout completes are picked one at a time into a registered one-hot (tp_*).
-// Writes: one action and one recall per cycle (different entries); every action rewrites or
-// empties the forward record. Clears: N_MEM memory and one forward clear port (registered
-// done events) empty a record.
+// dirty and timed-out flags) for a forward's answer, and the destination fields (INFO_W
+// bits) that an action writes. The forwarded line's address and the forward's target port
+// sit in a 1R1W RAM written by actions. Forward records that a snoop timeout completes are
+// picked one at a time into a registered one-hot (tp_*).
+// Writes: one action per cycle; every action rewrites or empties the forward record. Clears:
+// N_MEM memory and one forward clear port (registered done events) empty a record.
 // Lookups: N_MEM memory ports and one forward port, each a TRK_DEPTH:1 one-hot AND-OR select
 // of flops decoded from the caller's (registered) index; a line read by the forward port's
-// index returns both RAM words in the next cycle. ok_o gives per entry (registered) whether a
-// memory line may leave (decided, and DROP or its destination has room by room_i).
-// Latency: lookups combinational; a write or a clear is visible from the next cycle (ok_o
-// from the cycle after).
+// index returns the RAM word in the next cycle. ok_o gives per entry (combinational from the
+// records and the destinations' registered room flags) whether a memory line may leave
+// (decided, and DROP or its destination has room by room_i).
+// Latency: lookups combinational; a write or a clear is visible from the next cycle.
 // Handshakes: tp_valid_o/tp_take_i. A write and a clear of one record in one cycle leave it
 // written.
 
@@ -39,11 +38,6 @@ module ehn_dtx_tbl #(
   input  wire [                 INFO_W-1:0] wr_info_i,
   input  wire [                 LINE_W-1:0] wr_line_i,
   input  wire [                 PORT_W-1:0] wr_port_i,       // the forward's target port
-  // Write from a back-invalidation recall: forward record only, written back if dirty
-  input  wire                               vic_valid_i,
-  input  wire [      $clog2(TRK_DEPTH)-1:0] vic_trk_i,
-  input  wire [                 LINE_W-1:0] vic_line_i,
-  input  wire [                 PORT_W-1:0] vic_port_i,
   // Timeout of an entry (event): MEM kills the memory record, SNP kills a decided memory
   // record and marks a pending forward record timed out
   input  wire                               tmo_valid_i,
@@ -60,11 +54,12 @@ module ehn_dtx_tbl #(
   input  wire [N_MEM*$clog2(TRK_DEPTH)-1:0] mclr_trk_i,
   input  wire                               fclr_valid_i,
   input  wire [      $clog2(TRK_DEPTH)-1:0] fclr_trk_i,
-  // Destinations with room for a line (registered in the destinations), and per entry: the
-  // memory record is decided and DROP or its destination has room
+  // Destinations with room for a line (registered in the destinations), and per entry
+  // (combinational from registers): the memory record is decided and DROP or its
+  // destination has room
   input  wire [          N_CCP+N_IOP+1-1:0] room_i,
   output wire [              TRK_DEPTH-1:0] ok_o,
-  // Per entry: its destination has room (registered; for the lane's parked lines)
+  // Per entry: its destination has room (combinational; for the lane's parked lines)
   output wire [              TRK_DEPTH-1:0] room_o,
   // Destination-field lookup for the lane's park, by a one-hot entry
   input  wire [              TRK_DEPTH-1:0] prd_oh_i,
@@ -78,15 +73,12 @@ module ehn_dtx_tbl #(
   output reg                                frd_pending_o,
   output reg                                frd_route_o,
   output reg                                frd_wb_o,
-  output reg                                frd_vic_o,
   output reg                                frd_to_o,        // timed out
   output reg  [                 INFO_W-1:0] frd_info_o,
   // Line read at frd_trk_i; both words in the next cycle
   input  wire                               lrd_en_i,
   output wire [                 LINE_W-1:0] lrd_act_line_o,
   output wire [                 PORT_W-1:0] lrd_act_port_o,
-  output wire [                 LINE_W-1:0] lrd_vic_line_o,
-  output wire [                 PORT_W-1:0] lrd_vic_port_o,
   // Pick of a timed-out forward record still to be completed (registered)
   output wire                               tp_valid_o,
   output wire [      $clog2(TRK_DEPTH)-1:0] tp_trk_o,
@@ -119,7 +111,6 @@ module ehn_dtx_tbl #(
   wire [       TRK_DEPTH-1:0] tbl_f_pend;
   wire [       TRK_DEPTH-1:0] tbl_f_route;
   wire [       TRK_DEPTH-1:0] tbl_f_wb;
-  wire [       TRK_DEPTH-1:0] tbl_f_vic;
   wire [       TRK_DEPTH-1:0] tbl_f_to;
   wire [       TRK_DEPTH-1:0] tbl_tp_vec;  // timed out, not yet picked
   wire [       TRK_DEPTH-1:0] tbl_tp_first;
@@ -132,7 +123,6 @@ module ehn_dtx_tbl #(
     for (ent = 0; ent < TRK_DEPTH; ent = ent + 1) begin : g_ent
       localparam [TRK_W-1:0] ENT_IDX = ent;
       wire              ent_wr;
-      wire              ent_vwr;
       wire [ N_MEM-1:0] ent_mclr_by;
       wire              ent_mclr;
       wire              ent_fclr;
@@ -150,8 +140,6 @@ module ehn_dtx_tbl #(
       reg               ent_f_route_d;
       reg               ent_f_wb_q;
       reg               ent_f_wb_d;
-      reg               ent_f_vic_q;
-      reg               ent_f_vic_d;
       reg               ent_m_kill_q;
       reg               ent_m_kill_d;
       reg               ent_f_to_q;
@@ -161,11 +149,8 @@ module ehn_dtx_tbl #(
       reg               ent_f_ans_q;
       reg               ent_f_ans_d;
       reg  [INFO_W-1:0] ent_info_q;
-      reg               ent_ok_q;
-      reg               ent_room_q;
 
-      assign ent_wr  = wr_valid_i & (wr_trk_i == ENT_IDX);
-      assign ent_vwr = vic_valid_i & (vic_trk_i == ENT_IDX);
+      assign ent_wr = wr_valid_i & (wr_trk_i == ENT_IDX);
       // Room at the record's destination: one-hot AND-OR of the destinations' room flags by
       // the stored kind and port.
       wire [DTX_KIND_W-1:0] ent_kind = ent_info_q[DTX_INFO_KIND_LSB+:DTX_KIND_W];
@@ -216,7 +201,7 @@ module ehn_dtx_tbl #(
         ent_f_ans_d = ent_f_ans_q;
         ent_f_to_d  = ent_f_to_q;
         ent_f_iss_d = ent_f_iss_q;
-        if (ent_vwr | ent_wr | ent_fclr) begin
+        if (ent_wr | ent_fclr) begin
           ent_f_ans_d = 1'b0;
           ent_f_to_d  = 1'b0;
           ent_f_iss_d = 1'b0;
@@ -245,29 +230,20 @@ module ehn_dtx_tbl #(
         end
       end
 
-      // A recall and an action never name the same entry in one cycle; the recall wins.
       always @* begin
         ent_f_pend_d  = ent_f_pend_q;
         ent_f_route_d = ent_f_route_q;
         ent_f_wb_d    = ent_f_wb_q;
-        ent_f_vic_d   = ent_f_vic_q;
-        if (ent_vwr) begin
-          ent_f_pend_d  = 1'b1;
-          ent_f_route_d = 1'b0;
-          ent_f_wb_d    = 1'b1;
-          ent_f_vic_d   = 1'b1;
-        end else if (ent_wr & wr_fwd_i) begin
+        if (ent_wr & wr_fwd_i) begin
           ent_f_pend_d  = 1'b1;
           ent_f_route_d = wr_fwd_route_i;
           ent_f_wb_d    = wr_fwd_wb_i;
-          ent_f_vic_d   = 1'b0;
         end else if (ent_fclr | ent_wr) begin
           // A clear, or an action without a forward: a forward record left from the entry's
           // previous allocation (its answer never came: SNP_ACK) must not catch a later line.
           ent_f_pend_d  = 1'b0;
           ent_f_route_d = 1'b0;
           ent_f_wb_d    = 1'b0;
-          ent_f_vic_d   = 1'b0;
         end
       end
 
@@ -278,7 +254,6 @@ module ehn_dtx_tbl #(
           ent_f_pend_q  <= 1'b0;
           ent_f_route_q <= 1'b0;
           ent_f_wb_q    <= 1'b0;
-          ent_f_vic_q   <= 1'b0;
           ent_m_kill_q  <= 1'b0;
           ent_f_to_q    <= 1'b0;
           ent_f_iss_q   <= 1'b0;
@@ -289,7 +264,6 @@ module ehn_dtx_tbl #(
           ent_f_pend_q  <= ent_f_pend_d;
           ent_f_route_q <= ent_f_route_d;
           ent_f_wb_q    <= ent_f_wb_d;
-          ent_f_vic_q   <= ent_f_vic_d;
           ent_m_kill_q  <= ent_m_kill_d;
           ent_f_to_q    <= ent_f_to_d;
           ent_f_iss_q   <= ent_f_iss_d;
@@ -306,27 +280,17 @@ module ehn_dtx_tbl #(
       end
 
       // A killed record reads as decided DROP.
-      assign tbl_m_dec[ent]   = ent_m_dec_q | ent_m_kill_q;
-      assign tbl_m_route[ent] = ent_m_route_q & ~ent_m_kill_q;
-      // Registered: a pick made on a one-cycle-old value is checked again by the stream's
-      // lookup (a killed record is dropped) and offer (a full slot gives the line back).
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          ent_ok_q   <= 1'b0;
-          ent_room_q <= 1'b0;
-        end else begin
-          ent_ok_q   <= tbl_m_dec[ent] & (~tbl_m_route[ent] | ent_room);
-          ent_room_q <= ent_room;
-        end
-      end
-
-      assign ok_o[ent]                    = ent_ok_q;
-      assign room_o[ent]                  = ent_room_q;
+      assign tbl_m_dec[ent]               = ent_m_dec_q | ent_m_kill_q;
+      assign tbl_m_route[ent]             = ent_m_route_q & ~ent_m_kill_q;
+      // From registers only (the records and the destinations' registered room flags): a
+      // pick is checked again by the stream's lookup (a killed record is dropped) and offer
+      // (a line not taken gives the offer stage back).
+      assign ok_o[ent]                    = tbl_m_dec[ent] & (~tbl_m_route[ent] | ent_room);
+      assign room_o[ent]                  = ent_room;
       // A forward record waits for an answer while pending, not answered and not timed out.
       assign tbl_f_pend[ent]              = ent_f_pend_q & ~ent_f_ans_q & ~ent_f_to_q;
       assign tbl_f_route[ent]             = ent_f_route_q;
       assign tbl_f_wb[ent]                = ent_f_wb_q;
-      assign tbl_f_vic[ent]               = ent_f_vic_q;
       assign tbl_f_to[ent]                = ent_f_pend_q & ent_f_to_q;
       assign tbl_tp_vec[ent]              = ent_f_to_q & ~ent_f_iss_q;
       assign tbl_info[ent*INFO_W+:INFO_W] = ent_info_q;
@@ -367,7 +331,6 @@ module ehn_dtx_tbl #(
     frd_pending_o = 1'b0;
     frd_route_o   = 1'b0;
     frd_wb_o      = 1'b0;
-    frd_vic_o     = 1'b0;
     frd_to_o      = 1'b0;
     frd_info_o    = {INFO_W{1'b0}};
     for (sel = 0; sel < TRK_DEPTH; sel = sel + 1) begin
@@ -375,7 +338,6 @@ module ehn_dtx_tbl #(
         frd_pending_o = frd_pending_o | tbl_f_pend[sel];
         frd_route_o   = frd_route_o | tbl_f_route[sel];
         frd_wb_o      = frd_wb_o | tbl_f_wb[sel];
-        frd_vic_o     = frd_vic_o | tbl_f_vic[sel];
         frd_to_o      = frd_to_o | tbl_f_to[sel];
         frd_info_o    = frd_info_o | tbl_info[sel*INFO_W+:INFO_W];
       end
@@ -435,7 +397,7 @@ module ehn_dtx_tbl #(
   assign tp_trk_o   = tbl_tp_trk_q;
 
   // -------------------------------------------------------------------------
-  // Line address and target port RAMs. The lane reads an entry only while its forward record
+  // Line address and target port RAM. The lane reads an entry only while its forward record
   // is pending, and the record's writer wrote the line at least one cycle before: never the
   // same address in one cycle.
   // -------------------------------------------------------------------------
@@ -450,19 +412,6 @@ module ehn_dtx_tbl #(
     .wr_en_i  (wr_valid_i & wr_fwd_i),
     .wr_addr_i(wr_trk_i),
     .wr_data_i({wr_port_i, wr_line_i})
-  );
-
-  ehn_ram_2p #(
-    .DEPTH(TRK_DEPTH),
-    .WIDTH(PORT_W + LINE_W)
-  ) u_vic_line (
-    .clk      (clk),
-    .rd_en_i  (lrd_en_i),
-    .rd_addr_i(frd_trk_i),
-    .rd_data_o({lrd_vic_port_o, lrd_vic_line_o}),
-    .wr_en_i  (vic_valid_i),
-    .wr_addr_i(vic_trk_i),
-    .wr_data_i({vic_port_i, vic_line_i})
   );
 
 endmodule

@@ -1649,10 +1649,6 @@ module ehn_top (
     .act_fwd_port_i    (pe_act_fwd_port),
     .act_io_full_i     (iob_fl_full),
     // Back-invalidation recalls: not issued until the tracker's victim flow drives them
-    .vic_valid_i       (1'b0),
-    .vic_trk_i         ({TRK_W{1'b0}}),
-    .vic_line_i        ({LINE_W{1'b0}}),
-    .vic_fwd_port_i    ({CCP_PORT_W{1'b0}}),
     .mr_valid_i        (trk_mr_valid),
     .mr_ready_i        (mi_mr_ready),
     .mr_trk_i          (trk_mr_trk),

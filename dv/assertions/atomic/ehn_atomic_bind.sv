@@ -59,7 +59,5 @@ bind ehn_atomic ehn_at_rt_chk #(
   .rt_port_i  (rt_port_o),
   .rt_txnid_i (rt_txnid_o),
   .rt_data_i  (rt_data_o),
-  .rt_poison_i(rt_poison_o),
-  .wb_valid_i (wb_valid_o),
-  .wb_trk_i   (wb_trk_o)
+  .rt_poison_i(rt_poison_o)
 );
