@@ -503,13 +503,103 @@ Ordering and Stalls
 - ``fwd_done`` (and so the end of the transaction) follows both the DATA entering the
   requester's slot or the park and the ``swb`` handshake.
 
+Line store (specified, not built)
+---------------------------------
+
+This section specifies the unit's line storage as it is to be built: one line store in SRAM
+in place of the per-entry parks of the memory streams and the lane, with per-destination lists.
+Nothing in it is in the RTL of this revision; the sections above describe what is built. Tests
+written from it are expected to fail until it is built. The external behaviour it changes is
+marked; every other port and rule above stays.
+
+Configuration. One parameter is added, checked at elaboration:
+
+=============  ===============================================================================
+Parameter      Meaning
+=============  ===============================================================================
+``LS_LINES``   lines in the store, 8 to 256. Default: the latency-bandwidth product of the
+               memory ports, ``min(TRK_DEPTH, N_MEM * 64)`` (a memory port delivers one line
+               per two cycles; 64 lines cover a 100-cycle memory with the memory interface's
+               and this unit's stages), plus ``N_CCP + 2`` lines for the forwarded lane and
+               the old-line return: 138 at soc-cluster parameters, 20 at edge-pair parameters
+``LS_CCP_CAP`` lines a coherent port may hold at once (reserved and complete), 4 to
+               ``LS_LINES``; default ``LS_LINES / N_CCP``, at least 4
+=============  ===============================================================================
+
+Storage: one 1R1W RAM per beat (``ehn_ram_2p``), ``LS_LINES`` words of 256 data bits and one
+poison bit each (beat 0 and beat 1 of a slot at the same address), so a memory beat, a whole
+forwarded line or a whole old line is one write per RAM. At edge-pair parameters each RAM is
+20 x 257 = 5,140 bits (macros); at soc-cluster 138 x 257. Several sources write in one cycle
+(N_MEM streams, the lane, the return), more than one 1R1W RAM takes: how the writes are
+spread (banks by source with one free list each, or a write arbiter with a beat of skid per
+source) is not decided yet and will be stated here when built; a free list (a FIFO of slot
+indices) holds the free slots.
+
+Ports. Unchanged but for:
+
+- ``dtx_rd_ok_o[p]`` is real: 1 while coherent port p holds at most ``LS_CCP_CAP - 3`` slots
+  (reserved or complete) and the free list has at least 3 slots beyond the reserve of the
+  unmasked reads (the tracker's contract: three more reads may be handed over, see the
+  tracker's page, Memory-read mask). Registered.
+- A slot is reserved at the read's ``mr_*`` handshake (the tracker's read issue, observed):
+  popped from the free list and written into a per-entry slot register (``TRK_DEPTH`` x
+  ``log2(LS_LINES)`` bits, RAM or flops). Reads that the tracker never masks (I/O requesters,
+  ATOMIC, victim reads) draw from a reserve of the free list sized to their limits (the I/O
+  bridge's outstanding reads, ``CCP_WD_SLOTS`` ATOMICs per coherent port, ``TRK_VIC_RES``),
+  so ``md_ready_o`` stays constant 1.
+- The vic_* inputs are gone (removed in this revision).
+
+Destination lists. Per destination (each coherent port, each I/O port, the atomic unit) a
+FIFO of complete slots, ``LS_CCP_CAP`` deep for a coherent port. A line is complete when its
+beat 1 is written and its record is decided; its destination fields come from the table's
+destination-field RAM read by the entry in the line's pipeline (no ``TRK_DEPTH``:1 select of
+flops), and the slot goes into its destination's list (DROP: back to the free list). A line
+complete before its action is written waits until the action's write pushes it. The
+forwarded lane writes a line into a slot reserved for its answering port (one per port,
+always held) and pushes it into its destination's list; the old-line return likewise into
+its requester's list (one slot per coherent port for returns, plus ``CCP_WD_SLOTS``).
+Each destination's slot reads the head of its own list through the store's read port,
+round-robin among the destinations that have a head and room (the read port delivers one
+line per cycle; every destination drains one line per two cycles).
+
+Latency (the figures the tests are to check; the present figures are in `Latency`_):
+
+====================================================  ===========================================
+Event                                                 Result
+====================================================  ===========================================
+md beat 0 handshake in cycle c, its line decided,     DATA beat 0 valid in **c+1** (cut-through:
+its destination's list empty and slot free            the beat goes to the slot and to the store
+                                                      in the same cycle), beat 1 in the cycle
+                                                      after its own handshake
+md beat 1 handshake in c, destination busy            the line enters its list in c+1; read
+                                                      from the store at most 2 cycles after it
+                                                      reaches the list's head with the slot free
+sd beat 1 in cycle t, destination free                DATA beat 0 valid in t+3 (as now)
+read issue with ``dtx_rd_ok_o[p]`` 0                  not issued by the tracker; the bit returns
+                                                      to 1 one cycle after a slot of port p
+                                                      frees (its line's beat 1 left the slot)
+====================================================  ===========================================
+
+Ordering and Stalls:
+
+- A destination sends its lines in the order of its list (the order they became complete);
+  lines of different destinations are independent.
+- A destination that stops taking DAT holds only its own list and its own slots: at most
+  ``LS_CCP_CAP`` lines of a coherent port, and its reads are masked at the tracker once it
+  holds that many, so the free list never runs dry for the others.
+- Two memory streams can deliver to one destination in one cycle (both lines go to its list;
+  nothing is given back). Room is registered once, in the destination slot.
+- The old-line return waits in its requester's list; a stalled requester stops only its own
+  atomics' returns, never the atomic unit's write-backs or other requesters' returns.
+- ``md_*`` is never stopped; the forwarded lane waits only for ``swb_ready`` (write-backs) and
+  never for a destination.
+
 Not built yet
 -------------
 
-- One line store in SRAM shared by the memory streams, the lane and the old-line return,
-  with per-destination lists of complete lines and slots reserved at read issue (a real
-  ``dtx_rd_ok_o``): the streams and the lane's park still hold one line per tracker entry
-  each, in flops at edge-pair parameters (see Measured).
+- The line store of `Line store (specified, not built)`_: the streams and the lane's park
+  still hold one line per tracker entry each, in flops at edge-pair parameters (see
+  Measured), and ``dtx_rd_ok_o`` is constant 1.
 - Bound checkers for the md, sd and swb streams, the DAT links, the done events and the one-hot
   grants (``dv/assertions/``, not part of this unit).
 
