@@ -85,7 +85,7 @@ Array                               soc-cluster                       edge-pair
 ==================================  ================================  ========================
 park RAMs per memory stream and of  2 x 128 x 256 (macros), 2         2 x 16 x 256 (flops), 1
 the lane's park (one per beat)      streams and the park              stream and the park
-line RAM (action)                   128 x 38 (flops)                  16 x 38 (flops)
+line RAM (action)                   128 x 38 (macros)                 16 x 38 (flops)
 ==================================  ================================  ========================
 
 Ports
@@ -708,6 +708,19 @@ Run on earlier revisions (not repeated on this one):
 
 Measured
 --------
+
+This revision, edge-pair parameters (N_CCP 2, N_IOP 1, N_MEM 1, TRK_DEPTH 16, PA_W 40), the
+stock flow's synthesis step alone (``make -f $FLOW_HOME/Makefile DESIGN_CONFIG=syn/config.mk
+EHN_TOP=ehn_dtx EHN_FLIST=syn/units/dtx.f EHN_PARAMS_F=syn/units/dtx_edge-pair.f
+FLOW_VARIANT=base synth``: Yosys with ``read_slang``, ASAP7, flat; no hierarchical count, no
+timing), run on the revision before this one and on this one side by side on a shared
+machine: **129,065** cells (18,403 um^2) before, **123,505** cells (17,800 um^2) after. The
+aim of at most 25,000 cells at edge-pair parameters is **missed**: the memory stream's and
+the lane's park RAMs (2 x 16 x 256 bits each, kept in flops by the RAM wrapper) are most of
+the unit, and only the line store of `Line store (specified, not built)`_ removes them.
+soc-cluster parameters were not synthesized on this revision.
+
+Earlier figures:
 
 Latest run, of commit ``83c1a61`` (figures and method in ``doc/synthesis.rst``, "Direct
 transfer alone"): soc-cluster parameters 118,942 cells flat (26 macros), aim of at most 73,745
