@@ -1321,6 +1321,91 @@ one, and a test-only force of the bridge's inputs was not written); the WLAST di
 of IOP_PROTO. soc-cluster variants were not run here (the project does not build its
 simulator in this work).
 
+Admission and register-injection tests
+--------------------------------------
+
+Written from ``doc/units/ingress.rst`` (Admission, retry and credit; Configuration),
+``doc/units/iobridge.rst`` (Sizes), ``doc/units/safety.rst`` (Fault sources and classes, Error
+injection, Timeouts), ``doc/registers.rst`` and the register addresses agreed for this revision
+of the map (HN_IOCFG 0x080: the I/O class's WEIGHT and LIMIT; HN_POOLCAP 0x084: CAP, the
+per-port cap on the shared pool; HN_ERRINJ1 0x054: the way, word, entry or link an injection
+selects). Registers, fields, SEL values and field encodings are taken from the register
+description by name; a name it lacks fails the test with the names looked for (a check that
+cannot run fails). Helpers: ``ehn_admit.py`` (the admission registers, the effective cap and
+I/O limit, expected entries per requester by weight with caps, water filling) and
+``ehn_reg_inject.py`` (the injection kinds, on the fault campaign's frame of
+``ehn_fault_campaign.py``: background traffic on every port, MESI, MOESI and MESIF, MOESI
+with the kind's source fatal, detection bound, log, containment and hang per injection).
+
+==============================  =====  ========================================================
+Test                            Seed   What it checks
+==============================  =====  ========================================================
+deep_outstanding_io             3411   deep_outstanding's 40 reads per coherent port and weights,
+                                       beside 16 full-line reads outstanding per I/O port
+                                       (AxiMaster, IDs 0 to 15), HN_IOCFG.WEIGHT 2, LIMIT and
+                                       HN_POOLCAP.CAP at their defaults: each requester's share of
+                                       the lines in cycles 1,500 to 5,000 within 0.08 of its
+                                       expected entries (reserve plus weighted, capped pool part)
+                                       over their sum, the I/O ports as one class; every coherent
+                                       read within deep_outstanding's bound, every I/O read within
+                                       2 x 16 x N_IOP / E_io x 120 + 120 cycles; all data against
+                                       the initial pattern. Without HN_IOCFG the traffic still runs
+                                       (I/O weight 1, not counted) and the coherent shares and
+                                       bounds are checked
+stalled_client_full_pool        3311   The first MESI-class port reads RSV_PORT + CAP + 2 fresh
+                                       lines with hdat held (it must hold exactly RSV_PORT + CAP
+                                       entries, the other two retried), then holds hrsp as well
+                                       (PutE of lines it holds in E), then SNP as well (the other
+                                       ports ask for lines it holds in M); the other ports'
+                                       completions per cycle over 2,000 cycles at each step
+                                       against their baseline: ``stalled_client_rate_ratio``
+                                       (worst) >= 0.9; none of the stalled client's requests
+                                       completes during the holds; after the release every
+                                       result is checked, memory against the shadow
+iop_read_throughput_single_id   5211   INCR bursts of 16 beats at the full width, all ARID 0, 12
+                                       at a time per I/O port; R beats per cycle in the steady
+                                       window as lines per cycle: ``iop_read_throughput_single_id``
+                                       >= 0.9 x min(N_IOP x IOP_DATA_W / 512, N_MEM x 0.5) (0.1125
+                                       edge-pair, 0.9 soc-cluster), failing in both; every beat
+                                       against the initial pattern
+inj_sf_way                      4321   SF_DBL with HN_ERRINJ1 WAY w (over the ways) and WORD STATE,
+                                       then SHARERS: a set filled by the first MESI-class port in
+                                       M, another port reads one of its lines: SF_UNCORR, WAY w,
+                                       ASET 0, ADDR one of the set's lines, PORT the reader; the
+                                       read answered once
+inj_sf_tag                      4322   As inj_sf_way with WORD TAG: DIR_TAG, WAY w, ASET 1, ADDR
+                                       the set index (SF_UNCORR allowed beside it); HN_SF_CLR of
+                                       the way, BUSY read until 0
+inj_link_parity                 4323   CCP_PAR with HN_ERRINJ1 LINK REQ, RSP, DAT, SNP in turn per
+                                       port (REQ and DAT on the RC port): REQ one RSPH_ERR, RSP the
+                                       COMP_ACK dropped (the read has its DATA), DAT the write-back
+                                       written poisoned, SNP the snoop answer dropped (one answer
+                                       to the requester); CCP_PARITY with PORT p; REQ_TMO, SNP_TMO,
+                                       CCP_TMO allowed beside it
+inj_tmo_req, inj_tmo_snp,       4324,  A read's entry seen first (its ARID; for the snoop kind its
+inj_tmo_mem                     4325,  snoop's hid, the owner silent), then HN_ERRINJ1 ENTRY and
+                                4326   SEL TMO_REQ / TMO_SNP / TMO_MEM (or TMO with KIND): irq_fault
+                                       within 64 cycles of the HN_ERRINJ write's start; REQ_TMO
+                                       report only (DATA), MEM_TMO RSPH_ERR and the late R as
+                                       MEM_RESP, SNP_TMO RSPH_ERR and the owner's line poisoned;
+                                       PORT, TRK (the entry) and ADDR in the log
+inj_mem_resp                    4327   SEL MEM_RESP: the next read response an error: DATA
+                                       poisoned, MEM_RESP with TRK the ARID and ADDR the line
+inj_iop_proto                   4328   SEL IOP_PROTO, PORT the I/O port: its next legal read
+                                       answered SLVERR; IOP_PROTO, PORT {1, port}
+inj_dir_state                   4329   SEL DIR_STATE: the read of a line held in M by another port
+                                       raises DIR_STATE with ADDR the line, answered once
+inj_selftest_fault_n            4331   The driver's ehn_selftest(SF_DBL) with reads on port 0 and
+                                       SF_UNCORR fatal (reset value): EHN_OK, irq_fault rose,
+                                       fault_n high in every cycle of the call and 200 after;
+                                       HN_FLT_FATAL and HN_FLT_EN restored, HN_FLT_STATUS 0; an
+                                       SF_DBL written directly afterwards pulls fault_n low
+==============================  =====  ========================================================
+
+Not written, because existing tests cover them (read in full): a fault while software clears
+the log (safety_log_clear_race) and HN_ISO written while the hardware isolates
+(safety_iso_sw_hw).
+
 Metrics
 -------
 
