@@ -205,8 +205,9 @@ class InjSfWay(RegInjectTest):
         return s, lines
 
     async def inject(self, port, k, res):
-        way = k % self.cfg.sf_ways
-        word = self.WORDS[(k // self.cfg.sf_ways) % len(self.WORDS)]
+        n = self.mode_idx * self.per_mode() + k     # over the modes: every way and word
+        way = n % self.cfg.sf_ways
+        word = self.WORDS[(n + n // self.cfg.sf_ways) % len(self.WORDS)]
         res.what = f"SF_DBL into way {way}, word {word}"
         await self.bg.pause()
         s, lines = await self.take_set(k, res)

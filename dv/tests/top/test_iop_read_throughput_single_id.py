@@ -12,12 +12,17 @@ compared with the initial memory pattern (and the scoreboard checks every GetV's
 Rate: the cycles of every R handshake of every I/O port (RVALID and RREADY at the wrapper's
 ports), sorted; the window runs from the first tenth of the beats to the last tenth; beats
 in the window per cycle times IOP_DATA_W / 512, as ``METRIC iop_read_throughput_single_id``
-in lines per cycle over all I/O ports. Aim (the iobridge page's, as iob_throughput computes
-it): 0.9 of the lower of the I/O ports' beat rate (N_IOP x IOP_DATA_W / 512 lines per cycle)
-and the memory ports' (N_MEM x 0.5): 0.1125 in edge-pair, 0.9 in soc-cluster. Unlike
-iob_throughput the test fails on the aim in both configurations: with one ID the bursts'
-line pieces must follow each other on R without idle cycles, which edge-pair's single port
-and memory port do not limit.
+in lines per cycle over all I/O ports. The idle cycles between the beats of one burst are
+printed per port (not judged: a later piece's line may still be on its way from memory).
+Aim (the iobridge page's, as iob_throughput computes it): 0.9 of the lower of the I/O
+ports' beat rate (N_IOP x IOP_DATA_W / 512 lines per cycle) and the memory ports' (N_MEM x
+0.5): 0.1125 in edge-pair, 0.9 in soc-cluster. Unlike iob_throughput the test fails on the
+aim in both configurations: with one ID the bursts' line pieces must follow each other on R
+without idle cycles. A limit found by reasoning and kept, not eased: a GetV holds its
+tracker entry about 113 cycles (doc/units/iobridge.rst, Known weaknesses), so edge-pair's 14
+request entries carry at most about 0.124 lines per cycle, and the I/O class's default
+limit (HN_IOCFG.LIMIT 0: SHR - RSV_PUT = 11 entries) about 0.097, below the aim; the test
+leaves HN_IOCFG at its reset value.
 
 Cycle count: 2 x SF_SETS + 200 (sweep) plus the bursts: edge-pair 96 bursts (192 lines,
 about 1,900 cycles at the aim); soc-cluster 4 x 48 bursts (768 lines, about 1,000 cycles at
@@ -43,22 +48,29 @@ LINE = 64
 
 
 class RBeats:
-    """Cycle of every R handshake on the I/O ports."""
+    """Cycle of every R handshake on the I/O ports, and per port the idle cycles between
+    beats of one burst (from a burst's first beat to its RLAST)."""
 
     def __init__(self, test):
         self.t = test
         self.cycles = []
+        self.gaps = [0] * test.cfg.n_iop
         self.on = True
 
     async def run(self):
         dut = self.t.env.dut
         g = [dut.g_iop[i] for i in range(self.t.cfg.n_iop)]
+        last = [None] * len(g)          # cycle of the port's last beat inside a burst
         edge = RisingEdge(dut.clk)
         while self.on:
             await edge
-            for p in g:
+            cyc = self.t.env.engine.cycle
+            for i, p in enumerate(g):
                 if int(p.iop_rvalid.value) and int(p.iop_rready.value):
-                    self.cycles.append(self.t.env.engine.cycle)
+                    self.cycles.append(cyc)
+                    if last[i] is not None:
+                        self.gaps[i] += cyc - last[i] - 1
+                    last[i] = None if int(p.iop_rlast.value) else cyc
 
 
 @pyuvm.test()
@@ -90,7 +102,8 @@ class IopReadThroughputSingleId(IobTest):
             return
         lines = round(rate * db / LINE, 4)
         self.logger.info(f"{beats} R beats, window cycles {lo}..{hi}: {rate:.4f} beats/cycle "
-                         f"over {cfg.n_iop} I/O ports")
+                         f"over {cfg.n_iop} I/O ports; idle cycles inside bursts per port "
+                         f"{probe.gaps} over {per} bursts each")
         ok = self.metric("iop_read_throughput_single_id", lines, "lines/cycle", ">=", aim)
         self.check(ok, f"iop_read_throughput_single_id {lines:.4f} below the aim {aim}")
 
