@@ -28,9 +28,9 @@ from dv.env.ehn_defs import D
 from dv.env.ehn_fault_regs import SEL, SRC
 from dv.env.ehn_regmodel import MAP, reg_has
 from dv.tests.top.ehn_fault_campaign import (ANSWER_WAIT, LINE, LOOKUP_BOUND, MODES,
-                                             MSG_BOUND, FaultCampaignTest)
-from dv.tests.top.ehn_fault_kinds import (CcpParity, SnpTmo, _err_answer, _normal_answer,
-                                          _start_probe, _wait_ar)
+                                             MSG_BOUND, SLOW_READ, FaultCampaignTest)
+from dv.tests.top.ehn_fault_kinds import (CcpParity, MemTmo, SnpTmo, _err_answer,
+                                          _normal_answer, _start_probe, _wait_ar)
 
 ERRINJ1 = "HN_ERRINJ1"
 # the register map's names for what an injection selects: (candidate field names)
@@ -50,6 +50,14 @@ def _field(reg, names):
             if f.name == n:
                 return f
     return None
+
+
+def _chain(*afters):
+    """One after-check that runs the given ones in turn."""
+    async def after(res):
+        for a in afters:
+            await a(res)
+    return after
 
 
 def _encode(f, value):
@@ -397,9 +405,10 @@ class InjLinkParity(RegInjectTest):
 class InjTmo(RegInjectTest):
     """A timeout of one kind on a chosen tracker entry: a read of a fresh line whose entry is
     seen first (the ARID of its AR for the request and memory kinds, the memory answering
-    SLOW cycles after AR; the snoop's hid for the snoop kind, whose owner is made silent for
-    the line), then HN_ERRINJ1 ENTRY = that entry and HN_ERRINJ.SEL for the kind (TMO_REQ,
-    TMO_SNP, TMO_MEM; or TMO with HN_ERRINJ1 KIND): the entry's timer of that kind fires at
+    SLOW_READ['mem'] = 900 cycles after AR, below HN_TMO_MEM's reset value; the snoop's hid
+    for the snoop kind, whose owner is made silent for the line), then HN_ERRINJ1 ENTRY =
+    that entry and HN_ERRINJ.SEL for the kind (TMO_REQ, TMO_SNP, TMO_MEM; or TMO with
+    HN_ERRINJ1 KIND): the entry's timer of that kind fires at
     once. Timers themselves are left at their reset values (far beyond the test's wait).
     Counted from the start of the HN_ERRINJ write: irq_fault within INJ_BOUND cycles (the
     APB write and its crossing, about 35 core cycles, then the pick, the report and the
@@ -408,7 +417,7 @@ class InjTmo(RegInjectTest):
     entry, ADDR the line. MEM_TMO: the read answered RSPH_ERR, log as for REQ_TMO, the late R
     then reported MEM_RESP. SNP_TMO: the read answered RSPH_ERR, log PORT the silent owner,
     TRK the entry, ADDR the line, the owner's line written to memory poisoned."""
-    SLOW = 1500
+    SLOW = SLOW_READ["mem"]     # below HN_TMO_MEM's reset value: no timeout of its own
     INJ_BOUND = 64
     TKIND = None            # "REQ", "SNP" or "MEM"
 
@@ -472,12 +481,15 @@ class InjTmo(RegInjectTest):
                            after=self.sel_none(self.give_up(port, line)))
             else:
                 exp.update(answer=_err_answer(cache, line, t), also=1 << SRC["MEM_RESP"],
-                           after=self.sel_none(self.give_up(port, line)))
+                           after=self.sel_none(_chain(self.late_r(ar[0]),
+                                                      self.give_up(port, line))))
         t_arm = await self.arm(fields={F_ENTRY: entry})
         exp.update(start=t_arm, bound=(1, self.INJ_BOUND), trk=entry, task=task)
         return exp
 
     owner_lost = SnpTmo.lost
+
+    late_r = MemTmo.late_r
 
 
 class InjTmoReq(InjTmo):
