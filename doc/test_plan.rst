@@ -1368,33 +1368,44 @@ iop_read_throughput_single_id   5211   INCR bursts of 16 beats at the full width
                                        >= 0.9 x min(N_IOP x IOP_DATA_W / 512, N_MEM x 0.5) (0.1125
                                        edge-pair, 0.9 soc-cluster), failing in both; every beat
                                        against the initial pattern
-inj_sf_way                      4321   SF_DBL with HN_ERRINJ1 WAY w (over the ways) and WORD STATE,
-                                       then SHARERS: a set filled by the first MESI-class port in
-                                       M, another port reads one of its lines: SF_UNCORR, WAY w,
-                                       ASET 0, ADDR one of the set's lines, PORT the reader; the
-                                       read answered once
-inj_sf_tag                      4322   As inj_sf_way with WORD TAG: DIR_TAG, WAY w, ASET 1, ADDR
-                                       the set index (SF_UNCORR allowed beside it); HN_SF_CLR of
-                                       the way, BUSY read until 0
-inj_link_parity                 4323   CCP_PAR with HN_ERRINJ1 LINK REQ, RSP, DAT, SNP in turn per
-                                       port (REQ and DAT on the RC port): REQ one RSPH_ERR, RSP the
-                                       COMP_ACK dropped (the read has its DATA), DAT the write-back
-                                       written poisoned, SNP the snoop answer dropped (one answer
-                                       to the requester); CCP_PARITY with PORT p; REQ_TMO, SNP_TMO,
-                                       CCP_TMO allowed beside it
-inj_tmo_req, inj_tmo_snp,       4324,  A read's entry seen first (its ARID; for the snoop kind its
-inj_tmo_mem                     4325,  snoop's hid, the owner silent), then HN_ERRINJ1 ENTRY and
-                                4326   SEL TMO_REQ / TMO_SNP / TMO_MEM (or TMO with KIND): irq_fault
-                                       within 64 cycles of the HN_ERRINJ write's start; REQ_TMO
-                                       report only (DATA), MEM_TMO RSPH_ERR and the late R as
-                                       MEM_RESP, SNP_TMO RSPH_ERR and the owner's line poisoned;
-                                       PORT, TRK (the entry) and ADDR in the log
-inj_mem_resp                    4327   SEL MEM_RESP: the next read response an error: DATA
+inj_sf_way                      4321   SF_DBL with HN_ERRINJ1 WAY w and WORD STATE or SHARERS (in
+                                       turn over the modes): a set filled by the first MESI-class
+                                       port in M, another port reads one of its lines: SF_UNCORR,
+                                       PORT the reader, ADDR the read's line, and WAY w with ASET 0
+                                       (the round's requirement that a directory error's record
+                                       names its way; the safety page's table gives SF_UNCORR no
+                                       WAY); the read answered once
+inj_sf_tag                      4322   As inj_sf_way with WORD TAG: SF_UNCORR and DIR_TAG set; a
+                                       DIR_TAG record with WAY w, ASET 1 and ADDR the set index, or
+                                       the SF_UNCORR record of inj_sf_way when it came first;
+                                       HN_SF_CLR of the way, BUSY read until 0
+inj_link_parity                 4323   CCP_PAR with HN_ERRINJ1 LINK REQ, DAT and SNP in turn per
+                                       port (REQ and DAT on an RC port; SNP needs two MESI-class
+                                       ports, so not in edge-pair): REQ one RSPH_ERR; DAT the write-
+                                       back answered once, its line lost to the model (CCP_TMO
+                                       allowed); SNP p's INV_ACK for q's write dropped, q answered
+                                       once (SNP_TMO allowed); CCP_PARITY with PORT p
+inj_link_rsp                    4330   CCP_PAR with LINK RSP on a MESI-class port: the COMP_ACK of a
+                                       read dropped, CCP_PARITY with PORT p, the read has its DATA;
+                                       the port's later traffic must complete and the home be idle
+                                       at the end (the safety page lists the dropped COMP_ACK's
+                                       waiting entry as a known weakness)
+inj_tmo_req, inj_tmo_snp,       4324,  A read's entry seen first (its ARID, the memory answering 900
+inj_tmo_mem                     4325,  cycles after AR; for the snoop kind its snoop's hid, the
+                                4326   owner silent), then HN_ERRINJ1 ENTRY_SEL 1 and ENTRY, and
+                                       HN_ERRINJ SEL TMO with KIND REQ, SNP or MEM: irq_fault within
+                                       64 cycles of the HN_ERRINJ write's start; REQ_TMO report only
+                                       (DATA), MEM_TMO RSPH_ERR and the late R as MEM_RESP with OVF,
+                                       SNP_TMO RSPH_ERR and the owner's line written poisoned; PORT,
+                                       TRK (the entry) and ADDR in the log
+inj_mem_resp                    4327   SEL MEM_RESP with PORT the memory port of a read's AR: DATA
                                        poisoned, MEM_RESP with TRK the ARID and ADDR the line
-inj_iop_proto                   4328   SEL IOP_PROTO, PORT the I/O port: its next legal read
-                                       answered SLVERR; IOP_PROTO, PORT {1, port}
+inj_iop_proto                   4328   SEL IOP_PROTO, PORT the I/O port: its next full-line read
+                                       taken as exclusive (ARLOCK forced), answered OKAY with the
+                                       memory's data; IOP_PROTO, PORT {1, port}
 inj_dir_state                   4329   SEL DIR_STATE: the read of a line held in M by another port
-                                       raises DIR_STATE with ADDR the line, answered once
+                                       raises DIR_STATE with ADDR the line, no other source; the
+                                       read served normally
 inj_selftest_fault_n            4331   The driver's ehn_selftest(SF_DBL) with reads on port 0 and
                                        SF_UNCORR fatal (reset value): EHN_OK, irq_fault rose,
                                        fault_n high in every cycle of the call and 200 after;
