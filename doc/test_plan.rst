@@ -1417,6 +1417,27 @@ Not written, because existing tests cover them (read in full): a fault while sof
 the log (safety_log_clear_race) and HN_ISO written while the hardware isolates
 (safety_iso_sw_hw).
 
+Run (edge-pair, ``dv/run.py --config edge-pair --test NAME``, on main's RTL of this revision,
+before the admission and safety work of this round is merged): every test above fails, as
+written, except inj_selftest_fault_n, which passes (the driver already clears and restores the
+source's fatal bit). deep_outstanding_io records HN_IOCFG and HN_POOLCAP missing and, with the
+I/O requests outside the accounting, measures shares 0.341 and 0.195 for the coherent ports
+(expected 0.712 and 0.288 without an I/O class) beside 0.465 for the I/O ports, and one read
+of port 0 of 1,204 cycles against its bound of 1,157; stalled_client_full_pool stops at its
+start (no HN_POOLCAP); iop_read_throughput_single_id measures 0.1054 lines per cycle (0.843
+beats per cycle) against 0.1125; the inj_* tests stop before any traffic with the names the
+register description lacks (HN_ERRINJ1, HN_ERRINJ.KIND, SEL MEM_RESP, IOP_PROTO, DIR_STATE).
+Their injection code was run on main's registers through throwaway subclasses (not part of
+the repository) that skip HN_ERRINJ1 and use main's SEL values, so that the code paths ran
+without a Python error: the REQ-timeout kind passed (main's TMO takes the lowest armed entry,
+the read's), inj_sf_way passed for way 0 and failed for way 1 (main's injection always takes
+way 0's state word), the snoop and memory timeout kinds logged REQ_TMO (main's TMO drives
+only the request timer). The register names the tests use were checked against the register
+descriptions committed on the branches of this round (the admission one: HN_IOCFG.WEIGHT and
+LIMIT, HN_POOLCAP.CAP; the safety one: HN_ERRINJ.KIND, HN_ERRINJ1 WAY, WORD, LINK, ENTRY,
+ENTRY_SEL, SEL MEM_RESP, IOP_PROTO, DIR_STATE): every kind's plan finds all it needs. Not run:
+any of these tests on the branches' RTL, and soc-cluster.
+
 Metrics
 -------
 
