@@ -1357,7 +1357,7 @@ stalled_client_full_pool        3311   The first MESI-class port reads RSV_PORT 
                                        entries, the other two retried), then holds hrsp as well
                                        (PutE of lines it holds in E), then SNP as well (the other
                                        ports ask for lines it holds in M); the other ports'
-                                       completions per cycle over 2,000 cycles at each step
+                                       completions per cycle over 1,000 cycles at each step
                                        against their baseline: ``stalled_client_rate_ratio``
                                        (worst) >= 0.9; none of the stalled client's requests
                                        completes during the holds; after the release every

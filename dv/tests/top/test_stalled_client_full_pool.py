@@ -13,7 +13,11 @@ replacements). Steps:
 
 1. Before the baseline the stalled client takes N_SNP lines in M (stores) and N_RSP lines in
    E (loads), for steps 3 and 4.
-2. Baseline: the others' completions per cycle over WINDOW cycles.
+2. Baseline: the others' completions per cycle over WINDOW = 1,000 cycles (stalled_client
+   uses 2,000: here the DAT hold spans steps 3 to 5, SETTLE + 3 x (WINDOW + SETTLE) = 3,450
+   cycles, below HN_TMO_MEM's reset value of 4,096; with 2,000-cycle windows, 6,450 cycles of
+   hold, a probe on main's RTL saw the held reads end in MEM_TMO and RSPH_ERR although memory
+   had answered them, which this test does not aim at and which is reported apart).
 3. DAT: hdat ready held low; the client reads RSV_PORT + CAP + EXTRA fresh lines at once
    (CAP: HN_POOLCAP.CAP as read back, its reset value 0 selecting the default CAP_DEF =
    max(1, SHR / N_CCP): 6 in edge-pair, 12 in soc-cluster; doc/units/ingress.rst,
@@ -38,9 +42,9 @@ client holds other than its reserve and whole cap, when one of its requests comp
 the holds, and on any data or scoreboard error. Without HN_POOLCAP in the register
 description (the cap not built) the test fails at its start and runs nothing.
 
-Cycle count: 2 x SF_SETS + 200 (sweep), about 300 + 4 windows of 2,000 + 3 settles of 150,
-the release and drain (about 2,000): about 11,000 cycles in edge-pair, 15,000 in
-soc-cluster (15 to 50 s there).
+Cycle count: 2 x SF_SETS + 200 (sweep), about 300 + 4 windows of 1,000 + 3 settles of 150,
+the release and drain (about 2,000): about 7,000 cycles in edge-pair, 11,000 in soc-cluster
+(11 to 40 s there).
 """
 
 import random
@@ -55,6 +59,8 @@ from dv.tests.top.test_deep_outstanding import admission_sizes
 
 SEED = 3311
 EXTRA = 2
+WINDOW = 1000           # cycles per rate window (see the header: the DAT hold stays below
+                        # HN_TMO_MEM's reset value)
 N_SNP = {"edge-pair": 2, "soc-cluster": 4}
 N_RSP = {"edge-pair": 2, "soc-cluster": 4}
 
@@ -88,7 +94,7 @@ class StalledClientFullPool(EhnContainmentTest):
         self.start_workload()
         await self.cycles(300)
         others = lambda: self.completed(self.others)  # noqa: E731
-        base = await self.window_rate(others)
+        base = await self.rate(others)
         self.logger.info(f"baseline: {base:.4f} completions/cycle on ports {self.others}")
         c0 = cache.completed
         ratios = {}
@@ -158,8 +164,13 @@ class StalledClientFullPool(EhnContainmentTest):
             self.check(held >= self.hold, f"{what}: port {v} holds {held} entries, fewer "
                        f"than its reserve and cap {self.hold}")
 
+    async def rate(self, count):
+        c0 = count()
+        await self.cycles(WINDOW)
+        return (count() - c0) / WINDOW
+
     async def stage_rate(self, what, others, base):
-        rate = await self.window_rate(others)
+        rate = await self.rate(others)
         self.logger.info(f"{what} held at port {self.victim}: {rate:.4f} completions/cycle "
                          f"on the other ports")
         self.check_held(what, exact=False)
