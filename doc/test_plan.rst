@@ -1432,7 +1432,11 @@ the repository) that skip HN_ERRINJ1 and use main's SEL values, so that the code
 without a Python error: the REQ-timeout kind passed (main's TMO takes the lowest armed entry,
 the read's), inj_sf_way passed for way 0 and failed for way 1 (main's injection always takes
 way 0's state word), the snoop and memory timeout kinds logged REQ_TMO (main's TMO drives
-only the request timer). The register names the tests use were checked against the register
+only the request timer). stalled_client_full_pool ran the same way with the default cap
+assumed (CAP_DEF 6): port 0 held 9 entries (main has no cap), and the ratio was 0.229 (hdat
+1.000, hdat+hrsp 0.688, all three 0.229); with 2,000-cycle windows (a DAT hold of 6,450
+cycles) its held reads ended in MEM_TMO and RSPH_ERR though memory had answered them at 100
+cycles. The register names the tests use were checked against the register
 descriptions committed on the branches of this round (the admission one: HN_IOCFG.WEIGHT and
 LIMIT, HN_POOLCAP.CAP; the safety one: HN_ERRINJ.KIND, HN_ERRINJ1 WAY, WORD, LINK, ENTRY,
 ENTRY_SEL, SEL MEM_RESP, IOP_PROTO, DIR_STATE): every kind's plan finds all it needs. Not run:
