@@ -1347,6 +1347,127 @@ one, and a test-only force of the bridge's inputs was not written); the WLAST di
 of IOP_PROTO. soc-cluster variants were not run here (the project does not build its
 simulator in this work).
 
+Admission and register-injection tests
+--------------------------------------
+
+Written from ``doc/units/ingress.rst`` (Admission, retry and credit; Configuration),
+``doc/units/iobridge.rst`` (Sizes), ``doc/units/safety.rst`` (Fault sources and classes, Error
+injection, Timeouts), ``doc/registers.rst`` and the register addresses agreed for this revision
+of the map (HN_IOCFG 0x080: the I/O class's WEIGHT and LIMIT; HN_POOLCAP 0x084: CAP, the
+per-port cap on the shared pool; HN_ERRINJ1 0x054: the way, word, entry or link an injection
+selects). Registers, fields, SEL values and field encodings are taken from the register
+description by name; a name it lacks fails the test with the names looked for (a check that
+cannot run fails). Helpers: ``ehn_admit.py`` (the admission registers, the effective cap and
+I/O limit, expected entries per requester by weight with caps, water filling) and
+``ehn_reg_inject.py`` (the injection kinds, on the fault campaign's frame of
+``ehn_fault_campaign.py``: background traffic on every port, MESI, MOESI and MESIF, MOESI
+with the kind's source fatal, detection bound, log, containment and hang per injection).
+
+==============================  =====  ========================================================
+Test                            Seed   What it checks
+==============================  =====  ========================================================
+deep_outstanding_io             3411   deep_outstanding's 40 reads per coherent port and weights,
+                                       beside 16 full-line reads outstanding per I/O port
+                                       (AxiMaster, IDs 0 to 15), HN_IOCFG.WEIGHT 2, LIMIT and
+                                       HN_POOLCAP.CAP at their defaults: each requester's share of
+                                       the lines in cycles 1,500 to 5,000 within 0.08 of its
+                                       expected entries (reserve plus weighted, capped pool part)
+                                       over their sum, the I/O ports as one class; every coherent
+                                       read within deep_outstanding's bound, every I/O read within
+                                       2 x 16 x N_IOP / E_io x 120 + 120 cycles; all data against
+                                       the initial pattern. Without HN_IOCFG the traffic still runs
+                                       (I/O weight 1, not counted) and the coherent shares and
+                                       bounds are checked
+stalled_client_full_pool        3311   The first MESI-class port reads RSV_PORT + CAP + 2 fresh
+                                       lines with hdat held (it must hold exactly RSV_PORT + CAP
+                                       entries, the other two retried), then holds hrsp as well
+                                       (PutE of lines it holds in E), then SNP as well (the other
+                                       ports ask for lines it holds in M); the other ports'
+                                       completions per cycle over 1,000 cycles at each step
+                                       against their baseline: ``stalled_client_rate_ratio``
+                                       (worst) >= 0.9; none of the stalled client's requests
+                                       completes during the holds; after the release every
+                                       result is checked, memory against the shadow
+iop_read_throughput_single_id   5211   INCR bursts of 16 beats at the full width, all ARID 0, 12
+                                       at a time per I/O port; R beats per cycle in the steady
+                                       window as lines per cycle: ``iop_read_throughput_single_id``
+                                       >= 0.9 x min(N_IOP x IOP_DATA_W / 512, N_MEM x 0.5) (0.1125
+                                       edge-pair, 0.9 soc-cluster), failing in both; every beat
+                                       against the initial pattern
+inj_sf_way                      4321   SF_DBL with HN_ERRINJ1 WAY w and WORD STATE or SHARERS (in
+                                       turn over the modes): a set filled by the first MESI-class
+                                       port in M, another port reads one of its lines: SF_UNCORR,
+                                       PORT the reader, ADDR the read's line, and WAY w with ASET 0
+                                       (the round's requirement that a directory error's record
+                                       names its way; the safety page's table gives SF_UNCORR no
+                                       WAY); the read answered once
+inj_sf_tag                      4322   As inj_sf_way with WORD TAG: SF_UNCORR and DIR_TAG set; a
+                                       DIR_TAG record with WAY w, ASET 1 and ADDR the set index, or
+                                       the SF_UNCORR record of inj_sf_way when it came first;
+                                       HN_SF_CLR of the way, BUSY read until 0
+inj_link_parity                 4323   CCP_PAR with HN_ERRINJ1 LINK REQ, DAT and SNP in turn per
+                                       port (REQ and DAT on an RC port; SNP needs two MESI-class
+                                       ports, so not in edge-pair): REQ one RSPH_ERR; DAT the write-
+                                       back answered once, its line lost to the model (CCP_TMO
+                                       allowed); SNP p's INV_ACK for q's write dropped, q answered
+                                       once (SNP_TMO allowed); CCP_PARITY with PORT p
+inj_link_rsp                    4330   CCP_PAR with LINK RSP on a MESI-class port: the COMP_ACK of a
+                                       read dropped, CCP_PARITY with PORT p, the read has its DATA;
+                                       the port's later traffic must complete and the home be idle
+                                       at the end (the safety page lists the dropped COMP_ACK's
+                                       waiting entry as a known weakness)
+inj_tmo_req, inj_tmo_snp,       4324,  A read's entry seen first (its ARID, the memory answering 900
+inj_tmo_mem                     4325,  cycles after AR; for the snoop kind its snoop's hid, the
+                                4326   owner silent), then HN_ERRINJ1 ENTRY_SEL 1 and ENTRY, and
+                                       HN_ERRINJ SEL TMO with KIND REQ, SNP or MEM: irq_fault within
+                                       64 cycles of the HN_ERRINJ write's start; REQ_TMO report only
+                                       (DATA), MEM_TMO RSPH_ERR and the late R as MEM_RESP with OVF,
+                                       SNP_TMO RSPH_ERR and the owner's line written poisoned; PORT,
+                                       TRK (the entry) and ADDR in the log
+inj_mem_resp                    4327   SEL MEM_RESP with PORT the memory port of a read's AR: DATA
+                                       poisoned, MEM_RESP with TRK the ARID and ADDR the line
+inj_iop_proto                   4328   SEL IOP_PROTO, PORT the I/O port: its next full-line read
+                                       taken as exclusive (ARLOCK forced), answered OKAY with the
+                                       memory's data; IOP_PROTO, PORT {1, port}
+inj_dir_state                   4329   SEL DIR_STATE: the read of a line held in M by another port
+                                       raises DIR_STATE with ADDR the line, no other source; the
+                                       read served normally
+inj_selftest_fault_n            4331   The driver's ehn_selftest(SF_DBL) with reads on port 0 and
+                                       SF_UNCORR fatal (reset value): EHN_OK, irq_fault rose,
+                                       fault_n high in every cycle of the call and 200 after;
+                                       HN_FLT_FATAL and HN_FLT_EN restored, HN_FLT_STATUS 0; an
+                                       SF_DBL written directly afterwards pulls fault_n low
+==============================  =====  ========================================================
+
+Not written, because existing tests cover them (read in full): a fault while software clears
+the log (safety_log_clear_race) and HN_ISO written while the hardware isolates
+(safety_iso_sw_hw).
+
+Run (edge-pair, ``dv/run.py --config edge-pair --test NAME``, on main's RTL of this revision,
+before the admission and safety work of this round is merged): every test above fails, as
+written, except inj_selftest_fault_n, which passes (the driver already clears and restores the
+source's fatal bit). deep_outstanding_io records HN_IOCFG and HN_POOLCAP missing and, with the
+I/O requests outside the accounting, measures shares 0.341 and 0.195 for the coherent ports
+(expected 0.712 and 0.288 without an I/O class) beside 0.465 for the I/O ports, and one read
+of port 0 of 1,204 cycles against its bound of 1,157; stalled_client_full_pool stops at its
+start (no HN_POOLCAP); iop_read_throughput_single_id measures 0.1054 lines per cycle (0.843
+beats per cycle) against 0.1125; the inj_* tests stop before any traffic with the names the
+register description lacks (HN_ERRINJ1, HN_ERRINJ.KIND, SEL MEM_RESP, IOP_PROTO, DIR_STATE).
+Their injection code was run on main's registers through throwaway subclasses (not part of
+the repository) that skip HN_ERRINJ1 and use main's SEL values, so that the code paths ran
+without a Python error: the REQ-timeout kind passed (main's TMO takes the lowest armed entry,
+the read's), inj_sf_way passed for way 0 and failed for way 1 (main's injection always takes
+way 0's state word), the snoop and memory timeout kinds logged REQ_TMO (main's TMO drives
+only the request timer). stalled_client_full_pool ran the same way with the default cap
+assumed (CAP_DEF 6): port 0 held 9 entries (main has no cap), and the ratio was 0.229 (hdat
+1.000, hdat+hrsp 0.688, all three 0.229); with 2,000-cycle windows (a DAT hold of 6,450
+cycles) its held reads ended in MEM_TMO and RSPH_ERR though memory had answered them at 100
+cycles. The register names the tests use were checked against the register
+descriptions committed on the branches of this round (the admission one: HN_IOCFG.WEIGHT and
+LIMIT, HN_POOLCAP.CAP; the safety one: HN_ERRINJ.KIND, HN_ERRINJ1 WAY, WORD, LINK, ENTRY,
+ENTRY_SEL, SEL MEM_RESP, IOP_PROTO, DIR_STATE): every kind's plan finds all it needs. Not run:
+any of these tests on the branches' RTL, and soc-cluster.
+
 Metrics
 -------
 
