@@ -677,6 +677,82 @@ sf_lookup_rate_top         2711   Random non-conflicting lookups at the top leve
                                   when the metric misses its target or a round has fewer
                                   lookups than PutEs. Four rounds of 128 lines in edge-pair,
                                   two of 7 x 48 in soc-cluster.
+race_evict_sweep_mesi      6121   The eviction races of doc/protocol.rst (Back-invalidation,
+race_evict_sweep_moesi     6122   Races; Full-rate eviction, item 6) at every crossing cycle,
+race_evict_sweep_mesif     6123   in MESI, MOESI and MESIF: per point a set is filled by the
+                                  first MESI-class port E (L0 first, its sharer's read, then
+                                  the other ways), E's read of one more line evicts L0, and
+                                  E's own request R for L0 is sent 0 to 23 cycles after the
+                                  trigger's REQ (putm: PutM from M; puts: PutS or PutO from
+                                  S or O; upgrade: GetM from S or O) or after E's answer to
+                                  the eviction's snoop (gets: GetS from I; in soc-cluster
+                                  the MESI-class sharer's SNP held 40 cycles so its Inv is
+                                  in flight). Each point classified from the messages
+                                  (other victim, R first, crossing, after); a crossing Put
+                                  must meet ST3, a crossing upgrade GM1, every GetS GS1;
+                                  each of putm, puts and upgrade must have a crossing point,
+                                  every gets point must be a crossing where the sharer is
+                                  MESI-class and "after" where it is the RC port. L0 read
+                                  back by another client and memory compared per point.
+                                  96 points; reads 20 cycles.
+dir_error_hit_mesi         6111   A held line X's way damaged as in dir_error_other (each
+dir_error_hit_moesi        6112   state the mode and the ports allow: EM dirty, E clean, S,
+dir_error_hit_mesif        6113   O, F, and a code the mode lacks) while another line Z of
+                                  the same set is dirty (M) at a MESI-class port other than
+                                  the requester; the requester, which holds neither, reads
+                                  Z: a hit on a good way of a set with a bad way, served
+                                  with the owner's line, not poisoned, no RSPH_ERR. X
+                                  recovered as in dir_error_other (recall from every
+                                  MESI-class port, dirty data in memory, fault and event);
+                                  no client reads X or Z stale afterwards; memory holds Z's
+                                  dirty line after every holder gives it up.
+stalled_client_evict       6131   Every port streams evicting GetS misses (GetV on an RC
+                                  port) over a footprint far beyond the filter (min(8,
+                                  2 x N_CCP) sets, every line new, never given up); the
+                                  other ports' DATA lines per cycle over 2,000 cycles are
+                                  the baseline; then the first MESI-class port holds SNP
+                                  ready low (it keeps streaming) and the others' rate is
+                                  measured again after 150 cycles, the window ending before
+                                  HN_TMO_SNP's reset value. Fails when no snoop waited at
+                                  the held port, when no back-invalidation happened, and
+                                  on the metric. In edge-pair the only other port is RC
+                                  (its GetV allocates no way), so shared eviction bandwidth
+                                  is measured in soc-cluster only.
+stalled_client_kinds       6141   One requester (the first MESI-class port) holds hdat
+                                  ready low while the other ports stream, in turn, reads
+                                  (closed loop, a load and its replacement), forwarded
+                                  lines (the others read 64 lines per port that the held
+                                  port stored in M before its hold) and far atomics (64-bit
+                                  ADD on their own lines, old line checked against the
+                                  test's image); its own held requests are loads, loads of
+                                  lines a second MESI-class port holds in M (soc-cluster;
+                                  memory loads in edge-pair, which has none) and atomics.
+                                  None may complete while held. Ratio per kind, the worst
+                                  printed as stalled_client_rate_ratio.
+hot_line_write_throughput  6151   Hot ports (the MESI-class ports, or the lower half
+                                  without an RC port) run four threads each on two hot
+                                  lines: an 8-byte store (GetM), PutM and a 64-bit far ADD
+                                  in a loop; cold ports (the RC ports, or the upper half)
+                                  write back lines of their own (full-line store and PutM
+                                  or PutV) in a loop. B 100 cycles after the last W beat.
+                                  The cold ports' completions per cycle with the hot
+                                  traffic over their rate alone (2,000-cycle windows); hot
+                                  lines' memory copies compared with the model's memory
+                                  image at the end.
+wbb_read_before_b          6101   With reads at 100 cycles and B 400 cycles after the last
+                                  W beat (the memory agent makes a write visible only at
+                                  its B): a full-line PutM then a read by the writer and by
+                                  another port, two PutMs of one line then a read, and (RC
+                                  port) an 8-byte PutV then a GetV: each read returns the
+                                  newest data, unpoisoned, while memory still holds the old
+                                  line and no write of it is visible; memory holds the new
+                                  line once every B has come.
+mem_bresp_lost_poison      6102   A PutM whose write is answered SLVERR on its first attempt
+                                  and on its retry: the write issued twice; every port's
+                                  next read of the line returns DATA poisoned; the first-
+                                  error log names MEM_RESP, its class and the line's
+                                  address; HN_FLT_CNT counts two MEM_RESP events; MEM_RESP
+                                  declared at the end.
 =========================  =====  ===========================================================
 
 Far-atomic and I/O-port tests
@@ -1346,6 +1422,16 @@ ratio                  with one client's hrsp, SNP or hdat held,
 dat_stall_stream_      the other ports' DATA lines per cycle with  >= 0.9  dat_stall_stream
 rate_ratio             one requester's hdat held, over the rate
                        with it idle
+stalled_client_rate_   the same ratio per kind with one           >= 0.9  stalled_client_kinds
+ratio                  requester's hdat held while the others
+                       stream reads, forwarded lines and atomics
+                       (worst kind)
+stalled_client_evict_  the other ports' DATA lines per cycle of    >= 0.9  stalled_client_evict
+ratio                  evicting read streams with one client's
+                       SNP held, over the rate without
+hot_line_write_        the cold ports' write-back completions per  >= 0.9  hot_line_write_
+throughput             cycle with PutM and atomic traffic to two           throughput
+                       hot lines, over their rate alone
 fwd_gets_latency_idle  cycles from a read's REQ valid-and-ready    <= 8    fwd_gets_latency_idle
                        at a port of an idle home to Fwd-GetS
                        valid on the SNP link of the client that
@@ -1394,6 +1480,15 @@ the requirements. Measured in edge-pair with the design of this revision:
 stalled_client 0.040 with hrsp held, 0.960 with SNP held, 0.000 with hdat held (the worst,
 0.000, is printed); dat_stall_stream 0.000. Both tests fail there (the per-port response
 queues and per-destination data queues are not built); soc-cluster was not run here.
+
+stalled_client_evict_ratio, the per-kind stalled_client_rate_ratio of stalled_client_kinds
+and hot_line_write_throughput use the same 0.9: no page states a figure for them (the
+memory interface's page gives no hot-line aim), so the design rule (no port stalls behind
+another client or another line's write) is made the same figure; they are judged in every
+configuration. Measured in edge-pair on this revision's design: stalled_client_evict_ratio
+1.01 (the only other port is the RC port, whose reads evict nothing), stalled_client_kinds
+read 0.976, forward 0.681, atomic 0.000 (printed 0.0: missed), hot_line_write_throughput
+0.347 (missed); soc-cluster was not run here.
 
 Coverage
 --------
