@@ -682,19 +682,21 @@ race_evict_sweep_moesi     6122   Races; Full-rate eviction, item 6) at every cr
 race_evict_sweep_mesif     6123   in MESI, MOESI and MESIF: per point a set is filled by the
                                   first MESI-class port E (L0 first, its sharer's read, then
                                   the other ways), E's read of one more line evicts L0, and
-                                  E's own request R for L0 is sent 0 to 23 cycles after the
-                                  trigger's REQ (putm: PutM from M; puts: PutS or PutO from
-                                  S or O; upgrade: GetM from S or O) or after E's answer to
-                                  the eviction's snoop (gets: GetS from I; in soc-cluster
-                                  the MESI-class sharer's SNP held 40 cycles so its Inv is
-                                  in flight). Each point classified from the messages
+                                  E's own request R for L0 is sent at every delay from 0
+                                  cycles after the trigger's REQ until three points in a
+                                  row fall after E's answer (at most 40; putm: PutM from M;
+                                  puts: PutS or PutO from S or O; upgrade: GetM from S or
+                                  O) or 0 to 7 cycles after E's answer to the eviction's
+                                  snoop (gets: GetS from I; in soc-cluster the MESI-class
+                                  sharer's SNP held 40 cycles so its Inv is in flight).
+                                  Each point classified from the messages
                                   (other victim, R first, crossing, after); a crossing Put
                                   must meet ST3, a crossing upgrade GM1, every GetS GS1;
                                   each of putm, puts and upgrade must have a crossing point,
                                   every gets point must be a crossing where the sharer is
                                   MESI-class and "after" where it is the RC port. L0 read
                                   back by another client and memory compared per point.
-                                  96 points; reads 20 cycles.
+                                  About 55 points in edge-pair; reads 20 cycles.
 dir_error_hit_mesi         6111   A held line X's way damaged as in dir_error_other (each
 dir_error_hit_moesi        6112   state the mode and the ports allow: EM dirty, E clean, S,
 dir_error_hit_mesif        6113   O, F, and a code the mode lacks) while another line Z of

@@ -16,8 +16,10 @@ L0's way 0 whatever its bits were before (ehn_evict_race.plru_victim_after). The
 E's read of one more line of the set: the miss finds the set full and evicts L0, sending Inv
 (or the recall Fwd-GetM for E's M or O copy) to E.
 
-Kinds (the request R of E for L0) and the delay swept (DELAYS: every cycle from 0 to
-SWEEP - 1):
+Kinds (the request R of E for L0) and the delay swept, every cycle from 0: for putm, puts
+and upgrade until AFTER_RUN (3) points in a row are "after" (below), so that the sweep ends
+past the crossing window whatever the configuration's latencies (at most MAX_DELAY, 40, a
+sweep that reaches it fails); for gets 0 to GETS_DELAYS - 1 (7):
 
 - putm: E holds L0 in M; R is its PutM, sent `delay` cycles after the trigger's REQ handshake;
 - puts: E holds L0 in S (O in MOESI); R is its PutS (PutO), as for putm;
@@ -39,17 +41,18 @@ gets point's GetS meets GS1. Each of putm, puts and upgrade must have at least o
 "crossing" point (the race is reached). gets: where the sharer is MESI-class (soc-cluster)
 every point must be "crossing" (the GetS sent while the other holder's Inv is in flight);
 where it is the RC port (edge-pair: no second tracked holder, so that window cannot be made)
-every point must be "after" (the GetS from I sent 0 to SWEEP - 1 cycles after E's INV_ACK,
-while or after the victim entry frees).
+every point must be "after" (the GetS from I sent 0 to 7 cycles after E's INV_ACK, while or
+after the victim entry frees).
 
 Values at every point: the test's own stores over the initial pattern; after the point
 another client reads L0 and compares it, every holder gives up every line of the set, and
 memory is compared with the expected L0. The scoreboard checks every grant, snoop and memory
 write as in every test (SWMR, data value, the EVICT rows).
 
-Memory reads take READ_LATENCY (20) cycles here, so that a point costs a few hundred cycles:
-edge-pair about 4 x 24 points x 600 cycles, about 60,000 cycles per mode; soc-cluster about
-4 x 24 x 1,500, about 150,000 cycles per mode (16 ways filled one line at a time).
+Memory reads take READ_LATENCY (20) cycles here, so that a point costs a few hundred cycles
+(edge-pair about 380). Edge-pair: about 55 points, about 21,000 cycles per mode; soc-cluster
+by estimate about 55 points of about 800 cycles (16 ways filled one line at a time), about
+45,000 cycles per mode (not run).
 """
 
 import cocotb
@@ -62,8 +65,9 @@ from dv.tests.top.ehn_race import WAIT_LIMIT, EhnRaceBase
 LINE = 64
 REGION = 0x5_8000_0000
 KINDS = ("putm", "puts", "upgrade", "gets")
-SWEEP = 24
-DELAYS = range(SWEEP)
+MAX_DELAY = 40
+AFTER_RUN = 3
+GETS_DELAYS = 8
 READ_LATENCY = 20
 HOLD = 40
 FIRST_SET = 3
@@ -81,11 +85,21 @@ class EvictSweep(EhnRaceBase):
         self.classes = {k: {} for k in KINDS}
         point = 0
         for kind in KINDS:
-            for delay in DELAYS:
+            delay = 0
+            after_run = 0
+            limit = GETS_DELAYS if kind == "gets" else MAX_DELAY
+            while delay < limit and (kind == "gets" or after_run < AFTER_RUN):
                 s = (FIRST_SET + point * SET_STRIDE) % self.cfg.sf_sets
                 cls = await self.one(kind, delay, s, point)
                 self.classes[kind].setdefault(cls, []).append(delay)
+                after_run = after_run + 1 if cls == "after" else 0
                 point += 1
+                delay += 1
+            if kind != "gets":
+                self.check(after_run >= AFTER_RUN,
+                           f"{kind}: the sweep reached delay {MAX_DELAY - 1} without "
+                           f"{AFTER_RUN} points in a row after the snoop's answer: the "
+                           f"crossing window was not swept to its end")
         sharer = self.mesi_sharer()
         for kind in KINDS:
             self.logger.info(f"{kind}: delays per class {self.classes[kind]}")
@@ -95,8 +109,8 @@ class EvictSweep(EhnRaceBase):
                                     f"delays {bad}")
                 continue
             self.check("crossing" in self.classes[kind],
-                       f"race not reached: {kind}: no delay of 0..{SWEEP - 1} put R across "
-                       f"the eviction's snoop ({self.classes[kind]})")
+                       f"race not reached: {kind}: no delay of the sweep put R across the "
+                       f"eviction's snoop ({self.classes[kind]})")
         if sharer is not None:
             bad = {c: d for c, d in self.classes["gets"].items() if c != "crossing"}
             self.check(not bad, f"race not reached: gets: the GetS was not sent while the "
