@@ -15,11 +15,13 @@ Kinds, each with a baseline (v idle) and a stalled phase (v's hdat held, SETTLE 
 the measurement):
 
 - read: the other ports run T threads each (T = (TRK_DEPTH - N) / (N_CCP - 1) - 2, at least
-  one), each a load of its own line and its replacement in a loop; v's N requests are loads
+  one: the others' requests fit in the tracker beside v's N, as in dat_stall_stream), each a
+  load of its own line and its replacement in a loop; v's N requests are loads
   of lines no one holds. Rate: the others' completions per cycle over WINDOW cycles.
 - forward: v first stores to POOL(cfg) = 64 x (N_CCP - 1) lines (M, dirty); then the other
-  ports read them all at once (line i by other port i mod (N_CCP - 1)), each DATA a line
-  forwarded from v's answer (v's SNP and cdat links keep working while its hdat is held).
+  ports read them (line i by other port i mod (N_CCP - 1), T readers per port over its
+  share), each DATA a line forwarded from v's answer (v's SNP and cdat links keep working
+  while its hdat is held).
   Rate: lines per cycle between the first and last tenth of the reads' completions. v's N
   requests: where another MESI-class port w exists (soc-cluster), loads of lines w holds
   in M, so that forwarded lines wait for v in direct transfer's forwarded lane; in edge-pair
@@ -170,14 +172,20 @@ class StalledClientKinds(EhnContainmentTest):
 
     # -- forward ---------------------------------------------------------------------------
     async def pool_rate(self, pool):
+        """The other ports read the pool, each with n_threads readers over its share, so
+        that they never need the tracker entries the held requests occupy (as for the
+        closed-loop kinds)."""
         done = []
+        shares = {p: pool[k::len(self.others)] for k, p in enumerate(self.others)}
 
-        async def one(port, line):
-            await self.load(port, line)
-            done.append(self.env.engine.cycle)
+        async def reader(port, lines):
+            while lines:
+                line = lines.pop(0)
+                await self.load(port, line)
+                done.append(self.env.engine.cycle)
 
-        tasks = [cocotb.start_soon(one(self.others[i % len(self.others)], ln))
-                 for i, ln in enumerate(pool)]
+        tasks = [cocotb.start_soon(reader(p, ls)) for p, ls in shares.items()
+                 for _ in range(self.n_threads)]
         await Combine(*tasks)
         rate, lo, hi = steady_rate(done)
         self.check(rate is not None, f"forward: {len(done)} reads, no window to measure")
