@@ -1492,6 +1492,21 @@ configuration. Measured in edge-pair on this revision's design: stalled_client_e
 read 0.976, forward 0.681, atomic 0.000 (printed 0.0: missed), hot_line_write_throughput
 0.347 (missed); soc-cluster was not run here.
 
+Limits of the tests added with them (by reasoning; soc-cluster was not built or run for
+any of them): race_evict_sweep_* in edge-pair cannot make a GetS cross another holder's Inv
+(the RC sharer is not tracked), and its "crossing" class counts every request sent before
+the holder's answer that was not answered first, so the one or two cycles in which the
+snoop is at the client and the request is on the REQ link are swept but not told apart;
+stalled_client_evict in edge-pair measures only the RC port's reads, which evict nothing;
+stalled_client_kinds in edge-pair holds memory loads, not forwarded lines, at the stopped
+requester (a line can be forwarded only to the RC port there); dir_error_hit_* in edge-pair
+make the requester the RC port (a GetV hit), and in soc-cluster they depend on the stored-row
+finder of ehn_sf_inject.py, which does not yet find a way in the one-port bank storage;
+wbb_read_before_b does not check whether a read of a line wholly in the write-back buffer
+also goes to memory (the memory interface's page says every read goes to AXI);
+mem_bresp_lost_poison's first-error log check is met by the retried write's record, which
+names the same line (the two events are told apart only by HN_FLT_CNT counting two).
+
 Coverage
 --------
 
