@@ -5,11 +5,13 @@
 // the only synchronized signals (ehn_sync); each word is a register of its source side that does
 // not change while the other side may read it (a max-delay path in the SDC, not a false path).
 // Each side resets only with its own reset. The responder resets into its answering state (ack
-// high, abort response) and leaves it only after real samples show req low and the requester
-// alive; it also enters it while it sees the requester not alive. The requester's alive flag
-// rises only once it has seen ack high after its reset; a requester that sees the responder not
-// alive answers its request at once with src_rsp_abort_o. So a request is taken at most once
-// and no response is taken for a later request (doc/units/register_block.rst, The crossing).
+// high, abort response) with its alive flag low, and raises the flag only once it has seen the
+// requester's alive flag low, so a reset of any length is seen by the requester; it leaves the
+// answering state once it sees req low and the requester alive. The requester drops its alive
+// flag while it sees the responder not alive (aborting a raised request, answering a new one at
+// once with src_rsp_abort_o and zero data) and raises it once it sees ack high with the
+// responder alive. So a request is taken at most once, never one raised across a responder
+// reset, and no response is taken for a later request (doc/units/register_block.rst).
 // Latency: req to dst_req_valid_o two to three dst_clk edges; ack to src_rsp_valid_o two to
 // three src_clk edges. Handshakes: valid/ready on all four channels; one request at a time.
 
@@ -58,12 +60,12 @@ module ehn_cdc_rr #(
   reg                rr_req_q;  // requester: request raised
   reg                rr_src_alive_q;  // requester: saw ack high since its reset
   reg                rr_ack_q;  // responder: response word valid
-  reg                rr_dst_alive_q;  // responder: out of reset
+  reg                rr_dst_alive_q;  // responder: out of reset, seen by the requester
   // Their synchronized copies
   wire               rr_ack_s;  // in src_clk; 0 at the requester's reset
-  wire               rr_dst_alive_s;  // in src_clk; 0 at the requester's reset
+  wire               rr_dst_alive_s;  // in src_clk; 1 at the requester's reset
   wire               rr_req_s;  // in dst_clk; 1 at the responder's reset
-  wire               rr_src_alive_s;  // in dst_clk; 0 at the responder's reset
+  wire               rr_src_alive_s;  // in dst_clk; 1 at the responder's reset
   // Responder's answer as the requester reads it while it sees ack high
   wire               rr_dst_abort_w;
   wire [  RSP_W-1:0] rr_dst_word_w;
@@ -79,12 +81,14 @@ module ehn_cdc_rr #(
   reg  [  RSP_W-1:0] rr_rsp_word_q;
   wire               rr_src_take;  // request handshake
   wire               rr_src_ans;  // the response (or an abort) is captured
+  wire               rr_src_ok;  // the responder's answer is a real response
+  wire               rr_rsp_load;  // the response word is loaded (answer or abort at take)
   wire               rr_req_d;
   wire               rr_src_alive_d;
 
   ehn_sync #(
     .WIDTH    (2),
-    .RESET_VAL(2'b00)
+    .RESET_VAL(2'b10)
   ) u_ack_sync (
     .clk  (src_clk),
     .rst_n(src_rst_n),
@@ -92,13 +96,14 @@ module ehn_cdc_rr #(
     .q_o  ({rr_dst_alive_s, rr_ack_s})
   );
 
-  // A request is taken only while the responder's last answer is over (ack low) and, after a
-  // reset of this side, once the responder has shown ack high; or at once, to be aborted,
-  // while the responder is in reset.
-  assign src_req_ready_o = (rr_src_st_q == SR_IDLE) && rr_src_alive_q &&
-                           (!rr_ack_s || !rr_dst_alive_s);
+  // A request is taken only while the responder's last answer is over (ack low) and this side
+  // is alive; or at once, to be aborted, while the responder is not alive. A response is good
+  // only from an alive responder that shows ack high and no abort.
+  assign src_req_ready_o = (rr_src_st_q == SR_IDLE) &&
+                           (!rr_dst_alive_s || (rr_src_alive_q && !rr_ack_s));
   assign rr_src_take = src_req_valid_i && src_req_ready_o;
   assign rr_src_ans = (rr_src_st_q == SR_REQ) && (rr_ack_s || !rr_dst_alive_s);
+  assign rr_src_ok = rr_ack_s && rr_dst_alive_s && !rr_dst_abort_w;
 
   always @* begin
     rr_src_st_d = rr_src_st_q;
@@ -113,7 +118,7 @@ module ehn_cdc_rr #(
       SR_REQ: begin
         if (rr_src_ans) begin
           rr_src_st_d = SR_RSP;
-          rr_abort_d  = rr_ack_s ? rr_dst_abort_w : 1'b1;
+          rr_abort_d  = !rr_src_ok;
         end
       end
       default: begin
@@ -126,7 +131,9 @@ module ehn_cdc_rr #(
   end
 
   assign rr_req_d       = (rr_src_st_d == SR_REQ);
-  assign rr_src_alive_d = rr_src_alive_q || rr_ack_s;
+  // Alive drops while the responder is seen not alive (the responder waits for that low before
+  // it raises its own flag) and rises once ack is seen high from an alive responder.
+  assign rr_src_alive_d = rr_dst_alive_s && (rr_src_alive_q || rr_ack_s);
 
   always @(posedge src_clk or negedge src_rst_n) begin
     if (!src_rst_n) begin
@@ -149,13 +156,14 @@ module ehn_cdc_rr #(
     end
   end
 
-  // Response word: the responder's word, or zero for an abort.
+  // Response word: the responder's word, or zero for an abort (also one answered at its take).
   wire [RSP_W-1:0] rr_rsp_word_d;
 
-  assign rr_rsp_word_d = (rr_ack_s && !rr_dst_abort_w) ? rr_dst_word_w : {RSP_W{1'b0}};
+  assign rr_rsp_word_d = rr_src_ok ? rr_dst_word_w : {RSP_W{1'b0}};
+  assign rr_rsp_load   = rr_src_ans || rr_src_take;
 
   always @(posedge src_clk) begin
-    if (rr_src_ans) begin
+    if (rr_rsp_load) begin
       rr_rsp_word_q <= rr_rsp_word_d;
     end
   end
@@ -175,10 +183,11 @@ module ehn_cdc_rr #(
   wire               rr_dst_take;
   wire               rr_dst_ans;
   wire               rr_ack_d;
+  wire               rr_dst_alive_d;
 
   ehn_sync #(
     .WIDTH    (2),
-    .RESET_VAL(2'b01)
+    .RESET_VAL(2'b11)
   ) u_req_sync (
     .clk  (dst_clk),
     .rst_n(dst_rst_n),
@@ -212,17 +221,21 @@ module ehn_cdc_rr #(
       end
       default: begin
         // DR_ACK
-        if (rr_src_alive_s && !rr_req_s) begin
+        if (rr_dst_alive_q && rr_src_alive_s && !rr_req_s) begin
           rr_dst_st_d = DR_IDLE;
         end
       end
     endcase
   end
 
-  assign rr_ack_d = (rr_dst_st_d == DR_ACK);
+  assign rr_ack_d       = (rr_dst_st_d == DR_ACK);
+  // Alive rises only after a real sample of the requester's alive flag low (its synchronizer
+  // resets to 1): the requester has then seen this side not alive, however short the reset.
+  assign rr_dst_alive_d = rr_dst_alive_q || !rr_src_alive_s;
 
   // The responder resets into DR_ACK with an abort answer: whatever request was in flight is
-  // answered with an abort, and none is taken until req has been seen low.
+  // answered with an abort, and none is taken until this side is alive again and req has been
+  // seen low with the requester alive.
   always @(posedge dst_clk or negedge dst_rst_n) begin
     if (!dst_rst_n) begin
       rr_dst_st_q    <= DR_ACK;
@@ -233,7 +246,7 @@ module ehn_cdc_rr #(
       rr_dst_st_q    <= rr_dst_st_d;
       rr_dst_abort_q <= rr_dst_abort_d;
       rr_ack_q       <= rr_ack_d;
-      rr_dst_alive_q <= 1'b1;
+      rr_dst_alive_q <= rr_dst_alive_d;
     end
   end
 

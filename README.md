@@ -273,7 +273,6 @@ soc-cluster was not run again for this form of the lines):
 - test `soc-cluster::read_miss_throughput_evict`: misses `read_miss_throughput_evict` at 0.031: read-miss streams on a footprint far beyond the ways of their sets: each evicting miss takes three lookups and waits for its victim's Inv round trip, with at most TRK_VIC_RES victims in flight (full-rate eviction is specified in doc/protocol.rst, Full-rate eviction, and not built)
 - test `edge-pair::ingress_client_reset`: fails with "port 0's rate after port 1's client reset: 0.8": from the RC client's reset until its credit accounting is back at zero the MESI-class port's rate is 0.818 of its baseline (0.9 is the port-independence aim the test borrows from stalled_client): the reset client's unused credits (up to CRD_OUT_MAX = 4 of edge-pair's 14 request entries) stay counted as taken for 2P to 3P cycles of HN_TMO_ING until the window reclaims them (0.976 after the recovery)
 - test `edge-pair::atomic_dir_o_sharer`: fails with "skipped:": the case (a sharer's ATOMIC on a DIR_O line in MOESI, row AT3) needs two MESI-class ports and edge-pair has one; the test runs in soc-cluster only
-- test `edge-pair::reg_core_reset`: fails with "core reset 0 ns into a read access: the read in flight completed after the reset with PRDATA" or "a write started during the core reset completed with PSLVERR 1 PRDATA 1, expected PSLVERR and 0": two answers of the register crossing differ from doc/units/register_block.rst (The crossing): a read whose APB transfer starts as a 3-cycle core reset is asserted is executed after the reset, and a write started during a core reset is refused with PSLVERR but returns PRDATA 1, not 0 (not traced in the RTL); the replay and the reads one access behind of the earlier crossing are gone
 - test `soc-cluster::dir_error_mesi`: fails with "found 0 times in the stored rows": the testbench's finder of a way in the stored rows (dv/tests/top/ehn_sf_inject.py) does not find the way in soc-cluster's one-port bank storage in the two-word row layout (it was run in edge-pair's register-file storage only), so the directory way is never forced and the recovery is not reached; a test-side gap, not traced further (the runs take 13 to 27 minutes there)
 - test `soc-cluster::dir_error_moesi`: fails with "found 0 times in the stored rows": the testbench's finder of a way in the stored rows (dv/tests/top/ehn_sf_inject.py) does not find the way in soc-cluster's one-port bank storage in the two-word row layout (it was run in edge-pair's register-file storage only), so the directory way is never forced and the recovery is not reached; a test-side gap, not traced further (the runs take 13 to 27 minutes there)
 - test `soc-cluster::dir_error_mesif`: fails with "found 0 times in the stored rows": the testbench's finder of a way in the stored rows (dv/tests/top/ehn_sf_inject.py) does not find the way in soc-cluster's one-port bank storage in the two-word row layout (it was run in edge-pair's register-file storage only), so the directory way is never forced and the recovery is not reached; a test-side gap, not traced further (the runs take 13 to 27 minutes there)
