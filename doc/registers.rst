@@ -18,7 +18,7 @@ The register map is described once, in SystemRDL: ``rtl/regs/ehn_regmap.rdl``. F
   encodings (``EHN_PROTO_*``, ``EHN_CLASS_*``, ``EHN_FLT_SRC_*``, ``EHN_FLT_CLASS_*``,
   ``EHN_ERRINJ_SEL_*``);
 - ``doc/regs/ehn_regmap.xml``: IP-XACT (PeakRDL-ipxact), component vendor ``Ermine-HN``,
-  library ``ermine_hn``, name ``ehn_regmap``, version 2.0;
+  library ``ermine_hn``, name ``ehn_regmap``, version 2.1;
 - ``doc/regs/ehn_regmap_tables.rst``: the tables below.
 
 ``make lint`` runs the generator with ``--check``: it fails when a derived file differs from
@@ -32,8 +32,10 @@ These accesses complete with PSLVERR = 1 and change nothing:
 
 - an address not in the map, an HN_PORTCFGn with n >= N_CCP, a write to a read-only register;
 - a write of HN_MODE.PROTO = 3 (reserved);
-- a write of HN_ERRINJ.SEL with a value not in the map (5 to 15), or of SEL = CCP_PAR with
-  PORT >= N_CCP;
+- a write of HN_ERRINJ.SEL with a value not in the map (8 to 15), or of SEL = CCP_PAR with
+  PORT >= N_CCP (the other selections are not refused: one that names a memory port, I/O
+  port, way or entry the build lacks, or a reserved KIND or WORD, is never applied and SEL
+  reads back until software writes NONE; HN_ERRINJ1 takes every value);
 - a write that would change HN_MODE.PROTO or an HN_PORTCFGn.CLASS while HN_CTRL.EN is 1 or
   HN_STATUS.IDLE is 0. A write that leaves them unchanged (for example an HN_PORTCFGn.WEIGHT
   update) is taken. The hardware checks EN and the units' occupancy; that no client still holds
@@ -62,11 +64,16 @@ block. What is not built yet behind them (``doc/units/safety.rst``):
 - HN_TMO_ING sets the ingress's time base (a wait is retired after 2 to 3 periods), HN_PORTRST
   clears one port's ingress state, HN_SF_CLR writes one snoop-filter way empty (a write with a
   set or way the filter lacks answers PSLVERR; BUSY reads the filter's pending clear).
-- HN_ERRINJ: CCP_PAR (the next request of the chosen port is taken as a parity error), SF_SGL
-  and SF_DBL (one or two bits of a way's stored word flipped on the next lookup's read:
-  HN_ERRINJ has no way or word field, so it is always way 0's state word: SF_CORR, or a
-  recoverable way and its recovery) work; TMO forces the request timer of the next allocated
-  entry.
+- HN_ERRINJ with HN_ERRINJ1 (``doc/units/safety.rst``, Error injection): one injection at
+  each detector, one-shot. SF_SGL / SF_DBL flip one or two bits of way HN_ERRINJ1.WAY on the
+  next lookup's read, in its sharer bits (WORD = SHARERS), its state bits (STATE) or its tag
+  word (TAG). CCP_PAR makes the next message of coherent port PORT on link HN_ERRINJ1.LINK
+  arrive with a parity error: a request (REQ), any response (RSP), a data beat (DAT) or a
+  response that answers a snoop (SNP). TMO makes the next pick of timer kind HN_ERRINJ.KIND
+  (REQ, SNP, MEM) take a waiting entry as if it had expired: the lowest waiting one, or entry
+  HN_ERRINJ1.ENTRY when ENTRY_SEL is 1. MEM_RESP answers the next R beat of memory port PORT
+  with SLVERR, IOP_PROTO takes the next read burst (AR) of I/O port PORT as an exclusive
+  access, DIR_STATE makes the next hit in E, M, O or F fail the directory-state check.
 - HN_FLT_LOG0 PORT, TRK, WAY and ADDR are zero where a source does not supply them
   (``doc/units/safety.rst``, Fault sources and classes).
 

@@ -55,6 +55,8 @@ Signal                       Dir     Meaning
 ``st_sweep_left_i``          in      [13] sets the sweep has still to visit
 ``st_crd_busy_i``            in      [N_CCP] port n holds outstanding credits or retried
                                      requests (HN_CRD_STATUS)
+``cfg_errinj_kind_o``,       out     HN_ERRINJ.KIND and HN_ERRINJ1 (core domain), to the
+``cfg_errinj1_o``                    safety manager
 ``rg_*_o``                   out     writes to the safety manager's registers, decode-cycle
                                      pulses with the byte-masked new value: HN_FLT_STATUS
                                      bits to clear, HN_FLT_OVF.OVF clear, LOST bits to clear,
@@ -94,16 +96,25 @@ The rules that keep the two sides consistent when only one of them is reset:
 - The core side takes a request only when it sees the request high and the APB side alive,
   and only from its idle state, which it enters only after it has seen the request low with the
   APB side alive. So each rising request is executed at most once.
-- Reset values: the core side resets into its answering state with the acknowledge high and an
-  *abort* response (error, no execution); its synchronizer of the request resets to 1 and that
-  of the APB side's alive flag to 0, so it leaves that state only once real samples show the
-  request low and the APB side alive. The APB side resets to idle with the request low; its
-  alive flag is set only once it has seen the acknowledge high after its reset, and its
-  synchronizers of the acknowledge and of the core's alive flag reset to 0.
+- Reset values: the core side resets into its answering state with the acknowledge high, an
+  *abort* response (error, no execution) and its alive flag low; its synchronizers of the
+  request and of the APB side's alive flag reset to 1. It raises its alive flag only once a
+  real sample shows the APB side's alive flag low, so the APB side sees the core side not
+  alive after every core reset, however short; it leaves the answering state only once it is
+  alive and real samples show the request low and the APB side alive. The APB side resets to
+  idle with the request low and its alive flag low; its synchronizer of the acknowledge resets
+  to 0 and that of the core's alive flag to 1.
+- The APB side's alive flag drops while it sees the core side not alive (that low is the
+  core side's sign that its reset has been seen) and rises once it sees the acknowledge high
+  with the core side alive.
 - While the core side sees the APB side not alive, it goes to (or stays in) the answering
   state with the acknowledge high; an access it is executing finishes first.
 - While the APB side sees the core side not alive, a transfer is answered at once with PSLVERR
-  (a request already raised is withdrawn and answered PSLVERR).
+  and PRDATA 0 (a request already raised is withdrawn and answered PSLVERR with PRDATA 0).
+
+So a request raised in the cycles around a core reset, before the APB side has seen it, is
+answered by the abort or withdrawn, and the core side never takes it: it takes a request only
+after the APB side has dropped and raised its alive flag since the core reset.
 
 What each reset alone does:
 
@@ -119,19 +130,24 @@ APB reset, access raised   If the core side had taken the request it completes i
                            takes a response only after it has seen the acknowledge high and
                            then low since its reset.
 Core reset, APB idle       The registers take their reset values. The core side answers no
-                           request until it has seen the request low; a transfer that starts
-                           while the core side is not alive gets PSLVERR.
-Core reset, access raised  The access is answered PSLVERR: by the APB side when it sees the
-                           core side not alive, or by the core side's abort response (a core
-                           reset shorter than the APB side's synchronizer sees). It is not
-                           executed after the reset; if it was executed before, the reset
-                           cleared its effect on the core registers.
+                           request until the APB side has seen it not alive and it has seen
+                           the request low; a transfer that starts while the APB side sees
+                           the core side not alive gets PSLVERR with PRDATA 0, and one that
+                           starts after that waits in its setup until the crossing is idle.
+Core reset, access raised  The access is answered PSLVERR with PRDATA 0: by the APB side when
+                           it sees the core side not alive, or by the core side's abort
+                           response. This holds for a transfer that starts in the cycle the
+                           core reset is asserted too. It is not executed after the reset;
+                           if it was executed before, the reset cleared its effect on the
+                           core registers.
 =========================  ===================================================================
 
 Every later access completes normally and reads the right word. Assumptions: each reset
 assertion lasts at least two cycles of its own clock (``ehn_rst_sync`` in ``ehn_top`` makes it
 so); an APB reset lasts at least three core-clock cycles (at 100 and 500 MHz one APB cycle is
-five), so that the core side sees it; no assumption on the core reset's length.
+five), so that the core side sees it; no assumption on the core reset's length. After a core
+reset the crossing is back about eight APB cycles after the reset's assertion at 100/500 MHz
+(two APB-side and two core-side synchronizer passes).
 
 Cycles per access, in each clock (two-flop synchronizers, so two to three destination edges per
 crossing):
@@ -159,7 +175,7 @@ Register table as built
 ====================  =====  ======  ===========================================================
 Register              Addr   Access  As built
 ====================  =====  ======  ===========================================================
-HN_ID                 0x000  RO      0x45480200 (register-map revision 2.0)
+HN_ID                 0x000  RO      0x45480201 (register-map revision 2.1)
 HN_CFG_INFO0          0x004  RO      [4:0] N_CCP, [11:8] N_IOP, [18:16] N_MEM, [27:24]
                                      log2(TRK_DEPTH); soc-cluster 0x07020408, edge-pair
                                      0x04010102
@@ -186,8 +202,13 @@ HN_FLT_LOG1           0x044  RO      address [31:0], reset 0
 HN_FLT_LOG2           0x048  RO      [19:0] address [51:32], reset 0
 HN_FLT_OVF            0x04C  RW      [0] OVF W1C, [1] CLR_LOG write 1 (reads 0), [31:16] LOST
                                      W1C (bits of sources >= FLT_N read 0)
-HN_ERRINJ             0x050  RW      [3:0] SEL, [11:8] PORT, reset 0; SEL 5 to 15, or
-                                     CCP_PAR with PORT >= N_CCP: PSLVERR
+HN_ERRINJ             0x050  RW      [3:0] SEL, [11:8] PORT, [17:16] KIND, reset 0; SEL 8
+                                     to 15, or CCP_PAR with PORT >= N_CCP: PSLVERR; SEL and
+                                     PORT kept in the safety manager, KIND here
+                                     (``cfg_errinj_kind_o``)
+HN_ERRINJ1            0x054  RW      [3:0] WAY, [5:4] WORD, [9:8] LINK, [22:16] ENTRY, [23]
+                                     ENTRY_SEL, reset 0, every value taken
+                                     (``cfg_errinj1_o``)
 HN_ISO                0x060  W1S     [N_CCP-1:0] PORTS, reset 0; a write of 1 isolates, 0
                                      changes nothing; bits above N_CCP read 0
 HN_ISO_CLR            0x064  WO      [N_CCP-1:0]: 1 releases the port; reads 0; any write
@@ -263,6 +284,10 @@ Known weaknesses
 - An access in flight during a core reset may have been executed before the reset and is still
   answered PSLVERR (its effect on the core registers is cleared by the reset; a write pulse to
   the safety manager, which also resets with ``rst_n``, likewise).
+- After a core reset a transfer that starts before the APB side has seen the core side not
+  alive again (about two APB cycles) waits; one that starts while it sees it not alive (about
+  the next three APB cycles) is answered PSLVERR, so software that resets the core domain
+  alone waits about ten APB cycles before its next access.
 
 Not built yet
 -------------

@@ -17,6 +17,8 @@ Module              Function
 ``ehn_sm_tmo``      Timeout unit: three time bases, per-entry age bits, the registered pick and
                     the timeout report.
 ``ehn_sm_ctl``      HN_ERRINJ one-shot control and HN_ISO (set and release).
+``ehn_sm_inj``      Injection on the inbound links in ``ehn_top``: RSP and DAT parity of a
+                    coherent port, RRESP of a memory port, ARLOCK of an I/O port.
 ``ehn_sm_src``      Record stage in ``ehn_top``: per source the first record (port, entry,
                     way, line), the number of events and the ports named, registered.
 ==================  ===========================================================================
@@ -126,10 +128,14 @@ Events and records per source:
   (a burst the bridge cannot serve, an exclusive access); PORT = the lowest I/O port with an
   event, {1, port} (SRC_IO_B set); the bridge gives no address with its event, so ADDR is zero.
   Number: the I/O ports with an event.
-- DIR_STATE: the snoop filter's registered lookup result (``dir_*_i`` of ``ehn_sm_src``): a hit
-  without an uncorrectable error whose state has an owner (DIR_EM, DIR_O, DIR_F, DIR_BE and
-  code 7) and whose owner field names no coherent port (owner >= N_CCP; with N_CCP = 16 every
-  value names one, and the check cannot fire). TRK = the lookup's entry, ADDR = its line. And
+- DIR_STATE: the snoop filter's registered lookup result (``dir_*_i`` of ``ehn_sm_src``, with
+  the sharer vector ``dir_sharers_i``): a hit without an uncorrectable error in a stable state
+  with an owner (DIR_EM, DIR_O, DIR_F) whose owner is not among its sharers (the sharer vector
+  holds every holder, the owner included, ``doc/units/snoop_filter.rst``; an owner field that
+  names no coherent port is never among them, so the check fires at N_CCP = 16 too), or in a
+  busy state with an owner (DIR_BE, code 7) whose owner field names no coherent port (owner >=
+  N_CCP: a recovery way, DIR_BE whose owner is not among its sharers, is legal there). TRK =
+  the lookup's entry, ADDR = its line. And
   the protocol engine's recovery of a way whose state code the directory mode lacks (DIR_O
   outside MOESI, DIR_F outside MESIF; ``doc/protocol.rst``, Directory errors): ``dir_code_*_i``
   of ``ehn_sm_src``, the action's entry and the way's own line, taken first when both come in
@@ -179,6 +185,8 @@ Signal                       Dir     Meaning
 ``rg_log_clr_i``             in      HN_FLT_OVF.CLR_LOG written with 1
 ``rg_errinj_wr_i``           in      HN_ERRINJ written; new SEL and PORT in ``rg_errinj_sel_i``
                                      (4) and ``rg_errinj_port_i`` (4)
+``cfg_errinj_kind_i``        in      HN_ERRINJ.KIND (2), kept in the register block
+``cfg_errinj1_i``            in      HN_ERRINJ1 (32), kept in the register block
 ``rg_iso_set_i``             in      [N_CCP] HN_ISO bits written with 1
 ``rg_iso_clr_i``             in      [N_CCP] HN_ISO_CLR bits written with 1 (the register block
                                      has already refused a write during the sweep)
@@ -222,9 +230,16 @@ Signal                       Dir     Meaning
 ``inj_sf_sgl_o``,            out     flip one / two bits of the next snoop-filter lookup's read
 ``inj_sf_dbl_o``
 ``inj_sf_done_i``            in      pulse: the snoop filter applied the injection
-``inj_ccp_par_o``            out     [N_CCP] one-hot: a parity error on the next message
-                                     received on that port
+``inj_ccp_par_o``            out     [N_CCP] one-hot: a parity error on the next REQ message
+                                     received on that port (CCP_PAR with LINK = REQ)
 ``inj_ccp_done_i``           in      [N_CCP] pulse: the ingress applied it on that port
+``inj_link_o``               out     [N_CCP] one-hot: CCP_PAR on the RSP, DAT or snoop-answer
+                                     link (HN_ERRINJ1.LINK), to ``ehn_sm_inj``
+``inj_mem_o``                out     [N_MEM] one-hot: MEM_RESP, to ``ehn_sm_inj``
+``inj_iop_o``                out     [N_IOP] one-hot: IOP_PROTO, to ``ehn_sm_inj``
+``inj_dir_o``                out     DIR_STATE, to ``ehn_sm_src``
+``inj_ext_done_i``           in      pulse: ``ehn_sm_inj`` or ``ehn_sm_src`` applied one of
+                                     the four above
 ===========================  ======  =============================================================
 
 Connected in ``ehn_top``: the restarts from direct transfer; the snoop timer's events,
@@ -234,7 +249,10 @@ unit and the tracker; the request and memory timers' events and ``ent_src_i`` /
 ``ent_line_i`` from the tracker (``doc/units/tracker.rst``), which also takes ``tmo_err_*``
 and carries out the error completion; ``ent_line_i`` also gives the record stage the line of
 an R error (MEM_RESP). ``inj_sf_sgl_o`` / ``inj_sf_dbl_o`` / ``inj_sf_done_i`` are connected to the snoop
-filter.
+filter, with HN_ERRINJ1.WAY and WORD on its ``inj_way_i``, ``inj_tag_i`` and ``inj_st_i``;
+``inj_link_o``, ``inj_mem_o`` and ``inj_iop_o`` to ``ehn_sm_inj``, which sits on the ports'
+RSP and DAT parity, RRESP and ARLOCK inputs in front of the RSP intake, the ingress, the
+memory interface and the I/O bridge; ``inj_dir_o`` to ``ehn_sm_src``.
 
 Fault collector
 ---------------
@@ -399,53 +417,93 @@ What a timeout does:
 Error injection (HN_ERRINJ)
 ---------------------------
 
-A write sets SEL and PORT (a write of SEL 5 to 15, or of CCP_PAR with PORT >= N_CCP, is refused
-with PSLVERR by the register block). Each selection is one-shot: SEL returns to NONE in the
-cycle after the injection is applied; a write in that cycle wins.
+A write sets SEL, PORT and KIND (a write of SEL 8 to 15, or of CCP_PAR with PORT >= N_CCP, is
+refused with PSLVERR by the register block); HN_ERRINJ1 (way, word, link, entry) is read when
+the injection is applied, so software writes it first. Each selection is one-shot: SEL returns
+to NONE in the cycle after the injection is applied; a write in that cycle wins. A selection
+that names a memory port (PORT >= N_MEM), I/O port (PORT >= N_IOP), way (WAY >= SF_WAYS) or
+entry (ENTRY >= TRK_DEPTH with ENTRY_SEL) the build lacks, or a reserved code (KIND 3, WORD 3),
+raises no level and is never applied: SEL reads back until software writes NONE. Every
+injection changes what a unit's own detector sees, so the detector, its record and the
+recovery behind it run as for a real fault:
 
 - SF_SGL / SF_DBL: ``inj_sf_sgl_o`` / ``inj_sf_dbl_o`` high until ``inj_sf_done_i``. The snoop
   filter applies it to the next lookup it accepts (``doc/units/snoop_filter.rst``, Error
-  injection): one (SF_SGL) or two (SF_DBL) bits of a way's stored word are flipped on that
-  lookup's read (HN_ERRINJ has no way or word field: way 0's state word), so SF_SGL raises
-  SF_CORR and the lookup is served normally, and SF_DBL raises SF_UNCORR and makes way 0 of that
-  set recoverable (``doc/protocol.rst``, Directory errors: a held line is recalled from every
-  MESI-class port). ``inj_sf_done_i`` pulses in that lookup's L2 cycle and SEL reads NONE from the
-  cycle after it.
-- CCP_PAR: ``inj_ccp_par_o[PORT]`` high until ``inj_ccp_done_i[PORT]``. The ingress applies it
-  to the next REQ message taken on that port (``doc/units/ingress.rst``, Safety): that request
-  is handled as a REQ parity error (dropped, answered RSPH_ERR, CCP_PARITY with PORT), and
-  ``inj_ccp_done_i[PORT]`` pulses in the cycle after its REQ handshake, so SEL reads NONE from
-  the cycle after that. A request of an isolated port is fenced and does not take the
-  injection.
-- TMO: the request timer's next pick takes the lowest armed entry (age 1 to 9) as if its
-  request timeout had expired; applied in the cycle of that pick (REQ_TMO with that entry's
-  port, entry and address follows). With no entry allocated the injection stays armed.
+  injection): one (SF_SGL) or two (SF_DBL) data bits of way HN_ERRINJ1.WAY are flipped on that
+  lookup's read, in the way's state word (WORD = SHARERS: its two lowest data bits, sharer bits
+  0 and 1; WORD = STATE: the two low bits of its state field) or in its tag word (WORD = TAG).
+  So SF_SGL raises SF_CORR and the lookup is served normally; SF_DBL raises SF_UNCORR and makes
+  that way recoverable (state word; ``doc/protocol.rst``, Directory errors: a held line is
+  recalled from every MESI-class port) or tag-lost (tag word: DIR_TAG, the set fenced until
+  software clears the way with HN_SF_CLR). ``inj_sf_done_i`` pulses in that lookup's L2 cycle
+  and SEL reads NONE from the cycle after it. The reset value of HN_ERRINJ1 (way 0, WORD =
+  SHARERS) selects the bits the earlier register map flipped.
+- CCP_PAR, LINK = REQ: ``inj_ccp_par_o[PORT]`` high until ``inj_ccp_done_i[PORT]``. The
+  ingress applies it to the next REQ message taken on that port (``doc/units/ingress.rst``,
+  Safety): that request is handled as a REQ parity error (dropped, answered RSPH_ERR,
+  CCP_PARITY with PORT), and ``inj_ccp_done_i[PORT]`` pulses in the cycle after its REQ
+  handshake, so SEL reads NONE from the cycle after that. A request of an isolated port is
+  fenced and does not take the injection.
+- CCP_PAR, LINK = RSP, DAT or SNP: ``inj_link_o[PORT]`` high until the changed message's
+  handshake. ``ehn_sm_inj`` inverts the parity bit of the next message the port offers on that
+  link, while it is offered: the RSP parity (RSP: any message; SNP: an INV_ACK or SNP_ACK, a
+  COMP_ACK passes unchanged) or the DAT control parity. The RSP intake or the ingress finds the
+  parity error and drops the message (CCP_PARITY with PORT). What then ends the transaction it
+  belonged to: for a dropped snoop answer the snoop timeout (SNP_TMO; the line treated as lost,
+  Timeouts); for a dropped data beat the ingress's pairing bound (CCP_TMO,
+  ``doc/units/ingress.rst``, Recovery); a dropped COMP_ACK leaves its entry waiting (Known
+  weaknesses). The done pulse is the handshake cycle.
+- TMO: the pick of timer kind HN_ERRINJ.KIND (REQ, SNP or MEM) takes an armed entry (age 1 to
+  9) as if its timeout had expired: the lowest armed one, or with HN_ERRINJ1.ENTRY_SEL = 1 only
+  entry HN_ERRINJ1.ENTRY (the injection waits until that entry's timer of that kind runs).
+  Applied in the cycle of that pick; the report that follows is the kind's own (REQ_TMO, or
+  SNP_TMO / MEM_TMO with the tracker's error completion, Timeouts), with that entry's port,
+  entry and address. With no such entry the injection stays armed.
+- MEM_RESP: ``inj_mem_o[PORT]`` until the handshake of the next R beat of memory port PORT,
+  whose RRESP ``ehn_sm_inj`` forces to SLVERR: the memory interface reports MEM_RESP (TRK = the
+  RID's entry, ADDR its line) and converts the beat to poison, as for a real SLVERR.
+- IOP_PROTO: ``inj_iop_o[PORT]`` until the handshake of the next AR of I/O port PORT, whose
+  ARLOCK ``ehn_sm_inj`` forces to 1: the bridge takes it as an exclusive access (IOP_PROTO with
+  the I/O port, ``doc/units/iobridge.rst``) and answers it as it answers one.
+- DIR_STATE: ``inj_dir_o`` until the next snoop-filter hit in DIR_EM, DIR_O or DIR_F that
+  reaches the DIR_STATE check of ``ehn_sm_src``; for that hit the check sees the owner's sharer
+  bit clear, so it fires (DIR_STATE with the lookup's entry and line). The done pulse is that
+  hit's cycle. The directory itself is not changed.
 
-Driver self-tests (``sw/ehn_drv.c``): each injection self-test says what traffic it needs and
-which class it raises, and none of them pulls ``fault_n`` low:
+Driver self-tests (``sw/ehn_drv.c``, ``ehn_selftest_at``): each says what traffic it needs
+and which class it raises, and none of them pulls ``fault_n`` low:
 
-=============  ==================================  ===========  ============================
-Self-test      Traffic it needs                    Source       Class logged
-=============  ==================================  ===========  ============================
-SF_SGL         any snoop-filter lookup (a request  SF_CORR      CORR
-               on any port)
-SF_DBL         any snoop-filter lookup             SF_UNCORR    UNCORR (its HN_FLT_FATAL bit
-                                                                is cleared for the test)
-CCP_PAR        a request on the chosen port        CCP_PARITY   UNCORR (HN_FLT_FATAL bit
-                                                                cleared for the test)
-TMO            an allocated tracker entry (a       REQ_TMO      UNCORR (HN_FLT_FATAL bit
-               request in flight)                               cleared for the test)
-=============  ==================================  ===========  ============================
+=============  ========================================  ===========  ======================
+Self-test      Traffic it needs                          Source       Class logged
+=============  ========================================  ===========  ======================
+SF_SGL         any snoop-filter lookup (a request on     SF_CORR      CORR
+               any port)
+SF_DBL         any snoop-filter lookup                   SF_UNCORR    UNCORR (fatal bit
+                                                                      cleared for the test)
+CCP_PAR        on the chosen port: a request (REQ), a    CCP_PARITY   UNCORR
+               response (RSP), a data beat (DAT) or a
+               snoop answer (SNP)
+TMO            an entry whose timer of the chosen kind   REQ_TMO,     UNCORR
+               runs (a request in flight; a snoop or     SNP_TMO or
+               memory access outstanding)                MEM_TMO
+MEM_RESP       a read on the chosen memory port          MEM_RESP     UNCORR
+IOP_PROTO      a read burst on the chosen I/O port       IOP_PROTO    UNCORR
+DIR_STATE      a lookup that hits a line held in E, M,   DIR_STATE    UNCORR (fatal bit
+               O or F                                                 cleared for the test)
+=============  ========================================  ===========  ======================
 
-For each one the driver saves HN_FLT_FATAL and HN_FLT_EN, clears the source's HN_FLT_FATAL bit
-and sets its HN_FLT_EN bit, clears the source's status, re-arms the log, injects, polls until
-the injection is applied, checks the status bit and the logged source and class, clears the
-status bit it raised and restores HN_FLT_FATAL and HN_FLT_EN as they were (the fatal bit is
-restored only after the status bit is clear, so ``fault_n`` stays high). A fault of the same
-source from real traffic during the test is then logged with class UNCORR, not FATAL, and does
-not pull ``fault_n``; software that cannot accept that window does not run the self-test in
-service. Automatic isolation does not act on the test's fault either (its source is not fatal
-during the test).
+The self-test's per-source fatal mask is HN_FLT_FATAL itself: for each one the driver saves
+HN_FLT_FATAL and HN_FLT_EN, clears the source's HN_FLT_FATAL bit and sets its HN_FLT_EN bit,
+clears the source's status, re-arms the log and HN_FLT_OVF, writes HN_ERRINJ1 and injects,
+polls until the injection is applied, checks the status bit and the logged source and class,
+clears the status bit it raised, re-arms the log and HN_FLT_OVF again and restores
+HN_FLT_FATAL and HN_FLT_EN as they were (the fatal bit is restored only after the status bit is
+clear, so ``fault_n`` stays high). A fault of the same source from real traffic during the test
+is then logged with class UNCORR, not FATAL, and does not pull ``fault_n``; software that cannot
+accept that window does not run the self-test in service. Automatic isolation does not act on
+the test's fault either (its source is not fatal during the test). The recovery behind the
+fault still runs (SF_DBL recalls or fences, a CCP_PAR message is dropped, a TMO of kind SNP or
+MEM answers its requester RSPH_ERR, MEM_RESP poisons the line).
 
 Port isolation (HN_ISO, HN_ISO_CLR)
 -----------------------------------
@@ -549,6 +607,12 @@ Known weaknesses
 - Counting granularity: a port with two events of one source in one cycle (errors on two of
   its links, or two kinds of illegal message) counts once; two or more late memory completions
   in one cycle count two. LOST is set in both cases, so the loss is flagged, not hidden.
+- CCP_PAR on the RSP link can drop a COMP_ACK: its entry then waits until reset (the request
+  timer reports REQ_TMO but does not end it); LINK = SNP stays within the recovered cases. A
+  dropped DAT beat's line is retired by the ingress's pairing bound, two to three periods of
+  HN_TMO_ING.
+- The link injections invert the parity bit only, never a field: a link error whose corrupt
+  bit is an opcode, ID or beat field is not injected.
 - Only one record is kept (no fault queue): the records of events that are not logged are
   gone; what remains of them is their source's count, LOST bit and status bit.
 
