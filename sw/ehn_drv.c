@@ -154,18 +154,26 @@ int ehn_fault_log_read(const ehn_dev_t *dev, ehn_fault_log_t *log)
 
 int ehn_fault_log_clear(const ehn_dev_t *dev)
 {
+    /* Re-arm only: a fault from here on is logged. HN_FLT_OVF is left as it is, so a fault
+     * that came after the caller last read the log, and found it full, keeps its OVF and
+     * LOST bits for the caller's next ehn_fault_log_take (which reports and clears them). */
+    return ehn_wr(dev, R(HN_FLT_OVF), F_BM(HN_FLT_OVF, CLR_LOG));
+}
+
+/* The self-test's own re-arm: the log and the flags are the test's while it runs, so the
+ * flags seen after the re-arm are cleared (write one to clear exactly those bits). */
+static int ehn_selftest_log_reset(const ehn_dev_t *dev)
+{
     uint32_t ovf;
     int rc;
 
-    /* Re-arm first: a fault from here on is logged, not lost. */
-    rc = ehn_wr(dev, R(HN_FLT_OVF), F_BM(HN_FLT_OVF, CLR_LOG));
+    rc = ehn_fault_log_clear(dev);
     if (rc == EHN_OK) {
         rc = ehn_rd(dev, R(HN_FLT_OVF), &ovf);
     }
     if (rc != EHN_OK) {
         return rc;
     }
-    /* Clear exactly the flags seen (write one to clear). */
     ovf &= F_BM(HN_FLT_OVF, OVF) | F_BM(HN_FLT_OVF, LOST);
     return (ovf != 0u) ? ehn_wr(dev, R(HN_FLT_OVF), ovf) : EHN_OK;
 }
@@ -218,18 +226,28 @@ int ehn_fault_counts(const ehn_dev_t *dev, uint8_t counts[EHN_FLT_SRC_POSITIONS]
     return EHN_OK;
 }
 
-int ehn_inject(const ehn_dev_t *dev, unsigned sel, unsigned port, unsigned max_polls)
+int ehn_inject_at(const ehn_dev_t *dev, unsigned sel, unsigned port, unsigned kind,
+                  uint32_t where, unsigned max_polls)
 {
     uint32_t errinj;
     unsigned poll;
     int rc;
 
-    if (sel == EHN_ERRINJ_SEL_NONE || sel > EHN_ERRINJ_SEL_TMO ||
-        port > (F_BM(HN_ERRINJ, PORT) >> F_BP(HN_ERRINJ, PORT))) {
+    if (sel == EHN_ERRINJ_SEL_NONE || sel > EHN_ERRINJ_SEL_DIR_STATE ||
+        port > (F_BM(HN_ERRINJ, PORT) >> F_BP(HN_ERRINJ, PORT)) ||
+        kind > EHN_ERRINJ_KIND_MEM ||
+        (where & ~(F_BM(HN_ERRINJ1, WAY) | F_BM(HN_ERRINJ1, WORD) | F_BM(HN_ERRINJ1, LINK) |
+                   F_BM(HN_ERRINJ1, ENTRY) | F_BM(HN_ERRINJ1, ENTRY_SEL))) != 0u ||
+        ehn_field(where, F_BM(HN_ERRINJ1, WORD), F_BP(HN_ERRINJ1, WORD)) > EHN_ERRINJ_WORD_TAG) {
         return EHN_ERR_ARG;
     }
-    errinj = ((uint32_t)sel << F_BP(HN_ERRINJ, SEL)) | ((uint32_t)port << F_BP(HN_ERRINJ, PORT));
-    rc = ehn_wr(dev, R(HN_ERRINJ), errinj);
+    /* The selection first: the block reads HN_ERRINJ1 when it applies the injection. */
+    rc = ehn_wr(dev, R(HN_ERRINJ1), where);
+    errinj = ((uint32_t)sel << F_BP(HN_ERRINJ, SEL)) | ((uint32_t)port << F_BP(HN_ERRINJ, PORT)) |
+             ((uint32_t)kind << F_BP(HN_ERRINJ, KIND));
+    if (rc == EHN_OK) {
+        rc = ehn_wr(dev, R(HN_ERRINJ), errinj);
+    }
     for (poll = 0u; rc == EHN_OK && poll < max_polls; poll++) {
         rc = ehn_rd(dev, R(HN_ERRINJ), &errinj);
         if (rc == EHN_OK &&
@@ -241,9 +259,15 @@ int ehn_inject(const ehn_dev_t *dev, unsigned sel, unsigned port, unsigned max_p
     return (rc != EHN_OK) ? rc : EHN_ERR_TIMEOUT;
 }
 
-/* The source and class an injection raises (ehn_drv.h, ehn_selftest). */
-static int ehn_selftest_expect(unsigned sel, unsigned *src, unsigned *cls)
+int ehn_inject(const ehn_dev_t *dev, unsigned sel, unsigned port, unsigned max_polls)
 {
+    return ehn_inject_at(dev, sel, port, EHN_ERRINJ_KIND_REQ, 0u, max_polls);
+}
+
+/* The source and class an injection raises (ehn_drv.h, ehn_selftest). */
+static int ehn_selftest_expect(unsigned sel, unsigned kind, unsigned *src, unsigned *cls)
+{
+    *cls = EHN_FLT_CLASS_UNCORR;
     switch (sel) {
     case EHN_ERRINJ_SEL_SF_SGL:
         *src = EHN_FLT_SRC_SF_CORR;
@@ -251,15 +275,23 @@ static int ehn_selftest_expect(unsigned sel, unsigned *src, unsigned *cls)
         return EHN_OK;
     case EHN_ERRINJ_SEL_SF_DBL:
         *src = EHN_FLT_SRC_SF_UNCORR;
-        *cls = EHN_FLT_CLASS_UNCORR;
         return EHN_OK;
     case EHN_ERRINJ_SEL_CCP_PAR:
         *src = EHN_FLT_SRC_CCP_PARITY;
-        *cls = EHN_FLT_CLASS_UNCORR;
         return EHN_OK;
     case EHN_ERRINJ_SEL_TMO:
-        *src = EHN_FLT_SRC_REQ_TMO;
-        *cls = EHN_FLT_CLASS_UNCORR;
+        *src = (kind == EHN_ERRINJ_KIND_SNP)   ? EHN_FLT_SRC_SNP_TMO
+               : (kind == EHN_ERRINJ_KIND_MEM) ? EHN_FLT_SRC_MEM_TMO
+                                               : EHN_FLT_SRC_REQ_TMO;
+        return EHN_OK;
+    case EHN_ERRINJ_SEL_MEM_RESP:
+        *src = EHN_FLT_SRC_MEM_RESP;
+        return EHN_OK;
+    case EHN_ERRINJ_SEL_IOP_PROTO:
+        *src = EHN_FLT_SRC_IOP_PROTO;
+        return EHN_OK;
+    case EHN_ERRINJ_SEL_DIR_STATE:
+        *src = EHN_FLT_SRC_DIR_STATE;
         return EHN_OK;
     default:
         return EHN_ERR_ARG;
@@ -267,19 +299,19 @@ static int ehn_selftest_expect(unsigned sel, unsigned *src, unsigned *cls)
 }
 
 /* Inject and check: the source's status bit and the logged source and class. */
-static int ehn_selftest_run(const ehn_dev_t *dev, unsigned sel, unsigned port, unsigned src,
-                            unsigned cls, unsigned max_polls)
+static int ehn_selftest_run(const ehn_dev_t *dev, unsigned sel, unsigned port, unsigned kind,
+                            uint32_t where, unsigned src, unsigned cls, unsigned max_polls)
 {
     ehn_fault_log_t log;
     uint32_t status;
     int rc;
 
-    rc = ehn_fault_log_clear(dev);
+    rc = ehn_selftest_log_reset(dev);
     if (rc == EHN_OK) {
         rc = ehn_fault_clear(dev, 1u << src);
     }
     if (rc == EHN_OK) {
-        rc = ehn_inject(dev, sel, port, max_polls);
+        rc = ehn_inject_at(dev, sel, port, kind, where, max_polls);
     }
     if (rc == EHN_OK) {
         rc = ehn_fault_status(dev, &status);
@@ -296,7 +328,8 @@ static int ehn_selftest_run(const ehn_dev_t *dev, unsigned sel, unsigned port, u
     return EHN_OK;
 }
 
-int ehn_selftest(const ehn_dev_t *dev, unsigned sel, unsigned port, unsigned max_polls)
+int ehn_selftest_at(const ehn_dev_t *dev, unsigned sel, unsigned port, unsigned kind,
+                    uint32_t where, unsigned max_polls)
 {
     uint32_t fatal;
     uint32_t en;
@@ -305,7 +338,7 @@ int ehn_selftest(const ehn_dev_t *dev, unsigned sel, unsigned port, unsigned max
     int rc;
     int rc_restore;
 
-    rc = ehn_selftest_expect(sel, &src, &cls);
+    rc = ehn_selftest_expect(sel, kind, &src, &cls);
     if (rc != EHN_OK) {
         return rc;
     }
@@ -322,12 +355,12 @@ int ehn_selftest(const ehn_dev_t *dev, unsigned sel, unsigned port, unsigned max
         rc = ehn_wr(dev, R(HN_FLT_EN), en | (1u << src));
     }
     if (rc == EHN_OK) {
-        rc = ehn_selftest_run(dev, sel, port, src, cls, max_polls);
+        rc = ehn_selftest_run(dev, sel, port, kind, where, src, cls, max_polls);
     }
     /* Clear what the test raised before the fatal bit returns, then re-arm the log. */
     rc_restore = ehn_fault_clear(dev, 1u << src);
     if (rc_restore == EHN_OK) {
-        rc_restore = ehn_fault_log_clear(dev);
+        rc_restore = ehn_selftest_log_reset(dev);
     }
     if (rc_restore == EHN_OK) {
         rc_restore = ehn_wr(dev, R(HN_FLT_FATAL), fatal);
@@ -336,6 +369,11 @@ int ehn_selftest(const ehn_dev_t *dev, unsigned sel, unsigned port, unsigned max
         rc_restore = ehn_wr(dev, R(HN_FLT_EN), en);
     }
     return (rc != EHN_OK) ? rc : rc_restore;
+}
+
+int ehn_selftest(const ehn_dev_t *dev, unsigned sel, unsigned port, unsigned max_polls)
+{
+    return ehn_selftest_at(dev, sel, port, EHN_ERRINJ_KIND_REQ, 0u, max_polls);
 }
 
 int ehn_inject_selftest(const ehn_dev_t *dev, unsigned port, unsigned max_polls)

@@ -95,9 +95,9 @@ typedef struct ehn_fault_detail {
     unsigned aset;         /* HN_FLT_LOG0.ASET: addr names only the snoop-filter set */
 } ehn_fault_detail_t;
 
-/* Re-arm the first-fault log and clear the overflow and lost flags without losing a fault:
- * writes CLR_LOG alone (a later fault is logged anew), then reads HN_FLT_OVF and writes back
- * exactly the bits it read (a fault in between sets them again or is logged). */
+/* Re-arm the first-fault log (HN_FLT_OVF.CLR_LOG alone): a fault from here on is logged.
+ * HN_FLT_OVF.OVF and LOST are left set, so a fault that found the log full after the caller
+ * read it is still flagged; ehn_fault_log_take reports and clears them. */
 int ehn_fault_log_clear(const ehn_dev_t *dev);
 
 /* Read the log and take it: ehn_fault_log_read, then ehn_fault_log_clear; log->overflow and
@@ -109,22 +109,48 @@ int ehn_fault_log_take(const ehn_dev_t *dev, ehn_fault_log_t *log, ehn_fault_det
  * stops at 255): counts[k] for k < EHN_FLT_SRC_POSITIONS. */
 int ehn_fault_counts(const ehn_dev_t *dev, uint8_t counts[EHN_FLT_SRC_POSITIONS]);
 
-/* Arm one error injection (EHN_ERRINJ_SEL_*; port for CCP_PAR) and poll HN_ERRINJ until the
- * block has applied it (SEL reads NONE), at most max_polls reads. */
+/* Arm one error injection and poll HN_ERRINJ until the block has applied it (SEL reads NONE),
+ * at most max_polls reads. sel: EHN_ERRINJ_SEL_*; port: the coherent port (CCP_PAR), memory
+ * port (MEM_RESP) or I/O port (IOP_PROTO); kind: EHN_ERRINJ_KIND_* (TMO); where: the
+ * HN_ERRINJ1 value (way and word for SF_SGL / SF_DBL, link for CCP_PAR, entry for TMO),
+ * written before HN_ERRINJ. A selection the build lacks is never applied (EHN_ERR_TIMEOUT,
+ * HN_ERRINJ left armed). */
+int ehn_inject_at(const ehn_dev_t *dev, unsigned sel, unsigned port, unsigned kind,
+                  uint32_t where, unsigned max_polls);
+
+/* ehn_inject_at with kind REQ and HN_ERRINJ1 = 0 (way 0's sharer bits, the REQ link, the
+ * lowest waiting entry). */
 int ehn_inject(const ehn_dev_t *dev, unsigned sel, unsigned port, unsigned max_polls);
 
-/* One injection self-test (sel: EHN_ERRINJ_SEL_*; port for CCP_PAR). What each needs and
- * raises:
- *   SF_SGL   traffic: any snoop-filter lookup (a request on any port)   SF_CORR,   class CORR
- *   SF_DBL   traffic: any snoop-filter lookup                           SF_UNCORR, class UNCORR
- *   CCP_PAR  traffic: a request on coherent port `port`                 CCP_PARITY, UNCORR
- *   TMO      traffic: a request in flight (an allocated tracker entry)  REQ_TMO,   class UNCORR
- * None pulls fault_n low: the source's HN_FLT_FATAL bit is cleared for the test and restored
- * after its status bit is clear; its HN_FLT_EN bit is set for the test and restored. The
- * first-fault log is re-armed at the start (take a logged fault first with
+/* One injection self-test (arguments as ehn_inject_at). What each needs and raises:
+ *   SF_SGL     traffic: a snoop-filter lookup of any set (a request    SF_CORR,    CORR
+ *              on any port); HN_ERRINJ1 WAY and WORD (sharer bits,
+ *              state bits or tag word) choose what is flipped
+ *   SF_DBL     traffic: a snoop-filter lookup; the chosen way is       SF_UNCORR,  UNCORR
+ *              then recovered (state word) or its set fenced (tag)
+ *   CCP_PAR    traffic: on coherent port `port`, a request (LINK REQ),  CCP_PARITY, UNCORR
+ *              any response (RSP), a data beat (DAT) or an answer to a
+ *              snoop (SNP); the message is dropped, and its transaction
+ *              is then ended by the snoop timeout (SNP), the ingress's
+ *              pairing bound (DAT) or not at all (a COMP_ACK on RSP)
+ *   TMO        traffic: an entry waiting on a timer of kind `kind`     REQ_TMO, SNP_TMO or
+ *              (a request in flight; a snoop or memory access           MEM_TMO, UNCORR
+ *              outstanding), entry ENTRY with ENTRY_SEL
+ *   MEM_RESP   traffic: a read on memory port `port` (an R beat)       MEM_RESP,   UNCORR
+ *   IOP_PROTO  traffic: a read burst on I/O port `port` (AR)           IOP_PROTO,  UNCORR
+ *   DIR_STATE  traffic: a lookup that hits a line held in E, M, O     DIR_STATE,  UNCORR
+ *              or F (a read of a line one port already holds)
+ * None pulls fault_n low: the source's HN_FLT_FATAL bit (its per-source fatal mask: SF_UNCORR
+ * and DIR_STATE are fatal at reset) is cleared for the test and restored after its status bit
+ * is clear; its HN_FLT_EN bit is set for the test and restored. The first-fault log and
+ * HN_FLT_OVF are re-armed at the start and at the end (take a logged fault first with
  * ehn_fault_log_take). A real fault of the same source during the test is logged UNCORR and
  * neither pulls fault_n nor isolates a port. Without the traffic the injection stays armed and
  * the call returns EHN_ERR_TIMEOUT after max_polls reads (HN_ERRINJ is then left armed). */
+int ehn_selftest_at(const ehn_dev_t *dev, unsigned sel, unsigned port, unsigned kind,
+                    uint32_t where, unsigned max_polls);
+
+/* ehn_selftest_at with kind REQ and HN_ERRINJ1 = 0. */
 int ehn_selftest(const ehn_dev_t *dev, unsigned sel, unsigned port, unsigned max_polls);
 
 /* Injection self-test: SF_DBL, then CCP_PAR on port (ehn_selftest each; the traffic both

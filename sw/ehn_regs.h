@@ -15,7 +15,7 @@ extern "C" {
 #define EHN_REGMAP__HN_ID__VALUE_bm 0xffffffff
 #define EHN_REGMAP__HN_ID__VALUE_bp 0
 #define EHN_REGMAP__HN_ID__VALUE_bw 32
-#define EHN_REGMAP__HN_ID__VALUE_reset 0x45480200
+#define EHN_REGMAP__HN_ID__VALUE_reset 0x45480201
 
 // reg - ehn_regmap::HN_CFG_INFO0
 #define EHN_REGMAP__HN_CFG_INFO0__N_CCP_bm 0x1f
@@ -202,6 +202,32 @@ extern "C" {
 #define EHN_REGMAP__HN_ERRINJ__PORT_bp 8
 #define EHN_REGMAP__HN_ERRINJ__PORT_bw 4
 #define EHN_REGMAP__HN_ERRINJ__PORT_reset 0x0
+#define EHN_REGMAP__HN_ERRINJ__KIND_bm 0x30000
+#define EHN_REGMAP__HN_ERRINJ__KIND_bp 16
+#define EHN_REGMAP__HN_ERRINJ__KIND_bw 2
+#define EHN_REGMAP__HN_ERRINJ__KIND_reset 0x0
+
+// reg - ehn_regmap::HN_ERRINJ1
+#define EHN_REGMAP__HN_ERRINJ1__WAY_bm 0xf
+#define EHN_REGMAP__HN_ERRINJ1__WAY_bp 0
+#define EHN_REGMAP__HN_ERRINJ1__WAY_bw 4
+#define EHN_REGMAP__HN_ERRINJ1__WAY_reset 0x0
+#define EHN_REGMAP__HN_ERRINJ1__WORD_bm 0x30
+#define EHN_REGMAP__HN_ERRINJ1__WORD_bp 4
+#define EHN_REGMAP__HN_ERRINJ1__WORD_bw 2
+#define EHN_REGMAP__HN_ERRINJ1__WORD_reset 0x0
+#define EHN_REGMAP__HN_ERRINJ1__LINK_bm 0x300
+#define EHN_REGMAP__HN_ERRINJ1__LINK_bp 8
+#define EHN_REGMAP__HN_ERRINJ1__LINK_bw 2
+#define EHN_REGMAP__HN_ERRINJ1__LINK_reset 0x0
+#define EHN_REGMAP__HN_ERRINJ1__ENTRY_bm 0x7f0000
+#define EHN_REGMAP__HN_ERRINJ1__ENTRY_bp 16
+#define EHN_REGMAP__HN_ERRINJ1__ENTRY_bw 7
+#define EHN_REGMAP__HN_ERRINJ1__ENTRY_reset 0x0
+#define EHN_REGMAP__HN_ERRINJ1__ENTRY_SEL_bm 0x800000
+#define EHN_REGMAP__HN_ERRINJ1__ENTRY_SEL_bp 23
+#define EHN_REGMAP__HN_ERRINJ1__ENTRY_SEL_bw 1
+#define EHN_REGMAP__HN_ERRINJ1__ENTRY_SEL_reset 0x0
 
 // reg - ehn_regmap::HN_SF_CLR
 #define EHN_REGMAP__HN_SF_CLR__SET_bm 0xffff
@@ -293,7 +319,7 @@ typedef struct __attribute__ ((__packed__)) {
     uint32_t HN_FLT_LOG2;
     uint32_t HN_FLT_OVF;
     uint32_t HN_ERRINJ;
-    uint8_t RESERVED_54_57[0x4];
+    uint32_t HN_ERRINJ1;
     uint32_t HN_SF_CLR;
     uint8_t RESERVED_5c_5f[0x4];
     uint32_t HN_ISO;

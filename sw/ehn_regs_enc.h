@@ -27,6 +27,7 @@
 #define EHN_REGMAP__HN_FLT_LOG2_OFFSET 0x048u
 #define EHN_REGMAP__HN_FLT_OVF_OFFSET 0x04Cu
 #define EHN_REGMAP__HN_ERRINJ_OFFSET 0x050u
+#define EHN_REGMAP__HN_ERRINJ1_OFFSET 0x054u
 #define EHN_REGMAP__HN_SF_CLR_OFFSET 0x058u
 #define EHN_REGMAP__HN_ISO_OFFSET 0x060u
 #define EHN_REGMAP__HN_ISO_CLR_OFFSET 0x064u
@@ -67,10 +68,29 @@
 
 /* ehn_errinj_sel_e: ehn_regmap.HN_ERRINJ.SEL and every field of this encoding */
 #define EHN_ERRINJ_SEL_NONE 0u  /* no injection */
-#define EHN_ERRINJ_SEL_SF_SGL 1u  /* single-bit error on the next snoop-filter lookup's read */
-#define EHN_ERRINJ_SEL_SF_DBL 2u  /* double-bit error on the next snoop-filter lookup's read */
-#define EHN_ERRINJ_SEL_CCP_PAR 3u  /* parity error on the next message received on port PORT */
-#define EHN_ERRINJ_SEL_TMO 4u  /* the next timer check of a waiting entry fires */
+#define EHN_ERRINJ_SEL_SF_SGL 1u  /* single-bit error in word WORD of way WAY on the next snoop-filter lookup's read */
+#define EHN_ERRINJ_SEL_SF_DBL 2u  /* double-bit error in word WORD of way WAY on the next snoop-filter lookup's read */
+#define EHN_ERRINJ_SEL_CCP_PAR 3u  /* parity error on the next message of link LINK received on coherent port PORT */
+#define EHN_ERRINJ_SEL_TMO 4u  /* the next timer check of a waiting entry of kind KIND fires (entry ENTRY when ENTRY_SEL is 1) */
+#define EHN_ERRINJ_SEL_MEM_RESP 5u  /* SLVERR on the next R beat received on memory port PORT */
+#define EHN_ERRINJ_SEL_IOP_PROTO 6u  /* the next read or write request on I/O port PORT taken as an exclusive access */
+#define EHN_ERRINJ_SEL_DIR_STATE 7u  /* the next snoop-filter hit in a state with an owner checked with an owner that holds no copy */
+
+/* ehn_errinj_kind_e: ehn_regmap.HN_ERRINJ.KIND and every field of this encoding */
+#define EHN_ERRINJ_KIND_REQ 0u  /* request timer */
+#define EHN_ERRINJ_KIND_SNP 1u  /* snoop timer */
+#define EHN_ERRINJ_KIND_MEM 2u  /* memory timer */
+
+/* ehn_errinj_word_e: ehn_regmap.HN_ERRINJ1.WORD and every field of this encoding */
+#define EHN_ERRINJ_WORD_STATE 0u  /* the state bits of the way's state word */
+#define EHN_ERRINJ_WORD_SHARERS 1u  /* the sharer bits of the way's state word */
+#define EHN_ERRINJ_WORD_TAG 2u  /* the way's tag word */
+
+/* ehn_errinj_link_e: ehn_regmap.HN_ERRINJ1.LINK and every field of this encoding */
+#define EHN_ERRINJ_LINK_REQ 0u  /* REQ: the next request */
+#define EHN_ERRINJ_LINK_RSP 1u  /* RSP: the next response of any kind */
+#define EHN_ERRINJ_LINK_DAT 2u  /* DAT: the next data beat */
+#define EHN_ERRINJ_LINK_SNP 3u  /* RSP: the next answer to a snoop */
 
 /* ehn_class_e: ehn_regmap.HN_PORTCFG[].CLASS and every field of this encoding */
 #define EHN_CLASS_MESI 0u  /* MESI-class client: states follow HN_MODE.PROTO */

@@ -33,6 +33,7 @@ localparam [REG_ADDR_W-1:0] HN_FLT_LOG1   = 12'h044;
 localparam [REG_ADDR_W-1:0] HN_FLT_LOG2   = 12'h048;
 localparam [REG_ADDR_W-1:0] HN_FLT_OVF    = 12'h04C;
 localparam [REG_ADDR_W-1:0] HN_ERRINJ     = 12'h050;
+localparam [REG_ADDR_W-1:0] HN_ERRINJ1    = 12'h054;  // way, word, link, entry of HN_ERRINJ
 localparam [REG_ADDR_W-1:0] HN_SF_CLR     = 12'h058;  // software clear of a way
 localparam [REG_ADDR_W-1:0] HN_ISO        = 12'h060;  // write 1 to set
 localparam [REG_ADDR_W-1:0] HN_ISO_CLR    = 12'h064;  // write 1 to release
@@ -44,7 +45,7 @@ localparam [REG_ADDR_W-1:0] HN_FLT_CNT0   = 12'h070;
 localparam [REG_ADDR_W-1:0] HN_PORTCFG0   = 12'h100;
 
 // Identification value: "EH" and the register-map revision
-localparam [REG_DATA_W-1:0] HN_ID_VALUE   = 32'h4548_0200;
+localparam [REG_DATA_W-1:0] HN_ID_VALUE   = 32'h4548_0201;
 
 // HN_CTRL fields
 localparam HN_CTRL_EN_B       = 0;
@@ -90,13 +91,43 @@ localparam FLT_CNT_REGS          = 4;
 localparam HN_ERRINJ_SEL_LSB     = 0;
 localparam HN_ERRINJ_PORT_LSB    = 8;
 localparam ERRINJ_PORT_W         = 4;
+localparam HN_ERRINJ_KIND_LSB    = 16;  // [17:16] timer kind of TMO
+localparam ERRINJ_KIND_W         = 2;
 // HN_ERRINJ.SEL values
 localparam ERRINJ_SEL_W      = 4;
-localparam [ERRINJ_SEL_W-1:0] ERRINJ_NONE    = 4'd0;
-localparam [ERRINJ_SEL_W-1:0] ERRINJ_SF_SGL  = 4'd1;
-localparam [ERRINJ_SEL_W-1:0] ERRINJ_SF_DBL  = 4'd2;
-localparam [ERRINJ_SEL_W-1:0] ERRINJ_CCP_PAR = 4'd3;
-localparam [ERRINJ_SEL_W-1:0] ERRINJ_TMO     = 4'd4;
+localparam [ERRINJ_SEL_W-1:0] ERRINJ_NONE      = 4'd0;
+localparam [ERRINJ_SEL_W-1:0] ERRINJ_SF_SGL    = 4'd1;
+localparam [ERRINJ_SEL_W-1:0] ERRINJ_SF_DBL    = 4'd2;
+localparam [ERRINJ_SEL_W-1:0] ERRINJ_CCP_PAR   = 4'd3;
+localparam [ERRINJ_SEL_W-1:0] ERRINJ_TMO       = 4'd4;
+localparam [ERRINJ_SEL_W-1:0] ERRINJ_MEM_RESP  = 4'd5;
+localparam [ERRINJ_SEL_W-1:0] ERRINJ_IOP_PROTO = 4'd6;
+localparam [ERRINJ_SEL_W-1:0] ERRINJ_DIR_STATE = 4'd7;
+localparam [ERRINJ_SEL_W-1:0] ERRINJ_SEL_LAST  = 4'd7;  // higher values are refused
+// HN_ERRINJ.KIND values (TMO): the timer kinds of the safety manager
+localparam [ERRINJ_KIND_W-1:0] ERRINJ_KIND_REQ = 2'd0;
+localparam [ERRINJ_KIND_W-1:0] ERRINJ_KIND_SNP = 2'd1;
+localparam [ERRINJ_KIND_W-1:0] ERRINJ_KIND_MEM = 2'd2;
+// HN_ERRINJ1 fields: way and word (SF_SGL, SF_DBL), link (CCP_PAR), entry (TMO)
+localparam HN_ERRINJ1_WAY_LSB    = 0;
+localparam ERRINJ_WAY_W          = 4;
+localparam HN_ERRINJ1_WORD_LSB   = 4;
+localparam ERRINJ_WORD_W         = 2;
+localparam HN_ERRINJ1_LINK_LSB   = 8;
+localparam ERRINJ_LINK_W         = 2;
+localparam HN_ERRINJ1_ENTRY_LSB  = 16;
+localparam ERRINJ_ENTRY_W        = 7;
+localparam HN_ERRINJ1_ENTRY_SEL_B = 23;
+localparam [REG_DATA_W-1:0] HN_ERRINJ1_MASK = 32'h00FF_033F;  // the register's bits
+// HN_ERRINJ1.WORD values
+localparam [ERRINJ_WORD_W-1:0] ERRINJ_WORD_STATE   = 2'd0;
+localparam [ERRINJ_WORD_W-1:0] ERRINJ_WORD_SHARERS = 2'd1;
+localparam [ERRINJ_WORD_W-1:0] ERRINJ_WORD_TAG     = 2'd2;
+// HN_ERRINJ1.LINK values
+localparam [ERRINJ_LINK_W-1:0] ERRINJ_LINK_REQ = 2'd0;
+localparam [ERRINJ_LINK_W-1:0] ERRINJ_LINK_RSP = 2'd1;
+localparam [ERRINJ_LINK_W-1:0] ERRINJ_LINK_DAT = 2'd2;
+localparam [ERRINJ_LINK_W-1:0] ERRINJ_LINK_SNP = 2'd3;
 // HN_ISO fields
 localparam HN_ISO_PORTS_W    = 16;
 // HN_ISO_SWEEP fields

@@ -41,11 +41,39 @@ enum ehn_flt_src_e {
 };
 
 enum ehn_errinj_sel_e {
-  NONE    = 4'd0 { desc = "no injection"; };
-  SF_SGL  = 4'd1 { desc = "single-bit error on the next snoop-filter lookup's read"; };
-  SF_DBL  = 4'd2 { desc = "double-bit error on the next snoop-filter lookup's read"; };
-  CCP_PAR = 4'd3 { desc = "parity error on the next message received on port PORT"; };
-  TMO     = 4'd4 { desc = "the next timer check of a waiting entry fires"; };
+  NONE      = 4'd0 { desc = "no injection"; };
+  SF_SGL    = 4'd1 { desc = "single-bit error in word WORD of way WAY on the next snoop-filter
+                            lookup's read"; };
+  SF_DBL    = 4'd2 { desc = "double-bit error in word WORD of way WAY on the next snoop-filter
+                            lookup's read"; };
+  CCP_PAR   = 4'd3 { desc = "parity error on the next message of link LINK received on coherent
+                            port PORT"; };
+  TMO       = 4'd4 { desc = "the next timer check of a waiting entry of kind KIND fires (entry
+                            ENTRY when ENTRY_SEL is 1)"; };
+  MEM_RESP  = 4'd5 { desc = "SLVERR on the next R beat received on memory port PORT"; };
+  IOP_PROTO = 4'd6 { desc = "the next read or write request on I/O port PORT taken as an
+                            exclusive access"; };
+  DIR_STATE = 4'd7 { desc = "the next snoop-filter hit in a state with an owner checked with
+                            an owner that holds no copy"; };
+};
+
+enum ehn_errinj_kind_e {
+  REQ = 2'd0 { desc = "request timer"; };
+  SNP = 2'd1 { desc = "snoop timer"; };
+  MEM = 2'd2 { desc = "memory timer"; };
+};
+
+enum ehn_errinj_word_e {
+  STATE   = 2'd0 { desc = "the state bits of the way's state word"; };
+  SHARERS = 2'd1 { desc = "the sharer bits of the way's state word"; };
+  TAG     = 2'd2 { desc = "the way's tag word"; };
+};
+
+enum ehn_errinj_link_e {
+  REQ = 2'd0 { desc = "REQ: the next request"; };
+  RSP = 2'd1 { desc = "RSP: the next response of any kind"; };
+  DAT = 2'd2 { desc = "DAT: the next data beat"; };
+  SNP = 2'd3 { desc = "RSP: the next answer to a snoop"; };
 };
 
 addrmap ehn_regmap {
@@ -58,8 +86,8 @@ addrmap ehn_regmap {
   // source n of ehn_flt_src_e; bits n >= 12 read 0 and ignore writes.
   reg {
     name = "Identification";
-    field { sw = r; hw = na; desc = "\"EH\" and the register-map revision 2.0"; }
-      VALUE[31:0] = 32'h4548_0200;
+    field { sw = r; hw = na; desc = "\"EH\" and the register-map revision 2.1"; }
+      VALUE[31:0] = 32'h4548_0201;
   } HN_ID @ 0x000;
 
   reg {
@@ -203,11 +231,32 @@ addrmap ehn_regmap {
     name = "Error injection";
     desc = "One-shot: SEL returns to NONE in the cycle after the injection is applied. A
             write of a SEL value not listed, or of CCP_PAR with PORT >= N_CCP, completes with
-            PSLVERR and changes nothing.";
+            PSLVERR and changes nothing. The way, word, link and entry come from HN_ERRINJ1,
+            read when the injection is applied. A selection that names a memory port, I/O
+            port, way or entry the build lacks, or a reserved KIND, WORD or LINK, is never
+            applied: SEL stays until software writes NONE.";
     field { sw = rw; hw = rw; encode = ehn_errinj_sel_e; desc = "what to inject"; }
       SEL[3:0] = 4'd0;
-    field { sw = rw; hw = r; desc = "coherent port for CCP_PAR"; } PORT[11:8] = 4'd0;
+    field { sw = rw; hw = r; desc = "coherent port for CCP_PAR, memory port for MEM_RESP, I/O
+            port for IOP_PROTO"; } PORT[11:8] = 4'd0;
+    field { sw = rw; hw = r; encode = ehn_errinj_kind_e; desc = "timer kind for TMO (3
+            reserved)"; } KIND[17:16] = 2'd0;
   } HN_ERRINJ @ 0x050;
+
+  reg {
+    name = "Error injection selection";
+    desc = "Where the next injection of HN_ERRINJ is applied; write it before HN_ERRINJ.
+            Every value is taken and reads back as written.";
+    field { sw = rw; hw = r; desc = "snoop-filter way for SF_SGL and SF_DBL"; } WAY[3:0] = 4'd0;
+    field { sw = rw; hw = r; encode = ehn_errinj_word_e; desc = "word of the way for SF_SGL and
+            SF_DBL (3 reserved)"; } WORD[5:4] = 2'd0;
+    field { sw = rw; hw = r; encode = ehn_errinj_link_e; desc = "link for CCP_PAR"; }
+      LINK[9:8] = 2'd0;
+    field { sw = rw; hw = r; desc = "tracker entry for TMO when ENTRY_SEL is 1"; }
+      ENTRY[22:16] = 7'd0;
+    field { sw = rw; hw = r; desc = "1: TMO fires on entry ENTRY only; 0: on the lowest waiting
+            entry"; } ENTRY_SEL[23:23] = 1'b0;
+  } HN_ERRINJ1 @ 0x054;
 
   reg {
     name = "Snoop-filter way clear";

@@ -49,6 +49,8 @@ module ehn_regs (
   rg_errinj_wr_o,
   rg_errinj_sel_o,
   rg_errinj_port_o,
+  cfg_errinj_kind_o,
+  cfg_errinj1_o,
   rg_iso_set_o,
   rg_iso_clr_o,
   rg_port_srst_o,
@@ -131,6 +133,8 @@ module ehn_regs (
   output wire rg_errinj_wr_o;
   output wire [ERRINJ_SEL_W-1:0] rg_errinj_sel_o;
   output wire [ERRINJ_PORT_W-1:0] rg_errinj_port_o;
+  output wire [ERRINJ_KIND_W-1:0] cfg_errinj_kind_o;  // HN_ERRINJ.KIND
+  output wire [REG_DATA_W-1:0] cfg_errinj1_o;  // HN_ERRINJ1
   output wire [N_CCP-1:0] rg_iso_set_o;
   output wire [N_CCP-1:0] rg_iso_clr_o;
   output wire [N_CCP-1:0] rg_port_srst_o;  // HN_PORTRST (pulse)
@@ -275,6 +279,8 @@ module ehn_regs (
     .rg_errinj_wr_o   (rg_errinj_wr_o),
     .rg_errinj_sel_o  (rg_errinj_sel_o),
     .rg_errinj_port_o (rg_errinj_port_o),
+    .cfg_errinj_kind_o(cfg_errinj_kind_o),
+    .cfg_errinj1_o    (cfg_errinj1_o),
     .rg_iso_set_o     (rg_iso_set_o),
     .rg_iso_clr_o     (rg_iso_clr_o),
     .rg_port_srst_o   (rg_port_srst_o),

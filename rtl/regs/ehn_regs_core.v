@@ -43,6 +43,8 @@ module ehn_regs_core (
   rg_errinj_wr_o,
   rg_errinj_sel_o,
   rg_errinj_port_o,
+  cfg_errinj_kind_o,
+  cfg_errinj1_o,
   rg_iso_set_o,
   rg_iso_clr_o,
   rg_port_srst_o,
@@ -143,6 +145,8 @@ module ehn_regs_core (
   output wire rg_errinj_wr_o;  // HN_ERRINJ written: new SEL and PORT
   output wire [ERRINJ_SEL_W-1:0] rg_errinj_sel_o;
   output wire [ERRINJ_PORT_W-1:0] rg_errinj_port_o;
+  output wire [ERRINJ_KIND_W-1:0] cfg_errinj_kind_o;  // HN_ERRINJ.KIND (kept here)
+  output wire [REG_DATA_W-1:0] cfg_errinj1_o;  // HN_ERRINJ1 (kept here)
   output wire [N_CCP-1:0] rg_iso_set_o;  // HN_ISO bits written with 1
   output wire [N_CCP-1:0] rg_iso_clr_o;  // HN_ISO_CLR bits written with 1
   output wire [N_CCP-1:0] rg_port_srst_o;  // HN_PORTRST bits written with 1 (pulse)
@@ -236,6 +240,7 @@ module ehn_regs_core (
   wire                  a_log2;
   wire                  a_ovf;
   wire                  a_errinj;
+  wire                  a_errinj1;
   wire                  a_iso;
   wire                  a_crd;
   wire                  a_iso_clr;
@@ -275,6 +280,7 @@ module ehn_regs_core (
   assign a_log2 = (rq_addr == HN_FLT_LOG2);
   assign a_ovf = (rq_addr == HN_FLT_OVF);
   assign a_errinj = (rq_addr == HN_ERRINJ);
+  assign a_errinj1 = (rq_addr == HN_ERRINJ1);
   assign a_iso = (rq_addr == HN_ISO);
   assign a_crd = (rq_addr == HN_CRD_STATUS);
   assign a_iso_clr = (rq_addr == HN_ISO_CLR);
@@ -287,7 +293,7 @@ module ehn_regs_core (
   assign a_known = a_id | a_info0 | a_info1 | a_ctrl | a_mode | a_status | a_tmo_snp |
                    a_tmo_req | a_tmo_mem | a_flt_en | a_flt_status | a_flt_fatal | a_log0 |
                    a_log1 | a_log2 | a_ovf | a_errinj | a_iso | a_portcfg | a_crd | a_iso_clr |
-                   a_iso_sweep | a_cnt | a_tmo_ing | a_portrst | a_sf_clr;
+                   a_iso_sweep | a_cnt | a_tmo_ing | a_portrst | a_sf_clr | a_errinj1;
   assign a_ro = a_id | a_info0 | a_info1 | a_status | a_log0 | a_log1 | a_log2 | a_crd |
                 a_iso_sweep | a_cnt;
   assign rq_err = !a_known || (rq_write && a_ro) || rq_refused;
@@ -296,34 +302,38 @@ module ehn_regs_core (
   // -------------------------------------------------------------------------
   // Registers
   // -------------------------------------------------------------------------
-  reg                  ctrl_en_q;
-  reg                  ctrl_en_d;
-  reg                  ctrl_iso_auto_q;
-  reg                  ctrl_iso_auto_d;
-  reg [   PROTO_W-1:0] mode_proto_q;
-  reg [   PROTO_W-1:0] mode_proto_d;
-  reg [REG_DATA_W-1:0] tmo_snp_q;
-  reg [REG_DATA_W-1:0] tmo_snp_d;
-  reg [REG_DATA_W-1:0] tmo_req_q;
-  reg [REG_DATA_W-1:0] tmo_req_d;
-  reg [REG_DATA_W-1:0] tmo_mem_q;
-  reg [REG_DATA_W-1:0] tmo_mem_d;
-  reg [ TMO_ING_W-1:0] tmo_ing_q;
-  reg [ TMO_ING_W-1:0] tmo_ing_d;
-  reg [     FLT_N-1:0] flt_en_q;
-  reg [     FLT_N-1:0] flt_en_d;
-  reg [     FLT_N-1:0] flt_fatal_q;
-  reg [     FLT_N-1:0] flt_fatal_d;
-  reg [REG_DATA_W-1:0] view_ctrl;
-  reg [REG_DATA_W-1:0] view_mode;
-  reg [REG_DATA_W-1:0] view_flt_en;
-  reg [REG_DATA_W-1:0] view_flt_status;
-  reg [REG_DATA_W-1:0] view_flt_fatal;
-  reg [REG_DATA_W-1:0] view_ovf;
-  reg [REG_DATA_W-1:0] view_errinj;
-  reg [REG_DATA_W-1:0] view_iso;
-  reg [REG_DATA_W-1:0] view_crd;
-  reg [REG_DATA_W-1:0] view_sweep;
+  reg                     ctrl_en_q;
+  reg                     ctrl_en_d;
+  reg                     ctrl_iso_auto_q;
+  reg                     ctrl_iso_auto_d;
+  reg [      PROTO_W-1:0] mode_proto_q;
+  reg [      PROTO_W-1:0] mode_proto_d;
+  reg [   REG_DATA_W-1:0] tmo_snp_q;
+  reg [   REG_DATA_W-1:0] tmo_snp_d;
+  reg [   REG_DATA_W-1:0] tmo_req_q;
+  reg [   REG_DATA_W-1:0] tmo_req_d;
+  reg [   REG_DATA_W-1:0] tmo_mem_q;
+  reg [   REG_DATA_W-1:0] tmo_mem_d;
+  reg [    TMO_ING_W-1:0] tmo_ing_q;
+  reg [    TMO_ING_W-1:0] tmo_ing_d;
+  reg [ERRINJ_KIND_W-1:0] errinj_kind_q;
+  reg [ERRINJ_KIND_W-1:0] errinj_kind_d;
+  reg [   REG_DATA_W-1:0] errinj1_q;
+  reg [   REG_DATA_W-1:0] errinj1_d;
+  reg [        FLT_N-1:0] flt_en_q;
+  reg [        FLT_N-1:0] flt_en_d;
+  reg [        FLT_N-1:0] flt_fatal_q;
+  reg [        FLT_N-1:0] flt_fatal_d;
+  reg [   REG_DATA_W-1:0] view_ctrl;
+  reg [   REG_DATA_W-1:0] view_mode;
+  reg [   REG_DATA_W-1:0] view_flt_en;
+  reg [   REG_DATA_W-1:0] view_flt_status;
+  reg [   REG_DATA_W-1:0] view_flt_fatal;
+  reg [   REG_DATA_W-1:0] view_ovf;
+  reg [   REG_DATA_W-1:0] view_errinj;
+  reg [   REG_DATA_W-1:0] view_iso;
+  reg [   REG_DATA_W-1:0] view_crd;
+  reg [   REG_DATA_W-1:0] view_sweep;
 
   // 32-bit views of the narrow registers (unused bits read as zero)
   always @* begin
@@ -347,6 +357,7 @@ module ehn_regs_core (
     view_ovf[HN_FLT_OVF_LOST_LSB+:FLT_N]            = sm_lost_i;
     view_errinj[HN_ERRINJ_SEL_LSB+:ERRINJ_SEL_W]    = sm_errinj_sel_i;
     view_errinj[HN_ERRINJ_PORT_LSB+:ERRINJ_PORT_W]  = sm_errinj_port_i;
+    view_errinj[HN_ERRINJ_KIND_LSB+:ERRINJ_KIND_W]  = errinj_kind_q;
     view_iso[N_CCP-1:0]                             = sm_iso_i;
     view_crd[N_CCP-1:0]                             = st_crd_busy_i;
     view_sweep[HN_ISO_SWEEP_BUSY_B]                 = st_sweep_busy_i;
@@ -405,7 +416,7 @@ module ehn_regs_core (
                           (rq_wdata[HN_ERRINJ_PORT_LSB+:ERRINJ_PORT_W] &
                            rq_bmask[HN_ERRINJ_PORT_LSB+:ERRINJ_PORT_W]);
   assign errinj_refused = a_errinj &&
-                          ((errinj_wr_sel > ERRINJ_TMO) ||
+                          ((errinj_wr_sel > ERRINJ_SEL_LAST) ||
                            ((errinj_wr_sel == ERRINJ_CCP_PAR) &&
                             ({1'b0, errinj_wr_port} >= N_CCP_C)));
   // HN_ISO_CLR: no release while the isolation sweep runs (its lines are not yet poisoned).
@@ -477,6 +488,22 @@ module ehn_regs_core (
     end
   end
 
+  // HN_ERRINJ.KIND is written with SEL and PORT (a refused write changes none of them);
+  // HN_ERRINJ1 is a plain register.
+  always @* begin
+    errinj_kind_d = errinj_kind_q;
+    errinj1_d     = errinj1_q;
+    if (rq_we && a_errinj) begin
+      errinj_kind_d = (errinj_kind_q & ~rq_bmask[HN_ERRINJ_KIND_LSB+:ERRINJ_KIND_W]) |
+                      (rq_wdata[HN_ERRINJ_KIND_LSB+:ERRINJ_KIND_W] &
+                       rq_bmask[HN_ERRINJ_KIND_LSB+:ERRINJ_KIND_W]);
+    end
+    if (rq_we && a_errinj1) begin
+      errinj1_d = (errinj1_q & ~(rq_bmask & HN_ERRINJ1_MASK)) |
+                  (rq_wdata & rq_bmask & HN_ERRINJ1_MASK);
+    end
+  end
+
   always @* begin
     flt_en_d    = flt_en_q;
     flt_fatal_d = flt_fatal_q;
@@ -523,6 +550,8 @@ module ehn_regs_core (
       tmo_req_q       <= HN_TMO_REQ_RST;
       tmo_mem_q       <= HN_TMO_MEM_RST;
       tmo_ing_q       <= HN_TMO_ING_RST;
+      errinj_kind_q   <= ERRINJ_KIND_REQ;
+      errinj1_q       <= {REG_DATA_W{1'b0}};
       flt_en_q        <= {FLT_N{1'b0}};
       flt_fatal_q     <= FLT_FATAL_RST;
     end else begin
@@ -533,6 +562,8 @@ module ehn_regs_core (
       tmo_req_q       <= tmo_req_d;
       tmo_mem_q       <= tmo_mem_d;
       tmo_ing_q       <= tmo_ing_d;
+      errinj_kind_q   <= errinj_kind_d;
+      errinj1_q       <= errinj1_d;
       flt_en_q        <= flt_en_d;
       flt_fatal_q     <= flt_fatal_d;
     end
@@ -662,6 +693,9 @@ module ehn_regs_core (
     if (a_errinj) begin
       rd_data = rd_data | view_errinj;
     end
+    if (a_errinj1) begin
+      rd_data = rd_data | errinj1_q;
+    end
     if (a_iso) begin
       rd_data = rd_data | view_iso;
     end
@@ -686,16 +720,18 @@ module ehn_regs_core (
   end
 
   // The response goes to the crossing's response register in the decode cycle.
-  assign rsp_data_o      = {rq_err, rd_data};
+  assign rsp_data_o        = {rq_err, rd_data};
 
-  assign cfg_en_o        = ctrl_en_q;
-  assign cfg_proto_o     = mode_proto_q;
-  assign cfg_tmo_snp_o   = tmo_snp_q;
-  assign cfg_tmo_req_o   = tmo_req_q;
-  assign cfg_tmo_mem_o   = tmo_mem_q;
-  assign cfg_tmo_ing_o   = tmo_ing_q;
-  assign cfg_flt_en_o    = flt_en_q;
-  assign cfg_flt_fatal_o = flt_fatal_q;
-  assign cfg_iso_auto_o  = ctrl_iso_auto_q;
+  assign cfg_en_o          = ctrl_en_q;
+  assign cfg_proto_o       = mode_proto_q;
+  assign cfg_tmo_snp_o     = tmo_snp_q;
+  assign cfg_tmo_req_o     = tmo_req_q;
+  assign cfg_tmo_mem_o     = tmo_mem_q;
+  assign cfg_tmo_ing_o     = tmo_ing_q;
+  assign cfg_flt_en_o      = flt_en_q;
+  assign cfg_flt_fatal_o   = flt_fatal_q;
+  assign cfg_iso_auto_o    = ctrl_iso_auto_q;
+  assign cfg_errinj_kind_o = errinj_kind_q;
+  assign cfg_errinj1_o     = errinj1_q;
 
 endmodule

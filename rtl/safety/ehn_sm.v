@@ -32,6 +32,8 @@ module ehn_sm (
   rg_errinj_wr_i,
   rg_errinj_sel_i,
   rg_errinj_port_i,
+  cfg_errinj_kind_i,
+  cfg_errinj1_i,
   rg_iso_set_i,
   rg_iso_clr_i,
   sm_status_o,
@@ -65,12 +67,20 @@ module ehn_sm (
   inj_sf_dbl_o,
   inj_sf_done_i,
   inj_ccp_par_o,
-  inj_ccp_done_i
+  inj_ccp_done_i,
+  inj_link_o,
+  inj_mem_o,
+  inj_iop_o,
+  inj_dir_o,
+  inj_ext_done_i
 );
 
   parameter N_CCP = 8;  // coherent ports, 1 to 16
   parameter TRK_DEPTH = 128;  // tracker entries, power of 2 from 8 to 128
   parameter PA_W = 40;  // physical address width, 32 to 52
+  parameter N_IOP = 4;  // I/O ports, 1 to 8
+  parameter N_MEM = 2;  // memory ports, 1, 2 or 4
+  parameter SF_WAYS = 16;  // snoop-filter ways
 
   // The shared includes declare every project constant; a module uses a few of them.
   /* verilator lint_off UNUSEDPARAM */
@@ -110,6 +120,8 @@ module ehn_sm (
   input wire rg_errinj_wr_i;
   input wire [ERRINJ_SEL_W-1:0] rg_errinj_sel_i;
   input wire [ERRINJ_PORT_W-1:0] rg_errinj_port_i;
+  input wire [ERRINJ_KIND_W-1:0] cfg_errinj_kind_i;  // HN_ERRINJ.KIND
+  input wire [REG_DATA_W-1:0] cfg_errinj1_i;  // HN_ERRINJ1
   input wire [N_CCP-1:0] rg_iso_set_i;
   input wire [N_CCP-1:0] rg_iso_clr_i;
   // Register views (to the register block)
@@ -148,8 +160,13 @@ module ehn_sm (
   output wire inj_sf_sgl_o;
   output wire inj_sf_dbl_o;
   input wire inj_sf_done_i;
-  output wire [N_CCP-1:0] inj_ccp_par_o;
+  output wire [N_CCP-1:0] inj_ccp_par_o;  // REQ link
   input wire [N_CCP-1:0] inj_ccp_done_i;
+  output wire [N_CCP-1:0] inj_link_o;  // RSP, DAT or snoop-answer link (HN_ERRINJ1.LINK)
+  output wire [N_MEM-1:0] inj_mem_o;  // MEM_RESP
+  output wire [N_IOP-1:0] inj_iop_o;  // IOP_PROTO
+  output wire inj_dir_o;  // DIR_STATE
+  input wire inj_ext_done_i;  // one of the four above was applied
 
   // -------------------------------------------------------------------------
   // Parameter checks
@@ -164,12 +181,22 @@ module ehn_sm (
     if (PA_W < 32 || PA_W > 52) begin : g_bad_pa_w
       $error("ehn_sm: PA_W must be 32 to 52");
     end
+    if (N_IOP < 1 || N_IOP > 8) begin : g_bad_n_iop
+      $error("ehn_sm: N_IOP must be 1 to 8");
+    end
+    if (N_MEM != 1 && N_MEM != 2 && N_MEM != 4) begin : g_bad_n_mem
+      $error("ehn_sm: N_MEM must be 1, 2 or 4");
+    end
+    if (SF_WAYS < 2 || SF_WAYS > 16) begin : g_bad_ways
+      $error("ehn_sm: SF_WAYS must be 2 to 16");
+    end
   endgenerate
 
   // -------------------------------------------------------------------------
   // Timeout unit
   // -------------------------------------------------------------------------
-  wire                  sm_inj_tmo;
+  wire [ TMO_KINDS-1:0] sm_inj_tmo;
+  wire [ TRK_DEPTH-1:0] sm_inj_tmo_ent;
   wire                  sm_inj_tmo_done;
   wire                  sm_rpt_valid;
   wire [TMO_KIND_W-1:0] sm_rpt_kind;
@@ -199,6 +226,7 @@ module ehn_sm (
     .ent_line_i     (ent_line_i),
     .ent_snp_port_i (ent_snp_port_i),
     .inj_tmo_i      (sm_inj_tmo),
+    .inj_tmo_ent_i  (sm_inj_tmo_ent),
     .inj_tmo_done_o (sm_inj_tmo_done),
     .rpt_valid_o    (sm_rpt_valid),
     .rpt_kind_o     (sm_rpt_kind),
@@ -299,26 +327,38 @@ module ehn_sm (
   // Error injection and isolation
   // -------------------------------------------------------------------------
   ehn_sm_ctl #(
-    .N_CCP(N_CCP)
+    .N_CCP    (N_CCP),
+    .N_IOP    (N_IOP),
+    .N_MEM    (N_MEM),
+    .SF_WAYS  (SF_WAYS),
+    .TRK_DEPTH(TRK_DEPTH)
   ) u_ctl (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .rg_errinj_wr_i  (rg_errinj_wr_i),
-    .rg_errinj_sel_i (rg_errinj_sel_i),
-    .rg_errinj_port_i(rg_errinj_port_i),
-    .rg_iso_set_i    (rg_iso_set_i),
-    .rg_iso_clr_i    (rg_iso_clr_i),
-    .iso_set_i       (sm_iso_set),
-    .errinj_sel_o    (sm_errinj_sel_o),
-    .errinj_port_o   (sm_errinj_port_o),
-    .iso_o           (sm_iso_o),
-    .inj_sf_sgl_o    (inj_sf_sgl_o),
-    .inj_sf_dbl_o    (inj_sf_dbl_o),
-    .inj_sf_done_i   (inj_sf_done_i),
-    .inj_ccp_par_o   (inj_ccp_par_o),
-    .inj_ccp_done_i  (inj_ccp_done_i),
-    .inj_tmo_o       (sm_inj_tmo),
-    .inj_tmo_done_i  (sm_inj_tmo_done)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .rg_errinj_wr_i   (rg_errinj_wr_i),
+    .rg_errinj_sel_i  (rg_errinj_sel_i),
+    .rg_errinj_port_i (rg_errinj_port_i),
+    .cfg_errinj_kind_i(cfg_errinj_kind_i),
+    .cfg_errinj1_i    (cfg_errinj1_i),
+    .rg_iso_set_i     (rg_iso_set_i),
+    .rg_iso_clr_i     (rg_iso_clr_i),
+    .iso_set_i        (sm_iso_set),
+    .errinj_sel_o     (sm_errinj_sel_o),
+    .errinj_port_o    (sm_errinj_port_o),
+    .iso_o            (sm_iso_o),
+    .inj_sf_sgl_o     (inj_sf_sgl_o),
+    .inj_sf_dbl_o     (inj_sf_dbl_o),
+    .inj_sf_done_i    (inj_sf_done_i),
+    .inj_ccp_par_o    (inj_ccp_par_o),
+    .inj_ccp_done_i   (inj_ccp_done_i),
+    .inj_tmo_o        (sm_inj_tmo),
+    .inj_tmo_ent_o    (sm_inj_tmo_ent),
+    .inj_tmo_done_i   (sm_inj_tmo_done),
+    .inj_link_o       (inj_link_o),
+    .inj_mem_o        (inj_mem_o),
+    .inj_iop_o        (inj_iop_o),
+    .inj_dir_o        (inj_dir_o),
+    .inj_ext_done_i   (inj_ext_done_i)
   );
 
 endmodule

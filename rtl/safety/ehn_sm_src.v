@@ -53,6 +53,9 @@ module ehn_sm_src (
   dir_valid_i,
   dir_state_i,
   dir_owner_i,
+  dir_sharers_i,
+  inj_dir_i,
+  inj_dir_done_o,
   dir_trk_i,
   dir_line_i,
   ing_tmo_i,
@@ -137,6 +140,11 @@ module ehn_sm_src (
   input wire dir_valid_i;
   input wire [DIR_ST_W-1:0] dir_state_i;
   input wire [CCP_PORT_W-1:0] dir_owner_i;
+  input wire [N_CCP-1:0] dir_sharers_i;  // holders, the owner included
+  // DIR_STATE injection (HN_ERRINJ): the next hit in EM, O or F is checked as if its owner
+  // held no copy; done in the cycle of that hit
+  input wire inj_dir_i;
+  output wire inj_dir_done_o;
   input wire [TRK_W-1:0] dir_trk_i;
   input wire [LINE_W-1:0] dir_line_i;
   // CCP_TMO: the ingress's per-port timeout pulses (a head, write-data slot or credit held
@@ -392,19 +400,37 @@ module ehn_sm_src (
 
   // -------------------------------------------------------------------------
   // DIR_STATE: a way that decodes (no code-word error) but whose fields contradict its
-  // state: the owner field of a hit in a state that has an owner (EM, O, F, BE and code 7)
-  // must name a coherent port (< N_CCP); and a state code the directory mode lacks, which
-  // the protocol engine recovers (dir_code_valid_i, its record taken first).
+  // state: a hit in a stable state with an owner (EM, O, F) whose owner is not among its
+  // sharers (the sharer vector holds every holder, the owner included; an owner field that
+  // names no coherent port is never among them); a busy state with an owner (BE, code 7)
+  // whose owner field names no coherent port (a recovery way, DIR_BE whose owner is not
+  // among its sharers, is legal and comes with the recovery flag, not as a hit); and a state
+  // code the directory mode lacks, which the protocol engine recovers (dir_code_valid_i, its
+  // record taken first). The injection clears the owner's sharer bit as the check sees it.
   // -------------------------------------------------------------------------
   localparam [CCP_PORT_W:0] N_CCP_PORTS = N_CCP[CCP_PORT_W:0];
-  wire src_dir_owned;
-  wire src_dir_bad;
+  wire             src_dir_stable;  // EM, O or F
+  wire             src_dir_busy;  // BE or code 7
+  wire [N_CCP-1:0] src_dir_owner_oh;
+  wire             src_dir_held;  // the owner is among the sharers
+  wire             src_dir_inj;  // this hit takes the injection
+  wire             src_dir_bad;
 
-  assign src_dir_owned = (dir_state_i == DIR_EM) | (dir_state_i == DIR_O) |
-                         (dir_state_i == DIR_F) | (dir_state_i == DIR_BE) |
-                         (dir_state_i == DIR_BO);
-  assign src_dir_bad = (dir_valid_i & src_dir_owned & ({1'b0, dir_owner_i} >= N_CCP_PORTS)) |
+  generate
+    for (port = 0; port < N_CCP; port = port + 1) begin : g_dir_owner
+      localparam [CCP_PORT_W-1:0] OWNER_IDX = port;
+      assign src_dir_owner_oh[port] = (dir_owner_i == OWNER_IDX);
+    end
+  endgenerate
+
+  assign src_dir_stable = (dir_state_i == DIR_EM) | (dir_state_i == DIR_O) | (dir_state_i == DIR_F);
+  assign src_dir_busy = (dir_state_i == DIR_BE) | (dir_state_i == DIR_BO);
+  assign src_dir_inj = inj_dir_i & dir_valid_i & src_dir_stable;
+  assign src_dir_held = |(src_dir_owner_oh & dir_sharers_i) & !src_dir_inj;
+  assign src_dir_bad = (dir_valid_i & src_dir_stable & !src_dir_held) |
+                       (dir_valid_i & src_dir_busy & ({1'b0, dir_owner_i} >= N_CCP_PORTS)) |
                        dir_code_valid_i;
+  assign inj_dir_done_o = src_dir_inj;
 
   // -------------------------------------------------------------------------
   // Event numbers and named ports (doc/units/safety.rst, Fault sources and classes)

@@ -32,6 +32,7 @@ module ehn_sm_tmo (
   ent_line_i,
   ent_snp_port_i,
   inj_tmo_i,
+  inj_tmo_ent_i,
   inj_tmo_done_o,
   rpt_valid_o,
   rpt_kind_o,
@@ -75,9 +76,11 @@ module ehn_sm_tmo (
   input wire [TRK_DEPTH*SRC_W-1:0] ent_src_i;  // requester
   input wire [TRK_DEPTH*LINE_W-1:0] ent_line_i;  // line address
   input wire [TRK_DEPTH*SRC_W-1:0] ent_snp_port_i;  // lowest port still to answer a snoop
-  // Forced timeout (HN_ERRINJ.SEL = TMO)
-  input wire inj_tmo_i;
-  output wire inj_tmo_done_o;  // the request timer's pick took an entry while inj_tmo_i
+  // Forced timeout (HN_ERRINJ.SEL = TMO): per kind, an armed entry of inj_tmo_ent_i is taken
+  // by that kind's next pick as if it were due
+  input wire [TMO_KINDS-1:0] inj_tmo_i;
+  input wire [TRK_DEPTH-1:0] inj_tmo_ent_i;
+  output wire inj_tmo_done_o;  // a pick took an injected entry while its kind's inj_tmo_i
   // Timeout report (one-cycle pulse)
   output wire rpt_valid_o;
   output wire [TMO_KIND_W-1:0] rpt_kind_o;
@@ -96,8 +99,8 @@ module ehn_sm_tmo (
   wire [           TMO_KINDS-1:0] to_pick_vld_q;  // s1 pick registers hold a pick
   wire [           TMO_KINDS-1:0] to_take;  // s2 takes this kind's pick, one-hot
   wire [           TMO_KINDS-1:0] to_load;  // s1 of this kind loads a new pick
-  wire [           TMO_KINDS-1:0] to_any_cand;  // s1 of this kind has a candidate
-  wire [           TMO_KINDS-1:0] to_inj;  // forced timeout, for TMO_REQ only
+  wire [           TMO_KINDS-1:0] to_inj;  // forced timeout of this kind
+  wire [           TMO_KINDS-1:0] to_inj_done;  // ... taken by this kind's pick
   wire [           TMO_KINDS-1:0] to_new;  // this kind's pick register takes a new pick
 
   assign to_start       = {tmo_mem_start_i, tmo_snp_start_i, tmo_req_start_i};
@@ -105,8 +108,8 @@ module ehn_sm_tmo (
   assign to_now         = {{TRK_DEPTH{1'b0}}, tmo_snp_now_i, {TRK_DEPTH{1'b0}}};
   assign to_rearm       = {tmo_mem_rearm_i, tmo_snp_rearm_i, {TRK_DEPTH{1'b0}}};
   assign to_cfg         = {cfg_tmo_mem_i, cfg_tmo_snp_i, cfg_tmo_req_i};
-  assign to_inj         = {1'b0, 1'b0, inj_tmo_i};
-  assign inj_tmo_done_o = inj_tmo_i && to_load[TMO_REQ] && to_any_cand[TMO_REQ];
+  assign to_inj         = inj_tmo_i;
+  assign inj_tmo_done_o = |to_inj_done;
 
   genvar kind;
   genvar ent;
@@ -225,8 +228,8 @@ module ehn_sm_tmo (
       wire [TRK_DEPTH-1:0] first_above;  // not needed here
       /* verilator lint_on UNUSEDSIGNAL */
 
-      assign cand              = due | ({TRK_DEPTH{to_inj[kind]}} & armed);
-      assign to_any_cand[kind] = |cand;
+      assign cand              = due | ({TRK_DEPTH{to_inj[kind]}} & inj_tmo_ent_i & armed);
+      assign to_inj_done[kind] = to_inj[kind] && to_load[kind] && |(first & inj_tmo_ent_i);
       assign to_load[kind]     = !pick_vld_q || to_take[kind];
       assign set_fired         = to_load[kind] ? first : {TRK_DEPTH{1'b0}};
       // A start or stop of the picked entry voids the pick.

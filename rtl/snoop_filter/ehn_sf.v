@@ -62,6 +62,7 @@ module ehn_sf (
   inj_sf_dbl_i,
   inj_way_i,
   inj_tag_i,
+  inj_st_i,
   sf_inj_done_o,
   iso_i,
   vic_room2_i,
@@ -160,6 +161,7 @@ module ehn_sf (
   input wire inj_sf_dbl_i;  // flip two bits of the next lookup's read (wins over inj_sf_sgl_i)
   input wire [WAY_W-1:0] inj_way_i;  // the way whose word is flipped
   input wire inj_tag_i;  // 1: its tag word, 0: its state word
+  input wire inj_st_i;  // state word: 1 its state bits, 0 its sharer bits
   output wire sf_inj_done_o;  // the injection was applied to a lookup now in L2
   // Isolation sweep: HN_ISO (level); victim room from the tracker (registered); a way marked
   // busy by the sweep claims a victim entry (pulse, in the U cycle of the marking read)
@@ -368,7 +370,8 @@ module ehn_sf (
     .ROW_W  (ROW_W),
     .WAYS   (SF_WAYS),
     .WAY_CW (WAY_CW),
-    .META_CW(META_CW)
+    .META_CW(META_CW),
+    .ST_OFF (META_W - DIR_ST_W)
   ) u_inj (
     .clk       (clk),
     .rst_n     (rst_n),
@@ -378,6 +381,7 @@ module ehn_sf (
     .inj_dbl_i (inj_sf_dbl_i),
     .inj_way_i (inj_way_i),
     .inj_tag_i (inj_tag_i),
+    .inj_st_i  (inj_st_i),
     .row_i     (st_rd_row),
     .row_o     (rd_row_l1),
     .inj_done_o(sf_inj_done_o)

@@ -5,7 +5,8 @@
 // state word) of that cycle; no later lookup takes it again until both levels have dropped
 // (the safety manager clears its level in the cycle after inj_done_o). A lookup killed in L1
 // (lk_kill_i) gives it back. At that lookup's L1, row_o is row_i with data bit 0 of the chosen
-// word inverted and, for a double error (inj_dbl_i, which wins), data bit 1 too. The decoder
+// word inverted and, for a double error (inj_dbl_i, which wins), data bit 1 too; in the state
+// word, bits 0 and 1 are sharer bits, or with inj_st_i the state field's two low bits. The decoder
 // reports it as any error of that word: a single one is corrected, a double one makes the
 // way recoverable (state word) or tag-lost (tag word), and the protocol engine recovers or
 // fences as for a real error. The stored row is not changed by the injection itself.
@@ -17,7 +18,8 @@ module ehn_sf_inj #(
   parameter ROW_W   = 837,  // bits of one stored row
   parameter WAYS    = 16,   // ways per row
   parameter WAY_CW  = 51,   // bits of one way (state word, then tag word)
-  parameter META_CW = 21    // bits of the state word (the tag word starts above it)
+  parameter META_CW = 21,   // bits of the state word (the tag word starts above it)
+  parameter ST_OFF  = 7     // data bit of the state field in the state word (sharers at 0)
 ) (
   input  wire                                       clk,
   input  wire                                       rst_n,
@@ -29,6 +31,7 @@ module ehn_sf_inj #(
   input  wire                                       inj_dbl_i,   // flip two bits (wins)
   input  wire [((WAYS > 1) ? $clog2(WAYS) : 1)-1:0] inj_way_i,   // the way
   input  wire                                       inj_tag_i,   // 1: its tag word, 0: state word
+  input  wire                                       inj_st_i,    // state word: 1 state bits
   output reg                                        inj_done_o,  // pulse: the lookup is in L2
   // Row read (L1) in and out
   input  wire [                          ROW_W-1:0] row_i,
@@ -47,6 +50,7 @@ module ehn_sf_inj #(
   reg             inj_l1_q;  // the lookup now in L1 took the injection
   reg             inj_dbl_l1_q;  // ... a double one
   reg             inj_tag_l1_q;  // ... into the tag word
+  reg             inj_st_l1_q;  // ... into the state field of the state word
   reg  [WAYS-1:0] inj_way_l1_q;  // ... of this way (one-hot)
   wire            inj_req;
   wire            inj_take;
@@ -82,6 +86,7 @@ module ehn_sf_inj #(
   always @(posedge clk) begin
     if (inj_take) begin
       inj_tag_l1_q <= inj_tag_i;
+      inj_st_l1_q  <= inj_st_i;
       inj_way_l1_q <= inj_way_oh;
     end
   end
@@ -91,9 +96,11 @@ module ehn_sf_inj #(
 
   generate
     for (way_g = 0; way_g < WAYS; way_g = way_g + 1) begin : g_mask
-      wire sel = inj_l1_q && inj_way_l1_q[way_g];
-      assign inj_mask[way_g*WAY_CW+:2] = {2{sel && !inj_tag_l1_q}} & {inj_dbl_l1_q, 1'b1};
-      assign inj_mask[way_g*WAY_CW+2+:META_CW-2] = {(META_CW - 2) {1'b0}};
+      wire               sel = inj_l1_q && inj_way_l1_q[way_g];
+      wire [META_CW-1:0] bits = {{(META_CW - 2) {1'b0}}, inj_dbl_l1_q, 1'b1};
+      assign inj_mask[way_g*WAY_CW+:META_CW] =
+          ({META_CW{sel && !inj_tag_l1_q && !inj_st_l1_q}} & bits) |
+          ({META_CW{sel && !inj_tag_l1_q && inj_st_l1_q}} & (bits << ST_OFF));
       assign inj_mask[way_g*WAY_CW+META_CW+:2] = {2{sel && inj_tag_l1_q}} & {inj_dbl_l1_q, 1'b1};
       assign inj_mask[way_g*WAY_CW+META_CW+2+:WAY_CW-META_CW-2] = {(WAY_CW - META_CW - 2) {1'b0}};
     end

@@ -133,8 +133,13 @@ with `doc/architecture.rst`).
   picks were made (not by kind), with error
   completion (RSPH_ERR, a silent owner's line written to memory poisoned, a late answer dropped
   and reported); the requirements' example (a dead snoop target read back as
-  {UNCORR, SNP_TMO, port, trk, addr}) is a test; HN_ERRINJ SF_SGL/SF_DBL (a flipped bit of the
-  next lookup's code word), CCP_PAR (a parity error on a port's next request) and TMO;
+  {UNCORR, SNP_TMO, port, trk, addr}) is a test; HN_ERRINJ with HN_ERRINJ1 at every
+  detector: SF_SGL/SF_DBL (one or two flipped bits of a chosen way's sharer bits, state bits
+  or tag word on the next lookup),
+  CCP_PAR on a chosen link (REQ, RSP, DAT, snoop answers), TMO of a chosen kind (request,
+  snoop, memory) on the lowest waiting or a chosen entry, MEM_RESP (SLVERR on a memory
+  port's next R beat), IOP_PROTO (an I/O port's next read taken as exclusive) and DIR_STATE
+  (the next owned hit checked as if its owner held no copy), each with a driver self-test;
   HN_ISO (set only by a write of 1 or by hardware; released only by HN_ISO_CLR) fences the
   port's REQ (RSPH_ERR), answers its snoops at the home, answers every
   outstanding request of the port once (RSPH_ERR in place of its DATA) without waiting for
@@ -320,12 +325,19 @@ Features not yet built:
   are built (TRK_IDLE and ING_IDLE are the units' own); the fault records of the other units
   do not yet carry their set, way or intact fields; the snoop's hid and the atomic done carry
   no entry generation.
-- Safety: CCP_PAR injection applies only to REQ messages (a dropped DAT beat or RSP answer
-  would leave its transaction waiting, so injection on those links needs their recovery
-  first); the IOP_PROTO record carries the I/O port but no address; HN_ERRINJ has no way or
-  word field, so SF_SGL/SF_DBL always flip way 0's state word of the next lookup's set; the
-  fault campaign does not inject CCP_PAR on the RSP and DAT links or a stray response for an
-  I/O slot.
+- Safety: the injections of HN_ERRINJ1 (a chosen way and word, the RSP, DAT and
+  snoop-answer links, SNP and MEM timeouts, a chosen entry) and MEM_RESP, IOP_PROTO and
+  DIR_STATE are built but no committed test runs them yet (their tests are written from
+  doc/units/safety.rst, Error injection); a development check (not committed, edge-pair, reads
+  on port 0) ran the driver's self-test for SF_SGL (way 1 state bits, way 2 tag word, way 3
+  sharer bits), SF_DBL (way 1 state bits), TMO of kinds REQ and MEM, MEM_RESP and DIR_STATE:
+  each returned EHN_OK; CCP_PAR on the RSP, DAT and snoop-answer links, TMO of kind SNP, a
+  chosen entry and IOP_PROTO were not run; a CCP_PAR on the RSP link that drops a COMP_ACK
+  leaves its entry waiting until reset; the IOP_PROTO record carries the I/O port but no
+  address; the fault campaign does not inject CCP_PAR on the RSP and DAT links or a stray
+  response for an I/O slot. The scrubber's uncorrectable error is still logged with zero
+  port, entry and address (no set or way), and a write abandoned after its BRESP retry is
+  logged MEM_RESP with its line but in the same class (UNCORR) as a retried one.
 - Ingress recovery: no test issues the soft reset (HN_PORTRST) or checks the port clear by
   isolation; the pairing bounds and the credit window were run only at HN_TMO_ING's reset
   value (1024 cycles).
@@ -436,7 +448,8 @@ Weaknesses:
 - The register block's crossing (``ehn_cdc_rr``) and its SDC exceptions have not been through
   synthesis or timing (the earlier crossing's run in doc/synthesis.rst is of the replaced
   cells); an access in flight during a core reset may have been executed before the reset and
-  is still answered PSLVERR (the reset clears its effect).
+  is still answered PSLVERR (the reset clears its effect); after a core reset the crossing
+  answers PSLVERR or waits for about ten APB cycles (its alive handshake).
 - The snoop-filter bench's storage model was read against doc/units/snoop_filter.rst and finds
   depth-tiled banks; its ECC tests have been run only at the two shipped sizes.
 - many_lines in soc-cluster requires only 400 back-invalidations (1,600 operations), not the
