@@ -88,6 +88,10 @@ rst_n        in   1      async  core reset, active low; assertion asynchronous,
                                 release synchronized inside (``ehn_rst_sync``)
 apb_pclk     in   1      --     APB clock, 100 MHz, asynchronous to ``clk``
 apb_presetn  in   1      async  APB reset, active low, as ``rst_n``
+test_mode_i  in   1      --     scan test mode: 1 bypasses both reset
+                                synchronizers, so ``rst_n`` and ``apb_presetn``
+                                reach every flop's reset directly; static, tie
+                                to 0 in functional use (0 in every test here)
 irq_fault_o  out  1      clk    high while any HN_FLT_STATUS bit is set; 0 in
                                 reset (registered, a level interrupt)
 fault_n_o    out  1      clk    low while a bit set in both HN_FLT_STATUS and
@@ -324,6 +328,12 @@ Reset            What it resets
 ``apb_presetn``  The APB side of the register crossing only. The registers keep their values.
 ===============  ===============================================================================
 
+Scan test: with ``test_mode_i`` high each ``ehn_rst_sync`` passes its reset input straight
+through (a multiplexer on its output), so the scan flow controls every flop's asynchronous
+reset from ``rst_n`` and ``apb_presetn``. ``test_mode_i`` is a static level; it is not
+synchronized and must not change while either clock runs in functional mode. In functional use
+tie it to 0 (the configurations' tests do), so that both releases are synchronized as above.
+
 Either reset may be asserted alone (``doc/units/register_block.rst``, The crossing, What each
 reset alone does):
 
@@ -331,7 +341,9 @@ reset alone does):
   executed once (its response discarded) or not at all, and the first transfer after the reset
   waits until the core side has seen the APB side alive again.
 - Core reset alone: an access in flight, or one started while the core domain is in reset, is
-  answered PSLVERR and is not executed after the reset; every later access completes normally.
+  answered PSLVERR with PRDATA 0 and is not executed after the reset; every later access
+  completes normally (software waits about ten APB cycles after a core reset before its next
+  access, or takes PSLVERR and retries).
   A core reset discards every transaction and every directory entry: reset the coherent
   clients, the I/O masters and the memory slaves' outstanding state with it (no answer to a
   request taken before the reset will come).

@@ -18,7 +18,7 @@ The register map is described once, in SystemRDL: ``rtl/regs/ehn_regmap.rdl``. F
   encodings (``EHN_PROTO_*``, ``EHN_CLASS_*``, ``EHN_FLT_SRC_*``, ``EHN_FLT_CLASS_*``,
   ``EHN_ERRINJ_SEL_*``);
 - ``doc/regs/ehn_regmap.xml``: IP-XACT (PeakRDL-ipxact), component vendor ``Ermine-HN``,
-  library ``ermine_hn``, name ``ehn_regmap``, version 2.1;
+  library ``ermine_hn``, name ``ehn_regmap``, version 2.0;
 - ``doc/regs/ehn_regmap_tables.rst``: the tables below.
 
 ``make lint`` runs the generator with ``--check``: it fails when a derived file differs from
@@ -32,7 +32,7 @@ These accesses complete with PSLVERR = 1 and change nothing:
 
 - an address not in the map, an HN_PORTCFGn with n >= N_CCP, a write to a read-only register;
 - a write of HN_MODE.PROTO = 3 (reserved);
-- a write of HN_ERRINJ.SEL with a value not in the map (8 to 15), or of SEL = CCP_PAR with
+- a write of HN_ERRINJ.SEL with a value not in the map (5 to 7 and 11 to 15), or of SEL = CCP_PAR with
   PORT >= N_CCP (the other selections are not refused: one that names a memory port, I/O
   port, way or entry the build lacks, or a reserved KIND or WORD, is never applied and SEL
   reads back until software writes NONE; HN_ERRINJ1 takes every value);

@@ -234,6 +234,7 @@ int ehn_inject_at(const ehn_dev_t *dev, unsigned sel, unsigned port, unsigned ki
     int rc;
 
     if (sel == EHN_ERRINJ_SEL_NONE || sel > EHN_ERRINJ_SEL_DIR_STATE ||
+        (sel > EHN_ERRINJ_SEL_TMO && sel < EHN_ERRINJ_SEL_MEM_RESP) ||
         port > (F_BM(HN_ERRINJ, PORT) >> F_BP(HN_ERRINJ, PORT)) ||
         kind > EHN_ERRINJ_KIND_MEM ||
         (where & ~(F_BM(HN_ERRINJ1, WAY) | F_BM(HN_ERRINJ1, WORD) | F_BM(HN_ERRINJ1, LINK) |

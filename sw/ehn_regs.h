@@ -15,7 +15,7 @@ extern "C" {
 #define EHN_REGMAP__HN_ID__VALUE_bm 0xffffffff
 #define EHN_REGMAP__HN_ID__VALUE_bp 0
 #define EHN_REGMAP__HN_ID__VALUE_bw 32
-#define EHN_REGMAP__HN_ID__VALUE_reset 0x45480201
+#define EHN_REGMAP__HN_ID__VALUE_reset 0x45480200
 
 // reg - ehn_regmap::HN_CFG_INFO0
 #define EHN_REGMAP__HN_CFG_INFO0__N_CCP_bm 0x1f

@@ -72,9 +72,9 @@
 #define EHN_ERRINJ_SEL_SF_DBL 2u  /* double-bit error in word WORD of way WAY on the next snoop-filter lookup's read */
 #define EHN_ERRINJ_SEL_CCP_PAR 3u  /* parity error on the next message of link LINK received on coherent port PORT */
 #define EHN_ERRINJ_SEL_TMO 4u  /* the next timer check of a waiting entry of kind KIND fires (entry ENTRY when ENTRY_SEL is 1) */
-#define EHN_ERRINJ_SEL_MEM_RESP 5u  /* SLVERR on the next R beat received on memory port PORT */
-#define EHN_ERRINJ_SEL_IOP_PROTO 6u  /* the next read or write request on I/O port PORT taken as an exclusive access */
-#define EHN_ERRINJ_SEL_DIR_STATE 7u  /* the next snoop-filter hit in a state with an owner checked with an owner that holds no copy */
+#define EHN_ERRINJ_SEL_MEM_RESP 8u  /* SLVERR on the next R beat received on memory port PORT */
+#define EHN_ERRINJ_SEL_IOP_PROTO 9u  /* the next read or write request on I/O port PORT taken as an exclusive access */
+#define EHN_ERRINJ_SEL_DIR_STATE 10u  /* the next snoop-filter hit in a state with an owner checked with an owner that holds no copy */
 
 /* ehn_errinj_kind_e: ehn_regmap.HN_ERRINJ.KIND and every field of this encoding */
 #define EHN_ERRINJ_KIND_REQ 0u  /* request timer */

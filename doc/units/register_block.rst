@@ -175,7 +175,7 @@ Register table as built
 ====================  =====  ======  ===========================================================
 Register              Addr   Access  As built
 ====================  =====  ======  ===========================================================
-HN_ID                 0x000  RO      0x45480201 (register-map revision 2.1)
+HN_ID                 0x000  RO      0x45480200 (register-map revision 2.0)
 HN_CFG_INFO0          0x004  RO      [4:0] N_CCP, [11:8] N_IOP, [18:16] N_MEM, [27:24]
                                      log2(TRK_DEPTH); soc-cluster 0x07020408, edge-pair
                                      0x04010102
@@ -202,8 +202,8 @@ HN_FLT_LOG1           0x044  RO      address [31:0], reset 0
 HN_FLT_LOG2           0x048  RO      [19:0] address [51:32], reset 0
 HN_FLT_OVF            0x04C  RW      [0] OVF W1C, [1] CLR_LOG write 1 (reads 0), [31:16] LOST
                                      W1C (bits of sources >= FLT_N read 0)
-HN_ERRINJ             0x050  RW      [3:0] SEL, [11:8] PORT, [17:16] KIND, reset 0; SEL 8
-                                     to 15, or CCP_PAR with PORT >= N_CCP: PSLVERR; SEL and
+HN_ERRINJ             0x050  RW      [3:0] SEL, [11:8] PORT, [17:16] KIND, reset 0; SEL 5
+                                     to 7 or 11 to 15, or CCP_PAR with PORT >= N_CCP: PSLVERR; SEL and
                                      PORT kept in the safety manager, KIND here
                                      (``cfg_errinj_kind_o``)
 HN_ERRINJ1            0x054  RW      [3:0] WAY, [5:4] WORD, [9:8] LINK, [22:16] ENTRY, [23]

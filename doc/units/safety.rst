@@ -417,7 +417,7 @@ What a timeout does:
 Error injection (HN_ERRINJ)
 ---------------------------
 
-A write sets SEL, PORT and KIND (a write of SEL 8 to 15, or of CCP_PAR with PORT >= N_CCP, is
+A write sets SEL, PORT and KIND (a write of SEL 5 to 7 or 11 to 15, or of CCP_PAR with PORT >= N_CCP, is
 refused with PSLVERR by the register block); HN_ERRINJ1 (way, word, link, entry) is read when
 the injection is applied, so software writes it first. Each selection is one-shot: SEL returns
 to NONE in the cycle after the injection is applied; a write in that cycle wins. A selection

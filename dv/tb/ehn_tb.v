@@ -531,6 +531,7 @@ module ehn_tb (
   ) u_dut (
     .clk               (clk),
     .rst_n             (rst_n),
+    .test_mode_i       (1'b0),
     .ccp_req_valid_i   (ccp_req_valid),
     .ccp_req_ready_o   (ccp_req_ready),
     .ccp_req_opcode_i  (ccp_req_opcode),

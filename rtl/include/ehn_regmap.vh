@@ -45,7 +45,7 @@ localparam [REG_ADDR_W-1:0] HN_FLT_CNT0   = 12'h070;
 localparam [REG_ADDR_W-1:0] HN_PORTCFG0   = 12'h100;
 
 // Identification value: "EH" and the register-map revision
-localparam [REG_DATA_W-1:0] HN_ID_VALUE   = 32'h4548_0201;
+localparam [REG_DATA_W-1:0] HN_ID_VALUE   = 32'h4548_0200;
 
 // HN_CTRL fields
 localparam HN_CTRL_EN_B       = 0;
@@ -100,10 +100,10 @@ localparam [ERRINJ_SEL_W-1:0] ERRINJ_SF_SGL    = 4'd1;
 localparam [ERRINJ_SEL_W-1:0] ERRINJ_SF_DBL    = 4'd2;
 localparam [ERRINJ_SEL_W-1:0] ERRINJ_CCP_PAR   = 4'd3;
 localparam [ERRINJ_SEL_W-1:0] ERRINJ_TMO       = 4'd4;
-localparam [ERRINJ_SEL_W-1:0] ERRINJ_MEM_RESP  = 4'd5;
-localparam [ERRINJ_SEL_W-1:0] ERRINJ_IOP_PROTO = 4'd6;
-localparam [ERRINJ_SEL_W-1:0] ERRINJ_DIR_STATE = 4'd7;
-localparam [ERRINJ_SEL_W-1:0] ERRINJ_SEL_LAST  = 4'd7;  // higher values are refused
+// 5 to 7 are not in the map (refused, as in the earlier map)
+localparam [ERRINJ_SEL_W-1:0] ERRINJ_MEM_RESP  = 4'd8;
+localparam [ERRINJ_SEL_W-1:0] ERRINJ_IOP_PROTO = 4'd9;
+localparam [ERRINJ_SEL_W-1:0] ERRINJ_DIR_STATE = 4'd10;  // 11 to 15 are not in the map
 // HN_ERRINJ.KIND values (TMO): the timer kinds of the safety manager
 localparam [ERRINJ_KIND_W-1:0] ERRINJ_KIND_REQ = 2'd0;
 localparam [ERRINJ_KIND_W-1:0] ERRINJ_KIND_SNP = 2'd1;

@@ -50,10 +50,10 @@ enum ehn_errinj_sel_e {
                             port PORT"; };
   TMO       = 4'd4 { desc = "the next timer check of a waiting entry of kind KIND fires (entry
                             ENTRY when ENTRY_SEL is 1)"; };
-  MEM_RESP  = 4'd5 { desc = "SLVERR on the next R beat received on memory port PORT"; };
-  IOP_PROTO = 4'd6 { desc = "the next read or write request on I/O port PORT taken as an
+  MEM_RESP  = 4'd8 { desc = "SLVERR on the next R beat received on memory port PORT"; };
+  IOP_PROTO = 4'd9 { desc = "the next read or write request on I/O port PORT taken as an
                             exclusive access"; };
-  DIR_STATE = 4'd7 { desc = "the next snoop-filter hit in a state with an owner checked with
+  DIR_STATE = 4'd10 { desc = "the next snoop-filter hit in a state with an owner checked with
                             an owner that holds no copy"; };
 };
 
@@ -86,8 +86,8 @@ addrmap ehn_regmap {
   // source n of ehn_flt_src_e; bits n >= 12 read 0 and ignore writes.
   reg {
     name = "Identification";
-    field { sw = r; hw = na; desc = "\"EH\" and the register-map revision 2.1"; }
-      VALUE[31:0] = 32'h4548_0201;
+    field { sw = r; hw = na; desc = "\"EH\" and the register-map revision 2.0"; }
+      VALUE[31:0] = 32'h4548_0200;
   } HN_ID @ 0x000;
 
   reg {

@@ -416,7 +416,8 @@ module ehn_regs_core (
                           (rq_wdata[HN_ERRINJ_PORT_LSB+:ERRINJ_PORT_W] &
                            rq_bmask[HN_ERRINJ_PORT_LSB+:ERRINJ_PORT_W]);
   assign errinj_refused = a_errinj &&
-                          ((errinj_wr_sel > ERRINJ_SEL_LAST) ||
+                          (((errinj_wr_sel > ERRINJ_TMO) && (errinj_wr_sel < ERRINJ_MEM_RESP)) ||
+                           (errinj_wr_sel > ERRINJ_DIR_STATE) ||
                            ((errinj_wr_sel == ERRINJ_CCP_PAR) &&
                             ({1'b0, errinj_wr_port} >= N_CCP_C)));
   // HN_ISO_CLR: no release while the isolation sweep runs (its lines are not yet poisoned).

@@ -50,7 +50,7 @@ ACCESS = {("r", None): "RO", ("rw", None): "RW", ("rw", "woclr"): "W1C", ("rw", 
 IPXACT_VENDOR = "Ermine-HN"
 IPXACT_LIBRARY = "ermine_hn"
 IPXACT_NAME = "ehn_regmap"
-IPXACT_VERSION = "2.1"
+IPXACT_VERSION = "2.0"
 
 
 def compile_map():

@@ -10,6 +10,7 @@
 module ehn_top (
   clk,
   rst_n,
+  test_mode_i,
   ccp_req_valid_i,
   ccp_req_ready_o,
   ccp_req_opcode_i,
@@ -188,6 +189,8 @@ module ehn_top (
   // Core clock and reset (active low, asynchronous assertion)
   input wire clk;
   input wire rst_n;
+  // Scan test mode: bypasses the reset synchronizers (static; tie to 0 in functional use)
+  input wire test_mode_i;
 
   // Coherent ports: REQ, client to home
   input wire [N_CCP-1:0] ccp_req_valid_i;
@@ -387,15 +390,17 @@ module ehn_top (
   wire apb_rst_n;
 
   ehn_rst_sync u_core_rst_sync (
-    .clk    (clk),
-    .rst_n_i(rst_n),
-    .rst_n_o(core_rst_n)
+    .clk        (clk),
+    .rst_n_i    (rst_n),
+    .test_mode_i(test_mode_i),
+    .rst_n_o    (core_rst_n)
   );
 
   ehn_rst_sync u_apb_rst_sync (
-    .clk    (apb_pclk),
-    .rst_n_i(apb_presetn),
-    .rst_n_o(apb_rst_n)
+    .clk        (apb_pclk),
+    .rst_n_i    (apb_presetn),
+    .test_mode_i(test_mode_i),
+    .rst_n_o    (apb_rst_n)
   );
 
   // -------------------------------------------------------------------------

@@ -115,8 +115,9 @@ with `doc/architecture.rst`).
   replayed, and no reset reaches the other domain's flops; HN_CTRL, HN_MODE, HN_PORTCFGn (mode
   and class changes refused with PSLVERR while enabled or not idle, PROTO 3 refused),
   HN_STATUS with per-unit occupancy fields and SWEEP_BUSY, HN_CRD_STATUS, HN_TMO_*,
-  HN_FLT_EN/STATUS/FATAL/LOG0-2/OVF (with per-source LOST), HN_FLT_CNT0-3, HN_ERRINJ, HN_ISO
-  (write 1 to set), HN_ISO_CLR (write 1 to release, refused while the isolation sweep runs),
+  HN_FLT_EN/STATUS/FATAL/LOG0-2/OVF (with per-source LOST), HN_FLT_CNT0-3, HN_ERRINJ,
+  HN_ERRINJ1, HN_ISO (write 1 to set), HN_ISO_CLR (write 1 to release, refused while the
+  isolation sweep runs),
   HN_ISO_SWEEP, HN_TMO_ING (the ingress's time base), HN_PORTRST (per-port soft reset of the
   ingress), HN_SF_CLR (software clear of a snoop-filter way, BUSY), with irq_fault and
   fault_n; register-map revision 2.0. The map is described once in SystemRDL (`rtl/regs/ehn_regmap.rdl`); the C
@@ -353,7 +354,7 @@ Features not yet built:
   is built (doc/synthesis.rst, Layout); its units over 50,000 cells (direct transfer, the I/O
   bridge, the memory interface in edge-pair) are listed and not laid out; of the others one was
   laid out (doc/synthesis.rst, Layout), so the layout sign-off has not been run to its end; the
-  netlist simulation (make gls) and the scan test-mode input are not built.
+  netlist simulation (make gls) is not built.
 - Coverage: collected in edge-pair only (soc-cluster's simulator is built without it to keep
   CI within its time), so lines that only soc-cluster's parameters build (one-port snoop-filter
   banks, for example) are not counted; the unit benches are not in it; no exclusion is
@@ -450,6 +451,8 @@ Weaknesses:
   cells); an access in flight during a core reset may have been executed before the reset and
   is still answered PSLVERR (the reset clears its effect); after a core reset the crossing
   answers PSLVERR or waits for about ten APB cycles (its alive handshake).
+- Scan test mode (`test_mode_i` of ehn_top) bypasses the two reset synchronizers; the SDC has
+  no case analysis for it and the scan flow itself is not run here.
 - The snoop-filter bench's storage model was read against doc/units/snoop_filter.rst and finds
   depth-tiled banks; its ECC tests have been run only at the two shipped sizes.
 - many_lines in soc-cluster requires only 400 back-invalidations (1,600 operations), not the
