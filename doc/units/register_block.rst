@@ -297,7 +297,13 @@ Not built yet
 Verification
 ------------
 
-This revision (the crossing ``ehn_cdc_rr``, the new registers and fields); the tests of the
+This revision (the crossing's alive handshake after a core reset, HN_ERRINJ.KIND and
+HN_ERRINJ1): ``make lint-edge-pair`` and ``make elab-edge-pair`` passed; edge-pair
+reg_core_reset (written by others from this page, The crossing) now passes, with
+reg_apb_reset, reg_map, reg_access, reg_driver and reg_driver_selftest; soc-cluster was not
+run.
+
+Earlier revision (the crossing ``ehn_cdc_rr``, the new registers and fields); the tests of the
 core-reset cases and of the new registers are written by others from this page:
 
 - ``make lint`` parts (Verilator ``-Wall`` and slang in both configurations, Verible format,

@@ -611,6 +611,13 @@ Known weaknesses
   timer reports REQ_TMO but does not end it); LINK = SNP stays within the recovered cases. A
   dropped DAT beat's line is retired by the ingress's pairing bound, two to three periods of
   HN_TMO_ING.
+- A TMO self-test of kind MEM leaves a MEM_RESP fault behind: the late R of the timed-out
+  read arrives after the test and is reported MEM_RESP (Timeouts), whose status bit the
+  self-test does not clear (seen in the development check below); with MEM_RESP fatal that
+  would pull ``fault_n``. A TMO of kind SNP or MEM, MEM_RESP and SF_DBL also end a real
+  request with RSPH_ERR or poisoned data.
+- DIR_STATE's injection and the new owner check act on hits in DIR_EM, DIR_O and DIR_F only;
+  the busy states keep the owner-range check, which cannot fire at N_CCP = 16.
 - The link injections invert the parity bit only, never a field: a link error whose corrupt
   bit is an opcode, ID or beat field is not injected.
 - Only one record is kept (no fault queue): the records of events that are not logged are
@@ -618,6 +625,27 @@ Known weaknesses
 
 Verification
 ------------
+
+Run on the revision with the injection at every detector (HN_ERRINJ.KIND, HN_ERRINJ1,
+``ehn_sm_inj``, the TMO kinds and entry, MEM_RESP, IOP_PROTO, DIR_STATE) and the DIR_STATE
+check against the sharer vector:
+
+- ``make lint-edge-pair`` (Verilator ``-Wall`` and slang), ``make elab-edge-pair``,
+  ``lint-format``, ``lint-sw``, ``lint-regs`` and the pure-Python self-tests passed on the RTL
+  as committed; soc-cluster was not linted, elaborated or simulated.
+- Edge-pair top-level tests, before the SEL values of MEM_RESP, IOP_PROTO and DIR_STATE moved
+  to 8 to 10: reg_core_reset, reg_apb_reset, reg_map, reg_access, reg_driver,
+  reg_driver_selftest, fault_sf_corr, fault_sf_uncorr, fault_req_tmo, fault_inj_ccp_par,
+  fault_dir_state, dir_error_mesi, share_mesif, share_moesi, random_mix and
+  safety_log_clear_race passed. The whole edge-pair suite on the committed revision: see the
+  README.
+- A development check (not committed: the tests of the new injections are written by others
+  from this page), edge-pair, reads on port 0, the driver's ``ehn_selftest_at`` for SF_SGL
+  (way 1 state bits, way 2 tag word, way 3 sharer bits), TMO of kinds REQ and MEM, MEM_RESP,
+  DIR_STATE and SF_DBL (way 1 state bits): every call returned EHN_OK (applied, its source's
+  status bit set, the logged source and class as in the table above). Not run: CCP_PAR on the
+  RSP, DAT and snoop-answer links, TMO of kind SNP, a chosen entry (ENTRY_SEL), IOP_PROTO, a
+  selection the build lacks, and any injection in soc-cluster.
 
 Run on the revision with the per-source counts and lost flags, per-port automatic isolation,
 HN_ISO set and release, the time base of step HN_TMO/8 and the report order by pick age (tests
