@@ -638,8 +638,11 @@ check against the sharer vector:
   reg_driver_selftest, fault_sf_corr, fault_sf_uncorr, fault_req_tmo, fault_inj_ccp_par,
   fault_dir_state, dir_error_mesi, share_mesif, share_moesi, random_mix and
   safety_log_clear_race passed. The whole edge-pair suite (``dv/run.py --config edge-pair
-  --unit``) was run on the revision with SEL 8 to 10; it did not finish within the time of
-  this revision's work, and its partial result is not recorded here.
+  --unit``) on the revision with SEL 8 to 10: the 103 top-level tests ran, 99 passed and the
+  other four failed as their known-issue lines say; the pure-Python tests passed; of the unit
+  benches 64 tests passed and three bench builds (unit_iob_soc, unit_tracker_128, unit_sf_2)
+  failed in the C++ compiler on invalid precompiled headers left by an earlier, interrupted
+  run in the same build folder, so their tests did not run (a failed run, not re-run here).
 - A development check (not committed: the tests of the new injections are written by others
   from this page), edge-pair, reads on port 0, the driver's ``ehn_selftest_at`` for SF_SGL
   (way 1 state bits, way 2 tag word, way 3 sharer bits), TMO of kinds REQ and MEM, MEM_RESP,
