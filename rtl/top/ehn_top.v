@@ -10,6 +10,7 @@
 module ehn_top (
   clk,
   rst_n,
+  test_mode_i,
   ccp_req_valid_i,
   ccp_req_ready_o,
   ccp_req_opcode_i,
@@ -190,6 +191,8 @@ module ehn_top (
   // Core clock and reset (active low, asynchronous assertion)
   input wire clk;
   input wire rst_n;
+  // Scan test mode: bypasses the reset synchronizers (static; tie to 0 in functional use)
+  input wire test_mode_i;
 
   // Coherent ports: REQ, client to home
   input wire [N_CCP-1:0] ccp_req_valid_i;
@@ -389,15 +392,17 @@ module ehn_top (
   wire apb_rst_n;
 
   ehn_rst_sync u_core_rst_sync (
-    .clk    (clk),
-    .rst_n_i(rst_n),
-    .rst_n_o(core_rst_n)
+    .clk        (clk),
+    .rst_n_i    (rst_n),
+    .test_mode_i(test_mode_i),
+    .rst_n_o    (core_rst_n)
   );
 
   ehn_rst_sync u_apb_rst_sync (
-    .clk    (apb_pclk),
-    .rst_n_i(apb_presetn),
-    .rst_n_o(apb_rst_n)
+    .clk        (apb_pclk),
+    .rst_n_i    (apb_presetn),
+    .test_mode_i(test_mode_i),
+    .rst_n_o    (apb_rst_n)
   );
 
   // -------------------------------------------------------------------------
@@ -414,6 +419,8 @@ module ehn_top (
   wire [              FLT_N-1:0] cfg_flt_en;
   wire [              FLT_N-1:0] cfg_flt_fatal;
   wire                           cfg_iso_auto;
+  wire [      ERRINJ_KIND_W-1:0] cfg_errinj_kind;  // HN_ERRINJ.KIND
+  wire [         REG_DATA_W-1:0] cfg_errinj1;  // HN_ERRINJ1: way, word, link, entry
   wire                           trk_idle;
 
   // Register block to and from the safety manager
@@ -807,6 +814,8 @@ module ehn_top (
     .cfg_flt_en_o     (cfg_flt_en),
     .cfg_flt_fatal_o  (cfg_flt_fatal),
     .cfg_iso_auto_o   (cfg_iso_auto),
+    .cfg_errinj_kind_o(cfg_errinj_kind),
+    .cfg_errinj1_o    (cfg_errinj1),
     .st_idle_i        (rg_st_idle),
     .st_sweep_busy_i  (rg_st_sweep_busy),
     .st_sweep_left_i  (rg_st_sweep_left),
@@ -904,6 +913,46 @@ module ehn_top (
   // Ingress: parity-error injection applied, per port; snoop filter: its injection applied
   wire [                 N_CCP-1:0] ing_inj_done;
   wire                              sf_inj_done;
+  // Injections on the inbound links (ehn_sm_inj) and at the DIR_STATE check (ehn_sm_src)
+  wire [                 N_CCP-1:0] sm_inj_link;
+  wire [                 N_MEM-1:0] sm_inj_mem;
+  wire [                 N_IOP-1:0] sm_inj_iop;
+  wire                              sm_inj_dir;
+  wire                              sm_inj_link_done;
+  wire                              sm_inj_dir_done;
+  wire [                 N_CCP-1:0] inj_crsp_par;
+  wire [                 N_CCP-1:0] inj_cdat_cpar;
+  wire [      N_MEM*AXI_RESP_W-1:0] inj_mem_rresp;
+  wire [                 N_IOP-1:0] inj_iop_arlock;
+
+  ehn_sm_inj #(
+    .N_CCP(N_CCP),
+    .N_IOP(N_IOP),
+    .N_MEM(N_MEM)
+  ) u_sm_inj (
+    .link_i       (cfg_errinj1[HN_ERRINJ1_LINK_LSB+:ERRINJ_LINK_W]),
+    .inj_link_i   (sm_inj_link),
+    .inj_mem_i    (sm_inj_mem),
+    .inj_iop_i    (sm_inj_iop),
+    .crsp_valid_i (ccp_crsp_valid_i),
+    .crsp_ready_i (ccp_crsp_ready_o),
+    .crsp_opcode_i(ccp_crsp_opcode_i),
+    .crsp_par_i   (ccp_crsp_par_i),
+    .crsp_par_o   (inj_crsp_par),
+    .cdat_valid_i (ccp_cdat_valid_i),
+    .cdat_ready_i (ccp_cdat_ready_o),
+    .cdat_cpar_i  (ccp_cdat_cpar_i),
+    .cdat_cpar_o  (inj_cdat_cpar),
+    .mem_rvalid_i (mem_rvalid_i),
+    .mem_rready_i (mem_rready_o),
+    .mem_rresp_i  (mem_rresp_i),
+    .mem_rresp_o  (inj_mem_rresp),
+    .iop_arvalid_i(iop_arvalid_i),
+    .iop_arready_i(iop_arready_o),
+    .iop_arlock_i (iop_arlock_i),
+    .iop_arlock_o (inj_iop_arlock),
+    .inj_done_o   (sm_inj_link_done)
+  );
 
   ehn_sm_src #(
     .N_CCP    (N_CCP),
@@ -948,6 +997,9 @@ module ehn_top (
     .dir_valid_i       (sf_rs_valid & sf_rs_hit & ~sf_rs_rec & ~sf_rs_fence),
     .dir_state_i       (sf_rs_state),
     .dir_owner_i       (sf_rs_owner),
+    .dir_sharers_i     (sf_rs_sharers),
+    .inj_dir_i         (sm_inj_dir),
+    .inj_dir_done_o    (sm_inj_dir_done),
     .dir_trk_i         (sf_rs_trk),
     .dir_line_i        (sf_rs_line),
     .ing_tmo_i         (sm_src_ing_tmo),
@@ -977,64 +1029,74 @@ module ehn_top (
   ehn_sm #(
     .N_CCP    (N_CCP),
     .TRK_DEPTH(TRK_DEPTH),
-    .PA_W     (PA_W)
+    .PA_W     (PA_W),
+    .N_IOP    (N_IOP),
+    .N_MEM    (N_MEM),
+    .SF_WAYS  (SF_WAYS)
   ) u_sm (
-    .clk             (clk),
-    .rst_n           (core_rst_n),
-    .flt_valid_i     (flt_valid),
-    .flt_port_i      (flt_port),
-    .flt_trk_i       (flt_trk),
-    .flt_loc_i       (flt_loc),
-    .flt_line_i      (flt_line),
-    .flt_num_i       (flt_num),
-    .flt_ports_i     (flt_ports),
-    .cfg_flt_en_i    (cfg_flt_en),
-    .cfg_flt_fatal_i (cfg_flt_fatal),
-    .cfg_iso_auto_i  (cfg_iso_auto),
-    .cfg_tmo_req_i   (cfg_tmo_req),
-    .cfg_tmo_snp_i   (cfg_tmo_snp),
-    .cfg_tmo_mem_i   (cfg_tmo_mem),
-    .rg_status_clr_i (rg_status_clr),
-    .rg_ovf_clr_i    (rg_ovf_clr),
-    .rg_lost_clr_i   (rg_lost_clr),
-    .rg_log_clr_i    (rg_log_clr),
-    .rg_errinj_wr_i  (rg_errinj_wr),
-    .rg_errinj_sel_i (rg_errinj_sel),
-    .rg_errinj_port_i(rg_errinj_port),
-    .rg_iso_set_i    (rg_iso_set),
-    .rg_iso_clr_i    (rg_iso_clr),
-    .sm_status_o     (sm_status),
-    .sm_cnt_o        (sm_cnt),
-    .sm_log0_o       (sm_log0),
-    .sm_log1_o       (sm_log1),
-    .sm_log2_o       (sm_log2),
-    .sm_ovf_o        (sm_ovf),
-    .sm_lost_o       (sm_lost),
-    .sm_errinj_sel_o (sm_errinj_sel),
-    .sm_errinj_port_o(sm_errinj_port),
-    .sm_iso_o        (sm_iso),
-    .irq_fault_o     (irq_fault_o),
-    .fault_n_o       (fault_n_o),
-    .tmo_req_start_i (trk_tmo_req_start),
-    .tmo_req_stop_i  (trk_tmo_req_stop),
-    .tmo_snp_start_i (snp_tmo_start),
-    .tmo_snp_stop_i  (snp_tmo_stop),
-    .tmo_mem_start_i (trk_tmo_mem_start),
-    .tmo_mem_stop_i  (trk_tmo_mem_stop),
-    .tmo_snp_now_i   (snp_tmo_now),
-    .tmo_snp_rearm_i (dtx_tmo_snp_rearm),
-    .tmo_mem_rearm_i (dtx_tmo_mem_rearm),
-    .ent_src_i       (trk_ent_src),
-    .ent_line_i      (trk_ent_line),
-    .ent_snp_port_i  (snp_ent_port),
-    .tmo_err_valid_o (sm_tmo_err_valid),
-    .tmo_err_kind_o  (sm_tmo_err_kind),
-    .tmo_err_trk_o   (sm_tmo_err_trk),
-    .inj_sf_sgl_o    (sm_inj_sf_sgl),
-    .inj_sf_dbl_o    (sm_inj_sf_dbl),
-    .inj_sf_done_i   (sf_inj_done),
-    .inj_ccp_par_o   (sm_inj_ccp_par),
-    .inj_ccp_done_i  (ing_inj_done)
+    .clk              (clk),
+    .rst_n            (core_rst_n),
+    .flt_valid_i      (flt_valid),
+    .flt_port_i       (flt_port),
+    .flt_trk_i        (flt_trk),
+    .flt_loc_i        (flt_loc),
+    .flt_line_i       (flt_line),
+    .flt_num_i        (flt_num),
+    .flt_ports_i      (flt_ports),
+    .cfg_flt_en_i     (cfg_flt_en),
+    .cfg_flt_fatal_i  (cfg_flt_fatal),
+    .cfg_iso_auto_i   (cfg_iso_auto),
+    .cfg_tmo_req_i    (cfg_tmo_req),
+    .cfg_tmo_snp_i    (cfg_tmo_snp),
+    .cfg_tmo_mem_i    (cfg_tmo_mem),
+    .rg_status_clr_i  (rg_status_clr),
+    .rg_ovf_clr_i     (rg_ovf_clr),
+    .rg_lost_clr_i    (rg_lost_clr),
+    .rg_log_clr_i     (rg_log_clr),
+    .rg_errinj_wr_i   (rg_errinj_wr),
+    .rg_errinj_sel_i  (rg_errinj_sel),
+    .rg_errinj_port_i (rg_errinj_port),
+    .cfg_errinj_kind_i(cfg_errinj_kind),
+    .cfg_errinj1_i    (cfg_errinj1),
+    .rg_iso_set_i     (rg_iso_set),
+    .rg_iso_clr_i     (rg_iso_clr),
+    .sm_status_o      (sm_status),
+    .sm_cnt_o         (sm_cnt),
+    .sm_log0_o        (sm_log0),
+    .sm_log1_o        (sm_log1),
+    .sm_log2_o        (sm_log2),
+    .sm_ovf_o         (sm_ovf),
+    .sm_lost_o        (sm_lost),
+    .sm_errinj_sel_o  (sm_errinj_sel),
+    .sm_errinj_port_o (sm_errinj_port),
+    .sm_iso_o         (sm_iso),
+    .irq_fault_o      (irq_fault_o),
+    .fault_n_o        (fault_n_o),
+    .tmo_req_start_i  (trk_tmo_req_start),
+    .tmo_req_stop_i   (trk_tmo_req_stop),
+    .tmo_snp_start_i  (snp_tmo_start),
+    .tmo_snp_stop_i   (snp_tmo_stop),
+    .tmo_mem_start_i  (trk_tmo_mem_start),
+    .tmo_mem_stop_i   (trk_tmo_mem_stop),
+    .tmo_snp_now_i    (snp_tmo_now),
+    .tmo_snp_rearm_i  (dtx_tmo_snp_rearm),
+    .tmo_mem_rearm_i  (dtx_tmo_mem_rearm),
+    .ent_src_i        (trk_ent_src),
+    .ent_line_i       (trk_ent_line),
+    .ent_snp_port_i   (snp_ent_port),
+    .tmo_err_valid_o  (sm_tmo_err_valid),
+    .tmo_err_kind_o   (sm_tmo_err_kind),
+    .tmo_err_trk_o    (sm_tmo_err_trk),
+    .inj_sf_sgl_o     (sm_inj_sf_sgl),
+    .inj_sf_dbl_o     (sm_inj_sf_dbl),
+    .inj_sf_done_i    (sf_inj_done),
+    .inj_ccp_par_o    (sm_inj_ccp_par),
+    .inj_ccp_done_i   (ing_inj_done),
+    .inj_link_o       (sm_inj_link),
+    .inj_mem_o        (sm_inj_mem),
+    .inj_iop_o        (sm_inj_iop),
+    .inj_dir_o        (sm_inj_dir),
+    .inj_ext_done_i   (sm_inj_link_done | sm_inj_dir_done)
   );
 
 
@@ -1070,7 +1132,7 @@ module ehn_top (
     .ccp_cdat_be_i     (ccp_cdat_be_i),
     .ccp_cdat_poison_i (ccp_cdat_poison_i),
     .ccp_cdat_dpar_i   (ccp_cdat_dpar_i),
-    .ccp_cdat_cpar_i   (ccp_cdat_cpar_i),
+    .ccp_cdat_cpar_i   (inj_cdat_cpar),
     .snp_dat_valid_o   (ing_snp_dat_valid),
     .snp_dat_ready_i   (dtx_sd_ready),
     .snp_dat_opcode_o  (ing_snp_dat_opcode),
@@ -1152,7 +1214,7 @@ module ehn_top (
     .ccp_crsp_ready_o  (ccp_crsp_ready_o),
     .ccp_crsp_opcode_i (ccp_crsp_opcode_i),
     .ccp_crsp_hid_i    (ccp_crsp_hid_i),
-    .ccp_crsp_par_i    (ccp_crsp_par_i),
+    .ccp_crsp_par_i    (inj_crsp_par),
     .comp_valid_o      (crsp_comp_valid),
     .comp_trk_o        (crsp_comp_trk),
     .snp_rsp_valid_o   (crsp_snp_valid),
@@ -1400,9 +1462,9 @@ module ehn_top (
     .flt_uncorr_o  (sf_flt_uncorr),
     .inj_sf_sgl_i  (sm_inj_sf_sgl),
     .inj_sf_dbl_i  (sm_inj_sf_dbl),
-    // HN_ERRINJ has no way or word field yet: way 0's state word
-    .inj_way_i     ({WAY_W{1'b0}}),
-    .inj_tag_i     (1'b0),
+    .inj_way_i     (cfg_errinj1[HN_ERRINJ1_WAY_LSB+:WAY_W]),
+    .inj_tag_i     (cfg_errinj1[HN_ERRINJ1_WORD_LSB+:ERRINJ_WORD_W] == ERRINJ_WORD_TAG),
+    .inj_st_i      (cfg_errinj1[HN_ERRINJ1_WORD_LSB+:ERRINJ_WORD_W] == ERRINJ_WORD_STATE),
     .sf_inj_done_o (sf_inj_done),
     .iso_i         (sm_iso),
     .vic_room2_i   (trk_vic_room2),
@@ -1599,7 +1661,7 @@ module ehn_top (
     .mem_arready_i  (mem_arready_i),
     .mem_rid_i      (mem_rid_i),
     .mem_rdata_i    (mem_rdata_i),
-    .mem_rresp_i    (mem_rresp_i),
+    .mem_rresp_i    (inj_mem_rresp),
     .mem_rlast_i    (mem_rlast_i),
     .mem_rvalid_i   (mem_rvalid_i),
     .mem_rready_o   (mem_rready_o),
@@ -1900,7 +1962,7 @@ module ehn_top (
     .iop_arlen_i     (iop_arlen_i),
     .iop_arsize_i    (iop_arsize_i),
     .iop_arburst_i   (iop_arburst_i),
-    .iop_arlock_i    (iop_arlock_i),
+    .iop_arlock_i    (inj_iop_arlock),
     .iop_arcache_i   (iop_arcache_i),
     .iop_arprot_i    (iop_arprot_i),
     .iop_arqos_i     (iop_arqos_i),

@@ -115,8 +115,9 @@ with `doc/architecture.rst`).
   replayed, and no reset reaches the other domain's flops; HN_CTRL, HN_MODE, HN_PORTCFGn (mode
   and class changes refused with PSLVERR while enabled or not idle, PROTO 3 refused),
   HN_STATUS with per-unit occupancy fields and SWEEP_BUSY, HN_CRD_STATUS, HN_TMO_*,
-  HN_FLT_EN/STATUS/FATAL/LOG0-2/OVF (with per-source LOST), HN_FLT_CNT0-3, HN_ERRINJ, HN_ISO
-  (write 1 to set), HN_ISO_CLR (write 1 to release, refused while the isolation sweep runs),
+  HN_FLT_EN/STATUS/FATAL/LOG0-2/OVF (with per-source LOST), HN_FLT_CNT0-3, HN_ERRINJ,
+  HN_ERRINJ1, HN_ISO (write 1 to set), HN_ISO_CLR (write 1 to release, refused while the
+  isolation sweep runs),
   HN_ISO_SWEEP, HN_TMO_ING (the ingress's time base), HN_PORTRST (per-port soft reset of the
   ingress), HN_SF_CLR (software clear of a snoop-filter way, BUSY), with irq_fault and
   fault_n; register-map revision 2.0. The map is described once in SystemRDL (`rtl/regs/ehn_regmap.rdl`); the C
@@ -133,8 +134,13 @@ with `doc/architecture.rst`).
   picks were made (not by kind), with error
   completion (RSPH_ERR, a silent owner's line written to memory poisoned, a late answer dropped
   and reported); the requirements' example (a dead snoop target read back as
-  {UNCORR, SNP_TMO, port, trk, addr}) is a test; HN_ERRINJ SF_SGL/SF_DBL (a flipped bit of the
-  next lookup's code word), CCP_PAR (a parity error on a port's next request) and TMO;
+  {UNCORR, SNP_TMO, port, trk, addr}) is a test; HN_ERRINJ with HN_ERRINJ1 at every
+  detector: SF_SGL/SF_DBL (one or two flipped bits of a chosen way's sharer bits, state bits
+  or tag word on the next lookup),
+  CCP_PAR on a chosen link (REQ, RSP, DAT, snoop answers), TMO of a chosen kind (request,
+  snoop, memory) on the lowest waiting or a chosen entry, MEM_RESP (SLVERR on a memory
+  port's next R beat), IOP_PROTO (an I/O port's next read taken as exclusive) and DIR_STATE
+  (the next owned hit checked as if its owner held no copy), each with a driver self-test;
   HN_ISO (set only by a write of 1 or by hardware; released only by HN_ISO_CLR) fences the
   port's REQ (RSPH_ERR), answers its snoops at the home, answers every
   outstanding request of the port once (RSPH_ERR in place of its DATA) without waiting for
@@ -273,7 +279,6 @@ soc-cluster was not run again for this form of the lines):
 - test `soc-cluster::read_miss_throughput_evict`: misses `read_miss_throughput_evict` at 0.031: read-miss streams on a footprint far beyond the ways of their sets: each evicting miss takes three lookups and waits for its victim's Inv round trip, with at most TRK_VIC_RES victims in flight (full-rate eviction is specified in doc/protocol.rst, Full-rate eviction, and not built)
 - test `edge-pair::ingress_client_reset`: fails with "port 0's rate after port 1's client reset: 0.8": from the RC client's reset until its credit accounting is back at zero the MESI-class port's rate is 0.818 of its baseline (0.9 is the port-independence aim the test borrows from stalled_client): the reset client's unused credits (up to CRD_OUT_MAX = 4 of edge-pair's 14 request entries) stay counted as taken for 2P to 3P cycles of HN_TMO_ING until the window reclaims them (0.976 after the recovery)
 - test `edge-pair::atomic_dir_o_sharer`: fails with "skipped:": the case (a sharer's ATOMIC on a DIR_O line in MOESI, row AT3) needs two MESI-class ports and edge-pair has one; the test runs in soc-cluster only
-- test `edge-pair::reg_core_reset`: fails with "core reset 0 ns into a read access: the read in flight completed after the reset with PRDATA" or "a write started during the core reset completed with PSLVERR 1 PRDATA 1, expected PSLVERR and 0": two answers of the register crossing differ from doc/units/register_block.rst (The crossing): a read whose APB transfer starts as a 3-cycle core reset is asserted is executed after the reset, and a write started during a core reset is refused with PSLVERR but returns PRDATA 1, not 0 (not traced in the RTL); the replay and the reads one access behind of the earlier crossing are gone
 - test `soc-cluster::dir_error_mesi`: fails with "found 0 times in the stored rows": the testbench's finder of a way in the stored rows (dv/tests/top/ehn_sf_inject.py) does not find the way in soc-cluster's one-port bank storage in the two-word row layout (it was run in edge-pair's register-file storage only), so the directory way is never forced and the recovery is not reached; a test-side gap, not traced further (the runs take 13 to 27 minutes there)
 - test `soc-cluster::dir_error_moesi`: fails with "found 0 times in the stored rows": the testbench's finder of a way in the stored rows (dv/tests/top/ehn_sf_inject.py) does not find the way in soc-cluster's one-port bank storage in the two-word row layout (it was run in edge-pair's register-file storage only), so the directory way is never forced and the recovery is not reached; a test-side gap, not traced further (the runs take 13 to 27 minutes there)
 - test `soc-cluster::dir_error_mesif`: fails with "found 0 times in the stored rows": the testbench's finder of a way in the stored rows (dv/tests/top/ehn_sf_inject.py) does not find the way in soc-cluster's one-port bank storage in the two-word row layout (it was run in edge-pair's register-file storage only), so the directory way is never forced and the recovery is not reached; a test-side gap, not traced further (the runs take 13 to 27 minutes there)
@@ -321,12 +326,19 @@ Features not yet built:
   are built (TRK_IDLE and ING_IDLE are the units' own); the fault records of the other units
   do not yet carry their set, way or intact fields; the snoop's hid and the atomic done carry
   no entry generation.
-- Safety: CCP_PAR injection applies only to REQ messages (a dropped DAT beat or RSP answer
-  would leave its transaction waiting, so injection on those links needs their recovery
-  first); the IOP_PROTO record carries the I/O port but no address; HN_ERRINJ has no way or
-  word field, so SF_SGL/SF_DBL always flip way 0's state word of the next lookup's set; the
-  fault campaign does not inject CCP_PAR on the RSP and DAT links or a stray response for an
-  I/O slot.
+- Safety: the injections of HN_ERRINJ1 (a chosen way and word, the RSP, DAT and
+  snoop-answer links, SNP and MEM timeouts, a chosen entry) and MEM_RESP, IOP_PROTO and
+  DIR_STATE are built but no committed test runs them yet (their tests are written from
+  doc/units/safety.rst, Error injection); a development check (not committed, edge-pair, reads
+  on port 0) ran the driver's self-test for SF_SGL (way 1 state bits, way 2 tag word, way 3
+  sharer bits), SF_DBL (way 1 state bits), TMO of kinds REQ and MEM, MEM_RESP and DIR_STATE:
+  each returned EHN_OK; CCP_PAR on the RSP, DAT and snoop-answer links, TMO of kind SNP, a
+  chosen entry and IOP_PROTO were not run; a CCP_PAR on the RSP link that drops a COMP_ACK
+  leaves its entry waiting until reset; the IOP_PROTO record carries the I/O port but no
+  address; the fault campaign does not inject CCP_PAR on the RSP and DAT links or a stray
+  response for an I/O slot. The scrubber's uncorrectable error is still logged with zero
+  port, entry and address (no set or way), and a write abandoned after its BRESP retry is
+  logged MEM_RESP with its line but in the same class (UNCORR) as a retried one.
 - Ingress recovery: no test issues the soft reset (HN_PORTRST) or checks the port clear by
   isolation; the pairing bounds and the credit window were run only at HN_TMO_ING's reset
   value (1024 cycles).
@@ -342,7 +354,7 @@ Features not yet built:
   is built (doc/synthesis.rst, Layout); its units over 50,000 cells (direct transfer, the I/O
   bridge, the memory interface in edge-pair) are listed and not laid out; of the others one was
   laid out (doc/synthesis.rst, Layout), so the layout sign-off has not been run to its end; the
-  netlist simulation (make gls) and the scan test-mode input are not built.
+  netlist simulation (make gls) is not built.
 - Coverage: collected in edge-pair only (soc-cluster's simulator is built without it to keep
   CI within its time), so lines that only soc-cluster's parameters build (one-port snoop-filter
   banks, for example) are not counted; the unit benches are not in it; no exclusion is
@@ -446,7 +458,10 @@ Weaknesses:
 - The register block's crossing (``ehn_cdc_rr``) and its SDC exceptions have not been through
   synthesis or timing (the earlier crossing's run in doc/synthesis.rst is of the replaced
   cells); an access in flight during a core reset may have been executed before the reset and
-  is still answered PSLVERR (the reset clears its effect).
+  is still answered PSLVERR (the reset clears its effect); after a core reset the crossing
+  answers PSLVERR or waits for about ten APB cycles (its alive handshake).
+- Scan test mode (`test_mode_i` of ehn_top) bypasses the two reset synchronizers; the SDC has
+  no case analysis for it and the scan flow itself is not run here.
 - The snoop-filter bench's storage model was read against doc/units/snoop_filter.rst and finds
   depth-tiled banks; its ECC tests have been run only at the two shipped sizes.
 - many_lines in soc-cluster requires only 400 back-invalidations (1,600 operations), not the
