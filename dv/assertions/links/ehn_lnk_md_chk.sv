@@ -28,12 +28,13 @@ module ehn_lnk_md_chk #(
       ehn_hs_chk #(
         .WIDTH(TRK_W + 3 + BEAT_W)
       ) u_hs (
-        .clk    (clk),
-        .rst_n  (rst_n),
+        .clk(clk),
+        .rst_n(rst_n),
         .valid_i(valid_i[m]),
         .ready_i(ready_i[m]),
-        .data_i ({trk_i[m*TRK_W+:TRK_W], beat_i[m], last_i[m], poison_i[m],
-                  data_i[m*BEAT_W+:BEAT_W]})
+        .data_i({
+          trk_i[m*TRK_W+:TRK_W], beat_i[m], last_i[m], poison_i[m], data_i[m*BEAT_W+:BEAT_W]
+        })
       );
 
       ehn_lnk_ready_chk u_ready (

@@ -28,12 +28,17 @@ module ehn_lnk_sd_chk #(
       ehn_hs_chk #(
         .WIDTH(OPC_W + HID_W + 2 + BEAT_W)
       ) u_hs (
-        .clk    (clk),
-        .rst_n  (rst_n),
+        .clk(clk),
+        .rst_n(rst_n),
         .valid_i(valid_i[n]),
         .ready_i(ready_i[n]),
-        .data_i ({opcode_i[n*OPC_W+:OPC_W], hid_i[n*HID_W+:HID_W], beat_i[n], poison_i[n],
-                  data_i[n*BEAT_W+:BEAT_W]})
+        .data_i({
+          opcode_i[n*OPC_W+:OPC_W],
+          hid_i[n*HID_W+:HID_W],
+          beat_i[n],
+          poison_i[n],
+          data_i[n*BEAT_W+:BEAT_W]
+        })
       );
     end
   endgenerate
