@@ -2728,6 +2728,19 @@ is the pointer hold of ``ehn_fifo``'s one-entry branch (a pointer with one value
 ``rtl/regs/ehn_regs_core.v``, the zero read data of a write or a refused access, is the new
 datapath row 8, against ``reg_map`` (which compares PRDATA of every refused read with 0).
 
+A second redraw: the memory interface's rework removed the lines of rows 3
+(``ehn_memif_wbb.v``, the write-back buffer's finish condition) and 18 (``ehn_memif_wch.v``,
+the AWID), and direct transfer's decoupling removed row 16's (``ehn_dtx_mstrm.v``, the held
+parity copy). The same command over that tree (3,947 candidate lines) gave, after draw 53:
+54, ``rtl/snoop_filter/ehn_sf_iso.v``, the isolation sweep's count of sets left (control,
+row 3, against ``safety_iso_sw_hw``, which reads HN_ISO_SWEEP until BUSY falls); 55 to 58
+control lines and 59, ``rtl/snoop_filter/ehn_sf_store_rf.v``, the bypassed row of a
+back-to-back same-set update (datapath, row 16, against ``set_pressure``); 60 to 62 and 64
+control lines; 63, ``rtl/iob/ehn_iob.v``, skipped: built only when N_IOP > 1, so not in
+edge-pair; 65, ``rtl/snoop/ehn_snp_col.v``, the port field of an illegal snoop answer's
+record (datapath, row 18, against ``fault_ccp_illegal``; by reasoning that test sends no
+illegal snoop answer, so the row may survive until a test does).
+
 Run (``dv/run.py --mutants edge-pair``, which ``make test MUTANTS=edge-pair`` and ``.ci/run``
 call, and ``make mutants``, ``dv/mutants/run_mutants.py``, which judges): the tree is copied
 (no ``.git``, no ``build``) to ``build/mutants/edge-pair/tree``; there each row's old text, an
