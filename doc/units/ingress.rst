@@ -65,8 +65,8 @@ Name               Value                                        soc-cluster  edg
 ``SHR``            REQ_ENTRIES - N_CCP * RSV_PORT: shared pool    100          12
 ``RSV_PUT``        max(1, REQ_ENTRIES / 32): last pool entries    3            1
                    that only Put-class requests take
-``CAP_DEF``        max(1, SHR / N_CCP): default per-port cap on   12           6
-                   the pool (HN_POOLCAP.CAP = 0)
+``CAP_DEF``        min(SHR, max(1, 2 * SHR / N_CCP)): default     25           12
+                   cap per unit of weight (HN_POOLCAP.CAP = 0)
 ``IO_LIM_DEF``     SHR - RSV_PUT: default I/O limit               97           11
                    (HN_IOCFG.LIMIT = 0)
 =================  ===========================================  ===========  =========
@@ -99,9 +99,9 @@ Run-time configuration, from the register block (registered there):
 - ``cfg_io_limit_i`` (HN_IOCFG.LIMIT, 8 bits, reset value 0): the most tracker entries the I/O
   class holds at a time (section "Admission, retry and credit", I/O class). 0 selects the
   default ``IO_LIM_DEF`` = SHR - RSV_PUT (the Get-class pool); a value above SHR acts as SHR.
-- ``cfg_pool_cap_i`` (HN_POOLCAP.CAP, 8 bits, reset value 0): the most shared-pool entries
-  one coherent port holds at a time (entries beyond its reservation). 0 selects the default
-  ``CAP_DEF`` = max(1, SHR / N_CCP); a value above SHR acts as SHR.
+- ``cfg_pool_cap_i`` (HN_POOLCAP.CAP, 8 bits, reset value 0): pool entries per unit of weight.
+  Port n holds at most CAP x HN_PORTCFGn.WEIGHT (a weight of 0 as 1) shared-pool entries at a
+  time (entries beyond its reservation), at most SHR. 0 selects the default ``CAP_DEF``.
 - ``cfg_tmo_ing_i`` (HN_TMO_ING.PERIOD, 16 bits, reset value 1024): the ingress time base in
   cycles. It sets both the pairing bound and the credit reclaim window (section "Recovery");
   0 stops the time base, and with it every ingress timeout and the credit reclaim (isolation
@@ -293,7 +293,7 @@ A request of port n may take an entry when
 - its port has no retried request still waiting for a credit (``rty_get[n]`` and
   ``rty_put[n]`` zero), and
 - ``cnt[n] < RSV_PORT`` (one of its reserved entries), or the pool has an entry for its class,
-  the port is below its cap (``cnt[n] < RSV_PORT + CAP``, CAP from HN_POOLCAP) and no requester
+  the port is below its cap (``cnt[n] < RSV_PORT + cap[n]``, below) and no requester
   (coherent port or the I/O class) is a live waiter of that class: ``shr < SHR`` for a
   Put-class request, ``shr < SHR - RSV_PUT`` for a Get-class one.
 
@@ -308,16 +308,28 @@ admission of the others. A credit candidate of a class is always a live waiter o
 candidate condition below reads the same registers), so a pool admission and a pool credit
 of one class are still never decided in one cycle.
 
-Per-port cap. A coherent port takes at most CAP pool entries (HN_POOLCAP.CAP, default
-``CAP_DEF``, the port's even share of the pool), by admission or by credit; a port at its cap
-is not a live waiter, so it does not hold off the others' pool admissions. A client that fills
-its cap and then stops taking DAT, RSP or SNP holds RSV_PORT + CAP entries; every other port
-keeps its reservation and its own share of the rest of the pool, which is what it holds when
-every port is loaded (the sizing of the default: the other ports keep the entries, and so the
-rate, they have at full load). A port alone takes at most RSV_PORT + CAP entries too (7 of
-edge-pair's 14, 15 of soc-cluster's 124 at the default); software that runs one port alone
-raises CAP. The cap is checked in the same registered variants as the reservation (``cnt[n]``
-against ``RSV_PORT + CAP - 1`` and ``- 2``), so it adds no logic in series with the arbiter.
+Per-port cap. Coherent port n takes at most ``cap[n]`` = min(SHR, CAP x w[n]) pool entries,
+by admission or by credit (CAP from HN_POOLCAP, default ``CAP_DEF``; w[n] its
+HN_PORTCFGn.WEIGHT, 0 as 1); a port at its cap is not a live waiter, so it does not hold off
+the others' pool admissions. A client that fills its cap and then stops taking DAT, RSP or SNP
+holds RSV_PORT + cap[n] entries and the other ports share the rest. The cap follows the weight
+so that the weighted shares of the admission and credit arbiters still hold under load.
+
+The default is twice a port's even share of the pool, at most the pool: 25 per unit of weight
+in soc-cluster (a weight-1 client that stops holds 28 of 124 request entries and leaves the
+other seven ports 96, 13.7 each against the 15.5 each holds when all eight are loaded, by
+count, not measured) and the whole pool in edge-pair (2 ports: the cap does not contain there;
+the stall rule below does). The even share itself (12 and 6) was built and run first, in
+edge-pair: it made ``stalled_client`` fail (rate ratio 0.0 in its SNP phase: the eight requests
+the other port sends to the stopped client's lines, which wait for its snoops, filled that
+port's 7 entries) and, before the cap followed the weight, ``deep_outstanding`` (port 0 of
+weight 3 got 0.501 of the admissions against 0.712 +- 0.08). So the default is not the sizing
+the containment aim asks for ("the other ports keep their measured rate"): in soc-cluster, by
+the count above, the other ports keep about 88 % of their entries, and software that needs
+full containment sets CAP to the even share (12 in soc-cluster). The cap's bound is formed from
+the register fields and compared with the next-state count into the same registered flags as
+the reservation (``cnt[n]`` against the bound and the bound less one), so it adds nothing in
+series with the arbiter; its multiply (4 by 9 bits per port) is in the flags' next-state path.
 
 Gets therefore never take the last RSV_PUT pool entries: when every entry is held by Gets that
 wait (for example for a silent snoop target), the Put reserve is still free, and Puts, which

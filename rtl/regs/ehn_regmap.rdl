@@ -282,10 +282,12 @@ addrmap ehn_regmap {
 
   reg {
     name = "Pool cap";
-    desc = "The most shared-pool entries one coherent port holds, beyond its reserved entries
+    desc = "The most shared-pool entries coherent port n holds beyond its reserved entries:
+            CAP times HN_PORTCFGn.WEIGHT (a weight of 0 as 1), at most the pool
             (doc/units/ingress.rst, Admission, retry and credit, Per-port cap).";
-    field { sw = rw; hw = r; desc = "pool entries per port; 0 selects the default (the pool
-            divided by N_CCP, at least 1); above the pool acts as the pool"; } CAP[7:0] = 8'd0;
+    field { sw = rw; hw = r; desc = "pool entries per unit of weight; 0 selects the default
+            (twice the pool divided by N_CCP, at least 1, at most the pool)"; }
+      CAP[7:0] = 8'd0;
   } HN_POOLCAP @ 0x084;
 
   reg {
