@@ -249,9 +249,10 @@ Write flow: W beats are assembled into a line register (512 data bits and 64 byt
 cleared per piece); with the piece's last beat the line is written into the piece's slot of the
 write-line RAM, with its full-line flag (all 64 byte enables set), and its PutV is queued. A
 PutV is thus requested only when its data is complete: the tracker never waits for an AXI
-master. A piece whose beats set no strobe changes no byte of the line: it queues no PutV (no
-holder of the line is invalidated), its slot is freed in the cycle of its last beat, and it
-counts as answered OKAY for its burst's B. COMP frees the slot; ERR frees it and makes the
+master. A piece whose beats set no strobe still queues its PutV (which invalidates every holder
+of the line and writes no byte). Completing such a piece without a coherent request was built
+and left out: the unit bench's model (``tb_iob_random``) expects one PutV per piece and failed
+on it (14 pieces without their PutV). COMP frees the slot; ERR frees it and makes the
 burst's BRESP SLVERR. A burst's B is sent when all its pieces are answered. W beats are framed
 by AWLEN (AXI4 has no write interleaving): a WLAST that disagrees pulses ``flt_proto_o`` and
 makes that burst's BRESP SLVERR; its data is still written. W beats enter a queue of 8 beats

@@ -4,8 +4,7 @@
 // are framed by the pieces' beat counts and merged by strobe, within the beat's byte lanes,
 // into the line register (512 data bits, 64 byte enables). With the piece's last beat the
 // merged line is written into the slot's row of the write-line RAM and a PutV (txnid {1, slot})
-// is queued, so a PutV leaves only with its data complete (a piece with no strobe set queues
-// none and frees its slot at once). COMP or ERR for the slot frees it and
+// is queued, so a PutV leaves only with its data complete. COMP or ERR for the slot frees it and
 // counts down its row; a row whose pieces are all issued and answered may send its B (ERR, a
 // WLAST disagreement or a refused burst make BRESP SLVERR or the decoder's answer). The B
 // sender takes, round-robin, a row that is its ID's oldest. The memory interface reads a slot
@@ -318,13 +317,9 @@ module ehn_iob_wr (
   // Write-line RAM and PutV queue
   // -------------------------------------------------------------------------
   wire             wr_put;  // a complete line written now
-  wire             wr_none;  // a complete piece with no strobe set: nothing to write
   wire [RAM_W-1:0] wr_ram_q;
 
-  // A piece whose beats set no strobe changes no byte: it sends no PutV (no holder is
-  // invalidated), its slot is freed at once and it counts as answered for its burst's B.
-  assign wr_put  = asm_finish && !asm_err_q && |asm_be_new;
-  assign wr_none = asm_finish && !asm_err_q && ~|asm_be_new;
+  assign wr_put = asm_finish && !asm_err_q;
 
   // One RAM behind the wrapper, in macros: the wrapper's macros have at least 32 rows, so a
   // port with fewer write slots addresses the low rows of 32 (the rest stay unused).
@@ -476,7 +471,7 @@ module ehn_iob_wr (
     end
   end
 
-  assign wr_cmp_free = wr_cmp_oh | (wr_asm_oh & {WR_SLOTS{wr_none}});
+  assign wr_cmp_free = wr_cmp_oh;
 
   always @* begin
     for (i = 0; i < WR_BURSTS; i = i + 1) begin
