@@ -789,8 +789,11 @@ The common cells (``ehn_fifo``, ``ehn_pipe_reg``, ``ehn_wrr_arb``, ``ehn_rr_arb`
 whole admitted-request payload stable while it is offered and not taken. Bound checkers of
 this unit, in ``dv/assertions/ingress/`` (``ehn_ing_bind.sv``):
 
-- ``ehn_ing_crd_chk`` on ``ehn_ing_crd``: the sum of ``cnt[n]`` never exceeds REQ_ENTRIES; the
-  pool count equals the sum over ports of ``cnt[n]`` above RSV_PORT and never exceeds ``SHR``;
+- ``ehn_ing_crd_chk`` on ``ehn_ing_crd``: the sum of ``cnt[n]`` and the I/O class's
+  ``io_cnt`` never exceeds REQ_ENTRIES; the pool count equals the sum over ports of ``cnt[n]``
+  above RSV_PORT plus ``io_cnt`` and never exceeds ``SHR``; ``io_cnt`` never exceeds ``SHR``;
+  the entries the other requesters hold, the I/O class's included, leave every port its
+  reservation; the no-starvation bound counts the I/O class's weight;
   no port's count is decremented at zero and no retried-request or credit count leaves 0 to 64;
   no port holds more than ``CRD_OUT_MAX`` unused credits; the admission offer and the credit
   grant are one-hot or zero and never name one port (decided or pending); a credit names a port
@@ -866,6 +869,31 @@ to be executed; README, Known issues), and fault_iso_auto fails as before, for i
 pairing bound or a credit window (the period is 1024 cycles) or to issue a soft reset, and
 whether one did is not recorded (``ing_flt_tmo_o`` is not yet connected to the fault collector);
 no soc-cluster simulation was run.
+
+For the I/O class, the I/O credit, the room flags and the per-port cap (section "Admission,
+retry and credit"): Verilator -Wall and slang lint of both shipped configurations, Yosys
+elaboration of edge-pair (``make elab``); the block proofs ``ing_crd``, ``ing_crd_e6`` and
+``ing_crd_cover`` (``make formal``'s jobs for this block) pass with the I/O class, the
+recovery inputs and the cap tied off in the harness (HN_POOLCAP at 255, no I/O request), so
+they prove the coherent accounting with the new terms at rest and nothing about the I/O class
+or the cap. Before this version those three jobs failed on the main branch: the harness's file
+list lacked ``ehn_cdc_rr.v`` (an elaboration error), and with it added the induction failed on
+two of its invariants, which predated the live-waiter and recovery terms; the harness now ties
+the recovery inputs as its header says and states the live-waiter flags as they are
+registered. Edge-pair top-level tests of an earlier form of this version (cap = the even share,
+6 per port, not scaled by weight): deep_outstanding failed (port 0 of weight 3 got 0.501 of the
+admissions, expected 0.712 +- 0.08) and stalled_client failed (ratio 0.0 in its SNP phase);
+ingress_client_reset passed there (ratio 1.0, listed as a known failure at 0.818 before);
+iob_throughput passed with ``iop_read_throughput`` 0.0917 (0.1215 before: the I/O class now
+holds at most the Get pool, 11 entries); ingress_errors, ingress_link_errors, dat_stall_stream
+(1.0), read_miss_throughput, reg_access, reg_bringup and every iob_* test passed. The cap was
+then scaled by the weight and its default doubled (the whole pool in edge-pair); the version
+as committed ran every unit bench and 44 of the 103 edge-pair top-level tests, those above
+included, with the same results (deep_outstanding and stalled_client, 0.99, passed;
+ingress_client_reset failed at 0.818 as listed); the rest of the suite did not finish in time
+(README.md, Measured results). No test
+sets HN_IOCFG or HN_POOLCAP, loads the I/O ports beside saturated coherent ports, or reaches
+the I/O credit by design; whether a run reached it is not recorded.
 
 For the atomic unit's read port, release input and the illegal-aop drop: lint and elaboration
 as above, and in edge-pair with the atomic unit wired ``atomic_illegal_aop`` (every port, every

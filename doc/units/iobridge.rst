@@ -412,7 +412,21 @@ into the registered ``iob_req_*`` output, the decode of COMP and ERR by port and
 write-data read port with its registered port select). Every function of this page is in RTL
 except the items below.
 
-Not yet done: the I/O requests' admission accounting (above); the weaknesses above stand.
+Not yet done: a piece with no strobe set completing without a PutV (built, left out: see Write
+flow); a test of single-ID bursts longer than a line measuring the R beat rate; the weaknesses
+above stand.
+
+For the admission's room flags, the R sender's burst chaining and the write-line RAM in macros:
+Verilator -Wall and slang lint of both shipped configurations and a unit synthesis of
+``ehn_iob`` alone at edge-pair parameters (N_IOP 1, 64 bits; Yosys with read_slang, generic
+``synth``, ASAP7 RVT TT cells through ``dfflibmap`` and ``abc``, macros as black boxes; not the
+flow of ``make synth``): 75,717 cells before, 33,185 with the write-line RAM in 13 macros (the
+aim is 25,000 a port). Edge-pair iob_* top-level tests of the admission change passed before
+the chaining was added (iob_throughput's ``iop_read_throughput`` 0.0917 lines/cycle, limited by
+the I/O class's 11 entries); the version as committed passed the unit bench (both sizes) and
+iob_throughput, iob_random, iob_bursts, iob_order, iob_merge and iob_full_line in edge-pair,
+not the rest of the iob_* tests (README.md, Measured results). No test measures the beat rate of single-ID bursts longer than a line, so the
+0.9 aim for them is not measured.
 
 Run on this revision's RTL (32 read rows, 16 write slots and rows, the registered ID-head
 flags, the ingress's accounting of I/O requests (since taken out again), IOP_ADDR_W 48 at the top, stray-response
