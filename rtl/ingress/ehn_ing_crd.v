@@ -6,8 +6,8 @@
 // reserved entry free or a pool entry for the class (the last RSV_PUT pool entries only for
 // Puts), below the port's cap (cfg_pool_cap_i times its weight), with no live waiter of that
 // class. The I/O class (the bridge's requests) takes pool entries only, up to its limit
-// (cfg_io_limit_i); it waits instead of a RETRY and holds at most one credit inside this block. Credit grant: one
-// requester per cycle by weighted round robin over the live waiters that may take an entry.
+// (cfg_io_limit_i); it waits instead of a RETRY and holds at most one credit inside this block.
+// Credit grant: one requester per cycle by weighted round robin over the live waiters.
 // A stalled port (reservation held, no entry freed for 2**STL_W - 1 cycles) gets no Get-class
 // pool credit while a live port waits.
 // Recovery: credits unused for 3 ticks of tick_i (counted while the port's ingress response
