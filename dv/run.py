@@ -12,10 +12,10 @@ rtl/common/common_sim.f, dv/assertions/assertions.f (when present; a file it lis
 missing fails the build) and the wrapper dv/tb/ehn_tb.v, with --assert, --x-assign unique
 and --x-initial unique, and without cocotb's blanket --public-flat-rw: only the signals that
 dv/tb/ehn_tb_public.vlt lists are visible to the tests (the unit benches keep the blanket
-flag). Every build of the run (the configurations, the unit benches'
-parameter sets with --unit, the mutant copy with --mutants) starts at once; each build's g++
-runs BUILD_JOBS of Verilator's C++ files at a time (cocotb's runner caps that at four), through ccache where the machine has it (its
-cache in build/ccache). Every test then runs against its build in its own simulation
+flag). Every build of the run (the configurations, the unit benches' parameter sets with
+--unit, the mutant copy with --mutants) starts at once; each build's g++ runs BUILD_JOBS of
+Verilator's C++ files at a time (cocotb's runner caps that at four), through ccache where the
+machine has it (its cache in build/ccache). Every test then runs against its build in its own simulation
 process, with +verilator+rand+reset+2 and its fixed seed (SEED = N in the test file; --seed N
 overrides it for the tests selected). All simulations of the run share one pool of --jobs
 processes (default os.cpu_count()), the longest expected first (durations of the last run,

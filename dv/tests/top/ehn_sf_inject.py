@@ -21,8 +21,8 @@ The wrapper instances are ``u_sf.u_store.g_rf.u_rf.u_ram`` and
 tile (the page: ``g_<macro>.u_macro.u_model.mem_q``) is found by a walk of that one tile, so
 that the macro kind need not be known; the tile's words and bits are read from it. The way is
 then the one of the set's SF_WAYS ways that holds the expected code word: a check, failing
-with the row's contents when no way (or more than one) holds it. The cost is one row read and at most a few word
-writes, whatever the number of arrays. A row that the one-port store still holds in its write
+with the row's contents when no way (or more than one) holds it. The cost is one row read and
+at most a few word writes, whatever the number of arrays. A row that the one-port store still holds in its write
 buffer is not in the RAM yet: a caller lets the filter idle for some cycles first.
 
 - flip_two(..., word="state"): two bits of the state word inverted (SECDED: uncorrectable;
