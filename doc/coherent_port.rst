@@ -263,23 +263,16 @@ instead of stalling REQ, so one port's requests never hold up another port's. Th
   port starves. A shared pool serves every port; the last entries of the pool are kept for
   Put-class requests (PutS, PutE, PutM, PutO, PutV), which complete without waiting for another
   client, so a tracker full of Gets that wait for a silent client still takes Puts.
-- A port takes at most HN_POOLCAP.CAP times its HN_PORTCFGn.WEIGHT pool entries beyond its
-  reserved ones, so a client that fills its cap and then stops answering leaves the other
-  ports the rest of the pool. The I/O ports' requests take pool entries too, up to HN_IOCFG.LIMIT for
-  all I/O ports together, and never the reserved entries; they are never retried (they wait
-  at the home instead).
 - Credit classes: CRD_GET (0) covers a Get-class request (GetS, GetM, GetV, ATOMIC), CRD_PUT (1)
   a Put-class request. RETRY carries the class of the request it retries in its ``grant``
   field; CREDIT carries the class it grants.
 - A request is retried when its port's reserved entries are all taken and the pool has no entry
-  for its class (or the port holds its cap of the pool, or another requester waits for a
-  credit of that class), or when its port already has retried requests that have not yet received a
+  for its class, or when its port already has retried requests that have not yet received a
   credit (so a port's retried requests are not overtaken by its own newer ones). The home
   retries only at the head of the port's request queue, in arrival order.
 - When an entry can be counted for a port with retried requests, the home sends that port one
   CREDIT (Put class first, then Get class; ports in weighted round-robin order with the
-  HN_PORTCFGn.WEIGHT weights, the I/O ports together one more requester of weight
-  HN_IOCFG.WEIGHT). A credit granted and not yet used counts as a taken entry.
+  HN_PORTCFGn.WEIGHT weights). A credit granted and not yet used counts as a taken entry.
 - A request sent with ``crd`` = 1 and a credit of its class outstanding is always admitted; it
   uses the credit. A request with ``crd`` = 1 and no credit of its class outstanding is
   illegal: dropped, answered ERR, FLT_CCP_ILLEGAL for the port.

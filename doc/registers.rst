@@ -61,17 +61,6 @@ block. What is not built yet behind them (``doc/units/safety.rst``):
   a credit reclaimed; ``doc/units/ingress.rst``, Recovery) and DIR_TAG by the snoop filter (a
   way whose tag word does not decode; its set and way in the record, ``doc/units/snoop_filter.rst``,
   Set fence and software clear).
-- HN_IOCFG sets the I/O class of the ingress's admission: WEIGHT, its arbitration weight beside
-  the coherent ports' HN_PORTCFGn.WEIGHT (admission and its credit), and LIMIT, the most
-  tracker entries the I/O bridge's requests hold at a time (0: the default, the shared pool
-  less its Put reserve, 11 entries in edge-pair and 97 in soc-cluster; a value above the pool
-  acts as the pool). HN_POOLCAP.CAP is in pool entries per unit of weight: coherent port n holds
-  at most CAP x HN_PORTCFGn.WEIGHT (0 as 1) shared-pool entries beyond its reserved entries, at
-  most the pool (0: the default, twice the pool divided by N_CCP, at most the pool: 12, the
-  whole pool, in edge-pair, 25 in soc-cluster); a client that fills its cap and stops leaves
-  the other ports the rest (``doc/units/ingress.rst``, Admission, retry and credit, Per-port
-  cap). Both are read by the ingress every cycle
-  (registered); a lowered value takes no entry back, it only stops further admissions.
 - HN_TMO_ING sets the ingress's time base (a wait is retired after 2 to 3 periods), HN_PORTRST
   clears one port's ingress state, HN_SF_CLR writes one snoop-filter way empty (a write with a
   set or way the filter lacks answers PSLVERR; BUSY reads the filter's pending clear).

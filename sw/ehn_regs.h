@@ -286,22 +286,6 @@ extern "C" {
 #define EHN_REGMAP__HN_FLT_CNT__SRC3_bw 8
 #define EHN_REGMAP__HN_FLT_CNT__SRC3_reset 0x0
 
-// reg - ehn_regmap::HN_IOCFG
-#define EHN_REGMAP__HN_IOCFG__WEIGHT_bm 0xf
-#define EHN_REGMAP__HN_IOCFG__WEIGHT_bp 0
-#define EHN_REGMAP__HN_IOCFG__WEIGHT_bw 4
-#define EHN_REGMAP__HN_IOCFG__WEIGHT_reset 0x1
-#define EHN_REGMAP__HN_IOCFG__LIMIT_bm 0xff00
-#define EHN_REGMAP__HN_IOCFG__LIMIT_bp 8
-#define EHN_REGMAP__HN_IOCFG__LIMIT_bw 8
-#define EHN_REGMAP__HN_IOCFG__LIMIT_reset 0x0
-
-// reg - ehn_regmap::HN_POOLCAP
-#define EHN_REGMAP__HN_POOLCAP__CAP_bm 0xff
-#define EHN_REGMAP__HN_POOLCAP__CAP_bp 0
-#define EHN_REGMAP__HN_POOLCAP__CAP_bw 8
-#define EHN_REGMAP__HN_POOLCAP__CAP_reset 0x0
-
 // reg - ehn_regmap::HN_PORTCFG
 #define EHN_REGMAP__HN_PORTCFG__CLASS_bm 0x1
 #define EHN_REGMAP__HN_PORTCFG__CLASS_bp 0
@@ -343,9 +327,7 @@ typedef struct __attribute__ ((__packed__)) {
     uint32_t HN_ISO_SWEEP;
     uint32_t HN_PORTRST;
     uint32_t HN_FLT_CNT[4];
-    uint32_t HN_IOCFG;
-    uint32_t HN_POOLCAP;
-    uint8_t RESERVED_88_ff[0x78];
+    uint8_t RESERVED_80_ff[0x80];
     uint32_t HN_PORTCFG[16];
 } ehn_regmap_t;
 

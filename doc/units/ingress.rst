@@ -65,10 +65,6 @@ Name               Value                                        soc-cluster  edg
 ``SHR``            REQ_ENTRIES - N_CCP * RSV_PORT: shared pool    100          12
 ``RSV_PUT``        max(1, REQ_ENTRIES / 32): last pool entries    3            1
                    that only Put-class requests take
-``CAP_DEF``        min(SHR, max(1, 2 * SHR / N_CCP)): default     25           12
-                   cap per unit of weight (HN_POOLCAP.CAP = 0)
-``IO_LIM_DEF``     SHR - RSV_PUT: default I/O limit               97           11
-                   (HN_IOCFG.LIMIT = 0)
 =================  ===========================================  ===========  =========
 
 (REQ_ENTRIES = 124 in soc-cluster and 14 in edge-pair: the tracker keeps max(2, TRK_DEPTH / 32)
@@ -93,15 +89,7 @@ Run-time configuration, from the register block (registered there):
 - ``cfg_port_class_i`` (HN_PORTCFGn.CLASS): sent as ``req_class_o`` with each request of
   port n. The I/O bridge's requests carry ``CLASS_RC``.
 - ``cfg_port_weight_i`` (HN_PORTCFGn.WEIGHT): arbitration weight of port n, for admission and
-  for the credit grant; 0 acts as 1.
-- ``cfg_io_weight_i`` (HN_IOCFG.WEIGHT, reset value 1): arbitration weight of the I/O class
-  (the I/O bridge, all I/O ports together), for admission and for the I/O credit; 0 acts as 1.
-- ``cfg_io_limit_i`` (HN_IOCFG.LIMIT, 8 bits, reset value 0): the most tracker entries the I/O
-  class holds at a time (section "Admission, retry and credit", I/O class). 0 selects the
-  default ``IO_LIM_DEF`` = SHR - RSV_PUT (the Get-class pool); a value above SHR acts as SHR.
-- ``cfg_pool_cap_i`` (HN_POOLCAP.CAP, 8 bits, reset value 0): pool entries per unit of weight.
-  Port n holds at most CAP x HN_PORTCFGn.WEIGHT (a weight of 0 as 1) shared-pool entries at a
-  time (entries beyond its reservation), at most SHR. 0 selects the default ``CAP_DEF``.
+  for the credit grant; 0 acts as 1. The I/O bridge requester has weight 1.
 - ``cfg_tmo_ing_i`` (HN_TMO_ING.PERIOD, 16 bits, reset value 1024): the ingress time base in
   cycles. It sets both the pairing bound and the credit reclaim window (section "Recovery");
   0 stops the time base, and with it every ingress timeout and the credit reclaim (isolation
@@ -123,9 +111,6 @@ Group                        Dir       Meaning
                                        data, poison
 ``iob_req_*``                in        the I/O bridge request: src (bit SRC_IO_B set), opcode,
                                        txnid, addr; valid/ready
-``iob_room_get_o``,          out       registered per-class room flags of the I/O class: a
-``iob_room_put_o``                     GetV (Get class) or PutV (Put class) offered now is
-                                       admitted without waiting for an I/O credit
 ``req_*``                    out       the admitted request to the tracker, registered
 ``trk_free_valid_i``,        in        the tracker's free event: one pulse per freed request
 ``trk_free_src_i``                     entry (victim entries excluded), at most one per cycle
@@ -292,44 +277,19 @@ A request of port n may take an entry when
 
 - its port has no retried request still waiting for a credit (``rty_get[n]`` and
   ``rty_put[n]`` zero), and
-- ``cnt[n] < RSV_PORT`` (one of its reserved entries), or the pool has an entry for its class,
-  the port is below its cap (``cnt[n] < RSV_PORT + cap[n]``, below) and no requester
-  (coherent port or the I/O class) is a live waiter of that class: ``shr < SHR`` for a
-  Put-class request, ``shr < SHR - RSV_PUT`` for a Get-class one.
+- ``cnt[n] < RSV_PORT`` (one of its reserved entries), or the pool has an entry for its class
+  and no port is a live waiter of that class: ``shr < SHR`` for a Put-class request,
+  ``shr < SHR - RSV_PUT`` for a Get-class one.
 
 A port is a live waiter of a class (``live_get[n]``, ``live_put[n]``, registered) when it has
 retried requests of that class waiting and could be granted a credit soon: it holds fewer
-than ``CRD_OUT_MAX`` unused credits, its ingress response queue has two free entries, it has a
-free reserved entry or is below its cap, and it is neither reclaiming credits nor being
-cleared (section "Recovery"). Only live waiters hold
+than ``CRD_OUT_MAX`` unused credits, its ingress response queue has two free entries, and it
+is neither reclaiming credits nor being cleared (section "Recovery"). Only live waiters hold
 off the other ports' pool admissions, so a port whose client stopped resending (its credits
 at the cap), stopped taking RSP (no room for a CREDIT) or is isolated never blocks direct pool
 admission of the others. A credit candidate of a class is always a live waiter of it (the
 candidate condition below reads the same registers), so a pool admission and a pool credit
 of one class are still never decided in one cycle.
-
-Per-port cap. Coherent port n takes at most ``cap[n]`` = min(SHR, CAP x w[n]) pool entries,
-by admission or by credit (CAP from HN_POOLCAP, default ``CAP_DEF``; w[n] its
-HN_PORTCFGn.WEIGHT, 0 as 1); a port at its cap is not a live waiter, so it does not hold off
-the others' pool admissions. A client that fills its cap and then stops taking DAT, RSP or SNP
-holds RSV_PORT + cap[n] entries and the other ports share the rest. The cap follows the weight
-so that the weighted shares of the admission and credit arbiters still hold under load.
-
-The default is twice a port's even share of the pool, at most the pool: 25 per unit of weight
-in soc-cluster (a weight-1 client that stops holds 28 of 124 request entries and leaves the
-other seven ports 96, 13.7 each against the 15.5 each holds when all eight are loaded, by
-count, not measured) and the whole pool in edge-pair (2 ports: the cap does not contain there;
-the stall rule below does). The even share itself (12 and 6) was built and run first, in
-edge-pair: it made ``stalled_client`` fail (rate ratio 0.0 in its SNP phase: the eight requests
-the other port sends to the stopped client's lines, which wait for its snoops, filled that
-port's 7 entries) and, before the cap followed the weight, ``deep_outstanding`` (port 0 of
-weight 3 got 0.501 of the admissions against 0.712 +- 0.08). So the default is not the sizing
-the containment aim asks for ("the other ports keep their measured rate"): in soc-cluster, by
-the count above, the other ports keep about 88 % of their entries, and software that needs
-full containment sets CAP to the even share (12 in soc-cluster). The cap's bound is formed from
-the register fields and compared with the next-state count into the same registered flags as
-the reservation (``cnt[n]`` against the bound and the bound less one), so it adds nothing in
-series with the arbiter; its multiply (4 by 9 bits per port) is in the flags' next-state path.
 
 Gets therefore never take the last RSV_PUT pool entries: when every entry is held by Gets that
 wait (for example for a silent snoop target), the Put reserve is still free, and Puts, which
@@ -358,17 +318,9 @@ Events and their effect on the counters:
 Event                       Effect
 ==========================  ===============================================================
 admission offer (the first  ``cnt[n]`` + 1 (not for a credited request: its credit was
-cycle a head of port n is   counted at the grant)
-offered to the output
+cycle a head of port n is   counted at the grant); the I/O bridge's requests are not
+offered to the output       counted (see below)
 register)
-I/O admission offer (first  ``io_cnt`` + 1 and ``shr`` + 1 (not for a request admitted with
-cycle the bridge's request  the I/O credit: it was counted at the grant; the credit is
-is offered)                 used)
-I/O credit grant            ``io_cnt`` + 1, ``shr`` + 1, ``io_crd`` set (the class's one
-                            credit, held inside the ingress)
-tracker free event of an    ``io_cnt`` - 1, ``shr`` - 1 in the cycle of the event
-I/O entry (src bit
-SRC_IO_B)
 RETRY of a head             ``rty_get[n]`` or ``rty_put[n]`` + 1
 credit grant to port n      ``cnt[n]`` + 1, ``rty_<class>[n]`` - 1, ``crd_<class>[n]`` + 1
 credited request taken      ``crd_<class>[n]`` - 1
@@ -412,43 +364,17 @@ Get-class and a Put-class consumption together fit because ``RSV_PUT >= 1``. Fre
 cycle late, which only delays an admission. So the ingress never admits more than REQ_ENTRIES
 coherent requests and a credited request is always admitted once the tracker has an entry.
 
-I/O class. The I/O bridge's requests (all I/O ports together) are one more requester of the
-same accounting, with a limit and no reservation: every entry they hold is a pool entry. The
-bridge cannot take RETRY, so an I/O request that may not be admitted waits at the ingress
-instead, and its class waits for a credit that the ingress keeps for it.
-
-- ``io_cnt``: the entries the I/O class holds (admitted I/O requests until the tracker's free
-  event of their entry, and the I/O credit while it is held). The class is below its limit
-  when ``io_cnt < IO_LIM`` (HN_IOCFG.LIMIT, default ``IO_LIM_DEF``).
-- Class of an I/O request: a GetV is Get class, a PutV Put class (a PutV completes on its own
-  once its data is in the write-back buffer, as a coherent Put does).
-- Direct admission: the bridge's request is eligible when the class is below its limit, the
-  pool has an entry for its class and no requester is a live waiter of that class (the rule of
-  the coherent ports without the reservation), or when the I/O credit is held.
-- I/O live waiter of a class (registered): the bridge offers a request of that class that was
-  not admitted in the cycle, no I/O credit is held or pending, and the class is below its
-  limit. It holds off direct pool admissions of that class like a coherent live waiter.
-- I/O credit: the live I/O waiter is one more candidate of the credit arbiter (weight
-  HN_IOCFG.WEIGHT), under the candidate rule of the coherent ports without the reservation
-  and the response-queue conditions. Its grant writes no CREDIT: it sets ``io_crd``, and the
-  waiting request is admitted with it (it needs no further check). The class holds at most
-  one credit, and its waiting request, which the bridge holds offered unchanged, is the one
-  that uses it.
-- Room flags: ``iob_room_get_o`` and ``iob_room_put_o`` are registered copies of the direct
-  admission condition of each class (or the credit held). The bridge merges its ports' queues
-  over the requests of classes with room and offers a request without room only when no class
-  has room (so that its class becomes a waiter). A request of a class with room is admitted in
-  its turn of the admission arbiter unless, in the cycles between the flag and its turn,
-  coherent admissions took the last entry of its class; it then waits as the I/O waiter for the
-  I/O credit (a wait bounded by the credit arbiter's weights), and the bridge's other requests
-  wait behind it in its merge register.
-
-The I/O offer and the I/O credit are the arbiter's and the credit arbiter's grants, so there
-are still at most one offer and one credit per cycle, and the exclusion above (an offer needs no
-live waiter of its class, a credit goes to one) covers the I/O class: the ingress never admits
-more than REQ_ENTRIES requests, I/O ones included, so the tracker's ``in_ready`` never stops an
-admitted request for want of an entry and no coherent port waits behind an I/O request. The
-tracker's free event names the I/O requester by src bit SRC_IO_B.
+The I/O bridge's requests are outside this accounting: the bridge cannot take RETRY, so its
+request is granted whenever it is valid (and HN_CTRL.EN is 1), and its entries are not
+counted in ``cnt`` or ``shr``. The tracker's ``in_ready`` (a free request entry) is what stops
+it and, while I/O requests hold entries the accounting believes free, also stops an admitted
+coherent request in the output register, and with it all ports' admissions, until an entry
+frees. Nothing is lost or overcommitted (the tracker never takes a request without a free
+entry, and I/O entries complete without any AXI master's help: a GetV when its line is in the
+bridge, a PutV when its data is in the write-back buffer), but the per-port reserves no longer
+guarantee a coherent port an entry while the bridge holds many: a bridge port can hold up to
+IOB_RD_SLOTS + IOB_WR_SLOTS entries (40 by default), more than edge-pair's 14 request entries.
+Counting the bridge as one more requester with its own reserve is not built.
 
 A request sent with a credit is eligible without the admission check. A head that is neither
 eligible nor ``err`` (no entry for it) is retired with RETRY once its data, if any, is paired
@@ -789,11 +715,8 @@ The common cells (``ehn_fifo``, ``ehn_pipe_reg``, ``ehn_wrr_arb``, ``ehn_rr_arb`
 whole admitted-request payload stable while it is offered and not taken. Bound checkers of
 this unit, in ``dv/assertions/ingress/`` (``ehn_ing_bind.sv``):
 
-- ``ehn_ing_crd_chk`` on ``ehn_ing_crd``: the sum of ``cnt[n]`` and the I/O class's
-  ``io_cnt`` never exceeds REQ_ENTRIES; the pool count equals the sum over ports of ``cnt[n]``
-  above RSV_PORT plus ``io_cnt`` and never exceeds ``SHR``; ``io_cnt`` never exceeds ``SHR``;
-  the entries the other requesters hold, the I/O class's included, leave every port its
-  reservation; the no-starvation bound counts the I/O class's weight;
+- ``ehn_ing_crd_chk`` on ``ehn_ing_crd``: the sum of ``cnt[n]`` never exceeds REQ_ENTRIES; the
+  pool count equals the sum over ports of ``cnt[n]`` above RSV_PORT and never exceeds ``SHR``;
   no port's count is decremented at zero and no retried-request or credit count leaves 0 to 64;
   no port holds more than ``CRD_OUT_MAX`` unused credits; the admission offer and the credit
   grant are one-hot or zero and never name one port (decided or pending); a credit names a port
@@ -869,31 +792,6 @@ to be executed; README, Known issues), and fault_iso_auto fails as before, for i
 pairing bound or a credit window (the period is 1024 cycles) or to issue a soft reset, and
 whether one did is not recorded (``ing_flt_tmo_o`` is not yet connected to the fault collector);
 no soc-cluster simulation was run.
-
-For the I/O class, the I/O credit, the room flags and the per-port cap (section "Admission,
-retry and credit"): Verilator -Wall and slang lint of both shipped configurations, Yosys
-elaboration of edge-pair (``make elab``); the block proofs ``ing_crd``, ``ing_crd_e6`` and
-``ing_crd_cover`` (``make formal``'s jobs for this block) pass with the I/O class, the
-recovery inputs and the cap tied off in the harness (HN_POOLCAP at 255, no I/O request), so
-they prove the coherent accounting with the new terms at rest and nothing about the I/O class
-or the cap. Before this version those three jobs failed on the main branch: the harness's file
-list lacked ``ehn_cdc_rr.v`` (an elaboration error), and with it added the induction failed on
-two of its invariants, which predated the live-waiter and recovery terms; the harness now ties
-the recovery inputs as its header says and states the live-waiter flags as they are
-registered. Edge-pair top-level tests of an earlier form of this version (cap = the even share,
-6 per port, not scaled by weight): deep_outstanding failed (port 0 of weight 3 got 0.501 of the
-admissions, expected 0.712 +- 0.08) and stalled_client failed (ratio 0.0 in its SNP phase);
-ingress_client_reset passed there (ratio 1.0, listed as a known failure at 0.818 before);
-iob_throughput passed with ``iop_read_throughput`` 0.0917 (0.1215 before: the I/O class now
-holds at most the Get pool, 11 entries); ingress_errors, ingress_link_errors, dat_stall_stream
-(1.0), read_miss_throughput, reg_access, reg_bringup and every iob_* test passed. The cap was
-then scaled by the weight and its default doubled (the whole pool in edge-pair); the version
-as committed ran every unit bench and 44 of the 103 edge-pair top-level tests, those above
-included, with the same results (deep_outstanding and stalled_client, 0.99, passed;
-ingress_client_reset failed at 0.818 as listed); the rest of the suite did not finish in time
-(README.md, Measured results). No test
-sets HN_IOCFG or HN_POOLCAP, loads the I/O ports beside saturated coherent ports, or reaches
-the I/O credit by design; whether a run reached it is not recorded.
 
 For the atomic unit's read port, release input and the illegal-aop drop: lint and elaboration
 as above, and in edge-pair with the atomic unit wired ``atomic_illegal_aop`` (every port, every

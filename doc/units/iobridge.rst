@@ -86,8 +86,7 @@ its row from its AW split until its B; a PutV completes without memory latency (
 the write-back buffer's acceptance), a loop of roughly 40 to 50 cycles, so 16 slots and 16 rows
 cover 0.225 lines per cycle with margin. The slot index is the txnid's low five bits, so 32 is
 the most of either side. The read-line RAM is IOB_RD_SLOTS x 512 bits and the write-line RAM
-IOB_WR_SLOTS x 576 bits (data and byte enables) per port, each behind ``ehn_ram_2p`` in
-macros (the write-line RAM as at least 32 rows).
+IOB_WR_SLOTS x 576 bits (data and byte enables) per port, each behind ``ehn_ram_2p``.
 Outstanding line requests of all ports together are bounded by the ingress's admission
 accounting (`Connection in ehn_top`_), not by the slots.
 
@@ -146,15 +145,15 @@ Connection in ehn_top
 ---------------------
 
 - Ingress: ``iob_req_*`` into the ingress's I/O request input (src, opcode, txnid, addr;
-  valid/ready). The ingress gives the request CLASS_RC and counts it in its admission
-  accounting as the I/O class (``doc/units/ingress.rst``, Admission, retry and credit, I/O
-  class): GetV in the Get class, PutV in the Put class, pool entries only (no reservation), at
-  most HN_IOCFG.LIMIT entries for all ports together, arbitration weight HN_IOCFG.WEIGHT. It
-  grants the request while HN_CTRL.EN is 1 and the class may take an entry; otherwise the
-  request waits in the merge register and the class waits for the I/O credit (the bridge
-  never gets RETRY). ``iob_room_get_i`` and ``iob_room_put_i`` are the ingress's registered
-  room flags of the two classes: the merge arbitrates over the queues of the classes with room
-  and, when neither has room, over all queues. The I/O requests of all ports together never
+  valid/ready). The ingress gives the request CLASS_RC, arbitration weight 1, and grants it
+  only while HN_CTRL.EN is 1 and the tracker has a request entry free. Specified, not in this
+  revision: its admission accounting would count the I/O bridge as one requester, with its
+  own reservation and a share of the pool under the same rule as a coherent port, GetV in the
+  Get class and PutV in the Put class (``doc/units/ingress.rst``, Admission, retry and
+  credit); a version built that way took a reservation out of the coherent ports' pool and
+  lowered edge-pair's stalled_client ratio to 0.708, and was not merged. The bridge never
+  gets RETRY: a request that is not granted waits in the merge register, so the ports'
+  request queues and then their splitters stop. The I/O requests of all ports together never
   take a coherent port's reserved entries. ``iob_req_full_o`` is not taken by the ingress
   (the request carries no full-line bit into the tracker); the home learns it through the
   full-line lookup below.
@@ -238,21 +237,13 @@ Read flow: each piece is one GetV. The line arrives on ``dat_*`` into the piece'
 rows ``{slot, beat}``, 256 bits); a COMP_ACK event follows beat 1 of every DATA line. Its beats
 go out on R from the RAM, RRESP OKAY, or SLVERR with zero data when the DATA was poisoned
 (``dat_poison_i`` on either beat) or failed (``dat_err_i``), or the request was answered
-RSPH_ERR on ``hrsp_*`` (no COMP_ACK follows RSPH_ERR). The R sender sends one piece at a time;
-when a piece's last beat is read and the next piece of the same burst is linked and complete,
-the sender goes on with that piece in the next cycle, without returning to the answer choice,
-so the pieces of one burst leave back to back (a burst longer than a line: one beat per cycle
-while the R queue has room). A next piece whose line has not arrived yet goes through the answer
-choice when it completes (two cycles more, as a burst's first piece).
+RSPH_ERR on ``hrsp_*`` (no COMP_ACK follows RSPH_ERR).
 
 Write flow: W beats are assembled into a line register (512 data bits and 64 byte enables,
 cleared per piece); with the piece's last beat the line is written into the piece's slot of the
 write-line RAM, with its full-line flag (all 64 byte enables set), and its PutV is queued. A
 PutV is thus requested only when its data is complete: the tracker never waits for an AXI
-master. A piece whose beats set no strobe still queues its PutV (which invalidates every holder
-of the line and writes no byte). Completing such a piece without a coherent request was built
-and left out: the unit bench's model (``tb_iob_random``) expects one PutV per piece and failed
-on it (14 pieces without their PutV). COMP frees the slot; ERR frees it and makes the
+master. COMP frees the slot; ERR frees it and makes the
 burst's BRESP SLVERR. A burst's B is sent when all its pieces are answered. W beats are framed
 by AWLEN (AXI4 has no write interleaving): a WLAST that disagrees pulses ``flt_proto_o`` and
 makes that burst's BRESP SLVERR; its data is still written. W beats enter a queue of 8 beats
@@ -345,12 +336,12 @@ Known weaknesses of the built part
   sends each AW with, or just before, its burst's first W beat (cocotbext-axi's AxiMaster
   keeps at most two AWs and two W beats queued) lost about two cycles per burst (0.668 lines
   per cycle in soc-cluster, 0.1 in edge-pair). The queue has been run in the unit bench only.
-- The merge register holds its offer until the ingress takes it (valid/ready). The merge
-  picks queues of a class with room (the ingress's flags), but a flag is one cycle old and a
-  request may wait for its turn in the ingress's arbiter: when coherent admissions take the
-  last entry of its class meanwhile, the request waits for the I/O credit (bounded by the
-  credit arbiter's weights, ``doc/units/ingress.rst``) and every port's requests of the other
-  class wait behind it. The same holds when no class has room. Not measured.
+- The merge register holds its offer until the ingress takes it (valid/ready), and the
+  ingress takes an I/O request only when its accounting has an entry of the request's class.
+  A GetV held there while no Get-class entry is free (for example while Gets wait for a
+  silent snoop target and the I/O reservation is used) holds every port's PutVs behind it
+  until a Get-class entry frees; coherent Puts are not affected. Offering the merge only the
+  queues whose class has an entry (the accounting's flags brought to the bridge) is not built.
 - Timing, by gate count only (not synthesized): the R sender's grant path (the registered
   answer requests and their masks, the ordering table's arbiter over IOB_RD_BURSTS = 32 rows,
   the row and slot AND-OR selects over 32 rows of 32 slots, the slot index encoder) is about
@@ -359,14 +350,14 @@ Known weaknesses of the built part
   The ID-head flags are registered (not an OR of each row's dependency vector in the grant
   path).
 - Area: at IOB_RD_BURSTS 32 the read side's row head vectors are 32 x 32 flops and the
-  ordering table's dependency matrix 32 x 32 flops per port. The write-line RAM (IOB_WR_SLOTS
-  x 576 bits) is one ``ehn_ram_2p`` in macros; below 32 slots it is addressed as 32 rows (the
-  wrapper's macros have at least 32 rows), so at the default 16 slots half its rows are unused
-  (13 fakeregfile_32x46 macros per port, chosen by the wrapper).
-- One piece is sent at a time; a burst's next piece follows without a gap when its line is
-  complete by the time the piece before it ends, else two cycles later.
+  ordering table's dependency matrix 32 x 32 flops per port; IOB_WR_SLOTS 16 makes the
+  write-line RAM 16 x 576 bits in flop tiles (9,216 flops per port, no macro below 32 rows).
+- One piece per row is sent at a time; two pieces of one burst are a cycle apart on R.
 - The write side assembles one piece at a time per port; a PutV whose request queue is full
   holds W at the piece's last beat.
+- ``ehn_ram_2p`` maps arrays above 4,096 bits to macros of at least 32 rows, so the write-line
+  RAM below 32 slots is cut in width into flop-array tiles of at most 4,096 bits (eight slots:
+  4,608 flops per port).
 - Not run: synthesis and timing of any module; WRAP writes and reads through an AXI master;
   error, poison and ERR answers through ``ehn_iob`` (checked only at the side modules).
 
@@ -412,21 +403,7 @@ into the registered ``iob_req_*`` output, the decode of COMP and ERR by port and
 write-data read port with its registered port select). Every function of this page is in RTL
 except the items below.
 
-Not yet done: a piece with no strobe set completing without a PutV (built, left out: see Write
-flow); a test of single-ID bursts longer than a line measuring the R beat rate; the weaknesses
-above stand.
-
-For the admission's room flags, the R sender's burst chaining and the write-line RAM in macros:
-Verilator -Wall and slang lint of both shipped configurations and a unit synthesis of
-``ehn_iob`` alone at edge-pair parameters (N_IOP 1, 64 bits; Yosys with read_slang, generic
-``synth``, ASAP7 RVT TT cells through ``dfflibmap`` and ``abc``, macros as black boxes; not the
-flow of ``make synth``): 75,717 cells before, 33,185 with the write-line RAM in 13 macros (the
-aim is 25,000 a port). Edge-pair iob_* top-level tests of the admission change passed before
-the chaining was added (iob_throughput's ``iop_read_throughput`` 0.0917 lines/cycle, limited by
-the I/O class's 11 entries); the version as committed passed the unit bench (both sizes) and
-iob_throughput, iob_random, iob_bursts, iob_order, iob_merge and iob_full_line in edge-pair,
-not the rest of the iob_* tests (README.md, Measured results). No test measures the beat rate of single-ID bursts longer than a line, so the
-0.9 aim for them is not measured.
+Not yet done: the I/O requests' admission accounting (above); the weaknesses above stand.
 
 Run on this revision's RTL (32 read rows, 16 write slots and rows, the registered ID-head
 flags, the ingress's accounting of I/O requests (since taken out again), IOP_ADDR_W 48 at the top, stray-response

@@ -41,8 +41,6 @@ localparam [REG_ADDR_W-1:0] HN_ISO_SWEEP  = 12'h068;
 localparam [REG_ADDR_W-1:0] HN_PORTRST    = 12'h06C;  // write 1: port n's ingress cleared
 // Per fault-source group n (sources 4n to 4n + 3): HN_FLT_CNT0 + 4*n, n < 4
 localparam [REG_ADDR_W-1:0] HN_FLT_CNT0   = 12'h070;
-localparam [REG_ADDR_W-1:0] HN_IOCFG      = 12'h080;  // I/O class: weight, limit
-localparam [REG_ADDR_W-1:0] HN_POOLCAP    = 12'h084;  // per-port cap on the shared pool
 // Per coherent port n: HN_PORTCFG0 + 4*n, n < N_CCP
 localparam [REG_ADDR_W-1:0] HN_PORTCFG0   = 12'h100;
 
@@ -138,11 +136,6 @@ localparam HN_ISO_SWEEP_LEFT_LSB  = 16;  // [28:16] sets left to sweep
 localparam SWEEP_LEFT_W           = 13;
 // HN_TMO_ING fields
 localparam TMO_ING_W              = 16;   // [15:0] PERIOD
-// HN_IOCFG fields (WEIGHT is PORT_WEIGHT_W bits at bit 0)
-localparam HN_IOCFG_LIMIT_LSB     = 8;    // [15:8] LIMIT, 0 selects the default
-localparam IO_LIMIT_W             = 8;
-// HN_POOLCAP fields
-localparam POOL_CAP_W             = 8;    // [7:0] CAP, 0 selects the default
 // HN_SF_CLR fields
 localparam HN_SF_CLR_SET_LSB      = 0;    // [15:0] SET
 localparam SF_CLR_SET_W           = 16;
@@ -156,9 +149,6 @@ localparam [REG_DATA_W-1:0] HN_TMO_REQ_RST = 32'd65536;
 localparam [REG_DATA_W-1:0] HN_TMO_MEM_RST = 32'd4096;
 localparam [TMO_ING_W-1:0] HN_TMO_ING_RST = 16'd1024;
 localparam [PORT_WEIGHT_W-1:0] PORT_WEIGHT_RST = 4'd1;
-localparam [PORT_WEIGHT_W-1:0] HN_IOCFG_WEIGHT_RST = 4'd1;
-localparam [IO_LIMIT_W-1:0] HN_IOCFG_LIMIT_RST = 8'd0;
-localparam [POOL_CAP_W-1:0] HN_POOLCAP_RST = 8'd0;
 // HN_FLT_FATAL: SF_UNCORR, DIR_STATE and DIR_TAG
 localparam [REG_VEC_W-1:0] HN_FLT_FATAL_RST = 16'h0A08;
 

@@ -4,12 +4,9 @@
 // credits outstanding, each per class (Get, Put). Shared-pool use shr = sum of cnt above
 // RSV_PORT. Admission flags per port and class: no retried request waiting at the port, and a
 // reserved entry free or a pool entry for the class (the last RSV_PUT pool entries only for
-// Puts), below the port's cap (cfg_pool_cap_i times its weight), with no live waiter of that
-// class. The I/O class (the bridge's requests) takes pool entries only, up to its limit
-// (cfg_io_limit_i); it waits instead of a RETRY and holds at most one credit inside this block.
-// Credit grant: one requester per cycle by weighted round robin over the live waiters.
-// A stalled port (reservation held, no entry freed for 2**STL_W - 1 cycles) gets no Get-class
-// pool credit while a live port waits.
+// Puts) with no live waiter of that class. Credit grant: one port per cycle by weighted round
+// robin over the live waiters that may take an entry. A stalled port (reservation held, no
+// entry freed for 2**STL_W - 1 cycles) gets no Get-class pool credit while a live port waits.
 // Recovery: credits unused for 3 ticks of tick_i (counted while the port's ingress response
 // queue is empty) are reclaimed one per cycle (tmo_o); clr_i reclaims them and zeroes the
 // retried-request counts. Timing: offer and grant are registered before they change the
@@ -21,9 +18,6 @@ module ehn_ing_crd (
   clk,
   rst_n,
   cfg_port_weight_i,
-  cfg_io_weight_i,
-  cfg_io_limit_i,
-  cfg_pool_cap_i,
   offer_i,
   rty_i,
   rty_put_i,
@@ -37,15 +31,6 @@ module ehn_ing_crd (
   tick_i,
   clr_i,
   gb_i,
-  io_offer_i,
-  io_crd_use_i,
-  io_wait_i,
-  io_put_i,
-  io_crd_held_o,
-  io_get_ok_o,
-  io_put_ok_o,
-  io_room_get_o,
-  io_room_put_o,
   adm_get_ok_o,
   adm_put_ok_o,
   crd_avail_get_o,
@@ -66,12 +51,6 @@ module ehn_ing_crd (
   localparam RSV_PORT = (REQ_ENTRIES / (4 * N_CCP) > 1) ? REQ_ENTRIES / (4 * N_CCP) : 1;
   localparam SHR = REQ_ENTRIES - N_CCP * RSV_PORT;
   localparam RSV_PUT = (REQ_ENTRIES / 32 > 1) ? REQ_ENTRIES / 32 : 1;
-  // Defaults of HN_POOLCAP.CAP = 0 (per unit of weight: twice a port's even share of the pool,
-  // at most the pool; doc/units/ingress.rst, Per-port cap) and HN_IOCFG.LIMIT = 0
-  // (the Get-class pool)
-  localparam CAP_TWO = (2 * SHR) / N_CCP;  // twice a port's even share of the pool
-  localparam CAP_DEF = (CAP_TWO < 1) ? 1 : ((CAP_TWO > SHR) ? SHR : CAP_TWO);
-  localparam IO_LIM_DEF = SHR - RSV_PUT;
   localparam CNT_W = $clog2(REQ_ENTRIES + 1);
   localparam CMP_W = CNT_W + 2;  // compares of a count plus up to two pending
   localparam TXN_CNT_W = CCP_TXN_W + 1;  // 0 to 64 retried requests or credits per class
@@ -85,16 +64,6 @@ module ehn_ing_crd (
   // pool entries that the others' traffic frees).
   localparam STL_W = 9;
   localparam [CMP_W-1:0] LIM_RSV = RSV_PORT[CMP_W-1:0];
-  localparam [CMP_W-1:0] LIM_SHR = SHR[CMP_W-1:0];
-  localparam [CMP_W-1:0] LIM_IO_DEF = IO_LIM_DEF[CMP_W-1:0];
-  localparam RST_IO_OK1 = (IO_LIM_DEF > 1) ? 1'b1 : 1'b0;
-  // Width of the register fields' compares with the pool (the fields are 8 bits)
-  localparam CFG_W = ((CMP_W > POOL_CAP_W) ? CMP_W : POOL_CAP_W) + 1;
-  localparam [CFG_W-1:0] CFG_SHR = SHR[CFG_W-1:0];
-  localparam [CFG_W-1:0] CFG_CAP_DEF = CAP_DEF[CFG_W-1:0];
-  // A port's cap is its weight times the unit of HN_POOLCAP, at most the pool.
-  localparam PROD_W = CFG_W + PORT_WEIGHT_W;
-  localparam [PROD_W-1:0] PROD_SHR = SHR[PROD_W-1:0];
   localparam [CMP_W-1:0] LIM_PUT = SHR[CMP_W-1:0];
   localparam GET_POOL = SHR - RSV_PUT;
   localparam [CMP_W-1:0] LIM_GET = GET_POOL[CMP_W-1:0];
@@ -123,10 +92,6 @@ module ehn_ing_crd (
   input wire rst_n;
   // Configuration: HN_PORTCFGn.WEIGHT
   input wire [N_CCP*PORT_WEIGHT_W-1:0] cfg_port_weight_i;
-  // Configuration: HN_IOCFG.WEIGHT and LIMIT, HN_POOLCAP.CAP (0 selects the default)
-  input wire [PORT_WEIGHT_W-1:0] cfg_io_weight_i;
-  input wire [IO_LIMIT_W-1:0] cfg_io_limit_i;
-  input wire [POOL_CAP_W-1:0] cfg_pool_cap_i;
   // Events of the ports (bit n = port n)
   input wire [N_CCP-1:0] offer_i;  // first offer of a head without credit (one-hot)
   input wire [N_CCP-1:0] rty_i;  // a head was retired with RETRY ...
@@ -145,20 +110,6 @@ module ehn_ing_crd (
   input wire tick_i;
   input wire [N_CCP-1:0] clr_i;
   input wire [N_CCP-1:0] gb_i;
-  // I/O class: first offer of the bridge's request admitted directly, or with the class's
-  // credit (events); the bridge's request is offered and may not be admitted now (level),
-  // and its class
-  input wire io_offer_i;
-  input wire io_crd_use_i;
-  input wire io_wait_i;
-  input wire io_put_i;
-  // I/O class: a request of the class may be admitted now (from registers); the same,
-  // registered, for the bridge's merge (room flags)
-  output wire io_crd_held_o;  // the I/O credit is held (registered)
-  output wire io_get_ok_o;
-  output wire io_put_ok_o;
-  output wire io_room_get_o;
-  output wire io_room_put_o;
   // Admission flags per port and class, credits outstanding per port and class
   output wire [N_CCP-1:0] adm_get_ok_o;
   output wire [N_CCP-1:0] adm_put_ok_o;
@@ -194,10 +145,6 @@ module ehn_ing_crd (
   wire [N_CCP-1:0] crd_gnt_d;
   wire             crd_gnt_put_d;
   wire [N_CCP-1:0] crd_free;  // tracker free event, decoded to its port
-  wire             crd_io_free;  // tracker free event of an I/O entry
-  reg              crd_io_offer_q;  // I/O admission offer of the previous cycle
-  reg              crd_io_gnt_q;  // I/O credit grant of the previous cycle
-  wire             crd_io_gnt_d;
 
   genvar port;
   generate
@@ -208,52 +155,17 @@ module ehn_ing_crd (
     end
   endgenerate
 
-  assign crd_io_free = trk_free_valid_i && trk_free_src_i[SRC_IO_B];
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      crd_offer_q    <= {N_CCP{1'b0}};
-      crd_gnt_q      <= {N_CCP{1'b0}};
-      crd_gnt_put_q  <= 1'b0;
-      crd_io_offer_q <= 1'b0;
-      crd_io_gnt_q   <= 1'b0;
+      crd_offer_q   <= {N_CCP{1'b0}};
+      crd_gnt_q     <= {N_CCP{1'b0}};
+      crd_gnt_put_q <= 1'b0;
     end else begin
-      crd_offer_q    <= offer_i;
-      crd_gnt_q      <= crd_gnt_d;
-      crd_gnt_put_q  <= crd_gnt_put_d;
-      crd_io_offer_q <= io_offer_i;
-      crd_io_gnt_q   <= crd_io_gnt_d;
+      crd_offer_q   <= offer_i;
+      crd_gnt_q     <= crd_gnt_d;
+      crd_gnt_put_q <= crd_gnt_put_d;
     end
   end
-
-  // Effective cap and I/O limit: 0 selects the default, a value above the pool acts as the
-  // pool. The flags below compare the next-state counts with them (the register fields are
-  // registers at the register block), so each flag matches the bound of its own cycle.
-  reg  [CFG_W-1:0] crd_cap_unit;  // pool entries per unit of weight
-  reg  [CMP_W-1:0] crd_io_eff;
-  wire [CFG_W-1:0] crd_cap_cfg;
-  wire [CFG_W-1:0] crd_io_cfg;
-
-  assign crd_cap_cfg = {{(CFG_W - POOL_CAP_W) {1'b0}}, cfg_pool_cap_i};
-  assign crd_io_cfg  = {{(CFG_W - IO_LIMIT_W) {1'b0}}, cfg_io_limit_i};
-
-  always @* begin
-    crd_cap_unit = crd_cap_cfg;
-    if (crd_cap_cfg == {CFG_W{1'b0}}) begin
-      crd_cap_unit = CFG_CAP_DEF;
-    end
-  end
-
-  always @* begin
-    crd_io_eff = crd_io_cfg[CMP_W-1:0];
-    if (crd_io_cfg == {CFG_W{1'b0}}) begin
-      crd_io_eff = LIM_IO_DEF;
-    end else if (crd_io_cfg > CFG_SHR) begin
-      crd_io_eff = LIM_SHR;
-    end
-  end
-
-
 
   assign crd_wr_o     = crd_gnt_q;
   assign crd_wr_put_o = crd_gnt_put_q;
@@ -278,8 +190,6 @@ module ehn_ing_crd (
   wire [N_CCP-1:0] crd_room;  // registered: fewer than CRD_OUT_MAX credits outstanding
   wire [N_CCP-1:0] crd_stl;  // registered: stalled port
   wire [N_CCP-1:0] crd_stl_d;
-  wire [N_CCP-1:0] crd_cap1;  // registered: cnt < RSV_PORT + CAP
-  wire [N_CCP-1:0] crd_cap2;  // registered: cnt + 1 < RSV_PORT + CAP
   // Read only by the bound checker (dv/assertions/ingress)
   /* verilator lint_off UNUSEDSIGNAL */
   wire [N_CCP*CNT_W-1:0] crd_cnt_all;  // cnt of every port
@@ -316,58 +226,51 @@ module ehn_ing_crd (
     .above_o(crd_rel_above)
   );
 
-  assign crd_rel_take = crd_rel_first & {N_CCP{~|crd_free & ~crd_io_free}};
+  assign crd_rel_take = crd_rel_first & {N_CCP{~|crd_free}};
   assign crd_dec      = crd_free | crd_rel_take;
   assign crd_inc      = crd_offer_q | crd_gnt_q;
 
   generate
     for (port = 0; port < N_CCP; port = port + 1) begin : g_port
-      reg  [        CNT_W-1:0] cnt_q;
-      reg  [        CNT_W-1:0] cnt_d;
-      reg  [    TXN_CNT_W-1:0] rty_get_q;
-      reg  [    TXN_CNT_W-1:0] rty_put_q;
-      reg  [    TXN_CNT_W-1:0] crd_get_q;
-      reg  [    TXN_CNT_W-1:0] crd_put_q;
-      reg  [    TXN_CNT_W-1:0] rel_q;
-      reg  [    TXN_CNT_W-1:0] rty_get_d;
-      reg  [    TXN_CNT_W-1:0] rty_put_d;
-      reg  [    TXN_CNT_W-1:0] crd_get_d;
-      reg  [    TXN_CNT_W-1:0] crd_put_d;
-      reg  [    TXN_CNT_W-1:0] rel_d;
-      reg                      rsv1_q;
-      reg                      rsv2_q;
-      reg                      over_q;
-      reg                      rty_get_nz_q;
-      reg                      rty_put_nz_q;
-      reg                      crd_room_q;  // fewer than CRD_OUT_MAX credits outstanding
-      reg                      above_q;
-      reg  [        STL_W-1:0] stl_cnt_q;  // cycles since the port's last tracker free, saturating
-      reg  [        STL_W-1:0] stl_cnt_d;
-      reg                      stl_q;
-      reg                      cap1_q;
-      reg                      cap2_q;
-      wire                     cap1_d;
-      wire [PORT_WEIGHT_W-1:0] cap_w;  // the port's weight, 0 as 1
-      wire [PORT_WEIGHT_W-1:0] cap_wcfg;
-      wire [       PROD_W-1:0] cap_prod;
-      wire [        CMP_W-1:0] cap_lim_d;  // RSV_PORT + the port's cap
-      wire [        CMP_W-1:0] cnt_ext_d;
-      wire                     gnt_get;
-      wire                     gnt_put;
-      wire                     use_get;
-      wire                     use_put;
-      wire                     used;  // a credit of the port is used in this cycle
-      wire                     held;  // registered: the port holds at least one credit
-      reg  [              1:0] age_q;  // credit window: ticks without a credit used
-      reg  [              1:0] age_d;
-      wire                     age_clr;
-      wire                     age_end;
-      wire                     age_end_d;  // next-state "window ended"
-      wire                     age_adv;
-      wire                     recl;  // reclaim the port's credits (window ended or clear)
-      wire                     rcl_put;  // one credit reclaimed now, Put class first
-      wire                     rcl_get;
-      wire                     room_d;
+      reg  [    CNT_W-1:0] cnt_q;
+      reg  [    CNT_W-1:0] cnt_d;
+      reg  [TXN_CNT_W-1:0] rty_get_q;
+      reg  [TXN_CNT_W-1:0] rty_put_q;
+      reg  [TXN_CNT_W-1:0] crd_get_q;
+      reg  [TXN_CNT_W-1:0] crd_put_q;
+      reg  [TXN_CNT_W-1:0] rel_q;
+      reg  [TXN_CNT_W-1:0] rty_get_d;
+      reg  [TXN_CNT_W-1:0] rty_put_d;
+      reg  [TXN_CNT_W-1:0] crd_get_d;
+      reg  [TXN_CNT_W-1:0] crd_put_d;
+      reg  [TXN_CNT_W-1:0] rel_d;
+      reg                  rsv1_q;
+      reg                  rsv2_q;
+      reg                  over_q;
+      reg                  rty_get_nz_q;
+      reg                  rty_put_nz_q;
+      reg                  crd_room_q;  // fewer than CRD_OUT_MAX credits outstanding
+      reg                  above_q;
+      reg  [    STL_W-1:0] stl_cnt_q;  // cycles since the port's last tracker free, saturating
+      reg  [    STL_W-1:0] stl_cnt_d;
+      reg                  stl_q;
+      wire [    CMP_W-1:0] cnt_ext_d;
+      wire                 gnt_get;
+      wire                 gnt_put;
+      wire                 use_get;
+      wire                 use_put;
+      wire                 used;  // a credit of the port is used in this cycle
+      wire                 held;  // registered: the port holds at least one credit
+      reg  [          1:0] age_q;  // credit window: ticks without a credit used
+      reg  [          1:0] age_d;
+      wire                 age_clr;
+      wire                 age_end;
+      wire                 age_end_d;  // next-state "window ended"
+      wire                 age_adv;
+      wire                 recl;  // reclaim the port's credits (window ended or clear)
+      wire                 rcl_put;  // one credit reclaimed now, Put class first
+      wire                 rcl_get;
+      wire                 room_d;
 
       assign gnt_get   = crd_gnt_q[port] & ~crd_gnt_put_q;
       assign gnt_put   = crd_gnt_q[port] & crd_gnt_put_q;
@@ -471,8 +374,6 @@ module ehn_ing_crd (
           stl_cnt_q    <= {STL_W{1'b0}};
           stl_q        <= 1'b0;
           age_q        <= 2'd0;
-          cap1_q       <= 1'b1;
-          cap2_q       <= 1'b1;
         end else begin
           cnt_q        <= cnt_d;
           rty_get_q    <= rty_get_d;
@@ -490,27 +391,16 @@ module ehn_ing_crd (
           stl_cnt_q    <= stl_cnt_d;
           stl_q        <= crd_stl_d[port];
           age_q        <= age_d;
-          cap1_q       <= cap1_d;
-          cap2_q       <= (cnt_ext_d + 1'b1) < cap_lim_d;
         end
       end
 
       // Live waiter: retried requests of the class, room for more credits and for a CREDIT,
       // not reclaiming and not cleared (registered, from next-state values where they exist).
-      // A port at its cap (no reserved entry free either) is not a live waiter: it waits for
-      // its own entries to free and does not hold off the others.
       assign room_d = ({1'b0, crd_get_d} + {1'b0, crd_put_d}) < CRD_OUT_LIM;
-      // The port's cap: its weight (0 as 1) times the unit, at most the pool.
-      assign cap_wcfg = cfg_port_weight_i[port*PORT_WEIGHT_W+:PORT_WEIGHT_W];
-      assign cap_w = (cap_wcfg == {PORT_WEIGHT_W{1'b0}}) ? {{(PORT_WEIGHT_W - 1) {1'b0}}, 1'b1} :
-          cap_wcfg;
-      assign cap_prod = {{CFG_W{1'b0}}, cap_w} * {{PORT_WEIGHT_W{1'b0}}, crd_cap_unit};
-      assign cap_lim_d = ((cap_prod > PROD_SHR) ? LIM_SHR : cap_prod[CMP_W-1:0]) + LIM_RSV;
-      assign cap1_d = cnt_ext_d < cap_lim_d;
       assign crd_live_get_d[port] = crd_rty_get_nz_d[port] & room_d & irsp_room2_i[port] &
-                                    ~clr_i[port] & ~age_end_d & cap1_d;
+                                    ~clr_i[port] & ~age_end_d;
       assign crd_live_put_d[port] = crd_rty_put_nz_d[port] & room_d & irsp_room2_i[port] &
-                                    ~clr_i[port] & ~age_end_d & cap1_d;
+                                    ~clr_i[port] & ~age_end_d;
       assign crd_busy_d[port] = (|rty_get_d) | (|rty_put_d) | (|crd_get_d) | (|crd_put_d) |
                                 (|rel_d);
       assign crd_cnt_zero_d[port] = cnt_d == {CNT_W{1'b0}};
@@ -527,8 +417,6 @@ module ehn_ing_crd (
       assign crd_rty_put_nz[port] = rty_put_nz_q;
       assign crd_room[port] = crd_room_q;
       assign crd_stl[port] = stl_q;
-      assign crd_cap1[port] = cap1_q;
-      assign crd_cap2[port] = cap2_q;
       assign crd_stl_d[port] = (&stl_cnt_d) & crd_over_d[port];
       assign crd_avail_get_o[port] = |crd_get_q;
       assign crd_avail_put_o[port] = |crd_put_q;
@@ -561,11 +449,9 @@ module ehn_ing_crd (
   reg  [      2:0] crd_put_ok_q;  // [k]: shr + k < SHR
   reg  [      2:0] crd_get_ok_q;  // [k]: shr + k < SHR - RSV_PUT
 
-  // Every I/O entry is a pool entry. One offer, one credit and one free or give-back per
-  // cycle at most, whether of a port or of the I/O class.
-  assign crd_up_offer = (|(crd_offer_q & crd_over & ~crd_dec)) | crd_io_offer_q;
-  assign crd_up_gnt   = (|(crd_gnt_q & crd_over & ~crd_dec)) | crd_io_gnt_q;
-  assign crd_down     = (|(crd_dec & crd_above & ~crd_inc)) | crd_io_free;
+  assign crd_up_offer = |(crd_offer_q & crd_over & ~crd_dec);
+  assign crd_up_gnt   = |(crd_gnt_q & crd_over & ~crd_dec);
+  assign crd_down     = |(crd_dec & crd_above & ~crd_inc);
 
   // One adder: the three events give a delta of -1 to +2.
   always @* begin
@@ -616,9 +502,6 @@ module ehn_ing_crd (
   reg              crd_pool_put;  // a pool entry for a Put-class consumption
   reg              crd_pool_get;
   wire [N_CCP-1:0] crd_rsv_ok;  // a reserved entry of the port is free
-  wire [N_CCP-1:0] crd_cap_ok;  // the port is below its cap on the pool
-  wire             crd_io_live_get_d;  // the I/O class becomes a live waiter of the Get class
-  wire             crd_io_live_put_d;
   wire [N_CCP-1:0] crd_rty_pend;  // the port has retried requests waiting
 
   // Registered from the next-state values, so the flags below are a few gates from
@@ -633,11 +516,11 @@ module ehn_ing_crd (
       crd_live_vec_get_q <= {N_CCP{1'b0}};
       crd_live_vec_put_q <= {N_CCP{1'b0}};
     end else begin
-      crd_pend_offer_q   <= (|(offer_i & crd_over_d)) | io_offer_i;
-      crd_pend_gnt_q     <= (|(crd_gnt_d & crd_over_d)) | crd_io_gnt_d;
-      crd_rty_any_get_q  <= (|crd_live_get_d) | crd_io_live_get_d;
-      crd_rty_any_put_q  <= (|crd_live_put_d) | crd_io_live_put_d;
-      crd_live_get_q     <= (|(crd_live_get_d & ~crd_stl_d)) | crd_io_live_get_d;
+      crd_pend_offer_q   <= |(offer_i & crd_over_d);
+      crd_pend_gnt_q     <= |(crd_gnt_d & crd_over_d);
+      crd_rty_any_get_q  <= |crd_live_get_d;
+      crd_rty_any_put_q  <= |crd_live_put_d;
+      crd_live_get_q     <= |(crd_live_get_d & ~crd_stl_d);
       crd_live_vec_get_q <= crd_live_get_d;
       crd_live_vec_put_q <= crd_live_put_d;
     end
@@ -667,116 +550,43 @@ module ehn_ing_crd (
   end
 
   // One pending consumption per port at most (an offer and a credit exclude each other).
-  assign crd_rsv_ok = (crd_inc & crd_rsv2) | (~crd_inc & crd_rsv1);
+  assign crd_rsv_ok   = (crd_inc & crd_rsv2) | (~crd_inc & crd_rsv1);
   assign crd_rty_pend = crd_rty_get_nz | crd_rty_put_nz;
 
-  assign crd_cap_ok = (crd_inc & crd_cap2) | (~crd_inc & crd_cap1);
-
-  assign adm_get_ok_o = ~crd_rty_pend & (crd_rsv_ok | (crd_cap_ok &
-                                                       {N_CCP{crd_pool_get & ~crd_rty_any_get_q}}));
-  assign adm_put_ok_o = ~crd_rty_pend & (crd_rsv_ok | (crd_cap_ok &
-                                                       {N_CCP{crd_pool_put & ~crd_rty_any_put_q}}));
-
-  // -------------------------------------------------------------------------
-  // I/O class: entries held, its one credit, its live-waiter flags
-  // -------------------------------------------------------------------------
-  // io_cnt counts admitted I/O requests until their free event and the credit while held.
-  // An I/O offer and an I/O credit are never decided in one cycle (an offer without the credit
-  // needs no live waiter of its class, a credit goes to the live I/O waiter of the class of the
-  // one request the bridge holds offered), so at most one of them is pending.
-  reg  [CNT_W-1:0] crd_io_cnt_q;
-  reg  [CNT_W-1:0] crd_io_cnt_d;
-  reg              crd_io_crd_q;  // the I/O credit is held
-  wire             crd_io_crd_d;
-  reg              crd_io_ok0_q;  // io_cnt < limit
-  reg              crd_io_ok1_q;  // io_cnt + 1 < limit
-  reg              crd_io_live_get_q;
-  reg              crd_io_live_put_q;
-  reg              crd_io_room_get_q;
-  reg              crd_io_room_put_q;
-  wire             crd_io_lim_ok;  // below the limit with the pending consumption
-  wire [CMP_W-1:0] crd_io_cnt_ext_d;
-  wire             crd_io_ok0_d;
-
-  always @* begin
-    crd_io_cnt_d = crd_io_cnt_q + {{(CNT_W - 1) {1'b0}}, crd_io_offer_q} +
-                   {{(CNT_W - 1) {1'b0}}, crd_io_gnt_q} - {{(CNT_W - 1) {1'b0}}, crd_io_free};
-  end
-
-  assign crd_io_crd_d      = crd_io_gnt_q | (crd_io_crd_q & ~io_crd_use_i);
-  assign crd_io_cnt_ext_d  = {{(CMP_W - CNT_W) {1'b0}}, crd_io_cnt_d};
-  assign crd_io_ok0_d      = crd_io_cnt_ext_d < crd_io_eff;
-  // A live waiter: the bridge's request waits, no credit is held or decided, and the class
-  // is below its limit (at the limit it waits for its own entries to free).
-  assign crd_io_live_get_d = io_wait_i & ~io_put_i & ~crd_io_crd_d & ~crd_io_gnt_d & crd_io_ok0_d;
-  assign crd_io_live_put_d = io_wait_i & io_put_i & ~crd_io_crd_d & ~crd_io_gnt_d & crd_io_ok0_d;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      crd_io_cnt_q      <= {CNT_W{1'b0}};
-      crd_io_crd_q      <= 1'b0;
-      crd_io_ok0_q      <= 1'b1;
-      crd_io_ok1_q      <= RST_IO_OK1;
-      crd_io_live_get_q <= 1'b0;
-      crd_io_live_put_q <= 1'b0;
-      crd_io_room_get_q <= 1'b0;
-      crd_io_room_put_q <= 1'b0;
-    end else begin
-      crd_io_cnt_q      <= crd_io_cnt_d;
-      crd_io_crd_q      <= crd_io_crd_d;
-      crd_io_ok0_q      <= crd_io_ok0_d;
-      crd_io_ok1_q      <= (crd_io_cnt_ext_d + 1'b1) < crd_io_eff;
-      crd_io_live_get_q <= crd_io_live_get_d;
-      crd_io_live_put_q <= crd_io_live_put_d;
-      crd_io_room_get_q <= io_get_ok_o;
-      crd_io_room_put_q <= io_put_ok_o;
-    end
-  end
-
-  assign crd_io_lim_ok = (crd_io_offer_q | crd_io_gnt_q) ? crd_io_ok1_q : crd_io_ok0_q;
-  assign io_get_ok_o   = crd_io_crd_q | (crd_io_lim_ok & crd_pool_get & ~crd_rty_any_get_q);
-  assign io_put_ok_o   = crd_io_crd_q | (crd_io_lim_ok & crd_pool_put & ~crd_rty_any_put_q);
-  assign io_crd_held_o = crd_io_crd_q;
-  assign io_room_get_o = crd_io_room_get_q;
-  assign io_room_put_o = crd_io_room_put_q;
+  assign adm_get_ok_o = ~crd_rty_pend & (crd_rsv_ok | {N_CCP{crd_pool_get & ~crd_rty_any_get_q}});
+  assign adm_put_ok_o = ~crd_rty_pend & (crd_rsv_ok | {N_CCP{crd_pool_put & ~crd_rty_any_put_q}});
 
   // -------------------------------------------------------------------------
   // Credit grant: weighted round robin over the candidate ports, Put class first
   // -------------------------------------------------------------------------
-  wire [            N_CCP-1:0] crd_cand_put;
-  wire [            N_CCP-1:0] crd_cand_get;
-  wire [            N_CCP-1:0] crd_cand;
-  wire [            N_CCP-1:0] crd_stl_hold;
-  wire [              N_CCP:0] crd_arb_gnt;  // [N_CCP]: the I/O class
-  wire [$clog2(N_CCP + 1)-1:0] crd_arb_idx;
-  wire                         crd_io_cand;
+  wire [                            N_CCP-1:0] crd_cand_put;
+  wire [                            N_CCP-1:0] crd_cand_get;
+  wire [                            N_CCP-1:0] crd_cand;
+  wire [                            N_CCP-1:0] crd_stl_hold;
+  wire [                            N_CCP-1:0] crd_arb_gnt;
+  wire [((N_CCP > 1) ? $clog2(N_CCP) : 1)-1:0] crd_arb_idx;
 
   // Candidates are live waiters (the registers that make up the pool flags' "no live waiter"
   // condition), so a pool credit and a pool admission of one class never share a cycle. A
   // port granted in the previous cycle waits one cycle: its counts are not updated yet. A
   // port holding CRD_OUT_MAX unused credits gets no more until it resends; a cleared port none.
-  assign crd_cand_put = crd_live_put & (crd_rsv_ok | (crd_cap_ok & {N_CCP{crd_pool_put}})) &
-                        irsp_room2_i & crd_room & ~crd_gnt_q & ~clr_i;
+  assign crd_cand_put = crd_live_put & (crd_rsv_ok | {N_CCP{crd_pool_put}}) & irsp_room2_i &
+                        crd_room & ~crd_gnt_q & ~clr_i;
   // A stalled port takes no pool entry for Gets while a port that is not stalled waits.
   assign crd_stl_hold = crd_stl & {N_CCP{crd_live_get_q}};
-  assign crd_cand_get = crd_live_get &
-                        (crd_rsv_ok | ({N_CCP{crd_pool_get}} & ~crd_stl_hold & crd_cap_ok)) &
+  assign crd_cand_get = crd_live_get & (crd_rsv_ok | ({N_CCP{crd_pool_get}} & ~crd_stl_hold)) &
                         irsp_room2_i & crd_room & ~crd_gnt_q & ~clr_i;
   assign crd_cand = crd_cand_put | crd_cand_get;
-  // The I/O class: its live waiter with a pool entry for its class, below its limit, no
-  // credit held or pending.
-  assign crd_io_cand = ((crd_io_live_get_q & crd_pool_get) | (crd_io_live_put_q & crd_pool_put)) &
-                       crd_io_lim_ok & ~crd_io_gnt_q & ~crd_io_crd_q;
 
   ehn_wrr_arb #(
-    .N       (N_CCP + 1),
+    .N       (N_CCP),
     .WEIGHT_W(PORT_WEIGHT_W)
   ) u_crd_arb (
     .clk      (clk),
     .rst_n    (rst_n),
-    .req_i    ({crd_io_cand, crd_cand}),
-    .weight_i ({cfg_io_weight_i, cfg_port_weight_i}),
-    .take_i   (crd_io_cand | (|crd_cand)),
+    .req_i    (crd_cand),
+    .weight_i (cfg_port_weight_i),
+    .take_i   (|crd_cand),
     .gnt_o    (crd_arb_gnt),
     .gnt_idx_o(crd_arb_idx)
   );
@@ -784,9 +594,8 @@ module ehn_ing_crd (
   wire crd_unused_idx;
   assign crd_unused_idx = ^crd_arb_idx;
 
-  assign crd_gnt_d      = crd_arb_gnt[N_CCP-1:0];
-  assign crd_io_gnt_d   = crd_arb_gnt[N_CCP];
-  assign crd_gnt_put_d  = |(crd_arb_gnt[N_CCP-1:0] & crd_cand_put);
+  assign crd_gnt_d      = crd_arb_gnt;
+  assign crd_gnt_put_d  = |(crd_arb_gnt & crd_cand_put);
 
   // -------------------------------------------------------------------------
   // Status outputs, registered
@@ -801,11 +610,9 @@ module ehn_ing_crd (
       crd_busy_q <= {N_CCP{1'b0}};
       crd_idle_q <= 1'b1;
     end else begin
-      crd_tmo_q <= crd_tmo_d;
+      crd_tmo_q  <= crd_tmo_d;
       crd_busy_q <= crd_busy_d;
-      crd_idle_q <= ~|crd_busy_d & (&crd_cnt_zero_d) & ~|offer_i & ~|crd_gnt_d &
-                    (crd_io_cnt_d == {CNT_W{1'b0}}) & ~crd_io_crd_d & ~io_offer_i &
-                    ~crd_io_gnt_d;
+      crd_idle_q <= ~|crd_busy_d & (&crd_cnt_zero_d) & ~|offer_i & ~|crd_gnt_d;
     end
   end
 

@@ -2,10 +2,9 @@
 // Per coherent port a checked four-entry request queue (ehn_ing_req_q), a DAT intake with
 // CCP_WD_SLOTS write-data slots (ehn_ing_wdata) and a queue-head stage (ehn_ing_head) that
 // pairs a request with its data by txnid and retires with RETRY or ERR a head that may not be
-// admitted. ehn_ing_crd counts the tracker entries each port and the I/O class hold and grants
-// credits; the bridge gets per-class room flags. A weighted round-robin arbiter over the
-// eligible heads and the I/O bridge request admits one request per cycle into a registered
-// output; a request with data leaves with req_wslot_o.
+// admitted. ehn_ing_crd counts the tracker entries each port holds and grants credits. A
+// weighted round-robin arbiter over the eligible heads and the I/O bridge request admits one
+// request per cycle into a registered output; a request with data leaves with req_wslot_o.
 // RETRY, CREDIT and ERR leave per port on irsp_* to the RSP output. Two slot read ports: the
 // memory interface's (wd_rd_*) and the atomic unit's operand capture (op_wd_*). Recovery:
 // a time base of cfg_tmo_ing_i cycles bounds every wait for a partner and every unused
@@ -52,8 +51,6 @@ module ehn_ingress (
   iob_req_opcode_i,
   iob_req_txnid_i,
   iob_req_addr_i,
-  iob_room_get_o,
-  iob_room_put_o,
   req_valid_o,
   req_ready_i,
   req_src_o,
@@ -93,9 +90,6 @@ module ehn_ingress (
   cfg_en_i,
   cfg_port_class_i,
   cfg_port_weight_i,
-  cfg_io_weight_i,
-  cfg_io_limit_i,
-  cfg_pool_cap_i,
   flt_parity_o,
   flt_illegal_o,
   flt_req_parity_o,
@@ -124,6 +118,7 @@ module ehn_ingress (
   localparam N_REQ = N_CCP + 1;
   localparam IOB_IDX = N_CCP;
   localparam REQ_IDXW = $clog2(N_REQ);
+  localparam [PORT_WEIGHT_W-1:0] IOB_WEIGHT = 1;
   // Admitted request: {src, class, opcode, txnid, addr, aop, asize, wslot}
   localparam OUT_W    = SRC_W + CLASS_W + CCP_REQ_OPC_W + CCP_TXN_W + PA_W + CCP_AOP_W +
                         CCP_ASIZE_W + CCP_WD_SLOT_W;
@@ -162,16 +157,13 @@ module ehn_ingress (
   output wire [N_CCP-1:0] snp_dat_beat_o;
   output wire [N_CCP*EHN_BEAT_W-1:0] snp_dat_data_o;
   output wire [N_CCP-1:0] snp_dat_poison_o;
-  // I/O bridge request (one more requester: the I/O class, weight HN_IOCFG.WEIGHT, class RC)
+  // I/O bridge request (one more requester, weight 1, class RC)
   input wire iob_req_valid_i;
   output wire iob_req_ready_o;
   input wire [SRC_W-1:0] iob_req_src_i;
   input wire [CCP_REQ_OPC_W-1:0] iob_req_opcode_i;
   input wire [CCP_TXN_W-1:0] iob_req_txnid_i;
   input wire [PA_W-1:0] iob_req_addr_i;
-  // I/O class room flags, registered: a GetV / PutV offered now is admitted without a wait
-  output wire iob_room_get_o;
-  output wire iob_room_put_o;
   // Admitted request, to the tracker (registered)
   output wire req_valid_o;
   input wire req_ready_i;
@@ -220,10 +212,6 @@ module ehn_ingress (
   input wire cfg_en_i;
   input wire [N_CCP-1:0] cfg_port_class_i;
   input wire [N_CCP*PORT_WEIGHT_W-1:0] cfg_port_weight_i;
-  // HN_IOCFG.WEIGHT and LIMIT, HN_POOLCAP.CAP
-  input wire [PORT_WEIGHT_W-1:0] cfg_io_weight_i;
-  input wire [IO_LIMIT_W-1:0] cfg_io_limit_i;
-  input wire [POOL_CAP_W-1:0] cfg_pool_cap_i;
   // Fault events: registered one-cycle pulses, OR over ports and per port (bit n = port n)
   output wire flt_parity_o;
   output wire flt_illegal_o;
@@ -556,31 +544,15 @@ module ehn_ingress (
   reg                            arb_hold_q;
   reg  [              N_REQ-1:0] arb_hold_gnt_q;
 
-  // The I/O bridge request is eligible when its class may take an entry now (its credit or
-  // the pool, ehn_ing_crd); otherwise it waits and its class becomes a waiter for the credit.
-  wire                           iob_is_put_s1;
-  wire                           iob_ok_s1;
-  wire                           crd_io_get_ok;
-  wire                           crd_io_put_ok;
-  wire                           iob_offer_s1;
-  wire                           iob_crd_use_s1;
-  wire                           iob_wait_s1;
-  wire                           iob_crd_held_s1;
-
-  assign iob_is_put_s1 = iob_req_opcode_i == REQ_PUTV;
-  assign iob_ok_s1 = iob_is_put_s1 ? crd_io_put_ok : crd_io_get_ok;
-  // A held I/O offer is counted already: it does not wait.
-  assign iob_wait_s1   = iob_req_valid_i && cfg_en_i && !iob_ok_s1 &&
-                         !(arb_hold_q && arb_hold_gnt_q[IOB_IDX]);
-  assign arb_elig_s1 = {iob_req_valid_i && cfg_en_i && iob_ok_s1, ing_elig_s1};
+  assign arb_elig_s1 = {iob_req_valid_i && cfg_en_i, ing_elig_s1};
   // A request offered to the output register and not taken stays offered unchanged (the
   // valid/ready rule on that register's input): while held, only the held requester competes,
   // so the grant, the payload and the arbiter's turn all stay with it. A held head cannot
   // leave its queue, so the held requester is still eligible.
-  assign arb_req_s1 = arb_hold_q ? arb_hold_gnt_q : arb_elig_s1;
+  assign arb_req_s1  = arb_hold_q ? arb_hold_gnt_q : arb_elig_s1;
   // HN_PORTCFGn.WEIGHT of 0 acts as 1 inside the arbiter.
-  assign arb_weight = {cfg_io_weight_i, cfg_port_weight_i};
-  assign arb_any_s1 = |arb_req_s1;
+  assign arb_weight  = {IOB_WEIGHT, cfg_port_weight_i};
+  assign arb_any_s1  = |arb_req_s1;
   // The output register takes a request when it is empty or its request leaves now.
   assign arb_take_s1 = arb_any_s1 && out_in_ready;
 
@@ -624,9 +596,6 @@ module ehn_ingress (
   // (a held offer is not counted again). It is counted as the port's entry from here on.
   assign ing_offer_s1 = {N_CCP{arb_any_s1 & ~arb_hold_q}} & arb_gnt_s1[N_CCP-1:0] &
                         ~ing_head_crd_s1;
-  // The I/O request's first offer: with the class's credit when one is held, else counted.
-  assign iob_crd_use_s1 = arb_any_s1 & ~arb_hold_q & arb_gnt_s1[IOB_IDX] & iob_crd_held_s1;
-  assign iob_offer_s1 = arb_any_s1 & ~arb_hold_q & arb_gnt_s1[IOB_IDX] & ~iob_crd_held_s1;
 
   // -------------------------------------------------------------------------
   // Admission and credit accounting
@@ -638,9 +607,6 @@ module ehn_ingress (
     .clk              (clk),
     .rst_n            (rst_n),
     .cfg_port_weight_i(cfg_port_weight_i),
-    .cfg_io_weight_i  (cfg_io_weight_i),
-    .cfg_io_limit_i   (cfg_io_limit_i),
-    .cfg_pool_cap_i   (cfg_pool_cap_i),
     .offer_i          (ing_offer_s1),
     .rty_i            (ing_rty_s1),
     .rty_put_i        (ing_head_is_put_s1),
@@ -654,15 +620,6 @@ module ehn_ingress (
     .tick_i           (ing_tick_q),
     .clr_i            (ing_flush),
     .gb_i             (ing_gb_s1),
-    .io_offer_i       (iob_offer_s1),
-    .io_crd_use_i     (iob_crd_use_s1),
-    .io_wait_i        (iob_wait_s1),
-    .io_put_i         (iob_is_put_s1),
-    .io_crd_held_o    (iob_crd_held_s1),
-    .io_get_ok_o      (crd_io_get_ok),
-    .io_put_ok_o      (crd_io_put_ok),
-    .io_room_get_o    (iob_room_get_o),
-    .io_room_put_o    (iob_room_put_o),
     .adm_get_ok_o     (crd_adm_get_ok),
     .adm_put_ok_o     (crd_adm_put_ok),
     .crd_avail_get_o  (crd_avail_get),

@@ -1,8 +1,7 @@
 // ehn_iob: the I/O coherence bridge, N_IOP AXI4 slave ports (doc/units/iobridge.rst). Each port
 // (ehn_iob_port) decodes and checks its AR and AW bursts, splits them into line pieces and
 // serves reads (GetV) and writes (PutV). The ports' GetV and PutV queues are merged round-robin
-// (ehn_rr_arb over 2 x N_IOP, over the classes the ingress has room for when any has room)
-// into one registered request toward the ingress; line data arrives
+// (ehn_rr_arb over 2 x N_IOP) into one registered request toward the ingress; line data arrives
 // per port; COMP and ERR answers are decoded by port and txnid; the write-data read port
 // selects the port by a registered one-hot. dat_ready_o and hrsp_ready_o are constant 1 (the
 // home never waits for the bridge). Instantiated in ehn_top as u_iob.
@@ -60,8 +59,6 @@ module ehn_iob (
   iob_req_txnid_o,
   iob_req_addr_o,
   iob_req_full_o,
-  iob_room_get_i,
-  iob_room_put_i,
   // GetV line data from direct transfer, per port
   dat_valid_i,
   dat_ready_o,
@@ -156,9 +153,6 @@ module ehn_iob (
   input wire [N_IOP-1:0] iop_rready_i;
   output wire iob_req_valid_o;
   input wire iob_req_ready_i;
-  // Room flags of the ingress's I/O class, registered there: a GetV / PutV is admitted now
-  input wire iob_room_get_i;
-  input wire iob_room_put_i;
   output wire [SRC_W-1:0] iob_req_src_o;  // {1'b1, port}
   output wire [CCP_REQ_OPC_W-1:0] iob_req_opcode_o;  // REQ_GETV or REQ_PUTV
   output wire [CCP_TXN_W-1:0] iob_req_txnid_o;  // {PutV, slot}
@@ -342,8 +336,6 @@ module ehn_iob (
 
   wire    [      N_RQ-1:0] mrg_req;
   wire    [      N_RQ-1:0] mrg_arb_req;  // the held requester alone while the offer stalls
-  wire    [      N_RQ-1:0] mrg_room;  // requesters of a class the ingress has room for
-  wire    [      N_RQ-1:0] mrg_pick;  // those, or every requester when no class has room
   reg                      mrg_hold_q;
   reg     [      N_RQ-1:0] mrg_hold_gnt_q;
   wire    [      N_RQ-1:0] mrg_gnt;
@@ -368,11 +360,7 @@ module ehn_iob (
   // valid/ready rule on that register's input): while it is held, only the held requester
   // competes, so the grant and the payload stay with it. A queue head that is not taken
   // stays valid, so the held requester is still requesting.
-  // Requests of a class with room go first; when no class has room, any request is offered,
-  // so that its class waits for the ingress's I/O credit.
-  assign mrg_room    = mrg_req & {N_IOP{iob_room_put_i, iob_room_get_i}};
-  assign mrg_pick    = (|mrg_room) ? mrg_room : mrg_req;
-  assign mrg_arb_req = mrg_hold_q ? mrg_hold_gnt_q : mrg_pick;
+  assign mrg_arb_req = mrg_hold_q ? mrg_hold_gnt_q : mrg_req;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -7,8 +7,7 @@
 // are their ID's oldest and whose head piece is complete, one piece at a time and sends its
 // beats from the RAM: stage A walks the beat addresses and reads the RAM, stage B selects the
 // beat's chunk into a four-entry R queue (a beat is read only when the queue has room for it).
-// The slot is freed with the piece's last beat read, the row with the burst's last beat; a
-// finishing piece hands the sender to its burst's next piece if complete (no idle cycle).
+// The slot is freed with the piece's last beat read, the row with the burst's last beat.
 // Latency: piece taken in cycle t: GetV on req_valid_o from t+1. dat beat 1 in cycle d:
 // cack_valid_o in d+1, the slot complete from d+1, its row asking (registered) and granted in
 // d+2, stage A d+3, stage B d+4, RVALID d+5.
@@ -475,10 +474,6 @@ module ehn_iob_rd (
   reg  [          IOP_ID_W-1:0] snd_id_q;
   reg  [        AXI_RESP_W-1:0] snd_resp_q;
   reg  [          RD_SLOTS-1:0] snd_gnt_slot;
-  wire [          RD_SLOTS-1:0] snd_pick_slot;  // slot whose fields load the sender
-  wire [            SLOT_W-1:0] snd_pick_idx;
-  wire                          snd_chain;  // the burst's next piece follows without a gap
-  wire                          snd_start;  // the sender loads a piece (granted or chained)
   reg  [          IOP_ID_W-1:0] snd_gnt_id;
   reg  [            LOFF_W-1:0] snd_gnt_off;
   reg  [        AXI_SIZE_W-1:0] snd_gnt_size;
@@ -506,13 +501,6 @@ module ehn_iob_rd (
     end
   end
 
-  // A piece that finishes hands the sender straight to its burst's next piece when that one is
-  // linked and complete: the row stays with the sender (it is its ID's oldest already), so the
-  // pieces of one burst leave back to back instead of going through the answer choice again.
-  assign snd_chain     = snd_finish && !snd_plast_q && snd_next_ok && |(snd_next_oh & sl_done_q);
-  assign snd_pick_slot = snd_chain ? snd_next_oh : snd_gnt_slot;
-  assign snd_pick_idx  = snd_chain ? snd_next : snd_gnt_idx;
-
   always @* begin
     snd_gnt_off   = {LOFF_W{1'b0}};
     snd_gnt_size  = {AXI_SIZE_W{1'b0}};
@@ -521,15 +509,14 @@ module ehn_iob_rd (
     snd_gnt_resp  = {AXI_RESP_W{1'b0}};
     snd_gnt_bad   = 1'b0;
     for (i = 0; i < RD_SLOTS; i = i + 1) begin
-      snd_gnt_off = snd_gnt_off | ({LOFF_W{snd_pick_slot[i]}} & sl_off_q[i*LOFF_W+:LOFF_W]);
+      snd_gnt_off = snd_gnt_off | ({LOFF_W{snd_gnt_slot[i]}} & sl_off_q[i*LOFF_W+:LOFF_W]);
       snd_gnt_size  = snd_gnt_size |
-          ({AXI_SIZE_W{snd_pick_slot[i]}} & sl_size_q[i*AXI_SIZE_W+:AXI_SIZE_W]);
-      snd_gnt_beats = snd_gnt_beats |
-          ({BEATS_W{snd_pick_slot[i]}} & sl_beats_q[i*BEATS_W+:BEATS_W]);
-      snd_gnt_plast = snd_gnt_plast | (snd_pick_slot[i] && sl_plast_q[i]);
+          ({AXI_SIZE_W{snd_gnt_slot[i]}} & sl_size_q[i*AXI_SIZE_W+:AXI_SIZE_W]);
+      snd_gnt_beats = snd_gnt_beats | ({BEATS_W{snd_gnt_slot[i]}} & sl_beats_q[i*BEATS_W+:BEATS_W]);
+      snd_gnt_plast = snd_gnt_plast | (snd_gnt_slot[i] && sl_plast_q[i]);
       snd_gnt_resp  = snd_gnt_resp |
-          ({AXI_RESP_W{snd_pick_slot[i]}} & sl_resp_q[i*AXI_RESP_W+:AXI_RESP_W]);
-      snd_gnt_bad = snd_gnt_bad | (snd_pick_slot[i] && sl_bad_q[i]);
+          ({AXI_RESP_W{snd_gnt_slot[i]}} & sl_resp_q[i*AXI_RESP_W+:AXI_RESP_W]);
+      snd_gnt_bad = snd_gnt_bad | (snd_gnt_slot[i] && sl_bad_q[i]);
     end
   end
 
@@ -537,8 +524,7 @@ module ehn_iob_rd (
   assign snd_space = ({1'b0, rq_count} + {{($clog2(RQ_DEPTH + 1)) {1'b0}}, stb_valid_q}) < RQ_DEPTH;
   assign snd_issue = snd_busy_q && snd_space;
   assign snd_finish = snd_issue && (snd_left_q == {{(BEATS_W - 1) {1'b0}}, 1'b1});
-  assign snd_load = (!snd_busy_q || (snd_finish && !snd_chain)) && |rd_ans_gnt;
-  assign snd_start = snd_load || snd_chain;
+  assign snd_load = (!snd_busy_q || snd_finish) && |rd_ans_gnt;
   assign rd_snd_free = snd_slot_q & {RD_SLOTS{snd_finish}};
   // Later beats are aligned to the size and follow on within the line.
   assign snd_step = {{(LOFF_W - 1) {1'b0}}, 1'b1} << snd_size_q;
@@ -554,8 +540,6 @@ module ehn_iob_rd (
         snd_busy_q <= 1'b1;
         snd_slot_q <= snd_gnt_slot;
         snd_row_q  <= rd_ans_gnt;
-      end else if (snd_chain) begin
-        snd_slot_q <= snd_next_oh;
       end else if (snd_finish) begin
         snd_busy_q <= 1'b0;
       end
@@ -563,20 +547,17 @@ module ehn_iob_rd (
   end
 
   always @(posedge clk) begin
-    if (snd_start) begin
-      snd_idx_q   <= snd_pick_idx;
+    if (snd_load) begin
+      snd_idx_q   <= snd_gnt_idx;
       snd_off_q   <= snd_gnt_off;
       snd_size_q  <= snd_gnt_size;
       snd_left_q  <= snd_gnt_beats;
       snd_plast_q <= snd_gnt_plast;
+      snd_id_q    <= snd_gnt_id;
       snd_resp_q  <= snd_gnt_bad ? AXI_RESP_SLVERR : snd_gnt_resp;
     end else if (snd_issue) begin
       snd_off_q  <= snd_off_next;
       snd_left_q <= snd_left_q - {{(BEATS_W - 1) {1'b0}}, 1'b1};
-    end
-    // A chained piece keeps the burst's ID.
-    if (snd_load) begin
-      snd_id_q <= snd_gnt_id;
     end
   end
 

@@ -321,39 +321,34 @@ module ehn_iob_wr (
 
   assign wr_put = asm_finish && !asm_err_q;
 
-  // One RAM behind the wrapper, in macros: the wrapper's macros have at least 32 rows, so a
-  // port with fewer write slots addresses the low rows of 32 (the rest stay unused).
-  localparam RAM_DEPTH = (WR_SLOTS < 32) ? 32 : WR_SLOTS;
-  localparam RAM_AW = $clog2(RAM_DEPTH);
+  // The RAM wrapper maps an array above 4,096 bits to macros of at least 32 rows, so a shallow
+  // buffer is cut in width into tiles of at most 4,096 bits (flop arrays inside the wrapper).
+  localparam TILE_W = (WR_SLOTS >= 32) ? RAM_W : 4096 / WR_SLOTS;
+  localparam N_TILE = (RAM_W + TILE_W - 1) / TILE_W;
 
-  wire [ RAM_W-1:0] wr_ram_d;
-  wire [RAM_AW-1:0] wr_ram_rd_addr;
-  wire [RAM_AW-1:0] wr_ram_wr_addr;
+  wire [RAM_W-1:0] wr_ram_d;
 
   assign wr_ram_d = {asm_be_new, asm_data_new};
 
+  genvar t;
   generate
-    if (RAM_AW > SLOT_W) begin : g_ram_pad
-      assign wr_ram_rd_addr = {{(RAM_AW - SLOT_W) {1'b0}}, rd_txnid_i[SLOT_W-1:0]};
-      assign wr_ram_wr_addr = {{(RAM_AW - SLOT_W) {1'b0}}, asm_idx_q};
-    end else begin : g_ram_full
-      assign wr_ram_rd_addr = rd_txnid_i[SLOT_W-1:0];
-      assign wr_ram_wr_addr = asm_idx_q;
+    for (t = 0; t < N_TILE; t = t + 1) begin : g_tile
+      localparam W_T = (RAM_W - t * TILE_W < TILE_W) ? RAM_W - t * TILE_W : TILE_W;
+
+      ehn_ram_2p #(
+        .DEPTH(WR_SLOTS),
+        .WIDTH(W_T)
+      ) u_ram (
+        .clk      (clk),
+        .rd_en_i  (rd_valid_i),
+        .rd_addr_i(rd_txnid_i[SLOT_W-1:0]),
+        .rd_data_o(wr_ram_q[t*TILE_W+:W_T]),
+        .wr_en_i  (wr_put),
+        .wr_addr_i(asm_idx_q),
+        .wr_data_i(wr_ram_d[t*TILE_W+:W_T])
+      );
     end
   endgenerate
-
-  ehn_ram_2p #(
-    .DEPTH(RAM_DEPTH),
-    .WIDTH(RAM_W)
-  ) u_ram (
-    .clk      (clk),
-    .rd_en_i  (rd_valid_i),
-    .rd_addr_i(wr_ram_rd_addr),
-    .rd_data_o(wr_ram_q),
-    .wr_en_i  (wr_put),
-    .wr_addr_i(wr_ram_wr_addr),
-    .wr_data_i(wr_ram_d)
-  );
 
   assign {rd_be_o, rd_data_o} = wr_ram_q;
 

@@ -319,27 +319,6 @@ addrmap ehn_regmap {
   } HN_FLT_CNT[4] @ 0x070 += 4;
 
   reg {
-    name = "I/O admission";
-    desc = "The I/O class of the ingress's admission (doc/units/ingress.rst, Admission, retry
-            and credit, I/O class): the I/O bridge's requests, all I/O ports together.";
-    field { sw = rw; hw = r; desc = "arbitration weight of the I/O class for admission and for
-            its credit; 0 behaves as 1"; } WEIGHT[3:0] = 4'd1;
-    field { sw = rw; hw = r; desc = "most tracker entries the I/O class holds; 0 selects the
-            default (the shared pool less its Put reserve); above the pool acts as the
-            pool"; } LIMIT[15:8] = 8'd0;
-  } HN_IOCFG @ 0x080;
-
-  reg {
-    name = "Pool cap";
-    desc = "The most shared-pool entries coherent port n holds beyond its reserved entries:
-            CAP times HN_PORTCFGn.WEIGHT (a weight of 0 as 1), at most the pool
-            (doc/units/ingress.rst, Admission, retry and credit, Per-port cap).";
-    field { sw = rw; hw = r; desc = "pool entries per unit of weight; 0 selects the default
-            (twice the pool divided by N_CCP, at least 1, at most the pool)"; }
-      CAP[7:0] = 8'd0;
-  } HN_POOLCAP @ 0x084;
-
-  reg {
     name = "Port configuration";
     desc = "One per coherent port n < N_CCP at 0x100 + 4n; other offsets answer PSLVERR.
             CLASS is written only while HN_CTRL.EN is 0 and HN_STATUS.IDLE is 1 (PSLVERR

@@ -35,9 +35,6 @@ module ehn_regs (
   cfg_tmo_req_o,
   cfg_tmo_mem_o,
   cfg_tmo_ing_o,
-  cfg_io_weight_o,
-  cfg_io_limit_o,
-  cfg_pool_cap_o,
   cfg_flt_en_o,
   cfg_flt_fatal_o,
   cfg_iso_auto_o,
@@ -119,9 +116,6 @@ module ehn_regs (
   output wire [REG_DATA_W-1:0] cfg_tmo_req_o;
   output wire [REG_DATA_W-1:0] cfg_tmo_mem_o;
   output wire [TMO_ING_W-1:0] cfg_tmo_ing_o;
-  output wire [PORT_WEIGHT_W-1:0] cfg_io_weight_o;  // HN_IOCFG.WEIGHT
-  output wire [IO_LIMIT_W-1:0] cfg_io_limit_o;  // HN_IOCFG.LIMIT
-  output wire [POOL_CAP_W-1:0] cfg_pool_cap_o;  // HN_POOLCAP.CAP
   output wire [FLT_N-1:0] cfg_flt_en_o;
   output wire [FLT_N-1:0] cfg_flt_fatal_o;
   output wire cfg_iso_auto_o;
@@ -271,9 +265,6 @@ module ehn_regs (
     .cfg_tmo_req_o    (cfg_tmo_req_o),
     .cfg_tmo_mem_o    (cfg_tmo_mem_o),
     .cfg_tmo_ing_o    (cfg_tmo_ing_o),
-    .cfg_io_weight_o  (cfg_io_weight_o),
-    .cfg_io_limit_o   (cfg_io_limit_o),
-    .cfg_pool_cap_o   (cfg_pool_cap_o),
     .cfg_flt_en_o     (cfg_flt_en_o),
     .cfg_flt_fatal_o  (cfg_flt_fatal_o),
     .cfg_iso_auto_o   (cfg_iso_auto_o),

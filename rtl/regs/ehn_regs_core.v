@@ -29,9 +29,6 @@ module ehn_regs_core (
   cfg_tmo_req_o,
   cfg_tmo_mem_o,
   cfg_tmo_ing_o,
-  cfg_io_weight_o,
-  cfg_io_limit_o,
-  cfg_pool_cap_o,
   cfg_flt_en_o,
   cfg_flt_fatal_o,
   cfg_iso_auto_o,
@@ -132,9 +129,6 @@ module ehn_regs_core (
   output wire [REG_DATA_W-1:0] cfg_tmo_req_o;
   output wire [REG_DATA_W-1:0] cfg_tmo_mem_o;
   output wire [TMO_ING_W-1:0] cfg_tmo_ing_o;  // HN_TMO_ING.PERIOD
-  output wire [PORT_WEIGHT_W-1:0] cfg_io_weight_o;  // HN_IOCFG.WEIGHT
-  output wire [IO_LIMIT_W-1:0] cfg_io_limit_o;  // HN_IOCFG.LIMIT
-  output wire [POOL_CAP_W-1:0] cfg_pool_cap_o;  // HN_POOLCAP.CAP
   output wire [FLT_N-1:0] cfg_flt_en_o;
   output wire [FLT_N-1:0] cfg_flt_fatal_o;
   output wire cfg_iso_auto_o;
@@ -251,8 +245,6 @@ module ehn_regs_core (
   wire                  a_crd;
   wire                  a_iso_clr;
   wire                  a_tmo_ing;
-  wire                  a_iocfg;
-  wire                  a_poolcap;
   wire                  a_portrst;
   wire                  a_sf_clr;
   wire                  a_iso_sweep;
@@ -293,8 +285,6 @@ module ehn_regs_core (
   assign a_crd = (rq_addr == HN_CRD_STATUS);
   assign a_iso_clr = (rq_addr == HN_ISO_CLR);
   assign a_tmo_ing = (rq_addr == HN_TMO_ING);
-  assign a_iocfg = (rq_addr == HN_IOCFG);
-  assign a_poolcap = (rq_addr == HN_POOLCAP);
   assign a_portrst = (rq_addr == HN_PORTRST);
   assign a_sf_clr = (rq_addr == HN_SF_CLR);
   assign a_iso_sweep = (rq_addr == HN_ISO_SWEEP);
@@ -303,8 +293,7 @@ module ehn_regs_core (
   assign a_known = a_id | a_info0 | a_info1 | a_ctrl | a_mode | a_status | a_tmo_snp |
                    a_tmo_req | a_tmo_mem | a_flt_en | a_flt_status | a_flt_fatal | a_log0 |
                    a_log1 | a_log2 | a_ovf | a_errinj | a_iso | a_portcfg | a_crd | a_iso_clr |
-                   a_iso_sweep | a_cnt | a_tmo_ing | a_portrst | a_sf_clr | a_errinj1 |
-                   a_iocfg | a_poolcap;
+                   a_iso_sweep | a_cnt | a_tmo_ing | a_portrst | a_sf_clr | a_errinj1;
   assign a_ro = a_id | a_info0 | a_info1 | a_status | a_log0 | a_log1 | a_log2 | a_crd |
                 a_iso_sweep | a_cnt;
   assign rq_err = !a_known || (rq_write && a_ro) || rq_refused;
@@ -516,31 +505,6 @@ module ehn_regs_core (
     end
   end
 
-  // HN_IOCFG and HN_POOLCAP: admission settings, read by the ingress every cycle.
-  reg [PORT_WEIGHT_W-1:0] io_weight_q;
-  reg [PORT_WEIGHT_W-1:0] io_weight_d;
-  reg [   IO_LIMIT_W-1:0] io_limit_q;
-  reg [   IO_LIMIT_W-1:0] io_limit_d;
-  reg [   POOL_CAP_W-1:0] pool_cap_q;
-  reg [   POOL_CAP_W-1:0] pool_cap_d;
-
-  always @* begin
-    io_weight_d = io_weight_q;
-    io_limit_d  = io_limit_q;
-    pool_cap_d  = pool_cap_q;
-    if (rq_we && a_iocfg) begin
-      io_weight_d = (io_weight_q & ~rq_bmask[PORT_WEIGHT_W-1:0]) |
-                    (rq_wdata[PORT_WEIGHT_W-1:0] & rq_bmask[PORT_WEIGHT_W-1:0]);
-      io_limit_d  = (io_limit_q & ~rq_bmask[HN_IOCFG_LIMIT_LSB+:IO_LIMIT_W]) |
-                    (rq_wdata[HN_IOCFG_LIMIT_LSB+:IO_LIMIT_W] &
-                     rq_bmask[HN_IOCFG_LIMIT_LSB+:IO_LIMIT_W]);
-    end
-    if (rq_we && a_poolcap) begin
-      pool_cap_d = (pool_cap_q & ~rq_bmask[POOL_CAP_W-1:0]) |
-                   (rq_wdata[POOL_CAP_W-1:0] & rq_bmask[POOL_CAP_W-1:0]);
-    end
-  end
-
   always @* begin
     flt_en_d    = flt_en_q;
     flt_fatal_d = flt_fatal_q;
@@ -589,9 +553,6 @@ module ehn_regs_core (
       tmo_ing_q       <= HN_TMO_ING_RST;
       errinj_kind_q   <= ERRINJ_KIND_REQ;
       errinj1_q       <= {REG_DATA_W{1'b0}};
-      io_weight_q     <= HN_IOCFG_WEIGHT_RST;
-      io_limit_q      <= HN_IOCFG_LIMIT_RST;
-      pool_cap_q      <= HN_POOLCAP_RST;
       flt_en_q        <= {FLT_N{1'b0}};
       flt_fatal_q     <= FLT_FATAL_RST;
     end else begin
@@ -604,9 +565,6 @@ module ehn_regs_core (
       tmo_ing_q       <= tmo_ing_d;
       errinj_kind_q   <= errinj_kind_d;
       errinj1_q       <= errinj1_d;
-      io_weight_q     <= io_weight_d;
-      io_limit_q      <= io_limit_d;
-      pool_cap_q      <= pool_cap_d;
       flt_en_q        <= flt_en_d;
       flt_fatal_q     <= flt_fatal_d;
     end
@@ -709,14 +667,6 @@ module ehn_regs_core (
     if (a_tmo_ing) begin
       rd_data[TMO_ING_W-1:0] = rd_data[TMO_ING_W-1:0] | tmo_ing_q;
     end
-    if (a_iocfg) begin
-      rd_data[PORT_WEIGHT_W-1:0] = rd_data[PORT_WEIGHT_W-1:0] | io_weight_q;
-      rd_data[HN_IOCFG_LIMIT_LSB+:IO_LIMIT_W] = rd_data[HN_IOCFG_LIMIT_LSB+:IO_LIMIT_W] |
-                                                io_limit_q;
-    end
-    if (a_poolcap) begin
-      rd_data[POOL_CAP_W-1:0] = rd_data[POOL_CAP_W-1:0] | pool_cap_q;
-    end
     if (a_sf_clr) begin
       rd_data[HN_SF_CLR_BUSY_B] = st_sf_clr_busy_i;
     end
@@ -779,9 +729,6 @@ module ehn_regs_core (
   assign cfg_tmo_req_o     = tmo_req_q;
   assign cfg_tmo_mem_o     = tmo_mem_q;
   assign cfg_tmo_ing_o     = tmo_ing_q;
-  assign cfg_io_weight_o   = io_weight_q;
-  assign cfg_io_limit_o    = io_limit_q;
-  assign cfg_pool_cap_o    = pool_cap_q;
   assign cfg_flt_en_o      = flt_en_q;
   assign cfg_flt_fatal_o   = flt_fatal_q;
   assign cfg_iso_auto_o    = ctrl_iso_auto_q;

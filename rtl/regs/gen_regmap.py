@@ -34,8 +34,6 @@ VH_RESETS = {"HN_ID_VALUE": ("HN_ID", "VALUE"), "HN_TMO_SNP_RST": ("HN_TMO_SNP",
              "HN_TMO_REQ_RST": ("HN_TMO_REQ", "CYCLES"), "HN_TMO_MEM_RST": ("HN_TMO_MEM", "CYCLES"),
              "HN_TMO_ING_RST": ("HN_TMO_ING", "PERIOD"),
              "PORT_WEIGHT_RST": ("HN_PORTCFG", "WEIGHT"),
-             "HN_IOCFG_WEIGHT_RST": ("HN_IOCFG", "WEIGHT"),
-             "HN_IOCFG_LIMIT_RST": ("HN_IOCFG", "LIMIT"), "HN_POOLCAP_RST": ("HN_POOLCAP", "CAP"),
              "HN_FLT_FATAL_RST": ("HN_FLT_FATAL", "SRC")}
 SELF = "rtl/regs/gen_regmap.py"
 SRC = "rtl/regs/ehn_regmap.rdl"

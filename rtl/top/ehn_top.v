@@ -480,8 +480,6 @@ module ehn_top (
   wire [      CCP_REQ_OPC_W-1:0] iob_req_opcode;
   wire [          CCP_TXN_W-1:0] iob_req_txnid;
   wire [               PA_W-1:0] iob_req_addr;
-  wire                           iob_room_get;
-  wire                           iob_room_put;
   // I/O bridge fault events per I/O port: protocol errors and DECERR; exclusive accesses
   wire [              N_IOP-1:0] iob_flt_proto;
   wire [              N_IOP-1:0] iob_flt_excl;
@@ -755,9 +753,6 @@ module ehn_top (
   wire [              N_CCP-1:0] rg_st_crd_busy;
   // Ingress time base and per-port soft reset (HN_TMO_ING, HN_PORTRST)
   wire [          TMO_ING_W-1:0] cfg_tmo_ing;
-  wire [      PORT_WEIGHT_W-1:0] cfg_io_weight;
-  wire [         IO_LIMIT_W-1:0] cfg_io_limit;
-  wire [         POOL_CAP_W-1:0] cfg_pool_cap;
   wire [              N_CCP-1:0] rg_port_srst;
   // Snoop-filter way clear (HN_SF_CLR; the filter takes the low SET_W and WAY_W bits, and the
   // register block refuses a set or way the filter lacks); its busy flag is sf_clr_busy
@@ -816,9 +811,6 @@ module ehn_top (
     .cfg_tmo_req_o    (cfg_tmo_req),
     .cfg_tmo_mem_o    (cfg_tmo_mem),
     .cfg_tmo_ing_o    (cfg_tmo_ing),
-    .cfg_io_weight_o  (cfg_io_weight),
-    .cfg_io_limit_o   (cfg_io_limit),
-    .cfg_pool_cap_o   (cfg_pool_cap),
     .cfg_flt_en_o     (cfg_flt_en),
     .cfg_flt_fatal_o  (cfg_flt_fatal),
     .cfg_iso_auto_o   (cfg_iso_auto),
@@ -1154,8 +1146,6 @@ module ehn_top (
     .iob_req_opcode_i  (iob_req_opcode),
     .iob_req_txnid_i   (iob_req_txnid),
     .iob_req_addr_i    (iob_req_addr),
-    .iob_room_get_o    (iob_room_get),
-    .iob_room_put_o    (iob_room_put),
     .req_valid_o       (ing_req_valid),
     .req_ready_i       (ing_req_ready),
     .req_src_o         (ing_req_src),
@@ -1195,9 +1185,6 @@ module ehn_top (
     .cfg_en_i          (cfg_en),
     .cfg_port_class_i  (cfg_port_class),
     .cfg_port_weight_i (cfg_port_weight),
-    .cfg_io_weight_i   (cfg_io_weight),
-    .cfg_io_limit_i    (cfg_io_limit),
-    .cfg_pool_cap_i    (cfg_pool_cap),
     .flt_parity_o      (ing_flt_parity),
     .flt_illegal_o     (ing_flt_illegal),
     .flt_req_parity_o  (ing_flt_req_parity),
@@ -1994,8 +1981,6 @@ module ehn_top (
     .iob_req_txnid_o (iob_req_txnid),
     .iob_req_addr_o  (iob_req_addr),
     .iob_req_full_o  (iob_req_full),
-    .iob_room_get_i  (iob_room_get),
-    .iob_room_put_i  (iob_room_put),
     .dat_valid_i     (iod_valid),
     .dat_ready_o     (iob_dat_ready),
     .dat_txnid_i     (iod_txnid),

@@ -37,10 +37,7 @@ bind ehn_ing_crd ehn_ing_crd_chk #(
   .clr_i       (clr_i),
   .live_get    (crd_live_get),
   .live_put    (crd_live_put),
-  .busy_o      (busy_o),
-  .io_weight_i (cfg_io_weight_i),
-  .io_cnt_q    (crd_io_cnt_q),
-  .io_inc_i    (crd_io_offer_q | crd_io_gnt_q)
+  .busy_o      (busy_o)
 );
 
 bind ehn_ing_head ehn_ing_head_chk u_head_chk (

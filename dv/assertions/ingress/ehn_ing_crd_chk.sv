@@ -1,9 +1,8 @@
 // ehn_ing_crd_chk: properties of the ingress admission and credit accounting (ehn_ing_crd),
 // bound to every instance (ehn_ing_bind.sv); doc/units/ingress.rst, admission, retry and
 // credit.
-// Checked: the entries counted for all ports and the I/O class never exceed REQ_ENTRIES; the
-// pool count equals the sum over ports of the count above the reservation plus the I/O class's
-// count, and never exceeds the pool; the I/O class holds at most the pool; no counter
+// Checked: the entries counted for all ports never exceed REQ_ENTRIES; the pool count equals
+// the sum over ports of the count above the reservation and never exceeds the pool; no counter
 // wraps (a port's count never falls below zero, retried requests and credits per class stay
 // within 0 to 64, unused credits per port at most CRD_OUT_MAX); the admission offer and the
 // credit grant are one-hot or zero and never name one port in the same cycle (registered and
@@ -57,11 +56,7 @@ module ehn_ing_crd_chk #(
   input wire [            N_CCP-1:0] clr_i,
   input wire [            N_CCP-1:0] live_get,
   input wire [            N_CCP-1:0] live_put,
-  input wire [            N_CCP-1:0] busy_o,
-  // I/O class: weight, entries counted, a consumption pending (offer or credit)
-  input wire [         WEIGHT_W-1:0] io_weight_i,
-  input wire [            CNT_W-1:0] io_cnt_q,
-  input wire                         io_inc_i
+  input wire [            N_CCP-1:0] busy_o
 );
 
   localparam [TXN_CNT_W-1:0] TXN_MAX = 64;
@@ -83,10 +78,10 @@ module ehn_ing_crd_chk #(
 
   // Per port, as integers: entries held with the pending consumption, retried requests
   // waiting and unused credits (both classes), effective weight (0 counts as 1).
-  integer                 chk_held                             [0:N_CCP-1];
-  integer                 chk_rty                              [0:N_CCP-1];
-  integer                 chk_crd                              [0:N_CCP-1];
-  integer                 chk_eff                              [0:N_CCP-1];
+  integer                 chk_held       [0:N_CCP-1];
+  integer                 chk_rty        [0:N_CCP-1];
+  integer                 chk_crd        [0:N_CCP-1];
+  integer                 chk_eff        [0:N_CCP-1];
   // Sums over the ports (32-bit integers: no overflow for 16 ports).
   integer                 chk_p;
   integer                 chk_sum;
@@ -107,8 +102,6 @@ module ehn_ing_crd_chk #(
   reg     [TXN_CNT_W-1:0] chk_rty_put;
   reg     [TXN_CNT_W-1:0] chk_crd_get;
   reg     [TXN_CNT_W-1:0] chk_crd_put;
-  integer                 chk_io;  // I/O entries as an integer
-  integer                 chk_io_eff;
 
   always @* begin
     chk_sum        = 0;
@@ -124,15 +117,6 @@ module ehn_ing_crd_chk #(
     chk_dec_one    = 1'b0;
     chk_two_cls    = 1'b0;
     chk_busy_lost  = 1'b0;
-    chk_io         = {{PAD_W{1'b0}}, io_cnt_q};
-    chk_io_eff     = 1;
-    if (io_weight_i > 1) begin
-      chk_io_eff = {{(32 - WEIGHT_W) {1'b0}}, io_weight_i};
-    end
-    chk_sum      = chk_io;
-    chk_sum_held = chk_io + {31'd0, io_inc_i};
-    chk_pool     = chk_io;
-    chk_sum_eff  = chk_io_eff;
     for (chk_p = 0; chk_p < N_CCP; chk_p = chk_p + 1) begin
       chk_cnt = cnt_all[chk_p*CNT_W+:CNT_W];
       {chk_rty_get, chk_rty_put, chk_crd_get, chk_crd_put} =
@@ -195,9 +179,6 @@ module ehn_ing_crd_chk #(
   crd_pool_sum_cov :
   cover property (@(posedge clk) !chk_off && chk_both_above);
 
-  crd_io_max :
-  assert property (@(posedge clk) chk_off || (chk_io <= SHR))
-  else $error("ehn_ing_crd_chk: the I/O class holds more entries than the pool");
   crd_pool_max :
   assert property (@(posedge clk) chk_off || ({{PAD_W{1'b0}}, shr_q} <= SHR))
   else $error("ehn_ing_crd_chk: pool count above the pool size");

@@ -5,8 +5,8 @@
 // module's inputs. Per port and cycle the ingress retires at most one head: an admission offer
 // (one port per cycle, only with the admission flag of its class set), a RETRY (only with that
 // flag clear), or a credited request taken or dropped (only while the client holds a credit of
-// its class). A tracker free event names a port with a request in the tracker. A client has
-// at most CLIENT_TXNS transactions at the home, in the tracker, retried
+// its class). A tracker free event names a port with a request in the tracker (or the I/O
+// bridge). A client has at most CLIENT_TXNS transactions at the home, in the tracker, retried
 // and credited: 64, its txnid space (more than REQ_ENTRIES / N_CCP, so that the ports
 // together can fill every entry and the pool). Reset is held low in the first cycle; every
 // other input is free, reset and the weights included.
@@ -17,14 +17,11 @@
 // registered from, the module's counts equal the client's view kept here, the checkers have
 // seen the first reset, and the pool use plus the pending consumptions never exceed the pool.
 //
-// Inputs tied inactive at the instance below, the one place where the module's inputs are
-// connected: the recovery (time base tick, port clear, give-back of a retired credited head,
-// response queues never empty), the I/O class (no I/O request, so no I/O free event; HN_IOCFG
-// at its reset values) and the per-port cap (HN_POOLCAP at 255, above the pool: no cap, so
-// that every cover point of the checker stays reachable at 6 entries). The client view and the
-// invariants hold as written for the coherent ports; the recovery, the I/O class and the cap
-// are not proved here. A property whose proof must change once such an input is
-// driven is named in doc/test_plan.rst (Formal proofs of control blocks).
+// Inputs that ehn_ing_crd may gain (a per-port clear, a reclaim of unused credits) are tied
+// inactive at the instance below, the one place where the module's inputs are connected; the
+// client view and the invariants then hold as written. A property whose proof must change
+// once such an input is driven is named in doc/test_plan.rst (Formal proofs of control
+// blocks).
 
 module ehn_ing_crd_fv (
   clk,
@@ -95,31 +92,12 @@ module ehn_ing_crd_fv (
     .trk_free_valid_i (trk_free_valid_i),
     .trk_free_src_i   (trk_free_src_i),
     .irsp_room2_i     (irsp_room2_i),
-    .irsp_empty_i     ({N_CCP{1'b0}}),
-    .tick_i           (1'b0),
-    .clr_i            ({N_CCP{1'b0}}),
-    .gb_i             ({N_CCP{1'b0}}),
-    .cfg_io_weight_i  ({{(PORT_WEIGHT_W - 1) {1'b0}}, 1'b1}),
-    .cfg_io_limit_i   ({IO_LIMIT_W{1'b0}}),
-    .cfg_pool_cap_i   ({POOL_CAP_W{1'b1}}),
-    .io_offer_i       (1'b0),
-    .io_crd_use_i     (1'b0),
-    .io_wait_i        (1'b0),
-    .io_put_i         (1'b0),
-    .io_crd_held_o    (),
-    .io_get_ok_o      (),
-    .io_put_ok_o      (),
-    .io_room_get_o    (),
-    .io_room_put_o    (),
     .adm_get_ok_o     (adm_get_ok),
     .adm_put_ok_o     (adm_put_ok),
     .crd_avail_get_o  (crd_avail_get),
     .crd_avail_put_o  (crd_avail_put),
     .crd_wr_o         (crd_wr),
-    .crd_wr_put_o     (crd_wr_put),
-    .tmo_o            (),
-    .busy_o           (),
-    .idle_o           ()
+    .crd_wr_put_o     (crd_wr_put)
   );
 
   // The client's view, per port: requests in the tracker, retried requests waiting for a
@@ -130,8 +108,6 @@ module ehn_ing_crd_fv (
   end
 
   assume property (@(posedge clk) f_off || ((offer_i & (offer_i - 1'b1)) == {N_CCP{1'b0}}));
-  // No I/O request is made, so no free event names the I/O bridge.
-  assume property (@(posedge clk) f_off || !trk_free_valid_i || !trk_free_src_i[SRC_IO_B]);
 
   wire [N_CCP*5*TXN_W-1:0] f_view;  // {trk, wait_get, wait_put, held_get, held_put} per port
 
@@ -221,8 +197,6 @@ module ehn_ing_crd_fv_inv #(
   localparam RSV_PUT = (REQ_ENTRIES / 32 > 1) ? REQ_ENTRIES / 32 : 1;
   localparam GET_POOL = SHR - RSV_PUT;
   localparam CRD_OUT_MAX = 4;
-  localparam CAP = SHR;  // HN_POOLCAP above the pool acts as the pool
-  localparam IO_LIM_DEF = SHR - RSV_PUT;
 
   integer shr;
   integer pend;
@@ -250,22 +224,10 @@ module ehn_ing_crd_fv_inv #(
                   ((offer_q & (offer_q - 1'b1)) == {N_CCP{1'b0}}) &&
                   ((gnt_q & (gnt_q - 1'b1)) == {N_CCP{1'b0}});
   wire inv_pool_pend = (shr + pend) <= SHR;
-  // Any-port flags of live waiters, registered from the same values as the per-port ones.
-  wire [N_CCP-1:0] live_get = ehn_ing_crd_fv.u_dut.crd_live_vec_get_q;
-  wire [N_CCP-1:0] live_put = ehn_ing_crd_fv.u_dut.crd_live_vec_put_q;
-  wire inv_any = (ehn_ing_crd_fv.u_dut.crd_rty_any_get_q == |live_get) &&
-                 (ehn_ing_crd_fv.u_dut.crd_rty_any_put_q == |live_put) &&
-                 (ehn_ing_crd_fv.u_dut.crd_live_get_q == |(live_get & ~stl)) &&
-                 ((live_get & ~rty_get_nz) == {N_CCP{1'b0}}) &&
-                 ((live_put & ~rty_put_nz) == {N_CCP{1'b0}});
-  // The I/O class, inactive in this harness: nothing counted, held or pending; its limit
-  // flags at the default limit.
-  wire inv_io = (ehn_ing_crd_fv.u_dut.crd_io_cnt_q == 0) && !ehn_ing_crd_fv.u_dut.crd_io_crd_q &&
-                !ehn_ing_crd_fv.u_dut.crd_io_offer_q && !ehn_ing_crd_fv.u_dut.crd_io_gnt_q &&
-                !ehn_ing_crd_fv.u_dut.crd_io_live_get_q &&
-                !ehn_ing_crd_fv.u_dut.crd_io_live_put_q &&
-                (ehn_ing_crd_fv.u_dut.crd_io_ok0_q == (0 < IO_LIM_DEF)) &&
-                (ehn_ing_crd_fv.u_dut.crd_io_ok1_q == (1 < IO_LIM_DEF));
+  // Any-port flags of retried requests.
+  wire inv_any = (ehn_ing_crd_fv.u_dut.crd_rty_any_get_q == |rty_get_nz) &&
+                 (ehn_ing_crd_fv.u_dut.crd_rty_any_put_q == |rty_put_nz) &&
+                 (ehn_ing_crd_fv.u_dut.crd_live_get_q == |(rty_get_nz & ~stl));
 
   // Every checker bound in the module has seen the reset of the first cycle (their
   // assertions are off until then).
@@ -281,7 +243,6 @@ module ehn_ing_crd_fv_inv #(
       inv_pend_a : assert (inv_pend);
       inv_pool_pend_a : assert (inv_pool_pend);
       inv_any_a : assert (inv_any);
-      inv_io_a : assert (inv_io);
     end
   end
 
@@ -332,11 +293,7 @@ module ehn_ing_crd_fv_inv #(
                         (crd_get + crd_put < CRD_OUT_MAX)) &&
                        (ehn_ing_crd_fv.u_dut.crd_rel_nz_q[port] == (rel != 0)) &&
                        (stl[port] == ((&ehn_ing_crd_fv.u_dut.g_port[port].stl_cnt_q) &&
-                                      (cnt >= RSV_PORT))) &&
-                       (ehn_ing_crd_fv.u_dut.g_port[port].cap1_q == (cnt < RSV_PORT + CAP)) &&
-                       (ehn_ing_crd_fv.u_dut.g_port[port].cap2_q ==
-                        (cnt + 1 < RSV_PORT + CAP)) &&
-                       (ehn_ing_crd_fv.u_dut.g_port[port].age_q == 2'd0);
+                                      (cnt >= RSV_PORT)));
       // A pending credit fits the cap.
       wire inv_crd_pend = (crd_get + crd_put + gnt_q[port]) <= CRD_OUT_MAX;
 

@@ -37,12 +37,6 @@ with `doc/architecture.rst`).
   illegal opcode or credit misuse is answered with the error response (RSPH_ERR); per-port
   fault outputs. A port that holds its reserve and has freed no entry for 511 cycles gets no
   Get-class pool credit while a port that is not stalled waits for one.
-- One admission accounting for every requester (doc/units/ingress.rst, Admission, retry and
-  credit): the I/O bridge's requests are a class of it that takes pool entries only, up to
-  HN_IOCFG.LIMIT, with arbitration weight HN_IOCFG.WEIGHT; a request that may not be admitted
-  waits at the ingress and its class is granted an internal credit; the bridge's merge is
-  offered per-class room flags. Each coherent port holds at most HN_POOLCAP.CAP x its weight
-  pool entries.
 - Ingress recovery without a block reset (doc/units/ingress.rst, Recovery): a queued request
   whose data, a line whose request, or an open line whose second beat has not come within
   2 to 3 periods of HN_TMO_ING.PERIOD is retired (RSPH_ERR where an intact txnid is known,
@@ -260,25 +254,6 @@ tracker at TRK_DEPTH 128, 107,926 cells; direct transfer, 118,942 at soc-cluster
 129,972 at edge-pair's; doc/synthesis.rst). Timing is before
 placement: no wire load, ideal clocks; layout: make pnr (doc/synthesis.rst, Layout; one unit laid out so far).
 
-Unit syntheses of this revision at edge-pair parameters (Yosys with read_slang, the unit alone,
-generic synth, ASAP7 RVT TT cells through dfflibmap and abc, macros as black boxes; a quick
-count, not make synth's flow, so not comparable with its figures): the ingress 27,802 cells
-before and 30,277 after (the I/O class and the per-port cap; its write-data slots are still
-flops: the aim of at most 60 % of make synth's 36,970 is missed and the conversion to RAM
-macros is not built); the I/O bridge 75,717 before and 33,185 after (the write-line RAM in 13
-register-file macros; aim 25,000 a port, missed).
-
-Edge-pair runs of this revision's admission and I/O bridge changes (on a shared, loaded
-machine): every unit bench passed; of the 103 top-level tests, the stalled_client (ratio
-0.99), dat_stall_stream (0.976), deep_outstanding, ingress_errors, ingress_link_errors,
-iob_throughput (iop_write_throughput 0.125, iop_read_throughput 0.0917 lines/cycle, 0.1215
-before: the I/O class holds at most edge-pair's 11-entry Get pool), iob_random, iob_bursts,
-iob_order, iob_merge and iob_full_line passed; ingress_client_reset failed as listed (0.818);
-of the suite's other tests, 32 had run when it was stopped for time (atomic_*, dir_error_*,
-fault_*, ar_latency_idle, fwd_gets_latency_idle: all passed but atomic_dir_o_sharer and
-fault_iso_auto, which failed as listed); the remaining 59 top-level tests were started and had
-not finished at hand-in, so they are not run on this revision.
-
 ## Known issues
 
 Each line is a failing test, a missed target or a feature not yet built. A line in one of the
@@ -336,20 +311,11 @@ direct transfer at 118,942 cells at soc-cluster parameters against the aim of at
 earlier 147,490 (73,745), by a unit synthesis before placement (second attempt; edge-pair
 parameters 129,972 cells, 76 % in two line parks whose 4,096-bit RAMs stay flops); the tracker
 at 107,926 cells at TRK_DEPTH 128 (hierarchical count, 66 % of the previous 162,373) against
-the aim of half; the ingress (30,277 cells, aim 60 % of 36,970) and the I/O bridge (33,185
-cells a port, aim 25,000) by the unit counts above; edge-pair's iop_read_throughput (the
-project's aim of 0.1125, printed there, not enforced) at the figure of the suite run below;
-the mutant figure above; CI time: by estimate (the whole
+the aim of half; the mutant figure above; CI time: by estimate (the whole
 `.ci/run` of this revision not timed end to end) about 45 to 60 minutes on 8 cores against 30;
 two cores not measured against 100.
 
 Features not yet built:
-- The ingress's write-data slots in RAM macros (2,304 bits a port, two combinational read
-  ports: the memory interface's and the atomic unit's; a macro needs both reads a cycle
-  earlier and a second copy or a 2R1W array); an I/O piece with no strobe set completing
-  without a PutV (built and left out: the I/O bridge's unit bench expects one PutV per
-  piece); a test of single-ID I/O bursts longer than a line (`iop_read_throughput_single_id`);
-  HN_ID's register-map revision 2.1 (the register model's self-test types 2.0).
 - Full-rate eviction (specified in doc/protocol.rst, Full-rate eviction): a request that
   evicts waits for its victim's Inv/recall round trip and a way-free event and then looks up
   again (three lookups per evicting miss), so streams far beyond the filter's capacity run
@@ -376,19 +342,10 @@ Features not yet built:
 - Ingress recovery: no test issues the soft reset (HN_PORTRST) or checks the port clear by
   isolation; the pairing bounds and the credit window were run only at HN_TMO_ING's reset
   value (1024 cycles).
-- Admission: the default per-port cap (HN_POOLCAP.CAP = 0) is twice a port's even share of
-  the pool, which is the whole pool in edge-pair (no containment by the cap there) and 25 per
-  unit of weight in soc-cluster (a stopped weight-1 client leaves the other ports about 88 %
-  of the entries they hold at full load, by count, not measured). The even share (the sizing
-  the containment aim asks for) made edge-pair's stalled_client fail (ratio 0.0 in its SNP
-  phase: the other port's requests waiting on the stopped client filled its cap) and, before
-  the cap scaled with the weight, deep_outstanding (weight-3 share 0.501 against 0.712).
-- Admission: the I/O class takes pool entries only, so in edge-pair an I/O port holds at most
-  11 request entries: `iop_read_throughput` fell from 0.1215 to 0.0917 lines/cycle (edge-pair,
-  the project's aim of 0.1125 printed, not enforced there), since the bridge no longer takes
-  the coherent ports' reserved entries. The I/O class, the I/O credit and the per-port cap are
-  not covered by the ingress's formal proof (its harness ties them off), and no test loads the
-  I/O ports beside saturated coherent ports or sets HN_IOCFG or HN_POOLCAP.
+- I/O bridge: I/O requests are not counted by the ingress's admission (a version with an I/O
+  reserve lowered edge-pair's stalled_client ratio to 0.708 and was not merged), so many of
+  them can fill the request entries and hold off coherent admissions until they free (nothing
+  is lost).
 - Tracker: no skid register at the request input (in_ready_o still depends on lk_ready_i in
   the same cycle; built on a side branch, where the tracker bench's in_ready_o check does not
   yet follow it); its timing at TRK_DEPTH 128 was not run to the end.
@@ -475,9 +432,8 @@ Weaknesses:
   stops taking DAT stalls atomics on every port.
 - Selections follow age classes of TRK_DEPTH/4 allocations each: within a class the order is
   round robin, not allocation order.
-- The I/O bridge's merge register can hold every port's requests of one class behind a
-  request of the other that waits for the ingress's I/O credit; the merge prefers classes with
-  room, but its flags are a cycle old (doc/units/iobridge.rst, Known weaknesses).
+- The I/O bridge's merge register can hold every port's PutVs behind a GetV that waits for a
+  Get-class entry (doc/units/iobridge.rst, Known weaknesses).
 - A REQ with bad parity is answered RSPH_ERR with its received txnid, so one whose txnid
   was the corrupt field answers another transaction of the client (the tests ingress_errors
   and fault_ccp_parity expect that answer); the ingress's own bounds and clear answer only
