@@ -59,6 +59,7 @@ files.f
 ../../../rtl/common/ehn_skid.v
 ../../../rtl/common/ehn_pipe_reg.v
 ../../../rtl/common/ehn_cdc_hs.v
+../../../rtl/common/ehn_cdc_rr.v
 ../../../rtl/common/ehn_sync.v
 ../../../dv/assertions/common/ehn_arb_chk.sv
 ../../../dv/assertions/common/ehn_arb_fair_chk.sv

@@ -17,9 +17,10 @@
 // registered from, the module's counts equal the client's view kept here, the checkers have
 // seen the first reset, and the pool use plus the pending consumptions never exceed the pool.
 //
-// Inputs that ehn_ing_crd may gain (a per-port clear, a reclaim of unused credits) are tied
-// inactive at the instance below, the one place where the module's inputs are connected; the
-// client view and the invariants then hold as written. A property whose proof must change
+// The recovery inputs (the credit window's time base tick, the per-port clear, the give-back
+// of a retired credited head, response queues never empty) are tied inactive at the instance
+// below, the one place where the module's inputs are connected; the client view and the
+// invariants then hold as written, and the recovery is not proved here. A property whose proof must change
 // once such an input is driven is named in doc/test_plan.rst (Formal proofs of control
 // blocks).
 
@@ -92,12 +93,19 @@ module ehn_ing_crd_fv (
     .trk_free_valid_i (trk_free_valid_i),
     .trk_free_src_i   (trk_free_src_i),
     .irsp_room2_i     (irsp_room2_i),
+    .irsp_empty_i     ({N_CCP{1'b0}}),
+    .tick_i           (1'b0),
+    .clr_i            ({N_CCP{1'b0}}),
+    .gb_i             ({N_CCP{1'b0}}),
     .adm_get_ok_o     (adm_get_ok),
     .adm_put_ok_o     (adm_put_ok),
     .crd_avail_get_o  (crd_avail_get),
     .crd_avail_put_o  (crd_avail_put),
     .crd_wr_o         (crd_wr),
-    .crd_wr_put_o     (crd_wr_put)
+    .crd_wr_put_o     (crd_wr_put),
+    .tmo_o            (),
+    .busy_o           (),
+    .idle_o           ()
   );
 
   // The client's view, per port: requests in the tracker, retried requests waiting for a
@@ -142,7 +150,9 @@ module ehn_ing_crd_fv (
         end
       end
 
-      assign f_view[port*5*TXN_W+:5*TXN_W] = {trk_q, wait_get_q, wait_put_q, held_get_q, held_put_q};
+      assign f_view[port*5*TXN_W+:5*TXN_W] = {
+        trk_q, wait_get_q, wait_put_q, held_get_q, held_put_q
+      };
 
       // One head retired per port and cycle.
       assume property (@(posedge clk) f_off ||
@@ -186,8 +196,8 @@ module ehn_ing_crd_fv_inv #(
   parameter CLIENT_TXNS = 64,
   parameter TXN_W       = 8
 ) (
-  input wire                   clk,
-  input wire                   f_off,
+  input wire                     clk,
+  input wire                     f_off,
   input wire [N_CCP*5*TXN_W-1:0] view_i
 );
 
@@ -224,10 +234,14 @@ module ehn_ing_crd_fv_inv #(
                   ((offer_q & (offer_q - 1'b1)) == {N_CCP{1'b0}}) &&
                   ((gnt_q & (gnt_q - 1'b1)) == {N_CCP{1'b0}});
   wire inv_pool_pend = (shr + pend) <= SHR;
-  // Any-port flags of retried requests.
-  wire inv_any = (ehn_ing_crd_fv.u_dut.crd_rty_any_get_q == |rty_get_nz) &&
-                 (ehn_ing_crd_fv.u_dut.crd_rty_any_put_q == |rty_put_nz) &&
-                 (ehn_ing_crd_fv.u_dut.crd_live_get_q == |(rty_get_nz & ~stl));
+  // Any-port flags of live waiters, registered from the same values as the per-port ones.
+  wire [N_CCP-1:0] live_get = ehn_ing_crd_fv.u_dut.crd_live_vec_get_q;
+  wire [N_CCP-1:0] live_put = ehn_ing_crd_fv.u_dut.crd_live_vec_put_q;
+  wire inv_any = (ehn_ing_crd_fv.u_dut.crd_rty_any_get_q == |live_get) &&
+                 (ehn_ing_crd_fv.u_dut.crd_rty_any_put_q == |live_put) &&
+                 (ehn_ing_crd_fv.u_dut.crd_live_get_q == |(live_get & ~stl)) &&
+                 ((live_get & ~rty_get_nz) == {N_CCP{1'b0}}) &&
+                 ((live_put & ~rty_put_nz) == {N_CCP{1'b0}});
 
   // Every checker bound in the module has seen the reset of the first cycle (their
   // assertions are off until then).

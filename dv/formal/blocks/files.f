@@ -6,6 +6,7 @@ ehn_fifo.v
 ehn_skid.v
 ehn_pipe_reg.v
 ehn_cdc_hs.v
+ehn_cdc_rr.v
 ehn_sync.v
 ehn_arb_chk.sv
 ehn_arb_fair_chk.sv
