@@ -12,8 +12,8 @@ EVICT rows) and counts them by the directory state evicted; the counts are print
 fails unless the evictions reach MIN_EVICTS and every directory state the mode and the
 configuration's clients can make (EM always; S with two MESI-class ports, or in MESI and
 MESIF with an RC port; O in MOESI; F in MESIF with two MESI-class ports) was evicted at least
-once. In MESIF with two MESI-class ports, where DIR_S is short-lived, a directed eviction of a
-DIR_S way follows the random traffic (evict_mesif_s).
+once. In MESIF and MOESI with two MESI-class ports, where DIR_S is short-lived or rare, a
+directed eviction of a DIR_S way follows the random traffic (evict_dir_s).
 """
 
 from dv.env.ehn_defs import D
@@ -21,7 +21,7 @@ from dv.tests.top.ehn_base_test import EhnBaseTest
 from dv.tests.top.ehn_share_traffic import LINE, EhnShareTraffic
 
 REGION = 0x6_0000_0000
-S_REGION = 0x6_8000_0000    # lines of the directed DIR_S eviction (MESIF)
+S_REGION = 0x6_8000_0000    # lines of the directed DIR_S eviction (MESIF, MOESI)
 S_SET = 1                   # its set: none of the pool sets of a larger filter
 POOL_SETS = 4
 SMALL_FILTER_SETS = 256
@@ -59,21 +59,24 @@ class EhnManyLinesTest(EhnBaseTest):
             states.add("F")
         return states
 
-    async def evict_mesif_s(self):
-        """MESIF with two MESI-class ports: one directed eviction of a DIR_S way.
+    async def evict_dir_s(self):
+        """MESIF or MOESI with two MESI-class ports: one directed eviction of a DIR_S way.
 
         In MESIF a shared line is DIR_F while its forwarder holds it (GS2, GS8, GS13); DIR_S
         is made only by PS4 (the forwarder's PutS while other holders remain) or by GV3 (an
         RC reader of an owned line), and the next GetS of another port makes it DIR_F again
-        (GS2) (doc/protocol.rst, GetS and Replacements). So the random traffic alone rarely
-        leaves a DIR_S way to be chosen as a victim. Here: port A reads a line (GS1), port B
-        reads it (GS8: DIR_F, B the forwarder), B gives it up (PS4: DIR_S, A the holder);
-        then A reads other lines of the set until the DIR_S way is evicted (the empty ways
-        fill lowest first and each update points the pseudo-LRU away from its way), at most
-        two per way. The eviction (EV1) is counted with the random traffic's."""
+        (GS2). In MOESI a line read by a second port is DIR_O (GS7); DIR_S follows only when
+        the owner gives it up while others hold it (PO1, PM2) (doc/protocol.rst, GetS and
+        Replacements). So the random traffic alone rarely leaves a DIR_S way to be chosen as a
+        victim. Here: port A reads a line (GS1), port B reads it (MESIF GS8: DIR_F, B the
+        forwarder; MOESI GS7: DIR_O, A the owner); the forwarder or owner gives it up (MESIF
+        PS4 by B, MOESI PO1 by A: DIR_S, one holder left); then A reads other lines of the set
+        until the DIR_S way is evicted (the empty ways fill lowest first and each update
+        points the pseudo-LRU away from its way), at most two per way. The eviction (EV1) is
+        counted with the random traffic's."""
         cfg = self.cfg
         mesi = [p for p in range(cfg.n_ccp) if not cfg.port_rc(p)]
-        if self.PROTO != D.PROTO_MESIF or len(mesi) < 2:
+        if self.PROTO not in (D.PROTO_MESIF, D.PROTO_MOESI) or len(mesi) < 2:
             return
         sb = self.env.scoreboard
         if not self.check(sb is not None and sb.model is not None,
@@ -86,11 +89,16 @@ class EhnManyLinesTest(EhnBaseTest):
         x = lines[0]
         await a.read(x)
         await b.read(x)
-        await b.evict(x)
+        if self.PROTO == D.PROTO_MESIF:
+            await b.evict(x)
+            rows = "GS1, GS8 and PS4"
+        else:
+            await a.evict(x)
+            rows = "GS1, GS7 and PO1"
         await self.cycles(20)
         st = sb.model.lines[x >> 6].dir()
         if not self.check(st[0] == "S", f"directed DIR_S eviction: line {x:#x} is {st} in the "
-                                        "model after GS1, GS8 and PS4 (test construction)"):
+                                        f"model after {rows} (test construction)"):
             return
         n0 = sb.model.stats["evict.S"]
         taken = [x]
@@ -101,7 +109,8 @@ class EhnManyLinesTest(EhnBaseTest):
             if sb.model.stats["evict.S"] > n0:
                 break
         for ln in taken:
-            await a.evict(ln)
+            for c in (a, b):
+                await c.evict(ln)
         await self.drain()
 
     async def body(self):
@@ -112,7 +121,7 @@ class EhnManyLinesTest(EhnBaseTest):
         await traffic.flush()
         await self.drain()
         traffic.check_memory()
-        await self.evict_mesif_s()
+        await self.evict_dir_s()
         self.logger.info(f"{len(lines)} lines: {traffic.summary()}")
         self.check(traffic.loads_checked > 0, "no load was checked")
         sb = self.env.scoreboard
