@@ -272,55 +272,80 @@ Any other failure of a listed test, a worse figure, and a listed test or figure 
 (its line must then go) fail the target. The other lines below (missed targets in prose,
 features not built, weaknesses) excuse nothing.
 
-Failing tests and missed figures (the soc-cluster lines carry the figures of the last
-soc-cluster run; their texts are the tests' own check messages, read from the tests, as
-soc-cluster was not run again for this form of the lines):
+Failing tests and missed figures (texts and figures from the runs of this revision, edge-pair
+and soc-cluster, named in Set-up below):
 - test `edge-pair::fault_iso_auto`: fails with "HN_FLT_STATUS 0x21: sources the injection does not raise" or "HN_FLT_STATUS 0x21 after the fenced request: a source other than CCP_PARITY": 27 of its injections (54 errors, two checks each); the automatic isolation of the faulty port starts the snoop filter's isolation sweep, whose recalls of the lines the port owns complete by snoop timeout and log SNP_TMO (doc/units/snoop_filter.rst, Isolation sweep); the test expects CCP_PARITY alone in HN_FLT_STATUS after the fenced request
-- test `soc-cluster::read_miss_throughput_evict`: misses `read_miss_throughput_evict` at 0.031: read-miss streams on a footprint far beyond the ways of their sets: each evicting miss takes three lookups and waits for its victim's Inv round trip, with at most TRK_VIC_RES victims in flight (full-rate eviction is specified in doc/protocol.rst, Full-rate eviction, and not built)
+- test `soc-cluster::read_miss_throughput_evict`: misses `read_miss_throughput_evict` at 0.173: read-miss streams on a footprint far beyond the ways of their sets (0.031 before one waiter was woken per full-set event): each evicting miss still takes three lookups and waits for its victim's Inv round trip, with at most TRK_VIC_RES victims in flight (install in the same update, doc/protocol.rst, Full-rate eviction, is specified and not built)
+- test `soc-cluster::stalled_client_evict`: misses `stalled_client_evict_ratio` at 0.148: the other ports' evicting streams fall from 0.162 to 0.024 lines/cycle while port 0 holds its snoop answers: the victim entries (TRK_VIC_RES) are shared by every port, so one client that does not answer its victims' Inv holds them all until its snoop timeout (a victim buffer with a per-port share is specified work of full-rate eviction, not built)
 - test `edge-pair::ingress_client_reset`: fails with "port 0's rate after port 1's client reset: 0.8": from the RC client's reset until its credit accounting is back at zero the MESI-class port's rate is 0.818 of its baseline (0.9 is the port-independence aim the test borrows from stalled_client): the reset client's unused credits (up to CRD_OUT_MAX = 4 of edge-pair's 14 request entries) stay counted as taken for 2P to 3P cycles of HN_TMO_ING until the window reclaims them (0.976 after the recovery)
-- test `edge-pair::atomic_dir_o_sharer`: fails with "skipped:": the case (a sharer's ATOMIC on a DIR_O line in MOESI, row AT3) needs two MESI-class ports and edge-pair has one; the test runs in soc-cluster only
-- test `soc-cluster::dir_error_mesi`: fails with "found 0 times in the stored rows": the testbench's finder of a way in the stored rows (dv/tests/top/ehn_sf_inject.py) does not find the way in soc-cluster's one-port bank storage in the two-word row layout (it was run in edge-pair's register-file storage only), so the directory way is never forced and the recovery is not reached; a test-side gap, not traced further (the runs take 13 to 27 minutes there)
-- test `soc-cluster::dir_error_moesi`: fails with "found 0 times in the stored rows": the testbench's finder of a way in the stored rows (dv/tests/top/ehn_sf_inject.py) does not find the way in soc-cluster's one-port bank storage in the two-word row layout (it was run in edge-pair's register-file storage only), so the directory way is never forced and the recovery is not reached; a test-side gap, not traced further (the runs take 13 to 27 minutes there)
-- test `soc-cluster::dir_error_mesif`: fails with "found 0 times in the stored rows": the testbench's finder of a way in the stored rows (dv/tests/top/ehn_sf_inject.py) does not find the way in soc-cluster's one-port bank storage in the two-word row layout (it was run in edge-pair's register-file storage only), so the directory way is never forced and the recovery is not reached; a test-side gap, not traced further (the runs take 13 to 27 minutes there)
-- test `soc-cluster::dir_error_tag`: fails with "found 0 times in the stored rows": the testbench's finder of a way in the stored rows (dv/tests/top/ehn_sf_inject.py) does not find the way in soc-cluster's one-port bank storage in the two-word row layout (it was run in edge-pair's register-file storage only), so the directory way is never forced and the recovery is not reached; a test-side gap, not traced further (the runs take 13 to 27 minutes there)
-- test `soc-cluster::dir_error_other_mesi`: fails with "found 0 times in the stored rows": the testbench's finder of a way in the stored rows (dv/tests/top/ehn_sf_inject.py) does not find the way in soc-cluster's one-port bank storage in the two-word row layout (it was run in edge-pair's register-file storage only), so the directory way is never forced and the recovery is not reached; a test-side gap, not traced further (the runs take 13 to 27 minutes there)
-- test `soc-cluster::dir_error_other_moesi`: fails with "found 0 times in the stored rows": the testbench's finder of a way in the stored rows (dv/tests/top/ehn_sf_inject.py) does not find the way in soc-cluster's one-port bank storage in the two-word row layout (it was run in edge-pair's register-file storage only), so the directory way is never forced and the recovery is not reached; a test-side gap, not traced further (the runs take 13 to 27 minutes there)
-- test `soc-cluster::dir_error_other_mesif`: fails with "found 0 times in the stored rows": the testbench's finder of a way in the stored rows (dv/tests/top/ehn_sf_inject.py) does not find the way in soc-cluster's one-port bank storage in the two-word row layout (it was run in edge-pair's register-file storage only), so the directory way is never forced and the recovery is not reached; a test-side gap, not traced further (the runs take 13 to 27 minutes there)
-- test `soc-cluster::fault_dir_state`: fails with "found 0 times in the stored rows" or "the injection could not be made": the same finder gap as soc-cluster::dir_error_mesi
-- test `soc-cluster::fault_sf_uncorr`: fails with "back-invalidation snoops explained by no directory entry": SF_DBL now flips way 0's state word (not the PLRU word), so the lookup makes that way recoverable and its line is recalled from every MESI-class port; the reference model expects an eviction's snoops there (edge-pair, one MESI-class port, passes); not traced further
 - test `soc-cluster::ingress_client_reset`: fails with "the test needs an RC port and a MESI-class port": soc-cluster has no RC port (CCP_RC_MASK 0), so the test cannot run there
-- test `soc-cluster::ingress_link_errors`: fails with "crd bit flipped" or "credit_bit: HN_FLT_STATUS" or "fault events no case expects: [(": in soc-cluster the corrupted-credit-bit case finds no RETRY for its burst of reads (soc-cluster's pool is not filled by it), so the credit it corrupts and the reclaim it expects never happen, and a CCP_TMO pulse of another case is then unexpected; the other cases pass; not traced further
-- test `soc-cluster::reg_driver_selftest`: fails with "Fwd-GetM to a client in I for line": the driver's SF_DBL self-test now flips way 0's state word, whose recovery recalls the way's line from every MESI-class port (doc/protocol.rst, Directory errors), and the client agent of soc-cluster's ports that hold the line in I refuses the recovery's Fwd-GetM (the page's client table answers it with SNP_ACK); edge-pair, with one MESI-class port, passes; not traced further
-- test `soc-cluster::reg_core_reset`: fails with "a write started during the core reset completed with PSLVERR" or "ns into a write access: reset value): PRDATA": the crossing's answers to a core reset (doc/units/register_block.rst, The crossing), as in edge-pair, and in soc-cluster a write caught by a core reset at its start leaves HN_TMO_SNP at another value than its reset value (not traced)
+- test `edge-pair::atomic_dir_o_sharer`: fails with "skipped:": the case (a sharer's ATOMIC on a DIR_O line in MOESI, row AT3) needs two MESI-class ports and edge-pair has one; the test runs in soc-cluster only
 - test `edge-pair::sf_lookup_rate_top`: misses `sf_lookup_rate_top` at 0.378: lookups/cycle against 1.0 with one MESI-class port releasing its lines: the single port's PutE stream is limited by admission and response turnaround; soc-cluster meets 1.0
-- test `soc-cluster::deep_outstanding`: fails with "port 2: a read took" or "port 3: a read took" or "port 6: a read took" or "port 7: a read took": (texts from the test's check; soc-cluster not run here) reads of ports 2, 3, 6 and 7 took 689 to 730 cycles against the test's starvation bounds of 548 to 667 (711 to 715 before the age classes); by reasoning, not traced: each line costs two admitted requests (GetS, PutE) and the ingress admits one request per cycle, so a weight-4 port gets about 0.1 lines/cycle, not the 0.19 its bound assumes from its expected entries
-- test `soc-cluster::read_miss_throughput_random`: misses `read_miss_throughput_random` at 0.874: against 0.9 (second attempt: 0.872 before; 1.001 with lines alternating memory ports): keeping a DAT slot's room flag set while its link moves (found by reasoning: a port with lines waiting in both memory streams took one about every five cycles) did not raise it measurably; by a queueing model the memory ports' load imbalance with every entry held costs about 4 to 5 %; not traced
-- test `soc-cluster::atomic_throughput`: misses `atomic_throughput` at 0.2435: against the project's aim of 0.2549, which follows CCP_WD_SLOTS (doc/units/atomic.rst): with four write-data slots per port instead of two the aim doubled and the rate went from 0.1276 to 0.2435; not traced
-- test `soc-cluster::many_lines_mesif`: fails with "no eviction of a line in directory state S": (text from the test's check; soc-cluster not run here) the two-F fault of the previous revision is gone (the busy way keeps its forwarder, DIR_BF), but the test's count of evictions per directory state finds no eviction of a line in DIR_S in its 1,600 operations: in MESIF a shared line is DIR_F until its forwarder gives it up, so DIR_S ways are rare there; not traced further
-- metric `cover_points_hit` in `edge-pair` at 44: 44 of the 48 cover points hit in edge-pair, where coverage is collected: DATA with grant S or F and a relayed INV_ACK need two MESI-class ports (soc-cluster, whose simulator is built without coverage), and no test sends a DATA beat with the error flag
-- metric `mutants_killed` in `edge-pair` at 21: 21 of 30 deliberate test bugs killed, on this revision in edge-pair (target: every row killed but at most two waived); of the 9 survivors (rows 1, 6, 11, 16, 17, 18, 22, 28, 29) five ran against a test that by reasoning does not reach the line, row 29 needs a test that forwards a poisoned line, rows 6, 11 and 17 are not analysed
+- test `soc-cluster::deep_outstanding`: fails with "port 2: a read took" or "port 3: a read took" or "port 6: a read took" or "port 7: a read took": reads of ports 2, 3 and 6 took 689 to 703 cycles against the test's starvation bounds of 548 to 667; by reasoning, not traced: each line costs two admitted requests (GetS, PutE) and the ingress admits one request per cycle, so a weight-4 port gets about 0.1 lines/cycle, not the 0.19 its bound assumes from its expected entries
+- test `soc-cluster::read_miss_throughput_random`: misses `read_miss_throughput_random` at 0.873: against 0.9 (second attempt: 0.872 and 0.874 before; 1.001 with lines alternating memory ports); by a queueing model the memory ports' load imbalance with every entry held costs about 4 to 5 %; 0.874 on the previous revision, 0.873 after the memory interface took one read input per memory port and direct transfer's offer gave a line back at once (not traced further)
+- test `soc-cluster::atomic_throughput`: misses `atomic_throughput` at 0.2435: against the project's aim of 0.2549, which follows CCP_WD_SLOTS (doc/units/atomic.rst): with four write-data slots per port instead of two the aim doubled and the rate went from 0.1276 to 0.2435 (0.2467 in this revision's soc-cluster run before the last admission change was taken out); not traced
+- test `edge-pair::stalled_client_kinds`: misses `stalled_client_rate_ratio` at 0.0: one requester that stops taking DAT stops the other port's atomics (0.000; reads 0.976, forwarded lines 0.681): the atomic unit's return buffer is shared by every port and fills after two returns to the stalled requester (doc/units/atomic.rst); direct transfer's per-destination line store is specified, not built
+- test `soc-cluster::stalled_client_kinds`: misses `stalled_client_rate_ratio` at 0.0: as in edge-pair, the other ports' atomics stop (0.000; reads 1.001, forwarded lines 1.000)
+- test `edge-pair::inj_sf_way`: fails with "expected WAY": the fault record of an SF_DBL injected into way 1 to 3 carries WAY 0: the snoop filter's uncorrectable-error record does not yet carry its set and way (doc/units/safety.rst, Fault records), the test checks the locating fields the safety work asks for
+- test `soc-cluster::inj_sf_way`: fails with "expected WAY": as in edge-pair
+- test `edge-pair::inj_link_rsp`: fails with "watchdog: no transaction completed": a CCP_PAR injection on the RSP link drops the COMP_ACK, and the entry then waits until reset (a weakness the safety page lists: no recovery of a dropped completion)
+- test `soc-cluster::inj_link_rsp`: fails with "watchdog: no transaction completed": as in edge-pair
+- test `edge-pair::inj_link_parity`: fails with "AWUSER poison: expected False, observed True": the DAT-link case injects a parity error into the RC port's PutV data, which the home writes poisoned as the ingress page states, while the test does not tell the reference model that the line is poisoned; a test-side gap, not traced further (soc-cluster, without an RC port, passes)
+- test `edge-pair::iop_read_throughput_single_id`: misses `iop_read_throughput_single_id` at 0.1054: 16-beat single-ID I/O bursts against the I/O bridge page's aim of 0.1125: the pieces of one burst leave with idle cycles between them (the back-to-back pieces were built and taken out with the admission change below)
+- test `soc-cluster::iop_read_throughput_single_id`: misses `iop_read_throughput_single_id` at 0.6964: against 0.9, as in edge-pair
+- test `edge-pair::stalled_client_full_pool`: fails with "HN_POOLCAP is not in the register description": the per-port cap on the shared pool is not in this revision (built and taken out: see Features not yet built, Admission)
+- test `soc-cluster::stalled_client_full_pool`: fails with "HN_POOLCAP is not in the register description": as in edge-pair
+- test `edge-pair::deep_outstanding_io`: fails with "HN_IOCFG is not in the register description" or "HN_POOLCAP is not in the register description" or "share 0." or "a read took": I/O requests are not counted by admission in this revision (the I/O class was built and taken out), so the I/O masters take entries beside the coherent ports (I/O share 0.465) and the weighted shares and a read's bound are missed
+- test `soc-cluster::deep_outstanding_io`: fails with "HN_IOCFG is not in the register description" or "HN_POOLCAP is not in the register description" or "share 0." or "a read took": as in edge-pair
+- metric `cover_points_hit` in `edge-pair` at 44: 44 of the 48 cover points hit in edge-pair, where coverage is collected (45 in this revision's run): DATA with grant S or F and a relayed INV_ACK need two MESI-class ports (soc-cluster, whose simulator is built without coverage), and no test sends a DATA beat with the error flag
+- metric `mutants_killed` in `edge-pair` at 21: 21 of 30 deliberate test bugs killed in edge-pair (target: every row killed but at most two waived); of the 9 survivors (rows 1, 6, 11, 17, 18, 22, 26, 28, 29) rows 1, 18, 22 and 28 ran against a test that by reasoning does not reach the line, row 29 needs a test that forwards a poisoned line, row 26 (killed on the previous revision by dir_error_mesi) survives since that test's stored-row finder was rewritten (not analysed), rows 6, 11 and 17 are not analysed
 
 Missed targets (also listed above as failing tests where a test checks them):
-read_miss_throughput_evict in soc-cluster (0.031 against 0.9: full-rate eviction not built);
-read_miss_throughput_random in soc-cluster (0.874 against 0.9, second attempt); the project's
+read_miss_throughput_evict in soc-cluster (0.173 against 0.9: full-rate eviction not built);
+read_miss_throughput_random in soc-cluster (0.873 against 0.9, third attempt); the project's
 atomic aim in soc-cluster (0.2435 against 0.2549); sf_lookup_rate_top
-in edge-pair (0.378 against 1.0); hold before placement in edge-pair (-2.0 ps at BC: flops
+in edge-pair (0.378 against 1.0); the port-independence aims of stalled_client_evict (0.148)
+and stalled_client_kinds (0.0, atomics) against 0.9; iop_read_throughput_single_id (0.1054
+and 0.6964 against the I/O bridge page's aims); hold before placement in edge-pair (-2.0 ps at BC: flops
 straight into the register-file macros' write pins with their 50 ps hold; an ideal-clock
 figure that the flow's clock-tree hold repair addresses, not run after clock-tree synthesis);
 direct transfer at 118,942 cells at soc-cluster parameters against the aim of at most half its
 earlier 147,490 (73,745), by a unit synthesis before placement (second attempt; edge-pair
 parameters 129,972 cells, 76 % in two line parks whose 4,096-bit RAMs stay flops); the tracker
 at 107,926 cells at TRK_DEPTH 128 (hierarchical count, 66 % of the previous 162,373) against
-the aim of half; the mutant figure above; CI time: by estimate (the whole
-`.ci/run` of this revision not timed end to end) about 45 to 60 minutes on 8 cores against 30;
-two cores not measured against 100.
+the aim of half; the memory interface at about 72,000 cells for its one port in edge-pair (a
+unit synthesis of this revision with whole-line hits, not make synth) against the aim of
+30,000 a memory port; direct transfer at 123,505 cells at edge-pair parameters (flat unit
+synthesis) against 25,000; the mutant figure above; CI time (Set-up above); two cores not
+measured against 100.
 
 Features not yet built:
 - Full-rate eviction (specified in doc/protocol.rst, Full-rate eviction): a request that
   evicts waits for its victim's Inv/recall round trip and a way-free event and then looks up
   again (three lookups per evicting miss), so streams far beyond the filter's capacity run
   below one line per cycle; the victim reserve is 4 entries in soc-cluster (sized for
-  progress), which also bounds eviction bandwidth.
+  progress), which also bounds eviction bandwidth. Built in this revision: one waiter woken
+  per full-set event (the oldest of the set, which passes the turn on; victim waiters one at
+  a time), woken and new lookups in turn, no second eviction in a set with a way being
+  emptied (read_miss_throughput_evict in soc-cluster 0.031 to 0.173). Not built: install in
+  the same update, a victim buffer of its own with a per-port share, the registered victim
+  compare, the next-pLRU fallback, a bound on WAIT_NOW.
+- Direct transfer's line store (specified in doc/units/direct_transfer.rst, Line store): one
+  SRAM store with a free list and per-destination lists is not built; lines still park per
+  tracker entry and memory stream. Built: the atomic unit's old-line return and its result
+  write-back leave independently, with one return register per coherent port; the forwarded
+  lane's write-back register lets lines without a write-back pass a full write-back buffer;
+  a line that loses its offer gives the stream back at once; the dead victim path is gone.
+  The atomic unit's return buffer is still shared (stalled_client_kinds above).
+- Memory interface: built in this revision: one read input per memory port (the tracker's one
+  read path folded onto them in ehn_top), writes of one line in order under one AWID (low line
+  bits) without waiting for the older B, a write lost after its retry kept poisoned until a
+  newer write of the line, the write timeout from HN_TMO_MEM, per-beat poison; a read of a line
+  wholly in the write-back buffer still goes to memory (answering it from the buffer made
+  mem_read_interleave see fewer interleaved beats than its evidence count and was left out);
+  the fault outputs of a lost or timed-out write (flt_b_kind, flt_b_ent, flt_b_tmo) are not
+  yet read by the safety manager. Arrays over 2,048 bits sit in macros (the RAM wrappers'
+  MAX_FLOP_BITS, default 2,048).
 - Safety: HN_STATUS's occupancy bits of the snoop unit, direct transfer, the memory interface,
   the I/O bridge and the atomic unit follow the tracker's idle until those units' own outputs
   are built (TRK_IDLE and ING_IDLE are the units' own); the fault records of the other units
@@ -328,12 +353,8 @@ Features not yet built:
   no entry generation.
 - Safety: the injections of HN_ERRINJ1 (a chosen way and word, the RSP, DAT and
   snoop-answer links, SNP and MEM timeouts, a chosen entry) and MEM_RESP, IOP_PROTO and
-  DIR_STATE are built but no committed test runs them yet (their tests are written from
-  doc/units/safety.rst, Error injection); a development check (not committed, edge-pair, reads
-  on port 0) ran the driver's self-test for SF_SGL (way 1 state bits, way 2 tag word, way 3
-  sharer bits), SF_DBL (way 1 state bits), TMO of kinds REQ and MEM, MEM_RESP and DIR_STATE:
-  each returned EHN_OK; CCP_PAR on the RSP, DAT and snoop-answer links, TMO of kind SNP, a
-  chosen entry and IOP_PROTO were not run; a CCP_PAR on the RSP link that drops a COMP_ACK
+  DIR_STATE are run by the inj_* tests (doc/test_plan.rst) in both configurations (the
+  failures are listed above); a CCP_PAR on the RSP link that drops a COMP_ACK
   leaves its entry waiting until reset; the IOP_PROTO record carries the I/O port but no
   address; the fault campaign does not inject CCP_PAR on the RSP and DAT links or a stray
   response for an I/O slot. The scrubber's uncorrectable error is still logged with zero
@@ -342,10 +363,19 @@ Features not yet built:
 - Ingress recovery: no test issues the soft reset (HN_PORTRST) or checks the port clear by
   isolation; the pairing bounds and the credit window were run only at HN_TMO_ING's reset
   value (1024 cycles).
-- I/O bridge: I/O requests are not counted by the ingress's admission (a version with an I/O
-  reserve lowered edge-pair's stalled_client ratio to 0.708 and was not merged), so many of
-  them can fill the request entries and hold off coherent admissions until they free (nothing
-  is lost).
+- Admission: I/O requests are not counted by the ingress's admission, so many of them can
+  fill the request entries and hold off coherent admissions until they free (nothing is
+  lost), and there is no per-port cap on the shared pool. An earlier version with an I/O
+  reserve lowered edge-pair's stalled_client ratio to 0.708 and was not merged. In this
+  revision the I/O requests were built as one more class of the credit accounting (shared
+  pool entries only, a limit and a weight in a register HN_IOCFG, per-class room flags to the
+  bridge) with a per-port cap (HN_POOLCAP), and taken out again before landing: held to the
+  shared pool, soc-cluster's iob_throughput fell from 0.9951 to 0.8167 lines/cycle against its
+  0.9 aim, a test that passed before (by count the pool's 100 entries at about 113 cycles per
+  I/O read allow at most about 0.86 lines/cycle, so an I/O class must borrow idle reserved
+  entries with a bound, not yet designed); the I/O bridge's back-to-back burst pieces and its
+  write-line RAM in macros (33,185 cells a port against 75,717) were built in the same change
+  and went out with it.
 - Tracker: no skid register at the request input (in_ready_o still depends on lk_ready_i in
   the same cycle; built on a side branch, where the tracker bench's in_ready_o check does not
   yet follow it); its timing at TRK_DEPTH 128 was not run to the end.
@@ -366,14 +396,10 @@ Weaknesses:
   is); a test's failures are compared with its line only as the environment logged them (or
   the simulator's %Error lines), so a failure raised outside EhnEnv.error is seen only as
   the results file's first line.
-- CI time: cocotb's blanket `--public-flat-rw` is still passed (the tests reach into the
-  design by hierarchy: `u_dut.u_sf.lk_ready_o` and `lk_valid_i`, the snoop filter's RAM
-  arrays through a walk of `u_dut.u_sf`, `u_dut.flt_dir_*`, `u_dut.sm_tmo_err_*`, the ports
-  of `u_dut.u_iob`, `u_dut.u_ingress.flt_*` and `u_dut.u_ccp_rsp_in.flt_*`, and the wrapper's
-  `g_ccp`, `g_mem`, `g_iop` and `ccp_fire`); a control file with public_flat_rw for only those
-  was not built, so soc-cluster's root class header stays about 17 MB, and its two
-  precompiled headers (each over 7 CPU-minutes, measured under load) are built before any
-  other file of that build.
+- CI time: the top-level builds make public only what dv/tb/ehn_tb_public.vlt lists, but
+  that includes every RAM wrapper and macro model of the design (the directory-error tests
+  reach the snoop filter's arrays through them), so soc-cluster's symbol table keeps about
+  12,000 generate-scope parameters of the wrappers (an 11.8 MB constructor file).
 - The coherent port's encoding table (doc/coherent_port.rst, Encodings, and
   dv/tests/cases/ccp_encodings.txt, checked against rtl/include/ehn_defs.vh by a pure-Python
   test) was typed from the header itself, since the page had no numeric encodings: it guards
@@ -411,9 +437,8 @@ Weaknesses:
   request of a recoverable way's line when no victim entry is free, is answered RSPH_ERR.
   With no victim entry free a recoverable way stays until a later lookup of the set. A miss in
   a fenced set is answered RSPH_ERR with a Put's data written poisoned until software clears
-  the way (fatal by default). SF_SGL/SF_DBL flip a way's word on the read of one lookup; with
-  the register block's way field not wired they always target way 0's state word, so SF_DBL
-  recalls a held line of way 0 (or empties way 0) of the next looked-up set.
+  the way (fatal by default). SF_SGL/SF_DBL flip the word of the way HN_ERRINJ1 selects on
+  the read of one lookup (the next looked-up set); the record does not name the way.
 - After a snoop timeout or isolation the entry's snoop may still be queued at the silent port;
   the snoop's hid carries no generation (CCP_HID_W = 7 = TRK_W at 128 entries leaves no bit),
   so a late answer after the entry is reused can be counted for the new transaction. Each
@@ -427,9 +452,10 @@ Weaknesses:
   and a line whose beat 0 left before and beat 1 after is cut.
 - A late atomic done can end the wait of a newly allocated ATOMIC in the same entry; an
   ATOMIC answered RSPH_ERR after its action (a timeout) has its write-data slot released by
-  the atomic unit only if the unit received its line. The atomic unit's output buffer and
-  direct transfer's old-line register are shared by all requesters, so one requester that
-  stops taking DAT stalls atomics on every port.
+  the atomic unit only if the unit received its line. The atomic unit's return buffer is shared
+  by all requesters (direct transfer's old-line return now has a register per port), so one
+  requester that stops taking DAT with more than two returns in flight stalls atomics on
+  every port (stalled_client_kinds).
 - Selections follow age classes of TRK_DEPTH/4 allocations each: within a class the order is
   round robin, not allocation order.
 - The I/O bridge's merge register can hold every port's PutVs behind a GetV that waits for a
@@ -452,9 +478,11 @@ Weaknesses:
 - A tracker entry freed while requests wait for credits stays idle about eight cycles before
   the credited resend arrives.
 - Every read goes to memory, also for a line wholly in the write-back buffer (the buffered
-  bytes replace the memory data); a write abandoned after its retry leaves memory's copy of the
-  line unknown (a fault event says so); a write waiting for an older write of the same line
-  stalls its port's later writes.
+  bytes replace the memory data). Writes of lines that share their low eight line bits share
+  an AWID and are ordered together; a B that arrives after its write timed out is taken by the
+  next write with that AWID; lost writes hold buffer entries until the line is written again.
+  Two selects of the write channel (the timed-out and the removed entry's line) are indexed
+  part-selects, not one-hot AND-OR selects, and the write channel's timing is not measured.
 - The register block's crossing (``ehn_cdc_rr``) and its SDC exceptions have not been through
   synthesis or timing (the earlier crossing's run in doc/synthesis.rst is of the replaced
   cells); an access in flight during a core reset may have been executed before the reset and
