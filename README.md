@@ -229,19 +229,23 @@ Figures of this revision unless a row says otherwise; soc-cluster and edge-pair 
 | sf_lookup_rate (snoop-filter unit, both sizes) | 1.0 lookups/cycle | >= 1.0 | make test (unit bench) |
 | sf_lookup_rate_top | soc-cluster 1.0, edge-pair 0.378 (missed) lookups/cycle | >= 1.0 | make test |
 | read_miss_throughput (soc-cluster, lines alternating memory ports) | 1.001 lines/cycle | >= 0.9 | make test |
-| read_miss_throughput_random (soc-cluster) | 0.874 (missed) lines/cycle | >= 0.9 | make test |
-| read_miss_throughput_evict (soc-cluster, footprint far beyond the ways) | 0.031 (missed) lines/cycle | >= 0.9 | make test |
+| read_miss_throughput_random (soc-cluster) | 0.873 (missed) lines/cycle | >= 0.9 | make test |
+| read_miss_throughput_evict (soc-cluster, footprint far beyond the ways) | 0.173 (missed; 0.031 on the previous revision) lines/cycle | >= 0.9 | make test |
+| stalled_client_evict_ratio (evicting streams, one client holding its snoop answers) | soc-cluster 0.148 (missed), edge-pair 1.01 (its only other port is RC) | >= 0.9 | make test |
+| stalled_client_rate_ratio of stalled_client_kinds (reads, forwarded lines, atomics) | soc-cluster 0.0 (atomics; reads 1.001, forwarded 1.000), edge-pair 0.0 (atomics; reads 0.976, forwarded 0.681) (missed) | >= 0.9 | make test |
+| hot_line_write_throughput (project aim) | soc-cluster 0.966, edge-pair 1.006 | >= 0.9 | make test |
 | write_back_throughput (soc-cluster, project aim) | 1.001 lines/cycle | >= 0.9 | make test |
 | stalled_client_rate_ratio (worst of RSP, SNP, DAT) | soc-cluster 1.007, edge-pair 0.99 | >= 0.9 | make test |
 | dat_stall_stream_rate_ratio | soc-cluster 1.001, edge-pair 0.976 | >= 0.9 | make test |
-| atomic_throughput (atomics to distinct lines, project aim from doc/units/atomic.rst, four write-data slots) | soc-cluster 0.2435 (missed), edge-pair 0.064 atomics/cycle | >= 0.2549, >= 0.0637 | make test |
+| atomic_throughput (atomics to distinct lines, project aim from doc/units/atomic.rst, four write-data slots) | soc-cluster 0.2467 (missed), edge-pair 0.064 atomics/cycle | >= 0.2549, >= 0.0637 | make test |
 | atomic_unit_line_rate (atomic unit bench) | 1.0 lines/cycle | >= 1.0 | make test (unit bench) |
 | iop_write_throughput / iop_read_throughput (soc-cluster, project aim) | 1.0 / 0.9951 lines/cycle | >= 0.9 | make test |
-| fault campaign totals (13 kinds; edge-pair 780 injections, soc-cluster 156) | fault_injections 936, fault_detected_frac below 1.0 (none of the 72 DIR_STATE injections is detected, ISO_AUTO 0.55 in edge-pair: both listed), fault_contained_frac 1.0, fault_hangs 0 | >= 500, 1.0, 1.0, 0 | make test |
+| iop_read_throughput_single_id (16-beat single-ID bursts, I/O bridge page's aim) | soc-cluster 0.6964, edge-pair 0.1054 (missed) | >= 0.9, >= 0.1125 | make test |
+| fault campaign totals (13 kinds plus the 10 register-injection kinds; edge-pair 780 injections, soc-cluster 156) | fault_injections 936, fault_detected_frac 1.0 in soc-cluster and 0.965 in edge-pair (ISO_AUTO, listed), fault_contained_frac 1.0, fault_hangs 0 | >= 500, 1.0, 1.0, 0 | make test |
 | make formal: SPIN (MESI/MOESI/MESIF, one line and eviction bounds) | pass, 6 of 6 searches complete, every row never matched listed with its reason | no violation | make formal |
 | make formal: block proofs (SymbiYosys) | 10 of 10 pass (arbiters, FIFOs, skid; credit counters at 14 and 6 entries by k-induction, their cover task) | all proved | make formal |
-| coverage_line / coverage_branch (edge-pair) | 92.0 % / 98.9 % of Verilator's points in rtl/ | >= 90 % | make coverage |
-| cover_points_hit (edge-pair) | 44 of 48 (listed) | 48 | make coverage |
+| coverage_line / coverage_branch (edge-pair) | 92.7 % / 98.9 % of Verilator's points in rtl/ | >= 90 % | make coverage |
+| cover_points_hit (edge-pair) | 45 of 48 (listed) | 48 | make coverage |
 | pnr_wns_wc / pnr_hold_wns_bc / pnr_drc (edge-pair, one unit laid out: u_ccp_rsp_in of the revision's start; u_snp and u_trk stopped in detailed routing, the others not run) | +1,072.9 ps / +4.2 ps / 0 | >= 0, >= 0, 0 for every unit | make pnr |
 | synth_wns_wc / synth_hold_wns_bc (edge-pair, before placement, previous revision) | +377.2 / -2.0 ps (hold missed) | >= 0 | make synth CONFIG=edge-pair |
 
@@ -283,7 +287,7 @@ and soc-cluster, named in Set-up below):
 - test `edge-pair::sf_lookup_rate_top`: misses `sf_lookup_rate_top` at 0.378: lookups/cycle against 1.0 with one MESI-class port releasing its lines: the single port's PutE stream is limited by admission and response turnaround; soc-cluster meets 1.0
 - test `soc-cluster::deep_outstanding`: fails with "port 2: a read took" or "port 3: a read took" or "port 6: a read took" or "port 7: a read took": reads of ports 2, 3 and 6 took 689 to 703 cycles against the test's starvation bounds of 548 to 667; by reasoning, not traced: each line costs two admitted requests (GetS, PutE) and the ingress admits one request per cycle, so a weight-4 port gets about 0.1 lines/cycle, not the 0.19 its bound assumes from its expected entries
 - test `soc-cluster::read_miss_throughput_random`: misses `read_miss_throughput_random` at 0.873: against 0.9 (second attempt: 0.872 and 0.874 before; 1.001 with lines alternating memory ports); by a queueing model the memory ports' load imbalance with every entry held costs about 4 to 5 %; 0.874 on the previous revision, 0.873 after the memory interface took one read input per memory port and direct transfer's offer gave a line back at once (not traced further)
-- test `soc-cluster::atomic_throughput`: misses `atomic_throughput` at 0.2435: against the project's aim of 0.2549, which follows CCP_WD_SLOTS (doc/units/atomic.rst): with four write-data slots per port instead of two the aim doubled and the rate went from 0.1276 to 0.2435 (0.2467 in this revision's soc-cluster run before the last admission change was taken out); not traced
+- test `soc-cluster::atomic_throughput`: misses `atomic_throughput` at 0.2467: against the project's aim of 0.2549, which follows CCP_WD_SLOTS (doc/units/atomic.rst): with four write-data slots per port instead of two the aim doubled and the rate went from 0.1276 to 0.2435, and to 0.2467 with the atomic unit's independent return and write-back; not traced
 - test `edge-pair::stalled_client_kinds`: misses `stalled_client_rate_ratio` at 0.0: one requester that stops taking DAT stops the other port's atomics (0.000; reads 0.976, forwarded lines 0.681): the atomic unit's return buffer is shared by every port and fills after two returns to the stalled requester (doc/units/atomic.rst); direct transfer's per-destination line store is specified, not built
 - test `soc-cluster::stalled_client_kinds`: misses `stalled_client_rate_ratio` at 0.0: as in edge-pair, the other ports' atomics stop (0.000; reads 1.001, forwarded lines 1.000)
 - test `edge-pair::inj_sf_way`: fails with "expected WAY": the fault record of an SF_DBL injected into way 1 to 3 carries WAY 0: the snoop filter's uncorrectable-error record does not yet carry its set and way (doc/units/safety.rst, Fault records), the test checks the locating fields the safety work asks for
@@ -303,7 +307,7 @@ and soc-cluster, named in Set-up below):
 Missed targets (also listed above as failing tests where a test checks them):
 read_miss_throughput_evict in soc-cluster (0.173 against 0.9: full-rate eviction not built);
 read_miss_throughput_random in soc-cluster (0.873 against 0.9, third attempt); the project's
-atomic aim in soc-cluster (0.2435 against 0.2549); sf_lookup_rate_top
+atomic aim in soc-cluster (0.2467 against 0.2549); sf_lookup_rate_top
 in edge-pair (0.378 against 1.0); the port-independence aims of stalled_client_evict (0.148)
 and stalled_client_kinds (0.0, atomics) against 0.9; iop_read_throughput_single_id (0.1054
 and 0.6964 against the I/O bridge page's aims); hold before placement in edge-pair (-2.0 ps at BC: flops
