@@ -8,6 +8,11 @@ expected values come from the reference model (``dv/model``, through the scorebo
 an independent computation in the test (the initial memory pattern and the test's own
 stores), never from the design.
 
+Sections below say what was run when each was written; several say that soc-cluster was not
+run. The merged revision was then run whole: every top-level test in both configurations, the
+unit benches, the deliberate test bugs and coverage in edge-pair (README, Set-up and Known
+issues give the results and the failures, in both configurations).
+
 Running
 -------
 
@@ -1433,7 +1438,9 @@ Written from ``doc/units/ingress.rst`` (Admission, retry and credit; Configurati
 injection, Timeouts), ``doc/registers.rst`` and the register addresses agreed for this revision
 of the map (HN_IOCFG 0x080: the I/O class's WEIGHT and LIMIT; HN_POOLCAP 0x084: CAP, the
 per-port cap on the shared pool; HN_ERRINJ1 0x054: the way, word, entry or link an injection
-selects). Registers, fields, SEL values and field encodings are taken from the register
+selects). HN_IOCFG and HN_POOLCAP are not in this revision's register map (the admission
+change that added them was taken out before landing: README, Known issues), so
+deep_outstanding_io and stalled_client_full_pool fail on their names, listed. Registers, fields, SEL values and field encodings are taken from the register
 description by name; a name it lacks fails the test with the names looked for (a check that
 cannot run fails). Helpers: ``ehn_admit.py`` (the admission registers, the effective cap and
 I/O limit, expected entries per requester by weight with caps, water filling) and
