@@ -205,16 +205,17 @@ installed from Debian's packages when missing.
   and the deliberate test bugs in one pool of simulations, every simulator built at once),
   `make coverage` and `make mutants` (both judge what `make test` left), with `make formal`
   beside them (its searches and proofs run in one pool, FORMAL_JOBS at a time); it prints each
-  phase's wall-clock time at the end. The whole `.ci/run` of the
-  previous revision took 4,320 s on 8 cores; this revision's whole run has not been timed end
-  to end: on 2026-12-20 three starts in a fresh clone were stopped (a mutant row whose line the
-  snoop filter's rework had removed, a Verilator output split that made soc-cluster's build
-  803 files, an import left by taking that split out), each fixed. Measured in those runs and
-  after, on 8 cores shared with a layout run: lint and elab of both configurations in one
-  `make -j8` about 6 minutes; the edge-pair coverage build 413 s, soc-cluster's build 883 s
-  (default split, `dv/run.py --config soc-cluster --jobs 8`); the edge-pair suite with unit
-  benches and mutant rows about 25 minutes after its build. By estimate the whole run takes
-  about 45 to 60 minutes on 8 cores, above the target of 30 (two cores not measured).
+  phase's wall-clock time at the end. Measured on 2026-12-20, this revision, in a fresh
+  clone with an empty HOME and an empty compiler cache, on 8 cores: the whole `.ci/run` took
+  1,388 s (23 minutes; target 30): make venv 12 s, lint and elab of both configurations 58 s,
+  make test 1,313 s (its builds: the unit benches 46 to 232 s, the mutant copy 245 s,
+  edge-pair with coverage 415 s, soc-cluster 601 s, all at once; then 129 top-level tests in
+  each configuration, 60 unit-bench cases and 30 deliberate test bugs in one pool of 8),
+  make formal 348 s beside it, make coverage and make mutants 5 s together (they judge what
+  make test left). CPU time 172 minutes, so a two-core run would take about 90 minutes or
+  more; it was not run (target 100). The top-level simulators are built without cocotb's
+  blanket --public-flat-rw (dv/tb/ehn_tb_public.vlt), and dv/tests/top/durations.json starts
+  the longest simulations first.
 
 One test or seed: `build/venv/bin/python dv/run.py --config edge-pair --test read_miss --seed 3`.
 
@@ -244,7 +245,7 @@ Figures of this revision unless a row says otherwise; soc-cluster and edge-pair 
 | fault campaign totals (13 kinds plus the 10 register-injection kinds; edge-pair 780 injections, soc-cluster 156) | fault_injections 936, fault_detected_frac 1.0 in soc-cluster and 0.965 in edge-pair (ISO_AUTO, listed), fault_contained_frac 1.0, fault_hangs 0 | >= 500, 1.0, 1.0, 0 | make test |
 | make formal: SPIN (MESI/MOESI/MESIF, one line and eviction bounds) | pass, 6 of 6 searches complete, every row never matched listed with its reason | no violation | make formal |
 | make formal: block proofs (SymbiYosys) | 10 of 10 pass (arbiters, FIFOs, skid; credit counters at 14 and 6 entries by k-induction, their cover task) | all proved | make formal |
-| coverage_line / coverage_branch (edge-pair) | 92.7 % / 98.9 % of Verilator's points in rtl/ | >= 90 % | make coverage |
+| coverage_line / coverage_branch (edge-pair) | 92.5 % / 98.8 % of Verilator's points in rtl/ | >= 90 % | make coverage |
 | cover_points_hit (edge-pair) | 45 of 48 (listed) | 48 | make coverage |
 | pnr_wns_wc / pnr_hold_wns_bc / pnr_drc (edge-pair, one unit laid out: u_ccp_rsp_in of the revision's start; u_snp and u_trk stopped in detailed routing, the others not run) | +1,072.9 ps / +4.2 ps / 0 | >= 0, >= 0, 0 for every unit | make pnr |
 | synth_wns_wc / synth_hold_wns_bc (edge-pair, before placement, previous revision) | +377.2 / -2.0 ps (hold missed) | >= 0 | make synth CONFIG=edge-pair |
@@ -301,7 +302,7 @@ and soc-cluster, named in Set-up below):
 - test `soc-cluster::stalled_client_full_pool`: fails with "HN_POOLCAP is not in the register description": as in edge-pair
 - test `edge-pair::deep_outstanding_io`: fails with "HN_IOCFG is not in the register description" or "HN_POOLCAP is not in the register description" or "share 0." or "a read took": I/O requests are not counted by admission in this revision (the I/O class was built and taken out), so the I/O masters take entries beside the coherent ports (I/O share 0.465) and the weighted shares and a read's bound are missed
 - test `soc-cluster::deep_outstanding_io`: fails with "HN_IOCFG is not in the register description" or "HN_POOLCAP is not in the register description" or "share 0." or "a read took": as in edge-pair
-- metric `cover_points_hit` in `edge-pair` at 44: 44 of the 48 cover points hit in edge-pair, where coverage is collected (45 in this revision's run): DATA with grant S or F and a relayed INV_ACK need two MESI-class ports (soc-cluster, whose simulator is built without coverage), and no test sends a DATA beat with the error flag
+- metric `cover_points_hit` in `edge-pair` at 44: 44 of the 48 cover points hit in edge-pair, where coverage is collected (45 in this revision's .ci/run): DATA with grant S or F and a relayed INV_ACK need two MESI-class ports (soc-cluster, whose simulator is built without coverage), and no test sends a DATA beat with the error flag
 - metric `mutants_killed` in `edge-pair` at 21: 21 of 30 deliberate test bugs killed in edge-pair (target: every row killed but at most two waived); of the 9 survivors (rows 1, 6, 11, 17, 18, 22, 26, 28, 29) rows 1, 18, 22 and 28 ran against a test that by reasoning does not reach the line, row 29 needs a test that forwards a poisoned line, row 26 (killed on the previous revision by dir_error_mesi) survives since that test's stored-row finder was rewritten (not analysed), rows 6, 11 and 17 are not analysed
 
 Missed targets (also listed above as failing tests where a test checks them):
@@ -320,8 +321,8 @@ at 107,926 cells at TRK_DEPTH 128 (hierarchical count, 66 % of the previous 162,
 the aim of half; the memory interface at about 72,000 cells for its one port in edge-pair (a
 unit synthesis of this revision with whole-line hits, not make synth) against the aim of
 30,000 a memory port; direct transfer at 123,505 cells at edge-pair parameters (flat unit
-synthesis) against 25,000; the mutant figure above; CI time (Set-up above); two cores not
-measured against 100.
+synthesis) against 25,000; the mutant figure above; CI time on two cores not measured against 100 (8 cores: 1,388 s,
+met).
 
 Features not yet built:
 - Full-rate eviction (specified in doc/protocol.rst, Full-rate eviction): a request that
