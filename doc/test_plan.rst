@@ -950,12 +950,12 @@ iob_throughput printed ``METRIC iop_write_throughput 0.1 lines/cycle target
 >=0.1125 MISSED`` and ``METRIC iop_read_throughput 0.0656 lines/cycle target >=0.1125
 MISSED`` (with the corrupted writes; edge-pair does not fail on the aim).
 
-The I/O tests added in this round were run in edge-pair on main's RTL (before this round's
-bridge changes): iob_merge_moesi, iob_merge_mesif, iob_race_moesi and iob_race_mesif pass
+The I/O tests added with the bridge's rework were run in edge-pair on the RTL before that
+rework: iob_merge_moesi, iob_merge_mesif, iob_race_moesi and iob_race_mesif pass
 (iob_merge and iob_race still pass); iob_decerr fails because it cannot run (the I/O address
 is PA_W bits wide there); iob_full_line fails on its owned cases (two memory writes for a
 full-line write: the full-line flag not taken), its shared, idle and partial cases pass.
-On a scratch merge of this round's reworked I/O bridge (DECERR reachable, the full-line PutV
+On a scratch merge of the reworked I/O bridge (DECERR reachable, the full-line PutV
 skipping the merge; not committed as such), with the reference model's full-line rule:
 iob_decerr, iob_full_line, fault_iop_proto, iob_merge, iob_merge_moesi, iob_merge_mesif,
 iob_race_mesif and iob_random pass.
@@ -1407,7 +1407,7 @@ timeout and isolation part and the directory-error recovery all built:
   after AR and are discarded for the isolated port; no error answer follows), so the requests
   stay open; the scoreboard then reports the client's txnids reused after its reset.
 
-Run on the same RTL (main's, before the safety and I/O bridge work of this round) with the
+Run on the same RTL (before the safety and I/O bridge work of that revision) with the
 campaign's new kinds, ``dv/run.py --config edge-pair --jobs 2``:
 
 - pass: fault_snp_tmo and fault_mem_resp again (60 injections each, 1.0, 1.0, 0), fault_ccp_parity,
@@ -1528,8 +1528,8 @@ Not written, because existing tests cover them (read in full): a fault while sof
 the log (safety_log_clear_race) and HN_ISO written while the hardware isolates
 (safety_iso_sw_hw).
 
-Run (edge-pair, ``dv/run.py --config edge-pair --test NAME``, on main's RTL of this revision,
-before the admission and safety work of this round is merged): every test above fails, as
+Run (edge-pair, ``dv/run.py --config edge-pair --test NAME``, on the RTL of this revision
+before the admission and safety work was merged): every test above fails, as
 written, except inj_selftest_fault_n, which passes (the driver already clears and restores the
 source's fatal bit). deep_outstanding_io records HN_IOCFG and HN_POOLCAP missing and, with the
 I/O requests outside the accounting, measures shares 0.341 and 0.195 for the coherent ports
@@ -1548,10 +1548,10 @@ assumed (CAP_DEF 6): port 0 held 9 entries (main has no cap), and the ratio was 
 1.000, hdat+hrsp 0.688, all three 0.229); with 2,000-cycle windows (a DAT hold of 6,450
 cycles) its held reads ended in MEM_TMO and RSPH_ERR though memory had answered them at 100
 cycles. The register names the tests use were checked against the register
-descriptions committed on the branches of this round (the admission one: HN_IOCFG.WEIGHT and
+register descriptions of the admission and safety work (the admission one: HN_IOCFG.WEIGHT and
 LIMIT, HN_POOLCAP.CAP; the safety one: HN_ERRINJ.KIND, HN_ERRINJ1 WAY, WORD, LINK, ENTRY,
 ENTRY_SEL, SEL MEM_RESP, IOP_PROTO, DIR_STATE): every kind's plan finds all it needs. Not run:
-any of these tests on the branches' RTL, and soc-cluster.
+any of these tests on that work's RTL before it was merged (the merged revision's runs: README).
 
 Metrics
 -------

@@ -204,7 +204,7 @@ Signal                       Dir     Meaning
 ``irq_fault_o``              out     high while any HN_FLT_STATUS bit is set (registered)
 ``fault_n_o``                out     low while a bit set in both HN_FLT_STATUS and HN_FLT_FATAL is
                                      set (registered, high out of reset)
-**Timeout events** (from the tracker and snoop unit; not connected this round)
+**Timeout events** (from the tracker and snoop unit; not connected in this revision)
 ``tmo_req_start_i``,         in      [TRK_DEPTH] per entry: the entry is allocated / freed
 ``tmo_req_stop_i``
 ``tmo_snp_start_i``,         in      [TRK_DEPTH] per entry: its snoops are issued / its last
@@ -715,8 +715,8 @@ Earlier revisions (its tests are written by others from this page):
   PA_W 32 and 52.
 
 Run on an earlier revision, edge-pair, ``dv/run.py --config edge-pair``, with every bound checker,
-tests written from this page by the verification side, on the branch with the tracker's,
-direct transfer's and the snoop filter's parts of this round merged:
+tests written from this page, on a tree with the tracker's, direct transfer's and the snoop
+filter's parts of that revision merged:
 
 - Pass: safety_snp_tmo_example (the requirements' example: a dead snoop target reads back
   HN_FLT_LOG0-2 = {UNCORR, SNP_TMO, port, trk, addr}, the requester gets RSPH_ERR and the

@@ -203,7 +203,7 @@ class InjSfWay(RegInjectTest):
     Expected (doc/units/safety.rst, Error injection and Fault sources): SF_UNCORR (FATAL by
     HN_FLT_FATAL's reset value), PORT the reader, ADDR the read's line (the lookup's), TRK not
     checked (seen only through an AR or a snoop); and WAY = w, ASET 0: the way is what
-    locates a directory error (the requirement of this round that every fault record
+    locates a directory error (the safety work's requirement that every fault record
     carries what locates it, a directory error its set and way), although the safety
     page's source table gives SF_UNCORR no WAY (logged 0), so this check fails for w > 0
     until the record carries the way. Way w is recovered (its line recalled from every
