@@ -1548,7 +1548,7 @@ assumed (CAP_DEF 6): port 0 held 9 entries (main has no cap), and the ratio was 
 1.000, hdat+hrsp 0.688, all three 0.229); with 2,000-cycle windows (a DAT hold of 6,450
 cycles) its held reads ended in MEM_TMO and RSPH_ERR though memory had answered them at 100
 cycles. The register names the tests use were checked against the register
-register descriptions of the admission and safety work (the admission one: HN_IOCFG.WEIGHT and
+descriptions of the admission and safety work (the admission one: HN_IOCFG.WEIGHT and
 LIMIT, HN_POOLCAP.CAP; the safety one: HN_ERRINJ.KIND, HN_ERRINJ1 WAY, WORD, LINK, ENTRY,
 ENTRY_SEL, SEL MEM_RESP, IOP_PROTO, DIR_STATE): every kind's plan finds all it needs. Not run:
 any of these tests on that work's RTL before it was merged (the merged revision's runs: README).
