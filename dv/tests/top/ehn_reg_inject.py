@@ -381,6 +381,10 @@ class InjLinkParity(RegInjectTest):
         self.err_lines.add(line)
         self.env.scoreboard.expect_fault_line(line)
         if link == "DAT":
+            if cache.rc:
+                # An RC release writes back every dirty line: release the background's first,
+                # so that the next DAT message of the port is the fresh line's PutV.
+                await cache.release()
             await cache.write(line, bytes([0x3C] * 8))
             await self.arm(port, fields={F_LINK: link})
             t = self.now()

@@ -295,7 +295,6 @@ and soc-cluster, named in Set-up below):
 - test `soc-cluster::inj_sf_way`: fails with "expected WAY": as in edge-pair
 - test `edge-pair::inj_link_rsp`: fails with "watchdog: no transaction completed": a CCP_PAR injection on the RSP link drops the COMP_ACK, and the entry then waits until reset (a weakness the safety page lists: no recovery of a dropped completion)
 - test `soc-cluster::inj_link_rsp`: fails with "watchdog: no transaction completed": as in edge-pair
-- test `edge-pair::inj_link_parity`: fails with "AWUSER poison: expected False, observed True": the DAT-link case injects a parity error into the RC port's PutV data, which the home writes poisoned as the ingress page states, while the test does not tell the reference model that the line is poisoned; a test-side gap, not traced further (soc-cluster, without an RC port, passes)
 - test `edge-pair::iop_read_throughput_single_id`: misses `iop_read_throughput_single_id` at 0.1054: 16-beat single-ID I/O bursts against the I/O bridge page's aim of 0.1125: the pieces of one burst leave with idle cycles between them (the back-to-back pieces were built and taken out with the admission change below)
 - test `soc-cluster::iop_read_throughput_single_id`: misses `iop_read_throughput_single_id` at 0.6964: against 0.9, as in edge-pair
 - test `edge-pair::stalled_client_full_pool`: fails with "HN_POOLCAP is not in the register description": the per-port cap on the shared pool is not in this revision (built and taken out: see Features not yet built, Admission)
