@@ -205,17 +205,18 @@ installed from Debian's packages when missing.
   and the deliberate test bugs in one pool of simulations, every simulator built at once),
   `make coverage` and `make mutants` (both judge what `make test` left), with `make formal`
   beside them (its searches and proofs run in one pool, FORMAL_JOBS at a time); it prints each
-  phase's wall-clock time at the end. Measured on 2026-12-20, this revision, in a fresh
+  phase's wall-clock time at the end. Measured on 2026-12-20, on this revision, in a fresh
   clone with an empty HOME and an empty compiler cache, on 8 cores: the whole `.ci/run` took
-  1,388 s (23 minutes; target 30): make venv 12 s, lint and elab of both configurations 58 s,
-  make test 1,313 s (its builds: the unit benches 46 to 232 s, the mutant copy 245 s,
-  edge-pair with coverage 415 s, soc-cluster 601 s, all at once; then 129 top-level tests in
-  each configuration, 60 unit-bench cases and 30 deliberate test bugs in one pool of 8),
-  make formal 348 s beside it, make coverage and make mutants 5 s together (they judge what
-  make test left). CPU time 172 minutes, so a two-core run would take about 90 minutes or
-  more; it was not run (target 100). The top-level simulators are built without cocotb's
-  blanket --public-flat-rw (dv/tb/ehn_tb_public.vlt), and dv/tests/top/durations.json starts
-  the longest simulations first.
+  1,341 s (22 minutes; target 30; 1,388 s on the revision before the last test fix): make venv
+  15 s, lint and elab of both configurations 73 s, make test 1,249 s (its builds: the unit
+  benches 46 to 247 s, the mutant copy 271 s, edge-pair with coverage 455 s, soc-cluster
+  616 s, all at once; then 129 top-level tests in each configuration, 60 unit-bench cases and
+  30 deliberate test bugs in one pool of 8), make formal 381 s beside it, make coverage and
+  make mutants 4 s together (they judge what make test left). CPU time 166 minutes, so a
+  two-core run would take about 90 minutes or more; it was not run (target 100). The
+  top-level simulators are built without cocotb's blanket --public-flat-rw
+  (dv/tb/ehn_tb_public.vlt), and dv/tests/top/durations.json starts the longest simulations
+  first.
 
 One test or seed: `build/venv/bin/python dv/run.py --config edge-pair --test read_miss --seed 3`.
 
@@ -320,7 +321,7 @@ at 107,926 cells at TRK_DEPTH 128 (hierarchical count, 66 % of the previous 162,
 the aim of half; the memory interface at about 72,000 cells for its one port in edge-pair (a
 unit synthesis of this revision with whole-line hits, not make synth) against the aim of
 30,000 a memory port; direct transfer at 123,505 cells at edge-pair parameters (flat unit
-synthesis) against 25,000; the mutant figure above; CI time on two cores not measured against 100 (8 cores: 1,388 s,
+synthesis) against 25,000; the mutant figure above; CI time on two cores not measured against 100 (8 cores: 1,341 s,
 met).
 
 Features not yet built:
