@@ -159,6 +159,23 @@ class EhnDirErrorTest(EhnBaseTest):
         s, way = self.inject.flip_two(line >> 6, st, owner, sharers, word="state")
         return s, way, D.FLT_SF_UNCORR
 
+    def damage_lost(self, case, line, st, owner, sharers, sb):
+        """Damage the line's way (damage) and declare the line lost to the model and every
+        client: (set, way, fault source, fault events, model recalls, cycle) at the damage,
+        the counts taken so that the checks see only what follows; None when the way could
+        not be damaged (a failed check)."""
+        try:
+            set_idx, way, src = self.damage(case, line, st, owner, sharers)
+        except AssertionError as exc:
+            self.check(False, f"case {case}: {exc}")
+            return None
+        self.bad_lines.add(line)
+        sb.expect_dir_error(line)
+        for a in self.env.ccp:
+            a.cache.lost_lines.add(line)
+        return (set_idx, way, src, len(self.probe.events), sb.model.stats["evicts"],
+                self.env.engine.cycle)
+
     async def one(self, s, case, sb):
         cfg = self.cfg
         state = "EM" if case in ("EM-code", "E") else case
@@ -175,18 +192,10 @@ class EhnDirErrorTest(EhnBaseTest):
         if not self.check(st == state, f"case {case}: the model holds line {line:#x} in {st} "
                                        f"(test construction)"):
             return
-        try:
-            set_idx, way, src = self.damage(case, line, st, owner, sharers)
-        except AssertionError as exc:
-            self.check(False, f"case {case}: {exc}")
+        dmg = self.damage_lost(case, line, st, owner, sharers, sb)
+        if dmg is None:
             return
-        self.bad_lines.add(line)
-        sb.expect_dir_error(line)
-        for a in self.env.ccp:
-            a.cache.lost_lines.add(line)
-        n_flt = len(self.probe.events)
-        n_recalls = sb.model.stats["evicts"]
-        since = self.env.engine.cycle
+        set_idx, way, src, n_flt, n_recalls, since = dmg
         if self.OTHER_LINE:
             requester = reader
             rcache = self.env.ccp[requester].cache

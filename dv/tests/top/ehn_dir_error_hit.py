@@ -73,18 +73,10 @@ class EhnDirErrorHitTest(EhnDirErrorTest):
                           f"case {case}: the model holds line {line_z:#x} as {zst}, expected "
                           f"EM owned by port {d} (test construction)"):
             return
-        try:
-            set_idx, way, src = self.damage(case, line, st, owner, sharers)
-        except AssertionError as exc:
-            self.check(False, f"case {case}: {exc}")
+        dmg = self.damage_lost(case, line, st, owner, sharers, sb)
+        if dmg is None:
             return
-        self.bad_lines.add(line)
-        sb.expect_dir_error(line)
-        for a in self.env.ccp:
-            a.cache.lost_lines.add(line)
-        n_flt = len(self.probe.events)
-        n_recalls = sb.model.stats["evicts"]
-        since = self.env.engine.cycle
+        set_idx, way, src, n_flt, n_recalls, since = dmg
         rcache = self.env.ccp[reader].cache
         if rcache.rc:
             await rcache.acquire()
