@@ -72,6 +72,31 @@ def plru_victim_after(touches, ways):
     return lo
 
 
+async def fill_set_l0_victim(test, ec, lines, sharer, put_data, what):
+    """Fill a set so that L0 (lines[0], way 0) is the PLRU victim of the next miss, the
+    last of lines left out as that miss: L0 read by ec's port, then its sharer's read of L0,
+    or with put_data ec's store of put_data at byte 16 of L0 instead (E to M: silent, no
+    update), then the other ways in order; checks the page's PLRU rule (plru_victim_after)
+    and returns L0's expected line (test.pattern with the store)."""
+    l0 = lines[0]
+    exp = test.pattern(l0)
+    touches = [0]
+    await ec.read(l0)
+    if put_data is not None:
+        await ec.write(l0 + 16, put_data)
+        exp[16:32] = put_data
+    elif sharer is not None:
+        await test.env.ccp[sharer].cache.read(l0)
+        touches.append(0)
+    for w, line in enumerate(lines[1:-1], start=1):
+        await ec.read(line)
+        touches.append(w)
+    victim = plru_victim_after(touches, test.cfg.sf_ways)
+    test.check(victim == 0, f"{what}: the page's PLRU rule gives victim way {victim}, "
+                            f"not L0's way 0 (test construction)")
+    return exp
+
+
 class EvictRace(EhnRaceBase):
     """The back-invalidation race; PROTO is set by each test file."""
 
@@ -120,24 +145,8 @@ class EvictRace(EhnRaceBase):
         drv = self.env.ccp[e].driver
         lines = self.set_lines(s, cfg.sf_ways + 1)
         l0, trigger = lines[0], lines[-1]
-        exp = self.pattern(l0)
-        touches = []
-        # fill the set: L0 first, its sharer (or E's store), then the other ways in order
-        await ec.read(l0)
-        touches.append(0)
-        if variant == "flight_put":
-            data = bytes((0xC0 + i) & 0xFF for i in range(16))
-            await ec.write(l0 + 16, data)      # E to M: silent, no update
-            exp[16:32] = data
-        elif sharer is not None:
-            await self.env.ccp[sharer].cache.read(l0)
-            touches.append(0)
-        for w, line in enumerate(lines[1:-1], start=1):
-            await ec.read(line)
-            touches.append(w)
-        victim = plru_victim_after(touches, cfg.sf_ways)
-        self.check(victim == 0, f"set {s}: the page's PLRU rule gives victim way {victim}, "
-                                f"not L0's way 0 (test construction)")
+        put = bytes((0xC0 + i) & 0xFF for i in range(16)) if variant == "flight_put" else None
+        exp = await fill_set_l0_victim(self, ec, lines, sharer, put, f"set {s}")
         st0 = ec.line_state(l0)
         await self.cycles(30)
         since = self.env.engine.cycle

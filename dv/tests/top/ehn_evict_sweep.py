@@ -59,7 +59,7 @@ import cocotb
 from cocotb.triggers import Combine, RisingEdge
 
 from dv.env.ehn_defs import D
-from dv.tests.top.ehn_evict_race import plru_victim_after
+from dv.tests.top.ehn_evict_race import fill_set_l0_victim
 from dv.tests.top.ehn_race import WAIT_LIMIT, EhnRaceBase
 
 LINE = 64
@@ -158,24 +158,9 @@ class EvictSweep(EhnRaceBase):
         ec = self.env.ccp[e].cache
         lines = self.lines_of(s, point)
         l0, trigger = lines[0], lines[-1]
-        exp = self.pattern(l0)
         what = f"{kind} delay {delay} (set {s}, L0 {l0:#x})"
-        touches = []
-        await ec.read(l0)
-        touches.append(0)
-        if kind == "putm":
-            data = bytes((0xC0 + delay + i) & 0xFF for i in range(16))
-            await ec.write(l0 + 16, data)
-            exp[16:32] = data
-        elif sharer is not None:
-            await self.env.ccp[sharer].cache.read(l0)
-            touches.append(0)
-        for w, line in enumerate(lines[1:-1], start=1):
-            await ec.read(line)
-            touches.append(w)
-        victim = plru_victim_after(touches, cfg.sf_ways)
-        self.check(victim == 0, f"{what}: the page's PLRU rule gives victim way {victim}, "
-                                f"not L0's way 0 (test construction)")
+        put = bytes((0xC0 + delay + i) & 0xFF for i in range(16)) if kind == "putm" else None
+        exp = await fill_set_l0_victim(self, ec, lines, sharer, put, what)
         st0 = ec.line_state(l0)
         await self.cycles(20)
         since = self.env.engine.cycle
