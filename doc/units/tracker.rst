@@ -288,7 +288,8 @@ Flag             Set / cleared
                  cannot be selected before the snoop wait clears, so with a write the hold
                  lasts until its ``mw_done_valid_i``)
 ``rsp_sel``      response selected / payload copied into ``rsp_*``
-``at_wait``      ATOMIC action / ``at_done_valid_i`` or an error completion
+``at_wait``      ATOMIC action with a line for the atomic unit (not RSPK_ERR) /
+                 ``at_done_valid_i`` or an error completion
 ``again``        action with ``act_again_i`` / the relook it causes (``again_go``, Recovery
                  recall) or allocation
 ``mem_err``      memory timeout before the action / allocation
@@ -305,9 +306,11 @@ Two more bits per entry are request fields written at allocation (no reset): ``a
 Complete = ``valid & act_done`` and none of ``rd_need``, ``rd_out``, ``wr_need``, ``wr_out``,
 ``comp_wait``, ``snp_wait``, ``rsp_pend``, ``rsp_sel``, ``at_wait``. A complete entry frees in that cycle.
 The write selector's request is ``wr_need & ~snp_wait``; the response selector's is
-``rsp_pend & ~rsp_wait``. With ``act_err_i`` (or ``act_uncorr_i``) the action records no read,
-write, completion or snoop wait, only its RSPK_ERR response: the entry completes when the
-RSPH_ERR is in the ``rsp_*`` register and any outstanding speculative read has returned.
+``rsp_pend & ~rsp_wait``. An action with ``act_rsp_i`` = RSPK_ERR (``act_err_i``, or a
+directory error, Answers with the error response) records no read, completion, snoop wait,
+atomic done wait or recall step, only its RSPK_ERR response (and the poisoned write of a
+directory error, if any): the entry completes when the RSPH_ERR is in the ``rsp_*`` register
+and any outstanding speculative read has returned.
 ``act_wd_drop_i`` is honoured with or without ``act_err_i``. Two flags are added by
 back-invalidation: ``set_wait`` and ``vic_wait`` (Victim entries and waits), and one by the
 free event: ``free_rep``.
@@ -449,10 +452,17 @@ ANDed with each port's decoded COMP_ACK; the check adds one AND level to the com
 Answers with the error response
 -------------------------------
 
-An action with ``act_err_i`` or ``act_uncorr_i`` has ``act_rsp_i`` = RSPK_ERR (set by the
-engine): the tracker sends RSPH_ERR with the entry's txnid (hid, grant and ack count zero),
-records no read, write, completion or snoop wait, and frees the entry after the response is
-in the ``rsp_*`` register and any outstanding speculative read has returned.
+An illegal request (``act_err_i``) and a request answered by a directory error (an
+uncorrectable lookup whose line is the recoverable way's, a request on a recovery way, a miss
+in a set with a tag-lost way: ``act_err_i`` low, ``doc/protocol.rst``, Directory errors) have
+``act_rsp_i`` = RSPK_ERR (set by the engine): the tracker sends RSPH_ERR with the entry's
+txnid (hid, grant and ack count zero), records no read, completion, snoop wait, atomic done
+wait (an ATOMIC included: its operand is released and no line reaches the atomic unit) or
+recall step, and frees the entry after the response is in the ``rsp_*`` register and any
+outstanding speculative read has returned. The one write such an action records is the
+poisoned line of a PutM, PutO or PutV that misses in a fenced set (``act_mem_wr_i`` with
+``act_wr_poison_i``); its RSPH_ERR is then held until the write's ``mw_done_valid_i``, like
+a PUT_ACK.
 
 Error completion (timeouts)
 ---------------------------
@@ -546,8 +556,10 @@ Atomic operations
   ``op_slot_o`` (its write-data slot), all registers. One per ATOMIC, never stalled; the
   entry's lookup is taken in its T1, so the record is written (one cycle after ``op_valid_o``,
   ``doc/units/atomic.rst``) before any line of the entry can arrive.
-- Done: an ATOMIC's action that is not an error or a full-set miss sets the entry's
-  ``at_wait``; ``at_done_valid_i`` / ``at_done_trk_i`` clears it, and the entry frees only
+- Done: an ATOMIC's action sets the entry's ``at_wait`` unless it is a full-set miss, is
+  answered RSPK_ERR (illegal, or a directory error: no line goes to the atomic unit), or
+  takes its line from memory after a memory timeout before the action (``mem_err``: the late
+  line is dropped, the action is answered RSPH_ERR); ``at_done_valid_i`` / ``at_done_trk_i`` clears it, and the entry frees only
   when COMP_ACK (and every other condition) and the done are both in, so a later request of
   the line sees the result in the write-back buffer. A done in the cycle of the action still
   counts. (The former bring-up input ``at_en_i``, which let an ATOMIC entry free without its

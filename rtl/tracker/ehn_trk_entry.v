@@ -355,7 +355,11 @@ module ehn_trk_entry (
   assign act_rsp_wait_vec = act_vec_i & {TRK_DEPTH{(act_rsp_ack | (act_ok & act_rsp_err)) &
                                                    (act_mem_wr_i | act_snp)}};
   assign act_snp_vec = act_vec_i & {TRK_DEPTH{act_snp}};
-  assign act_at_vec = act_vec_i & {TRK_DEPTH{act_ok}} & atomic_q;
+  // The atomic unit's done comes only with a line: not for an action answered RSPK_ERR (a
+  // directory error: act_ok is 1 for it, as its poisoned write must be recorded), nor for
+  // memory data after a memory timeout (mem_err_q: the late line is dropped).
+  assign act_at_vec = act_vec_i & {TRK_DEPTH{act_ok & ~act_rsp_err}} & atomic_q &
+                      ~(mem_err_q & {TRK_DEPTH{act_rsp_mem}});
   assign act_again_vec = act_vec_i & {TRK_DEPTH{act_ok & act_again_i}};
 
   // T2: a chain head that reads memory has its speculative read either loaded into the
