@@ -96,6 +96,12 @@ Port                                       Dir   Interface
 ``snp_done_i``                             in    TRK_DEPTH one-cycle pulses from snoop
                                                  collection, any number per cycle: entry
                                                  k's snoop answers are in and relayed
+``dtx_cmt_i``                              in    TRK_DEPTH levels, combinational from direct
+                                                 transfer's registers: a line of entry k is
+                                                 committed to its requester in this cycle
+                                                 (its first cycle of offer; the event that
+                                                 restarts the entry's snoop or memory timer,
+                                                 ``doc/units/safety.rst``, Timeouts)
 ``mr_*``                                   out   memory read request (valid/ready)
 ``mw_*``                                   out   memory write request (valid/ready)
 ``mw_done_valid_i``, ``mw_done_trk_i``     in    write accepted into the write-back buffer
@@ -298,6 +304,7 @@ Flag             Set / cleared
 ``snp_err``      snoop timeout / applied when the entry's snoops are done
 ``mem_src``      action with data source memory / allocation
 ``fwd``          action with a forward / allocation
+``dlv``          ``dtx_cmt_i`` of the entry (its line is delivered) / allocation
 ===============  ========================================================================
 
 Two more bits per entry are request fields written at allocation (no reset): ``atomic``
@@ -475,12 +482,20 @@ RSPH_ERR (txnid kept, hid, grant and ack count zero) and, when the entry has no 
 one is made pending; a response already pending or selected in this cycle goes out as RSPH_ERR
 instead (a response loaded into ``rsp_*`` in this cycle is sent as it was, and then RSPH_ERR
 follows only when the entry owes the requester a line, below). Once the requester is answered
-RSPH_ERR the entry no longer waits for a COMP_ACK (none follows RSPH_ERR) nor for the atomic
-unit's done.
+RSPH_ERR the entry no longer waits for a COMP_ACK (none follows RSPH_ERR). An error completion
+ends the wait for the atomic unit's done unless a line of the entry has been committed
+(``dlv``: the unit has the line and its done comes).
+
+A requester is owed a line only while none has been committed to it: a line that direct
+transfer committed (``dtx_cmt_i``, in the cycle of the commit or later: ``dlv``) is delivered,
+so an entry with ``dlv`` is never given a new RSPH_ERR for its line (the timeout that follows
+a commit is another answer's: a missing Inv-Ack, which the snoop unit relays), and its
+COMP_ACK is still awaited.
 
 - MEM kind, the entry's action already received: the requester is answered RSPH_ERR when a
   response is pending or selected now, or when it waits for a COMP_ACK after DATA from memory
-  (the action's data source was memory: that line will not come); a PUT_ACK or COMP held for
+  that has not been committed (the action's data source was memory and ``dlv`` is clear:
+  that line will not come); a PUT_ACK or COMP held for
   the write (``rsp_wait``) is released at once as RSPH_ERR. Otherwise (for example a GetS
   served by a forward whose speculative read is late) nothing is sent. The entry keeps its
   outstanding read or write flag and frees only after the late ``rd_done_valid_i`` or
@@ -492,10 +507,12 @@ unit's done.
 - SNP kind: the entry records ``snp_err`` and acts when its snoops are done (the
   ``snp_done_i`` pulse that the snoop unit sends after counting the missing answers; at once
   when the snoop wait is already clear): the requester is answered RSPH_ERR when a response is
-  pending (a PUT_ACK or COMP held for the snoops included) or when it waits for a COMP_ACK and
-  the action forwarded the request (the line was to come from the silent owner). When the
-  action sent only invalidations and its GRANT or DATA is already out, nothing more is sent:
-  the snoop unit has relayed the missing Inv-Acks and the requester completes with COMP_ACK.
+  pending (a PUT_ACK or COMP held for the snoops included) or when it waits for a COMP_ACK,
+  the action forwarded the request and the forwarded line has not been committed (``dlv``
+  clear: the line was to come from the silent owner). When the action sent only
+  invalidations and its GRANT or DATA is already out, or the forwarded line was committed and
+  the silent target was a sharer, nothing more is sent: the snoop unit has relayed the
+  missing Inv-Acks and the requester completes with COMP_ACK.
   A memory write of the entry (a PutV after a forward) still goes, and its RSPH_ERR follows the
   write's ``mw_done_valid_i``.
 - The entry's memory timer is stopped by the late done (Timeout events); the snoop timer by
@@ -699,15 +716,15 @@ Known weaknesses
 - RSPH_ERR answers of an isolated requester wait for the port's response credits like any
   response: a client that has stopped taking RSP keeps those entries, and the lines they hold,
   until the home is reset.
-- Snoop timeout of an action with both a forward and invalidations: the tracker does not know
-  which target was silent; when a sharer was silent and the owner's DATA reached the
-  requester, the requester still gets RSPH_ERR after it (while it has not yet sent COMP_ACK).
 - A memory timeout before the action, with the action's DATA then coming from an owner, is
   not answered RSPH_ERR (the forward proceeds); after the action, only a requester waiting
   for memory data is answered.
 - An I/O COMP_ACK naming another requester's entry is ignored without a fault event.
-- An atomic done that arrives after an error completion ended the wait for it, when the
-  entry has since been allocated to another ATOMIC, ends that ATOMIC's wait early.
+- An error completion ends an ATOMIC's done wait only when no line of the entry was
+  committed; that direct transfer commits the atomic unit's line through ``dtx_cmt_i`` as it
+  commits a requester's is its page's statement and is not exercised by a test of this unit.
+  Were a done to come after such an end, with the entry since allocated to another ATOMIC,
+  it would end that ATOMIC's wait early.
 - Within one age class the selection order is round robin over the entry indices, not the
   allocation order (Age order).
 - There is no skid register at the request input: ``in_ready_o`` still depends on

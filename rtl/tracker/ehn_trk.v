@@ -57,6 +57,7 @@ module ehn_trk (
   act_fwd_i,
   act_inv_mask_i,
   snp_done_i,
+  dtx_cmt_i,
   act_sf_full_i,
   act_wait_i,
   act_evict_i,
@@ -215,6 +216,9 @@ module ehn_trk (
   output reg vic_room2_o;
   // Snoop answers of an entry collected and relayed (snoop unit), one pulse per entry
   input wire [TRK_DEPTH-1:0] snp_done_i;
+  // A line of the entry committed to its requester (direct transfer: the line's first cycle
+  // of offer, the same event that restarts the entry's snoop or memory timer), any number
+  input wire [TRK_DEPTH-1:0] dtx_cmt_i;
   // Memory read request
   output wire mr_valid_o;
   input wire mr_ready_i;
@@ -618,6 +622,7 @@ module ehn_trk (
     .age_cls_i        (age_cls),
     .act_again_i      (act_again_i),
     .snp_done_i       (snp_done_i),
+    .cmt_vec_i        (dtx_cmt_i),
     .rd_done_vec_i    (rd_done_vec),
     .mw_done_vec_i    (mw_done_vec),
     .comp_vec_i       (comp_vec),

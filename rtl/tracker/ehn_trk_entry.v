@@ -7,7 +7,8 @@
 // COMP_ACK, snoop answer or atomic done awaited and no response pending or selected. While
 // the snoop wait is set the write is not requested and a PUT_ACK or COMP is held (GRANT is
 // not). Timeout errors (kinds MEM and SNP) and isolation turn the requester's answer into
-// RSPH_ERR (doc/units/tracker.rst, Error completion and isolation). A freeing entry with a
+// RSPH_ERR, but never after a line of the entry was committed to the requester (cmt_vec_i)
+// (doc/units/tracker.rst, Error completion and isolation). A freeing entry with a
 // successor wakes it: several may free at once, and their successors are woken one per cycle
 // (ehn_trk_wake). Timing: flag update from decoded vectors in one stage; completion is a
 // register formed from the flags' next values; one next pointer is selected and decoded.
@@ -53,6 +54,7 @@ module ehn_trk_entry (
   age_cls_i,
   act_again_i,
   snp_done_i,
+  cmt_vec_i,
   rd_done_vec_i,
   mw_done_vec_i,
   comp_vec_i,
@@ -148,6 +150,7 @@ module ehn_trk_entry (
   input wire act_again_i;  // recall step: look up again when done instead of freeing
   // Events, decoded over the entries
   input wire [TRK_DEPTH-1:0] snp_done_i;  // snoop answers collected (snoop unit), any number
+  input wire [TRK_DEPTH-1:0] cmt_vec_i;  // a line committed to the requester (direct transfer)
   input wire [TRK_DEPTH-1:0] rd_done_vec_i;  // memory read delivered or dropped
   input wire [TRK_DEPTH-1:0] mw_done_vec_i;  // write in the write-back buffer
   input wire [TRK_DEPTH-1:0] comp_vec_i;  // COMP_ACK of the entry's requester
@@ -274,6 +277,7 @@ module ehn_trk_entry (
   reg  [TRK_DEPTH-1:0] snp_err_q;  // snoop timeout: RSPH_ERR once the snoops are done
   reg  [TRK_DEPTH-1:0] mem_src_q;  // the action's data to the requester comes from memory
   reg  [TRK_DEPTH-1:0] fwd_q;  // the action forwarded the request to an owner
+  reg  [TRK_DEPTH-1:0] dlv_q;  // a line of the entry has been committed to its requester
   reg  [TRK_DEPTH-1:0] again_q;  // recall step: look up again when done instead of freeing
   reg  [TRK_DEPTH-1:0] again_go_q;  // ... done now: relook in the next cycle
   wire [TRK_DEPTH-1:0] atomic_q;  // request field: the request is an ATOMIC
@@ -303,6 +307,7 @@ module ehn_trk_entry (
   reg  [TRK_DEPTH-1:0] snp_err_d;
   reg  [TRK_DEPTH-1:0] mem_src_d;
   reg  [TRK_DEPTH-1:0] fwd_d;
+  reg  [TRK_DEPTH-1:0] dlv_d;
   reg  [TRK_DEPTH-1:0] again_d;
   reg  [TRK_DEPTH-1:0] again_go_d;
   wire [TRK_DEPTH-1:0] set_match;  // entry's line is in the set act_set_i
@@ -381,12 +386,16 @@ module ehn_trk_entry (
   // stays until its late read or write done. Snoop timeout: applied once the snoop unit has
   // counted the missing answers (snp_done_i): a response still to send is replaced, and a
   // requester that waits for a forwarded line gets a new RSPH_ERR. With a new or replaced
-  // RSPH_ERR no COMP_ACK is awaited any more.
+  // RSPH_ERR no COMP_ACK is awaited any more. A line already committed to the requester
+  // (dlv: direct transfer delivers it, and a later timeout is another target's missing
+  // Inv-Ack, relayed by the snoop unit) is not owed: no RSPH_ERR follows its DATA, the
+  // COMP_ACK is still awaited, and an ATOMIC still awaits its done.
   wire [TRK_DEPTH-1:0] mem_apply;  // memory timeout of an entry whose action is done
   wire [TRK_DEPTH-1:0] snp_due;  // snoop timeout recorded
   wire [TRK_DEPTH-1:0] snp_apply;  // ... and the entry's snoops are done
   wire [TRK_DEPTH-1:0] err_apply;
   wire [TRK_DEPTH-1:0] err_owed;  // the requester waits for a line that will not come
+  wire [TRK_DEPTH-1:0] dlv_now;  // a line of the entry is (or has been) committed
   wire [TRK_DEPTH-1:0] err_new;  // a new RSPH_ERR to send
   wire [TRK_DEPTH-1:0] err_told;  // the requester gets RSPH_ERR: no COMP_ACK follows
   wire [TRK_DEPTH-1:0] iso_close;  // isolated request not yet looked up: answered RSPH_ERR
@@ -398,7 +407,8 @@ module ehn_trk_entry (
   assign snp_due    = (snp_err_q | tmo_snp_vec_i) & valid_q;
   assign snp_apply  = snp_due & (snp_done_i | ~snp_wait_q);
   assign err_apply  = mem_apply | snp_apply;
-  assign err_owed   = comp_wait_q & ((mem_apply & mem_src_q) | (snp_apply & fwd_q));
+  assign dlv_now    = dlv_q | cmt_vec_i;
+  assign err_owed   = comp_wait_q & ~dlv_now & ((mem_apply & mem_src_q) | (snp_apply & fwd_q));
   // (rsp_gnt_i is only given to an entry with rsp_pend_q set.)
   assign err_new    = err_owed & ~rsp_pend_q;
   assign err_told   = err_apply & (rsp_pend_q | err_new);
@@ -548,10 +558,10 @@ module ehn_trk_entry (
     comp_wait_d = (comp_wait_q | act_comp_vec) & ~comp_vec_i & ~err_told & ~iso_i & ~alloc_vec_i;
   end
 
-  // Atomic done: awaited from an ATOMIC's action when the atomic unit is wired; an error
-  // completion ends the wait (the unit gets no line for it).
+  // Atomic done: awaited from an ATOMIC's action; an error completion ends the wait unless
+  // the line has been committed (to the atomic unit, whose done then still comes).
   always @* begin
-    at_wait_d = (at_wait_q | act_at_vec) & ~at_done_vec_i & ~err_apply & ~alloc_vec_i;
+    at_wait_d = (at_wait_q | act_at_vec) & ~at_done_vec_i & ~(err_apply & ~dlv_now) & ~alloc_vec_i;
   end
 
   // What the action recorded about the requester's data.
@@ -559,6 +569,7 @@ module ehn_trk_entry (
     mem_src_d = (mem_src_q | (act_vec_i & {TRK_DEPTH{act_ok & (act_data_src_i == DSRC_MEM)}})) &
                 ~alloc_vec_i;
     fwd_d = (fwd_q | (act_vec_i & {TRK_DEPTH{act_fwd}})) & ~alloc_vec_i;
+    dlv_d = (dlv_q | (cmt_vec_i & valid_q)) & ~alloc_vec_i;
   end
 
   // Snoop wait: set by an action with a forward or invalidations, cleared by snp_done_i. The
@@ -635,6 +646,7 @@ module ehn_trk_entry (
       snp_err_q   <= {TRK_DEPTH{1'b0}};
       mem_src_q   <= {TRK_DEPTH{1'b0}};
       fwd_q       <= {TRK_DEPTH{1'b0}};
+      dlv_q       <= {TRK_DEPTH{1'b0}};
       again_q     <= {TRK_DEPTH{1'b0}};
       again_go_q  <= {TRK_DEPTH{1'b0}};
     end else begin
@@ -665,6 +677,7 @@ module ehn_trk_entry (
       snp_err_q   <= snp_err_d;
       mem_src_q   <= mem_src_d;
       fwd_q       <= fwd_d;
+      dlv_q       <= dlv_d;
       again_q     <= again_d;
       again_go_q  <= again_go_d;
     end
