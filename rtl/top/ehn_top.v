@@ -1336,6 +1336,7 @@ module ehn_top (
     .act_fwd_i         (pe_act_fwd),
     .act_inv_mask_i    (pe_act_inv_mask),
     .snp_done_i        (snp_done),
+    .dtx_cmt_i         (dtx_tmo_snp_rearm | dtx_tmo_mem_rearm),
     .act_sf_full_i     (pe_act_sf_full),
     .act_wait_i        (pe_act_wait),
     .act_evict_i       (pe_act_evict),
