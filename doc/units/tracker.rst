@@ -539,10 +539,12 @@ changes. While entry k's requester is isolated:
   (PutM, PutO, PutV, ATOMIC) is looked up as usual (its data reaches memory) and answered
   RSPH_ERR.
 
-- an entry whose line comes from memory or an owner (``mem_src``, ``fwd``) and whose COMP_ACK
-  is still awaited in the first cycle of isolation gets a new RSPH_ERR (direct transfer
-  discards the isolated port's lines); an action that arrives later with a DATA response is
-  answered RSPH_ERR instead.
+- an entry whose line comes from memory or an owner (``mem_src``, ``fwd``), whose COMP_ACK
+  is still awaited in the first cycle of isolation and whose line has not been committed to
+  the requester (``dlv`` clear, Error completion) gets a new RSPH_ERR (direct transfer
+  discards the isolated port's lines not yet on offer); an entry whose DATA was committed
+  gets no RSPH_ERR (the DATA is its one answer; the isolation ends its COMP_ACK wait as
+  above); an action that arrives later with a DATA response is answered RSPH_ERR instead.
 
 A request of the port already past T1 when the bit rises is processed as above; the ingress
 fences later requests of the port. An isolated port's entries are selectable for the

@@ -417,8 +417,10 @@ module ehn_trk_entry (
   assign iso_close  = iso_i & nodata_q & valid_q & ~act_done_q & (wake_q | set_wait_q | vic_wait_q);
   assign iso_rsp    = iso_i & rsp_pend_q;
   // In the first cycle of isolation (its COMP_ACK wait still set) an entry whose line comes
-  // from memory or an owner gets RSPH_ERR: direct transfer discards the port's lines.
-  assign iso_new    = iso_i & valid_q & comp_wait_q & (mem_src_q | fwd_q) & ~rsp_pend_q;
+  // from memory or an owner and has not been committed to the requester gets RSPH_ERR:
+  // direct transfer discards the port's lines not yet on offer. A committed line's DATA is
+  // the requester's one answer.
+  assign iso_new    = iso_i & valid_q & comp_wait_q & (mem_src_q | fwd_q) & ~dlv_now & ~rsp_pend_q;
   assign rsp_err_wr = err_apply | iso_close | iso_rsp | iso_new;
 
   always @* begin
