@@ -60,6 +60,10 @@ localparam [CCP_REQ_OPC_W-1:0] REQ_ATOMIC = 4'd8;  // far atomic, operand on the
 // 4'd9 to 4'd15 are illegal on the REQ link.
 // Home-internal: back-invalidation of a snoop-filter victim (tracker victim entries only).
 localparam [CCP_REQ_OPC_W-1:0] REQ_EVICT  = 4'd15;
+// Home-internal: the error completion's directory repair (tracker). The port that the
+// lookup's txnid field names leaves the line (RMV_I), or keeps it in S (RMV_S).
+localparam [CCP_REQ_OPC_W-1:0] REQ_RMV_I  = 4'd14;
+localparam [CCP_REQ_OPC_W-1:0] REQ_RMV_S  = 4'd13;
 
 // ---------------------------------------------------------------------------
 // Snoop channel opcodes (home to client)
