@@ -79,6 +79,10 @@ PutV        <Wr, dirty, co>              RC release, as the reference's PutR
 ATOMIC      <RdWr, NP, nco>              performed at the home
 EVICT       <None, NP, co>               home-internal: back-invalidation of a
                                          victim line (never on the REQ link)
+RmvI        <None, NP, co>               home-internal: a port leaves the line
+                                         (error completion repair)
+RmvS        <Rd, clean, co>              home-internal: a port keeps the line in S
+                                         (error completion repair)
 Fwd-GetS    <Rd, NP, co>                 owner keeps read permission
 Fwd-GetM    <RdWr, NP, co>               owner gives up all
 Inv         <None, NP, co>               sharer gives up all
@@ -255,13 +259,63 @@ directory-error recovery) never reaches the EVICT rows: the engine handles its E
 table (Directory errors, Recovery recall).
 
 Class and opcode checks, applied before the rows: an RC-class requester sending GetS, GetM,
-PutS, PutE, PutM or PutO and an opcode 9 to 14 are illegal (``act_err``). A lookup of a
+PutS, PutE, PutM or PutO and an opcode 9 to 12 are illegal (``act_err``). A lookup of a
 set that has a way that is not good (recoverable or tag-lost) is handled before all of them
 (Directory errors below). The
-opcode of EVICT (15) is illegal on the REQ link and dropped by the ingress; inside the home it
-is issued only by the tracker's victim entries. A busy state met by a message other than EVICT
+opcodes of EVICT (15), RmvI (14) and RmvS (13) are illegal on the REQ link and answered
+RSPH_ERR by the ingress; inside the home EVICT is issued only by the tracker's victim
+entries, RmvI and RmvS only by the tracker's error completion (Error completion repair). A busy state met by a message other than EVICT
 never reaches the table (it is matched as the state it was made from); the generator's
 exhaustive key check covers those keys with an illegal row (BSY).
+
+Error completion repair
+-----------------------
+
+A GetS or GetM whose row recorded the requester (as owner, forwarder or sharer) and that a
+snoop or memory timeout then answers RSPH_ERR (``doc/units/safety.rst``, Timeouts;
+``doc/units/tracker.rst``, Error completion) would leave the directory naming a client that
+does not hold the line: GS1, GS2, GS3, GM1, GM2 and GM3 before a memory timeout, GS6, GS7,
+GS8, GS10, GS13, GM5 and GM7 before a snoop timeout of the forward. The client keeps the line
+as it held it before the request (``doc/coherent_port.rst``, Error response). After such an
+answer the tracker entry, instead of freeing, looks up its line again, once per port to take
+out, with a home-internal message whose ``r`` is the port named in the lookup's txnid field,
+and no one is answered:
+
+1. The requester: RmvS when the request was a GetM and the requester was a holder when the row
+   was applied (H = 1: a GetM from S keeps S), else RmvI.
+2. After a snoop timeout of a forward whose line never reached the requester (GetS, GetM or
+   GetV, any class), the forward's target, which did not answer: RmvI. Its line is lost
+   (written to memory poisoned when it was dirty, ``doc/units/safety.rst``, Timeouts), so a
+   later read is served from memory.
+
+====  ======  =======  ======  =====  ======================================================
+Row   Mode    Message  State   H W X  Actions
+====  ======  =======  ======  =====  ======================================================
+RI1   any     RmvI     S       1 - 1  S, -r; none
+RI2   any     RmvI     S       1 - 0  I; none
+RI3   any     RmvI     F       1 0 -  F, -r; none
+RI4   any     RmvI     F       - 1 1  S, owner none, -r; none
+RI5   any     RmvI     F       - 1 0  I; none
+RI6   any     RmvI     EM      - 1 -  I; none
+RI7   any     RmvI     O       1 0 -  O, -r; none
+RI8   any     RmvI     O       - 1 1  S, owner none, -r; none
+RI9   any     RmvI     O       - 1 0  I; none
+RI10  any     RmvI     -       - - -  keep; none  (r holds nothing here)
+RS1   any     RmvS     EM      - 1 -  S, =r; none
+RS2   any     RmvS     -       - - -  keep; none
+====  ======  =======  ======  =====  ======================================================
+
+Class "any" for all rows (the requester's class field is the entry's). RmvI is a silent Put
+of r's recorded state: its rows are those of PutS, PutE and PutM without an answer or data.
+RmvS follows GM2, GM3 and GM7 only (DIR_EM, owner r, sharers only r). So, for example: after
+GS1 or GM1 and a memory timeout the line is DIR_I again; after GM5 (DIR_EM of a silent owner)
+step 1 makes it DIR_I and step 2 finds no holder; after GS6, GS7 or GS8 both steps leave
+DIR_I; after GS10 and GS13 the other sharers stay (DIR_S); after GM7 from S the requester
+stays the one sharer (DIR_S). The repair looks up through the normal lookup path: a directory
+error or a set fence on the way is handled as for any lookup (Directory errors; an RSPK_ERR
+answer of a repair is sent to no one), and the busy-state and full-set rules apply (its rows
+never allocate a way). GM6 (GRANT, data none) and the Put, GetV, PutV and ATOMIC rows record
+no requester that a timeout leaves without its line, so they have no requester step.
 
 Back-invalidation
 -----------------

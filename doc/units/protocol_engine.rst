@@ -84,6 +84,9 @@ Signal                        Dir    Meaning
 ``act_again_o``               out    with ``act_valid``: a recovery recall step; the victim
                                      entry looks up again when its snoops and write-back are
                                      done instead of freeing
+``act_holder_o``              out    with ``act_valid``: relation H of the key (the requester
+                                     was a holder); the tracker chooses RmvS or RmvI with it
+                                     (doc/protocol.rst, Error completion repair)
 ``act_dir_state_o``,          out    with ``act_uncorr``: the recoverable way's fault was a
 ``act_dir_line_o``                   corrupt code (DIR_STATE; else SF_UNCORR), and the way's
                                      own line ({``rs_rec_tag_i``, set})
@@ -189,6 +192,12 @@ In the result cycle, in parallel:
 3. Holder masks, in parallel with the match: holders other than the requester, holders other
    than the requester and the owner, all holders, and a popcount of each (``ehn_pe_popcnt``).
    The row's INV field selects the mask and its count after the match.
+
+Error completion repair: for REQ_RMV_I and REQ_RMV_S (opcodes 14 and 13, home-internal) the
+relations H, W, X and every ``r`` of the row's actions are those of the coherent port in
+``rs_txnid_i[CCP_PORT_W-1:0]`` (the tracker writes the port there; the request answers no one),
+for every other opcode those of ``rs_src_i``: one 2:1 multiplexer of CCP_PORT_W bits, selected
+by an opcode compare, in front of the requester's port decode.
 
 Busy states: for every message other than REQ_EVICT the key's state is the state the busy
 way was made from (DIR_BS as DIR_S, DIR_BE as DIR_EM, code 7 as DIR_O, or as DIR_F with its

@@ -80,6 +80,7 @@ module ehn_pe (
   act_dir_state_o,
   act_dir_line_o,
   act_again_o,
+  act_holder_o,
   vic_room1_i,
   vic_room2_i,
   cfg_port_class_i,
@@ -171,6 +172,7 @@ module ehn_pe (
   output wire act_dir_state_o;  // with act_uncorr: DIR_STATE (a corrupt code), else SF_UNCORR
   output wire [LINE_W-1:0] act_dir_line_o;  // with act_uncorr: the recoverable way's line
   output wire act_again_o;  // with act_valid: the victim entry looks up again when done
+  output wire act_holder_o;  // with act_valid: the requester was a holder (relation H)
   input wire vic_room1_i;  // at least one victim entry neither used nor claimed
   input wire vic_room2_i;  // at least two
   // Directory-error recovery: the class of every coherent port (HN_PORTCFGn.CLASS), the
@@ -242,12 +244,17 @@ module ehn_pe (
     .base_o   (pe_base_s0),
     .is_busy_o(pe_busy_s0)
   );
-  assign pe_state_s0    = pe_evict_msg_s0 ? pe_stored_s0 : pe_base_s0;
-  assign pe_owner_s0    = rs_hit_i ? rs_owner_i : {CCP_PORT_W{1'b0}};
-  assign pe_sh_s0       = rs_hit_i ? rs_sharers_i : {N_CCP{1'b0}};
-  // A requester with SRC_IO_B set is an I/O port: never a holder, never the owner.
-  assign pe_req_ccp_s0  = ~rs_src_i[SRC_IO_B];
-  assign pe_req_port_s0 = rs_src_i[CCP_PORT_W-1:0];
+  assign pe_state_s0 = pe_evict_msg_s0 ? pe_stored_s0 : pe_base_s0;
+  assign pe_owner_s0 = rs_hit_i ? rs_owner_i : {CCP_PORT_W{1'b0}};
+  assign pe_sh_s0    = rs_hit_i ? rs_sharers_i : {N_CCP{1'b0}};
+  // A requester with SRC_IO_B set is an I/O port: never a holder, never the owner. For the
+  // error completion's repair (RmvI, RmvS) the relations are those of the coherent port that
+  // the lookup's txnid field names (the tracker writes it; no one is answered).
+  wire pe_rmv_s0;
+
+  assign pe_rmv_s0      = (rs_opcode_i == REQ_RMV_I) | (rs_opcode_i == REQ_RMV_S);
+  assign pe_req_ccp_s0  = pe_rmv_s0 | ~rs_src_i[SRC_IO_B];
+  assign pe_req_port_s0 = pe_rmv_s0 ? rs_txnid_i[CCP_PORT_W-1:0] : rs_src_i[CCP_PORT_W-1:0];
 
   genvar port;
   generate
@@ -809,6 +816,7 @@ module ehn_pe (
   reg                   pe_act_wr_poison_q;
   reg                   pe_act_dir_state_q;
   reg [     LINE_W-1:0] pe_act_dir_line_q;
+  reg                   pe_act_holder_q;
 
   // Sets of the two previous results (read only with pe_free*_q / pe_rec*_q).
   always @(posedge clk) begin
@@ -843,6 +851,7 @@ module ehn_pe (
       pe_act_fwd_port_q    <= pe_fwd_port_s0;
       pe_act_inv_mask_q    <= pe_inv_mask_s0;
       pe_act_snp_wb_q      <= pe_snp_wb_s0;
+      pe_act_holder_q      <= pe_rel_h_s0;
     end
   end
 
@@ -885,5 +894,6 @@ module ehn_pe (
   assign act_dir_state_o   = pe_act_dir_state_q;
   assign act_dir_line_o    = pe_act_dir_line_q;
   assign act_again_o       = pe_act_again_q;
+  assign act_holder_o      = pe_act_holder_q;
 
 endmodule

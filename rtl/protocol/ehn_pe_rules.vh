@@ -140,6 +140,10 @@ localparam [ABS_W-1:0] PE_ABS_MSG_PUTV = {ABS_OP_WR, ABS_DATA_DIRTY, ABS_CO};
 localparam [ABS_W-1:0] PE_ABS_MSG_ATOMIC = {ABS_OP_RDWR, ABS_DATA_NP, ABS_NCO};
 // REQ_EVICT <None, NP, co>
 localparam [ABS_W-1:0] PE_ABS_MSG_EVICT = {ABS_OP_NONE, ABS_DATA_NP, ABS_CO};
+// REQ_RMV_I <None, NP, co>
+localparam [ABS_W-1:0] PE_ABS_MSG_RMVI = {ABS_OP_NONE, ABS_DATA_NP, ABS_CO};
+// REQ_RMV_S <Rd, clean, co>
+localparam [ABS_W-1:0] PE_ABS_MSG_RMVS = {ABS_OP_RD, ABS_DATA_CLEAN, ABS_CO};
 // Snoops and their answers
 // SNP_FWD_GETS <Rd, NP, co>
 localparam [ABS_W-1:0] PE_ABS_SNP_FWDGETS = {ABS_OP_RD, ABS_DATA_NP, ABS_CO};
@@ -204,6 +208,8 @@ function [ABS_W-1:0] pe_msg_abs;
       REQ_PUTV:   pe_msg_abs = PE_ABS_MSG_PUTV;
       REQ_ATOMIC: pe_msg_abs = PE_ABS_MSG_ATOMIC;
       REQ_EVICT:  pe_msg_abs = PE_ABS_MSG_EVICT;
+      REQ_RMV_I:  pe_msg_abs = PE_ABS_MSG_RMVI;
+      REQ_RMV_S:  pe_msg_abs = PE_ABS_MSG_RMVS;
       default:    pe_msg_abs = {ABS_OP_NONE, ABS_DATA_NP, ABS_NCO};
     endcase
   end
@@ -212,77 +218,89 @@ endfunction
 // ---------------------------------------------------------------------------------------------
 // Source rows (doc/protocol.rst names), in match order
 // ---------------------------------------------------------------------------------------------
-localparam PE_RULES = 63;
-localparam PE_RULE_IDX_W = 6;
+localparam PE_RULES = 75;
+localparam PE_RULE_IDX_W = 7;
 localparam [PE_RULE_IDX_W-1:0] PE_RULE_CK_CLASS = 0;
 localparam [PE_RULE_IDX_W-1:0] PE_RULE_CK_OPC = 1;
-localparam [PE_RULE_IDX_W-1:0] PE_RULE_EV1 = 2;
-localparam [PE_RULE_IDX_W-1:0] PE_RULE_EV2 = 3;
-localparam [PE_RULE_IDX_W-1:0] PE_RULE_EV3 = 4;
-localparam [PE_RULE_IDX_W-1:0] PE_RULE_EV5 = 5;
-localparam [PE_RULE_IDX_W-1:0] PE_RULE_EV4 = 6;
-localparam [PE_RULE_IDX_W-1:0] PE_RULE_BSY = 7;
-localparam [PE_RULE_IDX_W-1:0] PE_RULE_GS1 = 8;
-localparam [PE_RULE_IDX_W-1:0] PE_RULE_GS2 = 9;
-localparam [PE_RULE_IDX_W-1:0] PE_RULE_GS3 = 10;
-localparam [PE_RULE_IDX_W-1:0] PE_RULE_GS4 = 11;
-localparam [PE_RULE_IDX_W-1:0] PE_RULE_GS5 = 12;
-localparam [PE_RULE_IDX_W-1:0] PE_RULE_GS6 = 13;
-localparam [PE_RULE_IDX_W-1:0] PE_RULE_GS7 = 14;
-localparam [PE_RULE_IDX_W-1:0] PE_RULE_GS8 = 15;
-localparam [PE_RULE_IDX_W-1:0] PE_RULE_GS9 = 16;
-localparam [PE_RULE_IDX_W-1:0] PE_RULE_GS10 = 17;
-localparam [PE_RULE_IDX_W-1:0] PE_RULE_GS11 = 18;
-localparam [PE_RULE_IDX_W-1:0] PE_RULE_GS12 = 19;
-localparam [PE_RULE_IDX_W-1:0] PE_RULE_GS13 = 20;
-localparam [PE_RULE_IDX_W-1:0] PE_RULE_GM1 = 21;
-localparam [PE_RULE_IDX_W-1:0] PE_RULE_GM2 = 22;
-localparam [PE_RULE_IDX_W-1:0] PE_RULE_GM3 = 23;
-localparam [PE_RULE_IDX_W-1:0] PE_RULE_GM4 = 24;
-localparam [PE_RULE_IDX_W-1:0] PE_RULE_GM5 = 25;
-localparam [PE_RULE_IDX_W-1:0] PE_RULE_GM6 = 26;
-localparam [PE_RULE_IDX_W-1:0] PE_RULE_GM7 = 27;
-localparam [PE_RULE_IDX_W-1:0] PE_RULE_PS1 = 28;
-localparam [PE_RULE_IDX_W-1:0] PE_RULE_PS2 = 29;
-localparam [PE_RULE_IDX_W-1:0] PE_RULE_PS3 = 30;
-localparam [PE_RULE_IDX_W-1:0] PE_RULE_PS4 = 31;
-localparam [PE_RULE_IDX_W-1:0] PE_RULE_PS5 = 32;
-localparam [PE_RULE_IDX_W-1:0] PE_RULE_PS6 = 33;
-localparam [PE_RULE_IDX_W-1:0] PE_RULE_PE1 = 34;
-localparam [PE_RULE_IDX_W-1:0] PE_RULE_PE2 = 35;
-localparam [PE_RULE_IDX_W-1:0] PE_RULE_PE3 = 36;
-localparam [PE_RULE_IDX_W-1:0] PE_RULE_PM1 = 37;
-localparam [PE_RULE_IDX_W-1:0] PE_RULE_PM2 = 38;
-localparam [PE_RULE_IDX_W-1:0] PE_RULE_PM3 = 39;
-localparam [PE_RULE_IDX_W-1:0] PE_RULE_PO1 = 40;
-localparam [PE_RULE_IDX_W-1:0] PE_RULE_PO2 = 41;
-localparam [PE_RULE_IDX_W-1:0] PE_RULE_PI1 = 42;
-localparam [PE_RULE_IDX_W-1:0] PE_RULE_PI2 = 43;
-localparam [PE_RULE_IDX_W-1:0] PE_RULE_PI3 = 44;
-localparam [PE_RULE_IDX_W-1:0] PE_RULE_PI4 = 45;
-localparam [PE_RULE_IDX_W-1:0] PE_RULE_ST1 = 46;
-localparam [PE_RULE_IDX_W-1:0] PE_RULE_ST2 = 47;
-localparam [PE_RULE_IDX_W-1:0] PE_RULE_ST3 = 48;
-localparam [PE_RULE_IDX_W-1:0] PE_RULE_PI5 = 49;
-localparam [PE_RULE_IDX_W-1:0] PE_RULE_GV1 = 50;
-localparam [PE_RULE_IDX_W-1:0] PE_RULE_GV2 = 51;
-localparam [PE_RULE_IDX_W-1:0] PE_RULE_GV3 = 52;
-localparam [PE_RULE_IDX_W-1:0] PE_RULE_GV4 = 53;
-localparam [PE_RULE_IDX_W-1:0] PE_RULE_GV5 = 54;
-localparam [PE_RULE_IDX_W-1:0] PE_RULE_PV1 = 55;
-localparam [PE_RULE_IDX_W-1:0] PE_RULE_PV2 = 56;
-localparam [PE_RULE_IDX_W-1:0] PE_RULE_PV3 = 57;
-localparam [PE_RULE_IDX_W-1:0] PE_RULE_PV4 = 58;
-localparam [PE_RULE_IDX_W-1:0] PE_RULE_AT1 = 59;
-localparam [PE_RULE_IDX_W-1:0] PE_RULE_AT2 = 60;
-localparam [PE_RULE_IDX_W-1:0] PE_RULE_AT3 = 61;
-localparam [PE_RULE_IDX_W-1:0] PE_RULE_AT4 = 62;
+localparam [PE_RULE_IDX_W-1:0] PE_RULE_RI1 = 2;
+localparam [PE_RULE_IDX_W-1:0] PE_RULE_RI2 = 3;
+localparam [PE_RULE_IDX_W-1:0] PE_RULE_RI3 = 4;
+localparam [PE_RULE_IDX_W-1:0] PE_RULE_RI4 = 5;
+localparam [PE_RULE_IDX_W-1:0] PE_RULE_RI5 = 6;
+localparam [PE_RULE_IDX_W-1:0] PE_RULE_RI6 = 7;
+localparam [PE_RULE_IDX_W-1:0] PE_RULE_RI7 = 8;
+localparam [PE_RULE_IDX_W-1:0] PE_RULE_RI8 = 9;
+localparam [PE_RULE_IDX_W-1:0] PE_RULE_RI9 = 10;
+localparam [PE_RULE_IDX_W-1:0] PE_RULE_RI10 = 11;
+localparam [PE_RULE_IDX_W-1:0] PE_RULE_RS1 = 12;
+localparam [PE_RULE_IDX_W-1:0] PE_RULE_RS2 = 13;
+localparam [PE_RULE_IDX_W-1:0] PE_RULE_EV1 = 14;
+localparam [PE_RULE_IDX_W-1:0] PE_RULE_EV2 = 15;
+localparam [PE_RULE_IDX_W-1:0] PE_RULE_EV3 = 16;
+localparam [PE_RULE_IDX_W-1:0] PE_RULE_EV5 = 17;
+localparam [PE_RULE_IDX_W-1:0] PE_RULE_EV4 = 18;
+localparam [PE_RULE_IDX_W-1:0] PE_RULE_BSY = 19;
+localparam [PE_RULE_IDX_W-1:0] PE_RULE_GS1 = 20;
+localparam [PE_RULE_IDX_W-1:0] PE_RULE_GS2 = 21;
+localparam [PE_RULE_IDX_W-1:0] PE_RULE_GS3 = 22;
+localparam [PE_RULE_IDX_W-1:0] PE_RULE_GS4 = 23;
+localparam [PE_RULE_IDX_W-1:0] PE_RULE_GS5 = 24;
+localparam [PE_RULE_IDX_W-1:0] PE_RULE_GS6 = 25;
+localparam [PE_RULE_IDX_W-1:0] PE_RULE_GS7 = 26;
+localparam [PE_RULE_IDX_W-1:0] PE_RULE_GS8 = 27;
+localparam [PE_RULE_IDX_W-1:0] PE_RULE_GS9 = 28;
+localparam [PE_RULE_IDX_W-1:0] PE_RULE_GS10 = 29;
+localparam [PE_RULE_IDX_W-1:0] PE_RULE_GS11 = 30;
+localparam [PE_RULE_IDX_W-1:0] PE_RULE_GS12 = 31;
+localparam [PE_RULE_IDX_W-1:0] PE_RULE_GS13 = 32;
+localparam [PE_RULE_IDX_W-1:0] PE_RULE_GM1 = 33;
+localparam [PE_RULE_IDX_W-1:0] PE_RULE_GM2 = 34;
+localparam [PE_RULE_IDX_W-1:0] PE_RULE_GM3 = 35;
+localparam [PE_RULE_IDX_W-1:0] PE_RULE_GM4 = 36;
+localparam [PE_RULE_IDX_W-1:0] PE_RULE_GM5 = 37;
+localparam [PE_RULE_IDX_W-1:0] PE_RULE_GM6 = 38;
+localparam [PE_RULE_IDX_W-1:0] PE_RULE_GM7 = 39;
+localparam [PE_RULE_IDX_W-1:0] PE_RULE_PS1 = 40;
+localparam [PE_RULE_IDX_W-1:0] PE_RULE_PS2 = 41;
+localparam [PE_RULE_IDX_W-1:0] PE_RULE_PS3 = 42;
+localparam [PE_RULE_IDX_W-1:0] PE_RULE_PS4 = 43;
+localparam [PE_RULE_IDX_W-1:0] PE_RULE_PS5 = 44;
+localparam [PE_RULE_IDX_W-1:0] PE_RULE_PS6 = 45;
+localparam [PE_RULE_IDX_W-1:0] PE_RULE_PE1 = 46;
+localparam [PE_RULE_IDX_W-1:0] PE_RULE_PE2 = 47;
+localparam [PE_RULE_IDX_W-1:0] PE_RULE_PE3 = 48;
+localparam [PE_RULE_IDX_W-1:0] PE_RULE_PM1 = 49;
+localparam [PE_RULE_IDX_W-1:0] PE_RULE_PM2 = 50;
+localparam [PE_RULE_IDX_W-1:0] PE_RULE_PM3 = 51;
+localparam [PE_RULE_IDX_W-1:0] PE_RULE_PO1 = 52;
+localparam [PE_RULE_IDX_W-1:0] PE_RULE_PO2 = 53;
+localparam [PE_RULE_IDX_W-1:0] PE_RULE_PI1 = 54;
+localparam [PE_RULE_IDX_W-1:0] PE_RULE_PI2 = 55;
+localparam [PE_RULE_IDX_W-1:0] PE_RULE_PI3 = 56;
+localparam [PE_RULE_IDX_W-1:0] PE_RULE_PI4 = 57;
+localparam [PE_RULE_IDX_W-1:0] PE_RULE_ST1 = 58;
+localparam [PE_RULE_IDX_W-1:0] PE_RULE_ST2 = 59;
+localparam [PE_RULE_IDX_W-1:0] PE_RULE_ST3 = 60;
+localparam [PE_RULE_IDX_W-1:0] PE_RULE_PI5 = 61;
+localparam [PE_RULE_IDX_W-1:0] PE_RULE_GV1 = 62;
+localparam [PE_RULE_IDX_W-1:0] PE_RULE_GV2 = 63;
+localparam [PE_RULE_IDX_W-1:0] PE_RULE_GV3 = 64;
+localparam [PE_RULE_IDX_W-1:0] PE_RULE_GV4 = 65;
+localparam [PE_RULE_IDX_W-1:0] PE_RULE_GV5 = 66;
+localparam [PE_RULE_IDX_W-1:0] PE_RULE_PV1 = 67;
+localparam [PE_RULE_IDX_W-1:0] PE_RULE_PV2 = 68;
+localparam [PE_RULE_IDX_W-1:0] PE_RULE_PV3 = 69;
+localparam [PE_RULE_IDX_W-1:0] PE_RULE_PV4 = 70;
+localparam [PE_RULE_IDX_W-1:0] PE_RULE_AT1 = 71;
+localparam [PE_RULE_IDX_W-1:0] PE_RULE_AT2 = 72;
+localparam [PE_RULE_IDX_W-1:0] PE_RULE_AT3 = 73;
+localparam [PE_RULE_IDX_W-1:0] PE_RULE_AT4 = 74;
 
 // ---------------------------------------------------------------------------------------------
 // Table rows. Key fields: mode_class_state_msg_h_w_x. Action fields from the most
 // significant: CMP_WB_DROP_WR_ACK_GRANT_RSP_INV_FWD_DSRC_ALLOC_UPD_SH_OWN_NS_NS_KEEP_ERR.
 // ---------------------------------------------------------------------------------------------
-localparam PE_ROWS = 81;
+localparam PE_ROWS = 92;
 
 // [0] CK_CLASS: mode MESI,MOESI,MESIF; class RC; message GetS <Rd, NP, co>, GetM <RdWr, NP, co>,
 //   PutM <Wr, dirty, co>, PutO <Rd, dirty, co>; state any; H- W- X-.
@@ -298,560 +316,647 @@ localparam [PE_KEY_W-1:0] PE_R001_KEY = 13'b00_1_000_0000_0_0_0;
 localparam [PE_KEY_W-1:0] PE_R001_MASK = 13'b00_1_000_1100_0_0_0;
 localparam [PE_ACT_W-1:0] PE_R001_ACT = 29'b0_0_0_0_0_000_000_00_00_00_0_0_000_00_000_1_1;
 localparam [PE_RULE_IDX_W-1:0] PE_R001_RULE = PE_RULE_CK_CLASS;
-// [2] CK_OPC: mode MESI,MOESI,MESIF; class MESI,RC; message 9 (illegal), 13 (illegal); state any;
+// [2] CK_OPC: mode MESI,MOESI,MESIF; class MESI,RC; message 9 (illegal), 11 (illegal); state any;
 //   H- W- X-.
 //   -> illegal
 localparam [PE_KEY_W-1:0] PE_R002_KEY = 13'b00_0_000_1001_0_0_0;
-localparam [PE_KEY_W-1:0] PE_R002_MASK = 13'b00_0_000_1011_0_0_0;
+localparam [PE_KEY_W-1:0] PE_R002_MASK = 13'b00_0_000_1101_0_0_0;
 localparam [PE_ACT_W-1:0] PE_R002_ACT = 29'b0_0_0_0_0_000_000_00_00_00_0_0_000_00_000_1_1;
 localparam [PE_RULE_IDX_W-1:0] PE_R002_RULE = PE_RULE_CK_OPC;
-// [3] CK_OPC: mode MESI,MOESI,MESIF; class MESI,RC; message 9 (illegal), 11 (illegal); state any;
+// [3] CK_OPC: mode MESI,MOESI,MESIF; class MESI,RC; message 10 (illegal), 11 (illegal); state any;
 //   H- W- X-.
 //   -> illegal
-localparam [PE_KEY_W-1:0] PE_R003_KEY = 13'b00_0_000_1001_0_0_0;
-localparam [PE_KEY_W-1:0] PE_R003_MASK = 13'b00_0_000_1101_0_0_0;
+localparam [PE_KEY_W-1:0] PE_R003_KEY = 13'b00_0_000_1010_0_0_0;
+localparam [PE_KEY_W-1:0] PE_R003_MASK = 13'b00_0_000_1110_0_0_0;
 localparam [PE_ACT_W-1:0] PE_R003_ACT = 29'b0_0_0_0_0_000_000_00_00_00_0_0_000_00_000_1_1;
 localparam [PE_RULE_IDX_W-1:0] PE_R003_RULE = PE_RULE_CK_OPC;
-// [4] CK_OPC: mode MESI,MOESI,MESIF; class MESI,RC; message 10 (illegal), 14 (illegal); state any;
-//   H- W- X-.
+// [4] CK_OPC: mode MESI,MOESI,MESIF; class MESI,RC; message 12 (illegal); state any; H- W- X-.
 //   -> illegal
-localparam [PE_KEY_W-1:0] PE_R004_KEY = 13'b00_0_000_1010_0_0_0;
-localparam [PE_KEY_W-1:0] PE_R004_MASK = 13'b00_0_000_1011_0_0_0;
+localparam [PE_KEY_W-1:0] PE_R004_KEY = 13'b00_0_000_1100_0_0_0;
+localparam [PE_KEY_W-1:0] PE_R004_MASK = 13'b00_0_000_1111_0_0_0;
 localparam [PE_ACT_W-1:0] PE_R004_ACT = 29'b0_0_0_0_0_000_000_00_00_00_0_0_000_00_000_1_1;
 localparam [PE_RULE_IDX_W-1:0] PE_R004_RULE = PE_RULE_CK_OPC;
-// [5] CK_OPC: mode MESI,MOESI,MESIF; class MESI,RC; message 12 (illegal), 14 (illegal); state any;
-//   H- W- X-.
-//   -> illegal
-localparam [PE_KEY_W-1:0] PE_R005_KEY = 13'b00_0_000_1100_0_0_0;
-localparam [PE_KEY_W-1:0] PE_R005_MASK = 13'b00_0_000_1101_0_0_0;
-localparam [PE_ACT_W-1:0] PE_R005_ACT = 29'b0_0_0_0_0_000_000_00_00_00_0_0_000_00_000_1_1;
-localparam [PE_RULE_IDX_W-1:0] PE_R005_RULE = PE_RULE_CK_OPC;
-// [6] EV1: mode MESI,MOESI,MESIF; class MESI,RC; message EVICT <None, NP, co>; state BS <Rd,
+// [5] RI1: mode MESI,MOESI,MESIF; class MESI,RC; message RmvI <None, NP, co>; state S <Rd, clean,
+//   co>; H1 W- X1.
+//   -> S, -r; none
+localparam [PE_KEY_W-1:0] PE_R005_KEY = 13'b00_0_001_1110_1_0_1;
+localparam [PE_KEY_W-1:0] PE_R005_MASK = 13'b00_0_111_1111_1_0_1;
+localparam [PE_ACT_W-1:0] PE_R005_ACT = 29'b0_0_0_0_0_000_000_00_00_00_1_1_010_10_001_0_0;
+localparam [PE_RULE_IDX_W-1:0] PE_R005_RULE = PE_RULE_RI1;
+// [6] RI2: mode MESI,MOESI,MESIF; class MESI,RC; message RmvI <None, NP, co>; state S <Rd, clean,
+//   co>; H1 W- X0.
+//   -> I; none
+localparam [PE_KEY_W-1:0] PE_R006_KEY = 13'b00_0_001_1110_1_0_0;
+localparam [PE_KEY_W-1:0] PE_R006_MASK = 13'b00_0_111_1111_1_0_1;
+localparam [PE_ACT_W-1:0] PE_R006_ACT = 29'b0_0_0_0_0_000_000_00_00_00_0_1_100_10_000_0_0;
+localparam [PE_RULE_IDX_W-1:0] PE_R006_RULE = PE_RULE_RI2;
+// [7] RI3: mode MESI,MOESI,MESIF; class MESI,RC; message RmvI <None, NP, co>; state F <Rd, clean,
+//   co>; H1 W0 X-.
+//   -> F, -r; none
+localparam [PE_KEY_W-1:0] PE_R007_KEY = 13'b00_0_100_1110_1_0_0;
+localparam [PE_KEY_W-1:0] PE_R007_MASK = 13'b00_0_111_1111_1_1_0;
+localparam [PE_ACT_W-1:0] PE_R007_ACT = 29'b0_0_0_0_0_000_000_00_00_00_1_1_010_00_100_0_0;
+localparam [PE_RULE_IDX_W-1:0] PE_R007_RULE = PE_RULE_RI3;
+// [8] RI4: mode MESI,MOESI,MESIF; class MESI,RC; message RmvI <None, NP, co>; state F <Rd, clean,
+//   co>; H- W1 X1.
+//   -> S, owner none, -r; none
+localparam [PE_KEY_W-1:0] PE_R008_KEY = 13'b00_0_100_1110_0_1_1;
+localparam [PE_KEY_W-1:0] PE_R008_MASK = 13'b00_0_111_1111_0_1_1;
+localparam [PE_ACT_W-1:0] PE_R008_ACT = 29'b0_0_0_0_0_000_000_00_00_00_1_1_010_10_001_0_0;
+localparam [PE_RULE_IDX_W-1:0] PE_R008_RULE = PE_RULE_RI4;
+// [9] RI5: mode MESI,MOESI,MESIF; class MESI,RC; message RmvI <None, NP, co>; state F <Rd, clean,
+//   co>; H- W1 X0.
+//   -> I; none
+localparam [PE_KEY_W-1:0] PE_R009_KEY = 13'b00_0_100_1110_0_1_0;
+localparam [PE_KEY_W-1:0] PE_R009_MASK = 13'b00_0_111_1111_0_1_1;
+localparam [PE_ACT_W-1:0] PE_R009_ACT = 29'b0_0_0_0_0_000_000_00_00_00_0_1_100_10_000_0_0;
+localparam [PE_RULE_IDX_W-1:0] PE_R009_RULE = PE_RULE_RI5;
+// [10] RI6: mode MESI,MOESI,MESIF; class MESI,RC; message RmvI <None, NP, co>; state EM <RdWr,
+//   dirty, co>; H- W1 X-.
+//   -> I; none
+localparam [PE_KEY_W-1:0] PE_R010_KEY = 13'b00_0_010_1110_0_1_0;
+localparam [PE_KEY_W-1:0] PE_R010_MASK = 13'b00_0_111_1111_0_1_0;
+localparam [PE_ACT_W-1:0] PE_R010_ACT = 29'b0_0_0_0_0_000_000_00_00_00_0_1_100_10_000_0_0;
+localparam [PE_RULE_IDX_W-1:0] PE_R010_RULE = PE_RULE_RI6;
+// [11] RI7: mode MESI,MOESI,MESIF; class MESI,RC; message RmvI <None, NP, co>; state O <Rd, dirty,
+//   co>; H1 W0 X-.
+//   -> O, -r; none
+localparam [PE_KEY_W-1:0] PE_R011_KEY = 13'b00_0_011_1110_1_0_0;
+localparam [PE_KEY_W-1:0] PE_R011_MASK = 13'b00_0_111_1111_1_1_0;
+localparam [PE_ACT_W-1:0] PE_R011_ACT = 29'b0_0_0_0_0_000_000_00_00_00_1_1_010_00_011_0_0;
+localparam [PE_RULE_IDX_W-1:0] PE_R011_RULE = PE_RULE_RI7;
+// [12] RI8: mode MESI,MOESI,MESIF; class MESI,RC; message RmvI <None, NP, co>; state O <Rd, dirty,
+//   co>; H- W1 X1.
+//   -> S, owner none, -r; none
+localparam [PE_KEY_W-1:0] PE_R012_KEY = 13'b00_0_011_1110_0_1_1;
+localparam [PE_KEY_W-1:0] PE_R012_MASK = 13'b00_0_111_1111_0_1_1;
+localparam [PE_ACT_W-1:0] PE_R012_ACT = 29'b0_0_0_0_0_000_000_00_00_00_1_1_010_10_001_0_0;
+localparam [PE_RULE_IDX_W-1:0] PE_R012_RULE = PE_RULE_RI8;
+// [13] RI9: mode MESI,MOESI,MESIF; class MESI,RC; message RmvI <None, NP, co>; state O <Rd, dirty,
+//   co>; H- W1 X0.
+//   -> I; none
+localparam [PE_KEY_W-1:0] PE_R013_KEY = 13'b00_0_011_1110_0_1_0;
+localparam [PE_KEY_W-1:0] PE_R013_MASK = 13'b00_0_111_1111_0_1_1;
+localparam [PE_ACT_W-1:0] PE_R013_ACT = 29'b0_0_0_0_0_000_000_00_00_00_0_1_100_10_000_0_0;
+localparam [PE_RULE_IDX_W-1:0] PE_R013_RULE = PE_RULE_RI9;
+// [14] RI10: mode MESI,MOESI,MESIF; class MESI,RC; message RmvI <None, NP, co>; state any; H- W-
+//   X-.
+//   -> keep; none
+localparam [PE_KEY_W-1:0] PE_R014_KEY = 13'b00_0_000_1110_0_0_0;
+localparam [PE_KEY_W-1:0] PE_R014_MASK = 13'b00_0_000_1111_0_0_0;
+localparam [PE_ACT_W-1:0] PE_R014_ACT = 29'b0_0_0_0_0_000_000_00_00_00_0_0_000_00_000_1_0;
+localparam [PE_RULE_IDX_W-1:0] PE_R014_RULE = PE_RULE_RI10;
+// [15] RS1: mode MESI,MOESI,MESIF; class MESI,RC; message RmvS <Rd, clean, co>; state EM <RdWr,
+//   dirty, co>; H- W1 X-.
+//   -> S, =r; none
+localparam [PE_KEY_W-1:0] PE_R015_KEY = 13'b00_0_010_1101_0_1_0;
+localparam [PE_KEY_W-1:0] PE_R015_MASK = 13'b00_0_111_1111_0_1_0;
+localparam [PE_ACT_W-1:0] PE_R015_ACT = 29'b0_0_0_0_0_000_000_00_00_00_1_1_011_10_001_0_0;
+localparam [PE_RULE_IDX_W-1:0] PE_R015_RULE = PE_RULE_RS1;
+// [16] RS2: mode MESI,MOESI,MESIF; class MESI,RC; message RmvS <Rd, clean, co>; state any; H- W-
+//   X-.
+//   -> keep; none
+localparam [PE_KEY_W-1:0] PE_R016_KEY = 13'b00_0_000_1101_0_0_0;
+localparam [PE_KEY_W-1:0] PE_R016_MASK = 13'b00_0_000_1111_0_0_0;
+localparam [PE_ACT_W-1:0] PE_R016_ACT = 29'b0_0_0_0_0_000_000_00_00_00_0_0_000_00_000_1_0;
+localparam [PE_RULE_IDX_W-1:0] PE_R016_RULE = PE_RULE_RS2;
+// [17] EV1: mode MESI,MOESI,MESIF; class MESI,RC; message EVICT <None, NP, co>; state BS <Rd,
 //   clean, co>; H- W- X-.
 //   -> I; Inv others and r; none
-localparam [PE_KEY_W-1:0] PE_R006_KEY = 13'b00_0_101_1111_0_0_0;
-localparam [PE_KEY_W-1:0] PE_R006_MASK = 13'b00_0_111_1111_0_0_0;
-localparam [PE_ACT_W-1:0] PE_R006_ACT = 29'b0_0_0_0_0_000_000_11_00_00_0_1_100_10_000_0_0;
-localparam [PE_RULE_IDX_W-1:0] PE_R006_RULE = PE_RULE_EV1;
-// [7] EV2: mode MESI,MOESI,MESIF; class MESI,RC; message EVICT <None, NP, co>; state BE <RdWr,
+localparam [PE_KEY_W-1:0] PE_R017_KEY = 13'b00_0_101_1111_0_0_0;
+localparam [PE_KEY_W-1:0] PE_R017_MASK = 13'b00_0_111_1111_0_0_0;
+localparam [PE_ACT_W-1:0] PE_R017_ACT = 29'b0_0_0_0_0_000_000_11_00_00_0_1_100_10_000_0_0;
+localparam [PE_RULE_IDX_W-1:0] PE_R017_RULE = PE_RULE_EV1;
+// [18] EV2: mode MESI,MOESI,MESIF; class MESI,RC; message EVICT <None, NP, co>; state BE <RdWr,
 //   dirty, co>; H- W- X-.
 //   -> I; FGM; Inv others; none; wb
-localparam [PE_KEY_W-1:0] PE_R007_KEY = 13'b00_0_110_1111_0_0_0;
-localparam [PE_KEY_W-1:0] PE_R007_MASK = 13'b00_0_111_1111_0_0_0;
-localparam [PE_ACT_W-1:0] PE_R007_ACT = 29'b0_1_0_0_0_000_000_10_10_00_0_1_100_10_000_0_0;
-localparam [PE_RULE_IDX_W-1:0] PE_R007_RULE = PE_RULE_EV2;
-// [8] EV3: mode MESI,MOESI; class MESI,RC; message EVICT <None, NP, co>; state BO/BF <Rd, dirty,
+localparam [PE_KEY_W-1:0] PE_R018_KEY = 13'b00_0_110_1111_0_0_0;
+localparam [PE_KEY_W-1:0] PE_R018_MASK = 13'b00_0_111_1111_0_0_0;
+localparam [PE_ACT_W-1:0] PE_R018_ACT = 29'b0_1_0_0_0_000_000_10_10_00_0_1_100_10_000_0_0;
+localparam [PE_RULE_IDX_W-1:0] PE_R018_RULE = PE_RULE_EV2;
+// [19] EV3: mode MESI,MOESI; class MESI,RC; message EVICT <None, NP, co>; state BO/BF <Rd, dirty,
 //   co>; H- W- X-.
 //   -> I; FGM; Inv others; none; wb
-localparam [PE_KEY_W-1:0] PE_R008_KEY = 13'b00_0_111_1111_0_0_0;
-localparam [PE_KEY_W-1:0] PE_R008_MASK = 13'b10_0_111_1111_0_0_0;
-localparam [PE_ACT_W-1:0] PE_R008_ACT = 29'b0_1_0_0_0_000_000_10_10_00_0_1_100_10_000_0_0;
-localparam [PE_RULE_IDX_W-1:0] PE_R008_RULE = PE_RULE_EV3;
-// [9] EV5: mode MESIF; class MESI,RC; message EVICT <None, NP, co>; state BO/BF <Rd, dirty, co>;
+localparam [PE_KEY_W-1:0] PE_R019_KEY = 13'b00_0_111_1111_0_0_0;
+localparam [PE_KEY_W-1:0] PE_R019_MASK = 13'b10_0_111_1111_0_0_0;
+localparam [PE_ACT_W-1:0] PE_R019_ACT = 29'b0_1_0_0_0_000_000_10_10_00_0_1_100_10_000_0_0;
+localparam [PE_RULE_IDX_W-1:0] PE_R019_RULE = PE_RULE_EV3;
+// [20] EV5: mode MESIF; class MESI,RC; message EVICT <None, NP, co>; state BO/BF <Rd, dirty, co>;
 //   H- W- X-.
 //   -> I; Inv others and r; none
-localparam [PE_KEY_W-1:0] PE_R009_KEY = 13'b10_0_111_1111_0_0_0;
-localparam [PE_KEY_W-1:0] PE_R009_MASK = 13'b10_0_111_1111_0_0_0;
-localparam [PE_ACT_W-1:0] PE_R009_ACT = 29'b0_0_0_0_0_000_000_11_00_00_0_1_100_10_000_0_0;
-localparam [PE_RULE_IDX_W-1:0] PE_R009_RULE = PE_RULE_EV5;
-// [10] EV4: mode MESI,MOESI,MESIF; class MESI,RC; message EVICT <None, NP, co>; state I <None, NP,
+localparam [PE_KEY_W-1:0] PE_R020_KEY = 13'b10_0_111_1111_0_0_0;
+localparam [PE_KEY_W-1:0] PE_R020_MASK = 13'b10_0_111_1111_0_0_0;
+localparam [PE_ACT_W-1:0] PE_R020_ACT = 29'b0_0_0_0_0_000_000_11_00_00_0_1_100_10_000_0_0;
+localparam [PE_RULE_IDX_W-1:0] PE_R020_RULE = PE_RULE_EV5;
+// [21] EV4: mode MESI,MOESI,MESIF; class MESI,RC; message EVICT <None, NP, co>; state I <None, NP,
 //   co>, F <Rd, clean, co>; H- W- X-.
 //   -> keep; none
-localparam [PE_KEY_W-1:0] PE_R010_KEY = 13'b00_0_000_1111_0_0_0;
-localparam [PE_KEY_W-1:0] PE_R010_MASK = 13'b00_0_011_1111_0_0_0;
-localparam [PE_ACT_W-1:0] PE_R010_ACT = 29'b0_0_0_0_0_000_000_00_00_00_0_0_000_00_000_1_0;
-localparam [PE_RULE_IDX_W-1:0] PE_R010_RULE = PE_RULE_EV4;
-// [11] EV4: mode MESI,MOESI,MESIF; class MESI,RC; message EVICT <None, NP, co>; state I <None, NP,
+localparam [PE_KEY_W-1:0] PE_R021_KEY = 13'b00_0_000_1111_0_0_0;
+localparam [PE_KEY_W-1:0] PE_R021_MASK = 13'b00_0_011_1111_0_0_0;
+localparam [PE_ACT_W-1:0] PE_R021_ACT = 29'b0_0_0_0_0_000_000_00_00_00_0_0_000_00_000_1_0;
+localparam [PE_RULE_IDX_W-1:0] PE_R021_RULE = PE_RULE_EV4;
+// [22] EV4: mode MESI,MOESI,MESIF; class MESI,RC; message EVICT <None, NP, co>; state I <None, NP,
 //   co>, S <Rd, clean, co>, EM <RdWr, dirty, co>, O <Rd, dirty, co>; H- W- X-.
 //   -> keep; none
-localparam [PE_KEY_W-1:0] PE_R011_KEY = 13'b00_0_000_1111_0_0_0;
-localparam [PE_KEY_W-1:0] PE_R011_MASK = 13'b00_0_100_1111_0_0_0;
-localparam [PE_ACT_W-1:0] PE_R011_ACT = 29'b0_0_0_0_0_000_000_00_00_00_0_0_000_00_000_1_0;
-localparam [PE_RULE_IDX_W-1:0] PE_R011_RULE = PE_RULE_EV4;
-// [12] BSY: mode MESI,MOESI,MESIF; class MESI,RC; message any; state BS <Rd, clean, co>, BO/BF
+localparam [PE_KEY_W-1:0] PE_R022_KEY = 13'b00_0_000_1111_0_0_0;
+localparam [PE_KEY_W-1:0] PE_R022_MASK = 13'b00_0_100_1111_0_0_0;
+localparam [PE_ACT_W-1:0] PE_R022_ACT = 29'b0_0_0_0_0_000_000_00_00_00_0_0_000_00_000_1_0;
+localparam [PE_RULE_IDX_W-1:0] PE_R022_RULE = PE_RULE_EV4;
+// [23] BSY: mode MESI,MOESI,MESIF; class MESI,RC; message any; state BS <Rd, clean, co>, BO/BF
 //   <Rd, dirty, co>; H- W- X-.
 //   -> illegal
-localparam [PE_KEY_W-1:0] PE_R012_KEY = 13'b00_0_101_0000_0_0_0;
-localparam [PE_KEY_W-1:0] PE_R012_MASK = 13'b00_0_101_0000_0_0_0;
-localparam [PE_ACT_W-1:0] PE_R012_ACT = 29'b0_0_0_0_0_000_000_00_00_00_0_0_000_00_000_1_1;
-localparam [PE_RULE_IDX_W-1:0] PE_R012_RULE = PE_RULE_BSY;
-// [13] BSY: mode MESI,MOESI,MESIF; class MESI,RC; message any; state BE <RdWr, dirty, co>, BO/BF
+localparam [PE_KEY_W-1:0] PE_R023_KEY = 13'b00_0_101_0000_0_0_0;
+localparam [PE_KEY_W-1:0] PE_R023_MASK = 13'b00_0_101_0000_0_0_0;
+localparam [PE_ACT_W-1:0] PE_R023_ACT = 29'b0_0_0_0_0_000_000_00_00_00_0_0_000_00_000_1_1;
+localparam [PE_RULE_IDX_W-1:0] PE_R023_RULE = PE_RULE_BSY;
+// [24] BSY: mode MESI,MOESI,MESIF; class MESI,RC; message any; state BE <RdWr, dirty, co>, BO/BF
 //   <Rd, dirty, co>; H- W- X-.
 //   -> illegal
-localparam [PE_KEY_W-1:0] PE_R013_KEY = 13'b00_0_110_0000_0_0_0;
-localparam [PE_KEY_W-1:0] PE_R013_MASK = 13'b00_0_110_0000_0_0_0;
-localparam [PE_ACT_W-1:0] PE_R013_ACT = 29'b0_0_0_0_0_000_000_00_00_00_0_0_000_00_000_1_1;
-localparam [PE_RULE_IDX_W-1:0] PE_R013_RULE = PE_RULE_BSY;
-// [14] GS1: mode MESI,MOESI,MESIF; class MESI; message GetS <Rd, NP, co>; state I <None, NP, co>;
+localparam [PE_KEY_W-1:0] PE_R024_KEY = 13'b00_0_110_0000_0_0_0;
+localparam [PE_KEY_W-1:0] PE_R024_MASK = 13'b00_0_110_0000_0_0_0;
+localparam [PE_ACT_W-1:0] PE_R024_ACT = 29'b0_0_0_0_0_000_000_00_00_00_0_0_000_00_000_1_1;
+localparam [PE_RULE_IDX_W-1:0] PE_R024_RULE = PE_RULE_BSY;
+// [25] GS1: mode MESI,MOESI,MESIF; class MESI; message GetS <Rd, NP, co>; state I <None, NP, co>;
 //   H- W- X-.
 //   -> EM, owner r, =r; mem; DATA E; cmp
-localparam [PE_KEY_W-1:0] PE_R014_KEY = 13'b00_0_000_0000_0_0_0;
-localparam [PE_KEY_W-1:0] PE_R014_MASK = 13'b00_1_111_1111_0_0_0;
-localparam [PE_ACT_W-1:0] PE_R014_ACT = 29'b1_0_0_0_1_001_001_00_00_01_1_1_011_01_010_0_0;
-localparam [PE_RULE_IDX_W-1:0] PE_R014_RULE = PE_RULE_GS1;
-// [15] GS2: mode MESIF; class MESI; message GetS <Rd, NP, co>; state S <Rd, clean, co>; H0 W- X-.
+localparam [PE_KEY_W-1:0] PE_R025_KEY = 13'b00_0_000_0000_0_0_0;
+localparam [PE_KEY_W-1:0] PE_R025_MASK = 13'b00_1_111_1111_0_0_0;
+localparam [PE_ACT_W-1:0] PE_R025_ACT = 29'b1_0_0_0_1_001_001_00_00_01_1_1_011_01_010_0_0;
+localparam [PE_RULE_IDX_W-1:0] PE_R025_RULE = PE_RULE_GS1;
+// [26] GS2: mode MESIF; class MESI; message GetS <Rd, NP, co>; state S <Rd, clean, co>; H0 W- X-.
 //   -> F, owner r, +r; mem; DATA F; cmp
-localparam [PE_KEY_W-1:0] PE_R015_KEY = 13'b10_0_001_0000_0_0_0;
-localparam [PE_KEY_W-1:0] PE_R015_MASK = 13'b10_1_111_1111_1_0_0;
-localparam [PE_ACT_W-1:0] PE_R015_ACT = 29'b1_0_0_0_1_011_001_00_00_01_1_1_001_01_100_0_0;
-localparam [PE_RULE_IDX_W-1:0] PE_R015_RULE = PE_RULE_GS2;
-// [16] GS3: mode MESI,MOESI; class MESI; message GetS <Rd, NP, co>; state S <Rd, clean, co>; H0 W-
+localparam [PE_KEY_W-1:0] PE_R026_KEY = 13'b10_0_001_0000_0_0_0;
+localparam [PE_KEY_W-1:0] PE_R026_MASK = 13'b10_1_111_1111_1_0_0;
+localparam [PE_ACT_W-1:0] PE_R026_ACT = 29'b1_0_0_0_1_011_001_00_00_01_1_1_001_01_100_0_0;
+localparam [PE_RULE_IDX_W-1:0] PE_R026_RULE = PE_RULE_GS2;
+// [27] GS3: mode MESI,MOESI; class MESI; message GetS <Rd, NP, co>; state S <Rd, clean, co>; H0 W-
 //   X-.
 //   -> S, +r; mem; DATA S; cmp
-localparam [PE_KEY_W-1:0] PE_R016_KEY = 13'b00_0_001_0000_0_0_0;
-localparam [PE_KEY_W-1:0] PE_R016_MASK = 13'b10_1_111_1111_1_0_0;
-localparam [PE_ACT_W-1:0] PE_R016_ACT = 29'b1_0_0_0_1_000_001_00_00_01_1_1_001_10_001_0_0;
-localparam [PE_RULE_IDX_W-1:0] PE_R016_RULE = PE_RULE_GS3;
-// [17] GS4: mode MESI,MOESI,MESIF; class MESI; message GetS <Rd, NP, co>; state S <Rd, clean, co>;
+localparam [PE_KEY_W-1:0] PE_R027_KEY = 13'b00_0_001_0000_0_0_0;
+localparam [PE_KEY_W-1:0] PE_R027_MASK = 13'b10_1_111_1111_1_0_0;
+localparam [PE_ACT_W-1:0] PE_R027_ACT = 29'b1_0_0_0_1_000_001_00_00_01_1_1_001_10_001_0_0;
+localparam [PE_RULE_IDX_W-1:0] PE_R027_RULE = PE_RULE_GS3;
+// [28] GS4: mode MESI,MOESI,MESIF; class MESI; message GetS <Rd, NP, co>; state S <Rd, clean, co>;
 //   H1 W- X-.
 //   -> keep; mem; DATA S; cmp
-localparam [PE_KEY_W-1:0] PE_R017_KEY = 13'b00_0_001_0000_1_0_0;
-localparam [PE_KEY_W-1:0] PE_R017_MASK = 13'b00_1_111_1111_1_0_0;
-localparam [PE_ACT_W-1:0] PE_R017_ACT = 29'b1_0_0_0_1_000_001_00_00_01_0_0_000_00_000_1_0;
-localparam [PE_RULE_IDX_W-1:0] PE_R017_RULE = PE_RULE_GS4;
-// [18] GS5: mode MESI,MOESI,MESIF; class MESI; message GetS <Rd, NP, co>; state EM <RdWr, dirty,
+localparam [PE_KEY_W-1:0] PE_R028_KEY = 13'b00_0_001_0000_1_0_0;
+localparam [PE_KEY_W-1:0] PE_R028_MASK = 13'b00_1_111_1111_1_0_0;
+localparam [PE_ACT_W-1:0] PE_R028_ACT = 29'b1_0_0_0_1_000_001_00_00_01_0_0_000_00_000_1_0;
+localparam [PE_RULE_IDX_W-1:0] PE_R028_RULE = PE_RULE_GS4;
+// [29] GS5: mode MESI,MOESI,MESIF; class MESI; message GetS <Rd, NP, co>; state EM <RdWr, dirty,
 //   co>; H- W1 X-.
 //   -> illegal
-localparam [PE_KEY_W-1:0] PE_R018_KEY = 13'b00_0_010_0000_0_1_0;
-localparam [PE_KEY_W-1:0] PE_R018_MASK = 13'b00_1_111_1111_0_1_0;
-localparam [PE_ACT_W-1:0] PE_R018_ACT = 29'b0_0_0_0_0_000_000_00_00_00_0_0_000_00_000_1_1;
-localparam [PE_RULE_IDX_W-1:0] PE_R018_RULE = PE_RULE_GS5;
-// [19] GS6: mode MESI; class MESI; message GetS <Rd, NP, co>; state EM <RdWr, dirty, co>; H- W0
+localparam [PE_KEY_W-1:0] PE_R029_KEY = 13'b00_0_010_0000_0_1_0;
+localparam [PE_KEY_W-1:0] PE_R029_MASK = 13'b00_1_111_1111_0_1_0;
+localparam [PE_ACT_W-1:0] PE_R029_ACT = 29'b0_0_0_0_0_000_000_00_00_00_0_0_000_00_000_1_1;
+localparam [PE_RULE_IDX_W-1:0] PE_R029_RULE = PE_RULE_GS5;
+// [30] GS6: mode MESI; class MESI; message GetS <Rd, NP, co>; state EM <RdWr, dirty, co>; H- W0
 //   X-.
 //   -> S, owner none, +r; FGS; owner; DATA S; wb; cmp
-localparam [PE_KEY_W-1:0] PE_R019_KEY = 13'b00_0_010_0000_0_0_0;
-localparam [PE_KEY_W-1:0] PE_R019_MASK = 13'b11_1_111_1111_0_1_0;
-localparam [PE_ACT_W-1:0] PE_R019_ACT = 29'b1_1_0_0_1_000_001_00_01_10_1_1_001_10_001_0_0;
-localparam [PE_RULE_IDX_W-1:0] PE_R019_RULE = PE_RULE_GS6;
-// [20] GS7: mode MOESI; class MESI; message GetS <Rd, NP, co>; state EM <RdWr, dirty, co>; H- W0
+localparam [PE_KEY_W-1:0] PE_R030_KEY = 13'b00_0_010_0000_0_0_0;
+localparam [PE_KEY_W-1:0] PE_R030_MASK = 13'b11_1_111_1111_0_1_0;
+localparam [PE_ACT_W-1:0] PE_R030_ACT = 29'b1_1_0_0_1_000_001_00_01_10_1_1_001_10_001_0_0;
+localparam [PE_RULE_IDX_W-1:0] PE_R030_RULE = PE_RULE_GS6;
+// [31] GS7: mode MOESI; class MESI; message GetS <Rd, NP, co>; state EM <RdWr, dirty, co>; H- W0
 //   X-.
 //   -> O, owner keep, +r; FGS; owner; DATA S; cmp
-localparam [PE_KEY_W-1:0] PE_R020_KEY = 13'b01_0_010_0000_0_0_0;
-localparam [PE_KEY_W-1:0] PE_R020_MASK = 13'b01_1_111_1111_0_1_0;
-localparam [PE_ACT_W-1:0] PE_R020_ACT = 29'b1_0_0_0_1_000_001_00_01_10_1_1_001_00_011_0_0;
-localparam [PE_RULE_IDX_W-1:0] PE_R020_RULE = PE_RULE_GS7;
-// [21] GS8: mode MESIF; class MESI; message GetS <Rd, NP, co>; state EM <RdWr, dirty, co>; H- W0
+localparam [PE_KEY_W-1:0] PE_R031_KEY = 13'b01_0_010_0000_0_0_0;
+localparam [PE_KEY_W-1:0] PE_R031_MASK = 13'b01_1_111_1111_0_1_0;
+localparam [PE_ACT_W-1:0] PE_R031_ACT = 29'b1_0_0_0_1_000_001_00_01_10_1_1_001_00_011_0_0;
+localparam [PE_RULE_IDX_W-1:0] PE_R031_RULE = PE_RULE_GS7;
+// [32] GS8: mode MESIF; class MESI; message GetS <Rd, NP, co>; state EM <RdWr, dirty, co>; H- W0
 //   X-.
 //   -> F, owner r, +r; FGS; owner; DATA F; wb; cmp
-localparam [PE_KEY_W-1:0] PE_R021_KEY = 13'b10_0_010_0000_0_0_0;
-localparam [PE_KEY_W-1:0] PE_R021_MASK = 13'b10_1_111_1111_0_1_0;
-localparam [PE_ACT_W-1:0] PE_R021_ACT = 29'b1_1_0_0_1_011_001_00_01_10_1_1_001_01_100_0_0;
-localparam [PE_RULE_IDX_W-1:0] PE_R021_RULE = PE_RULE_GS8;
-// [22] GS9: mode MESI,MOESI,MESIF; class MESI; message GetS <Rd, NP, co>; state O <Rd, dirty, co>;
+localparam [PE_KEY_W-1:0] PE_R032_KEY = 13'b10_0_010_0000_0_0_0;
+localparam [PE_KEY_W-1:0] PE_R032_MASK = 13'b10_1_111_1111_0_1_0;
+localparam [PE_ACT_W-1:0] PE_R032_ACT = 29'b1_1_0_0_1_011_001_00_01_10_1_1_001_01_100_0_0;
+localparam [PE_RULE_IDX_W-1:0] PE_R032_RULE = PE_RULE_GS8;
+// [33] GS9: mode MESI,MOESI,MESIF; class MESI; message GetS <Rd, NP, co>; state O <Rd, dirty, co>;
 //   H- W1 X-.
 //   -> illegal
-localparam [PE_KEY_W-1:0] PE_R022_KEY = 13'b00_0_011_0000_0_1_0;
-localparam [PE_KEY_W-1:0] PE_R022_MASK = 13'b00_1_111_1111_0_1_0;
-localparam [PE_ACT_W-1:0] PE_R022_ACT = 29'b0_0_0_0_0_000_000_00_00_00_0_0_000_00_000_1_1;
-localparam [PE_RULE_IDX_W-1:0] PE_R022_RULE = PE_RULE_GS9;
-// [23] GS10: mode MESI,MOESI,MESIF; class MESI; message GetS <Rd, NP, co>; state O <Rd, dirty,
+localparam [PE_KEY_W-1:0] PE_R033_KEY = 13'b00_0_011_0000_0_1_0;
+localparam [PE_KEY_W-1:0] PE_R033_MASK = 13'b00_1_111_1111_0_1_0;
+localparam [PE_ACT_W-1:0] PE_R033_ACT = 29'b0_0_0_0_0_000_000_00_00_00_0_0_000_00_000_1_1;
+localparam [PE_RULE_IDX_W-1:0] PE_R033_RULE = PE_RULE_GS9;
+// [34] GS10: mode MESI,MOESI,MESIF; class MESI; message GetS <Rd, NP, co>; state O <Rd, dirty,
 //   co>; H- W0 X-.
 //   -> O, keep, +r; FGS; owner; DATA S; cmp
-localparam [PE_KEY_W-1:0] PE_R023_KEY = 13'b00_0_011_0000_0_0_0;
-localparam [PE_KEY_W-1:0] PE_R023_MASK = 13'b00_1_111_1111_0_1_0;
-localparam [PE_ACT_W-1:0] PE_R023_ACT = 29'b1_0_0_0_1_000_001_00_01_10_1_1_001_00_011_0_0;
-localparam [PE_RULE_IDX_W-1:0] PE_R023_RULE = PE_RULE_GS10;
-// [24] GS11: mode MESI,MOESI,MESIF; class MESI; message GetS <Rd, NP, co>; state F <Rd, clean,
+localparam [PE_KEY_W-1:0] PE_R034_KEY = 13'b00_0_011_0000_0_0_0;
+localparam [PE_KEY_W-1:0] PE_R034_MASK = 13'b00_1_111_1111_0_1_0;
+localparam [PE_ACT_W-1:0] PE_R034_ACT = 29'b1_0_0_0_1_000_001_00_01_10_1_1_001_00_011_0_0;
+localparam [PE_RULE_IDX_W-1:0] PE_R034_RULE = PE_RULE_GS10;
+// [35] GS11: mode MESI,MOESI,MESIF; class MESI; message GetS <Rd, NP, co>; state F <Rd, clean,
 //   co>; H- W1 X-.
 //   -> illegal
-localparam [PE_KEY_W-1:0] PE_R024_KEY = 13'b00_0_100_0000_0_1_0;
-localparam [PE_KEY_W-1:0] PE_R024_MASK = 13'b00_1_111_1111_0_1_0;
-localparam [PE_ACT_W-1:0] PE_R024_ACT = 29'b0_0_0_0_0_000_000_00_00_00_0_0_000_00_000_1_1;
-localparam [PE_RULE_IDX_W-1:0] PE_R024_RULE = PE_RULE_GS11;
-// [25] GS12: mode MESI,MOESI,MESIF; class MESI; message GetS <Rd, NP, co>; state F <Rd, clean,
+localparam [PE_KEY_W-1:0] PE_R035_KEY = 13'b00_0_100_0000_0_1_0;
+localparam [PE_KEY_W-1:0] PE_R035_MASK = 13'b00_1_111_1111_0_1_0;
+localparam [PE_ACT_W-1:0] PE_R035_ACT = 29'b0_0_0_0_0_000_000_00_00_00_0_0_000_00_000_1_1;
+localparam [PE_RULE_IDX_W-1:0] PE_R035_RULE = PE_RULE_GS11;
+// [36] GS12: mode MESI,MOESI,MESIF; class MESI; message GetS <Rd, NP, co>; state F <Rd, clean,
 //   co>; H1 W0 X-.
 //   -> keep; mem; DATA S; cmp
-localparam [PE_KEY_W-1:0] PE_R025_KEY = 13'b00_0_100_0000_1_0_0;
-localparam [PE_KEY_W-1:0] PE_R025_MASK = 13'b00_1_111_1111_1_1_0;
-localparam [PE_ACT_W-1:0] PE_R025_ACT = 29'b1_0_0_0_1_000_001_00_00_01_0_0_000_00_000_1_0;
-localparam [PE_RULE_IDX_W-1:0] PE_R025_RULE = PE_RULE_GS12;
-// [26] GS13: mode MESI,MOESI,MESIF; class MESI; message GetS <Rd, NP, co>; state F <Rd, clean,
+localparam [PE_KEY_W-1:0] PE_R036_KEY = 13'b00_0_100_0000_1_0_0;
+localparam [PE_KEY_W-1:0] PE_R036_MASK = 13'b00_1_111_1111_1_1_0;
+localparam [PE_ACT_W-1:0] PE_R036_ACT = 29'b1_0_0_0_1_000_001_00_00_01_0_0_000_00_000_1_0;
+localparam [PE_RULE_IDX_W-1:0] PE_R036_RULE = PE_RULE_GS12;
+// [37] GS13: mode MESI,MOESI,MESIF; class MESI; message GetS <Rd, NP, co>; state F <Rd, clean,
 //   co>; H0 W0 X-.
 //   -> F, owner r, +r; FGS; owner; DATA F; cmp
-localparam [PE_KEY_W-1:0] PE_R026_KEY = 13'b00_0_100_0000_0_0_0;
-localparam [PE_KEY_W-1:0] PE_R026_MASK = 13'b00_1_111_1111_1_1_0;
-localparam [PE_ACT_W-1:0] PE_R026_ACT = 29'b1_0_0_0_1_011_001_00_01_10_1_1_001_01_100_0_0;
-localparam [PE_RULE_IDX_W-1:0] PE_R026_RULE = PE_RULE_GS13;
-// [27] GM1: mode MESI,MOESI,MESIF; class MESI; message GetM <RdWr, NP, co>; state I <None, NP,
+localparam [PE_KEY_W-1:0] PE_R037_KEY = 13'b00_0_100_0000_0_0_0;
+localparam [PE_KEY_W-1:0] PE_R037_MASK = 13'b00_1_111_1111_1_1_0;
+localparam [PE_ACT_W-1:0] PE_R037_ACT = 29'b1_0_0_0_1_011_001_00_01_10_1_1_001_01_100_0_0;
+localparam [PE_RULE_IDX_W-1:0] PE_R037_RULE = PE_RULE_GS13;
+// [38] GM1: mode MESI,MOESI,MESIF; class MESI; message GetM <RdWr, NP, co>; state I <None, NP,
 //   co>; H- W- X-.
 //   -> EM, owner r, =r; mem; DATA M; cmp
-localparam [PE_KEY_W-1:0] PE_R027_KEY = 13'b00_0_000_0001_0_0_0;
-localparam [PE_KEY_W-1:0] PE_R027_MASK = 13'b00_1_111_1111_0_0_0;
-localparam [PE_ACT_W-1:0] PE_R027_ACT = 29'b1_0_0_0_1_010_001_00_00_01_1_1_011_01_010_0_0;
-localparam [PE_RULE_IDX_W-1:0] PE_R027_RULE = PE_RULE_GM1;
-// [28] GM2: mode MESI,MOESI,MESIF; class MESI; message GetM <RdWr, NP, co>; state S <Rd, clean,
+localparam [PE_KEY_W-1:0] PE_R038_KEY = 13'b00_0_000_0001_0_0_0;
+localparam [PE_KEY_W-1:0] PE_R038_MASK = 13'b00_1_111_1111_0_0_0;
+localparam [PE_ACT_W-1:0] PE_R038_ACT = 29'b1_0_0_0_1_010_001_00_00_01_1_1_011_01_010_0_0;
+localparam [PE_RULE_IDX_W-1:0] PE_R038_RULE = PE_RULE_GM1;
+// [39] GM2: mode MESI,MOESI,MESIF; class MESI; message GetM <RdWr, NP, co>; state S <Rd, clean,
 //   co>; H- W- X-.
 //   -> EM, owner r, =r; Inv others; mem; DATA M; cmp
-localparam [PE_KEY_W-1:0] PE_R028_KEY = 13'b00_0_001_0001_0_0_0;
-localparam [PE_KEY_W-1:0] PE_R028_MASK = 13'b00_1_111_1111_0_0_0;
-localparam [PE_ACT_W-1:0] PE_R028_ACT = 29'b1_0_0_0_1_010_001_01_00_01_1_1_011_01_010_0_0;
-localparam [PE_RULE_IDX_W-1:0] PE_R028_RULE = PE_RULE_GM2;
-// [29] GM3: mode MESI,MOESI,MESIF; class MESI; message GetM <RdWr, NP, co>; state F <Rd, clean,
+localparam [PE_KEY_W-1:0] PE_R039_KEY = 13'b00_0_001_0001_0_0_0;
+localparam [PE_KEY_W-1:0] PE_R039_MASK = 13'b00_1_111_1111_0_0_0;
+localparam [PE_ACT_W-1:0] PE_R039_ACT = 29'b1_0_0_0_1_010_001_01_00_01_1_1_011_01_010_0_0;
+localparam [PE_RULE_IDX_W-1:0] PE_R039_RULE = PE_RULE_GM2;
+// [40] GM3: mode MESI,MOESI,MESIF; class MESI; message GetM <RdWr, NP, co>; state F <Rd, clean,
 //   co>; H- W- X-.
 //   -> EM, owner r, =r; Inv others; mem; DATA M; cmp
-localparam [PE_KEY_W-1:0] PE_R029_KEY = 13'b00_0_100_0001_0_0_0;
-localparam [PE_KEY_W-1:0] PE_R029_MASK = 13'b00_1_111_1111_0_0_0;
-localparam [PE_ACT_W-1:0] PE_R029_ACT = 29'b1_0_0_0_1_010_001_01_00_01_1_1_011_01_010_0_0;
-localparam [PE_RULE_IDX_W-1:0] PE_R029_RULE = PE_RULE_GM3;
-// [30] GM4: mode MESI,MOESI,MESIF; class MESI; message GetM <RdWr, NP, co>; state EM <RdWr, dirty,
+localparam [PE_KEY_W-1:0] PE_R040_KEY = 13'b00_0_100_0001_0_0_0;
+localparam [PE_KEY_W-1:0] PE_R040_MASK = 13'b00_1_111_1111_0_0_0;
+localparam [PE_ACT_W-1:0] PE_R040_ACT = 29'b1_0_0_0_1_010_001_01_00_01_1_1_011_01_010_0_0;
+localparam [PE_RULE_IDX_W-1:0] PE_R040_RULE = PE_RULE_GM3;
+// [41] GM4: mode MESI,MOESI,MESIF; class MESI; message GetM <RdWr, NP, co>; state EM <RdWr, dirty,
 //   co>; H- W1 X-.
 //   -> illegal
-localparam [PE_KEY_W-1:0] PE_R030_KEY = 13'b00_0_010_0001_0_1_0;
-localparam [PE_KEY_W-1:0] PE_R030_MASK = 13'b00_1_111_1111_0_1_0;
-localparam [PE_ACT_W-1:0] PE_R030_ACT = 29'b0_0_0_0_0_000_000_00_00_00_0_0_000_00_000_1_1;
-localparam [PE_RULE_IDX_W-1:0] PE_R030_RULE = PE_RULE_GM4;
-// [31] GM5: mode MESI,MOESI,MESIF; class MESI; message GetM <RdWr, NP, co>; state EM <RdWr, dirty,
+localparam [PE_KEY_W-1:0] PE_R041_KEY = 13'b00_0_010_0001_0_1_0;
+localparam [PE_KEY_W-1:0] PE_R041_MASK = 13'b00_1_111_1111_0_1_0;
+localparam [PE_ACT_W-1:0] PE_R041_ACT = 29'b0_0_0_0_0_000_000_00_00_00_0_0_000_00_000_1_1;
+localparam [PE_RULE_IDX_W-1:0] PE_R041_RULE = PE_RULE_GM4;
+// [42] GM5: mode MESI,MOESI,MESIF; class MESI; message GetM <RdWr, NP, co>; state EM <RdWr, dirty,
 //   co>; H- W0 X-.
 //   -> EM, owner r, =r; FGM; owner; DATA M; cmp
-localparam [PE_KEY_W-1:0] PE_R031_KEY = 13'b00_0_010_0001_0_0_0;
-localparam [PE_KEY_W-1:0] PE_R031_MASK = 13'b00_1_111_1111_0_1_0;
-localparam [PE_ACT_W-1:0] PE_R031_ACT = 29'b1_0_0_0_1_010_001_00_10_10_1_1_011_01_010_0_0;
-localparam [PE_RULE_IDX_W-1:0] PE_R031_RULE = PE_RULE_GM5;
-// [32] GM6: mode MESI,MOESI,MESIF; class MESI; message GetM <RdWr, NP, co>; state O <Rd, dirty,
+localparam [PE_KEY_W-1:0] PE_R042_KEY = 13'b00_0_010_0001_0_0_0;
+localparam [PE_KEY_W-1:0] PE_R042_MASK = 13'b00_1_111_1111_0_1_0;
+localparam [PE_ACT_W-1:0] PE_R042_ACT = 29'b1_0_0_0_1_010_001_00_10_10_1_1_011_01_010_0_0;
+localparam [PE_RULE_IDX_W-1:0] PE_R042_RULE = PE_RULE_GM5;
+// [43] GM6: mode MESI,MOESI,MESIF; class MESI; message GetM <RdWr, NP, co>; state O <Rd, dirty,
 //   co>; H- W1 X-.
 //   -> EM, owner r, =r; Inv others; none; GRANT M; cmp
-localparam [PE_KEY_W-1:0] PE_R032_KEY = 13'b00_0_011_0001_0_1_0;
-localparam [PE_KEY_W-1:0] PE_R032_MASK = 13'b00_1_111_1111_0_1_0;
-localparam [PE_ACT_W-1:0] PE_R032_ACT = 29'b1_0_0_0_1_010_010_01_00_00_1_1_011_01_010_0_0;
-localparam [PE_RULE_IDX_W-1:0] PE_R032_RULE = PE_RULE_GM6;
-// [33] GM7: mode MESI,MOESI,MESIF; class MESI; message GetM <RdWr, NP, co>; state O <Rd, dirty,
+localparam [PE_KEY_W-1:0] PE_R043_KEY = 13'b00_0_011_0001_0_1_0;
+localparam [PE_KEY_W-1:0] PE_R043_MASK = 13'b00_1_111_1111_0_1_0;
+localparam [PE_ACT_W-1:0] PE_R043_ACT = 29'b1_0_0_0_1_010_010_01_00_00_1_1_011_01_010_0_0;
+localparam [PE_RULE_IDX_W-1:0] PE_R043_RULE = PE_RULE_GM6;
+// [44] GM7: mode MESI,MOESI,MESIF; class MESI; message GetM <RdWr, NP, co>; state O <Rd, dirty,
 //   co>; H- W0 X-.
 //   -> EM, owner r, =r; FGM; Inv others; owner; DATA M; cmp
-localparam [PE_KEY_W-1:0] PE_R033_KEY = 13'b00_0_011_0001_0_0_0;
-localparam [PE_KEY_W-1:0] PE_R033_MASK = 13'b00_1_111_1111_0_1_0;
-localparam [PE_ACT_W-1:0] PE_R033_ACT = 29'b1_0_0_0_1_010_001_10_10_10_1_1_011_01_010_0_0;
-localparam [PE_RULE_IDX_W-1:0] PE_R033_RULE = PE_RULE_GM7;
-// [34] PS1: mode MESI,MOESI,MESIF; class MESI; message PutS <Rd, NP, co>; state S <Rd, clean, co>;
+localparam [PE_KEY_W-1:0] PE_R044_KEY = 13'b00_0_011_0001_0_0_0;
+localparam [PE_KEY_W-1:0] PE_R044_MASK = 13'b00_1_111_1111_0_1_0;
+localparam [PE_ACT_W-1:0] PE_R044_ACT = 29'b1_0_0_0_1_010_001_10_10_10_1_1_011_01_010_0_0;
+localparam [PE_RULE_IDX_W-1:0] PE_R044_RULE = PE_RULE_GM7;
+// [45] PS1: mode MESI,MOESI,MESIF; class MESI; message PutS <Rd, NP, co>; state S <Rd, clean, co>;
 //   H1 W- X1.
 //   -> S, -r; PUT_ACK
-localparam [PE_KEY_W-1:0] PE_R034_KEY = 13'b00_0_001_0010_1_0_1;
-localparam [PE_KEY_W-1:0] PE_R034_MASK = 13'b00_1_111_1111_1_0_1;
-localparam [PE_ACT_W-1:0] PE_R034_ACT = 29'b0_0_0_0_0_000_011_00_00_00_1_1_010_10_001_0_0;
-localparam [PE_RULE_IDX_W-1:0] PE_R034_RULE = PE_RULE_PS1;
-// [35] PS2: mode MESI,MOESI,MESIF; class MESI; message PutS <Rd, NP, co>; state S <Rd, clean, co>;
+localparam [PE_KEY_W-1:0] PE_R045_KEY = 13'b00_0_001_0010_1_0_1;
+localparam [PE_KEY_W-1:0] PE_R045_MASK = 13'b00_1_111_1111_1_0_1;
+localparam [PE_ACT_W-1:0] PE_R045_ACT = 29'b0_0_0_0_0_000_011_00_00_00_1_1_010_10_001_0_0;
+localparam [PE_RULE_IDX_W-1:0] PE_R045_RULE = PE_RULE_PS1;
+// [46] PS2: mode MESI,MOESI,MESIF; class MESI; message PutS <Rd, NP, co>; state S <Rd, clean, co>;
 //   H1 W- X0.
 //   -> I; PUT_ACK
-localparam [PE_KEY_W-1:0] PE_R035_KEY = 13'b00_0_001_0010_1_0_0;
-localparam [PE_KEY_W-1:0] PE_R035_MASK = 13'b00_1_111_1111_1_0_1;
-localparam [PE_ACT_W-1:0] PE_R035_ACT = 29'b0_0_0_0_0_000_011_00_00_00_0_1_100_10_000_0_0;
-localparam [PE_RULE_IDX_W-1:0] PE_R035_RULE = PE_RULE_PS2;
-// [36] PS3: mode MESI,MOESI,MESIF; class MESI; message PutS <Rd, NP, co>; state F <Rd, clean, co>;
+localparam [PE_KEY_W-1:0] PE_R046_KEY = 13'b00_0_001_0010_1_0_0;
+localparam [PE_KEY_W-1:0] PE_R046_MASK = 13'b00_1_111_1111_1_0_1;
+localparam [PE_ACT_W-1:0] PE_R046_ACT = 29'b0_0_0_0_0_000_011_00_00_00_0_1_100_10_000_0_0;
+localparam [PE_RULE_IDX_W-1:0] PE_R046_RULE = PE_RULE_PS2;
+// [47] PS3: mode MESI,MOESI,MESIF; class MESI; message PutS <Rd, NP, co>; state F <Rd, clean, co>;
 //   H1 W0 X-.
 //   -> F, -r; PUT_ACK
-localparam [PE_KEY_W-1:0] PE_R036_KEY = 13'b00_0_100_0010_1_0_0;
-localparam [PE_KEY_W-1:0] PE_R036_MASK = 13'b00_1_111_1111_1_1_0;
-localparam [PE_ACT_W-1:0] PE_R036_ACT = 29'b0_0_0_0_0_000_011_00_00_00_1_1_010_00_100_0_0;
-localparam [PE_RULE_IDX_W-1:0] PE_R036_RULE = PE_RULE_PS3;
-// [37] PS4: mode MESI,MOESI,MESIF; class MESI; message PutS <Rd, NP, co>; state F <Rd, clean, co>;
+localparam [PE_KEY_W-1:0] PE_R047_KEY = 13'b00_0_100_0010_1_0_0;
+localparam [PE_KEY_W-1:0] PE_R047_MASK = 13'b00_1_111_1111_1_1_0;
+localparam [PE_ACT_W-1:0] PE_R047_ACT = 29'b0_0_0_0_0_000_011_00_00_00_1_1_010_00_100_0_0;
+localparam [PE_RULE_IDX_W-1:0] PE_R047_RULE = PE_RULE_PS3;
+// [48] PS4: mode MESI,MOESI,MESIF; class MESI; message PutS <Rd, NP, co>; state F <Rd, clean, co>;
 //   H1 W1 X1.
 //   -> S, owner none, -r; PUT_ACK
-localparam [PE_KEY_W-1:0] PE_R037_KEY = 13'b00_0_100_0010_1_1_1;
-localparam [PE_KEY_W-1:0] PE_R037_MASK = 13'b00_1_111_1111_1_1_1;
-localparam [PE_ACT_W-1:0] PE_R037_ACT = 29'b0_0_0_0_0_000_011_00_00_00_1_1_010_10_001_0_0;
-localparam [PE_RULE_IDX_W-1:0] PE_R037_RULE = PE_RULE_PS4;
-// [38] PS5: mode MESI,MOESI,MESIF; class MESI; message PutS <Rd, NP, co>; state F <Rd, clean, co>;
+localparam [PE_KEY_W-1:0] PE_R048_KEY = 13'b00_0_100_0010_1_1_1;
+localparam [PE_KEY_W-1:0] PE_R048_MASK = 13'b00_1_111_1111_1_1_1;
+localparam [PE_ACT_W-1:0] PE_R048_ACT = 29'b0_0_0_0_0_000_011_00_00_00_1_1_010_10_001_0_0;
+localparam [PE_RULE_IDX_W-1:0] PE_R048_RULE = PE_RULE_PS4;
+// [49] PS5: mode MESI,MOESI,MESIF; class MESI; message PutS <Rd, NP, co>; state F <Rd, clean, co>;
 //   H1 W1 X0.
 //   -> I; PUT_ACK
-localparam [PE_KEY_W-1:0] PE_R038_KEY = 13'b00_0_100_0010_1_1_0;
-localparam [PE_KEY_W-1:0] PE_R038_MASK = 13'b00_1_111_1111_1_1_1;
-localparam [PE_ACT_W-1:0] PE_R038_ACT = 29'b0_0_0_0_0_000_011_00_00_00_0_1_100_10_000_0_0;
-localparam [PE_RULE_IDX_W-1:0] PE_R038_RULE = PE_RULE_PS5;
-// [39] PS6: mode MESI,MOESI,MESIF; class MESI; message PutS <Rd, NP, co>; state O <Rd, dirty, co>;
+localparam [PE_KEY_W-1:0] PE_R049_KEY = 13'b00_0_100_0010_1_1_0;
+localparam [PE_KEY_W-1:0] PE_R049_MASK = 13'b00_1_111_1111_1_1_1;
+localparam [PE_ACT_W-1:0] PE_R049_ACT = 29'b0_0_0_0_0_000_011_00_00_00_0_1_100_10_000_0_0;
+localparam [PE_RULE_IDX_W-1:0] PE_R049_RULE = PE_RULE_PS5;
+// [50] PS6: mode MESI,MOESI,MESIF; class MESI; message PutS <Rd, NP, co>; state O <Rd, dirty, co>;
 //   H1 W0 X-.
 //   -> O, -r; PUT_ACK
-localparam [PE_KEY_W-1:0] PE_R039_KEY = 13'b00_0_011_0010_1_0_0;
-localparam [PE_KEY_W-1:0] PE_R039_MASK = 13'b00_1_111_1111_1_1_0;
-localparam [PE_ACT_W-1:0] PE_R039_ACT = 29'b0_0_0_0_0_000_011_00_00_00_1_1_010_00_011_0_0;
-localparam [PE_RULE_IDX_W-1:0] PE_R039_RULE = PE_RULE_PS6;
-// [40] PE1: mode MESI,MOESI,MESIF; class MESI; message PutE <RdWr, clean, co>; state EM <RdWr,
+localparam [PE_KEY_W-1:0] PE_R050_KEY = 13'b00_0_011_0010_1_0_0;
+localparam [PE_KEY_W-1:0] PE_R050_MASK = 13'b00_1_111_1111_1_1_0;
+localparam [PE_ACT_W-1:0] PE_R050_ACT = 29'b0_0_0_0_0_000_011_00_00_00_1_1_010_00_011_0_0;
+localparam [PE_RULE_IDX_W-1:0] PE_R050_RULE = PE_RULE_PS6;
+// [51] PE1: mode MESI,MOESI,MESIF; class MESI; message PutE <RdWr, clean, co>; state EM <RdWr,
 //   dirty, co>; H- W1 X-.
 //   -> I; PUT_ACK
-localparam [PE_KEY_W-1:0] PE_R040_KEY = 13'b00_0_010_0011_0_1_0;
-localparam [PE_KEY_W-1:0] PE_R040_MASK = 13'b00_1_111_1111_0_1_0;
-localparam [PE_ACT_W-1:0] PE_R040_ACT = 29'b0_0_0_0_0_000_011_00_00_00_0_1_100_10_000_0_0;
-localparam [PE_RULE_IDX_W-1:0] PE_R040_RULE = PE_RULE_PE1;
-// [41] PE2: mode MESI,MOESI,MESIF; class MESI; message PutE <RdWr, clean, co>; state O <Rd, dirty,
+localparam [PE_KEY_W-1:0] PE_R051_KEY = 13'b00_0_010_0011_0_1_0;
+localparam [PE_KEY_W-1:0] PE_R051_MASK = 13'b00_1_111_1111_0_1_0;
+localparam [PE_ACT_W-1:0] PE_R051_ACT = 29'b0_0_0_0_0_000_011_00_00_00_0_1_100_10_000_0_0;
+localparam [PE_RULE_IDX_W-1:0] PE_R051_RULE = PE_RULE_PE1;
+// [52] PE2: mode MESI,MOESI,MESIF; class MESI; message PutE <RdWr, clean, co>; state O <Rd, dirty,
 //   co>; H- W1 X1.
 //   -> S, owner none, -r; PUT_ACK
-localparam [PE_KEY_W-1:0] PE_R041_KEY = 13'b00_0_011_0011_0_1_1;
-localparam [PE_KEY_W-1:0] PE_R041_MASK = 13'b00_1_111_1111_0_1_1;
-localparam [PE_ACT_W-1:0] PE_R041_ACT = 29'b0_0_0_0_0_000_011_00_00_00_1_1_010_10_001_0_0;
-localparam [PE_RULE_IDX_W-1:0] PE_R041_RULE = PE_RULE_PE2;
-// [42] PE3: mode MESI,MOESI,MESIF; class MESI; message PutE <RdWr, clean, co>; state O <Rd, dirty,
+localparam [PE_KEY_W-1:0] PE_R052_KEY = 13'b00_0_011_0011_0_1_1;
+localparam [PE_KEY_W-1:0] PE_R052_MASK = 13'b00_1_111_1111_0_1_1;
+localparam [PE_ACT_W-1:0] PE_R052_ACT = 29'b0_0_0_0_0_000_011_00_00_00_1_1_010_10_001_0_0;
+localparam [PE_RULE_IDX_W-1:0] PE_R052_RULE = PE_RULE_PE2;
+// [53] PE3: mode MESI,MOESI,MESIF; class MESI; message PutE <RdWr, clean, co>; state O <Rd, dirty,
 //   co>; H- W1 X0.
 //   -> I; PUT_ACK
-localparam [PE_KEY_W-1:0] PE_R042_KEY = 13'b00_0_011_0011_0_1_0;
-localparam [PE_KEY_W-1:0] PE_R042_MASK = 13'b00_1_111_1111_0_1_1;
-localparam [PE_ACT_W-1:0] PE_R042_ACT = 29'b0_0_0_0_0_000_011_00_00_00_0_1_100_10_000_0_0;
-localparam [PE_RULE_IDX_W-1:0] PE_R042_RULE = PE_RULE_PE3;
-// [43] PM1: mode MESI,MOESI,MESIF; class MESI; message PutM <Wr, dirty, co>; state EM <RdWr,
+localparam [PE_KEY_W-1:0] PE_R053_KEY = 13'b00_0_011_0011_0_1_0;
+localparam [PE_KEY_W-1:0] PE_R053_MASK = 13'b00_1_111_1111_0_1_1;
+localparam [PE_ACT_W-1:0] PE_R053_ACT = 29'b0_0_0_0_0_000_011_00_00_00_0_1_100_10_000_0_0;
+localparam [PE_RULE_IDX_W-1:0] PE_R053_RULE = PE_RULE_PE3;
+// [54] PM1: mode MESI,MOESI,MESIF; class MESI; message PutM <Wr, dirty, co>; state EM <RdWr,
 //   dirty, co>; H- W1 X-.
 //   -> I; wr; PUT_ACK
-localparam [PE_KEY_W-1:0] PE_R043_KEY = 13'b00_0_010_0100_0_1_0;
-localparam [PE_KEY_W-1:0] PE_R043_MASK = 13'b00_1_111_1111_0_1_0;
-localparam [PE_ACT_W-1:0] PE_R043_ACT = 29'b0_0_0_1_0_000_011_00_00_00_0_1_100_10_000_0_0;
-localparam [PE_RULE_IDX_W-1:0] PE_R043_RULE = PE_RULE_PM1;
-// [44] PM2: mode MESI,MOESI,MESIF; class MESI; message PutM <Wr, dirty, co>; state O <Rd, dirty,
+localparam [PE_KEY_W-1:0] PE_R054_KEY = 13'b00_0_010_0100_0_1_0;
+localparam [PE_KEY_W-1:0] PE_R054_MASK = 13'b00_1_111_1111_0_1_0;
+localparam [PE_ACT_W-1:0] PE_R054_ACT = 29'b0_0_0_1_0_000_011_00_00_00_0_1_100_10_000_0_0;
+localparam [PE_RULE_IDX_W-1:0] PE_R054_RULE = PE_RULE_PM1;
+// [55] PM2: mode MESI,MOESI,MESIF; class MESI; message PutM <Wr, dirty, co>; state O <Rd, dirty,
 //   co>; H- W1 X1.
 //   -> S, owner none, -r; wr; PUT_ACK
-localparam [PE_KEY_W-1:0] PE_R044_KEY = 13'b00_0_011_0100_0_1_1;
-localparam [PE_KEY_W-1:0] PE_R044_MASK = 13'b00_1_111_1111_0_1_1;
-localparam [PE_ACT_W-1:0] PE_R044_ACT = 29'b0_0_0_1_0_000_011_00_00_00_1_1_010_10_001_0_0;
-localparam [PE_RULE_IDX_W-1:0] PE_R044_RULE = PE_RULE_PM2;
-// [45] PM3: mode MESI,MOESI,MESIF; class MESI; message PutM <Wr, dirty, co>; state O <Rd, dirty,
+localparam [PE_KEY_W-1:0] PE_R055_KEY = 13'b00_0_011_0100_0_1_1;
+localparam [PE_KEY_W-1:0] PE_R055_MASK = 13'b00_1_111_1111_0_1_1;
+localparam [PE_ACT_W-1:0] PE_R055_ACT = 29'b0_0_0_1_0_000_011_00_00_00_1_1_010_10_001_0_0;
+localparam [PE_RULE_IDX_W-1:0] PE_R055_RULE = PE_RULE_PM2;
+// [56] PM3: mode MESI,MOESI,MESIF; class MESI; message PutM <Wr, dirty, co>; state O <Rd, dirty,
 //   co>; H- W1 X0.
 //   -> I; wr; PUT_ACK
-localparam [PE_KEY_W-1:0] PE_R045_KEY = 13'b00_0_011_0100_0_1_0;
-localparam [PE_KEY_W-1:0] PE_R045_MASK = 13'b00_1_111_1111_0_1_1;
-localparam [PE_ACT_W-1:0] PE_R045_ACT = 29'b0_0_0_1_0_000_011_00_00_00_0_1_100_10_000_0_0;
-localparam [PE_RULE_IDX_W-1:0] PE_R045_RULE = PE_RULE_PM3;
-// [46] PO1: mode MOESI; class MESI; message PutO <Rd, dirty, co>; state O <Rd, dirty, co>; H- W1
+localparam [PE_KEY_W-1:0] PE_R056_KEY = 13'b00_0_011_0100_0_1_0;
+localparam [PE_KEY_W-1:0] PE_R056_MASK = 13'b00_1_111_1111_0_1_1;
+localparam [PE_ACT_W-1:0] PE_R056_ACT = 29'b0_0_0_1_0_000_011_00_00_00_0_1_100_10_000_0_0;
+localparam [PE_RULE_IDX_W-1:0] PE_R056_RULE = PE_RULE_PM3;
+// [57] PO1: mode MOESI; class MESI; message PutO <Rd, dirty, co>; state O <Rd, dirty, co>; H- W1
 //   X1.
 //   -> S, owner none, -r; wr; PUT_ACK
-localparam [PE_KEY_W-1:0] PE_R046_KEY = 13'b01_0_011_0101_0_1_1;
-localparam [PE_KEY_W-1:0] PE_R046_MASK = 13'b01_1_111_1111_0_1_1;
-localparam [PE_ACT_W-1:0] PE_R046_ACT = 29'b0_0_0_1_0_000_011_00_00_00_1_1_010_10_001_0_0;
-localparam [PE_RULE_IDX_W-1:0] PE_R046_RULE = PE_RULE_PO1;
-// [47] PO2: mode MOESI; class MESI; message PutO <Rd, dirty, co>; state O <Rd, dirty, co>; H- W1
+localparam [PE_KEY_W-1:0] PE_R057_KEY = 13'b01_0_011_0101_0_1_1;
+localparam [PE_KEY_W-1:0] PE_R057_MASK = 13'b01_1_111_1111_0_1_1;
+localparam [PE_ACT_W-1:0] PE_R057_ACT = 29'b0_0_0_1_0_000_011_00_00_00_1_1_010_10_001_0_0;
+localparam [PE_RULE_IDX_W-1:0] PE_R057_RULE = PE_RULE_PO1;
+// [58] PO2: mode MOESI; class MESI; message PutO <Rd, dirty, co>; state O <Rd, dirty, co>; H- W1
 //   X0.
 //   -> I; wr; PUT_ACK
-localparam [PE_KEY_W-1:0] PE_R047_KEY = 13'b01_0_011_0101_0_1_0;
-localparam [PE_KEY_W-1:0] PE_R047_MASK = 13'b01_1_111_1111_0_1_1;
-localparam [PE_ACT_W-1:0] PE_R047_ACT = 29'b0_0_0_1_0_000_011_00_00_00_0_1_100_10_000_0_0;
-localparam [PE_RULE_IDX_W-1:0] PE_R047_RULE = PE_RULE_PO2;
-// [48] PI1: mode MESI,MESIF; class MESI; message PutO <Rd, dirty, co>; state any; H- W- X-.
+localparam [PE_KEY_W-1:0] PE_R058_KEY = 13'b01_0_011_0101_0_1_0;
+localparam [PE_KEY_W-1:0] PE_R058_MASK = 13'b01_1_111_1111_0_1_1;
+localparam [PE_ACT_W-1:0] PE_R058_ACT = 29'b0_0_0_1_0_000_011_00_00_00_0_1_100_10_000_0_0;
+localparam [PE_RULE_IDX_W-1:0] PE_R058_RULE = PE_RULE_PO2;
+// [59] PI1: mode MESI,MESIF; class MESI; message PutO <Rd, dirty, co>; state any; H- W- X-.
 //   -> illegal
-localparam [PE_KEY_W-1:0] PE_R048_KEY = 13'b00_0_000_0101_0_0_0;
-localparam [PE_KEY_W-1:0] PE_R048_MASK = 13'b01_1_000_1111_0_0_0;
-localparam [PE_ACT_W-1:0] PE_R048_ACT = 29'b0_0_0_0_0_000_000_00_00_00_0_0_000_00_000_1_1;
-localparam [PE_RULE_IDX_W-1:0] PE_R048_RULE = PE_RULE_PI1;
-// [49] PI2: mode MESI,MOESI,MESIF; class MESI; message PutS <Rd, NP, co>; state EM <RdWr, dirty,
+localparam [PE_KEY_W-1:0] PE_R059_KEY = 13'b00_0_000_0101_0_0_0;
+localparam [PE_KEY_W-1:0] PE_R059_MASK = 13'b01_1_000_1111_0_0_0;
+localparam [PE_ACT_W-1:0] PE_R059_ACT = 29'b0_0_0_0_0_000_000_00_00_00_0_0_000_00_000_1_1;
+localparam [PE_RULE_IDX_W-1:0] PE_R059_RULE = PE_RULE_PI1;
+// [60] PI2: mode MESI,MOESI,MESIF; class MESI; message PutS <Rd, NP, co>; state EM <RdWr, dirty,
 //   co>, O <Rd, dirty, co>; H- W1 X-.
 //   -> illegal
-localparam [PE_KEY_W-1:0] PE_R049_KEY = 13'b00_0_010_0010_0_1_0;
-localparam [PE_KEY_W-1:0] PE_R049_MASK = 13'b00_1_110_1111_0_1_0;
-localparam [PE_ACT_W-1:0] PE_R049_ACT = 29'b0_0_0_0_0_000_000_00_00_00_0_0_000_00_000_1_1;
-localparam [PE_RULE_IDX_W-1:0] PE_R049_RULE = PE_RULE_PI2;
-// [50] PI3: mode MESI,MOESI,MESIF; class MESI; message PutE <RdWr, clean, co>; state F <Rd, clean,
+localparam [PE_KEY_W-1:0] PE_R060_KEY = 13'b00_0_010_0010_0_1_0;
+localparam [PE_KEY_W-1:0] PE_R060_MASK = 13'b00_1_110_1111_0_1_0;
+localparam [PE_ACT_W-1:0] PE_R060_ACT = 29'b0_0_0_0_0_000_000_00_00_00_0_0_000_00_000_1_1;
+localparam [PE_RULE_IDX_W-1:0] PE_R060_RULE = PE_RULE_PI2;
+// [61] PI3: mode MESI,MOESI,MESIF; class MESI; message PutE <RdWr, clean, co>; state F <Rd, clean,
 //   co>; H- W1 X-.
 //   -> illegal
-localparam [PE_KEY_W-1:0] PE_R050_KEY = 13'b00_0_100_0011_0_1_0;
-localparam [PE_KEY_W-1:0] PE_R050_MASK = 13'b00_1_111_1111_0_1_0;
-localparam [PE_ACT_W-1:0] PE_R050_ACT = 29'b0_0_0_0_0_000_000_00_00_00_0_0_000_00_000_1_1;
-localparam [PE_RULE_IDX_W-1:0] PE_R050_RULE = PE_RULE_PI3;
-// [51] PI3: mode MESI,MOESI,MESIF; class MESI; message PutM <Wr, dirty, co>, PutO <Rd, dirty, co>;
+localparam [PE_KEY_W-1:0] PE_R061_KEY = 13'b00_0_100_0011_0_1_0;
+localparam [PE_KEY_W-1:0] PE_R061_MASK = 13'b00_1_111_1111_0_1_0;
+localparam [PE_ACT_W-1:0] PE_R061_ACT = 29'b0_0_0_0_0_000_000_00_00_00_0_0_000_00_000_1_1;
+localparam [PE_RULE_IDX_W-1:0] PE_R061_RULE = PE_RULE_PI3;
+// [62] PI3: mode MESI,MOESI,MESIF; class MESI; message PutM <Wr, dirty, co>, PutO <Rd, dirty, co>;
 //   state F <Rd, clean, co>; H- W1 X-.
 //   -> illegal
-localparam [PE_KEY_W-1:0] PE_R051_KEY = 13'b00_0_100_0100_0_1_0;
-localparam [PE_KEY_W-1:0] PE_R051_MASK = 13'b00_1_111_1110_0_1_0;
-localparam [PE_ACT_W-1:0] PE_R051_ACT = 29'b0_0_0_0_0_000_000_00_00_00_0_0_000_00_000_1_1;
-localparam [PE_RULE_IDX_W-1:0] PE_R051_RULE = PE_RULE_PI3;
-// [52] PI4: mode MESI,MOESI,MESIF; class MESI; message PutO <Rd, dirty, co>; state EM <RdWr,
+localparam [PE_KEY_W-1:0] PE_R062_KEY = 13'b00_0_100_0100_0_1_0;
+localparam [PE_KEY_W-1:0] PE_R062_MASK = 13'b00_1_111_1110_0_1_0;
+localparam [PE_ACT_W-1:0] PE_R062_ACT = 29'b0_0_0_0_0_000_000_00_00_00_0_0_000_00_000_1_1;
+localparam [PE_RULE_IDX_W-1:0] PE_R062_RULE = PE_RULE_PI3;
+// [63] PI4: mode MESI,MOESI,MESIF; class MESI; message PutO <Rd, dirty, co>; state EM <RdWr,
 //   dirty, co>; H- W1 X-.
 //   -> illegal
-localparam [PE_KEY_W-1:0] PE_R052_KEY = 13'b00_0_010_0101_0_1_0;
-localparam [PE_KEY_W-1:0] PE_R052_MASK = 13'b00_1_111_1111_0_1_0;
-localparam [PE_ACT_W-1:0] PE_R052_ACT = 29'b0_0_0_0_0_000_000_00_00_00_0_0_000_00_000_1_1;
-localparam [PE_RULE_IDX_W-1:0] PE_R052_RULE = PE_RULE_PI4;
-// [53] ST1: mode MESI,MOESI,MESIF; class MESI; message PutS <Rd, NP, co>, PutE <RdWr, clean, co>;
+localparam [PE_KEY_W-1:0] PE_R063_KEY = 13'b00_0_010_0101_0_1_0;
+localparam [PE_KEY_W-1:0] PE_R063_MASK = 13'b00_1_111_1111_0_1_0;
+localparam [PE_ACT_W-1:0] PE_R063_ACT = 29'b0_0_0_0_0_000_000_00_00_00_0_0_000_00_000_1_1;
+localparam [PE_RULE_IDX_W-1:0] PE_R063_RULE = PE_RULE_PI4;
+// [64] ST1: mode MESI,MOESI,MESIF; class MESI; message PutS <Rd, NP, co>, PutE <RdWr, clean, co>;
 //   state S <Rd, clean, co>, O <Rd, dirty, co>; H1 W0 X1.
 //   -> keep, -r; drop; PUT_ACK (drop not applied: no data)
-localparam [PE_KEY_W-1:0] PE_R053_KEY = 13'b00_0_001_0010_1_0_1;
-localparam [PE_KEY_W-1:0] PE_R053_MASK = 13'b00_1_101_1110_1_1_1;
-localparam [PE_ACT_W-1:0] PE_R053_ACT = 29'b0_0_0_0_0_000_011_00_00_00_0_1_010_00_000_1_0;
-localparam [PE_RULE_IDX_W-1:0] PE_R053_RULE = PE_RULE_ST1;
-// [54] ST1: mode MESI,MOESI,MESIF; class MESI; message PutS <Rd, NP, co>, PutE <RdWr, clean, co>;
+localparam [PE_KEY_W-1:0] PE_R064_KEY = 13'b00_0_001_0010_1_0_1;
+localparam [PE_KEY_W-1:0] PE_R064_MASK = 13'b00_1_101_1110_1_1_1;
+localparam [PE_ACT_W-1:0] PE_R064_ACT = 29'b0_0_0_0_0_000_011_00_00_00_0_1_010_00_000_1_0;
+localparam [PE_RULE_IDX_W-1:0] PE_R064_RULE = PE_RULE_ST1;
+// [65] ST1: mode MESI,MOESI,MESIF; class MESI; message PutS <Rd, NP, co>, PutE <RdWr, clean, co>;
 //   state F <Rd, clean, co>; H1 W0 X1.
 //   -> keep, -r; drop; PUT_ACK (drop not applied: no data)
-localparam [PE_KEY_W-1:0] PE_R054_KEY = 13'b00_0_100_0010_1_0_1;
-localparam [PE_KEY_W-1:0] PE_R054_MASK = 13'b00_1_111_1110_1_1_1;
-localparam [PE_ACT_W-1:0] PE_R054_ACT = 29'b0_0_0_0_0_000_011_00_00_00_0_1_010_00_000_1_0;
-localparam [PE_RULE_IDX_W-1:0] PE_R054_RULE = PE_RULE_ST1;
-// [55] ST1: mode MESI,MOESI,MESIF; class MESI; message PutM <Wr, dirty, co>, PutO <Rd, dirty, co>;
+localparam [PE_KEY_W-1:0] PE_R065_KEY = 13'b00_0_100_0010_1_0_1;
+localparam [PE_KEY_W-1:0] PE_R065_MASK = 13'b00_1_111_1110_1_1_1;
+localparam [PE_ACT_W-1:0] PE_R065_ACT = 29'b0_0_0_0_0_000_011_00_00_00_0_1_010_00_000_1_0;
+localparam [PE_RULE_IDX_W-1:0] PE_R065_RULE = PE_RULE_ST1;
+// [66] ST1: mode MESI,MOESI,MESIF; class MESI; message PutM <Wr, dirty, co>, PutO <Rd, dirty, co>;
 //   state S <Rd, clean, co>, O <Rd, dirty, co>; H1 W0 X1.
 //   -> keep, -r; drop; PUT_ACK
-localparam [PE_KEY_W-1:0] PE_R055_KEY = 13'b00_0_001_0100_1_0_1;
-localparam [PE_KEY_W-1:0] PE_R055_MASK = 13'b00_1_101_1110_1_1_1;
-localparam [PE_ACT_W-1:0] PE_R055_ACT = 29'b0_0_1_0_0_000_011_00_00_00_0_1_010_00_000_1_0;
-localparam [PE_RULE_IDX_W-1:0] PE_R055_RULE = PE_RULE_ST1;
-// [56] ST1: mode MESI,MOESI,MESIF; class MESI; message PutM <Wr, dirty, co>, PutO <Rd, dirty, co>;
+localparam [PE_KEY_W-1:0] PE_R066_KEY = 13'b00_0_001_0100_1_0_1;
+localparam [PE_KEY_W-1:0] PE_R066_MASK = 13'b00_1_101_1110_1_1_1;
+localparam [PE_ACT_W-1:0] PE_R066_ACT = 29'b0_0_1_0_0_000_011_00_00_00_0_1_010_00_000_1_0;
+localparam [PE_RULE_IDX_W-1:0] PE_R066_RULE = PE_RULE_ST1;
+// [67] ST1: mode MESI,MOESI,MESIF; class MESI; message PutM <Wr, dirty, co>, PutO <Rd, dirty, co>;
 //   state F <Rd, clean, co>; H1 W0 X1.
 //   -> keep, -r; drop; PUT_ACK
-localparam [PE_KEY_W-1:0] PE_R056_KEY = 13'b00_0_100_0100_1_0_1;
-localparam [PE_KEY_W-1:0] PE_R056_MASK = 13'b00_1_111_1110_1_1_1;
-localparam [PE_ACT_W-1:0] PE_R056_ACT = 29'b0_0_1_0_0_000_011_00_00_00_0_1_010_00_000_1_0;
-localparam [PE_RULE_IDX_W-1:0] PE_R056_RULE = PE_RULE_ST1;
-// [57] ST2: mode MESI,MOESI,MESIF; class MESI; message PutS <Rd, NP, co>, PutE <RdWr, clean, co>;
+localparam [PE_KEY_W-1:0] PE_R067_KEY = 13'b00_0_100_0100_1_0_1;
+localparam [PE_KEY_W-1:0] PE_R067_MASK = 13'b00_1_111_1110_1_1_1;
+localparam [PE_ACT_W-1:0] PE_R067_ACT = 29'b0_0_1_0_0_000_011_00_00_00_0_1_010_00_000_1_0;
+localparam [PE_RULE_IDX_W-1:0] PE_R067_RULE = PE_RULE_ST1;
+// [68] ST2: mode MESI,MOESI,MESIF; class MESI; message PutS <Rd, NP, co>, PutE <RdWr, clean, co>;
 //   state S <Rd, clean, co>, O <Rd, dirty, co>; H1 W0 X0.
 //   -> I; drop; PUT_ACK (drop not applied: no data)
-localparam [PE_KEY_W-1:0] PE_R057_KEY = 13'b00_0_001_0010_1_0_0;
-localparam [PE_KEY_W-1:0] PE_R057_MASK = 13'b00_1_101_1110_1_1_1;
-localparam [PE_ACT_W-1:0] PE_R057_ACT = 29'b0_0_0_0_0_000_011_00_00_00_0_1_100_10_000_0_0;
-localparam [PE_RULE_IDX_W-1:0] PE_R057_RULE = PE_RULE_ST2;
-// [58] ST2: mode MESI,MOESI,MESIF; class MESI; message PutS <Rd, NP, co>, PutE <RdWr, clean, co>;
+localparam [PE_KEY_W-1:0] PE_R068_KEY = 13'b00_0_001_0010_1_0_0;
+localparam [PE_KEY_W-1:0] PE_R068_MASK = 13'b00_1_101_1110_1_1_1;
+localparam [PE_ACT_W-1:0] PE_R068_ACT = 29'b0_0_0_0_0_000_011_00_00_00_0_1_100_10_000_0_0;
+localparam [PE_RULE_IDX_W-1:0] PE_R068_RULE = PE_RULE_ST2;
+// [69] ST2: mode MESI,MOESI,MESIF; class MESI; message PutS <Rd, NP, co>, PutE <RdWr, clean, co>;
 //   state F <Rd, clean, co>; H1 W0 X0.
 //   -> I; drop; PUT_ACK (drop not applied: no data)
-localparam [PE_KEY_W-1:0] PE_R058_KEY = 13'b00_0_100_0010_1_0_0;
-localparam [PE_KEY_W-1:0] PE_R058_MASK = 13'b00_1_111_1110_1_1_1;
-localparam [PE_ACT_W-1:0] PE_R058_ACT = 29'b0_0_0_0_0_000_011_00_00_00_0_1_100_10_000_0_0;
-localparam [PE_RULE_IDX_W-1:0] PE_R058_RULE = PE_RULE_ST2;
-// [59] ST2: mode MESI,MOESI,MESIF; class MESI; message PutM <Wr, dirty, co>, PutO <Rd, dirty, co>;
+localparam [PE_KEY_W-1:0] PE_R069_KEY = 13'b00_0_100_0010_1_0_0;
+localparam [PE_KEY_W-1:0] PE_R069_MASK = 13'b00_1_111_1110_1_1_1;
+localparam [PE_ACT_W-1:0] PE_R069_ACT = 29'b0_0_0_0_0_000_011_00_00_00_0_1_100_10_000_0_0;
+localparam [PE_RULE_IDX_W-1:0] PE_R069_RULE = PE_RULE_ST2;
+// [70] ST2: mode MESI,MOESI,MESIF; class MESI; message PutM <Wr, dirty, co>, PutO <Rd, dirty, co>;
 //   state S <Rd, clean, co>, O <Rd, dirty, co>; H1 W0 X0.
 //   -> I; drop; PUT_ACK
-localparam [PE_KEY_W-1:0] PE_R059_KEY = 13'b00_0_001_0100_1_0_0;
-localparam [PE_KEY_W-1:0] PE_R059_MASK = 13'b00_1_101_1110_1_1_1;
-localparam [PE_ACT_W-1:0] PE_R059_ACT = 29'b0_0_1_0_0_000_011_00_00_00_0_1_100_10_000_0_0;
-localparam [PE_RULE_IDX_W-1:0] PE_R059_RULE = PE_RULE_ST2;
-// [60] ST2: mode MESI,MOESI,MESIF; class MESI; message PutM <Wr, dirty, co>, PutO <Rd, dirty, co>;
+localparam [PE_KEY_W-1:0] PE_R070_KEY = 13'b00_0_001_0100_1_0_0;
+localparam [PE_KEY_W-1:0] PE_R070_MASK = 13'b00_1_101_1110_1_1_1;
+localparam [PE_ACT_W-1:0] PE_R070_ACT = 29'b0_0_1_0_0_000_011_00_00_00_0_1_100_10_000_0_0;
+localparam [PE_RULE_IDX_W-1:0] PE_R070_RULE = PE_RULE_ST2;
+// [71] ST2: mode MESI,MOESI,MESIF; class MESI; message PutM <Wr, dirty, co>, PutO <Rd, dirty, co>;
 //   state F <Rd, clean, co>; H1 W0 X0.
 //   -> I; drop; PUT_ACK
-localparam [PE_KEY_W-1:0] PE_R060_KEY = 13'b00_0_100_0100_1_0_0;
-localparam [PE_KEY_W-1:0] PE_R060_MASK = 13'b00_1_111_1110_1_1_1;
-localparam [PE_ACT_W-1:0] PE_R060_ACT = 29'b0_0_1_0_0_000_011_00_00_00_0_1_100_10_000_0_0;
-localparam [PE_RULE_IDX_W-1:0] PE_R060_RULE = PE_RULE_ST2;
-// [61] ST3: mode MESI,MOESI,MESIF; class MESI; message PutS <Rd, NP, co>, PutE <RdWr, clean, co>;
+localparam [PE_KEY_W-1:0] PE_R071_KEY = 13'b00_0_100_0100_1_0_0;
+localparam [PE_KEY_W-1:0] PE_R071_MASK = 13'b00_1_111_1110_1_1_1;
+localparam [PE_ACT_W-1:0] PE_R071_ACT = 29'b0_0_1_0_0_000_011_00_00_00_0_1_100_10_000_0_0;
+localparam [PE_RULE_IDX_W-1:0] PE_R071_RULE = PE_RULE_ST2;
+// [72] ST3: mode MESI,MOESI,MESIF; class MESI; message PutS <Rd, NP, co>, PutE <RdWr, clean, co>;
 //   state any; H0 W- X-.
 //   -> keep; drop; PUT_ACK (drop not applied: no data)
-localparam [PE_KEY_W-1:0] PE_R061_KEY = 13'b00_0_000_0010_0_0_0;
-localparam [PE_KEY_W-1:0] PE_R061_MASK = 13'b00_1_000_1110_1_0_0;
-localparam [PE_ACT_W-1:0] PE_R061_ACT = 29'b0_0_0_0_0_000_011_00_00_00_0_0_000_00_000_1_0;
-localparam [PE_RULE_IDX_W-1:0] PE_R061_RULE = PE_RULE_ST3;
-// [62] ST3: mode MESI,MOESI,MESIF; class MESI; message PutM <Wr, dirty, co>, PutO <Rd, dirty, co>;
+localparam [PE_KEY_W-1:0] PE_R072_KEY = 13'b00_0_000_0010_0_0_0;
+localparam [PE_KEY_W-1:0] PE_R072_MASK = 13'b00_1_000_1110_1_0_0;
+localparam [PE_ACT_W-1:0] PE_R072_ACT = 29'b0_0_0_0_0_000_011_00_00_00_0_0_000_00_000_1_0;
+localparam [PE_RULE_IDX_W-1:0] PE_R072_RULE = PE_RULE_ST3;
+// [73] ST3: mode MESI,MOESI,MESIF; class MESI; message PutM <Wr, dirty, co>, PutO <Rd, dirty, co>;
 //   state any; H0 W- X-.
 //   -> keep; drop; PUT_ACK
-localparam [PE_KEY_W-1:0] PE_R062_KEY = 13'b00_0_000_0100_0_0_0;
-localparam [PE_KEY_W-1:0] PE_R062_MASK = 13'b00_1_000_1110_1_0_0;
-localparam [PE_ACT_W-1:0] PE_R062_ACT = 29'b0_0_1_0_0_000_011_00_00_00_0_0_000_00_000_1_0;
-localparam [PE_RULE_IDX_W-1:0] PE_R062_RULE = PE_RULE_ST3;
-// [63] PI5: mode MESI,MOESI,MESIF; class MESI; message PutS <Rd, NP, co>, PutE <RdWr, clean, co>;
+localparam [PE_KEY_W-1:0] PE_R073_KEY = 13'b00_0_000_0100_0_0_0;
+localparam [PE_KEY_W-1:0] PE_R073_MASK = 13'b00_1_000_1110_1_0_0;
+localparam [PE_ACT_W-1:0] PE_R073_ACT = 29'b0_0_1_0_0_000_011_00_00_00_0_0_000_00_000_1_0;
+localparam [PE_RULE_IDX_W-1:0] PE_R073_RULE = PE_RULE_ST3;
+// [74] PI5: mode MESI,MOESI,MESIF; class MESI; message PutS <Rd, NP, co>, PutE <RdWr, clean, co>;
 //   state any; H1 W- X-.
 //   -> illegal
-localparam [PE_KEY_W-1:0] PE_R063_KEY = 13'b00_0_000_0010_1_0_0;
-localparam [PE_KEY_W-1:0] PE_R063_MASK = 13'b00_1_000_1110_1_0_0;
-localparam [PE_ACT_W-1:0] PE_R063_ACT = 29'b0_0_0_0_0_000_000_00_00_00_0_0_000_00_000_1_1;
-localparam [PE_RULE_IDX_W-1:0] PE_R063_RULE = PE_RULE_PI5;
-// [64] PI5: mode MESI,MOESI,MESIF; class MESI; message PutM <Wr, dirty, co>, PutO <Rd, dirty, co>;
+localparam [PE_KEY_W-1:0] PE_R074_KEY = 13'b00_0_000_0010_1_0_0;
+localparam [PE_KEY_W-1:0] PE_R074_MASK = 13'b00_1_000_1110_1_0_0;
+localparam [PE_ACT_W-1:0] PE_R074_ACT = 29'b0_0_0_0_0_000_000_00_00_00_0_0_000_00_000_1_1;
+localparam [PE_RULE_IDX_W-1:0] PE_R074_RULE = PE_RULE_PI5;
+// [75] PI5: mode MESI,MOESI,MESIF; class MESI; message PutM <Wr, dirty, co>, PutO <Rd, dirty, co>;
 //   state any; H1 W- X-.
 //   -> illegal
-localparam [PE_KEY_W-1:0] PE_R064_KEY = 13'b00_0_000_0100_1_0_0;
-localparam [PE_KEY_W-1:0] PE_R064_MASK = 13'b00_1_000_1110_1_0_0;
-localparam [PE_ACT_W-1:0] PE_R064_ACT = 29'b0_0_0_0_0_000_000_00_00_00_0_0_000_00_000_1_1;
-localparam [PE_RULE_IDX_W-1:0] PE_R064_RULE = PE_RULE_PI5;
-// [65] GV1: mode MESI,MOESI,MESIF; class MESI,RC; message GetV <Rd, NP, nco>; state I <None, NP,
+localparam [PE_KEY_W-1:0] PE_R075_KEY = 13'b00_0_000_0100_1_0_0;
+localparam [PE_KEY_W-1:0] PE_R075_MASK = 13'b00_1_000_1110_1_0_0;
+localparam [PE_ACT_W-1:0] PE_R075_ACT = 29'b0_0_0_0_0_000_000_00_00_00_0_0_000_00_000_1_1;
+localparam [PE_RULE_IDX_W-1:0] PE_R075_RULE = PE_RULE_PI5;
+// [76] GV1: mode MESI,MOESI,MESIF; class MESI,RC; message GetV <Rd, NP, nco>; state I <None, NP,
 //   co>, F <Rd, clean, co>; H- W- X-.
 //   -> keep; mem; DATA V; cmp
-localparam [PE_KEY_W-1:0] PE_R065_KEY = 13'b00_0_000_0110_0_0_0;
-localparam [PE_KEY_W-1:0] PE_R065_MASK = 13'b00_0_011_1111_0_0_0;
-localparam [PE_ACT_W-1:0] PE_R065_ACT = 29'b1_0_0_0_1_100_001_00_00_01_0_0_000_00_000_1_0;
-localparam [PE_RULE_IDX_W-1:0] PE_R065_RULE = PE_RULE_GV1;
-// [66] GV1: mode MESI,MOESI,MESIF; class MESI,RC; message GetV <Rd, NP, nco>; state I <None, NP,
+localparam [PE_KEY_W-1:0] PE_R076_KEY = 13'b00_0_000_0110_0_0_0;
+localparam [PE_KEY_W-1:0] PE_R076_MASK = 13'b00_0_011_1111_0_0_0;
+localparam [PE_ACT_W-1:0] PE_R076_ACT = 29'b1_0_0_0_1_100_001_00_00_01_0_0_000_00_000_1_0;
+localparam [PE_RULE_IDX_W-1:0] PE_R076_RULE = PE_RULE_GV1;
+// [77] GV1: mode MESI,MOESI,MESIF; class MESI,RC; message GetV <Rd, NP, nco>; state I <None, NP,
 //   co>, S <Rd, clean, co>; H- W- X-.
 //   -> keep; mem; DATA V; cmp
-localparam [PE_KEY_W-1:0] PE_R066_KEY = 13'b00_0_000_0110_0_0_0;
-localparam [PE_KEY_W-1:0] PE_R066_MASK = 13'b00_0_110_1111_0_0_0;
-localparam [PE_ACT_W-1:0] PE_R066_ACT = 29'b1_0_0_0_1_100_001_00_00_01_0_0_000_00_000_1_0;
-localparam [PE_RULE_IDX_W-1:0] PE_R066_RULE = PE_RULE_GV1;
-// [67] GV2: mode MOESI; class MESI,RC; message GetV <Rd, NP, nco>; state EM <RdWr, dirty, co>; H-
+localparam [PE_KEY_W-1:0] PE_R077_KEY = 13'b00_0_000_0110_0_0_0;
+localparam [PE_KEY_W-1:0] PE_R077_MASK = 13'b00_0_110_1111_0_0_0;
+localparam [PE_ACT_W-1:0] PE_R077_ACT = 29'b1_0_0_0_1_100_001_00_00_01_0_0_000_00_000_1_0;
+localparam [PE_RULE_IDX_W-1:0] PE_R077_RULE = PE_RULE_GV1;
+// [78] GV2: mode MOESI; class MESI,RC; message GetV <Rd, NP, nco>; state EM <RdWr, dirty, co>; H-
 //   W0 X-.
 //   -> O, owner keep, keep; FGS; owner; DATA V; cmp
-localparam [PE_KEY_W-1:0] PE_R067_KEY = 13'b01_0_010_0110_0_0_0;
-localparam [PE_KEY_W-1:0] PE_R067_MASK = 13'b01_0_111_1111_0_1_0;
-localparam [PE_ACT_W-1:0] PE_R067_ACT = 29'b1_0_0_0_1_100_001_00_01_10_1_1_000_00_011_0_0;
-localparam [PE_RULE_IDX_W-1:0] PE_R067_RULE = PE_RULE_GV2;
-// [68] GV3: mode MESI,MESIF; class MESI,RC; message GetV <Rd, NP, nco>; state EM <RdWr, dirty,
+localparam [PE_KEY_W-1:0] PE_R078_KEY = 13'b01_0_010_0110_0_0_0;
+localparam [PE_KEY_W-1:0] PE_R078_MASK = 13'b01_0_111_1111_0_1_0;
+localparam [PE_ACT_W-1:0] PE_R078_ACT = 29'b1_0_0_0_1_100_001_00_01_10_1_1_000_00_011_0_0;
+localparam [PE_RULE_IDX_W-1:0] PE_R078_RULE = PE_RULE_GV2;
+// [79] GV3: mode MESI,MESIF; class MESI,RC; message GetV <Rd, NP, nco>; state EM <RdWr, dirty,
 //   co>; H- W0 X-.
 //   -> S, owner none, keep; FGS; owner; DATA V; wb; cmp
-localparam [PE_KEY_W-1:0] PE_R068_KEY = 13'b00_0_010_0110_0_0_0;
-localparam [PE_KEY_W-1:0] PE_R068_MASK = 13'b01_0_111_1111_0_1_0;
-localparam [PE_ACT_W-1:0] PE_R068_ACT = 29'b1_1_0_0_1_100_001_00_01_10_1_1_000_10_001_0_0;
-localparam [PE_RULE_IDX_W-1:0] PE_R068_RULE = PE_RULE_GV3;
-// [69] GV4: mode MESI,MOESI,MESIF; class MESI,RC; message GetV <Rd, NP, nco>; state O <Rd, dirty,
+localparam [PE_KEY_W-1:0] PE_R079_KEY = 13'b00_0_010_0110_0_0_0;
+localparam [PE_KEY_W-1:0] PE_R079_MASK = 13'b01_0_111_1111_0_1_0;
+localparam [PE_ACT_W-1:0] PE_R079_ACT = 29'b1_1_0_0_1_100_001_00_01_10_1_1_000_10_001_0_0;
+localparam [PE_RULE_IDX_W-1:0] PE_R079_RULE = PE_RULE_GV3;
+// [80] GV4: mode MESI,MOESI,MESIF; class MESI,RC; message GetV <Rd, NP, nco>; state O <Rd, dirty,
 //   co>; H- W0 X-.
 //   -> keep; FGS; owner; DATA V; cmp
-localparam [PE_KEY_W-1:0] PE_R069_KEY = 13'b00_0_011_0110_0_0_0;
-localparam [PE_KEY_W-1:0] PE_R069_MASK = 13'b00_0_111_1111_0_1_0;
-localparam [PE_ACT_W-1:0] PE_R069_ACT = 29'b1_0_0_0_1_100_001_00_01_10_0_0_000_00_000_1_0;
-localparam [PE_RULE_IDX_W-1:0] PE_R069_RULE = PE_RULE_GV4;
-// [70] GV5: mode MESI,MOESI,MESIF; class MESI,RC; message GetV <Rd, NP, nco>; state EM <RdWr,
+localparam [PE_KEY_W-1:0] PE_R080_KEY = 13'b00_0_011_0110_0_0_0;
+localparam [PE_KEY_W-1:0] PE_R080_MASK = 13'b00_0_111_1111_0_1_0;
+localparam [PE_ACT_W-1:0] PE_R080_ACT = 29'b1_0_0_0_1_100_001_00_01_10_0_0_000_00_000_1_0;
+localparam [PE_RULE_IDX_W-1:0] PE_R080_RULE = PE_RULE_GV4;
+// [81] GV5: mode MESI,MOESI,MESIF; class MESI,RC; message GetV <Rd, NP, nco>; state EM <RdWr,
 //   dirty, co>, O <Rd, dirty, co>; H- W1 X-.
 //   -> illegal
-localparam [PE_KEY_W-1:0] PE_R070_KEY = 13'b00_0_010_0110_0_1_0;
-localparam [PE_KEY_W-1:0] PE_R070_MASK = 13'b00_0_110_1111_0_1_0;
-localparam [PE_ACT_W-1:0] PE_R070_ACT = 29'b0_0_0_0_0_000_000_00_00_00_0_0_000_00_000_1_1;
-localparam [PE_RULE_IDX_W-1:0] PE_R070_RULE = PE_RULE_GV5;
-// [71] PV1: mode MESI,MOESI,MESIF; class MESI,RC; message PutV <Wr, dirty, co>; state I <None, NP,
+localparam [PE_KEY_W-1:0] PE_R081_KEY = 13'b00_0_010_0110_0_1_0;
+localparam [PE_KEY_W-1:0] PE_R081_MASK = 13'b00_0_110_1111_0_1_0;
+localparam [PE_ACT_W-1:0] PE_R081_ACT = 29'b0_0_0_0_0_000_000_00_00_00_0_0_000_00_000_1_1;
+localparam [PE_RULE_IDX_W-1:0] PE_R081_RULE = PE_RULE_GV5;
+// [82] PV1: mode MESI,MOESI,MESIF; class MESI,RC; message PutV <Wr, dirty, co>; state I <None, NP,
 //   co>; H- W- X-.
 //   -> I; wr; COMP
-localparam [PE_KEY_W-1:0] PE_R071_KEY = 13'b00_0_000_0111_0_0_0;
-localparam [PE_KEY_W-1:0] PE_R071_MASK = 13'b00_0_111_1111_0_0_0;
-localparam [PE_ACT_W-1:0] PE_R071_ACT = 29'b0_0_0_1_0_000_100_00_00_00_0_1_100_10_000_0_0;
-localparam [PE_RULE_IDX_W-1:0] PE_R071_RULE = PE_RULE_PV1;
-// [72] PV2: mode MESI,MOESI,MESIF; class MESI,RC; message PutV <Wr, dirty, co>; state S <Rd,
+localparam [PE_KEY_W-1:0] PE_R082_KEY = 13'b00_0_000_0111_0_0_0;
+localparam [PE_KEY_W-1:0] PE_R082_MASK = 13'b00_0_111_1111_0_0_0;
+localparam [PE_ACT_W-1:0] PE_R082_ACT = 29'b0_0_0_1_0_000_100_00_00_00_0_1_100_10_000_0_0;
+localparam [PE_RULE_IDX_W-1:0] PE_R082_RULE = PE_RULE_PV1;
+// [83] PV2: mode MESI,MOESI,MESIF; class MESI,RC; message PutV <Wr, dirty, co>; state S <Rd,
 //   clean, co>; H- W- X-.
 //   -> I, owner none, clr; Inv others and r; wr; COMP
-localparam [PE_KEY_W-1:0] PE_R072_KEY = 13'b00_0_001_0111_0_0_0;
-localparam [PE_KEY_W-1:0] PE_R072_MASK = 13'b00_0_111_1111_0_0_0;
-localparam [PE_ACT_W-1:0] PE_R072_ACT = 29'b0_0_0_1_0_000_100_11_00_00_0_1_100_10_000_0_0;
-localparam [PE_RULE_IDX_W-1:0] PE_R072_RULE = PE_RULE_PV2;
-// [73] PV2: mode MESI,MOESI,MESIF; class MESI,RC; message PutV <Wr, dirty, co>; state F <Rd,
+localparam [PE_KEY_W-1:0] PE_R083_KEY = 13'b00_0_001_0111_0_0_0;
+localparam [PE_KEY_W-1:0] PE_R083_MASK = 13'b00_0_111_1111_0_0_0;
+localparam [PE_ACT_W-1:0] PE_R083_ACT = 29'b0_0_0_1_0_000_100_11_00_00_0_1_100_10_000_0_0;
+localparam [PE_RULE_IDX_W-1:0] PE_R083_RULE = PE_RULE_PV2;
+// [84] PV2: mode MESI,MOESI,MESIF; class MESI,RC; message PutV <Wr, dirty, co>; state F <Rd,
 //   clean, co>; H- W- X-.
 //   -> I, owner none, clr; Inv others and r; wr; COMP
-localparam [PE_KEY_W-1:0] PE_R073_KEY = 13'b00_0_100_0111_0_0_0;
-localparam [PE_KEY_W-1:0] PE_R073_MASK = 13'b00_0_111_1111_0_0_0;
-localparam [PE_ACT_W-1:0] PE_R073_ACT = 29'b0_0_0_1_0_000_100_11_00_00_0_1_100_10_000_0_0;
-localparam [PE_RULE_IDX_W-1:0] PE_R073_RULE = PE_RULE_PV2;
-// [74] PV3: mode MESI,MOESI,MESIF; class MESI,RC; message PutV <Wr, dirty, co>; state EM <RdWr,
+localparam [PE_KEY_W-1:0] PE_R084_KEY = 13'b00_0_100_0111_0_0_0;
+localparam [PE_KEY_W-1:0] PE_R084_MASK = 13'b00_0_111_1111_0_0_0;
+localparam [PE_ACT_W-1:0] PE_R084_ACT = 29'b0_0_0_1_0_000_100_11_00_00_0_1_100_10_000_0_0;
+localparam [PE_RULE_IDX_W-1:0] PE_R084_RULE = PE_RULE_PV2;
+// [85] PV3: mode MESI,MOESI,MESIF; class MESI,RC; message PutV <Wr, dirty, co>; state EM <RdWr,
 //   dirty, co>, O <Rd, dirty, co>; H- W0 X-.
 //   -> I, owner none, clr; FGM; Inv others and r; owner; wr; COMP
-localparam [PE_KEY_W-1:0] PE_R074_KEY = 13'b00_0_010_0111_0_0_0;
-localparam [PE_KEY_W-1:0] PE_R074_MASK = 13'b00_0_110_1111_0_1_0;
-localparam [PE_ACT_W-1:0] PE_R074_ACT = 29'b0_0_0_1_0_000_100_11_10_10_0_1_100_10_000_0_0;
-localparam [PE_RULE_IDX_W-1:0] PE_R074_RULE = PE_RULE_PV3;
-// [75] PV4: mode MESI,MOESI,MESIF; class MESI,RC; message PutV <Wr, dirty, co>; state EM <RdWr,
+localparam [PE_KEY_W-1:0] PE_R085_KEY = 13'b00_0_010_0111_0_0_0;
+localparam [PE_KEY_W-1:0] PE_R085_MASK = 13'b00_0_110_1111_0_1_0;
+localparam [PE_ACT_W-1:0] PE_R085_ACT = 29'b0_0_0_1_0_000_100_11_10_10_0_1_100_10_000_0_0;
+localparam [PE_RULE_IDX_W-1:0] PE_R085_RULE = PE_RULE_PV3;
+// [86] PV4: mode MESI,MOESI,MESIF; class MESI,RC; message PutV <Wr, dirty, co>; state EM <RdWr,
 //   dirty, co>, O <Rd, dirty, co>; H- W1 X-.
 //   -> illegal
-localparam [PE_KEY_W-1:0] PE_R075_KEY = 13'b00_0_010_0111_0_1_0;
-localparam [PE_KEY_W-1:0] PE_R075_MASK = 13'b00_0_110_1111_0_1_0;
-localparam [PE_ACT_W-1:0] PE_R075_ACT = 29'b0_0_0_0_0_000_000_00_00_00_0_0_000_00_000_1_1;
-localparam [PE_RULE_IDX_W-1:0] PE_R075_RULE = PE_RULE_PV4;
-// [76] AT1: mode MESI,MOESI,MESIF; class MESI,RC; message ATOMIC <RdWr, NP, nco>; state I <None,
+localparam [PE_KEY_W-1:0] PE_R086_KEY = 13'b00_0_010_0111_0_1_0;
+localparam [PE_KEY_W-1:0] PE_R086_MASK = 13'b00_0_110_1111_0_1_0;
+localparam [PE_ACT_W-1:0] PE_R086_ACT = 29'b0_0_0_0_0_000_000_00_00_00_0_0_000_00_000_1_1;
+localparam [PE_RULE_IDX_W-1:0] PE_R086_RULE = PE_RULE_PV4;
+// [87] AT1: mode MESI,MOESI,MESIF; class MESI,RC; message ATOMIC <RdWr, NP, nco>; state I <None,
 //   NP, co>; H- W- X-.
 //   -> I; mem; DATA none; cmp
-localparam [PE_KEY_W-1:0] PE_R076_KEY = 13'b00_0_000_1000_0_0_0;
-localparam [PE_KEY_W-1:0] PE_R076_MASK = 13'b00_0_111_1111_0_0_0;
-localparam [PE_ACT_W-1:0] PE_R076_ACT = 29'b1_0_0_0_0_101_001_00_00_01_0_1_100_10_000_0_0;
-localparam [PE_RULE_IDX_W-1:0] PE_R076_RULE = PE_RULE_AT1;
-// [77] AT2: mode MESI,MOESI,MESIF; class MESI,RC; message ATOMIC <RdWr, NP, nco>; state S <Rd,
+localparam [PE_KEY_W-1:0] PE_R087_KEY = 13'b00_0_000_1000_0_0_0;
+localparam [PE_KEY_W-1:0] PE_R087_MASK = 13'b00_0_111_1111_0_0_0;
+localparam [PE_ACT_W-1:0] PE_R087_ACT = 29'b1_0_0_0_0_101_001_00_00_01_0_1_100_10_000_0_0;
+localparam [PE_RULE_IDX_W-1:0] PE_R087_RULE = PE_RULE_AT1;
+// [88] AT2: mode MESI,MOESI,MESIF; class MESI,RC; message ATOMIC <RdWr, NP, nco>; state S <Rd,
 //   clean, co>; H- W- X-.
 //   -> I, owner none, clr; Inv others and r; mem; DATA none; cmp
-localparam [PE_KEY_W-1:0] PE_R077_KEY = 13'b00_0_001_1000_0_0_0;
-localparam [PE_KEY_W-1:0] PE_R077_MASK = 13'b00_0_111_1111_0_0_0;
-localparam [PE_ACT_W-1:0] PE_R077_ACT = 29'b1_0_0_0_0_101_001_11_00_01_0_1_100_10_000_0_0;
-localparam [PE_RULE_IDX_W-1:0] PE_R077_RULE = PE_RULE_AT2;
-// [78] AT2: mode MESI,MOESI,MESIF; class MESI,RC; message ATOMIC <RdWr, NP, nco>; state F <Rd,
+localparam [PE_KEY_W-1:0] PE_R088_KEY = 13'b00_0_001_1000_0_0_0;
+localparam [PE_KEY_W-1:0] PE_R088_MASK = 13'b00_0_111_1111_0_0_0;
+localparam [PE_ACT_W-1:0] PE_R088_ACT = 29'b1_0_0_0_0_101_001_11_00_01_0_1_100_10_000_0_0;
+localparam [PE_RULE_IDX_W-1:0] PE_R088_RULE = PE_RULE_AT2;
+// [89] AT2: mode MESI,MOESI,MESIF; class MESI,RC; message ATOMIC <RdWr, NP, nco>; state F <Rd,
 //   clean, co>; H- W- X-.
 //   -> I, owner none, clr; Inv others and r; mem; DATA none; cmp
-localparam [PE_KEY_W-1:0] PE_R078_KEY = 13'b00_0_100_1000_0_0_0;
-localparam [PE_KEY_W-1:0] PE_R078_MASK = 13'b00_0_111_1111_0_0_0;
-localparam [PE_ACT_W-1:0] PE_R078_ACT = 29'b1_0_0_0_0_101_001_11_00_01_0_1_100_10_000_0_0;
-localparam [PE_RULE_IDX_W-1:0] PE_R078_RULE = PE_RULE_AT2;
-// [79] AT3: mode MESI,MOESI,MESIF; class MESI,RC; message ATOMIC <RdWr, NP, nco>; state EM <RdWr,
+localparam [PE_KEY_W-1:0] PE_R089_KEY = 13'b00_0_100_1000_0_0_0;
+localparam [PE_KEY_W-1:0] PE_R089_MASK = 13'b00_0_111_1111_0_0_0;
+localparam [PE_ACT_W-1:0] PE_R089_ACT = 29'b1_0_0_0_0_101_001_11_00_01_0_1_100_10_000_0_0;
+localparam [PE_RULE_IDX_W-1:0] PE_R089_RULE = PE_RULE_AT2;
+// [90] AT3: mode MESI,MOESI,MESIF; class MESI,RC; message ATOMIC <RdWr, NP, nco>; state EM <RdWr,
 //   dirty, co>, O <Rd, dirty, co>; H- W0 X-.
 //   -> I, owner none, clr; FGM; Inv others and r; owner; DATA none; cmp
-localparam [PE_KEY_W-1:0] PE_R079_KEY = 13'b00_0_010_1000_0_0_0;
-localparam [PE_KEY_W-1:0] PE_R079_MASK = 13'b00_0_110_1111_0_1_0;
-localparam [PE_ACT_W-1:0] PE_R079_ACT = 29'b1_0_0_0_0_101_001_11_10_10_0_1_100_10_000_0_0;
-localparam [PE_RULE_IDX_W-1:0] PE_R079_RULE = PE_RULE_AT3;
-// [80] AT4: mode MESI,MOESI,MESIF; class MESI,RC; message ATOMIC <RdWr, NP, nco>; state EM <RdWr,
+localparam [PE_KEY_W-1:0] PE_R090_KEY = 13'b00_0_010_1000_0_0_0;
+localparam [PE_KEY_W-1:0] PE_R090_MASK = 13'b00_0_110_1111_0_1_0;
+localparam [PE_ACT_W-1:0] PE_R090_ACT = 29'b1_0_0_0_0_101_001_11_10_10_0_1_100_10_000_0_0;
+localparam [PE_RULE_IDX_W-1:0] PE_R090_RULE = PE_RULE_AT3;
+// [91] AT4: mode MESI,MOESI,MESIF; class MESI,RC; message ATOMIC <RdWr, NP, nco>; state EM <RdWr,
 //   dirty, co>, O <Rd, dirty, co>; H- W1 X-.
 //   -> illegal
-localparam [PE_KEY_W-1:0] PE_R080_KEY = 13'b00_0_010_1000_0_1_0;
-localparam [PE_KEY_W-1:0] PE_R080_MASK = 13'b00_0_110_1111_0_1_0;
-localparam [PE_ACT_W-1:0] PE_R080_ACT = 29'b0_0_0_0_0_000_000_00_00_00_0_0_000_00_000_1_1;
-localparam [PE_RULE_IDX_W-1:0] PE_R080_RULE = PE_RULE_AT4;
+localparam [PE_KEY_W-1:0] PE_R091_KEY = 13'b00_0_010_1000_0_1_0;
+localparam [PE_KEY_W-1:0] PE_R091_MASK = 13'b00_0_110_1111_0_1_0;
+localparam [PE_ACT_W-1:0] PE_R091_ACT = 29'b0_0_0_0_0_000_000_00_00_00_0_0_000_00_000_1_1;
+localparam [PE_RULE_IDX_W-1:0] PE_R091_RULE = PE_RULE_AT4;
 
 // Flattened tables: row r at [r*W +: W].
 localparam [PE_ROWS*PE_KEY_W-1:0] PE_ROW_KEY = {
+  PE_R091_KEY,
+  PE_R090_KEY,
+  PE_R089_KEY,
+  PE_R088_KEY,
+  PE_R087_KEY,
+  PE_R086_KEY,
+  PE_R085_KEY,
+  PE_R084_KEY,
+  PE_R083_KEY,
+  PE_R082_KEY,
+  PE_R081_KEY,
   PE_R080_KEY,
   PE_R079_KEY,
   PE_R078_KEY,
@@ -935,6 +1040,17 @@ localparam [PE_ROWS*PE_KEY_W-1:0] PE_ROW_KEY = {
   PE_R000_KEY
 };
 localparam [PE_ROWS*PE_KEY_W-1:0] PE_ROW_MASK = {
+  PE_R091_MASK,
+  PE_R090_MASK,
+  PE_R089_MASK,
+  PE_R088_MASK,
+  PE_R087_MASK,
+  PE_R086_MASK,
+  PE_R085_MASK,
+  PE_R084_MASK,
+  PE_R083_MASK,
+  PE_R082_MASK,
+  PE_R081_MASK,
   PE_R080_MASK,
   PE_R079_MASK,
   PE_R078_MASK,
@@ -1018,6 +1134,17 @@ localparam [PE_ROWS*PE_KEY_W-1:0] PE_ROW_MASK = {
   PE_R000_MASK
 };
 localparam [PE_ROWS*PE_ACT_W-1:0] PE_ROW_ACT = {
+  PE_R091_ACT,
+  PE_R090_ACT,
+  PE_R089_ACT,
+  PE_R088_ACT,
+  PE_R087_ACT,
+  PE_R086_ACT,
+  PE_R085_ACT,
+  PE_R084_ACT,
+  PE_R083_ACT,
+  PE_R082_ACT,
+  PE_R081_ACT,
   PE_R080_ACT,
   PE_R079_ACT,
   PE_R078_ACT,
@@ -1101,6 +1228,17 @@ localparam [PE_ROWS*PE_ACT_W-1:0] PE_ROW_ACT = {
   PE_R000_ACT
 };
 localparam [PE_ROWS*PE_RULE_IDX_W-1:0] PE_ROW_RULE = {
+  PE_R091_RULE,
+  PE_R090_RULE,
+  PE_R089_RULE,
+  PE_R088_RULE,
+  PE_R087_RULE,
+  PE_R086_RULE,
+  PE_R085_RULE,
+  PE_R084_RULE,
+  PE_R083_RULE,
+  PE_R082_RULE,
+  PE_R081_RULE,
   PE_R080_RULE,
   PE_R079_RULE,
   PE_R078_RULE,
