@@ -337,6 +337,11 @@ The home sends ERR for a request with data only after its data has been taken (a
 except when the data has not arrived within the pairing bound or the port is cleared; a line
 that arrives after that is discarded as a line without a request.
 
+A Get answered RSPH_ERR leaves the line as the client held it (a GetM from S keeps S). After a
+snoop or memory timeout the home's directory agrees: it names the requester as it held the
+line before the request (``doc/protocol.rst``, Error completion repair), and a silent owner
+whose line was lost is no longer named.
+
 Port clear (isolation or soft reset): the ingress retires every request still queued for the
 port with ERR, discards its lines (without an answer), reclaims its credits and forgets its
 retried requests; under the soft reset the port's REQ link is not ready until that is done

@@ -96,6 +96,10 @@ Port                                       Dir   Interface
 ``snp_done_i``                             in    TRK_DEPTH one-cycle pulses from snoop
                                                  collection, any number per cycle: entry
                                                  k's snoop answers are in and relayed
+``act_fwd_port_i``, ``act_holder_i``       in    with the action: the forward's target
+                                                 port, and relation H (the requester was a
+                                                 holder); kept for the directory repair
+                                                 (Error completion)
 ``dtx_cmt_i``                              in    TRK_DEPTH levels, combinational from direct
                                                  transfer's registers: a line of entry k is
                                                  committed to its requester in this cycle
@@ -305,13 +309,23 @@ Flag             Set / cleared
 ``mem_src``      action with data source memory / allocation
 ``fwd``          action with a forward / allocation
 ``dlv``          ``dtx_cmt_i`` of the entry (its line is delivered) / allocation
+``rmv_req``      a Get answered RSPH_ERR for its line (Error completion) / its repair
+                 step starts, or allocation
+``rmv_fwd``      a forward whose line did not come at a snoop timeout / its repair step
+                 starts, or allocation
+``rmv_go``       done with a repair step due / the next cycle (the step's relook starts)
+``rmv_step``     a repair step starts (the entry is an RmvI / RmvS lookup) / allocation
 ===============  ========================================================================
 
-Two more bits per entry are request fields written at allocation (no reset): ``atomic``
-(ATOMIC) and ``nodata`` (GetS, GetM, GetV, PutS or PutE).
+Request fields written at allocation (no reset): ``atomic`` (ATOMIC), ``nodata`` (GetS, GetM,
+GetV, PutS or PutE), ``get`` (GetS or GetM) and ``getm`` (GetM); written by the action (no
+reset): ``holder`` (``act_holder_i``, every action) and ``fwd_port`` (``act_fwd_port_i``, an
+action with a forward). A repair step rewrites ``opcode`` and ``txnid`` (below).
 
 Complete = ``valid & act_done`` and none of ``rd_need``, ``rd_out``, ``wr_need``, ``wr_out``,
-``comp_wait``, ``snp_wait``, ``rsp_pend``, ``rsp_sel``, ``at_wait``. A complete entry frees in that cycle.
+``comp_wait``, ``snp_wait``, ``rsp_pend``, ``rsp_sel``, ``at_wait``. A complete entry frees in that
+cycle, unless a recall step (``again``) or a directory repair step (``rmv_req``, ``rmv_fwd``) is
+due: it then looks up again (Recovery recall; Error completion).
 The write selector's request is ``wr_need & ~snp_wait``; the response selector's is
 ``rsp_pend & ~rsp_wait``. An action with ``act_rsp_i`` = RSPK_ERR (``act_err_i``, or a
 directory error, Answers with the error response) records no read, completion, snoop wait,
@@ -517,6 +531,33 @@ COMP_ACK is still awaited.
   write's ``mw_done_valid_i``.
 - The entry's memory timer is stopped by the late done (Timeout events); the snoop timer by
   the snoop unit. A late answer after the error is dropped by the unit that receives it.
+
+Directory repair (``doc/protocol.rst``, Error completion repair). The row a Get met may have
+recorded its requester, and a forward's silent target stays recorded; the entry takes them out
+before it frees:
+
+- ``rmv_req`` is set for a GetS or GetM (``get``) that owes its requester a line at the error
+  (the new RSPH_ERR above), or whose action is DATA from memory answered RSPH_ERR after
+  ``mem_err``;
+- ``rmv_fwd`` is set for a GetS, GetM or GetV whose snoop timeout applies with ``fwd`` and no
+  committed line (``dlv`` clear).
+
+When such an entry would complete (every condition of Complete met: response sent, snoops
+done, the late read or write done), it does not free: as for a recall step (Recovery recall),
+but with a flag of its own, ``rmv_go`` is set and in the next cycle ``act_done`` clears,
+``wake`` is set, the step's flag (``rmv_req`` first, then ``rmv_fwd``) clears, ``rmv_step``
+is set, and the entry's
+``opcode`` and ``txnid`` fields are rewritten: REQ_RMV_S (a GetM with ``holder``) or
+REQ_RMV_I, and in ``txnid`` the port to take out (the requester's ``src[3:0]``, or
+``fwd_port``); its RSPH_ERR has been sent, so the txnid is no longer needed. The entry then
+looks up like a woken chain head (``lk_spec_rd_o`` = 0). An action of an entry with
+``rmv_step`` records no response (an RSPK_ERR of a directory error included), no COMP_ACK and
+no atomic done wait; isolation does not close it (it is no request of the port). After its last
+step's action the entry frees and wakes its chain successor. It stays valid and in its line's
+chain throughout, so a later request of the line (the requester's own new request included)
+waits behind it and sees the repaired directory; it lives one or two lookups (a few cycles
+each) longer than without the repair, and no lookup repeats while it waits. Its free report
+and ``src`` are unchanged.
 
 Isolation
 ---------

@@ -8,16 +8,16 @@
 // COMP_ACK received, snoop answers collected, response sent) and free; a freed head wakes its
 // successor; woken lookups and new requests take the lookup slot in turn. An action with a
 // forward or invalidations holds the entry (and its write and PUT_ACK / COMP, not GRANT)
-// until its snp_done_i pulse. Woken lookups, reads, writes and responses are selected one each per
-// cycle, the oldest requesting age class first (ehn_trk_age), round robin within a class.
-// Submodules: ehn_trk_alloc, ehn_trk_evt, ehn_trk_entry, ehn_trk_age, ehn_trk_old,
-// ehn_trk_sel, ehn_trk_out, ehn_trk_frep (page: doc/units/tracker.rst).
+// until its snp_done_i pulse. Woken lookups, reads, writes and responses are selected one each
+// per cycle, oldest age class first (ehn_trk_age), round robin within a class. Submodules:
+// ehn_trk_alloc, _evt, _entry, _age, _old, _sel, _out, _frep (page: doc/units/tracker.rst).
 // Victim entries (the top TRK_VIC_RES) take only EVICT requests (ev_*), ahead of the ingress's;
 // a full-set miss waits for act_wait's event. Safety: timeout events, error completion of MEM
-// and SNP timeouts, isolation (sm_iso_i). ATOMIC: op_* at admission, done awaited.
+// and SNP timeouts (none after a committed line, dtx_cmt_i; RmvI / RmvS repair lookups),
+// isolation (sm_iso_i). ATOMIC: op_* at admission, done awaited.
 // Handshakes: valid/ready on in, lk, mr, mw, rsp (valid never depends on ready; lk_valid_o
-// does not depend on lk_ready_i, in_ready_o does); act, done, comp, cack, snp_done, tmo, op
-// and wd_rel are pulses.
+// does not depend on lk_ready_i, in_ready_o does); act, done, comp, cack, snp_done, tmo, op,
+// wd_rel are pulses.
 
 module ehn_trk (
   clk,
@@ -55,6 +55,8 @@ module ehn_trk (
   act_expect_comp_i,
   act_err_i,
   act_fwd_i,
+  act_fwd_port_i,
+  act_holder_i,
   act_inv_mask_i,
   snp_done_i,
   dtx_cmt_i,
@@ -197,6 +199,8 @@ module ehn_trk (
   input wire act_expect_comp_i;
   input wire act_err_i;
   input wire [SNPK_W-1:0] act_fwd_i;  // forward sent: wait for snp_done_i
+  input wire [CCP_PORT_W-1:0] act_fwd_port_i;  // ... to this port (the owner or forwarder)
+  input wire act_holder_i;  // the requester was a holder of the line (relation H)
   input wire [N_CCP-1:0] act_inv_mask_i;  // invalidations sent: wait for snp_done_i
   input wire act_sf_full_i;  // miss in a full set: look up again later
   input wire [WAIT_W-1:0] act_wait_i;  // ... after this event (WAIT_NOW, WAIT_SET, WAIT_VIC)
@@ -613,6 +617,8 @@ module ehn_trk (
     .act_expect_comp_i(act_expect_comp_i),
     .act_err_i        (act_err_i),
     .act_fwd_i        (act_fwd_i),
+    .act_fwd_port_i   (act_fwd_port_i),
+    .act_holder_i     (act_holder_i),
     .act_inv_mask_i   (act_inv_mask_i),
     .act_sf_full_i    (act_sf_full_i),
     .act_wait_i       (act_wait_i),

@@ -8,9 +8,10 @@
 // the snoop wait is set the write is not requested and a PUT_ACK or COMP is held (GRANT is
 // not). Timeout errors (kinds MEM and SNP) and isolation turn the requester's answer into
 // RSPH_ERR, but never after a line of the entry was committed to the requester (cmt_vec_i)
-// (doc/units/tracker.rst, Error completion and isolation). A freeing entry with a
-// successor wakes it: several may free at once, and their successors are woken one per cycle
-// (ehn_trk_wake). Timing: flag update from decoded vectors in one stage; completion is a
+// (doc/units/tracker.rst, Error completion and isolation); a Get so answered then repairs
+// the directory with one or two RmvI / RmvS lookups of its own before it frees. A freeing
+// entry with a successor wakes it: several may free at once, and their successors are woken
+// one per cycle (ehn_trk_wake). Timing: flag update from decoded vectors in one stage; completion is a
 // register formed from the flags' next values; one next pointer is selected and decoded.
 // Latency: flags set in cycle t are visible in cycle t+1; an entry whose last condition
 // clears in cycle t frees in cycle t+1 (ent_free_o). Timeout events are registered (t+1).
@@ -45,6 +46,8 @@ module ehn_trk_entry (
   act_expect_comp_i,
   act_err_i,
   act_fwd_i,
+  act_fwd_port_i,
+  act_holder_i,
   act_inv_mask_i,
   act_sf_full_i,
   act_wait_i,
@@ -139,6 +142,8 @@ module ehn_trk_entry (
   input wire act_expect_comp_i;
   input wire act_err_i;
   input wire [SNPK_W-1:0] act_fwd_i;  // forward to the owner or forwarder
+  input wire [CCP_PORT_W-1:0] act_fwd_port_i;  // ... that port
+  input wire act_holder_i;  // the requester was a holder before this action (relation H)
   input wire [N_CCP-1:0] act_inv_mask_i;  // Inv to these clients
   input wire act_sf_full_i;
   input wire [WAIT_W-1:0] act_wait_i;  // with act_sf_full_i: which event the entry waits for
@@ -280,8 +285,13 @@ module ehn_trk_entry (
   reg  [TRK_DEPTH-1:0] dlv_q;  // a line of the entry has been committed to its requester
   reg  [TRK_DEPTH-1:0] again_q;  // recall step: look up again when done instead of freeing
   reg  [TRK_DEPTH-1:0] again_go_q;  // ... done now: relook in the next cycle
+  reg  [TRK_DEPTH-1:0] rmv_req_q;  // repair step due: the requester leaves the directory
+  reg  [TRK_DEPTH-1:0] rmv_fwd_q;  // repair step due: the silent forward target leaves it
+  reg  [TRK_DEPTH-1:0] rmv_go_q;  // ... done now: the next repair step's relook in the next cycle
+  reg  [TRK_DEPTH-1:0] rmv_step_q;  // the entry is a repair step (RmvI / RmvS lookup)
   wire [TRK_DEPTH-1:0] atomic_q;  // request field: the request is an ATOMIC
   wire [TRK_DEPTH-1:0] nodata_q;  // request field: GetS, GetM, GetV, PutS or PutE
+  wire [TRK_DEPTH-1:0] get_q;  // request field: GetS or GetM (a row may record the requester)
 
   reg  [TRK_DEPTH-1:0] valid_d;
   reg  [TRK_DEPTH-1:0] tail_d;
@@ -310,6 +320,10 @@ module ehn_trk_entry (
   reg  [TRK_DEPTH-1:0] dlv_d;
   reg  [TRK_DEPTH-1:0] again_d;
   reg  [TRK_DEPTH-1:0] again_go_d;
+  reg  [TRK_DEPTH-1:0] rmv_req_d;
+  reg  [TRK_DEPTH-1:0] rmv_fwd_d;
+  reg  [TRK_DEPTH-1:0] rmv_go_d;
+  reg  [TRK_DEPTH-1:0] rmv_step_d;
   wire [TRK_DEPTH-1:0] set_match;  // entry's line is in the set act_set_i
   wire [TRK_DEPTH-1:0] set_wake;
   wire [TRK_DEPTH-1:0] vic_wake;
@@ -349,22 +363,26 @@ module ehn_trk_entry (
   assign act_vicw_vec = act_full_vec & {TRK_DEPTH{act_wait_i == WAIT_VIC}};
   assign act_rd_vec = act_vec_i & {TRK_DEPTH{act_ok & act_mem_rd_i}};
   assign act_wr_vec = act_vec_i & {TRK_DEPTH{act_ok & act_mem_wr_i}};
-  assign act_comp_vec = act_vec_i & {TRK_DEPTH{act_ok & act_expect_comp_i}} & ~act_err_ent;
+  // A repair step's action answers no one (its RSPK_ERR of a directory error included) and
+  // records no COMP_ACK or atomic wait.
+  assign act_comp_vec = act_vec_i & {TRK_DEPTH{act_ok & act_expect_comp_i}} & ~act_err_ent &
+                        ~rmv_step_q;
   // DATA (memory or owner) to an isolated requester is discarded by direct transfer: the
   // tracker answers RSPH_ERR in its place.
-  assign act_rsp_vec      = act_vec_i & ({TRK_DEPTH{act_rsp_any}} |
-                                         ({TRK_DEPTH{act_rsp_mem}} & mem_err_q) |
-                                         ({TRK_DEPTH{act_rsp_data}} & iso_i));
+  assign act_rsp_vec      = act_vec_i & ~rmv_step_q & ({TRK_DEPTH{act_rsp_any}} |
+                                                       ({TRK_DEPTH{act_rsp_mem}} & mem_err_q) |
+                                                       ({TRK_DEPTH{act_rsp_data}} & iso_i));
   // An RSPH_ERR with a write (the poisoned data of a directory error) is held like a PUT_ACK:
   // the client reuses the write-data slot once answered.
-  assign act_rsp_wait_vec = act_vec_i & {TRK_DEPTH{(act_rsp_ack | (act_ok & act_rsp_err)) &
-                                                   (act_mem_wr_i | act_snp)}};
+  assign act_rsp_wait_vec = act_vec_i & ~rmv_step_q &
+                            {TRK_DEPTH{(act_rsp_ack | (act_ok & act_rsp_err)) &
+                                       (act_mem_wr_i | act_snp)}};
   assign act_snp_vec = act_vec_i & {TRK_DEPTH{act_snp}};
   // The atomic unit's done comes only with a line: not for an action answered RSPK_ERR (a
   // directory error: act_ok is 1 for it, as its poisoned write must be recorded), nor for
   // memory data after a memory timeout (mem_err_q: the late line is dropped).
   assign act_at_vec = act_vec_i & {TRK_DEPTH{act_ok & ~act_rsp_err}} & atomic_q &
-                      ~(mem_err_q & {TRK_DEPTH{act_rsp_mem}});
+                      ~(mem_err_q & {TRK_DEPTH{act_rsp_mem}}) & ~rmv_step_q;
   assign act_again_vec = act_vec_i & {TRK_DEPTH{act_ok & act_again_i}};
 
   // T2: a chain head that reads memory has its speculative read either loaded into the
@@ -403,30 +421,56 @@ module ehn_trk_entry (
   wire [TRK_DEPTH-1:0] iso_new;  // isolated requester owed a line: a new RSPH_ERR
   wire [TRK_DEPTH-1:0] rsp_err_wr;  // response fields become RSPH_ERR
 
-  assign mem_apply  = tmo_mem_vec_i & valid_q & act_done_q;
-  assign snp_due    = (snp_err_q | tmo_snp_vec_i) & valid_q;
-  assign snp_apply  = snp_due & (snp_done_i | ~snp_wait_q);
-  assign err_apply  = mem_apply | snp_apply;
-  assign dlv_now    = dlv_q | cmt_vec_i;
-  assign err_owed   = comp_wait_q & ~dlv_now & ((mem_apply & mem_src_q) | (snp_apply & fwd_q));
+  assign mem_apply = tmo_mem_vec_i & valid_q & act_done_q;
+  assign snp_due = (snp_err_q | tmo_snp_vec_i) & valid_q;
+  assign snp_apply = snp_due & (snp_done_i | ~snp_wait_q);
+  assign err_apply = mem_apply | snp_apply;
+  assign dlv_now = dlv_q | cmt_vec_i;
+  assign err_owed = comp_wait_q & ~dlv_now & ((mem_apply & mem_src_q) | (snp_apply & fwd_q));
   // (rsp_gnt_i is only given to an entry with rsp_pend_q set.)
-  assign err_new    = err_owed & ~rsp_pend_q;
-  assign err_told   = err_apply & (rsp_pend_q | err_new);
+  assign err_new = err_owed & ~rsp_pend_q;
+  assign err_told = err_apply & (rsp_pend_q | err_new);
   // Isolation: a request without data of an isolated requester that waits for its (re-)
   // lookup is not looked up; it is answered RSPH_ERR and frees, waking its successor.
-  assign iso_close  = iso_i & nodata_q & valid_q & ~act_done_q & (wake_q | set_wait_q | vic_wait_q);
-  assign iso_rsp    = iso_i & rsp_pend_q;
+  assign iso_close  = iso_i & nodata_q & ~rmv_step_q & valid_q & ~act_done_q &
+                      (wake_q | set_wait_q | vic_wait_q);
+  assign iso_rsp = iso_i & rsp_pend_q;
   // In the first cycle of isolation (its COMP_ACK wait still set) an entry whose line comes
   // from memory or an owner and has not been committed to the requester gets RSPH_ERR:
   // direct transfer discards the port's lines not yet on offer. A committed line's DATA is
   // the requester's one answer.
-  assign iso_new    = iso_i & valid_q & comp_wait_q & (mem_src_q | fwd_q) & ~dlv_now & ~rsp_pend_q;
+  assign iso_new = iso_i & valid_q & comp_wait_q & (mem_src_q | fwd_q) & ~dlv_now & ~rsp_pend_q;
   assign rsp_err_wr = err_apply | iso_close | iso_rsp | iso_new;
 
   always @* begin
     mem_err_d = (mem_err_q | (tmo_mem_vec_i & valid_q & ~act_done_q)) & ~alloc_vec_i;
     mem_tmo_d = (mem_tmo_q | (tmo_mem_vec_i & valid_q)) & ~alloc_vec_i;
     snp_err_d = snp_due & ~snp_apply & ~alloc_vec_i;
+  end
+
+  // Directory repair after an error completion (doc/units/tracker.rst, Error completion):
+  // a GetS or GetM whose row recorded the requester and that is answered RSPH_ERR for its
+  // line (owed a line at a timeout, or memory data after a memory timeout before the action)
+  // takes the requester out of the directory again (RmvI; RmvS for a GetM from S); a Get
+  // whose forwarded line did not come at a snoop timeout takes the silent target out (RmvI).
+  // Each repair is a lookup of the entry, made like a recall step: when the entry is done it
+  // does not free but looks up again (rmv_go), the requester's repair first. The repair
+  // steps' actions answer no one; the entry frees after the last and wakes its chain.
+  wire [TRK_DEPTH-1:0] rmv_req_set;
+  wire [TRK_DEPTH-1:0] rmv_fwd_set;
+  wire [TRK_DEPTH-1:0] rmv_go;  // a repair step starts now
+  wire [TRK_DEPTH-1:0] rmv_go_req;  // ... the requester's
+
+  assign rmv_req_set = get_q & ~rmv_step_q &
+                       (err_owed | (act_vec_i & mem_err_q & {TRK_DEPTH{act_rsp_mem}}));
+  assign rmv_fwd_set = nodata_q & ~rmv_step_q & snp_apply & fwd_q & ~dlv_now;
+  assign rmv_go = rmv_go_q;
+  assign rmv_go_req = rmv_go_q & rmv_req_q;
+
+  always @* begin
+    rmv_req_d  = (rmv_req_q | rmv_req_set) & ~rmv_go_req & ~alloc_vec_i;
+    rmv_fwd_d  = (rmv_fwd_q | rmv_fwd_set) & ~(rmv_go & ~rmv_req_q) & ~alloc_vec_i;
+    rmv_step_d = (rmv_step_q | rmv_go) & ~alloc_vec_i;
   end
 
   // -------------------------------------------------------------------------
@@ -526,12 +570,12 @@ module ehn_trk_entry (
   // selector takes the entry or isolation closes it.
   always @* begin
     wake_d = ((wake_q & ~wake_gnt_i) | wake_set | act_relook_vec | set_wake | vic_wake |
-              again_go_q) & ~iso_close & ~alloc_vec_i;
+              again_go_q | rmv_go_q) & ~iso_close & ~alloc_vec_i;
   end
 
   always @* begin
     act_done_d = (act_done_q | (act_vec_i & ~act_full_vec) | iso_close) & ~again_go_q &
-                 ~alloc_vec_i;
+                 ~rmv_go_q & ~alloc_vec_i;
   end
 
   // Reads: needed (T2 without the mr_* register, or the action) until selected, then
@@ -616,7 +660,9 @@ module ehn_trk_entry (
     // pending does not free when done; it looks up again one cycle later.
     again_d = (again_q | act_again_vec) & ~again_go_q & ~alloc_vec_i;
     again_go_d = idle_d & again_d;
-    complete_d = idle_d & ~again_d;
+    // Directory repair (Error completion): a step still due makes the entry look up again.
+    rmv_go_d = idle_d & ~again_d & (rmv_req_d | rmv_fwd_d);
+    complete_d = idle_d & ~again_d & ~rmv_req_d & ~rmv_fwd_d;
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -651,6 +697,10 @@ module ehn_trk_entry (
       dlv_q       <= {TRK_DEPTH{1'b0}};
       again_q     <= {TRK_DEPTH{1'b0}};
       again_go_q  <= {TRK_DEPTH{1'b0}};
+      rmv_req_q   <= {TRK_DEPTH{1'b0}};
+      rmv_fwd_q   <= {TRK_DEPTH{1'b0}};
+      rmv_go_q    <= {TRK_DEPTH{1'b0}};
+      rmv_step_q  <= {TRK_DEPTH{1'b0}};
     end else begin
       complete_q  <= complete_d;
       valid_q     <= valid_d;
@@ -682,6 +732,10 @@ module ehn_trk_entry (
       dlv_q       <= dlv_d;
       again_q     <= again_d;
       again_go_q  <= again_go_d;
+      rmv_req_q   <= rmv_req_d;
+      rmv_fwd_q   <= rmv_fwd_d;
+      rmv_go_q    <= rmv_go_d;
+      rmv_step_q  <= rmv_step_d;
     end
   end
 
@@ -714,7 +768,7 @@ module ehn_trk_entry (
   // A woken entry looks up again only once no memory read of it is needed or outstanding (a
   // full-set action dropped its speculative read; the re-lookup may ask for a new one). An
   // isolated request without data is closed instead (iso_close).
-  assign wake_req_o      = wake_q & ~rd_need_q & ~rd_out_q & ~(iso_i & nodata_q);
+  assign wake_req_o      = wake_q & ~rd_need_q & ~rd_out_q & ~(iso_i & nodata_q & ~rmv_step_q);
   assign rd_req_o        = rd_need_q;
   // A write waits for the snoop answers (a PutV's owner line is written first by the snoop
   // path); one AND in front of the write selector, as the response selector has.
@@ -728,10 +782,12 @@ module ehn_trk_entry (
   wire [TRK_DEPTH*TRK_W-1:0] ent_next;  // next pointer of every entry
   wire                       in_atomic;
   wire                       in_nodata;
+  wire                       in_get;
 
   // A freeing entry with a successor wakes it.
   assign wake_src = ent_complete & has_next_q;
   assign in_atomic = (in_opcode_i == REQ_ATOMIC);
+  assign in_get = (in_opcode_i == REQ_GETS) | (in_opcode_i == REQ_GETM);
   assign in_nodata = (in_opcode_i == REQ_GETS) | (in_opcode_i == REQ_GETM) |
                      (in_opcode_i == REQ_GETV) | (in_opcode_i == REQ_PUTS) |
                      (in_opcode_i == REQ_PUTE);
@@ -747,6 +803,12 @@ module ehn_trk_entry (
       reg  [CCP_WD_SLOT_W-1:0] wslot_q;
       reg                      atomic_bit_q;
       reg                      nodata_bit_q;
+      reg                      get_bit_q;
+      reg                      getm_bit_q;
+      reg                      holder_bit_q;
+      reg  [   CCP_PORT_W-1:0] fwd_port_q;
+      reg  [CCP_REQ_OPC_W-1:0] rmv_opc;
+      reg  [    CCP_TXN_W-1:0] rmv_port;
       // Far-atomic operation and size: sent to the atomic unit at admission (op_*), kept
       // for the entry's lifetime but not read here.
       /* verilator lint_off UNUSEDSIGNAL */
@@ -763,14 +825,49 @@ module ehn_trk_entry (
         if (alloc_vec_i[ent_g]) begin
           src_q        <= in_src_i;
           class_q      <= in_class_i;
-          opcode_q     <= in_opcode_i;
-          txnid_q      <= in_txnid_i;
           line_q       <= in_line_i;
           wslot_q      <= in_wslot_i;
           aop_q        <= in_aop_i;
           asize_q      <= in_asize_i;
           atomic_bit_q <= in_atomic;
           nodata_bit_q <= in_nodata;
+          get_bit_q    <= in_get;
+          getm_bit_q   <= (in_opcode_i == REQ_GETM);
+        end
+      end
+
+      // The action's relation H and forward target, for the repair steps.
+      always @(posedge clk) begin
+        if (act_vec_i[ent_g]) begin
+          holder_bit_q <= act_holder_i;
+        end
+        if (act_vec_i[ent_g] & act_fwd) begin
+          fwd_port_q <= act_fwd_port_i;
+        end
+      end
+
+      // A repair step's lookup: its opcode (RmvS for a GetM from S) and, in the txnid field,
+      // the port it takes out (the requester's RSPH_ERR has been sent: the txnid is free).
+      always @* begin
+        rmv_opc  = REQ_RMV_I;
+        rmv_port = {CCP_TXN_W{1'b0}};
+        if (rmv_req_q[ent_g]) begin
+          rmv_port[CCP_PORT_W-1:0] = src_q[CCP_PORT_W-1:0];
+          if (getm_bit_q & holder_bit_q) begin
+            rmv_opc = REQ_RMV_S;
+          end
+        end else begin
+          rmv_port[CCP_PORT_W-1:0] = fwd_port_q;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (alloc_vec_i[ent_g]) begin
+          opcode_q <= in_opcode_i;
+          txnid_q  <= in_txnid_i;
+        end else if (rmv_go[ent_g]) begin
+          opcode_q <= rmv_opc;
+          txnid_q  <= rmv_port;
         end
       end
 
@@ -810,6 +907,7 @@ module ehn_trk_entry (
       assign set_match[ent_g]                                  = (line_q[SET_W-1:0] == act_set_i);
       assign atomic_q[ent_g]                                   = atomic_bit_q;
       assign nodata_q[ent_g]                                   = nodata_bit_q;
+      assign get_q[ent_g]                                      = get_bit_q;
       assign ent_next[ent_g*TRK_W+:TRK_W]                      = next_q;
     end
   endgenerate
