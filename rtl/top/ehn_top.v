@@ -621,6 +621,7 @@ module ehn_top (
   wire                           pe_up_evict;
   wire                           pe_up_recover;
   wire                           pe_act_again;
+  wire                           pe_act_holder;
   wire                           pe_act_dir_state;
   wire [             LINE_W-1:0] pe_act_dir_line;
 
@@ -1334,6 +1335,8 @@ module ehn_top (
     .act_expect_comp_i (pe_act_expect_comp),
     .act_err_i         (pe_act_err),
     .act_fwd_i         (pe_act_fwd),
+    .act_fwd_port_i    (pe_act_fwd_port),
+    .act_holder_i      (pe_act_holder),
     .act_inv_mask_i    (pe_act_inv_mask),
     .snp_done_i        (snp_done),
     .dtx_cmt_i         (dtx_tmo_snp_rearm | dtx_tmo_mem_rearm),
@@ -1549,6 +1552,7 @@ module ehn_top (
     .act_dir_state_o  (pe_act_dir_state),
     .act_dir_line_o   (pe_act_dir_line),
     .act_again_o      (pe_act_again),
+    .act_holder_o     (pe_act_holder),
     .vic_room1_i      (trk_vic_room1),
     .vic_room2_i      (trk_vic_room2),
     .cfg_port_class_i (cfg_port_class),
