@@ -274,7 +274,7 @@ Error completion repair
 A GetS or GetM whose row recorded the requester (as owner, forwarder or sharer) and that a
 snoop or memory timeout then answers RSPH_ERR (``doc/units/safety.rst``, Timeouts;
 ``doc/units/tracker.rst``, Error completion) would leave the directory naming a client that
-does not hold the line: GS1, GS2, GS3, GM1, GM2 and GM3 before a memory timeout, GS6, GS7,
+does not hold the line: GS1 to GS4, GS12 and GM1 to GM3 before a memory timeout, GS6, GS7,
 GS8, GS10, GS13, GM5 and GM7 before a snoop timeout of the forward. The client keeps the line
 as it held it before the request (``doc/coherent_port.rst``, Error response). After such an
 answer the tracker entry, instead of freeing, looks up its line again, once per port to take
