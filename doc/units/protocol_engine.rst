@@ -87,6 +87,9 @@ Signal                        Dir    Meaning
 ``act_dir_state_o``,          out    with ``act_uncorr``: the recoverable way's fault was a
 ``act_dir_line_o``                   corrupt code (DIR_STATE; else SF_UNCORR), and the way's
                                      own line ({``rs_rec_tag_i``, set})
+``act_fwd_clean_o``           out    with a forward: the line's state was DIR_F (the target is
+                                     the MESIF forwarder, whose copy memory holds); direct
+                                     transfer writes nothing when that forward times out
 ============================  =====  ===========================================================
 
 ``act_valid``, ``act_err``, ``act_uncorr``, ``act_sf_full``, ``act_evict``, ``act_set_free``,

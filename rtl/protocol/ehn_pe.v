@@ -61,6 +61,7 @@ module ehn_pe (
   act_fwd_port_o,
   act_inv_mask_o,
   act_snp_wb_o,
+  act_fwd_clean_o,
   act_err_o,
   act_uncorr_o,
   act_sf_full_o,
@@ -147,6 +148,9 @@ module ehn_pe (
   output wire [CCP_PORT_W-1:0] act_fwd_port_o;
   output wire [N_CCP-1:0] act_inv_mask_o;
   output wire act_snp_wb_o;
+  // With a forward: its target holds the line as the MESIF forwarder (DIR_F, clean: memory's
+  // copy is good)
+  output wire act_fwd_clean_o;
   output wire act_err_o;
   output wire act_uncorr_o;
   output wire act_sf_full_o;
@@ -804,6 +808,7 @@ module ehn_pe (
   reg [ CCP_PORT_W-1:0] pe_act_fwd_port_q;
   reg [      N_CCP-1:0] pe_act_inv_mask_q;
   reg                   pe_act_snp_wb_q;
+  reg                   pe_act_fwd_clean_q;
   reg [     WAIT_W-1:0] pe_act_wait_q;
   reg [      WAY_W-1:0] pe_act_uncorr_way_q;
   reg                   pe_act_wr_poison_q;
@@ -843,6 +848,7 @@ module ehn_pe (
       pe_act_fwd_port_q    <= pe_fwd_port_s0;
       pe_act_inv_mask_q    <= pe_inv_mask_s0;
       pe_act_snp_wb_q      <= pe_snp_wb_s0;
+      pe_act_fwd_clean_q   <= (pe_state_s0 == DIR_F);
     end
   end
 
@@ -872,6 +878,7 @@ module ehn_pe (
   assign act_fwd_port_o    = pe_act_fwd_port_q;
   assign act_inv_mask_o    = pe_act_inv_mask_q;
   assign act_snp_wb_o      = pe_act_snp_wb_q;
+  assign act_fwd_clean_o   = pe_act_fwd_clean_q;
   assign act_err_o         = pe_act_err_q;
   assign act_uncorr_o      = pe_act_uncorr_q;
   assign act_sf_full_o     = pe_act_sf_full_q;

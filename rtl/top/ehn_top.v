@@ -612,6 +612,7 @@ module ehn_top (
   wire [         CCP_PORT_W-1:0] pe_act_fwd_port;
   wire [              N_CCP-1:0] pe_act_inv_mask;
   wire                           pe_act_snp_wb;
+  wire                           pe_act_fwd_clean;
   wire                           pe_act_err;
   wire                           pe_act_uncorr;
   wire                           pe_act_sf_full;
@@ -1529,6 +1530,7 @@ module ehn_top (
     .act_fwd_port_o   (pe_act_fwd_port),
     .act_inv_mask_o   (pe_act_inv_mask),
     .act_snp_wb_o     (pe_act_snp_wb),
+    .act_fwd_clean_o  (pe_act_fwd_clean),
     .act_err_o        (pe_act_err),
     .act_uncorr_o     (pe_act_uncorr),
     .act_sf_full_o    (pe_act_sf_full),
