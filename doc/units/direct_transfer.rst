@@ -99,7 +99,8 @@ Signal                     Dir     Meaning
 ``act_trk_i`` ..                   txnid, data source, speculative read issued, memory read
 ``act_fwd_port_i``                 needed, line (``act_line_i``), forward kind (``act_fwd_i``)
                                    and its target port (``act_fwd_port_i``), ``act_snp_wb_i``,
-                                   response kind, grant, ack count
+                                   response kind, grant, ack count; ``act_fwd_clean_i``: the
+                                   target is the MESIF forwarder (DIR_F)
 ``mr_valid_i``,            in      the tracker's memory read issue, observed: a handshake
 ``mr_ready_i``,                    (``mr_valid & mr_ready``) is a read issued for entry
 ``mr_trk_i``                       ``mr_trk`` (it clears a kill left by a timeout, see Timeouts)
@@ -176,8 +177,9 @@ memory record       an action with ``act_spec_rd`` or ``act_mem_rd`` (memory dat
 forward record      an action with ``act_fwd`` not SNPK_NONE: pending, with flags *route* when
                     ``act_data_src`` is DSRC_OWNER, ``act_rsp`` is RSPK_DATA and the requester
                     is a coherent or I/O port; *write back if dirty* when ``act_snp_wb`` is set
-                    or no DATA goes to the requester; the line (``act_line``) and the target
-                    port (``act_fwd_port``) into the action line RAM.
+                    or no DATA goes to the requester; *clean* when ``act_fwd_clean_i`` (the
+                    target is the MESIF forwarder of a DIR_F line); the line (``act_line``)
+                    and the target port (``act_fwd_port``) into the action line RAM.
                     *Answered* is set when the lane takes the forward's answer, *timed out*
                     by a snoop timeout of a pending forward with no answer taken, *issued*
                     when a timed-out record is picked for completion (see Timeouts). The
@@ -227,7 +229,8 @@ of the action's source and txnid, ``doc/units/iobridge.rst``) clears the flag: e
 replaced by the PutV, so the owner's line is dropped and no merge is needed.
 
 Bits per entry: memory record 3 reset flops (decided, route, kill); forward record 6 reset flops
-(pending, route, write back if dirty, answered, timed out, issued); destination fields
+(pending, route, write back if dirty, answered, timed out, issued) and 1 flop with a write
+enable (clean); destination fields
 20 flops (kind 2, port 4, txnid 6, grant 3, ack count 5) with a write enable; line and target
 port 38 RAM bits (PA_W 40). A record returns to empty one
 cycle after its done pulse (the clear ports take the registered ``rd_done`` of every stream and
@@ -236,7 +239,8 @@ written; a write is visible to lookups from the next cycle. Entry write enables 
 == i)`` compares; no indexed part-select or shift decoder.
 
 Lookup ports: one per memory stream (decided, route, 18 destination bits) and one for the
-forwarded-data lane (pending, route, write back if dirty, 18 destination bits), each a
+forwarded-data lane (pending, route, write back if dirty, timed out, clean, 18 destination
+bits), each a
 TRK_DEPTH:1 one-hot AND-OR select of flops, the one-hot decoded from a registered index (the
 memory interface's ``md_trk`` register or the stream's line register; the lane register). The
 line RAM is read by the lane register's entry in the cycle the lane register moves on; the
@@ -422,7 +426,11 @@ one report per cycle at most, registered there. Kind TMO_REQ is a report only an
   register with *route* clear and write back set, so the memory interface takes a poisoned
   write of the line (address from the action line RAM) on ``swb_*``, and
   ``fwd_done`` pulses on the forward's target port (from the line RAM's port field), as the
-  owner's answer would. The forward record is then cleared as usual.
+  owner's answer would. When the record's *clean* flag is set (the action's
+  ``act_fwd_clean_i``: the target held the line as the MESIF forwarder, DIR_F, whose copy
+  memory holds) the completion moves with write back and dirty clear: memory is left as it
+  was, and ``fwd_done`` pulses from the decided-line register. The forward record is then
+  cleared as usual.
   An answer already taken by the lane when the report arrives (in the lane register's move or
   the decided-line register's first cycle; a report cannot reach it later, see Commit) is not
   marked timed out: its DATA side is counted as done without sending it (the line is not
@@ -629,9 +637,6 @@ Known weaknesses
 - AT3 (ATOMIC meeting a dirty owner) while the atomic destination is not in use: the owner's
   line goes to the requester and no row asks for a write-back, so with the directory going to I
   the dirty line is not written to memory. With the atomic unit in use, the unit writes it.
-- A snoop timeout poisons the line in memory whenever the forward's target did not answer,
-  also when the target was a MESIF forwarder (F, clean), whose line memory still holds
-  correctly.
 - A timeout report that arrives after a line entered its destination slot, or after a
   forwarded line entered the lane's park, does not stop that line: the requester may get the
   DATA and then the tracker's RSPH_ERR.

@@ -341,11 +341,11 @@ What a timeout does:
   memory timers act on it. Not sent to the tracker.
 - Snoop timeout (SNP_TMO, PORT = the silent target): ``tmo_err`` with kind SNP. The tracker and
   snoop unit complete the entry as if the silent target had answered without data (Inv-Ack
-  relayed for a missing Inv-Ack; a missing forward answer completed by direct transfer with a
-  poisoned write of the line, whose forward done ends the entry's snoop wait,
-  ``doc/units/snoop.rst`` Safety); the line is treated as
-  lost: the requester is answered with RSPH_ERR, and when the silent target was the line's owner
-  the line is written to memory poisoned.
+  relayed for a missing Inv-Ack; a missing forward answer completed by direct transfer, whose
+  forward done ends the entry's snoop wait, ``doc/units/snoop.rst`` Safety); the line is treated
+  as lost: the requester is answered with RSPH_ERR, and when the silent target was the line's
+  owner the line is written to memory poisoned. When the silent target was the MESIF forwarder
+  (DIR_F: a clean copy, which memory holds) memory is left as it was.
 - Memory timeout (MEM_TMO, PORT = the requester): ``tmo_err`` with kind MEM. The requester is
   answered with RSPH_ERR. The AXI ID is the tracker entry, so the entry may not take a new
   memory access before the late R (last beat) or B has arrived and been dropped; the tracker

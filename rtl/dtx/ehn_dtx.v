@@ -36,6 +36,7 @@ module ehn_dtx (
   act_grant_i,
   act_ack_cnt_i,
   act_fwd_port_i,
+  act_fwd_clean_i,
   act_io_full_i,
   mr_valid_i,
   mr_ready_i,
@@ -151,6 +152,8 @@ module ehn_dtx (
   input wire [CCP_GRANT_W-1:0] act_grant_i;
   input wire [CCP_ACK_W-1:0] act_ack_cnt_i;
   input wire [CCP_PORT_W-1:0] act_fwd_port_i;  // the forward's target (with act_fwd_i)
+  // The forward's target is the MESIF forwarder (clean: memory's copy is good)
+  input wire act_fwd_clean_i;
   // The action's requester is an I/O port whose PutV writes the whole line (the I/O
   // bridge's full-line lookup of act_src_i and act_txnid_i, combinational)
   input wire act_io_full_i;
@@ -365,6 +368,7 @@ module ehn_dtx (
   wire                        dtx_f_route;
   wire                        dtx_f_wb;
   wire                        dtx_f_to;
+  wire                        dtx_f_clean;
   wire [      DTX_INFO_W-1:0] dtx_f_info;
   wire                        dtx_ln_rd;
   wire [          LINE_W-1:0] dtx_ln_act;
@@ -392,6 +396,7 @@ module ehn_dtx (
     .wr_fwd_i      (dtx_wr_fwd),
     .wr_fwd_route_i(dtx_wr_fwd_route),
     .wr_fwd_wb_i   (dtx_wr_fwd_wb),
+    .wr_fwd_clean_i(act_fwd_clean_i),
     .wr_info_i     (dtx_wr_info),
     .wr_line_i     (act_line_i),
     .wr_port_i     (act_fwd_port_i),
@@ -419,6 +424,7 @@ module ehn_dtx (
     .frd_route_o   (dtx_f_route),
     .frd_wb_o      (dtx_f_wb),
     .frd_to_o      (dtx_f_to),
+    .frd_clean_o   (dtx_f_clean),
     .frd_info_o    (dtx_f_info),
     .lrd_en_i      (dtx_ln_rd),
     .lrd_act_line_o(dtx_ln_act),
@@ -521,6 +527,7 @@ module ehn_dtx (
     .lk_route_i   (dtx_f_route),
     .lk_wb_i      (dtx_f_wb),
     .lk_to_i      (dtx_f_to),
+    .lk_clean_i   (dtx_f_clean),
     .lk_info_i    (dtx_f_info),
     .ln_rd_o      (dtx_ln_rd),
     .ln_act_i     (dtx_ln_act),

@@ -5,9 +5,10 @@
 // register. There the entry's forward record is looked up (outside): an answer with no
 // pending record is dropped as a stray; otherwise it moves into the decided-line register
 // (ehn_dtx_dec) with its flags, and the line address RAM is read. A timed-out forward moves
-// as a poisoned line written to memory and delivered to no one. The decided line is offered
-// to its destination (when routed); once its DAT side is done, a line to be written back
-// moves into the write-back register, which drives swb, and the decided line leaves.
+// as a line delivered to no one, written to memory poisoned unless its target was a clean
+// forwarder (MESIF F). The decided line is offered to its destination (when routed); once
+// its DAT side is done, a line to be written back moves into the write-back register, which
+// drives swb, and the decided line leaves.
 // Latency: beat 1 on the input in cycle t: lane register t+1, decided-line register t+2;
 // write-back register one cycle after the DAT side is done.
 // Handshakes: sd valid/ready: beat 0 ready = registered "beat-0 register empty", beat 1 ready
@@ -34,6 +35,7 @@ module ehn_dtx_fwd (
   lk_route_i,
   lk_wb_i,
   lk_to_i,
+  lk_clean_i,
   lk_info_i,
   ln_rd_o,
   ln_act_i,
@@ -107,6 +109,7 @@ module ehn_dtx_fwd (
   input wire lk_route_i;
   input wire lk_wb_i;
   input wire lk_to_i;  // pending and timed out
+  input wire lk_clean_i;  // the target is a clean forwarder (MESIF F)
   input wire [DTX_INFO_W-1:0] lk_info_i;
   // Line address and target port RAM read at lk_trk_o; the word in the next cycle
   output wire ln_rd_o;
@@ -289,6 +292,11 @@ module ehn_dtx_fwd (
   assign fw_ln_move  = fw_ln_valid_q & fw_ln_ok & fw_dc_ready;
   // A snoop timeout of this entry in the cycle its answer moves: not delivered.
   assign fw_ln_kill  = tmo_valid_i & (tmo_trk_i == fw_ln_trk_q);
+  // A timeout completion is a poisoned dirty line written to memory when the silent target
+  // was the line's owner; for a clean forwarder (MESIF F) memory's copy is good: the completion
+  // writes nothing and only gives the forward done.
+  wire fw_ln_dirty = fw_ln_dirty_q & ~(fw_ln_tmo_q & lk_clean_i);
+  wire fw_ln_wb = fw_ln_tmo_q ? ~lk_clean_i : (fw_ln_dirty_q & lk_wb_i);
 
   always @* begin
     fw_ln_valid_d = fw_ln_valid_q;
@@ -360,24 +368,22 @@ module ehn_dtx_fwd (
     .TRK_DEPTH(TRK_DEPTH),
     .SIDE_W   (SIDE_W)
   ) u_dec (
-    .clk(clk),
-    .rst_n(rst_n),
-    .in_valid_i(fw_ln_valid_q & fw_ln_ok),
-    .in_ready_o(fw_dc_ready),
-    .in_trk_i(fw_ln_trk_q),
-    .in_line_i(fw_ln_line_q),
-    .in_route_i(lk_route_i & ~fw_ln_tmo_q & ~fw_ln_kill),
-    .in_info_i(lk_info_i),
-    .in_side_i({
-      fw_ln_kill, fw_ln_dirty_q, fw_ln_tmo_q, fw_ln_tmo_q | (fw_ln_dirty_q & lk_wb_i), fw_ln_port_q
-    }),
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .in_valid_i (fw_ln_valid_q & fw_ln_ok),
+    .in_ready_o (fw_dc_ready),
+    .in_trk_i   (fw_ln_trk_q),
+    .in_line_i  (fw_ln_line_q),
+    .in_route_i (lk_route_i & ~fw_ln_tmo_q & ~fw_ln_kill),
+    .in_info_i  (lk_info_i),
+    .in_side_i  ({fw_ln_kill, fw_ln_dirty, fw_ln_tmo_q, fw_ln_wb, fw_ln_port_q}),
     .out_valid_o(fw_dc_valid),
     .out_route_o(fw_dc_route),
-    .out_dest_o(fw_dc_dest),
-    .out_trk_o(fw_dc_trk),
-    .out_word_o(word_o),
-    .out_side_o(fw_dc_side),
-    .leave_i(fw_dc_leave)
+    .out_dest_o (fw_dc_dest),
+    .out_trk_o  (fw_dc_trk),
+    .out_word_o (word_o),
+    .out_side_o (fw_dc_side),
+    .leave_i    (fw_dc_leave)
   );
 
   // The RAM words are valid only in the decided line's first cycle: keep the address.

@@ -35,6 +35,7 @@ module ehn_dtx_tbl #(
   input  wire                               wr_fwd_i,        // write the forward record
   input  wire                               wr_fwd_route_i,  // forwarded data to the requester
   input  wire                               wr_fwd_wb_i,     // dirty forwarded data to memory
+  input  wire                               wr_fwd_clean_i,  // target is a clean forwarder
   input  wire [                 INFO_W-1:0] wr_info_i,
   input  wire [                 LINE_W-1:0] wr_line_i,
   input  wire [                 PORT_W-1:0] wr_port_i,       // the forward's target port
@@ -74,6 +75,7 @@ module ehn_dtx_tbl #(
   output reg                                frd_route_o,
   output reg                                frd_wb_o,
   output reg                                frd_to_o,        // timed out
+  output reg                                frd_clean_o,     // target is a clean forwarder
   output reg  [                 INFO_W-1:0] frd_info_o,
   // Line read at frd_trk_i; both words in the next cycle
   input  wire                               lrd_en_i,
@@ -112,6 +114,7 @@ module ehn_dtx_tbl #(
   wire [       TRK_DEPTH-1:0] tbl_f_route;
   wire [       TRK_DEPTH-1:0] tbl_f_wb;
   wire [       TRK_DEPTH-1:0] tbl_f_to;
+  wire [       TRK_DEPTH-1:0] tbl_f_clean;
   wire [       TRK_DEPTH-1:0] tbl_tp_vec;  // timed out, not yet picked
   wire [       TRK_DEPTH-1:0] tbl_tp_first;
   wire                        tbl_tp_load;
@@ -149,6 +152,7 @@ module ehn_dtx_tbl #(
       reg               ent_f_ans_q;
       reg               ent_f_ans_d;
       reg  [INFO_W-1:0] ent_info_q;
+      reg               ent_f_clean_q;
 
       assign ent_wr = wr_valid_i & (wr_trk_i == ENT_IDX);
       // Room at the record's destination: one-hot AND-OR of the destinations' room flags by
@@ -279,6 +283,13 @@ module ehn_dtx_tbl #(
         end
       end
 
+      // The forward's target held the line as the MESIF forwarder (read with the record).
+      always @(posedge clk) begin
+        if (ent_wr & wr_fwd_i) begin
+          ent_f_clean_q <= wr_fwd_clean_i;
+        end
+      end
+
       // A killed record reads as decided DROP.
       assign tbl_m_dec[ent]               = ent_m_dec_q | ent_m_kill_q;
       assign tbl_m_route[ent]             = ent_m_route_q & ~ent_m_kill_q;
@@ -292,6 +303,7 @@ module ehn_dtx_tbl #(
       assign tbl_f_route[ent]             = ent_f_route_q;
       assign tbl_f_wb[ent]                = ent_f_wb_q;
       assign tbl_f_to[ent]                = ent_f_pend_q & ent_f_to_q;
+      assign tbl_f_clean[ent]             = ent_f_clean_q;
       assign tbl_tp_vec[ent]              = ent_f_to_q & ~ent_f_iss_q;
       assign tbl_info[ent*INFO_W+:INFO_W] = ent_info_q;
     end
@@ -332,6 +344,7 @@ module ehn_dtx_tbl #(
     frd_route_o   = 1'b0;
     frd_wb_o      = 1'b0;
     frd_to_o      = 1'b0;
+    frd_clean_o   = 1'b0;
     frd_info_o    = {INFO_W{1'b0}};
     for (sel = 0; sel < TRK_DEPTH; sel = sel + 1) begin
       if (frd_trk_i == sel[TRK_W-1:0]) begin
@@ -339,6 +352,7 @@ module ehn_dtx_tbl #(
         frd_route_o   = frd_route_o | tbl_f_route[sel];
         frd_wb_o      = frd_wb_o | tbl_f_wb[sel];
         frd_to_o      = frd_to_o | tbl_f_to[sel];
+        frd_clean_o   = frd_clean_o | tbl_f_clean[sel];
         frd_info_o    = frd_info_o | tbl_info[sel*INFO_W+:INFO_W];
       end
     end

@@ -1735,6 +1735,7 @@ module ehn_top (
     .act_grant_i       (pe_act_grant),
     .act_ack_cnt_i     (pe_act_ack_cnt),
     .act_fwd_port_i    (pe_act_fwd_port),
+    .act_fwd_clean_i   (pe_act_fwd_clean),
     .act_io_full_i     (iob_fl_full),
     // Back-invalidation recalls: not issued until the tracker's victim flow drives them
     .mr_valid_i        (trk_mr_valid),
