@@ -24,9 +24,9 @@ Module                 Function
                        N_CCP + N_IOP destination slots and the atomic line register, done
                        events, timeout intake.
 ``ehn_dtx_tbl``        Routing table: per tracker entry a memory record, a forward record and
-                       the destination fields (flops); the forwarded line's address and the
-                       forward's target port in a 1R1W RAM written by actions; the pick of
-                       forwards that a snoop timeout completes.
+                       the destination fields (flops); the forwarded line's address in a 1R1W
+                       RAM written by actions; the pick of forwards that a snoop timeout
+                       completes.
 ``ehn_dtx_mstrm``      One memory stream: two park RAMs (one per beat) indexed by entry, the
                        complete flags, round-robin pick of a line that may leave, record
                        lookup, offer stage. A second instance is the lane's park.
@@ -85,7 +85,7 @@ Array                               soc-cluster                       edge-pair
 ==================================  ================================  ========================
 park RAMs per memory stream and of  2 x 128 x 256 (macros), 2         2 x 16 x 256 (flops), 1
 the lane's park (one per beat)      streams and the park              stream and the park
-line RAM (action)                   128 x 38 (macros)                 16 x 38 (flops)
+line RAM (action)                   128 x 34 (macros)                 16 x 34 (flops)
 ==================================  ================================  ========================
 
 Ports
@@ -135,8 +135,9 @@ Signal                     Dir     Meaning
 ``rd_done_valid_o``,       out     per memory stream, a registered pulse when a read's line has
 ``rd_done_trk_o``                  been written into its destination slot or dropped
 ``stray_valid_o``,         out     a registered pulse when a forwarded line names an entry with
-``stray_port_o``                   no forward record waiting for an answer (none written, the
-                                   answer already taken, or timed out: the line is dropped);
+``stray_port_o``                   no forward record waiting for an answer from its port (none
+                                   written, the answer already taken, timed out, or another
+                                   target port: the line is dropped);
                                    the answering port. ``ehn_top`` ORs it into FLT_CCP_ILLEGAL
 ``at_ln_valid_o``,         out/in  line to the atomic unit (``ln_*`` of its page), valid/ready,
 ``at_ln_ready_i``,                 from a register: entry (``at_ln_trk``, the read's ARID or
@@ -178,8 +179,8 @@ forward record      an action with ``act_fwd`` not SNPK_NONE: pending, with flag
                     ``act_data_src`` is DSRC_OWNER, ``act_rsp`` is RSPK_DATA and the requester
                     is a coherent or I/O port; *write back if dirty* when ``act_snp_wb`` is set
                     or no DATA goes to the requester; *clean* when ``act_fwd_clean_i`` (the
-                    target is the MESIF forwarder of a DIR_F line); the line (``act_line``)
-                    and the target port (``act_fwd_port``) into the action line RAM.
+                    target is the MESIF forwarder of a DIR_F line); the target port
+                    (``act_fwd_port``); the line (``act_line``) into the action line RAM.
                     *Answered* is set when the lane takes the forward's answer, *timed out*
                     by a snoop timeout of a pending forward with no answer taken, *issued*
                     when a timed-out record is picked for completion (see Timeouts). The
@@ -229,18 +230,17 @@ of the action's source and txnid, ``doc/units/iobridge.rst``) clears the flag: e
 replaced by the PutV, so the owner's line is dropped and no merge is needed.
 
 Bits per entry: memory record 3 reset flops (decided, route, kill); forward record 6 reset flops
-(pending, route, write back if dirty, answered, timed out, issued) and 1 flop with a write
-enable (clean); destination fields
-20 flops (kind 2, port 4, txnid 6, grant 3, ack count 5) with a write enable; line and target
-port 38 RAM bits (PA_W 40). A record returns to empty one
+(pending, route, write back if dirty, answered, timed out, issued) and 5 flops with a write
+enable (clean, target port 4); destination fields 20 flops (kind 2, port 4, txnid 6, grant 3,
+ack count 5) with a write enable; line 34 RAM bits (PA_W 40). A record returns to empty one
 cycle after its done pulse (the clear ports take the registered ``rd_done`` of every stream and
 the registered forward done); a write and a clear of one record in the same cycle leave it
 written; a write is visible to lookups from the next cycle. Entry write enables are ``valid & (trk
 == i)`` compares; no indexed part-select or shift decoder.
 
 Lookup ports: one per memory stream (decided, route, 18 destination bits) and one for the
-forwarded-data lane (pending, route, write back if dirty, timed out, clean, 18 destination
-bits), each a
+forwarded-data lane (pending, route, write back if dirty, timed out, clean, target port, 18
+destination bits), each a
 TRK_DEPTH:1 one-hot AND-OR select of flops, the one-hot decoded from a registered index (the
 memory interface's ``md_trk`` register or the stream's line register; the lane register). The
 line RAM is read by the lane register's entry in the cycle the lane register moves on; the
@@ -304,11 +304,13 @@ for it.
 
 At the lane register the entry's forward record is looked up:
 
-- not waiting for an answer (no forward of this entry is outstanding, its answer was already
-  taken, or it timed out): the line is a stray answer; it is dropped and ``stray_valid_o``
+- not waiting for an answer from this port (no forward of this entry is outstanding, its
+  answer was already taken, it timed out, or the answering port is not the record's target
+  port: a late answer of a port whose snoop of an earlier allocation of the entry timed out,
+  or a protocol error): the line is a stray answer; it is dropped and ``stray_valid_o``
   pulses with the port. Nothing else waits for it.
 - waiting: the line moves into the lane's decided-line register with its flags (route,
-  write back = dirty and *write back if dirty*) and the answering port, the record is marked
+  write back = dirty and *write back if dirty*) and the target port, the record is marked
   answered, and the line RAM is read in the same cycle and its word is kept with it.
   A snoop timeout of the entry in that cycle clears *route* (the DATA is not sent).
 
@@ -425,7 +427,7 @@ one report per cycle at most, registered there. Kind TMO_REQ is a report only an
   (else it is dropped silently: the entry finished meanwhile); it moves into the decided-line
   register with *route* clear and write back set, so the memory interface takes a poisoned
   write of the line (address from the action line RAM) on ``swb_*``, and
-  ``fwd_done`` pulses on the forward's target port (from the line RAM's port field), as the
+  ``fwd_done`` pulses on the forward's target port (from the record), as the
   owner's answer would. When the record's *clean* flag is set (the action's
   ``act_fwd_clean_i``: the target held the line as the MESIF forwarder, DIR_F, whose copy
   memory holds) the completion moves with write back and dirty clear: memory is left as it

@@ -369,10 +369,10 @@ module ehn_dtx (
   wire                        dtx_f_wb;
   wire                        dtx_f_to;
   wire                        dtx_f_clean;
+  wire [      CCP_PORT_W-1:0] dtx_f_port;
   wire [      DTX_INFO_W-1:0] dtx_f_info;
   wire                        dtx_ln_rd;
   wire [          LINE_W-1:0] dtx_ln_act;
-  wire [      CCP_PORT_W-1:0] dtx_ln_act_port;
   wire                        dtx_ans;
   wire                        dtx_tp_valid;
   wire [           TRK_W-1:0] dtx_tp_trk;
@@ -425,10 +425,10 @@ module ehn_dtx (
     .frd_wb_o      (dtx_f_wb),
     .frd_to_o      (dtx_f_to),
     .frd_clean_o   (dtx_f_clean),
+    .frd_port_o    (dtx_f_port),
     .frd_info_o    (dtx_f_info),
     .lrd_en_i      (dtx_ln_rd),
     .lrd_act_line_o(dtx_ln_act),
-    .lrd_act_port_o(dtx_ln_act_port),
     .tp_valid_o    (dtx_tp_valid),
     .tp_trk_o      (dtx_tp_trk),
     .tp_take_i     (dtx_tp_take)
@@ -528,10 +528,10 @@ module ehn_dtx (
     .lk_wb_i      (dtx_f_wb),
     .lk_to_i      (dtx_f_to),
     .lk_clean_i   (dtx_f_clean),
+    .lk_port_i    (dtx_f_port),
     .lk_info_i    (dtx_f_info),
     .ln_rd_o      (dtx_ln_rd),
     .ln_act_i     (dtx_ln_act),
-    .ln_act_port_i(dtx_ln_act_port),
     .ans_valid_o  (dtx_ans),
     .req_o        (dtx_req[LANE*N_DST+:N_DST]),
     .word_o       (dtx_word[LANE*DTX_Q_W+:DTX_Q_W]),

@@ -2,13 +2,13 @@
 // answer waits in its own register; when beat 1 is on the port's input, the port requests
 // the lane, a round-robin arbiter (ehn_rr_arb) grants one port (or the table's pick of a
 // forward completed by a snoop timeout, tp_*) per cycle and the whole line enters the lane
-// register. There the entry's forward record is looked up (outside): an answer with no
-// pending record is dropped as a stray; otherwise it moves into the decided-line register
-// (ehn_dtx_dec) with its flags, and the line address RAM is read. A timed-out forward moves
-// as a line delivered to no one, written to memory poisoned unless its target was a clean
-// forwarder (MESIF F). The decided line is offered to its destination (when routed); once
-// its DAT side is done, a line to be written back moves into the write-back register, which
-// drives swb, and the decided line leaves.
+// register. There the entry's forward record is looked up (outside): an answer that no
+// pending record awaits from its port is dropped as a stray; otherwise it moves into the
+// decided-line register (ehn_dtx_dec) with its flags, and the line address RAM is read. A
+// timed-out forward moves as a line delivered to no one, written to memory poisoned unless
+// its target was a clean forwarder (MESIF F). The decided line is offered to its destination
+// (when routed); once its DAT side is done, a line to be written back moves into the
+// write-back register, which drives swb, and the decided line leaves.
 // Latency: beat 1 on the input in cycle t: lane register t+1, decided-line register t+2;
 // write-back register one cycle after the DAT side is done.
 // Handshakes: sd valid/ready: beat 0 ready = registered "beat-0 register empty", beat 1 ready
@@ -36,10 +36,10 @@ module ehn_dtx_fwd (
   lk_wb_i,
   lk_to_i,
   lk_clean_i,
+  lk_port_i,
   lk_info_i,
   ln_rd_o,
   ln_act_i,
-  ln_act_port_i,
   ans_valid_o,
   req_o,
   word_o,
@@ -78,7 +78,7 @@ module ehn_dtx_fwd (
   localparam TP = N_CCP;  // the timeout pick's requester index
   localparam IDX_W = $clog2(N_ARB);
   // Decided-line side field:
-  // {killed, dirty, timeout completion, write back, answering port one-hot}
+  // {killed, dirty, timeout completion, write back, target port one-hot}
   localparam SIDE_W = N_CCP + 4;
   localparam SIDE_WB_B = N_CCP;
   localparam SIDE_TMO_B = N_CCP + 1;
@@ -110,11 +110,11 @@ module ehn_dtx_fwd (
   input wire lk_wb_i;
   input wire lk_to_i;  // pending and timed out
   input wire lk_clean_i;  // the target is a clean forwarder (MESIF F)
+  input wire [CCP_PORT_W-1:0] lk_port_i;  // the forward's target port
   input wire [DTX_INFO_W-1:0] lk_info_i;
-  // Line address and target port RAM read at lk_trk_o; the word in the next cycle
+  // Line address RAM read at lk_trk_o; the word in the next cycle
   output wire ln_rd_o;
   input wire [LINE_W-1:0] ln_act_i;
-  input wire [CCP_PORT_W-1:0] ln_act_port_i;
   // The lane register's answer was accepted (at lk_trk_o): later answers are strays
   output wire ans_valid_o;
   // Offer to the destinations
@@ -283,11 +283,27 @@ module ehn_dtx_fwd (
   wire                fw_ln_kill;
   wire                fw_dc_ready;
 
-  // An answer needs a record that waits for one; a timeout completion a record still timed
-  // out (a clear since its pick means the entry finished: the completion is dropped).
+  // An answer needs a record that waits for one from the answering port (the forward's
+  // target: a line of any other port, a late one of a port whose snoop of an earlier
+  // allocation timed out included, is a stray); a timeout completion needs a record still
+  // timed out (a clear since its pick means the entry finished: the completion is dropped).
+  // The decided line carries the target port, one-hot (for an answer, the answering port; for
+  // a timeout completion, the port whose forward done it gives).
+  wire [   N_CCP-1:0] fw_lk_port_oh;
+  wire                fw_ln_pend;
+
+  genvar tgt;
+  generate
+    for (tgt = 0; tgt < N_CCP; tgt = tgt + 1) begin : g_tport
+      localparam [CCP_PORT_W-1:0] TGT_IDX = tgt;
+      assign fw_lk_port_oh[tgt] = (lk_port_i == TGT_IDX);
+    end
+  endgenerate
+
+  assign fw_ln_pend  = lk_pending_i & |(fw_lk_port_oh & fw_ln_port_q);
   assign fw_ln_load  = |fw_req;
-  assign fw_ln_ok    = fw_ln_tmo_q ? lk_to_i : lk_pending_i;
-  assign fw_ln_stray = fw_ln_valid_q & ~fw_ln_tmo_q & ~lk_pending_i;
+  assign fw_ln_ok    = fw_ln_tmo_q ? lk_to_i : fw_ln_pend;
+  assign fw_ln_stray = fw_ln_valid_q & ~fw_ln_tmo_q & ~fw_ln_pend;
   assign fw_ln_drop  = fw_ln_valid_q & fw_ln_tmo_q & ~lk_to_i;
   assign fw_ln_move  = fw_ln_valid_q & fw_ln_ok & fw_dc_ready;
   // A snoop timeout of this entry in the cycle its answer moves: not delivered.
@@ -358,9 +374,6 @@ module ehn_dtx_fwd (
   reg               fw_first_q;
   reg  [LINE_W-1:0] fw_addr_q;
   wire [LINE_W-1:0] fw_addr;
-  reg  [ N_CCP-1:0] fw_tport_q;
-  wire [ N_CCP-1:0] fw_tport;
-  wire [ N_CCP-1:0] fw_ram_tport;
 
   ehn_dtx_dec #(
     .N_CCP    (N_CCP),
@@ -376,7 +389,7 @@ module ehn_dtx_fwd (
     .in_line_i  (fw_ln_line_q),
     .in_route_i (lk_route_i & ~fw_ln_tmo_q & ~fw_ln_kill),
     .in_info_i  (lk_info_i),
-    .in_side_i  ({fw_ln_kill, fw_ln_dirty, fw_ln_tmo_q, fw_ln_wb, fw_ln_port_q}),
+    .in_side_i  ({fw_ln_kill, fw_ln_dirty, fw_ln_tmo_q, fw_ln_wb, fw_lk_port_oh}),
     .out_valid_o(fw_dc_valid),
     .out_route_o(fw_dc_route),
     .out_dest_o (fw_dc_dest),
@@ -397,21 +410,9 @@ module ehn_dtx_fwd (
 
   assign fw_addr = fw_first_q ? ln_act_i : fw_addr_q;
 
-  // The forward's target port, decoded one-hot: the done port of a timeout completion.
-  genvar tgt;
-  generate
-    for (tgt = 0; tgt < N_CCP; tgt = tgt + 1) begin : g_tport
-      localparam [CCP_PORT_W-1:0] TGT_IDX = tgt;
-      assign fw_ram_tport[tgt] = (ln_act_port_i == TGT_IDX);
-    end
-  endgenerate
-
-  assign fw_tport = fw_first_q ? fw_ram_tport : fw_tport_q;
-
   always @(posedge clk) begin
     if (fw_first_q) begin
-      fw_addr_q  <= fw_addr;
-      fw_tport_q <= fw_tport;
+      fw_addr_q <= fw_addr;
     end
   end
 
@@ -515,13 +516,11 @@ module ehn_dtx_fwd (
   reg  [     N_CCP-1:0] fw_swq_port_q;
   wire                  fw_swq_kill;
   wire                  fw_dc_poison;
-  wire [     N_CCP-1:0] fw_dc_done_port;
 
   assign fw_swq_kill = tmo_valid_i & (tmo_trk_i == fw_swq_trk_q) & fw_swq_valid_q;
   assign fw_dc_poison = word_o[DTX_Q_B1_LSB+DTX_QB_POISON_B] |
                         word_o[DTX_Q_B0_LSB+DTX_QB_POISON_B] | fw_killed_q |
                         fw_dc_side[SIDE_KILL_B] | fw_dc_kill;
-  assign fw_dc_done_port = fw_dc_tmo ? fw_tport : fw_dc_port;
 
   always @* begin
     fw_swq_poison_d = fw_swq_poison_q | fw_swq_kill;
@@ -540,7 +539,7 @@ module ehn_dtx_fwd (
     if (fw_swq_load) begin
       fw_swq_trk_q <= fw_dc_trk;
       fw_swq_line_q <= fw_addr;
-      fw_swq_port_q <= fw_dc_done_port;
+      fw_swq_port_q <= fw_dc_port;
       fw_swq_data_q <= {
         word_o[DTX_Q_B1_LSB+DTX_QB_DATA_LSB+:EHN_BEAT_W],
         word_o[DTX_Q_B0_LSB+DTX_QB_DATA_LSB+:EHN_BEAT_W]
@@ -563,8 +562,7 @@ module ehn_dtx_fwd (
   assign pk_poison_o = fw_pk_hi_q ? word_o[DTX_Q_B1_LSB+DTX_QB_POISON_B] :
                                     word_o[DTX_Q_B0_LSB+DTX_QB_POISON_B];
 
-  assign done_port_o = ({N_CCP{fw_dc_done}} & fw_dc_done_port) |
-                       ({N_CCP{fw_swq_hs}} & fw_swq_port_q);
+  assign done_port_o = ({N_CCP{fw_dc_done}} & fw_dc_port) | ({N_CCP{fw_swq_hs}} & fw_swq_port_q);
   assign done_trk_o = fw_swq_hs ? fw_swq_trk_q : fw_dc_trk;
 
   // Stray and late answers, reported (CCP_ILLEGAL) with the answering port: a stray in the lane

@@ -1,9 +1,9 @@
 // ehn_dtx_tbl: routing table of direct transfer, one entry per tracker entry.
 // An entry holds the memory record (undecided, ROUTE or DROP, and a kill flag that a timeout
 // sets) for the entry's memory read, the forward record (pending, with route, write-back-if-
-// dirty and timed-out flags) for a forward's answer, and the destination fields (INFO_W
-// bits) that an action writes. The forwarded line's address and the forward's target port
-// sit in a 1R1W RAM written by actions. Forward records that a snoop timeout completes are
+// dirty, timed-out and clean flags, and the forward's target port) for a forward's answer, and
+// the destination fields (INFO_W bits) that an action writes. The forwarded line's address
+// sits in a 1R1W RAM written by actions. Forward records that a snoop timeout completes are
 // picked one at a time into a registered one-hot (tp_*).
 // Writes: one action per cycle; every action rewrites or empties the forward record. Clears:
 // N_MEM memory and one forward clear port (registered done events) empty a record.
@@ -76,11 +76,11 @@ module ehn_dtx_tbl #(
   output reg                                frd_wb_o,
   output reg                                frd_to_o,        // timed out
   output reg                                frd_clean_o,     // target is a clean forwarder
+  output reg  [                 PORT_W-1:0] frd_port_o,      // the forward's target port
   output reg  [                 INFO_W-1:0] frd_info_o,
-  // Line read at frd_trk_i; both words in the next cycle
+  // Line read at frd_trk_i; the word in the next cycle
   input  wire                               lrd_en_i,
   output wire [                 LINE_W-1:0] lrd_act_line_o,
-  output wire [                 PORT_W-1:0] lrd_act_port_o,
   // Pick of a timed-out forward record still to be completed (registered)
   output wire                               tp_valid_o,
   output wire [      $clog2(TRK_DEPTH)-1:0] tp_trk_o,
@@ -115,6 +115,7 @@ module ehn_dtx_tbl #(
   wire [       TRK_DEPTH-1:0] tbl_f_wb;
   wire [       TRK_DEPTH-1:0] tbl_f_to;
   wire [       TRK_DEPTH-1:0] tbl_f_clean;
+  wire [TRK_DEPTH*PORT_W-1:0] tbl_f_port;
   wire [       TRK_DEPTH-1:0] tbl_tp_vec;  // timed out, not yet picked
   wire [       TRK_DEPTH-1:0] tbl_tp_first;
   wire                        tbl_tp_load;
@@ -153,6 +154,7 @@ module ehn_dtx_tbl #(
       reg               ent_f_ans_d;
       reg  [INFO_W-1:0] ent_info_q;
       reg               ent_f_clean_q;
+      reg  [PORT_W-1:0] ent_f_port_q;
 
       assign ent_wr = wr_valid_i & (wr_trk_i == ENT_IDX);
       // Room at the record's destination: one-hot AND-OR of the destinations' room flags by
@@ -283,29 +285,32 @@ module ehn_dtx_tbl #(
         end
       end
 
-      // The forward's target held the line as the MESIF forwarder (read with the record).
+      // The forward's target port and whether it held the line as the MESIF forwarder (read
+      // with the record: only the target's answer is the forward's).
       always @(posedge clk) begin
         if (ent_wr & wr_fwd_i) begin
           ent_f_clean_q <= wr_fwd_clean_i;
+          ent_f_port_q  <= wr_port_i;
         end
       end
 
       // A killed record reads as decided DROP.
-      assign tbl_m_dec[ent]               = ent_m_dec_q | ent_m_kill_q;
-      assign tbl_m_route[ent]             = ent_m_route_q & ~ent_m_kill_q;
+      assign tbl_m_dec[ent]                 = ent_m_dec_q | ent_m_kill_q;
+      assign tbl_m_route[ent]               = ent_m_route_q & ~ent_m_kill_q;
       // From registers only (the records and the destinations' registered room flags): a
       // pick is checked again by the stream's lookup (a killed record is dropped) and offer
       // (a line not taken gives the offer stage back).
-      assign ok_o[ent]                    = tbl_m_dec[ent] & (~tbl_m_route[ent] | ent_room);
-      assign room_o[ent]                  = ent_room;
+      assign ok_o[ent]                      = tbl_m_dec[ent] & (~tbl_m_route[ent] | ent_room);
+      assign room_o[ent]                    = ent_room;
       // A forward record waits for an answer while pending, not answered and not timed out.
-      assign tbl_f_pend[ent]              = ent_f_pend_q & ~ent_f_ans_q & ~ent_f_to_q;
-      assign tbl_f_route[ent]             = ent_f_route_q;
-      assign tbl_f_wb[ent]                = ent_f_wb_q;
-      assign tbl_f_to[ent]                = ent_f_pend_q & ent_f_to_q;
-      assign tbl_f_clean[ent]             = ent_f_clean_q;
-      assign tbl_tp_vec[ent]              = ent_f_to_q & ~ent_f_iss_q;
-      assign tbl_info[ent*INFO_W+:INFO_W] = ent_info_q;
+      assign tbl_f_pend[ent]                = ent_f_pend_q & ~ent_f_ans_q & ~ent_f_to_q;
+      assign tbl_f_route[ent]               = ent_f_route_q;
+      assign tbl_f_wb[ent]                  = ent_f_wb_q;
+      assign tbl_f_to[ent]                  = ent_f_pend_q & ent_f_to_q;
+      assign tbl_f_clean[ent]               = ent_f_clean_q;
+      assign tbl_f_port[ent*PORT_W+:PORT_W] = ent_f_port_q;
+      assign tbl_tp_vec[ent]                = ent_f_to_q & ~ent_f_iss_q;
+      assign tbl_info[ent*INFO_W+:INFO_W]   = ent_info_q;
     end
   endgenerate
 
@@ -345,6 +350,7 @@ module ehn_dtx_tbl #(
     frd_wb_o      = 1'b0;
     frd_to_o      = 1'b0;
     frd_clean_o   = 1'b0;
+    frd_port_o    = {PORT_W{1'b0}};
     frd_info_o    = {INFO_W{1'b0}};
     for (sel = 0; sel < TRK_DEPTH; sel = sel + 1) begin
       if (frd_trk_i == sel[TRK_W-1:0]) begin
@@ -353,6 +359,7 @@ module ehn_dtx_tbl #(
         frd_wb_o      = frd_wb_o | tbl_f_wb[sel];
         frd_to_o      = frd_to_o | tbl_f_to[sel];
         frd_clean_o   = frd_clean_o | tbl_f_clean[sel];
+        frd_port_o    = frd_port_o | tbl_f_port[sel*PORT_W+:PORT_W];
         frd_info_o    = frd_info_o | tbl_info[sel*INFO_W+:INFO_W];
       end
     end
@@ -411,21 +418,21 @@ module ehn_dtx_tbl #(
   assign tp_trk_o   = tbl_tp_trk_q;
 
   // -------------------------------------------------------------------------
-  // Line address and target port RAM. The lane reads an entry only while its forward record
-  // is pending, and the record's writer wrote the line at least one cycle before: never the
-  // same address in one cycle.
+  // Line address RAM. The lane reads an entry only while its forward record is pending, and
+  // the record's writer wrote the line at least one cycle before: never the same address in
+  // one cycle.
   // -------------------------------------------------------------------------
   ehn_ram_2p #(
     .DEPTH(TRK_DEPTH),
-    .WIDTH(PORT_W + LINE_W)
+    .WIDTH(LINE_W)
   ) u_act_line (
     .clk      (clk),
     .rd_en_i  (lrd_en_i),
     .rd_addr_i(frd_trk_i),
-    .rd_data_o({lrd_act_port_o, lrd_act_line_o}),
+    .rd_data_o(lrd_act_line_o),
     .wr_en_i  (wr_valid_i & wr_fwd_i),
     .wr_addr_i(wr_trk_i),
-    .wr_data_i({wr_port_i, wr_line_i})
+    .wr_data_i(wr_line_i)
   );
 
 endmodule
