@@ -185,8 +185,9 @@ Signal                     Dir     Meaning
 =========================  ======  =============================================================
 
 Line input, from direct transfer (valid/ready, one whole line per handshake: the ATOMIC's line
-after every holder was invalidated; memory data for AT1 and AT2, the owner's SNP_CLEAN or
-SNP_DIRTY answer for AT3):
+after every holder was invalidated, that is once the entry's snoop collection is finished,
+every Inv-Ack counted, so the old line and the write-back follow every invalidation; memory
+data for AT1 and AT2, the owner's SNP_CLEAN or SNP_DIRTY answer for AT3):
 
 =========================  ======  =============================================================
 Signal                     Dir     Meaning

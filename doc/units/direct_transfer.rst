@@ -117,6 +117,9 @@ Signal                     Dir     Meaning
 ``iso_i``                  in      [N_CCP] the safety manager's port isolation (HN_ISO, level):
                                    an isolated port's slot discards its lines at one beat per
                                    cycle and its DAT link stays idle
+``snp_busy_i``             in      [TRK_DEPTH] the snoop unit's collection state per entry
+                                   (registered level): an ATOMIC's line waits while it is high
+                                   (`Atomic lines`_)
 ``md_*``                   in/out  memory read data, one valid/ready stream per memory port:
                                    entry (``md_trk``), beat (``md_beat``, the entry's own beat
                                    count), ``md_last``, 256 data bits, poison; beats of
@@ -269,8 +272,8 @@ never waits in the stream for its destination: it waits parked in its entry's ow
   destinations' room flags, which are registered once, in the destination: a port's slot is
   empty, or its link took the beat offered in the previous cycle (a moving link: the held
   line leaves within two cycles, so a line offered two cycles later usually finds room); the
-  atomic line register is empty. A line whose action has not arrived is not a candidate; it waits
-  parked.
+  atomic line register is empty and the entry's snoop collection is finished (see `Atomic
+  lines`_). A line whose action has not arrived is not a candidate; it waits parked.
 - Pick. In every cycle (the offer stage is free in every cycle) the pick register takes the line
   that this cycle's beat 1 completes, if that entry's *ok* flag is set; otherwise a round-robin
   arbiter (``ehn_rr_arb``, ``TRK_DEPTH`` requesters) grants one candidate. A beat 1 comes at most
@@ -334,9 +337,10 @@ no DAT) and, when written back, the memory interface has taken it.
 The lane's park is a second instance of the memory stream's module (``ehn_dtx_mstrm``, see
 `Memory streams`_) fed by the decided-line register instead of ``md_*``: lines parked by entry
 (an entry has at most one forward outstanding, so the park never overflows), picked round-robin
-when the table's registered room flag of the entry's destination is set, looked up by the
-entry's destination fields alone (always routed; the forward record has been cleared), and
-offered to the destination for one cycle at a time. It is one more line source of every
+when the table's room flag of the entry's destination is set, looked up by the entry's
+destination fields alone (routed, except a line for the atomic unit after a snoop timeout of
+its entry, see `Atomic lines`_; the forward record has been cleared), and offered to the
+destination for one cycle at a time. It is one more line source of every
 destination. A stopped destination thus holds the lane for at most four cycles per line, and
 never the owners' DAT links or the other requesters' data.
 
@@ -374,7 +378,39 @@ fields the bridge has no use for (grant, ack count, parities) are left unconnect
 The atomic unit's line input (``ehn_dtx_at``): a round-robin arbiter over the same N_MEM + 2
 sources and one line register (entry from the word's hid, both beats' data, the OR of both
 poison bits) driving ``at_ln_*``; it takes a line when empty or in the cycle ``at_ln_ready``
-takes its line.
+takes its line. The lane never offers to it (its request bit is tied 0, see `Atomic lines`_).
+
+Atomic lines
+------------
+
+An ATOMIC's DATA (GRANT_NONE, ack count 0) is the point at which the atomic is performed for
+its requester, which cannot wait for Inv-Acks; so the atomic unit gets the line only when the
+entry's snoop collection is finished (``snp_busy_i[k]`` low: the snoop unit's registered
+collection state, high from the cycle after the action's snoops are loaded until the cycle
+after the last answer is counted): every holder's Inv-Ack counted and, for AT3, the owner's
+line done. The old line and the result's write-back then follow every invalidation. The
+line waits by entry, never in a structure shared by the ports:
+
+- AT1 and AT2, memory line: the table's room of a record of kind AT includes
+  ``~snp_busy_i[k]``, so the line stays in its stream's park RAMs (its entry's own words) and
+  is not a candidate; the stream's other lines are picked as usual. While such a complete line
+  waits, the table's ``at_hold`` of the entry (kind AT, routed, collection not finished) with
+  the stream's complete flag restarts the entry's memory timer in every cycle
+  (``tmo_mem_rearm_o``): memory has answered, and the wait is timed by the snoop timer. A snoop
+  timeout counts the missing Inv-Acks as given (the collection finishes), and the line then
+  goes to the atomic unit (the tracker sends no RSPH_ERR for an action with invalidations
+  only).
+- AT3, the owner's line: the lane's decided-line register holds it while the forward is not
+  yet done, so the collection is never finished then; the lane's request to the atomic unit
+  is tied 0 and the line goes to the lane's park in the lane's four cycles, which gives the
+  forward done. It leaves the park when the collection is finished (the same room term). A
+  snoop timeout of the entry while it is parked (a silent sharer; the tracker answers RSPH_ERR
+  and ends the atomic wait, as the action forwarded) sets the entry's *park kill* flag (reset,
+  cleared by the entry's next action): the park's lookup reads route clear and its room set,
+  so the parked line is dropped, not computed.
+
+So a client that stops its SNP link delays only the atomics whose lines it holds as a sharer
+or owner; their lines wait in their entries' places, and other atomics' lines pass them.
 
 The old-line return (``at_rt_*``) is formatted once (``ehn_dtx_word``, fields {CCP,
 ``at_rt_port``, ``at_rt_txnid``, GRANT_NONE, ack count 0}, poison on both beats, parities

@@ -73,6 +73,9 @@ Signal                      Dir     Meaning
                                     queue in the RSP output (a relay credit returns)
 ``done_o``                  out     TRK_DEPTH registered pulses: entry k's collection is
                                     finished
+``busy_o``                  out     TRK_DEPTH registered levels: entry k's ``active`` flag (its
+                                    collection is loaded and not finished); direct transfer
+                                    holds an ATOMIC's line while it is high
 ``iso_i``                   in      [N_CCP] HN_ISO from the safety manager (level)
 ``tmo_err_valid_i``,        in      the safety manager's timeout report (pulse): entry and kind;
 ``tmo_err_kind_i``,                 only kind TMO_SNP acts here

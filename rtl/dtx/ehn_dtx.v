@@ -46,6 +46,7 @@ module ehn_dtx (
   tmo_kind_i,
   tmo_trk_i,
   iso_i,
+  snp_busy_i,
   md_valid_i,
   md_ready_o,
   md_trk_i,
@@ -168,6 +169,9 @@ module ehn_dtx (
   input wire [TRK_W-1:0] tmo_trk_i;
   // Safety manager's port isolation (level, per coherent port): the port's lines are discarded
   input wire [N_CCP-1:0] iso_i;
+  // Snoop collection of the entry not finished (registered level from the snoop unit): an
+  // ATOMIC's line waits for it (per entry, in its stream or the lane's park)
+  input wire [TRK_DEPTH-1:0] snp_busy_i;
   // Memory read data, one stream per memory port
   input wire [N_MEM-1:0] md_valid_i;
   output wire [N_MEM-1:0] md_ready_o;
@@ -325,17 +329,19 @@ module ehn_dtx (
   // Timeouts that act here: MEM (the memory line is dropped) and SNP (a forwarded line not yet
   // committed is dropped, a forward without an answer is completed). REQ timeouts are reports
   // only.
-  wire                   dtx_tmo_mem = tmo_valid_i & (tmo_kind_i == TMO_MEM);
-  wire                   dtx_tmo_snp = tmo_valid_i & (tmo_kind_i == TMO_SNP);
-  wire                   dtx_tmo = dtx_tmo_mem | dtx_tmo_snp;
+  wire                       dtx_tmo_mem = tmo_valid_i & (tmo_kind_i == TMO_MEM);
+  wire                       dtx_tmo_snp = tmo_valid_i & (tmo_kind_i == TMO_SNP);
+  wire                       dtx_tmo = dtx_tmo_mem | dtx_tmo_snp;
 
   // Commits (doc/units/safety.rst, Timeouts): a line in its first cycle of offer with no
   // timeout report of its entry on tmo_* is delivered; the timer restart cancels a report in
   // the safety manager's report stage in that cycle, so a report and a delivery never meet.
-  wire [      N_MEM-1:0] dtx_m_cmt;
-  wire [N_MEM*TRK_W-1:0] dtx_m_cmt_trk;
-  wire                   dtx_f_cmt;
-  wire [      TRK_W-1:0] dtx_f_cmt_trk;
+  wire [          N_MEM-1:0] dtx_m_cmt;
+  wire [    N_MEM*TRK_W-1:0] dtx_m_cmt_trk;
+  wire [N_MEM*TRK_DEPTH-1:0] dtx_m_full;
+  wire [      TRK_DEPTH-1:0] dtx_at_hold;
+  wire                       dtx_f_cmt;
+  wire [          TRK_W-1:0] dtx_f_cmt_trk;
 
   genvar cmt_g;
   genvar cmt_m;
@@ -343,10 +349,14 @@ module ehn_dtx (
     for (cmt_g = 0; cmt_g < TRK_DEPTH; cmt_g = cmt_g + 1) begin : g_cmt
       localparam [TRK_W-1:0] CMT_IDX = cmt_g;
       wire [N_MEM-1:0] by_mem;
+      wire [N_MEM-1:0] full_mem;
       for (cmt_m = 0; cmt_m < N_MEM; cmt_m = cmt_m + 1) begin : g_mem
-        assign by_mem[cmt_m] = dtx_m_cmt[cmt_m] & (dtx_m_cmt_trk[cmt_m*TRK_W+:TRK_W] == CMT_IDX);
+        assign by_mem[cmt_m]   = dtx_m_cmt[cmt_m] & (dtx_m_cmt_trk[cmt_m*TRK_W+:TRK_W] == CMT_IDX);
+        assign full_mem[cmt_m] = dtx_m_full[cmt_m*TRK_DEPTH+cmt_g];
       end
-      assign tmo_mem_rearm_o[cmt_g] = |by_mem;
+      // A complete memory line of an ATOMIC that waits for the entry's snoops: memory has
+      // answered, so its timer restarts in every cycle of the wait (the snoop timer times it).
+      assign tmo_mem_rearm_o[cmt_g] = |by_mem | (dtx_at_hold[cmt_g] & |full_mem);
       assign tmo_snp_rearm_o[cmt_g] = dtx_f_cmt & (dtx_f_cmt_trk == CMT_IDX);
     end
   endgenerate
@@ -362,6 +372,7 @@ module ehn_dtx (
   wire [       TRK_DEPTH-1:0] dtx_pk_room;
   wire [       TRK_DEPTH-1:0] dtx_pk_oh;
   wire [      DTX_INFO_W-1:0] dtx_pk_info;
+  wire                        dtx_pk_route;
   wire [N_MEM*DTX_INFO_W-1:0] dtx_m_info;
   wire [           TRK_W-1:0] dtx_f_trk;
   wire                        dtx_f_pending;
@@ -412,10 +423,13 @@ module ehn_dtx (
     .fclr_valid_i  (|dtx_fd_port_q),
     .fclr_trk_i    (dtx_fd_trk_q),
     .room_i        (dtx_room),
+    .snp_busy_i    (snp_busy_i),
+    .at_hold_o     (dtx_at_hold),
     .ok_o          (dtx_m_ok),
     .room_o        (dtx_pk_room),
     .prd_oh_i      (dtx_pk_oh),
     .prd_info_o    (dtx_pk_info),
+    .prd_route_o   (dtx_pk_route),
     .mrd_oh_i      (dtx_m_oh),
     .mrd_route_o   (dtx_m_route),
     .mrd_info_o    (dtx_m_info),
@@ -487,7 +501,8 @@ module ehn_dtx (
         .done_valid_o(dtx_m_done[strm]),
         .done_trk_o  (dtx_m_done_trk[strm*TRK_W+:TRK_W]),
         .cmt_valid_o (dtx_m_cmt[strm]),
-        .cmt_trk_o   (dtx_m_cmt_trk[strm*TRK_W+:TRK_W])
+        .cmt_trk_o   (dtx_m_cmt_trk[strm*TRK_W+:TRK_W]),
+        .full_o      (dtx_m_full[strm*TRK_DEPTH+:TRK_DEPTH])
       );
     end
   endgenerate
@@ -562,12 +577,13 @@ module ehn_dtx (
   // line was parked, so nothing waits for the park's done.
   // -------------------------------------------------------------------------
   /* verilator lint_off UNUSEDSIGNAL */
-  wire             dtx_pk_md_ready;  // constant 1
-  wire             dtx_pk_done;
-  wire [TRK_W-1:0] dtx_pk_done_trk;
+  wire                 dtx_pk_md_ready;  // constant 1
+  wire                 dtx_pk_done;
+  wire [    TRK_W-1:0] dtx_pk_done_trk;
   // A parked line's forward was done (the snoop timer stopped): its offer commits nothing.
-  wire             dtx_pk_cmt;
-  wire [TRK_W-1:0] dtx_pk_cmt_trk;
+  wire                 dtx_pk_cmt;
+  wire [    TRK_W-1:0] dtx_pk_cmt_trk;
+  wire [TRK_DEPTH-1:0] dtx_pk_full;  // the park's lines wait on room alone
   /* verilator lint_on UNUSEDSIGNAL */
 
   ehn_dtx_mstrm #(
@@ -587,7 +603,7 @@ module ehn_dtx (
     .tmo_trk_i   (tmo_trk_i),
     .ok_i        (dtx_pk_room),
     .lk_oh_o     (dtx_pk_oh),
-    .lk_route_i  (1'b1),
+    .lk_route_i  (dtx_pk_route),
     .lk_info_i   (dtx_pk_info),
     .req_o       (dtx_req[PARK*N_DST+:N_DST]),
     .word_o      (dtx_word[PARK*DTX_Q_W+:DTX_Q_W]),
@@ -595,7 +611,8 @@ module ehn_dtx (
     .done_valid_o(dtx_pk_done),
     .done_trk_o  (dtx_pk_done_trk),
     .cmt_valid_o (dtx_pk_cmt),
-    .cmt_trk_o   (dtx_pk_cmt_trk)
+    .cmt_trk_o   (dtx_pk_cmt_trk),
+    .full_o      (dtx_pk_full)
   );
 
   // -------------------------------------------------------------------------
@@ -805,14 +822,21 @@ module ehn_dtx (
   endgenerate
 
   // -------------------------------------------------------------------------
-  // Atomic unit's line input (sources: streams, lane)
+  // Atomic unit's line input (sources: streams, the lane's park)
   // -------------------------------------------------------------------------
   wire [N_DSRC-1:0] dtx_at_req;
   wire [N_DSRC-1:0] dtx_at_take;
 
+  // The lane's lines for the atomic unit are never offered to it: an AT3 line is in the lane
+  // while its forward is not yet done, so the entry's snoop collection is never finished
+  // then; the line goes to the lane's park, where it waits by entry (room by the table).
   generate
     for (src = 0; src < N_DSRC; src = src + 1) begin : g_at_src
-      assign dtx_at_req[src]               = dtx_req[src*N_DST+DST_AT];
+      if (src == LANE) begin : g_lane
+        assign dtx_at_req[src] = 1'b0;
+      end else begin : g_other
+        assign dtx_at_req[src] = dtx_req[src*N_DST+DST_AT];
+      end
       assign dtx_take_by[src*N_DST+DST_AT] = dtx_at_take[src];
     end
   endgenerate

@@ -38,7 +38,8 @@ module ehn_dtx_mstrm (
   done_valid_o,
   done_trk_o,
   cmt_valid_o,
-  cmt_trk_o
+  cmt_trk_o,
+  full_o
 );
 
   parameter N_CCP = 8;  // coherent ports, 1 to 16
@@ -81,6 +82,8 @@ module ehn_dtx_mstrm (
   // timeout of its entry; from here on the line is delivered, not the error
   output wire cmt_valid_o;
   output wire [TRK_W-1:0] cmt_trk_o;
+  // Per entry: its line is complete and has not left (registered)
+  output wire [TRK_DEPTH-1:0] full_o;
 
   generate
     if (N_CCP < 1 || N_CCP > 16) begin : g_bad_n_ccp
@@ -383,5 +386,6 @@ module ehn_dtx_mstrm (
   assign done_trk_o = ms_o_trk_q;
   assign cmt_valid_o = ms_o_valid_q & ms_o_route_q & ~ms_o_kill;
   assign cmt_trk_o = ms_o_trk_q;
+  assign full_o = ms_full_q;
 
 endmodule

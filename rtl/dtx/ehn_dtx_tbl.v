@@ -60,11 +60,19 @@ module ehn_dtx_tbl #(
   // destination has room
   input  wire [          N_CCP+N_IOP+1-1:0] room_i,
   output wire [              TRK_DEPTH-1:0] ok_o,
-  // Per entry: its destination has room (combinational; for the lane's parked lines)
+  // Per entry: the entry's snoop collection is not finished (registered, from the snoop
+  // unit): a line for the atomic unit waits (an ATOMIC's line comes after every holder's
+  // answer). A complete memory line held so has at_hold_o set (combinational from registers).
+  input  wire [              TRK_DEPTH-1:0] snp_busy_i,
+  output wire [              TRK_DEPTH-1:0] at_hold_o,
+  // Per entry: its destination has room, or its parked line is dropped (combinational; for
+  // the lane's parked lines)
   output wire [              TRK_DEPTH-1:0] room_o,
-  // Destination-field lookup for the lane's park, by a one-hot entry
+  // Destination-field lookup for the lane's park, by a one-hot entry; route is clear for a
+  // parked line of the atomic unit whose entry has had a snoop timeout since its action
   input  wire [              TRK_DEPTH-1:0] prd_oh_i,
   output reg  [                 INFO_W-1:0] prd_info_o,
+  output reg                                prd_route_o,
   // Memory-record lookup per memory stream, by a one-hot entry (the stream's pick register)
   input  wire [        N_MEM*TRK_DEPTH-1:0] mrd_oh_i,
   output reg  [                  N_MEM-1:0] mrd_route_o,
@@ -120,6 +128,7 @@ module ehn_dtx_tbl #(
   wire [       TRK_DEPTH-1:0] tbl_tp_first;
   wire                        tbl_tp_load;
   wire [TRK_DEPTH*INFO_W-1:0] tbl_info;
+  wire [       TRK_DEPTH-1:0] tbl_pk_route;
 
   genvar ent;
   genvar prt;
@@ -152,6 +161,8 @@ module ehn_dtx_tbl #(
       reg               ent_f_iss_d;
       reg               ent_f_ans_q;
       reg               ent_f_ans_d;
+      reg               ent_pk_kill_q;
+      reg               ent_pk_kill_d;
       reg  [INFO_W-1:0] ent_info_q;
       reg               ent_f_clean_q;
       reg  [PORT_W-1:0] ent_f_port_q;
@@ -171,9 +182,12 @@ module ehn_dtx_tbl #(
         localparam [CCP_PORT_W-1:0] PORT_IDX = prt;
         assign ent_iop_room[prt] = (ent_port == PORT_IDX) & room_i[N_CCP+prt];
       end
+      // The atomic unit gets an ATOMIC's line only once the entry's snoop collection is
+      // finished: every holder's Inv-Ack counted and, for AT3, the owner's line in the park.
+      wire ent_at = (ent_kind == DTX_KIND_AT);
       wire ent_room = ((ent_kind == DTX_KIND_CCP) & |ent_ccp_room) |
                       ((ent_kind == DTX_KIND_IOP) & |ent_iop_room) |
-                      ((ent_kind == DTX_KIND_AT) & room_i[DST_AT]);
+                      (ent_at & room_i[DST_AT] & ~snp_busy_i[ent]);
 
       for (prt = 0; prt < N_MEM; prt = prt + 1) begin : g_mclr
         assign ent_mclr_by[prt] = mclr_valid_i[prt] & (mclr_trk_i[prt*TRK_W+:TRK_W] == ENT_IDX);
@@ -224,6 +238,19 @@ module ehn_dtx_tbl #(
         end
       end
 
+      // Park kill: a snoop timeout of an entry whose line goes to the atomic unit. An AT3 line
+      // waits in the lane's park for the entry's snoops after its forward is done; a timeout
+      // then (a silent sharer) has the tracker answer RSPH_ERR and end the atomic wait, so the
+      // parked line is dropped, not computed. Cleared by the entry's next action.
+      always @* begin
+        ent_pk_kill_d = ent_pk_kill_q;
+        if (ent_wr) begin
+          ent_pk_kill_d = 1'b0;
+        end else if (ent_tmo & tmo_snp_i & ent_at) begin
+          ent_pk_kill_d = 1'b1;
+        end
+      end
+
       always @* begin
         ent_m_dec_d   = ent_m_dec_q;
         ent_m_route_d = ent_m_route_q;
@@ -264,6 +291,7 @@ module ehn_dtx_tbl #(
           ent_f_to_q    <= 1'b0;
           ent_f_iss_q   <= 1'b0;
           ent_f_ans_q   <= 1'b0;
+          ent_pk_kill_q <= 1'b0;
         end else begin
           ent_m_dec_q   <= ent_m_dec_d;
           ent_m_route_q <= ent_m_route_d;
@@ -274,6 +302,7 @@ module ehn_dtx_tbl #(
           ent_f_to_q    <= ent_f_to_d;
           ent_f_iss_q   <= ent_f_iss_d;
           ent_f_ans_q   <= ent_f_ans_d;
+          ent_pk_kill_q <= ent_pk_kill_d;
         end
       end
 
@@ -301,7 +330,9 @@ module ehn_dtx_tbl #(
       // pick is checked again by the stream's lookup (a killed record is dropped) and offer
       // (a line not taken gives the offer stage back).
       assign ok_o[ent]                      = tbl_m_dec[ent] & (~tbl_m_route[ent] | ent_room);
-      assign room_o[ent]                    = ent_room;
+      assign room_o[ent]                    = ent_room | ent_pk_kill_q;
+      assign tbl_pk_route[ent]              = ~ent_pk_kill_q;
+      assign at_hold_o[ent]                 = ent_at & snp_busy_i[ent] & tbl_m_route[ent];
       // A forward record waits for an answer while pending, not answered and not timed out.
       assign tbl_f_pend[ent]                = ent_f_pend_q & ~ent_f_ans_q & ~ent_f_to_q;
       assign tbl_f_route[ent]               = ent_f_route_q;
@@ -336,10 +367,12 @@ module ehn_dtx_tbl #(
   end
 
   always @* begin
-    prd_info_o = {INFO_W{1'b0}};
+    prd_info_o  = {INFO_W{1'b0}};
+    prd_route_o = 1'b0;
     for (sel = 0; sel < TRK_DEPTH; sel = sel + 1) begin
       if (prd_oh_i[sel]) begin
-        prd_info_o = prd_info_o | tbl_info[sel*INFO_W+:INFO_W];
+        prd_info_o  = prd_info_o | tbl_info[sel*INFO_W+:INFO_W];
+        prd_route_o = prd_route_o | tbl_pk_route[sel];
       end
     end
   end

@@ -9,7 +9,7 @@
 // Collection (ehn_snp_col): per tracker entry, the Inv-Acks and forward data still expected,
 // and the Inv-Acks to relay to the requester; relays (ehn_snp_rly) leave one per cycle on
 // rly_* (relay credits per port: rly_crd_ret_i); done_o[k] pulses once when entry k's
-// collection is finished.
+// collection is finished (busy_o[k] high from its load until then).
 // Safety: snoops to an isolated port (iso_i) are not sent and count as answered; a relay to
 // an isolated requester is dropped; the snoop timer's events go to the safety manager and its
 // SNP timeout (tmo_err_*) counts the missing answers as given.
@@ -49,6 +49,7 @@ module ehn_snp (
   rly_txnid_o,
   rly_hid_o,
   done_o,
+  busy_o,
   iso_i,
   tmo_err_valid_i,
   tmo_err_kind_i,
@@ -114,6 +115,9 @@ module ehn_snp (
   output wire [CCP_HID_W-1:0] rly_hid_o;
   // Collection finished, per tracker entry (registered pulses)
   output wire [TRK_DEPTH-1:0] done_o;
+  // Collection not finished, per tracker entry (registered level; direct transfer holds an
+  // ATOMIC's line until it falls)
+  output wire [TRK_DEPTH-1:0] busy_o;
   // Safety manager: isolated ports (HN_ISO) and the timeout report
   input wire [N_CCP-1:0] iso_i;
   input wire tmo_err_valid_i;
@@ -245,6 +249,7 @@ module ehn_snp (
     .rly_take_i        (snp_rly_take),
     .rly_busy_i        (snp_rly_busy),
     .done_o            (done_o),
+    .busy_o            (busy_o),
     .tmo_start_o       (tmo_start_o),
     .tmo_stop_o        (tmo_stop_o),
     .tmo_now_o         (tmo_now_o),

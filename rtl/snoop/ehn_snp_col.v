@@ -8,8 +8,8 @@
 // Isolated ports (iso_i): their Inv-Acks count as given at once. A snoop timeout counts every
 // missing Inv-Ack as given; a missing forward answer is then ended by direct transfer's one
 // forward done; other answers in that cycle or later are late and illegal.
-// done_o[k] pulses once when entry k is active and nothing is expected, left to relay or in
-// the relay pipeline (rly_busy_i). tmo_start_o / tmo_stop_o / ent_port_o / tmo_now_o feed
+// done_o[k] pulses once when entry k is active (busy_o) and nothing is expected, left to relay
+// or in the relay pipeline (rly_busy_i). tmo_start_o / tmo_stop_o / ent_port_o / tmo_now_o feed
 // the safety manager's snoop timer. Unexpected answers change nothing and raise
 // flt_illegal_o with the lowest such port and its entry.
 // Latency: an event in cycle t updates the state at the end of t; done_o, tmo_start_o and
@@ -41,6 +41,7 @@ module ehn_snp_col (
   rly_take_i,
   rly_busy_i,
   done_o,
+  busy_o,
   tmo_start_o,
   tmo_stop_o,
   tmo_now_o,
@@ -93,6 +94,9 @@ module ehn_snp_col (
   input wire [TRK_DEPTH-1:0] rly_busy_i;  // entry has a relay in the relay pipeline
   // Collection finished (registered pulses)
   output wire [TRK_DEPTH-1:0] done_o;
+  // Collection not finished, per tracker entry (registered level: from the load's next cycle
+  // until the cycle after done_now; an entry without snoops reads 0)
+  output wire [TRK_DEPTH-1:0] busy_o;
   // Snoop timer of the safety manager (registered pulses, registered records, a level)
   output wire [TRK_DEPTH-1:0] tmo_start_o;  // the entry waits for answers from now
   output wire [TRK_DEPTH-1:0] tmo_stop_o;  // the entry's last expected answer was counted
@@ -406,6 +410,7 @@ module ehn_snp_col (
   end
 
   assign done_o      = col_done_q;
+  assign busy_o      = col_active_q;
   assign tmo_start_o = col_start_q;
   assign tmo_stop_o  = col_stop_q;
 

@@ -685,6 +685,7 @@ module ehn_top (
   // Snoop issue and collection
   wire                           trk_lk_ready;
   wire [          TRK_DEPTH-1:0] snp_done;
+  wire [          TRK_DEPTH-1:0] snp_busy;
   wire                           snp_flt_illegal;
   wire                           snp_rly_valid;
   wire                           rspo_rly_ready;
@@ -1746,6 +1747,7 @@ module ehn_top (
     .tmo_kind_i        (sm_tmo_err_kind),
     .tmo_trk_i         (sm_tmo_err_trk),
     .iso_i             (sm_iso),
+    .snp_busy_i        (snp_busy),
     .md_valid_i        (mi_md_valid),
     .md_ready_o        (dtx_md_ready),
     .md_trk_i          (mi_md_trk),
@@ -1895,6 +1897,7 @@ module ehn_top (
     .rly_txnid_o       (snp_rly_txnid),
     .rly_hid_o         (snp_rly_hid),
     .done_o            (snp_done),
+    .busy_o            (snp_busy),
     .iso_i             (sm_iso),
     .tmo_err_valid_i   (sm_tmo_err_valid),
     .tmo_err_kind_i    (sm_tmo_err_kind),
