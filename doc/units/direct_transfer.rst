@@ -120,6 +120,12 @@ Signal                     Dir     Meaning
 ``snp_busy_i``             in      [TRK_DEPTH] the snoop unit's collection state per entry
                                    (registered level): an ATOMIC's line waits while it is high
                                    (`Atomic lines`_)
+``snp_ans_ok_i``           in      [TRK_DEPTH x N_CCP] the snoop unit's ``ans_ok_o``
+                                   (registered): bit k*N_CCP+n, a line of port n naming entry
+                                   k answers the snoop now in entry k's collection
+``ans_port_o``,            out     a forwarded line of port n (one-hot) naming entry
+``ans_trk_o``                      ``ans_trk_o`` left the lane register, taken or a stray
+                                   (registered event), to the snoop unit
 ``md_*``                   in/out  memory read data, one valid/ready stream per memory port:
                                    entry (``md_trk``), beat (``md_beat``, the entry's own beat
                                    count), ``md_last``, 256 data bits, poison; beats of
@@ -308,10 +314,16 @@ for it.
 At the lane register the entry's forward record is looked up:
 
 - not waiting for an answer from this port (no forward of this entry is outstanding, its
-  answer was already taken, it timed out, or the answering port is not the record's target
-  port: a late answer of a port whose snoop of an earlier allocation of the entry timed out,
-  or a protocol error): the line is a stray answer; it is dropped and ``stray_valid_o``
-  pulses with the port. Nothing else waits for it.
+  answer was already taken, it timed out, the answering port is not the record's target
+  port, or the snoop unit's ``snp_ans_ok_i`` bit of the entry and port is clear: the line is
+  not the answer of the snoop now in collection, but a late answer of a port whose snoop of an
+  earlier allocation of the entry timed out, the target port itself included, or a protocol
+  error): the line is a stray answer; it is dropped and ``stray_valid_o`` pulses with the
+  port. Nothing else waits for it.
+
+Every line that leaves the lane register from an answering port (moved on or dropped as a
+stray) is reported to the snoop unit (``ans_port_o`` one-hot, ``ans_trk_o``, registered): it
+is that port's answer naming the entry (``doc/units/snoop.rst``, Unanswered snoops).
 - waiting: the line moves into the lane's decided-line register with its flags (route,
   write back = dirty and *write back if dirty*) and the target port, the record is marked
   answered, and the line RAM is read in the same cycle and its word is kept with it.
@@ -668,8 +680,9 @@ Known weaknesses
   were streamed without assembly.
 - A forward answered with SNP_ACK instead of data (the snoop unit completes such a forward
   without direct transfer) leaves its forward record pending until the entry's next action,
-  which empties or rewrites it; a line for the entry until then is taken as the answer. hid
-  bits above ``TRK_W`` are ignored.
+  which empties or rewrites it; a line for the entry until then is a stray (the SNP_ACK was
+  the port's answer, so the snoop unit's ``ans_ok`` is clear). hid bits above ``TRK_W`` are
+  ignored.
 - A beat 1 that arrives on a port with no beat 0 in its register, or a second beat 0, waits on
   that port (a protocol error of that client; only its own link stops).
 - AT3 (ATOMIC meeting a dirty owner) while the atomic destination is not in use: the owner's

@@ -600,10 +600,18 @@ Known weaknesses
 - A memory timeout of a write: its late B is reported MEM_RESP with the entry's line like a
   late R; a B that never comes keeps the entry (its AXI ID) until reset.
 - A snoop timeout or isolation completes an entry while its snoop may still wait in the silent
-  port's queue; when that snoop is later taken and answered, the answer names the entry's
-  index, which by then may belong to a new transaction that also snoops that port (the hid has
-  no generation tag). A port that has timed out should be isolated (HN_CTRL.ISO_AUTO with
-  SNP_TMO in HN_FLT_FATAL) and reset before it is trusted again.
+  port's queue or with the client; its late answer names the entry's index (the hid has no
+  generation tag). The snoop unit counts such snoops per entry and port (up to two, then
+  saturated) and, as a port answers in order, counts the port's next answers naming the entry
+  off against them (dropped and reported CCP_ILLEGAL, by the snoop unit or, for a forwarded
+  line, by direct transfer), so a late answer is never taken for a later transaction
+  (``doc/units/snoop.rst``, Unanswered snoops). A client that never answers a snoop at all
+  (against the ordering rules) leaves its count behind: that many of its later answers for
+  the entry are taken as the late ones, and from a saturated count none is counted, so later
+  transactions of the entry that snoop the port time out (SNP_TMO naming the port) until the
+  port is isolated with an empty snoop queue, which clears its counts. A port that has timed
+  out should be isolated (HN_CTRL.ISO_AUTO with SNP_TMO in HN_FLT_FATAL) and reset before it
+  is trusted again.
 - Counting granularity: a port with two events of one source in one cycle (errors on two of
   its links, or two kinds of illegal message) counts once; two or more late memory completions
   in one cycle count two. LOST is set in both cases, so the loss is flagged, not hidden.

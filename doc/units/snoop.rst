@@ -66,6 +66,14 @@ Signal                      Dir     Meaning
 ``fwd_done_valid_i``,       in      per answering port, a forwarded line delivered (and, where
 ``fwd_done_trk_i``                  needed, taken by the memory interface), from direct
                                     transfer (event)
+``ans_port_i``,             in      a forwarded line of port n naming an entry left direct
+``ans_trk_i``                       transfer's lane register, taken or dropped (registered
+                                    event, one-hot or zero): an answer of n naming the entry
+                                    (Unanswered snoops)
+``ans_ok_o``                out     [TRK_DEPTH x N_CCP] registered: bit k*N_CCP+n, an answer
+                                    of port n naming entry k now is the answer of k's
+                                    collection's snoop (*cur* set, *stale* zero); direct
+                                    transfer takes a forwarded line only with it
 ``rly_*``                   out/in  relayed Inv-Ack: valid/ready, requester's port and txnid,
                                     hid; registered; ``rly_ready_i`` may depend on
                                     ``rly_port_o``
@@ -170,6 +178,24 @@ Ordering and Stalls
   action's snoop for that port is not queued, its answer stays expected, and the entry's
   snoop timer is made due at once (``tmo_now_o``), so the entry is completed by a snoop
   timeout (SNP_TMO naming that port). Nothing else waits.
+- Unanswered snoops: the late answer of a snoop whose collection a timeout or an isolation
+  ended names the entry's index, which a later transaction may hold (the hid has no
+  generation). Per entry and port the collection keeps *cur* (the snoop of the collection
+  now loaded was queued and is not answered; it outlives the collection) and *stale* (how
+  many snoops of earlier collections of the entry are still unanswered at the port: 0 to 2,
+  or 3 = saturated). A load moves an unanswered *cur* into *stale* (+1, saturating) and sets
+  *cur* for the snoops it queues. A port answers its snoops in the order received
+  (``doc/coherent_port.rst``, Ordering rules), so its next answers naming the entry are
+  those of the stale snoops first: an answer of the port naming the entry (an INV_ACK, an
+  SNP_ACK, an isolated port's too, or a forwarded line that direct transfer's lane saw,
+  ``ans_port_i``) counts one stale snoop off while *stale* is non-zero and is reported,
+  never counted; with *stale* zero it ends *cur* and is counted only when the collection
+  expects it. Saturated is sticky: the count is lost, so no answer of that port for that
+  entry is counted any more (each later collection that needs it times out). *stale* and
+  *cur* end while the port is isolated and its queue is empty (``empty_o`` of ``ehn_snp_q``:
+  the RAM, the word in flight and the output FIFO hold nothing): the client is reset before
+  it leaves isolation. ``ans_ok_o`` (*cur* and *stale* zero) tells direct transfer which
+  forwarded lines answer the snoop now in collection.
 - The queue's RAM is read ahead into the output FIFO while the FIFO holds at most two words
   counting the one arriving from the RAM, so a word read always finds room
   (``sq_outq_room``) and a link that takes a snoop every cycle gets one every cycle.
@@ -193,6 +219,10 @@ inv                n           port i's Inv-Ack is still expected
 fwd                1           the forward's data is still expected
 rly_en             1           Inv-Acks are relayed to the requester
 rly                n           port i's Inv-Ack was received and its relay not yet taken
+cur                n           this collection's snoop to port i was queued and is not
+                               answered (reset; outlives the collection)
+stale              2n          per port i, earlier collections' snoops of the entry not
+                               answered there: 0 to 2, 3 saturated (reset)
 fwd_port           4           port the forward was sent to (datapath, no reset)
 rly port, txnid    4 + 6       relay destination (datapath, no reset)
 =================  ==========  ==================================================================
@@ -317,6 +347,9 @@ Snoop timeout (``tmo_err_valid_i`` with kind TMO_SNP for entry k), in that cycle
 
 - Every Inv-Ack still expected (``inv``) counts as given: the bit clears and, when the entry
   relays, the relay bit is set, so the requester gets every Inv-Ack it counts, once.
+- *cur* and *stale* stay: nothing of this collection is expected any more, so a late answer
+  ends *cur* (or counts a stale snoop off) and is reported; if the entry is loaded again
+  first, the unanswered *cur* becomes one more stale snoop.
 - A forward answer still expected stays expected, and a flag ``fwd_tmo`` is set: from now on
   only direct transfer's forward done from the forwarded port ends it. Direct transfer
   completes that forward's record after the timeout with a poisoned write of the line and then
@@ -340,8 +373,11 @@ Isolation (``iso_i[p]``):
   relays), so entries loaded before the isolation finish too.
 - ``tmo_now_o[k]`` is high while entry k expects a forward answer from an isolated port; the
   safety manager makes its snoop timer due at once, and the snoop timeout above completes it.
-- INV_ACK and SNP_ACK from p are ignored (neither counted nor reported). Forward dones are not
-  masked (direct transfer decides on forwarded data).
+- INV_ACK and SNP_ACK from p are ignored (neither counted nor reported); they only count as
+  answers for p's unanswered snoops of the entry they name. Forward dones are not masked
+  (direct transfer decides on forwarded data). While p is isolated and its queue is empty,
+  p's *cur* and *stale* of every entry clear (the client is reset before it leaves
+  isolation, ``doc/units/safety.rst``).
 - A relay whose destination port is isolated leaves the relay register without being sent
   (``rly_valid_o`` low, taken as if ready), so a fenced client never holds the relays of others.
   An isolated port is always eligible for relays, and a relay that enters S1 while its port is
@@ -362,16 +398,17 @@ named, then the lowest such port and its entry into ``flt_illegal_port_o`` /
 ``flt_illegal_trk_o``):
 
 - an INV_ACK for an entry that expects none from that port (an idle entry, a port that was not
-  sent an Inv, or a second INV_ACK from the same port), or one in the cycle of the entry's
-  snoop timeout;
+  sent an Inv, or a second INV_ACK from the same port), one that is not the answer of this
+  collection's snoop (the late answer of an earlier collection's snoop, Unanswered snoops),
+  or one in the cycle of the entry's snoop timeout;
 - a forward done for an entry that expects none, or from a port other than the forwarded one,
   or one in the cycle of the entry's snoop timeout (it still ends the forward; the one that
   comes after the timeout is the expected completion);
-- an SNP_ACK for an entry that expects no forward answer from that port, or one in the cycle
-  of the entry's snoop timeout or after it; any opcode on ``snp_rsp`` other than INV_ACK and
-  SNP_ACK.
+- an SNP_ACK for an entry that expects no forward answer from that port, one that is not the
+  answer of this collection's snoop, or one in the cycle of the entry's snoop timeout or after
+  it; any opcode on ``snp_rsp`` other than INV_ACK and SNP_ACK.
 
-None of them changes any state.
+None of them changes any state but the unanswered snoop it answers.
 
 Design errors (checked by the bound checkers, not reported in hardware): a push into a full
 queue, an action into an active entry, an Inv and a forward to one port, a forward to a port

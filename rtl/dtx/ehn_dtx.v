@@ -47,6 +47,7 @@ module ehn_dtx (
   tmo_trk_i,
   iso_i,
   snp_busy_i,
+  snp_ans_ok_i,
   md_valid_i,
   md_ready_o,
   md_trk_i,
@@ -73,6 +74,8 @@ module ehn_dtx (
   rd_done_trk_o,
   stray_valid_o,
   stray_port_o,
+  ans_port_o,
+  ans_trk_o,
   tmo_snp_rearm_o,
   tmo_mem_rearm_o,
   at_ln_valid_o,
@@ -172,6 +175,9 @@ module ehn_dtx (
   // Snoop collection of the entry not finished (registered level from the snoop unit): an
   // ATOMIC's line waits for it (per entry, in its stream or the lane's park)
   input wire [TRK_DEPTH-1:0] snp_busy_i;
+  // The snoop unit's pending snoops ([k*N_CCP + n], registered): a line of port n naming
+  // entry k answers entry k's forward now in collection (else it is a late one, a stray)
+  input wire [TRK_DEPTH*N_CCP-1:0] snp_ans_ok_i;
   // Memory read data, one stream per memory port
   input wire [N_MEM-1:0] md_valid_i;
   output wire [N_MEM-1:0] md_ready_o;
@@ -204,6 +210,10 @@ module ehn_dtx (
   // A forwarded line named no pending forward and was dropped (event, registered)
   output wire stray_valid_o;
   output wire [CCP_PORT_W-1:0] stray_port_o;
+  // A forwarded line of port n naming an entry was taken or dropped (event, registered,
+  // one-hot or zero): to the snoop unit, whose pending snoop of the entry at port n it ends
+  output wire [N_CCP-1:0] ans_port_o;
+  output wire [TRK_W-1:0] ans_trk_o;
   // Timer restarts to the safety manager (combinational from registers, decoded per entry): a
   // forwarded line committed restarts the entry's running snoop timer, a memory line its
   // memory timer, so a timeout report not yet registered is cancelled (the unit that counts
@@ -381,6 +391,7 @@ module ehn_dtx (
   wire                        dtx_f_to;
   wire                        dtx_f_clean;
   wire [      CCP_PORT_W-1:0] dtx_f_port;
+  wire [           N_CCP-1:0] dtx_f_ans_ok;
   wire [      DTX_INFO_W-1:0] dtx_f_info;
   wire                        dtx_ln_rd;
   wire [          LINE_W-1:0] dtx_ln_act;
@@ -440,6 +451,8 @@ module ehn_dtx (
     .frd_to_o      (dtx_f_to),
     .frd_clean_o   (dtx_f_clean),
     .frd_port_o    (dtx_f_port),
+    .snp_ans_ok_i  (snp_ans_ok_i),
+    .frd_ans_ok_o  (dtx_f_ans_ok),
     .frd_info_o    (dtx_f_info),
     .lrd_en_i      (dtx_ln_rd),
     .lrd_act_line_o(dtx_ln_act),
@@ -515,6 +528,8 @@ module ehn_dtx (
   wire [    EHN_BEAT_W-1:0] dtx_pk_data;
   wire                      dtx_pk_poison;
   wire                      dtx_stray;
+  wire [         N_CCP-1:0] dtx_seen_port;
+  wire [         TRK_W-1:0] dtx_seen_trk;
   wire [    CCP_PORT_W-1:0] dtx_stray_port;
 
   ehn_dtx_fwd #(
@@ -544,6 +559,7 @@ module ehn_dtx (
     .lk_to_i      (dtx_f_to),
     .lk_clean_i   (dtx_f_clean),
     .lk_port_i    (dtx_f_port),
+    .lk_ans_ok_i  (dtx_f_ans_ok),
     .lk_info_i    (dtx_f_info),
     .ln_rd_o      (dtx_ln_rd),
     .ln_act_i     (dtx_ln_act),
@@ -566,6 +582,8 @@ module ehn_dtx (
     .done_trk_o   (dtx_fd_trk),
     .stray_valid_o(dtx_stray),
     .stray_port_o (dtx_stray_port),
+    .seen_port_o  (dtx_seen_port),
+    .seen_trk_o   (dtx_seen_trk),
     .cmt_valid_o  (dtx_f_cmt),
     .cmt_trk_o    (dtx_f_cmt_trk)
   );
@@ -695,22 +713,27 @@ module ehn_dtx (
   // -------------------------------------------------------------------------
   reg                  dtx_stray_q;
   reg [CCP_PORT_W-1:0] dtx_stray_port_q;
+  reg [     N_CCP-1:0] dtx_seen_port_q;
+  reg [     TRK_W-1:0] dtx_seen_trk_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      dtx_rd_done_q <= {N_MEM{1'b0}};
-      dtx_fd_port_q <= {N_CCP{1'b0}};
-      dtx_stray_q   <= 1'b0;
+      dtx_rd_done_q   <= {N_MEM{1'b0}};
+      dtx_fd_port_q   <= {N_CCP{1'b0}};
+      dtx_stray_q     <= 1'b0;
+      dtx_seen_port_q <= {N_CCP{1'b0}};
     end else begin
-      dtx_rd_done_q <= dtx_m_done;
-      dtx_fd_port_q <= dtx_fd_port;
-      dtx_stray_q   <= dtx_stray;
+      dtx_rd_done_q   <= dtx_m_done;
+      dtx_fd_port_q   <= dtx_fd_port;
+      dtx_stray_q     <= dtx_stray;
+      dtx_seen_port_q <= dtx_seen_port;
     end
   end
 
   always @(posedge clk) begin
     dtx_fd_trk_q     <= dtx_fd_trk;
     dtx_stray_port_q <= dtx_stray_port;
+    dtx_seen_trk_q   <= dtx_seen_trk;
   end
 
   generate
@@ -731,6 +754,8 @@ module ehn_dtx (
   assign rd_done_trk_o   = dtx_rd_done_trk_q;
   assign stray_valid_o   = dtx_stray_q;
   assign stray_port_o    = dtx_stray_port_q;
+  assign ans_port_o      = dtx_seen_port_q;
+  assign ans_trk_o       = dtx_seen_trk_q;
 
   // -------------------------------------------------------------------------
   // Per coherent port: line slot and DAT link (sources: streams, lane, old-line return)

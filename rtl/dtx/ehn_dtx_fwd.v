@@ -37,6 +37,7 @@ module ehn_dtx_fwd (
   lk_to_i,
   lk_clean_i,
   lk_port_i,
+  lk_ans_ok_i,
   lk_info_i,
   ln_rd_o,
   ln_act_i,
@@ -59,6 +60,8 @@ module ehn_dtx_fwd (
   done_trk_o,
   stray_valid_o,
   stray_port_o,
+  seen_port_o,
+  seen_trk_o,
   cmt_valid_o,
   cmt_trk_o
 );
@@ -111,6 +114,9 @@ module ehn_dtx_fwd (
   input wire lk_to_i;  // pending and timed out
   input wire lk_clean_i;  // the target is a clean forwarder (MESIF F)
   input wire [CCP_PORT_W-1:0] lk_port_i;  // the forward's target port
+  // Per port: a line of the port naming the entry is the answer of the entry's snoop now in
+  // collection, not a late one of an earlier snoop (the snoop unit's pending snoops)
+  input wire [N_CCP-1:0] lk_ans_ok_i;
   input wire [DTX_INFO_W-1:0] lk_info_i;
   // Line address RAM read at lk_trk_o; the word in the next cycle
   output wire ln_rd_o;
@@ -142,6 +148,10 @@ module ehn_dtx_fwd (
   // A stray answer, or a late one (dropped by a snoop timeout of its entry), was dropped
   output wire stray_valid_o;
   output wire [CCP_PORT_W-1:0] stray_port_o;
+  // An answering port's line left the lane register (taken or dropped as a stray), one-hot
+  // port and its entry: it ends the port's pending snoop of the entry in the snoop unit
+  output wire [N_CCP-1:0] seen_port_o;
+  output wire [TRK_W-1:0] seen_trk_o;
   // Commit (combinational from registers): a routed line's first cycle of offer without a
   // snoop timeout of its entry; from here on the line is delivered, not the error
   output wire cmt_valid_o;
@@ -285,7 +295,9 @@ module ehn_dtx_fwd (
 
   // An answer needs a record that waits for one from the answering port (the forward's
   // target: a line of any other port, a late one of a port whose snoop of an earlier
-  // allocation timed out included, is a stray); a timeout completion needs a record still
+  // allocation timed out included, is a stray) and the snoop unit's word that the port's
+  // pending snoop of the entry is this forward (a late answer of the target itself to an
+  // earlier snoop is a stray too); a timeout completion needs a record still
   // timed out (a clear since its pick means the entry finished: the completion is dropped).
   // The decided line carries the target port, one-hot (for an answer, the answering port; for
   // a timeout completion, the port whose forward done it gives).
@@ -300,7 +312,7 @@ module ehn_dtx_fwd (
     end
   endgenerate
 
-  assign fw_ln_pend  = lk_pending_i & |(fw_lk_port_oh & fw_ln_port_q);
+  assign fw_ln_pend  = lk_pending_i & |(fw_lk_port_oh & fw_ln_port_q & lk_ans_ok_i);
   assign fw_ln_load  = |fw_req;
   assign fw_ln_ok    = fw_ln_tmo_q ? lk_to_i : fw_ln_pend;
   assign fw_ln_stray = fw_ln_valid_q & ~fw_ln_tmo_q & ~fw_ln_pend;
@@ -343,6 +355,8 @@ module ehn_dtx_fwd (
   end
 
   assign lk_trk_o    = fw_ln_trk_q;
+  assign seen_port_o = fw_ln_port_q & {N_CCP{fw_ln_stray | (fw_ln_move & ~fw_ln_tmo_q)}};
+  assign seen_trk_o  = fw_ln_trk_q;
   assign ln_rd_o     = fw_ln_move;
   assign ans_valid_o = fw_ln_move & ~fw_ln_tmo_q;
   // A stray is an answering port's line (index below N_CCP <= 16): the port field holds it.

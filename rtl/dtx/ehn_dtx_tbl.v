@@ -85,6 +85,10 @@ module ehn_dtx_tbl #(
   output reg                                frd_to_o,        // timed out
   output reg                                frd_clean_o,     // target is a clean forwarder
   output reg  [                 PORT_W-1:0] frd_port_o,      // the forward's target port
+  // The snoop unit's per entry and port word "an answer now is the collection's" (registered
+  // there), selected by frd_trk_i
+  input  wire [        TRK_DEPTH*N_CCP-1:0] snp_ans_ok_i,
+  output reg  [                  N_CCP-1:0] frd_ans_ok_o,
   output reg  [                 INFO_W-1:0] frd_info_o,
   // Line read at frd_trk_i; the word in the next cycle
   input  wire                               lrd_en_i,
@@ -384,6 +388,7 @@ module ehn_dtx_tbl #(
     frd_to_o      = 1'b0;
     frd_clean_o   = 1'b0;
     frd_port_o    = {PORT_W{1'b0}};
+    frd_ans_ok_o  = {N_CCP{1'b0}};
     frd_info_o    = {INFO_W{1'b0}};
     for (sel = 0; sel < TRK_DEPTH; sel = sel + 1) begin
       if (frd_trk_i == sel[TRK_W-1:0]) begin
@@ -393,6 +398,7 @@ module ehn_dtx_tbl #(
         frd_to_o      = frd_to_o | tbl_f_to[sel];
         frd_clean_o   = frd_clean_o | tbl_f_clean[sel];
         frd_port_o    = frd_port_o | tbl_f_port[sel*PORT_W+:PORT_W];
+        frd_ans_ok_o  = frd_ans_ok_o | snp_ans_ok_i[sel*N_CCP+:N_CCP];
         frd_info_o    = frd_info_o | tbl_info[sel*INFO_W+:INFO_W];
       end
     end

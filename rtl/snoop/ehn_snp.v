@@ -5,7 +5,8 @@
 // Each port's queue is a FIFO in action order and its output is the port's SNP link. A
 // queue holds one snoop per tracker entry, so lookups never wait for snoop space and a
 // client that stalls its SNP link holds only its own snoops; a snoop that still finds its
-// queue full (stale snoops of timed-out entries) is not queued and times its entry out.
+// queue full (stale snoops of timed-out entries) is not queued and times its entry out. A
+// late answer of a timed-out snoop is counted off, never taken for a later one (ans_ok_o).
 // Collection (ehn_snp_col): per tracker entry, the Inv-Acks and forward data still expected,
 // and the Inv-Acks to relay to the requester; relays (ehn_snp_rly) leave one per cycle on
 // rly_* (relay credits per port: rly_crd_ret_i); done_o[k] pulses once when entry k's
@@ -42,6 +43,9 @@ module ehn_snp (
   snp_rsp_trk_i,
   fwd_done_valid_i,
   fwd_done_trk_i,
+  ans_port_i,
+  ans_trk_i,
+  ans_ok_o,
   rly_valid_o,
   rly_ready_i,
   rly_crd_ret_i,
@@ -106,6 +110,11 @@ module ehn_snp (
   // Forwarded line delivered, from direct transfer, per answering port (events)
   input wire [N_CCP-1:0] fwd_done_valid_i;
   input wire [N_CCP*TRK_W-1:0] fwd_done_trk_i;
+  // Forwarded line of port n naming an entry, seen by direct transfer (registered event,
+  // one-hot or zero), and per entry and port whether such a line is the collection's answer
+  input wire [N_CCP-1:0] ans_port_i;
+  input wire [TRK_W-1:0] ans_trk_i;
+  output wire [TRK_DEPTH*N_CCP-1:0] ans_ok_o;
   // Relayed Inv-Acks toward the home-to-client RSP output (registered)
   output wire rly_valid_o;
   input wire rly_ready_i;
@@ -161,6 +170,7 @@ module ehn_snp (
   wire [        N_CCP-1:0] snp_push;  // ports written in this cycle
   wire [        N_CCP-1:0] snp_push_ready;  // the port's queue can take a snoop
   wire [        N_CCP-1:0] snp_lost;  // target whose queue is full: the snoop is not queued
+  wire [        N_CCP-1:0] snp_q_empty;  // the port's queue holds nothing
   wire                     snp_act_snoops;
   wire                     snp_rly;
 
@@ -197,7 +207,8 @@ module ehn_snp (
         .snp_opcode_o (ccp_snp_opcode_o[port*CCP_SNP_OPC_W+:CCP_SNP_OPC_W]),
         .snp_hid_o    (ccp_snp_hid_o[port*CCP_HID_W+:CCP_HID_W]),
         .snp_addr_o   (ccp_snp_addr_o[port*PA_W+:PA_W]),
-        .snp_par_o    (ccp_snp_par_o[port])
+        .snp_par_o    (ccp_snp_par_o[port]),
+        .empty_o      (snp_q_empty[port])
       );
     end
   endgenerate
@@ -217,9 +228,6 @@ module ehn_snp (
   wire [TRK_DEPTH*INFO_W-1:0] snp_rly_info;
   wire [       TRK_DEPTH-1:0] snp_rly_take;
   wire [       TRK_DEPTH-1:0] snp_rly_busy;
-  wire [           N_CCP-1:0] snp_rsp_live;  // answers of ports that are not isolated
-
-  assign snp_rsp_live = snp_rsp_valid_i & ~iso_i;
 
   ehn_snp_col #(
     .N_CCP    (N_CCP),
@@ -233,13 +241,18 @@ module ehn_snp (
     .ld_fwd_i          (snp_fwd_valid),
     .ld_fwd_port_i     (act_fwd_port_i),
     .ld_lost_i         (snp_lost),
+    .ld_push_i         (snp_push),
     .ld_rly_i          (snp_rly),
     .ld_rly_info_i     ({act_src_i[CCP_PORT_W-1:0], act_txnid_i}),
-    .snp_rsp_valid_i   (snp_rsp_live),
+    .snp_rsp_valid_i   (snp_rsp_valid_i),
     .snp_rsp_opcode_i  (snp_rsp_opcode_i),
     .snp_rsp_trk_i     (snp_rsp_trk_i),
     .fwd_done_valid_i  (fwd_done_valid_i),
     .fwd_done_trk_i    (fwd_done_trk_i),
+    .ans_port_i        (ans_port_i),
+    .ans_trk_i         (ans_trk_i),
+    .q_empty_i         (snp_q_empty),
+    .ans_ok_o          (ans_ok_o),
     .iso_i             (iso_i),
     .tmo_err_valid_i   (tmo_err_valid_i),
     .tmo_err_kind_i    (tmo_err_kind_i),

@@ -2,6 +2,7 @@
 // Holds DEPTH snoops (opcode, tracker entry, line): DEPTH = TRK_DEPTH, one per tracker entry,
 // as an entry's collection has at most one snoop per port outstanding; so a push is refused
 // only when snoops of entries completed by a timeout are still queued (push_ready_o low).
+// empty_o: nothing held (the snoop unit ends an isolated port's unanswered snoops with it).
 // A push goes straight into a three-entry output queue (ehn_fifo) when nothing waits in the
 // RAM (ehn_ram_2p, DEPTH words) and the output queue has room; otherwise into the RAM, whose
 // oldest word is read into the output queue while it is sure to have room when the word
@@ -25,7 +26,8 @@ module ehn_snp_q (
   snp_opcode_o,
   snp_hid_o,
   snp_addr_o,
-  snp_par_o
+  snp_par_o,
+  empty_o
 );
 
   parameter TRK_DEPTH = 128;  // tracker entries, power of 2, 8 to 128
@@ -64,6 +66,9 @@ module ehn_snp_q (
   output wire [CCP_HID_W-1:0] snp_hid_o;
   output wire [PA_W-1:0] snp_addr_o;
   output wire snp_par_o;
+  // No snoop held: the RAM, the word in flight from it and the output queue are empty
+  // (registered state)
+  output wire empty_o;
 
   generate
     if (TRK_DEPTH < 8 || TRK_DEPTH > 128 || (1 << TRK_W) != TRK_DEPTH) begin : g_bad_trk
@@ -172,9 +177,11 @@ module ehn_snp_q (
     .count_o    (sq_outq_count)
   );
 
-  assign sq_out_trk   = sq_out_data[ENT_TRK_LSB+:TRK_W];
+  assign empty_o      = (sq_ram_cnt_q == {RAM_CNT_W{1'b0}}) && !sq_rd_q &&
+                        (sq_outq_count == {OUTQ_CNT_W{1'b0}});
+  assign sq_out_trk = sq_out_data[ENT_TRK_LSB+:TRK_W];
   assign snp_opcode_o = sq_out_data[ENT_OPC_LSB+:CCP_SNP_OPC_W];
-  assign snp_addr_o   = {sq_out_data[ENT_LINE_LSB+:LINE_W], {EHN_LINE_OFF_W{1'b0}}};
+  assign snp_addr_o = {sq_out_data[ENT_LINE_LSB+:LINE_W], {EHN_LINE_OFF_W{1'b0}}};
 
   generate
     if (HID_PAD_W > 0) begin : g_hid_pad

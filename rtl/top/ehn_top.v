@@ -705,6 +705,9 @@ module ehn_top (
   wire                           dtx_swb_poison;
   wire                           dtx_stray_valid;
   wire [         CCP_PORT_W-1:0] dtx_stray_port;
+  wire [              N_CCP-1:0] dtx_ans_port;
+  wire [              TRK_W-1:0] dtx_ans_trk;
+  wire [    TRK_DEPTH*N_CCP-1:0] snp_ans_ok;
 
   // Atomic unit: operand slot read and release (ingress), result write-back (memory
   // interface), old-line return (direct transfer), done (tracker)
@@ -1748,6 +1751,7 @@ module ehn_top (
     .tmo_trk_i         (sm_tmo_err_trk),
     .iso_i             (sm_iso),
     .snp_busy_i        (snp_busy),
+    .snp_ans_ok_i      (snp_ans_ok),
     .md_valid_i        (mi_md_valid),
     .md_ready_o        (dtx_md_ready),
     .md_trk_i          (mi_md_trk),
@@ -1774,6 +1778,8 @@ module ehn_top (
     .rd_done_trk_o     (dtx_rd_done_trk),
     .stray_valid_o     (dtx_stray_valid),
     .stray_port_o      (dtx_stray_port),
+    .ans_port_o        (dtx_ans_port),
+    .ans_trk_o         (dtx_ans_trk),
     .tmo_snp_rearm_o   (dtx_tmo_snp_rearm),
     .tmo_mem_rearm_o   (dtx_tmo_mem_rearm),
     .at_ln_valid_o     (at_ln_valid),
@@ -1890,6 +1896,9 @@ module ehn_top (
     .snp_rsp_trk_i     (crsp_snp_trk),
     .fwd_done_valid_i  (dtx_fwd_done_valid),
     .fwd_done_trk_i    (dtx_fwd_done_trk),
+    .ans_port_i        (dtx_ans_port),
+    .ans_trk_i         (dtx_ans_trk),
+    .ans_ok_o          (snp_ans_ok),
     .rly_valid_o       (snp_rly_valid),
     .rly_ready_i       (rspo_rly_ready),
     .rly_crd_ret_i     (rspo_rly_crd_ret),
