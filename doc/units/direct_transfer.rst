@@ -115,8 +115,9 @@ Signal                     Dir     Meaning
 ``tmo_mem_rearm_o``                line of the entry (see Timeouts, Commit), to the safety
                                    manager's snoop and memory timer restart inputs
 ``iso_i``                  in      [N_CCP] the safety manager's port isolation (HN_ISO, level):
-                                   an isolated port's slot discards its lines at one beat per
-                                   cycle and its DAT link stays idle
+                                   an isolated port's lines are dropped where they wait, its
+                                   slot discards a line not yet offered at one beat per cycle,
+                                   and a line already offered on its link completes there
 ``snp_busy_i``             in      [TRK_DEPTH] the snoop unit's collection state per entry
                                    (registered level): an ATOMIC's line waits while it is high
                                    (`Atomic lines`_)
@@ -378,9 +379,18 @@ picked again. A stopped link lowers the flag while its slot holds a line, so no 
 are picked for it; lines picked in the two cycles before it stopped are offered once and go
 back.
 
-While ``iso_i[p]`` is high, port p's slot takes lines as usual and discards them beat by beat
-(``ccp_hdat_valid`` low), so the parked lines for an isolated client drain and every read and
-forward of its entries finishes (``rd_done``, ``fwd_done``) without a DAT link.
+While ``iso_i[p]`` is high, port p's lines are dropped where they wait: the table reads a
+record of kind CCP whose port is isolated as not routed (the memory streams drop the line,
+the lane moves it with no DAT side, the park's lookup reads route clear and its room flag
+set), and port p's old-line return register discards its word instead of offering it. The
+slot takes the lines still offered to it (picked before the isolation) and discards, beat by
+beat with ``ccp_hdat_valid`` low, a line that has not been offered on the link. A line whose
+beat the link has been offered (``ccp_hdat_valid`` high in an earlier cycle: a registered
+*live* flag of the slot, cleared when its beat 1 leaves) completes under the link's rules:
+the offered beat stays valid with its payload until it is taken, and beat 1 follows beat 0.
+So every read and forward of the port's entries finishes (``rd_done``, ``fwd_done``) without
+its DAT link, except the one line already on the link, which waits for the client like any
+offered beat (it holds only that port's slot).
 
 Per I/O port the same module with the N_MEM + 2 sources that can name an I/O requester (the
 streams, the lane and its park) and its link ready tied high: the I/O bridge takes every beat, so
@@ -694,9 +704,9 @@ Known weaknesses
 - A forwarded line in the lane's park is delivered with the entry's destination fields as they
   are when it leaves. The tracker frees an entry only after its requester's COMP_ACK, which
   follows the DATA, so this holds the line's own fields; but an isolation that closes the
-  entry's COMP_ACK wait frees the entry while its line may still be parked: the port's slot
-  discards it within a few cycles, and a new action for the entry before that would send it
-  with the new allocation's fields. Not detected here.
+  entry's COMP_ACK wait frees the entry while its line may still be parked: the park drops it
+  within a few cycles, and a new action for the entry before that would send it with the new
+  allocation's fields. Not detected here.
 - The round-robin picks over ``TRK_DEPTH`` entries (two per memory port in soc-cluster, one for
   the park) and the per-entry room decode in the table add area that has not been measured
   (see Measured: the figures there are of the revision before the parks).

@@ -534,10 +534,14 @@ whatever it read before. Bits p >= N_CCP read as zero and ignore writes. What is
   (its COMP_ACK still awaited) gets a new RSPH_ERR in the first cycle of isolation, and an
   action that arrives later with DATA is answered RSPH_ERR instead; a request not yet looked up
   is answered RSPH_ERR at its (re-)lookup.
-- Direct transfer: the port's DAT slot discards its lines at one beat per cycle and its link is
-  idle, so no DATA reaches the port once the isolation has reached the slot (the RSPH_ERR above
-  is the answer). A line whose beats were both taken by the link before that is delivered, and
-  its request may then also get the RSPH_ERR (Known weaknesses).
+- Direct transfer: the port's lines are dropped where they wait (memory streams, the
+  forwarded-data lane and its park, the atomic unit's old-line return), and its DAT slot
+  discards at one beat per cycle a line not yet offered on the link, so no new DATA reaches
+  the port once the isolation has reached direct transfer (the RSPH_ERR above is the answer).
+  A line whose beat was already offered on the link completes there under the link's rules
+  (the offered beat stays until taken, beat 1 follows beat 0), so the client never sees a beat
+  withdrawn or a line cut; such a line's request may then also get the RSPH_ERR (Known
+  weaknesses).
 - Responses do not wait for the port: while the port is isolated its entries are selectable
   for the response output whatever its response credits, and a response selected while the
   port has no credit left (a client that stopped taking RSP) is dropped instead of waiting, so
@@ -592,11 +596,10 @@ Known weaknesses
   answer of the entry (an Inv-Ack) is still missing; the requester then has its DATA and also
   gets RSPH_ERR. This is a second fault (a silent sharer), reported SNP_TMO with the sharer's
   port; the DATA it got is the owner's line.
-- Isolation: a DATA whose beats both left on the port's link before the isolation reached its
-  DAT slot, for a request whose COMP_ACK had not arrived, is followed by the RSPH_ERR of the
-  isolation (two answers for one request; the client is reset before it is used again). A
-  line whose beat 0 left before the isolation and whose beat 1 did not is cut (the slot
-  discards beat 1).
+- Isolation: a DATA already offered on the port's link (a beat valid there) before the
+  isolation reached its DAT slot completes, and for a request whose COMP_ACK had not arrived
+  it is also answered with the RSPH_ERR of the isolation (two answers for one request; the
+  client is reset before it is used again).
 - A memory timeout of a write: its late B is reported MEM_RESP with the entry's line like a
   late R; a B that never comes keeps the entry (its AXI ID) until reset.
 - A snoop timeout or isolation completes an entry while its snoop may still wait in the silent

@@ -434,6 +434,7 @@ module ehn_dtx (
     .fclr_valid_i  (|dtx_fd_port_q),
     .fclr_trk_i    (dtx_fd_trk_q),
     .room_i        (dtx_room),
+    .iso_i         (iso_i),
     .snp_busy_i    (snp_busy_i),
     .at_hold_o     (dtx_at_hold),
     .ok_o          (dtx_m_ok),
@@ -692,8 +693,9 @@ module ehn_dtx (
 
       assign dtx_rt_port_oh[rtp]   = (at_rt_port_i == RT_PORT);
       assign dtx_rt_load[rtp]      = at_rt_valid_i & dtx_rt_port_oh[rtp] & ~dtx_rt_valid_q[rtp];
-      assign dtx_rt_leave[rtp]     = dtx_take_by[RT*N_DST+rtp];
-      assign dtx_req[RT*N_DST+rtp] = dtx_rt_valid_q[rtp];
+      // An isolated port's return is discarded here (never offered), like its other lines.
+      assign dtx_rt_leave[rtp]     = dtx_take_by[RT*N_DST+rtp] | (dtx_rt_valid_q[rtp] & iso_i[rtp]);
+      assign dtx_req[RT*N_DST+rtp] = dtx_rt_valid_q[rtp] & ~iso_i[rtp];
 
       always @(posedge clk) begin
         if (dtx_rt_load[rtp]) begin

@@ -6,8 +6,10 @@
 // The link sends the slot's beat 0, then beat 1 (a registered beat index), so a line's beats
 // are contiguous and the link runs at one beat per cycle. room_o (registered) tells the
 // streams' picks that a line offered two cycles later will find room while the link
-// moves. While drop_i is high (an isolated port) the slot discards its lines at one beat per
-// cycle and the link is idle.
+// moves. While drop_i is high (an isolated port) the slot discards, at one beat per cycle, a
+// line that the link has not been offered; a line whose beat has been offered (valid high in
+// an earlier cycle) completes on the link under the link's rules (valid and payload held until
+// taken, beat 1 after beat 0), and the link is idle after it.
 // Latency: a line taken in cycle c (take_o) has its beat 0 on the link in c+1.
 // Handshakes: req_i/take_o (take_o is a subset of req_i, at most one bit, and depends on
 // out_ready_i); the link is valid/ready, driven from the slot's flops through a 2:1 select
@@ -48,7 +50,7 @@ module ehn_dtx_dq (
   output wire [N_SRC-1:0] take_o;
   // Registered: the slot is empty, or the link took the beat it was offered in the last cycle
   output wire room_o;
-  // Level: the port is isolated; its lines are discarded at link rate, the link stays idle
+  // Level: the port is isolated; lines not yet offered are discarded at link rate
   input wire drop_i;
   // DAT link, home to client
   output wire out_valid_o;
@@ -99,11 +101,14 @@ module ehn_dtx_dq (
   reg                dq_beat_q;
   reg                dq_beat_d;
   reg                dq_rdy_q;
+  reg                dq_live_q;  // the held line has been offered on the link
+  wire               dq_drop;  // the held line is discarded (isolated, never offered)
   wire               dq_hs;
   wire               dq_go;  // the held beat leaves: taken by the link, or discarded
   wire               dq_pop;
 
-  assign dq_go   = out_ready_i | drop_i;
+  assign dq_drop = drop_i & ~dq_live_q;
+  assign dq_go   = out_ready_i | dq_drop;
   assign dq_hs   = dq_valid_q & dq_go;
   assign dq_pop  = dq_hs & dq_beat_q;
   assign dq_room = ~dq_valid_q | dq_pop;
@@ -129,10 +134,14 @@ module ehn_dtx_dq (
       dq_valid_q <= 1'b0;
       dq_beat_q  <= 1'b0;
       dq_rdy_q   <= 1'b0;
+      dq_live_q  <= 1'b0;
     end else begin
       dq_valid_q <= dq_valid_d;
       dq_beat_q  <= dq_beat_d;
       dq_rdy_q   <= dq_go;
+      // Offered in this cycle (valid on the link) and not leaving: the rest of the line, from
+      // this beat on, stays on the link whatever drop_i does.
+      dq_live_q  <= (dq_live_q | out_valid_o) & ~dq_pop;
     end
   end
 
@@ -152,7 +161,7 @@ module ehn_dtx_dq (
   // again. A stopped link stops the picks for it (room_o low while it holds a line).
   assign room_o        = ~dq_valid_q | dq_rdy_q;
 
-  assign out_valid_o   = dq_valid_q & ~drop_i;
+  assign out_valid_o   = dq_valid_q & ~dq_drop;
   assign out_txnid_o   = dq_hd[DTX_Q_TXN_LSB+:CCP_TXN_W];
   assign out_hid_o     = dq_hd[DTX_Q_HID_LSB+:CCP_HID_W];
   assign out_grant_o   = dq_hd[DTX_Q_GRANT_LSB+:CCP_GRANT_W];

@@ -59,6 +59,8 @@ module ehn_dtx_tbl #(
   // (combinational from registers): the memory record is decided and DROP or its
   // destination has room
   input  wire [          N_CCP+N_IOP+1-1:0] room_i,
+  // Isolated coherent ports (level): a record to one of them reads as not routed
+  input  wire [                  N_CCP-1:0] iso_i,
   output wire [              TRK_DEPTH-1:0] ok_o,
   // Per entry: the entry's snoop collection is not finished (registered, from the snoop
   // unit): a line for the atomic unit waits (an ATOMIC's line comes after every holder's
@@ -177,11 +179,17 @@ module ehn_dtx_tbl #(
       wire [DTX_KIND_W-1:0] ent_kind = ent_info_q[DTX_INFO_KIND_LSB+:DTX_KIND_W];
       wire [CCP_PORT_W-1:0] ent_port = ent_info_q[DTX_INFO_PORT_LSB+:CCP_PORT_W];
       wire [     N_CCP-1:0] ent_ccp_room;
+      wire [     N_CCP-1:0] ent_ccp_iso;
       wire [     N_IOP-1:0] ent_iop_room;
       for (prt = 0; prt < N_CCP; prt = prt + 1) begin : g_ccp_room
         localparam [CCP_PORT_W-1:0] PORT_IDX = prt;
         assign ent_ccp_room[prt] = (ent_port == PORT_IDX) & room_i[prt];
+        assign ent_ccp_iso[prt]  = (ent_port == PORT_IDX) & iso_i[prt];
       end
+      // The destination is an isolated coherent port: its lines are dropped where they wait
+      // (a stream, the lane, the park), so that the port's slot holds at most the line it has
+      // already offered on the link (which completes there).
+      wire ent_iso = (ent_kind == DTX_KIND_CCP) & |ent_ccp_iso;
       for (prt = 0; prt < N_IOP; prt = prt + 1) begin : g_iop_room
         localparam [CCP_PORT_W-1:0] PORT_IDX = prt;
         assign ent_iop_room[prt] = (ent_port == PORT_IDX) & room_i[N_CCP+prt];
@@ -329,17 +337,17 @@ module ehn_dtx_tbl #(
 
       // A killed record reads as decided DROP.
       assign tbl_m_dec[ent]                 = ent_m_dec_q | ent_m_kill_q;
-      assign tbl_m_route[ent]               = ent_m_route_q & ~ent_m_kill_q;
+      assign tbl_m_route[ent]               = ent_m_route_q & ~ent_m_kill_q & ~ent_iso;
       // From registers only (the records and the destinations' registered room flags): a
       // pick is checked again by the stream's lookup (a killed record is dropped) and offer
       // (a line not taken gives the offer stage back).
       assign ok_o[ent]                      = tbl_m_dec[ent] & (~tbl_m_route[ent] | ent_room);
-      assign room_o[ent]                    = ent_room | ent_pk_kill_q;
-      assign tbl_pk_route[ent]              = ~ent_pk_kill_q;
+      assign room_o[ent]                    = ent_room | ent_pk_kill_q | ent_iso;
+      assign tbl_pk_route[ent]              = ~ent_pk_kill_q & ~ent_iso;
       assign at_hold_o[ent]                 = ent_at & snp_busy_i[ent] & tbl_m_route[ent];
       // A forward record waits for an answer while pending, not answered and not timed out.
       assign tbl_f_pend[ent]                = ent_f_pend_q & ~ent_f_ans_q & ~ent_f_to_q;
-      assign tbl_f_route[ent]               = ent_f_route_q;
+      assign tbl_f_route[ent]               = ent_f_route_q & ~ent_iso;
       assign tbl_f_wb[ent]                  = ent_f_wb_q;
       assign tbl_f_to[ent]                  = ent_f_pend_q & ent_f_to_q;
       assign tbl_f_clean[ent]               = ent_f_clean_q;
