@@ -24,9 +24,9 @@ Module                 Function
                        N_CCP + N_IOP destination slots and the atomic line register, done
                        events, timeout intake.
 ``ehn_dtx_tbl``        Routing table: per tracker entry a memory record, a forward record and
-                       the destination fields (flops); the forwarded line's address and the
-                       forward's target port in a 1R1W RAM written by actions; the pick of
-                       forwards that a snoop timeout completes.
+                       the destination fields (flops); the forwarded line's address in a 1R1W
+                       RAM written by actions; the pick of forwards that a snoop timeout
+                       completes.
 ``ehn_dtx_mstrm``      One memory stream: two park RAMs (one per beat) indexed by entry, the
                        complete flags, round-robin pick of a line that may leave, record
                        lookup, offer stage. A second instance is the lane's park.
@@ -85,7 +85,7 @@ Array                               soc-cluster                       edge-pair
 ==================================  ================================  ========================
 park RAMs per memory stream and of  2 x 128 x 256 (macros), 2         2 x 16 x 256 (flops), 1
 the lane's park (one per beat)      streams and the park              stream and the park
-line RAM (action)                   128 x 38 (macros)                 16 x 38 (flops)
+line RAM (action)                   128 x 34 (macros)                 16 x 34 (flops)
 ==================================  ================================  ========================
 
 Ports
@@ -99,7 +99,8 @@ Signal                     Dir     Meaning
 ``act_trk_i`` ..                   txnid, data source, speculative read issued, memory read
 ``act_fwd_port_i``                 needed, line (``act_line_i``), forward kind (``act_fwd_i``)
                                    and its target port (``act_fwd_port_i``), ``act_snp_wb_i``,
-                                   response kind, grant, ack count
+                                   response kind, grant, ack count; ``act_fwd_clean_i``: the
+                                   target is the MESIF forwarder (DIR_F)
 ``mr_valid_i``,            in      the tracker's memory read issue, observed: a handshake
 ``mr_ready_i``,                    (``mr_valid & mr_ready``) is a read issued for entry
 ``mr_trk_i``                       ``mr_trk`` (it clears a kill left by a timeout, see Timeouts)
@@ -114,8 +115,18 @@ Signal                     Dir     Meaning
 ``tmo_mem_rearm_o``                line of the entry (see Timeouts, Commit), to the safety
                                    manager's snoop and memory timer restart inputs
 ``iso_i``                  in      [N_CCP] the safety manager's port isolation (HN_ISO, level):
-                                   an isolated port's slot discards its lines at one beat per
-                                   cycle and its DAT link stays idle
+                                   an isolated port's lines are dropped where they wait, its
+                                   slot discards a line not yet offered at one beat per cycle,
+                                   and a line already offered on its link completes there
+``snp_busy_i``             in      [TRK_DEPTH] the snoop unit's collection state per entry
+                                   (registered level): an ATOMIC's line waits while it is high
+                                   (`Atomic lines`_)
+``snp_ans_ok_i``           in      [TRK_DEPTH x N_CCP] the snoop unit's ``ans_ok_o``
+                                   (registered): bit k*N_CCP+n, a line of port n naming entry
+                                   k answers the snoop now in entry k's collection
+``ans_port_o``,            out     a forwarded line of port n (one-hot) naming entry
+``ans_trk_o``                      ``ans_trk_o`` left the lane register, taken or a stray
+                                   (registered event), to the snoop unit
 ``md_*``                   in/out  memory read data, one valid/ready stream per memory port:
                                    entry (``md_trk``), beat (``md_beat``, the entry's own beat
                                    count), ``md_last``, 256 data bits, poison; beats of
@@ -134,8 +145,9 @@ Signal                     Dir     Meaning
 ``rd_done_valid_o``,       out     per memory stream, a registered pulse when a read's line has
 ``rd_done_trk_o``                  been written into its destination slot or dropped
 ``stray_valid_o``,         out     a registered pulse when a forwarded line names an entry with
-``stray_port_o``                   no forward record waiting for an answer (none written, the
-                                   answer already taken, or timed out: the line is dropped);
+``stray_port_o``                   no forward record waiting for an answer from its port (none
+                                   written, the answer already taken, timed out, or another
+                                   target port: the line is dropped);
                                    the answering port. ``ehn_top`` ORs it into FLT_CCP_ILLEGAL
 ``at_ln_valid_o``,         out/in  line to the atomic unit (``ln_*`` of its page), valid/ready,
 ``at_ln_ready_i``,                 from a register: entry (``at_ln_trk``, the read's ARID or
@@ -176,8 +188,9 @@ memory record       an action with ``act_spec_rd`` or ``act_mem_rd`` (memory dat
 forward record      an action with ``act_fwd`` not SNPK_NONE: pending, with flags *route* when
                     ``act_data_src`` is DSRC_OWNER, ``act_rsp`` is RSPK_DATA and the requester
                     is a coherent or I/O port; *write back if dirty* when ``act_snp_wb`` is set
-                    or no DATA goes to the requester; the line (``act_line``) and the target
-                    port (``act_fwd_port``) into the action line RAM.
+                    or no DATA goes to the requester; *clean* when ``act_fwd_clean_i`` (the
+                    target is the MESIF forwarder of a DIR_F line); the target port
+                    (``act_fwd_port``); the line (``act_line``) into the action line RAM.
                     *Answered* is set when the lane takes the forward's answer, *timed out*
                     by a snoop timeout of a pending forward with no answer taken, *issued*
                     when a timed-out record is picked for completion (see Timeouts). The
@@ -227,16 +240,17 @@ of the action's source and txnid, ``doc/units/iobridge.rst``) clears the flag: e
 replaced by the PutV, so the owner's line is dropped and no merge is needed.
 
 Bits per entry: memory record 3 reset flops (decided, route, kill); forward record 6 reset flops
-(pending, route, write back if dirty, answered, timed out, issued); destination fields
-20 flops (kind 2, port 4, txnid 6, grant 3, ack count 5) with a write enable; line and target
-port 38 RAM bits (PA_W 40). A record returns to empty one
+(pending, route, write back if dirty, answered, timed out, issued) and 5 flops with a write
+enable (clean, target port 4); destination fields 20 flops (kind 2, port 4, txnid 6, grant 3,
+ack count 5) with a write enable; line 34 RAM bits (PA_W 40). A record returns to empty one
 cycle after its done pulse (the clear ports take the registered ``rd_done`` of every stream and
 the registered forward done); a write and a clear of one record in the same cycle leave it
 written; a write is visible to lookups from the next cycle. Entry write enables are ``valid & (trk
 == i)`` compares; no indexed part-select or shift decoder.
 
 Lookup ports: one per memory stream (decided, route, 18 destination bits) and one for the
-forwarded-data lane (pending, route, write back if dirty, 18 destination bits), each a
+forwarded-data lane (pending, route, write back if dirty, timed out, clean, target port, 18
+destination bits), each a
 TRK_DEPTH:1 one-hot AND-OR select of flops, the one-hot decoded from a registered index (the
 memory interface's ``md_trk`` register or the stream's line register; the lane register). The
 line RAM is read by the lane register's entry in the cycle the lane register moves on; the
@@ -265,8 +279,8 @@ never waits in the stream for its destination: it waits parked in its entry's ow
   destinations' room flags, which are registered once, in the destination: a port's slot is
   empty, or its link took the beat offered in the previous cycle (a moving link: the held
   line leaves within two cycles, so a line offered two cycles later usually finds room); the
-  atomic line register is empty. A line whose action has not arrived is not a candidate; it waits
-  parked.
+  atomic line register is empty and the entry's snoop collection is finished (see `Atomic
+  lines`_). A line whose action has not arrived is not a candidate; it waits parked.
 - Pick. In every cycle (the offer stage is free in every cycle) the pick register takes the line
   that this cycle's beat 1 completes, if that entry's *ok* flag is set; otherwise a round-robin
   arbiter (``ehn_rr_arb``, ``TRK_DEPTH`` requesters) grants one candidate. A beat 1 comes at most
@@ -300,11 +314,19 @@ for it.
 
 At the lane register the entry's forward record is looked up:
 
-- not waiting for an answer (no forward of this entry is outstanding, its answer was already
-  taken, or it timed out): the line is a stray answer; it is dropped and ``stray_valid_o``
-  pulses with the port. Nothing else waits for it.
+- not waiting for an answer from this port (no forward of this entry is outstanding, its
+  answer was already taken, it timed out, the answering port is not the record's target
+  port, or the snoop unit's ``snp_ans_ok_i`` bit of the entry and port is clear: the line is
+  not the answer of the snoop now in collection, but a late answer of a port whose snoop of an
+  earlier allocation of the entry timed out, the target port itself included, or a protocol
+  error): the line is a stray answer; it is dropped and ``stray_valid_o`` pulses with the
+  port. Nothing else waits for it.
+
+Every line that leaves the lane register from an answering port (moved on or dropped as a
+stray) is reported to the snoop unit (``ans_port_o`` one-hot, ``ans_trk_o``, registered): it
+is that port's answer naming the entry (``doc/units/snoop.rst``, Unanswered snoops).
 - waiting: the line moves into the lane's decided-line register with its flags (route,
-  write back = dirty and *write back if dirty*) and the answering port, the record is marked
+  write back = dirty and *write back if dirty*) and the target port, the record is marked
   answered, and the line RAM is read in the same cycle and its word is kept with it.
   A snoop timeout of the entry in that cycle clears *route* (the DATA is not sent).
 
@@ -328,9 +350,10 @@ no DAT) and, when written back, the memory interface has taken it.
 The lane's park is a second instance of the memory stream's module (``ehn_dtx_mstrm``, see
 `Memory streams`_) fed by the decided-line register instead of ``md_*``: lines parked by entry
 (an entry has at most one forward outstanding, so the park never overflows), picked round-robin
-when the table's registered room flag of the entry's destination is set, looked up by the
-entry's destination fields alone (always routed; the forward record has been cleared), and
-offered to the destination for one cycle at a time. It is one more line source of every
+when the table's room flag of the entry's destination is set, looked up by the entry's
+destination fields alone (routed, except a line for the atomic unit after a snoop timeout of
+its entry, see `Atomic lines`_; the forward record has been cleared), and offered to the
+destination for one cycle at a time. It is one more line source of every
 destination. A stopped destination thus holds the lane for at most four cycles per line, and
 never the owners' DAT links or the other requesters' data.
 
@@ -356,9 +379,18 @@ picked again. A stopped link lowers the flag while its slot holds a line, so no 
 are picked for it; lines picked in the two cycles before it stopped are offered once and go
 back.
 
-While ``iso_i[p]`` is high, port p's slot takes lines as usual and discards them beat by beat
-(``ccp_hdat_valid`` low), so the parked lines for an isolated client drain and every read and
-forward of its entries finishes (``rd_done``, ``fwd_done``) without a DAT link.
+While ``iso_i[p]`` is high, port p's lines are dropped where they wait: the table reads a
+record of kind CCP whose port is isolated as not routed (the memory streams drop the line,
+the lane moves it with no DAT side, the park's lookup reads route clear and its room flag
+set), and port p's old-line return register discards its word instead of offering it. The
+slot takes the lines still offered to it (picked before the isolation) and discards, beat by
+beat with ``ccp_hdat_valid`` low, a line that has not been offered on the link. A line whose
+beat the link has been offered (``ccp_hdat_valid`` high in an earlier cycle: a registered
+*live* flag of the slot, cleared when its beat 1 leaves) completes under the link's rules:
+the offered beat stays valid with its payload until it is taken, and beat 1 follows beat 0.
+So every read and forward of the port's entries finishes (``rd_done``, ``fwd_done``) without
+its DAT link, except the one line already on the link, which waits for the client like any
+offered beat (it holds only that port's slot).
 
 Per I/O port the same module with the N_MEM + 2 sources that can name an I/O requester (the
 streams, the lane and its park) and its link ready tied high: the I/O bridge takes every beat, so
@@ -368,7 +400,39 @@ fields the bridge has no use for (grant, ack count, parities) are left unconnect
 The atomic unit's line input (``ehn_dtx_at``): a round-robin arbiter over the same N_MEM + 2
 sources and one line register (entry from the word's hid, both beats' data, the OR of both
 poison bits) driving ``at_ln_*``; it takes a line when empty or in the cycle ``at_ln_ready``
-takes its line.
+takes its line. The lane never offers to it (its request bit is tied 0, see `Atomic lines`_).
+
+Atomic lines
+------------
+
+An ATOMIC's DATA (GRANT_NONE, ack count 0) is the point at which the atomic is performed for
+its requester, which cannot wait for Inv-Acks; so the atomic unit gets the line only when the
+entry's snoop collection is finished (``snp_busy_i[k]`` low: the snoop unit's registered
+collection state, high from the cycle after the action's snoops are loaded until the cycle
+after the last answer is counted): every holder's Inv-Ack counted and, for AT3, the owner's
+line done. The old line and the result's write-back then follow every invalidation. The
+line waits by entry, never in a structure shared by the ports:
+
+- AT1 and AT2, memory line: the table's room of a record of kind AT includes
+  ``~snp_busy_i[k]``, so the line stays in its stream's park RAMs (its entry's own words) and
+  is not a candidate; the stream's other lines are picked as usual. While such a complete line
+  waits, the table's ``at_hold`` of the entry (kind AT, routed, collection not finished) with
+  the stream's complete flag restarts the entry's memory timer in every cycle
+  (``tmo_mem_rearm_o``): memory has answered, and the wait is timed by the snoop timer. A snoop
+  timeout counts the missing Inv-Acks as given (the collection finishes), and the line then
+  goes to the atomic unit (the tracker sends no RSPH_ERR for an action with invalidations
+  only).
+- AT3, the owner's line: the lane's decided-line register holds it while the forward is not
+  yet done, so the collection is never finished then; the lane's request to the atomic unit
+  is tied 0 and the line goes to the lane's park in the lane's four cycles, which gives the
+  forward done. It leaves the park when the collection is finished (the same room term). A
+  snoop timeout of the entry while it is parked (a silent sharer; the tracker answers RSPH_ERR
+  and ends the atomic wait, as the action forwarded) sets the entry's *park kill* flag (reset,
+  cleared by the entry's next action): the park's lookup reads route clear and its room set,
+  so the parked line is dropped, not computed.
+
+So a client that stops its SNP link delays only the atomics whose lines it holds as a sharer
+or owner; their lines wait in their entries' places, and other atomics' lines pass them.
 
 The old-line return (``at_rt_*``) is formatted once (``ehn_dtx_word``, fields {CCP,
 ``at_rt_port``, ``at_rt_txnid``, GRANT_NONE, ack count 0}, poison on both beats, parities
@@ -421,8 +485,12 @@ one report per cycle at most, registered there. Kind TMO_REQ is a report only an
   (else it is dropped silently: the entry finished meanwhile); it moves into the decided-line
   register with *route* clear and write back set, so the memory interface takes a poisoned
   write of the line (address from the action line RAM) on ``swb_*``, and
-  ``fwd_done`` pulses on the forward's target port (from the line RAM's port field), as the
-  owner's answer would. The forward record is then cleared as usual.
+  ``fwd_done`` pulses on the forward's target port (from the record), as the
+  owner's answer would. When the record's *clean* flag is set (the action's
+  ``act_fwd_clean_i``: the target held the line as the MESIF forwarder, DIR_F, whose copy
+  memory holds) the completion moves with write back and dirty clear: memory is left as it
+  was, and ``fwd_done`` pulses from the decided-line register. The forward record is then
+  cleared as usual.
   An answer already taken by the lane when the report arrives (in the lane register's move or
   the decided-line register's first cycle; a report cannot reach it later, see Commit) is not
   marked timed out: its DATA side is counted as done without sending it (the line is not
@@ -622,25 +690,23 @@ Known weaknesses
   were streamed without assembly.
 - A forward answered with SNP_ACK instead of data (the snoop unit completes such a forward
   without direct transfer) leaves its forward record pending until the entry's next action,
-  which empties or rewrites it; a line for the entry until then is taken as the answer. hid
-  bits above ``TRK_W`` are ignored.
+  which empties or rewrites it; a line for the entry until then is a stray (the SNP_ACK was
+  the port's answer, so the snoop unit's ``ans_ok`` is clear). hid bits above ``TRK_W`` are
+  ignored.
 - A beat 1 that arrives on a port with no beat 0 in its register, or a second beat 0, waits on
   that port (a protocol error of that client; only its own link stops).
 - AT3 (ATOMIC meeting a dirty owner) while the atomic destination is not in use: the owner's
   line goes to the requester and no row asks for a write-back, so with the directory going to I
   the dirty line is not written to memory. With the atomic unit in use, the unit writes it.
-- A snoop timeout poisons the line in memory whenever the forward's target did not answer,
-  also when the target was a MESIF forwarder (F, clean), whose line memory still holds
-  correctly.
 - A timeout report that arrives after a line entered its destination slot, or after a
   forwarded line entered the lane's park, does not stop that line: the requester may get the
   DATA and then the tracker's RSPH_ERR.
 - A forwarded line in the lane's park is delivered with the entry's destination fields as they
   are when it leaves. The tracker frees an entry only after its requester's COMP_ACK, which
   follows the DATA, so this holds the line's own fields; but an isolation that closes the
-  entry's COMP_ACK wait frees the entry while its line may still be parked: the port's slot
-  discards it within a few cycles, and a new action for the entry before that would send it
-  with the new allocation's fields. Not detected here.
+  entry's COMP_ACK wait frees the entry while its line may still be parked: the park drops it
+  within a few cycles, and a new action for the entry before that would send it with the new
+  allocation's fields. Not detected here.
 - The round-robin picks over ``TRK_DEPTH`` entries (two per memory port in soc-cluster, one for
   the park) and the per-entry room decode in the table add area that has not been measured
   (see Measured: the figures there are of the revision before the parks).

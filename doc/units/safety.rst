@@ -341,11 +341,11 @@ What a timeout does:
   memory timers act on it. Not sent to the tracker.
 - Snoop timeout (SNP_TMO, PORT = the silent target): ``tmo_err`` with kind SNP. The tracker and
   snoop unit complete the entry as if the silent target had answered without data (Inv-Ack
-  relayed for a missing Inv-Ack; a missing forward answer completed by direct transfer with a
-  poisoned write of the line, whose forward done ends the entry's snoop wait,
-  ``doc/units/snoop.rst`` Safety); the line is treated as
-  lost: the requester is answered with RSPH_ERR, and when the silent target was the line's owner
-  the line is written to memory poisoned.
+  relayed for a missing Inv-Ack; a missing forward answer completed by direct transfer, whose
+  forward done ends the entry's snoop wait, ``doc/units/snoop.rst`` Safety); the line is treated
+  as lost: the requester is answered with RSPH_ERR, and when the silent target was the line's
+  owner the line is written to memory poisoned. When the silent target was the MESIF forwarder
+  (DIR_F: a clean copy, which memory holds) memory is left as it was.
 - Memory timeout (MEM_TMO, PORT = the requester): ``tmo_err`` with kind MEM. The requester is
   answered with RSPH_ERR. The AXI ID is the tracker entry, so the entry may not take a new
   memory access before the late R (last beat) or B has arrived and been dropped; the tracker
@@ -534,10 +534,14 @@ whatever it read before. Bits p >= N_CCP read as zero and ignore writes. What is
   (its COMP_ACK still awaited) gets a new RSPH_ERR in the first cycle of isolation, and an
   action that arrives later with DATA is answered RSPH_ERR instead; a request not yet looked up
   is answered RSPH_ERR at its (re-)lookup.
-- Direct transfer: the port's DAT slot discards its lines at one beat per cycle and its link is
-  idle, so no DATA reaches the port once the isolation has reached the slot (the RSPH_ERR above
-  is the answer). A line whose beats were both taken by the link before that is delivered, and
-  its request may then also get the RSPH_ERR (Known weaknesses).
+- Direct transfer: the port's lines are dropped where they wait (memory streams, the
+  forwarded-data lane and its park, the atomic unit's old-line return), and its DAT slot
+  discards at one beat per cycle a line not yet offered on the link, so no new DATA reaches
+  the port once the isolation has reached direct transfer (the RSPH_ERR above is the answer).
+  A line whose beat was already offered on the link completes there under the link's rules
+  (the offered beat stays until taken, beat 1 follows beat 0), so the client never sees a beat
+  withdrawn or a line cut; such a line's request may then also get the RSPH_ERR (Known
+  weaknesses).
 - Responses do not wait for the port: while the port is isolated its entries are selectable
   for the response output whatever its response credits, and a response selected while the
   port has no credit left (a client that stopped taking RSP) is dropped instead of waiting, so
@@ -592,18 +596,25 @@ Known weaknesses
   answer of the entry (an Inv-Ack) is still missing; the requester then has its DATA and also
   gets RSPH_ERR. This is a second fault (a silent sharer), reported SNP_TMO with the sharer's
   port; the DATA it got is the owner's line.
-- Isolation: a DATA whose beats both left on the port's link before the isolation reached its
-  DAT slot, for a request whose COMP_ACK had not arrived, is followed by the RSPH_ERR of the
-  isolation (two answers for one request; the client is reset before it is used again). A
-  line whose beat 0 left before the isolation and whose beat 1 did not is cut (the slot
-  discards beat 1).
+- Isolation: a DATA already offered on the port's link (a beat valid there) before the
+  isolation reached its DAT slot completes, and for a request whose COMP_ACK had not arrived
+  it is also answered with the RSPH_ERR of the isolation (two answers for one request; the
+  client is reset before it is used again).
 - A memory timeout of a write: its late B is reported MEM_RESP with the entry's line like a
   late R; a B that never comes keeps the entry (its AXI ID) until reset.
 - A snoop timeout or isolation completes an entry while its snoop may still wait in the silent
-  port's queue; when that snoop is later taken and answered, the answer names the entry's
-  index, which by then may belong to a new transaction that also snoops that port (the hid has
-  no generation tag). A port that has timed out should be isolated (HN_CTRL.ISO_AUTO with
-  SNP_TMO in HN_FLT_FATAL) and reset before it is trusted again.
+  port's queue or with the client; its late answer names the entry's index (the hid has no
+  generation tag). The snoop unit counts such snoops per entry and port (up to two, then
+  saturated) and, as a port answers in order, counts the port's next answers naming the entry
+  off against them (dropped and reported CCP_ILLEGAL, by the snoop unit or, for a forwarded
+  line, by direct transfer), so a late answer is never taken for a later transaction
+  (``doc/units/snoop.rst``, Unanswered snoops). A client that never answers a snoop at all
+  (against the ordering rules) leaves its count behind: that many of its later answers for
+  the entry are taken as the late ones, and from a saturated count none is counted, so later
+  transactions of the entry that snoop the port time out (SNP_TMO naming the port) until the
+  port is isolated with an empty snoop queue, which clears its counts. A port that has timed
+  out should be isolated (HN_CTRL.ISO_AUTO with SNP_TMO in HN_FLT_FATAL) and reset before it
+  is trusted again.
 - Counting granularity: a port with two events of one source in one cycle (errors on two of
   its links, or two kinds of illegal message) counts once; two or more late memory completions
   in one cycle count two. LOST is set in both cases, so the loss is flagged, not hidden.

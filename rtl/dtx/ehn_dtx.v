@@ -36,6 +36,7 @@ module ehn_dtx (
   act_grant_i,
   act_ack_cnt_i,
   act_fwd_port_i,
+  act_fwd_clean_i,
   act_io_full_i,
   mr_valid_i,
   mr_ready_i,
@@ -45,6 +46,8 @@ module ehn_dtx (
   tmo_kind_i,
   tmo_trk_i,
   iso_i,
+  snp_busy_i,
+  snp_ans_ok_i,
   md_valid_i,
   md_ready_o,
   md_trk_i,
@@ -71,6 +74,8 @@ module ehn_dtx (
   rd_done_trk_o,
   stray_valid_o,
   stray_port_o,
+  ans_port_o,
+  ans_trk_o,
   tmo_snp_rearm_o,
   tmo_mem_rearm_o,
   at_ln_valid_o,
@@ -151,6 +156,8 @@ module ehn_dtx (
   input wire [CCP_GRANT_W-1:0] act_grant_i;
   input wire [CCP_ACK_W-1:0] act_ack_cnt_i;
   input wire [CCP_PORT_W-1:0] act_fwd_port_i;  // the forward's target (with act_fwd_i)
+  // The forward's target is the MESIF forwarder (clean: memory's copy is good)
+  input wire act_fwd_clean_i;
   // The action's requester is an I/O port whose PutV writes the whole line (the I/O
   // bridge's full-line lookup of act_src_i and act_txnid_i, combinational)
   input wire act_io_full_i;
@@ -165,6 +172,12 @@ module ehn_dtx (
   input wire [TRK_W-1:0] tmo_trk_i;
   // Safety manager's port isolation (level, per coherent port): the port's lines are discarded
   input wire [N_CCP-1:0] iso_i;
+  // Snoop collection of the entry not finished (registered level from the snoop unit): an
+  // ATOMIC's line waits for it (per entry, in its stream or the lane's park)
+  input wire [TRK_DEPTH-1:0] snp_busy_i;
+  // The snoop unit's pending snoops ([k*N_CCP + n], registered): a line of port n naming
+  // entry k answers entry k's forward now in collection (else it is a late one, a stray)
+  input wire [TRK_DEPTH*N_CCP-1:0] snp_ans_ok_i;
   // Memory read data, one stream per memory port
   input wire [N_MEM-1:0] md_valid_i;
   output wire [N_MEM-1:0] md_ready_o;
@@ -197,6 +210,10 @@ module ehn_dtx (
   // A forwarded line named no pending forward and was dropped (event, registered)
   output wire stray_valid_o;
   output wire [CCP_PORT_W-1:0] stray_port_o;
+  // A forwarded line of port n naming an entry was taken or dropped (event, registered,
+  // one-hot or zero): to the snoop unit, whose pending snoop of the entry at port n it ends
+  output wire [N_CCP-1:0] ans_port_o;
+  output wire [TRK_W-1:0] ans_trk_o;
   // Timer restarts to the safety manager (combinational from registers, decoded per entry): a
   // forwarded line committed restarts the entry's running snoop timer, a memory line its
   // memory timer, so a timeout report not yet registered is cancelled (the unit that counts
@@ -322,17 +339,19 @@ module ehn_dtx (
   // Timeouts that act here: MEM (the memory line is dropped) and SNP (a forwarded line not yet
   // committed is dropped, a forward without an answer is completed). REQ timeouts are reports
   // only.
-  wire                   dtx_tmo_mem = tmo_valid_i & (tmo_kind_i == TMO_MEM);
-  wire                   dtx_tmo_snp = tmo_valid_i & (tmo_kind_i == TMO_SNP);
-  wire                   dtx_tmo = dtx_tmo_mem | dtx_tmo_snp;
+  wire                       dtx_tmo_mem = tmo_valid_i & (tmo_kind_i == TMO_MEM);
+  wire                       dtx_tmo_snp = tmo_valid_i & (tmo_kind_i == TMO_SNP);
+  wire                       dtx_tmo = dtx_tmo_mem | dtx_tmo_snp;
 
   // Commits (doc/units/safety.rst, Timeouts): a line in its first cycle of offer with no
   // timeout report of its entry on tmo_* is delivered; the timer restart cancels a report in
   // the safety manager's report stage in that cycle, so a report and a delivery never meet.
-  wire [      N_MEM-1:0] dtx_m_cmt;
-  wire [N_MEM*TRK_W-1:0] dtx_m_cmt_trk;
-  wire                   dtx_f_cmt;
-  wire [      TRK_W-1:0] dtx_f_cmt_trk;
+  wire [          N_MEM-1:0] dtx_m_cmt;
+  wire [    N_MEM*TRK_W-1:0] dtx_m_cmt_trk;
+  wire [N_MEM*TRK_DEPTH-1:0] dtx_m_full;
+  wire [      TRK_DEPTH-1:0] dtx_at_hold;
+  wire                       dtx_f_cmt;
+  wire [          TRK_W-1:0] dtx_f_cmt_trk;
 
   genvar cmt_g;
   genvar cmt_m;
@@ -340,10 +359,14 @@ module ehn_dtx (
     for (cmt_g = 0; cmt_g < TRK_DEPTH; cmt_g = cmt_g + 1) begin : g_cmt
       localparam [TRK_W-1:0] CMT_IDX = cmt_g;
       wire [N_MEM-1:0] by_mem;
+      wire [N_MEM-1:0] full_mem;
       for (cmt_m = 0; cmt_m < N_MEM; cmt_m = cmt_m + 1) begin : g_mem
-        assign by_mem[cmt_m] = dtx_m_cmt[cmt_m] & (dtx_m_cmt_trk[cmt_m*TRK_W+:TRK_W] == CMT_IDX);
+        assign by_mem[cmt_m]   = dtx_m_cmt[cmt_m] & (dtx_m_cmt_trk[cmt_m*TRK_W+:TRK_W] == CMT_IDX);
+        assign full_mem[cmt_m] = dtx_m_full[cmt_m*TRK_DEPTH+cmt_g];
       end
-      assign tmo_mem_rearm_o[cmt_g] = |by_mem;
+      // A complete memory line of an ATOMIC that waits for the entry's snoops: memory has
+      // answered, so its timer restarts in every cycle of the wait (the snoop timer times it).
+      assign tmo_mem_rearm_o[cmt_g] = |by_mem | (dtx_at_hold[cmt_g] & |full_mem);
       assign tmo_snp_rearm_o[cmt_g] = dtx_f_cmt & (dtx_f_cmt_trk == CMT_IDX);
     end
   endgenerate
@@ -359,16 +382,19 @@ module ehn_dtx (
   wire [       TRK_DEPTH-1:0] dtx_pk_room;
   wire [       TRK_DEPTH-1:0] dtx_pk_oh;
   wire [      DTX_INFO_W-1:0] dtx_pk_info;
+  wire                        dtx_pk_route;
   wire [N_MEM*DTX_INFO_W-1:0] dtx_m_info;
   wire [           TRK_W-1:0] dtx_f_trk;
   wire                        dtx_f_pending;
   wire                        dtx_f_route;
   wire                        dtx_f_wb;
   wire                        dtx_f_to;
+  wire                        dtx_f_clean;
+  wire [      CCP_PORT_W-1:0] dtx_f_port;
+  wire [           N_CCP-1:0] dtx_f_ans_ok;
   wire [      DTX_INFO_W-1:0] dtx_f_info;
   wire                        dtx_ln_rd;
   wire [          LINE_W-1:0] dtx_ln_act;
-  wire [      CCP_PORT_W-1:0] dtx_ln_act_port;
   wire                        dtx_ans;
   wire                        dtx_tp_valid;
   wire [           TRK_W-1:0] dtx_tp_trk;
@@ -392,6 +418,7 @@ module ehn_dtx (
     .wr_fwd_i      (dtx_wr_fwd),
     .wr_fwd_route_i(dtx_wr_fwd_route),
     .wr_fwd_wb_i   (dtx_wr_fwd_wb),
+    .wr_fwd_clean_i(act_fwd_clean_i),
     .wr_info_i     (dtx_wr_info),
     .wr_line_i     (act_line_i),
     .wr_port_i     (act_fwd_port_i),
@@ -407,10 +434,14 @@ module ehn_dtx (
     .fclr_valid_i  (|dtx_fd_port_q),
     .fclr_trk_i    (dtx_fd_trk_q),
     .room_i        (dtx_room),
+    .iso_i         (iso_i),
+    .snp_busy_i    (snp_busy_i),
+    .at_hold_o     (dtx_at_hold),
     .ok_o          (dtx_m_ok),
     .room_o        (dtx_pk_room),
     .prd_oh_i      (dtx_pk_oh),
     .prd_info_o    (dtx_pk_info),
+    .prd_route_o   (dtx_pk_route),
     .mrd_oh_i      (dtx_m_oh),
     .mrd_route_o   (dtx_m_route),
     .mrd_info_o    (dtx_m_info),
@@ -419,10 +450,13 @@ module ehn_dtx (
     .frd_route_o   (dtx_f_route),
     .frd_wb_o      (dtx_f_wb),
     .frd_to_o      (dtx_f_to),
+    .frd_clean_o   (dtx_f_clean),
+    .frd_port_o    (dtx_f_port),
+    .snp_ans_ok_i  (snp_ans_ok_i),
+    .frd_ans_ok_o  (dtx_f_ans_ok),
     .frd_info_o    (dtx_f_info),
     .lrd_en_i      (dtx_ln_rd),
     .lrd_act_line_o(dtx_ln_act),
-    .lrd_act_port_o(dtx_ln_act_port),
     .tp_valid_o    (dtx_tp_valid),
     .tp_trk_o      (dtx_tp_trk),
     .tp_take_i     (dtx_tp_take)
@@ -481,7 +515,8 @@ module ehn_dtx (
         .done_valid_o(dtx_m_done[strm]),
         .done_trk_o  (dtx_m_done_trk[strm*TRK_W+:TRK_W]),
         .cmt_valid_o (dtx_m_cmt[strm]),
-        .cmt_trk_o   (dtx_m_cmt_trk[strm*TRK_W+:TRK_W])
+        .cmt_trk_o   (dtx_m_cmt_trk[strm*TRK_W+:TRK_W]),
+        .full_o      (dtx_m_full[strm*TRK_DEPTH+:TRK_DEPTH])
       );
     end
   endgenerate
@@ -494,6 +529,8 @@ module ehn_dtx (
   wire [    EHN_BEAT_W-1:0] dtx_pk_data;
   wire                      dtx_pk_poison;
   wire                      dtx_stray;
+  wire [         N_CCP-1:0] dtx_seen_port;
+  wire [         TRK_W-1:0] dtx_seen_trk;
   wire [    CCP_PORT_W-1:0] dtx_stray_port;
 
   ehn_dtx_fwd #(
@@ -521,10 +558,12 @@ module ehn_dtx (
     .lk_route_i   (dtx_f_route),
     .lk_wb_i      (dtx_f_wb),
     .lk_to_i      (dtx_f_to),
+    .lk_clean_i   (dtx_f_clean),
+    .lk_port_i    (dtx_f_port),
+    .lk_ans_ok_i  (dtx_f_ans_ok),
     .lk_info_i    (dtx_f_info),
     .ln_rd_o      (dtx_ln_rd),
     .ln_act_i     (dtx_ln_act),
-    .ln_act_port_i(dtx_ln_act_port),
     .ans_valid_o  (dtx_ans),
     .req_o        (dtx_req[LANE*N_DST+:N_DST]),
     .word_o       (dtx_word[LANE*DTX_Q_W+:DTX_Q_W]),
@@ -544,6 +583,8 @@ module ehn_dtx (
     .done_trk_o   (dtx_fd_trk),
     .stray_valid_o(dtx_stray),
     .stray_port_o (dtx_stray_port),
+    .seen_port_o  (dtx_seen_port),
+    .seen_trk_o   (dtx_seen_trk),
     .cmt_valid_o  (dtx_f_cmt),
     .cmt_trk_o    (dtx_f_cmt_trk)
   );
@@ -555,12 +596,13 @@ module ehn_dtx (
   // line was parked, so nothing waits for the park's done.
   // -------------------------------------------------------------------------
   /* verilator lint_off UNUSEDSIGNAL */
-  wire             dtx_pk_md_ready;  // constant 1
-  wire             dtx_pk_done;
-  wire [TRK_W-1:0] dtx_pk_done_trk;
+  wire                 dtx_pk_md_ready;  // constant 1
+  wire                 dtx_pk_done;
+  wire [    TRK_W-1:0] dtx_pk_done_trk;
   // A parked line's forward was done (the snoop timer stopped): its offer commits nothing.
-  wire             dtx_pk_cmt;
-  wire [TRK_W-1:0] dtx_pk_cmt_trk;
+  wire                 dtx_pk_cmt;
+  wire [    TRK_W-1:0] dtx_pk_cmt_trk;
+  wire [TRK_DEPTH-1:0] dtx_pk_full;  // the park's lines wait on room alone
   /* verilator lint_on UNUSEDSIGNAL */
 
   ehn_dtx_mstrm #(
@@ -580,7 +622,7 @@ module ehn_dtx (
     .tmo_trk_i   (tmo_trk_i),
     .ok_i        (dtx_pk_room),
     .lk_oh_o     (dtx_pk_oh),
-    .lk_route_i  (1'b1),
+    .lk_route_i  (dtx_pk_route),
     .lk_info_i   (dtx_pk_info),
     .req_o       (dtx_req[PARK*N_DST+:N_DST]),
     .word_o      (dtx_word[PARK*DTX_Q_W+:DTX_Q_W]),
@@ -588,7 +630,8 @@ module ehn_dtx (
     .done_valid_o(dtx_pk_done),
     .done_trk_o  (dtx_pk_done_trk),
     .cmt_valid_o (dtx_pk_cmt),
-    .cmt_trk_o   (dtx_pk_cmt_trk)
+    .cmt_trk_o   (dtx_pk_cmt_trk),
+    .full_o      (dtx_pk_full)
   );
 
   // -------------------------------------------------------------------------
@@ -650,8 +693,9 @@ module ehn_dtx (
 
       assign dtx_rt_port_oh[rtp]   = (at_rt_port_i == RT_PORT);
       assign dtx_rt_load[rtp]      = at_rt_valid_i & dtx_rt_port_oh[rtp] & ~dtx_rt_valid_q[rtp];
-      assign dtx_rt_leave[rtp]     = dtx_take_by[RT*N_DST+rtp];
-      assign dtx_req[RT*N_DST+rtp] = dtx_rt_valid_q[rtp];
+      // An isolated port's return is discarded here (never offered), like its other lines.
+      assign dtx_rt_leave[rtp]     = dtx_take_by[RT*N_DST+rtp] | (dtx_rt_valid_q[rtp] & iso_i[rtp]);
+      assign dtx_req[RT*N_DST+rtp] = dtx_rt_valid_q[rtp] & ~iso_i[rtp];
 
       always @(posedge clk) begin
         if (dtx_rt_load[rtp]) begin
@@ -671,22 +715,27 @@ module ehn_dtx (
   // -------------------------------------------------------------------------
   reg                  dtx_stray_q;
   reg [CCP_PORT_W-1:0] dtx_stray_port_q;
+  reg [     N_CCP-1:0] dtx_seen_port_q;
+  reg [     TRK_W-1:0] dtx_seen_trk_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      dtx_rd_done_q <= {N_MEM{1'b0}};
-      dtx_fd_port_q <= {N_CCP{1'b0}};
-      dtx_stray_q   <= 1'b0;
+      dtx_rd_done_q   <= {N_MEM{1'b0}};
+      dtx_fd_port_q   <= {N_CCP{1'b0}};
+      dtx_stray_q     <= 1'b0;
+      dtx_seen_port_q <= {N_CCP{1'b0}};
     end else begin
-      dtx_rd_done_q <= dtx_m_done;
-      dtx_fd_port_q <= dtx_fd_port;
-      dtx_stray_q   <= dtx_stray;
+      dtx_rd_done_q   <= dtx_m_done;
+      dtx_fd_port_q   <= dtx_fd_port;
+      dtx_stray_q     <= dtx_stray;
+      dtx_seen_port_q <= dtx_seen_port;
     end
   end
 
   always @(posedge clk) begin
     dtx_fd_trk_q     <= dtx_fd_trk;
     dtx_stray_port_q <= dtx_stray_port;
+    dtx_seen_trk_q   <= dtx_seen_trk;
   end
 
   generate
@@ -707,6 +756,8 @@ module ehn_dtx (
   assign rd_done_trk_o   = dtx_rd_done_trk_q;
   assign stray_valid_o   = dtx_stray_q;
   assign stray_port_o    = dtx_stray_port_q;
+  assign ans_port_o      = dtx_seen_port_q;
+  assign ans_trk_o       = dtx_seen_trk_q;
 
   // -------------------------------------------------------------------------
   // Per coherent port: line slot and DAT link (sources: streams, lane, old-line return)
@@ -798,14 +849,21 @@ module ehn_dtx (
   endgenerate
 
   // -------------------------------------------------------------------------
-  // Atomic unit's line input (sources: streams, lane)
+  // Atomic unit's line input (sources: streams, the lane's park)
   // -------------------------------------------------------------------------
   wire [N_DSRC-1:0] dtx_at_req;
   wire [N_DSRC-1:0] dtx_at_take;
 
+  // The lane's lines for the atomic unit are never offered to it: an AT3 line is in the lane
+  // while its forward is not yet done, so the entry's snoop collection is never finished
+  // then; the line goes to the lane's park, where it waits by entry (room by the table).
   generate
     for (src = 0; src < N_DSRC; src = src + 1) begin : g_at_src
-      assign dtx_at_req[src]               = dtx_req[src*N_DST+DST_AT];
+      if (src == LANE) begin : g_lane
+        assign dtx_at_req[src] = 1'b0;
+      end else begin : g_other
+        assign dtx_at_req[src] = dtx_req[src*N_DST+DST_AT];
+      end
       assign dtx_take_by[src*N_DST+DST_AT] = dtx_at_take[src];
     end
   endgenerate

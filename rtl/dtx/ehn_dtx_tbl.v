@@ -1,9 +1,9 @@
 // ehn_dtx_tbl: routing table of direct transfer, one entry per tracker entry.
 // An entry holds the memory record (undecided, ROUTE or DROP, and a kill flag that a timeout
 // sets) for the entry's memory read, the forward record (pending, with route, write-back-if-
-// dirty and timed-out flags) for a forward's answer, and the destination fields (INFO_W
-// bits) that an action writes. The forwarded line's address and the forward's target port
-// sit in a 1R1W RAM written by actions. Forward records that a snoop timeout completes are
+// dirty, timed-out and clean flags, and the forward's target port) for a forward's answer, and
+// the destination fields (INFO_W bits) that an action writes. The forwarded line's address
+// sits in a 1R1W RAM written by actions. Forward records that a snoop timeout completes are
 // picked one at a time into a registered one-hot (tp_*).
 // Writes: one action per cycle; every action rewrites or empties the forward record. Clears:
 // N_MEM memory and one forward clear port (registered done events) empty a record.
@@ -35,6 +35,7 @@ module ehn_dtx_tbl #(
   input  wire                               wr_fwd_i,        // write the forward record
   input  wire                               wr_fwd_route_i,  // forwarded data to the requester
   input  wire                               wr_fwd_wb_i,     // dirty forwarded data to memory
+  input  wire                               wr_fwd_clean_i,  // target is a clean forwarder
   input  wire [                 INFO_W-1:0] wr_info_i,
   input  wire [                 LINE_W-1:0] wr_line_i,
   input  wire [                 PORT_W-1:0] wr_port_i,       // the forward's target port
@@ -58,12 +59,22 @@ module ehn_dtx_tbl #(
   // (combinational from registers): the memory record is decided and DROP or its
   // destination has room
   input  wire [          N_CCP+N_IOP+1-1:0] room_i,
+  // Isolated coherent ports (level): a record to one of them reads as not routed
+  input  wire [                  N_CCP-1:0] iso_i,
   output wire [              TRK_DEPTH-1:0] ok_o,
-  // Per entry: its destination has room (combinational; for the lane's parked lines)
+  // Per entry: the entry's snoop collection is not finished (registered, from the snoop
+  // unit): a line for the atomic unit waits (an ATOMIC's line comes after every holder's
+  // answer). A complete memory line held so has at_hold_o set (combinational from registers).
+  input  wire [              TRK_DEPTH-1:0] snp_busy_i,
+  output wire [              TRK_DEPTH-1:0] at_hold_o,
+  // Per entry: its destination has room, or its parked line is dropped (combinational; for
+  // the lane's parked lines)
   output wire [              TRK_DEPTH-1:0] room_o,
-  // Destination-field lookup for the lane's park, by a one-hot entry
+  // Destination-field lookup for the lane's park, by a one-hot entry; route is clear for a
+  // parked line of the atomic unit whose entry has had a snoop timeout since its action
   input  wire [              TRK_DEPTH-1:0] prd_oh_i,
   output reg  [                 INFO_W-1:0] prd_info_o,
+  output reg                                prd_route_o,
   // Memory-record lookup per memory stream, by a one-hot entry (the stream's pick register)
   input  wire [        N_MEM*TRK_DEPTH-1:0] mrd_oh_i,
   output reg  [                  N_MEM-1:0] mrd_route_o,
@@ -74,11 +85,16 @@ module ehn_dtx_tbl #(
   output reg                                frd_route_o,
   output reg                                frd_wb_o,
   output reg                                frd_to_o,        // timed out
+  output reg                                frd_clean_o,     // target is a clean forwarder
+  output reg  [                 PORT_W-1:0] frd_port_o,      // the forward's target port
+  // The snoop unit's per entry and port word "an answer now is the collection's" (registered
+  // there), selected by frd_trk_i
+  input  wire [        TRK_DEPTH*N_CCP-1:0] snp_ans_ok_i,
+  output reg  [                  N_CCP-1:0] frd_ans_ok_o,
   output reg  [                 INFO_W-1:0] frd_info_o,
-  // Line read at frd_trk_i; both words in the next cycle
+  // Line read at frd_trk_i; the word in the next cycle
   input  wire                               lrd_en_i,
   output wire [                 LINE_W-1:0] lrd_act_line_o,
-  output wire [                 PORT_W-1:0] lrd_act_port_o,
   // Pick of a timed-out forward record still to be completed (registered)
   output wire                               tp_valid_o,
   output wire [      $clog2(TRK_DEPTH)-1:0] tp_trk_o,
@@ -112,10 +128,13 @@ module ehn_dtx_tbl #(
   wire [       TRK_DEPTH-1:0] tbl_f_route;
   wire [       TRK_DEPTH-1:0] tbl_f_wb;
   wire [       TRK_DEPTH-1:0] tbl_f_to;
+  wire [       TRK_DEPTH-1:0] tbl_f_clean;
+  wire [TRK_DEPTH*PORT_W-1:0] tbl_f_port;
   wire [       TRK_DEPTH-1:0] tbl_tp_vec;  // timed out, not yet picked
   wire [       TRK_DEPTH-1:0] tbl_tp_first;
   wire                        tbl_tp_load;
   wire [TRK_DEPTH*INFO_W-1:0] tbl_info;
+  wire [       TRK_DEPTH-1:0] tbl_pk_route;
 
   genvar ent;
   genvar prt;
@@ -148,7 +167,11 @@ module ehn_dtx_tbl #(
       reg               ent_f_iss_d;
       reg               ent_f_ans_q;
       reg               ent_f_ans_d;
+      reg               ent_pk_kill_q;
+      reg               ent_pk_kill_d;
       reg  [INFO_W-1:0] ent_info_q;
+      reg               ent_f_clean_q;
+      reg  [PORT_W-1:0] ent_f_port_q;
 
       assign ent_wr = wr_valid_i & (wr_trk_i == ENT_IDX);
       // Room at the record's destination: one-hot AND-OR of the destinations' room flags by
@@ -156,18 +179,27 @@ module ehn_dtx_tbl #(
       wire [DTX_KIND_W-1:0] ent_kind = ent_info_q[DTX_INFO_KIND_LSB+:DTX_KIND_W];
       wire [CCP_PORT_W-1:0] ent_port = ent_info_q[DTX_INFO_PORT_LSB+:CCP_PORT_W];
       wire [     N_CCP-1:0] ent_ccp_room;
+      wire [     N_CCP-1:0] ent_ccp_iso;
       wire [     N_IOP-1:0] ent_iop_room;
       for (prt = 0; prt < N_CCP; prt = prt + 1) begin : g_ccp_room
         localparam [CCP_PORT_W-1:0] PORT_IDX = prt;
         assign ent_ccp_room[prt] = (ent_port == PORT_IDX) & room_i[prt];
+        assign ent_ccp_iso[prt]  = (ent_port == PORT_IDX) & iso_i[prt];
       end
+      // The destination is an isolated coherent port: its lines are dropped where they wait
+      // (a stream, the lane, the park), so that the port's slot holds at most the line it has
+      // already offered on the link (which completes there).
+      wire ent_iso = (ent_kind == DTX_KIND_CCP) & |ent_ccp_iso;
       for (prt = 0; prt < N_IOP; prt = prt + 1) begin : g_iop_room
         localparam [CCP_PORT_W-1:0] PORT_IDX = prt;
         assign ent_iop_room[prt] = (ent_port == PORT_IDX) & room_i[N_CCP+prt];
       end
+      // The atomic unit gets an ATOMIC's line only once the entry's snoop collection is
+      // finished: every holder's Inv-Ack counted and, for AT3, the owner's line in the park.
+      wire ent_at = (ent_kind == DTX_KIND_AT);
       wire ent_room = ((ent_kind == DTX_KIND_CCP) & |ent_ccp_room) |
                       ((ent_kind == DTX_KIND_IOP) & |ent_iop_room) |
-                      ((ent_kind == DTX_KIND_AT) & room_i[DST_AT]);
+                      (ent_at & room_i[DST_AT] & ~snp_busy_i[ent]);
 
       for (prt = 0; prt < N_MEM; prt = prt + 1) begin : g_mclr
         assign ent_mclr_by[prt] = mclr_valid_i[prt] & (mclr_trk_i[prt*TRK_W+:TRK_W] == ENT_IDX);
@@ -218,6 +250,19 @@ module ehn_dtx_tbl #(
         end
       end
 
+      // Park kill: a snoop timeout of an entry whose line goes to the atomic unit. An AT3 line
+      // waits in the lane's park for the entry's snoops after its forward is done; a timeout
+      // then (a silent sharer) has the tracker answer RSPH_ERR and end the atomic wait, so the
+      // parked line is dropped, not computed. Cleared by the entry's next action.
+      always @* begin
+        ent_pk_kill_d = ent_pk_kill_q;
+        if (ent_wr) begin
+          ent_pk_kill_d = 1'b0;
+        end else if (ent_tmo & tmo_snp_i & ent_at) begin
+          ent_pk_kill_d = 1'b1;
+        end
+      end
+
       always @* begin
         ent_m_dec_d   = ent_m_dec_q;
         ent_m_route_d = ent_m_route_q;
@@ -258,6 +303,7 @@ module ehn_dtx_tbl #(
           ent_f_to_q    <= 1'b0;
           ent_f_iss_q   <= 1'b0;
           ent_f_ans_q   <= 1'b0;
+          ent_pk_kill_q <= 1'b0;
         end else begin
           ent_m_dec_q   <= ent_m_dec_d;
           ent_m_route_q <= ent_m_route_d;
@@ -268,6 +314,7 @@ module ehn_dtx_tbl #(
           ent_f_to_q    <= ent_f_to_d;
           ent_f_iss_q   <= ent_f_iss_d;
           ent_f_ans_q   <= ent_f_ans_d;
+          ent_pk_kill_q <= ent_pk_kill_d;
         end
       end
 
@@ -279,21 +326,34 @@ module ehn_dtx_tbl #(
         end
       end
 
+      // The forward's target port and whether it held the line as the MESIF forwarder (read
+      // with the record: only the target's answer is the forward's).
+      always @(posedge clk) begin
+        if (ent_wr & wr_fwd_i) begin
+          ent_f_clean_q <= wr_fwd_clean_i;
+          ent_f_port_q  <= wr_port_i;
+        end
+      end
+
       // A killed record reads as decided DROP.
-      assign tbl_m_dec[ent]               = ent_m_dec_q | ent_m_kill_q;
-      assign tbl_m_route[ent]             = ent_m_route_q & ~ent_m_kill_q;
+      assign tbl_m_dec[ent]                 = ent_m_dec_q | ent_m_kill_q;
+      assign tbl_m_route[ent]               = ent_m_route_q & ~ent_m_kill_q & ~ent_iso;
       // From registers only (the records and the destinations' registered room flags): a
       // pick is checked again by the stream's lookup (a killed record is dropped) and offer
       // (a line not taken gives the offer stage back).
-      assign ok_o[ent]                    = tbl_m_dec[ent] & (~tbl_m_route[ent] | ent_room);
-      assign room_o[ent]                  = ent_room;
+      assign ok_o[ent]                      = tbl_m_dec[ent] & (~tbl_m_route[ent] | ent_room);
+      assign room_o[ent]                    = ent_room | ent_pk_kill_q | ent_iso;
+      assign tbl_pk_route[ent]              = ~ent_pk_kill_q & ~ent_iso;
+      assign at_hold_o[ent]                 = ent_at & snp_busy_i[ent] & tbl_m_route[ent];
       // A forward record waits for an answer while pending, not answered and not timed out.
-      assign tbl_f_pend[ent]              = ent_f_pend_q & ~ent_f_ans_q & ~ent_f_to_q;
-      assign tbl_f_route[ent]             = ent_f_route_q;
-      assign tbl_f_wb[ent]                = ent_f_wb_q;
-      assign tbl_f_to[ent]                = ent_f_pend_q & ent_f_to_q;
-      assign tbl_tp_vec[ent]              = ent_f_to_q & ~ent_f_iss_q;
-      assign tbl_info[ent*INFO_W+:INFO_W] = ent_info_q;
+      assign tbl_f_pend[ent]                = ent_f_pend_q & ~ent_f_ans_q & ~ent_f_to_q;
+      assign tbl_f_route[ent]               = ent_f_route_q & ~ent_iso;
+      assign tbl_f_wb[ent]                  = ent_f_wb_q;
+      assign tbl_f_to[ent]                  = ent_f_pend_q & ent_f_to_q;
+      assign tbl_f_clean[ent]               = ent_f_clean_q;
+      assign tbl_f_port[ent*PORT_W+:PORT_W] = ent_f_port_q;
+      assign tbl_tp_vec[ent]                = ent_f_to_q & ~ent_f_iss_q;
+      assign tbl_info[ent*INFO_W+:INFO_W]   = ent_info_q;
     end
   endgenerate
 
@@ -319,10 +379,12 @@ module ehn_dtx_tbl #(
   end
 
   always @* begin
-    prd_info_o = {INFO_W{1'b0}};
+    prd_info_o  = {INFO_W{1'b0}};
+    prd_route_o = 1'b0;
     for (sel = 0; sel < TRK_DEPTH; sel = sel + 1) begin
       if (prd_oh_i[sel]) begin
-        prd_info_o = prd_info_o | tbl_info[sel*INFO_W+:INFO_W];
+        prd_info_o  = prd_info_o | tbl_info[sel*INFO_W+:INFO_W];
+        prd_route_o = prd_route_o | tbl_pk_route[sel];
       end
     end
   end
@@ -332,6 +394,9 @@ module ehn_dtx_tbl #(
     frd_route_o   = 1'b0;
     frd_wb_o      = 1'b0;
     frd_to_o      = 1'b0;
+    frd_clean_o   = 1'b0;
+    frd_port_o    = {PORT_W{1'b0}};
+    frd_ans_ok_o  = {N_CCP{1'b0}};
     frd_info_o    = {INFO_W{1'b0}};
     for (sel = 0; sel < TRK_DEPTH; sel = sel + 1) begin
       if (frd_trk_i == sel[TRK_W-1:0]) begin
@@ -339,6 +404,9 @@ module ehn_dtx_tbl #(
         frd_route_o   = frd_route_o | tbl_f_route[sel];
         frd_wb_o      = frd_wb_o | tbl_f_wb[sel];
         frd_to_o      = frd_to_o | tbl_f_to[sel];
+        frd_clean_o   = frd_clean_o | tbl_f_clean[sel];
+        frd_port_o    = frd_port_o | tbl_f_port[sel*PORT_W+:PORT_W];
+        frd_ans_ok_o  = frd_ans_ok_o | snp_ans_ok_i[sel*N_CCP+:N_CCP];
         frd_info_o    = frd_info_o | tbl_info[sel*INFO_W+:INFO_W];
       end
     end
@@ -397,21 +465,21 @@ module ehn_dtx_tbl #(
   assign tp_trk_o   = tbl_tp_trk_q;
 
   // -------------------------------------------------------------------------
-  // Line address and target port RAM. The lane reads an entry only while its forward record
-  // is pending, and the record's writer wrote the line at least one cycle before: never the
-  // same address in one cycle.
+  // Line address RAM. The lane reads an entry only while its forward record is pending, and
+  // the record's writer wrote the line at least one cycle before: never the same address in
+  // one cycle.
   // -------------------------------------------------------------------------
   ehn_ram_2p #(
     .DEPTH(TRK_DEPTH),
-    .WIDTH(PORT_W + LINE_W)
+    .WIDTH(LINE_W)
   ) u_act_line (
     .clk      (clk),
     .rd_en_i  (lrd_en_i),
     .rd_addr_i(frd_trk_i),
-    .rd_data_o({lrd_act_port_o, lrd_act_line_o}),
+    .rd_data_o(lrd_act_line_o),
     .wr_en_i  (wr_valid_i & wr_fwd_i),
     .wr_addr_i(wr_trk_i),
-    .wr_data_i({wr_port_i, wr_line_i})
+    .wr_data_i(wr_line_i)
   );
 
 endmodule

@@ -612,6 +612,7 @@ module ehn_top (
   wire [         CCP_PORT_W-1:0] pe_act_fwd_port;
   wire [              N_CCP-1:0] pe_act_inv_mask;
   wire                           pe_act_snp_wb;
+  wire                           pe_act_fwd_clean;
   wire                           pe_act_err;
   wire                           pe_act_uncorr;
   wire                           pe_act_sf_full;
@@ -685,6 +686,7 @@ module ehn_top (
   // Snoop issue and collection
   wire                           trk_lk_ready;
   wire [          TRK_DEPTH-1:0] snp_done;
+  wire [          TRK_DEPTH-1:0] snp_busy;
   wire                           snp_flt_illegal;
   wire                           snp_rly_valid;
   wire                           rspo_rly_ready;
@@ -704,6 +706,9 @@ module ehn_top (
   wire                           dtx_swb_poison;
   wire                           dtx_stray_valid;
   wire [         CCP_PORT_W-1:0] dtx_stray_port;
+  wire [              N_CCP-1:0] dtx_ans_port;
+  wire [              TRK_W-1:0] dtx_ans_trk;
+  wire [    TRK_DEPTH*N_CCP-1:0] snp_ans_ok;
 
   // Atomic unit: operand slot read and release (ingress), result write-back (memory
   // interface), old-line return (direct transfer), done (tracker)
@@ -1533,6 +1538,7 @@ module ehn_top (
     .act_fwd_port_o   (pe_act_fwd_port),
     .act_inv_mask_o   (pe_act_inv_mask),
     .act_snp_wb_o     (pe_act_snp_wb),
+    .act_fwd_clean_o  (pe_act_fwd_clean),
     .act_err_o        (pe_act_err),
     .act_uncorr_o     (pe_act_uncorr),
     .act_sf_full_o    (pe_act_sf_full),
@@ -1738,6 +1744,7 @@ module ehn_top (
     .act_grant_i       (pe_act_grant),
     .act_ack_cnt_i     (pe_act_ack_cnt),
     .act_fwd_port_i    (pe_act_fwd_port),
+    .act_fwd_clean_i   (pe_act_fwd_clean),
     .act_io_full_i     (iob_fl_full),
     // Back-invalidation recalls: not issued until the tracker's victim flow drives them
     .mr_valid_i        (trk_mr_valid),
@@ -1748,6 +1755,8 @@ module ehn_top (
     .tmo_kind_i        (sm_tmo_err_kind),
     .tmo_trk_i         (sm_tmo_err_trk),
     .iso_i             (sm_iso),
+    .snp_busy_i        (snp_busy),
+    .snp_ans_ok_i      (snp_ans_ok),
     .md_valid_i        (mi_md_valid),
     .md_ready_o        (dtx_md_ready),
     .md_trk_i          (mi_md_trk),
@@ -1774,6 +1783,8 @@ module ehn_top (
     .rd_done_trk_o     (dtx_rd_done_trk),
     .stray_valid_o     (dtx_stray_valid),
     .stray_port_o      (dtx_stray_port),
+    .ans_port_o        (dtx_ans_port),
+    .ans_trk_o         (dtx_ans_trk),
     .tmo_snp_rearm_o   (dtx_tmo_snp_rearm),
     .tmo_mem_rearm_o   (dtx_tmo_mem_rearm),
     .at_ln_valid_o     (at_ln_valid),
@@ -1890,6 +1901,9 @@ module ehn_top (
     .snp_rsp_trk_i     (crsp_snp_trk),
     .fwd_done_valid_i  (dtx_fwd_done_valid),
     .fwd_done_trk_i    (dtx_fwd_done_trk),
+    .ans_port_i        (dtx_ans_port),
+    .ans_trk_i         (dtx_ans_trk),
+    .ans_ok_o          (snp_ans_ok),
     .rly_valid_o       (snp_rly_valid),
     .rly_ready_i       (rspo_rly_ready),
     .rly_crd_ret_i     (rspo_rly_crd_ret),
@@ -1897,6 +1911,7 @@ module ehn_top (
     .rly_txnid_o       (snp_rly_txnid),
     .rly_hid_o         (snp_rly_hid),
     .done_o            (snp_done),
+    .busy_o            (snp_busy),
     .iso_i             (sm_iso),
     .tmo_err_valid_i   (sm_tmo_err_valid),
     .tmo_err_kind_i    (sm_tmo_err_kind),
