@@ -205,6 +205,7 @@ localparam [MIF_FLT_R_KIND_W-1:0] MIF_FLT_R_STRAY = 1'd1;  // RID not outstandin
 localparam [MIF_FLT_B_KIND_W-1:0] MIF_FLT_B_RETRY = 2'd0;  // B error, write issued again
 localparam [MIF_FLT_B_KIND_W-1:0] MIF_FLT_B_LOST  = 2'd1;  // B error on the retry: abandoned
 localparam [MIF_FLT_B_KIND_W-1:0] MIF_FLT_B_STRAY = 2'd2;  // BID not awaiting B
+localparam [MIF_FLT_B_KIND_W-1:0] MIF_FLT_B_LATE  = 2'd3;  // B of a write ended by the timeout
 
 // ---------------------------------------------------------------------------
 // Fault sources (bit positions of HN_FLT_EN and HN_FLT_STATUS)
