@@ -174,7 +174,8 @@ response queue is empty) to ``ehn_ingress``.
 port; opcode, txnid, hid, grant, ack count) and ``rsp_crd_ret_o`` [N_CCP] back to it (a
 registered pulse per response that left port n's tracker queue); ``rly_*`` in from snoop
 collection (valid/ready; ``rly_port_i``, ``rly_txnid_i``, ``rly_hid_i``: a relayed Inv-Ack,
-sent as RSPH_INV_ACK with that txnid and hid, grant 0 and ack count 0) and ``rly_crd_ret_o``
+sent as RSPH_INV_ACK with that txnid, hid 0, grant 0 and ack count 0; ``rly_hid_i`` is not
+sent) and ``rly_crd_ret_o``
 [N_CCP] back to it (a registered pulse per relay that left port n's relay queue); ``irsp_*`` in from
 ``ehn_ingress`` (per port, above; sent with hid 0, ack count 0 and the class as ``grant``);
 ``ccp_hrsp_*`` out to every port.

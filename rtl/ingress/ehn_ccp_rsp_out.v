@@ -1,7 +1,7 @@
 // ehn_ccp_rsp_out: home-to-client RSP output of every coherent port.
 // Three sources, each with its own queue per port (ehn_ccp_rsp_port): the tracker's responses
 // (rsp_*), the snoop unit's relayed Inv-Acks (rly_*, sent as RSPH_INV_ACK with the relay's
-// txnid and hid, grant 0, ack count 0) and the ingress responses (irsp_*, per port: RETRY,
+// txnid, hid 0, grant 0, ack count 0) and the ingress responses (irsp_*, per port: RETRY,
 // CREDIT, ERR with hid 0, ack count 0 and the credit class as grant). Each port merges its
 // queues round robin onto its ccp_hrsp link, so a client that stops taking RSP fills only
 // its own queues. rsp_ready_o is the tracker queue of rsp_port_i not full (the tracker only
@@ -76,7 +76,10 @@ module ehn_ccp_rsp_out (
   output wire rly_ready_o;
   input wire [CCP_PORT_W-1:0] rly_port_i;
   input wire [CCP_TXN_W-1:0] rly_txnid_i;
+  // The relay's entry: not sent (a relayed INV_ACK carries hid 0, doc/coherent_port.rst, Links)
+  /* verilator lint_off UNUSEDSIGNAL */
   input wire [CCP_HID_W-1:0] rly_hid_i;
+  /* verilator lint_on UNUSEDSIGNAL */
   // Ingress responses, per port
   input wire [N_CCP-1:0] irsp_valid_i;
   output wire [N_CCP-1:0] irsp_ready_o;
@@ -113,7 +116,7 @@ module ehn_ccp_rsp_out (
 
   assign rspo_rsp_data = {rsp_opcode_i, rsp_txnid_i, rsp_hid_i, rsp_grant_i, rsp_ack_cnt_i};
   assign rspo_rly_data = {
-    RSPH_INV_ACK, rly_txnid_i, rly_hid_i, {CCP_GRANT_W{1'b0}}, {CCP_ACK_W{1'b0}}
+    RSPH_INV_ACK, rly_txnid_i, {CCP_HID_W{1'b0}}, {CCP_GRANT_W{1'b0}}, {CCP_ACK_W{1'b0}}
   };
 
   // -------------------------------------------------------------------------

@@ -593,9 +593,9 @@ module ehn_trk_out (
     end
   endgenerate
 
-  // RSPH_ERR (an illegal or uncorrectable request, mapped from RSPK_ERR by the entry) carries
-  // hid zero; its grant and ack count are already zero.
-  assign rsp_hid_out = (rsp_opc_sel == RSPH_ERR) ? {CCP_HID_W{1'b0}} : rsp_hid_sel;
+  // Only a GRANT carries the home ID (the client returns it in its COMP_ACK); every other
+  // response (PUT_ACK, COMP, RSPH_ERR) carries hid zero (doc/coherent_port.rst, Links).
+  assign rsp_hid_out = (rsp_opc_sel == RSPH_GRANT) ? rsp_hid_sel : {CCP_HID_W{1'b0}};
 
   // An isolated port's response taken while the port has no credit is dropped (not loaded,
   // no credit used): a client that stopped taking RSP holds no entry and no response slot.
