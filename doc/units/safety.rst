@@ -538,11 +538,13 @@ whatever it read before. Bits p >= N_CCP read as zero and ignore writes. What is
   idle, so no DATA reaches the port once the isolation has reached the slot (the RSPH_ERR above
   is the answer). A line whose beats were both taken by the link before that is delivered, and
   its request may then also get the RSPH_ERR (Known weaknesses).
-- Responses do not wait for the port: while the port is isolated its entries are selectable
-  for the response output whatever its response credits, and a response selected while the
-  port has no credit left (a client that stopped taking RSP) is dropped instead of waiting, so
-  the entries and the lines they hold are freed. A client that takes its RSP link gets every
-  RSPH_ERR.
+- Responses wait for the port only while its client takes them. An isolated port's responses
+  wait for its response credits as any port's do, so a client that takes its RSP link gets
+  every RSPH_ERR. A client has stopped taking RSP once its port has had fewer than two
+  response credits and returned none for 256 cycles in a row (a returned credit ends that at
+  once); while it is isolated and stopped, its entries are selectable for the response output
+  whatever its credits, and a response selected is dropped instead of waiting, so a dead client
+  holds its entries and the lines in them for at most that bound.
 - The lines it owned, poisoned in memory: the snoop filter's isolation sweep
   (``doc/units/snoop_filter.rst``), which reports its progress as ``sf_iso_busy_o`` (HN_STATUS
   .SWEEP_BUSY, HN_ISO_SWEEP.BUSY) and ``sf_iso_left_o`` (HN_ISO_SWEEP.SETS_LEFT); its bound

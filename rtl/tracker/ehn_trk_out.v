@@ -1,8 +1,7 @@
 // ehn_trk_out: tracker output registers: lookup of a woken entry, memory read, memory write,
 // response and write-data release.
-// Each select stage's registered one-hot (ehn_trk_sel) drives a one-hot AND-OR
-// select (ehn_trk_pick) of the entry's fields into an output register, so the wide select and
-// the wide field select are in different cycles, and no index is decoded on the way.
+// Each select stage's registered one-hot (ehn_trk_sel) drives a one-hot AND-OR select
+// (ehn_trk_pick) of the entry's fields into an output register, the two in different cycles.
 // Lookup: a woken entry's fields are loaded into a held register and take the lookup slot
 // before new requests (lk_* is a 2:1 multiplexer of that register and the admitted request).
 // Read: in T2 a chain head's speculative read loads mr_* directly when the register is free and
@@ -11,7 +10,8 @@
 // queue (CCP_HRSP_Q_DEPTH at reset, - 1 when rsp_* loads a response for the port, + 1 per
 // rsp_crd_ret_i); rsp_crd_ok_o tells the response selector which entries' ports have two
 // (an I/O requester's response goes to the I/O bridge, which never stalls: always selectable).
-// An isolated port's (iso_i) entries are always selectable; without credit its response drops.
+// An isolated port's (iso_i) entries are selectable without credit once the port has stopped
+// taking RSP (fewer than two credits, none returned for RSP_STOP_CYC cycles); then they drop.
 // Read mask: a coherent requester's read (not an ATOMIC's) is selected, or loaded in T2, only
 // while direct transfer has room for its port's lines (dtx_rd_ok_i; rd_blk_o to the selector).
 // Latency: T2 read in cycle t: mr_valid_o from cycle t+1. Selected entry in cycle t: output
@@ -597,9 +597,11 @@ module ehn_trk_out (
   // response (PUT_ACK, COMP, RSPH_ERR) carries hid zero (doc/coherent_port.rst, Links).
   assign rsp_hid_out = (rsp_opc_sel == RSPH_GRANT) ? rsp_hid_sel : {CCP_HID_W{1'b0}};
 
-  // An isolated port's response taken while the port has no credit is dropped (not loaded,
-  // no credit used): a client that stopped taking RSP holds no entry and no response slot.
+  // An isolated port's response taken while the port has stopped taking RSP is dropped (not
+  // loaded, no credit used): such a client holds no entry and no response slot. A client that
+  // takes RSP is waited for, so it gets every answer.
   wire [N_CCP-1:0] rsp_crd_ok;  // registered: the port has two credits or more
+  wire [N_CCP-1:0] rsp_stop;  // registered: the port has stopped taking RSP
   wire [N_CCP-1:0] rsp_drop_port;
   wire             rsp_drop;
 
@@ -607,7 +609,7 @@ module ehn_trk_out (
   generate
     for (drp_p = 0; drp_p < N_CCP; drp_p = drp_p + 1) begin : g_rsp_drop
       localparam [CCP_PORT_W-1:0] DRP_IDX = drp_p;
-      assign rsp_drop_port[drp_p] = iso_i[drp_p] & ~rsp_crd_ok[drp_p] & (rsp_port_sel == DRP_IDX);
+      assign rsp_drop_port[drp_p] = iso_i[drp_p] & rsp_stop[drp_p] & (rsp_port_sel == DRP_IDX);
     end
   endgenerate
 
@@ -647,17 +649,24 @@ module ehn_trk_out (
   // in rsp_*; the selection in flight (granted last cycle, loaded now) is not yet counted,
   // so an entry is selectable only while its port has two credits. With that, rsp_ready_i
   // is high for every response rsp_* holds, and no port's full queue stalls this register.
+  // Stopped taking RSP: fewer than two credits and none returned for RSP_STOP_CYC cycles in a
+  // row (doc/units/safety.rst, Port isolation). A returned credit ends it at once.
   localparam RSP_CRD_W = $clog2(CCP_HRSP_Q_DEPTH + 1);
   localparam [RSP_CRD_W-1:0] RSP_CRD_INIT = CCP_HRSP_Q_DEPTH;
   localparam [RSP_CRD_W-1:0] RSP_CRD_MIN = 2;
+  localparam RSP_STOP_CYC = 256;
+  localparam RSP_STOP_W = $clog2(RSP_STOP_CYC + 1);
+  localparam [RSP_STOP_W-1:0] RSP_STOP_MAX = RSP_STOP_CYC;
 
   genvar crd_p;
   generate
     for (crd_p = 0; crd_p < N_CCP; crd_p = crd_p + 1) begin : g_rsp_crd
-      reg  [RSP_CRD_W-1:0] crd_q;
-      reg  [RSP_CRD_W-1:0] crd_d;
-      reg                  ok_q;
-      wire                 take;
+      reg  [ RSP_CRD_W-1:0] crd_q;
+      reg  [ RSP_CRD_W-1:0] crd_d;
+      reg                   ok_q;
+      reg  [RSP_STOP_W-1:0] wait_q;  // cycles without credit, none returned
+      reg  [RSP_STOP_W-1:0] wait_d;
+      wire                  take;
 
       assign take = rsp_take_o & ~rsp_drop & ~rsp_io_sel & (rsp_port_sel == crd_p);
 
@@ -671,31 +680,46 @@ module ehn_trk_out (
         end
       end
 
+      always @* begin
+        wait_d = wait_q;
+        if (ok_q | rsp_crd_ret_i[crd_p]) begin
+          wait_d = {RSP_STOP_W{1'b0}};
+        end else if (wait_q != RSP_STOP_MAX) begin
+          wait_d = wait_q + 1'b1;
+        end
+      end
+
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          crd_q <= RSP_CRD_INIT;
-          ok_q  <= 1'b1;
+          crd_q  <= RSP_CRD_INIT;
+          ok_q   <= 1'b1;
+          wait_q <= {RSP_STOP_W{1'b0}};
         end else begin
-          crd_q <= crd_d;
-          ok_q  <= crd_d >= RSP_CRD_MIN;
+          crd_q  <= crd_d;
+          ok_q   <= crd_d >= RSP_CRD_MIN;
+          wait_q <= wait_d;
         end
       end
 
       assign rsp_crd_ok[crd_p] = ok_q;
+      assign rsp_stop[crd_p]   = (wait_q == RSP_STOP_MAX);
     end
   endgenerate
 
-  // Per entry: the credit flag of its port, an AND-OR over the coherent ports of the entry's
-  // requester one-hot; an I/O requester's response is always selectable (the I/O bridge never
-  // stalls it).
+  // Per entry: the credit flag of its port (or, isolated, its stop flag), an AND-OR over the
+  // coherent ports of the entry's requester one-hot; an I/O requester's response is always
+  // selectable (the I/O bridge never stalls it).
   reg     [TRK_DEPTH-1:0] rsp_crd_ok_ent;
+  wire    [    N_CCP-1:0] rsp_port_ok;  // the port's entries are selectable
   integer                 crd_i;
+
+  assign rsp_port_ok = rsp_crd_ok | (iso_i & rsp_stop);
 
   always @* begin
     rsp_crd_ok_ent = {TRK_DEPTH{1'b0}};
     for (crd_i = 0; crd_i < N_CCP; crd_i = crd_i + 1) begin
       rsp_crd_ok_ent = rsp_crd_ok_ent | (ccp_own_i[crd_i*TRK_DEPTH+:TRK_DEPTH] &
-                                         {TRK_DEPTH{rsp_crd_ok[crd_i] | iso_i[crd_i]}});
+                                         {TRK_DEPTH{rsp_port_ok[crd_i]}});
     end
   end
 
