@@ -518,10 +518,12 @@ changes. While entry k's requester is isolated:
   answered RSPH_ERR instead.
 
 A request of the port already past T1 when the bit rises is processed as above; the ingress
-fences later requests of the port. An isolated port's entries are selectable for the
-response output whatever the port's response credits; a response selected while the port has
-fewer than two credits is dropped (not loaded into ``rsp_*``, no credit used), so a client
-that has stopped taking RSP holds no entry.
+fences later requests of the port. An isolated port's entries wait for its response credits
+as any port's do until the client has stopped taking RSP: the port has had fewer than two
+credits and returned none for ``RSP_STOP_CYC`` (256) cycles in a row (``ehn_trk_out``, a
+counter per port; a returned credit clears it). From then on, while the port is isolated, its
+entries are selectable whatever its credits and a response selected is dropped (not loaded
+into ``rsp_*``, no credit used), so a client that has stopped taking RSP holds no entry.
 
 Memory timeout, late completion: ``flt_late_mem_o`` (registered pulse per entry) marks a read
 or write done of an entry whose memory timeout was reported (a flag set by ``tmo_err`` of kind
@@ -684,9 +686,6 @@ Estimates in gate levels against the 15-20 levels of a 2 ns stage at the ASAP7 s
 Known weaknesses
 ----------------
 
-- RSPH_ERR answers of an isolated requester wait for the port's response credits like any
-  response: a client that has stopped taking RSP keeps those entries, and the lines they hold,
-  until the home is reset.
 - Snoop timeout of an action with both a forward and invalidations: the tracker does not know
   which target was silent; when a sharer was silent and the owner's DATA reached the
   requester, the requester still gets RSPH_ERR after it (while it has not yet sent COMP_ACK).
