@@ -281,11 +281,11 @@ Constraints):
 Exception                   Reason
 ==========================  ====================================================================
 False path from the other   Crossing exception 1. The register block's crossing ``ehn_cdc_rr``
-clock to the first flop     carries four levels through two-flop synchronizers; the first flop
+clock to the first flop     carries five levels through two-flop synchronizers; the first flop
 (``sync_meta_q``) of each   samples an asynchronous level by design; its path to the second flop
 crossing synchronizer       is on one clock and stays timed.
 ``set_max_delay`` of one    Crossing exception 2. Each crossing word (``rr_req_word_q`` into
-destination period on each  ``clk``; ``rr_dst_word_q`` and ``rr_dst_abort_q`` into ``apb_pclk``)
+destination period on each  ``clk``; ``rr_dst_word_q`` into ``apb_pclk``)
 crossing word               is stable for at least one destination cycle before it is read, so
                             layout must deliver it within that period whatever the clocks'
                             phase. The SDC stops with an error when a cell group is not found.

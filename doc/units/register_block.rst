@@ -84,15 +84,21 @@ core side takes the word, executes the access, holds the response word in a regi
 an acknowledge level; the APB side takes the response and drops the request; the core side
 drops the acknowledge. The request and acknowledge levels cross through ``ehn_sync``; the
 words are registers of their source domain that do not change while the other side may read
-them. Two more levels cross, each through ``ehn_sync``: the APB side's *alive* flag into the core
-domain and the core side's *alive* flag into the APB domain. No other signal crosses, and no
+them. Three more levels cross, each through ``ehn_sync``: the APB side's *alive* flag into the
+core domain, and the core side's *alive* flag and its *abort* flag (its answer is an abort) into
+the APB domain. No other signal crosses, and no
 reset reaches the other domain's flops: each side resets with its own reset only
 (``apb_rst_n`` the APB side, ``rst_n`` the core side and every register).
 
 The rules that keep the two sides consistent when only one of them is reset:
 
 - The APB side starts a request only when it sees the acknowledge low and the core side
-  alive. It takes a response only while its request is high and the acknowledge is high.
+  alive. It takes a response only while its request is high and the acknowledge is high, and
+  only when its synchronized acknowledge, alive and abort levels are equal on two consecutive
+  APB edges; a response is real only with the core side alive and no abort. Levels that change
+  in one core edge (a core reset sets abort and acknowledge and clears alive at once) may
+  differ in their copies for one APB edge; a mix is never taken, so the answer is decided from
+  APB-domain flops only.
 - The core side takes a request only when it sees the request high and the APB side alive,
   and only from its idle state, which it enters only after it has seen the request low with the
   APB side alive. So each rising request is executed at most once.
@@ -102,8 +108,8 @@ The rules that keep the two sides consistent when only one of them is reset:
   real sample shows the APB side's alive flag low, so the APB side sees the core side not
   alive after every core reset, however short; it leaves the answering state only once it is
   alive and real samples show the request low and the APB side alive. The APB side resets to
-  idle with the request low and its alive flag low; its synchronizer of the acknowledge resets
-  to 0 and that of the core's alive flag to 1.
+  idle with the request low and its alive flag low; its synchronizers of the acknowledge and
+  of the abort flag reset to 0 and that of the core's alive flag to 1.
 - The APB side's alive flag drops while it sees the core side not alive (that low is the
   core side's sign that its reset has been seen) and rises once it sees the acknowledge high
   with the core side alive.
@@ -139,7 +145,10 @@ Core reset, access raised  The access is answered PSLVERR with PRDATA 0: by the 
                            response. This holds for a transfer that starts in the cycle the
                            core reset is asserted too. It is not executed after the reset;
                            if it was executed before, the reset cleared its effect on the
-                           core registers.
+                           core registers. One exception: an access answered before the core
+                           reset, whose acknowledge the APB side had already seen agree on two
+                           edges, is answered with that response whole (the response word is
+                           not reset).
 =========================  ===================================================================
 
 Every later access completes normally and reads the right word. Assumptions: each reset
@@ -159,13 +168,13 @@ APB setup (capture)    1 APB cycle
 request level          2 to 3 core edges
 core take, decode,     3 core cycles
 offer
-acknowledge level      2 to 3 APB edges
+acknowledge level      3 to 4 APB edges (2 to 3 synchronizer edges and one edge of agreement)
 APB DONE               PREADY high for the closing access-phase cycle
 request low, then      2 to 3 core edges and 2 to 3 APB edges before the next request
 acknowledge low        may rise
 =====================  ==================================================================
 
-With 100 MHz APB and 500 MHz core clocks an access takes about 6 APB cycles from its setup
+With 100 MHz APB and 500 MHz core clocks an access takes about 7 APB cycles from its setup
 cycle to PREADY, and a back-to-back access waits about 2 more APB cycles in its setup for the
 acknowledge to fall. Accesses are one at a time.
 
@@ -243,7 +252,7 @@ cycle, so the register changes in the next cycle, like this block's own register
 Pipelining and Latency
 ----------------------
 
-- An APB access: about 6 APB cycles at 100/500 MHz (see `The crossing`_).
+- An APB access: about 7 APB cycles at 100/500 MHz (see `The crossing`_).
 - A write takes effect on ``cfg_*`` in the core cycle after the decode cycle; the write's PREADY
   comes after that, so software that has seen its write complete knows the core sees the new
   value.
@@ -268,8 +277,9 @@ Structure                           Flops
 ==================================  ============================================================
 APB side                            none of its own (the crossing's requester side)
 Crossing                            49 request word + 33 response word + 2 state, 1 abort and
-                                    2 level flags per side (reset) + 2 synchronizers of 2 x 2
-                                    flops
+                                    2 level flags per side (reset) + 3 agreement flops on the
+                                    APB side (reset) + synchronizers of 2 x 2 (core side) and
+                                    2 x 3 (APB side) flops
 Core sequencing                     1 state (reset) + 49 request capture
 Registers                           1 EN + 1 ISO_AUTO + 2 PROTO + 96 timeouts + 12 FLT_EN +
                                     12 FLT_FATAL + 8 x 5 HN_PORTCFGn (reset)

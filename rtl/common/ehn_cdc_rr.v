@@ -1,9 +1,11 @@
 // ehn_cdc_rr: request/response crossing between two asynchronous clocks, each side reset alone.
 // Four-phase handshake: the requester (src) loads a request word and raises req; the responder
 // (dst) takes the word once, answers into its response word and raises ack; the requester takes
-// the response and drops req; the responder drops ack. req, ack and each side's alive flag are
-// the only synchronized signals (ehn_sync); each word is a register of its source side that does
-// not change while the other side may read it (a max-delay path in the SDC, not a false path).
+// the response and drops req; the responder drops ack. req, ack, the responder's abort flag and
+// each side's alive flag are the only synchronized signals (ehn_sync); each word is a register
+// of its source side that does not change while the other side may read it (a max-delay path
+// in the SDC, not a false path). The requester takes an answer only from synchronized copies
+// that agree on two consecutive src_clk edges, so it never mixes levels of two responder states.
 // Each side resets only with its own reset. The responder resets into its answering state (ack
 // high, abort response) with its alive flag low, and raises the flag only once it has seen the
 // requester's alive flag low, so a reset of any length is seen by the requester; it leaves the
@@ -12,8 +14,8 @@
 // once with src_rsp_abort_o and zero data) and raises it once it sees ack high with the
 // responder alive. So a request is taken at most once, never one raised across a responder
 // reset, and no response is taken for a later request (doc/units/register_block.rst).
-// Latency: req to dst_req_valid_o two to three dst_clk edges; ack to src_rsp_valid_o two to
-// three src_clk edges. Handshakes: valid/ready on all four channels; one request at a time.
+// Latency: req to dst_req_valid_o two to three dst_clk edges; ack to src_rsp_valid_o three to
+// four src_clk edges. Handshakes: valid/ready on all four channels; one request at a time.
 
 module ehn_cdc_rr #(
   parameter REQ_W = 8,
@@ -61,13 +63,14 @@ module ehn_cdc_rr #(
   reg                rr_src_alive_q;  // requester: saw ack high since its reset
   reg                rr_ack_q;  // responder: response word valid
   reg                rr_dst_alive_q;  // responder: out of reset, seen by the requester
+  reg                rr_dst_abort_q;  // responder: its answer is an abort
   // Their synchronized copies
   wire               rr_ack_s;  // in src_clk; 0 at the requester's reset
   wire               rr_dst_alive_s;  // in src_clk; 1 at the requester's reset
+  wire               rr_dst_abort_s;  // in src_clk; 0 at the requester's reset
   wire               rr_req_s;  // in dst_clk; 1 at the responder's reset
   wire               rr_src_alive_s;  // in dst_clk; 1 at the responder's reset
-  // Responder's answer as the requester reads it while it sees ack high
-  wire               rr_dst_abort_w;
+  // Responder's response word as the requester reads it while it sees ack high
   wire [  RSP_W-1:0] rr_dst_word_w;
 
   // -------------------------------------------------------------------------
@@ -79,6 +82,9 @@ module ehn_cdc_rr #(
   reg                rr_abort_d;
   reg  [  REQ_W-1:0] rr_req_word_q;
   reg  [  RSP_W-1:0] rr_rsp_word_q;
+  reg  [        2:0] rr_lvl_q;  // the synchronized levels one src_clk edge before
+  wire [        2:0] rr_lvl_s;
+  wire               rr_lvl_same;  // the synchronized levels agree on two edges
   wire               rr_src_take;  // request handshake
   wire               rr_src_ans;  // the response (or an abort) is captured
   wire               rr_src_ok;  // the responder's answer is a real response
@@ -87,23 +93,30 @@ module ehn_cdc_rr #(
   wire               rr_src_alive_d;
 
   ehn_sync #(
-    .WIDTH    (2),
-    .RESET_VAL(2'b10)
+    .WIDTH    (3),
+    .RESET_VAL(3'b100)
   ) u_ack_sync (
     .clk  (src_clk),
     .rst_n(src_rst_n),
-    .d_i  ({rr_dst_alive_q, rr_ack_q}),
-    .q_o  ({rr_dst_alive_s, rr_ack_s})
+    .d_i  ({rr_dst_alive_q, rr_dst_abort_q, rr_ack_q}),
+    .q_o  ({rr_dst_alive_s, rr_dst_abort_s, rr_ack_s})
   );
+
+  // The three levels may change in one responder edge (its reset sets abort and ack and
+  // clears alive at once; an answer raises ack and clears abort); their copies can then differ
+  // for one src_clk edge, each showing the old or the new level. An answer is taken only from
+  // copies equal on two consecutive edges: all old or all new, never a mix.
+  assign rr_lvl_s = {rr_dst_alive_s, rr_dst_abort_s, rr_ack_s};
+  assign rr_lvl_same = (rr_lvl_s == rr_lvl_q);
 
   // A request is taken only while the responder's last answer is over (ack low) and this side
   // is alive; or at once, to be aborted, while the responder is not alive. A response is good
-  // only from an alive responder that shows ack high and no abort.
+  // only from an alive responder that shows ack high and no abort, on agreeing copies.
   assign src_req_ready_o = (rr_src_st_q == SR_IDLE) &&
                            (!rr_dst_alive_s || (rr_src_alive_q && !rr_ack_s));
   assign rr_src_take = src_req_valid_i && src_req_ready_o;
-  assign rr_src_ans = (rr_src_st_q == SR_REQ) && (rr_ack_s || !rr_dst_alive_s);
-  assign rr_src_ok = rr_ack_s && rr_dst_alive_s && !rr_dst_abort_w;
+  assign rr_src_ans = (rr_src_st_q == SR_REQ) && rr_lvl_same && (rr_ack_s || !rr_dst_alive_s);
+  assign rr_src_ok = rr_ack_s && rr_dst_alive_s && !rr_dst_abort_s;
 
   always @* begin
     rr_src_st_d = rr_src_st_q;
@@ -141,11 +154,13 @@ module ehn_cdc_rr #(
       rr_abort_q     <= 1'b0;
       rr_req_q       <= 1'b0;
       rr_src_alive_q <= 1'b0;
+      rr_lvl_q       <= 3'b100;
     end else begin
       rr_src_st_q    <= rr_src_st_d;
       rr_abort_q     <= rr_abort_d;
       rr_req_q       <= rr_req_d;
       rr_src_alive_q <= rr_src_alive_d;
+      rr_lvl_q       <= rr_lvl_s;
     end
   end
 
@@ -177,7 +192,6 @@ module ehn_cdc_rr #(
   // -------------------------------------------------------------------------
   reg  [RR_ST_W-1:0] rr_dst_st_q;
   reg  [RR_ST_W-1:0] rr_dst_st_d;
-  reg                rr_dst_abort_q;
   reg                rr_dst_abort_d;
   reg  [  RSP_W-1:0] rr_dst_word_q;
   wire               rr_dst_take;
@@ -258,9 +272,8 @@ module ehn_cdc_rr #(
   end
 
   // The words cross unsynchronized: each is stable from before its level announces it until
-  // the other side has answered.
+  // the other side has answered (a responder reset leaves the response word as it was).
   assign dst_req_data_o = rr_req_word_q;
-  assign rr_dst_abort_w = rr_dst_abort_q;
   assign rr_dst_word_w  = rr_dst_word_q;
 
 endmodule
