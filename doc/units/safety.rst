@@ -545,17 +545,20 @@ whatever it read before. Bits p >= N_CCP read as zero and ignore writes. What is
   once); while it is isolated and stopped, its entries are selectable for the response output
   whatever its credits, and a response selected is dropped instead of waiting, so a dead client
   holds its entries and the lines in them for at most that bound.
-- The lines it owned, poisoned in memory: the snoop filter's isolation sweep
-  (``doc/units/snoop_filter.rst``), which reports its progress as ``sf_iso_busy_o`` (HN_STATUS
-  .SWEEP_BUSY, HN_ISO_SWEEP.BUSY) and ``sf_iso_left_o`` (HN_ISO_SWEEP.SETS_LEFT); its bound
-  under load is that page's (at most one lookup slot in eight).
+- The lines it owned, poisoned in memory, and the port taken out of every other way that names
+  it (a sharer bit, a MESIF forwarder: the line stays with its other sharers, DIR_F becoming
+  DIR_S, or the way is emptied; nothing is written to memory): the snoop filter's isolation
+  sweep (``doc/units/snoop_filter.rst``), which reports its progress as ``sf_iso_busy_o``
+  (HN_STATUS.SWEEP_BUSY, HN_ISO_SWEEP.BUSY) and ``sf_iso_left_o`` (HN_ISO_SWEEP.SETS_LEFT); its
+  bound under load is that page's (at most one lookup slot in eight).
 - Leaving isolation: software resets the client (its caches are empty after the reset and it
   holds no line), waits until HN_ISO_SWEEP.BUSY is 0 and HN_STATUS.IDLE is 1, then writes 1 to
   the port's HN_ISO_CLR bit (``ehn_isolate_leave``); the port's requests are admitted again
-  from the cycle after the write. A write refused because a new sweep started in between is
-  retried after the sweep. A snoop left queued for the port from before the isolation is still
-  offered on its SNP link; the reset client answers it without data (an answer the home then
-  ignores or reports CCP_ILLEGAL, Known weaknesses).
+  from the cycle after the write. After the sweep no way names the port, so the reset client's
+  requests meet the directory as a non-holder's. A write refused because a new sweep started
+  in between is retried after the sweep. A snoop left queued for the port from before the
+  isolation is still offered on its SNP link; the reset client answers it without data (an
+  answer the home then ignores or reports CCP_ILLEGAL, Known weaknesses).
 
 Latency
 -------

@@ -543,19 +543,22 @@ Isolation sweep
 ---------------
 
 Port isolation (``doc/units/safety.rst``, Port isolation) asks that the lines an isolated
-client owned be poisoned in memory. The filter's part (``ehn_sf_iso``):
+client owned be poisoned in memory, and its release (Leaving isolation) that no way names the
+reset client, which holds nothing. The filter's part (``ehn_sf_iso``):
 
 - Input ``iso_i`` [N_CCP] (HN_ISO, ``sm_iso``). A bit that rises (seen the cycle after) starts
   a sweep of ``SF_SETS`` set visits from the set the sweep counter holds (so every set is
   visited once after the last rise; a rise during a sweep restarts the count). While a sweep
   runs it owns the scrub slots and the scrubber pauses (its counter holds): no scrub read of
-  another set may write back a row that the sweep is about to mark.
+  another set may write back a row that the sweep is about to mark or rewrite.
 - One sweep read is in flight at a time: in a scrub slot with no sweep read in L1 to U, L0
   reads the sweep's set. The read travels as a scrub (same decode, correction write-back,
   reports and abandonment rules, Background scrubber). At its U, unless abandoned, the kept row
   is searched for the lowest way that is DIR_EM or DIR_O (valid, not busy), good, and
-  whose owner field names a port with its ``iso_i`` bit set.
-- With such a way and ``vic_room2_i`` (at least two victim entries free, registered in the
+  whose owner field names a port with its ``iso_i`` bit set (a way to mark), and for the
+  lowest other good way in a stable state (DIR_S, DIR_EM, DIR_O, DIR_F) whose sharer vector
+  holds an isolated port or, in DIR_F, whose forwarder is one (a way to rewrite).
+- With a way to mark and ``vic_room2_i`` (at least two victim entries free, registered in the
   tracker), the way gets the busy form of its state (DIR_BE or DIR_BO; tag, owner, sharers and
   PLRU kept) in the row written at W, its line is reported on ``ev_*`` in the W cycle like an
   ``up_evict_i`` victim, and ``vic_claim_o`` pulses in the U cycle: the tracker counts the
@@ -563,37 +566,43 @@ client owned be poisoned in memory. The filter's part (``ehn_sf_iso``):
   the result of the cycle in which the sweep claims (it does not see the sweep's claim), while
   the result slot one cycle ahead of the sweep's U was the sweep's own, so no action claims in
   the sweep's U cycle.
-- The set is then read again (the next read, at least five cycles later, sees the marked row
-  through the store's write bypass), until a read finds no such way: then the sweep moves to
-  the next set. An abandoned read, or one that found a way but no room, reads the same set
-  again.
+- Else, with a way to rewrite, the way is written at W without the isolated ports: their
+  sharer bits cleared; a DIR_F way whose forwarder is isolated becomes DIR_S with no owner (as
+  PS4 leaves it: the line is clean and memory current, so nothing is recalled or written); a
+  way left with no sharer is empty (as PS5). No victim entry, snoop or report.
+- The set is then read again (the next read, at least five cycles later, sees the written row
+  through the store's write bypass), until a read finds no way to mark or rewrite: then the
+  sweep moves to the next set. An abandoned read, or one that found only a way to mark and no
+  room, reads the same set again.
 - The EVICT that follows meets EV2 or EV3: its recall goes to the isolated owner, which the
   snoop unit does not send; the entry's snoop timeout completes it at once (``tmo_snp_now``,
   doc/units/safety.rst, Port isolation), so the line is treated as lost; the other holders get
   Inv as for any victim. Whether memory then holds the line poisoned is direct transfer's part
   of the snoop timeout (doc/units/safety.rst, Known weaknesses), not the filter's.
-- A line the isolated port holds in S or F only needs nothing: its Inv is answered by the home,
-  and memory is current.
+- So when the sweep is over, no way it found names an isolated port: the ways it marked busy are
+  emptied by their EVICT, the others have been rewritten.
 - Slots under load. The sweep uses every scrub slot (a cycle with no lookup), and besides
   takes a share of the lookup slots: while it runs and has no read in flight, ``lk_ready_o``
   is low in one cycle of every ``SF_SLOT_PERIOD`` = 8 (a register decided one cycle ahead: the
   sweep wants a read and at least 8 cycles have passed since the last taken slot), and that
   cycle's read is the sweep's. So the sweep takes at most 1/8 of the lookup slots, and none
   when idle slots serve it.
-- Bound. A set visit needs one read (one more for each way it marks, and a repeat when a read
-  is abandoned or finds no victim room). At full load (a lookup offered every cycle) the
-  taken slots come every 8 cycles and a read's U is 4 cycles after it, so the next read is
-  at most 8 cycles after the previous one: at most ``8 x SF_SETS`` cycles for a sweep, 512 in
-  edge-pair and 16,384 in soc-cluster, plus 8 per marked way and per repeated read
-  (abandonment needs a lookup of the same set within the read's four cycles; no victim room
-  lasts until a victim entry frees, which the bound does not cover). At zero load a visit
-  takes 5 cycles (320 and 10,240 cycles).
+- Bound. A set visit needs one read (one more for each way it marks or rewrites, and a repeat
+  when a read is abandoned or finds no victim room). At full load (a lookup offered every
+  cycle) the taken slots come every 8 cycles and a read's U is 4 cycles after it, so the next
+  read is at most 8 cycles after the previous one: at most ``8 x SF_SETS`` cycles for a sweep,
+  512 in edge-pair and 16,384 in soc-cluster, plus 8 per marked or rewritten way and per
+  repeated read (abandonment needs a lookup of the same set within the read's four cycles; no
+  victim room lasts until a victim entry frees, which the bound does not cover). At zero load a
+  visit takes 5 cycles (320 and 10,240 cycles).
 - Status: ``sf_iso_busy_o`` is high while the sweep runs, ``sf_iso_left_o`` the visits left
   (``SF_SETS`` after a rise, 0 when done); both registers, for HN_ISO_SWEEP.
-- Timing: the search at U is a port decode and compare per way, a 16-input first-one and an
-  AND-OR of the marked way's state, in parallel with the update merge and off the lookup path;
-  the L0 read address gains one 2-input multiplexer (sweep or scrub set). ``vic_room2_i`` (a
-  tracker register) reaches ``vic_claim_o`` through one AND gate.
+- Timing (by construction, not measured): the search at U is a port decode and compare per way
+  and an 8-input sharer test, two 16-input first-ones, the merge's AND-OR of the written way's
+  entry and the rewrite (a sharer mask, its zero test and a 2-input multiplexer) in front of
+  the W register, off the lookup path; the L0 read address gains one 2-input multiplexer
+  (sweep or scrub set). ``vic_room2_i`` (a tracker register) reaches ``vic_claim_o`` through
+  one AND gate.
 
 Set fence and software clear
 ----------------------------
