@@ -681,14 +681,18 @@ module ehn_sf (
   endgenerate
 
   // The way written in U: the update's, or in a scrub slot the way the isolation sweep marks
-  // or the way a software clear empties (none for a plain scrub). An update and a scrub slot
-  // never meet: a scrub slot has no result, so no update.
+  // or rewrites or the way a software clear empties (none for a plain scrub). An update and a
+  // scrub slot never meet: a scrub slot has no result, so no update.
   wire sw_mark;
   wire [SF_WAYS-1:0] sw_mark_oh;
+  wire sw_drop;
+  wire [SF_WAYS-1:0] sw_drop_oh;
+  wire [ENT_W-1:0] sw_drop_ent;
   wire sw_clr;
   wire [SF_WAYS-1:0] sw_clr_oh;
   wire [SF_WAYS-1:0] u_way_oh = sc_u_q ?
-      ((sw_mark_oh & {SF_WAYS{sw_mark}}) | (sw_clr_oh & {SF_WAYS{sw_clr}})) : up_way_oh;
+      ((sw_mark_oh & {SF_WAYS{sw_mark}}) | (sw_drop_oh & {SF_WAYS{sw_drop}}) |
+       (sw_clr_oh & {SF_WAYS{sw_clr}})) : up_way_oh;
 
   // Kept entry of the written way (AND-OR over the ways): an eviction or a sweep's mark keeps
   // its valid bit, tag, owner and sharers and gives its state the busy form; a recovery keeps
@@ -720,15 +724,16 @@ module ehn_sf (
     .is_busy_o(up_old_busy)
   );
 
-  // Entry written: a clear's empty way; a busy mark (eviction, sweep); the update's fields
-  // under the lookup's tag, or under the way's own tag for a recovery. valid follows the state.
+  // Entry written: a clear's empty way; the sweep's rewrite; a busy mark (eviction, sweep); the
+  // update's fields under the lookup's tag, or under the way's own tag for a recovery. valid
+  // follows the state.
   wire             up_st_valid = (up_state_i != DIR_I);
   wire [TAG_W-1:0] up_tag = up_recover_i ? up_old_tag : sf_line_u_q[LINE_W-1:SET_W];
   reg  [ENT_W-1:0] up_ent;
 
   always @* begin
     if (sc_u_q) begin
-      up_ent = sw_clr ? {ENT_W{1'b0}} :
+      up_ent = sw_clr ? {ENT_W{1'b0}} : sw_drop ? sw_drop_ent :
           {up_old_ent[ENT_W-1:ENT_TG_LSB], up_busy_state, up_old_ent[ENT_ST_LSB-1:0]};
     end else if (up_evict_i) begin
       up_ent = {up_old_ent[ENT_W-1:ENT_TG_LSB], up_busy_state, up_old_ent[ENT_ST_LSB-1:0]};
@@ -805,6 +810,10 @@ module ehn_sf (
     .set_o      (sw_set),
     .mark_o     (sw_mark),
     .mark_oh_o  (sw_mark_oh),
+    .drop_o     (sw_drop),
+    .drop_oh_o  (sw_drop_oh),
+    .wr_ent_i   (up_old_ent),
+    .drop_ent_o (sw_drop_ent),
     .clr_o      (sw_clr),
     .clr_oh_o   (sw_clr_oh),
     .busy_o     (sf_iso_busy_o),
@@ -815,7 +824,7 @@ module ehn_sf (
 
   // Written rows, and the lines reported to the tracker's victim entries: an eviction, a
   // sweep's mark and a recovery that leaves the way valid.
-  wire u_write = up_wr_u || sc_wr_u || sw_mark || sw_clr;
+  wire u_write = up_wr_u || sc_wr_u || sw_mark || sw_drop || sw_clr;
   wire u_report = (up_wr_u && (up_evict_i || (up_recover_i && up_st_valid))) || sw_mark;
 
   always @(posedge clk or negedge rst_n) begin
