@@ -301,7 +301,10 @@ addrmap ehn_regmap {
     desc = "Write 1 to clear coherent port n's ingress state (doc/units/ingress.rst, Recovery,
             port clear): its queued requests are answered with an error, its write-data lines
             dropped, its credits and retried requests given back; its REQ link is not ready
-            until that is done. Bits n >= N_CCP are ignored.";
+            until that is done. Only the ingress is cleared: the port's requests in the
+            tracker and its lines in the directory stay. A client that has itself been reset
+            is recovered by isolation and release (HN_ISO, HN_ISO_CLR), which clears the
+            ingress too. Bits n >= N_CCP are ignored.";
     field { sw = w; hw = r; desc = "write 1: soft reset of port n (a one-cycle pulse); reads 0"; }
       PORTS[15:0] = 16'h0000;
   } HN_PORTRST @ 0x06C;

@@ -169,8 +169,9 @@ def write_tables(root, path):
         rows.append((name, addr, one_line(reg.get_property("name"))))
     out += rst_table(("Register", "Offset", "Name"), rows) + [""]
     out += ["Fields", "~~~~~~", "",
-            "Access: RO read-only, RW read-write, W1C write one to clear, W1S write one to set "
-            "(zero changes nothing), W1P write one for a one-cycle pulse (reads 0).", ""]
+            "Access: RO read-only, RW read-write, WO write-only (reads 0), W1C write one to "
+            "clear, W1S write one to set (zero changes nothing), W1P write one for a one-cycle "
+            "pulse (reads 0).", ""]
     for reg in regs_in_order(top):
         name = reg.inst_name + ("n" if reg.is_array else "")
         title = f"{name} ({one_line(reg.get_property('name'))})"
