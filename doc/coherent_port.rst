@@ -85,7 +85,7 @@ beat          1              beat index; beat 0 (bytes 0-31) first, beats contig
 data          256
 poison        1              the beat's data is corrupt (memory error or poisoned
                              source); the client must not consume it as good data
-err           1              the request failed (isolation); data is meaningless
+err           1              always 0 (a request that fails is answered RSPH_ERR)
 dpar          4              dpar[i] covers data[64*i+63:64*i]
 cpar          1              covers {opcode, txnid, hid, grant, ack_cnt, beat, poison,
                              err}
@@ -296,9 +296,11 @@ The client's rules:
   was reclaimed arrives with ``crd`` = 1 and no credit: it is answered ERR like any credit
   misuse. A client that resends within a few hundred cycles of each CREDIT never meets the
   window.
-- A client that has been reset has lost its retried requests; software clears the port
-  (isolation, or the port's soft reset HN_PORTRST) before the client sends again, so that
-  the home holds no retried request and no credit for it.
+- A client that has been reset has lost its retried requests; software recovers the port by
+  isolation and release (``doc/units/safety.rst``, Leaving isolation), which also clears the
+  port's ingress, before the client sends again, so that the home holds no request, retried
+  request, credit or line for it. The soft reset HN_PORTRST alone clears only the port's
+  ingress state.
 
 A credited request dropped at ingress for bad parity or an illegal opcode still uses its
 credit when a credit of the class its received opcode names is outstanding; it is answered ERR
@@ -372,8 +374,9 @@ Ordering rules
 
 1. The SNP link to a client is ordered: the home sends snoops to one client in the order it
    serialized their transactions, so an Inv is delivered before any later forward.
-2. A client answers snoops in the order received. Its answers (crsp, cdat SNP data) never wait
-   for its own requests to be taken or answered; the home always accepts them.
+2. A client answers snoops in the order received on each of its links (crsp, cdat); answers on
+   the two links may pass each other. Its answers never wait for its own requests to be taken
+   or answered; the home always accepts them.
 3. A client accepts hrsp and hdat without waiting for any of its own requests; it may stall
    them only for a bounded time. A client that stalls hrsp holds up only its own responses
    (each port has its own response queues).

@@ -152,7 +152,7 @@ ccp_hdat_ack_cnt_o  out  5
 ccp_hdat_beat_o     out  1      beat 0 (bytes 0-31) first, beats contiguous
 ccp_hdat_data_o     out  256
 ccp_hdat_poison_o   out  1      the beat's data is corrupt
-ccp_hdat_err_o      out  1      the request failed (isolation)
+ccp_hdat_err_o      out  1      always 0 (a failed request is answered RSPH_ERR)
 ccp_hdat_dpar_o     out  4      bit i covers data[64i+63:64i]
 ccp_hdat_cpar_o     out  1      parity over the control fields
 ccp_cdat_valid_i    in   1      DAT, client to home
@@ -263,7 +263,9 @@ relaxed: a failing path is fixed in the RTL.
 Item                Value
 ==================  ===========================================================================
 clk                 2,000 ps (500 MHz) on port ``clk``
-apb_pclk            10,000 ps (100 MHz) on port ``apb_pclk``; asynchronous to ``clk``
+apb_pclk            10,000 ps (100 MHz) on port ``apb_pclk``; asynchronous to ``clk``.
+                    ``apb_pclk`` may be faster or slower than ``clk`` (the crossing is a
+                    four-phase handshake); the SDC times 100 MHz.
 Clock groups        none set: any path between the clocks other than the crossing's stays timed
 Input/output delay  30 % of the port's clock period as the maximum (600 ps on ``clk``, 3,000 ps
                     on ``apb_pclk``), 0 as the minimum; ``apb_*`` ports on ``apb_pclk``, every
@@ -471,7 +473,9 @@ Step  Action                                                             Driver
 2     reset the client on port n (its caches empty, no line held)        integrator
 3     wait until HN_ISO_SWEEP.BUSY is 0 and HN_STATUS.IDLE is 1, then    ``ehn_isolate_leave``
       write 1 to HN_ISO_CLR bit n; a write refused with PSLVERR because
-      a new sweep started is retried
+      a new sweep started is retried. IDLE is the whole home's: with
+      other ports busy, software writes HN_CTRL.EN 0 until IDLE reads
+      1, releases the port, and writes EN 1
 4     the port's requests are admitted from the cycle after the write    --
 ====  =================================================================  ==========================
 

@@ -162,10 +162,10 @@ foreach unit [lsort [dict keys $unit_cells]] {
   }
 }
 
-# Clock-domain crossings: the SDC bounds each ehn_cdc_hs payload path by one destination
-# period (set_max_delay) and cuts only the synchronizers' first flops, so every other path
+# Clock-domain crossings: the SDC bounds each ehn_cdc_rr word path by one destination period
+# (set_max_delay) and cuts only the synchronizers' first flops, so every other path
 # between the clocks is timed at the clocks' tightest edge pair. Per direction: the number of
-# timed paths and the worst one (its slack is against the max-delay bound for a payload path).
+# timed paths and the worst one (its slack is against the max-delay bound for a word path).
 if {[llength $clock_names] == 2} {
   foreach {src dst} {apb_pclk clk clk apb_pclk} {
     set path_ends [find_timing_paths -from [get_clocks $src] -to [get_clocks $dst] \

@@ -54,8 +54,9 @@ Operations
 
 Bytes are little-endian: byte ``k`` of the line is ``data[8k+7:8k]``, beat 0 holds bytes 0-31.
 The word is the naturally aligned 4 bytes (ASIZE_32) or 8 bytes (ASIZE_64) that hold ``addr``:
-bytes ``addr[5:2]*4`` to ``+3``, or ``addr[5:3]*8`` to ``+7``. Address bits below the size
-(``addr[1:0]``, or ``addr[2:0]``) are ignored: the home does not check alignment.
+bytes ``addr[5:2]*4`` to ``+3``, or ``addr[5:3]*8`` to ``+7``. The ingress answers an ATOMIC
+not aligned to its size RSPH_ERR with CCP_ILLEGAL (``doc/coherent_port.rst``, Error response);
+the unit never sees one.
 
 Operand layout on WR_DATA (as the coherent port fixes it): the operand ``B`` is at the word's
 byte lanes of beat ``addr[5]``; for CAS that is the compare value, and the swap value ``C`` is at
@@ -386,7 +387,6 @@ Known weaknesses
 - No hardware check that a line arrives only for an entry with a record: a line for an entry
   without an ATOMIC (a routing error elsewhere) is computed with that entry's last record
   (in simulation ``ehn_at_ln_chk`` fails on it).
-- Alignment is not checked; the low address bits below the size are ignored.
 
 Assertions
 ----------

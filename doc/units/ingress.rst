@@ -475,9 +475,10 @@ open line and no credit, retried request or entry to give back (``ing_crd_busy_o
 with four queue entries, four lines and four credits this takes at most about 12 cycles while
 the port's ingress response queue takes the ERR answers. Requests of the port in the tracker are
 not the ingress's: they complete, or the tracker's isolation answers them, and their entries
-return through the free events. A soft reset is meant for a client that has itself been reset
-(its requests are gone); software issues it with the port isolated or with the client held in
-reset, and waits for HN_CRD_STATUS bit n and HN_STATUS.IDLE before it lets the client resume.
+return through the free events. The soft reset alone clears only the port's ingress state: it
+ends no tracker wait for the port's COMP_ACKs and leaves the port in the directory. A client
+that has itself been reset is recovered by isolation and release (``doc/units/safety.rst``,
+Leaving isolation), which clears the ingress too.
 
 ERR answers. The ingress answers ERR only with a txnid it received on a REQ (the head's) or
 with the id of a line whose beat 0 passed its control parity. A REQ that failed its parity

@@ -56,8 +56,9 @@ of HN_FLT_FATAL: SF_UNCORR, DIR_STATE and DIR_TAG (0xA08).
                          from the wrong port, a message
                          illegal for the line's state, a
                          late answer after a timeout
-2   SF_CORR      CORR    snoop-filter single-bit error,      --    --   --   --    --
-                         corrected
+2   SF_CORR      CORR    snoop-filter single-bit error,      yes   yes  --   yes   --
+                         corrected (a scrub report: zero
+                         PORT, TRK, ADDR)
 3   SF_UNCORR    UNCORR  snoop-filter double-bit error       yes   yes  --   yes   --
 4   REQ_TMO      UNCORR  request timeout (below)             yes   yes  --   yes   --
 5   SNP_TMO      UNCORR  snoop timeout (below)               yes   yes  --   yes   yes
@@ -433,9 +434,11 @@ recovery behind it run as for a real fault:
   lookup's read, in the way's state word (WORD = SHARERS: its two lowest data bits, sharer bits
   0 and 1; WORD = STATE: the two low bits of its state field) or in its tag word (WORD = TAG).
   So SF_SGL raises SF_CORR and the lookup is served normally; SF_DBL raises SF_UNCORR and makes
-  that way recoverable (state word; ``doc/protocol.rst``, Directory errors: a held line is
-  recalled from every MESI-class port) or tag-lost (tag word: DIR_TAG, the set fenced until
-  software clears the way with HN_SF_CLR). ``inj_sf_done_i`` pulses in that lookup's L2 cycle
+  that way recoverable for that lookup (state word; ``doc/protocol.rst``, Directory errors: a
+  held line is recalled from every MESI-class port) or tag-lost (tag word: DIR_TAG, the set
+  fenced until software clears the way with HN_SF_CLR). The flip is in that one lookup's read
+  only: a lookup of the same set one or two behind reads the stored row and is served from it,
+  and no recovery follows (SF_UNCORR is still logged). ``inj_sf_done_i`` pulses in that lookup's L2 cycle
   and SEL reads NONE from the cycle after it. The reset value of HN_ERRINJ1 (way 0, WORD =
   SHARERS) selects the bits the earlier register map flipped.
 - CCP_PAR, LINK = REQ: ``inj_ccp_par_o[PORT]`` high until ``inj_ccp_done_i[PORT]``. The
@@ -447,12 +450,12 @@ recovery behind it run as for a real fault:
 - CCP_PAR, LINK = RSP, DAT or SNP: ``inj_link_o[PORT]`` high until the changed message's
   handshake. ``ehn_sm_inj`` inverts the parity bit of the next message the port offers on that
   link, while it is offered: the RSP parity (RSP: any message; SNP: an INV_ACK or SNP_ACK, a
-  COMP_ACK passes unchanged) or the DAT control parity. The RSP intake or the ingress finds the
-  parity error and drops the message (CCP_PARITY with PORT). What then ends the transaction it
-  belonged to: for a dropped snoop answer the snoop timeout (SNP_TMO; the line treated as lost,
-  Timeouts); for a dropped data beat the ingress's pairing bound (CCP_TMO,
-  ``doc/units/ingress.rst``, Recovery); a dropped COMP_ACK leaves its entry waiting (Known
-  weaknesses). The done pulse is the handshake cycle.
+  COMP_ACK passes unchanged) or the DAT control parity. The RSP intake finds the parity error
+  and drops the message; the ingress keeps a DAT beat with bad control parity, marked poisoned
+  (``doc/units/ingress.rst``, Parity and illegal messages); both raise CCP_PARITY with PORT.
+  What then ends the transaction a dropped message belonged to: for a snoop answer the snoop
+  timeout (SNP_TMO; the line treated as lost, Timeouts); a dropped COMP_ACK leaves its entry
+  waiting (Known weaknesses). The done pulse is the handshake cycle.
 - TMO: the pick of timer kind HN_ERRINJ.KIND (REQ, SNP or MEM) takes an armed entry (age 1 to
   9) as if its timeout had expired: the lowest armed one, or with HN_ERRINJ1.ENTRY_SEL = 1 only
   entry HN_ERRINJ1.ENTRY (the injection waits until that entry's timer of that kind runs).
@@ -554,7 +557,9 @@ whatever it read before. Bits p >= N_CCP read as zero and ignore writes. What is
 - Leaving isolation: software resets the client (its caches are empty after the reset and it
   holds no line), waits until HN_ISO_SWEEP.BUSY is 0 and HN_STATUS.IDLE is 1, then writes 1 to
   the port's HN_ISO_CLR bit (``ehn_isolate_leave``); the port's requests are admitted again
-  from the cycle after the write. After the sweep no way names the port, so the reset client's
+  from the cycle after the write. IDLE is the whole home's, which continuous traffic of the
+  other ports never gives: with other ports busy, software writes HN_CTRL.EN 0 until IDLE reads
+  1, releases the port, and writes EN 1. After the sweep no way names the port, so the reset client's
   requests meet the directory as a non-holder's. A write refused because a new sweep started
   in between is retried after the sweep. A snoop left queued for the port from before the
   isolation is still offered on its SNP link; the reset client answers it without data (an
@@ -613,9 +618,7 @@ Known weaknesses
   its links, or two kinds of illegal message) counts once; two or more late memory completions
   in one cycle count two. LOST is set in both cases, so the loss is flagged, not hidden.
 - CCP_PAR on the RSP link can drop a COMP_ACK: its entry then waits until reset (the request
-  timer reports REQ_TMO but does not end it); LINK = SNP stays within the recovered cases. A
-  dropped DAT beat's line is retired by the ingress's pairing bound, two to three periods of
-  HN_TMO_ING.
+  timer reports REQ_TMO but does not end it); LINK = SNP stays within the recovered cases.
 - A TMO self-test of kind MEM leaves a MEM_RESP fault behind: the late R of the timed-out
   read arrives after the test and is reported MEM_RESP (Timeouts), whose status bit the
   self-test does not clear (seen in the development check below); with MEM_RESP fatal that

@@ -4,8 +4,8 @@
 // the fault outputs. Units and their interfaces: doc/architecture.rst.
 // Latency: a read into an idle home reaches ARVALID 5 cycles after its REQ handshake.
 // Handshakes: every channel is valid/ready; valid never waits for ready.
-// Not yet implemented and tied off here: snoop issue (SNP links idle) and the safety
-// manager.
+// Every unit is instantiated and wired here. HN_STATUS's idle bits of the snoop unit, direct
+// transfer, the memory interface, the I/O bridge and the atomic unit follow the tracker's idle.
 
 module ehn_top (
   clk,
