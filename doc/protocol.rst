@@ -513,7 +513,10 @@ Ordering. Recovery of a way of set s in action t is not in the rows of the looku
 two behind it; those look up again (above). The recovery way is written in the same update as
 its report; a request of its line accepted before the victim entry is allocated meets rule 2, a
 later one waits in the chain. The victim entry's own relooks read the row of its last update
-(they come after its snoops are done, many cycles later).
+(they come after its snoops are done, many cycles later). An injected flip (HN_ERRINJ SF_DBL,
+``doc/units/safety.rst``, Error injection) is in one lookup's read only: a lookup of the same
+set one or two behind reads the stored row, is served from it, and no recovery follows
+(SF_UNCORR is still logged).
 
 What a client sees: a Put answered RSPH_ERR leaves the line as the client held it; the
 recovery's recall then takes it like any recall (Client behaviour on snoops). A client in S, F
