@@ -56,8 +56,9 @@ of HN_FLT_FATAL: SF_UNCORR, DIR_STATE and DIR_TAG (0xA08).
                          from the wrong port, a message
                          illegal for the line's state, a
                          late answer after a timeout
-2   SF_CORR      CORR    snoop-filter single-bit error,      --    --   --   --    --
-                         corrected
+2   SF_CORR      CORR    snoop-filter single-bit error,      yes   yes  --   yes   --
+                         corrected (a scrub report: zero
+                         PORT, TRK, ADDR)
 3   SF_UNCORR    UNCORR  snoop-filter double-bit error       yes   yes  --   yes   --
 4   REQ_TMO      UNCORR  request timeout (below)             yes   yes  --   yes   --
 5   SNP_TMO      UNCORR  snoop timeout (below)               yes   yes  --   yes   yes
@@ -433,9 +434,11 @@ recovery behind it run as for a real fault:
   lookup's read, in the way's state word (WORD = SHARERS: its two lowest data bits, sharer bits
   0 and 1; WORD = STATE: the two low bits of its state field) or in its tag word (WORD = TAG).
   So SF_SGL raises SF_CORR and the lookup is served normally; SF_DBL raises SF_UNCORR and makes
-  that way recoverable (state word; ``doc/protocol.rst``, Directory errors: a held line is
-  recalled from every MESI-class port) or tag-lost (tag word: DIR_TAG, the set fenced until
-  software clears the way with HN_SF_CLR). ``inj_sf_done_i`` pulses in that lookup's L2 cycle
+  that way recoverable for that lookup (state word; ``doc/protocol.rst``, Directory errors: a
+  held line is recalled from every MESI-class port) or tag-lost (tag word: DIR_TAG, the set
+  fenced until software clears the way with HN_SF_CLR). The flip is in that one lookup's read
+  only: a lookup of the same set one or two behind reads the stored row and is served from it,
+  and no recovery follows (SF_UNCORR is still logged). ``inj_sf_done_i`` pulses in that lookup's L2 cycle
   and SEL reads NONE from the cycle after it. The reset value of HN_ERRINJ1 (way 0, WORD =
   SHARERS) selects the bits the earlier register map flipped.
 - CCP_PAR, LINK = REQ: ``inj_ccp_par_o[PORT]`` high until ``inj_ccp_done_i[PORT]``. The
@@ -447,12 +450,12 @@ recovery behind it run as for a real fault:
 - CCP_PAR, LINK = RSP, DAT or SNP: ``inj_link_o[PORT]`` high until the changed message's
   handshake. ``ehn_sm_inj`` inverts the parity bit of the next message the port offers on that
   link, while it is offered: the RSP parity (RSP: any message; SNP: an INV_ACK or SNP_ACK, a
-  COMP_ACK passes unchanged) or the DAT control parity. The RSP intake or the ingress finds the
-  parity error and drops the message (CCP_PARITY with PORT). What then ends the transaction it
-  belonged to: for a dropped snoop answer the snoop timeout (SNP_TMO; the line treated as lost,
-  Timeouts); for a dropped data beat the ingress's pairing bound (CCP_TMO,
-  ``doc/units/ingress.rst``, Recovery); a dropped COMP_ACK leaves its entry waiting (Known
-  weaknesses). The done pulse is the handshake cycle.
+  COMP_ACK passes unchanged) or the DAT control parity. The RSP intake finds the parity error
+  and drops the message; the ingress keeps a DAT beat with bad control parity, marked poisoned
+  (``doc/units/ingress.rst``, Parity and illegal messages); both raise CCP_PARITY with PORT.
+  What then ends the transaction a dropped message belonged to: for a snoop answer the snoop
+  timeout (SNP_TMO; the line treated as lost, Timeouts); a dropped COMP_ACK leaves its entry
+  waiting (Known weaknesses). The done pulse is the handshake cycle.
 - TMO: the pick of timer kind HN_ERRINJ.KIND (REQ, SNP or MEM) takes an armed entry (age 1 to
   9) as if its timeout had expired: the lowest armed one, or with HN_ERRINJ1.ENTRY_SEL = 1 only
   entry HN_ERRINJ1.ENTRY (the injection waits until that entry's timer of that kind runs).
@@ -540,24 +543,31 @@ whatever it read before. Bits p >= N_CCP read as zero and ignore writes. What is
   the port once the isolation has reached direct transfer (the RSPH_ERR above is the answer).
   A line whose beat was already offered on the link completes there under the link's rules
   (the offered beat stays until taken, beat 1 follows beat 0), so the client never sees a beat
-  withdrawn or a line cut; such a line's request may then also get the RSPH_ERR (Known
-  weaknesses).
-- Responses do not wait for the port: while the port is isolated its entries are selectable
-  for the response output whatever its response credits, and a response selected while the
-  port has no credit left (a client that stopped taking RSP) is dropped instead of waiting, so
-  the entries and the lines they hold are freed. A client that takes its RSP link gets every
-  RSPH_ERR.
-- The lines it owned, poisoned in memory: the snoop filter's isolation sweep
-  (``doc/units/snoop_filter.rst``), which reports its progress as ``sf_iso_busy_o`` (HN_STATUS
-  .SWEEP_BUSY, HN_ISO_SWEEP.BUSY) and ``sf_iso_left_o`` (HN_ISO_SWEEP.SETS_LEFT); its bound
-  under load is that page's (at most one lookup slot in eight).
+  withdrawn or a line cut; such a line's DATA is its request's one answer (no RSPH_ERR
+  follows it: the tracker page's Isolation).
+- Responses wait for the port only while its client takes them. An isolated port's responses
+  wait for its response credits as any port's do, so a client that takes its RSP link gets
+  every RSPH_ERR. A client has stopped taking RSP once its port has had fewer than two
+  response credits and returned none for 256 cycles in a row (a returned credit ends that at
+  once); while it is isolated and stopped, its entries are selectable for the response output
+  whatever its credits, and a response selected is dropped instead of waiting, so a dead client
+  holds its entries and the lines in them for at most that bound.
+- The lines it owned, poisoned in memory, and the port taken out of every other way that names
+  it (a sharer bit, a MESIF forwarder: the line stays with its other sharers, DIR_F becoming
+  DIR_S, or the way is emptied; nothing is written to memory): the snoop filter's isolation
+  sweep (``doc/units/snoop_filter.rst``), which reports its progress as ``sf_iso_busy_o``
+  (HN_STATUS.SWEEP_BUSY, HN_ISO_SWEEP.BUSY) and ``sf_iso_left_o`` (HN_ISO_SWEEP.SETS_LEFT); its
+  bound under load is that page's (at most one lookup slot in eight).
 - Leaving isolation: software resets the client (its caches are empty after the reset and it
   holds no line), waits until HN_ISO_SWEEP.BUSY is 0 and HN_STATUS.IDLE is 1, then writes 1 to
   the port's HN_ISO_CLR bit (``ehn_isolate_leave``); the port's requests are admitted again
-  from the cycle after the write. A write refused because a new sweep started in between is
-  retried after the sweep. A snoop left queued for the port from before the isolation is still
-  offered on its SNP link; the reset client answers it without data (an answer the home then
-  ignores or reports CCP_ILLEGAL, Known weaknesses).
+  from the cycle after the write. IDLE is the whole home's, which continuous traffic of the
+  other ports never gives: with other ports busy, software writes HN_CTRL.EN 0 until IDLE reads
+  1, releases the port, and writes EN 1. After the sweep no way names the port, so the reset client's
+  requests meet the directory as a non-holder's. A write refused because a new sweep started
+  in between is retried after the sweep. A snoop left queued for the port from before the
+  isolation is still offered on its SNP link; the reset client answers it without data (an
+  answer the home then ignores or reports CCP_ILLEGAL, Known weaknesses).
 
 Latency
 -------
@@ -592,14 +602,6 @@ Known weaknesses
 
 - MEM_RESP has one class: a BRESP error that the memory interface's retry then recovers is
   logged as UNCORR like a lost write.
-- A restarted snoop timer (a committed forwarded line) fires one period later if another
-  answer of the entry (an Inv-Ack) is still missing; the requester then has its DATA and also
-  gets RSPH_ERR. This is a second fault (a silent sharer), reported SNP_TMO with the sharer's
-  port; the DATA it got is the owner's line.
-- Isolation: a DATA already offered on the port's link (a beat valid there) before the
-  isolation reached its DAT slot completes, and for a request whose COMP_ACK had not arrived
-  it is also answered with the RSPH_ERR of the isolation (two answers for one request; the
-  client is reset before it is used again).
 - A memory timeout of a write: its late B is reported MEM_RESP with the entry's line like a
   late R; a B that never comes keeps the entry (its AXI ID) until reset.
 - A snoop timeout or isolation completes an entry while its snoop may still wait in the silent
@@ -619,9 +621,7 @@ Known weaknesses
   its links, or two kinds of illegal message) counts once; two or more late memory completions
   in one cycle count two. LOST is set in both cases, so the loss is flagged, not hidden.
 - CCP_PAR on the RSP link can drop a COMP_ACK: its entry then waits until reset (the request
-  timer reports REQ_TMO but does not end it); LINK = SNP stays within the recovered cases. A
-  dropped DAT beat's line is retired by the ingress's pairing bound, two to three periods of
-  HN_TMO_ING.
+  timer reports REQ_TMO but does not end it); LINK = SNP stays within the recovered cases.
 - A TMO self-test of kind MEM leaves a MEM_RESP fault behind: the late R of the timed-out
   read arrives after the test and is reported MEM_RESP (Timeouts), whose status bit the
   self-test does not clear (seen in the development check below); with MEM_RESP fatal that
