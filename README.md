@@ -286,6 +286,10 @@ and soc-cluster, named in Set-up below):
 - test `edge-pair::ingress_client_reset`: fails with "port 0's rate after port 1's client reset: 0.8": from the RC client's reset until its credit accounting is back at zero the MESI-class port's rate is 0.818 of its baseline (0.9 is the port-independence aim the test borrows from stalled_client): the reset client's unused credits (up to CRD_OUT_MAX = 4 of edge-pair's 14 request entries) stay counted as taken for 2P to 3P cycles of HN_TMO_ING until the window reclaims them (0.976 after the recovery)
 - test `soc-cluster::ingress_client_reset`: fails with "the test needs an RC port and a MESI-class port": soc-cluster has no RC port (CCP_RC_MASK 0), so the test cannot run there
 - test `edge-pair::atomic_dir_o_sharer`: fails with "skipped:": the case (a sharer's ATOMIC on a DIR_O line in MOESI, row AT3) needs two MESI-class ports and edge-pair has one; the test runs in soc-cluster only
+- test `edge-pair::tmo_holder_snp_mesi`: fails with "skipped:": the case (a requester answered RSPH_ERR by a snoop timeout is no holder afterwards, MESI) needs two MESI-class ports, the silent owner and a MESI-class requester (an RC requester is never recorded as a holder), and edge-pair has one; the test runs in soc-cluster only
+- test `edge-pair::tmo_holder_snp_moesi`: fails with "skipped:": the case (a requester answered RSPH_ERR by a snoop timeout is no holder afterwards, MOESI) needs two MESI-class ports, the silent owner and a MESI-class requester (an RC requester is never recorded as a holder), and edge-pair has one; the test runs in soc-cluster only
+- test `edge-pair::tmo_holder_snp_mesif`: fails with "skipped:": the case (a requester answered RSPH_ERR by a snoop timeout is no holder afterwards, MESIF) needs two MESI-class ports, the silent owner and a MESI-class requester (an RC requester is never recorded as a holder), and edge-pair has one; the test runs in soc-cluster only
+- test `edge-pair::snp_tmo_inv_after_data`: fails with "skipped:": the case (a GetM served by an O owner's line while an S sharer's Inv-Ack times out is answered once) needs three MESI-class ports and edge-pair has one; the test runs in soc-cluster only
 - test `edge-pair::sf_lookup_rate_top`: misses `sf_lookup_rate_top` at 0.378: lookups/cycle against 1.0 with one MESI-class port releasing its lines: the single port's PutE stream is limited by admission and response turnaround; soc-cluster meets 1.0
 - test `soc-cluster::deep_outstanding`: fails with "port 2: a read took" or "port 3: a read took" or "port 6: a read took" or "port 7: a read took": reads of ports 2, 3 and 6 took 689 to 703 cycles against the test's starvation bounds of 548 to 667; by reasoning, not traced: each line costs two admitted requests (GetS, PutE) and the ingress admits one request per cycle, so a weight-4 port gets about 0.1 lines/cycle, not the 0.19 its bound assumes from its expected entries
 - test `soc-cluster::read_miss_throughput_random`: misses `read_miss_throughput_random` at 0.873: against 0.9 (second attempt: 0.872 and 0.874 before; 1.001 with lines alternating memory ports); by a queueing model the memory ports' load imbalance with every entry held costs about 4 to 5 %; 0.874 on the previous revision, 0.873 after the memory interface took one read input per memory port and direct transfer's offer gave a line back at once (not traced further)
