@@ -75,7 +75,8 @@ class SnpTmoHolderTest(ErrCloseTest):
         await self.cycles(await self.regs.set_tmo(snp=TMO_SNP))
         for k, op in enumerate(self.VARIANTS):
             if not await self.one(REGION + k * 4 * LINE, op):
-                return
+                break
+        await self.regs.clear_all()
 
     async def one(self, line, op):
         env, sb = self.env, self.env.scoreboard
@@ -141,7 +142,8 @@ class MemTmoHolderTest(ErrCloseTest):
         await self.cycles(await self.regs.set_tmo(mem=TMO_MEM))
         for k, op in enumerate(self.VARIANTS):
             if not await self.one(REGION + (64 + k * 4) * LINE, op):
-                return
+                break
+        await self.regs.clear_all()
 
     async def one(self, line, op):
         env, sb = self.env, self.env.scoreboard

@@ -107,12 +107,13 @@ class SnpTmoInvAfterData(ErrCloseTest):
         self.check(cc.line_state(line) == "M", f"port {c} holds {line:#x} in "
                                                f"{cc.line_state(line)}, expected M")
         exp[C_OFF:C_OFF + len(C_BYTES)] = C_BYTES
-        if not await self.leave_isolation(b, lost_lines=[line]):
-            return
-        await self.regs.clear_all()
-        for p in (a, b):
-            if not await self.read_served(env.ccp[p].cache, line, f"port {p} after port "
-                                          f"{c}'s GetM", data=bytes(exp), poison=False):
-                return
-        await self.give_up(line)
+        if await self.leave_isolation(b, lost_lines=[line]):
+            await self.regs.clear_all()
+            for p in (a, b):
+                if not await self.read_served(env.ccp[p].cache, line, f"port {p} after "
+                                              f"port {c}'s GetM", data=bytes(exp),
+                                              poison=False):
+                    break
+            else:
+                await self.give_up(line)
         await self.regs.clear_all()
