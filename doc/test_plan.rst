@@ -1430,6 +1430,91 @@ one, and a test-only force of the bridge's inputs was not written); the WLAST di
 of IOP_PROTO. soc-cluster variants were not run here (the project does not build its
 simulator in this work).
 
+Requests closed by the error response
+-------------------------------------
+
+Written from ``doc/coherent_port.rst`` (Error response: RSPH_ERR closes the request, and a Get
+so answered leaves the line as the client held it; ordering rule 9), ``doc/units/tracker.rst``
+(Answers with the error response; Error completion, MEM and SNP kinds), ``doc/protocol.rst``
+(Directory errors, rules 1 and 3), ``doc/units/safety.rst`` (Timeouts, Error injection, Port
+isolation) and ``doc/integration.rst`` (Interrupt and fault handling; Memory ports: a memory
+that stores poison answers reads of such a line SLVERR), never from the RTL. Shared parts:
+``dv/tests/top/ehn_err_close.py`` (every wait for an answer bounded: a request left unanswered
+is a failed check naming it, and the test then skips its drain, which would wait for that
+request until the cycle watchdog), ``ehn_atomic_err.py``, ``ehn_tmo_holder.py``. The lines a
+timeout makes lost are ``expect_fault_line`` lines for the scoreboard's model, so on them the
+answers, data and poison are checked by the tests themselves (the model's directory and data
+findings there are notes).
+
+=========================  =====  ===========================================================
+Test                       Seed   What it checks
+=========================  =====  ===========================================================
+atomic_err_recover         3417   A line held E alone; HN_ERRINJ1 WAY (the line's way, found
+                                  in the filter's stored row), WORD STATE; SF_DBL; another
+                                  port's ATOMIC ADD of the line (rule 1): RSPH_ERR once, the
+                                  recovery's recall answered by every MESI-class port within
+                                  4,000 cycles (the holder in I), HN_STATUS.IDLE 1 again; a
+                                  second ATOMIC ADD served with the old line (memory's), the
+                                  sum read back (the model's ALU). MESI
+atomic_err_fence           3419   Two lines X, Z held E; WORD TAG on X's way, taken by
+                                  another port's read of Z (a good way: served); an ATOMIC of
+                                  a line Y of the set that misses (rule 3): RSPH_ERR once,
+                                  HN_STATUS.IDLE 1 again; HN_SF_CLR of X's way (BUSY to 0);
+                                  then the holder's read of Y served with memory's line within
+                                  4,000 cycles, a second ATOMIC of Y with its old value, the
+                                  sum read back. MESI
+snp_tmo_inv_after_data     3451   MOESI, HN_TMO_SNP 256: A stores (M), B reads (GS7: A O, B
+                                  S), B silent for the line, C's GetM (GM7): DATA grant M,
+                                  ack count 1, A's line; SNP_TMO logged with B; the Inv-Ack
+                                  relayed once; COMP_ACK; no other answer to C's txnid in
+                                  800 cycles after it; C in M; after B's isolation, reset and
+                                  release, A and B read C's line. Needs three MESI-class
+                                  ports: skipped in edge-pair with a printed reason
+tmo_holder_snp_mesi        3431   Per variant on a fresh line, HN_TMO_SNP 256: the first
+tmo_holder_snp_moesi       3433   MESI-class port O stores (M) and is silent for the line;
+tmo_holder_snp_mesif       3437   the second, Q, sends one GetM (MESIF also one GetS, row
+                                  GS8): the forward to O, RSPH_ERR once, Q in I, SNP_TMO
+                                  with O, the line written poisoned; memory then answers the
+                                  line's reads SLVERR; O isolated, reset, released; Q's read,
+                                  a third port's and O's each answered DATA, poisoned, within
+                                  3,000 cycles. Needs two MESI-class ports: skipped in
+                                  edge-pair (its one is the silent owner, and an RC requester
+                                  is never a holder) with a printed reason
+tmo_holder_mem             3441   HN_TMO_MEM 100, memory latency 20; a GetS and then a GetM of
+                                  an uncached line answered 600 cycles after AR: RSPH_ERR
+                                  once, MEM_TMO with the requester, the late R reported
+                                  (MEM_RESP); then the requester's read and another port's
+                                  (edge-pair: the RC port's GetV) each answered DATA with
+                                  memory's line, unpoisoned. MESI
+=========================  =====  ===========================================================
+
+Run on the revision before the tracker's error-completion repair (``dv/run.py``'s build of
+each configuration; edge-pair and quad-small, the small parameter point with four MESI-class
+ports, 32 entries and a 64 x 4 filter; soc-cluster not run): every test fails there, each for
+the fault it is written for:
+
+- atomic_err_recover (edge-pair, quad-small): "0 recalls of 0x640001340 answered in 4000
+  cycles (expected 1, one per MESI-class port); ... port 0 holds E (expected I)" (quad-small:
+  expected 4, port 3) and "HN_STATUS.IDLE not 1 in 100 reads after the ATOMIC's RSPH_ERR";
+- atomic_err_fence (edge-pair, quad-small): "HN_STATUS.IDLE not 1 in 100 reads after the
+  ATOMIC's RSPH_ERR" and "another port's read of the line after the software clear ... not
+  answered in 4000 cycles";
+- snp_tmo_inv_after_data (quad-small): "port 2 client: RSP opcode 6 at cycle 911 for txnid 0,
+  which has no outstanding request" and "port 2's GetM txnid 0 answered again after its
+  COMP_ACK (cycle 907): hrsp opcodes [(6, 911)]" (the model: "ERR answers no outstanding
+  request");
+- tmo_holder_snp_mesi, _moesi, _mesif (quad-small): "GetM after a snoop timeout: the requester
+  that got RSPH_ERR: port 1's read of 0x650000000 answered RSPH_ERR ..., expected DATA";
+- tmo_holder_mem (edge-pair, quad-small): "GetS after a memory timeout: the requester that
+  got RSPH_ERR: port 0's read of 0x650001000 answered RSPH_ERR ..., expected DATA".
+
+In edge-pair the snoop-timeout holder tests and snp_tmo_inv_after_data are skipped (one
+MESI-class port), as the README's known issues list. Not covered: the tracker unit bench's
+model has no atomic unit and no directory-error action (only ``act_err``), so the repair's
+change of the ATOMIC's done wait is tested at the top level only; the scoreboard's model
+takes a timed-out line as lost (``expect_fault_line``), so the directory after a timeout is
+checked only through the answers the tests read, not by the model.
+
 Admission and register-injection tests
 --------------------------------------
 
