@@ -32,6 +32,8 @@ Directed timing (race tests): hold_ready(link, True) keeps ready low on snp, hrs
 until hold_ready(link, False); hold_wr_data(True) keeps WR_DATA lines not yet started
 from starting (snoop answers still go). A test releases a hold after a bounded number of
 cycles: the client may stall the home's links only for a bounded time (ordering rule 3).
+hold_comp_ack(True) keeps COMP_ACKs not yet started from starting (INV_ACK and SNP_ACK still
+go, in their order) until hold_comp_ack(False).
 """
 
 import random
@@ -78,6 +80,7 @@ class CcpDriver(uvm_component):
     def _reset_state(self):
         self.ready_hold = set()     # links whose ready a test holds low
         self.wr_hold = False        # WR_DATA lines held back by a test
+        self.comp_hold = False      # COMP_ACKs held back by a test
         self.queue = {"req": deque(), "crsp": deque()}
         self.cdat_snp = deque()     # lines answering snoops (two beats each)
         self.cdat_wr = deque()      # WR_DATA lines, in request order
@@ -133,6 +136,13 @@ class CcpDriver(uvm_component):
         """Keep WR_DATA lines not yet started from starting (on), or let them go."""
         self.wr_hold = on
         if not on and self.engine is not None and self.cdat_wr:
+            self.engine.activate(self)
+
+    def hold_comp_ack(self, on):
+        """Keep COMP_ACKs not yet started from starting (on), or let them go; the other
+        crsp answers pass the held ones."""
+        self.comp_hold = on
+        if not on and self.engine is not None and self.queue["crsp"]:
             self.engine.activate(self)
 
     def _ready_run(self, link):
@@ -269,6 +279,13 @@ class CcpDriver(uvm_component):
         return cycle
 
     def _next_item(self, link):
+        if link == "crsp" and self.comp_hold:
+            q = self.queue[link]
+            for k, item in enumerate(q):
+                if item[0]["crsp_opcode"] != D.RSPC_COMP_ACK:
+                    del q[k]
+                    return item
+            return None
         if link != "cdat":
             q = self.queue[link]
             return q.popleft() if q else None

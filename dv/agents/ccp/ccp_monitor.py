@@ -15,6 +15,11 @@ no parity error here; its message (req, crsp, or the cdat line) has ``bad_par`` 
 Each message goes to the link's analysis port ap_<link> and to the combined port ap, and
 then to the listener (the client cache). Subscribers therefore see a message before the
 client cache acts on it.
+
+Directed timing (isolation tests): ``beat_hook``, when a test sets it, is called as
+beat_hook(link, beat, fields, cycle) for every hdat and cdat beat transferred, right at the
+edge of its handshake (before the line's message is published), so that a test can hold a
+link's ready from the next edge on (for example after beat 0 of a line).
 """
 
 from pyuvm import uvm_analysis_port, uvm_monitor
@@ -35,6 +40,7 @@ class CcpMonitor(uvm_monitor):
         self.driver = None          # the port's driver: tells deliberate parity errors
         self._bad_line = False
         self._beats = {"hdat": [], "cdat": []}
+        self.beat_hook = None       # callable(link, beat, fields, cycle), set by a test
 
     def build_phase(self):
         self.ap = uvm_analysis_port("ap", self)
@@ -122,6 +128,8 @@ class CcpMonitor(uvm_monitor):
             self._err(f"{link} data parity error at cycle {cycle}")
         beats = self._beats[link]
         beat = f[f"{link}_beat"]
+        if self.beat_hook is not None:
+            self.beat_hook(link, beat, f, cycle)
         if beat != len(beats):
             self._err(f"{link} beat {beat} out of order at cycle {cycle} "
                       f"(expected beat {len(beats)})")
