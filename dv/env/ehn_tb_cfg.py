@@ -49,6 +49,8 @@ class EhnTbCfg:
     watchdog_cycles: int = 20000
     backpressure: bool = False
     rc_extra: int = 0               # ports a test programs as RC on top of CCP_RC_MASK
+    mesi_extra: int = 0             # ports a test programs as MESI-class against CCP_RC_MASK
+                                    # (HN_PORTCFGn.CLASS is writable; the mask is its reset)
     io_model: bool = False          # feed the I/O bridge's line requests to the model
     iop_raw: bool = False           # I/O ports driven by IopRaw (channel level) instead of
                                     # cocotbext-axi's AxiMaster
@@ -87,7 +89,7 @@ class EhnTbCfg:
 
     def port_rc(self, port):
         """Class of a port: CCP_RC_MASK bit n (the reset value), or set by the test."""
-        mask = self.params.get("CCP_RC_MASK", 0) | self.rc_extra
+        mask = (self.params.get("CCP_RC_MASK", 0) | self.rc_extra) & ~self.mesi_extra
         return bool((mask >> port) & 1)
 
     @property
