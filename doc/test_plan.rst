@@ -930,6 +930,26 @@ litmus_kinds_moesi         5302   MESI-class, RC (plain accesses) and I/O agents
 litmus_kinds_mesif         5303   state against its placement's model (Litmus tests).
 litmus_rc_same_port        5311   Every litmus file with all threads on the RC port (fenced
                                   mapping), so stores and acquires of one port interleave.
+atomic_inv_stall           5741   MESI, a line held in S (two MESI-class ports read it; with
+                                  one, edge-pair, the MESI port reads it and the RC port's
+                                  GetV leaves it S, row GV3). Sharer stalled: a holder holds
+                                  its SNP link not ready 600 cycles (ordering rule 3, below
+                                  HN_TMO_SNP) and the other (or the RC port) sends ATOMIC
+                                  ADD (AT2). Requester stalled: the first MESI-class port,
+                                  in S, stalls its own SNP link and sends the ATOMIC (Inv
+                                  to itself). Checked: the ATOMIC's DATA (GRANT_NONE, ack
+                                  count 0) after the INV_ACK of every port sent the Inv
+                                  (doc/protocol.rst, Rule table: for ATOMIC the home
+                                  collects the Inv-Acks itself), every memory write of the
+                                  line after it too, the old and final lines against the
+                                  image, the holders in I.
+litmus_mp_atomic_stall     5743   MP, directed: writer ATOMIC ADD on D, then a store to flag
+                                  F (an RC writer releases it); the reader holds D in S and
+                                  stalls its SNP link 500 cycles; once the writer is done
+                                  the reader reads F, then D. Forbidden and checked: the new
+                                  flag with the old D. Writer the first MESI-class port and
+                                  reader the second; edge-pair: writer the RC port, reader
+                                  the MESI port.
 =========================  =====  ===========================================================
 
 Run (edge-pair, ``build/venv/bin/python dv/run.py --config edge-pair --test NAME``, on this
@@ -1365,7 +1385,58 @@ reg_driver_selftest        2751   ``ehn_inject_selftest`` of the C driver (route
                                   cleared; ``ehn_isolate`` on and off read back in HN_ISO.
                                   Reads of the hooks are not checked against the register
                                   model (hardware changes SEL, status and log)
+fwd_stray_other_port       5751   MESI, HN_TMO_SNP 200, ISO_AUTO with SNP_TMO fatal: port A
+                                  owns L1 dirty, port B L2; A holds its SNP link; reader 1's
+                                  read of L1 times out (error answer, A isolated); reader 2's
+                                  read of L2 reuses the entry (checked from the snoops' hid)
+                                  and waits at B (SNP held 150 cycles); A then answers its
+                                  queued Fwd-GetS of L1 with L1's line. Checked: reader 2
+                                  gets B's line of L2, unpoisoned, never L1's; CCP_ILLEGAL
+                                  in HN_FLT_STATUS for the stray (doc/units/snoop.rst,
+                                  Faults); A leaves isolation. Readers ports 2 and 3, or
+                                  (fewer than four MESI-class ports) the I/O port; edge-pair
+                                  programs port 1 MESI-class (HN_PORTCFG1.CLASS).
+fwd_stray_same_port        5753   As fwd_stray_other_port with A owning both lines and no
+                                  isolation: reader 2's Fwd-GetS of L2 queues behind the
+                                  timed-out one of L1 with the same hid; A answers both, the
+                                  late one first. Checked: reader 2 gets A's line of L2,
+                                  never L1's; CCP_ILLEGAL for the late answer.
+iso_dat_beat0_held         5761   MESI, the first MESI-class port P, a GetS of a fresh line.
+iso_dat_beat1_held         5763   beat0: P holds its DAT link not ready with beat 0 on offer;
+iso_comp_ack_held          5765   beat1: P takes beat 0 and holds the link before beat 1;
+                                  comp_ack: P takes both beats and holds its COMP_ACK; then
+                                  HN_ISO bit P. For 300 cycles the offered beat must stay
+                                  offered with its payload unchanged (sampled each cycle;
+                                  the bound link checkers check the same); then the hold is
+                                  released. Checked: the line completes and the GetS gets
+                                  exactly one answer, its DATA (no RSPH_ERR besides it:
+                                  doc/coherent_port.rst, ordering rule 9); P leaves
+                                  isolation; SNP_TMO at the end (the sweep's recall of P's
+                                  E line meets the isolated owner).
+mesif_fwd_clean_tmo        5771   MESIF, HN_TMO_SNP 256: port B reads L (E), port A reads it
+                                  (A F, B S); A takes its snoops of L and never answers; the
+                                  requester's GetS (a third MESI-class port, or B after its
+                                  PutS: edge-pair programs port 1 MESI-class) is forwarded
+                                  to A and times out. Checked: the requester answered
+                                  (RSPH_ERR, or memory's line unpoisoned); no memory write
+                                  of L after the request and memory's copy unchanged (an F
+                                  line is clean: doc/units/safety.rst, Timeouts, poisons
+                                  only for an owner); SNP_TMO at the end.
 =========================  =====  ===========================================================
+
+Run of atomic_inv_stall, litmus_mp_atomic_stall, fwd_stray_other_port, fwd_stray_same_port,
+iso_dat_beat0_held, iso_dat_beat1_held, iso_comp_ack_held and mesif_fwd_clean_tmo on the RTL
+before direct transfer waited for an ATOMIC's snoop collection, compared the forwarded line's
+port with the forward's target, kept an isolated port's DAT offer and a committed DATA's
+single answer, and told a MESIF forwarder from an owner (``dv/run.py --config edge-pair``
+and ``--config quad-small``, the small point with four MESI-class ports): all eight fail in
+both, each at its own check. atomic_inv_stall: the ATOMIC's DATA at cycle 633 (edge-pair) and
+693 (quad-small), the holder's INV_ACK at 1012 and 1072, the line's memory write two cycles
+after the DATA; litmus_mp_atomic_stall: the new flag, then the old D; both fwd_stray tests:
+reader 2's read of L2 returns L1's value unpoisoned; iso_dat_beat0_held and _beat1_held:
+the bound hdat checker (valid dropped before ready); iso_comp_ack_held: DATA, then RSPH_ERR
+22 cycles later; mesif_fwd_clean_tmo: one poisoned memory write of L. soc-cluster was not
+run (its simulator is built only at integration).
 
 Run on the revision with HN_ISO set and release, counts and lost flags and timers at one
 eighth (edge-pair, ``dv/run.py --config edge-pair``, every bound checker): safety_two_faults,
