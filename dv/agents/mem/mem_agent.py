@@ -26,8 +26,9 @@ from its own write-back buffer until it has seen the B. ``write_reorder`` picks 
 write for each B (same AWID in order), else B follows write order.
 
 Options: random backpressure on all five channels (ready low on AR, AW, W; valid gaps on R, B)
-injected SLVERR or DECERR for chosen address ranges (inject_error()) and a longer read
-latency for chosen address ranges (slow_reads()).
+injected SLVERR or DECERR for chosen address ranges (inject_error()), a longer read
+latency for chosen address ranges (slow_reads()) and chosen B latencies for the next writes of
+an address range (hold_b(): a B held past the home's write timeout; B order is unchanged).
 Checks (test errors): bursts are two beats of 32 bytes, INCR, line aligned
 (doc/integration.rst, requirements on the memory slaves); WLAST on the last beat only.
 
@@ -119,6 +120,7 @@ class MemAgent(uvm_component):
         self.write_reorder = False
         self.errors_ranges = []        # [lo, hi, resp, kinds, count]: resp for lo <= addr < hi
         self.slow_ranges = []          # (lo, hi, latency): read latency for lo <= addr < hi
+        self.b_holds = []              # (lo, hi, [latency, ...]): B latency of the next writes
         self.bp_prob = 0.0             # backpressure: probability that a run pauses
         self.bp_run_max = 4
         self.errors = None
@@ -172,6 +174,19 @@ class MemAgent(uvm_component):
         """Reads of lo <= addr < hi become due `latency` cycles after AR (memory-timeout
         tests: a memory that answers later than HN_TMO_MEM)."""
         self.slow_ranges.append((lo, hi, latency))
+
+    def hold_b(self, lo, hi, latencies):
+        """The next len(latencies) writes at lo <= addr < hi become due that many cycles
+        after their last W beat, one latency per write in arrival order (no spread); the B
+        order rule is unchanged, so a held B also holds every B behind it that it orders
+        (all of them without write_reorder)."""
+        self.b_holds.append((lo, hi, list(latencies)))
+
+    def _write_due(self, addr):
+        for lo, hi, lats in self.b_holds:
+            if lo <= addr < hi and lats:
+                return self._due(lats.pop(0), 0, self.write_lat)
+        return self._due(self.write_latency, self.write_spread, self.write_lat)
 
     def _read_latency(self, addr):
         for lo, hi, lat in self.slow_ranges:
@@ -373,8 +388,7 @@ class MemAgent(uvm_component):
             self._seq += 1
             self.b_pending.append(_Write(self._seq, int(aw.awid), addr, data, strb,
                                          self._resp(addr, "write"), poison, cyc,
-                                         self._due(self.write_latency, self.write_spread,
-                                                   self.write_lat)))
+                                         self._write_due(addr)))
             self.b_event.set()
 
     def _write_candidates(self):
