@@ -784,6 +784,21 @@ mem_bresp_lost_poison      6102   A PutM whose write is answered SLVERR on its f
                                   error log names MEM_RESP, its class and the line's
                                   address; HN_FLT_CNT counts two MEM_RESP events; MEM_RESP
                                   declared at the end.
+mem_late_b_same_awid       6161   HN_TMO_MEM 800; memory makes a write visible at its B and
+                                  answers B in AXI4 order. An RC port's full-line PutV of
+                                  line A whose B is held 1,200 cycles (past its write
+                                  timeout: HN_FLT_CNT one MEM_RESP), then a full-line PutV
+                                  of line B (same AWID, same memory port) whose B is held
+                                  600 cycles; after A's late B and before B's own B (and
+                                  its timeout), a MESI port's GetS of B: B's new data,
+                                  unpoisoned; the late B reported (two MEM_RESP events,
+                                  still two at the end); line A reads poisoned; memory holds
+                                  B's data at the end; first-error log MEM_RESP with A's
+                                  address. Preconditions checked.
+mem_late_b_same_line       6162   As mem_late_b_same_awid with the second full-line PutV of
+                                  line A itself: the read of A returns the second write's
+                                  data, unpoisoned (the merged row enables all 64 bytes);
+                                  the late B reported.
 =========================  =====  ===========================================================
 
 Far-atomic and I/O-port tests
