@@ -799,6 +799,17 @@ mem_late_b_same_line       6162   As mem_late_b_same_awid with the second full-l
                                   line A itself: the read of A returns the second write's
                                   data, unpoisoned (the merged row enables all 64 bytes);
                                   the late B reported.
+mem_lost_fill              6163   Memory port 0 answers SLVERR to the write and the retry
+                                  of 64 (WBB_DEPTH) distinct lines, each a full-line PutV
+                                  of an RC port (COMP each; 128 MEM_RESP events); then
+                                  HN_TMO_MEM 2000, a PutV of another line of memory port 0
+                                  and (two memory ports) an RC port's PutV of a line of
+                                  memory port 1: the latter COMP within 500 cycles and in
+                                  memory; the former answered within HN_TMO_MEM + P + 108
+                                  cycles (COMP and in memory, or RSPH_ERR with MEM_TMO
+                                  declared at the end); two lost lines read poisoned.
+                                  The memory port 1 part needs two memory ports and is
+                                  left out in edge-pair.
 =========================  =====  ===========================================================
 
 Far-atomic and I/O-port tests
