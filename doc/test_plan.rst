@@ -359,6 +359,11 @@ ar_latency_idle            1606   After the snoop filter's sweep, GetS misses on
                                   from the first and last MESI port: cycles from REQ
                                   valid-and-ready to ARVALID. Metric below; the test fails
                                   when the target is missed.
+iop_ar_latency_idle        1608   After the sweep, 64-byte INCR reads one at a time from the
+                                  first and last I/O port: cycles from the I/O port's AR
+                                  handshake to a memory port's ARVALID; data the initial
+                                  pattern, OKAY. Metric below; the test fails when the
+                                  target is missed.
 rc_getv_putv               1707   RC port (edge-pair port 1; soc-cluster port 5 programmed
                                   RC): GetV (GRANT_V, initial data), stores, release with
                                   PutV carrying exactly the dirty byte enables, COMP, merged
@@ -1588,6 +1593,9 @@ Metric                 Definition                                  Target  Test
 ar_latency_idle        cycles from REQ valid-and-ready at a port   <= 6    ar_latency_idle
                        of an idle home to ARVALID (largest of
                        the samples)
+iop_ar_latency_idle    cycles from the AR handshake of a 64-byte   <= 6    iop_ar_latency_idle
+                       read at an I/O port of an idle home to
+                       ARVALID (largest of the samples)
 read_miss_throughput   lines per cycle of DATA from read misses    >= 0.9  read_miss_throughput
                        of every port, lines alternating memory
                        ports, steady-state window (soc-cluster)
