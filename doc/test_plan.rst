@@ -810,9 +810,9 @@ mem_lost_fill              6163   Memory port 0 answers SLVERR to the write and 
                                   HN_TMO_MEM 2000, a PutV of another line of memory port 0
                                   and (two memory ports) an RC port's PutV of a line of
                                   memory port 1: the latter COMP within 500 cycles and in
-                                  memory; the former answered within HN_TMO_MEM + P + 108
-                                  cycles (COMP and in memory, or RSPH_ERR with MEM_TMO
-                                  declared at the end); two lost lines read poisoned.
+                                  memory; the former COMP within HN_TMO_MEM + P + 108
+                                  cycles and in memory (entries stay for writes); two
+                                  lost lines read poisoned.
                                   The memory port 1 part needs two memory ports and is
                                   left out in edge-pair.
 =========================  =====  ===========================================================

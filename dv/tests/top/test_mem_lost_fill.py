@@ -1,10 +1,11 @@
 """mem_lost_fill: as many lost writes on memory port 0 as its write-back buffer has entries
 (WBB_DEPTH, 64: doc/units/memory_interface.rst, Configuration), then one more write on each
-memory port. A lost entry is kept while it is the newest of its line (B responses, errors
-and freeing), so these lines fill memory port 0's buffer; the page allows that port's
-``wr_ready`` to stay low (Known weaknesses), but no request goes unanswered, every fault is
-ended within a programmed time and reported (doc/units/safety.rst, Timeouts), and nothing of
-one memory port waits for another (Ordering and Stalls).
+memory port. A lost line holds no buffer entry while the port's lost-line record has room,
+and beyond it at most WBB_DEPTH - 4 lost entries are kept, so at least four entries stay for
+writes (B responses, errors and freeing); a write waiting for a full buffer of one memory port
+does not hold the writes of the other ports (Ordering and Stalls); and no request goes
+unanswered, every fault being ended within a programmed time and reported
+(doc/units/safety.rst, Timeouts).
 
 Writers: RC ports, each line written with a full-line PutV (GetV, a store of 64 bytes, the
 line's replacement): edge-pair's RC port 1; in soc-cluster ports 0 and 1 are programmed RC
@@ -21,17 +22,19 @@ memory port 1). The reader is the first MESI-class port that is not a writer.
    (L1); both lines staged (GetV and store) before, so only the PutVs are timed.
    Checked: L1's PutV answered COMP within OTHER_LIMIT (500) cycles, far below HN_TMO_MEM (a
    write of memory port 1 waits for nothing of memory port 0), and memory port 1 holds L1's
-   data within OTHER_LIMIT cycles of that COMP; L0's PutV answered within END_LIMIT cycles
-   of its issue (HN_TMO_MEM + P + 8, the detection bound of a timer of step P =
-   ceil(HN_TMO_MEM / 8), plus 100 for the answer): either COMP, and then memory port 0
-   holds L0's data within OTHER_LIMIT cycles, or RSPH_ERR (the write ended by the memory
-   timeout), and then MEM_TMO is set at the end besides MEM_RESP (MEM_TMO: the requester is
-   answered RSPH_ERR). A PutV not answered in its bound fails the test, and the test then
-   stops there (no drain: the request would hold the end-of-test drain).
-3. The reader reads the first and the last lost line: both poisoned (a lost entry answers
-   every later read of its line poisoned until a write of the line replaces it).
-The scoreboard is told that the lost lines (and L0) are lost, so their data checks are
-notes; their poison is checked here.
+   data within OTHER_LIMIT cycles of that COMP; L0's PutV answered COMP (entries stay for
+   writes) within END_LIMIT cycles of its issue (HN_TMO_MEM + P + 8, the detection bound of a
+   timer of step P = ceil(HN_TMO_MEM / 8), plus 100 for the answer: the bound of a write
+   ended by a timeout, so a PutV that waits longer is neither completed nor ended), and
+   memory port 0 holds L0's data within OTHER_LIMIT cycles of that COMP. A PutV not answered
+   in its bound fails the test, and the test then stops there (no drain: the request would
+   hold the end-of-test drain).
+3. The reader reads the first and the last lost line (lost first and last: the one in the
+   lost-line record, the other, with the record full by then, kept as a lost entry, by the
+   page's rule; which is which is not observed): both poisoned (every later read of a lost
+   line is poisoned until the line is written again).
+The scoreboard is told that the lost lines are lost, so their data checks are notes; their
+poison is checked here. L0 and L1 are checked by the scoreboard as any line.
 
 Cycles: about 4,000 to 6,000 after the bring-up.
 """
@@ -66,10 +69,6 @@ class MemLostFill(EhnMemWriteFaultTest):
         super().configure(cfg)
         cfg.watchdog_cycles = 30000
         self.hung = False
-        self.l0_failed = False
-
-    def end_faults(self):
-        return set(self.END_FAULTS) | ({"MEM_TMO"} if self.l0_failed else set())
 
     async def drain(self, check_idle=True):
         if self.hung:
@@ -123,10 +122,8 @@ class MemLostFill(EhnMemWriteFaultTest):
         for addr in lost:
             env.mem[0].inject_error(addr, addr + LINE, D.AXI_RESP_SLVERR, kinds=("write",),
                                     count=2)
-        for addr in lost + [l0]:
+        for addr in lost:
             env.scoreboard.expect_fault_line(addr)
-        for a in env.ccp:
-            a.cache.expect_err = lambda line: line == l0
         await self.cycles(50)
         # 1. the buffer of memory port 0 fills with lost lines
         answers = await self.fill(writers[0], lost)
@@ -180,10 +177,11 @@ class MemLostFill(EhnMemWriteFaultTest):
                                        f"{TMO_MEM}: neither completed nor ended by a timeout"):
             self.hung = True
             return
-        self.l0_failed = r0["failed"]
         self.logger.info(f"line {l0:#x}: PutV answered {'RSPH_ERR' if r0['failed'] else 'COMP'}"
                          f" {r0['end'] - r0['start']} cycles after its issue")
-        if not r0["failed"]:
+        if self.check(not r0["failed"], f"port {writers[0]}'s PutV of line {l0:#x} (memory "
+                                        f"port 0, after {LOST} lost lines) answered RSPH_ERR, "
+                                        f"expected COMP (entries stay for writes)"):
             self.check(await self.wait_for(lambda: env.store.line(l0) == d0, OTHER_LIMIT),
                        f"memory port 0 does not hold line {l0:#x}'s new data within "
                        f"{OTHER_LIMIT} cycles of its PutV's COMP")
