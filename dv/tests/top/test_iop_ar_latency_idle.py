@@ -9,8 +9,9 @@ at a time with the home idle in between (memory ready, no other traffic), a 64-b
 of a line no client holds from the first and the last I/O port. A probe samples ARVALID and
 ARREADY of the I/O port and every memory port's ARVALID at each rising edge
 (ehn_latency_probe.py); a sample is the cycles from the first edge with the I/O AR handshake
-to the first edge with a memory ARVALID, and the metric is the largest sample. The read data must be the line's initial
-memory pattern, with OKAY; the bridge monitor feeds the scoreboard (IobTest).
+to the first edge with a memory ARVALID, and the metric is the largest sample. The read data
+must be the line's initial memory pattern, with OKAY; the bridge monitor feeds the scoreboard
+(IobTest).
 """
 
 import cocotb
