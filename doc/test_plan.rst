@@ -359,6 +359,11 @@ ar_latency_idle            1606   After the snoop filter's sweep, GetS misses on
                                   from the first and last MESI port: cycles from REQ
                                   valid-and-ready to ARVALID. Metric below; the test fails
                                   when the target is missed.
+iop_ar_latency_idle        1608   After the sweep, 64-byte INCR reads one at a time from the
+                                  first and last I/O port: cycles from the I/O port's AR
+                                  handshake to a memory port's ARVALID; data the initial
+                                  pattern, OKAY. Metric below; the test fails when the
+                                  target is missed.
 rc_getv_putv               1707   RC port (edge-pair port 1; soc-cluster port 5 programmed
                                   RC): GetV (GRANT_V, initial data), stores, release with
                                   PutV carrying exactly the dirty byte enables, COMP, merged
@@ -784,6 +789,32 @@ mem_bresp_lost_poison      6102   A PutM whose write is answered SLVERR on its f
                                   error log names MEM_RESP, its class and the line's
                                   address; HN_FLT_CNT counts two MEM_RESP events; MEM_RESP
                                   declared at the end.
+mem_late_b_same_awid       6161   HN_TMO_MEM 800; memory makes a write visible at its B and
+                                  answers B in AXI4 order. An RC port's full-line PutV of
+                                  line A whose B is held 1,200 cycles (past its write
+                                  timeout: HN_FLT_CNT one MEM_RESP), then a full-line PutV
+                                  of line B (same AWID, same memory port) whose B is held
+                                  600 cycles; after A's late B and before B's own B (and
+                                  its timeout), a MESI port's GetS of B: B's new data,
+                                  unpoisoned; the late B reported (two MEM_RESP events,
+                                  still two at the end); line A reads poisoned; memory holds
+                                  B's data at the end; first-error log MEM_RESP with A's
+                                  address. Preconditions checked.
+mem_late_b_same_line       6162   As mem_late_b_same_awid with the second full-line PutV of
+                                  line A itself: the read of A returns the second write's
+                                  data, unpoisoned (the merged row enables all 64 bytes);
+                                  the late B reported.
+mem_lost_fill              6163   Memory port 0 answers SLVERR to the write and the retry
+                                  of 64 (WBB_DEPTH) distinct lines, each a full-line PutV
+                                  of an RC port (COMP each; 128 MEM_RESP events); then
+                                  HN_TMO_MEM 2000, a PutV of another line of memory port 0
+                                  and (two memory ports) an RC port's PutV of a line of
+                                  memory port 1: the latter COMP within 500 cycles and in
+                                  memory; the former COMP within HN_TMO_MEM + P + 108
+                                  cycles and in memory (entries stay for writes); two
+                                  lost lines read poisoned.
+                                  The memory port 1 part needs two memory ports and is
+                                  left out in edge-pair.
 =========================  =====  ===========================================================
 
 Far-atomic and I/O-port tests
@@ -1718,6 +1749,9 @@ Metric                 Definition                                  Target  Test
 ar_latency_idle        cycles from REQ valid-and-ready at a port   <= 6    ar_latency_idle
                        of an idle home to ARVALID (largest of
                        the samples)
+iop_ar_latency_idle    cycles from the AR handshake of a 64-byte   <= 6    iop_ar_latency_idle
+                       read at an I/O port of an idle home to
+                       ARVALID (largest of the samples)
 read_miss_throughput   lines per cycle of DATA from read misses    >= 0.9  read_miss_throughput
                        of every port, lines alternating memory
                        ports, steady-state window (soc-cluster)
