@@ -2,8 +2,8 @@
 // (doc/coherent_port.rst): REQ and the client's RSP and DAT (handshake and beat order), SNP
 // and the home's RSP and DAT (also parity, legal opcodes, hid below TRK_DEPTH). Field checks
 // the link checker cannot state: SNP addresses are line aligned; a home RSP other than GRANT
-// carries grant and ack count 0; DATA grants are GRANT_S .. GRANT_NONE; an ack count counts
-// Invs to clients other than the requester, so it is below N_CCP.
+// carries grant, ack count and hid 0; DATA grants are GRANT_S .. GRANT_NONE; an ack count
+// counts Invs to clients other than the requester, so it is below N_CCP.
 // Checks start at the first rising clk that samples rst_n low (chk_rst_seen_q): before it,
 // under random initial state, rst_n and the design's outputs hold arbitrary values.
 // Latency: none (checker only). Handshakes: observes six valid/ready links.
@@ -312,6 +312,13 @@ module ehn_ccp_port_chk (
           && hrsp_grant[CCP_GRANT_W-1:1] == {(CCP_GRANT_W - 1) {1'b0}}
           && (!hrsp_grant[0] || hrsp_opcode == RSPH_RETRY || hrsp_opcode == RSPH_CREDIT)))
   else $error("%m: RSP opcode %0d carries a grant or ack count", hrsp_opcode);
+
+  // hid is the home ID only in GRANT (returned in COMP_ACK); PUT_ACK, COMP, a relayed
+  // INV_ACK, RETRY, CREDIT and RSPH_ERR carry 0 (doc/coherent_port.rst, RSP home to client).
+  ccp_hrsp_hid_zero :
+  assert property (@(posedge clk)
+      chk_off || !hrsp_valid || hrsp_opcode == RSPH_GRANT || hrsp_hid == {CCP_HID_W{1'b0}})
+  else $error("%m: RSP opcode %0d carries hid %0d, expected 0", hrsp_opcode, hrsp_hid);
 
   ccp_hdat_grant_legal :
   assert property (@(posedge clk) chk_off || !hdat_valid || hdat_grant <= GRANT_NONE)
