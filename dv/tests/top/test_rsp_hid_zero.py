@@ -5,6 +5,9 @@ COMP_ACK); else 0").
 Ports: A, the first MESI-class port; R, the first RC port (in a configuration without one,
 port 5, or the last port when there are fewer, is programmed RC, as rc_getv_putv does); B, a
 second MESI-class port where the configuration has one.
+0. A read of another line by A is kept outstanding through steps 1 to 4 (memory answers it
+   HOLD cycles after AR), so that the requests below take tracker entries other than the one
+   it holds: a home ID left in their answers is then not 0 by chance.
 1. A reads a fresh line (E) and replaces it: PutE, answered PUT_ACK.
 2. A stores to a fresh line (M) and replaces it: PutM, answered PUT_ACK.
 3. R stores to a fresh line (GetV) and releases: PutV, answered COMP.
@@ -18,6 +21,7 @@ Reach: the relay (step 4) needs two MESI-class ports; edge-pair has one (port 1 
 step 4 is not run there (the test says so in its log) and runs in soc-cluster.
 """
 
+import cocotb
 import pyuvm
 
 from dv.env.ehn_defs import D
@@ -26,6 +30,8 @@ from dv.tests.top.ehn_base_test import EhnBaseTest
 SEED = 3801
 LINE = 64
 REGION = 0x6_3800_0000
+HOLD = 4000        # cycles after AR at which memory answers the held read
+AR_WAIT = 200      # cycles for the held read to reach memory
 RSPH_NAME = {v: k for k, v in D.names("RSPH_").items()}
 
 
@@ -45,6 +51,17 @@ class RspHidZero(EhnBaseTest):
         ca, cr = env.ccp[pa].cache, env.ccp[pr].cache
         t0 = env.engine.cycle
         lines = [REGION + k * LINE for k in range(4)]
+        held = REGION + 16 * LINE
+        for m in env.mem:
+            m.slow_reads(held, held + LINE, HOLD)
+        hold = cocotb.start_soon(ca.read(held))
+        for _ in range(AR_WAIT):
+            if any(a & ~(LINE - 1) == held for m in env.mem for _, _, a in m.ar_cycles):
+                break
+            await self.cycles(1)
+        else:
+            self.check(False, f"the held read of {held:#x} did not reach memory within "
+                              f"{AR_WAIT} cycles")
 
         await ca.read(lines[0])
         self.check(ca.line_state(lines[0]) == "E", f"port {pa} holds {ca.line_state(lines[0])} "
@@ -71,6 +88,10 @@ class RspHidZero(EhnBaseTest):
             print(text, flush=True)
             self.logger.warning(text)
 
+        self.check(not hold.done(), f"the held read of {held:#x} was answered before the "
+                                    f"steps ended (memory answers it {HOLD} cycles after AR)")
+        await hold
+        await ca.evict(held)
         rsp = env.msg_log.find(link="hrsp", since=t0)
         for port, opc, n, what in expect:
             got = [m for m in rsp if m.port == port and m.opcode == opc]
