@@ -6,7 +6,7 @@ Ports: A, the first MESI-class port; R, the first RC port (in a configuration wi
 port 5, or the last port when there are fewer, is programmed RC, as rc_getv_putv does); B, a
 second MESI-class port where the configuration has one.
 0. A read of another line by A is kept outstanding through steps 1 to 4 (memory answers it
-   HOLD cycles after AR), so that the requests below take tracker entries other than the one
+   HOLD cycles after AR, the other reads out of order before it), so that the requests below take tracker entries other than the one
    it holds: a home ID left in their answers is then not 0 by chance.
 1. A reads a fresh line (E) and replaces it: PutE, answered PUT_ACK.
 2. A stores to a fresh line (M) and replaces it: PutM, answered PUT_ACK.
@@ -53,6 +53,8 @@ class RspHidZero(EhnBaseTest):
         lines = [REGION + k * LINE for k in range(4)]
         held = REGION + 16 * LINE
         for m in env.mem:
+            # out of order: the other reads must not wait behind the held one
+            m.set_read_timing(latency=m.read_latency, reorder=True)
             m.slow_reads(held, held + LINE, HOLD)
         hold = cocotb.start_soon(ca.read(held))
         for _ in range(AR_WAIT):
