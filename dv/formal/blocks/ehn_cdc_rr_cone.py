@@ -203,7 +203,9 @@ def main():
                  f"and the word registers", bad)
         ok, items, details = True, [], []
     except CheckFailed as exc:
-        ok, items, details = False, [exc.text] + exc.details, exc.details
+        # the first line names the count of paths, so a known-issue line that quotes it
+        # excuses that many and no other
+        ok, items, details = False, [exc.text], exc.details
     failed, line = known_issues.judge_test(TASK, ok, items, [], known_issues.read())
     if not ok and line.startswith("FAIL") and line.strip() == f"FAIL  {TASK}":
         line = f"{line}: {items[0]}"
