@@ -12,6 +12,11 @@ cycles of the write, each exactly once (its DATA, or RSPH_ERR, counted by txnid 
 messages on A's links); then A leaves isolation (client reset, sweep, HN_STATUS.IDLE,
 HN_ISO_CLR) and the home is idle at the end. The lines are declared lost to the reference
 model (any one answer accepted, RSPH_ERR included; one never answered stays an error).
+
+The test ends with SNP_TMO set in HN_FLT_STATUS (END_FAULTS): each read was looked up before
+the isolation, so the directory names the port as the line's owner (E granted to a read of a
+line no one holds), and the isolation sweep's recall of such a line meets the isolated port,
+whose snoop timeout fires at once (doc/units/safety.rst, Port isolation and Timeouts).
 """
 
 import cocotb
@@ -33,6 +38,7 @@ AR_WAIT = 300       # cycles for every read to reach the memory AR channel
 @pyuvm.test()
 class IsoRspBurst(IsoAnswerTest):
     SEED = SEED
+    END_FAULTS = ("SNP_TMO",)
 
     async def body(self):
         env, cfg = self.env, self.cfg
