@@ -142,8 +142,12 @@ Name                     Value  Event
                                 the entry stays in the buffer and answers later reads of the
                                 line poisoned (see `B responses, errors and freeing`_);
                                 ``flt_b_line`` is its line, ``flt_b_ent`` its entry
-``MIF_FLT_B_STRAY``      2'd2   a B response whose BID names no write of this port awaiting B;
+``MIF_FLT_B_STRAY``      2'd2   a B response whose BID names no write of this port awaiting B
+                                and no write ended by the timeout whose B is owed;
                                 ``flt_b_line`` and ``flt_b_ent`` are zero
+``MIF_FLT_B_LATE``       2'd3   the late B response of a write ended by the timeout (dropped);
+                                ``flt_b_id`` is its BID, ``flt_b_line`` and ``flt_b_ent`` are
+                                zero (the entry may hold another write by then)
 =======================  =====  ==============================================================
 
 An R error event names the tracker entry by its RID; the line address of a read is held by the
@@ -328,17 +332,22 @@ ordered together too), AWADDR = ``{line, 6'b0}``, AWLEN 1, AWSIZE 5, AWBURST INC
 4'b0011, AWPROT 0, AWQOS 0, AWLOCK 0, AWUSER[0] = poison, W beat 0 (bytes 0-31) then beat 1 with
 WLAST, WSTRB = the row's byte enables of that beat. The head leaves when AW and both W beats are
 accepted; the next line is already in the queue, so W runs back to back across lines. From its
-AW handshake an entry awaits B, with a count of the older writes of its AWID that await B (taken
-from the entries' registered state in the AW cycle, less one when such a write leaves in that
-cycle).
+AW handshake an entry awaits B, with a count of the older writes of its AWID that owe a B: the
+entries of that AWID awaiting B and the writes of that AWID ended by the timeout whose late B
+has not come (`Write timeout`_); taken from registered state in the AW cycle, less one when a B
+of that AWID comes in that cycle.
 
 B responses, errors and freeing
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-BREADY is always high. A B response belongs to the entry that awaits B with AWID = BID and a
-count of zero (the oldest write of that ID, as AXI4 returns B in AW order per ID); with no such
-entry it is dropped and reported (``MIF_FLT_B_STRAY``). When an entry stops awaiting B (its B,
-or its timeout), every entry of the same AWID with a larger count counts down by one.
+BREADY is always high. AXI4 returns the B responses of one ID in AW order and bounds no
+latency, so a B response belongs to the oldest write of its ID that owes one. That is the entry
+that awaits B with AWID = BID and a count of zero; with no such entry, and a late B owed to
+that AWID, it is the late B of the oldest write ended by the timeout: it is dropped, the AWID
+owes one late B less, and ``MIF_FLT_B_LATE`` is reported; with neither it is dropped and reported
+(``MIF_FLT_B_STRAY``). Either way, every entry of that AWID awaiting B with a nonzero count
+counts down by one. A timeout changes no count: the ended write keeps its place in its AWID's
+order until its late B, so that B is never taken for a younger write.
 
 - OKAY or EXOKAY: the write has finished.
 - SLVERR or DECERR, and the entry has a newer entry of its line in the buffer (it is not the
@@ -360,13 +369,24 @@ or its timeout), every entry of the same AWID with a larger count counts down by
   is no longer the newest and is freed once unpinned, and the newer write carries the poison to
   memory on AWUSER.
 
+.. _Write timeout:
+
 Write timeout. Each port has one time base that ticks every ``P = ceil(HN_TMO_MEM / 8)`` cycles
 (none when HN_TMO_MEM is 0) and four age bits per entry, started at the entry's AW handshake and
 advanced by each tick; nine ticks make it due (8P to 9P cycles after the AW handshake, plus the
-tick phase), and a B response stops it. In a cycle with no B response the lowest-numbered due
-entry is ended with the same rule as an error to the retry: the newest entry of its line
-becomes lost (``MIF_FLT_B_LOST``), any other finishes (``MIF_FLT_B_RETRY``, its newer write
-covers it); the event has ``flt_b_tmo`` set, ``flt_b_id`` = the entry's AWID.
+tick phase), and a B response stops it. A change of HN_TMO_MEM takes effect at the next tick of
+the running period. In a cycle with no B response the lowest-numbered due entry is ended with
+the same rule as an error to the retry: the newest entry of its line becomes lost
+(``MIF_FLT_B_LOST``), any other finishes (``MIF_FLT_B_RETRY``, its newer write covers it); the
+event has ``flt_b_tmo`` set, ``flt_b_id`` = the entry's AWID. The ended write's AWID then owes
+a late B: each port keeps a 2-bit count of owed late B responses per AWID (256 x 2 bits, flops),
+one more at each such timeout and one less at each late B (`B responses, errors and freeing`_).
+A late B that never comes leaves its count set and the counts of that AWID's younger entries
+one higher; AXI4 answers the later writes of that ID only after it, so they too end by the
+timeout and are reported, while every other AWID's writes go on. A count returns to zero only
+when the owed B responses arrive; it costs no buffer entry. A due entry whose AWID already owes
+three late B responses is not ended: it is held (its age code says so), keeps its entry and
+answers reads with its data until a late B of its AWID comes, and is then due again.
 
 A finished entry is freed one cycle after it has finished with no pins (a lost entry: once it is
 no longer the newest of its line), and not while a read accepted in that cycle takes it (the
@@ -427,7 +447,10 @@ B error on the retry, or the     entry lost in t+1: overlaid reads of the line p
 timeout (newest entry)           t+1; freed in the cycle after a newer write's
                                  intake when unpinned
 write timeout due in t           ended in t when no B response comes in t, else in the first
-                                 cycle without one (one due entry per cycle)
+                                 cycle without one (one due entry per cycle); held instead
+                                 while its AWID owes three late B responses
+late B of an ended write in t    dropped in t, ``MIF_FLT_B_LATE`` in t+1; the counts of its
+                                 AWID's entries one lower from t+1
 fault event                      ``flt_r_*`` / ``flt_b_*`` and ``flt_mem_resp_o`` in t+1
 ===============================  ==============================================================
 
@@ -506,8 +529,9 @@ Structure                           Bits
 ==================================  ============================================================
 Write-back buffer rows, per port    64 x 611 = 39,104 in ``ehn_ram_2p`` (RAM macros)
 Buffer CAM and state, per port      64 x (34 line + valid, newest, lost, awaiting B,
-                                    retried, finished + 6 AWID count + 4 timeout age + 8 pin
+                                    retried, finished + 7 AWID count + 4 timeout age + 8 pin
                                     count), flops
+Owed late B counts, per port        256 AWIDs x 2 = 512, flops
 Intake stage A, per port            34 line + 512 data + 64 byte enables + poison + 2 x 6 index
                                     + 64 one-hot index + 3 control, flops
 Intake stage B, per port            34 line + 512 data + 64 byte enables + poison + 6 index +
@@ -554,9 +578,11 @@ Known weaknesses
 - A lost entry holds its buffer entry until a later write of its line replaces it (software
   writing the line, for example); many lost lines shrink the buffer, down to a port whose
   ``wr_ready`` stays low.
-- A B response that arrives after its write was ended by the timeout is taken by the next write
-  of the same AWID awaiting B (the memory broke AXI4's per-ID order); that write then finishes
-  early and its own B is reported stray.
+- A memory that drops one B response of an AWID but answers the later ones breaks AXI4's
+  per-ID order: each later B is then taken as the owed late B of the write before it, and each
+  later write of that AWID ends by the timeout (lost, so its line reads poisoned) although
+  memory has it. An AWID whose late B responses never come holds every write of it past the
+  third ended one in its buffer entry (held, above).
 - ``wr_ready_o`` depends on ``wr_line_i`` (the fold selects the port's free flag) and on
   ``swb_valid_i`` and ``wb_valid_i``; ``swb_ready_o`` and ``wb_ready_o`` on both full-line
   inputs' valids and lines and on ``wr_valid_i``.

@@ -6,14 +6,15 @@
 // write of a line has one AWID and AXI4 keeps them in order; AWUSER[0] = poison, WSTRB = the
 // row's byte enables). A row is read only while the line queue is sure to have room a cycle
 // later, so W runs back to back across lines. No write waits for another write's B.
-// B: BREADY is always high. A B belongs to the oldest entry awaiting B with that AWID (each
-// entry counts the older ones). OKAY finishes it (fin_*); an error finishes it when a newer
-// entry of its line exists (that write covers it, MIF_FLT_B_RETRY), queues the retry on the
-// newest entry's first attempt (MIF_FLT_B_RETRY), and on its retry finishes it as lost
-// (fin_lost_o, MIF_FLT_B_LOST). Any other BID is dropped (MIF_FLT_B_STRAY). Write timeout: a
-// time base ticks every ceil(HN_TMO_MEM / 8) cycles; an entry awaiting B for nine ticks is
-// ended, in a cycle without B, as an error on its retry (flt_tmo_o). Fault events are
-// registered (flt_*), line and entry from the entry's CAM.
+// B: BREADY is always high. AXI4 answers one ID in AW order: a B belongs to the oldest write
+// of its AWID owing one (each entry counts the older ones, ended writes included). OKAY
+// finishes it (fin_*); an error finishes it when a newer entry of its line covers it
+// (MIF_FLT_B_RETRY), queues the retry on the newest entry's first attempt, and on its retry
+// finishes it as lost (fin_lost_o, MIF_FLT_B_LOST). Write timeout: a tick every
+// ceil(HN_TMO_MEM / 8) cycles; an entry awaiting B for nine ticks is ended, in a cycle without
+// B, as an error on its retry (flt_tmo_o), and its AWID owes a late B (2-bit count per AWID;
+// at 3 a due entry is held until one comes). A late B is dropped (MIF_FLT_B_LATE), any other
+// unmatched BID too (MIF_FLT_B_STRAY). Fault events registered, line and entry from the CAM.
 // Latency: row read in cycle c, AWVALID and WVALID from c+2. Ordering: retries first, then
 // acceptance order.
 
@@ -344,9 +345,19 @@ module ehn_memif_wch (
   localparam [AGE_W-1:0] AGE_IDLE = 4'd0;
   localparam [AGE_W-1:0] AGE_START = 4'd1;
   localparam [AGE_W-1:0] AGE_DUE = 4'd10;  // nine ticks after the start
+  localparam [AGE_W-1:0] AGE_HELD = 4'd11;  // due, but its AWID owes OWE_MAX late B responses
   localparam [AGE_W-1:0] AGE_ONE = 4'd1;
-  localparam CNT_W = $clog2(WBB_DEPTH + 1);
-  localparam [IDX_W-1:0] IDX_ONE = {{(IDX_W - 1) {1'b0}}, 1'b1};
+  // An entry's count of the older writes of its AWID that still owe a B (awaiting entries and
+  // ended writes whose late B is owed): up to WBB_DEPTH - 1 + OWE_MAX.
+  localparam AHD_W = IDX_W + 1;
+  localparam [AHD_W-1:0] AHD_ZERO = {AHD_W{1'b0}};
+  localparam [AHD_W-1:0] AHD_ONE = {{(AHD_W - 1) {1'b0}}, 1'b1};
+  // Late B responses owed per AWID (writes ended by the timeout whose B has not come)
+  localparam N_AWID = 1 << MEM_ID_W;
+  localparam OWE_W = 2;
+  localparam [OWE_W-1:0] OWE_ZERO = {OWE_W{1'b0}};
+  localparam [OWE_W-1:0] OWE_ONE = {{(OWE_W - 1) {1'b0}}, 1'b1};
+  localparam [OWE_W-1:0] OWE_MAX = {OWE_W{1'b1}};
 
   reg  [  STEP_W-1:0] wch_step_q;  // cycles to the next tick
   /* verilator lint_off UNUSEDSIGNAL */
@@ -374,44 +385,63 @@ module ehn_memif_wch (
   end
 
   // -------------------------------------------------------------------------
-  // B: the oldest entry awaiting B with AWID = BID; retry once on an error response unless a
-  // newer entry of the line covers the write
+  // B: AXI4 returns the B responses of one ID in AW order, so a B belongs to the oldest write
+  // of its AWID that owes one. A write ended by the timeout keeps its place in that order: it
+  // is counted in its AWID's owed count and in every younger entry's count until its late B
+  // comes, which is dropped (MIF_FLT_B_LATE) and never taken for a younger write. Retry once on
+  // an error response unless a newer entry of the line covers the write.
   // -------------------------------------------------------------------------
-  reg  [      WBB_DEPTH-1:0] wch_await_q;  // AW sent, B not yet received
-  reg  [      WBB_DEPTH-1:0] wch_await_d;
-  reg  [      WBB_DEPTH-1:0] wch_retried_q;  // the current attempt is the retry
-  reg  [      WBB_DEPTH-1:0] wch_retried_d;
-  wire [      WBB_DEPTH-1:0] wch_bmatch;  // the entry the B belongs to (one-hot or zero)
-  wire [      WBB_DEPTH-1:0] wch_due;  // timeout due
-  wire [      WBB_DEPTH-1:0] wch_tmo_oh;  // the due entry ended now (one-hot or zero)
-  wire [      WBB_DEPTH-1:0] wch_aw_same;  // awaiting entries of the AWID being issued
-  wire [      WBB_DEPTH-1:0] wch_rm_oh;  // entry that stops awaiting B now
-  wire [          IDX_W-1:0] wch_bm_idx;
-  wire [          IDX_W-1:0] wch_tmo_idx;
-  wire [          IDX_W-1:0] wch_rm_idx;
-  wire [       MEM_ID_W-1:0] wch_rm_id;  // its AWID
-  reg  [          IDX_W-1:0] wch_rm_ahead;  // its count of older writes of that AWID
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [          CNT_W-1:0] wch_aw_older;  // at most WBB_DEPTH-1: the issued entry awaits no B
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [          IDX_W-1:0] wch_aw_ahead;  // count of the write issued now
-  wire                       wch_b_ok;  // the B names an entry awaiting B
-  wire                       wch_b_err;
-  wire                       wch_newest;  // the ended entry is the newest of its line
-  wire                       wch_b_retry;
-  wire                       wch_tmo_take;  // a due entry is ended now (no B this cycle)
-  wire                       wch_rm;
-  wire                       wch_end_lost;
-  wire [WBB_DEPTH*IDX_W-1:0] wch_ahead_tbl;
+  reg  [   WBB_DEPTH-1:0] wch_await_q;  // AW sent, B not yet received
+  reg  [   WBB_DEPTH-1:0] wch_await_d;
+  reg  [   WBB_DEPTH-1:0] wch_retried_q;  // the current attempt is the retry
+  reg  [   WBB_DEPTH-1:0] wch_retried_d;
+  reg  [N_AWID*OWE_W-1:0] wch_owed_q;  // late B responses owed, per AWID
+  reg  [N_AWID*OWE_W-1:0] wch_owed_d;
+  wire [   WBB_DEPTH-1:0] wch_bmatch;  // the entry the B belongs to (one-hot or zero)
+  wire [   WBB_DEPTH-1:0] wch_due;  // timeout due
+  wire [   WBB_DEPTH-1:0] wch_tmo_oh;  // the lowest due entry (one-hot or zero)
+  wire [   WBB_DEPTH-1:0] wch_aw_same;  // awaiting entries of the AWID being issued
+  wire [   WBB_DEPTH-1:0] wch_rm_oh;  // entry that stops awaiting B now
+  wire [       IDX_W-1:0] wch_bm_idx;
+  wire [       IDX_W-1:0] wch_tmo_idx;
+  wire [       IDX_W-1:0] wch_rm_idx;
+  wire [    MEM_ID_W-1:0] wch_tmo_id;  // AWID of the lowest due entry
+  wire [    MEM_ID_W-1:0] wch_rm_id;  // AWID of the entry that stops awaiting B
+  wire [       OWE_W-1:0] wch_owed_bid;  // owed late B responses of the BID
+  wire [       OWE_W-1:0] wch_owed_tmo;  // of the due entry's AWID
+  wire [       OWE_W-1:0] wch_owed_aw;  // of the AWID being issued
+  wire [       AHD_W-1:0] wch_aw_older;  // awaiting entries of that AWID
+  wire [       AHD_W-1:0] wch_aw_ahead;  // count of the write issued now
+  wire                    wch_b_ok;  // the B names an entry awaiting B
+  wire                    wch_b_late;  // the B is owed to a write ended by the timeout
+  wire                    wch_b_err;
+  wire                    wch_newest;  // the ended entry is the newest of its line
+  wire                    wch_b_retry;
+  wire                    wch_tmo_due;  // a due entry and no B this cycle
+  wire                    wch_tmo_take;  // the due entry is ended now
+  wire                    wch_tmo_hold;  // its AWID's owed count is full: held, not ended
+  wire                    wch_rm;
+  wire                    wch_ord;  // a B takes the oldest write of its AWID out of order
+  wire                    wch_end_lost;
 
   assign mem_bready_o = 1'b1;
+  assign wch_owed_bid = wch_owed_q[mem_bid_i*OWE_W+:OWE_W];
+  assign wch_owed_tmo = wch_owed_q[wch_tmo_id*OWE_W+:OWE_W];
+  assign wch_owed_aw = wch_owed_q[wch_cur_awid*OWE_W+:OWE_W];
+  // An awaiting entry with a zero count is older than every owed late B of its AWID (the
+  // count includes them), so it takes the B; else the B is the oldest owed late one.
   assign wch_b_ok = mem_bvalid_i && |wch_bmatch;
+  assign wch_b_late = mem_bvalid_i && !(|wch_bmatch) && (wch_owed_bid != OWE_ZERO);
   assign wch_b_err = mem_bresp_i[1];
-  assign wch_tmo_take = !mem_bvalid_i && |wch_due;
+  assign wch_tmo_due = !mem_bvalid_i && |wch_due;
+  assign wch_tmo_take = wch_tmo_due && (wch_owed_tmo != OWE_MAX);
+  assign wch_tmo_hold = wch_tmo_due && (wch_owed_tmo == OWE_MAX);
   assign wch_rm = wch_b_ok || wch_tmo_take;
+  assign wch_ord = wch_b_ok || wch_b_late;
   assign wch_rm_oh = wch_b_ok ? wch_bmatch : wch_tmo_oh;
   assign wch_rm_idx = wch_b_ok ? wch_bm_idx : wch_tmo_idx;
-  assign wch_rm_id = wch_b_ok ? mem_bid_i : ent_line_i[wch_tmo_idx*LINE_W+:MEM_ID_W];
+  assign wch_tmo_id = ent_line_i[wch_tmo_idx*LINE_W+:MEM_ID_W];
+  assign wch_rm_id = wch_b_ok ? mem_bid_i : wch_tmo_id;
   assign wch_newest = ent_newest_i[wch_rm_idx];
   assign wch_b_retry = wch_b_ok && wch_b_err && wch_newest && !wch_retried_q[wch_bm_idx];
   // Lost: the newest entry's retry failed, or it timed out (a timeout is never retried).
@@ -447,7 +477,8 @@ module ehn_memif_wch (
     .idx_o   (wch_tmo_idx)
   );
 
-  // Count of the issued write: the older awaiting writes of its AWID, less one leaving now.
+  // Count of the issued write: the awaiting writes of its AWID and its owed late B responses,
+  // less one that a B takes now. A timeout now moves a write from the first to the second.
   ehn_popcount #(
     .N(WBB_DEPTH)
   ) u_aw_cnt (
@@ -455,18 +486,19 @@ module ehn_memif_wch (
     .cnt_o(wch_aw_older)
   );
 
-  assign wch_aw_ahead = wch_aw_older[IDX_W-1:0] -
-      ((wch_rm && (wch_rm_id == wch_cur_awid)) ? IDX_ONE : {IDX_W{1'b0}});
+  assign wch_aw_ahead = wch_aw_older + {{(AHD_W - OWE_W) {1'b0}}, wch_owed_aw} -
+      ((wch_ord && (mem_bid_i == wch_cur_awid)) ? AHD_ONE : AHD_ZERO);
 
-  // The count of the entry that leaves, by AND-OR over the one-hot removal
-  integer rm_bit;
-  integer rm_ent;
+  // Owed late B responses per AWID: one more when a write is ended by the timeout, one less
+  // when its late B comes (never both in one cycle: the timeout waits for a cycle without B).
+  integer owe_id;
   always @* begin
-    wch_rm_ahead = {IDX_W{1'b0}};
-    for (rm_bit = 0; rm_bit < IDX_W; rm_bit = rm_bit + 1) begin
-      for (rm_ent = 0; rm_ent < WBB_DEPTH; rm_ent = rm_ent + 1) begin
-        wch_rm_ahead[rm_bit] = wch_rm_ahead[rm_bit] |
-            (wch_rm_oh[rm_ent] & wch_ahead_tbl[rm_ent*IDX_W+rm_bit]);
+    wch_owed_d = wch_owed_q;
+    for (owe_id = 0; owe_id < N_AWID; owe_id = owe_id + 1) begin
+      if (wch_b_late && (mem_bid_i == owe_id[MEM_ID_W-1:0])) begin
+        wch_owed_d[owe_id*OWE_W+:OWE_W] = wch_owed_q[owe_id*OWE_W+:OWE_W] - OWE_ONE;
+      end else if (wch_tmo_take && (wch_tmo_id == owe_id[MEM_ID_W-1:0])) begin
+        wch_owed_d[owe_id*OWE_W+:OWE_W] = wch_owed_q[owe_id*OWE_W+:OWE_W] + OWE_ONE;
       end
     end
   end
@@ -474,24 +506,24 @@ module ehn_memif_wch (
   genvar ent;
   generate
     for (ent = 0; ent < WBB_DEPTH; ent = ent + 1) begin : g_ent
-      reg  [   IDX_W-1:0] ahead_q;  // older writes of this AWID awaiting B
-      reg  [   IDX_W-1:0] ahead_d;
+      reg  [   AHD_W-1:0] ahead_q;  // older writes of this AWID that owe a B
+      reg  [   AHD_W-1:0] ahead_d;
       reg  [   AGE_W-1:0] age_q;
       reg  [   AGE_W-1:0] age_d;
       wire [MEM_ID_W-1:0] awid;
-      wire                same_rm;  // awaits B with the AWID of the entry leaving now
+      wire                same_b;  // awaits B with the AWID of the B of this cycle
       wire                issue;
       wire                leave;
+      wire                hold;
 
-      assign awid = ent_line_i[ent*LINE_W+:MEM_ID_W];
-      assign issue = wch_aw_fire && (wch_cur_idx == ent);
-      assign leave = wch_rm && wch_rm_oh[ent];
-      assign same_rm = wch_await_q[ent] && wch_rm && (awid == wch_rm_id);
-      assign wch_bmatch[ent]                 = wch_await_q[ent] && (awid == mem_bid_i) &&
-          (ahead_q == {IDX_W{1'b0}});
+      assign awid             = ent_line_i[ent*LINE_W+:MEM_ID_W];
+      assign issue            = wch_aw_fire && (wch_cur_idx == ent);
+      assign leave            = wch_rm && wch_rm_oh[ent];
+      assign hold             = wch_tmo_hold && wch_tmo_oh[ent];
+      assign same_b           = wch_await_q[ent] && (awid == mem_bid_i);
+      assign wch_bmatch[ent]  = same_b && (ahead_q == AHD_ZERO);
       assign wch_aw_same[ent] = wch_await_q[ent] && (awid == wch_cur_awid);
-      assign wch_due[ent] = wch_await_q[ent] && (age_q == AGE_DUE);
-      assign wch_ahead_tbl[ent*IDX_W+:IDX_W] = ahead_q;
+      assign wch_due[ent]     = wch_await_q[ent] && (age_q == AGE_DUE);
 
       always @* begin
         wch_await_d[ent] = wch_await_q[ent];
@@ -503,29 +535,37 @@ module ehn_memif_wch (
         end
       end
 
+      // Only a B takes a write out of its AWID's order (the oldest one: count zero, or an
+      // owed late one older than every awaiting entry), so every other count drops by one.
       always @* begin
         ahead_d = ahead_q;
         if (issue) begin
           ahead_d = wch_aw_ahead;
-        end else if (same_rm && (ahead_q > wch_rm_ahead)) begin
-          ahead_d = ahead_q - IDX_ONE;
+        end else if (wch_ord && same_b && (ahead_q != AHD_ZERO)) begin
+          ahead_d = ahead_q - AHD_ONE;
         end
       end
 
+      // A held entry is due again once a late B of its AWID makes room in the owed count.
       always @* begin
         age_d = age_q;
         if (issue) begin
           age_d = AGE_START;
         end else if (leave) begin
           age_d = AGE_IDLE;
-        end else if (wch_tick && (age_q != AGE_IDLE) && (age_q != AGE_DUE)) begin
+        end else if (hold) begin
+          age_d = AGE_HELD;
+        end else if ((age_q == AGE_HELD) && wch_b_late && (awid == mem_bid_i)) begin
+          age_d = AGE_DUE;
+        end else if (wch_tick && (age_q != AGE_IDLE) && (age_q != AGE_DUE) &&
+                     (age_q != AGE_HELD)) begin
           age_d = age_q + AGE_ONE;
         end
       end
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          ahead_q <= {IDX_W{1'b0}};
+          ahead_q <= AHD_ZERO;
           age_q   <= AGE_IDLE;
         end else begin
           ahead_q <= ahead_d;
@@ -548,9 +588,11 @@ module ehn_memif_wch (
     if (!rst_n) begin
       wch_await_q   <= {WBB_DEPTH{1'b0}};
       wch_retried_q <= {WBB_DEPTH{1'b0}};
+      wch_owed_q    <= {(N_AWID * OWE_W) {1'b0}};
     end else begin
       wch_await_q   <= wch_await_d;
       wch_retried_q <= wch_retried_d;
+      wch_owed_q    <= wch_owed_d;
     end
   end
 
@@ -567,8 +609,9 @@ module ehn_memif_wch (
   wire [MIF_FLT_B_KIND_W-1:0] wch_flt_kind;
 
   assign wch_flt_now = (mem_bvalid_i && (!wch_b_ok || wch_b_err)) || wch_tmo_take;
-  assign wch_flt_kind = (mem_bvalid_i && !wch_b_ok) ? MIF_FLT_B_STRAY :
-      (wch_end_lost ? MIF_FLT_B_LOST : MIF_FLT_B_RETRY);
+  assign wch_flt_kind = wch_b_late ? MIF_FLT_B_LATE :
+      ((mem_bvalid_i && !wch_b_ok) ? MIF_FLT_B_STRAY :
+      (wch_end_lost ? MIF_FLT_B_LOST : MIF_FLT_B_RETRY));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
