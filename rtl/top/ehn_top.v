@@ -1360,6 +1360,7 @@ module ehn_top (
     .mw_poison_o       (trk_mw_poison),
     .mw_done_valid_i   (mi_mw_done_valid),
     .mw_done_trk_i     (mi_mw_done_trk),
+    .mw_blk_i          ({TRK_DEPTH{1'b0}}),
     .rd_done_valid_i   (dtx_rd_done_valid),
     .rd_done_trk_i     (dtx_rd_done_trk),
     .comp_valid_i      (crsp_comp_valid),

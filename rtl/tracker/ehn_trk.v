@@ -81,6 +81,7 @@ module ehn_trk (
   mw_poison_o,
   mw_done_valid_i,
   mw_done_trk_i,
+  mw_blk_i,
   rd_done_valid_i,
   rd_done_trk_i,
   comp_valid_i,
@@ -230,6 +231,7 @@ module ehn_trk (
   output wire mw_poison_o;
   input wire mw_done_valid_i;
   input wire [TRK_W-1:0] mw_done_trk_i;
+  input wire [TRK_DEPTH-1:0] mw_blk_i;  // entries whose write may not be selected now
   // Read done from direct transfer, one per memory port
   input wire [N_MEM-1:0] rd_done_valid_i;
   input wire [N_MEM*TRK_W-1:0] rd_done_trk_i;
@@ -708,7 +710,7 @@ module ehn_trk (
   ) u_wr_sel (
     .clk        (clk),
     .rst_n      (rst_n),
-    .req_i      (wr_req),
+    .req_i      (wr_req & ~mw_blk_i),
     .cls_i      (age_cls),
     .take_i     (wr_take),
     .gnt_o      (wr_gnt),

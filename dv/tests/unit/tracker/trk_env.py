@@ -150,7 +150,7 @@ class TrkEnv:
             self._wr(hd, 0)
         for n in ("lk_ready_i", "mr_ready_i", "mw_ready_i", "rsp_ready_i", "mw_done_valid_i",
                   "mw_done_trk_i", "rd_done_valid_i", "rd_done_trk_i", "comp_valid_i",
-                  "comp_trk_i", "rsp_crd_ret_i"):
+                  "comp_trk_i", "rsp_crd_ret_i", "mw_blk_i"):
             self._wr(getattr(self.dut, n), 0)
 
     async def start(self):
