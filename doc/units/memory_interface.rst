@@ -8,10 +8,10 @@ buffer until the memory has answered the write with an OKAY B response, overlays
 bytes of a line on the memory data of a later read of it, issues the writes of
 one line in order with one AWID instead of waiting for the older B, converts read response
 errors into per-beat poison, retries a write that receives an error response once, keeps a
-write lost after its retry (or ended by the memory timeout) poisoned in the buffer for later
-reads, and reports every error response, lost write, timeout and response with an ID that
-names no outstanding transaction as a fault event with its port, ID, buffer entry and (for
-writes) line address.
+write lost after its retry (or ended by the memory timeout) as a line for which later reads
+are poisoned (a lost-line record, not a buffer entry), and reports every error response, lost
+write, timeout and response with an ID that names no outstanding transaction as a fault event
+with its port, ID, buffer entry and (for writes) line address.
 Interfaces are fixed in ``doc/architecture.rst`` (tracker to memory interface, write-data slot
 read port, memory interface to direct transfer).
 
@@ -24,8 +24,8 @@ Module                Function
                       unit's writes and for the source of the per-port read inputs.
 ``ehn_memif_rdq``     One port's read queue (``TRK_DEPTH`` entries) and AR register.
 ``ehn_memif_wbb``     One port's write-back buffer: line CAM and entry state in flops, line
-                      data in ``ehn_ram_2p``, merge at intake, read lookup, pins, lost
-                      entries, the RAM read port arbiter, freeing.
+                      data in ``ehn_ram_2p``, merge at intake, read lookup, pins, the
+                      lost-line record, the RAM read port arbiter, freeing, room.
 ``ehn_memif_wch``     One port's AW, W and B channels: write queue and retry queue, line
                       queue, per-AWID B matching, retry, the write timeout.
 ``ehn_memif_rret``    One port's read-data return: R input register, ID check, overlay read,
@@ -73,6 +73,8 @@ Signal                 Dir     Meaning
                                carries only lines whose port (``ehn_memif_fold``) is ``p``;
                                the unit does not fold a read again. Every input may carry a
                                read in the same cycle
+``wr_room_o``          out     per memory port (N_MEM), registered: the port's buffer has at
+                               least 3 free entries (`Ordering and Stalls`_)
 ``wr_*``               in/out  write request (valid/ready): ``wr_trk_i``, ``wr_line_i``, and the
                                write-data slot ``wr_port_i`` / ``wr_slot_i``; ``wr_io_i``: an
                                I/O PutV, whose line is in the I/O bridge (port ``wr_port_i``,
@@ -139,8 +141,8 @@ Name                     Value  Event
 ``MIF_FLT_B_LOST``       2'd1   a write lost (uncorrectable): SLVERR or DECERR to the retry of
                                 the newest entry of its line, or the memory timeout of such an
                                 entry (``flt_b_tmo``). Memory's copy of the line is unknown;
-                                the entry stays in the buffer and answers later reads of the
-                                line poisoned (see `B responses, errors and freeing`_);
+                                later reads of the line are poisoned (the lost-line record,
+                                see `B responses, errors and freeing`_);
                                 ``flt_b_line`` is its line, ``flt_b_ent`` its entry
 ``MIF_FLT_B_STRAY``      2'd2   a B response whose BID names no write of this port awaiting B
                                 and no write ended by the timeout whose B is owed;
@@ -243,8 +245,10 @@ Read-data return (``ehn_memif_rret``), three stages per port:
 
 ``md_poison`` is set per beat: for an R beat with RRESP SLVERR or DECERR (RRESP[1]) unless its
 overlay row enables all 32 bytes of that beat (its half of the row's byte enables: then no
-memory byte of the beat is used), and for any beat whose overlay row is poisoned or whose
-entry is lost (``MIF_FLT_B_LOST``, its flag read in the ID stage). So of an
+memory byte of the beat is used), for any beat whose overlay row is poisoned or whose
+entry is lost (``MIF_FLT_B_LOST``, its flag read in the ID stage), and for every beat of a read
+whose line was in the port's lost-line record (or after the record's overflow) when the read
+was accepted (a per-ID flag, ``TRK_DEPTH`` bits per port). So of an
 error burst whose beat 0 is wholly buffered and beat 1 is not, only beat 1 is poisoned. The
 overlay is correct whatever the memory returns: a byte the
 buffered writes cover comes from the newest entry, which holds every buffered byte of the line,
@@ -361,13 +365,21 @@ order until its late B, so that B is never taken for a younger write.
   retry.
 - SLVERR or DECERR to the retry of the newest entry: the write is lost. ``MIF_FLT_B_LOST`` is
   reported with the line and entry (uncorrectable: memory's copy of the line is unknown). The
-  entry becomes lost: it no longer awaits B but is not freed while it is the newest entry of its
-  line, and every later read of the line gets poisoned data (its overlay is poisoned by the lost
-  flag), so no read returns memory's stale copy unpoisoned. A later write
-  of the line is merged over the lost row as usual and is poisoned unless the merged row enables
-  all 64 bytes (then memory gets the whole line again); from that write's intake the lost entry
-  is no longer the newest and is freed once unpinned, and the newer write carries the poison to
-  memory on AWUSER.
+  entry's line enters the port's lost-line record (16 lines of ``{valid, line}`` in flops,
+  compared like the CAM) and the entry stops being the newest of its line, so it is freed once
+  unpinned: a lost line holds no buffer entry. Every later read of the line gets poisoned data
+  (the record is compared with the read's line at acceptance; a read accepted before that
+  overlays the lost entry, poisoned by its lost flag), so no read returns memory's stale copy
+  unpoisoned. The next write of the line (any input) clears the record at its intake; it merges
+  over nothing and is poisoned unless it enables all 64 bytes (then memory gets the whole line
+  again), and it carries the poison to memory on AWUSER; its entry answers later reads.
+  With the record full, the lost entry is kept in the buffer instead as the line's lost newest
+  entry (reads overlay it poisoned, the next write merges over its row and frees it), while
+  fewer than ``WBB_DEPTH - 4`` entries are kept, so at least four entries stay for writes.
+  Past that (16 + ``WBB_DEPTH - 4`` lost lines not yet written again) the port can no longer
+  tell its lost lines apart: an overflow flag is set and from then every read of the port is
+  poisoned and every write merged poisoned unless it enables all 64 bytes, until reset. That
+  loss is reported as the line's ``MIF_FLT_B_LOST``, like any other (see `Known weaknesses`_).
 
 .. _Write timeout:
 
@@ -388,10 +400,11 @@ when the owed B responses arrive; it costs no buffer entry. A due entry whose AW
 three late B responses is not ended: it is held (its age code says so), keeps its entry and
 answers reads with its data until a late B of its AWID comes, and is then due again.
 
-A finished entry is freed one cycle after it has finished with no pins (a lost entry: once it is
-no longer the newest of its line), and not while a read accepted in that cycle takes it (the
-free flag comes from registered state); until then it stays visible to reads and keeps answering
-them, so a read never misses data that is between its B response and the memory.
+A finished entry is freed one cycle after it has finished with no pins (a lost entry kept while
+the record is full: once it is no longer the newest of its line), and not while a read accepted
+in that cycle takes it (the free flag comes from registered state); until then it stays visible
+to reads and keeps answering them, so a read never misses data that is between its B response
+and the memory.
 
 RAM read port
 ~~~~~~~~~~~~~
@@ -407,8 +420,7 @@ same-line write is taken.
 Sizing
 ~~~~~~
 
-An entry is held from intake to its final B response and one cycle more (a lost entry until a
-newer write of its line replaces it); at a W rate of one
+An entry is held from intake to its final B response and one cycle more; at a W rate of one
 line per two cycles a port writes at most 0.5 lines per cycle, and N_MEM ports together
 ``N_MEM / 2``. With a write response ``L`` cycles after the last W beat, an entry is held about
 ``L + 9`` cycles (intake to AWVALID 5, two W beats, B, finished, free), so a port streaming at
@@ -443,9 +455,10 @@ final B (OKAY, or error of an     entry finished in t+1, free in t+2 when unpinn
 entry with a newer one)          ``wr_ready`` can rise in t+2
 B error on the first attempt     index in the retry queue in t+1
 (newest entry)
-B error on the retry, or the     entry lost in t+1: overlaid reads of the line poisoned from
-timeout (newest entry)           t+1; freed in the cycle after a newer write's
-                                 intake when unpinned
+B error on the retry, or the     line in the lost-line record in t+1, reads of the line
+timeout (newest entry)           poisoned from t+1; entry free in t+2 when unpinned (kept
+                                 while the record is full: freed in the cycle after a newer
+                                 write's intake when unpinned)
 write timeout due in t           ended in t when no B response comes in t, else in the first
                                  cycle without one (one due entry per cycle); held instead
                                  while its AWID owes three late B responses
@@ -499,10 +512,20 @@ Ordering and Stalls
   accepted full line, and a full line for at most one line of the other full-line input and
   two tracker writes.
 - ``rd_ready_o`` never falls. ``wr_ready_o`` is low while the addressed port's ``WBB_DEPTH``
-  entries are all in use (awaiting B, retrying, pinned, or lost and the newest of their line),
-  and in the cycle the full-line offer
+  entries are all in use (awaiting B, retrying, pinned, held by the write timeout, or lost and
+  kept while the lost-line record is full), and in the cycle the full-line offer
   wins the intake; ``swb_ready_o`` / ``wb_ready_o`` also while the pre-arbiter names the
   other full-line input.
+- A write waiting for a full buffer of one memory port does not hold the writes of the other
+  ports. The tracker has one write register and the unit one write intake, so the tracker
+  selects an entry's write only while the port of its line (``ehn_memif_fold`` of the entry's
+  line, in ``ehn_top``) has ``wr_room_o`` set: at least three free entries, registered, which
+  covers the tracker writes already selected (its select stage and write register). A write
+  to a full port waits as a request in its tracker entry, and writes to the other ports pass
+  it. Full-line writes (``swb_*``, ``wb_*``) take an entry whenever one is free; a tracker
+  write selected while its port had room that then finds the port full behind them waits in
+  the tracker's write register, holding the other ports' tracker writes, until an entry of its
+  port is freed (its B, or the write timeout).
 - ``md_ready_i`` low holds that port's stream; when the md queue and the return stages are full,
   RREADY falls. Nothing of one port waits for another port.
 
@@ -532,6 +555,9 @@ Buffer CAM and state, per port      64 x (34 line + valid, newest, lost, awaitin
                                     retried, finished + 7 AWID count + 4 timeout age + 8 pin
                                     count), flops
 Owed late B counts, per port        256 AWIDs x 2 = 512, flops
+Lost-line record, per port          16 x (34 line + valid) = 560, + 7 kept count + overflow +
+                                    room, flops
+Per-ID lost flag, per port          128, flops (the read return)
 Intake stage A, per port            34 line + 512 data + 64 byte enables + poison + 2 x 6 index
                                     + 64 one-hot index + 3 control, flops
 Intake stage B, per port            34 line + 512 data + 64 byte enables + poison + 6 index +
@@ -575,9 +601,18 @@ Known weaknesses
   together by the memory (no error: less reordering freedom for the memory).
 - The overlay read competes with the write channel for the buffer RAM's one read port: a port
   that streams writes halves the rate of its overlaid read beats.
-- A lost entry holds its buffer entry until a later write of its line replaces it (software
-  writing the line, for example); many lost lines shrink the buffer, down to a port whose
-  ``wr_ready`` stays low.
+- Lost lines beyond the record's 16 are kept as buffer entries until written again; past
+  16 + ``WBB_DEPTH - 4`` of them the port's overflow flag poisons every read of the port until
+  reset: a state with no way back but a reset of the block, reported only as that line's
+  ``MIF_FLT_B_LOST`` (MEM_RESP, of class UNCORR unless HN_FLT_FATAL makes MEM_RESP fatal);
+  nothing tells software that the record overflowed.
+- A partial write of a line in the lost-line record is poisoned even where the lost write had
+  enabled every byte the new write leaves out (the record keeps no data).
+- A tracker write selected while its port had room can meet a port filled by full-line writes
+  and then wait in the tracker's write register, holding the other ports' tracker writes until
+  an entry of its port frees; with HN_TMO_MEM 0 and a memory that never answers, that is for
+  good. A write waiting as a request for a port without room has no timer of its own (the
+  tracker's request timeout reports the transaction).
 - A memory that drops one B response of an AWID but answers the later ones breaks AXI4's
   per-ID order: each later B is then taken as the owed late B of the write before it, and each
   later write of that AWID ends by the timeout (lost, so its line reads poisoned) although

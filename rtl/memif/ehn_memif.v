@@ -12,12 +12,12 @@
 // enter the same way, one write of any input per cycle, with no pulses back.
 // Each port's write channel (ehn_memif_wch) issues AW/W from its buffer with AWID = low line
 // bits (a line's writes in order without waiting for B), retries a write once on an error
-// response, keeps a lost write (or one timed out, HN_TMO_MEM) poisoned in the buffer, and
-// frees an entry on its final B once no read uses it. Read data (ehn_memif_rret): R is
-// registered first; beats may interleave across IDs on md_* as on R; poison per beat.
+// response, ends one at the write timeout (HN_TMO_MEM), records the line of a lost write so
+// that its reads are poisoned, and frees an entry on its final B once no read uses it. Read
+// data (ehn_memif_rret): R registered first; beats interleave as on R; poison per beat.
 // Fault events per port (flt_r_*, flt_b_*; registered); flt_mem_resp_o pulses for any.
 // Handshakes: valid/ready; wr_ready_o / swb_ready_o / wb_ready_o are low while the addressed
-// port's buffer is full or another input wins the cycle.
+// port's buffer is full or another input wins the cycle; wr_room_o per port for the tracker.
 
 module ehn_memif (
   clk,
@@ -28,6 +28,7 @@ module ehn_memif (
   rd_line_i,
   wr_valid_i,
   wr_ready_o,
+  wr_room_o,
   wr_trk_i,
   wr_line_i,
   wr_port_i,
@@ -152,6 +153,9 @@ module ehn_memif (
   // Write requests from the tracker
   input wire wr_valid_i;
   output wire wr_ready_o;
+  // Per memory port, registered: the buffer has room for the tracker writes under way (the
+  // tracker selects a write only while its port has room, so a full port holds no other's)
+  output wire [N_MEM-1:0] wr_room_o;
   input wire [TRK_W-1:0] wr_trk_i;
   input wire [LINE_W-1:0] wr_line_i;
   input wire [CCP_PORT_W-1:0] wr_port_i;
@@ -451,6 +455,7 @@ module ehn_memif (
       wire                        sel_in;
       wire                        rd_hit;
       wire [       WBB_IDX_W-1:0] rd_hit_idx;
+      wire                        rd_lost;
       wire                        pin_dec_valid;
       wire [       WBB_IDX_W-1:0] pin_dec_idx;
       wire                        push_valid;
@@ -492,10 +497,12 @@ module ehn_memif (
         .late_data_i    (io_rd_data_i),
         .late_be_i      (io_rd_be_i),
         .free_o         (mi_free[port]),
+        .room_o         (wr_room_o[port]),
         .rd_valid_i     (sel_rd),
         .rd_line_i      (rd_line),
         .rd_hit_o       (rd_hit),
         .rd_hit_idx_o   (rd_hit_idx),
+        .rd_lost_o      (rd_lost),
         .pin_dec_valid_i(pin_dec_valid),
         .pin_dec_idx_i  (pin_dec_idx),
         .push_valid_o   (push_valid),
@@ -599,6 +606,7 @@ module ehn_memif (
         .set_trk_i      (rd_trk),
         .set_ovl_i      (rd_hit),
         .set_ovl_idx_i  (rd_hit_idx),
+        .set_lost_i     (rd_lost),
         .ent_lost_i     (ent_lost),
         .ovl_rd_req_o   (ovl_rd_req),
         .ovl_rd_idx_o   (ovl_rd_idx),

@@ -9,7 +9,8 @@
 // stage: the row's enabled bytes of the beat's half replace the memory bytes; the beat enters
 // a three-beat md queue, for which the ID stage reserves room. md_poison per beat: RRESP
 // SLVERR or DECERR unless the row enables all 32 bytes of the beat, or a poisoned row, or a
-// lost entry (ent_lost_i). Beats of different IDs keep the R order.
+// lost entry (ent_lost_i), or a line recorded lost when the read was accepted (set_lost_i).
+// Beats of different IDs keep the R order.
 // Latency: an R beat accepted in cycle t is on md_valid_o in t+3 when no beat waits ahead.
 // Handshakes: R and md valid/ready; no path from md_ready_i to RREADY.
 
@@ -20,6 +21,7 @@ module ehn_memif_rret (
   set_trk_i,
   set_ovl_i,
   set_ovl_idx_i,
+  set_lost_i,
   ent_lost_i,
   ovl_rd_req_o,
   ovl_rd_idx_o,
@@ -72,6 +74,7 @@ module ehn_memif_rret (
   input wire [TRK_W-1:0] set_trk_i;
   input wire set_ovl_i;  // the line is in the write-back buffer
   input wire [IDX_W-1:0] set_ovl_idx_i;  // its newest entry (pinned)
+  input wire set_lost_i;  // the line's write is lost (lost-line record): every beat poisoned
   // Buffer entries whose write is lost: their data is delivered poisoned
   input wire [WBB_DEPTH-1:0] ent_lost_i;
   // Buffer RAM read for an overlaid beat (row in the cycle after a grant)
@@ -137,6 +140,8 @@ module ehn_memif_rret (
   reg  [      TRK_DEPTH-1:0] rr_beat_d;
   reg  [      TRK_DEPTH-1:0] rr_ovl_q;  // the ID's read overlays a buffer entry
   reg  [      TRK_DEPTH-1:0] rr_ovl_d;
+  reg  [      TRK_DEPTH-1:0] rr_lost_q;  // the ID's line is recorded lost: beats poisoned
+  reg  [      TRK_DEPTH-1:0] rr_lost_d;
   wire [TRK_DEPTH*IDX_W-1:0] rr_ovl_tbl;
   wire [          TRK_W-1:0] rr_trk;
   wire                       rr_rid_high;  // RID bits above the tracker index set
@@ -173,17 +178,20 @@ module ehn_memif_rret (
     rr_out_d  = rr_out_q;
     rr_beat_d = rr_beat_q;
     rr_ovl_d  = rr_ovl_q;
+    rr_lost_d = rr_lost_q;
     if (rr_go) begin
       rr_beat_d[rr_trk] = !rr_rlast;
       if (rr_rlast) begin
-        rr_out_d[rr_trk] = 1'b0;
-        rr_ovl_d[rr_trk] = 1'b0;
+        rr_out_d[rr_trk]  = 1'b0;
+        rr_ovl_d[rr_trk]  = 1'b0;
+        rr_lost_d[rr_trk] = 1'b0;
       end
     end
     if (set_valid_i) begin
       rr_out_d[set_trk_i]  = 1'b1;
       rr_beat_d[set_trk_i] = 1'b0;
       rr_ovl_d[set_trk_i]  = set_ovl_i;
+      rr_lost_d[set_trk_i] = set_lost_i;
     end
   end
 
@@ -192,10 +200,12 @@ module ehn_memif_rret (
       rr_out_q  <= {TRK_DEPTH{1'b0}};
       rr_beat_q <= {TRK_DEPTH{1'b0}};
       rr_ovl_q  <= {TRK_DEPTH{1'b0}};
+      rr_lost_q <= {TRK_DEPTH{1'b0}};
     end else begin
       rr_out_q  <= rr_out_d;
       rr_beat_q <= rr_beat_d;
       rr_ovl_q  <= rr_ovl_d;
+      rr_lost_q <= rr_lost_d;
     end
   end
 
@@ -224,6 +234,7 @@ module ehn_memif_rret (
   reg                         rr_m_err_q;
   reg                         rr_m_ovl_q;
   reg                         rr_m_lost_q;  // the overlay's entry is lost
+  reg                         rr_m_rec_q;  // the line is recorded lost
   wire                        rr_pin_now;
   /* verilator lint_off UNUSEDSIGNAL */
   wire    [       LINE_W-1:0] rr_row_line;  // the row's line is the read's line
@@ -272,6 +283,7 @@ module ehn_memif_rret (
       rr_m_err_q  <= rr_rresp[1];
       rr_m_ovl_q  <= rr_id_ovl;
       rr_m_lost_q <= ent_lost_i[rr_id_ovl_idx];
+      rr_m_rec_q  <= rr_lost_q[rr_trk];
     end
   end
 
@@ -295,7 +307,7 @@ module ehn_memif_rret (
   // Per beat: a memory error poisons only a beat that uses a memory byte (its half of the
   // row's byte enables not all set).
   assign rr_md_poison = (rr_m_err_q && !(rr_m_ovl_q && (&rr_half_be))) ||
-      (rr_m_ovl_q && (rr_row_poison || rr_m_lost_q));
+      (rr_m_ovl_q && (rr_row_poison || rr_m_lost_q)) || rr_m_rec_q;
 
   wire [MD_W-1:0] rr_mdq_out;
 

@@ -8,10 +8,11 @@
 // its data and byte enables in t+1 on late_*, which stage B takes instead of stage A's.
 // The entry is pushed to the write channel in t+2 (push_*); it never waits for an older entry
 // (the write channel orders a line's writes by AWID). It is freed one cycle after it has
-// finished (fin_*) with no read holding a pin on it; a lost entry (fin_lost_i) only once a
-// newer write of its line has replaced it, and until then reads of the line are poisoned.
-// Read lookup (rd_*): combinational compare with the newest entry of each line; an accepted
-// read that hits pins the entry until pin_dec_* releases it.
+// finished (fin_*) with no read holding a pin on it. A lost write (fin_lost_i) puts its line
+// in a 16-line lost-line record (kept as a lost entry while the record is full, then an
+// overflow flag poisons the port), cleared by the next write of the line.
+// Read lookup (rd_*): combinational compare with the newest entry of each line and with the
+// record (rd_lost_o: poisoned); an accepted read that hits pins the entry until pin_dec_*.
 // RAM read port: one reader per cycle by fixed priority: stage A's older-row read, the
 // write channel (wch_rd_*), the read return (ovl_rd_*); ram_rd_data_o holds the granted
 // reader's row in the next cycle. Grants depend on stage A registers only.
@@ -31,10 +32,12 @@ module ehn_memif_wbb (
   late_data_i,
   late_be_i,
   free_o,
+  room_o,
   rd_valid_i,
   rd_line_i,
   rd_hit_o,
   rd_hit_idx_o,
+  rd_lost_o,
   pin_dec_valid_i,
   pin_dec_idx_i,
   push_valid_o,
@@ -72,6 +75,15 @@ module ehn_memif_wbb (
   localparam PIN_W = TRK_W + 1;
   localparam [PIN_W-1:0] PIN_ZERO = {PIN_W{1'b0}};
   localparam [PIN_W-1:0] PIN_ONE = {{(PIN_W - 1) {1'b0}}, 1'b1};
+  // Lost-line record: lines whose newest write is lost, held without a buffer entry
+  localparam LOST_N = 16;
+  // Lost entries kept in the buffer while the record is full; KEEP_FREE entries stay for writes
+  localparam KEEP_FREE = 4;
+  localparam KEEP_W = IDX_W + 1;
+  localparam [KEEP_W-1:0] KEEP_MAX = WBB_DEPTH - KEEP_FREE;
+  localparam [KEEP_W-1:0] KEEP_ONE = {{(KEEP_W - 1) {1'b0}}, 1'b1};
+  localparam FREE_W = $clog2(WBB_DEPTH + 1);
+  localparam [FREE_W-1:0] FREE_ROOM = 3;  // tracker writes that may be under way to the port
 
   // Clock and reset
   input wire clk;
@@ -90,11 +102,13 @@ module ehn_memif_wbb (
   input wire [EHN_LINE_W-1:0] late_data_i;
   input wire [EHN_LINE_BE_W-1:0] late_be_i;
   output wire free_o;  // an entry is free
+  output wire room_o;  // registered: at least FREE_ROOM entries are free
   // Read lookup (rd_valid_i: the read is accepted for this port)
   input wire rd_valid_i;
   input wire [LINE_W-1:0] rd_line_i;
   output wire rd_hit_o;
   output wire [IDX_W-1:0] rd_hit_idx_o;
+  output wire rd_lost_o;  // the line's write is lost (record, or the record overflowed)
   // Pin release by the read return (the overlaid read's last beat)
   input wire pin_dec_valid_i;
   input wire [IDX_W-1:0] pin_dec_idx_i;
@@ -203,6 +217,125 @@ module ehn_memif_wbb (
       |(wbb_prev_oh_trk & wbb_lost_vec);
 
   // -------------------------------------------------------------------------
+  // Lost lines. The newest entry of a line whose write is lost leaves the buffer (freed once
+  // unpinned) and its line enters the lost-line record, which poisons later reads of the line
+  // and the merge of its next write, and is cleared at that write's intake (the new entry
+  // then answers reads, poisoned unless it enables all 64 bytes). With the record full the
+  // entry is kept in the buffer as the line's lost newest entry, while fewer than KEEP_MAX
+  // are kept; past that the port's lost lines can no longer be told apart: the record
+  // overflow flag poisons every later read and merge of this port until reset.
+  // -------------------------------------------------------------------------
+  reg  [LOST_N-1:0] wbb_lr_valid_q;
+  reg  [LOST_N-1:0] wbb_lr_valid_d;
+  wire [LOST_N-1:0] wbb_lr_hit_trk;  // records of the tracker write's line
+  wire [LOST_N-1:0] wbb_lr_hit_swb;  // of the full line's
+  wire [LOST_N-1:0] wbb_lr_hit_rd;  // of the looked-up line
+  wire [LOST_N-1:0] wbb_lr_alloc_oh;  // lowest free record
+  wire              wbb_lr_hit_in;  // the accepted write's line is recorded lost
+  wire              wbb_lr_room;
+  reg  [LINE_W-1:0] wbb_lost_line;  // line of the entry lost now
+  wire              wbb_lost_stay;  // it stays the newest of its line (no write replaces it)
+  wire              wbb_lr_set;
+  wire              wbb_keep;
+  wire              wbb_ovf_set;
+  wire              wbb_lost_out;  // the entry lost now leaves (record or overflow)
+  reg               wbb_ovf_q;  // the record overflowed: every read is poisoned
+  reg  [KEEP_W-1:0] wbb_kept_q;  // lost entries kept as the newest of their line
+  reg  [KEEP_W-1:0] wbb_kept_d;
+  wire              wbb_kept_out;  // a write replaces a kept lost entry now
+  wire [FREE_W-1:0] wbb_free_cnt;
+  reg               wbb_room_q;
+
+  ehn_first_one #(
+    .N(LOST_N)
+  ) u_lr_first (
+    .vec_i  (~wbb_lr_valid_q),
+    .first_o(wbb_lr_alloc_oh),
+    /* verilator lint_off PINCONNECTEMPTY */
+    .above_o()                  // only the one-hot lowest bit is needed
+    /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  integer lost_m;
+  always @* begin
+    wbb_lost_line = {LINE_W{1'b0}};
+    for (lost_m = 0; lost_m < WBB_DEPTH; lost_m = lost_m + 1) begin
+      wbb_lost_line = wbb_lost_line | ({LINE_W{wbb_lost_now[lost_m]}} &
+                                       ent_line_o[lost_m*LINE_W+:LINE_W]);
+    end
+  end
+
+  assign wbb_lr_room   = ~&wbb_lr_valid_q;
+  assign wbb_lr_hit_in = in_sel_swb_i ? |wbb_lr_hit_swb : |wbb_lr_hit_trk;
+  assign wbb_lost_stay = |wbb_lost_now && !(in_valid_i && |(wbb_prev_oh & wbb_lost_now));
+  assign wbb_lr_set    = wbb_lost_stay && wbb_lr_room;
+  assign wbb_keep      = wbb_lost_stay && !wbb_lr_room && (wbb_kept_q != KEEP_MAX);
+  assign wbb_ovf_set   = wbb_lost_stay && !wbb_lr_room && (wbb_kept_q == KEEP_MAX);
+  assign wbb_lost_out  = wbb_lr_set || wbb_ovf_set;
+  assign wbb_kept_out  = in_valid_i && |(wbb_prev_oh & wbb_lost_q);
+
+  genvar rec;
+  generate
+    for (rec = 0; rec < LOST_N; rec = rec + 1) begin : g_lr
+      reg [LINE_W-1:0] line_q;
+
+      assign wbb_lr_hit_trk[rec] = wbb_lr_valid_q[rec] && (line_q == trk_line_i);
+      assign wbb_lr_hit_swb[rec] = wbb_lr_valid_q[rec] && (line_q == swb_line_i);
+      assign wbb_lr_hit_rd[rec]  = wbb_lr_valid_q[rec] && (line_q == rd_line_i);
+
+      // A record is set only for a line no write replaces in this cycle, so set and clear
+      // never meet on one line.
+      always @* begin
+        wbb_lr_valid_d[rec] = wbb_lr_valid_q[rec];
+        if (in_valid_i && (in_sel_swb_i ? wbb_lr_hit_swb[rec] : wbb_lr_hit_trk[rec])) begin
+          wbb_lr_valid_d[rec] = 1'b0;
+        end else if (wbb_lr_set && wbb_lr_alloc_oh[rec]) begin
+          wbb_lr_valid_d[rec] = 1'b1;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (wbb_lr_set && wbb_lr_alloc_oh[rec]) begin
+          line_q <= wbb_lost_line;
+        end
+      end
+    end
+  endgenerate
+
+  always @* begin
+    wbb_kept_d = wbb_kept_q;
+    if (wbb_keep && !wbb_kept_out) begin
+      wbb_kept_d = wbb_kept_q + KEEP_ONE;
+    end else if (wbb_kept_out && !wbb_keep) begin
+      wbb_kept_d = wbb_kept_q - KEEP_ONE;
+    end
+  end
+
+  ehn_popcount #(
+    .N(WBB_DEPTH)
+  ) u_free_cnt (
+    .vec_i(~wbb_valid_q),
+    .cnt_o(wbb_free_cnt)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wbb_lr_valid_q <= {LOST_N{1'b0}};
+      wbb_ovf_q      <= 1'b0;
+      wbb_kept_q     <= {KEEP_W{1'b0}};
+      wbb_room_q     <= 1'b0;
+    end else begin
+      wbb_lr_valid_q <= wbb_lr_valid_d;
+      wbb_ovf_q      <= wbb_ovf_q || wbb_ovf_set;
+      wbb_kept_q     <= wbb_kept_d;
+      wbb_room_q     <= (wbb_free_cnt >= FREE_ROOM);
+    end
+  end
+
+  assign room_o    = wbb_room_q;
+  assign rd_lost_o = |wbb_lr_hit_rd || wbb_ovf_q;
+
+  // -------------------------------------------------------------------------
   // Intake stage A (t+1): the accepted write, and the RAM read of its older row
   // -------------------------------------------------------------------------
   reg                      wbb_a_valid_q;
@@ -246,7 +379,7 @@ module ehn_memif_wbb (
       wbb_a_poison_q   <= in_poison_i;
       wbb_a_late_q     <= in_late_i;
       wbb_a_prev_q     <= wbb_prev_hit;
-      wbb_a_lost_q     <= wbb_prev_hit && wbb_prev_lost;
+      wbb_a_lost_q     <= (wbb_prev_hit && wbb_prev_lost) || wbb_lr_hit_in || wbb_ovf_q;
       wbb_a_byp_q      <= wbb_prev_hit && wbb_byp_now;
     end
   end
@@ -425,7 +558,7 @@ module ehn_memif_wbb (
         newest_d = wbb_newest_q[ent];
         if (alloc) begin
           newest_d = 1'b1;
-        end else if (in_valid_i && wbb_prev_oh[ent]) begin
+        end else if ((in_valid_i && wbb_prev_oh[ent]) || (wbb_lost_out && wbb_lost_now[ent])) begin
           newest_d = 1'b0;
         end
       end

@@ -1291,6 +1291,31 @@ module ehn_top (
   wire [  N_IOP*TRK_W-1:0] iob_cack_trk;
   wire [        N_CCP-1:0] dtx_rd_ok;  // driven by direct transfer
 
+  // A tracker write is selected only while the buffer of its memory port has room, so a write
+  // waiting for one full port holds no write to another (the memory interface's Stalls).
+  wire [        N_MEM-1:0] mi_wr_room;
+  wire [    TRK_DEPTH-1:0] mi_mw_blk;
+
+  genvar mw_ent;
+  generate
+    for (mw_ent = 0; mw_ent < TRK_DEPTH; mw_ent = mw_ent + 1) begin : g_mw_blk
+      wire [N_MEM-1:0] port_oh;
+
+      ehn_memif_fold #(
+        .N_MEM (N_MEM),
+        .LINE_W(LINE_W)
+      ) u_fold (
+        .line_i   (trk_ent_line[mw_ent*LINE_W+:LINE_W]),
+        /* verilator lint_off PINCONNECTEMPTY */
+        .port_o   (),
+        /* verilator lint_on PINCONNECTEMPTY */
+        .port_oh_o(port_oh)
+      );
+
+      assign mi_mw_blk[mw_ent] = ~|(port_oh & mi_wr_room);
+    end
+  endgenerate
+
   ehn_trk #(
     .N_CCP    (N_CCP),
     .N_IOP    (N_IOP),
@@ -1360,7 +1385,7 @@ module ehn_top (
     .mw_poison_o       (trk_mw_poison),
     .mw_done_valid_i   (mi_mw_done_valid),
     .mw_done_trk_i     (mi_mw_done_trk),
-    .mw_blk_i          ({TRK_DEPTH{1'b0}}),
+    .mw_blk_i          (mi_mw_blk),
     .rd_done_valid_i   (dtx_rd_done_valid),
     .rd_done_trk_i     (dtx_rd_done_trk),
     .comp_valid_i      (crsp_comp_valid),
@@ -1599,6 +1624,7 @@ module ehn_top (
     .rd_line_i      ({N_MEM{trk_mr_line}}),
     .wr_valid_i     (trk_mw_valid),
     .wr_ready_o     (mi_mw_ready),
+    .wr_room_o      (mi_wr_room),
     .wr_trk_i       (trk_mw_trk),
     .wr_line_i      (trk_mw_line),
     .wr_port_i      (trk_mw_port),
