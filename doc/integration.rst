@@ -206,8 +206,9 @@ Inputs in reset: ``mem_awready_i``, ``mem_wready_i``, ``mem_arready_i`` may take
 ========================================  ===  ========  ====================================
 Port                                      Dir  Width     Meaning
 ========================================  ===  ========  ====================================
-mem_awid_o, mem_arid_o                    out  8         AWID: write-back buffer entry; ARID:
-                                                         tracker entry
+mem_awid_o, mem_arid_o                    out  8         AWID: the low eight bits of the line
+                                                         address (line[7:0]); ARID: tracker
+                                                         entry
 mem_awaddr_o, mem_araddr_o                out  PA_W      line aligned, the full address
 mem_awlen_o, mem_arlen_o                  out  8         1 (two beats)
 mem_awsize_o, mem_arsize_o                out  3         5 (32 bytes)
@@ -501,8 +502,10 @@ AXI attributes (``doc/units/memory_interface.rst``, Reads and Write channel):
 ===========  =================================  ==================================
 Field        Reads (AR)                         Writes (AW, W)
 ===========  =================================  ==================================
-ID           tracker entry, zero-extended to 8  write-back buffer entry (6 bits),
-             bits (bit TRK_W clear)             zero-extended to 8 bits
+ID           tracker entry, zero-extended to 8  the low eight bits of the line
+             bits (bit TRK_W clear)             address (line[7:0]): the writes of a
+                                                line, and of lines sharing those
+                                                bits, are ordered by the memory
 Burst        INCR, LEN 1, SIZE 5: one line in   INCR, LEN 1, SIZE 5; W beat 0 then
              two 32-byte beats                  beat 1 with WLAST
 CACHE        4'b0011                            4'b0011

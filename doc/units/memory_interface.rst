@@ -385,20 +385,21 @@ order until its late B, so that B is never taken for a younger write.
 
 Write timeout. Each port has one time base that ticks every ``P = ceil(HN_TMO_MEM / 8)`` cycles
 (none when HN_TMO_MEM is 0) and four age bits per entry, started at the entry's AW handshake and
-advanced by each tick; nine ticks make it due (8P to 9P cycles after the AW handshake, plus the
-tick phase), and a B response stops it. A change of HN_TMO_MEM takes effect at the next tick of
-the running period. In a cycle with no B response the lowest-numbered due entry is ended with
-the same rule as an error to the retry: the newest entry of its line becomes lost
-(``MIF_FLT_B_LOST``), any other finishes (``MIF_FLT_B_RETRY``, its newer write covers it); the
-event has ``flt_b_tmo`` set, ``flt_b_id`` = the entry's AWID. The ended write's AWID then owes
-a late B: each port keeps a 2-bit count of owed late B responses per AWID (256 x 2 bits, flops),
-one more at each such timeout and one less at each late B (`B responses, errors and freeing`_).
-A late B that never comes leaves its count set and the counts of that AWID's younger entries
-one higher; AXI4 answers the later writes of that ID only after it, so they too end by the
-timeout and are reported, while every other AWID's writes go on. A count returns to zero only
+advanced by each tick; nine ticks make it due (8P to 9P cycles after the AW handshake, plus the tick
+phase), and a B response stops it. A change of HN_TMO_MEM takes effect at the next tick of the
+running period; writing 0 stops the ticks at once (ages hold; an entry already due is still ended),
+and a nonzero value written over 0 ticks at once, then every P cycles. In a cycle with no B response
+the lowest-numbered due entry is ended with the same rule as an error to the retry: the newest entry
+of its line becomes lost (``MIF_FLT_B_LOST``), any other finishes (``MIF_FLT_B_RETRY``, its newer
+write covers it); the event has ``flt_b_tmo`` set, ``flt_b_id`` = the entry's AWID. The ended
+write's AWID then owes a late B: each port keeps a 2-bit count of owed late B responses per AWID
+(256 x 2 bits, flops), one more at each such timeout and one less at each late B (`B responses,
+errors and freeing`_). A late B that never comes leaves its count set and the counts of that AWID's
+younger entries one higher; AXI4 answers the later writes of that ID only after it, so they too end
+by the timeout and are reported, while every other AWID's writes go on. A count returns to zero only
 when the owed B responses arrive; it costs no buffer entry. A due entry whose AWID already owes
-three late B responses is not ended: it is held (its age code says so), keeps its entry and
-answers reads with its data until a late B of its AWID comes, and is then due again.
+three late B responses is not ended: it is held (its age code says so), keeps its entry and answers
+reads with its data until a late B of its AWID comes, and is then due again.
 
 A finished entry is freed one cycle after it has finished with no pins (a lost entry kept while
 the record is full: once it is no longer the newest of its line), and not while a read accepted
@@ -634,7 +635,8 @@ Verification
 What has been run on this design is listed here; the unit's tests are written by others from
 this page. The items below, up to the last, were run on the RTL before the per-port read
 inputs, the per-line AWID ordering, lost entries, the write timeout and the per-beat poison
-rule; the last item lists what was run on the RTL this page describes.
+rule; the two after them on the RTL before the owed late-B counts, the lost-line record and the
+tracker's write-room mask; the last item lists what was run on the RTL this page describes.
 
 - ``make lint`` (Verilator 5.052 ``-Wall`` and slang on both shipped configurations, Verible
   format check) and ``make elab`` (Yosys 0.69 ``read_slang``, ``hierarchy -check``, ``proc``,
@@ -694,7 +696,8 @@ rule; the last item lists what was run on the RTL this page describes.
   not shown by a test.
 - Not run: soc-cluster at the top level; a memory agent that interleaves or reorders at the top
   level; synthesis, area and timing of the unit (the logic depths above are estimates).
-- On the RTL this page describes: ``make lint`` and ``make elab`` (both configurations);
+- On the RTL before the owed late-B counts and the lost-line record: ``make lint`` and ``make
+  elab`` (both configurations);
   Verilator ``-Wall`` lint of ``ehn_memif`` alone at N_MEM 1, 2 and 4. A smoke run of
   ``ehn_memif`` alone in Icarus (not committed; N_MEM 1, TRK_DEPTH 16, WBB_DEPTH 8, six lines,
   20,000 cycles, seeds 1 to 3, each also with HN_TMO_MEM 200 and one B in 50 dropped): random
@@ -711,10 +714,36 @@ rule; the last item lists what was run on the RTL this page describes.
   IDs, so it does not exercise out-of-order B responses across IDs; the top-level
   ``mem_b_reorder`` does.
 - The whole edge-pair suite with the unit benches (``dv/run.py --config edge-pair --unit
-  --jobs 3``) was started on this RTL on a heavily loaded machine and had not finished when
+  --jobs 3``) was started on that RTL on a heavily loaded machine and had not finished when
   this page was written: the 60 unit-bench cases and 46 of the 103 top-level tests had run,
   43 passed and 3 failed with the failures the project's known issues name
   (``atomic_dir_o_sharer`` skipped, ``fault_iso_auto``, ``ingress_client_reset`` at 0.818).
   The memory interface's own tests (``mem_*``, ``fault_mem_*``, ``read_miss*``,
   ``write_back*``, ``read_after_write_back``) were not reached; they ran on the RTL with
   whole-line hits (all passed but ``mem_read_interleave``, see `Not built yet`_).
+- On the RTL this page describes: ``make lint-edge-pair``, ``make lint-format`` and ``make
+  elab-edge-pair`` pass (soc-cluster's lint and elaboration were not run). Top-level tests on a copy
+  of the tree, at their fixed seeds: in edge-pair ``write_back``, ``write_back_throughput``,
+  ``read_after_write_back``, ``wbb_read_before_b``, ``mem_bresp_lost_poison``, ``mem_b_reorder``,
+  ``mem_latency_spread``, ``mem_read_error``, ``mem_read_interleave``, ``mem_read_reorder``,
+  ``fault_mem_bresp``, ``fault_mem_tmo``, ``safety_mem_tmo_race``, ``inj_tmo_mem``,
+  ``inj_mem_resp``, ``hot_line_write_throughput``, ``atomic_alu``, ``iob_full_line``, ``read_miss``
+  and ``random_mix`` passed, with the same metrics as on the RTL before (where all twenty passed
+  too). In quad-small (4 MESI ports, 2 memory ports, 32 entries; a parameter point, not a shipped
+  configuration) the same list passed but two: ``write_back_throughput`` stops in its own set-up
+  before any traffic ("footprint larger than the snoop filter without back-invalidation", the test's
+  line choice for a 64 x 4 filter), and ``fault_mem_tmo`` fails at its fourth port (port 3's memory
+  timeout not seen within its bound; the log still names port 2). Neither was run in quad-small on
+  the RTL before, so whether they failed there is not known. Three scenarios written for these
+  changes and not committed: a B that comes after its write's timeout while a younger write of its
+  AWID (and, in a second round, of its line) waits for its own B, followed by a read of the younger
+  write's line (new data, unpoisoned; on the RTL before, memory's older copy, unpoisoned); 64 lines
+  of memory port 0 lost (SLVERR to each write and retry), then writes of another line of port 0 and
+  of port 1 (each done in 54 cycles) and reads (lost lines poisoned, new lines and a rewritten lost
+  line clean); and memory port 0's B responses held 4,000 cycles while 72 lines are written to it
+  (63 reach AW, the rest wait in their tracker entries), then a write to memory port 1 (done in 54
+  cycles, before any B of port 0). All three passed in edge-pair and in quad-small (the third needs
+  two memory ports and ran in quad-small only); on the RTL before, in edge-pair, the first failed as
+  the fault report describes and the second stopped at the testbench's cycle watchdog (the write
+  after the lost lines never completed); the third was not run on the RTL before. Not run on this
+  RTL: soc-cluster; the unit smoke run of ``ehn_memif`` alone; the rest of the suites.
