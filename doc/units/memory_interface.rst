@@ -520,13 +520,15 @@ Ordering and Stalls
 - A write waiting for a full buffer of one memory port does not hold the writes of the other
   ports. The tracker has one write register and the unit one write intake, so the tracker
   selects an entry's write only while the port of its line (``ehn_memif_fold`` of the entry's
-  line, in ``ehn_top``) has ``wr_room_o`` set: at least three free entries, registered, which
-  covers the tracker writes already selected (its select stage and write register). A write
-  to a full port waits as a request in its tracker entry, and writes to the other ports pass
-  it. Full-line writes (``swb_*``, ``wb_*``) take an entry whenever one is free; a tracker
-  write selected while its port had room that then finds the port full behind them waits in
-  the tracker's write register, holding the other ports' tracker writes, until an entry of its
-  port is freed (its B, or the write timeout).
+  line, in ``ehn_top``) has ``wr_room_o`` set: at least three free entries, from the buffer's
+  registered state of the cycle before, one flag register later. A write to a full port waits
+  as a request in its tracker entry, and writes to the other ports pass it. The three entries
+  cover the write being selected and the two in the tracker's select stage and write register,
+  but not, in the worst case, a write taken at the intake in the cycle the flag was computed
+  (the flag does not see it yet), nor full-line writes (``swb_*``, ``wb_*``), which take an
+  entry whenever one is free. A tracker write selected while its port had room that then finds
+  the port full waits in the tracker's write register, holding the other ports' tracker writes,
+  until an entry of its port is freed (its B, or the write timeout).
 - ``md_ready_i`` low holds that port's stream; when the md queue and the return stages are full,
   RREADY falls. Nothing of one port waits for another port.
 
@@ -610,7 +612,8 @@ Known weaknesses
 - A partial write of a line in the lost-line record is poisoned even where the lost write had
   enabled every byte the new write leaves out (the record keeps no data).
 - A tracker write selected while its port had room can meet a port filled by full-line writes
-  and then wait in the tracker's write register, holding the other ports' tracker writes until
+  (or, with three entries left, by a tracker write the room flag did not see yet) and then wait
+  in the tracker's write register, holding the other ports' tracker writes until
   an entry of its port frees; with HN_TMO_MEM 0 and a memory that never answers, that is for
   good. A write waiting as a request for a port without room has no timer of its own (the
   tracker's request timeout reports the transaction).

@@ -153,8 +153,9 @@ module ehn_memif (
   // Write requests from the tracker
   input wire wr_valid_i;
   output wire wr_ready_o;
-  // Per memory port, registered: the buffer has room for the tracker writes under way (the
-  // tracker selects a write only while its port has room, so a full port holds no other's)
+  // Per memory port, registered: at least 3 free buffer entries. The tracker selects a write
+  // only while its port has room, so a write to a full port waits in its tracker entry; one
+  // already selected can still meet a full port (full-line writes, the flag's one-cycle lag).
   output wire [N_MEM-1:0] wr_room_o;
   input wire [TRK_W-1:0] wr_trk_i;
   input wire [LINE_W-1:0] wr_line_i;

@@ -83,7 +83,7 @@ module ehn_memif_wbb (
   localparam [KEEP_W-1:0] KEEP_MAX = WBB_DEPTH - KEEP_FREE;
   localparam [KEEP_W-1:0] KEEP_ONE = {{(KEEP_W - 1) {1'b0}}, 1'b1};
   localparam FREE_W = $clog2(WBB_DEPTH + 1);
-  localparam [FREE_W-1:0] FREE_ROOM = 3;  // tracker writes that may be under way to the port
+  localparam [FREE_W-1:0] FREE_ROOM = 3;  // the write selected now and the tracker's two stages
 
   // Clock and reset
   input wire clk;
