@@ -748,5 +748,7 @@ tracker's write-room mask; the last item lists what was run on the RTL this page
   cycles, before any B of port 0). All three passed in edge-pair and in quad-small (the third needs
   two memory ports and ran in quad-small only); on the RTL before, in edge-pair, the first failed as
   the fault report describes and the second stopped at the testbench's cycle watchdog (the write
-  after the lost lines never completed); the third was not run on the RTL before. Not run on this
-  RTL: soc-cluster; the unit smoke run of ``ehn_memif`` alone; the rest of the suites.
+  after the lost lines never completed); the third was not run on the RTL before. The tracker's unit
+  bench (30 cases at its two parameter sets, random initial state) passed with the tracker's write
+  mask (its bench drives the mask's input to zero). Not run on this RTL: soc-cluster; the unit smoke
+  run of ``ehn_memif`` alone; the rest of the suites.
