@@ -174,9 +174,9 @@ request low, then      2 to 3 core edges and 2 to 3 APB edges before the next re
 acknowledge low        may rise
 =====================  ==================================================================
 
-With 100 MHz APB and 500 MHz core clocks an access takes about 7 APB cycles from its setup
-cycle to PREADY, and a back-to-back access waits about 2 more APB cycles in its setup for the
-acknowledge to fall. Accesses are one at a time.
+With 100 MHz APB and 500 MHz core clocks an access takes about 7 APB cycles (counted from
+the table, not measured) from its setup cycle to PREADY, and a back-to-back access waits about
+2 more APB cycles in its setup for the acknowledge to fall. Accesses are one at a time.
 
 Register table as built
 -----------------------
