@@ -714,8 +714,34 @@ Known weaknesses
 Verification
 ------------
 
-Run on this revision (the unit's own tests are written by others from this page; none is in
-the repository):
+Run on this revision (the atomic lines' hold, the forward record's target port and clean flag,
+the snoop unit's answer check ``snp_ans_ok_i`` and ``ans_*`` events, the isolated slot's live
+line and the drop of an isolated port's lines); tests of these changes are written by others
+from this page, and none is in the repository yet:
+
+- ``make lint-edge-pair`` (Verilator -Wall, slang), ``make lint-format``, ``make
+  elab-edge-pair``: clean. soc-cluster was not linted, elaborated or simulated.
+- ``dv/run.py --config edge-pair`` at the tests' fixed seeds: atomic_alu, atomic_hammer,
+  atomic_poison, atomic_held_mesi, atomic_throughput (0.064 atomics per cycle), safety_snp_tmo_
+  example, safety_tmo_race, fault_snp_tmo, safety_isolation, safety_iso_sw_hw,
+  race_putm_fwd_getm, share_mesi, iob_merge, litmus_mesi, read_miss, random_mix,
+  random_mix_shared, dat_stall_stream (ratio 0.976) passed; stalled_client_kinds and
+  fault_iso_auto failed as their known-issue lines say (0.000 for the atomics; the same 54
+  errors), with every METRIC line equal to a run of the same tests on the revision before.
+  The atomic unit's bench (``dv/tests/unit/atomic``): 4 passed.
+- Development scenarios in edge-pair (not committed; written by the unit's designer, so no
+  independent test; not run on the revision before): an ATOMIC ADD of the RC port on a line
+  the MESI port holds in S (AT2) and in E (AT3) while that port holds its SNP link 600 cycles:
+  the atomic did not complete during the stall, and its DATA came 13 and 18 cycles after the
+  holder's INV_ACK and SNP answer; two I/O reads with HN_TMO_SNP 200 while the owner of both
+  lines holds its SNP link: the first timed out (SLVERR), the second took the same entry, and
+  after the release the owner's late line of the first was dropped and the second read got its
+  own line (OKAY); HN_ISO written while the client stalls DAT on beat 0, and after it took beat
+  0 and stalls beat 1: no link checker fired, the line completed after the release, and the
+  request also got the isolation's RSPH_ERR before it (the tracker's answer, the safety page's
+  known weakness), which the scoreboard reports as a second answer.
+
+Run on the revision before (not repeated on this one):
 
 - Verilator 5.052 ``--lint-only -Wall`` and slang on ``ehn_top`` in edge-pair (``make
   lint-edge-pair``) and Verilator on ``ehn_dtx`` alone at N_CCP / N_IOP / N_MEM / TRK_DEPTH

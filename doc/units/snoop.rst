@@ -494,3 +494,13 @@ level, edge-pair, with every bound checker of this page and the common cells:
   completion fail until it is merged (see the safety page).
 - Not run: the unit bench smoke driver on this revision, soc-cluster simulation, sby, ASAP7
   synthesis and timing of the unit.
+
+Run on the revision with ``busy_o`` and the unanswered-snoop counts (*cur*, *stale*,
+``ans_ok_o``, ``empty_o`` of the queues); tests of them are written by others from this page:
+``make lint-edge-pair``, ``lint-format`` and ``elab-edge-pair`` clean; in edge-pair the
+top-level tests listed on ``doc/units/direct_transfer.rst`` (Verification, this revision)
+passed or failed only as their known-issue lines say, fault_snp_tmo included (its silent owner
+takes snoops and never answers them: its counts saturate and nothing of it is counted). A first
+form that sent a port no new snoop of an entry with an unanswered one (an immediate timeout
+instead) failed fault_snp_tmo (no snoop to the owner for a reused entry) and was replaced.
+Not run: soc-cluster, sby, ASAP7.
