@@ -729,6 +729,16 @@ from this page, and none is in the repository yet:
   fault_iso_auto failed as their known-issue lines say (0.000 for the atomics; the same 54
   errors), with every METRIC line equal to a run of the same tests on the revision before.
   The atomic unit's bench (``dv/tests/unit/atomic``): 4 passed.
+- ``dv/run.py`` on a parameter point that is not a shipped configuration (N_CCP 4, all MESI
+  class, N_MEM 2, TRK_DEPTH 32, a 64-set 4-way filter; its configuration file is not in the
+  repository), where two MESI-class ports are needed: share_mesif, share_mesi, atomic_alu, atomic_hammer,
+  atomic_held_mesi, atomic_poison, race_putm_fwd_getm, safety_isolation, safety_tmo_race,
+  random_mix_shared passed; stalled_client_kinds missed its ratio on the atomics (0.000; reads
+  1.043, forwarded lines 0.950), as in the shipped configurations' known-issue lines;
+  fault_snp_tmo (4 RSPH_ERR for a GetM whose owner is silent, expected one) and
+  safety_snp_tmo_example (RSPH_ERR for filler reads of port 3) failed, with the same first
+  errors as on the revision before this one in the same parameter point (run for that
+  comparison).
 - Development scenarios in edge-pair (not committed; written by the unit's designer, so no
   independent test; not run on the revision before): an ATOMIC ADD of the RC port on a line
   the MESI port holds in S (AT2) and in E (AT3) while that port holds its SNP link 600 cycles:
