@@ -32,6 +32,10 @@ FAMILIES = ("REQ_", "SNP_", "RSPH_", "RSPC_", "DATH_", "DATC_", "GRANT_", "CRD_"
 NOT_ON_THE_PORT = {
     "REQ_EVICT": "home-internal opcode of a victim entry, never on the REQ link "
                  "(doc/protocol.rst, Messages)",
+    "REQ_RMV_I": "home-internal opcode of the error completion's directory repair (RmvI), "
+                 "never on the REQ link (doc/protocol.rst, Messages)",
+    "REQ_RMV_S": "home-internal opcode of the error completion's directory repair (RmvS), "
+                 "never on the REQ link (doc/protocol.rst, Messages)",
 }
 _RANGE = re.compile(r"^\s*localparam\s+\[\s*([^\]:]+?)\s*:\s*0\s*\]\s*(\w+)\s*=")
 
