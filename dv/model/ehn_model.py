@@ -339,8 +339,10 @@ class EhnModel:
         """A fault test made this line lost (a silent snoop target, a memory timeout, an
         isolated owner: doc/units/safety.rst, Timeouts and Port isolation): from now on any
         answer of its requests is accepted (RSPH_ERR included) and the data, poison,
-        directory and snoop checks of the line are notes, not errors. A request of the
-        line never answered is still an error (a hang)."""
+        directory and snoop checks of the line are notes, not errors (so is a COMP_ACK of
+        an answer that no row of the model's entry explains: the model does not follow
+        what the fault did to the directory, e.g. the error completion's repair). A
+        request of the line never answered is still an error (a hang)."""
         self.fault_lines.add(line_addr >> 6)
 
     def expect_drop_next(self, port, why="inject"):
@@ -1030,12 +1032,12 @@ class EhnModel:
         st = ln.dir()
         req.rule, req.dir_before = rule, st
         self.stats[f"row.{rule.name}"] += 1
+        if kind is not None:
+            req.hid = msg.hid if kind in ("DATA", "GRANT") else None
         if rule.illegal:
             return
         r = req.port
         req.exp_fwd, req.exp_inv = self._exp_snoops(rule, st, r)
-        if kind is not None:
-            req.hid = msg.hid if kind in ("DATA", "GRANT") else None
         self._claim_snoops(req, ln, msg, kind)
         if kind in ("DATA", "GRANT"):
             req.ack_cnt = msg.ack_cnt
@@ -1227,6 +1229,18 @@ class EhnModel:
                     if q.answered and q.hid == msg.hid and q.rule is not None and q.rule.cmp),
                    None)
         if req is None:
+            # a lost line's DATA or GRANT whose row the model's entry (which a fault left
+            # stale) does not explain: its COMP_ACK closes it, a note (expect_fault_line)
+            lost = next((q for q in self.active[msg.port].values()
+                         if q.answered and q.answer in ("DATA", "GRANT") and q.hid == msg.hid
+                         and q.line in self.fault_lines), None)
+            if lost is not None:
+                self._close(lost)
+                self.stats["comp_acks"] += 1
+                self.fault_notes.append(f"port {msg.port} txnid {lost.txnid} line "
+                                        f"0x{lost.line << 6:x}: COMP_ACK hid {msg.hid} of an "
+                                        f"answer no row of the model's entry explains")
+                return
             self._err(f"COMP_ACK hid {msg.hid} matches no DATA or GRANT awaiting it", msg.port)
             return
         self._close(req)
