@@ -76,6 +76,7 @@ class SnpTmoHolderTest(ErrCloseTest):
         for k, op in enumerate(self.VARIANTS):
             if not await self.one(REGION + k * 4 * LINE, op):
                 break
+        await self.cycles(200)      # a read still in flight at a failed check reports first
         await self.regs.clear_all()
 
     async def one(self, line, op):
@@ -143,6 +144,7 @@ class MemTmoHolderTest(ErrCloseTest):
         for k, op in enumerate(self.VARIANTS):
             if not await self.one(REGION + (64 + k * 4) * LINE, op):
                 break
+        await self.cycles(200)      # a read still in flight at a failed check reports first
         await self.regs.clear_all()
 
     async def one(self, line, op):
