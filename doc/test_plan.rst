@@ -1508,6 +1508,22 @@ the fault it is written for:
 - tmo_holder_mem (edge-pair, quad-small): "GetS after a memory timeout: the requester that
   got RSPH_ERR: port 0's read of 0x650001000 answered RSPH_ERR ..., expected DATA".
 
+Run on the revision with the tracker's error-completion repair (the ATOMIC's done wait, no
+RSPH_ERR for a committed line, the directory repair steps RmvI and RmvS) merged, with the
+scoreboard's model change of this section's revision (a lost line's COMP_ACK of an answer no
+row of the model's stale entry explains is a note): every test above passes in edge-pair
+(atomic_err_recover, atomic_err_fence, tmo_holder_mem) and quad-small (all seven);
+tmo_holder_snp_moesi failed there before the model change ("port 0: COMP_ACK hid 1 matches no
+DATA or GRANT awaiting it": the released owner's GetS met an illegal row of the model's entry,
+which still named it owner). With the model change, safety_snp_tmo_example, safety_tmo_race,
+safety_mem_tmo_race, fault_snp_tmo, fault_mem_tmo, dir_error_mesi and random_mix pass in
+edge-pair on both revisions; in quad-small fault_snp_tmo fails before the repair ("store to
+line 0x680000100 not performed after 4 requests": the requester of the GetM answered RSPH_ERR
+stays owner, and its retries meet an illegal row) and passes after it, and
+safety_snp_tmo_example fails on both ("port 3 txnid 0 line 0x6c00000c0 row GS1: RSPH_ERR for
+a request its row GS1 serves", a filler read of the example's arrangement at this parameter
+point; not traced). soc-cluster was not built or run.
+
 In edge-pair the snoop-timeout holder tests and snp_tmo_inv_after_data are skipped (one
 MESI-class port), as the README's known issues list. Not covered: the tracker unit bench's
 model has no atomic unit and no directory-error action (only ``act_err``), so the repair's
