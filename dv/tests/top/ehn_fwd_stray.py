@@ -53,6 +53,8 @@ class FwdStrayTest(EhnBaseTest):
         # MESI-class port the second owner is port 1 programmed MESI
         if not self.SAME_PORT and len(mesi_ports(cfg)) < 2 and cfg.n_ccp >= 2:
             cfg.mesi_extra = 1 << 1
+        # I/O readers: their line requests go to the scoreboard's model too
+        cfg.io_model = len(mesi_ports(cfg)) < 4
 
     async def bringup(self):
         await EhnBringup(self.env).coherent(self.cfg.proto)
