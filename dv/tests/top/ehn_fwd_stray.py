@@ -11,7 +11,8 @@ FwdStrayTest (MESI, HN_TMO_SNP = TMO_SNP) arranges, for the test files that subc
 2. A holds its SNP link not ready;
 3. reader 1 reads L1: the Fwd-GetS of L1 (hid e) waits on A's SNP link, the snoop timeout
    fires and reader 1 is answered with an error (RSPH_ERR, or SLVERR on an I/O port);
-4. reader 2 reads L2 and takes the freed entry e: its Fwd-GetS goes to O (B holds its SNP
+4. once HN_STATUS.TRK_IDLE reads 1 (at most FREE_READS reads), reader 2 reads L2 and takes
+   the freed entry e: its Fwd-GetS goes to O (B holds its SNP
    link for HOLD_B cycles; in the same-port variant it queues behind L1's at A);
 5. A takes its SNP link again and answers the Fwd-GetS of L1 with SNP_DIRTY and L1's line,
    naming entry e, while entry e waits for L2's forward answer.
@@ -39,6 +40,7 @@ HOLD_B = 150
 ANSWER = 2000
 QUEUE_WAIT = 100    # cycles after reader 2's request for its snoop to be queued at A
 AXI_OKAY = 0
+FREE_READS = 40    # HN_STATUS reads for the tracker to hold nothing before reader 2
 
 
 class FwdStrayTest(EhnBaseTest):
@@ -113,7 +115,12 @@ class FwdStrayTest(EhnBaseTest):
             iso = await regs.iso()
             self.check(iso == 1 << a.port, f"HN_ISO {iso:#x} after the fatal SNP_TMO of port "
                                            f"{a.port} with ISO_AUTO")
-        # reader 2 takes the freed entry; its forward waits at O
+        # reader 2 takes the freed entry (the lowest free one, T1): HN_STATUS.TRK_IDLE is
+        # read until the timed-out entry has freed (at most FREE_READS reads)
+        for _ in range(FREE_READS):
+            if await regs.status_field("TRK_IDLE"):
+                break
+        # its forward waits at O
         if not self.SAME_PORT:
             o.driver.hold_ready("snp", True)
             env.engine.at(env.engine.cycle + HOLD_B, o.driver.hold_ready, "snp", False)
