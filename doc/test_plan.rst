@@ -1438,6 +1438,14 @@ the bound hdat checker (valid dropped before ready); iso_comp_ack_held: DATA, th
 22 cycles later; mesif_fwd_clean_tmo: one poisoned memory write of L. soc-cluster was not
 run (its simulator is built only at integration).
 
+The same eight on the RTL with those repairs (a merge of the direct-transfer and tracker
+repairs, ``dv/run.py --config edge-pair``): all eight pass. On an earlier state of those
+repairs (without the late-answer count per entry and port and without the isolated port's
+DAT offer), in edge-pair and quad-small: atomic_inv_stall, litmus_mp_atomic_stall,
+fwd_stray_other_port, iso_comp_ack_held and mesif_fwd_clean_tmo pass; fwd_stray_same_port
+fails at the data (reader 2 gets L1's value); iso_dat_beat0_held and iso_dat_beat1_held stop
+at the hdat checker. quad-small was not run on the final state of the repairs.
+
 Run on the revision with HN_ISO set and release, counts and lost flags and timers at one
 eighth (edge-pair, ``dv/run.py --config edge-pair``, every bound checker): safety_two_faults,
 safety_log_clear_race (56 trials: 49 with B logged, 7 with B flagged lost), safety_isolation,
