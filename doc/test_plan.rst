@@ -1695,6 +1695,18 @@ also goes to memory (the memory interface's page says every read goes to AXI);
 mem_bresp_lost_poison's first-error log check is met by the retried write's record, which
 names the same line (the two events are told apart only by HN_FLT_CNT counting two).
 
+Limits of mem_late_b_same_awid, mem_late_b_same_line, mem_lost_fill and iop_ar_latency_idle
+(by reasoning; of the shipped configurations only edge-pair was run, soc-cluster was not
+built or run for them): the late-B tests owe one late B at a time on one AWID, so an AWID
+that owes several, or a late B that never comes, is not reached; their HN_TMO_MEM (800) and
+B latencies differ from a short timeout on purpose, so that the second write still awaits
+its own B when the read is answered (with a shorter timeout it would be ended first and the
+read correctly poisoned); mem_lost_fill loses exactly WBB_DEPTH lines, so the memory
+interface's lost-line overflow (Known weaknesses of its page) is not reached, which of the
+two lost lines it reads is held in the lost-line record and which in a kept entry is not
+observed, and its memory port 1 part runs only with two memory ports; iop_ar_latency_idle
+measures 64-byte INCR reads one at a time, not other burst shapes or a busy home.
+
 Coverage
 --------
 
