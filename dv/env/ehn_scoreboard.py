@@ -68,6 +68,11 @@ class EhnScoreboard(uvm_component):
         self._need_model()
         self.model.expect_drop_next(port)
 
+    def release_port(self, port, line_addrs):
+        """The port left isolation with its client reset (EhnModel.release_port)."""
+        self._need_model()
+        self.model.release_port(port, line_addrs)
+
     def on_reset(self, mem_line=None, proto=None):
         """The home is being reset: the model starts again (EhnModel.after_reset).
 

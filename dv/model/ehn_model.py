@@ -348,6 +348,26 @@ class EhnModel:
         error forced on that port's next message) and answered RSPH_ERR."""
         self.drop_next[port] += 1
 
+    def release_port(self, port, line_addrs):
+        """The port's client was reset and the port released after its isolation sweep
+        (doc/units/safety.rst, Port isolation, Leaving isolation): no way names the port. For
+        each given line the directory holds with the port as a sharer or MESIF forwarder
+        (states S and F; a line the port owned is the sweep's recall and is not changed
+        here), the port is taken out: F with the port as forwarder becomes S with no owner,
+        and a line left with no sharer becomes I. The port's predicted state is I."""
+        for addr in line_addrs:
+            ln = self._line(addr >> 6)
+            self.cst[(port, ln.index)] = "I"
+            if port not in ln.sharers or ln.state not in ("S", "F"):
+                continue
+            sharers = ln.sharers - {port}
+            state, owner = ln.state, ln.owner
+            if state == "F" and owner == port:
+                state, owner = "S", None
+            if not sharers:
+                state, owner = "I", None
+            ln.state, ln.owner, ln.sharers = state, owner, frozenset(sharers)
+
     def _is_victim(self, hid):
         return self.vic_base is not None and hid >= self.vic_base
 
