@@ -15,10 +15,10 @@ Fwd-GetS of it to any port (a forward to A, which holds nothing, is answered SNP
 leaves the requester unanswered: doc/units/direct_transfer.rst, Known weaknesses); both GetM
 served. The home is idle at the end (EhnBaseTest.drain).
 
-The reference model does not follow a client's reset, so it still counts A as the lines'
-forwarder: the four lines are declared lost to it (expect_fault_line: its data and snoop
-checks of them become notes, a request never answered stays an error); the checks above are
-this test's own, against the memory store.
+The reference model is told of the release (release_port: A taken out of the lines' sharers,
+each F line with A as forwarder becoming S with no forwarder, as the isolation sweep leaves
+it), so it checks the requests of step 3 against the directory a non-holder A meets; the
+checks above are this test's own, against the memory store.
 
 Reach: the case needs three MESI-class ports (a forwarder, a sharer that had the line in E,
 and a third reader). edge-pair has one MESI-class port (port 1 is RC; an RC client is never
@@ -68,8 +68,6 @@ class IsoReleaseMesifFwd(IsoAnswerTest):
         pa, pb, pc = mesi[:3]
         ca, cb, cc = (env.ccp[p].cache for p in (pa, pb, pc))
         lines = [REGION + k * LINE for k in range(N_LINES)]
-        for ln in lines:
-            env.scoreboard.expect_fault_line(ln)
 
         # 1. A in F, B in S on every line
         for ln in lines:
@@ -87,6 +85,7 @@ class IsoReleaseMesifFwd(IsoAnswerTest):
         problems = await IsoRelease(self, regs).run([pa], lost_lines=lines)
         for text in problems:
             self.check(False, f"leaving isolation: {text}")
+        env.scoreboard.release_port(pa, lines)
         t_rel = env.engine.cycle
         errs0 = {p: len(env.ccp[p].cache.err_answers) for p in (pa, pb, pc)}
 
