@@ -1430,6 +1430,112 @@ one, and a test-only force of the bridge's inputs was not written); the WLAST di
 of IOP_PROTO. soc-cluster variants were not run here (the project does not build its
 simulator in this work).
 
+Isolation release, response home IDs and the register crossing's structure
+---------------------------------------------------------------------------
+
+Written from ``doc/units/safety.rst`` (Port isolation, Leaving isolation),
+``doc/units/snoop_filter.rst`` (Isolation sweep), ``doc/coherent_port.rst`` (Links, RSP home
+to client; ordering rule 9), ``doc/units/register_block.rst`` (The crossing, What each reset
+alone does) and ``doc/units/common.rst`` (``ehn_cdc_rr``).
+
+=========================  =====  ===========================================================
+Test                       Seed   What it checks
+=========================  =====  ===========================================================
+iso_release_mesif_fwd      3307   MESIF. Ports A, B, C (the first three MESI-class ports):
+                                  four clean lines read by B (E) then A (A in F, B in S); A
+                                  isolated, its client reset, the sweep and HN_STATUS.IDLE
+                                  waited for, HN_ISO_CLR of A accepted; then at once A GetS
+                                  L0, C GetM L1, B GetM L2, C GetS L3. Every request answered
+                                  within 3,000 cycles, none RSPH_ERR; both GetS get memory's
+                                  data unpoisoned, with a memory read of the line after the
+                                  release and no Fwd-GetS of it (no port holds it in F).
+                                  The model is told of the release (``release_port``: A
+                                  out of the lines' sharers, F without A becoming S).
+                                  Skipped where fewer than three MESI-class ports exist
+                                  (edge-pair: one), with its reason printed
+rsp_hid_zero               3801   PUT_ACK of a PutE and of a PutM (first MESI-class port),
+                                  COMP of a PutV (first RC port; port 5, or the last port, is
+                                  programmed RC where none is), and with a second MESI-class
+                                  port an INV_ACK relayed to a GetM from S: each seen, and
+                                  every RSP home-to-client message other than GRANT carries
+                                  hid 0. The relay step is not run in edge-pair (one
+                                  MESI-class port; the test prints NOT RUN with the reason)
+iso_rsp_burst              3802   MESI. The first MESI-class port sends 8 GetS of distinct
+                                  lines (12 where TRK_DEPTH is 32 or more, as soc-cluster's
+                                  128), answered by memory 400 cycles after AR; its client
+                                  takes RSP and DAT in every cycle; HN_ISO of the port is
+                                  written once every read has reached memory. Every read is
+                                  answered exactly once (its DATA or RSPH_ERR, by txnid)
+                                  within 3,000 cycles; then the port leaves isolation.
+                                  Ends with SNP_TMO (the sweep's recalls of the lines the
+                                  port was granted E meet the isolated port)
+=========================  =====  ===========================================================
+
+Bound property (``ehn_ccp_port_chk``, every coherent port, every test): ``ccp_hrsp_hid_zero``,
+an RSP home-to-client message other than GRANT has hid 0 (PUT_ACK, INV_ACK, RETRY, CREDIT,
+COMP, RSPH_ERR).
+
+The register crossing. The safety of the APB side's answer against a core reset is a timing
+property: a responder flop that the responder's asynchronous reset sets at any time, sampled
+by several APB-side flops at once, can be seen differently by each of them or leave one
+metastable. Neither a simulation nor a proof of the cell's behaviour in a zero-delay model
+shows that (every flop there takes the same value), so the checkable property is structural:
+``dv/formal/blocks/ehn_cdc_rr_cone.py`` (run by ``make formal`` and ``make formal-blocks``,
+judged by the known-issues gate) reads ``ehn_cdc_rr`` at the register block's widths (49 and
+33 bits) through Yosys and checks on the bit-level netlist that (1) no flop of one clock
+domain has a flop or input of the other domain in the combinational fan-in of any of its
+inputs, except the other side's word register (the flops fed by ``src_req_data_i`` or
+``dst_rsp_data_i``) on a data input, and the first stage of an ``ehn_sync``; (2) a
+synchronizer takes a flop output with no logic between; (3) no output of one domain has the
+other domain in its fan-in, except the other side's word on a data output. The fan-in is taken
+per cell, so a path may be reported that a bit-level view would not have. Not checked by it:
+how the APB side combines its synchronized levels into the decision to take an answer (levels
+that change in one core edge may reach it one APB edge apart), and the cell's behaviour under
+a reset of either side; no SymbiYosys proof of ``ehn_cdc_rr`` exists.
+
+Run on the RTL before the repairs these checks were written for (``dv/run.py --config
+edge-pair``; the three-port cases also at a small parameter point with four MESI-class ports,
+N_CCP 4, N_MEM 2, TRK_DEPTH 32, SF_SETS 64, SF_WAYS 4, which is not a shipped configuration;
+soc-cluster was not built):
+
+- rsp_hid_zero fails in both: ``ccp_hrsp_hid_zero`` stops the simulation at the PutE's PUT_ACK
+  with hid 1 (edge-pair) and at a relayed INV_ACK with hid 1 (four ports).
+- iso_rsp_burst fails in both: 2 of 8 reads (edge-pair) and 3 of 12 (four ports) get neither
+  DATA nor RSPH_ERR within 3,000 cycles.
+- iso_release_mesif_fwd (four ports): the released port's GetS is answered RSPH_ERR and the
+  other port's GetS is forwarded to it as Fwd-GetS although it holds the line in I; the run
+  then stops at ``ccp_hrsp_hid_zero`` (a relayed INV_ACK with hid 1). Skipped in edge-pair.
+- ``ehn_cdc_rr_cone``: two paths, the APB side's abort flag and response word register from
+  the core side's abort flag. A copy of that RTL whose APB side reads the acknowledge level
+  raw (a deliberate test bug, never committed) gives nine paths.
+- The existing edge-pair tests with the new property (82 of the 132 run; the run was stopped
+  to free the machine for the builds of the repaired tree): 56 stop at
+  ``ccp_hrsp_hid_zero`` (a PUT_ACK, COMP or relayed INV_ACK with its tracker entry, first
+  entries 1 to 13): litmus_kinds_mesi, litmus_kinds_moesi, litmus_kinds_mesif,
+  litmus_rc_same_port, litmus_mesi, litmus_moesi, litmus_mesif, many_lines_mesi,
+  many_lines_moesi, many_lines_mesif, fault_mem_tmo, fault_req_tmo, share_mesi, share_moesi,
+  share_mesif, fault_iso_auto, random_mix, random_mix_shared, fault_sf_uncorr, fault_snp_tmo,
+  fault_dir_state, fault_mem_bresp, ingress_link_errors, fault_sf_corr, fault_mem_resp,
+  fault_ccp_parity, fault_inj_ccp_par, set_pressure, fault_iop_proto, race_evict_sweep_mesi,
+  race_evict_sweep_moesi, race_evict_sweep_mesif, ingress_errors, deep_outstanding_io,
+  atomic_hammer, sf_lookup_rate_top, fault_ccp_illegal, inj_tmo_req, stalled_client_kinds,
+  iob_race, iob_race_moesi, iob_race_mesif, inj_sf_way, inj_sf_tag, ingress_client_reset,
+  iob_merge, iob_merge_moesi, iob_merge_mesif, atomic_alu, deep_outstanding,
+  mem_latency_spread, mem_b_reorder, inj_dir_state, inj_link_parity, inj_tmo_snp and
+  rsp_hid_zero; 23 pass (among them write_back, read_miss, rc_getv_putv, safety_isolation,
+  safety_iso_sw_hw, reg_core_reset: no response other than GRANT with a hid other than 0
+  reached the checker in them);
+  inj_link_rsp fails with its listed watchdog. The other 50 were not run with the property
+  on this RTL.
+
+Run on a scratch merge of these tests with the repairs of the isolation sweep, the tracker's
+response drop, the home IDs and the crossing (not committed; the same two builds): edge-pair
+rsp_hid_zero, iso_rsp_burst, write_back, read_miss, random_mix, rc_getv_putv,
+safety_isolation, share_mesi and reg_core_reset pass (iso_release_mesif_fwd skipped); at the
+four-port point rsp_hid_zero, iso_rsp_burst, iso_release_mesif_fwd, write_back and share_mesi
+pass; ``ehn_cdc_rr_cone`` passes; the pure-Python tests (``dv/tests/model``,
+``dv/tests/selftest``) pass.
+
 Admission and register-injection tests
 --------------------------------------
 
@@ -1924,7 +2030,8 @@ ehn_ccp_link_chk       valid held until ready; payload and parity stable while s
                        home's links: control and lane parity even, opcode legal, hid below
                        TRK_DEPTH
 ehn_ccp_port_chk       the six links of a port; SNP line aligned; RSP grant and ack count 0
-                       unless GRANT; DATA grant defined; ack count below N_CCP
+                       unless GRANT; RSP hid 0 unless GRANT (``ccp_hrsp_hid_zero``); DATA
+                       grant defined; ack count below N_CCP
 ehn_axi4_chk           five channels stable while stalled; AxSIZE, burst type, FIXED length,
                        WRAP length and alignment, INCR within 4 KiB; WLAST on beat AWLEN+1;
                        B only after the write's address and last data beat; R only for an ID
