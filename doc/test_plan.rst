@@ -1499,7 +1499,8 @@ N_CCP 4, N_MEM 2, TRK_DEPTH 32, SF_SETS 64, SF_WAYS 4, which is not a shipped co
 soc-cluster was not built):
 
 - rsp_hid_zero fails in both: ``ccp_hrsp_hid_zero`` stops the simulation at the PutE's PUT_ACK
-  with hid 1 (edge-pair) and at a relayed INV_ACK with hid 1 (four ports).
+  with hid 1 (an earlier version without the held read stopped at a relayed INV_ACK with hid
+  1 at the four-port point, and passed in edge-pair, where every answer took entry 0).
 - iso_rsp_burst fails in both: 2 of 8 reads (edge-pair) and 3 of 12 (four ports) get neither
   DATA nor RSPH_ERR within 3,000 cycles.
 - iso_release_mesif_fwd (four ports): the released port's GetS is answered RSPH_ERR and the
