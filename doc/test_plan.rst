@@ -1532,7 +1532,11 @@ soc-cluster was not built):
 Run on a scratch merge of these tests with the repairs of the isolation sweep, the tracker's
 response drop, the home IDs and the crossing (not committed; the same two builds): edge-pair
 rsp_hid_zero, iso_rsp_burst, write_back, read_miss, random_mix, rc_getv_putv,
-safety_isolation, share_mesi and reg_core_reset pass (iso_release_mesif_fwd skipped); at the
+safety_isolation, share_mesi and reg_core_reset pass (iso_release_mesif_fwd skipped), and of
+the tests the property stopped on the present RTL litmus_mesi, many_lines_mesi, fault_req_tmo,
+share_moesi, share_mesif, fault_snp_tmo, ingress_errors, random_mix_shared,
+race_evict_sweep_mesi, atomic_alu, mem_b_reorder, iob_race and safety_iso_sw_hw pass and
+fault_iso_auto fails with its listed known issue only; at the
 four-port point rsp_hid_zero, iso_rsp_burst, iso_release_mesif_fwd, write_back and share_mesi
 pass; ``ehn_cdc_rr_cone`` passes; the pure-Python tests (``dv/tests/model``,
 ``dv/tests/selftest``) pass.
