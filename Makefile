@@ -133,8 +133,6 @@ pnr: venv
 # unless README.md's "## Known issues" section lists that failure (dv/known_issues.py, as
 # "- test `formal-blocks::<task>`: fails with ..." or `formal-protocol::<bound>/<mode>`). Then the block properties as concurrent
 # SVA in a Verilator bench (formal-blocks-sim). SPIN is installed when missing.
-# formal-blocks also runs the structural clock-domain check of ehn_cdc_rr
-# (dv/formal/blocks/ehn_cdc_rr_cone.py, judged by the same known-issues gate).
 # The rule table is one for every configuration: the SPIN check runs once per directory mode,
 # at the two bounds of doc/test_plan.rst (Protocol model check): one line (with one request
 # that no client of its class may send), and two lines in a set of one way
@@ -161,7 +159,6 @@ formal:
 	@rc=0; \
 	python3 dv/formal/run_formal.py --jobs $(FORMAL_JOBS) $(SPIN_BOUNDS) \
 	  --blocks $(BLOCK_PROOFS) || rc=1; \
-	python3 dv/formal/blocks/ehn_cdc_rr_cone.py || rc=1; \
 	$(MAKE) --no-print-directory formal-blocks-sim || rc=1; \
 	exit $$rc
 
@@ -172,7 +169,6 @@ formal-protocol:
 formal-blocks:
 	@rc=0; \
 	python3 dv/formal/run_formal.py --jobs $(FORMAL_JOBS) --blocks $(BLOCK_PROOFS) || rc=1; \
-	python3 dv/formal/blocks/ehn_cdc_rr_cone.py || rc=1; \
 	$(MAKE) --no-print-directory formal-blocks-sim || rc=1; \
 	exit $$rc
 

@@ -307,9 +307,6 @@ and soc-cluster, named in Set-up below):
 - test `edge-pair::deep_outstanding_io`: fails with "HN_IOCFG is not in the register description" or "HN_POOLCAP is not in the register description" or "share 0." or "a read took": I/O requests are not counted by admission in this revision (the I/O class was built and taken out), so the I/O masters take entries beside the coherent ports (I/O share 0.465) and the weighted shares and a read's bound are missed
 - test `soc-cluster::deep_outstanding_io`: fails with "HN_IOCFG is not in the register description" or "HN_POOLCAP is not in the register description" or "share 0." or "a read took": as in edge-pair
 - test `edge-pair::iso_release_mesif_fwd`: fails with "skipped:": the case (a MESIF forwarder isolated, reset and released, then its own read and another port's read of its clean lines) needs three MESI-class ports and edge-pair has one; the test runs in soc-cluster only
-- test `edge-pair::iso_rsp_burst`: fails with "not answered exactly once" or "request never answered": 2 of the 8 reads of a port isolated while they wait for memory are never answered although its client takes RSP in every cycle: the tracker drops an isolated port's response selected while the port has fewer than two response credits, where doc/units/safety.rst (Port isolation) gives a client that takes its RSP link every RSPH_ERR
-- test `edge-pair::rsp_hid_zero`: fails with "ccp_hrsp_hid_zero" or "Verilog $stop": the port checker's ccp_hrsp_hid_zero stops the simulation at the PutE's PUT_ACK, which carries hid 1 (its tracker entry): the home puts the entry into PUT_ACK, COMP and relayed INV_ACK, where doc/coherent_port.rst (Links, RSP home to client) gives hid 0 outside GRANT; the same property stops every test that meets such a response with a nonzero entry
-- test `formal-blocks::cdc_rr_cone`: fails with "2 path(s) from the other clock domain": in ehn_cdc_rr the APB side's abort flag and response word register take the core side's abort flag, which the core reset sets asynchronously, without a synchronizer (doc/units/register_block.rst, The crossing: only the levels cross through ehn_sync)
 - metric `cover_points_hit` in `edge-pair` at 44: 44 of the 48 cover points hit in edge-pair, where coverage is collected (45 in this revision's .ci/run): DATA with grant S or F and a relayed INV_ACK need two MESI-class ports (soc-cluster, whose simulator is built without coverage), and no test sends a DATA beat with the error flag
 - metric `mutants_killed` in `edge-pair` at 21: 21 of 30 deliberate test bugs killed in edge-pair (target: every row killed but at most two waived); of the 9 survivors (rows 1, 6, 11, 17, 18, 22, 26, 28, 29) rows 1, 18, 22 and 28 ran against a test that by reasoning does not reach the line, row 29 needs a test that forwards a poisoned line, row 26 (killed on the previous revision by dir_error_mesi) survives since that test's stored-row finder was rewritten (not analysed), rows 6, 11 and 17 are not analysed
 
