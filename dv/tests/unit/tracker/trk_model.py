@@ -211,11 +211,12 @@ class TrkModel:
             return
         port, opc, txnid, hid, grant, ack = o.rsp
         e = self.live[hid] if hid < self.depth else None
-        if opc == D.RSPH_ERR:
-            # the error response carries hid 0: its entry is the one of that port and txnid
-            # with an error response due
+        if opc != D.RSPH_GRANT:
+            # only GRANT carries the entry as hid (doc/coherent_port.rst, Links, RSP home to
+            # client): any other response's entry is the one of that port and txnid with that
+            # response due
             e = next((x for x in self.live if x is not None and x.rsp is not None
-                      and x.rsp[0] == D.RSPH_ERR and x.req.txnid == txnid
+                      and x.rsp[0] == opc and x.req.txnid == txnid
                       and (x.req.src & 0xF) == port), None)
         if e is None or e.t1 >= t:
             self.fail(f"rsp_* loaded with hid {hid}, which is no valid entry: {o.rsp}")
@@ -230,7 +231,7 @@ class TrkModel:
         elif e.acts[-1] >= t:
             self.fail(f"response for entry {e.idx} before its action")
         exp = (e.req.src & 0xF, e.rsp[0], e.req.txnid,
-               0 if e.rsp[0] == D.RSPH_ERR else e.idx, e.rsp[1], e.rsp[2])
+               e.idx if e.rsp[0] == D.RSPH_GRANT else 0, e.rsp[1], e.rsp[2])
         if o.rsp != exp:
             self.fail(f"response payload (port, opcode, txnid, hid, grant, ack_cnt) {o.rsp}, "
                       f"expected {exp} for {e.req} entry {e.idx} action {e.act}")
