@@ -2563,6 +2563,12 @@ ing_crd_e6      REQ_ENTRIES = 14 (edge-pair)    (below), the credit arbiter's
                 transactions per client         harness's strengthening invariants
 ing_crd_cover   as ing_crd_e6 (6 entries)       every cover point of ``ehn_ing_crd_chk``
                                                 reached (one per property), depth 20
+cdc_rr,         ``ehn_cdc_rr``, REQ_W = 2,      the crossing's five properties (below);
+cdc_rr_core1,   RSP_W = 3; two free clocks,     every reset the page allows, one core-side
+cdc_rr_apb1     a synchronizer model with       reset after the first (no second APB-side
+                metastability                   one), one APB-side reset after the first
+                                                (no second core-side one)
+cdc_rr_cover    as cdc_rr                       the harness's six cover points, depth 40
 ==============  ==============================  ==========================================
 
 Credit counters (``ehn_ing_crd``). The harness (``ehn_ing_crd_fv.sv``) writes the ingress and
@@ -2703,6 +2709,75 @@ a bounded run of the same harness (smtbmc boolector, depth 16, 6 entries) failed
 waits for a Get credit" passed ing_crd_e6 (the Put reserve above). The bench with its driver
 offering without the admission flag stopped at the harness's admission assumption (an
 assertion in Verilator) in cycle 175.
+
+Request/response crossing (``ehn_cdc_rr``). The harness (``ehn_cdc_rr_fv.sv``, under the top
+``ehn_cdc_rr_fv_top.sv``) is written from ``doc/units/common.rst`` (ehn_cdc_rr) and
+``doc/units/register_block.rst`` (The crossing, What each reset alone does). Time is the
+solver's step (``multiclock on``): ``src_clk`` and ``dst_clk`` are free inputs, so the two
+clocks run at any rate and in any order, never rising in the same step (the top's one
+assumption; an edge then sees the other side's flops before or after that side's edge). Each
+reset is asserted at any step and released only after two edges of its own clock, the
+APB-side one also after three core-side edges (the page's assumptions); both are low in the
+first step. No request is offered while the APB side is in reset. The synchronizers are
+replaced by ``ehn_sync_meta_fv.v`` (file list ``cdc_rr.f``): a bit that changed since the last
+edge of its clock enters the first stage as the old or the new level, chosen by the solver,
+each bit on its own. One request, picked by the solver, carries a mark bit in its word; the
+harness's records follow that request through both sides, so every request is covered in some
+trace. Every property is a clocked ``assert property`` of one expression on the solver's step:
+
+====================  ========================================  ===================================
+Property              Checked                                   Cover point (against vacuity)
+====================  ========================================  ===================================
+p_ans_word            an answer on ``src_rsp_*`` is an abort    ``c_ans_real``: the marked request
+                      with zero data, or for the marked         answered with its word;
+                      request the whole word the responder      ``c_ans_refused``: executed and
+                      answered to it                            refused; ``c_ans_at_once``: refused
+                                                                at its take
+p_take_once           the marked request is taken by the        (as above)
+                      responder at most once
+p_ans_once            an answer is offered only for a request   (as above)
+                      taken and not yet answered
+p_rst_ans             after a core-side reset since the marked  ``c_rst_real``, ``c_rst_refused``
+                      request was raised, its answer is an
+                      abort with zero data or the whole word
+p_src_decides         the answer is decided from APB-side       ``c_src_decides``: the marked
+                      flops: a marked request that the          request taken whole after a core
+                      responder answered, with no core-side     reset in the requester's last cycle
+                      reset up to the requester's edge before
+                      the taking edge, is taken as its word,
+                      not refused
+====================  ========================================  ===================================
+
+Results (``dv/formal/run_formal.py --jobs 4`` on the shared machine): cdc_rr FAIL in 6 s
+(``p_ans_once`` proved; ``p_ans_word``, ``p_take_once``, ``p_rst_ans`` and ``p_src_decides``
+disproved, counterexamples of 39 to 67 steps); cdc_rr_core1 FAIL in 67 s and cdc_rr_apb1 FAIL
+in 18 s (``p_ans_once`` and ``p_rst_ans`` proved; ``p_ans_word``, ``p_take_once`` and
+``p_src_decides`` disproved); cdc_rr_cover PASS in 20 s (all six cover points reached, the
+deepest at step 39). The three proof tasks are listed in README.md's Known issues. In each
+counterexample read (p_take_once of cdc_rr_apb1 and cdc_rr_core1, p_rst_ans and
+p_src_decides of cdc_rr) the core side leaves its answering state on a synchronized copy of
+the APB side's alive flag that predates an APB-side change (an APB reset, or the APB side's
+own reaction to an earlier core reset), drops the acknowledge for one or two core cycles and
+raises it again with an abort as it sees the flag low. The APB side sees that low acknowledge,
+starts a request and takes the following high acknowledge (the abort) as its answer; the core
+side then sees the request high and the APB side alive, takes it and executes it, with the
+word of the next request when the APB side has already loaded that one, and that next request
+is executed once more for its own request level. So a refused access is executed, an access
+is executed twice, and an answer that is not the request's own is taken; the page's claims
+"each rising request is executed at most once" and "no later transfer is answered with this
+access's response" do not hold in this model. Whether the counterexamples need a clock ratio
+far from the stated 100 and 500 MHz was not checked: the clocks are free here.
+
+What these tasks cannot show. The model is zero-delay: a flop that one side reads raw from the
+other (the request and response words, and any level read without a synchronizer) takes the
+other side's value of the step before the edge, never a value in its setup window, so a
+metastability hazard of a flop read raw is not visible to it; only the synchronized levels
+are given the old-or-new choice. That the words are stable while read is the SDC's max-delay
+constraint and the rules above, not a result of these tasks. The properties are not yet
+written as concurrent SVA in the Verilator bench (``ehn_blocks_tb.sv`` does not instantiate
+the crossing): that part of the requirement is unmet for this block. The parameters are small
+(a 2-bit request word, a 3-bit response word); the register block's 49-bit and 33-bit words
+are not run.
 
 Deliberate test bugs
 --------------------

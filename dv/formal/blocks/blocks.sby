@@ -9,6 +9,12 @@
 # (2 ports, 14 entries), ing_crd_e6 at 6 entries. ing_crd_cover reaches every cover point of
 # the credit checker (one per property) at 6 entries, so that a proof made vacuous by its
 # assumptions is seen.
+# The request/response crossing (ehn_cdc_rr, harness ehn_cdc_rr_fv.sv under its global-clock
+# top ehn_cdc_rr_fv_top.sv, synchronizer model ehn_sync_meta_fv.v, multiclock on): abc pdr
+# (unbounded, --keep-going so that every property gets its verdict) of the five properties;
+# cdc_rr with every reset the page allows, cdc_rr_core1 with one core-side reset after the
+# first and no second APB-side one, cdc_rr_apb1 with one APB-side reset after the first and no
+# second core-side one. cdc_rr_cover reaches the harness's cover points (depth 40 steps).
 [tasks]
 rr_arb_n4 pdr
 rr_arb_n5 pdr
@@ -20,6 +26,10 @@ skid pdr
 ing_crd crd kind
 ing_crd_e6 crd kind
 ing_crd_cover crd
+cdc_rr cdc cdcp
+cdc_rr_core1 cdc cdcp
+cdc_rr_apb1 cdc cdcp
+cdc_rr_cover cdc
 
 [options]
 pdr: mode prove
@@ -30,11 +40,19 @@ kind: timeout 900
 ing_crd_cover: mode cover
 ing_crd_cover: depth 20
 ing_crd_cover: timeout 600
+cdc: multiclock on
+cdcp: mode prove
+cdcp: timeout 900
+cdc_rr_cover: mode cover
+cdc_rr_cover: depth 40
+cdc_rr_cover: timeout 600
 
 [engines]
 pdr: abc pdr
 kind: smtbmc yices
 ing_crd_cover: smtbmc boolector
+cdcp: abc --keep-going pdr
+cdc_rr_cover: smtbmc boolector
 
 [script]
 rr_arb_n4:     read_slang -DFORMAL --top ehn_rr_arb_fv -G N=4 -f files.f
@@ -47,6 +65,18 @@ skid:          read_slang -DFORMAL --top ehn_skid_fv -G WIDTH=3 -f files.f
 ing_crd:       read_slang -DFORMAL -I. --top ehn_ing_crd_fv -f files.f -f ing_crd.f
 ing_crd_e6:    read_slang -DFORMAL -I. --top ehn_ing_crd_fv -G REQ_ENTRIES=6 -f files.f -f ing_crd.f
 ing_crd_cover: read_slang -DFORMAL -I. --top ehn_ing_crd_fv -G REQ_ENTRIES=6 -f files.f -f ing_crd.f
+cdc_rr:        read_slang -DFORMAL --top ehn_cdc_rr_fv -f cdc_rr.f
+cdc_rr: read_verilog -formal -sv ehn_cdc_rr_fv_top.sv
+cdc_rr: hierarchy -top ehn_cdc_rr_fv_top
+cdc_rr_core1:  read_slang -DFORMAL --top ehn_cdc_rr_fv -G SRC_RESETS=0 -G DST_RESETS=1 -f cdc_rr.f
+cdc_rr_core1: read_verilog -formal -sv ehn_cdc_rr_fv_top.sv
+cdc_rr_core1: hierarchy -top ehn_cdc_rr_fv_top
+cdc_rr_apb1:   read_slang -DFORMAL --top ehn_cdc_rr_fv -G SRC_RESETS=1 -G DST_RESETS=0 -f cdc_rr.f
+cdc_rr_apb1: read_verilog -formal -sv ehn_cdc_rr_fv_top.sv
+cdc_rr_apb1: hierarchy -top ehn_cdc_rr_fv_top
+cdc_rr_cover:  read_slang -DFORMAL --top ehn_cdc_rr_fv -f cdc_rr.f
+cdc_rr_cover: read_verilog -formal -sv ehn_cdc_rr_fv_top.sv
+cdc_rr_cover: hierarchy -top ehn_cdc_rr_fv_top
 prep
 
 [files]
@@ -81,3 +111,7 @@ crd: ../../../dv/assertions/ingress/ehn_ing_bind.sv
 crd: ../../../dv/formal/blocks/ehn_ing_crd_fv.sv
 crd: ../../../rtl/include/ehn_defs.vh
 crd: ../../../rtl/include/ehn_regmap.vh
+cdc: cdc_rr.f
+cdc: ../../../dv/formal/blocks/ehn_sync_meta_fv.v
+cdc: ../../../dv/formal/blocks/ehn_cdc_rr_fv.sv
+cdc: ../../../dv/formal/blocks/ehn_cdc_rr_fv_top.sv
