@@ -2569,6 +2569,10 @@ cdc_rr_apb1     a synchronizer model with       reset after the first (no second
                 metastability                   one), one APB-side reset after the first
                                                 (no second core-side one)
 cdc_rr_cover    as cdc_rr                       the harness's six cover points, depth 40
+``*_r4``        as above, with at least four    cdc_rr_r4, cdc_rr_core1_r4,
+                core-side edges between two     cdc_rr_apb1_r4: as the tasks without
+                APB-side edges (the stated      ``_r4``; cdc_rr_r4_cover: the six
+                100 and 500 MHz)                cover points, depth 100
 ==============  ==============================  ==========================================
 
 Credit counters (``ehn_ing_crd``). The harness (``ehn_ing_crd_fv.sv``) writes the ingress and
@@ -2714,8 +2718,10 @@ Request/response crossing (``ehn_cdc_rr``). The harness (``ehn_cdc_rr_fv.sv``, u
 ``ehn_cdc_rr_fv_top.sv``) is written from ``doc/units/common.rst`` (ehn_cdc_rr) and
 ``doc/units/register_block.rst`` (The crossing, What each reset alone does). Time is the
 solver's step (``multiclock on``): ``src_clk`` and ``dst_clk`` are free inputs, so the two
-clocks run at any rate and in any order, never rising in the same step (the top's one
-assumption; an edge then sees the other side's flops before or after that side's edge). Each
+clocks run at any rate and in any order, never rising in the same step (the top's
+assumption; an edge then sees the other side's flops before or after that side's edge); the
+``_r4`` tasks add the ratio of the stated clocks (100 MHz APB, 500 MHz core: at least four
+core-side edges between two APB-side edges, whatever the phases). Each
 reset is asserted at any step and released only after two edges of its own clock, the
 APB-side one also after three core-side edges (the page's assumptions); both are low in the
 first step. No request is offered while the APB side is in reset. The synchronizers are
@@ -2750,23 +2756,32 @@ p_src_decides         the answer is decided from APB-side       ``c_src_decides`
 
 Results (``dv/formal/run_formal.py --jobs 4`` on the shared machine): cdc_rr FAIL in 6 s
 (``p_ans_once`` proved; ``p_ans_word``, ``p_take_once``, ``p_rst_ans`` and ``p_src_decides``
-disproved, counterexamples of 39 to 67 steps); cdc_rr_core1 FAIL in 67 s and cdc_rr_apb1 FAIL
-in 18 s (``p_ans_once`` and ``p_rst_ans`` proved; ``p_ans_word``, ``p_take_once`` and
+disproved, counterexamples of 39 to 67 steps); cdc_rr_core1 FAIL in 67 s and cdc_rr_apb1 FAIL in
+18 s (``p_ans_once`` and ``p_rst_ans`` proved; ``p_ans_word``, ``p_take_once`` and
 ``p_src_decides`` disproved); cdc_rr_cover PASS in 20 s (all six cover points reached, the
-deepest at step 39). The three proof tasks are listed in README.md's Known issues. In each
-counterexample read (p_take_once of cdc_rr_apb1 and cdc_rr_core1, p_rst_ans and
-p_src_decides of cdc_rr) the core side leaves its answering state on a synchronized copy of
-the APB side's alive flag that predates an APB-side change (an APB reset, or the APB side's
-own reaction to an earlier core reset), drops the acknowledge for one or two core cycles and
-raises it again with an abort as it sees the flag low. The APB side sees that low acknowledge,
-starts a request and takes the following high acknowledge (the abort) as its answer; the core
-side then sees the request high and the APB side alive, takes it and executes it, with the
-word of the next request when the APB side has already loaded that one, and that next request
-is executed once more for its own request level. So a refused access is executed, an access
-is executed twice, and an answer that is not the request's own is taken; the page's claims
-"each rising request is executed at most once" and "no later transfer is answered with this
-access's response" do not hold in this model. Whether the counterexamples need a clock ratio
-far from the stated 100 and 500 MHz was not checked: the clocks are free here.
+deepest at step 39). With the clock ratio: cdc_rr_r4 FAIL in 96 s (``p_ans_once`` and
+``p_take_once`` proved; ``p_ans_word``, ``p_rst_ans`` and ``p_src_decides`` disproved at 89 to
+116 steps); cdc_rr_apb1_r4 PASS in 217 s (all five proved); cdc_rr_core1_r4 FAIL in 522 s
+(``p_ans_once``, ``p_rst_ans`` and ``p_take_once`` proved; ``p_ans_word`` and ``p_src_decides``
+disproved); cdc_rr_r4_cover TIMEOUT at 600 s (at step 70 of 100; four of the six cover points
+reached, ``c_ans_real`` and ``c_rst_real`` not, so cdc_rr_apb1_r4's pass is not shown free of
+vacuity for the real answers). The tasks that do not pass are listed in README.md's Known
+issues. In each counterexample read (p_take_once of cdc_rr_apb1 and cdc_rr_core1, p_rst_ans and
+p_src_decides of cdc_rr) the core side leaves its answering state on a synchronized copy of the
+APB side's alive flag that predates an APB-side change (an APB reset, or the APB side's own
+reaction to an earlier core reset), drops the acknowledge for one or two core cycles and raises
+it again with an abort as it sees the flag low. The APB side sees that low acknowledge, starts a
+request and takes the following high acknowledge (the abort) as its answer; the core side then
+sees the request high and the APB side alive, takes it and executes it, with the word of the
+next request when the APB side has already loaded that one, and that next request is executed
+once more for its own request level. So a refused access is executed, an access is executed
+twice, and an answer that is not the request's own is taken; the page's claims "each rising
+request is executed at most once" and "no later transfer is answered with this access's
+response" do not hold in this model. With the stated clock ratio an APB-side reset alone no
+longer breaks a property (cdc_rr_apb1_r4); a core-side reset still does (``p_src_decides``: an
+access the core side answered, with no core-side reset since, is refused or taken with another
+word), and repeated resets of both sides break ``p_ans_word`` and ``p_rst_ans``. Those
+counterexamples were not read step by step.
 
 What these tasks cannot show. The model is zero-delay: a flop that one side reads raw from the
 other (the request and response words, and any level read without a synchronizer) takes the

@@ -15,6 +15,9 @@
 # cdc_rr with every reset the page allows, cdc_rr_core1 with one core-side reset after the
 # first and no second APB-side one, cdc_rr_apb1 with one APB-side reset after the first and no
 # second core-side one. cdc_rr_cover reaches the harness's cover points (depth 40 steps).
+# The *_r4 tasks add the clock ratio of the stated 100 MHz APB and 500 MHz core clocks (at
+# least four core-side edges between two APB-side edges, MIN_DST_EDGES of the top);
+# cdc_rr_r4_cover reaches the cover points under it (depth 100 steps).
 [tasks]
 rr_arb_n4 pdr
 rr_arb_n5 pdr
@@ -30,6 +33,10 @@ cdc_rr cdc cdcp
 cdc_rr_core1 cdc cdcp
 cdc_rr_apb1 cdc cdcp
 cdc_rr_cover cdc
+cdc_rr_r4 cdc cdcp r4
+cdc_rr_core1_r4 cdc cdcp r4
+cdc_rr_apb1_r4 cdc cdcp r4
+cdc_rr_r4_cover cdc r4
 
 [options]
 pdr: mode prove
@@ -46,6 +53,9 @@ cdcp: timeout 900
 cdc_rr_cover: mode cover
 cdc_rr_cover: depth 40
 cdc_rr_cover: timeout 600
+cdc_rr_r4_cover: mode cover
+cdc_rr_r4_cover: depth 100
+cdc_rr_r4_cover: timeout 600
 
 [engines]
 pdr: abc pdr
@@ -53,6 +63,7 @@ kind: smtbmc yices
 ing_crd_cover: smtbmc boolector
 cdcp: abc --keep-going pdr
 cdc_rr_cover: smtbmc boolector
+cdc_rr_r4_cover: smtbmc boolector
 
 [script]
 rr_arb_n4:     read_slang -DFORMAL --top ehn_rr_arb_fv -G N=4 -f files.f
@@ -77,6 +88,22 @@ cdc_rr_apb1: hierarchy -top ehn_cdc_rr_fv_top
 cdc_rr_cover:  read_slang -DFORMAL --top ehn_cdc_rr_fv -f cdc_rr.f
 cdc_rr_cover: read_verilog -formal -sv ehn_cdc_rr_fv_top.sv
 cdc_rr_cover: hierarchy -top ehn_cdc_rr_fv_top
+cdc_rr_r4:     read_slang -DFORMAL --top ehn_cdc_rr_fv -f cdc_rr.f
+cdc_rr_r4: read_verilog -formal -sv ehn_cdc_rr_fv_top.sv
+cdc_rr_r4: chparam -set MIN_DST_EDGES 4 ehn_cdc_rr_fv_top
+cdc_rr_r4: hierarchy -top ehn_cdc_rr_fv_top
+cdc_rr_core1_r4: read_slang -DFORMAL --top ehn_cdc_rr_fv -G SRC_RESETS=0 -G DST_RESETS=1 -f cdc_rr.f
+cdc_rr_core1_r4: read_verilog -formal -sv ehn_cdc_rr_fv_top.sv
+cdc_rr_core1_r4: chparam -set MIN_DST_EDGES 4 ehn_cdc_rr_fv_top
+cdc_rr_core1_r4: hierarchy -top ehn_cdc_rr_fv_top
+cdc_rr_apb1_r4: read_slang -DFORMAL --top ehn_cdc_rr_fv -G SRC_RESETS=1 -G DST_RESETS=0 -f cdc_rr.f
+cdc_rr_apb1_r4: read_verilog -formal -sv ehn_cdc_rr_fv_top.sv
+cdc_rr_apb1_r4: chparam -set MIN_DST_EDGES 4 ehn_cdc_rr_fv_top
+cdc_rr_apb1_r4: hierarchy -top ehn_cdc_rr_fv_top
+cdc_rr_r4_cover: read_slang -DFORMAL --top ehn_cdc_rr_fv -f cdc_rr.f
+cdc_rr_r4_cover: read_verilog -formal -sv ehn_cdc_rr_fv_top.sv
+cdc_rr_r4_cover: chparam -set MIN_DST_EDGES 4 ehn_cdc_rr_fv_top
+cdc_rr_r4_cover: hierarchy -top ehn_cdc_rr_fv_top
 prep
 
 [files]

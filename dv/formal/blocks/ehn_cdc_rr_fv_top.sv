@@ -4,10 +4,13 @@
 // clock then sees the other domain's flops either before or after that domain's edge, and a
 // level that changed since the last edge may resolve either way in the synchronizer model
 // (ehn_sync_meta_fv.v); two edges at one instant are a case the ordering already covers.
+// With MIN_DST_EDGES above 0, a src_clk edge also needs that many dst_clk edges since the last
+// one: 4 holds for the stated 100 MHz APB and 500 MHz core clocks whatever their phases.
 
 module ehn_cdc_rr_fv_top #(
-  parameter FREE_W = 1,
-  parameter RSP_W  = 3
+  parameter FREE_W        = 1,
+  parameter RSP_W         = 3,
+  parameter MIN_DST_EDGES = 0   // dst_clk edges between two src_clk edges at least; 0: free
 ) (
   input wire              src_clk,
   input wire              dst_clk,
@@ -30,8 +33,26 @@ module ehn_cdc_rr_fv_top #(
     f_dst_clk_q <= dst_clk;
   end
 
+  reg  [2:0] f_dst_edges = 3'd0;  // dst_clk edges since the last src_clk edge (saturating)
+  wire       f_src_edge;
+  wire       f_dst_edge;
+
+  assign f_src_edge = src_clk && !f_src_clk_q;
+  assign f_dst_edge = dst_clk && !f_dst_clk_q;
+
+  always @($global_clock) begin
+    if (f_src_edge) begin
+      f_dst_edges <= 3'd0;
+    end else if (f_dst_edge && (f_dst_edges != 3'd7)) begin
+      f_dst_edges <= f_dst_edges + 3'd1;
+    end
+  end
+
   always @* begin
-    a_edges_apart : assume (!(src_clk && !f_src_clk_q && dst_clk && !f_dst_clk_q));
+    a_edges_apart : assume (!(f_src_edge && f_dst_edge));
+    if (MIN_DST_EDGES > 0) begin
+      a_clk_ratio : assume (!f_src_edge || (f_dst_edges >= MIN_DST_EDGES));
+    end
   end
 
   ehn_cdc_rr_fv u_fv (
