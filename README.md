@@ -286,6 +286,9 @@ and soc-cluster, named in Set-up below):
 - test `formal-blocks::cdc_rr`: fails with "FAIL": the request/response crossing (ehn_cdc_rr) with free clocks, resets at any time and synchronizers that may resolve a changed level either way: p_ans_word, p_take_once, p_rst_ans and p_src_decides are disproved; the core side leaves its answering state on a stale copy of the APB side's alive flag, drops and raises its acknowledge, and the APB side takes that abort as the answer of a request the core side then executes, once or twice (doc/test_plan.rst, Formal proofs of control blocks)
 - test `formal-blocks::cdc_rr_core1`: fails with "FAIL": as cdc_rr with one core-side reset after the first and no second APB-side one: p_ans_word, p_take_once and p_src_decides are disproved (the same sequence)
 - test `formal-blocks::cdc_rr_apb1`: fails with "FAIL": as cdc_rr with one APB-side reset after the first and no second core-side one: p_ans_word, p_take_once and p_src_decides are disproved (the same sequence)
+- test `formal-blocks::cdc_rr_r4`: fails with "FAIL": as cdc_rr with the stated clock ratio (at least four core-side edges between two APB-side edges): p_ans_word, p_rst_ans and p_src_decides are disproved
+- test `formal-blocks::cdc_rr_core1_r4`: fails with "FAIL": as cdc_rr_core1 with the stated clock ratio: p_ans_word and p_src_decides are disproved (an access that the core side executed and answered is refused)
+- test `formal-blocks::cdc_rr_r4_cover`: fails with "TIMEOUT": the cover points under the stated clock ratio need more steps than smtbmc reaches in 600 s (step 70 of 100; c_ans_real and c_rst_real not reached); so cdc_rr_apb1_r4's pass is not shown free of vacuity for the real answers
 - test `edge-pair::ingress_client_reset`: fails with "port 0's rate after port 1's client reset: 0.8": from the RC client's reset until its credit accounting is back at zero the MESI-class port's rate is 0.818 of its baseline (0.9 is the port-independence aim the test borrows from stalled_client): the reset client's unused credits (up to CRD_OUT_MAX = 4 of edge-pair's 14 request entries) stay counted as taken for 2P to 3P cycles of HN_TMO_ING until the window reclaims them (0.976 after the recovery)
 - test `soc-cluster::ingress_client_reset`: fails with "the test needs an RC port and a MESI-class port": soc-cluster has no RC port (CCP_RC_MASK 0), so the test cannot run there
 - test `edge-pair::atomic_dir_o_sharer`: fails with "skipped:": the case (a sharer's ATOMIC on a DIR_O line in MOESI, row AT3) needs two MESI-class ports and edge-pair has one; the test runs in soc-cluster only
