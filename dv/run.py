@@ -90,8 +90,11 @@ SEED_RE = re.compile(r"^SEED = (\d+)\s*$", re.M)
 # Verilator's own output split (files of about 20,000 statements) is kept: a split at 4,000
 # made soc-cluster's build 803 files, each of which reads the 17 MB root class header, and
 # took far longer (69 files compiled in 25 minutes of a CI run) than the default's build.
+# Functions are split at 3,000 statements (--output-split-cfuncs): one sequential-block
+# function of soc-cluster's root module otherwise took g++ over 20 minutes at -O2 on its
+# own (the whole build 2,293 s; with the split 391 s, four jobs, same tree).
 BUILD_ARGS = ["--assert", "--x-assign", "unique", "--x-initial", "unique", "-O3",
-              "-Wno-fatal"]
+              "--output-split-cfuncs", "3000", "-Wno-fatal"]
 BUILD_JOBS = int(os.environ.get("EHN_BUILD_JOBS", 0)) or os.cpu_count() or 1
 # C++ optimisation, passed to the generated Makefile: -O2 for the per-cycle code, -O0 for
 # Verilator's "slow" files (constructors, initial values, the coverage set-up), which run once
