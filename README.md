@@ -48,13 +48,19 @@ with `doc/architecture.rst`).
   HN_TMO_ING, HN_PORTRST and HN_CRD_STATUS and the safety manager's CCP_TMO source are not
   yet connected: ehn_top drives the period with its reset value (1024) and no soft reset.
 - Per-port home-to-client response queues (tracker responses, relays, RETRY/CREDIT/ERR), with
-  response credits in the tracker so one client that stops taking RSP holds only its own.
+  response credits in the tracker so one client that stops taking RSP holds only its own;
+  the home ID is 0 in every response but GRANT.
 - Transaction tracker (up to 128 entries): address CAM, per-line wait chains in arrival order,
   out-of-order free; age classes (four, three bits per entry) for every selection (wake, read,
   write, response): the oldest requesting class first, round robin within a class; one chain
   wake per cycle; speculative memory read issued before the directory answers; reserved
   victim entries (max(2, TRK_DEPTH/32)); COMP_ACK checked against the requester port;
-  registered free choice and completion, one-hot AND-OR field selects.
+  registered free choice and completion, one-hot AND-OR field selects. An error completion
+  (snoop or memory timeout) repairs the directory before the entry frees: one or two lookups
+  of its own (RmvI, RmvS: doc/protocol.rst, Error completion repair) take the requester that
+  was answered RSPH_ERR out of the way (a GetM from S keeps S) and the silent forward target
+  with it, so later reads of the line are served from memory; no RSPH_ERR follows a line
+  already committed to the requester (a missing Inv-Ack of another port is relayed).
 - Snoop filter: set-associative, each way stored as a tag word {valid, tag} and a state word
   with their own SECDED, pseudo-LRU, read-modify-write bypass, one lookup per cycle, cleared
   at reset, background scrubber. Storage chosen from its size: a 1R1W register file up to 256
@@ -88,14 +94,25 @@ with `doc/architecture.rst`).
   own lines; owner-to-requester forwarding through one merged lane with its own park; lines
   for the atomic unit and per-I/O-port streams for the I/O bridge; forwarded dirty lines
   written back where the rule says, poison on SLVERR/DECERR, stray forwarded lines dropped and
-  reported.
+  reported. A forwarded line is taken only from the forward's target port and only as the
+  answer of the entry's current snoop: the snoop unit counts the unanswered snoops of a
+  timed-out or isolated collection per entry and port and counts the port's next answers off
+  against them (dropped and reported CCP_ILLEGAL). An ATOMIC's line (memory's or the owner's)
+  reaches the atomic unit only once the entry's snoop collection has finished, so its DATA
+  and its write-back follow every holder's Inv-Ack. A snoop timeout of a clean MESIF
+  forwarder leaves memory as it was (only a silent owner's line is written poisoned).
 - Memory interface: AXI4 master compliance for reads (per-ID beat count and RLAST, beats of
   different IDs interleaved and reordered, R registered before any logic, stray RID/BID
   reported), reads always accepted (per-port read queue of TRK_DEPTH entries in RAM), address
   interleave by an XOR fold of all line bits, a per-port write-back buffer (64 entries, data in
   RAM) that answers later reads of its lines and orders writes of one line, a BRESP error
   retried once and reported with the line address; atomic results as a third write intake;
-  an I/O PutV's line read from the bridge.
+  an I/O PutV's line read from the bridge. A write ended by the write timeout keeps its
+  place in its AWID's B order (a count of late B responses owed per AWID), so its late B is
+  dropped and reported, never taken by a younger write; a write lost after its retry moves
+  its line to a lost-line record (16 lines a port) whose reads are poisoned until the line is
+  written again, and frees its buffer entry; a port's write room is given to the tracker's
+  write selection, so a write to a full memory port does not hold the other ports' writes.
 - Far atomics (atomic unit, wired): add, and, or, xor, swap, compare-swap, signed and unsigned
   min and max in 32 and 64 bits at the address's byte lanes, on the freshest line (memory's or
   the owner's forwarded one) after every holder is invalidated, written back through the
@@ -112,7 +129,9 @@ with `doc/architecture.rst`).
   responses for an I/O slot reported with the I/O port.
 - Register block: APB4 with a four-phase request/response crossing (``ehn_cdc_rr``) in which
   each domain resets alone: an access in flight is completed once or answered PSLVERR, never
-  replayed, and no reset reaches the other domain's flops; HN_CTRL, HN_MODE, HN_PORTCFGn (mode
+  replayed, and no reset reaches the other domain's flops; the core reset's abort flag crosses
+  through the synchronizer beside the acknowledge and alive levels, and the APB side takes an
+  answer only when the three synchronized levels agree on two APB edges; HN_CTRL, HN_MODE, HN_PORTCFGn (mode
   and class changes refused with PSLVERR while enabled or not idle, PROTO 3 refused),
   HN_STATUS with per-unit occupancy fields and SWEEP_BUSY, HN_CRD_STATUS, HN_TMO_*,
   HN_FLT_EN/STATUS/FATAL/LOG0-2/OVF (with per-source LOST), HN_FLT_CNT0-3, HN_ERRINJ,
@@ -143,9 +162,12 @@ with `doc/architecture.rst`).
   (the next owned hit checked as if its owner held no copy), each with a driver self-test;
   HN_ISO (set only by a write of 1 or by hardware; released only by HN_ISO_CLR) fences the
   port's REQ (RSPH_ERR), answers its snoops at the home, answers every
-  outstanding request of the port once (RSPH_ERR in place of its DATA) without waiting for
-  the port's response credits, and sweeps the snoop filter: every line the port owns is
-  recalled through the victim path and written to memory poisoned. A timeout and a line's
+  outstanding request of the port exactly once (RSPH_ERR in place of a DATA not yet offered;
+  a line already on the port's DAT link completes under the link's rules and is the answer),
+  waits for the port's response credits while its client takes RSP and drops its responses
+  once the port has returned no credit for 256 cycles, and sweeps the snoop filter: every line
+  the port owns is recalled through the victim path and written to memory poisoned, and the
+  port is taken out of every other way that names it (sharer bit, MESIF forwarder). A timeout and a line's
   delivery decide as one: direct transfer commits a line in its first cycle of offer and
   restarts the entry's timer, so a timeout report either wins (line dropped, RSPH_ERR, a late
   forwarded answer reported CCP_ILLEGAL and a dirty one written poisoned) or is cancelled. The
@@ -226,7 +248,8 @@ Figures of this revision unless a row says otherwise; soc-cluster and edge-pair 
 
 | Figure | Value | Target | Measured by |
 |---|---|---|---|
-| ar_latency_idle | soc-cluster 5, edge-pair 5 cycles | <= 6 | make test |
+| ar_latency_idle (a coherent GetS: REQ handshake to memory ARVALID) | soc-cluster 5, edge-pair 5 cycles | <= 6 | make test |
+| iop_ar_latency_idle (a 64-byte I/O read: AXI AR handshake to memory ARVALID) | soc-cluster 9, edge-pair 9 cycles (missed) | <= 6 | make test |
 | fwd_gets_latency_idle | soc-cluster 7, edge-pair 7 cycles | <= 8 | make test |
 | sf_lookup_rate (snoop-filter unit, both sizes) | 1.0 lookups/cycle | >= 1.0 | make test (unit bench) |
 | sf_lookup_rate_top | soc-cluster 1.0, edge-pair 0.378 (missed) lookups/cycle | >= 1.0 | make test |
@@ -296,6 +319,8 @@ and soc-cluster, named in Set-up below):
 - test `edge-pair::tmo_holder_snp_moesi`: fails with "skipped:": the case (a requester answered RSPH_ERR by a snoop timeout is no holder afterwards, MOESI) needs two MESI-class ports, the silent owner and a MESI-class requester (an RC requester is never recorded as a holder), and edge-pair has one; the test runs in soc-cluster only
 - test `edge-pair::tmo_holder_snp_mesif`: fails with "skipped:": the case (a requester answered RSPH_ERR by a snoop timeout is no holder afterwards, MESIF) needs two MESI-class ports, the silent owner and a MESI-class requester (an RC requester is never recorded as a holder), and edge-pair has one; the test runs in soc-cluster only
 - test `edge-pair::snp_tmo_inv_after_data`: fails with "skipped:": the case (a GetM served by an O owner's line while an S sharer's Inv-Ack times out is answered once) needs three MESI-class ports and edge-pair has one; the test runs in soc-cluster only
+- test `edge-pair::iop_ar_latency_idle`: misses `iop_ar_latency_idle` at 9: the requirements' 6 cycles from a request's arrival at an idle home to the memory AR channel, measured for a 64-byte I/O read from the I/O port's AR handshake to ARVALID on the memory port: the I/O bridge alone takes 5 cycles (skid register, decoded burst, first piece, GetV queue: doc/units/iobridge.rst, Latency) before the ingress, the tracker and its speculative read take the path a coherent GetS takes (ar_latency_idle 5); no attempt at the figure in this revision
+- test `soc-cluster::iop_ar_latency_idle`: misses `iop_ar_latency_idle` at 9: as in edge-pair
 - test `edge-pair::sf_lookup_rate_top`: misses `sf_lookup_rate_top` at 0.378: lookups/cycle against 1.0 with one MESI-class port releasing its lines: the single port's PutE stream is limited by admission and response turnaround; soc-cluster meets 1.0
 - test `soc-cluster::deep_outstanding`: fails with "port 2: a read took" or "port 3: a read took" or "port 6: a read took" or "port 7: a read took": reads of ports 2, 3 and 6 took 689 to 703 cycles against the test's starvation bounds of 548 to 667; by reasoning, not traced: each line costs two admitted requests (GetS, PutE) and the ingress admits one request per cycle, so a weight-4 port gets about 0.1 lines/cycle, not the 0.19 its bound assumes from its expected entries
 - test `soc-cluster::read_miss_throughput_random`: misses `read_miss_throughput_random` at 0.873: against 0.9 (second attempt: 0.872 and 0.874 before; 1.001 with lines alternating memory ports); by a queueing model the memory ports' load imbalance with every entry held costs about 4 to 5 %; 0.874 on the previous revision, 0.873 after the memory interface took one read input per memory port and direct transfer's offer gave a line back at once (not traced further)
@@ -317,7 +342,9 @@ and soc-cluster, named in Set-up below):
 - metric `mutants_killed` in `edge-pair` at 21: 21 of 30 deliberate test bugs killed in edge-pair (target: every row killed but at most two waived); of the 9 survivors (rows 1, 6, 11, 17, 18, 22, 26, 28, 29) rows 1, 18, 22 and 28 ran against a test that by reasoning does not reach the line, row 29 needs a test that forwards a poisoned line, row 26 (killed on the previous revision by dir_error_mesi) survives since that test's stored-row finder was rewritten (not analysed), rows 6, 11 and 17 are not analysed
 
 Missed targets (also listed above as failing tests where a test checks them):
-read_miss_throughput_evict in soc-cluster (0.173 against 0.9: full-rate eviction not built);
+iop_ar_latency_idle in both configurations (an I/O read reaches the memory AR channel in 9
+cycles of its AR handshake at an idle home against the requirements' 6; a coherent GetS takes
+5); read_miss_throughput_evict in soc-cluster (0.173 against 0.9: full-rate eviction not built);
 read_miss_throughput_random in soc-cluster (0.873 against 0.9, third attempt); the project's
 atomic aim in soc-cluster (0.2467 against 0.2549); sf_lookup_rate_top
 in edge-pair (0.378 against 1.0); the port-independence aims of stalled_client_evict (0.148)
@@ -365,8 +392,8 @@ Features not yet built:
 - Safety: HN_STATUS's occupancy bits of the snoop unit, direct transfer, the memory interface,
   the I/O bridge and the atomic unit follow the tracker's idle until those units' own outputs
   are built (TRK_IDLE and ING_IDLE are the units' own); the fault records of the other units
-  do not yet carry their set, way or intact fields; the snoop's hid and the atomic done carry
-  no entry generation.
+  do not yet carry their set, way or intact fields; the atomic done carries no entry
+  generation.
 - Safety: the injections of HN_ERRINJ1 (a chosen way and word, the RSP, DAT and
   snoop-answer links, SNP and MEM timeouts, a chosen entry) and MEM_RESP, IOP_PROTO and
   DIR_STATE are run by the inj_* tests (doc/test_plan.rst) in both configurations (the
@@ -455,17 +482,31 @@ Weaknesses:
   a fenced set is answered RSPH_ERR with a Put's data written poisoned until software clears
   the way (fatal by default). SF_SGL/SF_DBL flip the word of the way HN_ERRINJ1 selects on
   the read of one lookup (the next looked-up set); the record does not name the way.
-- After a snoop timeout or isolation the entry's snoop may still be queued at the silent port;
-  the snoop's hid carries no generation (CCP_HID_W = 7 = TRK_W at 128 entries leaves no bit),
-  so a late answer after the entry is reused can be counted for the new transaction. Each
-  entry that forwards to an isolated port logs its own SNP_TMO. An SNP timeout also poisons
-  memory for a silent clean MESIF forwarder, whose memory copy was still good.
+- After a snoop timeout or isolation the entry's snoop may still be queued at the silent port
+  (the snoop's hid carries no generation: CCP_HID_W = 7 = TRK_W at 128 entries). Its late
+  answer is counted off by the snoop unit's per-entry, per-port count of unanswered snoops
+  (two, then saturated), which relies on the port answering in order: a client that never
+  answers a snoop leaves its count, so that many of its later answers for the entry are taken
+  as the late ones, and from a saturated count none is counted (those transactions time out)
+  until the port is isolated with an empty snoop queue. Forwarded-line events reach the count
+  a few cycles after RSP answers: a stale data answer followed within a cycle or two by an
+  SNP_ACK (directory-error recovery only) can have the SNP_ACK counted off instead; two
+  answers of one port naming one entry in one cycle count as one. Each entry that forwards to
+  an isolated port logs its own SNP_TMO.
 - A memory timeout before the action whose DATA then comes from an owner is not answered
-  RSPH_ERR. A committed forwarded line restarts the entry's snoop timer; if an Inv-Ack of the
-  same entry is also missing, the requester gets its DATA and, one period later, RSPH_ERR.
-- Isolation: a DATA that left on the port's link just before the isolation reached its DAT
-  slot, for a request whose COMP_ACK had not arrived, is followed by the isolation's RSPH_ERR,
-  and a line whose beat 0 left before and beat 1 after is cut.
+  RSPH_ERR. The error completion's directory repair does not cover: a Put answered RSPH_ERR by
+  its write's timeout (the directory says I while the client keeps the line), a Get answered
+  RSPH_ERR only because of isolation (the requester stays recorded until the sweep), a GetM
+  from O (GM6) answered RSPH_ERR (the way stays EM with the requester, which holds O, so its
+  later PutO meets an illegal row), and an RmvI of an EM line whose named port is a sharer
+  but not the owner (row RI10: left recorded). A silent owner that answers late keeps its copy
+  without the directory knowing (it must be isolated and reset, doc/integration.rst).
+- Isolation: a line already on an isolated port's DAT link waits for the client without a
+  bound (holding only that port's DAT slot); a dead isolated client holds its entries for up
+  to 256 cycles before its responses are dropped. In MESI the sweep would rewrite a corrupt
+  code-4 (DIR_F) way that names the isolated port to DIR_S, hiding its DIR_STATE fault (the
+  sweep has no mode input). Every ATOMIC with a forwarded line now passes through the
+  forwarded lane's park (about 5 cycles more).
 - A late atomic done can end the wait of a newly allocated ATOMIC in the same entry; an
   ATOMIC answered RSPH_ERR after its action (a timeout) has its write-data slot released by
   the atomic unit only if the unit received its line. The atomic unit's return buffer is shared
@@ -495,15 +536,30 @@ Weaknesses:
   the credited resend arrives.
 - Every read goes to memory, also for a line wholly in the write-back buffer (the buffered
   bytes replace the memory data). Writes of lines that share their low eight line bits share
-  an AWID and are ordered together; a B that arrives after its write timed out is taken by the
-  next write with that AWID; lost writes hold buffer entries until the line is written again.
+  an AWID and are ordered together. A B that never comes costs its AWID's 2-bit count of owed
+  late B responses, which clears only when they arrive: later writes of that AWID wait behind
+  it and end by timeout, and once three are owed each further write of the AWID keeps its
+  buffer entry until one arrives. Lost lines beyond the 16-line record stay in the buffer (at
+  most WBB_DEPTH - 4); beyond that an overflow flag poisons every read and partial write of
+  the port until a block reset (against the design rule that fault state has a path back
+  without one; it is reported only as that line's MEM_RESP); a partial write of a recorded
+  lost line is poisoned. The write-room flag (3 entries free) lags a cycle and does not count
+  forwarded-line and atomic writes, so a selected write can still wait in the tracker's write
+  register behind a full port and hold the other ports' writes until an entry frees; a write
+  waiting for room has no timer of its own (the request timeout reports it).
   Two selects of the write channel (the timed-out and the removed entry's line) are indexed
   part-selects, not one-hot AND-OR selects, and the write channel's timing is not measured.
 - The register block's crossing (``ehn_cdc_rr``) and its SDC exceptions have not been through
   synthesis or timing (the earlier crossing's run in doc/synthesis.rst is of the replaced
   cells); an access in flight during a core reset may have been executed before the reset and
   is still answered PSLVERR (the reset clears its effect); after a core reset the crossing
-  answers PSLVERR or waits for about ten APB cycles (its alive handshake).
+  answers PSLVERR or waits for about ten APB cycles (its alive handshake); taking an answer
+  only from levels that agree on two APB edges costs one APB edge per access. Its proofs
+  (make formal, the cdc_rr tasks: free clocks, resets at any time, synchronizers that resolve
+  a changed level either way) fail alike before and after the abort flag was synchronized
+  (Known issues above); their counterexamples are read in doc/test_plan.rst, not yet traced
+  in the RTL, and a zero-delay proof cannot show the hazard of a flop read raw across the
+  domains, so that repair rests on the design and the register tests, not on a proof.
 - Scan test mode (`test_mode_i` of ehn_top) bypasses the two reset synchronizers; the SDC has
   no case analysis for it and the scan flow itself is not run here.
 - The snoop-filter bench's storage model was read against doc/units/snoop_filter.rst and finds
