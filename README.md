@@ -547,7 +547,8 @@ Weaknesses:
   forwarded-line and atomic writes, so a selected write can still wait in the tracker's write
   register behind a full port and hold the other ports' writes until an entry frees; a write
   waiting for room has no timer of its own (the request timeout reports it).
-  Two selects of the write channel (the timed-out and the removed entry's line) are indexed
+  Selects of the write channel (the timed-out entry's line; the owed late-B counts of the
+  BID, of the due entry's AWID and of the AWID being issued, 256-way) are indexed
   part-selects, not one-hot AND-OR selects, and the write channel's timing is not measured.
 - The register block's crossing (``ehn_cdc_rr``) and its SDC exceptions have not been through
   synthesis or timing (the earlier crossing's run in doc/synthesis.rst is of the replaced
