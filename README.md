@@ -227,15 +227,18 @@ installed from Debian's packages when missing.
   and the deliberate test bugs in one pool of simulations, every simulator built at once),
   `make coverage` and `make mutants` (both judge what `make test` left), with `make formal`
   beside them (its searches and proofs run in one pool, FORMAL_JOBS at a time); it prints each
-  phase's wall-clock time at the end. Measured on 2026-12-20, on this revision, in a fresh
-  clone with an empty HOME and an empty compiler cache, on 8 cores: the whole `.ci/run` took
-  1,341 s (22 minutes; target 30; 1,388 s on the revision before the last test fix): make venv
-  15 s, lint and elab of both configurations 73 s, make test 1,249 s (its builds: the unit
-  benches 46 to 247 s, the mutant copy 271 s, edge-pair with coverage 455 s, soc-cluster
-  616 s, all at once; then 129 top-level tests in each configuration, 60 unit-bench cases and
-  30 deliberate test bugs in one pool of 8), make formal 381 s beside it, make coverage and
-  make mutants 4 s together (they judge what make test left). CPU time 166 minutes, so a
-  two-core run would take about 90 minutes or more; it was not run (target 100). The
+  phase's wall-clock time at the end. Measured on 2026-12-21, on this revision before its
+  last README edits, in a fresh clone with an empty HOME and an empty compiler cache, on 8
+  cores: the whole `.ci/run` took 3,308 s (55 minutes; target 30: missed, 1,341 s on the
+  previous revision): make venv 26 s, lint and elab 131 s, make test 3,143 s (its builds: the
+  unit benches 103 to 992 s, the mutant copy 542 s, edge-pair with coverage 637 s,
+  soc-cluster 1,199 s, all at once, beside make formal; then 151 top-level tests in each
+  configuration, the unit-bench cases and 30 deliberate test bugs in one pool of 8; the
+  soc-cluster simulations ran about twice their recorded durations), make formal 1,478 s
+  beside it (24 jobs; the crossing's eight proof tasks are new), make coverage and make
+  mutants 8 s. Its exit status was 1 for one reason only: formal-blocks::cdc_rr_core1_r4
+  ended TIMEOUT where its line named FAIL (the line now names both). CPU time 397 minutes;
+  a two-core run was not made (target 100). The
   top-level simulators are built without cocotb's blanket --public-flat-rw
   (dv/tb/ehn_tb_public.vlt), and dv/tests/top/durations.json starts the longest simulations
   first.
@@ -310,7 +313,7 @@ and soc-cluster, named in Set-up below):
 - test `formal-blocks::cdc_rr_core1`: fails with "FAIL": as cdc_rr with one core-side reset after the first and no second APB-side one: p_ans_word, p_take_once and p_src_decides are disproved (the same sequence)
 - test `formal-blocks::cdc_rr_apb1`: fails with "FAIL": as cdc_rr with one APB-side reset after the first and no second core-side one: p_ans_word, p_take_once and p_src_decides are disproved (the same sequence)
 - test `formal-blocks::cdc_rr_r4`: fails with "FAIL": as cdc_rr with the stated clock ratio (at least four core-side edges between two APB-side edges): p_ans_word, p_rst_ans and p_src_decides are disproved
-- test `formal-blocks::cdc_rr_core1_r4`: fails with "FAIL": as cdc_rr_core1 with the stated clock ratio: p_ans_word and p_src_decides are disproved (an access that the core side executed and answered is refused)
+- test `formal-blocks::cdc_rr_core1_r4`: fails with "FAIL" or "TIMEOUT": as cdc_rr_core1 with the stated clock ratio (522 s to FAIL alone; TIMEOUT at 900 s beside make test in the .ci/run of this revision): p_ans_word and p_src_decides are disproved (an access that the core side executed and answered is refused)
 - test `formal-blocks::cdc_rr_r4_cover`: fails with "TIMEOUT": the cover points under the stated clock ratio need more steps than smtbmc reaches in 600 s (step 70 of 100; c_ans_real and c_rst_real not reached); so cdc_rr_apb1_r4's pass is not shown free of vacuity for the real answers
 - test `edge-pair::ingress_client_reset`: fails with "port 0's rate after port 1's client reset: 0.8": from the RC client's reset until its credit accounting is back at zero the MESI-class port's rate is 0.818 of its baseline (0.9 is the port-independence aim the test borrows from stalled_client): the reset client's unused credits (up to CRD_OUT_MAX = 4 of edge-pair's 14 request entries) stay counted as taken for 2P to 3P cycles of HN_TMO_ING until the window reclaims them (0.976 after the recovery)
 - test `soc-cluster::ingress_client_reset`: fails with "the test needs an RC port and a MESI-class port": soc-cluster has no RC port (CCP_RC_MASK 0), so the test cannot run there
@@ -342,7 +345,9 @@ and soc-cluster, named in Set-up below):
 - metric `mutants_killed` in `edge-pair` at 21: 21 of 30 deliberate test bugs killed in edge-pair (target: every row killed but at most two waived); of the 9 survivors (rows 1, 6, 11, 17, 18, 22, 26, 28, 29) rows 1, 18, 22 and 28 ran against a test that by reasoning does not reach the line, row 29 needs a test that forwards a poisoned line, row 26 (killed on the previous revision by dir_error_mesi) survives since that test's stored-row finder was rewritten (not analysed), rows 6, 11 and 17 are not analysed
 
 Missed targets (also listed above as failing tests where a test checks them):
-iop_ar_latency_idle in both configurations (an I/O read reaches the memory AR channel in 9
+CI time (.ci/run 3,308 s on 8 cores against 30 minutes: the soc-cluster build of 1,199 s and
+its simulations, slower with this revision's snoop-answer counting and direct-transfer state,
+beside the new crossing proofs; not yet reduced); iop_ar_latency_idle in both configurations (an I/O read reaches the memory AR channel in 9
 cycles of its AR handshake at an idle home against the requirements' 6; a coherent GetS takes
 5); read_miss_throughput_evict in soc-cluster (0.173 against 0.9: full-rate eviction not built);
 read_miss_throughput_random in soc-cluster (0.873 against 0.9, third attempt); the project's
