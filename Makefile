@@ -146,7 +146,7 @@ SPIN_BOUNDS := --spin one-line="$(SPIN_ONE_LINE)" --spin eviction="$(SPIN_EVICTI
 SPIN_INSTALL := command -v spin >/dev/null || { apt-get update -q && apt-get install -y -q spin; }
 BLOCK_PROOFS := rr_arb_n4 rr_arb_n5 wrr_arb_n3_w2 fifo_d1 fifo_d3 fifo_d4 skid ing_crd ing_crd_e6 \
                 ing_crd_cover cdc_rr cdc_rr_core1 cdc_rr_apb1 cdc_rr_cover cdc_rr_r4 \
-                cdc_rr_core1_r4 cdc_rr_apb1_r4 cdc_rr_r4_cover
+                cdc_rr_core1_r4 cdc_rr_apb1_r4 cdc_rr_r4_cover cdc_rr_live_r4
 BLOCK_TB_SRC := rtl/common/ehn_first_one.v rtl/common/ehn_onehot_enc.v rtl/common/ehn_rr_arb.v \
                 rtl/common/ehn_wrr_arb.v rtl/common/ehn_fifo.v rtl/common/ehn_skid.v \
                 rtl/common/ehn_pipe_reg.v rtl/common/ehn_cdc_hs.v rtl/common/ehn_sync.v \

@@ -10,14 +10,17 @@
 # the credit checker (one per property) at 6 entries, so that a proof made vacuous by its
 # assumptions is seen.
 # The request/response crossing (ehn_cdc_rr, harness ehn_cdc_rr_fv.sv under its global-clock
-# top ehn_cdc_rr_fv_top.sv, synchronizer model ehn_sync_meta_fv.v, multiclock on): abc pdr
-# (unbounded, --keep-going so that every property gets its verdict) of the five properties;
-# cdc_rr with every reset the page allows, cdc_rr_core1 with one core-side reset after the
-# first and no second APB-side one, cdc_rr_apb1 with one APB-side reset after the first and no
-# second core-side one. cdc_rr_cover reaches the harness's cover points (depth 40 steps).
-# The *_r4 tasks add the clock ratio of the stated 100 MHz APB and 500 MHz core clocks (at
-# least four core-side edges between two APB-side edges, MIN_DST_EDGES of the top);
-# cdc_rr_r4_cover reaches the cover points under it (depth 100 steps).
+# top ehn_cdc_rr_fv_top.sv, multiclock on; read_slang leaves ehn_sync as a black box that the
+# synchronizer model ehn_sync_meta_fv.v, read with -formal, fills): abc pdr (unbounded,
+# --keep-going so that every property gets its verdict) of the harness's properties; cdc_rr
+# with every reset the page allows, cdc_rr_core1 with one core-side reset after the first and
+# no second APB-side one, cdc_rr_apb1 with one APB-side reset after the first and no second
+# core-side one. cdc_rr_cover reaches the harness's cover points (depth 80 steps). The *_r4
+# tasks add the clock ratio of the stated 100 MHz APB and 500 MHz core clocks (at least four
+# core-side edges between two APB-side edges, MIN_DST_EDGES of the top); cdc_rr_r4_cover
+# reaches the cover points at the stated clocks themselves (FIXED_CLK of the top, depth 200
+# steps); cdc_rr_live_r4 adds the latency bounds of the cycles table (LIVE of the harness: no
+# reset after the first, a responder with the register block's timing).
 [tasks]
 rr_arb_n4 pdr
 rr_arb_n5 pdr
@@ -37,6 +40,7 @@ cdc_rr_r4 cdc cdcp r4
 cdc_rr_core1_r4 cdc cdcp r4
 cdc_rr_apb1_r4 cdc cdcp r4
 cdc_rr_r4_cover cdc r4
+cdc_rr_live_r4 cdc cdcp r4
 
 [options]
 pdr: mode prove
@@ -51,10 +55,10 @@ cdc: multiclock on
 cdcp: mode prove
 cdcp: timeout 900
 cdc_rr_cover: mode cover
-cdc_rr_cover: depth 40
+cdc_rr_cover: depth 80
 cdc_rr_cover: timeout 600
 cdc_rr_r4_cover: mode cover
-cdc_rr_r4_cover: depth 100
+cdc_rr_r4_cover: depth 200
 cdc_rr_r4_cover: timeout 600
 
 [engines]
@@ -62,8 +66,8 @@ pdr: abc pdr
 kind: smtbmc yices
 ing_crd_cover: smtbmc boolector
 cdcp: abc --keep-going pdr
-cdc_rr_cover: smtbmc boolector
-cdc_rr_r4_cover: smtbmc boolector
+cdc_rr_cover: smtbmc yices
+cdc_rr_r4_cover: smtbmc yices
 
 [script]
 rr_arb_n4:     read_slang -DFORMAL --top ehn_rr_arb_fv -G N=4 -f files.f
@@ -76,34 +80,47 @@ skid:          read_slang -DFORMAL --top ehn_skid_fv -G WIDTH=3 -f files.f
 ing_crd:       read_slang -DFORMAL -I. --top ehn_ing_crd_fv -f files.f -f ing_crd.f
 ing_crd_e6:    read_slang -DFORMAL -I. --top ehn_ing_crd_fv -G REQ_ENTRIES=6 -f files.f -f ing_crd.f
 ing_crd_cover: read_slang -DFORMAL -I. --top ehn_ing_crd_fv -G REQ_ENTRIES=6 -f files.f -f ing_crd.f
-cdc_rr:        read_slang -DFORMAL --top ehn_cdc_rr_fv -f cdc_rr.f
+cdc_rr:        read_slang -DFORMAL --top ehn_cdc_rr_fv --blackboxed-module ehn_sync -f cdc_rr.f
+cdc_rr: read_verilog -formal -sv ehn_sync_meta_fv.v
 cdc_rr: read_verilog -formal -sv ehn_cdc_rr_fv_top.sv
 cdc_rr: hierarchy -top ehn_cdc_rr_fv_top
-cdc_rr_core1:  read_slang -DFORMAL --top ehn_cdc_rr_fv -G SRC_RESETS=0 -G DST_RESETS=1 -f cdc_rr.f
+cdc_rr_core1:  read_slang -DFORMAL --top ehn_cdc_rr_fv --blackboxed-module ehn_sync -G SRC_RESETS=0 -G DST_RESETS=1 -f cdc_rr.f
+cdc_rr_core1: read_verilog -formal -sv ehn_sync_meta_fv.v
 cdc_rr_core1: read_verilog -formal -sv ehn_cdc_rr_fv_top.sv
 cdc_rr_core1: hierarchy -top ehn_cdc_rr_fv_top
-cdc_rr_apb1:   read_slang -DFORMAL --top ehn_cdc_rr_fv -G SRC_RESETS=1 -G DST_RESETS=0 -f cdc_rr.f
+cdc_rr_apb1:   read_slang -DFORMAL --top ehn_cdc_rr_fv --blackboxed-module ehn_sync -G SRC_RESETS=1 -G DST_RESETS=0 -f cdc_rr.f
+cdc_rr_apb1: read_verilog -formal -sv ehn_sync_meta_fv.v
 cdc_rr_apb1: read_verilog -formal -sv ehn_cdc_rr_fv_top.sv
 cdc_rr_apb1: hierarchy -top ehn_cdc_rr_fv_top
-cdc_rr_cover:  read_slang -DFORMAL --top ehn_cdc_rr_fv -f cdc_rr.f
+cdc_rr_cover:  read_slang -DFORMAL --top ehn_cdc_rr_fv --blackboxed-module ehn_sync -f cdc_rr.f
+cdc_rr_cover: read_verilog -formal -sv ehn_sync_meta_fv.v
 cdc_rr_cover: read_verilog -formal -sv ehn_cdc_rr_fv_top.sv
 cdc_rr_cover: hierarchy -top ehn_cdc_rr_fv_top
-cdc_rr_r4:     read_slang -DFORMAL --top ehn_cdc_rr_fv -f cdc_rr.f
+cdc_rr_r4:     read_slang -DFORMAL --top ehn_cdc_rr_fv --blackboxed-module ehn_sync -f cdc_rr.f
+cdc_rr_r4: read_verilog -formal -sv ehn_sync_meta_fv.v
 cdc_rr_r4: read_verilog -formal -sv ehn_cdc_rr_fv_top.sv
 cdc_rr_r4: chparam -set MIN_DST_EDGES 4 ehn_cdc_rr_fv_top
 cdc_rr_r4: hierarchy -top ehn_cdc_rr_fv_top
-cdc_rr_core1_r4: read_slang -DFORMAL --top ehn_cdc_rr_fv -G SRC_RESETS=0 -G DST_RESETS=1 -f cdc_rr.f
+cdc_rr_core1_r4: read_slang -DFORMAL --top ehn_cdc_rr_fv --blackboxed-module ehn_sync -G SRC_RESETS=0 -G DST_RESETS=1 -f cdc_rr.f
+cdc_rr_core1_r4: read_verilog -formal -sv ehn_sync_meta_fv.v
 cdc_rr_core1_r4: read_verilog -formal -sv ehn_cdc_rr_fv_top.sv
 cdc_rr_core1_r4: chparam -set MIN_DST_EDGES 4 ehn_cdc_rr_fv_top
 cdc_rr_core1_r4: hierarchy -top ehn_cdc_rr_fv_top
-cdc_rr_apb1_r4: read_slang -DFORMAL --top ehn_cdc_rr_fv -G SRC_RESETS=1 -G DST_RESETS=0 -f cdc_rr.f
+cdc_rr_apb1_r4: read_slang -DFORMAL --top ehn_cdc_rr_fv --blackboxed-module ehn_sync -G SRC_RESETS=1 -G DST_RESETS=0 -f cdc_rr.f
+cdc_rr_apb1_r4: read_verilog -formal -sv ehn_sync_meta_fv.v
 cdc_rr_apb1_r4: read_verilog -formal -sv ehn_cdc_rr_fv_top.sv
 cdc_rr_apb1_r4: chparam -set MIN_DST_EDGES 4 ehn_cdc_rr_fv_top
 cdc_rr_apb1_r4: hierarchy -top ehn_cdc_rr_fv_top
-cdc_rr_r4_cover: read_slang -DFORMAL --top ehn_cdc_rr_fv -f cdc_rr.f
+cdc_rr_r4_cover: read_slang -DFORMAL --top ehn_cdc_rr_fv --blackboxed-module ehn_sync -f cdc_rr.f
+cdc_rr_r4_cover: read_verilog -formal -sv ehn_sync_meta_fv.v
 cdc_rr_r4_cover: read_verilog -formal -sv ehn_cdc_rr_fv_top.sv
-cdc_rr_r4_cover: chparam -set MIN_DST_EDGES 4 ehn_cdc_rr_fv_top
+cdc_rr_r4_cover: chparam -set MIN_DST_EDGES 4 -set FIXED_CLK 1 ehn_cdc_rr_fv_top
 cdc_rr_r4_cover: hierarchy -top ehn_cdc_rr_fv_top
+cdc_rr_live_r4: read_slang -DFORMAL --top ehn_cdc_rr_fv --blackboxed-module ehn_sync -G SRC_RESETS=0 -G DST_RESETS=0 -G LIVE=1 -f cdc_rr.f
+cdc_rr_live_r4: read_verilog -formal -sv ehn_sync_meta_fv.v
+cdc_rr_live_r4: read_verilog -formal -sv ehn_cdc_rr_fv_top.sv
+cdc_rr_live_r4: chparam -set MIN_DST_EDGES 4 ehn_cdc_rr_fv_top
+cdc_rr_live_r4: hierarchy -top ehn_cdc_rr_fv_top
 prep
 
 [files]

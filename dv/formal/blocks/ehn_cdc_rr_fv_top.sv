@@ -6,11 +6,15 @@
 // (ehn_sync_meta_fv.v); two edges at one instant are a case the ordering already covers.
 // With MIN_DST_EDGES above 0, a src_clk edge also needs that many dst_clk edges since the last
 // one: 4 holds for the stated 100 MHz APB and 500 MHz core clocks whatever their phases.
+// FIXED_CLK = 1 (cover tasks only) runs the stated clocks themselves: dst_clk toggles in every
+// step and src_clk rises every tenth step, five dst_clk edges per src_clk cycle, from the
+// fifteenth step on; a cover point reached so is reached at the stated clocks.
 
 module ehn_cdc_rr_fv_top #(
   parameter FREE_W        = 1,
   parameter RSP_W         = 3,
-  parameter MIN_DST_EDGES = 0   // dst_clk edges between two src_clk edges at least; 0: free
+  parameter MIN_DST_EDGES = 0,  // dst_clk edges between two src_clk edges at least; 0: free
+  parameter FIXED_CLK     = 0   // 1: the stated clocks, fixed (cover tasks)
 ) (
   input wire              src_clk,
   input wire              dst_clk,
@@ -48,7 +52,23 @@ module ehn_cdc_rr_fv_top #(
     end
   end
 
+  reg [3:0] f_phase = 4'd0;  // solver steps modulo ten
+  reg       f_started = 1'b0;  // the first ten steps have passed
+
+  always @($global_clock) begin
+    if (f_phase == 4'd9) begin
+      f_phase   <= 4'd0;
+      f_started <= 1'b1;
+    end else begin
+      f_phase <= f_phase + 4'd1;
+    end
+  end
+
   always @* begin
+    if (FIXED_CLK != 0) begin
+      a_fixed_dst_clk : assume (dst_clk == !f_phase[0]);
+      a_fixed_src_clk : assume (src_clk == (f_started && (f_phase >= 4'd5)));
+    end
     a_edges_apart : assume (!(f_src_edge && f_dst_edge));
     if (MIN_DST_EDGES > 0) begin
       a_clk_ratio : assume (!f_src_edge || (f_dst_edges >= MIN_DST_EDGES));
