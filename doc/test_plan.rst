@@ -2879,16 +2879,19 @@ ing_crd_e6      REQ_ENTRIES = 14 (edge-pair)    (below), the credit arbiter's
                 transactions per client         harness's strengthening invariants
 ing_crd_cover   as ing_crd_e6 (6 entries)       every cover point of ``ehn_ing_crd_chk``
                                                 reached (one per property), depth 20
-cdc_rr,         ``ehn_cdc_rr``, REQ_W = 2,      the crossing's five properties (below);
+cdc_rr,         ``ehn_cdc_rr``, REQ_W = 2,      the crossing's eleven properties (below);
 cdc_rr_core1,   RSP_W = 3; two free clocks,     every reset the page allows, one core-side
 cdc_rr_apb1     a synchronizer model with       reset after the first (no second APB-side
                 metastability                   one), one APB-side reset after the first
                                                 (no second core-side one)
-cdc_rr_cover    as cdc_rr                       the harness's six cover points, depth 40
+cdc_rr_cover    as cdc_rr                       the harness's ten cover points, depth 80
 ``*_r4``        as above, with at least four    cdc_rr_r4, cdc_rr_core1_r4,
                 core-side edges between two     cdc_rr_apb1_r4: as the tasks without
-                APB-side edges (the stated      ``_r4``; cdc_rr_r4_cover: the six
-                100 and 500 MHz)                cover points, depth 100
+                APB-side edges (the stated      ``_r4``; cdc_rr_r4_cover: the ten cover
+                100 and 500 MHz)                points at the stated clocks themselves,
+                                                depth 200; cdc_rr_live_r4: the eleven and
+                                                the two latency bounds, no reset after
+                                                the first
 ==============  ==============================  ==========================================
 
 Credit counters (``ehn_ing_crd``). The harness (``ehn_ing_crd_fv.sv``) writes the ingress and
@@ -3031,84 +3034,174 @@ offering without the admission flag stopped at the harness's admission assumptio
 assertion in Verilator) in cycle 175.
 
 Request/response crossing (``ehn_cdc_rr``). The harness (``ehn_cdc_rr_fv.sv``, under the top
-``ehn_cdc_rr_fv_top.sv``) is written from ``doc/units/common.rst`` (ehn_cdc_rr) and
-``doc/units/register_block.rst`` (The crossing, What each reset alone does). Time is the
-solver's step (``multiclock on``): ``src_clk`` and ``dst_clk`` are free inputs, so the two
-clocks run at any rate and in any order, never rising in the same step (the top's
-assumption; an edge then sees the other side's flops before or after that side's edge); the
-``_r4`` tasks add the ratio of the stated clocks (100 MHz APB, 500 MHz core: at least four
-core-side edges between two APB-side edges, whatever the phases). Each
-reset is asserted at any step and released only after two edges of its own clock, the
-APB-side one also after three core-side edges (the page's assumptions); both are low in the
-first step. No request is offered while the APB side is in reset. The synchronizers are
-replaced by ``ehn_sync_meta_fv.v`` (file list ``cdc_rr.f``): a bit that changed since the last
-edge of its clock enters the first stage as the old or the new level, chosen by the solver,
-each bit on its own. One request, picked by the solver, carries a mark bit in its word; the
-harness's records follow that request through both sides, so every request is covered in some
-trace. Every property is a clocked ``assert property`` of one expression on the solver's step:
+``ehn_cdc_rr_fv_top.sv``) is written from the pages Common cells (ehn_cdc_rr; ehn_sync and
+ehn_rst_sync) and Register block (The crossing, with its cycles table; What each reset alone
+does), not from the RTL. Time is the solver's step (``multiclock on``): ``src_clk`` and
+``dst_clk`` are free inputs, so the two clocks run at any rate and in any order, never rising
+in the same step (the top's assumption; an edge then sees the other side's flops before or
+after that side's edge); the ``_r4`` tasks add the ratio of the stated clocks (100 MHz APB,
+500 MHz core: at least four core-side edges between two APB-side edges, whatever the phases).
+Each reset is asserted at any step and released only after two edges of its own clock, the
+APB-side one also after three core-side edges (the page's assumptions; no assumption on the
+core reset's length in APB cycles); both are low in the first step; a release in the step of
+an edge of its own clock leaves the flops in reset at that edge (checked on a small example),
+as the count assumes. No request is offered while the APB side is in reset. The synchronizers
+are ``ehn_sync_meta_fv.v``, read by Yosys's own reader into the black box that read_slang
+leaves for ``ehn_sync`` (``cdc_rr.f`` gives read_slang the cell's ports): at an edge each bit
+of the first stage resolves, chosen by the solver and each bit on its own, to the level just
+before the edge, to the level at the previous edge (a change resolved one edge late) or to the
+level one solver step before the edge (a change in the setup window, also the last change of a
+level that changed twice since the previous edge); reset values are the cell's. One request,
+picked by the solver, carries a mark bit in its word; the records follow it through both
+sides, so every request is covered in some trace. A take or an answer of one side is judged
+from flops of that side's clock (it happens at the edge, from the values just before it).
+Every property is a clocked ``assert property`` of one expression on the solver's step, named
+after its rule, with the page's title and section in the harness:
 
-====================  ========================================  ===================================
-Property              Checked                                   Cover point (against vacuity)
-====================  ========================================  ===================================
-p_ans_word            an answer on ``src_rsp_*`` is an abort    ``c_ans_real``: the marked request
-                      with zero data, or for the marked         answered with its word;
-                      request the whole word the responder      ``c_ans_refused``: executed and
-                      answered to it                            refused; ``c_ans_at_once``: refused
-                                                                at its take
-p_take_once           the marked request is taken by the        (as above)
-                      responder at most once
-p_ans_once            an answer is offered only for a request   (as above)
-                      taken and not yet answered
-p_rst_ans             after a core-side reset since the marked  ``c_rst_real``, ``c_rst_refused``
-                      request was raised, its answer is an
-                      abort with zero data or the whole word
-p_src_decides         the answer is decided from APB-side       ``c_src_decides``: the marked
-                      flops: a marked request that the          request taken whole after a core
-                      responder answered, with no core-side     reset in the requester's last cycle
-                      reset up to the requester's edge before
-                      the taking edge, is taken as its word,
-                      not refused
-====================  ========================================  ===================================
+============================  ====================================================================
+Property                      Checked (page, section)
+============================  ====================================================================
+p_req_taken_once              the marked request is taken by the responder at most once (Common
+                              cells, ehn_cdc_rr, Ordering and Stalls)
+p_req_take_raised             every take of the responder is of a request the requester took and
+                              has neither had answered nor lost to an APB reset (Register block,
+                              The crossing; What each reset alone does, APB reset rows: nothing
+                              is executed; a request not taken before the APB reset is never
+                              taken)
+p_req_take_word               the responder takes the word of the requester's last take (The
+                              crossing: the words do not change while the other side reads them)
+p_req_no_take_after_core_rst  the marked request is not taken after a core reset asserted after
+                              it was raised, or one released after the last core edge before it
+                              was raised (Core reset, access raised: not executed after the
+                              reset; The crossing: a request raised around a core reset is never
+                              taken)
+p_rsp_ready_awaited           ``dst_rsp_ready_o`` only while a response is awaited (Common cells,
+                              ehn_cdc_rr, Pipelining and Latency)
+p_ans_once                    an answer is offered only for a request taken and not yet answered
+                              (Ordering and Stalls: one word per round trip)
+p_ans_held                    an answer stalled at an edge is still offered with the same abort
+                              flag and data (Pipelining and Latency: stays until
+                              ``src_rsp_ready_i``)
+p_abort_zero                  an abort carries zero data (Ports; What each reset alone does:
+                              PSLVERR with PRDATA 0)
+p_abort_after_core_rst        an abort only with a core reset since the responder's last answer
+                              (Ports: the responder was in reset; PSLVERR only in the core reset
+                              rows)
+p_real_ans_whole              a real answer of the marked request is the whole word the responder
+                              answered to it (a real response is taken whole; no later transfer
+                              gets an earlier access's response; every later access reads the
+                              right word)
+p_ans_decided_apb_side        an answer of the marked request that rises at an APB edge, the
+                              responder having answered it with no core reset up to the APB edge
+                              before, is real and whole (The crossing: the answer is decided from
+                              APB-domain flops only; Core reset, access raised: the exception)
+p_live_ans_bound              cdc_rr_live_r4 only: ``src_rsp_valid_o`` within five APB edges of
+                              the take (cycles table: the request level at the take, 2 to 3 core
+                              edges and 3 core cycles, within two APB edges at the ratio, then 3
+                              to 4 APB edges)
+p_live_take_bound             cdc_rr_live_r4 only: after a real answer the next request is taken
+                              within three APB edges (cycles table: request low, then
+                              acknowledge low, 2 to 3 core edges and 2 to 3 APB edges)
+============================  ====================================================================
 
-Results (``dv/formal/run_formal.py --jobs 4`` on the shared machine): cdc_rr FAIL in 6 s
-(``p_ans_once`` proved; ``p_ans_word``, ``p_take_once``, ``p_rst_ans`` and ``p_src_decides``
-disproved, counterexamples of 39 to 67 steps); cdc_rr_core1 FAIL in 67 s and cdc_rr_apb1 FAIL in
-18 s (``p_ans_once`` and ``p_rst_ans`` proved; ``p_ans_word``, ``p_take_once`` and
-``p_src_decides`` disproved); cdc_rr_cover PASS in 20 s (all six cover points reached, the
-deepest at step 39). With the clock ratio: cdc_rr_r4 FAIL in 96 s (``p_ans_once`` and
-``p_take_once`` proved; ``p_ans_word``, ``p_rst_ans`` and ``p_src_decides`` disproved at 89 to
-116 steps); cdc_rr_apb1_r4 PASS in 217 s (all five proved); cdc_rr_core1_r4 FAIL in 522 s
-(``p_ans_once``, ``p_rst_ans`` and ``p_take_once`` proved; ``p_ans_word`` and ``p_src_decides``
-disproved); cdc_rr_r4_cover TIMEOUT at 600 s (at step 70 of 100; four of the six cover points
-reached, ``c_ans_real`` and ``c_rst_real`` not, so cdc_rr_apb1_r4's pass is not shown free of
-vacuity for the real answers). The tasks that do not pass are listed in README.md's Known
-issues. In each counterexample read (p_take_once of cdc_rr_apb1 and cdc_rr_core1, p_rst_ans and
-p_src_decides of cdc_rr) the core side leaves its answering state on a synchronized copy of the
-APB side's alive flag that predates an APB-side change (an APB reset, or the APB side's own
-reaction to an earlier core reset), drops the acknowledge for one or two core cycles and raises
-it again with an abort as it sees the flag low. The APB side sees that low acknowledge, starts a
-request and takes the following high acknowledge (the abort) as its answer; the core side then
-sees the request high and the APB side alive, takes it and executes it, with the word of the
-next request when the APB side has already loaded that one, and that next request is executed
-once more for its own request level. So a refused access is executed, an access is executed
-twice, and an answer that is not the request's own is taken; the page's claims "each rising
-request is executed at most once" and "no later transfer is answered with this access's
-response" do not hold in this model. With the stated clock ratio an APB-side reset alone no
-longer breaks a property (cdc_rr_apb1_r4); a core-side reset still does (``p_src_decides``: an
-access the core side answered, with no core-side reset since, is refused or taken with another
-word), and repeated resets of both sides break ``p_ans_word`` and ``p_rst_ans``. Those
-counterexamples were not read step by step.
+cdc_rr_live_r4 has no reset after the first, the requester always offering and taking the
+answer at once, and the responder of the register block's core side (it takes a request at
+once and offers the response within the two core cycles after the take). Cover points (tasks
+cdc_rr_cover and cdc_rr_r4_cover; the latter runs the stated clocks themselves, ``dst_clk``
+toggling every step and ``src_clk`` rising every tenth, a subset of the ``_r4`` environment):
+``c_normal_real`` (a real answer, no reset since the request); ``c_apb_idle_real`` (APB reset,
+APB idle: a later transfer real); ``c_apb_untaken_next_real`` (APB reset with the marked
+request raised and not taken: a later transfer real); ``c_apb_taken_done`` (APB reset with it
+taken: the core side completes it); ``c_core_idle_abort``, ``c_core_idle_real`` (Core reset,
+APB idle: a later transfer refused, or real); ``c_core_raised_abort`` (Core reset, access
+raised and not taken: refused); ``c_core_answered_abort``, ``c_core_answered_real`` (the
+access executed and answered before the core reset: refused, or the exception, whole);
+``c_decided_before_rst`` (the exception at its edge: a core reset after the APB edge before
+the answer rose).
+
+Results on this revision's RTL (each task through sby, three at a time, on the shared machine
+at a load average of 15 to 53 from other builds; wall-clock time per task):
+
+===============  =======  =======  =========================================================
+Task             Result   Time     Properties
+===============  =======  =======  =========================================================
+cdc_rr           FAIL     68 s     6 proved; p_req_taken_once, p_req_take_raised,
+                                   p_abort_after_core_rst, p_real_ans_whole and
+                                   p_ans_decided_apb_side disproved (41 to 55 steps)
+cdc_rr_core1     FAIL     263 s    the same five disproved (34 to 49 steps)
+cdc_rr_apb1      FAIL     277 s    the same five disproved (33 to 48 steps)
+cdc_rr_r4        FAIL     485 s    7 proved (p_req_taken_once among them);
+                                   p_req_take_raised, p_abort_after_core_rst,
+                                   p_real_ans_whole, p_ans_decided_apb_side disproved (81
+                                   to 112 steps)
+cdc_rr_core1_r4  TIMEOUT  900 s    8 proved; p_abort_after_core_rst and
+                                   p_ans_decided_apb_side disproved, p_real_ans_whole
+                                   undecided (an earlier run at a load average of about
+                                   36 disproved it at 112 steps and ended FAIL in 603 s)
+cdc_rr_apb1_r4   FAIL     408 s    10 proved; p_req_take_raised disproved (70 steps)
+cdc_rr_live_r4   FAIL     392 s    12 proved (p_live_take_bound among them);
+                                   p_live_ans_bound disproved (104 steps)
+cdc_rr_cover     PASS     162 s    all ten cover points reached, the deepest at step 42
+cdc_rr_r4_cover  PASS     374 s    all ten cover points reached, the deepest at step 176
+===============  =======  =======  =========================================================
+
+cdc_rr_apb1_r4 passed with the earlier harness's five properties; it fails now on
+``p_req_take_raised``, a rule that harness did not check, and proves the rules of the earlier
+five (``p_req_taken_once``, ``p_ans_once``, ``p_abort_zero``, ``p_real_ans_whole``,
+``p_ans_decided_apb_side``). cdc_rr_r4_cover, which could not pass at its earlier depth of 100
+steps (the shortest trace to a real answer at the stated clocks takes 126), passes. The tasks
+that do not pass are listed in README.md's Known issues. Read step by step (in
+earlier runs of the same properties): ``p_abort_after_core_rst``, ``p_ans_decided_apb_side``
+and ``p_req_taken_once`` of cdc_rr, ``p_abort_after_core_rst`` of cdc_rr_apb1,
+``p_req_take_raised`` of cdc_rr_apb1_r4 and ``p_live_ans_bound`` of cdc_rr_live_r4; the other
+counterexamples were not read. They show three causes:
+
+- After a reset of either side, the other side's synchronized copies of the alive flags lag
+  and the two sides talk on stale copies. In cdc_rr: a core reset of two core edges; the APB
+  side, still seeing copies from before the reset (acknowledge, abort and core alive high,
+  agreeing on two edges), raises its alive flag, sees the core side not alive on the next edge
+  and drops it, and raises it again; the core side's copy of that flag goes high, low and high,
+  so the core side leaves its answering state, enters it again with the acknowledge high and
+  the abort flag still set, and leaves it. The APB side sees the short low of the acknowledge,
+  starts a request, and takes the following high acknowledge as its answer, an abort; the core
+  side takes that request and executes and answers it. So an access executed with no core
+  reset since is refused (``p_abort_after_core_rst``, ``p_ans_decided_apb_side``), an access
+  is executed twice (``p_req_taken_once``) and an answer carries another access's word
+  (``p_real_ans_whole``). With an APB reset alone (cdc_rr_apb1) the APB side's alive flag,
+  raised one step before its own reset, is caught by the core side's first stage (a change in
+  the setup window), and the same exchange follows: the first transfer after the APB reset is
+  refused and executed, against What each reset alone does, APB reset rows.
+- An APB reset asserted a few steps after a request rose, before the next APB edge
+  (cdc_rr_apb1_r4, at the stated ratio): the core side's second synchronizer stages still show
+  the request high and the APB side alive for two more core edges, and it takes the request at
+  the second core edge after the APB reset, where What each reset alone does, APB reset, access
+  raised, says that a request not taken before the APB reset is never taken
+  (``p_req_take_raised``). No crossing whose levels pass through two-flop synchronizers can see
+  an APB reset within its last two core edges, so the row claims more than such a crossing can
+  give; the page, not only the RTL, needs the change (for example: a request raised within
+  three core cycles of the APB reset may still be taken once, its response discarded).
+- Latency (cdc_rr_live_r4, no reset after the first): the acknowledge rose between the first
+  and second APB edges after the take; its copy resolved one edge late while the abort copy,
+  which changed at the same core edge, resolved at once, so the copies agreed one edge later
+  and ``src_rsp_valid_o`` rose at the fifth APB edge after the acknowledge (the sixth after
+  the take), where the cycles table and Common cells, ehn_cdc_rr, give three to four
+  (``p_live_ans_bound``).
 
 What these tasks cannot show. The model is zero-delay: a flop that one side reads raw from the
-other (the request and response words, and any level read without a synchronizer) takes the
-other side's value of the step before the edge, never a value in its setup window, so a
-metastability hazard of a flop read raw is not visible to it; only the synchronized levels
-are given the old-or-new choice. That the words are stable while read is the SDC's max-delay
-constraint and the rules above, not a result of these tasks. The properties are not yet
-written as concurrent SVA in the Verilator bench (``ehn_blocks_tb.sv`` does not instantiate
-the crossing): that part of the requirement is unmet for this block. The parameters are small
-(a 2-bit request word, a 3-bit response word); the register block's 49-bit and 33-bit words
-are not run.
+other (the request and response words) takes the other side's value of the step before the
+edge, never a value in its setup window, so a metastability hazard of a flop read raw is not
+visible to it; only the synchronized levels are given the choices above. That the words are
+stable while read is the SDC's max-delay constraint and the rules above, not a result of these
+tasks. Liveness is bounded and only without resets after the first (cdc_rr_live_r4): no task
+shows that an access is answered after a core reset (the page's "back about eight APB
+cycles"), or that the first access after the start is taken within a bound.
+``p_abort_after_core_rst`` lets through an abort after an APB reset alone when the responder
+has answered nothing since its last reset; ``p_req_no_take_after_core_rst`` covers a request
+raised up to the first core edge after the reset's release, not every request raised before
+the APB side has seen the reset (the page's wider claim). These tasks do not run the
+properties as concurrent SVA in Verilator; that half of the requirement is not shown here. The
+parameters are small (a 2-bit request word, a 3-bit response word); the register block's
+49-bit and 33-bit words are not run.
 
 Deliberate test bugs
 --------------------

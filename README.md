@@ -309,12 +309,13 @@ and soc-cluster, named in Set-up below):
 - test `edge-pair::fault_iso_auto`: fails with "HN_FLT_STATUS 0x21: sources the injection does not raise" or "HN_FLT_STATUS 0x21 after the fenced request: a source other than CCP_PARITY": 27 of its injections (54 errors, two checks each); the automatic isolation of the faulty port starts the snoop filter's isolation sweep, whose recalls of the lines the port owns complete by snoop timeout and log SNP_TMO (doc/units/snoop_filter.rst, Isolation sweep); the test expects CCP_PARITY alone in HN_FLT_STATUS after the fenced request
 - test `soc-cluster::read_miss_throughput_evict`: misses `read_miss_throughput_evict` at 0.173: read-miss streams on a footprint far beyond the ways of their sets (0.031 before one waiter was woken per full-set event): each evicting miss still takes three lookups and waits for its victim's Inv round trip, with at most TRK_VIC_RES victims in flight (install in the same update, doc/protocol.rst, Full-rate eviction, is specified and not built)
 - test `soc-cluster::stalled_client_evict`: misses `stalled_client_evict_ratio` at 0.148: the other ports' evicting streams fall from 0.162 to 0.024 lines/cycle while port 0 holds its snoop answers: the victim entries (TRK_VIC_RES) are shared by every port, so one client that does not answer its victims' Inv holds them all until its snoop timeout (a victim buffer with a per-port share is specified work of full-rate eviction, not built)
-- test `formal-blocks::cdc_rr`: fails with "FAIL": the request/response crossing (ehn_cdc_rr) with free clocks, resets at any time and synchronizers that may resolve a changed level either way: p_ans_word, p_take_once, p_rst_ans and p_src_decides are disproved; the core side leaves its answering state on a stale copy of the APB side's alive flag, drops and raises its acknowledge, and the APB side takes that abort as the answer of a request the core side then executes, once or twice (doc/test_plan.rst, Formal proofs of control blocks)
-- test `formal-blocks::cdc_rr_core1`: fails with "FAIL": as cdc_rr with one core-side reset after the first and no second APB-side one: p_ans_word, p_take_once and p_src_decides are disproved (the same sequence)
-- test `formal-blocks::cdc_rr_apb1`: fails with "FAIL": as cdc_rr with one APB-side reset after the first and no second core-side one: p_ans_word, p_take_once and p_src_decides are disproved (the same sequence)
-- test `formal-blocks::cdc_rr_r4`: fails with "FAIL": as cdc_rr with the stated clock ratio (at least four core-side edges between two APB-side edges): p_ans_word, p_rst_ans and p_src_decides are disproved
-- test `formal-blocks::cdc_rr_core1_r4`: fails with "FAIL" or "TIMEOUT": as cdc_rr_core1 with the stated clock ratio (522 s to FAIL alone; TIMEOUT at 900 s beside make test in the .ci/run of this revision): p_ans_word and p_src_decides are disproved (an access that the core side executed and answered is refused)
-- test `formal-blocks::cdc_rr_r4_cover`: fails with "TIMEOUT": the cover points under the stated clock ratio need more steps than smtbmc reaches in 600 s (step 70 of 100; c_ans_real and c_rst_real not reached); so cdc_rr_apb1_r4's pass is not shown free of vacuity for the real answers
+- test `formal-blocks::cdc_rr`: fails with "FAIL": the request/response crossing (ehn_cdc_rr) with free clocks, resets at any time and synchronizers that resolve a changed level late or, in the setup window, to the level before it: p_req_taken_once, p_req_take_raised, p_abort_after_core_rst, p_real_ans_whole and p_ans_decided_apb_side are disproved; after a reset of either side the synchronized copies of the alive flags lag, the core side leaves its answering state, enters it again with the acknowledge high and the abort flag set and leaves it, and the APB side takes that acknowledge as the abort answer of a request it started in the short low, which the core side then executes (once or twice); a request whose APB reset comes before the next APB edge after it rose is still taken (Test plan, Formal proofs of control blocks)
+- test `formal-blocks::cdc_rr_core1`: fails with "FAIL": as cdc_rr with one core-side reset after the first and no second APB-side one: the same five properties are disproved (the same sequences)
+- test `formal-blocks::cdc_rr_apb1`: fails with "FAIL": as cdc_rr with one APB-side reset after the first and no second core-side one: the same five properties are disproved; the APB side's alive flag, raised one step before its own reset, is caught by the core side's synchronizer, and the first transfer after the APB reset is refused and executed
+- test `formal-blocks::cdc_rr_r4`: fails with "FAIL": as cdc_rr at the stated clock ratio (at least four core-side edges between two APB-side edges): p_req_take_raised, p_abort_after_core_rst, p_real_ans_whole and p_ans_decided_apb_side are disproved
+- test `formal-blocks::cdc_rr_core1_r4`: fails with "FAIL" or "TIMEOUT": as cdc_rr_core1 at the stated clock ratio: p_abort_after_core_rst and p_ans_decided_apb_side are disproved (an access that the core side executed and answered, with no core reset since, is refused), p_real_ans_whole was disproved at 112 steps in 603 s and was still undecided at the 900 s limit on a machine at a load average of 50
+- test `formal-blocks::cdc_rr_apb1_r4`: fails with "FAIL": as cdc_rr_apb1 at the stated clock ratio: p_req_take_raised is disproved: an APB reset asserted before the next APB edge after a request rose, the core side's synchronizers still show the request high and the APB side alive, and it takes the request, where the register block page (What each reset alone does, APB reset, access raised) says a request not taken before the APB reset is never taken; no crossing through two-flop synchronizers can see an APB reset within its last two core edges, so the page's row claims more than such a crossing can give
+- test `formal-blocks::cdc_rr_live_r4`: fails with "FAIL": the latency bounds of the register block page's cycles table at the stated clock ratio with no reset after the first: p_live_ans_bound is disproved: src_rsp_valid_o rises at the fifth APB edge after the acknowledge (the sixth after the take; the table gives three to four) when the acknowledge copy resolves one edge late and the abort copy, changed at the same core edge, at once
 - test `edge-pair::ingress_client_reset`: fails with "port 0's rate after port 1's client reset: 0.8": from the RC client's reset until its credit accounting is back at zero the MESI-class port's rate is 0.818 of its baseline (0.9 is the port-independence aim the test borrows from stalled_client): the reset client's unused credits (up to CRD_OUT_MAX = 4 of edge-pair's 14 request entries) stay counted as taken for 2P to 3P cycles of HN_TMO_ING until the window reclaims them (0.976 after the recovery)
 - test `soc-cluster::ingress_client_reset`: fails with "the test needs an RC port and a MESI-class port": soc-cluster has no RC port (CCP_RC_MASK 0), so the test cannot run there
 - test `edge-pair::atomic_dir_o_sharer`: fails with "skipped:": the case (a sharer's ATOMIC on a DIR_O line in MOESI, row AT3) needs two MESI-class ports and edge-pair has one; the test runs in soc-cluster only
