@@ -3198,7 +3198,13 @@ cycles"), or that the first access after the start is taken within a bound.
 ``p_abort_after_core_rst`` lets through an abort after an APB reset alone when the responder
 has answered nothing since its last reset; ``p_req_no_take_after_core_rst`` covers a request
 raised up to the first core edge after the reset's release, not every request raised before
-the APB side has seen the reset (the page's wider claim). These tasks do not run the
+the APB side has seen the reset (the page's wider claim). The responder's request channel
+has no hold property: Common cells, ehn_cdc_rr, says ``dst_req_valid_o`` stays until
+``dst_req_ready_i``, and What each reset alone does, APB reset, access raised, that a request
+not taken before the APB reset is never taken, which cannot both hold for a request on offer
+when the APB reset comes; in simulation Common cells, Bound checkers, binds ``ehn_hs_chk`` to
+that channel (not run here). The requester's request channel and the responder's response
+channel are inputs here, left free beyond the requester's reset. These tasks do not run the
 properties as concurrent SVA in Verilator; that half of the requirement is not shown here. The
 parameters are small (a 2-bit request word, a 3-bit response word); the register block's
 49-bit and 33-bit words are not run.
