@@ -161,6 +161,7 @@ formal:
 	python3 dv/formal/run_formal.py --jobs $(FORMAL_JOBS) $(SPIN_BOUNDS) \
 	  --blocks $(BLOCK_PROOFS) || rc=1; \
 	$(MAKE) --no-print-directory formal-blocks-sim || rc=1; \
+	$(MAKE) --no-print-directory formal-cdc-sim || rc=1; \
 	exit $$rc
 
 formal-protocol:
@@ -187,6 +188,41 @@ formal-blocks-sim:
 	    tail -5 build/formal/blocks_tb/seed$$seed.log; exit 1; fi; \
 	  echo "PASS  block bench seed $$seed: $$(grep 'cycles done' build/formal/blocks_tb/seed$$seed.log)"; \
 	done
+
+# formal-cdc-sim: the request/response crossing (ehn_cdc_rr) in a Verilator random bench
+# (dv/formal/blocks/ehn_cdc_rr_tb.sv, file list cdc_rr_tb.f): the interface properties of
+# dv/assertions/common/ehn_cdc_rr_chk.sv as concurrent SVA and the bench's scoreboard, on two
+# asynchronous clocks, random resets of each side and synchronizers that resolve a changed level
+# either way. Two seed groups of CDC_SEEDS seeds, CDC_CYCLES core or APB cycles each:
+# stated_ratio (100 and 500 MHz with jitter, seeds 1...) and any_ratio (seeds 1001...). A seed
+# passes only with exit status 0, its "cycles done" line and no error; one result line per
+# group, judged by dv/known_issues.py as formal-cdc-sim::<group>; a build error fails.
+CDC_TB_F   := dv/formal/blocks/cdc_rr_tb.f
+CDC_TB_DIR := build/formal/cdc_rr_tb
+CDC_SEEDS  := 100
+CDC_CYCLES := 40000
+.PHONY: formal-cdc-sim
+formal-cdc-sim:
+	@echo "== formal-cdc-sim: the request/response crossing's properties in a random bench"
+	@mkdir -p $(CDC_TB_DIR)
+	@verilator --binary --assert --timing -Wno-fatal -O2 --timescale 1ps/1ps --Mdir $(CDC_TB_DIR) \
+	  --top-module ehn_cdc_rr_tb -f $(CDC_TB_F) > $(CDC_TB_DIR)/build.log 2>&1 || \
+	  { echo "FAIL  formal-cdc-sim: build error ($(CDC_TB_DIR)/build.log)"; exit 1; }
+	@rc=0; for g in 0 1; do \
+	  case $$g in 0) name=stated_ratio;; *) name=any_ratio;; esac; fails=""; n=0; req=0; \
+	  for i in $$(seq 1 $(CDC_SEEDS)); do seed=$$((g * 1000 + i)); log=$(CDC_TB_DIR)/seed$$seed.log; \
+	    $(CDC_TB_DIR)/Vehn_cdc_rr_tb +verilator+seed+$$seed +group=$$g +cycles=$(CDC_CYCLES) \
+	      > $$log 2>&1; st=$$?; \
+	    if [ $$st -eq 0 ] && grep -q "cycles done" $$log && ! grep -q "%Error" $$log; then \
+	      n=$$((n + 1)); req=$$((req + $$(sed -n "s/.*cycles done: \([0-9]*\) requests.*/\1/p" $$log))); \
+	    else fails="$$fails$$(grep -o -m1 "CHECK [a-z_0-9]*" $$log || echo "CHECK no_result_exit_$$st") (seed $$seed)\n"; fi; \
+	  done; \
+	  if [ -z "$$fails" ]; then line=$$(python3 dv/known_issues.py test formal-cdc-sim::$$name --pass); \
+	  else line=$$(python3 dv/known_issues.py test formal-cdc-sim::$$name --fail "$$(printf "$$fails")"); fi || rc=1; \
+	  echo "$$line: $$n of $(CDC_SEEDS) seeds pass, $(CDC_CYCLES) cycles each, $$req requests$$( \
+	    [ -z "$$fails" ] || printf "$$fails" | awk '{c[$$2]++; if (!($$2 in f)) f[$$2] = $$4} \
+	      END {for (k in c) printf "; %s in %d seeds (first: seed %s", k, c[k], f[k]}')"; \
+	done; exit $$rc
 
 # Coverage: make test builds the COV_CONFIGS simulators with coverage (dv/run.py --coverage)
 # and each of their top-level tests writes build/sim/<config>/<test>/coverage.dat; this merges

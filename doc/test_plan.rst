@@ -3110,6 +3110,85 @@ the crossing): that part of the requirement is unmet for this block. The paramet
 (a 2-bit request word, a 3-bit response word); the register block's 49-bit and 33-bit words
 are not run.
 
+The crossing in a Verilator random bench (``make formal-cdc-sim``, part of ``make formal``).
+``dv/formal/blocks/ehn_cdc_rr_tb.sv`` (file list ``cdc_rr_tb.f``) runs ``ehn_cdc_rr`` at the
+register block's widths (49-bit request, 33-bit response) with ``ehn_sync`` replaced by
+``ehn_sync_rand_sim.v`` (at each edge a bit that changed since the last one enters the first
+stage as its old or its new level at random, each bit on its own, so each level follows after
+two or three edges; reset values as the cell's). Written from Common cells, ehn_cdc_rr, and
+Register block, The crossing and What each reset alone does; the checks use only the
+crossing's ports.
+Clocks: group stated_ratio, 100 and 500 MHz, each period within 0.5 % of its figure, up to 2 %
+jitter per half period, random phases; group any_ratio, each period 1 to 16 ns (either side
+faster), up to 8 % jitter. Each side is reset alone at random times (mixes from none to a reset
+every 40 APB or 60 core cycles), at least two cycles of its own clock and the APB side also at
+least three core cycles, released just after an edge of its own clock. Valid and ready are
+random on all four channels with stalls of up to 8 cycles (any_ratio also withdraws requests
+before their take in half its seeds, as the register block's APB side may); the responder
+answers each request it takes once, after 0 to 30 cycles. Properties: ``ehn_cdc_rr_chk``
+(``dv/assertions/common``, one instance per interface, concurrent SVA without ``or``,
+``within`` or ``[->N]``) checks on the requester side the held request where the producer
+holds it (``rr_src_req_held``, ``rr_src_req_stable``), the held answer (``rr_src_rsp_held``,
+``rr_src_rsp_stable``), zero data with the abort flag (``rr_src_abort_zero``), one request at a
+time (``rr_src_one_at_a_time``), an answer only for a request outstanding
+(``rr_src_ans_taken``), every request answered within a bound (``rr_src_ans_bound``) and every
+request offered while none is outstanding taken within a bound (``rr_src_take_bound``), and on
+the responder side the held request (``rr_dst_req_held``, ``rr_dst_req_stable``) and response
+(``rr_dst_rsp_held``, ``rr_dst_rsp_stable``), one request at a time
+(``rr_dst_one_at_a_time``), ready while a response is awaited (``rr_dst_rsp_ready``) and
+known levels; the bench's scoreboard, which follows every request by a tag in its word,
+checks the cross-domain rules: the responder takes the requester's whole word
+(``sb_take_word``), at most once (``sb_take_once``), never after its answer
+(``sb_take_answered``), never a request taken by the requester up to the second APB edge after
+a core reset's assertion or during it and not taken before it (``sb_core_rst_no_take``), and
+never one dropped by an APB reset unless offered within three core edges of it
+(``sb_apb_rst_no_take``); a real answer is the responder's whole response word of that request
+(``sb_ans_word``), never an earlier request's (``sb_no_stale``); an abort only for a request
+that was outstanding at a core reset's assertion or taken between it and the time the APB side
+must see the core side alive again (the assertion, 4 APB edges, the release, 4 core edges and
+5 APB edges out of APB reset: one edge more than the two to three of each synchronizer pass)
+(``sb_abort_allowed``); never an abort once the APB side has had 4 APB edges (the cycles
+table's 3 to 4) after the responder's answer with no core reset (``sb_exception_whole``); at
+the end, with resets and new requests stopped, every request answered and the crossing idle
+(``sb_drain``). The bounds are the cycles table with each step at its longest plus one edge,
+at the longest jittered periods over the shortest APB period: the answer 1 APB + 4 core
+edges + the responder's stall and delay + 1 core + 5 APB edges, plus 6 APB edges for an answer
+at once after a core reset and 2 APB and 2 core edges of margin; the take 14 APB + (stall + delay + 10) core edges, the path
+after an APB reset. A seed passes only with exit status 0, its "cycles done" line and no
+error; each group prints one result line, judged by ``dv/known_issues.py`` as
+``formal-cdc-sim::<group>``; a build error fails the target. Results on this revision's
+crossing (100 seeds per group, 40,000 core or APB cycles each; about 25 s of CPU to build and
+28 s to run on the shared machine): stated_ratio FAIL, 82 of 100 seeds pass
+(``rr_dst_req_held`` in 17, ``sb_core_rst_no_take`` in 1); any_ratio FAIL, 63 of 100
+(``rr_dst_req_held`` in 36, ``sb_no_stale`` in 1). Development runs of 1,000 seeds per group
+of 100,000 cycles, continuing past errors, showed no other kind: stated_ratio
+``rr_dst_req_held`` in 305 seeds (each 4 to 8 ns after an APB reset), ``sb_core_rst_no_take``
+in 22 and ``sb_no_stale`` in 3; any_ratio ``rr_dst_req_held`` in 515,
+``sb_core_rst_no_take`` in 7, ``sb_no_stale`` in 7 and ``rr_dst_req_stable`` in 1 (the APB
+side, having taken an abort as the answer, loads its next request word while the core side
+offers the old one). The sequences, each read in the trace of one or two seeds
+(``+trace +sync_trace``): (1) an APB reset while the core side offers the request: the core side sees the
+request low and withdraws ``dst_req_valid_o`` before ``dst_req_ready_i`` (Common cells,
+ehn_cdc_rr: it "stays until ``dst_req_ready_i``"); (2) (seeds 20 and 74) two core resets about 40 ns apart: the
+second's release finds the APB side's alive flag low from its reaction to the first, so the
+core side raises its alive flag and, on a copy that mixes the new alive level with the old
+acknowledge, the APB side raises its own, and the core side takes a request that the APB side
+started at the second APB edge after the second reset on its view from before it (What each
+reset alone does: the core side answers no request until the APB side has seen it not alive);
+(3) after a core reset the core side leaves its answering state on a sample of the request low
+taken as it rose, the APB side takes the abort acknowledge as the answer of that request, the
+core side executes it, and its response is taken as the next request's answer. The three are
+listed in README.md's Known issues. Deliberate faults, each in a wrapper around a copy of the
+crossing in the build folder (never committed), six stated_ratio seeds of 100,000 cycles: core
+resets after the first one kept from the crossing fail 5 seeds (``sb_core_rst_no_take``,
+``rr_src_ans_bound``); APB resets likewise fail 5 (``rr_src_ans_taken``); the abort flag
+dropped fails 5 (``sb_ans_word``); the sixth seed of each has no reset of that side after the
+first, or no abort. Not shown: the model is zero-delay, so a word or flag that one side reads
+raw from the other is never caught changing in its setup window (the SDC's max-delay
+constraint and the rules above are not checked here); a pulse of a level that starts and ends
+between two edges is never seen; ``ehn_cdc_rr_chk`` is not bound in the top-level simulations
+(``ehn_common_bind.sv`` binds only ``ehn_hs_chk`` to the crossing).
+
 Deliberate test bugs
 --------------------
 
