@@ -315,6 +315,8 @@ and soc-cluster, named in Set-up below):
 - test `formal-blocks::cdc_rr_r4`: fails with "FAIL": as cdc_rr with the stated clock ratio (at least four core-side edges between two APB-side edges): p_ans_word, p_rst_ans and p_src_decides are disproved
 - test `formal-blocks::cdc_rr_core1_r4`: fails with "FAIL" or "TIMEOUT": as cdc_rr_core1 with the stated clock ratio (522 s to FAIL alone; TIMEOUT at 900 s beside make test in the .ci/run of this revision): p_ans_word and p_src_decides are disproved (an access that the core side executed and answered is refused)
 - test `formal-blocks::cdc_rr_r4_cover`: fails with "TIMEOUT": the cover points under the stated clock ratio need more steps than smtbmc reaches in 600 s (step 70 of 100; c_ans_real and c_rst_real not reached); so cdc_rr_apb1_r4's pass is not shown free of vacuity for the real answers
+- test `formal-cdc-sim::stated_ratio`: fails with "rr_dst_req_held" or "sb_core_rst_no_take" or "sb_no_stale": the request/response crossing (ehn_cdc_rr) in its Verilator random bench at 100 and 500 MHz: the core side withdraws an offered request when it sees an APB reset, before dst_req_ready_i; after two core resets about 40 ns apart it executes a request that the APB side started before it had seen the second; after a core reset it executes a request that the APB side answered with the abort and gives its response to the next request (Test plan, Formal proofs of control blocks)
+- test `formal-cdc-sim::any_ratio`: fails with "rr_dst_req_held" or "sb_core_rst_no_take" or "sb_no_stale": as formal-cdc-sim::stated_ratio with the two clocks at any ratio from 1 to 16 ns each (the same three sequences)
 - test `edge-pair::ingress_client_reset`: fails with "port 0's rate after port 1's client reset: 0.8": from the RC client's reset until its credit accounting is back at zero the MESI-class port's rate is 0.818 of its baseline (0.9 is the port-independence aim the test borrows from stalled_client): the reset client's unused credits (up to CRD_OUT_MAX = 4 of edge-pair's 14 request entries) stay counted as taken for 2P to 3P cycles of HN_TMO_ING until the window reclaims them (0.976 after the recovery)
 - test `soc-cluster::ingress_client_reset`: fails with "the test needs an RC port and a MESI-class port": soc-cluster has no RC port (CCP_RC_MASK 0), so the test cannot run there
 - test `edge-pair::atomic_dir_o_sharer`: fails with "skipped:": the case (a sharer's ATOMIC on a DIR_O line in MOESI, row AT3) needs two MESI-class ports and edge-pair has one; the test runs in soc-cluster only
