@@ -3157,10 +3157,13 @@ at once after a core reset and 2 APB and 2 core edges of margin; the take 14 APB
 after an APB reset. A seed passes only with exit status 0, its "cycles done" line and no
 error; each group prints one result line, judged by ``dv/known_issues.py`` as
 ``formal-cdc-sim::<group>``; a build error fails the target. Results on this revision's
-crossing (100 seeds per group, 40,000 core or APB cycles each; about 25 s of CPU to build and
-28 s to run on the shared machine): stated_ratio FAIL, 82 of 100 seeds pass
-(``rr_dst_req_held`` in 17, ``sb_core_rst_no_take`` in 1); any_ratio FAIL, 63 of 100
-(``rr_dst_req_held`` in 36, ``sb_no_stale`` in 1). Development runs of 1,000 seeds per group
+crossing (100 seeds per group, 40,000 core or APB cycles each; 49 s of CPU with the build, on
+the shared machine): stated_ratio FAIL, 82 of 100 seeds pass (``rr_dst_req_held`` in 17,
+``sb_core_rst_no_take`` in 1); any_ratio FAIL, 63 of 100 (``rr_dst_req_held`` in 36,
+``sb_no_stale`` in 1). The 145 seeds that ran to the end saw 202,356 requests: 114,839 real
+answers (1,891 of them whole after a core reset that came after the response), 82,679 aborts
+(77,790 answered without a take by the responder, 2,282 after its response), 5,149 requests
+dropped by an APB reset (508 of them still taken), 8,544 APB and 22,912 core resets. Development runs of 1,000 seeds per group
 of 100,000 cycles, continuing past errors, showed no other kind: stated_ratio
 ``rr_dst_req_held`` in 305 seeds (each 4 to 8 ns after an APB reset), ``sb_core_rst_no_take``
 in 22 and ``sb_no_stale`` in 3; any_ratio ``rr_dst_req_held`` in 515,

@@ -157,7 +157,9 @@ module ehn_cdc_rr_chk #(
 
       // Each request is answered: the answer is offered within ans_max_i cycles of the take
       // (Register block, The crossing, the cycles table; the bound is the bench's, from the
-      // table and its environment's delays). This side's reset drops the request.
+      // table and its environment's delays). This side's reset drops the request. A reset of
+      // the other side does not suspend the bound: while the APB side sees the core side not
+      // alive, a raised request is withdrawn and answered at once (The crossing).
       rr_src_ans_bound :
       assert property (@(posedge clk) disable iff (chk_off) !chk_ans_late)
       else $error("CHECK rr_src_ans_bound: no answer %0d cycles after the take", chk_age_q);

@@ -199,6 +199,7 @@ module ehn_cdc_rr_tb;
   integer n_abort;
   integer n_abort_at_once;  // answered without a take by the responder
   integer n_abort_taken;  // taken by the responder, then refused
+  integer n_abort_refused;  // of those, answered by the responder before the abort
   integer n_real_after_rst;  // the exception: answered whole after a core reset
   integer n_drop;
   integer n_drop_taken;
@@ -476,6 +477,7 @@ module ehn_cdc_rr_tb;
           n_abort = n_abort + 1;
           if (!sb_dst_taken[cur_tag]) n_abort_at_once = n_abort_at_once + 1;
           else n_abort_taken = n_abort_taken + 1;
+          if (sb_rsp_given[cur_tag]) n_abort_refused = n_abort_refused + 1;
           if (trace) $display("%0t answer %0d abort", $time, cur_tag);
           if (!sb_abort_ok[cur_tag]) begin
             sb_fail("sb_abort_allowed", "abort answer with no core reset in reach", cur_tag);
@@ -659,6 +661,7 @@ module ehn_cdc_rr_tb;
     n_abort                  = 0;
     n_abort_at_once          = 0;
     n_abort_taken            = 0;
+    n_abort_refused          = 0;
     n_real_after_rst         = 0;
     n_drop                   = 0;
     n_drop_taken             = 0;
@@ -685,8 +688,8 @@ module ehn_cdc_rr_tb;
     if (next_tag > NTAG - 2) sb_fail("sb_tags", "more offers than tags", cur_tag);
     $write("ehn_cdc_rr_tb: %0d core and %0d APB cycles done: %0d requests (%0d real, ", dst_edges,
            src_edges, n_req, n_real);
-    $write("%0d aborts: %0d at once, %0d after the responder's take; ", n_abort, n_abort_at_once,
-           n_abort_taken);
+    $write("%0d aborts: %0d at once, %0d after the responder's take, %0d after its response; ",
+           n_abort, n_abort_at_once, n_abort_taken, n_abort_refused);
     $write("%0d whole after a core reset; %0d dropped by an APB reset, %0d of them taken), ",
            n_real_after_rst, n_drop, n_drop_taken);
     $display("%0d responder takes, %0d APB and %0d core resets, %0d withdrawn offers", n_dst_take,
