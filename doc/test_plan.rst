@@ -3182,15 +3182,24 @@ reset alone does: the core side answers no request until the APB side has seen i
 taken as it rose, the APB side takes the abort acknowledge as the answer of that request, the
 core side executes it, and its response is taken as the next request's answer. The three are
 listed in README.md's Known issues. Deliberate faults, each in a wrapper around a copy of the
-crossing in the build folder (never committed), six stated_ratio seeds of 100,000 cycles: core
-resets after the first one kept from the crossing fail 5 seeds (``sb_core_rst_no_take``,
-``rr_src_ans_bound``); APB resets likewise fail 5 (``rr_src_ans_taken``); the abort flag
-dropped fails 5 (``sb_ans_word``); the sixth seed of each has no reset of that side after the
-first, or no abort. Not shown: the model is zero-delay, so a word or flag that one side reads
+crossing in the build folder (never committed), 12 stated_ratio seeds of 100,000 cycles,
+continuing past errors: core resets after the first one kept from the crossing fail 10 seeds
+(``rr_src_ans_bound``, ``rr_src_take_bound``, ``sb_core_rst_no_take``); APB resets likewise
+fail 11 (``rr_src_ans_taken``, ``sb_ans_once``); the abort flag dropped fails 10
+(``sb_ans_word``); an answer held back six APB cycles and turned into an abort by a core reset
+meanwhile fails 10 (``sb_exception_whole``); the other seeds have no reset of that side after
+the first, or no abort. Two faults were not caught beyond the crossing's own failures: every
+offer to the responder held back eight core cycles, and an APB reset reaching the crossing
+three APB cycles late (the crossing withdraws or has already made the offer of a dropped
+request, so neither gives a late offer), so ``sb_apb_rst_no_take`` is shown by no deliberate
+fault. Not shown: the model is zero-delay, so a word or flag that one side reads
 raw from the other is never caught changing in its setup window (the SDC's max-delay
 constraint and the rules above are not checked here); a pulse of a level that starts and ends
-between two edges is never seen; ``ehn_cdc_rr_chk`` is not bound in the top-level simulations
-(``ehn_common_bind.sv`` binds only ``ehn_hs_chk`` to the crossing).
+between two edges is never seen; the abort window, the answer bound (not suspended by a core
+reset, since a raised request is withdrawn and answered at once) and the exception's four APB
+edges follow the mechanism of Register block, The crossing, and must be derived again if it
+changes; ``ehn_cdc_rr_chk`` is not bound in the top-level simulations (``ehn_common_bind.sv``
+binds only ``ehn_hs_chk`` to the crossing).
 
 Deliberate test bugs
 --------------------
