@@ -316,6 +316,8 @@ and soc-cluster, named in Set-up below):
 - test `formal-blocks::cdc_rr_core1_r4`: fails with "FAIL" or "TIMEOUT": as cdc_rr_core1 at the stated clock ratio: p_abort_after_core_rst and p_ans_decided_apb_side are disproved (an access that the core side executed and answered, with no core reset since, is refused), p_real_ans_whole was disproved at 112 steps in 603 s and was still undecided at the 900 s limit on a machine at a load average of 50
 - test `formal-blocks::cdc_rr_apb1_r4`: fails with "FAIL": as cdc_rr_apb1 at the stated clock ratio: p_req_take_raised is disproved: an APB reset asserted before the next APB edge after a request rose, the core side's synchronizers still show the request high and the APB side alive, and it takes the request, where the register block page (What each reset alone does, APB reset, access raised) says a request not taken before the APB reset is never taken; no crossing through two-flop synchronizers can see an APB reset within its last two core edges, so the page's row claims more than such a crossing can give
 - test `formal-blocks::cdc_rr_live_r4`: fails with "FAIL": the latency bounds of the register block page's cycles table at the stated clock ratio with no reset after the first: p_live_ans_bound is disproved: src_rsp_valid_o rises at the fifth APB edge after the acknowledge (the sixth after the take; the table gives three to four) when the acknowledge copy resolves one edge late and the abort copy, changed at the same core edge, at once
+- test `formal-cdc-sim::stated_ratio`: fails with "rr_dst_req_held" or "sb_core_rst_no_take" or "sb_no_stale": the request/response crossing (ehn_cdc_rr) in its Verilator random bench at 100 and 500 MHz: the core side withdraws an offered request when it sees an APB reset, before dst_req_ready_i; after two core resets about 40 ns apart it executes a request that the APB side started before it had seen the second; after a core reset it executes a request that the APB side answered with the abort and gives its response to the next request (Test plan, Formal proofs of control blocks)
+- test `formal-cdc-sim::any_ratio`: fails with "rr_dst_req_held" or "sb_core_rst_no_take" or "sb_no_stale": as formal-cdc-sim::stated_ratio with the two clocks at any ratio from 1 to 16 ns each (the same three sequences)
 - test `edge-pair::ingress_client_reset`: fails with "port 0's rate after port 1's client reset: 0.8": from the RC client's reset until its credit accounting is back at zero the MESI-class port's rate is 0.818 of its baseline (0.9 is the port-independence aim the test borrows from stalled_client): the reset client's unused credits (up to CRD_OUT_MAX = 4 of edge-pair's 14 request entries) stay counted as taken for 2P to 3P cycles of HN_TMO_ING until the window reclaims them (0.976 after the recovery)
 - test `soc-cluster::ingress_client_reset`: fails with "the test needs an RC port and a MESI-class port": soc-cluster has no RC port (CCP_RC_MASK 0), so the test cannot run there
 - test `edge-pair::atomic_dir_o_sharer`: fails with "skipped:": the case (a sharer's ATOMIC on a DIR_O line in MOESI, row AT3) needs two MESI-class ports and edge-pair has one; the test runs in soc-cluster only
