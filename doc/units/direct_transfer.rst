@@ -111,9 +111,18 @@ Signal                     Dir     Meaning
 ``tmo_valid_i``,           in      the safety manager's timeout report (event, registered in
 ``tmo_kind_i``,                    the safety manager): TMO_MEM and TMO_SNP act here (see
 ``tmo_trk_i``                      Timeouts), TMO_REQ is ignored
-``tmo_snp_rearm_o``,       out     [TRK_DEPTH] each: commit of a forwarded line / of a memory
-``tmo_mem_rearm_o``                line of the entry (see Timeouts, Commit), to the safety
+``tmo_snp_rearm_o``,       out     [TRK_DEPTH] each: a forwarded line of the entry decided / a
+``tmo_mem_rearm_o``                memory line of the entry on offer or an ATOMIC's complete
+                                   memory line held (see Timeouts, Commit), to the safety
                                    manager's snoop and memory timer restart inputs
+``cmt_o``                  out     [TRK_DEPTH] registered: a line of the entry was committed in
+                                   the previous cycle (a memory line taken by its destination,
+                                   a forwarded line decided; no timeout drops it any more), to
+                                   the tracker's ``dtx_cmt_i``
+``sent_o``                 out     [TRK_DEPTH] registered: a line of the entry (its hid) had
+                                   its beat 0 offered on a coherent port's DAT link for the
+                                   first time in the previous cycle (it completes there,
+                                   isolated or not), to the tracker's ``dtx_sent_i``
 ``iso_i``                  in      [N_CCP] the safety manager's port isolation (HN_ISO, level):
                                    an isolated port's lines are dropped where they wait, its
                                    slot discards a line not yet offered at one beat per cycle,
@@ -294,7 +303,9 @@ never waits in the stream for its destination: it waits parked in its entry's ow
   one cycle; a DROP line leaves at once. A ROUTE line not taken in its cycle of offer (it lost
   to another source, or the slot had no room) goes back at once: the entry stays complete and
   is picked again when its destination shows room (the arbiter has moved past it), and the
-  stream's next pick is offered in the next cycle.
+  stream's next pick is offered in the next cycle. Every offer of a ROUTE line restarts the
+  entry's memory timer; only the take commits the line (see Timeouts, Commit): a line given
+  back is still the stream's and may yet be dropped by a timeout or an isolation.
   ``rd_done`` pulses (registered) the cycle after a line leaves (taken or dropped) and the
   entry's complete flag clears.
 - The pick register and the offer stage each hold one line, so the stream moves up to one
@@ -351,9 +362,10 @@ The lane's park is a second instance of the memory stream's module (``ehn_dtx_ms
 `Memory streams`_) fed by the decided-line register instead of ``md_*``: lines parked by entry
 (an entry has at most one forward outstanding, so the park never overflows), picked round-robin
 when the table's room flag of the entry's destination is set, looked up by the entry's
-destination fields alone (routed, except a line for the atomic unit after a snoop timeout of
-its entry, see `Atomic lines`_; the forward record has been cleared), and offered to the
-destination for one cycle at a time. It is one more line source of every
+destination fields alone (routed unless the requester is an isolated coherent port; the
+forward record has been cleared), and offered to the destination for one cycle at a time. A
+parked line was committed when it was decided: the park takes no timeout report and its
+offers restart no timer and commit nothing. It is one more line source of every
 destination. A stopped destination thus holds the lane for at most four cycles per line, and
 never the owners' DAT links or the other requesters' data.
 
@@ -388,6 +400,11 @@ beat with ``ccp_hdat_valid`` low, a line that has not been offered on the link. 
 beat the link has been offered (``ccp_hdat_valid`` high in an earlier cycle: a registered
 *live* flag of the slot, cleared when its beat 1 leaves) completes under the link's rules:
 the offered beat stays valid with its payload until it is taken, and beat 1 follows beat 0.
+The first cycle of a line's beat 0 on the link (``live_o`` of the slot, ``ccp_hdat_valid``
+high and the *live* flag clear) is reported to the tracker by the line's hid (``sent_o``,
+registered one-hot per entry: an N_CCP-input OR of hid compares per entry): the tracker sends
+no isolation RSPH_ERR for that entry, and every other line of the isolated port, committed
+or not, is discarded with the RSPH_ERR as its request's answer.
 So every read and forward of the port's entries finishes (``rd_done``, ``fwd_done``) without
 its DAT link, except the one line already on the link, which waits for the client like any
 offered beat (it holds only that port's slot).
@@ -418,18 +435,22 @@ line waits by entry, never in a structure shared by the ports:
   is not a candidate; the stream's other lines are picked as usual. While such a complete line
   waits, the table's ``at_hold`` of the entry (kind AT, routed, collection not finished) with
   the stream's complete flag restarts the entry's memory timer in every cycle
-  (``tmo_mem_rearm_o``): memory has answered, and the wait is timed by the snoop timer. A snoop
-  timeout counts the missing Inv-Acks as given (the collection finishes), and the line then
-  goes to the atomic unit (the tracker sends no RSPH_ERR for an action with invalidations
-  only).
+  (``tmo_mem_rearm_o``): memory has answered, and the wait is timed by the snoop timer. The
+  restart does not commit the line: it is committed only when the atomic unit's line register
+  takes it (``cmt_o``). A snoop timeout counts the missing Inv-Acks as given (the collection
+  finishes), and the line then goes to the atomic unit (the tracker sends no RSPH_ERR for an
+  action with invalidations only and keeps the atomic done wait).
 - AT3, the owner's line: the lane's decided-line register holds it while the forward is not
   yet done, so the collection is never finished then; the lane's request to the atomic unit
   is tied 0 and the line goes to the lane's park in the lane's four cycles, which gives the
-  forward done. It leaves the park when the collection is finished (the same room term). A
-  snoop timeout of the entry while it is parked (a silent sharer; the tracker answers RSPH_ERR
-  and ends the atomic wait, as the action forwarded) sets the entry's *park kill* flag (reset,
-  cleared by the entry's next action): the park's lookup reads route clear and its room set,
-  so the parked line is dropped, not computed.
+  forward done. The line was committed in its first cycle in the decided-line register, as
+  every forwarded line is. It leaves the park when the collection is finished (the same room
+  term). A snoop timeout of the entry while it is parked is a silent sharer's (the owner's
+  answer has been counted): the missing Inv-Ack is counted as given, the collection
+  finishes, and the parked line goes to the atomic unit; the tracker sends no RSPH_ERR (the
+  line is committed, ``doc/units/tracker.rst``, Error completion) and keeps the atomic done
+  wait. The unit computes on the owner's line, writes the result back (the owner's dirty data
+  with it) and returns the old line as the ATOMIC's DATA.
 
 So a client that stops its SNP link delays only the atomics whose lines it holds as a sharer
 or owner; their lines wait in their entries' places, and other atomics' lines pass them.
@@ -497,20 +518,30 @@ one report per cycle at most, registered there. Kind TMO_REQ is a report only an
   offered in the report's cycle, so the report wins over a take), a SNP_DIRTY answer is
   written to memory poisoned (the row's write-back, or this one: the late answer's data is not
   used, and the line is not left stale), and its ``fwd_done`` pulses as usual.
-- Commit (doc/units/safety.rst, Timeouts, the decision between a timeout and a line): a
-  routed line in its first cycle of offer with no report of its entry on ``tmo_*`` in that
-  cycle commits: the forwarded-data lane's decided-line register raises
-  ``tmo_snp_rearm_o[entry]``, a memory stream's offer stage ``tmo_mem_rearm_o[entry]``
-  (combinational from the registers: the line's valid, first-cycle
-  and route flags and the compare of its entry with the report's). The safety manager
-  restarts the entry's running timers of those kinds, which cancels a report it would register
-  in that cycle, so no report of the entry meets the line after it commits and the line is
-  delivered. A memory stream's offered line is withheld in a cycle with a TMO_MEM report of its
-  entry (the park's with a TMO_SNP report), so the report wins over a take there too. The park's
-  offers commit nothing (the forward was done when the line was parked). After a report in cycle c
-  for an entry whose forward record was still waiting, exactly one more ``fwd_done`` of the entry
-  follows (the completion's, or the one of an answer already taken); a ``fwd_done`` of the entry in
+- Restart and commit (doc/units/safety.rst, Timeouts, the decision between a timeout and a
+  line). A routed line on offer with no report of its entry on ``tmo_*`` in that cycle
+  restarts the entry's timer: the forwarded-data lane's decided-line register in its first
+  cycle raises ``tmo_snp_rearm_o[entry]``, a memory stream's offer stage in each cycle of
+  offer ``tmo_mem_rearm_o[entry]`` (combinational from the registers: the line's valid,
+  first-cycle and route flags, the compare of its entry with the report's, and the offer
+  stage's one-hot entry). The safety manager restarts the entry's running timers of those
+  kinds, which cancels a report it would register in that cycle, so no report of the entry
+  meets a line that is taken. A memory stream's offered line is withheld in a cycle with a
+  TMO_MEM report of its entry, so the report wins over a take. The restart is not the
+  commit: a line is committed (``cmt_o``, registered, to the tracker's ``dtx_cmt_i``) when no
+  timeout can drop it any more, that is when a memory stream's offered line is taken by its
+  destination (a coherent or I/O slot, the atomic line register), and for a forwarded line in
+  its first cycle in the decided-line register (the line is then taken within two cycles or
+  parked, and the park takes no timeout report). A memory line given back is not committed;
+  it is decided again at its next offer, and a MEM report in between drops it (the tracker
+  answers RSPH_ERR). The park's offers restart and commit nothing (the forward was done and
+  the line committed when it was decided). After a report in cycle c for an entry whose
+  forward record was still waiting, exactly one more ``fwd_done`` of the entry follows (the
+  completion's, or the one of an answer already taken); a ``fwd_done`` of the entry in
   cycle c itself was the answer's, and none follows.
+- Isolation is decided apart from the commit (`Destination slots`_): a committed line is
+  still discarded when its requester's port is isolated before the line's beat 0 has been
+  offered on the link; ``sent_o`` tells the tracker which lines were offered.
 
 Latency
 -------
@@ -698,9 +729,10 @@ Known weaknesses
 - AT3 (ATOMIC meeting a dirty owner) while the atomic destination is not in use: the owner's
   line goes to the requester and no row asks for a write-back, so with the directory going to I
   the dirty line is not written to memory. With the atomic unit in use, the unit writes it.
-- A timeout report that arrives after a line entered its destination slot, or after a
-  forwarded line entered the lane's park, does not stop that line: the requester may get the
-  DATA and then the tracker's RSPH_ERR.
+- A requester that holds its DAT link longer than HN_TMO_MEM while its memory lines wait in
+  a stream (offered and given back, not committed) gets RSPH_ERR for them at the memory
+  timeout (and a MEM_RESP at the late done), though memory answered: only an ATOMIC's held
+  line restarts the memory timer in every cycle of its wait.
 - A forwarded line in the lane's park is delivered with the entry's destination fields as they
   are when it leaves. The tracker frees an entry only after its requester's COMP_ACK, which
   follows the DATA, so this holds the line's own fields; but an isolation that closes the

@@ -218,9 +218,11 @@ Signal                       Dir     Meaning
                                      whose snoop answer the entry still waits for
 ``tmo_snp_now_i``            in      [TRK_DEPTH] level per entry: its armed snoop timer is due at
                                      once (the entry waits for a port that cannot answer)
-``tmo_snp_rearm_i``,         in      [TRK_DEPTH] event per entry: direct transfer committed a
-``tmo_mem_rearm_i``                  line of the entry; its running snoop / memory timer restarts
-                                     (Timeouts, the decision between a timeout and a line)
+``tmo_snp_rearm_i``,         in      [TRK_DEPTH] event per entry: direct transfer decided a
+``tmo_mem_rearm_i``                  forwarded line / offered a memory line of the entry (or
+                                     holds an ATOMIC's complete memory line); its running
+                                     snoop / memory timer restarts (Timeouts, the decision
+                                     between a timeout and a line)
 **Timeout actions** (to the tracker, the snoop unit and direct transfer)
 ``tmo_err_valid_o``          out     pulse: complete entry ``tmo_err_trk_o`` with error for the
                                      timeout ``tmo_err_kind_o`` (SNP or MEM); no ready, the
@@ -354,12 +356,13 @@ What a timeout does:
 - Timer events: the snoop timer starts when the snoop unit issues the entry's snoops and stops
   when it has counted the last answer (one cycle after that answer's event); the memory timer
   starts at the entry's AR or write intake and stops at the tracker's registered read or write
-  done. Direct transfer adds one start event of each kind (the commit, below).
+  done. Direct transfer adds one restart event of each kind (the offer, below).
 - Decision between a timeout and a line (the requirements' corner case "a timeout firing in
   the same cycle as the late response arrives"): direct transfer decides every line it would
   deliver (a memory line or a forwarded line, to a coherent port, an I/O port or the atomic
-  unit) in the line's first cycle of offer, cycle c (the decided-line register of the
-  forwarded-data lane, the offer stage of a memory stream; ``doc/units/direct_transfer.rst``):
+  unit) in each cycle in which it offers the line, cycle c (the first cycle in the
+  decided-line register of the forwarded-data lane, each cycle of offer of a memory stream;
+  ``doc/units/direct_transfer.rst``):
 
   - a report of the line's entry on ``tmo_err_valid_o`` in c, or in an earlier cycle, wins:
     the line is not offered in c and is dropped (a report before c drops it at an earlier
@@ -368,15 +371,27 @@ What a timeout does:
     is the late answer: a forwarded line is reported CCP_ILLEGAL by the snoop unit (its answer
     event names an entry whose wait the timeout ended) and, when dirty, written to memory
     poisoned (its data is not used); a memory line is reported MEM_RESP (below);
-  - otherwise the line commits in c: direct transfer raises the entry's snoop timer restart
-    (a forwarded line) or memory timer restart (a memory line) in c
-    (``tmo_snp_rearm_o`` / ``tmo_mem_rearm_o`` of ``ehn_dtx`` to ``tmo_snp_rearm_i`` /
-    ``tmo_mem_rearm_i``, combinational from its registers). A restart sets a running timer
-    (age 1 to 7) back to 1 and leaves an idle one idle; like a start or stop in the cycle of
-    the report stage it cancels the pick (below), so no report of that kind for the entry is
-    registered in c or later; the unit that counts the answer (snoop unit) or the read done
-    (tracker) stops the timer one or more cycles later. The requester gets the DATA and no
-    error.
+  - otherwise direct transfer raises the entry's snoop timer restart (a forwarded line) or
+    memory timer restart (a memory line) in c (``tmo_snp_rearm_o`` / ``tmo_mem_rearm_o`` of
+    ``ehn_dtx`` to ``tmo_snp_rearm_i`` / ``tmo_mem_rearm_i``, combinational from its
+    registers). A restart sets a running timer (age 1 to 7) back to 1 and leaves an idle one
+    idle; like a start or stop in the cycle of the report stage it cancels the pick (below),
+    so no report of that kind for the entry is registered in c or later, and the line may be
+    taken in c.
+
+  The restart is not the commit. A line is *committed* (``cmt_o`` of direct transfer to the
+  tracker's ``dtx_cmt_i``, registered) once no timeout can drop it: a memory line when its
+  destination takes it in c (the unit that counts the read done, the tracker, then stops the
+  timer one or more cycles later), a forwarded line in c itself (it is then taken by the
+  requester's slot or written into the lane's park, and a parked line is never dropped by a
+  timeout; the snoop unit counts the answer and stops the timer). A memory line offered in c
+  and not taken (its slot was busy) goes back to its stream, not committed: its timer runs on
+  from the restart, the next offer is decided again in the same way, and a MEM report between
+  two offers drops it and the tracker answers RSPH_ERR. While an ATOMIC's complete memory line
+  waits for the entry's snoops (rows AT1, AT2) its memory timer restarts in every cycle
+  (memory has answered; the snoop timer times the wait), and the line is not committed by
+  that. The requester of a committed line gets the DATA and no error (unless its port is
+  isolated before the DATA is offered on its link: Port isolation).
 
   So each entry has exactly one outcome, DATA or RSPH_ERR, never both and never neither; the
   line is delivered at most once. In cycles of a forwarded line whose beat 1 is on direct
@@ -385,10 +400,13 @@ What a timeout does:
   A report with ``tmo_err_valid_o`` in t+2 or earlier wins; one that would be registered in
   t+2 or later (``tmo_err_valid_o`` in t+3 or later) is cancelled. A restarted snoop timer
   still times the entry's other answers (Inv-Acks); if one of them is missing the timer fires
-  one period later and the requester, which has its DATA, then gets RSPH_ERR (a second fault,
-  see Known weaknesses). A SNP report does not drop a memory line: an action with
-  invalidations only still delivers its DATA from memory (the tracker sends no RSPH_ERR in its
-  place, ``doc/units/tracker.rst``); the missing Inv-Acks are relayed as given.
+  one period later, the missing Inv-Ack is counted as given (relayed), and the requester of a
+  committed line gets no RSPH_ERR (``doc/units/tracker.rst``, Error completion); an ATOMIC's
+  committed owner line (row AT3) then goes to the atomic unit once the collection is
+  finished. A SNP report does not drop a memory line: an action with invalidations only still
+  delivers its DATA from memory (the tracker sends no RSPH_ERR in its place,
+  ``doc/units/tracker.rst``), or gives it to the atomic unit; the missing Inv-Acks are relayed
+  as given.
 - Cancellation in the report stage: a start, stop or restart event of the entry and kind in
   the cycle in which the report would be registered (the s2 cycle), or in an earlier cycle
   since the pick, cancels it (no report, no log). Once ``tmo_err_valid_o`` is high, the tracker carries
@@ -410,7 +428,7 @@ What a timeout does:
   when the answer finally arrives (and HN_FLT_OVF is set when MEM_TMO is still logged).
 - The tracker sends the stop event of a timed-out kind when it completes the error.
 - Timing: the start and stop events and the per-entry records come from registers of the
-  tracker and snoop unit; direct transfer's restart (commit) is a compare of its registered entry with
+  tracker and snoop unit; direct transfer's restart is a compare of its registered entry with
   the registered report and a decode (about 8 gate levels) in front of the s2 cancellation.
   The s1 pick and the s2 select each take about 15 gate levels after their inputs (a
   log-depth first-one or OR tree and one AND-OR level). Not yet timed in ASAP7.
@@ -534,17 +552,22 @@ whatever it read before. Bits p >= N_CCP read as zero and ignore writes. What is
   completed with error, as that page says. Every request of the port outstanding when the
   isolation starts gets exactly one answer on its RSP or DAT link while the client takes them:
   a response still to send becomes RSPH_ERR; a request whose line comes from memory or an owner
-  (its COMP_ACK still awaited) gets a new RSPH_ERR in the first cycle of isolation, and an
-  action that arrives later with DATA is answered RSPH_ERR instead; a request not yet looked up
-  is answered RSPH_ERR at its (re-)lookup.
+  (its COMP_ACK still awaited) and whose DATA has not been offered on the port's DAT link gets
+  a new RSPH_ERR in the first cycle of isolation (an ATOMIC included: its old-line return is
+  discarded below), and an action that arrives later with DATA is answered RSPH_ERR instead;
+  a request not yet looked up is answered RSPH_ERR at its (re-)lookup.
 - Direct transfer: the port's lines are dropped where they wait (memory streams, the
   forwarded-data lane and its park, the atomic unit's old-line return), and its DAT slot
   discards at one beat per cycle a line not yet offered on the link, so no new DATA reaches
-  the port once the isolation has reached direct transfer (the RSPH_ERR above is the answer).
-  A line whose beat was already offered on the link completes there under the link's rules
-  (the offered beat stays until taken, beat 1 follows beat 0), so the client never sees a beat
-  withdrawn or a line cut; such a line's DATA is its request's one answer (no RSPH_ERR
-  follows it: the tracker page's Isolation).
+  the port once the isolation has reached direct transfer (the RSPH_ERR above is the answer),
+  whether or not the line was committed (a line committed against timeouts, in the slot or
+  the park, is discarded like any other). A line whose beat was already offered on the link
+  completes there under the link's rules (the offered beat stays until taken, beat 1 follows
+  beat 0), so the client never sees a beat withdrawn or a line cut; such a line's DATA is its
+  request's one answer: direct transfer reports each line's first offer on the link to the
+  tracker (``sent_o``, registered), which sends no RSPH_ERR for it (the tracker page's
+  Isolation). An ATOMIC's line is not dropped (it reaches the atomic unit, which writes the
+  result back); only its old-line return to the isolated port is discarded.
 - Responses wait for the port only while its client takes them. An isolated port's responses
   wait for its response credits as any port's do, so a client that takes its RSP link gets
   every RSPH_ERR. A client has stopped taking RSP once its port has had fewer than two

@@ -100,12 +100,18 @@ Port                                       Dir   Interface
                                                  port, and relation H (the requester was a
                                                  holder); kept for the directory repair
                                                  (Error completion)
-``dtx_cmt_i``                              in    TRK_DEPTH levels, combinational from direct
-                                                 transfer's registers: a line of entry k is
-                                                 committed to its requester in this cycle
-                                                 (its first cycle of offer; the event that
-                                                 restarts the entry's snoop or memory timer,
+``dtx_cmt_i``                              in    TRK_DEPTH pulses, registered in direct
+                                                 transfer: a line of entry k was committed
+                                                 in the previous cycle (a memory line taken
+                                                 by its destination, a forwarded line
+                                                 decided; no timeout drops it any more,
                                                  ``doc/units/safety.rst``, Timeouts)
+``dtx_sent_i``                             in    TRK_DEPTH pulses, registered in direct
+                                                 transfer: a DATA of entry k had its beat 0
+                                                 offered on the requester's DAT link in the
+                                                 previous cycle (it completes there, isolated
+                                                 or not, ``doc/units/safety.rst``, Port
+                                                 isolation)
 ``mr_*``                                   out   memory read request (valid/ready)
 ``mw_*``                                   out   memory write request (valid/ready)
 ``mw_done_valid_i``, ``mw_done_trk_i``     in    write accepted into the write-back buffer
@@ -308,7 +314,10 @@ Flag             Set / cleared
 ``snp_err``      snoop timeout / applied when the entry's snoops are done
 ``mem_src``      action with data source memory / allocation
 ``fwd``          action with a forward / allocation
-``dlv``          ``dtx_cmt_i`` of the entry (its line is delivered) / allocation
+``dlv``          ``dtx_cmt_i`` of the entry (its line is committed: no timeout drops it) /
+                 allocation
+``sent``         ``dtx_sent_i`` of the entry (its DATA is on the requester's DAT link) /
+                 allocation
 ``rmv_req``      a Get answered RSPH_ERR for its line (Error completion) / its repair
                  step starts, or allocation
 ``rmv_fwd``      a forward whose line did not come at a snoop timeout / its repair step
@@ -497,19 +506,29 @@ one is made pending; a response already pending or selected in this cycle goes o
 instead (a response loaded into ``rsp_*`` in this cycle is sent as it was, and then RSPH_ERR
 follows only when the entry owes the requester a line, below). Once the requester is answered
 RSPH_ERR the entry no longer waits for a COMP_ACK (none follows RSPH_ERR). An error completion
-ends the wait for the atomic unit's done unless a line of the entry has been committed
-(``dlv``: the unit has the line and its done comes).
+ends the wait for the atomic unit's done only when it drops the entry's line (the *lost* cases
+below: a memory line not committed at a MEM timeout, a forwarded line not committed at a SNP
+timeout); otherwise the line still reaches the unit and its done comes (a committed line, or
+the memory line of an action with invalidations only at a snoop timeout, which goes to the
+unit once the missing Inv-Acks are counted as given).
 
-A requester is owed a line only while none has been committed to it: a line that direct
-transfer committed (``dtx_cmt_i``, in the cycle of the commit or later: ``dlv``) is delivered,
-so an entry with ``dlv`` is never given a new RSPH_ERR for its line (the timeout that follows
-a commit is another answer's: a missing Inv-Ack, which the snoop unit relays), and its
-COMP_ACK is still awaited.
+A requester is owed a line only while none has been committed to it. Direct transfer commits
+a line when no timeout can drop it any more: a memory line when its destination (the
+requester's slot, an I/O slot or the atomic unit's line register) takes it, a forwarded line
+in its first cycle in the lane's decided-line register (it is then taken or parked, and a
+parked line is never dropped by a timeout); a memory line offered and given back is not
+committed. ``dtx_cmt_i`` comes one cycle after the commit (``dlv``); no timeout report of the
+entry can arrive between the commit and ``dlv``, as the commit restarts the entry's timer. An
+entry with ``dlv`` is never given a new RSPH_ERR for its line (the timeout that follows a
+commit is another answer's: a missing Inv-Ack, which the snoop unit relays), and its COMP_ACK
+is still awaited. A committed line may still be discarded by the requester's isolation; that
+case is decided by ``sent`` (Isolation).
 
 - MEM kind, the entry's action already received: the requester is answered RSPH_ERR when a
   response is pending or selected now, or when it waits for a COMP_ACK after DATA from memory
   that has not been committed (the action's data source was memory and ``dlv`` is clear:
-  that line will not come); a PUT_ACK or COMP held for
+  that line is lost; a line given back by a stalled destination included); a PUT_ACK or COMP
+  held for
   the write (``rsp_wait``) is released at once as RSPH_ERR. Otherwise (for example a GetS
   served by a forward whose speculative read is late) nothing is sent. The entry keeps its
   outstanding read or write flag and frees only after the late ``rd_done_valid_i`` or
@@ -523,7 +542,7 @@ COMP_ACK is still awaited.
   when the snoop wait is already clear): the requester is answered RSPH_ERR when a response is
   pending (a PUT_ACK or COMP held for the snoops included) or when it waits for a COMP_ACK,
   the action forwarded the request and the forwarded line has not been committed (``dlv``
-  clear: the line was to come from the silent owner). When the action sent only
+  clear: the line was to come from the silent owner; it is lost). When the action sent only
   invalidations and its GRANT or DATA is already out, or the forwarded line was committed and
   the silent target was a sharer, nothing more is sent: the snoop unit has relayed the
   missing Inv-Acks and the requester completes with COMP_ACK.
@@ -581,11 +600,17 @@ changes. While entry k's requester is isolated:
   RSPH_ERR.
 
 - an entry whose line comes from memory or an owner (``mem_src``, ``fwd``), whose COMP_ACK
-  is still awaited in the first cycle of isolation and whose line has not been committed to
-  the requester (``dlv`` clear, Error completion) gets a new RSPH_ERR (direct transfer
-  discards the isolated port's lines not yet on offer); an entry whose DATA was committed
-  gets no RSPH_ERR (the DATA is its one answer; the isolation ends its COMP_ACK wait as
-  above); an action that arrives later with a DATA response is answered RSPH_ERR instead.
+  is still awaited in the first cycle of isolation and whose DATA has not been offered on the
+  requester's DAT link (``sent`` clear) gets a new RSPH_ERR: direct transfer discards the
+  isolated port's lines not yet offered on the link, wherever they wait (a memory stream, the
+  lane or its park, the port's slot, the atomic unit's old-line return), committed or not.
+  An entry whose DATA was offered on the link gets no RSPH_ERR (the DATA completes and is its
+  one answer; the isolation ends its COMP_ACK wait as above). ``dtx_sent_i`` is registered
+  in direct transfer and the isolation here (one cycle after ``sm_iso_i``, whose rise direct
+  transfer sees in the same cycle as the bit): a line first offered in the cycle before the
+  rise is in ``sent`` by the tracker's first cycle of isolation, and none is first offered
+  from the rise on. An action that arrives later with a DATA response is answered RSPH_ERR
+  instead.
 
 A request of the port already past T1 when the bit rises is processed as above; the ingress
 fences later requests of the port. An isolated port's entries wait for its response credits
@@ -630,8 +655,13 @@ Atomic operations
 - Write-data slot: the atomic unit releases the ATOMIC's operand slot (``op_rel_*``), so an
   action's ``act_wd_drop_i`` for an ATOMIC entry (illegal, or a directory-error answer) sends
   no ``wd_rel_*`` pulse.
-- Isolation does not end the done wait (the line may already be in the unit; its done still
-  comes); an error completion (memory or snoop timeout) does, as the unit then gets no line.
+- Isolation does not end the done wait (an ATOMIC's line is not dropped by its requester's
+  isolation, so it reaches the unit and its done comes; only the old-line return is
+  discarded); an error completion (memory or snoop timeout) does only when it drops the line
+  (Error completion), as the unit then gets no line. A snoop timeout of an ATOMIC whose
+  line comes from memory (rows AT1, AT2), or whose owner's line was committed (AT3, a silent
+  sharer), keeps the wait: the line goes to the unit once the collection is finished, and
+  the entry frees only after the done, so a later request of the line sees the result.
 
 Memory-read mask
 ----------------
@@ -762,11 +792,12 @@ Known weaknesses
   not answered RSPH_ERR (the forward proceeds); after the action, only a requester waiting
   for memory data is answered.
 - An I/O COMP_ACK naming another requester's entry is ignored without a fault event.
-- An error completion ends an ATOMIC's done wait only when no line of the entry was
-  committed; that direct transfer commits the atomic unit's line through ``dtx_cmt_i`` as it
-  commits a requester's is its page's statement and is not exercised by a test of this unit.
-  Were a done to come after such an end, with the entry since allocated to another ATOMIC,
-  it would end that ATOMIC's wait early.
+- An error completion ends an ATOMIC's done wait only when the entry's line is lost (not
+  committed at a MEM timeout of a memory line, or at a SNP timeout of a forward); that direct
+  transfer commits the atomic unit's line through ``dtx_cmt_i`` as it commits a requester's
+  is its page's statement and is not exercised by a test of this unit. Were a done to come
+  after such an end, with the entry since allocated to another ATOMIC, it would end that
+  ATOMIC's wait early.
 - Within one age class the selection order is round robin over the entry indices, not the
   allocation order (Age order).
 - There is no skid register at the request input: ``in_ready_o`` still depends on

@@ -78,6 +78,8 @@ module ehn_dtx (
   ans_trk_o,
   tmo_snp_rearm_o,
   tmo_mem_rearm_o,
+  cmt_o,
+  sent_o,
   at_ln_valid_o,
   at_ln_ready_i,
   at_ln_trk_o,
@@ -220,6 +222,12 @@ module ehn_dtx (
   // the answer or the read done stops the timer later)
   output wire [TRK_DEPTH-1:0] tmo_snp_rearm_o;
   output wire [TRK_DEPTH-1:0] tmo_mem_rearm_o;
+  // To the tracker (registered, per entry): a line of the entry is committed (taken by its
+  // destination, or a forwarded line decided: no timeout drops it any more); a DATA of the
+  // entry is on its requester's DAT link (its beat 0 offered: it completes there, isolated
+  // or not)
+  output wire [TRK_DEPTH-1:0] cmt_o;
+  output wire [TRK_DEPTH-1:0] sent_o;
   // Atomic unit: line input (memory or owner data of an ATOMIC), valid/ready
   output wire at_ln_valid_o;
   input wire at_ln_ready_i;
@@ -336,40 +344,52 @@ module ehn_dtx (
     dtx_kind, act_src_i[CCP_PORT_W-1:0], act_txnid_i, act_grant_i, act_ack_cnt_i
   };
 
-  // Timeouts that act here: MEM (the memory line is dropped) and SNP (a forwarded line not yet
-  // committed is dropped, a forward without an answer is completed). REQ timeouts are reports
-  // only.
+  // Timeouts that act here: MEM (a memory line not yet committed is dropped) and SNP (a
+  // forwarded line not yet decided is dropped, a forward without an answer is completed). REQ
+  // timeouts are reports only.
   wire                       dtx_tmo_mem = tmo_valid_i & (tmo_kind_i == TMO_MEM);
   wire                       dtx_tmo_snp = tmo_valid_i & (tmo_kind_i == TMO_SNP);
   wire                       dtx_tmo = dtx_tmo_mem | dtx_tmo_snp;
 
-  // Commits (doc/units/safety.rst, Timeouts): a line in its first cycle of offer with no
-  // timeout report of its entry on tmo_* is delivered; the timer restart cancels a report in
-  // the safety manager's report stage in that cycle, so a report and a delivery never meet.
+  // Timer restarts and commits (doc/units/safety.rst, Timeouts): a routed line on offer with
+  // no timeout report of its entry on tmo_* restarts the entry's timer, which cancels a report
+  // in the safety manager's report stage in that cycle, so a report and a take never meet. A
+  // memory line is committed when its destination takes it (one given back stays droppable);
+  // a forwarded line when it is decided (it is then taken or parked, and a parked line is
+  // never dropped by a timeout). The restart is not the commit: a memory line is offered, and
+  // an ATOMIC's held line restarted, without being committed.
+  wire [          N_MEM-1:0] dtx_m_rearm;
   wire [          N_MEM-1:0] dtx_m_cmt;
-  wire [    N_MEM*TRK_W-1:0] dtx_m_cmt_trk;
+  wire [N_MEM*TRK_DEPTH-1:0] dtx_m_ofr_oh;
   wire [N_MEM*TRK_DEPTH-1:0] dtx_m_full;
   wire [      TRK_DEPTH-1:0] dtx_at_hold;
   wire                       dtx_f_cmt;
   wire [          TRK_W-1:0] dtx_f_cmt_trk;
+  wire [      TRK_DEPTH-1:0] dtx_cmt;
+  reg  [      TRK_DEPTH-1:0] dtx_cmt_q;
 
   genvar cmt_g;
   genvar cmt_m;
   generate
     for (cmt_g = 0; cmt_g < TRK_DEPTH; cmt_g = cmt_g + 1) begin : g_cmt
       localparam [TRK_W-1:0] CMT_IDX = cmt_g;
-      wire [N_MEM-1:0] by_mem;
+      wire [N_MEM-1:0] ofr_mem;
       wire [N_MEM-1:0] full_mem;
+      wire             by_lane;
       for (cmt_m = 0; cmt_m < N_MEM; cmt_m = cmt_m + 1) begin : g_mem
-        assign by_mem[cmt_m]   = dtx_m_cmt[cmt_m] & (dtx_m_cmt_trk[cmt_m*TRK_W+:TRK_W] == CMT_IDX);
+        assign ofr_mem[cmt_m]  = dtx_m_ofr_oh[cmt_m*TRK_DEPTH+cmt_g];
         assign full_mem[cmt_m] = dtx_m_full[cmt_m*TRK_DEPTH+cmt_g];
       end
+      assign by_lane                = dtx_f_cmt & (dtx_f_cmt_trk == CMT_IDX);
       // A complete memory line of an ATOMIC that waits for the entry's snoops: memory has
       // answered, so its timer restarts in every cycle of the wait (the snoop timer times it).
-      assign tmo_mem_rearm_o[cmt_g] = |by_mem | (dtx_at_hold[cmt_g] & |full_mem);
-      assign tmo_snp_rearm_o[cmt_g] = dtx_f_cmt & (dtx_f_cmt_trk == CMT_IDX);
+      // The line is not committed by that: it is still the entry's, not the atomic unit's.
+      assign tmo_mem_rearm_o[cmt_g] = |(ofr_mem & dtx_m_rearm) | (dtx_at_hold[cmt_g] & |full_mem);
+      assign tmo_snp_rearm_o[cmt_g] = by_lane;
+      assign dtx_cmt[cmt_g]         = |(ofr_mem & dtx_m_cmt) | by_lane;
     end
   endgenerate
+
 
   reg  [           N_MEM-1:0] dtx_rd_done_q;
   reg  [     N_MEM*TRK_W-1:0] dtx_rd_done_trk_q;
@@ -495,28 +515,29 @@ module ehn_dtx (
         .N_IOP    (N_IOP),
         .TRK_DEPTH(TRK_DEPTH)
       ) u_mstrm (
-        .clk         (clk),
-        .rst_n       (rst_n),
-        .md_valid_i  (md_valid_i[strm]),
-        .md_ready_o  (md_ready_o[strm]),
-        .md_trk_i    (md_trk_i[strm*TRK_W+:TRK_W]),
-        .md_beat_i   (md_beat_i[strm]),
-        .md_data_i   (md_data_i[strm*EHN_BEAT_W+:EHN_BEAT_W]),
-        .md_poison_i (md_poison_i[strm]),
-        .tmo_valid_i (dtx_tmo_mem),
-        .tmo_trk_i   (tmo_trk_i),
-        .ok_i        (dtx_m_ok),
-        .lk_oh_o     (dtx_m_oh[strm*TRK_DEPTH+:TRK_DEPTH]),
-        .lk_route_i  (dtx_m_route[strm]),
-        .lk_info_i   (dtx_m_info[strm*DTX_INFO_W+:DTX_INFO_W]),
-        .req_o       (dtx_req[strm*N_DST+:N_DST]),
-        .word_o      (dtx_word[strm*DTX_Q_W+:DTX_Q_W]),
-        .take_i      (dtx_take[strm]),
-        .done_valid_o(dtx_m_done[strm]),
-        .done_trk_o  (dtx_m_done_trk[strm*TRK_W+:TRK_W]),
-        .cmt_valid_o (dtx_m_cmt[strm]),
-        .cmt_trk_o   (dtx_m_cmt_trk[strm*TRK_W+:TRK_W]),
-        .full_o      (dtx_m_full[strm*TRK_DEPTH+:TRK_DEPTH])
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .md_valid_i   (md_valid_i[strm]),
+        .md_ready_o   (md_ready_o[strm]),
+        .md_trk_i     (md_trk_i[strm*TRK_W+:TRK_W]),
+        .md_beat_i    (md_beat_i[strm]),
+        .md_data_i    (md_data_i[strm*EHN_BEAT_W+:EHN_BEAT_W]),
+        .md_poison_i  (md_poison_i[strm]),
+        .tmo_valid_i  (dtx_tmo_mem),
+        .tmo_trk_i    (tmo_trk_i),
+        .ok_i         (dtx_m_ok),
+        .lk_oh_o      (dtx_m_oh[strm*TRK_DEPTH+:TRK_DEPTH]),
+        .lk_route_i   (dtx_m_route[strm]),
+        .lk_info_i    (dtx_m_info[strm*DTX_INFO_W+:DTX_INFO_W]),
+        .req_o        (dtx_req[strm*N_DST+:N_DST]),
+        .word_o       (dtx_word[strm*DTX_Q_W+:DTX_Q_W]),
+        .take_i       (dtx_take[strm]),
+        .done_valid_o (dtx_m_done[strm]),
+        .done_trk_o   (dtx_m_done_trk[strm*TRK_W+:TRK_W]),
+        .ofr_oh_o     (dtx_m_ofr_oh[strm*TRK_DEPTH+:TRK_DEPTH]),
+        .rearm_valid_o(dtx_m_rearm[strm]),
+        .cmt_valid_o  (dtx_m_cmt[strm]),
+        .full_o       (dtx_m_full[strm*TRK_DEPTH+:TRK_DEPTH])
       );
     end
   endgenerate
@@ -592,16 +613,21 @@ module ehn_dtx (
   // -------------------------------------------------------------------------
   // The lane's park: forwarded lines their destination did not take, parked by entry and
   // offered again when the destination has room (the memory stream's module; the record it
-  // looks up is the entry's destination fields, always routed). The forward was done when the
-  // line was parked, so nothing waits for the park's done.
+  // looks up is the entry's destination fields, routed unless the requester is isolated). The
+  // forward was done when the line was parked, so nothing waits for the park's done. A parked
+  // line was committed when it was decided: no timeout drops it (a later snoop timeout of the
+  // entry is another target's missing Inv-Ack, counted as given), so the park takes no timeout
+  // report.
   // -------------------------------------------------------------------------
   /* verilator lint_off UNUSEDSIGNAL */
   wire                 dtx_pk_md_ready;  // constant 1
   wire                 dtx_pk_done;
   wire [    TRK_W-1:0] dtx_pk_done_trk;
-  // A parked line's forward was done (the snoop timer stopped): its offer commits nothing.
+  // A parked line's forward was done (the snoop timer stopped) and its line committed when
+  // decided: its offers restart and commit nothing.
+  wire [TRK_DEPTH-1:0] dtx_pk_ofr_oh;
+  wire                 dtx_pk_rearm;
   wire                 dtx_pk_cmt;
-  wire [    TRK_W-1:0] dtx_pk_cmt_trk;
   wire [TRK_DEPTH-1:0] dtx_pk_full;  // the park's lines wait on room alone
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -610,28 +636,29 @@ module ehn_dtx (
     .N_IOP    (N_IOP),
     .TRK_DEPTH(TRK_DEPTH)
   ) u_park (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .md_valid_i  (dtx_pk_valid),
-    .md_ready_o  (dtx_pk_md_ready),
-    .md_trk_i    (dtx_pk_trk),
-    .md_beat_i   (dtx_pk_beat),
-    .md_data_i   (dtx_pk_data),
-    .md_poison_i (dtx_pk_poison),
-    .tmo_valid_i (dtx_tmo_snp),
-    .tmo_trk_i   (tmo_trk_i),
-    .ok_i        (dtx_pk_room),
-    .lk_oh_o     (dtx_pk_oh),
-    .lk_route_i  (dtx_pk_route),
-    .lk_info_i   (dtx_pk_info),
-    .req_o       (dtx_req[PARK*N_DST+:N_DST]),
-    .word_o      (dtx_word[PARK*DTX_Q_W+:DTX_Q_W]),
-    .take_i      (dtx_take[PARK]),
-    .done_valid_o(dtx_pk_done),
-    .done_trk_o  (dtx_pk_done_trk),
-    .cmt_valid_o (dtx_pk_cmt),
-    .cmt_trk_o   (dtx_pk_cmt_trk),
-    .full_o      (dtx_pk_full)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .md_valid_i   (dtx_pk_valid),
+    .md_ready_o   (dtx_pk_md_ready),
+    .md_trk_i     (dtx_pk_trk),
+    .md_beat_i    (dtx_pk_beat),
+    .md_data_i    (dtx_pk_data),
+    .md_poison_i  (dtx_pk_poison),
+    .tmo_valid_i  (1'b0),
+    .tmo_trk_i    (tmo_trk_i),
+    .ok_i         (dtx_pk_room),
+    .lk_oh_o      (dtx_pk_oh),
+    .lk_route_i   (dtx_pk_route),
+    .lk_info_i    (dtx_pk_info),
+    .req_o        (dtx_req[PARK*N_DST+:N_DST]),
+    .word_o       (dtx_word[PARK*DTX_Q_W+:DTX_Q_W]),
+    .take_i       (dtx_take[PARK]),
+    .done_valid_o (dtx_pk_done),
+    .done_trk_o   (dtx_pk_done_trk),
+    .ofr_oh_o     (dtx_pk_ofr_oh),
+    .rearm_valid_o(dtx_pk_rearm),
+    .cmt_valid_o  (dtx_pk_cmt),
+    .full_o       (dtx_pk_full)
   );
 
   // -------------------------------------------------------------------------
@@ -762,6 +789,8 @@ module ehn_dtx (
   // -------------------------------------------------------------------------
   // Per coherent port: line slot and DAT link (sources: streams, lane, old-line return)
   // -------------------------------------------------------------------------
+  wire [N_CCP-1:0] dtx_live;  // a line's beat 0 is on port p's link for the first time
+
   genvar src;
   generate
     for (port = 0; port < N_CCP; port = port + 1) begin : g_port
@@ -783,6 +812,7 @@ module ehn_dtx (
         .take_o       (take),
         .room_o       (dtx_room[port]),
         .drop_i       (iso_i[port]),
+        .live_o       (dtx_live[port]),
         .out_valid_o  (ccp_hdat_valid_o[port]),
         .out_ready_i  (ccp_hdat_ready_i[port]),
         .out_txnid_o  (ccp_hdat_txnid_o[port*CCP_TXN_W+:CCP_TXN_W]),
@@ -813,6 +843,7 @@ module ehn_dtx (
       wire [    CCP_ACK_W-1:0] ack_cnt;
       wire [EHN_DAT_PAR_W-1:0] dpar;
       wire                     cpar;
+      wire                     live;  // the bridge takes every beat and is never isolated
       /* verilator lint_on UNUSEDSIGNAL */
 
       for (src = 0; src < N_DSRC; src = src + 1) begin : g_src
@@ -831,6 +862,7 @@ module ehn_dtx (
         .take_o       (take),
         .room_o       (dtx_room[DST]),
         .drop_i       (1'b0),
+        .live_o       (live),
         .out_valid_o  (iod_valid_o[port]),
         .out_ready_i  (1'b1),
         .out_txnid_o  (iod_txnid_o[port*CCP_TXN_W+:CCP_TXN_W]),
@@ -847,6 +879,39 @@ module ehn_dtx (
       assign iod_err_o[port] = 1'b0;
     end
   endgenerate
+
+  // -------------------------------------------------------------------------
+  // DATA on the requester's link, per entry: the slot's hid names the entry. The tracker sends
+  // no isolation RSPH_ERR for such an entry: the line completes on the link. Registered with
+  // the commits above.
+  // -------------------------------------------------------------------------
+  wire [TRK_DEPTH-1:0] dtx_sent;
+  reg  [TRK_DEPTH-1:0] dtx_sent_q;
+
+  genvar snt_g;
+  generate
+    for (snt_g = 0; snt_g < TRK_DEPTH; snt_g = snt_g + 1) begin : g_sent
+      localparam [TRK_W-1:0] SNT_IDX = snt_g;
+      wire [N_CCP-1:0] by_port;
+      for (port = 0; port < N_CCP; port = port + 1) begin : g_port
+        assign by_port[port] = dtx_live[port] & (ccp_hdat_hid_o[port*CCP_HID_W+:TRK_W] == SNT_IDX);
+      end
+      assign dtx_sent[snt_g] = |by_port;
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dtx_cmt_q  <= {TRK_DEPTH{1'b0}};
+      dtx_sent_q <= {TRK_DEPTH{1'b0}};
+    end else begin
+      dtx_cmt_q  <= dtx_cmt;
+      dtx_sent_q <= dtx_sent;
+    end
+  end
+
+  assign cmt_o  = dtx_cmt_q;
+  assign sent_o = dtx_sent_q;
 
   // -------------------------------------------------------------------------
   // Atomic unit's line input (sources: streams, the lane's park)

@@ -9,7 +9,8 @@
 // moves. While drop_i is high (an isolated port) the slot discards, at one beat per cycle, a
 // line that the link has not been offered; a line whose beat has been offered (valid high in
 // an earlier cycle) completes on the link under the link's rules (valid and payload held until
-// taken, beat 1 after beat 0), and the link is idle after it.
+// taken, beat 1 after beat 0), and the link is idle after it. live_o marks a line's first
+// cycle on the link (its beat 0 offered): from then on it completes, isolated or not.
 // Latency: a line taken in cycle c (take_o) has its beat 0 on the link in c+1.
 // Handshakes: req_i/take_o (take_o is a subset of req_i, at most one bit, and depends on
 // out_ready_i); the link is valid/ready, driven from the slot's flops through a 2:1 select
@@ -23,6 +24,7 @@ module ehn_dtx_dq (
   take_o,
   room_o,
   drop_i,
+  live_o,
   out_valid_o,
   out_ready_i,
   out_txnid_o,
@@ -52,6 +54,9 @@ module ehn_dtx_dq (
   output wire room_o;
   // Level: the port is isolated; lines not yet offered are discarded at link rate
   input wire drop_i;
+  // The held line's beat 0 is on the link for the first time (combinational from registers
+  // and drop_i); its hid is out_hid_o
+  output wire live_o;
   // DAT link, home to client
   output wire out_valid_o;
   input wire out_ready_i;
@@ -162,6 +167,7 @@ module ehn_dtx_dq (
   assign room_o        = ~dq_valid_q | dq_rdy_q;
 
   assign out_valid_o   = dq_valid_q & ~dq_drop;
+  assign live_o        = out_valid_o & ~dq_live_q & ~dq_beat_q;
   assign out_txnid_o   = dq_hd[DTX_Q_TXN_LSB+:CCP_TXN_W];
   assign out_hid_o     = dq_hd[DTX_Q_HID_LSB+:CCP_HID_W];
   assign out_grant_o   = dq_hd[DTX_Q_GRANT_LSB+:CCP_GRANT_W];

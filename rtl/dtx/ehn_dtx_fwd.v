@@ -152,8 +152,10 @@ module ehn_dtx_fwd (
   // port and its entry: it ends the port's pending snoop of the entry in the snoop unit
   output wire [N_CCP-1:0] seen_port_o;
   output wire [TRK_W-1:0] seen_trk_o;
-  // Commit (combinational from registers): a routed line's first cycle of offer without a
-  // snoop timeout of its entry; from here on the line is delivered, not the error
+  // Commit (combinational from registers): a routed line's first cycle in the decided-line
+  // register without a snoop timeout of its entry. It restarts the entry's snoop timer, so no
+  // report meets the line later, and the line is then taken or parked, where no timeout drops
+  // it: it is delivered unless its requester is isolated (doc/units/direct_transfer.rst)
   output wire cmt_valid_o;
   output wire [TRK_W-1:0] cmt_trk_o;
 

@@ -1,16 +1,15 @@
 // ehn_dtx_mstrm: one memory read-data stream of direct transfer. Beats are routed by their
-// entry (md_trk, from RID) and their beat index only, so beats of different entries may
-// interleave. Every beat is written at its handshake into the beat's park RAM (1R1W, one per
-// beat) at its entry's address, its poison into a flop of the entry; beat 1 marks the entry's
-// line complete. md_ready_o is constant 1: every entry has its own words, so the stream never
-// stops memory. A round-robin arbiter over the entries picks a complete line whose record is
-// decided and that is dropped or whose destination has room (ok_i, from the table); the pick
-// register looks up the record (outside) and reads both RAMs; the offer stage offers the line
-// to its destination for one cycle and gives it back to the parked set if it is not taken
-// then (it lost to another source, or the slot had no room), so a destination that stops
-// taking lines never stops the stream and a lost offer costs the stream no cycle. A DROP
-// line leaves at once. A timeout of the offered or picked entry (tmo_*) turns its decision
-// into DROP.
+// entry (md_trk, from RID) and beat index only, so beats of different entries may interleave.
+// Every beat is written at its handshake into the beat's park RAM (1R1W, one per beat) at its
+// entry's address, its poison into a flop of the entry; beat 1 marks the line complete.
+// md_ready_o is constant 1: every entry has its own words. A round-robin arbiter picks a
+// complete line whose record is decided and that is dropped or whose destination has room
+// (ok_i, from the table); the pick register looks up the record (outside) and reads both RAMs;
+// the offer stage offers the line for one cycle and gives it back to the parked set if it is
+// not taken (lost to another source, or no room), so a stopped destination never stops the
+// stream. A DROP line leaves at once; a timeout of the picked or offered entry (tmo_*) makes
+// it DROP. Each offer of a routed line restarts the entry's timer (rearm_valid_o); only a
+// take commits it (cmt_valid_o): a line given back may still be dropped later.
 // Latency: beat 1 taken in cycle c with the entry's ok set: in the pick register from c+1,
 // read in c+1, offered in c+2 (a destination slot with room takes it then); a parked line
 // granted in t is offered in t+2.
@@ -37,8 +36,9 @@ module ehn_dtx_mstrm (
   take_i,
   done_valid_o,
   done_trk_o,
+  ofr_oh_o,
+  rearm_valid_o,
   cmt_valid_o,
-  cmt_trk_o,
   full_o
 );
 
@@ -78,10 +78,13 @@ module ehn_dtx_mstrm (
   // A read's line left (routed into its destination, or dropped)
   output wire done_valid_o;
   output wire [TRK_W-1:0] done_trk_o;
-  // Commit (combinational from registers): a routed line's first cycle of offer without a
-  // timeout of its entry; from here on the line is delivered, not the error
+  // The offered line's entry, one-hot (registered; zero when nothing is offered)
+  output wire [TRK_DEPTH-1:0] ofr_oh_o;
+  // Timer restart (combinational from registers): a routed line on offer without a timeout of
+  // its entry in this cycle; a report not yet registered is cancelled
+  output wire rearm_valid_o;
+  // Commit: the offered line is taken by its destination; no timeout drops it from here on
   output wire cmt_valid_o;
-  output wire [TRK_W-1:0] cmt_trk_o;
   // Per entry: its line is complete and has not left (registered)
   output wire [TRK_DEPTH-1:0] full_o;
 
@@ -384,8 +387,9 @@ module ehn_dtx_mstrm (
 
   assign done_valid_o = ms_done;
   assign done_trk_o = ms_o_trk_q;
-  assign cmt_valid_o = ms_o_valid_q & ms_o_route_q & ~ms_o_kill;
-  assign cmt_trk_o = ms_o_trk_q;
+  assign ofr_oh_o = ms_o_oh_q;
+  assign rearm_valid_o = ms_o_valid_q & ms_o_route_q & ~ms_o_kill;
+  assign cmt_valid_o = ms_o_take;
   assign full_o = ms_full_q;
 
 endmodule

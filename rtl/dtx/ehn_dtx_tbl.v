@@ -167,8 +167,6 @@ module ehn_dtx_tbl #(
       reg               ent_f_iss_d;
       reg               ent_f_ans_q;
       reg               ent_f_ans_d;
-      reg               ent_pk_kill_q;
-      reg               ent_pk_kill_d;
       reg  [INFO_W-1:0] ent_info_q;
       reg               ent_f_clean_q;
       reg  [PORT_W-1:0] ent_f_port_q;
@@ -250,19 +248,6 @@ module ehn_dtx_tbl #(
         end
       end
 
-      // Park kill: a snoop timeout of an entry whose line goes to the atomic unit. An AT3 line
-      // waits in the lane's park for the entry's snoops after its forward is done; a timeout
-      // then (a silent sharer) has the tracker answer RSPH_ERR and end the atomic wait, so the
-      // parked line is dropped, not computed. Cleared by the entry's next action.
-      always @* begin
-        ent_pk_kill_d = ent_pk_kill_q;
-        if (ent_wr) begin
-          ent_pk_kill_d = 1'b0;
-        end else if (ent_tmo & tmo_snp_i & ent_at) begin
-          ent_pk_kill_d = 1'b1;
-        end
-      end
-
       always @* begin
         ent_m_dec_d   = ent_m_dec_q;
         ent_m_route_d = ent_m_route_q;
@@ -303,7 +288,6 @@ module ehn_dtx_tbl #(
           ent_f_to_q    <= 1'b0;
           ent_f_iss_q   <= 1'b0;
           ent_f_ans_q   <= 1'b0;
-          ent_pk_kill_q <= 1'b0;
         end else begin
           ent_m_dec_q   <= ent_m_dec_d;
           ent_m_route_q <= ent_m_route_d;
@@ -314,7 +298,6 @@ module ehn_dtx_tbl #(
           ent_f_to_q    <= ent_f_to_d;
           ent_f_iss_q   <= ent_f_iss_d;
           ent_f_ans_q   <= ent_f_ans_d;
-          ent_pk_kill_q <= ent_pk_kill_d;
         end
       end
 
@@ -342,8 +325,11 @@ module ehn_dtx_tbl #(
       // pick is checked again by the stream's lookup (a killed record is dropped) and offer
       // (a line not taken gives the offer stage back).
       assign ok_o[ent]                      = tbl_m_dec[ent] & (~tbl_m_route[ent] | ent_room);
-      assign room_o[ent]                    = ent_room | ent_pk_kill_q | ent_iso;
-      assign tbl_pk_route[ent]              = ~ent_pk_kill_q & ~ent_iso;
+      // A parked line was committed when it was decided: only the requester's isolation drops
+      // it. An AT3 line whose entry's snoop timeout counted a silent sharer's Inv-Ack as given
+      // goes to the atomic unit once the collection is finished, like an AT1 / AT2 line.
+      assign room_o[ent]                    = ent_room | ent_iso;
+      assign tbl_pk_route[ent]              = ~ent_iso;
       assign at_hold_o[ent]                 = ent_at & snp_busy_i[ent] & tbl_m_route[ent];
       // A forward record waits for an answer while pending, not answered and not timed out.
       assign tbl_f_pend[ent]                = ent_f_pend_q & ~ent_f_ans_q & ~ent_f_to_q;

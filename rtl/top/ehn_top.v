@@ -908,11 +908,14 @@ module ehn_top (
   wire [             TRK_DEPTH-1:0] snp_tmo_start;
   wire [             TRK_DEPTH-1:0] snp_tmo_stop;
   wire [             TRK_DEPTH-1:0] snp_tmo_now;
-  // Direct transfer to safety manager: a line committed to its destination restarts the
-  // entry's running snoop (forwarded line) or memory timer, so a report and a delivery never
-  // meet
+  // Direct transfer to safety manager: a memory line on offer (a forwarded line when decided)
+  // restarts the entry's running memory (snoop) timer, so a report and a delivery never meet
   wire [             TRK_DEPTH-1:0] dtx_tmo_snp_rearm;
   wire [             TRK_DEPTH-1:0] dtx_tmo_mem_rearm;
+  // Direct transfer to tracker: a line of the entry committed (no timeout drops it), a DATA
+  // of the entry on its requester's link (no isolation drops it)
+  wire [             TRK_DEPTH-1:0] dtx_cmt;
+  wire [             TRK_DEPTH-1:0] dtx_sent;
   wire [       TRK_DEPTH*SRC_W-1:0] snp_ent_port;
   wire [            CCP_PORT_W-1:0] snp_flt_illegal_port;
   wire [                 TRK_W-1:0] snp_flt_illegal_trk;
@@ -1369,7 +1372,8 @@ module ehn_top (
     .act_holder_i      (pe_act_holder),
     .act_inv_mask_i    (pe_act_inv_mask),
     .snp_done_i        (snp_done),
-    .dtx_cmt_i         (dtx_tmo_snp_rearm | dtx_tmo_mem_rearm),
+    .dtx_cmt_i         (dtx_cmt),
+    .dtx_sent_i        (dtx_sent),
     .act_sf_full_i     (pe_act_sf_full),
     .act_wait_i        (pe_act_wait),
     .act_evict_i       (pe_act_evict),
@@ -1814,6 +1818,8 @@ module ehn_top (
     .ans_trk_o         (dtx_ans_trk),
     .tmo_snp_rearm_o   (dtx_tmo_snp_rearm),
     .tmo_mem_rearm_o   (dtx_tmo_mem_rearm),
+    .cmt_o             (dtx_cmt),
+    .sent_o            (dtx_sent),
     .at_ln_valid_o     (at_ln_valid),
     .at_ln_ready_i     (at_ln_ready),
     .at_ln_trk_o       (at_ln_trk),

@@ -14,7 +14,7 @@
 // Victim entries (the top TRK_VIC_RES) take only EVICT requests (ev_*), ahead of the ingress's;
 // a full-set miss waits for act_wait's event. Safety: timeout events, error completion of MEM
 // and SNP timeouts (none after a committed line, dtx_cmt_i; RmvI / RmvS repair lookups),
-// isolation (sm_iso_i). ATOMIC: op_* at admission, done awaited.
+// isolation (sm_iso_i; none after DATA sent, dtx_sent_i). ATOMIC: op_* at admission, done awaited.
 // Handshakes: valid/ready on in, lk, mr, mw, rsp (valid never depends on ready; lk_valid_o
 // does not depend on lk_ready_i, in_ready_o does); act, done, comp, cack, snp_done, tmo, op,
 // wd_rel are pulses.
@@ -60,6 +60,7 @@ module ehn_trk (
   act_inv_mask_i,
   snp_done_i,
   dtx_cmt_i,
+  dtx_sent_i,
   act_sf_full_i,
   act_wait_i,
   act_evict_i,
@@ -221,9 +222,12 @@ module ehn_trk (
   output reg vic_room2_o;
   // Snoop answers of an entry collected and relayed (snoop unit), one pulse per entry
   input wire [TRK_DEPTH-1:0] snp_done_i;
-  // A line of the entry committed to its requester (direct transfer: the line's first cycle
-  // of offer, the same event that restarts the entry's snoop or memory timer), any number
+  // A line of the entry committed (direct transfer, registered: a memory line taken by its
+  // destination, a forwarded line decided; no timeout drops it any more), any number
   input wire [TRK_DEPTH-1:0] dtx_cmt_i;
+  // A DATA of the entry is on its requester's DAT link (direct transfer, registered: beat 0
+  // offered; the line completes there, isolated or not), any number
+  input wire [TRK_DEPTH-1:0] dtx_sent_i;
   // Memory read request
   output wire mr_valid_o;
   input wire mr_ready_i;
@@ -631,6 +635,7 @@ module ehn_trk (
     .act_again_i      (act_again_i),
     .snp_done_i       (snp_done_i),
     .cmt_vec_i        (dtx_cmt_i),
+    .sent_vec_i       (dtx_sent_i),
     .rd_done_vec_i    (rd_done_vec),
     .mw_done_vec_i    (mw_done_vec),
     .comp_vec_i       (comp_vec),

@@ -7,12 +7,13 @@
 // COMP_ACK, snoop answer or atomic done awaited and no response pending or selected. While
 // the snoop wait is set the write is not requested and a PUT_ACK or COMP is held (GRANT is
 // not). Timeout errors (kinds MEM and SNP) and isolation turn the requester's answer into
-// RSPH_ERR, but never after a line of the entry was committed to the requester (cmt_vec_i)
-// (doc/units/tracker.rst, Error completion and isolation); a Get so answered then repairs
-// the directory with one or two RmvI / RmvS lookups of its own before it frees. A freeing
-// entry with a successor wakes it: several may free at once, and their successors are woken
-// one per cycle (ehn_trk_wake). Timing: flag update from decoded vectors in one stage; completion is a
-// register formed from the flags' next values; one next pointer is selected and decoded.
+// RSPH_ERR, but a timeout never after a line of the entry was committed (cmt_vec_i), an
+// isolation never after its DATA was on the link (sent_vec_i) (doc/units/tracker.rst, Error
+// completion and Isolation); a Get so answered then repairs the directory with one or two
+// RmvI / RmvS lookups of its own before it frees. A freeing entry with a successor wakes it:
+// several may free at once, and their successors are woken one per cycle (ehn_trk_wake).
+// Timing: flag update from decoded vectors in one stage; completion is a register formed
+// from the flags' next values; one next pointer is selected and decoded.
 // Latency: flags set in cycle t are visible in cycle t+1; an entry whose last condition
 // clears in cycle t frees in cycle t+1 (ent_free_o). Timeout events are registered (t+1).
 // Handshakes: none; all inputs are single-cycle strobes, levels or one-hot grants.
@@ -58,6 +59,7 @@ module ehn_trk_entry (
   act_again_i,
   snp_done_i,
   cmt_vec_i,
+  sent_vec_i,
   rd_done_vec_i,
   mw_done_vec_i,
   comp_vec_i,
@@ -155,7 +157,8 @@ module ehn_trk_entry (
   input wire act_again_i;  // recall step: look up again when done instead of freeing
   // Events, decoded over the entries
   input wire [TRK_DEPTH-1:0] snp_done_i;  // snoop answers collected (snoop unit), any number
-  input wire [TRK_DEPTH-1:0] cmt_vec_i;  // a line committed to the requester (direct transfer)
+  input wire [TRK_DEPTH-1:0] cmt_vec_i;  // a line committed: no timeout drops it (direct transfer)
+  input wire [TRK_DEPTH-1:0] sent_vec_i;  // a DATA on the requester's link (direct transfer)
   input wire [TRK_DEPTH-1:0] rd_done_vec_i;  // memory read delivered or dropped
   input wire [TRK_DEPTH-1:0] mw_done_vec_i;  // write in the write-back buffer
   input wire [TRK_DEPTH-1:0] comp_vec_i;  // COMP_ACK of the entry's requester
@@ -282,7 +285,8 @@ module ehn_trk_entry (
   reg  [TRK_DEPTH-1:0] snp_err_q;  // snoop timeout: RSPH_ERR once the snoops are done
   reg  [TRK_DEPTH-1:0] mem_src_q;  // the action's data to the requester comes from memory
   reg  [TRK_DEPTH-1:0] fwd_q;  // the action forwarded the request to an owner
-  reg  [TRK_DEPTH-1:0] dlv_q;  // a line of the entry has been committed to its requester
+  reg  [TRK_DEPTH-1:0] dlv_q;  // a line of the entry has been committed (no timeout drops it)
+  reg  [TRK_DEPTH-1:0] sent_q;  // a DATA of the entry has been on its requester's DAT link
   reg  [TRK_DEPTH-1:0] again_q;  // recall step: look up again when done instead of freeing
   reg  [TRK_DEPTH-1:0] again_go_q;  // ... done now: relook in the next cycle
   reg  [TRK_DEPTH-1:0] rmv_req_q;  // repair step due: the requester leaves the directory
@@ -318,6 +322,7 @@ module ehn_trk_entry (
   reg  [TRK_DEPTH-1:0] mem_src_d;
   reg  [TRK_DEPTH-1:0] fwd_d;
   reg  [TRK_DEPTH-1:0] dlv_d;
+  reg  [TRK_DEPTH-1:0] sent_d;
   reg  [TRK_DEPTH-1:0] again_d;
   reg  [TRK_DEPTH-1:0] again_go_d;
   reg  [TRK_DEPTH-1:0] rmv_req_d;
@@ -404,16 +409,19 @@ module ehn_trk_entry (
   // stays until its late read or write done. Snoop timeout: applied once the snoop unit has
   // counted the missing answers (snp_done_i): a response still to send is replaced, and a
   // requester that waits for a forwarded line gets a new RSPH_ERR. With a new or replaced
-  // RSPH_ERR no COMP_ACK is awaited any more. A line already committed to the requester
-  // (dlv: direct transfer delivers it, and a later timeout is another target's missing
-  // Inv-Ack, relayed by the snoop unit) is not owed: no RSPH_ERR follows its DATA, the
-  // COMP_ACK is still awaited, and an ATOMIC still awaits its done.
+  // RSPH_ERR no COMP_ACK is awaited any more. A line already committed (dlv: taken by its
+  // destination or a forwarded line decided, which no timeout drops; a later timeout is
+  // another target's missing Inv-Ack, counted as given) is not lost: no RSPH_ERR follows its
+  // DATA, the COMP_ACK is still awaited. An ATOMIC's done wait ends only with a lost line:
+  // a snoop timeout of an action with invalidations only still gives the unit its line.
   wire [TRK_DEPTH-1:0] mem_apply;  // memory timeout of an entry whose action is done
   wire [TRK_DEPTH-1:0] snp_due;  // snoop timeout recorded
   wire [TRK_DEPTH-1:0] snp_apply;  // ... and the entry's snoops are done
   wire [TRK_DEPTH-1:0] err_apply;
-  wire [TRK_DEPTH-1:0] err_owed;  // the requester waits for a line that will not come
+  wire [TRK_DEPTH-1:0] err_lost;  // the entry's line will not come (dropped by the timeout)
+  wire [TRK_DEPTH-1:0] err_owed;  // ... and the requester waits for it
   wire [TRK_DEPTH-1:0] dlv_now;  // a line of the entry is (or has been) committed
+  wire [TRK_DEPTH-1:0] sent_now;  // a DATA of the entry is (or has been) on the link
   wire [TRK_DEPTH-1:0] err_new;  // a new RSPH_ERR to send
   wire [TRK_DEPTH-1:0] err_told;  // the requester gets RSPH_ERR: no COMP_ACK follows
   wire [TRK_DEPTH-1:0] iso_close;  // isolated request not yet looked up: answered RSPH_ERR
@@ -426,7 +434,9 @@ module ehn_trk_entry (
   assign snp_apply = snp_due & (snp_done_i | ~snp_wait_q);
   assign err_apply = mem_apply | snp_apply;
   assign dlv_now = dlv_q | cmt_vec_i;
-  assign err_owed = comp_wait_q & ~dlv_now & ((mem_apply & mem_src_q) | (snp_apply & fwd_q));
+  assign err_lost = ~dlv_now & ((mem_apply & mem_src_q) | (snp_apply & fwd_q));
+  assign err_owed = comp_wait_q & err_lost;
+  assign sent_now = sent_q | sent_vec_i;
   // (rsp_gnt_i is only given to an entry with rsp_pend_q set.)
   assign err_new = err_owed & ~rsp_pend_q;
   assign err_told = err_apply & (rsp_pend_q | err_new);
@@ -436,10 +446,13 @@ module ehn_trk_entry (
                       (wake_q | set_wait_q | vic_wait_q);
   assign iso_rsp = iso_i & rsp_pend_q;
   // In the first cycle of isolation (its COMP_ACK wait still set) an entry whose line comes
-  // from memory or an owner and has not been committed to the requester gets RSPH_ERR:
-  // direct transfer discards the port's lines not yet on offer. A committed line's DATA is
-  // the requester's one answer.
-  assign iso_new = iso_i & valid_q & comp_wait_q & (mem_src_q | fwd_q) & ~dlv_now & ~rsp_pend_q;
+  // from memory or an owner and whose DATA has not been on the requester's link gets
+  // RSPH_ERR: direct transfer discards the port's lines not yet offered on the link (the
+  // atomic unit's old-line return included). A DATA offered on the link completes there and
+  // is the requester's one answer. The slot's offer is registered once (sent_vec_i) and the
+  // isolation once here (iso_i), after the slot has seen it: no line is first offered after
+  // the cycle of iso_i's rise at direct transfer, so sent_now holds every line that completes.
+  assign iso_new = iso_i & valid_q & comp_wait_q & (mem_src_q | fwd_q) & ~sent_now & ~rsp_pend_q;
   assign rsp_err_wr = err_apply | iso_close | iso_rsp | iso_new;
 
   always @* begin
@@ -604,10 +617,11 @@ module ehn_trk_entry (
     comp_wait_d = (comp_wait_q | act_comp_vec) & ~comp_vec_i & ~err_told & ~iso_i & ~alloc_vec_i;
   end
 
-  // Atomic done: awaited from an ATOMIC's action; an error completion ends the wait unless
-  // the line has been committed (to the atomic unit, whose done then still comes).
+  // Atomic done: awaited from an ATOMIC's action; an error completion ends the wait only when
+  // it drops the entry's line (err_lost): a committed line, or the memory line of an action
+  // with invalidations only at a snoop timeout, still reaches the unit, whose done comes.
   always @* begin
-    at_wait_d = (at_wait_q | act_at_vec) & ~at_done_vec_i & ~(err_apply & ~dlv_now) & ~alloc_vec_i;
+    at_wait_d = (at_wait_q | act_at_vec) & ~at_done_vec_i & ~err_lost & ~alloc_vec_i;
   end
 
   // What the action recorded about the requester's data.
@@ -616,6 +630,7 @@ module ehn_trk_entry (
                 ~alloc_vec_i;
     fwd_d = (fwd_q | (act_vec_i & {TRK_DEPTH{act_fwd}})) & ~alloc_vec_i;
     dlv_d = (dlv_q | (cmt_vec_i & valid_q)) & ~alloc_vec_i;
+    sent_d = (sent_q | (sent_vec_i & valid_q)) & ~alloc_vec_i;
   end
 
   // Snoop wait: set by an action with a forward or invalidations, cleared by snp_done_i. The
@@ -695,6 +710,7 @@ module ehn_trk_entry (
       mem_src_q   <= {TRK_DEPTH{1'b0}};
       fwd_q       <= {TRK_DEPTH{1'b0}};
       dlv_q       <= {TRK_DEPTH{1'b0}};
+      sent_q      <= {TRK_DEPTH{1'b0}};
       again_q     <= {TRK_DEPTH{1'b0}};
       again_go_q  <= {TRK_DEPTH{1'b0}};
       rmv_req_q   <= {TRK_DEPTH{1'b0}};
@@ -730,6 +746,7 @@ module ehn_trk_entry (
       mem_src_q   <= mem_src_d;
       fwd_q       <= fwd_d;
       dlv_q       <= dlv_d;
+      sent_q      <= sent_d;
       again_q     <= again_d;
       again_go_q  <= again_go_d;
       rmv_req_q   <= rmv_req_d;
