@@ -168,9 +168,12 @@ with `doc/architecture.rst`).
   once the port has returned no credit for 256 cycles, and sweeps the snoop filter: every line
   the port owns is recalled through the victim path and written to memory poisoned, and the
   port is taken out of every other way that names it (sharer bit, MESIF forwarder). A timeout and a line's
-  delivery decide as one: direct transfer commits a line in its first cycle of offer and
-  restarts the entry's timer, so a timeout report either wins (line dropped, RSPH_ERR, a late
-  forwarded answer reported CCP_ILLEGAL and a dirty one written poisoned) or is cancelled. The
+  delivery decide as one: direct transfer restarts the entry's timer at each offer of a line,
+  so a timeout report either wins (line dropped, RSPH_ERR, a late forwarded answer reported
+  CCP_ILLEGAL and a dirty one written poisoned) or is cancelled; a line is committed (no
+  RSPH_ERR after it) only when its destination takes it (a forwarded line when it is decided:
+  it is then taken or parked), and at an isolation only a DATA already offered on the port's
+  DAT link is the request's answer. The
   late R or B of a timed-out read or write is reported MEM_RESP with its entry and line.
   DIR_STATE is raised for a way whose owner field names no coherent port.
 - Software (`sw/`): driver with the requirements' bring-up, fault-log, injection and isolation
@@ -322,6 +325,7 @@ and soc-cluster, named in Set-up below):
 - test `edge-pair::tmo_holder_snp_moesi`: fails with "skipped:": the case (a requester answered RSPH_ERR by a snoop timeout is no holder afterwards, MOESI) needs two MESI-class ports, the silent owner and a MESI-class requester (an RC requester is never recorded as a holder), and edge-pair has one; the test runs in soc-cluster only
 - test `edge-pair::tmo_holder_snp_mesif`: fails with "skipped:": the case (a requester answered RSPH_ERR by a snoop timeout is no holder afterwards, MESIF) needs two MESI-class ports, the silent owner and a MESI-class requester (an RC requester is never recorded as a holder), and edge-pair has one; the test runs in soc-cluster only
 - test `edge-pair::snp_tmo_inv_after_data`: fails with "skipped:": the case (a GetM served by an O owner's line while an S sharer's Inv-Ack times out is answered once) needs three MESI-class ports and edge-pair has one; the test runs in soc-cluster only
+- test `edge-pair::atomic_o_sharer_tmo`: fails with "skipped:": the case (an ATOMIC of a DIR_O line whose owner answers while a sharer's Inv-Ack times out, row AT3) needs three MESI-class ports (owner, silent sharer, requester) and edge-pair has one; the test runs in soc-cluster only
 - test `edge-pair::iop_ar_latency_idle`: misses `iop_ar_latency_idle` at 9: the requirements' 6 cycles from a request's arrival at an idle home to the memory AR channel, measured for a 64-byte I/O read from the I/O port's AR handshake to ARVALID on the memory port: the I/O bridge alone takes 5 cycles (skid register, decoded burst, first piece, GetV queue: doc/units/iobridge.rst, Latency) before the ingress, the tracker and its speculative read take the path a coherent GetS takes (ar_latency_idle 5); no attempt at the figure in this revision
 - test `soc-cluster::iop_ar_latency_idle`: misses `iop_ar_latency_idle` at 9: as in edge-pair
 - test `edge-pair::sf_lookup_rate_top`: misses `sf_lookup_rate_top` at 0.378: lookups/cycle against 1.0 with one MESI-class port releasing its lines: the single port's PutE stream is limited by admission and response turnaround; soc-cluster meets 1.0
@@ -506,6 +510,15 @@ Weaknesses:
   later PutO meets an illegal row), and an RmvI of an EM line whose named port is a sharer
   but not the owner (row RI10: left recorded). A silent owner that answers late keeps its copy
   without the directory knowing (it must be isolated and reset, doc/integration.rst).
+- Memory timeout of a delivered read: a requester that holds its DAT link longer than
+  HN_TMO_MEM while its memory lines wait in a stream (offered, not taken, so not committed)
+  gets RSPH_ERR for them at the memory timeout (MEM_TMO naming the requester, then MEM_RESP at
+  the dropped line's done), though memory answered; only an ATOMIC's held memory line restarts
+  the memory timer in every cycle of its wait. By reasoning, not run as a test.
+- A snoop timeout made due at once (the forward target isolated) a few cycles after the
+  target's line was committed in direct transfer's lane can still reach that line in the
+  decided-line register while it waits for the write-back register: its DAT side is already
+  done, but the write-back is then poisoned (by reasoning, not traced or tested).
 - Isolation: a line already on an isolated port's DAT link waits for the client without a
   bound (holding only that port's DAT slot); a dead isolated client holds its entries for up
   to 256 cycles before its responses are dropped. In MESI the sweep would rewrite a corrupt
