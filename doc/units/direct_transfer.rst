@@ -746,7 +746,32 @@ Known weaknesses
 Verification
 ------------
 
-Run on this revision (the atomic lines' hold, the forward record's target port and clean flag,
+Run on this revision (a memory line committed at its take, not at its offer; the slots'
+first offer on the link reported as ``sent_o``; the lane's park without timeout reports and
+without the park kill; the tests were written by others from the pages):
+
+- ``make lint-edge-pair``, ``make lint-format``, ``make elab-edge-pair``: clean.
+- ``dv/run.py --config edge-pair`` at the tests' fixed seeds, on this revision: iso_dat_committed,
+  iso_atomic_held, iso_dat_beat0_held, iso_dat_beat1_held, iso_comp_ack_held, iso_rsp_burst,
+  atomic_held_mesi, atomic_inv_stall, litmus_mp_atomic_stall, safety_isolation, fault_snp_tmo
+  passed. On the same logic one edit earlier (the commit and sent registers in two blocks
+  instead of one): every iso_*, atomic_*, fault_*, safety_*, tmo_holder_*, fwd_stray_*,
+  mem_late_b_* test, mem_lost_fill, mesif_fwd_clean_tmo, snp_tmo_inv_after_data,
+  litmus_mp_atomic_stall, share_mesi, random_mix_shared and dat_stall_stream (56 tests):
+  passed, except fault_iso_auto (its known-issue line, the same 54 errors) and the tests
+  that skip in edge-pair for want of MESI-class ports (atomic_dir_o_sharer,
+  atomic_o_sharer_tmo, iso_release_mesif_fwd, snp_tmo_inv_after_data, tmo_holder_snp_*).
+- The same list (less fault_ tests other than fault_snp_tmo, fault_mem_tmo and fault_req_tmo)
+  on the 4-port parameter point described below (quad-small), one edit earlier: 41 of 43
+  passed, atomic_o_sharer_tmo, iso_dat_committed and iso_atomic_held included;
+  fault_mem_tmo (ports 2 and 3: no MEM_TMO within the bound, 9 errors) and
+  safety_snp_tmo_example (RSPH_ERR for filler reads of port 3) failed, both with the same
+  first errors on the revision before this one at that point (run for the comparison).
+  atomic_throughput there: 0.1213 atomics per cycle (its aim is soc-cluster's).
+- Not run: soc-cluster (not built), the coverage and mutant gates, a test of a requester
+  holding DAT past HN_TMO_MEM (Known weaknesses, by reasoning).
+
+Run on the revision before this one (the atomic lines' hold, the forward record's target port and clean flag,
 the snoop unit's answer check ``snp_ans_ok_i`` and ``ans_*`` events, the isolated slot's live
 line and the drop of an isolated port's lines); tests of these changes are written by others
 from this page, and none is in the repository yet:
@@ -783,7 +808,7 @@ from this page, and none is in the repository yet:
   request also got the isolation's RSPH_ERR before it (the tracker's answer, the safety page's
   known weakness), which the scoreboard reports as a second answer.
 
-Run on the revision before (not repeated on this one):
+Run two revisions back (not repeated on this one):
 
 - Verilator 5.052 ``--lint-only -Wall`` and slang on ``ehn_top`` in edge-pair (``make
   lint-edge-pair``) and Verilator on ``ehn_dtx`` alone at N_CCP / N_IOP / N_MEM / TRK_DEPTH

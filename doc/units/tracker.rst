@@ -851,6 +851,11 @@ Verification
 Run on this unit so far (no unit testbench exists yet; tests are written by others from this
 page and ``doc/architecture.rst``):
 
+- With the ``sent`` flag, ``dtx_sent_i`` and the atomic wait ended only by a lost line: the
+  unit bench (``dv/tests/unit/tracker``, 30 cases, which drives neither ``dtx_cmt_i`` nor
+  ``dtx_sent_i`` nor an isolation) passed; the top-level runs are listed in
+  ``doc/units/direct_transfer.rst``, Verification.
+
 - Verilator 5.052 ``--lint-only -Wall`` and slang for TRK_DEPTH = 128, N_CCP = 8, N_MEM = 2 and
   for TRK_DEPTH = 16, N_CCP = 2, N_MEM = 1: no warning (the shared include file's
   UNUSEDPARAM is waived inside that file). Run again with the snoop wait.
