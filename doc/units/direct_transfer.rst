@@ -768,8 +768,11 @@ without the park kill; the tests were written by others from the pages):
   safety_snp_tmo_example (RSPH_ERR for filler reads of port 3) failed, both with the same
   first errors on the revision before this one at that point (run for the comparison).
   atomic_throughput there: 0.1213 atomics per cycle (its aim is soc-cluster's).
-- Not run: soc-cluster (not built), the coverage and mutant gates, a test of a requester
-  holding DAT past HN_TMO_MEM (Known weaknesses, by reasoning).
+- A scratch probe in edge-pair (not committed, written by the unit's designer, so no
+  independent test): HN_TMO_MEM 256, eight GetS, DAT paced 1 in 16 then held 1,500 cycles:
+  each read answered exactly once (2 DATA, 6 RSPH_ERR at their memory timeouts, Known
+  weaknesses).
+- Not run: soc-cluster (not built), the coverage and mutant gates.
 
 Run on the revision before this one (the atomic lines' hold, the forward record's target port and clean flag,
 the snoop unit's answer check ``snp_ans_ok_i`` and ``ans_*`` events, the isolated slot's live

@@ -514,7 +514,9 @@ Weaknesses:
   HN_TMO_MEM while its memory lines wait in a stream (offered, not taken, so not committed)
   gets RSPH_ERR for them at the memory timeout (MEM_TMO naming the requester, then MEM_RESP at
   the dropped line's done), though memory answered; only an ATOMIC's held memory line restarts
-  the memory timer in every cycle of its wait. By reasoning, not run as a test.
+  the memory timer in every cycle of its wait. Seen in a scratch probe in edge-pair (not
+  committed; HN_TMO_MEM 256, eight GetS, DAT paced 1 in 16 then held 1,500 cycles): 2 reads
+  answered DATA, 6 RSPH_ERR, each exactly once; no committed test covers it.
 - A snoop timeout made due at once (the forward target isolated) a few cycles after the
   target's line was committed in direct transfer's lane can still reach that line in the
   decided-line register while it waits for the write-back register: its DAT side is already
