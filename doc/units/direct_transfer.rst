@@ -753,8 +753,20 @@ without the park kill; the tests were written by others from the pages):
 - ``make lint-edge-pair``, ``make lint-format``, ``make elab-edge-pair``: clean.
 - ``dv/run.py --config edge-pair`` at the tests' fixed seeds, on this revision: iso_dat_committed,
   iso_atomic_held, iso_dat_beat0_held, iso_dat_beat1_held, iso_comp_ack_held, iso_rsp_burst,
-  atomic_held_mesi, atomic_inv_stall, litmus_mp_atomic_stall, safety_isolation, fault_snp_tmo
-  passed. On the same logic one edit earlier (the commit and sent registers in two blocks
+  atomic_held_mesi, atomic_inv_stall, litmus_mp_atomic_stall, safety_isolation, fault_snp_tmo,
+  fault_mem_tmo, fault_req_tmo, every other atomic_* test that runs in edge-pair (atomic_alu,
+  atomic_err_fence, atomic_err_recover, atomic_hammer, atomic_held_mesif, atomic_held_moesi,
+  atomic_illegal_aop, atomic_misaligned, atomic_poison, atomic_throughput at 0.064 atomics per
+  cycle), fwd_stray_other_port, fwd_stray_same_port, mem_late_b_same_awid,
+  mem_late_b_same_line, mem_lost_fill, mesif_fwd_clean_tmo, tmo_holder_mem, share_mesi,
+  random_mix_shared, dat_stall_stream (ratio 0.976) and safety_iso_sw_hw, safety_mem_tmo_race,
+  safety_snp_tmo_example, safety_tmo_race, safety_two_faults, safety_log_clear_race passed.
+  At the 4-port point (quad-small), on this revision: atomic_o_sharer_tmo, iso_dat_committed,
+  iso_atomic_held, snp_tmo_inv_after_data, atomic_dir_o_sharer, tmo_holder_snp_mesi,
+  tmo_holder_snp_moesi, tmo_holder_snp_mesif, iso_release_mesif_fwd, iso_rsp_burst,
+  iso_dat_beat0_held, iso_dat_beat1_held, iso_comp_ack_held, atomic_held_mesi,
+  atomic_held_moesi, atomic_inv_stall, litmus_mp_atomic_stall, fwd_stray_other_port,
+  mesif_fwd_clean_tmo, share_mesi, random_mix_shared, fault_snp_tmo passed. On the same logic one edit earlier (the commit and sent registers in two blocks
   instead of one): every iso_*, atomic_*, fault_*, safety_*, tmo_holder_*, fwd_stray_*,
   mem_late_b_* test, mem_lost_fill, mesif_fwd_clean_tmo, snp_tmo_inv_after_data,
   litmus_mp_atomic_stall, share_mesi, random_mix_shared and dat_stall_stream (56 tests):
