@@ -9,6 +9,11 @@ run at a time. Each job prints one result line when it ends:
     FAIL  formal-protocol::one-line/MESI: <why> (140 s; <log>)
     KNOWN formal-blocks::ing_crd_soc: <status> (600 s; listed in README.md)
 
+Jobs start longest first: by their durations in the last run in this tree
+(build/formal/durations.json, written after every run), else in the committed table
+dv/formal/durations.json (--save-durations rewrites it from the run), a job with neither
+first of all; each result line is printed as its job ends.
+
 A job that does not end PASS (a proof FAIL, ERROR, UNKNOWN or TIMEOUT, no status, a search
 that fails, a tool missing, a crash or the wall-clock limit) fails the run unless README.md
 lists it in its "## Known issues" section as "- test `formal-blocks::<task>`: <reason>" (or
@@ -19,6 +24,7 @@ Python 3 standard library only.
 
 import argparse
 import concurrent.futures
+import json
 import os
 import shlex
 import subprocess
@@ -33,6 +39,43 @@ BUILD = os.path.join(ROOT, "build", "formal")
 sys.path.insert(0, os.path.join(ROOT, "dv"))
 import known_issues  # noqa: E402  (the shared gate, dv/known_issues.py)
 MODES = ("MESI", "MOESI", "MESIF")
+# expected seconds per job: of the last run here, else of a measured run (committed)
+LOCAL_DURATIONS = os.path.join(BUILD, "durations.json")
+DURATIONS_TABLE = os.path.join(HERE, "durations.json")
+
+
+def expected_durations():
+    """{job: seconds}: the committed table, overridden by the last run in this tree."""
+    out = {}
+    for path in (DURATIONS_TABLE, LOCAL_DURATIONS):
+        try:
+            with open(path, encoding="utf-8") as f:
+                out.update({k: v for k, v in json.load(f).items() if not k.startswith("_")})
+        except (OSError, ValueError):
+            pass
+    return out
+
+
+def save_durations(secs, table):
+    """Record this run's seconds per job in LOCAL_DURATIONS (and, with table, in the
+    committed DURATIONS_TABLE)."""
+    paths = [LOCAL_DURATIONS] + ([DURATIONS_TABLE] if table else [])
+    for path in paths:
+        try:
+            with open(path, encoding="utf-8") as f:
+                data = json.load(f)
+        except (OSError, ValueError):
+            data = {}
+        data.update({k: round(v) for k, v in secs.items()})
+        if path == DURATIONS_TABLE:
+            data.pop("_source", None)    # the figures are this run's from now on
+            data["_generated"] = ("by dv/formal/run_formal.py --save-durations: seconds per job "
+                                  "of a measured run, for the order in which make formal "
+                                  "starts its jobs")
+        os.makedirs(os.path.dirname(path), exist_ok=True)
+        with open(path, "w", encoding="utf-8") as f:
+            json.dump(data, f, indent=1, sort_keys=True)
+            f.write("\n")
 
 
 def verdict(name, ok, status):
@@ -99,9 +142,10 @@ def main():
     ap.add_argument("--spin", action="append", default=[], metavar="NAME=ARGS")
     ap.add_argument("--limit", type=int, default=3600,
                     help="wall-clock limit per job, s (a job past it fails)")
+    ap.add_argument("--save-durations", action="store_true",
+                    help="also write this run's job times into dv/formal/durations.json")
     args = ap.parse_args()
 
-    # The searches first: they are the longest jobs.
     jobs = []
     for spec in args.spin:
         bound, sep, spin_args = spec.partition("=")
@@ -117,7 +161,12 @@ def main():
         print("FAIL  formal: no jobs given")
         return 1
 
+    # longest expected first, a job without a recorded time before all (the sort is stable:
+    # the searches, then the block tasks, in the order given, among equals)
+    expected = expected_durations()
+    jobs.sort(key=lambda job: -expected.get(job[0], float("inf")))
     failed = 0
+    secs_of = {}
     start = time.time()
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         started = {pool.submit(timed, fn, *fargs): name for name, fn, fargs in jobs}
@@ -127,6 +176,7 @@ def main():
                 (ok, status, lines, log), secs = fut.result()
             except Exception as exc:  # a crash of the job is a failure like any other
                 ok, status, lines, log, secs = False, "runner error: %r" % exc, [], ROOT, 0.0
+            secs_of[name] = secs
             bad, line = verdict(name, ok, status)
             failed += bad
             where = "" if ok else "; %s" % os.path.relpath(log, ROOT)
@@ -134,6 +184,7 @@ def main():
             for line in lines:
                 print("      " + line)
             sys.stdout.flush()
+    save_durations(secs_of, args.save_durations)
     print("formal: %d job(s), %d failed, %.0f s wall-clock with %d at a time" %
           (len(jobs), failed, time.time() - start, args.jobs))
     return 1 if failed else 0
