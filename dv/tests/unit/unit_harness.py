@@ -19,7 +19,9 @@ arguments, parameter sets) in a UnitBench and runs each of its cocotb test modul
 
 - each entry's pool_cases() lists its simulations as PoolCase objects, which dv/run.py --unit
   (make test) builds and runs in the pool of the top-level tests, with the same verdict;
-- builds use the top-level runner's options (dv/run.py: parallel g++, split C++, ccache).
+- builds use the top-level runner's options (dv/run.py: parallel g++, split C++ functions,
+  ccache) and make only the HDL top's signals visible to the tests (UNIT_BUILD_ARGS,
+  PUBLIC_VLT), unless a bench's own build arguments name --public-flat-rw.
 
 The pass/fail decision and its message stay in each entry: a test fails when the results file is
 missing, holds no test, holds a failure, or the simulation ended with an error. A failure is an
@@ -49,6 +51,14 @@ if str(ROOT) not in sys.path:
 # the top-level runner's build options: its runner (parallel g++), split C++ and ccache
 from dv.run import MAKE_OPT, verilator_runner  # noqa: E402
 SEED_RE = re.compile(r"^SEED = (\d+)\s*$", re.M)
+# Every unit build splits Verilator's C++ functions at 3,000 statements, as the top-level
+# builds do (dv/run.py BUILD_ARGS), and leaves out cocotb's blanket --public-flat-rw: the
+# benches reach only their HDL top's ports and signals, which a configuration file written
+# into the build folder makes visible (PUBLIC_VLT). A bench that reaches further into the
+# hierarchy names --public-flat-rw in its own build arguments (the snoop filter's ECC tests
+# find its RAM arrays that way), which keeps every signal of that bench visible.
+UNIT_BUILD_ARGS = ["--output-split-cfuncs", "3000"]
+PUBLIC_VLT = '`verilator_config\npublic_flat_rw -module "{top}" -var "*"\n'
 
 
 def read_filelist(path, skip_incdir=False):
@@ -236,11 +246,19 @@ class UnitBench:
             for fl in self.filelists:
                 srcs += [s for s in read_filelist(fl, self.skip_incdir) if s not in srcs]
             srcs += self.extra_sources
-            runner = verilator_runner()
+            # the runner drops every --public-flat-rw when public_flat is off, the bench's
+            # own as well: a bench that names it keeps the blanket flag and needs no vlt
+            blanket = "--public-flat-rw" in self.build_args
+            vis = []
+            if not blanket:
+                vlt = build_dir / "public.vlt"
+                vlt.write_text(PUBLIC_VLT.format(top=self.hdl_top))
+                vis = [str(vlt)]
+            runner = verilator_runner(public_flat=blanket)
             os.environ["MAKEFLAGS"] = MAKE_OPT
             runner.build(sources=srcs, includes=self.includes, hdl_toplevel=self.hdl_top,
                          parameters=self.param_sets[key],
-                         build_args=self.build_args,
+                         build_args=self.build_args + UNIT_BUILD_ARGS + vis,
                          build_dir=build_dir, timescale=("1ns", "1ps"),
                          log_file=build_dir / "build.log")
             for ln in (build_dir / "build.log").read_text(errors="replace").splitlines():
