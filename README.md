@@ -222,26 +222,28 @@ installed from Debian's packages when missing.
 
 - The main configuration's top-level simulation, printing its METRIC lines:
   `make venv && make test CONFIG=soc-cluster`
-- All checks, as CI runs them: `bash .ci/run`: `make venv`, `make -j$(nproc) lint elab`, then
-  `make test MUTANTS=edge-pair` (the top-level tests of both configurations, the unit benches
-  and the deliberate test bugs in one pool of simulations, every simulator built at once),
-  `make coverage` and `make mutants` (both judge what `make test` left), with `make formal`
-  beside them (its searches and proofs run in one pool, FORMAL_JOBS at a time); it prints each
-  phase's wall-clock time at the end. Measured on 2026-12-21, on this revision before its
-  last README edits, in a fresh clone with an empty HOME and an empty compiler cache, on 8
-  cores: the whole `.ci/run` took 3,308 s (55 minutes; target 30: missed, 1,341 s on the
-  previous revision): make venv 26 s, lint and elab 131 s, make test 3,143 s (its builds: the
-  unit benches 103 to 992 s, the mutant copy 542 s, edge-pair with coverage 637 s,
-  soc-cluster 1,199 s, all at once, beside make formal; then 151 top-level tests in each
-  configuration, the unit-bench cases and 30 deliberate test bugs in one pool of 8; the
-  soc-cluster simulations ran about twice their recorded durations), make formal 1,478 s
-  beside it (24 jobs; the crossing's eight proof tasks are new), make coverage and make
-  mutants 8 s. Its exit status was 1 for one reason only: formal-blocks::cdc_rr_core1_r4
-  ended TIMEOUT where its line named FAIL (the line now names both). CPU time 397 minutes;
-  a two-core run was not made (target 100). The
-  top-level simulators are built without cocotb's blanket --public-flat-rw
-  (dv/tb/ehn_tb_public.vlt), and dv/tests/top/durations.json starts the longest simulations
-  first.
+- All checks, as CI runs them: `bash .ci/run`: `make venv`, then at once `make -j4 lint
+  elab`, `make formal` (its searches and proofs in one pool, FORMAL_JOBS at a time, longest
+  first by dv/formal/durations.json) and `make test MUTANTS=edge-pair` (the top-level tests of
+  both configurations, the unit benches and the deliberate test bugs in one pool of
+  simulations, every simulator built at once), then `make coverage` and `make mutants` (both
+  judge what `make test` left); lint, elab and formal write build/ci-*.log, printed whole at
+  the end, with each phase's wall-clock time. The last timed run was made on 2026-12-21, on
+  the revision before this arrangement (lint and elab as a phase of their own, make formal's
+  jobs in the Makefile's order, the unit benches built with the blanket --public-flat-rw), in
+  a fresh clone with an empty HOME and an empty compiler cache, on 8 cores: 3,308 s (55
+  minutes; target 30: missed): make venv 26 s, lint and elab 131 s, make test 3,143 s (its
+  builds: the unit benches 103 to 992 s, the mutant copy 542 s, edge-pair with coverage
+  637 s, soc-cluster 1,199 s, all at once, beside make formal; then 151 top-level tests in
+  each configuration, the unit-bench cases and 30 deliberate test bugs in one pool of 8),
+  make formal 1,478 s beside it (24 jobs), make coverage and make mutants 8 s; exit status 1
+  (formal-blocks::cdc_rr_core1_r4 ended TIMEOUT where its line named FAIL; the line now names
+  both). CPU time 397 minutes (user), so the run is bound by its CPU work (about 3,000 s on 8
+  fully busy cores), not by its order. The present arrangement has not been timed as a
+  whole. The top-level simulators are built without cocotb's blanket --public-flat-rw
+  (dv/tb/ehn_tb_public.vlt), the unit benches with only their HDL top visible (but the snoop
+  filter's, whose ECC tests search its RAM arrays), and dv/tests/top/durations.json starts the
+  longest simulations first. A two-core run was not made (target 100).
 
 One test or seed: `build/venv/bin/python dv/run.py --config edge-pair --test read_miss --seed 3`.
 
@@ -345,9 +347,12 @@ and soc-cluster, named in Set-up below):
 - metric `mutants_killed` in `edge-pair` at 21: 21 of 30 deliberate test bugs killed in edge-pair (target: every row killed but at most two waived); of the 9 survivors (rows 1, 6, 11, 17, 18, 22, 26, 28, 29) rows 1, 18, 22 and 28 ran against a test that by reasoning does not reach the line, row 29 needs a test that forwards a poisoned line, row 26 (killed on the previous revision by dir_error_mesi) survives since that test's stored-row finder was rewritten (not analysed), rows 6, 11 and 17 are not analysed
 
 Missed targets (also listed above as failing tests where a test checks them):
-CI time (.ci/run 3,308 s on 8 cores against 30 minutes: the soc-cluster build of 1,199 s and
-its simulations, slower with this revision's snoop-answer counting and direct-transfer state,
-beside the new crossing proofs; not yet reduced); iop_ar_latency_idle in both configurations (an I/O read reaches the memory AR channel in 9
+CI time (.ci/run 3,308 s on 8 cores against 30 minutes, in the last timed run: 397 CPU
+minutes; edge-pair's coverage build about doubles the CPU time of each of its simulations
+(CPU seconds of one simulation, same tree and seed, without and with coverage: share_mesi
+42 and 70, reg_map 74 and 135, many_lines_mesi 200 and 420), and edge-pair's long tests run more repetitions than soc-cluster's (litmus 60 against
+20, litmus kinds 8 against 2, many_lines 12,000 operations against 1,600), so they outlast
+soc-cluster's; the present arrangement not yet timed); iop_ar_latency_idle in both configurations (an I/O read reaches the memory AR channel in 9
 cycles of its AR handshake at an idle home against the requirements' 6; a coherent GetS takes
 5); read_miss_throughput_evict in soc-cluster (0.173 against 0.9: full-rate eviction not built);
 read_miss_throughput_random in soc-cluster (0.873 against 0.9, third attempt); the project's
