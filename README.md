@@ -350,7 +350,8 @@ Missed targets (also listed above as failing tests where a test checks them):
 CI time (.ci/run 3,308 s on 8 cores against 30 minutes, in the last timed run: 397 CPU
 minutes; edge-pair's coverage build about doubles the CPU time of each of its simulations
 (CPU seconds of one simulation, same tree and seed, without and with coverage: share_mesi
-42 and 70, reg_map 74 and 135, many_lines_mesi 200 and 420), and edge-pair's long tests run more repetitions than soc-cluster's (litmus 60 against
+42 and 70, reg_map 74 and 135, many_lines_mesi 200 and 420; with --coverage-line alone
+share_mesi 71 and reg_map 143: the line and branch counters carry the whole cost), and edge-pair's long tests run more repetitions than soc-cluster's (litmus 60 against
 20, litmus kinds 8 against 2, many_lines 12,000 operations against 1,600), so they outlast
 soc-cluster's; the present arrangement not yet timed); iop_ar_latency_idle in both configurations (an I/O read reaches the memory AR channel in 9
 cycles of its AR handshake at an idle home against the requirements' 6; a coherent GetS takes
