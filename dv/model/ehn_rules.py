@@ -181,8 +181,23 @@ RULE_OPCODE = Rule("OPCODE", frozenset(), ANY_MODE, ALL_STATES, illegal=True)
 RC_ILLEGAL = frozenset(("GetS", "GetM", "PutS", "PutE", "PutM", "PutO"))
 
 
+# key (mode, cls, state, msg, h, w, x) -> the row match() found for it: RULES is a constant
+# table, so the first match of a key never changes; a key with no row is not kept (it
+# raises each time)
+_MATCHED = {}
+
+
 def match(mode, cls, state, msg, h, w, x):
     """First matching row for the key. cls is 'MESI' or 'RC'; msg None is an illegal opcode."""
+    key = (mode, cls, state, msg, h, w, x)
+    rule = _MATCHED.get(key)
+    if rule is None:
+        rule = _match_rows(mode, cls, state, msg, h, w, x)
+        _MATCHED[key] = rule
+    return rule
+
+
+def _match_rows(mode, cls, state, msg, h, w, x):
     if msg is None:
         return RULE_OPCODE
     if cls == "RC" and msg in RC_ILLEGAL:
