@@ -40,6 +40,12 @@ class _Defs:
                 m = _LP.match(line)
                 if m:
                     self._names[m.group(1)] = _value(m.group(2), self._names)
+        # every name also as an instance attribute, so that D.NAME is a plain attribute
+        # read (the testbench reads encodings per message); __getattr__ is left for the
+        # names that are not there and raises for them
+        for key, value in self._names.items():
+            if not key.startswith("_") and not hasattr(type(self), key):
+                self.__dict__[key] = value
 
     def __getattr__(self, name):
         try:
