@@ -315,26 +315,28 @@ requester's word register and raises the request level (a register) in the next 
 ``dst_req_valid_o`` rises two to three ``dst_clk`` edges later and stays until
 ``dst_req_ready_i``; the responder then offers its response (``dst_rsp_ready_o`` is high while
 one is awaited), which goes into the responder's word register with the acknowledge level;
-``src_rsp_valid_o`` rises three to four ``src_clk`` edges later and stays until
-``src_rsp_ready_i``. The request falls with the requester's response handshake and the
-acknowledge falls two to three ``dst_clk`` edges later; the next request waits until the
-requester sees the acknowledge low. The requester's alive flag (set once it has seen the
-acknowledge high after its reset), the responder's (low at its reset, raised once a real
-sample shows the requester's alive flag low) and the responder's abort flag (its answer is an
-abort; set by its reset) cross through ``ehn_sync`` beside the two levels. Only these five
-levels are synchronized; each word register changes only while the other side does not read
-it, so the word paths need a max-delay constraint of one destination clock period in the SDC
-(not a false path). The requester takes an answer (a response or an abort) only when the
-synchronized acknowledge, alive and abort levels are equal on two consecutive ``src_clk``
-edges: levels that change in one responder edge (a reset sets abort and acknowledge and clears
-alive; an answer raises acknowledge and clears abort) can differ in their copies for one edge,
-and a mix of old and new is never taken. So the answer is decided from ``src_clk`` flops only:
-an acknowledge raised by a responder reset is an abort, and a real response is taken whole
-(the response word is not reset) or, if the reset's levels arrive first, refused.
+``src_rsp_valid_o`` rises three to four ``src_clk`` edges later (two to three synchronizer
+edges and the decision edge) and stays until ``src_rsp_ready_i``. The request falls with the
+decision and the acknowledge falls two to three ``dst_clk`` edges after the responder sees it;
+the next request waits until the requester sees the acknowledge low. Beside the two levels,
+each through ``ehn_sync``: the requester's up flag, phase and a toggle that changes in every
+``src_clk`` edge; the responder's up flag and its mirror of the requester's phase. Only these
+seven levels are synchronized; each word register changes only while the other side does not
+read it, so the word paths need a max-delay constraint of one destination clock period in the
+SDC (not a false path). The requester decides an answer from one view of its synchronized
+copies: the acknowledge high with the responder up is the response, taken whole (the response
+word is not reset); the responder seen down is an abort. No mix of old and new copies gives a
+false answer, so the answer is decided from ``src_clk`` flops only. The responder comes up
+after a reset only once it has seen four changes of the toggle between real samples, the last
+made when every requester-side copy held levels sampled after the reset; the requester comes up
+after a reset by a phase handshake with the responder's mirror, which the responder writes
+only while it sees the requester down with nothing in flight.
 
 Ordering and Stalls: one word per round trip, in order. A request is taken by the responder
-at most once. While the requester sees the responder not alive, a request is answered at once
-with ``src_rsp_abort_o``.
+at most once. While the requester sees the responder down, a request is answered at once with
+``src_rsp_abort_o``. A request whose level is still in the responder's synchronizer when the
+requester is reset may be taken (up to the third ``dst_clk`` edge after the reset's
+assertion); it is completed once and its answer is never seen by the requester.
 
 ehn_clk_gate
 ------------

@@ -82,81 +82,81 @@ the APB domain to the core domain and answered by a response word {error, read d
 handshake: the APB side holds the request word in a register and raises a request level; the
 core side takes the word, executes the access, holds the response word in a register and raises
 an acknowledge level; the APB side takes the response and drops the request; the core side
-drops the acknowledge. The request and acknowledge levels cross through ``ehn_sync``; the
-words are registers of their source domain that do not change while the other side may read
-them. Three more levels cross, each through ``ehn_sync``: the APB side's *alive* flag into the
-core domain, and the core side's *alive* flag and its *abort* flag (its answer is an abort) into
-the APB domain. No other signal crosses, and no
-reset reaches the other domain's flops: each side resets with its own reset only
-(``apb_rst_n`` the APB side, ``rst_n`` the core side and every register).
+drops the acknowledge. The words are registers of their source domain that do not change while
+the other side may read them. Levels cross, each through ``ehn_sync``: from the APB side the
+request, its *up* flag, its *phase* and a *toggle* that changes in every APB edge; from the
+core side the acknowledge, its *up* flag and its *mirror* of the APB side's phase. No other
+signal crosses, and no reset reaches the other domain's flops: each side resets with its own
+reset only (``apb_rst_n`` the APB side, ``rst_n`` the core side and every register).
 
 The rules that keep the two sides consistent when only one of them is reset:
 
-- The APB side starts a request only when it sees the acknowledge low and the core side
-  alive. It takes a response only while its request is high and the acknowledge is high, and
-  only when its synchronized acknowledge, alive and abort levels are equal on two consecutive
-  APB edges; a response is real only with the core side alive and no abort. Levels that change
-  in one core edge (a core reset sets abort and acknowledge and clears alive at once) may
-  differ in their copies for one APB edge; a mix is never taken, so the answer is decided from
-  APB-domain flops only.
-- The core side takes a request only when it sees the request high and the APB side alive,
-  and only from its idle state, which it enters only after it has seen the request low with the
-  APB side alive. So each rising request is executed at most once.
-- Reset values: the core side resets into its answering state with the acknowledge high, an
-  *abort* response (error, no execution) and its alive flag low; its synchronizers of the
-  request and of the APB side's alive flag reset to 1. It raises its alive flag only once a
-  real sample shows the APB side's alive flag low, so the APB side sees the core side not
-  alive after every core reset, however short; it leaves the answering state only once it is
-  alive and real samples show the request low and the APB side alive. The APB side resets to
-  idle with the request low and its alive flag low; its synchronizers of the acknowledge and
-  of the abort flag reset to 0 and that of the core's alive flag to 1.
-- The APB side's alive flag drops while it sees the core side not alive (that low is the
-  core side's sign that its reset has been seen) and rises once it sees the acknowledge high
-  with the core side alive.
-- While the core side sees the APB side not alive, it goes to (or stays in) the answering
-  state with the acknowledge high; an access it is executing finishes first.
-- While the APB side sees the core side not alive, a transfer is answered at once with PSLVERR
-  and PRDATA 0 (a request already raised is withdrawn and answered PSLVERR with PRDATA 0).
-
-So a request raised in the cycles around a core reset, before the APB side has seen it, is
-answered by the abort or withdrawn, and the core side never takes it: it takes a request only
-after the APB side has dropped and raised its alive flag since the core reset.
+- The APB side raises a request only when it is up, sees the core side up and sees the
+  acknowledge low. It takes a response when it sees the acknowledge high with the core side up.
+  No mix of old and new synchronized levels gives a false answer: a core reset clears the
+  acknowledge and the up flag at once, and whichever copy shows the change first, the answer
+  is the core side's real response (its response word is not reset) or an abort.
+- While the APB side sees the core side down, it withdraws a raised request and answers it
+  PSLVERR with PRDATA 0, and answers every transfer that starts PSLVERR with PRDATA 0 at once.
+- The core side resets down. It comes up only after it has seen the APB side's toggle change
+  four times between real samples since its reset: the last of these changes was made at the
+  fourth APB edge after the core reset's assertion or later, when every synchronized copy on
+  the APB side held levels sampled after the assertion, so the APB side had seen the core side
+  down and withdrawn its request by then. So the core side never takes a request that the APB
+  side raised before it saw the core reset, however close two core resets come.
+- The core side offers a request only when it is up, idle and sees the request high and the
+  APB side up; an offer is held until the core logic takes it. It drops the acknowledge when it
+  sees the request low. So each rising request is executed at most once.
+- The APB side resets down (up and phase low). It waits for a real sample of the core side's
+  mirror low (its copy resets to 1), raises its phase, waits for the mirror high and raises its
+  up flag. The core side forces the mirror low while it sees the APB side up, and copies the
+  phase into it only while it sees the APB side down with nothing in flight (an access it took
+  is answered and its acknowledge dropped). So when the APB side is up again no answer of an
+  access from before its reset can reach it.
 
 What each reset alone does:
 
 =========================  ===================================================================
 Reset, state               Outcome
 =========================  ===================================================================
-APB reset, APB idle        Nothing is executed. The core side sees the APB side not alive,
-                           raises the acknowledge, and drops it once the APB side is alive
-                           again; the first transfer after the APB reset waits for that.
+APB reset, APB idle        Nothing is executed. The APB side comes up again by its phase
+                           handshake; the first transfer after the APB reset waits for that.
 APB reset, access raised   If the core side had taken the request it completes it once (its
-                           response is discarded); otherwise it never takes it. No later
-                           transfer is answered with this access's response: the APB side
-                           takes a response only after it has seen the acknowledge high and
-                           then low since its reset.
+                           response is discarded). A request whose level is still in the core
+                           side's synchronizer when the APB reset is asserted may still be
+                           taken, up to the third core edge after the assertion, and is then
+                           completed once with its response discarded; otherwise it is never
+                           taken. No later transfer is answered with this access's response:
+                           the APB side comes up only once the core side has nothing in
+                           flight.
 Core reset, APB idle       The registers take their reset values. The core side answers no
-                           request until the APB side has seen it not alive and it has seen
-                           the request low; a transfer that starts while the APB side sees
-                           the core side not alive gets PSLVERR with PRDATA 0, and one that
-                           starts after that waits in its setup until the crossing is idle.
-Core reset, access raised  The access is answered PSLVERR with PRDATA 0: by the APB side when
-                           it sees the core side not alive, or by the core side's abort
-                           response. This holds for a transfer that starts in the cycle the
-                           core reset is asserted too. It is not executed after the reset;
-                           if it was executed before, the reset cleared its effect on the
-                           core registers. One exception: an access answered before the core
-                           reset, whose acknowledge the APB side had already seen agree on two
-                           edges, is answered with that response whole (the response word is
-                           not reset).
+                           request until it is up again; a transfer that starts while the APB
+                           side sees the core side down gets PSLVERR with PRDATA 0, and one
+                           that starts before the APB side has seen the reset waits in its
+                           setup and is answered PSLVERR once it does.
+Core reset, access raised  The access is answered PSLVERR with PRDATA 0 by the APB side when
+                           it sees the core side down. This holds for a transfer that starts
+                           in the cycle the core reset is asserted too. It is not executed
+                           after the reset; if it was executed before, the reset cleared its
+                           effect on the core registers. One exception: an access answered
+                           before the core reset whose acknowledge the APB side sees high
+                           before it sees the core side down is answered with that response
+                           whole (the response word is not reset); one whose acknowledge
+                           rises within about three APB edges of the reset may go either way.
 =========================  ===================================================================
 
 Every later access completes normally and reads the right word. Assumptions: each reset
 assertion lasts at least two cycles of its own clock (``ehn_rst_sync`` in ``ehn_top`` makes it
 so); an APB reset lasts at least three core-clock cycles (at 100 and 500 MHz one APB cycle is
 five), so that the core side sees it; no assumption on the core reset's length. After a core
-reset the crossing is back about eight APB cycles after the reset's assertion at 100/500 MHz
-(two APB-side and two core-side synchronizer passes).
+reset the core side is up again four to five APB cycles after the reset's release at 100/500
+MHz (three core cycles before its copy of the toggle is a real sample, then four toggle
+changes), and the APB side sees it up two to three APB edges later: transfers that start up
+to six to nine APB cycles after the release are answered PSLVERR (counted from the mechanism;
+the crossing's random bench showed its last aborted transfer 6.0 to 8.8 APB cycles after the
+release at the stated clocks). After an APB reset the APB side is up again about five to seven
+APB cycles after the release (two crossings of the mirror and one of the phase; counted, not
+measured).
 
 Cycles per access, in each clock (two-flop synchronizers, so two to three destination edges per
 crossing):
@@ -168,7 +168,7 @@ APB setup (capture)    1 APB cycle
 request level          2 to 3 core edges
 core take, decode,     3 core cycles
 offer
-acknowledge level      3 to 4 APB edges (2 to 3 synchronizer edges and one edge of agreement)
+acknowledge level      3 to 4 APB edges (2 to 3 synchronizer edges and the decision edge)
 APB DONE               PREADY high for the closing access-phase cycle
 request low, then      2 to 3 core edges and 2 to 3 APB edges before the next request
 acknowledge low        may rise
@@ -294,10 +294,14 @@ Known weaknesses
 - An access in flight during a core reset may have been executed before the reset and is still
   answered PSLVERR (its effect on the core registers is cleared by the reset; a write pulse to
   the safety manager, which also resets with ``rst_n``, likewise).
-- After a core reset a transfer that starts before the APB side has seen the core side not
-  alive again (about two APB cycles) waits; one that starts while it sees it not alive (about
-  the next three APB cycles) is answered PSLVERR, so software that resets the core domain
-  alone waits about ten APB cycles before its next access.
+- After a core reset a transfer that starts before the APB side has seen the core side down
+  (about three APB cycles) is raised and then answered PSLVERR; one that starts while it sees
+  it down (up to six to nine APB cycles after the release) is answered PSLVERR at once, so
+  software that resets the core domain alone waits about ten APB cycles before its next access.
+- With a core clock slower than the APB clock, the core side may see fewer than one change of
+  the APB side's toggle per APB cycle (in an even ratio of the two clocks, none for a long time),
+  so its return after a core reset can take much longer; transfers are answered PSLVERR
+  meanwhile. At the stated 100/500 MHz it sees every change.
 
 Not built yet
 -------------

@@ -1,21 +1,23 @@
 // ehn_cdc_rr: request/response crossing between two asynchronous clocks, each side reset alone.
-// Four-phase handshake: the requester (src) loads a request word and raises req; the responder
-// (dst) takes the word once, answers into its response word and raises ack; the requester takes
-// the response and drops req; the responder drops ack. req, ack, the responder's abort flag and
-// each side's alive flag are the only synchronized signals (ehn_sync); each word is a register
-// of its source side that does not change while the other side may read it (a max-delay path
-// in the SDC, not a false path). The requester takes an answer only from synchronized copies
-// that agree on two consecutive src_clk edges, so it never mixes levels of two responder states.
-// Each side resets only with its own reset. The responder resets into its answering state (ack
-// high, abort response) with its alive flag low, and raises the flag only once it has seen the
-// requester's alive flag low, so a reset of any length is seen by the requester; it leaves the
-// answering state once it sees req low and the requester alive. The requester drops its alive
-// flag while it sees the responder not alive (aborting a raised request, answering a new one at
-// once with src_rsp_abort_o and zero data) and raises it once it sees ack high with the
-// responder alive. So a request is taken at most once, never one raised across a responder
-// reset, and no response is taken for a later request (doc/units/register_block.rst).
-// Latency: req to dst_req_valid_o two to three dst_clk edges; ack to src_rsp_valid_o three to
-// four src_clk edges. Handshakes: valid/ready on all four channels; one request at a time.
+// Levels, each through ehn_sync: requester (src) to responder (dst) req, up, phase and a toggle
+// that changes in every src edge; dst to src ack, up and mirror. The words are registers of
+// their source side, held while the other side reads them (max-delay paths in the SDC).
+// Four-phase handshake: src raises req (word loaded) only while both sides are up and it sees
+// ack low; dst offers it once, holds the offer until taken, answers into its word with ack high
+// and drops ack once it sees req low; src takes the answer when it sees ack high with dst up.
+// While src sees dst down it aborts a raised request and answers every new one at once
+// (src_rsp_abort_o, zero data). Dst resets down and comes up after four changes of the toggle
+// between real samples: the last was made at the fourth src edge after the reset or later, when
+// src had seen dst down; so dst never takes a request raised before src saw its last reset.
+// Src resets down (up and phase low), waits for a real sample of dst's mirror low (its copy
+// resets to 1), raises phase, waits for the mirror high, raises up; dst mirrors src's phase only
+// while it sees src down with nothing in flight (forcing it low while it sees src up), so no
+// answer of an earlier request reaches src. Dst may still take a request whose level is in its
+// synchronizer at a src reset (up to the third dst_clk edge after it) and completes it once.
+// Latency: req to dst_req_valid_o 2 to 3 dst_clk edges; ack to src_rsp_valid_o 3 to 4 src_clk
+// edges; the next take 3 to 4 src_clk edges after the answer; dst up 4 to 5 src_clk edges after
+// its reset's release at 100/500 MHz. Handshakes: valid/ready on all four channels; one request
+// at a time.
 
 module ehn_cdc_rr #(
   parameter REQ_W = 8,
@@ -49,74 +51,123 @@ module ehn_cdc_rr #(
   endgenerate
 
   localparam RR_ST_W = 2;
+  // Link states of each side (the reset handshake)
+  localparam [RR_ST_W-1:0] LK_WAIT_LOW = 2'd0;  // down, phase low: waits for the mirror low
+  localparam [RR_ST_W-1:0] LK_WAIT_HIGH = 2'd1;  // down, phase high: waits for the mirror high
+  localparam [RR_ST_W-1:0] LK_UP = 2'd2;  // up
   // Requester states
   localparam [RR_ST_W-1:0] SR_IDLE = 2'd0;  // no request; req low
   localparam [RR_ST_W-1:0] SR_REQ = 2'd1;  // req high, waiting for ack
-  localparam [RR_ST_W-1:0] SR_RSP = 2'd2;  // response held until taken; req low
+  localparam [RR_ST_W-1:0] SR_RSP = 2'd2;  // answer held until taken; req low
   // Responder states
-  localparam [RR_ST_W-1:0] DR_IDLE = 2'd0;  // ack low, waiting for req
-  localparam [RR_ST_W-1:0] DR_BUSY = 2'd1;  // request taken, waiting for its response
-  localparam [RR_ST_W-1:0] DR_ACK = 2'd2;  // ack high until req low and the requester alive
+  localparam [RR_ST_W-1:0] DR_IDLE = 2'd0;  // ack low, no request in flight
+  localparam [RR_ST_W-1:0] DR_OFFER = 2'd1;  // request offered, held until taken
+  localparam [RR_ST_W-1:0] DR_BUSY = 2'd2;  // request taken, waiting for its response
+  localparam [RR_ST_W-1:0] DR_ACK = 2'd3;  // ack high until req is seen low
+  // Bits of the synchronizers
+  localparam RR_SLV_W = 4;  // src to dst: req, up, phase, toggle
+  localparam RR_DLV_W = 3;  // dst to src: ack, up, mirror
+  localparam RR_LV_HS = 0;  // req or ack
+  localparam RR_LV_UP = 1;  // the other side is up
+  localparam RR_LV_MIR = 2;  // dst to src: dst's mirror of src's phase
+  localparam RR_LV_PH = 2;  // src to dst: src's phase
+  localparam RR_LV_TGL = 3;  // src to dst: src's toggle (changes in each src edge)
+  // Reset values of the copies: up at 1 and the mirror at 1, so that only a real sample shows
+  // the other side down or the mirror low.
+  localparam [RR_SLV_W-1:0] RR_SLV_RST = 4'b0010;
+  localparam [RR_DLV_W-1:0] RR_DLV_RST = 3'b110;
+  // Dst's link: down until it has seen src's toggle change RR_TGL_UP times between real samples
+  // (the first is taken after the reset's assertion), so the last change counted was made at the
+  // fourth src edge or later after the assertion, when src's copies all hold levels sampled after
+  // it: src then saw dst down and aborted any raised request, in that edge or before.
+  localparam RR_TGL_W = 3;
+  localparam [RR_TGL_W-1:0] RR_TGL_UP = 3'd4;
+  // Dst edges after its reset until the toggle's copy and its one-edge-old value are both real
+  // samples (the copy shows its reset value up to the second edge).
+  localparam RR_WARM_W = 2;
+  localparam [RR_WARM_W-1:0] RR_WARM_DONE = 2'd3;
 
-  // Levels between the domains, each a register of its own domain
-  reg                rr_req_q;  // requester: request raised
-  reg                rr_src_alive_q;  // requester: saw ack high since its reset
-  reg                rr_ack_q;  // responder: response word valid
-  reg                rr_dst_alive_q;  // responder: out of reset, seen by the requester
-  reg                rr_dst_abort_q;  // responder: its answer is an abort
+  // Levels between the domains, each a flop of its own domain
+  reg                 rr_req_q;  // src: request raised
+  reg                 rr_src_up_q;  // src: up
+  reg                 rr_src_ph_q;  // src: phase
+  reg                 rr_src_tgl_q;  // src: toggle
+  reg                 rr_ack_q;  // dst: response word valid
+  reg                 rr_dst_up_q;  // dst: up
+  reg                 rr_dst_mir_q;  // dst: mirror of src's phase
   // Their synchronized copies
-  wire               rr_ack_s;  // in src_clk; 0 at the requester's reset
-  wire               rr_dst_alive_s;  // in src_clk; 1 at the requester's reset
-  wire               rr_dst_abort_s;  // in src_clk; 0 at the requester's reset
-  wire               rr_req_s;  // in dst_clk; 1 at the responder's reset
-  wire               rr_src_alive_s;  // in dst_clk; 1 at the responder's reset
+  wire [RR_DLV_W-1:0] rr_dlv_s;  // dst's levels in src_clk
+  wire [RR_SLV_W-1:0] rr_slv_s;  // src's levels in dst_clk
   // Responder's response word as the requester reads it while it sees ack high
-  wire [  RSP_W-1:0] rr_dst_word_w;
+  wire [   RSP_W-1:0] rr_dst_word_w;
 
   // -------------------------------------------------------------------------
   // Requester side (src_clk)
   // -------------------------------------------------------------------------
-  reg  [RR_ST_W-1:0] rr_src_st_q;
-  reg  [RR_ST_W-1:0] rr_src_st_d;
-  reg                rr_abort_q;
-  reg                rr_abort_d;
-  reg  [  REQ_W-1:0] rr_req_word_q;
-  reg  [  RSP_W-1:0] rr_rsp_word_q;
-  reg  [        2:0] rr_lvl_q;  // the synchronized levels one src_clk edge before
-  wire [        2:0] rr_lvl_s;
-  wire               rr_lvl_same;  // the synchronized levels agree on two edges
-  wire               rr_src_take;  // request handshake
-  wire               rr_src_ans;  // the response (or an abort) is captured
-  wire               rr_src_ok;  // the responder's answer is a real response
-  wire               rr_rsp_load;  // the response word is loaded (answer or abort at take)
-  wire               rr_req_d;
-  wire               rr_src_alive_d;
+  reg  [ RR_ST_W-1:0] rr_src_lk_q;
+  reg  [ RR_ST_W-1:0] rr_src_lk_d;
+  reg  [ RR_ST_W-1:0] rr_src_st_q;
+  reg  [ RR_ST_W-1:0] rr_src_st_d;
+  reg                 rr_abort_q;
+  reg                 rr_abort_d;
+  reg  [   REQ_W-1:0] rr_req_word_q;
+  reg  [   RSP_W-1:0] rr_rsp_word_q;
+  wire                rr_ack_s;
+  wire                rr_dst_up_s;
+  wire                rr_dst_mir_s;
+  wire                rr_src_take;  // request handshake
+  wire                rr_src_raise;  // the take raises req (dst seen up)
+  wire                rr_src_ans;  // the raised request is answered (response or abort)
+  wire                rr_rsp_load;  // the response word is loaded
+  wire [   RSP_W-1:0] rr_rsp_word_d;
 
   ehn_sync #(
-    .WIDTH    (3),
-    .RESET_VAL(3'b100)
+    .WIDTH    (RR_DLV_W),
+    .RESET_VAL(RR_DLV_RST)
   ) u_ack_sync (
     .clk  (src_clk),
     .rst_n(src_rst_n),
-    .d_i  ({rr_dst_alive_q, rr_dst_abort_q, rr_ack_q}),
-    .q_o  ({rr_dst_alive_s, rr_dst_abort_s, rr_ack_s})
+    .d_i  ({rr_dst_mir_q, rr_dst_up_q, rr_ack_q}),
+    .q_o  (rr_dlv_s)
   );
 
-  // The three levels may change in one responder edge (its reset sets abort and ack and
-  // clears alive at once; an answer raises ack and clears abort); their copies can then differ
-  // for one src_clk edge, each showing the old or the new level. An answer is taken only from
-  // copies equal on two consecutive edges: all old or all new, never a mix.
-  assign rr_lvl_s = {rr_dst_alive_s, rr_dst_abort_s, rr_ack_s};
-  assign rr_lvl_same = (rr_lvl_s == rr_lvl_q);
+  assign rr_ack_s     = rr_dlv_s[RR_LV_HS];
+  assign rr_dst_up_s  = rr_dlv_s[RR_LV_UP];
+  assign rr_dst_mir_s = rr_dlv_s[RR_LV_MIR];
 
-  // A request is taken only while the responder's last answer is over (ack low) and this side
-  // is alive; or at once, to be aborted, while the responder is not alive. A response is good
-  // only from an alive responder that shows ack high and no abort, on agreeing copies.
+  // Reset handshake: the mirror low must be a real sample (the copy resets to 1); dst writes the
+  // mirror high only while it sees this side down with nothing in flight, and forces it low
+  // while it sees this side up, so the high that follows this side's phase high was written
+  // after this reset, with no request of before the reset in flight.
+  always @* begin
+    rr_src_lk_d = rr_src_lk_q;
+    case (rr_src_lk_q)
+      LK_WAIT_LOW: begin
+        if (!rr_dst_mir_s) begin
+          rr_src_lk_d = LK_WAIT_HIGH;
+        end
+      end
+      LK_WAIT_HIGH: begin
+        if (rr_dst_mir_s) begin
+          rr_src_lk_d = LK_UP;
+        end
+      end
+      default: begin
+        rr_src_lk_d = LK_UP;
+      end
+    endcase
+  end
+
+  // A request is raised only while both sides are up and ack is seen low; while dst is seen
+  // down a request is answered at once with an abort. Each copy changes monotonically between
+  // two changes of its level, so no mix of copies gives a false answer: ack high with dst up is
+  // dst's answer to the raised request (ack was seen low before req rose; a dst reset clears ack
+  // and up, whose copies may lag, but not dst's word), dst seen down is a reset since req rose.
   assign src_req_ready_o = (rr_src_st_q == SR_IDLE) &&
-                           (!rr_dst_alive_s || (rr_src_alive_q && !rr_ack_s));
+                           (!rr_dst_up_s || ((rr_src_lk_q == LK_UP) && !rr_ack_s));
   assign rr_src_take = src_req_valid_i && src_req_ready_o;
-  assign rr_src_ans = (rr_src_st_q == SR_REQ) && rr_lvl_same && (rr_ack_s || !rr_dst_alive_s);
-  assign rr_src_ok = rr_ack_s && rr_dst_alive_s && !rr_dst_abort_s;
+  assign rr_src_raise = rr_src_take && rr_dst_up_s;
+  assign rr_src_ans = (rr_src_st_q == SR_REQ) && (rr_ack_s || !rr_dst_up_s);
 
   always @* begin
     rr_src_st_d = rr_src_st_q;
@@ -124,14 +175,14 @@ module ehn_cdc_rr #(
     case (rr_src_st_q)
       SR_IDLE: begin
         if (rr_src_take) begin
-          rr_src_st_d = rr_dst_alive_s ? SR_REQ : SR_RSP;
-          rr_abort_d  = !rr_dst_alive_s;
+          rr_src_st_d = rr_dst_up_s ? SR_REQ : SR_RSP;
+          rr_abort_d  = !rr_dst_up_s;
         end
       end
       SR_REQ: begin
         if (rr_src_ans) begin
           rr_src_st_d = SR_RSP;
-          rr_abort_d  = !rr_src_ok;
+          rr_abort_d  = !rr_dst_up_s;
         end
       end
       default: begin
@@ -143,39 +194,36 @@ module ehn_cdc_rr #(
     endcase
   end
 
-  assign rr_req_d       = (rr_src_st_d == SR_REQ);
-  // Alive drops while the responder is seen not alive (the responder waits for that low before
-  // it raises its own flag) and rises once ack is seen high from an alive responder.
-  assign rr_src_alive_d = rr_dst_alive_s && (rr_src_alive_q || rr_ack_s);
-
   always @(posedge src_clk or negedge src_rst_n) begin
     if (!src_rst_n) begin
-      rr_src_st_q    <= SR_IDLE;
-      rr_abort_q     <= 1'b0;
-      rr_req_q       <= 1'b0;
-      rr_src_alive_q <= 1'b0;
-      rr_lvl_q       <= 3'b100;
+      rr_src_lk_q  <= LK_WAIT_LOW;
+      rr_src_st_q  <= SR_IDLE;
+      rr_abort_q   <= 1'b0;
+      rr_req_q     <= 1'b0;
+      rr_src_up_q  <= 1'b0;
+      rr_src_ph_q  <= 1'b0;
+      rr_src_tgl_q <= 1'b0;
     end else begin
-      rr_src_st_q    <= rr_src_st_d;
-      rr_abort_q     <= rr_abort_d;
-      rr_req_q       <= rr_req_d;
-      rr_src_alive_q <= rr_src_alive_d;
-      rr_lvl_q       <= rr_lvl_s;
+      rr_src_lk_q  <= rr_src_lk_d;
+      rr_src_st_q  <= rr_src_st_d;
+      rr_abort_q   <= rr_abort_d;
+      rr_req_q     <= (rr_src_st_d == SR_REQ);
+      rr_src_up_q  <= (rr_src_lk_d == LK_UP);
+      rr_src_ph_q  <= (rr_src_lk_d != LK_WAIT_LOW);
+      rr_src_tgl_q <= !rr_src_tgl_q;
     end
   end
 
-  // Request word: loaded by the take, held until the next take (which needs ack seen low).
+  // Request word: loaded when req rises, held until the next rise (which needs ack seen low).
   always @(posedge src_clk) begin
-    if (rr_src_take) begin
+    if (rr_src_raise) begin
       rr_req_word_q <= src_req_data_i;
     end
   end
 
-  // Response word: the responder's word, or zero for an abort (also one answered at its take).
-  wire [RSP_W-1:0] rr_rsp_word_d;
-
-  assign rr_rsp_word_d = rr_src_ok ? rr_dst_word_w : {RSP_W{1'b0}};
-  assign rr_rsp_load   = rr_src_ans || rr_src_take;
+  // Response word: dst's word for a response, zero for an abort.
+  assign rr_rsp_word_d = rr_dst_up_s ? rr_dst_word_w : {RSP_W{1'b0}};
+  assign rr_rsp_load   = rr_src_ans || (rr_src_take && !rr_dst_up_s);
 
   always @(posedge src_clk) begin
     if (rr_rsp_load) begin
@@ -190,81 +238,129 @@ module ehn_cdc_rr #(
   // -------------------------------------------------------------------------
   // Responder side (dst_clk)
   // -------------------------------------------------------------------------
-  reg  [RR_ST_W-1:0] rr_dst_st_q;
-  reg  [RR_ST_W-1:0] rr_dst_st_d;
-  reg                rr_dst_abort_d;
-  reg  [  RSP_W-1:0] rr_dst_word_q;
-  wire               rr_dst_take;
-  wire               rr_dst_ans;
-  wire               rr_ack_d;
-  wire               rr_dst_alive_d;
+  reg  [  RR_ST_W-1:0] rr_dst_lk_q;
+  reg  [  RR_ST_W-1:0] rr_dst_lk_d;
+  reg  [  RR_ST_W-1:0] rr_dst_st_q;
+  reg  [  RR_ST_W-1:0] rr_dst_st_d;
+  reg  [    RSP_W-1:0] rr_dst_word_q;
+  reg                  rr_dst_mir_d;
+  wire                 rr_req_s;
+  wire                 rr_src_up_s;
+  wire                 rr_src_ph_s;
+  wire                 rr_src_tgl_s;
+  reg                  rr_dst_tgl_last_q;  // src's toggle as seen one dst edge before
+  reg  [ RR_TGL_W-1:0] rr_dst_tgl_q;  // changes of the toggle seen since the reset
+  reg  [RR_WARM_W-1:0] rr_dst_warm_q;  // dst edges since the reset (saturating)
+  wire [ RR_TGL_W-1:0] rr_dst_tgl_d;
+  wire                 rr_dst_offer;  // a request is seen from an up requester, dst up and idle
+  wire                 rr_dst_take;
+  wire                 rr_dst_ans;
+  wire                 rr_dst_quiet;  // nothing in flight, src seen down: mirror its phase
 
   ehn_sync #(
-    .WIDTH    (2),
-    .RESET_VAL(2'b11)
+    .WIDTH    (RR_SLV_W),
+    .RESET_VAL(RR_SLV_RST)
   ) u_req_sync (
     .clk  (dst_clk),
     .rst_n(dst_rst_n),
-    .d_i  ({rr_src_alive_q, rr_req_q}),
-    .q_o  ({rr_src_alive_s, rr_req_s})
+    .d_i  ({rr_src_tgl_q, rr_src_ph_q, rr_src_up_q, rr_req_q}),
+    .q_o  (rr_slv_s)
   );
 
-  assign dst_req_valid_o = (rr_dst_st_q == DR_IDLE) && rr_req_s && rr_src_alive_s;
-  assign rr_dst_take     = dst_req_valid_o && dst_req_ready_i;
-  assign dst_rsp_ready_o = (rr_dst_st_q == DR_BUSY);
-  assign rr_dst_ans      = dst_rsp_valid_i && dst_rsp_ready_o;
+  assign rr_req_s = rr_slv_s[RR_LV_HS];
+  assign rr_src_up_s = rr_slv_s[RR_LV_UP];
+  assign rr_src_ph_s = rr_slv_s[RR_LV_PH];
+  assign rr_src_tgl_s = rr_slv_s[RR_LV_TGL];
+
+  // Link: up once RR_TGL_UP changes of src's toggle are seen (src then aborted its raised
+  // request and sees this side down until it sees up rise).
+  assign rr_dst_tgl_d = rr_dst_tgl_q + {{(RR_TGL_W - 1) {1'b0}},
+                                        (rr_dst_warm_q == RR_WARM_DONE) &&
+                                        (rr_src_tgl_s != rr_dst_tgl_last_q)};
 
   always @* begin
-    rr_dst_st_d    = rr_dst_st_q;
-    rr_dst_abort_d = rr_dst_abort_q;
+    rr_dst_lk_d = rr_dst_lk_q;
+    if (rr_dst_tgl_q == RR_TGL_UP) begin
+      rr_dst_lk_d = LK_UP;
+    end
+  end
+
+  assign rr_dst_offer    = (rr_dst_st_q == DR_IDLE) && (rr_dst_lk_q == LK_UP) &&
+                           rr_src_up_s && rr_req_s;
+  assign dst_req_valid_o = rr_dst_offer || (rr_dst_st_q == DR_OFFER);
+  assign rr_dst_take = dst_req_valid_o && dst_req_ready_i;
+  assign dst_rsp_ready_o = (rr_dst_st_q == DR_BUSY);
+  assign rr_dst_ans = dst_rsp_valid_i && dst_rsp_ready_o;
+  assign rr_dst_quiet = (rr_dst_st_q == DR_IDLE) && !rr_src_up_s;
+
+  always @* begin
+    rr_dst_st_d = rr_dst_st_q;
     case (rr_dst_st_q)
       DR_IDLE: begin
         if (rr_dst_take) begin
           rr_dst_st_d = DR_BUSY;
-        end else if (!rr_src_alive_s) begin
-          // The requester is in reset: hold ack high until it is back and has seen it.
-          rr_dst_st_d    = DR_ACK;
-          rr_dst_abort_d = 1'b1;
+        end else if (rr_dst_offer) begin
+          rr_dst_st_d = DR_OFFER;
+        end
+      end
+      DR_OFFER: begin
+        if (rr_dst_take) begin
+          rr_dst_st_d = DR_BUSY;
         end
       end
       DR_BUSY: begin
         if (rr_dst_ans) begin
-          rr_dst_st_d    = DR_ACK;
-          rr_dst_abort_d = 1'b0;
+          rr_dst_st_d = DR_ACK;
         end
       end
       default: begin
         // DR_ACK
-        if (rr_dst_alive_q && rr_src_alive_s && !rr_req_s) begin
+        if (!rr_req_s) begin
           rr_dst_st_d = DR_IDLE;
         end
       end
     endcase
   end
 
-  assign rr_ack_d       = (rr_dst_st_d == DR_ACK);
-  // Alive rises only after a real sample of the requester's alive flag low (its synchronizer
-  // resets to 1): the requester has then seen this side not alive, however short the reset.
-  assign rr_dst_alive_d = rr_dst_alive_q || !rr_src_alive_s;
-
-  // The responder resets into DR_ACK with an abort answer: whatever request was in flight is
-  // answered with an abort, and none is taken until this side is alive again and req has been
-  // seen low with the requester alive.
-  always @(posedge dst_clk or negedge dst_rst_n) begin
-    if (!dst_rst_n) begin
-      rr_dst_st_q    <= DR_ACK;
-      rr_dst_abort_q <= 1'b1;
-      rr_ack_q       <= 1'b1;
-      rr_dst_alive_q <= 1'b0;
-    end else begin
-      rr_dst_st_q    <= rr_dst_st_d;
-      rr_dst_abort_q <= rr_dst_abort_d;
-      rr_ack_q       <= rr_ack_d;
-      rr_dst_alive_q <= rr_dst_alive_d;
+  // Mirror: low while src is seen up; src's phase while src is seen down and nothing is in
+  // flight; held while a request is in flight (so src sees it high only once no answer of an
+  // earlier request can reach it).
+  always @* begin
+    rr_dst_mir_d = rr_dst_mir_q;
+    if (rr_src_up_s) begin
+      rr_dst_mir_d = 1'b0;
+    end else if (rr_dst_quiet) begin
+      rr_dst_mir_d = rr_src_ph_s;
     end
   end
 
-  // Response word: loaded with ack's rise, held while ack is high.
+  always @(posedge dst_clk or negedge dst_rst_n) begin
+    if (!dst_rst_n) begin
+      rr_dst_lk_q       <= LK_WAIT_LOW;
+      rr_dst_st_q       <= DR_IDLE;
+      rr_ack_q          <= 1'b0;
+      rr_dst_up_q       <= 1'b0;
+      rr_dst_mir_q      <= 1'b0;
+      rr_dst_tgl_q      <= {RR_TGL_W{1'b0}};
+      rr_dst_tgl_last_q <= 1'b0;
+      rr_dst_warm_q     <= {RR_WARM_W{1'b0}};
+    end else begin
+      rr_dst_lk_q       <= rr_dst_lk_d;
+      rr_dst_st_q       <= rr_dst_st_d;
+      rr_ack_q          <= (rr_dst_st_d == DR_ACK);
+      rr_dst_up_q       <= (rr_dst_lk_d == LK_UP);
+      rr_dst_mir_q      <= rr_dst_mir_d;
+      rr_dst_tgl_last_q <= rr_src_tgl_s;
+      if (rr_dst_warm_q != RR_WARM_DONE) begin
+        rr_dst_warm_q <= rr_dst_warm_q + {{(RR_WARM_W - 1) {1'b0}}, 1'b1};
+      end
+      if (rr_dst_tgl_q != RR_TGL_UP) begin
+        rr_dst_tgl_q <= rr_dst_tgl_d;
+      end
+    end
+  end
+
+  // Response word: loaded with ack's rise, held until the next answer (which needs a new req).
   always @(posedge dst_clk) begin
     if (rr_dst_ans) begin
       rr_dst_word_q <= dst_rsp_data_i;
@@ -272,7 +368,7 @@ module ehn_cdc_rr #(
   end
 
   // The words cross unsynchronized: each is stable from before its level announces it until
-  // the other side has answered (a responder reset leaves the response word as it was).
+  // the other side has answered (neither word register is reset).
   assign dst_req_data_o = rr_req_word_q;
   assign rr_dst_word_w  = rr_dst_word_q;
 
