@@ -19,14 +19,14 @@ if {$ehn_has_apb} {
 }
 
 # Clock-domain crossings. clk and apb_pclk are asynchronous; the only paths between them are
-# those of the register block's request/response crossing (ehn_cdc_rr, instance u_cdc): seven
+# those of the register block's request/response crossing (ehn_cdc_rr, instance u_cdc): eight
 # levels through two-flop synchronizers (ehn_sync: u_req_sync carries the request and the APB
-# side's up flag, phase and toggle into clk, u_ack_sync the acknowledge, the core side's up flag
-# and its mirror into apb_pclk; each side decides only from its synchronized copies, and no flop
-# is read raw across the domains except the two words) and two words, each a register of its
-# source side held while the other side reads it (rr_req_word_q, read by the core side;
-# rr_dst_word_q, read by the APB side). No clock-group cut is set, so that any other path
-# between the clocks stays timed (and fails) instead of being hidden.
+# side's up flag, phase and toggle into clk, u_ack_sync the acknowledge, the core side's up
+# flag, mirror and running flag into apb_pclk; each side decides only from its synchronized
+# copies, and no flop is read raw across the domains except the two words) and two words, each
+# a register of its source side held while the other side reads it (rr_req_word_q, read by the
+# core side; rr_dst_word_q, read by the APB side). No clock-group cut is set, so that any other
+# path between the clocks stays timed (and fails) instead of being hidden.
 # Exception 1: no timing into the first flop of each synchronizer (sync_meta_q) from the other
 # clock. Reason: that flop samples an asynchronous level by design; only its metastability
 # settling into the second flop matters, which is a same-clock path and stays timed.

@@ -85,7 +85,8 @@ an acknowledge level; the APB side takes the response and drops the request; the
 drops the acknowledge. The words are registers of their source domain that do not change while
 the other side may read them. Levels cross, each through ``ehn_sync``: from the APB side the
 request, its *up* flag, its *phase* and a *toggle* that changes in every APB edge; from the
-core side the acknowledge, its *up* flag and its *mirror* of the APB side's phase. No other
+core side the acknowledge, its *up* flag, its *mirror* of the APB side's phase and its
+*running* flag (out of reset, set in its first cycle after the reset). No other
 signal crosses, and no reset reaches the other domain's flops: each side resets with its own
 reset only (``apb_rst_n`` the APB side, ``rst_n`` the core side and every register).
 
@@ -97,7 +98,10 @@ The rules that keep the two sides consistent when only one of them is reset:
   acknowledge and the up flag at once, and whichever copy shows the change first, the answer
   is the core side's real response (its response word is not reset) or an abort.
 - While the APB side sees the core side down, it withdraws a raised request and answers it
-  PSLVERR with PRDATA 0, and answers every transfer that starts PSLVERR with PRDATA 0 at once.
+  PSLVERR with PRDATA 0, and answers a transfer that starts PSLVERR with PRDATA 0 at once;
+  except while it sees the core side running but not yet up (out of reset, coming back): then
+  a transfer that starts waits in its setup until the core side is seen up, for at most 12 APB
+  cycles of seeing it so, and is answered PSLVERR with PRDATA 0 after that.
 - The core side resets down. It comes up only after it has seen the APB side's toggle change
   four times between real samples since its reset: the last of these changes was made at the
   fourth APB edge after the core reset's assertion or later, when every synchronized copy on
@@ -130,10 +134,13 @@ APB reset, access raised   If the core side had taken the request it completes i
                            the APB side comes up only once the core side has nothing in
                            flight.
 Core reset, APB idle       The registers take their reset values. The core side answers no
-                           request until it is up again; a transfer that starts while the APB
-                           side sees the core side down gets PSLVERR with PRDATA 0, and one
-                           that starts before the APB side has seen the reset waits in its
-                           setup and is answered PSLVERR once it does.
+                           request until it is up again. A transfer that starts before the
+                           APB side has seen the reset is raised and then answered PSLVERR
+                           with PRDATA 0 once it does; one that starts while the APB side sees
+                           the core side in reset gets PSLVERR with PRDATA 0; one that starts
+                           while it sees it out of reset and coming back waits in its setup
+                           and completes normally once the core side is up (or gets PSLVERR
+                           with PRDATA 0 after 12 APB cycles of that).
 Core reset, access raised  The access is answered PSLVERR with PRDATA 0 by the APB side when
                            it sees the core side down. This holds for a transfer that starts
                            in the cycle the core reset is asserted too. It is not executed
@@ -151,10 +158,9 @@ so); an APB reset lasts at least three core-clock cycles (at 100 and 500 MHz one
 five), so that the core side sees it; no assumption on the core reset's length. After a core
 reset the core side is up again four to five APB cycles after the reset's release at 100/500
 MHz (three core cycles before its copy of the toggle is a real sample, then four toggle
-changes), and the APB side sees it up two to three APB edges later: transfers that start up
-to six to nine APB cycles after the release are answered PSLVERR (counted from the mechanism;
-the crossing's random bench showed its last aborted transfer 6.0 to 8.8 APB cycles after the
-release at the stated clocks). After an APB reset the APB side is up again about five to seven
+changes), and the APB side sees it up two to three APB edges later, about six to eight APB
+cycles after the release (counted from the mechanism, not measured); a transfer that starts
+in that time waits for it. After an APB reset the APB side is up again about five to seven
 APB cycles after the release (two crossings of the mirror and one of the phase; counted, not
 measured).
 
@@ -296,12 +302,15 @@ Known weaknesses
   the safety manager, which also resets with ``rst_n``, likewise).
 - After a core reset a transfer that starts before the APB side has seen the core side down
   (about three APB cycles) is raised and then answered PSLVERR; one that starts while it sees
-  it down (up to six to nine APB cycles after the release) is answered PSLVERR at once, so
-  software that resets the core domain alone waits about ten APB cycles before its next access.
-- With a core clock slower than the APB clock, the core side may see fewer than one change of
-  the APB side's toggle per APB cycle (in an even ratio of the two clocks, none for a long time),
-  so its return after a core reset can take much longer; transfers are answered PSLVERR
-  meanwhile. At the stated 100/500 MHz it sees every change.
+  the core side in reset is answered PSLVERR at once; one that starts after the APB side has
+  seen the release waits up to about six to eight APB cycles (counted from the release) for
+  the core side to be up.
+- With a core clock slower than the APB clock or within about a factor of two of it, the
+  core side can miss changes of the APB side's toggle (two changes between two of its samples,
+  or a change resolved late at its only sample of that level; in an even ratio, none for a long
+  time), so its return after a core reset can take much longer than the figures above, and
+  transfers are answered PSLVERR meanwhile (after the 12-cycle wait). At the stated 100/500 MHz
+  it sees every change.
 
 Not built yet
 -------------

@@ -1,21 +1,21 @@
 // ehn_cdc_rr: request/response crossing between two asynchronous clocks, each side reset alone.
 // Levels, each through ehn_sync: requester (src) to responder (dst) req, up, phase and a toggle
-// that changes in every src edge; dst to src ack, up and mirror. The words are registers of
-// their source side, held while the other side reads them (max-delay paths in the SDC).
+// that changes in every src edge; dst to src ack, up, mirror and out-of-reset. The words are
+// registers of their source side, held while the other side reads them (SDC max-delay paths).
 // Four-phase handshake: src raises req (word loaded) only while both sides are up and it sees
 // ack low; dst offers it once, holds the offer until taken, answers into its word with ack high
 // and drops ack once it sees req low; src takes the answer when it sees ack high with dst up.
-// While src sees dst down it aborts a raised request and answers every new one at once
-// (src_rsp_abort_o, zero data). Dst resets down and comes up after four changes of the toggle
+// While src sees dst down it aborts a raised request (src_rsp_abort_o, zero data) and answers a
+// new one at once, except while it sees dst out of reset and coming up: then a new one waits up
+// to RR_WAIT_MAX src cycles. Dst resets down and comes up after four changes of the toggle
 // between real samples: the last was made at the fourth src edge after the reset or later, when
-// src had seen dst down; so dst never takes a request raised before src saw its last reset.
-// Src resets down (up and phase low), waits for a real sample of dst's mirror low (its copy
-// resets to 1), raises phase, waits for the mirror high, raises up; dst mirrors src's phase only
-// while it sees src down with nothing in flight (forcing it low while it sees src up), so no
-// answer of an earlier request reaches src. Dst may still take a request whose level is in its
-// synchronizer at a src reset (up to the third dst_clk edge after it) and completes it once.
+// src had seen dst down, so dst never takes a request raised before src saw its last reset.
+// Src resets down, waits for a real sample of dst's mirror low (its copy resets to 1), raises
+// phase, waits for the mirror high, raises up; dst copies src's phase into the mirror only while
+// it sees src down with nothing in flight and forces it low while it sees src up, so no earlier
+// answer reaches src. Dst may take a request whose level is in its synchronizer at a src reset.
 // Latency: req to dst_req_valid_o 2 to 3 dst_clk edges; ack to src_rsp_valid_o 3 to 4 src_clk
-// edges; the next take 3 to 4 src_clk edges after the answer; dst up 4 to 5 src_clk edges after
+// edges; the next take 3 to 4 src_clk edges after the answer; dst up 4 to 5 src_clk cycles after
 // its reset's release at 100/500 MHz. Handshakes: valid/ready on all four channels; one request
 // at a time.
 
@@ -66,16 +66,17 @@ module ehn_cdc_rr #(
   localparam [RR_ST_W-1:0] DR_ACK = 2'd3;  // ack high until req is seen low
   // Bits of the synchronizers
   localparam RR_SLV_W = 4;  // src to dst: req, up, phase, toggle
-  localparam RR_DLV_W = 3;  // dst to src: ack, up, mirror
+  localparam RR_DLV_W = 4;  // dst to src: ack, up, mirror, out of reset
   localparam RR_LV_HS = 0;  // req or ack
   localparam RR_LV_UP = 1;  // the other side is up
   localparam RR_LV_MIR = 2;  // dst to src: dst's mirror of src's phase
   localparam RR_LV_PH = 2;  // src to dst: src's phase
   localparam RR_LV_TGL = 3;  // src to dst: src's toggle (changes in each src edge)
+  localparam RR_LV_RUN = 3;  // dst to src: dst is out of reset (up or coming up)
   // Reset values of the copies: up at 1 and the mirror at 1, so that only a real sample shows
   // the other side down or the mirror low.
   localparam [RR_SLV_W-1:0] RR_SLV_RST = 4'b0010;
-  localparam [RR_DLV_W-1:0] RR_DLV_RST = 3'b110;
+  localparam [RR_DLV_W-1:0] RR_DLV_RST = 4'b1110;
   // Dst's link: down until it has seen src's toggle change RR_TGL_UP times between real samples
   // (the first is taken after the reset's assertion), so the last change counted was made at the
   // fourth src edge or later after the assertion, when src's copies all hold levels sampled after
@@ -86,40 +87,49 @@ module ehn_cdc_rr #(
   // samples (the copy shows its reset value up to the second edge).
   localparam RR_WARM_W = 2;
   localparam [RR_WARM_W-1:0] RR_WARM_DONE = 2'd3;
+  // Src cycles a new request waits while src sees dst out of reset and coming up (dst is up
+  // about five src cycles after src first sees it so, at 100/500 MHz) before it is answered with
+  // an abort; while src sees dst in reset, or after those cycles, it is answered at once.
+  localparam RR_WAIT_W = 4;
+  localparam [RR_WAIT_W-1:0] RR_WAIT_MAX = 4'd12;
 
   // Levels between the domains, each a flop of its own domain
-  reg                 rr_req_q;  // src: request raised
-  reg                 rr_src_up_q;  // src: up
-  reg                 rr_src_ph_q;  // src: phase
-  reg                 rr_src_tgl_q;  // src: toggle
-  reg                 rr_ack_q;  // dst: response word valid
-  reg                 rr_dst_up_q;  // dst: up
-  reg                 rr_dst_mir_q;  // dst: mirror of src's phase
+  reg                  rr_req_q;  // src: request raised
+  reg                  rr_src_up_q;  // src: up
+  reg                  rr_src_ph_q;  // src: phase
+  reg                  rr_src_tgl_q;  // src: toggle
+  reg                  rr_ack_q;  // dst: response word valid
+  reg                  rr_dst_up_q;  // dst: up
+  reg                  rr_dst_mir_q;  // dst: mirror of src's phase
+  reg                  rr_dst_run_q;  // dst: out of reset
   // Their synchronized copies
-  wire [RR_DLV_W-1:0] rr_dlv_s;  // dst's levels in src_clk
-  wire [RR_SLV_W-1:0] rr_slv_s;  // src's levels in dst_clk
+  wire [ RR_DLV_W-1:0] rr_dlv_s;  // dst's levels in src_clk
+  wire [ RR_SLV_W-1:0] rr_slv_s;  // src's levels in dst_clk
   // Responder's response word as the requester reads it while it sees ack high
-  wire [   RSP_W-1:0] rr_dst_word_w;
+  wire [    RSP_W-1:0] rr_dst_word_w;
 
   // -------------------------------------------------------------------------
   // Requester side (src_clk)
   // -------------------------------------------------------------------------
-  reg  [ RR_ST_W-1:0] rr_src_lk_q;
-  reg  [ RR_ST_W-1:0] rr_src_lk_d;
-  reg  [ RR_ST_W-1:0] rr_src_st_q;
-  reg  [ RR_ST_W-1:0] rr_src_st_d;
-  reg                 rr_abort_q;
-  reg                 rr_abort_d;
-  reg  [   REQ_W-1:0] rr_req_word_q;
-  reg  [   RSP_W-1:0] rr_rsp_word_q;
-  wire                rr_ack_s;
-  wire                rr_dst_up_s;
-  wire                rr_dst_mir_s;
-  wire                rr_src_take;  // request handshake
-  wire                rr_src_raise;  // the take raises req (dst seen up)
-  wire                rr_src_ans;  // the raised request is answered (response or abort)
-  wire                rr_rsp_load;  // the response word is loaded
-  wire [   RSP_W-1:0] rr_rsp_word_d;
+  reg  [  RR_ST_W-1:0] rr_src_lk_q;
+  reg  [  RR_ST_W-1:0] rr_src_lk_d;
+  reg  [  RR_ST_W-1:0] rr_src_st_q;
+  reg  [  RR_ST_W-1:0] rr_src_st_d;
+  reg                  rr_abort_q;
+  reg                  rr_abort_d;
+  reg  [    REQ_W-1:0] rr_req_word_q;
+  reg  [    RSP_W-1:0] rr_rsp_word_q;
+  reg  [RR_WAIT_W-1:0] rr_wait_q;  // src cycles dst has been seen coming up (saturating)
+  wire                 rr_src_abort_now;  // a new request is answered at once with an abort
+  wire                 rr_ack_s;
+  wire                 rr_dst_up_s;
+  wire                 rr_dst_mir_s;
+  wire                 rr_dst_run_s;
+  wire                 rr_src_take;  // request handshake
+  wire                 rr_src_raise;  // the take raises req (dst seen up)
+  wire                 rr_src_ans;  // the raised request is answered (response or abort)
+  wire                 rr_rsp_load;  // the response word is loaded
+  wire [    RSP_W-1:0] rr_rsp_word_d;
 
   ehn_sync #(
     .WIDTH    (RR_DLV_W),
@@ -127,13 +137,14 @@ module ehn_cdc_rr #(
   ) u_ack_sync (
     .clk  (src_clk),
     .rst_n(src_rst_n),
-    .d_i  ({rr_dst_mir_q, rr_dst_up_q, rr_ack_q}),
+    .d_i  ({rr_dst_run_q, rr_dst_mir_q, rr_dst_up_q, rr_ack_q}),
     .q_o  (rr_dlv_s)
   );
 
   assign rr_ack_s     = rr_dlv_s[RR_LV_HS];
   assign rr_dst_up_s  = rr_dlv_s[RR_LV_UP];
   assign rr_dst_mir_s = rr_dlv_s[RR_LV_MIR];
+  assign rr_dst_run_s = rr_dlv_s[RR_LV_RUN];
 
   // Reset handshake: the mirror low must be a real sample (the copy resets to 1); dst writes the
   // mirror high only while it sees this side down with nothing in flight, and forces it low
@@ -159,12 +170,14 @@ module ehn_cdc_rr #(
   end
 
   // A request is raised only while both sides are up and ack is seen low; while dst is seen
-  // down a request is answered at once with an abort. Each copy changes monotonically between
+  // down a request is answered with an abort (after the wait above). Each copy changes monotonically between
   // two changes of its level, so no mix of copies gives a false answer: ack high with dst up is
   // dst's answer to the raised request (ack was seen low before req rose; a dst reset clears ack
   // and up, whose copies may lag, but not dst's word), dst seen down is a reset since req rose.
+  assign rr_src_abort_now = !rr_dst_up_s && (!rr_dst_run_s || (rr_wait_q == RR_WAIT_MAX));
   assign src_req_ready_o = (rr_src_st_q == SR_IDLE) &&
-                           (!rr_dst_up_s || ((rr_src_lk_q == LK_UP) && !rr_ack_s));
+                           (rr_src_abort_now ||
+                            (rr_dst_up_s && (rr_src_lk_q == LK_UP) && !rr_ack_s));
   assign rr_src_take = src_req_valid_i && src_req_ready_o;
   assign rr_src_raise = rr_src_take && rr_dst_up_s;
   assign rr_src_ans = (rr_src_st_q == SR_REQ) && (rr_ack_s || !rr_dst_up_s);
@@ -203,6 +216,7 @@ module ehn_cdc_rr #(
       rr_src_up_q  <= 1'b0;
       rr_src_ph_q  <= 1'b0;
       rr_src_tgl_q <= 1'b0;
+      rr_wait_q    <= {RR_WAIT_W{1'b0}};
     end else begin
       rr_src_lk_q  <= rr_src_lk_d;
       rr_src_st_q  <= rr_src_st_d;
@@ -211,6 +225,11 @@ module ehn_cdc_rr #(
       rr_src_up_q  <= (rr_src_lk_d == LK_UP);
       rr_src_ph_q  <= (rr_src_lk_d != LK_WAIT_LOW);
       rr_src_tgl_q <= !rr_src_tgl_q;
+      if (rr_dst_up_s || !rr_dst_run_s) begin
+        rr_wait_q <= {RR_WAIT_W{1'b0}};
+      end else if (rr_wait_q != RR_WAIT_MAX) begin
+        rr_wait_q <= rr_wait_q + {{(RR_WAIT_W - 1) {1'b0}}, 1'b1};
+      end
     end
   end
 
@@ -341,6 +360,7 @@ module ehn_cdc_rr #(
       rr_ack_q          <= 1'b0;
       rr_dst_up_q       <= 1'b0;
       rr_dst_mir_q      <= 1'b0;
+      rr_dst_run_q      <= 1'b0;
       rr_dst_tgl_q      <= {RR_TGL_W{1'b0}};
       rr_dst_tgl_last_q <= 1'b0;
       rr_dst_warm_q     <= {RR_WARM_W{1'b0}};
@@ -350,6 +370,7 @@ module ehn_cdc_rr #(
       rr_ack_q          <= (rr_dst_st_d == DR_ACK);
       rr_dst_up_q       <= (rr_dst_lk_d == LK_UP);
       rr_dst_mir_q      <= rr_dst_mir_d;
+      rr_dst_run_q      <= 1'b1;
       rr_dst_tgl_last_q <= rr_src_tgl_s;
       if (rr_dst_warm_q != RR_WARM_DONE) begin
         rr_dst_warm_q <= rr_dst_warm_q + {{(RR_WARM_W - 1) {1'b0}}, 1'b1};
