@@ -170,10 +170,11 @@ module ehn_cdc_rr #(
   end
 
   // A request is raised only while both sides are up and ack is seen low; while dst is seen
-  // down a request is answered with an abort (after the wait above). Each copy changes monotonically between
-  // two changes of its level, so no mix of copies gives a false answer: ack high with dst up is
-  // dst's answer to the raised request (ack was seen low before req rose; a dst reset clears ack
-  // and up, whose copies may lag, but not dst's word), dst seen down is a reset since req rose.
+  // down a request is answered with an abort (after the wait above). Each copy changes
+  // monotonically between two changes of its level, so no mix of copies gives a false answer:
+  // ack high with dst up is dst's answer to the raised request (ack was seen low before req
+  // rose; a dst reset clears ack and up, whose copies may lag, but not dst's word), dst seen
+  // down is a reset since req rose.
   assign rr_src_abort_now = !rr_dst_up_s && (!rr_dst_run_s || (rr_wait_q == RR_WAIT_MAX));
   assign src_req_ready_o = (rr_src_st_q == SR_IDLE) &&
                            (rr_src_abort_now ||
