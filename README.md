@@ -128,10 +128,13 @@ with `doc/architecture.rst`).
   for an address at or above 2^PA_W (IOP_ADDR_W wider than PA_W), protocol errors and stray
   responses for an I/O slot reported with the I/O port.
 - Register block: APB4 with a four-phase request/response crossing (``ehn_cdc_rr``) in which
-  each domain resets alone: an access in flight is completed once or answered PSLVERR, never
-  replayed, and no reset reaches the other domain's flops; the core reset's abort flag crosses
-  through the synchronizer beside the acknowledge and alive levels, and the APB side takes an
-  answer only when the three synchronized levels agree on two APB edges; HN_CTRL, HN_MODE, HN_PORTCFGn (mode
+  each domain resets alone and no reset reaches the other domain's flops: only single-bit
+  levels cross through synchronizers (request, acknowledge, each side's up flag and the reset
+  handshakes' levels); the APB side answers an access PSLVERR with PRDATA 0 when it sees the
+  core side down, and the core side comes up only after the APB side has seen its reset, so an
+  access is executed at most once and never after a core reset, and no access gets another's
+  response (doc/units/register_block.rst, What each reset alone does, for the rows as built
+  and the clock ratio they need); HN_CTRL, HN_MODE, HN_PORTCFGn (mode
   and class changes refused with PSLVERR while enabled or not idle, PROTO 3 refused),
   HN_STATUS with per-unit occupancy fields and SWEEP_BUSY, HN_CRD_STATUS, HN_TMO_*,
   HN_FLT_EN/STATUS/FATAL/LOG0-2/OVF (with per-source LOST), HN_FLT_CNT0-3, HN_ERRINJ,
@@ -580,16 +583,18 @@ Weaknesses:
   BID, of the due entry's AWID and of the AWID being issued, 256-way) are indexed
   part-selects, not one-hot AND-OR selects, and the write channel's timing is not measured.
 - The register block's crossing (``ehn_cdc_rr``) and its SDC exceptions have not been through
-  synthesis or timing (the earlier crossing's run in doc/synthesis.rst is of the replaced
-  cells); an access in flight during a core reset may have been executed before the reset and
-  is still answered PSLVERR (the reset clears its effect); after a core reset the crossing
-  answers PSLVERR or waits for about ten APB cycles (its alive handshake); taking an answer
-  only from levels that agree on two APB edges costs one APB edge per access. Its proofs
-  (make formal, the cdc_rr tasks: free clocks, resets at any time, synchronizers that resolve
-  a changed level either way) fail alike before and after the abort flag was synchronized
-  (Known issues above); their counterexamples are read in doc/test_plan.rst, not yet traced
-  in the RTL, and a zero-delay proof cannot show the hazard of a flop read raw across the
-  domains, so that repair rests on the design and the register tests, not on a proof.
+  synthesis or timing (the earlier crossing's run in doc/synthesis.rst is of replaced cells).
+  An access in flight during a core reset may have been executed before the reset and is still
+  answered PSLVERR (the reset clears its effect); a request whose level is still in the core
+  side's synchronizer at an APB reset may be executed after it (once, its response discarded);
+  after a core reset a transfer waits up to about six to eight APB cycles for the core side to
+  be up. The core side's return after its reset counts changes of an APB-side toggle: with a
+  core clock slower than the APB clock or within about a factor of two of it, it can miss them
+  and come back much later (near an even ratio, not for a long time), transfers being answered
+  PSLVERR meanwhile; the random bench's any_ratio group fails on it (Known issues above). The
+  toggle changes at every APB edge (power). The proofs and the random bench model the
+  synchronizers with either resolution of a changed level, but both are zero-delay: the hazard
+  of a word read raw across the domains rests on the design and the SDC's max-delay paths.
 - Scan test mode (`test_mode_i` of ehn_top) bypasses the two reset synchronizers; the SDC has
   no case analysis for it and the scan flow itself is not run here.
 - The snoop-filter bench's storage model was read against doc/units/snoop_filter.rst and finds
