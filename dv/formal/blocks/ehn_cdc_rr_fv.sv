@@ -95,6 +95,8 @@ module ehn_cdc_rr_fv #(
   reg [1:0] f_src_rst_ss = 2'd0;  // src_clk edges with src_rst_n low (saturating)
   reg [1:0] f_src_rst_ds = 2'd0;  // dst_clk edges with src_rst_n low
   reg [1:0] f_dst_rst_ds = 2'd0;  // dst_clk edges with dst_rst_n low
+  reg       h_s_epoch = 1'b0;  // toggles at the first src_clk edge after each APB reset
+  reg       h_d_epoch = 1'b0;  // h_s_epoch at the last dst_clk edge
 
   always @(posedge src_clk or negedge src_rst_n) begin
     if (!src_rst_n) begin
@@ -122,7 +124,10 @@ module ehn_cdc_rr_fv #(
 
   always @(posedge dst_clk) begin
     if (!src_rst_n) begin
-      if (f_src_rst_ds != 2'd3) begin
+      // a new APB reset (the requester left the last one since this count's last edge)
+      if (h_d_epoch != h_s_epoch) begin
+        f_src_rst_ds <= 2'd1;
+      end else if (f_src_rst_ds != 2'd3) begin
         f_src_rst_ds <= f_src_rst_ds + 2'd1;
       end
     end else if (!f_src_in_rst) begin
@@ -235,7 +240,6 @@ module ehn_cdc_rr_fv #(
   // Responder-side records (dst_clk)
   // -------------------------------------------------------------------------
   reg  h_dbusy = 1'b0;  // the responder took a request and has not answered it
-  reg  h_err_raised_q = 1'b0;  // the last dst_clk edge took a request that is not raised
   reg  h_err_word_q = 1'b0;  // the last dst_clk edge took another word than the requester's
   reg  h_err_crst_q = 1'b0;  // the last edge took the marked request after a responder reset
   wire h_dst_take;
@@ -254,9 +258,8 @@ module ehn_cdc_rr_fv #(
       h_rsp_done <= 1'b1;
       h_rsp_word <= dst_rsp_data_i;
     end
-    h_err_raised_q <= h_dst_take && !h_need;
-    h_err_word_q   <= h_dst_take && (dst_req_data_o != h_src_word);
-    h_err_crst_q   <= h_dst_take && h_dst_mark && h_drst_fl;
+    h_err_word_q <= h_dst_take && (dst_req_data_o != h_src_word);
+    h_err_crst_q <= h_dst_take && h_dst_mark && h_drst_fl;
   end
 
   always @(posedge dst_clk or negedge dst_rst_n) begin
@@ -288,6 +291,54 @@ module ehn_cdc_rr_fv #(
   end
 
   // -------------------------------------------------------------------------
+  // Takes around an APB reset (records of both clocks; a flop reads the other clock's
+  // records as they were just before its edge, as the crossing's flops do)
+  // -------------------------------------------------------------------------
+  reg        h_s_fl = 1'b0;  // a request raised and not answered (held through an APB reset)
+  reg  [1:0] h_d_cnt = 2'd3;  // dst_clk edges after the last APB reset's assertion (saturating)
+  reg        h_d_vld_q = 1'b0;  // dst_req_valid_o at the last dst_clk edge
+  reg        h_d_allow_q = 1'b0;  // an offer rising at the last dst_clk edge was allowed
+  reg        h_d_ofr_ok = 1'b0;  // the responder's current offer rose while allowed
+  reg        h_err_raised_q = 1'b0;  // the last dst_clk edge took a request not allowed
+  wire [2:0] h_d_nth;  // this dst_clk edge's place after the last APB reset's assertion
+  wire       h_d_allow;  // an offer rising at this dst_clk edge is allowed
+  wire       h_d_ofr_ok_now;  // the offer on at this dst_clk edge rose while allowed
+
+  always @(posedge src_clk) begin
+    if (src_rst_n) begin
+      if (f_src_in_rst) begin
+        h_s_epoch <= !h_s_epoch;
+        h_s_fl    <= h_src_take;
+      end else if (h_src_take) begin
+        h_s_fl <= 1'b1;
+      end else if (h_src_done) begin
+        h_s_fl <= 1'b0;
+      end
+    end
+  end
+
+  assign h_d_nth        = (h_d_epoch != h_s_epoch) ? 3'd1 : ({1'b0, h_d_cnt} + 3'd1);
+  // A raised request, or the one lost to the APB reset at one of the first three dst_clk
+  // edges after its assertion.
+  assign h_d_allow      = h_need || (!src_rst_n && h_s_fl && (h_d_nth <= 3'd3));
+  assign h_d_ofr_ok_now = (dst_req_valid_o && !h_d_vld_q) ? h_d_allow_q : h_d_ofr_ok;
+
+  always @(posedge dst_clk) begin
+    h_d_epoch <= h_s_epoch;
+    if (src_rst_n) begin
+      h_d_cnt <= 2'd0;
+    end else if (h_d_nth >= 3'd3) begin
+      h_d_cnt <= 2'd3;
+    end else begin
+      h_d_cnt <= h_d_nth[1:0];
+    end
+    h_d_vld_q      <= dst_req_valid_o;
+    h_d_allow_q    <= h_d_allow;
+    h_d_ofr_ok     <= h_d_ofr_ok_now;
+    h_err_raised_q <= h_dst_take && !h_need && !h_d_ofr_ok_now;
+  end
+
+  // -------------------------------------------------------------------------
   // Properties
   // -------------------------------------------------------------------------
   wire p_zero;
@@ -303,9 +354,14 @@ module ehn_cdc_rr_fv #(
   p_req_taken_once :
   assert property (@(posedge gclk) (h_mk_takes < 2'd2));
   // Register block, The crossing (the core side takes the word the APB side holds) and What
-  // each reset alone does, APB reset rows (nothing is executed; a request not taken before the
-  // APB reset is never taken): the responder takes only a request the requester took and has
-  // neither had answered nor lost to its own reset.
+  // each reset alone does, APB reset rows (APB idle: nothing is executed; access raised: a
+  // request whose level is still in the core side's synchronizer when the APB reset is
+  // asserted may still be taken, up to the third core edge after the assertion, and is then
+  // completed once; otherwise it is never taken). The responder takes only a request the
+  // requester took and has neither had answered nor lost to its own reset, or the request
+  // lost to the last APB reset (raised and not answered at its assertion) whose offer rose at
+  // one of the first three dst_clk edges after the assertion, not taken before it (an offer
+  // is held until taken; the core side of the register block takes it at once).
   p_req_take_raised :
   assert property (@(posedge gclk) (!h_err_raised_q));
   // Register block, The crossing: the word the responder takes is the word of the requester's

@@ -31,6 +31,12 @@ module ehn_cdc_rr_tb;
   // Src-side edges after the responder's answer by which the APB side has seen the
   // acknowledge agree on two edges (the cycles table: 3 to 4 APB edges).
   localparam AGREE_EDGES = 4;
+  // Src-side cycles of seeing the responder running but not yet up (out of reset, coming
+  // back) after which a new request, which waits with src_req_ready_o low until then, is
+  // answered with the abort (Common cells, ehn_cdc_rr, Ordering and Stalls: at most 12
+  // src_clk cycles of seeing it so; Register block, What each reset alone does, Core reset,
+  // APB idle: PSLVERR with PRDATA 0 after 12 APB cycles of that).
+  localparam BACK_WAIT_EDGES = 12;
 
   // ---------------------------------------------------------------------------------------
   // Settings
@@ -176,6 +182,15 @@ module ehn_cdc_rr_tb;
   integer src_edges;
   integer dst_edges;
   integer src_edges_since_core_rst;
+  // The 12-cycle wait: src edges with the core side out of reset since the last core
+  // reset's assertion; back_pending: a core reset since the responder's last take (the
+  // requester may still see the responder coming back; it sees it running SEE_EDGES src
+  // edges after the release at the earliest). An abort after the wait is allowed in group
+  // any_ratio only: at the stated clocks the APB side sees the core side up about six to
+  // eight APB cycles after the release (Register block, What each reset alone does), inside
+  // the abort window, so no transfer waits 12 cycles of seeing it coming back.
+  integer src_edges_since_core_rel;
+  reg back_pending;
 
   // Abort window after a core reset: open from the assertion until the APB side must see the
   // core side alive again. Phase 1: SEE+2 src edges (the APB side sees the core side not
@@ -339,7 +354,9 @@ module ehn_cdc_rr_tb;
     end
     win_phase                = 1;
     win_cnt                  = 0;
+    back_pending             = 1'b1;
     src_edges_since_core_rst = 0;
+    src_edges_since_core_rel = 0;
     dst_busy                 = 1'b0;
     dst_offer_seen           = 1'b0;
     if (exc_active && (exc_cnt < AGREE_EDGES)) exc_active = 1'b0;
@@ -509,22 +526,25 @@ module ehn_cdc_rr_tb;
       end
       // A take.
       if (src_req_valid && src_req_ready) begin
-        tag_v               = src_req_data[REQ_W-1-:TAG_W];
-        cur_tag             = tag_v;
-        cur_valid           = 1'b1;
-        ans_seen            = 1'b0;
-        n_req               = n_req + 1;
-        sb_st[tag_v]        = ST_OUT;
-        sb_req_word[tag_v]  = src_req_data;
+        tag_v = src_req_data[REQ_W-1-:TAG_W];
+        cur_tag = tag_v;
+        cur_valid = 1'b1;
+        ans_seen = 1'b0;
+        n_req = n_req + 1;
+        sb_st[tag_v] = ST_OUT;
+        sb_req_word[tag_v] = src_req_data;
         sb_dst_taken[tag_v] = 1'b0;
         sb_rsp_given[tag_v] = 1'b0;
         sb_must_real[tag_v] = 1'b0;
         sb_rst_after[tag_v] = 1'b0;
-        sb_abort_ok[tag_v]  = win_phase != 0;
-        sb_no_take[tag_v]   = !dst_rst_n || (src_edges_since_core_rst <= SEE_EDGES);
+        sb_abort_ok[tag_v]  = (win_phase != 0) || ((group != 0) && back_pending &&
+            (src_edges_since_core_rel >= SEE_EDGES + BACK_WAIT_EDGES));
+        sb_no_take[tag_v] = !dst_rst_n || (src_edges_since_core_rst <= SEE_EDGES);
         if (trace) $display("%0t take %0d%s", $time, tag_v, sb_abort_ok[tag_v] ? " (window)" : "");
       end
     end
+    // The 12-cycle wait.
+    if (dst_rst_n) src_edges_since_core_rel = src_edges_since_core_rel + 1;
     // Abort window.
     if (win_phase == 1) begin
       win_cnt = win_cnt + 1;
@@ -584,6 +604,7 @@ module ehn_cdc_rr_tb;
         end
         if (sb_st[dtag_v] == ST_DROP) n_drop_taken = n_drop_taken + 1;
         sb_dst_taken[dtag_v] = 1'b1;
+        back_pending         = 1'b0;
         dst_tag              = dtag_v;
         dst_busy             = 1'b1;
       end
@@ -650,6 +671,8 @@ module ehn_cdc_rr_tb;
     src_edges                = 0;
     dst_edges                = 0;
     src_edges_since_core_rst = 0;
+    src_edges_since_core_rel = 0;
+    back_pending             = 1'b0;
     win_phase                = 0;
     win_cnt                  = 0;
     exc_active               = 1'b0;
