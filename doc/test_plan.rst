@@ -3043,7 +3043,8 @@ after that side's edge); the ``_r4`` tasks add the ratio of the stated clocks (1
 500 MHz core: at least four core-side edges between two APB-side edges, whatever the phases).
 Each reset is asserted at any step and released only after two edges of its own clock, the
 APB-side one also after three core-side edges (the page's assumptions; no assumption on the
-core reset's length in APB cycles); both are low in the first step; a release in the step of
+core reset's length in APB cycles; the core-side count restarts at each APB reset that
+follows an APB edge out of the last one); both are low in the first step; a release in the step of
 an edge of its own clock leaves the flops in reset at that edge (checked on a small example),
 as the count assumes. No request is offered while the APB side is in reset. The synchronizers
 are ``ehn_sync_meta_fv.v``, read by Yosys's own reader into the black box that read_slang
@@ -3064,10 +3065,20 @@ Property                      Checked (page, section)
 p_req_taken_once              the marked request is taken by the responder at most once (Common
                               cells, ehn_cdc_rr, Ordering and Stalls)
 p_req_take_raised             every take of the responder is of a request the requester took and
-                              has neither had answered nor lost to an APB reset (Register block,
-                              The crossing; What each reset alone does, APB reset rows: nothing
-                              is executed; a request not taken before the APB reset is never
-                              taken)
+                              has neither had answered nor lost to an APB reset, or of an offer
+                              that rose at one of the first three core edges after an APB
+                              reset's assertion for the request raised and not answered at that
+                              assertion (Register block, The crossing; What each reset alone
+                              does, APB reset rows: nothing is executed; a request whose level
+                              is still in the core side's synchronizer may still be taken, up to
+                              the third core edge after the assertion, otherwise never; Common
+                              cells, ehn_cdc_rr, Ordering and Stalls); "then at most once" is
+                              p_req_taken_once. The offer, not the take, is timed: an offer is
+                              held until ``dst_req_ready_i``, which is free here (the register
+                              block's core side takes it at once). A request the requester took
+                              at an APB edge in the very step of the APB reset's assertion
+                              counts as raised for this window (the records cannot tell the two
+                              apart; the crossing's own level never rises then)
 p_req_take_word               the responder takes the word of the requester's last take (The
                               crossing: the words do not change while the other side reads them)
 p_req_no_take_after_core_rst  the marked request is not taken after a core reset asserted after
@@ -3119,73 +3130,31 @@ access executed and answered before the core reset: refused, or the exception, w
 ``c_decided_before_rst`` (the exception at its edge: a core reset after the APB edge before
 the answer rose).
 
-Results on this revision's RTL (each task through sby, three at a time, on the shared machine
-at a load average of 15 to 53 from other builds; wall-clock time per task):
+Results on this RTL (each task through ``run_formal.py --jobs 3``, on the shared machine beside
+other builds; wall-clock time per task):
 
 ===============  =======  =======  =========================================================
 Task             Result   Time     Properties
 ===============  =======  =======  =========================================================
-cdc_rr           FAIL     68 s     6 proved; p_req_taken_once, p_req_take_raised,
-                                   p_abort_after_core_rst, p_real_ans_whole and
-                                   p_ans_decided_apb_side disproved (41 to 55 steps)
-cdc_rr_core1     FAIL     263 s    the same five disproved (34 to 49 steps)
-cdc_rr_apb1      FAIL     277 s    the same five disproved (33 to 48 steps)
-cdc_rr_r4        FAIL     485 s    7 proved (p_req_taken_once among them);
-                                   p_req_take_raised, p_abort_after_core_rst,
-                                   p_real_ans_whole, p_ans_decided_apb_side disproved (81
-                                   to 112 steps)
-cdc_rr_core1_r4  TIMEOUT  900 s    8 proved; p_abort_after_core_rst and
-                                   p_ans_decided_apb_side disproved, p_real_ans_whole
-                                   undecided (an earlier run at a load average of about
-                                   36 disproved it at 112 steps and ended FAIL in 603 s)
-cdc_rr_apb1_r4   FAIL     408 s    10 proved; p_req_take_raised disproved (70 steps)
-cdc_rr_live_r4   FAIL     392 s    12 proved (p_live_take_bound among them);
-                                   p_live_ans_bound disproved (104 steps)
-cdc_rr_cover     PASS     162 s    all ten cover points reached, the deepest at step 42
-cdc_rr_r4_cover  PASS     374 s    all ten cover points reached, the deepest at step 176
+cdc_rr           PASS     41 s     all eleven proved
+cdc_rr_core1     PASS     106 s    all eleven proved
+cdc_rr_apb1      PASS     42 s     all eleven proved
+cdc_rr_r4        PASS     210 s    all eleven proved
+cdc_rr_core1_r4  PASS     280 s    all eleven proved
+cdc_rr_apb1_r4   PASS     202 s    all eleven proved
+cdc_rr_live_r4   PASS     368 s    all thirteen proved
+cdc_rr_cover     PASS     21 s     all ten cover points reached, the deepest at step 38
+cdc_rr_r4_cover  PASS     143 s    all ten cover points reached, the deepest at step 176
 ===============  =======  =======  =========================================================
 
-cdc_rr_apb1_r4 passed with the earlier harness's five properties; it fails now on
-``p_req_take_raised``, a rule that harness did not check, and proves the rules of the earlier
-five (``p_req_taken_once``, ``p_ans_once``, ``p_abort_zero``, ``p_real_ans_whole``,
-``p_ans_decided_apb_side``). cdc_rr_r4_cover, which could not pass at its earlier depth of 100
-steps (the shortest trace to a real answer at the stated clocks takes 126), passes. The tasks
-that do not pass are listed in README.md's Known issues. Read step by step (in
-earlier runs of the same properties): ``p_abort_after_core_rst``, ``p_ans_decided_apb_side``
-and ``p_req_taken_once`` of cdc_rr, ``p_abort_after_core_rst`` of cdc_rr_apb1,
-``p_req_take_raised`` of cdc_rr_apb1_r4 and ``p_live_ans_bound`` of cdc_rr_live_r4; the other
-counterexamples were not read. They show three causes:
-
-- After a reset of either side, the other side's synchronized copies of the alive flags lag
-  and the two sides talk on stale copies. In cdc_rr: a core reset of two core edges; the APB
-  side, still seeing copies from before the reset (acknowledge, abort and core alive high,
-  agreeing on two edges), raises its alive flag, sees the core side not alive on the next edge
-  and drops it, and raises it again; the core side's copy of that flag goes high, low and high,
-  so the core side leaves its answering state, enters it again with the acknowledge high and
-  the abort flag still set, and leaves it. The APB side sees the short low of the acknowledge,
-  starts a request, and takes the following high acknowledge as its answer, an abort; the core
-  side takes that request and executes and answers it. So an access executed with no core
-  reset since is refused (``p_abort_after_core_rst``, ``p_ans_decided_apb_side``), an access
-  is executed twice (``p_req_taken_once``) and an answer carries another access's word
-  (``p_real_ans_whole``). With an APB reset alone (cdc_rr_apb1) the APB side's alive flag,
-  raised one step before its own reset, is caught by the core side's first stage (a change in
-  the setup window), and the same exchange follows: the first transfer after the APB reset is
-  refused and executed, against What each reset alone does, APB reset rows.
-- An APB reset asserted a few steps after a request rose, before the next APB edge
-  (cdc_rr_apb1_r4, at the stated ratio): the core side's second synchronizer stages still show
-  the request high and the APB side alive for two more core edges, and it takes the request at
-  the second core edge after the APB reset, where What each reset alone does, APB reset, access
-  raised, says that a request not taken before the APB reset is never taken
-  (``p_req_take_raised``). No crossing whose levels pass through two-flop synchronizers can see
-  an APB reset within its last two core edges, so the row claims more than such a crossing can
-  give; the page, not only the RTL, needs the change (for example: a request raised within
-  three core cycles of the APB reset may still be taken once, its response discarded).
-- Latency (cdc_rr_live_r4, no reset after the first): the acknowledge rose between the first
-  and second APB edges after the take; its copy resolved one edge late while the abort copy,
-  which changed at the same core edge, resolved at once, so the copies agreed one edge later
-  and ``src_rsp_valid_o`` rose at the fifth APB edge after the acknowledge (the sixth after
-  the take), where the cycles table and Common cells, ehn_cdc_rr, give three to four
-  (``p_live_ans_bound``).
+The proof tasks' limit is 900 s, the cover tasks' 600 s. Before the APB reset's core-side count
+restarted at each APB reset, the harness let an APB reset last one core edge (the count kept
+its three from the last reset when no core edge came between the requester's first edge out of
+it and the next reset), and cdc_rr disproved p_req_take_raised at step 67: a request lost to
+such a reset was offered at the second core edge after its assertion, after the release; that
+reset is outside the page's assumptions, so the trace is the harness's, not a fault of the
+crossing. On that harness cdc_rr_core1, cdc_rr_r4, cdc_rr_core1_r4, cdc_rr_apb1_r4,
+cdc_rr_live_r4 and both cover tasks passed (cdc_rr_apb1 was stopped before its end).
 
 What these tasks cannot show. The model is zero-delay: a flop that one side reads raw from the
 other (the request and response words) takes the other side's value of the step before the
@@ -3199,11 +3168,13 @@ cycles"), or that the first access after the start is taken within a bound.
 has answered nothing since its last reset; ``p_req_no_take_after_core_rst`` covers a request
 raised up to the first core edge after the reset's release, not every request raised before
 the APB side has seen the reset (the page's wider claim). The responder's request channel
-has no hold property: Common cells, ehn_cdc_rr, says ``dst_req_valid_o`` stays until
-``dst_req_ready_i``, and What each reset alone does, APB reset, access raised, that a request
-not taken before the APB reset is never taken, which cannot both hold for a request on offer
-when the APB reset comes; in simulation Common cells, Bound checkers, binds ``ehn_hs_chk`` to
-that channel (not run here). The requester's request channel and the responder's response
+has no hold property here (Common cells, ehn_cdc_rr: ``dst_req_valid_o`` stays until
+``dst_req_ready_i``); the random bench below checks it (``rr_dst_req_held``). The records
+clocked by the harness's ``gclk`` (the cover points' reset and state records) are flops with
+an undriven clock under read_slang (``CLK 1'x`` in the model), so they change at steps the
+solver picks, not at every step; the assertions, also triggered by it, are checked at any
+step the solver picks, which a proof covers, but a cover point reached on those records need
+not be the row it names (not traced). The requester's request channel and the responder's response
 channel are inputs here, left free beyond the requester's reset. These tasks do not run the
 properties as concurrent SVA in Verilator; that half of the requirement is not shown here. The
 parameters are small (a 2-bit request word, a 3-bit response word); the register block's
@@ -3240,13 +3211,22 @@ checks the cross-domain rules: the responder takes the requester's whole word
 (``sb_take_word``), at most once (``sb_take_once``), never after its answer
 (``sb_take_answered``), never a request taken by the requester up to the second APB edge after
 a core reset's assertion or during it and not taken before it (``sb_core_rst_no_take``), and
-never one dropped by an APB reset unless offered within three core edges of it
-(``sb_apb_rst_no_take``); a real answer is the responder's whole response word of that request
+never one dropped by an APB reset unless its offer rose by the third core edge after the
+reset's assertion (``sb_apb_rst_no_take``; the bench sees an offer at the core edge after the
+one that raised it, so it fails an offer first seen later than the fourth; What each reset
+alone does, APB reset, access raised); a real answer is the responder's whole response word of that request
 (``sb_ans_word``), never an earlier request's (``sb_no_stale``); an abort only for a request
 that was outstanding at a core reset's assertion or taken between it and the time the APB side
 must see the core side alive again (the assertion, 4 APB edges, the release, 4 core edges and
-5 APB edges out of APB reset: one edge more than the two to three of each synchronizer pass)
-(``sb_abort_allowed``); never an abort once the APB side has had 4 APB edges (the cycles
+5 APB edges out of APB reset: one edge more than the two to three of each synchronizer pass),
+and in group any_ratio also for a request taken 14 APB edges or more after a core reset's
+release with no take by the responder since that core reset (``sb_abort_allowed``; What each
+reset alone does, Core reset, APB idle: a transfer that starts while the APB side sees the
+core side coming back waits, or gets PSLVERR with PRDATA 0 after 12 APB cycles of that; the
+APB side sees the core side running two APB edges after the release at the earliest, and the
+bench, which cannot see that view, allows the abort from then until the core side's first
+take; at the stated clocks the APB side sees the core side up six to eight APB cycles after
+the release, inside the window, so the 12-cycle abort is not allowed there); never an abort once the APB side has had 4 APB edges (the cycles
 table's 3 to 4) after the responder's answer with no core reset (``sb_exception_whole``); at
 the end, with resets and new requests stopped, every request answered and the crossing idle
 (``sb_drain``). The bounds are the cycles table with each step at its longest plus one edge,
@@ -3255,33 +3235,20 @@ edges + the responder's stall and delay + 1 core + 5 APB edges, plus 6 APB edges
 at once after a core reset and 2 APB and 2 core edges of margin; the take 14 APB + (stall + delay + 10) core edges, the path
 after an APB reset. A seed passes only with exit status 0, its "cycles done" line and no
 error; each group prints one result line, judged by ``dv/known_issues.py`` as
-``formal-cdc-sim::<group>``; a build error fails the target. Results on this revision's
-crossing (100 seeds per group, 40,000 core or APB cycles each; 49 s of CPU with the build, on
-the shared machine): stated_ratio FAIL, 82 of 100 seeds pass (``rr_dst_req_held`` in 17,
-``sb_core_rst_no_take`` in 1); any_ratio FAIL, 63 of 100 (``rr_dst_req_held`` in 36,
-``sb_no_stale`` in 1). The 145 seeds that ran to the end saw 202,356 requests: 114,839 real
-answers (1,891 of them whole after a core reset that came after the response), 82,679 aborts
-(77,790 answered without a take by the responder, 2,282 after its response), 5,149 requests
-dropped by an APB reset (508 of them still taken), 8,544 APB and 22,912 core resets. Development runs of 1,000 seeds per group
-of 100,000 cycles, continuing past errors, showed no other kind: stated_ratio
-``rr_dst_req_held`` in 305 seeds (each 4 to 8 ns after an APB reset), ``sb_core_rst_no_take``
-in 22 and ``sb_no_stale`` in 3; any_ratio ``rr_dst_req_held`` in 515,
-``sb_core_rst_no_take`` in 7, ``sb_no_stale`` in 7 and ``rr_dst_req_stable`` in 1 (the APB
-side, having taken an abort as the answer, loads its next request word while the core side
-offers the old one). The sequences, each read in the trace of one or two seeds
-(``+trace +sync_trace``): (1) an APB reset while the core side offers the request: the core side sees the
-request low and withdraws ``dst_req_valid_o`` before ``dst_req_ready_i`` (Common cells,
-ehn_cdc_rr: it "stays until ``dst_req_ready_i``"); (2) (seeds 20 and 74) two core resets about 40 ns apart: the
-second's release finds the APB side's alive flag low from its reaction to the first, so the
-core side raises its alive flag and, on a copy that mixes the new alive level with the old
-acknowledge, the APB side raises its own, and the core side takes a request that the APB side
-started at the second APB edge after the second reset on its view from before it (What each
-reset alone does: the core side answers no request until the APB side has seen it not alive);
-(3) after a core reset the core side leaves its answering state on a sample of the request low
-taken as it rose, the APB side takes the abort acknowledge as the answer of that request, the
-core side executes it, and its response is taken as the next request's answer. The three are
-listed in README.md's Known issues. Deliberate faults, each in a wrapper around a copy of the
-crossing in the build folder (never committed), 12 stated_ratio seeds of 100,000 cycles,
+``formal-cdc-sim::<group>``; a build error fails the target. Results on this RTL (100 seeds per group, 40,000 core or APB cycles each; 79 s wall-clock with
+the build, on the shared machine): stated_ratio PASS, 100 of 100 seeds (94,871 requests:
+64,769 real answers, 25,563 aborts, 5,141 requests dropped by an APB reset, 388 of them still
+taken; 8,678 APB and 18,791 core resets); any_ratio PASS, 100 of 100 (194,290 requests: 95,714
+real answers, 84,438 aborts, 14,574 dropped by an APB reset, 3,606 of them taken; 26,457 APB
+and 11,573 core resets). With the 12-cycle rule counted as the request's own wait in its setup
+(12 APB edges) instead, any_ratio passed 47 of 100 seeds, the others failing
+``sb_abort_allowed``; in seed 1001 (periods 12.0 and 14.5 ns, read with ``+trace``) the window
+of the first core reset closed at 145 ns and a request taken at 229 ns, after offers withdrawn
+and made again, was answered with the abort at 241 ns with no take by the responder since
+that reset (the core side's slow return, Register block, Known weaknesses). The page counts
+the 12 cycles from the APB side's view of the core side, not from the transfer's start, hence
+the rule above. Deliberate faults (run on an earlier revision of the crossing, not on this RTL), each in a
+wrapper around a copy of the crossing in the build folder (never committed), 12 stated_ratio seeds of 100,000 cycles,
 continuing past errors: core resets after the first one kept from the crossing fail 10 seeds
 (``rr_src_ans_bound``, ``rr_src_take_bound``, ``sb_core_rst_no_take``); APB resets likewise
 fail 11 (``rr_src_ans_taken``, ``sb_ans_once``); the abort flag dropped fails 10
