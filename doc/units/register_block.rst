@@ -324,16 +324,14 @@ This revision (the crossing's reset handshakes: the core side's return by toggle
 APB side's phase handshake, the running flag, no abort flag across): ``make lint-edge-pair``,
 ``make lint-format`` and ``make elab-edge-pair`` passed; edge-pair reg_core_reset,
 reg_apb_reset and reg_map pass (reg_access, reg_driver, reg_driver_selftest and soc-cluster
-were not run on it). The crossing's proofs (Test plan, Formal proofs of control blocks):
-cdc_rr_core1, cdc_rr_core1_r4 and cdc_rr_live_r4 are proved, cdc_rr_cover and
-cdc_rr_r4_cover reach every cover point; cdc_rr, cdc_rr_r4, cdc_rr_apb1 and cdc_rr_apb1_r4
-disprove p_req_take_raised only, in each trace by a request whose level is still in the core
-side's synchronizer at an APB reset and is taken at the second or third core edge after it
-(the APB-reset row above; the property follows the row's earlier wording). The crossing's
-random bench (``make formal-cdc-sim``): stated_ratio passes 100 of 100 seeds; any_ratio
-passes 42 of 100, the others failing sb_abort_allowed (transfers answered PSLVERR after the
-bench's window for the crossing's return after a core reset, with a core clock slower than
-the APB clock or within about a factor of two of it: Known weaknesses).
+were not run on it alone). The crossing's proofs (Test plan, Formal proofs of control blocks),
+with their properties following the rows above: every task of cdc_rr, cdc_rr_core1,
+cdc_rr_apb1, cdc_rr_r4, cdc_rr_core1_r4, cdc_rr_apb1_r4 and cdc_rr_live_r4 is proved, and
+cdc_rr_cover and cdc_rr_r4_cover reach every cover point. The crossing's random bench
+(``make formal-cdc-sim``): stated_ratio and any_ratio pass 100 of 100 seeds each; at any
+ratio the bench allows the aborts of a transfer that waits for the core side's return from
+the earliest time this page allows them, so it does not bound that return (Known
+weaknesses).
 
 Earlier revision (the crossing ``ehn_cdc_rr``, the new registers and fields); the tests of the
 core-reset cases and of the new registers are written by others from this page:

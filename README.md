@@ -582,8 +582,10 @@ Weaknesses:
   be up. The core side's return after its reset counts changes of an APB-side toggle: with a
   core clock slower than the APB clock or within about a factor of two of it, it can miss them
   and come back much later (near an even ratio, not for a long time), transfers being answered
-  PSLVERR meanwhile; the random bench's any_ratio group fails on it (Known issues above). The
-  toggle changes at every APB edge (power). The proofs and the random bench model the
+  PSLVERR meanwhile; the random bench's any_ratio group allows those aborts from the earliest
+  time the page allows them until the core side's first take, so it would not catch a core
+  side that never comes back, and the page sets no bound on that return. The toggle changes
+  at every APB edge (power). The proofs and the random bench model the
   synchronizers with either resolution of a changed level, but both are zero-delay: the hazard
   of a word read raw across the domains rests on the design and the SDC's max-delay paths.
 - Scan test mode (`test_mode_i` of ehn_top) bypasses the two reset synchronizers; the SDC has
