@@ -1730,6 +1730,42 @@ four-port point rsp_hid_zero, iso_rsp_burst, iso_release_mesif_fwd, write_back a
 pass; the pure-Python tests (``dv/tests/model``,
 ``dv/tests/selftest``) pass.
 
+Committed lines at a timeout or an isolation
+--------------------------------------------
+
+Each request gets exactly one answer (DATA or RSPH_ERR) when a line of its entry is on its
+way to the requester at a snoop timeout or an isolation, and an owner's dirty line is not lost
+(``doc/units/safety.rst``, Timeouts and Port isolation; ``doc/units/direct_transfer.rst``;
+``doc/coherent_port.rst``, ordering rule 9). Expected values from the pages and the reference
+model's ALU.
+
+=========================  =====  ===========================================================
+Test                       Seed   What it checks
+=========================  =====  ===========================================================
+atomic_o_sharer_tmo        3467   MOESI. Owner A holds a line in O, sharer B in S and never
+                                  answers snoops of it; C sends ATOMIC ADD (row AT3); A
+                                  answers the Fwd-GetM at once. C answered once (DATA with
+                                  A's line, or RSPH_ERR), SNP_TMO naming B, A's dirty line
+                                  neither lost nor replaced by memory's older copy. Skipped
+                                  where fewer than three MESI-class ports exist (edge-pair)
+iso_dat_committed          3811   MESI. The first MESI-class port sends eight GetS of fresh
+                                  lines while its client takes DAT one cycle in sixteen;
+                                  HN_ISO of the port once the first line has reached it.
+                                  Every read answered exactly once within 3,000 cycles, then
+                                  the port leaves isolation
+iso_atomic_held            3823   An ATOMIC of the first MESI-class port whose line waits for
+                                  a sharer's Inv-Ack; HN_ISO of the requester meanwhile. The
+                                  ATOMIC answered exactly once (RSPH_ERR or DATA)
+=========================  =====  ===========================================================
+
+Results on the RTL before the repair of direct transfer's commits (edge-pair, and a 4-port
+parameter point that is not committed): atomic_o_sharer_tmo not answered in 3,000 cycles;
+iso_dat_committed 3 of 8 reads (edge-pair) and 6 of 8 (four ports) not answered exactly once;
+iso_atomic_held 0 RSPH_ERR and 0 DATA. After it: all three pass in edge-pair (the first
+skipped) and at the 4-port point, and in soc-cluster on the integration build with the earlier
+crossing (``dv/run.py``, the iso_*, atomic_*, tmo_*, fault_*_tmo, safety_*, mem_*, race_* and
+share_* tests: 63 pass, atomic_throughput at its listed figure).
+
 Admission and register-injection tests
 --------------------------------------
 
