@@ -2925,8 +2925,10 @@ cdc_rr_cover    as cdc_rr                       the harness's ten cover points, 
                 core-side edges between two     cdc_rr_apb1_r4: as the tasks without
                 APB-side edges (the stated      ``_r4``; cdc_rr_r4_cover: the ten cover
                 100 and 500 MHz)                points at the stated clocks themselves,
-                                                depth 200; cdc_rr_live_r4: the eleven and
-                                                the two latency bounds, no reset after
+                                                depth 200; cdc_rr_live_r4: the two
+                                                latency bounds, with the eleven assumed
+                                                (cdc_rr_r4 proves them in an environment
+                                                that contains this one), no reset after
                                                 the first
 ==============  ==============================  ==========================================
 
@@ -3178,7 +3180,9 @@ cdc_rr_apb1      PASS     42 s     all eleven proved
 cdc_rr_r4        PASS     210 s    all eleven proved
 cdc_rr_core1_r4  PASS     280 s    all eleven proved
 cdc_rr_apb1_r4   PASS     202 s    all eleven proved
-cdc_rr_live_r4   PASS     368 s    all thirteen proved
+cdc_rr_live_r4   PASS     151 s    both latency bounds proved, the eleven assumed (368 s with
+                                   all thirteen asserted; that form ended TIMEOUT at 902 s
+                                   beside make test in .ci/run)
 cdc_rr_cover     PASS     21 s     all ten cover points reached, the deepest at step 38
 cdc_rr_r4_cover  PASS     143 s    all ten cover points reached, the deepest at step 176
 ===============  =======  =======  =========================================================

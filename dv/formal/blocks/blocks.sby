@@ -20,7 +20,11 @@
 # core-side edges between two APB-side edges, MIN_DST_EDGES of the top); cdc_rr_r4_cover
 # reaches the cover points at the stated clocks themselves (FIXED_CLK of the top, depth 200
 # steps); cdc_rr_live_r4 adds the latency bounds of the cycles table (LIVE of the harness: no
-# reset after the first, a responder with the register block's timing).
+# reset after the first, a responder with the register block's timing). In cdc_rr_live_r4 the
+# eleven other properties are assumed (chformal after prep): cdc_rr_r4 proves them in an
+# environment that contains this task's (the same clock ratio, resets at any time), so the
+# assumption is sound, and the prover is left the two latency bounds (alone here: 151 s
+# with them assumed, 368 s with all thirteen asserted; 902 s, TIMEOUT, beside make test).
 [tasks]
 rr_arb_n4 pdr
 rr_arb_n5 pdr
@@ -122,6 +126,7 @@ cdc_rr_live_r4: read_verilog -formal -sv ehn_cdc_rr_fv_top.sv
 cdc_rr_live_r4: chparam -set MIN_DST_EDGES 4 ehn_cdc_rr_fv_top
 cdc_rr_live_r4: hierarchy -top ehn_cdc_rr_fv_top
 prep
+cdc_rr_live_r4: chformal -assert2assume ehn_cdc_rr_fv/p_*
 
 [files]
 files.f
