@@ -234,22 +234,23 @@ installed from Debian's packages when missing.
   both configurations, the unit benches and the deliberate test bugs in one pool of
   simulations, every simulator built at once), then `make coverage` and `make mutants` (both
   judge what `make test` left); lint, elab and formal write build/ci-*.log, printed whole at
-  the end, with each phase's wall-clock time. The last timed run was made on 2026-12-21, on
-  the revision before this arrangement (lint and elab as a phase of their own, make formal's
-  jobs in the Makefile's order, the unit benches built with the blanket --public-flat-rw), in
-  a fresh clone with an empty HOME and an empty compiler cache, on 8 cores: 3,308 s (55
-  minutes; target 30: missed): make venv 26 s, lint and elab 131 s, make test 3,143 s (its
-  builds: the unit benches 103 to 992 s, the mutant copy 542 s, edge-pair with coverage
-  637 s, soc-cluster 1,199 s, all at once, beside make formal; then 151 top-level tests in
-  each configuration, the unit-bench cases and 30 deliberate test bugs in one pool of 8),
-  make formal 1,478 s beside it (24 jobs), make coverage and make mutants 8 s; exit status 1
-  (formal-blocks::cdc_rr_core1_r4 ended TIMEOUT where its line named FAIL; the line now names
-  both). CPU time 397 minutes (user), so the run is bound by its CPU work (about 3,000 s on 8
-  fully busy cores), not by its order. The present arrangement has not been timed as a
-  whole. The top-level simulators are built without cocotb's blanket --public-flat-rw
-  (dv/tb/ehn_tb_public.vlt), the unit benches with only their HDL top visible (but the snoop
-  filter's, whose ECC tests search its RAM arrays), and dv/tests/top/durations.json starts the
-  longest simulations first. A two-core run was not made (target 100).
+  the end, with each phase's wall-clock time. The last timed run was made on 2026-12-21 on
+  this arrangement, in a fresh clone with an empty HOME and an empty compiler cache, on 8
+  cores: 2,952 s (49 minutes; target 30: missed, second attempt; the run before this
+  arrangement took 3,308 s): make venv 16 s, make test 2,928 s (the unit benches built in 92
+  to 308 s, the mutant copy 420 s, edge-pair with coverage 494 s, soc-cluster with them; then
+  151 top-level tests in each configuration, the unit-bench cases and 30 deliberate test bugs
+  in one pool of 8), lint and elab 490 s and make formal 1,357 s beside it, make coverage and
+  make mutants 8 s; CPU time 376 minutes (user), so the run is bound by its CPU work, not by
+  its order. Its exit status was 1 for one reason only: formal-blocks::cdc_rr_live_r4 ended
+  TIMEOUT at 902 s; that task now assumes the eleven properties that cdc_rr_r4 proves in a
+  wider environment and proved its two latency bounds in 151 s alone (the whole .ci/run was
+  not repeated after that change, nor after a test-plan text change). The top-level
+  simulators are built without cocotb's blanket --public-flat-rw (dv/tb/ehn_tb_public.vlt),
+  the unit benches with only their HDL top visible (but the snoop filter's, whose ECC tests
+  search its RAM arrays), and dv/tests/top/durations.json starts the longest simulations
+  first. The simulation CPU is mostly the Verilator model's (the testbench's Python is at
+  most about a third of it) and edge-pair's line coverage, which about doubles it. A two-core run was not made (target 100).
 
 One test or seed: `build/venv/bin/python dv/run.py --config edge-pair --test read_miss --seed 3`.
 
@@ -280,7 +281,7 @@ Figures of this revision unless a row says otherwise; soc-cluster and edge-pair 
 | fault campaign totals (13 kinds plus the 10 register-injection kinds; edge-pair 780 injections, soc-cluster 156) | fault_injections 936, fault_detected_frac 1.0 in soc-cluster and 0.965 in edge-pair (ISO_AUTO, listed), fault_contained_frac 1.0, fault_hangs 0 | >= 500, 1.0, 1.0, 0 | make test |
 | make formal: SPIN (MESI/MOESI/MESIF, one line and eviction bounds) | pass, 6 of 6 searches complete, every row never matched listed with its reason | no violation | make formal |
 | make formal: block proofs (SymbiYosys) | 10 of 10 pass (arbiters, FIFOs, skid; credit counters at 14 and 6 entries by k-induction, their cover task) | all proved | make formal |
-| coverage_line / coverage_branch (edge-pair) | 92.5 % / 98.9 % of Verilator's points in rtl/ | >= 90 % | make coverage |
+| coverage_line / coverage_branch (edge-pair) | 92.6 % / 98.8 % of Verilator's points in rtl/ | >= 90 % | make coverage |
 | cover_points_hit (edge-pair) | 45 of 48 (listed) | 48 | make coverage |
 | pnr_wns_wc / pnr_hold_wns_bc / pnr_drc (edge-pair, one unit laid out: u_ccp_rsp_in of the revision's start; u_snp and u_trk stopped in detailed routing, the others not run) | +1,072.9 ps / +4.2 ps / 0 | >= 0, >= 0, 0 for every unit | make pnr |
 | synth_wns_wc / synth_hold_wns_bc (edge-pair, before placement, previous revision) | +377.2 / -2.0 ps (hold missed) | >= 0 | make synth CONFIG=edge-pair |
@@ -348,13 +349,13 @@ and soc-cluster, named in Set-up below):
 - metric `mutants_killed` in `edge-pair` at 21: 21 of 30 deliberate test bugs killed in edge-pair (target: every row killed but at most two waived); of the 9 survivors (rows 1, 6, 11, 17, 18, 22, 26, 28, 29) rows 1, 18, 22 and 28 ran against a test that by reasoning does not reach the line, row 29 needs a test that forwards a poisoned line, row 26 (killed on the previous revision by dir_error_mesi) survives since that test's stored-row finder was rewritten (not analysed), rows 6, 11 and 17 are not analysed
 
 Missed targets (also listed above as failing tests where a test checks them):
-CI time (.ci/run 3,308 s on 8 cores against 30 minutes, in the last timed run: 397 CPU
-minutes; edge-pair's coverage build about doubles the CPU time of each of its simulations
+CI time (.ci/run 2,952 s on 8 cores against 30 minutes in the last timed run, second
+attempt, 376 CPU minutes; edge-pair's coverage build about doubles the CPU time of each of its simulations
 (CPU seconds of one simulation, same tree and seed, without and with coverage: share_mesi
 42 and 70, reg_map 74 and 135, many_lines_mesi 200 and 420; with --coverage-line alone
 share_mesi 71 and reg_map 143: the line and branch counters carry the whole cost), and edge-pair's long tests run more repetitions than soc-cluster's (litmus 60 against
 20, litmus kinds 8 against 2, many_lines 12,000 operations against 1,600), so they outlast
-soc-cluster's; the present arrangement not yet timed); iop_ar_latency_idle in both configurations (an I/O read reaches the memory AR channel in 9
+soc-cluster's); iop_ar_latency_idle in both configurations (an I/O read reaches the memory AR channel in 9
 cycles of its AR handshake at an idle home against the requirements' 6; a coherent GetS takes
 5); read_miss_throughput_evict in soc-cluster (0.173 against 0.9: full-rate eviction not built);
 read_miss_throughput_random in soc-cluster (0.873 against 0.9, third attempt); the project's
