@@ -503,8 +503,12 @@ Weaknesses:
   as the late ones, and from a saturated count none is counted (those transactions time out)
   until the port is isolated with an empty snoop queue. Forwarded-line events reach the count
   a few cycles after RSP answers: a stale data answer followed within a cycle or two by an
-  SNP_ACK (directory-error recovery only) can have the SNP_ACK counted off instead; two
-  answers of one port naming one entry in one cycle count as one. Each entry that forwards to
+  SNP_ACK (directory-error recovery only) can have the SNP_ACK counted off instead, and
+  likewise an INV_ACK (found by reasoning, no test): an entry that timed out with its
+  Fwd-GetS still queued at a port that stalls its SNP link, reused for another line with an
+  Inv to that port, can count off the port's INV_ACK that follows its late data answer, so
+  the Inv stays expected and SNP_TMO names a port that answered; two answers of one port
+  naming one entry in one cycle count as one. Each entry that forwards to
   an isolated port logs its own SNP_TMO.
 - A memory timeout before the action whose DATA then comes from an owner is not answered
   RSPH_ERR. The error completion's directory repair does not cover: a Put answered RSPH_ERR by
@@ -574,6 +578,12 @@ Weaknesses:
   Selects of the write channel (the timed-out entry's line; the owed late-B counts of the
   BID, of the due entry's AWID and of the AWID being issued, 256-way) are indexed
   part-selects, not one-hot AND-OR selects, and the write channel's timing is not measured.
+  Paths found by reading, not timed: the unregistered B input through a 64-entry BID match,
+  a one-hot encode, indexed selects, a decode and a 64-way line select into the lost-line
+  record in one cycle (memory interface); 128 per-entry XOR folds of the line feeding the
+  tracker's write selection in the same cycle (ehn_top; the port could be stored at
+  allocation); the forward lane's lookup with the target-port and answer-word select at 128
+  entries (direct transfer).
 - The register block's crossing (``ehn_cdc_rr``) and its SDC exceptions have not been through
   synthesis or timing (the earlier crossing's run in doc/synthesis.rst is of replaced cells).
   An access in flight during a core reset may have been executed before the reset and is still
