@@ -23,8 +23,7 @@
 # reset after the first, a responder with the register block's timing). In cdc_rr_live_r4 the
 # eleven other properties are assumed (chformal after prep): cdc_rr_r4 proves them in an
 # environment that contains this task's (the same clock ratio, resets at any time), so the
-# assumption is sound, and the prover is left the two latency bounds (alone here: 151 s
-# with them assumed, 368 s with all thirteen asserted; 902 s, TIMEOUT, beside make test).
+# assumption is sound, and the prover is left the two latency bounds.
 [tasks]
 rr_arb_n4 pdr
 rr_arb_n5 pdr
