@@ -265,8 +265,11 @@ Item                Value
 ==================  ===========================================================================
 clk                 2,000 ps (500 MHz) on port ``clk``
 apb_pclk            10,000 ps (100 MHz) on port ``apb_pclk``; asynchronous to ``clk``.
-                    ``apb_pclk`` may be faster or slower than ``clk`` (the crossing is a
-                    four-phase handshake); the SDC times 100 MHz.
+                    ``clk`` must be more than about twice ``apb_pclk`` (500/100 MHz is five
+                    times); at a slower core clock the register block's return after a core
+                    reset can take long, transfers being answered PSLVERR meanwhile
+                    (``doc/units/register_block.rst``, Known weaknesses). The SDC times
+                    100 MHz.
 Clock groups        none set: any path between the clocks other than the crossing's stays timed
 Input/output delay  30 % of the port's clock period as the maximum (600 ps on ``clk``, 3,000 ps
                     on ``apb_pclk``), 0 as the minimum; ``apb_*`` ports on ``apb_pclk``, every
@@ -284,7 +287,7 @@ Constraints):
 Exception                   Reason
 ==========================  ====================================================================
 False path from the other   Crossing exception 1. The register block's crossing ``ehn_cdc_rr``
-clock to the first flop     carries five levels through two-flop synchronizers; the first flop
+clock to the first flop     carries eight levels through two-flop synchronizers; the first flop
 (``sync_meta_q``) of each   samples an asynchronous level by design; its path to the second flop
 crossing synchronizer       is on one clock and stays timed.
 ``set_max_delay`` of one    Crossing exception 2. Each crossing word (``rr_req_word_q`` into
@@ -323,11 +326,12 @@ their reset values (tables above) until the domain's reset is released.
 ===============  ===============================================================================
 Reset            What it resets
 ===============  ===============================================================================
-``rst_n``        Every core flop: all units, every tracker entry, credit and queue, the snoop
-                 filter (cleared by its reset sweep, below), the safety manager (HN_FLT_STATUS,
-                 logs, counts, HN_ISO, HN_ERRINJ) and every register of the map (HN_CTRL.EN = 0,
-                 HN_MODE, HN_PORTCFGn, HN_TMO_*, HN_FLT_EN, HN_FLT_FATAL take their reset
-                 values): the register file is in the core domain.
+``rst_n``        The core domain's control state (datapath registers, the crossing's response
+                 word among them, have no reset): all units, every tracker entry, credit and queue,
+                 the snoop filter (cleared by its reset sweep, below), the safety manager
+                 (HN_FLT_STATUS, logs, counts, HN_ISO, HN_ERRINJ) and every register of the map
+                 (HN_CTRL.EN = 0, HN_MODE, HN_PORTCFGn, HN_TMO_*, HN_FLT_EN, HN_FLT_FATAL take
+                 their reset values): the register file is in the core domain.
 ``apb_presetn``  The APB side of the register crossing only. The registers keep their values.
 ===============  ===============================================================================
 
@@ -344,9 +348,10 @@ reset alone does):
   executed once (its response discarded) or not at all, and the first transfer after the reset
   waits until the core side has seen the APB side alive again.
 - Core reset alone: an access in flight, or one started while the core domain is in reset, is
-  answered PSLVERR with PRDATA 0 and is not executed after the reset; every later access
-  completes normally (software waits about ten APB cycles after a core reset before its next
-  access, or takes PSLVERR and retries).
+  answered PSLVERR with PRDATA 0, unless the APB side saw the core side's answer before it saw
+  the reset: then with that response (the reset clears its effect). It is not executed after
+  the reset; every later access completes normally (software waits about ten APB cycles after
+  a core reset before its next access, or takes PSLVERR and retries).
   A core reset discards every transaction and every directory entry: reset the coherent
   clients, the I/O masters and the memory slaves' outstanding state with it (no answer to a
   request taken before the reset will come).
@@ -366,8 +371,9 @@ not include it. It needs no wait either: HN_CTRL.EN is 0 after a core reset, so 
 until software sets it, and a request admitted while the sweep still runs waits for its lookup
 (the filter's lookup ready is low during the sweep, ``doc/units/snoop_filter.rst``, Ports);
 nothing is lost. By reasoning (not measured): ``ehn_bringup`` makes 11 APB accesses before its
-HN_CTRL.EN write in edge-pair and 23 in soc-cluster, at about 6 APB cycles (30 core cycles) each
-some 330 and 690 core cycles, longer than the sweeps of 64 and 256 cycles.
+HN_CTRL.EN write in edge-pair and 23 in soc-cluster, at about 7 APB cycles (35 core cycles) each
+(``doc/units/register_block.rst``, The crossing): some 385 and 805 core cycles, longer than the
+sweeps of 64 and 256 cycles.
 
 Bring-up
 --------

@@ -317,21 +317,21 @@ requester's word register and raises the request level (a register) in the next 
 one is awaited), which goes into the responder's word register with the acknowledge level;
 ``src_rsp_valid_o`` rises three to four ``src_clk`` edges later (two to three synchronizer
 edges and the decision edge) and stays until ``src_rsp_ready_i``. The request falls with the
-decision and the acknowledge falls two to three ``dst_clk`` edges after the responder sees it;
-the next request waits until the requester sees the acknowledge low. Beside the two levels,
-each through ``ehn_sync``: the requester's up flag, phase and a toggle that changes in every
-``src_clk`` edge; the responder's up flag, its mirror of the requester's phase and its running
-flag (out of reset). Only these eight levels are synchronized; each word register changes only
-while the other side does not read it, so the word paths need a max-delay constraint of one
-destination clock period in the SDC (not a false path). The requester decides an answer from
-one view of its synchronized copies: the acknowledge high with the responder up is the
-response, taken whole (the response word is not reset); the responder seen down is an abort. No
-mix of old and new copies gives a false answer, so the answer is decided from ``src_clk`` flops
-only. The responder comes up after a reset only once it has seen four changes of the toggle
-between real samples, the last made when every requester-side copy held levels sampled after
-the reset; the requester comes up after a reset by a phase handshake with the responder's
-mirror, which the responder writes only while it sees the requester down with nothing in
-flight.
+decision and the acknowledge falls three to four ``dst_clk`` edges later (two to three
+synchronizer edges and the edge that drops it); the next request waits until the requester
+sees the acknowledge low. Beside the two levels, each through ``ehn_sync``: the requester's up
+flag, phase and a toggle that changes in every ``src_clk`` edge; the responder's up flag, its
+mirror of the requester's phase and its running flag (out of reset). Only these eight levels
+are synchronized; each word register changes only while the other side does not read it, so
+the word paths need a max-delay constraint of one destination clock period in the SDC (not a
+false path). The requester decides an answer from one view of its synchronized copies: the
+acknowledge high with the responder up is the response, taken whole (the response word is not
+reset); the responder seen down is an abort. No mix of old and new copies gives a false answer,
+so the answer is decided from ``src_clk`` flops only. The responder comes up after a reset only
+once it has seen four changes of the toggle between real samples, the last made when every
+requester-side copy held levels sampled after the reset; the requester comes up after a reset by
+a phase handshake with the responder's mirror, which the responder writes only while it sees the
+requester down with nothing in flight.
 
 Ordering and Stalls: one word per round trip, in order. A request is taken by the responder
 at most once. While the requester sees the responder down, a raised request is answered with

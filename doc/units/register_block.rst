@@ -176,8 +176,8 @@ core take, decode,     3 core cycles
 offer
 acknowledge level      3 to 4 APB edges (2 to 3 synchronizer edges and the decision edge)
 APB DONE               PREADY high for the closing access-phase cycle
-request low, then      2 to 3 core edges and 2 to 3 APB edges before the next request
-acknowledge low        may rise
+request low, then      3 to 4 core edges (2 to 3 synchronizer edges and the edge that drops
+acknowledge low        it) and 2 to 3 APB edges before the next request may rise
 =====================  ==================================================================
 
 With 100 MHz APB and 500 MHz core clocks an access takes about 7 APB cycles (counted from
@@ -282,10 +282,11 @@ From the declarations; soc-cluster (N_CCP 8):
 Structure                           Flops
 ==================================  ============================================================
 APB side                            none of its own (the crossing's requester side)
-Crossing                            49 request word + 33 response word + 2 state, 1 abort and
-                                    2 level flags per side (reset) + 3 agreement flops on the
-                                    APB side (reset) + synchronizers of 2 x 2 (core side) and
-                                    2 x 3 (APB side) flops
+Crossing                            49 request word + 33 response word on each side; APB side
+                                    (reset): 2 link state, 2 state, 1 abort, 4 levels, 4 wait
+                                    count; core side (reset): 2 link state, 2 state, 4 levels,
+                                    3 toggle count, 1 last toggle, 2 warm-up; synchronizers of
+                                    2 x 4 flops in each domain (reset)
 Core sequencing                     1 state (reset) + 49 request capture
 Registers                           1 EN + 1 ISO_AUTO + 2 PROTO + 96 timeouts + 12 FLT_EN +
                                     12 FLT_FATAL + 8 x 5 HN_PORTCFGn (reset)
@@ -298,8 +299,9 @@ Known weaknesses
 - An APB master that drops PSEL before PREADY (a protocol violation) leaves the block in DONE;
   the next transfer's access phase then completes at once with the old response.
 - An access in flight during a core reset may have been executed before the reset and is still
-  answered PSLVERR (its effect on the core registers is cleared by the reset; a write pulse to
-  the safety manager, which also resets with ``rst_n``, likewise).
+  answered PSLVERR, or, if the APB side saw its acknowledge before it saw the core side down,
+  with that response, OKAY included; either way its effect on the core registers is cleared by
+  the reset (a write pulse to the safety manager, which also resets with ``rst_n``, likewise).
 - After a core reset a transfer that starts before the APB side has seen the core side down
   (about three APB cycles) is raised and then answered PSLVERR; one that starts while it sees
   the core side in reset is answered PSLVERR at once; one that starts after the APB side has
