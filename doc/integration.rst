@@ -245,7 +245,7 @@ apb_pwdata_i   in   32
 apb_pstrb_i    in   4      honoured per byte on writes
 apb_pprot_i    in   3      not decoded
 apb_prdata_o   out  32     0 for a write and for a read answered PSLVERR
-apb_pready_o   out  1      low until the access is back from the core domain (about 6 APB
+apb_pready_o   out  1      low until the access is back from the core domain (about 7 APB
                            cycles per access)
 apb_pslverr_o  out  1      refused access (``doc/registers.rst``, Errors)
 =============  ===  =====  ==============================================================
@@ -637,6 +637,10 @@ integrator meets:
   transaction of the client.
 - PPROT is not decoded; an APB master that drops PSEL before PREADY leaves the block in its done
   state (``doc/units/register_block.rst``, Known weaknesses).
+- The register block needs ``clk`` more than about twice ``apb_pclk``: at a slower core clock its
+  return after a core reset can take long (Clocks and timing constraints). An access in flight
+  at a core reset may be answered with its response from before the reset, whose effect the
+  reset clears (Resets).
 - Timing: soc-cluster has not been synthesized whole on this revision, and the logic added in
   the last revisions has not been timed in ASAP7 at the top level; make pnr lays out
   edge-pair's units under 50,000 cells (``doc/synthesis.rst``, Layout). The reset exceptions of the SDC were checked on the register block

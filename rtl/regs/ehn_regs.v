@@ -9,7 +9,7 @@
 // safety manager) is core-domain logic; the safety manager's registers are read through its
 // views (sm_*_i). Register map: doc/registers.rst, rtl/include/ehn_regmap.vh.
 // Latency: the crossing's two levels, two to three edges of the receiving clock each, and three
-// core cycles: about 6 APB cycles at 100/500 MHz (doc/units/register_block.rst).
+// core cycles: about 7 APB cycles at 100/500 MHz (doc/units/register_block.rst).
 // Handshakes: APB4; one access at a time.
 
 module ehn_regs (

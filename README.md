@@ -133,8 +133,8 @@ with `doc/architecture.rst`).
   handshakes' levels); the APB side answers an access PSLVERR with PRDATA 0 when it sees the
   core side down, and the core side comes up only after the APB side has seen its reset, so an
   access is executed at most once and never after a core reset, and no access gets another's
-  response (doc/units/register_block.rst, What each reset alone does, for the rows as built
-  and the clock ratio they need); HN_CTRL, HN_MODE, HN_PORTCFGn (mode
+  response (doc/units/register_block.rst, What each reset alone does, for the rows as built,
+  and Known weaknesses for the clock ratio they need); HN_CTRL, HN_MODE, HN_PORTCFGn (mode
   and class changes refused with PSLVERR while enabled or not idle, PROTO 3 refused),
   HN_STATUS with per-unit occupancy fields and SWEEP_BUSY, HN_CRD_STATUS, HN_TMO_*,
   HN_FLT_EN/STATUS/FATAL/LOG0-2/OVF (with per-source LOST), HN_FLT_CNT0-3, HN_ERRINJ,
@@ -586,8 +586,9 @@ Weaknesses:
   entries (direct transfer).
 - The register block's crossing (``ehn_cdc_rr``) and its SDC exceptions have not been through
   synthesis or timing (the earlier crossing's run in doc/synthesis.rst is of replaced cells).
-  An access in flight during a core reset may have been executed before the reset and is still
-  answered PSLVERR (the reset clears its effect); a request whose level is still in the core
+  An access in flight during a core reset may have been executed before the reset and is
+  answered PSLVERR, or with its response when the APB side saw that before it saw the reset
+  (the reset clears its effect either way); a request whose level is still in the core
   side's synchronizer at an APB reset may be executed after it (once, its response discarded);
   after a core reset a transfer waits up to about six to eight APB cycles for the core side to
   be up. The core side's return after its reset counts changes of an APB-side toggle: with a
