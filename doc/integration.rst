@@ -609,42 +609,95 @@ macros' LEF and liberty files in ``syn/config.mk`` (``ADDITIONAL_LEFS``, ``ADDIT
 Known limitations
 -----------------
 
-From the README's Known issues (Features not yet built, Weaknesses) and the unit pages, those an
-integrator meets:
+From the README's Known issues (Missed targets, Features not yet built, Weaknesses), its Measured
+results and the unit pages, those an integrator meets:
 
-- Full-rate eviction is not built: read-miss streams on a footprint far beyond the filter's
-  ways run far below one line per cycle (0.031 measured in soc-cluster against 0.9).
-- I/O requests are not counted by the ingress's admission: many outstanding I/O bursts can fill
-  the request entries and hold off coherent admissions until they free (nothing is lost).
-- The isolation sweep visits sets in idle lookup slots and at most one lookup slot in 8; each
-  swept line logs its own SNP_TMO (HN_FLT_OVF set with several). Leaving isolation waits for
-  HN_STATUS.IDLE, which needs the whole home idle, not only the isolated port.
-- After a snoop timeout or isolation, a snoop may still be queued at the silent port; its hid
-  has no generation, so a late answer after the entry is reused can be counted for the new
-  transaction: isolate (ISO_AUTO with SNP_TMO fatal) and reset a port that timed out.
+- Full-rate eviction is not built: each evicting miss takes three lookups and waits for its
+  victim's Inv round trip, and the victim entries (TRK_VIC_RES, 4 in soc-cluster) are shared
+  by every port. Read-miss streams on a footprint far beyond the filter's ways run at 0.173
+  lines per cycle in soc-cluster against 0.9; one client that holds its snoop answers holds
+  every port's victim entries until its snoop timeout (stalled_client_evict 0.148 against 0.9).
+- I/O requests are not counted by the ingress's admission, and there is no per-port cap on the
+  shared pool: many outstanding I/O bursts can fill the request entries and hold off coherent
+  admissions until they free (nothing is lost; deep_outstanding_io misses its weighted shares
+  and a read's bound).
+- A stalled client slows the others: the atomic unit's return buffer is shared, so a requester
+  that stops taking DAT with returns in flight stops every port's atomics
+  (stalled_client_kinds: 0.0 against 0.9); a client that resets without the home keeps its
+  unused credits counted as taken for 2 to 3 periods of HN_TMO_ING (edge-pair: the other
+  port's rate 0.818 of its baseline meanwhile).
+- The isolation sweep visits sets in idle lookup slots and at most one lookup slot in 8 (under
+  full load at most 8 x SF_SETS cycles, 16,384 in soc-cluster, plus any wait for a free victim
+  entry, which that bound does not cover); each swept line logs its own SNP_TMO (HN_FLT_OVF set
+  with several). Leaving isolation waits for HN_STATUS.IDLE, which needs the whole home idle, not
+  only the isolated port.
+- Isolation: a line whose beat was offered on the isolated port's DAT link completes there and
+  is its request's one answer; it waits for the client without a bound, holding that port's
+  DAT slot. An isolated client that stops taking RSP holds its entries until it has had fewer
+  than two response credits and returned none for 256 cycles; then their responses are
+  dropped (Safety manager, Port isolation).
+- After a snoop timeout or isolation a snoop may still be queued at the silent port (its hid
+  has no generation). The snoop unit counts such snoops per entry and port (two, then
+  saturated) and counts off the port's next answers for the entry, relying on in-order
+  answers: a client that never answers a snoop leaves its count, so its later answers are
+  taken as the late ones, and from a saturated count none is counted (the entry's later snoops
+  of the port time out), until the port is isolated with an empty snoop queue. By reasoning,
+  an INV_ACK or SNP_ACK a cycle or two after a late forwarded line of the same port can be
+  counted off in its place (SNP_TMO then names a port that answered). Isolate (ISO_AUTO with
+  SNP_TMO fatal) and reset a port that timed out.
 - A memory timeout before an owner's DATA is not answered RSPH_ERR; a restarted snoop timer
   can give a requester its DATA and, one period later, RSPH_ERR (a second, silent-sharer fault).
-- Isolation: a DATA that left just before the isolation reached its slot can be followed by
-  RSPH_ERR for the same request; a line whose beat 0 left before the isolation is cut.
-- Every read goes to memory, also for a line wholly in the write-back buffer; a write
-  abandoned after its retry leaves memory's copy unknown (MEM_RESP says so).
-- CCP_PAR injection applies only to REQ messages (DAT and RSP parity are not injected).
-- Missed performance figures (README, Measured results and Known issues): in soc-cluster
-  read_miss_throughput_random 0.874 lines per cycle against 0.9 and the project's atomic aim
-  0.2435 against 0.2549 atomics per cycle; in edge-pair sf_lookup_rate_top 0.378 against 1.0
-  lookups per cycle; deep_outstanding exceeds its starvation bounds for some soc-cluster ports.
-- A REQ with bad parity is answered with its received txnid, so a corrupt txnid answers another
-  transaction of the client.
+- Every read goes to memory, also for a line wholly in the write-back buffer. A write lost
+  (an error to its retry, or no B within the write timeout) leaves memory's copy unknown
+  (MEM_RESP) and the line's later reads poisoned until it is written again; past
+  16 + WBB_DEPTH - 4 such lines not yet written again, every read of the port is poisoned until
+  a core reset, reported only as that line's MEM_RESP. A B that never comes makes the later
+  writes of its AWID end lost by the write timeout (Memory interface, Known weaknesses).
+- CCP_PAR injection inverts a parity bit only, never a field. On the RSP link it can drop a
+  COMP_ACK, whose entry then waits until reset (REQ_TMO reports it; inj_link_rsp fails).
+- Fault records: one record is kept (no queue), and two events of one source on one port in a
+  cycle count once in HN_FLT_CNTn (HN_FLT_OVF.LOST set). The SF_UNCORR record names no set or
+  way (a scrub's has port, entry and address zero), IOP_PROTO's no address, and MEM_RESP has
+  one class: a BRESP error that the retry recovers is logged UNCORR like a lost write.
+- Directory errors: a request of a recoverable or recovering way's line is answered RSPH_ERR
+  (with no victim entry free the way stays recoverable until a later lookup of the set); the
+  recovery recalls the MESI-class ports one round trip at a time; in a set with a tag-lost way
+  every miss is answered RSPH_ERR, a Put's data written poisoned, until software clears the
+  way (Protocol, Directory errors).
+- No wait bound: a request that waits on a full set under same-set traffic (WAIT_NOW), and a
+  high-index chain head while lower heads keep freeing; within an age class selection is
+  round robin. In soc-cluster reads of ports 2, 3 and 6 exceed deep_outstanding's starvation
+  bounds (689 to 703 cycles against 548 to 667).
+- A REQ with bad parity is answered RSPH_ERR with its received txnid, so a corrupt txnid
+  answers another transaction of the client; a corrupt opcode field leaves the port waiting
+  for write data, or a line without a request, until the pairing bound (2 to 3 periods of
+  HN_TMO_ING, CCP_TMO). A line retired by its bound after its request was retired by the head
+  bound gives that txnid a second RSPH_ERR.
+- No test issues HN_PORTRST or checks the port clear by isolation; the ingress's pairing
+  bounds and credit window were run only at HN_TMO_ING's reset value (1024).
+- Missed figures (README, Measured results): iop_ar_latency_idle 9 cycles against 6 in both
+  configurations (a coherent GetS takes 5); in soc-cluster read_miss_throughput_random 0.873
+  lines per cycle against 0.9 and the project's atomic aim 0.2467 against 0.2549 atomics per
+  cycle; iop_read_throughput_single_id 0.6964 (soc-cluster) and 0.1054 (edge-pair) against the
+  I/O bridge page's 0.9 and 0.1125; in edge-pair sf_lookup_rate_top 0.378 against 1.0 lookups
+  per cycle. Area aims missed by unit syntheses: direct transfer (118,942 cells at soc-cluster
+  parameters against 73,745), the tracker (107,926 at TRK_DEPTH 128 against half its earlier
+  162,373) and the memory interface (about 72,000 a port in edge-pair against 30,000).
 - PPROT is not decoded; an APB master that drops PSEL before PREADY leaves the block in its done
-  state (``doc/units/register_block.rst``, Known weaknesses).
+  state (Register block, Known weaknesses).
 - The register block needs ``clk`` more than about twice ``apb_pclk``: at a slower core clock its
   return after a core reset can take long (Clocks and timing constraints). An access in flight
   at a core reset may be answered with its response from before the reset, whose effect the
   reset clears (Resets).
-- Timing: soc-cluster has not been synthesized whole on this revision, and the logic added in
-  the last revisions has not been timed in ASAP7 at the top level; make pnr lays out
-  edge-pair's units under 50,000 cells (``doc/synthesis.rst``, Layout). The reset exceptions of the SDC were checked on the register block
-  alone, not at ``ehn_top``.
+- Timing: neither shipped configuration was synthesized whole on this revision (edge-pair's
+  run of the previous revision missed hold before placement by 2.0 ps at BC, flops into the
+  register-file macros' write pins); the logic added in the last revisions has not been timed
+  in ASAP7 at the top level, nor have three long single-cycle paths found by reading (README,
+  Weaknesses) or the I/O bridge's R grant (about 25 gate levels by count). make pnr has laid
+  out one of edge-pair's units (those over 50,000 cells are not laid out), so the layout
+  sign-off has not passed (Synthesis and timing before placement, Layout). The SDC's crossing
+  exceptions for ``ehn_cdc_rr`` and its reset-input exceptions have not been through synthesis
+  or timing; the SDC has no case analysis for ``test_mode_i`` and the scan flow is not run.
 
 Open points between pages
 -------------------------
