@@ -504,8 +504,8 @@ a line is an XOR fold of the whole line address ``addr[PA_W-1:6]`` in groups of
 ``clog2(N_MEM)`` bits; with N_MEM = 1 every line goes to port 0, with N_MEM = 2 the port is the
 parity of all line bits. Every AXI address is the full line address ``{line, 6'b0}``: each memory
 slave sees the block's address map unchanged (no bits removed), so each slave behind a port
-must accept any address of the range, of which it receives the lines of its fold. Worked values (PA_W 40,
-N_MEM 2): 0x0 port 0, 0x40 port 1, 0x80 port 1, 0xC0 port 0, 0x1000 port 1.
+must accept any address of the range, of which it receives the lines of its fold. Worked
+values (PA_W 40, N_MEM 2): 0x0 port 0, 0x40 port 1, 0x80 port 1, 0xC0 port 0, 0x1000 port 1.
 
 AXI attributes (``doc/units/memory_interface.rst``, Reads and Write channel):
 
@@ -570,9 +570,10 @@ requests are not counted by the ingress's admission (`Known limitations`_).
 Memory macros per configuration
 -------------------------------
 
-The RAM wrappers ``ehn_ram_1p`` and ``ehn_ram_2p`` keep an array of at most 4,096 bits as flops
-and map a larger one onto the ASAP7 platform's macros, choosing the macro kind with the least
-total footprint and tiling it in width and depth (``rtl/include/ehn_ram_macro_sel.vh``;
+The RAM wrappers ``ehn_ram_1p`` and ``ehn_ram_2p`` keep an array of at most 2,048 bits
+(``MAX_FLOP_BITS``) as flops and map a larger one onto the ASAP7 platform's macros, choosing
+the macro kind with the least total footprint and tiling it in width and depth
+(``rtl/include/ehn_ram_macro_sel.vh``;
 ``doc/units/common.rst``). ``ehn_ram_2p`` (one read, one write port) uses ``fakeregfile_*``,
 ``ehn_ram_1p`` uses ``fakeram*``. Counts from an elaboration of each configuration's RTL (Yosys
 ``read_slang`` and ``hierarchy``, the macro model instances of the RAM wrappers counted by
@@ -707,8 +708,8 @@ level does not make yet:
 
 - HN_TMO_ING (the ingress time base, 0x02C, reset 1024), HN_PORTRST (per-port soft reset,
   0x06C) and HN_SF_CLR (software clear of a snoop-filter way, 0x058: SET, WAY, BUSY) are in the
-  map and drive the ingress and the snoop filter. HN_ERRINJ has no way or word field: SF_SGL
-  and SF_DBL always flip way 0's state word of the next lookup's set.
+  map and drive the ingress and the snoop filter. HN_ERRINJ1 names the way and word that
+  SF_SGL and SF_DBL flip in the next lookup's set.
 - HN_STATUS occupancy: the tracker (TRK_IDLE) and the ingress (ING_IDLE) drive their own;
   SNP_IDLE to ATOM_IDLE follow the tracker's idle until those units' outputs are built.
   SWEEP_BUSY and HN_ISO_SWEEP come from the snoop filter's isolation sweep, HN_CRD_STATUS from

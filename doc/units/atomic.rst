@@ -376,12 +376,6 @@ Known weaknesses
   ``CCP_WD_SLOTS`` ATOMICs outstanding (ordering rule 5), so per-port return storage of
   ``CCP_WD_SLOTS`` lines in direct transfer would remove it (direct transfer's shared line
   store with per-destination lists, not built).
-- An ATOMIC answered RSPH_ERR by its action after admission (AT4, or an uncorrectable lookup)
-  has its write-data slot released twice: by the unit one cycle after the capture, and by the
-  tracker for the action's ``act_wd_drop``. The second release can free a slot the port has
-  refilled in between with a later request's line. Found by reading the tracker and the
-  protocol engine, no test; the tracker is to skip the release for an ATOMIC entry while the
-  unit is wired (``at_en``).
 - A CAS that did not match, and an illegal aop, still write the line back (the line input does
   not say whether the line is clean): one memory write that a clean line does not need.
 - Poison is per line: a poisoned 8-byte operand poisons the whole written line.

@@ -336,12 +336,6 @@ Known weaknesses of the built part
   sends each AW with, or just before, its burst's first W beat (cocotbext-axi's AxiMaster
   keeps at most two AWs and two W beats queued) lost about two cycles per burst (0.668 lines
   per cycle in soc-cluster, 0.1 in edge-pair). The queue has been run in the unit bench only.
-- The merge register holds its offer until the ingress takes it (valid/ready), and the
-  ingress takes an I/O request only when its accounting has an entry of the request's class.
-  A GetV held there while no Get-class entry is free (for example while Gets wait for a
-  silent snoop target and the I/O reservation is used) holds every port's PutVs behind it
-  until a Get-class entry frees; coherent Puts are not affected. Offering the merge only the
-  queues whose class has an entry (the accounting's flags brought to the bridge) is not built.
 - Timing, by gate count only (not synthesized): the R sender's grant path (the registered
   answer requests and their masks, the ordering table's arbiter over IOB_RD_BURSTS = 32 rows,
   the row and slot AND-OR selects over 32 rows of 32 slots, the slot index encoder) is about

@@ -44,9 +44,9 @@ with `doc/architecture.rst`).
   per-port soft reset clears the port's queue, lines, credits and retried requests and
   answers the queued requests RSPH_ERR; only ports that can take a credit hold off the other
   ports' pool admissions; per-port credit status and an ingress idle output. Misaligned
-  atomics are answered RSPH_ERR at the ingress (CCP_ILLEGAL). The register block's
-  HN_TMO_ING, HN_PORTRST and HN_CRD_STATUS and the safety manager's CCP_TMO source are not
-  yet connected: ehn_top drives the period with its reset value (1024) and no soft reset.
+  atomics are answered RSPH_ERR at the ingress (CCP_ILLEGAL). HN_TMO_ING sets the period,
+  HN_PORTRST a port's soft reset, HN_CRD_STATUS shows the credit status, and the ingress
+  raises CCP_TMO in the safety manager.
 - Per-port home-to-client response queues (tracker responses, relays, RETRY/CREDIT/ERR), with
   response credits in the tracker so one client that stops taking RSP holds only its own;
   the home ID is 0 in every response but GRANT.
@@ -150,7 +150,7 @@ with `doc/architecture.rst`).
   first-error log HN_FLT_LOG0-2 and HN_FLT_OVF, per-source event counts (HN_FLT_CNTn) and
   lost flags (HN_FLT_OVF.LOST) so that no event of a cycle goes without trace, automatic
   isolation of every port named in a cycle (not only the logged one), twelve sources (CCP_TMO
-  and DIR_TAG collected; their units do not raise them yet), irq_fault and fault_n; request,
+  raised by the ingress, DIR_TAG by the snoop filter), irq_fault and fault_n; request,
   snoop and memory timeouts from one time base per kind (step HN_TMO/8: due no later than
   HN_TMO + HN_TMO/8 + 9 cycles) and four age bits per entry, reported in the order their
   picks were made (not by kind), with error
@@ -462,7 +462,7 @@ Weaknesses:
   against a later change of either, not against a value that was wrong from the start.
 - The end-of-test idle check reads HN_STATUS's unit fields and HN_CRD_STATUS; in ehn_top the
   tracker and the ingress drive occupancy outputs, the five other unit fields follow the
-  tracker's, and the sweep status is tied 0: state leaked in the write-back buffer, the snoop
+  tracker's, and the sweep status is the snoop filter's isolation sweep: state leaked in the write-back buffer, the snoop
   queues, direct transfer, the I/O bridge or the atomic unit is still seen only through the
   links the check watches.
 - Fault counting: a port with two events of one source in one cycle (errors on two of its
@@ -535,16 +535,13 @@ Weaknesses:
   code-4 (DIR_F) way that names the isolated port to DIR_S, hiding its DIR_STATE fault (the
   sweep has no mode input). Every ATOMIC with a forwarded line now passes through the
   forwarded lane's park (about 5 cycles more).
-- A late atomic done can end the wait of a newly allocated ATOMIC in the same entry; an
-  ATOMIC answered RSPH_ERR after its action (a timeout) has its write-data slot released by
-  the atomic unit only if the unit received its line. The atomic unit's return buffer is shared
+- A late atomic done can end the wait of a newly allocated ATOMIC in the same entry. The
+  atomic unit's return buffer is shared
   by all requesters (direct transfer's old-line return now has a register per port), so one
   requester that stops taking DAT with more than two returns in flight stalls atomics on
   every port (stalled_client_kinds).
 - Selections follow age classes of TRK_DEPTH/4 allocations each: within a class the order is
   round robin, not allocation order.
-- The I/O bridge's merge register can hold every port's PutVs behind a GetV that waits for a
-  Get-class entry (doc/units/iobridge.rst, Known weaknesses).
 - A REQ with bad parity is answered RSPH_ERR with its received txnid, so one whose txnid
   was the corrupt field answers another transaction of the client (the tests ingress_errors
   and fault_ccp_parity expect that answer); the ingress's own bounds and clear answer only
@@ -554,10 +551,10 @@ Weaknesses:
   txnid a second RSPH_ERR (both after a CCP_TMO of the port).
 - A client that resets without the home keeps its unused credits counted as taken entries
   until the window reclaims them (2P to 3P cycles, up to CRD_OUT_MAX per window): measured
-  in edge-pair, the other port's rate over that time is 0.74 of its baseline
+  in edge-pair, the other port's rate over that time is 0.818 of its baseline
   (ingress_client_reset). The soft reset (HN_PORTRST) and the port clear by isolation are not
   exercised by a test, and the pairing bounds and credit window were run only at the
-  period's reset value (HN_TMO_ING is not in the register description). Not injected: a
+  period's reset value. Not injected: a
   flipped cdat beat, byte-enable or opcode field (the page does not say how a beat with bad
   control parity whose beat or opcode field is the corrupt one is filed).
 - A tracker entry freed while requests wait for credits stays idle about eight cycles before
