@@ -8,16 +8,16 @@
 // written by the action) and offered to its destination's own line slot (ehn_dtx_dq,
 // ehn_dtx_at). The atomic unit's old line (at_rt_*) waits in a return register of its
 // requester's port, a source of that port only. Dirty forwarded lines to be written leave on
-// swb_* from the lane's write-back register. Timeouts (tmo_*) drop a memory line and
-// complete a silent owner's forward.
+// swb_* from the lane's write-back register. Timeouts (tmo_*) drop a memory line not yet
+// arrived and complete a silent owner's forward.
 // Latency: DATA beat 0 on the link 3 cycles after md beat 1 and 3 cycles after sd beat 1,
-// with free slots. rd_done / fwd_done are registered pulses one cycle after the line entered
-// its slot or was dropped (fwd_done for a write-back one cycle after the swb handshake).
+// with free slots; tmo_mem_arrived_o from 1 cycle after md beat 1; rd_done / fwd_done pulse
+// (registered) one cycle after the line entered its slot, was dropped or was taken on swb_*.
 // Handshakes: md_*, sd_*, swb_*, at_ln_*, at_rt_*, ccp_hdat_* valid/ready; iod_* valid only.
 // md_ready_o is constant 1; sd_ready_o is a registered flag for beat 0 and the port's lane
 // grant for beat 1 (no path from the DAT links or swb_ready_i); at_rt_ready_o is the named
-// port's registered "return register empty". Actions, read issues, timeouts and the done and
-// stray outputs are events.
+// port's registered "return register empty". Actions, read issues, timeouts, done and stray
+// outputs are events.
 
 module ehn_dtx (
   clk,
@@ -77,7 +77,7 @@ module ehn_dtx (
   ans_port_o,
   ans_trk_o,
   tmo_snp_rearm_o,
-  tmo_mem_rearm_o,
+  tmo_mem_arrived_o,
   cmt_o,
   sent_o,
   at_ln_valid_o,
@@ -216,12 +216,14 @@ module ehn_dtx (
   // one-hot or zero): to the snoop unit, whose pending snoop of the entry at port n it ends
   output wire [N_CCP-1:0] ans_port_o;
   output wire [TRK_W-1:0] ans_trk_o;
-  // Timer restarts to the safety manager (combinational from registers, decoded per entry): a
-  // forwarded line committed restarts the entry's running snoop timer, a memory line its
-  // memory timer, so a timeout report not yet registered is cancelled (the unit that counts
-  // the answer or the read done stops the timer later)
+  // To the safety manager, per entry. Snoop timer restart (combinational from registers,
+  // decoded): a forwarded line committed restarts the entry's running snoop timer, so a
+  // timeout report not yet registered is cancelled (the snoop unit stops the timer later).
+  // Read arrived (level, an OR of the streams' registered complete flags): the entry's memory
+  // line is complete in a stream, from the cycle after its beat 1 until the cycle after it
+  // leaves; it holds the entry's memory timer stopped.
   output wire [TRK_DEPTH-1:0] tmo_snp_rearm_o;
-  output wire [TRK_DEPTH-1:0] tmo_mem_rearm_o;
+  output wire [TRK_DEPTH-1:0] tmo_mem_arrived_o;
   // To the tracker (registered, per entry): a line of the entry is committed (taken by its
   // destination, or a forwarded line decided: no timeout drops it any more); a DATA of the
   // entry is on its requester's DAT link (its beat 0 offered: it completes there, isolated
@@ -344,25 +346,24 @@ module ehn_dtx (
     dtx_kind, act_src_i[CCP_PORT_W-1:0], act_txnid_i, act_grant_i, act_ack_cnt_i
   };
 
-  // Timeouts that act here: MEM (a memory line not yet committed is dropped) and SNP (a
-  // forwarded line not yet decided is dropped, a forward without an answer is completed). REQ
-  // timeouts are reports only.
+  // Timeouts that act here: MEM (the entry's memory line, which has not arrived or arrived in
+  // the report's cycle, is dropped) and SNP (a forwarded line not yet decided is dropped, a
+  // forward without an answer is completed). REQ timeouts are reports only.
   wire                       dtx_tmo_mem = tmo_valid_i & (tmo_kind_i == TMO_MEM);
   wire                       dtx_tmo_snp = tmo_valid_i & (tmo_kind_i == TMO_SNP);
   wire                       dtx_tmo = dtx_tmo_mem | dtx_tmo_snp;
 
-  // Timer restarts and commits (doc/units/safety.rst, Timeouts): a routed line on offer with
-  // no timeout report of its entry on tmo_* restarts the entry's timer, which cancels a report
-  // in the safety manager's report stage in that cycle, so a report and a take never meet. A
-  // memory line is committed when its destination takes it (one given back stays droppable);
-  // a forwarded line when it is decided (it is then taken or parked, and a parked line is
-  // never dropped by a timeout). The restart is not the commit: a memory line is offered, and
-  // an ATOMIC's held line restarted, without being committed.
-  wire [          N_MEM-1:0] dtx_m_rearm;
+  // Timer stops, restarts and commits (doc/units/safety.rst, Timeouts). A memory line
+  // complete in its stream holds its entry's memory timer stopped: the safety manager
+  // registers no MEM report of the entry from the cycle after beat 1 on, so a MEM report
+  // reaches the line in the pick register at most, never a take. A forwarded line decided
+  // restarts the entry's snoop timer, which cancels a report in the safety manager's report
+  // stage in that cycle, so a report and a take never meet. A memory line is committed when
+  // its destination takes it; a forwarded line when it is decided (it is then taken or
+  // parked, and a parked line is never dropped by a timeout).
   wire [          N_MEM-1:0] dtx_m_cmt;
   wire [N_MEM*TRK_DEPTH-1:0] dtx_m_ofr_oh;
   wire [N_MEM*TRK_DEPTH-1:0] dtx_m_full;
-  wire [      TRK_DEPTH-1:0] dtx_at_hold;
   wire                       dtx_f_cmt;
   wire [          TRK_W-1:0] dtx_f_cmt_trk;
   wire [      TRK_DEPTH-1:0] dtx_cmt;
@@ -380,13 +381,12 @@ module ehn_dtx (
         assign ofr_mem[cmt_m]  = dtx_m_ofr_oh[cmt_m*TRK_DEPTH+cmt_g];
         assign full_mem[cmt_m] = dtx_m_full[cmt_m*TRK_DEPTH+cmt_g];
       end
-      assign by_lane                = dtx_f_cmt & (dtx_f_cmt_trk == CMT_IDX);
-      // A complete memory line of an ATOMIC that waits for the entry's snoops: memory has
-      // answered, so its timer restarts in every cycle of the wait (the snoop timer times it).
-      // The line is not committed by that: it is still the entry's, not the atomic unit's.
-      assign tmo_mem_rearm_o[cmt_g] = |(ofr_mem & dtx_m_rearm) | (dtx_at_hold[cmt_g] & |full_mem);
-      assign tmo_snp_rearm_o[cmt_g] = by_lane;
-      assign dtx_cmt[cmt_g]         = |(ofr_mem & dtx_m_cmt) | by_lane;
+      assign by_lane                  = dtx_f_cmt & (dtx_f_cmt_trk == CMT_IDX);
+      // Whatever the complete line waits for (its action, its destination's room, an
+      // ATOMIC's snoops), memory has answered.
+      assign tmo_mem_arrived_o[cmt_g] = |full_mem;
+      assign tmo_snp_rearm_o[cmt_g]   = by_lane;
+      assign dtx_cmt[cmt_g]           = |(ofr_mem & dtx_m_cmt) | by_lane;
     end
   endgenerate
 
@@ -456,7 +456,6 @@ module ehn_dtx (
     .room_i        (dtx_room),
     .iso_i         (iso_i),
     .snp_busy_i    (snp_busy_i),
-    .at_hold_o     (dtx_at_hold),
     .ok_o          (dtx_m_ok),
     .room_o        (dtx_pk_room),
     .prd_oh_i      (dtx_pk_oh),
@@ -515,29 +514,28 @@ module ehn_dtx (
         .N_IOP    (N_IOP),
         .TRK_DEPTH(TRK_DEPTH)
       ) u_mstrm (
-        .clk          (clk),
-        .rst_n        (rst_n),
-        .md_valid_i   (md_valid_i[strm]),
-        .md_ready_o   (md_ready_o[strm]),
-        .md_trk_i     (md_trk_i[strm*TRK_W+:TRK_W]),
-        .md_beat_i    (md_beat_i[strm]),
-        .md_data_i    (md_data_i[strm*EHN_BEAT_W+:EHN_BEAT_W]),
-        .md_poison_i  (md_poison_i[strm]),
-        .tmo_valid_i  (dtx_tmo_mem),
-        .tmo_trk_i    (tmo_trk_i),
-        .ok_i         (dtx_m_ok),
-        .lk_oh_o      (dtx_m_oh[strm*TRK_DEPTH+:TRK_DEPTH]),
-        .lk_route_i   (dtx_m_route[strm]),
-        .lk_info_i    (dtx_m_info[strm*DTX_INFO_W+:DTX_INFO_W]),
-        .req_o        (dtx_req[strm*N_DST+:N_DST]),
-        .word_o       (dtx_word[strm*DTX_Q_W+:DTX_Q_W]),
-        .take_i       (dtx_take[strm]),
-        .done_valid_o (dtx_m_done[strm]),
-        .done_trk_o   (dtx_m_done_trk[strm*TRK_W+:TRK_W]),
-        .ofr_oh_o     (dtx_m_ofr_oh[strm*TRK_DEPTH+:TRK_DEPTH]),
-        .rearm_valid_o(dtx_m_rearm[strm]),
-        .cmt_valid_o  (dtx_m_cmt[strm]),
-        .full_o       (dtx_m_full[strm*TRK_DEPTH+:TRK_DEPTH])
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .md_valid_i  (md_valid_i[strm]),
+        .md_ready_o  (md_ready_o[strm]),
+        .md_trk_i    (md_trk_i[strm*TRK_W+:TRK_W]),
+        .md_beat_i   (md_beat_i[strm]),
+        .md_data_i   (md_data_i[strm*EHN_BEAT_W+:EHN_BEAT_W]),
+        .md_poison_i (md_poison_i[strm]),
+        .tmo_valid_i (dtx_tmo_mem),
+        .tmo_trk_i   (tmo_trk_i),
+        .ok_i        (dtx_m_ok),
+        .lk_oh_o     (dtx_m_oh[strm*TRK_DEPTH+:TRK_DEPTH]),
+        .lk_route_i  (dtx_m_route[strm]),
+        .lk_info_i   (dtx_m_info[strm*DTX_INFO_W+:DTX_INFO_W]),
+        .req_o       (dtx_req[strm*N_DST+:N_DST]),
+        .word_o      (dtx_word[strm*DTX_Q_W+:DTX_Q_W]),
+        .take_i      (dtx_take[strm]),
+        .done_valid_o(dtx_m_done[strm]),
+        .done_trk_o  (dtx_m_done_trk[strm*TRK_W+:TRK_W]),
+        .ofr_oh_o    (dtx_m_ofr_oh[strm*TRK_DEPTH+:TRK_DEPTH]),
+        .cmt_valid_o (dtx_m_cmt[strm]),
+        .full_o      (dtx_m_full[strm*TRK_DEPTH+:TRK_DEPTH])
       );
     end
   endgenerate
@@ -624,9 +622,8 @@ module ehn_dtx (
   wire                 dtx_pk_done;
   wire [    TRK_W-1:0] dtx_pk_done_trk;
   // A parked line's forward was done (the snoop timer stopped) and its line committed when
-  // decided: its offers restart and commit nothing.
+  // decided: its offers commit nothing.
   wire [TRK_DEPTH-1:0] dtx_pk_ofr_oh;
-  wire                 dtx_pk_rearm;
   wire                 dtx_pk_cmt;
   wire [TRK_DEPTH-1:0] dtx_pk_full;  // the park's lines wait on room alone
   /* verilator lint_on UNUSEDSIGNAL */
@@ -636,29 +633,28 @@ module ehn_dtx (
     .N_IOP    (N_IOP),
     .TRK_DEPTH(TRK_DEPTH)
   ) u_park (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .md_valid_i   (dtx_pk_valid),
-    .md_ready_o   (dtx_pk_md_ready),
-    .md_trk_i     (dtx_pk_trk),
-    .md_beat_i    (dtx_pk_beat),
-    .md_data_i    (dtx_pk_data),
-    .md_poison_i  (dtx_pk_poison),
-    .tmo_valid_i  (1'b0),
-    .tmo_trk_i    (tmo_trk_i),
-    .ok_i         (dtx_pk_room),
-    .lk_oh_o      (dtx_pk_oh),
-    .lk_route_i   (dtx_pk_route),
-    .lk_info_i    (dtx_pk_info),
-    .req_o        (dtx_req[PARK*N_DST+:N_DST]),
-    .word_o       (dtx_word[PARK*DTX_Q_W+:DTX_Q_W]),
-    .take_i       (dtx_take[PARK]),
-    .done_valid_o (dtx_pk_done),
-    .done_trk_o   (dtx_pk_done_trk),
-    .ofr_oh_o     (dtx_pk_ofr_oh),
-    .rearm_valid_o(dtx_pk_rearm),
-    .cmt_valid_o  (dtx_pk_cmt),
-    .full_o       (dtx_pk_full)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .md_valid_i  (dtx_pk_valid),
+    .md_ready_o  (dtx_pk_md_ready),
+    .md_trk_i    (dtx_pk_trk),
+    .md_beat_i   (dtx_pk_beat),
+    .md_data_i   (dtx_pk_data),
+    .md_poison_i (dtx_pk_poison),
+    .tmo_valid_i (1'b0),
+    .tmo_trk_i   (tmo_trk_i),
+    .ok_i        (dtx_pk_room),
+    .lk_oh_o     (dtx_pk_oh),
+    .lk_route_i  (dtx_pk_route),
+    .lk_info_i   (dtx_pk_info),
+    .req_o       (dtx_req[PARK*N_DST+:N_DST]),
+    .word_o      (dtx_word[PARK*DTX_Q_W+:DTX_Q_W]),
+    .take_i      (dtx_take[PARK]),
+    .done_valid_o(dtx_pk_done),
+    .done_trk_o  (dtx_pk_done_trk),
+    .ofr_oh_o    (dtx_pk_ofr_oh),
+    .cmt_valid_o (dtx_pk_cmt),
+    .full_o      (dtx_pk_full)
   );
 
   // -------------------------------------------------------------------------

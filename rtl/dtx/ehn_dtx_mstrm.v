@@ -7,12 +7,13 @@
 // (ok_i, from the table); the pick register looks up the record (outside) and reads both RAMs;
 // the offer stage offers the line for one cycle and gives it back to the parked set if it is
 // not taken (lost to another source, or no room), so a stopped destination never stops the
-// stream. A DROP line leaves at once; a timeout of the picked or offered entry (tmo_*) makes
-// it DROP. Each offer of a routed line restarts the entry's timer (rearm_valid_o); only a
-// take commits it (cmt_valid_o): a line given back may still be dropped later.
-// Latency: beat 1 taken in cycle c with the entry's ok set: in the pick register from c+1,
-// read in c+1, offered in c+2 (a destination slot with room takes it then); a parked line
-// granted in t is offered in t+2.
+// stream. A DROP line leaves at once; a timeout of the picked entry (tmo_*) makes it DROP. A
+// take commits the line (cmt_valid_o). full_o is the line complete and not yet left: the
+// entry's read has arrived, and its memory timer is held stopped (no timeout report of the
+// entry is registered from then on, so none reaches the offer stage).
+// Latency: beat 1 taken in cycle c: full_o from c+1; with the entry's ok set in c, in the pick
+// register from c+1, read in c+1, offered in c+2 (a destination slot with room takes it
+// then); a parked line granted in t is offered in t+2.
 // Handshakes: md valid/ready (ready constant 1); req_o/take_i as in ehn_dtx_dq (registered
 // requests); done_valid_o (combinational) when a line leaves (taken or dropped).
 
@@ -37,7 +38,6 @@ module ehn_dtx_mstrm (
   done_valid_o,
   done_trk_o,
   ofr_oh_o,
-  rearm_valid_o,
   cmt_valid_o,
   full_o
 );
@@ -62,7 +62,8 @@ module ehn_dtx_mstrm (
   input wire [EHN_BEAT_IDX_W-1:0] md_beat_i;
   input wire [EHN_BEAT_W-1:0] md_data_i;
   input wire md_poison_i;
-  // Timeout of an entry (MEM or SNP kind): its line is dropped
+  // Timeout of an entry: its line is dropped (a report reaches a line in the pick register at
+  // most; none is registered for an entry once its line is complete)
   input wire tmo_valid_i;
   input wire [TRK_W-1:0] tmo_trk_i;
   // Per entry: record decided, and DROP or its destination has room (from the table)
@@ -80,12 +81,9 @@ module ehn_dtx_mstrm (
   output wire [TRK_W-1:0] done_trk_o;
   // The offered line's entry, one-hot (registered; zero when nothing is offered)
   output wire [TRK_DEPTH-1:0] ofr_oh_o;
-  // Timer restart (combinational from registers): a routed line on offer without a timeout of
-  // its entry in this cycle; a report not yet registered is cancelled
-  output wire rearm_valid_o;
   // Commit: the offered line is taken by its destination; no timeout drops it from here on
   output wire cmt_valid_o;
-  // Per entry: its line is complete and has not left (registered)
+  // Per entry: its line is complete and has not left (registered): the read has arrived
   output wire [TRK_DEPTH-1:0] full_o;
 
   generate
@@ -301,16 +299,15 @@ module ehn_dtx_mstrm (
   reg                          ms_o_lo_poison_q;
   reg                          ms_o_hi_poison_q;
   reg  [            TRK_W-1:0] ms_o_trk_q;
-  wire                         ms_o_kill;
   wire                         ms_o_take;
   wire                         ms_o_drop;
 
-  assign ms_o_kill = tmo_valid_i & (tmo_trk_i == ms_o_trk_q);
   // A routed line not taken in its cycle of offer goes back to the park: its entry stays
-  // complete and is picked again when its destination shows room. A timeout of the offered entry
-  // drops it: it is not offered in that cycle (the report wins over a take).
+  // complete and is picked again when its destination shows room. No timeout report reaches
+  // the offer stage: the entry's memory timer has been stopped since the cycle after beat 1
+  // (full_o), which cancels a report from the cycle after that on.
   assign ms_o_take = ms_o_valid_q & ms_o_route_q & take_i;
-  assign ms_o_drop = ms_o_valid_q & (~ms_o_route_q | (ms_o_kill & ~take_i));
+  assign ms_o_drop = ms_o_valid_q & ~ms_o_route_q;
   assign ms_done   = ms_o_take | ms_o_drop;
 
   // Every offered line leaves the stage in its cycle (taken, dropped or given back).
@@ -372,7 +369,7 @@ module ehn_dtx_mstrm (
   // Offer and the destination word
   // -------------------------------------------------------------------------
   // take_i is a subset of req_o: only a routed line is taken.
-  assign req_o = {N_DST{ms_o_valid_q & ~ms_o_kill}} & ms_o_dest_q;
+  assign req_o = {N_DST{ms_o_valid_q}} & ms_o_dest_q;
 
   assign word_o[DTX_Q_B0_LSB+:DTX_QB_W] = {
     ms_o_cpar_q[0], ms_o_lo_poison_q, ms_o_lo_dpar, ms_o_lo_data
@@ -388,7 +385,6 @@ module ehn_dtx_mstrm (
   assign done_valid_o = ms_done;
   assign done_trk_o = ms_o_trk_q;
   assign ofr_oh_o = ms_o_oh_q;
-  assign rearm_valid_o = ms_o_valid_q & ms_o_route_q & ~ms_o_kill;
   assign cmt_valid_o = ms_o_take;
   assign full_o = ms_full_q;
 

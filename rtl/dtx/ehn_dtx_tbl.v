@@ -64,9 +64,8 @@ module ehn_dtx_tbl #(
   output wire [              TRK_DEPTH-1:0] ok_o,
   // Per entry: the entry's snoop collection is not finished (registered, from the snoop
   // unit): a line for the atomic unit waits (an ATOMIC's line comes after every holder's
-  // answer). A complete memory line held so has at_hold_o set (combinational from registers).
+  // answer)
   input  wire [              TRK_DEPTH-1:0] snp_busy_i,
-  output wire [              TRK_DEPTH-1:0] at_hold_o,
   // Per entry: its destination has room, or its parked line is dropped (combinational; for
   // the lane's parked lines)
   output wire [              TRK_DEPTH-1:0] room_o,
@@ -330,7 +329,6 @@ module ehn_dtx_tbl #(
       // goes to the atomic unit once the collection is finished, like an AT1 / AT2 line.
       assign room_o[ent]                    = ent_room | ent_iso;
       assign tbl_pk_route[ent]              = ~ent_iso;
-      assign at_hold_o[ent]                 = ent_at & snp_busy_i[ent] & tbl_m_route[ent];
       // A forward record waits for an answer while pending, not answered and not timed out.
       assign tbl_f_pend[ent]                = ent_f_pend_q & ~ent_f_ans_q & ~ent_f_to_q;
       assign tbl_f_route[ent]               = ent_f_route_q & ~ent_iso;

@@ -56,7 +56,7 @@ module ehn_sm (
   tmo_mem_stop_i,
   tmo_snp_now_i,
   tmo_snp_rearm_i,
-  tmo_mem_rearm_i,
+  tmo_mem_arrived_i,
   ent_src_i,
   ent_line_i,
   ent_snp_port_i,
@@ -146,9 +146,10 @@ module ehn_sm (
   input wire [TRK_DEPTH-1:0] tmo_mem_start_i;
   input wire [TRK_DEPTH-1:0] tmo_mem_stop_i;
   input wire [TRK_DEPTH-1:0] tmo_snp_now_i;  // level: snoop timer due at once (isolated target)
-  // Direct transfer's commit of a line: a running snoop / memory timer restarts (event)
+  // Direct transfer: a forwarded line committed restarts a running snoop timer (event); a
+  // memory line complete holds its entry's memory timer stopped (level)
   input wire [TRK_DEPTH-1:0] tmo_snp_rearm_i;
-  input wire [TRK_DEPTH-1:0] tmo_mem_rearm_i;
+  input wire [TRK_DEPTH-1:0] tmo_mem_arrived_i;
   input wire [TRK_DEPTH*SRC_W-1:0] ent_src_i;
   input wire [TRK_DEPTH*LINE_W-1:0] ent_line_i;
   input wire [TRK_DEPTH*SRC_W-1:0] ent_snp_port_i;
@@ -208,31 +209,31 @@ module ehn_sm (
     .TRK_DEPTH(TRK_DEPTH),
     .PA_W     (PA_W)
   ) u_tmo (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .cfg_tmo_req_i  (cfg_tmo_req_i),
-    .cfg_tmo_snp_i  (cfg_tmo_snp_i),
-    .cfg_tmo_mem_i  (cfg_tmo_mem_i),
-    .tmo_req_start_i(tmo_req_start_i),
-    .tmo_req_stop_i (tmo_req_stop_i),
-    .tmo_snp_start_i(tmo_snp_start_i),
-    .tmo_snp_stop_i (tmo_snp_stop_i),
-    .tmo_mem_start_i(tmo_mem_start_i),
-    .tmo_mem_stop_i (tmo_mem_stop_i),
-    .tmo_snp_now_i  (tmo_snp_now_i),
-    .tmo_snp_rearm_i(tmo_snp_rearm_i),
-    .tmo_mem_rearm_i(tmo_mem_rearm_i),
-    .ent_src_i      (ent_src_i),
-    .ent_line_i     (ent_line_i),
-    .ent_snp_port_i (ent_snp_port_i),
-    .inj_tmo_i      (sm_inj_tmo),
-    .inj_tmo_ent_i  (sm_inj_tmo_ent),
-    .inj_tmo_done_o (sm_inj_tmo_done),
-    .rpt_valid_o    (sm_rpt_valid),
-    .rpt_kind_o     (sm_rpt_kind),
-    .rpt_trk_o      (sm_rpt_trk),
-    .rpt_port_o     (sm_rpt_port),
-    .rpt_line_o     (sm_rpt_line)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .cfg_tmo_req_i    (cfg_tmo_req_i),
+    .cfg_tmo_snp_i    (cfg_tmo_snp_i),
+    .cfg_tmo_mem_i    (cfg_tmo_mem_i),
+    .tmo_req_start_i  (tmo_req_start_i),
+    .tmo_req_stop_i   (tmo_req_stop_i),
+    .tmo_snp_start_i  (tmo_snp_start_i),
+    .tmo_snp_stop_i   (tmo_snp_stop_i),
+    .tmo_mem_start_i  (tmo_mem_start_i),
+    .tmo_mem_stop_i   (tmo_mem_stop_i),
+    .tmo_snp_now_i    (tmo_snp_now_i),
+    .tmo_snp_rearm_i  (tmo_snp_rearm_i),
+    .tmo_mem_arrived_i(tmo_mem_arrived_i),
+    .ent_src_i        (ent_src_i),
+    .ent_line_i       (ent_line_i),
+    .ent_snp_port_i   (ent_snp_port_i),
+    .inj_tmo_i        (sm_inj_tmo),
+    .inj_tmo_ent_i    (sm_inj_tmo_ent),
+    .inj_tmo_done_o   (sm_inj_tmo_done),
+    .rpt_valid_o      (sm_rpt_valid),
+    .rpt_kind_o       (sm_rpt_kind),
+    .rpt_trk_o        (sm_rpt_trk),
+    .rpt_port_o       (sm_rpt_port),
+    .rpt_line_o       (sm_rpt_line)
   );
 
   assign tmo_err_valid_o = sm_rpt_valid && (sm_rpt_kind != TMO_REQ);

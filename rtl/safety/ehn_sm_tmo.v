@@ -3,7 +3,8 @@
 // timeout is 0; restarted when HN_TMO changes) and four age bits per tracker entry: a start
 // event arms the timer, each tick advances it, nine ticks make it due (HN_TMO + 2 to
 // HN_TMO + P + 8 cycles after the start), a pick marks it fired, a stop event clears it; a
-// restart (tmo_*_rearm_i, a line committed) re-arms a running one.
+// snoop restart (tmo_snp_rearm_i, a line committed) re-arms a running one. A memory timer is
+// also held stopped while its entry's read has arrived (tmo_mem_arrived_i, a level).
 // A snoop timer whose entry waits for an isolated port (tmo_snp_now_i) is due at once.
 // Stage s1: each kind picks one due timer per cycle (ehn_first_one) into a one-hot register
 // and its encoded index.
@@ -27,7 +28,7 @@ module ehn_sm_tmo (
   tmo_mem_stop_i,
   tmo_snp_now_i,
   tmo_snp_rearm_i,
-  tmo_mem_rearm_i,
+  tmo_mem_arrived_i,
   ent_src_i,
   ent_line_i,
   ent_snp_port_i,
@@ -68,10 +69,10 @@ module ehn_sm_tmo (
   input wire [TRK_DEPTH-1:0] tmo_snp_start_i;  // the entry's snoops issued
   input wire [TRK_DEPTH-1:0] tmo_snp_stop_i;  // the entry's last snoop answer counted
   input wire [TRK_DEPTH-1:0] tmo_mem_start_i;  // the entry's AR or AW issued
-  input wire [TRK_DEPTH-1:0] tmo_mem_stop_i;  // the entry's last R beat or B received
+  input wire [TRK_DEPTH-1:0] tmo_mem_stop_i;  // the entry's write done (the tracker)
   input wire [TRK_DEPTH-1:0] tmo_snp_now_i;  // level: an armed snoop timer is due at once
   input wire [TRK_DEPTH-1:0] tmo_snp_rearm_i;  // a running snoop timer restarts (line committed)
-  input wire [TRK_DEPTH-1:0] tmo_mem_rearm_i;  // a running memory timer restarts
+  input wire [TRK_DEPTH-1:0] tmo_mem_arrived_i;  // level: the entry's read line is complete
   // Per-entry records for the report
   input wire [TRK_DEPTH*SRC_W-1:0] ent_src_i;  // requester
   input wire [TRK_DEPTH*LINE_W-1:0] ent_line_i;  // line address
@@ -104,9 +105,9 @@ module ehn_sm_tmo (
   wire [           TMO_KINDS-1:0] to_new;  // this kind's pick register takes a new pick
 
   assign to_start       = {tmo_mem_start_i, tmo_snp_start_i, tmo_req_start_i};
-  assign to_stop        = {tmo_mem_stop_i, tmo_snp_stop_i, tmo_req_stop_i};
+  assign to_stop        = {tmo_mem_stop_i | tmo_mem_arrived_i, tmo_snp_stop_i, tmo_req_stop_i};
   assign to_now         = {{TRK_DEPTH{1'b0}}, tmo_snp_now_i, {TRK_DEPTH{1'b0}}};
-  assign to_rearm       = {tmo_mem_rearm_i, tmo_snp_rearm_i, {TRK_DEPTH{1'b0}}};
+  assign to_rearm       = {{TRK_DEPTH{1'b0}}, tmo_snp_rearm_i, {TRK_DEPTH{1'b0}}};
   assign to_cfg         = {cfg_tmo_mem_i, cfg_tmo_snp_i, cfg_tmo_req_i};
   assign to_inj         = inj_tmo_i;
   assign inj_tmo_done_o = |to_inj_done;
@@ -340,7 +341,7 @@ module ehn_sm_tmo (
                      ({TRK_DEPTH{to_take[TMO_SNP]}} & (tmo_snp_start_i | tmo_snp_stop_i |
                                                        tmo_snp_rearm_i)) |
                      ({TRK_DEPTH{to_take[TMO_MEM]}} & (tmo_mem_start_i | tmo_mem_stop_i |
-                                                       tmo_mem_rearm_i)));
+                                                       tmo_mem_arrived_i)));
   assign s2_valid = |s2_pick;
   assign s2_kind = to_take[TMO_SNP] ? TMO_SNP : to_take[TMO_MEM] ? TMO_MEM : TMO_REQ;
 

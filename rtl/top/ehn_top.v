@@ -908,10 +908,11 @@ module ehn_top (
   wire [             TRK_DEPTH-1:0] snp_tmo_start;
   wire [             TRK_DEPTH-1:0] snp_tmo_stop;
   wire [             TRK_DEPTH-1:0] snp_tmo_now;
-  // Direct transfer to safety manager: a memory line on offer (a forwarded line when decided)
-  // restarts the entry's running memory (snoop) timer, so a report and a delivery never meet
+  // Direct transfer to safety manager: a forwarded line decided restarts the entry's running
+  // snoop timer, so a report and a delivery never meet; a memory line complete in its stream
+  // holds the entry's memory timer stopped (memory has answered)
   wire [             TRK_DEPTH-1:0] dtx_tmo_snp_rearm;
-  wire [             TRK_DEPTH-1:0] dtx_tmo_mem_rearm;
+  wire [             TRK_DEPTH-1:0] dtx_tmo_mem_arrived;
   // Direct transfer to tracker: a line of the entry committed (no timeout drops it), a DATA
   // of the entry on its requester's link (no isolation drops it)
   wire [             TRK_DEPTH-1:0] dtx_cmt;
@@ -1089,7 +1090,7 @@ module ehn_top (
     .tmo_mem_stop_i   (trk_tmo_mem_stop),
     .tmo_snp_now_i    (snp_tmo_now),
     .tmo_snp_rearm_i  (dtx_tmo_snp_rearm),
-    .tmo_mem_rearm_i  (dtx_tmo_mem_rearm),
+    .tmo_mem_arrived_i(dtx_tmo_mem_arrived),
     .ent_src_i        (trk_ent_src),
     .ent_line_i       (trk_ent_line),
     .ent_snp_port_i   (snp_ent_port),
@@ -1817,7 +1818,7 @@ module ehn_top (
     .ans_port_o        (dtx_ans_port),
     .ans_trk_o         (dtx_ans_trk),
     .tmo_snp_rearm_o   (dtx_tmo_snp_rearm),
-    .tmo_mem_rearm_o   (dtx_tmo_mem_rearm),
+    .tmo_mem_arrived_o (dtx_tmo_mem_arrived),
     .cmt_o             (dtx_cmt),
     .sent_o            (dtx_sent),
     .at_ln_valid_o     (at_ln_valid),

@@ -300,7 +300,7 @@ module ehn_trk (
   output wire [TRK_DEPTH-1:0] tmo_req_start_o;  // entry allocated
   output wire [TRK_DEPTH-1:0] tmo_req_stop_o;  // entry freed
   output wire [TRK_DEPTH-1:0] tmo_mem_start_o;  // AR (mr_*) or AW (mw_*) handshake
-  output wire [TRK_DEPTH-1:0] tmo_mem_stop_o;  // read or write done, none left outstanding
+  output wire [TRK_DEPTH-1:0] tmo_mem_stop_o;  // write done, none left outstanding
   output wire [TRK_DEPTH-1:0] flt_late_mem_o;  // read or write done after a memory timeout
   output wire [TRK_DEPTH*SRC_W-1:0] trk_ent_src_o;  // requester of every entry
   output wire [TRK_DEPTH*LINE_W-1:0] trk_ent_line_o;  // line of every entry

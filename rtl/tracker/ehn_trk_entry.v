@@ -200,7 +200,7 @@ module ehn_trk_entry (
   output reg [TRK_DEPTH-1:0] tmo_req_start_o;  // entry allocated
   output reg [TRK_DEPTH-1:0] tmo_req_stop_o;  // entry freed
   output reg [TRK_DEPTH-1:0] tmo_mem_start_o;  // AR or AW of the entry issued
-  output reg [TRK_DEPTH-1:0] tmo_mem_stop_o;  // its last memory access done
+  output reg [TRK_DEPTH-1:0] tmo_mem_stop_o;  // its write done, no access outstanding
   // A read or write done of an entry after its memory timeout (the late R or B, dropped)
   output reg [TRK_DEPTH-1:0] flt_late_mem_o;
 
@@ -760,7 +760,9 @@ module ehn_trk_entry (
   // Timeout events to the safety manager (registered)
   // -------------------------------------------------------------------------
   // Request timer: allocation to free. Memory timer: each AR or AW issued (re)starts it; a
-  // read or write done stops it when no other access of the entry is outstanding after it.
+  // write done stops it when no other access of the entry is outstanding after it. A read's
+  // timer is stopped by direct transfer once the read's line is complete there (before its
+  // read done), so no read done stops it here.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tmo_req_start_o <= {TRK_DEPTH{1'b0}};
@@ -772,7 +774,7 @@ module ehn_trk_entry (
       tmo_req_start_o <= alloc_vec_i;
       tmo_req_stop_o  <= ent_complete;
       tmo_mem_start_o <= mem_hs_vec_i;
-      tmo_mem_stop_o  <= (rd_done_vec_i | mw_done_vec_i) & ~rd_out_d & ~wr_out_d;
+      tmo_mem_stop_o  <= mw_done_vec_i & ~rd_out_d & ~wr_out_d;
       flt_late_mem_o  <= (rd_done_vec_i | mw_done_vec_i) & mem_tmo_q;
     end
   end
