@@ -11,10 +11,10 @@ memory interface (``swb_*``). Data routes itself: a memory beat carries its trac
 AXI read ID), a forwarded beat the hid of the snoop it answers, and the entry's routing record,
 written by the protocol-engine action, names the destination. Every line is assembled before it is
 routed, so beats of different entries may interleave on any input, and every destination has its own
-line slot. The safety manager's timeouts (``tmo_*``) drop a timed-out entry's memory line and
-complete a forward whose owner never answered. Interfaces are fixed in ``doc/architecture.rst``
-(sections "Interfaces between units" and "Snoop path interfaces"); the DAT links in
-``doc/coherent_port.rst``.
+line slot. The safety manager's timeouts (``tmo_*``) drop a timed-out entry's memory line (one
+that had not arrived) and complete a forward whose owner never answered. Interfaces are fixed
+in ``doc/architecture.rst`` (sections "Interfaces between units" and "Snoop path interfaces");
+the DAT links in ``doc/coherent_port.rst``.
 
 =====================  ===================================================================
 Module                 Function
@@ -111,10 +111,14 @@ Signal                     Dir     Meaning
 ``tmo_valid_i``,           in      the safety manager's timeout report (event, registered in
 ``tmo_kind_i``,                    the safety manager): TMO_MEM and TMO_SNP act here (see
 ``tmo_trk_i``                      Timeouts), TMO_REQ is ignored
-``tmo_snp_rearm_o``,       out     [TRK_DEPTH] each: a forwarded line of the entry decided / a
-``tmo_mem_rearm_o``                memory line of the entry on offer or an ATOMIC's complete
-                                   memory line held (see Timeouts, Commit), to the safety
-                                   manager's snoop and memory timer restart inputs
+``tmo_snp_rearm_o``        out     [TRK_DEPTH] a forwarded line of the entry decided (see
+                                   Timeouts, Restart), to the safety manager's snoop timer
+                                   restart input
+``tmo_mem_arrived_o``      out     [TRK_DEPTH] level: the entry's memory line is complete in a
+                                   memory stream (the OR of the streams' registered complete
+                                   flags; from the cycle after its beat 1 until the cycle
+                                   after it leaves), to the safety manager, which holds the
+                                   entry's memory timer stopped (see Timeouts, Arrival)
 ``cmt_o``                  out     [TRK_DEPTH] registered: a line of the entry was committed in
                                    the previous cycle (a memory line taken by its destination,
                                    a forwarded line decided; no timeout drops it any more), to
@@ -303,9 +307,9 @@ never waits in the stream for its destination: it waits parked in its entry's ow
   one cycle; a DROP line leaves at once. A ROUTE line not taken in its cycle of offer (it lost
   to another source, or the slot had no room) goes back at once: the entry stays complete and
   is picked again when its destination shows room (the arbiter has moved past it), and the
-  stream's next pick is offered in the next cycle. Every offer of a ROUTE line restarts the
-  entry's memory timer; only the take commits the line (see Timeouts, Commit): a line given
-  back is still the stream's and may yet be dropped by a timeout or an isolation.
+  stream's next pick is offered in the next cycle. The take commits the line (see Timeouts,
+  Commit); a line given back is still the stream's and may yet be dropped by an isolation,
+  never by a timeout (its memory timer was stopped when it arrived).
   ``rd_done`` pulses (registered) the cycle after a line leaves (taken or dropped) and the
   entry's complete flag clears.
 - The pick register and the offer stage each hold one line, so the stream moves up to one
@@ -432,14 +436,13 @@ line waits by entry, never in a structure shared by the ports:
 
 - AT1 and AT2, memory line: the table's room of a record of kind AT includes
   ``~snp_busy_i[k]``, so the line stays in its stream's park RAMs (its entry's own words) and
-  is not a candidate; the stream's other lines are picked as usual. While such a complete line
-  waits, the table's ``at_hold`` of the entry (kind AT, routed, collection not finished) with
-  the stream's complete flag restarts the entry's memory timer in every cycle
-  (``tmo_mem_rearm_o``): memory has answered, and the wait is timed by the snoop timer. The
-  restart does not commit the line: it is committed only when the atomic unit's line register
-  takes it (``cmt_o``). A snoop timeout counts the missing Inv-Acks as given (the collection
-  finishes), and the line then goes to the atomic unit (the tracker sends no RSPH_ERR for an
-  action with invalidations only and keeps the atomic done wait).
+  is not a candidate; the stream's other lines are picked as usual. Memory has answered: like
+  every complete memory line it holds the entry's memory timer stopped
+  (``tmo_mem_arrived_o``), and the wait is timed by the snoop timer. The line is committed
+  when the atomic unit's line register takes it (``cmt_o``). A snoop timeout counts the
+  missing Inv-Acks as given (the collection finishes), and the line then goes to the atomic
+  unit (the tracker sends no RSPH_ERR for an action with invalidations only and keeps the
+  atomic done wait).
 - AT3, the owner's line: the lane's decided-line register holds it while the forward is not
   yet done, so the collection is never finished then; the lane's request to the atomic unit
   is tied 0 and the line goes to the lane's park in the lane's four cycles, which gives the
@@ -485,14 +488,16 @@ Timeouts
 The safety manager reports a timed-out entry on ``tmo_*`` (doc/units/safety.rst, Timeouts);
 one report per cycle at most, registered there. Kind TMO_REQ is a report only and is ignored.
 
-- TMO_MEM (the entry's memory read or write did not finish in time): the entry's memory record
-  is killed: it reads as decided DROP from the next cycle, whatever the action wrote or writes
-  later, so the late line is discarded when it arrives and ``rd_done`` still pulses for it. A
-  line of the entry already held in a memory stream's line register is dropped too (the stream
-  compares the report's entry with its line's entry: a decision registered in the same cycle,
-  or held, becomes DROP). The kill ends with that read's ``rd_done`` clear, or when a new read
-  of the entry is issued (``mr_*`` handshake), so a MEM timeout of a write (no read
-  outstanding) leaves nothing behind for the entry's next allocation. The tracker keeps the
+- TMO_MEM (the entry's memory read had not arrived, or its write had not finished, in time):
+  the entry's memory record is killed: it reads as decided DROP from the next cycle, whatever
+  the action wrote or writes later, so the late line is discarded when it arrives and
+  ``rd_done`` still pulses for it. A line of the entry in a memory stream's pick register is
+  dropped too (the stream compares the report's entry with its pick's entry: the decision
+  registered in that cycle becomes DROP); a report comes no later than the cycle in which the
+  line became complete (see Arrival), so it never meets a line in the offer stage. The kill
+  ends with that read's ``rd_done`` clear, or when a new read of the entry is issued (``mr_*``
+  handshake), so a MEM timeout of a write (no read outstanding) leaves nothing behind for the
+  entry's next allocation. The tracker keeps the
   entry until the late ``rd_done``; the requester is answered RSPH_ERR by the tracker.
 - TMO_SNP (a snoop target did not answer in time): the entry's memory record is left as it is
   (a line from memory to the requester, of an action with invalidations only, is still
@@ -518,24 +523,31 @@ one report per cycle at most, registered there. Kind TMO_REQ is a report only an
   offered in the report's cycle, so the report wins over a take), a SNP_DIRTY answer is
   written to memory poisoned (the row's write-back, or this one: the late answer's data is not
   used, and the line is not left stale), and its ``fwd_done`` pulses as usual.
-- Restart and commit (doc/units/safety.rst, Timeouts, the decision between a timeout and a
-  line). A routed line on offer with no report of its entry on ``tmo_*`` in that cycle
-  restarts the entry's timer: the forwarded-data lane's decided-line register in its first
-  cycle raises ``tmo_snp_rearm_o[entry]``, a memory stream's offer stage in each cycle of
-  offer ``tmo_mem_rearm_o[entry]`` (combinational from the registers: the line's valid,
-  first-cycle and route flags, the compare of its entry with the report's, and the offer
-  stage's one-hot entry). The safety manager restarts the entry's running timers of those
-  kinds, which cancels a report it would register in that cycle, so no report of the entry
-  meets a line that is taken. A memory stream's offered line is withheld in a cycle with a
-  TMO_MEM report of its entry, so the report wins over a take. The restart is not the
-  commit: a line is committed (``cmt_o``, registered, to the tracker's ``dtx_cmt_i``) when no
-  timeout can drop it any more, that is when a memory stream's offered line is taken by its
-  destination (a coherent or I/O slot, the atomic line register), and for a forwarded line in
-  its first cycle in the decided-line register (the line is then taken within two cycles or
-  parked, and the park takes no timeout report). A memory line given back is not committed;
-  it is decided again at its next offer, and a MEM report in between drops it (the tracker
-  answers RSPH_ERR). The park's offers restart and commit nothing (the forward was done and
-  the line committed when it was decided). After a report in cycle c for an entry whose
+- Arrival, restart and commit (doc/units/safety.rst, Timeouts, the decision between a timeout
+  and a line). Arrival: a memory line complete in its stream raises
+  ``tmo_mem_arrived_o[entry]``; for beat 1 on ``md_*`` in cycle a it is high from a+1 until
+  the cycle after the line leaves. The safety manager holds the entry's memory timer stopped
+  while it is high and registers no MEM report of the entry from a+1 on, so a report
+  (``tmo_valid_i``) comes in a+1 at the latest: the line is then in the table (killed, read
+  as DROP at its pick) or in the pick register (beat 1 in a with the record decided: dropped
+  there), and it is the late answer. From a+2, the first cycle in which the line can be
+  offered, no memory timeout drops it, whatever it waits for (its action, its destination's
+  room, an ATOMIC's snoops); a line that waits long for a stalled requester's DAT link is
+  bounded by the requester's request timer (REQ_TMO, a report) and its port's isolation,
+  which discards it. Restart: a routed forwarded line in the lane's decided-line register's
+  first cycle with no report of its entry on ``tmo_*`` in that cycle raises
+  ``tmo_snp_rearm_o[entry]`` (combinational from the registers: the line's valid,
+  first-cycle and route flags and the compare of its entry with the report's); the safety
+  manager restarts the entry's running snoop timer, which cancels a report it would register
+  in that cycle, so no report of the entry meets a line that is taken. Commit: a line is
+  committed (``cmt_o``, registered, to the tracker's ``dtx_cmt_i``) when a memory stream's
+  offered line is taken by its destination (a coherent or I/O slot, the atomic line
+  register; no timeout could drop it since its arrival), and a forwarded line in its first
+  cycle in the decided-line register (no timeout drops it from then on: it is taken within
+  two cycles or parked, and the park takes no timeout report). A memory line given back is
+  not committed; it is decided again at its next offer (its requester's isolation in between
+  drops it). The park's offers restart and commit nothing (the forward was done and the line
+  committed when it was decided). After a report in cycle c for an entry whose
   forward record was still waiting, exactly one more ``fwd_done`` of the entry follows (the
   completion's, or the one of an answer already taken); a ``fwd_done`` of the entry in
   cycle c itself was the answer's, and none follows.
@@ -551,9 +563,11 @@ With free slots and links:
 ====================================================  ===========================================
 Event                                                 Result
 ====================================================  ===========================================
-md beat 1 handshake in cycle c (beat 0 before it),    pick register c+1 (read), offered and
-action written before c-1                             taken **c+2**, DATA beat 0 valid in **c+3**,
-                                                      beat 1 in c+4; ``rd_done`` in c+3
+md beat 1 handshake in cycle c (beat 0 before it),    ``tmo_mem_arrived_o`` from c+1 (the memory
+action written before c-1                             timer stopped), pick register c+1 (read),
+                                                      offered and taken **c+2**, DATA beat 0
+                                                      valid in **c+3**, beat 1 in c+4;
+                                                      ``rd_done`` in c+3
 parked memory line granted in cycle t                 offered t+2, DATA beat 0 valid t+3
 sd beat 1 on the input in cycle t (beat 0 in its      lane register t+1, decided register t+2,
 register)                                             DATA beat 0 valid in **t+3**, beat 1 t+4
@@ -729,10 +743,6 @@ Known weaknesses
 - AT3 (ATOMIC meeting a dirty owner) while the atomic destination is not in use: the owner's
   line goes to the requester and no row asks for a write-back, so with the directory going to I
   the dirty line is not written to memory. With the atomic unit in use, the unit writes it.
-- A requester that holds its DAT link longer than HN_TMO_MEM while its memory lines wait in
-  a stream (offered and given back, not committed) gets RSPH_ERR for them at the memory
-  timeout (and a MEM_RESP at the late done), though memory answered: only an ATOMIC's held
-  line restarts the memory timer in every cycle of its wait.
 - A forwarded line in the lane's park is delivered with the entry's destination fields as they
   are when it leaves. The tracker frees an entry only after its requester's COMP_ACK, which
   follows the DATA, so this holds the line's own fields; but an isolation that closes the

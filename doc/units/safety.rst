@@ -210,19 +210,22 @@ Signal                       Dir     Meaning
 ``tmo_req_stop_i``
 ``tmo_snp_start_i``,         in      [TRK_DEPTH] per entry: its snoops are issued / its last
 ``tmo_snp_stop_i``                   snoop answer is counted
-``tmo_mem_start_i``,         in      [TRK_DEPTH] per entry: its AR or AW is issued / its last R
-``tmo_mem_stop_i``                   beat or B is received
+``tmo_mem_start_i``,         in      [TRK_DEPTH] per entry: its AR or write intake is issued /
+``tmo_mem_stop_i``                   its write is done (the tracker's registered events)
 ``ent_src_i``                in      [TRK_DEPTH x SRC_W] per entry: the requester
 ``ent_line_i``               in      [TRK_DEPTH x LINE_W] per entry: the line address
 ``ent_snp_port_i``           in      [TRK_DEPTH x SRC_W] per entry: the lowest coherent port
                                      whose snoop answer the entry still waits for
 ``tmo_snp_now_i``            in      [TRK_DEPTH] level per entry: its armed snoop timer is due at
                                      once (the entry waits for a port that cannot answer)
-``tmo_snp_rearm_i``,         in      [TRK_DEPTH] event per entry: direct transfer decided a
-``tmo_mem_rearm_i``                  forwarded line / offered a memory line of the entry (or
-                                     holds an ATOMIC's complete memory line); its running
-                                     snoop / memory timer restarts (Timeouts, the decision
-                                     between a timeout and a line)
+``tmo_snp_rearm_i``          in      [TRK_DEPTH] event per entry: direct transfer decided a
+                                     forwarded line of the entry; its running snoop timer
+                                     restarts (Timeouts, the decision between a timeout and a
+                                     line)
+``tmo_mem_arrived_i``        in      [TRK_DEPTH] level per entry: direct transfer holds the
+                                     entry's memory line complete (its read's last beat has
+                                     arrived); its memory timer is held stopped (Timeouts,
+                                     Timer events)
 **Timeout actions** (to the tracker, the snoop unit and direct transfer)
 ``tmo_err_valid_o``          out     pulse: complete entry ``tmo_err_trk_o`` with error for the
                                      timeout ``tmo_err_kind_o`` (SNP or MEM); no ready, the
@@ -309,8 +312,8 @@ and memory. A timer counts in steps of a time base shared by all entries, one pe
   advances 1 to 10; at 10 (``TMO_AGE_DUE``, nine ticks after the start) the timer is due; a due
   timer that is picked goes to 11 (``TMO_AGE_FIRED``) and stays there until its stop event. A
   stop event sets 0 in every state; a start in the same cycle as a stop wins. A restart (snoop
-  and memory kinds, from direct transfer) sets 1 in states 1 to 11 and keeps 0; a stop in the
-  same cycle wins over it.
+  kind, from direct transfer) sets 1 in states 1 to 11 and keeps 0; a stop in the same cycle
+  wins over it.
 - Detection bound: a timer is due (age 10 in its register) in the cycle after its ninth tick.
   Counted from the cycle of the start event, that is between HN_TMO_k + 2 and
   HN_TMO_k + P_k + 8 cycles (the first tick comes 1 to P_k cycles after the start, then eight
@@ -354,51 +357,71 @@ What a timeout does:
   memory access before the late R (last beat) or B has arrived and been dropped; the tracker
   keeps it until then.
 - Timer events: the snoop timer starts when the snoop unit issues the entry's snoops and stops
-  when it has counted the last answer (one cycle after that answer's event); the memory timer
-  starts at the entry's AR or write intake and stops at the tracker's registered read or write
-  done. Direct transfer adds one restart event of each kind (the offer, below).
+  when it has counted the last answer (one cycle after that answer's event). The memory timer
+  starts at the entry's AR or write intake (the tracker's registered ``mr_*`` / ``mw_*``
+  handshake) and times memory alone. A read stops it when its last beat has arrived: direct
+  transfer's ``tmo_mem_arrived_o`` to ``tmo_mem_arrived_i`` (a level, the OR of its memory
+  streams' registered complete flags) is high while the entry's line is complete in a
+  stream, from the cycle after its beat 1 on direct transfer's ``md_*`` input (3 cycles after
+  the last R beat at the memory port when no beat waits ahead,
+  ``doc/units/memory_interface.rst``) until the cycle after the line leaves, and holds the
+  timer stopped (age 0, as a stop event in each of those cycles). A write stops it at the
+  tracker's registered write done (``tmo_mem_stop_i``: the line in the memory interface's
+  write-back buffer; the AW-to-B time is the memory interface's own write timeout, and no
+  write of an entry waits after its B). A read and a tracker write never share an entry
+  (Gets and ATOMIC read, Puts write). What a line waits for after its arrival (its action,
+  its requester's DAT slot, which the client may stall for a bounded time,
+  ``doc/coherent_port.rst``, Ordering rules, rule 3; an ATOMIC's snoops; the atomic unit) is
+  not timed by the memory timer: a line held by a requester that stalls its DAT link is bounded by the entry's
+  request timer (REQ_TMO naming the requester, a report) and the port's isolation (HN_ISO),
+  which discards the line and answers the request (Port isolation); an ATOMIC's wait for its
+  snoops by the snoop timer. Direct transfer adds one restart event of the snoop kind (the
+  forwarded line decided, below).
 - Decision between a timeout and a line (the requirements' corner case "a timeout firing in
-  the same cycle as the late response arrives"): direct transfer decides every line it would
-  deliver (a memory line or a forwarded line, to a coherent port, an I/O port or the atomic
-  unit) in each cycle in which it offers the line, cycle c (the first cycle in the
-  decided-line register of the forwarded-data lane, each cycle of offer of a memory stream;
-  ``doc/units/direct_transfer.rst``):
+  the same cycle as the late response arrives"): every line direct transfer would deliver (a
+  memory line or a forwarded line, to a coherent port, an I/O port or the atomic unit) is
+  decided against its entry's timeout once, in its decision cycle d: for a memory line the
+  first cycle in which it is complete in its memory stream (its arrival), for a forwarded
+  line its first cycle in the decided-line register of the forwarded-data lane
+  (``doc/units/direct_transfer.rst``, Timeouts):
 
-  - a report of the line's entry on ``tmo_err_valid_o`` in c, or in an earlier cycle, wins:
-    the line is not offered in c and is dropped (a report before c drops it at an earlier
-    stage or in the routing table; a memory line only for a MEM report, a forwarded line for
-    a SNP report), the tracker answers the requester RSPH_ERR, and the line
-    is the late answer: a forwarded line is reported CCP_ILLEGAL by the snoop unit (its answer
-    event names an entry whose wait the timeout ended) and, when dirty, written to memory
-    poisoned (its data is not used); a memory line is reported MEM_RESP (below);
-  - otherwise direct transfer raises the entry's snoop timer restart (a forwarded line) or
-    memory timer restart (a memory line) in c (``tmo_snp_rearm_o`` / ``tmo_mem_rearm_o`` of
-    ``ehn_dtx`` to ``tmo_snp_rearm_i`` / ``tmo_mem_rearm_i``, combinational from its
-    registers). A restart sets a running timer (age 1 to 7) back to 1 and leaves an idle one
-    idle; like a start or stop in the cycle of the report stage it cancels the pick (below),
-    so no report of that kind for the entry is registered in c or later, and the line may be
-    taken in c.
+  - a report of the line's entry on ``tmo_err_valid_o`` in d, or in an earlier cycle, wins:
+    the line is dropped (a memory line only for a MEM report, at its pick or in the routing
+    table; a forwarded line for a SNP report, not offered in d), the tracker answers the
+    requester RSPH_ERR, and the line is the late answer: a forwarded line is reported
+    CCP_ILLEGAL by the snoop unit (its answer event names an entry whose wait the timeout
+    ended) and, when dirty, written to memory poisoned (its data is not used); a memory line
+    is reported MEM_RESP (below);
+  - otherwise the report is cancelled. A memory line holds its entry's memory timer stopped
+    from d on (``tmo_mem_arrived_i``, Timer events), which, like a stop event in the cycle of
+    the report stage, cancels the pick (below): no MEM report of the entry is registered in d
+    or later, so none meets the line, which is offered from d+1 on. A forwarded line raises
+    its entry's snoop timer restart in d (``tmo_snp_rearm_o`` of ``ehn_dtx`` to
+    ``tmo_snp_rearm_i``, combinational from its registers). A restart sets a running timer
+    (age 1 to 7) back to 1 and leaves an idle one idle; like a start or stop in the cycle of
+    the report stage it cancels the pick, so no SNP report for the entry is registered in d
+    or later, and the line may be taken in d.
 
-  The restart is not the commit. A line is *committed* (``cmt_o`` of direct transfer to the
-  tracker's ``dtx_cmt_i``, registered) once no timeout can drop it: a memory line when its
-  destination takes it in c (the unit that counts the read done, the tracker, then stops the
-  timer one or more cycles later), a forwarded line in c itself (it is then taken by the
-  requester's slot or written into the lane's park, and a parked line is never dropped by a
-  timeout; the snoop unit counts the answer and stops the timer). A memory line offered in c
-  and not taken (its slot was busy) goes back to its stream, not committed: its timer runs on
-  from the restart, the next offer is decided again in the same way, and a MEM report between
-  two offers drops it and the tracker answers RSPH_ERR. While an ATOMIC's complete memory line
-  waits for the entry's snoops (rows AT1, AT2) its memory timer restarts in every cycle
-  (memory has answered; the snoop timer times the wait), and the line is not committed by
-  that. The requester of a committed line gets the DATA and no error (unless its port is
-  isolated before the DATA is offered on its link: Port isolation).
+  A line is *committed* (``cmt_o`` of direct transfer to the tracker's ``dtx_cmt_i``,
+  registered): a memory line when its destination takes it (in d+1 or any later offer; a
+  line offered and not taken, its slot busy, goes back to its stream and waits, and no
+  timeout drops it, whatever it waits for), a forwarded line in d itself (it is then taken by
+  the requester's slot or written into the lane's park, and a parked line is never dropped
+  by a timeout; the snoop unit counts the answer and stops the timer). The requester of a
+  committed line gets the DATA and no error (unless its port is isolated before the DATA is
+  offered on its link: Port isolation).
 
   So each entry has exactly one outcome, DATA or RSPH_ERR, never both and never neither; the
-  line is delivered at most once. In cycles of a forwarded line whose beat 1 is on direct
-  transfer's input in cycle t (``doc/units/direct_transfer.rst``, Latency): lane register
-  t+1, c = t+2, DATA beat 0 on the requester's link t+3, the line's forward done event t+3.
-  A report with ``tmo_err_valid_o`` in t+2 or earlier wins; one that would be registered in
-  t+2 or later (``tmo_err_valid_o`` in t+3 or later) is cancelled. A restarted snoop timer
+  line is delivered at most once. In cycles of a memory line whose beat 1 is on direct
+  transfer's ``md_*`` input in cycle a (``doc/units/direct_transfer.rst``, Latency): d = a+1,
+  offered from a+2 (a+2 with its record decided and its slot free), DATA beat 0 on the
+  requester's link from a+3. A MEM report with ``tmo_err_valid_o`` in a+1 or earlier wins;
+  one that would be registered in a+1 or later (``tmo_err_valid_o`` in a+2 or later) is
+  cancelled. In cycles of a forwarded line whose beat 1 is on direct transfer's input in
+  cycle t: lane register t+1, d = t+2, DATA beat 0 on the requester's link t+3, the line's
+  forward done event t+3. A report with ``tmo_err_valid_o`` in t+2 or earlier wins; one
+  that would be registered in t+2 or later (``tmo_err_valid_o`` in t+3 or later) is
+  cancelled. A restarted snoop timer
   still times the entry's other answers (Inv-Acks); if one of them is missing the timer fires
   one period later, the missing Inv-Ack is counted as given (relayed), and the requester of a
   committed line gets no RSPH_ERR (``doc/units/tracker.rst``, Error completion); an ATOMIC's
@@ -407,11 +430,12 @@ What a timeout does:
   delivers its DATA from memory (the tracker sends no RSPH_ERR in its place,
   ``doc/units/tracker.rst``), or gives it to the atomic unit; the missing Inv-Acks are relayed
   as given.
-- Cancellation in the report stage: a start, stop or restart event of the entry and kind in
-  the cycle in which the report would be registered (the s2 cycle), or in an earlier cycle
-  since the pick, cancels it (no report, no log). Once ``tmo_err_valid_o`` is high, the tracker carries
-  out the error completion, and an answer of that entry and kind arriving in the same cycle or
-  later is the late answer: dropped by the unit that receives it and reported as CCP_ILLEGAL
+- Cancellation in the report stage: a start, stop or restart event of the entry and kind (a
+  high ``tmo_mem_arrived_i`` is a memory stop) in the cycle in which the report would be
+  registered (the s2 cycle), or in an earlier cycle since the pick, cancels it (no report, no
+  log). Once ``tmo_err_valid_o`` is high, the tracker carries out the error completion, and
+  an answer of that entry and kind arriving in the same cycle or later is the late answer:
+  dropped by the unit that receives it and reported as CCP_ILLEGAL
   (snoop answer without data) or MEM_RESP (the late R or B, by the tracker's late-completion
   event).
 - An Inv-Ack (an answer without data) is counted by the snoop unit, whose stop event is
@@ -428,8 +452,9 @@ What a timeout does:
   when the answer finally arrives (and HN_FLT_OVF is set when MEM_TMO is still logged).
 - The tracker sends the stop event of a timed-out kind when it completes the error.
 - Timing: the start and stop events and the per-entry records come from registers of the
-  tracker and snoop unit; direct transfer's restart is a compare of its registered entry with
-  the registered report and a decode (about 8 gate levels) in front of the s2 cancellation.
+  tracker and snoop unit; direct transfer's snoop restart is a compare of its registered
+  entry with the registered report and a decode (about 8 gate levels), its read-arrived level
+  an OR of N_MEM flops (at most 2 levels), in front of the stop and the s2 cancellation.
   The s1 pick and the s2 select each take about 15 gate levels after their inputs (a
   log-depth first-one or OR tree and one AND-OR level). Not yet timed in ASAP7.
 

@@ -630,9 +630,11 @@ Timeout events
 Registered pulses per entry, one cycle after their cause: ``tmo_req_start_o`` (allocation,
 victim entries included), ``tmo_req_stop_o`` (free), ``tmo_mem_start_o`` (the entry's
 ``mr_*`` or ``mw_*`` handshake: its AR, or its write into the memory interface's write
-intake, issued), ``tmo_mem_stop_o`` (a ``rd_done_valid_i`` or ``mw_done_valid_i`` of the entry
-after which no read or write of it is selected or outstanding). ``trk_ent_src_o`` and
-``trk_ent_line_o`` are the entries' ``src`` and ``line`` flops, valid while the entry is.
+intake, issued), ``tmo_mem_stop_o`` (a ``mw_done_valid_i`` of the entry after which no read
+or write of it is outstanding; a read's memory timer is stopped by direct transfer once the
+read's line has arrived, before its ``rd_done_valid_i``: ``doc/units/safety.rst``,
+Timeouts). ``trk_ent_src_o`` and ``trk_ent_line_o`` are the entries' ``src`` and ``line``
+flops, valid while the entry is.
 
 Atomic operations
 -----------------
