@@ -309,8 +309,9 @@ Flag             Set / cleared
 ``again``        action with ``act_again_i`` / the relook it causes (``again_go``, Recovery
                  recall) or allocation
 ``mem_err``      memory timeout before the action / allocation
-``mem_tmo``      memory timeout reported (``tmo_err`` kind MEM) / allocation; a read or write
-                 done while set is the late completion (``flt_late_mem_o``)
+``mem_tmo``      memory timeout reported (``tmo_err`` kind MEM) / allocation, or a new read
+                 selected; a read or write done while set is the late completion
+                 (``flt_late_mem_o``)
 ``snp_err``      snoop timeout / applied when the entry's snoops are done
 ``mem_src``      action with data source memory / allocation
 ``fwd``          action with a forward / allocation
@@ -500,17 +501,19 @@ Error completion (timeouts)
 The safety manager (``doc/units/safety.rst``, Timeouts) reports at most one timeout error per
 cycle on ``sm_tmo_err_*``; the tracker decodes it (``ehn_trk_evt``) and acts on kinds MEM and
 SNP of a valid entry (kind REQ is reported only; an error naming a free entry changes
-nothing). "The requester is answered RSPH_ERR" below means: the entry's response fields become
-RSPH_ERR (txnid kept, hid, grant and ack count zero) and, when the entry has no response pending,
-one is made pending; a response already pending or selected in this cycle goes out as RSPH_ERR
-instead (a response loaded into ``rsp_*`` in this cycle is sent as it was, and then RSPH_ERR
-follows only when the entry owes the requester a line, below). Once the requester is answered
-RSPH_ERR the entry no longer waits for a COMP_ACK (none follows RSPH_ERR). An error completion
-ends the wait for the atomic unit's done only when it drops the entry's line (the *lost* cases
-below: a memory line not committed at a MEM timeout, a forwarded line not committed at a SNP
-timeout); otherwise the line still reaches the unit and its done comes (a committed line, or
-the memory line of an action with invalidations only at a snoop timeout, which goes to the
-unit once the missing Inv-Acks are counted as given).
+nothing). A timeout fails an answer only when what the answer needs was to come from what timed
+out: memory's line or the entry's write at a MEM timeout, the forward target's line or the
+snoops a PUT_ACK or COMP is held for at a SNP timeout. "The requester is answered RSPH_ERR"
+below means: the entry's response fields become RSPH_ERR (txnid kept, hid, grant and ack count
+zero) and, when the entry has no response pending, one is made pending; a PUT_ACK or COMP held
+for the write or the snoops (``rsp_wait``: pending, never selected while held) goes out as
+RSPH_ERR instead. Once the requester is answered RSPH_ERR the entry no longer waits for a
+COMP_ACK (none follows RSPH_ERR). An error completion ends the wait for the atomic unit's done
+only when it drops the entry's line (the *lost* cases below: a memory line not committed at a
+MEM timeout, a forwarded line not committed at a SNP timeout); otherwise the line still
+reaches the unit and its done comes (a committed line, or the memory line of an action with
+invalidations only at a snoop timeout, which goes to the unit once the missing Inv-Acks are
+counted as given).
 
 A requester is owed a line only while none has been committed to it. Direct transfer commits
 a line when no timeout can drop it any more: a memory line when its destination (the
@@ -524,32 +527,61 @@ commit is another answer's: a missing Inv-Ack, which the snoop unit relays), and
 is still awaited. A committed line may still be discarded by the requester's isolation; that
 case is decided by ``sent`` (Isolation).
 
-- MEM kind, the entry's action already received: the requester is answered RSPH_ERR when a
-  response is pending or selected now, or when it waits for a COMP_ACK after DATA from memory
-  that has not been committed (the action's data source was memory and ``dlv`` is clear:
-  that line is lost; a line given back by a stalled destination included); a PUT_ACK or COMP
-  held for
-  the write (``rsp_wait``) is released at once as RSPH_ERR. Otherwise (for example a GetS
-  served by a forward whose speculative read is late) nothing is sent. The entry keeps its
-  outstanding read or write flag and frees only after the late ``rd_done_valid_i`` or
-  ``mw_done_valid_i`` (the AXI ID is the entry index, and direct transfer marks the read DROP).
+- MEM kind, the entry's action already received: the requester is answered RSPH_ERR when it
+  waits for a COMP_ACK after DATA from memory that has not been committed (the action's data
+  source was memory and ``dlv`` is clear: that line is lost; a line given back by a stalled
+  destination included), or when its PUT_ACK or COMP is held for the write (``rsp_wait``),
+  which is then released at once as RSPH_ERR. Otherwise nothing is sent and the answer is the
+  row's: a GRANT (GM6, whose speculative read's data is not used), pending or already sent,
+  goes out as GRANT and its COMP_ACK is awaited; a GetS served by a forward whose speculative
+  read is late gets its DATA. The entry keeps its outstanding read or write flag and frees only
+  after the late ``rd_done_valid_i`` or ``mw_done_valid_i`` (the AXI ID is the entry index, and
+  direct transfer marks the read DROP).
 - MEM kind, action not yet received (a speculative read timed out before the lookup's action):
-  the entry records ``mem_err``. Its action is then answered RSPH_ERR when the action has a
-  response (GRANT, PUT_ACK, COMP, ERR) or is DATA from memory; a DATA from an owner (forward)
-  proceeds normally; no COMP_ACK is awaited.
+  the entry records ``mem_err``; a timeout in the cycle of the action counts as before it. Its
+  action is answered RSPH_ERR, with no COMP_ACK awaited, when it is DATA from memory taken from
+  that speculative read (``act_mem_rd_i`` clear). Every other action is applied as its row
+  gives it: a GRANT (GM6) with its COMP_ACK awaited, a DATA from an owner (forward), a DATA
+  from memory with a new read (``act_mem_rd_i``: the lookup had no speculative read, as the
+  re-lookup after a full-set wait, which starts only after the late read's done), and the
+  RSPK_ERR of an illegal row or a directory error. ``mem_tmo`` clears when a new read of the
+  entry is selected, so that read's done is not reported late.
 - SNP kind: the entry records ``snp_err`` and acts when its snoops are done (the
   ``snp_done_i`` pulse that the snoop unit sends after counting the missing answers; at once
-  when the snoop wait is already clear): the requester is answered RSPH_ERR when a response is
-  pending (a PUT_ACK or COMP held for the snoops included) or when it waits for a COMP_ACK,
+  when the snoop wait is already clear): the requester is answered RSPH_ERR when its PUT_ACK
+  or COMP is held for the snoops (a PutV, rows PV2 and PV3), or when it waits for a COMP_ACK,
   the action forwarded the request and the forwarded line has not been committed (``dlv``
   clear: the line was to come from the silent owner; it is lost). When the action sent only
-  invalidations and its GRANT or DATA is already out, or the forwarded line was committed and
-  the silent target was a sharer, nothing more is sent: the snoop unit has relayed the
-  missing Inv-Acks and the requester completes with COMP_ACK.
+  invalidations (its GRANT or DATA pending or already out), or the forwarded line was
+  committed and the silent target was a sharer, nothing more is sent: the snoop unit has
+  relayed the missing Inv-Acks as given, the GRANT or DATA goes out as the row gives it and
+  the requester completes with COMP_ACK.
   A memory write of the entry (a PutV after a forward) still goes, and its RSPH_ERR follows the
   write's ``mw_done_valid_i``.
 - The entry's memory timer is stopped by the late done (Timeout events); the snoop timer by
   the snoop unit. A late answer after the error is dropped by the unit that receives it.
+
+By request kind, with the rows of ``doc/protocol.rst``:
+
+- GetS and GetM: RSPH_ERR only for a lost line (DATA from memory at a MEM timeout, DATA from
+  the forward target at a SNP timeout, neither committed); the rows that record the requester
+  are then repaired (below). GM6 (GRANT, data none) is never failed by a timeout.
+- PutS and PutE: no memory access and no snoops, so no MEM or SNP timeout of theirs.
+- PutM and PutO (PUT_ACK with a write): a MEM timeout of the write releases the held PUT_ACK
+  as RSPH_ERR. Their rows record no requester (it leaves the line), so no repair follows;
+  the client, answered RSPH_ERR, keeps its line while the directory no longer names it
+  (Known weaknesses).
+- GetV (any class): RSPH_ERR only for a lost line, as for GetS; its rows record no requester.
+- PutV (any class): its COMP is held for its write and snoops, and a MEM timeout of the write
+  or a SNP timeout of its snoops (PV2, PV3) makes it RSPH_ERR; its rows record no requester.
+- ATOMIC: the atomic unit's answer fails only with a lost line (AT1, AT2 at a MEM timeout of
+  their read, AT3 at a SNP timeout of the forward); AT2's invalidations alone fail nothing.
+  Its rows record no requester.
+- An RC requester sends only GetV, PutV and ATOMIC and is never recorded as a holder.
+- Isolation (below) answers the port's pending responses and undelivered lines RSPH_ERR
+  whatever its rows recorded (a GM6 GRANT included), and no Rmv step follows: the directory
+  is left to the isolation sweep (``doc/units/snoop_filter.rst``, Isolation sweep), which
+  recalls the ways the isolated port owns and takes it out of every other way that names it.
 
 Directory repair (``doc/protocol.rst``, Error completion repair). The row a Get met may have
 recorded its requester, and a forward's silent target stays recorded; the entry takes them out
@@ -557,7 +589,7 @@ before it frees:
 
 - ``rmv_req`` is set for a GetS or GetM (``get``) that owes its requester a line at the error
   (the new RSPH_ERR above), or whose action is DATA from memory answered RSPH_ERR after
-  ``mem_err``;
+  ``mem_err`` (the timed-out speculative read's line);
 - ``rmv_fwd`` is set for a GetS, GetM or GetV whose snoop timeout applies with ``fwd`` and no
   committed line (``dlv`` clear).
 
@@ -788,9 +820,8 @@ Estimates in gate levels against the 15-20 levels of a 2 ns stage at the ASAP7 s
 Known weaknesses
 ----------------
 
-- A memory timeout before the action, with the action's DATA then coming from an owner, is
-  not answered RSPH_ERR (the forward proceeds); after the action, only a requester waiting
-  for memory data is answered.
+- A PutM or PutO whose write times out is answered RSPH_ERR, and its row has already taken
+  the requester out of the directory, while the client keeps the line (Error completion).
 - An I/O COMP_ACK naming another requester's entry is ignored without a fault event.
 - An error completion ends an ATOMIC's done wait only when the entry's line is lost (not
   committed at a MEM timeout of a memory line, or at a SNP timeout of a forward); that direct
@@ -978,3 +1009,45 @@ atomic_alu, atomic_held_mesi and atomic_poison among them, with the checker
 holds one) bound: pass, the checker fired nothing. No run reached a recall step with sharers
 left (edge-pair has one MESI-class port, so its recovery takes one step). Not run: the tracker
 unit bench (it drives the removed ``at_en_i``), soc-cluster simulation.
+
+Error completion by what the answer needs (this revision)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A timeout fails only an answer that needs what timed out (Error completion): a pending GRANT
+(GM6) is no longer replaced at a MEM or SNP report, ``mem_err`` fails only DATA from the
+timed-out speculative read (``act_mem_err``; a report in the action's own cycle included), the
+response fields are rewritten only for an answer that becomes RSPH_ERR, and ``mem_tmo`` clears
+when a new read is selected. Run on the previous RTL and on this one, with the same verdicts:
+
+- edge-pair: tmo_holder_mem, fault_mem_tmo, fault_snp_tmo, inj_tmo_mem, inj_tmo_snp,
+  safety_mem_tmo_race, safety_tmo_race, safety_snp_tmo_example, mesif_fwd_clean_tmo,
+  atomic_err_recover, atomic_err_fence, iso_rsp_burst, safety_isolation, iso_dat_committed,
+  iso_atomic_held, iso_comp_ack_held, read_miss, write_back, random_mix, rc_getv_putv,
+  atomic_alu, mem_read_error, dir_error_moesi, race_putm_fwd_getm_moesi and share_moesi pass;
+  tmo_holder_snp_mesi, tmo_holder_snp_moesi, tmo_holder_snp_mesif, snp_tmo_inv_after_data and
+  atomic_o_sharer_tmo skip as listed (one MESI-class port);
+- a four-port point with every port MESI-class, 32 entries and a 64-set 4-way filter (not a
+  shipped configuration): the same sixteen timeout tests with the four that need several
+  MESI-class ports pass, except fault_mem_tmo and safety_snp_tmo_example, which fail on both
+  RTLs (safety_snp_tmo_example with the same message; fault_mem_tmo's third injection finds
+  an event of the second in the log, MEM_TMO before and MEM_RESP after: by reading the two
+  logs, the second injection's GetS met a full set, and its re-lookup's read, slow like the
+  first, now times out and is answered RSPH_ERR then instead of at the re-lookup);
+- the tracker unit bench (30 cases; it drives no timeout): pass.
+
+On this RTL only, in the four-port point: iso_rsp_burst, safety_isolation, iso_dat_committed,
+iso_atomic_held, iso_comp_ack_held, iso_dat_beat0_held, iso_release_mesif_fwd, read_miss,
+write_back, random_mix, random_mix_shared, share_moesi, race_putm_fwd_getm_moesi,
+race_inv_upgrade, dir_error_moesi, atomic_dir_o_sharer, atomic_held_moesi and
+race_evict_moesi pass. Two scratch checks (not committed) ran on both RTLs there. GM6: in
+MOESI, port 0 holds a line in O and port 1 in S; port 0 holds its RSP link for 900 cycles
+behind the PUT_ACKs of four PutE and then sends GetM of the line, with memory slow on it
+(HN_TMO_MEM 200) or port 1 silent for it (HN_TMO_SNP 256): before, RSPH_ERR, the client
+kept O and its PutO was answered RSPH_ERR with CCP_ILLEGAL; now GRANT M, MEM_TMO and MEM_RESP
+or SNP_TMO logged, and its PutM answered PUT_ACK without a fault. Full set: a GetS of a fifth
+line of a set whose victim's holder holds its SNP link for 900 cycles, HN_TMO_MEM 100, the
+line's first read slow: before, RSPH_ERR and then DATA for the one txnid, and MEM_RESP
+counted twice; now DATA only, MEM_TMO and MEM_RESP once each. ``make lint CONFIG=edge-pair``:
+pass. Not run: soc-cluster, ``make elab``, the proofs, gate depth or timing of the changed
+paths (``tmo_mem_vec_i`` now reaches the action's response and completion flags through one
+more AND-OR term); no committed test reaches GM6 at a timeout or the full-set case.

@@ -6,12 +6,13 @@
 // entry frees when complete: action received, no read or write needed or outstanding, no
 // COMP_ACK, snoop answer or atomic done awaited and no response pending or selected. While
 // the snoop wait is set the write is not requested and a PUT_ACK or COMP is held (GRANT is
-// not). Timeout errors (kinds MEM and SNP) and isolation turn the requester's answer into
-// RSPH_ERR, but a timeout never after a line of the entry was committed (cmt_vec_i), an
-// isolation never after its DATA was on the link (sent_vec_i) (doc/units/tracker.rst, Error
-// completion and Isolation); a Get so answered then repairs the directory with one or two
-// RmvI / RmvS lookups of its own before it frees. A freeing entry with a successor wakes it:
-// several may free at once, and their successors are woken one per cycle (ehn_trk_wake).
+// not). Isolation turns the requester's answer into RSPH_ERR, and a timeout error (kind MEM
+// or SNP) an answer that needs what timed out, but a timeout never after a line of the entry
+// was committed (cmt_vec_i), an isolation never after its DATA was on the link (sent_vec_i)
+// (doc/units/tracker.rst, Error completion and Isolation); a Get so answered then repairs the
+// directory with one or two RmvI / RmvS lookups of its own before it frees. A freeing entry
+// with a successor wakes it: several may free at once, and their successors are woken one per
+// cycle (ehn_trk_wake).
 // Timing: flag update from decoded vectors in one stage; completion is a register formed
 // from the flags' next values; one next pointer is selected and decoded.
 // Latency: flags set in cycle t are visible in cycle t+1; an entry whose last condition
@@ -359,9 +360,16 @@ module ehn_trk_entry (
   wire [TRK_DEPTH-1:0] act_snp_vec;  // snoop answers awaited
   wire [TRK_DEPTH-1:0] act_at_vec;  // atomic done awaited
   wire [TRK_DEPTH-1:0] act_again_vec;  // recall step: relook when done
+  wire [TRK_DEPTH-1:0] act_mem_err;  // the action's DATA is the timed-out speculative read's
   wire [TRK_DEPTH-1:0] act_err_ent;  // the entry's answer is RSPH_ERR (timeout, isolation)
 
-  assign act_err_ent = mem_err_q | iso_i;
+  // A memory timeout before the action fails only an answer that needs that read's line: DATA
+  // from memory without a new read (act_mem_rd_i: the lookup had no speculative read, as after
+  // a full-set wait, and the line comes from the new read). GRANT (GM6) and DATA from an owner
+  // need no memory line and are sent as the row gives them. A timeout in the action's own
+  // cycle counts as before it (mem_apply needs act_done_q; direct transfer drops the line).
+  assign act_mem_err = (mem_err_q | tmo_mem_vec_i) & {TRK_DEPTH{act_rsp_mem & ~act_mem_rd_i}};
+  assign act_err_ent = act_mem_err | iso_i;
   assign act_full_vec = act_vec_i & {TRK_DEPTH{act_sf_full_i}};
   assign act_relook_vec = act_full_vec & {TRK_DEPTH{act_wait_i == WAIT_NOW}};
   assign act_setw_vec = act_full_vec & {TRK_DEPTH{act_wait_i == WAIT_SET}};
@@ -375,7 +383,7 @@ module ehn_trk_entry (
   // DATA (memory or owner) to an isolated requester is discarded by direct transfer: the
   // tracker answers RSPH_ERR in its place.
   assign act_rsp_vec      = act_vec_i & ~rmv_step_q & ({TRK_DEPTH{act_rsp_any}} |
-                                                       ({TRK_DEPTH{act_rsp_mem}} & mem_err_q) |
+                                                       act_mem_err |
                                                        ({TRK_DEPTH{act_rsp_data}} & iso_i));
   // An RSPH_ERR with a write (the poisoned data of a directory error) is held like a PUT_ACK:
   // the client reuses the write-data slot once answered.
@@ -385,9 +393,9 @@ module ehn_trk_entry (
   assign act_snp_vec = act_vec_i & {TRK_DEPTH{act_snp}};
   // The atomic unit's done comes only with a line: not for an action answered RSPK_ERR (a
   // directory error: act_ok is 1 for it, as its poisoned write must be recorded), nor for
-  // memory data after a memory timeout (mem_err_q: the late line is dropped).
-  assign act_at_vec = act_vec_i & {TRK_DEPTH{act_ok & ~act_rsp_err}} & atomic_q &
-                      ~(mem_err_q & {TRK_DEPTH{act_rsp_mem}}) & ~rmv_step_q;
+  // memory data after a memory timeout (act_mem_err: the late line is dropped).
+  assign act_at_vec = act_vec_i & {TRK_DEPTH{act_ok & ~act_rsp_err}} & atomic_q & ~act_mem_err &
+                      ~rmv_step_q;
   assign act_again_vec = act_vec_i & {TRK_DEPTH{act_ok & act_again_i}};
 
   // T2: a chain head that reads memory has its speculative read either loaded into the
@@ -403,17 +411,20 @@ module ehn_trk_entry (
   // -------------------------------------------------------------------------
   // Error completion and isolation (doc/units/tracker.rst)
   // -------------------------------------------------------------------------
-  // Memory timeout after the action: the requester is answered RSPH_ERR now (a response
-  // still to send is replaced; DATA from memory that will not come is replaced by a new
-  // RSPH_ERR); before the action: mem_err_q makes the action's answer RSPH_ERR. The entry
-  // stays until its late read or write done. Snoop timeout: applied once the snoop unit has
-  // counted the missing answers (snp_done_i): a response still to send is replaced, and a
-  // requester that waits for a forwarded line gets a new RSPH_ERR. With a new or replaced
-  // RSPH_ERR no COMP_ACK is awaited any more. A line already committed (dlv: taken by its
-  // destination or a forwarded line decided, which no timeout drops; a later timeout is
-  // another target's missing Inv-Ack, counted as given) is not lost: no RSPH_ERR follows its
-  // DATA, the COMP_ACK is still awaited. An ATOMIC's done wait ends only with a lost line:
-  // a snoop timeout of an action with invalidations only still gives the unit its line.
+  // A timeout fails only an answer that needs what timed out. Memory timeout after the
+  // action: DATA from memory that will not come is replaced by a new RSPH_ERR, and a PUT_ACK
+  // or COMP held for the write (rsp_wait) is released at once as RSPH_ERR; before the action:
+  // act_mem_err (above). The entry stays until its late read or write done. Snoop timeout:
+  // applied once the snoop unit has counted the missing answers (snp_done_i): a requester that
+  // waits for a forwarded line gets a new RSPH_ERR, and a PUT_ACK or COMP held for the snoops
+  // becomes RSPH_ERR. A GRANT (GM6: a speculative read it does not use, invalidations whose
+  // missing Inv-Acks the snoop unit relays as given) is never held and is sent as it is, still
+  // pending or not. With a new or replaced RSPH_ERR no COMP_ACK is awaited any more. A line
+  // already committed (dlv: taken by its destination or a forwarded line decided, which no
+  // timeout drops; a later timeout is another target's missing Inv-Ack, counted as given) is
+  // not lost: no RSPH_ERR follows its DATA, the COMP_ACK is still awaited. An ATOMIC's done
+  // wait ends only with a lost line: a snoop timeout of an action with invalidations only
+  // still gives the unit its line.
   wire [TRK_DEPTH-1:0] mem_apply;  // memory timeout of an entry whose action is done
   wire [TRK_DEPTH-1:0] snp_due;  // snoop timeout recorded
   wire [TRK_DEPTH-1:0] snp_apply;  // ... and the entry's snoops are done
@@ -423,6 +434,7 @@ module ehn_trk_entry (
   wire [TRK_DEPTH-1:0] dlv_now;  // a line of the entry is (or has been) committed
   wire [TRK_DEPTH-1:0] sent_now;  // a DATA of the entry is (or has been) on the link
   wire [TRK_DEPTH-1:0] err_new;  // a new RSPH_ERR to send
+  wire [TRK_DEPTH-1:0] err_rep;  // a pending response replaced by RSPH_ERR
   wire [TRK_DEPTH-1:0] err_told;  // the requester gets RSPH_ERR: no COMP_ACK follows
   wire [TRK_DEPTH-1:0] iso_close;  // isolated request not yet looked up: answered RSPH_ERR
   wire [TRK_DEPTH-1:0] iso_rsp;  // isolated requester's response still to send
@@ -439,7 +451,9 @@ module ehn_trk_entry (
   assign sent_now = sent_q | sent_vec_i;
   // (rsp_gnt_i is only given to an entry with rsp_pend_q set.)
   assign err_new = err_owed & ~rsp_pend_q;
-  assign err_told = err_apply & (rsp_pend_q | err_new);
+  // (A held response is pending: it cannot be selected while held.)
+  assign err_rep = err_apply & rsp_pend_q & (rsp_wait_q | err_owed);
+  assign err_told = err_rep | err_new;
   // Isolation: a request without data of an isolated requester that waits for its (re-)
   // lookup is not looked up; it is answered RSPH_ERR and frees, waking its successor.
   assign iso_close  = iso_i & nodata_q & ~rmv_step_q & valid_q & ~act_done_q &
@@ -453,19 +467,21 @@ module ehn_trk_entry (
   // isolation once here (iso_i), after the slot has seen it: no line is first offered after
   // the cycle of iso_i's rise at direct transfer, so sent_now holds every line that completes.
   assign iso_new = iso_i & valid_q & comp_wait_q & (mem_src_q | fwd_q) & ~sent_now & ~rsp_pend_q;
-  assign rsp_err_wr = err_apply | iso_close | iso_rsp | iso_new;
+  assign rsp_err_wr = err_told | iso_close | iso_rsp | iso_new;
 
   always @* begin
     mem_err_d = (mem_err_q | (tmo_mem_vec_i & valid_q & ~act_done_q)) & ~alloc_vec_i;
-    mem_tmo_d = (mem_tmo_q | (tmo_mem_vec_i & valid_q)) & ~alloc_vec_i;
+    // A read selected after the late done (a full-set re-lookup's new read) is not late.
+    mem_tmo_d = ((mem_tmo_q & ~rd_gnt_i) | (tmo_mem_vec_i & valid_q)) & ~alloc_vec_i;
     snp_err_d = snp_due & ~snp_apply & ~alloc_vec_i;
   end
 
   // Directory repair after an error completion (doc/units/tracker.rst, Error completion):
   // a GetS or GetM whose row recorded the requester and that is answered RSPH_ERR for its
-  // line (owed a line at a timeout, or memory data after a memory timeout before the action)
+  // line (owed a line at a timeout, or the timed-out speculative read's line, act_mem_err)
   // takes the requester out of the directory again (RmvI; RmvS for a GetM from S); a Get
   // whose forwarded line did not come at a snoop timeout takes the silent target out (RmvI).
+  // No other timeout answers a Get RSPH_ERR (a GRANT is sent as the row gives it).
   // Each repair is a lookup of the entry, made like a recall step: when the entry is done it
   // does not free but looks up again (rmv_go), the requester's repair first. The repair
   // steps' actions answer no one; the entry frees after the last and wakes its chain.
@@ -474,11 +490,10 @@ module ehn_trk_entry (
   wire [TRK_DEPTH-1:0] rmv_go;  // a repair step starts now
   wire [TRK_DEPTH-1:0] rmv_go_req;  // ... the requester's
 
-  assign rmv_req_set = get_q & ~rmv_step_q &
-                       (err_owed | (act_vec_i & mem_err_q & {TRK_DEPTH{act_rsp_mem}}));
+  assign rmv_req_set = get_q & ~rmv_step_q & (err_owed | (act_vec_i & act_mem_err));
   assign rmv_fwd_set = nodata_q & ~rmv_step_q & snp_apply & fwd_q & ~dlv_now;
-  assign rmv_go = rmv_go_q;
-  assign rmv_go_req = rmv_go_q & rmv_req_q;
+  assign rmv_go      = rmv_go_q;
+  assign rmv_go_req  = rmv_go_q & rmv_req_q;
 
   always @* begin
     rmv_req_d  = (rmv_req_q | rmv_req_set) & ~rmv_go_req & ~alloc_vec_i;
