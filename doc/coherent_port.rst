@@ -339,10 +339,13 @@ The home sends ERR for a request with data only after its data has been taken (a
 except when the data has not arrived within the pairing bound or the port is cleared; a line
 that arrives after that is discarded as a line without a request.
 
-A Get answered RSPH_ERR leaves the line as the client held it (a GetM from S keeps S). After a
-snoop or memory timeout the home's directory agrees: it names the requester as it held the
-line before the request (``doc/protocol.rst``, Error completion repair), and a silent owner
-whose line was lost is no longer named.
+A Get answered RSPH_ERR leaves the line as the client held it (a GetM from S keeps S). A snoop
+or memory timeout answers a Get RSPH_ERR only when the line its answer needs was to come from
+what timed out (memory's line, the forward target's line); otherwise the Get is answered as
+its row gives it (a GetM from O is granted M whatever its speculative read or a silent
+sharer does). After a timeout's RSPH_ERR the home's directory agrees with the client: it names
+the requester as it held the line before the request (``doc/protocol.rst``, Error completion
+repair), and a silent owner whose line was lost is no longer named.
 
 Port clear (isolation or soft reset): the ingress retires every request still queued for the
 port with ERR, discards its lines (without an answer), reclaims its credits and forgets its

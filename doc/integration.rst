@@ -414,9 +414,13 @@ isolate automatically.
                               from every MESI-class port (``doc/protocol.rst``, Directory
                               errors)
 4   REQ_TMO      UNCORR  --   a request did not complete in HN_TMO_REQ cycles (report only)
-5   SNP_TMO      UNCORR  yes  silent snoop target: the requester got RSPH_ERR, a silent
-                              owner's line was written poisoned; isolate and reset the port
-6   MEM_TMO      UNCORR  --   memory did not answer in HN_TMO_MEM; requester got RSPH_ERR
+5   SNP_TMO      UNCORR  yes  silent snoop target: a requester whose line it was to forward
+                              got RSPH_ERR, as did a PutV that waited for its answer (a
+                              missing Inv-Ack of a Get or ATOMIC is counted as given); a
+                              silent owner's line was written poisoned; isolate and reset the
+                              port
+6   MEM_TMO      UNCORR  --   memory did not answer in HN_TMO_MEM; a requester that needed
+                              that read's line or that write got RSPH_ERR
 7   MEM_RESP     UNCORR  --   SLVERR/DECERR or stray ID from memory; a write lost after its
                               retry leaves memory's copy of the line unknown
 8   IOP_PROTO    UNCORR  --   an I/O master's burst the bridge cannot serve (no address

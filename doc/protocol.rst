@@ -271,11 +271,16 @@ exhaustive key check covers those keys with an illegal row (BSY).
 Error completion repair
 -----------------------
 
-A GetS or GetM whose row recorded the requester (as owner, forwarder or sharer) and that a
-snoop or memory timeout then answers RSPH_ERR (``doc/units/safety.rst``, Timeouts;
-``doc/units/tracker.rst``, Error completion) would leave the directory naming a client that
-does not hold the line: GS1 to GS4, GS12 and GM1 to GM3 before a memory timeout, GS6, GS7,
-GS8, GS10, GS13, GM5 and GM7 before a snoop timeout of the forward. The client keeps the line
+A snoop or memory timeout answers a Get RSPH_ERR only when the line its answer needs was to
+come from what timed out: memory's line at a memory timeout (a row with data ``mem``), the
+forward target's line at a snoop timeout (a row with ``FGS`` or ``FGM``), in either case not
+yet committed to the requester (``doc/units/safety.rst``, Timeouts; ``doc/units/tracker.rst``,
+Error completion). A row whose answer needs neither is answered as the row gives it: a
+speculative read it does not use may time out, and a silent sharer's Inv-Ack is relayed as
+given. A GetS or GetM whose row recorded the requester (as owner, forwarder or sharer) and
+that a timeout so answers RSPH_ERR would leave the directory naming a client that does not
+hold the line: GS1 to GS4, GS12 and GM1 to GM3 at a memory timeout of their read, GS6, GS7,
+GS8, GS10, GS13, GM5 and GM7 at a snoop timeout of the forward. The client keeps the line
 as it held it before the request (``doc/coherent_port.rst``, Error response). After such an
 answer the tracker entry, instead of freeing, looks up its line again, once per port to take
 out, with a home-internal message whose ``r`` is the port named in the lookup's txnid field,
@@ -314,8 +319,11 @@ DIR_I; after GS10 and GS13 the other sharers stay (DIR_S); after GM7 from S the 
 stays the one sharer (DIR_S). The repair looks up through the normal lookup path: a directory
 error or a set fence on the way is handled as for any lookup (Directory errors; an RSPK_ERR
 answer of a repair is sent to no one), and the busy-state and full-set rules apply (its rows
-never allocate a way). GM6 (GRANT, data none) and the Put, GetV, PutV and ATOMIC rows record
-no requester that a timeout leaves without its line, so they have no requester step.
+never allocate a way). GM6 (GRANT, data none) records its requester but needs no line: no
+timeout answers it RSPH_ERR (its speculative read is not used; a silent sharer's Inv-Ack is
+relayed as given), so the directory's DIR_EM with owner ``r`` is the client's M and its later
+PutM or PutE meets PM1 or PE1. The Put, GetV, PutV and ATOMIC rows record no requester, so
+they have no requester step.
 
 Back-invalidation
 -----------------

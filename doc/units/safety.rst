@@ -345,14 +345,18 @@ What a timeout does:
 - Snoop timeout (SNP_TMO, PORT = the silent target): ``tmo_err`` with kind SNP. The tracker and
   snoop unit complete the entry as if the silent target had answered without data (Inv-Ack
   relayed for a missing Inv-Ack; a missing forward answer completed by direct transfer, whose
-  forward done ends the entry's snoop wait, ``doc/units/snoop.rst`` Safety); the line is treated
-  as lost: the requester is answered with RSPH_ERR, and when the silent target was the line's
-  owner the line is written to memory poisoned. When the silent target was the MESIF forwarder
-  (DIR_F: a clean copy, which memory holds) memory is left as it was.
+  forward done ends the entry's snoop wait, ``doc/units/snoop.rst`` Safety). A line the silent
+  target was to forward is treated as lost: the requester is answered with RSPH_ERR, and when
+  the silent target was the line's owner the line is written to memory poisoned. A missing
+  Inv-Ack loses no line: the requester's DATA from memory or GRANT is sent as its row gives it
+  (a PutV's COMP, held for the snoops, is answered RSPH_ERR). When the silent target was the
+  MESIF forwarder (DIR_F: a clean copy, which memory holds) memory is left as it was.
 - Memory timeout (MEM_TMO, PORT = the requester): ``tmo_err`` with kind MEM. The requester is
-  answered with RSPH_ERR. The AXI ID is the tracker entry, so the entry may not take a new
-  memory access before the late R (last beat) or B has arrived and been dropped; the tracker
-  keeps it until then.
+  answered with RSPH_ERR when its answer needs the access that timed out: a line from memory
+  not yet committed, or the write a PUT_ACK or COMP waits for. Otherwise (a speculative read
+  that the row does not use: a GRANT, a DATA from an owner) the answer is the row's. The AXI
+  ID is the tracker entry, so the entry may not take a new memory access before the late R
+  (last beat) or B has arrived and been dropped; the tracker keeps it until then.
 - Timer events: the snoop timer starts when the snoop unit issues the entry's snoops and stops
   when it has counted the last answer (one cycle after that answer's event); the memory timer
   starts at the entry's AR or write intake and stops at the tracker's registered read or write
