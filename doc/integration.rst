@@ -650,8 +650,12 @@ results and the unit pages, those an integrator meets:
   an INV_ACK or SNP_ACK a cycle or two after a late forwarded line of the same port can be
   counted off in its place (SNP_TMO then names a port that answered). Isolate (ISO_AUTO with
   SNP_TMO fatal) and reset a port that timed out.
-- A memory timeout before an owner's DATA is not answered RSPH_ERR; a restarted snoop timer
-  can give a requester its DATA and, one period later, RSPH_ERR (a second, silent-sharer fault).
+- A timeout answers RSPH_ERR only a request whose answer needed what timed out: a GetM
+  answered GRANT or DATA while a sharer's Inv-Ack timed out completes, and the silent sharer's
+  copy stays stale until the port is isolated and reset (Safety manager, Timeouts).
+- A read's memory timer stops when its line has arrived at the home: a requester that never
+  takes DAT again holds its lines and entries (and other ports' requests of those lines wait
+  behind them) until its request timeout reports REQ_TMO and software isolates the port.
 - Every read goes to memory, also for a line wholly in the write-back buffer. A write lost
   (an error to its retry, or no B within the write timeout) leaves memory's copy unknown
   (MEM_RESP) and the line's later reads poisoned until it is written again; past

@@ -501,7 +501,8 @@ recovery behind it run as for a real fault:
   and drops the message; the ingress keeps a DAT beat with bad control parity, marked poisoned
   (``doc/units/ingress.rst``, Parity and illegal messages); both raise CCP_PARITY with PORT.
   What then ends the transaction a dropped message belonged to: for a snoop answer the snoop
-  timeout (SNP_TMO; the line treated as lost, Timeouts); a dropped COMP_ACK leaves its entry
+  timeout (SNP_TMO, Timeouts: a forwarded line is treated as lost, a missing Inv-Ack as
+  given); a dropped COMP_ACK leaves its entry
   waiting (Known weaknesses). The done pulse is the handshake cycle.
 - TMO: the pick of timer kind HN_ERRINJ.KIND (REQ, SNP or MEM) takes an armed entry (age 1 to
   9) as if its timeout had expired: the lowest armed one, or with HN_ERRINJ1.ENTRY_SEL = 1 only
@@ -553,7 +554,7 @@ is then logged with class UNCORR, not FATAL, and does not pull ``fault_n``; soft
 accept that window does not run the self-test in service. Automatic isolation does not act on
 the test's fault either (its source is not fatal during the test). The recovery behind the
 fault still runs (SF_DBL recalls or fences, a CCP_PAR message is dropped, a TMO of kind SNP or
-MEM answers its requester RSPH_ERR, MEM_RESP poisons the line).
+MEM answers its requester RSPH_ERR where its answer needed what timed out, MEM_RESP poisons the line).
 
 Port isolation (HN_ISO, HN_ISO_CLR)
 -----------------------------------

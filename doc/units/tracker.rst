@@ -521,7 +521,9 @@ requester's slot, an I/O slot or the atomic unit's line register) takes it, a fo
 in its first cycle in the lane's decided-line register (it is then taken or parked, and a
 parked line is never dropped by a timeout); a memory line offered and given back is not
 committed. ``dtx_cmt_i`` comes one cycle after the commit (``dlv``); no timeout report of the
-entry can arrive between the commit and ``dlv``, as the commit restarts the entry's timer. An
+entry can arrive between the commit and ``dlv``: a memory line's timer is held stopped from
+the cycle after its last beat reached direct transfer, and a forwarded line's commit restarts
+the entry's snoop timer. An
 entry with ``dlv`` is never given a new RSPH_ERR for its line (the timeout that follows a
 commit is another answer's: a missing Inv-Ack, which the snoop unit relays), and its COMP_ACK
 is still awaited. A committed line may still be discarded by the requester's isolation; that
@@ -558,8 +560,8 @@ case is decided by ``sent`` (Isolation).
   the requester completes with COMP_ACK.
   A memory write of the entry (a PutV after a forward) still goes, and its RSPH_ERR follows the
   write's ``mw_done_valid_i``.
-- The entry's memory timer is stopped by the late done (Timeout events); the snoop timer by
-  the snoop unit. A late answer after the error is dropped by the unit that receives it.
+- The entry's memory timer is stopped by its write's done or its read's arrival at direct
+  transfer (Timeout events); the snoop timer by the snoop unit. A late answer after the error is dropped by the unit that receives it.
 
 By request kind, with the rows of ``doc/protocol.rst``:
 
