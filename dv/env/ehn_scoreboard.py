@@ -63,6 +63,12 @@ class EhnScoreboard(uvm_component):
         self._need_model()
         self.model.expect_fault_line(line_addr)
 
+    def expect_snp_tmo(self, port, line_addr):
+        """The port never answers an Inv of the line; the snoop timeout answers it for the
+        port (EhnModel.expect_snp_tmo)."""
+        self._need_model()
+        self.model.expect_snp_tmo(port, line_addr)
+
     def expect_drop_next(self, port):
         """The home drops the port's next REQ by an injection (EhnModel.expect_drop_next)."""
         self._need_model()

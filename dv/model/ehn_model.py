@@ -203,6 +203,8 @@ class EhnModel:
         self.dir_err_lines = set()    # lines a test gave an uncorrectable directory error
         self.dir_fence_lines = set()  # of those, lines of a fenced set (no recall comes)
         self.fault_lines = set()      # lines a fault test made lost (expect_fault_line)
+        self.silent = set()           # (port, line) of a silent Inv target (expect_snp_tmo)
+        self.tmo_snoops = [dict() for _ in range(n_ccp + n_iop)]  # hid -> Inv timed out
         self.sf_dbl = None            # (sets, set) of an injected SF_DBL (expect_sf_dbl)
         self.fault_notes = []         # what the checks found on those lines (not errors)
         self.drop_next = [0] * (n_ccp + n_iop)  # REQs to drop by an injection (per port)
@@ -345,6 +347,34 @@ class EhnModel:
         request of the line never answered is still an error (a hang)."""
         self.fault_lines.add(line_addr >> 6)
 
+    def expect_snp_tmo(self, port, line_addr):
+        """The port's client never answers an Inv of this line (a test silenced it): the
+        home's snoop timeout completes the Inv as if the port had answered INV_ACK, relays
+        that Inv-Ack to the requester and keeps the requester's answer where its line
+        comes from memory or needs none (doc/units/safety.rst, Timeouts; doc/units/
+        tracker.rst, Error completion, SNP kind). So a transaction's Inv to the port that is
+        unanswered at its COMP_ACK counts as answered by the timeout (the ack count is
+        still checked against the Inv-Acks relayed), and the port is then no holder of the
+        line. The client itself still holds its copy (the fault), so its view of the line
+        is left out of the SWMR and agreement checks until release_port. A later INV_ACK
+        of the port for that Inv is the late answer, which the home drops (a note here).
+        A forward to a silent port is not covered: its line is lost (expect_fault_line)."""
+        self.silent.add((port, line_addr >> 6))
+
+    def _inv_timed_out(self, sn):
+        """A silent port's unanswered Inv counted as answered by the snoop timeout."""
+        if sn.answer or sn.kind != "INV" or (sn.port, sn.line) not in self.silent:
+            return False
+        if sn in self.snp_q[sn.port]:
+            self.snp_q[sn.port].remove(sn)
+        sn.answer = "TMO"
+        self.tmo_snoops[sn.port][sn.hid] = sn
+        self.cst[(sn.port, sn.line)] = "I"
+        self.stats["snp_tmo_invs"] += 1
+        self.notes.append(f"port {sn.port} line 0x{sn.line << 6:x}: Inv hid {sn.hid} counted "
+                          f"as answered by the snoop timeout")
+        return True
+
     def expect_drop_next(self, port, why="inject"):
         """The next REQ on the port is dropped by the home (HN_ERRINJ CCP_PAR: a parity
         error forced on that port's next message) and answered RSPH_ERR."""
@@ -360,6 +390,7 @@ class EhnModel:
         for addr in line_addrs:
             ln = self._line(addr >> 6)
             self.cst[(port, ln.index)] = "I"
+            self.silent.discard((port, ln.index))
             if port not in ln.sharers or ln.state not in ("S", "F"):
                 continue
             sharers = ln.sharers - {port}
@@ -662,6 +693,12 @@ class EhnModel:
         """Record a client's answer to a snoop; returns the snoop (None if it answers none)."""
         q = self.snp_q[port]
         sn = next((s for s in q if s.hid == hid), None)
+        if sn is None and kind == "INV_ACK" and hid in self.tmo_snoops[port]:
+            late = self.tmo_snoops[port].pop(hid)
+            self.stats["late_inv_acks"] += 1
+            self.notes.append(f"port {port} line 0x{late.line << 6:x}: late INV_ACK hid {hid} "
+                              f"of an Inv the snoop timeout answered (dropped by the home)")
+            return None
         if sn is None:
             self._err(f"{kind} for hid {hid} answers no snoop sent to this port", port)
             return None
@@ -1285,6 +1322,8 @@ class EhnModel:
     def _snoops_answered(self, req):
         """Every snoop the row sends was seen and answered (no error if not)."""
         want = ({req.exp_fwd} if req.exp_fwd else set()) | {(p, "INV") for p in req.exp_inv}
+        for s in req.snoops:
+            self._inv_timed_out(s)
         got = {(s.port, s.kind) for s in req.snoops if s.answer}
         return want <= got
 
@@ -1299,7 +1338,7 @@ class EhnModel:
                        obs=sorted(got))
             return False
         for s in req.snoops:
-            if not s.answer:
+            if not s.answer and not self._inv_timed_out(s):
                 self._rerr(req, f"{s.kind} to port {s.port} not answered", exp="an answer",
                            obs="none")
                 return False
@@ -1317,7 +1356,7 @@ class EhnModel:
         skip = self._pending_put_ports(ln)
         held = {}
         for p in self.views:
-            if p in skip:
+            if p in skip or (p, ln.index) in self.silent:
                 continue
             s = self._view(p, ln)
             if s not in ("I", "V", None):
@@ -1356,8 +1395,8 @@ class EhnModel:
                 self._err("directory and the model's client state disagree", p, line=ln.index,
                           exp=f"{sorted(allowed)} for directory {_fmt_dir(st)}", obs=pred)
             s = self._view(p, ln)
-            if s is None:
-                continue
+            if s is None or (p, ln.index) in self.silent:
+                continue        # a silent Inv target's client keeps its copy (the fault)
             if s == "V":
                 s = "I"
             if s not in allowed:
