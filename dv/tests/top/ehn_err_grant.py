@@ -9,11 +9,16 @@ and reset). Requirements: a slow memory or a silent client is detected and repor
 directory and the clients agree afterwards.
 
 ErrGrantTest (MOESI; needs two MESI-class ports, P the first and S the second), KIND "mem",
-"snp" or "snp-late", on a fresh line L, memory answering reads in 10 to 30 cycles:
+"mem-early", "snp" or "snp-late", on a fresh line L, memory answering reads in 10 to 30
+cycles:
 
 1. P stores to L (GM1: M); S reads L (GS7: P holds L in O with its dirty line, S in S); P
    reads four other fresh lines (GS1: E each).
 2. KIND "mem": HN_TMO_MEM = 200 and memory now answers reads 400 to 450 cycles after AR.
+   KIND "mem-early": the same with HN_TMO_MEM = 1, so the speculative read is due 3 to 10
+   cycles after its AR, which may be before the GetM's lookup has its action (doc/units/
+   tracker.rst, Error completion: the MEM kind before the action); the ports do not show
+   which came first, and the expected answer is the same either way.
    KIND "snp" and "snp-late": HN_TMO_SNP = 256 and S's client no longer sees snoops of L (it
    does not answer them); the scoreboard's model is told (expect_snp_tmo: the timeout
    answers S's Inv).
@@ -29,11 +34,11 @@ ErrGrantTest (MOESI; needs two MESI-class ports, P the first and S the second), 
 5. Checked: P's GetM is answered GRANT M with ack count 1 (no RSPH_ERR), one Inv-Ack is
    relayed to P (for S's answer, or in its place at the snoop timeout; a late answer is not
    relayed again), P sends COMP_ACK and holds L in M; the four PutE are answered PUT_ACK.
-   "mem": the late R is reported (MEM_RESP).
+   "mem", "mem-early": the late R is reported (MEM_RESP); HN_TMO_MEM is 200 from here on.
    "snp", "snp-late": S is isolated, its client reset and the port released (IsoRelease).
 6. Memory answers in 10 to 30 cycles again. P gives L up: PutM, answered PUT_ACK (not
    RSPH_ERR), and memory's copy of L becomes P's line; S then reads L and gets P's line.
-7. HN_FLT_STATUS holds exactly MEM_TMO and MEM_RESP ("mem"), SNP_TMO ("snp") or SNP_TMO
+7. HN_FLT_STATUS holds exactly MEM_TMO and MEM_RESP (the mem kinds), SNP_TMO ("snp") or SNP_TMO
    and CCP_ILLEGAL ("snp-late"): no CCP_ILLEGAL for P's Put; then the faults are cleared.
 
 L is not a lost line: the scoreboard's model checks every answer, snoop, directory state and
@@ -53,6 +58,7 @@ from dv.tests.top.ehn_err_close import ANSWER_CYCLES, LINE, ErrCloseTest, skip_f
 MEM_FAST = (10, 20)         # read latency 10 + 0..20 cycles
 MEM_SLOW = (400, 50)        # 400 + 0..50 cycles
 TMO_MEM = 200
+TMO_MEM_EARLY = 1           # due 3 to 10 cycles after AR (doc/units/safety.rst, Timeouts)
 TMO_SNP = 256
 STALL = 900                 # P's hrsp ready low (a bounded stall, ordering rule 3)
 GETM_GAP = 20               # cycles between the PutE and the GetM
@@ -130,8 +136,9 @@ class ErrGrantTest(ErrCloseTest):
         line = self.REGION
         others = [self.REGION + (2 + 2 * k) * LINE for k in range(N_E)]
         self.set_mem(MEM_FAST)
-        what = f"GM6 at a {'memory' if self.KIND == 'mem' else 'snoop'} timeout" + (
-            ", a late Inv-Ack" if self.KIND == "snp-late" else "")
+        mem = self.KIND.startswith("mem")
+        what = f"GM6 at a {'memory' if mem else 'snoop'} timeout" + {
+            "snp-late": ", a late Inv-Ack", "mem-early": " of HN_TMO_MEM 1"}.get(self.KIND, "")
 
         # 1. P in O, S in S; P holds four lines in E
         await pc.write(line + P_OFF, P_BYTES)
@@ -148,8 +155,9 @@ class ErrGrantTest(ErrCloseTest):
             return
 
         # 2. the timeout
-        if self.KIND == "mem":
-            await self.cycles(await self.regs.set_tmo(mem=TMO_MEM))
+        if mem:
+            tmo = TMO_MEM_EARLY if self.KIND == "mem-early" else TMO_MEM
+            await self.cycles(await self.regs.set_tmo(mem=tmo))
             self.set_mem(MEM_SLOW)
         else:
             await self.cycles(await self.regs.set_tmo(snp=TMO_SNP))
@@ -165,8 +173,8 @@ class ErrGrantTest(ErrCloseTest):
         task = self.single(pc, D.REQ_GETM, line, store=(G_OFF, G_BYTES))
 
         # 4. the timeout is reported while the GRANT waits behind the stall
-        src = "MEM_TMO" if self.KIND == "mem" else "SNP_TMO"
-        who = p if self.KIND == "mem" else s
+        src = "MEM_TMO" if mem else "SNP_TMO"
+        who = p if mem else s
         t_tmo = None
         while self.now() < t0 + STALL - POLL_STATUS:
             if (await self.regs.status() >> SRC[src]) & 1:
@@ -234,7 +242,7 @@ class ErrGrantTest(ErrCloseTest):
         self.logger.info(f"{what}: {src} seen at cycle {t_tmo}, hrsp taken again at "
                          f"{t_free}, GetM answered {answers}")
 
-        if self.KIND == "mem":
+        if mem:
             late = False
             for _ in range(ANSWER_CYCLES // 50):
                 if (await self.regs.status() >> SRC["MEM_RESP"]) & 1:
@@ -243,6 +251,8 @@ class ErrGrantTest(ErrCloseTest):
                 await self.cycles(50)
             self.check(late, f"{what}: the late R of {line:#x} not reported (no MEM_RESP)")
             self.set_mem(MEM_FAST)
+            # the PutM's write is timed too: back to a bound its B meets
+            await self.cycles(await self.regs.set_tmo(mem=TMO_MEM))
         else:
             # doc/integration.rst, Interrupt and fault handling: SNP_TMO names a silent
             # port, which software isolates, resets and releases
@@ -274,7 +284,8 @@ class ErrGrantTest(ErrCloseTest):
         await self.give_up(line, [s])
 
         # 7. exactly the timeout's faults
-        names = {"mem": ("MEM_TMO", "MEM_RESP"), "snp": ("SNP_TMO",),
+        names = {"mem": ("MEM_TMO", "MEM_RESP"), "mem-early": ("MEM_TMO", "MEM_RESP"),
+                 "snp": ("SNP_TMO",),
                  "snp-late": ("SNP_TMO", "CCP_ILLEGAL")}[self.KIND]
         want = sum(1 << SRC[n] for n in names)
         status = await self.regs.status()

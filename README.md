@@ -327,6 +327,7 @@ and soc-cluster, named in Set-up below):
 - test `edge-pair::snp_tmo_inv_after_data`: fails with "skipped:": the case (a GetM served by an O owner's line while an S sharer's Inv-Ack times out is answered once) needs three MESI-class ports and edge-pair has one; the test runs in soc-cluster only
 - test `edge-pair::atomic_o_sharer_tmo`: fails with "skipped:": the case (an ATOMIC of a DIR_O line whose owner answers while a sharer's Inv-Ack times out, row AT3) needs three MESI-class ports (owner, silent sharer, requester) and edge-pair has one; the test runs in soc-cluster only
 - test `edge-pair::err_grant_mem_moesi`: fails with "skipped:": the case (the O owner's GetM, row GM6, keeps its GRANT M at a memory timeout of its speculative read) needs two MESI-class ports, the O owner and a sharer, and edge-pair has one; the test runs in soc-cluster only
+- test `edge-pair::err_grant_mem_early_moesi`: fails with "skipped:": the case (the O owner's GetM, row GM6, keeps its GRANT M at a memory timeout of HN_TMO_MEM 1, which may come before the lookup's action) needs two MESI-class ports, the O owner and a sharer, and edge-pair has one; the test runs in soc-cluster only
 - test `edge-pair::err_grant_snp_moesi`: fails with "skipped:": the case (the O owner's GetM, row GM6, keeps its GRANT M at a snoop timeout of a silent sharer's Inv) needs two MESI-class ports, the O owner and the silent sharer, and edge-pair has one; the test runs in soc-cluster only
 - test `edge-pair::err_grant_snp_late_moesi`: fails with "skipped:": the case (the O owner's GetM, row GM6, keeps its GRANT M at a snoop timeout of a sharer's Inv, and the sharer's late INV_ACK is dropped and reported) needs two MESI-class ports, the O owner and the late sharer, and edge-pair has one; the test runs in soc-cluster only
 - test `edge-pair::iop_ar_latency_idle`: misses `iop_ar_latency_idle` at 9: the requirements' 6 cycles from a request's arrival at an idle home to the memory AR channel, measured for a 64-byte I/O read from the I/O port's AR handshake to ARVALID on the memory port: the I/O bridge alone takes 5 cycles (skid register, decoded burst, first piece, GetV queue: doc/units/iobridge.rst, Latency) before the ingress, the tracker and its speculative read take the path a coherent GetS takes (ar_latency_idle 5); no attempt at the figure in this revision
