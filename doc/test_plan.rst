@@ -1736,8 +1736,12 @@ Committed lines at a timeout or an isolation
 Each request gets exactly one answer (DATA or RSPH_ERR) when a line of its entry is on its
 way to the requester at a snoop timeout or an isolation, and an owner's dirty line is not lost
 (``doc/units/safety.rst``, Timeouts and Port isolation; ``doc/units/direct_transfer.rst``;
-``doc/coherent_port.rst``, ordering rule 9). Expected values from the pages and the reference
-model's ALU.
+``doc/coherent_port.rst``, ordering rule 9). A timeout of what an answer does not need leaves
+the answer as it is: the O owner's GetM (row GM6, GRANT, no line) keeps its GRANT M at a
+memory timeout of its speculative read and at a snoop timeout of a sharer's Inv
+(``doc/units/tracker.rst``, Error completion), and the owner's later Put is answered PUT_ACK.
+Expected values from the pages and the reference model (its ALU; for GM6 its rows, with a
+silent sharer's Inv counted as answered by the timeout, ``expect_snp_tmo``).
 
 =========================  =====  ===========================================================
 Test                       Seed   What it checks
@@ -1756,6 +1760,31 @@ iso_dat_committed          3811   MESI. The first MESI-class port sends eight Ge
 iso_atomic_held            3823   An ATOMIC of the first MESI-class port whose line waits for
                                   a sharer's Inv-Ack; HN_ISO of the requester meanwhile. The
                                   ATOMIC answered exactly once (RSPH_ERR or DATA)
+err_grant_mem_moesi        4441   MOESI, memory reads in 10 to 30 cycles. P stores to L (M),
+                                  S reads it (P in O, S in S), P reads four lines (E); then
+                                  HN_TMO_MEM 200 and reads 400 to 450 cycles; P holds hrsp
+                                  ready low 900 cycles, sends PutE of the four and 20 cycles
+                                  later GetM of L (GM6). MEM_TMO with P and L seen during the
+                                  stall; then GRANT M with ack count 1 (no RSPH_ERR), one
+                                  Inv-Ack relayed, COMP_ACK, P in M, PutEs PUT_ACK, MEM_RESP;
+                                  P's PutM of L answered PUT_ACK, memory holds P's line, S
+                                  reads it; HN_FLT_STATUS exactly MEM_TMO and MEM_RESP. The
+                                  model checks L in full
+err_grant_mem_early_moesi  4449   As err_grant_mem_moesi with HN_TMO_MEM 1 (the read due 3
+                                  to 10 cycles after its AR, perhaps before the lookup's
+                                  action; the ports do not show which came first): the
+                                  same checks
+err_grant_snp_moesi        4443   As err_grant_mem_moesi with memory fast and HN_TMO_SNP 256,
+                                  S silent for L (the model told: expect_snp_tmo): SNP_TMO
+                                  with S and L seen during the stall; GRANT M, ack count 1,
+                                  the missing Inv-Ack relayed once, COMP_ACK, P in M; S
+                                  isolated, reset and released; P's PutM PUT_ACK, memory
+                                  holds P's line, S reads it; HN_FLT_STATUS exactly SNP_TMO
+err_grant_snp_late_moesi   4447   As err_grant_snp_moesi, and S sends its INV_ACK after the
+                                  timeout, before the GRANT: CCP_ILLEGAL with S logged within
+                                  200 cycles, one Inv-Ack relayed to P (not two);
+                                  HN_FLT_STATUS exactly SNP_TMO and CCP_ILLEGAL. The four
+                                  need two MESI-class ports: skipped in edge-pair
 =========================  =====  ===========================================================
 
 Results on the RTL before the repair of direct transfer's commits (edge-pair, and a 4-port
@@ -1765,6 +1794,19 @@ iso_atomic_held 0 RSPH_ERR and 0 DATA. After it: all three pass in edge-pair (th
 skipped) and at the 4-port point, and in soc-cluster on the integration build with the earlier
 crossing (``dv/run.py``, the iso_*, atomic_*, tmo_*, fault_*_tmo, safety_*, mem_*, race_* and
 share_* tests: 63 pass, atomic_throughput at its listed figure).
+
+Results of the four err_grant tests (``dv/run.py``; quad-small, a four-port all-MESI
+parameter point with 32 entries and a 64 x 4 filter that is not committed, and edge-pair;
+soc-cluster not built): on the RTL before the tracker's rule that a timeout fails only an
+answer that needs what timed out, all four fail in quad-small: P's GetM answered RSPH_ERR
+once the stall ended (err_grant_mem_moesi: "port 0 txnid 9 line 0x65a000000 row GM6: RSPH_ERR
+for a request its row GM6 serves: expected GRANT, observed ERR"; MEM_TMO seen at cycle 852,
+hrsp taken again at 1480, the ERR at 1488), P kept O, its PutO was answered RSPH_ERR and
+HN_FLT_STATUS read 0xc2 (CCP_ILLEGAL, MEM_TMO, MEM_RESP) where 0xc0 was expected; the snoop
+kinds the same with SNP_TMO. With that rule all four pass in quad-small. In edge-pair all four
+are skipped, as the README's known issues list. A probe on the repaired RTL (not committed):
+err_grant_snp_moesi without ``expect_snp_tmo`` fails on the model ("INV to port 1 not
+answered"; SWMR {0: 'M', 1: 'S'}), so the model's timed-out Inv is exercised there.
 
 Admission and register-injection tests
 --------------------------------------
