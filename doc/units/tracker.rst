@@ -133,6 +133,16 @@ Port                                       Dir   Interface
                                                  not port p (FLT_CCP_ILLEGAL)
 ``rsp_crd_ret_i``                          in    N_CCP: one response of port p left the
                                                  response output's tracker queue
+``rly_crd_ret_i``, ``rly_crd_ok_i``        in    N_CCP: one relay of port p left its relay
+                                                 queue; the snoop unit holds two relay
+                                                 credits or more for p (registered); for
+                                                 the stop timer (Isolation)
+``rsp_stop_o``                             out   N_CCP, registered: port p has stopped
+                                                 taking RSP (Isolation; to the snoop unit)
+``rly_kill_o``                             out   TRK_DEPTH registered levels: k's isolated
+                                                 requester is answered RSPH_ERR by the
+                                                 isolation (to the snoop unit: k's relays
+                                                 are dropped)
 ``rsp_io_o``, ``mw_io_o``                  out   with ``rsp_*`` / ``mw_*``: the requester is
                                                  an I/O port and ``rsp_port_o`` /
                                                  ``mw_port_o`` is its I/O port index
@@ -585,7 +595,13 @@ Isolation
 requester is coherent port p and bit p is set), one cycle after the bit or the entry's ``src``
 changes. While entry k's requester is isolated:
 
-- a COMP_ACK wait ends as if the COMP_ACK had arrived;
+- a COMP_ACK wait ends as if the COMP_ACK had arrived. A GetM answered DATA or GRANT with an
+  ack count therefore does not wait for its requester: the entry frees once its snoop
+  collection is done (its last relay sent into the port's relay queue or dropped, ``snp_done_i``)
+  and every other condition holds, whether the client goes on taking RSP or has stopped. The
+  COMP_ACK the client sends after its last INV_ACK changes nothing; one that names the entry
+  after another port's request has taken it is reported (``flt_comp_o``, as any COMP_ACK
+  naming another requester's entry);
 - a response pending (not yet selected) becomes RSPH_ERR; a PUT_ACK or COMP held for a write
   or snoops is still held until they are done (RSPH_ERR for a request with data only after its
   data has been taken);
@@ -611,14 +627,23 @@ changes. While entry k's requester is isolated:
   rise is in ``sent`` by the tracker's first cycle of isolation, and none is first offered
   from the rise on. An action that arrives later with a DATA response is answered RSPH_ERR
   instead.
+- ``rly_kill_o[k]`` (``iso_err``, a flag per entry, set where the isolation makes the answer
+  RSPH_ERR: a pending response replaced, the new RSPH_ERR above, an action's answer; cleared at
+  allocation) tells the snoop unit to drop k's relays: Inv-Acks belong to a DATA or GRANT, not
+  to an RSPH_ERR. It is set one cycle after the tracker's first cycle of isolation, two after
+  the bit; a DATA already offered or a GRANT already selected leaves it clear, and the relays
+  go to the client.
 
 A request of the port already past T1 when the bit rises is processed as above; the ingress
 fences later requests of the port. An isolated port's entries wait for its response credits
 as any port's do until the client has stopped taking RSP: the port has had fewer than two
-credits and returned none for ``RSP_STOP_CYC`` (256) cycles in a row (``ehn_trk_out``, a
-counter per port; a returned credit clears it). From then on, while the port is isolated, its
-entries are selectable whatever its credits and a response selected is dropped (not loaded
-into ``rsp_*``, no credit used), so a client that has stopped taking RSP holds no entry.
+response credits or fewer than two relay credits (``rly_crd_ok_i``) and returned neither kind
+for ``RSP_STOP_CYC`` (256) cycles in a row (``ehn_trk_out``, a counter per port; a returned
+credit of either kind clears it). From then on, while the port is isolated, its entries are
+selectable whatever its credits and a response selected is dropped (not loaded into
+``rsp_*``, no credit used); the snoop unit drops the port's relays from the same flag
+(``rsp_stop_o``). So a client that has stopped taking RSP holds no entry, also when only
+relays wait for it.
 
 Memory timeout, late completion: ``flt_late_mem_o`` (registered pulse per entry) marks a read
 or write done of an entry whose memory timeout was reported (a flag set by ``tmo_err`` of kind

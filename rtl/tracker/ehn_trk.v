@@ -105,6 +105,10 @@ module ehn_trk (
   free_src_o,
   flt_comp_o,
   rsp_crd_ret_i,
+  rly_crd_ret_i,
+  rly_crd_ok_i,
+  rsp_stop_o,
+  rly_kill_o,
   rsp_io_o,
   mw_io_o,
   mw_txnid_o,
@@ -270,6 +274,12 @@ module ehn_trk (
   output wire [N_CCP-1:0] flt_comp_o;
   // Response credits returned by the response output, one per response that left port n
   input wire [N_CCP-1:0] rsp_crd_ret_i;
+  // Relay credits of the snoop unit (returned; two or more, registered), and to its relays:
+  // per port, stopped taking RSP; per entry, the isolated requester got RSPH_ERR (registered)
+  input wire [N_CCP-1:0] rly_crd_ret_i;
+  input wire [N_CCP-1:0] rly_crd_ok_i;
+  output wire [N_CCP-1:0] rsp_stop_o;
+  output wire [TRK_DEPTH-1:0] rly_kill_o;
   // rsp_* and mw_* requester is an I/O port (rsp_port_o, mw_port_o are its index)
   output wire rsp_io_o;
   output wire mw_io_o;
@@ -669,6 +679,7 @@ module ehn_trk (
     .ent_rsp_opc_o    (ent_rsp_opc),
     .ent_rsp_grant_o  (ent_rsp_grant),
     .ent_rsp_ack_cnt_o(ent_rsp_ack_cnt),
+    .ent_iso_err_o    (rly_kill_o),
     .tmo_req_start_o  (tmo_req_start_o),
     .tmo_req_stop_o   (tmo_req_stop_o),
     .tmo_mem_start_o  (tmo_mem_start_o),
@@ -828,6 +839,9 @@ module ehn_trk (
     .rsp_io_o         (rsp_io_o),
     .rsp_crd_ret_i    (rsp_crd_ret_i),
     .rsp_crd_ok_o     (rsp_crd_ok),
+    .rly_crd_ret_i    (rly_crd_ret_i),
+    .rly_crd_ok_i     (rly_crd_ok_i),
+    .rsp_stop_o       (rsp_stop_o),
     .iso_i            (sm_iso_i),
     .act_vec_i        (act_vec),
     .act_wd_drop_i    (act_wd_drop_i),

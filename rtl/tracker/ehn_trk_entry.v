@@ -93,6 +93,7 @@ module ehn_trk_entry (
   ent_rsp_opc_o,
   ent_rsp_grant_o,
   ent_rsp_ack_cnt_o,
+  ent_iso_err_o,
   tmo_req_start_o,
   tmo_req_stop_o,
   tmo_mem_start_o,
@@ -196,6 +197,8 @@ module ehn_trk_entry (
   output wire [TRK_DEPTH*CCP_RSP_OPC_W-1:0] ent_rsp_opc_o;
   output wire [TRK_DEPTH*CCP_GRANT_W-1:0] ent_rsp_grant_o;
   output wire [TRK_DEPTH*CCP_ACK_W-1:0] ent_rsp_ack_cnt_o;
+  // The isolated requester is answered RSPH_ERR by its isolation (registered level)
+  output wire [TRK_DEPTH-1:0] ent_iso_err_o;
   // Timeout events to the safety manager (registered pulses)
   output reg [TRK_DEPTH-1:0] tmo_req_start_o;  // entry allocated
   output reg [TRK_DEPTH-1:0] tmo_req_stop_o;  // entry freed
@@ -777,6 +780,28 @@ module ehn_trk_entry (
     end
   end
 
+  // -------------------------------------------------------------------------
+  // Isolated requester answered RSPH_ERR (to the snoop unit: its relays are dropped)
+  // -------------------------------------------------------------------------
+  // Set where the isolation makes the answer RSPH_ERR (a response still to send, a line not
+  // yet offered, an action's answer) and kept until the entry is allocated again. A DATA
+  // already offered or a GRANT already selected stays the answer: the flag stays clear.
+  reg [TRK_DEPTH-1:0] iso_err_q;
+  reg [TRK_DEPTH-1:0] iso_err_d;
+
+  always @* begin
+    iso_err_d = (iso_err_q | iso_rsp | iso_new | (act_rsp_vec & iso_i)) & ~alloc_vec_i;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      iso_err_q <= {TRK_DEPTH{1'b0}};
+    end else begin
+      iso_err_q <= iso_err_d;
+    end
+  end
+
+  assign ent_iso_err_o   = iso_err_q;
   assign ent_valid_o     = valid_q;
   assign ent_free_o      = ent_complete;
   assign ent_tail_o      = tail_q;

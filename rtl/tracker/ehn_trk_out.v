@@ -10,8 +10,8 @@
 // queue (CCP_HRSP_Q_DEPTH at reset, - 1 when rsp_* loads a response for the port, + 1 per
 // rsp_crd_ret_i); rsp_crd_ok_o tells the response selector which entries' ports have two
 // (an I/O requester's response goes to the I/O bridge, which never stalls: always selectable).
-// An isolated port's (iso_i) entries are selectable without credit once the port has stopped
-// taking RSP (fewer than two credits, none returned for RSP_STOP_CYC cycles); then they drop.
+// An isolated port's (iso_i) entries are selectable without credit once it has stopped taking
+// RSP (rsp_stop_o, also read by the snoop unit's relays); then they drop.
 // Read mask: a coherent requester's read (not an ATOMIC's) is selected, or loaded in T2, only
 // while direct transfer has room for its port's lines (dtx_rd_ok_i; rd_blk_o to the selector).
 // Latency: T2 read in cycle t: mr_valid_o from cycle t+1. Selected entry in cycle t: output
@@ -90,6 +90,9 @@ module ehn_trk_out (
   rsp_io_o,
   rsp_crd_ret_i,
   rsp_crd_ok_o,
+  rly_crd_ret_i,
+  rly_crd_ok_i,
+  rsp_stop_o,
   iso_i,
   act_vec_i,
   act_wd_drop_i,
@@ -198,6 +201,11 @@ module ehn_trk_out (
   // Response credits: returned per port; per entry, its port has a credit for the selector
   input wire [N_CCP-1:0] rsp_crd_ret_i;
   output wire [TRK_DEPTH-1:0] rsp_crd_ok_o;
+  // Relay credits of the snoop unit: returned per port, and two or more (registered); and
+  // per port, stopped taking RSP (registered)
+  input wire [N_CCP-1:0] rly_crd_ret_i;
+  input wire [N_CCP-1:0] rly_crd_ok_i;
+  output wire [N_CCP-1:0] rsp_stop_o;
   // Isolated coherent ports (HN_ISO, a level): their responses never wait for credits
   input wire [N_CCP-1:0] iso_i;
   // Stale-Put write-data release
@@ -649,8 +657,11 @@ module ehn_trk_out (
   // in rsp_*; the selection in flight (granted last cycle, loaded now) is not yet counted,
   // so an entry is selectable only while its port has two credits. With that, rsp_ready_i
   // is high for every response rsp_* holds, and no port's full queue stalls this register.
-  // Stopped taking RSP: fewer than two credits and none returned for RSP_STOP_CYC cycles in a
-  // row (doc/units/safety.rst, Port isolation). A returned credit ends it at once.
+  // Stopped taking RSP: fewer than two response credits or fewer than two relay credits, and
+  // neither kind returned, for RSP_STOP_CYC cycles in a row (doc/units/safety.rst, Port
+  // isolation). A returned credit of either kind ends it at once. The relays of the port
+  // (snoop unit) are dropped from the same flag, so both kinds of response stop waiting for
+  // a client that has stopped taking RSP in the same cycle.
   localparam RSP_CRD_W = $clog2(CCP_HRSP_Q_DEPTH + 1);
   localparam [RSP_CRD_W-1:0] RSP_CRD_INIT = CCP_HRSP_Q_DEPTH;
   localparam [RSP_CRD_W-1:0] RSP_CRD_MIN = 2;
@@ -666,6 +677,7 @@ module ehn_trk_out (
       reg                   ok_q;
       reg  [RSP_STOP_W-1:0] wait_q;  // cycles without credit, none returned
       reg  [RSP_STOP_W-1:0] wait_d;
+      reg                   stop_q;  // wait_q == RSP_STOP_MAX, from its own flop
       wire                  take;
 
       assign take = rsp_take_o & ~rsp_drop & ~rsp_io_sel & (rsp_port_sel == crd_p);
@@ -682,7 +694,7 @@ module ehn_trk_out (
 
       always @* begin
         wait_d = wait_q;
-        if (ok_q | rsp_crd_ret_i[crd_p]) begin
+        if ((ok_q & rly_crd_ok_i[crd_p]) | rsp_crd_ret_i[crd_p] | rly_crd_ret_i[crd_p]) begin
           wait_d = {RSP_STOP_W{1'b0}};
         end else if (wait_q != RSP_STOP_MAX) begin
           wait_d = wait_q + 1'b1;
@@ -694,15 +706,17 @@ module ehn_trk_out (
           crd_q  <= RSP_CRD_INIT;
           ok_q   <= 1'b1;
           wait_q <= {RSP_STOP_W{1'b0}};
+          stop_q <= 1'b0;
         end else begin
           crd_q  <= crd_d;
           ok_q   <= crd_d >= RSP_CRD_MIN;
           wait_q <= wait_d;
+          stop_q <= wait_d == RSP_STOP_MAX;
         end
       end
 
       assign rsp_crd_ok[crd_p] = ok_q;
-      assign rsp_stop[crd_p]   = (wait_q == RSP_STOP_MAX);
+      assign rsp_stop[crd_p]   = stop_q;
     end
   endgenerate
 
@@ -714,6 +728,7 @@ module ehn_trk_out (
   integer                 crd_i;
 
   assign rsp_port_ok = rsp_crd_ok | (iso_i & rsp_stop);
+  assign rsp_stop_o  = rsp_stop;
 
   always @* begin
     rsp_crd_ok_ent = {TRK_DEPTH{1'b0}};
