@@ -546,8 +546,12 @@ whatever it read before. Bits p >= N_CCP read as zero and ignore writes. What is
   counted, not reported). An entry that waits for a forward answer from it (new or already
   queued) raises ``tmo_snp_now_i``: its snoop timeout fires at once (SNP_TMO, PORT = the
   isolated port), so the line is treated as lost as for a silent owner (Timeouts). A relay to
-  an isolated requester is dropped. Snoops already queued for the port stay queued and are
-  still offered on its SNP link (the link's valid is never withdrawn).
+  an isolated requester is part of the DATA or GRANT its client already has: it is sent as the
+  port's other responses are while the client takes RSP (so a GetM whose DATA has left gets
+  all its INV_ACKs), and dropped where they are, once the port has stopped taking RSP (below),
+  or when the request is answered RSPH_ERR instead (``doc/units/snoop.rst``, Isolation).
+  Snoops already queued for the port stay queued and are still offered on its SNP link (the
+  link's valid is never withdrawn).
 - Tracker (``sm_iso`` input, ``doc/units/tracker.rst``, Isolation): the port's waiting entries
   completed with error, as that page says. Every request of the port outstanding when the
   isolation starts gets exactly one answer on its RSP or DAT link while the client takes them:
@@ -571,10 +575,11 @@ whatever it read before. Bits p >= N_CCP read as zero and ignore writes. What is
 - Responses wait for the port only while its client takes them. An isolated port's responses
   wait for its response credits as any port's do, so a client that takes its RSP link gets
   every RSPH_ERR. A client has stopped taking RSP once its port has had fewer than two
-  response credits and returned none for 256 cycles in a row (a returned credit ends that at
-  once); while it is isolated and stopped, its entries are selectable for the response output
-  whatever its credits, and a response selected is dropped instead of waiting, so a dead client
-  holds its entries and the lines in them for at most that bound.
+  response credits or fewer than two relay credits and returned none of either for 256 cycles
+  in a row (a returned credit ends that at once); while it is isolated and stopped, its
+  entries are selectable for the response output whatever its credits, and a response selected
+  is dropped instead of waiting, so a dead client holds its entries and the lines in them for
+  at most that bound.
 - The lines it owned, poisoned in memory, and the port taken out of every other way that names
   it (a sharer bit, a MESIF forwarder: the line stays with its other sharers, DIR_F becoming
   DIR_S, or the way is emptied; nothing is written to memory): the snoop filter's isolation

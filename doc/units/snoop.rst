@@ -79,6 +79,13 @@ Signal                      Dir     Meaning
                                     ``rly_port_o``
 ``rly_crd_ret_i``           in      [N_CCP] event: a relayed Inv-Ack left port n's relay
                                     queue in the RSP output (a relay credit returns)
+``rly_crd_ok_o``            out     [N_CCP] registered: port n has two relay credits or more
+                                    (to the tracker's stop timer)
+``rly_stop_i``              in      [N_CCP] from the tracker (registered): port n has
+                                    stopped taking RSP (``doc/units/tracker.rst``, Isolation)
+``rly_kill_i``              in      [TRK_DEPTH] from the tracker (registered level): entry
+                                    k's isolated requester is answered RSPH_ERR by the
+                                    isolation; k's relays are dropped
 ``done_o``                  out     TRK_DEPTH registered pulses: entry k's collection is
                                     finished
 ``busy_o``                  out     TRK_DEPTH registered levels: entry k's ``active`` flag (its
@@ -304,9 +311,10 @@ only; in that cycle the entry is left out of the arbitration, because its reques
 the bit being cleared. An entry with several Inv-Acks to relay is therefore taken at most every
 other cycle; with two or more entries relaying, one relay leaves per cycle.
 
-In S2 the registered one-hot selects the entry's destination and index (one AND-OR over the
-entries: one AND level and a 7-level OR tree for 128 entries, 17 bits; the index is a constant
-per entry, so the same tree encodes the one-hot); they are registered into the output register:
+In S2 the registered one-hot selects the entry's destination, kill flag and index (one AND-OR
+over the entries: one AND level and a 7-level OR tree for 128 entries, 18 bits; the index is a
+constant per entry, so the same tree encodes the one-hot); they are registered into the output
+register:
 ``rly_port_o``, ``rly_txnid_o``, ``rly_hid_o`` (the index zero-extended). S1 moves to S2 when
 S2 is empty or its relay leaves; the arbiter takes when S1 is empty or moves, so
 ``rly_ready_i`` reaches the arbiter's take and the S1 and S2 enables through about three gates.
@@ -315,18 +323,20 @@ relay is in flight, so ``done_o`` follows the last relay.
 
 Relay credits, per port: a counter starts at ``CCP_HRSP_Q_DEPTH`` (4, the depth of the port's
 relay queue in ``ehn_ccp_rsp_port``), falls by one when a relay for the port enters S1 (the
-cycle after its grant, port from the S2 select of the S1 one-hot) and rises by one for each
-``rly_crd_ret_i`` pulse of the port. Its eligibility bit is registered: the counter's next
-value is at least 2, because when it is read the relay granted in the previous cycle (in S1,
-counted at the end of this cycle) and the one granted now are not yet counted. An entry takes
-part in the arbitration only while its destination port is eligible (an AND-OR of the
-eligibility bits with the entry's stored port decoded). So every relay that leaves the output
+cycle after its grant, port from the S2 select of the S1 one-hot) and is sent, and rises by
+one for each ``rly_crd_ret_i`` pulse of the port (a dropped relay is never counted, Safety).
+Its eligibility bit is registered: the counter's next value is at least 2, because when it is
+read the relay granted in the previous cycle (in S1, counted at the end of this cycle) and the
+one granted now are not yet counted. An entry takes part in the arbitration only while its
+destination port is eligible (an AND-OR of the eligibility bits with the entry's stored port
+decoded; the isolation terms of Safety widen it). So every relay that leaves the output
 register finds room in its port's relay queue, ``rly_ready_i`` stays high, and a requester that
 stops taking RSP holds only its own relays, in their entries' relay bits; the others' relays go
 on. (The relay queue takes 4; a port whose client keeps up gets a relay at least every other
 cycle.) Timing: the eligibility adds, before the 128-entry arbiter that was already the unit's
 longest path, a decode of the entry's stored 4-bit port and a 16-input AND-OR of registered
-bits (about 6 levels, in parallel with the OR of the entry's relay bits); not measured.
+bits (about 6 levels, in parallel with the OR of the entry's relay bits), then one OR with
+the entry's kill flag; not measured.
 
 Safety
 ------
@@ -378,14 +388,24 @@ Isolation (``iso_i[p]``):
   (direct transfer decides on forwarded data). While p is isolated and its queue is empty,
   p's *cur* and *stale* of every entry clear (the client is reset before it leaves
   isolation, ``doc/units/safety.rst``).
-- A relay whose destination port is isolated leaves the relay register without being sent
-  (``rly_valid_o`` low, taken as if ready), so a fenced client never holds the relays of others.
-  An isolated port is always eligible for relays, and a relay that enters S1 while its port is
-  isolated takes no credit; a counted relay dropped at the output (the port became isolated
-  on its way) gives its credit back. One case is not exact: a relay that entered S1 uncounted while the port was isolated and reaches
-  the output after software cleared HN_ISO is queued without a credit; the port's count is
-  then one too high until the home's reset, so once its relay queue may be full when a relay
-  arrives and the output register waits for it (the relays of other ports wait meanwhile).
+- Relays to an isolated requester p are sent as its other responses are, on p's relay credits,
+  while its client takes RSP: they complete the DATA or GRANT that the client already has. A
+  relay is dropped (taken at the output register without ``rly_valid_o``, no credit) when its
+  entry's isolated requester is answered RSPH_ERR (``rly_kill_i``: the tracker replaced the
+  DATA or GRANT, or answered the action RSPH_ERR), or when it is granted while p is isolated
+  and has stopped taking RSP (``rly_stop_i``, the flag by which the tracker drops p's
+  responses); such relays take part in the arbitration whatever p's credits, so a dead client
+  holds its entries no longer than the tracker's bound. The choice is made once per relay, as
+  it enters S1 (the stop flag as registered in its grant cycle, the kill flag of S1's entry
+  through the S2 select), and only a relay that is sent is counted: the credit count is exact
+  whatever the isolation does meanwhile (a release with a dropped relay on its way
+  included). ``rly_kill_i`` follows ``iso_i`` by two cycles, so no relay of p is granted in
+  the first cycle of p's isolation; every relay granted later enters S1 with its entry's kill
+  flag known. Relays decided before that (at most the one in S1 and the one in the output
+  register) are sent.
+- Relays already in p's relay queue stay there until the client takes them: a client that
+  stops taking RSP and is reset receives them after its reset, as it does its tracker
+  responses still queued.
 - p's queue takes no pushes. Snoops it held before the isolation stay in it and are still offered on p's SNP link: the link's valid is never
   withdrawn while a snoop is offered.
 
@@ -504,3 +524,28 @@ takes snoops and never answers them: its counts saturate and nothing of it is co
 form that sent a port no new snoop of an entry with an unanswered one (an immediate timeout
 instead) failed fault_snp_tmo (no snoop to the owner for a reused entry) and was replaced.
 Not run: soc-cluster, sby, ASAP7.
+
+Run on the revision with the isolated requester's relays sent while its client takes RSP
+(``rly_stop_i``, ``rly_kill_i``, ``rly_crd_ok_o``; the tracker's side on its page, Isolation):
+``make lint CONFIG=edge-pair`` clean; the tracker's unit bench (16-entry set, 15 tests)
+passed; the whole edge-pair top-level suite (154 tests, fixed seeds, every bound checker)
+passed or failed only as their known-issue lines say. In edge-pair and in a four-port
+MESI-class build (N_CCP 4, TRK_DEPTH 32), before and after the change: safety_isolation,
+safety_iso_sw_hw, safety_two_faults, iso_comp_ack_held, iso_rsp_burst, iso_dat_beat0_held,
+iso_dat_beat1_held, iso_dat_committed, iso_atomic_held, iso_release_mesif_fwd (four-port build
+only; skipped in edge-pair as listed), race_inv_upgrade, race_inv_upgrade_mesif and
+stalled_client pass; fault_iso_auto and stalled_client_kinds fail with the same messages and
+figures before and after. Development checks in the four-port build (not committed: the tests
+of this behaviour are written by others from this page): a GetM with ack count 2 whose DATA
+(from memory, MESI; from an O owner, MOESI) or GRANT (owner upgrade, MOESI) has reached the
+requester, which is then isolated while one sharer stalls its SNP link for 400 cycles, gets
+its second INV_ACK and sends COMP_ACK, and the home goes idle; with the requester also holding
+its RSP link not ready from the isolation on, the home goes idle with the relay queued, and
+the client completes when it takes RSP again; isolated right after its GetM (DATA not yet
+offered), the requester gets RSPH_ERR and no INV_ACK; with its RSP link held not ready before
+the isolation and eight reads of it answered RSPH_ERR (its response queue full, the port
+stopped 256 cycles later, the other RSPH_ERRs dropped), the Inv-Ack that comes after that is
+dropped too and the home goes idle. Before the change the first three did not complete within
+3,000 cycles (one INV_ACK only). Not run: soc-cluster, sby, ASAP7, and a stop set by the
+relay credits alone (four relays waiting for a stopped client: an ack count of 4 or more, five
+MESI-class ports).

@@ -11,9 +11,9 @@
 // and the Inv-Acks to relay to the requester; relays (ehn_snp_rly) leave one per cycle on
 // rly_* (relay credits per port: rly_crd_ret_i); done_o[k] pulses once when entry k's
 // collection is finished (busy_o[k] high from its load until then).
-// Safety: snoops to an isolated port (iso_i) are not sent and count as answered; a relay to
-// an isolated requester is dropped; the snoop timer's events go to the safety manager and its
-// SNP timeout (tmo_err_*) counts the missing answers as given.
+// Safety: snoops to an isolated port (iso_i) are not sent and count as answered; its relays
+// are dropped only as rly_stop_i and rly_kill_i say (ehn_snp_rly); the snoop timer's events
+// go to the safety manager and its SNP timeout (tmo_err_*) counts the missing answers as given.
 // Latency: action in cycle t, snoop valid on an idle SNP link in t+1; an INV_ACK event in t,
 // its relay valid on rly_* in t+3 at the earliest; last answer in t, done_o in t+2.
 // Handshakes: actions and answers are events (no ready); SNP links and rly_* are valid/ready
@@ -49,6 +49,9 @@ module ehn_snp (
   rly_valid_o,
   rly_ready_i,
   rly_crd_ret_i,
+  rly_crd_ok_o,
+  rly_stop_i,
+  rly_kill_i,
   rly_port_o,
   rly_txnid_o,
   rly_hid_o,
@@ -119,6 +122,9 @@ module ehn_snp (
   output wire rly_valid_o;
   input wire rly_ready_i;
   input wire [N_CCP-1:0] rly_crd_ret_i;  // a relay left port n's relay queue (event)
+  output wire [N_CCP-1:0] rly_crd_ok_o;  // registered: port n has two relay credits or more
+  input wire [N_CCP-1:0] rly_stop_i;  // tracker: port n has stopped taking RSP
+  input wire [TRK_DEPTH-1:0] rly_kill_i;  // tracker: k's isolated requester got RSPH_ERR
   output wire [CCP_PORT_W-1:0] rly_port_o;
   output wire [CCP_TXN_W-1:0] rly_txnid_o;
   output wire [CCP_HID_W-1:0] rly_hid_o;
@@ -275,9 +281,9 @@ module ehn_snp (
   // -------------------------------------------------------------------------
   // Relays
   // -------------------------------------------------------------------------
-  // A relay to an isolated requester leaves without being sent, so that a client that is
-  // fenced never holds up the relays of the others; relay credits keep a requester that
-  // stops taking RSP from holding them up either.
+  // Relay credits keep a requester that stops taking RSP from holding up the relays of the
+  // others; an isolated requester's relays are sent as its other responses are, and dropped
+  // where they are (its port stopped, or its request answered RSPH_ERR).
   ehn_snp_rly #(
     .N_CCP    (N_CCP),
     .TRK_DEPTH(TRK_DEPTH)
@@ -289,7 +295,10 @@ module ehn_snp (
     .take_o     (snp_rly_take),
     .busy_o     (snp_rly_busy),
     .iso_i      (iso_i),
+    .stop_i     (rly_stop_i),
+    .kill_i     (rly_kill_i),
     .crd_ret_i  (rly_crd_ret_i),
+    .crd_ok_o   (rly_crd_ok_o),
     .rly_valid_o(rly_valid_o),
     .rly_ready_i(rly_ready_i),
     .rly_port_o (rly_port_o),

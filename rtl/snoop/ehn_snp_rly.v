@@ -8,8 +8,10 @@
 // finish before the relay has left. Relay credits: per port, the free entries of its relay
 // queue in the RSP output, less the relays on their way; an entry takes part in the
 // arbitration only while its port has two credits or more (registered), so a requester that
-// stops taking RSP holds only its own relays. A relay to an isolated port (iso_i) is dropped
-// at the output register (taken without rly_valid_o) and needs no credit.
+// stops taking RSP holds only its own relays. A relay is dropped (taken at the output without
+// rly_valid_o, no credit) when its entry's requester was answered RSPH_ERR by its isolation
+// (kill_i) or its port was isolated and had stopped taking RSP (stop_i) when it was granted;
+// that is decided once, as it enters S1, and only a relay that is sent takes a credit.
 // Latency: a request seen in cycle t is taken in t, in S1 in t+1 and valid on rly_* in t+2
 // when nothing waits ahead of it. Throughput: one relay per cycle.
 // Handshakes: rly_* is valid/ready (valid and payload held until ready); rly_ready_i may
@@ -24,7 +26,10 @@ module ehn_snp_rly (
   take_o,
   busy_o,
   iso_i,
+  stop_i,
+  kill_i,
   crd_ret_i,
+  crd_ok_o,
   rly_valid_o,
   rly_ready_i,
   rly_port_o,
@@ -40,7 +45,7 @@ module ehn_snp_rly (
   localparam TRK_W = $clog2(TRK_DEPTH);
   localparam HID_PAD_W = CCP_HID_W - TRK_W;
   localparam INFO_W = CCP_PORT_W + CCP_TXN_W;  // relay destination: {port, txnid}
-  localparam SEL_W = INFO_W + TRK_W;  // selected in S2: {destination, entry index}
+  localparam SEL_W = INFO_W + 1 + TRK_W;  // selected in S2: {destination, kill, entry index}
   localparam CRD_W = $clog2(CCP_HRSP_Q_DEPTH + 1);
   localparam [CRD_W-1:0] CRD_INIT = CCP_HRSP_Q_DEPTH[CRD_W-1:0];
   // A grant of this cycle and the one of the previous cycle (in S1, counted at the end of
@@ -55,9 +60,15 @@ module ehn_snp_rly (
   input wire [TRK_DEPTH*INFO_W-1:0] info_i;  // entry's relay destination
   output wire [TRK_DEPTH-1:0] take_o;  // one-hot or zero: the relay taken in the last cycle
   output wire [TRK_DEPTH-1:0] busy_o;  // entry has a relay in S1 or S2
-  // Isolated ports, and relay credits returned (a relay left port n's relay queue)
+  // Isolated ports; ports that have stopped taking RSP (tracker, registered); entries whose
+  // isolated requester was answered RSPH_ERR (tracker, registered level)
   input wire [N_CCP-1:0] iso_i;
+  input wire [N_CCP-1:0] stop_i;
+  input wire [TRK_DEPTH-1:0] kill_i;
+  // Relay credits returned (a relay left port n's relay queue), and per port two credits or
+  // more (registered, to the tracker's stop timer)
   input wire [N_CCP-1:0] crd_ret_i;
+  output wire [N_CCP-1:0] crd_ok_o;
   // Relayed Inv-Ack toward the requester's home-to-client RSP link (registered)
   output wire rly_valid_o;
   input wire rly_ready_i;
@@ -97,41 +108,45 @@ module ehn_snp_rly (
   reg  [    TRK_W-1:0] rsel_idx_s2_q;
   reg  [   INFO_W-1:0] rsel_info_s2_q;
   wire                 rsel_s2_ready;  // the output relay leaves (sent or dropped)
+  reg                  rsel_drop_s2_q;  // the output relay is dropped
   wire                 take_o_any;  // S1 holds a relay taken in the previous cycle
 
   // -------------------------------------------------------------------------
-  // Relay credits per port
+  // Relay credits per port, and the ports whose relays are dropped
   // -------------------------------------------------------------------------
-  // A relay is counted when it enters S1 (the cycle after its grant) unless its port is
-  // isolated then; a counted relay gives its credit back when it leaves the port's relay
-  // queue (crd_ret_i) or when it is dropped at the output because the port became isolated.
+  // A relay is counted when it enters S1 (the cycle after its grant) unless it is dropped;
+  // its credit returns when it leaves the port's relay queue (crd_ret_i). A relay is dropped
+  // when its entry is killed (kill_i, read as it enters S1) or when its port was isolated and
+  // stopped in the cycle of its grant (rsel_stop_q). So a counted relay was granted on its
+  // port's credit and finds room in the relay queue, and a dropped one never takes a credit.
+  // kill_i follows iso_i by two cycles (the tracker registers the isolation, then the flag):
+  // a port's relays are not granted in the first cycle of its isolation (rsel_hold), so every
+  // relay granted after the isolation has started enters S1 with its kill_i known.
   wire [    N_CCP-1:0] rsel_dec;  // a counted relay entered S1
-  wire [    N_CCP-1:0] rsel_drop_ret;  // a counted relay was dropped at the output
-  wire                 rsel_cnt_s1;  // S1's relay is counted
-  reg                  rsel_cnt_s2_q;
-  wire                 rsel_drop;  // the output relay goes to an isolated port
+  wire                 rsel_cnt_s1;  // S1's relay is counted (sent)
+  wire                 rsel_kill_s1;  // S1's entry is killed
   wire [    N_CCP-1:0] rsel_port_s1_oh;
-  wire [    N_CCP-1:0] rsel_port_s2_oh;
+  reg  [    N_CCP-1:0] rsel_stop_q;  // the port was isolated and stopped in the last cycle
+  reg  [    N_CCP-1:0] rsel_iso_q;  // iso_i of the last cycle
+  wire [    N_CCP-1:0] rsel_hold;  // first cycle of the port's isolation: no grant
 
   genvar port;
   generate
     for (port = 0; port < N_CCP; port = port + 1) begin : g_crd
       localparam [CCP_PORT_W-1:0] PORT_IDX = port;
-      reg  [CRD_W-1:0] crd_q;
-      reg  [CRD_W-1:0] crd_d;
-      wire [CRD_W-1:0] crd_add;
+      reg [CRD_W-1:0] crd_q;
+      reg [CRD_W-1:0] crd_d;
 
       assign rsel_port_s1_oh[port] = rsel_info_s1[CCP_TXN_W+:CCP_PORT_W] == PORT_IDX;
-      assign rsel_port_s2_oh[port] = rsel_info_s2_q[CCP_TXN_W+:CCP_PORT_W] == PORT_IDX;
-      assign rsel_dec[port] = take_o_any & rsel_cnt_s1 & rsel_port_s1_oh[port];
-      assign rsel_drop_ret[port] = rsel_drop & rsel_cnt_s2_q & rsel_port_s2_oh[port];
-      assign crd_add = {{(CRD_W - 1) {1'b0}}, crd_ret_i[port]} +
-                       {{(CRD_W - 1) {1'b0}}, rsel_drop_ret[port]};
+      assign rsel_dec[port]        = take_o_any & rsel_cnt_s1 & rsel_port_s1_oh[port];
 
       always @* begin
-        crd_d = crd_q + crd_add;
-        if (rsel_dec[port]) begin
-          crd_d = crd_q + crd_add - {{(CRD_W - 1) {1'b0}}, 1'b1};
+        crd_d = crd_q;
+        if (crd_ret_i[port] & ~rsel_dec[port]) begin
+          crd_d = crd_q + {{(CRD_W - 1) {1'b0}}, 1'b1};
+        end
+        if (~crd_ret_i[port] & rsel_dec[port]) begin
+          crd_d = crd_q - {{(CRD_W - 1) {1'b0}}, 1'b1};
         end
       end
 
@@ -147,10 +162,22 @@ module ehn_snp_rly (
     end
   endgenerate
 
-  assign rsel_port_ok = rsel_crd_ok_q | iso_i;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsel_stop_q <= {N_CCP{1'b0}};
+      rsel_iso_q  <= {N_CCP{1'b0}};
+    end else begin
+      rsel_stop_q <= iso_i & stop_i;
+      rsel_iso_q  <= iso_i;
+    end
+  end
+
+  assign rsel_hold    = iso_i & ~rsel_iso_q;
+  assign rsel_port_ok = (rsel_crd_ok_q | (iso_i & stop_i)) & ~rsel_hold;
+  assign crd_ok_o     = rsel_crd_ok_q;
 
   // Per entry: the registered eligibility of its destination port (AND-OR over the ports
-  // with the entry's stored port decoded).
+  // with the entry's stored port decoded); a killed entry's relays are always taken.
   generate
     for (ent = 0; ent < TRK_DEPTH; ent = ent + 1) begin : g_ent_ok
       wire [N_CCP-1:0] dst_oh;
@@ -158,7 +185,7 @@ module ehn_snp_rly (
         localparam [CCP_PORT_W-1:0] PORT_IDX = port;
         assign dst_oh[port] = info_i[ent*INFO_W+CCP_TXN_W+:CCP_PORT_W] == PORT_IDX;
       end
-      assign rsel_ent_ok[ent] = |(dst_oh & rsel_port_ok);
+      assign rsel_ent_ok[ent] = |(dst_oh & rsel_port_ok) | kill_i[ent];
     end
   endgenerate
 
@@ -206,7 +233,7 @@ module ehn_snp_rly (
   // The stored one-hot is meaningful only while S1 is valid.
   assign rsel_oh_s1 = rsel_oh_s1_q & {TRK_DEPTH{rsel_valid_s1_q}};
 
-  // AND-OR select of the entry's {destination, index}: one AND level and an OR tree of
+  // AND-OR select of the entry's {destination, kill, index}: one AND level and an OR tree of
   // clog2(TRK_DEPTH) levels per bit. The index is a constant per entry, so the same tree
   // encodes the one-hot.
   wire [TRK_DEPTH*SEL_W-1:0] rsel_sel_in;
@@ -216,7 +243,7 @@ module ehn_snp_rly (
   generate
     for (ent = 0; ent < TRK_DEPTH; ent = ent + 1) begin : g_sel_in
       localparam [TRK_W-1:0] ENT_IDX = ent;
-      assign rsel_sel_in[ent*SEL_W+:SEL_W] = {info_i[ent*INFO_W+:INFO_W], ENT_IDX};
+      assign rsel_sel_in[ent*SEL_W+:SEL_W] = {info_i[ent*INFO_W+:INFO_W], kill_i[ent], ENT_IDX};
     end
     for (sel_b = 0; sel_b < SEL_W; sel_b = sel_b + 1) begin : g_sel
       wire [TRK_DEPTH-1:0] col;
@@ -228,7 +255,8 @@ module ehn_snp_rly (
   endgenerate
 
   assign rsel_idx_s1  = rsel_sel_s1[0+:TRK_W];
-  assign rsel_info_s1 = rsel_sel_s1[TRK_W+:INFO_W];
+  assign rsel_kill_s1 = rsel_sel_s1[TRK_W];
+  assign rsel_info_s1 = rsel_sel_s1[TRK_W+1+:INFO_W];
 
   always @* begin
     rsel_valid_s2_d = rsel_valid_s2_q;
@@ -261,21 +289,24 @@ module ehn_snp_rly (
     if (rsel_move_s1) begin
       rsel_idx_s2_q  <= rsel_idx_s1;
       rsel_info_s2_q <= rsel_info_s1;
-      rsel_cnt_s2_q  <= rsel_cnt_s1;
+      rsel_drop_s2_q <= ~rsel_cnt_s1;
     end
   end
 
-  // S1's relay is counted unless its port is isolated in the cycle it entered S1; the flag
-  // is registered with it so that the output knows whether a drop returns a credit.
-  reg rsel_cnt_s1_q;
+  // S1's relay is sent (counted) unless its entry is killed or its port was isolated and
+  // stopped when it was granted, decided in the cycle it enters S1 and kept with it.
+  reg  rsel_cnt_s1_q;
+  wire rsel_cnt_new;
+
+  assign rsel_cnt_new = ~rsel_kill_s1 & ~|(rsel_port_s1_oh & rsel_stop_q);
 
   always @(posedge clk) begin
     if (take_o_any) begin
-      rsel_cnt_s1_q <= ~|(rsel_port_s1_oh & iso_i);
+      rsel_cnt_s1_q <= rsel_cnt_new;
     end
   end
 
-  assign rsel_cnt_s1 = take_o_any ? ~|(rsel_port_s1_oh & iso_i) : rsel_cnt_s1_q;
+  assign rsel_cnt_s1 = take_o_any ? rsel_cnt_new : rsel_cnt_s1_q;
 
   // -------------------------------------------------------------------------
   // Entries with a relay in flight
@@ -287,9 +318,9 @@ module ehn_snp_rly (
     end
   endgenerate
 
-  assign rsel_drop     = rsel_valid_s2_q & |(rsel_port_s2_oh & iso_i);
-  assign rsel_s2_ready = rly_ready_i | rsel_drop;
-  assign rly_valid_o   = rsel_valid_s2_q & ~rsel_drop;
+  // A relay that is sent was counted, so its relay queue has room and rly_ready_i is high.
+  assign rsel_s2_ready = rly_ready_i | rsel_drop_s2_q;
+  assign rly_valid_o   = rsel_valid_s2_q & ~rsel_drop_s2_q;
   assign rly_port_o    = rsel_info_s2_q[CCP_TXN_W+:CCP_PORT_W];
   assign rly_txnid_o   = rsel_info_s2_q[0+:CCP_TXN_W];
 

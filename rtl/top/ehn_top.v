@@ -693,6 +693,11 @@ module ehn_top (
   wire [         CCP_PORT_W-1:0] snp_rly_port;
   wire [          CCP_TXN_W-1:0] snp_rly_txnid;
   wire [          CCP_HID_W-1:0] snp_rly_hid;
+  // Relays of an isolated requester: the tracker's stop flags and RSPH_ERR answers, and the
+  // snoop unit's relay credits for the tracker's stop timer
+  wire [              N_CCP-1:0] snp_rly_crd_ok;
+  wire [              N_CCP-1:0] trk_rsp_stop;
+  wire [          TRK_DEPTH-1:0] trk_rly_kill;
 
   // Forwarded snoop data: direct transfer to the snoop unit and to the memory interface
   wire [              N_CCP-1:0] dtx_sd_ready;
@@ -1418,6 +1423,10 @@ module ehn_top (
     .free_src_o        (trk_free_src),
     .flt_comp_o        (trk_flt_comp),
     .rsp_crd_ret_i     (rspo_rsp_crd_ret),
+    .rly_crd_ret_i     (rspo_rly_crd_ret),
+    .rly_crd_ok_i      (snp_rly_crd_ok),
+    .rsp_stop_o        (trk_rsp_stop),
+    .rly_kill_o        (trk_rly_kill),
     .rsp_io_o          (trk_rsp_io),
     .mw_io_o           (trk_mw_io),
     .mw_txnid_o        (trk_mw_txnid),
@@ -1940,6 +1949,9 @@ module ehn_top (
     .rly_valid_o       (snp_rly_valid),
     .rly_ready_i       (rspo_rly_ready),
     .rly_crd_ret_i     (rspo_rly_crd_ret),
+    .rly_crd_ok_o      (snp_rly_crd_ok),
+    .rly_stop_i        (trk_rsp_stop),
+    .rly_kill_i        (trk_rly_kill),
     .rly_port_o        (snp_rly_port),
     .rly_txnid_o       (snp_rly_txnid),
     .rly_hid_o         (snp_rly_hid),
