@@ -55,8 +55,11 @@ with `doc/architecture.rst`).
   write, response): the oldest requesting class first, round robin within a class; one chain
   wake per cycle; speculative memory read issued before the directory answers; reserved
   victim entries (max(2, TRK_DEPTH/32)); COMP_ACK checked against the requester port;
-  registered free choice and completion, one-hot AND-OR field selects. An error completion
-  (snoop or memory timeout) repairs the directory before the entry frees: one or two lookups
+  registered free choice and completion, one-hot AND-OR field selects. A snoop or memory
+  timeout answers RSPH_ERR only a request whose answer needed what timed out (memory's data,
+  the forward target's line, a write): a GRANT (GM6) and a DATA from an owner or from memory
+  go out as the row gives them, a missing Inv-Ack relayed as given. An error completion
+  repairs the directory before the entry frees: one or two lookups
   of its own (RmvI, RmvS: doc/protocol.rst, Error completion repair) take the requester that
   was answered RSPH_ERR out of the way (a GetM from S keeps S) and the silent forward target
   with it, so later reads of the line are served from memory; no RSPH_ERR follows a line
@@ -167,12 +170,13 @@ with `doc/architecture.rst`).
   port's REQ (RSPH_ERR), answers its snoops at the home, answers every
   outstanding request of the port exactly once (RSPH_ERR in place of a DATA not yet offered;
   a line already on the port's DAT link completes under the link's rules and is the answer),
-  waits for the port's response credits while its client takes RSP and drops its responses
-  once the port has returned no credit for 256 cycles, and sweeps the snoop filter: every line
+  sends its responses and the Inv-Acks relayed to it while its client takes RSP and drops
+  both once the port has returned no credit for 256 cycles, and sweeps the snoop filter: every line
   the port owns is recalled through the victim path and written to memory poisoned, and the
   port is taken out of every other way that names it (sharer bit, MESIF forwarder). A timeout and a line's
-  delivery decide as one: direct transfer restarts the entry's timer at each offer of a line,
-  so a timeout report either wins (line dropped, RSPH_ERR, a late forwarded answer reported
+  delivery decide as one: a read's memory timer stops once its last beat has arrived at
+  direct transfer, and a forwarded line decided restarts the entry's snoop timer, so a
+  timeout report either wins (line dropped, RSPH_ERR, a late forwarded answer reported
   CCP_ILLEGAL and a dirty one written poisoned) or is cancelled; a line is committed (no
   RSPH_ERR after it) only when its destination takes it (a forwarded line when it is decided:
   it is then taken or parked), and at an isolation only a DATA already offered on the port's
@@ -514,28 +518,30 @@ Weaknesses:
   the Inv stays expected and SNP_TMO names a port that answered; two answers of one port
   naming one entry in one cycle count as one. Each entry that forwards to
   an isolated port logs its own SNP_TMO.
-- A memory timeout before the action whose DATA then comes from an owner is not answered
-  RSPH_ERR. The error completion's directory repair does not cover: a Put answered RSPH_ERR by
+- The error completion's directory repair does not cover: a Put answered RSPH_ERR by
   its write's timeout (the directory says I while the client keeps the line), a Get answered
-  RSPH_ERR only because of isolation (the requester stays recorded until the sweep), a GetM
-  from O (GM6) answered RSPH_ERR (the way stays EM with the requester, which holds O, so its
-  later PutO meets an illegal row), and an RmvI of an EM line whose named port is a sharer
-  but not the owner (row RI10: left recorded). A silent owner that answers late keeps its copy
+  RSPH_ERR only because of isolation (the requester stays recorded until the sweep), and an
+  RmvI of an EM line whose named port is a sharer but not the owner (row RI10: left
+  recorded). A silent owner that answers late keeps its copy
   without the directory knowing (it must be isolated and reset, doc/integration.rst).
-- Memory timeout of a delivered read: a requester that holds its DAT link longer than
-  HN_TMO_MEM while its memory lines wait in a stream (offered, not taken, so not committed)
-  gets RSPH_ERR for them at the memory timeout (MEM_TMO naming the requester, then MEM_RESP at
-  the dropped line's done), though memory answered; only an ATOMIC's held memory line restarts
-  the memory timer in every cycle of its wait. Seen in a scratch probe in edge-pair (not
-  committed; HN_TMO_MEM 256, eight GetS, DAT paced 1 in 16 then held 1,500 cycles): 2 reads
-  answered DATA, 6 RSPH_ERR, each exactly once; no committed test covers it.
+- A requester that never takes DAT again holds its lines, entries and DAT slot (its reads'
+  memory timers stopped at their arrival), and other ports' requests of those lines wait
+  behind them, until its request timeout reports REQ_TMO and software isolates the port. A
+  GetM answered GRANT or DATA while a silent sharer's Inv-Ack timed out completes, and that
+  sharer's copy stays stale until the port is isolated and reset. The memory timer still runs
+  for the few cycles between a read's last R beat at the memory port and its arrival at
+  direct transfer (3 or more), so a report can still drop such a line.
 - A snoop timeout made due at once (the forward target isolated) a few cycles after the
   target's line was committed in direct transfer's lane can still reach that line in the
   decided-line register while it waits for the write-back register: its DAT side is already
   done, but the write-back is then poisoned (by reasoning, not traced or tested).
 - Isolation: a line already on an isolated port's DAT link waits for the client without a
   bound (holding only that port's DAT slot); a dead isolated client holds its entries for up
-  to 256 cycles before its responses are dropped. In MESI the sweep would rewrite a corrupt
+  to 256 cycles before its responses and relays are dropped. Relays and responses already in
+  an isolated port's RSP queues stay there until its client takes them, so a client that is
+  reset after it stopped taking RSP receives them after its reset (seen in an uncommitted
+  probe with four MESI-class ports); a relay queued before its request's RSPH_ERR can reach
+  the client after it (by reasoning). In MESI the sweep would rewrite a corrupt
   code-4 (DIR_F) way that names the isolated port to DIR_S, hiding its DIR_STATE fault (the
   sweep has no mode input). Every ATOMIC with a forwarded line now passes through the
   forwarded lane's park (about 5 cycles more).
