@@ -589,7 +589,9 @@ whatever it read before. Bits p >= N_CCP read as zero and ignore writes. What is
   (its COMP_ACK still awaited) and whose DATA has not been offered on the port's DAT link gets
   a new RSPH_ERR in the first cycle of isolation (an ATOMIC included: its old-line return is
   discarded below), and an action that arrives later with DATA is answered RSPH_ERR instead;
-  a request not yet looked up is answered RSPH_ERR at its (re-)lookup.
+  a request not yet looked up is answered RSPH_ERR at its (re-)lookup. The port's COMP_ACK
+  waits end at the isolation, so its client's COMP_ACKs change nothing and raise no fault,
+  also one that names an entry another port has taken since.
 - Direct transfer: the port's lines are dropped where they wait (memory streams, the
   forwarded-data lane and its park, the atomic unit's old-line return), and its DAT slot
   discards at one beat per cycle a line not yet offered on the link, so no new DATA reaches

@@ -130,7 +130,8 @@ Port                                       Dir   Interface
                                                  (pulse, at most one per cycle)
 ``flt_comp_o``                             out   N_CCP registered pulses: port p sent a
                                                  COMP_ACK for an entry whose requester is
-                                                 not port p (FLT_CCP_ILLEGAL)
+                                                 not port p, p not isolated
+                                                 (FLT_CCP_ILLEGAL)
 ``rsp_crd_ret_i``                          in    N_CCP: one response of port p left the
                                                  response output's tracker queue
 ``rly_crd_ret_i``, ``rly_crd_ok_i``        in    N_CCP: one relay of port p left its relay
@@ -486,7 +487,8 @@ Completion check
 A COMP_ACK from port p (``comp_valid_i[p]``, ``comp_trk_i``) clears ``comp_wait`` only of an
 entry whose requester is coherent port p (``src`` with SRC_IO_B clear and ``src[3:0]`` = p).
 One that names an entry of another requester changes no entry and pulses ``flt_comp_o[p]``
-in the next cycle, so one client cannot complete another's transaction. Per entry this is an
+in the next cycle (not while port p is isolated, Isolation), so one client cannot complete
+another's transaction. Per entry this is an
 N_CCP-bit one-hot of its requester port from the ``src`` field (a 4-bit compare per port),
 ANDed with each port's decoded COMP_ACK; the check adds one AND level to the completion path.
 
@@ -633,9 +635,9 @@ changes. While entry k's requester is isolated:
   ack count therefore does not wait for its requester: the entry frees once its snoop
   collection is done (its last relay sent into the port's relay queue or dropped, ``snp_done_i``)
   and every other condition holds, whether the client goes on taking RSP or has stopped. The
-  COMP_ACK the client sends after its last INV_ACK changes nothing; one that names the entry
-  after another port's request has taken it is reported (``flt_comp_o``, as any COMP_ACK
-  naming another requester's entry);
+  COMP_ACK the client sends after its last INV_ACK changes nothing, also when another port's
+  request has taken the entry by then: a COMP_ACK of an isolated port that names another
+  requester's entry is not reported (``flt_comp_o`` stays low while ``sm_iso_i[p]`` is set);
 - a response pending (not yet selected) becomes RSPH_ERR; a PUT_ACK or COMP held for a write
   or snoops is still held until they are done (RSPH_ERR for a request with data only after its
   data has been taken);

@@ -6,7 +6,10 @@
 // the safety manager (kinds MEM and SNP), memory read and write handshakes.
 // A COMP_ACK counts only for an entry whose requester is the port that sent it; one from a
 // coherent port naming another requester's entry changes nothing and is reported
-// (flt_comp_o[p], registered). An I/O COMP_ACK naming another requester's entry is ignored.
+// (flt_comp_o[p], registered) unless the port is isolated (sm_iso_i): an isolated port's
+// entries end their COMP_ACK wait at the isolation and may free and be taken by another
+// port before its client's COMP_ACK comes. An I/O COMP_ACK naming another requester's entry
+// is ignored.
 // Isolation: iso_o[k] (registered) is set while entry k's requester is an isolated coherent
 // port (sm_iso_i).
 // Latency: combinational, except flt_comp_o and iso_o (registered). Timing: predecoded
@@ -284,7 +287,7 @@ module ehn_trk_evt (
       comp_vec_o = comp_vec_o | (comp_dec[ccp_i*TRK_DEPTH+:TRK_DEPTH] &
                                  ccp_own_o[ccp_i*TRK_DEPTH+:TRK_DEPTH]);
       comp_bad[ccp_i] = |(comp_dec[ccp_i*TRK_DEPTH+:TRK_DEPTH] &
-                          ~ccp_own_o[ccp_i*TRK_DEPTH+:TRK_DEPTH]);
+                          ~ccp_own_o[ccp_i*TRK_DEPTH+:TRK_DEPTH]) & ~sm_iso_i[ccp_i];
       iso_d = iso_d | (ccp_own_o[ccp_i*TRK_DEPTH+:TRK_DEPTH] & {TRK_DEPTH{sm_iso_i[ccp_i]}});
     end
     for (iop_i = 0; iop_i < N_IOP; iop_i = iop_i + 1) begin
