@@ -1766,6 +1766,55 @@ skipped) and at the 4-port point, and in soc-cluster on the integration build wi
 crossing (``dv/run.py``, the iso_*, atomic_*, tmo_*, fault_*_tmo, safety_*, mem_*, race_* and
 share_* tests: 63 pass, atomic_throughput at its listed figure).
 
+Memory timer after memory's answer; relays to an isolated requester
+--------------------------------------------------------------------
+
+HN_TMO_MEM times AR or AW to the last R beat or B (``doc/registers.rst``; ``doc/units/
+safety.rst``, Timeouts), so a line that memory has answered and that then waits for a
+client's bounded stall (``doc/coherent_port.rst``, ordering rule 3) is answered with its DATA
+and raises no fault. A GetM answered DATA with an ack count completes when that many
+INV_ACKs have been relayed, and an isolated requester's DATA already offered is its one
+answer (``doc/coherent_port.rst``; ``doc/units/safety.rst``, Port isolation). Common parts:
+``ehn_dat_stall_tmo.py`` and ``ehn_iso_getm_relay.py``.
+
+=========================  =====  ===========================================================
+Test                       Seed   What it checks
+=========================  =====  ===========================================================
+dat_stall_mem_tmo          4511   MESI, HN_TMO_MEM 300, memory answering reads in 10 to 30
+                                  cycles. The first MESI-class port holds DAT not ready for
+                                  1,500 cycles and sends 8 GetS of fresh lines meanwhile:
+                                  8 DATA with memory's values, no RSPH_ERR, HN_FLT_STATUS 0
+dat_stall_mem_tmo_getv     4515   As dat_stall_mem_tmo on an RC client (8 GetV; the last
+                                  port programmed RC where the configuration has none)
+atomic_dat_stall_mem_tmo   4513   As dat_stall_mem_tmo with 4 ATOMIC ADD of fresh lines: each
+                                  old line as DATA, memory holding the model's results,
+                                  HN_FLT_STATUS 0
+atomic_snp_stall_mem_tmo   4517   4 ATOMIC ADD of lines a second MESI-class port holds alone
+                                  in S, that port's SNP link held 1,500 cycles (row AT2):
+                                  as atomic_dat_stall_mem_tmo. Skipped where fewer than two
+                                  MESI-class ports exist (edge-pair)
+iso_getm_relay             4521   MESI. Ports B and C in S; B's SNP held 400 cycles; A's GetM
+                                  gets DATA M with ack count 2 and C's INV_ACK; HN_ISO of A;
+                                  A keeps taking RSP. The second INV_ACK reaches A, its GetM
+                                  completes with one COMP_ACK, one DATA and no RSPH_ERR; A
+                                  leaves isolation, the home is idle, HN_FLT_STATUS holds
+                                  SNP_TMO only (the sweep's recall of L from its isolated
+                                  owner, logged with port A and L). Skipped where fewer than
+                                  three MESI-class ports exist (edge-pair)
+iso_getm_relay_rsp_stop    4523   As iso_getm_relay, A's RSP link held not ready from the
+                                  HN_ISO write on: HN_STATUS.TRK_IDLE within 3,256 cycles of
+                                  B's INV_ACK (no hang), no RSPH_ERR after the DATA. Skipped
+                                  in edge-pair
+=========================  =====  ===========================================================
+
+Results on the RTL before the repairs (edge-pair and the 4-port parameter point that is not
+committed): dat_stall_mem_tmo and dat_stall_mem_tmo_getv fail with 1 DATA and 7 RSPH_ERR and
+HN_FLT_STATUS MEM_TMO and MEM_RESP; iso_getm_relay (4-port point) fails with the GetM not
+complete 3,000 cycles after the other sharer's INV_ACK, one INV_ACK of two relayed;
+atomic_dat_stall_mem_tmo, atomic_snp_stall_mem_tmo and iso_getm_relay_rsp_stop pass there
+(an ATOMIC's held line restarts the memory timer, and the entry of a requester that stopped
+taking RSP closed), so they guard the repairs rather than show the faults.
+
 Admission and register-injection tests
 --------------------------------------
 

@@ -345,6 +345,9 @@ and soc-cluster, named in Set-up below):
 - test `edge-pair::deep_outstanding_io`: fails with "HN_IOCFG is not in the register description" or "HN_POOLCAP is not in the register description" or "share 0." or "a read took": I/O requests are not counted by admission in this revision (the I/O class was built and taken out), so the I/O masters take entries beside the coherent ports (I/O share 0.465) and the weighted shares and a read's bound are missed
 - test `soc-cluster::deep_outstanding_io`: fails with "HN_IOCFG is not in the register description" or "HN_POOLCAP is not in the register description" or "share 0." or "a read took": as in edge-pair
 - test `edge-pair::iso_release_mesif_fwd`: fails with "skipped:": the case (a MESIF forwarder isolated, reset and released, then its own read and another port's read of its clean lines) needs three MESI-class ports and edge-pair has one; the test runs in soc-cluster only
+- test `edge-pair::atomic_snp_stall_mem_tmo`: fails with "skipped:": the case (ATOMICs of lines another port holds in S while that port stalls its SNP link longer than HN_TMO_MEM) needs two MESI-class ports (the requester and the sharer) and edge-pair has one; the test runs in soc-cluster only
+- test `edge-pair::iso_getm_relay`: fails with "skipped:": the case (a GetM answered DATA with ack count 2 whose requester is isolated before the second relayed INV_ACK) needs three MESI-class ports (the requester and two sharers) and edge-pair has one; the test runs in soc-cluster only
+- test `edge-pair::iso_getm_relay_rsp_stop`: fails with "skipped:": the case (as iso_getm_relay, the isolated requester no longer taking RSP) needs three MESI-class ports and edge-pair has one; the test runs in soc-cluster only
 - metric `cover_points_hit` in `edge-pair` at 44: 44 of the 48 cover points hit in edge-pair, where coverage is collected (45 in this revision's .ci/run): DATA with grant S or F and a relayed INV_ACK need two MESI-class ports (soc-cluster, whose simulator is built without coverage), and no test sends a DATA beat with the error flag
 - metric `mutants_killed` in `edge-pair` at 21: 21 of 30 deliberate test bugs killed in edge-pair (target: every row killed but at most two waived); of the 9 survivors (rows 1, 6, 11, 17, 18, 22, 26, 28, 29) rows 1, 18, 22 and 28 ran against a test that by reasoning does not reach the line, row 29 needs a test that forwards a poisoned line, row 26 (killed on the previous revision by dir_error_mesi) survives since that test's stored-row finder was rewritten (not analysed), rows 6, 11 and 17 are not analysed
 
