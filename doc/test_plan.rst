@@ -1780,7 +1780,7 @@ answer (``doc/coherent_port.rst``; ``doc/units/safety.rst``, Port isolation). Co
 =========================  =====  ===========================================================
 Test                       Seed   What it checks
 =========================  =====  ===========================================================
-dat_stall_mem_tmo          4511   MESI, HN_TMO_MEM 300, memory answering reads in 10 to 30
+dat_stall_mem_tmo          4519   MESI, HN_TMO_MEM 300, memory answering reads in 10 to 30
                                   cycles. The first MESI-class port holds DAT not ready for
                                   1,500 cycles and sends 8 GetS of fresh lines meanwhile:
                                   8 DATA with memory's values, no RSPH_ERR, HN_FLT_STATUS 0

@@ -9,7 +9,7 @@ import pyuvm
 
 from dv.tests.top.ehn_dat_stall_tmo import DatStallTmoTest
 
-SEED = 4511
+SEED = 4519
 
 
 @pyuvm.test()
