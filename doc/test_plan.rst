@@ -1803,8 +1803,9 @@ iso_getm_relay             4521   MESI. Ports B and C in S; B's SNP held 400 cyc
                                   three MESI-class ports exist (edge-pair)
 iso_getm_relay_rsp_stop    4523   As iso_getm_relay, A's RSP link held not ready from the
                                   HN_ISO write on: HN_STATUS.TRK_IDLE within 3,256 cycles of
-                                  B's INV_ACK (no hang), no RSPH_ERR after the DATA. Skipped
-                                  in edge-pair
+                                  B's INV_ACK (no hang), no RSPH_ERR after the DATA, and with
+                                  A still stopped B's GetM of a line C shares (one INV_ACK
+                                  relayed to B) completes. Skipped in edge-pair
 =========================  =====  ===========================================================
 
 Results on the RTL before the repairs (edge-pair and the 4-port parameter point that is not

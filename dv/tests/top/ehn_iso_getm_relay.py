@@ -24,7 +24,10 @@ writes HN_ISO bit A. B's hold ends and its client answers the Inv.
 - "stops": from the HN_ISO write on, A's client holds its RSP link not ready (it has stopped
   taking RSP, as a dead client). Expected: the entry still closes: HN_STATUS.TRK_IDLE reads 1
   within STOP_BOUND cycles of B's answer (the stop detection's 256 cycles and the answers);
-  A's txnid got no RSPH_ERR. Then A's RSP link is taken again.
+  A's txnid got no RSPH_ERR; and, A still stopped, B and C read a fresh line L2 and B stores
+  to it (GetM, C's Inv-Ack relayed to B): B's store completes within ANSWER cycles (no relay
+  of another port waits for the stopped client: doc/architecture.rst, no resource one client
+  can stop is shared with the other clients). Then A's RSP link is taken again.
 
 Both then leave isolation as the safety page says (A's client reset, sweep, HN_STATUS.IDLE,
 HN_ISO_CLR: IsoRelease) and the home is idle at the end. A software isolation raises no
@@ -51,6 +54,7 @@ CONSTRUCT = 3000        # cycles for A's DATA and the first relayed INV_ACK
 ANSWER = 3000           # cycles after B's answer for the second INV_ACK and the completion
 STOP_BOUND = 256 + 3000  # cycles after B's answer for the entry to close with A stopped
 STORE = bytes(range(0xA1, 0xA9))
+LINE = 64
 
 SKIP_WHY = "a GetM requester and two S sharers"
 
@@ -152,9 +156,13 @@ class IsoGetmRelayTest(ErrCloseTest):
             errs = rsp(D.RSPH_ERR, txnid)
             self.check(not errs, f"stops: port {a}'s GetM (txnid {txnid}) answered RSPH_ERR at "
                                  f"cycles {[m.cycle for m in errs]} after its DATA")
-            ad.hold_ready("hrsp", False)
             if not closed:
+                ad.hold_ready("hrsp", False)
                 self.hung.append(f"port {a}'s GetM entry")
+                return
+            ok = await self.others_relayed(b, c, line + LINE)
+            ad.hold_ready("hrsp", False)
+            if not ok:
                 return
         problems = await IsoRelease(self, regs).run([a], lost_lines=(line,))
         for text in problems:
@@ -191,6 +199,32 @@ class IsoGetmRelayTest(ErrCloseTest):
                    f"takes: port {a}'s GetM failed {txn.failed}, store installed "
                    f"{txn.store_done}, {len(comp)} COMP_ACK sent: expected complete with its "
                    f"store and one COMP_ACK")
+        return True
+
+    async def others_relayed(self, b, c, line2):
+        """With A still not taking RSP: B and C read a fresh line (both S), then B stores to
+        it (GetM from S: DATA M with ack count 1, C's INV_ACK relayed to B). B's store must
+        complete within ANSWER cycles: the relays of other ports never wait for a client
+        that does not take RSP (doc/architecture.rst, no resource one client can stop is
+        shared with the other clients)."""
+        bc, cc = self.env.ccp[b].cache, self.env.ccp[c].cache
+        for cache in (bc, cc):
+            task = cocotb.start_soon(cache.read(line2))
+            if not await self.answer(task, ANSWER, f"stops: port {cache.port}'s read of "
+                                                   f"{line2:#x} while port A did not take RSP"):
+                return False
+        t2 = self.now()
+        task = cocotb.start_soon(bc.write(line2, STORE))
+        if not await self.answer(task, ANSWER, f"stops: port {b}'s store to {line2:#x} (GetM, "
+                                               f"one INV_ACK relayed) while the isolated port "
+                                               f"did not take RSP"):
+            return False
+        self.check(bc.line_state(line2) == "M", f"stops: port {b} holds {line2:#x} in "
+                                                f"{bc.line_state(line2)} after its store")
+        invs = self.env.msg_log.find(port=b, link="hrsp", opcode=D.RSPH_INV_ACK, since=t2)
+        self.check(len(invs) == 1, f"stops: port {b}'s GetM of {line2:#x} got {len(invs)} "
+                                   f"relayed INV_ACKs, expected port {c}'s one (construction)")
+        await bc.evict(line2)
         return True
 
     async def until_status(self, field, cycles):
