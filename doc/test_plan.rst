@@ -1805,7 +1805,8 @@ iso_getm_relay_rsp_stop    4523   As iso_getm_relay, A's RSP link held not ready
                                   HN_ISO write on: HN_STATUS.TRK_IDLE within 3,256 cycles of
                                   B's INV_ACK (no hang), no RSPH_ERR after the DATA, and with
                                   A still stopped B's GetM of a line C shares (one INV_ACK
-                                  relayed to B) completes. Skipped in edge-pair
+                                  relayed to B) completes; A then takes RSP again 200 cycles
+                                  before its release. Skipped in edge-pair
 =========================  =====  ===========================================================
 
 Results on the RTL before the repairs (edge-pair and the 4-port parameter point that is not
@@ -1815,6 +1816,15 @@ complete 3,000 cycles after the other sharer's INV_ACK, one INV_ACK of two relay
 atomic_dat_stall_mem_tmo, atomic_snp_stall_mem_tmo and iso_getm_relay_rsp_stop pass there
 (an ATOMIC's held line restarts the memory timer, and the entry of a requester that stopped
 taking RSP closed), so they guard the repairs rather than show the faults.
+With the memory timer stopped at the read line's arrival in direct transfer: the four memory
+timer tests pass in edge-pair (atomic_snp_stall_mem_tmo skipped) and at the 4-port point,
+with 8 DATA and HN_FLT_STATUS 0.
+With relays to an isolated requester sent while its client takes RSP (4-port point):
+iso_getm_relay passes (INV_ACKs at cycles 587 and 882, COMP_ACK at 883, HN_FLT_STATUS SNP_TMO
+only); iso_getm_relay_rsp_stop fails its fault check with HN_FLT_STATUS CCP_ILLEGAL and
+SNP_TMO: the GetM's entry (hid 1) frees when the last Inv-Ack is counted while its relay
+waits on A's held RSP link, port B's next requests take hid 1, and A's COMP_ACK after the
+relay (cycle 1337, as ordering rule 6 asks) names B's entry.
 
 Admission and register-injection tests
 --------------------------------------

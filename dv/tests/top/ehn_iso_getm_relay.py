@@ -27,7 +27,9 @@ writes HN_ISO bit A. B's hold ends and its client answers the Inv.
   A's txnid got no RSPH_ERR; and, A still stopped, B and C read a fresh line L2 and B stores
   to it (GetM, C's Inv-Ack relayed to B): B's store completes within ANSWER cycles (no relay
   of another port waits for the stopped client: doc/architecture.rst, no resource one client
-  can stop is shared with the other clients). Then A's RSP link is taken again.
+  can stop is shared with the other clients). Then A's RSP link is taken again, RESUME cycles
+  before the release (a relay left on the link is taken by the client whose GetM it belongs
+  to; whether it was sent or dropped is the pages' choice and not checked).
 
 Both then leave isolation as the safety page says (A's client reset, sweep, HN_STATUS.IDLE,
 HN_ISO_CLR: IsoRelease) and the home is idle at the end. A software isolation raises no
@@ -53,6 +55,7 @@ SNP_HOLD = 400          # cycles B's SNP link is held not ready
 CONSTRUCT = 3000        # cycles for A's DATA and the first relayed INV_ACK
 ANSWER = 3000           # cycles after B's answer for the second INV_ACK and the completion
 STOP_BOUND = 256 + 3000  # cycles after B's answer for the entry to close with A stopped
+RESUME = 200           # cycles for A to take what waits on its RSP link after the stop
 STORE = bytes(range(0xA1, 0xA9))
 LINE = 64
 
@@ -164,6 +167,14 @@ class IsoGetmRelayTest(ErrCloseTest):
             ad.hold_ready("hrsp", False)
             if not ok:
                 return
+            # A takes RSP again before its client is reset: a relay still offered on its
+            # link (valid stays until taken) goes to the client that has the GetM, not to
+            # the reset one, which would see a txnid it never used
+            done = await self.until(task.done, RESUME)
+            invs = rsp(D.RSPH_INV_ACK, txnid)
+            self.logger.info(f"stops: A takes RSP again at {self.now()}; its GetM "
+                             f"{'completed' if done else 'still open'} after {RESUME} cycles, "
+                             f"INV_ACKs at {[m.cycle for m in invs]}")
         problems = await IsoRelease(self, regs).run([a], lost_lines=(line,))
         for text in problems:
             self.check(False, f"{self.CASE}: leaving isolation: {text}")
