@@ -1866,7 +1866,13 @@ iso_getm_relay passes (INV_ACKs at cycles 587 and 882, COMP_ACK at 883, HN_FLT_S
 only); iso_getm_relay_rsp_stop fails its fault check with HN_FLT_STATUS CCP_ILLEGAL and
 SNP_TMO: the GetM's entry (hid 1) frees when the last Inv-Ack is counted while its relay
 waits on A's held RSP link, port B's next requests take hid 1, and A's COMP_ACK after the
-relay (cycle 1337, as ordering rule 6 asks) names B's entry.
+relay (cycle 1337, as ordering rule 6 asks) names B's entry. With an isolated port's COMP_ACK
+that names another requester's entry no longer reported (``doc/units/tracker.rst``,
+Isolation), on the integrated RTL at the 4-port point: iso_getm_relay, iso_getm_relay_rsp_stop,
+the four err_grant tests, dat_stall_mem_tmo, atomic_snp_stall_mem_tmo, iso_comp_ack_held and
+safety_isolation pass. The whole soc-cluster suite ran on the integrated RTL one commit before
+that change (without the memory timer and relay tests): every test passed or failed only as
+the README's known issues list.
 
 Admission and register-injection tests
 --------------------------------------
