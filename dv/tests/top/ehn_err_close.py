@@ -69,6 +69,15 @@ class ErrCloseTest(EhnBaseTest):
     def mesi_ports(self):
         return [p for p in range(self.cfg.n_ccp) if not self.cfg.port_rc(p)]
 
+    def need_mesi(self, n):
+        """The MESI-class ports, or None (a failed check) where there are fewer than n."""
+        mesi = self.mesi_ports()
+        need = {2: "two", 3: "three"}.get(n, str(n))
+        if not self.check(len(mesi) >= n, f"{len(mesi)} MESI-class ports: the case needs "
+                                          f"{need}"):
+            return None
+        return mesi
+
     def rc_ports(self):
         return [p for p in range(self.cfg.n_ccp) if self.cfg.port_rc(p)]
 

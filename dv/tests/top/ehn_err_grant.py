@@ -126,9 +126,8 @@ class ErrGrantTest(ErrCloseTest):
     async def body(self):
         env, sb = self.env, self.env.scoreboard
         await self.wait_sweep()
-        mesi = self.mesi_ports()
-        if not self.check(len(mesi) >= 2, f"{len(mesi)} MESI-class ports: the case needs "
-                                          f"two"):
+        mesi = self.need_mesi(2)
+        if mesi is None:
             return
         p, s = mesi[0], mesi[1]
         pc, sc = env.ccp[p].cache, env.ccp[s].cache

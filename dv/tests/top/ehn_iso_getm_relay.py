@@ -75,9 +75,8 @@ class IsoGetmRelayTest(ErrCloseTest):
     async def body(self):
         env = self.env
         await self.wait_sweep()
-        mesi = self.mesi_ports()
-        if not self.check(len(mesi) >= 3, f"{len(mesi)} MESI-class ports: the case needs "
-                                          f"three"):
+        mesi = self.need_mesi(3)
+        if mesi is None:
             return
         a, b, c = mesi[:3]
         ac, bc, cc = (env.ccp[p].cache for p in (a, b, c))

@@ -68,9 +68,8 @@ class SnpTmoHolderTest(ErrCloseTest):
 
     async def body(self):
         await self.wait_sweep()
-        mesi = self.mesi_ports()
-        if not self.check(len(mesi) >= 2, f"{len(mesi)} MESI-class ports: the case needs "
-                                          f"two"):
+        mesi = self.need_mesi(2)
+        if mesi is None:
             return
         await self.cycles(await self.regs.set_tmo(snp=TMO_SNP))
         for k, op in enumerate(self.VARIANTS):

@@ -50,9 +50,8 @@ class SnpTmoInvAfterData(ErrCloseTest):
     async def body(self):
         env, sb = self.env, self.env.scoreboard
         await self.wait_sweep()
-        mesi = self.mesi_ports()
-        if not self.check(len(mesi) >= 3, f"{len(mesi)} MESI-class ports: the case needs "
-                                          f"three"):
+        mesi = self.need_mesi(3)
+        if mesi is None:
             return
         a, b, c = mesi[:3]
         ac, bc, cc = (env.ccp[p].cache for p in (a, b, c))
