@@ -458,6 +458,13 @@ Features not yet built:
   written.
 
 Weaknesses:
+- Two tests fail at a 4-port parameter point with all four ports MESI-class, 32 entries and a
+  64 x 4 filter (not a shipped configuration), alike on the RTL before and after this
+  revision's timeout and isolation changes, not analysed: fault_mem_tmo (its third injection
+  finds the second's MEM_TMO or MEM_RESP still logged, irq_fault not raised within 459 cycles,
+  the log naming port 2 and entry 3 where 3 and 4 were expected; by reading its logs, the
+  second injection's GetS meets a full set and its re-lookup's read is slow too) and
+  safety_snp_tmo_example.
 - Gate: METRIC lines that a passing test prints as MISSED (targets stated for the other
   configuration) and the fault campaign's totals are printed, not judged (each kind's test
   is); a test's failures are compared with its line only as the environment logged them (or
