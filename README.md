@@ -239,17 +239,15 @@ installed from Debian's packages when missing.
   simulations, every simulator built at once), then `make coverage` and `make mutants` (both
   judge what `make test` left); lint, elab and formal write build/ci-*.log, printed whole at
   the end, with each phase's wall-clock time. The last timed run was made on 2026-12-21 on
-  this arrangement, in a fresh clone with an empty HOME and an empty compiler cache, on 8
-  cores: 2,952 s (49 minutes; target 30: missed, second attempt; the run before this
-  arrangement took 3,308 s): make venv 16 s, make test 2,928 s (the unit benches built in 92
-  to 308 s, the mutant copy 420 s, edge-pair with coverage 494 s, soc-cluster with them; then
-  151 top-level tests in each configuration, the unit-bench cases and 30 deliberate test bugs
-  in one pool of 8), lint and elab 490 s and make formal 1,357 s beside it, make coverage and
-  make mutants 8 s; CPU time 376 minutes (user), so the run is bound by its CPU work, not by
-  its order. Its exit status was 1 for one reason only: formal-blocks::cdc_rr_live_r4 ended
-  TIMEOUT at 902 s; that task now assumes the eleven properties that cdc_rr_r4 proves in a
-  wider environment and proved its two latency bounds in 151 s alone (the whole .ci/run was
-  not repeated after that change, nor after a test-plan text change). The top-level
+  this revision, in a fresh clone with an empty HOME and an empty compiler cache, on 8 cores
+  with no other build of this project running: 1,798 s (target 30 minutes: met, by 2 s; the
+  previous revision's run took 2,952 s and 376 CPU minutes, a difference whose cause was not
+  measured): make venv 10 s, make
+  test 1,781 s (the unit benches built in 39 to 126 s, the mutant copy 210 s, edge-pair with
+  coverage 259 s, soc-cluster 650 s; then 164 top-level tests in each configuration, 120
+  unit-bench cases and 30 deliberate test bugs, 388 simulations in one pool of 8), lint and
+  elab 327 s and make formal 792 s beside it, make coverage 7 s and make mutants 0 s; CPU time
+  221 minutes (user); exit status 0. The top-level
   simulators are built without cocotb's blanket --public-flat-rw (dv/tb/ehn_tb_public.vlt),
   the unit benches with only their HDL top visible (but the snoop filter's, whose ECC tests
   search its RAM arrays), and dv/tests/top/durations.json starts the longest simulations
@@ -284,8 +282,8 @@ Figures of this revision unless a row says otherwise; soc-cluster and edge-pair 
 | iop_read_throughput_single_id (16-beat single-ID bursts, I/O bridge page's aim) | soc-cluster 0.6964, edge-pair 0.1054 (missed) | >= 0.9, >= 0.1125 | make test |
 | fault campaign totals (13 kinds plus the 10 register-injection kinds; edge-pair 780 injections, soc-cluster 156) | fault_injections 936, fault_detected_frac 1.0 in soc-cluster and 0.965 in edge-pair (ISO_AUTO, listed), fault_contained_frac 1.0, fault_hangs 0 | >= 500, 1.0, 1.0, 0 | make test |
 | make formal: SPIN (MESI/MOESI/MESIF, one line and eviction bounds) | pass, 6 of 6 searches complete, every row never matched listed with its reason | no violation | make formal |
-| make formal: block proofs (SymbiYosys) | 10 of 10 pass (arbiters, FIFOs, skid; credit counters at 14 and 6 entries by k-induction, their cover task) | all proved | make formal |
-| coverage_line / coverage_branch (edge-pair) | 92.6 % / 98.8 % of Verilator's points in rtl/ | >= 90 % | make coverage |
+| make formal: block proofs (SymbiYosys) | 19 of 19 tasks pass (arbiters, FIFOs, skid; credit counters at 14 and 6 entries by k-induction, their cover task; the register block's crossing: nine tasks) | all proved | make formal |
+| coverage_line / coverage_branch (edge-pair) | 92.6 % / 98.9 % of Verilator's points in rtl/ | >= 90 % | make coverage |
 | cover_points_hit (edge-pair) | 45 of 48 (listed) | 48 | make coverage |
 | pnr_wns_wc / pnr_hold_wns_bc / pnr_drc (edge-pair, one unit laid out: u_ccp_rsp_in of the revision's start; u_snp and u_trk stopped in detailed routing, the others not run) | +1,072.9 ps / +4.2 ps / 0 | >= 0, >= 0, 0 for every unit | make pnr |
 | synth_wns_wc / synth_hold_wns_bc (edge-pair, before placement, previous revision) | +377.2 / -2.0 ps (hold missed) | >= 0 | make synth CONFIG=edge-pair |
@@ -360,13 +358,7 @@ and soc-cluster, named in Set-up below):
 - metric `mutants_killed` in `edge-pair` at 21: 21 of 30 deliberate test bugs killed in edge-pair (target: every row killed but at most two waived); of the 9 survivors (rows 1, 6, 11, 17, 18, 22, 26, 28, 29) rows 1, 18, 22 and 28 ran against a test that by reasoning does not reach the line, row 29 needs a test that forwards a poisoned line, row 26 (killed on the previous revision by dir_error_mesi) survives since that test's stored-row finder was rewritten (not analysed), rows 6, 11 and 17 are not analysed
 
 Missed targets (also listed above as failing tests where a test checks them):
-CI time (.ci/run 2,952 s on 8 cores against 30 minutes in the last timed run, second
-attempt, 376 CPU minutes; edge-pair's coverage build about doubles the CPU time of each of its simulations
-(CPU seconds of one simulation, same tree and seed, without and with coverage: share_mesi
-42 and 70, reg_map 74 and 135, many_lines_mesi 200 and 420; with --coverage-line alone
-share_mesi 71 and reg_map 143: the line and branch counters carry the whole cost), and edge-pair's long tests run more repetitions than soc-cluster's (litmus 60 against
-20, litmus kinds 8 against 2, many_lines 12,000 operations against 1,600), so they outlast
-soc-cluster's); iop_ar_latency_idle in both configurations (an I/O read reaches the memory AR channel in 9
+iop_ar_latency_idle in both configurations (an I/O read reaches the memory AR channel in 9
 cycles of its AR handshake at an idle home against the requirements' 6; a coherent GetS takes
 5); read_miss_throughput_evict in soc-cluster (0.173 against 0.9: full-rate eviction not built);
 read_miss_throughput_random in soc-cluster (0.873 against 0.9, third attempt); the project's
@@ -383,7 +375,7 @@ at 107,926 cells at TRK_DEPTH 128 (hierarchical count, 66 % of the previous 162,
 the aim of half; the memory interface at about 72,000 cells for its one port in edge-pair (a
 unit synthesis of this revision with whole-line hits, not make synth) against the aim of
 30,000 a memory port; direct transfer at 123,505 cells at edge-pair parameters (flat unit
-synthesis) against 25,000; the mutant figure above; CI time on two cores not measured against 100 (8 cores: 1,341 s,
+synthesis) against 25,000; the mutant figure above; CI time on two cores not measured against 100 (8 cores: 1,798 s,
 met).
 
 Features not yet built:
@@ -458,6 +450,13 @@ Features not yet built:
   written.
 
 Weaknesses:
+- CI time: the last .ci/run took 1,798 s against 30 minutes (met by 2 s; the previous
+  revision's 2,952 s); edge-pair's coverage build about doubles the CPU time of each of its
+  simulations (CPU seconds of one simulation, same tree and seed, without and with coverage:
+  share_mesi 42 and 70, reg_map 74 and 135, many_lines_mesi 200 and 420; with
+  --coverage-line alone share_mesi 71 and reg_map 143: the line and branch counters carry the
+  whole cost), and edge-pair's long tests run more repetitions than soc-cluster's (litmus 60
+  against 20, litmus kinds 8 against 2, many_lines 12,000 operations against 1,600).
 - Two tests fail at a 4-port parameter point with all four ports MESI-class, 32 entries and a
   64 x 4 filter (not a shipped configuration), alike on the RTL before and after this
   revision's timeout and isolation changes, not analysed: fault_mem_tmo (its third injection
