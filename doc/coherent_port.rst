@@ -311,8 +311,10 @@ Error response
 
 RSPH_ERR (opcode 6) answers a request the home cannot serve, with the request's txnid (hid,
 grant and ack count zero), and closes it: the client sends no COMP_ACK, frees the txnid and
-the line, and counts a request with data as no longer outstanding (ordering rule 5). The home
-sends it for:
+the line, and counts a request with data as no longer outstanding (ordering rule 5). No
+INV_ACK with the txnid follows it (ordering rule 10): every Inv-Ack that the home relays for
+the request is on the RSP link before its ERR, and an Inv-Ack that arrives from a sharer after
+the home has decided on the ERR is not relayed. The home sends it for:
 
 - a request dropped at ingress: bad REQ parity (the txnid is the one received; when the
   corrupt field was the txnid, the client receives an ERR for a txnid it does not expect and
@@ -403,6 +405,11 @@ Ordering rules
    acknowledged with PUT_ACK and its data, if any, is dropped.
 9. Every request message is answered exactly once: DATA or GRANT, PUT_ACK, COMP, ERR, or RETRY.
    A retried request is answered again when it is resent with its credit.
+10. The home sends no INV_ACK with a request's txnid after the ERR that closed the request,
+    whatever made the answer ERR (a timeout, the isolation, the directory): Inv-Acks relayed
+    for the request come before its ERR on the RSP link and later ones are dropped. So every
+    INV_ACK that follows a request on the RSP link, up to the next request with the same
+    txnid, belongs to that request, and after an ERR the client may reuse the txnid at once.
 
 Outstanding requests: up to 64 per client (``txnid``), retried ones included; the home holds at
 most the tracker's request entries in total and answers RETRY beyond them.
