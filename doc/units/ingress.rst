@@ -33,7 +33,8 @@ Module                   Function
                          and the snoop unit's relayed Inv-Acks, one ``ehn_ccp_rsp_port``
                          per port, response credits returned to the tracker.
 ``ehn_ccp_rsp_port``     One port's RSP output: a queue per source (tracker, relays,
-                         ingress), a round-robin merge held while the link stalls, parity.
+                         ingress), a round-robin merge held while the link stalls, a
+                         tracker RSPH_ERR held behind the relays queued before it, parity.
 =======================  ================================================================
 
 Signal names carry the unit prefix of their block (``ing_``, ``hd_``, ``crd_``, ``wd_``,
@@ -252,6 +253,12 @@ Other latencies:
 - ``ehn_ccp_rsp_out``: a response, relay or ingress response written in t is on
   ``ccp_hrsp_valid_o`` in t+1 when that port's output sends nothing else then; its parity bit
   is computed after the merge (an XOR tree of 24 bits).
+- RSPH_ERR from the tracker: one that becomes the tracker queue's head in cycle h with R
+  relays ahead of it (Response output) is offered to the merge from the cycle after the last
+  of them leaves, in h when R = 0. On a link that is always ready and with the ingress queue
+  empty it is on the link in h+R; otherwise it waits at most 2R + 2 transfers of the port
+  (each relay ahead may alternate with an ingress response, and once offered it waits for at
+  most two other transfers of the round robin), and longer only while the link stalls.
 - Fault outputs: one cycle after the handshake of the offending transfer (after the pairing
   compare for write data that matches no request).
 
@@ -508,6 +515,29 @@ drives the link; while the link stalls the grant is held (a registered hold flag
 at the ingress output), so valid and payload do not change until the transfer. Parity is
 generated over the merged payload.
 
+A tracker response whose opcode is RSPH_ERR is not offered to the merge while relays ahead
+of it remain. The relays ahead are those in the port's relay queue in the cycle the RSPH_ERR
+becomes the tracker queue's head: in that cycle, the relay queue's registered count; in each
+later cycle, that count less the relays that have left since (the relay queue is first in,
+first out, so every relay that leaves while some are ahead is one of them). Relays written
+into the relay queue in that cycle or later are behind the RSPH_ERR and are not waited for.
+The snoop unit writes every relay it makes for a request at least one cycle before the
+request's RSPH_ERR can be the tracker queue's head and makes none once it has decided on the
+RSPH_ERR, so no INV_ACK with the request's txnid follows its RSPH_ERR on the link (ordering
+rule 10). The wait needs no other port or unit: it lasts at most ``CCP_HRSP_Q_DEPTH`` relay
+transfers, relays are always offered, and the round robin serves the relay queue at least
+every second transfer; the tracker responses behind the RSPH_ERR wait with it. Other tracker
+responses, relays and ingress responses (RETRY, CREDIT and the ingress ERR) are offered as
+soon as they are queue heads. An RSPH_ERR, once offered, stays offered (the count falls only
+while it is the head), so a grant held on a stalled link is never withdrawn. The hold costs
+a 3-bit count and a new-head flag per port; its condition is a few gate levels from registers
+(the head's opcode compare, beside a 2:1 select of two registered counts and their OR, then
+one AND) in front of the arbiter. A synthesis of ``ehn_ccp_rsp_out`` alone at N_CCP = 2
+through the stock ASAP7 flow (before placement, WC corner, the project's SDC: a 2 ns clock,
+port delays of 30 % of it) gave 2,012 cells and a worst setup slack of 693.4 ps (an
+input-to-output ready path); its longest path from a register, 13 levels from the new-head
+flag to ``ccp_hrsp_par_o``, has 731.7 ps of slack.
+
 The tracker's response register never waits on one port: the tracker keeps a response credit
 count per port (``doc/units/tracker.rst``), initialised to ``CCP_HRSP_Q_DEPTH``, decremented
 when its ``rsp_*`` register loads a response for the port and incremented by ``rsp_crd_ret_o``;
@@ -546,11 +576,14 @@ Ordering and Stalls
   from the first cycle after it.
 - hrsp: each port's queues drain at its client's pace; a stalled client holds up only
   responses to itself.
-- A response and a relay for the same requester are ordered only by the merge, so a relayed
-  Inv-Ack can reach the requester before its GRANT (or its DATA, which comes on DAT);
-  ordering rule 6 has the requester wait for both without ordering them. A port's RETRY and
-  the CREDIT that later answers it pass through the same ingress queue, a FIFO, and the credit
-  is decided only after the RETRY has been written, so the RETRY always arrives first.
+- A tracker RSPH_ERR follows every relay that was in its port's relay queue when it became
+  the tracker queue's head (Response output), so no INV_ACK with its txnid comes after it.
+  Any other tracker response and a relay for the same requester are ordered only by the
+  merge, so a relayed Inv-Ack can reach the requester before its GRANT (or its DATA, which
+  comes on DAT); ordering rule 6 has the requester wait for both without ordering them.
+  A port's RETRY and the CREDIT that later answers it pass through the same ingress queue, a
+  FIFO, and the credit is decided only after the RETRY has been written, so the RETRY always
+  arrives first.
 
 Storage
 -------
@@ -592,10 +625,13 @@ gates and multiplexers; not the ASAP7 flow) gave 28,556 cells against 27,947 bef
 recovery (+2.2 %).
 
 ``ehn_ccp_rsp_in``: per port 2 event flops, 2 x TRK_W entry bits and 3 opcode bits, plus one
-ready flop and 2 + 2 x N_CCP fault flops. ``ehn_ccp_rsp_out``: per port three queues of four
-entries (24, 13 and 10 bits), their control, the merge's hold flag and grant and round-robin
-state, and one credit-return flop. The slots are flops, not RAM, because the read port is
-combinational.
+ready flop and 2 + 2 x N_CCP fault flops. ``ehn_ccp_rsp_out``: 340 flops per port (its
+``ehn_ccp_rsp_port``): three queues of four 24-bit entries (288; the relay entries vary only
+in their 6-bit txnid and the ingress entries in opcode, txnid and credit class, 10 bits; the
+other bits are written as constants), each queue's control (one-hot pointers 4 + 4, count 3,
+full, not-empty: 39), the merge's hold flag, held grant 3 and round-robin mask 3 (7), two
+credit-return flops, and the RSPH_ERR hold's relays-ahead count 3 and new-head flag (4). The
+slots are flops, not RAM, because the read port is combinational.
 
 Parity and illegal messages
 ---------------------------

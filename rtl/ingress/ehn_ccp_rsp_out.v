@@ -4,15 +4,17 @@
 // txnid, hid 0, grant 0, ack count 0) and the ingress responses (irsp_*, per port: RETRY,
 // CREDIT, ERR with hid 0, ack count 0 and the credit class as grant). Each port merges its
 // queues round robin onto its ccp_hrsp link, so a client that stops taking RSP fills only
-// its own queues. rsp_ready_o is the tracker queue of rsp_port_i not full (the tracker only
-// sends a response when the port has a response credit, so it is then always high);
-// rly_ready_o likewise for the relay queue of rly_port_i. Each ready uses only its own port
-// field. rsp_crd_ret_o returns one response credit per tracker response that left port n,
-// rly_crd_ret_o one relay credit per relayed Inv-Ack that left port n (to the snoop unit).
+// its own queues; a tracker RSPH_ERR is held until the relays that were in its port's relay
+// queue when it became the tracker queue's head have left. rsp_ready_o is the tracker queue
+// of rsp_port_i not full (the tracker only sends a response when the port has a response
+// credit, so it is then always high); rly_ready_o likewise for the relay queue of
+// rly_port_i. Each ready uses only its own port field. rsp_crd_ret_o returns one response
+// credit per tracker response that left port n, rly_crd_ret_o one relay credit per relayed
+// Inv-Ack that left port n (to the snoop unit).
 // irsp_empty_o (registered) says port n's ingress response queue is empty.
 // A response or relay to a port index >= N_CCP is taken and dropped.
 // Latency: a response, relay or ingress response written in cycle t is on ccp_hrsp_valid_o
-// in cycle t+1 when its port's merge picks it.
+// in cycle t+1 when its port's merge picks it (a tracker RSPH_ERR after those relays).
 // Handshakes: rsp, rly, irsp and ccp_hrsp are valid/ready; the credit returns are events.
 
 module ehn_ccp_rsp_out (

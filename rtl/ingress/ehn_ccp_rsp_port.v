@@ -2,13 +2,17 @@
 // Three CCP_HRSP_Q_DEPTH-entry queues, one per source: the tracker's responses, the relayed
 // Inv-Acks and the ingress responses (RETRY, CREDIT, ERR). A round-robin arbiter over the
 // three queue heads drives the link; while the link stalls the grant is held (registered hold
-// flag and grant), so valid and payload do not change until the transfer. The even parity
-// bit over {opcode, txnid, hid, grant, ack_cnt} is generated after the merge.
+// flag and grant), so valid and payload do not change until the transfer. A tracker head
+// RSPH_ERR is offered only after every relay that was in the relay queue in the cycle it
+// became the head has left (at most CCP_HRSP_Q_DEPTH relay transfers), so no Inv-Ack queued
+// before it follows it; every other head is offered at once. The even parity bit over
+// {opcode, txnid, hid, grant, ack_cnt} is generated after the merge.
 // trk_pop_o pulses, registered, when a tracker response leaves (a response credit returns);
 // rly_pop_o likewise for a relayed Inv-Ack (a relay credit returns to the snoop unit).
 // Each queue's ready is its registered "not full"; a writer offers only while it is high;
 // irsp_empty_o is the ingress queue's registered "empty".
-// Latency: written in cycle t, on the link from t+1 when the merge picks it.
+// Latency: written in cycle t, on the link from t+1 when the merge picks it; an RSPH_ERR
+// from the cycle after the last relay ahead of it left, if that is later.
 // Handshakes: the three inputs and the link are valid/ready; trk_pop_o, rly_pop_o are events.
 
 module ehn_ccp_rsp_port (
@@ -128,22 +132,77 @@ module ehn_ccp_rsp_port (
   assign irsp_empty_o = rspp_ing_count == {CNT_W{1'b0}};
 
   wire rspp_unused_count;
-  assign rspp_unused_count = ^{rspp_trk_count, rspp_rly_count};
+  assign rspp_unused_count = ^rspp_trk_count;
+
+  // -------------------------------------------------------------------------
+  // RSPH_ERR hold: relays ahead of the tracker head
+  // -------------------------------------------------------------------------
+  // The snoop unit writes every Inv-Ack it relays for a request into the relay queue at least
+  // one cycle before the request's RSPH_ERR can be the tracker head, and relays none after
+  // deciding on the RSPH_ERR, so the relays in the queue in the cycle the RSPH_ERR becomes the
+  // head hold every one of its txnid still to be sent. In that cycle the relays ahead are the
+  // relay queue's registered count; later, that count less the relays that left since. The
+  // queue is first in, first out, so a relay that leaves while any are ahead is one of them,
+  // and relays written from that cycle on are behind the head and never counted.
+  reg              rspp_trk_new_q;  // the tracker head, if any, became the head this cycle
+  wire             rspp_trk_new_d;
+  reg  [CNT_W-1:0] rspp_rly_ahead_q;  // relays ahead of the tracker head, after its first cycle
+  reg  [CNT_W-1:0] rspp_rly_ahead_d;
+  wire [CNT_W-1:0] rspp_rly_ahead;  // relays ahead of the tracker head, this cycle
+  wire             rspp_trk_err;  // the tracker head is RSPH_ERR
+  wire             rspp_trk_wait;  // the tracker head is held back from the merge
+
+  // The next head, if any, is a new one when the queue is empty or its head leaves now.
+  assign rspp_trk_new_d = ~rspp_head_valid[SRC_TRK] | rspp_head_pop[SRC_TRK];
+  assign rspp_rly_ahead = rspp_trk_new_q ? rspp_rly_count : rspp_rly_ahead_q;
+
+  always @* begin
+    rspp_rly_ahead_d = rspp_rly_ahead;
+    if (rspp_head_pop[SRC_RLY] && (rspp_rly_ahead != {CNT_W{1'b0}})) begin
+      rspp_rly_ahead_d = rspp_rly_ahead - 1'b1;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rspp_trk_new_q   <= 1'b1;
+      rspp_rly_ahead_q <= {CNT_W{1'b0}};
+    end else begin
+      rspp_trk_new_q   <= rspp_trk_new_d;
+      rspp_rly_ahead_q <= rspp_rly_ahead_d;
+    end
+  end
+
+  // Timing: rspp_trk_wait depends on registers only, through a few gate levels, so the
+  // arbiter's requests arrive only that much later: the head's opcode is the tracker queue's
+  // read select (AND-OR of the one-hot read pointer and the entry registers) and a 3-bit
+  // compare with a constant, in parallel with a 2:1 select of two registered counts and a
+  // 3-input OR; one AND joins them. The grant reaches the count only through a 3-bit
+  // decrement, as it reaches the queues' own counts. Only an RSPH_ERR is held; once offered
+  // it stays offered (the count only falls while it is the head), so a held grant is never
+  // withdrawn.
+  assign rspp_trk_err  = rspp_head_data[SRC_TRK*HRSP_W+HRSP_W-1-:CCP_RSP_OPC_W] == RSPH_ERR;
+  assign rspp_trk_wait = rspp_trk_err & (|rspp_rly_ahead);
 
   // -------------------------------------------------------------------------
   // Merge: round robin over the queue heads, grant held while the link stalls
   // -------------------------------------------------------------------------
   reg              rspp_hold_q;
   reg  [N_SRC-1:0] rspp_hold_gnt_q;
+  wire [N_SRC-1:0] rspp_offer;  // queue heads offered to the merge
   wire [N_SRC-1:0] rspp_req;
   wire [N_SRC-1:0] rspp_gnt;
   wire [      1:0] rspp_gnt_idx;
   wire             rspp_xfer;
 
+  assign rspp_offer[SRC_TRK] = rspp_head_valid[SRC_TRK] & ~rspp_trk_wait;
+  assign rspp_offer[SRC_RLY] = rspp_head_valid[SRC_RLY];
+  assign rspp_offer[SRC_ING] = rspp_head_valid[SRC_ING];
+
   // A queue head stays until popped, so the held grant keeps its request.
-  assign rspp_req     = rspp_hold_q ? rspp_hold_gnt_q : rspp_head_valid;
-  assign hrsp_valid_o = |rspp_req;
-  assign rspp_xfer    = hrsp_valid_o & hrsp_ready_i;
+  assign rspp_req            = rspp_hold_q ? rspp_hold_gnt_q : rspp_offer;
+  assign hrsp_valid_o        = |rspp_req;
+  assign rspp_xfer           = hrsp_valid_o & hrsp_ready_i;
 
   ehn_rr_arb #(
     .N(N_SRC)
