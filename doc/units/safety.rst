@@ -360,6 +360,14 @@ What a timeout does:
   that the row does not use: a GRANT, a DATA from an owner) the answer is the row's. The AXI
   ID is the tracker entry, so the entry may not take a new memory access before the late R
   (last beat) or B has arrived and been dropped; the tracker keeps it until then.
+- Relays of a request answered RSPH_ERR, by a timeout or otherwise (the isolation, the
+  directory): no INV_ACK with the request's txnid reaches the client after its RSPH_ERR. An
+  Inv-Ack relayed before the tracker's RSPH_ERR decision is on the RSP link before the
+  RSPH_ERR; one that the snoop unit would relay later is counted and dropped
+  (``doc/units/tracker.rst``, Relays after an RSPH_ERR). A SNP timeout's RSPH_ERR follows the
+  entry's snoop collection, so the missing Inv-Acks counted as given are relayed before it; a
+  MEM timeout's RSPH_ERR does not wait for the collection, so Inv-Acks that arrive after it
+  are dropped.
 - Timer events: the snoop timer starts when the snoop unit issues the entry's snoops and stops
   when it has counted the last answer (one cycle after that answer's event). The memory timer
   starts at the entry's AR or write intake (the tracker's registered ``mr_*`` / ``mw_*``
@@ -578,8 +586,10 @@ whatever it read before. Bits p >= N_CCP read as zero and ignore writes. What is
   isolated port), so the line is treated as lost as for a silent owner (Timeouts). A relay to
   an isolated requester is part of the DATA or GRANT its client already has: it is sent as the
   port's other responses are while the client takes RSP (so a GetM whose DATA has left gets
-  all its INV_ACKs), and dropped where they are, once the port has stopped taking RSP (below),
-  or when the request is answered RSPH_ERR instead (``doc/units/snoop.rst``, Isolation).
+  all its INV_ACKs), and dropped where they are once the port has stopped taking RSP (below,
+  ``doc/units/snoop.rst``, Isolation). When the isolation answers the request RSPH_ERR
+  instead, its relays are those of any request answered RSPH_ERR (Timeouts): the ones relayed
+  before the decision come before the RSPH_ERR, later ones are dropped.
   Snoops already queued for the port stay queued and are still offered on its SNP link (the
   link's valid is never withdrawn).
 - Tracker (``sm_iso`` input, ``doc/units/tracker.rst``, Isolation): the port's waiting entries

@@ -84,8 +84,9 @@ Signal                      Dir     Meaning
 ``rly_stop_i``              in      [N_CCP] from the tracker (registered): port n has
                                     stopped taking RSP (``doc/units/tracker.rst``, Isolation)
 ``rly_kill_i``              in      [TRK_DEPTH] from the tracker (registered level): entry
-                                    k's isolated requester is answered RSPH_ERR by the
-                                    isolation; k's relays are dropped
+                                    k's requester was answered RSPH_ERR, whatever the
+                                    cause (a timeout, the isolation, the directory); k's
+                                    relays are dropped from then on (Relays)
 ``done_o``                  out     TRK_DEPTH registered pulses: entry k's collection is
                                     finished
 ``busy_o``                  out     TRK_DEPTH registered levels: entry k's ``active`` flag (its
@@ -321,6 +322,23 @@ S2 is empty or its relay leaves; the arbiter takes when S1 is empty or moves, so
 ``busy`` (S1's one-hot and a decoder of S2's index) keeps an entry from finishing while its
 relay is in flight, so ``done_o`` follows the last relay.
 
+A relay is dropped (taken at the output register without ``rly_valid_o``, no credit) when its
+entry's requester was answered RSPH_ERR (``rly_kill_i``: the tracker wrote RSPH_ERR into the
+entry's response, for a timeout, the isolation, the directory or the request itself,
+``doc/units/tracker.rst``, Relays after an RSPH_ERR), or for the isolation's stop flag
+(Safety). The choice is made once per relay, as it enters S1 (the kill flag of S1's entry
+through the S2 select), and kept with it; such relays take part in the arbitration whatever
+their port's credits. ``rly_kill_i`` rises in the cycle after the tracker's RSPH_ERR decision;
+a relay that entered S1 before that is sent: S1 moves to S2 in the cycle it is loaded (S2 is
+empty or its relay leaves, as every relay sent finds room in its queue) and the output register
+leaves in the next cycle, so the relay is in the port's relay queue at least one cycle before
+the entry's RSPH_ERR can be at the head of the port's tracker response queue (the cycle count
+is on the tracker's page). Every relay of a request answered RSPH_ERR that is sent is thus
+queued before the RSPH_ERR, and every later one is dropped: no INV_ACK with the txnid follows
+the RSPH_ERR that closed the request (``doc/coherent_port.rst``, Error response). The entry's
+collection goes on as usual (the Inv-Acks are counted, ``done_o`` follows the last relay taken
+or dropped).
+
 Relay credits, per port: a counter starts at ``CCP_HRSP_Q_DEPTH`` (4, the depth of the port's
 relay queue in ``ehn_ccp_rsp_port``), falls by one when a relay for the port enters S1 (the
 cycle after its grant, port from the S2 select of the S1 one-hot) and is sent, and rises by
@@ -390,19 +408,17 @@ Isolation (``iso_i[p]``):
   isolation, ``doc/units/safety.rst``).
 - Relays to an isolated requester p are sent as its other responses are, on p's relay credits,
   while its client takes RSP: they complete the DATA or GRANT that the client already has. A
-  relay is dropped (taken at the output register without ``rly_valid_o``, no credit) when its
-  entry's isolated requester is answered RSPH_ERR (``rly_kill_i``: the tracker replaced the
-  DATA or GRANT, or answered the action RSPH_ERR), or when it is granted while p is isolated
+  relay whose request the isolation answered RSPH_ERR is dropped as any such relay is
+  (``rly_kill_i``, Relays); a relay is also dropped when it is granted while p is isolated
   and has stopped taking RSP (``rly_stop_i``, the flag by which the tracker drops p's
   responses); such relays take part in the arbitration whatever p's credits, so a dead client
-  holds its entries no longer than the tracker's bound. The choice is made once per relay, as
-  it enters S1 (the stop flag as registered in its grant cycle, the kill flag of S1's entry
-  through the S2 select), and only a relay that is sent is counted: the credit count is exact
-  whatever the isolation does meanwhile (a release with a dropped relay on its way
-  included). ``rly_kill_i`` follows ``iso_i`` by two cycles, so no relay of p is granted in
-  the first cycle of p's isolation; every relay granted later enters S1 with its entry's kill
-  flag known. Relays decided before that (at most the one in S1 and the one in the output
-  register) are sent.
+  holds its entries no longer than the tracker's bound. The stop flag is taken as registered
+  in the relay's grant cycle and, with the kill flag, decided once as the relay enters S1;
+  only a relay that is sent is counted: the credit count is exact whatever the isolation does
+  meanwhile (a release with a dropped relay on its way included). ``rly_kill_i`` follows
+  ``iso_i`` by two cycles, so no relay of p is granted in the first cycle of p's isolation;
+  every relay granted later enters S1 with its entry's kill flag known. Relays decided before
+  that (at most the one in S1 and the one in the output register) are sent.
 - Relays already in p's relay queue stay there until the client takes them: a client that
   stops taking RSP and is reset receives them after its reset, as it does its tracker
   responses still queued.

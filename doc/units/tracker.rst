@@ -140,10 +140,11 @@ Port                                       Dir   Interface
                                                  the stop timer (Isolation)
 ``rsp_stop_o``                             out   N_CCP, registered: port p has stopped
                                                  taking RSP (Isolation; to the snoop unit)
-``rly_kill_o``                             out   TRK_DEPTH registered levels: k's isolated
-                                                 requester is answered RSPH_ERR by the
-                                                 isolation (to the snoop unit: k's relays
-                                                 are dropped)
+``rly_kill_o``                             out   TRK_DEPTH registered levels: k's
+                                                 requester is answered RSPH_ERR, whatever
+                                                 the cause (``ans_err``; to the snoop unit:
+                                                 k's later relays are dropped; Relays after
+                                                 an RSPH_ERR)
 ``rsp_io_o``, ``mw_io_o``                  out   with ``rsp_*`` / ``mw_*``: the requester is
                                                  an I/O port and ``rsp_port_o`` /
                                                  ``mw_port_o`` is its I/O port index
@@ -336,6 +337,8 @@ Flag             Set / cleared
                  starts, or allocation
 ``rmv_go``       done with a repair step due / the next cycle (the step's relook starts)
 ``rmv_step``     a repair step starts (the entry is an RmvI / RmvS lookup) / allocation
+``ans_err``      the response fields written RSPH_ERR, whatever the cause (Relays after an
+                 RSPH_ERR) / allocation
 ===============  ========================================================================
 
 Request fields written at allocation (no reset): ``atomic`` (ATOMIC), ``nodata`` (GetS, GetM,
@@ -499,13 +502,13 @@ An illegal request (``act_err_i``) and a request answered by a directory error (
 uncorrectable lookup whose line is the recoverable way's, a request on a recovery way, a miss
 in a set with a tag-lost way: ``act_err_i`` low, ``doc/protocol.rst``, Directory errors) have
 ``act_rsp_i`` = RSPK_ERR (set by the engine): the tracker sends RSPH_ERR with the entry's
-txnid (hid, grant and ack count zero), records no read, completion, snoop wait, atomic done
-wait (an ATOMIC included: its operand is released and no line reaches the atomic unit) or
-recall step, and frees the entry after the response is in the ``rsp_*`` register and any
-outstanding speculative read has returned. The one write such an action records is the
-poisoned line of a PutM, PutO or PutV that misses in a fenced set (``act_mem_wr_i`` with
-``act_wr_poison_i``); its RSPH_ERR is then held until the write's ``mw_done_valid_i``, like
-a PUT_ACK.
+txnid (hid, grant and ack count zero; ``ans_err`` is set, Relays after an RSPH_ERR), records
+no read, completion, snoop wait, atomic done wait (an ATOMIC included: its operand is released
+and no line reaches the atomic unit) or recall step, and frees the entry after the response is
+in the ``rsp_*`` register and any outstanding speculative read has returned. The one write
+such an action records is the poisoned line of a PutM, PutO or PutV that misses in a fenced
+set (``act_mem_wr_i`` with ``act_wr_poison_i``); its RSPH_ERR is then held until the write's
+``mw_done_valid_i``, like a PUT_ACK.
 
 Error completion (timeouts)
 ---------------------------
@@ -517,15 +520,15 @@ nothing). A timeout fails an answer only when what the answer needs was to come 
 out: memory's line or the entry's write at a MEM timeout, the forward target's line or the
 snoops a PUT_ACK or COMP is held for at a SNP timeout. "The requester is answered RSPH_ERR"
 below means: the entry's response fields become RSPH_ERR (txnid kept, hid, grant and ack count
-zero) and, when the entry has no response pending, one is made pending; a PUT_ACK or COMP held
-for the write or the snoops (``rsp_wait``: pending, never selected while held) goes out as
-RSPH_ERR instead. Once the requester is answered RSPH_ERR the entry no longer waits for a
-COMP_ACK (none follows RSPH_ERR). An error completion ends the wait for the atomic unit's done
-only when it drops the entry's line (the *lost* cases below: a memory line not committed at a
-MEM timeout, a forwarded line not committed at a SNP timeout); otherwise the line still
-reaches the unit and its done comes (a committed line, or the memory line of an action with
-invalidations only at a snoop timeout, which goes to the unit once the missing Inv-Acks are
-counted as given).
+zero; ``ans_err`` is set, Relays after an RSPH_ERR) and, when the entry has no response
+pending, one is made pending; a PUT_ACK or COMP held for the write or the snoops
+(``rsp_wait``: pending, never selected while held) goes out as RSPH_ERR instead. Once the
+requester is answered RSPH_ERR the entry no longer waits for a COMP_ACK (none follows RSPH_ERR).
+An error completion ends the wait for the atomic unit's done only when it drops the entry's line
+(the *lost* cases below: a memory line not committed at a MEM timeout, a forwarded line not
+committed at a SNP timeout); otherwise the line still reaches the unit and its done comes (a
+committed line, or the memory line of an action with invalidations only at a snoop timeout,
+which goes to the unit once the missing Inv-Acks are counted as given).
 
 A requester is owed a line only while none has been committed to it. Direct transfer commits
 a line when no timeout can drop it any more: a memory line when its destination (the
@@ -663,12 +666,12 @@ changes. While entry k's requester is isolated:
   rise is in ``sent`` by the tracker's first cycle of isolation, and none is first offered
   from the rise on. An action that arrives later with a DATA response is answered RSPH_ERR
   instead.
-- ``rly_kill_o[k]`` (``iso_err``, a flag per entry, set where the isolation makes the answer
-  RSPH_ERR: a pending response replaced, the new RSPH_ERR above, an action's answer; cleared at
-  allocation) tells the snoop unit to drop k's relays: Inv-Acks belong to a DATA or GRANT, not
-  to an RSPH_ERR. It is set one cycle after the tracker's first cycle of isolation, two after
-  the bit; a DATA already offered or a GRANT already selected leaves it clear, and the relays
-  go to the client.
+- each answer that the isolation makes RSPH_ERR (a pending response replaced, the new
+  RSPH_ERR above, an action's answer, a request closed at its lookup) sets ``ans_err``, so the
+  snoop unit drops k's later relays (Relays after an RSPH_ERR); for an answer replaced in the
+  tracker's first cycle of isolation ``rly_kill_o[k]`` is high one cycle later, two after the
+  bit. A DATA already offered or a GRANT already selected leaves it clear, and the relays go to
+  the client: they complete the DATA or GRANT it has.
 
 A request of the port already past T1 when the bit rises is processed as above; the ingress
 fences later requests of the port. An isolated port's entries wait for its response credits
@@ -684,6 +687,39 @@ relays wait for it.
 Memory timeout, late completion: ``flt_late_mem_o`` (registered pulse per entry) marks a read
 or write done of an entry whose memory timeout was reported (a flag set by ``tmo_err`` of kind
 MEM, cleared at allocation); the safety manager logs it as MEM_RESP with the entry's line.
+
+Relays after an RSPH_ERR
+------------------------
+
+``ans_err`` (a flag per entry, ``rly_kill_o``) is set in the cycle in which the entry's
+response fields are written RSPH_ERR, whatever made the answer RSPH_ERR: the action's RSPK_ERR
+(Answers with the error response), an action's DATA answered RSPH_ERR after ``mem_err``, an
+error completion (a new RSPH_ERR, or a pending or held response replaced: Error completion) or
+the isolation (Isolation). One term gives the fields' RSPH_ERR and the flag, so neither goes
+without the other. The flag is cleared at allocation, and stays set through the entry's repair
+steps. An answer already on its way (a DATA committed or offered, a GRANT selected) is never
+replaced, so its entry's flag stays clear and its relays reach the client.
+
+The snoop unit drops every relay of entry k that enters its stage S1 while ``rly_kill_o[k]``
+is high (``doc/units/snoop.rst``, Relays): an Inv-Ack that arrives after the tracker has
+decided on the RSPH_ERR is counted and not relayed, so no INV_ACK with the txnid follows the
+RSPH_ERR that closed the request (``doc/coherent_port.rst``, Error response). This includes a
+MEM timeout after the action, whose RSPH_ERR does not wait for the entry's snoop collection.
+
+Timing, with the decision (the fields' write) in cycle t: ``rly_kill_o[k]`` is high from t+1,
+so a relay of k whose S1 cycle is t or earlier is sent. S1 always moves on in its own cycle
+and the relay output register always leaves in the next (a relay that is sent holds a relay
+credit, so its queue has room): the relay is written into the port's relay queue in t+1 at
+the latest. The RSPH_ERR is at the head of the port's tracker response queue in t+3 at the
+earliest: a response pending and granted by the response selector in t itself (``err_rep``,
+or a pending response replaced by the isolation) is in the select stage in t+1, where
+``rsp_*`` loads the fields written in t; it is valid on ``rsp_*`` and written into the port's
+queue in t+2 and is at its head in t+3. A response made pending in t (``err_new``, an
+action's answer, an isolated request closed or owed a line) or released from its hold in t is
+granted in t+1 at the earliest and is at the head in t+4. So every relay that is sent is in
+the relay queue at least one cycle before its entry's RSPH_ERR reaches the head of the tracker
+queue (two for a response made pending in t), where the port's RSP output sends the relays
+queued ahead of it first (``doc/units/ingress.rst``, Response output).
 
 Timeout events
 --------------

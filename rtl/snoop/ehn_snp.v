@@ -11,9 +11,9 @@
 // and the Inv-Acks to relay to the requester; relays (ehn_snp_rly) leave one per cycle on
 // rly_* (relay credits per port: rly_crd_ret_i); done_o[k] pulses once when entry k's
 // collection is finished (busy_o[k] high from its load until then).
-// Safety: snoops to an isolated port (iso_i) are not sent and count as answered; its relays
-// are dropped only as rly_stop_i and rly_kill_i say (ehn_snp_rly); the snoop timer's events
-// go to the safety manager and its SNP timeout (tmo_err_*) counts the missing answers as given.
+// Safety: snoops to an isolated port (iso_i) are not sent and count as answered; relays are
+// dropped as rly_kill_i (request answered RSPH_ERR) and rly_stop_i say; the snoop timer's
+// events go to the safety manager, whose SNP timeout (tmo_err_*) counts missing answers as given.
 // Latency: action in cycle t, snoop valid on an idle SNP link in t+1; an INV_ACK event in t,
 // its relay valid on rly_* in t+3 at the earliest; last answer in t, done_o in t+2.
 // Handshakes: actions and answers are events (no ready); SNP links and rly_* are valid/ready
@@ -124,7 +124,7 @@ module ehn_snp (
   input wire [N_CCP-1:0] rly_crd_ret_i;  // a relay left port n's relay queue (event)
   output wire [N_CCP-1:0] rly_crd_ok_o;  // registered: port n has two relay credits or more
   input wire [N_CCP-1:0] rly_stop_i;  // tracker: port n has stopped taking RSP
-  input wire [TRK_DEPTH-1:0] rly_kill_i;  // tracker: k's isolated requester got RSPH_ERR
+  input wire [TRK_DEPTH-1:0] rly_kill_i;  // tracker: entry k's requester was answered RSPH_ERR
   output wire [CCP_PORT_W-1:0] rly_port_o;
   output wire [CCP_TXN_W-1:0] rly_txnid_o;
   output wire [CCP_HID_W-1:0] rly_hid_o;
@@ -282,8 +282,9 @@ module ehn_snp (
   // Relays
   // -------------------------------------------------------------------------
   // Relay credits keep a requester that stops taking RSP from holding up the relays of the
-  // others; an isolated requester's relays are sent as its other responses are, and dropped
-  // where they are (its port stopped, or its request answered RSPH_ERR).
+  // others. A relay is dropped once its request has been answered RSPH_ERR, whatever the
+  // cause (rly_kill_i); an isolated requester's other relays are sent as its other responses
+  // are, and dropped where they are (its port stopped taking RSP).
   ehn_snp_rly #(
     .N_CCP    (N_CCP),
     .TRK_DEPTH(TRK_DEPTH)

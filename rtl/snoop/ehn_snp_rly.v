@@ -9,8 +9,8 @@
 // queue in the RSP output, less the relays on their way; an entry takes part in the
 // arbitration only while its port has two credits or more (registered), so a requester that
 // stops taking RSP holds only its own relays. A relay is dropped (taken at the output without
-// rly_valid_o, no credit) when its entry's requester was answered RSPH_ERR by its isolation
-// (kill_i) or its port was isolated and had stopped taking RSP (stop_i) when it was granted;
+// rly_valid_o, no credit) when its entry's requester was answered RSPH_ERR (kill_i, for any
+// cause) or its port was isolated and had stopped taking RSP (stop_i) when it was granted;
 // that is decided once, as it enters S1, and only a relay that is sent takes a credit.
 // Latency: a request seen in cycle t is taken in t, in S1 in t+1 and valid on rly_* in t+2
 // when nothing waits ahead of it. Throughput: one relay per cycle.
@@ -61,10 +61,10 @@ module ehn_snp_rly (
   output wire [TRK_DEPTH-1:0] take_o;  // one-hot or zero: the relay taken in the last cycle
   output wire [TRK_DEPTH-1:0] busy_o;  // entry has a relay in S1 or S2
   // Isolated ports; ports that have stopped taking RSP (tracker, registered); entries whose
-  // isolated requester was answered RSPH_ERR (tracker, registered level)
+  // requester was answered RSPH_ERR (tracker, registered level)
   input wire [N_CCP-1:0] iso_i;
   input wire [N_CCP-1:0] stop_i;
-  input wire [TRK_DEPTH-1:0] kill_i;
+  input wire [TRK_DEPTH-1:0] kill_i;  // entry k's requester was answered RSPH_ERR
   // Relay credits returned (a relay left port n's relay queue), and per port two credits or
   // more (registered, to the tracker's stop timer)
   input wire [N_CCP-1:0] crd_ret_i;
@@ -119,9 +119,14 @@ module ehn_snp_rly (
   // when its entry is killed (kill_i, read as it enters S1) or when its port was isolated and
   // stopped in the cycle of its grant (rsel_stop_q). So a counted relay was granted on its
   // port's credit and finds room in the relay queue, and a dropped one never takes a credit.
-  // kill_i follows iso_i by two cycles (the tracker registers the isolation, then the flag):
-  // a port's relays are not granted in the first cycle of its isolation (rsel_hold), so every
-  // relay granted after the isolation has started enters S1 with its kill_i known.
+  // kill_i rises in the cycle after the tracker writes RSPH_ERR into the entry's response. A
+  // relay that enters S1 before that is sent: S1 and S2 take one cycle each, so it is in the
+  // port's relay queue at least one cycle before that RSPH_ERR can reach the head of the
+  // port's tracker response queue (the cycle count is given where the tracker makes the flag,
+  // ehn_trk_entry). For an isolation kill_i follows iso_i by two cycles (the tracker registers
+  // the isolation, then the flag): a port's relays are not granted in the first cycle of its
+  // isolation (rsel_hold), so every relay granted after the isolation has started enters S1
+  // with its kill_i known.
   wire [    N_CCP-1:0] rsel_dec;  // a counted relay entered S1
   wire                 rsel_cnt_s1;  // S1's relay is counted (sent)
   wire                 rsel_kill_s1;  // S1's entry is killed

@@ -275,7 +275,7 @@ module ehn_trk (
   // Response credits returned by the response output, one per response that left port n
   input wire [N_CCP-1:0] rsp_crd_ret_i;
   // Relay credits of the snoop unit (returned; two or more, registered), and to its relays:
-  // per port, stopped taking RSP; per entry, the isolated requester got RSPH_ERR (registered)
+  // per port, stopped taking RSP; per entry, the requester was answered RSPH_ERR (registered)
   input wire [N_CCP-1:0] rly_crd_ret_i;
   input wire [N_CCP-1:0] rly_crd_ok_i;
   output wire [N_CCP-1:0] rsp_stop_o;
@@ -679,7 +679,7 @@ module ehn_trk (
     .ent_rsp_opc_o    (ent_rsp_opc),
     .ent_rsp_grant_o  (ent_rsp_grant),
     .ent_rsp_ack_cnt_o(ent_rsp_ack_cnt),
-    .ent_iso_err_o    (rly_kill_o),
+    .ent_ans_err_o    (rly_kill_o),
     .tmo_req_start_o  (tmo_req_start_o),
     .tmo_req_stop_o   (tmo_req_stop_o),
     .tmo_mem_start_o  (tmo_mem_start_o),

@@ -11,8 +11,8 @@
 // was committed (cmt_vec_i), an isolation never after its DATA was on the link (sent_vec_i)
 // (doc/units/tracker.rst, Error completion and Isolation); a Get so answered then repairs the
 // directory with one or two RmvI / RmvS lookups of its own before it frees. A freeing entry
-// with a successor wakes it: several may free at once, and their successors are woken one per
-// cycle (ehn_trk_wake).
+// with a successor wakes it (ehn_trk_wake, one per cycle). An entry answered RSPH_ERR, for any
+// cause, is flagged to the snoop unit (ent_ans_err_o) until it is allocated again.
 // Timing: flag update from decoded vectors in one stage; completion is a register formed
 // from the flags' next values; one next pointer is selected and decoded.
 // Latency: flags set in cycle t are visible in cycle t+1; an entry whose last condition
@@ -94,7 +94,7 @@ module ehn_trk_entry (
   ent_rsp_opc_o,
   ent_rsp_grant_o,
   ent_rsp_ack_cnt_o,
-  ent_iso_err_o,
+  ent_ans_err_o,
   tmo_req_start_o,
   tmo_req_stop_o,
   tmo_mem_start_o,
@@ -198,8 +198,8 @@ module ehn_trk_entry (
   output wire [TRK_DEPTH*CCP_RSP_OPC_W-1:0] ent_rsp_opc_o;
   output wire [TRK_DEPTH*CCP_GRANT_W-1:0] ent_rsp_grant_o;
   output wire [TRK_DEPTH*CCP_ACK_W-1:0] ent_rsp_ack_cnt_o;
-  // The isolated requester is answered RSPH_ERR by its isolation (registered level)
-  output wire [TRK_DEPTH-1:0] ent_iso_err_o;
+  // The entry's requester is answered RSPH_ERR (registered level, kept until reallocation)
+  output wire [TRK_DEPTH-1:0] ent_ans_err_o;
   // Timeout events to the safety manager (registered pulses)
   output reg [TRK_DEPTH-1:0] tmo_req_start_o;  // entry allocated
   output reg [TRK_DEPTH-1:0] tmo_req_stop_o;  // entry freed
@@ -237,6 +237,8 @@ module ehn_trk_entry (
   assign act_rsp_mem   = act_ok & (act_rsp_i == RSPK_DATA) & (act_data_src_i == DSRC_MEM);
   assign act_rsp_data  = act_ok & (act_rsp_i == RSPK_DATA);
 
+  // The action's own RSPK_ERR is written as RSPH_ERR by ans_err_set (below), with every
+  // other RSPH_ERR of the entry.
   always @* begin
     act_rsp_opc = RSPH_GRANT;
     if (act_rsp_i == RSPK_PUT_ACK) begin
@@ -244,9 +246,6 @@ module ehn_trk_entry (
     end
     if (act_rsp_i == RSPK_COMP) begin
       act_rsp_opc = RSPH_COMP;
-    end
-    if (act_rsp_i == RSPK_ERR) begin
-      act_rsp_opc = RSPH_ERR;
     end
   end
 
@@ -365,6 +364,7 @@ module ehn_trk_entry (
   wire [TRK_DEPTH-1:0] act_again_vec;  // recall step: relook when done
   wire [TRK_DEPTH-1:0] act_mem_err;  // the action's DATA is the timed-out speculative read's
   wire [TRK_DEPTH-1:0] act_err_ent;  // the entry's answer is RSPH_ERR (timeout, isolation)
+  wire [TRK_DEPTH-1:0] act_err_vec;  // the action's response is written RSPH_ERR
 
   // A memory timeout before the action fails only an answer that needs that read's line: DATA
   // from memory without a new read (act_mem_rd_i: the lookup had no speculative read, as after
@@ -394,6 +394,9 @@ module ehn_trk_entry (
                             {TRK_DEPTH{(act_rsp_ack | (act_ok & act_rsp_err)) &
                                        (act_mem_wr_i | act_snp)}};
   assign act_snp_vec = act_vec_i & {TRK_DEPTH{act_snp}};
+  // The action's answer is RSPH_ERR: its own RSPK_ERR (an illegal request, an uncorrectable
+  // lookup, a directory error) or an answer that the timeout or the isolation fails.
+  assign act_err_vec = act_rsp_vec & (act_err_ent | {TRK_DEPTH{act_rsp_err}});
   // The atomic unit's done comes only with a line: not for an action answered RSPK_ERR (a
   // directory error: act_ok is 1 for it, as its poisoned write must be recorded), nor for
   // memory data after a memory timeout (act_mem_err: the late line is dropped).
@@ -442,7 +445,8 @@ module ehn_trk_entry (
   wire [TRK_DEPTH-1:0] iso_close;  // isolated request not yet looked up: answered RSPH_ERR
   wire [TRK_DEPTH-1:0] iso_rsp;  // isolated requester's response still to send
   wire [TRK_DEPTH-1:0] iso_new;  // isolated requester owed a line: a new RSPH_ERR
-  wire [TRK_DEPTH-1:0] rsp_err_wr;  // response fields become RSPH_ERR
+  wire [TRK_DEPTH-1:0] rsp_err_wr;  // response fields become RSPH_ERR (error completion)
+  wire [TRK_DEPTH-1:0] ans_err_set;  // ... or by the action: the requester is answered RSPH_ERR
 
   assign mem_apply = tmo_mem_vec_i & valid_q & act_done_q;
   assign snp_due = (snp_err_q | tmo_snp_vec_i) & valid_q;
@@ -471,6 +475,7 @@ module ehn_trk_entry (
   // the cycle of iso_i's rise at direct transfer, so sent_now holds every line that completes.
   assign iso_new = iso_i & valid_q & comp_wait_q & (mem_src_q | fwd_q) & ~sent_now & ~rsp_pend_q;
   assign rsp_err_wr = err_told | iso_close | iso_rsp | iso_new;
+  assign ans_err_set = rsp_err_wr | act_err_vec;
 
   always @* begin
     mem_err_d = (mem_err_q | (tmo_mem_vec_i & valid_q & ~act_done_q)) & ~alloc_vec_i;
@@ -798,27 +803,42 @@ module ehn_trk_entry (
   end
 
   // -------------------------------------------------------------------------
-  // Isolated requester answered RSPH_ERR (to the snoop unit: its relays are dropped)
+  // Requester answered RSPH_ERR (to the snoop unit: the entry's later relays are dropped)
   // -------------------------------------------------------------------------
-  // Set where the isolation makes the answer RSPH_ERR (a response still to send, a line not
-  // yet offered, an action's answer) and kept until the entry is allocated again. A DATA
-  // already offered or a GRANT already selected stays the answer: the flag stays clear.
-  reg [TRK_DEPTH-1:0] iso_err_q;
-  reg [TRK_DEPTH-1:0] iso_err_d;
+  // ans_err_set is the one term that writes RSPH_ERR into the response fields, whatever
+  // made the answer RSPH_ERR: the action's own RSPK_ERR, a memory timeout before the action
+  // (act_mem_err), an error completion after it (err_new, err_rep: memory or snoop timeout)
+  // and the isolation (iso_close, iso_rsp, iso_new, an action's answer to an isolated
+  // requester). The flag is set with the write and kept until the entry is allocated again.
+  // An answer already on its way (a DATA committed or offered, a GRANT selected) stays the
+  // answer, and the flag stays clear.
+  // Timing against the relays, decision in cycle t: ans_err_q (kill_i) is high from t+1.
+  // A relay whose S1 cycle is t or earlier is sent; S1 always moves to S2 in its own cycle
+  // and S2 always leaves in the next (a sent relay holds a relay credit: its queue has room),
+  // so it is written into the port's relay queue in t+1 at the latest. The RSPH_ERR reaches
+  // the head of the port's tracker response queue in t+3 at the earliest: a response pending
+  // and granted by the response selector in t itself (err_rep, iso_rsp) is in the select
+  // stage in t+1, where rsp_* loads the fields written in t, valid in t+2, written into the
+  // queue in t+2 and at its head in t+3; a response made pending in t (err_new, the action's
+  // answer, iso_close, iso_new) or released from its hold in t is granted in t+1 at the
+  // earliest and at the head in t+4. So every relay that is sent is in the relay queue at
+  // least one cycle before its entry's RSPH_ERR reaches the head (two for a new response).
+  reg [TRK_DEPTH-1:0] ans_err_q;
+  reg [TRK_DEPTH-1:0] ans_err_d;
 
   always @* begin
-    iso_err_d = (iso_err_q | iso_rsp | iso_new | (act_rsp_vec & iso_i)) & ~alloc_vec_i;
+    ans_err_d = (ans_err_q | ans_err_set) & ~alloc_vec_i;
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      iso_err_q <= {TRK_DEPTH{1'b0}};
+      ans_err_q <= {TRK_DEPTH{1'b0}};
     end else begin
-      iso_err_q <= iso_err_d;
+      ans_err_q <= ans_err_d;
     end
   end
 
-  assign ent_iso_err_o   = iso_err_q;
+  assign ent_ans_err_o   = ans_err_q;
   assign ent_valid_o     = valid_q;
   assign ent_free_o      = ent_complete;
   assign ent_tail_o      = tail_q;
@@ -937,12 +957,12 @@ module ehn_trk_entry (
       end
 
       // The action's response, or RSPH_ERR (grant and ack count zero) when the entry is to be
-      // answered with the error response.
+      // answered with the error response (ans_err_set, which also sets ans_err_q).
       assign rsp_act_wr = act_rsp_vec[ent_g];
 
       always @(posedge clk) begin
         if (rsp_act_wr | rsp_err_wr[ent_g]) begin
-          if (rsp_err_wr[ent_g] | act_err_ent[ent_g]) begin
+          if (ans_err_set[ent_g]) begin
             rsp_opc_q     <= RSPH_ERR;
             rsp_grant_q   <= {CCP_GRANT_W{1'b0}};
             rsp_ack_cnt_q <= {CCP_ACK_W{1'b0}};
