@@ -11,7 +11,7 @@ import pyuvm
 
 from dv.tests.top.ehn_err_relay_iso import ErrRelayIsoTest, skip
 
-SEED = 4931
+SEED = 4933
 
 
 @pyuvm.test(skip=skip("err_relay_iso"))
