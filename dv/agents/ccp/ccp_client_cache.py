@@ -42,7 +42,10 @@ outstanding on the line) for the cover points.
 
 Error response: RSPH_ERR closes the request it names (no COMP_ACK, its write-data slot
 free); the line keeps what the client held. It is a test error unless the test's
-``expect_err(line)`` says the request may fail; ``err_answers`` lists them. On a line in
+``expect_err(line)`` says the request may fail; ``err_answers`` lists them. No INV_ACK with
+its txnid follows it (ordering rule 10): a relayed INV_ACK that arrives before the client
+reuses the txnid is a test error naming the ERR that closed the request (``err_closed``,
+kept until the txnid is reused or the home resets). On a line in
 ``lost_lines`` (a test corrupted its directory entry) an Inv to E is answered INV_ACK without
 an error. A Fwd-GetM to a client in S, F or I is answered SNP_ACK (the line to I), as the
 client table's row for the recovery of a directory error says, on any line: the recovery of
@@ -97,6 +100,7 @@ class CcpClientCache:
         self.expect_err = lambda line: False   # a test sets it: lines whose requests may fail
         self.lost_lines = set()           # lines whose directory entry a test corrupted
         self.client_resets = 0            # client_reset() calls (the home kept running)
+        self.err_closed = {}              # txnid -> (request, line, cycle) of its closing ERR
         self.reset()
 
     # -- state -------------------------------------------------------------------
@@ -106,6 +110,7 @@ class CcpClientCache:
         self.txns = {}                    # txnid -> CcpClientTxn
         self.busy = {}                    # line -> CcpClientTxn (one request per line)
         self.free_ids = deque(range(1 << D.CCP_TXN_W))
+        self.err_closed = {}
         self.wd_out = 0
         self.changed = Event()
         self.retry.reset()
@@ -182,6 +187,7 @@ class CcpClientCache:
             self.changed.clear()
             await self.changed.wait()
         txn.txnid = self.free_ids.popleft()
+        self.err_closed.pop(txn.txnid, None)
         txn.issue_cycle = self.cycle()
         self.txns[txn.txnid] = txn
         self.drv.send_req(opcode, txn.txnid, line if addr is None else addr, aop, asize)
@@ -360,6 +366,14 @@ class CcpClientCache:
         if opc in (D.RSPH_RETRY, D.RSPH_CREDIT):
             self.retry.on_rsp(msg)
             return
+        if opc == D.RSPH_INV_ACK and msg.txnid in self.err_closed:
+            # The txnid has not been reused since the ERR, so no request of it is open.
+            req, line, err_cycle = self.err_closed[msg.txnid]
+            self._err(f"relayed INV_ACK at cycle {msg.cycle} for txnid {msg.txnid} after the "
+                      f"RSPH_ERR at cycle {err_cycle} that closed its {req} of line "
+                      f"{line:#x}: no INV_ACK with a request's txnid follows the ERR that "
+                      f"closed the request")
+            return
         txn = self._txn(msg, f"RSP opcode {opc}")
         if txn is None:
             return
@@ -434,6 +448,7 @@ class CcpClientCache:
                       f"{txn.line:#x}: the request failed")
         txn.answered = True
         txn.failed = True
+        self.err_closed[txn.txnid] = (name, txn.line, msg.cycle)
         self._release_slot(txn)
         self._finish(txn)
 

@@ -3,7 +3,13 @@
 // and the home's RSP and DAT (also parity, legal opcodes, hid below TRK_DEPTH). Field checks
 // the link checker cannot state: SNP addresses are line aligned; a home RSP other than GRANT
 // carries grant, ack count and hid 0; DATA grants are GRANT_S .. GRANT_NONE; an ack count
-// counts Invs to clients other than the requester, so it is below N_CCP.
+// counts Invs to clients other than the requester, so it is below N_CCP. Ordering after ERR
+// (Error response; ordering rule 10): no INV_ACK transfer carries a txnid closed by an ERR and
+// not reopened by a REQ of that txnid, and no request gets more INV_ACKs than its ack count.
+// Limits (see the section below): a txnid is judged only from the link, so an INV_ACK of a
+// closed request taken after the txnid's next REQ counts for that request; an ERR that may
+// answer a REQ taken with bad parity, and every ERR of a txnid reused while its previous
+// request could still be relayed to (a client reset while the home runs), closes nothing.
 // Checks start at the first rising clk that samples rst_n low (chk_rst_seen_q): before it,
 // under random initial state, rst_n and the design's outputs hold arbitrary values.
 // Latency: none (checker only). Handshakes: observes six valid/ready links.
@@ -329,5 +335,172 @@ module ehn_ccp_port_chk (
       chk_off || !((hdat_valid && hdat_ack_cnt >= ACK_LIM)
                   || (hrsp_valid && hrsp_ack_cnt >= ACK_LIM)))
   else $error("%m: ack count not below N_CCP");
+
+  // -------------------------------------------------------------------------
+  // INV_ACK after the ERR that closed its request (Error response; ordering rule 10)
+  // -------------------------------------------------------------------------
+  // Per txnid, from the transfers on this port's links alone:
+  // - closed: an ERR closed the request; a REQ with the txnid taken with good parity (a new
+  //   request or the credited resend of a retried one) reopens it. An INV_ACK while closed
+  //   fails ccp_inv_ack_after_err. RETRY closes nothing (the retried request stays
+  //   outstanding and its resend is the same request); CREDIT names no request.
+  // - badpar: a REQ taken with bad parity names the txnid. Its txnid is the one received,
+  //   which may be corrupt, so the next ERR of the txnid may answer it rather than the
+  //   client's request with that txnid: that ERR clears badpar and closes nothing, and such
+  //   a REQ neither opens nor reopens the txnid (the home admits no request from it, so it is
+  //   relayed no INV_ACK). A later ERR of the txnid closes as any.
+  // - open, ack count, INV_ACKs counted: from a good REQ until the request can be relayed
+  //   nothing more (ERR, PUT_ACK, COMP, or DATA or GRANT with all its ack count relayed). A
+  //   request relayed more INV_ACKs than the ack count of its DATA or GRANT fails
+  //   ccp_inv_ack_count.
+  // - stale: the txnid was reused (a good REQ without crd) while its previous request was
+  //   open or a bad-parity REQ of the txnid was unanswered. The client keeps txnids unique,
+  //   so this is a client reset while the home runs (the reset client reuses txnids without
+  //   the home having closed the old requests; relays of an old request answered DATA before
+  //   an isolation may still come), or a client fault. While stale, no ERR closes the txnid
+  //   and the count is not checked; the next reuse that finds the txnid clean clears it.
+  // ERRs of a port clear (isolation, soft reset) answer requests still queued at ingress:
+  // each closes its request as above. A line's ERR of the pairing bound names the line's id:
+  // ordering rule 5 makes it the txnid of the line's own request, so it closes that request.
+  // Where the link cannot tell which request an ERR answers, the checker closes nothing.
+  localparam TXNS = 1 << CCP_TXN_W;
+  localparam [CCP_ACK_W-1:0] INV_CNT_MAX = {CCP_ACK_W{1'b1}};
+
+  wire chk_req_xfer = req_valid && req_ready;
+  wire chk_req_par_ok = ^{req_opcode, req_txnid, req_addr, req_aop, req_asize, req_crd, req_par}
+                        == 1'b0;
+  wire chk_rsp_xfer = hrsp_valid && hrsp_ready;
+  wire chk_inv_xfer = chk_rsp_xfer && hrsp_opcode == RSPH_INV_ACK;
+  wire chk_err_xfer = chk_rsp_xfer && hrsp_opcode == RSPH_ERR;
+  wire chk_done_xfer = chk_rsp_xfer && (hrsp_opcode == RSPH_PUT_ACK || hrsp_opcode == RSPH_COMP);
+  wire chk_grant_xfer = chk_rsp_xfer && hrsp_opcode == RSPH_GRANT;
+  wire chk_data_xfer = hdat_valid && hdat_ready && hdat_beat == {EHN_BEAT_IDX_W{1'b0}};
+
+  reg [TXNS-1:0] chk_closed_q;
+  reg [TXNS-1:0] chk_badpar_q;
+  reg [TXNS-1:0] chk_open_q;
+  reg [TXNS-1:0] chk_stale_q;
+  reg [TXNS-1:0] chk_ack_known_q;
+  reg [CCP_ACK_W-1:0] chk_ack_q[0:TXNS-1];
+  reg [CCP_ACK_W-1:0] chk_inv_q[0:TXNS-1];
+  reg [TXNS-1:0] chk_closed_d;
+  reg [TXNS-1:0] chk_badpar_d;
+  reg [TXNS-1:0] chk_open_d;
+  reg [TXNS-1:0] chk_stale_d;
+  reg [TXNS-1:0] chk_ack_known_d;
+  reg [CCP_ACK_W-1:0] chk_ack_d[0:TXNS-1];
+  reg [CCP_ACK_W-1:0] chk_inv_d[0:TXNS-1];
+  reg [CCP_ACK_W-1:0] chk_inv_inc;
+  reg chk_answer;
+  reg [CCP_ACK_W-1:0] chk_answer_ack;
+  integer chk_t;
+
+  // Within one cycle the home's answers apply first, then the client's REQ: a client reuses a
+  // txnid only after the answer that freed it has transferred.
+  always @* begin
+    for (chk_t = 0; chk_t < TXNS; chk_t = chk_t + 1) begin
+      chk_closed_d[chk_t] = chk_closed_q[chk_t];
+      chk_badpar_d[chk_t] = chk_badpar_q[chk_t];
+      chk_open_d[chk_t] = chk_open_q[chk_t];
+      chk_stale_d[chk_t] = chk_stale_q[chk_t];
+      chk_ack_known_d[chk_t] = chk_ack_known_q[chk_t];
+      chk_ack_d[chk_t] = chk_ack_q[chk_t];
+      chk_inv_d[chk_t] = chk_inv_q[chk_t];
+      chk_inv_inc = (chk_inv_q[chk_t] == INV_CNT_MAX) ? INV_CNT_MAX : chk_inv_q[chk_t] + 1'b1;
+      if (chk_inv_xfer && hrsp_txnid == chk_t[CCP_TXN_W-1:0]) begin
+        chk_inv_d[chk_t] = chk_inv_inc;
+        if (chk_ack_known_q[chk_t] && chk_inv_inc >= chk_ack_q[chk_t]) begin
+          chk_open_d[chk_t] = 1'b0;
+        end
+      end
+      if (chk_err_xfer && hrsp_txnid == chk_t[CCP_TXN_W-1:0]) begin
+        if (chk_badpar_q[chk_t]) begin
+          chk_badpar_d[chk_t] = 1'b0;
+        end else begin
+          chk_open_d[chk_t]      = 1'b0;
+          chk_ack_known_d[chk_t] = 1'b0;
+          chk_closed_d[chk_t]    = !chk_stale_q[chk_t];
+        end
+      end
+      if (chk_done_xfer && hrsp_txnid == chk_t[CCP_TXN_W-1:0]) begin
+        chk_open_d[chk_t] = 1'b0;
+      end
+      chk_answer     = 1'b0;
+      chk_answer_ack = hrsp_ack_cnt;
+      if (chk_grant_xfer && hrsp_txnid == chk_t[CCP_TXN_W-1:0]) begin
+        chk_answer = 1'b1;
+      end
+      if (chk_data_xfer && hdat_txnid == chk_t[CCP_TXN_W-1:0]) begin
+        chk_answer     = 1'b1;
+        chk_answer_ack = hdat_ack_cnt;
+      end
+      if (chk_answer) begin
+        chk_ack_known_d[chk_t] = 1'b1;
+        chk_ack_d[chk_t]       = chk_answer_ack;
+        if (chk_inv_d[chk_t] >= chk_answer_ack) begin
+          chk_open_d[chk_t] = 1'b0;
+        end
+      end
+      if (chk_req_xfer && req_txnid == chk_t[CCP_TXN_W-1:0]) begin
+        if (!chk_req_par_ok) begin
+          chk_badpar_d[chk_t] = 1'b1;
+        end else if (req_crd) begin
+          chk_closed_d[chk_t] = 1'b0;
+          chk_open_d[chk_t]   = 1'b1;
+        end else begin
+          chk_stale_d[chk_t]     = chk_open_d[chk_t] || chk_badpar_q[chk_t];
+          chk_closed_d[chk_t]    = 1'b0;
+          chk_open_d[chk_t]      = 1'b1;
+          chk_ack_known_d[chk_t] = 1'b0;
+          chk_inv_d[chk_t]       = {CCP_ACK_W{1'b0}};
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (chk_t = 0; chk_t < TXNS; chk_t = chk_t + 1) begin
+      if (chk_off) begin
+        chk_closed_q[chk_t]    <= 1'b0;
+        chk_badpar_q[chk_t]    <= 1'b0;
+        chk_open_q[chk_t]      <= 1'b0;
+        chk_stale_q[chk_t]     <= 1'b0;
+        chk_ack_known_q[chk_t] <= 1'b0;
+        chk_ack_q[chk_t]       <= {CCP_ACK_W{1'b0}};
+        chk_inv_q[chk_t]       <= {CCP_ACK_W{1'b0}};
+      end else begin
+        chk_closed_q[chk_t]    <= chk_closed_d[chk_t];
+        chk_badpar_q[chk_t]    <= chk_badpar_d[chk_t];
+        chk_open_q[chk_t]      <= chk_open_d[chk_t];
+        chk_stale_q[chk_t]     <= chk_stale_d[chk_t];
+        chk_ack_known_q[chk_t] <= chk_ack_known_d[chk_t];
+        chk_ack_q[chk_t]       <= chk_ack_d[chk_t];
+        chk_inv_q[chk_t]       <= chk_inv_d[chk_t];
+      end
+    end
+  end
+
+  wire chk_inv_closed = chk_closed_q[hrsp_txnid];
+  // More INV_ACKs than the ack count: at an INV_ACK once the count is known, or at the DATA or
+  // GRANT that brings the count after INV_ACKs that came first.
+  wire chk_inv_over = !chk_stale_q[hrsp_txnid] && chk_ack_known_q[hrsp_txnid]
+                      && chk_inv_q[hrsp_txnid] >= chk_ack_q[hrsp_txnid];
+  wire chk_data_over = chk_data_xfer && !chk_stale_q[hdat_txnid]
+                       && chk_inv_d[hdat_txnid] > hdat_ack_cnt;
+  wire chk_grant_over = chk_grant_xfer && !chk_stale_q[hrsp_txnid]
+                        && chk_inv_q[hrsp_txnid] > hrsp_ack_cnt;
+
+  ccp_inv_ack_after_err :
+  assert property (@(posedge clk) chk_off || !(chk_inv_xfer && chk_inv_closed))
+  else
+    $error(
+        "%m: INV_ACK txnid %0d after the RSPH_ERR that closed its request (no REQ since)",
+        hrsp_txnid
+    );
+
+  ccp_inv_ack_count :
+  assert property (@(posedge clk)
+      chk_off || !((chk_inv_xfer && chk_inv_over) || chk_data_over || chk_grant_over))
+  else $error("%m: more INV_ACKs relayed for a request than its ack count");
 
 endmodule

@@ -24,6 +24,12 @@
 # eleven other properties are assumed (chformal after prep): cdc_rr_r4 proves them in an
 # environment that contains this task's (the same clock ratio, resets at any time), so the
 # assumption is sound, and the prover is left the two latency bounds.
+# The RSP output's ordering of an ERR behind relays (ehn_ccp_rsp_port, harness
+# ehn_rsp_order_fv.sv with the ghost checker ehn_rsp_order_chk.sv; doc/coherent_port.rst, Error
+# response and ordering rule 10): abc pdr (unbounded) of rsp_order, a tracker-queue RSPH_ERR
+# leaving on hrsp only after every relay written into the relay queue before it; payloads
+# reduced to the opcode and txnid bit 0. The same property as concurrent SVA runs in the
+# Verilator bench ehn_rsp_order_tb.sv (file list rsp_order_tb.f).
 [tasks]
 rr_arb_n4 pdr
 rr_arb_n5 pdr
@@ -44,6 +50,7 @@ cdc_rr_core1_r4 cdc cdcp r4
 cdc_rr_apb1_r4 cdc cdcp r4
 cdc_rr_r4_cover cdc r4
 cdc_rr_live_r4 cdc cdcp r4
+rsp_order rsp
 
 [options]
 pdr: mode prove
@@ -63,6 +70,8 @@ cdc_rr_cover: timeout 600
 cdc_rr_r4_cover: mode cover
 cdc_rr_r4_cover: depth 200
 cdc_rr_r4_cover: timeout 600
+rsp: mode prove
+rsp: timeout 900
 
 [engines]
 pdr: abc pdr
@@ -71,6 +80,7 @@ ing_crd_cover: smtbmc boolector
 cdcp: abc --keep-going pdr
 cdc_rr_cover: smtbmc yices
 cdc_rr_r4_cover: smtbmc yices
+rsp: abc pdr
 
 [script]
 rr_arb_n4:     read_slang -DFORMAL --top ehn_rr_arb_fv -G N=4 -f files.f
@@ -124,6 +134,7 @@ cdc_rr_live_r4: read_verilog -formal -sv ehn_sync_meta_fv.v
 cdc_rr_live_r4: read_verilog -formal -sv ehn_cdc_rr_fv_top.sv
 cdc_rr_live_r4: chparam -set MIN_DST_EDGES 4 ehn_cdc_rr_fv_top
 cdc_rr_live_r4: hierarchy -top ehn_cdc_rr_fv_top
+rsp_order:     read_slang -DFORMAL -I. --top ehn_rsp_order_fv -f rsp_order.f
 prep
 cdc_rr_live_r4: chformal -assert2assume ehn_cdc_rr_fv/p_*
 
@@ -163,3 +174,9 @@ cdc: cdc_rr.f
 cdc: ../../../dv/formal/blocks/ehn_sync_meta_fv.v
 cdc: ../../../dv/formal/blocks/ehn_cdc_rr_fv.sv
 cdc: ../../../dv/formal/blocks/ehn_cdc_rr_fv_top.sv
+rsp: rsp_order.f
+rsp: ../../../rtl/common/ehn_parity.v
+rsp: ../../../rtl/ingress/ehn_ccp_rsp_port.v
+rsp: ../../../dv/formal/blocks/ehn_rsp_order_chk.sv
+rsp: ../../../dv/formal/blocks/ehn_rsp_order_fv.sv
+rsp: ../../../rtl/include/ehn_defs.vh
