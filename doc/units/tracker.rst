@@ -1118,3 +1118,40 @@ counted twice; now DATA only, MEM_TMO and MEM_RESP once each. ``make lint CONFIG
 pass. Not run: soc-cluster, ``make elab``, the proofs, gate depth or timing of the changed
 paths (``tmo_mem_vec_i`` now reaches the action's response and completion flags through one
 more AND-OR term); no committed test reaches GM6 at a timeout or the full-set case.
+
+Relays after an RSPH_ERR (this revision)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``ans_err`` is set by every RSPH_ERR of the entry, from the term that writes the response
+fields (Relays after an RSPH_ERR), where a flag set only by the isolation's RSPH_ERR was
+before. Run: Verible's format check of ``ehn_trk_entry``, ``ehn_trk``, ``ehn_snp`` and
+``ehn_snp_rly`` and ``make lint CONFIG=edge-pair``: pass; the tracker unit bench (30 cases,
+which drives no timeout and no isolation; its error case checks the RSPH_ERR of an action's
+RSPK_ERR, now written by the same term): pass. In edge-pair and in a four-port point with
+every port MESI-class, 32 entries and a 64-set 4-way filter (not a shipped configuration),
+fixed seeds, bound checkers on:
+iso_getm_relay, iso_getm_relay_rsp_stop, iso_atomic_held, iso_dat_committed, iso_rsp_burst,
+iso_comp_ack_held, iso_dat_beat0_held, iso_dat_beat1_held, iso_release_mesif_fwd,
+safety_isolation, safety_iso_sw_hw, err_grant_mem_moesi, err_grant_snp_moesi,
+err_grant_mem_early_moesi, err_grant_snp_late_moesi, dat_stall_mem_tmo, dir_error_mesi,
+dir_error_moesi, dir_error_mesif, dir_error_other_mesi, dir_error_other_moesi,
+dir_error_hit_mesi, dir_error_hit_moesi, dir_error_tag, fault_dir_state, inj_dir_state,
+inj_tmo_mem, inj_tmo_snp, fault_snp_tmo, snp_tmo_inv_after_data, tmo_holder_mem,
+tmo_holder_snp_mesi, tmo_holder_snp_moesi, mesif_fwd_clean_tmo, atomic_snp_stall_mem_tmo,
+atomic_o_sharer_tmo, atomic_dir_o_sharer, atomic_err_recover, atomic_err_fence,
+safety_mem_tmo_race, safety_tmo_race, mem_read_error, mem_bresp_lost_poison, ingress_errors,
+race_inv_upgrade, random_mix and read_miss pass, or skip in edge-pair as their known-issue
+lines say (one MESI-class port); fault_mem_tmo and safety_snp_tmo_example pass in edge-pair;
+at the four-port point fault_mem_tmo, safety_snp_tmo_example and fault_iso_auto fail, and
+fault_iso_auto fails in edge-pair as its known-issue line says, each with the same messages
+and figures on the RTL before the change (run on both). A scratch check in the four-port
+point (not committed: the tests of this behaviour are written by others from this page),
+MESI: two ports share a line, HN_TMO_MEM 200, memory reads answered in 400 to 450 cycles,
+one sharer's SNP link held not ready for 1,000 cycles, a GetM of the line from a third port
+(cycle 425): the other sharer's INV_ACK is relayed at 440 and the MEM_TMO's RSPH_ERR is sent
+at 662; before the change the held sharer's Inv-Ack was relayed at 1,432 with the closed
+txnid, now it is dropped. Not run: soc-cluster, ``make elab``, the proofs, gate depth or
+timing of the changed paths (the response fields' RSPH_ERR select takes the action's RSPK_ERR
+through one more AND-OR term); the isolation and snoop-timeout cases, whose RSPH_ERR can meet
+relays already in the port's relay queue, depend on the response output's order
+(``doc/units/ingress.rst``, Response output) and were not run with it.
