@@ -146,7 +146,7 @@ SPIN_BOUNDS := --spin one-line="$(SPIN_ONE_LINE)" --spin eviction="$(SPIN_EVICTI
 SPIN_INSTALL := command -v spin >/dev/null || { apt-get update -q && apt-get install -y -q spin; }
 BLOCK_PROOFS := rr_arb_n4 rr_arb_n5 wrr_arb_n3_w2 fifo_d1 fifo_d3 fifo_d4 skid ing_crd ing_crd_e6 \
                 ing_crd_cover cdc_rr cdc_rr_core1 cdc_rr_apb1 cdc_rr_cover cdc_rr_r4 \
-                cdc_rr_core1_r4 cdc_rr_apb1_r4 cdc_rr_r4_cover cdc_rr_live_r4
+                cdc_rr_core1_r4 cdc_rr_apb1_r4 cdc_rr_r4_cover cdc_rr_live_r4 rsp_order
 BLOCK_TB_SRC := rtl/common/ehn_first_one.v rtl/common/ehn_onehot_enc.v rtl/common/ehn_rr_arb.v \
                 rtl/common/ehn_wrr_arb.v rtl/common/ehn_fifo.v rtl/common/ehn_skid.v \
                 rtl/common/ehn_pipe_reg.v rtl/common/ehn_cdc_hs.v rtl/common/ehn_sync.v \
@@ -174,19 +174,24 @@ formal-blocks:
 	$(MAKE) --no-print-directory formal-blocks-sim || rc=1; \
 	exit $$rc
 
+# Two benches: the control blocks (ehn_blocks_tb) and the RSP output's ERR order
+# (ehn_rsp_order_tb, rsp_order_tb.f), each built once and run on seeds 1 to 3.
 formal-blocks-sim:
 	@echo "== formal-blocks: the block properties as concurrent SVA in Verilator"
-	@mkdir -p build/formal/blocks_tb
-	verilator --binary --assert --coverage-line --coverage-user -Wno-fatal -O2 \
-	  --Mdir build/formal/blocks_tb --top-module ehn_blocks_tb -Irtl/include $(BLOCK_TB_SRC)
-	@for seed in 1 2 3; do \
-	  build/formal/blocks_tb/Vehn_blocks_tb +verilator+seed+$$seed \
-	    +verilator+coverage+file+build/formal/blocks_tb/seed$$seed.dat \
-	    > build/formal/blocks_tb/seed$$seed.log 2>&1; rc=$$?; \
-	  if [ $$rc -ne 0 ] || ! grep -q "cycles done" build/formal/blocks_tb/seed$$seed.log; then \
-	    echo "FAIL  block bench seed $$seed (exit $$rc): build/formal/blocks_tb/seed$$seed.log"; \
-	    tail -5 build/formal/blocks_tb/seed$$seed.log; exit 1; fi; \
-	  echo "PASS  block bench seed $$seed: $$(grep 'cycles done' build/formal/blocks_tb/seed$$seed.log)"; \
+	@for tb in blocks rsp_order; do \
+	  dir=build/formal/$${tb}_tb; mkdir -p $$dir; \
+	  case $$tb in blocks) src="$(BLOCK_TB_SRC)";; *) src="-f dv/formal/blocks/rsp_order_tb.f";; esac; \
+	  verilator --binary --assert --coverage-line --coverage-user -Wno-fatal -O2 \
+	    --Mdir $$dir --top-module ehn_$${tb}_tb -Irtl/include $$src > $$dir/build.log 2>&1 || \
+	    { echo "FAIL  $$tb bench: build error ($$dir/build.log)"; tail -5 $$dir/build.log; exit 1; }; \
+	  for seed in 1 2 3; do \
+	    $$dir/Vehn_$${tb}_tb +verilator+seed+$$seed +verilator+coverage+file+$$dir/seed$$seed.dat \
+	      > $$dir/seed$$seed.log 2>&1; rc=$$?; \
+	    if [ $$rc -ne 0 ] || ! grep -q "cycles done" $$dir/seed$$seed.log; then \
+	      echo "FAIL  $$tb bench seed $$seed (exit $$rc): $$dir/seed$$seed.log"; \
+	      tail -5 $$dir/seed$$seed.log; exit 1; fi; \
+	    echo "PASS  $$tb bench seed $$seed: $$(grep 'cycles done' $$dir/seed$$seed.log)"; \
+	  done; \
 	done
 
 # formal-cdc-sim: the request/response crossing (ehn_cdc_rr) in a Verilator random bench
