@@ -1874,6 +1874,108 @@ safety_isolation pass. The whole soc-cluster suite ran on the integrated RTL one
 that change (without the memory timer and relay tests): every test passed or failed only as
 the README's known issues list.
 
+No INV_ACK after the RSPH_ERR that closed its request
+------------------------------------------------------
+
+An RSPH_ERR closes its request and no INV_ACK with its txnid follows it on the RSP link,
+whatever answered it RSPH_ERR: Inv-Acks relayed for the request come before it and later ones
+are dropped, so a client that reuses the txnid at once counts only its new request's Inv-Acks
+(``doc/coherent_port.rst``, Error response and ordering rule 10; ``doc/units/safety.rst``,
+Timeouts and Port isolation). Common parts: ``ehn_err_relay_mem.py``, ``ehn_err_relay_iso.py``,
+``ehn_err_relay_snp.py`` and, for the other paths by which a GetM is answered RSPH_ERR while
+Inv-Acks are relayed for it, ``ehn_err_relay_paths.py``. Every test counts the answers of the
+request's txnid on the requester's RSP and DAT links itself, besides the reference model and
+the client agent.
+
+=========================  =====  ===========================================================
+Test                       Seed   What it checks
+=========================  =====  ===========================================================
+err_relay_mem              4931   MESI, HN_TMO_MEM 200, memory reads 400 to 450 cycles. B and
+                                  C (edge-pair: A and B, port 1 programmed MESI-class) hold L
+                                  and L2 in S; B's SNP held 1,000 cycles; A's GetM of L (GM2)
+                                  answered RSPH_ERR (MEM_TMO). Then memory 10 to 30 cycles,
+                                  HN_TMO_MEM 4096, C's SNP held 1,800 cycles (edge-pair: B's
+                                  hold runs on) and A's GetM of L2 with the same txnid: no
+                                  INV_ACK with it between the RSPH_ERR and that GetM, then
+                                  exactly its ack count, each after one of L2's sharers'
+                                  Inv-Acks, COMP_ACK after the last, A in M with its store;
+                                  HN_FLT_STATUS MEM_TMO and MEM_RESP
+err_relay_iso              4933   MESI; A holds its RSP link not ready 200 cycles; memory
+                                  answers L after 720 cycles. Three MESI-class ports: B, C
+                                  in S of L, A's GetM (two Inv-Acks relayed), HN_ISO bit A
+                                  in the hold. Two (edge-pair, port 1 programmed MESI-class):
+                                  A, B in S of L0 and L; A's GetM of L0 (DATA at once, its
+                                  relayed INV_ACK the held link's first message), then its
+                                  GetM of L (one relay), HN_ISO. Expected for L's txnid: one
+                                  RSPH_ERR, no INV_ACK after it (ordering rule 10), no DATA;
+                                  L0's GetM its DATA and one INV_ACK; after the release the
+                                  home idle, HN_FLT_STATUS SNP_TMO only
+err_relay_iso_pair         4934   err_relay_iso's two-port form in every configuration (the
+                                  first two MESI-class ports, the others idle)
+err_relay_snp_moesi        4953   MOESI, HN_TMO_SNP 256. O stores to L, S1 and S2 read it
+                                  (O, S, S); O silent for L; R holds RSP not ready 700
+                                  cycles and sends GetM (GM7). During the stall: Fwd-GetM
+                                  and two Invs, both INV_ACKs, SNP_TMO logged with O and L.
+                                  Then on R's RSP link for the txnid one RSPH_ERR, every
+                                  INV_ACK before it, none after, no DATA; O's line written
+                                  poisoned; HN_FLT_STATUS SNP_TMO only; O isolated, reset
+                                  and released; R's read granted E, poisoned, no snoop
+                                  (DIR_I); home idle. Skipped where fewer than four
+                                  MESI-class ports exist (edge-pair)
+err_relay_relook_mem       7491   MESI; ways of L's set damaged so that the GetM's lookups
+                                  wait on their recovery, HN_TMO_MEM 1, memory 400 cycles, one
+                                  sharer's SNP held 600 cycles: the re-lookup's read times out
+                                  after its action. One RSPH_ERR and no INV_ACK after it; a
+                                  GetM of L2 reusing the txnid completes after its own
+                                  sharer's Inv-Ack; the directory repaired (a read served as
+                                  DIR_I); SF_UNCORR, MEM_TMO and MEM_RESP logged
+err_relay_auto_iso         7492   MESI; the requester's RSP link held 300 cycles, a REQ with
+                                  bad parity from it with ISO_AUTO set: INV_ACKs only before
+                                  the isolation's RSPH_ERR, the late sharer's Inv-Ack dropped;
+                                  release, the poisoned recall, a read served as DIR_I
+err_relay_late_sharer      7493   MOESI; a silent O owner and one silent sharer, HN_TMO_SNP
+                                  256; the sharer's late Inv-Ack sent after the RSPH_ERR is
+                                  not relayed; the txnid reused at once; CCP_ILLEGAL logged.
+                                  Skipped where fewer than four MESI-class ports exist
+                                  (edge-pair)
+err_relay_grant_iso        7494   MOESI; six PutE ahead of an O owner's GetM (GM6), the RSP
+                                  link held 180 cycles, software isolation: the pending GRANT
+                                  becomes RSPH_ERR and no INV_ACK follows it
+=========================  =====  ===========================================================
+
+The protocol checker bound on every coherent port (``ehn_ccp_port_chk``) keeps, per txnid,
+whether an RSPH_ERR closed the request and no REQ of the txnid taken with good parity has
+reopened it; it fails ``ccp_inv_ack_after_err`` at an INV_ACK of a closed txnid, and
+``ccp_inv_ack_count`` when a request is relayed more INV_ACKs than the ack count of its DATA
+or GRANT. An ERR that may answer a REQ taken with bad parity closes nothing, and a txnid
+reused while its previous request could still be relayed to (a client reset while the home
+runs) is not checked until a clean reuse (the checker's header states these limits). The
+client agent reports an INV_ACK that follows its txnid's RSPH_ERR before the txnid is reused.
+Task ``rsp_order`` of the block proofs (Formal proofs of control blocks) proves the RSP output's
+part of the rule.
+
+Results on the RTL before the mend (edge-pair, and the 4-port MESI/MOESI parameter point that
+is not committed): err_relay_mem fails in both (edge-pair: two INV_ACKs with the reused txnid
+for an ack count of 1, at +1,007 and +1,008 from the first GetM; 4-port point: three for an
+ack count of 2 and the COMP_ACK at +1,009 while port 2 still held L2 in S, single-writer
+broken); err_relay_iso fails at the 4-port point (A's RSP link took INV_ACK at 808, RSPH_ERR at
+809, INV_ACK at 810) and in its two-port form in edge-pair (RSPH_ERR at 879, INV_ACK at 880),
+as err_relay_iso_pair does in both; err_relay_snp_moesi fails at the 4-port point (INV_ACK
+1328, RSPH_ERR 1329, INV_ACK 1330); err_relay_relook_mem fails in both (two INV_ACKs for an
+ack count of 1); err_relay_auto_iso fails at the 4-port point (INV_ACK 1198, RSPH_ERR 1200,
+INV_ACK 1201) and passes in edge-pair (its one relay went first); err_relay_late_sharer and
+err_relay_grant_iso pass (those paths had no fault). The task rsp_order fails there (a relay
+written four steps before the chosen RSPH_ERR still queued when the RSPH_ERR leaves), and the
+port checker's ``ccp_inv_ack_after_err`` fired at the 4-port point on copies with the relay
+kill ignored. With the snoop unit dropping the relays of every entry answered RSPH_ERR
+(``doc/units/snoop.rst``, Relays) and the RSP output holding a tracker RSPH_ERR behind the
+relays queued before it (``doc/units/ingress.rst``, Response output), on the integrated RTL:
+all nine tests pass in soc-cluster, in edge-pair (err_relay_snp_moesi and
+err_relay_late_sharer skipped, as the README's known issues list) and at the 4-port point;
+rsp_order passes (87 s) and its Verilator bench passes seeds 1 to 3; the whole soc-cluster
+suite (171 simulations) and the whole edge-pair suite with its unit benches and pure-Python
+tests passed or failed only as the README's known issues list.
+
 Admission and register-injection tests
 --------------------------------------
 
@@ -2984,7 +3086,10 @@ bind files as in simulation (``dv/assertions/common/ehn_common_bind.sv``,
 four common cells and of ``ehn_ing_crd`` in its formal harness, with the same checkers as
 concurrent SVA (the harness's assumptions and invariants run there as assertions), random
 traffic and a reset under traffic, and runs it for 40,000 cycles with seeds 1 to 3 (the
-top-level tests run the same checkers on every instance). A task that ends FAIL, ERROR,
+top-level tests run the same checkers on every instance), and ``ehn_rsp_order_tb.sv``, a
+Verilator bench of the rsp_order harness (``ehn_ccp_rsp_port`` with its ghost checker as
+concurrent SVA, the harness's assumptions as assertions, random tracker responses, relays and
+ingress responses, a reset under traffic), likewise. A task that ends FAIL, ERROR,
 UNKNOWN (undecided) or TIMEOUT, or a bench run that does not finish, fails the target.
 
 ``make formal`` runs the tasks and the SPIN searches through ``dv/formal/run_formal.py``,
@@ -3038,6 +3143,13 @@ cdc_rr_cover    as cdc_rr                       the harness's ten cover points, 
                                                 (cdc_rr_r4 proves them in an environment
                                                 that contains this one), no reset after
                                                 the first
+rsp_order       ``ehn_ccp_rsp_port`` (one       a tracker-queue RSPH_ERR leaves on hrsp
+                port's RSP output), payloads    only after every relay written into the
+                reduced to the opcode and       relay queue before it (ghost checker
+                txnid bit 0                     ``ehn_rsp_order_chk``: one RSPH_ERR write
+                                                chosen freely, the tracker entries ahead
+                                                of it and the older relays still queued
+                                                counted); ``abc pdr``
 ==============  ==============================  ==========================================
 
 Credit counters (``ehn_ing_crd``). The harness (``ehn_ing_crd_fv.sv``) writes the ingress and

@@ -49,7 +49,9 @@ with `doc/architecture.rst`).
   raises CCP_TMO in the safety manager.
 - Per-port home-to-client response queues (tracker responses, relays, RETRY/CREDIT/ERR), with
   response credits in the tracker so one client that stops taking RSP holds only its own;
-  the home ID is 0 in every response but GRANT.
+  the home ID is 0 in every response but GRANT. No INV_ACK follows the RSPH_ERR that closed
+  its request, whatever answered it RSPH_ERR: a tracker RSPH_ERR leaves after the relays
+  queued before it, and the snoop unit drops an entry's relays once its answer is RSPH_ERR.
 - Transaction tracker (up to 128 entries): address CAM, per-line wait chains in arrival order,
   out-of-order free; age classes (four, three bits per entry) for every selection (wake, read,
   write, response): the oldest requesting class first, round robin within a class; one chain
@@ -354,6 +356,8 @@ and soc-cluster, named in Set-up below):
 - test `edge-pair::atomic_snp_stall_mem_tmo`: fails with "skipped:": the case (ATOMICs of lines another port holds in S while that port stalls its SNP link longer than HN_TMO_MEM) needs two MESI-class ports (the requester and the sharer) and edge-pair has one; the test runs in soc-cluster only
 - test `edge-pair::iso_getm_relay`: fails with "skipped:": the case (a GetM answered DATA with ack count 2 whose requester is isolated before the second relayed INV_ACK) needs three MESI-class ports (the requester and two sharers) and edge-pair has one; the test runs in soc-cluster only
 - test `edge-pair::iso_getm_relay_rsp_stop`: fails with "skipped:": the case (as iso_getm_relay, the isolated requester no longer taking RSP) needs three MESI-class ports and edge-pair has one; the test runs in soc-cluster only
+- test `edge-pair::err_relay_snp_moesi`: fails with "skipped:": the case (a GetM answered RSPH_ERR at the snoop timeout of its silent O owner while the two sharers' relayed Inv-Acks wait on the requester's held RSP link) needs four MESI-class ports (the requester, the silent owner and two sharers) and edge-pair has two coherent ports; the test runs in soc-cluster only
+- test `edge-pair::err_relay_late_sharer`: fails with "skipped:": the case (a GetM answered RSPH_ERR at the snoop timeout of its silent O owner while a silent sharer answers its Inv only after that RSPH_ERR) needs four MESI-class ports (the requester, the owner and two sharers) and edge-pair has two coherent ports; the test runs in soc-cluster only
 - metric `cover_points_hit` in `edge-pair` at 44: 44 of the 48 cover points hit in edge-pair, where coverage is collected (45 in this revision's .ci/run): DATA with grant S or F and a relayed INV_ACK need two MESI-class ports (soc-cluster, whose simulator is built without coverage), and no test sends a DATA beat with the error flag
 - metric `mutants_killed` in `edge-pair` at 21: 21 of 30 deliberate test bugs killed in edge-pair (target: every row killed but at most two waived); of the 9 survivors (rows 1, 6, 11, 17, 18, 22, 26, 28, 29) rows 1, 18, 22 and 28 ran against a test that by reasoning does not reach the line, row 29 needs a test that forwards a poisoned line, row 26 (killed on the previous revision by dir_error_mesi) survives since that test's stored-row finder was rewritten (not analysed), rows 6, 11 and 17 are not analysed
 
@@ -549,8 +553,7 @@ Weaknesses:
   to 256 cycles before its responses and relays are dropped. Relays and responses already in
   an isolated port's RSP queues stay there until its client takes them, so a client that is
   reset after it stopped taking RSP receives them after its reset (seen in an uncommitted
-  probe with four MESI-class ports); a relay queued before its request's RSPH_ERR can reach
-  the client after it (by reasoning). In MESI the sweep would rewrite a corrupt
+  probe with four MESI-class ports). In MESI the sweep would rewrite a corrupt
   code-4 (DIR_F) way that names the isolated port to DIR_S, hiding its DIR_STATE fault (the
   sweep has no mode input). Every ATOMIC with a forwarded line now passes through the
   forwarded lane's park (about 5 cycles more).
