@@ -383,110 +383,130 @@ module ehn_ccp_port_chk (
   reg [TXNS-1:0] chk_ack_known_q;
   reg [CCP_ACK_W-1:0] chk_ack_q[0:TXNS-1];
   reg [CCP_ACK_W-1:0] chk_inv_q[0:TXNS-1];
-  reg [TXNS-1:0] chk_closed_d;
-  reg [TXNS-1:0] chk_badpar_d;
-  reg [TXNS-1:0] chk_open_d;
-  reg [TXNS-1:0] chk_stale_d;
-  reg [TXNS-1:0] chk_ack_known_d;
-  reg [CCP_ACK_W-1:0] chk_ack_d[0:TXNS-1];
-  reg [CCP_ACK_W-1:0] chk_inv_d[0:TXNS-1];
-  reg [CCP_ACK_W-1:0] chk_inv_inc;
-  reg chk_answer;
-  reg [CCP_ACK_W-1:0] chk_answer_ack;
   integer chk_t;
 
-  // Within one cycle the home's answers apply first, then the client's REQ: a client reuses a
-  // txnid only after the answer that freed it has transferred.
-  always @* begin
-    for (chk_t = 0; chk_t < TXNS; chk_t = chk_t + 1) begin
-      chk_closed_d[chk_t] = chk_closed_q[chk_t];
-      chk_badpar_d[chk_t] = chk_badpar_q[chk_t];
-      chk_open_d[chk_t] = chk_open_q[chk_t];
-      chk_stale_d[chk_t] = chk_stale_q[chk_t];
-      chk_ack_known_d[chk_t] = chk_ack_known_q[chk_t];
-      chk_ack_d[chk_t] = chk_ack_q[chk_t];
-      chk_inv_d[chk_t] = chk_inv_q[chk_t];
-      chk_inv_inc = (chk_inv_q[chk_t] == INV_CNT_MAX) ? INV_CNT_MAX : chk_inv_q[chk_t] + 1'b1;
-      if (chk_inv_xfer && hrsp_txnid == chk_t[CCP_TXN_W-1:0]) begin
-        chk_inv_d[chk_t] = chk_inv_inc;
-        if (chk_ack_known_q[chk_t] && chk_inv_inc >= chk_ack_q[chk_t]) begin
-          chk_open_d[chk_t] = 1'b0;
-        end
+  // A cycle has at most three transfers that name a txnid (hrsp, hdat beat 0, REQ), so only
+  // their entries change: chk_update loads one entry, applies the transfers that name it in
+  // the order the home's answers first, then the client's REQ (a client reuses a txnid only
+  // after the answer that freed it has transferred), and writes it back. The other entries
+  // are not evaluated, so the checker's cost does not grow with the txnid space.
+  task automatic chk_update(input [CCP_TXN_W-1:0] t, input bit on_rsp, input bit on_dat,
+                            input bit on_req);
+    bit                 c;
+    bit                 b;
+    bit                 o;
+    bit                 st;
+    bit                 k;
+    bit [CCP_ACK_W-1:0] a;
+    bit [CCP_ACK_W-1:0] n;
+    bit [CCP_ACK_W-1:0] ack;
+    bit                 answer;
+    c      = chk_closed_q[t];
+    b      = chk_badpar_q[t];
+    o      = chk_open_q[t];
+    st     = chk_stale_q[t];
+    k      = chk_ack_known_q[t];
+    a      = chk_ack_q[t];
+    n      = chk_inv_q[t];
+    answer = 1'b0;
+    ack    = hrsp_ack_cnt;
+    if (on_rsp && chk_inv_xfer) begin
+      if (n != INV_CNT_MAX) begin
+        n = n + 1'b1;
       end
-      if (chk_err_xfer && hrsp_txnid == chk_t[CCP_TXN_W-1:0]) begin
-        if (chk_badpar_q[chk_t]) begin
-          chk_badpar_d[chk_t] = 1'b0;
-        end else begin
-          chk_open_d[chk_t]      = 1'b0;
-          chk_ack_known_d[chk_t] = 1'b0;
-          chk_closed_d[chk_t]    = !chk_stale_q[chk_t];
-        end
+      if (k && n >= a) begin
+        o = 1'b0;
       end
-      if (chk_done_xfer && hrsp_txnid == chk_t[CCP_TXN_W-1:0]) begin
-        chk_open_d[chk_t] = 1'b0;
+    end
+    if (on_rsp && chk_err_xfer) begin
+      if (chk_badpar_q[t]) begin
+        b = 1'b0;
+      end else begin
+        o = 1'b0;
+        k = 1'b0;
+        c = !st;
       end
-      chk_answer     = 1'b0;
-      chk_answer_ack = hrsp_ack_cnt;
-      if (chk_grant_xfer && hrsp_txnid == chk_t[CCP_TXN_W-1:0]) begin
-        chk_answer = 1'b1;
+    end
+    if (on_rsp && chk_done_xfer) begin
+      o = 1'b0;
+    end
+    if (on_rsp && chk_grant_xfer) begin
+      answer = 1'b1;
+    end
+    if (on_dat) begin
+      answer = 1'b1;
+      ack    = hdat_ack_cnt;
+    end
+    if (answer) begin
+      k = 1'b1;
+      a = ack;
+      if (n >= ack) begin
+        o = 1'b0;
       end
-      if (chk_data_xfer && hdat_txnid == chk_t[CCP_TXN_W-1:0]) begin
-        chk_answer     = 1'b1;
-        chk_answer_ack = hdat_ack_cnt;
+    end
+    if (on_req) begin
+      if (!chk_req_par_ok) begin
+        b = 1'b1;
+      end else if (req_crd) begin
+        c = 1'b0;
+        o = 1'b1;
+      end else begin
+        st = o || chk_badpar_q[t];
+        c  = 1'b0;
+        o  = 1'b1;
+        k  = 1'b0;
+        n  = {CCP_ACK_W{1'b0}};
       end
-      if (chk_answer) begin
-        chk_ack_known_d[chk_t] = 1'b1;
-        chk_ack_d[chk_t]       = chk_answer_ack;
-        if (chk_inv_d[chk_t] >= chk_answer_ack) begin
-          chk_open_d[chk_t] = 1'b0;
-        end
+    end
+    chk_closed_q[t]    <= c;
+    chk_badpar_q[t]    <= b;
+    chk_open_q[t]      <= o;
+    chk_stale_q[t]     <= st;
+    chk_ack_known_q[t] <= k;
+    chk_ack_q[t]       <= a;
+    chk_inv_q[t]       <= n;
+  endtask
+
+  wire chk_dat_on_rsp = chk_rsp_xfer && chk_data_xfer && hdat_txnid == hrsp_txnid;
+  wire chk_req_on_rsp = chk_rsp_xfer && chk_req_xfer && req_txnid == hrsp_txnid;
+  wire chk_req_on_dat = chk_data_xfer && chk_req_xfer && req_txnid == hdat_txnid;
+
+  always @(posedge clk) begin
+    if (chk_off) begin
+      chk_closed_q    <= {TXNS{1'b0}};
+      chk_badpar_q    <= {TXNS{1'b0}};
+      chk_open_q      <= {TXNS{1'b0}};
+      chk_stale_q     <= {TXNS{1'b0}};
+      chk_ack_known_q <= {TXNS{1'b0}};
+      for (chk_t = 0; chk_t < TXNS; chk_t = chk_t + 1) begin
+        chk_ack_q[chk_t] <= {CCP_ACK_W{1'b0}};
+        chk_inv_q[chk_t] <= {CCP_ACK_W{1'b0}};
       end
-      if (chk_req_xfer && req_txnid == chk_t[CCP_TXN_W-1:0]) begin
-        if (!chk_req_par_ok) begin
-          chk_badpar_d[chk_t] = 1'b1;
-        end else if (req_crd) begin
-          chk_closed_d[chk_t] = 1'b0;
-          chk_open_d[chk_t]   = 1'b1;
-        end else begin
-          chk_stale_d[chk_t]     = chk_open_d[chk_t] || chk_badpar_q[chk_t];
-          chk_closed_d[chk_t]    = 1'b0;
-          chk_open_d[chk_t]      = 1'b1;
-          chk_ack_known_d[chk_t] = 1'b0;
-          chk_inv_d[chk_t]       = {CCP_ACK_W{1'b0}};
-        end
+    end else begin
+      if (chk_rsp_xfer) begin
+        chk_update(hrsp_txnid, 1'b1, chk_dat_on_rsp, chk_req_on_rsp);
+      end
+      if (chk_data_xfer && !chk_dat_on_rsp) begin
+        chk_update(hdat_txnid, 1'b0, 1'b1, chk_req_on_dat);
+      end
+      if (chk_req_xfer && !chk_req_on_rsp && !(chk_req_on_dat && !chk_dat_on_rsp)) begin
+        chk_update(req_txnid, 1'b0, 1'b0, 1'b1);
       end
     end
   end
 
-  always @(posedge clk) begin
-    for (chk_t = 0; chk_t < TXNS; chk_t = chk_t + 1) begin
-      if (chk_off) begin
-        chk_closed_q[chk_t]    <= 1'b0;
-        chk_badpar_q[chk_t]    <= 1'b0;
-        chk_open_q[chk_t]      <= 1'b0;
-        chk_stale_q[chk_t]     <= 1'b0;
-        chk_ack_known_q[chk_t] <= 1'b0;
-        chk_ack_q[chk_t]       <= {CCP_ACK_W{1'b0}};
-        chk_inv_q[chk_t]       <= {CCP_ACK_W{1'b0}};
-      end else begin
-        chk_closed_q[chk_t]    <= chk_closed_d[chk_t];
-        chk_badpar_q[chk_t]    <= chk_badpar_d[chk_t];
-        chk_open_q[chk_t]      <= chk_open_d[chk_t];
-        chk_stale_q[chk_t]     <= chk_stale_d[chk_t];
-        chk_ack_known_q[chk_t] <= chk_ack_known_d[chk_t];
-        chk_ack_q[chk_t]       <= chk_ack_d[chk_t];
-        chk_inv_q[chk_t]       <= chk_inv_d[chk_t];
-      end
-    end
-  end
+  // INV_ACKs of hdat_txnid counted by the end of this cycle (this cycle's INV_ACK of it
+  // included), for the DATA that brings the ack count after them.
+  wire [CCP_ACK_W-1:0] chk_dat_inv = (chk_inv_xfer && hrsp_txnid == hdat_txnid
+                                      && chk_inv_q[hdat_txnid] != INV_CNT_MAX)
+                                     ? chk_inv_q[hdat_txnid] + 1'b1 : chk_inv_q[hdat_txnid];
 
   wire chk_inv_closed = chk_closed_q[hrsp_txnid];
   // More INV_ACKs than the ack count: at an INV_ACK once the count is known, or at the DATA or
   // GRANT that brings the count after INV_ACKs that came first.
   wire chk_inv_over = !chk_stale_q[hrsp_txnid] && chk_ack_known_q[hrsp_txnid]
                       && chk_inv_q[hrsp_txnid] >= chk_ack_q[hrsp_txnid];
-  wire chk_data_over = chk_data_xfer && !chk_stale_q[hdat_txnid]
-                       && chk_inv_d[hdat_txnid] > hdat_ack_cnt;
+  wire chk_data_over = chk_data_xfer && !chk_stale_q[hdat_txnid] && chk_dat_inv > hdat_ack_cnt;
   wire chk_grant_over = chk_grant_xfer && !chk_stale_q[hrsp_txnid]
                         && chk_inv_q[hrsp_txnid] > hrsp_ack_cnt;
 
