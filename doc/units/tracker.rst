@@ -980,8 +980,8 @@ page and ``doc/architecture.rst``):
   estimate at 128 entries was not run again (it did not finish before): the depth at 128
   entries is not measured. No ASAP7 synthesis or timing of the unit has been run.
 
-Back-invalidation, error answers and free event (this revision)
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Back-invalidation, error answers and free event
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Run: ``make lint`` (Verilator ``-Wall`` and slang, both shipped configurations; Verible;
 ``gen_pe_rules.py --check``) and ``make elab`` (both configurations): pass. Edge-pair top-level
@@ -1064,8 +1064,8 @@ read_miss, random_mix, set_pressure, deep_outstanding (the same reads, latencies
 before the change), stalled_client (ratio 0.99), dat_stall_stream (ratio 0.976) and the eight
 race tests (race_evict, race_inv_upgrade and race_putm_fwd_getm in their protocol modes): pass.
 
-Recovery recall relook; bring-up input removed (this revision)
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Recovery recall relook; bring-up input removed
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``act_again_i`` and the ``again`` / ``again_go`` flags (Recovery recall) added; ``at_en_i``
 removed. Run: Verilator ``-Wall`` of ``ehn_trk`` alone at TRK_DEPTH 16 and 128, ``make lint``
@@ -1077,8 +1077,8 @@ holds one) bound: pass, the checker fired nothing. No run reached a recall step 
 left (edge-pair has one MESI-class port, so its recovery takes one step). Not run: the tracker
 unit bench (it drives the removed ``at_en_i``), soc-cluster simulation.
 
-Error completion by what the answer needs (this revision)
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Error completion by what the answer needs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A timeout fails only an answer that needs what timed out (Error completion): a pending GRANT
 (GM6) is no longer replaced at a MEM or SNP report, ``mem_err`` fails only DATA from the
@@ -1119,8 +1119,8 @@ pass. Not run: soc-cluster, ``make elab``, the proofs, gate depth or timing of t
 paths (``tmo_mem_vec_i`` now reaches the action's response and completion flags through one
 more AND-OR term); no committed test reaches GM6 at a timeout or the full-set case.
 
-Relays after an RSPH_ERR (this revision)
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Relays after an RSPH_ERR
+~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``ans_err`` is set by every RSPH_ERR of the entry, from the term that writes the response
 fields (Relays after an RSPH_ERR), where a flag set only by the isolation's RSPH_ERR was
@@ -1154,4 +1154,6 @@ txnid, now it is dropped. Not run: soc-cluster, ``make elab``, the proofs, gate 
 timing of the changed paths (the response fields' RSPH_ERR select takes the action's RSPK_ERR
 through one more AND-OR term); the isolation and snoop-timeout cases, whose RSPH_ERR can meet
 relays already in the port's relay queue, depend on the response output's order
-(``doc/units/ingress.rst``, Response output) and were not run with it.
+(``doc/units/ingress.rst``, Response output) and were not run with this change alone; with
+both, the tests of ``doc/test_plan.rst``, No INV_ACK after the RSPH_ERR that closed its
+request, ran on the integrated RTL (results there).
