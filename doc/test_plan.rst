@@ -1974,7 +1974,11 @@ all nine tests pass in soc-cluster, in edge-pair (err_relay_snp_moesi and
 err_relay_late_sharer skipped, as the README's known issues list) and at the 4-port point;
 rsp_order passes (87 s) and its Verilator bench passes seeds 1 to 3; the whole soc-cluster
 suite (171 simulations) and the whole edge-pair suite with its unit benches and pure-Python
-tests passed or failed only as the README's known issues list.
+tests passed or failed only as the README's known issues list. The port checker's final form
+(each cycle updates only the txnids its transfers name) fired ``ccp_inv_ack_after_err`` on
+err_relay_iso and ``ccp_inv_ack_count`` on err_relay_mem and err_relay_relook_mem in edge-pair
+on the RTL before the mend, passed random_mix_shared and three of the tests above in
+soc-cluster on the integrated RTL, and ran in both suites of the README's last .ci/run.
 
 Admission and register-injection tests
 --------------------------------------

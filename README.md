@@ -213,7 +213,9 @@ with `doc/architecture.rst`).
   listed with its reason (dv/formal/protocol/unmatched_rows.txt). `make formal` also proves
   small control blocks with SymbiYosys (round-robin and weighted arbiters, FIFOs, the skid
   buffer, the ingress credit counters with their reserve and no-starvation properties, each
-  property with a cover point), the same properties bound as SVA in every simulation, all
+  property with a cover point; the RSP output's order of an RSPH_ERR behind the relays queued
+  before it, as SVA in a Verilator bench of its own), the others' properties bound as SVA in
+  every simulation, all
   jobs in parallel (FORMAL_JOBS, default the machine's cores); `make coverage`
   reports line, branch and cover-point coverage from the coverage build that `make test`
   runs; `make mutants` runs 30 deliberate test bugs (one-line faults on a copy of the RTL,
@@ -240,16 +242,18 @@ installed from Debian's packages when missing.
   both configurations, the unit benches and the deliberate test bugs in one pool of
   simulations, every simulator built at once), then `make coverage` and `make mutants` (both
   judge what `make test` left); lint, elab and formal write build/ci-*.log, printed whole at
-  the end, with each phase's wall-clock time. The last timed run was made on 2026-12-21 on
-  this revision, in a fresh clone with an empty HOME and an empty compiler cache, on 8 cores
-  with no other build of this project running: 1,798 s (target 30 minutes: met, by 2 s; the
-  previous revision's run took 2,952 s and 376 CPU minutes, a difference whose cause was not
-  measured): make venv 10 s, make
-  test 1,781 s (the unit benches built in 39 to 126 s, the mutant copy 210 s, edge-pair with
-  coverage 259 s, soc-cluster 650 s; then 164 top-level tests in each configuration, 120
-  unit-bench cases and 30 deliberate test bugs, 388 simulations in one pool of 8), lint and
-  elab 327 s and make formal 792 s beside it, make coverage 7 s and make mutants 0 s; CPU time
-  221 minutes (user); exit status 0. The top-level
+  the end, with each phase's wall-clock time; make test and make lint elab run at nice 10, so
+  that the proofs, which have time limits, get their cores. The last timed run was made on
+  2026-12-21 on this revision, in a fresh clone with an empty HOME and an empty compiler cache,
+  on 8 cores with no other build of this project running: 3,461 s (target 30 minutes: missed;
+  the previous revision's run took 1,798 s): make venv 25 s, make test 3,425 s (the unit
+  benches built in 229 to 607 s, the mutant copy 743 s, edge-pair with coverage 792 s,
+  soc-cluster 1,403 s; then 172 top-level tests in each configuration, 120 unit-bench cases
+  and 30 deliberate test bugs, 404 simulations in one pool of 8), lint and elab 784 s and
+  make formal 857 s beside it, make coverage 11 s and make mutants 0 s; no failure line (CPU
+  time and the exit status were not recorded). An earlier run of this tree without the nice
+  levels failed: two block proofs (cdc_rr_r4, cdc_rr_core1_r4) reached their 900 s limit
+  beside the simulations. The top-level
   simulators are built without cocotb's blanket --public-flat-rw (dv/tb/ehn_tb_public.vlt),
   the unit benches with only their HDL top visible (but the snoop filter's, whose ECC tests
   search its RAM arrays), and dv/tests/top/durations.json starts the longest simulations
@@ -284,9 +288,9 @@ Figures of this revision unless a row says otherwise; soc-cluster and edge-pair 
 | iop_read_throughput_single_id (16-beat single-ID bursts, I/O bridge page's aim) | soc-cluster 0.6964, edge-pair 0.1054 (missed) | >= 0.9, >= 0.1125 | make test |
 | fault campaign totals (13 kinds plus the 10 register-injection kinds; edge-pair 780 injections, soc-cluster 156) | fault_injections 936, fault_detected_frac 1.0 in soc-cluster and 0.965 in edge-pair (ISO_AUTO, listed), fault_contained_frac 1.0, fault_hangs 0 | >= 500, 1.0, 1.0, 0 | make test |
 | make formal: SPIN (MESI/MOESI/MESIF, one line and eviction bounds) | pass, 6 of 6 searches complete, every row never matched listed with its reason | no violation | make formal |
-| make formal: block proofs (SymbiYosys) | 19 of 19 tasks pass (arbiters, FIFOs, skid; credit counters at 14 and 6 entries by k-induction, their cover task; the register block's crossing: nine tasks) | all proved | make formal |
+| make formal: block proofs (SymbiYosys) | 20 of 20 tasks pass (arbiters, FIFOs, skid; credit counters at 14 and 6 entries by k-induction, their cover task; the register block's crossing: nine tasks; the RSP output's RSPH_ERR behind the relays queued before it) | all proved | make formal |
 | coverage_line / coverage_branch (edge-pair) | 92.6 % / 98.9 % of Verilator's points in rtl/ | >= 90 % | make coverage |
-| cover_points_hit (edge-pair) | 45 of 48 (listed) | 48 | make coverage |
+| cover_points_hit (edge-pair) | 47 of 48 (listed) | 48 | make coverage |
 | pnr_wns_wc / pnr_hold_wns_bc / pnr_drc (edge-pair, one unit laid out: u_ccp_rsp_in of the revision's start; u_snp and u_trk stopped in detailed routing, the others not run) | +1,072.9 ps / +4.2 ps / 0 | >= 0, >= 0, 0 for every unit | make pnr |
 | synth_wns_wc / synth_hold_wns_bc (edge-pair, before placement, previous revision) | +377.2 / -2.0 ps (hold missed) | >= 0 | make synth CONFIG=edge-pair |
 
@@ -358,7 +362,7 @@ and soc-cluster, named in Set-up below):
 - test `edge-pair::iso_getm_relay_rsp_stop`: fails with "skipped:": the case (as iso_getm_relay, the isolated requester no longer taking RSP) needs three MESI-class ports and edge-pair has one; the test runs in soc-cluster only
 - test `edge-pair::err_relay_snp_moesi`: fails with "skipped:": the case (a GetM answered RSPH_ERR at the snoop timeout of its silent O owner while the two sharers' relayed Inv-Acks wait on the requester's held RSP link) needs four MESI-class ports (the requester, the silent owner and two sharers) and edge-pair has two coherent ports; the test runs in soc-cluster only
 - test `edge-pair::err_relay_late_sharer`: fails with "skipped:": the case (a GetM answered RSPH_ERR at the snoop timeout of its silent O owner while a silent sharer answers its Inv only after that RSPH_ERR) needs four MESI-class ports (the requester, the owner and two sharers) and edge-pair has two coherent ports; the test runs in soc-cluster only
-- metric `cover_points_hit` in `edge-pair` at 44: 44 of the 48 cover points hit in edge-pair, where coverage is collected (45 in this revision's .ci/run): DATA with grant S or F and a relayed INV_ACK need two MESI-class ports (soc-cluster, whose simulator is built without coverage), and no test sends a DATA beat with the error flag
+- metric `cover_points_hit` in `edge-pair` at 47: 47 of the 48 cover points hit in edge-pair, where coverage is collected (this revision's .ci/run): no test sends a DATA beat with the error flag
 - metric `mutants_killed` in `edge-pair` at 21: 21 of 30 deliberate test bugs killed in edge-pair (target: every row killed but at most two waived); of the 9 survivors (rows 1, 6, 11, 17, 18, 22, 26, 28, 29) rows 1, 18, 22 and 28 ran against a test that by reasoning does not reach the line, row 29 needs a test that forwards a poisoned line, row 26 (killed on the previous revision by dir_error_mesi) survives since that test's stored-row finder was rewritten (not analysed), rows 6, 11 and 17 are not analysed
 
 Missed targets (also listed above as failing tests where a test checks them):
@@ -379,8 +383,8 @@ at 107,926 cells at TRK_DEPTH 128 (hierarchical count, 66 % of the previous 162,
 the aim of half; the memory interface at about 72,000 cells for its one port in edge-pair (a
 unit synthesis of this revision with whole-line hits, not make synth) against the aim of
 30,000 a memory port; direct transfer at 123,505 cells at edge-pair parameters (flat unit
-synthesis) against 25,000; the mutant figure above; CI time on two cores not measured against 100 (8 cores: 1,798 s,
-met).
+synthesis) against 25,000; the mutant figure above; CI time: 3,461 s on 8 cores against 30 minutes (missed;
+the previous revision's 1,798 s), on two cores not measured against 100.
 
 Features not yet built:
 - Full-rate eviction (specified in doc/protocol.rst, Full-rate eviction): a request that
@@ -454,8 +458,12 @@ Features not yet built:
   written.
 
 Weaknesses:
-- CI time: the last .ci/run took 1,798 s against 30 minutes (met by 2 s; the previous
-  revision's 2,952 s); edge-pair's coverage build about doubles the CPU time of each of its
+- CI time: the last .ci/run took 3,461 s against 30 minutes (missed, listed above; the
+  previous revision's 1,798 s). The cause of the difference was not measured: soc-cluster's
+  simulations ran about three times as long as the durations table gives (random_mix_shared
+  alone: 174 s, and 250 s on a build with the previous port checker, against 51.8 s), while
+  edge-pair's ran as long as the table gives (random_mix_shared alone: 14 s against 15.2 s);
+  this revision adds 8 top-level tests to each configuration. Edge-pair's coverage build about doubles the CPU time of each of its
   simulations (CPU seconds of one simulation, same tree and seed, without and with coverage:
   share_mesi 42 and 70, reg_map 74 and 135, many_lines_mesi 200 and 420; with
   --coverage-line alone share_mesi 71 and reg_map 143: the line and branch counters carry the
