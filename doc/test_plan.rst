@@ -1970,7 +1970,7 @@ port checker's ``ccp_inv_ack_after_err`` fired at the 4-port point on copies wit
 kill ignored. With the snoop unit dropping the relays of every entry answered RSPH_ERR
 (``doc/units/snoop.rst``, Relays) and the RSP output holding a tracker RSPH_ERR behind the
 relays queued before it (``doc/units/ingress.rst``, Response output), on the integrated RTL:
-all nine tests pass in soc-cluster, in edge-pair (err_relay_snp_moesi and
+all eight tests pass in soc-cluster, in edge-pair (err_relay_snp_moesi and
 err_relay_late_sharer skipped, as the README's known issues list) and at the 4-port point;
 rsp_order passes (87 s) and its Verilator bench passes seeds 1 to 3; the whole soc-cluster
 suite (171 simulations) and the whole edge-pair suite with its unit benches and pure-Python
