@@ -100,7 +100,6 @@ class CcpClientCache:
         self.expect_err = lambda line: False   # a test sets it: lines whose requests may fail
         self.lost_lines = set()           # lines whose directory entry a test corrupted
         self.client_resets = 0            # client_reset() calls (the home kept running)
-        self.err_closed = {}              # txnid -> (request, line, cycle) of its closing ERR
         self.reset()
 
     # -- state -------------------------------------------------------------------
@@ -110,7 +109,7 @@ class CcpClientCache:
         self.txns = {}                    # txnid -> CcpClientTxn
         self.busy = {}                    # line -> CcpClientTxn (one request per line)
         self.free_ids = deque(range(1 << D.CCP_TXN_W))
-        self.err_closed = {}
+        self.err_closed = {}              # txnid -> (request, line, cycle) of its closing ERR
         self.wd_out = 0
         self.changed = Event()
         self.retry.reset()
